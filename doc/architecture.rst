@@ -1,0 +1,110 @@
+Architecture
+============
+
+This chapter gives the structure of the core complex; each unit's chapter gives its
+microarchitecture, and :doc:`interfaces` the contract between units.
+
+Block diagram
+-------------
+
+::
+
+                    +-------------------------------------------------------------+
+   APB4 debug ----->| (debug: not built)                                          |
+                    |   +------------------------- ib_core ---------------------+ |
+                    |   | F1 -> F2 -> DE -> IS -> EX -> ME -> WB                 | |
+                    |   | ib_fetch    ib_idu     2x ib_alu, ib_mul,   commit,    | |
+                    |   | (ib_bpu)               ib_div, ib_lsu       ib_csr     | |
+                    |   +--+--------------+-------------+----------+------------+ |
+                    |      | fetch        | data        | drain    | device       |
+                    |   +--v-----+     +--v-----+       |        +-v--------+     |
+   AXI4 slave ----->|-->| ITCM   |<----| DTCM   |<------+        | local /  |---->|--> peripheral
+   (DMA)  ib_axi_   |   | ib_tcm_|     | ib_tcm_|                | periph   |     |    port
+          slave     |   | ctrl   |     | ctrl   |                | bridge   |     |
+                    |   +--------+     +--------+                +----------+     |
+                    |   I-cache (not built) -> AXI4 instruction master            |
+                    |   D-cache (not built) -> AXI4 data master                   |
+                    +-------------------------------------------------------------+
+
+Pipeline
+--------
+
+Seven stages, two slots wide, in order; slot 0 is always the older instruction.
+
+======  ==================================================================================
+stage   work
+======  ==================================================================================
+F1      next-PC select (commit > execute > decode redirect > prediction > sequential),
+        gshare, BTB and return-stack lookup, fetch-port request of the 64-bit block
+F2      block data from ITCM (I-cache later), error flags, write into the eight-halfword
+        realignment buffer
+DE      extract up to two instructions, expand compressed ones, decode both; six-entry
+        instruction queue, bypassed when empty; direct-JAL redirect when the BTB missed
+IS      pairing rules, scoreboard, intra-pair RAW check, register-file read (4 ports),
+        forwarding selects
+EX      two ALU pipes with Zba, Zbb, Zbs, Zbkb and Zicond, branch resolution and mispredict
+        redirect, address generation and TCM request, multiplier stage 1, iterative divider
+ME      TCM data, store-buffer forwarding, speculative store-buffer entry, multiplier stage 2,
+        device access when oldest
+WB      load alignment and ECC flags, in-order commit of both slots, traps and interrupts,
+        register-file write (2 ports), store commit, retirement port
+======  ==================================================================================
+
+The pipeline control follows the handshaking between stages, result forwarding and the
+2-cycle multiplier of "VSRV1 and VSRV2 RISC-V CPU Cores: Architecture, Design and
+Implementation" (VLSI Solution Oy, 2026), sections 2.2 and 3.4.8, extended to two slots and
+seven stages. The divider is an early-out radix-2 design rather than the fixed 17-cycle one
+described there.
+
+Latencies seen by a dependent instruction: ALU 0 bubbles (forwarding from ME and WB of both
+pipes and write-through of the register file), load hit in a TCM 1, multiply 1, divide
+early-out iterative. A correctly predicted taken branch costs at most one fetch bubble, a
+mispredict four cycles.
+
+Memory map
+----------
+
+All bases are fields of the configuration struct; defaults:
+
+==================  ===========  ========  =============================================
+region              base         size      use
+==================  ===========  ========  =============================================
+ITCM                0x0000_0000  config    fetch, loads and stores
+DTCM                0x1000_0000  config    loads, stores, AMO, LR/SC
+core-local          0x2000_0000  64 KiB    device (interrupt controller, timer, fault
+                                           collector: not built)
+peripheral port     0x4000_0000  512 MiB   device, non-posted
+AXI device          0x6000_0000  512 MiB   device through the AXI data master (not built)
+AXI memory          0x8000_0000  2 GiB     cacheable through the caches (not built)
+==================  ===========  ========  =============================================
+
+An access beyond a TCM's size or to an unmapped address is an access fault without a bus
+cycle. Device accesses are strongly ordered and never speculative: they wait until they are the
+oldest instruction and the store buffer is empty.
+
+Configurations
+--------------
+
+One struct, ``ib_pkg::ib_cfg_t``, parameterizes the block. Two shipped configurations:
+
+=================================  ==================  ==================
+field                              ftl (main)          channel
+=================================  ==================  ==================
+AXI data width                     64                  32
+I-cache / D-cache                  32 KiB 4-way        4 KiB 2-way
+ITCM / DTCM                        128 KiB each        8 KiB each
+PMP regions                        16                  4
+interrupt sources                  64                  16
+gshare / BTB / return stack        1024 / 64 / 4       64 / 8 / 2
+store buffer / D-cache MSHRs       4 / 2               2 / 1
+=================================  ==================  ==================
+
+The build selects the default configuration of ``ib_top`` with the define ``IB_CFG_CHANNEL``;
+an integrator may instead pass ``ib_pkg::IbCfgChannel`` or an own struct as parameter ``Cfg``.
+
+Clocks and resets
+-----------------
+
+Three clock domains: core (425 MHz), debug APB (100 MHz), watchdog (50 MHz). Every reset is
+active-low, asserted asynchronously and released synchronously in its domain. The debug and
+watchdog domains are not built yet; their ports are driven idle (see :doc:`known_issues`).

@@ -1,0 +1,25 @@
+Ibadan-CPU
+==========
+
+Ibadan-CPU is a dual-issue, in-order, seven-stage RV32IMAC real-time core complex with Zba, Zbb,
+Zbs, Zbkb, Zicond, Zicsr, Zifencei and Zicbom, tightly coupled instruction and data memories with
+SECDED, and AXI4 ports, for the firmware of SSD controllers.
+
+.. toctree::
+   :maxdepth: 2
+
+   architecture
+   integration
+   interfaces
+   pipeline
+   fetch
+   decode
+   exec_units
+   lsu
+   csr
+   tcm
+   common_cells
+   refmodel
+   verification
+   testplan
+   known_issues

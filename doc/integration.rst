@@ -1,0 +1,63 @@
+Integration
+===========
+
+Top level
+---------
+
+``ib_top`` is the only top. Its parameter ``Cfg`` (``ib_pkg::ib_cfg_t``) defaults to
+``ib_pkg::IbCfgDefault``: the ftl configuration, or channel when the define ``IB_CFG_CHANNEL``
+is set. File lists: ``rtl/top.f`` for simulation (with the behavioral models of the RAM macros)
+and ``rtl/top_syn.f`` for synthesis (macros as black boxes). Both need ``+incdir+rtl/pkg``,
+which they set.
+
+Ports
+-----
+
+=====================  ===============================================================
+group                  ports
+=====================  ===============================================================
+core clock, reset      ``clk_i``, ``rst_ni`` (asynchronous assert, synchronous release
+                       inside)
+static                 ``hart_id_i[31:0]``, ``boot_addr_i[31:0]``, ``fetch_enable_i``
+AXI4 instruction       ``m_axi_i_ar*``, ``m_axi_i_r*``: read only, ID width 4, data
+master                 width 64 (ftl) or 32 (channel)
+AXI4 data master       ``m_axi_d_aw*``, ``m_axi_d_w*``, ``m_axi_d_b*``, ``m_axi_d_ar*``,
+                       ``m_axi_d_r*``
+AXI4 slave             ``s_axi_*``: into ITCM and DTCM at their core addresses; DECERR
+                       elsewhere
+peripheral port        ``periph_req_o``, ``periph_we_o``, ``periph_addr_o[31:0]``,
+                       ``periph_be_o[3:0]``, ``periph_wdata_o[31:0]``; ``periph_rvalid_i``,
+                       ``periph_rdata_i[31:0]``, ``periph_err_i``
+interrupts             ``irq_i[IrqSources-1:0]``, ``nmi_i`` (level, held until taken)
+APB4 debug             ``dbg_pclk_i``, ``dbg_presetn_i``, ``dbg_psel_i``, ``dbg_penable_i``,
+                       ``dbg_paddr_i[11:0]``, ``dbg_pwrite_i``, ``dbg_pwdata_i[31:0]``,
+                       ``dbg_pstrb_i[3:0]``, ``dbg_pprot_i[2:0]``, ``dbg_pready_o``,
+                       ``dbg_prdata_o[31:0]``, ``dbg_pslverr_o``
+watchdog               ``wdt_clk_i``, ``wdt_rst_ni``
+faults                 ``fault_o``, ``safe_state_o``, ``reset_req_o``
+=====================  ===============================================================
+
+Peripheral port timing
+----------------------
+
+A request is one cycle of ``periph_req_o`` with address, write enable, byte enables and write
+data. The peripheral answers with one cycle of ``periph_rvalid_i`` (read data and error) in a
+later cycle, nominally the next; a later answer is legal. There is one access outstanding at a
+time. The port follows the single-cycle non-blocking peripheral bus of "VSRV1 and VSRV2 RISC-V
+CPU Cores: Architecture, Design and Implementation" (VLSI Solution Oy, 2026), section 3.4.12,
+with a response strobe added so that a slow peripheral can answer late. The response timeout
+comes with the fault collector (not built).
+
+State of the ports
+------------------
+
+Units that are not built drive their ports idle: the AXI masters never request and accept any
+response; the APB debug port completes every access at once with ``PSLVERR``; the fault outputs
+stay low; ``irq_i`` is not used. See :doc:`known_issues`.
+
+Memories
+--------
+
+Each TCM is two banks of two 39-bit halves; a half is one ``ib_ram_sp`` of SizeBytes/16 words,
+mapped to ``fakeram7_2048x39`` macros (ftl: 8 macros per half, 32 per TCM; channel: one macro per
+half with half its depth used, 4 per TCM).

@@ -1,0 +1,332 @@
+Unit interfaces
+===============
+
+This chapter is the contract between the units of Ibadan-CPU: which module owns which stage, the
+ports between them and the timing of every handshake. Structs and encodings are defined in
+``rtl/pkg/ib_pkg.sv`` and ``rtl/pkg/ib_isa_pkg.sv``; AXI channel structs are declared with the
+macros of ``rtl/pkg/ib_axi_typedef.svh``. Every module takes ``parameter ib_pkg::ib_cfg_t Cfg``
+and receives its request and response structs as type parameters whose defaults are the package
+structs named below.
+
+Conventions
+-----------
+
+* ``clk_i`` and ``rst_ni`` (active-low, asynchronous assert) on every sequential module.
+* A *valid/gnt* port: the requester drives ``*_valid_o`` and the payload; the target answers
+  ``*_gnt_i`` in the same cycle; the request is taken when both are high. A target derives its
+  grant from registered state (bank lock, starvation counter) and the request itself, never from
+  a signal that depends on its own grant.
+* A *valid/ready* port: the payload is taken when valid and ready are high; valid and payload stay
+  stable until then (AXI rule).
+* Responses of the memory ports come back in request order; a requester only requests when it can
+  take the response (responses are never back-pressured).
+* Slot 0 is always the older instruction of a pair. Arrays ``[1:0]`` are indexed by slot.
+
+Module hierarchy and ownership of stages
+----------------------------------------
+
+==================  ===========================================================================
+module              function
+==================  ===========================================================================
+``ib_top``          core complex: core, ITCM and DTCM controllers, AXI slave port, routing of
+                    the core's memory ports, idle tie-offs of units not yet built
+``ib_core``         the pipeline: instantiates the units below, owns the EX, ME and WB stage
+                    registers, forwarding, branch resolution, commit, traps, retirement port
+``ib_fetch``        F1, F2, realignment buffer, instruction queue, fetch port
+``ib_bpu``          gshare, BTB, return stack (inside ``ib_fetch``)
+``ib_idu``          DE (decoders, RVC expansion, direct-JAL redirect) and IS (IS register,
+                    pairing, scoreboard, register file read, forwarding selects)
+``ib_regfile``      32 x 32 flop array, 4 read and 2 write ports (inside ``ib_idu``)
+``ib_alu``          one ALU pipe (combinational, instanced twice in EX)
+``ib_mul``          two-stage pipelined multiplier (stage 1 in EX, stage 2 in ME)
+``ib_div``          early-out iterative divider in EX
+``ib_lsu``          address generation, region decode, alignment, TCM and device ports, store
+                    buffer with forwarding and drain, LR/SC reservation, AMOs, fences
+``ib_csr``          CSR file, counters, trap and return sequencing (inside ``ib_core``)
+``ib_tcm_ctrl``     one TCM (instanced as ITCM and DTCM): banks, SECDED, arbitration, RMW
+``ib_axi_slave``    AXI4 slave into both TCMs
+==================  ===========================================================================
+
+Pipeline timing rules
+---------------------
+
+Advance
+  Each stage holds valid bits per slot plus payload and advances when the next stage accepts.
+  The two slots of a stage move together. WB never stalls. ME stalls when the LSU requests it
+  (``me_stall_o``); EX stalls while the divider is busy or ME stalls; IS issues a pair into EX only
+  when EX advances or is empty. ``ex_adv``, ``me_adv`` below mean "the stage's content moves to the
+  next stage in this cycle".
+
+Redirects and flushes
+  Redirects are registered by their producers and asserted for one cycle; fetch uses the PC in
+  that same cycle (F1). Priority: commit (WB) > execute (EX) > decode (DE) > prediction >
+  sequential.
+
+  * Commit redirect (trap, MRET/MNRET, CSR write, FENCE.I, interrupt): in the cycle it is asserted
+    every younger instruction is dropped: fetch, instruction queue, DE, IS, EX and ME, and the
+    LSU's uncommitted state (``flush_i``). The WB stage itself kills the younger slot in the cycle
+    it detects the trap.
+  * Execute redirect (mispredict, resolved in EX in cycle t, registered): in cycle t the younger
+    slot of the pair is not passed to ME (when the branch is slot 0); in cycle t+1 (redirect
+    asserted) fetch, instruction queue, DE, IS and the EX stage (the wrong-path pair that entered
+    at the end of t) are dropped.
+  * Decode redirect (direct JAL that the BTB missed): decode drops the younger slot of its pair;
+    in the next cycle (redirect asserted) fetch and the instruction queue are dropped. While any
+    redirect is asserted, ``fe_valid_o`` is zero.
+
+Forwarding
+  IS computes, from the destination tags of EX, ME and WB (``ib_dst_t``), one forwarding select
+  per source operand, assuming every older stage advances with the pair (which holds whenever IS
+  hands a pair to EX). A producer in EX at issue time is forwarded from ME (``FWD_ME0/1``), a
+  producer in ME from WB (``FWD_WB0/1``), a producer in WB through the register file's
+  write-through (``FWD_RF``). A producer marked ``late`` (load, LR, SC, AMO, multiply, CSR read)
+  cannot be forwarded from ME, so IS holds its consumer while the producer is in EX (one bubble).
+  The EX stage applies the selects; while EX holds, it captures the forwarded operand values each
+  cycle and afterwards uses the captured values, so a producer leaving ME or WB is not lost.
+  Younger slot wins when both slots of a stage write the same register.
+
+Results by stage
+  ALU, branch link and divider results are complete at the end of EX and registered into ME.
+  Multiply results complete at the end of ME. Load, LR, SC and AMO results and CSR read values
+  are produced combinationally in WB (alignment, sign extension, ECC flags) and written to the
+  register file at the end of WB.
+
+Commit
+  WB commits slot 0 then slot 1 in one cycle. Exceptions travel with the instruction and are
+  taken only at WB; a trapping slot 0 kills slot 1. Interrupts and NMI are taken at WB before the
+  oldest instruction there, except before an instruction whose device access or AMO has already
+  been performed (``wb_noint_o`` of the LSU). CSR writes, MRET, MNRET, FENCE.I and traps refetch
+  (commit redirect).
+
+ib_core
+-------
+
+Parameters: ``Cfg``, ``imem_req_t = ib_imem_req_t``, ``tcm_req_t = ib_tcm_req_t``,
+``mem_rsp_t = ib_mem_rsp_t``, ``dev_req_t = ib_dev_req_t``, ``dev_rsp_t = ib_dev_rsp_t``.
+
+================================  ===  ====================================================
+port                              dir  function
+================================  ===  ====================================================
+``clk_i``, ``rst_ni``             in   core clock, reset
+``hart_id_i[31:0]``               in   mhartid
+``boot_addr_i[31:0]``             in   first PC after reset
+``fetch_enable_i``                in   fetch starts when high (sampled continuously)
+``imem_valid_o/imem_req_o``       out  fetch port (valid/gnt), ``imem_req_t``
+``imem_gnt_i``                    in
+``imem_rsp_valid_i/imem_rsp_i``   in   fetch response, ``mem_rsp_t``, in order
+``itcm_valid_o/itcm_req_o``       out  core data port into ITCM (loads), ``tcm_req_t``
+``itcm_gnt_i``                    in
+``itcm_rsp_valid_i/itcm_rsp_i``   in   one cycle after a granted read
+``dtcm_valid_o/dtcm_req_o``       out  core data port into DTCM (loads, AMO read and write)
+``dtcm_gnt_i``                    in
+``dtcm_rsp_valid_i/dtcm_rsp_i``   in
+``dc_valid_o/dc_req_o``           out  core data port into the D-cache (cacheable loads)
+``dc_gnt_i``                      in
+``dc_rsp_valid_i/dc_rsp_i``       in   in order, one or more cycles after the grant
+``drain_valid_o/drain_req_o``     out  store-buffer drain (writes), routed by address to ITCM,
+                                       DTCM or D-cache
+``drain_gnt_i``                   in
+``dev_valid_o/dev_req_o``         out  device access (valid/ready), ``dev_req_t``
+``dev_ready_i``                   in
+``dev_rsp_valid_i/dev_rsp_i``     in   ``dev_rsp_t``
+``dma_wr_valid_i/dma_wr_i``       in   AXI slave wrote a TCM word (reservation clear)
+``irq_i``                         in   ``ib_irq_t`` (level; NMI is a level held until taken)
+``mtime_i[63:0]``                 in   machine timer for the ``time`` CSR
+``retire_o[1:0]``                 out  ``ib_retire_t`` per slot, every cycle
+================================  ===  ====================================================
+
+ib_fetch
+--------
+
+Parameters: ``Cfg``, ``imem_req_t``, ``mem_rsp_t``.
+
+================================  ===  ====================================================
+port                              dir  function
+================================  ===  ====================================================
+``boot_addr_i``, ``fetch_enable_i``    in   as ``ib_core``
+``commit_redirect_valid_i``       in   registered commit redirect
+``commit_redirect_i``             in   ``ib_redirect_t``
+``ex_redirect_valid_i``           in   registered execute redirect (mispredict)
+``ex_redirect_i``                 in   ``ib_redirect_t``
+``de_redirect_valid_i``           in   registered decode redirect
+``de_redirect_i``                 in   ``ib_de_redirect_t``
+``bp_update_valid_i``             in   registered resolution of a control transfer in EX
+``bp_update_i``                   in   ``ib_bp_update_t``
+``imem_*``                        i/o  fetch port, as ``ib_core``
+``fe_valid_o[1:0]``               out  instruction-queue head valid (``[1]`` implies ``[0]``)
+``fe_instr_o[1:0]``               out  ``ib_finstr_t``, slot 0 older
+``de_take_i[1:0]``                in   decode takes these (thermometer, subset of valid)
+``icache_miss_o``                 out  performance event (zero until the I-cache lands)
+================================  ===  ====================================================
+
+F1 presents the next fetch block address on the fetch port; a block not granted is requested
+again. F2 receives the block (fixed one cycle from a TCM, later from the I-cache), checks the
+error flags and writes the four halfwords into the eight-halfword realignment buffer; a 32-bit
+instruction whose halves lie in two blocks is assembled there. Up to two instructions per cycle
+are extracted into the six-entry queue, or bypass it when it is empty. Branch prediction looks up
+the fetch block in F1; the prediction of the instruction it concerns is stored in that
+instruction's ``bp`` field. Responses of blocks requested before a redirect are discarded.
+
+ib_idu (decode and issue)
+-------------------------
+
+Parameters: ``Cfg``.
+
+================================  ===  ====================================================
+port                              dir  function
+================================  ===  ====================================================
+``fe_valid_i[1:0]/fe_instr_i``    in   from fetch
+``de_take_o[1:0]``                out  to fetch
+``de_redirect_valid_o``           out  registered direct-JAL redirect
+``de_redirect_o``                 out  ``ib_de_redirect_t``
+``flush_i``                       in   drop DE and IS contents (commit or execute redirect)
+``single_issue_i``                in   issue at most one instruction per cycle (debug step)
+``is_valid_o[1:0]``               out  issued pair (``[1]`` implies ``[0]``)
+``is_o[1:0]``                     out  ``ib_issue_t``
+``ex_ready_i``                    in   EX takes the pair this cycle
+``ex_dst_i[1:0]``                 in   ``ib_dst_t`` of EX slots
+``me_dst_i[1:0]``                 in   ``ib_dst_t`` of ME slots
+``wb_dst_i[1:0]``                 in   ``ib_dst_t`` of WB slots
+``rf_we_i[1:0]``                  in   register-file write from WB
+``rf_waddr_i[1:0]``               in
+``rf_wdata_i[1:0]``               in
+``perf_dual_issue_o``             out  a pair issued
+``perf_issue_stall_o``            out  an instruction was held in IS
+``perf_issue_empty_o``            out  IS had nothing to issue
+``perf_load_use_o``               out  held for a late producer in EX
+================================  ===  ====================================================
+
+Pairing (slot 1 held back, issued as slot 0 of a later pair): slot 1 reads a register slot 0
+writes; both are memory operations; both are multiply or divide; both are control transfers;
+slot 0 or slot 1 is serializing (``uop.serialize``: CSR, FENCE, FENCE.I, ECALL, EBREAK, MRET,
+MNRET, WFI, AMO, LR, SC), or slot 0 carries an exception; ``single_issue_i``. Slot 0 is held by
+the scoreboard (late producer in EX) or when EX does not advance.
+
+ib_alu
+------
+
+Combinational: ``op_i`` (``ib_alu_op_e``), ``a_i[31:0]``, ``b_i[31:0]`` -> ``result_o[31:0]``.
+Operand selection (rs1/pc/zero, rs2/imm) is done by the caller.
+
+ib_mul
+------
+
+================================  ===  ====================================================
+``ex_valid_i``                    in   a multiply is in EX (stage 1 operands)
+``ex_op_i``, ``ex_a_i``, ``ex_b_i``    in   ``ib_md_op_e`` (MUL..MULHU), operands
+``ex_adv_i``                      in   EX advances: capture stage 1 into the ME register
+``me_result_o[31:0]``             out  result, combinational in ME from the stage-1 register
+================================  ===  ====================================================
+
+One multiply per cycle. The ME register holds while ME stalls (it is written only on
+``ex_adv_i``).
+
+ib_div
+------
+
+================================  ===  ====================================================
+``start_i``                       in   start a division (first EX cycle of a DIV..REMU)
+``op_i``, ``a_i``, ``b_i``        in   ``ib_md_op_e`` (DIV..REMU), operands (held by EX)
+``kill_i``                        in   abandon (trap, interrupt, flush)
+``busy_o``                        out  iterating; EX holds
+``done_o``                        out  one cycle: ``result_o`` valid
+``result_o[31:0]``                out
+================================  ===  ====================================================
+
+Radix-2 with leading-zero normalization (early out); division by zero and overflow finish in at
+most two cycles. ``done_o`` may come in the cycle after ``start_i`` at the earliest.
+
+ib_lsu
+------
+
+Parameters: ``Cfg``, ``tcm_req_t``, ``mem_rsp_t``, ``dev_req_t``, ``dev_rsp_t``.
+
+================================  ===  ====================================================
+``ex_valid_i``                    in   a memory uop is in EX (of either slot, not killed)
+``ex_uop_i``                      in   ``ib_uop_t`` of that slot
+``ex_rs1_i``, ``ex_rs2_i``        in   forwarded operands (base, store data / AMO operand)
+``ex_adv_i``                      in   EX advances
+``me_valid_i``                    in   the memory uop in ME is valid (not killed)
+``me_oldest_i``                   in   it is the oldest uncommitted instruction
+``me_stall_o``                    out  hold ME
+``me_adv_i``                      in   ME advances
+``wb_valid_i``                    in   the memory uop in WB is valid
+``wb_commit_i``                   in   it commits this cycle (stores become drainable)
+``wb_exc_o``                      out  exception of the memory uop in WB
+``wb_exc_cause_o``                out  ``ib_exc_cause_e``
+``wb_exc_tval_o``                 out  faulting address
+``wb_result_o[31:0]``             out  load, LR, SC, AMO result (aligned, extended)
+``wb_noint_o``                    out  device access or AMO performed: no interrupt before it
+``wb_mem_valid_o`` ...            out  retirement memory fields: ``we``, ``addr``, ``be``,
+                                       ``wdata``, ``rdata``
+``flush_i``                       in   commit redirect: drop uncommitted state
+``resv_clear_i``                  in   trap or MRET: clear the reservation
+``dma_wr_valid_i/dma_wr_i``       in   AXI slave write into a TCM
+``sb_empty_o``                    out  store buffer empty
+``itcm_*``, ``dtcm_*``, ``dc_*``  i/o  data ports, as ``ib_core``
+``drain_*``                       i/o  store-buffer drain, as ``ib_core``
+``dev_*``                         i/o  device port, as ``ib_core``
+``perf_sb_full_o``                out  a store waited for a store-buffer entry
+``perf_dev_wait_o``               out  ME waited for a device access
+================================  ===  ====================================================
+
+EX: address generation, alignment check, region decode, data-port request of loads (the RAM
+samples the address at the end of EX). ME: read data (corrected, with flags) or the request
+again when it was not granted; store-buffer forwarding; stores are entered speculatively; device
+accesses, AMOs, LR/SC and fences wait for ``me_oldest_i`` and, for device accesses and fences,
+an empty store buffer. WB: alignment and extension of the result, commit of the store entry.
+
+ib_tcm_ctrl
+-----------
+
+Parameters: ``Cfg``, ``SizeBytes``, ``BaseAddr``, ``ib_err_src_e ErrSrc``,
+``tcm_req_t``, ``mem_rsp_t``.
+
+================================  ===  ====================================================
+``core_a_valid_i/core_a_req_i``   in   core primary port (fetch for ITCM, data for DTCM)
+``core_a_gnt_o``                  out
+``core_a_rsp_valid_o/_rsp_o``     out  one cycle after a granted read
+``core_b_*``                      i/o  core secondary port (data loads into ITCM; tied off in
+                                       DTCM); wins over port A
+``drain_valid_i/drain_req_i``     in   store-buffer drain (writes only)
+``drain_gnt_o``                   out
+``axi_valid_i/axi_req_i``         in   AXI slave (reads and writes)
+``axi_gnt_o``                     out
+``axi_rsp_valid_o/axi_rsp_o``     out
+``scrub_valid_i/scrub_req_i``     in   scrubber (engine comes with the ECC recovery work)
+``scrub_gnt_o``                   out
+``scrub_rsp_valid_o/_rsp_o``      out
+``starve_limit_i[7:0]``           in   lost cycles before the AXI slave wins a bank
+``err_valid_o/err_o``             out  ``ib_err_event_t`` per detected error
+================================  ===  ====================================================
+
+Two banks interleaved on 64-bit words (bank = address bit 3); each bank two 39-bit halves
+(SECDED (39,32) per 32-bit word). Per bank and cycle one access. Priority: core B, core A,
+drain, AXI, scrubber, except that after ``starve_limit_i`` consecutive cycles in which the AXI
+slave requested the bank and lost, the AXI slave wins the next cycle. A write whose byte enables
+cover a 32-bit half partially is a read-modify-write of that half: the bank is held for two
+cycles and the requester is granted once. A read with ``lock`` keeps the bank for that requester
+until its next access (AMO). Read data is corrected; ``corr`` and ``uncorr`` flag each half; an
+uncorrectable half is never re-encoded by a merge (the write of that half is dropped and
+reported).
+
+ib_axi_slave
+------------
+
+Parameters: ``Cfg``, ``aw_chan_t``, ``w_chan_t``, ``b_chan_t``, ``ar_chan_t``, ``r_chan_t``,
+``tcm_req_t``, ``mem_rsp_t``.
+
+================================  ===  ====================================================
+``aw_valid_i/aw_i/aw_ready_o``    i/o  AXI4 write address
+``w_valid_i/w_i/w_ready_o``       i/o  write data
+``b_valid_o/b_o/b_ready_i``       i/o  write response
+``ar_valid_i/ar_i/ar_ready_o``    i/o  read address
+``r_valid_o/r_o/r_ready_i``       i/o  read data
+``itcm_*``, ``dtcm_*``            i/o  TCM requester ports (``axi_*`` of each controller)
+``dma_wr_valid_o/dma_wr_o``       out  a write reached a TCM word (reservation clear)
+================================  ===  ====================================================
+
+INCR, WRAP and FIXED bursts up to 256 beats, narrow transfers, 4-bit IDs, several outstanding
+transactions, in-order responses. Full-strobe writes stream at one beat per cycle with no dead
+cycle between bursts. DECERR outside both TCMs or for a burst that leaves a TCM; SLVERR on a
+read beat with an uncorrectable half.

@@ -1,0 +1,8 @@
++incdir+rtl/pkg
+rtl/pkg/ib_isa_pkg.sv
+rtl/pkg/ib_pkg.sv
+-f rtl/common.f
+-f rtl/tcm.f
+-f rtl/core.f
+rtl/top/ib_dev_bridge.sv
+rtl/top/ib_top.sv

@@ -1,0 +1,129 @@
+// ib_dev_bridge: device accesses of the core to the peripheral port and the other device regions.
+// Function: takes one device access at a time from the core's device port and runs it on the
+//   peripheral port (a one-cycle request, non-posted, response with read data and error one or
+//   more cycles later). The core-local register block and the AXI device path are not built:
+//   accesses there answer an error.
+// Latency: request on the peripheral port one cycle after acceptance; response to the core one
+//   cycle after periph_rvalid_i. Errors of the unbuilt regions answer two cycles after acceptance.
+// Handshakes: dev_valid_i/dev_ready_o (ready only when idle), dev_rsp_valid_o one cycle.
+module ib_dev_bridge
+  import ib_pkg::*;
+#(
+    parameter ib_cfg_t Cfg       = IbCfgDefault,
+    parameter type     dev_req_t = ib_dev_req_t,
+    parameter type     dev_rsp_t = ib_dev_rsp_t
+) (
+    input  logic            clk_i,
+    input  logic            rst_ni,
+    // Device port from the core
+    input  logic            dev_valid_i,
+    input  dev_req_t        dev_req_i,
+    output logic            dev_ready_o,
+    output logic            dev_rsp_valid_o,
+    output dev_rsp_t        dev_rsp_o,
+    // Peripheral port
+    output logic            periph_req_o,
+    output logic            periph_we_o,
+    output logic     [31:0] periph_addr_o,
+    output logic     [ 3:0] periph_be_o,
+    output logic     [31:0] periph_wdata_o,
+    input  logic            periph_rvalid_i,
+    input  logic     [31:0] periph_rdata_i,
+    input  logic            periph_err_i
+);
+
+  typedef enum logic [1:0] {
+    ST_IDLE,    // ready for an access
+    ST_PERIPH,  // waiting for the peripheral-port response
+    ST_ERROR,   // answering an access to a region that is not built
+    ST_RESPOND  // response registered, presented to the core
+  } state_e;
+
+  state_e   state_q;
+  state_e   state_d;
+  logic     accept;
+  logic     to_periph;
+  logic     req_q;
+  dev_req_t req_data_q;
+  dev_rsp_t rsp_q;
+  dev_rsp_t rsp_d;
+  logic     rsp_en;
+
+  assign accept      = dev_valid_i && (state_q == ST_IDLE);
+  assign to_periph   = ib_in_pow2(dev_req_i.addr, Cfg.PeriphBase, IbPeriphSizeLog2);
+  assign dev_ready_o = (state_q == ST_IDLE);
+
+  // Next state.
+  always_comb begin
+    state_d = state_q;
+    unique case (state_q)
+      ST_IDLE:    if (accept) state_d = to_periph ? ST_PERIPH : ST_ERROR;
+      ST_PERIPH:  if (periph_rvalid_i && !req_q) state_d = ST_RESPOND;
+      ST_ERROR:   state_d = ST_RESPOND;
+      ST_RESPOND: state_d = ST_IDLE;
+      default:    state_d = ST_IDLE;
+    endcase
+  end
+
+  // Response capture.
+  always_comb begin
+    rsp_en = 1'b0;
+    rsp_d  = rsp_q;
+    if (state_q == ST_PERIPH && periph_rvalid_i && !req_q) begin
+      rsp_en      = 1'b1;
+      rsp_d.rdata = periph_rdata_i;
+      rsp_d.err   = periph_err_i;
+    end else if (state_q == ST_ERROR) begin
+      rsp_en      = 1'b1;
+      rsp_d.rdata = '0;
+      rsp_d.err   = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= ST_IDLE;
+      req_q   <= 1'b0;
+    end else begin
+      state_q <= state_d;
+      req_q   <= accept && to_periph;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      req_data_q <= dev_req_i;
+    end
+    if (rsp_en) begin
+      rsp_q <= rsp_d;
+    end
+  end
+
+  assign periph_req_o    = req_q;
+  assign periph_we_o     = req_data_q.we;
+  assign periph_addr_o   = req_data_q.addr;
+  assign periph_be_o     = req_data_q.be;
+  assign periph_wdata_o  = req_data_q.wdata;
+  assign dev_rsp_valid_o = (state_q == ST_RESPOND);
+  assign dev_rsp_o       = rsp_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // The peripheral request is a single-cycle pulse.
+  a_periph_req_pulse :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) periph_req_o |=> !periph_req_o);
+  // A peripheral response only answers an outstanding request.
+  a_periph_rsp_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    periph_rvalid_i |-> (state_q == ST_PERIPH && !req_q));
+  // The core holds its request stable until accepted.
+  a_dev_req_stable :
+  assume property (@(posedge clk_i) disable iff (!rst_ni)
+    dev_valid_i && !dev_ready_o |=> dev_valid_i && $stable(
+      dev_req_i
+  ));
+`endif
+
+endmodule : ib_dev_bridge

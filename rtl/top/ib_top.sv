@@ -1,0 +1,608 @@
+// ib_top: Ibadan-CPU core complex.
+// Function: dual-issue RV32IMAC core with ITCM, DTCM, an AXI4 slave port into the TCMs, an AXI4
+//   instruction master, an AXI4 data master, a 32-bit peripheral port, interrupt inputs, an APB4
+//   debug port and fault outputs.
+// Clocks: clk_i (core), dbg_pclk_i (debug APB), wdt_clk_i (watchdog); each with its own
+//   active-low asynchronous reset, released synchronously inside.
+// Handshakes: AXI4 valid/ready on every channel; APB4 psel/penable/pready; peripheral port: a
+//   one-cycle request (periph_req_o), a response (periph_rvalid_i) one or more cycles later.
+`include "ib_axi_typedef.svh"
+
+module ib_top
+  import ib_pkg::*;
+#(
+    parameter  ib_cfg_t     Cfg   = IbCfgDefault,
+    localparam int unsigned AxiDw = Cfg.AxiDataWidth,
+    localparam int unsigned AxiIw = Cfg.AxiIdWidth,
+    localparam int unsigned AxiSw = AxiDw / 8,
+    localparam int unsigned IrqN  = Cfg.IrqSources
+) (
+    // Core clock and reset
+    input  logic             clk_i,
+    input  logic             rst_ni,
+    // Static configuration
+    input  logic [     31:0] hart_id_i,
+    input  logic [     31:0] boot_addr_i,
+    input  logic             fetch_enable_i,
+    // AXI4 instruction master (read only)
+    output logic [AxiIw-1:0] m_axi_i_arid_o,
+    output logic [     31:0] m_axi_i_araddr_o,
+    output logic [      7:0] m_axi_i_arlen_o,
+    output logic [      2:0] m_axi_i_arsize_o,
+    output logic [      1:0] m_axi_i_arburst_o,
+    output logic             m_axi_i_arlock_o,
+    output logic [      3:0] m_axi_i_arcache_o,
+    output logic [      2:0] m_axi_i_arprot_o,
+    output logic [      3:0] m_axi_i_arqos_o,
+    output logic             m_axi_i_arvalid_o,
+    input  logic             m_axi_i_arready_i,
+    input  logic [AxiIw-1:0] m_axi_i_rid_i,
+    input  logic [AxiDw-1:0] m_axi_i_rdata_i,
+    input  logic [      1:0] m_axi_i_rresp_i,
+    input  logic             m_axi_i_rlast_i,
+    input  logic             m_axi_i_rvalid_i,
+    output logic             m_axi_i_rready_o,
+    // AXI4 data master
+    output logic [AxiIw-1:0] m_axi_d_awid_o,
+    output logic [     31:0] m_axi_d_awaddr_o,
+    output logic [      7:0] m_axi_d_awlen_o,
+    output logic [      2:0] m_axi_d_awsize_o,
+    output logic [      1:0] m_axi_d_awburst_o,
+    output logic             m_axi_d_awlock_o,
+    output logic [      3:0] m_axi_d_awcache_o,
+    output logic [      2:0] m_axi_d_awprot_o,
+    output logic [      3:0] m_axi_d_awqos_o,
+    output logic             m_axi_d_awvalid_o,
+    input  logic             m_axi_d_awready_i,
+    output logic [AxiDw-1:0] m_axi_d_wdata_o,
+    output logic [AxiSw-1:0] m_axi_d_wstrb_o,
+    output logic             m_axi_d_wlast_o,
+    output logic             m_axi_d_wvalid_o,
+    input  logic             m_axi_d_wready_i,
+    input  logic [AxiIw-1:0] m_axi_d_bid_i,
+    input  logic [      1:0] m_axi_d_bresp_i,
+    input  logic             m_axi_d_bvalid_i,
+    output logic             m_axi_d_bready_o,
+    output logic [AxiIw-1:0] m_axi_d_arid_o,
+    output logic [     31:0] m_axi_d_araddr_o,
+    output logic [      7:0] m_axi_d_arlen_o,
+    output logic [      2:0] m_axi_d_arsize_o,
+    output logic [      1:0] m_axi_d_arburst_o,
+    output logic             m_axi_d_arlock_o,
+    output logic [      3:0] m_axi_d_arcache_o,
+    output logic [      2:0] m_axi_d_arprot_o,
+    output logic [      3:0] m_axi_d_arqos_o,
+    output logic             m_axi_d_arvalid_o,
+    input  logic             m_axi_d_arready_i,
+    input  logic [AxiIw-1:0] m_axi_d_rid_i,
+    input  logic [AxiDw-1:0] m_axi_d_rdata_i,
+    input  logic [      1:0] m_axi_d_rresp_i,
+    input  logic             m_axi_d_rlast_i,
+    input  logic             m_axi_d_rvalid_i,
+    output logic             m_axi_d_rready_o,
+    // AXI4 slave into ITCM and DTCM
+    input  logic [AxiIw-1:0] s_axi_awid_i,
+    input  logic [     31:0] s_axi_awaddr_i,
+    input  logic [      7:0] s_axi_awlen_i,
+    input  logic [      2:0] s_axi_awsize_i,
+    input  logic [      1:0] s_axi_awburst_i,
+    input  logic             s_axi_awlock_i,
+    input  logic [      3:0] s_axi_awcache_i,
+    input  logic [      2:0] s_axi_awprot_i,
+    input  logic [      3:0] s_axi_awqos_i,
+    input  logic             s_axi_awvalid_i,
+    output logic             s_axi_awready_o,
+    input  logic [AxiDw-1:0] s_axi_wdata_i,
+    input  logic [AxiSw-1:0] s_axi_wstrb_i,
+    input  logic             s_axi_wlast_i,
+    input  logic             s_axi_wvalid_i,
+    output logic             s_axi_wready_o,
+    output logic [AxiIw-1:0] s_axi_bid_o,
+    output logic [      1:0] s_axi_bresp_o,
+    output logic             s_axi_bvalid_o,
+    input  logic             s_axi_bready_i,
+    input  logic [AxiIw-1:0] s_axi_arid_i,
+    input  logic [     31:0] s_axi_araddr_i,
+    input  logic [      7:0] s_axi_arlen_i,
+    input  logic [      2:0] s_axi_arsize_i,
+    input  logic [      1:0] s_axi_arburst_i,
+    input  logic             s_axi_arlock_i,
+    input  logic [      3:0] s_axi_arcache_i,
+    input  logic [      2:0] s_axi_arprot_i,
+    input  logic [      3:0] s_axi_arqos_i,
+    input  logic             s_axi_arvalid_i,
+    output logic             s_axi_arready_o,
+    output logic [AxiIw-1:0] s_axi_rid_o,
+    output logic [AxiDw-1:0] s_axi_rdata_o,
+    output logic [      1:0] s_axi_rresp_o,
+    output logic             s_axi_rlast_o,
+    output logic             s_axi_rvalid_o,
+    input  logic             s_axi_rready_i,
+    // Peripheral port (32-bit, single cycle request, non-posted)
+    output logic             periph_req_o,
+    output logic             periph_we_o,
+    output logic [     31:0] periph_addr_o,
+    output logic [      3:0] periph_be_o,
+    output logic [     31:0] periph_wdata_o,
+    input  logic             periph_rvalid_i,
+    input  logic [     31:0] periph_rdata_i,
+    input  logic             periph_err_i,
+    // Interrupts (level or rising edge per source, as programmed) and non-maskable interrupt
+    input  logic [ IrqN-1:0] irq_i,
+    input  logic             nmi_i,
+    // APB4 debug port (own clock and reset)
+    input  logic             dbg_pclk_i,
+    input  logic             dbg_presetn_i,
+    input  logic             dbg_psel_i,
+    input  logic             dbg_penable_i,
+    input  logic [     11:0] dbg_paddr_i,
+    input  logic             dbg_pwrite_i,
+    input  logic [     31:0] dbg_pwdata_i,
+    input  logic [      3:0] dbg_pstrb_i,
+    input  logic [      2:0] dbg_pprot_i,
+    output logic             dbg_pready_o,
+    output logic [     31:0] dbg_prdata_o,
+    output logic             dbg_pslverr_o,
+    // Watchdog clock and reset
+    input  logic             wdt_clk_i,
+    input  logic             wdt_rst_ni,
+    // Fault outputs
+    output logic             fault_o,
+    output logic             safe_state_o,
+    output logic             reset_req_o
+);
+
+  // ---------------------------------------------------------------------------------------------
+  // Types
+  // ---------------------------------------------------------------------------------------------
+  `IB_AXI_TYPEDEF_AX(axi_ax_t, AxiIw)
+  `IB_AXI_TYPEDEF_W(axi_w_t, AxiDw)
+  `IB_AXI_TYPEDEF_B(axi_b_t, AxiIw)
+  `IB_AXI_TYPEDEF_R(axi_r_t, AxiIw, AxiDw)
+
+  // ---------------------------------------------------------------------------------------------
+  // Elaboration checks
+  // ---------------------------------------------------------------------------------------------
+  if (AxiDw != 32 && AxiDw != 64) begin : g_chk_axi_dw
+    $error("ib_top: AxiDataWidth must be 32 or 64");
+  end
+  if (AxiIw != 4) begin : g_chk_axi_iw
+    $error("ib_top: AxiIdWidth must be 4");
+  end
+  if (IrqN < 1 || IrqN > 64) begin : g_chk_irq
+    $error("ib_top: IrqSources must be 1..64");
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Reset synchronization (core domain)
+  // ---------------------------------------------------------------------------------------------
+  logic rst_core_n;
+
+  ib_rst_sync u_rst_sync_core (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .test_mode_i(1'b0),
+      .rst_no     (rst_core_n)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Core
+  // ---------------------------------------------------------------------------------------------
+  logic               imem_valid;
+  ib_imem_req_t       imem_req;
+  logic               imem_gnt;
+  logic               imem_rsp_valid;
+  ib_mem_rsp_t        imem_rsp;
+  logic               itcm_d_valid;
+  ib_tcm_req_t        itcm_d_req;
+  logic               itcm_d_gnt;
+  logic               itcm_d_rsp_valid;
+  ib_mem_rsp_t        itcm_d_rsp;
+  logic               dtcm_d_valid;
+  ib_tcm_req_t        dtcm_d_req;
+  logic               dtcm_d_gnt;
+  logic               dtcm_d_rsp_valid;
+  ib_mem_rsp_t        dtcm_d_rsp;
+  logic               dc_valid;
+  ib_tcm_req_t        dc_req;
+  logic               dc_rsp_valid;
+  ib_mem_rsp_t        dc_rsp;
+  logic               drain_valid;
+  ib_tcm_req_t        drain_req;
+  logic               drain_gnt;
+  logic               dev_valid;
+  ib_dev_req_t        dev_req;
+  logic               dev_ready;
+  logic               dev_rsp_valid;
+  ib_dev_rsp_t        dev_rsp;
+  logic               dma_wr_valid;
+  ib_dma_wr_t         dma_wr;
+  ib_irq_t            core_irq;
+  ib_retire_t   [1:0] retire;
+
+  ib_core #(
+      .Cfg(Cfg)
+  ) u_core (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_core_n),
+      .hart_id_i       (hart_id_i),
+      .boot_addr_i     (boot_addr_i),
+      .fetch_enable_i  (fetch_enable_i),
+      .imem_valid_o    (imem_valid),
+      .imem_req_o      (imem_req),
+      .imem_gnt_i      (imem_gnt),
+      .imem_rsp_valid_i(imem_rsp_valid),
+      .imem_rsp_i      (imem_rsp),
+      .itcm_valid_o    (itcm_d_valid),
+      .itcm_req_o      (itcm_d_req),
+      .itcm_gnt_i      (itcm_d_gnt),
+      .itcm_rsp_valid_i(itcm_d_rsp_valid),
+      .itcm_rsp_i      (itcm_d_rsp),
+      .dtcm_valid_o    (dtcm_d_valid),
+      .dtcm_req_o      (dtcm_d_req),
+      .dtcm_gnt_i      (dtcm_d_gnt),
+      .dtcm_rsp_valid_i(dtcm_d_rsp_valid),
+      .dtcm_rsp_i      (dtcm_d_rsp),
+      .dc_valid_o      (dc_valid),
+      .dc_req_o        (dc_req),
+      .dc_gnt_i        (1'b1),
+      .dc_rsp_valid_i  (dc_rsp_valid),
+      .dc_rsp_i        (dc_rsp),
+      .drain_valid_o   (drain_valid),
+      .drain_req_o     (drain_req),
+      .drain_gnt_i     (drain_gnt),
+      .dev_valid_o     (dev_valid),
+      .dev_req_o       (dev_req),
+      .dev_ready_i     (dev_ready),
+      .dev_rsp_valid_i (dev_rsp_valid),
+      .dev_rsp_i       (dev_rsp),
+      .dma_wr_valid_i  (dma_wr_valid),
+      .dma_wr_i        (dma_wr),
+      .irq_i           (core_irq),
+      .mtime_i         (64'd0),
+      .retire_o        (retire)
+  );
+
+  // Interrupt controller and machine timer are not built: no maskable interrupt is raised.
+  // The NMI input goes straight to the core (level, held until taken).
+  always_comb begin
+    core_irq     = '0;
+    core_irq.nmi = nmi_i;
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Routing of the fetch port and the store-buffer drain by region
+  // ---------------------------------------------------------------------------------------------
+  // Fetch outside the ITCM needs the I-cache (not built): it is answered one cycle later with a
+  // bus error, so the instruction carries an access fault. Both targets answer after exactly one
+  // cycle, so responses stay in order.
+  logic        fetch_itcm;
+  logic        itcm_f_gnt;
+  logic        itcm_f_rsp_valid;
+  ib_mem_rsp_t itcm_f_rsp;
+  logic        fetch_err_q;
+
+  assign fetch_itcm = ib_in_tcm(imem_req.addr, Cfg.ItcmBase, Cfg.ItcmBytes);
+  assign imem_gnt   = fetch_itcm ? itcm_f_gnt : 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      fetch_err_q <= 1'b0;
+    end else begin
+      fetch_err_q <= imem_valid && !fetch_itcm;
+    end
+  end
+
+  always_comb begin
+    imem_rsp_valid = itcm_f_rsp_valid || fetch_err_q;
+    imem_rsp       = itcm_f_rsp;
+    if (fetch_err_q) begin
+      imem_rsp     = '0;
+      imem_rsp.err = 1'b1;
+    end
+  end
+
+  // Cacheable data reads need the D-cache (not built): answered with a bus error.
+  logic dc_err_q;
+
+  always_ff @(posedge clk_i or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      dc_err_q <= 1'b0;
+    end else begin
+      dc_err_q <= dc_valid;
+    end
+  end
+
+  always_comb begin
+    dc_rsp_valid = dc_err_q;
+    dc_rsp       = '0;
+    dc_rsp.err   = 1'b1;
+  end
+
+  // The store buffer only holds stores to the TCMs until the D-cache lands (the LSU faults the
+  // others), so the drain goes to the ITCM or the DTCM.
+  logic drain_itcm;
+  logic itcm_drain_gnt;
+  logic dtcm_drain_gnt;
+
+  assign drain_itcm = ib_in_tcm(drain_req.addr, Cfg.ItcmBase, Cfg.ItcmBytes);
+  assign drain_gnt  = drain_itcm ? itcm_drain_gnt : dtcm_drain_gnt;
+
+  // ---------------------------------------------------------------------------------------------
+  // AXI4 slave port into the TCMs
+  // ---------------------------------------------------------------------------------------------
+  axi_ax_t     s_aw;
+  axi_w_t      s_w;
+  axi_b_t      s_b;
+  axi_ax_t     s_ar;
+  axi_r_t      s_r;
+  logic        sl_itcm_valid;
+  ib_tcm_req_t sl_itcm_req;
+  logic        sl_itcm_gnt;
+  logic        sl_itcm_rsp_valid;
+  ib_mem_rsp_t sl_itcm_rsp;
+  logic        sl_dtcm_valid;
+  ib_tcm_req_t sl_dtcm_req;
+  logic        sl_dtcm_gnt;
+  logic        sl_dtcm_rsp_valid;
+  ib_mem_rsp_t sl_dtcm_rsp;
+
+  always_comb begin
+    s_aw.id    = s_axi_awid_i;
+    s_aw.addr  = s_axi_awaddr_i;
+    s_aw.len   = s_axi_awlen_i;
+    s_aw.size  = s_axi_awsize_i;
+    s_aw.burst = s_axi_awburst_i;
+    s_aw.lock  = s_axi_awlock_i;
+    s_aw.cache = s_axi_awcache_i;
+    s_aw.prot  = s_axi_awprot_i;
+    s_aw.qos   = s_axi_awqos_i;
+    s_w.data   = s_axi_wdata_i;
+    s_w.strb   = s_axi_wstrb_i;
+    s_w.last   = s_axi_wlast_i;
+    s_ar.id    = s_axi_arid_i;
+    s_ar.addr  = s_axi_araddr_i;
+    s_ar.len   = s_axi_arlen_i;
+    s_ar.size  = s_axi_arsize_i;
+    s_ar.burst = s_axi_arburst_i;
+    s_ar.lock  = s_axi_arlock_i;
+    s_ar.cache = s_axi_arcache_i;
+    s_ar.prot  = s_axi_arprot_i;
+    s_ar.qos   = s_axi_arqos_i;
+  end
+
+  assign s_axi_bid_o   = s_b.id;
+  assign s_axi_bresp_o = s_b.resp;
+  assign s_axi_rid_o   = s_r.id;
+  assign s_axi_rdata_o = s_r.data;
+  assign s_axi_rresp_o = s_r.resp;
+  assign s_axi_rlast_o = s_r.last;
+
+  ib_axi_slave #(
+      .Cfg      (Cfg),
+      .aw_chan_t(axi_ax_t),
+      .w_chan_t (axi_w_t),
+      .b_chan_t (axi_b_t),
+      .ar_chan_t(axi_ax_t),
+      .r_chan_t (axi_r_t)
+  ) u_axi_slave (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_core_n),
+      .aw_valid_i      (s_axi_awvalid_i),
+      .aw_i            (s_aw),
+      .aw_ready_o      (s_axi_awready_o),
+      .w_valid_i       (s_axi_wvalid_i),
+      .w_i             (s_w),
+      .w_ready_o       (s_axi_wready_o),
+      .b_valid_o       (s_axi_bvalid_o),
+      .b_o             (s_b),
+      .b_ready_i       (s_axi_bready_i),
+      .ar_valid_i      (s_axi_arvalid_i),
+      .ar_i            (s_ar),
+      .ar_ready_o      (s_axi_arready_o),
+      .r_valid_o       (s_axi_rvalid_o),
+      .r_o             (s_r),
+      .r_ready_i       (s_axi_rready_i),
+      .itcm_valid_o    (sl_itcm_valid),
+      .itcm_req_o      (sl_itcm_req),
+      .itcm_gnt_i      (sl_itcm_gnt),
+      .itcm_rsp_valid_i(sl_itcm_rsp_valid),
+      .itcm_rsp_i      (sl_itcm_rsp),
+      .dtcm_valid_o    (sl_dtcm_valid),
+      .dtcm_req_o      (sl_dtcm_req),
+      .dtcm_gnt_i      (sl_dtcm_gnt),
+      .dtcm_rsp_valid_i(sl_dtcm_rsp_valid),
+      .dtcm_rsp_i      (sl_dtcm_rsp),
+      .dma_wr_valid_o  (dma_wr_valid),
+      .dma_wr_o        (dma_wr)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // ITCM and DTCM
+  // ---------------------------------------------------------------------------------------------
+  logic          itcm_err_valid;
+  ib_err_event_t itcm_err;
+  logic          dtcm_err_valid;
+  ib_err_event_t dtcm_err;
+
+  ib_tcm_ctrl #(
+      .Cfg      (Cfg),
+      .SizeBytes(Cfg.ItcmBytes),
+      .BaseAddr (Cfg.ItcmBase),
+      .ErrSrc   (ESRC_ITCM)
+  ) u_itcm (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_core_n),
+      .core_a_valid_i    (imem_valid && fetch_itcm),
+      .core_a_req_i      (fetch_req(imem_req)),
+      .core_a_gnt_o      (itcm_f_gnt),
+      .core_a_rsp_valid_o(itcm_f_rsp_valid),
+      .core_a_rsp_o      (itcm_f_rsp),
+      .core_b_valid_i    (itcm_d_valid),
+      .core_b_req_i      (itcm_d_req),
+      .core_b_gnt_o      (itcm_d_gnt),
+      .core_b_rsp_valid_o(itcm_d_rsp_valid),
+      .core_b_rsp_o      (itcm_d_rsp),
+      .drain_valid_i     (drain_valid && drain_itcm),
+      .drain_req_i       (drain_req),
+      .drain_gnt_o       (itcm_drain_gnt),
+      .axi_valid_i       (sl_itcm_valid),
+      .axi_req_i         (sl_itcm_req),
+      .axi_gnt_o         (sl_itcm_gnt),
+      .axi_rsp_valid_o   (sl_itcm_rsp_valid),
+      .axi_rsp_o         (sl_itcm_rsp),
+      .scrub_valid_i     (1'b0),
+      .scrub_req_i       ('0),
+      .scrub_gnt_o       (),
+      .scrub_rsp_valid_o (),
+      .scrub_rsp_o       (),
+      .starve_limit_i    (Cfg.TcmStarveReset),
+      .err_valid_o       (itcm_err_valid),
+      .err_o             (itcm_err)
+  );
+
+  ib_tcm_ctrl #(
+      .Cfg      (Cfg),
+      .SizeBytes(Cfg.DtcmBytes),
+      .BaseAddr (Cfg.DtcmBase),
+      .ErrSrc   (ESRC_DTCM)
+  ) u_dtcm (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_core_n),
+      .core_a_valid_i    (dtcm_d_valid),
+      .core_a_req_i      (dtcm_d_req),
+      .core_a_gnt_o      (dtcm_d_gnt),
+      .core_a_rsp_valid_o(dtcm_d_rsp_valid),
+      .core_a_rsp_o      (dtcm_d_rsp),
+      .core_b_valid_i    (1'b0),
+      .core_b_req_i      ('0),
+      .core_b_gnt_o      (),
+      .core_b_rsp_valid_o(),
+      .core_b_rsp_o      (),
+      .drain_valid_i     (drain_valid && !drain_itcm),
+      .drain_req_i       (drain_req),
+      .drain_gnt_o       (dtcm_drain_gnt),
+      .axi_valid_i       (sl_dtcm_valid),
+      .axi_req_i         (sl_dtcm_req),
+      .axi_gnt_o         (sl_dtcm_gnt),
+      .axi_rsp_valid_o   (sl_dtcm_rsp_valid),
+      .axi_rsp_o         (sl_dtcm_rsp),
+      .scrub_valid_i     (1'b0),
+      .scrub_req_i       ('0),
+      .scrub_gnt_o       (),
+      .scrub_rsp_valid_o (),
+      .scrub_rsp_o       (),
+      .starve_limit_i    (Cfg.TcmStarveReset),
+      .err_valid_o       (dtcm_err_valid),
+      .err_o             (dtcm_err)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Device accesses: peripheral port; core-local registers and AXI device are not built
+  // ---------------------------------------------------------------------------------------------
+  ib_dev_bridge #(
+      .Cfg(Cfg)
+  ) u_dev_bridge (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_core_n),
+      .dev_valid_i    (dev_valid),
+      .dev_req_i      (dev_req),
+      .dev_ready_o    (dev_ready),
+      .dev_rsp_valid_o(dev_rsp_valid),
+      .dev_rsp_o      (dev_rsp),
+      .periph_req_o   (periph_req_o),
+      .periph_we_o    (periph_we_o),
+      .periph_addr_o  (periph_addr_o),
+      .periph_be_o    (periph_be_o),
+      .periph_wdata_o (periph_wdata_o),
+      .periph_rvalid_i(periph_rvalid_i),
+      .periph_rdata_i (periph_rdata_i),
+      .periph_err_i   (periph_err_i)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Units not built yet: idle outputs
+  // ---------------------------------------------------------------------------------------------
+  // AXI4 instruction master (I-cache): no request; R accepted and dropped.
+  assign m_axi_i_arid_o    = '0;
+  assign m_axi_i_araddr_o  = '0;
+  assign m_axi_i_arlen_o   = '0;
+  assign m_axi_i_arsize_o  = '0;
+  assign m_axi_i_arburst_o = AXI_BURST_INCR;
+  assign m_axi_i_arlock_o  = 1'b0;
+  assign m_axi_i_arcache_o = '0;
+  assign m_axi_i_arprot_o  = '0;
+  assign m_axi_i_arqos_o   = '0;
+  assign m_axi_i_arvalid_o = 1'b0;
+  assign m_axi_i_rready_o  = 1'b1;
+  // AXI4 data master (D-cache, uncached and device paths): no request; B and R accepted.
+  assign m_axi_d_awid_o    = '0;
+  assign m_axi_d_awaddr_o  = '0;
+  assign m_axi_d_awlen_o   = '0;
+  assign m_axi_d_awsize_o  = '0;
+  assign m_axi_d_awburst_o = AXI_BURST_INCR;
+  assign m_axi_d_awlock_o  = 1'b0;
+  assign m_axi_d_awcache_o = '0;
+  assign m_axi_d_awprot_o  = '0;
+  assign m_axi_d_awqos_o   = '0;
+  assign m_axi_d_awvalid_o = 1'b0;
+  assign m_axi_d_wdata_o   = '0;
+  assign m_axi_d_wstrb_o   = '0;
+  assign m_axi_d_wlast_o   = 1'b0;
+  assign m_axi_d_wvalid_o  = 1'b0;
+  assign m_axi_d_bready_o  = 1'b1;
+  assign m_axi_d_arid_o    = '0;
+  assign m_axi_d_araddr_o  = '0;
+  assign m_axi_d_arlen_o   = '0;
+  assign m_axi_d_arsize_o  = '0;
+  assign m_axi_d_arburst_o = AXI_BURST_INCR;
+  assign m_axi_d_arlock_o  = 1'b0;
+  assign m_axi_d_arcache_o = '0;
+  assign m_axi_d_arprot_o  = '0;
+  assign m_axi_d_arqos_o   = '0;
+  assign m_axi_d_arvalid_o = 1'b0;
+  assign m_axi_d_rready_o  = 1'b1;
+  // APB4 debug port (debug unit): every access completes at once with PSLVERR.
+  assign dbg_pready_o      = 1'b1;
+  assign dbg_prdata_o      = '0;
+  assign dbg_pslverr_o     = 1'b1;
+  // Fault collector and watchdog: no fault reported.
+  assign fault_o           = 1'b0;
+  assign safe_state_o      = 1'b0;
+  assign reset_req_o       = 1'b0;
+
+  // Inputs of units not built yet.
+  logic unused_inputs;
+  assign unused_inputs = ^{irq_i, m_axi_i_arready_i, m_axi_i_rid_i, m_axi_i_rdata_i,
+                           m_axi_i_rresp_i, m_axi_i_rlast_i, m_axi_i_rvalid_i,
+                           m_axi_d_awready_i, m_axi_d_wready_i, m_axi_d_bid_i, m_axi_d_bresp_i,
+                           m_axi_d_bvalid_i, m_axi_d_arready_i, m_axi_d_rid_i, m_axi_d_rdata_i,
+                           m_axi_d_rresp_i, m_axi_d_rlast_i, m_axi_d_rvalid_i, dbg_pclk_i,
+                           dbg_presetn_i, dbg_psel_i, dbg_penable_i, dbg_paddr_i, dbg_pwrite_i,
+                           dbg_pwdata_i, dbg_pstrb_i, dbg_pprot_i, wdt_clk_i, wdt_rst_ni,
+                           itcm_err_valid, itcm_err, dtcm_err_valid, dtcm_err, dc_req, retire};
+
+  // Fetch request as a TCM read of the 64-bit block.
+  function automatic ib_tcm_req_t fetch_req(ib_imem_req_t req);
+    ib_tcm_req_t r;
+    r      = '0;
+    r.addr = req.addr;
+    return r;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // The fetch error responder and the ITCM both answer one cycle after the grant.
+  a_fetch_rsp_one_source :
+  assert property (@(posedge clk_i) disable iff (!rst_core_n) !(itcm_f_rsp_valid && fetch_err_q));
+  // The drain only targets the TCMs.
+  a_drain_tcm :
+  assert property (@(posedge clk_i) disable iff (!rst_core_n)
+    drain_valid |-> (drain_itcm || ib_in_tcm(
+      drain_req.addr, Cfg.DtcmBase, Cfg.DtcmBytes
+  )));
+`endif
+
+endmodule : ib_top
