@@ -319,14 +319,25 @@ module ib_top
     dc_rsp.err   = 1'b1;
   end
 
-  // The store buffer only holds stores to the TCMs until the D-cache lands (the LSU faults the
-  // others), so the drain goes to the ITCM or the DTCM.
+  // The drain goes to the ITCM or the DTCM. A committed store to cacheable AXI memory needs the
+  // D-cache (not built): it is granted and dropped so that the store buffer keeps draining.
   logic drain_itcm;
+  logic drain_dtcm;
   logic itcm_drain_gnt;
   logic dtcm_drain_gnt;
 
   assign drain_itcm = ib_in_tcm(drain_req.addr, Cfg.ItcmBase, Cfg.ItcmBytes);
-  assign drain_gnt  = drain_itcm ? itcm_drain_gnt : dtcm_drain_gnt;
+  assign drain_dtcm = ib_in_tcm(drain_req.addr, Cfg.DtcmBase, Cfg.DtcmBytes);
+
+  always_comb begin
+    if (drain_itcm) begin
+      drain_gnt = itcm_drain_gnt;
+    end else if (drain_dtcm) begin
+      drain_gnt = dtcm_drain_gnt;
+    end else begin
+      drain_gnt = 1'b1;
+    end
+  end
 
   // ---------------------------------------------------------------------------------------------
   // AXI4 slave port into the TCMs
@@ -346,6 +357,8 @@ module ib_top
   logic        sl_dtcm_gnt;
   logic        sl_dtcm_rsp_valid;
   ib_mem_rsp_t sl_dtcm_rsp;
+  logic        sl_itcm_wr_err;
+  logic        sl_dtcm_wr_err;
 
   always_comb begin
     s_aw.id    = s_axi_awid_i;
@@ -413,6 +426,8 @@ module ib_top
       .dtcm_gnt_i      (sl_dtcm_gnt),
       .dtcm_rsp_valid_i(sl_dtcm_rsp_valid),
       .dtcm_rsp_i      (sl_dtcm_rsp),
+      .itcm_wr_err_i   (sl_itcm_wr_err),
+      .dtcm_wr_err_i   (sl_dtcm_wr_err),
       .dma_wr_valid_o  (dma_wr_valid),
       .dma_wr_o        (dma_wr)
   );
@@ -424,6 +439,8 @@ module ib_top
   ib_err_event_t itcm_err;
   logic          dtcm_err_valid;
   ib_err_event_t dtcm_err;
+  logic          itcm_err_lost;
+  logic          dtcm_err_lost;
 
   ib_tcm_ctrl #(
       .Cfg      (Cfg),
@@ -451,6 +468,7 @@ module ib_top
       .axi_gnt_o         (sl_itcm_gnt),
       .axi_rsp_valid_o   (sl_itcm_rsp_valid),
       .axi_rsp_o         (sl_itcm_rsp),
+      .axi_wr_err_o      (sl_itcm_wr_err),
       .scrub_valid_i     (1'b0),
       .scrub_req_i       ('0),
       .scrub_gnt_o       (),
@@ -458,7 +476,8 @@ module ib_top
       .scrub_rsp_o       (),
       .starve_limit_i    (Cfg.TcmStarveReset),
       .err_valid_o       (itcm_err_valid),
-      .err_o             (itcm_err)
+      .err_o             (itcm_err),
+      .err_lost_o        (itcm_err_lost)
   );
 
   ib_tcm_ctrl #(
@@ -479,7 +498,7 @@ module ib_top
       .core_b_gnt_o      (),
       .core_b_rsp_valid_o(),
       .core_b_rsp_o      (),
-      .drain_valid_i     (drain_valid && !drain_itcm),
+      .drain_valid_i     (drain_valid && drain_dtcm),
       .drain_req_i       (drain_req),
       .drain_gnt_o       (dtcm_drain_gnt),
       .axi_valid_i       (sl_dtcm_valid),
@@ -487,6 +506,7 @@ module ib_top
       .axi_gnt_o         (sl_dtcm_gnt),
       .axi_rsp_valid_o   (sl_dtcm_rsp_valid),
       .axi_rsp_o         (sl_dtcm_rsp),
+      .axi_wr_err_o      (sl_dtcm_wr_err),
       .scrub_valid_i     (1'b0),
       .scrub_req_i       ('0),
       .scrub_gnt_o       (),
@@ -494,7 +514,8 @@ module ib_top
       .scrub_rsp_o       (),
       .starve_limit_i    (Cfg.TcmStarveReset),
       .err_valid_o       (dtcm_err_valid),
-      .err_o             (dtcm_err)
+      .err_o             (dtcm_err),
+      .err_lost_o        (dtcm_err_lost)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -580,7 +601,7 @@ module ib_top
                            m_axi_d_rresp_i, m_axi_d_rlast_i, m_axi_d_rvalid_i, dbg_pclk_i,
                            dbg_presetn_i, dbg_psel_i, dbg_penable_i, dbg_paddr_i, dbg_pwrite_i,
                            dbg_pwdata_i, dbg_pstrb_i, dbg_pprot_i, wdt_clk_i, wdt_rst_ni,
-                           itcm_err_valid, itcm_err, dtcm_err_valid, dtcm_err, dc_req, retire};
+                           itcm_err_valid, itcm_err, itcm_err_lost, dtcm_err_valid, dtcm_err, dtcm_err_lost, dc_req, retire};
 
   // Fetch request as a TCM read of the 64-bit block.
   function automatic ib_tcm_req_t fetch_req(ib_imem_req_t req);
@@ -597,12 +618,6 @@ module ib_top
   // The fetch error responder and the ITCM both answer one cycle after the grant.
   a_fetch_rsp_one_source :
   assert property (@(posedge clk_i) disable iff (!rst_core_n) !(itcm_f_rsp_valid && fetch_err_q));
-  // The drain only targets the TCMs.
-  a_drain_tcm :
-  assert property (@(posedge clk_i) disable iff (!rst_core_n)
-    drain_valid |-> (drain_itcm || ib_in_tcm(
-      drain_req.addr, Cfg.DtcmBase, Cfg.DtcmBytes
-  )));
 `endif
 
 endmodule : ib_top

@@ -1,0 +1,509 @@
+Load-store unit
+===============
+
+``ib_lsu`` executes the memory uops of the pipeline: loads, stores, LR/SC, AMOs, FENCE, FENCE.I
+and the Zicbom cache-block operations. It spans three stages: EX (address generation, alignment,
+region decode, the RAM request of loads), ME (read data, store-buffer forwarding, the store-buffer
+entry, device accesses, AMO and SC sequences, fences) and WB (alignment and extension of the
+result, exceptions, retirement fields, store commit). The port list is in :doc:`interfaces`
+(``ib_lsu``); the stage rules of the core that drives it are in :doc:`pipeline`. Cycle numbers
+below count core clock cycles.
+
+Files (``rtl/lsu.f``):
+
+=========================  ========================================================================
+file                       content
+=========================  ========================================================================
+``ib_lsu_pkg.sv``          ME action encoding (``ib_lsu_kind_e``), lane and data-replication
+                           functions, reservation granule size
+``ib_lsu_agu.sv``          EX: address adder, region decode of the base and of the address,
+                           alignment check, exception and ME action (combinational)
+``ib_store_buffer.sv``     store buffer: entries, commit, flush, in-order drain, forwarding lookup
+``ib_lsu_seq.sv``          ME sequencer: device access, AMO and SC sequences
+``ib_amo_alu.sv``          AMO operation (combinational)
+``ib_lsu_resv.sv``         LR/SC reservation and its DMA comparators
+``ib_lsu_align.sv``        WB: byte/halfword/word select and sign or zero extension (combinational)
+``ib_lsu.sv``              the unit: EX, ME and WB registers, port multiplexing, load path
+=========================  ========================================================================
+
+Structure
+---------
+
+::
+
+     EX                            ME                                  WB
+   ex_rs1 + imm --+-- addr ------> me_addr ----------------------->  wb_addr -> tval, retire addr
+   (ib_lsu_agu)   |                  |  forwarding lookup              |
+   region(rs1) ---+-> read request   v                                 v
+   region(addr)   |   ITCM/DTCM/dc  ib_store_buffer <-- push (store) ib_lsu_align -> wb_result
+   alignment ---->|   (from addr)    | drain port --> ITCM/DTCM/dc      |
+   exception,     v                  v                                 v
+   ME action --> ME register ---> load data select (rsp | forward) -> WB register
+                                  ib_lsu_seq: device, AMO, SC -----/   exc, retire fields
+                                  ib_lsu_resv: reservation <--------- LR commit, SC, DMA
+
+Ports used per operation:
+
+========================  =================================================================
+port                      used by
+========================  =================================================================
+``itcm_*``                loads from ITCM (read only)
+``dtcm_*``                loads and LR from DTCM, the AMO locked read and write, the SC write
+``dc_*``                  loads from cacheable AXI memory (read only)
+``drain_*``               the store buffer's writes (ITCM, DTCM, cacheable AXI memory)
+``dev_*``                 loads and stores to the core-local, peripheral and AXI-device regions
+========================  =================================================================
+
+EX stage
+--------
+
+Address generation
+~~~~~~~~~~~~~~~~~~
+
+One adder: ``addr = ex_rs1_i + ex_uop_i.imm``. Its output goes directly (through one 2:1
+multiplexer whose select comes from ME registers, see *Port multiplexing*) to the address of the
+TCM and D-cache read ports, because the RAM samples the address at the end of EX. CBO
+instructions use the same adder (their immediate is zero).
+
+Region decode
+~~~~~~~~~~~~~
+
+Two decodes with ``ib_pkg::ib_region`` of the configuration:
+
+* *base region* = ``ib_region(Cfg, ex_rs1_i)``, decoded from the base register in parallel with
+  the adder. It alone selects the read port in EX (ITCM, DTCM or D-cache), so the request valid
+  does not wait for the adder's carry chain.
+* *address region* = ``ib_region(Cfg, addr)``, decoded from the adder output. It is used only
+  for values registered into ME: the exception, the ME action, the region of the ME register and
+  the "read is usable" flag.
+
+When the two differ (the offset crossed a region boundary, rare), the read issued in EX is not
+used: ME requests again on the port of the address region, or raises the access fault, or starts
+the device access (ME confirms the region). An access to a region boundary therefore costs one
+or two cycles more, never a wrong result.
+
+Alignment
+~~~~~~~~~
+
+Every access must be naturally aligned: a halfword needs ``addr[0] = 0``, a word
+``addr[1:0] = 0``. LR, SC and AMOs are word accesses whatever ``mem_size`` says. CBO
+instructions, FENCE and FENCE.I have no alignment check.
+
+Exception and ME action
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The exception (cause) and what ME does with the uop (its *action*, ``ib_lsu_kind_e``) are decided
+in EX from the operation, the address region and the alignment, and registered. An exception
+never makes a bus cycle. A misaligned address takes priority over an access fault.
+
+====================  ================  ==================  =================================
+operation             misaligned        address region      result
+====================  ================  ==================  =================================
+load (LB..LW, LBU,    load misaligned   none                load access fault
+LHU)                                    ITCM, DTCM, AXI     action READ
+                                        memory
+                                        core-local,         action DEV
+                                        peripheral, AXI
+                                        device
+store (SB, SH, SW)    store misaligned  none                store access fault
+                                        ITCM, DTCM, AXI     action STORE (store buffer)
+                                        memory
+                                        device regions      action DEV
+LR.W                  load misaligned   DTCM                action READ (reservation at
+                                                            commit)
+                                        any other           load access fault
+SC.W                  store misaligned  DTCM                action SC
+                                        any other           store access fault
+AMO*.W                store misaligned  DTCM                action AMO
+                                        any other           store access fault
+FENCE, FENCE.I        -                 -                   action FENCE
+CBO.CLEAN/FLUSH/      -                 none                store access fault
+INVAL                                   any other           no operation (action NONE)
+====================  ================  ==================  =================================
+
+``mtval`` of every LSU exception is the effective address ``addr`` (for CBO: ``rs1``, since the
+immediate is zero). A uop that already carries an exception from fetch or decode
+(``ex_uop_i.exc``) does nothing in the LSU (action NONE, no LSU exception).
+
+CBO operations: on ITCM and DTCM they are no-operations (the TCMs have no cache). On cacheable
+AXI memory they are no-operations until the D-cache exists; they will then be sent to it. On the
+device regions they are no-operations too (nothing is cached there).
+
+Read request in EX
+~~~~~~~~~~~~~~~~~~
+
+A load or LR in EX requests the port of its base region in the cycle EX advances into ME
+(``ex_valid_i & ex_adv_i``, not in a flush cycle):
+
+* ITCM: ``itcm_valid_o``; DTCM: ``dtcm_valid_o``; cacheable AXI memory: ``dc_valid_o`` (only
+  while fewer than two D-cache reads are outstanding);
+* request: ``addr`` = the adder output (the 64-bit word is ``addr[31:3]``), ``we = 0``,
+  ``be = 0``, ``wdata = 0``, ``lock = 0``.
+
+No request is made for the base regions none and device. The request is made without knowing
+the alignment or the address region; a read that turns out unusable (misaligned, exception,
+address region different from the base region) is answered and dropped. A load that is killed
+after EX (the younger slot behind a mispredicted branch, ``me_valid_i`` low in ME) is also only
+answered and dropped.
+
+Store data
+~~~~~~~~~~
+
+The store data (and the SC and AMO operand) is ``ex_rs2_i`` replicated over the 32-bit word:
+byte ``{4{rs2[7:0]}}``, halfword ``{2{rs2[15:0]}}``, word ``rs2``; the byte lanes of the
+access in the word, ``be4 = size mask << addr[1:0]``, select the bytes that count. Both are
+registered into ME.
+
+ME stage
+--------
+
+ME holds one memory uop (``me_valid_i`` says whether it is still valid). It completes in the
+first cycle in which its action's condition below holds; until then ``me_stall_o`` is high.
+
+============  ==================================================================================
+action        ME completes when
+============  ==================================================================================
+exception     at once (the exception is passed to WB)
+NONE          at once
+READ          the read data is usable in this cycle (below)
+STORE         the store buffer is not full (the entry is written when ME advances)
+DEV           the device response arrives
+AMO, SC       the sequencer has finished (``ib_lsu_seq`` in its done state)
+FENCE         the store buffer is empty (FENCE and FENCE.I)
+============  ==================================================================================
+
+Loads (action READ)
+~~~~~~~~~~~~~~~~~~~
+
+Sources of the data, checked every cycle in ME from registered state:
+
+* *TCM response*: a TCM answers exactly one cycle after the grant. A flag registered in the
+  grant cycle ("the response of the next cycle is for the uop in ME and usable") marks the cycle
+  in which ``itcm_rsp_i``/``dtcm_rsp_i`` carries the data; it is set for a read granted in EX
+  whose base region equals its address region and that has no exception, and for a read granted
+  in ME.
+* *D-cache response*: in order, one or more cycles after the grant. The LSU counts outstanding
+  D-cache reads (at most two) and those whose response is to be dropped (reads of uops that left
+  ME or were flushed, and unusable reads); a response is for the uop in ME when no drop is
+  pending and the uop has a read outstanding. It is usable unless the read is stale (below).
+* *Forwarding*: the store-buffer lookup of the 64-bit word ``me_addr[31:3]`` (below). The load's
+  bytes are the ``be4`` lanes in the 32-bit half ``me_addr[2]``.
+
+Decision in a cycle:
+
+#. *Full coverage*: every byte of the load is covered by some valid store-buffer entry
+   (speculative or committed). The data is the byte-wise merge, each byte from the youngest entry
+   that writes it. Memory data is not needed; a response arriving now or later is dropped.
+#. *Partial overlap*: some byte of the load is covered, another is not. ME stalls, without a
+   read request, until no entry overlaps the load (the overlapping entries have drained); a
+   response arriving meanwhile is dropped, since it may precede the drain. Then the read is
+   requested again.
+#. *No overlap*: the memory data of a usable response in this cycle is used. Without one, and
+   without a read outstanding for this uop, ME requests the read again from the registered
+   address on the port of the address region (``me_addr``), and keeps requesting until granted.
+
+Memory data: the 32-bit half ``addr[2]`` of ``rdata`` (already corrected by the TCM or the
+D-cache). An uncorrectable error in that half (``uncorr[addr[2]]``) or ``err`` gives a load
+access fault (``mtval`` = address); single-bit errors (``corr``) are corrected data and are
+simply used (their scrub and logging are done by the TCM and the fault collector). An error in
+the other half is ignored by the load. Forwarded data carries no error.
+
+Why the lookup in the cycle of the data is enough for a TCM: entries leave the buffer only by
+draining, and a drain write and a load read of the same 64-bit word are never granted in the same
+cycle (one access per TCM bank per cycle). So a read granted in cycle ``t`` sees every entry that
+drained before ``t``, and the entries still in the buffer when its data arrives in ``t+1`` are
+exactly the ones it may have missed. No entry is added while a load is in ME (only the uop in ME
+pushes).
+
+A D-cache read answers one or more cycles after its grant, so an entry can drain between the
+grant and the data: it is then neither in the read data nor in the buffer. While the ME load has
+a D-cache read outstanding, every drain grant of an entry that writes one of the load's bytes
+marks that read *stale*; the response of a stale read is dropped and the read is requested again
+(it then sees the drained data). The D-cache must not grant a drain write and a load read of the
+same 64-bit word in the same cycle, and a load granted after a drain write must see it.
+
+Stores (action STORE)
+~~~~~~~~~~~~~~~~~~~~~
+
+In the cycle ME advances with a store (and no flush), the store enters the store buffer as a
+speculative entry: word address ``addr[31:3]``, byte enables ``be4`` in the half ``addr[2]``, the
+replicated data in both halves. If the buffer is full (registered count), ME stalls; a drain in
+that cycle frees an entry for the next cycle. Stores to device regions do not use the buffer.
+
+Device accesses (action DEV)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Loads and stores to the core-local registers, the peripheral port and the AXI device region:
+
+#. ME waits until ``me_oldest_i`` (no older instruction is uncommitted) and the store buffer is
+   empty, outside a flush cycle.
+#. In that cycle ``dev_valid_o`` is raised with ``dev_req_o`` = {``addr``, ``we`` (store),
+   ``be`` = ``be4``, ``wdata`` = lane-aligned data}. From then on the access is not flushable:
+   valid and payload are held until ``dev_ready_i``.
+#. ME waits for ``dev_rsp_valid_i`` (one or more cycles after the handshake) and completes in
+   that cycle with ``rdata`` (loads) and ``err``. ``dev_rsp_valid_i`` must come from a register
+   (``ib_dev_bridge`` registers it), as it feeds ``me_stall_o``.
+
+``err`` gives a load access fault for a load and a store access fault for a store
+(``mtval`` = address). ``wb_noint_o`` is high while the access is in WB. One access is
+outstanding at a time.
+
+AMO (action AMO, DTCM only)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Sequencer states, one cycle each unless waiting for a grant:
+
+================  ===============================================================================
+state             work
+================  ===============================================================================
+idle              wait for ``me_oldest_i`` and an empty store buffer (outside a flush cycle);
+                  then request the locked read: ``dtcm_valid_o`` with ``we = 0``, ``lock = 1``;
+                  granted -> read response, else the locked-read state
+locked read       request the locked read again until granted (withdrawn on a flush)
+read response     the DTCM answers: capture the old 32-bit word of half ``addr[2]`` and its
+                  ``uncorr`` flag; uncorrectable -> unlock, else compute
+compute           ``new = amo(old, rs2)`` into a register (``ib_amo_alu``: swap, add, xor, and,
+                  or, min, max, minu, maxu)
+write             ``dtcm_valid_o`` with ``we = 1``, ``lock = 0``, ``be`` = the four bytes of half
+                  ``addr[2]`` (a full half, so no read-modify-write), ``wdata = {new, new}``;
+                  granted -> done
+unlock            uncorrectable old word: a read with ``lock = 0`` releases the bank (its
+                  response is ignored); granted -> done with a store/AMO access fault, nothing
+                  written
+done              ME completes; result = old word
+================  ===============================================================================
+
+The TCM keeps the bank locked from the locked read to core A's next access, so the read and the
+write are atomic against the AXI slave, the drain and the scrubber. Once the locked read is
+granted, the sequence completes even if the uop were flushed (an orphaned sequence unlocks
+instead of writing and holds ``me_stall_o`` until done; the core never flushes an oldest uop in
+ME, and an assertion checks it). An AMO takes five ME cycles without waits. ``wb_noint_o`` is high
+in WB. The AMO waits for an empty store buffer rather than "no entry to this word" so that the
+release ordering of ``.rl`` holds without decoding ``aq``/``rl``.
+
+LR and SC
+~~~~~~~~~
+
+LR.W is a load (action READ) from DTCM; its reservation is set when it commits (below). SC.W:
+
+#. ME waits for ``me_oldest_i`` and an empty store buffer (outside a flush cycle).
+#. If the reservation is valid, its granule is the SC's granule and no DMA write into that
+   granule is reported in this cycle: ``dtcm_valid_o`` with the write (``we = 1``, ``lock = 0``,
+   the four bytes of half ``addr[2]``, ``wdata = {rs2, rs2}``), repeated until granted; the SC
+   succeeds (result 0) in the grant cycle. If the check fails in any cycle before the grant, the
+   SC fails (result 1) and nothing is written.
+#. Either way the reservation is cleared; ME completes in the next cycle.
+
+The SC writes the DTCM directly rather than through the store buffer: the check and the write
+happen in the same cycle, so a DMA write into the granule that the TCM granted before the SC's
+write (reported by the AXI slave in the cycle after its grant, ``dma_wr_valid_i``) always makes
+the SC fail. ``wb_noint_o`` is high in WB for a successful SC.
+
+Reservation
+~~~~~~~~~~~
+
+One reservation: a valid bit and the 32-byte granule ``addr[31:5]``.
+
+* Replaced by an LR that commits (``wb_commit_i``) without exception: the granule becomes the
+  LR's, valid unless a DMA write into that granule was reported while the LR was in ME or WB (its
+  read may then be older than the DMA write: the reservation is invalid and the SC will fail,
+  which the ISA allows). Either way an older reservation is gone.
+* Cleared by every SC (success or failure), by ``resv_clear_i`` (trap, MRET, MNRET) and by
+  ``dma_wr_valid_i`` when ``dma_wr_i.addr[31:5]`` equals the granule. A clear in the same cycle
+  as a set wins.
+
+FENCE, FENCE.I
+~~~~~~~~~~~~~~
+
+Both wait in ME until the store buffer is empty (a store in WB has its speculative entry in the
+buffer, so it is included). Device accesses are non-posted and complete in ME, and loads complete
+in ME, so an empty buffer is the whole ordering work. The I-cache invalidation and refetch of
+FENCE.I are done at commit by the core; the D-cache write-back comes with the D-cache.
+
+Port multiplexing
+~~~~~~~~~~~~~~~~~
+
+Each read port carries either the EX request or an ME request (read again, AMO, SC). ME has
+priority: its requests occur only while ME stalls, when EX does not advance, and the EX request
+is additionally masked when ME owns the port. The address multiplexer's select is "ME owns the
+port", derived from ME registers only (the ME action, the address region, the registered
+response flags and the store-buffer lookup), so the adder reaches the RAM address through one
+2:1 multiplexer with an early select.
+
+Store buffer
+------------
+
+``Cfg.SbEntries`` entries (4 in ftl, 2 in channel) of flops, kept in age order: entry 0 is the
+oldest, a drain shifts all entries down by one, a new entry is written behind the youngest.
+Each entry holds a valid bit, a committed bit, the word address ``[31:3]``, eight byte enables and
+64 data bits.
+
+Entry states:
+
+================  ==========================================  ==============================
+state             entered                                     left
+================  ==========================================  ==============================
+free              reset, drain grant, flush of a speculative  push in ME
+                  entry
+speculative       a store leaves ME for WB                    commit -> committed; flush ->
+                                                              free
+committed         the store commits in WB (``wb_commit_i``)   drain grant -> free
+================  ==========================================  ==============================
+
+* Commit: when the uop in WB owns an entry and commits, the oldest speculative entry becomes
+  committed (speculative entries are the youngest, in program order, so it is that uop's entry).
+* Flush: ``flush_i``, or a WB uop that owns an entry and does not commit (it was killed by an
+  older slot's trap or an interrupt), frees every speculative entry; a store leaving ME in the
+  same cycle does not enter. Committed entries are never flushed.
+* Drain: the oldest entry, when committed, is presented on the drain port
+  (``drain_valid_o``, ``drain_req_o`` = {``addr`` = word address, ``we = 1``, ``be``, ``wdata``,
+  ``lock = 0``}) and leaves at ``drain_gnt_i``. ``drain_valid_o`` and the request come from
+  flops. The drain is in order, one write of a 64-bit word per grant; ``ib_top`` routes it by
+  address to ITCM, DTCM or the D-cache. A partial half becomes a read-modify-write in the TCM.
+* ``sb_empty_o``: no valid entry (speculative entries count).
+
+Forwarding lookup: for each byte lane of the 64-bit word, the youngest valid entry whose word
+address equals the lookup address and whose byte enable is set supplies the byte; the lane is
+*covered* when there is one. This is a parallel compare of all entries and a priority select per
+byte, no search.
+
+At most one speculative entry exists at the end of a cycle: the one of the store in WB, which
+commits or is freed in that cycle; a store leaving ME in a cycle in which the WB store does not
+commit does not enter.
+
+Write-back stage
+----------------
+
+The WB register is loaded when ME advances with a valid uop. Outputs (all from the WB register,
+gated by its valid bit):
+
+* ``wb_result_o``: loads and LR: the 32-bit word shifted right by ``8 * addr[1:0]``, then the
+  byte or halfword sign-extended (LB, LH) or zero-extended (LBU, LHU) (``ib_lsu_align``); SC:
+  0 on success, 1 on failure; AMO: the old word. Zero for other operations.
+* ``wb_exc_o``, ``wb_exc_cause_o``, ``wb_exc_tval_o``: the exception from EX or ME.
+* ``wb_noint_o``: a device access, an AMO or a successful SC was performed in ME.
+* Retirement fields (``ib_retire_t``): ``wb_mem_valid_o`` for a load, LR, store, device access,
+  AMO and successful SC without exception (zero for FENCE, FENCE.I, CBO and a failed SC);
+  ``wb_mem_we_o`` for stores, AMOs and SC; ``wb_mem_addr_o`` = the effective address;
+  ``wb_mem_be_o`` = the byte lanes of the 32-bit word at ``addr & ~3`` (``4'hf`` for LR, SC,
+  AMO); ``wb_mem_wdata_o`` = the lane-aligned store data (AMO: the new value); ``wb_mem_rdata_o``
+  = the lane-aligned word as read (loads, LR, device loads; AMO: the old value). Bytes outside
+  ``wb_mem_be_o`` are zero in both data fields; ``wb_mem_rdata_o`` is zero for stores and SC,
+  ``wb_mem_wdata_o`` zero for loads.
+
+Store commit and the reservation set happen in WB as described above.
+
+Exceptions
+----------
+
+=====================  ===========================================================  ===========
+cause                  raised by                                                    stage found
+=====================  ===========================================================  ===========
+load misaligned (4)    misaligned load or LR                                        EX
+load access (5)        load to an unmapped address; LR outside DTCM; uncorrectable  EX; ME
+                       ECC or ``err`` on the load's data; device load error
+store misaligned (6)   misaligned store, SC or AMO                                  EX
+store access (7)       store to an unmapped address; SC or AMO outside DTCM; CBO    EX; ME
+                       to an unmapped address; device store error; uncorrectable
+                       ECC on the AMO's read
+=====================  ===========================================================  ===========
+
+``mtval`` = the effective address in every case. Exceptions found in EX are registered into ME
+and passed on; those found in ME are registered into WB.
+
+Stall conditions
+----------------
+
+``me_stall_o`` is high while ME holds a valid uop (``me_valid_i``) whose condition in the ME
+table does not hold, and while the sequencer is in an unflushable state. It is built from
+registers (the ME register, the response flags, the store buffer's count and entries, the
+sequencer state) and these inputs: ``me_valid_i``, ``flush_i``, ``dev_rsp_valid_i`` (registered
+in ``ib_dev_bridge``) and ``dc_rsp_valid_i`` (the D-cache must give an early response valid).
+It never depends on the EX adder, ``ex_*`` inputs, ``me_oldest_i`` (a sequence starts in one
+cycle and completes in a later one) or a grant.
+
+Cycle costs seen in ME (no competing traffic):
+
+==================================  ==========================================================
+case                                ME cycles
+==================================  ==========================================================
+load, TCM, granted in EX            1 (load-use distance one bubble, by the core)
+load, forwarded                     1
+load, read again in ME              2 (request, data), plus each lost grant
+load, partial overlap               until the overlapping entries drain, then 2
+store                               1 (plus the cycles the buffer is full)
+device access                       1 + request wait + response latency (with
+                                    ``ib_dev_bridge`` and a next-cycle peripheral: 4)
+AMO                                 5
+SC                                  2
+FENCE, FENCE.I                      until the store buffer is empty
+==================================  ==========================================================
+
+Timing
+------
+
+* ``ex_rs1_i`` (forwarded) -> adder -> 2:1 multiplexer -> TCM/D-cache RAM address. The request
+  valid comes from the base-region decode of ``ex_rs1_i``, in parallel with the adder.
+* adder -> address-region decode, alignment, exception, ME action -> ME register (the adder and a
+  few gates).
+* TCM response (RAM, SECDED correction) -> half select -> forwarding multiplexer -> WB register.
+  The forwarding selects are computed from registers.
+* WB register -> alignment and extension -> ``wb_result_o`` (one 4:1 byte multiplexer and the
+  extension; the register-file write and forwarding follow in the core).
+* Store-buffer compare (registered ME address against registered entries) -> ``me_stall_o`` ->
+  the core's ``ex_adv`` -> ``ex_adv_i`` -> read request valid -> TCM grant. The request is gated
+  by ``ex_adv_i`` so that a load held in EX never takes TCM bank cycles from the drain (which a
+  FENCE or a full store buffer in ME may be waiting for).
+* The AMO computation has its own cycle between the read response and the write, so neither the
+  RAM output nor the TCM's encoder sees the AMO adder in the same cycle.
+
+Requirements on the neighbouring units
+--------------------------------------
+
+* Core: ``ex_adv_i`` and ``me_adv_i`` low while ``me_stall_o`` is high (``me_adv = !me_stall``);
+  ``me_oldest_i`` high only when no older instruction is uncommitted; no flush and no interrupt
+  while ME holds a valid memory uop that is the oldest (the core takes interrupts only before an
+  instruction in WB, or with ME empty).
+* TCM: responses exactly one cycle after a granted read; one access per bank per cycle; an access
+  granted after a write's grant sees the write; the lock of an AMO's read held until core A's next
+  access. AXI slave: ``dma_wr_valid_i`` in the cycle after the TCM granted the write.
+* D-cache (later): in-order responses; a load granted after a drain write sees it, and a drain
+  write and a load of the same 64-bit word are not granted in the same cycle; an early
+  ``dc_rsp_valid_i``.
+* ``ib_top``: a drain to a region without a target must still be granted (so the buffer cannot
+  block).
+
+Parameters
+----------
+
+``Cfg`` fields used: ``SbEntries`` (1 to 8), ``ItcmBase``, ``ItcmBytes``, ``DtcmBase``,
+``DtcmBytes``, ``LocalBase``, ``PeriphBase``, ``AxiDevBase``, ``AxiMemBase`` (through
+``ib_region``). Checked at elaboration: ``SbEntries`` in range, TCM sizes powers of two, bases
+aligned to the region sizes. Type parameters ``tcm_req_t``, ``mem_rsp_t``, ``dev_req_t``,
+``dev_rsp_t`` (defaults the ``ib_pkg`` structs).
+
+Assertions
+----------
+
+At the end of the modules (simulation only):
+
+* store buffer: no push when full; valid and committed bits contiguous from entry 0, committed
+  only on valid entries; the drain presents only a valid committed entry; entries drain in the
+  order they were pushed (sequence numbers kept in simulation); no commit without a speculative
+  entry;
+* device port: valid and payload stable until ready; no request while a response is outstanding;
+  no response without an outstanding request;
+* TCM ports: a response only in the cycle after a granted read; the AMO's write or unlock follows
+  its locked read as the next DTCM access; no flush while the sequencer is in an unflushable state;
+* D-cache port: at most two reads outstanding, no response without an outstanding read;
+* core contract: EX and ME do not advance while ``me_stall_o`` is high; ME advances when a valid
+  uop does not stall.
+
+What was run
+------------
+
+Verilator ``--lint-only -Wall`` and slang on ``ib_lsu`` in both configurations, the Verible
+format check, and a Yosys ``read_slang`` read of ``ib_lsu`` (no latch, ``check -assert``). The
+unit has no committed testbench of its own; it is tested at the top level (see :doc:`testplan`).
+The designer's own simulation checks (not committed) are listed in the report of the landing,
+not here.

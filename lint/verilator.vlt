@@ -1,0 +1,17 @@
+// Lint waivers of Ibadan-CPU for the Verilator linter; each with its reason.
+`verilator_config
+
+// Packages hold encodings and constants for every unit and configuration; some are not used by
+// the configuration being linted.
+lint_off -rule UNUSEDPARAM -file "*rtl/pkg/*.sv"
+// ib_region() takes the whole configuration struct and reads only the memory-map fields.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/ib_pkg.sv" -match "*function variable*'cfg'*"
+
+// A reset synchronizer releases synchronously and asserts asynchronously by design: its flops
+// take the raw reset on the asynchronous input and a constant on the data path.
+lint_off -rule SYNCASYNCNET -file "*rtl/common/ib_rst_sync.sv"
+lint_off -rule SYNCASYNCNET -file "*" -match "*u_rst_sync*"
+
+// Outputs of units whose consumers are not built yet (scrubber, second core port of the DTCM)
+// are left open at ib_top on purpose.
+lint_off -rule PINCONNECTEMPTY -file "*rtl/top/ib_top.sv"

@@ -1,0 +1,10 @@
+// Load-store unit (ib_lsu and its sub-modules); needs rtl/pkg first.
+// Paths are relative to the repository root (read with -f from there).
+rtl/lsu/ib_lsu_pkg.sv
+rtl/lsu/ib_lsu_agu.sv
+rtl/lsu/ib_amo_alu.sv
+rtl/lsu/ib_lsu_align.sv
+rtl/lsu/ib_lsu_resv.sv
+rtl/lsu/ib_lsu_seq.sv
+rtl/lsu/ib_store_buffer.sv
+rtl/lsu/ib_lsu.sv

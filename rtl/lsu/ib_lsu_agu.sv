@@ -1,0 +1,132 @@
+// ib_lsu_agu: EX-stage address generation of the load-store unit.
+// Function: effective address rs1 + imm (one adder); region of the base register (selects the
+//   read port in EX, in parallel with the adder); region of the address, alignment check,
+//   exception cause and ME action (registered by the caller into ME).
+// Latency: combinational.
+// Handshakes: none.
+module ib_lsu_agu
+  import ib_pkg::*;
+  import ib_isa_pkg::*;
+  import ib_lsu_pkg::*;
+#(
+    parameter ib_cfg_t Cfg = IbCfgDefault
+) (
+    // Memory uop fields
+    input  ib_mem_op_e           op_i,
+    input  ib_mem_size_e         size_i,
+    input  logic          [31:0] imm_i,
+    // Base register (forwarded)
+    input  logic          [31:0] rs1_i,
+    // Address and its decode
+    output logic          [31:0] addr_o,
+    output ib_region_e           base_region_o,  // region of rs1: read port choice in EX
+    output ib_region_e           region_o,       // region of the address
+    output ib_mem_size_e         size_o,         // access size (word for LR, SC, AMO)
+    output logic          [ 3:0] lanes_o,        // byte lanes in the 32-bit word
+    // Exception and ME action
+    output logic                 exc_o,
+    output ib_exc_cause_e        exc_cause_o,
+    output ib_lsu_kind_e         kind_o
+);
+
+  // Elaboration checks of the fields used (through ib_region).
+  if ((Cfg.ItcmBytes & (Cfg.ItcmBytes - 1)) != 0 || Cfg.ItcmBytes == 0) begin : g_chk_itcm
+    $error("ib_lsu_agu: ItcmBytes must be a power of two");
+  end
+  if ((Cfg.DtcmBytes & (Cfg.DtcmBytes - 1)) != 0 || Cfg.DtcmBytes == 0) begin : g_chk_dtcm
+    $error("ib_lsu_agu: DtcmBytes must be a power of two");
+  end
+  if ((Cfg.ItcmBase & (Cfg.ItcmBytes - 1)) != 0 || (Cfg.DtcmBase & (Cfg.DtcmBytes - 1)) != 0)
+  begin : g_chk_tcm_base
+    $error("ib_lsu_agu: TCM bases must be aligned to their sizes");
+  end
+
+  logic misaligned;
+  logic is_dev_region;
+  logic is_mem_region;
+
+  assign addr_o        = rs1_i + imm_i;
+  assign base_region_o = ib_region(Cfg, rs1_i);
+  assign region_o      = ib_region(Cfg, addr_o);
+
+  // LR, SC and AMOs are word accesses (RV32A has only the .W forms).
+  always_comb begin
+    size_o = size_i;
+    if (op_i == MEM_LR || op_i == MEM_SC || op_i == MEM_AMO) size_o = SIZE_W;
+  end
+
+  assign lanes_o = ib_lsu_lanes(size_o, addr_o[1:0]);
+  assign misaligned = ib_lsu_misaligned(size_o, addr_o[1:0]);
+
+  assign is_mem_region = (region_o == REGION_ITCM) || (region_o == REGION_DTCM)
+                      || (region_o == REGION_AXIMEM);
+  assign is_dev_region = (region_o == REGION_LOCAL) || (region_o == REGION_PERIPH)
+                      || (region_o == REGION_AXIDEV);
+
+  // Exception and ME action. A misaligned address takes priority over an access fault.
+  always_comb begin
+    exc_o       = 1'b0;
+    exc_cause_o = EXC_LOAD_ACCESS;
+    kind_o      = LSK_NONE;
+    unique case (op_i)
+      MEM_LOAD: begin
+        if (misaligned) begin
+          exc_o       = 1'b1;
+          exc_cause_o = EXC_LOAD_MISALIGNED;
+        end else if (is_mem_region) begin
+          kind_o = LSK_READ;
+        end else if (is_dev_region) begin
+          kind_o = LSK_DEV;
+        end else begin
+          exc_o       = 1'b1;
+          exc_cause_o = EXC_LOAD_ACCESS;
+        end
+      end
+      MEM_STORE: begin
+        if (misaligned) begin
+          exc_o       = 1'b1;
+          exc_cause_o = EXC_STORE_MISALIGNED;
+        end else if (is_mem_region) begin
+          kind_o = LSK_STORE;
+        end else if (is_dev_region) begin
+          kind_o = LSK_DEV;
+        end else begin
+          exc_o       = 1'b1;
+          exc_cause_o = EXC_STORE_ACCESS;
+        end
+      end
+      MEM_LR: begin
+        if (misaligned) begin
+          exc_o       = 1'b1;
+          exc_cause_o = EXC_LOAD_MISALIGNED;
+        end else if (region_o == REGION_DTCM) begin
+          kind_o = LSK_READ;
+        end else begin
+          exc_o       = 1'b1;
+          exc_cause_o = EXC_LOAD_ACCESS;
+        end
+      end
+      MEM_SC, MEM_AMO: begin
+        if (misaligned) begin
+          exc_o       = 1'b1;
+          exc_cause_o = EXC_STORE_MISALIGNED;
+        end else if (region_o == REGION_DTCM) begin
+          kind_o = (op_i == MEM_SC) ? LSK_SC : LSK_AMO;
+        end else begin
+          exc_o       = 1'b1;
+          exc_cause_o = EXC_STORE_ACCESS;
+        end
+      end
+      MEM_FENCE, MEM_FENCE_I: kind_o = LSK_FENCE;
+      MEM_CBO_CLEAN, MEM_CBO_FLUSH, MEM_CBO_INVAL: begin
+        // No cache yet: a no-operation on every mapped region.
+        if (region_o == REGION_NONE) begin
+          exc_o       = 1'b1;
+          exc_cause_o = EXC_STORE_ACCESS;
+        end
+      end
+      default:                kind_o = LSK_NONE;
+    endcase
+  end
+
+endmodule : ib_lsu_agu

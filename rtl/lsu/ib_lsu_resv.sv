@@ -1,0 +1,72 @@
+// ib_lsu_resv: LR/SC reservation of the load-store unit.
+// Function: one reservation (valid bit and 32-byte granule). Replaced by a committing LR (valid
+//   unless a DMA write hit its granule since its read); cleared by any SC, by a trap or return
+//   (trap_clear_i) and by a DMA write into the granule. Gives the SC
+//   check (valid, same granule, no DMA write into it reported in this cycle) and compares DMA
+//   writes with the granules of the LR in ME and in WB.
+// Latency: a set or clear is visible in the next cycle; the checks are combinational.
+// Handshakes: none.
+module ib_lsu_resv
+  import ib_lsu_pkg::*;
+(
+    input  logic                clk_i,
+    input  logic                rst_ni,
+    // An LR commits: the reservation becomes its granule, valid when set_ok_i (no DMA write into
+    // the granule since its read)
+    input  logic                set_i,
+    input  logic                set_ok_i,
+    input  logic [ResvTagW-1:0] set_tag_i,
+    // Clears
+    input  logic                sc_clear_i,      // an SC completed
+    input  logic                trap_clear_i,    // trap, MRET, MNRET
+    input  logic                dma_wr_valid_i,  // the AXI slave wrote a TCM word
+    input  logic [ResvTagW-1:0] dma_tag_i,
+    // SC check
+    input  logic [ResvTagW-1:0] sc_tag_i,
+    output logic                sc_ok_o,
+    // DMA writes into the granule of the uop in ME and in WB (LR tracking)
+    input  logic [ResvTagW-1:0] me_tag_i,
+    output logic                me_dma_hit_o,
+    input  logic [ResvTagW-1:0] wb_tag_i,
+    output logic                wb_dma_hit_o,
+    // Status
+    output logic                valid_o
+);
+
+  logic                valid_q;
+  logic [ResvTagW-1:0] tag_q;
+  logic                dma_hit_resv;
+
+  assign dma_hit_resv = dma_wr_valid_i && (dma_tag_i == tag_q);
+  assign me_dma_hit_o = dma_wr_valid_i && (dma_tag_i == me_tag_i);
+  assign wb_dma_hit_o = dma_wr_valid_i && (dma_tag_i == wb_tag_i);
+
+  assign sc_ok_o      = valid_q && (sc_tag_i == tag_q) && !dma_hit_resv;
+  assign valid_o      = valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= 1'b0;
+    end else if (trap_clear_i || sc_clear_i) begin
+      valid_q <= 1'b0;
+    end else if (set_i) begin
+      valid_q <= set_ok_i;
+    end else if (dma_hit_resv) begin
+      valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (set_i) tag_q <= set_tag_i;
+  end
+
+`ifndef SYNTHESIS
+  // The assertions read the asynchronous reset in disable iff; no logic samples it.
+  /* verilator lint_off SYNCASYNCNET */
+  // An LR commit and an SC completion never fall in the same cycle (both issue alone).
+  a_set_xor_sc :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(set_i && sc_clear_i));
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule : ib_lsu_resv

@@ -1,0 +1,263 @@
+// ib_lsu_seq: ME-stage sequencer of the load-store unit for device accesses, AMOs and SC.
+// Function: starts when the uop in ME is the oldest and the store buffer is empty. Device access:
+//   one request on the device port (valid/ready), then the response. AMO: locked DTCM read,
+//   compute, DTCM write (lock released); an uncorrectable read releases the lock with a plain
+//   read and reports an error. SC: DTCM write while the reservation check holds, else failure.
+//   After the device request or the locked read, the sequence is not flushable: a flushed
+//   sequence is completed (an AMO unlocks instead of writing) with busy_o high.
+// Latency: device: done in the cycle of dev_rsp_valid_i; AMO: done four cycles after the start
+//   without waits; SC: done one cycle after the grant or the failed check.
+// Handshakes: DTCM valid/gnt, responses one cycle after a granted read; device valid/ready
+//   (valid and payload held until ready), response any later cycle.
+module ib_lsu_seq
+  import ib_pkg::*;
+  import ib_lsu_pkg::*;
+(
+    input  logic                clk_i,
+    input  logic                rst_ni,
+    // Uop in ME
+    input  logic                live_i,            // valid memory uop in ME
+    input  ib_lsu_kind_e        kind_i,
+    input  logic                oldest_i,          // oldest uncommitted instruction
+    input  logic                sb_empty_i,
+    input  logic                flush_i,
+    input  logic                adv_i,             // ME advances
+    input  logic                half_i,            // address bit 2
+    input  ib_amo_op_e          amo_op_i,
+    input  logic         [31:0] src_i,             // rs2: AMO operand, SC data
+    input  logic                sc_ok_i,           // reservation check of the SC
+    // DTCM port (the caller adds the address)
+    output logic                dtcm_valid_o,
+    output logic                dtcm_we_o,
+    output logic                dtcm_lock_o,
+    output logic         [ 7:0] dtcm_be_o,
+    output logic         [63:0] dtcm_wdata_o,
+    input  logic                dtcm_gnt_i,
+    input  logic                dtcm_rsp_valid_i,
+    input  logic         [63:0] dtcm_rdata_i,
+    input  logic         [ 1:0] dtcm_uncorr_i,
+    output logic                dtcm_own_o,        // a sequence uses the DTCM port (registered)
+    // Device port (the caller adds the payload)
+    output logic                dev_valid_o,
+    input  logic                dev_ready_i,
+    input  logic                dev_rsp_valid_i,
+    input  logic         [31:0] dev_rdata_i,
+    input  logic                dev_err_i,
+    // Results for the uop in ME
+    output logic                done_o,            // the sequence of the uop in ME is complete
+    output logic                busy_o,            // unflushable and not complete: hold ME
+    output logic         [31:0] rdata_o,           // device read data, AMO old word
+    output logic         [31:0] amo_new_o,         // AMO new word
+    output logic                err_o,             // device error, AMO uncorrectable read
+    output logic                sc_fail_o,
+    output logic                performed_o,       // device access, AMO or SC write performed
+    output logic                sc_clear_o,        // an SC completed: clear the reservation
+    output logic                dev_wait_o         // a device access is waiting
+);
+
+  typedef enum logic [3:0] {
+    SEQ_IDLE,        // no sequence; a start is decided here
+    SEQ_DEV_REQ,     // device request presented, waiting for ready (unflushable)
+    SEQ_DEV_RSP,     // device request taken, waiting for the response (unflushable)
+    SEQ_AMO_RD,      // locked read requested again (flushable)
+    SEQ_AMO_RSP,     // response of the locked read (unflushable)
+    SEQ_AMO_CALC,    // new word computed into a register (unflushable)
+    SEQ_AMO_WR,      // write of the new word, releases the lock (unflushable)
+    SEQ_AMO_UNLOCK,  // plain read that releases the lock, nothing written (unflushable)
+    SEQ_SC_WR,       // SC write requested again (flushable)
+    SEQ_DONE         // result ready; ME completes
+  } seq_state_e;
+
+  seq_state_e        state_q;
+  seq_state_e        state_d;
+  logic              orphan_q;  // the uop of the running sequence was flushed
+  logic              performed_q;
+  logic              sc_fail_q;
+  logic              err_q;
+  logic       [31:0] rdata_q;
+  logic       [31:0] new_q;
+  logic       [31:0] amo_result;
+  logic              start;
+  logic              start_dev;
+  logic              start_amo;
+  logic              start_sc;
+  logic              killed;
+  logic              unflushable;
+  logic              dev_take;
+  logic              sc_decide;
+  logic              sc_granted;
+  logic       [31:0] rsp_half;
+
+  assign start = (state_q == SEQ_IDLE) && live_i && oldest_i && sb_empty_i && !flush_i;
+  assign start_dev = start && (kind_i == LSK_DEV);
+  assign start_amo = start && (kind_i == LSK_AMO);
+  assign start_sc = start && (kind_i == LSK_SC);
+  assign killed = flush_i || orphan_q;
+  assign rsp_half = half_i ? dtcm_rdata_i[63:32] : dtcm_rdata_i[31:0];
+
+  assign unflushable = (state_q == SEQ_DEV_REQ) || (state_q == SEQ_DEV_RSP)
+                    || (state_q == SEQ_AMO_RSP) || (state_q == SEQ_AMO_CALC)
+                    || (state_q == SEQ_AMO_WR) || (state_q == SEQ_AMO_UNLOCK);
+
+  // Device port: valid from the start cycle until ready.
+  assign dev_valid_o = start_dev || (state_q == SEQ_DEV_REQ);
+  assign dev_take = dev_valid_o && dev_ready_i;
+
+  // DTCM port requests of the sequences.
+  always_comb begin
+    dtcm_valid_o = 1'b0;
+    dtcm_we_o    = 1'b0;
+    dtcm_lock_o  = 1'b0;
+    dtcm_be_o    = '0;
+    dtcm_wdata_o = {new_q, new_q};
+    if (start_amo || (state_q == SEQ_AMO_RD && !flush_i)) begin
+      dtcm_valid_o = 1'b1;
+      dtcm_lock_o  = 1'b1;
+    end else if ((start_sc || (state_q == SEQ_SC_WR && !flush_i)) && sc_ok_i) begin
+      dtcm_valid_o = 1'b1;
+      dtcm_we_o    = 1'b1;
+      dtcm_be_o    = ib_lsu_lanes64(half_i, 4'hf);
+      dtcm_wdata_o = {src_i, src_i};
+    end else if (state_q == SEQ_AMO_WR && !killed) begin
+      dtcm_valid_o = 1'b1;
+      dtcm_we_o    = 1'b1;
+      dtcm_be_o    = ib_lsu_lanes64(half_i, 4'hf);
+    end else if (state_q == SEQ_AMO_UNLOCK) begin
+      dtcm_valid_o = 1'b1;
+    end
+  end
+
+  assign dtcm_own_o = (state_q == SEQ_AMO_RD) || (state_q == SEQ_AMO_RSP)
+                   || (state_q == SEQ_AMO_CALC) || (state_q == SEQ_AMO_WR)
+                   || (state_q == SEQ_AMO_UNLOCK) || (state_q == SEQ_SC_WR);
+
+  // SC: decided in the start cycle or while it waits for the grant.
+  assign sc_decide = start_sc || (state_q == SEQ_SC_WR && !flush_i);
+  assign sc_granted = sc_decide && sc_ok_i && dtcm_gnt_i;
+  assign sc_clear_o = sc_decide && (!sc_ok_i || dtcm_gnt_i);
+
+  ib_amo_alu u_amo_alu (
+      .op_i    (amo_op_i),
+      .old_i   (rdata_q),
+      .src_i   (src_i),
+      .result_o(amo_result)
+  );
+
+  // Next state.
+  always_comb begin
+    state_d = state_q;
+    unique case (state_q)
+      SEQ_IDLE: begin
+        if (start_dev) begin
+          state_d = dev_ready_i ? SEQ_DEV_RSP : SEQ_DEV_REQ;
+        end else if (start_amo) begin
+          state_d = dtcm_gnt_i ? SEQ_AMO_RSP : SEQ_AMO_RD;
+        end else if (start_sc) begin
+          state_d = (!sc_ok_i || dtcm_gnt_i) ? SEQ_DONE : SEQ_SC_WR;
+        end
+      end
+      SEQ_DEV_REQ:  if (dev_ready_i) state_d = SEQ_DEV_RSP;
+      SEQ_DEV_RSP: begin
+        if (dev_rsp_valid_i) state_d = (killed || adv_i) ? SEQ_IDLE : SEQ_DONE;
+      end
+      SEQ_AMO_RD: begin
+        if (flush_i) state_d = SEQ_IDLE;
+        else if (dtcm_gnt_i) state_d = SEQ_AMO_RSP;
+      end
+      SEQ_AMO_RSP:  state_d = (killed || dtcm_uncorr_i[half_i]) ? SEQ_AMO_UNLOCK : SEQ_AMO_CALC;
+      SEQ_AMO_CALC: state_d = killed ? SEQ_AMO_UNLOCK : SEQ_AMO_WR;
+      SEQ_AMO_WR: begin
+        if (killed) state_d = SEQ_AMO_UNLOCK;
+        else if (dtcm_gnt_i) state_d = SEQ_DONE;
+      end
+      SEQ_AMO_UNLOCK: begin
+        if (dtcm_gnt_i) state_d = killed ? SEQ_IDLE : SEQ_DONE;
+      end
+      SEQ_SC_WR: begin
+        if (flush_i) state_d = SEQ_IDLE;
+        else if (!sc_ok_i || dtcm_gnt_i) state_d = SEQ_DONE;
+      end
+      SEQ_DONE:     if (adv_i || flush_i) state_d = SEQ_IDLE;
+      default:      state_d = SEQ_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q     <= SEQ_IDLE;
+      orphan_q    <= 1'b0;
+      performed_q <= 1'b0;
+    end else begin
+      state_q <= state_d;
+      if (state_d == SEQ_IDLE) orphan_q <= 1'b0;
+      else if (unflushable && flush_i) orphan_q <= 1'b1;
+      if (state_q == SEQ_IDLE) performed_q <= 1'b0;
+      if (dev_take || sc_granted) performed_q <= 1'b1;
+      if ((start_amo || state_q == SEQ_AMO_RD) && dtcm_valid_o && dtcm_gnt_i) begin
+        performed_q <= 1'b1;
+      end
+    end
+  end
+
+  // Result registers (datapath).
+  always_ff @(posedge clk_i) begin
+    if (start_sc) sc_fail_q <= !sc_ok_i;
+    else if (state_q == SEQ_SC_WR) sc_fail_q <= !sc_ok_i;
+    if (state_q == SEQ_DEV_RSP && dev_rsp_valid_i) begin
+      rdata_q <= dev_rdata_i;
+      err_q   <= dev_err_i;
+    end else if (state_q == SEQ_AMO_RSP) begin
+      rdata_q <= rsp_half;
+      err_q   <= dtcm_uncorr_i[half_i];
+    end else if (start) begin
+      err_q <= 1'b0;
+    end
+    if (state_q == SEQ_AMO_CALC) new_q <= amo_result;
+  end
+
+  assign done_o = (state_q == SEQ_DONE) || (state_q == SEQ_DEV_RSP && dev_rsp_valid_i && !killed);
+  assign busy_o = unflushable && !(state_q == SEQ_DEV_RSP && dev_rsp_valid_i);
+  assign rdata_o = (state_q == SEQ_DEV_RSP) ? dev_rdata_i : rdata_q;
+  assign err_o = (state_q == SEQ_DEV_RSP) ? dev_err_i : err_q;
+  assign amo_new_o = new_q;
+  assign sc_fail_o = sc_fail_q;
+  assign performed_o = performed_q;
+  assign dev_wait_o = live_i && (kind_i == LSK_DEV) && !done_o;
+
+  // ---------------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // The assertions read the asynchronous reset in disable iff; no logic samples it.
+  /* verilator lint_off SYNCASYNCNET */
+  // Device request: valid and the caller's payload held until ready (payload checked by the
+  // caller); no request while a response is outstanding.
+  a_dev_valid_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    dev_valid_o && !dev_ready_i |=> dev_valid_o);
+  a_dev_one_outstanding :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (state_q == SEQ_DEV_RSP) |-> !dev_valid_o);
+  // A device response only answers an outstanding request.
+  a_dev_rsp_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    dev_rsp_valid_i |-> (state_q == SEQ_DEV_RSP));
+  // The locked read is answered in the next cycle.
+  a_amo_rsp :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (state_q == SEQ_AMO_RSP) |-> dtcm_rsp_valid_i);
+  // Between the locked read and the write or unlock, no DTCM request is made.
+  a_amo_no_req_while_locked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (state_q == SEQ_AMO_RSP || state_q == SEQ_AMO_CALC) |-> !dtcm_valid_o);
+  // The core never flushes an oldest uop whose access is under way.
+  a_no_flush_unflushable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) unflushable |-> !flush_i);
+  // The sequence belongs to the uop in ME until it is done.
+  a_live_while_running :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (state_q != SEQ_IDLE) && !orphan_q && !flush_i |-> live_i);
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule : ib_lsu_seq
