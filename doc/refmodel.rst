@@ -1,0 +1,353 @@
+ISA reference model
+===================
+
+The reference model is the one transaction-level model of Ibadan-CPU. It is a C++17 program
+in ``dv/model/``, written from the RISC-V Unprivileged and Privileged specifications, the CMO
+(Zicbom) and Smrnmi specifications, and the Ibadan-CPU architecture (memory map, load/store rules,
+traps and verification architecture). It is not derived from the RTL. The testbench steps it with
+every record of the core's retirement interface (``ib_pkg::ib_retire_t``) and it reports each
+field that differs from its own prediction.
+
+.. contents::
+   :local:
+
+What it models
+--------------
+
+One hart with:
+
+* RV32I, M, A (LR/SC and all AMOs, word size), C (RV32C), Zba, Zbb, Zbs, Zbkb (``pack``,
+  ``packh``, ``brev8``, ``rev8``, ``zip``, ``unzip``, ``rol``, ``ror``, ``rori``, ``andn``,
+  ``orn``, ``xnor``), Zicond, Zicsr, Zifencei, Zicbom, Smrnmi (``MNRET``).
+* Machine and user mode.
+* The CSRs of architecture section 7 (table below).
+* The memory map of ``ib_pkg::ib_region()`` for the two shipped configurations, ftl (id 0) and
+  channel (id 1). The fields it needs are typed in from ``IbCfgFtl`` and ``IbCfgChannel`` in
+  ``dv/model/ib_ref_cfg.h``: TCM bases and sizes, region bases, ``NmiVector``, ``MtvecReset``,
+  identification values, PMP regions, interrupt sources, performance counters and the 32-byte
+  line (the LR/SC reservation granule).
+* A sparse byte memory (0 where never written).
+
+Instructions
+~~~~~~~~~~~~
+
+Every encoding not listed above is an illegal instruction with ``mtval`` = the instruction bits
+(the 16-bit encoding, zero-extended, for a compressed one). This includes: the all-zero halfword,
+``c.addi4spn`` and ``c.addi16sp`` with a zero immediate, ``c.lui`` with a zero immediate,
+``c.lwsp`` with ``rd = x0``, ``c.jr`` with ``rs1 = x0``, RV32C shifts with ``shamt[5] = 1``,
+the floating-point compressed loads and stores, the RV64-only and Zcb compressed encodings, 32-bit
+shifts with ``imm[5] = 1``, Zbc, Zbkx, ``cbo.zero``, ``SRET``, ``SFENCE.VMA``, ``LR.W`` with
+``rs2 != 0``, AMOs of another width, ``JALR`` and branches with reserved ``funct3``.
+HINT encodings (``c.nop`` with an immediate, ``c.li``/``c.lui``/``c.mv``/``c.add``/``c.slli``
+with ``rd = x0``, zero shifts) execute as their base instruction. ``FENCE`` in all its forms and
+``FENCE.I`` retire without architectural effect (the model's memory is always coherent).
+
+CSRs
+~~~~
+
+Accessing a CSR that does not exist, with address bits [9:8] above the current privilege,
+writing an address with bits [11:10] = 3, or reading a user counter in U-mode whose
+``mcounteren`` bit is clear, is an illegal instruction. A write is ``CSRRW``/``CSRRWI`` always,
+``CSRRS``/``CSRRC`` with ``rs1 != x0`` and ``CSRRSI``/``CSRRCI`` with a non-zero immediate.
+Fields not listed read as zero and ignore writes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - CSR
+     - Implementation
+   * - ``mvendorid``, ``marchid``, ``mimpid``, ``mhartid``, ``mconfigptr``
+     - Read-only: configuration values, the hart id given at reset, 0.
+   * - ``mstatus``
+     - MIE, MPIE, MPP, MPRV, TW. MPP holds M (3) or U (0); any other value written gives U.
+   * - ``mstatush``, ``menvcfg``, ``menvcfgh``
+     - Zero. ``menvcfg`` zero makes every ``cbo.*`` illegal in U-mode (CBIE = 0, CBCFE = 0).
+   * - ``misa``
+     - ``ib_isa_pkg::MISA_VALUE`` (0x40101105: MXL = 1, A, C, I, M, U); writes ignored.
+   * - ``mie``
+     - MSIE (3), MTIE (7), MEIE (11).
+   * - ``mip``
+     - MSIP, MTIP, MEIP from the inputs; read-only, writes ignored.
+   * - ``mtvec``
+     - Bit 1 is always zero (base 4-byte aligned), mode 0 direct or 1 vectored.
+   * - ``mscratch``, ``mcause``, ``mtval``
+     - 32 bits each.
+   * - ``mepc``, ``mnepc``
+     - Bit 0 always zero.
+   * - ``mcounteren``
+     - CY, TM, IR, HPM3..HPM10.
+   * - ``mcountinhibit``
+     - CY, IR, HPM3..HPM10 (TM is zero).
+   * - ``mcycle(h)``, ``minstret(h)``, ``mhpmcounter3..10(h)``
+     - ``minstret`` is exact (below). The others are read from the DUT (below).
+   * - ``mhpmcounter11..31(h)``, ``mhpmevent11..31``
+     - Read-only zero (present, as the Privileged specification recommends).
+   * - ``mhpmevent3..10``
+     - Bits [4:0]: selector *n* in 1 .. 14 counts event bit *n* - 1 of ``ib_pkg::ib_perf_t``;
+       0 and 15 .. 31 count nothing.
+   * - ``cycle``, ``time``, ``instret``, ``hpmcounter3..31`` (and high halves)
+     - Read-only aliases; in U-mode gated by ``mcounteren``. There is no ``mtime`` CSR (0xB01
+       does not exist).
+   * - ``pmpcfg0..15``, ``pmpaddr0..63``
+     - Storage only, for the configured number of entries (16 ftl, 4 channel); the others read
+       zero. ``pmpcfg`` bits 6:5 are zero, R = 0 clears W, a locked entry ignores writes and a
+       locked TOR entry also locks the previous ``pmpaddr``. No PMP check yet (see Limits).
+   * - ``mnscratch``, ``mncause``
+     - 32 bits each.
+   * - ``mnstatus``
+     - NMIE (3) and MNPP (12:11, M or U). NMIE is 0 after reset, software can set it but not
+       clear it, MNRET sets it.
+   * - ``mcachectl`` (0x7C0), ``micinval`` (0x7C1)
+     - Read as zero, writes ignored (M-mode only).
+
+Everything else is illegal, for example ``tselect``, ``dcsr``, ``satp``, supervisor CSRs,
+``mseccfg``, ``mhpmevent3h`` and 0xB01.
+
+Reset values: pc = boot address, M-mode, ``mtvec`` = ``MtvecReset``, all other CSRs and counters
+zero (``mstatus.MPP`` = U, ``mnstatus.NMIE`` = 0), no reservation.
+
+Exceptions
+~~~~~~~~~~
+
+* Instruction access fault (1) when the pc is not in a fetchable region, ``mtval`` = pc; for a
+  32-bit instruction whose second halfword is not fetchable, ``mtval`` = pc + 2. Fetchable
+  regions default to ITCM; ``set_regions`` adds the AXI device and memory regions later.
+* Illegal instruction (2), ``mtval`` = instruction bits.
+* Breakpoint (3) for ``EBREAK`` and ``C.EBREAK``, ``mtval`` = pc.
+* ECALL from U (8) and M (11), ``mtval`` = 0.
+* Load (4) and store/AMO (6) address misaligned for every misaligned access; ``LR`` reports a
+  load, ``SC`` and AMOs a store/AMO misalignment. Misalignment has priority over an access fault.
+* Load (5) and store/AMO (7) access fault for an unmapped address (``ib_region`` NONE, which
+  includes addresses beyond a TCM's configured size), and for ``LR`` (load) or ``SC``/AMO
+  (store/AMO) outside the atomic regions (default DTCM; ``set_regions`` adds AXI memory once the
+  D-cache runs AMOs).
+* Cache-block operations: store/AMO access fault with ``mtval`` = ``rs1`` when the block is
+  unmapped; otherwise they retire with no data access (no-ops on every mapped region). A
+  ``cbo.*`` on the reserved block in the AXI memory region clears the reservation.
+* No instruction-address-misaligned exception exists (C is always on; ``JALR`` clears bit 0).
+
+Trap entry writes ``mepc``, ``mcause``, ``mtval``, MPIE = MIE, MIE = 0, MPP = privilege, enters
+M-mode, jumps to the ``mtvec`` base (exceptions) or base + 4 x cause (vectored interrupts), and
+clears the reservation. An exception while ``mnstatus.NMIE`` = 0 is handled the same way and goes
+to ``mtvec``: ``mtvec`` is this implementation's RNMI exception handler address, as the Smrnmi
+text allows. ``MRET`` restores MIE from MPIE, sets MPIE, sets MPP to U, clears MPRV when it
+returns below M, and clears the reservation. ``MNRET`` returns to ``mnepc`` in MNPP, sets NMIE,
+clears MPRV when it returns below M, and clears the reservation. ``WFI`` retires as a
+no-op, except in U-mode with TW = 1, where it is illegal.
+
+Interrupts and NMI
+~~~~~~~~~~~~~~~~~~
+
+The model does not decide when an interrupt is taken: a record of kind ``RET_INTR`` says the DUT
+took one before the instruction at pc. The model checks that it was allowed and then takes it:
+
+* Maskable: NMIE = 1 (Smrnmi: NMIE = 0 disables all interrupts, so after reset no interrupt is
+  taken until software sets NMIE), and MIE = 1 or U-mode, and the ``mie`` bit of the cause set,
+  and the cause pending in the recent input history. Causes: 3 (MSIP), 7 (MTIP), and 16 + source
+  number for the interrupt controller (MEIP with ``ext_id``, architecture section 7), in direct
+  and vectored mode alike; cause 11 is not used. The source number must be below the configured
+  number of sources and must have been presented with MEIP.
+* NMI: NMIE = 1 and the NMI input seen; ``mncause`` is taken from the record and must have bit 31
+  set. Entry writes ``mnepc``, ``mncause``, MNPP, clears NMIE, enters M-mode at ``NmiVector`` and
+  clears the reservation.
+
+Priority among simultaneous requests and the latency are not checked (they depend on timing).
+
+Memory, devices and LR/SC
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+ITCM, DTCM and AXI memory are held in the model's memory; loads are predicted and ``mem_rdata``
+is checked. The device regions (core-local registers, peripheral port, AXI device) are not:
+a device load takes its value from the DUT's bus monitor (the lane-aligned 32-bit read word passed
+with the check) and a device store is recorded (``dev_stores()``) but not stored.
+
+LR sets a reservation on its 32-byte granule. SC succeeds only if the reservation is held for
+the granule of its address; it returns 0 on success and 1 on failure and clears the reservation
+either way. The reservation is also cleared by any trap (exceptions, interrupts, NMI), ``MRET``,
+``MNRET``, a DMA write into the granule (``ib_ref_dma_write8``) and a cache-block operation on
+the reserved block of the AXI memory region. The hart's own stores do not clear it.
+
+DMA writes race with the core's accesses: a load reads the TCM a few cycles before it retires,
+so a DMA write reported just before the load's record may or may not be in the value it read.
+The model applies a DMA write to its memory when it is reported and keeps the old value of each
+byte for ``kDmaWindow`` (16) cycles, counted by ``set_irq`` calls. Within that window a load, LR
+or AMO may return either value of such a byte (the DUT's read data decides), and an SC after an
+LR whose granule had such a write may fail (the DUT's result is taken). Outside the window, or
+for a value the byte never held, the read is checked as usual.
+
+Counters
+~~~~~~~~
+
+``minstret`` counts retired instructions exactly: exceptions, ECALL and EBREAK do not retire,
+interrupts are not instructions. A read returns the count before the reading instruction. After a
+write of ``minstret`` or ``minstreth`` the next instruction reads the written value (the writing
+instruction is not counted). Whether an instruction is counted depends on ``mcountinhibit.IR``
+before it.
+
+Values taken from the DUT
+-------------------------
+
+Some values depend on timing that a transaction-level model does not have. The model takes them
+from the DUT and checks what it can:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Value
+     - Source and check
+   * - ``mcycle``, ``time``, ``mhpmcounter3..10`` reads (and user aliases, high halves)
+     - The DUT's ``rd_wdata``. Each half must not be behind the last value read or written
+       (modulo 2\ :sup:`32`, forward distance below 2\ :sup:`31`). While a counter is stopped
+       (inhibited, or event 0) its value is exact after one read or a write, and a later read
+       must return it. A store to the core-local registers drops the bound on ``time`` (the
+       machine timer may have been written).
+   * - Device loads
+     - ``dev_rdata`` from the bus monitor; a device load into ``rd != x0`` without it is a
+       mismatch (the check cannot run).
+   * - ``mip`` reads
+     - Each of MSIP, MTIP, MEIP as the DUT read it, if the inputs had that value in the last
+       eight ``set_irq`` calls; other bits must be zero.
+   * - NMI cause
+     - ``mncause`` from the record (bit 31 set).
+   * - SC failure in a cacheable region
+     - Accepted: an eviction of the reserved line, which the model does not see, clears the
+       reservation. In DTCM an unexpected failure is a mismatch, except after an LR that raced a
+       DMA write (above).
+   * - Load data of bytes a recent DMA write changed
+     - The DUT's byte, if it is the value from before that write (above).
+   * - Access faults from injected errors
+     - Only after ``set_fault_injection(true)``: an instruction access fault at pc (or pc + 2), a
+       load access fault at a load's address, or a store/AMO access fault at a store's, AMO's or
+       SC's address is accepted. Without it such a fault is a mismatch.
+
+Retirement records
+------------------
+
+The check compares the fields of ``ib_retire_t`` as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Kind
+     - Fields compared
+   * - ``RET_INSN`` (1)
+     - pc, insn (compressed: low 16 bits, upper zero), priv, ``rd_we`` (set only for
+       ``rd != x0``), ``rd`` and ``rd_wdata`` when written, ``mem_valid``, and when valid
+       ``mem_we``, ``mem_addr``, ``mem_be``, ``mem_wdata`` (enabled lanes, stores and AMOs) and
+       ``mem_rdata`` (enabled lanes, loads, LR and AMOs outside device regions), ``next_pc``.
+       ``cause``, ``tval`` and ``nmi`` are not compared.
+   * - ``RET_EXC`` (2)
+     - pc, insn (not for an instruction access fault), priv, cause, tval, ``rd_we`` must be 0,
+       ``next_pc`` (the ``mtvec`` base). Memory fields are not compared.
+   * - ``RET_INTR`` (3)
+     - pc, priv, nmi, cause (validity, above), ``rd_we`` must be 0, ``next_pc``. insn is not
+       compared.
+
+Memory fields by instruction: loads and LR have ``mem_we`` = 0 and the lanes of the access;
+stores have ``mem_we`` = 1 with lane-aligned data; AMOs have ``mem_we`` = 1, ``mem_be`` = 0xF,
+``mem_wdata`` the value written and ``mem_rdata`` the value read; a successful SC is a word store;
+a failed SC, FENCE, FENCE.I and cache-block operations have ``mem_valid`` = 0. ``mem_addr`` is
+the byte address of the access.
+
+Mismatches and resynchronization
+--------------------------------
+
+A mismatch returns the number of differing fields and one line, for example
+``pc 0x00000104 insn 0x00a50533: rd_wdata expected 0x00000005 got 0x00000006``. The model then
+follows the DUT where it can, so that later reports are still meaningful:
+
+* pc or priv differ: the model continues at the DUT's pc and privilege.
+* insn differs: the DUT's bits are executed.
+* The DUT retired what the model traps: the DUT's register write, store and next pc are
+  adopted. The DUT trapped what the model retires: the DUT's trap (cause, tval) is taken.
+* Exception cause or tval differ: ``mcause``/``mtval`` take the DUT's values.
+* A register write differs: the register takes the DUT's value.
+* A store differs: the model's memory takes the DUT's write instead of its own.
+* ``next_pc`` differs: the model continues at the DUT's ``next_pc``.
+
+CSR side effects of a mismatching instruction are not undone.
+
+DPI-C interface
+---------------
+
+``dv/model/ib_ref_dpi_pkg.sv`` (package ``ib_ref_dpi_pkg``) declares the functions; the C++
+side is ``dv/model/ib_ref_dpi.cpp``, with one model instance per simulation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Function
+     - Use
+   * - ``ib_ref_init(cfg_id)``
+     - 0 = ftl, 1 = channel; resets the model and clears its memory. An unknown id makes every
+       check fail.
+   * - ``ib_ref_reset(boot_pc, hart_id)``
+     - Architectural reset with the DUT's boot address and hart id; memory is kept.
+   * - ``ib_ref_mem_write8``, ``ib_ref_mem_read8``
+     - Load the program and data; read memory back.
+   * - ``ib_ref_dma_write8(addr, data)``
+     - Every byte the AXI slave port writes into a TCM: memory plus reservation clear.
+   * - ``ib_ref_set_irq(mip_ext, ext_id, nmi)``
+     - Once per cycle, before that cycle's checks: the interrupt request as driven to the core
+       (bits 3 MSIP, 7 MTIP, 11 MEIP), the presented source number and the NMI request. The
+       calls are also the model's cycle count for the DMA window.
+   * - ``ib_ref_set_regions(fetch_mask, atomic_mask)``
+     - Fetchable and atomic regions as masks of ``1 << ib_region_e`` (defaults ITCM and DTCM).
+   * - ``ib_ref_set_fault_injection(enable)``
+     - Non-zero while errors are injected (see above).
+   * - ``ib_ref_check(kind, pc, insn, ... next_pc, dev_rdata_valid, dev_rdata)``
+     - One retirement record, slot 0 before slot 1; returns 0 on a match.
+   * - ``ib_ref_last_error()``
+     - The one-line description of the last mismatch.
+   * - ``ib_ref_get_pc()``, ``ib_ref_get_reg(idx)``, ``ib_ref_retired()``
+     - Model pc, register and number of retired instructions.
+
+``ib_ref_set_regions`` and ``ib_ref_set_fault_injection`` were added to the interface first
+agreed; the others are unchanged.
+
+For the testbench build, ``dv/model/model.mk`` gives ``MODEL_DPI_SRCS`` (the C++ sources),
+``MODEL_INC`` (include directory) and ``MODEL_DPI_PKG`` (the package). The sources compile with
+any C++17 compiler and need no Verilator header.
+
+C++ interface
+-------------
+
+``dv/model/ib_ref.h`` declares ``ibref::IbRef`` with the same operations (``init``, ``reset``,
+``mem_write8``, ``dma_write8``, ``set_irq``, ``set_regions``, ``set_fault_injection``,
+``check``), plus ``step()`` (execute the next instruction without a DUT record and return the
+predicted record), ``interrupt()`` (take an interrupt or NMI), ``set_reg``, ``csr_peek`` and
+``dev_stores()`` for unit tests. ``pmp_allows()`` is the virtual hook for the PMP check; it
+allows every access for now.
+
+Limits
+------
+
+Not modeled yet, or not predictable at this level:
+
+* PMP checks (``pmp_allows`` allows everything; with PMP, U-mode accesses without a matching
+  entry will fault).
+* Debug: halt, single-step, abstract register and memory access and triggers change state the
+  model does not see.
+* Interrupt priority and latency, and missed interrupts (the model has no deadline).
+* ``cbo.inval`` discarding dirty data; code modified without ``FENCE.I``; a DMA write and a core
+  store to the same byte close together (their order in the TCM depends on the store-buffer
+  drain, which the model does not see).
+
+Unit tests
+----------
+
+``make test-model`` (``dv/model/model.mk``) builds ``dv/model/tests`` with ``g++ -O2`` and runs
+it. The vectors are worked out by hand from the specifications: RV32I, every M corner (high
+products of signed and unsigned operands, division by zero, ``INT_MIN / -1``), Zba, Zbb, Zbs,
+Zbkb and Zicond examples, every RV32C instruction with immediates at their extremes and the
+reserved encodings, CSR fields, privilege and read-only traps, counters, PMP storage, Smrnmi,
+trap entry and return, vectored and direct interrupts, NMIs, misaligned and access faults,
+device loads and stores, AMOs, LR/SC with DMA, trap and MRET clearing, Zicbom, and the
+comparison itself (each mismatch kind, resynchronization, values taken from the DUT, the DPI-C
+functions, DMA races). The RVC encodings were checked against the GNU assembler. The binary prints
+``N passed, N failed`` last and exits non-zero on a failure; at the time of writing it reports
+406 passed, 0 failed. The model has not yet been run against the RTL.

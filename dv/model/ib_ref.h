@@ -1,0 +1,333 @@
+// ib_ref.h: Ibadan-CPU transaction-level ISA reference model (C++17).
+//
+// One hart: RV32IMAC, Zba, Zbb, Zbs, Zbkb (pack, packh, brev8, rev8, zip, unzip, rol, ror, rori,
+// andn, orn, xnor), Zicond, Zicsr, Zifencei, Zicbom, M and U mode, Smrnmi, the CSRs of the
+// architecture (section 7). It is stepped by retirement records of the DUT (check()) or on its
+// own (step()), one instruction, exception or interrupt per call. It is written from the RISC-V
+// Unprivileged and Privileged specifications and the Ibadan-CPU architecture, not from the RTL.
+//
+// Implementation choices (the RTL follows these; doc/refmodel.rst lists them all):
+//  - mtval: faulting address for fetch, load, store and cache-block faults (the second halfword's
+//    address when only that half of a 32-bit instruction faults); the instruction bits for an
+//    illegal instruction (the 16-bit encoding, zero-extended, for a compressed one); pc for
+//    EBREAK and C.EBREAK; 0 for ECALL and interrupts.
+//  - Every misaligned load, store, AMO, LR and SC traps; misalignment has priority over an access
+//    fault. LR reports load faults, SC and AMO store/AMO faults. CBO faults are store access
+//    faults with mtval = rs1.
+//  - WFI retires as a no-op; in U-mode with mstatus.TW = 1 it is an illegal instruction.
+//  - Exceptions taken while mnstatus.NMIE = 0 go to mtvec (the RNMI exception handler address
+//    of this implementation is mtvec, as the Smrnmi text allows).
+//  - Values the model cannot predict are taken from the DUT: counter CSR reads (checked to be
+//    monotonic, or exact while the counter is stopped), device loads (from the bus monitor), the
+//    interrupt-pending bits of mip (checked against the recent inputs), NMI causes, SC failures
+//    in a cacheable region (eviction), and, only while error injection is enabled, access faults
+//    at the address an instruction accesses.
+#ifndef IB_REF_H
+#define IB_REF_H
+
+#include <cstdint>
+#include <deque>
+#include <memory>
+#include <string>
+#include <unordered_map>
+#include <vector>
+
+#include "ib_ref_cfg.h"
+
+namespace ibref {
+
+// Retirement record kinds (ib_pkg::ib_ret_kind_e).
+enum RetKind : uint32_t { kRetNone = 0, kRetInsn = 1, kRetExc = 2, kRetIntr = 3 };
+
+// Privilege levels (ib_isa_pkg::ib_priv_e).
+enum Priv : uint32_t { kPrivU = 0, kPrivM = 3 };
+
+// Exception causes (ib_isa_pkg::ib_exc_cause_e).
+enum ExcCause : uint32_t {
+  kExcInsnMisaligned = 0,
+  kExcInsnAccess = 1,
+  kExcIllegal = 2,
+  kExcBreakpoint = 3,
+  kExcLoadMisaligned = 4,
+  kExcLoadAccess = 5,
+  kExcStoreMisaligned = 6,
+  kExcStoreAccess = 7,
+  kExcEcallU = 8,
+  kExcEcallM = 11
+};
+
+constexpr uint32_t kCauseIntr = 0x80000000u;
+constexpr uint32_t kIrqMSoft = 3;
+constexpr uint32_t kIrqMTimer = 7;
+constexpr uint32_t kIrqMExt = 11;
+constexpr uint32_t kIrqLocalBase = 16;  // cause of an interrupt-controller source: 16 + number
+
+// misa: MXL = 1, extensions A, C, I, M, U (ib_isa_pkg::MISA_VALUE).
+constexpr uint32_t kMisaValue = (1u << 30) | (1u << 0) | (1u << 2) | (1u << 8) | (1u << 12) |
+                                (1u << 20);
+
+// mstatus / mnstatus fields.
+constexpr uint32_t kMstatusMie = 1u << 3;
+constexpr uint32_t kMstatusMpie = 1u << 7;
+constexpr uint32_t kMstatusMppShift = 11;
+constexpr uint32_t kMstatusMpp = 3u << kMstatusMppShift;
+constexpr uint32_t kMstatusMprv = 1u << 17;
+constexpr uint32_t kMstatusTw = 1u << 21;
+constexpr uint32_t kMnstatusNmie = 1u << 3;
+constexpr uint32_t kMnstatusMnppShift = 11;
+constexpr uint32_t kMnstatusMnpp = 3u << kMnstatusMnppShift;
+
+// mip / mie bits.
+constexpr uint32_t kMipMsip = 1u << 3;
+constexpr uint32_t kMipMtip = 1u << 7;
+constexpr uint32_t kMipMeip = 1u << 11;
+constexpr uint32_t kMipMask = kMipMsip | kMipMtip | kMipMeip;
+
+// mhpmevent: bits [4:0] are stored; selector n in 1..14 counts ib_perf_t event bit n - 1, any
+// other value counts nothing.
+constexpr uint32_t kHpmEventMask = 0x1f;
+constexpr uint32_t kHpmEventMax = 14;
+
+// One retirement record, as ib_pkg::ib_retire_t.
+struct Retire {
+  uint32_t kind = kRetNone;
+  uint32_t pc = 0;
+  uint32_t insn = 0;     // compressed instructions in [15:0], [31:16] zero
+  uint32_t priv = 0;
+  uint32_t cause = 0;    // mcause / mncause written (exceptions and interrupts)
+  uint32_t tval = 0;     // mtval written (exceptions)
+  uint32_t nmi = 0;      // the interrupt was an NMI
+  uint32_t rd_we = 0;    // set only for rd != 0
+  uint32_t rd = 0;
+  uint32_t rd_wdata = 0;
+  uint32_t mem_valid = 0;
+  uint32_t mem_we = 0;
+  uint32_t mem_addr = 0;   // byte address of the access
+  uint32_t mem_be = 0;     // byte lanes of the word at mem_addr & ~3
+  uint32_t mem_wdata = 0;  // lane-aligned
+  uint32_t mem_rdata = 0;  // lane-aligned
+  uint32_t next_pc = 0;
+};
+
+// A store into a device region: recorded, never stored.
+struct DevStore {
+  uint32_t addr;
+  uint32_t be;
+  uint32_t wdata;  // lane-aligned
+};
+
+// Memory access kinds for the PMP hook.
+enum class Access { kFetch, kLoad, kStore };
+
+// A counter whose reads come from the DUT (mcycle, time, mhpmcounter3..): the lower bound (or the
+// exact value while the counter is stopped) of each half, from the last read or write.
+struct CounterView {
+  uint32_t lo = 0;
+  uint32_t hi = 0;
+  bool exact_lo = true;
+  bool exact_hi = true;
+};
+
+// Architectural state of the hart (everything except memory).
+struct ArchState {
+  uint32_t x[32] = {};
+  uint32_t pc = 0;
+  uint32_t priv = kPrivM;
+  // CSRs (only implemented fields are held; reads add the constant ones)
+  uint32_t mstatus = 0;  // MIE, MPIE, MPP, MPRV, TW
+  uint32_t mie = 0;
+  uint32_t mtvec = 0;
+  uint32_t mscratch = 0;
+  uint32_t mepc = 0;
+  uint32_t mcause = 0;
+  uint32_t mtval = 0;
+  uint32_t mcounteren = 0;
+  uint32_t mcountinhibit = 0;
+  uint32_t mhpmevent[32] = {};
+  uint8_t pmpcfg[64] = {};
+  uint32_t pmpaddr[64] = {};
+  uint32_t mnscratch = 0;
+  uint32_t mnepc = 0;
+  uint32_t mncause = 0;
+  uint32_t mnstatus = 0;  // NMIE, MNPP
+  uint32_t mhartid = 0;
+  uint64_t minstret = 0;
+  // Counters read from the DUT: index 0 cycle, 1 time, 3..31 hpm (2 = instret is unused)
+  CounterView ctr[32];
+  // LR/SC reservation
+  bool resv_valid = false;
+  uint32_t resv_addr = 0;        // granule address
+  bool resv_dma_race = false;    // a DMA write hit the granule around the LR
+};
+
+// Inputs to one execution step besides the state.
+struct StepIn {
+  bool insn_valid = false;   // execute these bits instead of fetching (resynchronization)
+  uint32_t insn = 0;
+  bool dev_valid = false;    // device read data from the bus monitor
+  uint32_t dev_rdata = 0;    // lane-aligned 32-bit word of the device bus
+  bool dut_rd_valid = false; // the DUT's rd value, for CSR reads the model takes from the DUT
+  uint32_t dut_rd = 0;
+  bool dut_sc_fail = false;  // the DUT reported an SC failure (accepted in cacheable regions)
+  bool dut_mem_valid = false;  // the DUT's read data, for bytes a recent DMA write changed
+  uint32_t dut_mem_rdata = 0;
+};
+
+// Result of one execution step.
+struct StepOut {
+  Retire rec;                     // predicted record
+  bool fetch_fault = false;       // the instruction could not be fetched (insn unknown)
+  bool rd_lower_bound = false;    // rec.rd_wdata is a lower bound (modulo 2**31), not a value
+  bool dev_load = false;          // load from a device region (mem_rdata not predicted)
+  bool dev_data_missing = false;  // device load without bus-monitor data
+  bool has_write = false;         // memory write to apply at commit (non-device)
+  uint32_t write_addr = 0;        // word address
+  uint32_t write_be = 0;
+  uint32_t write_data = 0;        // lane-aligned
+  bool dev_store = false;
+  DevStore dev;
+  bool suppress_instret = false;  // the instruction wrote minstret(h)
+};
+
+class IbRef {
+ public:
+  explicit IbRef(int cfg_id = 0);
+  virtual ~IbRef() = default;
+
+  // Selects the configuration (0 = ftl, 1 = channel) and resets; false for an unknown id.
+  bool init(int cfg_id);
+  // Architectural reset: pc = boot_pc, M-mode, CSR reset values; memory is kept.
+  void reset(uint32_t boot_pc, uint32_t hart_id);
+
+  // Memory (sparse bytes, 0 where never written).
+  void mem_write8(uint32_t addr, uint8_t data);
+  uint8_t mem_read8(uint32_t addr) const;
+  void mem_write32(uint32_t addr, uint32_t data);  // little-endian word
+  uint32_t mem_read32(uint32_t addr) const;
+  // Write by the AXI slave port (DMA): memory plus LR/SC reservation clear on its granule.
+  // A load may still return the byte's value from before a DMA write reported within the last
+  // kDmaWindow cycles (set_irq calls), and an SC may fail after an LR that raced such a write.
+  void dma_write8(uint32_t addr, uint8_t data);
+
+  // Interrupt inputs as driven to the core: mip_ext bits 3 MSIP, 7 MTIP, 11 MEIP; the external
+  // source number; the NMI request. Call once per cycle before that cycle's checks.
+  void set_irq(uint32_t mip_ext, uint32_t ext_id, uint32_t nmi);
+  // Regions an instruction may be fetched from, and AMO / LR / SC target regions (masks of
+  // region_bit()). Defaults: fetch from ITCM, atomics in DTCM.
+  void set_regions(uint32_t fetch_mask, uint32_t atomic_mask);
+  // While error injection runs (ECC double-bit errors, bus errors, timeouts), an access fault
+  // the DUT reports exactly where the instruction accesses memory is accepted: instruction access
+  // fault at pc or pc + 2, load access fault at a load's address, store/AMO access fault at a
+  // store's, AMO's or SC's address. Off by default: such a fault is then a mismatch.
+  void set_fault_injection(bool enable) { fault_injection_ = enable; }
+
+  // Compares one retirement record of the DUT with the model's next step and advances.
+  // Returns 0 on match, else the number of mismatching fields (see last_error()).
+  int check(const Retire& dut, bool dev_rdata_valid, uint32_t dev_rdata);
+  const std::string& last_error() const { return last_error_; }
+
+  // Stand-alone stepping (unit tests): executes the next instruction and commits it.
+  StepOut step(const StepIn& in = StepIn());
+  // Takes an interrupt (cause without the interrupt bit) or an NMI (cause as mncause) before
+  // the next instruction; returns the predicted record. Enable and pending are checked against
+  // the model's view; a violation sets last_error() and returns with ok = false.
+  Retire interrupt(uint32_t cause, bool nmi, bool* ok = nullptr);
+
+  // Introspection.
+  uint32_t pc() const { return s_.pc; }
+  uint32_t reg(unsigned idx) const { return s_.x[idx & 31]; }
+  void set_reg(unsigned idx, uint32_t v) {
+    if ((idx & 31) != 0) s_.x[idx & 31] = v;
+  }
+  uint32_t priv() const { return s_.priv; }
+  uint64_t retired() const { return retired_; }
+  const ArchState& state() const { return s_; }
+  const Config& cfg() const { return *cfg_; }
+  bool ok() const { return cfg_ok_; }
+  // CSR value as a read in M-mode would return it, without side effects or checks; counters
+  // read from the DUT give the model's last known value. False if the CSR does not exist.
+  bool csr_peek(uint32_t addr, uint32_t* val) const;
+  const std::vector<DevStore>& dev_stores() const { return dev_stores_; }
+  void clear_dev_stores() { dev_stores_.clear(); }
+
+ protected:
+  // PMP hook: true when the access is permitted. PMP regions are plain storage for now, so this
+  // allows everything; the PMP checks (TOR, NA4, NAPOT, lock, U-mode default deny) go here.
+  virtual bool pmp_allows(const ArchState& s, uint32_t addr, unsigned bytes, Access acc,
+                          uint32_t priv) const;
+
+ private:
+  // Execution (ib_ref_exec.cpp)
+  void exec(ArchState& s, const StepIn& in, StepOut& o) const;
+  void exec_insn(ArchState& s, uint32_t insn, unsigned ilen, const StepIn& in, StepOut& o) const;
+  void exec_load(ArchState& s, uint32_t insn, const StepIn& in, StepOut& o) const;
+  void exec_store(ArchState& s, uint32_t insn, StepOut& o) const;
+  void exec_amo(ArchState& s, uint32_t insn, const StepIn& in, StepOut& o) const;
+  void exec_misc_mem(ArchState& s, uint32_t insn, StepOut& o) const;
+  void exec_system(ArchState& s, uint32_t insn, unsigned ilen, const StepIn& in,
+                   StepOut& o) const;
+  bool fetchable(const ArchState& s, uint32_t addr) const;
+  bool injected_fault_ok(const StepOut& o, const Retire& dut) const;
+  void raise(ArchState& s, StepOut& o, uint32_t cause, uint32_t tval) const;
+  uint32_t read_word(uint32_t word_addr) const;
+  uint32_t load_word(uint32_t addr, const StepIn& in) const;
+  bool dma_recent_old(uint32_t addr, uint8_t value) const;
+  bool dma_recent_granule(uint32_t granule) const;
+
+  // CSRs (ib_ref_csr.cpp)
+  bool csr_exists(uint32_t addr) const;
+  bool csr_access_ok(const ArchState& s, uint32_t addr, bool write) const;
+  uint32_t csr_read(ArchState& s, uint32_t addr, const StepIn& in, StepOut& o) const;
+  void csr_write(ArchState& s, uint32_t addr, uint32_t val, StepOut& o) const;
+  uint32_t csr_value(const ArchState& s, uint32_t addr) const;
+  bool counter_counting(const ArchState& s, unsigned idx) const;
+  void pmp_write_cfg(ArchState& s, unsigned entry, uint8_t val) const;
+  bool pmp_addr_locked(const ArchState& s, unsigned entry) const;
+
+  // Traps (ib_ref.cpp)
+  void enter_trap(ArchState& s, uint32_t cause, uint32_t tval, bool intr) const;
+  void enter_nmi(ArchState& s, uint32_t cause) const;
+  void age_counters(ArchState& s) const;
+  bool irq_seen(uint32_t bit) const;
+  bool irq_seen_value(uint32_t bit, bool value) const;
+  bool ext_id_seen(uint32_t id) const;
+  bool nmi_seen() const;
+  void commit_write(const StepOut& o);
+  int check_interrupt(const Retire& dut);
+
+  // Memory
+  uint8_t* page(uint32_t addr, bool create);
+  const uint8_t* page(uint32_t addr) const;
+
+  const Config* cfg_;
+  bool cfg_ok_ = true;
+  ArchState s_;
+  uint64_t retired_ = 0;
+  uint32_t fetch_mask_ = region_bit(kRegionItcm);
+  uint32_t atomic_mask_ = region_bit(kRegionDtcm);
+  bool fault_injection_ = false;
+  static constexpr unsigned kIrqHistory = 8;
+  struct IrqSample {
+    uint32_t mip = 0;
+    uint32_t ext_id = 0;
+    uint32_t nmi = 0;
+  };
+  IrqSample irq_hist_[kIrqHistory];
+  unsigned irq_head_ = 0;  // index of the newest sample
+  uint64_t cycle_ = 0;     // set_irq calls: the testbench's cycle count
+  static constexpr uint64_t kDmaWindow = 16;
+  static constexpr size_t kDmaLogMax = 4096;
+  struct DmaByte {
+    uint32_t addr;
+    uint8_t old_value;
+    uint64_t cycle;
+  };
+  std::deque<DmaByte> dma_log_;  // DMA writes of the last kDmaWindow cycles
+  std::unordered_map<uint32_t, std::unique_ptr<uint8_t[]>> mem_;
+  std::vector<DevStore> dev_stores_;
+  std::string last_error_;
+};
+
+}  // namespace ibref
+
+#endif  // IB_REF_H

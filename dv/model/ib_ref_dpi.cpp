@@ -1,0 +1,78 @@
+// ib_ref_dpi.cpp: DPI-C functions of the reference model (declared in ib_ref_dpi_pkg.sv).
+// One model instance per simulation; it is created with the ftl configuration on first use and
+// reconfigured by ib_ref_init. Argument types follow the SystemVerilog DPI mapping: int unsigned
+// is unsigned int, byte unsigned is unsigned char, longint unsigned is unsigned long long and a
+// string result is a const char * that stays valid until the next call of ib_ref_check.
+#include <memory>
+
+#include "ib_ref.h"
+
+namespace {
+
+std::unique_ptr<ibref::IbRef> g_ref;
+
+ibref::IbRef& ref() {
+  if (!g_ref) g_ref.reset(new ibref::IbRef(0));
+  return *g_ref;
+}
+
+}  // namespace
+
+extern "C" {
+
+void ib_ref_init(int cfg_id) { ref().init(cfg_id); }
+
+void ib_ref_reset(unsigned int boot_pc, unsigned int hart_id) { ref().reset(boot_pc, hart_id); }
+
+void ib_ref_mem_write8(unsigned int addr, unsigned char data) { ref().mem_write8(addr, data); }
+
+unsigned char ib_ref_mem_read8(unsigned int addr) { return ref().mem_read8(addr); }
+
+void ib_ref_dma_write8(unsigned int addr, unsigned char data) { ref().dma_write8(addr, data); }
+
+void ib_ref_set_irq(unsigned int mip_ext, unsigned int ext_id, unsigned int nmi) {
+  ref().set_irq(mip_ext, ext_id, nmi);
+}
+
+void ib_ref_set_regions(unsigned int fetch_mask, unsigned int atomic_mask) {
+  ref().set_regions(fetch_mask, atomic_mask);
+}
+
+void ib_ref_set_fault_injection(unsigned int enable) { ref().set_fault_injection(enable != 0); }
+
+int ib_ref_check(unsigned int kind, unsigned int pc, unsigned int insn, unsigned int priv,
+                 unsigned int cause, unsigned int tval, unsigned int nmi, unsigned int rd_we,
+                 unsigned int rd, unsigned int rd_wdata, unsigned int mem_valid,
+                 unsigned int mem_we, unsigned int mem_addr, unsigned int mem_be,
+                 unsigned int mem_wdata, unsigned int mem_rdata, unsigned int next_pc,
+                 unsigned int dev_rdata_valid, unsigned int dev_rdata) {
+  ibref::Retire r;
+  r.kind = kind;
+  r.pc = pc;
+  r.insn = insn;
+  r.priv = priv;
+  r.cause = cause;
+  r.tval = tval;
+  r.nmi = nmi;
+  r.rd_we = rd_we;
+  r.rd = rd;
+  r.rd_wdata = rd_wdata;
+  r.mem_valid = mem_valid;
+  r.mem_we = mem_we;
+  r.mem_addr = mem_addr;
+  r.mem_be = mem_be;
+  r.mem_wdata = mem_wdata;
+  r.mem_rdata = mem_rdata;
+  r.next_pc = next_pc;
+  return ref().check(r, dev_rdata_valid != 0, dev_rdata);
+}
+
+const char* ib_ref_last_error() { return ref().last_error().c_str(); }
+
+unsigned int ib_ref_get_pc() { return ref().pc(); }
+
+unsigned int ib_ref_get_reg(unsigned int idx) { return ref().reg(idx); }
+
+unsigned long long ib_ref_retired() { return ref().retired(); }
+
+}  // extern "C"

@@ -1,0 +1,73 @@
+// ib_ref_dpi_pkg: DPI-C imports of the Ibadan-CPU ISA reference model (dv/model, C++).
+// The testbench loads the program into the model (ib_ref_mem_write8), resets it with the DUT,
+// reports each cycle's interrupt inputs (ib_ref_set_irq) and DMA writes (ib_ref_dma_write8), and
+// passes every retirement record, slot 0 before slot 1, to ib_ref_check. A non-zero result is a
+// mismatch; ib_ref_last_error() describes it. doc/refmodel.rst gives the full contract.
+package ib_ref_dpi_pkg;
+
+  // Selects the configuration and resets the model: 0 = ftl, 1 = channel.
+  import "DPI-C" function void ib_ref_init(input int cfg_id);
+  // Architectural reset: pc = boot_pc, M-mode, CSR reset values; memory is kept.
+  import "DPI-C" function void ib_ref_reset(
+    input int unsigned boot_pc,
+    input int unsigned hart_id
+  );
+  // Model memory (program and data loading, final-state comparison).
+  import "DPI-C" function void ib_ref_mem_write8(
+    input int unsigned  addr,
+    input byte unsigned data
+  );
+  import "DPI-C" function byte unsigned ib_ref_mem_read8(input int unsigned addr);
+  // A byte written into a TCM by the AXI slave port: memory plus LR/SC reservation clear.
+  import "DPI-C" function void ib_ref_dma_write8(
+    input int unsigned  addr,
+    input byte unsigned data
+  );
+  // Interrupt inputs as driven to the core, once per cycle before that cycle's checks:
+  // mip_ext bit 3 MSIP, 7 MTIP, 11 MEIP; ext_id the presented source number; nmi the request.
+  import "DPI-C" function void ib_ref_set_irq(
+    input int unsigned mip_ext,
+    input int unsigned ext_id,
+    input int unsigned nmi
+  );
+  // Regions that may be fetched from and that take AMO / LR / SC, as masks of bit
+  // (1 << ib_pkg::ib_region_e). Defaults: fetch from ITCM only, atomics in DTCM only.
+  import "DPI-C" function void ib_ref_set_regions(
+    input int unsigned fetch_mask,
+    input int unsigned atomic_mask
+  );
+  // Non-zero while the testbench injects errors (ECC, bus errors, timeouts): an access fault the
+  // DUT reports at the address the instruction accesses is then accepted. Default 0.
+  import "DPI-C" function void ib_ref_set_fault_injection(input int unsigned enable);
+  // Checks one retirement record (ib_pkg::ib_retire_t fields) and advances the model.
+  // dev_rdata_valid / dev_rdata: the device bus read data seen by the bus monitor for a load
+  // from a device region (lane-aligned 32-bit word). Returns 0 on match.
+  import "DPI-C" function int ib_ref_check(
+    input int unsigned kind,
+    input int unsigned pc,
+    input int unsigned insn,
+    input int unsigned priv,
+    input int unsigned cause,
+    input int unsigned tval,
+    input int unsigned nmi,
+    input int unsigned rd_we,
+    input int unsigned rd,
+    input int unsigned rd_wdata,
+    input int unsigned mem_valid,
+    input int unsigned mem_we,
+    input int unsigned mem_addr,
+    input int unsigned mem_be,
+    input int unsigned mem_wdata,
+    input int unsigned mem_rdata,
+    input int unsigned next_pc,
+    input int unsigned dev_rdata_valid,
+    input int unsigned dev_rdata
+  );
+  // One-line description of the last mismatch (pc, field, expected, got).
+  import "DPI-C" function string ib_ref_last_error();
+  import "DPI-C" function int unsigned ib_ref_get_pc();
+  import "DPI-C" function int unsigned ib_ref_get_reg(input int unsigned idx);
+  // Instructions retired by the model since reset.
+  import "DPI-C" function longint unsigned ib_ref_retired();
+
+endpackage : ib_ref_dpi_pkg

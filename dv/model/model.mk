@@ -1,0 +1,36 @@
+# model.mk: the ISA reference model (C++17) and its unit tests.
+#
+# Include from the top-level Makefile (paths are relative to the directory make runs in), or run
+# alone: make -f dv/model/model.mk test-model
+#
+# For the testbench build:
+#   MODEL_DPI_SRCS  C++ sources to compile into the simulation (model plus DPI-C functions)
+#   MODEL_INC       include directory of the model headers
+#   MODEL_DPI_PKG   SystemVerilog package with the DPI-C imports (compile before the testbench)
+# Targets:
+#   test-model      builds the unit-test binary with $(MODEL_CXX) -O2 and runs it
+
+MODEL_DIR := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
+MODEL_INC := $(MODEL_DIR)
+MODEL_SRCS := $(MODEL_DIR)/ib_ref.cpp \
+              $(MODEL_DIR)/ib_ref_exec.cpp \
+              $(MODEL_DIR)/ib_ref_csr.cpp \
+              $(MODEL_DIR)/ib_ref_rvc.cpp
+MODEL_DPI_SRCS := $(MODEL_SRCS) $(MODEL_DIR)/ib_ref_dpi.cpp
+MODEL_DPI_PKG := $(MODEL_DIR)/ib_ref_dpi_pkg.sv
+MODEL_HDRS := $(wildcard $(MODEL_DIR)/*.h) $(wildcard $(MODEL_DIR)/tests/*.h)
+MODEL_TEST_SRCS := $(wildcard $(MODEL_DIR)/tests/*.cpp)
+
+MODEL_BUILD ?= build/model
+MODEL_CXX ?= g++
+MODEL_CXXFLAGS ?= -std=c++17 -O2 -Wall -Wextra -Werror
+MODEL_TEST_BIN := $(MODEL_BUILD)/ib_ref_test
+
+.PHONY: test-model
+test-model: $(MODEL_TEST_BIN)
+	$(MODEL_TEST_BIN)
+
+$(MODEL_TEST_BIN): $(MODEL_DPI_SRCS) $(MODEL_TEST_SRCS) $(MODEL_HDRS)
+	@mkdir -p $(MODEL_BUILD)
+	$(MODEL_CXX) $(MODEL_CXXFLAGS) -I$(MODEL_INC) -I$(MODEL_DIR)/tests \
+	  $(MODEL_DPI_SRCS) $(MODEL_TEST_SRCS) -o $@
