@@ -58,6 +58,7 @@ stay low; ``irq_i`` is not used. See :doc:`known_issues`.
 Memories
 --------
 
-Each TCM is two banks of two 39-bit halves; a half is one ``ib_ram_sp`` of SizeBytes/16 words,
-mapped to ``fakeram7_2048x39`` macros (ftl: 8 macros per half, 32 per TCM; channel: one macro per
-half with half its depth used, 4 per TCM).
+Each TCM is two banks of two 39-bit halves; a half is one ``ib_ram_sp`` of SizeBytes/16 words.
+The RAM wrapper maps a half of the ftl TCMs (8192 x 39) onto four ``fakeram7_2048x39`` macros,
+16 per TCM; a half of the channel TCMs (512 x 39) onto two ``fakeram_256x64`` macros, 8 per TCM.
+``make elab`` prints the macros it finds in each configuration.

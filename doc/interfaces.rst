@@ -143,7 +143,8 @@ Parameters: ``Cfg``, ``imem_req_t``, ``mem_rsp_t``.
 ================================  ===  ====================================================
 port                              dir  function
 ================================  ===  ====================================================
-``boot_addr_i``, ``fetch_enable_i``    in   as ``ib_core``
+``boot_addr_i``                   in   as ``ib_core``
+``fetch_enable_i``                in   as ``ib_core``
 ``commit_redirect_valid_i``       in   registered commit redirect
 ``commit_redirect_i``             in   ``ib_redirect_t``
 ``ex_redirect_valid_i``           in   registered execute redirect (mispredict)
@@ -213,7 +214,8 @@ ib_mul
 
 ================================  ===  ====================================================
 ``ex_valid_i``                    in   a multiply is in EX (stage 1 operands)
-``ex_op_i``, ``ex_a_i``, ``ex_b_i``    in   ``ib_md_op_e`` (MUL..MULHU), operands
+``ex_op_i``                       in   ``ib_md_op_e`` (MUL..MULHU)
+``ex_a_i``, ``ex_b_i``            in   operands
 ``ex_adv_i``                      in   EX advances: capture stage 1 into the ME register
 ``me_result_o[31:0]``             out  result, combinational in ME from the stage-1 register
 ================================  ===  ====================================================
@@ -293,11 +295,15 @@ Parameters: ``Cfg``, ``SizeBytes``, ``BaseAddr``, ``ib_err_src_e ErrSrc``,
 ``axi_valid_i/axi_req_i``         in   AXI slave (reads and writes)
 ``axi_gnt_o``                     out
 ``axi_rsp_valid_o/axi_rsp_o``     out
+``axi_wr_err_o``                  out  cycle after a granted AXI write: a partial half was
+                                       uncorrectable and not written (SLVERR on B)
 ``scrub_valid_i/scrub_req_i``     in   scrubber (engine comes with the ECC recovery work)
 ``scrub_gnt_o``                   out
 ``scrub_rsp_valid_o/_rsp_o``      out
 ``starve_limit_i[7:0]``           in   lost cycles before the AXI slave wins a bank
 ``err_valid_o/err_o``             out  ``ib_err_event_t`` per detected error
+``err_lost_o``                    out  with ``err_valid_o``: more events of the same cycle
+                                       were detected and not reported
 ================================  ===  ====================================================
 
 Two banks interleaved on 64-bit words (bank = address bit 3); each bank two 39-bit halves
@@ -323,6 +329,8 @@ Parameters: ``Cfg``, ``aw_chan_t``, ``w_chan_t``, ``b_chan_t``, ``ar_chan_t``, `
 ``ar_valid_i/ar_i/ar_ready_o``    i/o  read address
 ``r_valid_o/r_o/r_ready_i``       i/o  read data
 ``itcm_*``, ``dtcm_*``            i/o  TCM requester ports (``axi_*`` of each controller)
+``itcm_wr_err_i``                 in   ``axi_wr_err_o`` of the ITCM controller
+``dtcm_wr_err_i``                 in   ``axi_wr_err_o`` of the DTCM controller
 ``dma_wr_valid_o/dma_wr_o``       out  a write reached a TCM word (reservation clear)
 ================================  ===  ====================================================
 

@@ -1,0 +1,434 @@
+TCM controller and AXI4 slave port
+==================================
+
+This chapter specifies the tightly coupled memories (``ib_tcm_ctrl``, instanced as ITCM and
+DTCM) and the AXI4 slave port into both (``ib_axi_slave``). The port lists extend the contract
+in :doc:`interfaces`; cycle numbers below count core clock cycles, ``t`` being the cycle in which
+a request is granted (``*_valid_i`` and ``*_gnt_o`` both high).
+
+Files: ``rtl/tcm/ib_tcm_ctrl.sv`` (arbitration, lock, starvation counters, response routing,
+error events), ``rtl/tcm/ib_tcm_bank.sv`` (one bank: RAMs, SECDED, read-modify-write),
+``rtl/tcm/ib_axi_slave.sv`` (port sharing between the read and write paths),
+``rtl/tcm/ib_axi_slave_wr.sv`` (AW, W, B), ``rtl/tcm/ib_axi_slave_rd.sv`` (AR, R),
+``rtl/tcm/ib_axi_burst.sv`` (address FIFO, burst decode and beat address generation, one per
+path), ``rtl/tcm/ib_axi_slave_pkg.sv`` (default AXI channel types). File list ``rtl/tcm.f``.
+
+Block diagram
+-------------
+
+::
+
+                 core A   core B   drain    AXI     scrub
+                   |        |        |       |        |
+                 +-v--------v--------v-------v--------v-+
+                 | per bank: request decode (addr[3]),  |  registered: RMW busy, lock,
+                 | priority B > A > drain > AXI > scrub,|  starvation flag and counter
+                 | lock, starvation override            |
+                 +------+------------------------+------+
+                        | bank 0 access          | bank 1 access
+                 +------v------+          +------v------+
+                 | ib_tcm_bank |          | ib_tcm_bank |   two ib_ram_sp (39 bit) per bank,
+                 | half0 half1 |          | half0 half1 |   encode on write, decode at the
+                 +------+------+          +------+------+   RAM output, RMW merge register
+                        +-----------+------------+
+                                    v
+                  response routing (bank of each requester's read, registered),
+                  error event select -> err_valid_o / err_o / err_lost_o
+
+   AW -> [ib_fifo 2] -> burst decode -> burst register --+
+   W  -> [ib_spill_reg] ---------------------------------+-> write beat --+
+                                      B <- [ib_fifo 4] <- beat meta (t+1) |   per TCM port:
+                                                                          +-> read/write share,
+   AR -> [ib_fifo 2] -> burst decode -> burst register --> read beat -----+   alternate on conflict
+                                      R <- [ib_fifo 4] <- beat meta (t+1) + TCM response
+
+ib_tcm_ctrl
+-----------
+
+Parameters
+~~~~~~~~~~
+
+================  ======================================================================
+parameter         meaning
+================  ======================================================================
+``Cfg``           configuration struct (``ib_pkg::ib_cfg_t``); its DTCM size and base are
+                  the defaults of ``SizeBytes`` and ``BaseAddr``, no other field is used
+``SizeBytes``     size of this TCM in bytes: ``Cfg.ItcmBytes`` or ``Cfg.DtcmBytes``
+``BaseAddr``      base byte address: ``Cfg.ItcmBase`` or ``Cfg.DtcmBase``
+``ErrSrc``        ``ib_err_src_e`` placed in every error event (``ESRC_ITCM``, ``ESRC_DTCM``)
+``tcm_req_t``     request struct, default ``ib_pkg::ib_tcm_req_t``
+``mem_rsp_t``     response struct, default ``ib_pkg::ib_mem_rsp_t``
+================  ======================================================================
+
+Elaboration checks (``$error``): ``SizeBytes`` is a power of two and at least 8 KiB;
+``BaseAddr`` is aligned to ``SizeBytes``; the request struct has a 64-bit data word.
+
+Ports
+~~~~~
+
+================================  ===  ====================================================
+port                              dir  function
+================================  ===  ====================================================
+``clk_i``, ``rst_ni``             in   clock, asynchronous active-low reset
+``core_a_valid_i/core_a_req_i``   in   core primary port (fetch for ITCM, data for DTCM)
+``core_a_gnt_o``                  out  granted this cycle
+``core_a_rsp_valid_o``            out  read response, cycle ``t+1`` of a granted read
+``core_a_rsp_o``                  out  ``mem_rsp_t``: corrected data, ``corr``, ``uncorr``
+``core_b_*``                      i/o  core secondary port, same signals as core A
+``drain_valid_i/drain_req_i``     in   store-buffer drain (writes only; no response)
+``drain_gnt_o``                   out
+``axi_valid_i/axi_req_i``         in   AXI slave (reads and writes)
+``axi_gnt_o``                     out
+``axi_rsp_valid_o/axi_rsp_o``     out  read response
+``axi_wr_err_o``                  out  cycle ``t+1`` of a granted AXI write: a partial half
+                                       of it was uncorrectable and was not written
+``scrub_valid_i/scrub_req_i``     in   scrubber (reads and writes)
+``scrub_gnt_o``                   out
+``scrub_rsp_valid_o/_rsp_o``      out  read response
+``starve_limit_i[7:0]``           in   lost cycles before the AXI slave wins a bank
+``err_valid_o/err_o``             out  ``ib_err_event_t``, registered
+``err_lost_o``                    out  with ``err_valid_o``: further events of the same
+                                       cycle were detected and not reported
+================================  ===  ====================================================
+
+``axi_wr_err_o`` and ``err_lost_o`` extend the port list of :doc:`interfaces`.
+
+The ``err`` field of every response is zero. Responses are never back-pressured. The request
+address is the full byte address (``BaseAddr`` plus offset); the controller uses bits
+``[log2(SizeBytes)-1:3]`` and asserts (simulation) that a granted address lies in its window.
+
+Organization
+~~~~~~~~~~~~
+
+The TCM word is 64 bits. Bank ``b = addr[3]``, row ``addr[log2(SizeBytes)-1:4]``. Each bank has
+two halves: half 0 holds bytes 0 to 3 of the word (byte enables ``be[3:0]``, data
+``[31:0]``), half 1 bytes 4 to 7. A half is one ``ib_ram_sp #(.Depth(SizeBytes/16),
+.Width(39))`` holding a Hsiao (39,32) code word (data ``[31:0]``, check bits ``[38:32]``); the
+RAM wrapper chooses the macro shape. Yosys elaboration of both controllers gave: ftl, 8192 rows,
+four ``fakeram7_2048x39`` per half, 16 per TCM; channel, 512 rows, two ``fakeram_256x64`` per
+half (39 of 64 bits used), 8 per TCM.
+
+Instance path of a half (for error injection by tests):
+``<tcm>.g_bank[b].u_bank.g_half[h].u_ram`` (then the RAM wrapper's own path to ``mem``).
+
+Arbitration
+~~~~~~~~~~~
+
+A requester *requests bank b* in a cycle when its ``*_valid_i`` is high and its
+``*_req_i.addr[3] == b``. Each bank grants at most one requester per cycle; each requester has
+one request, so it is granted by at most one bank, and ``*_gnt_o`` is the grant of the bank it
+addresses. In cycle ``t``, for each bank ``b``, in this order:
+
+1. ``busy[b]`` (the bank is in the second cycle of a read-modify-write): no grant.
+2. ``lock[b]`` (reserved by a locked read of core A): core A is granted if it requests bank
+   ``b``; nobody else is.
+3. ``starve[b]`` and the AXI slave requests bank ``b``: the AXI slave is granted.
+4. Otherwise the highest-priority requester of bank ``b`` is granted: core B, core A, drain,
+   AXI slave, scrubber.
+
+Grants are combinational from the requests' ``valid`` and ``addr[3]`` and the registered
+``busy``, ``lock`` and ``starve`` flags; they do not depend on ``we``, ``be``, data or the
+response path. The per-bank blocking terms are computed from registers and the AXI request (an
+early signal) so that the late core address only drives the bank select of its own grant.
+
+Starvation counter
+~~~~~~~~~~~~~~~~~~
+
+Each bank has an 8-bit saturating counter ``lost[b]``: at the end of a cycle in which the AXI
+slave requested bank ``b`` and was not granted it increments, otherwise it clears. ``starve[b]``
+is registered: it is set at the end of such a losing cycle when the incremented count is at least
+``starve_limit_i``, and cleared at the end of any other cycle. So after ``N = max(starve_limit_i,
+1)`` consecutive lost cycles on bank ``b``, the AXI slave wins bank ``b`` in the next cycle in
+which it requests it and the bank is neither busy nor locked; after that win the count restarts.
+``starve_limit_i = 0`` behaves as 1. A busy or locked cycle counts as lost.
+
+With the reset value 2 and full-strobe DMA, the AXI slave gets at least one of every three cycles
+of a bank, and a core request waits at most one cycle for the AXI slave (two if that AXI beat is a
+read-modify-write).
+
+Reads
+~~~~~
+
+A granted read (``we = 0``) reads both halves of the word in cycle ``t``. In cycle ``t+1`` the
+requester's ``*_rsp_valid_o`` is high and ``*_rsp_o`` carries ``rdata`` (both halves decoded
+and corrected at the RAM output), ``corr[h]`` (single-bit error corrected in half ``h``) and
+``uncorr[h]`` (uncorrectable error; ``rdata`` of that half is the raw stored data). The drain has
+no response port; a drain read is granted and not answered. Correction is in line only: the
+corrected word is not written back by the read (the scrub write-back on a corrected read is not
+built; see :doc:`known_issues`).
+
+Writes and read-modify-write
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A granted write (``we = 1``) treats each half ``h`` by its byte enables ``be[4h+3:4h]``:
+
+* all four set: *full half*, encoded and written in cycle ``t``;
+* none set: untouched;
+* otherwise: *partial half*, read in cycle ``t`` and, in cycle ``t+1``, decoded, the enabled
+  bytes merged into the corrected old data, encoded and written.
+
+A write with at least one partial half is a read-modify-write: ``busy[b]`` is set for cycle
+``t+1`` and the bank grants nobody in that cycle (the requester was granted once, in ``t``). If
+the old data of a partial half is uncorrectable, the write of that half is dropped (the stored
+word stays as it was, never re-encoded over bad data), an error event is raised and, for the AXI
+slave, ``axi_wr_err_o`` is high in ``t+1``. A full half of the same write is written in ``t``
+regardless. A single-bit error in the old data of a partial half is corrected by the merge (the
+merged word is encoded from corrected data) and reported as corrected.
+
+Ordering: any access granted in a cycle after a write's grant cycle sees that write (a partial
+half is written in ``t+1``, when the bank grants nobody). Responses of one requester come back in
+grant order, each exactly one cycle after its grant.
+
+Lock
+~~~~
+
+A granted read of core A with ``lock = 1`` sets ``lock[b]`` for its bank at the end of ``t``. While
+``lock[b]`` is set, bank ``b`` grants only core A (arbitration rule 2). All lock flags clear at
+the end of the next cycle in which core A is granted any access (either bank); if that access is
+itself a locked read, the flag of its bank is set again. ``lock`` of other requesters, and of
+core A writes, is ignored. The AMO sequence is: locked read of the word, then the write of the
+same word as core A's next access; nothing else reaches the bank in between.
+
+Error events
+~~~~~~~~~~~~
+
+Every half read in cycle ``t`` (by a read or by the first cycle of a read-modify-write) is checked
+in ``t+1``; each single or double error is an event with ``src = ErrSrc``, ``requester`` the
+requester of the access (``EREQ_CORE_A``, ``EREQ_CORE_B``, ``EREQ_DRAIN``, ``EREQ_AXI``,
+``EREQ_SCRUB``), ``addr`` the byte address of the 32-bit half (``{addr[31:3], h, 2'b00}``) and
+the decoder's ``syndrome``. Class:
+
+==========  ===========================  ===================  =================================
+error       requester                    access               class
+==========  ===========================  ===================  =================================
+single      any                          read or RMW          ``ECLS_CORRECTED``
+double      core A, core B, AXI slave    read                 ``ECLS_UNCORRECTED`` (trap or
+                                                              SLVERR by the requester)
+double      AXI slave                    RMW (write dropped)  ``ECLS_UNCORRECTED`` (SLVERR on B)
+double      drain, scrubber              read                 ``ECLS_FATAL`` (data lost)
+double      core A, core B, drain,       RMW (write dropped)  ``ECLS_FATAL`` (data lost)
+            scrubber
+==========  ===========================  ===================  =================================
+
+Both halves of a read are checked, also a half the requester does not use (for example the
+other half of a 32-bit load); its class follows the table. Whether a fetch error was on the
+wrong path (``ECLS_LATENT``) is not known here; the core classifies that.
+
+Up to four events (two banks, two halves) can be detected in one cycle. One is reported:
+``err_valid_o`` and ``err_o`` are registered and show the chosen event in cycle ``t+2``. Choice:
+fatal before uncorrected before corrected, then bank 0 half 0, bank 0 half 1, bank 1 half 0,
+bank 1 half 1. ``err_lost_o`` is high in the same cycle when more than one event was detected;
+the others are not reported individually (the fault collector counts ``err_lost_o`` as an
+overflow).
+
+Reset
+~~~~~
+
+Reset clears ``busy``, ``lock``, ``starve``, the counters, pending responses and the error output.
+RAM contents are kept. A read granted in the cycle before reset is asserted is not answered.
+
+RAM contents after power-up are undefined: a word must be written (both halves full, or through
+the AXI slave port) before it is read, otherwise the read reports whatever errors the random
+contents decode to. Initialization of the TCMs after power-up is the job of the loader (AXI slave
+port) or of the boot code; a hardware initialization pass is not built.
+
+Latencies
+~~~~~~~~~
+
+============================================  ==============================================
+event                                         cycle
+============================================  ==============================================
+read granted                                  ``t``; ``*_rsp_valid_o`` in ``t+1``
+full-half write                               RAM written at the end of ``t``
+partial-half write (RMW)                      RAM written at the end of ``t+1``; bank busy in
+                                              ``t+1``
+``axi_wr_err_o`` of an AXI write              ``t+1``
+error event of an access                      ``err_valid_o`` in ``t+2``
+============================================  ==============================================
+
+Assertions
+~~~~~~~~~~
+
+Per bank the grant is one-hot or zero; a grant implies the request; no grant while busy; while
+locked only core A is granted; a starving AXI request on a free, unlocked bank is granted; each
+response comes exactly one cycle after a granted read; granted addresses lie in the TCM window;
+drain requests are writes.
+
+ib_axi_slave
+------------
+
+Parameters
+~~~~~~~~~~
+
+``Cfg``, ``aw_chan_t``, ``w_chan_t``, ``b_chan_t``, ``ar_chan_t``, ``r_chan_t`` (declared by the
+instantiating module with the macros of ``rtl/pkg/ib_axi_typedef.svh``; the defaults, in
+``ib_axi_slave_pkg``, are those of the default configuration), ``tcm_req_t``, ``mem_rsp_t``.
+Fields used: ``AxiDataWidth`` (32 or 64), ``AxiIdWidth``, ``ItcmBase``, ``ItcmBytes``,
+``DtcmBase``, ``DtcmBytes``. Elaboration checks: data width 32 or 64; each channel struct has the
+width the macros give for ``AxiIdWidth`` and ``AxiDataWidth``; both TCM sizes powers of two of at
+least 8 KiB, bases aligned, windows disjoint.
+
+Ports
+~~~~~
+
+================================  ===  ====================================================
+port                              dir  function
+================================  ===  ====================================================
+``clk_i``, ``rst_ni``             in   clock, reset
+``aw_valid_i/aw_i/aw_ready_o``    i/o  AXI4 write address
+``w_valid_i/w_i/w_ready_o``       i/o  write data
+``b_valid_o/b_o/b_ready_i``       i/o  write response
+``ar_valid_i/ar_i/ar_ready_o``    i/o  read address
+``r_valid_o/r_o/r_ready_i``       i/o  read data
+``itcm_valid_o/itcm_req_o``       out  ITCM requester port (to ``axi_*`` of the ITCM)
+``itcm_gnt_i``                    in
+``itcm_rsp_valid_i/itcm_rsp_i``   in   read response, one cycle after a granted read
+``itcm_wr_err_i``                 in   ``axi_wr_err_o`` of the ITCM
+``dtcm_*``                        i/o  the same for the DTCM
+``dma_wr_valid_o/dma_wr_o``       out  ``ib_dma_wr_t``: a write beat reached a TCM word
+================================  ===  ====================================================
+
+``itcm_wr_err_i`` and ``dtcm_wr_err_i`` extend the port list of :doc:`interfaces`.
+``aw_ready_o``, ``w_ready_o``, ``ar_ready_o``, ``b_valid_o/b_o`` and ``r_valid_o/r_o`` come from
+registers; no path runs from a TCM grant or an AXI input to an AXI output.
+
+Supported transactions
+~~~~~~~~~~~~~~~~~~~~~~
+
+INCR (1 to 256 beats), WRAP (2, 4, 8 or 16 beats), FIXED (1 to 256 beats, more than the AXI4
+limit of 16 is accepted), any ``AxSIZE`` up to
+the data width, unaligned INCR and FIXED start addresses, any strobes. ``AxLOCK``,
+``AxCACHE``, ``AxPROT`` and ``AxQOS`` are ignored: an exclusive access is a normal access and
+gets ``OKAY``, never ``EXOKAY``. W beats may arrive before their AW. IDs are carried; bursts are
+processed in the order of their address handshakes, and all responses of a channel come back in
+that order (in order for every ID, and across IDs). Reads and writes are independent paths;
+there is no ordering between them (AXI4 requires none).
+
+Burst decode and errors
+~~~~~~~~~~~~~~~~~~~~~~~
+
+When a burst enters its path's burst register, its response code is decided:
+
+* ``DECERR`` when the start address is in neither TCM window, or for INCR when the aligned
+  address of the last beat, ``(start & ~(2**size-1)) + len * 2**size``, lies beyond the end of the
+  TCM that holds the start (a WRAP or FIXED burst that starts in a TCM stays in it);
+* else ``SLVERR`` when ``AxSIZE`` exceeds the data width, ``AxBURST`` is the reserved value 3,
+  or a WRAP burst has a length other than 2, 4, 8 or 16 beats or a start address not aligned to
+  ``2**size``;
+* else ``OKAY`` (the burst accesses the TCM).
+
+A burst with ``DECERR`` or ``SLVERR`` makes no TCM access: its W beats are accepted and
+discarded, one per cycle, and B carries the code; each of its R beats carries the code with zero
+data, ``RLAST`` on beat ``len``.
+
+Beat addresses
+~~~~~~~~~~~~~~
+
+Beat 0 is at the start address. For ``size`` ``s``, ``n = 2**s`` bytes and the wrap mask
+``m`` (INCR: all ones; FIXED: zero; WRAP: ``(len+1)*n - 1``), beat ``k+1`` is at
+``(((a_k & ~(n-1)) + n) & m) | (a_k & ~m)``. The byte lanes of a beat are the bytes from
+``a_k mod B`` to ``(a_k mod B) | (n-1)`` of the data bus of ``B`` bytes (AXI4 specification, narrow
+and unaligned transfers).
+
+Mapping of a beat onto the 64-bit TCM word at ``a_k & ~7``:
+
+* 64-bit bus: data lane ``i`` is byte ``i`` of the word. Write: ``be = WSTRB & lanes``, ``wdata =
+  WDATA``. Read: ``RDATA`` is the corrected word.
+* 32-bit bus: the beat lies in half ``a_k[2]``. Write: ``wdata = {WDATA, WDATA}``, ``be`` is
+  ``WSTRB & lanes`` placed on that half. Read: ``RDATA`` is that half of the corrected word.
+
+Strobes outside the beat's byte lanes are ignored. A beat with no strobe set is still sent to the
+TCM (it writes nothing).
+
+``RRESP`` of a TCM beat is ``SLVERR`` when ``uncorr`` is set for a half that holds a byte lane of
+the beat (64-bit bus: half 0 when ``a_k[2] = 0``, half 1 when ``a_k[2] = 1`` or ``s = 3``;
+32-bit bus: half ``a_k[2]``), else ``OKAY``; the data is returned either way. ``BRESP`` of a TCM
+burst is ``SLVERR`` when ``*_wr_err_i`` was high for any of its beats (those halves are
+unchanged; the other beats of the burst are written), else ``OKAY``.
+
+Write path pipeline
+~~~~~~~~~~~~~~~~~~~
+
+* AW: ``ib_fifo`` of 2 (``aw_ready_o`` = not full). W: ``ib_spill_reg`` (``w_ready_o`` from a
+  register).
+* Burst register: loaded from the AW FIFO head (decode above) when it is empty or its last beat is
+  taken in this cycle, and fewer than 4 bursts are outstanding (loaded, B not yet handshaken). So
+  the first beat of the next burst follows the last beat of the previous one without a dead
+  cycle.
+* Write beat: valid when the burst register and the W register are valid. A TCM burst presents
+  the beat on the port of its TCM (``we = 1``, ``lock = 0``) and takes it when granted; an error
+  burst takes it at once. Taking the beat pops W and advances the beat address. The request is
+  held until granted.
+* Beat information registered in ``t`` (the cycle the beat is taken) is used in ``t+1``: the
+  TCM's ``*_wr_err_i`` is accumulated into the burst's error flag; after the last beat, the B
+  response ``{id, resp}`` is pushed into an ``ib_fifo`` of 4 (``b_valid_o`` in ``t+2``).
+* ``dma_wr_valid_o`` is high in ``t+1`` for every write beat granted by a TCM in ``t`` (strobes
+  set or not), with ``dma_wr_o.addr = {a_k[31:3], 3'b000}``.
+
+WLAST is not used to end a burst (the beat count is); an assertion checks that WLAST is set
+exactly on the last beat.
+
+Read path pipeline
+~~~~~~~~~~~~~~~~~~
+
+* AR: ``ib_fifo`` of 2. Burst register: loaded as for writes (no outstanding limit per burst).
+* Read beat: valid when the burst register is valid and fewer than 4 beats are outstanding
+  (taken, R not yet handshaken). A TCM beat presents a read (``we = 0``, ``be = 0``, ``lock =
+  0``) and is taken when granted; an error beat is taken at once.
+* Beat information registered in ``t`` is combined in ``t+1`` with the TCM response and pushed
+  into the R ``ib_fifo`` of 4; ``r_valid_o`` in ``t+2``. The outstanding limit equals the FIFO
+  depth, so a response always has room; the TCM's responses are never back-pressured.
+
+Port sharing
+~~~~~~~~~~~~
+
+Each TCM port carries the beat of one path per cycle. When both paths present a beat for the same
+TCM, the path with priority goes first; the priority flag of that port toggles in every cycle in
+which such a conflict is granted, so reads and writes alternate and neither starves. Beats for
+different TCMs go in the same cycle.
+
+Throughput and latencies
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+With the TCMs granting every request, full-strobe writes and reads stream at one beat per cycle,
+including across back-to-back bursts (requirement: at least 0.9 beats per cycle for 64-bit DMA
+into DTCM with the core idle; measured by the top-level test, not by this chapter). A
+read-modify-write beat costs its bank one extra cycle; the next beat, in the other bank, is not
+delayed.
+
+=========================================  ==================================================
+event                                      cycle
+=========================================  ==================================================
+AW or AR handshake                         ``a``
+first beat request of that burst           ``a+2`` at the earliest (W handshake at ``w``: not
+                                           before ``w+1``)
+beat granted (taken)                       ``t``
+``dma_wr_valid_o``                         ``t+1``
+B of the burst whose last beat is ``t``    ``b_valid_o`` from ``t+2``
+R of a beat                                ``r_valid_o`` from ``t+2``
+=========================================  ==================================================
+
+Reset
+~~~~~
+
+Reset empties all FIFOs and registers; bursts in progress are dropped. The master must be reset
+with the slave.
+
+Assertions
+~~~~~~~~~~
+
+Inputs (properties of the master): AW, W and AR keep valid and payload stable until ready; WLAST
+is set exactly on the last beat of its burst. Outputs: B and R keep valid and payload stable until
+ready; no B without an outstanding write burst, no R without an outstanding read burst, RLAST on
+the last beat; a TCM read response arrives exactly when a TCM read beat expects it; the R and B
+FIFOs are never pushed when full.
+
+What is not built
+-----------------
+
+* Write-back of a corrected word after a read (scrub on correction) and the scrubber engine (the
+  requester port exists and behaves as specified).
+* Error injection on writes (fault collector registers).
+* Refinement of the error class by the halves a requester uses (an uncorrectable error in an
+  unused half is reported with its requester's class).
+* Hardware initialization of the RAMs after power-up.

@@ -1,0 +1,165 @@
+// ib_tcm_bank: one bank of a TCM: a 64-bit word as two 39-bit SECDED halves, each its own
+// one-port RAM, with the read-modify-write of partially written halves.
+// Access (acc_valid_i, cycle t, already arbitrated): a read reads both halves; a write writes
+// each full half (four byte enables) encoded in t and reads each partial half in t; in t+1
+// (busy_o high, no access allowed) a partial half is merged with the corrected old data,
+// encoded and written, unless the old data was uncorrectable (rmw_drop_o, the half is unchanged).
+// Read data: rd_valid_o[h] in t+1 for each half read in t, with corrected rd_data_o and the
+// decoder flags and syndrome (decode at the RAM output, combinational).
+// busy_o is registered. No handshake: the controller guarantees no access while busy_o.
+module ib_tcm_bank #(
+    parameter  int unsigned Rows = 512,
+    localparam int unsigned RowW = $clog2(Rows)
+) (
+    // Clock and reset
+    input  logic                 clk_i,        // clock
+    input  logic                 rst_ni,       // asynchronous reset, active low
+    // Access granted in this cycle
+    input  logic                 acc_valid_i,  // an access to this bank
+    input  logic                 acc_we_i,     // write (1) or read (0)
+    input  logic [RowW-1:0]      acc_row_i,    // row (word address within the bank)
+    input  logic [     7:0]      acc_be_i,     // byte enables of the 64-bit word (writes)
+    input  logic [    63:0]      acc_wdata_i,  // write data
+    // Read-modify-write second cycle
+    output logic                 busy_o,       // second cycle of a read-modify-write
+    output logic [     1:0]      rmw_drop_o,   // with busy_o: half not written (uncorrectable)
+    // Read data of the halves read in the previous cycle
+    output logic [     1:0]      rd_valid_o,   // half h was read in the previous cycle
+    output logic [    63:0]      rd_data_o,    // corrected data
+    output logic [     1:0]      rd_single_o,  // single-bit error corrected
+    output logic [     1:0]      rd_double_o,  // uncorrectable error
+    output logic [     1:0][6:0] rd_synd_o     // syndrome per half
+);
+
+  localparam int unsigned CodeW = 39;  // SECDED (39,32) code word
+
+  if (Rows < 2 || (Rows & (Rows - 1)) != 0) begin : g_rows_err
+    $error("ib_tcm_bank: Rows %0d must be a power of two of at least 2", Rows);
+  end
+
+  logic            busy_q;  // in the second cycle of a read-modify-write
+  logic [     1:0] rd_valid_q;  // half read in the previous cycle
+  logic [RowW-1:0] rmw_row_q;  // row of the read-modify-write
+  logic [     7:0] rmw_be_q;  // its byte enables
+  logic [    63:0] rmw_wdata_q;  // its write data
+  logic [     1:0] full_half;  // write covers all four bytes of the half
+  logic [     1:0] part_half;  // write covers some, not all, bytes of the half
+  logic            rmw_start;  // granted write with a partial half
+
+  always_comb begin
+    for (int unsigned h = 0; h < 2; h++) begin
+      full_half[h] = &acc_be_i[4*h+:4];
+      part_half[h] = (|acc_be_i[4*h+:4]) && !full_half[h];
+    end
+  end
+
+  assign rmw_start = acc_valid_i && acc_we_i && (|part_half);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= 1'b0;
+    end else begin
+      busy_q <= rmw_start;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_valid_q <= '0;
+    end else if (acc_valid_i) begin
+      rd_valid_q <= acc_we_i ? part_half : 2'b11;
+    end else begin
+      rd_valid_q <= '0;
+    end
+  end
+
+  // Merge operands: datapath, loaded by the first cycle of a read-modify-write.
+  always_ff @(posedge clk_i) begin
+    if (rmw_start) begin
+      rmw_row_q   <= acc_row_i;
+      rmw_be_q    <= acc_be_i;
+      rmw_wdata_q <= acc_wdata_i;
+    end
+  end
+
+  for (genvar h = 0; h < 2; h++) begin : g_half
+    logic [CodeW-1:0] ram_rdata;
+    logic [CodeW-1:0] ram_wdata;
+    logic [     31:0] dec_data;  // corrected old data
+    logic [      6:0] dec_synd;
+    logic             dec_single;
+    logic             dec_double;
+    logic [     31:0] merged;  // enabled new bytes over the corrected old data
+    logic [     31:0] enc_data;  // data to encode: merge (second cycle) or the access
+    logic             rmw_write;  // second-cycle write of this half
+    logic             ram_req;
+    logic             ram_we;
+    logic [ RowW-1:0] ram_addr;
+
+    ib_secded_dec u_dec (
+        .code_i      (ram_rdata),
+        .data_o      (dec_data),
+        .syndrome_o  (dec_synd),
+        .single_err_o(dec_single),
+        .double_err_o(dec_double)
+    );
+
+    always_comb begin
+      for (int unsigned k = 0; k < 4; k++) begin
+        merged[8*k+:8] = rmw_be_q[4*h+k] ? rmw_wdata_q[32*h+8*k+:8] : dec_data[8*k+:8];
+      end
+    end
+
+    // In the busy cycle the half was read in the previous cycle exactly when it is partial.
+    assign rmw_write = busy_q && rd_valid_q[h] && !dec_double;
+    assign enc_data  = busy_q ? merged : acc_wdata_i[32*h+:32];
+    assign ram_req   = rmw_write || (acc_valid_i && (!acc_we_i || full_half[h] || part_half[h]));
+    assign ram_we    = busy_q || (acc_we_i && full_half[h]);
+    assign ram_addr  = busy_q ? rmw_row_q : acc_row_i;
+
+    ib_secded_enc u_enc (
+        .data_i(enc_data),
+        .code_o(ram_wdata)
+    );
+
+    ib_ram_sp #(
+        .Depth(Rows),
+        .Width(CodeW)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .req_i  (ram_req),
+        .we_i   (ram_we),
+        .addr_i (ram_addr),
+        .wdata_i(ram_wdata),
+        .rdata_o(ram_rdata)
+    );
+
+    assign rd_data_o[32*h+:32] = dec_data;
+    assign rd_synd_o[h]        = dec_synd;
+    assign rd_single_o[h]      = rd_valid_q[h] && dec_single;
+    assign rd_double_o[h]      = rd_valid_q[h] && dec_double;
+    assign rmw_drop_o[h]       = busy_q && rd_valid_q[h] && dec_double;
+  end
+
+  assign busy_o     = busy_q;
+  assign rd_valid_o = rd_valid_q;
+
+`ifndef SYNTHESIS
+  // The assertions read the asynchronous reset in disable iff; no logic samples it.
+  /* verilator lint_off SYNCASYNCNET */
+  a_no_access_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) busy_q |-> !acc_valid_i)
+  else $error("ib_tcm_bank: access in the second cycle of a read-modify-write");
+  a_busy_has_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) busy_q |-> (rd_valid_q != '0))
+  else $error("ib_tcm_bank: read-modify-write without a read half");
+  a_acc_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(acc_valid_i))
+  else $error("ib_tcm_bank: acc_valid_i unknown");
+  a_row_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) acc_valid_i |-> (32'(acc_row_i) < Rows))
+  else $error("ib_tcm_bank: row out of range");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule : ib_tcm_bank

@@ -1,0 +1,467 @@
+// ib_tcm_ctrl: one tightly coupled memory (instanced as ITCM and DTCM): two banks interleaved on
+// 64-bit words (bank = addr[3]), SECDED (39,32) per 32-bit half, read-modify-write of partial
+// halves, per-bank arbitration of five requesters with lock and AXI starvation counter.
+// Handshakes: valid/gnt per requester; the grant is combinational from valid, addr[3] and
+// registered bank state (busy, lock, starve). Priority per bank: core B, core A, drain, AXI,
+// scrubber; a locked bank grants only core A; a starving AXI request wins its bank.
+// Latency: a read granted in t answers in t+1 (rsp_valid, corrected data, corr/uncorr per half);
+// a full-half write is written in t; a partial half in t+1 (bank busy in t+1); axi_wr_err_o in
+// t+1; error events are registered and appear in t+2 (one per cycle, err_lost_o for the rest).
+// Specification: doc/tcm.rst.
+module ib_tcm_ctrl
+  import ib_pkg::*;
+#(
+    parameter  ib_cfg_t            Cfg       = IbCfgDefault,
+    parameter  int unsigned        SizeBytes = Cfg.DtcmBytes,
+    parameter  logic        [31:0] BaseAddr  = Cfg.DtcmBase,
+    parameter  ib_err_src_e        ErrSrc    = ESRC_DTCM,
+    parameter  type                tcm_req_t = ib_tcm_req_t,
+    parameter  type                mem_rsp_t = ib_mem_rsp_t,
+    localparam int unsigned        Rows      = SizeBytes / 16,
+    localparam int unsigned        RowW      = $clog2(Rows)
+) (
+    // Clock and reset
+    input  logic                clk_i,               // clock
+    input  logic                rst_ni,              // asynchronous reset, active low
+    // Core primary port (fetch for ITCM, data for DTCM)
+    input  logic                core_a_valid_i,      // request
+    input  tcm_req_t            core_a_req_i,        // address, write, byte enables, data, lock
+    output logic                core_a_gnt_o,        // granted in this cycle
+    output logic                core_a_rsp_valid_o,  // read response (cycle after the grant)
+    output mem_rsp_t            core_a_rsp_o,        // corrected data and error flags
+    // Core secondary port (data loads into ITCM), wins over port A
+    input  logic                core_b_valid_i,      // request
+    input  tcm_req_t            core_b_req_i,        // request payload
+    output logic                core_b_gnt_o,        // granted in this cycle
+    output logic                core_b_rsp_valid_o,  // read response
+    output mem_rsp_t            core_b_rsp_o,        // corrected data and error flags
+    // Store-buffer drain (writes only)
+    input  logic                drain_valid_i,       // request
+    input  tcm_req_t            drain_req_i,         // request payload
+    output logic                drain_gnt_o,         // granted in this cycle
+    // AXI slave
+    input  logic                axi_valid_i,         // request
+    input  tcm_req_t            axi_req_i,           // request payload
+    output logic                axi_gnt_o,           // granted in this cycle
+    output logic                axi_rsp_valid_o,     // read response
+    output mem_rsp_t            axi_rsp_o,           // corrected data and error flags
+    output logic                axi_wr_err_o,        // cycle after a write grant: half not merged
+    // Scrubber
+    input  logic                scrub_valid_i,       // request
+    input  tcm_req_t            scrub_req_i,         // request payload
+    output logic                scrub_gnt_o,         // granted in this cycle
+    output logic                scrub_rsp_valid_o,   // read response
+    output mem_rsp_t            scrub_rsp_o,         // corrected data and error flags
+    // Configuration
+    input  logic          [7:0] starve_limit_i,      // lost cycles before the AXI slave wins a bank
+    // Error events toward the fault collector
+    output logic                err_valid_o,         // an event (registered)
+    output ib_err_event_t       err_o,               // source, class, requester, address, syndrome
+    output logic                err_lost_o           // more events of the same cycle not reported
+);
+
+  // Requester indices in priority order (index 0 wins).
+  localparam int unsigned ReqCoreB = 0;
+  localparam int unsigned ReqCoreA = 1;
+  localparam int unsigned ReqDrain = 2;
+  localparam int unsigned ReqAxi = 3;
+  localparam int unsigned ReqScrub = 4;
+  localparam int unsigned NumReq = 5;
+  localparam int unsigned NumBanks = 2;
+  localparam int unsigned RowLsb = 4;  // address bit 3 selects the bank, 2:0 the byte
+  localparam int unsigned NumCand = 4;  // error candidates per cycle: bank x half
+
+  // Requester code of each index, for the error events.
+  localparam ib_err_req_e ReqCode[NumReq] = '{
+      EREQ_CORE_B,
+      EREQ_CORE_A,
+      EREQ_DRAIN,
+      EREQ_AXI,
+      EREQ_SCRUB
+  };
+
+  // Elaboration checks
+  if ((SizeBytes & (SizeBytes - 1)) != 0 || SizeBytes < 8 * 1024) begin : g_size_err
+    $error("ib_tcm_ctrl: SizeBytes %0d must be a power of two of at least 8 KiB", SizeBytes);
+  end
+  if ((BaseAddr & (SizeBytes - 1)) != 0) begin : g_base_err
+    $error("ib_tcm_ctrl: BaseAddr must be aligned to SizeBytes");
+  end
+  if ($bits(core_a_req_i.wdata) != IbTcmW || $bits(core_a_req_i.be) != IbTcmBeW) begin : g_w_err
+    $error("ib_tcm_ctrl: tcm_req_t must carry a 64-bit word with 8 byte enables");
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Requests
+  // ---------------------------------------------------------------------------------------------
+  tcm_req_t req[NumReq];  // request per requester (index order = priority)
+
+  logic [NumReq-1:0] req_valid;
+  logic [NumReq-1:0] req_bank;  // bank addressed by each requester
+  logic [NumReq-1:0] req_we;  // write
+  logic [NumReq-1:0] gnt;
+
+  assign req_valid[ReqCoreB] = core_b_valid_i;
+  assign req_valid[ReqCoreA] = core_a_valid_i;
+  assign req_valid[ReqDrain] = drain_valid_i;
+  assign req_valid[ReqAxi]   = axi_valid_i;
+  assign req_valid[ReqScrub] = scrub_valid_i;
+  assign req[ReqCoreB]       = core_b_req_i;
+  assign req[ReqCoreA]       = core_a_req_i;
+  assign req[ReqDrain]       = drain_req_i;
+  assign req[ReqAxi]         = axi_req_i;
+  assign req[ReqScrub]       = scrub_req_i;
+
+  always_comb begin
+    for (int unsigned r = 0; r < NumReq; r++) begin
+      req_bank[r] = req[r].addr[3];
+      req_we[r]   = req[r].we;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Registered bank state
+  // ---------------------------------------------------------------------------------------------
+  logic [NumBanks-1:0]             busy;  // second cycle of a read-modify-write (from the bank)
+  logic [NumBanks-1:0]             lock_q;  // reserved for core A (AMO)
+  logic [NumBanks-1:0]             starve_q;  // the AXI slave wins the bank when it requests it
+  logic [NumBanks-1:0][       7:0] lost_q;  // consecutive cycles the AXI slave lost the bank
+  logic [NumBanks-1:0]             starve_thresh;  // lost_q + 1 reaches the limit
+
+  // ---------------------------------------------------------------------------------------------
+  // Per-bank arbitration
+  // ---------------------------------------------------------------------------------------------
+  logic [NumBanks-1:0][NumReq-1:0] bank_req;  // requests of each bank
+  logic [NumBanks-1:0][NumReq-1:0] bank_mask;  // requesters the bank may grant this cycle
+  logic [NumBanks-1:0][NumReq-1:0] bank_gnt;  // one-hot grant per bank
+  logic [NumBanks-1:0]             axi_lost;  // AXI requested the bank and was not granted
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_arb
+    always_comb begin
+      for (int unsigned r = 0; r < NumReq; r++) begin
+        bank_req[b][r] = req_valid[r] && (req_bank[r] == 1'(b));
+      end
+    end
+
+    // The mask depends on registered state and the AXI request only (early signals); the late
+    // core address enters through bank_req alone.
+    always_comb begin
+      if (busy[b]) begin
+        bank_mask[b] = '0;
+      end else if (lock_q[b]) begin
+        bank_mask[b] = NumReq'(1) << ReqCoreA;
+      end else if (starve_q[b] && bank_req[b][ReqAxi]) begin
+        bank_mask[b] = NumReq'(1) << ReqAxi;
+      end else begin
+        bank_mask[b] = '1;
+      end
+    end
+
+    ib_arb_prio #(
+        .N(NumReq)
+    ) u_arb (
+        .req_i(bank_req[b] & bank_mask[b]),
+        .gnt_o(bank_gnt[b])
+    );
+
+    assign axi_lost[b] = bank_req[b][ReqAxi] && !bank_gnt[b][ReqAxi];
+  end
+
+  assign gnt          = bank_gnt[0] | bank_gnt[1];
+  assign core_a_gnt_o = gnt[ReqCoreA];
+  assign core_b_gnt_o = gnt[ReqCoreB];
+  assign drain_gnt_o  = gnt[ReqDrain];
+  assign axi_gnt_o    = gnt[ReqAxi];
+  assign scrub_gnt_o  = gnt[ReqScrub];
+
+  // ---------------------------------------------------------------------------------------------
+  // Lock: a granted locked read of core A reserves its bank until core A's next grant.
+  // ---------------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lock_q <= '0;
+    end else if (gnt[ReqCoreA]) begin
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        lock_q[b] <= (req_bank[ReqCoreA] == 1'(b)) && !req[ReqCoreA].we && req[ReqCoreA].lock;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Starvation counters
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      starve_thresh[b] = ({1'b0, lost_q[b]} + 9'd1) >= {1'b0, starve_limit_i};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lost_q   <= '0;
+      starve_q <= '0;
+    end else begin
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        if (axi_lost[b]) begin
+          lost_q[b] <= (lost_q[b] == 8'hff) ? lost_q[b] : lost_q[b] + 8'd1;
+        end else begin
+          lost_q[b] <= '0;
+        end
+        starve_q[b] <= axi_lost[b] && starve_thresh[b];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Banks
+  // ---------------------------------------------------------------------------------------------
+  tcm_req_t acc[NumBanks];  // granted request per bank
+  ib_err_req_e acc_who_q[NumBanks];  // requester of the last access
+
+  logic [NumBanks-1:0] acc_valid;  // the bank is accessed in this cycle
+  logic [NumBanks-1:0][63:0] rd_data;  // corrected read data
+  logic [NumBanks-1:0][1:0] rd_valid;  // half read in the previous cycle
+  logic [NumBanks-1:0][1:0] rd_single;  // corrected error per half
+  logic [NumBanks-1:0][1:0] rd_double;  // uncorrectable error per half
+  logic [NumBanks-1:0][1:0] rmw_drop;  // merge of the half dropped
+  logic [NumBanks-1:0][31:RowLsb-1] acc_addr_q;  // word address of the last access
+
+  logic [NumBanks-1:0][1:0][6:0] rd_synd;  // syndrome per half
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_bank
+    // AND-OR multiplexer of the granted request (bank_gnt is one-hot).
+    always_comb begin
+      acc[b] = '0;
+      for (int unsigned r = 0; r < NumReq; r++) begin
+        acc[b] = acc[b] | (bank_gnt[b][r] ? req[r] : '0);
+      end
+    end
+
+    assign acc_valid[b] = |bank_gnt[b];
+
+    ib_tcm_bank #(
+        .Rows(Rows)
+    ) u_bank (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .acc_valid_i(acc_valid[b]),
+        .acc_we_i   (acc[b].we),
+        .acc_row_i  (acc[b].addr[RowLsb+:RowW]),
+        .acc_be_i   (acc[b].be),
+        .acc_wdata_i(acc[b].wdata),
+        .busy_o     (busy[b]),
+        .rmw_drop_o (rmw_drop[b]),
+        .rd_valid_o (rd_valid[b]),
+        .rd_data_o  (rd_data[b]),
+        .rd_single_o(rd_single[b]),
+        .rd_double_o(rd_double[b]),
+        .rd_synd_o  (rd_synd[b])
+    );
+
+    // Requester and address of the access, for the error events of the next cycle: datapath.
+    always_ff @(posedge clk_i) begin
+      if (acc_valid[b]) begin
+        acc_addr_q[b] <= acc[b].addr[31:RowLsb-1];
+        for (int unsigned r = 0; r < NumReq; r++) begin
+          if (bank_gnt[b][r]) begin
+            acc_who_q[b] <= ReqCode[r];
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Read responses: each requester answers from the bank of its read granted in the last cycle.
+  // ---------------------------------------------------------------------------------------------
+  logic     [NumReq-1:0] rsp_valid_q;
+  logic     [NumReq-1:0] rsp_bank_q;
+  mem_rsp_t              rsp         [NumReq];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_q <= '0;
+    end else begin
+      for (int unsigned r = 0; r < NumReq; r++) begin
+        rsp_valid_q[r] <= gnt[r] && !req_we[r];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    rsp_bank_q <= req_bank;
+  end
+
+  always_comb begin
+    for (int unsigned r = 0; r < NumReq; r++) begin
+      rsp[r]        = '0;
+      rsp[r].rdata  = rd_data[rsp_bank_q[r]];
+      rsp[r].corr   = rd_single[rsp_bank_q[r]];
+      rsp[r].uncorr = rd_double[rsp_bank_q[r]];
+      rsp[r].err    = 1'b0;
+    end
+  end
+
+  assign core_a_rsp_valid_o = rsp_valid_q[ReqCoreA];
+  assign core_a_rsp_o       = rsp[ReqCoreA];
+  assign core_b_rsp_valid_o = rsp_valid_q[ReqCoreB];
+  assign core_b_rsp_o       = rsp[ReqCoreB];
+  assign axi_rsp_valid_o    = rsp_valid_q[ReqAxi];
+  assign axi_rsp_o          = rsp[ReqAxi];
+  assign scrub_rsp_valid_o  = rsp_valid_q[ReqScrub];
+  assign scrub_rsp_o        = rsp[ReqScrub];
+
+  // An AXI write whose merge found an uncorrectable half (only in a read-modify-write).
+  always_comb begin
+    axi_wr_err_o = 1'b0;
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      axi_wr_err_o = axi_wr_err_o || ((acc_who_q[b] == EREQ_AXI) && (|rmw_drop[b]));
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Error events: up to four candidates per cycle, the most severe (then lowest index) reported.
+  // ---------------------------------------------------------------------------------------------
+  ib_err_event_t                    cand                                             [NumCand];
+
+  logic          [NumCand-1:0]      cand_valid;
+  logic          [NumCand-1:0][1:0] cand_sev;  // 2 fatal, 1 uncorrected, 0 corrected
+  logic                             pick_valid;
+  logic                             cand_multi;  // more than one candidate
+  ib_err_event_t                    pick;
+  logic          [        1:0]      pick_sev;
+  logic                             err_valid_q;
+  ib_err_event_t                    err_q;
+  logic                             err_lost_q;
+
+  // Class of an uncorrectable error: reported to software only for core and AXI reads and for
+  // AXI merges (SLVERR); otherwise data is lost.
+  function automatic ib_err_class_e double_class(ib_err_req_e who, logic rmw);
+    if (who == EREQ_AXI) return ECLS_UNCORRECTED;
+    if ((who == EREQ_CORE_A || who == EREQ_CORE_B) && !rmw) return ECLS_UNCORRECTED;
+    return ECLS_FATAL;
+  endfunction
+
+  always_comb begin
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      for (int unsigned h = 0; h < 2; h++) begin
+        cand_valid[2*b+h]     = rd_single[b][h] || rd_double[b][h];
+        cand[2*b+h].src       = ErrSrc;
+        cand[2*b+h].cls       = ECLS_CORRECTED;
+        cand[2*b+h].requester = acc_who_q[b];
+        cand[2*b+h].addr      = {acc_addr_q[b], 1'(h), 2'b00};
+        cand[2*b+h].syndrome  = rd_synd[b][h];
+        cand_sev[2*b+h]       = 2'd0;
+        if (rd_double[b][h]) begin
+          cand[2*b+h].cls = double_class(acc_who_q[b], busy[b]);
+          cand_sev[2*b+h] = (cand[2*b+h].cls == ECLS_FATAL) ? 2'd2 : 2'd1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    pick_valid = 1'b0;
+    pick       = cand[0];
+    pick_sev   = 2'd0;
+    for (int unsigned c = 0; c < NumCand; c++) begin
+      if (cand_valid[c] && (!pick_valid || (cand_sev[c] > pick_sev))) begin
+        pick_valid = 1'b1;
+        pick       = cand[c];
+        pick_sev   = cand_sev[c];
+      end
+    end
+  end
+
+  // More than one candidate: some candidate has another one below it.
+  always_comb begin
+    logic seen;
+    seen       = 1'b0;
+    cand_multi = 1'b0;
+    for (int unsigned c = 0; c < NumCand; c++) begin
+      cand_multi = cand_multi || (seen && cand_valid[c]);
+      seen       = seen || cand_valid[c];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_valid_q <= 1'b0;
+      err_lost_q  <= 1'b0;
+    end else begin
+      err_valid_q <= pick_valid;
+      err_lost_q  <= cand_multi;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pick_valid) begin
+      err_q <= pick;
+    end
+  end
+
+  assign err_valid_o = err_valid_q;
+  assign err_o       = err_q;
+  assign err_lost_o  = err_lost_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // The assertions read the asynchronous reset in disable iff; no logic samples it.
+  /* verilator lint_off SYNCASYNCNET */
+  for (genvar b = 0; b < NumBanks; b++) begin : g_sva_bank
+    a_gnt_onehot :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(bank_gnt[b]))
+    else $error("ib_tcm_ctrl: bank %0d grant not one-hot", b);
+    a_gnt_has_req :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) (bank_gnt[b] & ~bank_req[b]) == '0)
+    else $error("ib_tcm_ctrl: bank %0d grant without request", b);
+    a_busy_no_gnt :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) busy[b] |-> (bank_gnt[b] == '0))
+    else $error("ib_tcm_ctrl: bank %0d granted while busy", b);
+    a_lock_only_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     lock_q[b] |-> ((bank_gnt[b] & ~(NumReq'(1) << ReqCoreA)) == '0))
+    else $error("ib_tcm_ctrl: bank %0d locked and granted to another requester", b);
+    a_starve_wins :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     starve_q[b] && bank_req[b][ReqAxi] && !busy[b] && !lock_q[b]
+                     |-> bank_gnt[b][ReqAxi])
+    else $error("ib_tcm_ctrl: bank %0d starving AXI request not granted", b);
+    a_free_bank_grants :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     !busy[b] && !lock_q[b] && (bank_req[b] != '0) |-> (bank_gnt[b] != '0))
+    else $error("ib_tcm_ctrl: bank %0d free and requested but no grant", b);
+  end
+
+  for (genvar r = 0; r < NumReq; r++) begin : g_sva_req
+    a_rsp_after_read :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     gnt[r] && !req_we[r] |=> rsp_valid_q[r] && (rd_valid[rsp_bank_q[r]] == 2'b11))
+    else $error("ib_tcm_ctrl: requester %0d read not answered in the next cycle", r);
+    a_rsp_only_after_read :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid_q[r] |-> $past(
+        gnt[r] && !req_we[r]
+    ))
+    else $error("ib_tcm_ctrl: requester %0d response without a read", r);
+    a_addr_in_tcm :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) gnt[r] |-> ib_in_tcm(
+        req[r].addr, BaseAddr, SizeBytes
+    ))
+    else $error("ib_tcm_ctrl: requester %0d granted outside the TCM window", r);
+    a_valid_known :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(req_valid[r]))
+    else $error("ib_tcm_ctrl: requester %0d valid unknown", r);
+  end
+
+  a_drain_writes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) drain_valid_i |-> drain_req_i.we)
+  else $error("ib_tcm_ctrl: drain request is not a write");
+  a_err_lost_has_err :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) err_lost_q |-> err_valid_q)
+  else $error("ib_tcm_ctrl: lost events without a reported event");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule : ib_tcm_ctrl
