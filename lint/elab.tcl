@@ -13,7 +13,7 @@ foreach m $::env(IB_ELAB_BLACKBOXES) {
 }
 yosys "read_slang -DSYNTHESIS $defines --top $top -f $flist $bb"
 hierarchy -check -top $top
-proc
+yosys proc
 flatten
 opt_clean
 # Latches: none allowed in the product RTL (clock gating uses the ICG cell).
