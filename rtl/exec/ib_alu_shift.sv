@@ -1,0 +1,39 @@
+// ib_alu_shift: shared shifter and rotator of the ALU.
+// Function: SLL, SRL, SRA, ROL and ROR of a_i by amt_i[4:0], built as one 63-bit funnel shifter
+//   that only shifts right. Right operations shift {upper, a} right by amt; left operations place
+//   a one bit higher ({a, lower}, with lower = 0 or a[31:1]) and shift right by ~amt, which is a
+//   left shift by amt. No reversal multiplexers are needed.
+// Latency: combinational (five multiplexer levels after the operand selection).
+module ib_alu_shift (
+    // Operation
+    input  logic        left_i,    // SLL, ROL
+    input  logic        rotate_i,  // ROL, ROR
+    input  logic        arith_i,   // SRA (ignored for left and rotate)
+    // Operands
+    input  logic [31:0] a_i,       // value to shift
+    input  logic [ 4:0] amt_i,     // shift amount
+    // Result
+    output logic [31:0] result_o
+);
+
+  logic [30:0] upper;  // bits [62:32] of the funnel
+  logic [31:0] lower;  // bits [31:0] of the funnel
+  logic [ 4:0] amt;
+  logic [62:0] funnel;
+
+  always_comb begin
+    if (left_i) begin
+      upper = a_i[31:1];
+      lower = {a_i[0], rotate_i ? a_i[31:1] : 31'd0};
+      amt   = ~amt_i;
+    end else begin
+      upper = rotate_i ? a_i[30:0] : {31{arith_i && a_i[31]}};
+      lower = a_i;
+      amt   = amt_i;
+    end
+  end
+
+  assign funnel   = {upper, lower};
+  assign result_o = 32'(funnel >> amt);
+
+endmodule : ib_alu_shift
