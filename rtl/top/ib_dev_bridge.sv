@@ -1,10 +1,13 @@
 // ib_dev_bridge: device accesses of the core to the peripheral port and the other device regions.
 // Function: takes one device access at a time from the core's device port and runs it on the
 //   peripheral port (a one-cycle request, non-posted, response with read data and error one or
-//   more cycles later). The core-local register block and the AXI device path are not built:
-//   accesses there answer an error.
+//   more cycles later). A peripheral response missing for timeout_i cycles completes the access
+//   with an error and pulses timeout_o; the late response is then dropped when it arrives, and
+//   until then new peripheral accesses answer an error without a bus cycle. A response in the
+//   cycle the counter expires is a normal response. The core-local register block and the AXI
+//   device path are not built: accesses there answer an error.
 // Latency: request on the peripheral port one cycle after acceptance; response to the core one
-//   cycle after periph_rvalid_i. Errors of the unbuilt regions answer two cycles after acceptance.
+//   cycle after periph_rvalid_i. Error answers come two cycles after acceptance.
 // Handshakes: dev_valid_i/dev_ready_o (ready only when idle), dev_rsp_valid_o one cycle.
 module ib_dev_bridge
   import ib_pkg::*;
@@ -21,6 +24,9 @@ module ib_dev_bridge
     output logic            dev_ready_o,
     output logic            dev_rsp_valid_o,
     output dev_rsp_t        dev_rsp_o,
+    // Peripheral response timeout (cycles after the request) and its event
+    input  logic     [31:0] timeout_i,
+    output logic            timeout_o,
     // Peripheral port
     output logic            periph_req_o,
     output logic            periph_we_o,
@@ -39,41 +45,61 @@ module ib_dev_bridge
     ST_RESPOND  // response registered, presented to the core
   } state_e;
 
-  state_e   state_q;
-  state_e   state_d;
-  logic     accept;
-  logic     to_periph;
-  logic     req_q;
-  dev_req_t req_data_q;
-  dev_rsp_t rsp_q;
-  dev_rsp_t rsp_d;
-  logic     rsp_en;
+  state_e          state_q;
+  state_e          state_d;
+  logic            accept;
+  logic            to_periph;
+  logic            quarantine_q;  // a timed-out response is still to come: drop it
+  logic            quarantine_d;
+  logic     [31:0] wait_cnt_q;  // cycles since the peripheral request
+  logic            expired;  // no response within timeout_i cycles
+  logic            rsp_arrives;
+  logic            req_q;
+  dev_req_t        req_data_q;
+  dev_rsp_t        rsp_q;
+  dev_rsp_t        rsp_d;
+  logic            rsp_en;
 
-  assign accept      = dev_valid_i && (state_q == ST_IDLE);
-  assign to_periph   = ib_in_pow2(dev_req_i.addr, Cfg.PeriphBase, IbPeriphSizeLog2);
+  assign accept = dev_valid_i && (state_q == ST_IDLE);
+  assign to_periph = ib_in_pow2(dev_req_i.addr, Cfg.PeriphBase, IbPeriphSizeLog2);
   assign dev_ready_o = (state_q == ST_IDLE);
+  assign rsp_arrives = (state_q == ST_PERIPH) && periph_rvalid_i && !req_q;
+  // The response wins over the timeout in the cycle the counter expires.
+  assign expired     = (state_q == ST_PERIPH) && !req_q && !periph_rvalid_i
+                    && (wait_cnt_q >= timeout_i);
+  assign timeout_o = expired;
 
   // Next state.
   always_comb begin
     state_d = state_q;
     unique case (state_q)
-      ST_IDLE:    if (accept) state_d = to_periph ? ST_PERIPH : ST_ERROR;
-      ST_PERIPH:  if (periph_rvalid_i && !req_q) state_d = ST_RESPOND;
+      ST_IDLE:    if (accept) state_d = (to_periph && !quarantine_q) ? ST_PERIPH : ST_ERROR;
+      ST_PERIPH:  if (rsp_arrives || expired) state_d = ST_RESPOND;
       ST_ERROR:   state_d = ST_RESPOND;
       ST_RESPOND: state_d = ST_IDLE;
       default:    state_d = ST_IDLE;
     endcase
   end
 
+  // Quarantine: set by a timeout, cleared by the late response (dropped).
+  always_comb begin
+    quarantine_d = quarantine_q;
+    if (expired) begin
+      quarantine_d = 1'b1;
+    end else if (quarantine_q && periph_rvalid_i) begin
+      quarantine_d = 1'b0;
+    end
+  end
+
   // Response capture.
   always_comb begin
     rsp_en = 1'b0;
     rsp_d  = rsp_q;
-    if (state_q == ST_PERIPH && periph_rvalid_i && !req_q) begin
+    if (rsp_arrives) begin
       rsp_en      = 1'b1;
       rsp_d.rdata = periph_rdata_i;
       rsp_d.err   = periph_err_i;
-    end else if (state_q == ST_ERROR) begin
+    end else if (state_q == ST_ERROR || expired) begin
       rsp_en      = 1'b1;
       rsp_d.rdata = '0;
       rsp_d.err   = 1'b1;
@@ -82,11 +108,15 @@ module ib_dev_bridge
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= ST_IDLE;
-      req_q   <= 1'b0;
+      state_q      <= ST_IDLE;
+      req_q        <= 1'b0;
+      quarantine_q <= 1'b0;
+      wait_cnt_q   <= '0;
     end else begin
-      state_q <= state_d;
-      req_q   <= accept && to_periph;
+      state_q      <= state_d;
+      req_q        <= accept && to_periph && !quarantine_q;
+      quarantine_q <= quarantine_d;
+      wait_cnt_q   <= (state_q == ST_PERIPH) ? wait_cnt_q + 32'd1 : '0;
     end
   end
 

@@ -264,10 +264,23 @@ module ib_top
   );
 
   // Interrupt controller and machine timer are not built: no maskable interrupt is raised.
-  // The NMI input goes straight to the core (level, held until taken).
+  // The NMI input may come from another clock domain: it is synchronized (level, held by its
+  // source until the handler clears the cause).
+  logic nmi_sync;
+
+  ib_sync #(
+      .Stages    (2),
+      .ResetValue(1'b0)
+  ) u_sync_nmi (
+      .clk_i (clk_i),
+      .rst_ni(rst_core_n),
+      .d_i   (nmi_i),
+      .q_o   (nmi_sync)
+  );
+
   always_comb begin
     core_irq     = '0;
-    core_irq.nmi = nmi_i;
+    core_irq.nmi = nmi_sync;
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -521,6 +534,8 @@ module ib_top
   // ---------------------------------------------------------------------------------------------
   // Device accesses: peripheral port; core-local registers and AXI device are not built
   // ---------------------------------------------------------------------------------------------
+  logic periph_timeout;
+
   ib_dev_bridge #(
       .Cfg(Cfg)
   ) u_dev_bridge (
@@ -531,6 +546,8 @@ module ib_top
       .dev_ready_o    (dev_ready),
       .dev_rsp_valid_o(dev_rsp_valid),
       .dev_rsp_o      (dev_rsp),
+      .timeout_i      (Cfg.PeriphTimeoutReset),
+      .timeout_o      (periph_timeout),
       .periph_req_o   (periph_req_o),
       .periph_we_o    (periph_we_o),
       .periph_addr_o  (periph_addr_o),
@@ -601,7 +618,8 @@ module ib_top
                            m_axi_d_rresp_i, m_axi_d_rlast_i, m_axi_d_rvalid_i, dbg_pclk_i,
                            dbg_presetn_i, dbg_psel_i, dbg_penable_i, dbg_paddr_i, dbg_pwrite_i,
                            dbg_pwdata_i, dbg_pstrb_i, dbg_pprot_i, wdt_clk_i, wdt_rst_ni,
-                           itcm_err_valid, itcm_err, itcm_err_lost, dtcm_err_valid, dtcm_err, dtcm_err_lost, dc_req, retire};
+                           periph_timeout, itcm_err_valid, itcm_err, itcm_err_lost,
+                           dtcm_err_valid, dtcm_err, dtcm_err_lost, dc_req, retire};
 
   // Fetch request as a TCM read of the 64-bit block.
   function automatic ib_tcm_req_t fetch_req(ib_imem_req_t req);
