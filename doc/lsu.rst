@@ -106,8 +106,9 @@ LHU)                                    ITCM, DTCM, AXI     action READ
                                         peripheral, AXI
                                         device
 store (SB, SH, SW)    store misaligned  none                store access fault
-                                        ITCM, DTCM, AXI     action STORE (store buffer)
-                                        memory
+                                        ITCM, DTCM          action STORE (store buffer)
+                                        AXI memory          store access fault (no D-cache
+                                                            yet, see below)
                                         device regions      action DEV
 LR.W                  load misaligned   DTCM                action READ (reservation at
                                                             commit)
@@ -124,6 +125,11 @@ INVAL                                   any other           no operation (action
 ``mtval`` of every LSU exception is the effective address ``addr`` (for CBO: ``rs1``, since the
 immediate is zero). A uop that already carries an exception from fetch or decode
 (``ex_uop_i.exc``) does nothing in the LSU (action NONE, no LSU exception).
+
+Stores to cacheable AXI memory: the D-cache that takes them is not part of the design yet, so
+they raise a store access fault instead of entering the store buffer, where the drain could not
+write them. Loads from AXI memory go to the ``dc`` port, which ``ib_top`` answers with an error
+(load access fault).
 
 CBO operations: on ITCM and DTCM they are no-operations (the TCMs have no cache). On cacheable
 AXI memory they are no-operations until the D-cache exists; they will then be sent to it. On the

@@ -44,6 +44,7 @@ module ib_lsu_agu
   logic misaligned;
   logic is_dev_region;
   logic is_mem_region;
+  logic is_tcm_region;
 
   assign addr_o        = rs1_i + imm_i;
   assign base_region_o = ib_region(Cfg, rs1_i);
@@ -60,6 +61,7 @@ module ib_lsu_agu
 
   assign is_mem_region = (region_o == REGION_ITCM) || (region_o == REGION_DTCM)
                       || (region_o == REGION_AXIMEM);
+  assign is_tcm_region = (region_o == REGION_ITCM) || (region_o == REGION_DTCM);
   assign is_dev_region = (region_o == REGION_LOCAL) || (region_o == REGION_PERIPH)
                       || (region_o == REGION_AXIDEV);
 
@@ -86,7 +88,10 @@ module ib_lsu_agu
         if (misaligned) begin
           exc_o       = 1'b1;
           exc_cause_o = EXC_STORE_MISALIGNED;
-        end else if (is_mem_region) begin
+        end else if (is_tcm_region) begin
+          // Stores to cacheable AXI memory need the D-cache, which this design does not have
+          // yet: they fault here rather than enter the store buffer (the drain could not write
+          // them).
           kind_o = LSK_STORE;
         end else if (is_dev_region) begin
           kind_o = LSK_DEV;
