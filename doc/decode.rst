@@ -263,6 +263,9 @@ Slot 0 of IS is offered when it is valid and no source operand depends on a late
 * both are memory operations (``fu = FU_LSU``);
 * both are multiply or divide (``FU_MUL`` or ``FU_DIV``);
 * both are control transfers (``FU_BR``);
+* slot 1 is a divide and slot 0 is a control transfer or was predicted taken: a divide holds EX
+  while it iterates, and the branch beside it would resolve (and redirect) only when the divide
+  ends;
 * slot 0 or slot 1 has ``serialize`` set (CSR, FENCE, FENCE.I, ECALL, EBREAK, MRET, MNRET, WFI,
   AMO, LR, SC), or slot 0 has ``exc`` set;
 * ``single_issue_i``;

@@ -103,14 +103,20 @@ module ib_issue
   logic both_mem;
   logic both_muldiv;
   logic both_ctrl;
+  logic div_behind_ctrl;
   assign raw_01 = is_uop_q[0].rd_en
                 && ((is_uop_q[1].rs1_en && (is_uop_q[1].rs1 == is_uop_q[0].rd))
                  || (is_uop_q[1].rs2_en && (is_uop_q[1].rs2 == is_uop_q[0].rd)));
   assign both_mem = is_mem(is_uop_q[0].fu) && is_mem(is_uop_q[1].fu);
   assign both_muldiv = is_muldiv(is_uop_q[0].fu) && is_muldiv(is_uop_q[1].fu);
   assign both_ctrl = is_ctrl(is_uop_q[0].fu) && is_ctrl(is_uop_q[1].fu);
-  assign pair_conflict = both_mem || both_muldiv || both_ctrl || is_uop_q[0].serialize
-                       || is_uop_q[1].serialize || is_uop_q[0].exc;
+  // A divide held in EX would hold a mispredicting slot-0 branch with it until the divide ends
+  // (the branch resolves when EX advances), so a divide never follows a control transfer.
+  assign div_behind_ctrl = (is_ctrl(
+      is_uop_q[0].fu
+  ) || is_uop_q[0].bp.pred_taken) && (is_uop_q[1].fu == FU_DIV);
+  assign pair_conflict = both_mem || both_muldiv || both_ctrl || div_behind_ctrl
+                       || is_uop_q[0].serialize || is_uop_q[1].serialize || is_uop_q[0].exc;
 
   // ---------------------------------------------------------------------------------------------
   // Issue decision
