@@ -202,6 +202,8 @@ the decoder's ``syndrome``. Class:
 error       requester                    access               class
 ==========  ===========================  ===================  =================================
 single      any                          read or RMW          ``ECLS_CORRECTED``
+double      core A with ``CoreAFetch``   read (fetch)         ``ECLS_LATENT`` (the fetch may be
+                                                              on a wrong path)
 double      core A, core B, AXI slave    read                 ``ECLS_UNCORRECTED`` (trap or
                                                               SLVERR by the requester)
 double      AXI slave                    RMW (write dropped)  ``ECLS_UNCORRECTED`` (SLVERR on B)
@@ -212,7 +214,9 @@ double      core A, core B, drain,       RMW (write dropped)  ``ECLS_FATAL`` (da
 
 Both halves of a read are checked, also a half the requester does not use (for example the
 other half of a 32-bit load); its class follows the table. Whether a fetch error was on the
-wrong path (``ECLS_LATENT``) is not known here; the core classifies that.
+wrong path is not known here: with the parameter ``CoreAFetch`` (set for the ITCM, whose port A
+carries the fetches) a fetch error is logged as latent, and the instruction access fault that
+the core takes when such an instruction commits is what software sees.
 
 Up to four events (two banks, two halves) can be detected in one cycle. One is reported:
 ``err_valid_o`` and ``err_o`` are registered and show the chosen event in cycle ``t+2``. Choice:

@@ -11,14 +11,18 @@
 module ib_tcm_ctrl
   import ib_pkg::*;
 #(
-    parameter  ib_cfg_t            Cfg       = IbCfgDefault,
-    parameter  int unsigned        SizeBytes = Cfg.DtcmBytes,
-    parameter  logic        [31:0] BaseAddr  = Cfg.DtcmBase,
-    parameter  ib_err_src_e        ErrSrc    = ESRC_DTCM,
-    parameter  type                tcm_req_t = ib_tcm_req_t,
-    parameter  type                mem_rsp_t = ib_mem_rsp_t,
-    localparam int unsigned        Rows      = SizeBytes / 16,
-    localparam int unsigned        RowW      = $clog2(Rows)
+    parameter  ib_cfg_t            Cfg        = IbCfgDefault,
+    parameter  int unsigned        SizeBytes  = Cfg.DtcmBytes,
+    parameter  logic        [31:0] BaseAddr   = Cfg.DtcmBase,
+    parameter  ib_err_src_e        ErrSrc     = ESRC_DTCM,
+    // Core port A carries instruction fetches (ITCM): a fetch may be on a wrong path, so its
+    // uncorrectable errors are logged as latent; the core traps only when the instruction
+    // reaches commit.
+    parameter  bit                 CoreAFetch = 1'b0,
+    parameter  type                tcm_req_t  = ib_tcm_req_t,
+    parameter  type                mem_rsp_t  = ib_mem_rsp_t,
+    localparam int unsigned        Rows       = SizeBytes / 16,
+    localparam int unsigned        RowW       = $clog2(Rows)
 ) (
     // Clock and reset
     input  logic                clk_i,               // clock
@@ -337,6 +341,7 @@ module ib_tcm_ctrl
   // Class of an uncorrectable error: reported to software only for core and AXI reads and for
   // AXI merges (SLVERR); otherwise data is lost.
   function automatic ib_err_class_e double_class(ib_err_req_e who, logic rmw);
+    if (CoreAFetch && who == EREQ_CORE_A) return ECLS_LATENT;
     if (who == EREQ_AXI) return ECLS_UNCORRECTED;
     if ((who == EREQ_CORE_A || who == EREQ_CORE_B) && !rmw) return ECLS_UNCORRECTED;
     return ECLS_FATAL;

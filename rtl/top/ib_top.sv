@@ -456,10 +456,11 @@ module ib_top
   logic          dtcm_err_lost;
 
   ib_tcm_ctrl #(
-      .Cfg      (Cfg),
-      .SizeBytes(Cfg.ItcmBytes),
-      .BaseAddr (Cfg.ItcmBase),
-      .ErrSrc   (ESRC_ITCM)
+      .Cfg       (Cfg),
+      .SizeBytes (Cfg.ItcmBytes),
+      .BaseAddr  (Cfg.ItcmBase),
+      .ErrSrc    (ESRC_ITCM),
+      .CoreAFetch(1'b1)
   ) u_itcm (
       .clk_i             (clk_i),
       .rst_ni            (rst_core_n),
