@@ -1,0 +1,219 @@
+CSRs, privilege and traps
+=========================
+
+``ib_csr`` (``rtl/csr``) holds the control and status registers of the machine (M) and user (U)
+modes, the privilege mode, the trap-entry and return state changes and the interrupt request.
+It sits beside WB: CSR instructions are issued alone and read and write their CSR in WB
+(:doc:`pipeline`). ``ib_counters`` holds the counters and event selectors, ``ib_csr_pmp`` the
+PMP registers.
+
+Access rules
+------------
+
+A CSR instruction *writes* unless it is CSRRS, CSRRC, CSRRSI or CSRRCI with ``rs1`` (or the
+5-bit immediate) equal to zero; CSRRW and CSRRWI always write. Read value: the CSR before the
+instruction. Written value: CSRRW ``src``; CSRRS ``old | src``; CSRRC ``old & ~src`` (``src`` =
+rs1 or the zero-extended immediate), then legalized per field below (WARL). The write takes
+effect at the end of the WB cycle; the core then refetches the next instruction.
+
+An access raises an illegal-instruction exception (cause 2, ``mtval`` = the instruction
+encoding) and changes nothing when:
+
+* the address is not in the map below;
+* it writes a read-only address (address bits [11:10] = 11: 0xC00-0xCFF, 0xF11-0xF15);
+* it comes from U-mode and address bits [9:8] are not 00 (every M-mode CSR);
+* it comes from U-mode, reads a user counter (0xC00-0xC1F, 0xC80-0xC9F) and the
+  ``mcounteren`` bit of that counter (address bits [4:0]) is 0.
+
+Writes to fields not listed, and to registers marked "writes ignored", are legal and have no
+effect.
+
+CSR map
+-------
+
+Access: RO read-only (write is illegal), RW read-write, RWI read-write with writes ignored,
+URO user read-only.
+
+=============  ==============  ======  ==============================================================
+address        name            access  fields, reset value
+=============  ==============  ======  ==============================================================
+0xF11          mvendorid       RO      ``Cfg.MvendorId``
+0xF12          marchid         RO      ``Cfg.MarchId``
+0xF13          mimpid          RO      ``Cfg.MimpId``
+0xF14          mhartid         RO      ``hart_id_i``
+0xF15          mconfigptr      RO      0
+0x300          mstatus         RW      MIE [3], MPIE [7], MPP [12:11], MPRV [17], TW [21]; all
+                                       others 0. Reset 0 (MPP = U)
+0x301          misa            RWI     ``ib_isa_pkg::MISA_VALUE`` (RV32, A C I M U)
+0x304          mie             RW      MSIE [3], MTIE [7], MEIE [11]; others 0. Reset 0
+0x305          mtvec           RW      MODE [0] (bit 1 reads 0), BASE [31:2]. Reset
+                                       ``Cfg.MtvecReset``
+0x306          mcounteren      RW      CY [0], TM [1], IR [2], HPM3..HPM10 [10:3]; others 0.
+                                       Reset 0
+0x30A          menvcfg         RWI     0 (FIOM, CBIE, CBCFE, CBZE all 0)
+0x310          mstatush        RWI     0 (MBE = 0: little-endian)
+0x31A          menvcfgh        RWI     0
+0x320          mcountinhibit   RW      CY [0], IR [2], HPM3..HPM10 [10:3]; TM [1] and others 0.
+                                       Reset 0
+0x323-0x32A    mhpmevent3..10  RW      event selector [4:0]; others 0. Reset 0
+0x32B-0x33F    mhpmevent11..31 RWI     0
+0x340          mscratch        RW      [31:0]. Reset 0
+0x341          mepc            RW      [31:1]; bit 0 reads 0. Reset 0
+0x342          mcause          RW      [31:0]. Reset 0
+0x343          mtval           RW      [31:0]. Reset 0
+0x344          mip             RWI     MSIP [3] = ``irq_i.msip``, MTIP [7] = ``irq_i.mtip``,
+                                       MEIP [11] = ``irq_i.meip`` (read-only bits); others 0
+0x3A0-0x3A3    pmpcfg0..3      RW      four 8-bit entries each: R [0], W [1], X [2], A [4:3],
+                                       L [7]; bits 6:5 read 0. Entries from ``Cfg.PmpRegions``
+                                       on read 0. Reset 0
+0x3A4-0x3AF    pmpcfg4..15     RWI     0
+0x3B0-0x3BF    pmpaddr0..15    RW      address bits [33:2]; entries from ``Cfg.PmpRegions`` on
+                                       read 0. Reset 0
+0x3C0-0x3EF    pmpaddr16..63   RWI     0
+0x740          mnscratch       RW      [31:0]. Reset 0
+0x741          mnepc           RW      [31:1]; bit 0 reads 0. Reset 0
+0x742          mncause         RW      [31:0]. Reset 0
+0x744          mnstatus        RW      NMIE [3] (set only), MNPP [12:11]; MNPV [7] and others 0.
+                                       Reset 0 (NMIE = 0, MNPP = U)
+0x7C0          mcachectl       RWI     0 (cache enables and whole-cache operations: come with the
+                                       caches)
+0x7C1          micinval        RWI     0 (I-cache line invalidate: comes with the I-cache)
+0xB00          mcycle          RW      cycle count [31:0]. Reset 0
+0xB02          minstret        RW      retired-instruction count [31:0]. Reset 0
+0xB03-0xB0A    mhpmcounter3..  RW      event count [31:0]. Reset 0
+               10
+0xB0B-0xB1F    mhpmcounter11.. RWI     0
+               31
+0xB80          mcycleh         RW      cycle count [63:32]
+0xB82          minstreth       RW      retired-instruction count [63:32]
+0xB83-0xB8A    mhpmcounter3h.. RW      event count [63:32]
+               10h
+0xB8B-0xB9F    mhpmcounter11h  RWI     0
+               ..31h
+0xC00          cycle           URO     mcycle [31:0]; U-mode needs ``mcounteren.CY``
+0xC01          time            URO     ``mtime_i`` [31:0]; U-mode needs ``mcounteren.TM``
+0xC02          instret         URO     minstret [31:0]; U-mode needs ``mcounteren.IR``
+0xC03-0xC1F    hpmcounter3..   URO     mhpmcounterN [31:0] (0 from 11 on); U-mode needs
+               31                      ``mcounteren`` bit N
+0xC80-0xC9F    cycleh ..       URO     upper halves of the above, same ``mcounteren`` bits
+               hpmcounter31h
+=============  ==============  ======  ==============================================================
+
+The number of event counters is ``Cfg.HpmCounters`` (8 in both shipped configurations,
+checked at elaboration to be 0..29); counters and selectors past it read 0 with writes ignored,
+and their ``mcounteren`` and ``mcountinhibit`` bits read 0.
+
+WARL legalization
+~~~~~~~~~~~~~~~~~
+
+* ``mstatus.MPP``, ``mnstatus.MNPP``: a written 11 stores M, any other value stores U.
+* ``mtvec``: MODE stores bit 0 of the written mode (2 becomes direct, 3 vectored).
+* ``mepc``, ``mnepc``: bit 0 is always 0.
+* ``mnstatus.NMIE``: writing 1 sets it; writing 0 has no effect (Smrnmi).
+* ``mhpmevent``: bits [4:0] are stored; selectors 1 to 14 count an event, all other values
+  count nothing.
+* ``pmpcfg``: W is stored only together with R (R = 0, W = 1 is reserved); an entry with L = 1
+  ignores writes to its configuration byte and its ``pmpaddr``; ``pmpaddr[i]`` also ignores
+  writes when entry i+1 has L = 1 and A = TOR.
+
+PMP: the registers are storage only. The address checks in F1 and ME, and the effect of
+``mstatus.MPRV``, come with the PMP unit; until then no access is checked.
+
+Counters and performance events
+-------------------------------
+
+``mcycle`` counts every cycle; ``minstret`` counts the instructions retired (``RET_INSN``) per
+cycle, 0, 1 or 2; ``mhpmcounterN`` counts the cycles in which the event bit chosen by
+``mhpmeventN`` is set. Each counter stops while its ``mcountinhibit`` bit is 1. A CSR write to a
+counter half replaces that half at the end of the WB cycle, and the counter does not also count
+in that cycle (the other half keeps its value): ``csrw minstret`` does not count itself. A
+CSR read of ``minstret`` returns the instructions retired before the reading instruction.
+
+The event vector (``ib_pkg::ib_perf_t``) is registered before it is counted, so a counter
+counts an event one cycle after it happens.
+
+========  ========  ======================================================================
+selector  bit       event (one per cycle)
+========  ========  ======================================================================
+1         0         cycle
+2         1         I-cache miss (0 until the I-cache exists)
+3         2         D-cache miss (0 until the D-cache exists)
+4         3         dual issue: EX took two instructions
+5         4         issue empty: IS had nothing to issue
+6         5         issue stall: IS held an instruction (scoreboard or back end)
+7         6         branch resolved: a control transfer was resolved in EX
+8         7         mispredict: EX redirected fetch
+9         8         divider busy: EX waited for the divider
+10        9         load-use stall: IS held a consumer of a late producer in EX
+11        10        device wait: ME waited for a device access
+12        11        store-buffer full: a store waited for a store-buffer entry
+13        12        interrupt or NMI taken
+14        13        exception taken
+========  ========  ======================================================================
+
+Privilege, traps and returns
+----------------------------
+
+The privilege mode resets to M. State changes, at the end of the WB cycle:
+
+==================  ========================================================================
+event               effect
+==================  ========================================================================
+exception           mepc = pc of the instruction, mcause = cause, mtval = tval,
+                    MPIE = MIE, MIE = 0, MPP = privilege, privilege = M; pc = mtvec base
+interrupt           as an exception with mcause = 0x8000_0000 + code and mtval = 0; pc =
+                    base, or base + 4 x code in vectored mode
+NMI                 mnepc = pc, mncause = 0x8000_0000, MNPP = privilege, NMIE = 0,
+                    privilege = M; pc = ``Cfg.NmiVector``. mstatus, mepc, mcause unchanged
+MRET (M-mode)       MIE = MPIE, MPIE = 1, privilege = MPP, MPP = U, MPRV = 0 when the new
+                    privilege is U; pc = mepc
+MNRET (M-mode)      NMIE = 1, privilege = MNPP, MPRV = 0 when the new privilege is U; pc =
+                    mnepc
+==================  ========================================================================
+
+Exception causes: 1 instruction access fault, 2 illegal instruction, 3 breakpoint (EBREAK,
+``mtval`` = pc), 4/6 load/store address misaligned, 5/7 load/store access fault (``mtval`` = the
+address), 8 ECALL from U-mode, 11 ECALL from M-mode. There is no instruction-address-misaligned
+exception (compressed instructions make every target legal).
+
+Interrupt codes: 3 machine software (``mip.MSIP``), 7 machine timer (``mip.MTIP``), 16 + n
+external source n of the interrupt controller (``irq_i.ext_id``, shown as ``mip.MEIP`` and
+enabled by ``mie.MEIE``). Priority NMI > external > software > timer. A maskable interrupt is
+enabled when ``mnstatus.NMIE`` = 1 and (U-mode or ``mstatus.MIE`` = 1) and its ``mie`` bit is
+set; an NMI when ``mnstatus.NMIE`` = 1. Because NMIE resets to 0 (Smrnmi), start-up code
+must set it (``csrsi mnstatus, 8``) before any interrupt or NMI is taken.
+
+MRET, MNRET in U-mode and WFI in U-mode with ``mstatus.TW`` = 1 are illegal instructions.
+WFI otherwise completes at once (no-operation).
+
+Ports of ``ib_csr``
+-------------------
+
+=============================  ===  ==============================================================
+port                           dir  function
+=============================  ===  ==============================================================
+``hart_id_i``, ``mtime_i``     in   mhartid, time
+``irq_i``                      in   ``ib_irq_t``
+``csr_valid_i``                in   a CSR instruction is in WB slot 0 (valid, no earlier
+                                    exception): drives ``csr_illegal_o``
+``csr_addr_i``, ``csr_op_i``   in   address, ``ib_csr_op_e``
+``csr_write_i``                in   the instruction writes (rule above)
+``csr_src_i``                  in   source operand
+``csr_commit_i``               in   it commits this cycle: perform the write
+``csr_rdata_o``                out  old value (combinational)
+``csr_illegal_o``              out  access refused
+``trap_valid_i``               in   exception or interrupt taken (not NMI)
+``trap_cause_i``, ``_epc_i``,  in   mcause, mepc, mtval values
+``trap_tval_i``
+``nmi_valid_i``, ``nmi_epc_i``  in   NMI taken, mnepc value
+``mret_i``, ``mnret_i``        in   MRET / MNRET committed
+``instret_i[1:0]``             in   instructions retired this cycle
+``perf_i``                     in   ``ib_perf_t``
+``priv_o``                     out  privilege mode
+``tw_o``                       out  ``mstatus.TW``
+``mtvec_o``, ``mepc_o``,       out  for the commit redirect
+``mnepc_o``
+``intr_valid_o``               out  registered maskable interrupt request
+``intr_code_o[7:0]``           out  its code (3, 7 or 16 + n)
+``nmi_req_o``                  out  registered NMI request
+=============================  ===  ==============================================================

@@ -1,0 +1,16 @@
+// Core pipeline file list (ib_core): fetch, decode and issue, execution units, load-store unit,
+// CSR file and the pipeline backbone, in dependency order. Paths are relative to the repository
+// root (read with -f from there). Needs +incdir+rtl/pkg, the packages (rtl/pkg) and the common
+// cells (common.f or common_syn.f) before it, as top.f and top_syn.f give them.
+-f rtl/fetch.f
+-f rtl/decode.f
+-f rtl/exec.f
+-f rtl/lsu.f
+-f rtl/csr.f
+rtl/core/ib_core_pkg.sv
+rtl/core/ib_fwd_mux.sv
+rtl/core/ib_branch_unit.sv
+rtl/core/ib_ex_stage.sv
+rtl/core/ib_me_stage.sv
+rtl/core/ib_commit.sv
+rtl/core/ib_core.sv

@@ -1,0 +1,380 @@
+// ib_commit: WB stage logic of both slots: result select, exceptions, interrupts, commit.
+// Function: selects each WB slot's result (ALU/branch/divide, multiply, LSU, CSR read), finds
+//   its exception (fetch/decode, illegal at WB, ECALL/EBREAK, LSU), decides whether the
+//   registered interrupt or NMI request is taken before WB slot 0, commits slot 0 then slot 1,
+//   writes the register file, drives the CSR access, trap entry and return, keeps the
+//   architectural next pc, and registers the commit redirect and the retirement port.
+// Latency: combinational decision in the WB cycle; the commit redirect, the reservation clear
+//   and retire_o are registered (asserted in the next cycle).
+// Handshakes: none (WB never stalls). The commit redirect is a one-cycle pulse per event.
+module ib_commit
+  import ib_pkg::*;
+  import ib_isa_pkg::*;
+  import ib_core_pkg::*;
+#(
+    parameter ib_cfg_t Cfg = IbCfgDefault
+) (
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    // Static
+    input  logic          [31:0]       boot_addr_i,
+    // WB stage (flush applied)
+    input  logic          [ 1:0]       wb_v_i,
+    input  ib_pipe_t      [ 1:0]       wb_i,
+    input  logic          [31:0]       wb_mul_i,
+    input  logic                       me_mem_valid_i,           // ME holds a valid memory uop
+    // LSU, WB side
+    output logic                       lsu_wb_valid_o,
+    output logic                       lsu_wb_commit_o,
+    output logic                       lsu_resv_clear_o,         // registered: trap, MRET, MNRET
+    input  logic                       lsu_wb_exc_i,
+    input  ib_exc_cause_e              lsu_wb_exc_cause_i,
+    input  logic          [31:0]       lsu_wb_exc_tval_i,
+    input  logic          [31:0]       lsu_wb_result_i,
+    input  logic                       lsu_wb_noint_i,
+    input  logic                       lsu_wb_mem_valid_i,
+    input  logic                       lsu_wb_mem_we_i,
+    input  logic          [31:0]       lsu_wb_mem_addr_i,
+    input  logic          [ 3:0]       lsu_wb_mem_be_i,
+    input  logic          [31:0]       lsu_wb_mem_wdata_i,
+    input  logic          [31:0]       lsu_wb_mem_rdata_i,
+    // CSR file
+    input  ib_priv_e                   priv_i,
+    input  logic                       tw_i,
+    input  logic          [31:0]       mtvec_i,
+    input  logic          [31:0]       mepc_i,
+    input  logic          [31:0]       mnepc_i,
+    input  logic                       intr_valid_i,             // registered maskable request
+    input  logic          [ 7:0]       intr_code_i,
+    input  logic                       nmi_req_i,                // registered NMI request
+    output logic                       csr_valid_o,
+    output logic          [11:0]       csr_addr_o,
+    output ib_csr_op_e                 csr_op_o,
+    output logic                       csr_write_o,
+    output logic          [31:0]       csr_src_o,
+    output logic                       csr_commit_o,
+    input  logic          [31:0]       csr_rdata_i,
+    input  logic                       csr_illegal_i,
+    output logic                       trap_valid_o,
+    output logic          [31:0]       trap_cause_o,
+    output logic          [31:0]       trap_epc_o,
+    output logic          [31:0]       trap_tval_o,
+    output logic                       nmi_valid_o,
+    output logic          [31:0]       nmi_epc_o,
+    output logic                       mret_o,
+    output logic                       mnret_o,
+    output logic          [ 1:0]       instret_o,
+    // Register-file write (also the WB forwarding values)
+    output logic          [ 1:0]       rf_we_o,
+    output logic          [ 1:0][ 4:0] rf_waddr_o,
+    output logic          [ 1:0][31:0] rf_wdata_o,
+    // Commit redirect (registered)
+    output logic                       commit_redirect_valid_o,
+    output ib_redirect_t               commit_redirect_o,
+    // Retirement port (registered)
+    output ib_retire_t    [ 1:0]       retire_o,
+    // Performance events
+    output logic                       perf_intr_o,
+    output logic                       perf_exc_o
+);
+
+  localparam logic [31:0] NmiCause = 32'h8000_0000;  // mncause: interrupt, no NMI cause codes
+
+  // ---------------------------------------------------------------------------------------------
+  // Memory slot and results
+  // ---------------------------------------------------------------------------------------------
+  logic             lslot;
+  logic             wb_lsu;
+  logic [1:0][31:0] rd_val;
+
+  assign lslot          = wb_i[0].uop.fu != FU_LSU;
+  assign wb_lsu         = wb_v_i[lslot] && (wb_i[lslot].uop.fu == FU_LSU);
+  assign lsu_wb_valid_o = wb_lsu;
+
+  for (genvar s = 0; s < 2; s++) begin : g_result
+    always_comb begin
+      unique case (wb_i[s].uop.fu)
+        FU_LSU:  rd_val[s] = lsu_wb_result_i;
+        FU_MUL:  rd_val[s] = wb_mul_i;
+        FU_CSR:  rd_val[s] = csr_rdata_i;
+        default: rd_val[s] = wb_i[s].result;
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // CSR access (WB slot 0 only: CSR instructions issue alone)
+  // ---------------------------------------------------------------------------------------------
+  assign csr_valid_o = wb_v_i[0] && (wb_i[0].uop.fu == FU_CSR) && !wb_i[0].uop.exc;
+  assign csr_addr_o  = wb_i[0].uop.csr_addr;
+  assign csr_op_o    = wb_i[0].uop.csr_op;
+  // CSRRS/CSRRC and their immediate forms write only with a non-zero rs1 field.
+  assign csr_write_o = (wb_i[0].uop.csr_op == CSR_OP_RW) || (wb_i[0].uop.rs1 != 5'd0);
+  assign csr_src_o   = wb_i[0].result;
+
+  // ---------------------------------------------------------------------------------------------
+  // Exceptions per slot, in priority order
+  // ---------------------------------------------------------------------------------------------
+  logic          [1:0]       exc;
+  ib_exc_cause_e [1:0]       exc_cause;
+  logic          [1:0][31:0] exc_tval;
+
+  function automatic logic is_cbo(ib_mem_op_e op);
+    return (op == MEM_CBO_CLEAN) || (op == MEM_CBO_FLUSH) || (op == MEM_CBO_INVAL);
+  endfunction
+
+  for (genvar s = 0; s < 2; s++) begin : g_exc
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the fields that decide the exception are read from this copy of the uop.
+    ib_uop_t u;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic    sys;
+    logic    illegal;
+
+    assign u = wb_i[s].uop;
+    assign sys = u.fu == FU_SYS;
+    // Privilege and CSR checks that decode cannot make.
+    assign illegal = ((s == 0) && (u.fu == FU_CSR) && csr_illegal_i)
+                  || (sys && ((u.sys_op == SYS_MRET) || (u.sys_op == SYS_MNRET))
+                      && (priv_i == PRIV_U))
+                  || (sys && (u.sys_op == SYS_WFI) && (priv_i == PRIV_U) && tw_i)
+                  || ((u.fu == FU_LSU) && is_cbo(
+        u.mem_op
+    ) && (priv_i == PRIV_U));
+
+    always_comb begin
+      exc[s]       = 1'b1;
+      exc_cause[s] = EXC_ILLEGAL_INSN;
+      exc_tval[s]  = '0;
+      if (u.exc) begin
+        exc_cause[s] = u.exc_cause;
+        exc_tval[s]  = u.exc_tval;
+      end else if (illegal) begin
+        exc_cause[s] = EXC_ILLEGAL_INSN;
+        exc_tval[s]  = u.insn;
+      end else if (sys && (u.sys_op == SYS_ECALL)) begin
+        exc_cause[s] = (priv_i == PRIV_U) ? EXC_ECALL_U : EXC_ECALL_M;
+      end else if (sys && (u.sys_op == SYS_EBREAK)) begin
+        exc_cause[s] = EXC_BREAKPOINT;
+        exc_tval[s]  = u.pc;
+      end else if ((u.fu == FU_LSU) && lsu_wb_exc_i) begin
+        exc_cause[s] = lsu_wb_exc_cause_i;
+        exc_tval[s]  = lsu_wb_exc_tval_i;
+      end else begin
+        exc[s] = 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Interrupt decision and commit
+  // ---------------------------------------------------------------------------------------------
+  logic        arch_known_q;
+  logic [31:0] arch_pc_q;
+  logic [31:0] arch_pc;
+  logic        intr_ok;
+  logic        take_nmi;
+  logic        take_intr;
+  logic        intr;
+  logic [31:0] intr_pc;
+  logic        exc0;
+  logic        commit0;
+  logic        commit1;
+  logic        trap1;
+  logic        trap_exc;
+  logic        exc_slot;
+  logic        is_mret;
+  logic        is_mnret;
+  logic        refetch0;
+
+  assign arch_pc = arch_known_q ? arch_pc_q : boot_addr_i;
+
+  // Before WB slot 0, unless a memory uop in WB already performed its device access or AMO; with
+  // WB empty, unless ME holds a memory uop (its device access or AMO may be under way).
+  assign intr_ok = wb_v_i[0] ? !(wb_lsu && lsu_wb_noint_i) : !me_mem_valid_i;
+  assign take_nmi = nmi_req_i && intr_ok;
+  assign take_intr = intr_valid_i && !nmi_req_i && intr_ok;
+  assign intr = take_nmi || take_intr;
+  assign intr_pc = wb_v_i[0] ? wb_i[0].uop.pc : arch_pc;
+
+  assign exc0 = wb_v_i[0] && exc[0] && !intr;
+  assign commit0 = wb_v_i[0] && !exc[0] && !intr;
+  assign trap1 = commit0 && wb_v_i[1] && exc[1];
+  assign commit1 = commit0 && wb_v_i[1] && !exc[1];
+  assign trap_exc = exc0 || trap1;
+  assign exc_slot = !exc0;
+
+  assign is_mret = (wb_i[0].uop.fu == FU_SYS) && (wb_i[0].uop.sys_op == SYS_MRET);
+  assign is_mnret = (wb_i[0].uop.fu == FU_SYS) && (wb_i[0].uop.sys_op == SYS_MNRET);
+  assign refetch0 = ((wb_i[0].uop.fu == FU_CSR) && csr_write_o)
+                 || ((wb_i[0].uop.fu == FU_LSU) && (wb_i[0].uop.mem_op == MEM_FENCE_I));
+
+  // Trap entry and return towards the CSR file.
+  assign trap_valid_o = take_intr || trap_exc;
+  assign trap_cause_o = take_intr ? {1'b1, 23'd0, intr_code_i} : {27'd0, exc_cause[exc_slot]};
+  assign trap_epc_o = take_intr ? intr_pc : wb_i[exc_slot].uop.pc;
+  assign trap_tval_o = take_intr ? 32'd0 : exc_tval[exc_slot];
+  assign nmi_valid_o = take_nmi;
+  assign nmi_epc_o = intr_pc;
+  assign mret_o = commit0 && is_mret;
+  assign mnret_o = commit0 && is_mnret;
+  assign csr_commit_o = commit0 && (wb_i[0].uop.fu == FU_CSR);
+  assign instret_o = {1'b0, commit0} + {1'b0, commit1};
+
+  // Register file and LSU commit.
+  assign rf_we_o[0] = commit0 && wb_i[0].uop.rd_en;
+  assign rf_we_o[1] = commit1 && wb_i[1].uop.rd_en;
+  assign rf_waddr_o[0] = wb_i[0].uop.rd;
+  assign rf_waddr_o[1] = wb_i[1].uop.rd;
+  assign rf_wdata_o = rd_val;
+  assign lsu_wb_commit_o = wb_lsu && (lslot ? commit1 : commit0);
+
+  assign perf_intr_o = intr;
+  assign perf_exc_o = trap_exc;
+
+  // ---------------------------------------------------------------------------------------------
+  // Commit redirect and architectural next pc
+  // ---------------------------------------------------------------------------------------------
+  logic        redirect;
+  logic [31:0] redirect_pc;
+  logic [31:0] vec_base;
+  logic [31:0] intr_vec;
+  logic [31:0] next_pc0;
+  logic        redirect_q;
+  logic [31:0] redirect_pc_q;
+  logic        resv_clear_q;
+
+  assign vec_base = {mtvec_i[31:2], 2'b00};
+  assign intr_vec = (mtvec_i[1:0] == MTVEC_VECTORED)
+                  ? {mtvec_i[31:2] + {22'd0, intr_code_i}, 2'b00} : vec_base;
+  assign next_pc0 = is_mret ? mepc_i : is_mnret ? mnepc_i : wb_i[0].next_pc;
+
+  assign redirect = intr || trap_exc || (commit0 && (is_mret || is_mnret || refetch0));
+
+  always_comb begin
+    if (take_nmi) begin
+      redirect_pc = Cfg.NmiVector;
+    end else if (take_intr) begin
+      redirect_pc = intr_vec;
+    end else if (trap_exc) begin
+      redirect_pc = vec_base;
+    end else begin
+      redirect_pc = next_pc0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      redirect_q    <= 1'b0;
+      redirect_pc_q <= '0;
+      resv_clear_q  <= 1'b0;
+      arch_known_q  <= 1'b0;
+      arch_pc_q     <= '0;
+    end else begin
+      redirect_q   <= redirect;
+      resv_clear_q <= intr || trap_exc || mret_o || mnret_o;
+      if (redirect) begin
+        redirect_pc_q <= redirect_pc;
+      end
+      if (redirect || commit0) begin
+        arch_known_q <= 1'b1;
+        arch_pc_q    <= redirect ? redirect_pc : commit1 ? wb_i[1].next_pc : next_pc0;
+      end
+    end
+  end
+
+  assign commit_redirect_valid_o = redirect_q;
+  assign commit_redirect_o.pc    = redirect_pc_q;
+  assign lsu_resv_clear_o        = resv_clear_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Retirement port (registered)
+  // ---------------------------------------------------------------------------------------------
+  ib_retire_t [1:0] ret;
+  ib_retire_t [1:0] ret_q;
+
+  for (genvar s = 0; s < 2; s++) begin : g_retire
+    logic commit_s;
+    logic trap_s;
+
+    assign commit_s = (s == 0) ? commit0 : commit1;
+    assign trap_s   = (s == 0) ? exc0 : trap1;
+
+    always_comb begin
+      ret[s]         = '0;
+      ret[s].kind    = RET_NONE;
+      ret[s].pc      = wb_i[s].uop.pc;
+      ret[s].insn    = wb_i[s].uop.insn;
+      ret[s].priv    = priv_i;
+      ret[s].next_pc = (s == 0) ? next_pc0 : wb_i[1].next_pc;
+      if ((s == 0) && intr) begin
+        ret[s].kind    = RET_INTR;
+        ret[s].pc      = intr_pc;
+        ret[s].insn    = '0;
+        ret[s].cause   = take_nmi ? NmiCause : {1'b1, 23'd0, intr_code_i};
+        ret[s].nmi     = take_nmi;
+        ret[s].next_pc = redirect_pc;
+      end else if (trap_s) begin
+        ret[s].kind    = RET_EXC;
+        ret[s].cause   = {27'd0, exc_cause[s]};
+        ret[s].tval    = exc_tval[s];
+        ret[s].next_pc = redirect_pc;
+      end else if (commit_s) begin
+        ret[s].kind     = RET_INSN;
+        ret[s].rd_we    = wb_i[s].uop.rd_en;
+        ret[s].rd       = wb_i[s].uop.rd;
+        ret[s].rd_wdata = rd_val[s];
+        if (wb_lsu && (lslot == 1'(s))) begin
+          ret[s].mem_valid = lsu_wb_mem_valid_i;
+          ret[s].mem_we    = lsu_wb_mem_we_i;
+          ret[s].mem_addr  = lsu_wb_mem_addr_i;
+          ret[s].mem_be    = lsu_wb_mem_be_i;
+          ret[s].mem_wdata = lsu_wb_mem_wdata_i;
+          ret[s].mem_rdata = lsu_wb_mem_rdata_i;
+        end
+      end
+    end
+
+    // Reset as a whole (the kind is control; the payload is small).
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ret_q[s] <= '0;
+      end else if ((ret[s].kind != RET_NONE) || (ret_q[s].kind != RET_NONE)) begin
+        ret_q[s] <= ret[s];
+      end
+    end
+  end
+
+  assign retire_o = ret_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // The assertions read the asynchronous reset in disable iff; no logic samples it.
+  /* verilator lint_off SYNCASYNCNET */
+  // In-order, contiguous commit: WB slot 0 is the next instruction in program order, slot 1
+  // follows it.
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wb_v_i[0] |-> wb_i[0].uop.pc == arch_pc);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wb_v_i[1] |-> wb_v_i[0] && (wb_i[1].uop.pc == wb_i[0].next_pc));
+  // WB never holds an instruction: a valid slot 0 leaves with a retire record (retired, trapped
+  // or interrupted); a valid slot 1 behind a retired slot 0 too.
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wb_v_i[0] |-> (ret[0].kind != RET_NONE));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wb_v_i[1] && (ret[0].kind == RET_INSN) |-> (ret[1].kind != RET_NONE));
+  // Serializing work is handled in slot 0 only.
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wb_v_i[1] |-> (wb_i[1].uop.fu != FU_CSR) && (wb_i[1].uop.fu != FU_SYS)
+                    && (wb_i[1].uop.mem_op != MEM_FENCE_I || wb_i[1].uop.fu != FU_LSU));
+  // Retirement port: slot 1 only behind a retired slot 0, contiguous pcs.
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (ret_q[1].kind != RET_NONE) |-> (ret_q[0].kind == RET_INSN)
+                                      && (ret_q[1].pc == ret_q[0].next_pc));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {redirect_q, ret_q[0].kind, ret_q[1].kind, intr, commit0, commit1}
+  ));
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule : ib_commit

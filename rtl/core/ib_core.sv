@@ -1,0 +1,527 @@
+// ib_core: the Ibadan-CPU pipeline (F1, F2, DE, IS, EX, ME, WB; two slots).
+// Function: instantiates fetch (ib_fetch), decode and issue (ib_idu), the EX stage
+//   (ib_ex_stage: ALUs, branch units, multiplier, divider), the load-store unit (ib_lsu), the
+//   ME and WB stage registers (ib_me_stage), commit (ib_commit) and the CSR file (ib_csr), and
+//   wires the redirects (commit > EX > DE), the branch-predictor update, the flushes and the
+//   performance events.
+// Latency: see the pipeline chapter of the specification; redirects are registered by their
+//   producers and asserted for one cycle.
+// Handshakes: memory ports valid/gnt (fetch, TCM, D-cache, drain) and valid/ready (device) as in
+//   the interface contract; retire_o is valid every cycle (RET_NONE when nothing retired).
+module ib_core
+  import ib_pkg::*;
+  import ib_isa_pkg::*;
+  import ib_core_pkg::*;
+#(
+    parameter ib_cfg_t Cfg        = IbCfgDefault,
+    parameter type     imem_req_t = ib_imem_req_t,
+    parameter type     tcm_req_t  = ib_tcm_req_t,
+    parameter type     mem_rsp_t  = ib_mem_rsp_t,
+    parameter type     dev_req_t  = ib_dev_req_t,
+    parameter type     dev_rsp_t  = ib_dev_rsp_t
+) (
+    // Clock and reset
+    input  logic              clk_i,
+    input  logic              rst_ni,
+    // Static configuration
+    input  logic       [31:0] hart_id_i,
+    input  logic       [31:0] boot_addr_i,
+    input  logic              fetch_enable_i,
+    // Instruction fetch port (valid/gnt, in-order responses)
+    output logic              imem_valid_o,
+    output imem_req_t         imem_req_o,
+    input  logic              imem_gnt_i,
+    input  logic              imem_rsp_valid_i,
+    input  mem_rsp_t          imem_rsp_i,
+    // Core data port into the ITCM (loads)
+    output logic              itcm_valid_o,
+    output tcm_req_t          itcm_req_o,
+    input  logic              itcm_gnt_i,
+    input  logic              itcm_rsp_valid_i,
+    input  mem_rsp_t          itcm_rsp_i,
+    // Core data port into the DTCM (loads, AMO read and write)
+    output logic              dtcm_valid_o,
+    output tcm_req_t          dtcm_req_o,
+    input  logic              dtcm_gnt_i,
+    input  logic              dtcm_rsp_valid_i,
+    input  mem_rsp_t          dtcm_rsp_i,
+    // Core data port into the D-cache (cacheable loads)
+    output logic              dc_valid_o,
+    output tcm_req_t          dc_req_o,
+    input  logic              dc_gnt_i,
+    input  logic              dc_rsp_valid_i,
+    input  mem_rsp_t          dc_rsp_i,
+    // Store-buffer drain (writes, routed by address)
+    output logic              drain_valid_o,
+    output tcm_req_t          drain_req_o,
+    input  logic              drain_gnt_i,
+    // Device port (valid/ready request, response any cycle later)
+    output logic              dev_valid_o,
+    output dev_req_t          dev_req_o,
+    input  logic              dev_ready_i,
+    input  logic              dev_rsp_valid_i,
+    input  dev_rsp_t          dev_rsp_i,
+    // AXI slave write into a TCM (LR/SC reservation clear)
+    input  logic              dma_wr_valid_i,
+    input  ib_dma_wr_t        dma_wr_i,
+    // Interrupts and machine timer
+    input  ib_irq_t           irq_i,
+    input  logic       [63:0] mtime_i,
+    // Retirement port (per slot, every cycle)
+    output ib_retire_t [ 1:0] retire_o
+);
+
+  // ---------------------------------------------------------------------------------------------
+  // Redirects and flushes
+  // ---------------------------------------------------------------------------------------------
+  logic            commit_redirect_valid;
+  ib_redirect_t    commit_redirect;
+  logic            ex_redirect_valid;
+  ib_redirect_t    ex_redirect;
+  logic            de_redirect_valid;
+  ib_de_redirect_t de_redirect;
+  logic            bp_update_valid;
+  ib_bp_update_t   bp_update;
+  logic            flush;  // commit redirect asserted: drop EX, ME, WB and LSU speculation
+  logic            idu_flush;
+
+  assign flush     = commit_redirect_valid;
+  assign idu_flush = commit_redirect_valid || ex_redirect_valid;
+
+  // ---------------------------------------------------------------------------------------------
+  // Fetch (F1, F2, realignment buffer, instruction queue)
+  // ---------------------------------------------------------------------------------------------
+  logic       [1:0] fe_valid;
+  ib_finstr_t [1:0] fe_instr;
+  logic       [1:0] de_take;
+  logic             perf_icache_miss;
+
+  ib_fetch #(
+      .Cfg       (Cfg),
+      .imem_req_t(imem_req_t),
+      .mem_rsp_t (mem_rsp_t)
+  ) u_fetch (
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_ni),
+      .boot_addr_i            (boot_addr_i),
+      .fetch_enable_i         (fetch_enable_i),
+      .commit_redirect_valid_i(commit_redirect_valid),
+      .commit_redirect_i      (commit_redirect),
+      .ex_redirect_valid_i    (ex_redirect_valid),
+      .ex_redirect_i          (ex_redirect),
+      .de_redirect_valid_i    (de_redirect_valid),
+      .de_redirect_i          (de_redirect),
+      .bp_update_valid_i      (bp_update_valid),
+      .bp_update_i            (bp_update),
+      .imem_valid_o           (imem_valid_o),
+      .imem_req_o             (imem_req_o),
+      .imem_gnt_i             (imem_gnt_i),
+      .imem_rsp_valid_i       (imem_rsp_valid_i),
+      .imem_rsp_i             (imem_rsp_i),
+      .fe_valid_o             (fe_valid),
+      .fe_instr_o             (fe_instr),
+      .de_take_i              (de_take),
+      .icache_miss_o          (perf_icache_miss)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Decode and issue (DE, IS)
+  // ---------------------------------------------------------------------------------------------
+  logic      [1:0]       is_valid;
+  ib_issue_t [1:0]       is_pair;
+  logic                  ex_ready;
+  ib_dst_t   [1:0]       ex_dst;
+  ib_dst_t   [1:0]       me_dst;
+  ib_dst_t   [1:0]       wb_dst;
+  logic      [1:0]       rf_we;
+  logic      [1:0][ 4:0] rf_waddr;
+  logic      [1:0][31:0] rf_wdata;
+  logic                  perf_dual_issue;
+  logic                  perf_issue_stall;
+  logic                  perf_issue_empty;
+  logic                  perf_load_use;
+
+  ib_idu #(
+      .Cfg(Cfg)
+  ) u_idu (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .fe_valid_i         (fe_valid),
+      .fe_instr_i         (fe_instr),
+      .de_take_o          (de_take),
+      .de_redirect_valid_o(de_redirect_valid),
+      .de_redirect_o      (de_redirect),
+      .flush_i            (idu_flush),
+      .single_issue_i     (1'b0),
+      .is_valid_o         (is_valid),
+      .is_o               (is_pair),
+      .ex_ready_i         (ex_ready),
+      .ex_dst_i           (ex_dst),
+      .me_dst_i           (me_dst),
+      .wb_dst_i           (wb_dst),
+      .rf_we_i            (rf_we),
+      .rf_waddr_i         (rf_waddr),
+      .rf_wdata_i         (rf_wdata),
+      .perf_dual_issue_o  (perf_dual_issue),
+      .perf_issue_stall_o (perf_issue_stall),
+      .perf_issue_empty_o (perf_issue_empty),
+      .perf_load_use_o    (perf_load_use)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // EX
+  // ---------------------------------------------------------------------------------------------
+  logic                  me_stall;
+  logic                  ex_adv;
+  logic     [ 1:0]       ex_me_valid;
+  ib_pipe_t [ 1:0]       ex_me;
+  logic                  lsu_ex_valid;
+  ib_uop_t               lsu_ex_uop;
+  logic     [31:0]       lsu_ex_rs1;
+  logic     [31:0]       lsu_ex_rs2;
+  logic     [31:0]       mul_result;
+  logic                  perf_div_busy;
+  logic     [ 1:0][31:0] me_fwd;
+
+  ib_ex_stage #(
+      .Cfg(Cfg)
+  ) u_ex (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .is_valid_i         (is_valid),
+      .is_i               (is_pair),
+      .ex_ready_o         (ex_ready),
+      .flush_i            (flush),
+      .me_fwd_i           (me_fwd),
+      .wb_fwd_i           (rf_wdata),
+      .me_stall_i         (me_stall),
+      .ex_adv_o           (ex_adv),
+      .me_valid_o         (ex_me_valid),
+      .me_o               (ex_me),
+      .ex_dst_o           (ex_dst),
+      .lsu_valid_o        (lsu_ex_valid),
+      .lsu_uop_o          (lsu_ex_uop),
+      .lsu_rs1_o          (lsu_ex_rs1),
+      .lsu_rs2_o          (lsu_ex_rs2),
+      .mul_result_o       (mul_result),
+      .ex_redirect_valid_o(ex_redirect_valid),
+      .ex_redirect_o      (ex_redirect),
+      .bp_update_valid_o  (bp_update_valid),
+      .bp_update_o        (bp_update),
+      .perf_div_busy_o    (perf_div_busy)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // ME and WB stage registers
+  // ---------------------------------------------------------------------------------------------
+  logic            me_adv;
+  logic     [ 1:0] me_v;
+  ib_pipe_t [ 1:0] me_q;
+  logic     [ 1:0] wb_v;
+  ib_pipe_t [ 1:0] wb_q;
+  logic     [31:0] wb_mul;
+
+  ib_me_stage u_me (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (flush),
+      .ex_adv_i    (ex_adv),
+      .me_valid_i  (ex_me_valid),
+      .me_i        (ex_me),
+      .mul_result_i(mul_result),
+      .me_stall_i  (me_stall),
+      .me_adv_o    (me_adv),
+      .me_v_o      (me_v),
+      .me_o        (me_q),
+      .me_dst_o    (me_dst),
+      .wb_v_o      (wb_v),
+      .wb_o        (wb_q),
+      .wb_mul_o    (wb_mul),
+      .wb_dst_o    (wb_dst)
+  );
+
+  assign me_fwd[0] = me_q[0].result;
+  assign me_fwd[1] = me_q[1].result;
+
+  // Memory uop in ME (at most one per pair).
+  logic me_lslot;
+  logic lsu_me_valid;
+  logic lsu_me_oldest;
+
+  assign me_lslot      = me_q[0].uop.fu != FU_LSU;
+  assign lsu_me_valid  = me_v[me_lslot] && (me_q[me_lslot].uop.fu == FU_LSU);
+  // Oldest uncommitted: WB is empty (a slot 0 paired with a memory slot 1 cannot trap).
+  assign lsu_me_oldest = !(|wb_v);
+
+  // ---------------------------------------------------------------------------------------------
+  // Load-store unit
+  // ---------------------------------------------------------------------------------------------
+  logic                 lsu_wb_valid;
+  logic                 lsu_wb_commit;
+  logic                 lsu_resv_clear;
+  logic                 lsu_wb_exc;
+  ib_exc_cause_e        lsu_wb_exc_cause;
+  logic          [31:0] lsu_wb_exc_tval;
+  logic          [31:0] lsu_wb_result;
+  logic                 lsu_wb_noint;
+  logic                 lsu_wb_mem_valid;
+  logic                 lsu_wb_mem_we;
+  logic          [31:0] lsu_wb_mem_addr;
+  logic          [ 3:0] lsu_wb_mem_be;
+  logic          [31:0] lsu_wb_mem_wdata;
+  logic          [31:0] lsu_wb_mem_rdata;
+  logic                 lsu_sb_empty;
+  logic                 perf_sb_full;
+  logic                 perf_dev_wait;
+
+  ib_lsu #(
+      .Cfg      (Cfg),
+      .tcm_req_t(tcm_req_t),
+      .mem_rsp_t(mem_rsp_t),
+      .dev_req_t(dev_req_t),
+      .dev_rsp_t(dev_rsp_t)
+  ) u_lsu (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .ex_valid_i      (lsu_ex_valid),
+      .ex_uop_i        (lsu_ex_uop),
+      .ex_rs1_i        (lsu_ex_rs1),
+      .ex_rs2_i        (lsu_ex_rs2),
+      .ex_adv_i        (ex_adv),
+      .me_valid_i      (lsu_me_valid),
+      .me_oldest_i     (lsu_me_oldest),
+      .me_stall_o      (me_stall),
+      .me_adv_i        (me_adv),
+      .wb_valid_i      (lsu_wb_valid),
+      .wb_commit_i     (lsu_wb_commit),
+      .wb_exc_o        (lsu_wb_exc),
+      .wb_exc_cause_o  (lsu_wb_exc_cause),
+      .wb_exc_tval_o   (lsu_wb_exc_tval),
+      .wb_result_o     (lsu_wb_result),
+      .wb_noint_o      (lsu_wb_noint),
+      .wb_mem_valid_o  (lsu_wb_mem_valid),
+      .wb_mem_we_o     (lsu_wb_mem_we),
+      .wb_mem_addr_o   (lsu_wb_mem_addr),
+      .wb_mem_be_o     (lsu_wb_mem_be),
+      .wb_mem_wdata_o  (lsu_wb_mem_wdata),
+      .wb_mem_rdata_o  (lsu_wb_mem_rdata),
+      .flush_i         (flush),
+      .resv_clear_i    (lsu_resv_clear),
+      .dma_wr_valid_i  (dma_wr_valid_i),
+      .dma_wr_i        (dma_wr_i),
+      .sb_empty_o      (lsu_sb_empty),
+      .itcm_valid_o    (itcm_valid_o),
+      .itcm_req_o      (itcm_req_o),
+      .itcm_gnt_i      (itcm_gnt_i),
+      .itcm_rsp_valid_i(itcm_rsp_valid_i),
+      .itcm_rsp_i      (itcm_rsp_i),
+      .dtcm_valid_o    (dtcm_valid_o),
+      .dtcm_req_o      (dtcm_req_o),
+      .dtcm_gnt_i      (dtcm_gnt_i),
+      .dtcm_rsp_valid_i(dtcm_rsp_valid_i),
+      .dtcm_rsp_i      (dtcm_rsp_i),
+      .dc_valid_o      (dc_valid_o),
+      .dc_req_o        (dc_req_o),
+      .dc_gnt_i        (dc_gnt_i),
+      .dc_rsp_valid_i  (dc_rsp_valid_i),
+      .dc_rsp_i        (dc_rsp_i),
+      .drain_valid_o   (drain_valid_o),
+      .drain_req_o     (drain_req_o),
+      .drain_gnt_i     (drain_gnt_i),
+      .dev_valid_o     (dev_valid_o),
+      .dev_req_o       (dev_req_o),
+      .dev_ready_i     (dev_ready_i),
+      .dev_rsp_valid_i (dev_rsp_valid_i),
+      .dev_rsp_i       (dev_rsp_i),
+      .perf_sb_full_o  (perf_sb_full),
+      .perf_dev_wait_o (perf_dev_wait)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Commit and CSR file
+  // ---------------------------------------------------------------------------------------------
+  ib_priv_e          priv;
+  logic              tw;
+  logic       [31:0] mtvec;
+  logic       [31:0] mepc;
+  logic       [31:0] mnepc;
+  logic              intr_valid;
+  logic       [ 7:0] intr_code;
+  logic              nmi_req;
+  logic              csr_valid;
+  logic       [11:0] csr_addr;
+  ib_csr_op_e        csr_op;
+  logic              csr_write;
+  logic       [31:0] csr_src;
+  logic              csr_commit;
+  logic       [31:0] csr_rdata;
+  logic              csr_illegal;
+  logic              trap_valid;
+  logic       [31:0] trap_cause;
+  logic       [31:0] trap_epc;
+  logic       [31:0] trap_tval;
+  logic              nmi_valid;
+  logic       [31:0] nmi_epc;
+  logic              mret;
+  logic              mnret;
+  logic       [ 1:0] instret;
+  logic              perf_intr;
+  logic              perf_exc;
+  ib_perf_t          perf;
+
+  ib_commit #(
+      .Cfg(Cfg)
+  ) u_commit (
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_ni),
+      .boot_addr_i            (boot_addr_i),
+      .wb_v_i                 (wb_v),
+      .wb_i                   (wb_q),
+      .wb_mul_i               (wb_mul),
+      .me_mem_valid_i         (lsu_me_valid),
+      .lsu_wb_valid_o         (lsu_wb_valid),
+      .lsu_wb_commit_o        (lsu_wb_commit),
+      .lsu_resv_clear_o       (lsu_resv_clear),
+      .lsu_wb_exc_i           (lsu_wb_exc),
+      .lsu_wb_exc_cause_i     (lsu_wb_exc_cause),
+      .lsu_wb_exc_tval_i      (lsu_wb_exc_tval),
+      .lsu_wb_result_i        (lsu_wb_result),
+      .lsu_wb_noint_i         (lsu_wb_noint),
+      .lsu_wb_mem_valid_i     (lsu_wb_mem_valid),
+      .lsu_wb_mem_we_i        (lsu_wb_mem_we),
+      .lsu_wb_mem_addr_i      (lsu_wb_mem_addr),
+      .lsu_wb_mem_be_i        (lsu_wb_mem_be),
+      .lsu_wb_mem_wdata_i     (lsu_wb_mem_wdata),
+      .lsu_wb_mem_rdata_i     (lsu_wb_mem_rdata),
+      .priv_i                 (priv),
+      .tw_i                   (tw),
+      .mtvec_i                (mtvec),
+      .mepc_i                 (mepc),
+      .mnepc_i                (mnepc),
+      .intr_valid_i           (intr_valid),
+      .intr_code_i            (intr_code),
+      .nmi_req_i              (nmi_req),
+      .csr_valid_o            (csr_valid),
+      .csr_addr_o             (csr_addr),
+      .csr_op_o               (csr_op),
+      .csr_write_o            (csr_write),
+      .csr_src_o              (csr_src),
+      .csr_commit_o           (csr_commit),
+      .csr_rdata_i            (csr_rdata),
+      .csr_illegal_i          (csr_illegal),
+      .trap_valid_o           (trap_valid),
+      .trap_cause_o           (trap_cause),
+      .trap_epc_o             (trap_epc),
+      .trap_tval_o            (trap_tval),
+      .nmi_valid_o            (nmi_valid),
+      .nmi_epc_o              (nmi_epc),
+      .mret_o                 (mret),
+      .mnret_o                (mnret),
+      .instret_o              (instret),
+      .rf_we_o                (rf_we),
+      .rf_waddr_o             (rf_waddr),
+      .rf_wdata_o             (rf_wdata),
+      .commit_redirect_valid_o(commit_redirect_valid),
+      .commit_redirect_o      (commit_redirect),
+      .retire_o               (retire_o),
+      .perf_intr_o            (perf_intr),
+      .perf_exc_o             (perf_exc)
+  );
+
+  ib_csr #(
+      .Cfg(Cfg)
+  ) u_csr (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .hart_id_i    (hart_id_i),
+      .mtime_i      (mtime_i),
+      .irq_i        (irq_i),
+      .csr_valid_i  (csr_valid),
+      .csr_addr_i   (csr_addr),
+      .csr_op_i     (csr_op),
+      .csr_write_i  (csr_write),
+      .csr_src_i    (csr_src),
+      .csr_commit_i (csr_commit),
+      .csr_rdata_o  (csr_rdata),
+      .csr_illegal_o(csr_illegal),
+      .trap_valid_i (trap_valid),
+      .trap_cause_i (trap_cause),
+      .trap_epc_i   (trap_epc),
+      .trap_tval_i  (trap_tval),
+      .nmi_valid_i  (nmi_valid),
+      .nmi_epc_i    (nmi_epc),
+      .mret_i       (mret),
+      .mnret_i      (mnret),
+      .instret_i    (instret),
+      .perf_i       (perf),
+      .priv_o       (priv),
+      .tw_o         (tw),
+      .mtvec_o      (mtvec),
+      .mepc_o       (mepc),
+      .mnepc_o      (mnepc),
+      .intr_valid_o (intr_valid),
+      .intr_code_o  (intr_code),
+      .nmi_req_o    (nmi_req)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Performance events
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin
+    perf                 = '0;
+    perf.cycle           = 1'b1;
+    perf.icache_miss     = perf_icache_miss;
+    perf.dcache_miss     = 1'b0;  // no D-cache yet
+    perf.dual_issue      = perf_dual_issue;
+    perf.issue_empty     = perf_issue_empty;
+    perf.issue_stall     = perf_issue_stall;
+    perf.branch_resolved = bp_update_valid;
+    perf.mispredict      = ex_redirect_valid;
+    perf.div_busy        = perf_div_busy;
+    perf.load_use_stall  = perf_load_use;
+    perf.dev_wait        = perf_dev_wait;
+    perf.sb_full_stall   = perf_sb_full;
+    perf.intr_taken      = perf_intr;
+    perf.exc_taken       = perf_exc;
+  end
+
+  // The store buffer's empty flag is used inside the LSU (fences, device accesses); the core has
+  // no further use for it until debug halt needs a drained store buffer.
+  logic unused_sb_empty;
+  assign unused_sb_empty = lsu_sb_empty;
+
+  // ---------------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // The assertions read the asynchronous reset in disable iff; no logic samples it.
+  /* verilator lint_off SYNCASYNCNET */
+  // Fetch sees at most one redirect per cycle (commit > EX > DE: the lower ones are masked by
+  // their producers in a flush cycle), and no decode redirect follows a flush.
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {commit_redirect_valid, ex_redirect_valid, de_redirect_valid}
+  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) idu_flush |=> !de_redirect_valid);
+  // The bp update of a mispredict comes with its redirect.
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ex_redirect_valid |-> bp_update_valid && bp_update.mispredict);
+  // Register-file writes only to valid WB destinations.
+  for (genvar s = 0; s < 2; s++) begin : g_chk_rf
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        rf_we[s] |-> wb_dst[s].valid && (wb_dst[s].rd == rf_waddr[s]) && (rf_waddr[s] != 5'd0));
+  end
+  // The memory slot: at most one memory uop per ME pair.
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      &me_v |-> !((me_q[0].uop.fu == FU_LSU) && (me_q[1].uop.fu == FU_LSU)));
+  // A slot 0 paired with a memory slot 1 cannot trap at WB (me_oldest_i relies on it).
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (me_v[1] && (me_q[1].uop.fu == FU_LSU)) |-> !me_q[0].uop.exc
+                                                  && (me_q[0].uop.fu inside {FU_ALU, FU_BR,
+                                                                             FU_MUL, FU_DIV}));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {commit_redirect_valid, ex_redirect_valid, de_redirect_valid, me_stall}
+  ));
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule : ib_core

@@ -1,0 +1,27 @@
+// ib_core_pkg: the payload that the EX, ME and WB stage registers of ib_core carry per slot.
+// Constants and types only: no logic, no latency.
+package ib_core_pkg;
+
+  import ib_pkg::*;
+
+  // One slot of the EX -> ME and ME -> WB stage registers.
+  typedef struct packed {
+    ib_uop_t     uop;
+    logic [31:0] result;   // ALU result, link (FU_BR), divider result, CSR source (FU_CSR)
+    logic [31:0] next_pc;  // pc of the next instruction in program order, as resolved in EX
+  } ib_pipe_t;
+
+  // One-hot forwarding select of ib_fwd_mux: [0] RF, [1] ME0, [2] ME1, [3] WB0, [4] WB1.
+  localparam int unsigned FwdSrcs = 5;
+
+  function automatic logic [FwdSrcs-1:0] ib_fwd_onehot(ib_fwd_sel_e sel);
+    unique case (sel)
+      FWD_ME0: return 5'b00010;
+      FWD_ME1: return 5'b00100;
+      FWD_WB0: return 5'b01000;
+      FWD_WB1: return 5'b10000;
+      default: return 5'b00001;
+    endcase
+  endfunction
+
+endpackage : ib_core_pkg

@@ -1,0 +1,389 @@
+// ib_ex_stage: EX stage of both slots.
+// Function: EX register (two ib_issue_t slots), forwarding multiplexers with operand capture
+//   while EX holds, operand selection, two ALUs, branch resolution in both slots, multiplier
+//   stage 1 (ib_mul), divider (ib_div) control, the LSU's EX inputs, and the registered EX
+//   redirect and branch-predictor update.
+// Latency: one cycle per pair; EX holds while ME stalls or a divide has no result. The redirect
+//   and the bp update are registered: asserted in the cycle after the branch leaves EX.
+// Handshakes: IS -> EX takes a pair when is_valid_i and ex_ready_o (= ex_adv_o). The pair in EX
+//   is dropped in a flush cycle and in the cycle of its own stage's EX redirect; slot 1 behind a
+//   mispredicting slot 0 is not passed to ME.
+module ib_ex_stage
+  import ib_pkg::*;
+  import ib_core_pkg::*;
+#(
+    parameter ib_cfg_t Cfg = IbCfgDefault
+) (
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    // Issue (IS -> EX)
+    input  logic          [ 1:0]       is_valid_i,
+    input  ib_issue_t     [ 1:0]       is_i,
+    output logic                       ex_ready_o,
+    // Commit redirect asserted: drop the pair
+    input  logic                       flush_i,
+    // Forwarding sources: result of ME slot 0/1, register-file write value of WB slot 0/1
+    input  logic          [ 1:0][31:0] me_fwd_i,
+    input  logic          [ 1:0][31:0] wb_fwd_i,
+    // ME stage
+    input  logic                       me_stall_i,
+    output logic                       ex_adv_o,
+    // Slots entering ME at the end of the cycle
+    output logic          [ 1:0]       me_valid_o,
+    output ib_pipe_t      [ 1:0]       me_o,
+    // Destinations for the scoreboard
+    output ib_dst_t       [ 1:0]       ex_dst_o,
+    // LSU EX inputs (memory uop of the slot with FU_LSU)
+    output logic                       lsu_valid_o,
+    output ib_uop_t                    lsu_uop_o,
+    output logic          [31:0]       lsu_rs1_o,
+    output logic          [31:0]       lsu_rs2_o,
+    // Multiplier result in ME
+    output logic          [31:0]       mul_result_o,
+    // Registered EX redirect and branch-predictor update
+    output logic                       ex_redirect_valid_o,
+    output ib_redirect_t               ex_redirect_o,
+    output logic                       bp_update_valid_o,
+    output ib_bp_update_t              bp_update_o,
+    // Performance event
+    output logic                       perf_div_busy_o
+);
+
+  typedef enum logic [1:0] {
+    DIV_IDLE = 2'd0,  // no divide started for the pair in EX
+    DIV_RUN  = 2'd1,  // the divider iterates
+    DIV_DONE = 2'd2   // result_o holds the result, EX waits for ME
+  } div_state_e;
+
+  // ---------------------------------------------------------------------------------------------
+  // EX register and kills
+  // ---------------------------------------------------------------------------------------------
+  localparam logic [FwdSrcs-1:0] FwdRf = 5'b00001;
+
+  logic          [1:0]              ex_valid_q;
+  ib_issue_t     [1:0]              ex_q;  // the selects of ex_q are not used: see rs1/rs2_sel_q
+  logic          [1:0][FwdSrcs-1:0] rs1_sel_q;  // one-hot forwarding selects
+  logic          [1:0][FwdSrcs-1:0] rs2_sel_q;
+  logic                             ex_redir_q;
+  ib_redirect_t                     ex_redir_pc_q;
+  logic                             upd_valid_q;
+  ib_bp_update_t                    upd_q;
+  div_state_e                       div_state_q;
+
+  logic                             ex_kill;
+  logic          [1:0]              ex_v;
+  logic                             ex_adv;
+
+  // The pair in EX is younger than a redirect asserted now (it entered at the end of the
+  // redirecting cycle): drop it. Both causes are registered.
+  assign ex_kill = flush_i || ex_redir_q;
+  assign ex_v    = ex_valid_q & {2{!ex_kill}};
+
+  // ---------------------------------------------------------------------------------------------
+  // Forwarding and operand selection
+  // ---------------------------------------------------------------------------------------------
+  logic [1:0][31:0] rs1;
+  logic [1:0][31:0] rs2;
+  logic [1:0][31:0] opa;
+  logic [1:0][31:0] opb;
+  logic [1:0][31:0] alu_res;
+  logic [1:0]       bru_taken;
+  logic [1:0][31:0] bru_target;
+  logic [1:0][31:0] bru_seq;
+  logic [1:0][31:0] bru_next;
+  logic [1:0]       bru_mispredict;
+  logic [1:0]       is_ct;
+  logic [1:0]       cand;
+
+  for (genvar s = 0; s < 2; s++) begin : g_slot
+    ib_fwd_mux u_fwd_rs1 (
+        .sel_oh_i (rs1_sel_q[s]),
+        .rf_i     (ex_q[s].rs1_val),
+        .me0_i    (me_fwd_i[0]),
+        .me1_i    (me_fwd_i[1]),
+        .wb0_i    (wb_fwd_i[0]),
+        .wb1_i    (wb_fwd_i[1]),
+        .operand_o(rs1[s])
+    );
+
+    ib_fwd_mux u_fwd_rs2 (
+        .sel_oh_i (rs2_sel_q[s]),
+        .rf_i     (ex_q[s].rs2_val),
+        .me0_i    (me_fwd_i[0]),
+        .me1_i    (me_fwd_i[1]),
+        .wb0_i    (wb_fwd_i[0]),
+        .wb1_i    (wb_fwd_i[1]),
+        .operand_o(rs2[s])
+    );
+
+    always_comb begin
+      unique case (ex_q[s].uop.opa_sel)
+        OPA_PC:   opa[s] = ex_q[s].uop.pc;
+        OPA_ZERO: opa[s] = '0;
+        default:  opa[s] = rs1[s];
+      endcase
+      opb[s] = (ex_q[s].uop.opb_sel == OPB_IMM) ? ex_q[s].uop.imm : rs2[s];
+    end
+
+    ib_alu u_alu (
+        .op_i    (ex_q[s].uop.alu_op),
+        .a_i     (opa[s]),
+        .b_i     (opb[s]),
+        .result_o(alu_res[s])
+    );
+
+    assign is_ct[s] = ex_q[s].uop.fu == FU_BR;
+    // Slot that resolves control flow: a control transfer, or predicted taken (BTB alias).
+    assign cand[s]  = is_ct[s] || ex_q[s].uop.bp.pred_taken;
+
+    ib_branch_unit u_bru (
+        .is_ct_i      (is_ct[s]),
+        .br_op_i      (ex_q[s].uop.br_op),
+        .pc_i         (ex_q[s].uop.pc),
+        .is_rvc_i     (ex_q[s].uop.is_rvc),
+        .imm_i        (ex_q[s].uop.imm),
+        .pred_taken_i (ex_q[s].uop.bp.pred_taken),
+        .pred_target_i(ex_q[s].uop.bp.pred_target),
+        .rs1_i        (rs1[s]),
+        .rs2_i        (rs2[s]),
+        .taken_o      (bru_taken[s]),
+        .target_o     (bru_target[s]),
+        .seq_pc_o     (bru_seq[s]),
+        .next_pc_o    (bru_next[s]),
+        .mispredict_o (bru_mispredict[s])
+    );
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Multiplier and divider (at most one multiply or divide per pair)
+  // ---------------------------------------------------------------------------------------------
+  logic        mul_slot;
+  logic        div_slot;
+  logic        lsu_slot;
+  logic        mul_v;
+  logic        div_v;
+  logic        div_start;
+  logic        div_kill;
+  logic        div_busy;
+  logic        div_done;
+  logic [31:0] div_result;
+  logic        div_wait;
+
+  assign mul_slot  = ex_q[0].uop.fu != FU_MUL;
+  assign div_slot  = ex_q[0].uop.fu != FU_DIV;
+  assign lsu_slot  = ex_q[0].uop.fu != FU_LSU;
+  assign mul_v     = ex_v[mul_slot] && (ex_q[mul_slot].uop.fu == FU_MUL);
+  assign div_v     = ex_v[div_slot] && (ex_q[div_slot].uop.fu == FU_DIV);
+
+  // Start in the first EX cycle of a divide; drop a started one when its pair is dropped.
+  assign div_start = div_v && (div_state_q == DIV_IDLE);
+  assign div_kill  = ex_kill && (div_state_q != DIV_IDLE);
+  assign div_wait  = div_v && !(div_done || (div_state_q == DIV_DONE));
+
+  ib_mul #(
+      .Cfg(Cfg)
+  ) u_mul (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .ex_valid_i (mul_v),
+      .ex_op_i    (ex_q[mul_slot].uop.md_op),
+      .ex_a_i     (rs1[mul_slot]),
+      .ex_b_i     (rs2[mul_slot]),
+      .ex_adv_i   (ex_adv),
+      .me_result_o(mul_result_o)
+  );
+
+  ib_div #(
+      .Cfg(Cfg)
+  ) u_div (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .start_i (div_start),
+      .op_i    (ex_q[div_slot].uop.md_op),
+      .a_i     (rs1[div_slot]),
+      .b_i     (rs2[div_slot]),
+      .kill_i  (div_kill),
+      .busy_o  (div_busy),
+      .done_o  (div_done),
+      .result_o(div_result)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      div_state_q <= DIV_IDLE;
+    end else if (div_kill) begin
+      div_state_q <= DIV_IDLE;
+    end else begin
+      unique case (div_state_q)
+        DIV_IDLE: if (div_start) div_state_q <= DIV_RUN;
+        DIV_RUN:  if (div_done) div_state_q <= ex_adv ? DIV_IDLE : DIV_DONE;
+        DIV_DONE: if (ex_adv) div_state_q <= DIV_IDLE;
+        default:  div_state_q <= DIV_IDLE;
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Advance, results into ME
+  // ---------------------------------------------------------------------------------------------
+  logic             dbl;
+  logic             mis;
+  logic             rsel;
+  logic             res_valid;
+  logic             kill_young;
+  logic [1:0][31:0] result;
+
+  assign ex_adv     = !me_stall_i && !div_wait;
+  assign ex_adv_o   = ex_adv;
+  assign ex_ready_o = ex_adv;
+
+  // Resolving slot: slot 0 when it is a candidate, else slot 1 (registered terms only). Two
+  // candidates in a pair (a control transfer and a BTB alias beside it, or two aliases) are
+  // resolved by slot 0 with a redirect to slot 0's next pc in any case: slot 1 is dropped and
+  // refetched, and then resolves as slot 0 of a later pair.
+  assign rsel       = !(ex_v[0] && cand[0]);
+  assign dbl        = ex_v[0] && ex_v[1] && cand[0] && cand[1];
+  assign res_valid  = ex_v[rsel] && cand[rsel] && ex_adv;
+  assign mis        = bru_mispredict[rsel] || dbl;
+  // Slot 1 behind a mispredicting (or double-candidate) slot 0 is on the wrong path.
+  assign kill_young = ex_v[0] && cand[0] && (bru_mispredict[0] || dbl);
+
+  for (genvar s = 0; s < 2; s++) begin : g_result
+    always_comb begin
+      unique case (ex_q[s].uop.fu)
+        FU_BR:   result[s] = bru_seq[s];
+        FU_DIV:  result[s] = div_result;
+        FU_CSR:  result[s] = ex_q[s].uop.csr_imm ? ex_q[s].uop.imm : rs1[s];
+        default: result[s] = alu_res[s];
+      endcase
+    end
+
+    assign me_o[s].uop = ex_q[s].uop;
+    assign me_o[s].result = result[s];
+    assign me_o[s].next_pc = bru_next[s];
+
+    assign ex_dst_o[s].valid = ex_v[s] && ex_q[s].uop.rd_en;
+    assign ex_dst_o[s].rd = ex_q[s].uop.rd;
+    assign ex_dst_o[s].late  = (ex_q[s].uop.fu == FU_LSU) || (ex_q[s].uop.fu == FU_MUL)
+                            || (ex_q[s].uop.fu == FU_CSR);
+  end
+
+  assign me_valid_o[0]   = ex_v[0] && ex_adv;
+  assign me_valid_o[1]   = ex_v[1] && ex_adv && !kill_young;
+
+  // LSU: ex_valid_i does not include kill_young (it would put the branch compare in front of
+  // the TCM request); the LSU drops the uop in ME through me_valid_i.
+  assign lsu_valid_o     = ex_v[lsu_slot] && (ex_q[lsu_slot].uop.fu == FU_LSU);
+  assign lsu_uop_o       = ex_q[lsu_slot].uop;
+  assign lsu_rs1_o       = rs1[lsu_slot];
+  assign lsu_rs2_o       = rs2[lsu_slot];
+
+  assign perf_div_busy_o = div_wait;
+
+  // ---------------------------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ex_valid_q <= '0;
+    end else if (ex_kill) begin
+      ex_valid_q <= '0;
+    end else if (ex_adv) begin
+      ex_valid_q <= is_valid_i;
+    end
+  end
+
+  // Payload: loaded from IS on advance; while EX holds, the forwarded operands are captured
+  // and used from then on (a producer may leave ME or WB while EX waits).
+  for (genvar s = 0; s < 2; s++) begin : g_ex_reg
+    always_ff @(posedge clk_i) begin
+      if (ex_adv) begin
+        if (is_valid_i[s] && !ex_kill) begin
+          ex_q[s]      <= is_i[s];
+          rs1_sel_q[s] <= ib_fwd_onehot(is_i[s].rs1_fwd);
+          rs2_sel_q[s] <= ib_fwd_onehot(is_i[s].rs2_fwd);
+        end
+      end else begin
+        ex_q[s].rs1_val <= rs1[s];
+        ex_q[s].rs2_val <= rs2[s];
+        rs1_sel_q[s]    <= FwdRf;
+        rs2_sel_q[s]    <= FwdRf;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ex_redir_q  <= 1'b0;
+      upd_valid_q <= 1'b0;
+    end else begin
+      ex_redir_q  <= res_valid && mis;
+      upd_valid_q <= res_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (res_valid) begin
+      ex_redir_pc_q.pc <= bru_next[rsel];
+      upd_q.pc         <= ex_q[rsel].uop.pc;
+      upd_q.is_rvc     <= ex_q[rsel].uop.is_rvc;
+      upd_q.cf_type    <= is_ct[rsel] ? ex_q[rsel].uop.cf_type : CF_BRANCH;
+      upd_q.taken      <= bru_taken[rsel];
+      upd_q.target     <= bru_target[rsel];
+      upd_q.mispredict <= mis;
+      upd_q.bp         <= ex_q[rsel].uop.bp;
+    end
+  end
+
+  // A redirect or update of a branch that a trap overtook is dropped (fetch takes the commit
+  // redirect in this cycle anyway).
+  assign ex_redirect_valid_o = ex_redir_q && !flush_i;
+  assign ex_redirect_o       = ex_redir_pc_q;
+  assign bp_update_valid_o   = upd_valid_q && !flush_i;
+  assign bp_update_o         = upd_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // The assertions read the asynchronous reset in disable iff; no logic samples it.
+  /* verilator lint_off SYNCASYNCNET */
+  function automatic logic is_md(ib_fu_e fu);
+    return (fu == FU_MUL) || (fu == FU_DIV);
+  endfunction
+
+  // Thermometer valid bits at the IS output and in the EX register.
+  assert property (@(posedge clk_i) disable iff (!rst_ni) is_valid_i[1] |-> is_valid_i[0]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ex_valid_q[1] |-> ex_valid_q[0]);
+  // Pairing: at most one control transfer, memory operation and multiply/divide per pair;
+  // slot 1 never holds a serializing, CSR or system uop.
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &ex_valid_q |-> !(is_ct[0] && is_ct[1]));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      &ex_valid_q |-> !((ex_q[0].uop.fu == FU_LSU) && (ex_q[1].uop.fu == FU_LSU)));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &ex_valid_q |-> !(is_md(
+      ex_q[0].uop.fu
+  ) && is_md(
+      ex_q[1].uop.fu
+  )));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ex_valid_q[1] |-> !ex_q[1].uop.serialize && (ex_q[1].uop.fu != FU_CSR)
+                        && (ex_q[1].uop.fu != FU_SYS));
+  // The redirect lasts one cycle, never follows a flush, and the pair behind it is dropped.
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ex_redir_q |=> !ex_redir_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_i |=> !ex_redir_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ex_redir_q |-> !(|me_valid_o));
+  // Divider handshake as used here.
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      div_done |-> (div_state_q == DIV_RUN) && !div_busy);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (div_state_q == DIV_RUN) && !div_done |-> div_busy);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (div_state_q != DIV_IDLE) |-> ex_valid_q[div_slot] && (ex_q[div_slot].uop.fu == FU_DIV));
+  // Known control signals.
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {ex_valid_q, ex_redir_q, upd_valid_q, ex_adv}
+  ));
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule : ib_ex_stage

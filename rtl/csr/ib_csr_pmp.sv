@@ -1,0 +1,138 @@
+// ib_csr_pmp: PMP configuration and address registers (storage only).
+// Function: pmpcfg0..3 and pmpaddr0..15 for the Cfg.PmpRegions implemented entries, with the
+//   lock rules and the R/W legalization of the Privileged specification; pmpcfg4..15 and
+//   pmpaddr16..63 and entries past Cfg.PmpRegions read zero and ignore writes. The address
+//   checks in F1 and ME come with the PMP unit, which will take the pmp_cfg_o/pmp_addr_o state.
+// Latency: read combinational; write at the clock edge. Handshakes: none.
+module ib_csr_pmp
+  import ib_pkg::*;
+#(
+    parameter  ib_cfg_t     Cfg    = IbCfgDefault,
+    localparam int unsigned NumPmp = Cfg.PmpRegions,
+    localparam int unsigned PmpW   = (NumPmp > 0) ? NumPmp : 1
+) (
+    input  logic                  clk_i,
+    input  logic                  rst_ni,
+    // CSR access (address decoded here)
+    input  logic [    11:0]       addr_i,
+    input  logic                  we_i,       // committed write to addr_i
+    input  logic [    31:0]       wdata_i,
+    output logic                  rd_hit_o,   // addr_i is a PMP CSR
+    output logic [    31:0]       rd_data_o,
+    // PMP state
+    output logic [PmpW-1:0][ 7:0] pmp_cfg_o,
+    output logic [PmpW-1:0][31:0] pmp_addr_o
+);
+
+  if (NumPmp > 16) begin : g_chk_pmp
+    $error("ib_csr_pmp: PmpRegions must be 0..16");
+  end
+
+  // Configuration byte fields
+  localparam int unsigned CfgR = 0;
+  localparam int unsigned CfgW = 1;
+  localparam int unsigned CfgALsb = 3;
+  localparam int unsigned CfgL = 7;
+  localparam logic [1:0] ATor = 2'b01;
+  localparam logic [7:0] CfgWritable = 8'b1001_1111;  // L, A, X, W, R
+  // CSR address ranges
+  localparam logic [11:0] AddrCfg0 = 12'h3A0;  // pmpcfg0..15
+  localparam logic [11:0] AddrCfg15 = 12'h3AF;
+  localparam logic [11:0] AddrAddr0 = 12'h3B0;  // pmpaddr0..63
+  localparam logic [11:0] AddrAddr63 = 12'h3EF;
+
+  logic [PmpW-1:0][ 7:0] cfg_q;
+  logic [PmpW-1:0][31:0] addr_q;
+
+  logic                  is_cfg;
+  logic                  is_addr;
+  logic [     5:0]       addr_idx;  // pmpaddr index
+  logic [     3:0]       cfg_idx;  // pmpcfg register index
+
+  assign is_cfg   = (addr_i >= AddrCfg0) && (addr_i <= AddrCfg15);
+  assign is_addr  = (addr_i >= AddrAddr0) && (addr_i <= AddrAddr63);
+  assign addr_idx = 6'(addr_i - AddrAddr0);
+  assign cfg_idx  = addr_i[3:0];
+  assign rd_hit_o = is_cfg || is_addr;
+
+  // Entry i is locked: L set. Address i is also locked by a locked TOR entry i + 1.
+  logic [PmpW-1:0] cfg_locked;
+  logic [PmpW-1:0] addr_locked;
+
+  always_comb begin
+    cfg_locked  = '0;
+    addr_locked = '0;
+    for (int unsigned i = 0; i < NumPmp; i++) begin
+      cfg_locked[i]  = cfg_q[i][CfgL];
+      addr_locked[i] = cfg_q[i][CfgL];
+      if ((i + 1 < NumPmp) && cfg_q[i+1][CfgL] && (cfg_q[i+1][CfgALsb+:2] == ATor)) begin
+        addr_locked[i] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    rd_data_o = '0;
+    for (int unsigned i = 0; i < NumPmp; i++) begin
+      if (is_cfg && (cfg_idx == 4'(i / 4))) begin
+        rd_data_o[(i%4)*8+:8] = cfg_q[i];
+      end
+      if (is_addr && (addr_idx == 6'(i))) begin
+        rd_data_o = addr_q[i];
+      end
+    end
+  end
+
+  // Legal configuration byte: bits 6:5 zero, W only together with R.
+  function automatic logic [7:0] legal_cfg(logic [7:0] w);
+    logic [7:0] c;
+    c       = w & CfgWritable;
+    c[CfgW] = w[CfgW] && w[CfgR];
+    return c;
+  endfunction
+
+  for (genvar i = 0; i < PmpW; i++) begin : g_entry
+    if (i < NumPmp) begin : g_impl
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          cfg_q[i] <= '0;
+        end else if (we_i && is_cfg && (cfg_idx == 4'(i / 4)) && !cfg_locked[i]) begin
+          cfg_q[i] <= legal_cfg(wdata_i[(i%4)*8+:8]);
+        end
+      end
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          addr_q[i] <= '0;
+        end else if (we_i && is_addr && (addr_idx == 6'(i)) && !addr_locked[i]) begin
+          addr_q[i] <= wdata_i;
+        end
+      end
+    end else begin : g_none
+      assign cfg_q[i]  = '0;
+      assign addr_q[i] = '0;
+    end
+  end
+
+  assign pmp_cfg_o  = cfg_q;
+  assign pmp_addr_o = addr_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // The assertions read the asynchronous reset in disable iff; no logic samples it.
+  /* verilator lint_off SYNCASYNCNET */
+  for (genvar i = 0; i < NumPmp; i++) begin : g_chk
+    // A locked entry never changes until reset; no entry holds the reserved R = 0, W = 1.
+    assert property (@(posedge clk_i) disable iff (!rst_ni) cfg_q[i][CfgL] |=> $stable(
+        cfg_q[i]
+    ) && $stable(
+        addr_q[i]
+    ));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !(cfg_q[i][CfgW] && !cfg_q[i][CfgR]));
+  end
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule : ib_csr_pmp
