@@ -1,0 +1,642 @@
+// ib_tcm_ref: reference model and checker of one ib_tcm_ctrl, written from the TCM contract
+// (unit-interface and TCM chapters of the specification). Every cycle, at the falling edge, it
+//   - checks the read responses due from the previous cycle's grants (valid exactly one cycle
+//     after a granted read, corrected data, corr/uncorr flags) and axi_wr_err_o;
+//   - checks the error event due from the grants of two cycles ago (class, requester, address,
+//     syndrome, choice of one event and err_lost_o);
+//   - computes the grants of both banks from the requests and its own copy of the registered
+//     state (RMW busy, lock, starvation counter and flag) and compares them with the DUT's;
+//   - applies the granted accesses to its memory model and logs the AXI slave's grants for the
+//     AXI master's checks;
+//   - measures request waits and checks the configured bounds;
+//   - injects single- and double-bit errors into idle words through the harness's back door.
+class ib_tcm_ref;
+
+  localparam int unsigned NumPorts = 5;
+  localparam int unsigned PCoreA = 0;
+  localparam int unsigned PCoreB = 1;
+  localparam int unsigned PDrain = 2;
+  localparam int unsigned PAxi = 3;
+  localparam int unsigned PScrub = 4;
+
+  // Error event expected from one half.
+  typedef struct {
+    ib_pkg::ib_err_class_e cls;
+    ib_pkg::ib_err_req_e   requester;
+    bit [31:0]             addr;
+    bit [6:0]              syndrome;
+    int unsigned           order;      // bank * 2 + half
+  } event_t;
+
+  string name;
+  int unsigned tcm;  // 0: ITCM, 1: DTCM
+  ib_pkg::ib_err_src_e src;
+  bit [31:0] base;
+  int unsigned size_bytes;
+  virtual ib_tcm_port_if vport[NumPorts];
+  virtual ib_tcm_err_if verr;
+  ib_tcm_backdoor bd;
+  ib_tcm_mem_model mem;
+  ib_tcm_grant_log log;
+
+  // Copy of the controller's registered state.
+  bit busy[2];
+  bit lock[2];
+  bit starve[2];
+  int unsigned lost[2];
+  int unsigned starve_limit;
+  // Expectations for the next cycle and the one after.
+  bit exp_rsp[NumPorts];
+  bit exp_rsp_known[NumPorts];
+  ib_pkg::ib_mem_rsp_t exp_rsp_val[NumPorts];
+  bit exp_wr_err;
+  event_t ev_due_next[$];
+  event_t ev_due_now[$];
+  bit ev_skip_next;
+  bit ev_skip_now;
+  // Words accessed in this cycle and the previous two (injection and reset).
+  bit words_now[int unsigned];
+  bit words_1[int unsigned];
+  bit words_2[int unsigned];
+  bit in_reset;
+  // Knobs
+  int unsigned inject_per_mille;  // chance of an injection per cycle
+  int unsigned core_wait_limit;  // 0: not checked
+  int unsigned axi_wait_limit;  // 0: not checked
+  bit check_core_a_only;  // core wait bound applies to core A
+  // Statistics
+  int unsigned wait_cnt[NumPorts];
+  int unsigned axi_req_wait;  // cycles the current AXI request has waited
+  ib_pkg::ib_tcm_req_t axi_req_prev;  // AXI request of the previous cycle
+  bit axi_prev_waiting;  // it was presented and not granted
+  int unsigned max_axi_req_wait;
+  int unsigned max_wait[NumPorts];
+  int unsigned grants[NumPorts];
+  int unsigned rmw_grants;
+  int unsigned locked_reads;
+  int unsigned starve_wins;
+  int unsigned events_checked;
+  int unsigned lost_checked;
+  int unsigned rsp_checked;
+  int unsigned corr_seen;
+  int unsigned uncorr_seen;
+  int unsigned dropped_merges;
+  int unsigned injected_single;
+  int unsigned injected_double;
+  int unsigned cycles;
+  string history[$];  // last cycles, printed on a failure
+  string last_axi_write;  // the last AXI write granted, for messages
+
+  function new(string n, int unsigned t, ib_pkg::ib_err_src_e s, bit [31:0] b, int unsigned size,
+               ib_hsiao_model code, ib_tcm_grant_log l);
+    name              = n;
+    tcm               = t;
+    src               = s;
+    base              = b;
+    size_bytes        = size;
+    mem               = new(size, code);
+    log               = l;
+    starve_limit      = 2;
+    inject_per_mille  = 0;
+    core_wait_limit   = 0;
+    axi_wait_limit    = 0;
+    check_core_a_only = 1'b1;
+    clear_state();
+    foreach (max_wait[p]) max_wait[p] = 0;
+    max_axi_req_wait = 0;
+    axi_req_wait     = 0;
+    axi_prev_waiting = 1'b0;
+    foreach (grants[p]) grants[p] = 0;
+  endfunction
+
+  function void clear_state();
+    foreach (busy[b]) begin
+      busy[b]   = 1'b0;
+      lock[b]   = 1'b0;
+      starve[b] = 1'b0;
+      lost[b]   = 0;
+    end
+    foreach (exp_rsp[p]) begin
+      exp_rsp[p]  = 1'b0;
+      wait_cnt[p] = 0;
+    end
+    exp_wr_err = 1'b0;
+    ev_due_next.delete();
+    ev_due_now.delete();
+    ev_skip_next = 1'b0;
+    ev_skip_now  = 1'b0;
+  endfunction
+
+  function void fail(string msg);
+    foreach (history[i]) $display("%s", history[i]);
+    tb_fail("tcm", $sformatf("%s: %s", name, msg));
+  endfunction
+
+  static function string port_name(int unsigned p);
+    case (p)
+      PCoreA:  return "core A";
+      PCoreB:  return "core B";
+      PDrain:  return "drain";
+      PAxi:    return "AXI";
+      default: return "scrub";
+    endcase
+  endfunction
+
+  static function ib_pkg::ib_err_req_e port_req(int unsigned p);
+    case (p)
+      PCoreA:  return ib_pkg::EREQ_CORE_A;
+      PCoreB:  return ib_pkg::EREQ_CORE_B;
+      PDrain:  return ib_pkg::EREQ_DRAIN;
+      PAxi:    return ib_pkg::EREQ_AXI;
+      default: return ib_pkg::EREQ_SCRUB;
+    endcase
+  endfunction
+
+  // Class of an error per the contract's table.
+  static function ib_pkg::ib_err_class_e err_class(int unsigned p, int errs, bit rmw);
+    if (errs == 1) return ib_pkg::ECLS_CORRECTED;
+    if (!rmw && (p == PCoreA || p == PCoreB || p == PAxi)) return ib_pkg::ECLS_UNCORRECTED;
+    if (rmw && p == PAxi) return ib_pkg::ECLS_UNCORRECTED;
+    return ib_pkg::ECLS_FATAL;
+  endfunction
+
+  static function int unsigned class_rank(ib_pkg::ib_err_class_e c);
+    case (c)
+      ib_pkg::ECLS_FATAL:       return 0;
+      ib_pkg::ECLS_UNCORRECTED: return 1;
+      default:                  return 2;
+    endcase
+  endfunction
+
+  function int unsigned word_of(bit [31:0] addr);
+    return (addr - base) >> 3;
+  endfunction
+
+  // Priority: core B, core A, drain, AXI slave, scrubber.
+  static function int unsigned prio_port(int unsigned k);
+    int unsigned order[NumPorts] = '{PCoreB, PCoreA, PDrain, PAxi, PScrub};
+    return order[k];
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Per-cycle check
+  // ---------------------------------------------------------------------------------------------
+  task step();
+    bit                  req            [NumPorts];
+    bit                  bank_of        [NumPorts];
+    bit                  exp_gnt        [NumPorts];
+    int                  winner         [       2];
+    bit                  busy_n         [       2];
+    bit                  lock_n         [       2];
+    bit                  core_a_granted;
+    bit                  next_rsp       [NumPorts];
+    bit                  next_rsp_known [NumPorts];
+    ib_pkg::ib_mem_rsp_t next_rsp_val   [NumPorts];
+    bit                  next_wr_err;
+    event_t              ev_new         [       $];
+    bit                  ev_skip_new;
+
+    cycles++;
+    if (!verr.rst_n) begin
+      if (!in_reset) begin
+        // Writes granted in the last two cycles may be incomplete: their words are unknown
+        // until the test writes them again.
+        foreach (words_1[w]) mem.set_unknown(w);
+        foreach (words_2[w]) mem.set_unknown(w);
+        foreach (words_now[w]) mem.set_unknown(w);
+      end
+      // A write presented during the reset may or may not reach the RAM.
+      for (int unsigned p = 0; p < NumPorts; p++) begin
+        if (vport[p].valid === 1'b1 && vport[p].req.we && vport[p].req.addr >= base
+            && vport[p].req.addr - base < size_bytes) begin
+          mem.set_unknown(word_of(vport[p].req.addr));
+        end
+      end
+      in_reset = 1'b1;
+      clear_state();
+      words_now.delete();
+      words_1.delete();
+      words_2.delete();
+      return;
+    end
+    in_reset = 1'b0;
+
+    // 1. Responses of the previous cycle's grants.
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      if (p == PDrain) continue;
+      if (vport[p].rsp_valid !== exp_rsp[p]) begin
+        fail($sformatf("%s rsp_valid %b, expected %b", port_name(p), vport[p].rsp_valid, exp_rsp[p]
+             ));
+      end
+      if (exp_rsp[p] && exp_rsp_known[p]) begin
+        ib_pkg::ib_mem_rsp_t r;
+        r = vport[p].rsp;
+        if (r.rdata !== exp_rsp_val[p].rdata || r.corr !== exp_rsp_val[p].corr
+            || r.uncorr !== exp_rsp_val[p].uncorr || r.err !== 1'b0) begin
+          fail($sformatf(
+               "%s response data %h corr %b uncorr %b err %b, expected %h %b %b 0",
+               port_name(
+                   p
+               ),
+               r.rdata,
+               r.corr,
+               r.uncorr,
+               r.err,
+               exp_rsp_val[p].rdata,
+               exp_rsp_val[p].corr,
+               exp_rsp_val[p].uncorr
+               ));
+        end
+        rsp_checked++;
+        if (r.corr != 0) corr_seen++;
+        if (r.uncorr != 0) uncorr_seen++;
+      end
+    end
+    if (vport[PAxi].wr_err !== exp_wr_err) begin
+      fail($sformatf(
+           "axi_wr_err_o %b, expected %b (%s)", vport[PAxi].wr_err, exp_wr_err, last_axi_write));
+    end
+
+    // 2. Error event due now.
+    check_events();
+
+    // 3. Arbitration.
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      req[p]     = (vport[p].valid === 1'b1);
+      bank_of[p] = vport[p].req.addr[3];
+      exp_gnt[p] = 1'b0;
+    end
+    for (int unsigned b = 0; b < 2; b++) begin
+      winner[b] = -1;
+      if (busy[b]) begin
+        winner[b] = -1;
+      end else if (lock[b]) begin
+        if (req[PCoreA] && bank_of[PCoreA] == b) winner[b] = PCoreA;
+      end else if (starve[b] && req[PAxi] && bank_of[PAxi] == b) begin
+        winner[b] = PAxi;
+        starve_wins++;
+      end else begin
+        for (int unsigned k = 0; k < NumPorts; k++) begin
+          int unsigned p;
+          p = prio_port(k);
+          if (req[p] && bank_of[p] == b) begin
+            winner[b] = p;
+            break;
+          end
+        end
+      end
+      if (winner[b] >= 0) exp_gnt[winner[b]] = 1'b1;
+    end
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      if (vport[p].gnt !== exp_gnt[p]) begin
+        for (int unsigned q = 0; q < NumPorts; q++) begin
+          $display("%s: %s valid %b addr %h we %b be %b lock %b gnt %b (expected %b)", name,
+                   port_name(q), req[q], vport[q].req.addr, vport[q].req.we, vport[q].req.be,
+                   vport[q].req.lock, vport[q].gnt, exp_gnt[q]);
+        end
+        fail($sformatf(
+             "%s gnt %b, expected %b (valid %b bank %0d; busy %b%b lock %b%b starve %b%b)",
+             port_name(
+                 p
+             ),
+             vport[p].gnt,
+             exp_gnt[p],
+             req[p],
+             bank_of[p],
+             busy[1],
+             busy[0],
+             lock[1],
+             lock[0],
+             starve[1],
+             starve[0]
+             ));
+      end
+    end
+
+    begin
+      string line;
+      line = $sformatf(
+          "%s %0t: busy %b%b lock %b%b starve %b%b lost %0d/%0d limit %0d |",
+          name,
+          $time,
+          busy[1],
+          busy[0],
+          lock[1],
+          lock[0],
+          starve[1],
+          starve[0],
+          lost[1],
+          lost[0],
+          starve_limit
+      );
+      for (int unsigned q = 0; q < NumPorts; q++) begin
+        if (req[q]) begin
+          line = {
+            line,
+            $sformatf(
+                " %s:b%0d%s%s%s",
+                port_name(
+                    q
+                ),
+                bank_of[q],
+                vport[q].req.we ? "w" : "r",
+                vport[q].req.lock ? "L" : "",
+                exp_gnt[q] ? "*" : ""
+            )
+          };
+        end
+      end
+      history.push_back(line);
+      if (history.size() > 12) void'(history.pop_front());
+    end
+
+    // 4. Granted accesses.
+    foreach (next_rsp[p]) next_rsp[p] = 1'b0;
+    next_wr_err    = 1'b0;
+    ev_skip_new    = 1'b0;
+    core_a_granted = 1'b0;
+    busy_n         = '{1'b0, 1'b0};
+    lock_n         = lock;
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      ib_pkg::ib_tcm_req_t            r;
+      int unsigned                    word;
+      ib_tcm_mem_model::half_result_t res  [2];
+      if (!exp_gnt[p]) continue;
+      r = vport[p].req;
+      grants[p]++;
+      if (r.addr < base || r.addr - base >= size_bytes) begin
+        fail($sformatf("%s granted address %h outside the TCM", port_name(p), r.addr));
+      end
+      word            = word_of(r.addr);
+      words_now[word] = 1'b1;
+      if (p == PCoreA) core_a_granted = 1'b1;
+      if (!r.we) begin
+        bit [63:0] data;
+        bit [ 1:0] corr;
+        bit [ 1:0] uncorr;
+        bit        known;
+        if (p == PDrain) fail("drain read");
+        mem.read(word, data, corr, uncorr, known, res);
+        next_rsp[p]            = 1'b1;
+        next_rsp_known[p]      = known;
+        next_rsp_val[p].rdata  = data;
+        next_rsp_val[p].corr   = corr;
+        next_rsp_val[p].uncorr = uncorr;
+        next_rsp_val[p].err    = 1'b0;
+        if (p == PAxi) begin
+          ib_tcm_grant g;
+          g        = new();
+          g.tcm    = tcm;
+          g.at     = $time;
+          g.addr   = r.addr;
+          g.we     = 1'b0;
+          g.known  = known;
+          g.rdata  = data;
+          g.uncorr = uncorr;
+          log.rd.push_back(g);
+        end
+        if (p == PCoreA && r.lock) locked_reads++;
+        for (int unsigned h = 0; h < 2; h++) begin
+          if (!res[h].known) ev_skip_new = 1'b1;
+          else if (res[h].errs > 0) begin
+            ev_new.push_back('{cls: err_class(p, res[h].errs, 1'b0), requester: port_req(p),
+                             addr: {r.addr[31:3], h[0], 2'b00}, syndrome: res[h].syndrome,
+                             order: 2 * bank_of[p] + h});
+          end
+        end
+      end else begin
+        bit rmw;
+        bit dropped;
+        mem.write(word, r.be, r.wdata, res);
+        rmw     = 1'b0;
+        dropped = 1'b0;
+        for (int unsigned h = 0; h < 2; h++) begin
+          if (res[h].was_read) begin
+            rmw = 1'b1;
+            if (!res[h].known) ev_skip_new = 1'b1;
+            else if (res[h].errs > 0) begin
+              ev_new.push_back('{cls: err_class(p, res[h].errs, 1'b1), requester: port_req(p),
+                               addr: {r.addr[31:3], h[0], 2'b00}, syndrome: res[h].syndrome,
+                               order: 2 * bank_of[p] + h});
+            end
+            if (res[h].dropped) dropped = 1'b1;
+          end
+        end
+        if (dropped) dropped_merges++;
+        if (rmw) begin
+          busy_n[bank_of[p]] = 1'b1;
+          rmw_grants++;
+        end
+        if (p == PAxi) begin
+          ib_tcm_grant g;
+          g        = new();
+          g.tcm    = tcm;
+          g.at     = $time;
+          g.addr   = r.addr;
+          g.we     = 1'b1;
+          g.be     = r.be;
+          g.wdata  = r.wdata;
+          g.wr_err = dropped;
+          log.wr.push_back(g);
+          last_axi_write = $sformatf(
+              "AXI write %h be %b at %0t: half 0 read %b errs %0d, half 1 read %b errs %0d",
+              r.addr,
+              r.be,
+              $time,
+              res[0].was_read,
+              res[0].errs,
+              res[1].was_read,
+              res[1].errs
+          );
+          next_wr_err = dropped;
+          log.dma_exp = 1'b1;
+          log.dma_addr = {r.addr[31:3], 3'b000};
+        end
+      end
+    end
+
+    // 5. Next registered state.
+    if (core_a_granted) begin
+      lock_n = '{1'b0, 1'b0};
+      if (!vport[PCoreA].req.we && vport[PCoreA].req.lock) lock_n[bank_of[PCoreA]] = 1'b1;
+    end
+    for (int unsigned b = 0; b < 2; b++) begin
+      bit axi_lost;
+      axi_lost = req[PAxi] && bank_of[PAxi] == b && !exp_gnt[PAxi];
+      if (axi_lost) begin
+        if (lost[b] < 255) lost[b]++;
+        starve[b] = (lost[b] >= ((starve_limit == 0) ? 1 : starve_limit));
+      end else begin
+        lost[b]   = 0;
+        starve[b] = 1'b0;
+      end
+    end
+    busy          = busy_n;
+    lock          = lock_n;
+    exp_rsp       = next_rsp;
+    exp_rsp_known = next_rsp_known;
+    exp_rsp_val   = next_rsp_val;
+    exp_wr_err    = next_wr_err;
+    ev_due_now    = ev_due_next;
+    ev_skip_now   = ev_skip_next;
+    ev_due_next   = ev_new;
+    ev_skip_next  = ev_skip_new;
+
+    // 6. Waits.
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      if (req[p] && !exp_gnt[p]) begin
+        wait_cnt[p]++;
+        if (wait_cnt[p] > max_wait[p]) max_wait[p] = wait_cnt[p];
+        if (core_wait_limit > 0 && (p == PCoreA || (!check_core_a_only && p == PCoreB))
+            && wait_cnt[p] > core_wait_limit) begin
+          fail($sformatf(
+               "%s waited %0d cycles (bound %0d)", port_name(p), wait_cnt[p], core_wait_limit));
+        end
+      end else begin
+        wait_cnt[p] = 0;
+      end
+    end
+    // The AXI port may switch to the other path's beat while waiting (port sharing); the
+    // starvation bound holds per presented request: max(limit, 1) lost cycles, then at most two
+    // blocked cycles (lock and the AMO write's read-modify-write, or one busy cycle).
+    if (req[PAxi] && !exp_gnt[PAxi]) begin
+      if (axi_prev_waiting && vport[PAxi].req.addr == axi_req_prev.addr
+          && vport[PAxi].req.we == axi_req_prev.we) begin
+        axi_req_wait++;
+      end else begin
+        axi_req_wait = 1;
+      end
+      if (axi_req_wait > max_axi_req_wait) max_axi_req_wait = axi_req_wait;
+      if (axi_wait_limit > 0 && axi_req_wait > axi_wait_limit) begin
+        fail($sformatf(
+             "AXI request %h waited %0d cycles (bound %0d)",
+             vport[PAxi].req.addr,
+             axi_req_wait,
+             axi_wait_limit
+             ));
+      end
+      if (axi_wait_limit > 0 && wait_cnt[PAxi] > 2 * axi_wait_limit) begin
+        fail($sformatf("AXI port waited %0d cycles (bound %0d)", wait_cnt[PAxi], 2 * axi_wait_limit
+             ));
+      end
+    end else begin
+      axi_req_wait = 0;
+    end
+    axi_prev_waiting = req[PAxi] && !exp_gnt[PAxi];
+    axi_req_prev     = vport[PAxi].req;
+
+    // 7. Error injection into a word not accessed in this or the previous cycle.
+    if (inject_per_mille > 0 && $urandom_range(999) < inject_per_mille) inject_random();
+    words_2 = words_1;
+    words_1 = words_now;
+    words_now.delete();
+  endtask
+
+  // Checks err_valid_o, err_o and err_lost_o against the events of two cycles ago.
+  function void check_events();
+    event_t                exp;
+    ib_pkg::ib_err_event_t e;
+    if (ev_skip_now) return;
+    if (verr.err_valid !== (ev_due_now.size() > 0)) begin
+      fail($sformatf("err_valid_o %b, expected %0d events", verr.err_valid, ev_due_now.size()));
+    end
+    if (ev_due_now.size() == 0) return;
+    exp = ev_due_now[0];
+    foreach (ev_due_now[i]) begin
+      if (class_rank(
+              ev_due_now[i].cls
+          ) < class_rank(
+              exp.cls
+          ) || (class_rank(
+              ev_due_now[i].cls
+          ) == class_rank(
+              exp.cls
+          ) && ev_due_now[i].order < exp.order)) begin
+        exp = ev_due_now[i];
+      end
+    end
+    e = verr.err;
+    if (e.src !== src || e.cls !== exp.cls || e.requester !== exp.requester
+        || e.addr !== exp.addr || e.syndrome !== exp.syndrome) begin
+      fail($sformatf(
+           "error event src %s cls %s req %s addr %h syn %h, expected %s %s %s %h %h",
+           e.src.name(),
+           e.cls.name(),
+           e.requester.name(),
+           e.addr,
+           e.syndrome,
+           src.name(),
+           exp.cls.name(),
+           exp.requester.name(),
+           exp.addr,
+           exp.syndrome
+           ));
+    end
+    if (verr.err_lost !== (ev_due_now.size() > 1)) begin
+      fail($sformatf("err_lost_o %b with %0d events", verr.err_lost, ev_due_now.size()));
+    end
+    events_checked++;
+    if (ev_due_now.size() > 1) lost_checked++;
+  endfunction
+
+  // Back-door access to one half of the RAM.
+  task backdoor(int unsigned word, int unsigned h, bit write, bit [38:0] code);
+    bd.access(tcm, word & 1, h, word >> 1, write, code);
+  endtask
+
+  task inject_random();
+    int unsigned        word;
+    int unsigned        h;
+    int                 e;
+    bit          [38:0] mask;
+    int unsigned        bit_pos;
+    word = $urandom_range(mem.words - 1);
+    h    = $urandom_range(1);
+    if (words_now.exists(word) || words_1.exists(word) || !mem.is_known(word, h)) return;
+    e = mem.errs(word, h);
+    if (e >= 2) return;
+    // One flip (single error, or a second flip making a double error); sometimes two at once.
+    mask = '0;
+    do bit_pos = $urandom_range(38); while (mem.flips[mem.key(word, h)][bit_pos]);
+    mask[bit_pos] = 1'b1;
+    if (e == 0 && $urandom_range(3) == 0) begin
+      int unsigned bit2;
+      do bit2 = $urandom_range(38); while (bit2 == bit_pos);
+      mask[bit2] = 1'b1;
+    end
+    backdoor(word, h, 1'b0, mask);
+    mem.inject(word, h, mask);
+    if (mem.errs(word, h) == 1) injected_single++;
+    else injected_double++;
+  endtask
+
+  // Writes random clean data into a word (both halves), in the RAM and the model.
+  task fill_word(int unsigned word);
+    for (int unsigned h = 0; h < 2; h++) begin
+      bit [31:0] d;
+      d = $urandom();
+      backdoor(word, h, 1'b1, mem.code.encode(d));
+      mem.set_half(word, h, d);
+    end
+  endtask
+
+  // Rewrites every unknown word (after a reset in the middle of traffic).
+  task refill_unknown(output int unsigned n);
+    n = 0;
+    for (int unsigned w = 0; w < mem.words; w++) begin
+      if (!mem.is_known(w, 0) || !mem.is_known(w, 1)) begin
+        fill_word(w);
+        n++;
+        if (n % 64 == 0) #1;  // each back-door access is a scheduler iteration
+      end
+    end
+  endtask
+
+  task run();
+    forever begin
+      @(negedge verr.clk);
+      step();
+    end
+  endtask
+
+endclass : ib_tcm_ref

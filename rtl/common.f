@@ -1,0 +1,37 @@
+// Common cells, simulation file list (behavioral models of the RAM macros included).
+// Paths are relative to the repository root (read with -f from there).
+rtl/common/ib_tech_pkg.sv
+rtl/common/ib_secded_pkg.sv
+rtl/common/tech/fakeram7_128x64.sv
+rtl/common/tech/fakeram7_2048x39.sv
+rtl/common/tech/fakeram7_256x256.sv
+rtl/common/tech/fakeram7_256x32.sv
+rtl/common/tech/fakeram7_256x34.sv
+rtl/common/tech/fakeram7_64x21.sv
+rtl/common/tech/fakeram7_64x25.sv
+rtl/common/tech/fakeram7_64x256.sv
+rtl/common/tech/fakeram7_64x28.sv
+rtl/common/tech/fakeram_256x128.sv
+rtl/common/tech/fakeram_256x64.sv
+rtl/common/tech/fakeram_32x46.sv
+rtl/common/tech/fakeram_512x8.sv
+rtl/common/tech/fakeram_64x20.sv
+rtl/common/tech/fakeram_64x22.sv
+rtl/common/tech/fakeregfile_128x64.sv
+rtl/common/tech/fakeregfile_32x46.sv
+rtl/common/tech/fakeregfile_64x64.sv
+rtl/common/ib_ram_sp.sv
+rtl/common/ib_ram_1r1w.sv
+rtl/common/ib_clock_gate.sv
+rtl/common/ib_secded_enc.sv
+rtl/common/ib_secded_dec.sv
+rtl/common/ib_parity.sv
+rtl/common/ib_fifo.sv
+rtl/common/ib_spill_reg.sv
+rtl/common/ib_arb_prio.sv
+rtl/common/ib_arb_rr.sv
+rtl/common/ib_lzc.sv
+rtl/common/ib_sync.sv
+rtl/common/ib_rst_sync.sv
+rtl/common/ib_cdc_pulse.sv
+rtl/common/ib_cdc_handshake.sv
