@@ -1,0 +1,46 @@
+// ib_axi_mem_cfg: knobs of the AXI memory-model slave. Percentages are per cycle (ready, gaps)
+// or per burst (errors, dropped responses). Error windows answer every burst that touches them
+// with the given response.
+class ib_axi_mem_cfg;
+
+  int unsigned        ar_ready_pct     = 70;  // arready high in a cycle with room for a read
+  int unsigned        aw_ready_pct     = 70;
+  int unsigned        w_ready_pct      = 80;
+  int unsigned        max_reads        = 4;  // outstanding read bursts accepted
+  int unsigned        max_writes       = 4;
+  int unsigned        lat_min          = 1;  // cycles from address handshake to the first R beat
+  int unsigned        lat_max          = 12;
+  int unsigned        b_lat_min        = 1;  // cycles from the last W beat to B
+  int unsigned        b_lat_max        = 8;
+  int unsigned        r_gap_pct        = 15;  // idle cycle between two beats of a burst
+  bit                 reorder          = 1'b1;  // answer different IDs out of order
+  int unsigned        slverr_pct       = 0;
+  int unsigned        decerr_pct       = 0;
+  int unsigned        drop_pct         = 0;  // never answer the burst (missing response)
+  // Error windows: [base, base + size) answers resp
+  bit          [31:0] err_base    [$];
+  bit          [31:0] err_size    [$];
+  bit          [ 1:0] err_resp    [$];
+
+  // Full-speed slave: always ready, no latency beyond one cycle, no gaps, no errors.
+  function void set_zero_wait();
+    ar_ready_pct = 100;
+    aw_ready_pct = 100;
+    w_ready_pct  = 100;
+    lat_min      = 1;
+    lat_max      = 1;
+    b_lat_min    = 1;
+    b_lat_max    = 1;
+    r_gap_pct    = 0;
+    slverr_pct   = 0;
+    decerr_pct   = 0;
+    drop_pct     = 0;
+  endfunction
+
+  function void add_err_window(bit [31:0] base, bit [31:0] size, bit [1:0] resp);
+    err_base.push_back(base);
+    err_size.push_back(size);
+    err_resp.push_back(resp);
+  endfunction
+
+endclass : ib_axi_mem_cfg

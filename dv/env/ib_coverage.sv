@@ -1,0 +1,239 @@
+// ib_coverage: functional coverage of the retired instruction stream (Verilator --coverage-user;
+// plain crosses; read from the coverage data file by dv/scripts/ib_cov_report.py).
+//  - cg_pair:   class of slot 0 and slot 1 of every pair retired in one cycle, one bin per pair
+//               the pairing rules allow (ALU, conditional branch, jump, load, store, multiply,
+//               divide; serializing instructions never pair)
+//  - cg_hazard: RAW distance (0..3 instructions between producer and consumer) x producer class
+//  - cg_fwd:    forwarding source x consumer slot, inferred from the retirement cycles: a
+//               producer retired 1 cycle before the consumer was in ME when the consumer was in
+//               EX, 2 cycles in WB, more in the register file (exact when the back end does not
+//               stall between them)
+//  - cg_branch: conditional branch direction x target direction, and direction x redirect (a
+//               retirement gap of at least 3 cycles after the branch, the refetch of a
+//               mispredict), per slot
+//  - cg_trap:   synchronous exception cause and slot (ECALL and EBREAK issue alone: slot 0)
+//  - cg_rvc:    compressed or not x slot
+class ib_coverage;
+
+  typedef enum int {
+    FWD_ME0 = 0,
+    FWD_ME1 = 1,
+    FWD_WB0 = 2,
+    FWD_WB1 = 3,
+    FWD_RF  = 4
+  } fwd_e;
+
+  // Sampled values
+  int slot;
+  int raw_dist;
+  int prod_cls;
+  int fwd_src;
+  int taken;
+  int backward;
+  int redirect;
+  int rvc;
+
+  // Pair code: 16 * class of slot 0 + class of slot 1 (ib_insn_info classes: 1 ALU, 2 branch,
+  // 3 jump, 4 load, 5 store, 6 multiply, 7 divide).
+  int pair_code;
+
+  covergroup cg_pair;
+    cp_pair: coverpoint pair_code {
+      bins alu_alu = {8'h11};
+      bins alu_br = {8'h12};
+      bins alu_jmp = {8'h13};
+      bins alu_load = {8'h14};
+      bins alu_store = {8'h15};
+      bins alu_mul = {8'h16};
+      bins alu_div = {8'h17};
+      bins br_alu = {8'h21};
+      bins br_load = {8'h24};
+      bins br_store = {8'h25};
+      bins br_mul = {8'h26};
+      bins br_div = {8'h27};
+      bins jmp_alu = {8'h31};
+      bins jmp_load = {8'h34};
+      bins jmp_store = {8'h35};
+      bins jmp_mul = {8'h36};
+      bins jmp_div = {8'h37};
+      bins load_alu = {8'h41};
+      bins load_br = {8'h42};
+      bins load_jmp = {8'h43};
+      bins load_mul = {8'h46};
+      bins load_div = {8'h47};
+      bins store_alu = {8'h51};
+      bins store_br = {8'h52};
+      bins store_jmp = {8'h53};
+      bins store_mul = {8'h56};
+      bins store_div = {8'h57};
+      bins mul_alu = {8'h61};
+      bins mul_br = {8'h62};
+      bins mul_jmp = {8'h63};
+      bins mul_load = {8'h64};
+      bins mul_store = {8'h65};
+      bins div_alu = {8'h71};
+      bins div_br = {8'h72};
+      bins div_jmp = {8'h73};
+      bins div_load = {8'h74};
+      bins div_store = {8'h75};
+    }
+  endgroup
+
+  covergroup cg_hazard;
+    cp_dist: coverpoint raw_dist {bins d[] = {[0 : 3]};}
+    cp_prod: coverpoint prod_cls {
+      bins alu = {1};
+      bins jmp = {3};
+      bins load = {4};
+      bins mul = {6};
+      bins div = {7};
+      bins csr = {8};
+    }
+    x_hazard: cross cp_dist, cp_prod;
+  endgroup
+
+  covergroup cg_fwd;
+    cp_src: coverpoint fwd_src {bins s[] = {[0 : 4]};}
+    cp_slot: coverpoint slot {bins s[] = {[0 : 1]};}
+    x_fwd: cross cp_src, cp_slot;
+  endgroup
+
+  covergroup cg_branch;
+    cp_taken: coverpoint taken {bins t[] = {[0 : 1]};}
+    cp_back: coverpoint backward {bins b[] = {[0 : 1]};}
+    cp_redirect: coverpoint redirect {bins r[] = {[0 : 1]};}
+    cp_slot: coverpoint slot {bins s[] = {[0 : 1]};}
+    x_dir: cross cp_taken, cp_back;
+    x_redirect: cross cp_taken, cp_redirect;
+    x_slot: cross cp_taken, cp_slot;
+  endgroup
+
+  // Trap code: 2 * cause + slot.
+  int trap_code;
+
+  covergroup cg_trap;
+    cp_trap: coverpoint trap_code {
+      bins fetch_access_s0 = {2};
+      bins fetch_access_s1 = {3};
+      bins illegal_s0 = {4};
+      bins illegal_s1 = {5};
+      bins breakpoint_s0 = {6};
+      bins load_misaligned_s0 = {8};
+      bins load_misaligned_s1 = {9};
+      bins load_access_s0 = {10};
+      bins load_access_s1 = {11};
+      bins store_misaligned_s0 = {12};
+      bins store_misaligned_s1 = {13};
+      bins store_access_s0 = {14};
+      bins store_access_s1 = {15};
+      bins ecall_u_s0 = {16};
+      bins ecall_m_s0 = {22};
+    }
+  endgroup
+
+  covergroup cg_rvc;
+    cp_rvc: coverpoint rvc {bins r[] = {[0 : 1]};}
+    cp_slot: coverpoint slot {bins s[] = {[0 : 1]};}
+    x_rvc: cross cp_rvc, cp_slot;
+  endgroup
+
+  // Producer of each register: retirement index, cycle, slot and class.
+  local longint unsigned wr_idx     [32];
+  local longint unsigned wr_cycle   [32];
+  local int              wr_slot    [32];
+  local int              wr_cls     [32];
+  local bit              wr_valid   [32];
+  local longint unsigned idx;
+  // Last conditional branch, waiting for the next retirement to see the gap.
+  local bit              br_pending;
+  local longint unsigned br_cycle;
+  local int              br_slot;
+  local int              br_taken;
+  local int              br_back;
+  // Classes of slot 0 retired this cycle
+  local longint unsigned s0_cycle;
+  local int              s0_cls;
+  local bit              s0_valid;
+
+  function new();
+    cg_pair   = new();
+    cg_hazard = new();
+    cg_fwd    = new();
+    cg_branch = new();
+    cg_trap   = new();
+    cg_rvc    = new();
+  endfunction
+
+  function void reset();
+    for (int r = 0; r < 32; r++) wr_valid[r] = 1'b0;
+    br_pending = 1'b0;
+    s0_valid   = 1'b0;
+  endfunction
+
+  local function void sample_src(bit [4:0] r, longint unsigned cyc, int s);
+    if (r == 0 || !wr_valid[r]) return;
+    if (idx - wr_idx[r] - 1 <= 3) begin
+      raw_dist = int'(idx - wr_idx[r] - 1);
+      prod_cls = wr_cls[r];
+      cg_hazard.sample();
+    end
+    slot = s;
+    case (cyc - wr_cycle[r])
+      0:       return;  // same cycle: not a forwarding case
+      1:       fwd_src = (wr_slot[r] == 0) ? FWD_ME0 : FWD_ME1;
+      2:       fwd_src = (wr_slot[r] == 0) ? FWD_WB0 : FWD_WB1;
+      default: fwd_src = FWD_RF;
+    endcase
+    cg_fwd.sample();
+  endfunction
+
+  // One retirement record of slot s in cycle cyc.
+  function void sample (int s, ib_pkg::ib_retire_t r, longint unsigned cyc);
+    ib_insn_info d;
+    if (br_pending && cyc != br_cycle) begin
+      redirect = (cyc - br_cycle >= 3);
+      slot     = br_slot;
+      taken    = br_taken;
+      backward = br_back;
+      cg_branch.sample();
+      br_pending = 1'b0;
+    end
+    if (r.kind == ib_pkg::RET_EXC) begin
+      trap_code = 2 * int'(r.cause) + s;
+      cg_trap.sample();
+      return;
+    end
+    if (r.kind != ib_pkg::RET_INSN) return;
+    d = ib_insn_info::decode(r.insn);
+    idx++;
+    slot = s;
+    rvc  = d.rvc;
+    cg_rvc.sample();
+    if (s == 0) begin
+      s0_cycle = cyc;
+      s0_cls   = d.cls;
+      s0_valid = 1'b1;
+    end else if (s0_valid && s0_cycle == cyc) begin
+      pair_code = 16 * s0_cls + int'(d.cls);
+      cg_pair.sample();
+    end
+    if (d.rs1_used) sample_src(d.rs1, cyc, s);
+    if (d.rs2_used && d.rs2 != d.rs1) sample_src(d.rs2, cyc, s);
+    if (d.cls == ib_insn_info::CL_BR) begin
+      bit [31:0] fall = r.pc + (d.rvc ? 2 : 4);
+      br_taken   = (r.next_pc != fall);
+      br_back    = d.backward;
+      br_slot    = s;
+      br_pending = 1'b1;
+      br_cycle   = cyc;
+    end
+    if (r.rd_we && r.rd != 0) begin
+      wr_valid[r.rd] = 1'b1;
+      wr_idx[r.rd]   = idx;
+      wr_cycle[r.rd] = cyc;
+      wr_slot[r.rd]  = s;
+      wr_cls[r.rd]   = d.cls;
+    end
+  endfunction
+
+endclass : ib_coverage

@@ -1,0 +1,68 @@
+// ib_env: the top-level verification environment of ib_top: one agent per interface (memory
+// models on both AXI masters sharing one memory, DMA master on the slave port, peripheral-port
+// slave, interrupt driver, APB debug master), the reference-model scoreboard, the DMA
+// scoreboard, coverage, the DTCM wait monitor and the TCM backdoor loader. start() runs them.
+class ib_env;
+
+  ib_tb_vifs                       vifs;
+  ib_pkg::ib_cfg_t                 cfg;
+  int                              cfg_id;  // 0 ftl, 1 channel (reference-model configuration)
+  ib_axi_mem_pkg::ib_axi_mem       ext_mem;  // memory behind both AXI masters
+  ib_axi_mem_pkg::ib_axi_mem_agent axi_i;
+  ib_axi_mem_pkg::ib_axi_mem_agent axi_d;
+  ib_axi_dma_pkg::ib_axi_dma_agent dma;
+  ib_periph_pkg::ib_periph_agent   periph;
+  ib_irq_pkg::ib_irq_agent         irq;
+  ib_apb_pkg::ib_apb_agent         apb;
+  ib_scoreboard                    sb;
+  ib_dma_scoreboard                dma_sb;
+  ib_coverage                      cov;
+  ib_tcm_loader                    loader;
+  ib_dtcm_wait_monitor             dtcm_mon;
+
+  function new(ib_tb_vifs vifs);
+    this.vifs      = vifs;
+    cfg            = ib_pkg::IbCfgDefault;
+    cfg_id         = (cfg.AxiDataWidth == 32) ? 1 : 0;
+    ext_mem        = new();
+    axi_i          = new("m_axi_i", vifs.axi_i, ext_mem);
+    axi_d          = new("m_axi_d", vifs.axi_d, ext_mem);
+    dma            = new("s_axi", vifs.axi_s);
+    periph         = new("periph", vifs.periph);
+    irq            = new("irq", vifs.irq);
+    apb            = new("dbg_apb", vifs.apb);
+    cov            = new();
+    sb             = new(vifs.probe, cfg);
+    sb.periph_mon  = periph.mon;
+    sb.axi_d_mon   = axi_d.mon;
+    sb.cov         = cov;
+    dma_sb         = new(dma.mon, cfg);
+    dtcm_mon       = new(vifs.probe);
+    loader         = new(vifs.bd, cfg, ext_mem);
+    // The monitors of the master ports keep only what the scoreboard asks for (device reads).
+    axi_i.mon.keep = 1'b0;
+    ib_ref_dpi_pkg::ib_ref_init(cfg_id);
+  endfunction
+
+  task start();
+    axi_i.run();
+    axi_d.run();
+    dma.run();
+    periph.run();
+    irq.run();
+    apb.run();
+    fork
+      sb.run();
+      dma_sb.run();
+      dtcm_mon.run();
+    join_none
+  endtask
+
+  // First failure of a scoreboard, or "".
+  function string failure();
+    if (sb.failed) return sb.fail_msg;
+    if (dma_sb.failed) return dma_sb.fail_msg;
+    return "";
+  endfunction
+
+endclass : ib_env

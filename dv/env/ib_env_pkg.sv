@@ -1,0 +1,15 @@
+// ib_env_pkg: the top-level verification environment (scoreboards, coverage, loader, monitors).
+package ib_env_pkg;
+
+  `include "ib_tb_vifs.sv"
+  `include "ib_secded_model.sv"
+  `include "ib_mem_image.sv"
+  `include "ib_insn_info.sv"
+  `include "ib_tcm_loader.sv"
+  `include "ib_coverage.sv"
+  `include "ib_scoreboard.sv"
+  `include "ib_dma_scoreboard.sv"
+  `include "ib_dtcm_wait_monitor.sv"
+  `include "ib_env.sv"
+
+endpackage : ib_env_pkg

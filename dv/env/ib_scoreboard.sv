@@ -1,0 +1,289 @@
+// ib_scoreboard: checks every retired instruction of both slots against the reference model.
+// Each core cycle: when fetch is first enabled after a reset, the model is reset to the boot
+// address; the interrupt
+// inputs the core sees go to the model (ib_ref_set_irq); then slot 0 and slot 1 records with a
+// kind other than RET_NONE are passed to ib_ref_check. Device loads take their data from the bus
+// monitors (peripheral port; AXI data master for the AXI device region), never from the core,
+// and the testbench checks that the bus access matches the record (address, lanes, write data)
+// and that a bus error gives an access fault. The first mismatch fails the test with the model's
+// message and stops checking. It also watches stores to the tohost word (program end), keeps the
+// words stored to the result area, writes an optional retirement trace and feeds coverage.
+class ib_scoreboard;
+
+  virtual ib_probe_if vif;
+  ib_pkg::ib_cfg_t cfg;
+  ib_periph_pkg::ib_periph_monitor periph_mon;
+  ib_axi_pkg::ib_axi_monitor axi_d_mon;
+  ib_coverage cov;
+  bit check_en = 1'b1;  // compare with the model
+  // Result
+  bit failed;
+  string fail_msg;
+  // Statistics
+  longint unsigned n_checked;
+  longint unsigned n_insn;
+  longint unsigned n_exc;
+  longint unsigned n_intr;
+  longint unsigned n_dual;  // cycles with both slots retiring an instruction
+  longint unsigned n_slot1;
+  longint unsigned cycle;
+  longint unsigned last_retire_cycle;
+  // Program end and results
+  bit tohost_valid;
+  bit [31:0] tohost_addr;
+  bit tohost_seen;
+  bit [31:0] tohost_val;
+  bit [31:0] result_base;
+  int unsigned result_words;
+  bit [31:0] results[int unsigned];
+  // Trace
+  int trace_fd;
+
+  local bit in_reset = 1'b1;
+
+  function new(virtual ib_probe_if vif, ib_pkg::ib_cfg_t cfg);
+    this.vif = vif;
+    this.cfg = cfg;
+  endfunction
+
+  function void fail(string msg);
+    if (!failed) begin
+      failed   = 1'b1;
+      fail_msg = msg;
+      $display("[%0d] scoreboard: %s", cycle, msg);
+    end
+  endfunction
+
+  function void open_trace(string path);
+    trace_fd = $fopen(path, "w");
+    if (trace_fd == 0) fail($sformatf("cannot write trace %s", path));
+  endfunction
+
+  function void close_trace();
+    if (trace_fd != 0) $fclose(trace_fd);
+    trace_fd = 0;
+  endfunction
+
+  function void clear_program_state();
+    tohost_seen = 1'b0;
+    results.delete();
+  endfunction
+
+  // Device transaction for a record, from the monitor of its region; null when none applies.
+  local function ib_periph_pkg::ib_periph_txn take_periph(bit [31:0] addr, string what);
+    if (periph_mon == null || periph_mon.done_q.size() == 0) begin
+      fail($sformatf("%s at %h: no peripheral-port access seen", what, addr));
+      return null;
+    end
+    return periph_mon.done_q.pop_front();
+  endfunction
+
+  local function void check_one(int s, ib_pkg::ib_retire_t r);
+    bit dev_valid = 1'b0;
+    bit [31:0] dev_rdata = '0;
+    bit bus_fault = 1'b0;  // the bus monitor saw this access answered with error
+    int res;
+    ib_pkg::ib_region_e region;
+    if ($isunknown(
+            r.kind
+        ) || $isunknown(
+            r.pc
+        ) || $isunknown(
+            r.next_pc
+        ) || (r.kind == ib_pkg::RET_INSN && $isunknown(
+            {r.insn, r.rd_we, r.mem_valid}
+        ))) begin
+      fail($sformatf("slot %0d: X in the retirement record %p", s, r));
+      return;
+    end
+    // Device accesses on the peripheral port and the AXI device region
+    if (r.kind == ib_pkg::RET_INSN && r.mem_valid) begin
+      region = ib_pkg::ib_region(cfg, r.mem_addr);
+      if (region == ib_pkg::REGION_PERIPH) begin
+        ib_periph_pkg::ib_periph_txn t = take_periph(r.mem_addr, "device access");
+        if (t == null) return;
+        if ((t.addr & ~32'h3) != (r.mem_addr & ~32'h3) || t.be != r.mem_be || t.we != r.mem_we
+            || (r.mem_we && ((t.wdata ^ r.mem_wdata) & {{8{r.mem_be[3]}}, {8{r.mem_be[2]}},
+                                                       {8{r.mem_be[1]}}, {8{r.mem_be[0]}}}) != 0))
+            begin
+          fail($sformatf(
+               "pc %h: retired %s addr %h be %b wdata %h, peripheral port saw %s",
+               r.pc,
+               r.mem_we ? "store" : "load",
+               r.mem_addr,
+               r.mem_be,
+               r.mem_wdata,
+               t.sprint()
+               ));
+          return;
+        end
+        if (t.err) begin
+          fail($sformatf(
+               "pc %h: peripheral access answered with error but retired: %s", r.pc, t.sprint()));
+          return;
+        end
+        if (!r.mem_we) begin
+          dev_valid = 1'b1;
+          dev_rdata = t.rdata;
+        end
+      end else if (region == ib_pkg::REGION_AXIDEV && !r.mem_we && axi_d_mon != null) begin
+        ib_axi_pkg::ib_axi_txn t;
+        int                    k = -1;
+        foreach (axi_d_mon.done_q[i]) begin
+          if (k < 0 && !axi_d_mon.done_q[i].is_write && ib_pkg::ib_region(
+                  cfg, axi_d_mon.done_q[i].addr
+              ) == ib_pkg::REGION_AXIDEV)
+            k = i;
+        end
+        if (k < 0) begin
+          fail($sformatf("pc %h: device load at %h without an AXI read", r.pc, r.mem_addr));
+          return;
+        end
+        t = axi_d_mon.done_q[k];
+        axi_d_mon.done_q.delete(k);
+        dev_valid = 1'b1;
+        dev_rdata = 32'(t.data[0] >> (8 * ((r.mem_addr & ~32'h3) % axi_d_mon.vif.bus_bytes)));
+      end
+    end else if (r.kind == ib_pkg::RET_EXC && (r.cause == 32'd5 || r.cause == 32'd7) &&
+                 ib_pkg::ib_region(
+            cfg, r.tval
+        ) == ib_pkg::REGION_PERIPH) begin
+      ib_periph_pkg::ib_periph_txn t = take_periph(r.tval, "device access fault");
+      if (t == null) return;
+      if (!t.err) begin
+        fail($sformatf(
+             "pc %h: access fault at %h but the peripheral answered %s", r.pc, r.tval, t.sprint()));
+        return;
+      end
+      if ((t.addr & ~32'h3) != (r.tval & ~32'h3)) begin
+        fail($sformatf(
+             "pc %h: access fault at %h, the peripheral port saw %s", r.pc, r.tval, t.sprint()));
+        return;
+      end
+      bus_fault = 1'b1;
+    end
+    if (trace_fd != 0) begin
+      $fdisplay(trace_fd, "%0d %0d %0d %08x %08x %0d %0d %08x %0d %0d %08x %x %08x %08x %08x %08x",
+                cycle, s, r.kind, r.pc, r.insn, r.rd_we, r.rd, r.rd_wdata, r.mem_valid, r.mem_we,
+                r.mem_addr, r.mem_be, r.mem_wdata, r.mem_rdata, r.cause, r.next_pc);
+    end
+    if (cov != null) cov.sample(s, r, cycle);
+    case (r.kind)
+      ib_pkg::RET_INSN: n_insn++;
+      ib_pkg::RET_EXC:  n_exc++;
+      default:          n_intr++;
+    endcase
+    if (s == 1) n_slot1++;
+    if (check_en && !failed) begin
+      // The model takes an access fault only where the bus answered with an error.
+      if (bus_fault) ib_ref_dpi_pkg::ib_ref_set_fault_injection(1);
+      res = ib_ref_dpi_pkg::ib_ref_check(
+          32'(r.kind),
+          r.pc,
+          r.insn,
+          32'(r.priv),
+          r.cause,
+          r.tval,
+          32'(r.nmi),
+          32'(r.rd_we),
+          32'(r.rd),
+          r.rd_wdata,
+          32'(r.mem_valid),
+          32'(r.mem_we),
+          r.mem_addr,
+          32'(r.mem_be),
+          r.mem_wdata,
+          r.mem_rdata,
+          r.next_pc,
+          32'(dev_valid),
+          dev_rdata
+      );
+      if (bus_fault) ib_ref_dpi_pkg::ib_ref_set_fault_injection(0);
+      n_checked++;
+      if (res != 0) begin
+        fail($sformatf(
+             "model mismatch, slot %0d pc %h insn %h: %s",
+             s,
+             r.pc,
+             r.insn,
+             ib_ref_dpi_pkg::ib_ref_last_error()
+             ));
+      end
+    end
+    // Program end and result words
+    if (r.kind == ib_pkg::RET_INSN && r.mem_valid && r.mem_we) begin
+      bit [31:0] wa = r.mem_addr & ~32'h3;
+      if (tohost_valid && wa == tohost_addr && !tohost_seen) begin
+        tohost_seen = 1'b1;
+        tohost_val  = r.mem_wdata;
+      end
+      if (result_words != 0 && wa >= result_base && wa - result_base < 4 * result_words &&
+          r.mem_be == 4'hf) begin
+        results[(wa-result_base)/4] = r.mem_wdata;
+      end
+    end
+  endfunction
+
+  // Pairing rules of the architecture (section 4) on a pair retired in one cycle (the slots of a
+  // stage move together, so they issued together): at most one memory operation, one multiply
+  // or divide, one control transfer; serializing instructions alone; slot 1 does not read a
+  // register slot 0 writes.
+  local function void check_pair(ib_pkg::ib_retire_t r0, ib_pkg::ib_retire_t r1);
+    ib_insn_info d0 = ib_insn_info::decode(r0.insn);
+    ib_insn_info d1 = ib_insn_info::decode(r1.insn);
+    string       rule = "";
+    bit          m0 = d0.cls inside {ib_insn_info::CL_LOAD, ib_insn_info::CL_STORE};
+    bit          m1 = d1.cls inside {ib_insn_info::CL_LOAD, ib_insn_info::CL_STORE};
+    bit          x0 = d0.cls inside {ib_insn_info::CL_MUL, ib_insn_info::CL_DIV};
+    bit          x1 = d1.cls inside {ib_insn_info::CL_MUL, ib_insn_info::CL_DIV};
+    bit          c0 = d0.cls inside {ib_insn_info::CL_BR, ib_insn_info::CL_JMP};
+    bit          c1 = d1.cls inside {ib_insn_info::CL_BR, ib_insn_info::CL_JMP};
+    if (m0 && m1) rule = "two memory operations";
+    else if (x0 && x1) rule = "two multiply/divide operations";
+    else if (c0 && c1) rule = "two control transfers";
+    else if (d0.serial || d1.serial) rule = "a serializing instruction in a pair";
+    else if (r0.rd_we && r0.rd != 0 &&
+             ((d1.rs1_used && d1.rs1 == r0.rd) || (d1.rs2_used && d1.rs2 == r0.rd))) begin
+      rule = $sformatf("slot 1 reads x%0d written by slot 0", r0.rd);
+    end
+    if (rule != "") begin
+      fail(
+          $sformatf(
+          "pairing rule broken by pc %h (%h) + pc %h (%h): %s", r0.pc, r0.insn, r1.pc, r1.insn, rule
+          ));
+    end
+  endfunction
+
+  task run();
+    forever begin
+      @(posedge vif.clk);
+      cycle = vif.cycle;
+      if (vif.rst_n !== 1'b1) begin
+        in_reset = 1'b1;
+        continue;
+      end
+      // The model restarts at the boot address when fetch is first enabled after a reset.
+      if (in_reset && vif.fetch_enable === 1'b1) begin
+        in_reset = 1'b0;
+        ib_ref_dpi_pkg::ib_ref_reset(vif.boot_addr, vif.hart_id);
+        if (cov != null) cov.reset();
+      end
+      ib_ref_dpi_pkg::ib_ref_set_irq(
+          {20'h0, vif.core_irq.meip, 3'b000, vif.core_irq.mtip, 3'b000, vif.core_irq.msip, 3'b000},
+          32'(vif.core_irq.ext_id), 32'(vif.core_irq.nmi));
+      if (vif.retire[0].kind != ib_pkg::RET_NONE) check_one(0, vif.retire[0]);
+      if (vif.retire[1].kind != ib_pkg::RET_NONE) begin
+        if (vif.retire[0].kind == ib_pkg::RET_NONE) begin
+          fail("slot 1 retired without slot 0");
+        end
+        check_one(1, vif.retire[1]);
+      end
+      if (vif.retire[0].kind == ib_pkg::RET_INSN && vif.retire[1].kind == ib_pkg::RET_INSN) begin
+        n_dual++;
+        check_pair(vif.retire[0], vif.retire[1]);
+      end
+      if (vif.retire[0].kind != ib_pkg::RET_NONE) last_retire_cycle = cycle;
+    end
+  endtask
+
+endclass : ib_scoreboard

@@ -1,0 +1,747 @@
+// ib_rand_prog: constrained-random program generator. Emits machine code (ib_insn_enc) into an
+// ib_mem_image at the ITCM base, using $urandom (randomize() is too slow under Verilator).
+// Layout: a jump over the trap handler; the handler, which skips the trapping instruction (2 or
+// 4 bytes, from the low bits of the halfword at mepc) and returns; initialization of mtvec, the
+// reserved base registers and every pool register; random segments; the end (a store of 1 to
+// the tohost word, then a self-loop). Segments: ALU dependency chains (RAW distance 0..3),
+// loads and stores in DTCM with load-use and store-to-load forwarding, multiplies with an
+// immediate consumer and divides with zero, overflow, small and large operands, forward branches
+// with random directions, bounded backward loops, calls and returns (nested through x1 and x5),
+// indirect jumps, compressed mixes, CSR accesses, exceptions (ECALL, EBREAK, C.EBREAK, illegal
+// 16- and 32-bit encodings, misaligned loads and stores, access faults) and pairing patterns.
+// Reserved registers: x8 and x31 hold the data base, x26/x27 belong to the handler, x29 holds an
+// unmapped address, x30 counts loops.
+class ib_rand_prog;
+
+  typedef ib_insn_enc E;
+
+  // Knobs
+  bit          [31:0] base        = 32'h0000_0000;  // ITCM address of the program
+  bit          [31:0] limit_bytes = 32'h2000;  // room for the program
+  bit          [31:0] data_base   = 32'h1000_0800;  // x8 and x31; data accesses in +-2 KiB
+  bit          [31:0] tohost_addr = 32'h1000_1000;
+  bit          [31:0] fault_addr  = 32'h3000_0000;  // unmapped: access fault
+  int unsigned        n_segments  = 200;
+  bit                 allow_exc   = 1'b1;
+  bit                 allow_rvc   = 1'b1;
+  // Segment weights
+  int unsigned        w_alu       = 20;
+  int unsigned        w_mem       = 16;
+  int unsigned        w_muldiv    = 8;
+  int unsigned        w_brfwd     = 10;
+  int unsigned        w_loop      = 5;
+  int unsigned        w_call      = 4;
+  int unsigned        w_jalr      = 3;
+  int unsigned        w_rvc       = 10;
+  int unsigned        w_csr       = 5;
+  int unsigned        w_exc       = 5;
+  int unsigned        w_pair      = 12;
+
+  ib_mem_image        img;
+  bit          [31:0] pc;
+  int unsigned        n_insn;
+
+  // Labels and fixups
+  typedef enum int {
+    FX_B,
+    FX_J,
+    FX_CB,
+    FX_CJ,
+    FX_PCREL
+  } fx_e;
+  typedef struct {
+    fx_e       kind;
+    bit [31:0] at;      // address of the instruction to patch (FX_PCREL: the addi)
+    bit [31:0] ref_pc;  // FX_PCREL: the auipc address
+    int        label;
+    bit [2:0]  f3;
+    bit [4:0]  ra;
+    bit [4:0]  rb;
+  } fix_t;
+  local bit   [31:0] label_addr[int];
+  local int          n_labels;
+  local fix_t        fixes                                                     [$];
+  local bit   [ 4:0] recent                                                    [$];
+  local bit   [ 4:0] pool                                                      [$];
+  local bit          no_link;  // inside a call: x1 and x5 are not destinations
+
+  function new();
+    for (int r = 1; r < 32; r++) begin
+      if (!(r == 8 || r == 26 || r == 27 || r == 29 || r == 30 || r == 31)) pool.push_back(5'(r));
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Emission
+  // ---------------------------------------------------------------------------------------------
+  local function void e32(bit [31:0] w);
+    img.write32(pc, w);
+    pc += 4;
+    n_insn++;
+  endfunction
+
+  local function void e16(bit [15:0] h);
+    img.write16(pc, h);
+    pc += 2;
+    n_insn++;
+  endfunction
+
+  local function int new_label();
+    return n_labels++;
+  endfunction
+
+  local function void bind_label(int l);
+    label_addr[l] = pc;
+  endfunction
+
+  local function void fix(fx_e kind, int l, bit [2:0] f3 = 0, bit [4:0] ra = 0, bit [4:0] rb = 0,
+                          bit [31:0] ref_pc = 0);
+    fix_t f;
+    f.kind   = kind;
+    f.at     = pc;
+    f.label  = l;
+    f.f3     = f3;
+    f.ra     = ra;
+    f.rb     = rb;
+    f.ref_pc = ref_pc;
+    fixes.push_back(f);
+  endfunction
+
+  local function void finalize();
+    foreach (fixes[i]) begin
+      fix_t f = fixes[i];
+      int   off = int'(label_addr[f.label]) - int'(f.at);
+      case (f.kind)
+        FX_B: img.write32(f.at, E::branch(f.f3, f.ra, f.rb, off));
+        FX_J: img.write32(f.at, E::jal(f.ra, off));
+        FX_CB: img.write16(f.at, E::c_bz(f.f3[0], f.ra, off));
+        FX_CJ: img.write16(f.at, E::c_j(off));
+        default: img.write32(f.at, E::addi(f.ra, f.ra, int'(label_addr[f.label]) - int'(f.ref_pc)));
+      endcase
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Operand choice
+  // ---------------------------------------------------------------------------------------------
+  local function int unsigned urange(int unsigned lo, int unsigned hi);
+    if (hi <= lo) return lo;
+    return lo + ($urandom % (hi - lo + 1));
+  endfunction
+
+  local function bit [4:0] pick_pool();
+    return pool[$urandom%pool.size()];
+  endfunction
+
+  // A source: most often one of the last four destinations (RAW distance 0..3).
+  local function bit [4:0] src();
+    if (recent.size() != 0 && $urandom % 100 < 60) begin
+      int unsigned d = $urandom % ((recent.size() < 4) ? recent.size() : 4);
+      return recent[recent.size()-1-d];
+    end
+    return pick_pool();
+  endfunction
+
+  local function bit [4:0] dst();
+    bit [4:0] r;
+    do r = pick_pool(); while (no_link && (r == 1 || r == 5));
+    return r;
+  endfunction
+
+  local function void wrote(bit [4:0] r);
+    recent.push_back(r);
+    if (recent.size() > 8) void'(recent.pop_front());
+  endfunction
+
+  // x9..x15 (compressed destination registers other than the base x8)
+  local function bit [4:0] cdst();
+    bit [4:0] r;
+    do r = 5'(9 + $urandom % 7); while (no_link && r == 5);
+    return r;
+  endfunction
+
+  local function bit [4:0] csrc();
+    return 5'(8 + $urandom % 8);
+  endfunction
+
+  local function void li(bit [4:0] rd, bit [31:0] v);
+    e32(E::li_hi(rd, v));
+    e32(E::li_lo(rd, v));
+  endfunction
+
+  local function bit [31:0] rand_value();
+    case ($urandom % 8)
+      0:       return 32'h0;
+      1:       return 32'hffff_ffff;
+      2:       return 32'h8000_0000;
+      3:       return 32'(urange(0, 31));
+      4:       return 32'h7fff_ffff;
+      default: return $urandom;
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Single instructions
+  // ---------------------------------------------------------------------------------------------
+  // A random ALU instruction (base, Zba, Zbb, Zbs, Zbkb, Zicond) writing rd.
+  local function void alu_into(bit [4:0] rd);
+    bit          [4:0] a = src();
+    bit          [4:0] b = src();
+    bit          [4:0] sh = 5'($urandom);
+    int unsigned       k = $urandom % 48;
+    case (k)
+      0:  e32(E::op(7'b0000000, 3'b000, rd, a, b));  // add
+      1:  e32(E::op(7'b0100000, 3'b000, rd, a, b));  // sub
+      2:  e32(E::op(7'b0000000, 3'b001, rd, a, b));  // sll
+      3:  e32(E::op(7'b0000000, 3'b010, rd, a, b));  // slt
+      4:  e32(E::op(7'b0000000, 3'b011, rd, a, b));  // sltu
+      5:  e32(E::op(7'b0000000, 3'b100, rd, a, b));  // xor
+      6:  e32(E::op(7'b0000000, 3'b101, rd, a, b));  // srl
+      7:  e32(E::op(7'b0100000, 3'b101, rd, a, b));  // sra
+      8:  e32(E::op(7'b0000000, 3'b110, rd, a, b));  // or
+      9:  e32(E::op(7'b0000000, 3'b111, rd, a, b));  // and
+      10: e32(E::op(7'b0010000, 3'b010, rd, a, b));  // sh1add
+      11: e32(E::op(7'b0010000, 3'b100, rd, a, b));  // sh2add
+      12: e32(E::op(7'b0010000, 3'b110, rd, a, b));  // sh3add
+      13: e32(E::op(7'b0100000, 3'b111, rd, a, b));  // andn
+      14: e32(E::op(7'b0100000, 3'b110, rd, a, b));  // orn
+      15: e32(E::op(7'b0100000, 3'b100, rd, a, b));  // xnor
+      16: e32(E::op(7'b0000101, 3'b110, rd, a, b));  // max
+      17: e32(E::op(7'b0000101, 3'b111, rd, a, b));  // maxu
+      18: e32(E::op(7'b0000101, 3'b100, rd, a, b));  // min
+      19: e32(E::op(7'b0000101, 3'b101, rd, a, b));  // minu
+      20: e32(E::op(7'b0110000, 3'b001, rd, a, b));  // rol
+      21: e32(E::op(7'b0110000, 3'b101, rd, a, b));  // ror
+      22: e32(E::op(7'b0100100, 3'b001, rd, a, b));  // bclr
+      23: e32(E::op(7'b0100100, 3'b101, rd, a, b));  // bext
+      24: e32(E::op(7'b0110100, 3'b001, rd, a, b));  // binv
+      25: e32(E::op(7'b0010100, 3'b001, rd, a, b));  // bset
+      26: e32(E::op(7'b0000100, 3'b100, rd, a, b));  // pack
+      27: e32(E::op(7'b0000100, 3'b111, rd, a, b));  // packh
+      28: e32(E::op(7'b0000111, 3'b101, rd, a, b));  // czero.eqz
+      29: e32(E::op(7'b0000111, 3'b111, rd, a, b));  // czero.nez
+      30: e32(E::i_type(int'(urange(0, 4095)) - 2048, a, 3'b000, rd, E::OpImm));  // addi
+      31: e32(E::i_type(int'(urange(0, 4095)) - 2048, a, 3'b010, rd, E::OpImm));  // slti
+      32: e32(E::i_type(int'(urange(0, 4095)) - 2048, a, 3'b011, rd, E::OpImm));  // sltiu
+      33: e32(E::i_type(int'(urange(0, 4095)) - 2048, a, 3'b100, rd, E::OpImm));  // xori
+      34: e32(E::i_type(int'(urange(0, 4095)) - 2048, a, 3'b110, rd, E::OpImm));  // ori
+      35: e32(E::i_type(int'(urange(0, 4095)) - 2048, a, 3'b111, rd, E::OpImm));  // andi
+      36: e32(E::op_imm_f({7'b0000000, sh}, 3'b001, rd, a));  // slli
+      37: e32(E::op_imm_f({7'b0000000, sh}, 3'b101, rd, a));  // srli
+      38: e32(E::op_imm_f({7'b0100000, sh}, 3'b101, rd, a));  // srai
+      39: e32(E::op_imm_f({7'b0110000, sh}, 3'b101, rd, a));  // rori
+      40: begin  // bclri, bexti, binvi, bseti
+        bit          [6:0] f7s              [4] = '{7'b0100100, 7'b0100100, 7'b0110100, 7'b0010100};
+        bit          [2:0] f3s              [4] = '{3'b001, 3'b101, 3'b001, 3'b001};
+        int unsigned       j = $urandom % 4;
+        e32(E::op_imm_f({f7s[j], sh}, f3s[j], rd, a));
+      end
+      41: begin  // clz, ctz, cpop, sext.b, sext.h
+        bit [11:0] f12s[5] = '{12'h600, 12'h601, 12'h602, 12'h604, 12'h605};
+        e32(E::op_imm_f(f12s[$urandom%5], 3'b001, rd, a));
+      end
+      42: e32(E::op_imm_f(12'h698, 3'b101, rd, a));  // rev8
+      43: e32(E::op_imm_f(12'h287, 3'b101, rd, a));  // orc.b
+      44: e32(E::op_imm_f(12'h687, 3'b101, rd, a));  // brev8
+      45: e32(E::op_imm_f(12'h08f, ($urandom % 2) ? 3'b001 : 3'b101, rd, a));  // zip, unzip
+      46: e32(E::op(7'b0000100, 3'b100, rd, a, 5'd0));  // zext.h
+      default: begin
+        if ($urandom % 2) e32(E::lui(rd, 20'($urandom)));
+        else e32(E::auipc(rd, 20'($urandom)));
+      end
+    endcase
+    wrote(rd);
+  endfunction
+
+  local function void alu();
+    alu_into(dst());
+  endfunction
+
+  // A random compressed instruction without control transfer or memory access.
+  local function void rvc_alu();
+    bit [4:0] rd;
+    case ($urandom % 8)
+      0: begin
+        rd = dst();
+        e16(E::c_addi(rd, int'(urange(1, 31)) * (($urandom % 2) ? 1 : -1)));
+      end
+      1: begin
+        rd = dst();
+        e16(E::c_li(rd, int'(urange(0, 63)) - 32));
+      end
+      2: begin
+        rd = dst();
+        e16(E::c_mv(rd, src()));
+      end
+      3: begin
+        rd = dst();
+        e16(E::c_add(rd, src()));
+      end
+      4: begin
+        rd = dst();
+        e16(E::c_slli(rd, int'(urange(1, 31))));
+      end
+      5: begin
+        rd = cdst();
+        e16(E::c_shift_andi(2'($urandom % 2), rd, int'(urange(1, 31))));
+      end
+      6: begin
+        rd = cdst();
+        e16(E::c_shift_andi(2'b10, rd, int'(urange(0, 63)) - 32));
+      end
+      default: begin
+        rd = cdst();
+        e16(E::c_alu(2'($urandom), rd, csrc()));
+      end
+    endcase
+    wrote(rd);
+  endfunction
+
+  local function void filler();
+    if (allow_rvc && $urandom % 3 == 0) rvc_alu();
+    else alu();
+  endfunction
+
+  // Aligned offset from the data base for an access of nbytes.
+  local function int data_off(int unsigned nbytes);
+    return (int'(urange(0, 4095)) - 2048) & ~(int'(nbytes) - 1);
+  endfunction
+
+  local function void load_at(int off, int unsigned lsz, bit uns, bit [4:0] rd);
+    bit [2:0] f3 = (lsz == 1) ? 3'b000 : (lsz == 2) ? 3'b001 : 3'b010;
+    if (uns && lsz < 4) f3[2] = 1'b1;
+    e32(E::load(f3, rd, 5'd31, off));
+    wrote(rd);
+  endfunction
+
+  local function void store_at(int off, int unsigned ssz, bit [4:0] rs);
+    bit [2:0] f3 = (ssz == 1) ? 3'b000 : (ssz == 2) ? 3'b001 : 3'b010;
+    e32(E::store(f3, rs, 5'd31, off));
+  endfunction
+
+  local function int unsigned rand_size();
+    int unsigned s[3] = '{1, 2, 4};
+    return s[$urandom%3];
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Segments
+  // ---------------------------------------------------------------------------------------------
+  local function void seg_alu();
+    repeat (urange(3, 8)) filler();
+  endfunction
+
+  local function void seg_mem();
+    int offs[$];
+    repeat (urange(
+        1, 3
+    )) begin
+      int unsigned sz = rand_size();
+      int          off = data_off(sz);
+      store_at(off, sz, src());
+      offs.push_back(off & ~3);
+      if ($urandom % 3 == 0) filler();
+    end
+    repeat (urange(
+        1, 3
+    )) begin
+      int unsigned sz = rand_size();
+      bit [4:0] rd = dst();
+      int off = ($urandom % 2) ? offs[$urandom % offs.size()] + int'(($urandom % 4) & ~(sz - 1))
+                               : data_off(
+          sz
+      );
+      if (off > 2047 - int'(sz)) off = 2048 - int'(sz) - 4;
+      load_at(off & ~(int'(sz) - 1), sz, $urandom % 2, rd);
+      // Load-use: the next instruction reads the loaded register.
+      if ($urandom % 2) begin
+        bit [4:0] d = dst();
+        e32(E::op(7'b0000000, 3'b000, d, rd, src()));
+        wrote(d);
+      end
+    end
+    if ($urandom % 4 == 0) begin  // compressed load and store on the base x8
+      int uoff = int'(urange(0, 31)) * 4;
+      e16(E::c_sw(csrc(), 5'd8, uoff));
+      begin
+        bit [4:0] rd = cdst();
+        e16(E::c_lw(rd, 5'd8, uoff));
+        wrote(rd);
+      end
+    end
+    if ($urandom % 8 == 0) begin  // load from ITCM: the code itself
+      bit [4:0] rd = dst();
+      e32(E::auipc(rd, 20'h0));
+      e32(E::load(3'b010, rd, rd, 0));
+      wrote(rd);
+    end
+  endfunction
+
+  local function void seg_muldiv();
+    bit [4:0] rd = dst();
+    if ($urandom % 2) begin
+      e32(E::op(7'b0000001, 3'($urandom % 4), rd, src(), src()));  // mul, mulh, mulhsu, mulhu
+      wrote(rd);
+      if ($urandom % 2) begin  // multiply-use
+        bit [4:0] d = dst();
+        e32(E::op(7'b0000000, 3'b000, d, rd, src()));
+        wrote(d);
+      end else if ($urandom % 2) begin  // back-to-back multiplies
+        bit [4:0] d = dst();
+        e32(E::op(7'b0000001, 3'b000, d, src(), src()));
+        wrote(d);
+      end
+    end else begin
+      bit [4:0] a = dst();
+      bit [4:0] b = dst();
+      case ($urandom % 4)
+        0: begin  // division by zero
+          li(a, rand_value());
+          e32(E::addi(b, 5'd0, 0));
+        end
+        1: begin  // overflow
+          li(a, 32'h8000_0000);
+          e32(E::addi(b, 5'd0, -1));
+        end
+        2: begin  // small operands: early out
+          li(a, 32'(urange(0, 1000)));
+          li(b, 32'(urange(1, 50)));
+        end
+        default: begin
+          li(a, $urandom);
+          li(b, rand_value());
+        end
+      endcase
+      e32(E::op(7'b0000001, 3'(4 + $urandom % 4), rd, a, b));  // div, divu, rem, remu
+      wrote(rd);
+      if ($urandom % 2) begin
+        bit [4:0] d = dst();
+        e32(E::op(7'b0000000, 3'b000, d, rd, src()));
+        wrote(d);
+      end
+    end
+  endfunction
+
+  local function void seg_brfwd();
+    int l = new_label();
+    bit [2:0] f3s[6] = '{3'b000, 3'b001, 3'b100, 3'b101, 3'b110, 3'b111};
+    bit [4:0] a = src();
+    bit [4:0] b = ($urandom % 5 == 0) ? a : src();
+    if (allow_rvc && $urandom % 4 == 0) begin
+      bit [4:0] c = csrc();
+      fix(FX_CB, l, {2'b00, 1'($urandom)}, c);
+      e16(16'h0);
+    end else begin
+      fix(FX_B, l, f3s[$urandom%6], a, b);
+      e32(32'h0);
+    end
+    repeat (urange(1, 4)) filler();
+    bind_label(l);
+  endfunction
+
+  local function void seg_loop();
+    int l = new_label();
+    e32(E::addi(5'd30, 5'd0, int'(urange(2, 6))));
+    bind_label(l);
+    repeat (urange(1, 5)) filler();
+    if ($urandom % 3 == 0) seg_brfwd();
+    e32(E::addi(5'd30, 5'd30, -1));
+    fix(FX_B, l, 3'b001, 5'd30, 5'd0);  // bne x30, x0
+    e32(32'h0);
+  endfunction
+
+  local function void seg_call();
+    int l_sub = new_label();
+    int l_after = new_label();
+    bit save = no_link;
+    no_link = 1'b1;
+    fix(FX_J, l_sub, 0, 5'd1);  // call
+    e32(32'h0);
+    if (allow_rvc && $urandom % 2) begin
+      fix(FX_CJ, l_after);
+      e16(16'h0);
+    end else begin
+      fix(FX_J, l_after, 0, 5'd0);
+      e32(32'h0);
+    end
+    bind_label(l_sub);
+    repeat (urange(1, 3)) filler();
+    if ($urandom % 2) begin  // nested call through x5
+      int l_sub2 = new_label();
+      int l_mid = new_label();
+      fix(FX_J, l_sub2, 0, 5'd5);
+      e32(32'h0);
+      fix(FX_J, l_mid, 0, 5'd0);
+      e32(32'h0);
+      bind_label(l_sub2);
+      repeat (urange(1, 3)) filler();
+      e32(E::jalr(5'd0, 5'd5, 0));  // return
+      bind_label(l_mid);
+    end
+    e32(E::jalr(5'd0, 5'd1, 0));  // return
+    bind_label(l_after);
+    no_link = save;
+  endfunction
+
+  local function void seg_jalr();
+    int        l = new_label();
+    bit [ 4:0] r = dst();
+    bit [31:0] at = pc;
+    e32(E::auipc(r, 20'h0));
+    fix(FX_PCREL, l, 0, r, 0, at);
+    e32(32'h0);
+    e32(E::jalr(($urandom % 2) ? dst() : 5'd0, r, 0));
+    repeat (urange(0, 3)) filler();
+    bind_label(l);
+  endfunction
+
+  local function void seg_rvc();
+    repeat (urange(
+        3, 8
+    )) begin
+      if ($urandom % 6 == 0) begin
+        int l = new_label();
+        fix(FX_CJ, l);
+        e16(16'h0);
+        rvc_alu();
+        bind_label(l);
+      end else begin
+        rvc_alu();
+      end
+    end
+  endfunction
+
+  local function void seg_csr();
+    bit [ 4:0] rd = dst();
+    bit [11:0] ro         [6] = '{12'hb00, 12'hb02, 12'hc00, 12'hc02, 12'hf14, 12'h301};
+    case ($urandom % 4)
+      0:       e32(E::csr(3'(1 + $urandom % 3), rd, 12'h340, src()));  // csrrw/s/c mscratch
+      1:       e32(E::csr(3'(5 + $urandom % 3), rd, 12'h340, 5'($urandom)));  // immediate forms
+      2:       e32(E::csr(3'b010, rd, ro[$urandom%6], 5'd0));  // counter and ID reads
+      default: e32(E::csr(3'b010, rd, 12'h300, 5'd0));  // read mstatus
+    endcase
+    wrote(rd);
+  endfunction
+
+  local function void seg_exc();
+    case ($urandom % 10)
+      0: e32(E::ecall());
+      1: e32(E::ebreak());
+      2:
+      if (allow_rvc) e16(E::c_ebreak());
+      else e32(E::ebreak());
+      3: e16(16'h0000);  // illegal (all-zero compressed encoding)
+      4: e32(E::op(7'b1111111, 3'b000, dst(), src(), src()));  // reserved funct7 of OP
+      5: e32(E::load(($urandom % 2) ? 3'b010 : 3'b001, dst(), 5'd31, 1));  // misaligned load
+      6: e32(E::store(($urandom % 2) ? 3'b010 : 3'b001, src(), 5'd31, 3));  // misaligned store
+      7: e32(E::load(3'b010, dst(), 5'd29, 0));  // load access fault
+      8: e32(E::store(3'b010, src(), 5'd29, 0));  // store access fault
+      default: e32(E::csr(3'b001, dst(), 12'h180, src()));  // satp: no S-mode, illegal
+    endcase
+  endfunction
+
+  // Short patterns that pair in one issue cycle when aligned so: independent ALU pairs, intra-pair
+  // RAW, memory + ALU either way, two memory operations, two multiplies, branch + ALU either way.
+  local function void seg_pair();
+    bit [4:0] a = dst();
+    bit [4:0] b;
+    do b = dst(); while (b == a);
+    case ($urandom % 12)
+      0: begin
+        alu_into(a);
+        alu_into(b);
+      end
+      1: begin
+        alu_into(a);
+        e32(E::op(7'b0000000, 3'b000, b, a, src()));  // reads slot 0's result
+        wrote(b);
+      end
+      2: begin
+        load_at(data_off(4), 4, 0, a);
+        alu_into(b);
+      end
+      3: begin
+        alu_into(a);
+        store_at(data_off(4), 4, src());
+      end
+      4: begin
+        store_at(data_off(4), 4, src());
+        load_at(data_off(4), 4, 0, a);
+      end
+      5: begin
+        e32(E::op(7'b0000001, 3'b000, a, src(), src()));
+        wrote(a);
+        e32(E::op(7'b0000001, 3'b001, b, src(), src()));
+        wrote(b);
+      end
+      6: begin
+        int l = new_label();
+        fix(FX_B, l, 3'b001, a, a);  // bne a, a: never taken
+        e32(32'h0);
+        bind_label(l);
+        alu_into(b);
+      end
+      7: begin
+        int l = new_label();
+        alu_into(a);
+        fix(FX_B, l, 3'b000, b, b);  // beq b, b: always taken, over one instruction
+        e32(32'h0);
+        alu();
+        bind_label(l);
+      end
+      8: begin  // divide with an ALU, a load or a store on either side
+        bit [4:0] q = dst();
+        case ($urandom % 4)
+          0:       alu_into(a);
+          1:       load_at(data_off(4), 4, 0, a);
+          2:       store_at(data_off(4), 4, src());
+          default: ;
+        endcase
+        e32(E::op(7'b0000001, 3'(4 + $urandom % 4), q, src(), src()));
+        wrote(q);
+        case ($urandom % 3)
+          0:       alu_into(b);
+          1:       load_at(data_off(4), 4, 0, b);
+          default: store_at(data_off(4), 4, src());
+        endcase
+      end
+      9: begin  // jump to the next instruction, then a multiply, store or divide
+        int l = new_label();
+        fix(FX_J, l, 0, 5'd0);
+        e32(32'h0);
+        bind_label(l);
+        case ($urandom % 3)
+          0:       e32(E::op(7'b0000001, 3'b000, a, src(), src()));
+          1:       store_at(data_off(4), 4, src());
+          default: e32(E::op(7'b0000001, 3'b101, a, src(), src()));
+        endcase
+        wrote(a);
+      end
+      10: begin  // multiply, then a load
+        e32(E::op(7'b0000001, 3'b011, a, src(), src()));
+        wrote(a);
+        load_at(data_off(4), 4, 0, b);
+      end
+      default: begin
+        if (allow_exc) begin  // misaligned store after an ALU instruction (slot 1)
+          alu_into(a);
+          e32(E::store(3'b010, src(), 5'd31, 2));
+        end else begin
+          alu_into(a);
+          alu_into(b);
+        end
+      end
+    endcase
+  endfunction
+
+  local function void segment();
+    int unsigned tot = w_alu + w_mem + w_muldiv + w_brfwd + w_loop + w_call + w_jalr + w_rvc
+                       + w_csr + (allow_exc ? w_exc : 0) + w_pair;
+    int unsigned k = $urandom % tot;
+    if (k < w_alu) begin
+      seg_alu();
+      return;
+    end
+    k -= w_alu;
+    if (k < w_mem) begin
+      seg_mem();
+      return;
+    end
+    k -= w_mem;
+    if (k < w_muldiv) begin
+      seg_muldiv();
+      return;
+    end
+    k -= w_muldiv;
+    if (k < w_brfwd) begin
+      seg_brfwd();
+      return;
+    end
+    k -= w_brfwd;
+    if (k < w_loop) begin
+      seg_loop();
+      return;
+    end
+    k -= w_loop;
+    if (k < w_call) begin
+      seg_call();
+      return;
+    end
+    k -= w_call;
+    if (k < w_jalr) begin
+      seg_jalr();
+      return;
+    end
+    k -= w_jalr;
+    if (k < w_rvc) begin
+      if (allow_rvc) seg_rvc();
+      else seg_alu();
+      return;
+    end
+    k -= w_rvc;
+    if (k < w_csr) begin
+      seg_csr();
+      return;
+    end
+    k -= w_csr;
+    if (k < w_pair) begin
+      seg_pair();
+      return;
+    end
+    seg_exc();
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Whole program
+  // ---------------------------------------------------------------------------------------------
+  function ib_mem_image generate_program();
+    int        l_init = new_label();
+    bit [31:0] handler;
+    img    = new();
+    pc     = base;
+    n_insn = 0;
+    fixes.delete();
+    label_addr.delete();
+    n_labels = 0;
+    l_init   = new_label();
+    recent.delete();
+    no_link = 1'b0;
+    fix(FX_J, l_init, 0, 5'd0);
+    e32(32'h0);
+    // Trap handler: skip the instruction at mepc.
+    handler = pc;
+    begin
+      int l_skip = new_label();
+      e32(E::csr(3'b010, 5'd26, 12'h341, 5'd0));  // csrr x26, mepc
+      e32(E::load(3'b101, 5'd27, 5'd26, 0));  // lhu x27, 0(x26)
+      e32(E::i_type(3, 5'd27, 3'b111, 5'd27, E::OpImm));  // andi x27, x27, 3
+      e32(E::addi(5'd26, 5'd26, 2));
+      e32(E::addi(5'd27, 5'd27, -3));
+      fix(FX_B, l_skip, 3'b001, 5'd27, 5'd0);  // bne x27, x0: compressed
+      e32(32'h0);
+      e32(E::addi(5'd26, 5'd26, 2));
+      bind_label(l_skip);
+      e32(E::csr(3'b001, 5'd0, 12'h341, 5'd26));  // csrw mepc, x26
+      e32(E::mret());
+    end
+    bind_label(l_init);
+    li(5'd26, handler);
+    e32(E::csr(3'b001, 5'd0, 12'h305, 5'd26));  // csrw mtvec, x26
+    li(5'd31, data_base);
+    li(5'd8, data_base);
+    li(5'd29, fault_addr);
+    e32(E::addi(5'd30, 5'd0, 0));
+    foreach (pool[i]) li(pool[i], rand_value());
+    for (int s = 0; s < n_segments && pc < base + limit_bytes - 256; s++) segment();
+    // End: tohost = 1, then spin.
+    li(5'd29, tohost_addr);
+    e32(E::addi(5'd27, 5'd0, 1));
+    e32(E::store(3'b010, 5'd27, 5'd29, 0));
+    e32(E::jal(5'd0, 0));
+    finalize();
+    img.syms["_start"] = base;
+    img.syms["tohost"] = tohost_addr;
+    return img;
+  endfunction
+
+endclass : ib_rand_prog

@@ -1,0 +1,43 @@
+# sw.mk: bare-metal test programs of dv/tests/cases, built per configuration with gcc for
+# riscv64-unknown-elf (32-bit ISA string, -mabi=ilp32, -nostdlib, -O2), the project's crt0.S and
+# linker script. Outputs in $(TB_SW_DIR)/<cfg>/: <prog>.elf, .vmem (objcopy verilog, bytes),
+# .sym (nm), .dis (objdump).
+# Layout: ftl images leave the low 8 KiB of ITCM and 4 KiB of DTCM unused (code from 0x2000, data
+# from 0x1000_1000) so that the same ELF also runs on Spike, whose debug module, boot ROM and
+# UART occupy those addresses; channel images (8 KiB TCMs) start at the TCM bases.
+
+TB_SW_DIR   ?= $(TB_BUILD)/sw
+TB_CASES    := dv/tests/cases
+RV_PREFIX   ?= riscv64-unknown-elf-
+RV_CC       := $(RV_PREFIX)gcc
+RV_MARCH    := rv32imac_zba_zbb_zbs_zbkb_zicond_zicsr_zifencei_zicbom
+RV_CFLAGS   := -march=$(RV_MARCH) -mabi=ilp32 -mcmodel=medlow -nostdlib -nostartfiles -ffreestanding \
+               -O2 -g -Wall -Werror -fno-builtin -I$(TB_CASES)
+RV_LDFLAGS  := -T $(TB_CASES)/ib_link.ld -Wl,--no-relax -Wl,--gc-sections
+TB_SW_LAYOUT_ftl     := -Wl,--defsym=ITCM_ORG=0x2000 -Wl,--defsym=ITCM_LEN=0x1e000 \
+                        -Wl,--defsym=DTCM_ORG=0x10001000 -Wl,--defsym=DTCM_LEN=0x1f000
+TB_SW_LAYOUT_channel := -Wl,--defsym=ITCM_ORG=0x0 -Wl,--defsym=ITCM_LEN=0x2000 \
+                        -Wl,--defsym=DTCM_ORG=0x10000000 -Wl,--defsym=DTCM_LEN=0x2000 \
+                        -DIB_TB_SMALL_TCM
+
+TB_PROG_SRCS := $(filter-out $(TB_CASES)/crt0.S,$(wildcard $(TB_CASES)/*.S $(TB_CASES)/*.c))
+TB_PROGS     := $(sort $(basename $(notdir $(TB_PROG_SRCS))))
+TB_SW_DEPS   := $(TB_CASES)/crt0.S $(TB_CASES)/ib_link.ld $(wildcard $(TB_CASES)/*.h)
+
+# $(1) config, $(2) program
+define tb_sw_rules
+$(TB_SW_DIR)/$(1)/$(2).elf: $(wildcard $(TB_CASES)/$(2).S $(TB_CASES)/$(2).c) $(TB_SW_DEPS)
+	@mkdir -p $$(@D)
+	$(RV_CC) $(RV_CFLAGS) $(RV_LDFLAGS) $(TB_SW_LAYOUT_$(1)) $(TB_CASES)/crt0.S \
+	  $$(filter %.S %.c,$$(filter-out $(TB_CASES)/crt0.S,$$^)) -o $$@
+$(TB_SW_DIR)/$(1)/$(2).vmem: $(TB_SW_DIR)/$(1)/$(2).elf
+	$(RV_PREFIX)objcopy -O verilog $$< $$@
+	$(RV_PREFIX)nm $$< > $$(@:.vmem=.sym)
+	$(RV_PREFIX)objdump -d $$< > $$(@:.vmem=.dis)
+endef
+
+$(foreach c,ftl channel,$(foreach p,$(TB_PROGS),$(eval $(call tb_sw_rules,$(c),$(p)))))
+
+.PHONY: sw-ftl sw-channel
+sw-ftl: $(addprefix $(TB_SW_DIR)/ftl/,$(addsuffix .vmem,$(TB_PROGS)))
+sw-channel: $(addprefix $(TB_SW_DIR)/channel/,$(addsuffix .vmem,$(TB_PROGS)))

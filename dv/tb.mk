@@ -1,0 +1,163 @@
+# tb.mk: top-level testbench of ib_top (dv/tb, agents, env, tests) under Verilator.
+# Include from the top-level Makefile (paths relative to the repository root).
+#   make test-top            every top-level test, both configurations, the Spike trace
+#                            comparison and the agent self-test; prints PASS/FAIL per test and
+#                            "N passed, M failed"
+#   make test-top-ftl        one configuration (also test-top-channel)
+#   make tb-ftl              build the simulator only (also tb-channel)
+#   make test-top-ftl-<test> one test (names in TB_TESTS), e.g. test-top-ftl-rand
+#   make cov-top             coverage report of the last run (covergroups, per configuration)
+# Every test runs with a fixed seed, +verilator+rand+reset+2 (random initial state) and its own
+# cycle watchdog; a test that cannot run (missing tool, program, model) fails.
+
+TB_BUILD    ?= $(or $(BUILD_DIR),build)/tb
+TB_CONFIGS  := ftl channel
+TB_JOBS     ?= $(shell nproc 2>/dev/null || echo 2)
+VERILATOR   ?= verilator
+SPIKE       ?= spike
+PYTHON      ?= python3
+
+include dv/sw.mk
+ifndef MODEL_DPI_SRCS
+-include dv/model/model.mk
+endif
+
+# ib_top holds the core and the TCMs once it instantiates u_core; before that the testbench
+# builds without its probes and TCM backdoor (the tests that need them fail).
+TB_RTL ?= $(if $(shell grep -l 'u_core' rtl/top/ib_top.sv 2>/dev/null),1,0)
+
+TB_SRCS := $(shell sed -n 's/^\(dv\/.*\.sv\)$$/\1/p' dv/tb/ib_tb.f) \
+           $(wildcard dv/*/*.sv dv/*/*.svh dv/agents/*/*.sv)
+TB_VFLAGS := --binary --timing --assert --x-initial unique --x-assign unique --coverage-user \
+             --top-module ib_tb -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
+             --build-jobs $(TB_JOBS) -O2 \
+             $(if $(filter 1,$(TB_RTL)),+define+IB_TB_RTL,) \
+             -CFLAGS "-std=c++17 -O2 -I$(abspath $(MODEL_INC))"
+
+tb_cfg_define = $(if $(filter channel,$(1)),+define+IB_CFG_CHANNEL,)
+
+# Tests: name[:program]. "prog:<p>" runs program p; "axi_load:<p>" loads p through the slave
+# port first. The Spike comparison uses the traces of the prog runs (ftl).
+TB_PROG_TESTS := $(addprefix prog:,$(TB_PROGS))
+TB_TESTS ?= idle rand reset_traffic dma_tput dma_wait branch_perf ftl_ipc pipe_perf \
+            axi_load:c_mix $(TB_PROG_TESTS)
+# Not compared with Spike: impl_faults (AMO/LR/SC outside DTCM fault by this architecture's
+# choice, Spike allows them) and periph (the peripheral port's register file is a testbench
+# model that Spike does not have).
+TB_SPIKE_PROGS ?= $(filter-out impl_faults periph,$(TB_PROGS))
+
+tb_test_id   = $(subst :,-,$(1))
+tb_test_name = $(word 1,$(subst :, ,$(1)))
+tb_test_prog = $(word 2,$(subst :, ,$(1)))
+
+# $(1) config
+define tb_cfg_rules
+TB_SIM_$(1) := $(TB_BUILD)/$(1)/obj/Vib_tb
+
+$$(TB_SIM_$(1)): $(TB_SRCS) $(MODEL_DPI_SRCS) $(MODEL_DPI_PKG) $(shell find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f') dv/tb.mk
+	@test -n "$(MODEL_DPI_SRCS)" || { echo "tb: the reference model (dv/model/model.mk) is missing"; exit 1; }
+	@mkdir -p $(TB_BUILD)/$(1)
+	$(VERILATOR) $(TB_VFLAGS) $(call tb_cfg_define,$(1)) -Mdir $(TB_BUILD)/$(1)/obj \
+	  -f rtl/top.f $(MODEL_DPI_PKG) -f dv/tb/ib_tb.f $(abspath $(MODEL_DPI_SRCS)) \
+	  > $(TB_BUILD)/$(1)/build.log 2>&1 || { tail -40 $(TB_BUILD)/$(1)/build.log; exit 1; }
+
+.PHONY: tb-$(1) test-top-$(1)
+tb-$(1): $$(TB_SIM_$(1))
+
+test-top-$(1): $(foreach t,$(TB_TESTS),test-top-$(1)-$(call tb_test_id,$(t)))
+endef
+
+# $(1) config, $(2) test spec
+define tb_test_rules
+.PHONY: test-top-$(1)-$(call tb_test_id,$(2))
+test-top-$(1)-$(call tb_test_id,$(2)): $$(TB_SIM_$(1)) sw-$(1)
+	@mkdir -p $(TB_BUILD)/$(1)/logs $(TB_BUILD)/$(1)/cov $(TB_BUILD)/$(1)/trace
+	@rm -f $(TB_BUILD)/$(1)/logs/$(call tb_test_id,$(2)).result $(TB_BUILD)/$(1)/cov/$(call tb_test_id,$(2)).dat
+	@cd $(TB_BUILD)/$(1) && seed=$$$$(echo $(call tb_test_id,$(2)) | cksum | cut -c1-6) && \
+	  timeout 900 ./obj/Vib_tb +TEST=$(call tb_test_name,$(2)) \
+	  $(if $(call tb_test_prog,$(2)),+PROG=$(call tb_test_prog,$(2))) \
+	  $(if $(filter prog,$(call tb_test_name,$(2))),+TRACE=trace/$(call tb_test_prog,$(2)).trace) \
+	  +SW_DIR=$(abspath $(TB_SW_DIR))/$(1) \
+	  +verilator+seed+$$$$seed +verilator+rand+reset+2 \
+	  +verilator+coverage+file+cov/$(call tb_test_id,$(2)).dat \
+	  > logs/$(call tb_test_id,$(2)).log 2>&1; rc=$$$$?; \
+	  if [ $$$$rc -eq 0 ] && grep -q '^PASS ' logs/$(call tb_test_id,$(2)).log; then \
+	    echo "PASS $(1) $(call tb_test_id,$(2))" | tee logs/$(call tb_test_id,$(2)).result; \
+	  else \
+	    reason=$$$$(grep -m1 -E '^FAIL |%Error|%Fatal|Assertion failed' logs/$(call tb_test_id,$(2)).log | cut -c1-200); \
+	    echo "FAIL $(1) $(call tb_test_id,$(2)): rc $$$$rc $$$$reason" | tee logs/$(call tb_test_id,$(2)).result; \
+	  fi
+endef
+
+$(foreach c,$(TB_CONFIGS),$(eval $(call tb_cfg_rules,$(c))))
+$(foreach c,$(TB_CONFIGS),$(foreach t,$(TB_TESTS),$(eval $(call tb_test_rules,$(c),$(t)))))
+
+# Agent self-test: the DMA master against the AXI memory-model slave, 64- and 32-bit buses.
+TB_AGENT_SRCS := rtl/pkg/ib_isa_pkg.sv rtl/pkg/ib_pkg.sv dv/tb/ib_clk_rst_if.sv dv/tb/ib_axi_if.sv \
+                 dv/tb/ib_axi_sva.sv dv/agents/axi/ib_axi_pkg.sv dv/agents/axi_mem/ib_axi_mem_pkg.sv \
+                 dv/agents/axi_dma/ib_axi_dma_pkg.sv dv/tb/ib_agent_tb.sv
+TB_AGENT_SIM := $(TB_BUILD)/agents/obj/Vib_agent_tb
+
+$(TB_AGENT_SIM): $(TB_AGENT_SRCS) $(wildcard dv/agents/*/*.sv) dv/tb.mk
+	@mkdir -p $(TB_BUILD)/agents
+	$(VERILATOR) --binary --timing --assert --x-initial unique --x-assign unique \
+	  --top-module ib_agent_tb -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
+	  --build-jobs $(TB_JOBS) -Mdir $(TB_BUILD)/agents/obj +incdir+rtl/pkg +incdir+dv/agents/axi \
+	  +incdir+dv/agents/axi_mem +incdir+dv/agents/axi_dma $(TB_AGENT_SRCS) \
+	  > $(TB_BUILD)/agents/build.log 2>&1 || { tail -40 $(TB_BUILD)/agents/build.log; exit 1; }
+
+.PHONY: test-top-agents
+test-top-agents: $(TB_AGENT_SIM)
+	@for b in 8 4; do \
+	  rm -f $(TB_BUILD)/agents/bus$$b.result; \
+	  timeout 300 $(TB_AGENT_SIM) +BUS_BYTES=$$b +verilator+rand+reset+2 +verilator+seed+11 \
+	    > $(TB_BUILD)/agents/bus$$b.log 2>&1; rc=$$?; \
+	  if [ $$rc -eq 0 ] && grep -q '^PASS agents' $(TB_BUILD)/agents/bus$$b.log; then \
+	    echo "PASS agents bus$$b" | tee $(TB_BUILD)/agents/bus$$b.result; \
+	  else \
+	    echo "FAIL agents bus$$b: rc $$rc $$(grep -m1 -E '^FAIL|%Error' $(TB_BUILD)/agents/bus$$b.log)" \
+	      | tee $(TB_BUILD)/agents/bus$$b.result; \
+	  fi; \
+	done
+
+# Spike comparison (ftl images, the same ELF files the core ran).
+TB_SPIKE_ISA := rv32imac_zicntr_zihpm_zba_zbb_zbs_zbkb_zicond_zicsr_zifencei_zicbom
+.PHONY: test-top-spike
+test-top-spike: test-top-ftl
+	@mkdir -p $(TB_BUILD)/spike
+	@rm -f $(TB_BUILD)/spike/*.result
+	@for p in $(TB_SPIKE_PROGS); do \
+	  if ! command -v $(SPIKE) >/dev/null; then \
+	    echo "FAIL spike $$p: $(SPIKE) not found" | tee $(TB_BUILD)/spike/$$p.result; continue; fi; \
+	  timeout 300 $(SPIKE) --isa=$(TB_SPIKE_ISA) --priv=mu -m0x2000:0x1e000,0x10001000:0x1f000 \
+	    --log-commits --log=$(TB_BUILD)/spike/$$p.log $(TB_SW_DIR)/ftl/$$p.elf \
+	    > $(TB_BUILD)/spike/$$p.out 2>&1; \
+	  if $(PYTHON) dv/scripts/ib_spike_cmp.py $(TB_BUILD)/spike/$$p.log \
+	       $(TB_BUILD)/ftl/trace/$$p.trace $(TB_SW_DIR)/ftl/$$p.sym \
+	       > $(TB_BUILD)/spike/$$p.cmp 2>&1; then \
+	    echo "PASS spike $$p" | tee $(TB_BUILD)/spike/$$p.result; \
+	  else \
+	    echo "FAIL spike $$p: $$(tail -1 $(TB_BUILD)/spike/$$p.cmp)" | tee $(TB_BUILD)/spike/$$p.result; \
+	  fi; \
+	done
+
+# The summary lists every expected result; a test whose result file is missing did not run and
+# counts as failed.
+TB_RESULTS := $(foreach c,$(TB_CONFIGS),$(foreach t,$(TB_TESTS),\
+                $(TB_BUILD)/$(c)/logs/$(call tb_test_id,$(t)).result)) \
+              $(foreach p,$(TB_SPIKE_PROGS),$(TB_BUILD)/spike/$(p).result) \
+              $(TB_BUILD)/agents/bus8.result $(TB_BUILD)/agents/bus4.result
+
+.PHONY: test-top
+test-top: $(foreach c,$(TB_CONFIGS),test-top-$(c)) test-top-spike test-top-agents
+	@rm -f $(TB_BUILD)/summary.txt
+	@for f in $(TB_RESULTS); do \
+	  if [ -f $$f ]; then cat $$f; else echo "FAIL $$f: did not run"; fi; \
+	done > $(TB_BUILD)/summary.txt
+	@pass=$$(grep -c '^PASS' $(TB_BUILD)/summary.txt); fail=$$(grep -c '^FAIL' $(TB_BUILD)/summary.txt); \
+	  grep '^FAIL' $(TB_BUILD)/summary.txt || true; \
+	  echo "top-level: $$pass passed, $$fail failed"; test $$fail -eq 0
+
+.PHONY: cov-top
+cov-top:
+	@for c in $(TB_CONFIGS); do $(PYTHON) dv/scripts/ib_cov_report.py $$c $(TB_BUILD)/$$c/cov/*.dat; done

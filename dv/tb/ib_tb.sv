@@ -1,0 +1,264 @@
+// ib_tb: top-level testbench of ib_top. Generates the core (425 MHz), debug (100 MHz) and
+// watchdog (50 MHz) clocks, instantiates ib_top with the build's configuration and connects
+// every port to an interface (AXI ports through the 64-bit interface, padded in channel);
+// observes the core through ib_probe_if (paths in ib_tb_paths.svh); runs the test named by
+// +TEST=<name>. The protocol checkers are bound to ib_top by ib_top_bind.sv.
+`include "ib_tb_paths.svh"
+
+module ib_tb;
+
+  timeunit 1ps; timeprecision 1ps;
+
+  import ib_pkg::*;
+
+  localparam ib_cfg_t Cfg = IbCfgDefault;
+  localparam int unsigned AxiDw = Cfg.AxiDataWidth;
+  localparam int unsigned AxiSw = AxiDw / 8;
+  localparam int unsigned IrqN = Cfg.IrqSources;
+  localparam int unsigned CoreHalfPs = 1176;  // 2.353 ns period (rounded to 2.352 ns)
+  localparam int unsigned DbgHalfPs = 5000;
+  localparam int unsigned WdtHalfPs = 10000;
+
+  // ---------------------------------------------------------------------------------------------
+  // Clocks and interfaces
+  // ---------------------------------------------------------------------------------------------
+  logic clk = 1'b0;
+  logic dbg_clk = 1'b0;
+  logic wdt_clk = 1'b0;
+
+  always #(CoreHalfPs) clk = ~clk;
+  always #(DbgHalfPs) dbg_clk = ~dbg_clk;
+  always #(WdtHalfPs) wdt_clk = ~wdt_clk;
+
+  ib_clk_rst_if core_cr (.clk(clk));
+  ib_clk_rst_if dbg_cr (.clk(dbg_clk));
+  ib_clk_rst_if wdt_cr (.clk(wdt_clk));
+  ib_axi_if axi_i_if (
+      .clk  (clk),
+      .rst_n(core_cr.rst_n)
+  );
+  ib_axi_if axi_d_if (
+      .clk  (clk),
+      .rst_n(core_cr.rst_n)
+  );
+  ib_axi_if axi_s_if (
+      .clk  (clk),
+      .rst_n(core_cr.rst_n)
+  );
+  ib_periph_if periph_if (
+      .clk  (clk),
+      .rst_n(core_cr.rst_n)
+  );
+  ib_irq_if irq_if (
+      .clk  (clk),
+      .rst_n(core_cr.rst_n)
+  );
+  ib_apb_if apb_if (
+      .pclk   (dbg_clk),
+      .presetn(dbg_cr.rst_n)
+  );
+  ib_probe_if probe_if (
+      .clk  (clk),
+      .rst_n(core_cr.rst_n)
+  );
+  ib_tcm_bd_if bd_if ();
+
+  initial begin
+    core_cr.period_ps  = 2 * CoreHalfPs;
+    dbg_cr.period_ps   = 2 * DbgHalfPs;
+    wdt_cr.period_ps   = 2 * WdtHalfPs;
+    axi_i_if.bus_bytes = AxiSw;
+    axi_d_if.bus_bytes = AxiSw;
+    axi_s_if.bus_bytes = AxiSw;
+    irq_if.num_src     = IrqN;
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // DUT
+  // ---------------------------------------------------------------------------------------------
+  logic [AxiDw-1:0] d_wdata;
+  logic [AxiSw-1:0] d_wstrb;
+  logic [AxiDw-1:0] s_rdata;
+
+  assign axi_d_if.wdata = 64'(d_wdata);
+  assign axi_d_if.wstrb = 8'(d_wstrb);
+  assign axi_s_if.rdata = 64'(s_rdata);
+
+  ib_top #(
+      .Cfg(Cfg)
+  ) u_dut (
+      .clk_i            (clk),
+      .rst_ni           (core_cr.rst_n),
+      .hart_id_i        (probe_if.hart_id),
+      .boot_addr_i      (probe_if.boot_addr),
+      .fetch_enable_i   (probe_if.fetch_enable),
+      .m_axi_i_arid_o   (axi_i_if.arid),
+      .m_axi_i_araddr_o (axi_i_if.araddr),
+      .m_axi_i_arlen_o  (axi_i_if.arlen),
+      .m_axi_i_arsize_o (axi_i_if.arsize),
+      .m_axi_i_arburst_o(axi_i_if.arburst),
+      .m_axi_i_arlock_o (axi_i_if.arlock),
+      .m_axi_i_arcache_o(axi_i_if.arcache),
+      .m_axi_i_arprot_o (axi_i_if.arprot),
+      .m_axi_i_arqos_o  (axi_i_if.arqos),
+      .m_axi_i_arvalid_o(axi_i_if.arvalid),
+      .m_axi_i_arready_i(axi_i_if.arready),
+      .m_axi_i_rid_i    (axi_i_if.rid),
+      .m_axi_i_rdata_i  (axi_i_if.rdata[AxiDw-1:0]),
+      .m_axi_i_rresp_i  (axi_i_if.rresp),
+      .m_axi_i_rlast_i  (axi_i_if.rlast),
+      .m_axi_i_rvalid_i (axi_i_if.rvalid),
+      .m_axi_i_rready_o (axi_i_if.rready),
+      .m_axi_d_awid_o   (axi_d_if.awid),
+      .m_axi_d_awaddr_o (axi_d_if.awaddr),
+      .m_axi_d_awlen_o  (axi_d_if.awlen),
+      .m_axi_d_awsize_o (axi_d_if.awsize),
+      .m_axi_d_awburst_o(axi_d_if.awburst),
+      .m_axi_d_awlock_o (axi_d_if.awlock),
+      .m_axi_d_awcache_o(axi_d_if.awcache),
+      .m_axi_d_awprot_o (axi_d_if.awprot),
+      .m_axi_d_awqos_o  (axi_d_if.awqos),
+      .m_axi_d_awvalid_o(axi_d_if.awvalid),
+      .m_axi_d_awready_i(axi_d_if.awready),
+      .m_axi_d_wdata_o  (d_wdata),
+      .m_axi_d_wstrb_o  (d_wstrb),
+      .m_axi_d_wlast_o  (axi_d_if.wlast),
+      .m_axi_d_wvalid_o (axi_d_if.wvalid),
+      .m_axi_d_wready_i (axi_d_if.wready),
+      .m_axi_d_bid_i    (axi_d_if.bid),
+      .m_axi_d_bresp_i  (axi_d_if.bresp),
+      .m_axi_d_bvalid_i (axi_d_if.bvalid),
+      .m_axi_d_bready_o (axi_d_if.bready),
+      .m_axi_d_arid_o   (axi_d_if.arid),
+      .m_axi_d_araddr_o (axi_d_if.araddr),
+      .m_axi_d_arlen_o  (axi_d_if.arlen),
+      .m_axi_d_arsize_o (axi_d_if.arsize),
+      .m_axi_d_arburst_o(axi_d_if.arburst),
+      .m_axi_d_arlock_o (axi_d_if.arlock),
+      .m_axi_d_arcache_o(axi_d_if.arcache),
+      .m_axi_d_arprot_o (axi_d_if.arprot),
+      .m_axi_d_arqos_o  (axi_d_if.arqos),
+      .m_axi_d_arvalid_o(axi_d_if.arvalid),
+      .m_axi_d_arready_i(axi_d_if.arready),
+      .m_axi_d_rid_i    (axi_d_if.rid),
+      .m_axi_d_rdata_i  (axi_d_if.rdata[AxiDw-1:0]),
+      .m_axi_d_rresp_i  (axi_d_if.rresp),
+      .m_axi_d_rlast_i  (axi_d_if.rlast),
+      .m_axi_d_rvalid_i (axi_d_if.rvalid),
+      .m_axi_d_rready_o (axi_d_if.rready),
+      .s_axi_awid_i     (axi_s_if.awid),
+      .s_axi_awaddr_i   (axi_s_if.awaddr),
+      .s_axi_awlen_i    (axi_s_if.awlen),
+      .s_axi_awsize_i   (axi_s_if.awsize),
+      .s_axi_awburst_i  (axi_s_if.awburst),
+      .s_axi_awlock_i   (axi_s_if.awlock),
+      .s_axi_awcache_i  (axi_s_if.awcache),
+      .s_axi_awprot_i   (axi_s_if.awprot),
+      .s_axi_awqos_i    (axi_s_if.awqos),
+      .s_axi_awvalid_i  (axi_s_if.awvalid),
+      .s_axi_awready_o  (axi_s_if.awready),
+      .s_axi_wdata_i    (axi_s_if.wdata[AxiDw-1:0]),
+      .s_axi_wstrb_i    (axi_s_if.wstrb[AxiSw-1:0]),
+      .s_axi_wlast_i    (axi_s_if.wlast),
+      .s_axi_wvalid_i   (axi_s_if.wvalid),
+      .s_axi_wready_o   (axi_s_if.wready),
+      .s_axi_bid_o      (axi_s_if.bid),
+      .s_axi_bresp_o    (axi_s_if.bresp),
+      .s_axi_bvalid_o   (axi_s_if.bvalid),
+      .s_axi_bready_i   (axi_s_if.bready),
+      .s_axi_arid_i     (axi_s_if.arid),
+      .s_axi_araddr_i   (axi_s_if.araddr),
+      .s_axi_arlen_i    (axi_s_if.arlen),
+      .s_axi_arsize_i   (axi_s_if.arsize),
+      .s_axi_arburst_i  (axi_s_if.arburst),
+      .s_axi_arlock_i   (axi_s_if.arlock),
+      .s_axi_arcache_i  (axi_s_if.arcache),
+      .s_axi_arprot_i   (axi_s_if.arprot),
+      .s_axi_arqos_i    (axi_s_if.arqos),
+      .s_axi_arvalid_i  (axi_s_if.arvalid),
+      .s_axi_arready_o  (axi_s_if.arready),
+      .s_axi_rid_o      (axi_s_if.rid),
+      .s_axi_rdata_o    (s_rdata),
+      .s_axi_rresp_o    (axi_s_if.rresp),
+      .s_axi_rlast_o    (axi_s_if.rlast),
+      .s_axi_rvalid_o   (axi_s_if.rvalid),
+      .s_axi_rready_i   (axi_s_if.rready),
+      .periph_req_o     (periph_if.req),
+      .periph_we_o      (periph_if.we),
+      .periph_addr_o    (periph_if.addr),
+      .periph_be_o      (periph_if.be),
+      .periph_wdata_o   (periph_if.wdata),
+      .periph_rvalid_i  (periph_if.rvalid),
+      .periph_rdata_i   (periph_if.rdata),
+      .periph_err_i     (periph_if.err),
+      .irq_i            (irq_if.irq[IrqN-1:0]),
+      .nmi_i            (irq_if.nmi),
+      .dbg_pclk_i       (dbg_clk),
+      .dbg_presetn_i    (dbg_cr.rst_n),
+      .dbg_psel_i       (apb_if.psel),
+      .dbg_penable_i    (apb_if.penable),
+      .dbg_paddr_i      (apb_if.paddr),
+      .dbg_pwrite_i     (apb_if.pwrite),
+      .dbg_pwdata_i     (apb_if.pwdata),
+      .dbg_pstrb_i      (apb_if.pstrb),
+      .dbg_pprot_i      (apb_if.pprot),
+      .dbg_pready_o     (apb_if.pready),
+      .dbg_prdata_o     (apb_if.prdata),
+      .dbg_pslverr_o    (apb_if.pslverr),
+      .wdt_clk_i        (wdt_clk),
+      .wdt_rst_ni       (wdt_cr.rst_n),
+      .fault_o          (probe_if.fault),
+      .safe_state_o     (probe_if.safe_state),
+      .reset_req_o      (probe_if.reset_req)
+  );
+
+  // Write channels of the read-only instruction master stay idle.
+  assign axi_i_if.awvalid = 1'b0;
+  assign axi_i_if.wvalid  = 1'b0;
+  assign axi_i_if.bready  = 1'b0;
+
+  // ---------------------------------------------------------------------------------------------
+  // Probes into the core
+  // ---------------------------------------------------------------------------------------------
+`ifdef IB_TB_RTL
+  assign probe_if.retire         = `IB_TB_RETIRE;
+  assign probe_if.retire_present = 1'b1;
+  assign probe_if.dtcm_valid     = `IB_TB_DTCM_VALID;
+  assign probe_if.dtcm_gnt       = `IB_TB_DTCM_GNT;
+  assign probe_if.core_irq       = `IB_TB_CORE_IRQ;
+`else
+  assign probe_if.retire         = '0;
+  assign probe_if.retire_present = 1'b0;
+  assign probe_if.dtcm_valid     = 1'b0;
+  assign probe_if.dtcm_gnt       = 1'b0;
+  assign probe_if.core_irq       = '0;
+`endif
+
+  // ---------------------------------------------------------------------------------------------
+  // Test
+  // ---------------------------------------------------------------------------------------------
+  initial begin
+    ib_env_pkg::ib_tb_vifs     vifs = new();
+    ib_tests_pkg::ib_test_base test;
+    string                     name;
+    vifs.core_cr = core_cr;
+    vifs.dbg_cr  = dbg_cr;
+    vifs.wdt_cr  = wdt_cr;
+    vifs.axi_i   = axi_i_if;
+    vifs.axi_d   = axi_d_if;
+    vifs.axi_s   = axi_s_if;
+    vifs.periph  = periph_if;
+    vifs.irq     = irq_if;
+    vifs.apb     = apb_if;
+    vifs.probe   = probe_if;
+    vifs.bd      = bd_if;
+    if (!$value$plusargs("TEST=%s", name)) name = "idle";
+    test = ib_tests_pkg::ib_test_factory::create(name, vifs);
+    if (test == null) begin
+      $display("FAIL %s: unknown test", name);
+      $fatal(1, "unknown test %s", name);
+    end
+    test.run();
+  end
+
+endmodule : ib_tb

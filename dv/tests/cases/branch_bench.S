@@ -1,0 +1,145 @@
+/* branch_bench.S: branch microbenchmarks (results read by the branch_perf test). Fixed costs
+ * (mcycle reads, the mispredicted loop exit) cancel out: each figure is the difference of two
+ * runs of different lengths, or of two runs of the same instructions on different data.
+ *   0,1  unrolled groups (7 independent ADDs, a decrement, a NOP): cycles(96) - cycles(32), 64
+ *   2,3  loop of the same group with a taken BNEZ: cycles(320 iterations) - cycles(64), 256
+ *   4,5  bit loop, random bits (xorshift32 words): cycles, mispredicts
+ *   6,7  bit loop, alternating bits (0x55555555 words): cycles, mispredicts
+ *   8    branches executed by each bit loop
+ * The bit loop shifts the next bit out of a word loaded in advance and branches on it over one
+ * instruction: both runs execute the same instructions, only the direction pattern differs.
+ * Mispredicts are counted by mhpmcounter3 with the mispredict event (selector 8). */
+#include "ib_tb_asm.h"
+
+#define GROUP        \
+  addi t0, t0, 1;    \
+  addi t1, t1, 1;    \
+  addi t2, t2, 1;    \
+  addi t3, t3, 1;    \
+  addi t4, t4, 1;    \
+  addi t5, t5, 1;    \
+  addi a5, a5, 1
+
+#define WORDS 16
+
+  .text
+  .globl main
+main:
+  mv s9, ra
+  li t0, 8
+  csrw mhpmevent3, t0
+  /* unrolled: 32 and 96 groups */
+  .balign 8
+  csrr s10, mcycle
+  .rept 32
+  GROUP; addi a0, a0, -1; nop
+  .endr
+  csrr s11, mcycle
+  sub s5, s11, s10
+  .balign 8
+  csrr s10, mcycle
+  .rept 96
+  GROUP; addi a0, a0, -1; nop
+  .endr
+  csrr s11, mcycle
+  sub s11, s11, s10
+  sub s11, s11, s5
+  RESULT(0, s11)
+  li s11, 64
+  RESULT(1, s11)
+  /* loop: 64 and 320 iterations, each run after a warm-up run */
+  li a1, 64
+  call loop_run
+  mv s5, a0
+  li a1, 320
+  call loop_run
+  sub s11, a0, s5
+  RESULT(2, s11)
+  li s11, 256
+  RESULT(3, s11)
+  /* random words */
+  la s0, words
+  li t0, 0x2545f491
+  li t1, WORDS
+1:
+  slli t2, t0, 13
+  xor t0, t0, t2
+  srli t2, t0, 17
+  xor t0, t0, t2
+  slli t2, t0, 5
+  xor t0, t0, t2
+  sw t0, 0(s0)
+  addi s0, s0, 4
+  addi t1, t1, -1
+  bnez t1, 1b
+  call bit_loop
+  call bit_loop
+  RESULT(4, a0)
+  RESULT(5, a1)
+  /* alternating words */
+  la s0, words
+  li t0, 0x55555555
+  li t1, WORDS
+2:
+  sw t0, 0(s0)
+  addi s0, s0, 4
+  addi t1, t1, -1
+  bnez t1, 2b
+  call bit_loop
+  call bit_loop
+  RESULT(6, a0)
+  RESULT(7, a1)
+  li s11, WORDS * 32
+  RESULT(8, s11)
+  mv ra, s9
+  li a0, 0
+  ret
+
+/* loop_run(a1 = iterations): a0 = cycles of the second of two runs */
+loop_run:
+  li s8, 2
+1:
+  mv a0, a1
+  .balign 8
+  csrr s10, mcycle
+2:
+  GROUP
+  addi a0, a0, -1
+  bnez a0, 2b
+  csrr s11, mcycle
+  addi s8, s8, -1
+  bnez s8, 1b
+  sub a0, s11, s10
+  ret
+
+/* bit_loop: branches on the 32 bits of each of the WORDS words; a0 = cycles, a1 = mispredicts */
+bit_loop:
+  la s0, words
+  li s1, WORDS
+  csrr s10, mcycle
+  csrr s7, mhpmcounter3
+  .balign 8
+1:
+  lw s2, 0(s0)
+  addi s0, s0, 4
+  li s3, 32
+2:
+  andi t1, s2, 1
+  srli s2, s2, 1
+  beqz t1, 3f
+  addi a2, a2, 1
+3:
+  addi s3, s3, -1
+  bnez s3, 2b
+  addi s1, s1, -1
+  bnez s1, 1b
+  csrr s11, mcycle
+  csrr s6, mhpmcounter3
+  sub a0, s11, s10
+  sub a1, s6, s7
+  ret
+
+  .data
+  .balign 8
+words:
+  .space 4 * WORDS

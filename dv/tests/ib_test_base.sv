@@ -1,0 +1,171 @@
+// ib_test_base: common frame of the top-level tests. run() builds the environment, holds the
+// core in reset with fetch disabled, starts the agents and scoreboards and a cycle watchdog,
+// calls body(), then checks the scoreboards and prints the final line "PASS <name>" or
+// "FAIL <name>: <reason>" (a failure ends with $fatal, so the simulator exits non-zero).
+// Helpers: reset, image loading (backdoor), program runs to the tohost store, result words.
+virtual class ib_test_base;
+
+  string name;
+  ib_tb_vifs vifs;
+  ib_env env;
+  longint unsigned max_cycles = 400_000;  // watchdog, core cycles
+  string errors[$];
+  string sw_dir;  // directory of the built programs (+SW_DIR)
+
+  function new(string name, ib_tb_vifs vifs);
+    this.name = name;
+    this.vifs = vifs;
+    if (!$value$plusargs("SW_DIR=%s", sw_dir)) sw_dir = "";
+  endfunction
+
+  // The test's own steps.
+  pure virtual task body();
+
+  // Knobs set before the agents start.
+  virtual function void configure();
+  endfunction
+
+  function void fail(string msg);
+    errors.push_back(msg);
+    $display("[%0d] %s: error: %s", vifs.core_cr.cycle, name, msg);
+  endfunction
+
+  function void check(bit cond, string msg);
+    if (!cond) fail(msg);
+  endfunction
+
+  function void note(string msg);
+    $display("[%0d] %s: %s", vifs.core_cr.cycle, name, msg);
+  endfunction
+
+  function longint unsigned cycle();
+    return vifs.core_cr.cycle;
+  endfunction
+
+  task clks(int unsigned n);
+    vifs.core_cr.wait_clks(n);
+  endtask
+
+  // Asserts the core and debug resets (fetch disabled) and releases them after n cycles.
+  task reset_dut(int unsigned n = 8);
+    vifs.probe.fetch_enable = 1'b0;
+    fork
+      vifs.dbg_cr.pulse_reset(4);
+      vifs.wdt_cr.pulse_reset(4);
+    join_none
+    vifs.core_cr.pulse_reset(n);
+    clks(2);
+  endtask
+
+  task start_fetch();
+    @(negedge vifs.core_cr.clk);
+    vifs.probe.fetch_enable = 1'b1;
+  endtask
+
+  // Loads <sw_dir>/<prog>.vmem and .sym by backdoor (both TCMs cleared first); sets the boot
+  // address, the tohost word and the result area (symbol tb_result, tb_result_words words).
+  function ib_mem_image load_program(string prog);
+    ib_mem_image img = new();
+    if (sw_dir == "") begin
+      fail("no +SW_DIR given");
+      return img;
+    end
+    if (!img.load_vmem({sw_dir, "/", prog, ".vmem"})) begin
+      fail($sformatf("cannot read %s/%s.vmem", sw_dir, prog));
+      return img;
+    end
+    if (!img.load_syms({sw_dir, "/", prog, ".sym"})) begin
+      fail($sformatf("cannot read %s/%s.sym", sw_dir, prog));
+      return img;
+    end
+    load_image(img);
+    return img;
+  endfunction
+
+  function void load_image(ib_mem_image img);
+    if (!env.loader.available()) begin
+      fail("the TCM backdoor is not available in this build (no RTL)");
+      return;
+    end
+    env.loader.clear(0);
+    env.loader.clear(1);
+    env.loader.load(img);
+    use_image(img);
+  endfunction
+
+  // Boot address, tohost and result area of an image (loaded by any means).
+  function void use_image(ib_mem_image img);
+    vifs.probe.boot_addr = img.sym("_start");
+    env.sb.tohost_valid  = 1'b1;
+    env.sb.tohost_addr   = img.sym("tohost");
+    if (img.has_sym("tb_result")) begin
+      env.sb.result_base  = img.sym("tb_result");
+      env.sb.result_words = 64;
+    end
+    env.sb.clear_program_state();
+  endfunction
+
+  // Runs until the program stores to tohost (or max cycles); returns the exit code (value >> 1),
+  // or -1 on time-out. A value without bit 0 set is reported as an error.
+  task run_program(longint unsigned limit, output int code);
+    longint unsigned t0 = cycle();
+    code = -1;
+    if (!vifs.probe.fetch_enable) start_fetch();
+    while (!env.sb.tohost_seen && cycle() - t0 < limit && env.failure() == "") begin
+      vifs.core_cr.sleep_clks(64);
+    end
+    if (env.failure() != "") return;
+    if (!env.sb.tohost_seen) begin
+      fail($sformatf(
+           "program did not finish in %0d cycles (%0d instructions retired)", limit, env.sb.n_insn
+           ));
+      return;
+    end
+    if (env.sb.tohost_val[0] != 1'b1) fail($sformatf("tohost value %h", env.sb.tohost_val));
+    code = int'(env.sb.tohost_val >> 1);
+  endtask
+
+  function bit [31:0] result(int unsigned idx);
+    if (!env.sb.results.exists(idx)) begin
+      fail($sformatf("result word %0d was not written", idx));
+      return 0;
+    end
+    return env.sb.results[idx];
+  endfunction
+
+  local task watchdog();
+    while (cycle() < max_cycles) vifs.core_cr.sleep_clks(1000);
+    $display("FAIL %s: watchdog: %0d cycles", name, max_cycles);
+    $fatal(1, "watchdog");
+  endtask
+
+  task run();
+    string reason;
+    vifs.probe.hart_id      = 32'h0;
+    vifs.probe.boot_addr    = ib_pkg::IbCfgDefault.ItcmBase;
+    vifs.probe.fetch_enable = 1'b0;
+    fork
+      vifs.core_cr.power_on();
+      vifs.dbg_cr.power_on();
+      vifs.wdt_cr.power_on();
+    join
+    env = new(vifs);
+    configure();
+    env.start();
+    fork
+      watchdog();
+    join_none
+    note($sformatf("configuration %s", env.cfg_id == 1 ? "channel" : "ftl"));
+    body();
+    reason = env.failure();
+    if (reason != "") errors.push_front(reason);
+    if (errors.size() == 0) begin
+      $display("PASS %s", name);
+      $finish;
+    end else begin
+      $display("FAIL %s: %s", name, errors[0]);
+      $fatal(1, "test failed");
+    end
+  endtask
+
+endclass : ib_test_base

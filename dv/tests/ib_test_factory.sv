@@ -1,0 +1,60 @@
+// ib_test_factory: creates a test by name (+TEST=<name>).
+class ib_test_factory;
+
+  static function ib_test_base create(string name, ib_tb_vifs vifs);
+    ib_test_idle          t_idle;
+    ib_test_prog          t_prog;
+    ib_test_rand          t_rand;
+    ib_test_reset_traffic t_reset;
+    ib_test_dma_tput      t_dma_tput;
+    ib_test_dma_wait      t_dma_wait;
+    ib_test_axi_load      t_axi_load;
+    ib_test_branch_perf   t_branch;
+    ib_test_ftl_ipc       t_ftl;
+    ib_test_pipe_perf     t_pipe;
+    case (name)
+      "idle": begin
+        t_idle = new(vifs);
+        return t_idle;
+      end
+      "prog": begin
+        t_prog = new(vifs);
+        return t_prog;
+      end
+      "rand": begin
+        t_rand = new(vifs);
+        return t_rand;
+      end
+      "reset_traffic": begin
+        t_reset = new(vifs);
+        return t_reset;
+      end
+      "dma_tput": begin
+        t_dma_tput = new(vifs);
+        return t_dma_tput;
+      end
+      "dma_wait": begin
+        t_dma_wait = new(vifs);
+        return t_dma_wait;
+      end
+      "axi_load": begin
+        t_axi_load = new(vifs);
+        return t_axi_load;
+      end
+      "branch_perf": begin
+        t_branch = new(vifs);
+        return t_branch;
+      end
+      "ftl_ipc": begin
+        t_ftl = new(vifs);
+        return t_ftl;
+      end
+      "pipe_perf": begin
+        t_pipe = new(vifs);
+        return t_pipe;
+      end
+      default: return null;
+    endcase
+  endfunction
+
+endclass : ib_test_factory

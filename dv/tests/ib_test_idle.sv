@@ -1,0 +1,48 @@
+// ib_test_idle: ib_top out of reset with fetch disabled and every agent idle except the APB
+// debug master. Checks: the protocol checkers stay quiet; the AXI masters issue no request and
+// the peripheral port none; the fault outputs stay low; every APB access completes within the
+// driver's bound and, while the debug unit is not built, answers PSLVERR (integration
+// specification, state of the ports).
+class ib_test_idle extends ib_test_base;
+
+  function new(ib_tb_vifs vifs);
+    super.new("idle", vifs);
+    max_cycles = 20_000;
+  endfunction
+
+  task body();
+    ib_apb_pkg::ib_apb_txn t;
+    reset_dut();
+    fork
+      begin
+        for (int i = 0; i < 16; i++) begin
+          t       = new();
+          t.write = $urandom % 2;
+          t.addr  = 12'($urandom) & 12'hffc;
+          t.wdata = $urandom;
+          t.strb  = 4'hf;
+          env.apb.drv.transfer(t);
+          check(!t.timed_out, $sformatf("APB %s: no pready", t.sprint()));
+          check(t.slverr, $sformatf("APB %s: PSLVERR expected (debug unit not built)", t.sprint()));
+        end
+      end
+      begin
+        repeat (2000) begin
+          clks(1);
+          check(vifs.axi_i.arvalid !== 1'b1, "instruction master requested while idle");
+          check(vifs.axi_d.arvalid !== 1'b1 && vifs.axi_d.awvalid !== 1'b1,
+                "data master requested while idle");
+          check(vifs.periph.req !== 1'b1, "peripheral request while idle");
+          check(
+              vifs.probe.fault === 1'b0 && vifs.probe.safe_state === 1'b0 &&
+                vifs.probe.reset_req === 1'b0,
+              "fault outputs not low");
+          if (errors.size() != 0) break;
+        end
+      end
+    join
+    check(env.apb.mon.done_q.size() == 16, $sformatf(
+          "APB monitor saw %0d transfers", env.apb.mon.done_q.size()));
+  endtask
+
+endclass : ib_test_idle

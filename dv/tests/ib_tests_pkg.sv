@@ -1,0 +1,19 @@
+// ib_tests_pkg: the top-level tests of ib_top, one per file, and the factory that selects one.
+package ib_tests_pkg;
+
+  import ib_env_pkg::*;
+
+  `include "ib_test_base.sv"
+  `include "ib_test_idle.sv"
+  `include "ib_test_prog.sv"
+  `include "ib_test_rand.sv"
+  `include "ib_test_reset_traffic.sv"
+  `include "ib_test_dma_tput.sv"
+  `include "ib_test_dma_wait.sv"
+  `include "ib_test_axi_load.sv"
+  `include "ib_test_branch_perf.sv"
+  `include "ib_test_ftl_ipc.sv"
+  `include "ib_test_pipe_perf.sv"
+  `include "ib_test_factory.sv"
+
+endpackage : ib_tests_pkg
