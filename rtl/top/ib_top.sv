@@ -397,12 +397,32 @@ module ib_top
     s_ar.qos   = s_axi_arqos_i;
   end
 
-  assign s_axi_bid_o   = s_b.id;
-  assign s_axi_bresp_o = s_b.resp;
-  assign s_axi_rid_o   = s_r.id;
-  assign s_axi_rdata_o = s_r.data;
-  assign s_axi_rresp_o = s_r.resp;
-  assign s_axi_rlast_o = s_r.last;
+  // The port is closed (no ready, requests ignored) until the core-domain reset has been
+  // released: rst_ni reaches the slave two cycles late through the reset synchronizer, and an
+  // AXI master may start as soon as it sees its own reset released.
+  logic s_axi_en_q;
+  logic sl_aw_ready;
+  logic sl_w_ready;
+  logic sl_ar_ready;
+
+  always_ff @(posedge clk_i or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      s_axi_en_q <= 1'b0;
+    end else begin
+      s_axi_en_q <= 1'b1;
+    end
+  end
+
+  assign s_axi_awready_o = sl_aw_ready && s_axi_en_q;
+  assign s_axi_wready_o  = sl_w_ready && s_axi_en_q;
+  assign s_axi_arready_o = sl_ar_ready && s_axi_en_q;
+
+  assign s_axi_bid_o     = s_b.id;
+  assign s_axi_bresp_o   = s_b.resp;
+  assign s_axi_rid_o     = s_r.id;
+  assign s_axi_rdata_o   = s_r.data;
+  assign s_axi_rresp_o   = s_r.resp;
+  assign s_axi_rlast_o   = s_r.last;
 
   ib_axi_slave #(
       .Cfg      (Cfg),
@@ -414,18 +434,18 @@ module ib_top
   ) u_axi_slave (
       .clk_i           (clk_i),
       .rst_ni          (rst_core_n),
-      .aw_valid_i      (s_axi_awvalid_i),
+      .aw_valid_i      (s_axi_awvalid_i && s_axi_en_q),
       .aw_i            (s_aw),
-      .aw_ready_o      (s_axi_awready_o),
-      .w_valid_i       (s_axi_wvalid_i),
+      .aw_ready_o      (sl_aw_ready),
+      .w_valid_i       (s_axi_wvalid_i && s_axi_en_q),
       .w_i             (s_w),
-      .w_ready_o       (s_axi_wready_o),
+      .w_ready_o       (sl_w_ready),
       .b_valid_o       (s_axi_bvalid_o),
       .b_o             (s_b),
       .b_ready_i       (s_axi_bready_i),
-      .ar_valid_i      (s_axi_arvalid_i),
+      .ar_valid_i      (s_axi_arvalid_i && s_axi_en_q),
       .ar_i            (s_ar),
-      .ar_ready_o      (s_axi_arready_o),
+      .ar_ready_o      (sl_ar_ready),
       .r_valid_o       (s_axi_rvalid_o),
       .r_o             (s_r),
       .r_ready_i       (s_axi_rready_i),
