@@ -1,0 +1,422 @@
+Fetch and branch prediction
+===========================
+
+``ib_fetch`` holds the F1 and F2 stages, the realignment buffer, the instruction queue and the
+fetch port; ``ib_bpu`` (inside it) holds the gshare table, the BTB and the return stack. Ports
+are given in :doc:`interfaces` (``ib_fetch``); request and response structs are the package's
+``ib_imem_req_t`` and ``ib_mem_rsp_t`` (type parameters ``imem_req_t`` and ``mem_rsp_t``).
+
+Structure
+---------
+
+::
+
+   redirects (commit, EX, DE), repair --+
+                                        v
+            +--------- F1 -----------------------------------+
+            | PC select -> cur_pc ------------> imem_valid_o / imem_req_o (block = pc & ~7)
+            |              |                                  |
+            |              +--> ib_bpu lookup: ib_btb, ib_gshare, ib_ras (flop arrays)
+            |                   segment end, prediction, next pc, ghist / RAS checkpoint
+            |                   -> f1_pc (on grant)       -> request FIFO (2 entries)
+            +----------------------------------------------------+
+                                        |  imem_rsp_valid_i / imem_rsp_i (in order)
+            +--------- F2 ---------------v-------------------+
+            | drop (discard counter) or write the segment's halfwords with their
+            | metadata into ib_realign (8 halfwords, head at position 0)
+            +----------------------------------------------------+
+                                        |
+            +--------- DE (fetch side) --v-------------------+
+            | ib_realign: extract up to 2 instructions, consistency check -> repair
+            | ib_iq: 6-entry queue, head shown with bypass -> fe_valid_o / fe_instr_o
+            +----------------------------------------------------+
+
+=================  =========================================================================
+module             function
+=================  =========================================================================
+``ib_fetch``       F1 PC select, fetch port, outstanding and discard counters, request FIFO,
+                   F2 response handling; instantiates the modules below
+``ib_fetch_pkg``   internal structs of the front end (segment descriptor, buffer entry, taken
+                   target, repair)
+``ib_bpu``         segment prediction from BTB, gshare and return stack; speculative global
+                   history and return-stack pointer, their restore; training stage
+``ib_btb``         set-associative BTB, flop array, lookup port, training port, invalidate port
+``ib_gshare``      2-bit counters, flop array, lookup of four counters, training port
+``ib_ras``         return stack (entries and pointer)
+``ib_realign``     eight-halfword realignment buffer with its target FIFO, extraction,
+                   consistency check (repair)
+``ib_iq``          six-entry instruction queue with bypass
+=================  =========================================================================
+
+Stages
+------
+
+Timing of one fetch block from a TCM (one cycle from grant to response):
+
+======  ===================================================================================
+cycle   work
+======  ===================================================================================
+F1 (t)  PC select; BTB, gshare and return-stack lookup of the block; request of the block
+        address on the fetch port; on grant the next PC (prediction or sequential) is
+        registered and the request's segment descriptor enters the request FIFO
+F2      the response: per halfword error flags; the halfwords of the segment are written into
+        the realignment buffer at the end of the cycle
+DE      extraction of up to two instructions from the realignment buffer; with an empty queue
+        they are shown to decode in this cycle (bypass), otherwise they enter the queue behind
+        older ones
+======  ===================================================================================
+
+A redirect asserted in cycle t (F1) gives the target instruction to decode in cycle t+2, to IS in
+t+3 and to EX in t+4.
+
+Fetch blocks and segments
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A fetch block is the aligned 64-bit word at ``pc & ~7`` (four halfwords, offsets 0 to 3). A
+*segment* is the part of one block that is used: from the start halfword ``pc[2:1]`` to the last
+halfword chosen by the prediction (offset 3 when nothing is predicted taken). The first block after
+a redirect starts at the redirect PC's halfword; a predicted target starts at its halfword; other
+blocks start at offset 0. Only the segment's halfwords enter the realignment buffer.
+
+PC select (F1)
+--------------
+
+``cur_pc``, the PC whose block is looked up and requested in the cycle, is in priority order:
+
+1. commit redirect (``commit_redirect_i.pc``),
+2. execute redirect (``ex_redirect_i.pc``),
+3. decode redirect (``de_redirect_i.pc``),
+4. fetch repair (registered inside fetch, see `Consistency check and repair`_),
+5. ``boot_addr_i`` in the first cycle with ``fetch_enable_i`` high after reset,
+6. ``f1_pc``: the prediction or the sequential block registered by the last granted request,
+   or the same PC again when the last request was not granted.
+
+The lookup of ``cur_pc`` gives the next PC used when the request is granted: the predicted
+target, the halfword after a not-taken predicted branch when the block must be split (see
+`Prediction lookup`_), or the next block ``(pc & ~7) + 8``. Bit 0 of every PC is ignored.
+
+Requests are made only while ``fetch_enable_i`` is high; before the first enabled cycle after
+reset nothing is requested. Dropping ``fetch_enable_i`` later pauses requests; the PC is kept.
+
+Fetch port
+----------
+
+``imem_valid_o`` with ``imem_req_o.addr = cur_pc & ~7`` in F1; the request is taken when
+``imem_gnt_i`` is high in the same cycle. A request not granted (bank busy) is made again in the
+next cycle for the same block, or for a redirect target. Responses come in request order, one
+cycle after the grant from a TCM and possibly later from the I-cache; they are never
+back-pressured, so a request is made only when the response will fit:
+
+* outstanding: at most two granted requests without response (``MaxOutstanding = 2``). A request
+  is allowed when fewer than two are outstanding or a response arrives in the same cycle, so
+  ``imem_valid_o`` depends combinationally on ``imem_rsp_valid_i``: a memory side must not derive
+  its response valid from the request of the same cycle.
+* targets: see the target FIFO under `Realignment buffer`_.
+* room: the realignment buffer holds at most eight halfwords. Let ``R`` be its fill at the
+  start of the cycle, ``E`` the halfwords extracted in the cycle (gross: before the consistency
+  check), ``reserved`` the halfwords of all live outstanding segments (the one answering in this
+  cycle included) and ``4 - pc[2:1]`` the largest segment the new request can have (``pc`` the
+  registered ``f1_pc``). A request is made only when
+
+  ``R - E + reserved + 4 - pc[2:1] <= 8 + C``
+
+  evaluated as ``R + reserved + 4 - pc[2:1] <= 8 + E + C``, where the credit ``C`` is 2 when the
+  queue will have two free entries in the next cycle whatever decode takes (registered fill plus
+  this cycle's extraction at most ``IqEntries - 2``), and 0 otherwise. In a redirect or repair
+  cycle the buffer and the live requests are dropped, and at boot the buffer is empty, so the
+  check passes.
+
+The check depends on registered state and the extraction amount of the cycle only, not on the
+prediction, which decides the real segment length later in the cycle.
+
+Why the response fits: responses come in order, so every older live segment is written before the
+new one. With ``C = 0`` the bound holds without any later extraction. With ``C = 2`` the queue
+accepts the next two instructions of the stream whatever decode does, and both are complete
+before the new response is written (their halfwords are in the buffer or in older segments), so
+at least two halfwords leave the buffer first, unless the buffer and the older segments hold two
+halfwords or fewer, in which case the new segment fits anyway. Only a repair can stop that
+extraction, and a repair drops the buffer and every outstanding response in the next cycle; a
+response that does not fit is then not written (asserted: an overflow is followed by a repair).
+So ``R + reserved <= 8 + C`` holds at the start of every cycle except a repair cycle. Without the
+credit a halfword left over from a 32-bit instruction that spans two blocks would hold back
+every other request. With straight-line code and a TCM the check admits one block per cycle.
+
+Discarding responses of older requests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``outstanding`` counts granted requests without response (0 to 2); ``discard`` counts how many of
+the oldest of them are to be dropped. On a redirect (commit, EX, DE) or a repair, ``discard``
+becomes the number outstanding after the cycle (minus the response of the cycle, which is dropped
+too) and the request FIFO is emptied. A response with ``discard > 0`` decrements it and is dropped;
+otherwise it belongs to the head of the request FIFO. A fetch error on a dropped response, or on a
+wrong-path instruction dropped later, never traps.
+
+Error flags
+~~~~~~~~~~~
+
+Per halfword of the segment: ``err = rsp.err | rsp.uncorr[offset / 2]`` (uncorrectable ECC on the
+32-bit half that holds it, or a bus or access error for the block). Halfwords outside the segment
+are not used, so their errors are ignored. An extracted instruction carries
+``fetch_err = err(first halfword) | (32-bit & err(second halfword))`` and ``fetch_err_hi`` when
+only the second halfword of a 32-bit instruction has the error (mtval = pc + 2). The PMP check of
+fetch is not built yet; its result will be ORed into the same flags.
+
+Realignment buffer
+------------------
+
+Eight halfword entries, the oldest always at position 0. Each entry holds the halfword, its pc,
+its error flag and the prediction metadata of its segment:
+
+==============  =========================================================================
+field           meaning
+==============  =========================================================================
+``data``        the halfword
+``pc``          its address (bits 31:1)
+``err``         fetch error
+``pred_end``    the BTB hit of the segment ends on this halfword (its last halfword)
+``pred_taken``  that hit is predicted taken
+``ghist``       global history before the prediction of an instruction ending here
+``ras_ptr``     return-stack pointer before the segment's prediction
+==============  =========================================================================
+
+Each cycle the extracted halfwords (0 to 4) are removed at the head, the rest shifts down, and the
+segment of a live response is appended behind it. Extraction reads fixed positions 0 to 3 only,
+so the decode path has no pointer multiplexer.
+
+The target and the BTB way of a taken prediction are needed only by the instruction that ends on
+the flagged halfword, and taken predictions leave the buffer in order, so they are not copied into
+every entry: a four-entry target FIFO (``FeTgtEntries``) beside the buffer is pushed when a
+segment that ends in a taken prediction is written and popped when the instruction that ends on
+its flagged halfword is extracted (two pops in a cycle when both slots are predicted taken). A
+request is made only when the FIFO's fill plus the live outstanding segments that end taken is
+below four (the new segment may end taken too). The FIFO is emptied with the buffer.
+
+Extraction
+~~~~~~~~~~
+
+An instruction starts at position 0 (slot 0) or right after slot 0 (slot 1). It is compressed
+when its first halfword has bits ``[1:0] != 2'b11`` (one halfword) and 32-bit otherwise (two
+halfwords). Slot 0 is extracted when it is complete in the buffer and the queue has room for one;
+slot 1 when slot 0 is, it is complete and the queue has room for two. Room is ``IqEntries`` minus
+the registered queue fill, so extraction does not depend on ``de_take_i``.
+
+The fields of an extracted instruction: ``pc`` from its first halfword; ``insn`` the halfword(s)
+(compressed in [15:0], upper half zero); ``bp.btb_hit = pred_end``, ``bp.pred_taken``,
+``bp.ghist`` and ``bp.ras_ptr`` from its *last* halfword (the halfword whose segment made its
+prediction); ``bp.pred_target`` from the target FIFO (meaningful when ``pred_taken``).
+
+Nothing is extracted, and the buffer is emptied, while a redirect or a repair is asserted.
+
+Consistency check and repair
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Predictions come from tags and offsets, not from the instruction bits, so a BTB entry can be
+stale or alias. Two cases would give decode a wrong instruction or a prediction that cannot be
+true; both are caught at extraction:
+
+* a 32-bit instruction whose *first* halfword carries a taken prediction: its second halfword in
+  the buffer is the predicted target, not pc + 2;
+* an instruction predicted taken that is not a control transfer (predecode of the opcode: BRANCH,
+  JAL, JALR; C.J, C.JAL, C.BEQZ, C.BNEZ, C.JR, C.JALR).
+
+Such an instruction is not extracted (the older ones of the cycle are). In the next cycle the
+repair is asserted: fetch restarts at the instruction's pc with the global history and the
+return-stack pointer of its checkpoint, the realignment buffer, F2 and all outstanding responses
+are dropped (the queue is kept: everything in it is older), the BTB entry that made the prediction
+is invalidated at the end of that cycle, and the lookup of the restarted block is done without
+prediction (also when it is retried), so a stale entry cannot repeat the repair. A redirect in the
+same cycle wins over the repair (the instruction was on a wrong path); the entry is invalidated
+anyway.
+
+Other wrong predictions (wrong target, wrong direction, wrong type) leave the instruction bits
+intact and are resolved in EX. A not-taken prediction on a halfword that turns out not to be
+the last halfword of a conditional branch only shifts a zero into the history.
+
+Instruction queue and bypass
+----------------------------
+
+Six entries (``Cfg.IqEntries``) of ``ib_finstr_t`` in a circular buffer with head and tail
+pointers. Decode sees the first two of the queue followed by the instructions extracted in this
+cycle:
+
+=========  ======================  ==========================
+queue      ``fe_instr_o[0]``       ``fe_instr_o[1]``
+=========  ======================  ==========================
+empty      extracted 0 (bypass)    extracted 1
+1 entry    queue 0                 extracted 0
+2 or more  queue 0                 queue 1
+=========  ======================  ==========================
+
+``fe_valid_o`` is a thermometer of how many of these are valid. ``de_take_i`` (a thermometer,
+subset of ``fe_valid_o``) removes the first one or two. Extracted instructions are always written
+at the tail and ``de_take_i`` only advances the head (an instruction taken in the cycle it is
+extracted is written and passed over), so the late take signal from issue steers no data
+multiplexer. ``fill' = fill + extracted - taken`` never exceeds ``IqEntries`` because extraction
+is limited by the room of the registered fill. While any redirect input is asserted
+``fe_valid_o`` is zero and the queue is emptied (both pointers return to entry 0).
+
+Branch prediction
+-----------------
+
+BTB
+~~~
+
+``Cfg.BtbEntries`` entries in ``Cfg.BtbWays`` ways (ftl 64 in 32 sets of 2; channel 8 in 4 sets
+of 2). Each entry: valid, tag, halfword offset, type (``ib_cf_type_e``: branch, jump, call,
+return) and target (bits 31:1). An entry belongs to the block that holds the control transfer's
+*last* halfword, and its offset is that halfword's offset. A 32-bit branch at offset 3 of block A
+is therefore found in the lookup of block A + 8 at offset 0: the lookup of block A does not
+predict it, fetch continues sequentially into the next block, which holds the rest of the
+instruction, and that block's lookup redirects after halfword 0. The address after the control
+transfer is the last halfword + 2 for both lengths, which is the return address pushed for a
+call. Set index: block address bits ``[3 + log2(sets) - 1 : 3]``; tag: the bits above.
+
+Replacement: a hit on the training lookup (tag and offset) is written in place; otherwise the
+lowest invalid way, otherwise a round-robin way pointer of the set (advanced on each such
+install). Valid bits, the way pointers and the predictor's control state are reset; tags, offsets,
+types and targets are not.
+
+gshare
+~~~~~~
+
+``Cfg.GshareEntries`` 2-bit saturating counters (ftl 1024, channel 64), index width
+``n = log2(GshareEntries)``, global history of ``n`` bits. The index of a conditional branch is
+``last_halfword_address[n:1] xor ghist``, where ``ghist`` is the history before its prediction.
+The table is organized in rows of four counters: the lookup reads the row
+``block[n:3] xor ghist[n-1:2]`` and the counter of offset ``o`` is column ``o xor ghist[1:0]`` of
+that row, which is the same index. Taken when the counter's upper bit is set. Counters reset to
+weakly not taken (01). The instruction carries ``ghist`` (upper bits of the 10-bit field zero in
+channel).
+
+Return stack
+~~~~~~~~~~~~
+
+``Cfg.RasEntries`` entries (ftl 4, channel 2) and a pointer of ``log2(RasEntries)`` bits (the
+next free entry; the top is pointer - 1). A push writes at the pointer and increments it; a pop
+decrements it. Overflow wraps over the oldest entry, underflow wraps too (the prediction is then
+wrong and repaired in EX). The pointer is reset; the entries are not.
+
+Prediction lookup
+~~~~~~~~~~~~~~~~~
+
+In F1, for the block of ``cur_pc`` with start halfword ``s``:
+
+1. BTB: read the set, compare valid and tag of each way; hits at offsets ``>= s`` count. Lookups
+   after a repair count no hit.
+2. The first hit (lowest offset; the lowest way on equal offsets) is the predicted control
+   transfer. Its direction: taken for jump, call and return; the gshare counter for a branch.
+   Its target: the return-stack top for a return, the BTB target otherwise.
+3. Taken: the segment ends at the hit's offset, the next PC is the target; a call pushes the
+   address after its last halfword; a return pops.
+4. Not taken (branch): when another hit lies after it in the block, the segment ends at the
+   hit's offset and the next PC is the following halfword in the same block, so each segment
+   holds at most one prediction and every gshare index uses the history at its segment's start;
+   otherwise the segment runs to offset 3 and the next PC is the next block.
+5. No hit: the segment runs to offset 3, the next PC is the next block.
+
+The speculative global history shifts in the predicted direction of each predicted conditional
+branch, and the speculative return-stack pointer moves, when the request is granted. The segment
+descriptor (block, start, last halfword, hit, offset, direction, target, way, history and
+pointer at the segment start) goes with the request through the request FIFO to F2.
+
+Per-instruction checkpoint
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every extracted instruction carries in ``bp``: ``pred_taken``, ``pred_target``, ``btb_hit`` (the
+hit ended on its last halfword), ``ghist`` (history before its own prediction: the segment's start
+history, shifted by the not-taken prediction for halfwords after a not-taken hit) and
+``ras_ptr`` (pointer before the segment's push or pop). These are the values the lookup used, so
+training recomputes the same gshare index from ``pc`` and ``bp.ghist``.
+
+Restore of history and return stack
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In the cycle of the event, before the lookup of that cycle (the lookup of the redirect target uses
+the restored state):
+
+=======================  ==================================================================
+event                    restored state
+=======================  ==================================================================
+EX mispredict            ``ghist = bp.ghist`` shifted with the actual direction for a
+(``bp_update_valid_i``   conditional branch, ``bp.ghist`` otherwise; RAS pointer
+and ``mispredict``)      ``bp.ras_ptr``, then a call pushes pc + 2/4 and a return pops
+DE redirect              ``ghist`` and RAS pointer of the last instruction decode took (the
+                         JAL: decode does not take the instruction after it); a call pushes
+                         ``ret_addr``. Decode passes the JAL on marked predicted taken, so
+                         EX trains the BTB with it without a second redirect
+repair                   ``ghist`` and RAS pointer of the flagged halfword
+commit redirect          nothing (no checkpoint is given; the speculative state stays)
+=======================  ==================================================================
+
+Priority when several come together: EX, then DE, then repair. A value pushed in the same cycle
+is forwarded to the return-stack top of that cycle's lookup. Entries overwritten on a wrong path
+are not restored (only the pointer).
+
+Training
+~~~~~~~~
+
+``bp_update_i`` (registered in EX, at most one per cycle) is registered once more in the
+training stage and written one cycle after it arrives:
+
+* conditional branch: the counter at ``last_halfword_address[n:1] xor bp.ghist`` counts up when
+  taken, down when not taken (saturating);
+* taken control transfer: the BTB entry of its last halfword is written (in place on a hit, else
+  installed) with the actual target and type; also when it was predicted correctly, so a wrong
+  type is corrected;
+* not-taken branch that hits a BTB entry of another type: that entry is invalidated.
+
+A training write and a lookup of the same entry in one cycle: the lookup sees the old value.
+
+Costs in cycles
+---------------
+
+================================  ========================================================
+event                             cost
+================================  ========================================================
+predicted-taken control transfer  no fetch bubble: the target block is requested in the
+                                  cycle after the block holding the branch. A target in the
+                                  middle of a block gives a shorter segment.
+mispredict (EX redirect at t)     target requested at t (F1), in decode at t+2, in EX at t+4;
+                                  in t+2 decode gets only the instructions complete in the
+                                  target's segment (one when the next one spans into the
+                                  following block), the next block follows in t+3
+decode redirect (at t)            target requested at t, in decode at t+2
+repair (detected at t)            restart requested at t+1, in decode at t+3
+fetch port not granted            one cycle per retry
+================================  ========================================================
+
+Critical path: F1 ``cur_pc`` select -> BTB set read (flops) -> tag compare -> first-hit
+selection -> target or return-stack top -> next-PC multiplexer -> ``f1_pc``, in parallel with
+the history restore -> gshare row read -> column select -> direction. Both arrays are flops
+(ftl: BTB 64 x 60 bits, gshare 2,048 bits; both below the 4,096-bit macro threshold of the RAM
+wrappers), read without a clock edge so that a taken prediction costs no bubble. The fetch
+request valid depends on registered state and the extraction of the cycle, not on the lookup.
+
+Assertions
+----------
+
+At the end of the modules (``ifndef SYNTHESIS``): ``fe_valid_o`` is a thermometer; ``de_take_i``
+is a thermometer and a subset of ``fe_valid_o``; nothing valid while a redirect is asserted; queue
+fill at most ``IqEntries`` and its tail equal to head plus fill; realignment buffer fill at most 8,
+an overflowing response only in a cycle that detects a repair, and ``R + reserved <= 10``
+outside repair cycles; target FIFO within its four
+entries, never popped empty, and its fill plus the outstanding taken segments at most four;
+``outstanding <= 2``, ``discard <= outstanding``, no response without an outstanding request, the
+request FIFO holding exactly the live outstanding requests; no request without room or beyond two
+outstanding; extraction a thermometer within the queue room; the BTB lookup select one-hot on a
+hit, no duplicate BTB entry on training; one return-stack operation per cycle; a mispredict
+resolution comes with a redirect; request and decode valid never unknown.
+
+What was run
+------------
+
+Lint (Verilator ``-Wall``, slang) and the Yosys latch and loop check of ``ib_fetch`` for both
+configurations. During design a unit testbench outside the repository ran random RV32IC programs
+against an independent walk of the program, with random fetch-port grant and latency, error
+injection, EX, decode and commit redirects, wrong-path decode redirects, reset under traffic and
+the assertions on, and checked that each delivered instruction follows its predecessor's
+prediction; it also measured the redirect-to-decode latency (two cycles, three for a 32-bit
+target in the last halfword of a block) and, with a TCM-like port and decode taking two per
+cycle, about two instructions per cycle on straight-line code with mixed instruction lengths and
+through a loop closed by a predicted-taken branch. The committed tests of fetch and prediction
+are the top-level tests; the timing of the F1 path has not been signed off.

@@ -1,0 +1,430 @@
+// ib_fetch: instruction fetch, F1 and F2, with the realignment buffer, the instruction queue and
+// branch prediction (ib_bpu).
+// F1: PC select (commit > EX > DE redirect > repair > boot > predicted or sequential PC), lookup
+// of the 64-bit block in the predictor, request on the fetch port (valid/gnt; not granted: asked
+// again next cycle). At most two requests outstanding; a request is made only when the
+// realignment buffer has room for its response, which is never back-pressured.
+// F2: in-order response (one cycle after the grant from a TCM, later from the I-cache); the
+// responses of requests made before a redirect are counted and dropped; error flags per
+// halfword; the segment's halfwords enter the realignment buffer.
+// DE: up to two instructions extracted per cycle, shown to decode through the six-entry queue or
+// bypassing it when it is empty (fe_valid_o, fe_instr_o, de_take_i). A redirect asserted in
+// cycle t (F1) reaches decode in t+2. While a redirect input is asserted fe_valid_o is zero and
+// the queue, the buffer and F2 are dropped.
+module ib_fetch
+  import ib_pkg::*;
+  import ib_fetch_pkg::*;
+#(
+    parameter ib_cfg_t Cfg        = IbCfgDefault,
+    parameter type     imem_req_t = ib_pkg::ib_imem_req_t,
+    parameter type     mem_rsp_t  = ib_pkg::ib_mem_rsp_t
+) (
+    // Clock and reset
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    // Static inputs
+    input  logic            [31:0] boot_addr_i,              // first PC after reset
+    input  logic                   fetch_enable_i,           // requests only while high
+    // Redirects (registered by their producers, one cycle each)
+    input  logic                   commit_redirect_valid_i,
+    input  ib_redirect_t           commit_redirect_i,
+    input  logic                   ex_redirect_valid_i,
+    input  ib_redirect_t           ex_redirect_i,
+    input  logic                   de_redirect_valid_i,
+    input  ib_de_redirect_t        de_redirect_i,
+    // Resolution of a control transfer in EX (registered)
+    input  logic                   bp_update_valid_i,
+    input  ib_bp_update_t          bp_update_i,
+    // Fetch port
+    output logic                   imem_valid_o,
+    output imem_req_t              imem_req_o,
+    input  logic                   imem_gnt_i,
+    input  logic                   imem_rsp_valid_i,
+    input  mem_rsp_t               imem_rsp_i,
+    // To decode
+    output logic            [ 1:0] fe_valid_o,               // thermometer
+    output ib_finstr_t      [ 1:0] fe_instr_o,               // slot 0 older
+    input  logic            [ 1:0] de_take_i,                // thermometer, subset of fe_valid_o
+    // Performance event
+    output logic                   icache_miss_o
+);
+
+  localparam logic [1:0] MaxOutstanding = 2'd2;
+  localparam logic [3:0] BufHw = 4'd8;  // realignment buffer halfwords
+  localparam logic [2:0] Credit = 3'd2;  // halfwords of later extraction counted (see room)
+
+  if (Cfg.IqEntries < 2) begin : g_iq_err
+    $error("ib_fetch: Cfg.IqEntries must be at least 2");
+  end
+
+  // -----------------------------------------------------------------------------------------
+  // Redirects
+  // -----------------------------------------------------------------------------------------
+  logic          repair_valid;  // registered repair from the realignment buffer
+  ib_fe_repair_t repair;
+  logic          redirect_ext;  // a redirect input is asserted
+  logic          restart;  // redirect input or repair: drop buffer, F2 and responses
+
+  assign redirect_ext = commit_redirect_valid_i || ex_redirect_valid_i || de_redirect_valid_i;
+  assign restart      = redirect_ext || repair_valid;
+
+  // -----------------------------------------------------------------------------------------
+  // F1: PC select
+  // -----------------------------------------------------------------------------------------
+  logic       [FeHwPcW-1:0] f1_pc_q;  // next fetch pc[31:1] (prediction, sequential or retry)
+  logic       [FeHwPcW-1:0] f1_pc_d;
+  logic                     started_q;  // f1_pc_q holds a valid pc
+  logic                     suppress_q;  // the block after a repair is not yet granted
+  logic                     boot_now;  // first enabled cycle after reset
+  logic                     pc_valid;
+  logic       [FeHwPcW-1:0] cur_pc;  // pc looked up and requested in this cycle
+  logic                     suppress;  // no prediction for this cycle's block
+  logic                     fire;  // request granted
+  ib_fe_seg_t               lk_seg;
+  logic       [FeHwPcW-1:0] lk_next_pc;
+
+  assign boot_now = !started_q && fetch_enable_i;
+  assign pc_valid = started_q || boot_now || redirect_ext;
+
+  always_comb begin
+    if (commit_redirect_valid_i) begin
+      cur_pc = commit_redirect_i.pc[31:1];
+    end else if (ex_redirect_valid_i) begin
+      cur_pc = ex_redirect_i.pc[31:1];
+    end else if (de_redirect_valid_i) begin
+      cur_pc = de_redirect_i.pc[31:1];
+    end else if (repair_valid) begin
+      cur_pc = repair.pc;
+    end else if (boot_now) begin
+      cur_pc = boot_addr_i[31:1];
+    end else begin
+      cur_pc = f1_pc_q;
+    end
+  end
+
+  assign suppress = (repair_valid && !redirect_ext) || (suppress_q && !restart);
+  assign f1_pc_d  = fire ? lk_next_pc : cur_pc;
+
+  always_ff @(posedge clk_i) begin
+    f1_pc_q <= f1_pc_d;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      started_q  <= 1'b0;
+      suppress_q <= 1'b0;
+    end else begin
+      started_q  <= pc_valid;
+      suppress_q <= suppress && !fire;
+    end
+  end
+
+  // -----------------------------------------------------------------------------------------
+  // Branch prediction
+  // -----------------------------------------------------------------------------------------
+  logic [ IbGhistW-1:0] ckpt_ghist_q;  // checkpoint of the last instruction decode took
+  logic [IbRasPtrW-1:0] ckpt_ras_ptr_q;
+  logic                 de_restore;
+  logic                 rp_restore;
+
+  assign de_restore = de_redirect_valid_i && !commit_redirect_valid_i && !ex_redirect_valid_i;
+  assign rp_restore = repair_valid && !redirect_ext;
+
+  always_ff @(posedge clk_i) begin
+    if (de_take_i != 2'b00) begin
+      ckpt_ghist_q   <= de_take_i[1] ? fe_instr_o[1].bp.ghist : fe_instr_o[0].bp.ghist;
+      ckpt_ras_ptr_q <= de_take_i[1] ? fe_instr_o[1].bp.ras_ptr : fe_instr_o[0].bp.ras_ptr;
+    end
+  end
+
+  ib_bpu #(
+      .Cfg(Cfg)
+  ) u_bpu (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .lk_pc_i               (cur_pc),
+      .lk_suppress_i         (suppress),
+      .lk_fire_i             (fire),
+      .lk_seg_o              (lk_seg),
+      .lk_next_pc_o          (lk_next_pc),
+      .bp_update_valid_i     (bp_update_valid_i),
+      .bp_update_i           (bp_update_i),
+      .de_restore_valid_i    (de_restore),
+      .de_restore_ghist_i    (ckpt_ghist_q),
+      .de_restore_ras_ptr_i  (ckpt_ras_ptr_q),
+      .de_restore_push_i     (de_redirect_i.is_call),
+      .de_restore_push_addr_i(de_redirect_i.ret_addr[31:1]),
+      .rp_valid_i            (rp_restore),
+      .rp_ghist_i            (repair.ghist),
+      .rp_ras_ptr_i          (repair.ras_ptr),
+      .inv_valid_i           (repair_valid),
+      .inv_pc_i              (repair.flag_pc),
+      .inv_way_i             (repair.way)
+  );
+
+  // -----------------------------------------------------------------------------------------
+  // Fetch port: room and outstanding requests
+  // -----------------------------------------------------------------------------------------
+  logic [1:0] outst_q;  // granted requests without response
+  logic [1:0] outst_d;
+  logic [1:0] disc_q;  // oldest outstanding responses to drop
+  logic [1:0] disc_d;
+  logic [3:0] reserved_q;  // halfwords of live outstanding segments
+  logic [3:0] reserved_d;
+  logic [2:0] buf_gross;  // halfwords extracted this cycle (before the check)
+  logic [3:0] buf_fill;
+  logic [2:0] max_len;  // largest segment of a request from f1_pc_q
+  logic [4:0] room_need;  // fill + reserved + max_len (registered state only)
+  logic [2:0] buf_tgt_cnt;  // taken predictions held by the realignment buffer
+  logic [1:0] out_taken_q;  // live outstanding segments that end in a taken prediction
+  logic [1:0] out_taken_d;
+  logic       tgt_ok;  // the target FIFO has room for one more taken segment
+  logic       room_ok;
+  logic       outst_ok;
+  logic       rsp_drop;  // response of a request made before a redirect
+  logic       rsp_live;  // response of the request FIFO head
+
+  // Room: fill - extracted + reserved + max_len <= 8 + credit, from registered state and this
+  // cycle's extraction only. The credit counts later extraction: when the queue has two free
+  // entries next cycle whatever decode takes (room2_next), the first two instructions of the
+  // buffer and of the older outstanding segments are extracted before the new response is
+  // written (older responses come first), which frees the two halfwords of the credit or leaves
+  // enough room anyway. Only a repair can stop that extraction, and it drops the response.
+  // Without a redirect or boot cur_pc is f1_pc_q; after a redirect or a repair the buffer is
+  // dropped; at boot it is empty.
+  logic       room2_next;
+
+  assign max_len = 3'd4 - {1'b0, f1_pc_q[1:0]};
+  assign room_need = {1'b0, buf_fill} + {1'b0, reserved_q} + {2'b0, max_len};
+  assign tgt_ok = ({1'b0, buf_tgt_cnt} + {2'b0, out_taken_q}) < 4'(FeTgtEntries);
+  assign room_ok   = restart || boot_now ||
+                     (tgt_ok && (room_need <= ({1'b0, BufHw} + {2'b0, buf_gross} +
+                                               (room2_next ? {2'b0, Credit} : 5'd0))));
+
+  assign outst_ok = (outst_q != MaxOutstanding) || imem_rsp_valid_i;
+
+  assign imem_valid_o = fetch_enable_i && pc_valid && outst_ok && room_ok;
+  assign fire = imem_valid_o && imem_gnt_i;
+
+  always_comb begin
+    imem_req_o      = '0;
+    imem_req_o.addr = {cur_pc[FeHwPcW-1:2], 3'b000};
+  end
+
+  assign rsp_drop = imem_rsp_valid_i && (disc_q != 2'd0);
+  assign rsp_live = imem_rsp_valid_i && (disc_q == 2'd0);
+
+  assign outst_d  = outst_q + {1'b0, fire} - {1'b0, imem_rsp_valid_i};
+  assign disc_d   = restart ? (outst_q - {1'b0, imem_rsp_valid_i}) : (disc_q - {1'b0, rsp_drop});
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      outst_q    <= 2'd0;
+      disc_q     <= 2'd0;
+      reserved_q <= 4'd0;
+    end else begin
+      outst_q    <= outst_d;
+      disc_q     <= disc_d;
+      reserved_q <= reserved_d;
+    end
+  end
+
+  // -----------------------------------------------------------------------------------------
+  // Request FIFO: segment descriptors of live outstanding requests
+  // -----------------------------------------------------------------------------------------
+  ib_fe_seg_t       fifo_q   [2];
+  logic             rptr_q;
+  logic             wptr_q;
+  logic       [1:0] fcnt_q;
+  logic             rptr_d;
+  logic             wptr_d;
+  logic       [1:0] fcnt_d;
+  logic             push_ptr;
+  ib_fe_seg_t       head;
+  logic       [3:0] head_len;
+  logic       [3:0] seg_len;
+
+  assign head     = fifo_q[rptr_q];
+  assign head_len = {2'b0, head.last} - {2'b0, head.start} + 4'd1;
+  assign seg_len  = {2'b0, lk_seg.last} - {2'b0, lk_seg.start} + 4'd1;
+  assign push_ptr = restart ? 1'b0 : wptr_q;
+
+  always_comb begin
+    rptr_d = rptr_q;
+    wptr_d = wptr_q;
+    fcnt_d = fcnt_q;
+    if (restart) begin
+      rptr_d = 1'b0;
+      wptr_d = 1'b0;
+      fcnt_d = 2'd0;
+    end else if (rsp_live) begin
+      rptr_d = !rptr_q;
+      fcnt_d = fcnt_q - 2'd1;
+    end
+    if (fire) begin
+      wptr_d = !push_ptr;
+      fcnt_d = fcnt_d + 2'd1;
+    end
+  end
+
+  always_comb begin
+    reserved_d = reserved_q;
+    if (restart) begin
+      reserved_d = 4'd0;
+    end else if (rsp_live) begin
+      reserved_d = reserved_q - head_len;
+    end
+    if (fire) begin
+      reserved_d = reserved_d + seg_len;
+    end
+  end
+
+  always_comb begin
+    out_taken_d = out_taken_q;
+    if (restart) begin
+      out_taken_d = 2'd0;
+    end else if (rsp_live && head.pred_taken) begin
+      out_taken_d = out_taken_q - 2'd1;
+    end
+    if (fire && lk_seg.pred_taken) begin
+      out_taken_d = out_taken_d + 2'd1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fire) begin
+      fifo_q[push_ptr] <= lk_seg;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rptr_q      <= 1'b0;
+      wptr_q      <= 1'b0;
+      fcnt_q      <= 2'd0;
+      out_taken_q <= 2'd0;
+    end else begin
+      rptr_q      <= rptr_d;
+      wptr_q      <= wptr_d;
+      fcnt_q      <= fcnt_d;
+      out_taken_q <= out_taken_d;
+    end
+  end
+
+  // -----------------------------------------------------------------------------------------
+  // F2: error flags, write into the realignment buffer
+  // -----------------------------------------------------------------------------------------
+  logic       [3:0] wr_err;
+  logic             wr_valid;
+  logic       [1:0] iq_room;
+  logic       [1:0] ext_valid;
+  ib_finstr_t [1:0] ext_instr;
+
+  always_comb begin
+    for (int unsigned o = 0; o < 4; o++) begin
+      wr_err[o] = imem_rsp_i.err || imem_rsp_i.uncorr[o/2];
+    end
+  end
+
+  assign wr_valid = rsp_live && !restart;
+
+  // A live response that does not fit the buffer is not written; that happens only in a cycle
+  // that detects a repair (see room), and the repair drops everything in the next cycle.
+  logic buf_overflow;
+
+  ib_realign #(
+      .Cfg(Cfg)
+  ) u_realign (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .flush_i       (restart),
+      .wr_valid_i    (wr_valid),
+      .wr_seg_i      (head),
+      .wr_data_i     (imem_rsp_i.rdata),
+      .wr_err_i      (wr_err),
+      .room_i        (iq_room),
+      .ext_valid_o   (ext_valid),
+      .ext_instr_o   (ext_instr),
+      .gross_len_o   (buf_gross),
+      .tgt_cnt_o     (buf_tgt_cnt),
+      .overflow_o    (buf_overflow),
+      .fill_o        (buf_fill),
+      .repair_valid_o(repair_valid),
+      .repair_o      (repair)
+  );
+
+  // -----------------------------------------------------------------------------------------
+  // Instruction queue and decode view
+  // -----------------------------------------------------------------------------------------
+  ib_iq #(
+      .Cfg(Cfg)
+  ) u_iq (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (redirect_ext),
+      .ext_valid_i (ext_valid),
+      .ext_instr_i (ext_instr),
+      .room_o      (iq_room),
+      .room2_next_o(room2_next),
+      .fe_valid_o  (fe_valid_o),
+      .fe_instr_o  (fe_instr_o),
+      .de_take_i   (de_take_i)
+  );
+
+  // The I-cache is not built: fetch goes to the ITCM only.
+  assign icache_miss_o = 1'b0;
+
+  // Unused: bit 0 of redirect targets and return addresses (halfword aligned), corrected flags.
+  logic unused_pc_bits;
+  assign unused_pc_bits = ^{commit_redirect_i.pc[0], ex_redirect_i.pc[0], de_redirect_i.pc[0],
+                            de_redirect_i.ret_addr[0], boot_addr_i[0], imem_rsp_i.corr};
+
+`ifndef SYNTHESIS
+  // The assertions read the asynchronous reset in disable iff; no logic samples it.
+  /* verilator lint_off SYNCASYNCNET */
+  a_outst_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) outst_q <= MaxOutstanding);
+  a_disc_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) disc_q <= outst_q);
+  a_live_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fcnt_q == (outst_q - disc_q));
+  a_no_rsp_unasked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) imem_rsp_valid_i |-> (outst_q != 2'd0));
+  a_req_outst :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   fire |-> (outst_q < MaxOutstanding) || imem_rsp_valid_i);
+  a_req_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   imem_valid_o && !restart && !boot_now |->
+                   ({1'b0, buf_fill} - {2'b0, buf_gross} + {1'b0, reserved_q} +
+                    5'd4 - {3'b0, cur_pc[1:0]}) <= ({1'b0, BufHw} + {2'b0, Credit}));
+  // Holds at the start of every cycle except a repair cycle (the cycle before it extracted less
+  // than the room check assumed; the repair drops buffer and responses).
+  a_buf_reserved :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !repair_valid |-> ({1'b0, buf_fill} + {1'b0, reserved_q}) <=
+                                     ({1'b0, BufHw} + {2'b0, Credit}));
+  a_overflow_repair :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) buf_overflow |=> repair_valid);
+  a_tgt_reserved :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (32'(buf_tgt_cnt) + 32'(out_taken_q)) <= FeTgtEntries);
+  a_fe_valid_thermo :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fe_valid_o[1] |-> fe_valid_o[0]);
+  a_take_subset :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (!de_take_i[1] || de_take_i[0]) && ((de_take_i & ~fe_valid_o) == 2'b00));
+  a_redirect_hides :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) redirect_ext |-> fe_valid_o == 2'b00);
+  a_mispredict_redirects :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   bp_update_valid_i && bp_update_i.mispredict |->
+                   ex_redirect_valid_i || commit_redirect_valid_i);
+  a_req_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(imem_valid_o));
+  a_fe_valid_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(fe_valid_o));
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule : ib_fetch

@@ -1,0 +1,378 @@
+// ib_realign: eight-halfword realignment buffer with extraction of up to two instructions.
+// Write (end of F2): the halfwords start..last of a live fetch response are appended behind the
+// entries that remain after this cycle's extraction. A response that does not fit is not
+// written (overflow_o, combinational): the caller drops it and fetches it again.
+// Extraction (DE, combinational from registers): slot 0 at position 0, slot 1 right after it;
+// compressed when bits [1:0] != 2'b11. An instruction is extracted when complete and the queue
+// has room (room_i, from registered state). The entries hold oldest-first at position 0.
+// Targets of taken predictions are held in a FIFO of FeTgtEntries beside the buffer (pushed
+// with their segment, popped with the instruction that ends on the flagged halfword); the
+// caller requests only while tgt_cnt_o plus its outstanding taken segments leaves room.
+// Consistency check: an instruction whose first halfword carries a taken prediction while it is
+// 32-bit (halves not contiguous), or that is predicted taken without being a control transfer,
+// is not extracted; repair_valid_o is asserted in the next cycle (registered) with its pc and
+// checkpoint. flush_i empties the buffer and stops extraction and repair detection.
+module ib_realign
+  import ib_isa_pkg::*;
+  import ib_pkg::*;
+  import ib_fetch_pkg::*;
+#(
+    parameter ib_cfg_t Cfg = IbCfgDefault
+) (
+    // Clock and reset
+    input  logic                 clk_i,
+    input  logic                 rst_ni,
+    input  logic                 flush_i,         // redirect or repair: drop everything
+    // Write from F2
+    input  logic                 wr_valid_i,      // live response
+    input  ib_fe_seg_t           wr_seg_i,        // its segment descriptor
+    input  logic          [63:0] wr_data_i,       // the 64-bit block
+    input  logic          [ 3:0] wr_err_i,        // fetch error per halfword
+    // Extraction
+    input  logic          [ 1:0] room_i,          // queue can take this many (0 to 2)
+    output logic          [ 1:0] ext_valid_o,     // thermometer
+    output ib_finstr_t    [ 1:0] ext_instr_o,
+    output logic          [ 2:0] gross_len_o,     // halfwords extracted (before the check)
+    output logic          [ 3:0] fill_o,          // halfwords held (registered)
+    output logic          [ 2:0] tgt_cnt_o,       // taken predictions held (registered)
+    output logic                 overflow_o,      // the live response does not fit
+    // Repair (registered)
+    output logic                 repair_valid_o,
+    output ib_fe_repair_t        repair_o
+);
+
+  localparam int unsigned Hw = 8;  // entries
+  localparam logic [3:0] HwCount = 4'd8;
+  localparam int unsigned GhW = $clog2(Cfg.GshareEntries);  // history bits in use
+
+  ib_fe_hw_t [Hw-1:0] hw_q;
+  logic      [   3:0] cnt_q;
+
+  // -----------------------------------------------------------------------------------------
+  // Instruction boundaries
+  // -----------------------------------------------------------------------------------------
+  logic               rvc0;
+  logic               rvc1;
+  logic      [   2:0] len0;  // halfwords of slot 0
+  logic      [   2:0] len1;
+  logic      [   2:0] len01;  // halfwords of both
+  ib_fe_hw_t          s1_first;  // first halfword of slot 1
+  ib_fe_hw_t          s1_second;
+  logic               full0;  // slot 0 complete in the buffer
+  logic               full1;
+
+  assign rvc0      = (hw_q[0].data[1:0] != 2'b11);
+  assign len0      = rvc0 ? 3'd1 : 3'd2;
+  assign s1_first  = rvc0 ? hw_q[1] : hw_q[2];
+  assign s1_second = rvc0 ? hw_q[2] : hw_q[3];
+  assign rvc1      = (s1_first.data[1:0] != 2'b11);
+  assign len1      = rvc1 ? 3'd1 : 3'd2;
+  assign len01     = len0 + len1;
+  assign full0     = ({1'b0, cnt_q} >= {2'b0, len0});
+  assign full1     = ({1'b0, cnt_q} >= {2'b0, len01});
+
+  // -----------------------------------------------------------------------------------------
+  // Instruction fields and consistency check
+  // -----------------------------------------------------------------------------------------
+  // Control transfer by its opcode (32-bit: BRANCH, JAL, JALR; compressed: C.J, C.JAL, C.BEQZ,
+  // C.BNEZ, C.JR, C.JALR). Bit 12 only tells C.JR from C.JALR, both control transfers.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic is_cti(logic [15:0] insn, logic rvc);
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic q1;
+    logic q2;
+    if (!rvc) begin
+      return (insn[6:0] == OPC_BRANCH) || (insn[6:0] == OPC_JAL) || (insn[6:0] == OPC_JALR);
+    end
+    q1 = (insn[1:0] == 2'b01) && ((insn[15:13] == 3'b001) || (insn[15:13] == 3'b101) ||
+                                  (insn[15:13] == 3'b110) || (insn[15:13] == 3'b111));
+    q2 = (insn[1:0] == 2'b10) && (insn[15:13] == 3'b100) && (insn[11:7] != 5'd0) &&
+         (insn[6:2] == 5'd0);
+    return q1 || q2;
+  endfunction
+
+  // The prediction fields come from the instruction's last halfword (the target from the
+  // target FIFO); the second halfword's pc is the first one's + 2.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic ib_finstr_t make_instr(ib_fe_hw_t first, ib_fe_hw_t second, logic rvc);
+    /* verilator lint_on UNUSEDSIGNAL */
+    ib_finstr_t i;
+    i = '0;
+    i.pc = {first.pc, 1'b0};
+    i.insn = rvc ? {16'h0, first.data} : {second.data, first.data};
+    i.is_rvc = rvc;
+    i.fetch_err = first.err || (!rvc && second.err);
+    i.fetch_err_hi = !first.err && !rvc && second.err;
+    i.bp.btb_hit = rvc ? first.pred_end : second.pred_end;
+    i.bp.pred_taken  = rvc ? (first.pred_end && first.pred_taken) :
+                             (second.pred_end && second.pred_taken);
+    i.bp.ghist = rvc ? first.ghist : second.ghist;
+    i.bp.ras_ptr = rvc ? first.ras_ptr : second.ras_ptr;
+    return i;
+  endfunction
+
+  ib_finstr_t ins0;
+  ib_finstr_t ins1;
+  logic       split_bad0;  // 32-bit with a taken prediction on its first halfword
+  logic       split_bad1;
+  logic       bad0;
+  logic       bad1;
+
+  // -----------------------------------------------------------------------------------------
+  // Target FIFO
+  // -----------------------------------------------------------------------------------------
+  localparam int unsigned TgtPtrW = $clog2(FeTgtEntries);
+
+  ib_fe_tgt_t tgt_q[FeTgtEntries];
+  logic [TgtPtrW-1:0] tgt_head_q;
+  logic [2:0] tgt_cnt_q;
+  ib_fe_tgt_t tgt0;  // target of the first taken prediction in the buffer
+  ib_fe_tgt_t tgt1;  // the second
+  ib_fe_tgt_t tgt_s1;  // target of slot 1 (after a taken slot 0: the second)
+
+  assign tgt0 = tgt_q[tgt_head_q];
+  assign tgt1 = tgt_q[tgt_head_q+TgtPtrW'(1)];
+
+  always_comb begin
+    ins0                = make_instr(hw_q[0], hw_q[1], rvc0);
+    ins0.bp.pred_target = {tgt0.target, 1'b0};
+  end
+
+  assign tgt_s1 = ins0.bp.pred_taken ? tgt1 : tgt0;
+
+  always_comb begin
+    ins1                = make_instr(s1_first, s1_second, rvc1);
+    ins1.bp.pred_target = {tgt_s1.target, 1'b0};
+  end
+
+  assign split_bad0 = !rvc0 && hw_q[0].pred_end && hw_q[0].pred_taken;
+  assign split_bad1 = !rvc1 && s1_first.pred_end && s1_first.pred_taken;
+  assign bad0       = split_bad0 || (ins0.bp.pred_taken && !is_cti(ins0.insn[15:0], rvc0));
+  assign bad1       = split_bad1 || (ins1.bp.pred_taken && !is_cti(ins1.insn[15:0], rvc1));
+
+  // -----------------------------------------------------------------------------------------
+  // Extraction
+  // -----------------------------------------------------------------------------------------
+  logic       cand0;  // slot 0 would be extracted, before the consistency check
+  logic       cand1;
+  logic       ext0;
+  logic       ext1;
+  logic [2:0] ext_len;  // halfwords removed this cycle
+  logic [2:0] gross_len;  // halfwords removed without the consistency check
+
+  assign cand0          = !flush_i && full0 && (room_i != 2'd0);
+  assign cand1          = cand0 && full1 && (room_i == 2'd2);
+  assign ext0           = cand0 && !bad0;
+  assign ext1           = ext0 && cand1 && !bad1;
+
+  assign ext_valid_o    = {ext1, ext0};
+  assign ext_instr_o[0] = ins0;
+  assign ext_instr_o[1] = ins1;
+
+  always_comb begin
+    ext_len = 3'd0;
+    if (ext1) begin
+      ext_len = len01;
+    end else if (ext0) begin
+      ext_len = len0;
+    end
+  end
+
+  always_comb begin
+    gross_len = 3'd0;
+    if (cand1) begin
+      gross_len = len01;
+    end else if (cand0) begin
+      gross_len = len0;
+    end
+  end
+
+  assign gross_len_o = gross_len;
+  assign fill_o      = cnt_q;
+
+  // -----------------------------------------------------------------------------------------
+  // Shift and append
+  // -----------------------------------------------------------------------------------------
+  logic      [   3:0] keep;  // entries that remain, moved to the head
+  logic      [   2:0] wr_len;  // halfwords of the segment written
+  ib_fe_hw_t [   3:0] wr_hw;  // the segment's halfwords, first at index 0
+  ib_fe_hw_t [Hw-1:0] hw_d;
+  logic      [   3:0] cnt_d;
+
+  logic               wr_fit;  // the live response fits behind the remaining entries
+  logic               wr_en;  // write it
+
+  assign keep       = cnt_q - {1'b0, ext_len};
+  assign wr_len     = {1'b0, wr_seg_i.last} - {1'b0, wr_seg_i.start} + 3'd1;
+  assign wr_fit     = ({1'b0, keep} + {2'b0, wr_len}) <= {1'b0, HwCount};
+  assign wr_en      = wr_valid_i && !flush_i && wr_fit;
+  assign overflow_o = wr_valid_i && !flush_i && !wr_fit;
+
+  // Halfword j of the segment is block halfword start + j.
+  always_comb begin
+    for (int unsigned j = 0; j < 4; j++) begin
+      logic [1:0] off;
+      off                 = wr_seg_i.start + 2'(j);
+      wr_hw[j]            = '0;
+      wr_hw[j].data       = wr_data_i[16*off+:16];
+      wr_hw[j].pc         = {wr_seg_i.block, off};
+      wr_hw[j].err        = wr_err_i[off];
+      wr_hw[j].pred_end   = wr_seg_i.pred_valid && (off == wr_seg_i.pred_off);
+      wr_hw[j].pred_taken = wr_seg_i.pred_taken;
+      wr_hw[j].ghist      = wr_seg_i.ghist;
+      wr_hw[j].ras_ptr    = wr_seg_i.ras_ptr;
+      // Halfwords after a not-taken prediction follow its history shift.
+      if (wr_seg_i.pred_valid && !wr_seg_i.pred_taken && (off > wr_seg_i.pred_off)) begin
+        wr_hw[j].ghist          = '0;
+        wr_hw[j].ghist[GhW-1:0] = {wr_seg_i.ghist[GhW-2:0], 1'b0};
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < Hw; i++) begin
+      logic [2:0] src;  // source entry of the shift (used while i < keep, so < 8)
+      logic [3:0] wpos;  // index into the written segment
+      src     = 3'(i) + ext_len;
+      wpos    = 4'(i) - keep;
+      hw_d[i] = hw_q[i];
+      if (4'(i) < keep) begin
+        hw_d[i] = hw_q[src];
+      end else if (wr_en && ({1'b0, wpos} < {2'b0, wr_len})) begin
+        hw_d[i] = wr_hw[wpos[1:0]];
+      end
+    end
+  end
+
+  always_comb begin
+    if (flush_i) begin
+      cnt_d = 4'd0;
+    end else if (wr_en) begin
+      cnt_d = keep + {1'b0, wr_len};
+    end else begin
+      cnt_d = keep;
+    end
+  end
+
+  // Halfword contents: datapath (no reset), written when entries move or arrive.
+  always_ff @(posedge clk_i) begin
+    if (wr_en || ext_len != 3'd0) begin
+      hw_q <= hw_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cnt_q <= 4'd0;
+    end else begin
+      cnt_q <= cnt_d;
+    end
+  end
+
+  // -----------------------------------------------------------------------------------------
+  // Repair
+  // -----------------------------------------------------------------------------------------
+  logic          rep0;
+  logic          rep1;
+  ib_fe_repair_t rep_d;
+  logic          repair_q;
+  ib_fe_repair_t repair_data_q;
+
+  assign rep0 = cand0 && bad0;
+  assign rep1 = ext0 && cand1 && bad1;
+
+  // The halfword that carried the prediction: the first one of a split 32-bit instruction,
+  // otherwise the last one.
+  logic [2:0] flag_pos;
+
+  always_comb begin
+    if (rep0) begin
+      flag_pos = (split_bad0 || rvc0) ? 3'd0 : 3'd1;
+      rep_d.pc = hw_q[0].pc;
+    end else begin
+      flag_pos = (split_bad1 || rvc1) ? len0 : len0 + 3'd1;
+      rep_d.pc = s1_first.pc;
+    end
+    rep_d.flag_pc = hw_q[flag_pos].pc;
+    rep_d.way     = rep0 ? tgt0.way : tgt_s1.way;
+    rep_d.ghist   = hw_q[flag_pos].ghist;
+    rep_d.ras_ptr = hw_q[flag_pos].ras_ptr;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      repair_q <= 1'b0;
+    end else begin
+      repair_q <= rep0 || rep1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rep0 || rep1) begin
+      repair_data_q <= rep_d;
+    end
+  end
+
+  // -----------------------------------------------------------------------------------------
+  // Target FIFO update
+  // -----------------------------------------------------------------------------------------
+  logic               tgt_push;
+  logic [        1:0] tgt_pop;
+  logic [TgtPtrW-1:0] tgt_tail;
+
+  assign tgt_push = wr_en && wr_seg_i.pred_valid && wr_seg_i.pred_taken;
+  assign tgt_pop  = {1'b0, ext0 && ins0.bp.pred_taken} + {1'b0, ext1 && ins1.bp.pred_taken};
+  assign tgt_tail = tgt_head_q + TgtPtrW'(tgt_cnt_q);
+
+  always_ff @(posedge clk_i) begin
+    if (tgt_push) begin
+      tgt_q[tgt_tail] <= '{target: wr_seg_i.pred_target, way: wr_seg_i.pred_way};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tgt_head_q <= '0;
+      tgt_cnt_q  <= 3'd0;
+    end else if (flush_i) begin
+      tgt_head_q <= '0;
+      tgt_cnt_q  <= 3'd0;
+    end else begin
+      tgt_head_q <= tgt_head_q + TgtPtrW'(tgt_pop);
+      tgt_cnt_q  <= tgt_cnt_q + {2'b0, tgt_push} - {1'b0, tgt_pop};
+    end
+  end
+
+  assign tgt_cnt_o      = tgt_cnt_q;
+
+  assign repair_valid_o = repair_q;
+  assign repair_o       = repair_data_q;
+
+`ifndef SYNTHESIS
+  // The assertions read the asynchronous reset in disable iff; no logic samples it.
+  /* verilator lint_off SYNCASYNCNET */
+  a_fill_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cnt_q <= HwCount);
+  a_fill_next :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cnt_d <= HwCount);
+  a_ext_thermo :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ext_valid_o[1] |-> ext_valid_o[0]);
+  a_ext_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   {1'b0, ext_valid_o[1]} + {1'b0, ext_valid_o[0]} <= room_i);
+  a_seg_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   wr_valid_i |-> wr_seg_i.start <= wr_seg_i.last);
+  a_tgt_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(tgt_cnt_q) <= FeTgtEntries);
+  a_tgt_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   tgt_push |-> (32'(tgt_cnt_q) - 32'(tgt_pop) < FeTgtEntries));
+  a_tgt_no_underflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) {1'b0, tgt_pop} <= tgt_cnt_q);
+  a_no_ext_flush :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_i |-> ext_valid_o == 2'b00);
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule : ib_realign
