@@ -1,0 +1,51 @@
+Known issues
+============
+
+Every failing test, missed target, feature not yet built and known weakness, a line each with its
+reason. The README's list is this one.
+
+Failing tests and missed targets
+--------------------------------
+
+* ``branch_perf`` (ftl and channel) fails: the mispredict cost it measures is above the
+  four-cycle target (about 4.5 cycles). The redirect itself takes the specified four cycles to
+  bring the target into EX; the loop target of the benchmark sits at halfword 1 of its fetch
+  block with a 32-bit instruction spanning into the next block, so the first decode cycle after
+  the redirect gets one instruction instead of two. Fetching the two banks' blocks together on a
+  redirect would remove it; not done.
+
+Features not built
+------------------
+
+* I-cache and the AXI4 instruction master: a fetch outside the ITCM completes with a bus error
+  and the instruction carries an instruction access fault. The master never requests.
+* D-cache, the uncached path and the AXI4 data master: loads from AXI memory take a load access
+  fault, stores to AXI memory a store access fault; accesses to the AXI device region answer an
+  error (access fault). The master never requests. Zicbom operations are no-operations.
+* Interrupt controller and machine timer: ``irq_i`` is not used, no maskable interrupt is raised,
+  ``time`` reads zero. The interrupt-latency target (20 cycles) is not measured. The core has the
+  acknowledge outputs the controller will use.
+* Core-local registers (interrupt controller, timer, fault collector, TCM and scrubber
+  configuration): accesses answer an error (access fault). The TCM starvation limit is its reset
+  value from the configuration.
+* Run-control debug: the APB port completes every access with PSLVERR; no halt, step or
+  abstract access; EBREAK always traps.
+* Fault collector and watchdogs: error events of the TCMs are produced but not logged; the
+  peripheral-port timeout completes the access with an error but raises no NMI; there is no
+  AXI timeout, retire watchdog or windowed watchdog; ``fault_o``, ``safe_state_o`` and
+  ``reset_req_o`` stay low.
+* PMP: the CSRs hold their values; no access is checked.
+* TCM background scrubber and the write-back of a corrected word: a single-bit error is
+  corrected in the read data only.
+* WFI retires as a no-operation.
+
+Weaknesses
+----------
+
+* A commit redirect (trap, interrupt, MRET) restores neither the global history nor the return
+  stack: returns may mispredict after a trap.
+* Return-stack entries overwritten on a wrong path are not restored, only the pointer.
+* Timing at 425 MHz is not signed off: see :doc:`implementation` for what ``make synth``
+  measured.
+* The stages coverage, formal, mutants (30 planted faults) and the layout (``make pnr``) are not
+  part of CI yet; the formal proofs of the FIFO and arbiters run with ``make formal``.
