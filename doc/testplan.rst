@@ -10,8 +10,8 @@ fail), **not built** (the RTL of the feature is not built yet; the test is plann
 (the RTL exists, the test is not written yet).
 
 Cover points are the covergroups of ``ib_coverage`` (``cg_pair``, ``cg_hazard``, ``cg_fwd``,
-``cg_branch``, ``cg_trap``, ``cg_rvc``), the protocol checkers of ``ib_top_bind`` and the checks
-of the scoreboards.
+``cg_branch``, ``cg_trap``, ``cg_rvc``; their bins are listed under Cover points below), the
+protocol checkers of ``ib_top_bind`` and the checks of the scoreboards.
 
 Use cases and targets
 ---------------------
@@ -36,8 +36,13 @@ Use cases and targets
      - run
    * - Mispredict <= 4 cycles
      - ``branch_perf``
-     - random against alternating directions, same instructions; mispredicts from
-       mhpmcounter3; predictor-defeat check (25..75% mispredicted)
+     - random against alternating directions, each run with 256 of its 512 bits set, so every
+       instruction executes equally often and only the predictor's outcome differs; mispredicts
+       from mhpmcounter3; validity (random run 25..75% mispredicted, alternating run at most
+       1/8); from the retirement trace: run cycles equal to the mcycle differences, mispredicts
+       counted independently (successor retiring four or more cycles after the branch) equal to
+       the counter's, same retired instructions and taken counts; breakdown per branch,
+       direction, slot and successor offset. Target checked in ftl, printed in channel
      - run
    * - DMA into DTCM >= 0.9 beats/cycle (64-bit, core idle, >= 4096 beats)
      - ``dma_tput``
@@ -96,6 +101,16 @@ Interfaces
      - ``ib_periph_sva``; device read data from the monitor; bus access against the record;
        error response against the trap
      - run
+   * - Peripheral-port response timeout (``Cfg.PeriphTimeoutReset``, 256 cycles): precise load
+       or store access fault, late response dropped, accesses before it answer an error without
+       a bus cycle, the port works after it; a response in the cycle the counter expires is a
+       normal response
+     - ``periph_timeout`` (program ``periph_timeout``; per-access latencies 600, 256 and 257)
+     - model with ``ib_ref_set_fault_injection`` only for an access the monitor saw time out or
+       made while the port was quarantined; ``ib_periph_sva`` (late response legal, no request
+       before it); two timeouts and two dropped responses on the monitor; expiry-cycle responses
+       without error; fault causes and addresses; fault retired within 16 cycles of the expiry
+     - run (the NMI of the fault collector: not built)
    * - AXI4 instruction and data masters: bursts, four outstanding reads, SLVERR, DECERR
      - agents self-test (``ib_agent_tb``); top-level tests with the caches
      - ``ib_axi_sva`` on ``m_axi_i`` and ``m_axi_d`` (idle today: checked for no request)
@@ -140,10 +155,12 @@ Units
      - ``prog:isa_alu``, ``prog:rvc``, ``prog:traps``, ``rand``
      - model scoreboard; ``cg_trap`` illegal
      - run
-   * - Pairing rules: one memory operation, one multiply/divide, one control transfer,
-       serializing instructions alone, intra-pair RAW
-     - ``rand`` (pairing patterns), ``pipe_perf``, all programs
-     - scoreboard pairing check on every pair retired together; ``cg_pair``
+   * - Pairing rules: one memory operation, one multiply/divide, one control transfer, no
+       divide behind a control transfer, serializing instructions alone, intra-pair RAW
+     - ``rand`` (pairing patterns, pairs lined up behind a CSR read or a long divide),
+       ``pipe_perf``, all programs
+     - scoreboard pairing check on every pair retired together; ``cg_pair`` (illegal bins for
+       branch or jump + divide)
      - run
    * - Dual issue
      - ``pipe_perf`` (independent ALU pairs 0.5 cycles per instruction), all programs
@@ -167,16 +184,20 @@ Units
      - ``prog:atomics``, ``prog:impl_faults``
      - model scoreboard
      - run
-   * - DMA write into a reserved granule between LR and SC
-     - ``lr_sc_dma``
-     - SC fails
-     - planned
+   * - DMA write into a reserved granule between LR and SC (requirements' corner case)
+     - ``lr_sc_dma`` (program ``lr_sc_dma``; DMA write on the LR's retirement, SC after its B
+       response)
+     - DMA writes applied to the model when they reach the TCM (``ib_dma_write_monitor``); SC
+       fails after a write to another word of the granule and to the reserved word, succeeds
+       after a write to the next granule; model, retirement port and program agree
+     - run
    * - CSRs, M and U mode, counters, mcountinhibit, mcounteren, mtvec direct and vectored
      - ``prog:csr_priv``, ``prog:traps``, ``rand`` (CSR segments)
      - model scoreboard
      - run
-   * - Precise synchronous exceptions from either slot
-     - ``prog:traps``, ``rand``
+   * - Precise synchronous exceptions from either slot, including an instruction access fault
+       in slot 1 (32-bit instruction whose second half lies past the ITCM end)
+     - ``prog:traps``, ``rand`` (fetch-fault stub at the ITCM end)
      - ``cg_trap`` (cause and slot)
      - run
    * - PMP (TOR, NA4, NAPOT, lock, U-mode default deny)
@@ -234,9 +255,62 @@ Verification and sign-off requirements
      - ``test-top-spike``: every program except ``periph`` and ``impl_faults`` (ftl images)
      - ``ib_spike_cmp.py``
      - run
+   * - Core loads racing DMA writes into the DTCM
+     - ``dma_wait``, ``reset_traffic``, ``lr_sc_dma``
+     - DMA writes reach the model in the cycle the TCM takes them, before that cycle's checks
+     - run
+   * - Corner case: a DMA write to a reserved DTCM line between LR and SC
+     - ``lr_sc_dma``
+     - see the LR/SC row above
+     - run
+   * - Corner case: a late response arriving in the same cycle its timeout fires
+     - ``periph_timeout`` (peripheral port: response in the expiry cycle, and one cycle after);
+       AXI masters: ``axi_timeout``
+     - normal response in the expiry cycle, access fault one cycle later
+     - run (peripheral port); not built (AXI timeouts)
    * - Corner cases: interrupt while the older instruction of a pair faults and the younger is
        a store; dirty eviction racing a clean-by-address; double-bit error on a wrong-path
-       fetch; late AXI response in the cycle its timeout fires
+       fetch
      - ``corner_*``
      - 
      - not built
+
+Cover points
+------------
+
+The covergroups of ``ib_coverage`` sample the retired stream of every top-level test. Every bin
+below belongs to built RTL and must be hit in each configuration by ``make test-top``, which
+fails otherwise and names the bins not hit (``ib_cov_report.py --check``, result line
+``<config> coverage``). Cover points of features not built (interrupts, NMI, debug, caches, PMP,
+ECC recovery, fault collector) have no covergroup yet; they are listed with those features
+above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Covergroup
+     - Bins
+   * - ``cg_pair``
+     - the 35 class pairs (slot 0, slot 1) the pairing rules allow, retired in one cycle: ALU with
+       ALU, branch, jump, load, store, multiply, divide; branch with ALU, load, store, multiply;
+       jump with ALU, load, store, multiply; load with ALU, branch, jump, multiply, divide; store
+       with ALU, branch, jump, multiply, divide; multiply with ALU, branch, jump, load, store;
+       divide with ALU, branch, jump, load, store. Illegal (a hit stops the test): branch +
+       divide and jump + divide, since a divide is not paired behind a control transfer or a
+       predicted-taken slot 0
+   * - ``cg_hazard``
+     - RAW distance 0, 1, 2, 3 instructions x producer ALU, jump link, load, multiply, divide,
+       CSR (24)
+   * - ``cg_fwd``
+     - forwarding source ME slot 0, ME slot 1, WB slot 0, WB slot 1, register file x consumer
+       slot 0, 1 (10)
+   * - ``cg_branch``
+     - conditional branch taken or not x forward or backward target; x redirect or not; x slot
+       0 or 1
+   * - ``cg_trap``
+     - instruction access fault in slot 0 and slot 1, illegal instruction in slot 0 and 1,
+       breakpoint (slot 0), load and store misaligned and access fault in slot 0 and 1, ECALL
+       from U and from M mode (slot 0)
+   * - ``cg_rvc``
+     - compressed or not x slot 0, 1

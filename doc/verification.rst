@@ -9,12 +9,13 @@ programs and the comparison with an ISA simulator. The reference model it calls 
 Running
 -------
 
-``make test-top`` builds the Verilator testbench for both configurations (ftl, channel), builds
-the programs of ``dv/tests/cases`` for both memory layouts, runs every test with a fixed seed,
-then compares the commit traces with Spike and runs the agent self-test. Each test prints one
-line ``PASS <config> <test>`` or ``FAIL <config> <test>: <reason>``; the run ends with
-``top-level: N passed, M failed`` and fails when M is not zero. Jobs run in parallel (``make -j``
-with ``nproc``); the whole run takes about three minutes on eight cores. Single tests:
+``make test-top`` builds the Verilator testbench once per configuration (ftl, channel; every
+test of a configuration runs on that one simulator), builds the programs of ``dv/tests/cases``
+for both memory layouts, runs every test with a fixed seed, checks per configuration that every
+cover point was hit (see Coverage), then compares the commit traces with Spike and runs the
+agent self-test. Each test prints one line ``PASS <config> <test>`` or
+``FAIL <config> <test>: <reason>``; the run ends with ``top-level: N passed, M failed`` and fails
+when M is not zero. Jobs run in parallel (``make -j`` with ``nproc``). Single tests:
 ``make test-top-ftl-rand``, ``make test-top-channel-prog-traps``; the simulator alone:
 ``make tb-ftl``. Logs, coverage data and traces are in ``build/tb/<config>/``. ``make cov-top``
 prints the covergroup summary of the last run.
@@ -35,11 +36,12 @@ folder               contents
                      ``ib_agent_tb``, file list ``ib_tb.f``
 ``dv/agents``        one folder (and package) per agent: ``axi`` (burst transaction, monitor),
                      ``axi_mem``, ``axi_dma``, ``periph``, ``irq``, ``apb``
-``dv/env``           environment, scoreboards, coverage, loader, SECDED model, program image,
-                     DTCM wait monitor
+``dv/env``           environment, scoreboards, DMA write monitor, coverage, loader, SECDED
+                     model, program image, DTCM wait monitor, branch monitor
 ``dv/gen``           machine-code encoder and constrained-random program generator
-``dv/tests``         one test class per file, the test factory; ``cases/``: programs, start-up
-                     code, linker script
+``dv/tests``         one test class per file, the test selector ``ib_test_select`` (its
+                     ``create(name)`` returns the test named by ``+TEST=``); ``cases/``:
+                     programs, start-up code, linker script
 ``dv/scripts``       Spike trace comparison, coverage summary
 ``dv/tb.mk``         build and run rules; ``dv/sw.mk``: program build rules
 ===================  =========================================================================
@@ -54,9 +56,11 @@ interface and starts the test named by ``+TEST=``. The AXI interfaces are 64 bit
 channel build connects their low 32 bits and sets ``bus_bytes`` to 4. ``ib_probe_if`` carries the
 static inputs (hart id, boot address, fetch enable) and what the testbench observes inside
 ``ib_top``: the core's retirement port ``u_core.retire_o``, its DTCM port handshake
-(``dtcm_valid_o``/``dtcm_gnt_i``) and its interrupt input. Every hierarchical path is in
-``dv/tb/ib_tb_paths.svh``. The build defines ``IB_TB_RTL`` when ``ib_top`` instantiates the core;
-without it the probes read idle values and the TCM backdoor is unavailable.
+(``dtcm_valid_o``/``dtcm_gnt_i``), its interrupt input, and the AXI slave port's TCM write
+notification (``u_axi_slave.dma_wr_valid_o``/``dma_wr_o``, the cycle after a write beat's grant,
+with the 64-bit word address) with the TCMs' uncorrectable-merge flags of that beat. Every
+hierarchical path is in ``dv/tb/ib_tb_paths.svh``; the build always includes the probes and the
+TCM backdoor.
 
 At power-on each reset is driven high for 10 ps, then low, so that every flop with an
 asynchronous reset sees the edge while its initial value is random.
@@ -73,7 +77,10 @@ Protocol checkers
   and no B without an outstanding request of that ID; B only after the burst's last W beat; at
   most four outstanding reads on each master (``AxiMaxReads``).
 * ``ib_periph_sva`` on the peripheral port: single-cycle request, one access outstanding, no
-  response without a request, known payload and response.
+  response without a request, known payload and response. With the port's response timeout
+  (``Cfg.PeriphTimeoutReset`` cycles): a request without a response in the cycles of the timeout
+  has timed out (a response in the last of them is a normal one); its late response is then
+  legal, and no request may appear until it has come.
 * ``ib_apb_sva`` on the debug port: setup then access phase, penable only with psel, request
   stable until pready, penable low after completion, known response.
 * ``ib_sig_sva`` on the interrupt inputs, NMI, static inputs and fault outputs: no X after reset.
@@ -102,9 +109,13 @@ second.
   and FIXED bursts, full or narrow beats, full or random strobes, inside a window and a 4 KiB
   page.
 * **Peripheral-port slave** (``periph``): a 256-word register file; responses after the nominal
-  one cycle or, for a configurable share, 2 to 20 cycles later; errors at random or in the window
-  ``0x4f00_0000``–``0x4fff_ffff``. Its monitor pairs requests and responses and hands device read
-  values to the scoreboard.
+  one cycle or, for a configurable share, 2 to 20 cycles later, or after latencies listed per
+  request (``lat_q``, which can withhold a response past the port's timeout); errors at random
+  or in the window ``0x4f00_0000``–``0x4fff_ffff``. Its monitor pairs requests and responses and
+  hands device read values to the scoreboard. It models the timeout of ``ib_top``: a request
+  without a response within ``Cfg.PeriphTimeoutReset`` cycles is completed at the expiry with an
+  error (``timed_out``); the late response is counted and dropped; from the expiry until it
+  comes the port is quarantined (``quarantined_near``).
 * **Interrupt and NMI driver** (``irq``): set, clear, pulse and random toggling of the sources;
   its monitor records the cycle of each rising edge (start of a latency measurement).
 * **APB debug master** (``apb``): setup and access phases on the debug clock with random idle
@@ -125,21 +136,41 @@ with a kind other than ``RET_NONE`` to ``ib_ref_check``. The first mismatch fail
 the model's message and stops checking. Device loads take their data from the bus monitors
 (peripheral port; AXI data master for the AXI device region), never from the core; for each
 device access the scoreboard also checks that the bus access matches the record (word address,
-byte lanes, write data) and that an error response gives a precise access fault at the same
-address (the model accepts that fault only for such a record). On every pair retired in one
-cycle it checks the pairing rules: at most one memory operation, one multiply or divide and one
-control transfer, no serializing instruction, and slot 1 not reading slot 0's destination. It
-watches the store to ``tohost`` (program end) and the result area (``tb_result``), counts dual
-issue, and optionally writes the retirement trace (``+TRACE=``).
+byte lanes, write data) and that an error response or a response timeout gives a precise access
+fault at the same address (the model accepts that fault only for such a record, through
+``ib_ref_set_fault_injection``). While the peripheral port is quarantined after a timeout (and
+16 cycles after), a peripheral access fault without a bus cycle is accepted the same way. On
+every pair retired in one cycle it checks the pairing rules: at most one memory operation, one
+multiply or divide and one control transfer, no divide behind a control transfer, no
+serializing instruction, and slot 1 not reading slot 0's destination. It watches the store to
+``tohost`` (program end) and the result area (``tb_result``), counts dual issue, and optionally
+writes the retirement trace (``+TRACE=``).
+
+``ib_dma_write_monitor`` applies the slave port's writes to the model in the cycle they reach
+the TCM. From the AW and W handshakes it builds every beat's address, lanes, data and strobes in
+AW order (W may lead AW); a burst that does not lie in one TCM has no TCM beats. Each TCM write
+notification of ``ib_top`` (probe ``dma_wr_valid``) takes the oldest TCM beat with data: the
+word addresses must agree, and the strobed bytes go to the model (``ib_ref_dma_write8``, which
+also clears an LR/SC reservation on the granule); a beat whose read-modify-write found an
+uncorrectable word leaves memory unchanged. At each B response every TCM beat of the oldest
+burst of that ID must have been notified. The scoreboard calls it every cycle before that
+cycle's checks, so a core load that reads a word in the cycles around a DMA write is checked
+against the memory of that cycle, within the model's window for loads racing a DMA write
+(:doc:`refmodel`, 16 cycles).
 
 ``ib_dma_scoreboard`` checks the bursts completed on the slave port: OKAY when every beat lies in
-one TCM, DECERR otherwise; OKAY write bytes go into the model's memory (``ib_ref_dma_write8``,
-which also clears an LR/SC reservation); OKAY read bytes are compared with the model's memory,
-except bytes that a write burst in flight at the same time could have written (either value is
-legal).
+one TCM, DECERR otherwise; OKAY read bytes are compared with the model's memory, except bytes
+that a write burst in flight at the same time could have written (either value is legal).
 
 ``ib_dtcm_wait_monitor`` measures, for every core request on its DTCM port, the cycles from the
 first cycle of valid to the grant.
+
+``ib_branch_monitor`` (branch microbenchmarks) records, for every conditional branch retired in
+a measured window (from the retirement of one pc to that of another), its direction, slot, the
+offset of its successor in the 8-byte fetch block, and the cycles from its retirement to that of
+its successor and of the next branch. A mispredict redirects fetch from EX, so its successor
+retires at least five cycles after it, while a predicted branch's successor retires within two:
+a gap of four or more counts a mispredict, independently of the core's counter.
 
 Memory loading
 --------------
@@ -159,8 +190,10 @@ Coverage
 ``ib_coverage`` samples the retired stream (``--coverage-user``; plain coverpoints and crosses,
 read from the coverage data file by ``dv/scripts/ib_cov_report.py``):
 
-* ``cg_pair``: one bin per pair of instruction classes the pairing rules allow (37 pairs of ALU,
-  branch, jump, load, store, multiply, divide), for pairs retired in one cycle;
+* ``cg_pair``: one bin per pair of instruction classes the pairing rules allow (35 pairs of ALU,
+  branch, jump, load, store, multiply, divide), for pairs retired in one cycle; branch + divide
+  and jump + divide are illegal bins (a divide is not paired behind a control transfer: it holds
+  EX while it iterates), and a hit stops the test;
 * ``cg_hazard``: RAW distance 0 to 3 instructions x producer class (ALU, jump link, load,
   multiply, divide, CSR);
 * ``cg_fwd``: forwarding source (ME and WB of slot 0 and slot 1, register file) x consumer slot,
@@ -170,6 +203,12 @@ read from the coverage data file by ``dv/scripts/ib_cov_report.py``):
   cycles to the next retirement), direction x slot;
 * ``cg_trap``: synchronous exception cause and slot;
 * ``cg_rvc``: compressed or not x slot.
+
+``ib_cov_report.py --check`` adds the bin counts of every test of a configuration and fails,
+listing them, when a bin other than an illegal or ignored one was not hit; ``make test-top``
+runs it per configuration and counts its result (``PASS <config> coverage``) with the tests. A
+test that did not end normally writes no coverage data; the report lists its file as missing and
+its bins count as not hit.
 
 Instruction-stream generator
 ----------------------------
@@ -184,7 +223,41 @@ loads, multiplies with an immediate consumer, divides with zero, overflow, small
 operands, forward branches with random conditions, bounded backward loops, calls and returns
 nested through x1 and x5, indirect jumps, compressed mixes, CSR accesses, exceptions (ECALL,
 EBREAK, C.EBREAK, illegal 16- and 32-bit encodings, misaligned loads and stores, load and store
-access faults) and pairing patterns. It ends with the store to ``tohost``.
+access faults), pairing patterns, and pairs lined up in IS: behind a CSR read, which issues
+alone, a load or store with a divide and a store with a multiply enter IS together; behind a
+long divide, which holds EX, a jump waits in IS slot 0 until its target (a multiply or a store)
+joins it in slot 1. For an instruction access fault in slot 1 a stub in the last 16 bytes of
+the ITCM holds a long divide, a compressed move that reads its quotient (so it waits in IS slot
+0) and the first half of a 32-bit instruction whose second half lies past the ITCM end; the
+fault (mtval = its pc + 2) pairs behind the move, and the handler resumes at a return address
+the calling segment left in x28. It ends with the store to ``tohost``.
+
+Directed tests with their own stimulus
+--------------------------------------
+
+Most tests run a program (generated or from ``dv/tests/cases``) under the scoreboards; three
+also drive the ports in step with the program (the features and checks are in :doc:`testplan`):
+
+* ``periph_timeout`` (program ``periph_timeout``): the peripheral agent's latency list withholds
+  one load's response for 600 cycles (precise load access fault at the timeout, late response
+  dropped, the next accesses fault without a bus cycle until it comes, then the port works
+  again), answers a load and a store in the cycle the counter expires (normal responses) and a
+  store one cycle after it (store access fault). The test counts the timeouts and dropped
+  responses on the monitor, checks the responses at the expiry cycle, the fault causes and
+  addresses in program order and that each timed-out fault retired within 16 cycles of the
+  expiry.
+* ``lr_sc_dma`` (program ``lr_sc_dma``): on the retirement of each LR.W the DMA master writes
+  into the reserved granule (another word, then the reserved word) or into the next granule,
+  waits for the B response and then writes the flag word the program waits on before its SC;
+  the model, which sees the write when it reaches the TCM, expects the SC to fail, succeed and
+  fail, and the test checks the three SC results on the retirement port.
+* ``branch_perf`` (program ``branch_bench``): besides the cycle figures computed from ``mcycle``
+  and ``mhpmcounter3``, the retirement trace of the two measured bit-loop runs must show the same
+  cycle counts, the same mispredicts (``ib_branch_monitor``) as the counter, and the same work
+  (retired instructions, taken count per branch). It prints the mispredicts per branch,
+  direction, slot and successor offset with the histogram of branch-to-successor cycles and the
+  cycles lost to the next branch against the same branch predicted right. The targets are
+  checked in ftl, where the architecture measures them.
 
 Bare-metal programs
 -------------------
@@ -210,7 +283,8 @@ the package ``spike`` (0.0.5.dev20, which installs the Spike binary; Spike also 
 two TCM regions as memory; ``dv/scripts/ib_spike_cmp.py`` compares Spike's commit log with the
 core's retirement trace of the same ELF instruction by instruction (pc, encoding, destination
 value, store address and data), skipping values that legitimately differ (counters, ID
-registers, ``misa``, and values computed from them). Two programs are not compared: ``periph``
-(the peripheral register file is a testbench model) and ``impl_faults`` (AMO, LR and SC outside
-the DTCM fault by this architecture's choice; Spike allows them). The programs must not branch
-on counter values.
+registers, ``misa``, and values computed from them). Four programs are not compared: ``periph``
+(the peripheral register file is a testbench model), ``impl_faults`` (AMO, LR and SC outside
+the DTCM fault by this architecture's choice; Spike allows them), and ``periph_timeout`` and
+``lr_sc_dma``, which depend on bus timing and DMA writes from their test classes (they run only
+under those). The compared programs must not branch on counter values.

@@ -7,6 +7,8 @@
 #   make tb-ftl              build the simulator only (also tb-channel)
 #   make test-top-ftl-<test> one test (names in TB_TESTS), e.g. test-top-ftl-rand
 #   make cov-top             coverage report of the last run (covergroups, per configuration)
+# test-top also checks, per configuration, that every cover point of the test plan (every bin of
+# the covergroups, except the bins marked illegal or ignored) was hit by the run.
 # Every test runs with a fixed seed, +verilator+rand+reset+2 (random initial state) and its own
 # cycle watchdog; a test that cannot run (missing tool, program, model) fails.
 
@@ -22,29 +24,27 @@ ifndef MODEL_DPI_SRCS
 -include dv/model/model.mk
 endif
 
-# ib_top holds the core and the TCMs once it instantiates u_core; before that the testbench
-# builds without its probes and TCM backdoor (the tests that need them fail).
-TB_RTL ?= $(if $(shell grep -l 'u_core' rtl/top/ib_top.sv 2>/dev/null),1,0)
-
 TB_SRCS := $(shell sed -n 's/^\(dv\/.*\.sv\)$$/\1/p' dv/tb/ib_tb.f) \
            $(wildcard dv/*/*.sv dv/*/*.svh dv/agents/*/*.sv)
+# C++ at -O1: the simulations run as fast as at -O2 and the build takes about a quarter less CPU.
 TB_VFLAGS := --binary --timing --assert --x-initial unique --x-assign unique --coverage-user \
              --top-module ib_tb -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
              --build-jobs $(TB_JOBS) -O2 \
-             $(if $(filter 1,$(TB_RTL)),+define+IB_TB_RTL,) \
-             -CFLAGS "-std=c++17 -O2 -I$(abspath $(MODEL_INC))"
+             -CFLAGS "-std=c++17 -O1 -I$(abspath $(MODEL_INC))"
 
 tb_cfg_define = $(if $(filter channel,$(1)),+define+IB_CFG_CHANNEL,)
 
 # Tests: name[:program]. "prog:<p>" runs program p; "axi_load:<p>" loads p through the slave
-# port first. The Spike comparison uses the traces of the prog runs (ftl).
-TB_PROG_TESTS := $(addprefix prog:,$(TB_PROGS))
+# port first. The Spike comparison uses the traces of the prog runs (ftl). Programs that need
+# their test class (DMA or peripheral timing set per access) run only under it.
+TB_CLASS_PROGS := periph_timeout lr_sc_dma
+TB_PROG_TESTS := $(addprefix prog:,$(filter-out $(TB_CLASS_PROGS),$(TB_PROGS)))
 TB_TESTS ?= idle rand reset_traffic dma_tput dma_wait branch_perf ftl_ipc pipe_perf \
-            axi_load:c_mix $(TB_PROG_TESTS)
+            periph_timeout lr_sc_dma axi_load:c_mix $(TB_PROG_TESTS)
 # Not compared with Spike: impl_faults (AMO/LR/SC outside DTCM fault by this architecture's
-# choice, Spike allows them) and periph (the peripheral port's register file is a testbench
-# model that Spike does not have).
-TB_SPIKE_PROGS ?= $(filter-out impl_faults periph,$(TB_PROGS))
+# choice, Spike allows them), periph (the peripheral port's register file is a testbench model
+# that Spike does not have) and the programs of TB_CLASS_PROGS (DMA and bus timing).
+TB_SPIKE_PROGS ?= $(filter-out impl_faults periph $(TB_CLASS_PROGS),$(TB_PROGS))
 
 tb_test_id   = $(subst :,-,$(1))
 tb_test_name = $(word 1,$(subst :, ,$(1)))
@@ -65,6 +65,19 @@ $$(TB_SIM_$(1)): $(TB_SRCS) $(MODEL_DPI_SRCS) $(MODEL_DPI_PKG) $(shell find rtl 
 tb-$(1): $$(TB_SIM_$(1))
 
 test-top-$(1): $(foreach t,$(TB_TESTS),test-top-$(1)-$(call tb_test_id,$(t)))
+
+# Cover points: every bin of the test plan's covergroups hit over this configuration's run.
+.PHONY: test-top-cov-$(1)
+test-top-cov-$(1): test-top-$(1)
+	@rm -f $(TB_BUILD)/$(1)/cov.result
+	@if $(PYTHON) dv/scripts/ib_cov_report.py --check $(1) \
+	     $(foreach t,$(TB_TESTS),$(TB_BUILD)/$(1)/cov/$(call tb_test_id,$(t)).dat) \
+	     > $(TB_BUILD)/$(1)/cov.txt 2>&1; then \
+	  echo "PASS $(1) coverage" | tee $(TB_BUILD)/$(1)/cov.result; \
+	else \
+	  echo "FAIL $(1) coverage: $$$$(tail -1 $(TB_BUILD)/$(1)/cov.txt)" \
+	    | tee $(TB_BUILD)/$(1)/cov.result; \
+	fi
 endef
 
 # $(1) config, $(2) test spec
@@ -145,11 +158,12 @@ test-top-spike: test-top-ftl
 # counts as failed.
 TB_RESULTS := $(foreach c,$(TB_CONFIGS),$(foreach t,$(TB_TESTS),\
                 $(TB_BUILD)/$(c)/logs/$(call tb_test_id,$(t)).result)) \
+              $(foreach c,$(TB_CONFIGS),$(TB_BUILD)/$(c)/cov.result) \
               $(foreach p,$(TB_SPIKE_PROGS),$(TB_BUILD)/spike/$(p).result) \
               $(TB_BUILD)/agents/bus8.result $(TB_BUILD)/agents/bus4.result
 
 .PHONY: test-top
-test-top: $(foreach c,$(TB_CONFIGS),test-top-$(c)) test-top-spike test-top-agents
+test-top: $(foreach c,$(TB_CONFIGS),test-top-cov-$(c)) test-top-spike test-top-agents
 	@rm -f $(TB_BUILD)/summary.txt
 	@for f in $(TB_RESULTS); do \
 	  if [ -f $$f ]; then cat $$f; else echo "FAIL $$f: did not run"; fi; \
@@ -160,4 +174,5 @@ test-top: $(foreach c,$(TB_CONFIGS),test-top-$(c)) test-top-spike test-top-agent
 
 .PHONY: cov-top
 cov-top:
-	@for c in $(TB_CONFIGS); do $(PYTHON) dv/scripts/ib_cov_report.py $$c $(TB_BUILD)/$$c/cov/*.dat; done
+	@$(foreach c,$(TB_CONFIGS),$(PYTHON) dv/scripts/ib_cov_report.py $(c) \
+	  $(foreach t,$(TB_TESTS),$(TB_BUILD)/$(c)/cov/$(call tb_test_id,$(t)).dat);)

@@ -2,7 +2,8 @@
 // plain crosses; read from the coverage data file by dv/scripts/ib_cov_report.py).
 //  - cg_pair:   class of slot 0 and slot 1 of every pair retired in one cycle, one bin per pair
 //               the pairing rules allow (ALU, conditional branch, jump, load, store, multiply,
-//               divide; serializing instructions never pair)
+//               divide; serializing instructions never pair); branch or jump + divide are
+//               illegal bins
 //  - cg_hazard: RAW distance (0..3 instructions between producer and consumer) x producer class
 //  - cg_fwd:    forwarding source x consumer slot, inferred from the retirement cycles: a
 //               producer retired 1 cycle before the consumer was in ME when the consumer was in
@@ -50,12 +51,10 @@ class ib_coverage;
       bins br_load = {8'h24};
       bins br_store = {8'h25};
       bins br_mul = {8'h26};
-      bins br_div = {8'h27};
       bins jmp_alu = {8'h31};
       bins jmp_load = {8'h34};
       bins jmp_store = {8'h35};
       bins jmp_mul = {8'h36};
-      bins jmp_div = {8'h37};
       bins load_alu = {8'h41};
       bins load_br = {8'h42};
       bins load_jmp = {8'h43};
@@ -76,6 +75,11 @@ class ib_coverage;
       bins div_jmp = {8'h73};
       bins div_load = {8'h74};
       bins div_store = {8'h75};
+      // Impossible by the pairing rules: a divide is not paired behind a control transfer (or a
+      // predicted-taken slot 0), because it holds EX while it iterates and the transfer beside
+      // it would resolve only when the divide ends. A hit stops the test.
+      illegal_bins br_div = {8'h27};
+      illegal_bins jmp_div = {8'h37};
     }
   endgroup
 

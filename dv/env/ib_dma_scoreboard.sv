@@ -1,18 +1,16 @@
 // ib_dma_scoreboard: checks the bursts the DMA master completed on the AXI slave port, as seen by
 // its bus monitor. Expected response: OKAY when every beat lies in one TCM, DECERR otherwise
-// (SLVERR is accepted only where the test injected an uncorrectable error: expect_slverr). An
-// OKAY write updates the reference model's memory by ib_ref_dma_write8 (strobed bytes), which also
-// clears an LR/SC reservation on the granule; an OKAY read beat is compared, lane by lane, with
-// the model's memory when check_reads is set (the test sets it when the core does not write the
-// bytes read). A read byte that a write burst in flight during the read could have written
-// (overlapping address range, overlapping address-to-completion interval) is not compared:
-// either value is legal.
+// (SLVERR is accepted only where the test injected an uncorrectable error: expect_slverr). The
+// written bytes reach the reference model through ib_dma_write_monitor, in the cycle they reach
+// the TCM. An OKAY read beat is compared, lane by lane, with the model's memory when check_reads
+// is set (the test sets it when the core does not write the bytes read). A read byte that a write
+// burst in flight during the read could have written (overlapping address range, overlapping
+// address-to-completion interval) is not compared: either value is legal.
 class ib_dma_scoreboard;
 
   ib_axi_pkg::ib_axi_monitor mon;
   ib_pkg::ib_cfg_t cfg;
   bit check_reads = 1'b1;
-  bit to_model = 1'b1;
   bit expect_slverr;
   bit failed;
   string fail_msg;
@@ -37,19 +35,20 @@ class ib_dma_scoreboard;
     end
   endfunction
 
-  local function int tcm_of(bit [31:0] a);
+  static function int tcm_of(ib_pkg::ib_cfg_t cfg, bit [31:0] a);
     if (a >= cfg.ItcmBase && a - cfg.ItcmBase < cfg.ItcmBytes) return 0;
     if (a >= cfg.DtcmBase && a - cfg.DtcmBase < cfg.DtcmBytes) return 1;
     return -1;
   endfunction
 
-  function bit [1:0] expected_resp(ib_axi_pkg::ib_axi_txn t);
-    int first = tcm_of(t.beat_addr(0));
+  // OKAY when every beat lies in one TCM, else DECERR.
+  static function bit [1:0] expected_resp(ib_pkg::ib_cfg_t cfg, ib_axi_pkg::ib_axi_txn t);
+    int first = tcm_of(cfg, t.beat_addr(0));
     if (first < 0) return ib_pkg::AXI_RESP_DECERR;
     for (int unsigned i = 0; i < t.beats(); i++) begin
       bit [31:0] a = t.beat_addr(i);
       bit [31:0] hi = (a & ~(32'(t.bytes_per_beat()) - 1)) + t.bytes_per_beat() - 1;
-      if (tcm_of(a) != first || tcm_of(hi) != first) return ib_pkg::AXI_RESP_DECERR;
+      if (tcm_of(cfg, a) != first || tcm_of(cfg, hi) != first) return ib_pkg::AXI_RESP_DECERR;
     end
     return ib_pkg::AXI_RESP_OKAY;
   endfunction
@@ -69,7 +68,7 @@ class ib_dma_scoreboard;
   endfunction
 
   function void check(ib_axi_pkg::ib_axi_txn t);
-    bit          [1:0] exp = expected_resp(t);
+    bit          [1:0] exp = expected_resp(cfg, t);
     int unsigned       bus = mon.vif.bus_bytes;
     if (exp == ib_pkg::AXI_RESP_DECERR) n_decerr++;
     if (t.is_write) begin
@@ -79,13 +78,6 @@ class ib_dma_scoreboard;
       if (t.resp[0] != exp && !(expect_slverr && t.resp[0] == ib_pkg::AXI_RESP_SLVERR)) begin
         fail($sformatf("%s: BRESP %0d, expected %0d", t.sprint(), t.resp[0], exp));
         return;
-      end
-      if (t.resp[0] != ib_pkg::AXI_RESP_OKAY || !to_model) return;
-      for (int unsigned i = 0; i < t.beats(); i++) begin
-        bit [31:0] base = t.beat_addr(i) & ~(bus - 1);
-        for (int unsigned b = 0; b < bus; b++) begin
-          if (t.strb[i][b]) ib_ref_dpi_pkg::ib_ref_dma_write8(base + b, t.data[i][8*b+:8]);
-        end
       end
     end else begin
       ib_axi_pkg::ib_axi_txn wr[$];

@@ -1,7 +1,8 @@
 // ib_env: the top-level verification environment of ib_top: one agent per interface (memory
 // models on both AXI masters sharing one memory, DMA master on the slave port, peripheral-port
 // slave, interrupt driver, APB debug master), the reference-model scoreboard, the DMA
-// scoreboard, coverage, the DTCM wait monitor and the TCM backdoor loader. start() runs them.
+// scoreboard with the monitor that applies DMA writes to the model as they reach the TCM,
+// coverage, the DTCM wait monitor and the TCM backdoor loader. start() runs them.
 class ib_env;
 
   ib_tb_vifs                       vifs;
@@ -16,31 +17,36 @@ class ib_env;
   ib_apb_pkg::ib_apb_agent         apb;
   ib_scoreboard                    sb;
   ib_dma_scoreboard                dma_sb;
+  ib_dma_write_monitor             dma_wr;
   ib_coverage                      cov;
   ib_tcm_loader                    loader;
   ib_dtcm_wait_monitor             dtcm_mon;
 
   function new(ib_tb_vifs vifs);
-    this.vifs      = vifs;
-    cfg            = ib_pkg::IbCfgDefault;
-    cfg_id         = (cfg.AxiDataWidth == 32) ? 1 : 0;
-    ext_mem        = new();
-    axi_i          = new("m_axi_i", vifs.axi_i, ext_mem);
-    axi_d          = new("m_axi_d", vifs.axi_d, ext_mem);
-    dma            = new("s_axi", vifs.axi_s);
-    periph         = new("periph", vifs.periph);
-    irq            = new("irq", vifs.irq);
-    apb            = new("dbg_apb", vifs.apb);
-    cov            = new();
-    sb             = new(vifs.probe, cfg);
-    sb.periph_mon  = periph.mon;
-    sb.axi_d_mon   = axi_d.mon;
-    sb.cov         = cov;
-    dma_sb         = new(dma.mon, cfg);
-    dtcm_mon       = new(vifs.probe);
-    loader         = new(vifs.bd, cfg, ext_mem);
+    this.vifs          = vifs;
+    cfg                = ib_pkg::IbCfgDefault;
+    cfg_id             = (cfg.AxiDataWidth == 32) ? 1 : 0;
+    ext_mem            = new();
+    axi_i              = new("m_axi_i", vifs.axi_i, ext_mem);
+    axi_d              = new("m_axi_d", vifs.axi_d, ext_mem);
+    dma                = new("s_axi", vifs.axi_s);
+    periph             = new("periph", vifs.periph);
+    irq                = new("irq", vifs.irq);
+    apb                = new("dbg_apb", vifs.apb);
+    cov                = new();
+    sb                 = new(vifs.probe, cfg);
+    sb.periph_mon      = periph.mon;
+    sb.axi_d_mon       = axi_d.mon;
+    sb.cov             = cov;
+    dma_sb             = new(dma.mon, cfg);
+    dma_wr             = new(vifs.axi_s, vifs.probe, cfg);
+    sb.dma_wr          = dma_wr;
+    dtcm_mon           = new(vifs.probe);
+    loader             = new(vifs.bd, cfg, ext_mem);
     // The monitors of the master ports keep only what the scoreboard asks for (device reads).
-    axi_i.mon.keep = 1'b0;
+    axi_i.mon.keep     = 1'b0;
+    // ib_top completes a peripheral access with an error when no response comes in time.
+    periph.mon.timeout = cfg.PeriphTimeoutReset;
     ib_ref_dpi_pkg::ib_ref_init(cfg_id);
   endfunction
 
@@ -62,6 +68,7 @@ class ib_env;
   function string failure();
     if (sb.failed) return sb.fail_msg;
     if (dma_sb.failed) return dma_sb.fail_msg;
+    if (dma_wr.failed) return dma_wr.fail_msg;
     return "";
   endfunction
 

@@ -7,9 +7,11 @@ package ib_env_pkg;
   `include "ib_insn_info.sv"
   `include "ib_tcm_loader.sv"
   `include "ib_coverage.sv"
-  `include "ib_scoreboard.sv"
   `include "ib_dma_scoreboard.sv"
+  `include "ib_dma_write_monitor.sv"
+  `include "ib_scoreboard.sv"
   `include "ib_dtcm_wait_monitor.sv"
+  `include "ib_branch_monitor.sv"
   `include "ib_env.sv"
 
 endpackage : ib_env_pkg

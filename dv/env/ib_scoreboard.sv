@@ -1,13 +1,16 @@
 // ib_scoreboard: checks every retired instruction of both slots against the reference model.
-// Each core cycle: when fetch is first enabled after a reset, the model is reset to the boot
-// address; the interrupt
-// inputs the core sees go to the model (ib_ref_set_irq); then slot 0 and slot 1 records with a
-// kind other than RET_NONE are passed to ib_ref_check. Device loads take their data from the bus
-// monitors (peripheral port; AXI data master for the AXI device region), never from the core,
-// and the testbench checks that the bus access matches the record (address, lanes, write data)
-// and that a bus error gives an access fault. The first mismatch fails the test with the model's
-// message and stops checking. It also watches stores to the tohost word (program end), keeps the
-// words stored to the result area, writes an optional retirement trace and feeds coverage.
+// Each core cycle: the DMA write monitor applies the TCM writes of the AXI slave port to the
+// model; when fetch is first enabled after a reset, the model is reset to the boot address; the
+// interrupt inputs the core sees go to the model (ib_ref_set_irq); then slot 0 and slot 1
+// records with a kind other than RET_NONE are passed to ib_ref_check. Device loads take their
+// data from the bus monitors (peripheral port; AXI data master for the AXI device region), never
+// from the core, and the testbench checks that the bus access matches the record (address,
+// lanes, write data) and that a bus error, or a response timeout, gives a precise access fault;
+// while the peripheral port is quarantined after a timeout, a device access fault needs no bus
+// cycle. The first mismatch fails the test with the model's message and stops checking. It also
+// checks the pairing rules on every pair retired together, watches stores to the tohost word
+// (program end), keeps the words stored to the result area, writes an optional retirement trace
+// and feeds coverage.
 class ib_scoreboard;
 
   virtual ib_probe_if vif;
@@ -15,6 +18,7 @@ class ib_scoreboard;
   ib_periph_pkg::ib_periph_monitor periph_mon;
   ib_axi_pkg::ib_axi_monitor axi_d_mon;
   ib_coverage cov;
+  ib_dma_write_monitor dma_wr;  // applies DMA writes to the model, sampled before the checks
   bit check_en = 1'b1;  // compare with the model
   // Result
   bit failed;
@@ -26,6 +30,7 @@ class ib_scoreboard;
   longint unsigned n_intr;
   longint unsigned n_dual;  // cycles with both slots retiring an instruction
   longint unsigned n_slot1;
+  longint unsigned n_quarantine_faults;  // device faults without a bus cycle (port quarantined)
   longint unsigned cycle;
   longint unsigned last_retire_cycle;
   // Program end and results
@@ -40,6 +45,10 @@ class ib_scoreboard;
   int trace_fd;
 
   local bit in_reset = 1'b1;
+
+  // Cycles after the end of a peripheral-port quarantine in which a device access fault without
+  // a bus cycle is still accepted (the access was answered while the port was quarantined).
+  localparam int unsigned QuarantineSlack = 16;
 
   function new(virtual ib_probe_if vif, ib_pkg::ib_cfg_t cfg);
     this.vif = vif;
@@ -84,6 +93,11 @@ class ib_scoreboard;
     bit bus_fault = 1'b0;  // the bus monitor saw this access answered with error
     int res;
     ib_pkg::ib_region_e region;
+    // An access fault at a peripheral-port address
+    bit periph_fault = r.kind == ib_pkg::RET_EXC && (r.cause == 32'd5 || r.cause == 32'd7) &&
+        ib_pkg::ib_region(
+        cfg, r.tval
+    ) == ib_pkg::REGION_PERIPH;
     if ($isunknown(
             r.kind
         ) || $isunknown(
@@ -144,10 +158,15 @@ class ib_scoreboard;
         dev_valid = 1'b1;
         dev_rdata = 32'(t.data[0] >> (8 * ((r.mem_addr & ~32'h3) % axi_d_mon.vif.bus_bytes)));
       end
-    end else if (r.kind == ib_pkg::RET_EXC && (r.cause == 32'd5 || r.cause == 32'd7) &&
-                 ib_pkg::ib_region(
-            cfg, r.tval
-        ) == ib_pkg::REGION_PERIPH) begin
+    end else if (periph_fault && periph_mon != null && periph_mon.done_q.size() == 0 &&
+                 periph_mon.quarantined_near(
+            cycle, QuarantineSlack
+        )) begin
+      // The port is quarantined after a timeout: the access is answered with an error and no
+      // bus cycle.
+      bus_fault = 1'b1;
+      n_quarantine_faults++;
+    end else if (periph_fault) begin
       ib_periph_pkg::ib_periph_txn t = take_periph(r.tval, "device access fault");
       if (t == null) return;
       if (!t.err) begin
@@ -226,8 +245,8 @@ class ib_scoreboard;
 
   // Pairing rules of the architecture (section 4) on a pair retired in one cycle (the slots of a
   // stage move together, so they issued together): at most one memory operation, one multiply
-  // or divide, one control transfer; serializing instructions alone; slot 1 does not read a
-  // register slot 0 writes.
+  // or divide, one control transfer; no divide behind a control transfer; serializing
+  // instructions alone; slot 1 does not read a register slot 0 writes.
   local function void check_pair(ib_pkg::ib_retire_t r0, ib_pkg::ib_retire_t r1);
     ib_insn_info d0 = ib_insn_info::decode(r0.insn);
     ib_insn_info d1 = ib_insn_info::decode(r1.insn);
@@ -241,6 +260,7 @@ class ib_scoreboard;
     if (m0 && m1) rule = "two memory operations";
     else if (x0 && x1) rule = "two multiply/divide operations";
     else if (c0 && c1) rule = "two control transfers";
+    else if (c0 && d1.cls == ib_insn_info::CL_DIV) rule = "a divide behind a control transfer";
     else if (d0.serial || d1.serial) rule = "a serializing instruction in a pair";
     else if (r0.rd_we && r0.rd != 0 &&
              ((d1.rs1_used && d1.rs1 == r0.rd) || (d1.rs2_used && d1.rs2 == r0.rd))) begin
@@ -260,8 +280,10 @@ class ib_scoreboard;
       cycle = vif.cycle;
       if (vif.rst_n !== 1'b1) begin
         in_reset = 1'b1;
+        if (dma_wr != null) dma_wr.reset_state();
         continue;
       end
+      if (dma_wr != null) dma_wr.sample();
       // The model restarts at the boot address when fetch is first enabled after a reset.
       if (in_reset && vif.fetch_enable === 1'b1) begin
         in_reset = 1'b0;

@@ -33,10 +33,6 @@ class ib_tcm_loader;
     return (tcm == 0) ? cfg.ItcmBytes : cfg.DtcmBytes;
   endfunction
 
-  function bit available();
-    return bd.available;
-  endfunction
-
   // Writes one 32-bit word (addr word-aligned) into its TCM with check bits.
   function void write_word(bit [31:0] addr, bit [31:0] data);
     int t = tcm_of(addr);

@@ -8,9 +8,16 @@
 // immediate consumer and divides with zero, overflow, small and large operands, forward branches
 // with random directions, bounded backward loops, calls and returns (nested through x1 and x5),
 // indirect jumps, compressed mixes, CSR accesses, exceptions (ECALL, EBREAK, C.EBREAK, illegal
-// 16- and 32-bit encodings, misaligned loads and stores, access faults) and pairing patterns.
-// Reserved registers: x8 and x31 hold the data base, x26/x27 belong to the handler, x29 holds an
-// unmapped address, x30 counts loops.
+// 16- and 32-bit encodings, misaligned loads and stores, access faults, an instruction access
+// fault in slot 1), pairing patterns, and pairs lined up in IS behind a CSR read (which issues
+// alone) or a long divide (which holds EX): load or store + divide, store + multiply, jump +
+// multiply or store.
+// Slot 1 fetch fault: with itcm_end set, a stub in the last 16 bytes of the ITCM holds a long
+// divide, a compressed move that reads its result (so it waits in IS slot 0) and the first half of
+// a 32-bit instruction whose second half lies past the end; the instruction access fault (mtval =
+// its pc + 2) pairs behind the move. The handler resumes a fetch fault at x28.
+// Reserved registers: x8 and x31 hold the data base, x26/x27 belong to the handler, x28 holds the
+// resume address of a fetch fault, x29 holds an unmapped address, x30 counts loops.
 class ib_rand_prog;
 
   typedef ib_insn_enc E;
@@ -21,6 +28,7 @@ class ib_rand_prog;
   bit          [31:0] data_base   = 32'h1000_0800;  // x8 and x31; data accesses in +-2 KiB
   bit          [31:0] tohost_addr = 32'h1000_1000;
   bit          [31:0] fault_addr  = 32'h3000_0000;  // unmapped: access fault
+  bit          [31:0] itcm_end    = 32'h0;  // end of the ITCM: slot 1 fetch-fault stub (0: none)
   int unsigned        n_segments  = 200;
   bit                 allow_exc   = 1'b1;
   bit                 allow_rvc   = 1'b1;
@@ -36,6 +44,7 @@ class ib_rand_prog;
   int unsigned        w_csr       = 5;
   int unsigned        w_exc       = 5;
   int unsigned        w_pair      = 12;
+  int unsigned        w_lineup    = 6;
 
   ib_mem_image        img;
   bit          [31:0] pc;
@@ -64,10 +73,13 @@ class ib_rand_prog;
   local bit   [ 4:0] recent                                                    [$];
   local bit   [ 4:0] pool                                                      [$];
   local bit          no_link;  // inside a call: x1 and x5 are not destinations
+  local int          l_stub;  // label of the slot 1 fetch-fault stub
 
   function new();
     for (int r = 1; r < 32; r++) begin
-      if (!(r == 8 || r == 26 || r == 27 || r == 29 || r == 30 || r == 31)) pool.push_back(5'(r));
+      if (!(r == 8 || r == 26 || r == 27 || r == 28 || r == 29 || r == 30 || r == 31)) begin
+        pool.push_back(5'(r));
+      end
     end
   endfunction
 
@@ -634,9 +646,97 @@ class ib_rand_prog;
     endcase
   endfunction
 
+  // A pool register other than the ones given.
+  local function bit [4:0] other(bit [4:0] x0, bit [4:0] x1 = 0, bit [4:0] x2 = 0);
+    bit [4:0] r;
+    do r = pick_pool(); while (r == x0 || r == x1 || r == x2 || (no_link && (r == 1 || r == 5)));
+    return r;
+  endfunction
+
+  // A divide of a large dividend by 3 (no early out): about 30 cycles in EX.
+  local function void long_div(bit [4:0] q, bit [4:0] a, bit [4:0] b);
+    li(a, 32'h8000_0000 | 32'($urandom));
+    e32(E::addi(b, 5'd0, 3));
+    e32(E::op(7'b0000001, 3'b101, q, a, b));  // divu
+    wrote(q);
+  endfunction
+
+  // Pairs lined up in IS. A CSR read issues alone, so the two instructions behind it enter IS
+  // together: load or store + divide, store + multiply (independent operands). A long divide
+  // holds EX while a jump waits in IS slot 0 for its target, which joins it in slot 1: jump +
+  // multiply or store.
+  local function void seg_lineup();
+    bit [4:0] c = dst();
+    bit [4:0] d = other(c);
+    bit [4:0] m1 = other(c, d);
+    bit [4:0] m2 = other(c, d, m1);
+    bit [4:0] q = other(c, d);
+    case ($urandom % 4)
+      0: begin  // load + divide
+        e32(E::csr(3'b010, c, 12'h340, 5'd0));  // csrr c, mscratch
+        load_at(data_off(4), 4, 0, d);
+        e32(E::op(7'b0000001, 3'(4 + $urandom % 4), q, m1, m2));
+        wrote(q);
+      end
+      1: begin  // store + divide
+        e32(E::csr(3'b010, c, 12'h340, 5'd0));
+        store_at(data_off(4), 4, other(c));
+        e32(E::op(7'b0000001, 3'(4 + $urandom % 4), q, m1, m2));
+        wrote(q);
+      end
+      2: begin  // store + multiply
+        e32(E::csr(3'b010, c, 12'h340, 5'd0));
+        store_at(data_off(4), 4, other(c));
+        e32(E::op(7'b0000001, 3'($urandom % 4), q, m1, m2));
+        wrote(q);
+      end
+      default: begin  // jump + multiply or store
+        int l = new_label();
+        e32(E::csr(3'b010, c, 12'h340, 5'd0));
+        long_div(q, m1, m2);
+        alu_into(d);  // pairs with the divide
+        fix(FX_J, l, 0, 5'd0);
+        e32(32'h0);
+        filler();  // skipped
+        bind_label(l);
+        if ($urandom % 2) begin
+          e32(E::op(7'b0000001, 3'b000, d, other(q), other(q)));
+          wrote(d);
+        end else begin
+          store_at(data_off(4), 4, other(q));
+        end
+      end
+    endcase
+  endfunction
+
+  // A call of the slot 1 fetch-fault stub; the handler resumes at x28 (the label after it).
+  local function void seg_fetch_fault();
+    int        l = new_label();
+    bit [31:0] at = pc;
+    e32(E::auipc(5'd28, 20'h0));
+    fix(FX_PCREL, l, 0, 5'd28, 0, at);
+    e32(32'h0);
+    fix(FX_J, l_stub, 0, 5'd0);
+    e32(32'h0);
+    bind_label(l);
+  endfunction
+
+  // The stub in the last 16 bytes of the ITCM (see the header).
+  local function void emit_stub();
+    bit [31:0] save = pc;
+    pc = itcm_end - 16;
+    bind_label(l_stub);
+    e32(E::lui(5'd27, 20'h80000));
+    e32(E::addi(5'd26, 5'd0, 3));
+    e32(E::op(7'b0000001, 3'b101, 5'd27, 5'd27, 5'd26));  // divu x27, x27, x26
+    e16(E::c_mv(5'd26, 5'd27));  // reads the quotient: waits in IS slot 0
+    e16(16'h0013);  // first half of addi x0, x0, 0; the second half is past the ITCM end
+    pc = save;
+  endfunction
+
   local function void segment();
     int unsigned tot = w_alu + w_mem + w_muldiv + w_brfwd + w_loop + w_call + w_jalr + w_rvc
-                       + w_csr + (allow_exc ? w_exc : 0) + w_pair;
+                       + w_csr + (allow_exc ? w_exc : 0) + w_pair + w_lineup;
     int unsigned k = $urandom % tot;
     if (k < w_alu) begin
       seg_alu();
@@ -688,14 +788,20 @@ class ib_rand_prog;
       seg_pair();
       return;
     end
-    seg_exc();
+    k -= w_pair;
+    if (k < w_lineup) begin
+      seg_lineup();
+      return;
+    end
+    if (itcm_end != 0 && allow_rvc && $urandom % 8 == 0) seg_fetch_fault();
+    else seg_exc();
   endfunction
 
   // ---------------------------------------------------------------------------------------------
   // Whole program
   // ---------------------------------------------------------------------------------------------
   function ib_mem_image generate_program();
-    int        l_init = new_label();
+    int        l_init;
     bit [31:0] handler;
     img    = new();
     pc     = base;
@@ -706,12 +812,21 @@ class ib_rand_prog;
     l_init   = new_label();
     recent.delete();
     no_link = 1'b0;
+    l_stub  = new_label();
     fix(FX_J, l_init, 0, 5'd0);
     e32(32'h0);
-    // Trap handler: skip the instruction at mepc.
+    // Trap handler: resume a fetch fault at x28; otherwise skip the instruction at mepc.
     handler = pc;
     begin
       int l_skip = new_label();
+      int l_other = new_label();
+      e32(E::csr(3'b010, 5'd26, 12'h342, 5'd0));  // csrr x26, mcause
+      e32(E::addi(5'd27, 5'd0, 1));
+      fix(FX_B, l_other, 3'b001, 5'd26, 5'd27);  // bne x26, x27: not a fetch fault
+      e32(32'h0);
+      e32(E::csr(3'b001, 5'd0, 12'h341, 5'd28));  // csrw mepc, x28
+      e32(E::mret());
+      bind_label(l_other);
       e32(E::csr(3'b010, 5'd26, 12'h341, 5'd0));  // csrr x26, mepc
       e32(E::load(3'b101, 5'd27, 5'd26, 0));  // lhu x27, 0(x26)
       e32(E::i_type(3, 5'd27, 3'b111, 5'd27, E::OpImm));  // andi x27, x27, 3
@@ -738,6 +853,7 @@ class ib_rand_prog;
     e32(E::addi(5'd27, 5'd0, 1));
     e32(E::store(3'b010, 5'd27, 5'd29, 0));
     e32(E::jal(5'd0, 0));
+    if (itcm_end != 0) emit_stub();
     finalize();
     img.syms["_start"] = base;
     img.syms["tohost"] = tohost_addr;

@@ -1,7 +1,7 @@
 // ib_probe_if: signals the testbench observes inside ib_top or drives as static inputs.
 // Observed (assigned by the top through the paths of ib_tb_paths.svh): the core's retirement
-// port, its DTCM data port handshake, its interrupt input and the fault outputs. Driven by the
-// test: hart id, boot address and fetch enable.
+// port, its DTCM data port handshake, its interrupt input, the AXI slave port's TCM write
+// notification and the fault outputs. Driven by the test: hart id, boot address and fetch enable.
 interface ib_probe_if (
     input logic clk,   // core clock
     input logic rst_n  // core reset
@@ -18,10 +18,14 @@ interface ib_probe_if (
   logic                      fetch_enable;
   // Core retirement port, slot 0 older
   ib_pkg::ib_retire_t [ 1:0] retire;
-  logic                      retire_present;  // the core's retirement port is connected
   // Core DTCM data port handshake (request valid, grant)
   logic                      dtcm_valid;
   logic                      dtcm_gnt;
+  // AXI slave port: a write beat reached a TCM word (the cycle after its grant), the byte
+  // address of that 64-bit word, and the uncorrectable-merge flag of the beat
+  logic                      dma_wr_valid;
+  logic               [31:0] dma_wr_addr;
+  logic                      dma_wr_err;
   // Interrupt request as the core sees it
   ib_pkg::ib_irq_t           core_irq;
   // Fault outputs

@@ -213,26 +213,20 @@ module ib_tb;
   );
 
   // Write channels of the read-only instruction master stay idle.
-  assign axi_i_if.awvalid = 1'b0;
-  assign axi_i_if.wvalid  = 1'b0;
-  assign axi_i_if.bready  = 1'b0;
+  assign axi_i_if.awvalid      = 1'b0;
+  assign axi_i_if.wvalid       = 1'b0;
+  assign axi_i_if.bready       = 1'b0;
 
   // ---------------------------------------------------------------------------------------------
   // Probes into the core
   // ---------------------------------------------------------------------------------------------
-`ifdef IB_TB_RTL
-  assign probe_if.retire         = `IB_TB_RETIRE;
-  assign probe_if.retire_present = 1'b1;
-  assign probe_if.dtcm_valid     = `IB_TB_DTCM_VALID;
-  assign probe_if.dtcm_gnt       = `IB_TB_DTCM_GNT;
-  assign probe_if.core_irq       = `IB_TB_CORE_IRQ;
-`else
-  assign probe_if.retire         = '0;
-  assign probe_if.retire_present = 1'b0;
-  assign probe_if.dtcm_valid     = 1'b0;
-  assign probe_if.dtcm_gnt       = 1'b0;
-  assign probe_if.core_irq       = '0;
-`endif
+  assign probe_if.retire       = `IB_TB_RETIRE;
+  assign probe_if.dtcm_valid   = `IB_TB_DTCM_VALID;
+  assign probe_if.dtcm_gnt     = `IB_TB_DTCM_GNT;
+  assign probe_if.core_irq     = `IB_TB_CORE_IRQ;
+  assign probe_if.dma_wr_valid = `IB_TB_DMA_WR_VALID;
+  assign probe_if.dma_wr_addr  = `IB_TB_DMA_WR_ADDR;
+  assign probe_if.dma_wr_err   = `IB_TB_DMA_WR_ERR;
 
   // ---------------------------------------------------------------------------------------------
   // Test
@@ -253,7 +247,7 @@ module ib_tb;
     vifs.probe   = probe_if;
     vifs.bd      = bd_if;
     if (!$value$plusargs("TEST=%s", name)) name = "idle";
-    test = ib_tests_pkg::ib_test_factory::create(name, vifs);
+    test = ib_tests_pkg::ib_test_select::create(name, vifs);
     if (test == null) begin
       $display("FAIL %s: unknown test", name);
       $fatal(1, "unknown test %s", name);

@@ -1,6 +1,4 @@
 // ib_tb_paths.svh: every hierarchical path from the testbench into ib_top, in one place.
-// IB_TB_RTL is defined by the build when ib_top contains the core and the TCMs; without it the
-// probes read idle values and the TCM backdoor is unavailable (tests that need it fail).
 `ifndef IB_TB_PATHS_SVH
 `define IB_TB_PATHS_SVH
 
@@ -12,6 +10,12 @@
 `define IB_TB_DTCM_VALID `IB_TB_CORE.dtcm_valid_o
 `define IB_TB_DTCM_GNT `IB_TB_CORE.dtcm_gnt_i
 `define IB_TB_CORE_IRQ `IB_TB_CORE.irq_i
+
+// AXI slave port: a write beat reached a TCM word (cycle after its grant), the 64-bit word's
+// address, and the TCM's uncorrectable-merge flag of that beat (same cycle).
+`define IB_TB_DMA_WR_VALID `IB_TB_DUT.u_axi_slave.dma_wr_valid_o
+`define IB_TB_DMA_WR_ADDR `IB_TB_DUT.u_axi_slave.dma_wr_o.addr
+`define IB_TB_DMA_WR_ERR (`IB_TB_DUT.sl_itcm_wr_err | `IB_TB_DUT.sl_dtcm_wr_err)
 
 // TCM RAM words: tcm is itcm or dtcm, b the bank (address bit 3), h the 32-bit half (address
 // bit 2), r the macro row of the ib_ram_sp wrapper (word index / macro depth). The word array of

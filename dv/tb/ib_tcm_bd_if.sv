@@ -33,11 +33,6 @@ interface ib_tcm_bd_if;
     end
   end
 
-  bit available;  // the backdoor paths exist in this build
-
-`ifdef IB_TB_RTL
-  initial available = 1'b1;
-
   // Case selector: tcm * 32 + bank * 16 + half * 8 + row.
 
   function automatic int unsigned sel(int unsigned tcm, int unsigned off, int unsigned r);
@@ -132,17 +127,5 @@ interface ib_tcm_bd_if;
     endcase
     return v;
   endfunction
-`else
-  initial available = 1'b0;
-
-  function automatic void write39(int unsigned tcm, int unsigned off, logic [38:0] v);
-    $fatal(1, "ib_tcm_bd_if: no TCM in this build (IB_TB_RTL not defined): %0d %h %h", tcm, off, v);
-  endfunction
-
-  function automatic logic [38:0] read39(int unsigned tcm, int unsigned off);
-    $fatal(1, "ib_tcm_bd_if: no TCM in this build (IB_TB_RTL not defined): %0d %h", tcm, off);
-    return 'x;
-  endfunction
-`endif
 
 endinterface : ib_tcm_bd_if

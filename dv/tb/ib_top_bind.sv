@@ -122,7 +122,8 @@ bind ib_top ib_axi_sva #(
 );
 
 bind ib_top ib_periph_sva #(
-    .Name("periph")
+    .Name   ("periph"),
+    .Timeout(Cfg.PeriphTimeoutReset)
 ) u_sva_periph (
     .clk_i (clk_i),
     .rst_ni(rst_ni),

@@ -83,10 +83,6 @@ virtual class ib_test_base;
   endfunction
 
   function void load_image(ib_mem_image img);
-    if (!env.loader.available()) begin
-      fail("the TCM backdoor is not available in this build (no RTL)");
-      return;
-    end
     env.loader.clear(0);
     env.loader.clear(1);
     env.loader.load(img);

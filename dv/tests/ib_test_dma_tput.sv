@@ -24,7 +24,7 @@ class ib_test_dma_tput extends ib_test_base;
     real                rate;
     int unsigned        bad = 0;
     reset_dut();
-    if (env.loader.available()) env.loader.clear(1);
+    env.loader.clear(1);
     env.dma.mon.clear_stats();
     for (int unsigned b = 0; b < beats / per_burst; b++) begin
       bit [31:0] addr = env.cfg.DtcmBase + ((b * per_burst * bus) % span);
@@ -47,21 +47,15 @@ class ib_test_dma_tput extends ib_test_base;
       check(rate >= 0.9, $sformatf("DMA rate %.3f beats/cycle below 0.9", rate));
     end
     // Backdoor check of the written words (the model holds what the bursts wrote).
-    if (env.loader.available()) begin
-      for (
-          bit [31:0] a = env.cfg.DtcmBase; a < env.cfg.DtcmBase + 4 * per_burst * bus; a += 4
-      ) begin
-        int unsigned        st;
-        bit          [31:0] got = env.loader.read_word(a, st);
-        bit          [31:0] exp = '0;
-        for (int i = 0; i < 4; i++) exp[8*i+:8] = ib_ref_dpi_pkg::ib_ref_mem_read8(a + i);
-        if ((got != exp || st != 0) && bad < 5) begin
-          fail($sformatf("DTCM %h: backdoor %h (ECC status %0d), written %h", a, got, st, exp));
-          bad++;
-        end
+    for (bit [31:0] a = env.cfg.DtcmBase; a < env.cfg.DtcmBase + 4 * per_burst * bus; a += 4) begin
+      int unsigned        st;
+      bit          [31:0] got = env.loader.read_word(a, st);
+      bit          [31:0] exp = '0;
+      for (int i = 0; i < 4; i++) exp[8*i+:8] = ib_ref_dpi_pkg::ib_ref_mem_read8(a + i);
+      if ((got != exp || st != 0) && bad < 5) begin
+        fail($sformatf("DTCM %h: backdoor %h (ECC status %0d), written %h", a, got, st, exp));
+        bad++;
       end
-    end else begin
-      fail("the TCM backdoor is not available in this build (no RTL)");
     end
     // Read back through the slave port (the DMA scoreboard compares with the model).
     for (int unsigned b = 0; b < 4; b++) begin

@@ -15,6 +15,7 @@ class ib_test_rand extends ib_test_base;
     g.limit_bytes = (env.cfg.ItcmBytes < 32'h8000) ? env.cfg.ItcmBytes : 32'h8000;
     g.data_base   = env.cfg.DtcmBase + 32'h800;
     g.tohost_addr = env.cfg.DtcmBase + 32'h1000;
+    g.itcm_end    = env.cfg.ItcmBase + env.cfg.ItcmBytes;
     g.n_segments  = 400;
     case (profile % 4)
       1: begin

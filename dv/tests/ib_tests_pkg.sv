@@ -1,4 +1,4 @@
-// ib_tests_pkg: the top-level tests of ib_top, one per file, and the factory that selects one.
+// ib_tests_pkg: the top-level tests of ib_top, one per file, and the selector that creates one by name.
 package ib_tests_pkg;
 
   import ib_env_pkg::*;
@@ -14,6 +14,8 @@ package ib_tests_pkg;
   `include "ib_test_branch_perf.sv"
   `include "ib_test_ftl_ipc.sv"
   `include "ib_test_pipe_perf.sv"
-  `include "ib_test_factory.sv"
+  `include "ib_test_periph_timeout.sv"
+  `include "ib_test_lr_sc_dma.sv"
+  `include "ib_test_select.sv"
 
 endpackage : ib_tests_pkg

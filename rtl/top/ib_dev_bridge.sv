@@ -144,10 +144,13 @@ module ib_dev_bridge
   // The peripheral request is a single-cycle pulse.
   a_periph_req_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) periph_req_o |=> !periph_req_o);
-  // A peripheral response only answers an outstanding request.
+  // A peripheral response only answers an outstanding or a timed-out request.
   a_periph_rsp_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    periph_rvalid_i |-> (state_q == ST_PERIPH && !req_q));
+    periph_rvalid_i |-> ((state_q == ST_PERIPH && !req_q) || quarantine_q));
+  // No peripheral request while a timed-out response is outstanding.
+  a_no_req_in_quarantine :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) periph_req_o |-> !quarantine_q);
   // The core holds its request stable until accepted.
   a_dev_req_stable :
   assume property (@(posedge clk_i) disable iff (!rst_ni)

@@ -1,6 +1,7 @@
 // ib_periph_driver: register-file slave on the peripheral port of ib_top. A request (one cycle of
 // req) reads or writes (with byte enables) register addr[9:2]; the response (one cycle of rvalid
-// with read data and error) follows after the configured latency. Writes in error leave the
+// with read data and error) follows after the configured latency (a request is served at once:
+// a response withheld past ib_top's timeout still comes, late). Writes in error leave the
 // register unchanged. Registers start with random values.
 class ib_periph_driver;
 
@@ -74,8 +75,10 @@ class ib_periph_driver;
             if (vif.be[b]) regs[idx][8*b+:8] = vif.wdata[8*b+:8];
           end
         end
-        rsp_at = cycle + ((($urandom % 100) < cfg.late_pct) ? urange(cfg.late_min, cfg.late_max) :
-                          urange(cfg.lat_min, cfg.lat_max));
+        if (cfg.lat_q.size() != 0) rsp_at = cycle + cfg.lat_q.pop_front();
+        else if (($urandom % 100) < cfg.late_pct)
+          rsp_at = cycle + urange(cfg.late_min, cfg.late_max);
+        else rsp_at = cycle + urange(cfg.lat_min, cfg.lat_max);
       end
       if (busy && cycle + 1 >= rsp_at) begin
         // Respond in the next cycle (outputs change after this edge).

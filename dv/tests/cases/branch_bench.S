@@ -3,12 +3,16 @@
  * runs of different lengths, or of two runs of the same instructions on different data.
  *   0,1  unrolled groups (7 independent ADDs, a decrement, a NOP): cycles(96) - cycles(32), 64
  *   2,3  loop of the same group with a taken BNEZ: cycles(320 iterations) - cycles(64), 256
- *   4,5  bit loop, random bits (xorshift32 words): cycles, mispredicts
+ *   4,5  bit loop, random bits: cycles, mispredicts
  *   6,7  bit loop, alternating bits (0x55555555 words): cycles, mispredicts
  *   8    branches executed by each bit loop
  * The bit loop shifts the next bit out of a word loaded in advance and branches on it over one
- * instruction: both runs execute the same instructions, only the direction pattern differs.
- * Mispredicts are counted by mhpmcounter3 with the mispredict event (selector 8). */
+ * instruction. The random words are 8 xorshift32 words followed by their 8 complements, so both
+ * runs have exactly 256 one bits among their 512: every instruction executes the same number
+ * of times in both runs, only the order of the directions (and so the predictor's outcome)
+ * differs. Mispredicts are counted by mhpmcounter3 with the mispredict event (selector 8). The
+ * labels bit_loop_start and bit_loop_stop mark the measured window for the testbench's
+ * retirement-trace analysis. */
 #include "ib_tb_asm.h"
 
 #define GROUP        \
@@ -57,10 +61,10 @@ main:
   RESULT(2, s11)
   li s11, 256
   RESULT(3, s11)
-  /* random words */
+  /* random words: 8 xorshift32 words, then their complements */
   la s0, words
   li t0, 0x2545f491
-  li t1, WORDS
+  li t1, WORDS / 2
 1:
   slli t2, t0, 13
   xor t0, t0, t2
@@ -69,6 +73,8 @@ main:
   slli t2, t0, 5
   xor t0, t0, t2
   sw t0, 0(s0)
+  not t3, t0
+  sw t3, 4 * (WORDS / 2)(s0)
   addi s0, s0, 4
   addi t1, t1, -1
   bnez t1, 1b
@@ -116,6 +122,8 @@ loop_run:
 bit_loop:
   la s0, words
   li s1, WORDS
+  .globl bit_loop_start
+bit_loop_start:
   csrr s10, mcycle
   csrr s7, mhpmcounter3
   .balign 8
@@ -133,6 +141,8 @@ bit_loop:
   bnez s3, 2b
   addi s1, s1, -1
   bnez s1, 1b
+  .globl bit_loop_stop
+bit_loop_stop:
   csrr s11, mcycle
   csrr s6, mhpmcounter3
   sub a0, s11, s10

@@ -1,17 +1,20 @@
-// ib_test_factory: creates a test by name (+TEST=<name>).
-class ib_test_factory;
+// ib_test_select: the test selector: create(name) returns a new instance of the test class named
+// by +TEST=<name>, or null for an unknown name.
+class ib_test_select;
 
   static function ib_test_base create(string name, ib_tb_vifs vifs);
-    ib_test_idle          t_idle;
-    ib_test_prog          t_prog;
-    ib_test_rand          t_rand;
-    ib_test_reset_traffic t_reset;
-    ib_test_dma_tput      t_dma_tput;
-    ib_test_dma_wait      t_dma_wait;
-    ib_test_axi_load      t_axi_load;
-    ib_test_branch_perf   t_branch;
-    ib_test_ftl_ipc       t_ftl;
-    ib_test_pipe_perf     t_pipe;
+    ib_test_idle           t_idle;
+    ib_test_prog           t_prog;
+    ib_test_rand           t_rand;
+    ib_test_reset_traffic  t_reset;
+    ib_test_dma_tput       t_dma_tput;
+    ib_test_dma_wait       t_dma_wait;
+    ib_test_axi_load       t_axi_load;
+    ib_test_branch_perf    t_branch;
+    ib_test_ftl_ipc        t_ftl;
+    ib_test_pipe_perf      t_pipe;
+    ib_test_periph_timeout t_ptmo;
+    ib_test_lr_sc_dma      t_lrsc;
     case (name)
       "idle": begin
         t_idle = new(vifs);
@@ -53,8 +56,16 @@ class ib_test_factory;
         t_pipe = new(vifs);
         return t_pipe;
       end
+      "periph_timeout": begin
+        t_ptmo = new(vifs);
+        return t_ptmo;
+      end
+      "lr_sc_dma": begin
+        t_lrsc = new(vifs);
+        return t_lrsc;
+      end
       default: return null;
     endcase
   endfunction
 
-endclass : ib_test_factory
+endclass : ib_test_select
