@@ -42,6 +42,16 @@ Features not built
 Weaknesses
 ----------
 
+* Planted faults that the top-level tests miss (see :doc:`mutants`): taking an NMI before an
+  already performed device access or AMO (no test drives the NMI input during device accesses
+  or AMOs); reserved SYSTEM encodings decoded as legal (no test executes them); predictor
+  training and history faults that only cost cycles (``branch_perf`` does not bound the
+  mispredicts of its learnable loop). One further survivor is argued equivalent, not proved.
+* The random instruction stream generates no AMO, LR/SC or NMI; those are covered by directed
+  programs only.
+* A store-buffer drain can wait up to 17 cycles for its DTCM bank under continuous DMA (TCM unit
+  test); core loads wait at most 2 (``dma_wait``).
+
 * A commit redirect (trap, interrupt, MRET) restores neither the global history nor the return
   stack: returns may mispredict after a trap.
 * Return-stack entries overwritten on a wrong path are not restored, only the pointer.
