@@ -309,6 +309,17 @@ write ports from WB (slot 1 wins when both write the same register), four combin
 ports (IS slot 0 rs1/rs2, IS slot 1 rs1/rs2). A read of a register that WB writes in the same
 cycle returns the value being written (write-through; slot 1's value when both write it).
 
+Parameters
+~~~~~~~~~~
+
+``ib_idu``, ``ib_decoder``, ``ib_issue`` and ``ib_regfile`` take the configuration struct
+``Cfg`` (``ib_idu`` passes its own to the others). ``ib_idu`` uses ``IqEntries`` and checks at
+elaboration that the instruction queue presents two instructions (``IqEntries >= 2``); the
+others use no field (the ISA and the two slots are the same in every configuration).
+``ib_regfile`` also has ``NumRead`` (4) and ``NumWrite`` (2), checked to be at least 1.
+``ib_rvc_expand`` is a leaf function of the decoder (a combinational mapping of 16 instruction
+bits) and takes no ``Cfg`` parameter; its header says so.
+
 Performance events
 ~~~~~~~~~~~~~~~~~~
 
@@ -346,7 +357,11 @@ pair has at most one memory, one multiply/divide and one control-transfer operat
 serializing or intra-pair-dependent slot 1; no issued operand's youngest EX producer is late;
 selects never point at x0 producers; nothing is offered or taken in a flush cycle; the decode
 redirect lasts one cycle; register-file writes match a valid WB destination tag; the decoder's
-output has ``rd_en`` only for rd != x0 and ``fu = FU_NONE`` exactly when ``exc``.
+output has ``rd_en`` only for rd != x0 and ``fu = FU_NONE`` exactly when ``exc``. In
+``ib_regfile`` (against a one-hot decode of each write port, simulation only): the array is
+written exactly at the registers other than x0 that a port writes; a read of x0 returns zero; a
+read of a register written in the same cycle returns the highest writing port's value; the
+register holds that value in the next cycle.
 
 Verification status
 -------------------

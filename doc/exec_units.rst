@@ -143,10 +143,24 @@ forwarding multiplexer); NORM is leading-zero count, a 6-bit subtract and a 32-b
 shift; ITER is one 33-bit subtract and a multiplexer; DONE drives a 32-bit conditional
 negation combinationally to the EX result multiplexer.
 
+Parameters
+----------
+
+``ib_mul`` and ``ib_div`` take the configuration struct ``Cfg`` like every unit; they use no
+field of it. ``ib_alu`` and its sub-blocks ``ib_alu_shift`` and ``ib_alu_bitmanip`` are leaf
+datapath blocks (combinational functions of their operands that use no configuration field) and
+take no ``Cfg`` parameter; their headers say so.
+
 Assertions
 ----------
 
-``ib_mul``: the ME-stage result is known whenever a multiply was captured. ``ib_div``:
+The combinational blocks carry immediate assertions in an ``always_comb`` block (simulation
+only), checked whenever their inputs are known: ``ib_alu``: the result of every adder, compare,
+minimum/maximum, logic, ``PASS_B`` and Zicond operation equals the operation written with the
+language's operators; ``ib_alu_shift``: the result of SLL, SRL, SRA, ROL and ROR equals the
+language's shift (and a rotate built from a doubled operand); ``ib_alu_bitmanip``: the zero
+count is 32 exactly when the counter reports an empty operand. ``ib_mul``: the ME-stage result
+is known whenever a multiply was captured. ``ib_div``:
 ``start_i`` only when not iterating, ``done_o`` is a one-cycle pulse and never together with
 ``busy_o``, a started division finishes within 35 cycles unless killed, the result is known on
 ``done_o``.

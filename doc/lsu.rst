@@ -22,8 +22,13 @@ file                       content
 ``ib_lsu_seq.sv``          ME sequencer: device access, AMO and SC sequences
 ``ib_amo_alu.sv``          AMO operation (combinational)
 ``ib_lsu_resv.sv``         LR/SC reservation and its DMA comparators
+``ib_lsu_ld.sv``           ME read path: forwarding decision, response select, load error, read
+                           again, TCM response flag, D-cache outstanding/dropped/stale reads
 ``ib_lsu_align.sv``        WB: byte/halfword/word select and sign or zero extension (combinational)
-``ib_lsu.sv``              the unit: EX, ME and WB registers, port multiplexing, load path
+``ib_lsu_wb.sv``           WB: WB register, result, exception, retirement fields, store commit and
+                           flush, reservation set
+``ib_lsu.sv``              the unit: EX request, ME register, port multiplexing, store-buffer and
+                           device glue; instantiates the modules above
 =========================  ========================================================================
 
 Structure
@@ -107,8 +112,8 @@ LHU)                                    ITCM, DTCM, AXI     action READ
                                         device
 store (SB, SH, SW)    store misaligned  none                store access fault
                                         ITCM, DTCM          action STORE (store buffer)
-                                        AXI memory          store access fault (no D-cache
-                                                            yet, see below)
+                                        AXI memory          store access fault (no drain
+                                                            target, see below)
                                         device regions      action DEV
 LR.W                  load misaligned   DTCM                action READ (reservation at
                                                             commit)
@@ -126,14 +131,13 @@ INVAL                                   any other           no operation (action
 immediate is zero). A uop that already carries an exception from fetch or decode
 (``ex_uop_i.exc``) does nothing in the LSU (action NONE, no LSU exception).
 
-Stores to cacheable AXI memory: the D-cache that takes them is not part of the design yet, so
-they raise a store access fault instead of entering the store buffer, where the drain could not
-write them. Loads from AXI memory go to the ``dc`` port, which ``ib_top`` answers with an error
-(load access fault).
+Stores to cacheable AXI memory raise a store access fault instead of entering the store
+buffer: ``ib_top`` has no D-cache, so the drain has no target for them. Loads from AXI memory go
+to the ``dc`` port, which ``ib_top`` answers with an error (load access fault). The D-cache is
+listed in :doc:`known_issues`.
 
-CBO operations: on ITCM and DTCM they are no-operations (the TCMs have no cache). On cacheable
-AXI memory they are no-operations until the D-cache exists; they will then be sent to it. On the
-device regions they are no-operations too (nothing is cached there).
+CBO operations are no-operations on every mapped region: the TCMs and the device regions hold no
+cached data, and without a D-cache neither does AXI memory.
 
 Read request in EX
 ~~~~~~~~~~~~~~~~~~
@@ -324,7 +328,7 @@ FENCE, FENCE.I
 Both wait in ME until the store buffer is empty (a store in WB has its speculative entry in the
 buffer, so it is included). Device accesses are non-posted and complete in ME, and loads complete
 in ME, so an empty buffer is the whole ordering work. The I-cache invalidation and refetch of
-FENCE.I are done at commit by the core; the D-cache write-back comes with the D-cache.
+FENCE.I are done at commit by the core; there is no D-cache to write back.
 
 Port multiplexing
 ~~~~~~~~~~~~~~~~~
@@ -473,20 +477,23 @@ Requirements on the neighbouring units
 * TCM: responses exactly one cycle after a granted read; one access per bank per cycle; an access
   granted after a write's grant sees the write; the lock of an AMO's read held until core A's next
   access. AXI slave: ``dma_wr_valid_i`` in the cycle after the TCM granted the write.
-* D-cache (later): in-order responses; a load granted after a drain write sees it, and a drain
-  write and a load of the same 64-bit word are not granted in the same cycle; an early
-  ``dc_rsp_valid_i``.
+* D-cache (the ``dc_*`` port): in-order responses; a load granted after a drain write sees it,
+  and a drain write and a load of the same 64-bit word are not granted in the same cycle; an
+  early ``dc_rsp_valid_i``.
 * ``ib_top``: a drain to a region without a target must still be granted (so the buffer cannot
   block).
 
 Parameters
 ----------
 
-``Cfg`` fields used: ``SbEntries`` (1 to 8), ``ItcmBase``, ``ItcmBytes``, ``DtcmBase``,
-``DtcmBytes``, ``LocalBase``, ``PeriphBase``, ``AxiDevBase``, ``AxiMemBase`` (through
-``ib_region``). Checked at elaboration: ``SbEntries`` in range, TCM sizes powers of two, bases
-aligned to the region sizes. Type parameters ``tcm_req_t``, ``mem_rsp_t``, ``dev_req_t``,
-``dev_rsp_t`` (defaults the ``ib_pkg`` structs).
+``ib_lsu`` passes its ``Cfg`` to every sub-module that is a unit (``ib_lsu_agu``,
+``ib_lsu_ld``, ``ib_lsu_seq``, ``ib_lsu_resv``, ``ib_store_buffer``, ``ib_lsu_wb``);
+``ib_lsu_align`` and ``ib_amo_alu`` are leaf datapath functions that use no configuration field
+and take no ``Cfg`` (their headers say so). ``Cfg`` fields used: ``SbEntries`` (1 to 8),
+``ItcmBase``, ``ItcmBytes``, ``DtcmBase``, ``DtcmBytes``, ``LocalBase``, ``PeriphBase``,
+``AxiDevBase``, ``AxiMemBase`` (through ``ib_region``). Checked at elaboration: ``SbEntries`` in
+range, TCM sizes powers of two, bases aligned to the region sizes. Type parameters
+``tcm_req_t``, ``mem_rsp_t``, ``dev_req_t``, ``dev_rsp_t`` (defaults the ``ib_pkg`` structs).
 
 Assertions
 ----------
@@ -503,13 +510,24 @@ At the end of the modules (simulation only):
   its locked read as the next DTCM access; no flush while the sequencer is in an unflushable state;
 * D-cache port: at most two reads outstanding, no response without an outstanding read;
 * core contract: EX and ME do not advance while ``me_stall_o`` is high; ME advances when a valid
-  uop does not stall.
+  uop does not stall;
+* WB: a committing store to memory owns a store-buffer entry and only a store owns one; a
+  reported access has byte lanes;
+* combinational blocks (immediate assertions in ``always_comb``, checked when the inputs are
+  known): ``ib_lsu_agu``: an access's byte lanes are one naturally aligned byte, halfword or word,
+  an exception has no ME action and a load/store misaligned or access-fault cause, AMO and SC
+  are word accesses to DTCM, an access never targets an unmapped address; ``ib_lsu_align``: the
+  result holds the bytes at the offset, extended with the sign bit or zeros; ``ib_amo_alu``: swap,
+  add and the logic operations equal the language's operators, a minimum or maximum is one of
+  the operands and lies on the correct side of both.
 
 What was run
 ------------
 
-Verilator ``--lint-only -Wall`` and slang on ``ib_lsu`` in both configurations, the Verible
-format check, and a Yosys ``read_slang`` read of ``ib_lsu`` (no latch, ``check -assert``). The
-unit has no committed testbench of its own; it is tested at the top level (see :doc:`testplan`).
+Verilator ``--lint-only -Wall`` and slang on ``ib_top`` (which holds ``ib_lsu``) in both
+configurations, the Verible format check, and the Yosys ``read_slang`` elaboration of ``ib_top``
+(no latch, ``check -assert``). The unit has no committed testbench of its own; it is tested at
+the top level (``make test-top-ftl test-top-channel``, see :doc:`testplan`) with its assertions
+on.
 The designer's own simulation checks (not committed) are listed in the report of the landing,
 not here.

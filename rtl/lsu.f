@@ -4,6 +4,8 @@ rtl/lsu/ib_lsu_pkg.sv
 rtl/lsu/ib_lsu_agu.sv
 rtl/lsu/ib_amo_alu.sv
 rtl/lsu/ib_lsu_align.sv
+rtl/lsu/ib_lsu_ld.sv
+rtl/lsu/ib_lsu_wb.sv
 rtl/lsu/ib_lsu_resv.sv
 rtl/lsu/ib_lsu_seq.sv
 rtl/lsu/ib_store_buffer.sv

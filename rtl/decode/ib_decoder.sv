@@ -4,11 +4,14 @@
 //   ib_uop_t with every field driven. Every other encoding raises an illegal-instruction
 //   exception (tval = instruction bits); a fetch error raises an instruction access fault
 //   (tval = pc, or pc + 2 for a fault in the second halfword), with priority over illegal.
-// Latency: combinational. No handshake.
+// Latency: combinational.
+// Handshakes: none (combinational).
 module ib_decoder
   import ib_pkg::*;
   import ib_isa_pkg::*;
-(
+#(
+    parameter ib_cfg_t Cfg = IbCfgDefault
+) (
     // Instruction from fetch
     input  ib_finstr_t fe_instr_i,  // pc, raw encoding, fetch error flags, prediction
     // Decoded micro-operation
@@ -62,6 +65,12 @@ module ib_decoder
   localparam logic [4:0] RegZero = 5'd0;
   localparam logic [4:0] RegRa = 5'd1;  // link registers of the return-address-stack hints
   localparam logic [4:0] RegT0 = 5'd5;
+
+  // The decoder has no configurable field (every configuration implements the same ISA): Cfg is
+  // taken for the uniform unit interface.
+  /* verilator lint_off UNUSEDPARAM */
+  localparam ib_cfg_t UnusedCfg = Cfg;
+  /* verilator lint_on UNUSEDPARAM */
 
   // ---------------------------------------------------------------------------------------------
   // RVC expansion and instruction fields

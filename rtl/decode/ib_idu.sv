@@ -58,7 +58,9 @@ module ib_idu
   ib_uop_t [1:0] dec_uop;
 
   for (genvar s = 0; s < 2; s++) begin : g_dec
-    ib_decoder u_decoder (
+    ib_decoder #(
+        .Cfg(Cfg)
+    ) u_decoder (
         .fe_instr_i(fe_instr_i[s]),
         .uop_o     (dec_uop[s])
     );
@@ -127,7 +129,9 @@ module ib_idu
   assign de_valid[0] = fe_valid_i[0] && !de_redirect_q;
   assign de_valid[1] = fe_valid_i[1] && !jal_redir[0] && !de_redirect_q;
 
-  ib_issue u_issue (
+  ib_issue #(
+      .Cfg(Cfg)
+  ) u_issue (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .flush_i           (flush_i),

@@ -10,7 +10,9 @@
 // Latency: an instruction taken in cycle t can issue in cycle t+1 at the earliest.
 module ib_issue
   import ib_pkg::*;
-(
+#(
+    parameter ib_cfg_t Cfg = IbCfgDefault
+) (
     // Clock and reset
     input  logic                  clk_i,
     input  logic                  rst_ni,
@@ -39,6 +41,9 @@ module ib_issue
     output logic                  perf_issue_empty_o,  // IS slot 0 empty
     output logic                  perf_load_use_o      // IS slot 0 held for a late producer
 );
+
+  // IS has no configurable field of its own (two slots in every configuration): Cfg is passed
+  // to the register file.
 
   // ---------------------------------------------------------------------------------------------
   // IS register
@@ -140,6 +145,7 @@ module ib_issue
   assign rf_raddr = {is_uop_q[1].rs2, is_uop_q[1].rs1, is_uop_q[0].rs2, is_uop_q[0].rs1};
 
   ib_regfile #(
+      .Cfg     (Cfg),
       .NumRead (4),
       .NumWrite(2)
   ) u_regfile (

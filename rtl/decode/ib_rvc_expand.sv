@@ -3,7 +3,9 @@
 //   compressed instruction insn_i; illegal_o flags every reserved encoding, every encoding of
 //   an extension that is not implemented (F, D, RV64-only, Zcb) and the all-zero instruction.
 //   HINT encodings are legal and expand like the instruction they resemble.
-// Latency: combinational. No handshake.
+// Latency: combinational.
+// Handshakes: none (combinational). A leaf function of ib_decoder: no Cfg parameter (it uses no
+//   configuration field).
 module ib_rvc_expand
   import ib_isa_pkg::*;
 (

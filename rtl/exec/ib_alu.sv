@@ -4,7 +4,9 @@
 //   MIN/MAX and SH1ADD..SH3ADD; one funnel shifter (ib_alu_shift) serves shifts and rotates;
 //   ib_alu_bitmanip holds bit counts, permutations and single-bit operations. Operand selection
 //   (rs1 / pc / zero, rs2 / immediate) is done by the caller; shift amounts are b_i[4:0].
-// Latency: combinational. No handshake.
+// Latency: combinational.
+// Handshakes: none (combinational). A leaf datapath block: no Cfg parameter (it uses no
+//   configuration field; its ports are fixed by ib_ex_stage).
 module ib_alu
   import ib_pkg::*;
 (
@@ -124,5 +126,50 @@ module ib_alu
       default:                                               result_o = bitmanip_result;
     endcase
   end
+
+  // ---------------------------------------------------------------------------------------------
+  // Assertions: the adder, compare, logic and Zicond results against the operations written
+  // directly with the language operators (the shifter and bitmanip blocks check their own).
+  // ---------------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  always_comb begin
+    logic        checked;
+    logic [31:0] expected;
+    logic        lt_s;
+    logic        lt_u;
+    lt_s     = $signed(a_i) < $signed(b_i);
+    lt_u     = a_i < b_i;
+    checked  = 1'b1;
+    expected = '0;
+    unique case (op_i)
+      ALU_ADD:       expected = a_i + b_i;
+      ALU_SUB:       expected = a_i - b_i;
+      ALU_SH1ADD:    expected = (a_i << 1) + b_i;
+      ALU_SH2ADD:    expected = (a_i << 2) + b_i;
+      ALU_SH3ADD:    expected = (a_i << 3) + b_i;
+      ALU_SLT:       expected = {31'd0, lt_s};
+      ALU_SLTU:      expected = {31'd0, lt_u};
+      ALU_MIN:       expected = lt_s ? a_i : b_i;
+      ALU_MAX:       expected = lt_s ? b_i : a_i;
+      ALU_MINU:      expected = lt_u ? a_i : b_i;
+      ALU_MAXU:      expected = lt_u ? b_i : a_i;
+      ALU_AND:       expected = a_i & b_i;
+      ALU_OR:        expected = a_i | b_i;
+      ALU_XOR:       expected = a_i ^ b_i;
+      ALU_ANDN:      expected = a_i & ~b_i;
+      ALU_ORN:       expected = a_i | ~b_i;
+      ALU_XNOR:      expected = ~(a_i ^ b_i);
+      ALU_PASS_B:    expected = b_i;
+      ALU_CZERO_EQZ: expected = (b_i == '0) ? '0 : a_i;
+      ALU_CZERO_NEZ: expected = (b_i != '0) ? '0 : a_i;
+      default:       checked = 1'b0;
+    endcase
+    if (checked && !$isunknown({op_i, a_i, b_i})) begin
+      a_alu_result :
+      assert (result_o == expected)
+      else $error("ib_alu: op %s result %h, expected %h", op_i.name(), result_o, expected);
+    end
+  end
+`endif
 
 endmodule : ib_alu

@@ -4,6 +4,8 @@
 //   tree), SEXT.B, SEXT.H, ZEXT.H, ORC.B, REV8; Zbkb BREV8, ZIP, UNZIP, PACK, PACKH; Zbs BCLR,
 //   BSET, BINV (one-hot mask from b[4:0]) and BEXT. result_o is don't care for other operations.
 // Latency: combinational.
+// Handshakes: none (combinational). A leaf datapath block of ib_alu: no Cfg parameter (it uses
+//   no configuration field).
 module ib_alu_bitmanip
   import ib_pkg::*;
 (

@@ -4,6 +4,8 @@
 //   a one bit higher ({a, lower}, with lower = 0 or a[31:1]) and shift right by ~amt, which is a
 //   left shift by amt. No reversal multiplexers are needed.
 // Latency: combinational (five multiplexer levels after the operand selection).
+// Handshakes: none (combinational). A leaf datapath block of ib_alu: no Cfg parameter (it uses
+//   no configuration field).
 module ib_alu_shift (
     // Operation
     input  logic        left_i,    // SLL, ROL
@@ -35,5 +37,26 @@ module ib_alu_shift (
 
   assign funnel   = {upper, lower};
   assign result_o = 32'(funnel >> amt);
+
+  // ---------------------------------------------------------------------------------------------
+  // Assertions: the result equals the operation written directly with the language operators.
+  // ---------------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  always_comb begin
+    logic [63:0] doubled;
+    logic [31:0] expected;
+    doubled = {a_i, a_i};
+    if (rotate_i && left_i) expected = 32'((doubled << amt_i) >> 32);
+    else if (rotate_i) expected = 32'(doubled >> amt_i);
+    else if (left_i) expected = a_i << amt_i;
+    else if (arith_i) expected = 32'($signed(a_i) >>> amt_i);
+    else expected = a_i >> amt_i;
+    if (!$isunknown({left_i, rotate_i, arith_i, a_i, amt_i})) begin
+      a_shift_result :
+      assert (result_o == expected)
+      else $error("ib_alu_shift: result %h, expected %h", result_o, expected);
+    end
+  end
+`endif
 
 endmodule : ib_alu_shift

@@ -5,7 +5,7 @@
 //   dividend) and signed overflow (-2^31 / -1: quotient -2^31, remainder 0) finish without
 //   iterating. States: IDLE -> NORM -> ITER x (d + 1) -> DONE, or IDLE -> DONE for the special
 //   cases, or IDLE -> NORM -> DONE when the divisor is larger than the dividend.
-// Handshake: start_i (one cycle, first EX cycle of the divide) samples op_i, a_i, b_i; busy_o is
+// Handshakes: start_i (one cycle, first EX cycle of the divide) samples op_i, a_i, b_i; busy_o is
 //   high from start_i until the cycle before done_o; done_o is high for one cycle and result_o
 //   holds from then until the next start_i. kill_i abandons the division in any state.
 // Latency: start_i to done_o inclusive 2 cycles (zero divisor, overflow), 3 (|b| > |a|), else

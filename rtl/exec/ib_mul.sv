@@ -4,7 +4,7 @@
 //   the four 17 x 17 signed sub-products; they are written into the ME register when EX
 //   advances. Stage 2 (ME) reduces the weighted sub-products with two carry-save levels and one
 //   64-bit adder and returns the low (MUL) or high (MULH*) word.
-// Handshake: ex_valid_i && ex_adv_i captures stage 1; the ME register holds while ME stalls.
+// Handshakes: ex_valid_i && ex_adv_i captures stage 1; the ME register holds while ME stalls.
 // Latency: two cycles; one multiply per cycle. me_result_o is combinational from the ME register.
 module ib_mul
   import ib_pkg::*;

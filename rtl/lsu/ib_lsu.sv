@@ -4,6 +4,8 @@
 //   youngest entry first; partial overlap waits for the drain), speculative store-buffer entry,
 //   device access, AMO and SC sequences (when oldest, store buffer empty), fences. WB: load
 //   alignment and extension, exceptions, retirement fields, store commit, LR reservation.
+//   Sub-modules: ib_lsu_agu (EX), ib_lsu_ld (ME read path), ib_lsu_seq, ib_lsu_resv,
+//   ib_store_buffer (ME), ib_lsu_wb (WB).
 // Latency: a TCM load granted in EX has its data in ME the next cycle and its result in WB;
 //   stores take one ME cycle; device accesses, AMOs and SC stall ME (see the specification).
 // Handshakes: ITCM, DTCM, D-cache and drain ports valid/gnt (TCM responses one cycle after a
@@ -100,9 +102,6 @@ module ib_lsu
     $error("ib_lsu: SbEntries must be 1 to 8");
   end
 
-  // Outstanding D-cache reads at most.
-  localparam logic [1:0] DcMaxOut = 2'd2;
-
   // ---------------------------------------------------------------------------------------------
   // EX stage
   // ---------------------------------------------------------------------------------------------
@@ -178,20 +177,22 @@ module ib_lsu
   ib_region_e           me_region_q;
   logic                 me_exc_q;
   ib_exc_cause_e        me_cause_q;
-  logic                 me_tcm_want_q;  // the TCM response of this cycle is the ME load's data
-  logic                 me_dc_q;  // the ME load has a D-cache read outstanding
-  logic                 me_dc_stale_q;  // an overlapping entry drained since that read's grant
   logic                 me_dma_hit_q;  // a DMA write hit the ME uop's granule (LR)
+
+  logic                 me_vld_d;
+
+  always_comb begin
+    me_vld_d = me_vld_q;
+    if (flush_i) me_vld_d = 1'b0;
+    else if (ex_adv_i) me_vld_d = ex_valid_i;
+    else if (me_adv_i) me_vld_d = 1'b0;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       me_vld_q <= 1'b0;
-    end else if (flush_i) begin
-      me_vld_q <= 1'b0;
-    end else if (ex_adv_i) begin
-      me_vld_q <= ex_valid_i;
-    end else if (me_adv_i) begin
-      me_vld_q <= 1'b0;
+    end else begin
+      me_vld_q <= me_vld_d;
     end
   end
 
@@ -212,91 +213,46 @@ module ib_lsu
   end
 
   // ---------------------------------------------------------------------------------------------
-  // WB register (declarations; loaded below)
+  // ME results toward WB (declarations; driven below)
   // ---------------------------------------------------------------------------------------------
-  logic                 wb_vld_q;
-  logic                 wb_sb_q;  // the WB store owns the youngest speculative entry
-  logic                 wb_load;
-  logic                 me_err;
-  ib_exc_cause_e        me_err_cause;
-  logic                 me_is_dev_load;
-  ib_mem_op_e           wb_op_q;
-  ib_mem_size_e         wb_size_q;
-  logic                 wb_unsigned_q;
-  logic          [31:0] wb_addr_q;
-  logic          [ 3:0] wb_lanes_q;
-  logic          [31:0] wb_rdata_q;
-  logic          [31:0] wb_wdata_q;
-  logic                 wb_exc_q;
-  ib_exc_cause_e        wb_cause_q;
-  logic                 wb_memv_q;  // a memory access is reported (without exception)
-  logic                 wb_we_q;  // it writes
-  logic                 wb_rd_q;  // it returns read data
-  logic                 wb_noint_q;
-  logic                 wb_sc_fail_q;
-  logic                 wb_dma_hit_q;
-  logic          [31:0] wb_aligned;
+  logic                         wb_load;
+  logic                         me_err;
+  ib_exc_cause_e                me_err_cause;
+  logic                         me_is_dev_load;
+  logic          [        31:0] me_rdata;  // load word, device read data or AMO old word
+  logic          [        31:0] me_wdata;  // store data or AMO new word
+  logic                         me_exc_all;  // exception from EX or found in ME
+  ib_exc_cause_e                me_exc_cause;
+  logic                         me_dma_hit;  // a DMA write hit the granule while the uop was in ME
+  logic          [ResvTagW-1:0] wb_resv_tag;  // granule of the uop in WB
 
   // ---------------------------------------------------------------------------------------------
-  // ME stage: load data
+  // ME stage: load data (ib_lsu_ld)
   // ---------------------------------------------------------------------------------------------
-  logic                 me_live;
-  logic                 me_half;
-  logic          [ 7:0] me_need;
-  logic          [ 7:0] sb_cov;
-  logic          [63:0] sb_data;
-  logic                 fwd_full;
-  logic                 overlap;
-  logic          [31:0] fwd_word;
-  logic                 dc_rsp_mine;
-  logic                 rsp_usable;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The corrected-error flags are not needed by the load (the TCM reports the event itself).
-  mem_rsp_t             ld_rsp;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic          [31:0] mem_word;
-  logic                 mem_err;
-  logic                 ld_ok;
-  logic          [31:0] ld_word;
-  logic                 ld_err;
-  logic                 me_rd_need;
-  logic                 me_rd_itcm;
-  logic                 me_rd_dtcm;
-  logic                 me_rd_dc;
-  logic          [ 1:0] dc_out_q;
-  logic          [ 1:0] dc_drop_q;
+  logic                         me_live;
+  logic                         me_half;
+  logic          [IbTcmBeW-1:0] me_need;
+  logic          [IbTcmBeW-1:0] sb_cov;
+  logic          [  IbTcmW-1:0] sb_data;
+  logic                         me_read;
+  logic                         ld_ok;
+  logic          [        31:0] ld_word;
+  logic                         ld_err;
+  logic                         me_rd_need;
+  logic                         me_rd_itcm;
+  logic                         me_rd_dtcm;
+  logic                         me_rd_dc;
+  logic                         tcm_gnt_mine;
+  logic                         dc_gnt;
+  logic                         dc_gnt_mine;
+  logic                         dc_gnt_drop;
+  logic                         me_leave;
+  logic                         drain_gnt;
 
   assign me_live = me_vld_q && me_valid_i;
-  assign me_half = me_addr_q[2];
+  assign me_half = me_addr_q[HalfBit];
   assign me_need = ib_lsu_lanes64(me_half, me_lanes_q);
-
-  // Forwarding: full coverage, partial overlap or none (registered address against entries).
-  assign fwd_full = &(sb_cov | ~me_need);
-  assign overlap = |(sb_cov & me_need);
-  assign fwd_word = me_half ? sb_data[63:32] : sb_data[31:0];
-
-  // Memory data of this cycle for the ME load.
-  assign dc_rsp_mine = dc_rsp_valid_i && (dc_drop_q == 2'd0) && me_dc_q;
-  assign rsp_usable  = (me_region_q == REGION_AXIMEM) ? (dc_rsp_mine && !me_dc_stale_q)
-                                                      : me_tcm_want_q;
-
-  always_comb begin
-    unique case (me_region_q)
-      REGION_ITCM: ld_rsp = itcm_rsp_i;
-      REGION_DTCM: ld_rsp = dtcm_rsp_i;
-      default:     ld_rsp = dc_rsp_i;
-    endcase
-  end
-
-  assign mem_word = me_half ? ld_rsp.rdata[63:32] : ld_rsp.rdata[31:0];
-  assign mem_err = ld_rsp.uncorr[me_half] || ld_rsp.err;
-
-  assign ld_ok = fwd_full || (rsp_usable && !overlap);
-  assign ld_word = fwd_full ? fwd_word : mem_word;
-  assign ld_err = !fwd_full && mem_err;
-
-  // Read again from ME: no overlap, nothing outstanding for this uop (registered terms only).
-  assign me_rd_need = me_vld_q && (me_kind_q == LSK_READ) && !overlap && !me_tcm_want_q && !me_dc_q;
+  assign me_read = (me_kind_q == LSK_READ);
 
   // ---------------------------------------------------------------------------------------------
   // ME stage: sequencer (device, AMO, SC) and reservation
@@ -308,13 +264,13 @@ module ib_lsu
   logic                 sb_flush;
   logic                 sb_drain_valid;
   logic [WordAddrW-1:0] sb_drain_addr;
-  logic [          7:0] sb_drain_be;
-  logic [         63:0] sb_drain_data;
+  logic [ IbTcmBeW-1:0] sb_drain_be;
+  logic [   IbTcmW-1:0] sb_drain_data;
   logic                 seq_dtcm_valid;
   logic                 seq_dtcm_we;
   logic                 seq_dtcm_lock;
-  logic [          7:0] seq_dtcm_be;
-  logic [         63:0] seq_dtcm_wdata;
+  logic [ IbTcmBeW-1:0] seq_dtcm_be;
+  logic [   IbTcmW-1:0] seq_dtcm_wdata;
   logic                 seq_dtcm_own;
   logic                 seq_done;
   logic                 seq_busy;
@@ -332,7 +288,9 @@ module ib_lsu
   logic                 resv_wb_dma_hit;
   logic                 resv_valid;
 
-  ib_lsu_seq u_seq (
+  ib_lsu_seq #(
+      .Cfg(Cfg)
+  ) u_seq (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .live_i          (me_live),
@@ -371,12 +329,14 @@ module ib_lsu
       .dev_wait_o      (seq_dev_wait)
   );
 
-  ib_lsu_resv u_resv (
+  ib_lsu_resv #(
+      .Cfg(Cfg)
+  ) u_resv (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .set_i         (resv_set),
       .set_ok_i      (resv_set_ok),
-      .set_tag_i     (wb_addr_q[31-:ResvTagW]),
+      .set_tag_i     (wb_resv_tag),
       .sc_clear_i    (seq_sc_clear),
       .trap_clear_i  (resv_clear_i),
       .dma_wr_valid_i(dma_wr_valid_i),
@@ -385,19 +345,25 @@ module ib_lsu
       .sc_ok_o       (resv_sc_ok),
       .me_tag_i      (me_addr_q[31-:ResvTagW]),
       .me_dma_hit_o  (resv_me_dma_hit),
-      .wb_tag_i      (wb_addr_q[31-:ResvTagW]),
+      .wb_tag_i      (wb_resv_tag),
       .wb_dma_hit_o  (resv_wb_dma_hit),
       .valid_o       (resv_valid)
   );
 
   // DMA writes into the granule of the uop in ME (used by LR).
+  logic me_dma_hit_d;
+
+  always_comb begin
+    me_dma_hit_d = me_dma_hit_q;
+    if (ex_load) me_dma_hit_d = 1'b0;
+    else if (me_vld_q && resv_me_dma_hit) me_dma_hit_d = 1'b1;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       me_dma_hit_q <= 1'b0;
-    end else if (ex_load) begin
-      me_dma_hit_q <= 1'b0;
-    end else if (me_vld_q && resv_me_dma_hit) begin
-      me_dma_hit_q <= 1'b1;
+    end else begin
+      me_dma_hit_q <= me_dma_hit_d;
     end
   end
 
@@ -427,7 +393,6 @@ module ib_lsu
   assign me_own_dtcm = (me_rd_need && (me_region_q == REGION_DTCM)) || seq_dtcm_own
                     || (me_vld_q && (me_kind_q == LSK_AMO || me_kind_q == LSK_SC));
   assign me_own_dc = me_rd_need && (me_region_q == REGION_AXIMEM);
-  assign dc_room = dc_out_q < DcMaxOut;
 
   assign me_rd_itcm = me_own_itcm && me_valid_i && !flush_i;
   assign me_rd_dtcm = me_rd_need && (me_region_q == REGION_DTCM) && me_valid_i && !flush_i;
@@ -455,70 +420,49 @@ module ib_lsu
     dc_req_o.addr = me_own_dc ? me_addr_q : ex_addr;
   end
 
-  // TCM responses: exactly one cycle after the grant. Mark the next cycle's response as the ME
-  // load's data when the read is usable.
-  logic tcm_want_d;
-
-  assign tcm_want_d = ((ex_itcm_req && itcm_gnt_i) && ex_rd_usable)
-                   || ((ex_dtcm_req && dtcm_gnt_i) && ex_rd_usable)
-                   || (me_rd_itcm && itcm_gnt_i) || (me_rd_dtcm && dtcm_gnt_i);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      me_tcm_want_q <= 1'b0;
-    end else begin
-      me_tcm_want_q <= tcm_want_d;
-    end
-  end
-
-  // D-cache responses: in order, one or more cycles later. Count outstanding reads and those
-  // whose responses are dropped (unusable reads, reads of uops that left ME or were flushed).
-  logic       dc_gnt;
-  logic       dc_gnt_mine;
-  logic       dc_gnt_drop;
-  logic       me_leave;
-  logic       dc_abandon;
-  logic       dc_drop_rsp;
-  logic [1:0] dc_out_d;
-  logic [1:0] dc_drop_d;
-  logic       me_dc_d;
-  logic       drain_hits_me;
-
-  assign dc_gnt      = dc_valid_o && dc_gnt_i;
+  // Reads granted in this cycle. A TCM read is the ME load's data in the next cycle when it is
+  // usable (EX: the address stayed in the base region without exception; ME: always).
+  assign tcm_gnt_mine = ((ex_itcm_req && itcm_gnt_i) && ex_rd_usable)
+                     || ((ex_dtcm_req && dtcm_gnt_i) && ex_rd_usable)
+                     || (me_rd_itcm && itcm_gnt_i) || (me_rd_dtcm && dtcm_gnt_i);
+  assign dc_gnt = dc_valid_o && dc_gnt_i;
   assign dc_gnt_mine = (ex_dc_req && dc_gnt_i && ex_rd_usable) || (me_rd_dc && dc_gnt_i);
   assign dc_gnt_drop = ex_dc_req && dc_gnt_i && !ex_rd_usable;
-  assign me_leave    = me_adv_i || flush_i;
-  assign dc_abandon  = me_dc_q && !dc_rsp_mine && me_leave;
-  assign dc_drop_rsp = dc_rsp_valid_i && (dc_drop_q != 2'd0);
+  assign me_leave = me_adv_i || flush_i;
+  assign drain_gnt = drain_valid_o && drain_gnt_i;
 
-  always_comb begin
-    dc_out_d  = dc_out_q + {1'b0, dc_gnt} - {1'b0, dc_rsp_valid_i};
-    dc_drop_d = dc_drop_q - {1'b0, dc_drop_rsp} + {1'b0, dc_abandon} + {1'b0, dc_gnt_drop};
-    me_dc_d   = me_dc_q;
-    if (dc_gnt_mine) me_dc_d = 1'b1;
-    else if (dc_rsp_mine || me_leave) me_dc_d = 1'b0;
-  end
-
-  // A D-cache read answers one or more cycles after its grant: an entry that drains meanwhile
-  // and overlaps the load is not in the read data and no longer in the buffer. Such a read is
-  // marked stale; its response is dropped and the read is requested again.
-  assign drain_hits_me = drain_valid_o && drain_gnt_i && (sb_drain_addr == me_addr_q[31:3])
-                      && ((sb_drain_be & me_need) != '0);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      dc_out_q      <= '0;
-      dc_drop_q     <= '0;
-      me_dc_q       <= 1'b0;
-      me_dc_stale_q <= 1'b0;
-    end else begin
-      dc_out_q  <= dc_out_d;
-      dc_drop_q <= dc_drop_d;
-      me_dc_q   <= me_dc_d;
-      if (dc_gnt_mine || !me_dc_d) me_dc_stale_q <= 1'b0;
-      else if (me_dc_q && drain_hits_me) me_dc_stale_q <= 1'b1;
-    end
-  end
+  ib_lsu_ld #(
+      .Cfg      (Cfg),
+      .mem_rsp_t(mem_rsp_t)
+  ) u_ld (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .vld_i         (me_vld_q),
+      .read_i        (me_read),
+      .region_i      (me_region_q),
+      .word_i        (me_addr_q[31:WordLsb]),
+      .half_i        (me_half),
+      .need_i        (me_need),
+      .leave_i       (me_leave),
+      .sb_cov_i      (sb_cov),
+      .sb_data_i     (sb_data),
+      .tcm_gnt_i     (tcm_gnt_mine),
+      .dc_gnt_i      (dc_gnt),
+      .dc_gnt_mine_i (dc_gnt_mine),
+      .dc_gnt_drop_i (dc_gnt_drop),
+      .drain_gnt_i   (drain_gnt),
+      .drain_word_i  (sb_drain_addr),
+      .drain_be_i    (sb_drain_be),
+      .itcm_rsp_i    (itcm_rsp_i),
+      .dtcm_rsp_i    (dtcm_rsp_i),
+      .dc_rsp_valid_i(dc_rsp_valid_i),
+      .dc_rsp_i      (dc_rsp_i),
+      .ok_o          (ld_ok),
+      .word_o        (ld_word),
+      .err_o         (ld_err),
+      .rd_need_o     (me_rd_need),
+      .dc_room_o     (dc_room)
+  );
 
   // Device request payload from the ME register (held while ME stalls).
   always_comb begin
@@ -532,12 +476,9 @@ module ib_lsu
   // ---------------------------------------------------------------------------------------------
   // Store buffer
   // ---------------------------------------------------------------------------------------------
-
-  // Speculative entries are freed by a flush, or when the WB store does not commit (an older
-  // slot trapped or an interrupt was taken: everything younger is dead as well).
-  assign sb_commit = wb_vld_q && wb_sb_q && wb_valid_i && wb_commit_i;
-  assign sb_flush  = flush_i || (wb_vld_q && wb_sb_q && !(wb_valid_i && wb_commit_i));
-  assign sb_push   = me_live && (me_kind_q == LSK_STORE) && me_adv_i && !sb_flush && !sb_full;
+  // A store leaving ME enters the buffer unless the speculative entries are freed in this cycle
+  // (sb_flush from the WB stage: a flush, or a WB store that does not commit).
+  assign sb_push = me_live && (me_kind_q == LSK_STORE) && me_adv_i && !sb_flush && !sb_full;
 
   ib_store_buffer #(
       .Cfg(Cfg)
@@ -545,12 +486,12 @@ module ib_lsu
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .push_i       (sb_push),
-      .push_addr_i  (me_addr_q[31:3]),
+      .push_addr_i  (me_addr_q[31:WordLsb]),
       .push_be_i    (me_need),
       .push_data_i  ({me_wdata_q, me_wdata_q}),
       .commit_i     (sb_commit),
       .flush_i      (sb_flush),
-      .lookup_addr_i(me_addr_q[31:3]),
+      .lookup_addr_i(me_addr_q[31:WordLsb]),
       .lookup_cov_o (sb_cov),
       .lookup_data_o(sb_data),
       .drain_valid_o(sb_drain_valid),
@@ -565,7 +506,7 @@ module ib_lsu
   always_comb begin
     drain_valid_o     = sb_drain_valid;
     drain_req_o       = '0;
-    drain_req_o.addr  = {sb_drain_addr, 3'b000};
+    drain_req_o.addr  = {sb_drain_addr, WordLsb'(0)};
     drain_req_o.we    = 1'b1;
     drain_req_o.be    = sb_drain_be;
     drain_req_o.wdata = sb_drain_data;
@@ -574,9 +515,8 @@ module ib_lsu
   assign sb_empty_o     = sb_empty;
 
   // ---------------------------------------------------------------------------------------------
-  // WB register
+  // WB stage
   // ---------------------------------------------------------------------------------------------
-
   assign wb_load        = me_live && me_adv_i && !flush_i;
   assign me_is_dev_load = (me_kind_q == LSK_DEV) && (me_op_q != MEM_STORE);
 
@@ -590,79 +530,58 @@ module ib_lsu
     me_err_cause = ((me_kind_q == LSK_READ) || me_is_dev_load) ? EXC_LOAD_ACCESS : EXC_STORE_ACCESS;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wb_vld_q <= 1'b0;
-    end else begin
-      wb_vld_q <= wb_load;
-    end
-  end
+  assign me_rdata     = (me_kind_q == LSK_READ) ? ld_word : seq_rdata;
+  assign me_wdata     = (me_kind_q == LSK_AMO) ? seq_amo_new : me_wdata_q;
+  assign me_exc_all   = me_exc_q || me_err;
+  assign me_exc_cause = me_exc_q ? me_cause_q : me_err_cause;
+  assign me_dma_hit   = me_dma_hit_q || resv_me_dma_hit;
 
-  always_ff @(posedge clk_i) begin
-    if (wb_load) begin
-      wb_op_q <= me_op_q;
-      wb_size_q <= me_size_q;
-      wb_unsigned_q <= me_unsigned_q;
-      wb_addr_q <= me_addr_q;
-      wb_lanes_q <= me_lanes_q;
-      wb_rdata_q <= (me_kind_q == LSK_READ) ? ld_word : seq_rdata;
-      wb_wdata_q <= (me_kind_q == LSK_AMO) ? seq_amo_new : me_wdata_q;
-      wb_exc_q <= me_exc_q || me_err;
-      wb_cause_q <= me_exc_q ? me_cause_q : me_err_cause;
-      wb_memv_q     <= (me_kind_q == LSK_READ) || (me_kind_q == LSK_STORE)
-                    || (me_kind_q == LSK_DEV) || (me_kind_q == LSK_AMO)
-                    || ((me_kind_q == LSK_SC) && !seq_sc_fail);
-      wb_we_q       <= (me_kind_q == LSK_STORE) || ((me_kind_q == LSK_DEV) && !me_is_dev_load)
-                    || (me_kind_q == LSK_AMO) || ((me_kind_q == LSK_SC) && !seq_sc_fail);
-      wb_rd_q <= (me_kind_q == LSK_READ) || me_is_dev_load || (me_kind_q == LSK_AMO);
-      wb_sb_q <= sb_push;
-      wb_noint_q    <= seq_performed
-                    && ((me_kind_q == LSK_DEV) || (me_kind_q == LSK_AMO) || (me_kind_q == LSK_SC));
-      wb_sc_fail_q <= seq_sc_fail;
-      wb_dma_hit_q <= me_dma_hit_q || resv_me_dma_hit;
-    end
-  end
-
-  // ---------------------------------------------------------------------------------------------
-  // WB stage outputs
-  // ---------------------------------------------------------------------------------------------
-  logic [31:0] wb_mask;
-
-  ib_lsu_align u_align (
-      .word_i    (wb_rdata_q),
-      .offset_i  (wb_addr_q[1:0]),
-      .size_i    (wb_size_q),
-      .unsigned_i(wb_unsigned_q),
-      .result_o  (wb_aligned)
+  ib_lsu_wb #(
+      .Cfg(Cfg)
+  ) u_wb (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .load_i        (wb_load),
+      .kind_i        (me_kind_q),
+      .op_i          (me_op_q),
+      .size_i        (me_size_q),
+      .unsigned_i    (me_unsigned_q),
+      .addr_i        (me_addr_q),
+      .lanes_i       (me_lanes_q),
+      .rdata_i       (me_rdata),
+      .wdata_i       (me_wdata),
+      .exc_i         (me_exc_all),
+      .cause_i       (me_exc_cause),
+      .sc_fail_i     (seq_sc_fail),
+      .performed_i   (seq_performed),
+      .sb_push_i     (sb_push),
+      .dma_hit_i     (me_dma_hit),
+      .flush_i       (flush_i),
+      .wb_valid_i    (wb_valid_i),
+      .wb_commit_i   (wb_commit_i),
+      .wb_exc_o      (wb_exc_o),
+      .wb_exc_cause_o(wb_exc_cause_o),
+      .wb_exc_tval_o (wb_exc_tval_o),
+      .wb_result_o   (wb_result_o),
+      .wb_noint_o    (wb_noint_o),
+      .wb_mem_valid_o(wb_mem_valid_o),
+      .wb_mem_we_o   (wb_mem_we_o),
+      .wb_mem_addr_o (wb_mem_addr_o),
+      .wb_mem_be_o   (wb_mem_be_o),
+      .wb_mem_wdata_o(wb_mem_wdata_o),
+      .wb_mem_rdata_o(wb_mem_rdata_o),
+      .sb_commit_o   (sb_commit),
+      .sb_flush_o    (sb_flush),
+      .resv_dma_hit_i(resv_wb_dma_hit),
+      .resv_set_o    (resv_set),
+      .resv_set_ok_o (resv_set_ok),
+      .resv_tag_o    (wb_resv_tag)
   );
-
-  always_comb begin
-    if (wb_op_q == MEM_SC) wb_result_o = {31'd0, wb_sc_fail_q};
-    else if (wb_rd_q) wb_result_o = wb_aligned;
-    else wb_result_o = '0;
-  end
-
-  assign wb_mask = ib_lsu_bytemask(wb_lanes_q);
-  assign wb_exc_o = wb_vld_q && wb_exc_q;
-  assign wb_exc_cause_o = wb_cause_q;
-  assign wb_exc_tval_o = wb_addr_q;
-  assign wb_noint_o = wb_vld_q && wb_noint_q;
-  assign wb_mem_valid_o = wb_vld_q && wb_memv_q && !wb_exc_q;
-  assign wb_mem_we_o = wb_mem_valid_o && wb_we_q;
-  assign wb_mem_addr_o = wb_addr_q;
-  assign wb_mem_be_o = wb_lanes_q;
-  assign wb_mem_wdata_o = wb_we_q ? (wb_wdata_q & wb_mask) : '0;
-  assign wb_mem_rdata_o = wb_rd_q ? (wb_rdata_q & wb_mask) : '0;
-
-  // An LR that commits replaces the reservation; it is valid unless a DMA write hit the granule
-  // since the LR's read.
-  assign resv_set = wb_vld_q && (wb_op_q == MEM_LR) && !wb_exc_q && wb_valid_i && wb_commit_i;
-  assign resv_set_ok = !wb_dma_hit_q && !resv_wb_dma_hit;
 
   // ---------------------------------------------------------------------------------------------
   // Performance events
   // ---------------------------------------------------------------------------------------------
-  assign perf_sb_full_o = me_live && (me_kind_q == LSK_STORE) && sb_full;
+  assign perf_sb_full_o  = me_live && (me_kind_q == LSK_STORE) && sb_full;
   assign perf_dev_wait_o = seq_dev_wait;
 
   // ---------------------------------------------------------------------------------------------
@@ -708,13 +627,6 @@ module ib_lsu
   assert property (@(posedge clk_i) disable iff (!rst_ni) itcm_rsp_valid_i == itcm_rd_gnt_q);
   a_dtcm_rsp_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dtcm_rsp_valid_i == dtcm_rd_gnt_q);
-  // D-cache: at most two reads outstanding, no response without one.
-  a_dc_outstanding :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) dc_out_q <= DcMaxOut);
-  a_dc_rsp_expected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) dc_rsp_valid_i |-> dc_out_q != 2'd0);
-  a_dc_drop_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) dc_drop_q <= dc_out_q);
   // Device request payload stable until ready.
   a_dev_req_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -725,12 +637,6 @@ module ib_lsu
   a_dtcm_seq_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     seq_dtcm_own |-> !ex_dtcm_req && !me_rd_dtcm);
-  // A committing store to memory owns a store-buffer entry (device stores have performed
-  // their access instead).
-  a_store_has_entry :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    wb_vld_q && wb_valid_i && wb_commit_i && (wb_op_q == MEM_STORE) && !wb_exc_q && !wb_noint_q
-    |-> wb_sb_q);
   // Every SC clears the reservation.
   a_sc_clears_resv :
   assert property (@(posedge clk_i) disable iff (!rst_ni) seq_sc_clear |=> !resv_valid);

@@ -3,7 +3,7 @@
 //   read port in EX, in parallel with the adder); region of the address, alignment check,
 //   exception cause and ME action (registered by the caller into ME).
 // Latency: combinational.
-// Handshakes: none.
+// Handshakes: none (combinational).
 module ib_lsu_agu
   import ib_pkg::*;
   import ib_isa_pkg::*;
@@ -89,9 +89,8 @@ module ib_lsu_agu
           exc_o       = 1'b1;
           exc_cause_o = EXC_STORE_MISALIGNED;
         end else if (is_tcm_region) begin
-          // Stores to cacheable AXI memory need the D-cache, which this design does not have
-          // yet: they fault here rather than enter the store buffer (the drain could not write
-          // them).
+          // Stores go through the store buffer only to the TCMs; a store to cacheable AXI
+          // memory takes the access fault below, as the drain has no target for it.
           kind_o = LSK_STORE;
         end else if (is_dev_region) begin
           kind_o = LSK_DEV;
@@ -124,7 +123,7 @@ module ib_lsu_agu
       end
       MEM_FENCE, MEM_FENCE_I: kind_o = LSK_FENCE;
       MEM_CBO_CLEAN, MEM_CBO_FLUSH, MEM_CBO_INVAL: begin
-        // No cache yet: a no-operation on every mapped region.
+        // A no-operation on every mapped region (no region holds cached data).
         if (region_o == REGION_NONE) begin
           exc_o       = 1'b1;
           exc_cause_o = EXC_STORE_ACCESS;
@@ -133,5 +132,36 @@ module ib_lsu_agu
       default:                kind_o = LSK_NONE;
     endcase
   end
+
+  // ---------------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  always_comb begin
+    logic lanes_legal;
+    logic access;
+    // Naturally aligned lanes: one byte, the lower or upper halfword, or the whole word.
+    lanes_legal = lanes_o inside {4'b0001, 4'b0010, 4'b0100, 4'b1000, 4'b0011, 4'b1100, 4'b1111};
+    access      = kind_o inside {LSK_READ, LSK_STORE, LSK_DEV, LSK_AMO, LSK_SC};
+    if (!$isunknown({op_i, size_i, imm_i, rs1_i})) begin
+      a_lanes_legal :
+      assert (!access || lanes_legal)
+      else $error("ib_lsu_agu: access with byte lanes %b", lanes_o);
+      a_exc_no_action :
+      assert (!exc_o || (kind_o == LSK_NONE))
+      else $error("ib_lsu_agu: exception with an ME action");
+      a_exc_cause :
+      assert (!exc_o || (exc_cause_o inside {EXC_LOAD_MISALIGNED, EXC_LOAD_ACCESS,
+                                             EXC_STORE_MISALIGNED, EXC_STORE_ACCESS}))
+      else $error("ib_lsu_agu: exception cause %0d", exc_cause_o);
+      a_atomic_dtcm :
+      assert (!(kind_o inside {LSK_AMO, LSK_SC}) || (region_o == REGION_DTCM && size_o == SIZE_W))
+      else $error("ib_lsu_agu: AMO or SC outside DTCM or not a word");
+      a_action_mapped :
+      assert (!access || (region_o != REGION_NONE))
+      else $error("ib_lsu_agu: access to an unmapped address");
+    end
+  end
+`endif
 
 endmodule : ib_lsu_agu

@@ -2,7 +2,8 @@
 // Function: selects the byte, halfword or word of a load from the 32-bit word as read (shift
 //   right by 8 x address bits [1:0]) and sign- or zero-extends it to 32 bits.
 // Latency: combinational.
-// Handshakes: none.
+// Handshakes: none (combinational). A leaf datapath block: no Cfg parameter (it uses no
+//   configuration field).
 module ib_lsu_align
   import ib_pkg::*;
 (
@@ -31,5 +32,39 @@ module ib_lsu_align
       default: result_o = shifted;
     endcase
   end
+
+  // ---------------------------------------------------------------------------------------------
+  // Assertions: the selected bytes are those at the offset, and the bits above the access are
+  // all the sign bit (signed) or zero (unsigned).
+  // ---------------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  always_comb begin
+    logic [31:0] at_offset;
+    logic        sign_b;
+    logic        sign_h;
+    at_offset = word_i >> {offset_i, 3'b000};
+    sign_b    = word_i[{offset_i, 3'b111}] && !unsigned_i;
+    sign_h    = at_offset[15] && !unsigned_i;
+    if (!$isunknown({word_i, offset_i, size_i, unsigned_i})) begin
+      unique case (size_i)
+        SIZE_B: begin
+          a_byte :
+          assert ((result_o[7:0] == at_offset[7:0]) && (result_o[31:8] == {24{sign_b}}))
+          else $error("ib_lsu_align: byte result %h wrong", result_o);
+        end
+        SIZE_H: begin
+          a_half :
+          assert ((result_o[15:0] == at_offset[15:0]) && (result_o[31:16] == {16{sign_h}}))
+          else $error("ib_lsu_align: halfword result %h wrong", result_o);
+        end
+        default: begin
+          a_word :
+          assert (result_o == at_offset)
+          else $error("ib_lsu_align: word result %h wrong", result_o);
+        end
+      endcase
+    end
+  end
+`endif
 
 endmodule : ib_lsu_align

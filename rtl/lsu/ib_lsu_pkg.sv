@@ -1,7 +1,7 @@
 // ib_lsu_pkg: encodings and lane functions private to the load-store unit.
 // The ME action of a memory uop (decided in EX), the reservation granule and the functions that
 // give the byte lanes of an access and the replicated store data.
-// Constants and pure functions only: no logic, no latency.
+// Constants and pure functions only: no logic, no latency, no handshakes.
 package ib_lsu_pkg;
 
   import ib_pkg::*;
@@ -22,8 +22,11 @@ package ib_lsu_pkg;
   localparam int unsigned ResvGranuleLog2 = 5;
   localparam int unsigned ResvTagW = 32 - ResvGranuleLog2;
 
-  // Word address of the 64-bit TCM word (address bits [31:3]).
-  localparam int unsigned WordAddrW = 29;
+  // Address fields of a 64-bit memory word: the word address is bits [31:WordLsb]; bit HalfBit
+  // selects the 32-bit half.
+  localparam int unsigned WordLsb = 3;
+  localparam int unsigned WordAddrW = 32 - WordLsb;
+  localparam int unsigned HalfBit = 2;
 
   // Byte lanes of an access in its 32-bit word.
   function automatic logic [3:0] ib_lsu_lanes(ib_mem_size_e size, logic [1:0] offset);

@@ -7,8 +7,11 @@
 // Latency: a set or clear is visible in the next cycle; the checks are combinational.
 // Handshakes: none.
 module ib_lsu_resv
+  import ib_pkg::*;
   import ib_lsu_pkg::*;
-(
+#(
+    parameter ib_cfg_t Cfg = IbCfgDefault
+) (
     input  logic                clk_i,
     input  logic                rst_ni,
     // An LR commits: the reservation becomes its granule, valid when set_ok_i (no DMA write into
@@ -33,7 +36,13 @@ module ib_lsu_resv
     output logic                valid_o
 );
 
+  // The reservation has no configurable field: Cfg is taken for the uniform unit interface.
+  /* verilator lint_off UNUSEDPARAM */
+  localparam ib_cfg_t UnusedCfg = Cfg;
+  /* verilator lint_on UNUSEDPARAM */
+
   logic                valid_q;
+  logic                valid_d;
   logic [ResvTagW-1:0] tag_q;
   logic                dma_hit_resv;
 
@@ -44,15 +53,19 @@ module ib_lsu_resv
   assign sc_ok_o      = valid_q && (sc_tag_i == tag_q) && !dma_hit_resv;
   assign valid_o      = valid_q;
 
+  // A clear in the same cycle as a set wins; a DMA write into the granule clears it.
+  always_comb begin
+    valid_d = valid_q;
+    if (trap_clear_i || sc_clear_i) valid_d = 1'b0;
+    else if (set_i) valid_d = set_ok_i;
+    else if (dma_hit_resv) valid_d = 1'b0;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= 1'b0;
-    end else if (trap_clear_i || sc_clear_i) begin
-      valid_q <= 1'b0;
-    end else if (set_i) begin
-      valid_q <= set_ok_i;
-    end else if (dma_hit_resv) begin
-      valid_q <= 1'b0;
+    end else begin
+      valid_q <= valid_d;
     end
   end
 

@@ -12,48 +12,57 @@
 module ib_lsu_seq
   import ib_pkg::*;
   import ib_lsu_pkg::*;
-(
-    input  logic                clk_i,
-    input  logic                rst_ni,
+#(
+    parameter ib_cfg_t Cfg = IbCfgDefault
+) (
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
     // Uop in ME
-    input  logic                live_i,            // valid memory uop in ME
-    input  ib_lsu_kind_e        kind_i,
-    input  logic                oldest_i,          // oldest uncommitted instruction
-    input  logic                sb_empty_i,
-    input  logic                flush_i,
-    input  logic                adv_i,             // ME advances
-    input  logic                half_i,            // address bit 2
-    input  ib_amo_op_e          amo_op_i,
-    input  logic         [31:0] src_i,             // rs2: AMO operand, SC data
-    input  logic                sc_ok_i,           // reservation check of the SC
+    input  logic                        live_i,            // valid memory uop in ME
+    input  ib_lsu_kind_e                kind_i,
+    input  logic                        oldest_i,          // oldest uncommitted instruction
+    input  logic                        sb_empty_i,
+    input  logic                        flush_i,
+    input  logic                        adv_i,             // ME advances
+    input  logic                        half_i,            // address bit 2
+    input  ib_amo_op_e                  amo_op_i,
+    input  logic         [        31:0] src_i,             // rs2: AMO operand, SC data
+    input  logic                        sc_ok_i,           // reservation check of the SC
     // DTCM port (the caller adds the address)
-    output logic                dtcm_valid_o,
-    output logic                dtcm_we_o,
-    output logic                dtcm_lock_o,
-    output logic         [ 7:0] dtcm_be_o,
-    output logic         [63:0] dtcm_wdata_o,
-    input  logic                dtcm_gnt_i,
-    input  logic                dtcm_rsp_valid_i,
-    input  logic         [63:0] dtcm_rdata_i,
-    input  logic         [ 1:0] dtcm_uncorr_i,
-    output logic                dtcm_own_o,        // a sequence uses the DTCM port (registered)
+    output logic                        dtcm_valid_o,
+    output logic                        dtcm_we_o,
+    output logic                        dtcm_lock_o,
+    output logic         [IbTcmBeW-1:0] dtcm_be_o,
+    output logic         [  IbTcmW-1:0] dtcm_wdata_o,
+    input  logic                        dtcm_gnt_i,
+    input  logic                        dtcm_rsp_valid_i,
+    input  logic         [  IbTcmW-1:0] dtcm_rdata_i,
+    input  logic         [         1:0] dtcm_uncorr_i,
+    output logic                        dtcm_own_o,        // registered: a sequence owns DTCM
     // Device port (the caller adds the payload)
-    output logic                dev_valid_o,
-    input  logic                dev_ready_i,
-    input  logic                dev_rsp_valid_i,
-    input  logic         [31:0] dev_rdata_i,
-    input  logic                dev_err_i,
+    output logic                        dev_valid_o,
+    input  logic                        dev_ready_i,
+    input  logic                        dev_rsp_valid_i,
+    input  logic         [        31:0] dev_rdata_i,
+    input  logic                        dev_err_i,
     // Results for the uop in ME
-    output logic                done_o,            // the sequence of the uop in ME is complete
-    output logic                busy_o,            // unflushable and not complete: hold ME
-    output logic         [31:0] rdata_o,           // device read data, AMO old word
-    output logic         [31:0] amo_new_o,         // AMO new word
-    output logic                err_o,             // device error, AMO uncorrectable read
-    output logic                sc_fail_o,
-    output logic                performed_o,       // device access, AMO or SC write performed
-    output logic                sc_clear_o,        // an SC completed: clear the reservation
-    output logic                dev_wait_o         // a device access is waiting
+    output logic                        done_o,            // the ME uop's sequence is complete
+    output logic                        busy_o,            // unflushable and not complete: hold ME
+    output logic         [        31:0] rdata_o,           // device read data, AMO old word
+    output logic         [        31:0] amo_new_o,         // AMO new word
+    output logic                        err_o,             // device error, AMO uncorrectable read
+    output logic                        sc_fail_o,
+    output logic                        performed_o,       // device access, AMO or SC write done
+    output logic                        sc_clear_o,        // an SC completed: clear the reservation
+    output logic                        dev_wait_o         // a device access is waiting
 );
+
+  // The sequencer has no configurable field: Cfg is taken for the uniform unit interface.
+  /* verilator lint_off UNUSEDPARAM */
+  localparam ib_cfg_t UnusedCfg = Cfg;
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam logic [3:0] WordLanes = 4'hf;  // AMO and SC write the whole 32-bit word
 
   typedef enum logic [3:0] {
     SEQ_IDLE,        // no sequence; a start is decided here
@@ -87,6 +96,17 @@ module ib_lsu_seq
   logic              sc_decide;
   logic              sc_granted;
   logic       [31:0] rsp_half;
+  logic              orphan_d;
+  logic              performed_d;
+  logic              amo_rd_gnt;
+  logic              sc_fail_en;
+  logic              dev_rsp_en;
+  logic              amo_rsp_en;
+  logic              rdata_en;
+  logic       [31:0] rdata_d;
+  logic              err_en;
+  logic              err_d;
+  logic              new_en;
 
   assign start = (state_q == SEQ_IDLE) && live_i && oldest_i && sb_empty_i && !flush_i;
   assign start_dev = start && (kind_i == LSK_DEV);
@@ -116,12 +136,12 @@ module ib_lsu_seq
     end else if ((start_sc || (state_q == SEQ_SC_WR && !flush_i)) && sc_ok_i) begin
       dtcm_valid_o = 1'b1;
       dtcm_we_o    = 1'b1;
-      dtcm_be_o    = ib_lsu_lanes64(half_i, 4'hf);
+      dtcm_be_o    = ib_lsu_lanes64(half_i, WordLanes);
       dtcm_wdata_o = {src_i, src_i};
     end else if (state_q == SEQ_AMO_WR && !killed) begin
       dtcm_valid_o = 1'b1;
       dtcm_we_o    = 1'b1;
-      dtcm_be_o    = ib_lsu_lanes64(half_i, 4'hf);
+      dtcm_be_o    = ib_lsu_lanes64(half_i, WordLanes);
     end else if (state_q == SEQ_AMO_UNLOCK) begin
       dtcm_valid_o = 1'b1;
     end
@@ -182,37 +202,49 @@ module ib_lsu_seq
     endcase
   end
 
+  // Orphan: an unflushable sequence whose uop was flushed runs to its end without a result.
+  always_comb begin
+    orphan_d = orphan_q;
+    if (state_d == SEQ_IDLE) orphan_d = 1'b0;
+    else if (unflushable && flush_i) orphan_d = 1'b1;
+  end
+
+  // Performed: the device request was taken, the locked read or the SC write was granted.
+  assign amo_rd_gnt = (start_amo || state_q == SEQ_AMO_RD) && dtcm_valid_o && dtcm_gnt_i;
+
+  always_comb begin
+    performed_d = performed_q;
+    if (state_q == SEQ_IDLE) performed_d = 1'b0;
+    if (dev_take || sc_granted || amo_rd_gnt) performed_d = 1'b1;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q     <= SEQ_IDLE;
       orphan_q    <= 1'b0;
       performed_q <= 1'b0;
     end else begin
-      state_q <= state_d;
-      if (state_d == SEQ_IDLE) orphan_q <= 1'b0;
-      else if (unflushable && flush_i) orphan_q <= 1'b1;
-      if (state_q == SEQ_IDLE) performed_q <= 1'b0;
-      if (dev_take || sc_granted) performed_q <= 1'b1;
-      if ((start_amo || state_q == SEQ_AMO_RD) && dtcm_valid_o && dtcm_gnt_i) begin
-        performed_q <= 1'b1;
-      end
+      state_q     <= state_d;
+      orphan_q    <= orphan_d;
+      performed_q <= performed_d;
     end
   end
 
-  // Result registers (datapath).
+  // Result registers (datapath): enables and next values.
+  assign sc_fail_en = start_sc || (state_q == SEQ_SC_WR);
+  assign dev_rsp_en = (state_q == SEQ_DEV_RSP) && dev_rsp_valid_i;
+  assign amo_rsp_en = (state_q == SEQ_AMO_RSP);
+  assign rdata_en   = dev_rsp_en || amo_rsp_en;
+  assign rdata_d    = dev_rsp_en ? dev_rdata_i : rsp_half;
+  assign err_en     = rdata_en || start;
+  assign err_d      = dev_rsp_en ? dev_err_i : (amo_rsp_en && dtcm_uncorr_i[half_i]);
+  assign new_en     = (state_q == SEQ_AMO_CALC);
+
   always_ff @(posedge clk_i) begin
-    if (start_sc) sc_fail_q <= !sc_ok_i;
-    else if (state_q == SEQ_SC_WR) sc_fail_q <= !sc_ok_i;
-    if (state_q == SEQ_DEV_RSP && dev_rsp_valid_i) begin
-      rdata_q <= dev_rdata_i;
-      err_q   <= dev_err_i;
-    end else if (state_q == SEQ_AMO_RSP) begin
-      rdata_q <= rsp_half;
-      err_q   <= dtcm_uncorr_i[half_i];
-    end else if (start) begin
-      err_q <= 1'b0;
-    end
-    if (state_q == SEQ_AMO_CALC) new_q <= amo_result;
+    if (sc_fail_en) sc_fail_q <= !sc_ok_i;
+    if (rdata_en) rdata_q <= rdata_d;
+    if (err_en) err_q <= err_d;
+    if (new_en) new_q <= amo_result;
   end
 
   assign done_o = (state_q == SEQ_DONE) || (state_q == SEQ_DEV_RSP && dev_rsp_valid_i && !killed);

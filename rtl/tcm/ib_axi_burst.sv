@@ -37,6 +37,22 @@ module ib_axi_burst
     input  logic                    beat_take_i    // the current beat is taken in this cycle
 );
 
+  // Elaboration checks of the fields used.
+  if (Cfg.AxiDataWidth != 32 && Cfg.AxiDataWidth != 64) begin : g_dw_err
+    $error("ib_axi_burst: AxiDataWidth %0d must be 32 or 64", Cfg.AxiDataWidth);
+  end
+  if (Cfg.AxiIdWidth < 1) begin : g_idw_err
+    $error("ib_axi_burst: AxiIdWidth must be at least 1");
+  end
+  if ((Cfg.ItcmBytes & (Cfg.ItcmBytes - 1)) != 0 || Cfg.ItcmBytes < 8 * 1024 ||
+      (Cfg.DtcmBytes & (Cfg.DtcmBytes - 1)) != 0 || Cfg.DtcmBytes < 8 * 1024) begin : g_size_err
+    $error("ib_axi_burst: TCM sizes must be powers of two of at least 8 KiB");
+  end
+  if ((Cfg.ItcmBase & (Cfg.ItcmBytes - 1)) != 0 || (Cfg.DtcmBase & (Cfg.DtcmBytes - 1)) != 0)
+  begin : g_base_err
+    $error("ib_axi_burst: TCM bases must be aligned to their sizes");
+  end
+
   localparam int unsigned LaneW = $clog2(BusBytes);
   localparam logic [32:0] ItcmEnd = 33'(Cfg.ItcmBytes);
   localparam logic [32:0] DtcmEnd = 33'(Cfg.DtcmBytes);

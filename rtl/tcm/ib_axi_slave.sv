@@ -10,7 +10,7 @@
 // Handshakes: AXI valid/ready with registered ready and response outputs.
 // Latency: first beat two cycles after the address handshake; one beat per cycle; R and B two
 // cycles after the (last) beat is granted; dma_wr_valid_o one cycle after a write beat's grant.
-// Specification: doc/tcm.rst.
+// Specification: chapter "TCM controller and AXI4 slave port".
 module ib_axi_slave
   import ib_pkg::*;
 #(

@@ -1,7 +1,7 @@
 // ib_axi_slave_pkg: default AXI4 channel types of the TCM slave port, for the default
 // configuration (ib_pkg::IbCfgDefault). An instantiating module declares its own channel types
 // with the macros of ib_axi_typedef.svh and passes them as type parameters; these defaults only
-// let the modules elaborate alone. Types only: no logic, no latency.
+// let the modules elaborate alone. Types only: no logic, no latency, no handshakes.
 `include "ib_axi_typedef.svh"
 
 package ib_axi_slave_pkg;

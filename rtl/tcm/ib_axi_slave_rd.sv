@@ -42,6 +42,14 @@ module ib_axi_slave_rd
     input  mem_rsp_t dtcm_rsp_i         // DTCM response
 );
 
+  // Elaboration checks of the fields used.
+  if (Cfg.AxiDataWidth != 32 && Cfg.AxiDataWidth != 64) begin : g_dw_err
+    $error("ib_axi_slave_rd: AxiDataWidth %0d must be 32 or 64", Cfg.AxiDataWidth);
+  end
+  if (Cfg.AxiIdWidth < 1) begin : g_idw_err
+    $error("ib_axi_slave_rd: AxiIdWidth must be at least 1");
+  end
+
   localparam int unsigned RDepth = 4;  // R FIFO entries = outstanding beats
   localparam int unsigned CntW = $clog2(RDepth + 1);
 

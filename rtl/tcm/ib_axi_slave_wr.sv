@@ -45,6 +45,14 @@ module ib_axi_slave_wr
     output ib_dma_wr_t dma_wr_o         // its word address
 );
 
+  // Elaboration checks of the fields used.
+  if (Cfg.AxiDataWidth != 32 && Cfg.AxiDataWidth != 64) begin : g_dw_err
+    $error("ib_axi_slave_wr: AxiDataWidth %0d must be 32 or 64", Cfg.AxiDataWidth);
+  end
+  if (Cfg.AxiIdWidth < 1) begin : g_idw_err
+    $error("ib_axi_slave_wr: AxiIdWidth must be at least 1");
+  end
+
   localparam int unsigned BDepth = 4;  // B FIFO entries = outstanding bursts
   localparam int unsigned CntW = $clog2(BDepth + 1);
 

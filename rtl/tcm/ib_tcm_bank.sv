@@ -4,32 +4,41 @@
 // each full half (four byte enables) encoded in t and reads each partial half in t; in t+1
 // (busy_o high, no access allowed) a partial half is merged with the corrected old data,
 // encoded and written, unless the old data was uncorrectable (rmw_drop_o, the half is unchanged).
-// Read data: rd_valid_o[h] in t+1 for each half read in t, with corrected rd_data_o and the
-// decoder flags and syndrome (decode at the RAM output, combinational).
-// busy_o is registered. No handshake: the controller guarantees no access while busy_o.
-module ib_tcm_bank #(
+// Latency: rd_valid_o[h] in t+1 for each half read in t, with corrected rd_data_o and the
+// decoder flags and syndrome (decode at the RAM output, combinational); busy_o is registered.
+// Handshakes: none (the controller arbitrates and makes no access while busy_o).
+module ib_tcm_bank
+  import ib_pkg::*;
+#(
+    parameter  ib_cfg_t     Cfg  = IbCfgDefault,
     parameter  int unsigned Rows = 512,
     localparam int unsigned RowW = $clog2(Rows)
 ) (
     // Clock and reset
-    input  logic                 clk_i,        // clock
-    input  logic                 rst_ni,       // asynchronous reset, active low
+    input  logic                             clk_i,        // clock
+    input  logic                             rst_ni,       // asynchronous reset, active low
     // Access granted in this cycle
-    input  logic                 acc_valid_i,  // an access to this bank
-    input  logic                 acc_we_i,     // write (1) or read (0)
-    input  logic [RowW-1:0]      acc_row_i,    // row (word address within the bank)
-    input  logic [     7:0]      acc_be_i,     // byte enables of the 64-bit word (writes)
-    input  logic [    63:0]      acc_wdata_i,  // write data
+    input  logic                             acc_valid_i,  // an access to this bank
+    input  logic                             acc_we_i,     // write (1) or read (0)
+    input  logic [    RowW-1:0]              acc_row_i,    // row (word address within the bank)
+    input  logic [IbTcmBeW-1:0]              acc_be_i,     // byte enables of the 64-bit word
+    input  logic [  IbTcmW-1:0]              acc_wdata_i,  // write data
     // Read-modify-write second cycle
-    output logic                 busy_o,       // second cycle of a read-modify-write
-    output logic [     1:0]      rmw_drop_o,   // with busy_o: half not written (uncorrectable)
+    output logic                             busy_o,       // second cycle of a read-modify-write
+    output logic [         1:0]              rmw_drop_o,   // with busy_o: half not written
     // Read data of the halves read in the previous cycle
-    output logic [     1:0]      rd_valid_o,   // half h was read in the previous cycle
-    output logic [    63:0]      rd_data_o,    // corrected data
-    output logic [     1:0]      rd_single_o,  // single-bit error corrected
-    output logic [     1:0]      rd_double_o,  // uncorrectable error
-    output logic [     1:0][6:0] rd_synd_o     // syndrome per half
+    output logic [         1:0]              rd_valid_o,   // half h was read in the previous cycle
+    output logic [  IbTcmW-1:0]              rd_data_o,    // corrected data
+    output logic [         1:0]              rd_single_o,  // single-bit error corrected
+    output logic [         1:0]              rd_double_o,  // uncorrectable error
+    output logic [         1:0][IbSyndW-1:0] rd_synd_o     // syndrome per half
 );
+
+  // The bank has no configurable field (its size comes from the controller): Cfg is taken for
+  // the uniform unit interface.
+  /* verilator lint_off UNUSEDPARAM */
+  localparam ib_cfg_t UnusedCfg = Cfg;
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam int unsigned CodeW = 39;  // SECDED (39,32) code word
 
@@ -37,14 +46,15 @@ module ib_tcm_bank #(
     $error("ib_tcm_bank: Rows %0d must be a power of two of at least 2", Rows);
   end
 
-  logic            busy_q;  // in the second cycle of a read-modify-write
-  logic [     1:0] rd_valid_q;  // half read in the previous cycle
-  logic [RowW-1:0] rmw_row_q;  // row of the read-modify-write
-  logic [     7:0] rmw_be_q;  // its byte enables
-  logic [    63:0] rmw_wdata_q;  // its write data
-  logic [     1:0] full_half;  // write covers all four bytes of the half
-  logic [     1:0] part_half;  // write covers some, not all, bytes of the half
-  logic            rmw_start;  // granted write with a partial half
+  logic                busy_q;  // in the second cycle of a read-modify-write
+  logic [         1:0] rd_valid_q;  // half read in the previous cycle
+  logic [    RowW-1:0] rmw_row_q;  // row of the read-modify-write
+  logic [IbTcmBeW-1:0] rmw_be_q;  // its byte enables
+  logic [  IbTcmW-1:0] rmw_wdata_q;  // its write data
+  logic [         1:0] full_half;  // write covers all four bytes of the half
+  logic [         1:0] part_half;  // write covers some, not all, bytes of the half
+  logic                rmw_start;  // granted write with a partial half
+  logic [         1:0] rd_valid_d;
 
   always_comb begin
     for (int unsigned h = 0; h < 2; h++) begin
@@ -63,13 +73,14 @@ module ib_tcm_bank #(
     end
   end
 
+  // Halves read in this cycle: both for a read, the partial ones for a write.
+  assign rd_valid_d = !acc_valid_i ? 2'b00 : (acc_we_i ? part_half : 2'b11);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_valid_q <= '0;
-    end else if (acc_valid_i) begin
-      rd_valid_q <= acc_we_i ? part_half : 2'b11;
     end else begin
-      rd_valid_q <= '0;
+      rd_valid_q <= rd_valid_d;
     end
   end
 
@@ -83,18 +94,18 @@ module ib_tcm_bank #(
   end
 
   for (genvar h = 0; h < 2; h++) begin : g_half
-    logic [CodeW-1:0] ram_rdata;
-    logic [CodeW-1:0] ram_wdata;
-    logic [     31:0] dec_data;  // corrected old data
-    logic [      6:0] dec_synd;
-    logic             dec_single;
-    logic             dec_double;
-    logic [     31:0] merged;  // enabled new bytes over the corrected old data
-    logic [     31:0] enc_data;  // data to encode: merge (second cycle) or the access
-    logic             rmw_write;  // second-cycle write of this half
-    logic             ram_req;
-    logic             ram_we;
-    logic [ RowW-1:0] ram_addr;
+    logic [  CodeW-1:0] ram_rdata;
+    logic [  CodeW-1:0] ram_wdata;
+    logic [       31:0] dec_data;  // corrected old data
+    logic [IbSyndW-1:0] dec_synd;
+    logic               dec_single;
+    logic               dec_double;
+    logic [       31:0] merged;  // enabled new bytes over the corrected old data
+    logic [       31:0] enc_data;  // data to encode: merge (second cycle) or the access
+    logic               rmw_write;  // second-cycle write of this half
+    logic               ram_req;
+    logic               ram_we;
+    logic [   RowW-1:0] ram_addr;
 
     ib_secded_dec u_dec (
         .code_i      (ram_rdata),

@@ -1,13 +1,16 @@
 // ib_tcm_ctrl: one tightly coupled memory (instanced as ITCM and DTCM): two banks interleaved on
 // 64-bit words (bank = addr[3]), SECDED (39,32) per 32-bit half, read-modify-write of partial
-// halves, per-bank arbitration of five requesters with lock and AXI starvation counter.
+// halves, per-bank arbitration of five requesters with lock and starvation counters for the AXI
+// slave and the store-buffer drain.
 // Handshakes: valid/gnt per requester; the grant is combinational from valid, addr[3] and
-// registered bank state (busy, lock, starve). Priority per bank: core B, core A, drain, AXI,
-// scrubber; a locked bank grants only core A; a starving AXI request wins its bank.
+// registered bank state (busy, lock, starve, hold, turn). Priority per bank: core B, core A,
+// drain, AXI, scrubber; a locked bank grants only core A; a starving AXI or drain request wins
+// its bank (the two alternate when both starve), except that in the first free cycle after such
+// a win a core request goes first.
 // Latency: a read granted in t answers in t+1 (rsp_valid, corrected data, corr/uncorr per half);
 // a full-half write is written in t; a partial half in t+1 (bank busy in t+1); axi_wr_err_o in
 // t+1; error events are registered and appear in t+2 (one per cycle, err_lost_o for the rest).
-// Specification: doc/tcm.rst.
+// Specification: chapter "TCM controller and AXI4 slave port".
 module ib_tcm_ctrl
   import ib_pkg::*;
 #(
@@ -22,46 +25,47 @@ module ib_tcm_ctrl
     parameter  type                tcm_req_t  = ib_tcm_req_t,
     parameter  type                mem_rsp_t  = ib_mem_rsp_t,
     localparam int unsigned        Rows       = SizeBytes / 16,
-    localparam int unsigned        RowW       = $clog2(Rows)
+    localparam int unsigned        RowW       = $clog2(Rows),
+    localparam int unsigned        LostW      = $bits(Cfg.TcmStarveReset)
 ) (
     // Clock and reset
-    input  logic                clk_i,               // clock
-    input  logic                rst_ni,              // asynchronous reset, active low
+    input  logic                      clk_i,               // clock
+    input  logic                      rst_ni,              // asynchronous reset, active low
     // Core primary port (fetch for ITCM, data for DTCM)
-    input  logic                core_a_valid_i,      // request
-    input  tcm_req_t            core_a_req_i,        // address, write, byte enables, data, lock
-    output logic                core_a_gnt_o,        // granted in this cycle
-    output logic                core_a_rsp_valid_o,  // read response (cycle after the grant)
-    output mem_rsp_t            core_a_rsp_o,        // corrected data and error flags
+    input  logic                      core_a_valid_i,      // request
+    input  tcm_req_t                  core_a_req_i,        // address, we, byte enables, data, lock
+    output logic                      core_a_gnt_o,        // granted in this cycle
+    output logic                      core_a_rsp_valid_o,  // read response (cycle after the grant)
+    output mem_rsp_t                  core_a_rsp_o,        // corrected data and error flags
     // Core secondary port (data loads into ITCM), wins over port A
-    input  logic                core_b_valid_i,      // request
-    input  tcm_req_t            core_b_req_i,        // request payload
-    output logic                core_b_gnt_o,        // granted in this cycle
-    output logic                core_b_rsp_valid_o,  // read response
-    output mem_rsp_t            core_b_rsp_o,        // corrected data and error flags
+    input  logic                      core_b_valid_i,      // request
+    input  tcm_req_t                  core_b_req_i,        // request payload
+    output logic                      core_b_gnt_o,        // granted in this cycle
+    output logic                      core_b_rsp_valid_o,  // read response
+    output mem_rsp_t                  core_b_rsp_o,        // corrected data and error flags
     // Store-buffer drain (writes only)
-    input  logic                drain_valid_i,       // request
-    input  tcm_req_t            drain_req_i,         // request payload
-    output logic                drain_gnt_o,         // granted in this cycle
+    input  logic                      drain_valid_i,       // request
+    input  tcm_req_t                  drain_req_i,         // request payload
+    output logic                      drain_gnt_o,         // granted in this cycle
     // AXI slave
-    input  logic                axi_valid_i,         // request
-    input  tcm_req_t            axi_req_i,           // request payload
-    output logic                axi_gnt_o,           // granted in this cycle
-    output logic                axi_rsp_valid_o,     // read response
-    output mem_rsp_t            axi_rsp_o,           // corrected data and error flags
-    output logic                axi_wr_err_o,        // cycle after a write grant: half not merged
+    input  logic                      axi_valid_i,         // request
+    input  tcm_req_t                  axi_req_i,           // request payload
+    output logic                      axi_gnt_o,           // granted in this cycle
+    output logic                      axi_rsp_valid_o,     // read response
+    output mem_rsp_t                  axi_rsp_o,           // corrected data and error flags
+    output logic                      axi_wr_err_o,        // after a write grant: half not merged
     // Scrubber
-    input  logic                scrub_valid_i,       // request
-    input  tcm_req_t            scrub_req_i,         // request payload
-    output logic                scrub_gnt_o,         // granted in this cycle
-    output logic                scrub_rsp_valid_o,   // read response
-    output mem_rsp_t            scrub_rsp_o,         // corrected data and error flags
+    input  logic                      scrub_valid_i,       // request
+    input  tcm_req_t                  scrub_req_i,         // request payload
+    output logic                      scrub_gnt_o,         // granted in this cycle
+    output logic                      scrub_rsp_valid_o,   // read response
+    output mem_rsp_t                  scrub_rsp_o,         // corrected data and error flags
     // Configuration
-    input  logic          [7:0] starve_limit_i,      // lost cycles before the AXI slave wins a bank
+    input  logic          [LostW-1:0] starve_limit_i,      // lost cycles before AXI/drain wins
     // Error events toward the fault collector
-    output logic                err_valid_o,         // an event (registered)
-    output ib_err_event_t       err_o,               // source, class, requester, address, syndrome
-    output logic                err_lost_o           // more events of the same cycle not reported
+    output logic                      err_valid_o,         // an event (registered)
+    output ib_err_event_t             err_o,               // source, class, requester, address
+    output logic                      err_lost_o           // more events this cycle, not reported
 );
 
   // Requester indices in priority order (index 0 wins).
@@ -72,7 +76,8 @@ module ib_tcm_ctrl
   localparam int unsigned ReqScrub = 4;
   localparam int unsigned NumReq = 5;
   localparam int unsigned NumBanks = 2;
-  localparam int unsigned RowLsb = 4;  // address bit 3 selects the bank, 2:0 the byte
+  localparam int unsigned BankBit = 3;  // address bit that selects the bank (2:0 the byte)
+  localparam int unsigned RowLsb = BankBit + 1;  // lowest row address bit
   localparam int unsigned NumCand = 4;  // error candidates per cycle: bank x half
 
   // Requester code of each index, for the error events.
@@ -118,7 +123,7 @@ module ib_tcm_ctrl
 
   always_comb begin
     for (int unsigned r = 0; r < NumReq; r++) begin
-      req_bank[r] = req[r].addr[3];
+      req_bank[r] = req[r].addr[BankBit];
       req_we[r]   = req[r].we;
     end
   end
@@ -126,11 +131,19 @@ module ib_tcm_ctrl
   // ---------------------------------------------------------------------------------------------
   // Registered bank state
   // ---------------------------------------------------------------------------------------------
+  // Each starvation counter saturates at LostMax.
+  localparam logic [LostW-1:0] LostMax = '1;
+  // Requesters a core request may take a hold cycle from.
+  localparam logic [NumReq-1:0] CoreMask = (NumReq'(1) << ReqCoreA) | (NumReq'(1) << ReqCoreB);
+
   logic [NumBanks-1:0]             busy;  // second cycle of a read-modify-write (from the bank)
   logic [NumBanks-1:0]             lock_q;  // reserved for core A (AMO)
-  logic [NumBanks-1:0]             starve_q;  // the AXI slave wins the bank when it requests it
-  logic [NumBanks-1:0][       7:0] lost_q;  // consecutive cycles the AXI slave lost the bank
-  logic [NumBanks-1:0]             starve_thresh;  // lost_q + 1 reaches the limit
+  logic [NumBanks-1:0]             axi_starve_q;  // the AXI slave wins the bank when it requests
+  logic [NumBanks-1:0][ LostW-1:0] axi_lost_q;  // consecutive cycles the AXI slave lost the bank
+  logic [NumBanks-1:0]             drain_starve_q;  // the drain wins the bank when it requests
+  logic [NumBanks-1:0][ LostW-1:0] drain_lost_q;  // consecutive cycles the drain lost the bank
+  logic [NumBanks-1:0]             hold_q;  // a starving requester won; no free cycle since
+  logic [NumBanks-1:0]             turn_q;  // both starving: the drain goes first
 
   // ---------------------------------------------------------------------------------------------
   // Per-bank arbitration
@@ -138,7 +151,13 @@ module ib_tcm_ctrl
   logic [NumBanks-1:0][NumReq-1:0] bank_req;  // requests of each bank
   logic [NumBanks-1:0][NumReq-1:0] bank_mask;  // requesters the bank may grant this cycle
   logic [NumBanks-1:0][NumReq-1:0] bank_gnt;  // one-hot grant per bank
+  logic [NumBanks-1:0]             axi_ovr;  // the AXI slave starves and requests the bank
+  logic [NumBanks-1:0]             drain_ovr;  // the drain starves and requests the bank
+  logic [NumBanks-1:0]             ovr_drain;  // the starving requester served is the drain
+  logic [NumBanks-1:0][NumReq-1:0] ovr_mask;  // the starving requester served
+  logic [NumBanks-1:0]             ovr_gnt;  // the bank is granted to that starving requester
   logic [NumBanks-1:0]             axi_lost;  // AXI requested the bank and was not granted
+  logic [NumBanks-1:0]             drain_lost;  // the drain requested the bank, not granted
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_arb
     always_comb begin
@@ -147,15 +166,22 @@ module ib_tcm_ctrl
       end
     end
 
-    // The mask depends on registered state and the AXI request only (early signals); the late
-    // core address enters through bank_req alone.
+    // Starvation override: of two starving requesters the one whose turn it is.
+    assign axi_ovr[b]   = axi_starve_q[b] && bank_req[b][ReqAxi];
+    assign drain_ovr[b] = drain_starve_q[b] && bank_req[b][ReqDrain];
+    assign ovr_drain[b] = drain_ovr[b] && (!axi_ovr[b] || turn_q[b]);
+    assign ovr_mask[b]  = ovr_drain[b] ? (NumReq'(1) << ReqDrain) : (NumReq'(1) << ReqAxi);
+
+    // The mask depends on registered state and the AXI and drain requests only (early signals,
+    // from registers); the late core address enters through bank_req alone. In a hold cycle a
+    // core request still wins over the starving requester.
     always_comb begin
       if (busy[b]) begin
         bank_mask[b] = '0;
       end else if (lock_q[b]) begin
         bank_mask[b] = NumReq'(1) << ReqCoreA;
-      end else if (starve_q[b] && bank_req[b][ReqAxi]) begin
-        bank_mask[b] = NumReq'(1) << ReqAxi;
+      end else if (axi_ovr[b] || drain_ovr[b]) begin
+        bank_mask[b] = hold_q[b] ? (ovr_mask[b] | CoreMask) : ovr_mask[b];
       end else begin
         bank_mask[b] = '1;
       end
@@ -168,7 +194,10 @@ module ib_tcm_ctrl
         .gnt_o(bank_gnt[b])
     );
 
+    assign ovr_gnt[b] = (axi_ovr[b] || drain_ovr[b]) && !busy[b] && !lock_q[b]
+                     && ((bank_gnt[b] & ovr_mask[b]) != '0);
     assign axi_lost[b] = bank_req[b][ReqAxi] && !bank_gnt[b][ReqAxi];
+    assign drain_lost[b] = bank_req[b][ReqDrain] && !bank_gnt[b][ReqDrain];
   end
 
   assign gnt          = bank_gnt[0] | bank_gnt[1];
@@ -181,38 +210,74 @@ module ib_tcm_ctrl
   // ---------------------------------------------------------------------------------------------
   // Lock: a granted locked read of core A reserves its bank until core A's next grant.
   // ---------------------------------------------------------------------------------------------
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lock_q <= '0;
-    end else if (gnt[ReqCoreA]) begin
+  logic [NumBanks-1:0] lock_d;
+
+  always_comb begin
+    lock_d = lock_q;
+    if (gnt[ReqCoreA]) begin
       for (int unsigned b = 0; b < NumBanks; b++) begin
-        lock_q[b] <= (req_bank[ReqCoreA] == 1'(b)) && !req[ReqCoreA].we && req[ReqCoreA].lock;
+        lock_d[b] = (req_bank[ReqCoreA] == 1'(b)) && !req[ReqCoreA].we && req[ReqCoreA].lock;
       end
     end
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Starvation counters
+  // Starvation counters (AXI slave and drain), hold and turn
   // ---------------------------------------------------------------------------------------------
+  // Saturating count of consecutive lost cycles; cleared by any cycle not lost.
+  function automatic logic [LostW-1:0] lost_next(logic lost, logic [LostW-1:0] cnt);
+    if (!lost) return '0;
+    return (cnt == LostMax) ? cnt : cnt + LostW'(1);
+  endfunction
+
+  // Starving from the next cycle: a lost cycle that brings the count to the limit.
+  function automatic logic starve_next(logic lost, logic [LostW-1:0] cnt, logic [LostW-1:0] limit);
+    return lost && (({1'b0, cnt} + (LostW + 1)'(1)) >= {1'b0, limit});
+  endfunction
+
+  logic [NumBanks-1:0][LostW-1:0] axi_lost_d;
+  logic [NumBanks-1:0]            axi_starve_d;
+  logic [NumBanks-1:0][LostW-1:0] drain_lost_d;
+  logic [NumBanks-1:0]            drain_starve_d;
+  logic [NumBanks-1:0]            hold_d;
+  logic [NumBanks-1:0]            turn_d;
+
   always_comb begin
     for (int unsigned b = 0; b < NumBanks; b++) begin
-      starve_thresh[b] = ({1'b0, lost_q[b]} + 9'd1) >= {1'b0, starve_limit_i};
+      axi_lost_d[b]     = lost_next(axi_lost[b], axi_lost_q[b]);
+      axi_starve_d[b]   = starve_next(axi_lost[b], axi_lost_q[b], starve_limit_i);
+      drain_lost_d[b]   = lost_next(drain_lost[b], drain_lost_q[b]);
+      drain_starve_d[b] = starve_next(drain_lost[b], drain_lost_q[b], starve_limit_i);
+    end
+  end
+
+  // Hold: set by a grant to a starving requester, kept through the bank's busy cycle, cleared by
+  // the next free cycle (which the cores get first). Turn: after a starving requester is served,
+  // the other one goes first when both starve.
+  always_comb begin
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      hold_d[b] = ovr_gnt[b] || (hold_q[b] && busy[b]);
+      turn_d[b] = ovr_gnt[b] ? !ovr_drain[b] : turn_q[b];
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lost_q   <= '0;
-      starve_q <= '0;
+      lock_q         <= '0;
+      axi_lost_q     <= '0;
+      axi_starve_q   <= '0;
+      drain_lost_q   <= '0;
+      drain_starve_q <= '0;
+      hold_q         <= '0;
+      turn_q         <= '0;
     end else begin
-      for (int unsigned b = 0; b < NumBanks; b++) begin
-        if (axi_lost[b]) begin
-          lost_q[b] <= (lost_q[b] == 8'hff) ? lost_q[b] : lost_q[b] + 8'd1;
-        end else begin
-          lost_q[b] <= '0;
-        end
-        starve_q[b] <= axi_lost[b] && starve_thresh[b];
-      end
+      lock_q         <= lock_d;
+      axi_lost_q     <= axi_lost_d;
+      axi_starve_q   <= axi_starve_d;
+      drain_lost_q   <= drain_lost_d;
+      drain_starve_q <= drain_starve_d;
+      hold_q         <= hold_d;
+      turn_q         <= turn_d;
     end
   end
 
@@ -223,14 +288,14 @@ module ib_tcm_ctrl
   ib_err_req_e acc_who_q[NumBanks];  // requester of the last access
 
   logic [NumBanks-1:0] acc_valid;  // the bank is accessed in this cycle
-  logic [NumBanks-1:0][63:0] rd_data;  // corrected read data
+  logic [NumBanks-1:0][IbTcmW-1:0] rd_data;  // corrected read data
   logic [NumBanks-1:0][1:0] rd_valid;  // half read in the previous cycle
   logic [NumBanks-1:0][1:0] rd_single;  // corrected error per half
   logic [NumBanks-1:0][1:0] rd_double;  // uncorrectable error per half
   logic [NumBanks-1:0][1:0] rmw_drop;  // merge of the half dropped
-  logic [NumBanks-1:0][31:RowLsb-1] acc_addr_q;  // word address of the last access
+  logic [NumBanks-1:0][31:BankBit] acc_addr_q;  // word address of the last access
 
-  logic [NumBanks-1:0][1:0][6:0] rd_synd;  // syndrome per half
+  logic [NumBanks-1:0][1:0][IbSyndW-1:0] rd_synd;  // syndrome per half
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
     // AND-OR multiplexer of the granted request (bank_gnt is one-hot).
@@ -244,6 +309,7 @@ module ib_tcm_ctrl
     assign acc_valid[b] = |bank_gnt[b];
 
     ib_tcm_bank #(
+        .Cfg (Cfg),
         .Rows(Rows)
     ) u_bank (
         .clk_i      (clk_i),
@@ -265,7 +331,7 @@ module ib_tcm_ctrl
     // Requester and address of the access, for the error events of the next cycle: datapath.
     always_ff @(posedge clk_i) begin
       if (acc_valid[b]) begin
-        acc_addr_q[b] <= acc[b].addr[31:RowLsb-1];
+        acc_addr_q[b] <= acc[b].addr[31:BankBit];
         for (int unsigned r = 0; r < NumReq; r++) begin
           if (bank_gnt[b][r]) begin
             acc_who_q[b] <= ReqCode[r];
@@ -429,11 +495,29 @@ module ib_tcm_ctrl
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      lock_q[b] |-> ((bank_gnt[b] & ~(NumReq'(1) << ReqCoreA)) == '0))
     else $error("ib_tcm_ctrl: bank %0d locked and granted to another requester", b);
-    a_starve_wins :
+    a_axi_starve_wins :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     starve_q[b] && bank_req[b][ReqAxi] && !busy[b] && !lock_q[b]
-                     |-> bank_gnt[b][ReqAxi])
+                     axi_ovr[b] && !busy[b] && !lock_q[b] && !hold_q[b]
+                     && !(drain_ovr[b] && turn_q[b]) |-> bank_gnt[b][ReqAxi])
     else $error("ib_tcm_ctrl: bank %0d starving AXI request not granted", b);
+    a_drain_starve_wins :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     drain_ovr[b] && !busy[b] && !lock_q[b] && !hold_q[b]
+                     && !(axi_ovr[b] && !turn_q[b]) |-> bank_gnt[b][ReqDrain])
+    else $error("ib_tcm_ctrl: bank %0d starving drain request not granted", b);
+    a_hold_core_first :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     hold_q[b] && !busy[b] && ((bank_req[b] & CoreMask) != '0)
+                     |-> ((bank_gnt[b] & CoreMask) != '0))
+    else $error("ib_tcm_ctrl: bank %0d hold cycle not granted to a core", b);
+    a_hold_after_ovr :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) ovr_gnt[b] |=> hold_q[b])
+    else $error("ib_tcm_ctrl: bank %0d starving requester served without a hold", b);
+    a_starving_alternate :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) ovr_gnt[b] |=> (turn_q[b] == !$past(
+        ovr_drain[b]
+    )))
+    else $error("ib_tcm_ctrl: bank %0d turn not passed after a starving requester won", b);
     a_free_bank_grants :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      !busy[b] && !lock_q[b] && (bank_req[b] != '0) |-> (bank_gnt[b] != '0))
@@ -460,6 +544,40 @@ module ib_tcm_ctrl
     else $error("ib_tcm_ctrl: requester %0d valid unknown", r);
   end
 
+  // Bound of the core A wait (same bank, no core B request on it): at most CoreWaitMax cycles
+  // (a read-modify-write in progress, one starving requester's access and its second cycle).
+  localparam int unsigned CoreWaitMax = 3;
+  localparam int unsigned WaitCntW = 3;
+
+  logic                core_a_contend;  // core B requests the bank core A requests
+  logic                core_a_waits;  // core A requests and loses without core B contention
+  logic [WaitCntW-1:0] core_a_wait_q;  // consecutive such cycles on the same bank
+  logic                core_a_bank_q;
+
+  assign core_a_contend = core_b_valid_i && (req_bank[ReqCoreB] == req_bank[ReqCoreA]);
+  assign core_a_waits   = core_a_valid_i && !core_a_gnt_o && !core_a_contend;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      core_a_wait_q <= '0;
+      core_a_bank_q <= 1'b0;
+    end else begin
+      core_a_bank_q <= req_bank[ReqCoreA];
+      if (!core_a_waits) begin
+        core_a_wait_q <= '0;
+      end else if ((core_a_wait_q != '0) && (req_bank[ReqCoreA] != core_a_bank_q)) begin
+        core_a_wait_q <= WaitCntW'(1);
+      end else if (core_a_wait_q != '1) begin
+        core_a_wait_q <= core_a_wait_q + WaitCntW'(1);
+      end
+    end
+  end
+
+  a_core_a_wait_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   core_a_valid_i && !core_a_contend && (req_bank[ReqCoreA] == core_a_bank_q)
+                   && (core_a_wait_q == WaitCntW'(CoreWaitMax)) |-> core_a_gnt_o)
+  else $error("ib_tcm_ctrl: core A waited more than %0d cycles", CoreWaitMax);
   a_drain_writes :
   assert property (@(posedge clk_i) disable iff (!rst_ni) drain_valid_i |-> drain_req_i.we)
   else $error("ib_tcm_ctrl: drain request is not a write");
