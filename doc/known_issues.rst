@@ -49,8 +49,6 @@ Weaknesses
   mispredicts of its learnable loop). One further survivor is argued equivalent, not proved.
 * The random instruction stream generates no AMO, LR/SC or NMI; those are covered by directed
   programs only.
-* A store-buffer drain can wait up to 17 cycles for its DTCM bank under continuous DMA (TCM unit
-  test); core loads wait at most 2 (``dma_wait``).
 
 * A commit redirect (trap, interrupt, MRET) restores neither the global history nor the return
   stack: returns may mispredict after a trap.

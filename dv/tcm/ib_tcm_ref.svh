@@ -5,7 +5,8 @@
 //   - checks the error event due from the grants of two cycles ago (class, requester, address,
 //     syndrome, choice of one event and err_lost_o);
 //   - computes the grants of both banks from the requests and its own copy of the registered
-//     state (RMW busy, lock, starvation counter and flag) and compares them with the DUT's;
+//     state (RMW busy, lock, AXI and drain starvation counters and flags, hold, turn) and
+//     compares them with the DUT's;
 //   - applies the granted accesses to its memory model and logs the AXI slave's grants for the
 //     AXI master's checks;
 //   - measures request waits and checks the configured bounds;
@@ -42,8 +43,12 @@ class ib_tcm_ref;
   // Copy of the controller's registered state.
   bit busy[2];
   bit lock[2];
-  bit starve[2];
-  int unsigned lost[2];
+  bit starve_axi[2];
+  bit starve_drain[2];
+  int unsigned lost_axi[2];
+  int unsigned lost_drain[2];
+  bit hold[2];
+  bit turn[2];  // set: the drain is served when both starve
   int unsigned starve_limit;
   // Expectations for the next cycle and the one after.
   bit exp_rsp[NumPorts];
@@ -63,18 +68,26 @@ class ib_tcm_ref;
   int unsigned inject_per_mille;  // chance of an injection per cycle
   int unsigned core_wait_limit;  // 0: not checked
   int unsigned axi_wait_limit;  // 0: not checked
+  int unsigned drain_wait_limit;  // 0: not checked
   bit check_core_a_only;  // core wait bound applies to core A
   // Statistics
   int unsigned wait_cnt[NumPorts];
-  int unsigned axi_req_wait;  // cycles the current AXI request has waited
+  int unsigned axi_req_wait;  // unlocked cycles the current AXI request has waited
+  int unsigned axi_port_wait;  // unlocked cycles the AXI port has waited
   ib_pkg::ib_tcm_req_t axi_req_prev;  // AXI request of the previous cycle
   bit axi_prev_waiting;  // it was presented and not granted
   int unsigned max_axi_req_wait;
+  int unsigned drain_req_wait;  // cycles the current drain request has waited, lock cycles not
+                                // counted
+  int unsigned max_drain_req_wait;
   int unsigned max_wait[NumPorts];
   int unsigned grants[NumPorts];
   int unsigned rmw_grants;
   int unsigned locked_reads;
   int unsigned starve_wins;
+  int unsigned starve_wins_drain;
+  int unsigned turn_wins;  // starvation grants with both starving
+  int unsigned hold_core_wins;  // core grants in a hold cycle with a starving requester
   int unsigned events_checked;
   int unsigned lost_checked;
   int unsigned rsp_checked;
@@ -100,22 +113,31 @@ class ib_tcm_ref;
     inject_per_mille  = 0;
     core_wait_limit   = 0;
     axi_wait_limit    = 0;
+    drain_wait_limit  = 0;
     check_core_a_only = 1'b1;
     clear_state();
     foreach (max_wait[p]) max_wait[p] = 0;
-    max_axi_req_wait = 0;
-    axi_req_wait     = 0;
-    axi_prev_waiting = 1'b0;
+    max_axi_req_wait   = 0;
+    max_drain_req_wait = 0;
+    axi_req_wait       = 0;
+    axi_prev_waiting   = 1'b0;
     foreach (grants[p]) grants[p] = 0;
   endfunction
 
   function void clear_state();
     foreach (busy[b]) begin
-      busy[b]   = 1'b0;
-      lock[b]   = 1'b0;
-      starve[b] = 1'b0;
-      lost[b]   = 0;
+      busy[b]         = 1'b0;
+      lock[b]         = 1'b0;
+      starve_axi[b]   = 1'b0;
+      starve_drain[b] = 1'b0;
+      lost_axi[b]     = 0;
+      lost_drain[b]   = 0;
+      hold[b]         = 1'b0;
+      turn[b]         = 1'b0;
     end
+    drain_req_wait = 0;
+    axi_req_wait   = 0;
+    axi_port_wait  = 0;
     foreach (exp_rsp[p]) begin
       exp_rsp[p]  = 1'b0;
       wait_cnt[p] = 0;
@@ -186,6 +208,8 @@ class ib_tcm_ref;
     bit                  bank_of        [NumPorts];
     bit                  exp_gnt        [NumPorts];
     int                  winner         [       2];
+    bit                  starve_grant   [       2];
+    bit                  lock_before    [       2];
     bit                  busy_n         [       2];
     bit                  lock_n         [       2];
     bit                  core_a_granted;
@@ -267,14 +291,34 @@ class ib_tcm_ref;
       exp_gnt[p] = 1'b0;
     end
     for (int unsigned b = 0; b < 2; b++) begin
-      winner[b] = -1;
+      bit axi_starves;
+      bit drain_starves;
+      winner[b]       = -1;
+      starve_grant[b] = 1'b0;
+      axi_starves     = starve_axi[b] && req[PAxi] && bank_of[PAxi] == b;
+      drain_starves   = starve_drain[b] && req[PDrain] && bank_of[PDrain] == b;
       if (busy[b]) begin
         winner[b] = -1;
       end else if (lock[b]) begin
         if (req[PCoreA] && bank_of[PCoreA] == b) winner[b] = PCoreA;
-      end else if (starve[b] && req[PAxi] && bank_of[PAxi] == b) begin
-        winner[b] = PAxi;
-        starve_wins++;
+      end else if (axi_starves || drain_starves) begin
+        // Rule 3: the served starving requester (the drain when both starve and the turn is
+        // set); in a hold cycle a core request (core B before core A) goes first.
+        int served;
+        served = (drain_starves && (!axi_starves || turn[b])) ? PDrain : PAxi;
+        if (hold[b] && req[PCoreB] && bank_of[PCoreB] == b) begin
+          winner[b] = PCoreB;
+          hold_core_wins++;
+        end else if (hold[b] && req[PCoreA] && bank_of[PCoreA] == b) begin
+          winner[b] = PCoreA;
+          hold_core_wins++;
+        end else begin
+          winner[b]       = served;
+          starve_grant[b] = 1'b1;
+          starve_wins++;
+          if (served == PDrain) starve_wins_drain++;
+          if (axi_starves && drain_starves) turn_wins++;
+        end
       end else begin
         for (int unsigned k = 0; k < NumPorts; k++) begin
           int unsigned p;
@@ -295,7 +339,7 @@ class ib_tcm_ref;
                    vport[q].req.lock, vport[q].gnt, exp_gnt[q]);
         end
         fail($sformatf(
-             "%s gnt %b, expected %b (valid %b bank %0d; busy %b%b lock %b%b starve %b%b)",
+             "%s gnt %b, expected %b (valid %b bank %0d; busy %b%b lock %b%b starve AXI %b%b %s",
              port_name(
                  p
              ),
@@ -307,8 +351,17 @@ class ib_tcm_ref;
              busy[0],
              lock[1],
              lock[0],
-             starve[1],
-             starve[0]
+             starve_axi[1],
+             starve_axi[0],
+             $sformatf(
+                 "drain %b%b hold %b%b turn %b%b)",
+                 starve_drain[1],
+                 starve_drain[0],
+                 hold[1],
+                 hold[0],
+                 turn[1],
+                 turn[0]
+             )
              ));
       end
     end
@@ -316,18 +369,29 @@ class ib_tcm_ref;
     begin
       string line;
       line = $sformatf(
-          "%s %0t: busy %b%b lock %b%b starve %b%b lost %0d/%0d limit %0d |",
+          "%s %0t: busy %b%b lock %b%b starve AXI %b%b drain %b%b hold %b%b turn %b%b %s",
           name,
           $time,
           busy[1],
           busy[0],
           lock[1],
           lock[0],
-          starve[1],
-          starve[0],
-          lost[1],
-          lost[0],
-          starve_limit
+          starve_axi[1],
+          starve_axi[0],
+          starve_drain[1],
+          starve_drain[0],
+          hold[1],
+          hold[0],
+          turn[1],
+          turn[0],
+          $sformatf(
+              "lost AXI %0d/%0d drain %0d/%0d limit %0d |",
+              lost_axi[1],
+              lost_axi[0],
+              lost_drain[1],
+              lost_drain[0],
+              starve_limit
+          )
       );
       for (int unsigned q = 0; q < NumPorts; q++) begin
         if (req[q]) begin
@@ -462,15 +526,21 @@ class ib_tcm_ref;
     end
     for (int unsigned b = 0; b < 2; b++) begin
       bit axi_lost;
-      axi_lost = req[PAxi] && bank_of[PAxi] == b && !exp_gnt[PAxi];
-      if (axi_lost) begin
-        if (lost[b] < 255) lost[b]++;
-        starve[b] = (lost[b] >= ((starve_limit == 0) ? 1 : starve_limit));
-      end else begin
-        lost[b]   = 0;
-        starve[b] = 1'b0;
+      bit drain_lost;
+      axi_lost   = req[PAxi] && bank_of[PAxi] == b && !exp_gnt[PAxi];
+      drain_lost = req[PDrain] && bank_of[PDrain] == b && !exp_gnt[PDrain];
+      count_lost(axi_lost, lost_axi[b], starve_axi[b]);
+      count_lost(drain_lost, lost_drain[b], starve_drain[b]);
+      // Hold: set by a starvation grant, kept through a busy cycle, else cleared. Turn: passes
+      // to the other requester after a starvation grant.
+      if (starve_grant[b]) begin
+        hold[b] = 1'b1;
+        turn[b] = (winner[b] == PAxi);
+      end else if (!busy[b]) begin
+        hold[b] = 1'b0;
       end
     end
+    lock_before   = lock;
     busy          = busy_n;
     lock          = lock_n;
     exp_rsp       = next_rsp;
@@ -496,16 +566,17 @@ class ib_tcm_ref;
         wait_cnt[p] = 0;
       end
     end
-    // The AXI port may switch to the other path's beat while waiting (port sharing); the
-    // starvation bound holds per presented request: max(limit, 1) lost cycles, then at most two
-    // blocked cycles (lock and the AMO write's read-modify-write, or one busy cycle).
+    // Starvation bound of the AXI slave and the drain: max(limit, 1) lost cycles, then at most
+    // six more (core access in a hold cycle, the other requester's starvation grant, core access
+    // in the next hold cycle, each with its read-modify-write cycle); cycles in which the bank is
+    // locked are not counted. The AXI port may switch to the other path's beat while waiting
+    // (port sharing): the bound holds per presented request, twice the bound per port.
     if (req[PAxi] && !exp_gnt[PAxi]) begin
-      if (axi_prev_waiting && vport[PAxi].req.addr == axi_req_prev.addr
-          && vport[PAxi].req.we == axi_req_prev.we) begin
-        axi_req_wait++;
-      end else begin
-        axi_req_wait = 1;
+      if (!(axi_prev_waiting && vport[PAxi].req.addr == axi_req_prev.addr
+          && vport[PAxi].req.we == axi_req_prev.we)) begin
+        axi_req_wait = 0;
       end
+      if (!lock_before[bank_of[PAxi]]) axi_req_wait++;
       if (axi_req_wait > max_axi_req_wait) max_axi_req_wait = axi_req_wait;
       if (axi_wait_limit > 0 && axi_req_wait > axi_wait_limit) begin
         fail($sformatf(
@@ -515,15 +586,32 @@ class ib_tcm_ref;
              axi_wait_limit
              ));
       end
-      if (axi_wait_limit > 0 && wait_cnt[PAxi] > 2 * axi_wait_limit) begin
-        fail($sformatf("AXI port waited %0d cycles (bound %0d)", wait_cnt[PAxi], 2 * axi_wait_limit
-             ));
+      if (!lock_before[bank_of[PAxi]]) axi_port_wait++;
+      if (axi_wait_limit > 0 && axi_port_wait > 2 * axi_wait_limit) begin
+        fail($sformatf(
+             "AXI port waited %0d unlocked cycles (bound %0d)", axi_port_wait, 2 * axi_wait_limit));
       end
     end else begin
-      axi_req_wait = 0;
+      axi_req_wait  = 0;
+      axi_port_wait = 0;
     end
     axi_prev_waiting = req[PAxi] && !exp_gnt[PAxi];
     axi_req_prev     = vport[PAxi].req;
+    // The drain holds its request until granted.
+    if (req[PDrain] && !exp_gnt[PDrain]) begin
+      if (!lock_before[bank_of[PDrain]]) drain_req_wait++;
+      if (drain_req_wait > max_drain_req_wait) max_drain_req_wait = drain_req_wait;
+      if (drain_wait_limit > 0 && drain_req_wait > drain_wait_limit) begin
+        fail($sformatf(
+             "drain request %h waited %0d unlocked cycles (bound %0d)",
+             vport[PDrain].req.addr,
+             drain_req_wait,
+             drain_wait_limit
+             ));
+      end
+    end else begin
+      drain_req_wait = 0;
+    end
 
     // 7. Error injection into a word not accessed in this or the previous cycle.
     if (inject_per_mille > 0 && $urandom_range(999) < inject_per_mille) inject_random();
@@ -531,6 +619,17 @@ class ib_tcm_ref;
     words_1 = words_now;
     words_now.delete();
   endtask
+
+  // Starvation counter and flag of one requester and bank at the end of a cycle.
+  function void count_lost(bit lost_now, ref int unsigned cnt, ref bit flag);
+    if (lost_now) begin
+      if (cnt < 255) cnt++;
+      flag = (cnt >= ((starve_limit == 0) ? 1 : starve_limit));
+    end else begin
+      cnt  = 0;
+      flag = 1'b0;
+    end
+  endfunction
 
   // Checks err_valid_o, err_o and err_lost_o against the events of two cycles ago.
   function void check_events();

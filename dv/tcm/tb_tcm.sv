@@ -4,12 +4,15 @@
 // ib_tcm_ref checks every grant, response and error event of each TCM; ib_axi_master checks the
 // AXI side. Phases:
 //   1. random traffic from all requesters, random AXI bursts with backpressure, error injection,
-//      random starvation limit, two resets in the middle of traffic;
+//      random starvation limit, two resets in the middle of traffic, AXI and drain starvation
+//      bound (max(limit, 1) + 6 unlocked cycles);
 //   2. directed errors: dropped and corrected merges, SLVERR on B and R, two events in a cycle;
 //   3. DMA write throughput: full-strobe INCR writes into DTCM, zero-wait master, core idle,
 //      >= 4096 beats (target: 0.9 beats per cycle with a 64-bit bus);
-//   4. core DTCM waits under continuous DMA (bound: four cycles);
-//   5. AXI progress under saturating core traffic (bound: starvation limit + 4 cycles).
+//   4. core DTCM waits under continuous DMA and drain traffic (core A bound: three cycles; AXI and
+//      drain: starvation limit + 6);
+//   5. AXI and drain progress under saturating core traffic (bound: starvation limit + 6 unlocked
+//      cycles; DTCM core A: three cycles).
 // Configuration: ib_pkg::IbCfgDefault (define IB_CFG_CHANNEL for the channel configuration).
 `include "ib_axi_typedef.svh"
 
@@ -367,6 +370,32 @@ module tb_tcm;
     ref_d.starve_limit = n;
   endtask
 
+  // Starvation bound of the AXI slave and the drain (TCM chapter, starvation counters):
+  // max(limit, 1) lost cycles, then at most six more; lock cycles are not counted.
+  function automatic int unsigned starve_bound(int unsigned n);
+    return ((n == 0) ? 1 : n) + 6;
+  endfunction
+
+  function automatic void set_starve_bounds(int unsigned bound);
+    ref_i.axi_wait_limit   = bound;
+    ref_d.axi_wait_limit   = bound;
+    ref_i.drain_wait_limit = bound;
+    ref_d.drain_wait_limit = bound;
+  endfunction
+
+  // Changes the limit with the bounds checked: a request already waiting when the limit changes
+  // may take the larger of both bounds.
+  task automatic change_starve_limit(int unsigned n);
+    int unsigned old_bound;
+    int unsigned new_bound;
+    old_bound = ref_i.axi_wait_limit;
+    new_bound = starve_bound(n);
+    set_starve_bounds((old_bound > new_bound) ? old_bound : new_bound);
+    set_starve_limit(n);
+    repeat (20) @(posedge clk);
+    set_starve_bounds(new_bound);
+  endtask
+
   task automatic traffic_off();
     foreach (rq[i]) begin
       rq[i].rate_pct = 0;
@@ -452,10 +481,10 @@ module tb_tcm;
     ref_i.inject_per_mille = 8;
     ref_d.inject_per_mille = 8;
     for (int unsigned c = 0; c < cycles; c += 500) begin
-      set_starve_limit(limits[$urandom_range(4)]);
+      change_starve_limit(limits[$urandom_range(4)]);
       master.b_ready_pct = 20 + $urandom_range(80);
       master.r_ready_pct = 20 + $urandom_range(80);
-      repeat (500) @(posedge clk);
+      repeat (480) @(posedge clk);
       if (c / 500 == (cycles / 500) / 3 || c / 500 == (2 * (cycles / 500)) / 3) begin
         reset_under_traffic();
       end
@@ -464,6 +493,7 @@ module tb_tcm;
     ref_i.inject_per_mille = 0;
     ref_d.inject_per_mille = 0;
     wait_quiet();
+    set_starve_bounds(0);
   endtask
 
   function automatic ib_pkg::ib_tcm_req_t mk_req(bit [31:0] a, bit we, bit [7:0] be, bit lock);
@@ -580,7 +610,8 @@ module tb_tcm;
   endtask
 
   // Continuous DMA into the DTCM with core A loads, stores and AMOs and the drain: every core A
-  // request must be granted within four cycles.
+  // request must be granted within three cycles (the requirement is four), every drain and AXI
+  // request within the starvation bound.
   task automatic phase_core_wait(int unsigned cycles);
     traffic_off();
     set_starve_limit(Cfg.TcmStarveReset);
@@ -588,13 +619,15 @@ module tb_tcm;
     ref_d.max_wait[ib_tcm_ref::PCoreA] = 0;
     ref_d.max_wait[ib_tcm_ref::PDrain] = 0;
     ref_d.max_wait[ib_tcm_ref::PAxi]   = 0;
-    ref_d.core_wait_limit              = 4;
-    rq[RqDA].rate_pct                  = 60;
-    rq[RqDA].write_pct                 = 30;
-    rq[RqDA].lock_pct                  = 5;
-    rq[RqDD].rate_pct                  = 30;
-    rq[RqDD].write_pct                 = 100;
-    master.zero_wait                   = 1'b1;
+    ref_d.core_wait_limit              = 3;
+    ref_d.max_drain_req_wait           = 0;
+    set_starve_bounds(starve_bound(Cfg.TcmStarveReset));
+    rq[RqDA].rate_pct  = 60;
+    rq[RqDA].write_pct = 30;
+    rq[RqDA].lock_pct  = 5;
+    rq[RqDD].rate_pct  = 30;
+    rq[RqDD].write_pct = 100;
+    master.zero_wait   = 1'b1;
     fork
       begin
         // DMA: full-strobe writes with some partial-strobe beats (read-modify-write).
@@ -613,63 +646,62 @@ module tb_tcm;
     traffic_off();
     wait_quiet();
     ref_d.core_wait_limit = 0;
-    master.zero_wait      = 1'b0;
+    set_starve_bounds(0);
+    master.zero_wait = 1'b0;
     $write("tcm: under continuous DMA: max wait core A %0d, drain %0d, AXI %0d cycles (%0d ",
            ref_d.max_wait[ib_tcm_ref::PCoreA], ref_d.max_wait[ib_tcm_ref::PDrain],
            ref_d.max_wait[ib_tcm_ref::PAxi], ref_d.grants[ib_tcm_ref::PCoreA]);
-    $display("core A grants)");
+    $display("core A grants, %0d drain grants, %0d drain starvation grants)",
+             ref_d.grants[ib_tcm_ref::PDrain], ref_d.starve_wins_drain);
   endtask
 
-  // Saturating core traffic: the AXI slave must still be served within the starvation limit
-  // plus the blocked cycles (lock, read-modify-write).
+  // Saturating core traffic: the AXI slave and the drain must still be served within the
+  // starvation bound, DTCM core A (no core B there) within three cycles.
   task automatic phase_axi_progress(int unsigned cycles);
     int unsigned limits[3] = '{1, 2, 5};
     int unsigned done0;
     traffic_off();
     wait_quiet();
-    done0                            = master.writes_done + master.reads_done;
-    ref_i.max_axi_req_wait           = 0;
-    ref_d.max_axi_req_wait           = 0;
-    ref_i.max_wait[ib_tcm_ref::PAxi] = 0;
-    ref_d.max_wait[ib_tcm_ref::PAxi] = 0;
-    rq[RqIA].rate_pct                = 100;
-    rq[RqIB].rate_pct                = 100;
-    rq[RqDA].rate_pct                = 100;
-    rq[RqDA].write_pct               = 30;
-    rq[RqDA].lock_pct                = 5;
-    rq[RqDD].rate_pct                = 100;
-    rq[RqDD].write_pct               = 100;
-    master.zero_wait                 = 1'b0;
-    master.gap_pct                   = 0;
-    master.b_ready_pct               = 100;
-    master.r_ready_pct               = 100;
-    axi_write_pct                    = 50;
-    axi_traffic                      = 1'b1;
+    done0                              = master.writes_done + master.reads_done;
+    ref_i.max_axi_req_wait             = 0;
+    ref_d.max_axi_req_wait             = 0;
+    ref_i.max_wait[ib_tcm_ref::PAxi]   = 0;
+    ref_d.max_wait[ib_tcm_ref::PAxi]   = 0;
+    ref_i.max_drain_req_wait           = 0;
+    ref_d.max_drain_req_wait           = 0;
+    ref_d.max_wait[ib_tcm_ref::PCoreA] = 0;
+    ref_d.core_wait_limit              = 3;
+    rq[RqIA].rate_pct                  = 100;
+    rq[RqIB].rate_pct                  = 100;
+    rq[RqDA].rate_pct                  = 100;
+    rq[RqDA].write_pct                 = 30;
+    rq[RqDA].lock_pct                  = 5;
+    rq[RqDD].rate_pct                  = 100;
+    rq[RqDD].write_pct                 = 100;
+    rq[RqID].rate_pct                  = 100;
+    rq[RqID].write_pct                 = 100;
+    master.zero_wait                   = 1'b0;
+    master.gap_pct                     = 0;
+    master.b_ready_pct                 = 100;
+    master.r_ready_pct                 = 100;
+    axi_write_pct                      = 50;
+    axi_traffic                        = 1'b1;
     for (int unsigned c = 0; c < cycles; c += 1000) begin
-      int unsigned old_bound;
-      int unsigned new_bound;
-      int unsigned n;
-      n                    = limits[$urandom_range(2)];
-      old_bound            = ref_i.axi_wait_limit;
-      new_bound            = n + 2;
-      // A request already waiting when the limit changes may take the larger of both bounds.
-      ref_i.axi_wait_limit = (old_bound > new_bound) ? old_bound : new_bound;
-      ref_d.axi_wait_limit = ref_i.axi_wait_limit;
-      set_starve_limit(n);
-      repeat (20) @(posedge clk);
-      ref_i.axi_wait_limit = new_bound;
-      ref_d.axi_wait_limit = new_bound;
+      change_starve_limit(limits[$urandom_range(2)]);
       repeat (980) @(posedge clk);
     end
     traffic_off();
     wait_quiet();
-    ref_i.axi_wait_limit = 0;
-    ref_d.axi_wait_limit = 0;
+    set_starve_bounds(0);
+    ref_d.core_wait_limit = 0;
     $write("tcm: under saturating core traffic: %0d AXI bursts done, max AXI wait per ",
            master.writes_done + master.reads_done - done0);
     $display("request ITCM %0d, DTCM %0d, per port ITCM %0d, DTCM %0d", ref_i.max_axi_req_wait,
              ref_d.max_axi_req_wait, ref_i.max_wait[ib_tcm_ref::PAxi],
              ref_d.max_wait[ib_tcm_ref::PAxi]);
+    $display(
+        "tcm: under saturating core traffic: max drain wait ITCM %0d, DTCM %0d, core A DTCM %0d",
+        ref_i.max_drain_req_wait, ref_d.max_drain_req_wait, ref_d.max_wait[ib_tcm_ref::PCoreA]);
     if (master.writes_done + master.reads_done - done0 < cycles / 200) begin
       tb_fail(Name, "AXI made too little progress under core traffic");
     end
@@ -777,6 +809,9 @@ module tb_tcm;
            master.slverr_seen, master.decerr_seen, amem.bytes_checked, master.w_before_aw);
     $display("%0d", resets_done);
     require(ref_i.starve_wins + ref_d.starve_wins > 0, "starvation win");
+    require(ref_i.starve_wins_drain + ref_d.starve_wins_drain > 0, "drain starvation win");
+    require(ref_i.turn_wins + ref_d.turn_wins > 0, "starvation grant with both starving");
+    require(ref_i.hold_core_wins + ref_d.hold_core_wins > 0, "core grant in a hold cycle");
     require(ref_d.locked_reads > 0, "locked read");
     require(ref_i.rmw_grants + ref_d.rmw_grants > 0, "read-modify-write");
     require(ref_i.injected_single + ref_d.injected_single > 0, "single-bit injection");
