@@ -3,9 +3,9 @@ CSRs, privilege and traps
 
 ``ib_csr`` (``rtl/csr``) holds the control and status registers of the machine (M) and user (U)
 modes, the privilege mode, the trap-entry and return state changes and the interrupt request.
-It sits beside WB: CSR instructions are issued alone and read and write their CSR in WB
-(:doc:`pipeline`). ``ib_counters`` holds the counters and event selectors, ``ib_csr_pmp`` the
-PMP registers.
+It sits beside ME and WB: CSR instructions are issued alone, read their CSR and are checked in
+ME (value and illegal flag registered into WB) and write it in WB (:doc:`pipeline`).
+``ib_counters`` holds the counters and event selectors, ``ib_csr_pmp`` the PMP registers.
 
 Access rules
 ------------
@@ -15,6 +15,11 @@ A CSR instruction *writes* unless it is CSRRS, CSRRC, CSRRSI or CSRRCI with ``rs
 instruction. Written value: CSRRW ``src``; CSRRS ``old | src``; CSRRC ``old & ~src`` (``src`` =
 rs1 or the zero-extended immediate), then legalized per field below (WARL). The write takes
 effect at the end of the WB cycle; the core then refetches the next instruction.
+
+The read and the access check are made while the instruction is in ME and registered into WB.
+Nothing changes the read CSR in between: every event in WB that changes CSR state raises the
+commit redirect and flushes the reading instruction, and counters are read with their
+increment of the ME cycle added (below). ``mip`` and ``time`` are sampled in ME.
 
 An access raises an illegal-instruction exception (cause 2, ``mtval`` = the instruction
 encoding) and changes nothing when:
@@ -34,70 +39,70 @@ CSR map
 Access: RO read-only (write is illegal), RW read-write, RWI read-write with writes ignored,
 URO user read-only.
 
-=============  ==============  ======  ==============================================================
-address        name            access  fields, reset value
-=============  ==============  ======  ==============================================================
-0xF11          mvendorid       RO      ``Cfg.MvendorId``
-0xF12          marchid         RO      ``Cfg.MarchId``
-0xF13          mimpid          RO      ``Cfg.MimpId``
-0xF14          mhartid         RO      ``hart_id_i``
-0xF15          mconfigptr      RO      0
-0x300          mstatus         RW      MIE [3], MPIE [7], MPP [12:11], MPRV [17], TW [21]; all
-                                       others 0. Reset 0 (MPP = U)
-0x301          misa            RWI     ``ib_isa_pkg::MISA_VALUE`` (RV32, A C I M U)
-0x304          mie             RW      MSIE [3], MTIE [7], MEIE [11]; others 0. Reset 0
-0x305          mtvec           RW      MODE [0] (bit 1 reads 0), BASE [31:2]. Reset
-                                       ``Cfg.MtvecReset``
-0x306          mcounteren      RW      CY [0], TM [1], IR [2], HPM3..HPM10 [10:3]; others 0.
-                                       Reset 0
-0x30A          menvcfg         RWI     0 (FIOM, CBIE, CBCFE, CBZE all 0)
-0x310          mstatush        RWI     0 (MBE = 0: little-endian)
-0x31A          menvcfgh        RWI     0
-0x320          mcountinhibit   RW      CY [0], IR [2], HPM3..HPM10 [10:3]; TM [1] and others 0.
-                                       Reset 0
-0x323-0x32A    mhpmevent3..10  RW      event selector [4:0]; others 0. Reset 0
-0x32B-0x33F    mhpmevent11..31 RWI     0
-0x340          mscratch        RW      [31:0]. Reset 0
-0x341          mepc            RW      [31:1]; bit 0 reads 0. Reset 0
-0x342          mcause          RW      [31:0]. Reset 0
-0x343          mtval           RW      [31:0]. Reset 0
-0x344          mip             RWI     MSIP [3] = ``irq_i.msip``, MTIP [7] = ``irq_i.mtip``,
-                                       MEIP [11] = ``irq_i.meip`` (read-only bits); others 0
-0x3A0-0x3A3    pmpcfg0..3      RW      four 8-bit entries each: R [0], W [1], X [2], A [4:3],
-                                       L [7]; bits 6:5 read 0. Entries from ``Cfg.PmpRegions``
-                                       on read 0. Reset 0
-0x3A4-0x3AF    pmpcfg4..15     RWI     0
-0x3B0-0x3BF    pmpaddr0..15    RW      address bits [33:2]; entries from ``Cfg.PmpRegions`` on
-                                       read 0. Reset 0
-0x3C0-0x3EF    pmpaddr16..63   RWI     0
-0x740          mnscratch       RW      [31:0]. Reset 0
-0x741          mnepc           RW      [31:1]; bit 0 reads 0. Reset 0
-0x742          mncause         RW      [31:0]. Reset 0
-0x744          mnstatus        RW      NMIE [3] (set only), MNPP [12:11]; MNPV [7] and others 0.
-                                       Reset 0 (NMIE = 0, MNPP = U)
-0x7C0          mcachectl       RWI     0 (cache enables and whole-cache operations: come with the
-                                       caches)
-0x7C1          micinval        RWI     0 (I-cache line invalidate: comes with the I-cache)
-0xB00          mcycle          RW      cycle count [31:0]. Reset 0
-0xB02          minstret        RW      retired-instruction count [31:0]. Reset 0
-0xB03-0xB0A    mhpmcounter3..  RW      event count [31:0]. Reset 0
+=============  ================  ======  ============================================================
+address        name              access  fields, reset value
+=============  ================  ======  ============================================================
+0xF11          mvendorid         RO      ``Cfg.MvendorId``
+0xF12          marchid           RO      ``Cfg.MarchId``
+0xF13          mimpid            RO      ``Cfg.MimpId``
+0xF14          mhartid           RO      ``hart_id_i``
+0xF15          mconfigptr        RO      0
+0x300          mstatus           RW      MIE [3], MPIE [7], MPP [12:11], MPRV [17], TW [21]; all
+                                         others 0. Reset 0 (MPP = U)
+0x301          misa              RWI     ``ib_isa_pkg::MISA_VALUE`` (RV32, A C I M U)
+0x304          mie               RW      MSIE [3], MTIE [7], MEIE [11]; others 0. Reset 0
+0x305          mtvec             RW      MODE [0] (bit 1 reads 0), BASE [31:2]. Reset
+                                         ``Cfg.MtvecReset``
+0x306          mcounteren        RW      CY [0], TM [1], IR [2], HPM3..HPM10 [10:3]; others 0.
+                                         Reset 0
+0x30A          menvcfg           RWI     0 (FIOM, CBIE, CBCFE, CBZE all 0)
+0x310          mstatush          RWI     0 (MBE = 0: little-endian)
+0x31A          menvcfgh          RWI     0
+0x320          mcountinhibit     RW      CY [0], IR [2], HPM3..HPM10 [10:3]; TM [1] and others 0.
+                                         Reset 0
+0x323-0x32A    mhpmevent3..10    RW      event selector [4:0]; others 0. Reset 0
+0x32B-0x33F    mhpmevent11..31   RWI     0
+0x340          mscratch          RW      [31:0]. Reset 0
+0x341          mepc              RW      [31:1]; bit 0 reads 0. Reset 0
+0x342          mcause            RW      [31:0]. Reset 0
+0x343          mtval             RW      [31:0]. Reset 0
+0x344          mip               RWI     MSIP [3] = ``irq_i.msip``, MTIP [7] = ``irq_i.mtip``,
+                                         MEIP [11] = ``irq_i.meip`` (read-only bits); others 0
+0x3A0-0x3A3    pmpcfg0..3        RW      four 8-bit entries each: R [0], W [1], X [2], A [4:3],
+                                         L [7]; bits 6:5 read 0. Entries from ``Cfg.PmpRegions``
+                                         on read 0. Reset 0
+0x3A4-0x3AF    pmpcfg4..15       RWI     0
+0x3B0-0x3BF    pmpaddr0..15      RW      address bits [33:2]; entries from ``Cfg.PmpRegions`` on
+                                         read 0. Reset 0
+0x3C0-0x3EF    pmpaddr16..63     RWI     0
+0x740          mnscratch         RW      [31:0]. Reset 0
+0x741          mnepc             RW      [31:1]; bit 0 reads 0. Reset 0
+0x742          mncause           RW      [31:0]. Reset 0
+0x744          mnstatus          RW      NMIE [3] (set only), MNPP [12:11]; MNPV [7] and others 0.
+                                         Reset 0 (NMIE = 0, MNPP = U)
+0x7C0          mcachectl         RWI     0: no cache control is implemented (cache enables and
+                                         whole-cache operations are not provided)
+0x7C1          micinval          RWI     0: no I-cache line invalidate is implemented
+0xB00          mcycle            RW      cycle count [31:0]. Reset 0
+0xB02          minstret          RW      retired-instruction count [31:0]. Reset 0
+0xB03-0xB0A    mhpmcounter3..    RW      event count [31:0]. Reset 0
                10
-0xB0B-0xB1F    mhpmcounter11.. RWI     0
+0xB0B-0xB1F    mhpmcounter11..   RWI     0
                31
-0xB80          mcycleh         RW      cycle count [63:32]
-0xB82          minstreth       RW      retired-instruction count [63:32]
-0xB83-0xB8A    mhpmcounter3h.. RW      event count [63:32]
+0xB80          mcycleh           RW      cycle count [63:32]
+0xB82          minstreth         RW      retired-instruction count [63:32]
+0xB83-0xB8A    mhpmcounter3h..   RW      event count [63:32]
                10h
-0xB8B-0xB9F    mhpmcounter11h  RWI     0
+0xB8B-0xB9F    mhpmcounter11h    RWI     0
                ..31h
-0xC00          cycle           URO     mcycle [31:0]; U-mode needs ``mcounteren.CY``
-0xC01          time            URO     ``mtime_i`` [31:0]; U-mode needs ``mcounteren.TM``
-0xC02          instret         URO     minstret [31:0]; U-mode needs ``mcounteren.IR``
-0xC03-0xC1F    hpmcounter3..   URO     mhpmcounterN [31:0] (0 from 11 on); U-mode needs
-               31                      ``mcounteren`` bit N
-0xC80-0xC9F    cycleh ..       URO     upper halves of the above, same ``mcounteren`` bits
+0xC00          cycle             URO     mcycle [31:0]; U-mode needs ``mcounteren.CY``
+0xC01          time              URO     ``mtime_i`` [31:0]; U-mode needs ``mcounteren.TM``
+0xC02          instret           URO     minstret [31:0]; U-mode needs ``mcounteren.IR``
+0xC03-0xC1F    hpmcounter3..     URO     mhpmcounterN [31:0] (0 from 11 on); U-mode needs
+               31                        ``mcounteren`` bit N
+0xC80-0xC9F    cycleh ..         URO     upper halves of the above, same ``mcounteren`` bits
                hpmcounter31h
-=============  ==============  ======  ==============================================================
+=============  ================  ======  ============================================================
 
 The number of event counters is ``Cfg.HpmCounters`` (8 in both shipped configurations,
 checked at elaboration to be 0..29); counters and selectors past it read 0 with writes ignored,
@@ -116,8 +121,8 @@ WARL legalization
   ignores writes to its configuration byte and its ``pmpaddr``; ``pmpaddr[i]`` also ignores
   writes when entry i+1 has L = 1 and A = TOR.
 
-PMP: the registers are storage only. The address checks in F1 and ME, and the effect of
-``mstatus.MPRV``, come with the PMP unit; until then no access is checked.
+PMP: the registers are storage only: no access is checked against them, and
+``mstatus.MPRV`` has no effect on any check.
 
 Counters and performance events
 -------------------------------
@@ -128,6 +133,10 @@ cycle, 0, 1 or 2; ``mhpmcounterN`` counts the cycles in which the event bit chos
 counter half replaces that half at the end of the WB cycle, and the counter does not also count
 in that cycle (the other half keeps its value): ``csrw minstret`` does not count itself. A
 CSR read of ``minstret`` returns the instructions retired before the reading instruction.
+The read is made in ME, a cycle before WB: ``ib_counters`` returns the counter plus its
+increment of that cycle (``mcycle`` 1, ``minstret`` the instructions WB retires in it, an
+event counter its registered event), so the value is the one the counter holds in the WB
+cycle, as if it were read there.
 
 The event vector (``ib_pkg::ib_perf_t``) is registered before it is counted, so a counter
 counts an event one cycle after it happens.
@@ -136,13 +145,15 @@ counts an event one cycle after it happens.
 selector  bit       event (one per cycle)
 ========  ========  ======================================================================
 1         0         cycle
-2         1         I-cache miss (0 until the I-cache exists)
-3         2         D-cache miss (0 until the D-cache exists)
+2         1         I-cache miss (0: fetch reports no miss)
+3         2         D-cache miss (0: the D-cache port reports no miss)
 4         3         dual issue: EX took two instructions
 5         4         issue empty: IS had nothing to issue
 6         5         issue stall: IS held an instruction (scoreboard or back end)
 7         6         branch resolved: a control transfer was resolved in EX
-8         7         mispredict: EX redirected fetch
+8         7         mispredict: the direction or target of the control transfer (or BTB
+                    alias) resolved in EX was wrong; the redirect of a pair with two
+                    candidates whose slot 0 was predicted right is not counted
 9         8         divider busy: EX waited for the divider
 10        9         load-use stall: IS held a consumer of a late producer in EX
 11        10        device wait: ME waited for a device access
@@ -189,31 +200,37 @@ WFI otherwise completes at once (no-operation).
 Ports of ``ib_csr``
 -------------------
 
-=============================  ===  ==============================================================
-port                           dir  function
-=============================  ===  ==============================================================
-``hart_id_i``, ``mtime_i``     in   mhartid, time
-``irq_i``                      in   ``ib_irq_t``
-``csr_valid_i``                in   a CSR instruction is in WB slot 0 (valid, no earlier
-                                    exception): drives ``csr_illegal_o``
-``csr_addr_i``, ``csr_op_i``   in   address, ``ib_csr_op_e``
-``csr_write_i``                in   the instruction writes (rule above)
-``csr_src_i``                  in   source operand
-``csr_commit_i``               in   it commits this cycle: perform the write
-``csr_rdata_o``                out  old value (combinational)
-``csr_illegal_o``              out  access refused
-``trap_valid_i``               in   exception or interrupt taken (not NMI)
-``trap_cause_i``, ``_epc_i``,  in   mcause, mepc, mtval values
+===============================  ===  ============================================================
+port                             dir  function
+===============================  ===  ============================================================
+``hart_id_i``, ``mtime_i``       in   mhartid, time
+``irq_i``                        in   ``ib_irq_t``
+``rd_valid_i``                   in   a valid CSR instruction is in ME slot 0 and moves to WB:
+                                      load the read value and the check
+``rd_addr_i``                    in   its address (read and check in ME)
+``rd_write_i``                   in   it writes (rule above; for the read-only check)
+``csr_valid_i``                  in   a CSR instruction is in WB slot 0 (valid, no earlier
+                                      exception): qualifies ``csr_illegal_o``
+``csr_addr_i``, ``csr_op_i``     in   address (write), ``ib_csr_op_e``
+``csr_write_i``                  in   the instruction writes (rule above)
+``csr_src_i``                    in   source operand
+``csr_commit_i``                 in   it commits this cycle: perform the write
+``csr_rdata_o``                  out  old value (read in ME, registered)
+``csr_illegal_o``                out  access refused (checked in ME, registered)
+``trap_valid_i``                 in   exception or interrupt taken (not NMI)
+``trap_cause_i``, ``_epc_i``,    in   mcause, mepc, mtval values
 ``trap_tval_i``
-``nmi_valid_i``, ``nmi_epc_i``  in   NMI taken, mnepc value
-``mret_i``, ``mnret_i``        in   MRET / MNRET committed
-``instret_i[1:0]``             in   instructions retired this cycle
-``perf_i``                     in   ``ib_perf_t``
-``priv_o``                     out  privilege mode
-``tw_o``                       out  ``mstatus.TW``
-``mtvec_o``, ``mepc_o``,       out  for the commit redirect
+``nmi_valid_i``, ``nmi_epc_i``   in   NMI taken, mnepc value
+``mret_i``, ``mnret_i``          in   MRET / MNRET committed
+``instret_i[1:0]``               in   instructions retired this cycle
+``perf_i``                       in   ``ib_perf_t``
+``priv_o``                       out  privilege mode
+``tw_o``                         out  ``mstatus.TW``
+``mtvec_o``, ``mepc_o``,         out  for the commit redirect
 ``mnepc_o``
-``intr_valid_o``               out  registered maskable interrupt request
-``intr_code_o[7:0]``           out  its code (3, 7 or 16 + n)
-``nmi_req_o``                  out  registered NMI request
-=============================  ===  ==============================================================
+``intr_valid_o``                 out  registered maskable interrupt request
+``intr_code_o[7:0]``             out  its code (3, 7 or 16 + n)
+``intr_cause_o[4:0]``            out  its ``mip`` bit (3, 7 or 11), registered with it
+``intr_ext_id_o[6:0]``           out  n for the external one, else 0, registered with it
+``nmi_req_o``                    out  registered NMI request
+===============================  ===  ============================================================

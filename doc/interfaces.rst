@@ -52,10 +52,11 @@ Pipeline timing rules
 
 Advance
   Each stage holds valid bits per slot plus payload and advances when the next stage accepts.
-  The two slots of a stage move together. WB never stalls. ME stalls when the LSU requests it
-  (``me_stall_o``); EX stalls while the divider is busy or ME stalls; IS issues a pair into EX only
-  when EX advances or is empty. ``ex_adv``, ``me_adv`` below mean "the stage's content moves to the
-  next stage in this cycle".
+  The two slots of a stage move together. WB never stalls. ``me_adv = !me_stall`` (``me_stall_o``
+  of the LSU). ``ex_adv = ex_ready = !me_stall && !div_wait``, where ``div_wait`` is "a divide in
+  EX has no result yet"; this holds also when EX is empty, so IS issues a pair into EX only in a
+  cycle in which EX, ME and WB all move on. ``ex_adv``, ``me_adv`` below mean "the stage's content
+  moves to the next stage in this cycle".
 
 Redirects and flushes
   Redirects are registered by their producers and asserted for one cycle; fetch uses the PC in
@@ -87,9 +88,9 @@ Forwarding
 
 Results by stage
   ALU, branch link and divider results are complete at the end of EX and registered into ME.
-  Multiply results complete at the end of ME. Load, LR, SC and AMO results and CSR read values
-  are produced combinationally in WB (alignment, sign extension, ECC flags) and written to the
-  register file at the end of WB.
+  Multiply results complete at the end of ME. CSR read values are read in ME and registered
+  into WB. Load, LR, SC and AMO results are produced combinationally in WB (alignment, sign
+  extension, ECC flags). Every result is written to the register file at the end of WB.
 
 Commit
   WB commits slot 0 then slot 1 in one cycle. Exceptions travel with the instruction and are
@@ -133,6 +134,13 @@ port                              dir  function
 ``irq_i``                         in   ``ib_irq_t`` (level; NMI is a level held until taken)
 ``mtime_i[63:0]``                 in   machine timer for the ``time`` CSR
 ``retire_o[1:0]``                 out  ``ib_retire_t`` per slot, every cycle
+``irq_ack_o``                     out  registered pulse: a maskable interrupt was taken
+``irq_ack_id_o[6:0]``             out  with ``irq_ack_o``: its ``irq_i.ext_id`` when it was
+                                       the external one, else 0
+``irq_ack_cause_o[4:0]``          out  with ``irq_ack_o``: its ``mip`` bit (3 software,
+                                       7 timer, 11 external)
+``nmi_ack_o``                     out  registered pulse: an NMI was taken
+``mret_o``                        out  registered pulse: an MRET committed
 ================================  ===  ====================================================
 
 ib_fetch

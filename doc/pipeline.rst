@@ -31,18 +31,18 @@ Structure
           | me_valid[1:0], ib_pipe_t x 2 (uop, result, next pc)
           v
    +-------------------------------- ib_me_stage ----------------------------------+
-   | ME register   (ib_lsu ME: data, store buffer; ib_mul stage 2)                 |
-   | WB register   (+ multiply result)                                             |
+   | ME register   (ib_lsu ME: data, store buffer; ib_mul stage 2; ib_csr read)    |
+   | WB register   (+ multiply result; + CSR read value and check, in ib_csr)      |
    +-------------------------------------------------------------------------------+
           |
           v
    +-------------------------------- ib_commit ------------------------------------+
-   | WB result select (ALU/branch/div, multiply, ib_lsu wb_result_o, CSR read)     |
+   | WB result select (ALU/branch/div, multiply, ib_lsu wb_result_o, CSR value)    |
    | exceptions and interrupt decision, commit slot 0 then slot 1                  |
    | register-file write (2 ports) -> ib_idu, commit redirect -> ib_fetch, ib_idu  |
-   | retirement port retire_o[1:0] (registered)                                    |
+   | retirement port retire_o[1:0], interrupt-controller acknowledges (registered) |
    +-------------------------------------------------------------------------------+
-          ^ trap, MRET/MNRET, CSR access          | intr request, mtvec, mepc, priv
+          ^ trap, MRET/MNRET, CSR write           | intr request, mtvec, mepc, priv
           +------------------ ib_csr (ib_counters, ib_csr_pmp) <---------+
 
 ===================  ==========================================================================
@@ -56,10 +56,11 @@ module               function
 ``ib_branch_unit``   compare, target, link, sequential pc and mispredict of one slot
 ``ib_me_stage``      ME and WB stage registers, multiply result register
 ``ib_commit``        WB result select, exceptions, interrupts, commit, register-file write,
-                     commit redirect, architectural next pc, retirement port
-``ib_csr``           CSR file, privilege, trap entry and return, interrupt request
+                     commit redirect, architectural next pc, retirement port, acknowledges
+``ib_csr``           CSR file (read and check in ME, registered into WB; write in WB),
+                     privilege, trap entry and return, interrupt request
 ``ib_counters``      mcycle, minstret, mhpmcounter3..10, mhpmevent3..10, mcountinhibit
-``ib_csr_pmp``       pmpcfg0..3, pmpaddr0..15 storage (PMP checks come with the PMP unit)
+``ib_csr_pmp``       pmpcfg0..3, pmpaddr0..15: storage only, no access is checked
 ===================  ==========================================================================
 
 ``ib_core_pkg`` (``rtl/core``) holds the one struct that passes between these modules:
@@ -73,7 +74,9 @@ Stage registers and flow control
 
 Each stage register holds a valid bit per slot and the payload of both slots; slot 1 valid
 implies slot 0 valid, except that slot 1 alone can be dropped (below). Control state (valid
-bits, redirect registers, divider state) is reset; payloads have enables and no reset.
+bits, redirect registers, divider state, forwarding selects) is reset; payloads have enables
+and no reset. The enable of a payload is the stage's advance (the EX payload: advance and the
+slot's IS valid bit, as IS offers it), never a kill: kills only clear valid bits.
 
 Signals used below: ``flush`` is the registered commit redirect (asserted in the cycle fetch
 takes it); ``ex_redir`` the registered EX redirect (same timing); ``me_stall`` is
@@ -92,9 +95,11 @@ EX advance    ``ex_adv = !me_stall & !div_wait``. ``ex_ready_o = ex_adv``: IS ha
 EX load       flush or EX-redirect cycle: valid cleared (IS offers nothing then). Else on
               ``ex_adv``: valid and payload from IS. Else hold, with operand capture.
 ME valid      ``me_v[s] = me_valid_q[s] & !flush``.
-ME advance    ``me_adv = !me_stall``. ME loads ``ex_v & ex_adv`` (slot 1 also needs
-              "slot 0 did not redirect", see branch resolution); when EX does not advance
-              but ME does, ME gets a bubble.
+ME advance    ``me_adv = !me_stall``. ME valid loads ``ex_v & ex_adv`` (slot 1 also
+              needs "slot 0 did not redirect", see branch resolution); when EX does not
+              advance but ME does, ME gets a bubble. The ME payload of both slots is
+              loaded on ``ex_adv`` alone, so the branch compare behind the slot-1 kill
+              drives one valid bit, not the enable of the payload flops.
 WB            ``wb_v[s] = wb_valid_q[s] & !flush``. WB loads ``me_v & me_adv`` every cycle:
               WB never stalls, every valid WB slot commits, traps or is killed by an older
               slot's trap or an interrupt in its cycle.
@@ -120,7 +125,7 @@ FWD_RF      ``rs1_val``/``rs2_val`` of the EX register (register file read in IS
 FWD_ME0/1   ``result`` of ME slot 0/1 (ALU, link and divide results are final at the end of
             EX)
 FWD_WB0/1   the register-file write value of WB slot 0/1 (ALU/branch/divide, multiply, load
-            and CSR read value)
+            and CSR read value; all but the load result are flops in WB)
 ==========  =================================================================================
 
 While EX holds (``ex_adv`` low) it writes the forwarded values back into ``rs1_val`` and
@@ -153,7 +158,7 @@ Operand selection and execution
   request. Such a killed load may read a TCM; ``me_valid_i`` is low for it in ME, so the LSU
   drops it (no store-buffer entry, no device access).
 * CSR: ``result`` carries the source operand (rs1 forwarded, or ``imm`` for the immediate
-  forms); the CSR is read and written at WB.
+  forms); the CSR is read and checked in ME and written at WB (below).
 
 Branch resolution
 -----------------
@@ -213,6 +218,25 @@ the memory uop is then the oldest uncommitted instruction, because a slot 0 pair
 memory operation in slot 1 is never a memory, CSR, system or excepting uop and cannot trap at
 WB. The multiplier's stage 2 runs from its own ME register (written on ``ex_adv``).
 
+CSR read in ME. A CSR instruction issues alone, so it is ME slot 0 and ME never stalls for it
+(``me_stall`` needs a memory uop in ME). ``ib_csr`` reads the CSR addressed by ME slot 0 and
+checks the access (``csr_illegal``: see :doc:`csr`), and registers both at the end of ME,
+loaded when ME slot 0 holds a valid ``FU_CSR`` uop. In WB the read value is a flop ahead of the
+result select, so the CSR read multiplexers of ``ib_csr``, ``ib_counters`` and ``ib_csr_pmp``
+are not in front of the WB forwarding path, and the illegal flag is a flop ahead of the commit
+decision. The value read in ME equals the value the CSR holds when the instruction is in WB:
+
+* every event in WB that changes a CSR (a writing CSR instruction, a trap, an interrupt or NMI,
+  MRET, MNRET) raises the commit redirect, which flushes the CSR instruction behind it (it is
+  in WB, masked, in the redirect cycle); the privilege mode and ``mcounteren`` that the access
+  check uses change only through those events;
+* counters change by counting: ``ib_counters`` adds the counter's increment of the ME cycle to
+  the value read (``mcycle`` +1, ``minstret`` + the instructions WB retires in that cycle,
+  ``mhpmcounterN`` + its registered event), so ``minstret`` and ``mcycle`` read exactly what
+  they read in WB;
+* ``mip`` (the ``irq_i`` levels) and ``time`` (``mtime_i``) are sampled in ME, one cycle
+  before WB; they change independently of the instruction stream.
+
 WB stage and commit
 -------------------
 
@@ -223,7 +247,7 @@ fu          value
 ==========  ================================================================
 FU_LSU      ``ib_lsu.wb_result_o`` (load, LR, SC, AMO)
 FU_MUL      multiply result register (``ib_mul.me_result_o`` registered at ME -> WB)
-FU_CSR      old value of the CSR (``ib_csr`` read at WB)
+FU_CSR      old value of the CSR (``ib_csr`` read in ME, registered into WB)
 otherwise   ``result`` of the WB register (ALU, link, divide)
 ==========  ================================================================
 
@@ -232,9 +256,9 @@ Exceptions of a WB slot, in priority order (one cause per instruction):
 #. ``uop.exc`` from fetch or decode (instruction access fault, illegal instruction), with
    ``exc_cause`` and ``exc_tval``;
 #. illegal instruction detected at WB, ``mtval`` = the instruction encoding: a CSR access that
-   ``ib_csr`` refuses (see :doc:`csr`); MRET or MNRET in U-mode; WFI in U-mode with
-   ``mstatus.TW`` = 1; a CBO instruction in U-mode (``menvcfg`` is zero, so CBIE and CBCFE
-   disable them);
+   ``ib_csr`` refuses (checked in ME, registered, see :doc:`csr`); MRET or MNRET in U-mode;
+   WFI in U-mode with ``mstatus.TW`` = 1; a CBO instruction in U-mode (``menvcfg`` is zero, so
+   CBIE and CBCFE disable them);
 #. ECALL (cause 8 in U-mode, 11 in M-mode, ``mtval`` = 0) and EBREAK (cause 3,
    ``mtval`` = pc);
 #. the memory exception of the LSU (``wb_exc_o``, ``wb_exc_cause_o``, ``wb_exc_tval_o``) for
@@ -317,7 +341,10 @@ Retirement port
 ---------------
 
 ``retire_o[1:0]`` (``ib_retire_t``) is registered: it shows in cycle t+1 what WB did in cycle t,
-one entry per slot (``RET_NONE`` when nothing):
+one entry per slot (``RET_NONE`` when nothing). Only ``kind`` is control (reset to
+``RET_NONE``, loaded every cycle); the other fields are datapath flops loaded with each record
+(kind not ``RET_NONE``) and hold their last record while ``kind`` is ``RET_NONE``, when they
+have no meaning:
 
 ===========  =====================================================================================
 kind         fields
@@ -336,29 +363,56 @@ RET_INTR     slot 0 only: ``pc`` = mepc (mnepc), ``insn`` = 0, ``cause``, ``nmi`
 Slot 1 is never used without slot 0; ``retire_o[1].pc`` equals ``retire_o[0].next_pc`` when both
 are used, and the first pc of a cycle equals the last ``next_pc`` retired before.
 
+Interrupt-controller acknowledges
+---------------------------------
+
+``ib_commit`` registers, for the interrupt controller, one-cycle pulses in the cycle after the
+event in WB (the cycle of its commit redirect):
+
+=====================  ==========================================================================
+output of ``ib_core``  meaning
+=====================  ==========================================================================
+``irq_ack_o``          a maskable interrupt was taken
+``irq_ack_cause_o``    with ``irq_ack_o``: its ``mip`` bit, ``IRQ_M_EXT`` (11), ``IRQ_M_SOFT`` (3)
+                       or ``IRQ_M_TIMER`` (7)
+``irq_ack_id_o``       with ``irq_ack_o``: ``irq_i.ext_id`` of the taken external interrupt
+                       (``mcause`` = 0x8000_0000 + 16 + id), 0 for the others
+``nmi_ack_o``          an NMI was taken
+``mret_o``             an MRET committed (MNRET does not raise it)
+=====================  ==========================================================================
+
+The cause and id are those of the registered request that was taken (``ib_csr`` registers them
+with ``intr_valid_o``), so they name the source whose vector the core jumps to even when
+``irq_i`` has changed since.
+
 Performance events
 ------------------
 
 ``ib_core`` gathers ``ib_perf_t`` (bit n counted by ``mhpmevent`` = n + 1, see :doc:`csr`):
-``cycle`` = 1; ``icache_miss`` from ``ib_fetch``; ``dcache_miss`` = 0 until the D-cache exists;
-``dual_issue``, ``issue_empty``, ``issue_stall``, ``load_use_stall`` from ``ib_idu``;
-``branch_resolved`` and ``mispredict`` from the EX update register; ``div_busy`` = EX waits for
-the divider; ``sb_full_stall``, ``dev_wait`` from ``ib_lsu``; ``intr_taken``, ``exc_taken`` from
-commit. ``ib_csr`` registers the vector before counting (one cycle later).
+``cycle`` = 1; ``icache_miss`` from ``ib_fetch``; ``dcache_miss`` = 0 (the D-cache port carries
+no miss indication); ``dual_issue``, ``issue_empty``, ``issue_stall``, ``load_use_stall`` from
+``ib_idu``; ``branch_resolved`` from the EX update register; ``mispredict`` from a register of
+the EX stage set with the EX redirect when the resolving slot's direction or target was wrong
+(a double-candidate redirect whose slot 0 was predicted right is not counted); ``div_busy`` =
+EX waits for the divider; ``sb_full_stall``, ``dev_wait`` from ``ib_lsu``; ``intr_taken``,
+``exc_taken`` from commit. ``ib_csr`` registers the vector before counting (one cycle
+later).
 
 Timing
 ------
 
 Paths planned for 425 MHz (2.353 ns, a 32-bit add about 1.1 ns):
 
-* WB result (LSU alignment, CSR read, result select) -> forwarding multiplexer -> ALU ->
-  ME register; the same forwarded operand -> branch compare or target adder -> mispredict ->
-  EX redirect register and ME slot-1 valid.
+* WB result (LSU alignment, result select) -> forwarding multiplexer -> ALU -> ME register;
+  the same forwarded operand -> branch compare or target adder -> mispredict -> EX redirect
+  register and ME slot-1 valid (a valid bit only: the ME payload enable is ``ex_adv``). The CSR
+  read value is a flop in WB; the CSR read multiplexers end in that flop at the end of ME, the
+  counters' late term being ``instret`` (commit decision -> 64-bit increment -> register).
 * forwarded rs1 -> LSU address generation -> TCM request (inside ``ib_lsu``), without the
   branch outcome in front of it.
-* WB exceptions and the registered interrupt request -> commit decision -> register-file
-  write enables, LSU commit, CSR next state, commit redirect register; the vector is one
-  30-bit add of the registered cause to the ``mtvec`` base.
+* WB exceptions (the CSR illegal flag is a flop) and the registered interrupt request ->
+  commit decision -> register-file write enables, LSU commit, CSR next state, commit redirect
+  register; the vector is one 30-bit add of the registered cause to the ``mtvec`` base.
 
 Assertions
 ----------
@@ -369,18 +423,24 @@ divide per EX pair; slot 1 never holds a serializing uop, a CSR or a system uop;
 and the bp update are one-cycle pulses and never follow a flush or another EX redirect in the
 next cycle; every valid WB slot commits, traps or is killed in its cycle; WB slot 0's pc equals
 the architectural next pc; the retirement port's slots are in order and contiguous; ``me_stall``
-only with a memory uop in ME; the divider's ``done_o`` only while a divide is in EX.
+only with a memory uop in ME; the divider's ``done_o`` only while a divide is in EX; every
+forwarding select is one-hot in every cycle; the branch unit's carry-free target check equals
+the comparison of the adder's target with the predicted one, and only a control transfer is
+taken; a counted mispredict comes with its redirect; at most one interrupt-controller
+acknowledge per cycle, each with its commit redirect.
 
 Designer checks
 ---------------
 
 The committed tests of the backbone are the top-level tests of :doc:`testplan`, written by the
-verification engineers. What the designer ran on ``ib_core`` with the fetch, decode, execution
-and load-store units, not committed:
+verification engineers; the designer ran ``make test-top-ftl`` and ``make test-top-channel``.
+What the designer ran on ``ib_core`` with the fetch, decode, execution and load-store units, not
+committed:
 
-* Verilator ``--lint-only -Wall`` and slang on ``ib_core`` in both configurations: no warning
-  in ``rtl/core`` and ``rtl/csr``; Yosys ``read_slang``, ``proc`` and ``check`` of ``ib_core``
-  in both configurations: no latch, no combinational loop, no undriven or multiply driven net.
+* Verilator ``--lint-only -Wall`` and slang on ``ib_top`` in both configurations: no warning
+  in ``rtl/core`` and ``rtl/csr``; Verible's format check; Yosys ``read_slang``, ``proc`` and
+  ``check`` (``make elab``) in both configurations: no latch, no combinational loop, no
+  undriven or multiply driven net.
 * A private bench around ``ib_core`` (one-cycle memory models with random grant stalls, a
   device that ends the test, raises interrupt lines and acknowledges them), with assertions on
   and random initial state, both configurations:
@@ -396,16 +456,20 @@ and load-store units, not committed:
     accesses, the CSR read/modify/write and WARL rules, counters and events, U-mode, MRET,
     NMIE, vectored external interrupts, NMI and MNRET, AMOs, LR/SC with a trap in between,
     store-to-load forwarding, FENCE.I with code written by a store, misaligned and unmapped
-    accesses.
+    accesses;
+  * in every run, each cycle: ``irq_ack_o`` and ``nmi_ack_o`` against the ``RET_INTR`` records
+    of ``retire_o`` (and their ``nmi`` flag), ``irq_ack_cause_o`` and ``irq_ack_id_o`` against
+    the record's ``cause``, ``mret_o`` against the retirement of an MRET; no mismatch.
 
   Measured there (core ports, one-cycle memories): a mispredict costs four cycles; an interrupt
   reaches ``retire_o`` (``RET_INTR``) two cycles after ``irq_i`` rises and the handler's first
   instruction nine cycles after it.
 
-* A trial synthesis of ``ib_ex_stage`` alone (Yosys and ABC to the ASAP7 RVT cells, OpenROAD
-  gate sizing and buffering with wire-load estimates, slow corner, ideal clock, no placement)
-  met 2.353 ns with 600 ps of input delay on the WB forwarding values. It is an estimate of the
-  forwarding, ALU and branch paths, not a sign-off.
+* ``make synth`` (ftl: Yosys with the slang frontend, ASAP7 RVT cells, OpenROAD timing of the
+  netlist with ideal clocks and no wire parasitics): setup met at the slow corner; the worst
+  register-to-register path of the core clock (384 ps slack) runs from the WB register through
+  the commit decision and the ``minstret`` read increment into the CSR read register. It is a
+  synthesis estimate, not a sign-off.
 
-Not run by the designer: synthesis and static timing of the whole core (``make synth``), and
-anything with the interrupt controller, PMP or debug (not built).
+Not run by the designer: placement and routing (``make pnr``), and anything with an interrupt
+controller, PMP checks or debug, which the design does not contain.

@@ -6,10 +6,14 @@
 //   transfer (is_ct_i low) is never taken; it mispredicts when fetch predicted it taken (a BTB
 //   alias). The target check for the mispredict does not wait for the adder (carry-free
 //   compare of base + imm with the predicted target). No configuration fields.
-// Latency: combinational (forwarded operands -> compare/add -> mispredict). Handshakes: none.
+// Latency: combinational (forwarded operands -> compare/add -> mispredict); clk_i and rst_ni
+//   only clock the assertions. Handshakes: none.
 module ib_branch_unit
   import ib_pkg::*;
 (
+    // Clock and reset of the assertions only (no state)
+    input  logic             clk_i,
+    input  logic             rst_ni,
     // Instruction
     input  logic             is_ct_i,        // FU_BR
     input  ib_br_op_e        br_op_i,
@@ -82,5 +86,20 @@ module ib_branch_unit
 
   // Direction differs, or both taken and the target differs.
   assign mispredict_o = (taken_o != pred_taken_i) || (taken_o && !target_hit);
+
+  // ---------------------------------------------------------------------------------------------
+  // Assertions (hold for every input, also for an empty slot's operands)
+  // ---------------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // The assertions read the asynchronous reset in disable iff; no logic samples it.
+  /* verilator lint_off SYNCASYNCNET */
+  // The carry-free target check equals the comparison of the adder's target.
+  assert property (@(posedge clk_i) disable iff (!rst_ni) target_hit == (target_o == pred_target_i));
+  // Only a control transfer is taken; JAL and JALR always are.
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !is_ct_i |-> !taken_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      is_ct_i && (br_op_i inside {BR_JAL, BR_JALR}) |-> taken_o);
+  /* verilator lint_on SYNCASYNCNET */
+`endif
 
 endmodule : ib_branch_unit

@@ -1,12 +1,14 @@
 // ib_commit: WB stage logic of both slots: result select, exceptions, interrupts, commit.
-// Function: selects each WB slot's result (ALU/branch/divide, multiply, LSU, CSR read), finds
-//   its exception (fetch/decode, illegal at WB, ECALL/EBREAK, LSU), decides whether the
-//   registered interrupt or NMI request is taken before WB slot 0, commits slot 0 then slot 1,
-//   writes the register file, drives the CSR access, trap entry and return, keeps the
-//   architectural next pc, and registers the commit redirect and the retirement port.
-// Latency: combinational decision in the WB cycle; the commit redirect, the reservation clear
-//   and retire_o are registered (asserted in the next cycle).
-// Handshakes: none (WB never stalls). The commit redirect is a one-cycle pulse per event.
+// Function: selects each WB slot's result (ALU/branch/divide, multiply, LSU, CSR read value
+//   registered in ME), finds its exception (fetch/decode, illegal at WB, ECALL/EBREAK, LSU),
+//   decides whether the registered interrupt or NMI request is taken before WB slot 0, commits
+//   slot 0 then slot 1, writes the register file, drives the CSR write, trap entry and return,
+//   keeps the architectural next pc, and registers the commit redirect, the retirement port and
+//   the acknowledges for the interrupt controller.
+// Latency: combinational decision in the WB cycle; the commit redirect, the reservation clear,
+//   retire_o and the acknowledges are registered (asserted in the next cycle).
+// Handshakes: none (WB never stalls). The commit redirect and the acknowledges are one-cycle
+//   pulses per event.
 module ib_commit
   import ib_pkg::*;
   import ib_isa_pkg::*;
@@ -45,7 +47,9 @@ module ib_commit
     input  logic          [31:0]       mepc_i,
     input  logic          [31:0]       mnepc_i,
     input  logic                       intr_valid_i,             // registered maskable request
-    input  logic          [ 7:0]       intr_code_i,
+    input  logic          [ 7:0]       intr_code_i,              // its mcause code
+    input  logic          [ 4:0]       intr_cause_i,             // its mip bit
+    input  logic          [ 6:0]       intr_ext_id_i,            // its ext_id (external)
     input  logic                       nmi_req_i,                // registered NMI request
     output logic                       csr_valid_o,
     output logic          [11:0]       csr_addr_o,
@@ -73,12 +77,36 @@ module ib_commit
     output ib_redirect_t               commit_redirect_o,
     // Retirement port (registered)
     output ib_retire_t    [ 1:0]       retire_o,
+    // Interrupt controller (registered one-cycle pulses)
+    output logic                       irq_ack_o,                // maskable interrupt taken
+    output logic          [ 6:0]       irq_ack_id_o,             // its ext_id (external), else 0
+    output logic          [ 4:0]       irq_ack_cause_o,          // its mip bit
+    output logic                       nmi_ack_o,                // NMI taken
+    output logic                       mret_done_o,              // MRET committed
     // Performance events
     output logic                       perf_intr_o,
     output logic                       perf_exc_o
 );
 
-  localparam logic [31:0] NmiCause = 32'h8000_0000;  // mncause: interrupt, no NMI cause codes
+  if (Cfg.NmiVector[0] != 1'b0) begin : g_chk_nmi_vector
+    $error("ib_commit: NmiVector must be 2-byte aligned (an instruction address)");
+  end
+
+  // mcause / mncause fields: interrupt bit and the exception or interrupt code
+  localparam int unsigned McauseIntrBit = 31;
+
+  function automatic logic [31:0] intr_mcause(logic [7:0] code);
+    logic [31:0] m;
+    m                = 32'(code);
+    m[McauseIntrBit] = 1'b1;
+    return m;
+  endfunction
+
+  function automatic logic [31:0] exc_mcause(ib_exc_cause_e cause);
+    return 32'(cause);
+  endfunction
+
+  localparam logic [31:0] NmiCause = intr_mcause(8'd0);  // mncause: no NMI cause codes
 
   // ---------------------------------------------------------------------------------------------
   // Memory slot and results
@@ -103,13 +131,12 @@ module ib_commit
   end
 
   // ---------------------------------------------------------------------------------------------
-  // CSR access (WB slot 0 only: CSR instructions issue alone)
+  // CSR write (WB slot 0 only: CSR instructions issue alone; read and check were done in ME)
   // ---------------------------------------------------------------------------------------------
   assign csr_valid_o = wb_v_i[0] && (wb_i[0].uop.fu == FU_CSR) && !wb_i[0].uop.exc;
   assign csr_addr_o  = wb_i[0].uop.csr_addr;
   assign csr_op_o    = wb_i[0].uop.csr_op;
-  // CSRRS/CSRRC and their immediate forms write only with a non-zero rs1 field.
-  assign csr_write_o = (wb_i[0].uop.csr_op == CSR_OP_RW) || (wb_i[0].uop.rs1 != 5'd0);
+  assign csr_write_o = ib_csr_writes(wb_i[0].uop.csr_op, wb_i[0].uop.rs1);
   assign csr_src_o   = wb_i[0].result;
 
   // ---------------------------------------------------------------------------------------------
@@ -211,7 +238,7 @@ module ib_commit
 
   // Trap entry and return towards the CSR file.
   assign trap_valid_o = take_intr || trap_exc;
-  assign trap_cause_o = take_intr ? {1'b1, 23'd0, intr_code_i} : {27'd0, exc_cause[exc_slot]};
+  assign trap_cause_o = take_intr ? intr_mcause(intr_code_i) : exc_mcause(exc_cause[exc_slot]);
   assign trap_epc_o = take_intr ? intr_pc : wb_i[exc_slot].uop.pc;
   assign trap_tval_o = take_intr ? 32'd0 : exc_tval[exc_slot];
   assign nmi_valid_o = take_nmi;
@@ -243,6 +270,8 @@ module ib_commit
   logic        redirect_q;
   logic [31:0] redirect_pc_q;
   logic        resv_clear_q;
+  logic        arch_known_d;
+  logic [31:0] arch_pc_d;
 
   assign vec_base = {mtvec_i[31:2], 2'b00};
   assign intr_vec = (mtvec_i[1:0] == MTVEC_VECTORED)
@@ -263,23 +292,37 @@ module ib_commit
     end
   end
 
+  // Architectural next pc: the redirect target, else the next pc of the last committed slot.
+  always_comb begin
+    arch_known_d = arch_known_q;
+    arch_pc_d    = arch_pc_q;
+    if (redirect) begin
+      arch_known_d = 1'b1;
+      arch_pc_d    = redirect_pc;
+    end else if (commit0) begin
+      arch_known_d = 1'b1;
+      arch_pc_d    = commit1 ? wb_i[1].next_pc : next_pc0;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      redirect_q    <= 1'b0;
-      redirect_pc_q <= '0;
-      resv_clear_q  <= 1'b0;
-      arch_known_q  <= 1'b0;
-      arch_pc_q     <= '0;
+      redirect_q   <= 1'b0;
+      resv_clear_q <= 1'b0;
+      arch_known_q <= 1'b0;
+      arch_pc_q    <= '0;
     end else begin
       redirect_q   <= redirect;
       resv_clear_q <= intr || trap_exc || mret_o || mnret_o;
-      if (redirect) begin
-        redirect_pc_q <= redirect_pc;
-      end
-      if (redirect || commit0) begin
-        arch_known_q <= 1'b1;
-        arch_pc_q    <= redirect ? redirect_pc : commit1 ? wb_i[1].next_pc : next_pc0;
-      end
+      arch_known_q <= arch_known_d;
+      arch_pc_q    <= arch_pc_d;
+    end
+  end
+
+  // Datapath: valid only with redirect_q.
+  always_ff @(posedge clk_i) begin
+    if (redirect) begin
+      redirect_pc_q <= redirect_pc;
     end
   end
 
@@ -290,8 +333,13 @@ module ib_commit
   // ---------------------------------------------------------------------------------------------
   // Retirement port (registered)
   // ---------------------------------------------------------------------------------------------
-  ib_retire_t [1:0] ret;
-  ib_retire_t [1:0] ret_q;
+  ib_retire_t   [1:0] ret;
+  ib_ret_kind_e [1:0] ret_kind_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The kind field of this copy is not read: ret_kind_q holds the kind.
+  ib_retire_t   [1:0] ret_data_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  ib_retire_t   [1:0] ret_q;
 
   for (genvar s = 0; s < 2; s++) begin : g_retire
     logic commit_s;
@@ -311,12 +359,12 @@ module ib_commit
         ret[s].kind    = RET_INTR;
         ret[s].pc      = intr_pc;
         ret[s].insn    = '0;
-        ret[s].cause   = take_nmi ? NmiCause : {1'b1, 23'd0, intr_code_i};
+        ret[s].cause   = take_nmi ? NmiCause : intr_mcause(intr_code_i);
         ret[s].nmi     = take_nmi;
         ret[s].next_pc = redirect_pc;
       end else if (trap_s) begin
         ret[s].kind    = RET_EXC;
-        ret[s].cause   = {27'd0, exc_cause[s]};
+        ret[s].cause   = exc_mcause(exc_cause[s]);
         ret[s].tval    = exc_tval[s];
         ret[s].next_pc = redirect_pc;
       end else if (commit_s) begin
@@ -335,17 +383,64 @@ module ib_commit
       end
     end
 
-    // Reset as a whole (the kind is control; the payload is small).
+    // The kind is control (reset, loaded every cycle); the rest is datapath, loaded with each
+    // record and meaningful only while the kind is not RET_NONE.
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        ret_q[s] <= '0;
-      end else if ((ret[s].kind != RET_NONE) || (ret_q[s].kind != RET_NONE)) begin
-        ret_q[s] <= ret[s];
+        ret_kind_q[s] <= RET_NONE;
+      end else begin
+        ret_kind_q[s] <= ret[s].kind;
       end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (ret[s].kind != RET_NONE) begin
+        ret_data_q[s] <= ret[s];
+      end
+    end
+
+    always_comb begin
+      ret_q[s]      = ret_data_q[s];
+      ret_q[s].kind = ret_kind_q[s];
     end
   end
 
   assign retire_o = ret_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Acknowledges toward the interrupt controller (registered)
+  // ---------------------------------------------------------------------------------------------
+  logic       irq_ack_q;
+  logic [6:0] irq_ack_id_q;
+  logic [4:0] irq_ack_cause_q;
+  logic       nmi_ack_q;
+  logic       mret_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_ack_q   <= 1'b0;
+      nmi_ack_q   <= 1'b0;
+      mret_done_q <= 1'b0;
+    end else begin
+      irq_ack_q   <= take_intr;
+      nmi_ack_q   <= take_nmi;
+      mret_done_q <= mret_o;
+    end
+  end
+
+  // Datapath: valid with irq_ack_q.
+  always_ff @(posedge clk_i) begin
+    if (take_intr) begin
+      irq_ack_id_q    <= intr_ext_id_i;
+      irq_ack_cause_q <= intr_cause_i;
+    end
+  end
+
+  assign irq_ack_o       = irq_ack_q;
+  assign irq_ack_id_o    = irq_ack_id_q;
+  assign irq_ack_cause_o = irq_ack_cause_q;
+  assign nmi_ack_o       = nmi_ack_q;
+  assign mret_done_o     = mret_done_q;
 
   // ---------------------------------------------------------------------------------------------
   // Assertions
@@ -371,8 +466,17 @@ module ib_commit
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (ret_q[1].kind != RET_NONE) |-> (ret_q[0].kind == RET_INSN)
                                       && (ret_q[1].pc == ret_q[0].next_pc));
+  // At most one acknowledge per cycle, each with its commit redirect.
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {irq_ack_q, nmi_ack_q, mret_done_q}
+  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (irq_ack_q || nmi_ack_q || mret_done_q) |-> redirect_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
       {redirect_q, ret_q[0].kind, ret_q[1].kind, intr, commit0, commit1}
+  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {irq_ack_q, nmi_ack_q, mret_done_q}
   ));
   /* verilator lint_on SYNCASYNCNET */
 `endif

@@ -7,7 +7,8 @@
 // Latency: see the pipeline chapter of the specification; redirects are registered by their
 //   producers and asserted for one cycle.
 // Handshakes: memory ports valid/gnt (fetch, TCM, D-cache, drain) and valid/ready (device) as in
-//   the interface contract; retire_o is valid every cycle (RET_NONE when nothing retired).
+//   the interface contract; retire_o is valid every cycle (RET_NONE when nothing retired); the
+//   interrupt-controller acknowledges are registered one-cycle pulses.
 module ib_core
   import ib_pkg::*;
   import ib_isa_pkg::*;
@@ -68,7 +69,13 @@ module ib_core
     input  ib_irq_t           irq_i,
     input  logic       [63:0] mtime_i,
     // Retirement port (per slot, every cycle)
-    output ib_retire_t [ 1:0] retire_o
+    output ib_retire_t [ 1:0] retire_o,
+    // Interrupt controller acknowledges (registered, one cycle per event)
+    output logic              irq_ack_o,         // a maskable interrupt was taken
+    output logic       [ 6:0] irq_ack_id_o,      // its ext_id when external, else 0
+    output logic       [ 4:0] irq_ack_cause_o,   // its mip bit: IRQ_M_SOFT, _TIMER or _EXT
+    output logic              nmi_ack_o,         // an NMI was taken
+    output logic              mret_o             // an MRET committed
 );
 
   // ---------------------------------------------------------------------------------------------
@@ -181,6 +188,7 @@ module ib_core
   logic     [31:0]       lsu_ex_rs2;
   logic     [31:0]       mul_result;
   logic                  perf_div_busy;
+  logic                  perf_mispredict;
   logic     [ 1:0][31:0] me_fwd;
 
   ib_ex_stage #(
@@ -208,7 +216,8 @@ module ib_core
       .ex_redirect_o      (ex_redirect),
       .bp_update_valid_o  (bp_update_valid),
       .bp_update_o        (bp_update),
-      .perf_div_busy_o    (perf_div_busy)
+      .perf_div_busy_o    (perf_div_busy),
+      .perf_mispredict_o  (perf_mispredict)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -252,6 +261,12 @@ module ib_core
   assign lsu_me_valid  = me_v[me_lslot] && (me_q[me_lslot].uop.fu == FU_LSU);
   // Oldest uncommitted: WB is empty (a slot 0 paired with a memory slot 1 cannot trap).
   assign lsu_me_oldest = !(|wb_v);
+
+  // CSR instruction in ME (slot 0 only: it issues alone): read and checked there, registered
+  // into WB by ib_csr.
+  logic csr_rd_valid;
+
+  assign csr_rd_valid = me_v[0] && (me_q[0].uop.fu == FU_CSR) && me_adv;
 
   // ---------------------------------------------------------------------------------------------
   // Load-store unit
@@ -347,6 +362,8 @@ module ib_core
   logic       [31:0] mnepc;
   logic              intr_valid;
   logic       [ 7:0] intr_code;
+  logic       [ 4:0] intr_cause;
+  logic       [ 6:0] intr_ext_id;
   logic              nmi_req;
   logic              csr_valid;
   logic       [11:0] csr_addr;
@@ -400,6 +417,8 @@ module ib_core
       .mnepc_i                (mnepc),
       .intr_valid_i           (intr_valid),
       .intr_code_i            (intr_code),
+      .intr_cause_i           (intr_cause),
+      .intr_ext_id_i          (intr_ext_id),
       .nmi_req_i              (nmi_req),
       .csr_valid_o            (csr_valid),
       .csr_addr_o             (csr_addr),
@@ -424,6 +443,11 @@ module ib_core
       .commit_redirect_valid_o(commit_redirect_valid),
       .commit_redirect_o      (commit_redirect),
       .retire_o               (retire_o),
+      .irq_ack_o              (irq_ack_o),
+      .irq_ack_id_o           (irq_ack_id_o),
+      .irq_ack_cause_o        (irq_ack_cause_o),
+      .nmi_ack_o              (nmi_ack_o),
+      .mret_done_o            (mret_o),
       .perf_intr_o            (perf_intr),
       .perf_exc_o             (perf_exc)
   );
@@ -436,6 +460,9 @@ module ib_core
       .hart_id_i    (hart_id_i),
       .mtime_i      (mtime_i),
       .irq_i        (irq_i),
+      .rd_valid_i   (csr_rd_valid),
+      .rd_addr_i    (me_q[0].uop.csr_addr),
+      .rd_write_i   (ib_csr_writes(me_q[0].uop.csr_op, me_q[0].uop.rs1)),
       .csr_valid_i  (csr_valid),
       .csr_addr_i   (csr_addr),
       .csr_op_i     (csr_op),
@@ -461,6 +488,8 @@ module ib_core
       .mnepc_o      (mnepc),
       .intr_valid_o (intr_valid),
       .intr_code_o  (intr_code),
+      .intr_cause_o (intr_cause),
+      .intr_ext_id_o(intr_ext_id),
       .nmi_req_o    (nmi_req)
   );
 
@@ -471,12 +500,12 @@ module ib_core
     perf                 = '0;
     perf.cycle           = 1'b1;
     perf.icache_miss     = perf_icache_miss;
-    perf.dcache_miss     = 1'b0;  // no D-cache yet
+    perf.dcache_miss     = 1'b0;  // the D-cache port carries no miss indication: reads zero
     perf.dual_issue      = perf_dual_issue;
     perf.issue_empty     = perf_issue_empty;
     perf.issue_stall     = perf_issue_stall;
     perf.branch_resolved = bp_update_valid;
-    perf.mispredict      = ex_redirect_valid;
+    perf.mispredict      = perf_mispredict;
     perf.div_busy        = perf_div_busy;
     perf.load_use_stall  = perf_load_use;
     perf.dev_wait        = perf_dev_wait;
@@ -485,8 +514,8 @@ module ib_core
     perf.exc_taken       = perf_exc;
   end
 
-  // The store buffer's empty flag is used inside the LSU (fences, device accesses); the core has
-  // no further use for it until debug halt needs a drained store buffer.
+  // The store buffer's empty flag is used inside the LSU (fences, device accesses); the core
+  // makes no other use of it.
   logic unused_sb_empty;
   assign unused_sb_empty = lsu_sb_empty;
 

@@ -1,5 +1,6 @@
-// ib_core_pkg: the payload that the EX, ME and WB stage registers of ib_core carry per slot.
-// Constants and types only: no logic, no latency.
+// ib_core_pkg: the payload that the EX, ME and WB stage registers of ib_core carry per slot, the
+// forwarding-select encoding and the CSR write rule. Types and pure functions only: no logic, no
+// latency.
 package ib_core_pkg;
 
   import ib_pkg::*;
@@ -10,6 +11,12 @@ package ib_core_pkg;
     logic [31:0] result;   // ALU result, link (FU_BR), divider result, CSR source (FU_CSR)
     logic [31:0] next_pc;  // pc of the next instruction in program order, as resolved in EX
   } ib_pipe_t;
+
+  // A CSR instruction writes unless it is CSRRS or CSRRC (or an immediate form) whose rs1 field
+  // (the immediate) is zero.
+  function automatic logic ib_csr_writes(ib_csr_op_e csr_op, logic [4:0] rs1);
+    return (csr_op == CSR_OP_RW) || (rs1 != 5'd0);
+  endfunction
 
   // One-hot forwarding select of ib_fwd_mux: [0] RF, [1] ME0, [2] ME1, [3] WB0, [4] WB1.
   localparam int unsigned FwdSrcs = 5;

@@ -45,8 +45,9 @@ module ib_ex_stage
     output ib_redirect_t               ex_redirect_o,
     output logic                       bp_update_valid_o,
     output ib_bp_update_t              bp_update_o,
-    // Performance event
-    output logic                       perf_div_busy_o
+    // Performance events
+    output logic                       perf_div_busy_o,
+    output logic                       perf_mispredict_o     // registered, with the redirect
 );
 
   typedef enum logic [1:0] {
@@ -65,10 +66,12 @@ module ib_ex_stage
   logic          [1:0][FwdSrcs-1:0] rs1_sel_q;  // one-hot forwarding selects
   logic          [1:0][FwdSrcs-1:0] rs2_sel_q;
   logic                             ex_redir_q;
+  logic                             mispredict_q;  // the redirect is a real misprediction
   ib_redirect_t                     ex_redir_pc_q;
   logic                             upd_valid_q;
   ib_bp_update_t                    upd_q;
   div_state_e                       div_state_q;
+  div_state_e                       div_state_d;
 
   logic                             ex_kill;
   logic          [1:0]              ex_v;
@@ -97,6 +100,8 @@ module ib_ex_stage
 
   for (genvar s = 0; s < 2; s++) begin : g_slot
     ib_fwd_mux u_fwd_rs1 (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
         .sel_oh_i (rs1_sel_q[s]),
         .rf_i     (ex_q[s].rs1_val),
         .me0_i    (me_fwd_i[0]),
@@ -107,6 +112,8 @@ module ib_ex_stage
     );
 
     ib_fwd_mux u_fwd_rs2 (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
         .sel_oh_i (rs2_sel_q[s]),
         .rf_i     (ex_q[s].rs2_val),
         .me0_i    (me_fwd_i[0]),
@@ -137,6 +144,8 @@ module ib_ex_stage
     assign cand[s]  = is_ct[s] || ex_q[s].uop.bp.pred_taken;
 
     ib_branch_unit u_bru (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
         .is_ct_i      (is_ct[s]),
         .br_op_i      (ex_q[s].uop.br_op),
         .pc_i         (ex_q[s].uop.pc),
@@ -208,18 +217,25 @@ module ib_ex_stage
       .result_o(div_result)
   );
 
+  // Divider state: a finished divide waits in DIV_DONE while ME stalls; a kill drops it.
+  always_comb begin
+    div_state_d = div_state_q;
+    unique case (div_state_q)
+      DIV_IDLE: if (div_start) div_state_d = DIV_RUN;
+      DIV_RUN:  if (div_done) div_state_d = ex_adv ? DIV_IDLE : DIV_DONE;
+      DIV_DONE: if (ex_adv) div_state_d = DIV_IDLE;
+      default:  div_state_d = DIV_IDLE;
+    endcase
+    if (div_kill) begin
+      div_state_d = DIV_IDLE;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       div_state_q <= DIV_IDLE;
-    end else if (div_kill) begin
-      div_state_q <= DIV_IDLE;
     end else begin
-      unique case (div_state_q)
-        DIV_IDLE: if (div_start) div_state_q <= DIV_RUN;
-        DIV_RUN:  if (div_done) div_state_q <= ex_adv ? DIV_IDLE : DIV_DONE;
-        DIV_DONE: if (ex_adv) div_state_q <= DIV_IDLE;
-        default:  div_state_q <= DIV_IDLE;
-      endcase
+      div_state_q <= div_state_d;
     end
   end
 
@@ -295,30 +311,56 @@ module ib_ex_stage
 
   // Payload: loaded from IS on advance; while EX holds, the forwarded operands are captured
   // and used from then on (a producer may leave ME or WB while EX waits).
+  logic [1:0]              ex_load;
+  logic [1:0][FwdSrcs-1:0] rs1_sel_d;
+  logic [1:0][FwdSrcs-1:0] rs2_sel_d;
+
   for (genvar s = 0; s < 2; s++) begin : g_ex_reg
+    assign ex_load[s] = ex_adv && is_valid_i[s] && !ex_kill;
+
     always_ff @(posedge clk_i) begin
-      if (ex_adv) begin
-        if (is_valid_i[s] && !ex_kill) begin
-          ex_q[s]      <= is_i[s];
-          rs1_sel_q[s] <= ib_fwd_onehot(is_i[s].rs1_fwd);
-          rs2_sel_q[s] <= ib_fwd_onehot(is_i[s].rs2_fwd);
-        end
-      end else begin
+      if (ex_load[s]) begin
+        ex_q[s] <= is_i[s];
+      end else if (!ex_adv) begin
         ex_q[s].rs1_val <= rs1[s];
         ex_q[s].rs2_val <= rs2[s];
-        rs1_sel_q[s]    <= FwdRf;
-        rs2_sel_q[s]    <= FwdRf;
+      end
+    end
+
+    // Selects: the one-hot form of IS's choice on load, the captured value (FWD_RF) while EX
+    // holds. Reset, so that they are one-hot in every cycle (also for an empty slot).
+    always_comb begin
+      rs1_sel_d[s] = rs1_sel_q[s];
+      rs2_sel_d[s] = rs2_sel_q[s];
+      if (ex_load[s]) begin
+        rs1_sel_d[s] = ib_fwd_onehot(is_i[s].rs1_fwd);
+        rs2_sel_d[s] = ib_fwd_onehot(is_i[s].rs2_fwd);
+      end else if (!ex_adv) begin
+        rs1_sel_d[s] = FwdRf;
+        rs2_sel_d[s] = FwdRf;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        rs1_sel_q[s] <= FwdRf;
+        rs2_sel_q[s] <= FwdRf;
+      end else begin
+        rs1_sel_q[s] <= rs1_sel_d[s];
+        rs2_sel_q[s] <= rs2_sel_d[s];
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ex_redir_q  <= 1'b0;
-      upd_valid_q <= 1'b0;
+      ex_redir_q   <= 1'b0;
+      mispredict_q <= 1'b0;
+      upd_valid_q  <= 1'b0;
     end else begin
-      ex_redir_q  <= res_valid && mis;
-      upd_valid_q <= res_valid;
+      ex_redir_q   <= res_valid && mis;
+      mispredict_q <= res_valid && bru_mispredict[rsel];
+      upd_valid_q  <= res_valid;
     end
   end
 
@@ -341,6 +383,9 @@ module ib_ex_stage
   assign ex_redirect_o       = ex_redir_pc_q;
   assign bp_update_valid_o   = upd_valid_q && !flush_i;
   assign bp_update_o         = upd_q;
+  // Counted as a misprediction: the resolving slot's direction or target was wrong (not the
+  // redirect of a double-candidate pair whose slot 0 was predicted right).
+  assign perf_mispredict_o   = mispredict_q && !flush_i;
 
   // ---------------------------------------------------------------------------------------------
   // Assertions
@@ -372,6 +417,8 @@ module ib_ex_stage
   assert property (@(posedge clk_i) disable iff (!rst_ni) ex_redir_q |=> !ex_redir_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni) flush_i |=> !ex_redir_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni) ex_redir_q |-> !(|me_valid_o));
+  // A counted misprediction always comes with its redirect.
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mispredict_q |-> ex_redir_q);
   // Divider handshake as used here.
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       div_done |-> (div_state_q == DIV_RUN) && !div_busy);
@@ -381,7 +428,7 @@ module ib_ex_stage
       (div_state_q != DIV_IDLE) |-> ex_valid_q[div_slot] && (ex_q[div_slot].uop.fu == FU_DIV));
   // Known control signals.
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {ex_valid_q, ex_redir_q, upd_valid_q, ex_adv}
+      {ex_valid_q, ex_redir_q, mispredict_q, upd_valid_q, ex_adv, rs1_sel_q, rs2_sel_q}
   ));
   /* verilator lint_on SYNCASYNCNET */
 `endif

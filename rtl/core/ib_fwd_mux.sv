@@ -3,10 +3,13 @@
 //   WB. The select is the one-hot form of the ib_fwd_sel_e that IS computed (decoded when EX
 //   loads it, so the EX path is one AND-OR level). ib_fwd_onehot gives the encoding. No
 //   configuration fields.
-// Latency: combinational. Handshakes: none.
+// Latency: combinational; clk_i and rst_ni only clock the assertions. Handshakes: none.
 module ib_fwd_mux
   import ib_pkg::*;
 (
+    // Clock and reset of the assertions only (no state)
+    input  logic        clk_i,
+    input  logic        rst_ni,
     // One-hot select: [0] register file, [1] ME0, [2] ME1, [3] WB0, [4] WB1
     input  logic [ 4:0] sel_oh_i,
     // Sources
@@ -22,5 +25,16 @@ module ib_fwd_mux
   assign operand_o = ({32{sel_oh_i[0]}} & rf_i) | ({32{sel_oh_i[1]}} & me0_i)
                    | ({32{sel_oh_i[2]}} & me1_i) | ({32{sel_oh_i[3]}} & wb0_i)
                    | ({32{sel_oh_i[4]}} & wb1_i);
+
+  // ---------------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // The assertions read the asynchronous reset in disable iff; no logic samples it.
+  /* verilator lint_off SYNCASYNCNET */
+  // The select is one-hot in every cycle (the EX stage resets it and loads only one-hot codes).
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot(sel_oh_i));
+  /* verilator lint_on SYNCASYNCNET */
+`endif
 
 endmodule : ib_fwd_mux

@@ -62,11 +62,11 @@ module ib_me_stage
     end
   end
 
-  for (genvar s = 0; s < 2; s++) begin : g_me_reg
-    always_ff @(posedge clk_i) begin
-      if (ex_adv_i && me_valid_i[s]) begin
-        me_q[s] <= me_i[s];
-      end
+  // Payload: enabled by ex_adv alone. The same-cycle kill of slot 1 behind a mispredicting
+  // slot 0 (a late branch compare) only reaches the valid bit, not the enable of the payload.
+  always_ff @(posedge clk_i) begin
+    if (ex_adv_i) begin
+      me_q <= me_i;
     end
   end
 

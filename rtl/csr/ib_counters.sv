@@ -4,9 +4,11 @@
 //   (0xB00-0xB1F, 0xB80-0xB9F, 0x320-0x33F) and the user aliases (0xC00-0xC1F, 0xC80-0xC9F,
 //   except time, which ib_csr serves). Counters and selectors past Cfg.HpmCounters read zero.
 //   A CSR write replaces one half of a counter, and that counter does not count in that cycle.
-// Latency: read combinational; write and counting at the clock edge. The event vector is
-//   registered before counting (an event is counted one cycle after it happens).
-// Handshakes: none.
+// Latency: the read is combinational for the CSR instruction in ME and gives the value the CSR
+//   has in the next cycle (WB): the counter plus its increment of this cycle. A write in WB makes
+//   the core refetch, so no reader in ME survives a write. Write and counting at the clock edge.
+//   The event vector is registered before counting (an event is counted one cycle after it
+//   happens). Handshakes: none.
 module ib_counters
   import ib_pkg::*;
 #(
@@ -14,12 +16,14 @@ module ib_counters
 ) (
     input  logic            clk_i,
     input  logic            rst_ni,
-    // CSR access (address decoded here)
-    input  logic     [11:0] addr_i,
-    input  logic            we_i,       // committed write to addr_i
+    // CSR read by the instruction in ME (address decoded here)
+    input  logic     [11:0] rd_addr_i,
+    output logic            rd_hit_o,   // rd_addr_i is one of this module's CSRs
+    output logic     [31:0] rd_data_o,  // its value in the next cycle
+    // CSR write committed in WB
+    input  logic     [11:0] wr_addr_i,
+    input  logic            we_i,
     input  logic     [31:0] wdata_i,
-    output logic            rd_hit_o,   // addr_i is one of this module's CSRs
-    output logic     [31:0] rd_data_o,
     // Counting
     input  logic     [ 1:0] instret_i,  // instructions retired this cycle
     input  ib_perf_t        perf_i
@@ -56,20 +60,69 @@ module ib_counters
   logic     [InhibitW-1:0]           inhibit_q;  // bit 1 (TM) is not stored: always zero
   ib_perf_t                          perf_q;
 
+  logic     [         6:0]           rd_grp;
+  logic     [         4:0]           rd_idx;
+  logic                              rd_is_cnt;
+  logic                              rd_is_hi;
   logic     [         6:0]           grp;
   logic     [         4:0]           idx;
-  logic                              is_cnt;
-  logic                              is_hi;
 
-  assign grp    = addr_i[11:5];
-  assign idx    = addr_i[4:0];
-  assign is_cnt = (grp == GrpMcnt) || (grp == GrpMcntH) || (grp == GrpUcnt) || (grp == GrpUcntH);
-  assign is_hi  = (grp == GrpMcntH) || (grp == GrpUcntH);
+  assign rd_grp = rd_addr_i[11:5];
+  assign rd_idx = rd_addr_i[4:0];
+  assign rd_is_cnt = (rd_grp == GrpMcnt) || (rd_grp == GrpMcntH) || (rd_grp == GrpUcnt)
+                  || (rd_grp == GrpUcntH);
+  assign rd_is_hi = (rd_grp == GrpMcntH) || (rd_grp == GrpUcntH);
+  assign grp = wr_addr_i[11:5];
+  assign idx = wr_addr_i[4:0];
 
   // ---------------------------------------------------------------------------------------------
-  // Read
+  // Increments of this cycle
   // ---------------------------------------------------------------------------------------------
+  logic [    31:0] event_vec;  // bit n: the event counted by selector n (0: none)
+  logic            cycle_inc;
+  logic [     1:0] instret_inc;
+  logic [HpmW-1:0] hpm_inc;
+
+  assign event_vec   = {{(31 - NumEvent) {1'b0}}, perf_q, 1'b0};
+  assign cycle_inc   = !inhibit_q[0];
+  assign instret_inc = inhibit_q[2] ? 2'd0 : instret_i;
+
+  always_comb begin
+    hpm_inc = '0;
+    for (int unsigned k = 0; k < NumHpm; k++) begin
+      hpm_inc[k] = !inhibit_q[3+k] && event_vec[event_q[k]];
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Read: the addressed counter plus its increment of this cycle (the value in WB)
+  // ---------------------------------------------------------------------------------------------
+  logic [63:0] rd_cnt;
+  logic [ 1:0] rd_inc;
+  logic [63:0] rd_cnt_next;
   logic [31:0] inhibit_rd;
+
+  always_comb begin
+    rd_cnt = '0;
+    rd_inc = '0;
+    if (rd_idx == IdxCycle) begin
+      rd_cnt = mcycle_q;
+      rd_inc = {1'b0, cycle_inc};
+    end else if (rd_idx == IdxInstret) begin
+      rd_cnt = minstret_q;
+      rd_inc = instret_inc;
+    end else begin
+      for (int unsigned k = 0; k < NumHpm; k++) begin
+        if (rd_idx == 5'(IdxHpm3 + k)) begin
+          rd_cnt = hpm_q[k];
+          rd_inc = {1'b0, hpm_inc[k]};
+        end
+      end
+    end
+  end
+
+  // The increment (instret_i from the commit decision) comes late: it only feeds this adder.
+  assign rd_cnt_next = rd_cnt + {62'd0, rd_inc};
 
   always_comb begin
     inhibit_rd               = '0;
@@ -80,28 +133,19 @@ module ib_counters
   always_comb begin
     rd_hit_o  = 1'b0;
     rd_data_o = '0;
-    if (is_cnt) begin
+    if (rd_is_cnt) begin
       // Index 1 is time (served by ib_csr) in the user groups and absent in the machine ones.
-      rd_hit_o = idx != IdxTime;
-      if (idx == IdxCycle) begin
-        rd_data_o = is_hi ? mcycle_q[63:32] : mcycle_q[31:0];
-      end else if (idx == IdxInstret) begin
-        rd_data_o = is_hi ? minstret_q[63:32] : minstret_q[31:0];
-      end else begin
-        for (int unsigned k = 0; k < NumHpm; k++) begin
-          if (idx == 5'(IdxHpm3 + k)) begin
-            rd_data_o = is_hi ? hpm_q[k][63:32] : hpm_q[k][31:0];
-          end
-        end
-      end
-    end else if (grp == GrpEvent) begin
+      // Counters past NumHpm read zero (rd_cnt and rd_inc stay zero for them).
+      rd_hit_o  = rd_idx != IdxTime;
+      rd_data_o = rd_is_hi ? rd_cnt_next[63:32] : rd_cnt_next[31:0];
+    end else if (rd_grp == GrpEvent) begin
       // 0x320 mcountinhibit, 0x323.. mhpmevent; 0x321 and 0x322 do not exist.
-      rd_hit_o = (idx == IdxCycle) || (idx >= IdxHpm3);
-      if (idx == IdxCycle) begin
+      rd_hit_o = (rd_idx == IdxCycle) || (rd_idx >= IdxHpm3);
+      if (rd_idx == IdxCycle) begin
         rd_data_o = inhibit_rd;
       end else begin
         for (int unsigned k = 0; k < NumHpm; k++) begin
-          if (idx == 5'(IdxHpm3 + k)) begin
+          if (rd_idx == 5'(IdxHpm3 + k)) begin
             rd_data_o = {{(32 - SelW) {1'b0}}, event_q[k]};
           end
         end
@@ -145,58 +189,66 @@ module ib_counters
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Counting
+  // Next state: a written half replaces that half, else the counter counts
   // ---------------------------------------------------------------------------------------------
-  logic [    31:0] event_vec;  // bit n: the event counted by selector n (0: none)
-  logic [HpmW-1:0] hpm_inc;
-
-  assign event_vec = {{(31 - NumEvent) {1'b0}}, perf_q, 1'b0};
+  logic [        63:0]       mcycle_d;
+  logic [        63:0]       minstret_d;
+  logic [    HpmW-1:0][63:0] hpm_d;
+  logic [InhibitW-1:0]       inhibit_d;
 
   always_comb begin
-    hpm_inc = '0;
-    for (int unsigned k = 0; k < NumHpm; k++) begin
-      hpm_inc[k] = !inhibit_q[3+k] && event_vec[event_q[k]];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      perf_q <= '0;
-    end else begin
-      perf_q <= perf_i;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      mcycle_q <= '0;
-    end else if (wr_cycle_lo) begin
-      mcycle_q[31:0] <= wdata_i;
+    mcycle_d = mcycle_q + {63'd0, cycle_inc};
+    if (wr_cycle_lo) begin
+      mcycle_d = {mcycle_q[63:32], wdata_i};
     end else if (wr_cycle_hi) begin
-      mcycle_q[63:32] <= wdata_i;
-    end else if (!inhibit_q[0]) begin
-      mcycle_q <= mcycle_q + 64'd1;
+      mcycle_d = {wdata_i, mcycle_q[31:0]};
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      minstret_q <= '0;
-    end else if (wr_instret_lo) begin
-      minstret_q[31:0] <= wdata_i;
+  always_comb begin
+    minstret_d = minstret_q + {62'd0, instret_inc};
+    if (wr_instret_lo) begin
+      minstret_d = {minstret_q[63:32], wdata_i};
     end else if (wr_instret_hi) begin
-      minstret_q[63:32] <= wdata_i;
-    end else if (!inhibit_q[2]) begin
-      minstret_q <= minstret_q + {62'd0, instret_i};
+      minstret_d = {wdata_i, minstret_q[31:0]};
     end
   end
 
+  always_comb begin
+    hpm_d = hpm_q;
+    for (int unsigned k = 0; k < NumHpm; k++) begin
+      hpm_d[k] = hpm_q[k] + {63'd0, hpm_inc[k]};
+      if (wr_hpm_lo[k]) begin
+        hpm_d[k] = {hpm_q[k][63:32], wdata_i};
+      end else if (wr_hpm_hi[k]) begin
+        hpm_d[k] = {wdata_i, hpm_q[k][31:0]};
+      end
+    end
+  end
+
+  // mcountinhibit.TM (bit 1) is not stored: it reads zero.
+  always_comb begin
+    inhibit_d = inhibit_q;
+    if (wr_inhibit) begin
+      inhibit_d    = wdata_i[InhibitW-1:0];
+      inhibit_d[1] = 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      inhibit_q <= '0;
-    end else if (wr_inhibit) begin
-      inhibit_q    <= wdata_i[InhibitW-1:0];
-      inhibit_q[1] <= 1'b0;
+      perf_q     <= '0;
+      mcycle_q   <= '0;
+      minstret_q <= '0;
+      inhibit_q  <= '0;
+    end else begin
+      perf_q     <= perf_i;
+      mcycle_q   <= mcycle_d;
+      minstret_q <= minstret_d;
+      inhibit_q  <= inhibit_d;
     end
   end
 
@@ -205,12 +257,8 @@ module ib_counters
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           hpm_q[k] <= '0;
-        end else if (wr_hpm_lo[k]) begin
-          hpm_q[k][31:0] <= wdata_i;
-        end else if (wr_hpm_hi[k]) begin
-          hpm_q[k][63:32] <= wdata_i;
-        end else if (hpm_inc[k]) begin
-          hpm_q[k] <= hpm_q[k] + 64'd1;
+        end else begin
+          hpm_q[k] <= hpm_d[k];
         end
       end
 

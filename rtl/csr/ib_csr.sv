@@ -2,12 +2,15 @@
 //   request.
 // Function: the CSR map of the CSR chapter of the specification (machine information, mstatus,
 //   misa, mie, mip, mtvec, mscratch, mepc, mcause, mtval, mcounteren, menvcfg, counters in
-//   ib_counters, PMP registers in ib_csr_pmp, Smrnmi CSRs). Read and illegal check of the CSR
-//   instruction in WB slot 0; write, trap entry (exception, interrupt, NMI), MRET and MNRET at
-//   the end of the WB cycle. The interrupt request is registered from the next values of the
-//   enables, so it never lags a CSR write, trap or return.
-// Latency: read and illegal combinational; state updates at the clock edge; intr_valid_o,
-//   intr_code_o and nmi_req_o one cycle after irq_i.
+//   ib_counters, PMP registers in ib_csr_pmp, Smrnmi CSRs). The CSR instruction (issued
+//   alone) is read and checked in ME slot 0 and both results are registered into WB; write,
+//   trap entry (exception, interrupt, NMI), MRET and MNRET at the end of the WB cycle. A CSR
+//   changes between ME and WB only through an event in WB that refetches (CSR write, trap,
+//   return), which flushes the reader, or by counting: counters are read with the increment of
+//   the ME cycle. The interrupt request is registered from the next values of the enables, so it
+//   never lags a CSR write, trap or return.
+// Latency: read value and illegal flag one cycle after the ME read (in WB); state updates at the
+//   clock edge; the interrupt and NMI requests one cycle after irq_i.
 // Handshakes: none. At most one of CSR write, trap, NMI, MRET and MNRET per cycle.
 module ib_csr
   import ib_pkg::*;
@@ -21,6 +24,10 @@ module ib_csr
     input  logic       [31:0] hart_id_i,
     input  logic       [63:0] mtime_i,
     input  ib_irq_t           irq_i,
+    // CSR instruction in ME slot 0: read and access check
+    input  logic              rd_valid_i,     // it is valid and moves to WB at the clock edge
+    input  logic       [11:0] rd_addr_i,
+    input  logic              rd_write_i,     // the instruction writes
     // CSR instruction in WB slot 0
     input  logic              csr_valid_i,
     input  logic       [11:0] csr_addr_i,
@@ -28,8 +35,8 @@ module ib_csr
     input  logic              csr_write_i,    // the instruction writes
     input  logic       [31:0] csr_src_i,
     input  logic              csr_commit_i,   // it commits this cycle
-    output logic       [31:0] csr_rdata_o,
-    output logic              csr_illegal_o,
+    output logic       [31:0] csr_rdata_o,    // old value (registered in ME)
+    output logic              csr_illegal_o,  // access refused (registered in ME)
     // Trap entry and return (committed this cycle)
     input  logic              trap_valid_i,   // exception or maskable interrupt
     input  logic       [31:0] trap_cause_i,
@@ -52,7 +59,9 @@ module ib_csr
     output logic       [31:0] mepc_o,
     output logic       [31:0] mnepc_o,
     output logic              intr_valid_o,   // enabled maskable interrupt pending
-    output logic       [ 7:0] intr_code_o,    // its cause code
+    output logic       [ 7:0] intr_code_o,    // its mcause code (3, 7 or 16 + ext_id)
+    output logic       [ 4:0] intr_cause_o,   // its mip bit (IRQ_M_SOFT, _TIMER or _EXT)
+    output logic       [ 6:0] intr_ext_id_o,  // ext_id of the external one, else zero
     output logic              nmi_req_o       // enabled NMI pending
 );
 
@@ -102,7 +111,7 @@ module ib_csr
   ib_priv_e        mnpp_q;
 
   // ---------------------------------------------------------------------------------------------
-  // Read
+  // Read (ME)
   // ---------------------------------------------------------------------------------------------
   logic            cnt_hit;
   logic     [31:0] cnt_rdata;
@@ -115,7 +124,7 @@ module ib_csr
   always_comb begin
     own_hit   = 1'b1;
     own_rdata = '0;
-    unique case (csr_addr_i)
+    unique case (rd_addr_i)
       CSR_MVENDORID:  own_rdata = Cfg.MvendorId;
       CSR_MARCHID:    own_rdata = Cfg.MarchId;
       CSR_MIMPID:     own_rdata = Cfg.MimpId;
@@ -163,29 +172,44 @@ module ib_csr
     endcase
   end
 
-  assign rdata       = own_hit ? own_rdata : cnt_hit ? cnt_rdata : pmp_rdata;
-  assign csr_rdata_o = rdata;
+  assign rdata = own_hit ? own_rdata : cnt_hit ? cnt_rdata : pmp_rdata;
 
   // ---------------------------------------------------------------------------------------------
-  // Illegal access
+  // Illegal access (ME)
   // ---------------------------------------------------------------------------------------------
   logic exists;
   logic read_only;
   logic priv_ok;
   logic user_cnt;
   logic cnt_ok;
+  logic illegal;
 
-  assign exists = own_hit || cnt_hit || pmp_hit;
-  assign read_only = csr_addr_i[11:10] == AddrReadOnly;
-  assign priv_ok = (priv_q == PRIV_M) || (csr_addr_i[9:8] == AddrUserLevel);
-  assign user_cnt = (csr_addr_i[11:5] == AddrUserCnt) || (csr_addr_i[11:5] == AddrUserCntH);
-  assign cnt_ok = (priv_q == PRIV_M) || !user_cnt || mcounteren_q[csr_addr_i[4:0]];
-
-  assign csr_illegal_o = csr_valid_i
-                      && (!exists || (csr_write_i && read_only) || !priv_ok || !cnt_ok);
+  assign exists    = own_hit || cnt_hit || pmp_hit;
+  assign read_only = rd_addr_i[11:10] == AddrReadOnly;
+  assign priv_ok   = (priv_q == PRIV_M) || (rd_addr_i[9:8] == AddrUserLevel);
+  assign user_cnt  = (rd_addr_i[11:5] == AddrUserCnt) || (rd_addr_i[11:5] == AddrUserCntH);
+  assign cnt_ok    = (priv_q == PRIV_M) || !user_cnt || mcounteren_q[rd_addr_i[4:0]];
+  assign illegal   = !exists || (rd_write_i && read_only) || !priv_ok || !cnt_ok;
 
   // ---------------------------------------------------------------------------------------------
-  // Write
+  // ME -> WB register of the read value and the check (datapath: loaded for every CSR uop that
+  // enters WB, so a valid CSR instruction in WB always finds its own values)
+  // ---------------------------------------------------------------------------------------------
+  logic [31:0] rdata_q;
+  logic        illegal_q;
+
+  always_ff @(posedge clk_i) begin
+    if (rd_valid_i) begin
+      rdata_q   <= rdata;
+      illegal_q <= illegal;
+    end
+  end
+
+  assign csr_rdata_o   = rdata_q;
+  assign csr_illegal_o = csr_valid_i && illegal_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Write (WB)
   // ---------------------------------------------------------------------------------------------
   logic        csr_we;
   logic [31:0] wdata;
@@ -194,8 +218,8 @@ module ib_csr
 
   always_comb begin
     unique case (csr_op_i)
-      CSR_OP_RS: wdata = rdata | csr_src_i;
-      CSR_OP_RC: wdata = rdata & ~csr_src_i;
+      CSR_OP_RS: wdata = rdata_q | csr_src_i;
+      CSR_OP_RC: wdata = rdata_q & ~csr_src_i;
       default:   wdata = csr_src_i;
     endcase
   end
@@ -213,27 +237,30 @@ module ib_csr
   ) u_counters (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .addr_i   (csr_addr_i),
-      .we_i     (csr_we),
-      .wdata_i  (wdata),
+      .rd_addr_i(rd_addr_i),
       .rd_hit_o (cnt_hit),
       .rd_data_o(cnt_rdata),
+      .wr_addr_i(csr_addr_i),
+      .we_i     (csr_we),
+      .wdata_i  (wdata),
       .instret_i(instret_i),
       .perf_i   (perf_i)
   );
 
   /* verilator lint_off PINCONNECTEMPTY */
-  // The PMP state is used by the PMP checks, which come with the PMP unit.
+  // The PMP registers are storage only: no access is checked against them, so their state
+  // outputs are left open.
   ib_csr_pmp #(
       .Cfg(Cfg)
   ) u_pmp (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .addr_i    (csr_addr_i),
-      .we_i      (csr_we),
-      .wdata_i   (wdata),
+      .rd_addr_i (rd_addr_i),
       .rd_hit_o  (pmp_hit),
       .rd_data_o (pmp_rdata),
+      .wr_addr_i (csr_addr_i),
+      .we_i      (csr_we),
+      .wdata_i   (wdata),
       .pmp_cfg_o (),
       .pmp_addr_o()
   );
@@ -339,68 +366,107 @@ module ib_csr
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Trap CSRs and scratch registers
+  // Next state: trap CSRs (trap entry or CSR write)
+  // ---------------------------------------------------------------------------------------------
+  logic [31:1] mepc_d;
+  logic [31:0] mcause_d;
+  logic [31:0] mtval_d;
+  logic [31:1] mnepc_d;
+  logic [31:0] mncause_d;
+
+  always_comb begin
+    mepc_d   = mepc_q;
+    mcause_d = mcause_q;
+    mtval_d  = mtval_q;
+    if (trap_valid_i) begin
+      mepc_d   = trap_epc_i[31:1];
+      mcause_d = trap_cause_i;
+      mtval_d  = trap_tval_i;
+    end else begin
+      if (wr(csr_we, csr_addr_i, CSR_MEPC)) begin
+        mepc_d = wdata[31:1];
+      end
+      if (wr(csr_we, csr_addr_i, CSR_MCAUSE)) begin
+        mcause_d = wdata;
+      end
+      if (wr(csr_we, csr_addr_i, CSR_MTVAL)) begin
+        mtval_d = wdata;
+      end
+    end
+  end
+
+  always_comb begin
+    mnepc_d   = mnepc_q;
+    mncause_d = mncause_q;
+    if (nmi_valid_i) begin
+      mnepc_d   = nmi_epc_i[31:1];
+      mncause_d = NmiCause;
+    end else begin
+      if (wr(csr_we, csr_addr_i, CSR_MNEPC)) begin
+        mnepc_d = wdata[31:1];
+      end
+      if (wr(csr_we, csr_addr_i, CSR_MNCAUSE)) begin
+        mncause_d = wdata;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Next state: mtvec, mcounteren and the scratch registers (CSR write only)
+  // ---------------------------------------------------------------------------------------------
+  logic [31:2] mtvec_base_d;
+  logic        mtvec_mode_d;
+  logic [31:0] mcounteren_d;
+  logic [31:0] mscratch_d;
+  logic [31:0] mnscratch_d;
+
+  always_comb begin
+    mtvec_base_d = mtvec_base_q;
+    mtvec_mode_d = mtvec_mode_q;
+    mcounteren_d = mcounteren_q;
+    mscratch_d   = mscratch_q;
+    mnscratch_d  = mnscratch_q;
+    if (wr(csr_we, csr_addr_i, CSR_MTVEC)) begin
+      mtvec_base_d = wdata[31:2];
+      mtvec_mode_d = wdata[0];
+    end
+    if (wr(csr_we, csr_addr_i, CSR_MCOUNTEREN)) begin
+      mcounteren_d = wdata & CounterenMask;
+    end
+    if (wr(csr_we, csr_addr_i, CSR_MSCRATCH)) begin
+      mscratch_d = wdata;
+    end
+    if (wr(csr_we, csr_addr_i, CSR_MNSCRATCH)) begin
+      mnscratch_d = wdata;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Registers: trap CSRs, mtvec, mcounteren, scratch registers
   // ---------------------------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mepc_q   <= '0;
-      mcause_q <= '0;
-      mtval_q  <= '0;
-    end else if (trap_valid_i) begin
-      mepc_q   <= trap_epc_i[31:1];
-      mcause_q <= trap_cause_i;
-      mtval_q  <= trap_tval_i;
-    end else begin
-      if (wr(csr_we, csr_addr_i, CSR_MEPC)) begin
-        mepc_q <= wdata[31:1];
-      end
-      if (wr(csr_we, csr_addr_i, CSR_MCAUSE)) begin
-        mcause_q <= wdata;
-      end
-      if (wr(csr_we, csr_addr_i, CSR_MTVAL)) begin
-        mtval_q <= wdata;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      mnepc_q   <= '0;
-      mncause_q <= '0;
-    end else if (nmi_valid_i) begin
-      mnepc_q   <= nmi_epc_i[31:1];
-      mncause_q <= NmiCause;
-    end else begin
-      if (wr(csr_we, csr_addr_i, CSR_MNEPC)) begin
-        mnepc_q <= wdata[31:1];
-      end
-      if (wr(csr_we, csr_addr_i, CSR_MNCAUSE)) begin
-        mncause_q <= wdata;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+      mepc_q       <= '0;
+      mcause_q     <= '0;
+      mtval_q      <= '0;
+      mnepc_q      <= '0;
+      mncause_q    <= '0;
       mtvec_base_q <= Cfg.MtvecReset[31:2];
       mtvec_mode_q <= Cfg.MtvecReset[0];
       mcounteren_q <= '0;
       mscratch_q   <= '0;
       mnscratch_q  <= '0;
     end else begin
-      if (wr(csr_we, csr_addr_i, CSR_MTVEC)) begin
-        mtvec_base_q <= wdata[31:2];
-        mtvec_mode_q <= wdata[0];
-      end
-      if (wr(csr_we, csr_addr_i, CSR_MCOUNTEREN)) begin
-        mcounteren_q <= wdata & CounterenMask;
-      end
-      if (wr(csr_we, csr_addr_i, CSR_MSCRATCH)) begin
-        mscratch_q <= wdata;
-      end
-      if (wr(csr_we, csr_addr_i, CSR_MNSCRATCH)) begin
-        mnscratch_q <= wdata;
-      end
+      mepc_q       <= mepc_d;
+      mcause_q     <= mcause_d;
+      mtval_q      <= mtval_d;
+      mnepc_q      <= mnepc_d;
+      mncause_q    <= mncause_d;
+      mtvec_base_q <= mtvec_base_d;
+      mtvec_mode_q <= mtvec_mode_d;
+      mcounteren_q <= mcounteren_d;
+      mscratch_q   <= mscratch_d;
+      mnscratch_q  <= mnscratch_d;
     end
   end
 
@@ -413,8 +479,12 @@ module ib_csr
   logic       intr_en;
   logic       intr_valid_q;
   logic [7:0] intr_code_q;
+  logic [4:0] intr_cause_q;
+  logic [6:0] intr_ext_id_q;
   logic       nmi_req_q;
   logic [7:0] intr_code_d;
+  logic [4:0] intr_cause_d;
+  logic [6:0] intr_ext_id_d;
 
   assign pend_ext   = irq_i.meip && meie_d;
   assign pend_soft  = irq_i.msip && msie_d;
@@ -423,35 +493,46 @@ module ib_csr
 
   // Priority: external, software, timer.
   always_comb begin
+    intr_ext_id_d = '0;
     if (pend_ext) begin
-      intr_code_d = 8'(IRQ_LOCAL_BASE) + {1'b0, irq_i.ext_id};
+      intr_code_d   = 8'(IRQ_LOCAL_BASE) + {1'b0, irq_i.ext_id};
+      intr_cause_d  = IRQ_M_EXT;
+      intr_ext_id_d = irq_i.ext_id;
     end else if (pend_soft) begin
-      intr_code_d = {3'd0, IRQ_M_SOFT};
+      intr_code_d  = {3'd0, IRQ_M_SOFT};
+      intr_cause_d = IRQ_M_SOFT;
     end else begin
-      intr_code_d = {3'd0, IRQ_M_TIMER};
+      intr_code_d  = {3'd0, IRQ_M_TIMER};
+      intr_cause_d = IRQ_M_TIMER;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      intr_valid_q <= 1'b0;
-      intr_code_q  <= '0;
-      nmi_req_q    <= 1'b0;
+      intr_valid_q  <= 1'b0;
+      intr_code_q   <= '0;
+      intr_cause_q  <= '0;
+      intr_ext_id_q <= '0;
+      nmi_req_q     <= 1'b0;
     end else begin
-      intr_valid_q <= intr_en && (pend_ext || pend_soft || pend_timer);
-      intr_code_q  <= intr_code_d;
-      nmi_req_q    <= irq_i.nmi && nmie_d;
+      intr_valid_q  <= intr_en && (pend_ext || pend_soft || pend_timer);
+      intr_code_q   <= intr_code_d;
+      intr_cause_q  <= intr_cause_d;
+      intr_ext_id_q <= intr_ext_id_d;
+      nmi_req_q     <= irq_i.nmi && nmie_d;
     end
   end
 
-  assign priv_o       = priv_q;
-  assign tw_o         = tw_q;
-  assign mtvec_o      = {mtvec_base_q, 1'b0, mtvec_mode_q};
-  assign mepc_o       = {mepc_q, 1'b0};
-  assign mnepc_o      = {mnepc_q, 1'b0};
-  assign intr_valid_o = intr_valid_q;
-  assign intr_code_o  = intr_code_q;
-  assign nmi_req_o    = nmi_req_q;
+  assign priv_o        = priv_q;
+  assign tw_o          = tw_q;
+  assign mtvec_o       = {mtvec_base_q, 1'b0, mtvec_mode_q};
+  assign mepc_o        = {mepc_q, 1'b0};
+  assign mnepc_o       = {mnepc_q, 1'b0};
+  assign intr_valid_o  = intr_valid_q;
+  assign intr_code_o   = intr_code_q;
+  assign intr_cause_o  = intr_cause_q;
+  assign intr_ext_id_o = intr_ext_id_q;
+  assign nmi_req_o     = nmi_req_q;
 
   // ---------------------------------------------------------------------------------------------
   // Assertions
@@ -467,6 +548,24 @@ module ib_csr
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       csr_commit_i |-> csr_valid_i && !csr_illegal_o);
   assert property (@(posedge clk_i) disable iff (!rst_ni) (mret_i || mnret_i) |-> priv_q == PRIV_M);
+  // The CSR instruction in WB was read in ME in the cycle before (ME does not hold a CSR uop),
+  // at its own address.
+  logic        chk_rd_valid_q;
+  logic [11:0] chk_rd_addr_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chk_rd_valid_q <= 1'b0;
+    end else begin
+      chk_rd_valid_q <= rd_valid_i;
+    end
+  end
+  always_ff @(posedge clk_i) begin
+    if (rd_valid_i) begin
+      chk_rd_addr_q <= rd_addr_i;
+    end
+  end
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      csr_valid_i |-> chk_rd_valid_q && (chk_rd_addr_q == csr_addr_i));
   // No trap is taken while the request it needs is disabled.
   assert property (@(posedge clk_i) disable iff (!rst_ni) nmi_valid_i |-> nmie_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -1,9 +1,11 @@
 // ib_csr_pmp: PMP configuration and address registers (storage only).
 // Function: pmpcfg0..3 and pmpaddr0..15 for the Cfg.PmpRegions implemented entries, with the
 //   lock rules and the R/W legalization of the Privileged specification; pmpcfg4..15 and
-//   pmpaddr16..63 and entries past Cfg.PmpRegions read zero and ignore writes. The address
-//   checks in F1 and ME come with the PMP unit, which will take the pmp_cfg_o/pmp_addr_o state.
-// Latency: read combinational; write at the clock edge. Handshakes: none.
+//   pmpaddr16..63 and entries past Cfg.PmpRegions read zero and ignore writes. The registers
+//   are storage only: no access is checked against them. pmp_cfg_o and pmp_addr_o give the
+//   stored state.
+// Latency: read combinational (CSR instruction in ME); write at the clock edge (committed in
+//   WB). Handshakes: none.
 module ib_csr_pmp
   import ib_pkg::*;
 #(
@@ -13,12 +15,14 @@ module ib_csr_pmp
 ) (
     input  logic                  clk_i,
     input  logic                  rst_ni,
-    // CSR access (address decoded here)
-    input  logic [    11:0]       addr_i,
-    input  logic                  we_i,       // committed write to addr_i
-    input  logic [    31:0]       wdata_i,
-    output logic                  rd_hit_o,   // addr_i is a PMP CSR
+    // CSR read by the instruction in ME (address decoded here)
+    input  logic [    11:0]       rd_addr_i,
+    output logic                  rd_hit_o,   // rd_addr_i is a PMP CSR
     output logic [    31:0]       rd_data_o,
+    // CSR write committed in WB
+    input  logic [    11:0]       wr_addr_i,
+    input  logic                  we_i,
+    input  logic [    31:0]       wdata_i,
     // PMP state
     output logic [PmpW-1:0][ 7:0] pmp_cfg_o,
     output logic [PmpW-1:0][31:0] pmp_addr_o
@@ -44,16 +48,29 @@ module ib_csr_pmp
   logic [PmpW-1:0][ 7:0] cfg_q;
   logic [PmpW-1:0][31:0] addr_q;
 
+  // Address decode of the read (rd_) and of the write
+  logic                  rd_is_cfg;
+  logic                  rd_is_addr;
+  logic [     5:0]       rd_addr_idx;
+  logic [     3:0]       rd_cfg_idx;
   logic                  is_cfg;
   logic                  is_addr;
   logic [     5:0]       addr_idx;  // pmpaddr index
   logic [     3:0]       cfg_idx;  // pmpcfg register index
 
-  assign is_cfg   = (addr_i >= AddrCfg0) && (addr_i <= AddrCfg15);
-  assign is_addr  = (addr_i >= AddrAddr0) && (addr_i <= AddrAddr63);
-  assign addr_idx = 6'(addr_i - AddrAddr0);
-  assign cfg_idx  = addr_i[3:0];
-  assign rd_hit_o = is_cfg || is_addr;
+  function automatic logic in_range(logic [11:0] a, logic [11:0] lo, logic [11:0] hi);
+    return (a >= lo) && (a <= hi);
+  endfunction
+
+  assign rd_is_cfg   = in_range(rd_addr_i, AddrCfg0, AddrCfg15);
+  assign rd_is_addr  = in_range(rd_addr_i, AddrAddr0, AddrAddr63);
+  assign rd_addr_idx = 6'(rd_addr_i - AddrAddr0);
+  assign rd_cfg_idx  = rd_addr_i[3:0];
+  assign rd_hit_o    = rd_is_cfg || rd_is_addr;
+  assign is_cfg      = in_range(wr_addr_i, AddrCfg0, AddrCfg15);
+  assign is_addr     = in_range(wr_addr_i, AddrAddr0, AddrAddr63);
+  assign addr_idx    = 6'(wr_addr_i - AddrAddr0);
+  assign cfg_idx     = wr_addr_i[3:0];
 
   // Entry i is locked: L set. Address i is also locked by a locked TOR entry i + 1.
   logic [PmpW-1:0] cfg_locked;
@@ -74,10 +91,10 @@ module ib_csr_pmp
   always_comb begin
     rd_data_o = '0;
     for (int unsigned i = 0; i < NumPmp; i++) begin
-      if (is_cfg && (cfg_idx == 4'(i / 4))) begin
+      if (rd_is_cfg && (rd_cfg_idx == 4'(i / 4))) begin
         rd_data_o[(i%4)*8+:8] = cfg_q[i];
       end
-      if (is_addr && (addr_idx == 6'(i))) begin
+      if (rd_is_addr && (rd_addr_idx == 6'(i))) begin
         rd_data_o = addr_q[i];
       end
     end

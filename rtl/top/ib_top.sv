@@ -219,6 +219,12 @@ module ib_top
   ib_dma_wr_t         dma_wr;
   ib_irq_t            core_irq;
   ib_retire_t   [1:0] retire;
+  // Interrupt acknowledge and MRET, for the interrupt controller (not built: unused)
+  logic               irq_ack;
+  logic         [6:0] irq_ack_id;
+  logic         [4:0] irq_ack_cause;
+  logic               nmi_ack;
+  logic               core_mret;
 
   ib_core #(
       .Cfg(Cfg)
@@ -260,7 +266,12 @@ module ib_top
       .dma_wr_i        (dma_wr),
       .irq_i           (core_irq),
       .mtime_i         (64'd0),
-      .retire_o        (retire)
+      .retire_o        (retire),
+      .irq_ack_o       (irq_ack),
+      .irq_ack_id_o    (irq_ack_id),
+      .irq_ack_cause_o (irq_ack_cause),
+      .nmi_ack_o       (nmi_ack),
+      .mret_o          (core_mret)
   );
 
   // Interrupt controller and machine timer are not built: no maskable interrupt is raised.
@@ -640,7 +651,8 @@ module ib_top
                            dbg_presetn_i, dbg_psel_i, dbg_penable_i, dbg_paddr_i, dbg_pwrite_i,
                            dbg_pwdata_i, dbg_pstrb_i, dbg_pprot_i, wdt_clk_i, wdt_rst_ni,
                            periph_timeout, itcm_err_valid, itcm_err, itcm_err_lost,
-                           dtcm_err_valid, dtcm_err, dtcm_err_lost, dc_req, retire};
+                           dtcm_err_valid, dtcm_err, dtcm_err_lost, dc_req, retire, irq_ack,
+                           irq_ack_id, irq_ack_cause, nmi_ack, core_mret};
 
   // Fetch request as a TCM read of the 64-bit block.
   function automatic ib_tcm_req_t fetch_req(ib_imem_req_t req);
