@@ -4,6 +4,7 @@
 #               multiply driven net
 #   make test   unit and top-level self-checking tests (both configurations)
 #   make formal SymbiYosys proofs of the small control blocks
+#   make synth  OpenROAD flow synthesis and timing of ftl (make pnr: layout of channel)
 # Every target fails when a tool is missing or a step fails.
 
 SHELL      := /bin/bash
@@ -53,6 +54,7 @@ include dv/model/model.mk
 include dv/common/common.mk
 include dv/tcm/tcm.mk
 include dv/tb.mk
+include syn/synth.mk
 
 test: test-model test-common test-tcm test-top
 

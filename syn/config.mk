@@ -1,25 +1,53 @@
-# OpenROAD-flow-scripts settings of ib_top (make synth, make pnr).
+# OpenROAD-flow-scripts design configuration of ib_top (read by the flow's Makefile through
+# DESIGN_CONFIG; syn/synth.mk calls it for make synth and make pnr).
 # IB_CFG selects the configuration: ftl (synthesized and timed) or channel (placed and routed).
+ifeq ($(filter ftl channel,$(IB_CFG)),)
+  $(error syn/config.mk: IB_CFG must be ftl or channel, not '$(IB_CFG)')
+endif
+
+# Repository root: the folder above this file.
+IB_ROOT := $(abspath $(dir $(DESIGN_CONFIG))..)
+
 export PLATFORM        = asap7
 export DESIGN_NAME     = ib_top
 export DESIGN_NICKNAME = ib_top_$(IB_CFG)
 
+# Sources: rtl/top.f expanded into a file list (nested -f lists followed, // comments and
+# +incdir+ lines dropped), without the behavioral RAM models of rtl/common/tech: the macros come
+# from their liberty views (ADDITIONAL_LIBS, black boxes). A model left in the list makes the
+# slang frontend pass the model's localparams as parameters of the black box, which the
+# liberty cell does not have.
+IB_EXPAND_F := ib_f() { while read -r w1 w2 rest || [ -n "$$w1" ]; do case "$$w1" in \
+  ''|//*|+incdir+*) ;; -f) ib_f "$$w2" ;; *) echo "$$w1" ;; esac; done < "$$1"; }
+export VERILOG_FILES := $(filter-out rtl/common/tech/%, \
+  $(shell cd $(IB_ROOT) && $(IB_EXPAND_F); ib_f rtl/top.f))
+export VERILOG_FILES := $(addprefix $(IB_ROOT)/,$(VERILOG_FILES))
+export VERILOG_INCLUDE_DIRS = $(IB_ROOT)/rtl/pkg
+export VERILOG_DEFINES      = $(if $(filter channel,$(IB_CFG)),-DIB_CFG_CHANNEL,)
+export SDC_FILE             = $(IB_ROOT)/syn/ib_top.sdc
+
+# Synthesis: slang frontend, flat. The flow runs its own ABC mapping against the liberty files
+# after `synth`, so the generic ABC pass inside `synth` is skipped (-noabc). An empty
+# ADDER_MAP_FILE keeps the flow's Kogge-Stone carry mapping instead of full-adder cell chains.
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE     =
-export VERILOG_FILES      = $(IB_SYN_FILES)
-export VERILOG_DEFINES    = -DSYNTHESIS $(IB_SYN_DEFINES)
-export VERILOG_INCLUDE_DIRS = $(IB_ROOT)/rtl/pkg
-export SDC_FILE           = $(IB_ROOT)/syn/ib_top.sdc
 
-export CORNER      = WC
-export CORNERS     = WC BC
+# Corners: synthesis maps against the slow corner (WC); timing is reported at WC and BC.
+export CORNER       = WC
+export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef
-export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib
+# RAM macros instanced by the TCM banks through ib_ram_sp (see ib_tech_pkg): 32 of
+# fakeram7_2048x39 in ftl (128 KiB ITCM and DTCM), 16 of fakeram_256x64 in channel (8 KiB each).
+# No unit instances ib_clock_gate, so no ICG cell is used.
+IB_MACROS_ftl     = fakeram7_2048x39
+IB_MACROS_channel = fakeram_256x64
+export ADDITIONAL_LEFS  = $(foreach m,$(IB_MACROS_$(IB_CFG)),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS  = $(foreach m,$(IB_MACROS_$(IB_CFG)),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export MACRO_PLACE_HALO = 2 2
 
+# Floorplan and placement (make pnr, channel).
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.55
