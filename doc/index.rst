@@ -22,4 +22,6 @@ SECDED, and AXI4 ports, for the firmware of SSD controllers.
    refmodel
    verification
    testplan
+   mutants
+   implementation
    known_issues

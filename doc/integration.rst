@@ -6,9 +6,10 @@ Top level
 
 ``ib_top`` is the only top. Its parameter ``Cfg`` (``ib_pkg::ib_cfg_t``) defaults to
 ``ib_pkg::IbCfgDefault``: the ftl configuration, or channel when the define ``IB_CFG_CHANNEL``
-is set. File lists: ``rtl/top.f`` for simulation (with the behavioral models of the RAM macros)
-and ``rtl/top_syn.f`` for synthesis (macros as black boxes). Both need ``+incdir+rtl/pkg``,
-which they set.
+is set. The file list ``rtl/top.f`` (read with ``-f`` from the repository root; it sets
+``+incdir+rtl/pkg``) holds the design and the behavioral models of the RAM macros
+(``rtl/common/tech``); elaboration and synthesis treat the macros as black boxes and leave
+their models out.
 
 Ports
 -----

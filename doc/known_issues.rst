@@ -7,12 +7,15 @@ reason. The README's list is this one.
 Failing tests and missed targets
 --------------------------------
 
-* ``branch_perf`` (ftl and channel) fails: the mispredict cost it measures is above the
-  four-cycle target (about 4.5 cycles). The redirect itself takes the specified four cycles to
-  bring the target into EX; the loop target of the benchmark sits at halfword 1 of its fetch
-  block with a 32-bit instruction spanning into the next block, so the first decode cycle after
-  the redirect gets one instruction instead of two. Fetching the two banks' blocks together on a
-  redirect would remove it; not done.
+* ``branch_perf`` (ftl) fails: it measures 4.52 cycles per mispredict against the four-cycle
+  target. The redirect brings every mispredicted branch's target into EX four cycles later, as
+  specified (the target retires five cycles after the branch); the extra cycle comes when the
+  successor sits at halfword 1 or 3 of its 64-bit fetch block, so the first block after the
+  redirect gives decode one instruction instead of two. Fetching both banks' blocks on a
+  redirect would remove it; not done. The test stays in the suite and is listed in
+  ``TB_KNOWN_FAIL`` of ``dv/tb.mk``, so ``make test-top`` prints it as KNOWN-FAIL.
+* ``branch_perf`` in channel prints its figures without checking them: the 64-entry gshare does
+  not learn the benchmark's reference pattern, so the mispredict cost is not measurable there.
 
 Features not built
 ------------------
@@ -53,7 +56,11 @@ Weaknesses
 * A commit redirect (trap, interrupt, MRET) restores neither the global history nor the return
   stack: returns may mispredict after a trap.
 * Return-stack entries overwritten on a wrong path are not restored, only the pointer.
-* Timing at 425 MHz is not signed off: see :doc:`implementation` for what ``make synth``
-  measured.
+* Timing at 425 MHz is met after synthesis only (ideal clocks, no wires; ``make synth``, see
+  :doc:`implementation`); no layout has been run (``make pnr`` is written, not run). The
+  channel configuration is likely above the 40,000 cells where the layout goes unit by unit,
+  and a synthesis that keeps the unit boundaries failed on paths that cross units
+  combinationally (``fetch_enable_i`` into the F1 lookup, -241 ps; the commit redirect through
+  fetch restart into the ITCM arbitration, -112 ps).
 * The stages coverage, formal, mutants (30 planted faults) and the layout (``make pnr``) are not
   part of CI yet; the formal proofs of the FIFO and arbiters run with ``make formal``.

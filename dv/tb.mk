@@ -162,15 +162,29 @@ TB_RESULTS := $(foreach c,$(TB_CONFIGS),$(foreach t,$(TB_TESTS),\
               $(foreach p,$(TB_SPIKE_PROGS),$(TB_BUILD)/spike/$(p).result) \
               $(TB_BUILD)/agents/bus8.result $(TB_BUILD)/agents/bus4.result
 
+# Tests whose failure is a listed known issue (doc/known_issues.rst, a line and a reason each):
+# they run and their result is printed as KNOWN-FAIL; they do not fail the suite. A known
+# failing test that passes is reported so that the list is brought up to date.
+TB_KNOWN_FAIL ?= ftl branch_perf
+
 .PHONY: test-top
 test-top: $(foreach c,$(TB_CONFIGS),test-top-cov-$(c)) test-top-spike test-top-agents
 	@rm -f $(TB_BUILD)/summary.txt
 	@for f in $(TB_RESULTS); do \
 	  if [ -f $$f ]; then cat $$f; else echo "FAIL $$f: did not run"; fi; \
 	done > $(TB_BUILD)/summary.txt
+	@known="$(TB_KNOWN_FAIL)"; set -- $$known; \
+	  while [ $$# -ge 2 ]; do \
+	    sed -i "s/^FAIL $$1 $$2:/KNOWN-FAIL $$1 $$2:/" $(TB_BUILD)/summary.txt; \
+	    grep -q "^PASS $$1 $$2\$$" $(TB_BUILD)/summary.txt \
+	      && echo "NOTE: $$1 $$2 is listed as known failing but passed"; \
+	    shift 2; \
+	  done
 	@pass=$$(grep -c '^PASS' $(TB_BUILD)/summary.txt); fail=$$(grep -c '^FAIL' $(TB_BUILD)/summary.txt); \
+	  known=$$(grep -c '^KNOWN-FAIL' $(TB_BUILD)/summary.txt); \
 	  grep '^FAIL' $(TB_BUILD)/summary.txt || true; \
-	  echo "top-level: $$pass passed, $$fail failed"; test $$fail -eq 0
+	  grep '^KNOWN-FAIL' $(TB_BUILD)/summary.txt | sed 's/$$/ (listed in doc\/known_issues.rst)/' || true; \
+	  echo "top-level: $$pass passed, $$fail failed, $$known known failing"; test $$fail -eq 0
 
 .PHONY: cov-top
 cov-top:

@@ -1,7 +1,7 @@
 // Core pipeline file list (ib_core): fetch, decode and issue, execution units, load-store unit,
 // CSR file and the pipeline backbone, in dependency order. Paths are relative to the repository
 // root (read with -f from there). Needs +incdir+rtl/pkg, the packages (rtl/pkg) and the common
-// cells (common.f or common_syn.f) before it, as top.f and top_syn.f give them.
+// cells (common.f) before it, as top.f gives them.
 -f rtl/fetch.f
 -f rtl/decode.f
 -f rtl/exec.f

@@ -60,12 +60,12 @@ All in core cycles at the top level, ftl unless noted, from `make test` (the top
 | figure | target | measured | make target |
 |---|---|---|---|
 | FTL kernel IPC (ftl / channel) | >= 1.25 | 1.508 / 1.373 | `make test-top` (`ftl_ipc`) |
-| predicted-taken branch | <= 1 bubble | 0.375 / 0.438 bubbles | `make test-top` (`branch_perf`) |
-| mispredict | <= 4 cycles | about 4.5 cycles: missed, see Known issues | `make test-top` (`branch_perf`) |
+| predicted-taken branch (ftl / channel) | <= 1 bubble | 0.391 / 0.453 bubbles | `make test-top` (`branch_perf`) |
+| mispredict | <= 4 cycles | 4.52 cycles: missed, see Known issues | `make test-top` (`branch_perf`) |
 | DMA into DTCM, 64-bit, core idle | >= 0.9 beats/cycle | 1.000 (4096 beats in 4097 cycles) | `make test-top` (`dma_tput`) |
 | core DTCM wait under DMA | <= 4 cycles | 2 | `make test-top` (`dma_wait`) |
 | interrupt latency | <= 20 cycles | not measured (no interrupt controller) | - |
-| core clock | 425 MHz | see doc/implementation.rst | `make synth` |
+| core clock (ftl, after synthesis, before placement) | 425 MHz (2353 ps) | met: setup slack +72.7 ps (WC), hold +27.9 ps (BC); no layout run | `make synth` |
 
 ## Build and test
 
