@@ -41,7 +41,7 @@ module ib_dev_bridge
   typedef enum logic [1:0] {
     ST_IDLE,    // ready for an access
     ST_PERIPH,  // waiting for the peripheral-port response
-    ST_ERROR,   // answering an access to a region that is not built
+    ST_ERROR,   // answering an error: region not built, or a timed-out response pending
     ST_RESPOND  // response registered, presented to the core
   } state_e;
 

@@ -343,8 +343,8 @@ module ib_top
     dc_rsp.err   = 1'b1;
   end
 
-  // The drain goes to the ITCM or the DTCM. A committed store to cacheable AXI memory needs the
-  // D-cache (not built): it is granted and dropped so that the store buffer keeps draining.
+  // The drain goes to the ITCM or the DTCM: the LSU faults stores to every other region, as
+  // there is no D-cache (asserted below). Any other address is granted so nothing can hang.
   logic drain_itcm;
   logic drain_dtcm;
   logic itcm_drain_gnt;
@@ -669,6 +669,10 @@ module ib_top
   // The fetch error responder and the ITCM both answer one cycle after the grant.
   a_fetch_rsp_one_source :
   assert property (@(posedge clk_i) disable iff (!rst_core_n) !(itcm_f_rsp_valid && fetch_err_q));
+  // Only stores to the TCMs enter the store buffer.
+  a_drain_tcm :
+  assert property (@(posedge clk_i) disable iff (!rst_core_n)
+    drain_valid |-> (drain_itcm || drain_dtcm));
 `endif
 
 endmodule : ib_top
