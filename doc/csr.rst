@@ -80,9 +80,13 @@ address        name              access  fields, reset value
 0x742          mncause           RW      [31:0]. Reset 0
 0x744          mnstatus          RW      NMIE [3] (set only), MNPP [12:11]; MNPV [7] and others 0.
                                          Reset 0 (NMIE = 0, MNPP = U)
-0x7C0          mcachectl         RWI     0: no cache control is implemented (cache enables and
-                                         whole-cache operations are not provided)
-0x7C1          micinval          RWI     0: no I-cache line invalidate is implemented
+0x7C0          mcachectl         RW      IC_EN [0], DC_EN [1] (reset 1 each); OP [6:4] (write
+                                         only, reads 0): 1 I-cache invalidate-all, 2 D-cache
+                                         clean-all, 3 D-cache invalidate-all, 4 D-cache
+                                         flush-all, others ignored; IC_BUSY [8], DC_BUSY [9]
+                                         (read only): the cache's walk is running
+0x7C1          micinval          W       write: invalidate the I-cache line holding the written
+                                         address; reads 0
 0xB00          mcycle            RW      cycle count [31:0]. Reset 0
 0xB02          minstret          RW      retired-instruction count [31:0]. Reset 0
 0xB03-0xB0A    mhpmcounter3..    RW      event count [31:0]. Reset 0

@@ -346,3 +346,51 @@ INCR, WRAP and FIXED bursts up to 256 beats, narrow transfers, 4-bit IDs, severa
 transactions, in-order responses. Full-strobe writes stream at one beat per cycle with no dead
 cycle between bursts. DECERR outside both TCMs or for a burst that leaves a TCM; SLVERR on a
 read beat with an uncorrectable half.
+
+ib_dev_bridge and ib_local_regs
+-------------------------------
+
+The bridge takes one device access at a time from the LSU and routes it by region:
+
+* peripheral port (``PeriphBase``): one-cycle request, response one or more cycles later, timeout
+  with quarantine of a late response;
+* core-local register block (``LocalBase``, 64 KiB): ``local_valid_o``/``local_req_o`` for one
+  cycle into ``ib_local_regs``, whose answer ``local_rsp_i`` is taken in the same cycle;
+* AXI device region (``AxiDevBase``): ``axidev_valid_o``/``axidev_req_o``/``axidev_ready_i``
+  (valid/ready), then ``axidev_rsp_valid_i``/``axidev_rsp_i`` (one cycle) from the data master's
+  uncached path; the master's per-ID timeout bounds the wait;
+* anything else: an error answer (access fault).
+
+``ib_local_regs`` splits the block into sixteen 4 KiB pages (``ib_local_page_e``: interrupt
+controller, machine timer, fault collector, TCM configuration). Each page is a register file of
+its unit with the port ``page_valid_o[p]`` (one-cycle access), ``page_req_o`` (``ib_reg_req_t``:
+offset in the page, write enable, byte enables, write data, shared by all pages) and
+``page_rsp_i[p]`` (``ib_reg_rsp_t``: read data and error, combinational from the page's
+registers in the same cycle). ``page_present_i[p]`` tells that a unit is connected. An access
+from U-mode (``dev_req_t.user``), an access that is not a naturally aligned word, a write with
+no byte enabled, or an access to a page with no unit answers an error without reaching a page.
+
+Cache control
+-------------
+
+The CSR unit drives ``ib_cache_ctl_t`` to both caches and reads back ``ib_cache_sts_t``:
+
+* ``ic_en``, ``dc_en``: the enables of ``mcachectl`` (reset value 1). A disabled cache neither
+  allocates nor hits; its accesses take the uncached path.
+* ``ic_inval_all``: one-cycle pulse at the commit of a ``mcachectl`` write with operation
+  ``COP_IC_INVAL`` or of FENCE.I. The I-cache walks every set; fetch waits until done.
+* ``ic_inval_line``/``ic_inval_addr``: one-cycle pulse at the commit of a ``micinval`` write.
+* ``dc_op_valid``/``dc_op``: one-cycle pulse at the commit of a ``mcachectl`` write with a
+  D-cache operation (clean, invalidate or flush of every line). The D-cache walks every set and
+  way in its maintenance engine; ``dc_busy`` reads back in ``mcachectl``.
+
+FENCE.I is sequenced by the LSU: store-buffer drain, then the D-cache clean of every dirty line
+(skipped when none is dirty), then commit, which pulses ``ic_inval_all`` and refetches.
+
+Error events
+------------
+
+Every unit that detects a fault drives ``err_valid_o`` and ``err_o`` (``ib_err_event_t``:
+source, kind, class, requester, address, syndrome) for one cycle per event, and ``err_lost_o``
+when events of the same cycle were detected and not reported. The fault collector takes one such
+port per source.

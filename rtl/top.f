@@ -5,4 +5,5 @@ rtl/pkg/ib_pkg.sv
 -f rtl/tcm.f
 -f rtl/core.f
 rtl/top/ib_dev_bridge.sv
+rtl/top/ib_local_regs.sv
 rtl/top/ib_top.sv

@@ -147,6 +147,7 @@ struct ArchState {
   uint8_t pmpcfg[64] = {};
   uint32_t pmpaddr[64] = {};
   uint32_t mnscratch = 0;
+  uint32_t mcachectl = 0x3;  // cache enables (bits 0 and 1), reset enabled
   uint32_t mnepc = 0;
   uint32_t mncause = 0;
   uint32_t mnstatus = 0;  // NMIE, MNPP

@@ -138,6 +138,9 @@ uint32_t IbRef::csr_value(const ArchState& s, uint32_t a) const {
     case kCsrMtval: return s.mtval;
     case kCsrMip: return irq_hist_[irq_head_].mip & kMipMask;
     case kCsrMnscratch: return s.mnscratch;
+    // The busy flags (bits 8 and 9) of a whole-cache operation read zero: programs compared
+    // with the model read mcachectl only when no operation runs.
+    case kCsrMcachectl: return s.mcachectl;
     case kCsrMnepc: return s.mnepc;
     case kCsrMncause: return s.mncause;
     case kCsrMnstatus: return s.mnstatus;
@@ -145,7 +148,7 @@ uint32_t IbRef::csr_value(const ArchState& s, uint32_t a) const {
     case kCsrMarchid: return cfg_->marchid;
     case kCsrMimpid: return cfg_->mimpid;
     case kCsrMhartid: return s.mhartid;
-    default: return 0;  // mconfigptr, menvcfg(h), mstatush, mcachectl, micinval
+    default: return 0;  // mconfigptr, menvcfg(h), mstatush, micinval
   }
 }
 
@@ -259,6 +262,7 @@ void IbRef::csr_write(ArchState& s, uint32_t a, uint32_t val, StepOut& o) const 
     case kCsrMcause: s.mcause = val; break;
     case kCsrMtval: s.mtval = val; break;
     case kCsrMnscratch: s.mnscratch = val; break;
+    case kCsrMcachectl: s.mcachectl = val & 0x3u; break;
     case kCsrMnepc: s.mnepc = val & ~1u; break;
     case kCsrMncause: s.mncause = val; break;
     case kCsrMnstatus: {
@@ -269,7 +273,7 @@ void IbRef::csr_write(ArchState& s, uint32_t a, uint32_t val, StepOut& o) const 
       break;
     }
     default:
-      break;  // misa, mip, mstatush, menvcfg(h), mcachectl, micinval: writes ignored
+      break;  // misa, mip, mstatush, menvcfg(h), micinval: writes ignored
   }
 }
 

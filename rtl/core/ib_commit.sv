@@ -83,6 +83,7 @@ module ib_commit
     output logic          [ 4:0]       irq_ack_cause_o,          // its mip bit
     output logic                       nmi_ack_o,                // NMI taken
     output logic                       mret_done_o,              // MRET committed
+    output logic                       fence_i_o,                // FENCE.I commits (slot 0)
     // Performance events
     output logic                       perf_intr_o,
     output logic                       perf_exc_o
@@ -235,6 +236,9 @@ module ib_commit
   assign is_mnret = (wb_i[0].uop.fu == FU_SYS) && (wb_i[0].uop.sys_op == SYS_MNRET);
   assign refetch0 = ((wb_i[0].uop.fu == FU_CSR) && csr_write_o)
                  || ((wb_i[0].uop.fu == FU_LSU) && (wb_i[0].uop.mem_op == MEM_FENCE_I));
+
+  // FENCE.I issues alone, so it is always in slot 0.
+  assign fence_i_o = commit0 && (wb_i[0].uop.fu == FU_LSU) && (wb_i[0].uop.mem_op == MEM_FENCE_I);
 
   // Trap entry and return towards the CSR file.
   assign trap_valid_o = take_intr || trap_exc;

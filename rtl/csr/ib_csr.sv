@@ -18,51 +18,55 @@ module ib_csr
 #(
     parameter ib_cfg_t Cfg = IbCfgDefault
 ) (
-    input  logic              clk_i,
-    input  logic              rst_ni,
+    input  logic                 clk_i,
+    input  logic                 rst_ni,
     // Static and external state
-    input  logic       [31:0] hart_id_i,
-    input  logic       [63:0] mtime_i,
-    input  ib_irq_t           irq_i,
+    input  logic          [31:0] hart_id_i,
+    input  logic          [63:0] mtime_i,
+    input  ib_irq_t              irq_i,
     // CSR instruction in ME slot 0: read and access check
-    input  logic              rd_valid_i,     // it is valid and moves to WB at the clock edge
-    input  logic       [11:0] rd_addr_i,
-    input  logic              rd_write_i,     // the instruction writes
+    input  logic                 rd_valid_i,     // it is valid and moves to WB at the clock edge
+    input  logic          [11:0] rd_addr_i,
+    input  logic                 rd_write_i,     // the instruction writes
     // CSR instruction in WB slot 0
-    input  logic              csr_valid_i,
-    input  logic       [11:0] csr_addr_i,
-    input  ib_csr_op_e        csr_op_i,
-    input  logic              csr_write_i,    // the instruction writes
-    input  logic       [31:0] csr_src_i,
-    input  logic              csr_commit_i,   // it commits this cycle
-    output logic       [31:0] csr_rdata_o,    // old value (registered in ME)
-    output logic              csr_illegal_o,  // access refused (registered in ME)
+    input  logic                 csr_valid_i,
+    input  logic          [11:0] csr_addr_i,
+    input  ib_csr_op_e           csr_op_i,
+    input  logic                 csr_write_i,    // the instruction writes
+    input  logic          [31:0] csr_src_i,
+    input  logic                 csr_commit_i,   // it commits this cycle
+    output logic          [31:0] csr_rdata_o,    // old value (registered in ME)
+    output logic                 csr_illegal_o,  // access refused (registered in ME)
     // Trap entry and return (committed this cycle)
-    input  logic              trap_valid_i,   // exception or maskable interrupt
-    input  logic       [31:0] trap_cause_i,
+    input  logic                 trap_valid_i,   // exception or maskable interrupt
+    input  logic          [31:0] trap_cause_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // Bit 0 of a pc is zero (16-bit instruction alignment); mepc and mnepc do not store it.
-    input  logic       [31:0] trap_epc_i,
-    input  logic       [31:0] trap_tval_i,
-    input  logic              nmi_valid_i,
-    input  logic       [31:0] nmi_epc_i,
+    input  logic          [31:0] trap_epc_i,
+    input  logic          [31:0] trap_tval_i,
+    input  logic                 nmi_valid_i,
+    input  logic          [31:0] nmi_epc_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic              mret_i,
-    input  logic              mnret_i,
+    input  logic                 mret_i,
+    input  logic                 mnret_i,
     // Counting
-    input  logic       [ 1:0] instret_i,
-    input  ib_perf_t          perf_i,
+    input  logic          [ 1:0] instret_i,
+    input  ib_perf_t             perf_i,
     // State
-    output ib_priv_e          priv_o,
-    output logic              tw_o,
-    output logic       [31:0] mtvec_o,
-    output logic       [31:0] mepc_o,
-    output logic       [31:0] mnepc_o,
-    output logic              intr_valid_o,   // enabled maskable interrupt pending
-    output logic       [ 7:0] intr_code_o,    // its mcause code (3, 7 or 16 + ext_id)
-    output logic       [ 4:0] intr_cause_o,   // its mip bit (IRQ_M_SOFT, _TIMER or _EXT)
-    output logic       [ 6:0] intr_ext_id_o,  // ext_id of the external one, else zero
-    output logic              nmi_req_o       // enabled NMI pending
+    output ib_priv_e             priv_o,
+    output logic                 tw_o,
+    output logic          [31:0] mtvec_o,
+    output logic          [31:0] mepc_o,
+    output logic          [31:0] mnepc_o,
+    output logic                 intr_valid_o,   // enabled maskable interrupt pending
+    output logic          [ 7:0] intr_code_o,    // its mcause code (3, 7 or 16 + ext_id)
+    output logic          [ 4:0] intr_cause_o,   // its mip bit (IRQ_M_SOFT, _TIMER or _EXT)
+    output logic          [ 6:0] intr_ext_id_o,  // ext_id of the external one, else zero
+    output logic                 nmi_req_o,      // enabled NMI pending
+    // Cache control (mcachectl, micinval, FENCE.I)
+    input  logic                 fence_i_i,      // FENCE.I committed in WB
+    output ib_cache_ctl_t        cache_ctl_o,
+    input  ib_cache_sts_t        cache_sts_i
 );
 
   localparam int unsigned NumHpm = Cfg.HpmCounters;
@@ -117,6 +121,8 @@ module ib_csr
   logic     [31:0] cnt_rdata;
   logic            pmp_hit;
   logic     [31:0] pmp_rdata;
+  logic            cache_hit;
+  logic     [31:0] cache_rdata;
   logic            own_hit;
   logic     [31:0] own_rdata;
   logic     [31:0] rdata;
@@ -164,15 +170,13 @@ module ib_csr
         own_rdata[MnstatusNmieBit]    = nmie_q;
         own_rdata[MnstatusMnppLsb+:2] = mnpp_q;
       end
-      CSR_MCACHECTL:  own_rdata = '0;
-      CSR_MICINVAL:   own_rdata = '0;
       CSR_TIME:       own_rdata = mtime_i[31:0];
       CSR_TIMEH:      own_rdata = mtime_i[63:32];
       default:        own_hit = 1'b0;
     endcase
   end
 
-  assign rdata = own_hit ? own_rdata : cnt_hit ? cnt_rdata : pmp_rdata;
+  assign rdata = own_hit ? own_rdata : cnt_hit ? cnt_rdata : cache_hit ? cache_rdata : pmp_rdata;
 
   // ---------------------------------------------------------------------------------------------
   // Illegal access (ME)
@@ -184,7 +188,7 @@ module ib_csr
   logic cnt_ok;
   logic illegal;
 
-  assign exists    = own_hit || cnt_hit || pmp_hit;
+  assign exists    = own_hit || cnt_hit || pmp_hit || cache_hit;
   assign read_only = rd_addr_i[11:10] == AddrReadOnly;
   assign priv_ok   = (priv_q == PRIV_M) || (rd_addr_i[9:8] == AddrUserLevel);
   assign user_cnt  = (rd_addr_i[11:5] == AddrUserCnt) || (rd_addr_i[11:5] == AddrUserCntH);
@@ -245,6 +249,22 @@ module ib_csr
       .wdata_i  (wdata),
       .instret_i(instret_i),
       .perf_i   (perf_i)
+  );
+
+  ib_csr_cache #(
+      .Cfg(Cfg)
+  ) u_cache (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .rd_addr_i(rd_addr_i),
+      .rd_hit_o (cache_hit),
+      .rd_data_o(cache_rdata),
+      .wr_addr_i(csr_addr_i),
+      .we_i     (csr_we),
+      .wdata_i  (wdata),
+      .fence_i_i(fence_i_i),
+      .ctl_o    (cache_ctl_o),
+      .sts_i    (cache_sts_i)
   );
 
   /* verilator lint_off PINCONNECTEMPTY */

@@ -451,6 +451,7 @@ package ib_pkg;
   // cycle after the grant (exactly one for a TCM), never back-pressured.
   typedef struct packed {
     logic [31:0] addr;  // byte address of the 64-bit block (bits [2:0] zero)
+    logic        user;  // fetch in U-mode (ARPROT[0] clear when M-mode)
   } ib_imem_req_t;
 
   // TCM requester port (core data, store drain, AXI slave, scrubber). valid/gnt in one cycle;
@@ -461,6 +462,7 @@ package ib_pkg;
     logic [IbTcmBeW-1:0] be;     // byte enables of the 64-bit word (writes)
     logic [IbTcmW-1:0]   wdata;
     logic                lock;   // keep the bank for this requester after this access (AMO)
+    logic                user;   // access in U-mode (effective privilege; AxPROT[0] on AXI)
   } ib_tcm_req_t;
 
   // Read response of the fetch, TCM and cache ports.
@@ -478,6 +480,7 @@ package ib_pkg;
     logic        we;
     logic [3:0]  be;
     logic [31:0] wdata;
+    logic        user;   // access in U-mode: the core-local registers refuse it
   } ib_dev_req_t;
 
   typedef struct packed {
@@ -530,13 +533,86 @@ package ib_pkg;
     EREQ_SCRUB
   } ib_err_req_e;
 
+  // What was detected.
+  typedef enum logic [2:0] {
+    EKIND_ECC_SINGLE,  // SECDED single-bit error (corrected)
+    EKIND_ECC_DOUBLE,  // SECDED double-bit error
+    EKIND_PARITY,      // tag or data parity error
+    EKIND_BUS,         // SLVERR or DECERR response
+    EKIND_TIMEOUT,     // response missing past its programmed timeout
+    EKIND_WATCHDOG,    // retire or windowed watchdog expiry
+    EKIND_INJECTED     // forced by an error-injection register with no other kind
+  } ib_err_kind_e;
+
   typedef struct packed {
     ib_err_src_e        src;
+    ib_err_kind_e       kind;
     ib_err_class_e      cls;
     ib_err_req_e        requester;
     logic [31:0]        addr;
     logic [IbSyndW-1:0] syndrome;
   } ib_err_event_t;
+
+  // ---------------------------------------------------------------------------------------------
+  // Core-local register block (64 KiB at LocalBase, device region)
+  // ---------------------------------------------------------------------------------------------
+  // The block is split into 4 KiB pages, one per unit. A page answers in the cycle of the request
+  // (combinational read data from registers); the device bridge registers the response.
+  localparam int unsigned IbLocalPageLog2 = 12;
+  localparam int unsigned IbLocalPages = 16;
+  typedef enum logic [3:0] {
+    LPAGE_IRQ   = 4'd0,  // interrupt controller
+    LPAGE_TIMER = 4'd1,  // machine timer and software interrupt
+    LPAGE_FAULT = 4'd2,  // fault collector, timeouts, watchdogs, error injection
+    LPAGE_TCM   = 4'd3   // TCM arbitration and scrubber configuration
+  } ib_local_page_e;
+
+  // Register access inside a page: 32-bit registers, byte enables apply to writes.
+  typedef struct packed {
+    logic [IbLocalPageLog2-1:0] offset;  // byte offset in the page (bits [1:0] zero)
+    logic                       we;
+    logic [3:0]                 be;
+    logic [31:0]                wdata;
+  } ib_reg_req_t;
+
+  typedef struct packed {
+    logic [31:0] rdata;
+    logic        err;    // unmapped offset or refused access: access fault
+  } ib_reg_rsp_t;
+
+  // ---------------------------------------------------------------------------------------------
+  // Cache control (CSR mcachectl and micinval, and FENCE.I) from the core to the caches
+  // ---------------------------------------------------------------------------------------------
+  typedef enum logic [2:0] {
+    COP_NONE     = 3'd0,
+    COP_IC_INVAL = 3'd1,  // I-cache invalidate-all
+    COP_DC_CLEAN = 3'd2,  // D-cache write back every dirty line, keep it valid
+    COP_DC_INVAL = 3'd3,  // D-cache invalidate every line, dirty data dropped
+    COP_DC_FLUSH = 3'd4   // D-cache write back and invalidate every line
+  } ib_cache_op_e;
+
+  // mcachectl fields
+  localparam int unsigned MCACHECTL_IC_EN_BIT = 0;  // RW, reset 1: I-cache enabled
+  localparam int unsigned MCACHECTL_DC_EN_BIT = 1;  // RW, reset 1: D-cache enabled
+  localparam int unsigned MCACHECTL_OP_LSB = 4;  // W: ib_cache_op_e starts a whole-cache op
+  localparam int unsigned MCACHECTL_IC_BUSY_BIT = 8;  // RO: I-cache walk running
+  localparam int unsigned MCACHECTL_DC_BUSY_BIT = 9;  // RO: D-cache walk running
+
+  // Registered at commit of the CSR write or FENCE.I; pulses last one cycle.
+  typedef struct packed {
+    logic         ic_en;
+    logic         dc_en;
+    logic         ic_inval_all;   // pulse: invalidate-all (mcachectl op, FENCE.I)
+    logic         ic_inval_line;  // pulse: invalidate the line holding ic_inval_addr (micinval)
+    logic [31:0]  ic_inval_addr;
+    logic         dc_op_valid;    // pulse: whole D-cache operation dc_op
+    ib_cache_op_e dc_op;
+  } ib_cache_ctl_t;
+
+  typedef struct packed {
+    logic ic_busy;
+    logic dc_busy;
+  } ib_cache_sts_t;
 
   // ---------------------------------------------------------------------------------------------
   // Interrupt request to the core

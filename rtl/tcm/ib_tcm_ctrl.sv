@@ -418,6 +418,7 @@ module ib_tcm_ctrl
       for (int unsigned h = 0; h < 2; h++) begin
         cand_valid[2*b+h]     = rd_single[b][h] || rd_double[b][h];
         cand[2*b+h].src       = ErrSrc;
+        cand[2*b+h].kind      = rd_double[b][h] ? EKIND_ECC_DOUBLE : EKIND_ECC_SINGLE;
         cand[2*b+h].cls       = ECLS_CORRECTED;
         cand[2*b+h].requester = acc_who_q[b];
         cand[2*b+h].addr      = {acc_addr_q[b], 1'(h), 2'b00};

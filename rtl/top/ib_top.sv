@@ -188,43 +188,48 @@ module ib_top
   // ---------------------------------------------------------------------------------------------
   // Core
   // ---------------------------------------------------------------------------------------------
-  logic               imem_valid;
-  ib_imem_req_t       imem_req;
-  logic               imem_gnt;
-  logic               imem_rsp_valid;
-  ib_mem_rsp_t        imem_rsp;
-  logic               itcm_d_valid;
-  ib_tcm_req_t        itcm_d_req;
-  logic               itcm_d_gnt;
-  logic               itcm_d_rsp_valid;
-  ib_mem_rsp_t        itcm_d_rsp;
-  logic               dtcm_d_valid;
-  ib_tcm_req_t        dtcm_d_req;
-  logic               dtcm_d_gnt;
-  logic               dtcm_d_rsp_valid;
-  ib_mem_rsp_t        dtcm_d_rsp;
-  logic               dc_valid;
-  ib_tcm_req_t        dc_req;
-  logic               dc_rsp_valid;
-  ib_mem_rsp_t        dc_rsp;
-  logic               drain_valid;
-  ib_tcm_req_t        drain_req;
-  logic               drain_gnt;
-  logic               dev_valid;
-  ib_dev_req_t        dev_req;
-  logic               dev_ready;
-  logic               dev_rsp_valid;
-  ib_dev_rsp_t        dev_rsp;
-  logic               dma_wr_valid;
-  ib_dma_wr_t         dma_wr;
-  ib_irq_t            core_irq;
-  ib_retire_t   [1:0] retire;
+  logic                imem_valid;
+  ib_imem_req_t        imem_req;
+  logic                imem_gnt;
+  logic                imem_rsp_valid;
+  ib_mem_rsp_t         imem_rsp;
+  logic                itcm_d_valid;
+  ib_tcm_req_t         itcm_d_req;
+  logic                itcm_d_gnt;
+  logic                itcm_d_rsp_valid;
+  ib_mem_rsp_t         itcm_d_rsp;
+  logic                dtcm_d_valid;
+  ib_tcm_req_t         dtcm_d_req;
+  logic                dtcm_d_gnt;
+  logic                dtcm_d_rsp_valid;
+  ib_mem_rsp_t         dtcm_d_rsp;
+  logic                dc_valid;
+  ib_tcm_req_t         dc_req;
+  logic                dc_rsp_valid;
+  ib_mem_rsp_t         dc_rsp;
+  logic                drain_valid;
+  ib_tcm_req_t         drain_req;
+  logic                drain_gnt;
+  logic                dev_valid;
+  ib_dev_req_t         dev_req;
+  logic                dev_ready;
+  logic                dev_rsp_valid;
+  ib_dev_rsp_t         dev_rsp;
+  logic                dma_wr_valid;
+  ib_dma_wr_t          dma_wr;
+  ib_irq_t             core_irq;
+  ib_retire_t    [1:0] retire;
   // Interrupt acknowledge and MRET, for the interrupt controller (not built: unused)
-  logic               irq_ack;
-  logic         [6:0] irq_ack_id;
-  logic         [4:0] irq_ack_cause;
-  logic               nmi_ack;
-  logic               core_mret;
+  logic                irq_ack;
+  logic          [6:0] irq_ack_id;
+  logic          [4:0] irq_ack_cause;
+  logic                nmi_ack;
+  logic                core_mret;
+  // Cache control from the CSRs (caches not built: never busy)
+  ib_cache_ctl_t       cache_ctl;
+  ib_cache_sts_t       cache_sts;
+
+  assign cache_sts = '0;
 
   ib_core #(
       .Cfg(Cfg)
@@ -271,7 +276,9 @@ module ib_top
       .irq_ack_id_o    (irq_ack_id),
       .irq_ack_cause_o (irq_ack_cause),
       .nmi_ack_o       (nmi_ack),
-      .mret_o          (core_mret)
+      .mret_o          (core_mret),
+      .cache_ctl_o     (cache_ctl),
+      .cache_sts_i     (cache_sts)
   );
 
   // Interrupt controller and machine timer are not built: no maskable interrupt is raised.
@@ -564,31 +571,93 @@ module ib_top
   );
 
   // ---------------------------------------------------------------------------------------------
-  // Device accesses: peripheral port; core-local registers and AXI device are not built
+  // Device accesses: peripheral port, core-local register block, AXI device path
   // ---------------------------------------------------------------------------------------------
-  logic periph_timeout;
+  logic        periph_timeout;
+  logic        local_valid;
+  ib_dev_req_t local_req;
+  ib_dev_rsp_t local_rsp;
+  logic        axidev_valid;
+  ib_dev_req_t axidev_req;
+  logic        axidev_ready;
+  logic        axidev_rsp_valid;
+  ib_dev_rsp_t axidev_rsp;
 
   ib_dev_bridge #(
       .Cfg(Cfg)
   ) u_dev_bridge (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_core_n),
-      .dev_valid_i    (dev_valid),
-      .dev_req_i      (dev_req),
-      .dev_ready_o    (dev_ready),
-      .dev_rsp_valid_o(dev_rsp_valid),
-      .dev_rsp_o      (dev_rsp),
-      .timeout_i      (Cfg.PeriphTimeoutReset),
-      .timeout_o      (periph_timeout),
-      .periph_req_o   (periph_req_o),
-      .periph_we_o    (periph_we_o),
-      .periph_addr_o  (periph_addr_o),
-      .periph_be_o    (periph_be_o),
-      .periph_wdata_o (periph_wdata_o),
-      .periph_rvalid_i(periph_rvalid_i),
-      .periph_rdata_i (periph_rdata_i),
-      .periph_err_i   (periph_err_i)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_core_n),
+      .dev_valid_i       (dev_valid),
+      .dev_req_i         (dev_req),
+      .dev_ready_o       (dev_ready),
+      .dev_rsp_valid_o   (dev_rsp_valid),
+      .dev_rsp_o         (dev_rsp),
+      .timeout_i         (Cfg.PeriphTimeoutReset),
+      .timeout_o         (periph_timeout),
+      .periph_req_o      (periph_req_o),
+      .periph_we_o       (periph_we_o),
+      .periph_addr_o     (periph_addr_o),
+      .periph_be_o       (periph_be_o),
+      .periph_wdata_o    (periph_wdata_o),
+      .periph_rvalid_i   (periph_rvalid_i),
+      .periph_rdata_i    (periph_rdata_i),
+      .periph_err_i      (periph_err_i),
+      .local_valid_o     (local_valid),
+      .local_req_o       (local_req),
+      .local_rsp_i       (local_rsp),
+      .axidev_valid_o    (axidev_valid),
+      .axidev_req_o      (axidev_req),
+      .axidev_ready_i    (axidev_ready),
+      .axidev_rsp_valid_i(axidev_rsp_valid),
+      .axidev_rsp_i      (axidev_rsp)
   );
+
+  // Core-local register block: one 4 KiB page per unit (ib_local_page_e). A page with no unit
+  // connected answers an access fault.
+  logic        [IbLocalPages-1:0] lpage_present;
+  logic        [IbLocalPages-1:0] lpage_valid;
+  ib_reg_req_t                    lpage_req;
+  ib_reg_rsp_t [IbLocalPages-1:0] lpage_rsp;
+
+  ib_local_regs #(
+      .Cfg(Cfg)
+  ) u_local_regs (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_core_n),
+      .req_valid_i   (local_valid),
+      .req_i         (local_req),
+      .rsp_o         (local_rsp),
+      .page_present_i(lpage_present),
+      .page_valid_o  (lpage_valid),
+      .page_req_o    (lpage_req),
+      .page_rsp_i    (lpage_rsp)
+  );
+
+  // Pages of units not built yet.
+  always_comb begin
+    lpage_present = '0;
+    lpage_rsp     = '0;
+  end
+
+  // AXI device path (D-side uncached path, not built): every access answers an error one cycle
+  // after acceptance.
+  logic axidev_err_q;
+
+  always_ff @(posedge clk_i or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      axidev_err_q <= 1'b0;
+    end else begin
+      axidev_err_q <= axidev_valid;
+    end
+  end
+
+  assign axidev_ready     = 1'b1;
+  assign axidev_rsp_valid = axidev_err_q;
+  always_comb begin
+    axidev_rsp     = '0;
+    axidev_rsp.err = 1'b1;
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Units not built yet: idle outputs
@@ -651,14 +720,16 @@ module ib_top
                            dbg_presetn_i, dbg_psel_i, dbg_penable_i, dbg_paddr_i, dbg_pwrite_i,
                            dbg_pwdata_i, dbg_pstrb_i, dbg_pprot_i, wdt_clk_i, wdt_rst_ni,
                            periph_timeout, itcm_err_valid, itcm_err, itcm_err_lost,
-                           dtcm_err_valid, dtcm_err, dtcm_err_lost, dc_req, retire, irq_ack,
-                           irq_ack_id, irq_ack_cause, nmi_ack, core_mret};
+                           dtcm_err_valid, dtcm_err, dtcm_err_lost, dc_req, retire, lpage_valid,
+                           lpage_req, axidev_req, irq_ack,
+                           irq_ack_id, irq_ack_cause, nmi_ack, core_mret, cache_ctl};
 
   // Fetch request as a TCM read of the 64-bit block.
   function automatic ib_tcm_req_t fetch_req(ib_imem_req_t req);
     ib_tcm_req_t r;
     r      = '0;
     r.addr = req.addr;
+    r.user = req.user;
     return r;
   endfunction
 

@@ -98,7 +98,7 @@ void trap_csrs() {
   wr_vec("mtval holds 32 bits", 0x343, 0x12345678u, 0x12345678u);
   wr_vec("menvcfg reads zero", 0x30a, 0xffffffffu, 0);
   wr_vec("menvcfgh reads zero", 0x31a, 0xffffffffu, 0);
-  wr_vec("mcachectl reads zero", 0x7c0, 0xffffffffu, 0);
+  wr_vec("mcachectl keeps its enables", 0x7c0, 0xffffffffu, 0x3u);
   wr_vec("micinval reads zero", 0x7c1, 0x1000u, 0);
   {
     Vec v("mip reflects the inputs, writes ignored");
