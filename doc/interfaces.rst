@@ -394,3 +394,14 @@ Every unit that detects a fault drives ``err_valid_o`` and ``err_o`` (``ib_err_e
 source, kind, class, requester, address, syndrome) for one cycle per event, and ``err_lost_o``
 when events of the same cycle were detected and not reported. The fault collector takes one such
 port per source.
+
+Error injection
+---------------
+
+The fault collector's injection registers drive ``ib_inject_t`` to the targets and take
+``ib_inject_ack_t`` back. ``itcm_arm``, ``dtcm_arm`` and ``dc_arm`` stay high until the target
+has written its next data word with ``flip_mask`` inverted over the 39-bit encoded word (one or
+two bits: a single- or double-bit error); the target then pulses its ``*_done`` for one cycle
+and the collector disarms. ``ic_tag_arm`` and ``dc_tag_arm`` do the same with the parity bit of
+the next tag written. ``axi_i_timeout`` and ``axi_d_timeout`` are one-cycle pulses into the
+masters' timeout cells (``force_i``).

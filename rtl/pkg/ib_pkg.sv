@@ -553,6 +553,30 @@ package ib_pkg;
     logic [IbSyndW-1:0] syndrome;
   } ib_err_event_t;
 
+  // Error injection (fault collector registers -> targets). An armed target applies the flip to
+  // its next write and answers with a one-cycle done pulse, which disarms it.
+  localparam int unsigned IbEccWordW = 32 + IbSyndW;  // SECDED (39,32) word
+
+  typedef struct packed {
+    logic                  itcm_arm;       // flip flip_mask on the next ITCM word written
+    logic                  dtcm_arm;       // ... DTCM
+    logic                  dc_arm;         // ... D-cache data word
+    logic [IbEccWordW-1:0] flip_mask;      // bits of the 39-bit word inverted (check bits 38:32)
+    logic                  ic_tag_arm;     // force a parity error on the next I-cache tag write
+    logic                  dc_tag_arm;     // ... D-cache tag write
+    logic                  axi_i_timeout;  // pulse: the next instruction-master transaction
+                                           // times out (ib_axi_id_timeout force_i)
+    logic                  axi_d_timeout;  // pulse: ... data master
+  } ib_inject_t;
+
+  typedef struct packed {
+    logic itcm_done;
+    logic dtcm_done;
+    logic dc_done;
+    logic ic_tag_done;
+    logic dc_tag_done;
+  } ib_inject_ack_t;
+
   // ---------------------------------------------------------------------------------------------
   // Core-local register block (64 KiB at LocalBase, device region)
   // ---------------------------------------------------------------------------------------------
