@@ -345,10 +345,19 @@ DE redirect              ``ghist`` and RAS pointer of the last instruction decod
                          ``ret_addr``. Decode passes the JAL on marked predicted taken, so
                          EX trains the BTB with it without a second redirect
 repair                   ``ghist`` and RAS pointer of the flagged halfword
-commit redirect          nothing (no checkpoint is given; the speculative state stays)
+commit redirect          ``ghist`` and RAS pointer of the instruction at which execution
+                         restarts (``commit_ckpt_i``, registered with the redirect by
+                         ``ib_commit``): the trapping instruction, or for an interrupt the
+                         oldest instruction in WB (the state before it); for a return or a
+                         refetch after a CSR write or FENCE.I, the state after that
+                         instruction (it is no control transfer, so its own checkpoint). With
+                         WB empty (an interrupt between instructions) no checkpoint comes and
+                         the speculative state stays
 =======================  ==================================================================
 
-Priority when several come together: EX, then DE, then repair. A value pushed in the same cycle
+Priority when several come together: commit, then EX, then DE, then repair. An EX or DE restore
+in the cycle of a commit redirect belongs to an instruction younger than the commit point
+(flushed), so it is ignored. A value pushed in the same cycle
 is forwarded to the return-stack top of that cycle's lookup. Entries overwritten on a wrong path
 are not restored (only the pointer).
 

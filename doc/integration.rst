@@ -20,6 +20,9 @@ group                  ports
 core clock, reset      ``clk_i``, ``rst_ni`` (asynchronous assert, synchronous release
                        inside)
 static                 ``hart_id_i[31:0]``, ``boot_addr_i[31:0]``, ``fetch_enable_i``
+                       (synchronized by two flops: fetch starts two cycles after it
+                       rises; ``hart_id_i`` and ``boot_addr_i`` must be stable from
+                       reset on)
 AXI4 instruction       ``m_axi_i_ar*``, ``m_axi_i_r*``: read only, ID width 4, data
 master                 width 64 (ftl) or 32 (channel)
 AXI4 data master       ``m_axi_d_aw*``, ``m_axi_d_w*``, ``m_axi_d_b*``, ``m_axi_d_ar*``,

@@ -53,8 +53,6 @@ Weaknesses
 * The random instruction stream generates no AMO, LR/SC or NMI; those are covered by directed
   programs only.
 
-* A commit redirect (trap, interrupt, MRET) restores neither the global history nor the return
-  stack: returns may mispredict after a trap.
 * Return-stack entries overwritten on a wrong path are not restored, only the pointer.
 * Timing at 425 MHz is met after synthesis only (ideal clocks, no wires; ``make synth``, see
   :doc:`implementation`); no layout has been run (``make pnr`` is written, not run). The

@@ -145,9 +145,11 @@ Units
      - ``cg_rvc``; model scoreboard
      - run
    * - Branch prediction: gshare, BTB, return stack, repair of history and return stack on
-       mispredict
+       mispredict and on a commit redirect
      - ``prog:calls`` (recursion deeper than the return stack, calls on mispredicted paths),
-       ``branch_perf``, ``rand``
+       ``prog:trap_ras`` (three returns popped on the wrong path behind an ECALL, predicted
+       after MRET: fewer than one mispredict per iteration; 109 in 32 iterations without the
+       restore, 13 with it, ftl), ``branch_perf``, ``rand``
      - ``cg_branch`` (direction, target direction, redirect, slot)
      - run
    * - Decode: RV32IMAC, Zba, Zbb, Zbs, Zbkb, Zicond, Zicsr, Zifencei, Zicbom; illegal

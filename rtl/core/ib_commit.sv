@@ -84,6 +84,9 @@ module ib_commit
     output logic                       nmi_ack_o,                // NMI taken
     output logic                       mret_done_o,              // MRET committed
     output logic                       fence_i_o,                // FENCE.I commits (slot 0)
+    // Predictor checkpoint of the instruction where the commit redirect restarts (with it)
+    output logic                       redirect_ckpt_valid_o,
+    output ib_bp_info_t                redirect_ckpt_o,
     // Performance events
     output logic                       perf_intr_o,
     output logic                       perf_exc_o
@@ -266,16 +269,20 @@ module ib_commit
   // ---------------------------------------------------------------------------------------------
   // Commit redirect and architectural next pc
   // ---------------------------------------------------------------------------------------------
-  logic        redirect;
-  logic [31:0] redirect_pc;
-  logic [31:0] vec_base;
-  logic [31:0] intr_vec;
-  logic [31:0] next_pc0;
-  logic        redirect_q;
-  logic [31:0] redirect_pc_q;
-  logic        resv_clear_q;
-  logic        arch_known_d;
-  logic [31:0] arch_pc_d;
+  logic               redirect;
+  logic        [31:0] redirect_pc;
+  logic        [31:0] vec_base;
+  logic        [31:0] intr_vec;
+  logic        [31:0] next_pc0;
+  logic               redirect_q;
+  logic        [31:0] redirect_pc_q;
+  logic               ckpt_valid;
+  ib_bp_info_t        ckpt;
+  logic               ckpt_valid_q;
+  ib_bp_info_t        ckpt_q;
+  logic               resv_clear_q;
+  logic               arch_known_d;
+  logic        [31:0] arch_pc_d;
 
   assign vec_base = {mtvec_i[31:2], 2'b00};
   assign intr_vec = (mtvec_i[1:0] == MTVEC_VECTORED)
@@ -295,6 +302,13 @@ module ib_commit
       redirect_pc = next_pc0;
     end
   end
+
+  // Predictor checkpoint: history and return-stack pointer before the instruction that restarts
+  // (an interrupt or a trap of slot 0: slot 0; a trap of slot 1: slot 1). A return or refetch
+  // follows a slot-0 instruction that is no control transfer, so its checkpoint is the state
+  // after it. With WB empty (an interrupt between instructions) there is none.
+  assign ckpt_valid = wb_v_i[0];
+  assign ckpt       = (trap1 && !intr) ? wb_i[1].uop.bp : wb_i[0].uop.bp;
 
   // Architectural next pc: the redirect target, else the next pc of the last committed slot.
   always_comb begin
@@ -327,8 +341,20 @@ module ib_commit
   always_ff @(posedge clk_i) begin
     if (redirect) begin
       redirect_pc_q <= redirect_pc;
+      ckpt_q        <= ckpt;
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ckpt_valid_q <= 1'b0;
+    end else if (redirect) begin
+      ckpt_valid_q <= ckpt_valid;
+    end
+  end
+
+  assign redirect_ckpt_valid_o   = redirect_q && ckpt_valid_q;
+  assign redirect_ckpt_o         = ckpt_q;
 
   assign commit_redirect_valid_o = redirect_q;
   assign commit_redirect_o.pc    = redirect_pc_q;

@@ -86,6 +86,8 @@ module ib_core
   // ---------------------------------------------------------------------------------------------
   logic            commit_redirect_valid;
   ib_redirect_t    commit_redirect;
+  logic            commit_ckpt_valid;
+  ib_bp_info_t     commit_ckpt;
   logic            ex_redirect_valid;
   ib_redirect_t    ex_redirect;
   logic            de_redirect_valid;
@@ -131,7 +133,9 @@ module ib_core
       .fe_valid_o             (fe_valid),
       .fe_instr_o             (fe_instr),
       .de_take_i              (de_take),
-      .icache_miss_o          (perf_icache_miss)
+      .icache_miss_o          (perf_icache_miss),
+      .commit_ckpt_valid_i    (commit_ckpt_valid),
+      .commit_ckpt_i          (commit_ckpt)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -453,6 +457,8 @@ module ib_core
       .nmi_ack_o              (nmi_ack_o),
       .mret_done_o            (mret_o),
       .fence_i_o              (fence_i_commit),
+      .redirect_ckpt_valid_o  (commit_ckpt_valid),
+      .redirect_ckpt_o        (commit_ckpt),
       .perf_intr_o            (perf_intr),
       .perf_exc_o             (perf_exc)
   );

@@ -6,7 +6,9 @@
 // the segment there; a not-taken branch ends it only when another hit follows in the block (the
 // next lookup starts after it). Outputs: segment descriptor (with the history and pointer
 // checkpoint at its start) and the next PC. State is updated only on lk_fire_i (request granted).
-// Restore (same cycle, before the lookup): EX mispredict > DE redirect > fetch restart.
+// Restore (same cycle, before the lookup): commit redirect > EX mispredict > DE redirect > fetch
+// restart. A commit redirect drops every younger instruction, so an EX or DE restore of the same
+// cycle belongs to the wrong path and is ignored.
 // Training: bp_update is registered here and written into gshare and BTB one cycle later.
 module ib_bpu
   import ib_pkg::*;
@@ -36,6 +38,12 @@ module ib_bpu
     input  logic                          rp_valid_i,
     input  logic          [ IbGhistW-1:0] rp_ghist_i,
     input  logic          [IbRasPtrW-1:0] rp_ras_ptr_i,
+    // Commit redirect (trap, interrupt, return, refetch) with the checkpoint of the instruction
+    // at which execution restarts, when WB held one
+    input  logic                          cm_redirect_i,
+    input  logic                          cm_ckpt_valid_i,
+    input  logic          [ IbGhistW-1:0] cm_ghist_i,
+    input  logic          [IbRasPtrW-1:0] cm_ras_ptr_i,
     // Invalidation of the BTB entry that made an inconsistent prediction
     input  logic                          inv_valid_i,
     input  logic          [  FeHwPcW-1:0] inv_pc_i,                // halfword that carried it
@@ -56,7 +64,10 @@ module ib_bpu
   logic [GhW-1:0] ghist_d;
   logic [GhW-1:0] ex_ghist;  // checkpoint of the mispredicted instruction, corrected
 
-  assign ex_restore = bp_update_valid_i && bp_update_i.mispredict;
+  logic           cm_restore;
+
+  assign cm_restore = cm_redirect_i && cm_ckpt_valid_i;
+  assign ex_restore = bp_update_valid_i && bp_update_i.mispredict && !cm_redirect_i;
 
   always_comb begin
     ex_ghist = bp_update_i.bp.ghist[GhW-1:0];
@@ -66,9 +77,11 @@ module ib_bpu
   end
 
   always_comb begin
-    if (ex_restore) begin
+    if (cm_restore) begin
+      ghist_cur = cm_ghist_i[GhW-1:0];
+    end else if (ex_restore) begin
       ghist_cur = ex_ghist;
-    end else if (de_restore_valid_i) begin
+    end else if (de_restore_valid_i && !cm_redirect_i) begin
       ghist_cur = de_restore_ghist_i[GhW-1:0];
     end else if (rp_valid_i) begin
       ghist_cur = rp_ghist_i[GhW-1:0];
@@ -100,13 +113,16 @@ module ib_bpu
     ras_rs_push  = 1'b0;
     ras_rs_pop   = 1'b0;
     ras_rs_addr  = de_restore_push_addr_i;
-    if (ex_restore) begin
+    if (cm_restore) begin
+      ras_rs_valid = 1'b1;
+      ras_rs_ptr   = cm_ras_ptr_i;
+    end else if (ex_restore) begin
       ras_rs_valid = 1'b1;
       ras_rs_ptr   = bp_update_i.bp.ras_ptr;
       ras_rs_push  = (bp_update_i.cf_type == CF_CALL);
       ras_rs_pop   = (bp_update_i.cf_type == CF_RET);
       ras_rs_addr  = ex_ret_addr;
-    end else if (de_restore_valid_i) begin
+    end else if (de_restore_valid_i && !cm_redirect_i) begin
       ras_rs_valid = 1'b1;
       ras_rs_ptr   = de_restore_ras_ptr_i;
       ras_rs_push  = de_restore_push_i;
@@ -342,7 +358,7 @@ module ib_bpu
   logic unused_update;
   assign unused_update = ^{bp_update_i.pc[0], bp_update_i.target[0], bp_update_i.bp.pred_taken,
                            bp_update_i.bp.pred_target, bp_update_i.bp.btb_hit,
-                           bp_update_i.bp.ghist, de_restore_ghist_i, rp_ghist_i};
+                           bp_update_i.bp.ghist, de_restore_ghist_i, rp_ghist_i, cm_ghist_i};
 
 `ifndef SYNTHESIS
   // The assertions read the asynchronous reset in disable iff; no logic samples it.

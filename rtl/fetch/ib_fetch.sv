@@ -46,7 +46,10 @@ module ib_fetch
     output ib_finstr_t      [ 1:0] fe_instr_o,               // slot 0 older
     input  logic            [ 1:0] de_take_i,                // thermometer, subset of fe_valid_o
     // Performance event
-    output logic                   icache_miss_o
+    output logic                   icache_miss_o,
+    // Checkpoint (history, return-stack pointer) of the commit redirect, valid with it
+    input  logic                   commit_ckpt_valid_i,
+    input  ib_bp_info_t            commit_ckpt_i
 );
 
   localparam logic [1:0] MaxOutstanding = 2'd2;
@@ -157,6 +160,10 @@ module ib_fetch
       .rp_valid_i            (rp_restore),
       .rp_ghist_i            (repair.ghist),
       .rp_ras_ptr_i          (repair.ras_ptr),
+      .cm_redirect_i         (commit_redirect_valid_i),
+      .cm_ckpt_valid_i       (commit_ckpt_valid_i),
+      .cm_ghist_i            (commit_ckpt_i.ghist),
+      .cm_ras_ptr_i          (commit_ckpt_i.ras_ptr),
       .inv_valid_i           (repair_valid),
       .inv_pc_i              (repair.flag_pc),
       .inv_way_i             (repair.way)
@@ -378,6 +385,10 @@ module ib_fetch
   logic unused_pc_bits;
   assign unused_pc_bits = ^{commit_redirect_i.pc[0], ex_redirect_i.pc[0], de_redirect_i.pc[0],
                             de_redirect_i.ret_addr[0], boot_addr_i[0], imem_rsp_i.corr};
+  // Unused: the prediction fields of the commit checkpoint (only history and pointer restore).
+  logic unused_ckpt;
+  assign unused_ckpt = ^{commit_ckpt_i.pred_taken, commit_ckpt_i.pred_target,
+                         commit_ckpt_i.btb_hit};
 
 `ifndef SYNTHESIS
   // The assertions read the asynchronous reset in disable iff; no logic samples it.

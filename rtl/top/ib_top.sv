@@ -186,6 +186,22 @@ module ib_top
   );
 
   // ---------------------------------------------------------------------------------------------
+  // Fetch enable: a static input that may change in any clock domain; synchronized, so the first
+  // fetch starts from a register (two cycles after the input rises).
+  // ---------------------------------------------------------------------------------------------
+  logic fetch_enable_sync;
+
+  ib_sync #(
+      .Stages    (2),
+      .ResetValue(1'b0)
+  ) u_sync_fetch_enable (
+      .clk_i (clk_i),
+      .rst_ni(rst_core_n),
+      .d_i   (fetch_enable_i),
+      .q_o   (fetch_enable_sync)
+  );
+
+  // ---------------------------------------------------------------------------------------------
   // Core
   // ---------------------------------------------------------------------------------------------
   logic                imem_valid;
@@ -238,7 +254,7 @@ module ib_top
       .rst_ni          (rst_core_n),
       .hart_id_i       (hart_id_i),
       .boot_addr_i     (boot_addr_i),
-      .fetch_enable_i  (fetch_enable_i),
+      .fetch_enable_i  (fetch_enable_sync),
       .imem_valid_o    (imem_valid),
       .imem_req_o      (imem_req),
       .imem_gnt_i      (imem_gnt),
