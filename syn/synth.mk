@@ -4,6 +4,9 @@
 #   make synth  ftl: Yosys synthesis (slang frontend), then OpenROAD timing of the netlist at the
 #               slow (WC) and fast (BC) corners: build/syn/reports/asap7/ib_top_ftl/base/
 #               ib_timing_1_synth.rpt
+#   make synth-hier  ftl: the same with the unit hierarchy kept (SYNTH_HIERARCHICAL=1, flow
+#               variant hier): build/syn/reports/asap7/ib_top_ftl/hier/ib_timing_1_synth.rpt;
+#               paths across unit boundaries are not optimized across them
 #   make pnr    channel: the whole flow to a routed design, then its timing at WC and BC:
 #               build/syn/reports/asap7/ib_top_channel/base/ib_timing_6_final.rpt; fails on a
 #               router DRC violation or a negative setup or hold slack
@@ -21,9 +24,11 @@ syn_orfs = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 # $(call syn_timing,<configuration>,<stage>): timing report of a stage's database
 syn_timing = $(call syn_orfs,$(1),run RUN_SCRIPT=$(SYN_ROOT)/syn/timing.tcl \
   IB_TIMING_STAGE=$(2) RUN_LOG_NAME_STEM=ib_timing_$(2))
-syn_reports = $(SYN_WORK)/reports/asap7/ib_top_$(1)/base
+syn_reports = $(SYN_WORK)/reports/asap7/ib_top_$(1)/$(or $(2),base)
+# Flow variables of the hierarchical run (own results, logs and reports folders).
+SYN_HIER_VARS := SYNTH_HIERARCHICAL=1 FLOW_VARIANT=hier
 
-.PHONY: synth pnr syn-check-flow
+.PHONY: synth synth-hier pnr syn-check-flow
 
 syn-check-flow:
 	@test -n "$(FLOW_HOME)" && test -f "$(FLOW_HOME)/Makefile" \
@@ -35,6 +40,11 @@ synth: syn-check-flow
 	$(call syn_orfs,ftl,synth)
 	$(call syn_timing,ftl,1_synth)
 	@grep -A6 '^cells:' $(call syn_reports,ftl)/ib_timing_1_synth.rpt
+
+synth-hier: syn-check-flow
+	$(call syn_orfs,ftl,synth $(SYN_HIER_VARS))
+	$(call syn_timing,ftl,1_synth $(SYN_HIER_VARS))
+	@grep -A6 '^cells:' $(call syn_reports,ftl,hier)/ib_timing_1_synth.rpt
 
 pnr: syn-check-flow
 	$(call syn_orfs,channel,finish)

@@ -187,9 +187,18 @@ module ib_top
 
   // ---------------------------------------------------------------------------------------------
   // Fetch enable: a static input that may change in any clock domain; synchronized, so the first
-  // fetch starts from a register (two cycles after the input rises).
+  // fetch starts from a register (two cycles after the input rises). The boot address is static
+  // from reset on; it is registered so that the first fetch address comes from a register too.
   // ---------------------------------------------------------------------------------------------
-  logic fetch_enable_sync;
+  logic        fetch_enable_sync;
+  logic [31:0] boot_addr_q;
+
+  // Datapath: loaded until fetch is enabled, then held.
+  always_ff @(posedge clk_i) begin
+    if (!fetch_enable_sync) begin
+      boot_addr_q <= boot_addr_i;
+    end
+  end
 
   ib_sync #(
       .Stages    (2),
@@ -253,7 +262,7 @@ module ib_top
       .clk_i           (clk_i),
       .rst_ni          (rst_core_n),
       .hart_id_i       (hart_id_i),
-      .boot_addr_i     (boot_addr_i),
+      .boot_addr_i     (boot_addr_q),
       .fetch_enable_i  (fetch_enable_sync),
       .imem_valid_o    (imem_valid),
       .imem_req_o      (imem_req),
