@@ -11,12 +11,14 @@ SECDED, and AXI4 ports, for the firmware of SSD controllers.
    architecture
    integration
    interfaces
+   registers
    pipeline
    fetch
    decode
    exec_units
    lsu
    csr
+   irq
    tcm
    common_cells
    refmodel

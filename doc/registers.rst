@@ -1,0 +1,83 @@
+Core-local registers
+====================
+
+The core-local register block is the 64 KiB device region at ``Cfg.LocalBase`` (default
+0x2000_0000), split into sixteen 4 KiB pages, one per unit (``ib_local_page_e``). Every register
+is 32 bits wide. Accesses answer in one cycle; an access from U-mode, an access whose address is
+not word aligned, a write with no byte enabled, an access to a page with no unit or to an offset
+not listed in its page's table is refused with an access fault (load or store access fault,
+``mtval`` = the address) and changes nothing. Byte enables apply to writes: only the enabled
+bytes of a register are written (for write-1-to-set and write-1-to-clear registers, only the
+enabled bytes take effect). Reads have no side effects. The C header is
+``sw/include/ib_regs.h``.
+
+Access types: RO read-only (writes ignored), RW read-write, W1S write 1 to set, W1C write 1 to
+clear, WO write-only (reads zero).
+
+===========  ======================  =============================================
+page         address (default)       unit
+===========  ======================  =============================================
+LPAGE_IRQ    0x2000_0000             interrupt controller (:doc:`irq`)
+LPAGE_TIMER  0x2000_1000             machine timer and software interrupt
+LPAGE_FAULT  0x2000_2000             fault collector
+LPAGE_TCM    0x2000_3000             TCM arbitration and scrubber
+===========  ======================  =============================================
+
+Interrupt controller page (LPAGE_IRQ)
+-------------------------------------
+
+Bitmap registers hold one bit per source; source n is bit ``n mod 32`` of word ``n / 32`` at the
+register's offset + 4 x (n / 32). The map reserves two words per bitmap (64 sources); a word
+past ``Cfg.IrqSources`` (offset + 4 in channel, 16 sources) is unmapped (access fault), and bits
+of sources past ``Cfg.IrqSources`` in a mapped word read 0 and ignore writes. All registers reset
+to 0.
+
+=======  =========  ======  =================================================================
+offset   name       access  function
+=======  =========  ======  =================================================================
+0x000    STATUS     RO      pending sources, whatever the enable (level high, or edge/soft
+                            latch set)
+0x008    PENDING    RO      STATUS & ENABLE
+0x010    ENABLE     RW      source enables
+0x018    ACK        WO/W1C  acknowledge: clears the edge/soft latch of the sources written 1
+                            (a level source stays pending while its input is high)
+0x020    SET        W1S     sets ENABLE bits; reads ENABLE
+0x028    CLR        W1C     clears ENABLE bits; reads ENABLE
+0x030    PSET       WO/W1S  sets the software pending latch (a pending source in either mode)
+0x038    PCLR       WO/W1C  clears the pending latch (as ACK)
+0x040    MODE       RW      1: rising edge, 0: level
+0x048    VECTOR     RO      last external interrupt taken by the core: [6:0] source number,
+                            [10:8] its priority at the take; [31] set at the first take after
+                            reset
+0x04C    HIGHEST    RO      request now presented to the core: [31] ``meip``, [6:0] source
+                            number (``ext_id``), [10:8] its priority
+0x050    MER        RW      master enable: [0] ME (the controller presents requests), [1] HIE
+                            (hardware inputs are seen; with HIE = 0 only PSET makes a source
+                            pending)
+0x054    LEVEL      RO/W1C  [2:0] running level ``L`` (RO), [11:8] stack entries in use (RO),
+                            [16] OVF: a push found the stack full (W1C), [17] UNF: an MRET found
+                            it empty (W1C)
+0x080    PRIO0      RW      priorities of sources 0 .. 7: source 8w + k in bits [4k+2:4k] of
+  ..                        word w (offset 0x080 + 4w); bit 4k+3 reads 0. Eight words for 64
+0x09C    PRIO7              sources, two in channel (words past the sources are unmapped)
+=======  =========  ======  =================================================================
+
+Machine timer page (LPAGE_TIMER)
+--------------------------------
+
+=======  ===========  ======  ================================================================
+offset   name         access  function
+=======  ===========  ======  ================================================================
+0x000    MTIME        RW      ``mtime[31:0]``, reset 0
+0x004    MTIMEH       RW      ``mtime[63:32]``, reset 0
+0x008    MTIMECMP     RW      ``mtimecmp[31:0]``, reset 0xFFFF_FFFF
+0x00C    MTIMECMPH    RW      ``mtimecmp[63:32]``, reset 0xFFFF_FFFF
+0x010    MSIP         RW      [0] software interrupt (``mip.MSIP``), reset 0
+0x014    PRESCALE     RW      [15:0]: ``mtime`` increments every PRESCALE + 1 core cycles,
+                              reset 0
+=======  ===========  ======  ================================================================
+
+``mip.MTIP`` = ``mtime >= mtimecmp`` (unsigned 64-bit), registered. A write to a half of
+``mtime`` replaces that half in that cycle (the increment of that cycle is lost); to change
+``mtimecmp`` without a spurious MTIP, write ``MTIMECMP`` = 0xFFFF_FFFF first, then ``MTIMECMPH``,
+then ``MTIMECMP``.
