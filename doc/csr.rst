@@ -199,7 +199,8 @@ set; an NMI when ``mnstatus.NMIE`` = 1. Because NMIE resets to 0 (Smrnmi), start
 must set it (``csrsi mnstatus, 8``) before any interrupt or NMI is taken.
 
 MRET, MNRET in U-mode and WFI in U-mode with ``mstatus.TW`` = 1 are illegal instructions.
-WFI otherwise completes at once (no-operation).
+WFI otherwise commits, refetches the next instruction and holds fetch until ``(mip & mie) != 0``,
+an NMI or a debug halt request (``wfi_wake_o``, registered; :doc:`irq`).
 
 Ports of ``ib_csr``
 -------------------

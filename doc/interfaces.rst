@@ -96,7 +96,11 @@ Commit
   WB commits slot 0 then slot 1 in one cycle. Exceptions travel with the instruction and are
   taken only at WB; a trapping slot 0 kills slot 1. Interrupts and NMI are taken at WB before the
   oldest instruction there, except before an instruction whose device access or AMO has already
-  been performed (``wb_noint_o`` of the LSU). CSR writes, MRET, MNRET, FENCE.I and traps refetch
+  been performed (``wb_noint_o`` of the LSU); with WB empty, except while the memory uop in ME
+  has issued its device access, AMO or SC (``me_noint_o``). While an interrupt or NMI is
+  requested, no such sequence starts (``me_oldest_i`` is held low), so the request is taken
+  before the waiting access, which runs again after the handler. CSR writes, MRET, MNRET, WFI,
+  FENCE.I and traps refetch
   (commit redirect).
 
 ib_core
@@ -141,6 +145,10 @@ port                              dir  function
                                        7 timer, 11 external)
 ``nmi_ack_o``                     out  registered pulse: an NMI was taken
 ``mret_o``                        out  registered pulse: an MRET committed
+``exc_ack_o``                     out  registered pulse: a synchronous exception was taken
+``dbg_halt_req_i``                in   debug halt request: ends the WFI wait state
+``sleep_o``                       out  WFI wait state settled, store buffer empty: the core
+                                       clock may be stopped (``ib_core_clk_ctl``)
 ================================  ===  ====================================================
 
 ib_fetch
@@ -267,6 +275,7 @@ Parameters: ``Cfg``, ``tcm_req_t``, ``mem_rsp_t``, ``dev_req_t``, ``dev_rsp_t``.
 ``wb_exc_tval_o``                 out  faulting address
 ``wb_result_o[31:0]``             out  load, LR, SC, AMO result (aligned, extended)
 ``wb_noint_o``                    out  device access or AMO performed: no interrupt before it
+``me_noint_o``                    out  the ME uop's device access, AMO or SC has been issued
 ``wb_mem_valid_o`` ...            out  retirement memory fields: ``we``, ``addr``, ``be``,
                                        ``wdata``, ``rdata``
 ``flush_i``                       in   commit redirect: drop uncommitted state

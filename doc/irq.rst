@@ -205,9 +205,13 @@ E13    retirement record on ``retire_o`` (seen in cycle 13)
 Nominal latency: 12 cycles to the WB cycle of retirement, 13 edges to its record on the
 retirement port. The target is 20 cycles; the margin of seven cycles covers the cases in which WB
 cannot take the interrupt at once: an instruction whose device access or AMO is already performed
-is completed first (``wb_noint``), and with WB empty a memory operation in ME is completed first.
-A divide in EX, a fence waiting for the store buffer, or a device access not yet sent does not
-delay it (the interrupt is taken before them and they are flushed). A device access on the
+is completed first (``wb_noint``), and with WB empty a device access, AMO or SC in ME that has
+issued its access is completed first (``me_noint``). While the request is registered
+(``intr_valid`` or the NMI request) no new device access, AMO or SC starts, so a stream of them
+cannot hold the interrupt off for more than the one under way. A divide in EX, a fence waiting
+for the store buffer, or a device access, AMO or SC still waiting for the store buffer does not
+delay it (the interrupt is taken before them; they are flushed and run again after the
+handler). A device access on the
 peripheral port completes within its single-cycle response; a slower device adds its response
 time to the latency. The same budget holds for a higher-priority source preempting a running
 handler (its ``mstatus.MIE`` = 1), and for a source arriving while the core is in the wait state

@@ -20,6 +20,7 @@ rtl/common/tech/fakeram_64x22.sv
 rtl/common/tech/fakeregfile_128x64.sv
 rtl/common/tech/fakeregfile_32x46.sv
 rtl/common/tech/fakeregfile_64x64.sv
+rtl/common/tech/ICGx1_ASAP7_75t_R.sv
 rtl/common/ib_ram_sp.sv
 rtl/common/ib_ram_1r1w.sv
 rtl/common/ib_clock_gate.sv

@@ -12,5 +12,6 @@ rtl/core/ib_fwd_mux.sv
 rtl/core/ib_branch_unit.sv
 rtl/core/ib_ex_stage.sv
 rtl/core/ib_me_stage.sv
+rtl/core/ib_wfi.sv
 rtl/core/ib_commit.sv
 rtl/core/ib_core.sv

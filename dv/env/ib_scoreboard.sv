@@ -45,6 +45,10 @@ class ib_scoreboard;
   int trace_fd;
 
   local bit in_reset = 1'b1;
+  // Reads of the core-local register block as the bus answered them (address, data, error), in
+  // order; a retired load of that region takes its value from here, as a peripheral load does
+  // from the peripheral-port monitor.
+  local bit [64:0] local_rd_q[$];
 
   // Cycles after the end of a peripheral-port quarantine in which a device access fault without
   // a bus cycle is still accepted (the access was answered while the port was quarantined).
@@ -140,6 +144,18 @@ class ib_scoreboard;
           dev_valid = 1'b1;
           dev_rdata = t.rdata;
         end
+      end else if (region == ib_pkg::REGION_LOCAL && !r.mem_we) begin
+        int k = -1;
+        foreach (local_rd_q[i]) begin
+          if (k < 0 && local_rd_q[i][64:35] == r.mem_addr[31:2]) k = i;
+        end
+        if (k < 0) begin
+          fail($sformatf("pc %h: core-local load at %h without a bus read", r.pc, r.mem_addr));
+          return;
+        end
+        dev_valid = 1'b1;
+        dev_rdata = local_rd_q[k][32:1];
+        local_rd_q.delete(k);
       end else if (region == ib_pkg::REGION_AXIDEV && !r.mem_we && axi_d_mon != null) begin
         ib_axi_pkg::ib_axi_txn t;
         int                    k = -1;
@@ -280,10 +296,14 @@ class ib_scoreboard;
       cycle = vif.cycle;
       if (vif.rst_n !== 1'b1) begin
         in_reset = 1'b1;
+        local_rd_q.delete();
         if (dma_wr != null) dma_wr.reset_state();
         continue;
       end
       if (dma_wr != null) dma_wr.sample();
+      if (vif.local_valid === 1'b1 && !vif.local_we && !vif.local_err) begin
+        local_rd_q.push_back({vif.local_addr, vif.local_rdata, 1'b0});
+      end
       // The model restarts at the boot address when fetch is first enabled after a reset.
       if (in_reset && vif.fetch_enable === 1'b1) begin
         in_reset = 1'b0;

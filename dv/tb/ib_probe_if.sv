@@ -28,6 +28,14 @@ interface ib_probe_if (
   logic                      dma_wr_err;
   // Interrupt request as the core sees it
   ib_pkg::ib_irq_t           core_irq;
+  // Core-local register block: device-bridge access (valid, address, write) and its answer
+  logic                      local_valid;
+  logic               [31:0] local_addr;
+  logic                      local_we;
+  logic               [31:0] local_rdata;
+  logic                      local_err;
+  // What the pipeline waits on: {fence drain, AMO, device access, divide}
+  logic               [ 3:0] core_wait;
   // Fault outputs
   logic                      fault;
   logic                      safe_state;

@@ -213,20 +213,28 @@ module ib_tb;
   );
 
   // Write channels of the read-only instruction master stay idle.
-  assign axi_i_if.awvalid      = 1'b0;
-  assign axi_i_if.wvalid       = 1'b0;
-  assign axi_i_if.bready       = 1'b0;
+  assign axi_i_if.awvalid = 1'b0;
+  assign axi_i_if.wvalid = 1'b0;
+  assign axi_i_if.bready = 1'b0;
 
   // ---------------------------------------------------------------------------------------------
   // Probes into the core
   // ---------------------------------------------------------------------------------------------
-  assign probe_if.retire       = `IB_TB_RETIRE;
-  assign probe_if.dtcm_valid   = `IB_TB_DTCM_VALID;
-  assign probe_if.dtcm_gnt     = `IB_TB_DTCM_GNT;
-  assign probe_if.core_irq     = `IB_TB_CORE_IRQ;
+  assign probe_if.retire = `IB_TB_RETIRE;
+  assign probe_if.dtcm_valid = `IB_TB_DTCM_VALID;
+  assign probe_if.dtcm_gnt = `IB_TB_DTCM_GNT;
+  assign probe_if.core_irq = `IB_TB_CORE_IRQ;
+  assign probe_if.local_valid = `IB_TB_LOCAL_VALID;
+  assign probe_if.local_addr = `IB_TB_LOCAL_REQ.addr;
+  assign probe_if.local_we = `IB_TB_LOCAL_REQ.we;
+  assign probe_if.local_rdata = `IB_TB_LOCAL_RSP.rdata;
+  assign probe_if.local_err = `IB_TB_LOCAL_RSP.err;
+  assign probe_if.core_wait = {
+    `IB_TB_WAIT_DRAIN, `IB_TB_WAIT_AMO, `IB_TB_WAIT_DEV, `IB_TB_WAIT_DIV
+  };
   assign probe_if.dma_wr_valid = `IB_TB_DMA_WR_VALID;
-  assign probe_if.dma_wr_addr  = `IB_TB_DMA_WR_ADDR;
-  assign probe_if.dma_wr_err   = `IB_TB_DMA_WR_ERR;
+  assign probe_if.dma_wr_addr = `IB_TB_DMA_WR_ADDR;
+  assign probe_if.dma_wr_err = `IB_TB_DMA_WR_ERR;
 
   // ---------------------------------------------------------------------------------------------
   // Test

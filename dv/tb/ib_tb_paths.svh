@@ -11,6 +11,20 @@
 `define IB_TB_DTCM_GNT `IB_TB_CORE.dtcm_gnt_i
 `define IB_TB_CORE_IRQ `IB_TB_CORE.irq_i
 
+// Core-local register block: the device bridge's one-cycle access and its answer.
+`define IB_TB_LOCAL_VALID `IB_TB_DUT.local_valid
+`define IB_TB_LOCAL_REQ `IB_TB_DUT.local_req
+`define IB_TB_LOCAL_RSP `IB_TB_DUT.local_rsp
+
+// What the pipeline waits on (interrupt latency cases): divider busy, device access waiting,
+// AMO in ME, fence in ME waiting for the store-buffer drain.
+`define IB_TB_LSU `IB_TB_CORE.u_lsu
+`define IB_TB_WAIT_DIV `IB_TB_CORE.perf_div_busy
+`define IB_TB_WAIT_DEV `IB_TB_CORE.perf_dev_wait
+`define IB_TB_WAIT_AMO (`IB_TB_LSU.me_vld_q && (`IB_TB_LSU.me_kind_q == ib_lsu_pkg::LSK_AMO))
+`define IB_TB_WAIT_DRAIN \
+  (`IB_TB_LSU.me_vld_q && (`IB_TB_LSU.me_kind_q == ib_lsu_pkg::LSK_FENCE) && !`IB_TB_LSU.sb_empty)
+
 // AXI slave port: a write beat reached a TCM word (cycle after its grant), the 64-bit word's
 // address, and the TCM's uncorrectable-merge flag of that beat (same cycle).
 `define IB_TB_DMA_WR_VALID `IB_TB_DUT.u_axi_slave.dma_wr_valid_o

@@ -24,7 +24,7 @@ module ib_commit
     input  logic          [ 1:0]       wb_v_i,
     input  ib_pipe_t      [ 1:0]       wb_i,
     input  logic          [31:0]       wb_mul_i,
-    input  logic                       me_mem_valid_i,           // ME holds a valid memory uop
+    input  logic                       me_mem_valid_i,           // ME memory uop under way
     // LSU, WB side
     output logic                       lsu_wb_valid_o,
     output logic                       lsu_wb_commit_o,
@@ -86,7 +86,10 @@ module ib_commit
     output logic                       fence_i_o,                // FENCE.I commits (slot 0)
     // Performance events
     output logic                       perf_intr_o,
-    output logic                       perf_exc_o
+    output logic                       perf_exc_o,
+    // Wait for interrupt and the controller's running-level stack
+    output logic                       wfi_o,                    // WFI commits (slot 0)
+    output logic                       exc_ack_o                 // registered: exception taken
 );
 
   if (Cfg.NmiVector[0] != 1'b0) begin : g_chk_nmi_vector
@@ -214,11 +217,13 @@ module ib_commit
   logic        is_mret;
   logic        is_mnret;
   logic        refetch0;
+  logic        is_wfi;
 
   assign arch_pc = arch_known_q ? arch_pc_q : boot_addr_i;
 
   // Before WB slot 0, unless a memory uop in WB already performed its device access or AMO; with
-  // WB empty, unless ME holds a memory uop (its device access or AMO may be under way).
+  // WB empty, unless the memory uop in ME has issued its device access, AMO or SC (one that is
+  // still waiting for the store buffer is flushed and executed again after the handler).
   assign intr_ok = wb_v_i[0] ? !(wb_lsu && lsu_wb_noint_i) : !me_mem_valid_i;
   assign take_nmi = nmi_req_i && intr_ok;
   assign take_intr = intr_valid_i && !nmi_req_i && intr_ok;
@@ -234,8 +239,12 @@ module ib_commit
 
   assign is_mret = (wb_i[0].uop.fu == FU_SYS) && (wb_i[0].uop.sys_op == SYS_MRET);
   assign is_mnret = (wb_i[0].uop.fu == FU_SYS) && (wb_i[0].uop.sys_op == SYS_MNRET);
+  assign is_wfi = (wb_i[0].uop.fu == FU_SYS) && (wb_i[0].uop.sys_op == SYS_WFI);
+  // WFI refetches too: the instructions behind it wait in fetch while the core waits.
   assign refetch0 = ((wb_i[0].uop.fu == FU_CSR) && csr_write_o)
-                 || ((wb_i[0].uop.fu == FU_LSU) && (wb_i[0].uop.mem_op == MEM_FENCE_I));
+                 || ((wb_i[0].uop.fu == FU_LSU) && (wb_i[0].uop.mem_op == MEM_FENCE_I))
+                 || is_wfi;
+  assign wfi_o = commit0 && is_wfi;
 
   // FENCE.I issues alone, so it is always in slot 0.
   assign fence_i_o = commit0 && (wb_i[0].uop.fu == FU_LSU) && (wb_i[0].uop.mem_op == MEM_FENCE_I);
@@ -419,16 +428,19 @@ module ib_commit
   logic [4:0] irq_ack_cause_q;
   logic       nmi_ack_q;
   logic       mret_done_q;
+  logic       exc_ack_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       irq_ack_q   <= 1'b0;
       nmi_ack_q   <= 1'b0;
       mret_done_q <= 1'b0;
+      exc_ack_q   <= 1'b0;
     end else begin
       irq_ack_q   <= take_intr;
       nmi_ack_q   <= take_nmi;
       mret_done_q <= mret_o;
+      exc_ack_q   <= trap_exc;
     end
   end
 
@@ -445,6 +457,7 @@ module ib_commit
   assign irq_ack_cause_o = irq_ack_cause_q;
   assign nmi_ack_o       = nmi_ack_q;
   assign mret_done_o     = mret_done_q;
+  assign exc_ack_o       = exc_ack_q;
 
   // ---------------------------------------------------------------------------------------------
   // Assertions

@@ -78,7 +78,12 @@ module ib_core
     output logic                 mret_o,            // an MRET committed
     // Cache control (mcachectl, micinval, FENCE.I) and status
     output ib_cache_ctl_t        cache_ctl_o,
-    input  ib_cache_sts_t        cache_sts_i
+    input  ib_cache_sts_t        cache_sts_i,
+    // Running-level stack of the interrupt controller: exception taken (registered pulse)
+    output logic                 exc_ack_o,
+    // Wait for interrupt: debug halt request (wakes WFI), clock may be stopped
+    input  logic                 dbg_halt_req_i,
+    output logic                 sleep_o
 );
 
   // ---------------------------------------------------------------------------------------------
@@ -93,6 +98,7 @@ module ib_core
   logic            bp_update_valid;
   ib_bp_update_t   bp_update;
   logic            flush;  // commit redirect asserted: drop EX, ME, WB and LSU speculation
+  logic            wfi_wait;  // wait state after WFI: fetch makes no request
   logic            idu_flush;
 
   assign flush     = commit_redirect_valid;
@@ -114,7 +120,7 @@ module ib_core
       .clk_i                  (clk_i),
       .rst_ni                 (rst_ni),
       .boot_addr_i            (boot_addr_i),
-      .fetch_enable_i         (fetch_enable_i),
+      .fetch_enable_i         (fetch_enable_i && !wfi_wait),
       .commit_redirect_valid_i(commit_redirect_valid),
       .commit_redirect_i      (commit_redirect),
       .ex_redirect_valid_i    (ex_redirect_valid),
@@ -259,11 +265,14 @@ module ib_core
   logic me_lslot;
   logic lsu_me_valid;
   logic lsu_me_oldest;
+  logic intr_pending;  // registered interrupt or NMI request: it is taken before a new sequence
 
   assign me_lslot      = me_q[0].uop.fu != FU_LSU;
   assign lsu_me_valid  = me_v[me_lslot] && (me_q[me_lslot].uop.fu == FU_LSU);
-  // Oldest uncommitted: WB is empty (a slot 0 paired with a memory slot 1 cannot trap).
-  assign lsu_me_oldest = !(|wb_v);
+  // Oldest uncommitted: WB is empty (a slot 0 paired with a memory slot 1 cannot trap). While an
+  // interrupt is requested no device access, AMO or SC starts, so a stream of them cannot keep
+  // the interrupt out (it is taken before the waiting one, which runs again after the handler).
+  assign lsu_me_oldest = !(|wb_v) && !intr_pending;
 
   // CSR instruction in ME (slot 0 only: it issues alone): read and checked there, registered
   // into WB by ib_csr.
@@ -282,6 +291,7 @@ module ib_core
   logic          [31:0] lsu_wb_exc_tval;
   logic          [31:0] lsu_wb_result;
   logic                 lsu_wb_noint;
+  logic                 lsu_me_noint;  // ME: device access, AMO or SC under way
   logic                 lsu_wb_mem_valid;
   logic                 lsu_wb_mem_we;
   logic          [31:0] lsu_wb_mem_addr;
@@ -352,7 +362,8 @@ module ib_core
       .dev_rsp_valid_i (dev_rsp_valid_i),
       .dev_rsp_i       (dev_rsp_i),
       .perf_sb_full_o  (perf_sb_full),
-      .perf_dev_wait_o (perf_dev_wait)
+      .perf_dev_wait_o (perf_dev_wait),
+      .me_noint_o      (lsu_me_noint)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -389,6 +400,8 @@ module ib_core
   logic              perf_intr;
   logic              perf_exc;
   ib_perf_t          perf;
+  logic              wfi_commit;
+  logic              wfi_wake;
 
   ib_commit #(
       .Cfg(Cfg)
@@ -399,7 +412,7 @@ module ib_core
       .wb_v_i                 (wb_v),
       .wb_i                   (wb_q),
       .wb_mul_i               (wb_mul),
-      .me_mem_valid_i         (lsu_me_valid),
+      .me_mem_valid_i         (lsu_me_valid && lsu_me_noint),
       .lsu_wb_valid_o         (lsu_wb_valid),
       .lsu_wb_commit_o        (lsu_wb_commit),
       .lsu_resv_clear_o       (lsu_resv_clear),
@@ -454,7 +467,9 @@ module ib_core
       .mret_done_o            (mret_o),
       .fence_i_o              (fence_i_commit),
       .perf_intr_o            (perf_intr),
-      .perf_exc_o             (perf_exc)
+      .perf_exc_o             (perf_exc),
+      .wfi_o                  (wfi_commit),
+      .exc_ack_o              (exc_ack_o)
   );
 
   ib_csr #(
@@ -498,7 +513,26 @@ module ib_core
       .nmi_req_o    (nmi_req),
       .fence_i_i    (fence_i_commit),
       .cache_ctl_o  (cache_ctl_o),
-      .cache_sts_i  (cache_sts_i)
+      .cache_sts_i  (cache_sts_i),
+      .wfi_wake_o   (wfi_wake)
+  );
+
+  assign intr_pending = intr_valid || nmi_req;
+
+  // ---------------------------------------------------------------------------------------------
+  // Wait for interrupt
+  // ---------------------------------------------------------------------------------------------
+  ib_wfi #(
+      .Cfg(Cfg)
+  ) u_wfi (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .wfi_i         (wfi_commit),
+      .wake_i        (wfi_wake),
+      .dbg_halt_req_i(dbg_halt_req_i),
+      .sb_empty_i    (lsu_sb_empty),
+      .wait_o        (wfi_wait),
+      .gate_ok_o     (sleep_o)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -522,10 +556,6 @@ module ib_core
     perf.exc_taken       = perf_exc;
   end
 
-  // The store buffer's empty flag is used inside the LSU (fences, device accesses); the core
-  // makes no other use of it.
-  logic unused_sb_empty;
-  assign unused_sb_empty = lsu_sb_empty;
 
   // ---------------------------------------------------------------------------------------------
   // Assertions

@@ -66,7 +66,9 @@ module ib_csr
     // Cache control (mcachectl, micinval, FENCE.I)
     input  logic                 fence_i_i,      // FENCE.I committed in WB
     output ib_cache_ctl_t        cache_ctl_o,
-    input  ib_cache_sts_t        cache_sts_i
+    input  ib_cache_sts_t        cache_sts_i,
+    // Wait for interrupt: (mip & mie) != 0 or NMI, whatever mstatus.MIE (registered)
+    output logic                 wfi_wake_o
 );
 
   localparam int unsigned NumHpm = Cfg.HpmCounters;
@@ -502,6 +504,7 @@ module ib_csr
   logic [4:0] intr_cause_q;
   logic [6:0] intr_ext_id_q;
   logic       nmi_req_q;
+  logic       wfi_wake_q;
   logic [7:0] intr_code_d;
   logic [4:0] intr_cause_d;
   logic [6:0] intr_ext_id_d;
@@ -534,12 +537,14 @@ module ib_csr
       intr_cause_q  <= '0;
       intr_ext_id_q <= '0;
       nmi_req_q     <= 1'b0;
+      wfi_wake_q    <= 1'b0;
     end else begin
       intr_valid_q  <= intr_en && (pend_ext || pend_soft || pend_timer);
       intr_code_q   <= intr_code_d;
       intr_cause_q  <= intr_cause_d;
       intr_ext_id_q <= intr_ext_id_d;
       nmi_req_q     <= irq_i.nmi && nmie_d;
+      wfi_wake_q    <= pend_ext || pend_soft || pend_timer || irq_i.nmi;
     end
   end
 
@@ -553,6 +558,7 @@ module ib_csr
   assign intr_cause_o  = intr_cause_q;
   assign intr_ext_id_o = intr_ext_id_q;
   assign nmi_req_o     = nmi_req_q;
+  assign wfi_wake_o    = wfi_wake_q;
 
   // ---------------------------------------------------------------------------------------------
   // Assertions

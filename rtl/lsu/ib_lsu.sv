@@ -88,7 +88,9 @@ module ib_lsu
     input  dev_rsp_t             dev_rsp_i,
     // Performance events
     output logic                 perf_sb_full_o,
-    output logic                 perf_dev_wait_o
+    output logic                 perf_dev_wait_o,
+    // ME: a device access, AMO or SC has issued its access (no interrupt before it)
+    output logic                 me_noint_o
 );
 
   // Elaboration checks of the memory map fields (TCM fields are checked in ib_lsu_agu).
@@ -326,7 +328,8 @@ module ib_lsu
       .sc_fail_o       (seq_sc_fail),
       .performed_o     (seq_performed),
       .sc_clear_o      (seq_sc_clear),
-      .dev_wait_o      (seq_dev_wait)
+      .dev_wait_o      (seq_dev_wait),
+      .noint_o         (me_noint_o)
   );
 
   ib_lsu_resv #(

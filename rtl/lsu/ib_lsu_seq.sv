@@ -54,7 +54,8 @@ module ib_lsu_seq
     output logic                        sc_fail_o,
     output logic                        performed_o,       // device access, AMO or SC write done
     output logic                        sc_clear_o,        // an SC completed: clear the reservation
-    output logic                        dev_wait_o         // a device access is waiting
+    output logic                        dev_wait_o,        // a device access is waiting
+    output logic                        noint_o            // an access is under way or done
 );
 
   // The sequencer has no configurable field: Cfg is taken for the uniform unit interface.
@@ -254,6 +255,12 @@ module ib_lsu_seq
   assign amo_new_o = new_q;
   assign sc_fail_o = sc_fail_q;
   assign performed_o = performed_q;
+
+  // An interrupt may be taken before the ME uop only while its sequence has issued nothing that
+  // could be performed: not after (or in the cycle of) the device request or the locked read.
+  assign noint_o = !orphan_q && (start_dev || start_amo || start_sc
+                              || ((state_q != SEQ_IDLE) && (state_q != SEQ_AMO_RD)
+                                  && (state_q != SEQ_SC_WR)));
   assign dev_wait_o = live_i && (kind_i == LSK_DEV) && !done_o;
 
   // ---------------------------------------------------------------------------------------------

@@ -188,53 +188,60 @@ module ib_top
   // ---------------------------------------------------------------------------------------------
   // Core
   // ---------------------------------------------------------------------------------------------
-  logic                imem_valid;
-  ib_imem_req_t        imem_req;
-  logic                imem_gnt;
-  logic                imem_rsp_valid;
-  ib_mem_rsp_t         imem_rsp;
-  logic                itcm_d_valid;
-  ib_tcm_req_t         itcm_d_req;
-  logic                itcm_d_gnt;
-  logic                itcm_d_rsp_valid;
-  ib_mem_rsp_t         itcm_d_rsp;
-  logic                dtcm_d_valid;
-  ib_tcm_req_t         dtcm_d_req;
-  logic                dtcm_d_gnt;
-  logic                dtcm_d_rsp_valid;
-  ib_mem_rsp_t         dtcm_d_rsp;
-  logic                dc_valid;
-  ib_tcm_req_t         dc_req;
-  logic                dc_rsp_valid;
-  ib_mem_rsp_t         dc_rsp;
-  logic                drain_valid;
-  ib_tcm_req_t         drain_req;
-  logic                drain_gnt;
-  logic                dev_valid;
-  ib_dev_req_t         dev_req;
-  logic                dev_ready;
-  logic                dev_rsp_valid;
-  ib_dev_rsp_t         dev_rsp;
-  logic                dma_wr_valid;
-  ib_dma_wr_t          dma_wr;
-  ib_irq_t             core_irq;
-  ib_retire_t    [1:0] retire;
-  // Interrupt acknowledge and MRET, for the interrupt controller (not built: unused)
-  logic                irq_ack;
-  logic          [6:0] irq_ack_id;
-  logic          [4:0] irq_ack_cause;
-  logic                nmi_ack;
-  logic                core_mret;
+  logic                 imem_valid;
+  ib_imem_req_t         imem_req;
+  logic                 imem_gnt;
+  logic                 imem_rsp_valid;
+  ib_mem_rsp_t          imem_rsp;
+  logic                 itcm_d_valid;
+  ib_tcm_req_t          itcm_d_req;
+  logic                 itcm_d_gnt;
+  logic                 itcm_d_rsp_valid;
+  ib_mem_rsp_t          itcm_d_rsp;
+  logic                 dtcm_d_valid;
+  ib_tcm_req_t          dtcm_d_req;
+  logic                 dtcm_d_gnt;
+  logic                 dtcm_d_rsp_valid;
+  ib_mem_rsp_t          dtcm_d_rsp;
+  logic                 dc_valid;
+  ib_tcm_req_t          dc_req;
+  logic                 dc_rsp_valid;
+  ib_mem_rsp_t          dc_rsp;
+  logic                 drain_valid;
+  ib_tcm_req_t          drain_req;
+  logic                 drain_gnt;
+  logic                 dev_valid;
+  ib_dev_req_t          dev_req;
+  logic                 dev_ready;
+  logic                 dev_rsp_valid;
+  ib_dev_rsp_t          dev_rsp;
+  logic                 dma_wr_valid;
+  ib_dma_wr_t           dma_wr;
+  ib_irq_t              core_irq;
+  logic          [63:0] mtime;
+  ib_retire_t    [ 1:0] retire;
+  // Trap entries and MRET, for the interrupt controller's running-level stack
+  logic                 irq_ack;
+  logic          [ 6:0] irq_ack_id;
+  logic          [ 4:0] irq_ack_cause;
+  logic                 nmi_ack;
+  logic                 core_mret;
+  logic                 exc_ack;
+  // WFI: core clock gating; debug halt request (no debug unit yet: low)
+  logic                 clk_core;
+  logic                 core_sleep;
+  logic                 core_req_active;
+  logic                 dbg_halt_req;
   // Cache control from the CSRs (caches not built: never busy)
-  ib_cache_ctl_t       cache_ctl;
-  ib_cache_sts_t       cache_sts;
+  ib_cache_ctl_t        cache_ctl;
+  ib_cache_sts_t        cache_sts;
 
   assign cache_sts = '0;
 
   ib_core #(
       .Cfg(Cfg)
   ) u_core (
-      .clk_i           (clk_i),
+      .clk_i           (clk_core),
       .rst_ni          (rst_core_n),
       .hart_id_i       (hart_id_i),
       .boot_addr_i     (boot_addr_i),
@@ -270,7 +277,7 @@ module ib_top
       .dma_wr_valid_i  (dma_wr_valid),
       .dma_wr_i        (dma_wr),
       .irq_i           (core_irq),
-      .mtime_i         (64'd0),
+      .mtime_i         (mtime),
       .retire_o        (retire),
       .irq_ack_o       (irq_ack),
       .irq_ack_id_o    (irq_ack_id),
@@ -278,10 +285,36 @@ module ib_top
       .nmi_ack_o       (nmi_ack),
       .mret_o          (core_mret),
       .cache_ctl_o     (cache_ctl),
-      .cache_sts_i     (cache_sts)
+      .cache_sts_i     (cache_sts),
+      .exc_ack_o       (exc_ack),
+      .dbg_halt_req_i  (dbg_halt_req),
+      .sleep_o         (core_sleep)
   );
 
-  // Interrupt controller and machine timer are not built: no maskable interrupt is raised.
+  assign dbg_halt_req = 1'b0;
+
+  // Core clock: stopped in the WFI wait state once the core is idle. The interrupt controller,
+  // timer, synchronizers, TCMs, AXI slave, device bridge and core-local block stay on clk_i.
+  assign core_req_active = imem_valid || itcm_d_valid || dtcm_d_valid || dc_valid
+                        || drain_valid || dev_valid;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  ib_core_clk_ctl #(
+      .Cfg(Cfg)
+  ) u_core_clk_ctl (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_core_n),
+      .test_en_i     (1'b0),
+      .sleep_i       (core_sleep),
+      .req_active_i  (core_req_active),
+      .irq_i         (core_irq),
+      .dbg_halt_req_i(dbg_halt_req),
+      .dma_wr_valid_i(dma_wr_valid),
+      .clk_core_o    (clk_core),
+      .gated_o       ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
   // The NMI input may come from another clock domain: it is synchronized (level, held by its
   // source until the handler clears the cause).
   logic nmi_sync;
@@ -296,10 +329,6 @@ module ib_top
       .q_o   (nmi_sync)
   );
 
-  always_comb begin
-    core_irq     = '0;
-    core_irq.nmi = nmi_sync;
-  end
 
   // ---------------------------------------------------------------------------------------------
   // Routing of the fetch port and the store-buffer drain by region
@@ -619,6 +648,8 @@ module ib_top
   logic        [IbLocalPages-1:0] lpage_valid;
   ib_reg_req_t                    lpage_req;
   ib_reg_rsp_t [IbLocalPages-1:0] lpage_rsp;
+  ib_reg_rsp_t                    irq_page_rsp;  // interrupt controller page
+  ib_reg_rsp_t                    tmr_page_rsp;  // machine timer page
 
   ib_local_regs #(
       .Cfg(Cfg)
@@ -636,8 +667,58 @@ module ib_top
 
   // Pages of units not built yet.
   always_comb begin
-    lpage_present = '0;
-    lpage_rsp     = '0;
+    lpage_present              = '0;
+    lpage_rsp                  = '0;
+    lpage_present[LPAGE_IRQ]   = 1'b1;
+    lpage_rsp[LPAGE_IRQ]       = irq_page_rsp;
+    lpage_present[LPAGE_TIMER] = 1'b1;
+    lpage_rsp[LPAGE_TIMER]     = tmr_page_rsp;
+  end
+
+  // Interrupt controller (page LPAGE_IRQ) and machine timer (page LPAGE_TIMER).
+  logic       irq_meip;
+  logic [6:0] irq_ext_id;
+  logic       tmr_mtip;
+  logic       tmr_msip;
+
+  ib_irq_ctrl #(
+      .Cfg(Cfg)
+  ) u_irq_ctrl (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_core_n),
+      .irq_i          (irq_i),
+      .reg_valid_i    (lpage_valid[LPAGE_IRQ]),
+      .reg_req_i      (lpage_req),
+      .reg_rsp_o      (irq_page_rsp),
+      .irq_ack_i      (irq_ack),
+      .irq_ack_id_i   (irq_ack_id),
+      .irq_ack_cause_i(irq_ack_cause),
+      .exc_ack_i      (exc_ack),
+      .mret_i         (core_mret),
+      .meip_o         (irq_meip),
+      .ext_id_o       (irq_ext_id)
+  );
+
+  ib_mtimer #(
+      .Cfg(Cfg)
+  ) u_mtimer (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_core_n),
+      .reg_valid_i(lpage_valid[LPAGE_TIMER]),
+      .reg_req_i  (lpage_req),
+      .reg_rsp_o  (tmr_page_rsp),
+      .mtime_o    (mtime),
+      .mtip_o     (tmr_mtip),
+      .msip_o     (tmr_msip)
+  );
+
+  always_comb begin
+    core_irq        = '0;
+    core_irq.meip   = irq_meip;
+    core_irq.ext_id = irq_ext_id;
+    core_irq.mtip   = tmr_mtip;
+    core_irq.msip   = tmr_msip;
+    core_irq.nmi    = nmi_sync;
   end
 
   // AXI device path (D-side uncached path, not built): every access answers an error one cycle
@@ -712,7 +793,7 @@ module ib_top
 
   // Inputs of units not built yet.
   logic unused_inputs;
-  assign unused_inputs = ^{irq_i, m_axi_i_arready_i, m_axi_i_rid_i, m_axi_i_rdata_i,
+  assign unused_inputs = ^{m_axi_i_arready_i, m_axi_i_rid_i, m_axi_i_rdata_i,
                            m_axi_i_rresp_i, m_axi_i_rlast_i, m_axi_i_rvalid_i,
                            m_axi_d_awready_i, m_axi_d_wready_i, m_axi_d_bid_i, m_axi_d_bresp_i,
                            m_axi_d_bvalid_i, m_axi_d_arready_i, m_axi_d_rid_i, m_axi_d_rdata_i,
@@ -721,8 +802,7 @@ module ib_top
                            dbg_pwdata_i, dbg_pstrb_i, dbg_pprot_i, wdt_clk_i, wdt_rst_ni,
                            periph_timeout, itcm_err_valid, itcm_err, itcm_err_lost,
                            dtcm_err_valid, dtcm_err, dtcm_err_lost, dc_req, retire, lpage_valid,
-                           lpage_req, axidev_req, irq_ack,
-                           irq_ack_id, irq_ack_cause, nmi_ack, core_mret, cache_ctl};
+                           lpage_req, axidev_req, nmi_ack, cache_ctl};
 
   // Fetch request as a TCM read of the 64-bit block.
   function automatic ib_tcm_req_t fetch_req(ib_imem_req_t req);

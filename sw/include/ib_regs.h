@@ -42,4 +42,45 @@
 #define IB_EVT_INTERRUPT       13u
 #define IB_EVT_EXCEPTION       14u
 
+/* Core-local register block: one 4 KiB page per unit */
+#define IB_LPAGE_IRQ        (IB_LOCAL_BASE + 0x0000u) /* interrupt controller */
+#define IB_LPAGE_TIMER      (IB_LOCAL_BASE + 0x1000u) /* machine timer, software interrupt */
+
+/* Interrupt controller (page IB_LPAGE_IRQ). Bitmap registers: source n is bit n % 32 of the
+ * word at offset + 4 * (n / 32). */
+#define IB_IRQ_STATUS       0x000u /* RO: pending, whatever the enable */
+#define IB_IRQ_PENDING      0x008u /* RO: STATUS & ENABLE */
+#define IB_IRQ_ENABLE       0x010u /* RW */
+#define IB_IRQ_ACK          0x018u /* W1C: clears the edge/software pending latch */
+#define IB_IRQ_SET          0x020u /* W1S: sets ENABLE bits */
+#define IB_IRQ_CLR          0x028u /* W1C: clears ENABLE bits */
+#define IB_IRQ_PSET         0x030u /* W1S: sets the software pending latch */
+#define IB_IRQ_PCLR         0x038u /* W1C: clears the pending latch */
+#define IB_IRQ_MODE         0x040u /* RW: 1 rising edge, 0 level */
+#define IB_IRQ_VECTOR       0x048u /* RO: last external interrupt taken */
+#define IB_IRQ_HIGHEST      0x04Cu /* RO: request presented to the core now */
+#define IB_IRQ_MER          0x050u /* RW: master enables */
+#define IB_IRQ_LEVEL        0x054u /* RO/W1C: running level, stack depth, flags */
+#define IB_IRQ_PRIO         0x080u /* RW: 4-bit field per source, 8 sources per word */
+
+#define IB_IRQ_MER_ME       (1u << 0)  /* the controller presents requests */
+#define IB_IRQ_MER_HIE      (1u << 1)  /* hardware inputs are seen */
+#define IB_IRQ_VEC_ID(v)    ((v) & 0x7Fu)
+#define IB_IRQ_VEC_PRIO(v)  (((v) >> 8) & 0x7u)
+#define IB_IRQ_VEC_VALID    (1u << 31)
+#define IB_IRQ_LEVEL_L(v)   ((v) & 0x7u)
+#define IB_IRQ_LEVEL_DEPTH(v) (((v) >> 8) & 0xFu)
+#define IB_IRQ_LEVEL_OVF    (1u << 16)
+#define IB_IRQ_LEVEL_UNF    (1u << 17)
+#define IB_IRQ_PRIO_LEVELS  8u  /* priorities 0..7; 0 never interrupts */
+#define IB_IRQ_CAUSE_BASE   16u /* mcause code of source n: 16 + n */
+
+/* Machine timer (page IB_LPAGE_TIMER) */
+#define IB_TMR_MTIME        0x000u /* RW: mtime[31:0] */
+#define IB_TMR_MTIMEH       0x004u /* RW: mtime[63:32] */
+#define IB_TMR_MTIMECMP     0x008u /* RW: mtimecmp[31:0], reset all ones */
+#define IB_TMR_MTIMECMPH    0x00Cu /* RW: mtimecmp[63:32] */
+#define IB_TMR_MSIP         0x010u /* RW: [0] software interrupt */
+#define IB_TMR_PRESCALE     0x014u /* RW: [15:0] mtime counts every PRESCALE + 1 cycles */
+
 #endif /* IB_REGS_H */
