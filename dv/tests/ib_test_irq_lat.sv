@@ -10,7 +10,8 @@
 // checked against the specification's 20 cycles. The worst case is reported overall, for
 // preemption, and by what the pipeline waited on between the raise and the take (probe
 // core_wait: divider busy, device access waiting, AMO in ME, fence waiting for the store-buffer
-// drain); each of those must have been seen at least once.
+// drain); each of those must have been seen at least once. +IRQ_TAKES=<n> sets the number of
+// takes (default 240).
 class ib_test_irq_lat extends ib_test_base;
 
   localparam int unsigned LatTarget = 20;
@@ -32,6 +33,9 @@ class ib_test_irq_lat extends ib_test_base;
   ib_mem_image img;
   bit [3:0] wait_acc;  // what the pipeline waited on since the last raise (probe core_wait)
   bit [3:0] entry_wait[64];
+  bit [3:0] nmi_wait;
+  int unsigned nmi_entries;
+  longint unsigned nmi_entry_cycle;
   bit [31:0] entry_epc[64];
   int unsigned cat_max[string];
   int unsigned cat_n[string];
@@ -42,7 +46,7 @@ class ib_test_irq_lat extends ib_test_base;
 
   function new(ib_tb_vifs vifs);
     super.new("irq_lat", vifs);
-    max_cycles = 400_000;
+    max_cycles = 2_000_000;
   endfunction
 
   localparam string WaitName[4] = '{"divide", "device", "amo", "drain"};
@@ -56,6 +60,7 @@ class ib_test_irq_lat extends ib_test_base;
       wait_acc |= vifs.probe.core_wait;
       for (int s = 0; s < 2; s++) begin
         ib_pkg::ib_retire_t r = vifs.probe.retire[s];
+        if (r.kind == ib_pkg::RET_INTR && r.nmi) nmi_wait = wait_acc;
         if (r.kind == ib_pkg::RET_INTR && !r.nmi && r.cause[30:0] >= 16) begin
           int unsigned src = r.cause[30:0] - 16;
           if (src < 64) begin
@@ -64,6 +69,10 @@ class ib_test_irq_lat extends ib_test_base;
           end
         end
         if (r.kind != ib_pkg::RET_INSN) continue;
+        if (r.pc == ib_pkg::IbCfgDefault.NmiVector) begin
+          nmi_entries++;
+          nmi_entry_cycle = vifs.probe.cycle;
+        end
         if (r.pc >= vec_base + 64 && r.pc < vec_base + 64 + 4 * n_src) begin
           int unsigned src = (r.pc - vec_base) / 4 - 16;
           entry_cnt[src]++;
@@ -137,6 +146,64 @@ class ib_test_irq_lat extends ib_test_base;
     check(open_handlers == 0, "a handler did not return within 400 cycles");
   endtask
 
+  // NMIs at random cycles over the workload (no maskable interrupt meanwhile): a jump to nmi_h is
+  // written at the NMI vector through the AXI slave port (so the reference model sees it); the
+  // input is held until the vector's instruction retires. The scoreboard checks that every
+  // device access happens once on the bus and the model every trap entry; the test checks that
+  // NMIs were taken while a device access and while an AMO were under way.
+  task nmi_phase(ib_mem_image img);
+    bit              [31:0] vec = ib_pkg::IbCfgDefault.NmiVector;
+    bit              [31:0] off = img.sym("nmi_h") - vec;
+    bit              [31:0] jal;
+    bit              [63:0] d                                    [$];
+    bit                     ok;
+    bit              [ 3:0] seen = '0;
+    int unsigned            n_nmi = 40;
+    longint unsigned        t0;
+    longint unsigned        worst = 0;
+    jal = {off[20], off[10:1], off[11], off[19:12], 5'd0, 7'h6f};
+    // The 64-bit beat holding the vector: the jump there, the image's other word kept.
+    if (vec[2]) d.push_back({jal, img.read32({vec[31:3], 3'b000})});
+    else d.push_back({img.read32({vec[31:3], 3'b100}), jal});
+    env.dma.drv.queue_write(env.dma.seq.write_words({vec[31:3], 3'b000}, d, 4'h2));
+    env.dma.drv.wait_idle(10_000, ok);
+    check(ok, "DMA write of the NMI vector did not complete");
+    for (int unsigned k = 0; k < n_nmi && errors.size() == 0 && env.failure() == ""; k++) begin
+      int unsigned e0 = nmi_entries;
+      wait_idle();
+      clks(3 + $urandom % 120);
+      wait_acc = '0;
+      env.irq.drv.set_nmi(1'b1);
+      t0 = cycle();
+      while (nmi_entries == e0 && cycle() - t0 < 400) clks(1);
+      env.irq.drv.set_nmi(1'b0);
+      if (nmi_entries == e0) begin
+        fail("NMI was not taken within 400 cycles");
+        break;
+      end
+      seen |= nmi_wait;
+      if (nmi_entry_cycle - env.irq.mon.nmi_rise_cycle > worst) begin
+        worst = nmi_entry_cycle - env.irq.mon.nmi_rise_cycle;
+      end
+      clks(30);
+    end
+    // The vector may lie inside the start-up code (channel: images start at the TCM base):
+    // restore the image's bytes there.
+    d.delete();
+    d.push_back({img.read32({vec[31:3], 3'b100}), img.read32({vec[31:3], 3'b000})});
+    env.dma.drv.queue_write(env.dma.seq.write_words({vec[31:3], 3'b000}, d, 4'h2));
+    env.dma.drv.wait_idle(10_000, ok);
+    check(ok, "DMA write restoring the NMI vector did not complete");
+    check(seen[1] && seen[2], $sformatf(
+          "NMIs were not taken during both a device access and an AMO (seen %b)", seen));
+    note($sformatf(
+         "NMI: %0d taken, worst %0d cycles to the vector's instruction, waits seen %b",
+         nmi_entries,
+         worst,
+         seen
+         ));
+  endtask
+
   task body();
     int                 code;
     int                 lat;
@@ -160,7 +227,7 @@ class ib_test_irq_lat extends ib_test_base;
     start_fetch();
     while (!ready_seen && cycle() < 20_000 && env.failure() == "") clks(1);
     check(ready_seen, "program did not set up the controller");
-    n_iter = 240;
+    if (!$value$plusargs("IRQ_TAKES=%d", n_iter)) n_iter = 240;
     for (int unsigned it = 0; it < n_iter && errors.size() == 0 && env.failure() == ""; it++) begin
       clks(3 + $urandom % 120);
       if (it % 4 != 3) begin
@@ -198,6 +265,7 @@ class ib_test_irq_lat extends ib_test_base;
         end
       end
     end
+    if (errors.size() == 0 && env.failure() == "") nmi_phase(img);
     // Stop the workload.
     d.push_back(64'h1);
     env.dma.drv.queue_write(env.dma.seq.write_words(img.sym("stop"), d, 4'h1));

@@ -5,7 +5,8 @@
  * test then drops a level source), counts itself with an AMO, and returns. The main loop runs
  * divides, peripheral-port and core-local device loads, DTCM AMOs, store bursts drained by a
  * fence, CSR writes and FENCE.I, until the test writes `stop` through the AXI slave port.
- * `ready` is written once the controller is set up. */
+ * `ready` is written once the controller is set up. nmi_h is the NMI handler (the test writes a
+ * jump to it at the NMI vector through the AXI slave port). */
 #include "ib_tb_asm.h"
 
 #define IRQ_BASE 0x20000000
@@ -70,6 +71,19 @@ irq_h:
   lw t1, 4(sp)
   addi sp, sp, 16
   mret
+
+/* NMI: counts itself and returns (the test places a jump to it at the NMI vector by DMA). */
+  .globl nmi_h
+  .balign 4
+nmi_h:
+  csrw 0x740, t0            /* mnscratch */
+  csrw mscratch, t1
+  la t0, nmi_count
+  li t1, 1
+  amoadd.w zero, t1, (t0)
+  csrr t1, mscratch
+  csrr t0, 0x740
+  .word 0x70200073          /* mnret */
 
   .globl main
 main:
@@ -187,6 +201,9 @@ mailbox:
   .word 0
   .globl irq_count
 irq_count:
+  .word 0
+  .globl nmi_count
+nmi_count:
   .word 0
   .balign 64
 scratch:
