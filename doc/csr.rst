@@ -125,8 +125,8 @@ WARL legalization
   ignores writes to its configuration byte and its ``pmpaddr``; ``pmpaddr[i]`` also ignores
   writes when entry i+1 has L = 1 and A = TOR.
 
-PMP: the registers are storage only: no access is checked against them, and
-``mstatus.MPRV`` has no effect on any check.
+PMP: the checks, the granularity (4 bytes, NA4 selectable) and the effect of ``mstatus.MPRV``
+on loads and stores are specified in :doc:`pmp`.
 
 Counters and performance events
 -------------------------------

@@ -17,7 +17,9 @@ SECDED, and AXI4 ports, for the firmware of SSD controllers.
    exec_units
    lsu
    csr
+   pmp
    tcm
+   registers
    common_cells
    refmodel
    verification

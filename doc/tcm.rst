@@ -8,7 +8,8 @@ a request is granted (``*_valid_i`` and ``*_gnt_o`` both high).
 
 Files: ``rtl/tcm/ib_tcm_ctrl.sv`` (arbitration, lock, starvation counters, response routing,
 error events), ``rtl/tcm/ib_tcm_bank.sv`` (one bank: RAMs, SECDED, read-modify-write),
-``rtl/tcm/ib_axi_slave.sv`` (port sharing between the read and write paths),
+``rtl/tcm/ib_tcm_scrub.sv`` (background scrubber), ``rtl/tcm/ib_tcm_regs.sv`` (TCM
+configuration page), ``rtl/tcm/ib_axi_slave.sv`` (port sharing between the read and write paths),
 ``rtl/tcm/ib_axi_slave_wr.sv`` (AW, W, B), ``rtl/tcm/ib_axi_slave_rd.sv`` (AR, R),
 ``rtl/tcm/ib_axi_burst.sv`` (address FIFO, burst decode and beat address generation, one per
 path), ``rtl/tcm/ib_axi_slave_pkg.sv`` (default AXI channel types). File list ``rtl/tcm.f``.
@@ -91,6 +92,9 @@ port                              dir  function
 ``scrub_rsp_valid_o/_rsp_o``      out  read response
 ``starve_limit_i[7:0]``           in   lost cycles before the AXI slave or the drain wins
                                        a bank
+``inject_arm_i``                  in   error injection armed (``ib_inject_t``)
+``inject_mask_i[38:0]``           in   bits inverted in the carrier's code word
+``inject_done_o``                 out  the injection was applied (one cycle)
 ``err_valid_o/err_o``             out  ``ib_err_event_t``, registered
 ``err_lost_o``                    out  with ``err_valid_o``: further events of the same
                                        cycle were detected and not reported
@@ -138,7 +142,7 @@ this order:
       one, the served starving requester is granted.
 
 4. Otherwise the highest-priority requester of bank ``b`` is granted: core B, core A, drain,
-   AXI slave, scrubber.
+   AXI slave, the bank's write-back (*ECC recovery* below), scrubber.
 
 A grant in rule 3 (to the served starving requester, in 3a or 3b) is a *starvation grant*. At
 the end of a starvation grant's cycle ``hold[b]`` is set and ``turn[b]`` is set if the AXI slave
@@ -194,9 +198,8 @@ A granted read (``we = 0``) reads both halves of the word in cycle ``t``. In cyc
 requester's ``*_rsp_valid_o`` is high and ``*_rsp_o`` carries ``rdata`` (both halves decoded
 and corrected at the RAM output), ``corr[h]`` (single-bit error corrected in half ``h``) and
 ``uncorr[h]`` (uncorrectable error; ``rdata`` of that half is the raw stored data). The drain has
-no response port; a drain read is granted and not answered. Correction is in line only: the
-corrected word is not written back by the read (the scrub write-back on a corrected read is not
-built; see :doc:`known_issues`).
+no response port; a drain read is granted and not answered. A corrected half is also written
+back to the RAM (*ECC recovery* below).
 
 Writes and read-modify-write
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -266,11 +269,64 @@ bank 1 half 1. ``err_lost_o`` is high in the same cycle when more than one event
 the others are not reported individually (the fault collector counts ``err_lost_o`` as an
 overflow).
 
+ECC recovery
+~~~~~~~~~~~~
+
+Every single-bit error is corrected in line (the requester gets corrected data with ``corr``
+set) and the corrected word is written back to the RAM, so that a second error in the same
+word does not make it uncorrectable.
+
+*Reads.* Each bank has one write-back register: valid, row, half mask ``fix_half[1:0]`` and the
+corrected 64-bit word. At the end of cycle ``t+1`` of a read granted in ``t`` (by core A, core
+B, the AXI slave or the scrubber) that found a single-bit error in half ``h`` and no
+uncorrectable error in that half, the register is loaded with the row, ``fix_half[h] = 1`` and
+the corrected data, when it is empty and no write to the same row of the bank is granted in
+``t+1``. While valid it is a requester of its own bank (write, ``be`` = four ones on each half of
+``fix_half``, so always a full-half write without read-modify-write), below the AXI slave and
+above the scrubber in rule 4 of *Arbitration*, and masked out in rules 1 to 3 (busy, lock,
+starvation). It is cleared when granted, and cancelled (cleared without a write) when a write
+of any requester to the same row of the bank is granted, so a newer write is never overwritten
+with older data. A corrected read that finds the register of its bank full is not written back
+(the error event is reported as always; the scrubber corrects the word on its next pass).
+
+The write-back wins only a cycle that no core, drain or AXI request of that bank takes, and it
+never makes the bank busy: it delays no core access beyond the arbitration above (the core wait
+bounds of *Starvation counters* are unchanged; the write-back is not a starving requester). It
+raises no event and gets no response; the corrected event of the read is the one reported, with
+its address and syndrome.
+
+*Read-modify-writes* (store-buffer drain and AXI beats with a partial half, AMO writes are full
+words): the partial half is merged into the corrected old data and encoded, so the write itself
+corrects the word in place; the event is corrected. An uncorrectable old half is left unchanged
+(*Writes and read-modify-write*): ``axi_wr_err_o`` and an uncorrected event for the AXI slave
+(SLVERR on B), a fatal event for the drain.
+
+Double-bit errors, by path: core load, LR or AMO read: ``uncorr`` in the response, the LSU takes
+a precise load access fault (AMO: store/AMO access fault) with ``mtval`` = the address
+(:doc:`lsu`); fetch: ``uncorr`` marks the halfwords, the instruction access fault is taken only
+if the instruction commits, the event is latent; AXI slave read beat: SLVERR; partial-write
+merge: above. Nothing is written back for an uncorrectable half.
+
+Error injection
+~~~~~~~~~~~~~~~
+
+Ports ``inject_arm_i``, ``inject_mask_i[38:0]`` (from ``ib_inject_t``: ``itcm_arm`` or
+``dtcm_arm``, ``flip_mask``) and ``inject_done_o`` (``itcm_done`` or ``dtcm_done`` of
+``ib_inject_ack_t``). While ``inject_arm_i`` is high and the injection has not been used, the
+next write granted to core A, core B, the drain or the AXI slave (not the write-back) that
+writes at least one half is the *carrier*: ``inject_mask_i`` is inverted over the 39-bit code
+word of the lowest half it writes (half 0 when any of ``be[3:0]`` is set, else half 1), in the
+cycle that half is written (``t`` for a full half, ``t+1`` for a merged one; a merge dropped for
+an uncorrectable old half writes nothing). ``inject_done_o`` is high for one cycle in ``t+1``.
+The injection then counts as used until ``inject_arm_i`` falls, so an arm still high in the
+cycle after the done pulse does not flip a second word. A mask of one bit plants a single-bit
+error, two bits a double-bit error.
+
 Reset
 ~~~~~
 
 Reset clears ``busy``, ``lock``, the starvation flags and counters, ``hold``, ``turn``, pending
-responses and the error output.
+responses, the write-back registers, the injection state and the error output.
 RAM contents are kept. A read granted in the cycle before reset is asserted is not answered.
 
 RAM contents after power-up are undefined: a word must be written (both halves full, or through
@@ -301,6 +357,46 @@ without hold is granted; in a hold cycle a core request is granted; a starvation
 hold and passes the turn; a free, unlocked, requested bank grants someone; a core A request
 without core B competition waits at most three cycles; each response comes exactly one cycle
 after a granted read; granted addresses lie in the TCM window; drain requests are writes.
+
+ib_tcm_scrub
+------------
+
+The background scrubber, one per TCM, on the ``scrub_*`` requester port of its controller.
+
+Ports: ``clk_i``, ``rst_ni``; ``en_i`` (scrubbing enabled), ``interval_i[23:0]`` (cycles between
+two word reads); ``scrub_valid_o``/``scrub_req_o``/``scrub_gnt_i``,
+``scrub_rsp_valid_i``/``scrub_rsp_i`` (the controller's scrub port); ``word_o`` (index of the
+next word read); ``cnt_word_o``, ``cnt_corr_o``, ``cnt_uncorr_o``, ``cnt_pass_o`` (one-cycle
+count pulses: a word read, a word read with a corrected half, a word read with an uncorrectable
+half, a pass completed). Parameters ``Cfg``, ``SizeBytes``, ``BaseAddr``, ``tcm_req_t``,
+``mem_rsp_t``.
+
+Operation: the scrubber walks the 64-bit words ``0 .. SizeBytes/8 - 1`` in order. A down-counter
+is loaded with ``max(interval_i, 1) - 1`` after each granted read (and when ``en_i`` rises);
+when it is zero and ``en_i`` is high, the scrubber requests a read (``we = 0``, ``user = 0``) of
+``BaseAddr + 8 * word`` and holds the request until it is granted. Its requester has the lowest
+priority, so it is granted only in a cycle no other requester (core, drain, AXI slave,
+write-back) takes on that bank: idle bank cycles only. On the grant the word index advances
+(wrapping after the last word, which counts a pass). The response in the next cycle is counted;
+a corrected half is written back by the controller's write-back register (*ECC recovery*),
+which is how the scrubber corrects in place; an uncorrectable half is reported by the controller
+as a fatal event and left unchanged. While ``en_i`` is low no request is made and the position
+is kept.
+
+Interval: with ``N = max(interval_i, 1)`` and free banks, one pass takes ``(SizeBytes/8) * N``
+cycles; a word planted with a single-bit error is read, and its write-back requested, within one
+pass of the moment the error was planted (plus the cycles the scrubber waited for a free bank).
+Reset clears the position and the counter.
+
+ib_tcm_regs (core-local page LPAGE_TCM)
+---------------------------------------
+
+The TCM configuration page (``LocalBase + 0x3000``, see :doc:`registers`), a register file
+with the page port of the core-local block (``reg_valid_i``, ``reg_req_i``, ``reg_rsp_o``,
+combinational read from registers). It drives the starvation limit of both controllers (reset
+``Cfg.TcmStarveReset``), the enable and interval of both scrubbers, and holds the scrub counters
+that the scrubbers' count pulses increment (32 bits, wrapping; a write sets a counter, a count
+pulse in the same cycle is lost).
 
 ib_axi_slave
 ------------
@@ -476,9 +572,6 @@ FIFOs are never pushed when full.
 What is not built
 -----------------
 
-* Write-back of a corrected word after a read (scrub on correction) and the scrubber engine (the
-  requester port exists and behaves as specified).
-* Error injection on writes (fault collector registers).
 * Refinement of the error class by the halves a requester uses (an uncorrectable error in an
   unused half is reported with its requester's class).
 * Hardware initialization of the RAMs after power-up.

@@ -1,0 +1,190 @@
+Physical memory protection
+==========================
+
+This chapter specifies the physical memory protection (PMP) of Ibadan-CPU: its registers, how an
+address is matched against an entry, which access needs which permission, the faults, and where
+in the pipeline the checks are made. The rules follow the RISC-V Privileged Architecture
+specification, section "Physical Memory Protection", for a machine with M and U modes and no
+address translation; the choices that specification leaves open are fixed here. The CSR
+encodings are those of :doc:`csr`.
+
+Files: ``rtl/csr/ib_csr_pmp.sv`` (registers, legalization, per-entry decode at the CSR write),
+``rtl/csr/ib_pmp_pkg.sv`` (decoded entry struct), ``rtl/csr/ib_pmp_match.sv`` (match vector of
+one address), ``rtl/csr/ib_pmp_perm.sv`` (lowest-numbered match and permission check).
+
+Entries and registers
+---------------------
+
+The number of entries is ``Cfg.PmpRegions`` (16 in ftl, 4 in channel; checked at elaboration to
+be 0 to 16). Entry ``i`` has the configuration byte ``pmp{i}cfg`` (byte ``i mod 4`` of
+``pmpcfg{i/4}``) and the address register ``pmpaddr{i}``.
+
+Configuration byte: R [0], W [1], X [2], A [4:3], L [7]; bits [6:5] read 0.
+
+==========  =====  =====================================================================
+A           name   region
+==========  =====  =====================================================================
+0           OFF    none: the entry matches no address
+1           TOR    top of range: ``pmpaddr{i-1} <= w < pmpaddr{i}`` (``i = 0``: ``0 <= w``)
+2           NA4    naturally aligned four bytes: ``w == pmpaddr{i}``
+3           NAPOT  naturally aligned power of two, 8 bytes or more (below)
+==========  =====  =====================================================================
+
+``pmpaddr{i}`` holds bits [33:2] of an address (the full 32-bit register is writable). Physical
+addresses are 32 bits wide; an access at byte address ``a`` is compared as the 32-bit value
+``w = {2'b00, a[31:2]}`` (address bits 33:2, bits 33:32 zero).
+
+NAPOT: when ``pmpaddr{i}`` ends in ``k`` one bits above a zero bit (``k >= 0``), the region is
+``2**(k+3)`` bytes and ``w`` matches when it equals ``pmpaddr{i}`` in every bit above bit ``k``
+(bits ``k`` down to 0 are not compared). ``k = 0`` is 8 bytes, ``k = 29``
+(``pmpaddr = 0x1FFF_FFFF``) is 4 GiB at address 0. A register of all ones compares no bit and
+matches every address.
+
+Granularity
+~~~~~~~~~~~
+
+The PMP granularity is 4 bytes (G = 0 in the terms of the Privileged specification): every bit
+of ``pmpaddr`` is stored, NA4 is selectable and TOR bounds are multiples of 4 bytes. Because
+every data access is naturally aligned (misaligned ones trap) and at most 4 bytes wide, it lies
+inside one 4-byte granule and an entry either matches all of its bytes or none; there is no
+partial match.
+
+WARL legalization and lock
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* A written configuration byte stores R, X, A and L as written; W is stored only together with
+  R (R = 0, W = 1 is reserved and stores W = 0). Bits [6:5] store 0.
+* Every A value is legal (NA4 included, G = 0).
+* An entry with L = 1 ignores writes to its configuration byte and to its ``pmpaddr``. When entry
+  ``i+1`` has L = 1 and A = TOR, ``pmpaddr{i}`` also ignores writes. The other bytes of the same
+  ``pmpcfg`` register are written normally. L is cleared only by reset.
+* ``pmpcfg`` registers and ``pmpaddr`` registers past ``Cfg.PmpRegions`` (and ``pmpcfg4`` to
+  ``pmpcfg15``, ``pmpaddr16`` to ``pmpaddr63``) read 0 and ignore writes.
+* Reset: every entry OFF, unlocked, permissions and addresses zero.
+
+Permission check
+----------------
+
+Effective privilege
+~~~~~~~~~~~~~~~~~~~
+
+* Instruction fetch: the current privilege mode.
+* Loads, stores, LR, SC, AMOs, cache-block operations and device accesses: the effective
+  privilege, which is ``mstatus.MPP`` when ``mstatus.MPRV`` = 1 and the current privilege
+  otherwise. (MPRV is cleared by MRET and MNRET returning to U-mode, :doc:`csr`.)
+
+The effective privilege also drives the ``user`` bit of the requests: ``ib_imem_req_t.user`` is
+set for a U-mode fetch, ``ib_tcm_req_t.user`` and ``ib_dev_req_t.user`` for a data access whose
+effective privilege is U. The store-buffer drain carries ``user = 0`` (its stores were checked
+before they entered the buffer).
+
+Rule
+~~~~
+
+For an access at address ``a`` with effective privilege ``p`` that needs permission ``perm``:
+
+1. Find the lowest-numbered entry ``i`` that matches ``w``.
+2. If there is one: the access is allowed when ``p`` = M and ``L{i}`` = 0; otherwise it is
+   allowed exactly when entry ``i`` grants ``perm`` (so a locked entry applies to M-mode too).
+3. If no entry matches: allowed in M-mode, denied in U-mode.
+
+Permission needed per access:
+
+===========================================  ===========  =====================================
+access                                       permission   fault when denied
+===========================================  ===========  =====================================
+instruction fetch (each granule, below)      X            instruction access fault (1)
+load, LR                                     R            load access fault (5)
+store, SC                                    W            store/AMO access fault (7)
+AMO                                          R and W      store/AMO access fault (7)
+CBO.CLEAN, CBO.FLUSH, CBO.INVAL              R or W       store/AMO access fault (7)
+FENCE, FENCE.I                               none         (not checked)
+===========================================  ===========  =====================================
+
+Device accesses (peripheral port, core-local registers, AXI device region) are loads and stores
+and are checked the same way. The check uses the access address (``rs1 + imm``; for LR, SC,
+AMO and CBO the address in ``rs1``).
+
+Instruction fetch
+~~~~~~~~~~~~~~~~~
+
+A fetch block is 8 bytes, two granules. Each granule is checked for X; a halfword inherits the
+result of its granule. An instruction is denied when any of its halfwords is denied: a 32-bit
+instruction whose halfwords lie in two granules (offset 2 in the block) or in two blocks (offset
+6) needs X in both. The instruction access fault is taken only when the instruction reaches
+commit (a wrong-path fetch never traps); ``mtval`` is the address of the first denied halfword:
+``pc`` when the first halfword is denied, ``pc + 2`` when only the second is.
+
+Faults and their order
+~~~~~~~~~~~~~~~~~~~~~~
+
+A PMP fault is precise, in either slot: the instruction does not retire, ``mepc`` is its pc,
+``mcause`` the cause above, ``mtval`` the access address (data) or the halfword address
+(fetch). For a data access the order is: address misaligned (4, 6), then the access fault (5, 7)
+of an unmapped address or of a PMP denial (same cause and ``mtval``). A denied access has no
+effect: no TCM write, no store-buffer entry, no device access, no AXI cycle, no reservation set;
+a denied load may have read a TCM word in EX (no state changes; an ECC event of that read is
+reported as for any read) and its data is dropped.
+
+State changes
+~~~~~~~~~~~~~
+
+PMP CSR writes, mstatus writes, traps and returns take effect at the end of the WB cycle and
+refetch (commit redirect). Every younger instruction is flushed, so a check made in F1, EX or ME
+always uses the PMP state and privilege that hold for its instruction.
+
+Implementation
+--------------
+
+Decode at the CSR write
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``ib_csr_pmp`` keeps, beside ``pmpcfg`` and ``pmpaddr``, a registered compare mask per entry,
+``care{i}``, computed from the value written to ``pmpaddr{i}`` (or to the A field) in the WB
+cycle of the write and loaded at the same clock edge:
+
+* NAPOT: ``care[j] = |~pmpaddr[j-1:0]`` for ``j >= 1``, ``care[0] = 0`` (the bits above the
+  lowest zero bit);
+* NA4: all ones;
+* TOR and OFF: not used.
+
+``ib_csr_pmp`` exports one decoded entry per implemented entry (``ib_pmp_pkg::ib_pmp_entry_t``:
+mode, L, R, W, X, ``pmpaddr``, ``care``). The TOR lower bound of entry ``i`` is the exported
+``pmpaddr{i-1}`` (zero for entry 0).
+
+Match and permission
+~~~~~~~~~~~~~~~~~~~~
+
+``ib_pmp_match`` (combinational) gives the match vector of one address: per entry, in parallel,
+``((w ^ pmpaddr) & care) == 0`` for NA4 and NAPOT, ``lo <= w && w < pmpaddr`` for TOR, 0 for
+OFF. ``ib_pmp_perm`` (combinational) takes the match vector, the entries' L, R, W, X, the
+effective privilege and the permission needed, picks the lowest set match bit and gives
+``allowed``.
+
+Where the checks are made
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* Fetch: in F1 on the requested block address (``cur_pc``, selected from registers), two
+  ``ib_pmp_match`` and ``ib_pmp_perm`` for the two granules. The two results are stored with the
+  request in the fetch unit's request FIFO and applied in F2 to the response's error flags per
+  halfword, beside the bus and ECC error flags. The block is still read from the ITCM (no bus
+  cycle). F1 budget: PC select from registers, one 32-bit comparator level, the 16-entry
+  priority pick.
+* Data: in EX ``ib_pmp_match`` on the AGU output (one comparator level behind the 32-bit
+  adder); the match vector is registered into ME with the uop. In ME ``ib_pmp_perm`` with the
+  registered vector, the effective privilege and the permission needed gives the fault; a denied
+  uop enters no store-buffer entry, starts no device, AMO or SC sequence and completes in ME at
+  once, carrying the access fault to WB. No path runs from the AGU through the 16-way priority
+  pick in one cycle.
+
+Timing: EX adder about 1.1 ns plus a 32-bit comparison; ME priority pick over 16 match bits and
+the fault gating of the store-buffer push. ``pmpcfg``/``pmpaddr`` and the privilege come from
+registers.
+
+What is not built
+-----------------
+
+* The D-cache (not built) receives the load request in EX before the PMP result of ME exists;
+  when it is built it must not start a refill for a load that ME reports denied.
+* The I-cache (not built) likewise receives the block request in F1; the F1 result of the two
+  granules is available there to cancel a refill.
