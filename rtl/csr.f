@@ -1,5 +1,8 @@
-// CSR file list: CSR file, counters and PMP registers. Paths are relative to the repository root
-// (read with -f), after the package and common-cell lists.
+// CSR file list: CSR file, counters, PMP registers and checkers. Paths are relative to the
+// repository root (read with -f), after the package and common-cell lists.
+rtl/csr/ib_pmp_pkg.sv
+rtl/csr/ib_pmp_match.sv
+rtl/csr/ib_pmp_perm.sv
 rtl/csr/ib_counters.sv
 rtl/csr/ib_csr_pmp.sv
 rtl/csr/ib_csr_cache.sv

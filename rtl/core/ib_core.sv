@@ -98,13 +98,21 @@ module ib_core
   assign flush     = commit_redirect_valid;
   assign idu_flush = commit_redirect_valid || ex_redirect_valid;
 
+  // PMP state from the CSR file (ib_csr_pmp) to the fetch and load-store checkers, and the
+  // privilege of fetches (current) and data accesses (effective, with mstatus.MPRV).
+  localparam int unsigned PmpW = (Cfg.PmpRegions > 0) ? Cfg.PmpRegions : 1;
+
+  ib_pmp_pkg::ib_pmp_entry_t [PmpW-1:0] pmp_entry;
+  ib_priv_e                             fetch_priv;
+  ib_priv_e                             data_priv;
+
   // ---------------------------------------------------------------------------------------------
   // Fetch (F1, F2, realignment buffer, instruction queue)
   // ---------------------------------------------------------------------------------------------
-  logic       [1:0] fe_valid;
-  ib_finstr_t [1:0] fe_instr;
-  logic       [1:0] de_take;
-  logic             perf_icache_miss;
+  logic                      [     1:0] fe_valid;
+  ib_finstr_t                [     1:0] fe_instr;
+  logic                      [     1:0] de_take;
+  logic                                 perf_icache_miss;
 
   ib_fetch #(
       .Cfg       (Cfg),
@@ -131,7 +139,9 @@ module ib_core
       .fe_valid_o             (fe_valid),
       .fe_instr_o             (fe_instr),
       .de_take_i              (de_take),
-      .icache_miss_o          (perf_icache_miss)
+      .icache_miss_o          (perf_icache_miss),
+      .priv_i                 (fetch_priv),
+      .pmp_entry_i            (pmp_entry)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -352,7 +362,9 @@ module ib_core
       .dev_rsp_valid_i (dev_rsp_valid_i),
       .dev_rsp_i       (dev_rsp_i),
       .perf_sb_full_o  (perf_sb_full),
-      .perf_dev_wait_o (perf_dev_wait)
+      .perf_dev_wait_o (perf_dev_wait),
+      .data_priv_i     (data_priv),
+      .pmp_entry_i     (pmp_entry)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -498,8 +510,12 @@ module ib_core
       .nmi_req_o    (nmi_req),
       .fence_i_i    (fence_i_commit),
       .cache_ctl_o  (cache_ctl_o),
-      .cache_sts_i  (cache_sts_i)
+      .cache_sts_i  (cache_sts_i),
+      .pmp_entry_o  (pmp_entry),
+      .data_priv_o  (data_priv)
   );
+
+  assign fetch_priv = priv;
 
   // ---------------------------------------------------------------------------------------------
   // Performance events

@@ -15,58 +15,63 @@
 module ib_csr
   import ib_pkg::*;
   import ib_isa_pkg::*;
+  import ib_pmp_pkg::*;
 #(
-    parameter ib_cfg_t Cfg = IbCfgDefault
+    parameter  ib_cfg_t     Cfg  = IbCfgDefault,
+    localparam int unsigned PmpW = (Cfg.PmpRegions > 0) ? Cfg.PmpRegions : 1
 ) (
-    input  logic                 clk_i,
-    input  logic                 rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
     // Static and external state
-    input  logic          [31:0] hart_id_i,
-    input  logic          [63:0] mtime_i,
-    input  ib_irq_t              irq_i,
+    input logic [31:0] hart_id_i,
+    input logic [63:0] mtime_i,
+    input ib_irq_t irq_i,
     // CSR instruction in ME slot 0: read and access check
-    input  logic                 rd_valid_i,     // it is valid and moves to WB at the clock edge
-    input  logic          [11:0] rd_addr_i,
-    input  logic                 rd_write_i,     // the instruction writes
+    input logic rd_valid_i,  // it is valid and moves to WB at the clock edge
+    input logic [11:0] rd_addr_i,
+    input logic rd_write_i,  // the instruction writes
     // CSR instruction in WB slot 0
-    input  logic                 csr_valid_i,
-    input  logic          [11:0] csr_addr_i,
-    input  ib_csr_op_e           csr_op_i,
-    input  logic                 csr_write_i,    // the instruction writes
-    input  logic          [31:0] csr_src_i,
-    input  logic                 csr_commit_i,   // it commits this cycle
-    output logic          [31:0] csr_rdata_o,    // old value (registered in ME)
-    output logic                 csr_illegal_o,  // access refused (registered in ME)
+    input logic csr_valid_i,
+    input logic [11:0] csr_addr_i,
+    input ib_csr_op_e csr_op_i,
+    input logic csr_write_i,  // the instruction writes
+    input logic [31:0] csr_src_i,
+    input logic csr_commit_i,  // it commits this cycle
+    output logic [31:0] csr_rdata_o,  // old value (registered in ME)
+    output logic csr_illegal_o,  // access refused (registered in ME)
     // Trap entry and return (committed this cycle)
-    input  logic                 trap_valid_i,   // exception or maskable interrupt
-    input  logic          [31:0] trap_cause_i,
+    input logic trap_valid_i,  // exception or maskable interrupt
+    input logic [31:0] trap_cause_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // Bit 0 of a pc is zero (16-bit instruction alignment); mepc and mnepc do not store it.
-    input  logic          [31:0] trap_epc_i,
-    input  logic          [31:0] trap_tval_i,
-    input  logic                 nmi_valid_i,
-    input  logic          [31:0] nmi_epc_i,
+    input logic [31:0] trap_epc_i,
+    input logic [31:0] trap_tval_i,
+    input logic nmi_valid_i,
+    input logic [31:0] nmi_epc_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                 mret_i,
-    input  logic                 mnret_i,
+    input logic mret_i,
+    input logic mnret_i,
     // Counting
-    input  logic          [ 1:0] instret_i,
-    input  ib_perf_t             perf_i,
+    input logic [1:0] instret_i,
+    input ib_perf_t perf_i,
     // State
-    output ib_priv_e             priv_o,
-    output logic                 tw_o,
-    output logic          [31:0] mtvec_o,
-    output logic          [31:0] mepc_o,
-    output logic          [31:0] mnepc_o,
-    output logic                 intr_valid_o,   // enabled maskable interrupt pending
-    output logic          [ 7:0] intr_code_o,    // its mcause code (3, 7 or 16 + ext_id)
-    output logic          [ 4:0] intr_cause_o,   // its mip bit (IRQ_M_SOFT, _TIMER or _EXT)
-    output logic          [ 6:0] intr_ext_id_o,  // ext_id of the external one, else zero
-    output logic                 nmi_req_o,      // enabled NMI pending
+    output ib_priv_e priv_o,
+    output logic tw_o,
+    output logic [31:0] mtvec_o,
+    output logic [31:0] mepc_o,
+    output logic [31:0] mnepc_o,
+    output logic intr_valid_o,  // enabled maskable interrupt pending
+    output logic [7:0] intr_code_o,  // its mcause code (3, 7 or 16 + ext_id)
+    output logic [4:0] intr_cause_o,  // its mip bit (IRQ_M_SOFT, _TIMER or _EXT)
+    output logic [6:0] intr_ext_id_o,  // ext_id of the external one, else zero
+    output logic nmi_req_o,  // enabled NMI pending
     // Cache control (mcachectl, micinval, FENCE.I)
-    input  logic                 fence_i_i,      // FENCE.I committed in WB
-    output ib_cache_ctl_t        cache_ctl_o,
-    input  ib_cache_sts_t        cache_sts_i
+    input logic fence_i_i,  // FENCE.I committed in WB
+    output ib_cache_ctl_t cache_ctl_o,
+    input ib_cache_sts_t cache_sts_i,
+    // PMP: decoded entries and the effective privilege of loads and stores (MPRV, MPP)
+    output ib_pmp_entry_t [PmpW-1:0] pmp_entry_o,
+    output ib_priv_e data_priv_o
 );
 
   localparam int unsigned NumHpm = Cfg.HpmCounters;
@@ -268,8 +273,7 @@ module ib_csr
   );
 
   /* verilator lint_off PINCONNECTEMPTY */
-  // The PMP registers are storage only: no access is checked against them, so their state
-  // outputs are left open.
+  // The checkers use the decoded entries; the raw register outputs are left open.
   ib_csr_pmp #(
       .Cfg(Cfg)
   ) u_pmp (
@@ -282,9 +286,13 @@ module ib_csr
       .we_i      (csr_we),
       .wdata_i   (wdata),
       .pmp_cfg_o (),
-      .pmp_addr_o()
+      .pmp_addr_o(),
+      .entry_o   (pmp_entry_o)
   );
   /* verilator lint_on PINCONNECTEMPTY */
+
+  // Effective privilege of loads and stores: MPP while MPRV is set (registered state only).
+  assign data_priv_o = mprv_q ? mpp_q : priv_q;
 
   // ---------------------------------------------------------------------------------------------
   // Next state: privilege and status (trap entry, returns, CSR writes)

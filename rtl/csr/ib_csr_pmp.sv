@@ -1,31 +1,34 @@
-// ib_csr_pmp: PMP configuration and address registers (storage only).
+// ib_csr_pmp: PMP configuration and address registers with the per-entry decode for the checkers.
 // Function: pmpcfg0..3 and pmpaddr0..15 for the Cfg.PmpRegions implemented entries, with the
-//   lock rules and the R/W legalization of the Privileged specification; pmpcfg4..15 and
-//   pmpaddr16..63 and entries past Cfg.PmpRegions read zero and ignore writes. The registers
-//   are storage only: no access is checked against them. pmp_cfg_o and pmp_addr_o give the
-//   stored state.
+//   lock rules and the R/W legalization of the Privileged specification (granularity 4 bytes,
+//   NA4 selectable); pmpcfg4..15 and pmpaddr16..63 and entries past Cfg.PmpRegions read zero
+//   and ignore writes. At each pmpaddr write the NAPOT compare mask of the written value (the
+//   bits above its lowest zero bit) is loaded into a register beside it, so the checkers
+//   (ib_pmp_match) compare one comparator level deep. entry_o gives the decoded entries.
 // Latency: read combinational (CSR instruction in ME); write at the clock edge (committed in
-//   WB). Handshakes: none.
+//   WB); entry_o holds the new state from the cycle after the write. Handshakes: none.
 module ib_csr_pmp
   import ib_pkg::*;
+  import ib_pmp_pkg::*;
 #(
     parameter  ib_cfg_t     Cfg    = IbCfgDefault,
     localparam int unsigned NumPmp = Cfg.PmpRegions,
     localparam int unsigned PmpW   = (NumPmp > 0) ? NumPmp : 1
 ) (
-    input  logic                  clk_i,
-    input  logic                  rst_ni,
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
     // CSR read by the instruction in ME (address decoded here)
-    input  logic [    11:0]       rd_addr_i,
-    output logic                  rd_hit_o,   // rd_addr_i is a PMP CSR
-    output logic [    31:0]       rd_data_o,
+    input  logic          [    11:0]       rd_addr_i,
+    output logic                           rd_hit_o,    // rd_addr_i is a PMP CSR
+    output logic          [    31:0]       rd_data_o,
     // CSR write committed in WB
-    input  logic [    11:0]       wr_addr_i,
-    input  logic                  we_i,
-    input  logic [    31:0]       wdata_i,
+    input  logic          [    11:0]       wr_addr_i,
+    input  logic                           we_i,
+    input  logic          [    31:0]       wdata_i,
     // PMP state
-    output logic [PmpW-1:0][ 7:0] pmp_cfg_o,
-    output logic [PmpW-1:0][31:0] pmp_addr_o
+    output logic          [PmpW-1:0][ 7:0] pmp_cfg_o,
+    output logic          [PmpW-1:0][31:0] pmp_addr_o,
+    output ib_pmp_entry_t [PmpW-1:0]       entry_o      // decoded entries for the checkers
 );
 
   if (NumPmp > 16) begin : g_chk_pmp
@@ -35,6 +38,7 @@ module ib_csr_pmp
   // Configuration byte fields
   localparam int unsigned CfgR = 0;
   localparam int unsigned CfgW = 1;
+  localparam int unsigned CfgX = 2;
   localparam int unsigned CfgALsb = 3;
   localparam int unsigned CfgL = 7;
   localparam logic [1:0] ATor = 2'b01;
@@ -47,6 +51,7 @@ module ib_csr_pmp
 
   logic [PmpW-1:0][ 7:0] cfg_q;
   logic [PmpW-1:0][31:0] addr_q;
+  logic [PmpW-1:0][31:0] care_q;  // NAPOT compare mask of addr_q
 
   // Address decode of the read (rd_) and of the write
   logic                  rd_is_cfg;
@@ -108,6 +113,17 @@ module ib_csr_pmp
     return c;
   endfunction
 
+  // NAPOT compare mask: bit j is compared when some bit below it is zero (the region covers the
+  // trailing ones and the lowest zero bit).
+  function automatic logic [31:0] napot_care(logic [31:0] a);
+    logic [31:0] c;
+    c[0] = 1'b0;
+    for (int unsigned j = 1; j < 32; j++) begin
+      c[j] = c[j-1] || !a[j-1];
+    end
+    return c;
+  endfunction
+
   for (genvar i = 0; i < PmpW; i++) begin : g_entry
     if (i < NumPmp) begin : g_impl
       always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -125,9 +141,30 @@ module ib_csr_pmp
           addr_q[i] <= wdata_i;
         end
       end
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          care_q[i] <= napot_care('0);
+        end else if (we_i && is_addr && (addr_idx == 6'(i)) && !addr_locked[i]) begin
+          care_q[i] <= napot_care(wdata_i);
+        end
+      end
     end else begin : g_none
       assign cfg_q[i]  = '0;
       assign addr_q[i] = '0;
+      assign care_q[i] = '0;
+    end
+
+    // Decoded entry: NA4 compares every bit, NAPOT the registered mask.
+    always_comb begin
+      entry_o[i]      = '0;
+      entry_o[i].lock = cfg_q[i][CfgL];
+      entry_o[i].mode = ib_pmp_mode_e'(cfg_q[i][CfgALsb+:2]);
+      entry_o[i].x    = cfg_q[i][CfgX];
+      entry_o[i].w    = cfg_q[i][CfgW];
+      entry_o[i].r    = cfg_q[i][CfgR];
+      entry_o[i].addr = addr_q[i];
+      entry_o[i].care = (entry_o[i].mode == PMP_NA4) ? '1 : care_q[i];
     end
   end
 
@@ -148,6 +185,8 @@ module ib_csr_pmp
         addr_q[i]
     ));
     assert property (@(posedge clk_i) disable iff (!rst_ni) !(cfg_q[i][CfgW] && !cfg_q[i][CfgR]));
+    // The registered mask always belongs to the stored address.
+    assert property (@(posedge clk_i) disable iff (!rst_ni) care_q[i] == napot_care(addr_q[i]));
   end
   /* verilator lint_on SYNCASYNCNET */
 `endif

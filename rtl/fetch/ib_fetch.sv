@@ -13,40 +13,46 @@
 // the queue, the buffer and F2 are dropped.
 module ib_fetch
   import ib_pkg::*;
+  import ib_isa_pkg::*;
   import ib_fetch_pkg::*;
+  import ib_pmp_pkg::*;
 #(
-    parameter ib_cfg_t Cfg        = IbCfgDefault,
-    parameter type     imem_req_t = ib_pkg::ib_imem_req_t,
-    parameter type     mem_rsp_t  = ib_pkg::ib_mem_rsp_t
+    parameter  ib_cfg_t     Cfg        = IbCfgDefault,
+    parameter  type         imem_req_t = ib_pkg::ib_imem_req_t,
+    parameter  type         mem_rsp_t  = ib_pkg::ib_mem_rsp_t,
+    localparam int unsigned PmpW       = (Cfg.PmpRegions > 0) ? Cfg.PmpRegions : 1
 ) (
     // Clock and reset
-    input  logic                   clk_i,
-    input  logic                   rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
     // Static inputs
-    input  logic            [31:0] boot_addr_i,              // first PC after reset
-    input  logic                   fetch_enable_i,           // requests only while high
+    input logic [31:0] boot_addr_i,  // first PC after reset
+    input logic fetch_enable_i,  // requests only while high
     // Redirects (registered by their producers, one cycle each)
-    input  logic                   commit_redirect_valid_i,
-    input  ib_redirect_t           commit_redirect_i,
-    input  logic                   ex_redirect_valid_i,
-    input  ib_redirect_t           ex_redirect_i,
-    input  logic                   de_redirect_valid_i,
-    input  ib_de_redirect_t        de_redirect_i,
+    input logic commit_redirect_valid_i,
+    input ib_redirect_t commit_redirect_i,
+    input logic ex_redirect_valid_i,
+    input ib_redirect_t ex_redirect_i,
+    input logic de_redirect_valid_i,
+    input ib_de_redirect_t de_redirect_i,
     // Resolution of a control transfer in EX (registered)
-    input  logic                   bp_update_valid_i,
-    input  ib_bp_update_t          bp_update_i,
+    input logic bp_update_valid_i,
+    input ib_bp_update_t bp_update_i,
     // Fetch port
-    output logic                   imem_valid_o,
-    output imem_req_t              imem_req_o,
-    input  logic                   imem_gnt_i,
-    input  logic                   imem_rsp_valid_i,
-    input  mem_rsp_t               imem_rsp_i,
+    output logic imem_valid_o,
+    output imem_req_t imem_req_o,
+    input logic imem_gnt_i,
+    input logic imem_rsp_valid_i,
+    input mem_rsp_t imem_rsp_i,
     // To decode
-    output logic            [ 1:0] fe_valid_o,               // thermometer
-    output ib_finstr_t      [ 1:0] fe_instr_o,               // slot 0 older
-    input  logic            [ 1:0] de_take_i,                // thermometer, subset of fe_valid_o
+    output logic [1:0] fe_valid_o,  // thermometer
+    output ib_finstr_t [1:0] fe_instr_o,  // slot 0 older
+    input logic [1:0] de_take_i,  // thermometer, subset of fe_valid_o
     // Performance event
-    output logic                   icache_miss_o
+    output logic icache_miss_o,
+    // PMP: privilege of the fetch and the decoded entries (checked in F1, applied in F2)
+    input ib_priv_e priv_i,
+    input ib_pmp_entry_t [PmpW-1:0] pmp_entry_i
 );
 
   localparam logic [1:0] MaxOutstanding = 2'd2;
@@ -209,6 +215,37 @@ module ib_fetch
   always_comb begin
     imem_req_o      = '0;
     imem_req_o.addr = {cur_pc[FeHwPcW-1:2], 3'b000};
+    imem_req_o.user = (priv_i == PRIV_U);
+  end
+
+  // PMP check of the requested block in F1, one per 4-byte granule (the PMP granularity); the
+  // result travels with the request (pmp_deny_q beside the request FIFO) and marks the
+  // halfwords of the response in F2. cur_pc comes from registers through the PC select.
+  logic [1:0] f1_pmp_deny;  // granule g of this cycle's block is not executable
+
+  for (genvar g = 0; g < 2; g++) begin : g_pmp
+    logic [PmpW-1:0] match;
+    logic            allow;
+
+    ib_pmp_match #(
+        .Cfg(Cfg)
+    ) u_match (
+        .entry_i(pmp_entry_i),
+        .addr_i ({cur_pc[FeHwPcW-1:2], 1'(g), 2'b00}),
+        .match_o(match)
+    );
+
+    ib_pmp_perm #(
+        .Cfg(Cfg)
+    ) u_perm (
+        .entry_i(pmp_entry_i),
+        .match_i(match),
+        .priv_i (priv_i),
+        .acc_i  (PMP_ACC_X),
+        .allow_o(allow)
+    );
+
+    assign f1_pmp_deny[g] = !allow;
   end
 
   assign rsp_drop = imem_rsp_valid_i && (disc_q != 2'd0);
@@ -291,9 +328,12 @@ module ib_fetch
     end
   end
 
+  logic [1:0] pmp_deny_q[2];  // PMP result of each live outstanding request, per granule
+
   always_ff @(posedge clk_i) begin
     if (fire) begin
-      fifo_q[push_ptr] <= lk_seg;
+      fifo_q[push_ptr]     <= lk_seg;
+      pmp_deny_q[push_ptr] <= f1_pmp_deny;
     end
   end
 
@@ -322,7 +362,7 @@ module ib_fetch
 
   always_comb begin
     for (int unsigned o = 0; o < 4; o++) begin
-      wr_err[o] = imem_rsp_i.err || imem_rsp_i.uncorr[o/2];
+      wr_err[o] = imem_rsp_i.err || imem_rsp_i.uncorr[o/2] || pmp_deny_q[rptr_q][o/2];
     end
   end
 

@@ -14,81 +14,86 @@ module ib_lsu
   import ib_pkg::*;
   import ib_isa_pkg::*;
   import ib_lsu_pkg::*;
+  import ib_pmp_pkg::*;
 #(
-    parameter ib_cfg_t Cfg       = IbCfgDefault,
-    parameter type     tcm_req_t = ib_pkg::ib_tcm_req_t,
-    parameter type     mem_rsp_t = ib_pkg::ib_mem_rsp_t,
-    parameter type     dev_req_t = ib_pkg::ib_dev_req_t,
-    parameter type     dev_rsp_t = ib_pkg::ib_dev_rsp_t
+    parameter  ib_cfg_t     Cfg       = IbCfgDefault,
+    parameter  type         tcm_req_t = ib_pkg::ib_tcm_req_t,
+    parameter  type         mem_rsp_t = ib_pkg::ib_mem_rsp_t,
+    parameter  type         dev_req_t = ib_pkg::ib_dev_req_t,
+    parameter  type         dev_rsp_t = ib_pkg::ib_dev_rsp_t,
+    localparam int unsigned PmpW      = (Cfg.PmpRegions > 0) ? Cfg.PmpRegions : 1
 ) (
-    input  logic                 clk_i,
-    input  logic                 rst_ni,
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
     // EX stage: the memory uop of the pair and its forwarded operands
-    input  logic                 ex_valid_i,
+    input  logic                     ex_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the memory fields of the uop are used here.
-    input  ib_uop_t              ex_uop_i,
+    input  ib_uop_t                  ex_uop_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic          [31:0] ex_rs1_i,
-    input  logic          [31:0] ex_rs2_i,
-    input  logic                 ex_adv_i,
+    input  logic          [    31:0] ex_rs1_i,
+    input  logic          [    31:0] ex_rs2_i,
+    input  logic                     ex_adv_i,
     // ME stage
-    input  logic                 me_valid_i,
-    input  logic                 me_oldest_i,
-    output logic                 me_stall_o,
-    input  logic                 me_adv_i,
+    input  logic                     me_valid_i,
+    input  logic                     me_oldest_i,
+    output logic                     me_stall_o,
+    input  logic                     me_adv_i,
     // WB stage: commit, result and exception of the memory uop
-    input  logic                 wb_valid_i,
-    input  logic                 wb_commit_i,
-    output logic                 wb_exc_o,
-    output ib_exc_cause_e        wb_exc_cause_o,
-    output logic          [31:0] wb_exc_tval_o,
-    output logic          [31:0] wb_result_o,
-    output logic                 wb_noint_o,
+    input  logic                     wb_valid_i,
+    input  logic                     wb_commit_i,
+    output logic                     wb_exc_o,
+    output ib_exc_cause_e            wb_exc_cause_o,
+    output logic          [    31:0] wb_exc_tval_o,
+    output logic          [    31:0] wb_result_o,
+    output logic                     wb_noint_o,
     // WB stage: retirement memory fields
-    output logic                 wb_mem_valid_o,
-    output logic                 wb_mem_we_o,
-    output logic          [31:0] wb_mem_addr_o,
-    output logic          [ 3:0] wb_mem_be_o,
-    output logic          [31:0] wb_mem_wdata_o,
-    output logic          [31:0] wb_mem_rdata_o,
+    output logic                     wb_mem_valid_o,
+    output logic                     wb_mem_we_o,
+    output logic          [    31:0] wb_mem_addr_o,
+    output logic          [     3:0] wb_mem_be_o,
+    output logic          [    31:0] wb_mem_wdata_o,
+    output logic          [    31:0] wb_mem_rdata_o,
     // Flush, reservation clears and store-buffer status
-    input  logic                 flush_i,
-    input  logic                 resv_clear_i,
-    input  logic                 dma_wr_valid_i,
-    input  ib_dma_wr_t           dma_wr_i,
-    output logic                 sb_empty_o,
+    input  logic                     flush_i,
+    input  logic                     resv_clear_i,
+    input  logic                     dma_wr_valid_i,
+    input  ib_dma_wr_t               dma_wr_i,
+    output logic                     sb_empty_o,
     // ITCM data port (loads)
-    output logic                 itcm_valid_o,
-    output tcm_req_t             itcm_req_o,
-    input  logic                 itcm_gnt_i,
-    input  logic                 itcm_rsp_valid_i,
-    input  mem_rsp_t             itcm_rsp_i,
+    output logic                     itcm_valid_o,
+    output tcm_req_t                 itcm_req_o,
+    input  logic                     itcm_gnt_i,
+    input  logic                     itcm_rsp_valid_i,
+    input  mem_rsp_t                 itcm_rsp_i,
     // DTCM data port (loads, LR, AMO, SC)
-    output logic                 dtcm_valid_o,
-    output tcm_req_t             dtcm_req_o,
-    input  logic                 dtcm_gnt_i,
-    input  logic                 dtcm_rsp_valid_i,
-    input  mem_rsp_t             dtcm_rsp_i,
+    output logic                     dtcm_valid_o,
+    output tcm_req_t                 dtcm_req_o,
+    input  logic                     dtcm_gnt_i,
+    input  logic                     dtcm_rsp_valid_i,
+    input  mem_rsp_t                 dtcm_rsp_i,
     // D-cache data port (cacheable loads)
-    output logic                 dc_valid_o,
-    output tcm_req_t             dc_req_o,
-    input  logic                 dc_gnt_i,
-    input  logic                 dc_rsp_valid_i,
-    input  mem_rsp_t             dc_rsp_i,
+    output logic                     dc_valid_o,
+    output tcm_req_t                 dc_req_o,
+    input  logic                     dc_gnt_i,
+    input  logic                     dc_rsp_valid_i,
+    input  mem_rsp_t                 dc_rsp_i,
     // Store-buffer drain port
-    output logic                 drain_valid_o,
-    output tcm_req_t             drain_req_o,
-    input  logic                 drain_gnt_i,
+    output logic                     drain_valid_o,
+    output tcm_req_t                 drain_req_o,
+    input  logic                     drain_gnt_i,
     // Device port
-    output logic                 dev_valid_o,
-    output dev_req_t             dev_req_o,
-    input  logic                 dev_ready_i,
-    input  logic                 dev_rsp_valid_i,
-    input  dev_rsp_t             dev_rsp_i,
+    output logic                     dev_valid_o,
+    output dev_req_t                 dev_req_o,
+    input  logic                     dev_ready_i,
+    input  logic                     dev_rsp_valid_i,
+    input  dev_rsp_t                 dev_rsp_i,
     // Performance events
-    output logic                 perf_sb_full_o,
-    output logic                 perf_dev_wait_o
+    output logic                     perf_sb_full_o,
+    output logic                     perf_dev_wait_o,
+    // PMP: effective privilege of data accesses (mstatus.MPRV/MPP) and the decoded entries
+    input  ib_priv_e                 data_priv_i,
+    input  ib_pmp_entry_t [PmpW-1:0] pmp_entry_i
 );
 
   // Elaboration checks of the memory map fields (TCM fields are checked in ib_lsu_agu).
@@ -162,24 +167,38 @@ module ib_lsu
   // The ME register is loaded when EX advances with a valid memory uop.
   assign ex_load      = ex_valid_i && ex_adv_i && !flush_i;
 
+  // PMP match vector of the address (one comparator level behind the adder), registered into
+  // ME; the priority pick and the permission are in ME (ib_pmp_perm below).
+  logic [PmpW-1:0] ex_pmp_match;
+
+  ib_pmp_match #(
+      .Cfg(Cfg)
+  ) u_pmp_match (
+      .entry_i(pmp_entry_i),
+      .addr_i (ex_addr),
+      .match_o(ex_pmp_match)
+  );
+
   // ---------------------------------------------------------------------------------------------
   // ME register
   // ---------------------------------------------------------------------------------------------
-  logic                 me_vld_q;
-  ib_lsu_kind_e         me_kind_q;
-  ib_mem_op_e           me_op_q;
-  ib_mem_size_e         me_size_q;
-  logic                 me_unsigned_q;
-  ib_amo_op_e           me_amo_op_q;
-  logic          [31:0] me_addr_q;
-  logic          [ 3:0] me_lanes_q;
-  logic          [31:0] me_wdata_q;
-  ib_region_e           me_region_q;
-  logic                 me_exc_q;
-  ib_exc_cause_e        me_cause_q;
-  logic                 me_dma_hit_q;  // a DMA write hit the ME uop's granule (LR)
+  logic                     me_vld_q;
+  ib_lsu_kind_e             me_kind_q;
+  ib_mem_op_e               me_op_q;
+  ib_mem_size_e             me_size_q;
+  logic                     me_unsigned_q;
+  ib_amo_op_e               me_amo_op_q;
+  logic          [    31:0] me_addr_q;
+  logic          [     3:0] me_lanes_q;
+  logic          [    31:0] me_wdata_q;
+  ib_region_e               me_region_q;
+  logic                     me_exc_q;
+  ib_exc_cause_e            me_cause_q;
+  logic                     me_dma_hit_q;  // a DMA write hit the ME uop's granule (LR)
+  logic          [PmpW-1:0] me_pmp_match_q;  // PMP match vector of the address
+  logic                     me_pmp_chk_q;  // the uop is PMP-checked (no earlier exception)
 
-  logic                 me_vld_d;
+  logic                     me_vld_d;
 
   always_comb begin
     me_vld_d = me_vld_q;
@@ -198,19 +217,50 @@ module ib_lsu
 
   always_ff @(posedge clk_i) begin
     if (ex_load) begin
-      me_kind_q     <= ex_kind;
-      me_op_q       <= ex_uop_i.mem_op;
-      me_size_q     <= ex_size;
-      me_unsigned_q <= ex_uop_i.mem_unsigned;
-      me_amo_op_q   <= ex_uop_i.amo_op;
-      me_addr_q     <= ex_addr;
-      me_lanes_q    <= ex_lanes;
-      me_wdata_q    <= ib_lsu_replicate(ex_size, ex_rs2_i);
-      me_region_q   <= ex_region;
-      me_exc_q      <= ex_exc;
-      me_cause_q    <= ex_agu_cause;
+      me_kind_q      <= ex_kind;
+      me_op_q        <= ex_uop_i.mem_op;
+      me_size_q      <= ex_size;
+      me_unsigned_q  <= ex_uop_i.mem_unsigned;
+      me_amo_op_q    <= ex_uop_i.amo_op;
+      me_addr_q      <= ex_addr;
+      me_lanes_q     <= ex_lanes;
+      me_wdata_q     <= ib_lsu_replicate(ex_size, ex_rs2_i);
+      me_region_q    <= ex_region;
+      me_exc_q       <= ex_exc;
+      me_cause_q     <= ex_agu_cause;
+      me_pmp_match_q <= ex_pmp_match;
+      me_pmp_chk_q   <= !ex_uop_i.exc && !ex_exc;
     end
   end
+
+  // ---------------------------------------------------------------------------------------------
+  // ME stage: PMP permission (registered match vector, effective privilege, access type)
+  // ---------------------------------------------------------------------------------------------
+  ib_pmp_acc_e me_pmp_acc;
+  logic        me_pmp_allow;
+  logic        me_pmp_fault;  // denied: no access, the uop completes with an access fault
+
+  always_comb begin
+    unique case (me_op_q)
+      MEM_LOAD, MEM_LR:                            me_pmp_acc = PMP_ACC_R;
+      MEM_STORE, MEM_SC:                           me_pmp_acc = PMP_ACC_W;
+      MEM_AMO:                                     me_pmp_acc = PMP_ACC_RW;
+      MEM_CBO_CLEAN, MEM_CBO_FLUSH, MEM_CBO_INVAL: me_pmp_acc = PMP_ACC_ANY;
+      default:                                     me_pmp_acc = PMP_ACC_NONE;
+    endcase
+  end
+
+  ib_pmp_perm #(
+      .Cfg(Cfg)
+  ) u_pmp_perm (
+      .entry_i(pmp_entry_i),
+      .match_i(me_pmp_match_q),
+      .priv_i (data_priv_i),
+      .acc_i  (me_pmp_acc),
+      .allow_o(me_pmp_allow)
+  );
+
+  assign me_pmp_fault = me_pmp_chk_q && !me_pmp_allow;
 
   // ---------------------------------------------------------------------------------------------
   // ME results toward WB (declarations; driven below)
@@ -293,7 +343,7 @@ module ib_lsu
   ) u_seq (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .live_i          (me_live),
+      .live_i          (me_live && !me_pmp_fault),
       .kind_i          (me_kind_q),
       .oldest_i        (me_oldest_i),
       .sb_empty_i      (sb_empty),
@@ -376,7 +426,7 @@ module ib_lsu
     unique case (me_kind_q)
       LSK_READ:                 me_done = ld_ok;
       LSK_STORE:                me_done = !sb_full;
-      LSK_DEV, LSK_AMO, LSK_SC: me_done = seq_done;
+      LSK_DEV, LSK_AMO, LSK_SC: me_done = seq_done || me_pmp_fault;
       LSK_FENCE:                me_done = sb_empty;
       default:                  me_done = 1'b1;
     endcase
@@ -402,6 +452,7 @@ module ib_lsu
     itcm_valid_o    = ex_itcm_req || me_rd_itcm;
     itcm_req_o      = '0;
     itcm_req_o.addr = me_own_itcm ? me_addr_q : ex_addr;
+    itcm_req_o.user = (data_priv_i == PRIV_U);
   end
 
   always_comb begin
@@ -412,12 +463,14 @@ module ib_lsu
     dtcm_req_o.be    = seq_dtcm_be;
     dtcm_req_o.wdata = seq_dtcm_wdata;
     dtcm_req_o.lock  = seq_dtcm_lock;
+    dtcm_req_o.user  = (data_priv_i == PRIV_U);
   end
 
   always_comb begin
     dc_valid_o    = ex_dc_req || me_rd_dc;
     dc_req_o      = '0;
     dc_req_o.addr = me_own_dc ? me_addr_q : ex_addr;
+    dc_req_o.user = (data_priv_i == PRIV_U);
   end
 
   // Reads granted in this cycle. A TCM read is the ME load's data in the next cycle when it is
@@ -471,6 +524,7 @@ module ib_lsu
     dev_req_o.we    = (me_op_q == MEM_STORE);
     dev_req_o.be    = me_lanes_q;
     dev_req_o.wdata = me_wdata_q;
+    dev_req_o.user  = (data_priv_i == PRIV_U);
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -478,7 +532,8 @@ module ib_lsu
   // ---------------------------------------------------------------------------------------------
   // A store leaving ME enters the buffer unless the speculative entries are freed in this cycle
   // (sb_flush from the WB stage: a flush, or a WB store that does not commit).
-  assign sb_push = me_live && (me_kind_q == LSK_STORE) && me_adv_i && !sb_flush && !sb_full;
+  assign sb_push = me_live && (me_kind_q == LSK_STORE) && me_adv_i && !sb_flush && !sb_full
+                && !me_pmp_fault;
 
   ib_store_buffer #(
       .Cfg(Cfg)
@@ -520,7 +575,13 @@ module ib_lsu
   assign wb_load        = me_live && me_adv_i && !flush_i;
   assign me_is_dev_load = (me_kind_q == LSK_DEV) && (me_op_q != MEM_STORE);
 
-  // Errors found in ME become access faults.
+  // Errors found in ME become access faults; a PMP denial of a load or LR is a load access
+  // fault, of a store, SC, AMO or cache-block operation a store/AMO access fault.
+  ib_exc_cause_e me_pmp_cause;
+
+  assign me_pmp_cause = (me_op_q == MEM_LOAD || me_op_q == MEM_LR) ? EXC_LOAD_ACCESS
+                                                                    : EXC_STORE_ACCESS;
+
   always_comb begin
     unique case (me_kind_q)
       LSK_READ:         me_err = ld_err;
@@ -532,8 +593,8 @@ module ib_lsu
 
   assign me_rdata     = (me_kind_q == LSK_READ) ? ld_word : seq_rdata;
   assign me_wdata     = (me_kind_q == LSK_AMO) ? seq_amo_new : me_wdata_q;
-  assign me_exc_all   = me_exc_q || me_err;
-  assign me_exc_cause = me_exc_q ? me_cause_q : me_err_cause;
+  assign me_exc_all   = me_exc_q || me_pmp_fault || me_err;
+  assign me_exc_cause = me_exc_q ? me_cause_q : me_pmp_fault ? me_pmp_cause : me_err_cause;
   assign me_dma_hit   = me_dma_hit_q || resv_me_dma_hit;
 
   ib_lsu_wb #(
