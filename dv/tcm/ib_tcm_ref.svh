@@ -10,7 +10,10 @@
 //   - applies the granted accesses to its memory model and logs the AXI slave's grants for the
 //     AXI master's checks;
 //   - measures request waits and checks the configured bounds;
-//   - injects single- and double-bit errors into idle words through the harness's back door.
+//   - injects single- and double-bit errors into idle words through the harness's back door;
+//   - models the write-back register of each bank (ECC recovery: loaded from a read's corrected
+//     halves, granted below the AXI slave, cancelled by a write to its word) and the error
+//     injection port (carrier write, flipped half, done pulse).
 class ib_tcm_ref;
 
   localparam int unsigned NumPorts = 5;
@@ -19,6 +22,7 @@ class ib_tcm_ref;
   localparam int unsigned PDrain = 2;
   localparam int unsigned PAxi = 3;
   localparam int unsigned PScrub = 4;
+  localparam int WinFix = -2;  // winner code of a bank's write-back
 
   // Error event expected from one half.
   typedef struct {
@@ -50,6 +54,18 @@ class ib_tcm_ref;
   bit hold[2];
   bit turn[2];  // set: the drain is served when both starve
   int unsigned starve_limit;
+  // Write-back register per bank, and the corrected read of the last cycle per bank.
+  bit fix_valid[2];
+  int unsigned fix_word[2];
+  bit [1:0] fix_half[2];
+  bit [63:0] fix_data[2];
+  bit cand_valid[2];
+  int unsigned cand_word[2];
+  bit [1:0] cand_half[2];
+  bit [63:0] cand_data[2];
+  // Error injection port: used until the arm falls; done pulse expected in the next cycle.
+  bit inj_used;
+  bit exp_inj_done;
   // Expectations for the next cycle and the one after.
   bit exp_rsp[NumPorts];
   bit exp_rsp_known[NumPorts];
@@ -97,6 +113,11 @@ class ib_tcm_ref;
   int unsigned injected_single;
   int unsigned injected_double;
   int unsigned cycles;
+  int unsigned fix_loads;  // write-back registers loaded
+  int unsigned fix_writes;  // write-backs granted
+  int unsigned fix_cancels;  // write-backs cancelled by a newer write
+  int unsigned fix_skipped;  // corrected reads not queued (register full or word written)
+  int unsigned inj_applied;  // injections through the port
   string history[$];  // last cycles, printed on a failure
   string last_axi_write;  // the last AXI write granted, for messages
 
@@ -143,6 +164,12 @@ class ib_tcm_ref;
       wait_cnt[p] = 0;
     end
     exp_wr_err = 1'b0;
+    foreach (fix_valid[b]) begin
+      fix_valid[b]  = 1'b0;
+      cand_valid[b] = 1'b0;
+    end
+    inj_used     = 1'b0;
+    exp_inj_done = 1'b0;
     ev_due_next.delete();
     ev_due_now.delete();
     ev_skip_next = 1'b0;
@@ -204,21 +231,28 @@ class ib_tcm_ref;
   // Per-cycle check
   // ---------------------------------------------------------------------------------------------
   task step();
-    bit                  req            [NumPorts];
-    bit                  bank_of        [NumPorts];
-    bit                  exp_gnt        [NumPorts];
-    int                  winner         [       2];
-    bit                  starve_grant   [       2];
-    bit                  lock_before    [       2];
-    bit                  busy_n         [       2];
-    bit                  lock_n         [       2];
-    bit                  core_a_granted;
-    bit                  next_rsp       [NumPorts];
-    bit                  next_rsp_known [NumPorts];
-    ib_pkg::ib_mem_rsp_t next_rsp_val   [NumPorts];
-    bit                  next_wr_err;
-    event_t              ev_new         [       $];
-    bit                  ev_skip_new;
+    bit req[NumPorts];
+    bit bank_of[NumPorts];
+    bit exp_gnt[NumPorts];
+    int winner[2];
+    bit starve_grant[2];
+    bit lock_before[2];
+    bit busy_n[2];
+    bit lock_n[2];
+    bit core_a_granted;
+    bit next_rsp[NumPorts];
+    bit next_rsp_known[NumPorts];
+    ib_pkg::ib_mem_rsp_t next_rsp_val[NumPorts];
+    bit next_wr_err;
+    event_t ev_new[$];
+    bit ev_skip_new;
+    bit wr_bank[2];  // a write (not the write-back) is granted
+    int unsigned wr_bank_word[2];  // its word
+    bit new_cand[2];  // corrected read of this cycle
+    int unsigned new_word[2];
+    bit [1:0] new_half[2];
+    bit [63:0] new_data[2];
+    int inj_bank;  // bank of the injection carrier, -1 none
 
     cycles++;
     if (!verr.rst_n) begin
@@ -276,6 +310,9 @@ class ib_tcm_ref;
         if (r.uncorr != 0) uncorr_seen++;
       end
     end
+    if (verr.inject_done !== exp_inj_done) begin
+      fail($sformatf("inject_done_o %b, expected %b", verr.inject_done, exp_inj_done));
+    end
     if (vport[PAxi].wr_err !== exp_wr_err) begin
       fail($sformatf(
            "axi_wr_err_o %b, expected %b (%s)", vport[PAxi].wr_err, exp_wr_err, last_axi_write));
@@ -320,14 +357,20 @@ class ib_tcm_ref;
           if (axi_starves && drain_starves) turn_wins++;
         end
       end else begin
+        // Rule 4: core B, core A, drain, AXI slave, write-back, scrubber.
         for (int unsigned k = 0; k < NumPorts; k++) begin
           int unsigned p;
           p = prio_port(k);
+          if (p == PScrub && fix_valid[b]) begin
+            winner[b] = WinFix;
+            break;
+          end
           if (req[p] && bank_of[p] == b) begin
             winner[b] = p;
             break;
           end
         end
+        if (winner[b] == -1 && fix_valid[b]) winner[b] = WinFix;
       end
       if (winner[b] >= 0) exp_gnt[winner[b]] = 1'b1;
     end
@@ -421,6 +464,23 @@ class ib_tcm_ref;
     core_a_granted = 1'b0;
     busy_n         = '{1'b0, 1'b0};
     lock_n         = lock;
+    wr_bank        = '{1'b0, 1'b0};
+    wr_bank_word   = '{0, 0};
+    new_cand       = '{1'b0, 1'b0};
+    new_half       = '{2'b00, 2'b00};
+    new_data       = '{64'd0, 64'd0};
+    new_word       = '{0, 0};
+    // Injection carrier: a write with a byte enabled by core A, core B, the drain or the AXI
+    // slave; bank 0 first.
+    inj_bank       = -1;
+    if (verr.inject_arm === 1'b1 && !inj_used) begin
+      for (int b = 1; b >= 0; b--) begin
+        if (winner[b] >= 0 && winner[b] != PScrub && vport[winner[b]].req.we
+            && vport[winner[b]].req.be != '0) begin
+          inj_bank = b;
+        end
+      end
+    end
     for (int unsigned p = 0; p < NumPorts; p++) begin
       ib_pkg::ib_tcm_req_t            r;
       int unsigned                    word;
@@ -460,6 +520,15 @@ class ib_tcm_ref;
           log.rd.push_back(g);
         end
         if (p == PCoreA && r.lock) locked_reads++;
+        // A corrected half is a write-back candidate for the next cycle.
+        for (int unsigned h = 0; h < 2; h++) begin
+          if (res[h].known && res[h].errs == 1) begin
+            new_cand[bank_of[p]]           = 1'b1;
+            new_word[bank_of[p]]           = word;
+            new_half[bank_of[p]][h]        = 1'b1;
+            new_data[bank_of[p]][32*h+:32] = data[32*h+:32];
+          end
+        end
         for (int unsigned h = 0; h < 2; h++) begin
           if (!res[h].known) ev_skip_new = 1'b1;
           else if (res[h].errs > 0) begin
@@ -471,7 +540,16 @@ class ib_tcm_ref;
       end else begin
         bit rmw;
         bit dropped;
+        wr_bank[bank_of[p]]      = 1'b1;
+        wr_bank_word[bank_of[p]] = word;
         mem.write(word, r.be, r.wdata, res);
+        // Injected flips go into the lowest half written, unless its merge was dropped.
+        if (inj_bank == int'(bank_of[p])) begin
+          int unsigned hs;
+          hs = (r.be[3:0] != 4'h0) ? 0 : 1;
+          if (!res[hs].dropped && mem.is_known(word, hs)) mem.inject(word, hs, verr.inject_mask);
+          inj_applied++;
+        end
         rmw     = 1'b0;
         dropped = 1'b0;
         for (int unsigned h = 0; h < 2; h++) begin
@@ -518,6 +596,41 @@ class ib_tcm_ref;
         end
       end
     end
+
+    // Write-back registers: a granted write-back writes its halves; a write of another requester
+    // to its word cancels it; an empty register takes the corrected read of the last cycle
+    // unless its word is written in this cycle.
+    for (int unsigned b = 0; b < 2; b++) begin
+      if (fix_valid[b]) begin
+        if (winner[b] == WinFix) begin
+          ib_tcm_mem_model::half_result_t fres[2];
+          mem.write(fix_word[b], {{4{fix_half[b][1]}}, {4{fix_half[b][0]}}}, fix_data[b], fres);
+          words_now[fix_word[b]] = 1'b1;
+          fix_valid[b]           = 1'b0;
+          fix_writes++;
+        end else if (wr_bank[b] && wr_bank_word[b] == fix_word[b]) begin
+          fix_valid[b] = 1'b0;
+          fix_cancels++;
+        end
+        if (cand_valid[b]) fix_skipped++;
+      end else if (cand_valid[b]) begin
+        if (wr_bank[b] && wr_bank_word[b] == cand_word[b]) begin
+          fix_skipped++;
+        end else begin
+          fix_valid[b] = 1'b1;
+          fix_word[b]  = cand_word[b];
+          fix_half[b]  = cand_half[b];
+          fix_data[b]  = cand_data[b];
+          fix_loads++;
+        end
+      end
+    end
+    cand_valid   = new_cand;
+    cand_word    = new_word;
+    cand_half    = new_half;
+    cand_data    = new_data;
+    exp_inj_done = (inj_bank >= 0);
+    inj_used     = (verr.inject_arm === 1'b1) && (inj_used || (inj_bank >= 0));
 
     // 5. Next registered state.
     if (core_a_granted) begin

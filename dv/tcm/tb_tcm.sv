@@ -12,7 +12,12 @@
 //   4. core DTCM waits under continuous DMA and drain traffic (core A bound: three cycles; AXI and
 //      drain: starvation limit + 6);
 //   5. AXI and drain progress under saturating core traffic (bound: starvation limit + 6 unlocked
-//      cycles; DTCM core A: three cycles).
+//      cycles; DTCM core A: three cycles);
+//   6. error injection through the injection port: one- and two-bit flips carried by core,
+//      drain and AXI writes (full and merged halves), read back; an arm held after its done
+//      pulse flips nothing more.
+// Throughout, the reference models the write-back of every corrected read (ECC recovery) and
+// the corrected words are read back clean.
 // Configuration: ib_pkg::IbCfgDefault (define IB_CFG_CHANNEL for the channel configuration).
 `include "ib_axi_typedef.svh"
 
@@ -199,7 +204,10 @@ module tb_tcm;
       .starve_limit_i    (starve_limit),
       .err_valid_o       (ierr.err_valid),
       .err_o             (ierr.err),
-      .err_lost_o        (ierr.err_lost)
+      .err_lost_o        (ierr.err_lost),
+      .inject_arm_i      (ierr.inject_arm),
+      .inject_mask_i     (ierr.inject_mask),
+      .inject_done_o     (ierr.inject_done)
   );
 
   ib_tcm_ctrl #(
@@ -237,7 +245,10 @@ module tb_tcm;
       .starve_limit_i    (starve_limit),
       .err_valid_o       (derr.err_valid),
       .err_o             (derr.err),
-      .err_lost_o        (derr.err_lost)
+      .err_lost_o        (derr.err_lost),
+      .inject_arm_i      (derr.inject_arm),
+      .inject_mask_i     (derr.inject_mask),
+      .inject_done_o     (derr.inject_done)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -707,6 +718,60 @@ module tb_tcm;
     end
   endtask
 
+  // Error injection port: arm with a one- or two-bit mask, let a directed write carry it, keep
+  // the arm a few cycles after the done pulse, then read the word back (the reference applies
+  // the flips to its model and checks the responses and events).
+  task automatic phase_inject(int unsigned n);
+    traffic_off();
+    wait_quiet();
+    for (int unsigned k = 0; k < n; k++) begin
+      ib_tcm_ref                   t;
+      virtual ib_tcm_err_if        e;
+      int unsigned                 rqi;
+      int unsigned                 w;
+      int unsigned                 b0;
+      int unsigned                 b1;
+      bit                   [38:0] mask;
+      bit                   [ 7:0] be;
+      int unsigned                 guard;
+      t = (k % 2 == 0) ? ref_d : ref_i;
+      if (k % 2 == 0) e = derr;
+      else e = ierr;
+      rqi = (k % 2 == 0) ? ((k % 4 == 0) ? RqDA : RqDD) : ((k % 4 == 1) ? RqID : RqIB);
+      // The upper half of each TCM: the core and drain write window.
+      w   = t.mem.words / 2 + $urandom_range(t.mem.words / 2 - 1);
+      b0  = $urandom_range(38);
+      do b1 = $urandom_range(38); while (b1 == b0);
+      mask = 39'd1 << b0;
+      if (k % 3 == 2) mask |= 39'd1 << b1;
+      // Full word, one full half, or a partial half (merged in the second cycle).
+      case (k % 5)
+        0:       be = 8'hff;
+        1:       be = 8'hf0;
+        2:       be = 8'h0f;
+        3:       be = 8'h06;
+        default: be = 8'h30;
+      endcase
+      @(posedge clk);
+      #1;
+      e.inject_mask = mask;
+      e.inject_arm  = 1'b1;
+      rq[rqi].directed.push_back(mk_req(t.base + 8 * w, 1'b1, be, 1'b0));
+      guard = 0;
+      while (e.inject_done !== 1'b1) begin
+        @(posedge clk);
+        guard++;
+        if (guard > 1000) tb_fail(Name, "injection not applied");
+      end
+      repeat (3) @(posedge clk);
+      #1;
+      e.inject_arm = 1'b0;
+      wait_quiet();
+      rq[(k%2==0)?RqDA : RqIB].directed.push_back(mk_req(t.base + 8 * w, 1'b0, 8'h00, 1'b0));
+      wait_quiet();
+    end
+  endtask
+
   task automatic require(bit cond, string what);
     if (!cond) tb_fail(Name, {"not exercised: ", what});
   endtask
@@ -715,16 +780,20 @@ module tb_tcm;
     int unsigned           random_cycles;
     virtual ib_tcm_port_if ivp           [5];
     virtual ib_tcm_port_if dvp           [5];
-    rst_n         = 1'b0;
-    starve_limit  = Cfg.TcmStarveReset;
-    bd_req        = 1'b0;
-    bd_ack        = 1'b0;
-    axi_traffic   = 1'b0;
-    resets_done   = 0;
-    random_cycles = (Cfg.DtcmBytes > 16384) ? 30000 : 20000;
-    code          = new();
-    glog          = new();
-    amem          = new();
+    rst_n            = 1'b0;
+    starve_limit     = Cfg.TcmStarveReset;
+    ierr.inject_arm  = 1'b0;
+    ierr.inject_mask = '0;
+    derr.inject_arm  = 1'b0;
+    derr.inject_mask = '0;
+    bd_req           = 1'b0;
+    bd_ack           = 1'b0;
+    axi_traffic      = 1'b0;
+    resets_done      = 0;
+    random_cycles    = (Cfg.DtcmBytes > 16384) ? 30000 : 20000;
+    code             = new();
+    glog             = new();
+    amem             = new();
     glog.clear();
     ref_i = new("ITCM", 0, ib_pkg::ESRC_ITCM, Cfg.ItcmBase, Cfg.ItcmBytes, code, glog);
     ref_d = new("DTCM", 1, ib_pkg::ESRC_DTCM, Cfg.DtcmBase, Cfg.DtcmBytes, code, glog);
@@ -788,6 +857,7 @@ module tb_tcm;
     phase_dma_throughput(4352, 255);
     phase_core_wait(8000);
     phase_axi_progress(8000);
+    phase_inject(40);
 
     $display("tcm: ITCM grants A %0d B %0d drain %0d AXI %0d scrub %0d, RMW %0d, starve wins %0d",
              ref_i.grants[0], ref_i.grants[1], ref_i.grants[2], ref_i.grants[3], ref_i.grants[4],
@@ -808,6 +878,12 @@ module tb_tcm;
     $write("SLVERR %0d, DECERR %0d, AXI-model bytes checked %0d, W before AW %0d, resets ",
            master.slverr_seen, master.decerr_seen, amem.bytes_checked, master.w_before_aw);
     $display("%0d", resets_done);
+    $display("tcm: write-backs loaded %0d, written %0d, cancelled %0d, not queued %0d; %s %0d",
+             ref_i.fix_loads + ref_d.fix_loads, ref_i.fix_writes + ref_d.fix_writes,
+             ref_i.fix_cancels + ref_d.fix_cancels, ref_i.fix_skipped + ref_d.fix_skipped,
+             "injections through the port", ref_i.inj_applied + ref_d.inj_applied);
+    require(ref_i.fix_writes + ref_d.fix_writes > 0, "write-back of a corrected read");
+    require(ref_i.inj_applied + ref_d.inj_applied >= 40, "injection through the port");
     require(ref_i.starve_wins + ref_d.starve_wins > 0, "starvation win");
     require(ref_i.starve_wins_drain + ref_d.starve_wins_drain > 0, "drain starvation win");
     require(ref_i.turn_wins + ref_d.turn_wins > 0, "starvation grant with both starving");

@@ -15,23 +15,25 @@ module ib_tcm_bank
     localparam int unsigned RowW = $clog2(Rows)
 ) (
     // Clock and reset
-    input  logic                             clk_i,        // clock
-    input  logic                             rst_ni,       // asynchronous reset, active low
+    input logic clk_i,  // clock
+    input logic rst_ni,  // asynchronous reset, active low
     // Access granted in this cycle
-    input  logic                             acc_valid_i,  // an access to this bank
-    input  logic                             acc_we_i,     // write (1) or read (0)
-    input  logic [    RowW-1:0]              acc_row_i,    // row (word address within the bank)
-    input  logic [IbTcmBeW-1:0]              acc_be_i,     // byte enables of the 64-bit word
-    input  logic [  IbTcmW-1:0]              acc_wdata_i,  // write data
+    input logic acc_valid_i,  // an access to this bank
+    input logic acc_we_i,  // write (1) or read (0)
+    input logic [RowW-1:0] acc_row_i,  // row (word address within the bank)
+    input logic [IbTcmBeW-1:0] acc_be_i,  // byte enables of the 64-bit word
+    input logic [IbTcmW-1:0] acc_wdata_i,  // write data
+    input logic [IbEccWordW-1:0] acc_flip_i,  // bits inverted in the first half
+                                              // written (error injection)
     // Read-modify-write second cycle
-    output logic                             busy_o,       // second cycle of a read-modify-write
-    output logic [         1:0]              rmw_drop_o,   // with busy_o: half not written
+    output logic busy_o,  // second cycle of a read-modify-write
+    output logic [1:0] rmw_drop_o,  // with busy_o: half not written
     // Read data of the halves read in the previous cycle
-    output logic [         1:0]              rd_valid_o,   // half h was read in the previous cycle
-    output logic [  IbTcmW-1:0]              rd_data_o,    // corrected data
-    output logic [         1:0]              rd_single_o,  // single-bit error corrected
-    output logic [         1:0]              rd_double_o,  // uncorrectable error
-    output logic [         1:0][IbSyndW-1:0] rd_synd_o     // syndrome per half
+    output logic [1:0] rd_valid_o,  // half h was read in the previous cycle
+    output logic [IbTcmW-1:0] rd_data_o,  // corrected data
+    output logic [1:0] rd_single_o,  // single-bit error corrected
+    output logic [1:0] rd_double_o,  // uncorrectable error
+    output logic [1:0][IbSyndW-1:0] rd_synd_o  // syndrome per half
 );
 
   // The bank has no configurable field (its size comes from the controller): Cfg is taken for
@@ -46,15 +48,17 @@ module ib_tcm_bank
     $error("ib_tcm_bank: Rows %0d must be a power of two of at least 2", Rows);
   end
 
-  logic                busy_q;  // in the second cycle of a read-modify-write
-  logic [         1:0] rd_valid_q;  // half read in the previous cycle
-  logic [    RowW-1:0] rmw_row_q;  // row of the read-modify-write
-  logic [IbTcmBeW-1:0] rmw_be_q;  // its byte enables
-  logic [  IbTcmW-1:0] rmw_wdata_q;  // its write data
-  logic [         1:0] full_half;  // write covers all four bytes of the half
-  logic [         1:0] part_half;  // write covers some, not all, bytes of the half
-  logic                rmw_start;  // granted write with a partial half
-  logic [         1:0] rd_valid_d;
+  logic                           busy_q;  // in the second cycle of a read-modify-write
+  logic [         1:0]            rd_valid_q;  // half read in the previous cycle
+  logic [    RowW-1:0]            rmw_row_q;  // row of the read-modify-write
+  logic [IbTcmBeW-1:0]            rmw_be_q;  // its byte enables
+  logic [  IbTcmW-1:0]            rmw_wdata_q;  // its write data
+  logic [         1:0][CodeW-1:0] rmw_flip_q;  // its injected flips per partial half
+  logic                           flip_half;  // half that takes acc_flip_i: the lowest one written
+  logic [         1:0]            full_half;  // write covers all four bytes of the half
+  logic [         1:0]            part_half;  // write covers some, not all, bytes of the half
+  logic                           rmw_start;  // granted write with a partial half
+  logic [         1:0]            rd_valid_d;
 
   always_comb begin
     for (int unsigned h = 0; h < 2; h++) begin
@@ -64,6 +68,7 @@ module ib_tcm_bank
   end
 
   assign rmw_start = acc_valid_i && acc_we_i && (|part_half);
+  assign flip_half = !(|acc_be_i[3:0]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -90,12 +95,17 @@ module ib_tcm_bank
       rmw_row_q   <= acc_row_i;
       rmw_be_q    <= acc_be_i;
       rmw_wdata_q <= acc_wdata_i;
+      for (int unsigned h = 0; h < 2; h++) begin
+        rmw_flip_q[h] <= (part_half[h] && (flip_half == 1'(h))) ? acc_flip_i : '0;
+      end
     end
   end
 
   for (genvar h = 0; h < 2; h++) begin : g_half
     logic [  CodeW-1:0] ram_rdata;
     logic [  CodeW-1:0] ram_wdata;
+    logic [  CodeW-1:0] enc_code;  // encoded data before the injected flips
+    logic [  CodeW-1:0] flip;  // injected flips of this write
     logic [       31:0] dec_data;  // corrected old data
     logic [IbSyndW-1:0] dec_synd;
     logic               dec_single;
@@ -130,8 +140,12 @@ module ib_tcm_bank
 
     ib_secded_enc u_enc (
         .data_i(enc_data),
-        .code_o(ram_wdata)
+        .code_o(enc_code)
     );
+
+    // A full half takes its flips in t, a merged half in t+1 (registered with the merge).
+    assign flip      = busy_q ? rmw_flip_q[h] : ((flip_half == 1'(h)) ? acc_flip_i : '0);
+    assign ram_wdata = enc_code ^ flip;
 
     ib_ram_sp #(
         .Depth(Rows),

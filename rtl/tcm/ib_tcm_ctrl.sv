@@ -1,15 +1,16 @@
 // ib_tcm_ctrl: one tightly coupled memory (instanced as ITCM and DTCM): two banks interleaved on
 // 64-bit words (bank = addr[3]), SECDED (39,32) per 32-bit half, read-modify-write of partial
-// halves, per-bank arbitration of five requesters with lock and starvation counters for the AXI
-// slave and the store-buffer drain.
+// halves, per-bank arbitration of five requesters and a write-back register per bank, with lock
+// and starvation counters for the AXI slave and the store-buffer drain; error injection.
 // Handshakes: valid/gnt per requester; the grant is combinational from valid, addr[3] and
 // registered bank state (busy, lock, starve, hold, turn). Priority per bank: core B, core A,
-// drain, AXI, scrubber; a locked bank grants only core A; a starving AXI or drain request wins
-// its bank (the two alternate when both starve), except that in the first free cycle after such
-// a win a core request goes first.
+// drain, AXI, write-back of a corrected read, scrubber; a locked bank grants only core A; a
+// starving AXI or drain request wins its bank (the two alternate when both starve), except that
+// in the first free cycle after such a win a core request goes first.
 // Latency: a read granted in t answers in t+1 (rsp_valid, corrected data, corr/uncorr per half);
 // a full-half write is written in t; a partial half in t+1 (bank busy in t+1); axi_wr_err_o in
-// t+1; error events are registered and appear in t+2 (one per cycle, err_lost_o for the rest).
+// t+1; error events are registered and appear in t+2 (one per cycle, err_lost_o for the rest);
+// a corrected half is queued for write-back at the end of t+1; inject_done_o in t+1.
 // Specification: chapter "TCM controller and AXI4 slave port".
 module ib_tcm_ctrl
   import ib_pkg::*;
@@ -29,43 +30,47 @@ module ib_tcm_ctrl
     localparam int unsigned        LostW      = $bits(Cfg.TcmStarveReset)
 ) (
     // Clock and reset
-    input  logic                      clk_i,               // clock
-    input  logic                      rst_ni,              // asynchronous reset, active low
+    input logic clk_i,  // clock
+    input logic rst_ni,  // asynchronous reset, active low
     // Core primary port (fetch for ITCM, data for DTCM)
-    input  logic                      core_a_valid_i,      // request
-    input  tcm_req_t                  core_a_req_i,        // address, we, byte enables, data, lock
-    output logic                      core_a_gnt_o,        // granted in this cycle
-    output logic                      core_a_rsp_valid_o,  // read response (cycle after the grant)
-    output mem_rsp_t                  core_a_rsp_o,        // corrected data and error flags
+    input logic core_a_valid_i,  // request
+    input tcm_req_t core_a_req_i,  // address, we, byte enables, data, lock
+    output logic core_a_gnt_o,  // granted in this cycle
+    output logic core_a_rsp_valid_o,  // read response (cycle after the grant)
+    output mem_rsp_t core_a_rsp_o,  // corrected data and error flags
     // Core secondary port (data loads into ITCM), wins over port A
-    input  logic                      core_b_valid_i,      // request
-    input  tcm_req_t                  core_b_req_i,        // request payload
-    output logic                      core_b_gnt_o,        // granted in this cycle
-    output logic                      core_b_rsp_valid_o,  // read response
-    output mem_rsp_t                  core_b_rsp_o,        // corrected data and error flags
+    input logic core_b_valid_i,  // request
+    input tcm_req_t core_b_req_i,  // request payload
+    output logic core_b_gnt_o,  // granted in this cycle
+    output logic core_b_rsp_valid_o,  // read response
+    output mem_rsp_t core_b_rsp_o,  // corrected data and error flags
     // Store-buffer drain (writes only)
-    input  logic                      drain_valid_i,       // request
-    input  tcm_req_t                  drain_req_i,         // request payload
-    output logic                      drain_gnt_o,         // granted in this cycle
+    input logic drain_valid_i,  // request
+    input tcm_req_t drain_req_i,  // request payload
+    output logic drain_gnt_o,  // granted in this cycle
     // AXI slave
-    input  logic                      axi_valid_i,         // request
-    input  tcm_req_t                  axi_req_i,           // request payload
-    output logic                      axi_gnt_o,           // granted in this cycle
-    output logic                      axi_rsp_valid_o,     // read response
-    output mem_rsp_t                  axi_rsp_o,           // corrected data and error flags
-    output logic                      axi_wr_err_o,        // after a write grant: half not merged
+    input logic axi_valid_i,  // request
+    input tcm_req_t axi_req_i,  // request payload
+    output logic axi_gnt_o,  // granted in this cycle
+    output logic axi_rsp_valid_o,  // read response
+    output mem_rsp_t axi_rsp_o,  // corrected data and error flags
+    output logic axi_wr_err_o,  // after a write grant: half not merged
     // Scrubber
-    input  logic                      scrub_valid_i,       // request
-    input  tcm_req_t                  scrub_req_i,         // request payload
-    output logic                      scrub_gnt_o,         // granted in this cycle
-    output logic                      scrub_rsp_valid_o,   // read response
-    output mem_rsp_t                  scrub_rsp_o,         // corrected data and error flags
+    input logic scrub_valid_i,  // request
+    input tcm_req_t scrub_req_i,  // request payload
+    output logic scrub_gnt_o,  // granted in this cycle
+    output logic scrub_rsp_valid_o,  // read response
+    output mem_rsp_t scrub_rsp_o,  // corrected data and error flags
     // Configuration
-    input  logic          [LostW-1:0] starve_limit_i,      // lost cycles before AXI/drain wins
+    input logic [LostW-1:0] starve_limit_i,  // lost cycles before AXI/drain wins
     // Error events toward the fault collector
-    output logic                      err_valid_o,         // an event (registered)
-    output ib_err_event_t             err_o,               // source, class, requester, address
-    output logic                      err_lost_o           // more events this cycle, not reported
+    output logic err_valid_o,  // an event (registered)
+    output ib_err_event_t err_o,  // source, class, requester, address
+    output logic err_lost_o,  // more events this cycle, not reported
+    // Error injection (fault collector): flip bits of the next written code word
+    input logic inject_arm_i,  // armed until inject_done_o
+    input logic [IbEccWordW-1:0] inject_mask_i,  // bits inverted (check bits 38:32)
+    output logic inject_done_o  // applied (one cycle, t+1)
 );
 
   // Requester indices in priority order (index 0 wins).
@@ -73,19 +78,24 @@ module ib_tcm_ctrl
   localparam int unsigned ReqCoreA = 1;
   localparam int unsigned ReqDrain = 2;
   localparam int unsigned ReqAxi = 3;
-  localparam int unsigned ReqScrub = 4;
-  localparam int unsigned NumReq = 5;
+  localparam int unsigned ReqFix0 = 4;  // write-back of a corrected read, bank 0
+  localparam int unsigned ReqFix1 = 5;  // ... bank 1
+  localparam int unsigned ReqScrub = 6;
+  localparam int unsigned NumReq = 7;
   localparam int unsigned NumBanks = 2;
   localparam int unsigned BankBit = 3;  // address bit that selects the bank (2:0 the byte)
   localparam int unsigned RowLsb = BankBit + 1;  // lowest row address bit
   localparam int unsigned NumCand = 4;  // error candidates per cycle: bank x half
 
-  // Requester code of each index, for the error events.
+  // Requester code of each index, for the error events. The write-backs only write full halves
+  // (no read, no event); they carry the scrubber's code.
   localparam ib_err_req_e ReqCode[NumReq] = '{
       EREQ_CORE_B,
       EREQ_CORE_A,
       EREQ_DRAIN,
       EREQ_AXI,
+      EREQ_SCRUB,
+      EREQ_SCRUB,
       EREQ_SCRUB
   };
 
@@ -120,6 +130,32 @@ module ib_tcm_ctrl
   assign req[ReqDrain]       = drain_req_i;
   assign req[ReqAxi]         = axi_req_i;
   assign req[ReqScrub]       = scrub_req_i;
+
+  // Write-back registers (one per bank, ECC recovery below): a full-half write of the corrected
+  // halves of a read, requested while valid, from registers only.
+  logic [NumBanks-1:0]             fix_valid_q;
+  logic [NumBanks-1:0][  RowW-1:0] fix_row_q;
+  logic [NumBanks-1:0][       1:0] fix_half_q;
+  logic [NumBanks-1:0][IbTcmW-1:0] fix_data_q;
+
+  // Write-back request of bank b (fixed bank address bit, full halves only).
+  function automatic tcm_req_t fix_req(logic b, logic [RowW-1:0] row, logic [1:0] half,
+                                       logic [IbTcmW-1:0] data);
+    tcm_req_t r;
+    r                    = '0;
+    r.addr               = BaseAddr;
+    r.addr[RowLsb+:RowW] = row;
+    r.addr[BankBit]      = b;
+    r.we                 = 1'b1;
+    r.be                 = {{4{half[1]}}, {4{half[0]}}};
+    r.wdata              = data;
+    return r;
+  endfunction
+
+  assign req_valid[ReqFix0] = fix_valid_q[0];
+  assign req_valid[ReqFix1] = fix_valid_q[1];
+  assign req[ReqFix0]       = fix_req(1'b0, fix_row_q[0], fix_half_q[0], fix_data_q[0]);
+  assign req[ReqFix1]       = fix_req(1'b1, fix_row_q[1], fix_half_q[1], fix_data_q[1]);
 
   always_comb begin
     for (int unsigned r = 0; r < NumReq; r++) begin
@@ -203,6 +239,7 @@ module ib_tcm_ctrl
   assign gnt          = bank_gnt[0] | bank_gnt[1];
   assign core_a_gnt_o = gnt[ReqCoreA];
   assign core_b_gnt_o = gnt[ReqCoreB];
+  // gnt[ReqFix0], gnt[ReqFix1]: used by the write-back registers.
   assign drain_gnt_o  = gnt[ReqDrain];
   assign axi_gnt_o    = gnt[ReqAxi];
   assign scrub_gnt_o  = gnt[ReqScrub];
@@ -294,6 +331,7 @@ module ib_tcm_ctrl
   logic [NumBanks-1:0][1:0] rd_double;  // uncorrectable error per half
   logic [NumBanks-1:0][1:0] rmw_drop;  // merge of the half dropped
   logic [NumBanks-1:0][31:BankBit] acc_addr_q;  // word address of the last access
+  logic [NumBanks-1:0][IbEccWordW-1:0] acc_flip;  // injected bit flips of the access
 
   logic [NumBanks-1:0][1:0][IbSyndW-1:0] rd_synd;  // syndrome per half
 
@@ -319,6 +357,7 @@ module ib_tcm_ctrl
         .acc_row_i  (acc[b].addr[RowLsb+:RowW]),
         .acc_be_i   (acc[b].be),
         .acc_wdata_i(acc[b].wdata),
+        .acc_flip_i (acc_flip[b]),
         .busy_o     (busy[b]),
         .rmw_drop_o (rmw_drop[b]),
         .rd_valid_o (rd_valid[b]),
@@ -340,6 +379,87 @@ module ib_tcm_ctrl
       end
     end
   end
+
+  // ---------------------------------------------------------------------------------------------
+  // ECC recovery: write-back of the corrected halves of a read (bank b read in t, checked in
+  // t+1). The register is loaded at the end of t+1 when it is empty, the read found a corrected
+  // half and no write to the same row is granted in t+1; a granted write of another requester to
+  // its row cancels it, so a newer write is never overwritten with the older corrected data. The
+  // second cycle of a read-modify-write (busy) is not a read: the merge corrects the word itself.
+  // ---------------------------------------------------------------------------------------------
+  logic [NumBanks-1:0]      acc_wr_row;  // a write to the write-back register's row is granted
+  logic [NumBanks-1:0]      fix_load;  // load the write-back register
+  logic [NumBanks-1:0]      fix_gnt;  // the write-back is granted
+  logic [NumBanks-1:0]      fix_valid_d;
+  logic [NumBanks-1:0][1:0] fix_single;  // corrected halves of the read checked in this cycle
+
+  always_comb begin
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      fix_gnt[b] = gnt[ReqFix0+b];
+      fix_single[b] = rd_single[b] & ~rd_double[b];
+      acc_wr_row[b] = acc_valid[b] && acc[b].we && !fix_gnt[b]
+                   && (acc[b].addr[RowLsb+:RowW] == fix_row_q[b]);
+      fix_load[b]   = !fix_valid_q[b] && !busy[b] && (fix_single[b] != '0)
+                   && !(acc_valid[b] && acc[b].we
+                        && (acc[b].addr[RowLsb+:RowW] == acc_addr_q[b][RowLsb+:RowW]));
+      fix_valid_d[b] = fix_load[b] || (fix_valid_q[b] && !fix_gnt[b] && !acc_wr_row[b]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fix_valid_q <= '0;
+    end else begin
+      fix_valid_q <= fix_valid_d;
+    end
+  end
+
+  // Row, halves and corrected data: datapath, loaded with the register.
+  always_ff @(posedge clk_i) begin
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      if (fix_load[b]) begin
+        fix_row_q[b]  <= acc_addr_q[b][RowLsb+:RowW];
+        fix_half_q[b] <= fix_single[b];
+        fix_data_q[b] <= rd_data[b];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Error injection: the next write granted to core A, core B, the drain or the AXI slave that
+  // writes a half carries the flip (bank 0 first when both banks take one in the same cycle);
+  // used until the arm input falls, so a still-high arm after the done pulse flips nothing more.
+  // ---------------------------------------------------------------------------------------------
+  localparam logic [NumReq-1:0] InjMask = (NumReq'(1) << ReqCoreB) | (NumReq'(1) << ReqCoreA)
+                                        | (NumReq'(1) << ReqDrain) | (NumReq'(1) << ReqAxi);
+
+  logic [NumBanks-1:0] inj_carrier;  // a carrier write is granted on the bank
+  logic [NumBanks-1:0] inj_apply;  // the flip goes into this bank's write
+  logic                inj_used_q;  // applied; waiting for the arm to fall
+  logic                inj_done_q;
+
+  always_comb begin
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      inj_carrier[b] = ((bank_gnt[b] & InjMask) != '0) && acc[b].we && (acc[b].be != '0);
+    end
+    inj_apply[0] = inject_arm_i && !inj_used_q && inj_carrier[0];
+    inj_apply[1] = inject_arm_i && !inj_used_q && inj_carrier[1] && !inj_carrier[0];
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      acc_flip[b] = inj_apply[b] ? inject_mask_i : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inj_used_q <= 1'b0;
+      inj_done_q <= 1'b0;
+    end else begin
+      inj_used_q <= inject_arm_i && (inj_used_q || (inj_apply != '0));
+      inj_done_q <= (inj_apply != '0);
+    end
+  end
+
+  assign inject_done_o = inj_done_q;
 
   // ---------------------------------------------------------------------------------------------
   // Read responses: each requester answers from the bank of its read granted in the last cycle.
@@ -582,6 +702,19 @@ module ib_tcm_ctrl
   a_drain_writes :
   assert property (@(posedge clk_i) disable iff (!rst_ni) drain_valid_i |-> drain_req_i.we)
   else $error("ib_tcm_ctrl: drain request is not a write");
+  for (genvar b = 0; b < NumBanks; b++) begin : g_sva_fix
+    a_fix_full_half :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) fix_valid_q[b] |-> fix_half_q[b] != '0)
+    else $error("ib_tcm_ctrl: bank %0d write-back without a half", b);
+    a_fix_only_free :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     fix_gnt[b] |-> ((bank_req[b] & ~(NumReq'(3) << ReqFix0)
+                                      & ~(NumReq'(1) << ReqScrub)) == '0))
+    else $error("ib_tcm_ctrl: bank %0d write-back granted over another requester", b);
+  end
+  a_inject_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inj_done_q |-> inj_used_q)
+  else $error("ib_tcm_ctrl: injection done without being used");
   a_err_lost_has_err :
   assert property (@(posedge clk_i) disable iff (!rst_ni) err_lost_q |-> err_valid_q)
   else $error("ib_tcm_ctrl: lost events without a reported event");

@@ -493,6 +493,38 @@ module ib_top
   logic          itcm_err_lost;
   logic          dtcm_err_lost;
 
+  // TCM recovery: scrubbers, configuration page, error injection. The injection inputs are
+  // idle until the fault collector drives them.
+  localparam int unsigned ScrubItcm = 0;
+  localparam int unsigned ScrubDtcm = 1;
+
+  ib_inject_t                                                                inject;
+  ib_inject_ack_t                                                            inject_ack;
+  logic           [                        7:0]                              tcm_starve_limit;
+  logic           [ib_tcm_pkg::IbScrubTcms-1:0]                              scrub_en;
+  logic           [ib_tcm_pkg::IbScrubTcms-1:0][ib_tcm_pkg::IbScrubIntW-1:0] scrub_interval;
+  logic           [ib_tcm_pkg::IbScrubTcms-1:0][                       31:0] scrub_word;
+  logic           [ib_tcm_pkg::IbScrubTcms-1:0]                              scrub_cnt_word;
+  logic           [ib_tcm_pkg::IbScrubTcms-1:0]                              scrub_cnt_corr;
+  logic           [ib_tcm_pkg::IbScrubTcms-1:0]                              scrub_cnt_uncorr;
+  logic           [ib_tcm_pkg::IbScrubTcms-1:0]                              scrub_cnt_pass;
+  logic           [ib_tcm_pkg::IbScrubTcms-1:0]                              scrub_valid;
+  ib_tcm_req_t    [ib_tcm_pkg::IbScrubTcms-1:0]                              scrub_req;
+  logic           [ib_tcm_pkg::IbScrubTcms-1:0]                              scrub_gnt;
+  logic           [ib_tcm_pkg::IbScrubTcms-1:0]                              scrub_rsp_valid;
+  ib_mem_rsp_t    [ib_tcm_pkg::IbScrubTcms-1:0]                              scrub_rsp;
+  ib_reg_rsp_t                                                               tcm_page_rsp;
+  logic                                                                      itcm_inject_done;
+  logic                                                                      dtcm_inject_done;
+
+  assign inject = '0;
+
+  always_comb begin
+    inject_ack           = '0;
+    inject_ack.itcm_done = itcm_inject_done;
+    inject_ack.dtcm_done = dtcm_inject_done;
+  end
+
   ib_tcm_ctrl #(
       .Cfg       (Cfg),
       .SizeBytes (Cfg.ItcmBytes),
@@ -521,15 +553,18 @@ module ib_top
       .axi_rsp_valid_o   (sl_itcm_rsp_valid),
       .axi_rsp_o         (sl_itcm_rsp),
       .axi_wr_err_o      (sl_itcm_wr_err),
-      .scrub_valid_i     (1'b0),
-      .scrub_req_i       ('0),
-      .scrub_gnt_o       (),
-      .scrub_rsp_valid_o (),
-      .scrub_rsp_o       (),
-      .starve_limit_i    (Cfg.TcmStarveReset),
+      .scrub_valid_i     (scrub_valid[ScrubItcm]),
+      .scrub_req_i       (scrub_req[ScrubItcm]),
+      .scrub_gnt_o       (scrub_gnt[ScrubItcm]),
+      .scrub_rsp_valid_o (scrub_rsp_valid[ScrubItcm]),
+      .scrub_rsp_o       (scrub_rsp[ScrubItcm]),
+      .starve_limit_i    (tcm_starve_limit),
       .err_valid_o       (itcm_err_valid),
       .err_o             (itcm_err),
-      .err_lost_o        (itcm_err_lost)
+      .err_lost_o        (itcm_err_lost),
+      .inject_arm_i      (inject.itcm_arm),
+      .inject_mask_i     (inject.flip_mask),
+      .inject_done_o     (itcm_inject_done)
   );
 
   ib_tcm_ctrl #(
@@ -559,15 +594,60 @@ module ib_top
       .axi_rsp_valid_o   (sl_dtcm_rsp_valid),
       .axi_rsp_o         (sl_dtcm_rsp),
       .axi_wr_err_o      (sl_dtcm_wr_err),
-      .scrub_valid_i     (1'b0),
-      .scrub_req_i       ('0),
-      .scrub_gnt_o       (),
-      .scrub_rsp_valid_o (),
-      .scrub_rsp_o       (),
-      .starve_limit_i    (Cfg.TcmStarveReset),
+      .scrub_valid_i     (scrub_valid[ScrubDtcm]),
+      .scrub_req_i       (scrub_req[ScrubDtcm]),
+      .scrub_gnt_o       (scrub_gnt[ScrubDtcm]),
+      .scrub_rsp_valid_o (scrub_rsp_valid[ScrubDtcm]),
+      .scrub_rsp_o       (scrub_rsp[ScrubDtcm]),
+      .starve_limit_i    (tcm_starve_limit),
       .err_valid_o       (dtcm_err_valid),
       .err_o             (dtcm_err),
-      .err_lost_o        (dtcm_err_lost)
+      .err_lost_o        (dtcm_err_lost),
+      .inject_arm_i      (inject.dtcm_arm),
+      .inject_mask_i     (inject.flip_mask),
+      .inject_done_o     (dtcm_inject_done)
+  );
+
+  ib_tcm_scrub #(
+      .Cfg      (Cfg),
+      .SizeBytes(Cfg.ItcmBytes),
+      .BaseAddr (Cfg.ItcmBase)
+  ) u_itcm_scrub (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_core_n),
+      .en_i             (scrub_en[ScrubItcm]),
+      .interval_i       (scrub_interval[ScrubItcm]),
+      .scrub_valid_o    (scrub_valid[ScrubItcm]),
+      .scrub_req_o      (scrub_req[ScrubItcm]),
+      .scrub_gnt_i      (scrub_gnt[ScrubItcm]),
+      .scrub_rsp_valid_i(scrub_rsp_valid[ScrubItcm]),
+      .scrub_rsp_i      (scrub_rsp[ScrubItcm]),
+      .word_o           (scrub_word[ScrubItcm]),
+      .cnt_word_o       (scrub_cnt_word[ScrubItcm]),
+      .cnt_corr_o       (scrub_cnt_corr[ScrubItcm]),
+      .cnt_uncorr_o     (scrub_cnt_uncorr[ScrubItcm]),
+      .cnt_pass_o       (scrub_cnt_pass[ScrubItcm])
+  );
+
+  ib_tcm_scrub #(
+      .Cfg      (Cfg),
+      .SizeBytes(Cfg.DtcmBytes),
+      .BaseAddr (Cfg.DtcmBase)
+  ) u_dtcm_scrub (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_core_n),
+      .en_i             (scrub_en[ScrubDtcm]),
+      .interval_i       (scrub_interval[ScrubDtcm]),
+      .scrub_valid_o    (scrub_valid[ScrubDtcm]),
+      .scrub_req_o      (scrub_req[ScrubDtcm]),
+      .scrub_gnt_i      (scrub_gnt[ScrubDtcm]),
+      .scrub_rsp_valid_i(scrub_rsp_valid[ScrubDtcm]),
+      .scrub_rsp_i      (scrub_rsp[ScrubDtcm]),
+      .word_o           (scrub_word[ScrubDtcm]),
+      .cnt_word_o       (scrub_cnt_word[ScrubDtcm]),
+      .cnt_corr_o       (scrub_cnt_corr[ScrubDtcm]),
+      .cnt_uncorr_o     (scrub_cnt_uncorr[ScrubDtcm]),
+      .cnt_pass_o       (scrub_cnt_pass[ScrubDtcm])
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -636,9 +716,35 @@ module ib_top
 
   // Pages of units not built yet.
   always_comb begin
-    lpage_present = '0;
-    lpage_rsp     = '0;
+    lpage_present            = '0;
+    lpage_rsp                = '0;
+    lpage_present[LPAGE_TCM] = 1'b1;
+    lpage_rsp[LPAGE_TCM]     = tcm_page_rsp;
   end
+
+  // TCM configuration page: starvation limit, scrubbers.
+  ib_tcm_regs #(
+      .Cfg(Cfg)
+  ) u_tcm_regs (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_core_n),
+      .reg_valid_i     (lpage_valid[LPAGE_TCM]),
+      .reg_req_i       (lpage_req),
+      .reg_rsp_o       (tcm_page_rsp),
+      .starve_limit_o  (tcm_starve_limit),
+      .scrub_en_o      (scrub_en),
+      .scrub_interval_o(scrub_interval),
+      .scrub_word_i    (scrub_word),
+      .cnt_word_i      (scrub_cnt_word),
+      .cnt_corr_i      (scrub_cnt_corr),
+      .cnt_uncorr_i    (scrub_cnt_uncorr),
+      .cnt_pass_i      (scrub_cnt_pass)
+  );
+
+  // Error-injection acknowledge: read by the fault collector when it is built.
+  logic unused_inject;
+  assign unused_inject = ^{inject_ack, inject.dc_arm, inject.ic_tag_arm, inject.dc_tag_arm,
+                           inject.axi_i_timeout, inject.axi_d_timeout};
 
   // AXI device path (D-side uncached path, not built): every access answers an error one cycle
   // after acceptance.

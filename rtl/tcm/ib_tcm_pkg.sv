@@ -1,0 +1,26 @@
+// ib_tcm_pkg: constants of the TCM recovery paths and of the TCM configuration page
+// (core-local page LPAGE_TCM): scrub interval width and reset value, register offsets.
+// Constants only: no logic, no latency, no handshakes.
+package ib_tcm_pkg;
+
+  // Scrub interval register width and reset value (cycles between two scrub reads).
+  localparam int unsigned IbScrubIntW = 24;
+  localparam logic [IbScrubIntW-1:0] IbScrubIntReset = 24'd4096;
+
+  // TCMs with a scrubber block in the page: 0 ITCM, 1 DTCM.
+  localparam int unsigned IbScrubTcms = 2;
+
+  // Register offsets in the page (bytes). The scrubber block of TCM k starts at
+  // TcmRegScrubBase + k * TcmRegScrubStride.
+  localparam logic [11:0] TcmRegStarve = 12'h000;  // LIMIT [7:0]
+  localparam logic [11:0] TcmRegScrubBase = 12'h010;
+  localparam logic [11:0] TcmRegScrubStride = 12'h020;
+  localparam logic [4:0] TcmRegScrubCtrl = 5'h00;  // EN [0]
+  localparam logic [4:0] TcmRegScrubInterval = 5'h04;  // INTERVAL [23:0]
+  localparam logic [4:0] TcmRegScrubPos = 5'h08;  // RO: next word index
+  localparam logic [4:0] TcmRegScrubWords = 5'h0C;  // words read
+  localparam logic [4:0] TcmRegScrubCorr = 5'h10;  // words with a corrected half
+  localparam logic [4:0] TcmRegScrubUncorr = 5'h14;  // words with an uncorrectable half
+  localparam logic [4:0] TcmRegScrubPasses = 5'h18;  // completed passes
+
+endpackage : ib_tcm_pkg
