@@ -90,9 +90,10 @@ Fields not listed read as zero and ignore writes.
      - Read-only aliases; in U-mode gated by ``mcounteren``. There is no ``mtime`` CSR (0xB01
        does not exist).
    * - ``pmpcfg0..15``, ``pmpaddr0..63``
-     - Storage only, for the configured number of entries (16 ftl, 4 channel); the others read
-       zero. ``pmpcfg`` bits 6:5 are zero, R = 0 clears W, a locked entry ignores writes and a
-       locked TOR entry also locks the previous ``pmpaddr``. No PMP check yet (see Limits).
+     - The configured number of entries (16 ftl, 4 channel); the others read zero. ``pmpcfg``
+       bits 6:5 are zero, R = 0 clears W, a locked entry ignores writes and a locked TOR entry
+       also locks the previous ``pmpaddr``. Granularity 4 bytes (G = 0): NA4 is selectable and
+       every ``pmpaddr`` bit is writable. The checks are described under PMP below.
    * - ``mnscratch``, ``mncause``
      - 32 bits each.
    * - ``mnstatus``
@@ -135,6 +136,32 @@ text allows. ``MRET`` restores MIE from MPIE, sets MPIE, sets MPP to U, clears M
 returns below M, and clears the reservation. ``MNRET`` returns to ``mnepc`` in MNPP, sets NMIE,
 clears MPRV when it returns below M, and clears the reservation. ``WFI`` retires as a
 no-op, except in U-mode with TW = 1, where it is illegal.
+
+PMP
+~~~
+
+``dv/model/ib_ref_pmp.cpp``, from the PMP chapter of the Privileged specification and
+architecture section 7. Each entry's byte range is computed from the ``pmpaddr`` values as read,
+as 34-bit addresses (``pmpaddr`` holds address bits 33:2): TOR is ``[pmpaddr[i-1] << 2,
+pmpaddr[i] << 2)`` with 0 below entry 0 and matches nothing when the lower bound is not below
+the upper one, whatever mode entry i-1 has; NA4 is the 4 bytes at ``pmpaddr << 2``; NAPOT with k
+trailing ones is ``2**(k+3)`` bytes (``0x1fffffff`` is 4 GiB from 0, all ones covers
+everything). The lowest-numbered entry that matches any byte of an access decides: if it does not
+match every byte the access is denied; in M-mode an unlocked entry allows everything; otherwise
+R, W or X of the entry decides. Without a match M-mode is allowed and U-mode denied.
+
+* Fetch: each halfword of an instruction is checked with the fetch privilege; a denied second
+  halfword of a 32-bit instruction gives ``mtval`` = pc + 2.
+* Loads and LR need R, stores and SC need W, AMOs need R and W, at the privilege of
+  ``mstatus.MPRV``/``MPP`` (MPRV is ignored while ``mnstatus.NMIE`` = 0). A denied access is a
+  load or store/AMO access fault with ``mtval`` = the address (misalignment is checked first).
+* Cache-block operations check the whole 32-byte block for a load or a store (either permits it)
+  and fault as store/AMO access faults with ``mtval`` = ``rs1``.
+* Device regions are checked like memory.
+
+If the granularity were coarser (G >= 1) the model's WARL rules would apply (NA4 written as OFF,
+``pmpaddr[G-1:0]`` read as zero in OFF and TOR mode, ``pmpaddr[G-2:0]`` as ones in NAPOT mode);
+``kPmpGrainLog2`` in ``ib_ref_pmp.cpp`` holds G.
 
 Interrupts and NMI
 ~~~~~~~~~~~~~~~~~~
@@ -320,16 +347,14 @@ C++ interface
 ``mem_write8``, ``dma_write8``, ``set_irq``, ``set_regions``, ``set_fault_injection``,
 ``check``), plus ``step()`` (execute the next instruction without a DUT record and return the
 predicted record), ``interrupt()`` (take an interrupt or NMI), ``set_reg``, ``csr_peek`` and
-``dev_stores()`` for unit tests. ``pmp_allows()`` is the virtual hook for the PMP check; it
-allows every access for now.
+``dev_stores()`` for unit tests, and ``csr_poke`` (an M-mode CSR write without an instruction,
+used by the unit tests to set PMP entries). ``pmp_allows()`` is the PMP check.
 
 Limits
 ------
 
 Not modeled yet, or not predictable at this level:
 
-* PMP checks (``pmp_allows`` allows everything; with PMP, U-mode accesses without a matching
-  entry will fault).
 * Debug: halt, single-step, abstract register and memory access and triggers change state the
   model does not see.
 * Interrupt priority and latency, and missed interrupts (the model has no deadline).
@@ -344,10 +369,12 @@ Unit tests
 it. The vectors are worked out by hand from the specifications: RV32I, every M corner (high
 products of signed and unsigned operands, division by zero, ``INT_MIN / -1``), Zba, Zbb, Zbs,
 Zbkb and Zicond examples, every RV32C instruction with immediates at their extremes and the
-reserved encodings, CSR fields, privilege and read-only traps, counters, PMP storage, Smrnmi,
+reserved encodings, CSR fields, privilege and read-only traps, counters, PMP storage and checks
+(every mode, TOR from entry 0, NAPOT from 8 bytes to 4 GiB, lowest match, lock in M-mode, partial
+matches, fetch per halfword, MPRV, AMO/LR/SC, cache-block operations, channel entries), Smrnmi,
 trap entry and return, vectored and direct interrupts, NMIs, misaligned and access faults,
 device loads and stores, AMOs, LR/SC with DMA, trap and MRET clearing, Zicbom, and the
 comparison itself (each mismatch kind, resynchronization, values taken from the DUT, the DPI-C
 functions, DMA races). The RVC encodings were checked against the GNU assembler. The binary prints
 ``N passed, N failed`` last and exits non-zero on a failure; at the time of writing it reports
-406 passed, 0 failed. The model has not yet been run against the RTL.
+442 passed, 0 failed.

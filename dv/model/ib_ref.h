@@ -248,14 +248,23 @@ class IbRef {
   // CSR value as a read in M-mode would return it, without side effects or checks; counters
   // read from the DUT give the model's last known value. False if the CSR does not exist.
   bool csr_peek(uint32_t addr, uint32_t* val) const;
+  // Writes a CSR as an M-mode write would (WARL rules, locks), without an instruction (unit tests
+  // set up PMP entries with it). False if the CSR does not exist.
+  bool csr_poke(uint32_t addr, uint32_t val);
   const std::vector<DevStore>& dev_stores() const { return dev_stores_; }
   void clear_dev_stores() { dev_stores_.clear(); }
 
  protected:
-  // PMP hook: true when the access is permitted. PMP regions are plain storage for now, so this
-  // allows everything; the PMP checks (TOR, NA4, NAPOT, lock, U-mode default deny) go here.
+  // PMP check (ib_ref_pmp.cpp): true when an access of `bytes` bytes at addr with privilege
+  // priv is permitted (TOR, NA4, NAPOT, R/W/X, lock, lowest-numbered match, U denied without a
+  // match, partial match denied).
   virtual bool pmp_allows(const ArchState& s, uint32_t addr, unsigned bytes, Access acc,
                           uint32_t priv) const;
+  // pmpcfg byte after the WARL rules; pmpaddr as read (granularity); an entry's byte range
+  // [lo, hi) as 34-bit addresses, false when the entry matches nothing.
+  uint8_t pmp_legal_cfg(uint8_t val) const;
+  uint32_t pmp_addr_read(const ArchState& s, unsigned entry) const;
+  bool pmp_range(const ArchState& s, unsigned entry, uint64_t* lo, uint64_t* hi) const;
 
  private:
   // Execution (ib_ref_exec.cpp)

@@ -123,7 +123,7 @@ uint32_t IbRef::csr_value(const ArchState& s, uint32_t a) const {
   }
   if (a >= 0x3b0 && a <= 0x3ef) {
     const unsigned e = a - 0x3b0;
-    return e < cfg_->pmp_regions ? s.pmpaddr[e] : 0;
+    return pmp_addr_read(s, e);
   }
   switch (a) {
     case kCsrMstatus: return s.mstatus;
@@ -189,9 +189,7 @@ uint32_t IbRef::csr_read(ArchState& s, uint32_t a, const StepIn& in, StepOut& o)
 void IbRef::pmp_write_cfg(ArchState& s, unsigned e, uint8_t val) const {
   if (e >= cfg_->pmp_regions) return;
   if (s.pmpcfg[e] & 0x80u) return;  // locked
-  uint8_t v = val & 0x9fu;           // bits 6:5 reserved
-  if (!(v & 0x01u)) v &= static_cast<uint8_t>(~0x02u);  // R = 0, W = 1 is reserved: W cleared
-  s.pmpcfg[e] = v;
+  s.pmpcfg[e] = pmp_legal_cfg(val);  // WARL rules in ib_ref_pmp.cpp
 }
 
 bool IbRef::pmp_addr_locked(const ArchState& s, unsigned e) const {
@@ -280,6 +278,13 @@ void IbRef::csr_write(ArchState& s, uint32_t a, uint32_t val, StepOut& o) const 
 bool IbRef::csr_peek(uint32_t addr, uint32_t* val) const {
   if (!csr_exists(addr)) return false;
   *val = csr_value(s_, addr);
+  return true;
+}
+
+bool IbRef::csr_poke(uint32_t addr, uint32_t val) {
+  if (!csr_exists(addr)) return false;
+  StepOut o;
+  csr_write(s_, addr, val, o);
   return true;
 }
 

@@ -41,11 +41,6 @@ bool IbRef::fetchable(const ArchState& s, uint32_t addr) const {
   return pmp_allows(s, addr, 2, Access::kFetch, s.priv);
 }
 
-bool IbRef::pmp_allows(const ArchState& /*s*/, uint32_t /*addr*/, unsigned /*bytes*/,
-                       Access /*acc*/, uint32_t /*priv*/) const {
-  return true;
-}
-
 uint32_t IbRef::read_word(uint32_t word_addr) const {
   word_addr &= ~3u;
   return static_cast<uint32_t>(mem_read8(word_addr)) |

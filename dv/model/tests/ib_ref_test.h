@@ -132,6 +132,12 @@ struct Cpu {
     m.csr_peek(addr, &v);
     return v;
   }
+  // PMP entry 0 as TOR over [0, 0xfffffffc) with R, W, X: U-mode may fetch and access memory
+  // (without a matching entry U-mode is denied everything).
+  void open_pmp() {
+    m.csr_poke(0x3b0, 0x3fffffffu);
+    m.csr_poke(0x3a0, 0x0fu);
+  }
 };
 
 // Runs `insn` with x1 = a, x2 = b and returns x3 (the instruction writes x3 from x1, x2).
@@ -173,6 +179,7 @@ void test_csr();
 void test_traps();
 void test_mem();
 void test_check();
+void test_pmp();
 
 }  // namespace ibtest
 

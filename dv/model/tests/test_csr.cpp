@@ -35,6 +35,7 @@ void illegal_vec(const char* name, uint32_t insn, uint32_t priv = ibref::kPrivM)
   Cpu c;
   if (priv == ibref::kPrivU) {
     // mret from M with MPP = U (reset value) enters U-mode at mepc = 0x40
+    c.open_pmp();
     csrw(c, 0x341, 0x40);
     c.exec32(kMret);
   }
@@ -44,6 +45,7 @@ void illegal_vec(const char* name, uint32_t insn, uint32_t priv = ibref::kPrivM)
 
 // Enters U-mode at pc 0x40 with mcounteren = en.
 void to_user(Cpu& c, uint32_t en) {
+  c.open_pmp();
   csrw(c, 0x306, en);
   csrw(c, 0x341, 0x40);
   c.exec32(kMret);

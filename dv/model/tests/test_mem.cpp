@@ -374,6 +374,7 @@ void cbo() {
   {
     Vec v("cbo.inval in U-mode is illegal (menvcfg.CBIE = 0)");
     Cpu c;
+    c.open_pmp();
     c.m.set_reg(1, 0x40);
     c.exec32(CSR(1, 0x341, RA, X0));
     c.exec32(kMret);

@@ -38,6 +38,7 @@ void exceptions() {
   {
     Vec v("ecall from U");
     Cpu c;
+    c.open_pmp();
     csrw(c, 0x341, 0x40);
     c.exec32(kMret);
     StepOut o = c.exec32(kEcall);
@@ -131,6 +132,7 @@ void returns_and_wfi() {
   {
     Vec v("mret in U is illegal");
     Cpu c;
+    c.open_pmp();
     csrw(c, 0x341, 0x40);
     c.exec32(kMret);
     exc_vec(v, c.exec32(kMret), ibref::kExcIllegal, kMret);
@@ -138,6 +140,7 @@ void returns_and_wfi() {
   {
     Vec v("mnret in U is illegal");
     Cpu c;
+    c.open_pmp();
     csrw(c, 0x341, 0x40);
     c.exec32(kMret);
     exc_vec(v, c.exec32(kMnret), ibref::kExcIllegal, kMnret);
@@ -161,6 +164,7 @@ void returns_and_wfi() {
   {
     Vec v("wfi in U with TW = 0 retires");
     Cpu c;
+    c.open_pmp();
     csrw(c, 0x341, 0x40);
     c.exec32(kMret);
     v.eq("kind", c.exec32(kWfi).rec.kind, ibref::kRetInsn);
@@ -168,6 +172,7 @@ void returns_and_wfi() {
   {
     Vec v("wfi in U with TW = 1 is illegal");
     Cpu c;
+    c.open_pmp();
     csrw(c, 0x341, 0x40);
     csrw(c, 0x300, 0x00200000u);
     c.exec32(kMret);
