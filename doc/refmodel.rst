@@ -147,16 +147,19 @@ pmpaddr[i] << 2)`` with 0 below entry 0 and matches nothing when the lower bound
 the upper one, whatever mode entry i-1 has; NA4 is the 4 bytes at ``pmpaddr << 2``; NAPOT with k
 trailing ones is ``2**(k+3)`` bytes (``0x1fffffff`` is 4 GiB from 0, all ones covers
 everything). The lowest-numbered entry that matches any byte of an access decides: if it does not
-match every byte the access is denied; in M-mode an unlocked entry allows everything; otherwise
+match every byte the access is denied (with the 4-byte granularity no naturally aligned access
+of at most 4 bytes is matched in part); in M-mode an unlocked entry allows everything; otherwise
 R, W or X of the entry decides. Without a match M-mode is allowed and U-mode denied.
 
 * Fetch: each halfword of an instruction is checked with the fetch privilege; a denied second
   halfword of a 32-bit instruction gives ``mtval`` = pc + 2.
 * Loads and LR need R, stores and SC need W, AMOs need R and W, at the privilege of
-  ``mstatus.MPRV``/``MPP`` (MPRV is ignored while ``mnstatus.NMIE`` = 0). A denied access is a
+  ``mstatus.MPRV``/``MPP``. MPRV is ignored while ``mnstatus.NMIE`` = 0, as the Smrnmi
+  specification requires (the PMP chapter does not state this exception). A denied access is a
   load or store/AMO access fault with ``mtval`` = the address (misalignment is checked first).
-* Cache-block operations check the whole 32-byte block for a load or a store (either permits it)
-  and fault as store/AMO access faults with ``mtval`` = ``rs1``.
+* Cache-block operations check the 4-byte granule of the address in ``rs1`` for R or W (either
+  permits it), as the PMP chapter states, and fault as store/AMO access faults with ``mtval`` =
+  ``rs1``.
 * Device regions are checked like memory.
 
 If the granularity were coarser (G >= 1) the model's WARL rules would apply (NA4 written as OFF,
@@ -370,8 +373,8 @@ it. The vectors are worked out by hand from the specifications: RV32I, every M c
 products of signed and unsigned operands, division by zero, ``INT_MIN / -1``), Zba, Zbb, Zbs,
 Zbkb and Zicond examples, every RV32C instruction with immediates at their extremes and the
 reserved encodings, CSR fields, privilege and read-only traps, counters, PMP storage and checks
-(every mode, TOR from entry 0, NAPOT from 8 bytes to 4 GiB, lowest match, lock in M-mode, partial
-matches, fetch per halfword, MPRV, AMO/LR/SC, cache-block operations, channel entries), Smrnmi,
+(every mode, TOR from entry 0, NAPOT from 8 bytes to 4 GiB, lowest match, lock in M-mode, fetch
+per halfword, MPRV, AMO/LR/SC, cache-block operations, channel entries), Smrnmi,
 trap entry and return, vectored and direct interrupts, NMIs, misaligned and access faults,
 device loads and stores, AMOs, LR/SC with DMA, trap and MRET clearing, Zicbom, and the
 comparison itself (each mismatch kind, resynchronization, values taken from the DUT, the DPI-C

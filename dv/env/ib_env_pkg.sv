@@ -12,6 +12,7 @@ package ib_env_pkg;
   `include "ib_scoreboard.sv"
   `include "ib_dtcm_wait_monitor.sv"
   `include "ib_branch_monitor.sv"
+  `include "ib_nmi_stim.sv"
   `include "ib_env.sv"
 
 endpackage : ib_env_pkg

@@ -31,6 +31,8 @@ class ib_scoreboard;
   longint unsigned n_dual;  // cycles with both slots retiring an instruction
   longint unsigned n_slot1;
   longint unsigned n_quarantine_faults;  // device faults without a bus cycle (port quarantined)
+  longint unsigned n_nobus_faults;  // device faults without a bus cycle, checked by the model
+  longint unsigned n_nmi;  // NMIs taken
   longint unsigned cycle;
   longint unsigned last_retire_cycle;
   // Program end and results
@@ -166,6 +168,10 @@ class ib_scoreboard;
       // bus cycle.
       bus_fault = 1'b1;
       n_quarantine_faults++;
+    end else if (periph_fault && periph_mon != null && periph_mon.done_q.size() == 0) begin
+      // No bus cycle: a fault the core raises before the bus (PMP). The model accepts it only
+      // where it predicts that fault itself (no fault injection).
+      n_nobus_faults++;
     end else if (periph_fault) begin
       ib_periph_pkg::ib_periph_txn t = take_periph(r.tval, "device access fault");
       if (t == null) return;
@@ -190,7 +196,10 @@ class ib_scoreboard;
     case (r.kind)
       ib_pkg::RET_INSN: n_insn++;
       ib_pkg::RET_EXC:  n_exc++;
-      default:          n_intr++;
+      default: begin
+        n_intr++;
+        if (r.nmi) n_nmi++;
+      end
     endcase
     if (s == 1) n_slot1++;
     if (check_en && !failed) begin
@@ -240,6 +249,19 @@ class ib_scoreboard;
           r.mem_be == 4'hf) begin
         results[(wa-result_base)/4] = r.mem_wdata;
       end
+    end
+  endfunction
+
+  // Every peripheral-port access seen on the bus belongs to a retired instruction (or to an
+  // access fault): none is left over. An access performed twice (for example replayed after an
+  // interrupt or NMI that should have waited for it) leaves one. Call when the program is done.
+  function void check_no_unclaimed_device_access();
+    if (periph_mon != null && periph_mon.done_q.size() != 0) begin
+      fail($sformatf(
+           "%0d peripheral-port access(es) without a retired instruction, first: %s",
+           periph_mon.done_q.size(),
+           periph_mon.done_q[0].sprint()
+           ));
     end
   endfunction
 

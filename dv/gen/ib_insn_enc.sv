@@ -135,6 +135,20 @@ class ib_insn_enc;
     return 32'h0000_100f;
   endfunction
 
+  static function bit [31:0] mnret();
+    return 32'h7020_0073;
+  endfunction
+
+  static function bit [31:0] wfi();
+    return 32'h1050_0073;
+  endfunction
+
+  // AMO of width W (funct3 010), aq = rl = 0: funct5 2 LR.W (rs2 = x0), 3 SC.W, 1 AMOSWAP,
+  // 0 AMOADD, 4 AMOXOR, 12 AMOAND, 8 AMOOR, 16 AMOMIN, 20 AMOMAX, 24 AMOMINU, 28 AMOMAXU.
+  static function bit [31:0] amo(bit [4:0] f5, bit [4:0] rd, bit [4:0] rs1, bit [4:0] rs2);
+    return {f5, 2'b00, rs2, rs1, 3'b010, rd, 7'b0101111};
+  endfunction
+
   // RVC (quadrant in [1:0]); rdp/rs1p/rs2p are x8..x15
   static function bit [15:0] c_addi(bit [4:0] rd, int imm);
     bit [5:0] i = 6'(imm);

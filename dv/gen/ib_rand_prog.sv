@@ -45,6 +45,21 @@ class ib_rand_prog;
   int unsigned        w_exc       = 5;
   int unsigned        w_pair      = 12;
   int unsigned        w_lineup    = 6;
+  // System features, all off by default (the programs of the base profiles do not change):
+  // NMI handler (MNRET) at nmi_vector with mnstatus.NMIE set (0: none); random PMP entries at
+  // the start (pmp_en, pmp_regions entries; entry 0 covers the program with R and X); segment
+  // weights for AMOs and LR/SC in the data window, peripheral-port accesses, privilege
+  // switches (M to U by MRET; ECALL from U returns in M), MPRV loads and stores, PMP rewrites.
+  bit          [31:0] nmi_vector  = 32'h0;
+  bit                 irq_en      = 1'b0;  // the trap handler returns from interrupts unchanged
+  bit                 pmp_en      = 1'b0;
+  int unsigned        pmp_regions = 16;
+  bit          [31:0] periph_base = 32'h4000_0000;
+  int unsigned        w_amo       = 0;
+  int unsigned        w_dev       = 0;
+  int unsigned        w_priv      = 0;
+  int unsigned        w_mprv      = 0;
+  int unsigned        w_pmp       = 0;
 
   ib_mem_image        img;
   bit          [31:0] pc;
@@ -737,7 +752,9 @@ class ib_rand_prog;
   local function void segment();
     int unsigned tot = w_alu + w_mem + w_muldiv + w_brfwd + w_loop + w_call + w_jalr + w_rvc
                        + w_csr + (allow_exc ? w_exc : 0) + w_pair + w_lineup;
-    int unsigned k = $urandom % tot;
+    int unsigned k;
+    if (sys_segment(tot)) return;
+    k = $urandom % tot;
     if (k < w_alu) begin
       seg_alu();
       return;
@@ -798,6 +815,246 @@ class ib_rand_prog;
   endfunction
 
   // ---------------------------------------------------------------------------------------------
+  // System segments: AMOs and LR/SC, peripheral-port accesses, NMI handler, PMP and privilege
+  // ---------------------------------------------------------------------------------------------
+  local bit [7:0] pmp_cfg_sh[16];  // pmpcfg bytes as written (locks kept)
+
+  // Picks a system segment with the share of its weights; 0 when none was emitted. Without
+  // system weights it draws no random number (the base profiles' programs stay the same).
+  local function bit sys_segment(int unsigned base_tot);
+    int unsigned ws = w_amo + w_dev + (pmp_en ? w_priv + w_mprv + w_pmp : 0);
+    int unsigned k;
+    if (ws == 0) return 1'b0;
+    k = $urandom % (ws + base_tot);
+    if (k >= ws) return 1'b0;
+    if (k < w_amo) begin
+      seg_amo();
+      return 1'b1;
+    end
+    k -= w_amo;
+    if (k < w_dev) begin
+      seg_dev();
+      return 1'b1;
+    end
+    k -= w_dev;
+    if (k < w_priv) seg_to_user();
+    else if (k < w_priv + w_mprv) seg_mprv();
+    else seg_pmp_rewrite();
+    return 1'b1;
+  endfunction
+
+  // Trap handler, after reading mcause into x26: an NMI handler may interrupt the handler, so
+  // x26/x27 are the handler's only registers. An interrupt (mcause bit 31) returns without
+  // skipping an instruction.
+  local function void handler_sys_entry();
+    int l_exc = new_label();
+    fix(FX_B, l_exc, 3'b101, 5'd26, 5'd0);  // bge x26, x0: an exception
+    e32(32'h0);
+    e32(E::mret());
+    bind_label(l_exc);
+  endfunction
+
+  // Trap handler: an ECALL from U-mode returns in M-mode (MPP = M), after the ECALL.
+  local function void handler_ecall_user();
+    int l_no = new_label();
+    e32(E::addi(5'd27, 5'd0, 8));
+    fix(FX_B, l_no, 3'b001, 5'd26, 5'd27);  // bne x26, x27
+    e32(32'h0);
+    e32(E::lui(5'd27, 20'h2));
+    e32(E::addi(5'd27, 5'd27, -2048));  // 0x1800: MPP
+    e32(E::csr(3'b010, 5'd0, 12'h300, 5'd27));  // csrs mstatus, x27
+    bind_label(l_no);
+  endfunction
+
+  // NMI handler at nmi_vector: MNRET to the interrupted instruction (mnepc); it touches no
+  // register, so it may interrupt the trap handler.
+  local function void emit_nmi_handler();
+    if (pc > nmi_vector) begin
+      $fatal(1, "ib_rand_prog: the trap handler reaches past the NMI vector %h", nmi_vector);
+    end
+    while (pc < nmi_vector) begin
+      img.write32(pc, 32'h0);
+      pc += 4;
+    end
+    e32(E::mnret());
+  endfunction
+
+  // AMO, LR/SC on a word of the data window; with exceptions allowed also misaligned AMOs and
+  // AMOs outside the DTCM (access faults).
+  local function void seg_amo();
+    bit [4:0] f5s               [9] = '{5'd1, 5'd0, 5'd4, 5'd12, 5'd8, 5'd16, 5'd20, 5'd24, 5'd28};
+    bit [4:0] a = dst();
+    bit [4:0] rd = other(a);
+    int       off = data_off(4);
+    case ($urandom % 8)
+      0, 1, 2, 3: begin
+        e32(E::addi(a, 5'd31, off));
+        e32(E::amo(f5s[$urandom%9], rd, a, src()));
+        wrote(rd);
+      end
+      4, 5: begin  // LR, a few instructions, SC to the same or another granule
+        bit [4:0] r2 = other(a, rd);
+        e32(E::addi(a, 5'd31, off));
+        e32(E::amo(5'd2, rd, a, 5'd0));
+        wrote(rd);
+        repeat (urange(0, 2)) filler();
+        case ($urandom % 4)
+          0: store_at(off, 4, src());  // own store to the reserved word: the SC still succeeds
+          1: begin
+            e32(E::addi(a, 5'd31, data_off(4)));  // another address
+          end
+          default: ;
+        endcase
+        e32(E::amo(5'd3, r2, a, src()));
+        wrote(r2);
+      end
+      6: begin  // SC without a fresh LR
+        e32(E::addi(a, 5'd31, off));
+        e32(E::amo(5'd3, rd, a, src()));
+        wrote(rd);
+      end
+      default: begin
+        if (allow_exc) begin
+          case ($urandom % 3)
+            0:       e32(E::addi(a, 5'd31, off + 2));  // misaligned
+            1:       e32(E::auipc(a, 20'h0));  // ITCM: not an atomic region
+            default: e32(E::addi(a, 5'd29, 0));  // unmapped
+          endcase
+          e32(E::amo(f5s[$urandom%9], rd, a, src()));
+        end else begin
+          e32(E::addi(a, 5'd31, off));
+          e32(E::amo(5'd0, rd, a, src()));
+        end
+        wrote(a);
+        wrote(rd);
+      end
+    endcase
+  endfunction
+
+  // A load or store on the peripheral port (a word of its first 1 KiB, any size and lane).
+  local function void seg_dev();
+    bit          [ 4:0] a = dst();
+    int unsigned        sz = rand_size();
+    bit          [31:0] addr = periph_base + 4 * urange(0, 255) + (urange(0, 3) & ~(sz - 1));
+    bit          [ 2:0] f3 = (sz == 1) ? 3'b000 : (sz == 2) ? 3'b001 : 3'b010;
+    li(a, addr);
+    wrote(a);
+    repeat (urange(
+        1, 3
+    )) begin
+      if ($urandom % 2) begin
+        e32(E::store(f3, src(), a, 0));
+      end else begin
+        bit [4:0] rd = other(a);
+        if (sz < 4 && $urandom % 2) f3[2] = 1'b1;
+        e32(E::load(f3, rd, a, 0));
+        wrote(rd);
+        f3[2] = 1'b0;
+      end
+    end
+  endfunction
+
+  // One random PMP entry: OFF, TOR or NA4/NAPOT over the data window (NAPOT 8 bytes to 2 KiB, or
+  // 4 GiB / all addresses), random R, W, X (W without R is legalized by the core). Locked only
+  // with lock_ok, for NA4 and NAPOT inside the data window (never over the code or tohost).
+  local function void pmp_random_entry(bit lock_ok, output bit [31:0] addr, output bit [7:0] cfg);
+    bit [31:0] lo = data_base - 32'd2048;
+    bit [ 1:0] mode = 2'($urandom % 4);
+    bit        lock = 1'b0;
+    case (mode)
+      2'd0: addr = $urandom;
+      2'd1: addr = (lo + 4 * urange(0, 1024)) >> 2;
+      2'd2: begin
+        addr = (lo + 4 * urange(0, 1023)) >> 2;
+        lock = lock_ok && ($urandom % 6 == 0);
+      end
+      default: begin
+        int unsigned sl = urange(3, 11);
+        if ($urandom % 8 == 0) begin
+          addr = ($urandom % 2) ? 32'h1fff_ffff : 32'hffff_ffff;
+        end else begin
+          addr = ((lo + (urange(0, (4096 >> sl) - 1) << sl)) >> 2) | ((32'h1 << (sl - 3)) - 1);
+          lock = lock_ok && ($urandom % 6 == 0);
+        end
+      end
+    endcase
+    cfg = {lock, 2'b00, mode, 3'($urandom % 8)};
+  endfunction
+
+  local function void pmp_write_cfg_reg(int unsigned r);
+    li(5'd26, {pmp_cfg_sh[4*r+3], pmp_cfg_sh[4*r+2], pmp_cfg_sh[4*r+1], pmp_cfg_sh[4*r]});
+    e32(E::csr(3'b001, 5'd0, 12'h3a0 + 12'(r), 5'd26));  // csrw pmpcfg<r>
+  endfunction
+
+  // Entry 0: the ITCM with R and X (TOR from 0, or NAPOT); the others random.
+  local function void pmp_init();
+    bit [31:0] bytes = itcm_end - base;
+    foreach (pmp_cfg_sh[e]) pmp_cfg_sh[e] = 8'h0;
+    if ($urandom % 2) begin
+      li(5'd26, itcm_end >> 2);
+      pmp_cfg_sh[0] = 8'h0d | {6'b0, 1'($urandom), 1'b0};  // TOR, X, R, W random
+    end else begin
+      li(5'd26, (base >> 2) | ((bytes >> 3) - 1));
+      pmp_cfg_sh[0] = 8'h1d | {6'b0, 1'($urandom), 1'b0};  // NAPOT, X, R, W random
+    end
+    e32(E::csr(3'b001, 5'd0, 12'h3b0, 5'd26));
+    for (int unsigned e = 1; e < pmp_regions; e++) begin
+      bit [31:0] addr;
+      bit [ 7:0] cfg;
+      pmp_random_entry(1'b1, addr, cfg);
+      li(5'd26, addr);
+      e32(E::csr(3'b001, 5'd0, 12'h3b0 + 12'(e), 5'd26));
+      pmp_cfg_sh[e] = cfg;
+    end
+    for (int unsigned r = 0; r < (pmp_regions + 3) / 4; r++) pmp_write_cfg_reg(r);
+  endfunction
+
+  // Rewrites one entry other than 0 (never locking it; a locked entry ignores the writes).
+  local function void seg_pmp_rewrite();
+    int unsigned        e = urange(1, pmp_regions - 1);
+    bit          [31:0] addr;
+    bit          [ 7:0] cfg;
+    pmp_random_entry(1'b0, addr, cfg);
+    li(5'd26, addr);
+    e32(E::csr(3'b001, 5'd0, 12'h3b0 + 12'(e), 5'd26));
+    if (!pmp_cfg_sh[e][7]) pmp_cfg_sh[e] = cfg;
+    pmp_write_cfg_reg(e / 4);
+  endfunction
+
+  // M to U: mepc = the next label, MPP = U, MRET (in U-mode these trap and are skipped).
+  local function void seg_to_user();
+    int        l = new_label();
+    bit [31:0] at = pc;
+    e32(E::auipc(5'd26, 20'h0));
+    fix(FX_PCREL, l, 0, 5'd26, 0, at);
+    e32(32'h0);
+    e32(E::csr(3'b001, 5'd0, 12'h341, 5'd26));  // csrw mepc, x26
+    e32(E::lui(5'd27, 20'h2));
+    e32(E::addi(5'd27, 5'd27, -2048));
+    e32(E::csr(3'b011, 5'd0, 12'h300, 5'd27));  // csrc mstatus, MPP
+    e32(E::mret());
+    bind_label(l);
+  endfunction
+
+  // M-mode loads and stores with MPRV = 1 and MPP = U, then MPRV cleared.
+  local function void seg_mprv();
+    e32(E::lui(5'd26, 20'h20));  // 0x20000: MPRV
+    e32(E::csr(3'b010, 5'd0, 12'h300, 5'd26));
+    e32(E::lui(5'd27, 20'h2));
+    e32(E::addi(5'd27, 5'd27, -2048));
+    e32(E::csr(3'b011, 5'd0, 12'h300, 5'd27));  // MPP = U
+    repeat (urange(
+        1, 3
+    )) begin
+      int unsigned sz = rand_size();
+      if ($urandom % 2) store_at(data_off(sz), sz, src());
+      else load_at(data_off(sz), sz, $urandom % 2, dst());
+    end
+    e32(E::lui(5'd26, 20'h20));
+    e32(E::csr(3'b011, 5'd0, 12'h300, 5'd26));  // csrc mstatus, MPRV
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
   // Whole program
   // ---------------------------------------------------------------------------------------------
   function ib_mem_image generate_program();
@@ -821,12 +1078,14 @@ class ib_rand_prog;
       int l_skip = new_label();
       int l_other = new_label();
       e32(E::csr(3'b010, 5'd26, 12'h342, 5'd0));  // csrr x26, mcause
+      if (irq_en) handler_sys_entry();
       e32(E::addi(5'd27, 5'd0, 1));
       fix(FX_B, l_other, 3'b001, 5'd26, 5'd27);  // bne x26, x27: not a fetch fault
       e32(32'h0);
       e32(E::csr(3'b001, 5'd0, 12'h341, 5'd28));  // csrw mepc, x28
       e32(E::mret());
       bind_label(l_other);
+      if (pmp_en) handler_ecall_user();
       e32(E::csr(3'b010, 5'd26, 12'h341, 5'd0));  // csrr x26, mepc
       e32(E::load(3'b101, 5'd27, 5'd26, 0));  // lhu x27, 0(x26)
       e32(E::i_type(3, 5'd27, 3'b111, 5'd27, E::OpImm));  // andi x27, x27, 3
@@ -839,6 +1098,7 @@ class ib_rand_prog;
       e32(E::csr(3'b001, 5'd0, 12'h341, 5'd26));  // csrw mepc, x26
       e32(E::mret());
     end
+    if (nmi_vector != 0) emit_nmi_handler();
     bind_label(l_init);
     li(5'd26, handler);
     e32(E::csr(3'b001, 5'd0, 12'h305, 5'd26));  // csrw mtvec, x26
@@ -846,9 +1106,12 @@ class ib_rand_prog;
     li(5'd8, data_base);
     li(5'd29, fault_addr);
     e32(E::addi(5'd30, 5'd0, 0));
+    if (nmi_vector != 0) e32(E::csr(3'b110, 5'd0, 12'h744, 5'd8));  // csrsi mnstatus, NMIE
+    if (pmp_en) pmp_init();
     foreach (pool[i]) li(pool[i], rand_value());
     for (int s = 0; s < n_segments && pc < base + limit_bytes - 256; s++) segment();
-    // End: tohost = 1, then spin.
+    // End (from U-mode an ECALL returns in M-mode): tohost = 1, then spin.
+    if (pmp_en) e32(E::ecall());
     li(5'd29, tohost_addr);
     e32(E::addi(5'd27, 5'd0, 1));
     e32(E::store(3'b010, 5'd27, 5'd29, 0));

@@ -577,8 +577,10 @@ void IbRef::exec_misc_mem(ArchState& s, uint32_t insn, StepOut& o) const {
   const uint32_t block = ea & ~(cfg_->line_bytes - 1u);
   const Region r = region_of(*cfg_, block);
   const uint32_t dp = data_priv(s);
-  const bool pmp_ok = pmp_allows(s, block, cfg_->line_bytes, Access::kLoad, dp) ||
-                      pmp_allows(s, block, cfg_->line_bytes, Access::kStore, dp);
+  // PMP: the 4-byte granule of the address in rs1, with R or W (the PMP chapter).
+  const uint32_t granule = ea & ~3u;
+  const bool pmp_ok = pmp_allows(s, granule, 4, Access::kLoad, dp) ||
+                      pmp_allows(s, granule, 4, Access::kStore, dp);
   if (r == kRegionNone || !pmp_ok) {
     raise(s, o, kExcStoreAccess, ea);
     return;

@@ -15,6 +15,7 @@ class ib_test_select;
     ib_test_pipe_perf      t_pipe;
     ib_test_periph_timeout t_ptmo;
     ib_test_lr_sc_dma      t_lrsc;
+    ib_test_rand_sys       t_rand_sys;
     case (name)
       "idle": begin
         t_idle = new(vifs);
@@ -63,6 +64,14 @@ class ib_test_select;
       "lr_sc_dma": begin
         t_lrsc = new(vifs);
         return t_lrsc;
+      end
+      "rand_sys": begin
+        t_rand_sys = new(vifs);
+        return t_rand_sys;
+      end
+      "rand_pmp": begin
+        t_rand_sys = new(vifs, 1'b1);
+        return t_rand_sys;
       end
       default: return null;
     endcase
