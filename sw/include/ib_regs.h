@@ -42,4 +42,22 @@
 #define IB_EVT_INTERRUPT       13u
 #define IB_EVT_EXCEPTION       14u
 
+/* Core-local page 3: TCM configuration (register map chapter, "TCM configuration") */
+#define IB_LPAGE_TCM_BASE      (IB_LOCAL_BASE + 0x3000u)
+#define IB_TCM_STARVE          (IB_LPAGE_TCM_BASE + 0x000u) /* LIMIT [7:0], reset 2 */
+#define IB_TCM_STARVE_LIMIT_MASK 0xFFu
+/* Scrubber block of TCM t (IB_SCRUB_ITCM, IB_SCRUB_DTCM) */
+#define IB_SCRUB_ITCM          0u
+#define IB_SCRUB_DTCM          1u
+#define IB_SCRUB_BLOCK(t)      (IB_LPAGE_TCM_BASE + 0x010u + 0x020u * (t))
+#define IB_SCRUB_CTRL(t)       (IB_SCRUB_BLOCK(t) + 0x00u) /* EN [0], reset 0 */
+#define IB_SCRUB_CTRL_EN       0x1u
+#define IB_SCRUB_INTERVAL(t)   (IB_SCRUB_BLOCK(t) + 0x04u) /* [23:0] cycles per word, reset 4096 */
+#define IB_SCRUB_INTERVAL_MASK 0x00FFFFFFu
+#define IB_SCRUB_POS(t)        (IB_SCRUB_BLOCK(t) + 0x08u) /* RO: next 64-bit word index */
+#define IB_SCRUB_WORDS(t)      (IB_SCRUB_BLOCK(t) + 0x0Cu) /* words read */
+#define IB_SCRUB_CORR(t)       (IB_SCRUB_BLOCK(t) + 0x10u) /* words with a corrected half */
+#define IB_SCRUB_UNCORR(t)     (IB_SCRUB_BLOCK(t) + 0x14u) /* words with an uncorrectable half */
+#define IB_SCRUB_PASSES(t)     (IB_SCRUB_BLOCK(t) + 0x18u) /* completed passes */
+
 #endif /* IB_REGS_H */
