@@ -70,8 +70,10 @@ Effective privilege
 
 * Instruction fetch: the current privilege mode.
 * Loads, stores, LR, SC, AMOs, cache-block operations and device accesses: the effective
-  privilege, which is ``mstatus.MPP`` when ``mstatus.MPRV`` = 1 and the current privilege
-  otherwise. (MPRV is cleared by MRET and MNRET returning to U-mode, :doc:`csr`.)
+  privilege, which is ``mstatus.MPP`` when the current privilege is M, ``mstatus.MPRV`` = 1
+  and ``mnstatus.NMIE`` = 1, and the current privilege otherwise (Smrnmi: while NMIE is 0 the
+  hart behaves as if MPRV were 0; MPRV is cleared by MRET and MNRET returning to U-mode,
+  :doc:`csr`).
 
 The effective privilege also drives the ``user`` bit of the requests: ``ib_imem_req_t.user`` is
 set for a U-mode fetch, ``ib_tcm_req_t.user`` and ``ib_dev_req_t.user`` for a data access whose

@@ -43,8 +43,9 @@ TB_TESTS ?= idle rand reset_traffic dma_tput dma_wait branch_perf ftl_ipc pipe_p
             periph_timeout lr_sc_dma axi_load:c_mix rand_sys rand_pmp $(TB_PROG_TESTS)
 # Not compared with Spike: impl_faults (AMO/LR/SC outside DTCM fault by this architecture's
 # choice, Spike allows them), periph (the peripheral port's register file is a testbench model
-# that Spike does not have) and the programs of TB_CLASS_PROGS (DMA and bus timing).
-TB_SPIKE_PROGS ?= $(filter-out impl_faults periph $(TB_CLASS_PROGS),$(TB_PROGS))
+# that Spike does not have), pmp_mprv (MPRV acts only with mnstatus.NMIE set, and Spike has no
+# Smrnmi) and the programs of TB_CLASS_PROGS (DMA and bus timing).
+TB_SPIKE_PROGS ?= $(filter-out impl_faults periph pmp_mprv $(TB_CLASS_PROGS),$(TB_PROGS))
 
 tb_test_id   = $(subst :,-,$(1))
 tb_test_name = $(word 1,$(subst :, ,$(1)))
@@ -165,8 +166,7 @@ TB_RESULTS := $(foreach c,$(TB_CONFIGS),$(foreach t,$(TB_TESTS),\
 # Tests whose failure is a listed known issue (doc/known_issues.rst, a line and a reason each):
 # they run and their result is printed as KNOWN-FAIL; they do not fail the suite. A known
 # failing test that passes is reported so that the list is brought up to date.
-# rand_pmp: the PMP checks are not in this RTL yet (U-mode accesses the model denies retire).
-TB_KNOWN_FAIL ?= ftl branch_perf ftl rand_pmp channel rand_pmp
+TB_KNOWN_FAIL ?= ftl branch_perf
 
 .PHONY: test-top
 test-top: $(foreach c,$(TB_CONFIGS),test-top-cov-$(c)) test-top-spike test-top-agents

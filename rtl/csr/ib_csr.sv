@@ -291,8 +291,9 @@ module ib_csr
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // Effective privilege of loads and stores: MPP while MPRV is set (registered state only).
-  assign data_priv_o = mprv_q ? mpp_q : priv_q;
+  // Effective privilege of loads and stores: MPP while MPRV is set in M-mode, unless NMIE is
+  // clear (Smrnmi: MPRV acts as clear while NMIE is 0). Registered state only.
+  assign data_priv_o = (mprv_q && nmie_q && (priv_q == PRIV_M)) ? mpp_q : priv_q;
 
   // ---------------------------------------------------------------------------------------------
   // Next state: privilege and status (trap entry, returns, CSR writes)
