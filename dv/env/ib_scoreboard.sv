@@ -20,6 +20,9 @@ class ib_scoreboard;
   ib_coverage cov;
   ib_dma_write_monitor dma_wr;  // applies DMA writes to the model, sampled before the checks
   bit check_en = 1'b1;  // compare with the model
+  // Word addresses (bits 1:0 zero) where the test planted an uncorrectable ECC error: an access
+  // fault there is accepted as an injected fault.
+  bit ecc_bad[bit [31:0]];
   // Result
   bit failed;
   string fail_msg;
@@ -202,6 +205,14 @@ class ib_scoreboard;
       end
     endcase
     if (s == 1) n_slot1++;
+    // An access fault at a word where the test planted an uncorrectable ECC error is an injected
+    // fault as well.
+    if (r.kind == ib_pkg::RET_EXC && (r.cause == 32'd1 || r.cause == 32'd5 || r.cause == 32'd7)
+        && ecc_bad.exists(
+            r.tval & ~32'h3
+        )) begin
+      bus_fault = 1'b1;
+    end
     if (check_en && !failed) begin
       // The model takes an access fault only where the bus answered with an error.
       if (bus_fault) ib_ref_dpi_pkg::ib_ref_set_fault_injection(1);

@@ -13,24 +13,32 @@ interface ib_probe_if (
   always @(posedge clk) cycle <= cycle + 1;
 
   // Static inputs of ib_top (driven by the test)
-  logic               [31:0] hart_id;
-  logic               [31:0] boot_addr;
-  logic                      fetch_enable;
+  logic                  [31:0]            hart_id;
+  logic                  [31:0]            boot_addr;
+  logic                                    fetch_enable;
   // Core retirement port, slot 0 older
-  ib_pkg::ib_retire_t [ 1:0] retire;
+  ib_pkg::ib_retire_t    [ 1:0]            retire;
   // Core DTCM data port handshake (request valid, grant)
-  logic                      dtcm_valid;
-  logic                      dtcm_gnt;
+  logic                                    dtcm_valid;
+  logic                                    dtcm_gnt;
   // AXI slave port: a write beat reached a TCM word (the cycle after its grant), the byte
   // address of that 64-bit word, and the uncorrectable-merge flag of the beat
-  logic                      dma_wr_valid;
-  logic               [31:0] dma_wr_addr;
-  logic                      dma_wr_err;
+  logic                                    dma_wr_valid;
+  logic                  [31:0]            dma_wr_addr;
+  logic                                    dma_wr_err;
   // Interrupt request as the core sees it
-  ib_pkg::ib_irq_t           core_irq;
+  ib_pkg::ib_irq_t                         core_irq;
+  // TCM error events (ITCM, DTCM), scrubber pass pulses and scrub counters per TCM (index 0
+  // ITCM, 1 DTCM; counters: words, corrected, uncorrectable, passes)
+  logic                                    itcm_err_valid;
+  ib_pkg::ib_err_event_t                   itcm_err;
+  logic                                    dtcm_err_valid;
+  ib_pkg::ib_err_event_t                   dtcm_err;
+  logic                  [ 1:0]            scrub_pass;
+  logic                  [ 1:0][3:0][31:0] scrub_cnt;
   // Fault outputs
-  logic                      fault;
-  logic                      safe_state;
-  logic                      reset_req;
+  logic                                    fault;
+  logic                                    safe_state;
+  logic                                    reset_req;
 
 endinterface : ib_probe_if

@@ -213,20 +213,26 @@ module ib_tb;
   );
 
   // Write channels of the read-only instruction master stay idle.
-  assign axi_i_if.awvalid      = 1'b0;
-  assign axi_i_if.wvalid       = 1'b0;
-  assign axi_i_if.bready       = 1'b0;
+  assign axi_i_if.awvalid        = 1'b0;
+  assign axi_i_if.wvalid         = 1'b0;
+  assign axi_i_if.bready         = 1'b0;
 
   // ---------------------------------------------------------------------------------------------
   // Probes into the core
   // ---------------------------------------------------------------------------------------------
-  assign probe_if.retire       = `IB_TB_RETIRE;
-  assign probe_if.dtcm_valid   = `IB_TB_DTCM_VALID;
-  assign probe_if.dtcm_gnt     = `IB_TB_DTCM_GNT;
-  assign probe_if.core_irq     = `IB_TB_CORE_IRQ;
-  assign probe_if.dma_wr_valid = `IB_TB_DMA_WR_VALID;
-  assign probe_if.dma_wr_addr  = `IB_TB_DMA_WR_ADDR;
-  assign probe_if.dma_wr_err   = `IB_TB_DMA_WR_ERR;
+  assign probe_if.retire         = `IB_TB_RETIRE;
+  assign probe_if.dtcm_valid     = `IB_TB_DTCM_VALID;
+  assign probe_if.dtcm_gnt       = `IB_TB_DTCM_GNT;
+  assign probe_if.core_irq       = `IB_TB_CORE_IRQ;
+  assign probe_if.dma_wr_valid   = `IB_TB_DMA_WR_VALID;
+  assign probe_if.dma_wr_addr    = `IB_TB_DMA_WR_ADDR;
+  assign probe_if.dma_wr_err     = `IB_TB_DMA_WR_ERR;
+  assign probe_if.itcm_err_valid = `IB_TB_ITCM_ERR_VALID;
+  assign probe_if.itcm_err       = `IB_TB_ITCM_ERR;
+  assign probe_if.dtcm_err_valid = `IB_TB_DTCM_ERR_VALID;
+  assign probe_if.dtcm_err       = `IB_TB_DTCM_ERR;
+  assign probe_if.scrub_pass     = `IB_TB_SCRUB_PASS;
+  assign probe_if.scrub_cnt      = `IB_TB_SCRUB_CNT;
 
   // ---------------------------------------------------------------------------------------------
   // Test

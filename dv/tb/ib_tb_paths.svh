@@ -17,6 +17,15 @@
 `define IB_TB_DMA_WR_ADDR `IB_TB_DUT.u_axi_slave.dma_wr_o.addr
 `define IB_TB_DMA_WR_ERR (`IB_TB_DUT.sl_itcm_wr_err | `IB_TB_DUT.sl_dtcm_wr_err)
 
+// TCM error events, scrubber pass pulses and scrub counters (index 0 ITCM, 1 DTCM; counters
+// words, corrected, uncorrectable, passes).
+`define IB_TB_ITCM_ERR_VALID `IB_TB_DUT.itcm_err_valid
+`define IB_TB_ITCM_ERR `IB_TB_DUT.itcm_err
+`define IB_TB_DTCM_ERR_VALID `IB_TB_DUT.dtcm_err_valid
+`define IB_TB_DTCM_ERR `IB_TB_DUT.dtcm_err
+`define IB_TB_SCRUB_PASS `IB_TB_DUT.scrub_cnt_pass
+`define IB_TB_SCRUB_CNT `IB_TB_DUT.u_tcm_regs.cnt_q
+
 // TCM RAM words: tcm is itcm or dtcm, b the bank (address bit 3), h the 32-bit half (address
 // bit 2), r the macro row of the ib_ram_sp wrapper (word index / macro depth). The word array of
 // one macro is `mem` (see ib_ram_sp).

@@ -16,6 +16,8 @@ class ib_test_select;
     ib_test_periph_timeout t_ptmo;
     ib_test_lr_sc_dma      t_lrsc;
     ib_test_rand_sys       t_rand_sys;
+    ib_test_ecc            t_ecc;
+    ib_test_scrub          t_scrub;
     case (name)
       "idle": begin
         t_idle = new(vifs);
@@ -72,6 +74,14 @@ class ib_test_select;
       "rand_pmp": begin
         t_rand_sys = new(vifs, 1'b1);
         return t_rand_sys;
+      end
+      "ecc": begin
+        t_ecc = new(vifs);
+        return t_ecc;
+      end
+      "scrub": begin
+        t_scrub = new(vifs);
+        return t_scrub;
       end
       default: return null;
     endcase

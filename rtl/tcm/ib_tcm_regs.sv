@@ -63,8 +63,8 @@ module ib_tcm_regs
       wmask[8*b+:8] = {8{reg_req_i.be[b]}};
     end
   end
-  // The blocks are aligned to their stride: the low offset bits address a register.
-  assign blk_off = reg_req_i.offset[4:0];
+  // Offset inside a block: the blocks follow each other at the stride from the block base.
+  assign blk_off = 5'(reg_req_i.offset - TcmRegScrubBase);
 
   logic wr;  // a write access this cycle
   assign wr = reg_valid_i && reg_req_i.we;
