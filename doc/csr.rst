@@ -237,4 +237,8 @@ port                             dir  function
 ``intr_cause_o[4:0]``            out  its ``mip`` bit (3, 7 or 11), registered with it
 ``intr_ext_id_o[6:0]``           out  n for the external one, else 0, registered with it
 ``nmi_req_o``                    out  registered NMI request
+``pmp_entry_o``                  out  decoded PMP entries for the checkers (:doc:`pmp`)
+``data_priv_o``                  out  effective privilege of loads and stores: ``mstatus.MPP``
+                                      when in M-mode with MPRV = 1 and NMIE = 1, else the
+                                      privilege
 ===============================  ===  ============================================================

@@ -158,8 +158,11 @@ Per halfword of the segment: ``err = rsp.err | rsp.uncorr[offset / 2]`` (uncorre
 32-bit half that holds it, or a bus or access error for the block). Halfwords outside the segment
 are not used, so their errors are ignored. An extracted instruction carries
 ``fetch_err = err(first halfword) | (32-bit & err(second halfword))`` and ``fetch_err_hi`` when
-only the second halfword of a 32-bit instruction has the error (mtval = pc + 2). The PMP check of
-fetch is not built yet; its result will be ORed into the same flags.
+only the second halfword of a 32-bit instruction has the error (mtval = pc + 2). The PMP result
+of the block's two 4-byte granules, computed in F1 on the requested address (``ib_pmp_match``,
+``ib_pmp_perm``, permission X, privilege ``priv_i``) and stored beside the request FIFO entry,
+is ORed into the same flags: ``err |= pmp_deny[offset / 4]`` (:doc:`pmp`). The fetch request's
+``user`` bit is set in U-mode.
 
 Realignment buffer
 ------------------

@@ -43,7 +43,14 @@ module              function
 ``ib_lsu``          address generation, region decode, alignment, TCM and device ports, store
                     buffer with forwarding and drain, LR/SC reservation, AMOs, fences
 ``ib_csr``          CSR file, counters, trap and return sequencing (inside ``ib_core``)
-``ib_tcm_ctrl``     one TCM (instanced as ITCM and DTCM): banks, SECDED, arbitration, RMW
+``ib_tcm_ctrl``     one TCM (instanced as ITCM and DTCM): banks, SECDED, arbitration, RMW,
+                    write-back of corrected reads, error injection
+``ib_tcm_scrub``    background scrubber of one TCM (on the controller's scrub port)
+``ib_tcm_regs``     TCM configuration page of the core-local block (starvation limit,
+                    scrubbers)
+``ib_csr_pmp``      PMP registers and their per-entry decode (inside ``ib_csr``)
+``ib_pmp_match``    PMP match vector of one address (fetch F1, LSU EX)
+``ib_pmp_perm``     PMP lowest match and permission (fetch F1, LSU ME)
 ``ib_axi_slave``    AXI4 slave into both TCMs
 ==================  ===========================================================================
 
@@ -166,6 +173,8 @@ port                              dir  function
 ``fe_instr_o[1:0]``               out  ``ib_finstr_t``, slot 0 older
 ``de_take_i[1:0]``                in   decode takes these (thermometer, subset of valid)
 ``icache_miss_o``                 out  performance event (zero until the I-cache lands)
+``priv_i``                        in   privilege of fetches (PMP check, ``imem_req.user``)
+``pmp_entry_i``                   in   decoded PMP entries (``ib_pmp_pkg::ib_pmp_entry_t``)
 ================================  ===  ====================================================
 
 F1 presents the next fetch block address on the fetch port; a block not granted is requested
@@ -278,6 +287,8 @@ Parameters: ``Cfg``, ``tcm_req_t``, ``mem_rsp_t``, ``dev_req_t``, ``dev_rsp_t``.
 ``dev_*``                         i/o  device port, as ``ib_core``
 ``perf_sb_full_o``                out  a store waited for a store-buffer entry
 ``perf_dev_wait_o``               out  ME waited for a device access
+``data_priv_i``                   in   effective privilege of data accesses (MPRV, MPP)
+``pmp_entry_i``                   in   decoded PMP entries
 ================================  ===  ====================================================
 
 EX: address generation, alignment check, region decode, data-port request of loads (the RAM
@@ -305,10 +316,14 @@ Parameters: ``Cfg``, ``SizeBytes``, ``BaseAddr``, ``ib_err_src_e ErrSrc``,
 ``axi_rsp_valid_o/axi_rsp_o``     out
 ``axi_wr_err_o``                  out  cycle after a granted AXI write: a partial half was
                                        uncorrectable and not written (SLVERR on B)
-``scrub_valid_i/scrub_req_i``     in   scrubber (engine comes with the ECC recovery work)
+``scrub_valid_i/scrub_req_i``     in   scrubber (``ib_tcm_scrub``)
 ``scrub_gnt_o``                   out
 ``scrub_rsp_valid_o/_rsp_o``      out
 ``starve_limit_i[7:0]``           in   lost cycles before the AXI slave wins a bank
+``inject_arm_i``                  in   error injection armed (``ib_inject_t.itcm_arm`` or
+                                       ``dtcm_arm``)
+``inject_mask_i[38:0]``           in   ``ib_inject_t.flip_mask``
+``inject_done_o``                 out  ``ib_inject_ack_t.itcm_done`` or ``dtcm_done``
 ``err_valid_o/err_o``             out  ``ib_err_event_t`` per detected error
 ``err_lost_o``                    out  with ``err_valid_o``: more events of the same cycle
                                        were detected and not reported
@@ -316,13 +331,16 @@ Parameters: ``Cfg``, ``SizeBytes``, ``BaseAddr``, ``ib_err_src_e ErrSrc``,
 
 Two banks interleaved on 64-bit words (bank = address bit 3); each bank two 39-bit halves
 (SECDED (39,32) per 32-bit word). Per bank and cycle one access. Priority: core B, core A,
-drain, AXI, scrubber, except that after ``starve_limit_i`` consecutive cycles in which the AXI
-slave requested the bank and lost, the AXI slave wins the next cycle. A write whose byte enables
+drain, AXI, the bank's write-back of a corrected read, scrubber, except that after
+``starve_limit_i`` consecutive cycles in which the AXI slave requested the bank and lost, the AXI
+slave wins the next cycle. A write whose byte enables
 cover a 32-bit half partially is a read-modify-write of that half: the bank is held for two
 cycles and the requester is granted once. A read with ``lock`` keeps the bank for that requester
 until its next access (AMO). Read data is corrected; ``corr`` and ``uncorr`` flag each half; an
 uncorrectable half is never re-encoded by a merge (the write of that half is dropped and
-reported).
+reported); a corrected half of a read is written back in a later cycle the bank is free, and the
+``inject_*`` port flips bits of the next written code word (TCM chapter, "ECC recovery" and
+"Error injection").
 
 ib_axi_slave
 ------------

@@ -131,6 +131,18 @@ INVAL                                   any other           no operation (action
 immediate is zero). A uop that already carries an exception from fetch or decode
 (``ex_uop_i.exc``) does nothing in the LSU (action NONE, no LSU exception).
 
+PMP (:doc:`pmp`): in EX ``ib_pmp_match`` compares the AGU address with every entry in parallel
+and the match vector is registered into ME with the uop (``me_pmp_match_q``, and
+``me_pmp_chk_q`` when the uop has no exception from fetch, decode or EX). In ME ``ib_pmp_perm``
+picks the lowest matching entry and checks the permission of the operation (load and LR: R;
+store and SC: W; AMO: R and W; CBO: R or W) with the effective privilege ``data_priv_i``
+(``mstatus.MPP`` under MPRV). A denied uop (``me_pmp_fault``) gets a load access fault (load,
+LR) or a store/AMO access fault, after a misaligned-address exception and in place of an ECC or
+bus error; it enters no store-buffer entry, its device, AMO or SC sequence does not start
+(``live_i`` of the sequencer is held low) and ME completes it at once; a denied load completes
+when its (already requested) TCM data arrives and its data is dropped. The ``user`` bit of the
+ITCM, DTCM, D-cache and device requests is set when ``data_priv_i`` is U.
+
 Stores to cacheable AXI memory raise a store access fault instead of entering the store
 buffer: ``ib_top`` has no D-cache, so the drain has no target for them. Loads from AXI memory go
 to the ``dc`` port, which ``ib_top`` answers with an error (load access fault). The D-cache is

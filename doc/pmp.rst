@@ -190,3 +190,18 @@ What is not built
   when it is built it must not start a refill for a load that ME reports denied.
 * The I-cache (not built) likewise receives the block request in F1; the F1 result of the two
   granules is available there to cancel a refill.
+
+What was run
+------------
+
+``make lint`` and ``make elab`` (both configurations) with the checkers wired in. Top level, both
+configurations (``make test-top``): ``prog:pmp`` and ``prog:pmp_mprv`` (directed: every match
+type in U and M mode, NAPOT from 8 bytes to 4 GiB, TOR with entry 0 and over two entries, empty
+TOR, lowest match, no match in U-mode, data boundaries, fetches of 32-bit instructions across
+granules and fetch blocks, AMO/LR/SC, MPRV with NMIE, locked entries with ignored writes and a
+cache-block operation), ``rand_pmp`` (random PMP entries, U-mode, MPRV and PMP rewrites in the
+random stream) and every other top-level test; the reference model predicts every fault.
+``prog:pmp`` was also compared with the ISA simulator's commit trace (ftl). A planted fault
+that drops the fetch PMP flags in F2 was run against ``prog:pmp`` (ftl): the scoreboard reported
+the missing instruction access fault.
+

@@ -346,6 +346,9 @@ partial-half write (RMW)                      RAM written at the end of ``t+1``;
                                               ``t+1``
 ``axi_wr_err_o`` of an AXI write              ``t+1``
 error event of an access                      ``err_valid_o`` in ``t+2``
+write-back of a corrected read                register loaded at the end of ``t+1``; written
+                                              in the first later cycle the bank grants it
+``inject_done_o`` of the carrier write        ``t+1``
 ============================================  ==============================================
 
 Assertions
@@ -356,7 +359,12 @@ locked only core A is granted; a served starving AXI or drain request on a free,
 without hold is granted; in a hold cycle a core request is granted; a starvation grant sets the
 hold and passes the turn; a free, unlocked, requested bank grants someone; a core A request
 without core B competition waits at most three cycles; each response comes exactly one cycle
-after a granted read; granted addresses lie in the TCM window; drain requests are writes.
+after a granted read; granted addresses lie in the TCM window; drain requests are writes; a
+valid write-back register holds at least one half; a write-back is granted only when no core,
+drain or AXI request addresses its bank; an injection done pulse follows a used injection.
+``ib_tcm_scrub``: a request is held until granted; the response comes one cycle after the
+grant; requests lie in the TCM window. ``ib_tcm_regs``: an offset decodes to at most one
+register block.
 
 ib_tcm_scrub
 ------------
@@ -586,4 +594,25 @@ measure the DMA throughput and the core DTCM wait. The unit testbench (``make te
 compares every grant with its reference model, written from the *Arbitration* and *Starvation
 counters* sections, and checks the bounds: on its seeds of both configurations core A waited at
 most three cycles, the drain at most nine and an AXI request at most nine, with DMA writes at
-one beat per cycle.
+one beat per cycle. The reference also models the write-back register of each bank (*ECC
+recovery*: loaded from a corrected read, granted below the AXI slave, cancelled by a write to
+its word; the corrected word is then read back clean) and the injection port (phase 6: 40
+injections of one or two bits carried by core, drain and AXI writes, full and merged halves,
+read back); two planted faults, one removing the flip and one disabling the write-back, were
+run against it and both were caught.
+
+At the top level (``make test-top``, both configurations): ``ecc`` plants single- and
+double-bit errors by backdoor before the program ``ecc`` runs (load, LR, AMO, byte store, fetch,
+a wrong-path fetch after a jump, AXI slave reads and partial writes in both TCMs) and checks
+the responses, the faults (through the reference model), the stored words afterwards and the
+error events; with the write-back disabled (planted fault) it fails. ``scrub`` plants eight
+single-bit errors in free words of each TCM and one double-bit error in the DTCM, enables both
+scrubbers at one read per cycle from the program and streams DMA into the DTCM: every planted
+error was found within the first pass and corrected and the page's counters agree; the core
+DTCM wait, measured on every core DTCM request with DMA and both scrubbers running, was at most
+0 cycles in both configurations (requirement: four; the program's loads are a light load, the
+heavier random-program measurement without scrubbing is ``dma_wait``). Measured first-pass times (from the test start, scrubber
+enabled a few cycles later, DMA and core traffic running): ftl ITCM 18335 and DTCM 30315 cycles
+for 16384 words; channel ITCM 1436 and DTCM 3101 cycles for 1024 words. The page's read path is
+not checked by a test (the reference model does not predict core-local register reads); its
+write path and counters are checked through the scrubbers' behaviour and the probe.

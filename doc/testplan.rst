@@ -59,13 +59,15 @@ Use cases and targets
      - rising edge at ``ib_top`` to retirement of the handler's first instruction
      - not built
    * - Single-bit TCM or D-cache error corrected in line and scrubbed
-     - ``ecc_single`` (raw code words with one flipped bit by the backdoor loader)
-     - load result correct, word rewritten, event logged
-     - not built
+     - ``ecc`` (program ``ecc``: load, AMO, byte store, fetch; AXI read and partial write; one
+       flipped bit planted by backdoor), ``scrub``; TCM unit bench (write-back modelled)
+     - results checked by the model; stored word clean afterwards; corrected event per word
+     - run (TCM; D-cache not built)
    * - Double-bit error: precise load access fault; SLVERR on the slave port
-     - ``ecc_double``
-     - mcause 5 with mtval; RRESP SLVERR; memory unchanged
-     - not built
+     - ``ecc`` (load, LR, AMO, fetch, AXI read, AXI and store-buffer merges)
+     - faults accepted by the model only at the planted words, mtval checked by the program;
+       RRESP/BRESP SLVERR; merged words unchanged; uncorrected, fatal and latent events
+     - run
    * - AXI response missing past its timeout: error, NMI within timeout + 16 cycles
      - ``axi_timeout`` (memory-model slave with a dropped burst)
      - NMI trap entry cycle
@@ -201,9 +203,11 @@ Units
      - ``cg_trap`` (cause and slot)
      - run
    * - PMP (TOR, NA4, NAPOT, lock, U-mode default deny)
-     - ``pmp``
-     - model with PMP
-     - not built
+     - ``prog:pmp`` (match types, modes, NAPOT 8 B to 4 GiB, TOR with entry 0, boundaries of
+       data and of fetches across granules and blocks, AMO/LR/SC, locks), ``prog:pmp_mprv``,
+       ``rand_pmp``
+     - model with PMP; cause, mtval and trap counts in the programs
+     - run
    * - I-cache, D-cache (refill, write-back, maintenance operations, parity and SECDED)
      - cache tests
      - AXI masters under ``ib_axi_sva``
@@ -215,9 +219,11 @@ Units
      - ``ib_dtcm_wait_monitor``
      - run (the unit's own testbench is in ``dv/tcm``)
    * - Scrubber, ECC recovery
-     - ``ecc_single``, ``ecc_double``
-     - 
-     - not built
+     - ``scrub`` (planted errors in both TCMs, DMA stream and core traffic), ``ecc``; TCM unit
+       bench (write-back register, injection port)
+     - planted errors found within the first pass and corrected; scrub counters; core DTCM
+       wait with DMA and scrubbing
+     - run
    * - Interrupt controller, machine timer, NMI, debug, fault collector, watchdogs
      - ``irq_latency``, ``nmi``, ``debug``, ``fault_log``
      - 
@@ -269,11 +275,14 @@ Verification and sign-off requirements
      - normal response in the expiry cycle, access fault one cycle later
      - run (peripheral port); not built (AXI timeouts)
    * - Corner cases: interrupt while the older instruction of a pair faults and the younger is
-       a store; dirty eviction racing a clean-by-address; double-bit error on a wrong-path
-       fetch
+       a store; dirty eviction racing a clean-by-address
      - ``corner_*``
      - 
      - not built
+   * - Corner case: a double-bit error on a wrong-path fetch, which must not trap
+     - ``ecc`` (``wp_bad``: code after a jump that misses the branch target buffer)
+     - no trap (model); latent ITCM event at the word
+     - run
 
 Cover points
 ------------
