@@ -125,8 +125,8 @@ WARL legalization
   ignores writes to its configuration byte and its ``pmpaddr``; ``pmpaddr[i]`` also ignores
   writes when entry i+1 has L = 1 and A = TOR.
 
-PMP: the registers are storage only: no access is checked against them, and
-``mstatus.MPRV`` has no effect on any check.
+PMP: the checks, the granularity (4 bytes, NA4 selectable) and the effect of ``mstatus.MPRV``
+on loads and stores are specified in :doc:`pmp`.
 
 Counters and performance events
 -------------------------------
@@ -238,4 +238,8 @@ port                             dir  function
 ``intr_cause_o[4:0]``            out  its ``mip`` bit (3, 7 or 11), registered with it
 ``intr_ext_id_o[6:0]``           out  n for the external one, else 0, registered with it
 ``nmi_req_o``                    out  registered NMI request
+``pmp_entry_o``                  out  decoded PMP entries for the checkers (:doc:`pmp`)
+``data_priv_o``                  out  effective privilege of loads and stores: ``mstatus.MPP``
+                                      when in M-mode with MPRV = 1 and NMIE = 1, else the
+                                      privilege
 ===============================  ===  ============================================================

@@ -19,7 +19,9 @@ SECDED, and AXI4 ports, for the firmware of SSD controllers.
    lsu
    csr
    irq
+   pmp
    tcm
+   registers
    common_cells
    refmodel
    verification

@@ -235,6 +235,12 @@ module ib_tb;
   assign probe_if.dma_wr_valid = `IB_TB_DMA_WR_VALID;
   assign probe_if.dma_wr_addr = `IB_TB_DMA_WR_ADDR;
   assign probe_if.dma_wr_err = `IB_TB_DMA_WR_ERR;
+  assign probe_if.itcm_err_valid = `IB_TB_ITCM_ERR_VALID;
+  assign probe_if.itcm_err = `IB_TB_ITCM_ERR;
+  assign probe_if.dtcm_err_valid = `IB_TB_DTCM_ERR_VALID;
+  assign probe_if.dtcm_err = `IB_TB_DTCM_ERR;
+  assign probe_if.scrub_pass = `IB_TB_SCRUB_PASS;
+  assign probe_if.scrub_cnt = `IB_TB_SCRUB_CNT;
 
   // ---------------------------------------------------------------------------------------------
   // Test

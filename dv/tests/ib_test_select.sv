@@ -16,6 +16,9 @@ class ib_test_select;
     ib_test_periph_timeout t_ptmo;
     ib_test_lr_sc_dma      t_lrsc;
     ib_test_irq_lat        t_irq_lat;
+    ib_test_rand_sys       t_rand_sys;
+    ib_test_ecc            t_ecc;
+    ib_test_scrub          t_scrub;
     case (name)
       "idle": begin
         t_idle = new(vifs);
@@ -68,6 +71,22 @@ class ib_test_select;
       "irq_lat": begin
         t_irq_lat = new(vifs);
         return t_irq_lat;
+      end
+      "rand_sys": begin
+        t_rand_sys = new(vifs);
+        return t_rand_sys;
+      end
+      "rand_pmp": begin
+        t_rand_sys = new(vifs, 1'b1);
+        return t_rand_sys;
+      end
+      "ecc": begin
+        t_ecc = new(vifs);
+        return t_ecc;
+      end
+      "scrub": begin
+        t_scrub = new(vifs);
+        return t_scrub;
       end
       default: return null;
     endcase

@@ -106,13 +106,21 @@ module ib_core
   assign flush     = commit_redirect_valid;
   assign idu_flush = commit_redirect_valid || ex_redirect_valid;
 
+  // PMP state from the CSR file (ib_csr_pmp) to the fetch and load-store checkers, and the
+  // privilege of fetches (current) and data accesses (effective, with mstatus.MPRV).
+  localparam int unsigned PmpW = (Cfg.PmpRegions > 0) ? Cfg.PmpRegions : 1;
+
+  ib_pmp_pkg::ib_pmp_entry_t [PmpW-1:0] pmp_entry;
+  ib_priv_e                             fetch_priv;
+  ib_priv_e                             data_priv;
+
   // ---------------------------------------------------------------------------------------------
   // Fetch (F1, F2, realignment buffer, instruction queue)
   // ---------------------------------------------------------------------------------------------
-  logic       [1:0] fe_valid;
-  ib_finstr_t [1:0] fe_instr;
-  logic       [1:0] de_take;
-  logic             perf_icache_miss;
+  logic                      [     1:0] fe_valid;
+  ib_finstr_t                [     1:0] fe_instr;
+  logic                      [     1:0] de_take;
+  logic                                 perf_icache_miss;
 
   ib_fetch #(
       .Cfg       (Cfg),
@@ -141,7 +149,9 @@ module ib_core
       .de_take_i              (de_take),
       .icache_miss_o          (perf_icache_miss),
       .commit_ckpt_valid_i    (commit_ckpt_valid),
-      .commit_ckpt_i          (commit_ckpt)
+      .commit_ckpt_i          (commit_ckpt),
+      .priv_i                 (fetch_priv),
+      .pmp_entry_i            (pmp_entry)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -367,7 +377,9 @@ module ib_core
       .dev_rsp_i       (dev_rsp_i),
       .perf_sb_full_o  (perf_sb_full),
       .perf_dev_wait_o (perf_dev_wait),
-      .me_noint_o      (lsu_me_noint)
+      .me_noint_o      (lsu_me_noint),
+      .data_priv_i     (data_priv),
+      .pmp_entry_i     (pmp_entry)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -520,7 +532,9 @@ module ib_core
       .fence_i_i    (fence_i_commit),
       .cache_ctl_o  (cache_ctl_o),
       .cache_sts_i  (cache_sts_i),
-      .wfi_wake_o   (wfi_wake)
+      .wfi_wake_o   (wfi_wake),
+      .pmp_entry_o  (pmp_entry),
+      .data_priv_o  (data_priv)
   );
 
   assign intr_pending = intr_valid || nmi_req;
@@ -540,6 +554,8 @@ module ib_core
       .wait_o        (wfi_wait),
       .gate_ok_o     (sleep_o)
   );
+
+  assign fetch_priv = priv;
 
   // ---------------------------------------------------------------------------------------------
   // Performance events
