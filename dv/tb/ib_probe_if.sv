@@ -36,7 +36,6 @@ interface ib_probe_if (
   logic                                    local_err;
   // What the pipeline waits on: {fence drain, AMO, device access, divide}
   logic                  [ 3:0]            core_wait;
-  ib_pkg::ib_irq_t                         core_irq;
   // TCM error events (ITCM, DTCM), scrubber pass pulses and scrub counters per TCM (index 0
   // ITCM, 1 DTCM; counters: words, corrected, uncorrectable, passes)
   logic                                    itcm_err_valid;
