@@ -18,6 +18,8 @@ SECDED, and AXI4 ports, for the firmware of SSD controllers.
    lsu
    csr
    tcm
+   fault
+   registers
    common_cells
    refmodel
    verification

@@ -1,0 +1,374 @@
+Fault collector and watchdogs
+=============================
+
+This chapter specifies the fault collector (``ib_fault``): the error events of every unit, their
+classes and actions, the error log, the NMI, fault, safe-state and reset-request outputs, the
+programmable bus timeouts, the retire watchdog, the windowed watchdog on its own clock and the
+error-injection registers. Software sees all of it in the core-local page ``LPAGE_FAULT``
+(``Cfg.LocalBase + 0x2000``, 0x2000_2000 by default). The event port is the contract of
+:doc:`interfaces` (error events, error injection); cycle numbers count core clock cycles unless
+a ``wdt_clk`` cycle is named.
+
+Files: ``rtl/fault/ib_fault_pkg.sv`` (register offsets, fields, record type),
+``rtl/fault/ib_fault.sv`` (the unit: instances and output registers),
+``rtl/fault/ib_fault_regs.sv`` (register page, actions, causes, timeouts, injection),
+``rtl/fault/ib_fault_log.sv`` (event input stage, per-class counters, per-source slots, log
+queue), ``rtl/fault/ib_fault_rwdt.sv`` (retire watchdog), ``rtl/fault/ib_fault_wdt.sv`` (windowed
+watchdog, both clock domains). File list ``rtl/fault.f``.
+
+Block diagram
+-------------
+
+::
+
+   err_valid_i/err_i/err_lost_i [source]          retire_valid_i, running
+        |                                                |
+   +----v---------------------------+            +-------v--------+
+   | input register (one per source)|<-----------| ib_fault_rwdt  | expiry event
+   +----+----------------+----------+<----+      +----------------+
+        |                |                |      +----------------+  core | wdt_clk
+        | class, kind    | record         +------| ib_fault_wdt   |<-- kick, config
+        v                v                       |  cdc handshakes|    (handshake cells)
+   actions, counters  per-source slot            +----------------+
+   NMI/fault causes   round-robin -> log queue (ib_fifo, 8 records)
+        |                                  |
+        v                                  v
+   nmi_o, fault_o, safe_state_o,     LOG_* registers, LOG_POP
+   reset_req_o (registered)          (page LPAGE_FAULT)
+
+Event sources
+-------------
+
+The collector takes one event port per ``ib_err_src_e`` value: ``err_valid_i[s]``,
+``err_i[s]`` (``ib_err_event_t``), ``err_lost_i[s]``, each a registered one-cycle pulse per
+event from its source. The two watchdogs are inside the collector; their port entries
+(``ESRC_RETIRE_WDT``, ``ESRC_WDT``) are ignored and must be tied to zero.
+
+====================  ======================  ====================================================
+source                unit                    events (kind, class)
+====================  ======================  ====================================================
+``ESRC_ITCM``         ITCM controller         single-bit (corrected), double-bit on a fetch
+                                              (latent), on a core load (uncorrected), on a merge
+                                              or AXI partial write (fatal or uncorrected as the
+                                              TCM chapter says); scrubber and AXI slave accesses
+                                              are events of this source with requester
+                                              ``EREQ_SCRUB`` or ``EREQ_AXI``
+``ESRC_DTCM``         DTCM controller         as ITCM (no fetch)
+``ESRC_ICACHE``       I-cache                 tag or data parity (corrected: invalidate and
+                                              refetch)
+``ESRC_DCACHE``       D-cache                 SECDED data single (corrected), double (uncorrected
+                                              on a clean line, fatal on a dirty line), tag parity
+                                              (fatal on a dirty line)
+``ESRC_AXI_I``        instruction master      SLVERR or DECERR (uncorrected), timeout
+                                              (``EKIND_TIMEOUT``, uncorrected)
+``ESRC_AXI_D``        data master             SLVERR or DECERR (uncorrected when precise, fatal on
+                                              a write-back or a committed store's refill),
+                                              timeout (uncorrected or fatal as for SLVERR)
+``ESRC_PERIPH``       peripheral port         timeout: ``EKIND_TIMEOUT``, ``ECLS_UNCORRECTED``,
+                                              requester ``EREQ_CORE_A``, address of the access
+                                              (made in ``ib_top`` from the device bridge's
+                                              ``timeout_o`` and its held request address)
+``ESRC_RETIRE_WDT``   collector               retire watchdog expiry (``EKIND_WATCHDOG``,
+                                              ``ECLS_FATAL``, address = pc of the last
+                                              retired instruction, syndrome = expiry number 1
+                                              or 2)
+``ESRC_WDT``          collector               windowed watchdog expiry (``EKIND_WATCHDOG``,
+                                              ``ECLS_FATAL``, address 0, syndrome bit 0..1 =
+                                              expiry number, bit 2 = serviced too early)
+``ESRC_CORE``         core                    reserved (no event today; tied to zero)
+====================  ======================  ====================================================
+
+Classes (architecture, errors and the fault collector): ``ECLS_CORRECTED`` (no data lost, no
+trap), ``ECLS_UNCORRECTED`` (delivered to software as a precise trap or a bus error),
+``ECLS_FATAL`` (data lost or state unknown), ``ECLS_LATENT`` (detected on a path that was not
+used: a wrong-path fetch).
+
+Actions
+-------
+
+Each event, in the cycle after its source pulsed it (the *input cycle*), is counted, offered to
+the log and given its action. The action of an event is a set of four bits:
+
+======  ==========  ====================================================================
+bit     name        effect
+======  ==========  ====================================================================
+0       ``NMI``     sets the event's bit in ``NMI_CAUSE``; the NMI request is held while any
+                    ``NMI_CAUSE`` bit is set
+1       ``FAULT``   sets the event's bit in ``FAULT_CAUSE``; ``fault_o`` is high while any
+                    ``FAULT_CAUSE`` bit is set
+2       ``SAFE``    ``safe_state_o`` goes high and stays high until the core-domain reset
+3       ``RESET``   ``reset_req_o`` goes high and stays high until the core-domain reset
+======  ==========  ====================================================================
+
+* Kinds other than timeout and watchdog: the action is ``ACT_<class>`` of the event's class.
+* ``EKIND_TIMEOUT``: ``ACT_<class>`` OR ``ACT_TIMEOUT``; its cause bit is ``TIMEOUT`` (bit 4)
+  in addition to the class bit when the class action has ``NMI`` or ``FAULT``.
+* Watchdog events take no class action; their action is fixed by the watchdog (below) and
+  their cause bits are ``RETIRE_WDT`` (bit 5) and ``WDT`` (bit 6).
+
+Reset values: ``ACT_CORRECTED`` 0, ``ACT_UNCORRECTED`` 0, ``ACT_FATAL`` ``NMI | FAULT``,
+``ACT_LATENT`` 0, ``ACT_TIMEOUT`` ``NMI``. So after reset a timeout of either AXI master or the
+peripheral port, a fatal error and a watchdog expiry raise the NMI, and a fatal error also
+raises ``fault_o``.
+
+The events of one input cycle are combined: the cause bits are ORed, ``SAFE`` and ``RESET`` of
+any event apply. Software clears a cause by writing 1 to its bit; a cause set by an event in the
+same cycle as the clear stays set (set wins).
+
+NMI
+---
+
+``nmi_o`` = OR of the ``NMI_CAUSE`` bits, from a register. In ``ib_top``
+``core_irq.nmi = nmi_o | nmi_sync`` (``nmi_sync``: the ``nmi_i`` input through a two-flop
+synchronizer). The core samples ``irq_i.nmi`` as a level into a register qualified with
+``mnstatus.NMIE`` (reset 0: no NMI until software sets NMIE) and takes it at WB before the
+oldest instruction; trap entry clears NMIE, so the handler runs with the request still high and
+is not re-entered; it reads ``NMI_CAUSE``, handles, clears the bits it handled, and returns with
+MNRET, which sets NMIE again: a cause still set (or set again meanwhile) is taken at once.
+``NMI_TAKEN`` holds the ``NMI_CAUSE`` value of the cycle in which the core reported an NMI taken
+(``nmi_ack_i``, one cycle after trap entry).
+
+Error log
+---------
+
+Record (``ib_fault_rec_t``): source (4 bits), kind (3), class (2), requester (3), address (32),
+syndrome (7), timestamp (32). The timestamp is the value of the free-running ``TIME`` counter
+(core cycles since the core-domain reset, wrapping) in the event's input cycle.
+
+Path of an event to the log:
+
+1. Input cycle ``t+1`` (source pulse in ``t``): the event sits in the input register of its
+   source. It is counted (``CNT_<class>`` += 1, saturating at 0xFFFF; all events of the cycle,
+   any number of sources), given its action, and offered to the per-source slot.
+2. Each source has one slot (one record). If the slot is empty, or is drained in the same
+   cycle, the record enters it. Otherwise the record is dropped: ``CNT_DROP`` += 1 and
+   ``STATUS.OVERFLOW`` is set.
+3. Each cycle a round-robin arbiter over the full slots moves one record into the log queue
+   (8 records) if the queue is not full; a slot waits while the queue is full.
+4. Software reads the oldest record in ``LOG_INFO``, ``LOG_ADDR``, ``LOG_TIME`` and removes it
+   by writing ``LOG_POP``. Records leave the queue in the order they entered it.
+
+So the events of one cycle from different sources are all counted and all logged (within as many
+cycles as there are events, with room in the queue); an event that finds its source's slot full
+(a source with back-to-back events while the queue is full), or reported by a source only through
+``err_lost_i``, is counted in ``CNT_DROP`` and sets ``OVERFLOW``. A pulse of ``err_lost_i``
+counts one lost event (the source lost at least one); lost events are not counted in the class
+counters (their class is unknown). An event's action never waits for the log.
+
+Timeouts
+--------
+
+``AXI_TIMEOUT`` drives ``axi_timeout_limit_o`` to the per-ID timeout cells of both AXI masters
+(``ib_axi_id_timeout.limit_i``: cycles without progress after which an outstanding ID expires);
+reset ``Cfg.AxiTimeoutReset``. ``PERIPH_TIMEOUT`` drives ``periph_timeout_limit_o`` into the
+device bridge's ``timeout_i`` (cycles after the peripheral request without a response); reset
+``Cfg.PeriphTimeoutReset``. Both take effect in the cycle after the write; values below 1 are
+stored as 1.
+
+Timeout to NMI, cycle by cycle (requirement: the timeout plus 16 cycles, from the transaction's
+last progress ``P`` to the NMI trap entry, i.e. the cycle in which the core's retirement port
+shows the NMI, ``RET_INTR`` with ``nmi``). ``L`` is the programmed limit.
+
+=========  ==================================================================================
+cycle      step
+=========  ==================================================================================
+``P``      last progress handshake of the ID (AR, R beat; AW, W beat or B for writes); for the
+           peripheral port, the request cycle (``periph_req_o``)
+``P+L``    the counter reaches the limit: ``expire_o`` (AXI cell) or ``timeout_o`` (bridge);
+           a handshake in this cycle wins and nothing below happens
+``P+L+1``  AXI: the master's registered event (``err_valid_o``). Peripheral: ``ib_top`` feeds
+           ``timeout_o`` to the collector in ``P+L``, one cycle earlier
+``P+L+2``  event in the collector's input register; ``NMI_CAUSE.TIMEOUT`` written at the end
+``P+L+3``  ``nmi_o`` high; the CSR unit registers the request at the end
+``P+L+4``  NMI request visible at commit: taken at WB unless an instruction whose device access
+           or AMO was performed is in WB, or ME holds a memory operation (its access may be
+           under way)
+``P+L+8``  at the latest, when the only blocker is the timed-out access itself: completed with
+           an error at ``P+L`` (+1 through the master or bridge, +1 bridge response register,
+           +1 to WB where it traps), after which the NMI is taken before the next instruction
+=========  ==================================================================================
+
+Budget: ``L + 8`` cycles against ``L + 16`` (peripheral port ``L + 7``). The collector's own
+share is two cycles (input register, cause register). The bound assumes no other device access
+is outstanding: an interrupt of any kind waits for a device access already issued to another
+target (which is bounded by that target's own timeout), and an NMI that arrives while
+``mnstatus.NMIE`` is clear waits for MNRET.
+
+Retire watchdog
+---------------
+
+Counts core cycles in which the core is *running* and no instruction retired (no slot of the
+retirement port with ``RET_INSN``). Running: ``fetch_enable_i`` high, ``halted_i`` low (debug
+halt) and ``wfi_i`` low (waiting in WFI). Both are inputs of the collector, tied low in
+``ib_top`` until debug and WFI exist. The count restarts from 0 on a retirement; it holds (does
+not count, not cleared) while not running.
+
+* ``RWDT_CTRL.EN`` (reset 1) enables it; with EN low the count is 0.
+* When the count reaches ``RWDT_LIMIT`` (reset ``Cfg.RetireWdtReset``, at least 1): expiry. The
+  first expiry logs an event (``ESRC_RETIRE_WDT``, syndrome 1) and sets
+  ``NMI_CAUSE.RETIRE_WDT``; the count restarts.
+* A second expiry with no retirement since the first logs an event (syndrome 2), sets
+  ``NMI_CAUSE.RETIRE_WDT`` again, and, if ``RWDT_CTRL.SAFE`` (reset 0) is set, the safe state;
+  if ``RWDT_CTRL.RESET`` (reset 0) is set, the reset request. Further expiries repeat the
+  second one. A retirement makes the next expiry a first one again.
+
+The event is generated inside the collector in the cycle the count reaches the limit and enters
+the input register in the next cycle, like an external event.
+
+Windowed watchdog
+-----------------
+
+A counter in the ``wdt_clk_i`` domain (50 MHz), reset by ``wdt_rst_ni`` through
+``ib_rst_sync``. Configuration (``WDT_CTRL.EN``, ``WDT_OPEN``, ``WDT_LIMIT``) is held in the core
+domain and copied to the watchdog domain by an ``ib_cdc_handshake`` cell after every write of
+one of these registers (a write while a copy is in flight starts another copy when it ends;
+``WDT_CTRL.CFG_BUSY`` reads 1 meanwhile). A kick is a write of ``WdtKickKey`` (0x0000_5A5A) to
+``WDT_KICK``; it crosses by a second ``ib_cdc_handshake`` cell (``WDT_STATUS.KICK_BUSY``
+reads 1 while it is in flight; kicks written meanwhile merge into one that follows it). Expiry
+reports return by a third handshake cell.
+
+In the watchdog domain, with EN set, ``count`` counts ``wdt_clk`` cycles since the last good
+service, since the enable, or since the last expiry:
+
+* kick arriving with ``count < WDT_OPEN``: serviced too early: expiry (early);
+* kick arriving with ``count >= WDT_OPEN``: good service: ``count`` = 0, the expiry number
+  returns to 0;
+* ``count`` reaching ``WDT_LIMIT`` (at least 1) with no kick: serviced too late: expiry (late).
+
+An expiry increments the expiry number and restarts ``count``. Expiry 1: event
+(``ESRC_WDT``, syndrome = 1 | early << 2) and ``NMI_CAUSE.WDT``. Expiry 2: event (syndrome 2 |
+early << 2), ``NMI_CAUSE.WDT``, the safe state and the reset request; the counter then stops
+until EN is cleared or the watchdog domain is reset. EN clear: ``count`` and the expiry number
+are 0. ``WDT_CTRL.LOCK`` (write 1; reset 0) makes ``WDT_CTRL``, ``WDT_OPEN`` and ``WDT_LIMIT``
+read-only until the core-domain reset.
+
+Timing of the crossings (handshake cells: two-flop synchronizers each way): a kick reaches the
+counter 2 to 3 ``wdt_clk`` cycles after the register write (plus one core cycle); an expiry
+reaches ``NMI_CAUSE`` 3 to 4 core cycles after the ``wdt_clk`` edge that raised it (plus the
+input register). Software places its kicks at least 4 ``wdt_clk`` cycles (80 ns, 34 core cycles)
+inside the window to cover the crossing; a test checks kicks at window edges with that margin.
+The two resets should be asserted together (handshake-cell rule); a reset of the watchdog domain
+alone leaves a configuration copy unacknowledged until the domain is out of reset, after which it
+completes.
+
+Error injection
+---------------
+
+``INJ_CTRL`` drives ``ib_inject_t``; the targets answer with ``ib_inject_ack_t``:
+
+* ``ITCM_ARM``, ``DTCM_ARM``, ``DC_ARM`` (bits 0..2): write 1 to arm; the target inverts
+  ``INJ_MASK`` (39 bits: ``INJ_MASK_LO`` data bits 31..0, ``INJ_MASK_HI[6:0]`` check bits
+  38..32) over the next encoded data word it writes, pulses its ``*_done``, and the bit clears.
+  One mask bit gives a single-bit error, two a double-bit error. Writing 0 disarms.
+* ``IC_TAG_ARM``, ``DC_TAG_ARM`` (bits 3, 4): the next tag written gets a wrong parity bit;
+  cleared by ``ic_tag_done`` / ``dc_tag_done``.
+* ``AXI_I_TIMEOUT``, ``AXI_D_TIMEOUT`` (bits 8, 9): write 1: a one-cycle pulse into the
+  master's timeout cell (``force_i``): the next transaction started on that master expires at
+  its first cycle without progress. They read 0.
+
+Reads show the armed bits. The injection registers follow ``CTRL.LOCK``.
+
+Register map (page ``LPAGE_FAULT``)
+-----------------------------------
+
+32-bit registers at word offsets; byte enables apply to writes. A read of an offset not listed,
+or a write to a read-only register, answers an error (access fault). A write to a register
+locked by ``CTRL.LOCK`` or ``WDT_CTRL.LOCK`` is ignored (no error) and sets
+``STATUS.LOCK_VIOL``. W1C: write 1 to clear. The locked registers are marked L (``CTRL.LOCK``)
+or WL (``WDT_CTRL.LOCK``).
+
+======  ===================  ====  ============  ================================================
+offset  register             acc.  reset         fields
+======  ===================  ====  ============  ================================================
+0x000   ``CTRL``             RW    0             [0] LOCK (write 1 sets; cleared only by reset)
+0x004   ``STATUS``           RO    0             [0] LOG_VALID, [1] OVERFLOW (W1C), [2]
+                             W1C                 LOCK_VIOL (W1C), [3] SAFE_STATE, [4] FAULT,
+                                                 [5] RESET_REQ, [11:8] LOG_COUNT (records in
+                                                 the queue, 0..8)
+0x008   ``NMI_CAUSE``        W1C   0             [0] CORRECTED, [1] UNCORRECTED, [2] FATAL,
+                                                 [3] LATENT, [4] TIMEOUT, [5] RETIRE_WDT,
+                                                 [6] WDT
+0x00C   ``FAULT_CAUSE``      W1C   0             same bits; ``fault_o`` = OR
+0x010   ``ACT_CORRECTED``    RW L  0             [0] NMI, [1] FAULT, [2] SAFE, [3] RESET
+0x014   ``ACT_UNCORRECTED``  RW L  0             as above
+0x018   ``ACT_FATAL``        RW L  0x3           as above
+0x01C   ``ACT_LATENT``       RW L  0             as above
+0x020   ``ACT_TIMEOUT``      RW L  0x1           as above (timeouts, in addition to the class)
+0x024   ``NMI_TAKEN``        RO    0             ``NMI_CAUSE`` when the last NMI was taken
+0x030   ``CNT_CORRECTED``    RW    0             [15:0] events, saturating; a write clears
+0x034   ``CNT_UNCORRECTED``  RW    0             as above
+0x038   ``CNT_FATAL``        RW    0             as above (watchdog expiries included)
+0x03C   ``CNT_LATENT``       RW    0             as above
+0x040   ``CNT_DROP``         RW    0             [15:0] events not logged; a write clears
+0x050   ``LOG_INFO``         RO    0             oldest record: [3:0] SRC, [6:4] KIND, [9:8]
+                                                 CLS, [14:12] REQ, [22:16] SYND, [31] VALID
+                                                 (all 0 when the queue is empty)
+0x054   ``LOG_ADDR``         RO    0             address of the oldest record
+0x058   ``LOG_TIME``         RO    0             timestamp of the oldest record
+0x05C   ``LOG_POP``          WO    -             any write removes the oldest record (none
+                                                 when empty); reads answer an error
+0x060   ``TIME``             RO    0             free-running core-cycle counter
+0x070   ``AXI_TIMEOUT``      RW L  Cfg         limit of both masters' per-ID timeouts
+0x074   ``PERIPH_TIMEOUT``   RW L  Cfg         limit of the peripheral-port timeout
+0x080   ``RWDT_CTRL``        RW L  0x1         [0] EN, [1] SAFE, [2] RESET
+0x084   ``RWDT_LIMIT``       RW L  Cfg         cycles without retirement
+0x090   ``WDT_CTRL``         RW WL 0           [0] EN, [1] LOCK (write 1 sets), [2] CFG_BUSY
+                                                 (RO)
+0x094   ``WDT_OPEN``         RW WL 0           ``wdt_clk`` cycles before the window opens
+0x098   ``WDT_LIMIT``        RW WL 0x00FFFFFF  ``wdt_clk`` cycles to the end of the window
+0x09C   ``WDT_KICK``         WO    -             write ``WdtKickKey`` (0x0000_5A5A) to kick;
+                                                 other values are ignored; reads answer 0
+0x0A0   ``WDT_STATUS``       RO    0             [1:0] expiry number of the last report, [2]
+                                                 last expiry early, [3] KICK_BUSY
+0x0B0   ``INJ_CTRL``         RW L  0             [0] ITCM_ARM, [1] DTCM_ARM, [2] DC_ARM,
+                                                 [3] IC_TAG_ARM, [4] DC_TAG_ARM,
+                                                 [8] AXI_I_TIMEOUT (W), [9] AXI_D_TIMEOUT (W)
+0x0B4   ``INJ_MASK_LO``      RW L  0             flip mask, code bits 31..0
+0x0B8   ``INJ_MASK_HI``      RW L  0             [6:0] flip mask, code bits 38..32
+======  ===================  ====  ============  ================================================
+
+``WDT_KICK`` reads answer 0 without error (a read-modify-write sequence is harmless); writes to
+``STATUS`` only act on the W1C bits; writes to ``TIME``, ``NMI_TAKEN``, ``LOG_INFO``,
+``LOG_ADDR``, ``LOG_TIME`` answer an error.
+
+Ports of ib_fault
+-----------------
+
+==================================  ===  ====================================================
+port                                dir  function
+==================================  ===  ====================================================
+``clk_i``, ``rst_ni``               in   core clock, core-domain reset (synchronized)
+``wdt_clk_i``, ``wdt_rst_ni``       in   watchdog clock and its reset (asynchronous; released
+                                         inside by ``ib_rst_sync``)
+``err_valid_i[IbErrSrcs]``          in   event pulse per ``ib_err_src_e``
+``err_i[IbErrSrcs]``                in   ``ib_err_event_t`` per source
+``err_lost_i[IbErrSrcs]``           in   more events of that cycle were lost by the source
+``retire_valid_i[1:0]``             in   a slot retired an instruction (``RET_INSN``)
+``retire_pc_i[31:0]``               in   pc of the youngest instruction retired this cycle
+``fetch_enable_i``                  in   the core may run
+``halted_i``                        in   debug halt (tied low until debug exists)
+``wfi_i``                           in   waiting in WFI (tied low until WFI exists)
+``nmi_ack_i``                       in   the core took an NMI (registered pulse)
+``reg_valid_i/reg_req_i/reg_rsp_o`` i/o  page ``LPAGE_FAULT`` (``ib_reg_req_t``,
+                                         ``ib_reg_rsp_t``, answer in the same cycle)
+``axi_timeout_limit_o[31:0]``       out  limit of both AXI masters' timeout cells
+``periph_timeout_limit_o[31:0]``    out  device bridge ``timeout_i``
+``inject_o``                        out  ``ib_inject_t``
+``inject_ack_i``                    in   ``ib_inject_ack_t``
+``nmi_o``                           out  NMI request (registered, level)
+``fault_o``                         out  fault output (registered, level)
+``safe_state_o``                    out  safe state (registered, sticky until reset)
+``reset_req_o``                     out  reset request (registered, sticky until reset)
+==================================  ===  ====================================================
+
+Verification
+------------
+
+Directed top-level tests (both configurations, expected values from a model of this chapter in
+the test, never from the design): the peripheral-port timeout to NMI with the budget measured;
+the retire watchdog on a hung device access (peripheral timeout raised above the watchdog
+limit); windowed-watchdog early and late kicks at random phase of ``wdt_clk`` against the core
+clock, both expiries and the reset request; TCM single- and double-bit events logged (backdoor
+bit flips), simultaneous ITCM and DTCM events, log overflow, locked registers, safe state sticky.
+The AXI-master timeouts, cache events and the injection into targets are tested when those units
+exist (see the known-issues list).
