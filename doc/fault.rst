@@ -101,8 +101,9 @@ bit     name        effect
 ======  ==========  ====================================================================
 
 * Kinds other than timeout and watchdog: the action is ``ACT_<class>`` of the event's class.
-* ``EKIND_TIMEOUT``: ``ACT_<class>`` OR ``ACT_TIMEOUT``; its cause bit is ``TIMEOUT`` (bit 4)
-  in addition to the class bit when the class action has ``NMI`` or ``FAULT``.
+* ``EKIND_TIMEOUT``: ``ACT_<class>`` as for any event (class cause bits), and ``ACT_TIMEOUT``
+  in addition: its ``NMI`` sets ``NMI_CAUSE.TIMEOUT`` (bit 4), its ``FAULT`` sets
+  ``FAULT_CAUSE.TIMEOUT``, its ``SAFE`` and ``RESET`` act as above.
 * Watchdog events take no class action; their action is fixed by the watchdog (below) and
   their cause bits are ``RETIRE_WDT`` (bit 5) and ``WDT`` (bit 6).
 
@@ -212,8 +213,9 @@ not count, not cleared) while not running.
   if ``RWDT_CTRL.RESET`` (reset 0) is set, the reset request. Further expiries repeat the
   second one. A retirement makes the next expiry a first one again.
 
-The event is generated inside the collector in the cycle the count reaches the limit and enters
-the input register in the next cycle, like an external event.
+The watchdog's registered event pulse follows the cycle in which the count reaches the limit
+and enters the input register one cycle later, like an external event. A new ``RWDT_LIMIT``
+takes effect at the next retirement, expiry or enable.
 
 Windowed watchdog
 -----------------

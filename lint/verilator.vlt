@@ -4,6 +4,11 @@
 // Packages hold encodings and constants for every unit and configuration; some are not used by
 // the configuration being linted.
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/*.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/fault/ib_fault_pkg.sv"
+// The fault collector's log and windowed watchdog take the configuration struct like every unit
+// module but depend on none of its fields.
+lint_off -rule UNUSEDPARAM -file "*rtl/fault/ib_fault_log.sv" -match "*'Cfg'*"
+lint_off -rule UNUSEDPARAM -file "*rtl/fault/ib_fault_wdt.sv" -match "*'Cfg'*"
 // ib_region() takes the whole configuration struct and reads only the memory-map fields.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/ib_pkg.sv" -match "*function variable*'cfg'*"
 

@@ -283,8 +283,10 @@ module ib_top
 
   // Interrupt controller and machine timer are not built: no maskable interrupt is raised.
   // The NMI input may come from another clock domain: it is synchronized (level, held by its
-  // source until the handler clears the cause).
+  // source until the handler clears the cause). The fault collector's request is a level held
+  // until the handler clears its cause in the collector.
   logic nmi_sync;
+  logic fault_nmi;
 
   ib_sync #(
       .Stages    (2),
@@ -298,7 +300,7 @@ module ib_top
 
   always_comb begin
     core_irq     = '0;
-    core_irq.nmi = nmi_sync;
+    core_irq.nmi = nmi_sync || fault_nmi;
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -573,15 +575,16 @@ module ib_top
   // ---------------------------------------------------------------------------------------------
   // Device accesses: peripheral port, core-local register block, AXI device path
   // ---------------------------------------------------------------------------------------------
-  logic        periph_timeout;
-  logic        local_valid;
-  ib_dev_req_t local_req;
-  ib_dev_rsp_t local_rsp;
-  logic        axidev_valid;
-  ib_dev_req_t axidev_req;
-  logic        axidev_ready;
-  logic        axidev_rsp_valid;
-  ib_dev_rsp_t axidev_rsp;
+  logic               periph_timeout;
+  logic        [31:0] periph_timeout_limit;
+  logic               local_valid;
+  ib_dev_req_t        local_req;
+  ib_dev_rsp_t        local_rsp;
+  logic               axidev_valid;
+  ib_dev_req_t        axidev_req;
+  logic               axidev_ready;
+  logic               axidev_rsp_valid;
+  ib_dev_rsp_t        axidev_rsp;
 
   ib_dev_bridge #(
       .Cfg(Cfg)
@@ -593,7 +596,7 @@ module ib_top
       .dev_ready_o       (dev_ready),
       .dev_rsp_valid_o   (dev_rsp_valid),
       .dev_rsp_o         (dev_rsp),
-      .timeout_i         (Cfg.PeriphTimeoutReset),
+      .timeout_i         (periph_timeout_limit),
       .timeout_o         (periph_timeout),
       .periph_req_o      (periph_req_o),
       .periph_we_o       (periph_we_o),
@@ -619,6 +622,7 @@ module ib_top
   logic        [IbLocalPages-1:0] lpage_valid;
   ib_reg_req_t                    lpage_req;
   ib_reg_rsp_t [IbLocalPages-1:0] lpage_rsp;
+  ib_reg_rsp_t                    fault_page_rsp;
 
   ib_local_regs #(
       .Cfg(Cfg)
@@ -636,9 +640,84 @@ module ib_top
 
   // Pages of units not built yet.
   always_comb begin
-    lpage_present = '0;
-    lpage_rsp     = '0;
+    lpage_present              = '0;
+    lpage_rsp                  = '0;
+    lpage_present[LPAGE_FAULT] = 1'b1;
+    lpage_rsp[LPAGE_FAULT]     = fault_page_rsp;
   end
+
+  // ---------------------------------------------------------------------------------------------
+  // Fault collector: error logs, bus timeout limits, retire and windowed watchdogs, injection
+  // ---------------------------------------------------------------------------------------------
+  logic           [ib_fault_pkg::FltSrcs-1:0] fault_err_valid;
+  ib_err_event_t  [ib_fault_pkg::FltSrcs-1:0] fault_err;
+  logic           [ib_fault_pkg::FltSrcs-1:0] fault_err_lost;
+  logic           [                      1:0] retire_insn;
+  logic           [                     31:0] retire_pc;
+  logic           [                     31:0] axi_timeout_limit;
+  ib_inject_t                                 fault_inject;
+  ib_inject_ack_t                             fault_inject_ack;
+
+  // Event ports by source. The I-cache, the D-cache and both AXI masters are not built: their
+  // entries are tied to zero (at integration: ic_err_valid/ic_err, dc_err_valid/dc_err,
+  // axi_i_err_valid/axi_i_err, axi_d_err_valid/axi_d_err and their err_lost). The AXI slave's
+  // errors are TCM events with requester EREQ_AXI. The watchdog entries are the collector's own.
+  always_comb begin
+    fault_err_valid                  = '0;
+    fault_err                        = '0;
+    fault_err_lost                   = '0;
+    fault_err_valid[ESRC_ITCM]       = itcm_err_valid;
+    fault_err[ESRC_ITCM]             = itcm_err;
+    fault_err_lost[ESRC_ITCM]        = itcm_err_lost;
+    fault_err_valid[ESRC_DTCM]       = dtcm_err_valid;
+    fault_err[ESRC_DTCM]             = dtcm_err;
+    fault_err_lost[ESRC_DTCM]        = dtcm_err_lost;
+    // Peripheral-port timeout: the bridge holds the access's address while it waits.
+    fault_err_valid[ESRC_PERIPH]     = periph_timeout;
+    fault_err[ESRC_PERIPH].src       = ESRC_PERIPH;
+    fault_err[ESRC_PERIPH].kind      = EKIND_TIMEOUT;
+    fault_err[ESRC_PERIPH].cls       = ECLS_UNCORRECTED;
+    fault_err[ESRC_PERIPH].requester = EREQ_CORE_A;
+    fault_err[ESRC_PERIPH].addr      = periph_addr_o;
+  end
+
+  // Retirement for the retire watchdog: instructions only (a trap loop is no progress).
+  assign retire_insn[0]   = (retire[0].kind == RET_INSN);
+  assign retire_insn[1]   = (retire[1].kind == RET_INSN);
+  assign retire_pc        = retire_insn[1] ? retire[1].pc : retire[0].pc;
+
+  // Injection targets are not built on this path yet (TCM hooks, caches, AXI masters' force_i):
+  // the arms are not connected and no target answers.
+  assign fault_inject_ack = '0;
+
+  ib_fault #(
+      .Cfg(Cfg)
+  ) u_fault (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_core_n),
+      .wdt_clk_i             (wdt_clk_i),
+      .wdt_rst_ni            (wdt_rst_ni),
+      .err_valid_i           (fault_err_valid),
+      .err_i                 (fault_err),
+      .err_lost_i            (fault_err_lost),
+      .retire_valid_i        (retire_insn),
+      .retire_pc_i           (retire_pc),
+      .fetch_enable_i        (fetch_enable_i),
+      .halted_i              (1'b0),
+      .wfi_i                 (1'b0),
+      .nmi_ack_i             (nmi_ack),
+      .reg_valid_i           (lpage_valid[LPAGE_FAULT]),
+      .reg_req_i             (lpage_req),
+      .reg_rsp_o             (fault_page_rsp),
+      .axi_timeout_limit_o   (axi_timeout_limit),
+      .periph_timeout_limit_o(periph_timeout_limit),
+      .inject_o              (fault_inject),
+      .inject_ack_i          (fault_inject_ack),
+      .nmi_o                 (fault_nmi),
+      .fault_o               (fault_o),
+      .safe_state_o          (safe_state_o),
+      .reset_req_o           (reset_req_o)
+  );
 
   // AXI device path (D-side uncached path, not built): every access answers an error one cycle
   // after acceptance.
@@ -705,10 +784,6 @@ module ib_top
   assign dbg_pready_o      = 1'b1;
   assign dbg_prdata_o      = '0;
   assign dbg_pslverr_o     = 1'b1;
-  // Fault collector and watchdog: no fault reported.
-  assign fault_o           = 1'b0;
-  assign safe_state_o      = 1'b0;
-  assign reset_req_o       = 1'b0;
 
   // Inputs of units not built yet.
   logic unused_inputs;
@@ -718,11 +793,9 @@ module ib_top
                            m_axi_d_bvalid_i, m_axi_d_arready_i, m_axi_d_rid_i, m_axi_d_rdata_i,
                            m_axi_d_rresp_i, m_axi_d_rlast_i, m_axi_d_rvalid_i, dbg_pclk_i,
                            dbg_presetn_i, dbg_psel_i, dbg_penable_i, dbg_paddr_i, dbg_pwrite_i,
-                           dbg_pwdata_i, dbg_pstrb_i, dbg_pprot_i, wdt_clk_i, wdt_rst_ni,
-                           periph_timeout, itcm_err_valid, itcm_err, itcm_err_lost,
-                           dtcm_err_valid, dtcm_err, dtcm_err_lost, dc_req, retire, lpage_valid,
-                           lpage_req, axidev_req, irq_ack,
-                           irq_ack_id, irq_ack_cause, nmi_ack, core_mret, cache_ctl};
+                           dbg_pwdata_i, dbg_pstrb_i, dbg_pprot_i, dc_req, retire, lpage_valid,
+                           lpage_req, axidev_req, irq_ack, axi_timeout_limit, fault_inject,
+                           irq_ack_id, irq_ack_cause, core_mret, cache_ctl};
 
   // Fetch request as a TCM read of the 64-bit block.
   function automatic ib_tcm_req_t fetch_req(ib_imem_req_t req);

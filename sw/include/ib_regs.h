@@ -42,4 +42,117 @@
 #define IB_EVT_INTERRUPT       13u
 #define IB_EVT_EXCEPTION       14u
 
+/* Core-local register pages (4 KiB each) */
+#define IB_LPAGE_BYTES      0x1000u
+#define IB_LPAGE_FAULT_BASE (IB_LOCAL_BASE + 2u * IB_LPAGE_BYTES)
+
+/* Fault collector (page 2): register offsets */
+#define IB_FLT_CTRL            0x000u
+#define IB_FLT_STATUS          0x004u
+#define IB_FLT_NMI_CAUSE       0x008u
+#define IB_FLT_FAULT_CAUSE     0x00Cu
+#define IB_FLT_ACT_CORRECTED   0x010u
+#define IB_FLT_ACT_UNCORRECTED 0x014u
+#define IB_FLT_ACT_FATAL       0x018u
+#define IB_FLT_ACT_LATENT      0x01Cu
+#define IB_FLT_ACT_TIMEOUT     0x020u
+#define IB_FLT_NMI_TAKEN       0x024u
+#define IB_FLT_CNT_CORRECTED   0x030u
+#define IB_FLT_CNT_UNCORRECTED 0x034u
+#define IB_FLT_CNT_FATAL       0x038u
+#define IB_FLT_CNT_LATENT      0x03Cu
+#define IB_FLT_CNT_DROP        0x040u
+#define IB_FLT_LOG_INFO        0x050u
+#define IB_FLT_LOG_ADDR        0x054u
+#define IB_FLT_LOG_TIME        0x058u
+#define IB_FLT_LOG_POP         0x05Cu
+#define IB_FLT_TIME            0x060u
+#define IB_FLT_AXI_TIMEOUT     0x070u
+#define IB_FLT_PERIPH_TIMEOUT  0x074u
+#define IB_FLT_RWDT_CTRL       0x080u
+#define IB_FLT_RWDT_LIMIT      0x084u
+#define IB_FLT_WDT_CTRL        0x090u
+#define IB_FLT_WDT_OPEN        0x094u
+#define IB_FLT_WDT_LIMIT       0x098u
+#define IB_FLT_WDT_KICK        0x09Cu
+#define IB_FLT_WDT_STATUS      0x0A0u
+#define IB_FLT_INJ_CTRL        0x0B0u
+#define IB_FLT_INJ_MASK_LO     0x0B4u
+#define IB_FLT_INJ_MASK_HI     0x0B8u
+
+/* Fault collector fields */
+#define IB_FLT_CTRL_LOCK            (1u << 0)
+#define IB_FLT_STATUS_LOG_VALID     (1u << 0)
+#define IB_FLT_STATUS_OVERFLOW      (1u << 1) /* W1C */
+#define IB_FLT_STATUS_LOCK_VIOL     (1u << 2) /* W1C */
+#define IB_FLT_STATUS_SAFE          (1u << 3)
+#define IB_FLT_STATUS_FAULT         (1u << 4)
+#define IB_FLT_STATUS_RESET_REQ     (1u << 5)
+#define IB_FLT_STATUS_LOG_COUNT(v)  (((v) >> 8) & 0xFu)
+/* NMI_CAUSE, FAULT_CAUSE, NMI_TAKEN: bits 0..3 are the classes */
+#define IB_FLT_CAUSE_CLASS(c)       (1u << (c))
+#define IB_FLT_CAUSE_TIMEOUT        (1u << 4)
+#define IB_FLT_CAUSE_RETIRE_WDT     (1u << 5)
+#define IB_FLT_CAUSE_WDT            (1u << 6)
+/* ACT_*: actions */
+#define IB_FLT_ACT_NMI              (1u << 0)
+#define IB_FLT_ACT_FAULT            (1u << 1)
+#define IB_FLT_ACT_SAFE             (1u << 2)
+#define IB_FLT_ACT_RESET            (1u << 3)
+/* LOG_INFO */
+#define IB_FLT_INFO_SRC(v)          ((v) & 0xFu)
+#define IB_FLT_INFO_KIND(v)         (((v) >> 4) & 0x7u)
+#define IB_FLT_INFO_CLS(v)          (((v) >> 8) & 0x3u)
+#define IB_FLT_INFO_REQ(v)          (((v) >> 12) & 0x7u)
+#define IB_FLT_INFO_SYND(v)         (((v) >> 16) & 0x7Fu)
+#define IB_FLT_INFO_VALID           (1u << 31)
+/* RWDT_CTRL */
+#define IB_FLT_RWDT_EN              (1u << 0)
+#define IB_FLT_RWDT_SAFE            (1u << 1)
+#define IB_FLT_RWDT_RESET           (1u << 2)
+/* WDT_CTRL, WDT_KICK, WDT_STATUS */
+#define IB_FLT_WDT_EN               (1u << 0)
+#define IB_FLT_WDT_LOCK             (1u << 1)
+#define IB_FLT_WDT_CFG_BUSY         (1u << 2)
+#define IB_FLT_WDT_KICK_KEY         0x00005A5Au
+#define IB_FLT_WDTS_NUM(v)          ((v) & 0x3u)
+#define IB_FLT_WDTS_EARLY           (1u << 2)
+#define IB_FLT_WDTS_KICK_BUSY       (1u << 3)
+/* INJ_CTRL */
+#define IB_FLT_INJ_ITCM             (1u << 0)
+#define IB_FLT_INJ_DTCM             (1u << 1)
+#define IB_FLT_INJ_DC               (1u << 2)
+#define IB_FLT_INJ_IC_TAG           (1u << 3)
+#define IB_FLT_INJ_DC_TAG           (1u << 4)
+#define IB_FLT_INJ_AXI_I_TIMEOUT    (1u << 8)
+#define IB_FLT_INJ_AXI_D_TIMEOUT    (1u << 9)
+
+/* Error event encodings (ib_pkg: ib_err_src_e, ib_err_kind_e, ib_err_class_e, ib_err_req_e) */
+#define IB_ESRC_ITCM        0u
+#define IB_ESRC_DTCM        1u
+#define IB_ESRC_ICACHE      2u
+#define IB_ESRC_DCACHE      3u
+#define IB_ESRC_AXI_I       4u
+#define IB_ESRC_AXI_D       5u
+#define IB_ESRC_PERIPH      6u
+#define IB_ESRC_RETIRE_WDT  7u
+#define IB_ESRC_WDT         8u
+#define IB_ESRC_CORE        9u
+#define IB_EKIND_ECC_SINGLE 0u
+#define IB_EKIND_ECC_DOUBLE 1u
+#define IB_EKIND_PARITY     2u
+#define IB_EKIND_BUS        3u
+#define IB_EKIND_TIMEOUT    4u
+#define IB_EKIND_WATCHDOG   5u
+#define IB_EKIND_INJECTED   6u
+#define IB_ECLS_CORRECTED   0u
+#define IB_ECLS_UNCORRECTED 1u
+#define IB_ECLS_FATAL       2u
+#define IB_ECLS_LATENT      3u
+#define IB_EREQ_CORE_A      0u
+#define IB_EREQ_CORE_B      1u
+#define IB_EREQ_DRAIN       2u
+#define IB_EREQ_AXI         3u
+#define IB_EREQ_SCRUB       4u
+
 #endif /* IB_REGS_H */
