@@ -21,6 +21,8 @@ class ib_env;
   ib_coverage                      cov;
   ib_tcm_loader                    loader;
   ib_dtcm_wait_monitor             dtcm_mon;
+  ib_local_monitor                 local_mon;
+  ib_fault_model                   fault_model;  // started by the fault tests
 
   function new(ib_tb_vifs vifs);
     this.vifs          = vifs;
@@ -38,6 +40,9 @@ class ib_env;
     sb.periph_mon      = periph.mon;
     sb.axi_d_mon       = axi_d.mon;
     sb.cov             = cov;
+    local_mon          = new(vifs.fault);
+    sb.local_mon       = local_mon;
+    fault_model        = new(vifs.fault, cfg);
     dma_sb             = new(dma.mon, cfg);
     dma_wr             = new(vifs.axi_s, vifs.probe, cfg);
     sb.dma_wr          = dma_wr;
@@ -61,6 +66,7 @@ class ib_env;
       sb.run();
       dma_sb.run();
       dtcm_mon.run();
+      local_mon.run();
     join_none
   endtask
 
@@ -69,6 +75,7 @@ class ib_env;
     if (sb.failed) return sb.fail_msg;
     if (dma_sb.failed) return dma_sb.fail_msg;
     if (dma_wr.failed) return dma_wr.fail_msg;
+    if (fault_model.failed) return fault_model.fail_msg;
     return "";
   endfunction
 

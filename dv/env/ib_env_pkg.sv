@@ -1,6 +1,8 @@
 // ib_env_pkg: the top-level verification environment (scoreboards, coverage, loader, monitors).
 package ib_env_pkg;
 
+  import ib_fault_pkg::*;
+
   `include "ib_tb_vifs.sv"
   `include "ib_secded_model.sv"
   `include "ib_mem_image.sv"
@@ -9,6 +11,8 @@ package ib_env_pkg;
   `include "ib_coverage.sv"
   `include "ib_dma_scoreboard.sv"
   `include "ib_dma_write_monitor.sv"
+  `include "ib_local_monitor.sv"
+  `include "ib_fault_model.sv"
   `include "ib_scoreboard.sv"
   `include "ib_dtcm_wait_monitor.sv"
   `include "ib_branch_monitor.sv"

@@ -16,6 +16,10 @@ class ib_scoreboard;
   virtual ib_probe_if vif;
   ib_pkg::ib_cfg_t cfg;
   ib_periph_pkg::ib_periph_monitor periph_mon;
+  ib_local_monitor local_mon;  // core-local block accesses (device data, error answers)
+  // Word addresses at which a test planted an uncorrectable error: an access fault there is
+  // the expected answer of the memory.
+  bit [31:0] ecc_fault_words[$];
   ib_axi_pkg::ib_axi_monitor axi_d_mon;
   ib_coverage cov;
   ib_dma_write_monitor dma_wr;  // applies DMA writes to the model, sampled before the checks
@@ -140,6 +144,30 @@ class ib_scoreboard;
           dev_valid = 1'b1;
           dev_rdata = t.rdata;
         end
+      end else if (region == ib_pkg::REGION_LOCAL && local_mon != null) begin
+        if (local_mon.done_q.size() == 0) begin
+          fail($sformatf("pc %h: core-local access at %h not seen", r.pc, r.mem_addr));
+          return;
+        end
+        begin
+          ib_local_monitor::acc_t a = local_mon.done_q.pop_front();
+          if (a.addr != r.mem_addr || a.we != r.mem_we || a.err) begin
+            fail($sformatf(
+                 "pc %h: retired %s at %h, core-local block saw %s at %h err %b",
+                 r.pc,
+                 r.mem_we ? "store" : "load",
+                 r.mem_addr,
+                 a.we ? "write" : "read",
+                 a.addr,
+                 a.err
+                 ));
+            return;
+          end
+          if (!r.mem_we) begin
+            dev_valid = 1'b1;
+            dev_rdata = a.rdata;
+          end
+        end
       end else if (region == ib_pkg::REGION_AXIDEV && !r.mem_we && axi_d_mon != null) begin
         ib_axi_pkg::ib_axi_txn t;
         int                    k = -1;
@@ -158,6 +186,26 @@ class ib_scoreboard;
         dev_valid = 1'b1;
         dev_rdata = 32'(t.data[0] >> (8 * ((r.mem_addr & ~32'h3) % axi_d_mon.vif.bus_bytes)));
       end
+    end else if (r.kind == ib_pkg::RET_EXC && (r.cause == 32'd5 || r.cause == 32'd7) &&
+                 ib_pkg::ib_region(
+            cfg, r.tval
+        ) == ib_pkg::REGION_LOCAL && local_mon != null && local_mon.done_q.size() != 0) begin
+      // A core-local access answered with an error (unmapped or refused register access).
+      ib_local_monitor::acc_t a = local_mon.done_q.pop_front();
+      if (!a.err || a.addr != r.tval) begin
+        fail($sformatf(
+             "pc %h: access fault at %h, core-local block answered %h err %b",
+             r.pc,
+             r.tval,
+             a.addr,
+             a.err
+             ));
+        return;
+      end
+      bus_fault = 1'b1;
+    end else if (r.kind == ib_pkg::RET_EXC && (r.cause == 32'd5 || r.cause == 32'd7) &&
+                 ((r.tval & ~32'h3) inside {ecc_fault_words})) begin
+      bus_fault = 1'b1;
     end else if (periph_fault && periph_mon != null && periph_mon.done_q.size() == 0 &&
                  periph_mon.quarantined_near(
             cycle, QuarantineSlack

@@ -12,5 +12,6 @@ class ib_tb_vifs;
   virtual ib_apb_if     apb;
   virtual ib_probe_if   probe;
   virtual ib_tcm_bd_if  bd;
+  virtual ib_fault_if   fault;  // fault collector observation
 
 endclass : ib_tb_vifs

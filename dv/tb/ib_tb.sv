@@ -28,7 +28,11 @@ module ib_tb;
 
   always #(CoreHalfPs) clk = ~clk;
   always #(DbgHalfPs) dbg_clk = ~dbg_clk;
-  always #(WdtHalfPs) wdt_clk = ~wdt_clk;
+  // The watchdog clock starts at a random phase against the core clock (per test seed).
+  initial begin
+    #($urandom_range(2 * WdtHalfPs - 1, 0) * 1ps);
+    forever #(WdtHalfPs) wdt_clk = ~wdt_clk;
+  end
 
   ib_clk_rst_if core_cr (.clk(clk));
   ib_clk_rst_if dbg_cr (.clk(dbg_clk));
@@ -62,6 +66,11 @@ module ib_tb;
       .rst_n(core_cr.rst_n)
   );
   ib_tcm_bd_if bd_if ();
+  ib_fault_if fault_if (
+      .clk    (clk),
+      .rst_n  (core_cr.rst_n),
+      .wdt_clk(wdt_clk)
+  );
 
   initial begin
     core_cr.period_ps  = 2 * CoreHalfPs;
@@ -213,20 +222,50 @@ module ib_tb;
   );
 
   // Write channels of the read-only instruction master stay idle.
-  assign axi_i_if.awvalid      = 1'b0;
-  assign axi_i_if.wvalid       = 1'b0;
-  assign axi_i_if.bready       = 1'b0;
+  assign axi_i_if.awvalid              = 1'b0;
+  assign axi_i_if.wvalid               = 1'b0;
+  assign axi_i_if.bready               = 1'b0;
 
   // ---------------------------------------------------------------------------------------------
   // Probes into the core
   // ---------------------------------------------------------------------------------------------
-  assign probe_if.retire       = `IB_TB_RETIRE;
-  assign probe_if.dtcm_valid   = `IB_TB_DTCM_VALID;
-  assign probe_if.dtcm_gnt     = `IB_TB_DTCM_GNT;
-  assign probe_if.core_irq     = `IB_TB_CORE_IRQ;
-  assign probe_if.dma_wr_valid = `IB_TB_DMA_WR_VALID;
-  assign probe_if.dma_wr_addr  = `IB_TB_DMA_WR_ADDR;
-  assign probe_if.dma_wr_err   = `IB_TB_DMA_WR_ERR;
+  assign probe_if.retire               = `IB_TB_RETIRE;
+  assign probe_if.dtcm_valid           = `IB_TB_DTCM_VALID;
+  assign probe_if.dtcm_gnt             = `IB_TB_DTCM_GNT;
+  assign probe_if.core_irq             = `IB_TB_CORE_IRQ;
+  assign probe_if.dma_wr_valid         = `IB_TB_DMA_WR_VALID;
+  assign probe_if.dma_wr_addr          = `IB_TB_DMA_WR_ADDR;
+  assign probe_if.dma_wr_err           = `IB_TB_DMA_WR_ERR;
+
+  // Fault collector
+  assign fault_if.core_rst_n           = `IB_TB_FAULT.rst_ni;
+  assign fault_if.ev_valid             = `IB_TB_FAULT.ev_valid;
+  assign fault_if.ev                   = `IB_TB_FAULT.ev;
+  assign fault_if.ev_lost              = `IB_TB_FAULT.ev_lost;
+  assign fault_if.reg_valid            = `IB_TB_FAULT.reg_valid_i;
+  assign fault_if.reg_req              = `IB_TB_FAULT.reg_req_i;
+  assign fault_if.reg_rsp              = `IB_TB_FAULT.reg_rsp_o;
+  assign fault_if.retire_insn          = `IB_TB_FAULT.retire_valid_i;
+  assign fault_if.retire_pc            = `IB_TB_FAULT.retire_pc_i;
+  assign fault_if.fetch_enable         = `IB_TB_FAULT.fetch_enable_i;
+  assign fault_if.halted               = `IB_TB_FAULT.halted_i;
+  assign fault_if.wfi                  = `IB_TB_FAULT.wfi_i;
+  assign fault_if.nmi_ack              = `IB_TB_FAULT.nmi_ack_i;
+  assign fault_if.nmi                  = `IB_TB_FAULT.nmi_o;
+  assign fault_if.fault                = `IB_TB_FAULT.fault_o;
+  assign fault_if.safe_state           = `IB_TB_FAULT.safe_state_o;
+  assign fault_if.reset_req            = `IB_TB_FAULT.reset_req_o;
+  assign fault_if.axi_timeout_limit    = `IB_TB_FAULT.axi_timeout_limit_o;
+  assign fault_if.periph_timeout_limit = `IB_TB_FAULT.periph_timeout_limit_o;
+  assign fault_if.inject               = `IB_TB_FAULT.inject_o;
+  assign fault_if.inject_ack           = `IB_TB_FAULT.inject_ack_i;
+  assign fault_if.w_rst_n              = `IB_TB_WDT.rst_wdt_n;
+  assign fault_if.w_cfg_valid          = `IB_TB_WDT.w_cfg_valid;
+  assign fault_if.w_cfg                = `IB_TB_WDT.w_cfg_data;
+  assign fault_if.w_kick               = `IB_TB_WDT.w_kick;
+  assign fault_if.local_valid          = `IB_TB_LOCAL.req_valid_i;
+  assign fault_if.local_req            = `IB_TB_LOCAL.req_i;
+  assign fault_if.local_rsp            = `IB_TB_LOCAL.rsp_o;
 
   // ---------------------------------------------------------------------------------------------
   // Test
@@ -246,6 +285,7 @@ module ib_tb;
     vifs.apb     = apb_if;
     vifs.probe   = probe_if;
     vifs.bd      = bd_if;
+    vifs.fault   = fault_if;
     if (!$value$plusargs("TEST=%s", name)) name = "idle";
     test = ib_tests_pkg::ib_test_select::create(name, vifs);
     if (test == null) begin

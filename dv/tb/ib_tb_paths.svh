@@ -24,4 +24,9 @@
 `define IB_TB_TCM_MEM(tcm, b, h,
                       r) `IB_TB_TCM_RAM(tcm, b, h).g_macro.g_row[r].g_col[0].g_m.u_macro.mem
 
+// Fault collector (ib_fault) and the core-local block's access at the device bridge.
+`define IB_TB_FAULT `IB_TB_DUT.u_fault
+`define IB_TB_WDT `IB_TB_FAULT.u_wdt
+`define IB_TB_LOCAL `IB_TB_DUT.u_local_regs
+
 `endif
