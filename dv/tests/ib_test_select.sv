@@ -16,6 +16,7 @@ class ib_test_select;
     ib_test_periph_timeout t_ptmo;
     ib_test_lr_sc_dma      t_lrsc;
     ib_test_fault_periph   t_fperiph;
+    ib_test_fault_rwdt     t_frwdt;
     case (name)
       "idle": begin
         t_idle = new(vifs);
@@ -68,6 +69,10 @@ class ib_test_select;
       "fault_periph": begin
         t_fperiph = new(vifs);
         return t_fperiph;
+      end
+      "fault_rwdt": begin
+        t_frwdt = new(vifs);
+        return t_frwdt;
       end
       default: return null;
     endcase

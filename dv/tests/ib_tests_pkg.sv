@@ -18,6 +18,7 @@ package ib_tests_pkg;
   `include "ib_test_lr_sc_dma.sv"
   `include "ib_test_fault_base.sv"
   `include "ib_test_fault_periph.sv"
+  `include "ib_test_fault_rwdt.sv"
   `include "ib_test_select.sv"
 
 endpackage : ib_tests_pkg
