@@ -244,11 +244,15 @@ until EN is cleared or the watchdog domain is reset. EN clear: ``count`` and the
 are 0. ``WDT_CTRL.LOCK`` (write 1; reset 0) makes ``WDT_CTRL``, ``WDT_OPEN`` and ``WDT_LIMIT``
 read-only until the core-domain reset.
 
-Timing of the crossings (handshake cells: two-flop synchronizers each way): a kick reaches the
-counter 2 to 3 ``wdt_clk`` cycles after the register write (plus one core cycle); an expiry
-reaches ``NMI_CAUSE`` 3 to 4 core cycles after the ``wdt_clk`` edge that raised it (plus the
-input register). Software places its kicks at least 4 ``wdt_clk`` cycles (80 ns, 34 core cycles)
-inside the window to cover the crossing; a test checks kicks at window edges with that margin.
+Timing of the crossings (handshake cells: two-flop synchronizers each way): a kick acts on the
+counter 3 to 4 ``wdt_clk`` cycles after the register write (plus two core cycles: pending
+register, source request), as does a configuration copy; an expiry report reaches the collector's
+input register within one ``wdt_clk`` cycle plus 4 core cycles of the ``wdt_clk`` edge at which
+the watchdog domain registered it. Software places its kicks at least 5 ``wdt_clk`` cycles
+(100 ns, 43 core cycles) inside the window to cover the crossing, and at least 8 ``wdt_clk``
+cycles after the previous kick (a kick written while the previous one is in flight waits for
+it). The ``fault_wdt`` test draws its kicks 6 cycles inside the window edges and measures the
+crossings (make test-top-ftl-fault_wdt).
 The two resets should be asserted together (handshake-cell rule); a reset of the watchdog domain
 alone leaves a configuration copy unacknowledged until the domain is out of reset, after which it
 completes.

@@ -38,8 +38,13 @@ virtual class ib_test_fault_base extends ib_test_base;
       return img;
     end
     img.write32(env.cfg.NmiVector, jal_x0(env.cfg.NmiVector, img.sym("nmi_entry")));
+    patch_image(img);
     load_image(img);
     return img;
+  endfunction
+
+  // Test data written into the image before it is loaded.
+  virtual function void patch_image(ib_mem_image img);
   endfunction
 
   task reset_fault();

@@ -17,6 +17,7 @@ class ib_test_select;
     ib_test_lr_sc_dma      t_lrsc;
     ib_test_fault_periph   t_fperiph;
     ib_test_fault_rwdt     t_frwdt;
+    ib_test_fault_wdt      t_fwdt;
     case (name)
       "idle": begin
         t_idle = new(vifs);
@@ -73,6 +74,10 @@ class ib_test_select;
       "fault_rwdt": begin
         t_frwdt = new(vifs);
         return t_frwdt;
+      end
+      "fault_wdt": begin
+        t_fwdt = new(vifs);
+        return t_fwdt;
       end
       default: return null;
     endcase
