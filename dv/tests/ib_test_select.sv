@@ -18,6 +18,7 @@ class ib_test_select;
     ib_test_fault_periph   t_fperiph;
     ib_test_fault_rwdt     t_frwdt;
     ib_test_fault_wdt      t_fwdt;
+    ib_test_fault_log      t_flog;
     case (name)
       "idle": begin
         t_idle = new(vifs);
@@ -78,6 +79,10 @@ class ib_test_select;
       "fault_wdt": begin
         t_fwdt = new(vifs);
         return t_fwdt;
+      end
+      "fault_log": begin
+        t_flog = new(vifs);
+        return t_flog;
       end
       default: return null;
     endcase
