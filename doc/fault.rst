@@ -145,7 +145,10 @@ Path of an event to the log:
    cycle, the record enters it. Otherwise the record is dropped: ``CNT_DROP`` += 1 and
    ``STATUS.OVERFLOW`` is set.
 3. Each cycle a round-robin arbiter over the full slots moves one record into the log queue
-   (8 records) if the queue is not full; a slot waits while the queue is full.
+   (8 records) if the queue is not full; a slot waits while the queue is full. The arbiter
+   grants the first full slot at or after its pointer (source number, wrapping to 0); after a
+   grant the pointer moves to the granted source plus one (reset: 0). A slot drained in a cycle
+   takes that cycle's new event of its source.
 4. Software reads the oldest record in ``LOG_INFO``, ``LOG_ADDR``, ``LOG_TIME`` and removes it
    by writing ``LOG_POP``. Records leave the queue in the order they entered it.
 
@@ -370,11 +373,38 @@ port                                dir  function
 Verification
 ------------
 
-Directed top-level tests (both configurations, expected values from a model of this chapter in
-the test, never from the design): the peripheral-port timeout to NMI with the budget measured;
-the retire watchdog on a hung device access (peripheral timeout raised above the watchdog
-limit); windowed-watchdog early and late kicks at random phase of ``wdt_clk`` against the core
-clock, both expiries and the reset request; TCM single- and double-bit events logged (backdoor
-bit flips), simultaneous ITCM and DTCM events, log overflow, locked registers, safe state sticky.
-The AXI-master timeouts, cache events and the injection into targets are tested when those units
-exist (see the known-issues list).
+Directed top-level tests, both configurations (``make test-top-ftl-<test>``,
+``make test-top-channel-<test>``), each with its program in ``dv/tests/cases``. All run the
+fault-collector model ``dv/env/ib_fault_model.sv``, a cycle model of this chapter (actions,
+log with its slots and arbiter, counters, register map, retire watchdog) that compares every
+page access answer and the ``nmi_o``, ``fault_o``, ``safe_state_o``, ``reset_req_o``, timeout
+and injection outputs each cycle, besides the reference-model scoreboard.
+
+==================  ==========================================================================
+test                what it checks
+==================  ==========================================================================
+``fault_periph``    peripheral-port timeout (``PERIPH_TIMEOUT`` 100) to NMI: access fault, NMI
+                    cause and record, a response in the expiry cycle is normal; the timeout to
+                    NMI trap entry is measured against the timeout plus 16 cycles
+``fault_rwdt``      retire watchdog (limit 300) on a device access answered after 1350 cycles:
+                    the expiries equal the longest run without retirement over the limit, the
+                    second one sets the safe state (sticky), the NMI waits for the access;
+                    ``CTRL.LOCK``, a locked write ignored (``LOCK_VIOL``), a write to ``TIME``
+                    faults
+``fault_wdt``       windowed watchdog at random kick delays and a random ``wdt_clk`` phase: a
+                    watchdog-domain model predicts each expiry; early, late, second expiry with
+                    safe state and reset request; crossing latencies measured; locked
+                    configuration
+``fault_log``       backdoor bit flips in 16 DTCM and 16 ITCM words and a double-bit DTCM word:
+                    simultaneous ITCM and DTCM events, lost events, overflow, every record's
+                    address and syndrome against the testbench's SECDED model, an uncorrected
+                    load with NMI, fault output and safe state
+==================  ==========================================================================
+
+Measured (ftl, make test-top-ftl-fault_periph): peripheral timeout to NMI trap entry 104 cycles
+at a timeout of 100, i.e. the timeout plus 4 cycles.
+
+Not tested here: the AXI masters' timeouts (with the corner case of a response in the expiry
+cycle), the cache events and the injection into each target (the targets are not connected on
+this path yet); the retire watchdog during WFI and debug halt (the core has neither yet: the
+inputs are tied low).

@@ -28,10 +28,18 @@ module ib_tb;
 
   always #(CoreHalfPs) clk = ~clk;
   always #(DbgHalfPs) dbg_clk = ~dbg_clk;
-  // The watchdog clock starts at a random phase against the core clock (per test seed).
+  // The watchdog clock starts at a random phase against the core clock (per test seed). Its
+  // first rising edge comes within one period, before the core reset is first released, so that
+  // the watchdog domain's flops see their reset applied at a clock edge (a reset that starts low
+  // gives no edge in simulation).
   initial begin
     #($urandom_range(2 * WdtHalfPs - 1, 0) * 1ps);
-    forever #(WdtHalfPs) wdt_clk = ~wdt_clk;
+    forever begin
+      wdt_clk = 1'b1;
+      #(WdtHalfPs);
+      wdt_clk = 1'b0;
+      #(WdtHalfPs);
+    end
   end
 
   ib_clk_rst_if core_cr (.clk(clk));
