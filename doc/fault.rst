@@ -395,7 +395,7 @@ test                what it checks
                     watchdog-domain model predicts each expiry; early, late, second expiry with
                     safe state and reset request; crossing latencies measured; locked
                     configuration
-``fault_log``       backdoor bit flips in 16 DTCM and 16 ITCM words and a double-bit DTCM word:
+``fault_tcm``       backdoor bit flips in 16 DTCM and 16 ITCM words and a double-bit DTCM word:
                     simultaneous ITCM and DTCM events, lost events, overflow, every record's
                     address and syndrome against the testbench's SECDED model, an uncorrected
                     load with NMI, fault output and safe state

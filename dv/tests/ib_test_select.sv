@@ -18,7 +18,7 @@ class ib_test_select;
     ib_test_fault_periph   t_fperiph;
     ib_test_fault_rwdt     t_frwdt;
     ib_test_fault_wdt      t_fwdt;
-    ib_test_fault_log      t_flog;
+    ib_test_fault_tcm      t_ftcm;
     case (name)
       "idle": begin
         t_idle = new(vifs);
@@ -80,9 +80,9 @@ class ib_test_select;
         t_fwdt = new(vifs);
         return t_fwdt;
       end
-      "fault_log": begin
-        t_flog = new(vifs);
-        return t_flog;
+      "fault_tcm": begin
+        t_ftcm = new(vifs);
+        return t_ftcm;
       end
       default: return null;
     endcase

@@ -20,7 +20,7 @@ package ib_tests_pkg;
   `include "ib_test_fault_periph.sv"
   `include "ib_test_fault_rwdt.sv"
   `include "ib_test_fault_wdt.sv"
-  `include "ib_test_fault_log.sv"
+  `include "ib_test_fault_tcm.sv"
   `include "ib_test_select.sv"
 
 endpackage : ib_tests_pkg

@@ -1,4 +1,4 @@
-/* fault_log.S: TCM error events through the fault collector's log (run by the fault_log test,
+/* fault_tcm.S: TCM error events through the fault collector's log (run by the fault_tcm test,
  * which places a jump to nmi_entry at the NMI vector and, by backdoor, flips one data bit in
  * each of the 16 words of flip_data (DTCM), one bit in each instruction word of flip_code (ITCM)
  * and two bits in the first word of dbl_word (DTCM)).

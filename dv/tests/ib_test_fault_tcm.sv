@@ -1,5 +1,5 @@
-// ib_test_fault_log: TCM error events through the fault collector's log, with program
-// fault_log. After loading, the test flips by backdoor one random bit (data or check bit) in
+// ib_test_fault_tcm: TCM error events through the fault collector's log, with program
+// fault_tcm. After loading, the test flips by backdoor one random bit (data or check bit) in
 // each of the 16 words of flip_data (DTCM) and of flip_code (ITCM, the code that loads them),
 // and two random bits in the first word of dbl_word (DTCM; its access fault is the expected
 // answer for the scoreboard). Checked besides the program's own checks, the reference-model
@@ -12,7 +12,7 @@
 // * every DTCM or ITCM single-bit record popped names a flipped word, with the syndrome that the
 //   testbench's SECDED model gives for the flipped bit; the double-bit record is uncorrected,
 //   with the address of dbl_word.
-class ib_test_fault_log extends ib_test_fault_base;
+class ib_test_fault_tcm extends ib_test_fault_base;
 
   bit [5:0] flip_bit[bit [31:0]];  // flipped code bit per word address
   bit [31:0] dbl_addr;
@@ -21,7 +21,7 @@ class ib_test_fault_log extends ib_test_fault_base;
   ib_secded_model ecc = new();
 
   function new(ib_tb_vifs vifs);
-    super.new("fault_log", vifs);
+    super.new("fault_tcm", vifs);
     max_cycles = 100_000;
   endfunction
 
@@ -46,7 +46,7 @@ class ib_test_fault_log extends ib_test_fault_base;
     int unsigned        b1;
     int unsigned        b2;
     reset_fault();
-    img = load_fault_program("fault_log");
+    img = load_fault_program("fault_tcm");
     if (errors.size() != 0) return;
     d0 = img.sym("flip_data");
     c0 = img.sym("flip_code");
@@ -106,4 +106,4 @@ class ib_test_fault_log extends ib_test_fault_base;
     check_model();
   endtask
 
-endclass : ib_test_fault_log
+endclass : ib_test_fault_tcm
