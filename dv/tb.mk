@@ -40,7 +40,7 @@ tb_cfg_define = $(if $(filter channel,$(1)),+define+IB_CFG_CHANNEL,)
 TB_CLASS_PROGS := periph_timeout lr_sc_dma
 TB_PROG_TESTS := $(addprefix prog:,$(filter-out $(TB_CLASS_PROGS),$(TB_PROGS)))
 TB_TESTS ?= idle rand reset_traffic dma_tput dma_wait branch_perf ftl_ipc pipe_perf \
-            periph_timeout lr_sc_dma axi_load:c_mix rand_sys rand_pmp $(TB_PROG_TESTS)
+            periph_timeout lr_sc_dma axi_load:c_mix rand_sys rand_pmp irq_rand $(TB_PROG_TESTS)
 # Not compared with Spike: impl_faults (AMO/LR/SC outside DTCM fault by this architecture's
 # choice, Spike allows them), periph (the peripheral port's register file is a testbench model
 # that Spike does not have) and the programs of TB_CLASS_PROGS (DMA and bus timing).
@@ -166,7 +166,8 @@ TB_RESULTS := $(foreach c,$(TB_CONFIGS),$(foreach t,$(TB_TESTS),\
 # they run and their result is printed as KNOWN-FAIL; they do not fail the suite. A known
 # failing test that passes is reported so that the list is brought up to date.
 # rand_pmp: the PMP checks are not in this RTL yet (U-mode accesses the model denies retire).
-TB_KNOWN_FAIL ?= ftl branch_perf ftl rand_pmp channel rand_pmp
+# irq_rand: the interrupt controller is not in this RTL yet (its page answers access faults).
+TB_KNOWN_FAIL ?= ftl branch_perf ftl rand_pmp channel rand_pmp ftl irq_rand channel irq_rand
 
 .PHONY: test-top
 test-top: $(foreach c,$(TB_CONFIGS),test-top-cov-$(c)) test-top-spike test-top-agents

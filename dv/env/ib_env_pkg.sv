@@ -13,6 +13,9 @@ package ib_env_pkg;
   `include "ib_dtcm_wait_monitor.sv"
   `include "ib_branch_monitor.sv"
   `include "ib_nmi_stim.sv"
+  `include "ib_irq_model.sv"
+  `include "ib_irq_checker.sv"
+  `include "ib_irq_stim.sv"
   `include "ib_env.sv"
 
 endpackage : ib_env_pkg

@@ -23,47 +23,66 @@ class ib_rand_prog;
   typedef ib_insn_enc E;
 
   // Knobs
-  bit          [31:0] base        = 32'h0000_0000;  // ITCM address of the program
-  bit          [31:0] limit_bytes = 32'h2000;  // room for the program
-  bit          [31:0] data_base   = 32'h1000_0800;  // x8 and x31; data accesses in +-2 KiB
-  bit          [31:0] tohost_addr = 32'h1000_1000;
-  bit          [31:0] fault_addr  = 32'h3000_0000;  // unmapped: access fault
-  bit          [31:0] itcm_end    = 32'h0;  // end of the ITCM: slot 1 fetch-fault stub (0: none)
-  int unsigned        n_segments  = 200;
-  bit                 allow_exc   = 1'b1;
-  bit                 allow_rvc   = 1'b1;
+  bit [31:0] base = 32'h0000_0000;  // ITCM address of the program
+  bit [31:0] limit_bytes = 32'h2000;  // room for the program
+  bit [31:0] data_base = 32'h1000_0800;  // x8 and x31; data accesses in +-2 KiB
+  bit [31:0] tohost_addr = 32'h1000_1000;
+  bit [31:0] fault_addr = 32'h3000_0000;  // unmapped: access fault
+  bit [31:0] itcm_end = 32'h0;  // end of the ITCM: slot 1 fetch-fault stub (0: none)
+  int unsigned n_segments = 200;
+  bit allow_exc = 1'b1;
+  bit allow_rvc = 1'b1;
   // Segment weights
-  int unsigned        w_alu       = 20;
-  int unsigned        w_mem       = 16;
-  int unsigned        w_muldiv    = 8;
-  int unsigned        w_brfwd     = 10;
-  int unsigned        w_loop      = 5;
-  int unsigned        w_call      = 4;
-  int unsigned        w_jalr      = 3;
-  int unsigned        w_rvc       = 10;
-  int unsigned        w_csr       = 5;
-  int unsigned        w_exc       = 5;
-  int unsigned        w_pair      = 12;
-  int unsigned        w_lineup    = 6;
+  int unsigned w_alu = 20;
+  int unsigned w_mem = 16;
+  int unsigned w_muldiv = 8;
+  int unsigned w_brfwd = 10;
+  int unsigned w_loop = 5;
+  int unsigned w_call = 4;
+  int unsigned w_jalr = 3;
+  int unsigned w_rvc = 10;
+  int unsigned w_csr = 5;
+  int unsigned w_exc = 5;
+  int unsigned w_pair = 12;
+  int unsigned w_lineup = 6;
   // System features, all off by default (the programs of the base profiles do not change):
   // NMI handler (MNRET) at nmi_vector with mnstatus.NMIE set (0: none); random PMP entries at
   // the start (pmp_en, pmp_regions entries; entry 0 covers the program with R and X); segment
   // weights for AMOs and LR/SC in the data window, peripheral-port accesses, privilege
   // switches (M to U by MRET; ECALL from U returns in M), MPRV loads and stores, PMP rewrites.
-  bit          [31:0] nmi_vector  = 32'h0;
-  bit                 irq_en      = 1'b0;  // the trap handler returns from interrupts unchanged
-  bit                 pmp_en      = 1'b0;
-  int unsigned        pmp_regions = 16;
-  bit          [31:0] periph_base = 32'h4000_0000;
-  int unsigned        w_amo       = 0;
-  int unsigned        w_dev       = 0;
-  int unsigned        w_priv      = 0;
-  int unsigned        w_mprv      = 0;
-  int unsigned        w_pmp       = 0;
+  bit [31:0] nmi_vector = 32'h0;
+  bit irq_en = 1'b0;  // the trap handler returns from interrupts unchanged
+  bit pmp_en = 1'b0;
+  int unsigned pmp_regions = 16;
+  bit [31:0] periph_base = 32'h4000_0000;
+  int unsigned w_amo = 0;
+  int unsigned w_dev = 0;
+  int unsigned w_priv = 0;
+  int unsigned w_mprv = 0;
+  int unsigned w_pmp = 0;
+  // Interrupts (with irq_en): the interrupt-controller page at irq_page with irq_sources
+  // sources, written at the start from irq_init (address, data pairs), then MER, mie.MEIE and
+  // mstatus.MIE set; vectored mtvec with a jump table (irq_vectored); a nesting interrupt
+  // handler that saves mepc and mstatus on a stack at irq_stack (x25) and re-enables MIE for
+  // irq_window instructions (irq_nest); segments: register writes (source 0, the wake-up source,
+  // keeps its enable, mode and priority), register reads, MIE off and on, WFI.
+  bit [31:0] irq_page = 32'h0;
+  int unsigned irq_sources = 64;
+  bit [31:0] irq_init[$];
+  bit irq_vectored = 1'b0;
+  bit irq_nest = 1'b0;
+  bit [31:0] irq_stack = 32'h1000_1800;
+  int unsigned irq_window = 6;
+  bit [3:0] irq_prio0 = 4'd1;  // priority of source 0 (kept by the writes)
+  bit irq_mode0 = 1'b0;
+  int unsigned w_irqreg = 0;
+  int unsigned w_irqread = 0;
+  int unsigned w_mie = 0;
+  int unsigned w_wfi = 0;
 
-  ib_mem_image        img;
-  bit          [31:0] pc;
-  int unsigned        n_insn;
+  ib_mem_image img;
+  bit [31:0] pc;
+  int unsigned n_insn;
 
   // Labels and fixups
   typedef enum int {
@@ -822,7 +841,8 @@ class ib_rand_prog;
   // Picks a system segment with the share of its weights; 0 when none was emitted. Without
   // system weights it draws no random number (the base profiles' programs stay the same).
   local function bit sys_segment(int unsigned base_tot);
-    int unsigned ws = w_amo + w_dev + (pmp_en ? w_priv + w_mprv + w_pmp : 0);
+    int unsigned wi = irq_en ? w_irqreg + w_irqread + w_mie + w_wfi : 0;
+    int unsigned ws = w_amo + w_dev + (pmp_en ? w_priv + w_mprv + w_pmp : 0) + wi;
     int unsigned k;
     if (ws == 0) return 1'b0;
     k = $urandom % (ws + base_tot);
@@ -837,6 +857,28 @@ class ib_rand_prog;
       return 1'b1;
     end
     k -= w_dev;
+    if (irq_en) begin
+      if (k < w_irqreg) begin
+        if (irq_page != 0) seg_irq_reg();
+        return 1'b1;
+      end
+      k -= w_irqreg;
+      if (k < w_irqread) begin
+        if (irq_page != 0) seg_irq_read();
+        return 1'b1;
+      end
+      k -= w_irqread;
+      if (k < w_mie) begin
+        seg_mie();
+        return 1'b1;
+      end
+      k -= w_mie;
+      if (k < w_wfi) begin
+        e32(E::wfi());
+        return 1'b1;
+      end
+      k -= w_wfi;
+    end
     if (k < w_priv) seg_to_user();
     else if (k < w_priv + w_mprv) seg_mprv();
     else seg_pmp_rewrite();
@@ -850,8 +892,118 @@ class ib_rand_prog;
     int l_exc = new_label();
     fix(FX_B, l_exc, 3'b101, 5'd26, 5'd0);  // bge x26, x0: an exception
     e32(32'h0);
+    bind_label(l_intr);
+    if (irq_nest) emit_irq_nest();
     e32(E::mret());
     bind_label(l_exc);
+  endfunction
+
+  local int l_intr = -1;  // interrupt path of the handler (vector table target)
+
+  // Interrupt handler body: read VECTOR (into x0), save mepc and mstatus on the stack (x25), MIE = 1 for
+  // irq_window instructions (a higher-priority source preempts here), MIE = 0, restore.
+  local function void emit_irq_nest();
+    e32(E::addi(5'd25, 5'd25, -16));
+    e32(E::csr(3'b010, 5'd27, 12'h341, 5'd0));  // csrr x27, mepc
+    e32(E::store(3'b010, 5'd27, 5'd25, 4));
+    e32(E::csr(3'b010, 5'd27, 12'h300, 5'd0));  // csrr x27, mstatus
+    e32(E::store(3'b010, 5'd27, 5'd25, 8));
+    if (irq_page != 0) begin
+      li(5'd27, irq_page);
+      e32(E::load(3'b010, 5'd0, 5'd27, 'h48));  // VECTOR (checked on the bus by the testbench)
+    end
+    e32(E::csr(3'b110, 5'd0, 12'h300, 5'd8));  // csrsi mstatus, MIE
+    repeat (irq_window) e32(E::addi(5'd27, 5'd27, 1));
+    e32(E::csr(3'b111, 5'd0, 12'h300, 5'd8));  // csrci mstatus, MIE
+    e32(E::load(3'b010, 5'd27, 5'd25, 8));
+    e32(E::csr(3'b001, 5'd0, 12'h300, 5'd27));  // csrw mstatus
+    e32(E::load(3'b010, 5'd27, 5'd25, 4));
+    e32(E::csr(3'b001, 5'd0, 12'h341, 5'd27));  // csrw mepc
+    e32(E::addi(5'd25, 5'd25, 16));
+  endfunction
+
+  // Vector table (vectored mtvec): entry 0 (exceptions) to the handler, the others to the
+  // interrupt path; aligned to 64 bytes.
+  local function bit [31:0] emit_vector_table(bit [31:0] handler);
+    bit [31:0] tb;
+    while (pc % 64 != 0) begin
+      img.write32(pc, 32'h0);
+      pc += 4;
+    end
+    tb = pc;
+    e32(E::jal(5'd0, int'(handler) - int'(pc)));
+    for (int unsigned c = 1; c < 16 + irq_sources; c++) begin
+      fix(FX_J, l_intr, 0, 5'd0);
+      e32(32'h0);
+    end
+    return tb;
+  endfunction
+
+  // Start: controller registers, then mie.MEIE and mstatus.MIE.
+  local function void irq_start();
+    for (int i = 0; i + 1 < irq_init.size(); i += 2) begin
+      li(5'd26, irq_init[i]);
+      li(5'd27, irq_init[i+1]);
+      e32(E::store(3'b010, 5'd27, 5'd26, 0));
+    end
+    li(5'd25, irq_stack);
+    e32(E::lui(5'd27, 20'h1));
+    e32(E::addi(5'd27, 5'd27, -2048));  // 0x800: MEIE
+    e32(E::csr(3'b010, 5'd0, 12'h304, 5'd27));  // csrs mie
+    e32(E::csr(3'b110, 5'd0, 12'h300, 5'd8));  // csrsi mstatus, MIE
+  endfunction
+
+  // A write to the interrupt-controller page; source 0 keeps its enable, mode and priority.
+  local function void seg_irq_reg();
+    bit          [ 4:0] a = dst();
+    bit          [ 4:0] d = other(a);
+    bit          [31:0] v = $urandom;
+    int unsigned        k = $urandom % 9;
+    int unsigned        w = (irq_sources > 32) ? $urandom % 2 : 0;
+    int unsigned        off;
+    if ($urandom % 2) v &= $urandom;  // sparse
+    case (k)
+      0: off = 'h010 + 4 * w;  // ENABLE
+      1: off = 'h020 + 4 * w;  // SET
+      2: off = 'h028 + 4 * w;  // CLR
+      3: off = 'h030 + 4 * w;  // PSET
+      4: off = 'h038 + 4 * w;  // PCLR
+      5: off = 'h018 + 4 * w;  // ACK
+      6: off = 'h040 + 4 * w;  // MODE
+      7: off = 'h080 + 4 * (w * 4 + $urandom % 4) % (4 * ((irq_sources + 7) / 8));  // PRIO
+      default: begin  // LEVEL: clear OVF / UNF
+        off = 'h054;
+        v   = 32'h3_0000;
+      end
+    endcase
+    if (w == 0) begin
+      if (k == 0) v[0] = 1'b1;
+      if (k == 2) v[0] = 1'b0;
+      if (k == 6) v[0] = irq_mode0;
+    end
+    if (off == 'h080) v[3:0] = irq_prio0;
+    li(a, irq_page + off);
+    li(d, v);
+    e32(E::store(3'b010, d, a, 0));
+    wrote(a);
+    wrote(d);
+  endfunction
+
+  local function void seg_irq_read();
+    bit [4:0] a = dst();
+    bit [4:0] rd = 5'd0;  // the value is checked on the bus by the testbench's model
+    int unsigned offs[10] = '{'h000, 'h008, 'h010, 'h040, 'h048, 'h04c, 'h050, 'h054, 'h080, 'h004};
+    int unsigned off = offs[$urandom%10];
+    if (off == 'h004 && irq_sources <= 32) off = 'h000;
+    li(a, irq_page + off);
+    e32(E::load(3'b010, rd, a, 0));
+    wrote(a);
+  endfunction
+
+  local function void seg_mie();
+    e32(E::csr(3'b111, 5'd0, 12'h300, 5'd8));  // csrci mstatus, MIE
+    repeat (urange(1, 6)) filler();
+    e32(E::csr(3'b110, 5'd0, 12'h300, 5'd8));  // csrsi mstatus, MIE
   endfunction
 
   // Trap handler: an ECALL from U-mode returns in M-mode (MPP = M), after the ECALL.
@@ -1070,6 +1222,12 @@ class ib_rand_prog;
     recent.delete();
     no_link = 1'b0;
     l_stub  = new_label();
+    if (irq_en) begin
+      int idx[$];
+      idx = pool.find_first_index(r) with (r == 5'd25);
+      if (idx.size() != 0) pool.delete(idx[0]);  // x25: interrupt stack
+      l_intr = new_label();
+    end
     fix(FX_J, l_init, 0, 5'd0);
     e32(32'h0);
     // Trap handler: resume a fetch fault at x28; otherwise skip the instruction at mepc.
@@ -1099,6 +1257,7 @@ class ib_rand_prog;
       e32(E::mret());
     end
     if (nmi_vector != 0) emit_nmi_handler();
+    if (irq_en && irq_vectored) handler = emit_vector_table(handler) | 32'h1;
     bind_label(l_init);
     li(5'd26, handler);
     e32(E::csr(3'b001, 5'd0, 12'h305, 5'd26));  // csrw mtvec, x26
@@ -1109,6 +1268,7 @@ class ib_rand_prog;
     if (nmi_vector != 0) e32(E::csr(3'b110, 5'd0, 12'h744, 5'd8));  // csrsi mnstatus, NMIE
     if (pmp_en) pmp_init();
     foreach (pool[i]) li(pool[i], rand_value());
+    if (irq_en) irq_start();
     for (int s = 0; s < n_segments && pc < base + limit_bytes - 256; s++) segment();
     // End (from U-mode an ECALL returns in M-mode): tohost = 1, then spin.
     if (pmp_en) e32(E::ecall());

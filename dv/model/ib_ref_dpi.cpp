@@ -75,4 +75,11 @@ unsigned int ib_ref_get_reg(unsigned int idx) { return ref().reg(idx); }
 
 unsigned long long ib_ref_retired() { return ref().retired(); }
 
+unsigned int ib_ref_csr_peek(unsigned int addr) {
+  uint32_t v = 0;
+  return ref().csr_peek(addr, &v) ? v : 0u;
+}
+
+unsigned int ib_ref_get_priv() { return ref().priv(); }
+
 }  // extern "C"

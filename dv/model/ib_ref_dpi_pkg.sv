@@ -67,6 +67,10 @@ package ib_ref_dpi_pkg;
   import "DPI-C" function string ib_ref_last_error();
   import "DPI-C" function int unsigned ib_ref_get_pc();
   import "DPI-C" function int unsigned ib_ref_get_reg(input int unsigned idx);
+  // CSR value as an M-mode read would see it in the model (0 for a CSR that does not exist),
+  // and the model's privilege (0 U, 3 M): the state after the last checked record.
+  import "DPI-C" function int unsigned ib_ref_csr_peek(input int unsigned addr);
+  import "DPI-C" function int unsigned ib_ref_get_priv();
   // Instructions retired by the model since reset.
   import "DPI-C" function longint unsigned ib_ref_retired();
 

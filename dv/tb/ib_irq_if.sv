@@ -11,6 +11,17 @@ interface ib_irq_if (
 
   longint unsigned        cycle;  // rising edges of clk since time zero
 
+  // Observed (assigned by the top): the core-local register block's one-cycle access from the
+  // device bridge and its answer, for the interrupt-controller model.
+  logic                   local_valid;
+  logic            [31:0] local_addr;
+  logic                   local_we;
+  logic            [ 3:0] local_be;
+  logic            [31:0] local_wdata;
+  logic                   local_user;
+  logic            [31:0] local_rdata;
+  logic                   local_err;
+
   initial cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;
 

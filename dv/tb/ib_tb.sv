@@ -255,4 +255,14 @@ module ib_tb;
     test.run();
   end
 
+  // Core-local register block accesses for the interrupt-controller model
+  assign irq_if.local_valid = `IB_TB_LREG_VALID;
+  assign irq_if.local_addr  = `IB_TB_LREG_REQ.addr;
+  assign irq_if.local_we    = `IB_TB_LREG_REQ.we;
+  assign irq_if.local_be    = `IB_TB_LREG_REQ.be;
+  assign irq_if.local_wdata = `IB_TB_LREG_REQ.wdata;
+  assign irq_if.local_user  = `IB_TB_LREG_REQ.user;
+  assign irq_if.local_rdata = `IB_TB_LREG_RSP.rdata;
+  assign irq_if.local_err   = `IB_TB_LREG_RSP.err;
+
 endmodule : ib_tb

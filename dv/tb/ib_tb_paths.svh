@@ -24,4 +24,10 @@
 `define IB_TB_TCM_MEM(tcm, b, h,
                       r) `IB_TB_TCM_RAM(tcm, b, h).g_macro.g_row[r].g_col[0].g_m.u_macro.mem
 
+// Core-local register block: the device bridge's one-cycle access and the block's answer (the
+// interrupt-controller model of the testbench follows the register writes and checks the reads).
+`define IB_TB_LREG_VALID `IB_TB_DUT.local_valid
+`define IB_TB_LREG_REQ `IB_TB_DUT.local_req
+`define IB_TB_LREG_RSP `IB_TB_DUT.local_rsp
+
 `endif

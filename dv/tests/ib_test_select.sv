@@ -16,6 +16,7 @@ class ib_test_select;
     ib_test_periph_timeout t_ptmo;
     ib_test_lr_sc_dma      t_lrsc;
     ib_test_rand_sys       t_rand_sys;
+    ib_test_irq_rand       t_irq_rand;
     case (name)
       "idle": begin
         t_idle = new(vifs);
@@ -72,6 +73,10 @@ class ib_test_select;
       "rand_pmp": begin
         t_rand_sys = new(vifs, 1'b1);
         return t_rand_sys;
+      end
+      "irq_rand": begin
+        t_irq_rand = new(vifs);
+        return t_irq_rand;
       end
       default: return null;
     endcase

@@ -17,6 +17,7 @@ package ib_tests_pkg;
   `include "ib_test_periph_timeout.sv"
   `include "ib_test_lr_sc_dma.sv"
   `include "ib_test_rand_sys.sv"
+  `include "ib_test_irq_rand.sv"
   `include "ib_test_select.sv"
 
 endpackage : ib_tests_pkg
