@@ -30,4 +30,9 @@
 `define IB_TB_LREG_REQ `IB_TB_DUT.local_req
 `define IB_TB_LREG_RSP `IB_TB_DUT.local_rsp
 
+// Fault collector (ib_fault) and the core-local block's access at the device bridge.
+`define IB_TB_FAULT `IB_TB_DUT.u_fault
+`define IB_TB_WDT `IB_TB_FAULT.u_wdt
+`define IB_TB_LOCAL `IB_TB_DUT.u_local_regs
+
 `endif

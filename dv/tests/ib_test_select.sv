@@ -17,6 +17,7 @@ class ib_test_select;
     ib_test_lr_sc_dma      t_lrsc;
     ib_test_rand_sys       t_rand_sys;
     ib_test_irq_rand       t_irq_rand;
+    ib_test_fault_periph   t_fperiph;
     case (name)
       "idle": begin
         t_idle = new(vifs);
@@ -77,6 +78,10 @@ class ib_test_select;
       "irq_rand": begin
         t_irq_rand = new(vifs);
         return t_irq_rand;
+      end
+      "fault_periph": begin
+        t_fperiph = new(vifs);
+        return t_fperiph;
       end
       default: return null;
     endcase
