@@ -10,7 +10,8 @@ fail), **not built** (the RTL of the feature is not built yet; the test is plann
 (the RTL exists, the test is not written yet).
 
 Cover points are the covergroups of ``ib_coverage`` (``cg_pair``, ``cg_hazard``, ``cg_fwd``,
-``cg_branch``, ``cg_trap``, ``cg_rvc``; their bins are listed under Cover points below), the
+``cg_branch``, ``cg_trap``, ``cg_rvc``, ``cg_sys``; their bins are listed under Cover points
+below), the
 protocol checkers of ``ib_top_bind`` and the checks of the scoreboards.
 
 Use cases and targets
@@ -55,9 +56,13 @@ Use cases and targets
        load/store program
      - run
    * - Interrupt reaches its handler within 20 cycles; preemption by a higher priority
-     - ``irq_latency``
-     - rising edge at ``ib_top`` to retirement of the handler's first instruction
-     - not built
+     - ``irq_rand`` (random sources, levels, modes and priorities; nesting handler with MIE
+       re-enabled; divides, device accesses, AMOs and WFI in the program)
+     - ``ib_irq_checker``: every source that could be taken at once when its pin was sampled
+       high (E0) must be taken within 20 cycles; latency from E0 to the cycle the handler's first
+       instruction is on the retirement port, worst case printed for a first interrupt and for a
+       preemption
+     - run (fails until the interrupt controller is in the RTL: ``TB_KNOWN_FAIL``)
    * - Single-bit TCM or D-cache error corrected in line and scrubbed
      - ``ecc_single`` (raw code words with one flipped bit by the backdoor loader)
      - load result correct, word rewritten, event logged
@@ -71,9 +76,15 @@ Use cases and targets
      - NMI trap entry cycle
      - not built
    * - Every fault logged with address, syndrome and source
-     - ``fault_log``
-     - log records against the injected faults
-     - not built
+     - ``fault_log`` (program ``fault_log``: twelve single-bit and one double-bit DTCM error
+       planted by backdoor, queue overflow, drops, records read and popped, action NMI and
+       FAULT, lock), ``fault_periph``; ``ib_fault_checker`` in every test
+     - ``ib_fault_checker`` (model of the log, counters, causes and actions written from the
+       fault-collector chapter, fed with the events at the collector's event port): every page
+       read (records, counters, STATUS, causes) and error answer; ``nmi_o``, ``fault_o``,
+       ``safe_state_o``, ``reset_req_o`` each cycle; peripheral timeout events against the bus
+       monitor's timeouts; timeout to NMI against the limit + 16 cycles
+     - run
 
 Interfaces
 ----------
@@ -120,9 +131,12 @@ Interfaces
      - ``ib_apb_sva``
      - run (protocol); debug functions not built
    * - Interrupt and NMI inputs
-     - ``irq_latency``, ``nmi``
-     - ``ib_sig_sva`` (no X)
-     - not built
+     - ``rand_sys`` (NMI at random cycles, densely during AMOs, and in the cycle of a
+       peripheral request), ``irq_rand``
+     - ``ib_sig_sva`` (no X); model scoreboard at every NMI entry and MNRET; no peripheral
+       access without a retired instruction (an access performed twice is caught);
+       ``ib_irq_checker``
+     - run (NMI); ``irq_rand`` fails until the interrupt controller is in the RTL
    * - Fault, safe-state and reset-request outputs
      - ``idle`` (low while no fault); fault tests
      - ``ib_sig_sva``
@@ -181,7 +195,8 @@ Units
      - model scoreboard; ``cg_trap``
      - run
    * - LR/SC, AMOs on DTCM, AMO outside DTCM faults, FENCE, FENCE.I
-     - ``prog:atomics``, ``prog:impl_faults``
+     - ``prog:atomics``, ``prog:impl_faults``, ``rand_sys`` (random AMOs, LR/SC, misaligned and
+       out-of-DTCM AMOs)
      - model scoreboard
      - run
    * - DMA write into a reserved granule between LR and SC (requirements' corner case)
@@ -201,9 +216,12 @@ Units
      - ``cg_trap`` (cause and slot)
      - run
    * - PMP (TOR, NA4, NAPOT, lock, U-mode default deny)
-     - ``pmp``
-     - model with PMP
-     - not built
+     - ``rand_pmp`` (random entries: entry 0 over the code as TOR from 0 or NAPOT, the others
+       OFF, TOR, NA4 or NAPOT from 8 bytes to 2 KiB, 4 GiB or all addresses over the data window,
+       some locked; random permissions including W without R; M/U switches, MPRV with MPP = U,
+       PMP rewrites); model unit tests (``make test-model``)
+     - reference model with PMP (``dv/model/ib_ref_pmp.cpp``) predicting every access fault
+     - run (fails until the PMP checks are in the RTL: ``TB_KNOWN_FAIL``)
    * - I-cache, D-cache (refill, write-back, maintenance operations, parity and SECDED)
      - cache tests
      - AXI masters under ``ib_axi_sva``
@@ -218,10 +236,19 @@ Units
      - ``ecc_single``, ``ecc_double``
      - 
      - not built
-   * - Interrupt controller, machine timer, NMI, debug, fault collector, watchdogs
-     - ``irq_latency``, ``nmi``, ``debug``, ``fault_log``
-     - 
-     - not built
+   * - Interrupt controller (priorities, level and edge, nesting stack, running level, ties to
+       the lowest number, MRET pop, register reads)
+     - ``irq_rand``
+     - ``ib_irq_model`` (cycle model from the interrupt-controller chapter: synchronizer, edge
+       latches, registered selection, check stage, level and stack) in ``ib_irq_checker``: the
+       source of every external interrupt taken was presented by the model three edges before
+       the record (one edge of tolerance), every page read matches the model
+     - run (fails until the interrupt controller is in the RTL)
+   * - NMI, fault collector, watchdogs; machine timer, debug
+     - ``rand_sys``, ``fault_log``, ``fault_periph``; timer, WFI wake by the timer, debug:
+       planned
+     - see the rows above
+     - run (NMI, collector); planned (timer, debug)
 
 Verification and sign-off requirements
 --------------------------------------
@@ -248,7 +275,8 @@ Verification and sign-off requirements
      - protocol checkers, scoreboards
      - run
    * - Constrained-random instruction streams
-     - ``rand`` (four profiles), ``reset_traffic``, ``dma_wait``
+     - ``rand`` (four profiles), ``rand_sys``, ``rand_pmp``, ``irq_rand``, ``reset_traffic``,
+       ``dma_wait``
      - model scoreboard; all covergroups
      - run
    * - ISA simulator commit-trace comparison
@@ -264,9 +292,11 @@ Verification and sign-off requirements
      - see the LR/SC row above
      - run
    * - Corner case: a late response arriving in the same cycle its timeout fires
-     - ``periph_timeout`` (peripheral port: response in the expiry cycle, and one cycle after);
-       AXI masters: ``axi_timeout``
-     - normal response in the expiry cycle, access fault one cycle later
+     - ``periph_timeout``, ``fault_periph`` (peripheral port: response in the expiry cycle, and
+       one cycle after); AXI masters: ``axi_timeout``
+     - normal response in the expiry cycle, access fault one cycle later; no timeout event at the
+       collector (``ib_fault_checker``: events equal the bus monitor's timeouts), so no record
+       and no NMI (``nmi_o`` against the model)
      - run (peripheral port); not built (AXI timeouts)
    * - Corner cases: interrupt while the older instruction of a pair faults and the younger is
        a store; dirty eviction racing a clean-by-address; double-bit error on a wrong-path
@@ -314,3 +344,8 @@ above.
        from U and from M mode (slot 0)
    * - ``cg_rvc``
      - compressed or not x slot 0, 1
+   * - ``cg_sys``
+     - AMO, LR, SC success, SC failure; NMI taken at the instruction after a device access, after
+       an AMO (it waited for the performed access), elsewhere. Ignored bins until the interrupt
+       controller and the PMP checks are in the RTL: external interrupt, nested external
+       interrupt, interrupt ending WFI, U-mode fetch, load and store access faults, MPRV

@@ -37,10 +37,10 @@ tb_cfg_define = $(if $(filter channel,$(1)),+define+IB_CFG_CHANNEL,)
 # Tests: name[:program]. "prog:<p>" runs program p; "axi_load:<p>" loads p through the slave
 # port first. The Spike comparison uses the traces of the prog runs (ftl). Programs that need
 # their test class (DMA or peripheral timing set per access) run only under it.
-TB_CLASS_PROGS := periph_timeout lr_sc_dma fault_periph
+TB_CLASS_PROGS := periph_timeout lr_sc_dma fault_periph fault_log
 TB_PROG_TESTS := $(addprefix prog:,$(filter-out $(TB_CLASS_PROGS),$(TB_PROGS)))
 TB_TESTS ?= idle rand reset_traffic dma_tput dma_wait branch_perf ftl_ipc pipe_perf \
-            periph_timeout lr_sc_dma axi_load:c_mix rand_sys rand_pmp irq_rand fault_periph \
+            periph_timeout lr_sc_dma axi_load:c_mix rand_sys rand_pmp irq_rand fault_periph fault_log \
             $(TB_PROG_TESTS)
 # Not compared with Spike: impl_faults (AMO/LR/SC outside DTCM fault by this architecture's
 # choice, Spike allows them), periph (the peripheral port's register file is a testbench model

@@ -14,6 +14,11 @@
 //               mispredict), per slot
 //  - cg_trap:   synchronous exception cause and slot (ECALL and EBREAK issue alone: slot 0)
 //  - cg_rvc:    compressed or not x slot
+//  - cg_sys:    AMOs, LR, SC success and failure; NMI taken right after a device access or an
+//               AMO retired (it waited for the performed access) or elsewhere; external
+//               interrupts, nested external interrupts, an interrupt ending WFI, PMP access
+//               faults in U-mode (fetch, load, store) and with MPRV; the bins of features whose
+//               RTL is not in this tree yet are ignore_bins (see the test plan)
 class ib_coverage;
 
   typedef enum int {
@@ -135,6 +140,96 @@ class ib_coverage;
     }
   endgroup
 
+  // System events (cg_sys).
+  typedef enum int {
+    SYS_AMO           = 1,
+    SYS_LR            = 2,
+    SYS_SC_OK         = 3,
+    SYS_SC_FAIL       = 4,
+    SYS_NMI_AFTER_DEV = 5,
+    SYS_NMI_AFTER_AMO = 6,
+    SYS_NMI_OTHER     = 7,
+    SYS_EXT_INTR      = 10,
+    SYS_EXT_NESTED    = 11,
+    SYS_WFI_WAKE      = 12,
+    SYS_PMP_U_FETCH   = 13,
+    SYS_PMP_U_LOAD    = 14,
+    SYS_PMP_U_STORE   = 15,
+    SYS_PMP_MPRV      = 16
+  } sys_e;
+  int sys_code;
+
+  covergroup cg_sys;
+    cp_sys: coverpoint sys_code {
+      bins amo = {SYS_AMO};
+      bins lr = {SYS_LR};
+      bins sc_ok = {SYS_SC_OK};
+      bins sc_fail = {SYS_SC_FAIL};
+      bins nmi_after_dev = {SYS_NMI_AFTER_DEV};
+      bins nmi_after_amo = {SYS_NMI_AFTER_AMO};
+      bins nmi_other = {SYS_NMI_OTHER};
+      // Interrupt controller and PMP checks: not in this RTL yet (irq_rand and rand_pmp are
+      // known failing); these become bins when they are.
+      ignore_bins ext_intr = {SYS_EXT_INTR};
+      ignore_bins ext_nested = {SYS_EXT_NESTED};
+      ignore_bins wfi_wake = {SYS_WFI_WAKE};
+      ignore_bins pmp_u_fetch = {SYS_PMP_U_FETCH};
+      ignore_bins pmp_u_load = {SYS_PMP_U_LOAD};
+      ignore_bins pmp_u_store = {SYS_PMP_U_STORE};
+      ignore_bins pmp_mprv = {SYS_PMP_MPRV};
+    }
+  endgroup
+
+  local bit [31:0] sys_prev_pc;  // last retired instruction: next pc, kind of access
+  local bit sys_prev_dev;
+  local bit sys_prev_amo;
+  local bit sys_prev_wfi;
+  local int sys_open[$];  // open traps: 1 external interrupt, 0 other
+
+  local function void sys(int code);
+    sys_code = code;
+    cg_sys.sample();
+  endfunction
+
+  local function void sample_sys(ib_pkg::ib_retire_t r);
+    if (r.kind == ib_pkg::RET_INTR) begin
+      if (r.nmi) begin
+        if (r.pc == sys_prev_pc && sys_prev_dev) sys(SYS_NMI_AFTER_DEV);
+        else if (r.pc == sys_prev_pc && sys_prev_amo) sys(SYS_NMI_AFTER_AMO);
+        else sys(SYS_NMI_OTHER);
+      end else begin
+        bit ext = r.cause[30:0] >= 16;
+        if (ext) sys((sys_open.size() != 0 && sys_open[$] == 1) ? SYS_EXT_NESTED : SYS_EXT_INTR);
+        if (r.pc == sys_prev_pc && sys_prev_wfi) sys(SYS_WFI_WAKE);
+        sys_open.push_back(ext);
+      end
+      sys_prev_dev = 1'b0;
+      sys_prev_amo = 1'b0;
+      return;
+    end
+    if (r.kind == ib_pkg::RET_EXC) begin
+      if (r.priv == ib_isa_pkg::PRIV_U && r.cause == 1) sys(SYS_PMP_U_FETCH);
+      if (r.priv == ib_isa_pkg::PRIV_U && r.cause == 5) sys(SYS_PMP_U_LOAD);
+      if (r.priv == ib_isa_pkg::PRIV_U && r.cause == 7) sys(SYS_PMP_U_STORE);
+      sys_open.push_back(0);
+      return;
+    end
+    if (r.kind != ib_pkg::RET_INSN) return;
+    sys_prev_pc = r.next_pc;
+    sys_prev_wfi = r.insn == 32'h1050_0073;
+    sys_prev_amo = r.insn[6:0] == 7'h2f && r.insn[31:27] != 5'h02 && r.insn[31:27] != 5'h03;
+    sys_prev_dev = r.mem_valid && ib_pkg::ib_region(ib_pkg::IbCfgDefault, r.mem_addr)
+        inside {ib_pkg::REGION_PERIPH, ib_pkg::REGION_LOCAL};
+    if (r.insn == 32'h3020_0073 && sys_open.size() != 0) void'(sys_open.pop_back());
+    if (r.insn[6:0] == 7'h2f) begin
+      case (r.insn[31:27])
+        5'h02:   sys(SYS_LR);
+        5'h03:   sys(r.mem_valid ? SYS_SC_OK : SYS_SC_FAIL);
+        default: sys(SYS_AMO);
+      endcase
+    end
+  endfunction
+
   covergroup cg_rvc;
     cp_rvc: coverpoint rvc {bins r[] = {[0 : 1]};}
     cp_slot: coverpoint slot {bins s[] = {[0 : 1]};}
@@ -166,12 +261,17 @@ class ib_coverage;
     cg_branch = new();
     cg_trap   = new();
     cg_rvc    = new();
+    cg_sys    = new();
   endfunction
 
   function void reset();
     for (int r = 0; r < 32; r++) wr_valid[r] = 1'b0;
     br_pending = 1'b0;
     s0_valid   = 1'b0;
+    sys_open.delete();
+    sys_prev_dev = 1'b0;
+    sys_prev_amo = 1'b0;
+    sys_prev_wfi = 1'b0;
   endfunction
 
   local function void sample_src(bit [4:0] r, longint unsigned cyc, int s);
@@ -194,6 +294,7 @@ class ib_coverage;
   // One retirement record of slot s in cycle cyc.
   function void sample (int s, ib_pkg::ib_retire_t r, longint unsigned cyc);
     ib_insn_info d;
+    sample_sys(r);
     if (br_pending && cyc != br_cycle) begin
       redirect = (cyc - br_cycle >= 3);
       slot     = br_slot;

@@ -23,6 +23,7 @@ class ib_env;
   ib_dtcm_wait_monitor             dtcm_mon;
   ib_local_monitor                 local_mon;
   ib_fault_model                   fault_model;  // started by the fault tests
+  ib_fault_checker                 fault_chk;  // model of the fault collector, every test
 
   function new(ib_tb_vifs vifs);
     this.vifs          = vifs;
@@ -43,6 +44,7 @@ class ib_env;
     local_mon          = new(vifs.fault);
     sb.local_mon       = local_mon;
     fault_model        = new(vifs.fault, cfg);
+    fault_chk          = new(vifs.fault, vifs.probe, vifs.periph, cfg);
     dma_sb             = new(dma.mon, cfg);
     dma_wr             = new(vifs.axi_s, vifs.probe, cfg);
     sb.dma_wr          = dma_wr;
@@ -67,6 +69,7 @@ class ib_env;
       dma_sb.run();
       dtcm_mon.run();
       local_mon.run();
+      fault_chk.run();
     join_none
   endtask
 
@@ -76,6 +79,7 @@ class ib_env;
     if (dma_sb.failed) return dma_sb.fail_msg;
     if (dma_wr.failed) return dma_wr.fail_msg;
     if (fault_model.failed) return fault_model.fail_msg;
+    if (fault_chk.failed) return fault_chk.fail_msg;
     return "";
   endfunction
 

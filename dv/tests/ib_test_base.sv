@@ -153,6 +153,8 @@ virtual class ib_test_base;
     join_none
     note($sformatf("configuration %s", env.cfg_id == 1 ? "channel" : "ftl"));
     body();
+    // Peripheral timeouts at the fault collector against the ones the bus monitor saw
+    env.fault_chk.check_periph_events(env.periph.mon);
     reason = env.failure();
     if (reason != "") errors.push_front(reason);
     if (errors.size() == 0) begin

@@ -18,6 +18,7 @@ class ib_test_select;
     ib_test_rand_sys       t_rand_sys;
     ib_test_irq_rand       t_irq_rand;
     ib_test_fault_periph   t_fperiph;
+    ib_test_fault_log      t_flog;
     case (name)
       "idle": begin
         t_idle = new(vifs);
@@ -82,6 +83,10 @@ class ib_test_select;
       "fault_periph": begin
         t_fperiph = new(vifs);
         return t_fperiph;
+      end
+      "fault_log": begin
+        t_flog = new(vifs);
+        return t_flog;
       end
       default: return null;
     endcase

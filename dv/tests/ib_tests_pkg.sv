@@ -20,6 +20,7 @@ package ib_tests_pkg;
   `include "ib_test_irq_rand.sv"
   `include "ib_test_fault_base.sv"
   `include "ib_test_fault_periph.sv"
+  `include "ib_test_fault_log.sv"
   `include "ib_test_select.sv"
 
 endpackage : ib_tests_pkg
