@@ -37,10 +37,10 @@ tb_cfg_define = $(if $(filter channel,$(1)),+define+IB_CFG_CHANNEL,)
 # Tests: name[:program]. "prog:<p>" runs program p; "axi_load:<p>" loads p through the slave
 # port first. The Spike comparison uses the traces of the prog runs (ftl). Programs that need
 # their test class (DMA or peripheral timing set per access) run only under it.
-TB_CLASS_PROGS := periph_timeout lr_sc_dma fault_periph fault_rwdt fault_wdt fault_tcm
+TB_CLASS_PROGS := periph_timeout lr_sc_dma fault_periph fault_log fault_rwdt fault_wdt fault_tcm
 TB_PROG_TESTS := $(addprefix prog:,$(filter-out $(TB_CLASS_PROGS),$(TB_PROGS)))
 TB_TESTS ?= idle rand reset_traffic dma_tput dma_wait branch_perf ftl_ipc pipe_perf \
-            periph_timeout lr_sc_dma axi_load:c_mix fault_periph \
+            periph_timeout lr_sc_dma axi_load:c_mix rand_sys rand_pmp irq_rand fault_periph fault_log \
             fault_rwdt fault_wdt fault_tcm $(TB_PROG_TESTS)
 # Not compared with Spike: impl_faults (AMO/LR/SC outside DTCM fault by this architecture's
 # choice, Spike allows them), periph (the peripheral port's register file is a testbench model
@@ -166,7 +166,13 @@ TB_RESULTS := $(foreach c,$(TB_CONFIGS),$(foreach t,$(TB_TESTS),\
 # Tests whose failure is a listed known issue (doc/known_issues.rst, a line and a reason each):
 # they run and their result is printed as KNOWN-FAIL; they do not fail the suite. A known
 # failing test that passes is reported so that the list is brought up to date.
-TB_KNOWN_FAIL ?= ftl branch_perf
+# rand_pmp: the PMP checks are not in this RTL yet (U-mode accesses the model denies retire).
+# irq_rand: the interrupt controller is not in this RTL yet (its page answers access faults).
+# fault_log: its program expects CNT_DROP 3 after twelve loads of adjacent words with one error
+# each, but every 64-bit bank read reports the other half's error too (err_lost), which counts as
+# a drop: CNT_DROP reads 15 (both fault-collector models agree).
+TB_KNOWN_FAIL ?= ftl branch_perf ftl rand_pmp channel rand_pmp ftl irq_rand channel irq_rand \
+                 ftl fault_log channel fault_log
 
 .PHONY: test-top
 test-top: $(foreach c,$(TB_CONFIGS),test-top-cov-$(c)) test-top-spike test-top-agents

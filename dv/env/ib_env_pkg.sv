@@ -16,6 +16,12 @@ package ib_env_pkg;
   `include "ib_scoreboard.sv"
   `include "ib_dtcm_wait_monitor.sv"
   `include "ib_branch_monitor.sv"
+  `include "ib_nmi_stim.sv"
+  `include "ib_irq_model.sv"
+  `include "ib_irq_checker.sv"
+  `include "ib_irq_stim.sv"
+  `include "ib_fault_ref.sv"
+  `include "ib_fault_checker.sv"
   `include "ib_env.sv"
 
 endpackage : ib_env_pkg

@@ -15,7 +15,10 @@ class ib_test_select;
     ib_test_pipe_perf      t_pipe;
     ib_test_periph_timeout t_ptmo;
     ib_test_lr_sc_dma      t_lrsc;
+    ib_test_rand_sys       t_rand_sys;
+    ib_test_irq_rand       t_irq_rand;
     ib_test_fault_periph   t_fperiph;
+    ib_test_fault_log      t_flog;
     ib_test_fault_rwdt     t_frwdt;
     ib_test_fault_wdt      t_fwdt;
     ib_test_fault_tcm      t_ftcm;
@@ -68,9 +71,25 @@ class ib_test_select;
         t_lrsc = new(vifs);
         return t_lrsc;
       end
+      "rand_sys": begin
+        t_rand_sys = new(vifs);
+        return t_rand_sys;
+      end
+      "rand_pmp": begin
+        t_rand_sys = new(vifs, 1'b1);
+        return t_rand_sys;
+      end
+      "irq_rand": begin
+        t_irq_rand = new(vifs);
+        return t_irq_rand;
+      end
       "fault_periph": begin
         t_fperiph = new(vifs);
         return t_fperiph;
+      end
+      "fault_log": begin
+        t_flog = new(vifs);
+        return t_flog;
       end
       "fault_rwdt": begin
         t_frwdt = new(vifs);
