@@ -28,12 +28,18 @@ module ib_tb;
 
   always #(CoreHalfPs) clk = ~clk;
   always #(DbgHalfPs) dbg_clk = ~dbg_clk;
-  // The watchdog clock starts at a random phase against the core clock (per test seed). Its
-  // first rising edge comes within one period, before the core reset is first released, so that
-  // the watchdog domain's flops see their reset applied at a clock edge (a reset that starts low
-  // gives no edge in simulation).
+  // The watchdog clock starts at a phase against the core clock drawn from the test's seed
+  // (+verilator+seed+<n>), without taking a number from the simulator's random stream, so the
+  // other random choices of a test do not change. Its first rising edge comes within one period,
+  // before the core reset is first released, so that the watchdog domain's flops see their reset
+  // applied at a clock edge (a reset that starts low gives no edge in simulation).
   initial begin
-    #($urandom_range(2 * WdtHalfPs - 1, 0) * 1ps);
+    int unsigned seed = 0;
+    int unsigned phase;
+    void'($value$plusargs("verilator+seed+%d", seed));
+    phase = (seed * 32'd2654435761) % (2 * WdtHalfPs);
+    $display("[tb] wdt_clk phase %0d ps", phase);
+    #(phase * 1ps);
     forever begin
       wdt_clk = 1'b1;
       #(WdtHalfPs);
