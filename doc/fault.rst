@@ -286,55 +286,55 @@ locked by ``CTRL.LOCK`` or ``WDT_CTRL.LOCK`` is ignored (no error) and sets
 ``STATUS.LOCK_VIOL``. W1C: write 1 to clear. The locked registers are marked L (``CTRL.LOCK``)
 or WL (``WDT_CTRL.LOCK``).
 
-======  ===================  ====  ============  ================================================
-offset  register             acc.  reset         fields
-======  ===================  ====  ============  ================================================
-0x000   ``CTRL``             RW    0             [0] LOCK (write 1 sets; cleared only by reset)
-0x004   ``STATUS``           RO    0             [0] LOG_VALID, [1] OVERFLOW (W1C), [2]
-                             W1C                 LOCK_VIOL (W1C), [3] SAFE_STATE, [4] FAULT,
-                                                 [5] RESET_REQ, [11:8] LOG_COUNT (records in
-                                                 the queue, 0..8)
-0x008   ``NMI_CAUSE``        W1C   0             [0] CORRECTED, [1] UNCORRECTED, [2] FATAL,
-                                                 [3] LATENT, [4] TIMEOUT, [5] RETIRE_WDT,
-                                                 [6] WDT
-0x00C   ``FAULT_CAUSE``      W1C   0             same bits; ``fault_o`` = OR
-0x010   ``ACT_CORRECTED``    RW L  0             [0] NMI, [1] FAULT, [2] SAFE, [3] RESET
-0x014   ``ACT_UNCORRECTED``  RW L  0             as above
-0x018   ``ACT_FATAL``        RW L  0x3           as above
-0x01C   ``ACT_LATENT``       RW L  0             as above
-0x020   ``ACT_TIMEOUT``      RW L  0x1           as above (timeouts, in addition to the class)
-0x024   ``NMI_TAKEN``        RO    0             ``NMI_CAUSE`` when the last NMI was taken
-0x030   ``CNT_CORRECTED``    RW    0             [15:0] events, saturating; a write clears
-0x034   ``CNT_UNCORRECTED``  RW    0             as above
-0x038   ``CNT_FATAL``        RW    0             as above (watchdog expiries included)
-0x03C   ``CNT_LATENT``       RW    0             as above
-0x040   ``CNT_DROP``         RW    0             [15:0] events not logged; a write clears
-0x050   ``LOG_INFO``         RO    0             oldest record: [3:0] SRC, [6:4] KIND, [9:8]
-                                                 CLS, [14:12] REQ, [22:16] SYND, [31] VALID
-                                                 (all 0 when the queue is empty)
-0x054   ``LOG_ADDR``         RO    0             address of the oldest record
-0x058   ``LOG_TIME``         RO    0             timestamp of the oldest record
-0x05C   ``LOG_POP``          WO    -             any write removes the oldest record (none
-                                                 when empty); reads answer an error
-0x060   ``TIME``             RO    0             free-running core-cycle counter
-0x070   ``AXI_TIMEOUT``      RW L  Cfg         limit of both masters' per-ID timeouts
-0x074   ``PERIPH_TIMEOUT``   RW L  Cfg         limit of the peripheral-port timeout
-0x080   ``RWDT_CTRL``        RW L  0x1         [0] EN, [1] SAFE, [2] RESET
-0x084   ``RWDT_LIMIT``       RW L  Cfg         cycles without retirement
-0x090   ``WDT_CTRL``         RW WL 0           [0] EN, [1] LOCK (write 1 sets), [2] CFG_BUSY
-                                                 (RO)
-0x094   ``WDT_OPEN``         RW WL 0           ``wdt_clk`` cycles before the window opens
-0x098   ``WDT_LIMIT``        RW WL 0x00FFFFFF  ``wdt_clk`` cycles to the end of the window
-0x09C   ``WDT_KICK``         WO    -             write ``WdtKickKey`` (0x0000_5A5A) to kick;
-                                                 other values are ignored; reads answer 0
-0x0A0   ``WDT_STATUS``       RO    0             [1:0] expiry number of the last report, [2]
-                                                 last expiry early, [3] KICK_BUSY
-0x0B0   ``INJ_CTRL``         RW L  0             [0] ITCM_ARM, [1] DTCM_ARM, [2] DC_ARM,
-                                                 [3] IC_TAG_ARM, [4] DC_TAG_ARM,
-                                                 [8] AXI_I_TIMEOUT (W), [9] AXI_D_TIMEOUT (W)
-0x0B4   ``INJ_MASK_LO``      RW L  0             flip mask, code bits 31..0
-0x0B8   ``INJ_MASK_HI``      RW L  0             [6:0] flip mask, code bits 38..32
-======  ===================  ====  ============  ================================================
+======  ===================  =====  ============  ================================================
+offset  register             acc.   reset         fields
+======  ===================  =====  ============  ================================================
+0x000   ``CTRL``             RW     0             [0] LOCK (write 1 sets; cleared only by reset)
+0x004   ``STATUS``           RO     0             [0] LOG_VALID, [1] OVERFLOW (W1C), [2]
+                             W1C                  LOCK_VIOL (W1C), [3] SAFE_STATE, [4] FAULT,
+                                                  [5] RESET_REQ, [11:8] LOG_COUNT (records in
+                                                  the queue, 0..8)
+0x008   ``NMI_CAUSE``        W1C    0             [0] CORRECTED, [1] UNCORRECTED, [2] FATAL,
+                                                  [3] LATENT, [4] TIMEOUT, [5] RETIRE_WDT,
+                                                  [6] WDT
+0x00C   ``FAULT_CAUSE``      W1C    0             same bits; ``fault_o`` = OR
+0x010   ``ACT_CORRECTED``    RW L   0             [0] NMI, [1] FAULT, [2] SAFE, [3] RESET
+0x014   ``ACT_UNCORRECTED``  RW L   0             as above
+0x018   ``ACT_FATAL``        RW L   0x3           as above
+0x01C   ``ACT_LATENT``       RW L   0             as above
+0x020   ``ACT_TIMEOUT``      RW L   0x1           as above (timeouts, in addition to the class)
+0x024   ``NMI_TAKEN``        RO     0             ``NMI_CAUSE`` when the last NMI was taken
+0x030   ``CNT_CORRECTED``    RW     0             [15:0] events, saturating; a write clears
+0x034   ``CNT_UNCORRECTED``  RW     0             as above
+0x038   ``CNT_FATAL``        RW     0             as above (watchdog expiries included)
+0x03C   ``CNT_LATENT``       RW     0             as above
+0x040   ``CNT_DROP``         RW     0             [15:0] events not logged; a write clears
+0x050   ``LOG_INFO``         RO     0             oldest record: [3:0] SRC, [6:4] KIND, [9:8]
+                                                  CLS, [14:12] REQ, [22:16] SYND, [31] VALID
+                                                  (all 0 when the queue is empty)
+0x054   ``LOG_ADDR``         RO     0             address of the oldest record
+0x058   ``LOG_TIME``         RO     0             timestamp of the oldest record
+0x05C   ``LOG_POP``          WO     -             any write removes the oldest record (none
+                                                  when empty); reads answer an error
+0x060   ``TIME``             RO     0             free-running core-cycle counter
+0x070   ``AXI_TIMEOUT``      RW L   Cfg           limit of both masters' per-ID timeouts
+0x074   ``PERIPH_TIMEOUT``   RW L   Cfg           limit of the peripheral-port timeout
+0x080   ``RWDT_CTRL``        RW L   0x1           [0] EN, [1] SAFE, [2] RESET
+0x084   ``RWDT_LIMIT``       RW L   Cfg           cycles without retirement
+0x090   ``WDT_CTRL``         RW WL  0             [0] EN, [1] LOCK (write 1 sets), [2] CFG_BUSY
+                                                  (RO)
+0x094   ``WDT_OPEN``         RW WL  0             ``wdt_clk`` cycles before the window opens
+0x098   ``WDT_LIMIT``        RW WL  0x00FFFFFF    ``wdt_clk`` cycles to the end of the window
+0x09C   ``WDT_KICK``         WO     -             write ``WdtKickKey`` (0x0000_5A5A) to kick;
+                                                  other values are ignored; reads answer 0
+0x0A0   ``WDT_STATUS``       RO     0             [1:0] expiry number of the last report, [2]
+                                                  last expiry early, [3] KICK_BUSY
+0x0B0   ``INJ_CTRL``         RW L   0             [0] ITCM_ARM, [1] DTCM_ARM, [2] DC_ARM,
+                                                  [3] IC_TAG_ARM, [4] DC_TAG_ARM,
+                                                  [8] AXI_I_TIMEOUT (W), [9] AXI_D_TIMEOUT (W)
+0x0B4   ``INJ_MASK_LO``      RW L   0             flip mask, code bits 31..0
+0x0B8   ``INJ_MASK_HI``      RW L   0             [6:0] flip mask, code bits 38..32
+======  ===================  =====  ============  ================================================
 
 ``WDT_KICK`` reads answer 0 without error (a read-modify-write sequence is harmless); writes to
 ``STATUS`` only act on the W1C bits; writes to ``TIME``, ``NMI_TAKEN``, ``LOG_INFO``,
@@ -343,32 +343,32 @@ offset  register             acc.  reset         fields
 Ports of ib_fault
 -----------------
 
-==================================  ===  ====================================================
-port                                dir  function
-==================================  ===  ====================================================
-``clk_i``, ``rst_ni``               in   core clock, core-domain reset (synchronized)
-``wdt_clk_i``, ``wdt_rst_ni``       in   watchdog clock and its reset (asynchronous; released
-                                         inside by ``ib_rst_sync``)
-``err_valid_i[IbErrSrcs]``          in   event pulse per ``ib_err_src_e``
-``err_i[IbErrSrcs]``                in   ``ib_err_event_t`` per source
-``err_lost_i[IbErrSrcs]``           in   more events of that cycle were lost by the source
-``retire_valid_i[1:0]``             in   a slot retired an instruction (``RET_INSN``)
-``retire_pc_i[31:0]``               in   pc of the youngest instruction retired this cycle
-``fetch_enable_i``                  in   the core may run
-``halted_i``                        in   debug halt (tied low until debug exists)
-``wfi_i``                           in   waiting in WFI (tied low until WFI exists)
-``nmi_ack_i``                       in   the core took an NMI (registered pulse)
-``reg_valid_i/reg_req_i/reg_rsp_o`` i/o  page ``LPAGE_FAULT`` (``ib_reg_req_t``,
-                                         ``ib_reg_rsp_t``, answer in the same cycle)
-``axi_timeout_limit_o[31:0]``       out  limit of both AXI masters' timeout cells
-``periph_timeout_limit_o[31:0]``    out  device bridge ``timeout_i``
-``inject_o``                        out  ``ib_inject_t``
-``inject_ack_i``                    in   ``ib_inject_ack_t``
-``nmi_o``                           out  NMI request (registered, level)
-``fault_o``                         out  fault output (registered, level)
-``safe_state_o``                    out  safe state (registered, sticky until reset)
-``reset_req_o``                     out  reset request (registered, sticky until reset)
-==================================  ===  ====================================================
+====================================  ===  ====================================================
+port                                  dir  function
+====================================  ===  ====================================================
+``clk_i``, ``rst_ni``                 in   core clock, core-domain reset (synchronized)
+``wdt_clk_i``, ``wdt_rst_ni``         in   watchdog clock and its reset (asynchronous; released
+                                           inside by ``ib_rst_sync``)
+``err_valid_i[IbErrSrcs]``            in   event pulse per ``ib_err_src_e``
+``err_i[IbErrSrcs]``                  in   ``ib_err_event_t`` per source
+``err_lost_i[IbErrSrcs]``             in   more events of that cycle were lost by the source
+``retire_valid_i[1:0]``               in   a slot retired an instruction (``RET_INSN``)
+``retire_pc_i[31:0]``                 in   pc of the youngest instruction retired this cycle
+``fetch_enable_i``                    in   the core may run
+``halted_i``                          in   debug halt (tied low until debug exists)
+``wfi_i``                             in   waiting in WFI (tied low until WFI exists)
+``nmi_ack_i``                         in   the core took an NMI (registered pulse)
+``reg_valid_i/reg_req_i/reg_rsp_o``   i/o  page ``LPAGE_FAULT`` (``ib_reg_req_t``,
+                                           ``ib_reg_rsp_t``, answer in the same cycle)
+``axi_timeout_limit_o[31:0]``         out  limit of both AXI masters' timeout cells
+``periph_timeout_limit_o[31:0]``      out  device bridge ``timeout_i``
+``inject_o``                          out  ``ib_inject_t``
+``inject_ack_i``                      in   ``ib_inject_ack_t``
+``nmi_o``                             out  NMI request (registered, level)
+``fault_o``                           out  fault output (registered, level)
+``safe_state_o``                      out  safe state (registered, sticky until reset)
+``reset_req_o``                       out  reset request (registered, sticky until reset)
+====================================  ===  ====================================================
 
 Verification
 ------------

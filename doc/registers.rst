@@ -15,7 +15,7 @@ page        base (default)    unit             chapter
                               controller
 1           0x2000_1000       machine timer    (not built)
 2           0x2000_2000       fault collector  :doc:`fault`
-3           0x2000_3000       TCM and scrubber (not built)
+3           0x2000_3000       TCM, scrubber    (not built)
 ==========  ================  ===============  ============================================
 
 Page 2: fault collector (LPAGE_FAULT)
