@@ -2,7 +2,8 @@
 // fault_tcm. After loading, the test flips by backdoor one random bit (data or check bit) in
 // each of the 16 words of flip_data (DTCM) and of flip_code (ITCM, the code that loads them),
 // and two random bits in the first word of dbl_word (DTCM; its access fault is the expected
-// answer for the scoreboard). Checked besides the program's own checks, the reference-model
+// answer for the scoreboard), then reads flip_data and dbl_word through the AXI slave port
+// (SLVERR expected on the double-bit beat). Checked besides the program's own checks, the reference-model
 // scoreboard and the fault-collector model (every page read, so every record, counter and flag
 // software reads, and the NMI, fault and safe-state outputs):
 // * events of two sources in one input cycle happened, and TCM events with a lost second error
@@ -10,14 +11,17 @@
 // * the log overflowed (CNT_DROP and STATUS.OVERFLOW read non-zero) and the program drained at
 //   least a full queue;
 // * every DTCM or ITCM single-bit record popped names a flipped word, with the syndrome that the
-//   testbench's SECDED model gives for the flipped bit; the double-bit record is uncorrected,
-//   with the address of dbl_word.
+//   testbench's SECDED model gives for the flipped bit; the double-bit records are uncorrected,
+//   with the address of dbl_word; records of both kinds from the AXI slave (requester AXI) were
+//   popped.
 class ib_test_fault_tcm extends ib_test_fault_base;
 
   bit [5:0] flip_bit[bit [31:0]];  // flipped code bit per word address
   bit [31:0] dbl_addr;
   int unsigned n_multi;  // input cycles with events of two or more sources
   int unsigned n_lost;  // lost-event pulses
+  int unsigned n_axi_single;  // popped records of AXI slave reads, corrected
+  int unsigned n_axi_double;  // ... uncorrected
   ib_secded_model ecc = new();
 
   function new(ib_tb_vifs vifs);
@@ -36,6 +40,20 @@ class ib_test_fault_tcm extends ib_test_fault_base;
       if ($countones(vifs.fault.ev_valid) >= 2) n_multi++;
       n_lost += $countones(vifs.fault.ev_lost);
     end
+  endtask
+
+  task dma_read(bit [31:0] addr);
+    ib_axi_pkg::ib_axi_txn t = new();
+    bit                    ok;
+    t.is_write = 1'b0;
+    t.id       = 4'(addr >> 3);
+    t.addr     = addr & ~32'(vifs.axi_s.bus_bytes - 1);
+    t.len      = 8'd0;
+    t.size     = 3'($clog2(vifs.axi_s.bus_bytes));
+    t.burst    = ib_pkg::AXI_BURST_INCR;
+    env.dma.drv.queue_read(t);
+    env.dma.drv.wait_idle(10_000, ok);
+    check(ok, $sformatf("DMA read of %h did not complete", addr));
   endtask
 
   task body();
@@ -61,6 +79,10 @@ class ib_test_fault_tcm extends ib_test_fault_base;
     b2       = (b1 + $urandom_range(38, 1)) % 39;
     flip(dbl_addr, (39'(1) << b1) | (39'(1) << b2));
     env.sb.ecc_fault_words.push_back(dbl_addr);
+    // AXI slave reads before the start: a corrected beat and the uncorrectable one (SLVERR).
+    env.dma_sb.expect_slverr = 1'b1;
+    dma_read(d0);
+    dma_read(dbl_addr);
     fork
       watch_events();
     join_none
@@ -77,6 +99,10 @@ class ib_test_fault_tcm extends ib_test_fault_base;
          "CNT_CORRECTED %0d, CNT_DROP %0d, %0d records drained", result(1), result(2), result(3)));
     foreach (env.fault_model.popped[i]) begin
       ib_pkg::ib_err_event_t e = env.fault_model.popped[i].ev;
+      if (e.requester == ib_pkg::EREQ_AXI) begin
+        if (e.kind == ib_pkg::EKIND_ECC_SINGLE) n_axi_single++;
+        else n_axi_double++;
+      end
       if (e.kind == ib_pkg::EKIND_ECC_SINGLE) begin
         bit [6:0] synd;
         if (!flip_bit.exists(e.addr)) begin
@@ -101,6 +127,9 @@ class ib_test_fault_tcm extends ib_test_fault_base;
             $sformatf("record %0d: %p, expected the double-bit error at %h", i, e, dbl_addr));
       end
     end
+    check(n_axi_single > 0 && n_axi_double > 0, $sformatf(
+          "records with requester AXI: %0d corrected, %0d uncorrected", n_axi_single, n_axi_double
+          ));
     check(nmi_cycles.size() == 1, $sformatf("%0d NMIs taken, 1 expected", nmi_cycles.size()));
     check(vifs.probe.safe_state === 1'b1, "safe state not held");
     check_model();

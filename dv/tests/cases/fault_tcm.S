@@ -7,6 +7,9 @@
  *   events than the log holds (overflow). The program then reads STATUS, CNT_CORRECTED and
  *   CNT_DROP (result words 0..2) and drains the log into result words 4.. (LOG_INFO, LOG_ADDR
  *   per record; count in word 3).
+ *   Before the start the test also reads flip_data and dbl_word through the AXI slave port
+ *   (events with requester AXI; SLVERR on the double-bit beat), so CNT_UNCORRECTED is cleared
+ *   after the drain.
  *   dbl_word: a load gives a precise load access fault and an uncorrected event, no NMI with the
  *   reset actions; then with ACT_UNCORRECTED = NMI | FAULT | SAFE the same load also raises the
  *   NMI, fault_o and the safe state; clearing FAULT_CAUSE drops fault_o, the safe state stays.
@@ -103,6 +106,7 @@ flip_code_end:
   FRESULT(3, s4)
   FLT_WR(FLT_STATUS, 2)
   FLT_WR(FLT_CNT_DROP, 0)
+  FLT_WR(FLT_CNT_UNCORRECTED, 0)
   FLT_RD(t0, FLT_STATUS)
   FCHECK(3, t0, 0)
   /* uncorrectable load, reset actions: trap, no NMI */
