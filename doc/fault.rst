@@ -396,9 +396,10 @@ test                what it checks
                     safe state and reset request; crossing latencies measured; locked
                     configuration
 ``fault_tcm``       backdoor bit flips in 16 DTCM and 16 ITCM words and a double-bit DTCM word:
-                    simultaneous ITCM and DTCM events, lost events, overflow, every record's
-                    address and syndrome against the testbench's SECDED model, an uncorrected
-                    load with NMI, fault output and safe state
+                    AXI slave reads of a flipped and the double-bit word (events with
+                    requester AXI, SLVERR); simultaneous ITCM and DTCM events, lost events,
+                    overflow, every record's address and syndrome against the testbench's
+                    SECDED model, an uncorrected load with NMI, fault output and safe state
 ==================  ==========================================================================
 
 Measured (ftl, make test-top-ftl-fault_periph): peripheral timeout to NMI trap entry 104 cycles
