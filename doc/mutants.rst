@@ -255,6 +255,13 @@ M01: an NMI is taken before an already-performed device access or AMO
   device access happens once on the bus and that mnepc points past the performed
   instruction.
 
+  That test now exists: ``rand_sys`` (NMIs at random, densely during AMOs and in the cycle of a
+  peripheral request; at the end of each program no peripheral access may be left without a
+  retired instruction). The fault was applied again, to a copy of the sources with
+  ``rand_sys``, and run in channel: ``rand_sys`` fails at cycle 4975, in its second program
+  (AMOs with dense NMIs), on the RTL assertion ``ib_lsu_seq.sv:287``
+  ``a_no_flush_unflushable``; the unmodified copy passes ``rand_sys``.
+
 M03: the branch predictor trains only on mispredicted control transfers
   The fault changes timing only: every result stays correct, and the scoreboard cannot see it.
   The measured figures:

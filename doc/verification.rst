@@ -232,6 +232,63 @@ the ITCM holds a long divide, a compressed move that reads its quotient (so it w
 fault (mtval = its pc + 2) pairs behind the move, and the handler resumes at a return address
 the calling segment left in x28. It ends with the store to ``tohost``.
 
+System features in the random stream
+------------------------------------
+
+Knobs of ``ib_rand_prog``, all off in the four profiles of ``rand`` (whose programs are
+unchanged): AMOs and LR/SC on words of the data window (with an own store to the reserved
+word, an SC to another address, an SC without LR, misaligned AMOs and AMOs on the ITCM or an
+unmapped address); peripheral-port loads and stores of every size and lane; an NMI handler
+(MNRET) at ``NmiVector`` with ``mnstatus.NMIE`` set; random PMP entries (entry 0 over the program
+as TOR from 0 or NAPOT with R and X, the others OFF, TOR, NA4 or NAPOT from 8 bytes to 2 KiB, 4 GiB
+or all addresses over the data window, random R, W, X including the reserved W without R, some
+NA4 and NAPOT entries locked inside the data window), switches from M to U mode by MRET (an ECALL
+from U returns in M, the trap handler sets MPP), MPRV with MPP = U around loads and stores, and
+PMP rewrites; interrupts: the interrupt-controller registers written at the start (mode,
+priority, enable per source, master enable), mie.MEIE and mstatus.MIE set, direct or vectored
+``mtvec`` (a jump table), a handler that saves ``mepc`` and ``mstatus`` on a stack (x25) and
+re-enables MIE for a few instructions so that a higher priority preempts it, register writes
+(source 0, the wake-up source, keeps its enable, mode and priority), register reads (into x0:
+the testbench checks the value on the bus), MIE off and on, WFI. Tests: ``rand_sys`` (AMOs,
+LR/SC, device accesses, NMIs from ``ib_nmi_stim`` at random cycles, densely, or in the cycle of
+a peripheral request), ``rand_pmp`` (the same with PMP and privilege), ``irq_rand`` (interrupts
+from ``ib_irq_stim``). ``rand_sys`` and ``rand_pmp`` check at the end of each program that no
+peripheral access seen on the bus is left without a retired instruction: an access performed
+twice, for example replayed after an NMI that should have waited for it, leaves one.
+
+Interrupt-controller and fault-collector models
+-----------------------------------------------
+
+``ib_irq_model`` is a cycle model of the interrupt controller written from its chapter
+(two-flop synchronizer, edge latches with set winning over clear, registers with byte enables,
+the registered selection: stage 1, stage 2, check stage against the running level, the running
+level with its eight-entry stack, VECTOR, HIGHEST, LEVEL). ``ib_irq_checker`` feeds it every
+core clock edge with the pins of ``ib_top``, the core-local block's access to the interrupt page
+(through ``ib_irq_if``'s view of the device bridge) and the entries and returns on the
+retirement port (the controller acts at the end of the cycle of the record). At every external
+interrupt taken, the model must have presented that source three edges before the record (one
+edge of tolerance); every page read must match the model. Its latency monitor arms a source
+whose pin is sampled high (E0) while it can be taken at once (enabled, above the running level,
+not already pending, no eligible source that beats it, and the reference model's
+``mstatus.MIE`` or U-mode, ``mie.MEIE`` and ``mnstatus.NMIE``) and disarms it on anything that
+may rightly delay it (a trap or NMI, a page write, a dropped level, the core closing, a better
+source). An armed source must be taken within 20 cycles; the latency is counted from E0 to the
+cycle in which the handler's first instruction is on the retirement port, separately for takes
+nested in another handler (preemption).
+
+``ib_fault_ref`` models the fault collector's log from its chapter (input cycle, class counters
+saturating at 0xFFFF, one slot per source, a round-robin arbiter into the eight-record queue,
+drops with CNT_DROP and OVERFLOW, lost events, NMI and FAULT causes with set winning over a W1C
+clear, the class and timeout actions, the watchdog actions, safe state and reset request,
+CTRL.LOCK and WDT_CTRL.LOCK with LOCK_VIOL, the other registers). ``ib_fault_checker`` runs it in
+every test on the events at the collector's event port (the log's input) and checks every page
+read (data and error), the error answer of every write, ``nmi_o``, ``fault_o``,
+``safe_state_o`` and ``reset_req_o`` every cycle (the model's value of that cycle or the one
+before), that the peripheral timeout events equal the timeouts the bus monitor saw (a response
+in the expiry cycle gives no event, so no record and no NMI), and measures the peripheral
+timeout to NMI, from the request cycle to the NMI on the retirement port, against the programmed
+limit + 16 cycles.
+
 Directed tests with their own stimulus
 --------------------------------------
 

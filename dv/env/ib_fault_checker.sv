@@ -148,6 +148,9 @@ class ib_fault_checker;
         end
       end
       foreach (ev[i]) ev[i] = fvif.ev[i];
+      if (verbose && (fvif.ev_valid != 0 || fvif.ev_lost != 0)) begin
+        $display("[%0d] fault events: valid %b lost %b", probe.cycle, fvif.ev_valid, fvif.ev_lost);
+      end
       done = {
         fvif.inject_ack.dc_tag_done,
         fvif.inject_ack.ic_tag_done,

@@ -110,12 +110,15 @@ class ib_irq_checker;
   local function void check_read(bit [31:0] off, bit user);
     bit        err;
     bit [31:0] exp = model.read(off, err);
-    if (user || irq.local_be == 0) err = 1'b1;
+    bit [31:0] mask = '1;
+    if (user) err = 1'b1;
+    // HIGHEST without a request: only its valid bit is specified
+    if (off == ib_irq_model::OffHighest && !exp[31]) mask = 32'h8000_0000;
     n_reads++;
     if (irq.local_err !== err) begin
       fail($sformatf(
            "interrupt page read at %03h: error %0b, model expects %0b", off, irq.local_err, err));
-    end else if (!err && irq.local_rdata !== exp) begin
+    end else if (!err && ((irq.local_rdata ^ exp) & mask) != 0) begin
       fail($sformatf("interrupt page read at %03h: %h, model expects %h", off, irq.local_rdata, exp
            ));
     end

@@ -152,6 +152,7 @@ class ib_irq_model;
   function bit mapped(int unsigned off);
     int unsigned words = (n > 32) ? 2 : 1;
     int unsigned prio_words = (n + 7) / 8;
+    if (off % 4 != 0) return 1'b0;  // not word aligned: refused
     if (off >= OffPrio && off < OffPrio + 4 * prio_words) return 1'b1;
     if (off inside {OffVector, OffHighest, OffMer, OffLevel}) return 1'b1;
     if (off < OffVector && (off % 8) / 4 < words) return 1'b1;

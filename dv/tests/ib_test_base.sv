@@ -155,6 +155,7 @@ virtual class ib_test_base;
     body();
     // Peripheral timeouts at the fault collector against the ones the bus monitor saw
     env.fault_chk.check_periph_events(env.periph.mon);
+    if (env.fault_chk.model.n_events != 0) note(env.fault_chk.report());
     reason = env.failure();
     if (reason != "") errors.push_front(reason);
     if (errors.size() == 0) begin

@@ -1,6 +1,6 @@
 // ib_test_fault_log: error events through the fault collector's log, with program fault_log
 // (see its header). Before the start the test flips one bit (a different data or check bit for
-// each) in the twelve words of ecc_words and two bits in ecc_dbl, in the DTCM RAM by backdoor;
+// each) in the twelve even words of ecc_words (one per 64-bit TCM word) and two bits in ecc_dbl, in the DTCM RAM by backdoor;
 // the reference model keeps the written values (a corrected load returns them), and the
 // double-bit word's load access fault is the expected answer of the memory. The fault-collector
 // checker (ib_fault_checker, written from the specification) checks every record, counter,
@@ -22,12 +22,12 @@ class ib_test_fault_log extends ib_test_fault_base;
     img = load_fault_program("fault_log");
     if (errors.size() != 0) return;
     for (int k = 0; k < 12; k++) begin
-      bit [31:0] a = img.sym("ecc_words") + 4 * k;
+      bit [31:0] a = img.sym("ecc_words") + 8 * k;
       env.loader.write_raw(a, env.loader.read_raw(a) ^ (39'h1 << (3 * k + 1)));
     end
     begin
       bit [31:0] a = img.sym("ecc_dbl");
-      env.loader.write_raw(a, env.loader.read_raw(a) ^ 39'h3_0000_0001);
+      env.loader.write_raw(a, env.loader.read_raw(a) ^ 39'h1_0000_0001);  // data 0, check 0
       env.sb.ecc_fault_words.push_back(a);
     end
     e0 = env.fault_chk.model.n_events;

@@ -1,10 +1,11 @@
 /* fault_log.S: error events through the fault collector's log (run by the fault_log test, which
  * places a jump to nmi_entry at the NMI vector, flips one bit in each word of ecc_words and two
  * bits in ecc_dbl by backdoor before the start; the testbench's model of the collector checks
- * every page read below: records, counters, status, causes, error answers).
+ * every page read below: records, counters, status, causes, error answers). The corrupted words
+ * are the even words of ecc_words, one per 64-bit TCM word, so that each load finds one error.
  *   1. Twelve loads of words with a single-bit error, without popping: twelve corrected events
  *      from the DTCM; the queue takes eight, the DTCM slot one, three are dropped (CNT_DROP,
- *      OVERFLOW). The counters and STATUS are read, then every record (LOG_INFO, LOG_ADDR,
+ *      OVERFLOW; CNT_DROP also counts events the source reported lost). The counters and STATUS are read, then every record (LOG_INFO, LOG_ADDR,
  *      LOG_TIME) and LOG_POP until the queue is empty; OVERFLOW and the counters are cleared.
  *   2. ACT_UNCORRECTED = NMI | FAULT: a load of the word with a double-bit error takes a load
  *      access fault and raises the NMI (the handler reads NMI_CAUSE and FAULT_CAUSE, clears
@@ -56,17 +57,17 @@ main:
   /* 1: twelve corrected events */
   la s0, ecc_words
   lw t0, 0(s0)
-  lw t0, 4(s0)
   lw t0, 8(s0)
-  lw t0, 12(s0)
   lw t0, 16(s0)
-  lw t0, 20(s0)
   lw t0, 24(s0)
-  lw t0, 28(s0)
   lw t0, 32(s0)
-  lw t0, 36(s0)
   lw t0, 40(s0)
-  lw t0, 44(s0)
+  lw t0, 48(s0)
+  lw t0, 56(s0)
+  lw t0, 64(s0)
+  lw t0, 72(s0)
+  lw t0, 80(s0)
+  lw t0, 88(s0)
   WAIT_CYCLES(40)
   FLT_RD(t1, FLT_STATUS)
   FLT_RD(t1, FLT_CNT_CORRECTED)
@@ -132,12 +133,14 @@ main:
   .data
   .balign 4
   .globl ecc_words
-ecc_words:
-  .word 0x11111111, 0x22222222, 0x33333333, 0x44444444, 0x55555555, 0x66666666
-  .word 0x77777777, 0x88888888, 0x99999999, 0xaaaaaaaa, 0xbbbbbbbb, 0xcccccccc
+  .balign 8
+ecc_words: /* one corrupted word per 64-bit TCM word (the even words) */
+  .word 0x11111111, 0, 0x22222222, 0, 0x33333333, 0, 0x44444444, 0
+  .word 0x55555555, 0, 0x66666666, 0, 0x77777777, 0, 0x88888888, 0
+  .word 0x99999999, 0, 0xaaaaaaaa, 0, 0xbbbbbbbb, 0, 0xcccccccc, 0
   .globl ecc_dbl
 ecc_dbl:
-  .word 0x0badf00d
+  .word 0x0badf00d, 0
 
   .bss
   .balign 4
