@@ -191,7 +191,7 @@ class ib_fault_checker;
 
   function string report();
     return $sformatf(
-        "fault collector: %0d events, %0d logged, %0d dropped, %0d popped; %0d page reads (%0d log) and %0d writes checked; timeout to NMI: %0d measured, worst %0d cycles past the limit (bound %0d)",
+        "fault collector: %0d events, %0d logged, %0d dropped, %0d popped; %0d page reads (%0d log) and %0d writes checked; timeout to NMI: %0d measured%s",
         model.n_events,
         model.n_logged,
         model.n_dropped,
@@ -200,8 +200,9 @@ class ib_fault_checker;
         n_log_reads,
         n_writes,
         n_tmo_nmi,
-        worst_tmo_excess,
-        tmo_bound
+        n_tmo_nmi == 0 ? "" : $sformatf(
+            ", worst %0d cycles past the limit (bound %0d)", worst_tmo_excess, tmo_bound
+        )
     );
   endfunction
 

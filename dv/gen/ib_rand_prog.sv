@@ -893,12 +893,24 @@ class ib_rand_prog;
     fix(FX_B, l_exc, 3'b101, 5'd26, 5'd0);  // bge x26, x0: an exception
     e32(32'h0);
     bind_label(l_intr);
-    if (irq_nest) emit_irq_nest();
-    e32(E::mret());
+    if (irq_nest) begin  // the body lies after the NMI handler (emit_irq_body)
+      l_nest = new_label();
+      fix(FX_J, l_nest, 0, 5'd0);
+      e32(32'h0);
+    end else begin
+      e32(E::mret());
+    end
     bind_label(l_exc);
   endfunction
 
   local int l_intr = -1;  // interrupt path of the handler (vector table target)
+  local int l_nest = -1;  // nesting interrupt handler body
+
+  local function void emit_irq_body();
+    bind_label(l_nest);
+    emit_irq_nest();
+    e32(E::mret());
+  endfunction
 
   // Interrupt handler body: read VECTOR (into x0), save mepc and mstatus on the stack (x25), MIE = 1 for
   // irq_window instructions (a higher-priority source preempts here), MIE = 0, restore.
@@ -1257,6 +1269,7 @@ class ib_rand_prog;
       e32(E::mret());
     end
     if (nmi_vector != 0) emit_nmi_handler();
+    if (irq_en && irq_nest) emit_irq_body();
     if (irq_en && irq_vectored) handler = emit_vector_table(handler) | 32'h1;
     bind_label(l_init);
     li(5'd26, handler);

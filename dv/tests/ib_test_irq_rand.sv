@@ -120,13 +120,19 @@ class ib_test_irq_rand extends ib_test_base;
       if (errors.size() != 0) return;
       stim.enable = 1'b1;
       nmi.enable  = (p % 4 == 2);
+      // The program, or the checker's first failure; the inner fork keeps "disable fork" from
+      // reaching the environment's processes.
       fork
-        run_program(1_500_000, code);
         begin
-          while (!chk.failed && !env.sb.tohost_seen) vifs.core_cr.wait_clks(16);
+          fork
+            run_program(1_500_000, code);
+            begin
+              while (!chk.failed && !env.sb.tohost_seen) vifs.core_cr.wait_clks(16);
+            end
+          join_any
+          disable fork;
         end
-      join_any
-      disable fork;
+      join
       stim.enable = 1'b0;
       nmi.enable  = 1'b0;
       if (chk.failed) break;
