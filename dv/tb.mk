@@ -168,11 +168,7 @@ TB_RESULTS := $(foreach c,$(TB_CONFIGS),$(foreach t,$(TB_TESTS),\
 # failing test that passes is reported so that the list is brought up to date.
 # rand_pmp: the PMP checks are not in this RTL yet (U-mode accesses the model denies retire).
 # irq_rand: the interrupt controller is not in this RTL yet (its page answers access faults).
-# fault_log: its program expects CNT_DROP 3 after twelve loads of adjacent words with one error
-# each, but every 64-bit bank read reports the other half's error too (err_lost), which counts as
-# a drop: CNT_DROP reads 15 (both fault-collector models agree).
-TB_KNOWN_FAIL ?= ftl branch_perf ftl rand_pmp channel rand_pmp ftl irq_rand channel irq_rand \
-                 ftl fault_log channel fault_log
+TB_KNOWN_FAIL ?= ftl branch_perf ftl rand_pmp channel rand_pmp ftl irq_rand channel irq_rand
 
 .PHONY: test-top
 test-top: $(foreach c,$(TB_CONFIGS),test-top-cov-$(c)) test-top-spike test-top-agents
