@@ -226,8 +226,9 @@ Windowed watchdog
 A counter in the ``wdt_clk_i`` domain (50 MHz), reset by ``wdt_rst_ni`` through
 ``ib_rst_sync``. Configuration (``WDT_CTRL.EN``, ``WDT_OPEN``, ``WDT_LIMIT``) is held in the core
 domain and copied to the watchdog domain by an ``ib_cdc_handshake`` cell after every write of
-one of these registers (a write while a copy is in flight starts another copy when it ends;
-``WDT_CTRL.CFG_BUSY`` reads 1 meanwhile). A kick is a write of ``WdtKickKey`` (0x0000_5A5A) to
+one of these registers, and once after the core-domain reset so that both domains agree (a
+write while a copy is in flight starts another copy when it ends; ``WDT_CTRL.CFG_BUSY`` reads 1
+meanwhile). A kick is a write of ``WdtKickKey`` (0x0000_5A5A) to
 ``WDT_KICK``; it crosses by a second ``ib_cdc_handshake`` cell (``WDT_STATUS.KICK_BUSY``
 reads 1 while it is in flight; kicks written meanwhile merge into one that follows it). Expiry
 reports return by a third handshake cell.
@@ -256,9 +257,10 @@ the watchdog domain registered it. Software places its kicks at least 5 ``wdt_cl
 cycles after the previous kick (a kick written while the previous one is in flight waits for
 it). The ``fault_wdt`` test draws its kicks 6 cycles inside the window edges and measures the
 crossings (make test-top-ftl-fault_wdt).
-The two resets should be asserted together (handshake-cell rule); a reset of the watchdog domain
-alone leaves a configuration copy unacknowledged until the domain is out of reset, after which it
-completes.
+The two resets should be asserted together (handshake-cell rule). A reset of the watchdog domain
+alone leaves the watchdog disabled (its copy of the configuration is reset) until software
+writes one of the configuration registers again; a copy in flight during that reset completes
+after it.
 
 Error injection
 ---------------
