@@ -21,6 +21,7 @@ SECDED, and AXI4 ports, for the firmware of SSD controllers.
    irq
    pmp
    tcm
+   fault
    registers
    common_cells
    refmodel

@@ -28,7 +28,25 @@ module ib_tb;
 
   always #(CoreHalfPs) clk = ~clk;
   always #(DbgHalfPs) dbg_clk = ~dbg_clk;
-  always #(WdtHalfPs) wdt_clk = ~wdt_clk;
+  // The watchdog clock starts at a phase against the core clock drawn from the test's seed
+  // (+verilator+seed+<n>), without taking a number from the simulator's random stream, so the
+  // other random choices of a test do not change. Its first rising edge comes within one period,
+  // before the core reset is first released, so that the watchdog domain's flops see their reset
+  // applied at a clock edge (a reset that starts low gives no edge in simulation).
+  initial begin
+    int unsigned seed = 0;
+    int unsigned phase;
+    void'($value$plusargs("verilator+seed+%d", seed));
+    phase = (seed * 32'd2654435761) % (2 * WdtHalfPs);
+    $display("[tb] wdt_clk phase %0d ps", phase);
+    #(phase * 1ps);
+    forever begin
+      wdt_clk = 1'b1;
+      #(WdtHalfPs);
+      wdt_clk = 1'b0;
+      #(WdtHalfPs);
+    end
+  end
 
   ib_clk_rst_if core_cr (.clk(clk));
   ib_clk_rst_if dbg_cr (.clk(dbg_clk));
@@ -62,6 +80,11 @@ module ib_tb;
       .rst_n(core_cr.rst_n)
   );
   ib_tcm_bd_if bd_if ();
+  ib_fault_if fault_if (
+      .clk    (clk),
+      .rst_n  (core_cr.rst_n),
+      .wdt_clk(wdt_clk)
+  );
 
   initial begin
     core_cr.period_ps  = 2 * CoreHalfPs;
@@ -241,6 +264,35 @@ module ib_tb;
   assign probe_if.dtcm_err = `IB_TB_DTCM_ERR;
   assign probe_if.scrub_pass = `IB_TB_SCRUB_PASS;
   assign probe_if.scrub_cnt = `IB_TB_SCRUB_CNT;
+  // Fault collector
+  assign fault_if.core_rst_n = `IB_TB_FAULT.rst_ni;
+  assign fault_if.ev_valid = `IB_TB_FAULT.ev_valid;
+  assign fault_if.ev = `IB_TB_FAULT.ev;
+  assign fault_if.ev_lost = `IB_TB_FAULT.ev_lost;
+  assign fault_if.reg_valid = `IB_TB_FAULT.reg_valid_i;
+  assign fault_if.reg_req = `IB_TB_FAULT.reg_req_i;
+  assign fault_if.reg_rsp = `IB_TB_FAULT.reg_rsp_o;
+  assign fault_if.retire_insn = `IB_TB_FAULT.retire_valid_i;
+  assign fault_if.retire_pc = `IB_TB_FAULT.retire_pc_i;
+  assign fault_if.fetch_enable = `IB_TB_FAULT.fetch_enable_i;
+  assign fault_if.halted = `IB_TB_FAULT.halted_i;
+  assign fault_if.wfi = `IB_TB_FAULT.wfi_i;
+  assign fault_if.nmi_ack = `IB_TB_FAULT.nmi_ack_i;
+  assign fault_if.nmi = `IB_TB_FAULT.nmi_o;
+  assign fault_if.fault = `IB_TB_FAULT.fault_o;
+  assign fault_if.safe_state = `IB_TB_FAULT.safe_state_o;
+  assign fault_if.reset_req = `IB_TB_FAULT.reset_req_o;
+  assign fault_if.axi_timeout_limit = `IB_TB_FAULT.axi_timeout_limit_o;
+  assign fault_if.periph_timeout_limit = `IB_TB_FAULT.periph_timeout_limit_o;
+  assign fault_if.inject = `IB_TB_FAULT.inject_o;
+  assign fault_if.inject_ack = `IB_TB_FAULT.inject_ack_i;
+  assign fault_if.w_rst_n = `IB_TB_WDT.rst_wdt_n;
+  assign fault_if.w_cfg_valid = `IB_TB_WDT.w_cfg_valid;
+  assign fault_if.w_cfg = `IB_TB_WDT.w_cfg_data;
+  assign fault_if.w_kick = `IB_TB_WDT.w_kick;
+  assign fault_if.local_valid = `IB_TB_LOCAL.req_valid_i;
+  assign fault_if.local_req = `IB_TB_LOCAL.req_i;
+  assign fault_if.local_rsp = `IB_TB_LOCAL.rsp_o;
 
   // ---------------------------------------------------------------------------------------------
   // Test
@@ -260,6 +312,7 @@ module ib_tb;
     vifs.apb     = apb_if;
     vifs.probe   = probe_if;
     vifs.bd      = bd_if;
+    vifs.fault   = fault_if;
     if (!$value$plusargs("TEST=%s", name)) name = "idle";
     test = ib_tests_pkg::ib_test_select::create(name, vifs);
     if (test == null) begin
@@ -268,5 +321,15 @@ module ib_tb;
     end
     test.run();
   end
+
+  // Core-local register block accesses for the interrupt-controller model
+  assign irq_if.local_valid = `IB_TB_LREG_VALID;
+  assign irq_if.local_addr  = `IB_TB_LREG_REQ.addr;
+  assign irq_if.local_we    = `IB_TB_LREG_REQ.we;
+  assign irq_if.local_be    = `IB_TB_LREG_REQ.be;
+  assign irq_if.local_wdata = `IB_TB_LREG_REQ.wdata;
+  assign irq_if.local_user  = `IB_TB_LREG_REQ.user;
+  assign irq_if.local_rdata = `IB_TB_LREG_RSP.rdata;
+  assign irq_if.local_err   = `IB_TB_LREG_RSP.err;
 
 endmodule : ib_tb

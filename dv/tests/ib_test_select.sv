@@ -19,6 +19,12 @@ class ib_test_select;
     ib_test_rand_sys       t_rand_sys;
     ib_test_ecc            t_ecc;
     ib_test_scrub          t_scrub;
+    ib_test_irq_rand       t_irq_rand;
+    ib_test_fault_periph   t_fperiph;
+    ib_test_fault_log      t_flog;
+    ib_test_fault_rwdt     t_frwdt;
+    ib_test_fault_wdt      t_fwdt;
+    ib_test_fault_tcm      t_ftcm;
     case (name)
       "idle": begin
         t_idle = new(vifs);
@@ -87,6 +93,30 @@ class ib_test_select;
       "scrub": begin
         t_scrub = new(vifs);
         return t_scrub;
+      end
+      "irq_rand": begin
+        t_irq_rand = new(vifs);
+        return t_irq_rand;
+      end
+      "fault_periph": begin
+        t_fperiph = new(vifs);
+        return t_fperiph;
+      end
+      "fault_log": begin
+        t_flog = new(vifs);
+        return t_flog;
+      end
+      "fault_rwdt": begin
+        t_frwdt = new(vifs);
+        return t_frwdt;
+      end
+      "fault_wdt": begin
+        t_fwdt = new(vifs);
+        return t_fwdt;
+      end
+      "fault_tcm": begin
+        t_ftcm = new(vifs);
+        return t_ftcm;
       end
       default: return null;
     endcase

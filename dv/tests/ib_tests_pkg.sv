@@ -20,6 +20,13 @@ package ib_tests_pkg;
   `include "ib_test_rand_sys.sv"
   `include "ib_test_ecc.sv"
   `include "ib_test_scrub.sv"
+  `include "ib_test_irq_rand.sv"
+  `include "ib_test_fault_base.sv"
+  `include "ib_test_fault_periph.sv"
+  `include "ib_test_fault_log.sv"
+  `include "ib_test_fault_rwdt.sv"
+  `include "ib_test_fault_wdt.sv"
+  `include "ib_test_fault_tcm.sv"
   `include "ib_test_select.sv"
 
 endpackage : ib_tests_pkg

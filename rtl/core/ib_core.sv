@@ -83,7 +83,9 @@ module ib_core
     output logic                 exc_ack_o,
     // Wait for interrupt: debug halt request (wakes WFI), clock may be stopped
     input  logic                 dbg_halt_req_i,
-    output logic                 sleep_o
+    output logic                 sleep_o,
+    // The core waits in WFI (no fetch request until an interrupt is pending)
+    output logic                 wfi_o
 );
 
   // ---------------------------------------------------------------------------------------------
@@ -556,6 +558,7 @@ module ib_core
   );
 
   assign fetch_priv = priv;
+  assign wfi_o      = wfi_wait;
 
   // ---------------------------------------------------------------------------------------------
   // Performance events
