@@ -111,8 +111,12 @@ Exceptions
 ~~~~~~~~~~
 
 * Instruction access fault (1) when the pc is not in a fetchable region, ``mtval`` = pc; for a
-  32-bit instruction whose second halfword is not fetchable, ``mtval`` = pc + 2. Fetchable
-  regions default to ITCM; ``set_regions`` adds the AXI device and memory regions later.
+  32-bit instruction whose second halfword is not fetchable, ``mtval`` = pc + 2. The fetchable
+  regions are those of the architecture's memory map: ITCM, the AXI device region (uncached
+  fetch) and AXI memory (through the I-cache); DTCM, the core-local registers, the peripheral
+  port and unmapped addresses are not (``set_regions`` can narrow the set). A bus error or a
+  timeout on a fetch that reaches commit is an access fault the model accepts only under
+  ``set_fault_injection`` (below).
 * Illegal instruction (2), ``mtval`` = instruction bits.
 * Breakpoint (3) for ``EBREAK`` and ``C.EBREAK``, ``mtval`` = pc.
 * ECALL from U (8) and M (11), ``mtval`` = 0.
@@ -296,7 +300,8 @@ side is ``dv/model/ib_ref_dpi.cpp``, with one model instance per simulation.
        (bits 3 MSIP, 7 MTIP, 11 MEIP), the presented source number and the NMI request. The
        calls are also the model's cycle count for the DMA window.
    * - ``ib_ref_set_regions(fetch_mask, atomic_mask)``
-     - Fetchable and atomic regions as masks of ``1 << ib_region_e`` (defaults ITCM and DTCM).
+     - Fetchable and atomic regions as masks of ``1 << ib_region_e`` (defaults: fetch from ITCM,
+       AXI device and AXI memory; atomics in DTCM).
    * - ``ib_ref_set_fault_injection(enable)``
      - Non-zero while errors are injected (see above).
    * - ``ib_ref_check(kind, pc, insn, ... next_pc, dev_rdata_valid, dev_rdata)``
@@ -350,4 +355,4 @@ device loads and stores, AMOs, LR/SC with DMA, trap and MRET clearing, Zicbom, a
 comparison itself (each mismatch kind, resynchronization, values taken from the DUT, the DPI-C
 functions, DMA races). The RVC encodings were checked against the GNU assembler. The binary prints
 ``N passed, N failed`` last and exits non-zero on a failure; at the time of writing it reports
-406 passed, 0 failed. The model has not yet been run against the RTL.
+411 passed, 0 failed. The model has not yet been run against the RTL.

@@ -49,7 +49,7 @@ bool IbRef::init(int cfg_id) {
   dma_log_.clear();
   for (auto& h : irq_hist_) h = IrqSample();
   irq_head_ = 0;
-  fetch_mask_ = region_bit(kRegionItcm);
+  fetch_mask_ = kFetchRegionsDefault;
   atomic_mask_ = region_bit(kRegionDtcm);
   fault_injection_ = false;
   reset(cfg_->itcm_base, 0);

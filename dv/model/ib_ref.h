@@ -214,7 +214,8 @@ class IbRef {
   // source number; the NMI request. Call once per cycle before that cycle's checks.
   void set_irq(uint32_t mip_ext, uint32_t ext_id, uint32_t nmi);
   // Regions an instruction may be fetched from, and AMO / LR / SC target regions (masks of
-  // region_bit()). Defaults: fetch from ITCM, atomics in DTCM.
+  // region_bit()). Defaults: fetch from ITCM, the AXI device region (uncached) and AXI memory
+  // (through the I-cache), as the architecture's memory map gives; atomics in DTCM.
   void set_regions(uint32_t fetch_mask, uint32_t atomic_mask);
   // While error injection runs (ECC double-bit errors, bus errors, timeouts), an access fault
   // the DUT reports exactly where the instruction accesses memory is accepted: instruction access
@@ -304,7 +305,7 @@ class IbRef {
   bool cfg_ok_ = true;
   ArchState s_;
   uint64_t retired_ = 0;
-  uint32_t fetch_mask_ = region_bit(kRegionItcm);
+  uint32_t fetch_mask_ = kFetchRegionsDefault;
   uint32_t atomic_mask_ = region_bit(kRegionDtcm);
   bool fault_injection_ = false;
   static constexpr unsigned kIrqHistory = 8;

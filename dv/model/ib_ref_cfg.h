@@ -26,6 +26,11 @@ enum Region : unsigned {
 // Bit masks of regions (1u << Region), used for the fetchable and atomic region sets.
 constexpr uint32_t region_bit(Region r) { return 1u << static_cast<unsigned>(r); }
 
+// Fetchable regions of the memory map: ITCM, AXI device (uncached fetch) and AXI memory (through
+// the I-cache). DTCM, the core-local registers and the peripheral port are not fetchable.
+constexpr uint32_t kFetchRegionsDefault =
+    region_bit(kRegionItcm) | region_bit(kRegionAxiDev) | region_bit(kRegionAxiMem);
+
 // Sizes of the fixed regions (ib_pkg: IbLocalSizeLog2 .. IbAxiMemSizeLog2).
 constexpr unsigned kLocalSizeLog2 = 16;
 constexpr unsigned kPeriphSizeLog2 = 29;

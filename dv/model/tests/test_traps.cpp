@@ -101,6 +101,50 @@ void exceptions() {
     v.eq("kind", c.m.step().rec.kind, ibref::kRetInsn);
   }
   {
+    Vec v("fetch from AXI memory by default (I-cache)");
+    Cpu c;
+    c.m.reset(kAxiMem + 0x100, 0);
+    c.m.mem_write32(kAxiMem + 0x100, kNop);
+    StepOut o = c.m.step();
+    v.eq("kind", o.rec.kind, ibref::kRetInsn);
+    v.eq("next_pc", o.rec.next_pc, kAxiMem + 0x104);
+  }
+  {
+    Vec v("fetch from the AXI device region by default (uncached)");
+    Cpu c(1);
+    c.m.reset(0x60000000u, 0);
+    c.m.mem_write32(0x60000000u, kNop);
+    StepOut o = c.m.step();
+    v.eq("kind", o.rec.kind, ibref::kRetInsn);
+    v.eq("insn", o.rec.insn, kNop);
+  }
+  {
+    Vec v("32-bit instruction across the AXI device and AXI memory regions executes");
+    Cpu c;
+    c.m.reset(0x7ffffffeu, 0);
+    c.put16(0x7ffffffeu, 0x0013);
+    c.put16(0x80000000u, 0x0000);
+    StepOut o = c.m.step();
+    v.eq("kind", o.rec.kind, ibref::kRetInsn);
+    v.eq("next_pc", o.rec.next_pc, 0x80000002u);
+  }
+  {
+    Vec v("fetch from the peripheral port and the core-local registers faults");
+    Cpu c;
+    c.m.reset(0x40000000u, 0);
+    exc_vec(v, c.m.step(), ibref::kExcInsnAccess, 0x40000000u);
+    c.m.reset(0x20000000u, 0);
+    exc_vec(v, c.m.step(), ibref::kExcInsnAccess, 0x20000000u);
+  }
+  {
+    Vec v("fetch from AXI memory refused after set_regions without it");
+    Cpu c;
+    using ibref::region_bit;
+    c.m.set_regions(region_bit(ibref::kRegionItcm), region_bit(ibref::kRegionDtcm));
+    c.m.reset(kAxiMem, 0);
+    exc_vec(v, c.m.step(), ibref::kExcInsnAccess, kAxiMem);
+  }
+  {
     Vec v("fetch from the channel ITCM end (8 KiB)");
     Cpu c(1);
     c.m.reset(0x2000, 0);
