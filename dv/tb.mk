@@ -40,15 +40,22 @@ tb_cfg_define = $(if $(filter channel,$(1)),+define+IB_CFG_CHANNEL,)
 TB_CLASS_PROGS := periph_timeout lr_sc_dma
 TB_PROG_TESTS := $(addprefix prog:,$(filter-out $(TB_CLASS_PROGS),$(TB_PROGS)))
 TB_TESTS ?= idle rand reset_traffic dma_tput dma_wait branch_perf ftl_ipc pipe_perf \
-            periph_timeout lr_sc_dma axi_load:c_mix $(TB_PROG_TESTS)
+            periph_timeout lr_sc_dma axi_load:c_mix $(TB_PROG_TESTS) $(TB_AXI_TESTS)
+# Tests with their code in AXI memory (prefix "axi-": the programs of the <cfg>-axi layout of
+# dv/sw.mk, fetched through the I-cache and the AXI instruction master).
+TB_AXI_TESTS ?= axi-prog:c_mix axi-prog:ftl_kernel axi-ftl_ipc axi-branch_perf
 # Not compared with Spike: impl_faults (AMO/LR/SC outside DTCM fault by this architecture's
 # choice, Spike allows them), periph (the peripheral port's register file is a testbench model
 # that Spike does not have) and the programs of TB_CLASS_PROGS (DMA and bus timing).
 TB_SPIKE_PROGS ?= $(filter-out impl_faults periph $(TB_CLASS_PROGS),$(TB_PROGS))
+# Programs compared with Spike with their code in AXI memory (traces of the axi-prog runs).
+TB_SPIKE_AXI_PROGS ?= c_mix ftl_kernel
 
 tb_test_id   = $(subst :,-,$(1))
-tb_test_name = $(word 1,$(subst :, ,$(1)))
+tb_test_axi  = $(filter axi-%,$(1))
+tb_test_name = $(patsubst axi-%,%,$(word 1,$(subst :, ,$(1))))
 tb_test_prog = $(word 2,$(subst :, ,$(1)))
+tb_test_sw   = $(1)$(if $(call tb_test_axi,$(2)),-axi)
 
 # $(1) config
 define tb_cfg_rules
@@ -83,14 +90,14 @@ endef
 # $(1) config, $(2) test spec
 define tb_test_rules
 .PHONY: test-top-$(1)-$(call tb_test_id,$(2))
-test-top-$(1)-$(call tb_test_id,$(2)): $$(TB_SIM_$(1)) sw-$(1)
+test-top-$(1)-$(call tb_test_id,$(2)): $$(TB_SIM_$(1)) sw-$(call tb_test_sw,$(1),$(2))
 	@mkdir -p $(TB_BUILD)/$(1)/logs $(TB_BUILD)/$(1)/cov $(TB_BUILD)/$(1)/trace
 	@rm -f $(TB_BUILD)/$(1)/logs/$(call tb_test_id,$(2)).result $(TB_BUILD)/$(1)/cov/$(call tb_test_id,$(2)).dat
 	@cd $(TB_BUILD)/$(1) && seed=$$$$(echo $(call tb_test_id,$(2)) | cksum | cut -c1-6) && \
 	  timeout 900 ./obj/Vib_tb +TEST=$(call tb_test_name,$(2)) \
 	  $(if $(call tb_test_prog,$(2)),+PROG=$(call tb_test_prog,$(2))) \
-	  $(if $(filter prog,$(call tb_test_name,$(2))),+TRACE=trace/$(call tb_test_prog,$(2)).trace) \
-	  +SW_DIR=$(abspath $(TB_SW_DIR))/$(1) \
+	  $(if $(filter prog,$(call tb_test_name,$(2))),+TRACE=trace/$(if $(call tb_test_axi,$(2)),axi-)$(call tb_test_prog,$(2)).trace) \
+	  +SW_DIR=$(abspath $(TB_SW_DIR))/$(call tb_test_sw,$(1),$(2)) \
 	  +verilator+seed+$$$$seed +verilator+rand+reset+2 \
 	  +verilator+coverage+file+cov/$(call tb_test_id,$(2)).dat \
 	  > logs/$(call tb_test_id,$(2)).log 2>&1; rc=$$$$?; \
@@ -133,7 +140,8 @@ test-top-agents: $(TB_AGENT_SIM)
 	  fi; \
 	done
 
-# Spike comparison (ftl images, the same ELF files the core ran).
+# Spike comparison (ftl images, the same ELF files the core ran; the axi-layout programs with
+# AXI memory in Spike's memory map).
 TB_SPIKE_ISA := rv32imac_zicntr_zihpm_zba_zbb_zbs_zbkb_zicond_zicsr_zifencei_zicbom
 .PHONY: test-top-spike
 test-top-spike: test-top-ftl
@@ -153,6 +161,20 @@ test-top-spike: test-top-ftl
 	    echo "FAIL spike $$p: $$(tail -1 $(TB_BUILD)/spike/$$p.cmp)" | tee $(TB_BUILD)/spike/$$p.result; \
 	  fi; \
 	done
+	@for p in $(TB_SPIKE_AXI_PROGS); do \
+	  if ! command -v $(SPIKE) >/dev/null; then \
+	    echo "FAIL spike axi-$$p: $(SPIKE) not found" | tee $(TB_BUILD)/spike/axi-$$p.result; continue; fi; \
+	  timeout 300 $(SPIKE) --isa=$(TB_SPIKE_ISA) --priv=mu -m0x10001000:0x1f000,0x80000000:0x100000 \
+	    --log-commits --log=$(TB_BUILD)/spike/axi-$$p.log $(TB_SW_DIR)/ftl-axi/$$p.elf \
+	    > $(TB_BUILD)/spike/axi-$$p.out 2>&1; \
+	  if $(PYTHON) dv/scripts/ib_spike_cmp.py $(TB_BUILD)/spike/axi-$$p.log \
+	       $(TB_BUILD)/ftl/trace/axi-$$p.trace $(TB_SW_DIR)/ftl-axi/$$p.sym \
+	       > $(TB_BUILD)/spike/axi-$$p.cmp 2>&1; then \
+	    echo "PASS spike axi-$$p" | tee $(TB_BUILD)/spike/axi-$$p.result; \
+	  else \
+	    echo "FAIL spike axi-$$p: $$(tail -1 $(TB_BUILD)/spike/axi-$$p.cmp)" | tee $(TB_BUILD)/spike/axi-$$p.result; \
+	  fi; \
+	done
 
 # The summary lists every expected result; a test whose result file is missing did not run and
 # counts as failed.
@@ -160,6 +182,7 @@ TB_RESULTS := $(foreach c,$(TB_CONFIGS),$(foreach t,$(TB_TESTS),\
                 $(TB_BUILD)/$(c)/logs/$(call tb_test_id,$(t)).result)) \
               $(foreach c,$(TB_CONFIGS),$(TB_BUILD)/$(c)/cov.result) \
               $(foreach p,$(TB_SPIKE_PROGS),$(TB_BUILD)/spike/$(p).result) \
+              $(foreach p,$(TB_SPIKE_AXI_PROGS),$(TB_BUILD)/spike/axi-$(p).result) \
               $(TB_BUILD)/agents/bus8.result $(TB_BUILD)/agents/bus4.result
 
 # Tests whose failure is a listed known issue (doc/known_issues.rst, a line and a reason each):

@@ -2,7 +2,8 @@
 // models on both AXI masters sharing one memory, DMA master on the slave port, peripheral-port
 // slave, interrupt driver, APB debug master), the reference-model scoreboard, the DMA
 // scoreboard with the monitor that applies DMA writes to the model as they reach the TCM,
-// coverage, the DTCM wait monitor and the TCM backdoor loader. start() runs them.
+// coverage, the DTCM wait monitor, the instruction-master checker and the TCM backdoor loader.
+// start() runs them.
 class ib_env;
 
   ib_tb_vifs                       vifs;
@@ -21,6 +22,7 @@ class ib_env;
   ib_coverage                      cov;
   ib_tcm_loader                    loader;
   ib_dtcm_wait_monitor             dtcm_mon;
+  ib_ifetch_monitor                ifetch_mon;  // AXI instruction master checker
 
   function new(ib_tb_vifs vifs);
     this.vifs          = vifs;
@@ -43,6 +45,8 @@ class ib_env;
     sb.dma_wr          = dma_wr;
     dtcm_mon           = new(vifs.probe);
     loader             = new(vifs.bd, cfg, ext_mem);
+    ifetch_mon         = new(vifs.axi_i, cfg);
+    sb.ifetch_mon      = ifetch_mon;
     // The monitors of the master ports keep only what the scoreboard asks for (device reads).
     axi_i.mon.keep     = 1'b0;
     // ib_top completes a peripheral access with an error when no response comes in time.
@@ -61,6 +65,7 @@ class ib_env;
       sb.run();
       dma_sb.run();
       dtcm_mon.run();
+      ifetch_mon.run();
     join_none
   endtask
 
@@ -69,6 +74,7 @@ class ib_env;
     if (sb.failed) return sb.fail_msg;
     if (dma_sb.failed) return dma_sb.fail_msg;
     if (dma_wr.failed) return dma_wr.fail_msg;
+    if (ifetch_mon.failed) return ifetch_mon.fail_msg;
     return "";
   endfunction
 

@@ -5,7 +5,8 @@
 // records with a kind other than RET_NONE are passed to ib_ref_check. Device loads take their
 // data from the bus monitors (peripheral port; AXI data master for the AXI device region), never
 // from the core, and the testbench checks that the bus access matches the record (address,
-// lanes, write data) and that a bus error, or a response timeout, gives a precise access fault;
+// lanes, write data) and that a bus error, or a response timeout, gives a precise access fault
+// (also for fetches over the AXI instruction master);
 // while the peripheral port is quarantined after a timeout, a device access fault needs no bus
 // cycle. The first mismatch fails the test with the model's message and stops checking. It also
 // checks the pairing rules on every pair retired together, watches stores to the tohost word
@@ -19,6 +20,7 @@ class ib_scoreboard;
   ib_axi_pkg::ib_axi_monitor axi_d_mon;
   ib_coverage cov;
   ib_dma_write_monitor dma_wr;  // applies DMA writes to the model, sampled before the checks
+  ib_ifetch_monitor ifetch_mon;  // bus errors and timeouts of the AXI instruction master
   bit check_en = 1'b1;  // compare with the model
   // Result
   bit failed;
@@ -98,6 +100,10 @@ class ib_scoreboard;
         ib_pkg::ib_region(
         cfg, r.tval
     ) == ib_pkg::REGION_PERIPH;
+    // An instruction access fault at an address fetched over the AXI instruction master
+    bit axi_fetch_fault = r.kind == ib_pkg::RET_EXC && r.cause == 32'd1 && ib_pkg::ib_region(
+        cfg, r.tval
+    ) inside {ib_pkg::REGION_AXIMEM, ib_pkg::REGION_AXIDEV};
     if ($isunknown(
             r.kind
         ) || $isunknown(
@@ -179,6 +185,9 @@ class ib_scoreboard;
              "pc %h: access fault at %h, the peripheral port saw %s", r.pc, r.tval, t.sprint()));
         return;
       end
+      bus_fault = 1'b1;
+    end else if (axi_fetch_fault && ifetch_mon != null && ifetch_mon.fault_ok(r.tval)) begin
+      // The newest beat of that fetch block answered an error, or its read timed out.
       bus_fault = 1'b1;
     end
     if (trace_fd != 0) begin

@@ -22,6 +22,18 @@ class ib_axi_mem_cfg;
   bit          [31:0] err_size    [$];
   bit          [ 1:0] err_resp    [$];
 
+  // Error windows per beat: a window answers its response only on the beats whose address lies
+  // in it (the other beats of the burst answer OKAY), decided when the beat is sent.
+  bit                 err_per_beat     = 1'b0;
+  // Beats answered with an error carry random data instead of the memory's bytes.
+  bit                 err_junk         = 1'b0;
+  // Read latencies by address: the next read burst whose start address lies in
+  // [lat_base[i], lat_base[i] + 32) takes lat_cycles[i] as its latency instead of
+  // a random one (the entry is used once). With a free R channel its first beat handshakes
+  // latency + 1 cycles after the address (rready high).
+  bit          [31:0] lat_base    [$];
+  int unsigned        lat_cycles  [$];
+
   // Full-speed slave: always ready, no latency beyond one cycle, no gaps, no errors.
   function void set_zero_wait();
     ar_ready_pct = 100;
@@ -41,6 +53,17 @@ class ib_axi_mem_cfg;
     err_base.push_back(base);
     err_size.push_back(size);
     err_resp.push_back(resp);
+  endfunction
+
+  function void clear_err_windows();
+    err_base.delete();
+    err_size.delete();
+    err_resp.delete();
+  endfunction
+
+  function void add_addr_latency(bit [31:0] base, int unsigned cycles);
+    lat_base.push_back(base);
+    lat_cycles.push_back(cycles);
   endfunction
 
 endclass : ib_axi_mem_cfg

@@ -2,7 +2,8 @@
 // data masters of ib_top). Accepts up to cfg.max_reads / max_writes bursts; answers each after a
 // random latency; responses of one ID keep their order, different IDs are reordered at random
 // (cfg.reorder); R beats of a burst are not interleaved with other bursts; random gaps between
-// beats; SLVERR/DECERR injected per burst or by error window; a dropped burst is never answered
+// beats; SLVERR/DECERR injected per burst or by error window (or per beat, with junk data when
+// configured); latencies given per address; a dropped burst is never answered
 // (it keeps its ID blocked until reset). Writes apply their strobed bytes when not in error.
 // All outputs change right after a rising edge; a valid stays up until its handshake.
 class ib_axi_mem_driver;
@@ -53,7 +54,7 @@ class ib_axi_mem_driver;
   local function bit [1:0] pick_resp(ib_axi_txn t);
     bit [31:0] first = t.addr;
     bit [31:0] last = t.beat_addr(t.beats() - 1);
-    for (int i = 0; i < cfg.err_base.size(); i++) begin
+    for (int i = 0; i < cfg.err_base.size() && !cfg.err_per_beat; i++) begin
       if ((first >= cfg.err_base[i] && first - cfg.err_base[i] < cfg.err_size[i]) ||
           (last >= cfg.err_base[i] && last - cfg.err_base[i] < cfg.err_size[i])) begin
         return cfg.err_resp[i];
@@ -70,12 +71,31 @@ class ib_axi_mem_driver;
     return ib_pkg::AXI_RESP_OKAY;
   endfunction
 
+  // Response of beat i: the burst's, or the error window holding the beat (per-beat windows).
+  local function bit [1:0] beat_resp(job_t j, int unsigned i);
+    bit [31:0] a = j.t.beat_addr(i);
+    if (cfg.err_per_beat) begin
+      for (int k = 0; k < cfg.err_base.size(); k++) begin
+        if (a >= cfg.err_base[k] && a - cfg.err_base[k] < cfg.err_size[k]) return cfg.err_resp[k];
+      end
+    end
+    return j.resp;
+  endfunction
+
   local function job_t new_job(ib_axi_txn t, int unsigned lo, int unsigned hi);
     job_t j;
     j.t        = t;
     j.ready_at = cycle + urange(lo, hi);
-    j.resp     = pick_resp(t);
-    j.drop     = chance(cfg.drop_pct);
+    foreach (cfg.lat_base[k]) begin
+      if (!t.is_write && t.addr >= cfg.lat_base[k] && t.addr - cfg.lat_base[k] < 32) begin
+        j.ready_at = cycle + cfg.lat_cycles[k];
+        cfg.lat_base.delete(k);
+        cfg.lat_cycles.delete(k);
+        break;
+      end
+    end
+    j.resp = pick_resp(t);
+    j.drop = chance(cfg.drop_pct);
     if (j.drop) n_dropped++;
     return j;
   endfunction
@@ -181,10 +201,14 @@ class ib_axi_mem_driver;
         end
       end
       if (r_active && !(r_beat != 0 && chance(cfg.r_gap_pct))) begin
+        bit [1:0] resp = beat_resp(r_cur, r_beat);
         rvalid_q = 1'b1;
-        vif.rid   <= r_cur.t.id;
-        vif.rdata <= read_beat(r_cur.t, r_beat);
-        vif.rresp <= r_cur.resp;
+        vif.rid <= r_cur.t.id;
+        vif.rdata <= (resp != ib_pkg::AXI_RESP_OKAY && cfg.err_junk) ? {$urandom, $urandom} :
+            read_beat(
+            r_cur.t, r_beat
+        );
+        vif.rresp <= resp;
         vif.rlast <= (r_beat + 1 == r_cur.t.beats());
       end
     end

@@ -6,7 +6,8 @@
  * descriptors is computed together, slicing by four bytes (four 256-entry tables in DTCM), the
  * big-endian words converted with Zbb rev8. The CRCs are checked against a plain bitwise CRC-32
  * of the same bytes outside the measured region. Result words: 0 minstret delta, 1 mcycle delta
- * over the kernel. Exit code 0 = pass. */
+ * over the kernel. Exit code 0 = pass. With IB_TB_CODE_AXI (code in AXI memory) the kernel runs
+ * once before the measured pass, which then fetches from the warm I-cache. */
 #include "ib_tb_io.h"
 
 /* IB_TB_SMALL_TCM: the channel configuration's 8 KiB DTCM holds a smaller table */
@@ -165,6 +166,10 @@ static void kernel(void) {
 
 int main(void) {
   setup();
+#ifdef IB_TB_CODE_AXI
+  /* Code in AXI memory: one pass first, so that the measured pass runs from the warm I-cache. */
+  kernel();
+#endif
   uint32_t i0 = TB_CSR_READ(minstret);
   uint32_t c0 = TB_CSR_READ(mcycle);
   kernel();

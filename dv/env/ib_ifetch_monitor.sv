@@ -1,0 +1,273 @@
+// ib_ifetch_monitor: checker and monitor of the AXI4 instruction master (m_axi_i), written from
+// the architecture's memory map and the I-cache chapter of the specification:
+//  - reads only into AXI memory (cacheable line fills: WRAP bursts of one 32-byte line, full
+//    bus-width beats) or the AXI device region (uncached fetch: single transfers of one beat);
+//    never into a TCM, the core-local registers, the peripheral port or an unmapped address;
+//    ARPROT[2] set (instruction access);
+//  - at most one transaction outstanding per ID, and no new transaction on an ID whose late
+//    response after a timeout has not ended (quarantine);
+//  - per-ID progress timeout (limit in cycles, Cfg.AxiTimeoutReset): a transaction whose last
+//    handshake (address or R beat) lies limit cycles back has expired in this cycle unless an R
+//    beat of its ID handshakes in this cycle (then it is a normal response); its late beats are
+//    counted and the ID is quarantined until the late RLAST.
+// For the scoreboard it keeps, per 8-byte fetch block, whether the newest R beat that covered it
+// answered an error (SLVERR or DECERR) or its transaction expired: fault_ok() accepts an
+// instruction access fault at such an address. It counts reads per region, error beats by
+// position (critical beat, later beat), reordered responses, the largest number of reads
+// outstanding, expiries and late responses, and records the cycle of every address handshake
+// and first beat (miss-latency measurement).
+class ib_ifetch_monitor;
+
+  typedef struct {
+    bit [3:0]        id;
+    bit [31:0]       addr;
+    bit [7:0]        len;
+    bit [2:0]        size;
+    bit [1:0]        burst;
+    bit [3:0]        cache;
+    bit [2:0]        prot;
+    longint unsigned t_ar;
+    longint unsigned t_first;     // first R beat (0: none yet)
+    longint unsigned t_progress;  // last handshake
+    int unsigned     beat;
+    bit              expired;
+    bit              device;
+    longint unsigned seq;         // address-handshake order
+  } rd_t;
+
+  ib_axi_pkg::ib_axi_vif vif;
+  ib_pkg::ib_cfg_t cfg;
+  int unsigned limit;  // timeout in cycles without progress (0: no timeout model)
+  bit failed;
+  string fail_msg;
+  bit verbose;  // print every read (+IFETCH_VERBOSE)
+  // Statistics
+  int unsigned n_ar_mem;
+  int unsigned n_ar_dev;
+  int unsigned n_err_crit;  // error on the first beat of a burst
+  int unsigned n_err_later;  // error on a later beat
+  int unsigned n_err_dev;  // error on an uncached transfer
+  int unsigned n_reordered;  // a burst answered while an older one was outstanding
+  int unsigned n_expired;
+  int unsigned n_expiry_cycle_beats;  // first beat in the very cycle the counter would expire
+  int unsigned n_late_beats;  // beats of expired transactions (dropped by the master)
+  int unsigned n_late_done;  // late responses ended (quarantine cleared)
+  int unsigned max_outstanding;
+  longint unsigned cycle;
+  rd_t done_q[$];  // completed reads (when keep)
+  bit keep;
+
+  local rd_t out[16];
+  local bit busy[16];
+  local bit quarantined[16];
+  local longint unsigned seq;
+  // Per 8-byte fetch block (address >> 3): newest beat answered an error or expired (1) or
+  // OKAY (0); the cycle it was set.
+  local bit blk_err[bit [28:0]];
+
+  function new(ib_axi_pkg::ib_axi_vif vif, ib_pkg::ib_cfg_t cfg);
+    this.vif = vif;
+    this.cfg = cfg;
+    limit    = cfg.AxiTimeoutReset;
+    verbose  = $test$plusargs("IFETCH_VERBOSE");
+  endfunction
+
+  function void fail(string msg);
+    if (!failed) begin
+      failed   = 1'b1;
+      fail_msg = {"m_axi_i: ", msg};
+      $display("[%0d] ifetch monitor: %s", cycle, msg);
+    end
+  endfunction
+
+  // An instruction access fault at addr is explained by the bus: the newest beat covering its
+  // fetch block answered an error, or its transaction expired.
+  function bit fault_ok(bit [31:0] addr);
+    bit [28:0] b = addr[31:3];
+    return blk_err.exists(b) && blk_err[b];
+  endfunction
+
+  function int unsigned outstanding();
+    int unsigned n = 0;
+    for (int i = 0; i < 16; i++) n += busy[i];
+    return n;
+  endfunction
+
+  function bit any_quarantined();
+    for (int i = 0; i < 16; i++) if (quarantined[i]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function void reset_state();
+    for (int i = 0; i < 16; i++) begin
+      busy[i]        = 1'b0;
+      quarantined[i] = 1'b0;
+    end
+  endfunction
+
+  local function void mark(rd_t r, int unsigned beat, bit err);
+    ib_axi_pkg::ib_axi_txn        t = new();
+    bit                    [31:0] a;
+    t.addr           = r.addr;
+    t.len            = r.len;
+    t.size           = r.size;
+    t.burst          = r.burst;
+    a                = t.beat_addr(beat);
+    // A beat narrower than a fetch block marks the block it lies in.
+    blk_err[a[31:3]] = err;
+  endfunction
+
+  local function void mark_all(rd_t r, bit err);
+    for (int unsigned i = 0; i <= r.len; i++) mark(r, i, err);
+  endfunction
+
+  local function void check_ar(rd_t r);
+    ib_pkg::ib_region_e rg = ib_pkg::ib_region(cfg, r.addr);
+    int unsigned        bus = vif.bus_bytes;
+    int unsigned        line_beats = cfg.CacheLineBytes / bus;
+    if (busy[r.id])
+      fail($sformatf("read %h on ID %0d, which has a read outstanding", r.addr, r.id));
+    if (quarantined[r.id]) begin
+      fail($sformatf("read %h on ID %0d, quarantined after a timeout", r.addr, r.id));
+    end
+    if (!r.prot[2])
+      fail($sformatf("read %h: ARPROT %b is not an instruction access", r.addr, r.prot));
+    if (rg == ib_pkg::REGION_AXIMEM) begin
+      if (r.burst != ib_pkg::AXI_BURST_WRAP || 32'(r.len) + 1 != line_beats ||
+          (1 << r.size) != bus || (r.addr % bus) != 0) begin
+        fail($sformatf(
+             "line fill %h: burst %0d len %0d size %0d, not a WRAP burst of one line of full beats",
+             r.addr,
+             r.burst,
+             r.len,
+             r.size
+             ));
+      end
+    end else if (rg == ib_pkg::REGION_AXIDEV) begin
+      if (r.len != 0 || (1 << r.size) > bus) begin
+        fail($sformatf(
+             "uncached fetch %h: len %0d size %0d, not a single transfer", r.addr, r.len, r.size));
+      end
+    end else begin
+      fail($sformatf(
+           "read %h outside AXI memory and the AXI device region (region %s)", r.addr, rg.name()));
+    end
+  endfunction
+
+  local function void on_ar();
+    rd_t r;
+    r.id         = vif.arid;
+    r.addr       = vif.araddr;
+    r.len        = vif.arlen;
+    r.size       = vif.arsize;
+    r.burst      = vif.arburst;
+    r.cache      = vif.arcache;
+    r.prot       = vif.arprot;
+    r.t_ar       = cycle;
+    r.t_first    = 0;
+    r.t_progress = cycle;
+    r.beat       = 0;
+    r.expired    = 1'b0;
+    r.device     = ib_pkg::ib_region(cfg, r.addr) == ib_pkg::REGION_AXIDEV;
+    r.seq        = seq++;
+    check_ar(r);
+    if (r.device) n_ar_dev++;
+    else n_ar_mem++;
+    if (verbose) begin
+      $display("[%0d] m_axi_i: AR id %0d addr %h len %0d burst %0d cache %b prot %b", cycle, r.id,
+               r.addr, r.len, r.burst, r.cache, r.prot);
+    end
+    out[r.id]  = r;
+    busy[r.id] = 1'b1;
+    if (outstanding() > max_outstanding) max_outstanding = outstanding();
+  endfunction
+
+  local function void on_r();
+    bit [3:0] id = vif.rid;
+    bit       err = vif.rresp != ib_pkg::AXI_RESP_OKAY;
+    if (!busy[id] && !quarantined[id]) begin
+      fail($sformatf("R beat on ID %0d without a read outstanding", id));
+      return;
+    end
+    if (out[id].expired) begin
+      n_late_beats++;
+    end else begin
+      if (out[id].beat == 0) begin
+        out[id].t_first = cycle;
+        // Answered while an older read of another ID is still waiting for its first beat.
+        for (int i = 0; i < 16; i++) begin
+          if (i != id && busy[i] && !out[i].expired && out[i].beat == 0 && out[i].seq < out[id].seq)
+            begin
+            n_reordered++;
+            break;
+          end
+        end
+        if (limit != 0 && cycle - out[id].t_progress == limit) n_expiry_cycle_beats++;
+      end
+      if (err) begin
+        if (out[id].device) n_err_dev++;
+        else if (out[id].beat == 0) n_err_crit++;
+        else n_err_later++;
+      end
+      mark(out[id], out[id].beat, err);
+    end
+    if (verbose) begin
+      $display("[%0d] m_axi_i: R id %0d beat %0d resp %0d last %b%s", cycle, id, out[id].beat,
+               vif.rresp, vif.rlast, out[id].expired ? " (late, dropped)" : "");
+    end
+    out[id].t_progress = cycle;
+    out[id].beat++;
+    if (vif.rlast === 1'b1) begin
+      if (32'(out[id].beat) != 32'(out[id].len) + 1) begin
+        fail($sformatf(
+             "RLAST on beat %0d of a %0d-beat read on ID %0d", out[id].beat, out[id].len + 1, id));
+      end
+      if (out[id].expired) begin
+        n_late_done++;
+        quarantined[id] = 1'b0;
+      end else if (keep) begin
+        done_q.push_back(out[id]);
+      end
+      busy[id] = 1'b0;
+    end
+  endfunction
+
+  // Expiry of the transactions without a beat in this cycle.
+  local function void check_expiry(bit r_hs, bit [3:0] r_id);
+    if (limit == 0) return;
+    for (int i = 0; i < 16; i++) begin
+      if (busy[i] && !out[i].expired && !(r_hs && r_id == 4'(i)) &&
+          cycle - out[i].t_progress >= limit) begin
+        out[i].expired = 1'b1;
+        quarantined[i] = 1'b1;
+        n_expired++;
+        mark_all(out[i], 1'b1);
+        if (verbose) begin
+          $display("[%0d] m_axi_i: read id %0d addr %h expired", cycle, i, out[i].addr);
+        end
+      end
+    end
+  endfunction
+
+  task run();
+    forever begin
+      if (outstanding() == 0 && vif.arvalid !== 1'b1 && vif.rst_n === 1'b1) begin
+        @(vif.arvalid or vif.rst_n);
+      end
+      @(posedge vif.clk);
+      cycle = vif.cycle;
+      if (vif.rst_n !== 1'b1) begin
+        reset_state();
+        continue;
+      end
+      begin
+        bit       r_hs = vif.rvalid === 1'b1 && vif.rready === 1'b1;
+        bit [3:0] r_id = vif.rid;
+        check_expiry(r_hs, r_id);
+        if (r_hs) on_r();
+        if (vif.arvalid === 1'b1 && vif.arready === 1'b1) on_ar();
+      end
+    end
+  endtask
+
+endclass : ib_ifetch_monitor
