@@ -1,7 +1,8 @@
 // ib_ifetch_monitor: checker and monitor of the AXI4 instruction master (m_axi_i), written from
 // the architecture's memory map and the I-cache chapter of the specification:
 //  - reads only into AXI memory (cacheable line fills: WRAP bursts of one 32-byte line, full
-//    bus-width beats) or the AXI device region (uncached fetch: single transfers of one beat);
+//    bus-width beats; single transfers while the I-cache is disabled) or the AXI device region
+//    (uncached fetch: single transfers of one beat);
 //    never into a TCM, the core-local registers, the peripheral port or an unmapped address;
 //    ARPROT[2] set (instruction access);
 //  - at most one transaction outstanding per ID, and no new transaction on an ID whose late
@@ -42,7 +43,8 @@ class ib_ifetch_monitor;
   string fail_msg;
   bit verbose;  // print every read (+IFETCH_VERBOSE)
   // Statistics
-  int unsigned n_ar_mem;
+  int unsigned n_ar_mem;  // reads of AXI memory (line fills and single transfers)
+  int unsigned n_ar_single;  // single transfers into AXI memory
   int unsigned n_ar_dev;
   int unsigned n_err_crit;  // error on the first beat of a burst
   int unsigned n_err_later;  // error on a later beat
@@ -55,6 +57,9 @@ class ib_ifetch_monitor;
   int unsigned max_outstanding;
   longint unsigned cycle;
   rd_t done_q[$];  // completed reads (when keep)
+  bit [31:0] err_beat_addr[$];  // address of every beat answered with an error
+  bit [31:0] ar_addr_log[$];  // address of every read, in order
+  longint unsigned ar_cycle_log[$];  // and the cycle of its address handshake
   bit keep;
 
   local rd_t out[16];
@@ -85,6 +90,25 @@ class ib_ifetch_monitor;
   function bit fault_ok(bit [31:0] addr);
     bit [28:0] b = addr[31:3];
     return blk_err.exists(b) && blk_err[b];
+  endfunction
+
+  // Error beats whose address lies in [lo, lo + size).
+  function int unsigned err_beats_in(bit [31:0] lo, bit [31:0] size);
+    int unsigned n = 0;
+    foreach (err_beat_addr[i]) if (err_beat_addr[i] >= lo && err_beat_addr[i] - lo < size) n++;
+    return n;
+  endfunction
+
+  // Reads whose address lies in [lo, lo + size) with the address handshake in [from, to).
+  function int unsigned reads_in(bit [31:0] lo, bit [31:0] size, longint unsigned from,
+                                 longint unsigned to);
+    int unsigned n = 0;
+    foreach (ar_addr_log[i]) begin
+      if (ar_addr_log[i] >= lo && ar_addr_log[i] - lo < size && ar_cycle_log[i] >= from &&
+          ar_cycle_log[i] < to)
+        n++;
+    end
+    return n;
   endfunction
 
   function int unsigned outstanding();
@@ -123,30 +147,48 @@ class ib_ifetch_monitor;
 
   local function void check_ar(rd_t r);
     ib_pkg::ib_region_e rg = ib_pkg::ib_region(cfg, r.addr);
-    int unsigned        bus = vif.bus_bytes;
-    int unsigned        line_beats = cfg.CacheLineBytes / bus;
+    int unsigned bus = vif.bus_bytes;
+    int unsigned line_beats = cfg.CacheLineBytes / bus;
+    bit single = r.len == 0 && r.burst == ib_pkg::AXI_BURST_INCR && (1 << r.size) == bus &&
+        (r.addr % bus) == 0;
+    bit fill = r.burst == ib_pkg::AXI_BURST_WRAP && 32'(r.len) + 1 == line_beats &&
+        (1 << r.size) == bus && (r.addr % 8) == 0;
     if (busy[r.id])
       fail($sformatf("read %h on ID %0d, which has a read outstanding", r.addr, r.id));
     if (quarantined[r.id]) begin
       fail($sformatf("read %h on ID %0d, quarantined after a timeout", r.addr, r.id));
     end
-    if (!r.prot[2])
-      fail($sformatf("read %h: ARPROT %b is not an instruction access", r.addr, r.prot));
+    if (r.id >= cfg.AxiMaxReads) begin
+      fail($sformatf(
+           "read %h on ID %0d: the fill buffers use IDs 0 to %0d", r.addr, r.id, cfg.AxiMaxReads - 1
+           ));
+    end
+    if (r.prot[2:1] != 2'b10) begin
+      fail($sformatf("read %h: ARPROT %b is not a secure instruction access", r.addr, r.prot));
+    end
     if (rg == ib_pkg::REGION_AXIMEM) begin
-      if (r.burst != ib_pkg::AXI_BURST_WRAP || 32'(r.len) + 1 != line_beats ||
-          (1 << r.size) != bus || (r.addr % bus) != 0) begin
+      // A line fill (write-back cacheable), or a single transfer of the uncached path while the
+      // I-cache is disabled (normal non-cacheable bufferable).
+      if (!(fill && r.cache == 4'b1111) && !(single && r.cache == 4'b0011)) begin
         fail($sformatf(
-             "line fill %h: burst %0d len %0d size %0d, not a WRAP burst of one line of full beats",
+             "read %h: burst %0d len %0d size %0d cache %b, neither a line fill nor a single",
              r.addr,
              r.burst,
              r.len,
-             r.size
+             r.size,
+             r.cache
              ));
       end
     end else if (rg == ib_pkg::REGION_AXIDEV) begin
-      if (r.len != 0 || (1 << r.size) > bus) begin
+      if (!(single && r.cache == 4'b0000)) begin
         fail($sformatf(
-             "uncached fetch %h: len %0d size %0d, not a single transfer", r.addr, r.len, r.size));
+             "uncached fetch %h: burst %0d len %0d size %0d cache %b, not a device single",
+             r.addr,
+             r.burst,
+             r.len,
+             r.size,
+             r.cache
+             ));
       end
     end else begin
       fail($sformatf(
@@ -173,6 +215,9 @@ class ib_ifetch_monitor;
     check_ar(r);
     if (r.device) n_ar_dev++;
     else n_ar_mem++;
+    if (!r.device && r.len == 0) n_ar_single++;
+    ar_addr_log.push_back(r.addr);
+    ar_cycle_log.push_back(cycle);
     if (verbose) begin
       $display("[%0d] m_axi_i: AR id %0d addr %h len %0d burst %0d cache %b prot %b", cycle, r.id,
                r.addr, r.len, r.burst, r.cache, r.prot);
@@ -205,6 +250,12 @@ class ib_ifetch_monitor;
         if (limit != 0 && cycle - out[id].t_progress == limit) n_expiry_cycle_beats++;
       end
       if (err) begin
+        ib_axi_pkg::ib_axi_txn t = new();
+        t.addr  = out[id].addr;
+        t.len   = out[id].len;
+        t.size  = out[id].size;
+        t.burst = out[id].burst;
+        err_beat_addr.push_back(t.beat_addr(out[id].beat));
         if (out[id].device) n_err_dev++;
         else if (out[id].beat == 0) n_err_crit++;
         else n_err_later++;

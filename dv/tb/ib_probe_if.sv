@@ -1,7 +1,8 @@
 // ib_probe_if: signals the testbench observes inside ib_top or drives as static inputs.
 // Observed (assigned by the top through the paths of ib_tb_paths.svh): the core's retirement
 // port, its DTCM data port handshake, its interrupt input, the AXI slave port's TCM write
-// notification and the fault outputs. Driven by the test: hart id, boot address and fetch enable.
+// notification, the core's fetch-port handshake and the fault outputs. Driven by the test: hart
+// id, boot address and fetch enable.
 interface ib_probe_if (
     input logic clk,   // core clock
     input logic rst_n  // core reset
@@ -32,5 +33,10 @@ interface ib_probe_if (
   logic                      fault;
   logic                      safe_state;
   logic                      reset_req;
+  // Core fetch port (to the ITCM and the I-cache): request, its block address, grant, response
+  logic                      imem_valid;
+  logic               [31:0] imem_addr;
+  logic                      imem_gnt;
+  logic                      imem_rvalid;
 
 endinterface : ib_probe_if

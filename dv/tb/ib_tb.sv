@@ -227,6 +227,10 @@ module ib_tb;
   assign probe_if.dma_wr_valid = `IB_TB_DMA_WR_VALID;
   assign probe_if.dma_wr_addr  = `IB_TB_DMA_WR_ADDR;
   assign probe_if.dma_wr_err   = `IB_TB_DMA_WR_ERR;
+  assign probe_if.imem_valid   = `IB_TB_IMEM_VALID;
+  assign probe_if.imem_addr    = `IB_TB_IMEM_ADDR;
+  assign probe_if.imem_gnt     = `IB_TB_IMEM_GNT;
+  assign probe_if.imem_rvalid  = `IB_TB_IMEM_RVALID;
 
   // ---------------------------------------------------------------------------------------------
   // Test

@@ -10,6 +10,11 @@
 `define IB_TB_DTCM_VALID `IB_TB_CORE.dtcm_valid_o
 `define IB_TB_DTCM_GNT `IB_TB_CORE.dtcm_gnt_i
 `define IB_TB_CORE_IRQ `IB_TB_CORE.irq_i
+// Core fetch port: request, block address, grant, response valid.
+`define IB_TB_IMEM_VALID `IB_TB_CORE.imem_valid_o
+`define IB_TB_IMEM_ADDR `IB_TB_CORE.imem_req_o.addr
+`define IB_TB_IMEM_GNT `IB_TB_CORE.imem_gnt_i
+`define IB_TB_IMEM_RVALID `IB_TB_CORE.imem_rsp_valid_i
 
 // AXI slave port: a write beat reached a TCM word (cycle after its grant), the 64-bit word's
 // address, and the TCM's uncorrectable-merge flag of that beat (same cycle).
@@ -23,5 +28,20 @@
 `define IB_TB_TCM_RAM(tcm, b, h) `IB_TB_DUT.u_``tcm``.g_bank[b].u_bank.g_half[h].u_ram
 `define IB_TB_TCM_MEM(tcm, b, h,
                       r) `IB_TB_TCM_RAM(tcm, b, h).g_macro.g_row[r].g_col[0].g_m.u_macro.mem
+
+
+// I-cache RAM models (the I-cache chapter of the specification): tag entry array of way w and
+// data column c of way w.
+`define IB_TB_IC `IB_TB_DUT.u_icache
+`define IB_TB_IC_WAY(w) `IB_TB_IC.u_arrays.g_way[w]
+`ifdef IB_CFG_CHANNEL
+`define IB_TB_IC_TAG_MEM(w) `IB_TB_IC_WAY(w).u_tag.g_flop.mem
+`else
+`define IB_TB_IC_TAG_MEM(w) `IB_TB_IC_WAY(w).u_tag.g_macro.g_row[0].g_col[0].g_m.u_macro.mem
+`endif
+`define IB_TB_IC_DATA_MEM(w, c) `IB_TB_IC_WAY(w).u_data.g_macro.g_row[0].g_col[c].g_m.u_macro.mem
+// I-cache error-event port
+`define IB_TB_IC_ERR_VALID `IB_TB_IC.err_valid_o
+`define IB_TB_IC_ERR `IB_TB_IC.err_o
 
 `endif

@@ -9,7 +9,7 @@
 // SLVERR of reads), BRESP from the dropped merges; and read data against ib_axi_mem_model.
 class ib_axi_master;
 
-  virtual ib_axi_tb_if vif;
+  virtual ib_axi_if vif;
   virtual ib_tcm_err_if vrst;
   int unsigned bus_bytes;
   bit [31:0] itcm_base;
@@ -44,7 +44,7 @@ class ib_axi_master;
   int unsigned w_window_beats;
   bit measure;
 
-  function new(virtual ib_axi_tb_if v, virtual ib_tcm_err_if r, int unsigned bus, bit [31:0] ib,
+  function new(virtual ib_axi_if v, virtual ib_tcm_err_if r, int unsigned bus, bit [31:0] ib,
                int unsigned is, bit [31:0] db, int unsigned ds, ib_tcm_grant_log l,
                ib_axi_mem_model m);
     vif             = v;
@@ -216,32 +216,32 @@ class ib_axi_master;
   // ---------------------------------------------------------------------------------------------
   task aw_thread();
     ib_axi_burst cur;
-    vif.aw_valid = 1'b0;
+    vif.awvalid = 1'b0;
     forever begin
       bit fire;
       @(negedge vif.clk);
-      fire = vif.aw_valid && vif.aw_ready;
+      fire = vif.awvalid && vif.awready;
       @(posedge vif.clk);
       #1;
       if (!vrst.rst_n) begin
-        vif.aw_valid = 1'b0;
+        vif.awvalid = 1'b0;
         continue;
       end
       if (fire) begin
         cur.aw_done = 1'b1;
         wr_out.push_back(cur);
         amem.write_start(cur);
-        vif.aw_valid = 1'b0;
+        vif.awvalid = 1'b0;
       end
-      if (!vif.aw_valid && aw_q.size() > 0 && !gap()) begin
-        cur          = aw_q.pop_front();
-        vif.aw_valid = 1'b1;
-        vif.aw_id    = cur.id;
-        vif.aw_addr  = cur.addr;
-        vif.aw_len   = cur.len;
-        vif.aw_size  = cur.size;
-        vif.aw_burst = cur.burst;
-        vif.aw_lock  = cur.lock;
+      if (!vif.awvalid && aw_q.size() > 0 && !gap()) begin
+        cur         = aw_q.pop_front();
+        vif.awvalid = 1'b1;
+        vif.awid    = cur.id;
+        vif.awaddr  = cur.addr;
+        vif.awlen   = cur.len;
+        vif.awsize  = cur.size;
+        vif.awburst = cur.burst;
+        vif.awlock  = cur.lock;
       end
     end
   endtask
@@ -250,22 +250,22 @@ class ib_axi_master;
     ib_axi_burst cur;
     int unsigned beat;
     bit          have;
-    vif.w_valid = 1'b0;
-    have        = 1'b0;
+    vif.wvalid = 1'b0;
+    have       = 1'b0;
     forever begin
       bit fire;
       @(negedge vif.clk);
-      fire = vif.w_valid && vif.w_ready;
+      fire = vif.wvalid && vif.wready;
       // A beat taken before its burst's address (AW not accepted now or earlier).
-      if (fire && !cur.aw_done && !(vif.aw_valid && vif.aw_ready && vif.aw_addr == cur.addr
-                                    && vif.aw_id == cur.id)) begin
+      if (fire && !cur.aw_done && !(vif.awvalid && vif.awready && vif.awaddr == cur.addr
+                                    && vif.awid == cur.id)) begin
         w_before_aw++;
       end
       @(posedge vif.clk);
       #1;
       if (!vrst.rst_n) begin
-        vif.w_valid = 1'b0;
-        have        = 1'b0;
+        vif.wvalid = 1'b0;
+        have       = 1'b0;
         continue;
       end
       if (fire) begin
@@ -276,7 +276,7 @@ class ib_axi_master;
           w_window_beats++;
         end
         beat++;
-        vif.w_valid = 1'b0;
+        vif.wvalid = 1'b0;
         if (beat > cur.len) have = 1'b0;
       end
       if (!have && w_q.size() > 0) begin
@@ -284,43 +284,43 @@ class ib_axi_master;
         beat = 0;
         have = 1'b1;
       end
-      if (have && !vif.w_valid && !gap()) begin
-        vif.w_valid = 1'b1;
-        vif.w_data  = (bus_bytes == 8) ? cur.data[beat] : {32'd0, cur.data[beat][31:0]};
-        vif.w_strb  = cur.strb[beat];
-        vif.w_last  = (beat == cur.len);
+      if (have && !vif.wvalid && !gap()) begin
+        vif.wvalid = 1'b1;
+        vif.wdata  = (bus_bytes == 8) ? cur.data[beat] : {32'd0, cur.data[beat][31:0]};
+        vif.wstrb  = cur.strb[beat];
+        vif.wlast  = (beat == cur.len);
       end
     end
   endtask
 
   task ar_thread();
     ib_axi_burst cur;
-    vif.ar_valid = 1'b0;
+    vif.arvalid = 1'b0;
     forever begin
       bit fire;
       @(negedge vif.clk);
-      fire = vif.ar_valid && vif.ar_ready;
+      fire = vif.arvalid && vif.arready;
       @(posedge vif.clk);
       #1;
       if (!vrst.rst_n) begin
-        vif.ar_valid = 1'b0;
+        vif.arvalid = 1'b0;
         continue;
       end
       if (fire) begin
         cur.beats_done = 0;
         amem.read_start(cur);
         rd_out.push_back(cur);
-        vif.ar_valid = 1'b0;
+        vif.arvalid = 1'b0;
       end
-      if (!vif.ar_valid && ar_q.size() > 0 && !gap()) begin
-        cur          = ar_q.pop_front();
-        vif.ar_valid = 1'b1;
-        vif.ar_id    = cur.id;
-        vif.ar_addr  = cur.addr;
-        vif.ar_len   = cur.len;
-        vif.ar_size  = cur.size;
-        vif.ar_burst = cur.burst;
-        vif.ar_lock  = cur.lock;
+      if (!vif.arvalid && ar_q.size() > 0 && !gap()) begin
+        cur         = ar_q.pop_front();
+        vif.arvalid = 1'b1;
+        vif.arid    = cur.id;
+        vif.araddr  = cur.addr;
+        vif.arlen   = cur.len;
+        vif.arsize  = cur.size;
+        vif.arburst = cur.burst;
+        vif.arlock  = cur.lock;
       end
     end
   endtask
@@ -381,17 +381,17 @@ class ib_axi_master;
   endfunction
 
   task b_thread();
-    vif.b_ready = 1'b0;
+    vif.bready = 1'b0;
     forever begin
       bit       fire;
       bit       stalled;
       bit [3:0] id;
       bit [1:0] resp;
       @(negedge vif.clk);
-      fire    = vif.b_valid && vif.b_ready;
-      stalled = vif.b_valid && !vif.b_ready;
-      id      = vif.b_id;
-      resp    = vif.b_resp;
+      fire    = vif.bvalid && vif.bready;
+      stalled = vif.bvalid && !vif.bready;
+      id      = vif.bid;
+      resp    = vif.bresp;
       if (vrst.rst_n && fire) begin
         int                i;
         ib_axi_burst       t;
@@ -415,11 +415,11 @@ class ib_axi_master;
       end
       @(posedge vif.clk);
       #1;
-      if (vrst.rst_n && stalled && (vif.b_valid !== 1'b1 || vif.b_id !== id
-                                    || vif.b_resp !== resp)) begin
+      if (vrst.rst_n && stalled && (vif.bvalid !== 1'b1 || vif.bid !== id
+                                    || vif.bresp !== resp)) begin
         fail("B changed before it was taken");
       end
-      vif.b_ready = zero_wait || ($urandom_range(99) < b_ready_pct);
+      vif.bready = zero_wait || ($urandom_range(99) < b_ready_pct);
     end
   endtask
 
@@ -497,7 +497,7 @@ class ib_axi_master;
   endfunction
 
   task r_thread();
-    vif.r_ready = 1'b0;
+    vif.rready = 1'b0;
     forever begin
       bit        fire;
       bit        stalled;
@@ -506,12 +506,12 @@ class ib_axi_master;
       bit [ 1:0] resp;
       bit        last;
       @(negedge vif.clk);
-      fire    = vif.r_valid && vif.r_ready;
-      stalled = vif.r_valid && !vif.r_ready;
-      id      = vif.r_id;
-      data    = (bus_bytes == 8) ? vif.r_data : {32'd0, vif.r_data[31:0]};
-      resp    = vif.r_resp;
-      last    = vif.r_last;
+      fire    = vif.rvalid && vif.rready;
+      stalled = vif.rvalid && !vif.rready;
+      id      = vif.rid;
+      data    = (bus_bytes == 8) ? vif.rdata : {32'd0, vif.rdata[31:0]};
+      resp    = vif.rresp;
+      last    = vif.rlast;
       if (vrst.rst_n && fire) begin
         int          i;
         ib_axi_burst t;
@@ -533,13 +533,13 @@ class ib_axi_master;
       end
       @(posedge vif.clk);
       #1;
-      if (vrst.rst_n && stalled && (vif.r_valid !== 1'b1 || vif.r_id !== id
-                                    || vif.r_resp !== resp || vif.r_last !== last
-                                    || ((bus_bytes == 8) ? vif.r_data : {32'd0, vif.r_data[31:0]})
+      if (vrst.rst_n && stalled && (vif.rvalid !== 1'b1 || vif.rid !== id
+                                    || vif.rresp !== resp || vif.rlast !== last
+                                    || ((bus_bytes == 8) ? vif.rdata : {32'd0, vif.rdata[31:0]})
                                        !== data)) begin
         fail("R changed before it was taken");
       end
-      vif.r_ready = zero_wait || ($urandom_range(99) < r_ready_pct);
+      vif.rready = zero_wait || ($urandom_range(99) < r_ready_pct);
     end
   endtask
 

@@ -64,7 +64,10 @@ module tb_tcm;
   ib_tcm_port_if dp_scrub (.clk(clk));
   ib_tcm_err_if ierr (.clk(clk));
   ib_tcm_err_if derr (.clk(clk));
-  ib_axi_tb_if axi (.clk(clk));
+  ib_axi_if axi (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   assign ierr.rst_n = rst_n;
   assign derr.rst_n = rst_n;
@@ -79,34 +82,34 @@ module tb_tcm;
   r_chan_t  r;
 
   assign aw = '{
-          id: axi.aw_id,
-          addr: axi.aw_addr,
-          len: axi.aw_len,
-          size: axi.aw_size,
-          burst: axi.aw_burst,
-          lock: axi.aw_lock,
+          id: axi.awid,
+          addr: axi.awaddr,
+          len: axi.awlen,
+          size: axi.awsize,
+          burst: axi.awburst,
+          lock: axi.awlock,
           cache: 4'd0,
           prot: 3'd0,
           qos: 4'd0
       };
   assign ar = '{
-          id: axi.ar_id,
-          addr: axi.ar_addr,
-          len: axi.ar_len,
-          size: axi.ar_size,
-          burst: axi.ar_burst,
-          lock: axi.ar_lock,
+          id: axi.arid,
+          addr: axi.araddr,
+          len: axi.arlen,
+          size: axi.arsize,
+          burst: axi.arburst,
+          lock: axi.arlock,
           cache: 4'd0,
           prot: 3'd0,
           qos: 4'd0
       };
-  assign w = '{data: axi.w_data[DataW-1:0], strb: axi.w_strb[BusBytes-1:0], last: axi.w_last};
-  assign axi.b_id = b.id;
-  assign axi.b_resp = b.resp;
-  assign axi.r_id = r.id;
-  assign axi.r_data = 64'(r.data);
-  assign axi.r_resp = r.resp;
-  assign axi.r_last = r.last;
+  assign w = '{data: axi.wdata[DataW-1:0], strb: axi.wstrb[BusBytes-1:0], last: axi.wlast};
+  assign axi.bid = b.id;
+  assign axi.bresp = b.resp;
+  assign axi.rid = r.id;
+  assign axi.rdata = 64'(r.data);
+  assign axi.rresp = r.resp;
+  assign axi.rlast = r.last;
 
   ib_axi_slave #(
       .Cfg      (Cfg),
@@ -118,21 +121,21 @@ module tb_tcm;
   ) u_axi_slave (
       .clk_i           (clk),
       .rst_ni          (rst_n),
-      .aw_valid_i      (axi.aw_valid),
+      .aw_valid_i      (axi.awvalid),
       .aw_i            (aw),
-      .aw_ready_o      (axi.aw_ready),
-      .w_valid_i       (axi.w_valid),
+      .aw_ready_o      (axi.awready),
+      .w_valid_i       (axi.wvalid),
       .w_i             (w),
-      .w_ready_o       (axi.w_ready),
-      .b_valid_o       (axi.b_valid),
+      .w_ready_o       (axi.wready),
+      .b_valid_o       (axi.bvalid),
       .b_o             (b),
-      .b_ready_i       (axi.b_ready),
-      .ar_valid_i      (axi.ar_valid),
+      .b_ready_i       (axi.bready),
+      .ar_valid_i      (axi.arvalid),
       .ar_i            (ar),
-      .ar_ready_o      (axi.ar_ready),
-      .r_valid_o       (axi.r_valid),
+      .ar_ready_o      (axi.arready),
+      .r_valid_o       (axi.rvalid),
       .r_o             (r),
-      .r_ready_i       (axi.r_ready),
+      .r_ready_i       (axi.rready),
       .itcm_valid_o    (ip_axi.valid),
       .itcm_req_o      (ip_axi.req),
       .itcm_gnt_i      (ip_axi.gnt),

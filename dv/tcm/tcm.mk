@@ -18,7 +18,7 @@ tcm_channel_DEFINES := +define+IB_CFG_CHANNEL
 
 TCM_RTL_FILES := $(shell sed -e '/^\/\//d' -e '/^+/d' -e '/^-f/d' rtl/common.f rtl/tcm.f)
 TCM_TB_FILES := dv/common/ib_common_tb_pkg.sv dv/common/ib_hsiao_model.svh \
-                dv/tcm/ib_tcm_port_if.sv dv/tcm/ib_tcm_err_if.sv dv/tcm/ib_axi_tb_if.sv \
+                dv/tcm/ib_tcm_port_if.sv dv/tcm/ib_tcm_err_if.sv dv/tb/ib_axi_if.sv \
                 dv/tcm/ib_tcm_tb_pkg.sv $(wildcard dv/tcm/*.svh) \
                 dv/tcm/tb_tcm.sv
 
@@ -31,7 +31,7 @@ $(TCM_BUILD_DIR)/$(1)/tb_tcm: rtl/pkg/ib_pkg.sv rtl/common.f rtl/tcm.f $(TCM_RTL
 	$(VERILATOR) $(TCM_VFLAGS) $(tcm_$(1)_DEFINES) -Mdir $(TCM_BUILD_DIR)/$(1) -o tb_tcm \
 	  rtl/pkg/ib_isa_pkg.sv rtl/pkg/ib_pkg.sv -f rtl/common.f -f rtl/tcm.f \
 	  dv/common/ib_common_tb_pkg.sv dv/tcm/ib_tcm_port_if.sv dv/tcm/ib_tcm_err_if.sv \
-	  dv/tcm/ib_axi_tb_if.sv dv/tcm/ib_tcm_tb_pkg.sv \
+	  dv/tb/ib_axi_if.sv dv/tcm/ib_tcm_tb_pkg.sv \
 	  dv/tcm/tb_tcm.sv --top-module tb_tcm > $(TCM_BUILD_DIR)/$(1)/build.log 2>&1 \
 	  || { tail -40 $(TCM_BUILD_DIR)/$(1)/build.log; exit 1; }
 endef

@@ -15,6 +15,13 @@ class ib_test_select;
     ib_test_pipe_perf      t_pipe;
     ib_test_periph_timeout t_ptmo;
     ib_test_lr_sc_dma      t_lrsc;
+    ib_test_ic_maint       t_ic_maint;
+    ib_test_ic_evict       t_ic_evict;
+    ib_test_ic_uncached    t_ic_unc;
+    ib_test_ic_err         t_ic_err;
+    ib_test_ic_timeout     t_ic_tmo;
+    ib_test_ic_lat         t_ic_lat;
+    ib_test_ic_reset       t_ic_reset;
     case (name)
       "idle": begin
         t_idle = new(vifs);
@@ -63,6 +70,34 @@ class ib_test_select;
       "lr_sc_dma": begin
         t_lrsc = new(vifs);
         return t_lrsc;
+      end
+      "ic_maint": begin
+        t_ic_maint = new(vifs);
+        return t_ic_maint;
+      end
+      "ic_evict": begin
+        t_ic_evict = new(vifs);
+        return t_ic_evict;
+      end
+      "ic_uncached": begin
+        t_ic_unc = new(vifs);
+        return t_ic_unc;
+      end
+      "ic_err": begin
+        t_ic_err = new(vifs);
+        return t_ic_err;
+      end
+      "ic_timeout": begin
+        t_ic_tmo = new(vifs);
+        return t_ic_tmo;
+      end
+      "ic_lat": begin
+        t_ic_lat = new(vifs);
+        return t_ic_lat;
+      end
+      "ic_reset": begin
+        t_ic_reset = new(vifs);
+        return t_ic_reset;
       end
       default: return null;
     endcase

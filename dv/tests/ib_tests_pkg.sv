@@ -16,6 +16,14 @@ package ib_tests_pkg;
   `include "ib_test_pipe_perf.sv"
   `include "ib_test_periph_timeout.sv"
   `include "ib_test_lr_sc_dma.sv"
+  `include "ib_test_ic_base.sv"
+  `include "ib_test_ic_maint.sv"
+  `include "ib_test_ic_evict.sv"
+  `include "ib_test_ic_uncached.sv"
+  `include "ib_test_ic_err.sv"
+  `include "ib_test_ic_timeout.sv"
+  `include "ib_test_ic_lat.sv"
+  `include "ib_test_ic_reset.sv"
   `include "ib_test_select.sv"
 
 endpackage : ib_tests_pkg

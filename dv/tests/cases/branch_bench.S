@@ -12,7 +12,8 @@
  * of times in both runs, only the order of the directions (and so the predictor's outcome)
  * differs. Mispredicts are counted by mhpmcounter3 with the mispredict event (selector 8). The
  * labels bit_loop_start and bit_loop_stop mark the measured window for the testbench's
- * retirement-trace analysis. */
+ * retirement-trace analysis. Every measured run follows a run of the same code, so that code in
+ * AXI memory (IB_TB_CODE_AXI) is measured from the warm I-cache. */
 #include "ib_tb_asm.h"
 
 #define GROUP        \
@@ -32,7 +33,14 @@ main:
   mv s9, ra
   li t0, 8
   csrw mhpmevent3, t0
-  /* unrolled: 32 and 96 groups */
+  /* unrolled: 32 and 96 groups (code in AXI memory: a first pass warms the I-cache, the second
+   * is measured) */
+#ifdef IB_TB_CODE_AXI
+  li s8, 2
+#else
+  li s8, 1
+#endif
+unrolled_pass:
   .balign 8
   csrr s10, mcycle
   .rept 32
@@ -48,6 +56,8 @@ main:
   csrr s11, mcycle
   sub s11, s11, s10
   sub s11, s11, s5
+  addi s8, s8, -1
+  bnez s8, unrolled_pass
   RESULT(0, s11)
   li s11, 64
   RESULT(1, s11)

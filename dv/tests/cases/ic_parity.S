@@ -1,0 +1,51 @@
+/* ic_parity.S: I-cache parity recovery (test ic_parity, code in AXI memory). Each leaf function
+ * par<k> (own 64-byte block) is called twice, so that its line is in the cache; then the
+ * program marks phase k + 1 (result word 50), on which the test flips one bit of that line's
+ * entry in the I-cache RAM model: par0 a tag bit, par1 the valid bit, par2 a data bit of its
+ * first instruction, par3 the parity bit of its second word. The next calls must run the right
+ * code (the scoreboard checks every instruction; the line is invalidated and fetched again). */
+#include "ib_tb_asm.h"
+#include "ib_ic_asm.h"
+
+#define PAR_ROUND(k, n)  \
+  call par##k;           \
+  CHECK(n, a0, 10 + k);  \
+  call par##k;           \
+  CHECK(n, a0, 10 + k);  \
+  MARK(k + 1);           \
+  DELAY(16);             \
+  call par##k;           \
+  CHECK(n + 1, a0, 10 + k); \
+  call par##k;           \
+  CHECK(n + 2, a0, 10 + k)
+
+  .text
+  .globl main
+main:
+  PAR_ROUND(0, 1)
+  PAR_ROUND(1, 4)
+  PAR_ROUND(2, 7)
+  PAR_ROUND(3, 10)
+  MARK(9)
+  PASS
+
+  IC_TRAP_HANDLER
+
+#define PAR_FN(k)      \
+  .balign 64;          \
+  .globl par##k;       \
+par##k:                \
+  addi a0, zero, 10 + k; \
+  ret
+
+  .section .text.par, "ax"
+  .option push
+  .option norvc
+  PAR_FN(0)
+  PAR_FN(1)
+  PAR_FN(2)
+  PAR_FN(3)
+  .balign 64
+  .option pop
+
+  IC_TRAP_DATA
