@@ -19,8 +19,9 @@ Both lists hold paths relative to the repository root (``-f`` from there). The p
 ``ib_tech_pkg`` (macro shapes and selection functions) and ``ib_secded_pkg`` (Hsiao matrix) come
 first.
 
-The common cells take no ``Cfg`` parameter: they do not depend on the configuration, only on
-their own size parameters, which are checked at elaboration.
+The common cells take no ``Cfg`` parameter, except ``ib_axi_id_timeout`` (below): they do not
+depend on the configuration, only on their own size parameters, which are checked at
+elaboration.
 
 RAM wrappers and macro mapping
 ------------------------------
@@ -256,6 +257,53 @@ request/acknowledge:
 One transfer per full handshake (about two synchronizer round trips). The data path from the
 source register to the destination register is a multi-cycle path: constrain it with a maximum
 delay of one destination clock period. Both resets are asserted together.
+
+ib_axi_id_timeout
+-----------------
+
+Per-ID progress timeout of one AXI master's outstanding transactions on one response channel (R
+for reads; B for writes, where the AW/W handshakes count as progress too). It is the one common
+cell that takes the configuration: ``#(ib_cfg_t Cfg, IdW = Cfg.AxiIdWidth, IdsUsed = 2**IdW)``
+(it imports ``ib_pkg``, so the packages are read before ``rtl/common.f``). IDs at or above
+``IdsUsed`` are never started (asserted) and carry no counter, so a master that issues only a few
+IDs pays only for those. Each ID has at most one transaction outstanding.
+
+==========================  ====================================================================
+port                        meaning
+==========================  ====================================================================
+``start_valid_i``,          address handshake of a transaction with this ID (the ID is neither
+``start_id_i``              outstanding nor quarantined: asserted)
+``progress_valid_i``,       a handshake that counts as progress for the ID (R beat; W beat or B)
+``progress_id_i``
+``done_valid_i``,           the transaction's last handshake (R with RLAST, or B); may coincide
+``done_id_i``               with a progress handshake of the same beat
+``limit_i[31:0]``           cycles without progress before expiry; 0 disables expiry (registered:
+                            a change takes effect one cycle later)
+``force_i``                 injection pulse: the next transaction started (in this cycle or
+                            later) expires in its first cycle without progress
+``expire_o[2**IdW-1:0]``    one-cycle pulse: the ID expired this cycle
+``quarantine_o[...]``       expired, its late transaction has not had its last handshake yet
+``busy_o[...]``             outstanding: started, not done, not expired
+==========================  ====================================================================
+
+Timing. The counter of an ID restarts at zero on the start and on every progress or last
+handshake, and counts each following cycle without one (saturating). In the ``limit_i``-th cycle
+without a handshake for the ID, ``expire_o`` pulses: with the start in cycle *s* and no beat,
+expiry is in cycle *s + limit*. A handshake for the ID in the cycle its counter expires wins: it
+is a normal response and no expiry is raised. ``expire_o`` is combinational from the registered
+counters and the current cycle's handshakes; ``busy_o`` and ``quarantine_o`` are registered
+(``busy_o`` falls and ``quarantine_o`` rises in the cycle after the expiry).
+
+The master's duties at expiry: complete the transaction to its requester with an error (as
+SLVERR) in the cycle of ``expire_o`` or later, raise an error event (``EKIND_TIMEOUT``, with the
+transaction's address), issue no new transaction with a quarantined ID, and drop the late beats of
+a quarantined ID (quarantine clears with the late transaction's last handshake, which the master
+still reports on ``done_valid_i``). Handshakes of an ID that is neither outstanding nor
+quarantined are ignored by the cell; the master decides what to do with such a beat.
+
+Assertions: start only of a free, issued ID; no expiry of an ID that is not outstanding or in the
+cycle of its handshake; outstanding and quarantined exclusive; an expired ID is quarantined in the
+next cycle; known control inputs.
 
 Verification
 ------------

@@ -1,4 +1,5 @@
 // Common cells, simulation file list (behavioral models of the RAM macros included).
+// ib_axi_id_timeout imports ib_pkg: read the packages (rtl/pkg) first.
 // Paths are relative to the repository root (read with -f from there).
 rtl/common/ib_tech_pkg.sv
 rtl/common/ib_secded_pkg.sv
@@ -35,3 +36,4 @@ rtl/common/ib_sync.sv
 rtl/common/ib_rst_sync.sv
 rtl/common/ib_cdc_pulse.sv
 rtl/common/ib_cdc_handshake.sv
+rtl/common/ib_axi_id_timeout.sv

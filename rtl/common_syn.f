@@ -18,3 +18,4 @@ rtl/common/ib_sync.sv
 rtl/common/ib_rst_sync.sv
 rtl/common/ib_cdc_pulse.sv
 rtl/common/ib_cdc_handshake.sv
+rtl/common/ib_axi_id_timeout.sv

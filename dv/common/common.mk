@@ -19,6 +19,8 @@ COMMON_VFLAGS := --binary --timing --assert --x-initial unique --x-assign unique
 COMMON_RUNFLAGS := +verilator+rand+reset+2
 
 COMMON_RTL := $(shell sed -e '/^\/\//d' rtl/common.f)
+# Packages the configuration-dependent cells import (ib_axi_id_timeout takes ib_cfg_t).
+COMMON_PKGS := rtl/pkg/ib_isa_pkg.sv rtl/pkg/ib_pkg.sv
 COMMON_TB_PKG := dv/common/ib_common_tb_pkg.sv dv/common/ib_hsiao_model.svh \
                  dv/common/ib_rr_model.svh
 
@@ -35,15 +37,16 @@ tb_misc_FILES := dv/common/tb_lzc_cfg.sv dv/common/tb_spill_reg.sv \
 .PHONY: test-common formal lint-common
 
 lint-common:
-	$(VERILATOR) --lint-only -Wall -f rtl/common.f dv/common/ib_common_lint_top.sv \
-	  --top-module ib_common_lint_top
-	slang -f rtl/common.f dv/common/ib_common_lint_top.sv --top ib_common_lint_top
+	$(VERILATOR) --lint-only -Wall lint/verilator.vlt $(COMMON_PKGS) -f rtl/common.f \
+	  dv/common/ib_common_lint_top.sv --top-module ib_common_lint_top
+	slang $(COMMON_PKGS) -f rtl/common.f dv/common/ib_common_lint_top.sv --top ib_common_lint_top
 
 define COMMON_TEST_RULE
-$(COMMON_BUILD_DIR)/$(1)/$(1): rtl/common.f $(COMMON_RTL) $(COMMON_TB_PKG) $($(1)_FILES)
+$(COMMON_BUILD_DIR)/$(1)/$(1): rtl/common.f $(COMMON_PKGS) $(COMMON_RTL) $(COMMON_TB_PKG) \
+  $($(1)_FILES)
 	@mkdir -p $(COMMON_BUILD_DIR)/$(1)
-	$(VERILATOR) $(COMMON_VFLAGS) -Mdir $(COMMON_BUILD_DIR)/$(1) -o $(1) -f rtl/common.f \
-	  dv/common/ib_common_tb_pkg.sv $($(1)_FILES) --top-module $(1) \
+	$(VERILATOR) $(COMMON_VFLAGS) -Mdir $(COMMON_BUILD_DIR)/$(1) -o $(1) \
+	  $(COMMON_PKGS) -f rtl/common.f dv/common/ib_common_tb_pkg.sv $($(1)_FILES) --top-module $(1) \
 	  > $(COMMON_BUILD_DIR)/$(1)/build.log 2>&1 \
 	  || { tail -40 $(COMMON_BUILD_DIR)/$(1)/build.log; exit 1; }
 endef
