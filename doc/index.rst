@@ -13,6 +13,7 @@ SECDED, and AXI4 ports, for the firmware of SSD controllers.
    interfaces
    pipeline
    fetch
+   icache
    decode
    exec_units
    lsu

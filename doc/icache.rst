@@ -1,0 +1,445 @@
+I-cache and AXI4 instruction master
+===================================
+
+This chapter specifies the instruction cache (``ib_icache``) behind the fetch port and the AXI4
+instruction master (``ib_axi_imaster``) that fills it. Fetch itself is specified in
+:doc:`fetch`, the fetch port in :doc:`interfaces`. Cycle numbers count core clock cycles; ``t``
+is the cycle in which a fetch request is granted (``imem_valid`` and ``imem_gnt`` both high).
+
+Files: ``rtl/icache/ib_icache_pkg.sv`` (types and derived sizes), ``rtl/icache/ib_icache.sv``
+(unit top: request stages, port arbitration, response), ``rtl/icache/ib_icache_arrays.sv``
+(tag and data RAMs, parity), ``rtl/icache/ib_icache_lookup.sv`` (tag compare, way select,
+parity check), ``rtl/icache/ib_icache_lfb.sv`` (line fill buffers: miss, prefetch and uncached
+transactions), ``rtl/icache/ib_icache_maint.sv`` (tag initialization, invalidate-all, line
+invalidate, pseudo-LRU), ``rtl/icache/ib_axi_imaster.sv`` (AR and R channels, per-ID timeout).
+File list ``rtl/icache.f``. The per-ID timeout is the common cell ``ib_axi_id_timeout``
+(:doc:`common_cells`).
+
+Configuration
+-------------
+
+===========================  ==============  ==============  ======================================
+quantity                     ftl             channel         from
+===========================  ==============  ==============  ======================================
+capacity                     32 KiB          4 KiB           ``Cfg.IcacheBytes``
+ways                         4               2               ``Cfg.IcacheWays`` (2 or 4)
+line                         32 bytes        32 bytes        ``Cfg.CacheLineBytes`` (must be 32)
+sets                         256             64              bytes / (ways x 32)
+index bits / tag bits        8 / 19          6 / 21          address ``[12:5]`` / ``[31:13]`` (ftl)
+AXI data width (beat)        64              32              ``Cfg.AxiDataWidth``
+beats per line               4               8
+line fill buffers (= IDs)    4               4               ``Cfg.AxiMaxReads``
+===========================  ==============  ==============  ======================================
+
+Address split (ftl): ``[4:3]`` fetch block in the line, ``[12:5]`` set index, ``[31:13]`` tag.
+Channel: ``[10:5]`` index, ``[31:11]`` tag. The full tag is kept although only AXI memory is
+cached.
+
+Block diagram
+-------------
+
+::
+
+   fetch F1: req, gnt ----> request stage L (lookup) <---- pending stage P (one request)
+                 |                 |        ^                        ^
+                 |     RAM address |        | tags, data (F2)        | granted while L waits
+                 v                 v        |                        |
+            port arbitration --> ib_icache_arrays (per way: tag RAM, data RAM)
+              ^   ^   ^                     |
+              |   |   |            ib_icache_lookup: compare, way select, parity
+              |   |   |                     |
+              |   |   +-- ib_icache_maint: init / invalidate-all walk, line invalidate,
+              |   |                         pseudo-LRU bits (flops)
+              |   +------ ib_icache_lfb: 4 line fill buffers (ID = buffer index), beat write,
+              |                          match of L, allocation (tag read, then write)
+              +---------- prefetch probe (tag read of the next line)
+                                            |  fill requests / beats / expiries
+                                     ib_axi_imaster: AR FIFO (2), R register,
+                                     ib_axi_id_timeout  --> m_axi_i_* pins
+
+   response to fetch (F2) = RAM hit (way select) | fill buffer block | error without bus cycle
+
+Fetch port
+----------
+
+The I-cache is one target of the fetch port; ``ib_top`` routes each request by address (routing
+below). Ports of ``ib_icache`` on the fetch side (``imem_req_t``, ``mem_rsp_t`` type
+parameters, defaults ``ib_imem_req_t`` and ``ib_mem_rsp_t``):
+
+==========================  ===  ==================================================================
+port                        dir  function
+==========================  ===  ==================================================================
+``req_valid_i``             in   fetch request of the 64-bit block ``req_i.addr`` (bits [2:0] zero)
+``req_i``                   in   ``imem_req_t``: ``addr``, ``user`` (U-mode fetch)
+``gnt_o``                   out  request taken in this cycle; from registers only (not busy)
+``flush_i``                 in   fetch redirect or repair: every request granted before this cycle
+                                 and not answered in this cycle is abandoned (no response)
+``rsp_valid_o``             out  response of the oldest live request, at least one cycle after its
+                                 grant, in grant order, never back-pressured
+``rsp_o``                   out  ``mem_rsp_t``: ``rdata`` (the block), ``err`` (bus error, timeout
+                                 or a fetch outside AXI memory and AXI device); ``corr`` and
+                                 ``uncorr`` always zero (parity errors never reach fetch)
+``idle_o``                  out  no request outstanding (registered): ``ib_top`` orders ITCM
+                                 requests behind the I-cache with it
+==========================  ===  ==================================================================
+
+Fetch makes at most two requests outstanding and decides to request from registered state only
+(:doc:`fetch`), so at most two requests are in the I-cache: the lookup stage ``L`` and the
+pending stage ``P``. ``gnt_o`` is low only while the tags are being initialized or invalidated
+(walk), while a line invalidate runs, and in the cycle of a maintenance pulse
+(``ic_inval_all``, ``ic_inval_line``); it does not depend on the lookup of the cycle.
+
+Routing in ib_top
+~~~~~~~~~~~~~~~~~
+
+* ITCM addresses go to the ITCM, every other address to the I-cache.
+* An ITCM request is granted only while the I-cache is idle (``idle_o``) or in a flush cycle,
+  so ITCM responses (exactly one cycle after the grant) never overtake an I-cache response.
+  Cost: code in AXI memory that branches into the ITCM loses one cycle at the switch.
+* An I-cache request may follow an ITCM request at once (its response comes at least one cycle
+  after its grant).
+
+The flush
+~~~~~~~~~
+
+``flush_i`` is fetch's ``imem_flush_o`` (:doc:`fetch`): asserted in every cycle in which fetch
+restarts (commit, EX or DE redirect, repair). In that cycle the I-cache drops ``L`` and ``P``
+(a response given in the flush cycle is dropped by fetch), stops every pending action of them
+(a miss not yet issued is not issued), and takes the request of the same cycle (the redirect
+target) as a new one. A fill already issued is not stopped: it completes and allocates the line
+(`Redirect during a fill`_). So a redirect never waits for a wrong-path miss.
+
+Hit timing (F1, F2)
+-------------------
+
+========  =================================================================================
+cycle     work
+========  =================================================================================
+t (F1)    request granted; the tag and data RAMs of every way are read at the set of
+          ``req_i.addr`` (RAM address from fetch's ``cur_pc``, as for the ITCM)
+t+1 (F2)  tag compare of every way, parity check of every tag entry and of the selected block
+          of every way, way select, block select (``addr[4:3]``); with a clean hit
+          ``rsp_valid_o`` and the block go to fetch in this cycle; the pseudo-LRU bits of the
+          set are updated
+========  =================================================================================
+
+A request granted while ``L`` holds a request that does not answer in that cycle goes to
+``P``; its RAM read of cycle t is not used. When ``L`` answers, ``P`` moves to ``L`` and is
+looked up from the fill buffers at once (a block in a fill buffer needs no RAM read) or, when no
+fill buffer holds its line, re-reads the RAMs in the next free cycle (replay: one cycle later).
+
+Throughput: one 64-bit block per cycle on sequential code and across predicted-taken branches
+(each granted request is looked up in the next cycle and fetch keeps one request outstanding
+with this latency). A mispredict or any redirect costs the same as from the ITCM when the target
+hits: the target is requested in the redirect cycle and answered in the next.
+
+The arrays have one port each: a cycle in which the port is used by a higher-priority action
+(below) leaves a request granted in that cycle without its read; it is replayed (one cycle).
+
+Port arbitration
+~~~~~~~~~~~~~~~~
+
+One action per cycle on the RAMs (all ways), in priority order:
+
+1. walk write (tag initialization or invalidate-all): every way's tag entry of one set;
+2. invalidation write: tag entries of the ways found with a parity error, or matching a line
+   invalidate;
+3. allocation: the tag read of the set (cycle a) and, in cycle a+1 (reserved), the tag and data
+   write of the chosen way;
+4. replay read for ``L``;
+5. read for the request granted in this cycle;
+6. line-invalidate probe (tag read of the set);
+7. prefetch probe (tag read of the next line's set).
+
+Miss, critical beat and streaming
+---------------------------------
+
+A cacheable request (AXI memory, ``ic_en`` = 1) that misses in the RAMs and in the fill buffers
+takes a free fill buffer whose ID is not quarantined. The fill is one WRAP burst of the whole
+line with ``ARADDR`` at the requested block (critical word first):
+
+========  =================================================================================
+cycle     work
+========  =================================================================================
+t+1       ``L``: miss; a free fill buffer ``e`` is taken for the line (state issue)
+t+2       the buffer's request enters the master's AR FIFO
+t+3       ``ARVALID`` with ``ARID = e`` (address handshake at t+3 when ``ARREADY`` is high)
+r         R beat of the critical block (ftl: one beat; channel: the second of its two beats)
+          handshakes at the pins
+r+1       the beat is in the master's R register and written into buffer ``e``; ``L`` answers
+          from it in this cycle (bypass of the register): fetch restarts on the critical beat
+========  =================================================================================
+
+With a fixed memory latency of ``m`` cycles from the address handshake to the first R beat, the
+block is answered in cycle ``t + 4 + m`` (ftl); the first instruction is in decode one cycle
+later. The measured figure and its make target are in the README.
+
+Each later beat is written into the buffer in the cycle after its handshake, and a request for a
+block of the line (``L`` or ``P`` moved to ``L``) is answered in the cycle the block's beats are
+in the buffer or in the R register: the following blocks stream to fetch as they arrive, one
+block per cycle when the memory sends one beat per cycle (ftl).
+
+Line fill buffers
+~~~~~~~~~~~~~~~~~
+
+Four buffers (``Cfg.AxiMaxReads``), buffer ``e`` always using AXI ID ``e``. Each holds: state
+(free, issue, wait, done), kind (demand, prefetch, uncached), line address (block address for
+uncached), beat valid and beat error bits, the 256-bit line data, the critical block, and the
+flags *stale* (do not use, do not allocate) and *noalloc*.
+
+* A buffer is taken when ``L`` misses (demand), by a prefetch, or by an uncached fetch; a buffer
+  whose ID is quarantined by a timeout is not taken.
+* Issue: buffers in state issue present their request to the master, demand and uncached before
+  prefetch, then the lowest index; the master's AR FIFO takes it when not full.
+* Beats fill the buffer in arrival order from the critical beat on (WRAP order); responses of
+  different IDs may interleave in any order.
+* Lookup: ``L`` matches a buffer that is not stale, not uncached and holds its line; it then
+  waits on that buffer. A line is never in two live buffers, nor in a buffer and a way at once.
+* Allocation: a done buffer with all beats OKAY, not stale, not uncached, and ``ic_en`` = 1 reads
+  the tags of its set (priority 3), then writes in the next cycle the tag entry and the whole
+  264-bit data entry of one way: the way that already holds the line (no duplicate is made),
+  else the lowest invalid way (or a way with a tag parity error), else the pseudo-LRU victim. The
+  buffer is freed at the end of the write cycle; in that cycle it still answers ``L``, and from
+  the next cycle the line hits in the RAMs.
+* A done buffer that does not allocate (error beat, stale, cache disabled) is freed once no
+  request waits on it.
+* Allocation steals two cycles of the RAM port (requests granted then are replayed); a fill
+  never blocks a hit to another line otherwise.
+
+Prefetch
+~~~~~~~~
+
+When ``L`` takes a fill buffer for line X (demand miss) or is first served by a buffer for
+line X (the line is still arriving), the next line X+1 becomes the prefetch candidate, when it
+lies in AXI memory and ``ic_en`` = 1. The candidate's set is probed (tag read, priority 7, in a
+cycle where the port is free, typically while fetch waits for the fill); in the next cycle, if
+the line is in no way and no buffer, at least two buffers are free (one is always left for a
+demand miss) and a free buffer's ID is not quarantined, a prefetch buffer is taken: a WRAP burst
+of the line from its first beat (``ARADDR`` line-aligned). Otherwise the candidate is dropped. A
+flush drops a candidate not yet probed. A prefetched line is allocated like a demand line; a
+request that matches it while it fills waits on it (and makes X+2 the candidate). At most four
+reads are outstanding on the master (one per buffer).
+
+Redirect during a fill
+~~~~~~~~~~~~~~~~~~~~~~
+
+A flush drops ``L`` and ``P`` only. A fill in flight continues: its beats are written into its
+buffer and the line is allocated when complete. A new request after the redirect that misses
+another line takes another buffer and its burst starts while the first fill finishes; a request
+that hits the filling line waits on that buffer (it gets the beats as they arrive).
+
+Uncached fetch
+--------------
+
+A request to the AXI device region, or to AXI memory while ``ic_en`` = 0, is uncached: no lookup,
+no allocation, no prefetch. ``L`` takes a free buffer of kind uncached and reads the 64-bit block
+with single transfers (``ARLEN`` = 0, full-width beat): one transfer in ftl; two transfers in
+channel (the low word, then, after its response, the high word, both with the buffer's ID). The
+block is answered when its transfers are done; the buffer is freed then (or, after a flush, when
+the transfers are done). An uncached transfer is issued only while its request is in ``L`` and
+not flushed, so no uncached read is made for a request dropped before its issue. Fetch requests
+blocks sequentially and speculatively: code in the device region must tolerate reads of the
+blocks that follow a taken branch or a trap (the architecture makes no promise of non-speculative
+fetch).
+
+A request outside AXI memory and the AXI device region (the I-cache never sees ITCM addresses)
+is answered in ``L`` with ``err`` = 1, without a bus cycle: the instruction carries an access
+fault.
+
+Maintenance and enable
+----------------------
+
+Cache control comes from ``ib_csr_cache`` (``ib_cache_ctl_t``, :doc:`interfaces`); the status
+``ic_busy`` of ``ib_cache_sts_t`` is ``busy_o``.
+
+* Tag initialization: after reset the walk writes, one set per cycle from set 0, every way's tag
+  entry of the set invalid (all zero: valid 0, tag 0, parity 0) and the set's pseudo-LRU bits
+  zero: 256 cycles (ftl), 64 (channel). ``gnt_o`` is low and ``busy_o`` high until done.
+* Invalidate-all (``ic_inval_all``: ``mcachectl`` operation or FENCE.I): in the pulse cycle
+  ``gnt_o`` is low, every fill buffer becomes stale (it completes on the bus, answers no request
+  and does not allocate; an allocation write of that cycle is cancelled), the prefetch candidate
+  and a pending line invalidate are dropped; the walk then runs as after reset. A pulse during a
+  walk restarts it from set 0.
+* Line invalidate (``ic_inval_line`` with ``ic_inval_addr``, ``micinval``): in the pulse cycle
+  ``gnt_o`` is low and a fill buffer holding that line becomes stale. Then the probe reads the
+  set (priority 6), and in the next cycle the ways whose valid tag matches are written invalid
+  (priority 2). ``gnt_o`` is low and ``busy_o`` high from the pulse until the write is done
+  (three cycles without contention). During a walk it is dropped (the walk invalidates more).
+* Enable (``ic_en``, reset 1): read at the grant of each request. While 0 every AXI memory fetch
+  is uncached; lines in the ways stay as they are (software invalidates before re-enabling when
+  memory may have changed). A fill buffer that completes while ``ic_en`` = 0 does not allocate.
+
+Ordering: the CSR write or FENCE.I that pulses a maintenance operation commits and refetches
+(commit redirect). The pulse and the redirect come in the same cycle; the redirect target is not
+granted before the operation has finished, so no instruction after it is fetched from a line it
+invalidates. FENCE.I is sequenced by the LSU (store-buffer drain and D-cache clean first, as
+:doc:`interfaces` says).
+
+Errors
+------
+
+==================================  =================================  ===============  ===================================
+event                               fetch sees                         line             error event
+==================================  =================================  ===============  ===================================
+SLVERR or DECERR on a fill beat     ``err`` on every block that holds  not allocated    master: ``EKIND_BUS``,
+(demand or prefetch)                the beat, when it is fetched from                   ``ECLS_UNCORRECTED``, ``ESRC_AXI_I``
+                                    the buffer; blocks of OKAY beats
+                                    are delivered normally
+SLVERR or DECERR on an uncached     ``err`` on the block               (none)           master: as above
+transfer
+timeout of a transaction            ``err`` on every block whose beats not allocated    master: ``EKIND_TIMEOUT``,
+(``ib_axi_id_timeout`` expiry)      had not all arrived                                 ``ECLS_FATAL``, ``ESRC_AXI_I``
+tag parity error in any way of a    nothing: no response; the request  way(s) written   I-cache: ``EKIND_PARITY``,
+lookup                              is looked up again and refetched   invalid          ``ECLS_CORRECTED``, ``ESRC_ICACHE``
+data parity error in the selected   nothing: as above                  hit way written  I-cache: as above
+block of the hit way                                                   invalid
+fetch outside AXI memory and AXI    ``err``                            (none)           none (no bus cycle)
+device
+==================================  =================================  ===============  ===================================
+
+* An error reaches an instruction only through ``rsp_o.err`` on the block fetch uses; fetch
+  turns it into an instruction access fault at commit, so a wrong-path fetch never traps. Error
+  beats of blocks that fetch does not request (later beats, prefetches) only prevent the
+  allocation; a later fetch of the line misses and refetches it.
+* Parity recovery: in the lookup cycle the response is suppressed; in the next cycle the
+  invalidation write (priority 2) clears the erring ways' tag entries and the event is reported;
+  ``L`` is then replayed, misses and refills the line from memory. No instruction sees bad data.
+  A tag parity error is checked on every way (the valid bit itself may be the flipped bit); data
+  parity only on the selected block of the way that hits.
+* The I-cache event (``err_valid_o``, ``err_o``, ``err_lost_o``): ``src`` ``ESRC_ICACHE``,
+  ``kind`` ``EKIND_PARITY``, ``cls`` ``ECLS_CORRECTED``, ``requester`` ``EREQ_CORE_A``, ``addr``
+  the fetch block address, ``syndrome[2:0]`` the lowest erring way, ``syndrome[3]`` a tag parity
+  error, ``syndrome[4]`` a data parity error, ``syndrome[6:5]`` zero. One lookup per cycle, so at
+  most one event per cycle; ``err_lost_o`` is always zero.
+* Master events: ``addr`` the transaction's ``ARADDR``, ``syndrome[1:0]`` the first error
+  ``RRESP`` (zero for a timeout), ``syndrome[6:4]`` zero, ``syndrome[3:2]`` zero, ``requester``
+  ``EREQ_CORE_A``. One event per transaction (its first error beat, or its expiry). When two
+  events fall in one cycle the expiry is reported and ``err_lost_o`` is set.
+
+AXI4 instruction master
+-----------------------
+
+Channels AR and R only (read-only master). Ports of ``ib_axi_imaster`` (type parameters
+``ar_chan_t`` and ``r_chan_t``, from the ``ib_axi_typedef.svh`` macros in ``ib_top``):
+
+============================  ===  ===========================================================
+port                          dir  function
+============================  ===  ===========================================================
+``fill_valid_i/fill_req_i``   in   read request of a fill buffer (``ib_icache_pkg::ic_fill_req_t``:
+``fill_ready_o``              out  ID, address, length, burst, cache, user); ready = AR FIFO not
+                                   full (registered)
+``beat_valid_o/beat_o``       out  registered R beat (``ic_fill_beat_t``: ID, data, error, last),
+                                   the cycle after its handshake; late beats of a quarantined ID
+                                   and beats of an ID with nothing outstanding are not passed on
+``expire_o[15:0]``            out  registered: the transaction of this ID expired in the
+                                   previous cycle (complete it with an error)
+``quarantine_o[15:0]``        out  ID quarantined (do not issue it)
+``ar_valid_o/ar_o/ar_ready_i``  i/o  AXI AR (``ar_o`` from the FIFO head, registered)
+``r_valid_i/r_i/r_ready_o``   i/o  AXI R; ``r_ready_o`` is always 1 (every buffer has room
+                                   for its whole burst)
+``limit_i[31:0]``             in   timeout limit (``Cfg.AxiTimeoutReset`` in ``ib_top`` until
+                                   the fault collector drives it)
+``force_i``                   in   timeout injection (tied low in ``ib_top`` for now)
+``err_valid_o/err_o``         out  error event (bus error, timeout)
+``err_lost_o``                out  events lost in the cycle
+============================  ===  ===========================================================
+
+AR fields:
+
+==============  ==================================  ==================================
+field           cacheable fill (demand, prefetch)   uncached fetch
+==============  ==================================  ==================================
+``ARID``        fill buffer index (0 to 3)          fill buffer index
+``ARADDR``      critical block (demand), line       block address (channel: block, then
+                start (prefetch)                    block + 4)
+``ARLEN``       beats per line - 1 (3 ftl, 7        0
+                channel)
+``ARSIZE``      bus width (3 ftl, 2 channel)        bus width
+``ARBURST``     WRAP                                INCR
+``ARCACHE``     ``4'b1111`` (write-back, read and   AXI memory: ``4'b0011`` (normal
+                write allocate)                     non-cacheable bufferable); device:
+                                                    ``4'b0000`` (device non-bufferable)
+``ARPROT``      ``{1, 0, !user}``: instruction,     same
+                secure, privileged for an M-mode
+                fetch
+``ARLOCK``,     0                                   0
+``ARQOS``
+==============  ==================================  ==================================
+
+* Up to four reads outstanding, one per ID; responses of different IDs are accepted in any
+  order and interleaved (each buffer counts its own beats). A beat with ``RLAST`` ends the
+  transaction.
+* Timeout: ``ib_axi_id_timeout`` with the handshakes at the pins (AR handshake starts, every R
+  beat is progress, the beat with ``RLAST`` is done). At expiry the master passes
+  ``expire_o[id]`` to the I-cache in the next cycle (the buffer marks every missing beat as an
+  error and is done: a waiting request is answered with ``err``), raises the error event, and
+  the ID stays quarantined until the late transaction's ``RLAST``; its late beats are dropped.
+  A beat that handshakes in the cycle its counter expires is a normal response.
+* ``ARPROT[0]`` follows the AXI4 specification (1 = privileged): it is set for an M-mode fetch;
+  ``ib_imem_req_t.user`` is driven by the core from the current privilege.
+
+Arrays and RAM macros
+---------------------
+
+Per way one tag RAM and one data RAM, each an ``ib_ram_sp`` (one port, no write mask):
+
+===============  ===============  ===========================================================
+array            entry            layout
+===============  ===============  ===========================================================
+tag, way w       ``TagW + 2``     ``[TagW-1:0]`` tag, ``[TagW]`` valid, ``[TagW+1]`` even
+                 bits per set     parity over valid and tag (``^entry == 0`` when clean)
+data, way w      264 bits per     ``[32k+31:32k]`` 32-bit word ``k`` of the line (k = 0..7,
+                 set (whole line) little-endian: word k at line offset 4k), ``[256+k]`` even
+                                  parity of word k
+pseudo-LRU       ways - 1 bits    flops in ``ib_icache_maint`` (tree: ftl bit 0 selects the
+                 per set          pair, bits 1 and 2 the way in pair 0 and 1; channel one bit)
+===============  ===============  ===========================================================
+
+A whole line per data entry makes an allocation one write cycle. Mapping by the RAM wrappers
+(:doc:`common_cells`):
+
+========================  ======================  ==============================================
+array                     ftl                     channel
+========================  ======================  ==============================================
+tag (per way)             256 x 21:               64 x 23 = 1,472 bits: flops
+                          1 x fakeram7_256x32
+data (per way)            256 x 264:              64 x 264: 10 x fakeram7_64x28 (10 columns)
+                          5 x fakeram_256x64
+                          (5 columns)
+total                     24 macros               20 macros
+========================  ======================  ==============================================
+
+Hierarchical paths for bit flips by a testbench (``<ic>`` = ``ib_top.u_icache``, way ``w``,
+set ``s``):
+
+* ftl tag: ``<ic>.u_arrays.g_way[w].u_tag.g_macro.g_row[0].g_col[0].g_m.u_macro.mem[s]``, bits
+  ``[20:0]`` (``[31:21]`` padding);
+* ftl data: ``<ic>.u_arrays.g_way[w].u_data.g_macro.g_row[0].g_col[c].g_m.u_macro.mem[s]``,
+  column ``c`` = 0..4 holds entry bits ``[64c+63:64c]`` (column 4: parity bits in ``[7:0]``);
+* channel tag: ``<ic>.u_arrays.g_way[w].u_tag.g_flop.mem[s]``, bits ``[22:0]``;
+* channel data: ``<ic>.u_arrays.g_way[w].u_data.g_macro.g_row[0].g_col[c].g_m.u_macro.mem[s]``,
+  column ``c`` = 0..9 holds entry bits ``[28c+27:28c]``.
+
+Flipping one bit of a valid entry gives one parity error at its next lookup; the recovery of
+`Errors`_ follows. The fill buffers and the pseudo-LRU bits are flops without parity.
+
+Performance events
+------------------
+
+Two event bits of ``ib_perf_t`` (the core's performance counters, :doc:`csr`), driven by the
+I-cache through ``ib_core``:
+
+* ``icache_miss`` (bit 1): one cycle per demand miss (a cacheable request that takes a fill
+  buffer); uncached fetches and prefetches do not count.
+* ``icache_fill_wait`` (bit 14, selector 15): each cycle in which ``L`` holds a request that is
+  waiting for a fill buffer's beat, an uncached transfer, or a free fill buffer.
+
+Assertions
+----------
+
+At the end of the modules (``ifndef SYNTHESIS``): no request granted while busy; at most two
+requests in the I-cache and no request while two are held without a response; responses only
+for a held request; at most one way hits; a line in at most one live fill buffer; a fill beat
+only for a buffer in state wait, never beyond its burst, ``RLAST`` exactly on the last beat;
+allocation writes only from a done, clean buffer; one RAM action per cycle; the walk index
+within the sets; an ID issued only when free and not quarantined; control signals known.
