@@ -278,24 +278,29 @@ invalidates. FENCE.I is sequenced by the LSU (store-buffer drain and D-cache cle
 Errors
 ------
 
-==================================  =================================  ===============  ===================================
-event                               fetch sees                         line             error event
-==================================  =================================  ===============  ===================================
-SLVERR or DECERR on a fill beat     ``err`` on every block that holds  not allocated    master: ``EKIND_BUS``,
-(demand or prefetch)                the beat, when it is fetched from                   ``ECLS_UNCORRECTED``, ``ESRC_AXI_I``
-                                    the buffer; blocks of OKAY beats
-                                    are delivered normally
-SLVERR or DECERR on an uncached     ``err`` on the block               (none)           master: as above
-transfer
-timeout of a transaction            ``err`` on every block whose beats not allocated    master: ``EKIND_TIMEOUT``,
-(``ib_axi_id_timeout`` expiry)      had not all arrived                                 ``ECLS_FATAL``, ``ESRC_AXI_I``
-tag parity error in any way of a    nothing: no response; the request  way(s) written   I-cache: ``EKIND_PARITY``,
-lookup                              is looked up again and refetched   invalid          ``ECLS_CORRECTED``, ``ESRC_ICACHE``
-data parity error in the selected   nothing: as above                  hit way written  I-cache: as above
-block of the hit way                                                   invalid
-fetch outside AXI memory and AXI    ``err``                            (none)           none (no bus cycle)
-device
-==================================  =================================  ===============  ===================================
+=========================  ===============================  =============  =====================
+event                      fetch sees                       line           error event
+=========================  ===============================  =============  =====================
+SLVERR or DECERR on a      ``err`` on every block that      not allocated  master: bus error
+fill beat (demand or       holds the beat, when fetched
+prefetch)                  from the buffer; blocks of OKAY
+                           beats are delivered normally
+SLVERR or DECERR on an     ``err`` on the block             (none)         master: bus error
+uncached transfer
+timeout of a transaction   ``err`` on every block whose     not allocated  master: timeout
+                           beats had not all arrived
+tag parity error in any    no response; the request is      erring ways    I-cache: parity
+way of a lookup            looked up again and refetched    invalidated
+data parity error in the   no response, as above            hit way        I-cache: parity
+selected block of the hit                                   invalidated
+way
+fetch outside AXI memory   ``err``                          (none)         none (no bus cycle)
+and the AXI device region
+=========================  ===============================  =============  =====================
+
+Event fields: bus error ``EKIND_BUS``, ``ECLS_UNCORRECTED``, ``ESRC_AXI_I``; timeout
+``EKIND_TIMEOUT``, ``ECLS_FATAL``, ``ESRC_AXI_I``; parity ``EKIND_PARITY``, ``ECLS_CORRECTED``,
+``ESRC_ICACHE``.
 
 * An error reaches an instruction only through ``rsp_o.err`` on the block fetch uses; fetch
   turns it into an instruction access fault at commit, so a wrong-path fetch never traps. Error
