@@ -327,27 +327,30 @@ AXI4 instruction master
 Channels AR and R only (read-only master). Ports of ``ib_axi_imaster`` (type parameters
 ``ar_chan_t`` and ``r_chan_t``, from the ``ib_axi_typedef.svh`` macros in ``ib_top``):
 
-============================  ===  ===========================================================
-port                          dir  function
-============================  ===  ===========================================================
-``fill_valid_i/fill_req_i``   in   read request of a fill buffer (``ib_icache_pkg::ic_fill_req_t``:
-``fill_ready_o``              out  ID, address, length, burst, cache, user); ready = AR FIFO not
-                                   full (registered)
-``beat_valid_o/beat_o``       out  registered R beat (``ic_fill_beat_t``: ID, data, error, last),
-                                   the cycle after its handshake; late beats of a quarantined ID
-                                   and beats of an ID with nothing outstanding are not passed on
-``expire_o[15:0]``            out  registered: the transaction of this ID expired in the
-                                   previous cycle (complete it with an error)
-``quarantine_o[15:0]``        out  ID quarantined (do not issue it)
-``ar_valid_o/ar_o/ar_ready_i``  i/o  AXI AR (``ar_o`` from the FIFO head, registered)
-``r_valid_i/r_i/r_ready_o``   i/o  AXI R; ``r_ready_o`` is always 1 (every buffer has room
-                                   for its whole burst)
-``limit_i[31:0]``             in   timeout limit (``Cfg.AxiTimeoutReset`` in ``ib_top`` until
-                                   the fault collector drives it)
-``force_i``                   in   timeout injection (tied low in ``ib_top`` for now)
-``err_valid_o/err_o``         out  error event (bus error, timeout)
-``err_lost_o``                out  events lost in the cycle
-============================  ===  ===========================================================
+=================================  ===  ====================================================
+port                               dir  function
+=================================  ===  ====================================================
+``fill_valid_i``, ``fill_req_i``   in   read request of a fill buffer
+                                        (``ib_icache_pkg::ic_fill_req_t``: ID, address,
+                                        length, burst, cache, user)
+``fill_ready_o``                   out  AR FIFO not full (registered)
+``beat_valid_o``, ``beat_o``       out  registered R beat (``ic_fill_beat_t``: ID, data,
+                                        error, last), the cycle after its handshake; late
+                                        beats of a quarantined ID and beats of an ID with
+                                        nothing outstanding are not passed on
+``expire_o[15:0]``                 out  registered: the transaction of this ID expired in
+                                        the previous cycle (complete it with an error)
+``quarantine_o[15:0]``             out  ID quarantined (do not issue it)
+``ar_valid_o``, ``ar_o``,          i/o  AXI AR (``ar_o`` from the FIFO head, registered)
+``ar_ready_i``
+``r_valid_i``, ``r_i``,            i/o  AXI R; ``r_ready_o`` is always 1 (every buffer has
+``r_ready_o``                           room for its whole burst)
+``limit_i[31:0]``                  in   timeout limit (``Cfg.AxiTimeoutReset`` in
+                                        ``ib_top`` until the fault collector drives it)
+``force_i``                        in   timeout injection (tied low in ``ib_top`` for now)
+``err_valid_o``, ``err_o``         out  error event (bus error, timeout)
+``err_lost_o``                     out  events lost in the cycle
+=================================  ===  ====================================================
 
 AR fields:
 
@@ -388,17 +391,18 @@ Arrays and RAM macros
 
 Per way one tag RAM and one data RAM, each an ``ib_ram_sp`` (one port, no write mask):
 
-===============  ===============  ===========================================================
-array            entry            layout
-===============  ===============  ===========================================================
-tag, way w       ``TagW + 2``     ``[TagW-1:0]`` tag, ``[TagW]`` valid, ``[TagW+1]`` even
-                 bits per set     parity over valid and tag (``^entry == 0`` when clean)
-data, way w      264 bits per     ``[32k+31:32k]`` 32-bit word ``k`` of the line (k = 0..7,
-                 set (whole line) little-endian: word k at line offset 4k), ``[256+k]`` even
-                                  parity of word k
-pseudo-LRU       ways - 1 bits    flops in ``ib_icache_maint`` (tree: ftl bit 0 selects the
-                 per set          pair, bits 1 and 2 the way in pair 0 and 1; channel one bit)
-===============  ===============  ===========================================================
+===============  ==================  ========================================================
+array            entry               layout
+===============  ==================  ========================================================
+tag, way w       ``TagW + 2`` bits   ``[TagW-1:0]`` tag, ``[TagW]`` valid, ``[TagW+1]`` even
+                 per set             parity over valid and tag (``^entry == 0`` when clean)
+data, way w      264 bits per set    ``[32k+31:32k]`` 32-bit word ``k`` of the line (k = 0..7,
+                 (whole line)        word k at line offset 4k), ``[256+k]`` even parity of
+                                     word k
+pseudo-LRU       ways - 1 bits per   flops in ``ib_icache_maint`` (tree: ftl bit 0 selects
+                 set                 the pair, bits 1 and 2 the way in pair 0 and 1; channel
+                                     one bit)
+===============  ==================  ========================================================
 
 A whole line per data entry makes an allocation one write cycle. Mapping by the RAM wrappers
 (:doc:`common_cells`):
