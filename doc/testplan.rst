@@ -3,7 +3,8 @@ Test plan
 
 Every feature of the requirements with the tests that check it and their cover points. Tests
 named ``prog:<name>`` run the program ``dv/tests/cases/<name>`` under the reference-model
-scoreboard; the other tests are classes in ``dv/tests`` (see :doc:`verification`). All
+scoreboard; the prefix ``axi-`` runs a test with its program built for the AXI-memory layout
+(code fetched through the I-cache); the other tests are classes in ``dv/tests`` (see :doc:`verification`). All
 top-level tests run in both configurations unless noted; ``make test-top`` runs them. Status:
 **run** (the test exists and runs in ``make test-top``; see :doc:`known_issues` for those that
 fail), **not built** (the RTL of the feature is not built yet; the test is planned), **planned**
@@ -111,10 +112,15 @@ Interfaces
        before it); two timeouts and two dropped responses on the monitor; expiry-cycle responses
        without error; fault causes and addresses; fault retired within 16 cycles of the expiry
      - run (the NMI of the fault collector: not built)
-   * - AXI4 instruction and data masters: bursts, four outstanding reads, SLVERR, DECERR
-     - agents self-test (``ib_agent_tb``); top-level tests with the caches
-     - ``ib_axi_sva`` on ``m_axi_i`` and ``m_axi_d`` (idle today: checked for no request)
-     - not built (caches); agents run
+   * - AXI4 instruction master: WRAP fills and single transfers, four outstanding reads with
+       their own IDs, responses reordered by ID, SLVERR, DECERR, per-ID timeout with quarantine
+     - every ``axi-*`` test; ``axi-ic_err``, ``axi-ic_timeout``
+     - ``ib_axi_sva`` and ``ib_ifetch_monitor`` on ``m_axi_i``
+     - run
+   * - AXI4 data master: bursts, four outstanding reads, SLVERR, DECERR
+     - agents self-test (``ib_agent_tb``); top-level tests with the D-cache
+     - ``ib_axi_sva`` on ``m_axi_d`` (idle today: checked for no request)
+     - not built (D-cache); agents run
    * - APB4 debug port
      - ``idle`` (every access completes with PSLVERR while the debug unit is not built)
      - ``ib_apb_sva``
@@ -204,9 +210,60 @@ Units
      - ``pmp``
      - model with PMP
      - not built
-   * - I-cache, D-cache (refill, write-back, maintenance operations, parity and SECDED)
+   * - I-cache: programs from AXI memory (hits with the ITCM's timing, critical-word-first
+       WRAP fills streaming to fetch, next-line prefetch, fills under hits, up to four reads
+       with reordered responses), memory model at random latency with reordering and beat gaps
+     - ``axi-prog:c_mix``, ``axi-prog:ftl_kernel`` (``ftl-axi`` / ``channel-axi`` layouts),
+       ``axi-ftl_ipc``, ``axi-branch_perf``, every ``axi-ic_*`` test
+     - model scoreboard on every instruction; ``ib_ifetch_monitor`` on every read (region,
+       burst, length, size, ARCACHE, ARPROT, one read per ID, IDs of the fill buffers, no
+       response without a read); ``ib_axi_sva`` on ``m_axi_i``; Spike comparison of c_mix and
+       ftl_kernel from AXI memory
+     - run
+   * - I-cache maintenance: FENCE.I, invalidate-all (``mcachectl`` operation 1), line
+       invalidate (``micinval``), disable and re-enable; fetch ordered behind each
+     - ``axi-ic_maint`` (program ``ic_maint``: the test rewrites the code in memory on the
+       program's requests)
+     - every call runs the rewritten code (model); five rewrites; single transfers while
+       disabled
+     - run
+   * - I-cache capacity and conflict evictions (code larger than the cache; ways + 1 lines of
+       one set)
+     - ``axi-ic_evict`` (program ``ic_evict``)
+     - line reads per phase: second pass >= block lines - cache lines, no read of ways warm
+       lines of one set, >= 16 reads in 16 rounds over ways + 1 lines
+     - run
+   * - Uncached fetch from the AXI device region (single transfers, no allocation)
+     - ``axi-ic_uncached`` (program ``ic_uncached``: 32-bit and compressed code, a 32-bit
+       instruction across two blocks, a loop)
+     - every read a device single (ARCACHE 0000); at least calls x (function + iterations x
+       loop) / bus width transfers
+     - run
+   * - Fetch bus errors: SLVERR and DECERR on the critical beat, a later beat, a prefetch and a
+       wrong-path fetch; a line with an error beat not allocated
+     - ``axi-ic_err`` (program ``ic_err``; per-beat error windows with random data)
+     - instruction access faults (cause, mtval) only where the newest beat of the block
+       answered an error (scoreboard with ``ib_ifetch_monitor.fault_ok``), exactly three;
+       every window answered an error beat; every function runs its real code after the
+       windows are removed
+     - run
+   * - I-cache tag and data parity: invalidate and refetch, no visible effect, corrected event
+     - ``axi-ic_parity`` (program ``ic_parity``; bits flipped through ``ib_icache_bd_if``:
+       tag bit, valid bit, data bit, data parity bit)
+     - model scoreboard; one event per flip (source, kind, class, block address, way, tag or
+       data flag); the line read again
+     - run
+   * - Miss latency to the first instruction at a fixed memory latency
+     - ``axi-ic_lat`` (program ``ic_lat``)
+     - printed; fetch-port grant to response against the specification's t + 4 + m (ftl)
+     - run
+   * - I-cache reset under fetch traffic
+     - ``axi-ic_reset`` (program ``c_mix``, three resets with reads outstanding)
+     - the fourth run completes under the scoreboard; ``ib_ifetch_monitor``
+     - run
+   * - D-cache (refill, write-back, maintenance operations, SECDED)
      - cache tests
-     - AXI masters under ``ib_axi_sva``
+     - AXI data master under ``ib_axi_sva``
      - not built
    * - TCM controller: SECDED encoding, banking, arbitration, read-modify-write, starvation
        counter
@@ -240,7 +297,7 @@ Verification and sign-off requirements
      - run
    * - Reset under traffic
      - ``reset_traffic`` (core reset during a random program and random DMA traffic, with
-       bursts queued across the reset)
+       bursts queued across the reset); ``axi-ic_reset`` (line fills outstanding)
      - program and DMA complete under both scoreboards
      - run
    * - Backpressure and errors
@@ -252,7 +309,8 @@ Verification and sign-off requirements
      - model scoreboard; all covergroups
      - run
    * - ISA simulator commit-trace comparison
-     - ``test-top-spike``: every program except ``periph`` and ``impl_faults`` (ftl images)
+     - ``test-top-spike``: every program except ``periph`` and ``impl_faults`` (ftl images);
+       c_mix and ftl_kernel with their code in AXI memory (``ftl-axi`` images)
      - ``ib_spike_cmp.py``
      - run
    * - Core loads racing DMA writes into the DTCM
@@ -266,8 +324,11 @@ Verification and sign-off requirements
    * - Corner case: a late response arriving in the same cycle its timeout fires
      - ``periph_timeout`` (peripheral port: response in the expiry cycle, and one cycle after);
        AXI masters: ``axi_timeout``
-     - normal response in the expiry cycle, access fault one cycle later
-     - run (peripheral port); not built (AXI timeouts)
+     - normal response in the expiry cycle, access fault one cycle later; instruction
+       master: ``axi-ic_timeout`` (first beat in the expiry cycle: normal; one cycle later:
+       fault, late response dropped; 3000 cycles later: fault, retry on another ID while the
+       expired one is quarantined), the expiry modelled by ``ib_ifetch_monitor``
+     - run (peripheral port, instruction master); not built (data master)
    * - Corner cases: interrupt while the older instruction of a pair faults and the younger is
        a store; dirty eviction racing a clean-by-address; double-bit error on a wrong-path
        fetch

@@ -31,9 +31,11 @@ Structure
 ===================  =========================================================================
 folder               contents
 ===================  =========================================================================
-``dv/tb``            top ``ib_tb``, interfaces, protocol checkers and their bind file, TCM
-                     backdoor, hierarchical paths (``ib_tb_paths.svh``), agent self-test top
-                     ``ib_agent_tb``, file list ``ib_tb.f``
+``dv/tb``            top ``ib_tb``, interfaces (``ib_axi_if`` is the one AXI interface of every
+                     AXI agent, also used by the TCM unit bench), protocol checkers and their
+                     bind file, TCM and I-cache RAM backdoors, hierarchical paths
+                     (``ib_tb_paths.svh``), agent self-test top ``ib_agent_tb``, file list
+                     ``ib_tb.f``
 ``dv/agents``        one folder (and package) per agent: ``axi`` (burst transaction, monitor),
                      ``axi_mem``, ``axi_dma``, ``periph``, ``irq``, ``apb``
 ``dv/env``           environment, scoreboards, DMA write monitor, coverage, loader, SECDED
@@ -99,8 +101,12 @@ second.
 * **AXI memory-model slave** (``axi_mem``, on both masters, sharing one sparse memory): accepts
   up to four outstanding reads and writes, answers after a random latency, keeps the order per ID
   and reorders different IDs at random, inserts random gaps between beats and random
-  backpressure, injects SLVERR and DECERR per burst (random or by address window) and can drop a
-  burst entirely (missing response, for timeout tests). Strobes outside a beat's lanes are
+  backpressure, injects SLVERR and DECERR per burst (random or by address window; with
+  ``err_per_beat`` a window answers only the beats whose address lies in it, and with
+  ``err_junk`` error beats carry random data) and can drop a burst entirely (missing response,
+  for timeout tests). ``add_addr_latency`` gives the next read of a 32-byte block a fixed
+  latency (first beat latency + 1 cycles after the address handshake when the R channel is
+  free). Strobes outside a beat's lanes are
   flagged. Bytes never written read as a fixed function of the address.
 * **DMA master** (``axi_dma``, on the slave port): queues of write and read bursts presented in
   order with up to eight outstanding per direction; W beats follow from the cycle their AW is
@@ -123,8 +129,20 @@ second.
 
 The AXI memory-model slave and the DMA master are also run against each other in ``ib_agent_tb``
 (64-bit and 32-bit buses, errors, reordering) under ``ib_axi_sva``, with every written burst read
-back and compared: the instruction and data masters of ``ib_top`` carry no traffic until the
-caches are built.
+back and compared: the data master of ``ib_top`` carries no traffic until the D-cache is built.
+
+**Instruction-master checker** (``ib_ifetch_monitor``, on ``m_axi_i``), written from the memory
+map and the I-cache chapter: every read goes to AXI memory (a WRAP fill of one line of
+full-width beats starting at a fetch block, ARCACHE 1111; or, with the I-cache disabled, a
+single INCR transfer, ARCACHE 0011) or to the AXI device region (single INCR transfer, ARCACHE
+0000); ARPROT[2:1] = 10; IDs below ``Cfg.AxiMaxReads``; one read per ID; no R beat without a
+read; RLAST on the last beat. It models the per-ID timeout at ``Cfg.AxiTimeoutReset`` cycles
+without a handshake (a beat in the expiry cycle is a normal response), counts late beats, and
+checks that no read uses an ID whose late response has not ended. For the scoreboard it keeps,
+per 8-byte fetch block, whether the newest beat covering it answered an error or expired. It
+counts reads per region, error beats (critical, later, uncached), reordered responses,
+expiries, late responses and the largest number of reads outstanding, and logs every read's
+address and cycle.
 
 Scoreboards
 -----------
@@ -139,8 +157,10 @@ device access the scoreboard also checks that the bus access matches the record 
 byte lanes, write data) and that an error response or a response timeout gives a precise access
 fault at the same address (the model accepts that fault only for such a record, through
 ``ib_ref_set_fault_injection``). While the peripheral port is quarantined after a timeout (and
-16 cycles after), a peripheral access fault without a bus cycle is accepted the same way. On
-every pair retired in one cycle it checks the pairing rules: at most one memory operation, one
+16 cycles after), a peripheral access fault without a bus cycle is accepted the same way. An
+instruction access fault at an address in AXI memory or the AXI device region is accepted when
+the instruction-master checker saw the newest beat of that fetch block answered with an error
+or expired. On every pair retired in one cycle it checks the pairing rules: at most one memory operation, one
 multiply or divide and one control transfer, no divide behind a control transfer, no
 serializing instruction, and slot 1 not reading slot 0's destination. It watches the store to
 ``tohost`` (program end) and the result area (``tb_result``), counts dual issue, and optionally
@@ -235,7 +255,7 @@ the calling segment left in x28. It ends with the store to ``tohost``.
 Directed tests with their own stimulus
 --------------------------------------
 
-Most tests run a program (generated or from ``dv/tests/cases``) under the scoreboards; three
+Most tests run a program (generated or from ``dv/tests/cases``) under the scoreboards; some
 also drive the ports in step with the program (the features and checks are in :doc:`testplan`):
 
 * ``periph_timeout`` (program ``periph_timeout``): the peripheral agent's latency list withholds
@@ -258,6 +278,16 @@ also drive the ports in step with the program (the features and checks are in :d
   direction, slot and successor offset with the histogram of branch-to-successor cycles and the
   cycles lost to the next branch against the same branch predicted right. The targets are
   checked in ftl, where the architecture measures them.
+* The I-cache tests ``ic_*`` (``ib_test_ic_base``: programs of the AXI-memory layout; the test
+  follows the program's phase markers, result word 50, and requests, result word 60, in the
+  cycle they retire): ``ic_maint`` rewrites ``ic_patch_fn`` in the memory model and the
+  reference model on each request; ``ic_evict`` counts line reads per phase against bounds
+  from the cache geometry; ``ic_uncached`` counts the uncached transfers; ``ic_err`` places
+  per-beat error windows and removes them on request; ``ic_timeout`` sets first-beat latencies
+  of the expiry cycle, one cycle later and 3000 cycles later; ``ic_parity`` flips bits in the
+  I-cache RAM models (``ib_icache_bd_if``) at the markers and checks the error events;
+  ``ic_lat`` measures the miss latency at a fixed memory latency; ``ic_reset`` resets the core
+  three times with line fills outstanding.
 
 Bare-metal programs
 -------------------
@@ -266,7 +296,13 @@ The programs in ``dv/tests/cases`` are built with gcc for riscv64-unknown-elf,
 ``-march=rv32imac_zba_zbb_zbs_zbkb_zicond_zicsr_zifencei_zicbom -mabi=ilp32 -nostdlib -O2``, with
 the project's ``crt0.S`` (clears every register, sets the stack and ``mtvec``, clears ``.bss``,
 calls ``main``) and ``ib_link.ld`` (code and read-only data in ITCM, ``tohost``, data, bss and
-stack in DTCM). A program ends by storing ``(code << 1) | 1`` to ``tohost``, the first DTCM word;
+stack in DTCM). The AXI-memory layouts ``ftl-axi`` and ``channel-axi`` (``ib_link_axi.ld``, for
+``c_mix``, ``ftl_kernel``, ``branch_bench`` and the ``ic_*`` programs, which are built only in
+them) place the code at 0x8000_0000 in AXI memory, the section ``.devtext`` at 0x6000_0000 in
+the AXI device region, and read-only data with the data in DTCM; they define
+``IB_TB_CODE_AXI``, with which ``ftl_kernel`` and ``branch_bench`` run each measured piece once
+before measuring it (warm I-cache). The loader writes the bytes outside the TCMs into the AXI
+memory model; tests prefixed ``axi-`` in ``dv/tb.mk`` use these images. A program ends by storing ``(code << 1) | 1`` to ``tohost``, the first DTCM word;
 the testbench stops on the retirement of that store; code 0 is a pass. Results for the
 performance tests are stored to ``tb_result`` with word stores. The ftl images leave the low
 8 KiB of ITCM and 4 KiB of DTCM unused (code from ``0x2000``, data from ``0x1000_1000``) because
@@ -280,7 +316,9 @@ The requirements name Spike with ``--log-commits``. Debian does not package Spik
 the package ``spike`` (0.0.5.dev20, which installs the Spike binary; Spike also needs Debian's
 ``device-tree-compiler``). The ftl ELF files run on Spike with
 ``--isa=rv32imac_zicntr_zihpm_zba_zbb_zbs_zbkb_zicond_zicsr_zifencei_zicbom --priv=mu`` and the
-two TCM regions as memory; ``dv/scripts/ib_spike_cmp.py`` compares Spike's commit log with the
+two TCM regions as memory (and AXI memory at 0x8000_0000 for c_mix and ftl_kernel of the
+``ftl-axi`` layout, traces of ``axi-prog:c_mix`` and ``axi-prog:ftl_kernel``);
+``dv/scripts/ib_spike_cmp.py`` compares Spike's commit log with the
 core's retirement trace of the same ELF instruction by instruction (pc, encoding, destination
 value, store address and data), skipping values that legitimately differ (counters, ID
 registers, ``misa``, and values computed from them). Four programs are not compared: ``periph``

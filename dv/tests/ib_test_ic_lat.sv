@@ -6,14 +6,19 @@
 // lat_fn's first instruction; from the instruction master, the address handshake and the first
 // beat of the fill of the measured miss. Printed:
 //   miss: <cycles> (hit: <cycles>), of which AR +a, first beat +b after the call's retirement.
-// There is no requirement figure for it; the test checks that the four runs were seen, that the
-// measured miss read lat_fn's line and that a miss costs more than a hit.
+// It also takes, on the core's fetch port, the grant of lat_fn's block (cycle t) and the response
+// (the specification gives t + 4 + m in ftl, m the cycles from the address handshake to the first
+// beat). There is no requirement figure for it; the test checks that the four runs were seen,
+// that the measured miss read lat_fn's line, the first-beat latency, the specification's t + 4 +
+// m (ftl) and that a miss costs more than a hit.
 class ib_test_ic_lat extends ib_test_ic_base;
 
   localparam int unsigned MemLat = 20;
 
   longint unsigned t_call [$];
   longint unsigned t_first[$];
+  longint unsigned t_grant[$];  // grants of lat_fn's block on the fetch port
+  longint unsigned t_rsp  [$];  // fetch-port responses after the first grant of it
 
   function new(ib_tb_vifs vifs);
     super.new("ic_lat", "ic_lat", vifs);
@@ -28,6 +33,11 @@ class ib_test_ic_lat extends ib_test_ic_base;
   endfunction
 
   function void on_cycle();
+    bit [31:0] blk = sym("lat_fn") & ~32'h7;
+    if (vifs.probe.imem_valid === 1'b1 && vifs.probe.imem_gnt === 1'b1 &&
+        vifs.probe.imem_addr == blk)
+      t_grant.push_back(cycle());
+    if (vifs.probe.imem_rvalid === 1'b1 && t_grant.size() != 0) t_rsp.push_back(cycle());
     for (int s = 0; s < 2; s++) begin
       ib_pkg::ib_retire_t r = vifs.probe.retire[s];
       if (r.kind == ib_pkg::RET_INSN && r.pc == sym("lat_call")) t_call.push_back(cycle());
