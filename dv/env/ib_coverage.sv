@@ -14,6 +14,11 @@
 //               mispredict), per slot
 //  - cg_trap:   synchronous exception cause and slot (ECALL and EBREAK issue alone: slot 0)
 //  - cg_rvc:    compressed or not x slot
+//  - cg_ifetch: events of the AXI instruction master (ib_ifetch_monitor): line fill, uncached
+//               transfer from the device region and from AXI memory (I-cache disabled), error
+//               on the critical and on a later beat, a response overtaking an older read, two
+//               or more reads outstanding, expiry, first beat in the expiry cycle, late
+//               response ended
 class ib_coverage;
 
   typedef enum int {
@@ -135,6 +140,37 @@ class ib_coverage;
     }
   endgroup
 
+  // Instruction-master event (ib_ifetch_monitor), one of IF_* below.
+  int ifetch_ev;
+
+  typedef enum int {
+    IF_FILL         = 0,
+    IF_UNC_DEV      = 1,
+    IF_UNC_MEM      = 2,
+    IF_ERR_CRIT     = 3,
+    IF_ERR_LATER    = 4,
+    IF_REORDER      = 5,
+    IF_OUTSTANDING2 = 6,
+    IF_EXPIRY       = 7,
+    IF_EXPIRY_BEAT  = 8,
+    IF_LATE_DONE    = 9
+  } ifetch_ev_e;
+
+  covergroup cg_ifetch;
+    cp_ev: coverpoint ifetch_ev {
+      bins fill = {IF_FILL};
+      bins uncached_dev = {IF_UNC_DEV};
+      bins uncached_mem = {IF_UNC_MEM};
+      bins err_crit = {IF_ERR_CRIT};
+      bins err_later = {IF_ERR_LATER};
+      bins reorder = {IF_REORDER};
+      bins outstanding2 = {IF_OUTSTANDING2};
+      bins expiry = {IF_EXPIRY};
+      bins expiry_beat = {IF_EXPIRY_BEAT};
+      bins late_done = {IF_LATE_DONE};
+    }
+  endgroup
+
   covergroup cg_rvc;
     cp_rvc: coverpoint rvc {bins r[] = {[0 : 1]};}
     cp_slot: coverpoint slot {bins s[] = {[0 : 1]};}
@@ -166,6 +202,18 @@ class ib_coverage;
     cg_branch = new();
     cg_trap   = new();
     cg_rvc    = new();
+  endfunction
+
+  // cg_ifetch is created (and reported) once the environment connects the instruction-master
+  // checker to it.
+  function void use_ifetch();
+    cg_ifetch = new();
+  endfunction
+
+  function void sample_ifetch(ifetch_ev_e e);
+    if (cg_ifetch == null) return;
+    ifetch_ev = e;
+    cg_ifetch.sample();
   endfunction
 
   function void reset();

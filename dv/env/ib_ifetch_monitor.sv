@@ -61,6 +61,7 @@ class ib_ifetch_monitor;
   bit [31:0] ar_addr_log[$];  // address of every read, in order
   longint unsigned ar_cycle_log[$];  // and the cycle of its address handshake
   bit keep;
+  ib_coverage cov;  // cg_ifetch, when set
 
   local rd_t out[16];
   local bit busy[16];
@@ -83,6 +84,10 @@ class ib_ifetch_monitor;
       fail_msg = {"m_axi_i: ", msg};
       $display("[%0d] ifetch monitor: %s", cycle, msg);
     end
+  endfunction
+
+  local function void cover_ev(ib_coverage::ifetch_ev_e e);
+    if (cov != null) cov.sample_ifetch(e);
   endfunction
 
   // An instruction access fault at addr is explained by the bus: the newest beat covering its
@@ -216,6 +221,9 @@ class ib_ifetch_monitor;
     if (r.device) n_ar_dev++;
     else n_ar_mem++;
     if (!r.device && r.len == 0) n_ar_single++;
+    cover_ev(
+        r.device ? ib_coverage::IF_UNC_DEV :
+             r.len == 0 ? ib_coverage::IF_UNC_MEM : ib_coverage::IF_FILL);
     ar_addr_log.push_back(r.addr);
     ar_cycle_log.push_back(cycle);
     if (verbose) begin
@@ -225,6 +233,7 @@ class ib_ifetch_monitor;
     out[r.id]  = r;
     busy[r.id] = 1'b1;
     if (outstanding() > max_outstanding) max_outstanding = outstanding();
+    if (outstanding() >= 2) cover_ev(ib_coverage::IF_OUTSTANDING2);
   endfunction
 
   local function void on_r();
@@ -244,10 +253,14 @@ class ib_ifetch_monitor;
           if (i != id && busy[i] && !out[i].expired && out[i].beat == 0 && out[i].seq < out[id].seq)
             begin
             n_reordered++;
+            cover_ev(ib_coverage::IF_REORDER);
             break;
           end
         end
-        if (limit != 0 && cycle - out[id].t_progress == limit) n_expiry_cycle_beats++;
+        if (limit != 0 && cycle - out[id].t_progress == limit) begin
+          n_expiry_cycle_beats++;
+          cover_ev(ib_coverage::IF_EXPIRY_BEAT);
+        end
       end
       if (err) begin
         ib_axi_pkg::ib_axi_txn t = new();
@@ -259,6 +272,9 @@ class ib_ifetch_monitor;
         if (out[id].device) n_err_dev++;
         else if (out[id].beat == 0) n_err_crit++;
         else n_err_later++;
+        if (!out[id].device) begin
+          cover_ev(out[id].beat == 0 ? ib_coverage::IF_ERR_CRIT : ib_coverage::IF_ERR_LATER);
+        end
       end
       mark(out[id], out[id].beat, err);
     end
@@ -276,6 +292,7 @@ class ib_ifetch_monitor;
       if (out[id].expired) begin
         n_late_done++;
         quarantined[id] = 1'b0;
+        cover_ev(ib_coverage::IF_LATE_DONE);
       end else if (keep) begin
         done_q.push_back(out[id]);
       end
@@ -293,6 +310,7 @@ class ib_ifetch_monitor;
         quarantined[i] = 1'b1;
         n_expired++;
         mark_all(out[i], 1'b1);
+        cover_ev(ib_coverage::IF_EXPIRY);
         if (verbose) begin
           $display("[%0d] m_axi_i: read id %0d addr %h expired", cycle, i, out[i].addr);
         end
