@@ -4,6 +4,7 @@ rtl/pkg/ib_pkg.sv
 -f rtl/common.f
 -f rtl/tcm.f
 -f rtl/core.f
+-f rtl/icache.f
 rtl/top/ib_dev_bridge.sv
 rtl/top/ib_local_regs.sv
 rtl/top/ib_top.sv

@@ -78,7 +78,12 @@ module ib_core
     output logic                 mret_o,            // an MRET committed
     // Cache control (mcachectl, micinval, FENCE.I) and status
     output ib_cache_ctl_t        cache_ctl_o,
-    input  ib_cache_sts_t        cache_sts_i
+    input  ib_cache_sts_t        cache_sts_i,
+    // Fetch port flush (redirect or repair: unanswered requests are abandoned)
+    output logic                 imem_flush_o,
+    // I-cache performance events
+    input  logic                 ic_miss_i,         // a demand miss took a fill buffer
+    input  logic                 ic_fill_wait_i     // fetch waits for a fill
 );
 
   // ---------------------------------------------------------------------------------------------
@@ -105,6 +110,7 @@ module ib_core
   ib_finstr_t [1:0] fe_instr;
   logic       [1:0] de_take;
   logic             perf_icache_miss;
+  imem_req_t        fetch_imem_req;  // fetch request before the privilege is added
 
   ib_fetch #(
       .Cfg       (Cfg),
@@ -124,10 +130,11 @@ module ib_core
       .bp_update_valid_i      (bp_update_valid),
       .bp_update_i            (bp_update),
       .imem_valid_o           (imem_valid_o),
-      .imem_req_o             (imem_req_o),
+      .imem_req_o             (fetch_imem_req),
       .imem_gnt_i             (imem_gnt_i),
       .imem_rsp_valid_i       (imem_rsp_valid_i),
       .imem_rsp_i             (imem_rsp_i),
+      .imem_flush_o           (imem_flush_o),
       .fe_valid_o             (fe_valid),
       .fe_instr_o             (fe_instr),
       .de_take_i              (de_take),
@@ -507,7 +514,7 @@ module ib_core
   always_comb begin
     perf                 = '0;
     perf.cycle           = 1'b1;
-    perf.icache_miss     = perf_icache_miss;
+    perf.icache_miss     = perf_icache_miss || ic_miss_i;
     perf.dcache_miss     = 1'b0;  // the D-cache port carries no miss indication: reads zero
     perf.dual_issue      = perf_dual_issue;
     perf.issue_empty     = perf_issue_empty;
@@ -520,6 +527,14 @@ module ib_core
     perf.sb_full_stall   = perf_sb_full;
     perf.intr_taken      = perf_intr;
     perf.exc_taken       = perf_exc;
+    perf.ic_fill_wait    = ic_fill_wait_i;
+  end
+
+  // Fetch requests carry the current privilege (ARPROT[0] of the instruction master). It changes
+  // at the commit of a trap or return, which redirects fetch in the same cycle.
+  always_comb begin
+    imem_req_o      = fetch_imem_req;
+    imem_req_o.user = (priv == PRIV_U);
   end
 
   // The store buffer's empty flag is used inside the LSU (fences, device accesses); the core

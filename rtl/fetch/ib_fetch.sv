@@ -4,9 +4,10 @@
 // of the 64-bit block in the predictor, request on the fetch port (valid/gnt; not granted: asked
 // again next cycle). At most two requests outstanding; a request is made only when the
 // realignment buffer has room for its response, which is never back-pressured.
-// F2: in-order response (one cycle after the grant from a TCM, later from the I-cache); the
-// responses of requests made before a redirect are counted and dropped; error flags per
-// halfword; the segment's halfwords enter the realignment buffer.
+// F2: in-order response (one cycle after the grant from a TCM, later from the I-cache); on a
+// redirect or repair imem_flush_o tells the memory side to abandon every request not answered
+// by the end of that cycle, and the response of that cycle is dropped; error flags per halfword;
+// the segment's halfwords enter the realignment buffer.
 // DE: up to two instructions extracted per cycle, shown to decode through the six-entry queue or
 // bypassing it when it is empty (fe_valid_o, fe_instr_o, de_take_i). A redirect asserted in
 // cycle t (F1) reaches decode in t+2. While a redirect input is asserted fe_valid_o is zero and
@@ -41,6 +42,7 @@ module ib_fetch
     input  logic                   imem_gnt_i,
     input  logic                   imem_rsp_valid_i,
     input  mem_rsp_t               imem_rsp_i,
+    output logic                   imem_flush_o,             // abandon unanswered requests
     // To decode
     output logic            [ 1:0] fe_valid_o,               // thermometer
     output ib_finstr_t      [ 1:0] fe_instr_o,               // slot 0 older
@@ -167,8 +169,6 @@ module ib_fetch
   // -----------------------------------------------------------------------------------------
   logic [1:0] outst_q;  // granted requests without response
   logic [1:0] outst_d;
-  logic [1:0] disc_q;  // oldest outstanding responses to drop
-  logic [1:0] disc_d;
   logic [3:0] reserved_q;  // halfwords of live outstanding segments
   logic [3:0] reserved_d;
   logic [2:0] buf_gross;  // halfwords extracted this cycle (before the check)
@@ -181,7 +181,6 @@ module ib_fetch
   logic       tgt_ok;  // the target FIFO has room for one more taken segment
   logic       room_ok;
   logic       outst_ok;
-  logic       rsp_drop;  // response of a request made before a redirect
   logic       rsp_live;  // response of the request FIFO head
 
   // Room: fill - extracted + reserved + max_len <= 8 + credit, from registered state and this
@@ -201,7 +200,8 @@ module ib_fetch
                      (tgt_ok && (room_need <= ({1'b0, BufHw} + {2'b0, buf_gross} +
                                                (room2_next ? {2'b0, Credit} : 5'd0))));
 
-  assign outst_ok = (outst_q != MaxOutstanding) || imem_rsp_valid_i;
+  // From registers only: the request valid does not depend on this cycle's response.
+  assign outst_ok = (outst_q != MaxOutstanding);
 
   assign imem_valid_o = fetch_enable_i && pc_valid && outst_ok && room_ok;
   assign fire = imem_valid_o && imem_gnt_i;
@@ -211,20 +211,18 @@ module ib_fetch
     imem_req_o.addr = {cur_pc[FeHwPcW-1:2], 3'b000};
   end
 
-  assign rsp_drop = imem_rsp_valid_i && (disc_q != 2'd0);
-  assign rsp_live = imem_rsp_valid_i && (disc_q == 2'd0);
-
-  assign outst_d  = outst_q + {1'b0, fire} - {1'b0, imem_rsp_valid_i};
-  assign disc_d   = restart ? (outst_q - {1'b0, imem_rsp_valid_i}) : (disc_q - {1'b0, rsp_drop});
+  // A restart abandons every request not answered in this cycle (the memory side sends no
+  // response for them): only the request of this cycle stays outstanding.
+  assign imem_flush_o = restart;
+  assign rsp_live = imem_rsp_valid_i;
+  assign outst_d = restart ? {1'b0, fire} : (outst_q + {1'b0, fire} - {1'b0, imem_rsp_valid_i});
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       outst_q    <= 2'd0;
-      disc_q     <= 2'd0;
       reserved_q <= 4'd0;
     end else begin
       outst_q    <= outst_d;
-      disc_q     <= disc_d;
       reserved_q <= reserved_d;
     end
   end
@@ -384,15 +382,12 @@ module ib_fetch
   /* verilator lint_off SYNCASYNCNET */
   a_outst_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) outst_q <= MaxOutstanding);
-  a_disc_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) disc_q <= outst_q);
   a_live_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fcnt_q == (outst_q - disc_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fcnt_q == outst_q);
   a_no_rsp_unasked :
   assert property (@(posedge clk_i) disable iff (!rst_ni) imem_rsp_valid_i |-> (outst_q != 2'd0));
   a_req_outst :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   fire |-> (outst_q < MaxOutstanding) || imem_rsp_valid_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fire |-> (outst_q < MaxOutstanding));
   a_req_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    imem_valid_o && !restart && !boot_now |->

@@ -659,6 +659,7 @@ package ib_pkg;
   // Performance events (mhpmevent selector n counts event bit n-1)
   // ---------------------------------------------------------------------------------------------
   typedef struct packed {
+    logic ic_fill_wait;     // bit 14: fetch waits for an I-cache fill or uncached fetch
     logic exc_taken;        // bit 13
     logic intr_taken;       // bit 12
     logic sb_full_stall;    // bit 11

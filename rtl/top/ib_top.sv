@@ -225,11 +225,19 @@ module ib_top
   logic          [4:0] irq_ack_cause;
   logic                nmi_ack;
   logic                core_mret;
-  // Cache control from the CSRs (caches not built: never busy)
+  // Cache control from the CSRs and status of the caches
   ib_cache_ctl_t       cache_ctl;
   ib_cache_sts_t       cache_sts;
+  // Fetch port flush and I-cache performance events
+  logic                imem_flush;
+  logic                ic_busy;
+  logic                ic_perf_miss;
+  logic                ic_perf_fill_wait;
 
-  assign cache_sts = '0;
+  always_comb begin
+    cache_sts         = '0;
+    cache_sts.ic_busy = ic_busy;
+  end
 
   ib_core #(
       .Cfg(Cfg)
@@ -278,7 +286,10 @@ module ib_top
       .nmi_ack_o       (nmi_ack),
       .mret_o          (core_mret),
       .cache_ctl_o     (cache_ctl),
-      .cache_sts_i     (cache_sts)
+      .cache_sts_i     (cache_sts),
+      .imem_flush_o    (imem_flush),
+      .ic_miss_i       (ic_perf_miss),
+      .ic_fill_wait_i  (ic_perf_fill_wait)
   );
 
   // Interrupt controller and machine timer are not built: no maskable interrupt is raised.
@@ -304,33 +315,28 @@ module ib_top
   // ---------------------------------------------------------------------------------------------
   // Routing of the fetch port and the store-buffer drain by region
   // ---------------------------------------------------------------------------------------------
-  // Fetch outside the ITCM needs the I-cache (not built): it is answered one cycle later with a
-  // bus error, so the instruction carries an access fault. Both targets answer after exactly one
-  // cycle, so responses stay in order.
+  // ITCM addresses go to the ITCM, every other fetch to the I-cache (which answers an access
+  // error, without a bus cycle, outside AXI memory and the AXI device region). Responses stay in
+  // order: an ITCM request (answered exactly one cycle after its grant) is granted only while
+  // the I-cache holds no request, or in a flush cycle, in which the I-cache drops what it holds;
+  // an I-cache request answers at least one cycle after its grant.
   logic        fetch_itcm;
+  logic        itcm_f_ok;
   logic        itcm_f_gnt;
   logic        itcm_f_rsp_valid;
   ib_mem_rsp_t itcm_f_rsp;
-  logic        fetch_err_q;
+  logic        ic_gnt;
+  logic        ic_rsp_valid;
+  ib_mem_rsp_t ic_rsp;
+  logic        ic_idle;
 
   assign fetch_itcm = ib_in_tcm(imem_req.addr, Cfg.ItcmBase, Cfg.ItcmBytes);
-  assign imem_gnt   = fetch_itcm ? itcm_f_gnt : 1'b1;
-
-  always_ff @(posedge clk_i or negedge rst_core_n) begin
-    if (!rst_core_n) begin
-      fetch_err_q <= 1'b0;
-    end else begin
-      fetch_err_q <= imem_valid && !fetch_itcm;
-    end
-  end
+  assign itcm_f_ok  = ic_idle || imem_flush;
+  assign imem_gnt   = fetch_itcm ? (itcm_f_gnt && itcm_f_ok) : ic_gnt;
 
   always_comb begin
-    imem_rsp_valid = itcm_f_rsp_valid || fetch_err_q;
-    imem_rsp       = itcm_f_rsp;
-    if (fetch_err_q) begin
-      imem_rsp     = '0;
-      imem_rsp.err = 1'b1;
-    end
+    imem_rsp_valid = itcm_f_rsp_valid || ic_rsp_valid;
+    imem_rsp       = ic_rsp_valid ? ic_rsp : itcm_f_rsp;
   end
 
   // Cacheable data reads need the D-cache (not built): answered with a bus error.
@@ -502,7 +508,7 @@ module ib_top
   ) u_itcm (
       .clk_i             (clk_i),
       .rst_ni            (rst_core_n),
-      .core_a_valid_i    (imem_valid && fetch_itcm),
+      .core_a_valid_i    (imem_valid && fetch_itcm && itcm_f_ok),
       .core_a_req_i      (fetch_req(imem_req)),
       .core_a_gnt_o      (itcm_f_gnt),
       .core_a_rsp_valid_o(itcm_f_rsp_valid),
@@ -660,20 +666,104 @@ module ib_top
   end
 
   // ---------------------------------------------------------------------------------------------
+  // I-cache and AXI4 instruction master
+  // ---------------------------------------------------------------------------------------------
+  logic                                        ic_fill_valid;
+  ib_icache_pkg::ic_fill_req_t                 ic_fill_req;
+  logic                                        ic_fill_ready;
+  logic                                        ic_beat_valid;
+  ib_icache_pkg::ic_fill_beat_t                ic_beat;
+  logic                         [2**AxiIw-1:0] ic_expire;
+  logic                         [2**AxiIw-1:0] ic_quarantine;
+  // Error events for the fault collector (not built: unused)
+  logic                                        ic_err_valid;
+  ib_err_event_t                               ic_err;
+  logic                                        ic_err_lost;
+  logic                                        axi_i_err_valid;
+  ib_err_event_t                               axi_i_err;
+  logic                                        axi_i_err_lost;
+  axi_ax_t                                     m_i_ar;
+  axi_r_t                                      m_i_r;
+
+  ib_icache #(
+      .Cfg       (Cfg),
+      .imem_req_t(ib_imem_req_t),
+      .mem_rsp_t (ib_mem_rsp_t)
+  ) u_icache (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_core_n),
+      .req_valid_i     (imem_valid && !fetch_itcm),
+      .req_i           (imem_req),
+      .gnt_o           (ic_gnt),
+      .flush_i         (imem_flush),
+      .rsp_valid_o     (ic_rsp_valid),
+      .rsp_o           (ic_rsp),
+      .idle_o          (ic_idle),
+      .ctl_i           (cache_ctl),
+      .busy_o          (ic_busy),
+      .fill_valid_o    (ic_fill_valid),
+      .fill_req_o      (ic_fill_req),
+      .fill_ready_i    (ic_fill_ready),
+      .beat_valid_i    (ic_beat_valid),
+      .beat_i          (ic_beat),
+      .expire_i        (ic_expire),
+      .quarantine_i    (ic_quarantine),
+      .err_valid_o     (ic_err_valid),
+      .err_o           (ic_err),
+      .err_lost_o      (ic_err_lost),
+      .perf_miss_o     (ic_perf_miss),
+      .perf_fill_wait_o(ic_perf_fill_wait)
+  );
+
+  always_comb begin
+    m_i_r.id   = m_axi_i_rid_i;
+    m_i_r.data = m_axi_i_rdata_i;
+    m_i_r.resp = m_axi_i_rresp_i;
+    m_i_r.last = m_axi_i_rlast_i;
+  end
+
+  // The timeout limit is the configuration's reset value until the fault collector's register
+  // drives it.
+  ib_axi_imaster #(
+      .Cfg      (Cfg),
+      .ar_chan_t(axi_ax_t),
+      .r_chan_t (axi_r_t)
+  ) u_axi_imaster (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_core_n),
+      .fill_valid_i(ic_fill_valid),
+      .fill_req_i  (ic_fill_req),
+      .fill_ready_o(ic_fill_ready),
+      .beat_valid_o(ic_beat_valid),
+      .beat_o      (ic_beat),
+      .expire_o    (ic_expire),
+      .quarantine_o(ic_quarantine),
+      .ar_valid_o  (m_axi_i_arvalid_o),
+      .ar_o        (m_i_ar),
+      .ar_ready_i  (m_axi_i_arready_i),
+      .r_valid_i   (m_axi_i_rvalid_i),
+      .r_i         (m_i_r),
+      .r_ready_o   (m_axi_i_rready_o),
+      .limit_i     (Cfg.AxiTimeoutReset),
+      .force_i     (1'b0),
+      .err_valid_o (axi_i_err_valid),
+      .err_o       (axi_i_err),
+      .err_lost_o  (axi_i_err_lost)
+  );
+
+  assign m_axi_i_arid_o    = m_i_ar.id;
+  assign m_axi_i_araddr_o  = m_i_ar.addr;
+  assign m_axi_i_arlen_o   = m_i_ar.len;
+  assign m_axi_i_arsize_o  = m_i_ar.size;
+  assign m_axi_i_arburst_o = m_i_ar.burst;
+  assign m_axi_i_arlock_o  = m_i_ar.lock;
+  assign m_axi_i_arcache_o = m_i_ar.cache;
+  assign m_axi_i_arprot_o  = m_i_ar.prot;
+  assign m_axi_i_arqos_o   = m_i_ar.qos;
+
+  // ---------------------------------------------------------------------------------------------
   // Units not built yet: idle outputs
   // ---------------------------------------------------------------------------------------------
-  // AXI4 instruction master (I-cache): no request; R accepted and dropped.
-  assign m_axi_i_arid_o    = '0;
-  assign m_axi_i_araddr_o  = '0;
-  assign m_axi_i_arlen_o   = '0;
-  assign m_axi_i_arsize_o  = '0;
-  assign m_axi_i_arburst_o = AXI_BURST_INCR;
-  assign m_axi_i_arlock_o  = 1'b0;
-  assign m_axi_i_arcache_o = '0;
-  assign m_axi_i_arprot_o  = '0;
-  assign m_axi_i_arqos_o   = '0;
-  assign m_axi_i_arvalid_o = 1'b0;
-  assign m_axi_i_rready_o  = 1'b1;
   // AXI4 data master (D-cache, uncached and device paths): no request; B and R accepted.
   assign m_axi_d_awid_o    = '0;
   assign m_axi_d_awaddr_o  = '0;
@@ -712,8 +802,8 @@ module ib_top
 
   // Inputs of units not built yet.
   logic unused_inputs;
-  assign unused_inputs = ^{irq_i, m_axi_i_arready_i, m_axi_i_rid_i, m_axi_i_rdata_i,
-                           m_axi_i_rresp_i, m_axi_i_rlast_i, m_axi_i_rvalid_i,
+  assign unused_inputs = ^{irq_i, ic_err_valid, ic_err, ic_err_lost, axi_i_err_valid, axi_i_err,
+                           axi_i_err_lost,
                            m_axi_d_awready_i, m_axi_d_wready_i, m_axi_d_bid_i, m_axi_d_bresp_i,
                            m_axi_d_bvalid_i, m_axi_d_arready_i, m_axi_d_rid_i, m_axi_d_rdata_i,
                            m_axi_d_rresp_i, m_axi_d_rlast_i, m_axi_d_rvalid_i, dbg_pclk_i,
@@ -737,9 +827,9 @@ module ib_top
   // Assertions
   // ---------------------------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  // The fetch error responder and the ITCM both answer one cycle after the grant.
+  // The ITCM and the I-cache never answer in the same cycle.
   a_fetch_rsp_one_source :
-  assert property (@(posedge clk_i) disable iff (!rst_core_n) !(itcm_f_rsp_valid && fetch_err_q));
+  assert property (@(posedge clk_i) disable iff (!rst_core_n) !(itcm_f_rsp_valid && ic_rsp_valid));
   // Only stores to the TCMs enter the store buffer.
   a_drain_tcm :
   assert property (@(posedge clk_i) disable iff (!rst_core_n)

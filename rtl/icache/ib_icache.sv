@@ -1,0 +1,730 @@
+// ib_icache: instruction cache behind the fetch port (4-way ftl, 2-way channel, 32-byte lines).
+// Fetch port: req_valid_i/gnt_o in one cycle (gnt_o from registers: low while busy); responses
+// in grant order, at least one cycle after the grant, never back-pressured; flush_i abandons
+// every request granted before the cycle and not answered in it. At most two requests are held:
+// the lookup stage L and the pending stage P.
+// Hit: RAM address in the grant cycle (F1), tag compare, parity check and way select on the RAM
+// outputs in the next cycle (F2), response in that cycle. A request in L that no fill buffer
+// holds and whose RAM read was not made (P moved to L, port taken) re-reads the RAMs (replay).
+// Miss: a fill buffer (ib_icache_lfb) reads the line with one WRAP burst from the critical
+// block; the request is answered in the cycle its beat is written into the buffer; the next
+// line is prefetched into a free buffer. Uncached fetches use single transfers.
+// Maintenance (ib_icache_maint): tag walk after reset and on invalidate-all, line invalidate.
+// Parity errors on a lookup invalidate the erring ways and replay the request; an error event
+// (corrected) is reported in the next cycle. One RAM action per cycle, fixed priority.
+module ib_icache
+  import ib_pkg::*;
+  import ib_icache_pkg::*;
+#(
+    parameter  ib_cfg_t     Cfg        = IbCfgDefault,
+    parameter  type         imem_req_t = ib_pkg::ib_imem_req_t,
+    parameter  type         mem_rsp_t  = ib_pkg::ib_mem_rsp_t,
+    localparam int unsigned NumIds     = 2 ** IcAxiIdW,
+    localparam int unsigned Ent        = Cfg.AxiMaxReads
+) (
+    // Clock and reset
+    input  logic                       clk_i,            // clock
+    input  logic                       rst_ni,           // asynchronous reset, active low
+    // Fetch port
+    input  logic                       req_valid_i,      // request of a 64-bit block
+    input  imem_req_t                  req_i,
+    output logic                       gnt_o,            // request taken
+    input  logic                       flush_i,          // drop the requests not answered
+    output logic                       rsp_valid_o,      // response of the oldest request
+    output mem_rsp_t                   rsp_o,
+    output logic                       idle_o,           // no request held (registered)
+    // Cache control and status
+    input  ib_cache_ctl_t              ctl_i,            // enable and maintenance pulses
+    output logic                       busy_o,           // walk or line invalidate running
+    // Instruction master
+    output logic                       fill_valid_o,     // read request of a fill buffer
+    output ic_fill_req_t               fill_req_o,
+    input  logic                       fill_ready_i,
+    input  logic                       beat_valid_i,     // R beat (registered)
+    input  ic_fill_beat_t              beat_i,
+    input  logic          [NumIds-1:0] expire_i,         // the ID's transaction expired
+    input  logic          [NumIds-1:0] quarantine_i,     // the ID must not be issued
+    // Error events
+    output logic                       err_valid_o,      // parity error (corrected)
+    output ib_err_event_t              err_o,
+    output logic                       err_lost_o,       // never set: one lookup per cycle
+    // Performance events (registered)
+    output logic                       perf_miss_o,      // a demand miss took a fill buffer
+    output logic                       perf_fill_wait_o  // L waits for a fill
+);
+
+  localparam int unsigned Ways = Cfg.IcacheWays;
+  localparam int unsigned IndexW = ic_index_w(Cfg.IcacheBytes, Cfg.IcacheWays);
+  localparam int unsigned TagW = ic_tag_w(Cfg.IcacheBytes, Cfg.IcacheWays);
+  localparam int unsigned TagEntW = TagW + 2;
+  localparam int unsigned EntW = (Ent > 1) ? $clog2(Ent) : 1;
+  localparam int unsigned LineOffW = $clog2(IcLineBytes);
+
+  if (Cfg.CacheLineBytes != IcLineBytes) begin : g_line_err
+    $error("ib_icache: CacheLineBytes must be 32");
+  end
+  if (Ways != 2 && Ways != 4) begin : g_ways_err
+    $error("ib_icache: IcacheWays must be 2 or 4");
+  end
+  localparam int unsigned Sets = ic_sets(Cfg.IcacheBytes, Cfg.IcacheWays);
+
+  if (Cfg.IcacheBytes != Sets * Ways * IcLineBytes || (Sets & (Sets - 1)) != 0) begin : g_size_err
+    $error("ib_icache: IcacheBytes must be ways x 32 x a power of two");
+  end
+
+  typedef enum logic [1:0] {
+    OWN_L     = 2'd0,  // fetch lookup of L (replay, or the request granted into L)
+    OWN_ALLOC = 2'd1,  // allocation: victim choice
+    OWN_LINV  = 2'd2,  // line invalidate probe
+    OWN_PF    = 2'd3   // prefetch probe
+  } ic_owner_e;
+
+  typedef enum logic [1:0] {
+    PF_IDLE  = 2'd0,
+    PF_PROBE = 2'd1,  // candidate waits for its tag read
+    PF_CHECK = 2'd2   // tags of the candidate on the RAM outputs
+  } ic_pf_state_e;
+
+  // ---------------------------------------------------------------------------------------------
+  // Signals
+  // ---------------------------------------------------------------------------------------------
+  // Request stages
+  logic l_valid_q;
+  logic [IcBlkAddrW-1:0] l_addr_q;  // block address
+  logic l_user_q;
+  ic_req_kind_e l_kind_q;
+  logic l_rd_q;  // the RAM outputs are this request's read
+  logic l_wait_q;  // waiting on fill buffer l_ent_q
+  logic [EntW-1:0] l_ent_q;
+  logic l_nofree_q;  // missed with no usable fill buffer
+  logic p_valid_q;
+  logic [IcBlkAddrW-1:0] p_addr_q;
+  logic p_user_q;
+  ic_req_kind_e p_kind_q;
+  // New request
+  logic new_fire;
+  ic_req_kind_e new_kind;
+  ib_region_e new_region;
+  // L decode
+  logic [IcLineAddrW-1:0] l_line;
+  logic [IndexW-1:0] l_index;
+  logic [TagW-1:0] l_tag;
+  logic l_cached;
+  logic l_unc;
+  logic use_lfb;
+  logic ram_eval;
+  logic ram_hit;
+  logic ram_miss;
+  logic perr_now;
+  logic respond;
+  logic adv;  // L is free at the end of the cycle
+  logic create_demand;
+  logic create_unc;
+  logic l_create;
+  logic nofree;
+  logic needs_read;
+  logic new_to_l;  // the new request enters L
+  // RAM port
+  logic op_walk;
+  logic op_allocw;
+  logic op_inv;
+  logic op_allocr;
+  logic op_replay;
+  logic op_new;
+  logic op_linv;
+  logic op_pf;
+  logic arr_rd;
+  logic [Ways-1:0] arr_tag_we;
+  logic [Ways-1:0] arr_data_we;
+  logic [IndexW-1:0] arr_index;
+  logic [Ways-1:0][TagEntW-1:0] tag_rdata;
+  logic [Ways-1:0][IcDataEntW-1:0] data_rdata;
+  ic_owner_e owner_q;
+  logic [TagW-1:0] cmp_tag;
+  // Lookup results
+  logic [Ways-1:0] lk_tag_perr;
+  logic [Ways-1:0] lk_valid;
+  logic [Ways-1:0] lk_match;
+  logic lk_hit;
+  logic [IcWayW-1:0] lk_hit_way;
+  logic [63:0] lk_data;
+  logic lk_data_perr;
+  // Fill buffers
+  logic [EntW-1:0] lfb_create_idx;
+  logic lfb_free_any;
+  logic lfb_free_two;
+  logic lfb_match;
+  logic [EntW-1:0] lfb_match_idx;
+  logic lfb_pf_match;
+  logic [EntW-1:0] lfb_rd_idx;
+  logic lfb_ready;
+  logic [63:0] lfb_data;
+  logic lfb_err;
+  logic [Ent-1:0] lfb_hold;
+  logic lfb_create;
+  ic_fill_kind_e lfb_create_kind;
+  logic [IcBlkAddrW-1:0] lfb_create_addr;
+  logic lfb_create_user;
+  // Allocation
+  logic alloc_req;
+  logic [EntW-1:0] alloc_idx;
+  logic alloc_wr_q;
+  logic [EntW-1:0] alloc_idx_q;
+  logic [EntW-1:0] alloc_rd_idx;
+  logic [IcLineAddrW-1:0] alloc_line;
+  logic [IcLineW-1:0] alloc_data;
+  logic alloc_ok;
+  logic lfb_alloc_ok;
+  logic [Ent-1:0] alloc_lock;
+  logic [Ways-1:0] victim_oh;
+  logic [IcWayW-1:0] victim;
+  logic [IcWayW-1:0] plru_victim;
+  // Invalidation after a parity error
+  logic inv_pend_q;
+  logic [IndexW-1:0] inv_index_q;
+  logic [Ways-1:0] inv_ways_q;
+  logic [Ways-1:0] perr_ways;
+  // Maintenance
+  logic walk;
+  logic [IndexW-1:0] walk_index;
+  logic linv_probe_req;
+  logic linv_check;
+  logic [TagW-1:0] linv_tag;
+  logic [IndexW-1:0] linv_index;
+  logic linv_wr_req;
+  logic [Ways-1:0] linv_ways;
+  logic maint_pulse;
+  // Prefetch
+  ic_pf_state_e pf_q;
+  logic [IcLineAddrW-1:0] pf_line_q;
+  logic pf_user_q;
+  logic [IcLineAddrW-1:0] pf_last_q;  // line of the last trigger
+  logic pf_last_valid_q;
+  logic pf_trig;
+  logic [IcLineAddrW-1:0] pf_cand;
+  logic pf_create;
+
+  // ---------------------------------------------------------------------------------------------
+  // New request: grant and kind
+  // ---------------------------------------------------------------------------------------------
+  assign maint_pulse = ctl_i.ic_inval_all || ctl_i.ic_inval_line;
+  assign gnt_o       = !busy_o && !maint_pulse;
+  assign new_fire    = req_valid_i && gnt_o;
+  assign new_region  = ib_region(Cfg, req_i.addr);
+
+  always_comb begin
+    unique case (new_region)
+      REGION_AXIMEM: new_kind = ctl_i.ic_en ? IC_REQ_CACHED : IC_REQ_UNC_MEM;
+      REGION_AXIDEV: new_kind = IC_REQ_UNC_DEV;
+      default:       new_kind = IC_REQ_ERR;
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Lookup stage L
+  // ---------------------------------------------------------------------------------------------
+  assign l_line = l_addr_q[IcBlkAddrW-1:2];
+  assign l_index = l_line[IndexW-1:0];
+  assign l_tag = l_line[IcLineAddrW-1:IndexW];
+  assign l_cached = (l_kind_q == IC_REQ_CACHED);
+  assign l_unc = (l_kind_q == IC_REQ_UNC_MEM) || (l_kind_q == IC_REQ_UNC_DEV);
+
+  // A fill buffer that holds the line answers before the RAMs (a line is never in both).
+  assign use_lfb = l_wait_q || (l_cached && lfb_match);
+  assign lfb_rd_idx = l_wait_q ? l_ent_q : lfb_match_idx;
+
+  // While an invalidation is pending the RAM outputs predate it: the request is replayed.
+  assign ram_eval = l_valid_q && l_cached && !use_lfb && l_rd_q && !inv_pend_q;
+  assign perr_now = ram_eval && ((lk_tag_perr != '0) || (lk_hit && lk_data_perr));
+  assign ram_hit = ram_eval && lk_hit && !perr_now;
+  assign ram_miss = ram_eval && !lk_hit && (lk_tag_perr == '0);
+
+  assign respond = l_valid_q && ((l_kind_q == IC_REQ_ERR) || (use_lfb && lfb_ready) || ram_hit);
+  assign adv = !l_valid_q || respond;
+
+  // Fill buffers are taken only for a request that is not flushed.
+  assign create_demand = ram_miss && lfb_free_any && !flush_i;
+  assign create_unc = l_valid_q && l_unc && !l_wait_q && lfb_free_any && !flush_i;
+  assign l_create = create_demand || create_unc;
+  assign nofree = (ram_miss || (l_valid_q && l_unc && !l_wait_q)) && !lfb_free_any;
+
+  // Replay: L needs its RAM read; after a miss without a usable buffer only once one is free;
+  // after a parity error only once the invalidation is written.
+  assign needs_read    = l_valid_q && l_cached && !use_lfb && !l_rd_q && !flush_i &&
+                         (!l_nofree_q || lfb_free_any) && !inv_pend_q;
+
+  assign new_to_l = new_fire && (flush_i || (adv && !p_valid_q));
+
+  always_comb begin
+    rsp_o = '0;
+    if (l_kind_q == IC_REQ_ERR) begin
+      rsp_o.err = 1'b1;
+    end else if (use_lfb) begin
+      rsp_o.rdata = lfb_data;
+      rsp_o.err   = lfb_err;
+    end else begin
+      rsp_o.rdata = lk_data;
+    end
+  end
+
+  assign rsp_valid_o = respond;
+
+  // L and P: control state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      l_valid_q <= 1'b0;
+      p_valid_q <= 1'b0;
+    end else if (flush_i) begin
+      l_valid_q <= new_fire;
+      p_valid_q <= 1'b0;
+    end else if (adv) begin
+      l_valid_q <= p_valid_q || new_fire;
+      p_valid_q <= p_valid_q && new_fire;
+    end else begin
+      p_valid_q <= p_valid_q || new_fire;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      l_rd_q     <= 1'b0;
+      l_wait_q   <= 1'b0;
+      l_ent_q    <= '0;
+      l_nofree_q <= 1'b0;
+    end else if (flush_i || adv) begin
+      l_rd_q     <= new_to_l && op_new;
+      l_wait_q   <= 1'b0;
+      l_nofree_q <= 1'b0;
+    end else begin
+      l_rd_q     <= op_replay;
+      l_nofree_q <= l_nofree_q || nofree;
+      if (l_create) begin
+        l_wait_q <= 1'b1;
+        l_ent_q  <= lfb_create_idx;
+      end else if (use_lfb && !l_wait_q) begin
+        l_wait_q <= 1'b1;
+        l_ent_q  <= lfb_match_idx;
+      end
+    end
+  end
+
+  // L and P: datapath
+  always_ff @(posedge clk_i) begin
+    if (new_to_l) begin
+      l_addr_q <= req_i.addr[31:3];
+      l_user_q <= req_i.user;
+      l_kind_q <= new_kind;
+    end else if (adv && !flush_i && p_valid_q) begin
+      l_addr_q <= p_addr_q;
+      l_user_q <= p_user_q;
+      l_kind_q <= p_kind_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (new_fire && !new_to_l) begin
+      p_addr_q <= req_i.addr[31:3];
+      p_user_q <= req_i.user;
+      p_kind_q <= new_kind;
+    end
+  end
+
+  assign idle_o = !l_valid_q && !p_valid_q;
+
+  for (genvar e = 0; e < Ent; e++) begin : g_hold
+    assign lfb_hold[e]   = l_valid_q && l_wait_q && (l_ent_q == EntW'(e));
+    assign alloc_lock[e] = alloc_wr_q && (alloc_idx_q == EntW'(e));
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // RAM port: one action per cycle, fixed priority
+  // ---------------------------------------------------------------------------------------------
+  assign op_walk = walk;
+  assign op_allocw = !op_walk && alloc_wr_q;
+  assign op_inv = !op_walk && !alloc_wr_q && (inv_pend_q || linv_wr_req);
+  assign op_allocr = !op_walk && !alloc_wr_q && !op_inv && alloc_req && !maint_pulse;
+  assign op_replay = !op_walk && !alloc_wr_q && !op_inv && !op_allocr && needs_read;
+  assign op_new    = !op_walk && !alloc_wr_q && !op_inv && !op_allocr && !needs_read &&
+                     new_fire && (new_kind == IC_REQ_CACHED) && (flush_i || !p_valid_q);
+  assign op_linv   = !op_walk && !alloc_wr_q && !op_inv && !op_allocr && !needs_read &&
+                     !op_new && linv_probe_req;
+  assign op_pf     = !op_walk && !alloc_wr_q && !op_inv && !op_allocr && !needs_read &&
+                     !op_new && !linv_probe_req && (pf_q == PF_PROBE) && !flush_i;
+
+  assign arr_rd = op_allocr || op_replay || op_new || op_linv || op_pf;
+
+  always_comb begin
+    arr_index   = l_index;
+    arr_tag_we  = '0;
+    arr_data_we = '0;
+    if (op_walk) begin
+      arr_index  = walk_index;
+      arr_tag_we = '1;
+    end else if (op_allocw) begin
+      arr_index   = alloc_line[IndexW-1:0];
+      arr_tag_we  = alloc_ok ? victim_oh : '0;
+      arr_data_we = alloc_ok ? victim_oh : '0;
+    end else if (op_inv) begin
+      arr_index  = inv_pend_q ? inv_index_q : linv_index;
+      arr_tag_we = inv_pend_q ? inv_ways_q : linv_ways;
+    end else if (op_allocr) begin
+      arr_index = alloc_line[IndexW-1:0];
+    end else if (op_new) begin
+      arr_index = req_i.addr[LineOffW+:IndexW];
+    end else if (op_linv) begin
+      arr_index = linv_index;
+    end else if (op_pf) begin
+      arr_index = pf_line_q[IndexW-1:0];
+    end
+  end
+
+  ib_icache_arrays #(
+      .Cfg(Cfg)
+  ) u_arrays (
+      .clk_i       (clk_i),
+      .rd_i        (arr_rd),
+      .data_rd_i   (op_replay || op_new),
+      .tag_we_i    (arr_tag_we),
+      .data_we_i   (arr_data_we),
+      .index_i     (arr_index),
+      .wr_tag_i    (op_allocw ? alloc_line[IcLineAddrW-1:IndexW] : '0),
+      .wr_valid_i  (op_allocw),
+      .wr_line_i   (alloc_data),
+      .tag_rdata_o (tag_rdata),
+      .data_rdata_o(data_rdata)
+  );
+
+  // Owner of the RAM outputs: the last read.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owner_q <= OWN_L;
+    end else if (arr_rd) begin
+      owner_q <= op_allocr ? OWN_ALLOC : op_linv ? OWN_LINV : op_pf ? OWN_PF : OWN_L;
+    end
+  end
+
+  always_comb begin
+    unique case (owner_q)
+      OWN_ALLOC: cmp_tag = alloc_line[IcLineAddrW-1:IndexW];
+      OWN_LINV:  cmp_tag = linv_tag;
+      OWN_PF:    cmp_tag = pf_line_q[IcLineAddrW-1:IndexW];
+      default:   cmp_tag = l_tag;
+    endcase
+  end
+
+  ib_icache_lookup #(
+      .Cfg(Cfg)
+  ) u_lookup (
+      .tag_rdata_i (tag_rdata),
+      .data_rdata_i(data_rdata),
+      .cmp_tag_i   (cmp_tag),
+      .blk_i       (l_addr_q[1:0]),
+      .tag_perr_o  (lk_tag_perr),
+      .valid_o     (lk_valid),
+      .match_o     (lk_match),
+      .hit_o       (lk_hit),
+      .hit_way_o   (lk_hit_way),
+      .blk_data_o  (lk_data),
+      .data_perr_o (lk_data_perr)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Allocation: tag read of the set (op_allocr), then the write of one way (op_allocw)
+  // ---------------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_wr_q <= 1'b0;
+    end else begin
+      alloc_wr_q <= op_allocr;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (op_allocr) begin
+      alloc_idx_q <= alloc_idx;
+    end
+  end
+
+  assign alloc_rd_idx = alloc_wr_q ? alloc_idx_q : alloc_idx;
+  // A maintenance pulse in the write cycle cancels the write (the line is fetched again).
+  assign alloc_ok     = op_allocw && lfb_alloc_ok && !maint_pulse;
+
+  // Victim: the way already holding the line, else the lowest way that is not valid (or has a
+  // tag parity error), else the pseudo-LRU way.
+  always_comb begin
+    logic found;
+    victim = plru_victim;
+    found  = 1'b0;
+    if (lk_hit) begin
+      victim = lk_hit_way;
+      found  = 1'b1;
+    end
+    for (int unsigned w = 0; w < Ways; w++) begin
+      if (!found && !lk_valid[w]) begin
+        victim = IcWayW'(w);
+        found  = 1'b1;
+      end
+    end
+    for (int unsigned w = 0; w < Ways; w++) begin
+      victim_oh[w] = (victim == IcWayW'(w));
+    end
+  end
+
+  ib_icache_plru #(
+      .Cfg(Cfg)
+  ) u_plru (
+      .clk_i      (clk_i),
+      .vic_index_i(alloc_line[IndexW-1:0]),
+      .victim_o   (plru_victim),
+      .upd_valid_i(alloc_ok || ram_hit),
+      .upd_index_i(alloc_ok ? alloc_line[IndexW-1:0] : l_index),
+      .upd_way_i  (alloc_ok ? victim : lk_hit_way),
+      .clr_valid_i(op_walk),
+      .clr_index_i(walk_index)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Parity errors: invalidate the erring ways, report, replay
+  // ---------------------------------------------------------------------------------------------
+  assign perr_ways = lk_tag_perr | ((lk_hit && lk_data_perr) ? lk_match : '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inv_pend_q <= 1'b0;
+    end else if (perr_now) begin
+      inv_pend_q <= 1'b1;
+    end else if (op_inv || walk) begin
+      inv_pend_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (perr_now) begin
+      inv_index_q <= l_index;
+      inv_ways_q  <= perr_ways;
+    end
+  end
+
+  // Error event (registered): fetch block address, lowest erring way, tag / data flags.
+  logic          err_valid_q;
+  ib_err_event_t err_q;
+  ib_err_event_t err_d;
+
+  always_comb begin
+    err_d           = '0;
+    err_d.src       = ESRC_ICACHE;
+    err_d.kind      = EKIND_PARITY;
+    err_d.cls       = ECLS_CORRECTED;
+    err_d.requester = EREQ_CORE_A;
+    err_d.addr      = {l_addr_q, 3'b000};
+    for (int w = Ways - 1; w >= 0; w--) begin
+      if (perr_ways[w]) begin
+        err_d.syndrome[2:0] = 3'(w);
+      end
+    end
+    err_d.syndrome[3] = (lk_tag_perr != '0);
+    err_d.syndrome[4] = lk_hit && lk_data_perr;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_valid_q <= 1'b0;
+    end else begin
+      err_valid_q <= perr_now;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (perr_now) begin
+      err_q <= err_d;
+    end
+  end
+
+  assign err_valid_o = err_valid_q;
+  assign err_o       = err_q;
+  assign err_lost_o  = 1'b0;
+
+  // ---------------------------------------------------------------------------------------------
+  // Maintenance
+  // ---------------------------------------------------------------------------------------------
+  ib_icache_maint #(
+      .Cfg(Cfg)
+  ) u_maint (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .inval_all_i     (ctl_i.ic_inval_all),
+      .inval_line_i    (ctl_i.ic_inval_line),
+      .inval_addr_i    (ctl_i.ic_inval_addr),
+      .walk_o          (walk),
+      .walk_index_o    (walk_index),
+      .linv_probe_req_o(linv_probe_req),
+      .linv_probe_gnt_i(op_linv),
+      .linv_check_o    (linv_check),
+      .linv_tag_o      (linv_tag),
+      .linv_index_o    (linv_index),
+      .linv_match_i    (lk_match),
+      .linv_wr_req_o   (linv_wr_req),
+      .linv_ways_o     (linv_ways),
+      .linv_wr_gnt_i   (op_inv && !inv_pend_q),
+      .busy_o          (busy_o)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Prefetch: the next line of a line served by a fill buffer or missed
+  // ---------------------------------------------------------------------------------------------
+  assign pf_cand = l_line + IcLineAddrW'(1);
+  assign pf_trig   = l_valid_q && !flush_i && ctl_i.ic_en && (create_demand || (l_cached && use_lfb))
+                     && (!pf_last_valid_q || (pf_last_q != l_line))
+                     && ib_in_pow2(
+      {pf_cand, 5'd0}, Cfg.AxiMemBase, IbAxiMemSizeLog2
+  );
+  assign pf_create = (pf_q == PF_CHECK) && !lk_hit && !lfb_pf_match && lfb_free_two &&
+                     !l_create && !flush_i && !maint_pulse && ctl_i.ic_en;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pf_q            <= PF_IDLE;
+      pf_last_valid_q <= 1'b0;
+    end else if (flush_i || maint_pulse || walk) begin
+      pf_q            <= PF_IDLE;
+      pf_last_valid_q <= pf_last_valid_q && !maint_pulse && !walk;
+    end else if (pf_trig) begin
+      pf_q            <= PF_PROBE;
+      pf_last_valid_q <= 1'b1;
+    end else if (op_pf) begin
+      pf_q <= PF_CHECK;
+    end else if (pf_q == PF_CHECK) begin
+      pf_q <= PF_IDLE;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pf_trig) begin
+      pf_line_q <= pf_cand;
+      pf_user_q <= l_user_q;
+      pf_last_q <= l_line;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Fill buffers
+  // ---------------------------------------------------------------------------------------------
+  assign lfb_create = l_create || pf_create;
+  assign lfb_create_kind = create_demand ? IC_FILL_DEMAND :
+                           create_unc ? IC_FILL_UNCACHED : IC_FILL_PREFETCH;
+  assign lfb_create_addr = l_create ? l_addr_q : {pf_line_q, 2'b00};
+  assign lfb_create_user = l_create ? l_user_q : pf_user_q;
+
+  ib_icache_lfb #(
+      .Cfg(Cfg)
+  ) u_lfb (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .create_valid_i   (lfb_create),
+      .create_kind_i    (lfb_create_kind),
+      .create_addr_i    (lfb_create_addr),
+      .create_dev_i     (l_kind_q == IC_REQ_UNC_DEV),
+      .create_user_i    (lfb_create_user),
+      .create_idx_o     (lfb_create_idx),
+      .free_any_o       (lfb_free_any),
+      .free_two_o       (lfb_free_two),
+      .l_line_i         (l_line),
+      .l_match_o        (lfb_match),
+      .l_match_idx_o    (lfb_match_idx),
+      .pf_line_i        (pf_line_q),
+      .pf_match_o       (lfb_pf_match),
+      .rd_idx_i         (lfb_rd_idx),
+      .rd_blk_i         (l_addr_q[1:0]),
+      .rd_ready_o       (lfb_ready),
+      .rd_data_o        (lfb_data),
+      .rd_err_o         (lfb_err),
+      .hold_i           (lfb_hold),
+      .ic_en_i          (ctl_i.ic_en),
+      .alloc_req_o      (alloc_req),
+      .alloc_idx_o      (alloc_idx),
+      .alloc_lock_i     (alloc_lock),
+      .alloc_rd_idx_i   (alloc_rd_idx),
+      .alloc_rd_line_o  (alloc_line),
+      .alloc_rd_data_o  (alloc_data),
+      .alloc_rd_ok_o    (lfb_alloc_ok),
+      .alloc_free_i     (op_allocw),
+      .stale_all_i      (ctl_i.ic_inval_all),
+      .stale_line_i     (ctl_i.ic_inval_line),
+      .stale_line_addr_i(ctl_i.ic_inval_addr[31:LineOffW]),
+      .fill_valid_o     (fill_valid_o),
+      .fill_req_o       (fill_req_o),
+      .fill_ready_i     (fill_ready_i),
+      .beat_valid_i     (beat_valid_i),
+      .beat_i           (beat_i),
+      .expire_i         (expire_i),
+      .quarantine_i     (quarantine_i)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Performance events
+  // ---------------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      perf_miss_o      <= 1'b0;
+      perf_fill_wait_o <= 1'b0;
+    end else begin
+      perf_miss_o      <= create_demand;
+      perf_fill_wait_o <= l_valid_q && !respond && (l_wait_q || l_nofree_q || nofree);
+    end
+  end
+
+  logic unused_ctl;
+  assign unused_ctl = ^{ctl_i.dc_en, ctl_i.dc_op_valid, ctl_i.dc_op, ctl_i.ic_inval_addr[4:0],
+                        req_i.addr[2:0]};
+
+`ifndef SYNTHESIS
+  // The assertions read the asynchronous reset in disable iff; no logic samples it.
+  /* verilator lint_off SYNCASYNCNET */
+  // Fetch holds at most two requests and asks for a third only in a flush cycle.
+  a_two_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   new_fire |-> flush_i || !(l_valid_q && p_valid_q))
+  else $error("ib_icache: a third request while two are held");
+  a_p_behind_l :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) p_valid_q |-> l_valid_q)
+  else $error("ib_icache: pending request without a request in L");
+  a_no_gnt_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) gnt_o |-> !busy_o)
+  else $error("ib_icache: grant during maintenance");
+  a_rd_owner :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) l_rd_q |-> owner_q == OWN_L)
+  else $error("ib_icache: L's RAM data read by another action");
+  a_one_way :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ram_eval |-> $onehot0(lk_match))
+  else $error("ib_icache: line in two ways");
+  a_alloc_owner :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) op_allocw |-> owner_q == OWN_ALLOC)
+  else $error("ib_icache: allocation write without its tag read");
+  a_linv_owner :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) linv_check |-> owner_q == OWN_LINV)
+  else $error("ib_icache: line invalidate check without its probe");
+  a_pf_owner :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pf_q == PF_CHECK |-> owner_q == OWN_PF)
+  else $error("ib_icache: prefetch check without its probe");
+  a_one_op :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {op_walk, op_allocw, op_inv, op_allocr, op_replay, op_new, op_linv, op_pf}
+  ))
+  else $error("ib_icache: two RAM actions in one cycle");
+  a_wait_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) l_valid_q && l_wait_q |->
+                   u_lfb.st_q[l_ent_q] != IC_LFB_FREE)
+  else $error("ib_icache: request waits on a free fill buffer");
+  a_rsp_err_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid_o |->
+                   (rsp_o.corr == '0) && (rsp_o.uncorr == '0))
+  else $error("ib_icache: corrected or uncorrectable flags on a response");
+  a_ctrl_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {req_valid_i, flush_i, rsp_valid_o, gnt_o, fill_valid_o}
+  ))
+  else $error("ib_icache: control unknown");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule : ib_icache

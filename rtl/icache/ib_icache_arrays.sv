@@ -1,0 +1,109 @@
+// ib_icache_arrays: tag and data RAMs of the I-cache, one ib_ram_sp of each per way.
+// Tag entry: [TagW-1:0] tag, [TagW] valid, [TagW+1] even parity over valid and tag. Data entry:
+// the whole 32-byte line, word k in [32k+31:32k], its even parity in bit 256 + k.
+// One action per cycle, chosen by the unit: a read of every way (tags, and data when data_rd_i)
+// at index_i, or a write of the ways in tag_we_i (tag entry built from wr_tag_i and wr_valid_i)
+// and data_we_i (data entry built from wr_line_i) at index_i. Parity is generated here.
+// Latency: read data on tag_rdata_o / data_rdata_o the cycle after the read, held until the
+// next read (the RAM wrappers' contract).
+module ib_icache_arrays
+  import ib_pkg::*;
+  import ib_icache_pkg::*;
+#(
+    parameter  ib_cfg_t     Cfg     = IbCfgDefault,
+    localparam int unsigned Ways    = Cfg.IcacheWays,
+    localparam int unsigned Sets    = ic_sets(Cfg.IcacheBytes, Cfg.IcacheWays),
+    localparam int unsigned IndexW  = ic_index_w(Cfg.IcacheBytes, Cfg.IcacheWays),
+    localparam int unsigned TagW    = ic_tag_w(Cfg.IcacheBytes, Cfg.IcacheWays),
+    localparam int unsigned TagEntW = TagW + 2
+) (
+    // Clock
+    input logic clk_i,  // clock (the RAMs hold no control state)
+    // Access of this cycle
+    input logic rd_i,  // read every way's tag entry
+    input logic data_rd_i,  // with rd_i: read every way's data too
+    input logic [Ways-1:0] tag_we_i,  // write the tag entry of these ways
+    input logic [Ways-1:0] data_we_i,  // write the data entry of these ways
+    input logic [IndexW-1:0] index_i,  // set
+    input logic [TagW-1:0] wr_tag_i,  // tag written
+    input logic wr_valid_i,  // valid bit written
+    input logic [IcLineW-1:0] wr_line_i,  // line written
+    // Read data (cycle after the read)
+    output logic [Ways-1:0][TagEntW-1:0] tag_rdata_o,  // raw tag entries
+    output logic [Ways-1:0][IcDataEntW-1:0] data_rdata_o  // raw data entries
+);
+
+  if (Sets < 2) begin : g_sets_err
+    $error("ib_icache_arrays: fewer than two sets");
+  end
+
+  // Entries written: parity generated from the write data.
+  logic [   TagEntW-1:0] tag_wentry;
+  logic [IcDataEntW-1:0] data_wentry;
+  logic                  tag_wpar;
+  logic [   IcWords-1:0] data_wpar;
+
+  ib_parity #(
+      .Width(TagW + 1)
+  ) u_tag_wpar (
+      .data_i  ({wr_valid_i, wr_tag_i}),
+      .parity_o(tag_wpar)
+  );
+
+  for (genvar k = 0; k < IcWords; k++) begin : g_wpar
+    ib_parity #(
+        .Width(32)
+    ) u_par (
+        .data_i  (wr_line_i[32*k+:32]),
+        .parity_o(data_wpar[k])
+    );
+  end
+
+  assign tag_wentry  = {tag_wpar, wr_valid_i, wr_tag_i};
+  assign data_wentry = {data_wpar, wr_line_i};
+
+  for (genvar w = 0; w < Ways; w++) begin : g_way
+    logic tag_req;
+    logic data_req;
+
+    assign tag_req  = rd_i || tag_we_i[w];
+    assign data_req = (rd_i && data_rd_i) || data_we_i[w];
+
+    ib_ram_sp #(
+        .Depth(Sets),
+        .Width(TagEntW)
+    ) u_tag (
+        .clk_i  (clk_i),
+        .req_i  (tag_req),
+        .we_i   (tag_we_i[w]),
+        .addr_i (index_i),
+        .wdata_i(tag_wentry),
+        .rdata_o(tag_rdata_o[w])
+    );
+
+    ib_ram_sp #(
+        .Depth(Sets),
+        .Width(IcDataEntW)
+    ) u_data (
+        .clk_i  (clk_i),
+        .req_i  (data_req),
+        .we_i   (data_we_i[w]),
+        .addr_i (index_i),
+        .wdata_i(data_wentry),
+        .rdata_o(data_rdata_o[w])
+    );
+  end
+
+`ifndef SYNTHESIS
+  a_one_action :
+  assert property (@(posedge clk_i) !(rd_i && ((tag_we_i != '0) || (data_we_i != '0))))
+  else $error("ib_icache_arrays: read and write in one cycle");
+  a_data_with_tag :
+  assert property (@(posedge clk_i) (data_we_i & ~tag_we_i) == '0)
+  else $error("ib_icache_arrays: data written without its tag");
+  a_ctrl_known :
+  assert property (@(posedge clk_i) !$isunknown({rd_i, tag_we_i, data_we_i}))
+  else $error("ib_icache_arrays: control unknown");
+`endif
+
+endmodule : ib_icache_arrays
