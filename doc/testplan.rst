@@ -248,7 +248,7 @@ Units
        windows are removed
      - run
    * - I-cache tag and data parity: invalidate and refetch, no visible effect, corrected event
-     - ``axi-ic_parity`` (program ``ic_parity``; bits flipped through ``ib_icache_bd_if``:
+     - ``axi-ic_parity`` (program ``ic_parity``; bits flipped through ``ib_ic_bd_if``:
        tag bit, valid bit, data bit, data parity bit)
      - model scoreboard; one event per flip (source, kind, class, block address, way, tag or
        data flag); the line read again

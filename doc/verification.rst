@@ -285,7 +285,7 @@ also drive the ports in step with the program (the features and checks are in :d
   from the cache geometry; ``ic_uncached`` counts the uncached transfers; ``ic_err`` places
   per-beat error windows and removes them on request; ``ic_timeout`` sets first-beat latencies
   of the expiry cycle, one cycle later and 3000 cycles later; ``ic_parity`` flips bits in the
-  I-cache RAM models (``ib_icache_bd_if``) at the markers and checks the error events;
+  I-cache RAM models (``ib_ic_bd_if``) at the markers and checks the error events;
   ``ic_lat`` measures the miss latency at a fixed memory latency; ``ic_reset`` resets the core
   three times with line fills outstanding.
 

@@ -23,6 +23,7 @@ class ib_env;
   ib_tcm_loader                    loader;
   ib_dtcm_wait_monitor             dtcm_mon;
   ib_ifetch_monitor                ifetch_mon;  // AXI instruction master checker
+  ib_err_event_monitor             err_mon;  // error events of the I-cache and its master
 
   function new(ib_tb_vifs vifs);
     this.vifs          = vifs;
@@ -47,6 +48,7 @@ class ib_env;
     loader             = new(vifs.bd, cfg, ext_mem);
     ifetch_mon         = new(vifs.axi_i, cfg);
     sb.ifetch_mon      = ifetch_mon;
+    err_mon            = new(vifs.probe);
     // The monitors of the master ports keep only what the scoreboard asks for (device reads).
     axi_i.mon.keep     = 1'b0;
     // ib_top completes a peripheral access with an error when no response comes in time.
@@ -67,6 +69,7 @@ class ib_env;
       dtcm_mon.run();
       ifetch_mon.run();
     join_none
+    err_mon.run();
   endtask
 
   // First failure of a scoreboard, or "".

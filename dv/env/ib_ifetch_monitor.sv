@@ -28,13 +28,22 @@ class ib_ifetch_monitor;
     bit [3:0]        cache;
     bit [2:0]        prot;
     longint unsigned t_ar;
+    longint unsigned t_arvalid;   // first cycle of ARVALID for it
     longint unsigned t_first;     // first R beat (0: none yet)
     longint unsigned t_progress;  // last handshake
     int unsigned     beat;
     bit              expired;
     bit              device;
     longint unsigned seq;         // address-handshake order
+    bit              err_seen;    // an error beat was answered
   } rd_t;
+
+  // Error event the master must raise (one per transaction: its first error beat or expiry).
+  typedef struct {
+    ib_pkg::ib_err_kind_e kind;
+    bit [31:0]            addr;
+    bit [1:0]             resp;
+  } exp_event_t;
 
   ib_axi_pkg::ib_axi_vif vif;
   ib_pkg::ib_cfg_t cfg;
@@ -62,7 +71,10 @@ class ib_ifetch_monitor;
   longint unsigned ar_cycle_log[$];  // and the cycle of its address handshake
   bit keep;
   ib_coverage cov;  // cg_ifetch, when set
+  exp_event_t exp_events[$];
 
+  local bit arv_pending;  // ARVALID seen without its handshake yet
+  local longint unsigned t_arv;
   local rd_t out[16];
   local bit busy[16];
   local bit quarantined[16];
@@ -114,6 +126,47 @@ class ib_ifetch_monitor;
         n++;
     end
     return n;
+  endfunction
+
+  // Compares the master's error events with the expected ones (any order): kind, class, source,
+  // requester, ARADDR and the first error RRESP (zero for a timeout). "" when they match.
+  function string check_events(ib_pkg::ib_err_event_t got[$]);
+    bit used[] = new[got.size()];
+    foreach (exp_events[i]) begin
+      int k = -1;
+      foreach (got[j]) begin
+        if (k < 0 && !used[j] && got[j].kind == exp_events[i].kind &&
+            got[j].addr == exp_events[i].addr)
+          k = j;
+      end
+      if (k < 0) begin
+        return $sformatf(
+            "no %s event of the master for the read %h",
+            exp_events[i].kind.name(),
+            exp_events[i].addr
+        );
+      end
+      used[k] = 1'b1;
+      if (got[k].src != ib_pkg::ESRC_AXI_I || got[k].requester != ib_pkg::EREQ_CORE_A ||
+          got[k].cls != (exp_events[i].kind == ib_pkg::EKIND_BUS ? ib_pkg::ECLS_UNCORRECTED :
+                                                                  ib_pkg::ECLS_FATAL) ||
+          got[k].syndrome[1:0] != exp_events[i].resp) begin
+        return $sformatf(
+            "master event for %h: source %s requester %s class %s syndrome %b (RRESP %0d)",
+            got[k].addr,
+            got[k].src.name(),
+            got[k].requester.name(),
+            got[k].cls.name(),
+            got[k].syndrome,
+            exp_events[i].resp
+        );
+      end
+    end
+    foreach (got[j]) begin
+      if (!used[j])
+        return $sformatf("master event %s for %h not expected", got[j].kind.name(), got[j].addr);
+    end
+    return "";
   endfunction
 
   function int unsigned outstanding();
@@ -211,12 +264,14 @@ class ib_ifetch_monitor;
     r.cache      = vif.arcache;
     r.prot       = vif.arprot;
     r.t_ar       = cycle;
+    r.t_arvalid  = t_arv;
     r.t_first    = 0;
     r.t_progress = cycle;
     r.beat       = 0;
     r.expired    = 1'b0;
     r.device     = ib_pkg::ib_region(cfg, r.addr) == ib_pkg::REGION_AXIDEV;
     r.seq        = seq++;
+    r.err_seen   = 1'b0;
     check_ar(r);
     if (r.device) n_ar_dev++;
     else n_ar_mem++;
@@ -269,6 +324,14 @@ class ib_ifetch_monitor;
         t.size  = out[id].size;
         t.burst = out[id].burst;
         err_beat_addr.push_back(t.beat_addr(out[id].beat));
+        if (!out[id].err_seen) begin
+          exp_event_t e;
+          e.kind = ib_pkg::EKIND_BUS;
+          e.addr = out[id].addr;
+          e.resp = vif.rresp;
+          exp_events.push_back(e);
+        end
+        out[id].err_seen = 1'b1;
         if (out[id].device) n_err_dev++;
         else if (out[id].beat == 0) n_err_crit++;
         else n_err_later++;
@@ -310,6 +373,13 @@ class ib_ifetch_monitor;
         quarantined[i] = 1'b1;
         n_expired++;
         mark_all(out[i], 1'b1);
+        if (!out[i].err_seen) begin
+          exp_event_t e;
+          e.kind = ib_pkg::EKIND_TIMEOUT;
+          e.addr = out[i].addr;
+          e.resp = 2'b00;
+          exp_events.push_back(e);
+        end
         cover_ev(ib_coverage::IF_EXPIRY);
         if (verbose) begin
           $display("[%0d] m_axi_i: read id %0d addr %h expired", cycle, i, out[i].addr);
@@ -327,6 +397,7 @@ class ib_ifetch_monitor;
       cycle = vif.cycle;
       if (vif.rst_n !== 1'b1) begin
         reset_state();
+        arv_pending = 1'b0;
         continue;
       end
       begin
@@ -334,7 +405,14 @@ class ib_ifetch_monitor;
         bit [3:0] r_id = vif.rid;
         check_expiry(r_hs, r_id);
         if (r_hs) on_r();
-        if (vif.arvalid === 1'b1 && vif.arready === 1'b1) on_ar();
+        if (vif.arvalid === 1'b1) begin
+          if (!arv_pending) t_arv = cycle;
+          arv_pending = 1'b1;
+          if (vif.arready === 1'b1) begin
+            on_ar();
+            arv_pending = 1'b0;
+          end
+        end
       end
     end
   endtask

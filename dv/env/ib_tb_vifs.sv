@@ -12,5 +12,6 @@ class ib_tb_vifs;
   virtual ib_apb_if     apb;
   virtual ib_probe_if   probe;
   virtual ib_tcm_bd_if  bd;
+  virtual ib_ic_bd_if   ic_bd;  // I-cache RAM backdoor
 
 endclass : ib_tb_vifs

@@ -1,8 +1,9 @@
 // ib_probe_if: signals the testbench observes inside ib_top or drives as static inputs.
 // Observed (assigned by the top through the paths of ib_tb_paths.svh): the core's retirement
 // port, its DTCM data port handshake, its interrupt input, the AXI slave port's TCM write
-// notification, the core's fetch-port handshake and the fault outputs. Driven by the test: hart
-// id, boot address and fetch enable.
+// notification, the core's fetch-port handshake, the error events of the I-cache and the AXI
+// instruction master and the fault outputs. Driven by the test: hart id, boot address and fetch
+// enable.
 interface ib_probe_if (
     input logic clk,   // core clock
     input logic rst_n  // core reset
@@ -14,29 +15,34 @@ interface ib_probe_if (
   always @(posedge clk) cycle <= cycle + 1;
 
   // Static inputs of ib_top (driven by the test)
-  logic               [31:0] hart_id;
-  logic               [31:0] boot_addr;
-  logic                      fetch_enable;
+  logic                  [31:0] hart_id;
+  logic                  [31:0] boot_addr;
+  logic                         fetch_enable;
   // Core retirement port, slot 0 older
-  ib_pkg::ib_retire_t [ 1:0] retire;
+  ib_pkg::ib_retire_t    [ 1:0] retire;
   // Core DTCM data port handshake (request valid, grant)
-  logic                      dtcm_valid;
-  logic                      dtcm_gnt;
+  logic                         dtcm_valid;
+  logic                         dtcm_gnt;
   // AXI slave port: a write beat reached a TCM word (the cycle after its grant), the byte
   // address of that 64-bit word, and the uncorrectable-merge flag of the beat
-  logic                      dma_wr_valid;
-  logic               [31:0] dma_wr_addr;
-  logic                      dma_wr_err;
+  logic                         dma_wr_valid;
+  logic                  [31:0] dma_wr_addr;
+  logic                         dma_wr_err;
   // Interrupt request as the core sees it
-  ib_pkg::ib_irq_t           core_irq;
+  ib_pkg::ib_irq_t              core_irq;
   // Fault outputs
-  logic                      fault;
-  logic                      safe_state;
-  logic                      reset_req;
+  logic                         fault;
+  logic                         safe_state;
+  logic                         reset_req;
   // Core fetch port (to the ITCM and the I-cache): request, its block address, grant, response
-  logic                      imem_valid;
-  logic               [31:0] imem_addr;
-  logic                      imem_gnt;
-  logic                      imem_rvalid;
+  logic                         imem_valid;
+  logic                  [31:0] imem_addr;
+  logic                         imem_gnt;
+  logic                         imem_rvalid;
+  // Error events of the I-cache (parity) and of the AXI instruction master (bus error, timeout)
+  logic                         ic_err_valid;
+  ib_pkg::ib_err_event_t        ic_err;
+  logic                         im_err_valid;
+  ib_pkg::ib_err_event_t        im_err;
 
 endinterface : ib_probe_if

@@ -62,6 +62,7 @@ module ib_tb;
       .rst_n(core_cr.rst_n)
   );
   ib_tcm_bd_if bd_if ();
+  ib_ic_bd_if ic_bd_if ();
 
   initial begin
     core_cr.period_ps  = 2 * CoreHalfPs;
@@ -231,6 +232,10 @@ module ib_tb;
   assign probe_if.imem_addr    = `IB_TB_IMEM_ADDR;
   assign probe_if.imem_gnt     = `IB_TB_IMEM_GNT;
   assign probe_if.imem_rvalid  = `IB_TB_IMEM_RVALID;
+  assign probe_if.ic_err_valid = `IB_TB_IC_ERR_VALID;
+  assign probe_if.ic_err       = `IB_TB_IC_ERR;
+  assign probe_if.im_err_valid = `IB_TB_IM_ERR_VALID;
+  assign probe_if.im_err       = `IB_TB_IM_ERR;
 
   // ---------------------------------------------------------------------------------------------
   // Test
@@ -250,6 +255,7 @@ module ib_tb;
     vifs.apb     = apb_if;
     vifs.probe   = probe_if;
     vifs.bd      = bd_if;
+    vifs.ic_bd   = ic_bd_if;
     if (!$value$plusargs("TEST=%s", name)) name = "idle";
     test = ib_tests_pkg::ib_test_select::create(name, vifs);
     if (test == null) begin

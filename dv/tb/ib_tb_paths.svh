@@ -40,8 +40,10 @@
 `define IB_TB_IC_TAG_MEM(w) `IB_TB_IC_WAY(w).u_tag.g_macro.g_row[0].g_col[0].g_m.u_macro.mem
 `endif
 `define IB_TB_IC_DATA_MEM(w, c) `IB_TB_IC_WAY(w).u_data.g_macro.g_row[0].g_col[c].g_m.u_macro.mem
-// I-cache error-event port
+// Error-event ports of the I-cache and of the AXI instruction master
 `define IB_TB_IC_ERR_VALID `IB_TB_IC.err_valid_o
 `define IB_TB_IC_ERR `IB_TB_IC.err_o
+`define IB_TB_IM_ERR_VALID `IB_TB_DUT.u_axi_imaster.err_valid_o
+`define IB_TB_IM_ERR `IB_TB_DUT.u_axi_imaster.err_o
 
 `endif

@@ -2,7 +2,9 @@
 // <cfg>-axi layout of dv/sw.mk, +SW_DIR). run_ic() loads the program, runs it to its end under
 // the scoreboard and calls on_cycle() in every core cycle after each retirement was checked, so
 // that a test can follow the program: phase markers (result word 50) and requests (result word
-// 60) are handed to on_marker() and on_request() once per new value.
+// 60) are handed to on_marker() and on_request() once per new value. At the end the error events of
+// the instruction master must be exactly those its checker expects (one per read with an error
+// beat or an expiry).
 virtual class ib_test_ic_base extends ib_test_base;
 
   string prog;
@@ -79,7 +81,16 @@ virtual class ib_test_ic_base extends ib_test_base;
       fail($sformatf("exit code %0d", code));
       return;
     end
-    if (env.failure() == "") final_checks();
+    if (env.failure() == "") begin
+      string ev = env.ifetch_mon.check_events(env.err_mon.im_events);
+      final_checks();
+      check(ev == "", ev);
+      note($sformatf(
+           "error events: %0d of the master, %0d of the I-cache",
+           env.err_mon.im_events.size(),
+           env.err_mon.ic_events.size()
+           ));
+    end
     note($sformatf(
          "%0d instructions, %0d exceptions in %0d cycles; m_axi_i: %0d line reads, %0d uncached",
          env.sb.n_insn,

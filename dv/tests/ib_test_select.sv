@@ -22,6 +22,7 @@ class ib_test_select;
     ib_test_ic_timeout     t_ic_tmo;
     ib_test_ic_lat         t_ic_lat;
     ib_test_ic_reset       t_ic_reset;
+    ib_test_ic_parity      t_ic_par;
     case (name)
       "idle": begin
         t_idle = new(vifs);
@@ -98,6 +99,10 @@ class ib_test_select;
       "ic_reset": begin
         t_ic_reset = new(vifs);
         return t_ic_reset;
+      end
+      "ic_parity": begin
+        t_ic_par = new(vifs);
+        return t_ic_par;
       end
       default: return null;
     endcase

@@ -80,8 +80,10 @@ trap_rec:             \
   CHECK(n, t4, 1);           \
   lw t4, 8(t5);              \
   la t6, tval;               \
+  beq t4, t6, 96f;           \
   li a0, n;                  \
-  bne t4, t6, tb_exit
+  j tb_exit;                 \
+96:
 
 #define EXPECT_NO_TRAP(n) \
   la t5, trap_rec;        \

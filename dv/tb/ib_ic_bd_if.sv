@@ -1,4 +1,4 @@
-// ib_icache_bd_if: backdoor access to the I-cache's tag and data RAM models, for bit flips
+// ib_ic_bd_if: backdoor access to the I-cache's tag and data RAM models, for bit flips
 // (parity-error tests). Entries as the I-cache chapter of the specification lays them out: tag
 // entry [TagW-1:0] tag, [TagW] valid, [TagW+1] even parity over both; data entry (264 bits)
 // 32-bit word k at [32k+31:32k], its even parity at [256+k]. The data entry is stored in DataCols
@@ -7,7 +7,7 @@
 // ib_tb_paths.svh; the layout constants are checked against the configuration at elaboration.
 `include "ib_tb_paths.svh"
 
-interface ib_icache_bd_if;
+interface ib_ic_bd_if;
 
   localparam ib_pkg::ib_cfg_t Cfg = ib_pkg::IbCfgDefault;
 `ifdef IB_CFG_CHANNEL
@@ -26,7 +26,7 @@ interface ib_icache_bd_if;
 
   initial begin
     if (Cfg.IcacheWays != Ways || 32 - TagW != $clog2(Sets) + 5) begin
-      $fatal(1, "ib_icache_bd_if: %0d ways, %0d sets: update the layout constants", Cfg.IcacheWays,
+      $fatal(1, "ib_ic_bd_if: %0d ways, %0d sets: update the layout constants", Cfg.IcacheWays,
              Sets);
     end
   end
@@ -44,7 +44,7 @@ interface ib_icache_bd_if;
       2:       v = (TagW + 2)'(`IB_TB_IC_TAG_MEM(2) [s]);
       3:       v = (TagW + 2)'(`IB_TB_IC_TAG_MEM(3) [s]);
 `endif
-      default: $fatal(1, "ib_icache_bd_if: way %0d", w);
+      default: $fatal(1, "ib_ic_bd_if: way %0d", w);
     endcase
     return v;
   endfunction
@@ -60,7 +60,7 @@ interface ib_icache_bd_if;
       2:       `IB_TB_IC_TAG_MEM(2) [s] = v;
       3:       `IB_TB_IC_TAG_MEM(3) [s] = v;
 `endif
-      default: $fatal(1, "ib_icache_bd_if: way %0d", w);
+      default: $fatal(1, "ib_ic_bd_if: way %0d", w);
     endcase
   endfunction
 
@@ -111,7 +111,7 @@ interface ib_icache_bd_if;
       51:      v = 64'(`IB_TB_IC_DATA_MEM(3, 3) [s]);
       52:      v = 64'(`IB_TB_IC_DATA_MEM(3, 4) [s]);
 `endif
-      default: $fatal(1, "ib_icache_bd_if: way %0d column %0d", w, c);
+      default: $fatal(1, "ib_ic_bd_if: way %0d column %0d", w, c);
     endcase
     return v;
   endfunction
@@ -161,7 +161,7 @@ interface ib_icache_bd_if;
       51:      `IB_TB_IC_DATA_MEM(3, 3) [s] = ColW'(v);
       52:      `IB_TB_IC_DATA_MEM(3, 4) [s] = ColW'(v);
 `endif
-      default: $fatal(1, "ib_icache_bd_if: way %0d column %0d", w, c);
+      default: $fatal(1, "ib_ic_bd_if: way %0d column %0d", w, c);
     endcase
   endfunction
 
@@ -188,4 +188,4 @@ interface ib_icache_bd_if;
     return -1;
   endfunction
 
-endinterface : ib_icache_bd_if
+endinterface : ib_ic_bd_if

@@ -1,0 +1,48 @@
+// ib_err_event_monitor: records the error events of the I-cache (parity) and of the AXI
+// instruction master (bus error, timeout) from their event ports (ib_probe_if), with the cycle
+// of each, and prints each. Each port gives one event per cycle with its valid; the monitor
+// sleeps while valid is low.
+class ib_err_event_monitor;
+
+  virtual ib_probe_if vif;
+  ib_pkg::ib_err_event_t ic_events[$];
+  longint unsigned ic_cycles[$];
+  ib_pkg::ib_err_event_t im_events[$];
+  longint unsigned im_cycles[$];
+
+  function new(virtual ib_probe_if vif);
+    this.vif = vif;
+  endfunction
+
+  local task watch_ic();
+    forever begin
+      wait (vif.ic_err_valid === 1'b1 && vif.rst_n === 1'b1);
+      @(posedge vif.clk);
+      if (vif.ic_err_valid === 1'b1 && vif.rst_n === 1'b1) begin
+        ic_events.push_back(vif.ic_err);
+        ic_cycles.push_back(vif.cycle);
+        $display("[%0d] I-cache error event: %p", vif.cycle, vif.ic_err);
+      end
+    end
+  endtask
+
+  local task watch_im();
+    forever begin
+      wait (vif.im_err_valid === 1'b1 && vif.rst_n === 1'b1);
+      @(posedge vif.clk);
+      if (vif.im_err_valid === 1'b1 && vif.rst_n === 1'b1) begin
+        im_events.push_back(vif.im_err);
+        im_cycles.push_back(vif.cycle);
+        $display("[%0d] instruction-master error event: %p", vif.cycle, vif.im_err);
+      end
+    end
+  endtask
+
+  task run();
+    fork
+      watch_ic();
+      watch_im();
+    join_none
+  endtask
+
+endclass : ib_err_event_monitor
