@@ -14,6 +14,18 @@ class ib_err_event_monitor;
     this.vif = vif;
   endfunction
 
+  static function string sprint(ib_pkg::ib_err_event_t e);
+    return $sformatf(
+        "%s %s %s %s addr %h syndrome %b",
+        e.src.name(),
+        e.kind.name(),
+        e.cls.name(),
+        e.requester.name(),
+        e.addr,
+        e.syndrome
+    );
+  endfunction
+
   local task watch_ic();
     forever begin
       wait (vif.ic_err_valid === 1'b1 && vif.rst_n === 1'b1);
@@ -21,7 +33,7 @@ class ib_err_event_monitor;
       if (vif.ic_err_valid === 1'b1 && vif.rst_n === 1'b1) begin
         ic_events.push_back(vif.ic_err);
         ic_cycles.push_back(vif.cycle);
-        $display("[%0d] I-cache error event: %p", vif.cycle, vif.ic_err);
+        $display("[%0d] I-cache error event: %s", vif.cycle, sprint(vif.ic_err));
       end
     end
   endtask
@@ -33,7 +45,7 @@ class ib_err_event_monitor;
       if (vif.im_err_valid === 1'b1 && vif.rst_n === 1'b1) begin
         im_events.push_back(vif.im_err);
         im_cycles.push_back(vif.cycle);
-        $display("[%0d] instruction-master error event: %p", vif.cycle, vif.im_err);
+        $display("[%0d] instruction-master error event: %s", vif.cycle, sprint(vif.im_err));
       end
     end
   endtask

@@ -8,7 +8,10 @@ store to tohost. Retired instructions are compared one by one: pc, encoding, the
 register value, and the address and data of stores. Values that legitimately differ between two
 implementations (counters, identification and misa) are not compared; a register that holds one,
 or a value computed from one, is tainted until overwritten by an untainted result, and tainted
-store data and register values are not compared. Exits 1 on the first mismatch, printing it.
+store data and register values are not compared. Taint also passes through memory: the bytes a
+store writes with tainted data are tainted until stored again with untainted data, and a load
+that reads a tainted byte gives a tainted result (a counter value saved on the stack and
+restored). Exits 1 on the first mismatch, printing it.
 """
 import re
 import sys
@@ -108,7 +111,8 @@ def parse_core(path, tohost):
             mem_valid, mem_we, addr, be, wdata = int(v[8]), int(v[9]), int(v[10], 16), \
                 int(v[11], 16), int(v[12], 16)
             rec = {"pc": pc, "insn": insn, "rd": (rd, rd_val) if rd_we and rd else None,
-                   "store": (addr, wdata, be) if mem_valid and mem_we else None}
+                   "store": (addr, wdata, be) if mem_valid and mem_we else None,
+                   "load": (addr, be) if mem_valid and not mem_we else None}
             out.append(rec)
             if rec["store"] and addr & ~3 == tohost:
                 break
@@ -130,6 +134,7 @@ def main():
         print(f"FAIL: empty stream (spike {len(sp)}, core {len(co)})")
         return 1
     tainted = set()
+    mem_tainted = set()  # byte addresses holding a tainted value
     for n, (s, c) in enumerate(zip(sp, co)):
         where = f"instruction {n} pc {c['pc']:08x}"
         if s["pc"] != c["pc"] or s["insn"] != c["insn"]:
@@ -141,6 +146,10 @@ def main():
         is_csr = insn & 3 == 3 and insn & 0x7F == 0x73 and (insn >> 12) & 7 != 0
         volatile = is_csr and (insn >> 20) in VOLATILE_CSRS
         taint = volatile or any(r in tainted for r in srcs if r)
+        if c["load"]:
+            laddr, lbe = c["load"]
+            lbytes = [(laddr & ~3) + i for i in range(4) if (lbe >> i) & 1]
+            taint = taint or any(b in mem_tainted for b in lbytes)
         if c["store"]:
             addr, wdata, be = c["store"]
             if not s["store"]:
@@ -150,6 +159,12 @@ def main():
             shift = 8 * ((be & -be).bit_length() - 1)
             data_tainted = insn & 3 == 3 and ((insn >> 20) & 31) in tainted \
                 or insn & 3 != 3 and any(r in tainted for r in srcs[1:])
+            for i in range(4):
+                if (be >> i) & 1:
+                    if data_tainted:
+                        mem_tainted.add((addr & ~3) + i)
+                    else:
+                        mem_tainted.discard((addr & ~3) + i)
             if s["store"][0] != addr:
                 print(f"FAIL: {where}: store address core {addr:08x} spike {s['store'][0]:08x}")
                 return 1

@@ -23,6 +23,11 @@ class ib_test_ic_parity extends ib_test_ic_base;
     super.new("ic_parity", "ic_parity", vifs);
   endfunction
 
+  static function string entry_name(bit is_tag);
+    if (is_tag) return "tag";
+    return "data";
+  endfunction
+
   function void on_marker(bit [31:0] m);
     virtual ib_ic_bd_if bd = vifs.ic_bd;
     int unsigned sets = env.cfg.IcacheBytes / (env.cfg.IcacheWays * env.cfg.CacheLineBytes);
@@ -49,9 +54,11 @@ class ib_test_ic_parity extends ib_test_ic_base;
       default: bd.flip_data(f.way, set, 256 + 1);
     endcase
     note($sformatf(
-         "par%0d: bit flipped in the %s entry of way %0d, set %0d",
+         "par%0d: bit flipped in the %0s entry of way %0d, set %0d",
          m - 1,
-         f.is_tag ? "tag" : "data",
+         entry_name(
+             f.is_tag
+         ),
          f.way,
          set
          ));

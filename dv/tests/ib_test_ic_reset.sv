@@ -17,10 +17,13 @@ class ib_test_ic_reset extends ib_test_ic_base;
     for (int k = 0; k < 3; k++) begin
       longint unsigned t0;
       start_fetch();
-      clks(50 + $urandom % 400);
+      // Into the program's first misses (after the tag initialization), then the next cycle
+      // with reads outstanding, a few cycles into it (at most 20000 cycles).
+      clks(300 + $urandom % 500);
       t0 = cycle();
-      // Wait for a cycle with reads outstanding (at most 2000 cycles).
-      while (env.ifetch_mon.outstanding() == 0 && cycle() - t0 < 2000) clks(1);
+      while (env.ifetch_mon.outstanding() == 0 && cycle() - t0 < 20000) clks(1);
+      clks($urandom % 3);
+      while (env.ifetch_mon.outstanding() == 0 && cycle() - t0 < 20000) clks(1);
       if (env.ifetch_mon.outstanding() != 0) n_hit++;
       note($sformatf(
            "reset %0d with %0d reads outstanding, %0d instructions retired",
