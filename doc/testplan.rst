@@ -11,7 +11,8 @@ fail), **not built** (the RTL of the feature is not built yet; the test is plann
 (the RTL exists, the test is not written yet).
 
 Cover points are the covergroups of ``ib_coverage`` (``cg_pair``, ``cg_hazard``, ``cg_fwd``,
-``cg_branch``, ``cg_trap``, ``cg_rvc``; their bins are listed under Cover points below), the
+``cg_branch``, ``cg_trap``, ``cg_rvc``, ``cg_ifetch``; their bins are listed under Cover points
+below), the
 protocol checkers of ``ib_top_bind`` and the checks of the scoreboards.
 
 Use cases and targets
@@ -342,7 +343,7 @@ Cover points
 The covergroups of ``ib_coverage`` sample the retired stream of every top-level test. Every bin
 below belongs to built RTL and must be hit in each configuration by ``make test-top``, which
 fails otherwise and names the bins not hit (``ib_cov_report.py --check``, result line
-``<config> coverage``). Cover points of features not built (interrupts, NMI, debug, caches, PMP,
+``<config> coverage``). Cover points of features not built (interrupts, NMI, debug, D-cache, PMP,
 ECC recovery, fault collector) have no covergroup yet; they are listed with those features
 above.
 
@@ -375,3 +376,9 @@ above.
        from U and from M mode (slot 0)
    * - ``cg_rvc``
      - compressed or not x slot 0, 1
+   * - ``cg_ifetch``
+     - events of the AXI instruction master seen by ``ib_ifetch_monitor``: line fill, uncached
+       transfer from the AXI device region, uncached transfer from AXI memory (I-cache
+       disabled), error on the critical beat, error on a later beat, a response before that of
+       an older read of another ID (reordering), two or more reads outstanding, expiry, first
+       beat in the cycle the counter expires, late response ended

@@ -222,7 +222,11 @@ read from the coverage data file by ``dv/scripts/ib_cov_report.py``):
 * ``cg_branch``: direction x target direction, direction x redirect (a gap of at least three
   cycles to the next retirement), direction x slot;
 * ``cg_trap``: synchronous exception cause and slot;
-* ``cg_rvc``: compressed or not x slot.
+* ``cg_rvc``: compressed or not x slot;
+* ``cg_ifetch``: events of the AXI instruction master, sampled by ``ib_ifetch_monitor`` (line
+  fill, uncached transfer from the device region and from AXI memory, error on the critical and
+  on a later beat, reordered response, two or more reads outstanding, expiry, first beat in the
+  expiry cycle, late response ended).
 
 ``ib_cov_report.py --check`` adds the bin counts of every test of a configuration and fails,
 listing them, when a bin other than an illegal or ignored one was not hit; ``make test-top``

@@ -202,16 +202,10 @@ class ib_coverage;
     cg_branch = new();
     cg_trap   = new();
     cg_rvc    = new();
-  endfunction
-
-  // cg_ifetch is created (and reported) once the environment connects the instruction-master
-  // checker to it.
-  function void use_ifetch();
     cg_ifetch = new();
   endfunction
 
   function void sample_ifetch(ifetch_ev_e e);
-    if (cg_ifetch == null) return;
     ifetch_ev = e;
     cg_ifetch.sample();
   endfunction

@@ -48,6 +48,7 @@ class ib_env;
     loader             = new(vifs.bd, cfg, ext_mem);
     ifetch_mon         = new(vifs.axi_i, cfg);
     sb.ifetch_mon      = ifetch_mon;
+    ifetch_mon.cov     = cov;
     err_mon            = new(vifs.probe);
     // The monitors of the master ports keep only what the scoreboard asks for (device reads).
     axi_i.mon.keep     = 1'b0;

@@ -32,6 +32,7 @@ class ib_rand_prog;
   int unsigned        n_segments  = 200;
   bit                 allow_exc   = 1'b1;
   bit                 allow_rvc   = 1'b1;
+  bit                 code_loads  = 1'b1;  // loads from the code itself (ITCM programs)
   // Segment weights
   int unsigned        w_alu       = 20;
   int unsigned        w_mem       = 16;
@@ -381,7 +382,7 @@ class ib_rand_prog;
         wrote(rd);
       end
     end
-    if ($urandom % 8 == 0) begin  // load from ITCM: the code itself
+    if (code_loads && $urandom % 8 == 0) begin  // load from ITCM: the code itself
       bit [4:0] rd = dst();
       e32(E::auipc(rd, 20'h0));
       e32(E::load(3'b010, rd, rd, 0));

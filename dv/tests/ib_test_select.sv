@@ -23,6 +23,9 @@ class ib_test_select;
     ib_test_ic_lat         t_ic_lat;
     ib_test_ic_reset       t_ic_reset;
     ib_test_ic_parity      t_ic_par;
+    ib_test_ic_rand        t_ic_rand;
+    ib_test_ic_stale       t_ic_stale;
+    ib_test_ic_mlp         t_ic_mlp;
     case (name)
       "idle": begin
         t_idle = new(vifs);
@@ -103,6 +106,18 @@ class ib_test_select;
       "ic_parity": begin
         t_ic_par = new(vifs);
         return t_ic_par;
+      end
+      "ic_rand": begin
+        t_ic_rand = new(vifs);
+        return t_ic_rand;
+      end
+      "ic_stale": begin
+        t_ic_stale = new(vifs);
+        return t_ic_stale;
+      end
+      "ic_mlp": begin
+        t_ic_mlp = new(vifs);
+        return t_ic_mlp;
       end
       default: return null;
     endcase

@@ -25,6 +25,9 @@ package ib_tests_pkg;
   `include "ib_test_ic_lat.sv"
   `include "ib_test_ic_reset.sv"
   `include "ib_test_ic_parity.sv"
+  `include "ib_test_ic_rand.sv"
+  `include "ib_test_ic_stale.sv"
+  `include "ib_test_ic_mlp.sv"
   `include "ib_test_select.sv"
 
 endpackage : ib_tests_pkg

@@ -33,6 +33,9 @@ class ib_axi_mem_cfg;
   // latency + 1 cycles after the address (rready high).
   bit          [31:0] lat_base    [$];
   int unsigned        lat_cycles  [$];
+  // Read data taken from the memory at the address handshake (a write to the memory while the
+  // read is outstanding is not seen by it), instead of when each beat is sent.
+  bit                 data_at_ar       = 1'b0;
 
   // Full-speed slave: always ready, no latency beyond one cycle, no gaps, no errors.
   function void set_zero_wait();

@@ -96,6 +96,9 @@ class ib_axi_mem_driver;
     end
     j.resp = pick_resp(t);
     j.drop = chance(cfg.drop_pct);
+    if (!t.is_write && cfg.data_at_ar) begin
+      for (int unsigned i = 0; i < t.beats(); i++) t.data.push_back(read_beat(t, i));
+    end
     if (j.drop) n_dropped++;
     return j;
   endfunction
@@ -202,12 +205,14 @@ class ib_axi_mem_driver;
       end
       if (r_active && !(r_beat != 0 && chance(cfg.r_gap_pct))) begin
         bit [1:0] resp = beat_resp(r_cur, r_beat);
-        rvalid_q = 1'b1;
-        vif.rid <= r_cur.t.id;
-        vif.rdata <= (resp != ib_pkg::AXI_RESP_OKAY && cfg.err_junk) ? {$urandom, $urandom} :
-            read_beat(
+        // Data taken at the address handshake (data_at_ar), else now; junk on an error beat.
+        bit [63:0] d = (r_beat < r_cur.t.data.size()) ? r_cur.t.data[r_beat] : read_beat(
             r_cur.t, r_beat
         );
+        if (resp != ib_pkg::AXI_RESP_OKAY && cfg.err_junk) d = {$urandom, $urandom};
+        rvalid_q = 1'b1;
+        vif.rid   <= r_cur.t.id;
+        vif.rdata <= d;
         vif.rresp <= resp;
         vif.rlast <= (r_beat + 1 == r_cur.t.beats());
       end
