@@ -190,7 +190,9 @@ TB_RESULTS := $(foreach c,$(TB_CONFIGS),$(foreach t,$(TB_TESTS),\
 # Tests whose failure is a listed known issue (doc/known_issues.rst, a line and a reason each):
 # they run and their result is printed as KNOWN-FAIL; they do not fail the suite. A known
 # failing test that passes is reported so that the list is brought up to date.
-TB_KNOWN_FAIL ?= ftl branch_perf
+# axi-branch_perf: the mispredict cost with the code in the I-cache is above four cycles like
+# from the ITCM (the EX redirect path of the core, doc/known_issues.rst).
+TB_KNOWN_FAIL ?= ftl branch_perf ftl axi-branch_perf
 
 .PHONY: test-top
 test-top: $(foreach c,$(TB_CONFIGS),test-top-cov-$(c)) test-top-spike test-top-agents

@@ -11,6 +11,7 @@
   .text
   .globl main
 main:
+  DELAY(100)  /* no fill outstanding: the miss of st_a finds the buffers for its prefetch */
   call st_a
   CHECK(1, a0, 1)
   REQ(2)
@@ -20,6 +21,7 @@ main:
   DELAY(1000)
   call st_b
   CHECK(3, a0, 2)
+  DELAY(100)
   call st_c
   CHECK(4, a0, 3)
   REQ(4)
