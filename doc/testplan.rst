@@ -228,6 +228,23 @@ Units
      - every call runs the rewritten code (model); five rewrites; single transfers while
        disabled
      - run
+   * - Maintenance while a fill of the rewritten line is outstanding (fill buffers stale at
+       invalidate-all and at a line invalidate: no answer, no allocation)
+     - ``axi-ic_stale`` (program ``ic_stale``; memory data taken at the address handshake, the
+       prefetch of the rewritten line slowed to 600 cycles)
+     - the new code runs after FENCE.I and after micinval, also after the stale fill ended; a
+       read of each line outstanding across its rewrite (scenario reached)
+     - run
+   * - Several fills outstanding across EX and decode redirects
+     - ``axi-ic_mlp`` (program ``ic_mlp``; prefetches slowed to 300 cycles)
+     - model scoreboard (wrong-path code never retires); three or more reads outstanding
+     - run
+   * - Random programs from AXI memory (up to 32 KiB of code, larger than the channel cache),
+       memory latency 1 to 40 cycles with reordering, gaps and AR backpressure
+     - ``ic_rand`` (three profiles of ``ib_rand_prog``, no exceptions and no loads of the code:
+       both need loads from AXI memory, which need the D-cache)
+     - model scoreboard; ``ib_ifetch_monitor``
+     - run
    * - I-cache capacity and conflict evictions (code larger than the cache; ways + 1 lines of
        one set)
      - ``axi-ic_evict`` (program ``ic_evict``)

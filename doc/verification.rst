@@ -106,7 +106,7 @@ second.
   ``err_junk`` error beats carry random data) and can drop a burst entirely (missing response,
   for timeout tests). ``add_addr_latency`` gives the next read of a 32-byte block a fixed
   latency (first beat latency + 1 cycles after the address handshake when the R channel is
-  free). Strobes outside a beat's lanes are
+  free); with ``data_at_ar`` read data is taken from the memory at the address handshake. Strobes outside a beat's lanes are
   flagged. Bytes never written read as a fixed function of the address.
 * **DMA master** (``axi_dma``, on the slave port): queues of write and read bursts presented in
   order with up to eight outstanding per direction; W beats follow from the cycle their AW is
@@ -291,7 +291,11 @@ also drive the ports in step with the program (the features and checks are in :d
   of the expiry cycle, one cycle later and 3000 cycles later; ``ic_parity`` flips bits in the
   I-cache RAM models (``ib_ic_bd_if``) at the markers and checks the error events;
   ``ic_lat`` measures the miss latency at a fixed memory latency; ``ic_reset`` resets the core
-  three times with line fills outstanding.
+  three times with line fills outstanding; ``ic_stale`` rewrites a line while its prefetch
+  (data taken at the address handshake, ``data_at_ar``) is outstanding across FENCE.I or a line
+  invalidate; ``ic_mlp`` slows two prefetches so that misses after redirects overlap them.
+  ``ic_rand`` runs generated programs from AXI memory (base ``AxiMemBase``, no exceptions, no
+  loads of the code) at memory latencies of 1 to 40 cycles.
 
 Bare-metal programs
 -------------------

@@ -2,8 +2,10 @@
  * par<k> (own 64-byte block) is called twice, so that its line is in the cache; then the
  * program marks phase k + 1 (result word 50), on which the test flips one bit of that line's
  * entry in the I-cache RAM model: par0 a tag bit, par1 the valid bit, par2 a data bit of its
- * first instruction, par3 the parity bit of its second word. The next calls must run the right
- * code (the scoreboard checks every instruction; the line is invalidated and fetched again). */
+ * first instruction, par3 the parity bit of its second word; in phase 5 a tag bit of another way
+ * of par0's set (the tags of every way are checked). The next calls must run the right code (the
+ * scoreboard checks every instruction; the erring way is invalidated, the line fetched again
+ * when it was the one hit). */
 #include "ib_tb_asm.h"
 #include "ib_ic_asm.h"
 
@@ -26,6 +28,15 @@ main:
   PAR_ROUND(1, 4)
   PAR_ROUND(2, 7)
   PAR_ROUND(3, 10)
+  /* phase 5: a tag bit of another way of par0's set */
+  call par0
+  CHECK(13, a0, 10)
+  MARK(5)
+  DELAY(16)
+  call par0
+  CHECK(14, a0, 10)
+  call par0
+  CHECK(15, a0, 10)
   MARK(9)
   PASS
 
