@@ -4,7 +4,8 @@ Test plan
 Every feature of the requirements with the tests that check it and their cover points. Tests
 named ``prog:<name>`` run the program ``dv/tests/cases/<name>`` under the reference-model
 scoreboard; the prefix ``axi-`` runs a test with its program built for the AXI-memory layout
-(code fetched through the I-cache); the other tests are classes in ``dv/tests`` (see :doc:`verification`). All
+(code fetched through the I-cache); the other tests are classes in ``dv/tests`` (see
+:doc:`verification`). All
 top-level tests run in both configurations unless noted; ``make test-top`` runs them. Status:
 **run** (the test exists and runs in ``make test-top``; see :doc:`known_issues` for those that
 fail), **not built** (the RTL of the feature is not built yet; the test is planned), **planned**

@@ -106,7 +106,8 @@ second.
   ``err_junk`` error beats carry random data) and can drop a burst entirely (missing response,
   for timeout tests). ``add_addr_latency`` gives the next read of a 32-byte block a fixed
   latency (first beat latency + 1 cycles after the address handshake when the R channel is
-  free); with ``data_at_ar`` read data is taken from the memory at the address handshake. Strobes outside a beat's lanes are
+  free); with ``data_at_ar`` read data is taken from the memory at the address handshake.
+  Strobes outside a beat's lanes are
   flagged. Bytes never written read as a fixed function of the address.
 * **DMA master** (``axi_dma``, on the slave port): queues of write and read bursts presented in
   order with up to eight outstanding per direction; W beats follow from the cycle their AW is
@@ -160,7 +161,8 @@ fault at the same address (the model accepts that fault only for such a record, 
 16 cycles after), a peripheral access fault without a bus cycle is accepted the same way. An
 instruction access fault at an address in AXI memory or the AXI device region is accepted when
 the instruction-master checker saw the newest beat of that fetch block answered with an error
-or expired. On every pair retired in one cycle it checks the pairing rules: at most one memory operation, one
+or expired. On every pair retired in one cycle it checks the pairing rules: at most one memory
+operation, one
 multiply or divide and one control transfer, no divide behind a control transfer, no
 serializing instruction, and slot 1 not reading slot 0's destination. It watches the store to
 ``tohost`` (program end) and the result area (``tb_result``), counts dual issue, and optionally
@@ -310,7 +312,8 @@ them) place the code at 0x8000_0000 in AXI memory, the section ``.devtext`` at 0
 the AXI device region, and read-only data with the data in DTCM; they define
 ``IB_TB_CODE_AXI``, with which ``ftl_kernel`` and ``branch_bench`` run each measured piece once
 before measuring it (warm I-cache). The loader writes the bytes outside the TCMs into the AXI
-memory model; tests prefixed ``axi-`` in ``dv/tb.mk`` use these images. A program ends by storing ``(code << 1) | 1`` to ``tohost``, the first DTCM word;
+memory model; tests prefixed ``axi-`` in ``dv/tb.mk`` use these images. A program ends by
+storing ``(code << 1) | 1`` to ``tohost``, the first DTCM word;
 the testbench stops on the retirement of that store; code 0 is a pass. Results for the
 performance tests are stored to ``tb_result`` with word stores. The ftl images leave the low
 8 KiB of ITCM and 4 KiB of DTCM unused (code from ``0x2000``, data from ``0x1000_1000``) because

@@ -1,10 +1,11 @@
 // ib_test_ic_rand: constrained-random programs (ib_rand_prog) with their code in AXI memory,
 // fetched through the I-cache from the memory model at random latency (1 to 40 cycles) with
-// reordering, beat gaps and AR backpressure, under the reference-model scoreboard. Three profiles (balanced; pairing
-// and hazard heavy; compressed and branch heavy) of up to 32 KiB of code, larger than the channel
-// configuration's cache. Exceptions are left out: the generator's handler reads the trapping
-// instruction with a load, and loads from AXI memory need the D-cache; for the same reason the
-// programs make no loads of their own code. Each program runs after a reset (cold cache).
+// reordering, beat gaps and AR backpressure, under the reference-model scoreboard. Three
+// profiles (balanced; pairing and hazard heavy; compressed and branch heavy) of up to 32 KiB of
+// code, larger than the channel configuration's cache. Exceptions are left out: the
+// generator's handler reads the trapping instruction with a load, and loads from AXI memory
+// need the D-cache; for the same reason the programs make no loads of their own code. Each
+// program runs after a reset (cold cache).
 class ib_test_ic_rand extends ib_test_base;
 
   function new(ib_tb_vifs vifs);
