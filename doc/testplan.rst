@@ -250,7 +250,8 @@ Units
        one set)
      - ``axi-ic_evict`` (program ``ic_evict``)
      - line reads per phase: second pass >= block lines - cache lines, no read of ways warm
-       lines of one set, >= 16 reads in 16 rounds over ways + 1 lines
+       lines of one set, >= 16 reads in 16 rounds over ways + 1 lines; after FENCE.I and the
+       fills of every way, the miss after a fill does not evict the line filled (pseudo-LRU)
      - run
    * - Uncached fetch from the AXI device region (single transfers, no allocation)
      - ``axi-ic_uncached`` (program ``ic_uncached``: 32-bit and compressed code, a 32-bit

@@ -6,7 +6,10 @@
 //    reads of the block's lines (at most C lines are held when it starts);
 //  - calls of WAYS functions of one set, warm: no read of their lines;
 //  - 16 rounds of WAYS + 1 functions of one set: at least 16 reads of their lines (one of them
-//    is not held when a round starts).
+//    is not held when a round starts);
+//  - after FENCE.I (ways invalid, pseudo-LRU bits zero), WAYS fills of the set, then misses of
+//    A and B and A again: the second A reads nothing (a pseudo-LRU tree points away from the way
+//    used last, the fill of A, so the miss of B does not evict A).
 class ib_test_ic_evict extends ib_test_ic_base;
 
   longint unsigned at_marker[int unsigned];  // cycle each marker was seen
@@ -46,6 +49,22 @@ class ib_test_ic_evict extends ib_test_ic_base;
     return r;
   endfunction
 
+  // After FENCE.I and the fills of every way: A (conf<WAYS>) and B (conf<WAYS+1>) miss, then A
+  // must not be read again.
+  local function void check_mru();
+    int unsigned        ways = env.cfg.IcacheWays;
+    bit          [31:0] la = sym($sformatf("conf%0d", ways));
+    bit          [31:0] lb = sym($sformatf("conf%0d", ways + 1));
+    int unsigned        nb = reads(lb, env.cfg.CacheLineBytes, 8, 9);
+    int unsigned        na = reads(la, env.cfg.CacheLineBytes, 9, 10);
+    note($sformatf("after an invalidate-all: B read %0d times, the second A %0d times", nb, na));
+    check(nb != 0, "B did not miss after the invalidate-all: scenario not reached");
+    check(na == 0, {
+          "the line filled last (A) was the victim of the next miss (B): the ",
+          "pseudo-LRU does not point away from it"
+          });
+  endfunction
+
   function void final_checks();
     int unsigned        line = env.cfg.CacheLineBytes;
     int unsigned        ways = env.cfg.IcacheWays;
@@ -77,6 +96,7 @@ class ib_test_ic_evict extends ib_test_ic_base;
     check(pass2 >= block_lines - cache_lines, $sformatf(
           "second pass: %0d line reads, at least %0d expected", pass2, block_lines - cache_lines));
     check(warm == 0, $sformatf("%0d reads of the %0d warm lines of one set", warm, ways));
+    check_mru();
     check(conflict >= 16, $sformatf(
           "%0d reads in 16 rounds over %0d lines of one set", conflict, ways + 1));
   endfunction

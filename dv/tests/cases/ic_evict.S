@@ -5,6 +5,10 @@
  *   2..3  second pass: at most the cache's lines can still be held, the rest is fetched again
  *   4..5  16 rounds of calls of WAYS functions placed one way size apart (one set): no fill
  *   6..7  16 rounds of WAYS + 1 such functions: at least one fill per round
+ *   8..10 after FENCE.I (every way invalid, pseudo-LRU bits zero) WAYS functions fill the set's
+ *         ways, then A = conf<WAYS> and B = conf<WAYS+1> miss in turn (marker 8 between, 9
+ *         after B) and A is called again (marker 10 after): the pseudo-LRU points away from the
+ *         way filled last, so B does not evict A and the second A reads nothing
  * The results are checked here (instruction counts) and by the model on every instruction.
  * The main code stays below CONF_OFF, so it shares no set with the functions. */
 #include "ib_tb_asm.h"
@@ -14,9 +18,10 @@
 /* channel: 4 KiB, 2 ways of 2 KiB */
 #define WAY       2048
 #define CAP_INSNS 2048
-#define CONF_OFF  0x400
+#define CONF_OFF  0x600
 #define CONF_CALLS call conf0; call conf1
 #define CONF_EXTRA call conf2
+#define CONF_B     call conf3
 #else
 /* ftl: 32 KiB, 4 ways of 8 KiB */
 #define WAY       8192
@@ -24,6 +29,7 @@
 #define CONF_OFF  0x800
 #define CONF_CALLS call conf0; call conf1; call conf2; call conf3
 #define CONF_EXTRA call conf4
+#define CONF_B     call conf5
 #endif
 
   .text
@@ -58,6 +64,15 @@ main:
   addi s0, s0, -1
   bnez s0, 2b
   MARK(7)
+  /* A, B, A after an invalidate-all */
+  fence.i
+  CONF_CALLS
+  CONF_EXTRA
+  MARK(8)
+  CONF_B
+  MARK(9)
+  CONF_EXTRA
+  MARK(10)
   mv s2, a1
   PASS
 
@@ -79,9 +94,10 @@ conf##k:             \
   CONF_FN(0)
   CONF_FN(1)
   CONF_FN(2)
-#ifndef IB_TB_SMALL_TCM
   CONF_FN(3)
+#ifndef IB_TB_SMALL_TCM
   CONF_FN(4)
+  CONF_FN(5)
 #endif
 
 /* cap_block: CAP_INSNS additions to s1, then return */
