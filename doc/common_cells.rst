@@ -73,6 +73,13 @@ Mapping rules
   ``wdata_in``, ``wmask_in``; both clocks tied to ``clk_i``, mask tied to all ones). Every size
   can be tiled onto these, so a large ``ib_ram_1r1w`` never falls back to flops.
 
+The row decode and the read-data row select are written once and used by both wrappers:
+``ib_ram_row_dec #(Depth, MacroDepth)`` splits an address into the word inside a macro and the
+row of macros and enables that row only (combinational; ``ib_ram_1r1w`` has one per port);
+``ib_ram_row_mux #(Rows, Width, PadW)`` registers the row of the last read and selects that
+row's macro outputs, dropping the padding columns. The generate structure of the wrappers
+(``g_macro.g_row[r].g_col[c].g_m.u_macro``) is unchanged by them.
+
 Results of the rule for the arrays the design is expected to use:
 
 =========================  =======  ===================================================
@@ -92,7 +99,10 @@ Macro models and error injection
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The platform ships no usable simulation model of the macros, so ``rtl/common/tech`` holds one
-behavioral model per macro, in a file and module named exactly as the macro, with its pins. A
+behavioral model per macro, in a file and module named exactly as the macro, with its pins. The
+three register-file models share one body, ``rtl/common/tech/ib_fakeregfile_body.svh``,
+included after each model's port list and its ``Words`` and ``Bits`` (``rtl/common.f`` adds
+``rtl/common/tech`` to the include path). A
 model is synchronous with latency one, holds ``rd_out`` while ``ce_in`` is low, scrambles
 ``rd_out`` after a write and does not initialize its array (random under Verilator's
 ``--x-initial unique``). Synthesis leaves the models out and sees the macros as black boxes.

@@ -1,6 +1,7 @@
 // Common cells, simulation file list (behavioral models of the RAM macros included).
 // ib_axi_id_timeout imports ib_pkg: read the packages (rtl/pkg) first.
 // Paths are relative to the repository root (read with -f from there).
++incdir+rtl/common/tech
 rtl/common/ib_tech_pkg.sv
 rtl/common/ib_secded_pkg.sv
 rtl/common/tech/fakeram7_128x64.sv
@@ -21,6 +22,8 @@ rtl/common/tech/fakeram_64x22.sv
 rtl/common/tech/fakeregfile_128x64.sv
 rtl/common/tech/fakeregfile_32x46.sv
 rtl/common/tech/fakeregfile_64x64.sv
+rtl/common/ib_ram_row_dec.sv
+rtl/common/ib_ram_row_mux.sv
 rtl/common/ib_ram_sp.sv
 rtl/common/ib_ram_1r1w.sv
 rtl/common/ib_clock_gate.sv

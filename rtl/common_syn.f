@@ -3,6 +3,8 @@
 // Paths are relative to the repository root (read with -f from there).
 rtl/common/ib_tech_pkg.sv
 rtl/common/ib_secded_pkg.sv
+rtl/common/ib_ram_row_dec.sv
+rtl/common/ib_ram_row_mux.sv
 rtl/common/ib_ram_sp.sv
 rtl/common/ib_ram_1r1w.sv
 rtl/common/ib_clock_gate.sv

@@ -39,11 +39,13 @@ export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# RAM macros instanced by the TCM banks through ib_ram_sp (see ib_tech_pkg): 32 of
+# RAM macros instanced through ib_ram_sp (see ib_tech_pkg). TCM banks: 32 of
 # fakeram7_2048x39 in ftl (128 KiB ITCM and DTCM), 16 of fakeram_256x64 in channel (8 KiB each).
-# No unit instances ib_clock_gate, so no ICG cell is used.
-IB_MACROS_ftl     = fakeram7_2048x39
-IB_MACROS_channel = fakeram_256x64
+# I-cache (one tag and one data RAM per way): 4 of fakeram7_256x32 and 20 of fakeram_256x64
+# in ftl, 20 of fakeram7_64x28 in channel (flop tags). No unit instances ib_clock_gate, so no
+# ICG cell is used.
+IB_MACROS_ftl     = fakeram7_2048x39 fakeram7_256x32 fakeram_256x64
+IB_MACROS_channel = fakeram_256x64 fakeram7_64x28
 export ADDITIONAL_LEFS  = $(foreach m,$(IB_MACROS_$(IB_CFG)),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS  = $(foreach m,$(IB_MACROS_$(IB_CFG)),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export MACRO_PLACE_HALO = 2 2

@@ -18,7 +18,7 @@ COMMON_VFLAGS := --binary --timing --assert --x-initial unique --x-assign unique
                  -Wno-fatal -Wno-ZERODLY -j $(COMMON_JOBS) -Idv/common
 COMMON_RUNFLAGS := +verilator+rand+reset+2
 
-COMMON_RTL := $(shell sed -e '/^\/\//d' rtl/common.f)
+COMMON_RTL := $(shell sed -e '/^\/\//d' -e '/^+/d' rtl/common.f)
 # Packages the configuration-dependent cells import (ib_axi_id_timeout takes ib_cfg_t).
 COMMON_PKGS := rtl/pkg/ib_isa_pkg.sv rtl/pkg/ib_pkg.sv
 COMMON_TB_PKG := dv/common/ib_common_tb_pkg.sv dv/common/ib_hsiao_model.svh \

@@ -65,53 +65,61 @@ module ib_ram_1r1w #(
     localparam int unsigned PadW = Cols * MacroWidth;
     localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
 
-    logic [MacroAddrW-1:0] macro_waddr;  // write word address inside a macro
-    logic [MacroAddrW-1:0] macro_raddr;  // read word address inside a macro
-    logic [      RowW-1:0] wrow_sel;  // macro row written
-    logic [      RowW-1:0] rrow_sel;  // macro row read
-    logic [      RowW-1:0] rrow_q;  // macro row of the last read
-    logic [      PadW-1:0] wdata_pad;
-    logic [      PadW-1:0] row_rdata                                         [Rows];
+    logic [MacroAddrW-1:0]           macro_waddr;  // write word address inside a macro
+    logic [MacroAddrW-1:0]           macro_raddr;  // read word address inside a macro
+    logic [      RowW-1:0]           wrow_sel;  // macro row written
+    logic [      RowW-1:0]           rrow_sel;  // macro row read
+    logic [      Rows-1:0]           row_wen;  // write enable of each row
+    logic [      Rows-1:0]           row_ren;  // read enable of each row
+    logic [      PadW-1:0]           wdata_pad;
+    logic [      Rows-1:0][PadW-1:0] row_rdata;
 
-    if (AddrW > MacroAddrW) begin : g_row_addr
-      assign macro_waddr = waddr_i[MacroAddrW-1:0];
-      assign macro_raddr = raddr_i[MacroAddrW-1:0];
-      assign wrow_sel    = waddr_i[AddrW-1:MacroAddrW];
-      assign rrow_sel    = raddr_i[AddrW-1:MacroAddrW];
-    end else begin : g_one_row
-      assign macro_waddr = MacroAddrW'(waddr_i);
-      assign macro_raddr = MacroAddrW'(raddr_i);
-      assign wrow_sel    = '0;
-      assign rrow_sel    = '0;
-    end
+    ib_ram_row_dec #(
+        .Depth     (Depth),
+        .MacroDepth(MacroDepth)
+    ) u_wrow_dec (
+        .en_i        (we_i),
+        .addr_i      (waddr_i),
+        .macro_addr_o(macro_waddr),
+        .row_o       (wrow_sel),
+        .row_en_o    (row_wen)
+    );
+
+    ib_ram_row_dec #(
+        .Depth     (Depth),
+        .MacroDepth(MacroDepth)
+    ) u_rrow_dec (
+        .en_i        (re_i),
+        .addr_i      (raddr_i),
+        .macro_addr_o(macro_raddr),
+        .row_o       (rrow_sel),
+        .row_en_o    (row_ren)
+    );
+
+    ib_ram_row_mux #(
+        .Rows (Rows),
+        .Width(Width),
+        .PadW (PadW)
+    ) u_row_mux (
+        .clk_i      (clk_i),
+        .rd_i       (re_i),
+        .row_i      (rrow_sel),
+        .row_rdata_i(row_rdata),
+        .rdata_o    (rdata_o)
+    );
 
     assign wdata_pad = PadW'(wdata_i);
 
-    always_ff @(posedge clk_i) begin
-      if (re_i) begin
-        rrow_q <= rrow_sel;
-      end
-    end
-
-    assign rdata_o = row_rdata[rrow_q][Width-1:0];
-
-    if (PadW > Width) begin : g_pad
-      logic unused_pad;
-      always_comb begin
-        unused_pad = 1'b0;
-        for (int unsigned r = 0; r < Rows; r++) begin
-          unused_pad = unused_pad ^ (^row_rdata[r][PadW-1:Width]);
-        end
-      end
-    end
+    logic unused_wrow;
+    assign unused_wrow = ^wrow_sel;
 
     for (genvar r = 0; r < Rows; r++) begin : g_row
       logic            wen;
       logic            ren;
       logic [PadW-1:0] rdata_row;
 
-      assign wen          = we_i && (wrow_sel == RowW'(r));
-      assign ren          = re_i && (rrow_sel == RowW'(r));
+      assign wen          = row_wen[r];
+      assign ren          = row_ren[r];
       assign row_rdata[r] = rdata_row;
 
       for (genvar c = 0; c < Cols; c++) begin : g_col

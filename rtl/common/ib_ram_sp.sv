@@ -62,45 +62,42 @@ module ib_ram_sp #(
     localparam int unsigned PadW = Cols * MacroWidth;
     localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
 
-    logic [MacroAddrW-1:0] macro_addr;  // word address inside a macro
-    logic [      RowW-1:0] row_sel;  // macro row addressed by this request
-    logic [      RowW-1:0] row_q;  // macro row of the last read
-    logic [      PadW-1:0] wdata_pad;
-    logic [      PadW-1:0] row_rdata                                       [Rows];
+    logic [MacroAddrW-1:0]           macro_addr;  // word address inside a macro
+    logic [      RowW-1:0]           row_sel;  // macro row addressed by this request
+    logic [      Rows-1:0]           row_ce;  // chip enable of each row
+    logic [      PadW-1:0]           wdata_pad;
+    logic [      Rows-1:0][PadW-1:0] row_rdata;
 
-    if (AddrW > MacroAddrW) begin : g_row_addr
-      assign macro_addr = addr_i[MacroAddrW-1:0];
-      assign row_sel    = addr_i[AddrW-1:MacroAddrW];
-    end else begin : g_one_row
-      assign macro_addr = MacroAddrW'(addr_i);
-      assign row_sel    = '0;
-    end
+    ib_ram_row_dec #(
+        .Depth     (Depth),
+        .MacroDepth(MacroDepth)
+    ) u_row_dec (
+        .en_i        (req_i),
+        .addr_i      (addr_i),
+        .macro_addr_o(macro_addr),
+        .row_o       (row_sel),
+        .row_en_o    (row_ce)
+    );
+
+    ib_ram_row_mux #(
+        .Rows (Rows),
+        .Width(Width),
+        .PadW (PadW)
+    ) u_row_mux (
+        .clk_i      (clk_i),
+        .rd_i       (req_i && !we_i),
+        .row_i      (row_sel),
+        .row_rdata_i(row_rdata),
+        .rdata_o    (rdata_o)
+    );
 
     assign wdata_pad = PadW'(wdata_i);
-
-    always_ff @(posedge clk_i) begin
-      if (req_i && !we_i) begin
-        row_q <= row_sel;
-      end
-    end
-
-    assign rdata_o = row_rdata[row_q][Width-1:0];
-
-    if (PadW > Width) begin : g_pad
-      logic unused_pad;
-      always_comb begin
-        unused_pad = 1'b0;
-        for (int unsigned r = 0; r < Rows; r++) begin
-          unused_pad = unused_pad ^ (^row_rdata[r][PadW-1:Width]);
-        end
-      end
-    end
 
     for (genvar r = 0; r < Rows; r++) begin : g_row
       logic            ce;
       logic [PadW-1:0] rdata_row;
 
-      assign ce           = req_i && (row_sel == RowW'(r));
+      assign ce           = row_ce[r];
       assign row_rdata[r] = rdata_row;
 
       for (genvar c = 0; c < Cols; c++) begin : g_col
