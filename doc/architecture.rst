@@ -22,7 +22,7 @@ Block diagram
    (DMA)  ib_axi_   |   | ib_tcm_|     | ib_tcm_|                | periph   |     |    port
           slave     |   | ctrl   |     | ctrl   |                | bridge   |     |
                     |   +--------+     +--------+                +----------+     |
-                    |   I-cache (not built) -> AXI4 instruction master            |
+                    |   I-cache (ib_icache) -> AXI4 instruction master            |
                     |   D-cache (not built) -> AXI4 data master                   |
                     +-------------------------------------------------------------+
 
@@ -36,7 +36,7 @@ stage   work
 ======  ==================================================================================
 F1      next-PC select (commit > execute > decode redirect > prediction > sequential),
         gshare, BTB and return-stack lookup, fetch-port request of the 64-bit block
-F2      block data from ITCM (I-cache later), error flags, write into the eight-halfword
+F2      block data from ITCM or I-cache, error flags, write into the eight-halfword
         realignment buffer
 DE      extract up to two instructions, expand compressed ones, decode both; six-entry
         instruction queue, bypassed when empty; direct-JAL redirect when the BTB missed
@@ -74,8 +74,10 @@ DTCM                0x1000_0000  config    loads, stores, AMO, LR/SC
 core-local          0x2000_0000  64 KiB    device (interrupt controller, timer, fault
                                            collector: not built)
 peripheral port     0x4000_0000  512 MiB   device, non-posted
-AXI device          0x6000_0000  512 MiB   device through the AXI data master (not built)
-AXI memory          0x8000_0000  2 GiB     cacheable through the caches (not built)
+AXI device          0x6000_0000  512 MiB   device; uncached fetch (instruction master),
+                                           data through the AXI data master (not built)
+AXI memory          0x8000_0000  2 GiB     cacheable: fetch through the I-cache, data
+                                           through the D-cache (not built)
 ==================  ===========  ========  =============================================
 
 An access beyond a TCM's size or to an unmapped address is an access fault without a bus

@@ -108,9 +108,12 @@ cycle after the grant from a TCM and possibly later from the I-cache; they are n
 back-pressured, so a request is made only when the response will fit:
 
 * outstanding: at most two granted requests without response (``MaxOutstanding = 2``). A request
-  is allowed when fewer than two are outstanding or a response arrives in the same cycle, so
-  ``imem_valid_o`` depends combinationally on ``imem_rsp_valid_i``: a memory side must not derive
-  its response valid from the request of the same cycle.
+  is allowed when fewer than two are outstanding at the start of the cycle. ``imem_valid_o``
+  does not depend on ``imem_rsp_valid_i``: the I-cache's response comes from its tag compare
+  late in the cycle, and the memory side's RAM address depends on the request. With a memory
+  that answers one cycle after the grant at most one request is outstanding at the start of a
+  cycle, so the limit never holds a request back; with the I-cache streaming a fill two are
+  outstanding until the older is answered.
 * targets: see the target FIFO under `Realignment buffer`_.
 * room: the realignment buffer holds at most eight halfwords. Let ``R`` be its fill at the
   start of the cycle, ``E`` the halfwords extracted in the cycle (gross: before the consistency
@@ -141,15 +144,18 @@ So ``R + reserved <= 8 + C`` holds at the start of every cycle except a repair c
 credit a halfword left over from a 32-bit instruction that spans two blocks would hold back
 every other request. With straight-line code and a TCM the check admits one block per cycle.
 
-Discarding responses of older requests
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Flush of older requests
+~~~~~~~~~~~~~~~~~~~~~~~
 
-``outstanding`` counts granted requests without response (0 to 2); ``discard`` counts how many of
-the oldest of them are to be dropped. On a redirect (commit, EX, DE) or a repair, ``discard``
-becomes the number outstanding after the cycle (minus the response of the cycle, which is dropped
-too) and the request FIFO is emptied. A response with ``discard > 0`` decrements it and is dropped;
-otherwise it belongs to the head of the request FIFO. A fetch error on a dropped response, or on a
-wrong-path instruction dropped later, never traps.
+``outstanding`` counts granted requests without response (0 to 2). On a redirect (commit, EX,
+DE) or a repair, fetch asserts ``imem_flush_o`` for that cycle: the memory side abandons every
+request granted before the cycle and not answered in it (no response comes for them), a
+response in the flush cycle is dropped, the request FIFO is emptied and ``outstanding`` becomes
+the request of the flush cycle alone (the redirect target). Every later response belongs to the
+head of the request FIFO. A TCM answers exactly one cycle after the grant, so it has nothing
+left to abandon; the I-cache drops the requests it holds and does not wait for a wrong-path
+miss (:doc:`icache`). A fetch error on a dropped response, or on a wrong-path instruction
+dropped later, never traps.
 
 Error flags
 ~~~~~~~~~~~
@@ -401,8 +407,8 @@ fill at most ``IqEntries`` and its tail equal to head plus fill; realignment buf
 an overflowing response only in a cycle that detects a repair, and ``R + reserved <= 10``
 outside repair cycles; target FIFO within its four
 entries, never popped empty, and its fill plus the outstanding taken segments at most four;
-``outstanding <= 2``, ``discard <= outstanding``, no response without an outstanding request, the
-request FIFO holding exactly the live outstanding requests; no request without room or beyond two
+``outstanding <= 2``, no response without an outstanding request, the request FIFO holding
+exactly the outstanding requests; no request without room or beyond two
 outstanding; extraction a thermometer within the queue room; the BTB lookup select one-hot on a
 hit, no duplicate BTB entry on training; one return-stack operation per cycle; a mispredict
 resolution comes with a redirect; request and decode valid never unknown.

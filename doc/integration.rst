@@ -52,8 +52,8 @@ comes with the fault collector (not built).
 State of the ports
 ------------------
 
-Units that are not built drive their ports idle: the AXI masters never request and accept any
-response; the APB debug port completes every access at once with ``PSLVERR``; the fault outputs
+Units that are not built drive their ports idle: the AXI data master never requests and
+accepts any response; the APB debug port completes every access at once with ``PSLVERR``; the fault outputs
 stay low; ``irq_i`` is not used. See :doc:`known_issues`.
 
 Memories
@@ -62,4 +62,6 @@ Memories
 Each TCM is two banks of two 39-bit halves; a half is one ``ib_ram_sp`` of SizeBytes/16 words.
 The RAM wrapper maps a half of the ftl TCMs (8192 x 39) onto four ``fakeram7_2048x39`` macros,
 16 per TCM; a half of the channel TCMs (512 x 39) onto two ``fakeram_256x64`` macros, 8 per TCM.
+The I-cache has one tag and one data RAM per way (:doc:`icache`): ftl 4 x fakeram7_256x32 (tags)
+and 20 x fakeram_256x64 (data), channel flop tags and 20 x fakeram7_64x28 (data).
 ``make elab`` prints the macros it finds in each configuration.

@@ -115,6 +115,8 @@ port                              dir  function
 ``imem_valid_o/imem_req_o``       out  fetch port (valid/gnt), ``imem_req_t``
 ``imem_gnt_i``                    in
 ``imem_rsp_valid_i/imem_rsp_i``   in   fetch response, ``mem_rsp_t``, in order
+``imem_flush_o``                  out  fetch restarts: requests not answered by the end of
+                                       this cycle are abandoned (no response)
 ``itcm_valid_o/itcm_req_o``       out  core data port into ITCM (loads), ``tcm_req_t``
 ``itcm_gnt_i``                    in
 ``itcm_rsp_valid_i/itcm_rsp_i``   in   one cycle after a granted read
@@ -141,7 +143,12 @@ port                              dir  function
                                        7 timer, 11 external)
 ``nmi_ack_o``                     out  registered pulse: an NMI was taken
 ``mret_o``                        out  registered pulse: an MRET committed
+``cache_ctl_o``, ``cache_sts_i``  i/o  cache control and status (`Cache control`_)
+``ic_miss_i``                     in   I-cache performance event: demand miss
+``ic_fill_wait_i``                in   I-cache performance event: fetch waits for a fill
 ================================  ===  ====================================================
+
+``imem_req_o.user`` is set by the core for a fetch in U-mode (current privilege).
 
 ib_fetch
 --------
@@ -161,11 +168,12 @@ port                              dir  function
 ``de_redirect_i``                 in   ``ib_de_redirect_t``
 ``bp_update_valid_i``             in   registered resolution of a control transfer in EX
 ``bp_update_i``                   in   ``ib_bp_update_t``
-``imem_*``                        i/o  fetch port, as ``ib_core``
+``imem_*``                        i/o  fetch port, as ``ib_core`` (``imem_flush_o`` included)
 ``fe_valid_o[1:0]``               out  instruction-queue head valid (``[1]`` implies ``[0]``)
 ``fe_instr_o[1:0]``               out  ``ib_finstr_t``, slot 0 older
 ``de_take_i[1:0]``                in   decode takes these (thermometer, subset of valid)
-``icache_miss_o``                 out  performance event (zero until the I-cache lands)
+``icache_miss_o``                 out  performance event, always zero: the I-cache drives its
+                                       events into ``ib_core`` directly
 ================================  ===  ====================================================
 
 F1 presents the next fetch block address on the fetch port; a block not granted is requested
@@ -174,7 +182,9 @@ error flags and writes the four halfwords into the eight-halfword realignment bu
 instruction whose halves lie in two blocks is assembled there. Up to two instructions per cycle
 are extracted into the six-entry queue, or bypass it when it is empty. Branch prediction looks up
 the fetch block in F1; the prediction of the instruction it concerns is stored in that
-instruction's ``bp`` field. Responses of blocks requested before a redirect are discarded.
+instruction's ``bp`` field. On a redirect or repair ``imem_flush_o`` abandons the requests not
+yet answered; the memory side sends no response for them. ``imem_valid_o`` comes from registers
+and this cycle's redirects and extraction, never from ``imem_rsp_valid_i``.
 
 ib_idu (decode and issue)
 -------------------------
