@@ -161,18 +161,21 @@ line with ``ARADDR`` at the requested block (critical word first):
 ========  =================================================================================
 cycle     work
 ========  =================================================================================
-t+1       ``L``: miss; a free fill buffer ``e`` is taken for the line (state issue)
-t+2       the buffer's request enters the master's AR FIFO
-t+3       ``ARVALID`` with ``ARID = e`` (address handshake at t+3 when ``ARREADY`` is high)
+t+1       ``L``: miss; a free fill buffer ``e`` is taken for the line and, when no other buffer
+          waits to issue, its read enters the master's AR FIFO in the same cycle
+t+2       ``ARVALID`` with ``ARID = e`` (address handshake at ``a`` >= t+2)
 r         R beat of the critical block (ftl: one beat; channel: the second of its two beats)
           handshakes at the pins
 r+1       the beat is in the master's R register and written into buffer ``e``; ``L`` answers
           from it in this cycle (bypass of the register): fetch restarts on the critical beat
 ========  =================================================================================
 
-With a fixed memory latency of ``m`` cycles from the address handshake to the first R beat, the
-block is answered in cycle ``t + 4 + m`` (ftl); the first instruction is in decode one cycle
-later. The measured figure and its make target are in the README.
+The critical block is answered in the cycle after its last beat's handshake. With the address
+handshake at ``a`` = t+3 (a slave that raises ``ARREADY`` in the cycle after ``ARVALID``, as the
+test bench's memory model does) and the critical beat ``m`` cycles after it, the block is
+answered in cycle ``t + 4 + m`` (ftl); the first instruction is in decode one cycle later. The
+measured figure and its make target are in the README. When another buffer is waiting to issue
+(a prefetch not yet accepted), the miss's read follows it one cycle later.
 
 Each later beat is written into the buffer in the cycle after its handshake, and a request for a
 block of the line (``L`` or ``P`` moved to ``L``) is answered in the cycle the block's beats are
@@ -189,8 +192,9 @@ flags *stale* (do not use, do not allocate) and *noalloc*.
 
 * A buffer is taken when ``L`` misses (demand), by a prefetch, or by an uncached fetch; a buffer
   whose ID is quarantined by a timeout is not taken.
-* Issue: buffers in state issue present their request to the master, demand and uncached before
-  prefetch, then the lowest index; the master's AR FIFO takes it when not full.
+* Issue: a buffer presents its read in the cycle it is taken when no other buffer waits to
+  issue; buffers in state issue present theirs first, demand and uncached before prefetch, then
+  the lowest index; the master's AR FIFO takes a read when not full.
 * Beats fill the buffer in arrival order from the critical beat on (WRAP order); responses of
   different IDs may interleave in any order.
 * Lookup: ``L`` matches a buffer that is not stale, not uncached and holds its line; it then

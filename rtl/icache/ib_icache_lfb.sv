@@ -1,7 +1,7 @@
 // ib_icache_lfb: line fill buffers of the I-cache, one per outstanding read; buffer e always uses
 // AXI ID e. A buffer is taken (create_*) for a demand miss, a prefetch or an uncached fetch,
-// presents its read to the instruction master (fill_*; demand and uncached before prefetch, then
-// the lowest index), takes its beats (beat_*, registered by the master) in WRAP order from its
+// presents its read to the instruction master (fill_*; in the cycle it is taken when no other
+// buffer waits to issue, else demand and uncached before prefetch, then the lowest index), takes its beats (beat_*, registered by the master) in WRAP order from its
 // first beat, and is done when its last beat arrived or its ID expired (every missing beat then
 // carries an error). A done, clean, cacheable buffer is allocated by the unit (alloc_*: read of
 // its line, release after the write); any other done buffer is released once no request waits
@@ -185,40 +185,62 @@ module ib_icache_lfb
     end
   end
 
+  // Read request of a buffer: a WRAP burst of the line from the critical block (demand) or from
+  // the line start (prefetch), or a single transfer of one word or block (uncached; the high
+  // word second on a 32-bit bus).
+  function automatic ic_fill_req_t fill_req(logic [EntW-1:0] id, ic_fill_kind_e kind,
+                                            logic [IcBlkAddrW-1:0] addr, logic dev, logic user,
+                                            logic second);
+    ic_fill_req_t r;
+    r      = '0;
+    r.id   = IcAxiIdW'(id);
+    r.user = user;
+    unique case (kind)
+      IC_FILL_UNCACHED: begin
+        r.addr  = {addr, second, 2'b00};
+        r.len   = 8'd0;
+        r.burst = AXI_BURST_INCR;
+        r.cache = dev ? IcArCacheDev : IcArCacheNc;
+      end
+      IC_FILL_PREFETCH: begin
+        r.addr  = {addr[IcBlkAddrW-1:2], 5'd0};
+        r.len   = 8'(Beats - 1);
+        r.burst = AXI_BURST_WRAP;
+        r.cache = IcArCacheWb;
+      end
+      default: begin
+        r.addr  = {addr, 3'd0};
+        r.len   = 8'(Beats - 1);
+        r.burst = AXI_BURST_WRAP;
+        r.cache = IcArCacheWb;
+      end
+    endcase
+    return r;
+  endfunction
+
+  // A buffer taken while no other one waits to issue presents its read in the same cycle (no
+  // registered issue cycle on a miss); otherwise the issuing buffer goes first.
+  logic         issue_any;
+  logic         direct;  // the buffer taken in this cycle has its read accepted at once
+  ic_fill_req_t sel_req;
+
+  assign issue_any = (issue_sel != '0);
+
   always_comb begin
-    fill_valid_o = 1'b0;
-    fill_req_o   = '0;
+    sel_req = '0;
     for (int unsigned e = 0; e < Ent; e++) begin
       if (issue_sel[e]) begin
-        fill_valid_o    = 1'b1;
-        fill_req_o.id   = IcAxiIdW'(e);
-        fill_req_o.user = user_q[e];
-        unique case (kind_q[e])
-          IC_FILL_UNCACHED: begin
-            // Single transfers of the block: the high word second on a 32-bit bus.
-            fill_req_o.addr  = {addr_q[e], (cnt_q[e] != '0), 2'b00};
-            fill_req_o.len   = 8'd0;
-            fill_req_o.burst = AXI_BURST_INCR;
-            fill_req_o.cache = dev_q[e] ? IcArCacheDev : IcArCacheNc;
-          end
-          IC_FILL_PREFETCH: begin
-            fill_req_o.addr  = {addr_q[e][IcBlkAddrW-1:2], 5'd0};
-            fill_req_o.len   = 8'(Beats - 1);
-            fill_req_o.burst = AXI_BURST_WRAP;
-            fill_req_o.cache = IcArCacheWb;
-          end
-          default: begin
-            fill_req_o.addr  = {addr_q[e], 3'd0};
-            fill_req_o.len   = 8'(Beats - 1);
-            fill_req_o.burst = AXI_BURST_WRAP;
-            fill_req_o.cache = IcArCacheWb;
-          end
-        endcase
+        sel_req = fill_req(EntW'(e), kind_q[e], addr_q[e], dev_q[e], user_q[e], cnt_q[e] != '0);
       end
     end
   end
 
+  assign fill_valid_o = issue_any || create_valid_i;
+  assign fill_req_o = issue_any ? sel_req : fill_req(
+      create_idx_o, create_kind_i, create_addr_i, create_dev_i, create_user_i, 1'b0
+  );
   assign fill_fire = fill_valid_o && fill_ready_i;
+  assign direct = create_valid_i && !issue_any && fill_ready_i;
 
   // ---------------------------------------------------------------------------------------------
   // Allocation
@@ -259,7 +281,7 @@ module ib_icache_lfb
     always_comb begin
       st_d = st_q[e];
       unique case (st_q[e])
-        IC_LFB_FREE:  if (create) st_d = IC_LFB_ISSUE;
+        IC_LFB_FREE:  if (create) st_d = direct ? IC_LFB_WAIT : IC_LFB_ISSUE;
         IC_LFB_ISSUE: if (fill_fire && issue_sel[e]) st_d = IC_LFB_WAIT;
         IC_LFB_WAIT: begin
           if (expire) begin
