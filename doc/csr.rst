@@ -119,7 +119,7 @@ WARL legalization
 * ``mtvec``: MODE stores bit 0 of the written mode (2 becomes direct, 3 vectored).
 * ``mepc``, ``mnepc``: bit 0 is always 0.
 * ``mnstatus.NMIE``: writing 1 sets it; writing 0 has no effect (Smrnmi).
-* ``mhpmevent``: bits [4:0] are stored; selectors 1 to 14 count an event, all other values
+* ``mhpmevent``: bits [4:0] are stored; selectors 1 to 15 count an event, all other values
   count nothing.
 * ``pmpcfg``: W is stored only together with R (R = 0, W = 1 is reserved); an entry with L = 1
   ignores writes to its configuration byte and its ``pmpaddr``; ``pmpaddr[i]`` also ignores

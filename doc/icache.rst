@@ -444,7 +444,7 @@ I-cache through ``ib_core``:
 
 * ``icache_miss`` (bit 1): one cycle per demand miss (a cacheable request that takes a fill
   buffer); uncached fetches and prefetches do not count.
-* ``icache_fill_wait`` (bit 14, selector 15): each cycle in which ``L`` holds a request that is
+* ``ic_fill_wait`` (bit 14, selector 15): each cycle in which ``L`` holds a request that is
   waiting for a fill buffer's beat, an uncached transfer, or a free fill buffer.
 
 Assertions

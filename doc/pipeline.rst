@@ -389,13 +389,14 @@ Performance events
 ------------------
 
 ``ib_core`` gathers ``ib_perf_t`` (bit n counted by ``mhpmevent`` = n + 1, see :doc:`csr`):
-``cycle`` = 1; ``icache_miss`` from ``ib_fetch``; ``dcache_miss`` = 0 (the D-cache port carries
+``cycle`` = 1; ``icache_miss`` from the I-cache (``ic_miss_i``; ``ib_fetch`` contributes none); ``dcache_miss`` = 0 (the D-cache port carries
 no miss indication); ``dual_issue``, ``issue_empty``, ``issue_stall``, ``load_use_stall`` from
 ``ib_idu``; ``branch_resolved`` from the EX update register; ``mispredict`` from a register of
 the EX stage set with the EX redirect when the resolving slot's direction or target was wrong
 (a double-candidate redirect whose slot 0 was predicted right is not counted); ``div_busy`` =
 EX waits for the divider; ``sb_full_stall``, ``dev_wait`` from ``ib_lsu``; ``intr_taken``,
-``exc_taken`` from commit. ``ib_csr`` registers the vector before counting (one cycle
+``exc_taken`` from commit; ``ic_fill_wait`` (bit 14) from the I-cache (``ic_fill_wait_i``,
+:doc:`icache`). ``ib_csr`` registers the vector before counting (one cycle
 later).
 
 Timing

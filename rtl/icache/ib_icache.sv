@@ -242,9 +242,10 @@ module ib_icache
   assign respond = l_valid_q && ((l_kind_q == IC_REQ_ERR) || (use_lfb && lfb_ready) || ram_hit);
   assign adv = !l_valid_q || respond;
 
-  // Fill buffers are taken only for a request that is not flushed.
-  assign create_demand = ram_miss && lfb_free_any && !flush_i;
-  assign create_unc = l_valid_q && l_unc && !l_wait_q && lfb_free_any && !flush_i;
+  // Fill buffers are taken only for a request that is not flushed, and not in the cycle of a
+  // maintenance pulse (it marks the buffers of the line, or all of them, stale).
+  assign create_demand = ram_miss && lfb_free_any && !flush_i && !maint_pulse;
+  assign create_unc = l_valid_q && l_unc && !l_wait_q && lfb_free_any && !flush_i && !maint_pulse;
   assign l_create = create_demand || create_unc;
   assign nofree = (ram_miss || (l_valid_q && l_unc && !l_wait_q)) && !lfb_free_any;
 
