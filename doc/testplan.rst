@@ -4,14 +4,16 @@ Test plan
 Every feature of the requirements with the tests that check it and their cover points. Tests
 named ``prog:<name>`` run the program ``dv/tests/cases/<name>`` under the reference-model
 scoreboard; the prefix ``axi-`` runs a test with its program built for the AXI-memory layout
-(code fetched through the I-cache); the other tests are classes in ``dv/tests`` (see :doc:`verification`). All
+(code fetched through the I-cache); the other tests are classes in ``dv/tests`` (see
+:doc:`verification`). All
 top-level tests run in both configurations unless noted; ``make test-top`` runs them. Status:
 **run** (the test exists and runs in ``make test-top``; see :doc:`known_issues` for those that
 fail), **not built** (the RTL of the feature is not built yet; the test is planned), **planned**
 (the RTL exists, the test is not written yet).
 
 Cover points are the covergroups of ``ib_coverage`` (``cg_pair``, ``cg_hazard``, ``cg_fwd``,
-``cg_branch``, ``cg_trap``, ``cg_rvc``; their bins are listed under Cover points below), the
+``cg_branch``, ``cg_trap``, ``cg_rvc``, ``cg_ifetch``; their bins are listed under Cover points
+below), the
 protocol checkers of ``ib_top_bind`` and the checks of the scoreboards.
 
 Use cases and targets
@@ -227,6 +229,23 @@ Units
      - every call runs the rewritten code (model); five rewrites; single transfers while
        disabled
      - run
+   * - Maintenance while a fill of the rewritten line is outstanding (fill buffers stale at
+       invalidate-all and at a line invalidate: no answer, no allocation)
+     - ``axi-ic_stale`` (program ``ic_stale``; memory data taken at the address handshake, the
+       prefetch of the rewritten line slowed to 600 cycles)
+     - the new code runs after FENCE.I and after micinval, also after the stale fill ended; a
+       read of each line outstanding across its rewrite (scenario reached)
+     - run
+   * - Several fills outstanding across EX and decode redirects
+     - ``axi-ic_mlp`` (program ``ic_mlp``; prefetches slowed to 300 cycles)
+     - model scoreboard (wrong-path code never retires); three or more reads outstanding
+     - run
+   * - Random programs from AXI memory (up to 32 KiB of code, larger than the channel cache),
+       memory latency 1 to 40 cycles with reordering, gaps and AR backpressure
+     - ``ic_rand`` (three profiles of ``ib_rand_prog``, no exceptions and no loads of the code:
+       both need loads from AXI memory, which need the D-cache)
+     - model scoreboard; ``ib_ifetch_monitor``
+     - run
    * - I-cache capacity and conflict evictions (code larger than the cache; ways + 1 lines of
        one set)
      - ``axi-ic_evict`` (program ``ic_evict``)
@@ -248,7 +267,7 @@ Units
        windows are removed
      - run
    * - I-cache tag and data parity: invalidate and refetch, no visible effect, corrected event
-     - ``axi-ic_parity`` (program ``ic_parity``; bits flipped through ``ib_icache_bd_if``:
+     - ``axi-ic_parity`` (program ``ic_parity``; bits flipped through ``ib_ic_bd_if``:
        tag bit, valid bit, data bit, data parity bit)
      - model scoreboard; one event per flip (source, kind, class, block address, way, tag or
        data flag); the line read again
@@ -342,7 +361,7 @@ Cover points
 The covergroups of ``ib_coverage`` sample the retired stream of every top-level test. Every bin
 below belongs to built RTL and must be hit in each configuration by ``make test-top``, which
 fails otherwise and names the bins not hit (``ib_cov_report.py --check``, result line
-``<config> coverage``). Cover points of features not built (interrupts, NMI, debug, caches, PMP,
+``<config> coverage``). Cover points of features not built (interrupts, NMI, debug, D-cache, PMP,
 ECC recovery, fault collector) have no covergroup yet; they are listed with those features
 above.
 
@@ -375,3 +394,9 @@ above.
        from U and from M mode (slot 0)
    * - ``cg_rvc``
      - compressed or not x slot 0, 1
+   * - ``cg_ifetch``
+     - events of the AXI instruction master seen by ``ib_ifetch_monitor``: line fill, uncached
+       transfer from the AXI device region, uncached transfer from AXI memory (I-cache
+       disabled), error on the critical beat, error on a later beat, a response before that of
+       an older read of another ID (reordering), two or more reads outstanding, expiry, first
+       beat in the cycle the counter expires, late response ended

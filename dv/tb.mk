@@ -44,7 +44,8 @@ TB_TESTS ?= idle rand reset_traffic dma_tput dma_wait branch_perf ftl_ipc pipe_p
 # Tests with their code in AXI memory (prefix "axi-": the programs of the <cfg>-axi layout of
 # dv/sw.mk, fetched through the I-cache and the AXI instruction master).
 TB_AXI_TESTS ?= axi-prog:c_mix axi-prog:ftl_kernel axi-ftl_ipc axi-branch_perf axi-ic_maint \
-                axi-ic_evict axi-ic_uncached axi-ic_err axi-ic_timeout axi-ic_lat axi-ic_reset
+                axi-ic_evict axi-ic_uncached axi-ic_err axi-ic_timeout axi-ic_lat axi-ic_reset \
+                axi-ic_parity axi-ic_stale axi-ic_mlp ic_rand
 # Not compared with Spike: impl_faults (AMO/LR/SC outside DTCM fault by this architecture's
 # choice, Spike allows them), periph (the peripheral port's register file is a testbench model
 # that Spike does not have) and the programs of TB_CLASS_PROGS (DMA and bus timing).
@@ -189,7 +190,9 @@ TB_RESULTS := $(foreach c,$(TB_CONFIGS),$(foreach t,$(TB_TESTS),\
 # Tests whose failure is a listed known issue (doc/known_issues.rst, a line and a reason each):
 # they run and their result is printed as KNOWN-FAIL; they do not fail the suite. A known
 # failing test that passes is reported so that the list is brought up to date.
-TB_KNOWN_FAIL ?= ftl branch_perf
+# axi-branch_perf: the mispredict cost with the code in the I-cache is above four cycles like
+# from the ITCM (the EX redirect path of the core, doc/known_issues.rst).
+TB_KNOWN_FAIL ?= ftl branch_perf ftl axi-branch_perf
 
 .PHONY: test-top
 test-top: $(foreach c,$(TB_CONFIGS),test-top-cov-$(c)) test-top-spike test-top-agents
