@@ -14,6 +14,7 @@ SECDED, and AXI4 ports, for the firmware of SSD controllers.
    registers
    pipeline
    fetch
+   icache
    decode
    exec_units
    lsu

@@ -3,14 +3,16 @@ Test plan
 
 Every feature of the requirements with the tests that check it and their cover points. Tests
 named ``prog:<name>`` run the program ``dv/tests/cases/<name>`` under the reference-model
-scoreboard; the other tests are classes in ``dv/tests`` (see :doc:`verification`). All
+scoreboard; the prefix ``axi-`` runs a test with its program built for the AXI-memory layout
+(code fetched through the I-cache); the other tests are classes in ``dv/tests`` (see
+:doc:`verification`). All
 top-level tests run in both configurations unless noted; ``make test-top`` runs them. Status:
 **run** (the test exists and runs in ``make test-top``; see :doc:`known_issues` for those that
 fail), **not built** (the RTL of the feature is not built yet; the test is planned), **planned**
 (the RTL exists, the test is not written yet).
 
 Cover points are the covergroups of ``ib_coverage`` (``cg_pair``, ``cg_hazard``, ``cg_fwd``,
-``cg_branch``, ``cg_trap``, ``cg_rvc``, ``cg_sys``; their bins are listed under Cover points
+``cg_branch``, ``cg_trap``, ``cg_rvc``, ``cg_sys``, ``cg_ifetch``; their bins are listed under Cover points
 below), the
 protocol checkers of ``ib_top_bind`` and the checks of the scoreboards.
 
@@ -124,10 +126,15 @@ Interfaces
        before it); two timeouts and two dropped responses on the monitor; expiry-cycle responses
        without error; fault causes and addresses; fault retired within 16 cycles of the expiry
      - run (the NMI of the fault collector: not built)
-   * - AXI4 instruction and data masters: bursts, four outstanding reads, SLVERR, DECERR
-     - agents self-test (``ib_agent_tb``); top-level tests with the caches
-     - ``ib_axi_sva`` on ``m_axi_i`` and ``m_axi_d`` (idle today: checked for no request)
-     - not built (caches); agents run
+   * - AXI4 instruction master: WRAP fills and single transfers, four outstanding reads with
+       their own IDs, responses reordered by ID, SLVERR, DECERR, per-ID timeout with quarantine
+     - every ``axi-*`` test; ``axi-ic_err``, ``axi-ic_timeout``
+     - ``ib_axi_sva`` and ``ib_ifetch_monitor`` on ``m_axi_i``
+     - run
+   * - AXI4 data master: bursts, four outstanding reads, SLVERR, DECERR
+     - agents self-test (``ib_agent_tb``); top-level tests with the D-cache
+     - ``ib_axi_sva`` on ``m_axi_d`` (idle today: checked for no request)
+     - not built (D-cache); agents run
    * - APB4 debug port
      - ``idle`` (every access completes with PSLVERR while the debug unit is not built)
      - ``ib_apb_sva``
@@ -229,9 +236,78 @@ Units
      - reference model with PMP (``dv/model/ib_ref_pmp.cpp``) predicting every access fault;
        cause, mtval and trap counts in the programs
      - run
-   * - I-cache, D-cache (refill, write-back, maintenance operations, parity and SECDED)
+   * - I-cache: programs from AXI memory (hits with the ITCM's timing, critical-word-first
+       WRAP fills streaming to fetch, next-line prefetch, fills under hits, up to four reads
+       with reordered responses), memory model at random latency with reordering and beat gaps
+     - ``axi-prog:c_mix``, ``axi-prog:ftl_kernel`` (``ftl-axi`` / ``channel-axi`` layouts),
+       ``axi-ftl_ipc``, ``axi-branch_perf``, every ``axi-ic_*`` test
+     - model scoreboard on every instruction; ``ib_ifetch_monitor`` on every read (region,
+       burst, length, size, ARCACHE, ARPROT, one read per ID, IDs of the fill buffers, no
+       response without a read); ``ib_axi_sva`` on ``m_axi_i``; Spike comparison of c_mix and
+       ftl_kernel from AXI memory
+     - run
+   * - I-cache maintenance: FENCE.I, invalidate-all (``mcachectl`` operation 1), line
+       invalidate (``micinval``), disable and re-enable; fetch ordered behind each
+     - ``axi-ic_maint`` (program ``ic_maint``: the test rewrites the code in memory on the
+       program's requests)
+     - every call runs the rewritten code (model); five rewrites; single transfers while
+       disabled
+     - run
+   * - Maintenance while a fill of the rewritten line is outstanding (fill buffers stale at
+       invalidate-all and at a line invalidate: no answer, no allocation)
+     - ``axi-ic_stale`` (program ``ic_stale``; memory data taken at the address handshake, the
+       prefetch of the rewritten line slowed to 600 cycles)
+     - the new code runs after FENCE.I and after micinval, also after the stale fill ended; a
+       read of each line outstanding across its rewrite (scenario reached)
+     - run
+   * - Several fills outstanding across EX and decode redirects
+     - ``axi-ic_mlp`` (program ``ic_mlp``; prefetches slowed to 300 cycles)
+     - model scoreboard (wrong-path code never retires); three or more reads outstanding
+     - run
+   * - Random programs from AXI memory (up to 32 KiB of code, larger than the channel cache),
+       memory latency 1 to 40 cycles with reordering, gaps and AR backpressure
+     - ``ic_rand`` (three profiles of ``ib_rand_prog``, no exceptions and no loads of the code:
+       both need loads from AXI memory, which need the D-cache)
+     - model scoreboard; ``ib_ifetch_monitor``
+     - run
+   * - I-cache capacity and conflict evictions (code larger than the cache; ways + 1 lines of
+       one set)
+     - ``axi-ic_evict`` (program ``ic_evict``)
+     - line reads per phase: second pass >= block lines - cache lines, no read of ways warm
+       lines of one set, >= 16 reads in 16 rounds over ways + 1 lines; after FENCE.I and the
+       fills of every way, the miss after a fill does not evict the line filled (pseudo-LRU)
+     - run
+   * - Uncached fetch from the AXI device region (single transfers, no allocation)
+     - ``axi-ic_uncached`` (program ``ic_uncached``: 32-bit and compressed code, a 32-bit
+       instruction across two blocks, a loop)
+     - every read a device single (ARCACHE 0000); at least calls x (function + iterations x
+       loop) / bus width transfers
+     - run
+   * - Fetch bus errors: SLVERR and DECERR on the critical beat, a later beat, a prefetch and a
+       wrong-path fetch; a line with an error beat not allocated
+     - ``axi-ic_err`` (program ``ic_err``; per-beat error windows with random data)
+     - instruction access faults (cause, mtval) only where the newest beat of the block
+       answered an error (scoreboard with ``ib_ifetch_monitor.fault_ok``), exactly three;
+       every window answered an error beat; every function runs its real code after the
+       windows are removed
+     - run
+   * - I-cache tag and data parity: invalidate and refetch, no visible effect, corrected event
+     - ``axi-ic_parity`` (program ``ic_parity``; bits flipped through ``ib_ic_bd_if``:
+       tag bit, valid bit, data bit, data parity bit)
+     - model scoreboard; one event per flip (source, kind, class, block address, way, tag or
+       data flag); the line read again
+     - run
+   * - Miss latency to the first instruction at a fixed memory latency
+     - ``axi-ic_lat`` (program ``ic_lat``)
+     - printed; fetch-port grant to response against the specification's t + 4 + m (ftl)
+     - run
+   * - I-cache reset under fetch traffic
+     - ``axi-ic_reset`` (program ``c_mix``, three resets with reads outstanding)
+     - the fourth run completes under the scoreboard; ``ib_ifetch_monitor``
+     - run
+   * - D-cache (refill, write-back, maintenance operations, SECDED)
      - cache tests
-     - AXI masters under ``ib_axi_sva``
+     - AXI data master under ``ib_axi_sva``
      - not built
    * - TCM controller: SECDED encoding, banking, arbitration, read-modify-write, starvation
        counter
@@ -276,7 +352,7 @@ Verification and sign-off requirements
      - run
    * - Reset under traffic
      - ``reset_traffic`` (core reset during a random program and random DMA traffic, with
-       bursts queued across the reset)
+       bursts queued across the reset); ``axi-ic_reset`` (line fills outstanding)
      - program and DMA complete under both scoreboards
      - run
    * - Backpressure and errors
@@ -289,7 +365,8 @@ Verification and sign-off requirements
      - model scoreboard; all covergroups
      - run
    * - ISA simulator commit-trace comparison
-     - ``test-top-spike``: every program except ``periph`` and ``impl_faults`` (ftl images)
+     - ``test-top-spike``: every program except ``periph`` and ``impl_faults`` (ftl images);
+       c_mix and ftl_kernel with their code in AXI memory (``ftl-axi`` images)
      - ``ib_spike_cmp.py``
      - run
    * - Core loads racing DMA writes into the DTCM
@@ -305,8 +382,11 @@ Verification and sign-off requirements
        one cycle after); AXI masters: ``axi_timeout``
      - normal response in the expiry cycle, access fault one cycle later; no timeout event at the
        collector (``ib_fault_checker``: events equal the bus monitor's timeouts), so no record
-       and no NMI (``nmi_o`` against the model)
-     - run (peripheral port); not built (AXI timeouts)
+       and no NMI (``nmi_o`` against the model); instruction master: ``axi-ic_timeout`` (first
+       beat in the expiry cycle: normal; one cycle later: fault, late response dropped; 3000
+       cycles later: fault, retry on another ID while the expired one is quarantined), the
+       expiry modelled by ``ib_ifetch_monitor``
+     - run (peripheral port, instruction master); not built (data master)
    * - Corner cases: interrupt while the older instruction of a pair faults and the younger is
        a store; dirty eviction racing a clean-by-address
      - ``corner_*``
@@ -323,7 +403,7 @@ Cover points
 The covergroups of ``ib_coverage`` sample the retired stream of every top-level test. Every bin
 below belongs to built RTL and must be hit in each configuration by ``make test-top``, which
 fails otherwise and names the bins not hit (``ib_cov_report.py --check``, result line
-``<config> coverage``). Cover points of features not built (interrupts, NMI, debug, caches, PMP,
+``<config> coverage``). Cover points of features not built (interrupts, NMI, debug, D-cache, PMP,
 ECC recovery, fault collector) have no covergroup yet; they are listed with those features
 above.
 
@@ -361,3 +441,9 @@ above.
        an AMO (it waited for the performed access), elsewhere. Ignored bins until the interrupt
        controller and the PMP checks are in the RTL: external interrupt, nested external
        interrupt, interrupt ending WFI, U-mode fetch, load and store access faults, MPRV
+   * - ``cg_ifetch``
+     - events of the AXI instruction master seen by ``ib_ifetch_monitor``: line fill, uncached
+       transfer from the AXI device region, uncached transfer from AXI memory (I-cache
+       disabled), error on the critical beat, error on a later beat, a response before that of
+       an older read of another ID (reordering), two or more reads outstanding, expiry, first
+       beat in the cycle the counter expires, late response ended

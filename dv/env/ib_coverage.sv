@@ -19,6 +19,11 @@
 //               interrupts, nested external interrupts, an interrupt ending WFI, PMP access
 //               faults in U-mode (fetch, load, store) and with MPRV; the bins of features whose
 //               RTL is not in this tree yet are ignore_bins (see the test plan)
+//  - cg_ifetch: events of the AXI instruction master (ib_ifetch_monitor): line fill, uncached
+//               transfer from the device region and from AXI memory (I-cache disabled), error
+//               on the critical and on a later beat, a response overtaking an older read, two
+//               or more reads outstanding, expiry, first beat in the expiry cycle, late
+//               response ended
 class ib_coverage;
 
   typedef enum int {
@@ -230,6 +235,37 @@ class ib_coverage;
     end
   endfunction
 
+  // Instruction-master event (ib_ifetch_monitor), one of IF_* below.
+  int ifetch_ev;
+
+  typedef enum int {
+    IF_FILL         = 0,
+    IF_UNC_DEV      = 1,
+    IF_UNC_MEM      = 2,
+    IF_ERR_CRIT     = 3,
+    IF_ERR_LATER    = 4,
+    IF_REORDER      = 5,
+    IF_OUTSTANDING2 = 6,
+    IF_EXPIRY       = 7,
+    IF_EXPIRY_BEAT  = 8,
+    IF_LATE_DONE    = 9
+  } ifetch_ev_e;
+
+  covergroup cg_ifetch;
+    cp_ev: coverpoint ifetch_ev {
+      bins fill = {IF_FILL};
+      bins uncached_dev = {IF_UNC_DEV};
+      bins uncached_mem = {IF_UNC_MEM};
+      bins err_crit = {IF_ERR_CRIT};
+      bins err_later = {IF_ERR_LATER};
+      bins reorder = {IF_REORDER};
+      bins outstanding2 = {IF_OUTSTANDING2};
+      bins expiry = {IF_EXPIRY};
+      bins expiry_beat = {IF_EXPIRY_BEAT};
+      bins late_done = {IF_LATE_DONE};
+    }
+  endgroup
+
   covergroup cg_rvc;
     cp_rvc: coverpoint rvc {bins r[] = {[0 : 1]};}
     cp_slot: coverpoint slot {bins s[] = {[0 : 1]};}
@@ -262,6 +298,12 @@ class ib_coverage;
     cg_trap   = new();
     cg_rvc    = new();
     cg_sys    = new();
+    cg_ifetch = new();
+  endfunction
+
+  function void sample_ifetch(ifetch_ev_e e);
+    ifetch_ev = e;
+    cg_ifetch.sample();
   endfunction
 
   function void reset();

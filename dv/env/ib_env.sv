@@ -2,7 +2,8 @@
 // models on both AXI masters sharing one memory, DMA master on the slave port, peripheral-port
 // slave, interrupt driver, APB debug master), the reference-model scoreboard, the DMA
 // scoreboard with the monitor that applies DMA writes to the model as they reach the TCM,
-// coverage, the DTCM wait monitor and the TCM backdoor loader. start() runs them.
+// coverage, the DTCM wait monitor, the instruction-master checker and the TCM backdoor loader.
+// start() runs them.
 class ib_env;
 
   ib_tb_vifs                       vifs;
@@ -24,6 +25,8 @@ class ib_env;
   ib_local_monitor                 local_mon;
   ib_fault_model                   fault_model;  // started by the fault tests
   ib_fault_checker                 fault_chk;  // model of the fault collector, every test
+  ib_ifetch_monitor                ifetch_mon;  // AXI instruction master checker
+  ib_err_event_monitor             err_mon;  // error events of the I-cache and its master
 
   function new(ib_tb_vifs vifs);
     this.vifs          = vifs;
@@ -50,6 +53,10 @@ class ib_env;
     sb.dma_wr          = dma_wr;
     dtcm_mon           = new(vifs.probe);
     loader             = new(vifs.bd, cfg, ext_mem);
+    ifetch_mon         = new(vifs.axi_i, cfg);
+    sb.ifetch_mon      = ifetch_mon;
+    ifetch_mon.cov     = cov;
+    err_mon            = new(vifs.probe);
     // The monitors of the master ports keep only what the scoreboard asks for (device reads).
     axi_i.mon.keep     = 1'b0;
     // ib_top completes a peripheral access with an error when no response comes in time.
@@ -70,7 +77,9 @@ class ib_env;
       dtcm_mon.run();
       local_mon.run();
       fault_chk.run();
+      ifetch_mon.run();
     join_none
+    err_mon.run();
   endtask
 
   // First failure of a scoreboard, or "".
@@ -80,6 +89,7 @@ class ib_env;
     if (dma_wr.failed) return dma_wr.fail_msg;
     if (fault_model.failed) return fault_model.fail_msg;
     if (fault_chk.failed) return fault_chk.fail_msg;
+    if (ifetch_mon.failed) return ifetch_mon.fail_msg;
     return "";
   endfunction
 

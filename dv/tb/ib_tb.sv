@@ -85,6 +85,7 @@ module ib_tb;
       .rst_n  (core_cr.rst_n),
       .wdt_clk(wdt_clk)
   );
+  ib_ic_bd_if ic_bd_if ();
 
   initial begin
     core_cr.period_ps  = 2 * CoreHalfPs;
@@ -293,6 +294,14 @@ module ib_tb;
   assign fault_if.local_valid = `IB_TB_LOCAL.req_valid_i;
   assign fault_if.local_req = `IB_TB_LOCAL.req_i;
   assign fault_if.local_rsp = `IB_TB_LOCAL.rsp_o;
+  assign probe_if.imem_valid = `IB_TB_IMEM_VALID;
+  assign probe_if.imem_addr = `IB_TB_IMEM_ADDR;
+  assign probe_if.imem_gnt = `IB_TB_IMEM_GNT;
+  assign probe_if.imem_rvalid = `IB_TB_IMEM_RVALID;
+  assign probe_if.ic_err_valid = `IB_TB_IC_ERR_VALID;
+  assign probe_if.ic_err = `IB_TB_IC_ERR;
+  assign probe_if.im_err_valid = `IB_TB_IM_ERR_VALID;
+  assign probe_if.im_err = `IB_TB_IM_ERR;
 
   // ---------------------------------------------------------------------------------------------
   // Test
@@ -313,6 +322,7 @@ module ib_tb;
     vifs.probe   = probe_if;
     vifs.bd      = bd_if;
     vifs.fault   = fault_if;
+    vifs.ic_bd   = ic_bd_if;
     if (!$value$plusargs("TEST=%s", name)) name = "idle";
     test = ib_tests_pkg::ib_test_select::create(name, vifs);
     if (test == null) begin

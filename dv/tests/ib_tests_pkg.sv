@@ -27,6 +27,18 @@ package ib_tests_pkg;
   `include "ib_test_fault_rwdt.sv"
   `include "ib_test_fault_wdt.sv"
   `include "ib_test_fault_tcm.sv"
+  `include "ib_test_ic_base.sv"
+  `include "ib_test_ic_maint.sv"
+  `include "ib_test_ic_evict.sv"
+  `include "ib_test_ic_uncached.sv"
+  `include "ib_test_ic_err.sv"
+  `include "ib_test_ic_timeout.sv"
+  `include "ib_test_ic_lat.sv"
+  `include "ib_test_ic_reset.sv"
+  `include "ib_test_ic_parity.sv"
+  `include "ib_test_ic_rand.sv"
+  `include "ib_test_ic_stale.sv"
+  `include "ib_test_ic_mlp.sv"
   `include "ib_test_select.sv"
 
 endpackage : ib_tests_pkg

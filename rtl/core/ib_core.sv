@@ -85,7 +85,12 @@ module ib_core
     input  logic                 dbg_halt_req_i,
     output logic                 sleep_o,
     // The core waits in WFI (no fetch request until an interrupt is pending)
-    output logic                 wfi_o
+    output logic                 wfi_o,
+    // Fetch port flush (redirect or repair: unanswered requests are abandoned)
+    output logic                 imem_flush_o,
+    // I-cache performance events
+    input  logic                 ic_miss_i,         // a demand miss took a fill buffer
+    input  logic                 ic_fill_wait_i     // fetch waits for a fill
 );
 
   // ---------------------------------------------------------------------------------------------
@@ -113,16 +118,17 @@ module ib_core
   localparam int unsigned PmpW = (Cfg.PmpRegions > 0) ? Cfg.PmpRegions : 1;
 
   ib_pmp_pkg::ib_pmp_entry_t [PmpW-1:0] pmp_entry;
-  ib_priv_e                             fetch_priv;
-  ib_priv_e                             data_priv;
+  ib_priv_e fetch_priv;
+  ib_priv_e data_priv;
 
   // ---------------------------------------------------------------------------------------------
   // Fetch (F1, F2, realignment buffer, instruction queue)
   // ---------------------------------------------------------------------------------------------
-  logic                      [     1:0] fe_valid;
-  ib_finstr_t                [     1:0] fe_instr;
-  logic                      [     1:0] de_take;
-  logic                                 perf_icache_miss;
+  logic [1:0] fe_valid;
+  ib_finstr_t [1:0] fe_instr;
+  logic [1:0] de_take;
+  logic perf_icache_miss;
+  imem_req_t fetch_imem_req;  // fetch request before the privilege is added
 
   ib_fetch #(
       .Cfg       (Cfg),
@@ -142,10 +148,11 @@ module ib_core
       .bp_update_valid_i      (bp_update_valid),
       .bp_update_i            (bp_update),
       .imem_valid_o           (imem_valid_o),
-      .imem_req_o             (imem_req_o),
+      .imem_req_o             (fetch_imem_req),
       .imem_gnt_i             (imem_gnt_i),
       .imem_rsp_valid_i       (imem_rsp_valid_i),
       .imem_rsp_i             (imem_rsp_i),
+      .imem_flush_o           (imem_flush_o),
       .fe_valid_o             (fe_valid),
       .fe_instr_o             (fe_instr),
       .de_take_i              (de_take),
@@ -566,7 +573,7 @@ module ib_core
   always_comb begin
     perf                 = '0;
     perf.cycle           = 1'b1;
-    perf.icache_miss     = perf_icache_miss;
+    perf.icache_miss     = perf_icache_miss || ic_miss_i;
     perf.dcache_miss     = 1'b0;  // the D-cache port carries no miss indication: reads zero
     perf.dual_issue      = perf_dual_issue;
     perf.issue_empty     = perf_issue_empty;
@@ -579,8 +586,13 @@ module ib_core
     perf.sb_full_stall   = perf_sb_full;
     perf.intr_taken      = perf_intr;
     perf.exc_taken       = perf_exc;
+    perf.ic_fill_wait    = ic_fill_wait_i;
   end
 
+  // Fetch requests carry the current privilege (ARPROT[0] of the instruction master), set by
+  // fetch from fetch_priv. It changes at the commit of a trap or return, which redirects fetch
+  // in the same cycle.
+  assign imem_req_o = fetch_imem_req;
 
   // ---------------------------------------------------------------------------------------------
   // Assertions
