@@ -10,8 +10,10 @@ Files: ``rtl/icache/ib_icache_pkg.sv`` (types and derived sizes), ``rtl/icache/i
 (unit top: request stages, port arbitration, response), ``rtl/icache/ib_icache_arrays.sv``
 (tag and data RAMs, parity), ``rtl/icache/ib_icache_lookup.sv`` (tag compare, way select,
 parity check), ``rtl/icache/ib_icache_lfb.sv`` (line fill buffers: miss, prefetch and uncached
-transactions), ``rtl/icache/ib_icache_maint.sv`` (tag initialization, invalidate-all, line
-invalidate, pseudo-LRU), ``rtl/icache/ib_axi_imaster.sv`` (AR and R channels, per-ID timeout).
+transactions), ``rtl/icache/ib_icache_prefetch.sv`` (next-line prefetch candidate),
+``rtl/icache/ib_icache_maint.sv`` (tag initialization, invalidate-all, line invalidate),
+``rtl/icache/ib_icache_plru.sv`` (pseudo-LRU bits), ``rtl/icache/ib_axi_imaster.sv`` (AR and R
+channels, per-ID timeout).
 File list ``rtl/icache.f``. The per-ID timeout is the common cell ``ib_axi_id_timeout``
 (:doc:`common_cells`).
 
@@ -403,7 +405,7 @@ tag, way w       ``TagW + 2`` bits   ``[TagW-1:0]`` tag, ``[TagW]`` valid, ``[Ta
 data, way w      264 bits per set    ``[32k+31:32k]`` 32-bit word ``k`` of the line (k = 0..7,
                  (whole line)        word k at line offset 4k), ``[256+k]`` even parity of
                                      word k
-pseudo-LRU       ways - 1 bits per   flops in ``ib_icache_maint`` (tree: ftl bit 0 selects
+pseudo-LRU       ways - 1 bits per   flops in ``ib_icache_plru`` (tree: ftl bit 0 selects
                  set                 the pair, bits 1 and 2 the way in pair 0 and 1; channel
                                      one bit)
 ===============  ==================  ========================================================
@@ -456,3 +458,37 @@ for a held request; at most one way hits; a line in at most one live fill buffer
 only for a buffer in state wait, never beyond its burst, ``RLAST`` exactly on the last beat;
 allocation writes only from a done, clean buffer; one RAM action per cycle; the walk index
 within the sets; an ID issued only when free and not quarantined; control signals known.
+
+Timing
+------
+
+Paths planned for 425 MHz (not yet signed off by synthesis of the ftl configuration):
+
+* F1: fetch's ``cur_pc`` -> set index -> RAM address, as for the ITCM. ``gnt_o`` comes from
+  registers (maintenance state, the pulses of ``ib_cache_ctl_t``), and fetch's request valid no
+  longer depends on the response of the cycle, so no path runs from a tag compare into a RAM
+  address or into fetch's next-PC logic.
+* F2: RAM outputs -> tag parity and compare (per way, in parallel with the block select and its
+  word parity) -> way select -> response multiplexer (RAM, fill buffer, error) -> fetch's
+  realignment buffer write. The fill-buffer side is registered (buffer state, the master's R
+  register), so it is not on the RAM path.
+* Miss: RAM outputs -> miss -> fill buffer taken -> AR FIFO write (the FIFO's ready is
+  registered; its head drives ``m_axi_i_ar*`` from registers).
+* Allocation: RAM outputs of the tag read -> victim (match, first invalid way, pseudo-LRU) ->
+  RAM write enables.
+* AXI inputs: ``RVALID``/``RID`` -> timeout cell handshake decode -> expiry register and the R
+  register's enable; ``RDATA`` goes straight into the R register.
+
+What was run
+------------
+
+Lint (Verilator ``-Wall``, slang) and ``make elab`` in both configurations. Top-level tests
+(``make TB_JOBS=2 test-top-<cfg>-<test>``), both configurations: every test that fetches from
+the ITCM as before (all ``prog`` programs, ``rand``, ``branch_perf``, ``ftl_ipc``,
+``reset_traffic``, ``pipe_perf``, ``axi_load``, the DMA tests) with unchanged ITCM figures, and
+the tests written from this chapter with the code in AXI memory (``axi-prog`` c_mix and
+ftl_kernel, ``axi-ftl_ipc``, ``axi-branch_perf``, ``ic_maint``, ``ic_evict``, ``ic_uncached``,
+``ic_err``, ``ic_timeout``, ``ic_parity``, ``ic_stale``, ``ic_mlp``, ``ic_lat``, ``ic_reset``,
+``ic_rand``); results and figures are in the README and the known-issues list. Not run: a unit
+testbench of the I-cache alone, formal proofs of its control, synthesis and timing of the new
+paths.

@@ -79,11 +79,6 @@ module ib_icache
     OWN_PF    = 2'd3   // prefetch probe
   } ic_owner_e;
 
-  typedef enum logic [1:0] {
-    PF_IDLE  = 2'd0,
-    PF_PROBE = 2'd1,  // candidate waits for its tag read
-    PF_CHECK = 2'd2   // tags of the candidate on the RAM outputs
-  } ic_pf_state_e;
 
   // ---------------------------------------------------------------------------------------------
   // Signals
@@ -195,13 +190,10 @@ module ib_icache
   logic [Ways-1:0] linv_ways;
   logic maint_pulse;
   // Prefetch
-  ic_pf_state_e pf_q;
-  logic [IcLineAddrW-1:0] pf_line_q;
-  logic pf_user_q;
-  logic [IcLineAddrW-1:0] pf_last_q;  // line of the last trigger
-  logic pf_last_valid_q;
-  logic pf_trig;
-  logic [IcLineAddrW-1:0] pf_cand;
+  logic pf_probe_req;
+  logic pf_check;
+  logic [IcLineAddrW-1:0] pf_line;
+  logic pf_user;
   logic pf_create;
 
   // ---------------------------------------------------------------------------------------------
@@ -350,7 +342,7 @@ module ib_icache
   assign op_linv   = !op_walk && !alloc_wr_q && !op_inv && !op_allocr && !needs_read &&
                      !op_new && linv_probe_req;
   assign op_pf     = !op_walk && !alloc_wr_q && !op_inv && !op_allocr && !needs_read &&
-                     !op_new && !linv_probe_req && (pf_q == PF_PROBE) && !flush_i;
+                     !op_new && !linv_probe_req && pf_probe_req;
 
   assign arr_rd = op_allocr || op_replay || op_new || op_linv || op_pf;
 
@@ -375,7 +367,7 @@ module ib_icache
     end else if (op_linv) begin
       arr_index = linv_index;
     end else if (op_pf) begin
-      arr_index = pf_line_q[IndexW-1:0];
+      arr_index = pf_line[IndexW-1:0];
     end
   end
 
@@ -408,7 +400,7 @@ module ib_icache
     unique case (owner_q)
       OWN_ALLOC: cmp_tag = alloc_line[IcLineAddrW-1:IndexW];
       OWN_LINV:  cmp_tag = linv_tag;
-      OWN_PF:    cmp_tag = pf_line_q[IcLineAddrW-1:IndexW];
+      OWN_PF:    cmp_tag = pf_line[IcLineAddrW-1:IndexW];
       default:   cmp_tag = l_tag;
     endcase
   end
@@ -573,39 +565,28 @@ module ib_icache
   // ---------------------------------------------------------------------------------------------
   // Prefetch: the next line of a line served by a fill buffer or missed
   // ---------------------------------------------------------------------------------------------
-  assign pf_cand = l_line + IcLineAddrW'(1);
-  assign pf_trig   = l_valid_q && !flush_i && ctl_i.ic_en && (create_demand || (l_cached && use_lfb))
-                     && (!pf_last_valid_q || (pf_last_q != l_line))
-                     && ib_in_pow2(
-      {pf_cand, 5'd0}, Cfg.AxiMemBase, IbAxiMemSizeLog2
+  ib_icache_prefetch #(
+      .Cfg(Cfg)
+  ) u_prefetch (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .trig_i     (l_valid_q && (create_demand || (l_cached && use_lfb))),
+      .l_line_i   (l_line),
+      .l_user_i   (l_user_q),
+      .ic_en_i    (ctl_i.ic_en),
+      .drop_i     (flush_i || maint_pulse || walk),
+      .maint_i    (maint_pulse || walk),
+      .probe_req_o(pf_probe_req),
+      .probe_gnt_i(op_pf),
+      .check_o    (pf_check),
+      .hit_i      (lk_hit),
+      .lfb_match_i(lfb_pf_match),
+      .free_two_i (lfb_free_two),
+      .l_create_i (l_create),
+      .line_o     (pf_line),
+      .user_o     (pf_user),
+      .create_o   (pf_create)
   );
-  assign pf_create = (pf_q == PF_CHECK) && !lk_hit && !lfb_pf_match && lfb_free_two &&
-                     !l_create && !flush_i && !maint_pulse && ctl_i.ic_en;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pf_q            <= PF_IDLE;
-      pf_last_valid_q <= 1'b0;
-    end else if (flush_i || maint_pulse || walk) begin
-      pf_q            <= PF_IDLE;
-      pf_last_valid_q <= pf_last_valid_q && !maint_pulse && !walk;
-    end else if (pf_trig) begin
-      pf_q            <= PF_PROBE;
-      pf_last_valid_q <= 1'b1;
-    end else if (op_pf) begin
-      pf_q <= PF_CHECK;
-    end else if (pf_q == PF_CHECK) begin
-      pf_q <= PF_IDLE;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (pf_trig) begin
-      pf_line_q <= pf_cand;
-      pf_user_q <= l_user_q;
-      pf_last_q <= l_line;
-    end
-  end
 
   // ---------------------------------------------------------------------------------------------
   // Fill buffers
@@ -613,8 +594,8 @@ module ib_icache
   assign lfb_create = l_create || pf_create;
   assign lfb_create_kind = create_demand ? IC_FILL_DEMAND :
                            create_unc ? IC_FILL_UNCACHED : IC_FILL_PREFETCH;
-  assign lfb_create_addr = l_create ? l_addr_q : {pf_line_q, 2'b00};
-  assign lfb_create_user = l_create ? l_user_q : pf_user_q;
+  assign lfb_create_addr = l_create ? l_addr_q : {pf_line, 2'b00};
+  assign lfb_create_user = l_create ? l_user_q : pf_user;
 
   ib_icache_lfb #(
       .Cfg(Cfg)
@@ -632,7 +613,7 @@ module ib_icache
       .l_line_i         (l_line),
       .l_match_o        (lfb_match),
       .l_match_idx_o    (lfb_match_idx),
-      .pf_line_i        (pf_line_q),
+      .pf_line_i        (pf_line),
       .pf_match_o       (lfb_pf_match),
       .rd_idx_i         (lfb_rd_idx),
       .rd_blk_i         (l_addr_q[1:0]),
@@ -705,7 +686,7 @@ module ib_icache
   assert property (@(posedge clk_i) disable iff (!rst_ni) linv_check |-> owner_q == OWN_LINV)
   else $error("ib_icache: line invalidate check without its probe");
   a_pf_owner :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pf_q == PF_CHECK |-> owner_q == OWN_PF)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pf_check |-> owner_q == OWN_PF)
   else $error("ib_icache: prefetch check without its probe");
   a_one_op :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
