@@ -7,8 +7,8 @@
 // beat of the fill of the measured miss. Printed:
 //   miss: <cycles> (hit: <cycles>), of which AR +a, first beat +b after the call's retirement.
 // It also takes, on the core's fetch port, the grant of lat_fn's block (cycle t) and the response
-// (the specification gives ARVALID at t + 3 and the answer in the cycle after the first beat, so
-// t + 4 + m with ARREADY high, m the cycles from the address handshake to the first beat). There
+// (the specification gives ARVALID at t + 2 and the answer in the cycle after the critical beat,
+// t + 4 + m with the address handshake at t + 3, m the cycles from it to the first beat). There
 // is no requirement figure for it; the test checks that the four runs were seen, that the
 // measured miss read lat_fn's line, the first-beat latency, the specification's cycles (ftl)
 // and that a miss costs more than a hit.
@@ -89,9 +89,10 @@ class ib_test_ic_lat extends ib_test_ic_base;
     check(t_r - t_ar == MemLat + 1, $sformatf("first beat %0d cycles after the address", t_r - t_ar
           ));
     // Fetch port: the last grant of lat_fn's block before its first instruction retired (cycle
-    // t), and the first response after it. The specification: ARVALID at t + 3, and the block
-    // answered in the cycle after the first beat's handshake (t + 4 + m when ARREADY is high at
-    // t + 3; the memory model raises ARREADY one cycle after ARVALID when it was idle).
+    // t), and the first response after it. The specification: ARVALID at t + 2 (no other buffer
+    // waiting to issue), and the block answered in the cycle after the critical beat's handshake
+    // (t + 4 + m with the handshake at t + 3: the memory model raises ARREADY one cycle after
+    // ARVALID when it was idle).
     begin
       longint unsigned g = 0;
       longint unsigned a = 0;
@@ -113,7 +114,7 @@ class ib_test_ic_lat extends ib_test_ic_base;
            t_r - t_ar
            ));
       if (env.cfg.AxiDataWidth == 64) begin
-        check(v - g == 3, $sformatf("ARVALID at t + %0d, the specification gives t + 3", v - g));
+        check(v - g == 2, $sformatf("ARVALID at t + %0d, the specification gives t + 2", v - g));
         check(a == t_r + 1, $sformatf(
               "block answered %0d cycles after the first beat, the specification gives 1", a - t_r
               ));
