@@ -4,7 +4,9 @@
 //   err_late + 16            8 bytes (SLVERR): a later beat the function uses
 //   err_late_unused + 24     8 bytes (DECERR): a later beat the function never reaches
 //   pf_next                  its whole line (DECERR): the line after pf_fn, fetched ahead
-//   wp_line                  its whole line (SLVERR): the wrong path behind a taken branch
+//   wp_line                  its whole line (SLVERR): the wrong path behind a taken branch (the
+//                            line is prefetched after the miss of wp_fn; the wrong-path fetch
+//                            waits on that fill buffer and gets the error)
 // The scoreboard accepts an instruction access fault only at an address whose newest beat
 // answered an error; the program checks the traps and their addresses (only err_crit,
 // err_crit_dec and err_late_bad trap). On the program's request the windows are removed and

@@ -9,7 +9,9 @@
  *   pf_fn          its next line (pf_next) answers DECERR: the prefetch or the sequential
  *                  fetch of that line never traps
  *   wp_fn          an always-taken branch (first run: not in the BTB) at byte 28 skips the
- *                  next line, which answers SLVERR: a wrong-path fetch never traps
+ *                  next line, which answers SLVERR: a wrong-path fetch never traps (the line
+ *                  is prefetched after the miss of wp_fn, and the sequential wrong-path fetch
+ *                  takes the error from that fill buffer)
  * The handler resumes a fetch fault at ra. Then the program asks the test to remove the error
  * windows (REQ(1)) and calls every function again: no line with an error beat was allocated, so
  * they all run their real code. */
@@ -34,9 +36,11 @@ main:
   call err_late_unused
   EXPECT_NO_TRAP(8)
   CHECK(9, a0, 31)
+  DELAY(100)  /* no fill outstanding: the misses below find free buffers for their prefetch */
   call pf_fn
   EXPECT_NO_TRAP(10)
   CHECK(11, a0, 41)
+  DELAY(100)
   call wp_fn
   EXPECT_NO_TRAP(12)
   CHECK(13, a0, 52)
