@@ -613,6 +613,11 @@ DTCM wait, measured on every core DTCM request with DMA and both scrubbers runni
 0 cycles in both configurations (requirement: four; the program's loads are a light load, the
 heavier random-program measurement without scrubbing is ``dma_wait``). Measured first-pass times (from the test start, scrubber
 enabled a few cycles later, DMA and core traffic running): ftl ITCM 18335 and DTCM 30315 cycles
-for 16384 words; channel ITCM 1436 and DTCM 3101 cycles for 1024 words. The page's read path is
-not checked by a test (the reference model does not predict core-local register reads); its
-write path and counters are checked through the scrubbers' behaviour and the probe.
+for 16384 words; channel ITCM 1436 and DTCM 3101 cycles for 1024 words. The page is tested on
+its own by ``tb_tcm_regs`` (``make test-tcm``): reset values, every offset of the page's first
+0x60 bytes and one past them (unmapped offsets answer an error), 200 random writes with byte
+enables followed by reads (read-only and unmapped offsets unchanged), the outputs following the
+registers, counter pulses of both TCMs with wrap-around, and a write winning over a pulse of the
+same cycle, all against the test's own model of the register map (a planted fault in the block
+offset decode was caught). At the top level programs do not read the page (the reference model
+does not predict core-local register reads); its write path is exercised by ``scrub``.

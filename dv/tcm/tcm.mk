@@ -1,7 +1,8 @@
 # Unit test of the TCM controller and the AXI slave port (dv/tcm). Include from the top-level
 # Makefile, or run alone from the repository root: make -f dv/tcm/tcm.mk test-tcm
 #   test-tcm  builds tb_tcm for the ftl and the channel configuration and runs each with fixed
-#             seeds; fails unless each run exits 0 and prints "PASS tcm"
+#             seeds; fails unless each run exits 0 and prints "PASS tcm"; also builds and runs
+#             tb_tcm_regs (TCM configuration page, ftl) once, which must print "PASS tcm_regs"
 # TCM_BUILD_DIR: build folder (default build/tcm).
 
 TCM_BUILD_DIR ?= build/tcm
@@ -37,8 +38,20 @@ $(TCM_BUILD_DIR)/$(1)/tb_tcm: rtl/pkg/ib_pkg.sv rtl/common.f rtl/tcm.f $(TCM_RTL
 endef
 $(foreach c,$(TCM_CONFIGS),$(eval $(call TCM_BUILD_RULE,$(c))))
 
-test-tcm: $(foreach c,$(TCM_CONFIGS),$(TCM_BUILD_DIR)/$(c)/tb_tcm)
+$(TCM_BUILD_DIR)/regs/tb_tcm_regs: rtl/pkg/ib_pkg.sv rtl/tcm/ib_tcm_pkg.sv rtl/tcm/ib_tcm_regs.sv \
+                                   dv/common/ib_common_tb_pkg.sv dv/tcm/tb_tcm_regs.sv
+	@mkdir -p $(TCM_BUILD_DIR)/regs
+	$(VERILATOR) $(TCM_VFLAGS) -Mdir $(TCM_BUILD_DIR)/regs -o tb_tcm_regs \
+	  rtl/pkg/ib_isa_pkg.sv rtl/pkg/ib_pkg.sv rtl/tcm/ib_tcm_pkg.sv rtl/tcm/ib_tcm_regs.sv \
+	  dv/common/ib_common_tb_pkg.sv dv/tcm/tb_tcm_regs.sv --top-module tb_tcm_regs \
+	  > $(TCM_BUILD_DIR)/regs/build.log 2>&1 || { tail -40 $(TCM_BUILD_DIR)/regs/build.log; exit 1; }
+
+test-tcm: $(foreach c,$(TCM_CONFIGS),$(TCM_BUILD_DIR)/$(c)/tb_tcm) $(TCM_BUILD_DIR)/regs/tb_tcm_regs
 	@fail=0; \
+	log=$(TCM_BUILD_DIR)/regs/run.log; \
+	$(TCM_BUILD_DIR)/regs/tb_tcm_regs $(TCM_RUNFLAGS) +verilator+seed+1 > $$log 2>&1; rc=$$?; \
+	if [ $$rc -eq 0 ] && grep -q '^PASS tcm_regs' $$log; then echo "PASS tcm_regs"; \
+	else echo "FAIL tcm_regs (exit $$rc): see $$log"; grep -m3 -E 'FAIL|Error' $$log; fail=1; fi; \
 	for c in $(TCM_CONFIGS); do \
 	  for s in $(TCM_SEEDS); do \
 	    log=$(TCM_BUILD_DIR)/$$c/run_seed$$s.log; \
