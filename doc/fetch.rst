@@ -159,9 +159,9 @@ Per halfword of the segment: ``err = rsp.err | rsp.uncorr[offset / 2]`` (uncorre
 are not used, so their errors are ignored. An extracted instruction carries
 ``fetch_err = err(first halfword) | (32-bit & err(second halfword))`` and ``fetch_err_hi`` when
 only the second halfword of a 32-bit instruction has the error (mtval = pc + 2). The PMP result
-of the block's two 4-byte granules, computed in F2 on the block address of the request FIFO
-head (``ib_pmp_match``, ``ib_pmp_perm``, permission X, privilege ``priv_i``), is ORed into the
-same flags: ``err |= pmp_deny[offset / 4]`` (:doc:`pmp`). The fetch request's
+of the block's two 4-byte granules, computed in F1 on the requested address (``ib_pmp_match``,
+``ib_pmp_perm``, permission X, privilege ``priv_i``) and stored beside the request FIFO entry,
+is ORed into the same flags: ``err |= pmp_deny[offset / 4]`` (:doc:`pmp`). The fetch request's
 ``user`` bit is set in U-mode.
 
 Realignment buffer

@@ -49,8 +49,8 @@ module              function
 ``ib_tcm_regs``     TCM configuration page of the core-local block (starvation limit,
                     scrubbers)
 ``ib_csr_pmp``      PMP registers and their per-entry decode (inside ``ib_csr``)
-``ib_pmp_match``    PMP match vector of one address (fetch F2, LSU EX)
-``ib_pmp_perm``     PMP lowest match and permission (fetch F2, LSU ME)
+``ib_pmp_match``    PMP match vector of one address (fetch F1, LSU EX)
+``ib_pmp_perm``     PMP lowest match and permission (fetch F1, LSU ME)
 ``ib_axi_slave``    AXI4 slave into both TCMs
 ==================  ===========================================================================
 

@@ -132,7 +132,7 @@ State changes
 ~~~~~~~~~~~~~
 
 PMP CSR writes, mstatus writes, traps and returns take effect at the end of the WB cycle and
-refetch (commit redirect). Every younger instruction is flushed, so a check made in F2, EX or ME
+refetch (commit redirect). Every younger instruction is flushed, so a check made in F1, EX or ME
 always uses the PMP state and privilege that hold for its instruction.
 
 Implementation
@@ -166,17 +166,16 @@ effective privilege and the permission needed, picks the lowest set match bit an
 Where the checks are made
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* Fetch: in F2, on the block address registered with the request in F1 (the ``block`` field
-  of the request FIFO entry), two ``ib_pmp_match`` and ``ib_pmp_perm`` for the two granules; the
-  results are ORed into the response's error flags per halfword, beside the bus and ECC error
-  flags, which only enter the realignment-buffer registers (budget: FIFO read multiplexer, one
-  32-bit comparator level, the 16-entry priority pick). The block is still read from the ITCM
-  (no bus cycle). A first version checked ``cur_pc`` in F1 and registered the result; ``make
-  synth`` (ftl) then failed setup at WC by 132.2 ps on paths from the input ``fetch_enable_i``
-  through the F1 PC select into the branch predictor and ``f1_pc_q`` (152 endpoints, none in
-  the PMP logic): the comparators loaded ``cur_pc``. Privilege and PMP state change only with a
-  commit redirect, which drops every older response, so the F2 check sees the state of the
-  request.
+* Fetch: in F1 on the requested block address (``cur_pc``, selected from registers), two
+  ``ib_pmp_match`` and ``ib_pmp_perm`` for the two granules. The two results are stored with the
+  request in the fetch unit's request FIFO and applied in F2 to the response's error flags per
+  halfword, beside the bus and ECC error flags. The block is still read from the ITCM (no bus
+  cycle). F1 budget: PC select from registers, one 32-bit comparator level, the 16-entry
+  priority pick. ``make synth`` (ftl) met timing on every PMP endpoint; it failed setup at WC on
+  paths from the input ``fetch_enable_i`` through the F1 PC select into the branch predictor,
+  ``f1_pc_q`` and ``reserved_q`` (-132.2 ps), and a run with the fetch check moved to F2 (on
+  the registered block address, no load on ``cur_pc``) failed on the same endpoints (-134.5
+  ps), so that failure does not come from the PMP check (see the notes of this work).
 * Data: in EX ``ib_pmp_match`` on the AGU output (one comparator level behind the 32-bit
   adder); the match vector is registered into ME with the uop. In ME ``ib_pmp_perm`` with the
   registered vector, the effective privilege and the permission needed gives the fault; a denied
@@ -193,8 +192,8 @@ What is not built
 
 * The D-cache (not built) receives the load request in EX before the PMP result of ME exists;
   when it is built it must not start a refill for a load that ME reports denied.
-* The I-cache (not built) likewise receives the block request in F1 and the PMP result comes
-  in F2: when it is built, a refill must wait for (or be cancelled by) the check.
+* The I-cache (not built) likewise receives the block request in F1; the F1 result of the two
+  granules is available there to cancel a refill.
 
 What was run
 ------------

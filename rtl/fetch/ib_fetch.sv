@@ -6,8 +6,7 @@
 // realignment buffer has room for its response, which is never back-pressured.
 // F2: in-order response (one cycle after the grant from a TCM, later from the I-cache); the
 // responses of requests made before a redirect are counted and dropped; error flags per
-// halfword (bus, ECC, and the PMP check of the block address); the segment's halfwords enter
-// the realignment buffer.
+// halfword; the segment's halfwords enter the realignment buffer.
 // DE: up to two instructions extracted per cycle, shown to decode through the six-entry queue or
 // bypassing it when it is empty (fe_valid_o, fe_instr_o, de_take_i). A redirect asserted in
 // cycle t (F1) reaches decode in t+2. While a redirect input is asserted fe_valid_o is zero and
@@ -51,7 +50,7 @@ module ib_fetch
     input logic [1:0] de_take_i,  // thermometer, subset of fe_valid_o
     // Performance event
     output logic icache_miss_o,
-    // PMP: privilege of the fetch and the decoded entries (checked in F2)
+    // PMP: privilege of the fetch and the decoded entries (checked in F1, applied in F2)
     input ib_priv_e priv_i,
     input ib_pmp_entry_t [PmpW-1:0] pmp_entry_i
 );
@@ -219,6 +218,36 @@ module ib_fetch
     imem_req_o.user = (priv_i == PRIV_U);
   end
 
+  // PMP check of the requested block in F1, one per 4-byte granule (the PMP granularity); the
+  // result travels with the request (pmp_deny_q beside the request FIFO) and marks the
+  // halfwords of the response in F2. cur_pc comes from registers through the PC select.
+  logic [1:0] f1_pmp_deny;  // granule g of this cycle's block is not executable
+
+  for (genvar g = 0; g < 2; g++) begin : g_pmp
+    logic [PmpW-1:0] match;
+    logic            allow;
+
+    ib_pmp_match #(
+        .Cfg(Cfg)
+    ) u_match (
+        .entry_i(pmp_entry_i),
+        .addr_i ({cur_pc[FeHwPcW-1:2], 1'(g), 2'b00}),
+        .match_o(match)
+    );
+
+    ib_pmp_perm #(
+        .Cfg(Cfg)
+    ) u_perm (
+        .entry_i(pmp_entry_i),
+        .match_i(match),
+        .priv_i (priv_i),
+        .acc_i  (PMP_ACC_X),
+        .allow_o(allow)
+    );
+
+    assign f1_pmp_deny[g] = !allow;
+  end
+
   assign rsp_drop = imem_rsp_valid_i && (disc_q != 2'd0);
   assign rsp_live = imem_rsp_valid_i && (disc_q == 2'd0);
 
@@ -299,9 +328,12 @@ module ib_fetch
     end
   end
 
+  logic [1:0] pmp_deny_q[2];  // PMP result of each live outstanding request, per granule
+
   always_ff @(posedge clk_i) begin
     if (fire) begin
-      fifo_q[push_ptr] <= lk_seg;
+      fifo_q[push_ptr]     <= lk_seg;
+      pmp_deny_q[push_ptr] <= f1_pmp_deny;
     end
   end
 
@@ -328,40 +360,9 @@ module ib_fetch
   logic       [1:0] ext_valid;
   ib_finstr_t [1:0] ext_instr;
 
-  // PMP check of the response's block, one per 4-byte granule (the PMP granularity), on the
-  // block address registered with the request (head.block): no load on the F1 PC select, whose
-  // input-port path is the critical one. The flags only enter the realignment-buffer registers.
-  // Privilege and PMP state change only with a commit redirect, which drops older responses.
-  logic       [1:0] f2_pmp_deny;  // granule g of the response block is not executable
-
-  for (genvar g = 0; g < 2; g++) begin : g_pmp
-    logic [PmpW-1:0] match;
-    logic            allow;
-
-    ib_pmp_match #(
-        .Cfg(Cfg)
-    ) u_match (
-        .entry_i(pmp_entry_i),
-        .addr_i ({head.block, 1'(g), 2'b00}),
-        .match_o(match)
-    );
-
-    ib_pmp_perm #(
-        .Cfg(Cfg)
-    ) u_perm (
-        .entry_i(pmp_entry_i),
-        .match_i(match),
-        .priv_i (priv_i),
-        .acc_i  (PMP_ACC_X),
-        .allow_o(allow)
-    );
-
-    assign f2_pmp_deny[g] = !allow;
-  end
-
   always_comb begin
     for (int unsigned o = 0; o < 4; o++) begin
-      wr_err[o] = imem_rsp_i.err || imem_rsp_i.uncorr[o/2] || f2_pmp_deny[o/2];
+      wr_err[o] = imem_rsp_i.err || imem_rsp_i.uncorr[o/2] || pmp_deny_q[rptr_q][o/2];
     end
   end
 
