@@ -171,7 +171,11 @@ Where the checks are made
   request in the fetch unit's request FIFO and applied in F2 to the response's error flags per
   halfword, beside the bus and ECC error flags. The block is still read from the ITCM (no bus
   cycle). F1 budget: PC select from registers, one 32-bit comparator level, the 16-entry
-  priority pick.
+  priority pick. ``make synth`` (ftl) met timing on every PMP endpoint; it failed setup at WC on
+  paths from the input ``fetch_enable_i`` through the F1 PC select into the branch predictor,
+  ``f1_pc_q`` and ``reserved_q`` (-132.2 ps), and a run with the fetch check moved to F2 (on
+  the registered block address, no load on ``cur_pc``) failed on the same endpoints (-134.5
+  ps), so that failure does not come from the PMP check (see the notes of this work).
 * Data: in EX ``ib_pmp_match`` on the AGU output (one comparator level behind the 32-bit
   adder); the match vector is registered into ME with the uop. In ME ``ib_pmp_perm`` with the
   registered vector, the effective privilege and the permission needed gives the fault; a denied
