@@ -35,6 +35,7 @@ class ib_irq_checker;
   int unsigned n_armed;
 
   local bit [63:0] pins_prev;
+  local longint unsigned last_rise[64];  // edge at which each pin was last sampled rising
   local bit armed[64];
   local longint unsigned arm_e0[64];
   local bit lat_wait;  // waiting for the handler's first instruction
@@ -96,13 +97,20 @@ class ib_irq_checker;
         h = {h, $sformatf(" e-%0d:%s", d, p ? $sformatf("%0d", id) : "-")};
       end
       fail($sformatf(
-           "core took source %0d but the model did not present it (presented:%s; level %0d, prio %0d, enable %0b, pending %0b)",
+           "core took source %0d but the model did not present it (presented:%s; level %0d, prio %0d, enable %0b, pending %0b, mode %0b, latch %0b, s %0b, pin now %0b, rose at %0d, me %0b hie %0b)",
            n,
            h,
            model.lvl,
            model.prio[n],
            model.enable[n],
-           model.pending() >> n & 1
+           model.pending() >> n & 1,
+           model.mode[n],
+           model.latch[n],
+           model.s[n],
+           irq.irq[n],
+           last_rise[n],
+           model.me,
+           model.hie
            ));
     end
   endfunction
@@ -250,6 +258,7 @@ class ib_irq_checker;
           n_armed++;
         end
       end
+      for (int n = 0; n < 64; n++) if (pins[n] && !pins_prev[n]) last_rise[n] = e;
       pins_prev = pins;
     end
   endtask

@@ -208,7 +208,8 @@ class ib_irq_model;
                      bit [3:0] be, bit [31:0] wdata, bit take_ext, bit [6:0] take_id, bit push_only,
                      bit pop);
     bit          [63:0] elig = eligible();
-    bit          [63:0] rise = mode & s_eff() & ~s_d;
+    bit          [63:0] s_now = s_eff();  // s of this cycle (HIE of this cycle)
+    bit          [63:0] rise = mode & s_now & ~s_d;
     bit          [63:0] set_b = rise;
     bit          [63:0] clr_b = '0;
     bit          [31:0] wm = {{8{be[3]}}, {8{be[2]}}, {8{be[1]}}, {8{be[0]}}};
@@ -272,7 +273,7 @@ class ib_irq_model;
     end
     latch                = ((latch & ~clr_b) | set_b) & src_mask;
     // Source path
-    s_d                  = s_eff();
+    s_d                  = s_now;
     s                    = sync1;
     sync1                = pins & src_mask;
     // Pipeline registers
