@@ -182,7 +182,9 @@ took one before the instruction at pc. The model checks that it was allowed and 
   set. Entry writes ``mnepc``, ``mncause``, MNPP, clears NMIE, enters M-mode at ``NmiVector`` and
   clears the reservation.
 
-Priority among simultaneous requests and the latency are not checked (they depend on timing).
+Priority among simultaneous requests and the latency are not checked here (they depend on
+timing); the testbench's interrupt-controller model checks which source is taken, and when
+(:doc:`verification`).
 
 Memory, devices and LR/SC
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -202,7 +202,10 @@ read from the coverage data file by ``dv/scripts/ib_cov_report.py``):
 * ``cg_branch``: direction x target direction, direction x redirect (a gap of at least three
   cycles to the next retirement), direction x slot;
 * ``cg_trap``: synchronous exception cause and slot;
-* ``cg_rvc``: compressed or not x slot.
+* ``cg_rvc``: compressed or not x slot;
+* ``cg_sys``: AMO, LR, SC success and failure, NMI taken right after a device access or an AMO
+  (it waited for the performed access) or elsewhere; external, nested external and WFI-ending
+  interrupts and U-mode PMP faults as ignored bins while their RTL is not in this tree.
 
 ``ib_cov_report.py --check`` adds the bin counts of every test of a configuration and fails,
 listing them, when a bin other than an illegal or ignored one was not hit; ``make test-top``
