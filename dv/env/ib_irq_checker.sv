@@ -33,6 +33,9 @@ class ib_irq_checker;
   int unsigned worst_lat;
   int unsigned worst_lat_preempt;
   int unsigned n_armed;
+  bit count_only;  // +IRQ_COUNT_UNMATCHED (diagnostic): count takes the model did not present
+  int unsigned n_unmatched;
+  int unsigned n_unmatched_edge;  // of them, sources in rising-edge mode
 
   local bit [63:0] pins_prev;
   local longint unsigned last_rise[64];  // edge at which each pin was last sampled rising
@@ -49,6 +52,7 @@ class ib_irq_checker;
     this.irq   = irq;
     this.cfg   = cfg;
     model      = new(cfg.IrqSources);
+    count_only = $test$plusargs("IRQ_COUNT_UNMATCHED");
   endfunction
 
   function void fail(string msg);
@@ -89,6 +93,12 @@ class ib_irq_checker;
         ok = 1'b1;
         take_offset_hist[4-d]++;
       end
+    end
+    if (!ok && count_only) begin
+      // Diagnostic only (+IRQ_COUNT_UNMATCHED, off in every make target): count and go on.
+      n_unmatched++;
+      if (model.mode[n]) n_unmatched_edge++;
+      return;
     end
     if (!ok) begin
       string h = "";
@@ -264,7 +274,7 @@ class ib_irq_checker;
   endtask
 
   function string report();
-    return $sformatf(
+    string s = $sformatf(
         "%0d external interrupts taken (model presented them 4/3/2 edges before: %0d/%0d/%0d), %0d page reads and %0d writes checked, stack depth up to %0d; latency worst %0d cycles over %0d, preemption worst %0d over %0d (limit %0d)",
         n_takes,
         take_offset_hist[0],
@@ -279,6 +289,15 @@ class ib_irq_checker;
         n_lat_preempt,
         limit
     );
+    if (count_only) begin
+      s = {
+        s,
+        $sformatf(
+            "; %0d takes not presented by the model (%0d edge-mode)", n_unmatched, n_unmatched_edge
+        )
+      };
+    end
+    return s;
   endfunction
 
 endclass : ib_irq_checker
