@@ -86,7 +86,7 @@ class ib_test_irq_rand extends ib_test_base;
       2: begin
         g.irq_nest   = 1'b1;
         g.irq_window = 12;
-        stim.rate    = 10;
+        stim.rate    = 25;  // densest profile (10 left a program too little progress)
       end
       3: begin
         g.irq_vectored = 1'b1;
