@@ -229,6 +229,9 @@ read from the coverage data file by ``dv/scripts/ib_cov_report.py``):
   fill, uncached transfer from the device region and from AXI memory, error on the critical and
   on a later beat, reordered response, two or more reads outstanding, expiry, first beat in the
   expiry cycle, late response ended).
+* ``cg_sys``: AMO, LR, SC success and failure, NMI taken right after a device access or an AMO
+  (it waited for the performed access) or elsewhere; external, nested external and WFI-ending
+  interrupts and U-mode PMP faults as ignored bins while their RTL is not in this tree.
 
 ``ib_cov_report.py --check`` adds the bin counts of every test of a configuration and fails,
 listing them, when a bin other than an illegal or ignored one was not hit; ``make test-top``

@@ -33,8 +33,12 @@ class ib_irq_checker;
   int unsigned worst_lat;
   int unsigned worst_lat_preempt;
   int unsigned n_armed;
+  bit count_only;  // +IRQ_COUNT_UNMATCHED (diagnostic): count takes the model did not present
+  int unsigned n_unmatched;
+  int unsigned n_unmatched_edge;  // of them, sources in rising-edge mode
 
   local bit [63:0] pins_prev;
+  local longint unsigned last_rise[64];  // edge at which each pin was last sampled rising
   local bit armed[64];
   local longint unsigned arm_e0[64];
   local bit lat_wait;  // waiting for the handler's first instruction
@@ -48,6 +52,7 @@ class ib_irq_checker;
     this.irq   = irq;
     this.cfg   = cfg;
     model      = new(cfg.IrqSources);
+    count_only = $test$plusargs("IRQ_COUNT_UNMATCHED");
   endfunction
 
   function void fail(string msg);
@@ -89,6 +94,12 @@ class ib_irq_checker;
         take_offset_hist[4-d]++;
       end
     end
+    if (!ok && count_only) begin
+      // Diagnostic only (+IRQ_COUNT_UNMATCHED, off in every make target): count and go on.
+      n_unmatched++;
+      if (model.mode[n]) n_unmatched_edge++;
+      return;
+    end
     if (!ok) begin
       string h = "";
       for (int d = 6; d >= 1; d--) begin
@@ -96,13 +107,20 @@ class ib_irq_checker;
         h = {h, $sformatf(" e-%0d:%s", d, p ? $sformatf("%0d", id) : "-")};
       end
       fail($sformatf(
-           "core took source %0d but the model did not present it (presented:%s; level %0d, prio %0d, enable %0b, pending %0b)",
+           "core took source %0d but the model did not present it (presented:%s; level %0d, prio %0d, enable %0b, pending %0b, mode %0b, latch %0b, s %0b, pin now %0b, rose at %0d, me %0b hie %0b)",
            n,
            h,
            model.lvl,
            model.prio[n],
            model.enable[n],
-           model.pending() >> n & 1
+           model.pending() >> n & 1,
+           model.mode[n],
+           model.latch[n],
+           model.s[n],
+           irq.irq[n],
+           last_rise[n],
+           model.me,
+           model.hie
            ));
     end
   endfunction
@@ -250,12 +268,13 @@ class ib_irq_checker;
           n_armed++;
         end
       end
+      for (int n = 0; n < 64; n++) if (pins[n] && !pins_prev[n]) last_rise[n] = e;
       pins_prev = pins;
     end
   endtask
 
   function string report();
-    return $sformatf(
+    string s = $sformatf(
         "%0d external interrupts taken (model presented them 4/3/2 edges before: %0d/%0d/%0d), %0d page reads and %0d writes checked, stack depth up to %0d; latency worst %0d cycles over %0d, preemption worst %0d over %0d (limit %0d)",
         n_takes,
         take_offset_hist[0],
@@ -270,6 +289,15 @@ class ib_irq_checker;
         n_lat_preempt,
         limit
     );
+    if (count_only) begin
+      s = {
+        s,
+        $sformatf(
+            "; %0d takes not presented by the model (%0d edge-mode)", n_unmatched, n_unmatched_edge
+        )
+      };
+    end
+    return s;
   endfunction
 
 endclass : ib_irq_checker
