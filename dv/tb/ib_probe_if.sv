@@ -34,8 +34,8 @@ interface ib_probe_if (
   logic                      local_we;
   logic               [31:0] local_rdata;
   logic                      local_err;
-  // What the pipeline waits on: {fence drain, AMO, device access, divide}
-  logic               [ 3:0] core_wait;
+  // What the pipeline waits on: {core clock gated (WFI), fence drain, AMO, device access, divide}
+  logic               [ 4:0] core_wait;
   // Fault outputs
   logic                      fault;
   logic                      safe_state;

@@ -230,7 +230,7 @@ module ib_tb;
   assign probe_if.local_rdata = `IB_TB_LOCAL_RSP.rdata;
   assign probe_if.local_err = `IB_TB_LOCAL_RSP.err;
   assign probe_if.core_wait = {
-    `IB_TB_WAIT_DRAIN, `IB_TB_WAIT_AMO, `IB_TB_WAIT_DEV, `IB_TB_WAIT_DIV
+    `IB_TB_CORE_GATED, `IB_TB_WAIT_DRAIN, `IB_TB_WAIT_AMO, `IB_TB_WAIT_DEV, `IB_TB_WAIT_DIV
   };
   assign probe_if.dma_wr_valid = `IB_TB_DMA_WR_VALID;
   assign probe_if.dma_wr_addr = `IB_TB_DMA_WR_ADDR;

@@ -22,6 +22,7 @@
 `define IB_TB_WAIT_DIV `IB_TB_CORE.perf_div_busy
 `define IB_TB_WAIT_DEV `IB_TB_CORE.perf_dev_wait
 `define IB_TB_WAIT_AMO (`IB_TB_LSU.me_vld_q && (`IB_TB_LSU.me_kind_q == ib_lsu_pkg::LSK_AMO))
+`define IB_TB_CORE_GATED `IB_TB_DUT.u_core_clk_ctl.gated_o
 `define IB_TB_WAIT_DRAIN \
   (`IB_TB_LSU.me_vld_q && (`IB_TB_LSU.me_kind_q == ib_lsu_pkg::LSK_FENCE) && !`IB_TB_LSU.sb_empty)
 

@@ -10,7 +10,7 @@
 // checked against the specification's 20 cycles. The worst case is reported overall, for
 // preemption, and by what the pipeline waited on between the raise and the take (probe
 // core_wait: divider busy, device access waiting, AMO in ME, fence waiting for the store-buffer
-// drain); each of those must have been seen at least once. +IRQ_TAKES=<n> sets the number of
+// drain, core clock gated in WFI); each of those must have been seen at least once. +IRQ_TAKES=<n> sets the number of
 // takes (default 240).
 class ib_test_irq_lat extends ib_test_base;
 
@@ -31,9 +31,9 @@ class ib_test_irq_lat extends ib_test_base;
   int open_handlers;  // handler entries not yet returned from
   bit level_held[64];
   ib_mem_image img;
-  bit [3:0] wait_acc;  // what the pipeline waited on since the last raise (probe core_wait)
-  bit [3:0] entry_wait[64];
-  bit [3:0] nmi_wait;
+  bit [4:0] wait_acc;  // what the pipeline waited on since the last raise (probe core_wait)
+  bit [4:0] entry_wait[64];
+  bit [4:0] nmi_wait;
   int unsigned nmi_entries;
   longint unsigned nmi_entry_cycle;
   bit [31:0] entry_epc[64];
@@ -49,7 +49,7 @@ class ib_test_irq_lat extends ib_test_base;
     max_cycles = 2_000_000;
   endfunction
 
-  localparam string WaitName[4] = '{"divide", "device", "amo", "drain"};
+  localparam string WaitName[5] = '{"divide", "device", "amo", "drain", "wfi-gated"};
 
 
   // Retirement port: handler entries, mailbox stores (level sources dropped), MIE re-enable.
@@ -125,11 +125,11 @@ class ib_test_irq_lat extends ib_test_base;
       fail($sformatf("source %0d: latency %0d cycles > %0d", src, lat, LatTarget));
     end
     if (lat > lat_max) lat_max = lat;
-    for (int k = 0; k < 5; k++) begin
+    for (int k = 0; k < 6; k++) begin
       string c;
-      if (k < 4 && !entry_wait[src][k]) continue;
-      if (k == 4 && entry_wait[src] != 0) continue;
-      c = (k < 4) ? WaitName[k] : "none";
+      if (k < 5 && !entry_wait[src][k]) continue;
+      if (k == 5 && entry_wait[src] != 0) continue;
+      c = (k < 5) ? WaitName[k] : "none";
       if (!cat_max.exists(c) || lat > cat_max[c]) cat_max[c] = lat;
       cat_n[c]++;
     end
@@ -271,14 +271,20 @@ class ib_test_irq_lat extends ib_test_base;
     env.dma.drv.queue_write(env.dma.seq.write_words(img.sym("stop"), d, 4'h1));
     env.dma.drv.wait_idle(10_000, ok);
     check(ok, "DMA write of the stop flag did not complete");
+    // The workload may be waiting in WFI: interrupts wake it until it has seen the flag.
+    for (int k = 0; k < 8 && !env.sb.tohost_seen && errors.size() == 0; k++) begin
+      wait_idle();
+      raise_and_measure(0, lat);
+      clks(300);
+    end
     run_program(100_000, code);
     if (code != 0) fail($sformatf("exit code %0d", code));
     foreach (cat_n[c]) begin
       note($sformatf("worst latency (%s) %0d cycles over %0d takes", c, cat_max[c], cat_n[c]));
     end
     check(cat_n.exists("divide") && cat_n.exists("drain") && cat_n.exists("amo") && cat_n.exists(
-          "device"),
-          "not every pipeline state (divide, drain, AMO, device access) was interrupted");
+          "device") && cat_n.exists("wfi-gated"),
+          "not every pipeline state (divide, drain, AMO, device access, WFI) was interrupted");
     note($sformatf(
          "interrupt latency: worst %0d cycles over %0d takes (target %0d)",
          lat_max,

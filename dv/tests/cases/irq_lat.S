@@ -4,7 +4,8 @@
  * once, so a source of higher priority preempts it; it stores its source number to `mailbox` (the
  * test then drops a level source), counts itself with an AMO, and returns. The main loop runs
  * divides, peripheral-port and core-local device loads, DTCM AMOs, store bursts drained by a
- * fence, CSR writes and FENCE.I, until the test writes `stop` through the AXI slave port.
+ * fence, CSR writes and FENCE.I, and ends each iteration with WFI, until the test writes `stop`
+ * through the AXI slave port (and raises one more interrupt).
  * `ready` is written once the controller is set up. nmi_h is the NMI handler (the test writes a
  * jump to it at the NMI vector through the AXI slave port). */
 #include "ib_tb_asm.h"
@@ -180,6 +181,7 @@ workload:
   fence
   lw t2, 12(s2)
   fence.i
+  wfi                       /* sleeps (clock gated) until the next interrupt */
   lw t0, stop
   beqz t0, workload
 
