@@ -5,6 +5,7 @@ rtl/pkg/ib_pkg.sv
 -f rtl/tcm.f
 -f rtl/core.f
 -f rtl/irq.f
+-f rtl/fault.f
 rtl/top/ib_core_clk_ctl.sv
 rtl/top/ib_dev_bridge.sv
 rtl/top/ib_local_regs.sv

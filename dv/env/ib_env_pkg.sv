@@ -1,6 +1,8 @@
 // ib_env_pkg: the top-level verification environment (scoreboards, coverage, loader, monitors).
 package ib_env_pkg;
 
+  import ib_fault_pkg::*;
+
   `include "ib_tb_vifs.sv"
   `include "ib_secded_model.sv"
   `include "ib_mem_image.sv"
@@ -9,9 +11,17 @@ package ib_env_pkg;
   `include "ib_coverage.sv"
   `include "ib_dma_scoreboard.sv"
   `include "ib_dma_write_monitor.sv"
+  `include "ib_local_monitor.sv"
+  `include "ib_fault_model.sv"
   `include "ib_scoreboard.sv"
   `include "ib_dtcm_wait_monitor.sv"
   `include "ib_branch_monitor.sv"
+  `include "ib_nmi_stim.sv"
+  `include "ib_irq_model.sv"
+  `include "ib_irq_checker.sv"
+  `include "ib_irq_stim.sv"
+  `include "ib_fault_ref.sv"
+  `include "ib_fault_checker.sv"
   `include "ib_env.sv"
 
 endpackage : ib_env_pkg

@@ -16,6 +16,10 @@ class ib_scoreboard;
   virtual ib_probe_if vif;
   ib_pkg::ib_cfg_t cfg;
   ib_periph_pkg::ib_periph_monitor periph_mon;
+  ib_local_monitor local_mon;  // core-local block accesses (device data, error answers)
+  // Word addresses at which a test planted an uncorrectable error: an access fault there is
+  // the expected answer of the memory.
+  bit [31:0] ecc_fault_words[$];
   ib_axi_pkg::ib_axi_monitor axi_d_mon;
   ib_coverage cov;
   ib_dma_write_monitor dma_wr;  // applies DMA writes to the model, sampled before the checks
@@ -31,6 +35,8 @@ class ib_scoreboard;
   longint unsigned n_dual;  // cycles with both slots retiring an instruction
   longint unsigned n_slot1;
   longint unsigned n_quarantine_faults;  // device faults without a bus cycle (port quarantined)
+  longint unsigned n_nobus_faults;  // device faults without a bus cycle, checked by the model
+  longint unsigned n_nmi;  // NMIs taken
   longint unsigned cycle;
   longint unsigned last_retire_cycle;
   // Program end and results
@@ -45,10 +51,6 @@ class ib_scoreboard;
   int trace_fd;
 
   local bit in_reset = 1'b1;
-  // Reads of the core-local register block as the bus answered them (address, data, error), in
-  // order; a retired load of that region takes its value from here, as a peripheral load does
-  // from the peripheral-port monitor.
-  local bit [64:0] local_rd_q[$];
 
   // Cycles after the end of a peripheral-port quarantine in which a device access fault without
   // a bus cycle is still accepted (the access was answered while the port was quarantined).
@@ -144,18 +146,30 @@ class ib_scoreboard;
           dev_valid = 1'b1;
           dev_rdata = t.rdata;
         end
-      end else if (region == ib_pkg::REGION_LOCAL && !r.mem_we) begin
-        int k = -1;
-        foreach (local_rd_q[i]) begin
-          if (k < 0 && local_rd_q[i][64:35] == r.mem_addr[31:2]) k = i;
-        end
-        if (k < 0) begin
-          fail($sformatf("pc %h: core-local load at %h without a bus read", r.pc, r.mem_addr));
+      end else if (region == ib_pkg::REGION_LOCAL && local_mon != null) begin
+        if (local_mon.done_q.size() == 0) begin
+          fail($sformatf("pc %h: core-local access at %h not seen", r.pc, r.mem_addr));
           return;
         end
-        dev_valid = 1'b1;
-        dev_rdata = local_rd_q[k][32:1];
-        local_rd_q.delete(k);
+        begin
+          ib_local_monitor::acc_t a = local_mon.done_q.pop_front();
+          if (a.addr != r.mem_addr || a.we != r.mem_we || a.err) begin
+            fail($sformatf(
+                 "pc %h: retired %s at %h, core-local block saw %s at %h err %b",
+                 r.pc,
+                 r.mem_we ? "store" : "load",
+                 r.mem_addr,
+                 a.we ? "write" : "read",
+                 a.addr,
+                 a.err
+                 ));
+            return;
+          end
+          if (!r.mem_we) begin
+            dev_valid = 1'b1;
+            dev_rdata = a.rdata;
+          end
+        end
       end else if (region == ib_pkg::REGION_AXIDEV && !r.mem_we && axi_d_mon != null) begin
         ib_axi_pkg::ib_axi_txn t;
         int                    k = -1;
@@ -174,6 +188,26 @@ class ib_scoreboard;
         dev_valid = 1'b1;
         dev_rdata = 32'(t.data[0] >> (8 * ((r.mem_addr & ~32'h3) % axi_d_mon.vif.bus_bytes)));
       end
+    end else if (r.kind == ib_pkg::RET_EXC && (r.cause == 32'd5 || r.cause == 32'd7) &&
+                 ib_pkg::ib_region(
+            cfg, r.tval
+        ) == ib_pkg::REGION_LOCAL && local_mon != null && local_mon.done_q.size() != 0) begin
+      // A core-local access answered with an error (unmapped or refused register access).
+      ib_local_monitor::acc_t a = local_mon.done_q.pop_front();
+      if (!a.err || a.addr != r.tval) begin
+        fail($sformatf(
+             "pc %h: access fault at %h, core-local block answered %h err %b",
+             r.pc,
+             r.tval,
+             a.addr,
+             a.err
+             ));
+        return;
+      end
+      bus_fault = 1'b1;
+    end else if (r.kind == ib_pkg::RET_EXC && (r.cause == 32'd5 || r.cause == 32'd7) &&
+                 ((r.tval & ~32'h3) inside {ecc_fault_words})) begin
+      bus_fault = 1'b1;
     end else if (periph_fault && periph_mon != null && periph_mon.done_q.size() == 0 &&
                  periph_mon.quarantined_near(
             cycle, QuarantineSlack
@@ -182,6 +216,10 @@ class ib_scoreboard;
       // bus cycle.
       bus_fault = 1'b1;
       n_quarantine_faults++;
+    end else if (periph_fault && periph_mon != null && periph_mon.done_q.size() == 0) begin
+      // No bus cycle: a fault the core raises before the bus (PMP). The model accepts it only
+      // where it predicts that fault itself (no fault injection).
+      n_nobus_faults++;
     end else if (periph_fault) begin
       ib_periph_pkg::ib_periph_txn t = take_periph(r.tval, "device access fault");
       if (t == null) return;
@@ -206,7 +244,10 @@ class ib_scoreboard;
     case (r.kind)
       ib_pkg::RET_INSN: n_insn++;
       ib_pkg::RET_EXC:  n_exc++;
-      default:          n_intr++;
+      default: begin
+        n_intr++;
+        if (r.nmi) n_nmi++;
+      end
     endcase
     if (s == 1) n_slot1++;
     if (check_en && !failed) begin
@@ -259,6 +300,19 @@ class ib_scoreboard;
     end
   endfunction
 
+  // Every peripheral-port access seen on the bus belongs to a retired instruction (or to an
+  // access fault): none is left over. An access performed twice (for example replayed after an
+  // interrupt or NMI that should have waited for it) leaves one. Call when the program is done.
+  function void check_no_unclaimed_device_access();
+    if (periph_mon != null && periph_mon.done_q.size() != 0) begin
+      fail($sformatf(
+           "%0d peripheral-port access(es) without a retired instruction, first: %s",
+           periph_mon.done_q.size(),
+           periph_mon.done_q[0].sprint()
+           ));
+    end
+  endfunction
+
   // Pairing rules of the architecture (section 4) on a pair retired in one cycle (the slots of a
   // stage move together, so they issued together): at most one memory operation, one multiply
   // or divide, one control transfer; no divide behind a control transfer; serializing
@@ -296,14 +350,10 @@ class ib_scoreboard;
       cycle = vif.cycle;
       if (vif.rst_n !== 1'b1) begin
         in_reset = 1'b1;
-        local_rd_q.delete();
         if (dma_wr != null) dma_wr.reset_state();
         continue;
       end
       if (dma_wr != null) dma_wr.sample();
-      if (vif.local_valid === 1'b1 && !vif.local_we && !vif.local_err) begin
-        local_rd_q.push_back({vif.local_addr, vif.local_rdata, 1'b0});
-      end
       // The model restarts at the boot address when fetch is first enabled after a reset.
       if (in_reset && vif.fetch_enable === 1'b1) begin
         in_reset = 1'b0;

@@ -11,11 +11,6 @@
 `define IB_TB_DTCM_GNT `IB_TB_CORE.dtcm_gnt_i
 `define IB_TB_CORE_IRQ `IB_TB_CORE.irq_i
 
-// Core-local register block: the device bridge's one-cycle access and its answer.
-`define IB_TB_LOCAL_VALID `IB_TB_DUT.local_valid
-`define IB_TB_LOCAL_REQ `IB_TB_DUT.local_req
-`define IB_TB_LOCAL_RSP `IB_TB_DUT.local_rsp
-
 // What the pipeline waits on (interrupt latency cases): divider busy, device access waiting,
 // AMO in ME, fence in ME waiting for the store-buffer drain.
 `define IB_TB_LSU `IB_TB_CORE.u_lsu
@@ -38,5 +33,16 @@
 `define IB_TB_TCM_RAM(tcm, b, h) `IB_TB_DUT.u_``tcm``.g_bank[b].u_bank.g_half[h].u_ram
 `define IB_TB_TCM_MEM(tcm, b, h,
                       r) `IB_TB_TCM_RAM(tcm, b, h).g_macro.g_row[r].g_col[0].g_m.u_macro.mem
+
+// Core-local register block: the device bridge's one-cycle access and the block's answer (the
+// interrupt-controller model of the testbench follows the register writes and checks the reads).
+`define IB_TB_LREG_VALID `IB_TB_DUT.local_valid
+`define IB_TB_LREG_REQ `IB_TB_DUT.local_req
+`define IB_TB_LREG_RSP `IB_TB_DUT.local_rsp
+
+// Fault collector (ib_fault) and the core-local block's access at the device bridge.
+`define IB_TB_FAULT `IB_TB_DUT.u_fault
+`define IB_TB_WDT `IB_TB_FAULT.u_wdt
+`define IB_TB_LOCAL `IB_TB_DUT.u_local_regs
 
 `endif

@@ -41,6 +41,9 @@ class ib_test_idle extends ib_test_base;
         end
       end
     join
+    // The monitor records a transfer at its completing APB edge, which the driver may return
+    // from first: give it a few debug-clock cycles.
+    for (int i = 0; i < 4 && env.apb.mon.done_q.size() < 16; i++) vifs.dbg_cr.wait_clks(1);
     check(env.apb.mon.done_q.size() == 16, $sformatf(
           "APB monitor saw %0d transfers", env.apb.mon.done_q.size()));
   endtask
