@@ -145,7 +145,10 @@ Path of an event to the log:
    cycle, the record enters it. Otherwise the record is dropped: ``CNT_DROP`` += 1 and
    ``STATUS.OVERFLOW`` is set.
 3. Each cycle a round-robin arbiter over the full slots moves one record into the log queue
-   (8 records) if the queue is not full; a slot waits while the queue is full.
+   (8 records) if the queue is not full; a slot waits while the queue is full. The arbiter
+   grants the first full slot at or after its pointer (source number, wrapping to 0); after a
+   grant the pointer moves to the granted source plus one (reset: 0). A slot drained in a cycle
+   takes that cycle's new event of its source.
 4. Software reads the oldest record in ``LOG_INFO``, ``LOG_ADDR``, ``LOG_TIME`` and removes it
    by writing ``LOG_POP``. Records leave the queue in the order they entered it.
 
@@ -223,8 +226,9 @@ Windowed watchdog
 A counter in the ``wdt_clk_i`` domain (50 MHz), reset by ``wdt_rst_ni`` through
 ``ib_rst_sync``. Configuration (``WDT_CTRL.EN``, ``WDT_OPEN``, ``WDT_LIMIT``) is held in the core
 domain and copied to the watchdog domain by an ``ib_cdc_handshake`` cell after every write of
-one of these registers (a write while a copy is in flight starts another copy when it ends;
-``WDT_CTRL.CFG_BUSY`` reads 1 meanwhile). A kick is a write of ``WdtKickKey`` (0x0000_5A5A) to
+one of these registers, and once after the core-domain reset so that both domains agree (a
+write while a copy is in flight starts another copy when it ends; ``WDT_CTRL.CFG_BUSY`` reads 1
+meanwhile). A kick is a write of ``WdtKickKey`` (0x0000_5A5A) to
 ``WDT_KICK``; it crosses by a second ``ib_cdc_handshake`` cell (``WDT_STATUS.KICK_BUSY``
 reads 1 while it is in flight; kicks written meanwhile merge into one that follows it). Expiry
 reports return by a third handshake cell.
@@ -244,14 +248,19 @@ until EN is cleared or the watchdog domain is reset. EN clear: ``count`` and the
 are 0. ``WDT_CTRL.LOCK`` (write 1; reset 0) makes ``WDT_CTRL``, ``WDT_OPEN`` and ``WDT_LIMIT``
 read-only until the core-domain reset.
 
-Timing of the crossings (handshake cells: two-flop synchronizers each way): a kick reaches the
-counter 2 to 3 ``wdt_clk`` cycles after the register write (plus one core cycle); an expiry
-reaches ``NMI_CAUSE`` 3 to 4 core cycles after the ``wdt_clk`` edge that raised it (plus the
-input register). Software places its kicks at least 4 ``wdt_clk`` cycles (80 ns, 34 core cycles)
-inside the window to cover the crossing; a test checks kicks at window edges with that margin.
-The two resets should be asserted together (handshake-cell rule); a reset of the watchdog domain
-alone leaves a configuration copy unacknowledged until the domain is out of reset, after which it
-completes.
+Timing of the crossings (handshake cells: two-flop synchronizers each way): a kick acts on the
+counter 3 to 4 ``wdt_clk`` cycles after the register write (plus two core cycles: pending
+register, source request), as does a configuration copy; an expiry report reaches the collector's
+input register within one ``wdt_clk`` cycle plus 4 core cycles of the ``wdt_clk`` edge at which
+the watchdog domain registered it. Software places its kicks at least 5 ``wdt_clk`` cycles
+(100 ns, 43 core cycles) inside the window to cover the crossing, and at least 8 ``wdt_clk``
+cycles after the previous kick (a kick written while the previous one is in flight waits for
+it). The ``fault_wdt`` test draws its kicks 6 cycles inside the window edges and measures the
+crossings (make test-top-ftl-fault_wdt).
+The two resets should be asserted together (handshake-cell rule). A reset of the watchdog domain
+alone leaves the watchdog disabled (its copy of the configuration is reset) until software
+writes one of the configuration registers again; a copy in flight during that reset completes
+after it.
 
 Error injection
 ---------------
@@ -279,55 +288,55 @@ locked by ``CTRL.LOCK`` or ``WDT_CTRL.LOCK`` is ignored (no error) and sets
 ``STATUS.LOCK_VIOL``. W1C: write 1 to clear. The locked registers are marked L (``CTRL.LOCK``)
 or WL (``WDT_CTRL.LOCK``).
 
-======  ===================  ====  ============  ================================================
-offset  register             acc.  reset         fields
-======  ===================  ====  ============  ================================================
-0x000   ``CTRL``             RW    0             [0] LOCK (write 1 sets; cleared only by reset)
-0x004   ``STATUS``           RO    0             [0] LOG_VALID, [1] OVERFLOW (W1C), [2]
-                             W1C                 LOCK_VIOL (W1C), [3] SAFE_STATE, [4] FAULT,
-                                                 [5] RESET_REQ, [11:8] LOG_COUNT (records in
-                                                 the queue, 0..8)
-0x008   ``NMI_CAUSE``        W1C   0             [0] CORRECTED, [1] UNCORRECTED, [2] FATAL,
-                                                 [3] LATENT, [4] TIMEOUT, [5] RETIRE_WDT,
-                                                 [6] WDT
-0x00C   ``FAULT_CAUSE``      W1C   0             same bits; ``fault_o`` = OR
-0x010   ``ACT_CORRECTED``    RW L  0             [0] NMI, [1] FAULT, [2] SAFE, [3] RESET
-0x014   ``ACT_UNCORRECTED``  RW L  0             as above
-0x018   ``ACT_FATAL``        RW L  0x3           as above
-0x01C   ``ACT_LATENT``       RW L  0             as above
-0x020   ``ACT_TIMEOUT``      RW L  0x1           as above (timeouts, in addition to the class)
-0x024   ``NMI_TAKEN``        RO    0             ``NMI_CAUSE`` when the last NMI was taken
-0x030   ``CNT_CORRECTED``    RW    0             [15:0] events, saturating; a write clears
-0x034   ``CNT_UNCORRECTED``  RW    0             as above
-0x038   ``CNT_FATAL``        RW    0             as above (watchdog expiries included)
-0x03C   ``CNT_LATENT``       RW    0             as above
-0x040   ``CNT_DROP``         RW    0             [15:0] events not logged; a write clears
-0x050   ``LOG_INFO``         RO    0             oldest record: [3:0] SRC, [6:4] KIND, [9:8]
-                                                 CLS, [14:12] REQ, [22:16] SYND, [31] VALID
-                                                 (all 0 when the queue is empty)
-0x054   ``LOG_ADDR``         RO    0             address of the oldest record
-0x058   ``LOG_TIME``         RO    0             timestamp of the oldest record
-0x05C   ``LOG_POP``          WO    -             any write removes the oldest record (none
-                                                 when empty); reads answer an error
-0x060   ``TIME``             RO    0             free-running core-cycle counter
-0x070   ``AXI_TIMEOUT``      RW L  Cfg         limit of both masters' per-ID timeouts
-0x074   ``PERIPH_TIMEOUT``   RW L  Cfg         limit of the peripheral-port timeout
-0x080   ``RWDT_CTRL``        RW L  0x1         [0] EN, [1] SAFE, [2] RESET
-0x084   ``RWDT_LIMIT``       RW L  Cfg         cycles without retirement
-0x090   ``WDT_CTRL``         RW WL 0           [0] EN, [1] LOCK (write 1 sets), [2] CFG_BUSY
-                                                 (RO)
-0x094   ``WDT_OPEN``         RW WL 0           ``wdt_clk`` cycles before the window opens
-0x098   ``WDT_LIMIT``        RW WL 0x00FFFFFF  ``wdt_clk`` cycles to the end of the window
-0x09C   ``WDT_KICK``         WO    -             write ``WdtKickKey`` (0x0000_5A5A) to kick;
-                                                 other values are ignored; reads answer 0
-0x0A0   ``WDT_STATUS``       RO    0             [1:0] expiry number of the last report, [2]
-                                                 last expiry early, [3] KICK_BUSY
-0x0B0   ``INJ_CTRL``         RW L  0             [0] ITCM_ARM, [1] DTCM_ARM, [2] DC_ARM,
-                                                 [3] IC_TAG_ARM, [4] DC_TAG_ARM,
-                                                 [8] AXI_I_TIMEOUT (W), [9] AXI_D_TIMEOUT (W)
-0x0B4   ``INJ_MASK_LO``      RW L  0             flip mask, code bits 31..0
-0x0B8   ``INJ_MASK_HI``      RW L  0             [6:0] flip mask, code bits 38..32
-======  ===================  ====  ============  ================================================
+======  ===================  =====  ============  ================================================
+offset  register             acc.   reset         fields
+======  ===================  =====  ============  ================================================
+0x000   ``CTRL``             RW     0             [0] LOCK (write 1 sets; cleared only by reset)
+0x004   ``STATUS``           RO     0             [0] LOG_VALID, [1] OVERFLOW (W1C), [2]
+                             W1C                  LOCK_VIOL (W1C), [3] SAFE_STATE, [4] FAULT,
+                                                  [5] RESET_REQ, [11:8] LOG_COUNT (records in
+                                                  the queue, 0..8)
+0x008   ``NMI_CAUSE``        W1C    0             [0] CORRECTED, [1] UNCORRECTED, [2] FATAL,
+                                                  [3] LATENT, [4] TIMEOUT, [5] RETIRE_WDT,
+                                                  [6] WDT
+0x00C   ``FAULT_CAUSE``      W1C    0             same bits; ``fault_o`` = OR
+0x010   ``ACT_CORRECTED``    RW L   0             [0] NMI, [1] FAULT, [2] SAFE, [3] RESET
+0x014   ``ACT_UNCORRECTED``  RW L   0             as above
+0x018   ``ACT_FATAL``        RW L   0x3           as above
+0x01C   ``ACT_LATENT``       RW L   0             as above
+0x020   ``ACT_TIMEOUT``      RW L   0x1           as above (timeouts, in addition to the class)
+0x024   ``NMI_TAKEN``        RO     0             ``NMI_CAUSE`` when the last NMI was taken
+0x030   ``CNT_CORRECTED``    RW     0             [15:0] events, saturating; a write clears
+0x034   ``CNT_UNCORRECTED``  RW     0             as above
+0x038   ``CNT_FATAL``        RW     0             as above (watchdog expiries included)
+0x03C   ``CNT_LATENT``       RW     0             as above
+0x040   ``CNT_DROP``         RW     0             [15:0] events not logged; a write clears
+0x050   ``LOG_INFO``         RO     0             oldest record: [3:0] SRC, [6:4] KIND, [9:8]
+                                                  CLS, [14:12] REQ, [22:16] SYND, [31] VALID
+                                                  (all 0 when the queue is empty)
+0x054   ``LOG_ADDR``         RO     0             address of the oldest record
+0x058   ``LOG_TIME``         RO     0             timestamp of the oldest record
+0x05C   ``LOG_POP``          WO     -             any write removes the oldest record (none
+                                                  when empty); reads answer an error
+0x060   ``TIME``             RO     0             free-running core-cycle counter
+0x070   ``AXI_TIMEOUT``      RW L   Cfg           limit of both masters' per-ID timeouts
+0x074   ``PERIPH_TIMEOUT``   RW L   Cfg           limit of the peripheral-port timeout
+0x080   ``RWDT_CTRL``        RW L   0x1           [0] EN, [1] SAFE, [2] RESET
+0x084   ``RWDT_LIMIT``       RW L   Cfg           cycles without retirement
+0x090   ``WDT_CTRL``         RW WL  0             [0] EN, [1] LOCK (write 1 sets), [2] CFG_BUSY
+                                                  (RO)
+0x094   ``WDT_OPEN``         RW WL  0             ``wdt_clk`` cycles before the window opens
+0x098   ``WDT_LIMIT``        RW WL  0x00FFFFFF    ``wdt_clk`` cycles to the end of the window
+0x09C   ``WDT_KICK``         WO     -             write ``WdtKickKey`` (0x0000_5A5A) to kick;
+                                                  other values are ignored; reads answer 0
+0x0A0   ``WDT_STATUS``       RO     0             [1:0] expiry number of the last report, [2]
+                                                  last expiry early, [3] KICK_BUSY
+0x0B0   ``INJ_CTRL``         RW L   0             [0] ITCM_ARM, [1] DTCM_ARM, [2] DC_ARM,
+                                                  [3] IC_TAG_ARM, [4] DC_TAG_ARM,
+                                                  [8] AXI_I_TIMEOUT (W), [9] AXI_D_TIMEOUT (W)
+0x0B4   ``INJ_MASK_LO``      RW L   0             flip mask, code bits 31..0
+0x0B8   ``INJ_MASK_HI``      RW L   0             [6:0] flip mask, code bits 38..32
+======  ===================  =====  ============  ================================================
 
 ``WDT_KICK`` reads answer 0 without error (a read-modify-write sequence is harmless); writes to
 ``STATUS`` only act on the W1C bits; writes to ``TIME``, ``NMI_TAKEN``, ``LOG_INFO``,
@@ -336,41 +345,69 @@ offset  register             acc.  reset         fields
 Ports of ib_fault
 -----------------
 
-==================================  ===  ====================================================
-port                                dir  function
-==================================  ===  ====================================================
-``clk_i``, ``rst_ni``               in   core clock, core-domain reset (synchronized)
-``wdt_clk_i``, ``wdt_rst_ni``       in   watchdog clock and its reset (asynchronous; released
-                                         inside by ``ib_rst_sync``)
-``err_valid_i[IbErrSrcs]``          in   event pulse per ``ib_err_src_e``
-``err_i[IbErrSrcs]``                in   ``ib_err_event_t`` per source
-``err_lost_i[IbErrSrcs]``           in   more events of that cycle were lost by the source
-``retire_valid_i[1:0]``             in   a slot retired an instruction (``RET_INSN``)
-``retire_pc_i[31:0]``               in   pc of the youngest instruction retired this cycle
-``fetch_enable_i``                  in   the core may run
-``halted_i``                        in   debug halt (tied low until debug exists)
-``wfi_i``                           in   waiting in WFI (tied low until WFI exists)
-``nmi_ack_i``                       in   the core took an NMI (registered pulse)
-``reg_valid_i/reg_req_i/reg_rsp_o`` i/o  page ``LPAGE_FAULT`` (``ib_reg_req_t``,
-                                         ``ib_reg_rsp_t``, answer in the same cycle)
-``axi_timeout_limit_o[31:0]``       out  limit of both AXI masters' timeout cells
-``periph_timeout_limit_o[31:0]``    out  device bridge ``timeout_i``
-``inject_o``                        out  ``ib_inject_t``
-``inject_ack_i``                    in   ``ib_inject_ack_t``
-``nmi_o``                           out  NMI request (registered, level)
-``fault_o``                         out  fault output (registered, level)
-``safe_state_o``                    out  safe state (registered, sticky until reset)
-``reset_req_o``                     out  reset request (registered, sticky until reset)
-==================================  ===  ====================================================
+====================================  ===  ====================================================
+port                                  dir  function
+====================================  ===  ====================================================
+``clk_i``, ``rst_ni``                 in   core clock, core-domain reset (synchronized)
+``wdt_clk_i``, ``wdt_rst_ni``         in   watchdog clock and its reset (asynchronous; released
+                                           inside by ``ib_rst_sync``)
+``err_valid_i[IbErrSrcs]``            in   event pulse per ``ib_err_src_e``
+``err_i[IbErrSrcs]``                  in   ``ib_err_event_t`` per source
+``err_lost_i[IbErrSrcs]``             in   more events of that cycle were lost by the source
+``retire_valid_i[1:0]``               in   a slot retired an instruction (``RET_INSN``)
+``retire_pc_i[31:0]``                 in   pc of the youngest instruction retired this cycle
+``fetch_enable_i``                    in   the core may run
+``halted_i``                          in   debug halt (tied low until debug exists)
+``wfi_i``                             in   waiting in WFI (tied low until WFI exists)
+``nmi_ack_i``                         in   the core took an NMI (registered pulse)
+``reg_valid_i/reg_req_i/reg_rsp_o``   i/o  page ``LPAGE_FAULT`` (``ib_reg_req_t``,
+                                           ``ib_reg_rsp_t``, answer in the same cycle)
+``axi_timeout_limit_o[31:0]``         out  limit of both AXI masters' timeout cells
+``periph_timeout_limit_o[31:0]``      out  device bridge ``timeout_i``
+``inject_o``                          out  ``ib_inject_t``
+``inject_ack_i``                      in   ``ib_inject_ack_t``
+``nmi_o``                             out  NMI request (registered, level)
+``fault_o``                           out  fault output (registered, level)
+``safe_state_o``                      out  safe state (registered, sticky until reset)
+``reset_req_o``                       out  reset request (registered, sticky until reset)
+====================================  ===  ====================================================
 
 Verification
 ------------
 
-Directed top-level tests (both configurations, expected values from a model of this chapter in
-the test, never from the design): the peripheral-port timeout to NMI with the budget measured;
-the retire watchdog on a hung device access (peripheral timeout raised above the watchdog
-limit); windowed-watchdog early and late kicks at random phase of ``wdt_clk`` against the core
-clock, both expiries and the reset request; TCM single- and double-bit events logged (backdoor
-bit flips), simultaneous ITCM and DTCM events, log overflow, locked registers, safe state sticky.
-The AXI-master timeouts, cache events and the injection into targets are tested when those units
-exist (see the known-issues list).
+Directed top-level tests, both configurations (``make test-top-ftl-<test>``,
+``make test-top-channel-<test>``), each with its program in ``dv/tests/cases``. All run the
+fault-collector model ``dv/env/ib_fault_model.sv``, a cycle model of this chapter (actions,
+log with its slots and arbiter, counters, register map, retire watchdog) that compares every
+page access answer and the ``nmi_o``, ``fault_o``, ``safe_state_o``, ``reset_req_o``, timeout
+and injection outputs each cycle, besides the reference-model scoreboard.
+
+==================  ==========================================================================
+test                what it checks
+==================  ==========================================================================
+``fault_periph``    peripheral-port timeout (``PERIPH_TIMEOUT`` 100) to NMI: access fault, NMI
+                    cause and record, a response in the expiry cycle is normal; the timeout to
+                    NMI trap entry is measured against the timeout plus 16 cycles
+``fault_rwdt``      retire watchdog (limit 300) on a device access answered after 1350 cycles:
+                    the expiries equal the longest run without retirement over the limit, the
+                    second one sets the safe state (sticky), the NMI waits for the access;
+                    ``CTRL.LOCK``, a locked write ignored (``LOCK_VIOL``), a write to ``TIME``
+                    faults
+``fault_wdt``       windowed watchdog at random kick delays and a random ``wdt_clk`` phase: a
+                    watchdog-domain model predicts each expiry; early, late, second expiry with
+                    safe state and reset request; crossing latencies measured; locked
+                    configuration
+``fault_tcm``       backdoor bit flips in 16 DTCM and 16 ITCM words and a double-bit DTCM word:
+                    AXI slave reads of a flipped and the double-bit word (events with
+                    requester AXI, SLVERR); simultaneous ITCM and DTCM events, lost events,
+                    overflow, every record's address and syndrome against the testbench's
+                    SECDED model, an uncorrected load with NMI, fault output and safe state
+==================  ==========================================================================
+
+Measured (ftl, make test-top-ftl-fault_periph): peripheral timeout to NMI trap entry 104 cycles
+at a timeout of 100, i.e. the timeout plus 4 cycles.
+
+Not tested here: the AXI masters' timeouts (with the corner case of a response in the expiry
+cycle), the cache events and the injection into each target (the targets are not connected on
+this path yet); the retire watchdog during WFI and debug halt (the core has neither yet: the
+inputs are tied low).

@@ -20,6 +20,9 @@ class ib_test_select;
     ib_test_irq_rand       t_irq_rand;
     ib_test_fault_periph   t_fperiph;
     ib_test_fault_log      t_flog;
+    ib_test_fault_rwdt     t_frwdt;
+    ib_test_fault_wdt      t_fwdt;
+    ib_test_fault_tcm      t_ftcm;
     case (name)
       "idle": begin
         t_idle = new(vifs);
@@ -92,6 +95,18 @@ class ib_test_select;
       "fault_log": begin
         t_flog = new(vifs);
         return t_flog;
+      end
+      "fault_rwdt": begin
+        t_frwdt = new(vifs);
+        return t_frwdt;
+      end
+      "fault_wdt": begin
+        t_fwdt = new(vifs);
+        return t_fwdt;
+      end
+      "fault_tcm": begin
+        t_ftcm = new(vifs);
+        return t_ftcm;
       end
       default: return null;
     endcase
