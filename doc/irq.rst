@@ -1,10 +1,11 @@
 Interrupt controller, machine timer and WFI
 ===========================================
 
-This chapter specifies the interrupt controller (``rtl/irq/ib_irq_ctrl.sv`` with its register
-page ``ib_irq_regs``), the machine timer (``ib_mtimer``), the wait-for-interrupt state of the
-core (``ib_wfi``) and the core clock gate (``ib_core_clk_ctl``), and gives the interrupt latency
-budget cycle by cycle. The register map is in :doc:`registers`; the core's side of the request
+This chapter specifies the interrupt controller (``rtl/irq/ib_irq_ctrl.sv``, which holds its
+register page, with the selection tree ``ib_irq_tree`` and the running-level stack
+``ib_irq_stack``), the machine timer (``ib_mtimer``), the wait-for-interrupt state of the core
+(``ib_wfi``) and the core clock gate (``ib_core_clk_ctl``), and gives the interrupt latency budget
+cycle by cycle. The register map is in :doc:`registers`; the core's side of the request
 (mip, mie, mstatus, trap entry) is in :doc:`csr`.
 
 The controller's register model starts from the interrupt controller of "VSRV1 and VSRV2 RISC-V
@@ -203,7 +204,8 @@ E13    retirement record on ``retire_o`` (seen in cycle 13)
 =====  ==========================================================================================
 
 Nominal latency: 12 cycles to the WB cycle of retirement, 13 edges to its record on the
-retirement port. The target is 20 cycles; the margin of seven cycles covers the cases in which WB
+retirement port; a monitor that samples the retirement port at clock edges sees the record at
+E14 and counts 14. The target is 20 cycles; the margin of seven cycles covers the cases in which WB
 cannot take the interrupt at once: an instruction whose device access or AMO is already performed
 is completed first (``wb_noint``), and with WB empty a device access, AMO or SC in ME that has
 issued its access is completed first (``me_noint``). While the request is registered

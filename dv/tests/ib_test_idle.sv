@@ -13,6 +13,10 @@ class ib_test_idle extends ib_test_base;
   task body();
     ib_apb_pkg::ib_apb_txn t;
     reset_dut();
+    // The debug reset (four debug-clock cycles) may outlast the core reset: the monitor ignores
+    // transfers under reset, so start once it is released.
+    while (vifs.dbg_cr.rst_n !== 1'b1) vifs.dbg_cr.wait_clks(1);
+    vifs.dbg_cr.wait_clks(1);
     fork
       begin
         for (int i = 0; i < 16; i++) begin
@@ -41,9 +45,6 @@ class ib_test_idle extends ib_test_base;
         end
       end
     join
-    // The monitor records a transfer at its completing APB edge, which the driver may return
-    // from first: give it a few debug-clock cycles.
-    for (int i = 0; i < 4 && env.apb.mon.done_q.size() < 16; i++) vifs.dbg_cr.wait_clks(1);
     check(env.apb.mon.done_q.size() == 16, $sformatf(
           "APB monitor saw %0d transfers", env.apb.mon.done_q.size()));
   endtask
