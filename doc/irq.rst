@@ -45,9 +45,11 @@ Per source, ``MODE[n]`` selects:
 
 * level (0, reset): the source is pending while ``s[n]`` is high, or while its software pending
   bit ``soft[n]`` is set;
-* rising edge (1): a cycle in which ``s[n]`` is high and was low in the cycle before sets the
-  latched pending bit ``soft[n]``; the source is pending while ``soft[n]`` is set. A pulse of one
-  cycle at the pin (held across one sampling edge) is caught.
+* rising edge (1): a cycle in which ``s[n]`` is high and was low in the cycle before
+  (``rise[n]``) sets the latched pending bit ``soft[n]`` at its end; the source is pending in
+  that cycle already (so an edge source reaches the selection in the same cycle as a level
+  source) and then while ``soft[n]`` is set. A pulse of one cycle at the pin (held across one
+  sampling edge) is caught.
 
 ``soft[n]`` (the edge latch, also set by software) is:
 
@@ -57,7 +59,8 @@ Per source, ``MODE[n]`` selects:
   acknowledge of a taken interrupt from source n (below). A set and a clear in the same cycle:
   the set wins (an edge that arrives with the acknowledge of the previous one is not lost).
 
-``STATUS[n]`` = pending (``soft[n] | (MODE[n] == level & s[n])``), whatever the enable.
+``STATUS[n]`` = pending (``soft[n] | (MODE[n] == level & s[n]) | (MODE[n] == edge & rise[n])``),
+whatever the enable.
 ``PENDING[n]`` = ``STATUS[n] & ENABLE[n]``. Changing ``MODE[n]`` does not clear ``soft[n]``.
 
 Selection
