@@ -63,6 +63,20 @@ Use cases and targets
        instruction is on the retirement port, worst case printed for a first interrupt and for a
        preemption
      - run (fails until the interrupt controller is in the RTL: ``TB_KNOWN_FAIL``)
+   * - Interrupt latency and preemption, directed: edge pulses of 1-3 cycles and level sources,
+       a priority-7 source preempting a priority-1 handler, NMIs; program with divides, device
+       accesses, AMOs, fence drains, CSR writes, FENCE.I and WFI (gated clock)
+     - ``irq_lat``
+     - latency from the edge that samples the pin to the edge at which the vector's instruction
+       is on the retirement port, each take checked against 20 cycles; worst case printed per
+       pipeline state (probe ``core_wait``), each state must occur; preemption must be taken
+       inside the first handler; NMIs must hit a device access and an AMO
+     - run
+   * - Priority order, ties, nesting to the deepest level, ECALL in the deepest handler, WFI with
+       MIE clear and set, timer, direct mode
+     - ``prog:irq_nest``
+     - self-checking program (expected order and running level from the interrupt chapter)
+     - run
    * - Single-bit TCM or D-cache error corrected in line and scrubbed
      - ``ecc_single`` (raw code words with one flipped bit by the backdoor loader)
      - load result correct, word rewritten, event logged
@@ -298,8 +312,14 @@ Verification and sign-off requirements
        collector (``ib_fault_checker``: events equal the bus monitor's timeouts), so no record
        and no NMI (``nmi_o`` against the model)
      - run (peripheral port); not built (AXI timeouts)
-   * - Corner cases: interrupt while the older instruction of a pair faults and the younger is
-       a store; dirty eviction racing a clean-by-address; double-bit error on a wrong-path
+   * - Corner case: interrupt arriving around a faulting instruction followed by a store (the
+       pairing rules never pair a store behind an instruction that can trap at WB, asserted in
+       ``ib_core``, so the store is in the next issue group)
+     - ``prog:irq_fault``
+     - swept over 31 arrival offsets: one trap and one interrupt each, the store not performed
+       before the trap and performed once after, both orders seen
+     - run
+   * - Corner cases: dirty eviction racing a clean-by-address; double-bit error on a wrong-path
        fetch
      - ``corner_*``
      - 
