@@ -23,7 +23,6 @@ SECDED, and AXI4 ports, for the firmware of SSD controllers.
    pmp
    tcm
    fault
-   registers
    common_cells
    refmodel
    verification

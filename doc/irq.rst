@@ -1,10 +1,11 @@
 Interrupt controller, machine timer and WFI
 ===========================================
 
-This chapter specifies the interrupt controller (``rtl/irq/ib_irq_ctrl.sv`` with its register
-page ``ib_irq_regs``), the machine timer (``ib_mtimer``), the wait-for-interrupt state of the
-core (``ib_wfi``) and the core clock gate (``ib_core_clk_ctl``), and gives the interrupt latency
-budget cycle by cycle. The register map is in :doc:`registers`; the core's side of the request
+This chapter specifies the interrupt controller (``rtl/irq/ib_irq_ctrl.sv``, which holds its
+register page, with the selection tree ``ib_irq_tree`` and the running-level stack
+``ib_irq_stack``), the machine timer (``ib_mtimer``), the wait-for-interrupt state of the core
+(``ib_wfi``) and the core clock gate (``ib_core_clk_ctl``), and gives the interrupt latency budget
+cycle by cycle. The register map is in :doc:`registers`; the core's side of the request
 (mip, mie, mstatus, trap entry) is in :doc:`csr`.
 
 The controller's register model starts from the interrupt controller of "VSRV1 and VSRV2 RISC-V
@@ -44,9 +45,11 @@ Per source, ``MODE[n]`` selects:
 
 * level (0, reset): the source is pending while ``s[n]`` is high, or while its software pending
   bit ``soft[n]`` is set;
-* rising edge (1): a cycle in which ``s[n]`` is high and was low in the cycle before sets the
-  latched pending bit ``soft[n]``; the source is pending while ``soft[n]`` is set. A pulse of one
-  cycle at the pin (held across one sampling edge) is caught.
+* rising edge (1): a cycle in which ``s[n]`` is high and was low in the cycle before
+  (``rise[n]``) sets the latched pending bit ``soft[n]`` at its end; the source is pending in
+  that cycle already (so an edge source reaches the selection in the same cycle as a level
+  source) and then while ``soft[n]`` is set. A pulse of one cycle at the pin (held across one
+  sampling edge) is caught.
 
 ``soft[n]`` (the edge latch, also set by software) is:
 
@@ -56,7 +59,8 @@ Per source, ``MODE[n]`` selects:
   acknowledge of a taken interrupt from source n (below). A set and a clear in the same cycle:
   the set wins (an edge that arrives with the acknowledge of the previous one is not lost).
 
-``STATUS[n]`` = pending (``soft[n] | (MODE[n] == level & s[n])``), whatever the enable.
+``STATUS[n]`` = pending (``soft[n] | (MODE[n] == level & s[n]) | (MODE[n] == edge & rise[n])``),
+whatever the enable.
 ``PENDING[n]`` = ``STATUS[n] & ENABLE[n]``. Changing ``MODE[n]`` does not clear ``soft[n]``.
 
 Selection
@@ -203,7 +207,8 @@ E13    retirement record on ``retire_o`` (seen in cycle 13)
 =====  ==========================================================================================
 
 Nominal latency: 12 cycles to the WB cycle of retirement, 13 edges to its record on the
-retirement port. The target is 20 cycles; the margin of seven cycles covers the cases in which WB
+retirement port; a monitor that samples the retirement port at clock edges sees the record at
+E14 and counts 14. The target is 20 cycles; the margin of seven cycles covers the cases in which WB
 cannot take the interrupt at once: an instruction whose device access or AMO is already performed
 is completed first (``wb_noint``), and with WB empty a device access, AMO or SC in ME that has
 issued its access is completed first (``me_noint``). While the request is registered

@@ -14,17 +14,9 @@ enabled bytes take effect). Reads have no side effects. The C header is
 Access types: RO read-only (writes ignored), RW read-write, W1S write 1 to set, W1C write 1 to
 clear, WO write-only (reads zero).
 
-===========  ======================  =============================================
-page         address (default)       unit
-===========  ======================  =============================================
-LPAGE_IRQ    0x2000_0000             interrupt controller (:doc:`irq`)
-LPAGE_TIMER  0x2000_1000             machine timer and software interrupt
-LPAGE_FAULT  0x2000_2000             fault collector (:doc:`fault`)
-LPAGE_TCM    0x2000_3000             TCM arbitration and scrubber
-===========  ======================  =============================================
 
-Interrupt controller page (LPAGE_IRQ)
--------------------------------------
+Page 0: interrupt controller (LPAGE_IRQ)
+----------------------------------------
 
 Bitmap registers hold one bit per source; source n is bit ``n mod 32`` of word ``n / 32`` at the
 register's offset + 4 x (n / 32). The map reserves two words per bitmap (64 sources); a word
@@ -62,8 +54,8 @@ offset   name       access  function
 0x09C    PRIO7              sources, two in channel (words past the sources are unmapped)
 =======  =========  ======  =================================================================
 
-Machine timer page (LPAGE_TIMER)
---------------------------------
+Page 1: machine timer (LPAGE_TIMER)
+-----------------------------------
 
 =======  ===========  ======  ================================================================
 offset   name         access  function

@@ -30,14 +30,8 @@ interface ib_probe_if (
   logic                                    dma_wr_err;
   // Interrupt request as the core sees it
   ib_pkg::ib_irq_t                         core_irq;
-  // Core-local register block: device-bridge access (valid, address, write) and its answer
-  logic                                    local_valid;
-  logic                  [31:0]            local_addr;
-  logic                                    local_we;
-  logic                  [31:0]            local_rdata;
-  logic                                    local_err;
-  // What the pipeline waits on: {fence drain, AMO, device access, divide}
-  logic                  [ 3:0]            core_wait;
+  // What the pipeline waits on: {core clock gated (WFI), fence drain, AMO, device access, divide}
+  logic                  [ 4:0]            core_wait;
   // TCM error events (ITCM, DTCM), scrubber pass pulses and scrub counters per TCM (index 0
   // ITCM, 1 DTCM; counters: words, corrected, uncorrectable, passes)
   logic                                    itcm_err_valid;
