@@ -86,7 +86,7 @@ constexpr uint32_t kMipMask = kMipMsip | kMipMtip | kMipMeip;
 // mhpmevent: bits [4:0] are stored; selector n in 1..14 counts ib_perf_t event bit n - 1, any
 // other value counts nothing.
 constexpr uint32_t kHpmEventMask = 0x1f;
-constexpr uint32_t kHpmEventMax = 14;
+constexpr uint32_t kHpmEventMax = 15;
 
 // One retirement record, as ib_pkg::ib_retire_t.
 struct Retire {

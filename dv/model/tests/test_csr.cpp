@@ -182,6 +182,7 @@ void existence_and_privilege() {
   wr_vec("mcounteren implements CY TM IR HPM3..10", 0x306, 0xffffffffu, 0x7ffu);
   wr_vec("mcountinhibit implements CY IR HPM3..10", 0x320, 0xffffffffu, 0x7fdu);
   wr_vec("mhpmevent3 takes 14", 0x323, 14, 14);
+  wr_vec("mhpmevent3 takes 15 (I-cache fill wait)", 0x323, 15, 15);
   wr_vec("mhpmevent3 stores bits 4:0", 0x323, 0xffffffffu, 0x1f);
   wr_vec("mhpmevent10 takes 3", 0x32a, 3, 3);
   wr_vec("mhpmevent11 is read-only zero", 0x32b, 5, 0);
@@ -261,9 +262,9 @@ void counters() {
     v.eq("expected exact", o.rec.rd_wdata, 77);
   }
   {
-    Vec v("mhpmcounter4 with selector 15 counts nothing (exact)");
+    Vec v("mhpmcounter4 with selector 16 counts nothing (exact)");
     Cpu c;
-    csrw(c, 0x324, 15);
+    csrw(c, 0x324, 16);
     csrw(c, 0xb04, 9);
     StepIn in;
     in.dut_rd_valid = true;
