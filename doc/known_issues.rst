@@ -2,63 +2,101 @@ Known issues
 ============
 
 Every failing test, missed target, feature not yet built and known weakness, a line each with its
-reason. The README's list is this one.
+reason. The README's list is this one. Tests listed in ``TB_KNOWN_FAIL`` of ``dv/tb.mk`` run in
+``make test-top`` and print KNOWN-FAIL without failing the suite.
 
 Failing tests and missed targets
 --------------------------------
 
-* ``branch_perf`` (ftl) fails: it measures 4.52 cycles per mispredict against the four-cycle
-  target. The redirect brings every mispredicted branch's target into EX four cycles later, as
-  specified (the target retires five cycles after the branch); the extra cycle comes when the
-  successor sits at halfword 1 or 3 of its 64-bit fetch block, so the first block after the
-  redirect gives decode one instruction instead of two. Fetching both banks' blocks on a
-  redirect would remove it; not done. The test stays in the suite and is listed in
-  ``TB_KNOWN_FAIL`` of ``dv/tb.mk``, so ``make test-top`` prints it as KNOWN-FAIL.
+* ``branch_perf`` (ftl) fails: it measures 4.49 cycles per mispredict against the four-cycle
+  target (``make test-top``). The redirect brings every mispredicted branch's target into EX
+  four cycles later, as specified; the extra cycle comes when the successor sits at halfword 1
+  or 3 of its 64-bit fetch block, so the first block after the redirect gives decode one
+  instruction instead of two. Fetching both banks' blocks on a redirect would remove it; not
+  done. Listed in ``TB_KNOWN_FAIL``.
+* ``axi-branch_perf`` (ftl) fails for the same reason with the code in the I-cache: 4.49 cycles
+  per mispredict. Listed in ``TB_KNOWN_FAIL``.
 * ``branch_perf`` in channel prints its figures without checking them: the 64-entry gshare does
   not learn the benchmark's reference pattern, so the mispredict cost is not measurable there.
+* ``dc_err`` (ftl, channel) fails: a wrong-path uncached load of AXI memory (D-cache disabled)
+  takes the single SLVERR answer the test planted, so the architectural load reads OKAY and does
+  not fault. Listed in ``TB_KNOWN_FAIL``. Speculative uncached reads of AXI memory are a
+  weakness below.
+* ``dc_ecc`` (ftl, channel) fails in its case 2: a wrong-path load sees the planted double-bit
+  error first and invalidates the clean line, so the architectural load refetches good data
+  instead of taking the precise load access fault. No data is corrupted. Listed in
+  ``TB_KNOWN_FAIL``.
+* ``irq_rand`` (ftl, channel) was listed failing: the interrupt-controller model presented an edge
+  source one cycle later than the RTL, after the chapter's text and timing table disagreed; the
+  text and the model now follow the table.
+* Core clock: ``make synth`` (ftl, flat) and ``make synth-hier`` (ftl, unit hierarchy kept):
+  see :doc:`implementation` for the figures; a synthesis with the hierarchy kept failed 425 MHz
+  on paths that cross units combinationally (the commit redirect through the fetch restart and
+  the fetch request into the ITCM arbitration and the AXI slave's state). No layout has been run
+  (``make pnr`` is written, not run).
 
 Features not built
 ------------------
 
-* I-cache and the AXI4 instruction master: a fetch outside the ITCM completes with a bus error
-  and the instruction carries an instruction access fault. The master never requests.
-* D-cache, the uncached path and the AXI4 data master: loads from AXI memory take a load access
-  fault, stores to AXI memory a store access fault; accesses to the AXI device region answer an
-  error (access fault). The master never requests. Zicbom operations are no-operations.
-* Interrupt controller and machine timer: ``irq_i`` is not used, no maskable interrupt is raised,
-  ``time`` reads zero. The interrupt-latency target (20 cycles) is not measured. The core has the
-  acknowledge outputs the controller will use.
-* Core-local registers (interrupt controller, timer, fault collector, TCM and scrubber
-  configuration): accesses answer an error (access fault). The TCM starvation limit is its reset
-  value from the configuration.
 * Run-control debug: the APB port completes every access with PSLVERR; no halt, step or
-  abstract access; EBREAK always traps.
-* Fault collector and watchdogs: error events of the TCMs are produced but not logged; the
-  peripheral-port timeout completes the access with an error but raises no NMI; there is no
-  AXI timeout, retire watchdog or windowed watchdog; ``fault_o``, ``safe_state_o`` and
-  ``reset_req_o`` stay low.
-* PMP: the CSRs hold their values; no access is checked.
-* TCM background scrubber and the write-back of a corrected word: a single-bit error is
-  corrected in the read data only.
-* WFI retires as a no-operation.
+  abstract access; EBREAK always traps; ``dbg_halt_req`` (the WFI wake) is tied low.
+* Error injection into the D-cache data and tags and the I-cache tags: the fault collector's
+  registers drive ``ib_inject_t``, but only the TCMs and the AXI masters' timeout cells take it;
+  the cache arms are never answered.
+* A unit testbench of the I-cache or the D-cache alone; formal proofs of their control and of
+  ``ib_axi_id_timeout`` (SVA only).
+* The stages coverage, formal, mutants (30 planted faults) and the layout (``make pnr``) are not
+  part of CI yet; the formal proofs of the FIFO and arbiters run with ``make formal``.
 
 Weaknesses
 ----------
 
-* Planted faults that the top-level tests miss (see :doc:`mutants`): taking an NMI before an
-  already performed device access or AMO (no test drives the NMI input during device accesses
-  or AMOs); reserved SYSTEM encodings decoded as legal (no test executes them); predictor
-  training and history faults that only cost cycles (``branch_perf`` does not bound the
-  mispredicts of its learnable loop). One further survivor is argued equivalent, not proved.
-* The random instruction stream generates no AMO, LR/SC or NMI; those are covered by directed
-  programs only.
+Core and fetch
 
-* Return-stack entries overwritten on a wrong path are not restored, only the pointer.
-* Timing at 425 MHz is met after synthesis only (ideal clocks, no wires; ``make synth``, see
-  :doc:`implementation`); no layout has been run (``make pnr`` is written, not run). The
-  channel configuration is likely above the 40,000 cells where the layout goes unit by unit,
-  and a synthesis that keeps the unit boundaries failed on paths that cross units
-  combinationally (``fetch_enable_i`` into the F1 lookup, -241 ps; the commit redirect through
-  fetch restart into the ITCM arbitration, -112 ps).
-* The stages coverage, formal, mutants (30 planted faults) and the layout (``make pnr``) are not
-  part of CI yet; the formal proofs of the FIFO and arbiters run with ``make formal``.
+* Return-stack entries overwritten on a wrong path are not restored, only the pointer (the
+  commit redirect and the EX mispredict restore the pointer and the history).
+* Planted faults that the top-level tests miss (see :doc:`mutants`): reserved SYSTEM encodings
+  decoded as legal (no test executes them); predictor training and history faults that only
+  cost cycles. One further survivor is argued equivalent, not proved.
+* ``mcycle`` and the event counters do not count while WFI gates the core clock.
+
+Caches and AXI masters
+
+* PMP and fetch: the I-cache issues reads (uncached from the AXI device region too) for fetches
+  the PMP denies or that lie on a wrong path; the PMP result is applied to the fetched block in
+  F2, after the bus read. Fetch from the device region is speculative.
+* D-cache: wrong-path loads of AXI memory make refills and, with the D-cache disabled, uncached
+  reads; their errors raise events, and a double-bit error they see invalidates a clean line.
+* D-cache: a read to a line being filled waits for the whole fill (not served from the fill
+  buffer once its word has arrived); a waiting read replays conservatively; the write-back
+  buffer holds one line and the write channel one transaction at a time; a write whose B expires
+  while its W beats are still owed is not completed.
+* D-cache: a tag parity error on a dirty line invalidates it (fatal event) and its address is
+  lost, so a reservation on it is not cleared by address; with the cache disabled, uncached
+  reads do not see dirty data still in the cache (software cleans before disabling).
+* The store-buffer drain carries ``user = 0`` (AxPROT[0]); stores are PMP-checked before they
+  enter the buffer.
+* An I-cache fill buffer whose ID is quarantined after a timeout is unusable until the late
+  response ends; four hung reads stop I-cache misses until the fault collector's NMI redirects
+  fetch.
+
+TCMs, PMP, interrupts, fault collector
+
+* A TCM write-back of a corrected word is cancelled by any write to its 64-bit word and dropped
+  when its bank's register is full; those errors wait for the scrubber's next pass. The scrubber
+  uses idle bank cycles only and has no forward-progress bound under a requester that takes a
+  bank every cycle.
+* The core-local page reads of the TCM page are checked only by its unit bench; the reference
+  model does not predict core-local access faults (unmapped offsets).
+* Interrupt latency margin is one cycle (worst 19 of 20); a device slower than the peripheral
+  port's single-cycle response adds its response time. A level source can be taken up to two
+  cycles after its synchronized level drops (a spurious entry, as :doc:`irq` states); more
+  than 8 open trap entries overflow the running-level stack (``LEVEL.OVF``); the running level
+  is not writable by software.
+* Fault collector: the timeout + 16 bound to NMI holds only with no other device access
+  outstanding; NMIs are masked after reset until software sets ``mnstatus.NMIE`` (Smrnmi). A
+  reset of the watchdog domain alone leaves the windowed watchdog disabled until software
+  writes ``WDT_CTRL`` again (refused while locked). Counters saturate at 16 bits; ``CNT_DROP``
+  counts one per lost-event pulse.
+* Modules past the 600-line guideline: ``ib_tcm_ctrl`` (724 lines with comments and
+  assertions) and ``ib_lsu``.

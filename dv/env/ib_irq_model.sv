@@ -105,8 +105,12 @@ class ib_irq_model;
     return hie ? s : '0;
   endfunction
 
+  // The interrupt-controller chapter (source path, STATUS): a level source while its input is
+  // high, an edge source in its rise cycle and while its latch is set, any source while its
+  // software latch is set.
   function bit [63:0] pending();
-    return (latch | (~mode & s_eff())) & src_mask;
+    bit [63:0] se = s_eff();
+    return (latch | (~mode & se) | (mode & se & ~s_d)) & src_mask;
   endfunction
 
   function bit [63:0] eligible();

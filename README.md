@@ -5,37 +5,70 @@ Zicond, Zicsr, Zifencei and Zicbom, in hand-written SystemVerilog, for the firmw
 controllers. Target: ASAP7, core clock 425 MHz.
 
 ```
-                 +------------------------------------------------------------------+
-  APB4 debug --->| (debug: not built, answers PSLVERR)                              |
-                 |  +------------------------------ ib_core ----------------------+ |
-                 |  | F1 -> F2 -> DE -> IS -> EX -> ME -> WB   (two slots)        | |
-                 |  | fetch+BPU  decode/issue  2 ALU, MUL, DIV, LSU  commit, CSR  | |
-                 |  +---+-----------------+-----------------+-----------+--------+ |
-                 |      | fetch / loads   | loads, AMO      | drain     | device   |
-                 |  +---v----+        +---v----+            |      +----v-----+   |
-  AXI4 slave --->|->| ITCM   |        | DTCM   |<-----------+      | periph   |-->|--> peripheral
-  (DMA)          |  | SECDED |<-------| SECDED |                   | bridge   |   |    port
-                 |  +--------+        +--------+                   +----------+   |
-                 |  I-cache, D-cache, AXI4 masters: not built (idle)               |
-                 +------------------------------------------------------------------+
+                +-------------------------------------------------------------------------+
+ APB4 debug --->| (debug: not built, answers PSLVERR)                                     |
+                |  +----------------------------- ib_core --------------------------+     |
+ irq_i, nmi_i ->|  | F1 -> F2 -> DE -> IS -> EX -> ME -> WB   (two slots)           |     |
+    |           |  | fetch+BPU+PMP  decode/issue  2 ALU, MUL, DIV, LSU+PMP  commit  |     |
+    v           |  +--+------------+--------------+-------------+-----------+------+     |
+ +---------+    |     | fetch      | loads, AMO   | drain       | device    | retire     |
+ | irq ctrl|--->|  +--v-----+  +---v----+   +-----v---+    +----v------+   v            |
+ | timer   |    |  | ITCM   |  | DTCM   |   | D-cache |--->| dev bridge|  fault collector|
+ +---------+    |  | SECDED |  | SECDED |   | SECDED  |    | local regs|  watchdogs  --->|--> fault,
+                |  | scrub  |  | scrub  |   | MSHRs   |    +--+-----+--+                |    safe state,
+ AXI4 slave --->|->+--------+<-+--------+   +----+----+       |     |                   |    reset req
+ (DMA)          |  +---------+                   |            |     +---------------------> peripheral
+                |  | I-cache |<-- fetch          |            |                         |    port
+                |  +----+----+                   v            v                         |
+                |       v                  AXI4 data master (cacheable, uncached, device)|--> m_axi_d
+                |  AXI4 instruction master ------------------------------------------------> m_axi_i
+                +-------------------------------------------------------------------------+
 ```
 
 ## Features (built)
 
 - Seven-stage pipeline, two slots, in order: gshare, set-associative BTB and return stack looked
-  up in F1; eight-halfword realignment buffer and six-entry instruction queue; dual decode with
-  RVC expansion; pairing rules, scoreboard and forwarding from ME and WB of both pipes; two ALUs
-  with Zba, Zbb, Zbs, Zbkb and Zicond; two-stage pipelined multiplier; early-out radix-2
-  divider; precise exceptions at WB across both slots; M and U modes; counters and eight
-  event counters; Smrnmi NMI; retirement port.
+  up in F1, restored on an EX mispredict and on a commit redirect; eight-halfword realignment
+  buffer and six-entry instruction queue; dual decode with RVC expansion; pairing rules,
+  scoreboard and forwarding from ME and WB of both pipes; two ALUs with Zba, Zbb, Zbs, Zbkb and
+  Zicond; two-stage pipelined multiplier; early-out radix-2 divider; precise exceptions at WB
+  across both slots; M and U modes; counters and eight event counters; Smrnmi NMI; retirement
+  port; WFI with core clock gating.
 - Load-store unit: alignment and region checks, store buffer with byte-wise forwarding, LR/SC
-  reservation cleared by DMA writes, AMOs on the DTCM, fences, device accesses when oldest.
+  reservation cleared by DMA writes and D-cache evictions, AMOs on the DTCM and on D-cache
+  lines, fences, Zicbom with menvcfg.CBIE/CBCFE, device accesses when oldest.
+- PMP: 16 regions (4 in channel), OFF, TOR, NA4 and NAPOT, R/W/X, lock, lowest match, U-mode
+  default deny, 4-byte granularity, mstatus.MPRV/MPP; fetch checked per 4-byte granule in F1
+  and applied in F2, data matched in EX and checked in ME; precise faults with mtval in either
+  slot.
+- I-cache: 32 KiB 4-way (4 KiB 2-way in channel), 32-byte lines, pseudo-LRU, tag and data
+  parity with invalidate and refetch, hits with the ITCM's timing, tag initialization walk,
+  critical-word-first WRAP fill streaming to fetch, four line fill buffers, next-line prefetch,
+  invalidate-all, line invalidate and enable by CSR, FENCE.I, uncached fetch from the AXI
+  device region.
+- D-cache: 32 KiB 4-way (4 KiB 2-way in channel), 32-byte lines, write-back, write-allocate,
+  pseudo-LRU, SECDED per word, tag parity, two MSHRs (one in channel) with critical-word-first
+  refill, hit-under-miss and miss-under-miss, write-back buffer, Zicbom clean, flush and
+  invalidate by address, whole-cache clean, invalidate and flush by CSR, FENCE.I clean, AMOs and
+  LR/SC in the cache, uncached path (AXI device region; AXI memory while disabled).
+- AXI4 instruction and data masters: 64-bit (32-bit in channel), 4-bit IDs, INCR and WRAP, up to
+  four reads outstanding, responses reordered by ID, SLVERR and DECERR handling, per-ID timeout
+  with quarantine of late responses.
 - ITCM and DTCM: SECDED (39,32) per 32-bit word, two banks interleaved on 64-bit words,
   read-modify-write of partial writes, core priority with a starvation counter for the AXI
-  slave, error events; RAMs on ASAP7 fakeram macros through the RAM wrapper.
+  slave, write-back of corrected words, background scrubber per TCM, error injection; RAMs on
+  ASAP7 fakeram macros through the RAM wrapper.
 - AXI4 slave into both TCMs: INCR, WRAP and FIXED bursts, narrow transfers, IDs, DECERR and
   SLVERR, one beat per cycle.
-- Peripheral port with a response timeout.
+- Interrupt controller: 64 sources (16 in channel), level or rising edge, 8 priority levels,
+  registered selection tree, running level with an 8-entry nesting stack, vectored or direct
+  entry; machine timer with prescaler, mtimecmp and MSIP.
+- Fault collector: error events of every source with class actions (NMI, fault output, safe
+  state, reset request), a log queue with per-class counters and overflow, NMI cause,
+  programmable AXI and peripheral timeouts, retire watchdog, windowed watchdog on its own clock,
+  error-injection registers, locks.
+- Core-local register block (0x2000_0000: interrupt controller, timer, fault collector, TCM
+  configuration), register header and drivers in `sw/`.
 
 What is not built yet is listed under Known issues below.
 
@@ -44,10 +77,12 @@ What is not built yet is listed under Known issues below.
 | field | ftl (main) | channel |
 |---|---|---|
 | AXI data width | 64 | 32 |
+| I-cache / D-cache | 32 KiB 4-way / 32 KiB 4-way | 4 KiB 2-way / 4 KiB 2-way |
 | ITCM / DTCM | 128 KiB each | 8 KiB each |
+| PMP regions | 16 | 4 |
+| interrupt sources | 64 | 16 |
 | gshare / BTB / return stack | 1024 / 64 / 4 | 64 / 8 / 2 |
-| store buffer | 4 | 2 |
-| I-cache / D-cache, PMP, interrupt sources | not built (32 KiB / 16 / 64) | not built (4 KiB / 4 / 16) |
+| store buffer / D-cache MSHRs | 4 / 2 | 2 / 1 |
 
 `ib_top` takes `parameter ib_pkg::ib_cfg_t Cfg`; the default is ftl, or channel with the define
 `IB_CFG_CHANNEL`.
@@ -55,17 +90,10 @@ What is not built yet is listed under Known issues below.
 ## Measured results
 
 All in core cycles at the top level, ftl unless noted, from `make test` (the top-level part is
-`make test-top`); the targets are the requirements' figures.
+`make test-top`; one test is `make test-top-<cfg>-<test>`); the targets are the requirements'
+figures.
 
-| figure | target | measured | make target |
-|---|---|---|---|
-| FTL kernel IPC (ftl / channel) | >= 1.25 | 1.508 / 1.373 | `make test-top` (`ftl_ipc`) |
-| predicted-taken branch (ftl / channel) | <= 1 bubble | 0.391 / 0.453 bubbles | `make test-top` (`branch_perf`) |
-| mispredict | <= 4 cycles | 4.52 cycles: missed, see Known issues | `make test-top` (`branch_perf`) |
-| DMA into DTCM, 64-bit, core idle | >= 0.9 beats/cycle | 1.000 (4096 beats in 4097 cycles) | `make test-top` (`dma_tput`) |
-| core DTCM wait under DMA | <= 4 cycles | 2 | `make test-top` (`dma_wait`) |
-| interrupt latency | <= 20 cycles | not measured (no interrupt controller) | - |
-| core clock (ftl, after synthesis, before placement) | 425 MHz (2353 ps) | met: setup slack +72.7 ps (WC), hold +27.9 ps (BC); no layout run | `make synth` |
+MEASURED_TABLE
 
 ## Build and test
 
@@ -74,11 +102,12 @@ riscv64-unknown-elf (Debian package), Spike (the PyPI package `spike`, which ins
 binary; Debian does not package it) with the device-tree compiler.
 
 ```
-make lint     # Verilator -Wall and slang on both configurations, Verible format check
-make elab     # Yosys: no latch, combinational loop, undriven or multiply driven net
-make test     # reference-model, common-cell, TCM and top-level tests, both configurations
-make formal   # SymbiYosys proofs of the FIFO and the arbiters
-make synth    # OpenROAD flow synthesis and timing of ftl (not part of CI)
+make lint        # Verilator -Wall and slang on both configurations, Verible format check
+make elab        # Yosys: no latch, combinational loop, undriven or multiply driven net
+make test        # reference-model, common-cell, TCM and top-level tests, both configurations
+make formal      # SymbiYosys proofs of the FIFO and the arbiters
+make synth       # OpenROAD flow synthesis and timing of ftl (not part of CI)
+make synth-hier  # the same with the unit hierarchy kept (not part of CI)
 ```
 
 The test command CI runs is `.ci/run`: it installs the packages above, then runs `make lint`,
@@ -87,16 +116,18 @@ The test command CI runs is `.ci/run`: it installs the packages above, then runs
 ## Layout
 
 - `rtl/`: `pkg` (configuration, structs, encodings), `common` (RAM wrappers and macro models,
-  SECDED, FIFO, arbiters, synchronizers), `fetch`, `decode`, `exec`, `lsu`, `csr`, `core`, `tcm`,
-  `top`; `top.f` is the file list.
+  SECDED, FIFO, arbiters, synchronizers, the AXI ID timeout), `fetch`, `icache`, `decode`,
+  `exec`, `lsu`, `dcache`, `csr` (with PMP), `core`, `tcm`, `irq`, `fault`, `top`; `top.f` is
+  the file list.
 - `dv/`: reference model (`model`), agents, environment, generator, tests and programs
   (`tests/cases`), the common-cell and TCM unit benches, formal proofs.
 - `doc/`: specification in reStructuredText (start at `doc/index.rst`).
 - `syn/`: constraints and flow settings. `lint/`: waivers and the elaboration script.
-  `sw/`: register header and a small CSR driver.
+  `sw/`: register header and small drivers (CSRs, interrupt controller, fault log).
 
 ## Known issues
 
-See `doc/known_issues.rst` for the full list. In short: the I-cache, D-cache, AXI masters,
-interrupt controller and timer, debug unit, fault collector, watchdogs, PMP checks and the TCM
-scrubber are not built; the mispredict cost measures above its four-cycle target.
+See `doc/known_issues.rst` for the full list. In short: the run-control debug unit is not
+built; the mispredict cost measures above its four-cycle target; two D-cache tests fail on
+wrong-path loads; the caches read for fetches and loads before the PMP result; no layout has
+been run.
