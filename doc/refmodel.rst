@@ -61,8 +61,11 @@ Fields not listed read as zero and ignore writes.
      - Read-only: configuration values, the hart id given at reset, 0.
    * - ``mstatus``
      - MIE, MPIE, MPP, MPRV, TW. MPP holds M (3) or U (0); any other value written gives U.
-   * - ``mstatush``, ``menvcfg``, ``menvcfgh``
-     - Zero. ``menvcfg`` zero makes every ``cbo.*`` illegal in U-mode (CBIE = 0, CBCFE = 0).
+   * - ``mstatush``, ``menvcfgh``
+     - Zero.
+   * - ``menvcfg``
+     - CBIE (5:4) and CBCFE (6); the reserved CBIE value 10 is written as 00; FIOM and CBZE
+       read zero. Reset 0: every ``cbo.*`` is illegal in U-mode.
    * - ``misa``
      - ``ib_isa_pkg::MISA_VALUE`` (0x40101105: MXL = 1, A, C, I, M, U); writes ignored.
    * - ``mie``
@@ -99,7 +102,10 @@ Fields not listed read as zero and ignore writes.
      - NMIE (3) and MNPP (12:11, M or U). NMIE is 0 after reset, software can set it but not
        clear it, MNRET sets it.
    * - ``mcachectl`` (0x7C0), ``micinval`` (0x7C1)
-     - Read as zero, writes ignored (M-mode only).
+     - M-mode only. ``mcachectl``: IC_EN (0) and DC_EN (1), reset 1; a write with OP (6:4) = 2,
+       3 or 4 starts a whole D-cache clean, invalidate or flush (see *Cacheable AXI memory*);
+       IC_BUSY (8) is taken from the DUT, DC_BUSY (9) too while a whole D-cache operation has
+       not yet been read finished, and must read 0 otherwise. ``micinval`` reads zero.
 
 Everything else is illegal, for example ``tselect``, ``dcsr``, ``satp``, supervisor CSRs,
 ``mseccfg``, ``mhpmevent3h`` and 0xB01.
@@ -120,11 +126,14 @@ Exceptions
   load, ``SC`` and AMOs a store/AMO misalignment. Misalignment has priority over an access fault.
 * Load (5) and store/AMO (7) access fault for an unmapped address (``ib_region`` NONE, which
   includes addresses beyond a TCM's configured size), and for ``LR`` (load) or ``SC``/AMO
-  (store/AMO) outside the atomic regions (default DTCM; ``set_regions`` adds AXI memory once the
-  D-cache runs AMOs).
-* Cache-block operations: store/AMO access fault with ``mtval`` = ``rs1`` when the block is
-  unmapped; otherwise they retire with no data access (no-ops on every mapped region). A
-  ``cbo.*`` on the reserved block in the AXI memory region clears the reservation.
+  (store/AMO) outside the atomic regions (default DTCM and AXI memory), and in AXI memory while
+  ``mcachectl.DC_EN`` = 0 (atomics are performed on a D-cache line).
+* Cache-block operations: in U-mode ``cbo.clean`` and ``cbo.flush`` are illegal unless
+  ``menvcfg.CBCFE`` = 1, and ``cbo.inval`` is illegal unless ``menvcfg.CBIE`` is 01 (performed
+  as a flush) or 11 (invalidate); in M-mode each is performed as encoded. Store/AMO access fault
+  with ``mtval`` = ``rs1`` when the block is unmapped; otherwise they retire with no data access
+  (no architectural effect outside AXI memory). A ``cbo.*`` on the reserved block in the AXI
+  memory region, and a whole D-cache operation, clear a reservation in AXI memory.
 * No instruction-address-misaligned exception exists (C is always on; ``JALR`` clears bit 0).
 
 Trap entry writes ``mepc``, ``mcause``, ``mtval``, MPIE = MIE, MIE = 0, MPP = privilege, enters
@@ -161,6 +170,22 @@ ITCM, DTCM and AXI memory are held in the model's memory; loads are predicted an
 is checked. The device regions (core-local registers, peripheral port, AXI device) are not:
 a device load takes its value from the DUT's bus monitor (the lane-aligned 32-bit read word passed
 with the check) and a device store is recorded (``dev_stores()``) but not stored.
+
+Cacheable AXI memory
+~~~~~~~~~~~~~~~~~~~~
+
+The D-cache is not modelled: while it holds its lines, loads of AXI memory see the hart's own
+stores, which is plain memory. It becomes visible where dirty data may be dropped or where loads
+bypass it (``dv/model/ib_ref_dcache.cpp``). A 32-byte block is *possibly dirty* from a store,
+AMO or SC into it (with the D-cache enabled) until a ``cbo.clean`` or ``cbo.flush`` of it or a
+whole-cache clean or flush. A ``cbo.inval`` with invalidate semantics, a whole-cache invalidate
+and a reset turn every byte of each possibly dirty block *unknown*: the DUT's read of such a byte
+may return the model's value or the AXI memory model's (the testbench passes that word with
+``ib_ref_set_backing32`` before checking a read of AXI memory); the value read is adopted and
+the byte becomes known, as it does when written. Until ``DC_BUSY`` reads 0 after a whole-cache
+invalidate, stores into AXI memory make their bytes unknown and reads do not make them known.
+With ``DC_EN`` = 0, a load of a possibly dirty block may return the AXI memory model's bytes
+(accepted, not adopted, since the line may hit again once the cache is enabled).
 
 LR sets a reservation on its 32-byte granule. SC succeeds only if the reservation is held for
 the granule of its address; it returns 0 on success and 1 on failure and clears the reservation
@@ -296,7 +321,11 @@ side is ``dv/model/ib_ref_dpi.cpp``, with one model instance per simulation.
        (bits 3 MSIP, 7 MTIP, 11 MEIP), the presented source number and the NMI request. The
        calls are also the model's cycle count for the DMA window.
    * - ``ib_ref_set_regions(fetch_mask, atomic_mask)``
-     - Fetchable and atomic regions as masks of ``1 << ib_region_e`` (defaults ITCM and DTCM).
+     - Fetchable and atomic regions as masks of ``1 << ib_region_e`` (defaults: fetch ITCM;
+       atomics DTCM and AXI memory).
+   * - ``ib_ref_set_backing32(addr, word)``
+     - Before the check of a read of AXI memory: the AXI memory model's word (see *Cacheable
+       AXI memory*); valid for that check only.
    * - ``ib_ref_set_fault_injection(enable)``
      - Non-zero while errors are injected (see above).
    * - ``ib_ref_check(kind, pc, insn, ... next_pc, dev_rdata_valid, dev_rdata)``
@@ -333,7 +362,10 @@ Not modeled yet, or not predictable at this level:
 * Debug: halt, single-step, abstract register and memory access and triggers change state the
   model does not see.
 * Interrupt priority and latency, and missed interrupts (the model has no deadline).
-* ``cbo.inval`` discarding dirty data; code modified without ``FENCE.I``; a DMA write and a core
+* Which dirty data a ``cbo.inval`` or an invalidate-all actually dropped (either value is
+  accepted, above); a store to AXI memory with the D-cache disabled while the line is dirty in
+  the cache (software must flush before disabling); code modified without ``FENCE.I``; a DMA
+  write and a core
   store to the same byte close together (their order in the TCM depends on the store-buffer
   drain, which the model does not see).
 
@@ -346,8 +378,9 @@ products of signed and unsigned operands, division by zero, ``INT_MIN / -1``), Z
 Zbkb and Zicond examples, every RV32C instruction with immediates at their extremes and the
 reserved encodings, CSR fields, privilege and read-only traps, counters, PMP storage, Smrnmi,
 trap entry and return, vectored and direct interrupts, NMIs, misaligned and access faults,
-device loads and stores, AMOs, LR/SC with DMA, trap and MRET clearing, Zicbom, and the
+device loads and stores, AMOs, LR/SC with DMA, trap and MRET clearing, Zicbom with
+``menvcfg``, cacheable AXI memory (atomics, dropped dirty data, DC_BUSY), and the
 comparison itself (each mismatch kind, resynchronization, values taken from the DUT, the DPI-C
 functions, DMA races). The RVC encodings were checked against the GNU assembler. The binary prints
 ``N passed, N failed`` last and exits non-zero on a failure; at the time of writing it reports
-406 passed, 0 failed. The model has not yet been run against the RTL.
+434 passed, 0 failed. The model has not yet been run against the RTL.

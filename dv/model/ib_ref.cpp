@@ -47,10 +47,12 @@ bool IbRef::init(int cfg_id) {
   cfg_ = c != nullptr ? c : &kCfgFtl;
   mem_.clear();
   dma_log_.clear();
+  dc_dirty_.clear();
+  dc_unknown_.clear();
   for (auto& h : irq_hist_) h = IrqSample();
   irq_head_ = 0;
   fetch_mask_ = region_bit(kRegionItcm);
-  atomic_mask_ = region_bit(kRegionDtcm);
+  atomic_mask_ = region_bit(kRegionDtcm) | region_bit(kRegionAxiMem);
   fault_injection_ = false;
   reset(cfg_->itcm_base, 0);
   if (!cfg_ok_) last_error_ = "ib_ref_init: unknown configuration id " + std::to_string(cfg_id);
@@ -65,6 +67,7 @@ void IbRef::reset(uint32_t boot_pc, uint32_t hart_id) {
   s_.mhartid = hart_id;
   retired_ = 0;
   dev_stores_.clear();
+  dc_reset();
   if (cfg_ok_) last_error_.clear();
 }
 
@@ -119,6 +122,7 @@ void IbRef::commit_write(const StepOut& o) {
     for (unsigned b = 0; b < 4; ++b) {
       if ((o.write_be >> b) & 1u) {
         mem_write8(o.write_addr + b, static_cast<uint8_t>(o.write_data >> (8 * b)));
+        dc_store(o.write_addr + b);
       }
     }
   }
@@ -240,6 +244,7 @@ StepOut IbRef::step(const StepIn& in) {
   exec(next, in, o);
   s_ = next;
   commit_write(o);
+  dc_commit(o);
   if (o.rec.kind == kRetInsn) ++retired_;
   return o;
 }
@@ -503,7 +508,9 @@ int IbRef::check(const Retire& dut, bool dev_rdata_valid, uint32_t dev_rdata) {
         }
       }
     }
+    if (!mem_bad) dc_adopt(dut, o);
     commit_write(o);
+    dc_commit(o);
     ++retired_;
   }
   if (e.items.empty()) return 0;

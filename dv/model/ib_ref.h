@@ -30,6 +30,7 @@
 #include <memory>
 #include <string>
 #include <unordered_map>
+#include <unordered_set>
 #include <vector>
 
 #include "ib_ref_cfg.h"
@@ -148,6 +149,9 @@ struct ArchState {
   uint32_t pmpaddr[64] = {};
   uint32_t mnscratch = 0;
   uint32_t mcachectl = 0x3;  // cache enables (bits 0 and 1), reset enabled
+  uint32_t menvcfg = 0;      // CBIE [5:4], CBCFE [6]
+  bool dc_walk = false;        // a whole D-cache operation may still run (DC_BUSY not seen 0)
+  bool dc_walk_inval = false;  // ... and it is an invalidate-all
   uint32_t mnepc = 0;
   uint32_t mncause = 0;
   uint32_t mnstatus = 0;  // NMIE, MNPP
@@ -188,6 +192,9 @@ struct StepOut {
   bool dev_store = false;
   DevStore dev;
   bool suppress_instret = false;  // the instruction wrote minstret(h)
+  uint32_t cbo_op = 0;            // cache-block operation on AXI memory: 1 clean, 2 flush, 3 inval
+  uint32_t cbo_block = 0;         // its block address
+  uint32_t dc_op = 0;             // whole D-cache operation written to mcachectl (2, 3, 4)
 };
 
 class IbRef {
@@ -214,13 +221,24 @@ class IbRef {
   // source number; the NMI request. Call once per cycle before that cycle's checks.
   void set_irq(uint32_t mip_ext, uint32_t ext_id, uint32_t nmi);
   // Regions an instruction may be fetched from, and AMO / LR / SC target regions (masks of
-  // region_bit()). Defaults: fetch from ITCM, atomics in DTCM.
+  // region_bit()). Defaults: fetch from ITCM, atomics in DTCM and AXI memory (the latter only
+  // while the D-cache is enabled: the atomic is performed on a D-cache line).
   void set_regions(uint32_t fetch_mask, uint32_t atomic_mask);
   // While error injection runs (ECC double-bit errors, bus errors, timeouts), an access fault
   // the DUT reports exactly where the instruction accesses memory is accepted: instruction access
   // fault at pc or pc + 2, load access fault at a load's address, store/AMO access fault at a
   // store's, AMO's or SC's address. Off by default: such a fault is then a mismatch.
   void set_fault_injection(bool enable) { fault_injection_ = enable; }
+  // The AXI memory model's word at addr (word-aligned), read by the testbench before the check of
+  // a read of AXI memory: a byte whose cached copy may have been dropped (see axi_unknown) may
+  // return this value instead of the model's. Valid for the next check only.
+  void set_backing32(uint32_t addr, uint32_t word);
+  // True when a load of the AXI-memory byte may return either the model's value or the AXI
+  // memory model's: its block was possibly dirty when it was invalidated (cbo.inval with
+  // invalidate semantics, invalidate-all, reset) and the byte has not been read or written since.
+  bool axi_unknown(uint32_t addr) const { return dc_unknown_.count(addr) != 0; }
+  // True when the AXI-memory block holding addr may hold data not yet written back.
+  bool axi_dirty(uint32_t addr) const { return dc_dirty_.count(addr & ~(cfg_->line_bytes - 1u)); }
 
   // Compares one retirement record of the DUT with the model's next step and advances.
   // Returns 0 on match, else the number of mismatching fields (see last_error()).
@@ -296,6 +314,13 @@ class IbRef {
   void commit_write(const StepOut& o);
   int check_interrupt(const Retire& dut);
 
+  // Cacheable AXI memory as the D-cache makes it visible (ib_ref_dcache.cpp)
+  uint32_t axi_view(const ArchState& s, uint32_t addr, uint32_t word, const StepIn& in) const;
+  void dc_store(uint32_t addr);
+  void dc_commit(const StepOut& o);
+  void dc_adopt(const Retire& dut, const StepOut& o);
+  void dc_reset();
+
   // Memory
   uint8_t* page(uint32_t addr, bool create);
   const uint8_t* page(uint32_t addr) const;
@@ -305,7 +330,7 @@ class IbRef {
   ArchState s_;
   uint64_t retired_ = 0;
   uint32_t fetch_mask_ = region_bit(kRegionItcm);
-  uint32_t atomic_mask_ = region_bit(kRegionDtcm);
+  uint32_t atomic_mask_ = region_bit(kRegionDtcm) | region_bit(kRegionAxiMem);
   bool fault_injection_ = false;
   static constexpr unsigned kIrqHistory = 8;
   struct IrqSample {
@@ -327,6 +352,11 @@ class IbRef {
   std::unordered_map<uint32_t, std::unique_ptr<uint8_t[]>> mem_;
   std::vector<DevStore> dev_stores_;
   std::string last_error_;
+  std::unordered_set<uint32_t> dc_dirty_;    // AXI-memory blocks possibly dirty in the D-cache
+  std::unordered_set<uint32_t> dc_unknown_;  // AXI-memory bytes: model's or backing value
+  bool backing_valid_ = false;
+  uint32_t backing_addr_ = 0;
+  uint32_t backing_word_ = 0;
 };
 
 }  // namespace ibref

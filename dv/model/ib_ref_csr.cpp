@@ -1,6 +1,7 @@
 // ib_ref_csr.cpp: the CSRs of Ibadan-CPU (architecture section 7), from the RISC-V Privileged
 // specification: machine information, trap setup and handling, counters (Zicntr, Zihpm), PMP
-// storage, Smrnmi, and the two custom cache CSRs (read as zero, writes ignored).
+// storage, Smrnmi, menvcfg's cache-block fields, and the two custom cache CSRs (mcachectl: enables,
+// whole D-cache operations, busy flags from the DUT; micinval: no architectural effect).
 //
 // Access rules: an address that does not exist, bits [9:8] above the current privilege, a write
 // to a read-only address (bits [11:10] = 3), or a U-mode counter read with its mcounteren bit
@@ -138,9 +139,9 @@ uint32_t IbRef::csr_value(const ArchState& s, uint32_t a) const {
     case kCsrMtval: return s.mtval;
     case kCsrMip: return irq_hist_[irq_head_].mip & kMipMask;
     case kCsrMnscratch: return s.mnscratch;
-    // The busy flags (bits 8 and 9) of a whole-cache operation read zero: programs compared
-    // with the model read mcachectl only when no operation runs.
+    // The busy flags (bits 8 and 9) are taken from the DUT in csr_read.
     case kCsrMcachectl: return s.mcachectl;
+    case kCsrMenvcfg: return s.menvcfg;
     case kCsrMnepc: return s.mnepc;
     case kCsrMncause: return s.mncause;
     case kCsrMnstatus: return s.mnstatus;
@@ -148,7 +149,7 @@ uint32_t IbRef::csr_value(const ArchState& s, uint32_t a) const {
     case kCsrMarchid: return cfg_->marchid;
     case kCsrMimpid: return cfg_->mimpid;
     case kCsrMhartid: return s.mhartid;
-    default: return 0;  // mconfigptr, menvcfg(h), mstatush, micinval
+    default: return 0;  // mconfigptr, menvcfgh, mstatush, micinval
   }
 }
 
@@ -180,6 +181,19 @@ uint32_t IbRef::csr_read(ArchState& s, uint32_t a, const StepIn& in, StepOut& o)
       const bool dut_bit = (in.dut_rd & b) != 0;
       const bool use = irq_seen_value(b, dut_bit) ? dut_bit : ((now & b) != 0);
       if (use) val |= b;
+    }
+    return val;
+  }
+  if (a == kCsrMcachectl && in.dut_rd_valid) {
+    // IC_BUSY (bit 8) is the I-cache walk's, not predicted here; DC_BUSY (bit 9) may be set only
+    // while a whole D-cache operation has not been seen finished.
+    uint32_t val = s.mcachectl | (in.dut_rd & (1u << 8));
+    if (s.dc_walk) {
+      val |= in.dut_rd & (1u << 9);
+      if (!(in.dut_rd & (1u << 9))) {
+        s.dc_walk = false;
+        s.dc_walk_inval = false;
+      }
     }
     return val;
   }
@@ -262,7 +276,25 @@ void IbRef::csr_write(ArchState& s, uint32_t a, uint32_t val, StepOut& o) const 
     case kCsrMcause: s.mcause = val; break;
     case kCsrMtval: s.mtval = val; break;
     case kCsrMnscratch: s.mnscratch = val; break;
-    case kCsrMcachectl: s.mcachectl = val & 0x3u; break;
+    case kCsrMcachectl: {
+      s.mcachectl = val & 0x3u;
+      const uint32_t op = bits(val, 6, 4);  // 2 clean, 3 invalidate, 4 flush every D-cache line
+      if (op >= 2 && op <= 4) {
+        o.dc_op = op;
+        s.dc_walk = true;
+        s.dc_walk_inval = s.dc_walk_inval || op == 3;
+        if (s.resv_valid && region_of(*cfg_, s.resv_addr) == kRegionAxiMem) s.resv_valid = false;
+      }
+      break;
+    }
+    case kCsrMenvcfg: {
+      // CBIE [5:4]: 00 illegal, 01 flush, 11 invalidate; the reserved 10 is written as 00.
+      // CBCFE [6]. FIOM and CBZE read zero.
+      uint32_t cbie = bits(val, 5, 4);
+      if (cbie == 2) cbie = 0;
+      s.menvcfg = (cbie << 4) | (val & (1u << 6));
+      break;
+    }
     case kCsrMnepc: s.mnepc = val & ~1u; break;
     case kCsrMncause: s.mncause = val; break;
     case kCsrMnstatus: {
@@ -273,7 +305,7 @@ void IbRef::csr_write(ArchState& s, uint32_t a, uint32_t val, StepOut& o) const 
       break;
     }
     default:
-      break;  // misa, mip, mstatush, menvcfg(h), micinval: writes ignored
+      break;  // misa, mip, mstatush, menvcfgh, micinval: writes ignored
   }
 }
 

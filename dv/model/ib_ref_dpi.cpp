@@ -40,6 +40,8 @@ void ib_ref_set_regions(unsigned int fetch_mask, unsigned int atomic_mask) {
 
 void ib_ref_set_fault_injection(unsigned int enable) { ref().set_fault_injection(enable != 0); }
 
+void ib_ref_set_backing32(unsigned int addr, unsigned int word) { ref().set_backing32(addr, word); }
+
 int ib_ref_check(unsigned int kind, unsigned int pc, unsigned int insn, unsigned int priv,
                  unsigned int cause, unsigned int tval, unsigned int nmi, unsigned int rd_we,
                  unsigned int rd, unsigned int rd_wdata, unsigned int mem_valid,

@@ -31,7 +31,7 @@ package ib_ref_dpi_pkg;
     input int unsigned nmi
   );
   // Regions that may be fetched from and that take AMO / LR / SC, as masks of bit
-  // (1 << ib_pkg::ib_region_e). Defaults: fetch from ITCM only, atomics in DTCM only.
+  // (1 << ib_pkg::ib_region_e). Defaults: fetch from ITCM only, atomics in DTCM and AXI memory.
   import "DPI-C" function void ib_ref_set_regions(
     input int unsigned fetch_mask,
     input int unsigned atomic_mask
@@ -39,6 +39,13 @@ package ib_ref_dpi_pkg;
   // Non-zero while the testbench injects errors (ECC, bus errors, timeouts): an access fault the
   // DUT reports at the address the instruction accesses is then accepted. Default 0.
   import "DPI-C" function void ib_ref_set_fault_injection(input int unsigned enable);
+  // Before the check of a read of AXI memory: the AXI memory model's word at addr (aligned). A
+  // byte whose dirty cached copy may have been dropped (cbo.inval, invalidate-all, reset) or that
+  // a disabled D-cache bypasses may return this value instead of the model's.
+  import "DPI-C" function void ib_ref_set_backing32(
+    input int unsigned addr,
+    input int unsigned word
+  );
   // Checks one retirement record (ib_pkg::ib_retire_t fields) and advances the model.
   // dev_rdata_valid / dev_rdata: the device bus read data seen by the bus monitor for a load
   // from a device region (lane-aligned 32-bit word). Returns 0 on match.

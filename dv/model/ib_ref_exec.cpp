@@ -398,6 +398,7 @@ void IbRef::exec_load(ArchState& s, uint32_t insn, const StepIn& in, StepOut& o)
     }
   } else {
     word = load_word(addr, in);
+    if (r == kRegionAxiMem) word = axi_view(s, addr, word, in);
     o.rec.mem_rdata = word & lane_mask(be);
   }
   o.rec.mem_valid = 1;
@@ -488,7 +489,9 @@ void IbRef::exec_amo(ArchState& s, uint32_t insn, const StepIn& in, StepOut& o) 
     return;
   }
   const Region r = region_of(*cfg_, addr);
-  const bool region_ok = (atomic_mask_ & region_bit(r)) != 0;
+  // AXI memory takes atomics on a D-cache line: not while the D-cache is disabled.
+  const bool region_ok = (atomic_mask_ & region_bit(r)) != 0 &&
+                         (r != kRegionAxiMem || (s.mcachectl & 2u) != 0);
   const bool pmp_ok = pmp_allows(s, addr, 4, Access::kLoad, data_priv(s)) &&
                       (is_lr || pmp_allows(s, addr, 4, Access::kStore, data_priv(s)));
   if (!region_ok || !pmp_ok) {
@@ -500,7 +503,8 @@ void IbRef::exec_amo(ArchState& s, uint32_t insn, const StepIn& in, StepOut& o) 
   o.rec.mem_addr = addr;
   o.rec.mem_be = 0xf;
   if (is_lr) {
-    const uint32_t word = load_word(addr, in);
+    uint32_t word = load_word(addr, in);
+    if (r == kRegionAxiMem) word = axi_view(s, addr, word, in);
     s.resv_valid = true;
     s.resv_addr = granule;
     // A DMA write into the granule while the LR was in flight may invalidate the reservation.
@@ -531,7 +535,8 @@ void IbRef::exec_amo(ArchState& s, uint32_t insn, const StepIn& in, StepOut& o) 
       result = 1;
     }
   } else {
-    const uint32_t old = load_word(addr, in);
+    const uint32_t old =
+        r == kRegionAxiMem ? axi_view(s, addr, load_word(addr, in), in) : load_word(addr, in);
     const int32_t so = static_cast<int32_t>(old);
     const int32_t sb = static_cast<int32_t>(b);
     uint32_t nv = 0;
@@ -572,11 +577,18 @@ void IbRef::exec_misc_mem(ArchState& s, uint32_t insn, StepOut& o) const {
     raise(s, o, kExcIllegal, o.rec.insn);
     return;
   }
-  // CBO.INVAL (0), CBO.CLEAN (1), CBO.FLUSH (2). menvcfg is zero (CBIE = 0, CBCFE = 0): all of
-  // them are illegal below M-mode.
+  // CBO.INVAL (0), CBO.CLEAN (1), CBO.FLUSH (2). Below M-mode, CBO.CLEAN and CBO.FLUSH need
+  // menvcfg.CBCFE; CBO.INVAL needs menvcfg.CBIE = 01 (performed as a flush) or 11 (invalidate),
+  // other values make it illegal. In M-mode all three are performed as encoded.
+  const uint32_t cbie = bits(s.menvcfg, 5, 4);
+  uint32_t eff = op == 0 ? 3u : op;  // 1 clean, 2 flush, 3 invalidate
   if (s.priv != kPrivM) {
-    raise(s, o, kExcIllegal, o.rec.insn);
-    return;
+    const bool ok = op == 0 ? (cbie == 1 || cbie == 3) : bit(s.menvcfg, 6) != 0;
+    if (!ok) {
+      raise(s, o, kExcIllegal, o.rec.insn);
+      return;
+    }
+    if (op == 0 && cbie == 1) eff = 2;
   }
   const uint32_t ea = s.x[bits(insn, 19, 15)];
   const uint32_t block = ea & ~(cfg_->line_bytes - 1u);
@@ -590,6 +602,10 @@ void IbRef::exec_misc_mem(ArchState& s, uint32_t insn, StepOut& o) const {
   }
   // Maintenance of the reserved line of a cacheable region clears the reservation.
   if (r == kRegionAxiMem && s.resv_valid && s.resv_addr == block) s.resv_valid = false;
+  if (r == kRegionAxiMem) {
+    o.cbo_op = eff;
+    o.cbo_block = block;
+  }
 }
 
 void IbRef::exec_system(ArchState& s, uint32_t insn, unsigned ilen, const StepIn& in,

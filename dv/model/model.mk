@@ -15,6 +15,7 @@ MODEL_INC := $(MODEL_DIR)
 MODEL_SRCS := $(MODEL_DIR)/ib_ref.cpp \
               $(MODEL_DIR)/ib_ref_exec.cpp \
               $(MODEL_DIR)/ib_ref_csr.cpp \
+              $(MODEL_DIR)/ib_ref_dcache.cpp \
               $(MODEL_DIR)/ib_ref_rvc.cpp
 MODEL_DPI_SRCS := $(MODEL_SRCS) $(MODEL_DIR)/ib_ref_dpi.cpp
 MODEL_DPI_PKG := $(MODEL_DIR)/ib_ref_dpi_pkg.sv

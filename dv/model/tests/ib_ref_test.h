@@ -173,6 +173,7 @@ void test_csr();
 void test_traps();
 void test_mem();
 void test_check();
+void test_dcache();
 
 }  // namespace ibtest
 

@@ -96,7 +96,7 @@ void trap_csrs() {
   wr_vec("mscratch holds 32 bits", 0x340, 0xa5a55a5au, 0xa5a55a5au);
   wr_vec("mcause holds 32 bits", 0x342, 0x8000001fu, 0x8000001fu);
   wr_vec("mtval holds 32 bits", 0x343, 0x12345678u, 0x12345678u);
-  wr_vec("menvcfg reads zero", 0x30a, 0xffffffffu, 0);
+  wr_vec("menvcfg keeps CBIE and CBCFE only", 0x30a, 0xffffffffu, 0x70u);
   wr_vec("menvcfgh reads zero", 0x31a, 0xffffffffu, 0);
   wr_vec("mcachectl keeps its enables", 0x7c0, 0xffffffffu, 0x3u);
   wr_vec("micinval reads zero", 0x7c1, 0x1000u, 0);

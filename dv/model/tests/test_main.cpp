@@ -18,6 +18,7 @@ int main() {
   test_traps();
   test_mem();
   test_check();
+  test_dcache();
   std::printf("%d passed, %d failed\n", g_suite.passed, g_suite.failed);
   return (g_suite.failed == 0 && g_suite.passed > 0) ? 0 : 1;
 }
