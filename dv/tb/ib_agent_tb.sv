@@ -1,6 +1,7 @@
 // ib_agent_tb: self-test of the AXI agents, back to back: the DMA master drives the
 // memory-model slave (random latency, reordering by ID, up to four outstanding, SLVERR and
-// DECERR injection, random backpressure on both sides) through ib_axi_sva, in 64-bit and 32-bit
+// DECERR injection by chance, window and rule (one beat), a late response, stalls, random
+// backpressure on both sides) through ib_axi_sva, in 64-bit and 32-bit
 // bus widths (+BUS_BYTES=4). Random bursts of every type are written; then every written burst
 // is read back and compared, beat lane by lane, with the data written (OKAY bursts) or must
 // carry the injected error. Prints "PASS agents" or "FAIL agents: reason"; cycle watchdog.
@@ -77,6 +78,11 @@ module ib_agent_tb;
     slv.cfg.slverr_pct = 5;
     slv.cfg.decerr_pct = 5;
     slv.cfg.add_err_window(32'h0000_f000, 32'h1000, ib_pkg::AXI_RESP_DECERR);
+    // Long stalls of every channel; a SLVERR on the second beat of the next two reads of the
+    // first slot page; the first read of the second slot page answered 300 cycles late.
+    slv.cfg.stall_pct = 2;
+    slv.cfg.add_err_rule(1'b0, 32'h0000_1000, 32'h1000, ib_pkg::AXI_RESP_SLVERR, 2, 1);
+    slv.cfg.add_drop_rule(1'b0, 32'h0000_2000, 32'h1000, 1, 300);
     mst.cfg.max_reads = 6;
     slv.run();
     mst.run();
@@ -154,6 +160,10 @@ module ib_agent_tb;
     if (fail_msg == "" && n_cmp < 500) fail_msg = $sformatf("only %0d bytes compared", n_cmp);
     if (fail_msg == "" && (n_err == 0 || slv.drv.n_err_injected == 0)) begin
       fail_msg = "no error response seen";
+    end
+    if (fail_msg == "" && (slv.cfg.rules_left() != 0 || slv.drv.n_late != 1)) begin
+      fail_msg =
+          $sformatf("%0d rule bursts not seen, %0d late", slv.cfg.rules_left(), slv.drv.n_late);
     end
     if (fail_msg == "" && mst.mon.n_reads != wr.size()) begin
       fail_msg = $sformatf("monitor saw %0d reads", mst.mon.n_reads);

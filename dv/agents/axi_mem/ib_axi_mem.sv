@@ -1,5 +1,6 @@
 // ib_axi_mem: sparse byte memory behind the AXI memory-model slaves. Bytes never written read
-// as a fixed function of their address, so that read data is reproducible.
+// as a fixed function of their address, so that read data is reproducible. The read and write
+// functions are also the tests' backdoor into the memory.
 class ib_axi_mem;
 
   local bit [7:0] m[bit [31:0]];
@@ -7,6 +8,11 @@ class ib_axi_mem;
   function bit [7:0] read8(bit [31:0] addr);
     if (m.exists(addr)) return m[addr];
     return addr[7:0] ^ addr[15:8] ^ 8'h5a;
+  endfunction
+
+  // True when the byte was written (by a write burst or the backdoor).
+  function bit written(bit [31:0] addr);
+    return m.exists(addr);
   endfunction
 
   function void write8(bit [31:0] addr, bit [7:0] data);

@@ -1,6 +1,8 @@
-// ib_axi_mem_cfg: knobs of the AXI memory-model slave. Percentages are per cycle (ready, gaps)
-// or per burst (errors, dropped responses). Error windows answer every burst that touches them
-// with the given response.
+// ib_axi_mem_cfg: knobs of the AXI memory-model slave. Percentages are per cycle (ready, gaps,
+// stalls) or per burst (errors, dropped responses). Error windows answer every burst that touches
+// them with the given response; error rules answer the next bursts that touch a window (once or
+// a given number of times, optionally only on one beat); drop rules leave the next bursts that
+// touch a window unanswered, or answer them late.
 class ib_axi_mem_cfg;
 
   int unsigned        ar_ready_pct     = 70;  // arready high in a cycle with room for a read
@@ -17,10 +19,28 @@ class ib_axi_mem_cfg;
   int unsigned        slverr_pct       = 0;
   int unsigned        decerr_pct       = 0;
   int unsigned        drop_pct         = 0;  // never answer the burst (missing response)
-  // Error windows: [base, base + size) answers resp
+  // Stalls: in a cycle without a stall, one starts with stall_pct percent and lasts 1 to
+  // stall_max cycles; during it every ready is low and no R or B beat is presented.
+  int unsigned        stall_pct        = 0;
+  int unsigned        stall_max        = 20;
+  // Error windows: [base, base + size) answers resp (err_dir: 0 reads, 1 writes, 2 both)
   bit          [31:0] err_base    [$];
   bit          [31:0] err_size    [$];
   bit          [ 1:0] err_resp    [$];
+  int unsigned        err_dir     [$];
+
+  // Error and drop rules, consumed by the bursts they hit (first matching rule first).
+  typedef struct {
+    bit          is_write;
+    bit [31:0]   base;
+    bit [31:0]   size;
+    bit [1:0]    resp;      // error rules: SLVERR or DECERR
+    int          beat;      // error rules: -1 every beat, else only this beat (reads)
+    int unsigned count;     // bursts left
+    bit          drop;      // drop rule
+    int unsigned late;      // drop rules: 0 never answered, else answered this many cycles late
+  } rule_t;
+  rule_t rules[$];
 
   // Full-speed slave: always ready, no latency beyond one cycle, no gaps, no errors.
   function void set_zero_wait();
@@ -35,12 +55,68 @@ class ib_axi_mem_cfg;
     slverr_pct   = 0;
     decerr_pct   = 0;
     drop_pct     = 0;
+    stall_pct    = 0;
   endfunction
 
-  function void add_err_window(bit [31:0] base, bit [31:0] size, bit [1:0] resp);
+  // Fixed read latency lat (address handshake to first R beat), no gaps, always ready.
+  function void set_fixed_latency(int unsigned lat);
+    set_zero_wait();
+    lat_min = lat;
+    lat_max = lat;
+  endfunction
+
+  function void add_err_window(bit [31:0] base, bit [31:0] size, bit [1:0] resp,
+                               int unsigned dir = 2);
     err_base.push_back(base);
     err_size.push_back(size);
     err_resp.push_back(resp);
+    err_dir.push_back(dir);
+  endfunction
+
+  function void clear_err_windows();
+    err_base.delete();
+    err_size.delete();
+    err_resp.delete();
+    err_dir.delete();
+  endfunction
+
+  // The next `count` bursts of that direction touching [base, base + size) answer resp (on every
+  // beat, or on read beat `beat` only).
+  function void add_err_rule(bit is_write, bit [31:0] base, bit [31:0] size, bit [1:0] resp,
+                             int unsigned count = 1, int beat = -1);
+    rule_t r;
+    r.is_write = is_write;
+    r.base     = base;
+    r.size     = size;
+    r.resp     = resp;
+    r.beat     = beat;
+    r.count    = count;
+    r.drop     = 1'b0;
+    r.late     = 0;
+    rules.push_back(r);
+  endfunction
+
+  // The next `count` bursts of that direction touching [base, base + size) are not answered
+  // (late = 0) or answered `late` cycles after they would have been.
+  function void add_drop_rule(bit is_write, bit [31:0] base, bit [31:0] size,
+                              int unsigned count = 1, int unsigned late = 0);
+    rule_t r;
+    r.is_write = is_write;
+    r.base     = base;
+    r.size     = size;
+    r.resp     = 2'b00;
+    r.beat     = -1;
+    r.count    = count;
+    r.drop     = 1'b1;
+    r.late     = late;
+    rules.push_back(r);
+  endfunction
+
+  // Rules not yet consumed.
+  function int unsigned rules_left();
+    int unsigned n = 0;
+    foreach (rules[i]) n += rules[i].count;
+    return n;
   endfunction
 
 endclass : ib_axi_mem_cfg

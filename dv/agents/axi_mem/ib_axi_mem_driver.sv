@@ -2,9 +2,12 @@
 // data masters of ib_top). Accepts up to cfg.max_reads / max_writes bursts; answers each after a
 // random latency; responses of one ID keep their order, different IDs are reordered at random
 // (cfg.reorder); R beats of a burst are not interleaved with other bursts; random gaps between
-// beats; SLVERR/DECERR injected per burst or by error window; a dropped burst is never answered
-// (it keeps its ID blocked until reset). Writes apply their strobed bytes when not in error.
-// All outputs change right after a rising edge; a valid stays up until its handshake.
+// beats and random stalls of every channel; SLVERR/DECERR injected per burst, by error window or
+// by error rule (one burst, optionally one beat); a dropped burst is never answered (it keeps its
+// ID blocked until reset) or, by a drop rule, answered late. Writes apply their strobed bytes
+// when not in error. Logs: error and dropped bursts (err_log), write bursts per 32-byte line
+// (line_writes), every accepted burst (keep_log). All outputs change right after a rising edge;
+// a valid stays up until its handshake.
 class ib_axi_mem_driver;
 
   ib_axi_vif     vif;
@@ -13,11 +16,30 @@ class ib_axi_mem_driver;
   string         name;
   int unsigned   n_dropped;
   int unsigned   n_err_injected;
+  int unsigned   n_late;  // bursts answered late by a drop rule
+  int unsigned   n_reads;  // read bursts accepted
+  int unsigned   n_writes;  // write bursts accepted
+  // Error and dropped bursts, in the order their address was accepted; resp is the response
+  // (OKAY for a dropped or late burst).
+  typedef struct {
+    ib_axi_txn       t;
+    bit [1:0]        resp;
+    int              beat;     // -1 every beat, else the one read beat in error
+    bit              dropped;  // never answered
+    bit              late;     // answered late
+    longint unsigned cycle;    // cycle of the address handshake
+  } err_rec_t;
+  err_rec_t err_log[$];
+  // Write bursts whose last beat was accepted, per 32-byte line of their address (with error).
+  int unsigned line_writes[bit [31:0]];
+  bit keep_log = 1'b0;  // keep every accepted burst (with write data) in log_q
+  ib_axi_txn log_q[$];
 
   typedef struct {
     ib_axi_txn       t;
     longint unsigned ready_at;  // first cycle it may be answered
     bit [1:0]        resp;
+    int              err_beat;  // -1: resp on every beat, else only on this read beat
     bit              drop;
   } job_t;
 
@@ -32,6 +54,7 @@ class ib_axi_mem_driver;
   local job_t b_cur;
   local int unsigned w_beat;
   local longint unsigned cycle;
+  local int unsigned stall_left;
 
   function new(string name, ib_axi_vif vif, ib_axi_mem_cfg cfg, ib_axi_mem mem);
     this.name = name;
@@ -49,13 +72,35 @@ class ib_axi_mem_driver;
     return ($urandom % 100) < pct;
   endfunction
 
-  // Response of a burst: error window, else random injection.
+  // True when the burst touches [base, base + size).
+  local function bit touches(ib_axi_txn t, bit [31:0] base, bit [31:0] size);
+    bit [31:0] lo;
+    bit [31:0] hi;
+    t.byte_range(vif.bus_bytes, lo, hi);
+    return hi >= base && lo < base + size;
+  endfunction
+
+  // First rule of the burst's kind (error or drop) that the burst hits, consumed; -1 if none.
+  local function int take_rule(ib_axi_txn t, bit drop);
+    foreach (cfg.rules[i]) begin
+      if (cfg.rules[i].count != 0 && cfg.rules[i].drop == drop &&
+          cfg.rules[i].is_write == t.is_write && touches(
+              t, cfg.rules[i].base, cfg.rules[i].size
+          )) begin
+        cfg.rules[i].count--;
+        return i;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Response of a burst: error window, else random injection. Error rules are applied by
+  // new_job.
   local function bit [1:0] pick_resp(ib_axi_txn t);
-    bit [31:0] first = t.addr;
-    bit [31:0] last = t.beat_addr(t.beats() - 1);
     for (int i = 0; i < cfg.err_base.size(); i++) begin
-      if ((first >= cfg.err_base[i] && first - cfg.err_base[i] < cfg.err_size[i]) ||
-          (last >= cfg.err_base[i] && last - cfg.err_base[i] < cfg.err_size[i])) begin
+      if ((cfg.err_dir[i] == 2 || cfg.err_dir[i] == 32'(t.is_write)) && touches(
+              t, cfg.err_base[i], cfg.err_size[i]
+          )) begin
         return cfg.err_resp[i];
       end
     end
@@ -71,13 +116,60 @@ class ib_axi_mem_driver;
   endfunction
 
   local function job_t new_job(ib_axi_txn t, int unsigned lo, int unsigned hi);
-    job_t j;
+    job_t     j;
+    int       e = take_rule(t, 1'b0);
+    int       d = take_rule(t, 1'b1);
+    err_rec_t rec;
     j.t        = t;
     j.ready_at = cycle + urange(lo, hi);
-    j.resp     = pick_resp(t);
-    j.drop     = chance(cfg.drop_pct);
+    j.err_beat = -1;
+    if (e >= 0) begin
+      j.resp     = cfg.rules[e].resp;
+      j.err_beat = t.is_write ? -1 : cfg.rules[e].beat;
+      n_err_injected++;
+    end else begin
+      j.resp = pick_resp(t);
+    end
+    j.drop   = chance(cfg.drop_pct);
+    rec.late = 1'b0;
+    if (d >= 0) begin
+      if (cfg.rules[d].late != 0) begin
+        j.drop   = 1'b0;
+        rec.late = 1'b1;
+        j.ready_at += cfg.rules[d].late;
+        n_late++;
+      end else begin
+        j.drop = 1'b1;
+      end
+    end
     if (j.drop) n_dropped++;
+    if (j.drop || rec.late || j.resp != ib_pkg::AXI_RESP_OKAY) begin
+      rec.t       = t;
+      rec.resp    = j.resp;
+      rec.beat    = j.err_beat;
+      rec.dropped = j.drop;
+      rec.cycle   = cycle;
+      err_log.push_back(rec);
+    end
+    if (keep_log) log_q.push_back(t);
+    if (t.is_write) n_writes++;
+    else n_reads++;
     return j;
+  endfunction
+
+  // Read and write bursts accepted and not yet answered.
+  function int unsigned outstanding();
+    return rd_jobs.size() + (r_active ? 1 : 0) + aw_jobs.size() + b_jobs.size() +
+        (bvalid_q ? 1 : 0);
+  endfunction
+
+  // Error-log entries whose burst touches [base, base + size), accepted at or after cycle `since`.
+  function int unsigned errors_at(bit [31:0] base, bit [31:0] size, longint unsigned since = 0);
+    int unsigned n = 0;
+    foreach (err_log[i]) begin
+      if (err_log[i].cycle >= since && touches(err_log[i].t, base, size)) n++;
+    end
+    return n;
   endfunction
 
   // Index of the job to answer next, or -1: the oldest job of its ID, ready, not dropped; random
@@ -119,6 +211,10 @@ class ib_axi_mem_driver;
       $error("%s: W beat %0d of %s strobes %h outside the lanes %h", name, i, j.t.sprint(), strb,
              lanes);
     end
+    if (keep_log) begin
+      j.t.data.push_back(d);
+      j.t.strb.push_back(strb);
+    end
     if (j.resp != ib_pkg::AXI_RESP_OKAY) return;
     for (int unsigned b = 0; b < vif.bus_bytes; b++) begin
       if (strb[b]) mem.write8(base + b, d[8*b+:8]);
@@ -129,10 +225,11 @@ class ib_axi_mem_driver;
     rd_jobs.delete();
     aw_jobs.delete();
     b_jobs.delete();
-    r_active = 1'b0;
-    rvalid_q = 1'b0;
-    bvalid_q = 1'b0;
-    w_beat   = 0;
+    r_active   = 1'b0;
+    rvalid_q   = 1'b0;
+    bvalid_q   = 1'b0;
+    w_beat     = 0;
+    stall_left = 0;
   endfunction
 
   task drive_idle();
@@ -169,8 +266,8 @@ class ib_axi_mem_driver;
       r_beat++;
       if (r_beat == r_cur.t.beats()) r_active = 1'b0;
     end
-    // Next beat
-    if (!rvalid_q) begin
+    // Next beat (none starts during a stall)
+    if (!rvalid_q && stall_left == 0) begin
       if (!r_active) begin
         int k = pick(rd_jobs);
         if (k >= 0) begin
@@ -182,14 +279,17 @@ class ib_axi_mem_driver;
       end
       if (r_active && !(r_beat != 0 && chance(cfg.r_gap_pct))) begin
         rvalid_q = 1'b1;
-        vif.rid   <= r_cur.t.id;
+        vif.rid <= r_cur.t.id;
         vif.rdata <= read_beat(r_cur.t, r_beat);
-        vif.rresp <= r_cur.resp;
+        vif.rresp <= (r_cur.err_beat < 0 || r_cur.err_beat == int'(r_beat)) ? r_cur.resp :
+            ib_pkg::AXI_RESP_OKAY;
         vif.rlast <= (r_beat + 1 == r_cur.t.beats());
       end
     end
-    vif.rvalid  <= rvalid_q;
-    vif.arready <= (outstanding_reads() < cfg.max_reads) && chance(cfg.ar_ready_pct);
+    vif.rvalid <= rvalid_q;
+    vif.arready <= (outstanding_reads() < cfg.max_reads) && chance(
+        cfg.ar_ready_pct
+    ) && stall_left == 0;
   endtask
 
   local task step_write();
@@ -210,8 +310,12 @@ class ib_axi_mem_driver;
         write_beat(aw_jobs[0], w_beat, vif.wdata, vif.wstrb);
         w_beat++;
         if (w_beat == aw_jobs[0].t.beats()) begin
-          job_t j = aw_jobs.pop_front();
-          j.ready_at = cycle + urange(cfg.b_lat_min, cfg.b_lat_max);
+          job_t        j = aw_jobs.pop_front();
+          bit   [31:0] line = j.t.addr & ~32'h1f;
+          j.ready_at = (j.ready_at > cycle ? j.ready_at : cycle) +
+              urange(cfg.b_lat_min, cfg.b_lat_max);
+          if (!line_writes.exists(line)) line_writes[line] = 0;
+          line_writes[line]++;
           b_jobs.push_back(j);
           w_beat = 0;
         end
@@ -220,7 +324,7 @@ class ib_axi_mem_driver;
     if (bvalid_q && vif.bready === 1'b1) begin
       bvalid_q = 1'b0;
     end
-    if (!bvalid_q) begin
+    if (!bvalid_q && stall_left == 0) begin
       int k = pick(b_jobs);
       if (k >= 0) begin
         b_cur = b_jobs[k];
@@ -233,9 +337,9 @@ class ib_axi_mem_driver;
     vif.bvalid <= bvalid_q;
     vif.awready <= (aw_jobs.size() + b_jobs.size() + (bvalid_q ? 1 : 0) < cfg.max_writes) && chance(
         cfg.aw_ready_pct
-    );
+    ) && stall_left == 0;
     // Data only for a burst whose address has been accepted.
-    vif.wready <= (aw_jobs.size() != 0) && chance(cfg.w_ready_pct);
+    vif.wready <= (aw_jobs.size() != 0) && chance(cfg.w_ready_pct) && stall_left == 0;
   endtask
 
   local function bit idle();
@@ -261,6 +365,8 @@ class ib_axi_mem_driver;
         drive_idle();
         continue;
       end
+      if (stall_left != 0) stall_left--;
+      else if (chance(cfg.stall_pct)) stall_left = urange(1, cfg.stall_max);
       step_read();
       step_write();
     end
