@@ -21,6 +21,7 @@ class ib_env;
   ib_coverage                      cov;
   ib_tcm_loader                    loader;
   ib_dtcm_wait_monitor             dtcm_mon;
+  ib_dc_checker                    dc_chk;
 
   function new(ib_tb_vifs vifs);
     this.vifs          = vifs;
@@ -41,6 +42,8 @@ class ib_env;
     dma_sb             = new(dma.mon, cfg);
     dma_wr             = new(vifs.axi_s, vifs.probe, cfg);
     sb.dma_wr          = dma_wr;
+    dc_chk             = new(cfg, vifs.axi_d, axi_d);
+    sb.dc              = dc_chk;
     dtcm_mon           = new(vifs.probe);
     loader             = new(vifs.bd, cfg, ext_mem);
     // The monitors of the master ports keep only what the scoreboard asks for (device reads).
@@ -61,6 +64,7 @@ class ib_env;
       sb.run();
       dma_sb.run();
       dtcm_mon.run();
+      dc_chk.run();
     join_none
   endtask
 
@@ -69,6 +73,7 @@ class ib_env;
     if (sb.failed) return sb.fail_msg;
     if (dma_sb.failed) return dma_sb.fail_msg;
     if (dma_wr.failed) return dma_wr.fail_msg;
+    if (dc_chk.failed) return dc_chk.fail_msg;
     return "";
   endfunction
 

@@ -9,6 +9,7 @@ package ib_env_pkg;
   `include "ib_coverage.sv"
   `include "ib_dma_scoreboard.sv"
   `include "ib_dma_write_monitor.sv"
+  `include "ib_dc_checker.sv"
   `include "ib_scoreboard.sv"
   `include "ib_dtcm_wait_monitor.sv"
   `include "ib_branch_monitor.sv"

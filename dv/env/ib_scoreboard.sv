@@ -19,6 +19,7 @@ class ib_scoreboard;
   ib_axi_pkg::ib_axi_monitor axi_d_mon;
   ib_coverage cov;
   ib_dma_write_monitor dma_wr;  // applies DMA writes to the model, sampled before the checks
+  ib_dc_checker dc;  // D-cache and data-master checks around each record
   bit check_en = 1'b1;  // compare with the model
   // Result
   bit failed;
@@ -193,6 +194,7 @@ class ib_scoreboard;
       default:          n_intr++;
     endcase
     if (s == 1) n_slot1++;
+    if (check_en && !failed && dc != null && dc.pre_check(r)) bus_fault = 1'b1;
     if (check_en && !failed) begin
       // The model takes an access fault only where the bus answered with an error.
       if (bus_fault) ib_ref_dpi_pkg::ib_ref_set_fault_injection(1);
@@ -218,6 +220,7 @@ class ib_scoreboard;
           dev_rdata
       );
       if (bus_fault) ib_ref_dpi_pkg::ib_ref_set_fault_injection(0);
+      if (dc != null && res == 0) dc.post_check();
       n_checked++;
       if (res != 0) begin
         fail($sformatf(

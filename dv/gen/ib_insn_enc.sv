@@ -135,6 +135,17 @@ class ib_insn_enc;
     return 32'h0000_100f;
   endfunction
 
+  // AMO, LR.W, SC.W (width W, aq = rl = 0): funct5 2 LR, 3 SC, 1 SWAP, 0 ADD, 4 XOR, 12 AND,
+  // 8 OR, 16 MIN, 20 MAX, 24 MINU, 28 MAXU.
+  static function bit [31:0] amo(bit [4:0] f5, bit [4:0] rd, bit [4:0] rs1, bit [4:0] rs2);
+    return {f5, 2'b00, rs2, rs1, 3'b010, rd, 7'b0101111};
+  endfunction
+
+  // Zicbom: op 0 cbo.inval, 1 cbo.clean, 2 cbo.flush on the block at rs1.
+  static function bit [31:0] cbo(bit [1:0] op, bit [4:0] rs1);
+    return {10'b0, op, rs1, 3'b010, 5'b0, 7'b0001111};
+  endfunction
+
   // RVC (quadrant in [1:0]); rdp/rs1p/rs2p are x8..x15
   static function bit [15:0] c_addi(bit [4:0] rd, int imm);
     bit [5:0] i = 6'(imm);

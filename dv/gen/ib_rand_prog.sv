@@ -16,6 +16,13 @@
 // divide, a compressed move that reads its result (so it waits in IS slot 0) and the first half of
 // a 32-bit instruction whose second half lies past the end; the instruction access fault (mtval =
 // its pc + 2) pairs behind the move. The handler resumes a fetch fault at x28.
+// AXI memory (axi_base != 0): segments of loads, stores, AMOs, LR/SC, cache-block operations,
+// fences and AXI device accesses on a working set larger than the D-cache: axi_aliases windows
+// of axi_window bytes at a stride of one cache way (every window maps to the same sets, so the
+// set overflows and dirty lines are evicted while later accesses hit or miss) and a linear
+// region of axi_linear bytes; whole-cache clean, flush or invalidate with the DC_BUSY poll; a
+// stretch with the D-cache disabled after a flush. The working set is initialized in the image
+// (AXI memory model and reference model alike); the program ends with a whole-cache flush.
 // Reserved registers: x8 and x31 hold the data base, x26/x27 belong to the handler, x28 holds the
 // resume address of a fetch fault, x29 holds an unmapped address, x30 counts loops.
 class ib_rand_prog;
@@ -45,6 +52,18 @@ class ib_rand_prog;
   int unsigned        w_exc       = 5;
   int unsigned        w_pair      = 12;
   int unsigned        w_lineup    = 6;
+  // AXI memory and the D-cache (axi_base = 0: none)
+  bit          [31:0] axi_base    = 32'h0;
+  bit          [31:0] axi_dev     = 32'h6000_0000;  // AXI device region (0: no device accesses)
+  int unsigned        axi_way     = 32'h2000;  // bytes of one cache way (alias stride)
+  int unsigned        axi_aliases = 8;  // windows mapping to the same sets
+  int unsigned        axi_window  = 512;  // bytes per window (< 2 KiB)
+  int unsigned        axi_linear  = 32'hc000;  // linear region after the windows
+  int unsigned        w_axi       = 0;  // loads and stores
+  int unsigned        w_amo       = 0;  // AMOs and LR/SC
+  int unsigned        w_cbo       = 0;  // cache-block operations and fences
+  int unsigned        w_whole     = 0;  // whole-cache operations, D-cache disabled stretches
+  bit                 allow_inval = 1'b1;  // cbo.inval and invalidate-all (dirty data dropped)
 
   ib_mem_image        img;
   bit          [31:0] pc;
@@ -734,10 +753,187 @@ class ib_rand_prog;
     pc = save;
   endfunction
 
+  // ---------------------------------------------------------------------------------------------
+  // AXI memory and the D-cache
+  // ---------------------------------------------------------------------------------------------
+  // Base of a random window of the working set: an alias window or a linear chunk; the offsets
+  // used from it stay below axi_window.
+  local function bit [31:0] axi_pick_base();
+    if ($urandom % 3 != 0 || axi_linear < 2 * axi_window) begin
+      return axi_base + axi_way * ($urandom % axi_aliases);
+    end
+    return axi_base + axi_way * axi_aliases +
+        ((32'($urandom) % (axi_linear - axi_window)) & ~32'h3);
+  endfunction
+
+  local function int axi_off(int unsigned nbytes);
+    return int'(urange(0, axi_window - 4)) & ~(int'(nbytes) - 1);
+  endfunction
+
+  // Random initial contents of the working set (image bytes go to both memory models).
+  local function void axi_init();
+    for (int unsigned k = 0; k < axi_aliases; k++) begin
+      for (int unsigned b = 0; b < axi_window; b += 4)
+      img.write32(axi_base + axi_way * k + b, $urandom);
+    end
+    for (int unsigned b = 0; b < axi_linear; b += 4) begin
+      img.write32(axi_base + axi_way * axi_aliases + b, $urandom);
+    end
+  endfunction
+
+  // Loads and stores from one or two windows: store then load back (forwarding and the drain),
+  // loads of two windows (miss under miss), load-use, byte and halfword stores (read-modify-write
+  // in the cache).
+  local function void seg_axi();
+    bit [4:0] ra = dst();
+    bit [4:0] rb = other(ra);
+    li(ra, axi_pick_base());
+    li(rb, axi_pick_base());
+    repeat (urange(
+        2, 6
+    )) begin
+      bit          [4:0] base = ($urandom % 2) ? ra : rb;
+      int unsigned       sz = rand_size();
+      int                off = axi_off(sz);
+      bit          [2:0] f3 = (sz == 1) ? 3'b000 : (sz == 2) ? 3'b001 : 3'b010;
+      case ($urandom % 5)
+        0, 1: e32(E::store(f3, other(ra, rb), base, off));
+        2: begin  // store, then load the same word
+          bit [4:0] d = other(ra, rb);
+          e32(E::store(3'b010, other(ra, rb), base, off & ~3));
+          e32(E::load(3'b010, d, base, off & ~3));
+          wrote(d);
+        end
+        default: begin
+          bit [4:0] d = other(ra, rb);
+          if ($urandom % 2) f3[2] = (sz < 4);
+          e32(E::load(f3, d, base, off));
+          wrote(d);
+          if ($urandom % 2) begin  // load-use
+            bit [4:0] u = other(ra, rb, d);
+            e32(E::op(7'b0000000, 3'b000, u, d, src()));
+            wrote(u);
+          end
+        end
+      endcase
+      if ($urandom % 4 == 0) filler();
+    end
+    if (allow_exc && $urandom % 16 == 0) e32(E::load(3'b010, other(ra, rb), ra, 2));  // misaligned
+    if (axi_dev != 0 && $urandom % 6 == 0) begin  // AXI device load and store
+      bit [4:0] d = other(ra, rb);
+      li(ra, axi_dev + (32'($urandom % 256) << 2));
+      e32(E::store(3'b010, other(ra, rb, d), ra, 0));
+      e32(E::load(($urandom % 2) ? 3'b010 : 3'b100, d, ra, 4 * int'(urange(0, 3))));
+      wrote(d);
+    end
+    wrote(ra);
+    wrote(rb);
+  endfunction
+
+  // AMOs and LR/SC on the working set; an SC sometimes after a cache-block operation on the
+  // reserved block (which clears the reservation).
+  local function void seg_amo();
+    bit [4:0] ra = dst();
+    bit [4:0] f5s        [9] = '{5'd1, 5'd0, 5'd4, 5'd12, 5'd8, 5'd16, 5'd20, 5'd24, 5'd28};
+    li(ra, axi_pick_base() + 32'(axi_off(4)));
+    if ($urandom % 2) begin
+      repeat (urange(
+          1, 3
+      )) begin
+        bit [4:0] d = ($urandom % 8 == 0) ? 5'd0 : other(ra);
+        e32(E::amo(f5s[$urandom%9], d, ra, other(ra)));
+        if (d != 0) wrote(d);
+      end
+    end else begin
+      bit [4:0] d = other(ra);
+      bit [4:0] q = other(ra, d);
+      e32(E::amo(5'd2, d, ra, 5'd0));  // lr.w
+      wrote(d);
+      case ($urandom % 4)
+        0:       e32(E::op(7'b0000000, 3'b000, d, d, src()));
+        1:       e32(E::cbo(2'(allow_inval ? $urandom % 3 : 1 + $urandom % 2), ra));  // lost
+        2:       e32(E::store(3'b010, d, ra, 0));
+        default: ;
+      endcase
+      e32(E::amo(5'd3, q, ra, d));  // sc.w
+      wrote(q);
+    end
+    wrote(ra);
+  endfunction
+
+  // Cache-block operations on a written block, fences.
+  local function void seg_cbo();
+    bit [4:0] ra = dst();
+    li(ra, axi_pick_base() + 32'(axi_off(4)));
+    if ($urandom % 2) e32(E::store(3'b010, other(ra), ra, 0));
+    case ($urandom % 6)
+      0, 1:    e32(E::cbo(2'd1, ra));  // clean
+      2, 3:    e32(E::cbo(2'd2, ra));  // flush
+      4:       if (allow_inval) e32(E::cbo(2'd0, ra));
+ else e32(E::cbo(2'd2, ra));
+      default: e32(E::fence());
+    endcase
+    if ($urandom % 2) begin
+      bit [4:0] d = other(ra);
+      e32(E::load(3'b010, d, ra, 0));
+      wrote(d);
+    end
+    wrote(ra);
+  endfunction
+
+  // Whole D-cache operation (op 2 clean, 3 invalidate, 4 flush) and the DC_BUSY poll; with both
+  // caches left enabled (dc_en) or the D-cache disabled.
+  local function void whole_op(bit [4:0] t, int unsigned op, bit dc_en = 1'b1);
+    int l = new_label();
+    e32(E::addi(t, 5'd0, int'(op << 4) | (dc_en ? 3 : 1)));
+    e32(E::csr(3'b001, 5'd0, 12'h7c0, t));  // csrw mcachectl, t
+    bind_label(l);
+    e32(E::csr(3'b010, t, 12'h7c0, 5'd0));  // csrr t, mcachectl
+    e32(E::i_type(12'h200, t, 3'b111, t, E::OpImm));  // andi t, t, DC_BUSY
+    fix(FX_B, l, 3'b001, t, 5'd0);  // bnez t, poll
+    e32(32'h0);
+  endfunction
+
+  local function void seg_whole();
+    bit [4:0] t = dst();
+    case ($urandom % 4)
+      0: whole_op(t, 2);
+      1: whole_op(t, 4);
+      2: whole_op(t, allow_inval ? 3 : 4);
+      default: begin  // flush, D-cache off, uncached accesses, D-cache on
+        bit [4:0] ra = other(t);
+        whole_op(t, 4, 1'b0);
+        li(ra, axi_pick_base());
+        repeat (urange(
+            1, 4
+        )) begin
+          bit [4:0] d = other(t, ra);
+          int       off = axi_off(4);
+          if ($urandom % 2) e32(E::store(3'(urange(0, 2)), other(t, ra), ra, off & ~3));
+          e32(E::load(3'b010, d, ra, off & ~3));
+          wrote(d);
+        end
+        e32(E::addi(t, 5'd0, 3));
+        e32(E::csr(3'b001, 5'd0, 12'h7c0, t));
+        wrote(ra);
+      end
+    endcase
+    wrote(t);
+  endfunction
+
   local function void segment();
+    int unsigned w_dc = (axi_base != 0) ? w_axi + w_amo + w_cbo + w_whole : 0;
     int unsigned tot = w_alu + w_mem + w_muldiv + w_brfwd + w_loop + w_call + w_jalr + w_rvc
-                       + w_csr + (allow_exc ? w_exc : 0) + w_pair + w_lineup;
+                       + w_csr + (allow_exc ? w_exc : 0) + w_pair + w_lineup + w_dc;
     int unsigned k = $urandom % tot;
+    if (k < w_dc) begin
+      if (k < w_axi) seg_axi();
+      else if (k < w_axi + w_amo) seg_amo();
+      else if (k < w_axi + w_amo + w_cbo) seg_cbo();
+      else seg_whole();
+      return;
+    end
+    k -= w_dc;
     if (k < w_alu) begin
       seg_alu();
       return;
@@ -847,8 +1043,10 @@ class ib_rand_prog;
     li(5'd29, fault_addr);
     e32(E::addi(5'd30, 5'd0, 0));
     foreach (pool[i]) li(pool[i], rand_value());
+    if (axi_base != 0) axi_init();
     for (int s = 0; s < n_segments && pc < base + limit_bytes - 256; s++) segment();
-    // End: tohost = 1, then spin.
+    // End: every dirty line written back, then tohost = 1, then spin.
+    if (axi_base != 0) whole_op(5'd27, 4);
     li(5'd29, tohost_addr);
     e32(E::addi(5'd27, 5'd0, 1));
     e32(E::store(3'b010, 5'd27, 5'd29, 0));

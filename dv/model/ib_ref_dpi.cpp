@@ -42,6 +42,8 @@ void ib_ref_set_fault_injection(unsigned int enable) { ref().set_fault_injection
 
 void ib_ref_set_backing32(unsigned int addr, unsigned int word) { ref().set_backing32(addr, word); }
 
+int ib_ref_axi_unknown(unsigned int addr) { return ref().axi_unknown(addr) ? 1 : 0; }
+
 int ib_ref_check(unsigned int kind, unsigned int pc, unsigned int insn, unsigned int priv,
                  unsigned int cause, unsigned int tval, unsigned int nmi, unsigned int rd_we,
                  unsigned int rd, unsigned int rd_wdata, unsigned int mem_valid,

@@ -70,6 +70,9 @@ package ib_ref_dpi_pkg;
     input int unsigned dev_rdata_valid,
     input int unsigned dev_rdata
   );
+  // Non-zero when a read of the AXI-memory byte may return the model's or the AXI memory model's
+  // value (dirty data possibly dropped); the model's byte is then not known to be in memory.
+  import "DPI-C" function int ib_ref_axi_unknown(input int unsigned addr);
   // One-line description of the last mismatch (pc, field, expected, got).
   import "DPI-C" function string ib_ref_last_error();
   import "DPI-C" function int unsigned ib_ref_get_pc();

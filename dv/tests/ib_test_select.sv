@@ -15,6 +15,7 @@ class ib_test_select;
     ib_test_pipe_perf      t_pipe;
     ib_test_periph_timeout t_ptmo;
     ib_test_lr_sc_dma      t_lrsc;
+    ib_test_dc_rand        t_dc_rand;
     case (name)
       "idle": begin
         t_idle = new(vifs);
@@ -63,6 +64,10 @@ class ib_test_select;
       "lr_sc_dma": begin
         t_lrsc = new(vifs);
         return t_lrsc;
+      end
+      "dc_rand": begin
+        t_dc_rand = new(vifs);
+        return t_dc_rand;
       end
       default: return null;
     endcase

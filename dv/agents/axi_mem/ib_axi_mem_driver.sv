@@ -163,11 +163,16 @@ class ib_axi_mem_driver;
         (bvalid_q ? 1 : 0);
   endfunction
 
-  // Error-log entries whose burst touches [base, base + size), accepted at or after cycle `since`.
-  function int unsigned errors_at(bit [31:0] base, bit [31:0] size, longint unsigned since = 0);
+  // Error-log entries whose burst touches [base, base + size), accepted at or after cycle `since`,
+  // of direction dir (0 reads, 1 writes, 2 both).
+  function int unsigned errors_at(bit [31:0] base, bit [31:0] size, longint unsigned since = 0,
+                                  int unsigned dir = 2);
     int unsigned n = 0;
     foreach (err_log[i]) begin
-      if (err_log[i].cycle >= since && touches(err_log[i].t, base, size)) n++;
+      if (err_log[i].cycle >= since && touches(
+              err_log[i].t, base, size
+          ) && (dir == 2 || dir == 32'(err_log[i].t.is_write)))
+        n++;
     end
     return n;
   endfunction

@@ -1,0 +1,299 @@
+// ib_dc_checker: checks of the D-cache, the uncached and device paths and the AXI4 data master
+// that the retirement records and the data-master port allow, from the D-cache specification:
+//  - before each record is checked against the reference model (pre_check, called by the
+//    scoreboard): a read of AXI memory gets the AXI memory model's word (ib_ref_set_backing32),
+//    so that a byte whose dirty copy may have been dropped can be checked against both values; a
+//    store to the AXI device region must match its AXI write (address, lanes, data); an access
+//    fault is accepted (returns 1) only where the bus answered an error or no response for that
+//    access (AXI device region: the burst of this access; AXI memory: an error or dropped read
+//    of the line in the memory model's error log), or where a test expects it (expect_fault);
+//  - after a cbo.clean or cbo.flush of AXI memory retires (post_check): the AXI memory model
+//    holds the model's bytes of the block (the operation completes after its B response);
+//  - every cycle (run): the data master's AR and AW requests by ID and region: refills (IDs 0,
+//    1) are cacheable WRAP bursts of one line starting at any beat, write-backs (ID 4) INCR bursts
+//    of one aligned line, uncached and device reads (ID 3) and writes (ID 5) single transfers of
+//    one word or less; AxCACHE 1111 (refill, write-back), 0011 (AXI memory uncached), 0000
+//    (device); AxPROT[2:1] zero; AxLOCK and AxQOS zero; at most one transaction per ID.
+class ib_dc_checker;
+
+  ib_pkg::ib_cfg_t cfg;
+  ib_axi_pkg::ib_axi_vif vif;
+  ib_axi_pkg::ib_axi_monitor mon;  // data master monitor (completed bursts)
+  ib_axi_mem_pkg::ib_axi_mem_driver mem_drv;  // data master memory model (error log)
+  ib_axi_mem_pkg::ib_axi_mem mem;
+  bit failed;
+  string fail_msg;
+  // Statistics
+  longint unsigned n_backing;  // AXI-memory reads checked with the backing word
+  longint unsigned n_dev_writes;  // AXI device stores matched
+  longint unsigned n_bus_faults;  // access faults accepted from bus errors
+  longint unsigned n_cbo_checked;  // cbo.clean/flush blocks compared
+  longint unsigned n_ar[16];  // read requests per ID
+  longint unsigned n_aw[16];
+
+  // Access faults a test expects (ECC), by 32-byte block.
+  int unsigned expected_faults[bit [31:0]];
+  // Window (cycles) in which a logged bus error of the line makes an access fault acceptable.
+  longint unsigned err_window = 20_000;
+
+  local ib_axi_pkg::ib_axi_txn dev_wr_q[$];  // completed AXI device writes, oldest first
+  local bit [31:0] cbo_block;
+  local bit cbo_pending;
+  local int unsigned rd_open[16];  // outstanding reads per ID
+  local int unsigned wr_open[16];
+  local longint unsigned cycle;
+
+  localparam bit [31:0] CboMask = 32'hfff0_7fff;
+  localparam bit [31:0] CboClean = 32'h0010_200f;  // cbo.clean (rs1), rs1 field masked
+  localparam bit [31:0] CboFlush = 32'h0020_200f;
+
+  function new(ib_pkg::ib_cfg_t cfg, ib_axi_pkg::ib_axi_vif vif,
+               ib_axi_mem_pkg::ib_axi_mem_agent agent);
+    this.cfg     = cfg;
+    this.vif     = vif;
+    this.mon     = agent.mon;
+    this.mem_drv = agent.drv;
+    this.mem     = agent.mem;
+  endfunction
+
+  function void fail(string msg);
+    if (!failed) begin
+      failed   = 1'b1;
+      fail_msg = msg;
+      $display("[%0d] dc checker: %s", cycle, msg);
+    end
+  endfunction
+
+  function void expect_fault(bit [31:0] addr);
+    bit [31:0] blk = addr & ~32'h1f;
+    if (!expected_faults.exists(blk)) expected_faults[blk] = 0;
+    expected_faults[blk]++;
+  endfunction
+
+  local function ib_pkg::ib_region_e region(bit [31:0] a);
+    return ib_pkg::ib_region(cfg, a);
+  endfunction
+
+  // AXI device writes move from the monitor into dev_wr_q; other completed bursts of the data
+  // master are not kept (device reads stay for the scoreboard).
+  local function void drain_monitor();
+    for (int i = 0; i < mon.done_q.size();) begin
+      ib_axi_pkg::ib_axi_txn t = mon.done_q[i];
+      if (region(t.addr) == ib_pkg::REGION_AXIDEV && !t.is_write) begin
+        i++;
+      end else begin
+        if (region(t.addr) == ib_pkg::REGION_AXIDEV) dev_wr_q.push_back(t);
+        mon.done_q.delete(i);
+      end
+    end
+  endfunction
+
+  // A bus error or missing response logged by the memory model for a read touching the line of
+  // addr (or a write, for a device store) within the error window.
+  local function bit bus_error_at(bit [31:0] addr, bit is_write);
+    bit              [31:0] blk = addr & ~32'h1f;
+    longint unsigned        since = (cycle > err_window) ? cycle - err_window : 0;
+    return mem_drv.errors_at(blk, 32, since, 32'(is_write)) != 0;
+  endfunction
+
+  // Called by the scoreboard before the record goes to the model; returns 1 when an access fault
+  // of this record is to be accepted (bus error, missing response, expected fault).
+  function bit pre_check(ib_pkg::ib_retire_t r);
+    bit [31:0] a = r.mem_addr;
+    cycle = vif.cycle;
+    drain_monitor();
+    cbo_pending = 1'b0;
+    if (r.kind == ib_pkg::RET_INSN && r.mem_valid && region(a) == ib_pkg::REGION_AXIMEM) begin
+      // Loads, LR and AMOs read AXI memory.
+      bit reads = !r.mem_we || r.insn[6:0] == 7'h2f;
+      if (reads) begin
+        ib_ref_dpi_pkg::ib_ref_set_backing32(a & ~32'h3, mem.read32(a & ~32'h3));
+        n_backing++;
+      end
+    end
+    if (r.kind == ib_pkg::RET_INSN && r.mem_valid && r.mem_we && region(
+            a
+        ) == ib_pkg::REGION_AXIDEV) begin
+      check_dev_write(r);
+    end
+    if (r.kind == ib_pkg::RET_INSN && ((r.insn & CboMask) == CboClean ||
+                                       (r.insn & CboMask) == CboFlush)) begin
+      cbo_block   = ib_ref_dpi_pkg::ib_ref_get_reg(32'(r.insn[19:15])) & ~32'h1f;
+      cbo_pending = region(cbo_block) == ib_pkg::REGION_AXIMEM;
+    end
+    if (r.kind == ib_pkg::RET_EXC && (r.cause == 32'd5 || r.cause == 32'd7)) begin
+      bit [31:0] blk = r.tval & ~32'h1f;
+      if (expected_faults.exists(blk) && expected_faults[blk] != 0) begin
+        expected_faults[blk]--;
+        n_bus_faults++;
+        return 1'b1;
+      end
+      if (region(r.tval) == ib_pkg::REGION_AXIDEV || region(r.tval) == ib_pkg::REGION_AXIMEM) begin
+        // A device store faults on its B (AMOs to devices fault without a bus cycle), everything
+        // else on a read. The faulting device access's burst leaves the queues.
+        bit dev = region(r.tval) == ib_pkg::REGION_AXIDEV;
+        bit wr = dev && r.cause == 32'd7;
+        if (bus_error_at(r.tval, wr)) begin
+          if (wr && dev_wr_q.size() != 0) void'(dev_wr_q.pop_front());
+          if (dev && !wr) begin
+            foreach (mon.done_q[i]) begin
+              if (!mon.done_q[i].is_write && region(
+                      mon.done_q[i].addr
+                  ) == ib_pkg::REGION_AXIDEV) begin
+                mon.done_q.delete(i);
+                break;
+              end
+            end
+          end
+          n_bus_faults++;
+          return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // After the model's check: a cleaned or flushed block is in the AXI memory model.
+  function void post_check();
+    if (!cbo_pending) return;
+    cbo_pending = 1'b0;
+    n_cbo_checked++;
+    for (int unsigned b = 0; b < 32; b++) begin
+      bit [31:0] a = cbo_block + b;
+      bit [ 7:0] exp = ib_ref_dpi_pkg::ib_ref_mem_read8(a);
+      if (ib_ref_dpi_pkg::ib_ref_axi_unknown(a) == 0 && mem.read8(a) != exp) begin
+        fail($sformatf(
+             "after cbo.clean/flush of block %h: AXI memory byte %h holds %h, the model %h",
+             cbo_block,
+             a,
+             mem.read8(
+                 a
+             ),
+             exp
+             ));
+        return;
+      end
+    end
+  endfunction
+
+  local function void check_dev_write(ib_pkg::ib_retire_t r);
+    ib_axi_pkg::ib_axi_txn        t;
+    int unsigned                  sh;
+    bit                    [ 7:0] strb;
+    bit                    [31:0] data;
+    if (dev_wr_q.size() == 0) begin
+      fail($sformatf("pc %h: AXI device store at %h without an AXI write", r.pc, r.mem_addr));
+      return;
+    end
+    t    = dev_wr_q.pop_front();
+    sh   = (r.mem_addr & ~32'h3) % vif.bus_bytes;
+    strb = 8'(t.strb[0] >> sh);
+    data = 32'(t.data[0] >> (8 * sh));
+    if ((t.addr & ~32'h3) != (r.mem_addr & ~32'h3) || strb[3:0] != r.mem_be ||
+        t.resp[0] != ib_pkg::AXI_RESP_OKAY || t.beats() != 1 ||
+        ((data ^ r.mem_wdata) & {{8{r.mem_be[3]}}, {8{r.mem_be[2]}}, {8{r.mem_be[1]}},
+                                 {8{r.mem_be[0]}}}) != 0) begin
+      fail($sformatf(
+           "pc %h: retired AXI device store addr %h be %b wdata %h, the bus saw %s strb %h data %h resp %0d",
+           r.pc,
+           r.mem_addr,
+           r.mem_be,
+           r.mem_wdata,
+           t.sprint(),
+           t.strb[0],
+           t.data[0],
+           t.resp[0]
+           ));
+      return;
+    end
+    n_dev_writes++;
+  endfunction
+
+  // Request attributes of one AR or AW handshake.
+  local function void check_req(bit is_write, bit [3:0] id, bit [31:0] addr, bit [7:0] len,
+                                bit [2:0] size, bit [1:0] burst, bit lock, bit [3:0] cache,
+                                bit [2:0] prot, bit [3:0] qos);
+    ib_pkg::ib_region_e rg = region(addr);
+    int unsigned line_beats = 32 / vif.bus_bytes;
+    bit [2:0] bus_size = (vif.bus_bytes == 8) ? 3'd3 : 3'd2;
+    string what = $sformatf(
+        "%s id %0d addr %h len %0d size %0d burst %0d cache %b prot %b",
+        is_write ? "AW" : "AR",
+        id,
+        addr,
+        len,
+        size,
+        burst,
+        cache,
+        prot
+    );
+    string err = "";
+    if (lock || qos != 0 || prot[2:1] != 2'b00) err = "AxLOCK, AxQOS or AxPROT[2:1] not zero";
+    else if (!(rg inside {ib_pkg::REGION_AXIMEM, ib_pkg::REGION_AXIDEV}))
+      err = "address outside the AXI regions";
+    else if (!is_write && (id == 0 || (id == 1 && cfg.DcacheMshrs > 1))) begin
+      if (rg != ib_pkg::REGION_AXIMEM || burst != ib_pkg::AXI_BURST_WRAP ||
+          32'(len) + 1 != line_beats || size != bus_size || cache != 4'b1111 ||
+          (addr & (vif.bus_bytes - 1)) != 0)
+        err = "a refill is a cacheable WRAP burst of one line in AXI memory";
+    end else if (is_write && id == 4) begin
+      if (rg != ib_pkg::REGION_AXIMEM || burst != ib_pkg::AXI_BURST_INCR ||
+          32'(len) + 1 != line_beats || size != bus_size || cache != 4'b1111 ||
+          (addr & 32'h1f) != 0)
+        err = "a write-back is a cacheable INCR burst of one aligned line in AXI memory";
+    end else if ((!is_write && id == 3) || (is_write && id == 5)) begin
+      if (len != 0 || size > 3'd2 || (addr & ((32'h1 << size) - 1)) != 0 ||
+          cache != ((rg == ib_pkg::REGION_AXIDEV) ? 4'b0000 : 4'b0011))
+        err = "an uncached or device access is one aligned transfer of a word or less, AxCACHE 0011 (memory) or 0000 (device)";
+    end else begin
+      err = "ID not used by the data master";
+    end
+    if (err == "" && ((is_write ? wr_open[id] : rd_open[id]) != 0))
+      err = "a second transaction of one ID";
+    if (err != "") fail($sformatf("data master %s: %s", what, err));
+  endfunction
+
+  task run();
+    forever begin
+      @(posedge vif.clk);
+      cycle = vif.cycle;
+      if (vif.rst_n !== 1'b1) begin
+        rd_open = '{default: 0};
+        wr_open = '{default: 0};
+        dev_wr_q.delete();
+        continue;
+      end
+      if (vif.arvalid === 1'b1 && vif.arready === 1'b1) begin
+        check_req(1'b0, vif.arid, vif.araddr, vif.arlen, vif.arsize, vif.arburst, vif.arlock,
+                  vif.arcache, vif.arprot, vif.arqos);
+        rd_open[vif.arid]++;
+        n_ar[vif.arid]++;
+      end
+      if (vif.rvalid === 1'b1 && vif.rready === 1'b1 && vif.rlast === 1'b1 && rd_open[vif.rid] != 0)
+        rd_open[vif.rid]--;
+      if (vif.awvalid === 1'b1 && vif.awready === 1'b1) begin
+        check_req(1'b1, vif.awid, vif.awaddr, vif.awlen, vif.awsize, vif.awburst, vif.awlock,
+                  vif.awcache, vif.awprot, vif.awqos);
+        wr_open[vif.awid]++;
+        n_aw[vif.awid]++;
+      end
+      if (vif.bvalid === 1'b1 && vif.bready === 1'b1 && wr_open[vif.bid] != 0) wr_open[vif.bid]--;
+    end
+  endtask
+
+  function string summary();
+    return $sformatf(
+        "AR per ID 0/1/3: %0d/%0d/%0d, AW per ID 4/5: %0d/%0d; %0d AXI-memory reads with backing, %0d device stores, %0d bus faults, %0d cleaned blocks compared",
+        n_ar[0],
+        n_ar[1],
+        n_ar[3],
+        n_aw[4],
+        n_aw[5],
+        n_backing,
+        n_dev_writes,
+        n_bus_faults,
+        n_cbo_checked
+    );
+  endfunction
+
+endclass : ib_dc_checker
