@@ -19,6 +19,12 @@ TB_SW_LAYOUT_ftl     := -Wl,--defsym=ITCM_ORG=0x2000 -Wl,--defsym=ITCM_LEN=0x1e0
 TB_SW_LAYOUT_channel := -Wl,--defsym=ITCM_ORG=0x0 -Wl,--defsym=ITCM_LEN=0x2000 \
                         -Wl,--defsym=DTCM_ORG=0x10000000 -Wl,--defsym=DTCM_LEN=0x2000 \
                         -DIB_TB_SMALL_TCM
+# Per-program layouts (TB_SW_LAYOUT_<cfg>_<prog>): dc_ftl_kernel has its data in AXI memory.
+TB_SW_LAYOUT_ftl_dc_ftl_kernel     := -Wl,--defsym=ITCM_ORG=0x2000 -Wl,--defsym=ITCM_LEN=0x1e000 \
+                                      -Wl,--defsym=DTCM_ORG=0x80000000 -Wl,--defsym=DTCM_LEN=0x10000
+TB_SW_LAYOUT_channel_dc_ftl_kernel := -Wl,--defsym=ITCM_ORG=0x0 -Wl,--defsym=ITCM_LEN=0x2000 \
+                                      -Wl,--defsym=DTCM_ORG=0x80000000 -Wl,--defsym=DTCM_LEN=0x10000 \
+                                      -DIB_TB_SMALL_TCM
 
 TB_PROG_SRCS := $(filter-out $(TB_CASES)/crt0.S,$(wildcard $(TB_CASES)/*.S $(TB_CASES)/*.c))
 TB_PROGS     := $(sort $(basename $(notdir $(TB_PROG_SRCS))))
@@ -28,7 +34,7 @@ TB_SW_DEPS   := $(TB_CASES)/crt0.S $(TB_CASES)/ib_link.ld $(wildcard $(TB_CASES)
 define tb_sw_rules
 $(TB_SW_DIR)/$(1)/$(2).elf: $(wildcard $(TB_CASES)/$(2).S $(TB_CASES)/$(2).c) $(TB_SW_DEPS)
 	@mkdir -p $$(@D)
-	$(RV_CC) $(RV_CFLAGS) $(RV_LDFLAGS) $(TB_SW_LAYOUT_$(1)) $(TB_CASES)/crt0.S \
+	$(RV_CC) $(RV_CFLAGS) $(RV_LDFLAGS) $(or $(TB_SW_LAYOUT_$(1)_$(2)),$(TB_SW_LAYOUT_$(1))) $(TB_CASES)/crt0.S \
 	  $$(filter %.S %.c,$$(filter-out $(TB_CASES)/crt0.S,$$^)) -o $$@
 $(TB_SW_DIR)/$(1)/$(2).vmem: $(TB_SW_DIR)/$(1)/$(2).elf
 	$(RV_PREFIX)objcopy -O verilog $$< $$@

@@ -157,6 +157,9 @@ class ib_dc_checker;
   function void post_check();
     if (!cbo_pending) return;
     cbo_pending = 1'b0;
+    // A write-back answered with an error left memory unchanged (imprecise, a fatal event).
+    if (mem_drv.errors_at(cbo_block, 32, (cycle > err_window) ? cycle - err_window : 0, 1) != 0)
+      return;
     n_cbo_checked++;
     for (int unsigned b = 0; b < 32; b++) begin
       bit [31:0] a = cbo_block + b;

@@ -1,16 +1,17 @@
 // ib_tb_vifs: the virtual interfaces of the testbench top, handed to the test and the env.
 class ib_tb_vifs;
 
-  virtual ib_clk_rst_if core_cr;  // core clock domain and reset
-  virtual ib_clk_rst_if dbg_cr;  // debug APB clock domain and reset
-  virtual ib_clk_rst_if wdt_cr;  // watchdog clock domain and reset
-  virtual ib_axi_if     axi_i;  // AXI instruction master
-  virtual ib_axi_if     axi_d;  // AXI data master
-  virtual ib_axi_if     axi_s;  // AXI slave port
-  virtual ib_periph_if  periph;
-  virtual ib_irq_if     irq;
-  virtual ib_apb_if     apb;
-  virtual ib_probe_if   probe;
-  virtual ib_tcm_bd_if  bd;
+  virtual ib_clk_rst_if  core_cr;  // core clock domain and reset
+  virtual ib_clk_rst_if  dbg_cr;  // debug APB clock domain and reset
+  virtual ib_clk_rst_if  wdt_cr;  // watchdog clock domain and reset
+  virtual ib_axi_if      axi_i;  // AXI instruction master
+  virtual ib_axi_if      axi_d;  // AXI data master
+  virtual ib_axi_if      axi_s;  // AXI slave port
+  virtual ib_periph_if   periph;
+  virtual ib_irq_if      irq;
+  virtual ib_apb_if      apb;
+  virtual ib_probe_if    probe;
+  virtual ib_tcm_bd_if   bd;
+  virtual ib_dc_probe_if dc;  // D-cache and data-master error events
 
 endclass : ib_tb_vifs

@@ -851,7 +851,7 @@ class ib_rand_prog;
       wrote(d);
       case ($urandom % 4)
         0:       e32(E::op(7'b0000000, 3'b000, d, d, src()));
-        1:       e32(E::cbo(2'(allow_inval ? $urandom % 3 : 1 + $urandom % 2), ra));  // lost
+        1:       e32(E::cbo((allow_inval && $urandom % 2) ? 2'd0 : 2'd2, ra));  // evicted: lost
         2:       e32(E::store(3'b010, d, ra, 0));
         default: ;
       endcase

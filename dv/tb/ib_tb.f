@@ -16,6 +16,7 @@ dv/tb/ib_irq_if.sv
 dv/tb/ib_apb_if.sv
 dv/tb/ib_probe_if.sv
 dv/tb/ib_tcm_bd_if.sv
+dv/tb/ib_dc_probe_if.sv
 dv/tb/ib_axi_sva.sv
 dv/tb/ib_apb_sva.sv
 dv/tb/ib_periph_sva.sv

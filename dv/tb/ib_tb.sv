@@ -62,6 +62,10 @@ module ib_tb;
       .rst_n(core_cr.rst_n)
   );
   ib_tcm_bd_if bd_if ();
+  ib_dc_probe_if dc_probe_if (
+      .clk  (clk),
+      .rst_n(core_cr.rst_n)
+  );
 
   initial begin
     core_cr.period_ps  = 2 * CoreHalfPs;
@@ -227,6 +231,23 @@ module ib_tb;
   assign probe_if.dma_wr_valid = `IB_TB_DMA_WR_VALID;
   assign probe_if.dma_wr_addr  = `IB_TB_DMA_WR_ADDR;
   assign probe_if.dma_wr_err   = `IB_TB_DMA_WR_ERR;
+`ifdef IB_TB_DC_EVENTS
+  assign dc_probe_if.connected     = 1'b1;
+  assign dc_probe_if.dc_err_valid  = `IB_TB_DC_ERR_VALID;
+  assign dc_probe_if.dc_err        = `IB_TB_DC_ERR;
+  assign dc_probe_if.dc_err_lost   = `IB_TB_DC_ERR_LOST;
+  assign dc_probe_if.axi_err_valid = `IB_TB_AXI_D_ERR_VALID;
+  assign dc_probe_if.axi_err       = `IB_TB_AXI_D_ERR;
+  assign dc_probe_if.axi_err_lost  = `IB_TB_AXI_D_ERR_LOST;
+`else
+  assign dc_probe_if.connected     = 1'b0;
+  assign dc_probe_if.dc_err_valid  = 1'b0;
+  assign dc_probe_if.dc_err        = '0;
+  assign dc_probe_if.dc_err_lost   = 1'b0;
+  assign dc_probe_if.axi_err_valid = 1'b0;
+  assign dc_probe_if.axi_err       = '0;
+  assign dc_probe_if.axi_err_lost  = 1'b0;
+`endif
 
   // ---------------------------------------------------------------------------------------------
   // Test
@@ -246,6 +267,7 @@ module ib_tb;
     vifs.apb     = apb_if;
     vifs.probe   = probe_if;
     vifs.bd      = bd_if;
+    vifs.dc      = dc_probe_if;
     if (!$value$plusargs("TEST=%s", name)) name = "idle";
     test = ib_tests_pkg::ib_test_select::create(name, vifs);
     if (test == null) begin

@@ -16,6 +16,13 @@ class ib_test_select;
     ib_test_periph_timeout t_ptmo;
     ib_test_lr_sc_dma      t_lrsc;
     ib_test_dc_rand        t_dc_rand;
+    ib_test_dc_maint       t_dc_maint;
+    ib_test_dc_evict       t_dc_evict;
+    ib_test_dc_resv        t_dc_resv;
+    ib_test_dc_perf        t_dc_perf;
+    ib_test_dc_ftl_ipc     t_dc_ftl;
+    ib_test_dc_err         t_dc_err;
+    ib_test_dc_reset       t_dc_reset;
     case (name)
       "idle": begin
         t_idle = new(vifs);
@@ -68,6 +75,34 @@ class ib_test_select;
       "dc_rand": begin
         t_dc_rand = new(vifs);
         return t_dc_rand;
+      end
+      "dc_maint": begin
+        t_dc_maint = new(vifs);
+        return t_dc_maint;
+      end
+      "dc_evict": begin
+        t_dc_evict = new(vifs);
+        return t_dc_evict;
+      end
+      "dc_resv": begin
+        t_dc_resv = new(vifs);
+        return t_dc_resv;
+      end
+      "dc_perf": begin
+        t_dc_perf = new(vifs);
+        return t_dc_perf;
+      end
+      "dc_ftl_ipc": begin
+        t_dc_ftl = new(vifs);
+        return t_dc_ftl;
+      end
+      "dc_err": begin
+        t_dc_err = new(vifs);
+        return t_dc_err;
+      end
+      "dc_reset": begin
+        t_dc_reset = new(vifs);
+        return t_dc_reset;
       end
       default: return null;
     endcase

@@ -17,6 +17,14 @@ package ib_tests_pkg;
   `include "ib_test_periph_timeout.sv"
   `include "ib_test_lr_sc_dma.sv"
   `include "ib_test_dc_rand.sv"
+  `include "ib_test_dc_base.sv"
+  `include "ib_test_dc_maint.sv"
+  `include "ib_test_dc_evict.sv"
+  `include "ib_test_dc_resv.sv"
+  `include "ib_test_dc_perf.sv"
+  `include "ib_test_dc_ftl_ipc.sv"
+  `include "ib_test_dc_err.sv"
+  `include "ib_test_dc_reset.sv"
   `include "ib_test_select.sv"
 
 endpackage : ib_tests_pkg

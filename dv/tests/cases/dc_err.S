@@ -1,0 +1,142 @@
+/* dc_err.S: SLVERR and DECERR on every path of the D-cache and the data master, run by the
+ * dc_err test, which installs one error rule in the AXI memory model per case (lines at
+ * DC_BASE + 0x2000 + 0x40 i, device words at 0x60001000 + 0x40 i):
+ *   1  load miss, SLVERR on the critical beat: precise load access fault
+ *   2  load miss, DECERR on every beat: load access fault
+ *   3  load miss, SLVERR on a later beat: the load gets its data; the line is not allocated
+ *   4  AMO miss, SLVERR on the refill: store/AMO access fault
+ *   5  AXI device load, SLVERR: load access fault
+ *   6  AXI device store, DECERR: store access fault
+ *   7  AXI device load, DECERR; AXI device store, SLVERR: both fault
+ *   8  load with the D-cache disabled (uncached), SLVERR: load access fault
+ *   9  write-back of a dirty line (cbo.clean), SLVERR on B: imprecise, the program goes on
+ *  10  store miss, DECERR on the refill: imprecise (the store is lost), the program goes on
+ *  11  store with the D-cache disabled (uncached, posted), DECERR on B: imprecise
+ * The trap handler logs mcause and mtval and skips the instruction; the program checks them. */
+#include "ib_tb_asm.h"
+#include "ib_dc_asm.h"
+
+#define EB (DC_BASE + 0x2000)
+#define DEV 0x60001000
+
+  .text
+  .globl trap_vector
+  .balign 4
+trap_vector:
+  la t0, trap_log
+  lw t1, 0(t0)
+  slli t2, t1, 3
+  add t2, t0, t2
+  csrr t3, mcause
+  sw t3, 4(t2)
+  csrr t3, mtval
+  sw t3, 8(t2)
+  addi t1, t1, 1
+  sw t1, 0(t0)
+  csrr t0, mepc
+  addi t0, t0, 4
+  csrw mepc, t0
+  mret
+
+/* The n-th trap (s11 counts them) had cause c and mtval in register r. */
+#define EXPECT_TRAP(n, c, r) \
+  la a5, trap_log;           \
+  lw a6, 0(a5);              \
+  addi s11, s11, 1;          \
+  li a0, n;                  \
+  bne a6, s11, tb_exit;      \
+  slli a6, a6, 3;            \
+  add a5, a5, a6;            \
+  lw a6, -4(a5);             \
+  li a7, c;                  \
+  bne a6, a7, tb_exit;       \
+  lw a6, 0(a5);              \
+  bne a6, r, tb_exit
+
+#define EXPECT_NO_TRAP(n)    \
+  la a5, trap_log;           \
+  lw a6, 0(a5);              \
+  li a0, n;                  \
+  bne a6, s11, tb_exit
+
+  .globl main
+main:
+  li s11, 0
+  li s0, EB
+  li s1, DEV
+  /* 1 */
+  addi a1, s0, 0x008
+  lw t0, 0(a1)
+  EXPECT_TRAP(1, 5, a1)
+  /* 2 */
+  addi a1, s0, 0x040
+  lw t0, 0(a1)
+  EXPECT_TRAP(2, 5, a1)
+  /* 3 */
+  addi a1, s0, 0x080
+  lw t0, 0(a1)
+  EXPECT_NO_TRAP(3)
+  CHECK(4, t0, 0x50002080)
+  lw t0, 4(a1)
+  CHECK(5, t0, 0x50002084)
+  /* 4 */
+  addi a1, s0, 0x0c0
+  li t1, 1
+  amoadd.w t0, t1, (a1)
+  EXPECT_TRAP(6, 7, a1)
+  /* 5 */
+  mv a1, s1
+  lw t0, 0(a1)
+  EXPECT_TRAP(7, 5, a1)
+  /* 6 */
+  addi a1, s1, 0x040
+  sw t0, 0(a1)
+  EXPECT_TRAP(8, 7, a1)
+  /* 7 */
+  addi a1, s1, 0x080
+  lw t0, 0(a1)
+  EXPECT_TRAP(9, 5, a1)
+  addi a1, s1, 0x0c0
+  sw t0, 0(a1)
+  EXPECT_TRAP(10, 7, a1)
+  /* 8 */
+  WHOLE(4)
+  li t0, 1
+  csrw 0x7c0, t0
+  addi a1, s0, 0x100
+  lw t0, 0(a1)
+  EXPECT_TRAP(11, 5, a1)
+  li t0, 3
+  csrw 0x7c0, t0
+  /* 9 */
+  addi a1, s0, 0x140
+  li t0, 0x99
+  sw t0, 0(a1)
+  cbo.clean (a1)
+  EXPECT_NO_TRAP(12)
+  /* 10 */
+  addi a1, s0, 0x180
+  sw t0, 0(a1)
+  fence
+  EXPECT_NO_TRAP(13)
+  /* 11 */
+  WHOLE(4)
+  li t0, 1
+  csrw 0x7c0, t0
+  addi a1, s0, 0x1c0
+  sw t0, 0(a1)
+  fence
+  li t0, 3
+  csrw 0x7c0, t0
+  EXPECT_NO_TRAP(14)
+  /* the other lines still work */
+  addi a1, s0, 0x200
+  lw t0, 0(a1)
+  CHECK(15, t0, 0x50002200)
+  li a0, 0
+  ret
+
+  .data
+  .balign 4
+trap_log:
+  .space 8 * 16 + 4

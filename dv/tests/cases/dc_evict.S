@@ -1,0 +1,121 @@
+/* dc_evict.S: dirty evictions racing cache-block operations and accesses to a line in the
+ * write-back buffer (requirements' corner case), run by the dc_evict test with a slow write
+ * channel. Iteration k (0..11) uses its own set: lines X0..XW (W = DC_WAYS) at DC_BASE + 0x800 +
+ * 32 k + j * DC_WAY. X0..X(W-1) are written (every way of the set dirty); then, by k % 6:
+ *   0  store to XW (drain miss, X0 the victim), cbo.clean X0 at once
+ *   1  load of XW (load miss), cbo.clean X0 at once
+ *   2  load of XW, cbo.flush X0 at once
+ *   3  store to XW, cbo.inval X0 at once (X0 has left the cache: its data is written)
+ *   4  store to XW, load of X0 at once (the line is in the write-back buffer)
+ *   5  store to XW, store to X0 at once (written a second time), load of X0
+ * with k / 6 fill instructions between the miss and the operation. Then every line of the set is
+ * read back and checked, and after all iterations a whole-cache flush. The test checks memory
+ * against the model and the number of write-backs per line (X0 of variant 5: two; the others
+ * written once each; XW once when stored, never when only loaded). */
+#include "ib_tb_asm.h"
+#include "ib_dc_asm.h"
+
+#define EV_BASE (DC_BASE + 0x800)
+
+/* line j of iteration k */
+#define LINE(k, j) (EV_BASE + 32 * (k) + (j) * DC_WAY)
+
+  .macro fill_set k
+  li a0, LINE(\k, 0)
+  li a1, DC_WAY
+  li a2, DC_WAYS
+  li a3, 0x70000000 + (\k << 8)
+1:
+  sw a3, 0(a0)
+  sw a3, 28(a0)
+  add a0, a0, a1
+  addi a3, a3, 1
+  addi a2, a2, -1
+  bnez a2, 1b
+  .endm
+
+  .macro pad n
+  .rept \n
+  addi zero, zero, 0
+  .endr
+  .endm
+
+  .macro check_set k, n, x0_extra
+  li a0, LINE(\k, 0)
+  li a1, DC_WAY
+  li a2, DC_WAYS
+  li a3, 0x70000000 + (\k << 8) + \x0_extra
+  lw a4, 28(a0)
+  bne a4, a3, 2f
+  li a3, 0x70000000 + (\k << 8)
+1:
+  lw a5, 0(a0)
+  bne a5, a3, 2f
+  add a0, a0, a1
+  addi a3, a3, 1
+  addi a2, a2, -1
+  bnez a2, 1b
+  j 3f
+2:
+  li a0, \n
+  j tb_exit
+3:
+  .endm
+
+  .macro iter k
+  fill_set \k
+  li s0, LINE(\k, 0)
+  li s1, LINE(\k, DC_WAYS)
+  li t0, 0x7f000000 + \k
+  .if (\k % 6) == 0
+  sw t0, 0(s1)
+  pad (\k / 6)
+  cbo.clean (s0)
+  .elseif (\k % 6) == 1
+  lw t1, 0(s1)
+  pad (\k / 6)
+  cbo.clean (s0)
+  .elseif (\k % 6) == 2
+  lw t1, 0(s1)
+  pad (\k / 6)
+  cbo.flush (s0)
+  .elseif (\k % 6) == 3
+  sw t0, 0(s1)
+  pad (\k / 6)
+  cbo.inval (s0)
+  .elseif (\k % 6) == 4
+  sw t0, 0(s1)
+  pad (\k / 6)
+  lw t1, 28(s0)
+  .else
+  sw t0, 0(s1)
+  pad (\k / 6)
+  lw t2, 28(s0)
+  addi t2, t2, 0x100
+  sw t2, 28(s0)
+  .endif
+  .if (\k % 6) == 5
+  check_set \k, (100 + \k), 0x100
+  .else
+  check_set \k, (100 + \k), 0
+  .endif
+  .endm
+
+  .text
+  .globl main
+main:
+  iter 0
+  iter 1
+  iter 2
+  iter 3
+  iter 4
+  iter 5
+  iter 6
+  iter 7
+  iter 8
+  iter 9
+  iter 10
+  iter 11
+  WHOLE(4)
+  li a0, 0
+  ret

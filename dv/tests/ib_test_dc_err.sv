@@ -1,0 +1,94 @@
+// ib_test_dc_err: SLVERR and DECERR on every path of the D-cache and the AXI4 data master, with
+// program dc_err (cases in its header) under the reference-model scoreboard. One error rule of
+// the AXI memory model per case hits the first burst of that access: a load's critical refill
+// beat, every beat, a later beat, an AMO's refill, AXI device loads and stores, an uncached
+// load, a write-back's B, a store's refill and an uncached store's B. The scoreboard accepts an
+// access fault only at an access whose burst got the error; the program checks mcause and mtval
+// of each precise fault and that the imprecise cases do not trap. Every rule must have been
+// used, and the error events of the data master must be exactly the injected ones: source
+// AXI_D, kind BUS, class uncorrected for the precise cases and the later refill beat, fatal for
+// the write-back, the store's refill and the uncached store, each at its line.
+class ib_test_dc_err extends ib_test_dc_base;
+
+  typedef struct {
+    bit [31:0]             line;
+    ib_pkg::ib_err_class_e cls;
+  } exp_t;
+
+  ib_pkg::ib_err_event_t events[$];
+  longint unsigned n_lost;
+
+  function new(ib_tb_vifs vifs);
+    super.new("dc_err", vifs);
+    max_cycles = 300_000;
+  endfunction
+
+  task watch_events();
+    forever begin
+      @(posedge vifs.dc.clk);
+      if (vifs.dc.rst_n !== 1'b1) continue;
+      if (vifs.dc.dc_err_valid === 1'b1) events.push_back(vifs.dc.dc_err);
+      if (vifs.dc.axi_err_valid === 1'b1) events.push_back(vifs.dc.axi_err);
+      if (vifs.dc.dc_err_lost === 1'b1 || vifs.dc.axi_err_lost === 1'b1) n_lost++;
+    end
+  endtask
+
+  task body();
+    bit                            [31:0] eb = DcBase + 32'h2000;
+    bit                            [31:0] dev = 32'h6000_1000;
+    ib_axi_mem_pkg::ib_axi_mem_cfg        c = env.axi_d.cfg;
+    exp_t exp[$];
+    c.add_err_rule(1'b0, eb + 32'h000, 32, ib_pkg::AXI_RESP_SLVERR, 1, 0);
+    c.add_err_rule(1'b0, eb + 32'h040, 32, ib_pkg::AXI_RESP_DECERR);
+    c.add_err_rule(1'b0, eb + 32'h080, 32, ib_pkg::AXI_RESP_SLVERR, 1, 1);
+    c.add_err_rule(1'b0, eb + 32'h0c0, 32, ib_pkg::AXI_RESP_SLVERR);
+    c.add_err_rule(1'b0, dev + 32'h000, 4, ib_pkg::AXI_RESP_SLVERR);
+    c.add_err_rule(1'b1, dev + 32'h040, 4, ib_pkg::AXI_RESP_DECERR);
+    c.add_err_rule(1'b0, dev + 32'h080, 4, ib_pkg::AXI_RESP_DECERR);
+    c.add_err_rule(1'b1, dev + 32'h0c0, 4, ib_pkg::AXI_RESP_SLVERR);
+    c.add_err_rule(1'b0, eb + 32'h100, 32, ib_pkg::AXI_RESP_SLVERR);
+    c.add_err_rule(1'b1, eb + 32'h140, 32, ib_pkg::AXI_RESP_SLVERR);
+    c.add_err_rule(1'b0, eb + 32'h180, 32, ib_pkg::AXI_RESP_DECERR);
+    c.add_err_rule(1'b1, eb + 32'h1c0, 32, ib_pkg::AXI_RESP_DECERR);
+    foreach (c.rules[i]) begin
+      exp_t e;
+      e.line = c.rules[i].base & ~32'h1f;
+      e.cls  = (i >= 9) ? ib_pkg::ECLS_FATAL : ib_pkg::ECLS_UNCORRECTED;
+      exp.push_back(e);
+    end
+    reset_dut();
+    void'(load_program("dc_err"));
+    if (errors.size() != 0) return;
+    init_axi(32'h4000);
+    fork
+      watch_events();
+    join_none
+    finish_program();
+    clks(100);
+    check(c.rules_left() == 0, $sformatf("%0d error rules not hit by a burst", c.rules_left()));
+    if (!vifs.dc.connected) begin
+      fail("the D-cache error-event ports are not connected (IB_TB_DC_EVENTS)");
+      return;
+    end
+    check(n_lost == 0, $sformatf("%0d cycles with an error event lost", n_lost));
+    foreach (events[i]) begin
+      ib_pkg::ib_err_event_t ev = events[i];
+      int                    k = -1;
+      foreach (exp[j]) begin
+        if (k < 0 && exp[j].line == (ev.addr & ~32'h1f)) k = j;
+      end
+      if (k < 0 || ev.src != ib_pkg::ESRC_AXI_D || ev.kind != ib_pkg::EKIND_BUS ||
+          ev.cls != exp[k].cls) begin
+        fail($sformatf("unexpected error event %p", ev));
+        return;
+      end
+      exp.delete(k);
+    end
+    foreach (exp[j]) begin
+      fail($sformatf("no error event for line %h (class %s)", exp[j].line, exp[j].cls.name()));
+      return;
+    end
+    note($sformatf("%0d error events as injected; %s", events.size(), env.dc_chk.summary()));
+  endtask
+
+endclass : ib_test_dc_err
