@@ -16,6 +16,7 @@ SECDED, and AXI4 ports, for the firmware of SSD controllers.
    decode
    exec_units
    lsu
+   dcache
    csr
    tcm
    common_cells

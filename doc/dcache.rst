@@ -1,0 +1,295 @@
+D-cache and AXI4 data master
+============================
+
+``ib_dcache`` is the data cache of Ibadan-CPU together with the uncached and device data paths
+and the AXI4 data master (``ib_axi_dmaster``). It sits behind three ports of the load-store unit
+(the cacheable read port ``dc_*``, the store-buffer drain ``drain_*`` for addresses in AXI
+memory and the sequenced port ``dcs_*`` for AMO, SC, cache-block operations and the FENCE.I
+clean), behind the AXI device port of ``ib_dev_bridge`` (``axidev_*``) and behind the cache
+control of the CSRs (``cache_ctl``/``cache_sts``). Cycle numbers count core clock cycles; "cycle
+t" is the cycle in which a request is granted.
+
+Files (``rtl/dcache.f``):
+
+==========================  =======================================================================
+file                        content
+==========================  =======================================================================
+``ib_dcache_pkg.sv``        geometry functions, request kinds, sequenced operations, AXI IDs,
+                            AxCACHE encodings
+``ib_dcache_arrays.sv``     tag RAMs (tag + parity), data RAMs (SECDED words), valid, dirty and
+                            pseudo-LRU flops
+``ib_dcache_mshr.sv``       one miss status holding register with its fill buffer and store
+                            overlay (instanced ``Cfg.DcacheMshrs`` times)
+``ib_dcache_wbb.sv``        write-back buffer (one line)
+``ib_dcache_uc.sv``         uncached and device path (one single transfer at a time)
+``ib_dcache_ctrl.sv``       request arbitration (stage L0), lookup and hit logic (stage L1),
+                            pending and replay registers, maintenance engine and walk
+``ib_dcache.sv``            the unit: instances, error-event ports, performance events
+``ib_axi_dmaster.sv``       AXI4 data master: AR/R, AW/W/B, ID routing, per-ID timeout
+==========================  =======================================================================
+
+Geometry and RAM organization
+-----------------------------
+
+==========================  ====================  ====================
+field                       ftl                   channel
+==========================  ====================  ====================
+size, ways                  32 KiB, 4             4 KiB, 2
+line                        32 bytes (8 words)    32 bytes (8 words)
+sets (index bits)           256 (8)               64 (6)
+tag bits (+ parity)         19 (+1)               21 (+1)
+data row                    64 bits (2 words)     64 bits (2 words)
+AXI beats per line          4 x 64 bits           8 x 32 bits
+MSHRs                       2                     1
+==========================  ====================  ====================
+
+Address fields: offset ``addr[4:0]``, row ``addr[4:3]`` (64-bit row of the line), half
+``addr[2]`` (32-bit word of the row), index ``addr[4+IndexW:5]``, tag ``addr[31:5+IndexW]``.
+
+Arrays, all through the RAM wrappers (``ib_ram_sp``, one port, read data the cycle after the
+request):
+
+* Tag RAM, one per way: ``Sets`` x ``(TagW + 1)``, bit ``TagW`` is the even parity over the tag.
+  Instance ``u_arrays.g_way[w].u_tag``.
+* Data RAM, one per way and 32-bit half of the row: ``Sets * 4`` x 39 (SECDED (39,32) code word
+  ``{check[6:0], data[31:0]}`` as made by ``ib_secded_enc``). Word ``(set * 4 + row)`` of instance
+  ``u_arrays.g_way[w].g_half[h].u_data`` holds the 32-bit word at line offset ``row * 8 + h * 4``.
+  One RAM per 39-bit word: the macros have no write mask, so a word write touches only its RAM.
+* Valid, dirty (per line) and pseudo-LRU state (``Ways - 1`` tree bits per set) are flops: they
+  are cleared at reset (no tag initialization walk), read in L1 with the registered index, and
+  feed the "any dirty line" flag that lets FENCE.I skip the clean.
+
+The wrappers choose the macros (``ib_tech_pkg``): in ftl a tag RAM is 256 x 20 (5,120 bits, a
+fakeram macro) and a data RAM 1024 x 39; in channel a tag RAM is 64 x 22 (flops) and a data RAM
+256 x 39 (a macro). Hierarchical paths for error injection by a testbench (prefix
+``ib_top.u_dcache.``), following the wrapper's naming (``g_flop.mem[addr]`` when flops,
+``g_macro.g_row[r].g_col[c].g_m.u_macro.mem[addr % MacroDepth]`` when a macro):
+
+* data word: ``u_arrays.g_way[w].g_half[h].u_data`` at word ``set * 4 + row``; flip bits
+  ``[31:0]`` (data) or ``[38:32]`` (check);
+* tag entry: ``u_arrays.g_way[w].u_tag`` at word ``set``; any bit flip gives a parity error.
+
+Ports with the load-store unit
+------------------------------
+
+Cacheable read port ``dc_valid_i/dc_req_i/dc_gnt_o``, ``dc_rsp_valid_o/dc_rsp_o``
+(``ib_tcm_req_t`` / ``ib_mem_rsp_t``): loads and LR to AXI memory. Valid/gnt in one cycle;
+every granted read is answered exactly once, in order, one or more cycles after the grant (the
+LSU drops answers of reads it abandoned). The response's ``rdata`` holds the addressed 32-bit
+word in both halves; ``corr``/``uncorr`` flag both halves alike; ``err`` is a bus error or
+timeout of the critical refill beat or of the uncached read. ``dc_gnt_o`` comes from registered
+state only: it is low while a read is pending in the cache (miss, wait or uncached), while the
+maintenance engine owns the arrays, while stage L1 writes a data RAM (store, AMO, SC) and while
+a store waits for replay.
+
+Drain port ``drain_valid_i/drain_req_i/drain_gnt_o``: committed stores (64-bit word address,
+byte enables, data) to AXI memory. Granted when no read request and no internal operation use
+L0 this cycle, no store waits for replay and, for a partial store, L1 does not write a data RAM.
+A granted store is the cache's responsibility: it is written in L1 (hit), merged into the
+overlay of the MSHR that fills its line, allocates an MSHR (write-allocate), or waits in the
+store replay register.
+
+Sequenced port ``dcs_valid_i/dcs_req_i/dcs_gnt_o``, ``dcs_done_o/dcs_rsp_o``
+(``ib_dcache_pkg::dcs_req_t``: operation, address, AMO operation, operand; ``dcs_rsp_t``: old
+word, error, SC failure): the LSU issues these only for the oldest instruction with its store
+buffer empty, one at a time, and holds valid and payload until the grant. Operations:
+
+=================  ===========================================================================
+operation          action in the cache, answered by ``dcs_done_o`` (one cycle)
+=================  ===========================================================================
+``DCS_AMO``        line brought in if absent (write-allocate, no critical-word answer), then in
+                   L1: old word decoded, new word computed (``ib_amo_alu``), written, line dirty
+``DCS_SC``         the LSU sends it only while its reservation holds; a hit writes the word
+                   (line dirty), a miss fails (``sc_fail``): the reservation's line left the
+                   cache
+``DCS_CBO_CLEAN``  a dirty hit is copied to the write-back buffer and becomes clean; done when
+                   the write-back buffer no longer holds the line (its B response arrived)
+``DCS_CBO_FLUSH``  as clean, and the line is invalidated
+``DCS_CBO_INVAL``  the line is invalidated, dirty data dropped
+``DCS_CLEAN_ALL``  FENCE.I: done at once when no line is dirty, else after a clean walk
+=================  ===========================================================================
+
+An operation on a line that an MSHR fills or that the write-back buffer holds waits until that
+is finished and is then looked up again. AMO, SC and CBO operations are performed once granted
+(the LSU marks them unflushable and holds interrupts behind them); a FENCE.I clean whose
+instruction is flushed (interrupt) keeps running as a walk and the FENCE.I is re-executed later.
+
+The LSU gives the address in EX for reads (the RAM samples it at the end of EX, as for a TCM).
+Reservation: ``evict_valid_o/evict_addr_o`` pulses for every line that leaves the cache
+(replacement, CBO flush/inval, walk invalidate or flush, ECC or parity invalidate); the LSU
+clears a reservation on its granule (32 bytes, the line).
+
+Cache control: ``cache_ctl_i.dc_en`` (a disabled cache neither allocates nor hits: reads and
+drained stores to AXI memory take the uncached path; software cleans the cache before disabling
+it), ``dc_op_valid``/``dc_op`` start a whole-cache walk (``COP_DC_CLEAN``, ``COP_DC_INVAL``,
+``COP_DC_FLUSH``); ``cache_sts_o.dc_busy`` is high while a walk runs. A walk request while a
+walk runs is merged (the running walk is restarted with the stronger operation: flush beats
+clean and invalidate).
+
+Pipeline
+--------
+
+The arrays have one port each, so the cache runs one lookup per cycle through two stages:
+
+L0 (cycle t, the LSU's EX for a load)
+  Arbitration, fixed priority: maintenance engine (fill write, victim copy, scrub write, walk
+  step) > replay of the pending read > replay of the pending sequenced operation > replay of the
+  pending store > read port > sequenced port > drain port. The winner's index and row drive the
+  tag RAMs (all ways) and the data RAMs (all ways, both halves) at the end of t.
+
+L1 (cycle t+1, the LSU's ME for a load)
+  Tag parity and compare per way, valid and dirty flops at the registered index, SECDED decode
+  of the addressed word of every way (in parallel with the compare), way select. Registered
+  index, row, half and kind only: the way select and the LSU's alignment into the ME result
+  start from RAM outputs. Results:
+
+  * read hit: ``dc_rsp_valid_o`` in t+1 (a DTCM load's latency; load-use one cycle);
+  * read miss: the read becomes the pending read; an MSHR is allocated if possible;
+  * store, AMO or SC hit: the data RAM of the hit way and half is written at the end of t+1
+    (full word: encoded store data; partial: decoded old word merged, re-encoded), dirty set;
+  * pseudo-LRU updated on every hit.
+
+Timing budget of L1 (425 MHz, 2.353 ns): RAM clock-to-output, 20-bit compare and parity in
+parallel with SECDED decode (about 1 ns), 4:1 way select, then the LSU's lane select and sign
+extension into the WB register. The MSHR allocation decision is registered: L1 computes
+"miss, no conflict, MSHR i free" and the MSHR starts its AR in t+2. The grants of L0 use
+registered state (plus the read request, as the TCM arbiter does).
+
+Miss handling
+-------------
+
+Allocation in L1 (a read, store, AMO miss with the cache enabled): the lowest free MSHR takes
+the line address, the requester's kind, the victim way and, for a store, the store as overlay.
+The allocation waits (the request goes to its pending or replay register) when: the line is
+held by an MSHR (a read, AMO or SC waits; a store merges into that MSHR's overlay instead), the
+line is in the write-back buffer, no MSHR is free, the victim is dirty while the write-back
+buffer is busy, or another MSHR is still copying a victim.
+
+Victim: the first invalid way of the set that no other MSHR has reserved, else the pseudo-LRU
+way (the next way when that one is reserved by another MSHR of the same set). At allocation the
+victim is invalidated (an evict pulse if it was valid); a dirty victim's tag is written into the
+write-back buffer and the maintenance engine copies its four rows there in the next cycles
+(ECC-decoded). The victim way stays reserved until the fill is written.
+
+Refill: AR with the MSHR's ID, WRAP burst of one line (ftl ``len 3, size 3``; channel ``len 7,
+size 2``) starting at the critical beat (the requested word's beat). Beats go to the MSHR's
+fill buffer. A pending read bound to the MSHR is answered when the critical beat arrives (one
+cycle after the R handshake, as the master registers R): the rest of the line fills in the
+background while later reads hit in L1 (hit-under-miss), and a second miss takes the other
+MSHR (miss-under-miss, ftl). When the last beat has arrived the engine writes the line in four
+cycles (one row of both halves per cycle, overlay bytes merged, SECDED encoded), the tag with
+parity in the last one; valid set, dirty set when the overlay is not empty, pseudo-LRU updated.
+A read, AMO, SC or CBO that waited for the line is then looked up again. Reads to a line being
+filled wait until it is written (they are not served from the fill buffer).
+
+Write-back buffer (one line): filled by a victim copy, a CBO clean/flush copy or a walk copy;
+sends AW (INCR, one line, line-aligned, write-back ID) and its W beats in order with no gap
+beyond the W handshakes, and frees on B. While it holds a line, any lookup of that line misses
+in the tags and waits (no access sees stale memory data, no dirty data is lost or written
+twice).
+
+Hazards and their rules:
+
+* a store drained between a read's grant and answer is handled by the LSU (stale read,
+  requested again); a read is not granted while L1 writes a data RAM, so it sees the store;
+* a read to a line with an overlay waits for the fill (the overlay is newer than memory);
+* a store waiting for replay blocks reads and further drains (order of stores kept);
+* victim copy before the fill write: the engine serializes them, and the fill write of an MSHR
+  waits until its victim copy is done;
+* two MSHRs never hold the same line, nor the same way of a set.
+
+Uncached and device paths
+-------------------------
+
+``ib_dcache_uc`` performs one single transfer at a time (ID ``UcReadId`` or ``UcWriteId``):
+
+* reads of AXI memory while ``dc_en`` is 0 (the pending read is bound to the uncached path),
+  size 4 bytes at the word address, AxCACHE ``0011`` (normal non-cacheable bufferable);
+* drained stores to AXI memory while ``dc_en`` is 0: write with the store's byte enables; posted
+  (the drain is released at the AW/W handshake), a bus error on B is imprecise (fatal event);
+* AXI device accesses from ``ib_dev_bridge`` (``axidev_valid_i/axidev_req_i/axidev_ready_o``,
+  ``axidev_rsp_valid_o/axidev_rsp_o`` for one cycle): AxCACHE ``0000`` (device non-bufferable),
+  size from the byte enables, answered after R or B (non-posted). The bridge only sends them for
+  the oldest instruction with an empty store buffer; the uncached path takes a device access only
+  when no uncached write is outstanding, so device accesses are strongly ordered behind earlier
+  uncached stores.
+
+AXI4 data master
+----------------
+
+=========  ============================================================================
+ID         use
+=========  ============================================================================
+0, 1       MSHR 0, 1 refills (reads; channel only 0)
+3          uncached and device reads
+4          write-backs
+5          uncached and device writes
+=========  ============================================================================
+
+Each ID has at most one transaction outstanding, so at most three reads are outstanding (four
+allowed). AR: fixed priority uncached > MSHR 0 > MSHR 1, output registered and held until
+ARREADY. R: always ready, registered, routed by RID (responses of different IDs in any order).
+AW and W: one write transaction at a time (write-back or uncached), AW and W outputs registered,
+W beats follow in order; B routed by BID. AxPROT ``{1'b0, 1'b0, !user}``; AxCACHE ``1111``
+(write-back read/write-allocate) for refills and write-backs. AxLOCK and AxQOS zero.
+
+Timeout: one ``ib_axi_id_timeout`` for R (start at AR, progress every R beat, done at RLAST)
+and one for B (start at AW, progress on W beats, done at B), limit ``timeout_i``. An expiry
+completes the transaction to its requester as SLVERR and raises an ``EKIND_TIMEOUT`` event; the
+ID is not issued again while quarantined, and the late beats are dropped.
+
+Error handling
+--------------
+
+D-cache events (``err_valid_o/err_o/err_lost_o``, source ``ESRC_DCACHE``):
+
+================================================  =========================================
+detected                                           action, event kind and class
+================================================  =========================================
+single-bit error, read/AMO/partial-store hit       corrected in line; the corrected word is
+                                                   written back by a scrub write (skipped
+                                                   if the scrub register is busy);
+                                                   ``EKIND_ECC_SINGLE``, corrected
+double-bit error, read or AMO, clean line          precise load (AMO: store/AMO) access
+                                                   fault; line invalidated; ECC double,
+                                                   uncorrected
+double-bit error, read or AMO, dirty line          precise access fault; line kept, word
+                                                   left unchanged; ECC double, fatal
+double-bit error in a partial store's old word     store dropped for that word (never
+                                                   re-encoded over bad data); ECC double,
+                                                   fatal
+double-bit error in a copied dirty line            written back as read; ECC double, fatal
+tag parity error, clean line                       line invalidated, the access misses and
+                                                   refetches; parity, corrected
+tag parity error, dirty line                       line invalidated (its address is lost);
+                                                   parity, fatal
+================================================  =========================================
+
+Data master events (``axi_err_valid_o/axi_err_o/axi_err_lost_o``, source ``ESRC_AXI_D``):
+
+================================================  =========================================
+SLVERR/DECERR or timeout on                        action, class
+================================================  =========================================
+critical beat of a read refill, uncached read,     precise access fault (``err`` on the
+device access                                      answer); uncorrected
+another beat of a refill for a read or AMO         line not allocated (the read was already
+                                                   answered; an AMO faults); uncorrected
+any beat of a refill holding a committed store     imprecise: store lost, line not
+                                                   allocated; fatal
+write-back B, uncached store B                     imprecise; fatal
+================================================  =========================================
+
+Performance events
+------------------
+
+``perf_miss_o`` (one cycle per MSHR allocation), ``perf_wait_o`` (a read is pending in the
+cache), ``perf_wb_o`` (one cycle per write-back started).
+
+Known limits of this implementation
+-----------------------------------
+
+* A read to a line being filled waits for the whole line instead of being served from the fill
+  buffer once its word has arrived.
+* The write-back buffer holds one line; a second dirty eviction waits for its B response.
+* ``user`` (AxPROT[0]) is taken from the requests; the LSU drives it zero until the effective
+  privilege is wired.
