@@ -6,6 +6,8 @@
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/*.sv"
 // ib_region() takes the whole configuration struct and reads only the memory-map fields.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/ib_pkg.sv" -match "*function variable*'cfg'*"
+// The D-cache geometry functions take the whole configuration struct and read the cache fields.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/dcache/ib_dcache_pkg.sv" -match "*function variable*'cfg'*"
 
 // A reset synchronizer releases synchronously and asserts asynchronously by design: its flops
 // take the raw reset on the asynchronous input and a constant on the data path.

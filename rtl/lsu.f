@@ -1,4 +1,4 @@
-// Load-store unit (ib_lsu and its sub-modules); needs rtl/pkg first.
+// Load-store unit (ib_lsu and its sub-modules); needs rtl/pkg and ib_dcache_pkg first.
 // Paths are relative to the repository root (read with -f from there).
 rtl/lsu/ib_lsu_pkg.sv
 rtl/lsu/ib_lsu_agu.sv
@@ -8,5 +8,6 @@ rtl/lsu/ib_lsu_ld.sv
 rtl/lsu/ib_lsu_wb.sv
 rtl/lsu/ib_lsu_resv.sv
 rtl/lsu/ib_lsu_seq.sv
+rtl/lsu/ib_lsu_dcseq.sv
 rtl/lsu/ib_store_buffer.sv
 rtl/lsu/ib_lsu.sv

@@ -2,6 +2,7 @@
 rtl/pkg/ib_isa_pkg.sv
 rtl/pkg/ib_pkg.sv
 -f rtl/common.f
+-f rtl/dcache.f
 -f rtl/tcm.f
 -f rtl/core.f
 rtl/top/ib_dev_bridge.sv

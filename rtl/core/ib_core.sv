@@ -22,63 +22,73 @@ module ib_core
     parameter type     dev_rsp_t  = ib_dev_rsp_t
 ) (
     // Clock and reset
-    input  logic                 clk_i,
-    input  logic                 rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
     // Static configuration
-    input  logic          [31:0] hart_id_i,
-    input  logic          [31:0] boot_addr_i,
-    input  logic                 fetch_enable_i,
+    input logic [31:0] hart_id_i,
+    input logic [31:0] boot_addr_i,
+    input logic fetch_enable_i,
     // Instruction fetch port (valid/gnt, in-order responses)
-    output logic                 imem_valid_o,
-    output imem_req_t            imem_req_o,
-    input  logic                 imem_gnt_i,
-    input  logic                 imem_rsp_valid_i,
-    input  mem_rsp_t             imem_rsp_i,
+    output logic imem_valid_o,
+    output imem_req_t imem_req_o,
+    input logic imem_gnt_i,
+    input logic imem_rsp_valid_i,
+    input mem_rsp_t imem_rsp_i,
     // Core data port into the ITCM (loads)
-    output logic                 itcm_valid_o,
-    output tcm_req_t             itcm_req_o,
-    input  logic                 itcm_gnt_i,
-    input  logic                 itcm_rsp_valid_i,
-    input  mem_rsp_t             itcm_rsp_i,
+    output logic itcm_valid_o,
+    output tcm_req_t itcm_req_o,
+    input logic itcm_gnt_i,
+    input logic itcm_rsp_valid_i,
+    input mem_rsp_t itcm_rsp_i,
     // Core data port into the DTCM (loads, AMO read and write)
-    output logic                 dtcm_valid_o,
-    output tcm_req_t             dtcm_req_o,
-    input  logic                 dtcm_gnt_i,
-    input  logic                 dtcm_rsp_valid_i,
-    input  mem_rsp_t             dtcm_rsp_i,
+    output logic dtcm_valid_o,
+    output tcm_req_t dtcm_req_o,
+    input logic dtcm_gnt_i,
+    input logic dtcm_rsp_valid_i,
+    input mem_rsp_t dtcm_rsp_i,
     // Core data port into the D-cache (cacheable loads)
-    output logic                 dc_valid_o,
-    output tcm_req_t             dc_req_o,
-    input  logic                 dc_gnt_i,
-    input  logic                 dc_rsp_valid_i,
-    input  mem_rsp_t             dc_rsp_i,
+    output logic dc_valid_o,
+    output tcm_req_t dc_req_o,
+    input logic dc_gnt_i,
+    input logic dc_rsp_valid_i,
+    input mem_rsp_t dc_rsp_i,
     // Store-buffer drain (writes, routed by address)
-    output logic                 drain_valid_o,
-    output tcm_req_t             drain_req_o,
-    input  logic                 drain_gnt_i,
+    output logic drain_valid_o,
+    output tcm_req_t drain_req_o,
+    input logic drain_gnt_i,
     // Device port (valid/ready request, response any cycle later)
-    output logic                 dev_valid_o,
-    output dev_req_t             dev_req_o,
-    input  logic                 dev_ready_i,
-    input  logic                 dev_rsp_valid_i,
-    input  dev_rsp_t             dev_rsp_i,
+    output logic dev_valid_o,
+    output dev_req_t dev_req_o,
+    input logic dev_ready_i,
+    input logic dev_rsp_valid_i,
+    input dev_rsp_t dev_rsp_i,
     // AXI slave write into a TCM (LR/SC reservation clear)
-    input  logic                 dma_wr_valid_i,
-    input  ib_dma_wr_t           dma_wr_i,
+    input logic dma_wr_valid_i,
+    input ib_dma_wr_t dma_wr_i,
     // Interrupts and machine timer
-    input  ib_irq_t              irq_i,
-    input  logic          [63:0] mtime_i,
+    input ib_irq_t irq_i,
+    input logic [63:0] mtime_i,
     // Retirement port (per slot, every cycle)
-    output ib_retire_t    [ 1:0] retire_o,
+    output ib_retire_t [1:0] retire_o,
     // Interrupt controller acknowledges (registered, one cycle per event)
-    output logic                 irq_ack_o,         // a maskable interrupt was taken
-    output logic          [ 6:0] irq_ack_id_o,      // its ext_id when external, else 0
-    output logic          [ 4:0] irq_ack_cause_o,   // its mip bit: IRQ_M_SOFT, _TIMER or _EXT
-    output logic                 nmi_ack_o,         // an NMI was taken
-    output logic                 mret_o,            // an MRET committed
+    output logic irq_ack_o,  // a maskable interrupt was taken
+    output logic [6:0] irq_ack_id_o,  // its ext_id when external, else 0
+    output logic [4:0] irq_ack_cause_o,  // its mip bit: IRQ_M_SOFT, _TIMER or _EXT
+    output logic nmi_ack_o,  // an NMI was taken
+    output logic mret_o,  // an MRET committed
     // Cache control (mcachectl, micinval, FENCE.I) and status
-    output ib_cache_ctl_t        cache_ctl_o,
-    input  ib_cache_sts_t        cache_sts_i
+    output ib_cache_ctl_t cache_ctl_o,
+    input ib_cache_sts_t cache_sts_i,
+    // D-cache sequenced port (AMO, SC, cache-block operations, FENCE.I clean), line evictions
+    // and the miss event
+    output logic dcs_valid_o,
+    output ib_dcache_pkg::dcs_req_t dcs_req_o,
+    input logic dcs_gnt_i,
+    input logic dcs_done_i,
+    input ib_dcache_pkg::dcs_rsp_t dcs_rsp_i,
+    input logic dc_evict_valid_i,
+    input logic [31:0] dc_evict_addr_i,
+    input logic dc_miss_i
 );
 
   // ---------------------------------------------------------------------------------------------
@@ -352,7 +362,14 @@ module ib_core
       .dev_rsp_valid_i (dev_rsp_valid_i),
       .dev_rsp_i       (dev_rsp_i),
       .perf_sb_full_o  (perf_sb_full),
-      .perf_dev_wait_o (perf_dev_wait)
+      .perf_dev_wait_o (perf_dev_wait),
+      .dcs_valid_o     (dcs_valid_o),
+      .dcs_req_o       (dcs_req_o),
+      .dcs_gnt_i       (dcs_gnt_i),
+      .dcs_done_i      (dcs_done_i),
+      .dcs_rsp_i       (dcs_rsp_i),
+      .dc_evict_valid_i(dc_evict_valid_i),
+      .dc_evict_addr_i (dc_evict_addr_i)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -508,7 +525,7 @@ module ib_core
     perf                 = '0;
     perf.cycle           = 1'b1;
     perf.icache_miss     = perf_icache_miss;
-    perf.dcache_miss     = 1'b0;  // the D-cache port carries no miss indication: reads zero
+    perf.dcache_miss     = dc_miss_i;
     perf.dual_issue      = perf_dual_issue;
     perf.issue_empty     = perf_issue_empty;
     perf.issue_stall     = perf_issue_stall;

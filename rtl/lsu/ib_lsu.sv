@@ -21,74 +21,83 @@ module ib_lsu
     parameter type     dev_req_t = ib_pkg::ib_dev_req_t,
     parameter type     dev_rsp_t = ib_pkg::ib_dev_rsp_t
 ) (
-    input  logic                 clk_i,
-    input  logic                 rst_ni,
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
     // EX stage: the memory uop of the pair and its forwarded operands
-    input  logic                 ex_valid_i,
+    input  logic                           ex_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the memory fields of the uop are used here.
-    input  ib_uop_t              ex_uop_i,
+    input  ib_uop_t                        ex_uop_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic          [31:0] ex_rs1_i,
-    input  logic          [31:0] ex_rs2_i,
-    input  logic                 ex_adv_i,
+    input  logic                    [31:0] ex_rs1_i,
+    input  logic                    [31:0] ex_rs2_i,
+    input  logic                           ex_adv_i,
     // ME stage
-    input  logic                 me_valid_i,
-    input  logic                 me_oldest_i,
-    output logic                 me_stall_o,
-    input  logic                 me_adv_i,
+    input  logic                           me_valid_i,
+    input  logic                           me_oldest_i,
+    output logic                           me_stall_o,
+    input  logic                           me_adv_i,
     // WB stage: commit, result and exception of the memory uop
-    input  logic                 wb_valid_i,
-    input  logic                 wb_commit_i,
-    output logic                 wb_exc_o,
-    output ib_exc_cause_e        wb_exc_cause_o,
-    output logic          [31:0] wb_exc_tval_o,
-    output logic          [31:0] wb_result_o,
-    output logic                 wb_noint_o,
+    input  logic                           wb_valid_i,
+    input  logic                           wb_commit_i,
+    output logic                           wb_exc_o,
+    output ib_exc_cause_e                  wb_exc_cause_o,
+    output logic                    [31:0] wb_exc_tval_o,
+    output logic                    [31:0] wb_result_o,
+    output logic                           wb_noint_o,
     // WB stage: retirement memory fields
-    output logic                 wb_mem_valid_o,
-    output logic                 wb_mem_we_o,
-    output logic          [31:0] wb_mem_addr_o,
-    output logic          [ 3:0] wb_mem_be_o,
-    output logic          [31:0] wb_mem_wdata_o,
-    output logic          [31:0] wb_mem_rdata_o,
+    output logic                           wb_mem_valid_o,
+    output logic                           wb_mem_we_o,
+    output logic                    [31:0] wb_mem_addr_o,
+    output logic                    [ 3:0] wb_mem_be_o,
+    output logic                    [31:0] wb_mem_wdata_o,
+    output logic                    [31:0] wb_mem_rdata_o,
     // Flush, reservation clears and store-buffer status
-    input  logic                 flush_i,
-    input  logic                 resv_clear_i,
-    input  logic                 dma_wr_valid_i,
-    input  ib_dma_wr_t           dma_wr_i,
-    output logic                 sb_empty_o,
+    input  logic                           flush_i,
+    input  logic                           resv_clear_i,
+    input  logic                           dma_wr_valid_i,
+    input  ib_dma_wr_t                     dma_wr_i,
+    output logic                           sb_empty_o,
     // ITCM data port (loads)
-    output logic                 itcm_valid_o,
-    output tcm_req_t             itcm_req_o,
-    input  logic                 itcm_gnt_i,
-    input  logic                 itcm_rsp_valid_i,
-    input  mem_rsp_t             itcm_rsp_i,
+    output logic                           itcm_valid_o,
+    output tcm_req_t                       itcm_req_o,
+    input  logic                           itcm_gnt_i,
+    input  logic                           itcm_rsp_valid_i,
+    input  mem_rsp_t                       itcm_rsp_i,
     // DTCM data port (loads, LR, AMO, SC)
-    output logic                 dtcm_valid_o,
-    output tcm_req_t             dtcm_req_o,
-    input  logic                 dtcm_gnt_i,
-    input  logic                 dtcm_rsp_valid_i,
-    input  mem_rsp_t             dtcm_rsp_i,
+    output logic                           dtcm_valid_o,
+    output tcm_req_t                       dtcm_req_o,
+    input  logic                           dtcm_gnt_i,
+    input  logic                           dtcm_rsp_valid_i,
+    input  mem_rsp_t                       dtcm_rsp_i,
     // D-cache data port (cacheable loads)
-    output logic                 dc_valid_o,
-    output tcm_req_t             dc_req_o,
-    input  logic                 dc_gnt_i,
-    input  logic                 dc_rsp_valid_i,
-    input  mem_rsp_t             dc_rsp_i,
+    output logic                           dc_valid_o,
+    output tcm_req_t                       dc_req_o,
+    input  logic                           dc_gnt_i,
+    input  logic                           dc_rsp_valid_i,
+    input  mem_rsp_t                       dc_rsp_i,
     // Store-buffer drain port
-    output logic                 drain_valid_o,
-    output tcm_req_t             drain_req_o,
-    input  logic                 drain_gnt_i,
+    output logic                           drain_valid_o,
+    output tcm_req_t                       drain_req_o,
+    input  logic                           drain_gnt_i,
     // Device port
-    output logic                 dev_valid_o,
-    output dev_req_t             dev_req_o,
-    input  logic                 dev_ready_i,
-    input  logic                 dev_rsp_valid_i,
-    input  dev_rsp_t             dev_rsp_i,
+    output logic                           dev_valid_o,
+    output dev_req_t                       dev_req_o,
+    input  logic                           dev_ready_i,
+    input  logic                           dev_rsp_valid_i,
+    input  dev_rsp_t                       dev_rsp_i,
     // Performance events
-    output logic                 perf_sb_full_o,
-    output logic                 perf_dev_wait_o
+    output logic                           perf_sb_full_o,
+    output logic                           perf_dev_wait_o,
+    // D-cache sequenced port (AMO, SC, cache-block operations, FENCE.I clean)
+    output logic                           dcs_valid_o,
+    output ib_dcache_pkg::dcs_req_t        dcs_req_o,
+    input  logic                           dcs_gnt_i,
+    input  logic                           dcs_done_i,
+    input  ib_dcache_pkg::dcs_rsp_t        dcs_rsp_i,
+    // A line left the D-cache (reservation clear)
+    input  logic                           dc_evict_valid_i,
+    input  logic                    [31:0] dc_evict_addr_i
 );
 
   // Elaboration checks of the memory map fields (TCM fields are checked in ib_lsu_agu).
@@ -287,13 +296,28 @@ module ib_lsu
   logic                 resv_me_dma_hit;
   logic                 resv_wb_dma_hit;
   logic                 resv_valid;
+  // D-cache sequences: AMO and SC on AXI memory, cache-block operations, the FENCE.I clean.
+  logic                 me_dc;
+  logic                 dq_done;
+  logic                 dq_busy;
+  logic [         31:0] dq_rdata;
+  logic [         31:0] dq_amo_new;
+  logic                 dq_err;
+  logic                 dq_sc_fail;
+  logic                 dq_performed;
+  logic                 dq_sc_clear;
+
+  assign me_dc = (((me_kind_q == LSK_AMO) || (me_kind_q == LSK_SC))
+                  && (me_region_q == REGION_AXIMEM))
+              || (me_kind_q == LSK_DCOP)
+              || ((me_kind_q == LSK_FENCE) && (me_op_q == MEM_FENCE_I));
 
   ib_lsu_seq #(
       .Cfg(Cfg)
   ) u_seq (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .live_i          (me_live),
+      .live_i          (me_live && !me_dc),
       .kind_i          (me_kind_q),
       .oldest_i        (me_oldest_i),
       .sb_empty_i      (sb_empty),
@@ -337,7 +361,7 @@ module ib_lsu
       .set_i         (resv_set),
       .set_ok_i      (resv_set_ok),
       .set_tag_i     (wb_resv_tag),
-      .sc_clear_i    (seq_sc_clear),
+      .sc_clear_i    (seq_sc_clear || dq_sc_clear),
       .trap_clear_i  (resv_clear_i),
       .dma_wr_valid_i(dma_wr_valid_i),
       .dma_tag_i     (dma_wr_i.addr[31-:ResvTagW]),
@@ -347,7 +371,40 @@ module ib_lsu
       .me_dma_hit_o  (resv_me_dma_hit),
       .wb_tag_i      (wb_resv_tag),
       .wb_dma_hit_o  (resv_wb_dma_hit),
-      .valid_o       (resv_valid)
+      .valid_o       (resv_valid),
+      .evict_valid_i (dc_evict_valid_i),
+      .evict_tag_i   (dc_evict_addr_i[31-:ResvTagW])
+  );
+
+  ib_lsu_dcseq #(
+      .Cfg(Cfg)
+  ) u_dcseq (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .live_i     (me_live),
+      .dc_i       (me_dc),
+      .op_i       (me_op_q),
+      .oldest_i   (me_oldest_i),
+      .sb_empty_i (sb_empty),
+      .flush_i    (flush_i),
+      .adv_i      (me_adv_i),
+      .addr_i     (me_addr_q),
+      .amo_op_i   (me_amo_op_q),
+      .src_i      (me_wdata_q),
+      .sc_ok_i    (resv_sc_ok),
+      .dcs_valid_o(dcs_valid_o),
+      .dcs_req_o  (dcs_req_o),
+      .dcs_gnt_i  (dcs_gnt_i),
+      .dcs_done_i (dcs_done_i),
+      .dcs_rsp_i  (dcs_rsp_i),
+      .done_o     (dq_done),
+      .busy_o     (dq_busy),
+      .rdata_o    (dq_rdata),
+      .amo_new_o  (dq_amo_new),
+      .err_o      (dq_err),
+      .sc_fail_o  (dq_sc_fail),
+      .performed_o(dq_performed),
+      .sc_clear_o (dq_sc_clear)
   );
 
   // DMA writes into the granule of the uop in ME (used by LR).
@@ -376,13 +433,14 @@ module ib_lsu
     unique case (me_kind_q)
       LSK_READ:                 me_done = ld_ok;
       LSK_STORE:                me_done = !sb_full;
-      LSK_DEV, LSK_AMO, LSK_SC: me_done = seq_done;
-      LSK_FENCE:                me_done = sb_empty;
+      LSK_DEV, LSK_AMO, LSK_SC: me_done = me_dc ? dq_done : seq_done;
+      LSK_FENCE:                me_done = sb_empty && (!me_dc || dq_done);
+      LSK_DCOP:                 me_done = dq_done;
       default:                  me_done = 1'b1;
     endcase
   end
 
-  assign me_stall_o = seq_busy || (me_live && !me_done);
+  assign me_stall_o = seq_busy || dq_busy || (me_live && !me_done);
 
   // ---------------------------------------------------------------------------------------------
   // Data ports
@@ -524,14 +582,14 @@ module ib_lsu
   always_comb begin
     unique case (me_kind_q)
       LSK_READ:         me_err = ld_err;
-      LSK_DEV, LSK_AMO: me_err = seq_err;
+      LSK_DEV, LSK_AMO: me_err = me_dc ? dq_err : seq_err;
       default:          me_err = 1'b0;
     endcase
     me_err_cause = ((me_kind_q == LSK_READ) || me_is_dev_load) ? EXC_LOAD_ACCESS : EXC_STORE_ACCESS;
   end
 
-  assign me_rdata     = (me_kind_q == LSK_READ) ? ld_word : seq_rdata;
-  assign me_wdata     = (me_kind_q == LSK_AMO) ? seq_amo_new : me_wdata_q;
+  assign me_rdata     = (me_kind_q == LSK_READ) ? ld_word : (me_dc ? dq_rdata : seq_rdata);
+  assign me_wdata     = (me_kind_q == LSK_AMO) ? (me_dc ? dq_amo_new : seq_amo_new) : me_wdata_q;
   assign me_exc_all   = me_exc_q || me_err;
   assign me_exc_cause = me_exc_q ? me_cause_q : me_err_cause;
   assign me_dma_hit   = me_dma_hit_q || resv_me_dma_hit;
@@ -552,8 +610,8 @@ module ib_lsu
       .wdata_i       (me_wdata),
       .exc_i         (me_exc_all),
       .cause_i       (me_exc_cause),
-      .sc_fail_i     (seq_sc_fail),
-      .performed_i   (seq_performed),
+      .sc_fail_i     (me_dc ? dq_sc_fail : seq_sc_fail),
+      .performed_i   (me_dc ? dq_performed : seq_performed),
       .sb_push_i     (sb_push),
       .dma_hit_i     (me_dma_hit),
       .flush_i       (flush_i),
@@ -583,6 +641,10 @@ module ib_lsu
   // ---------------------------------------------------------------------------------------------
   assign perf_sb_full_o  = me_live && (me_kind_q == LSK_STORE) && sb_full;
   assign perf_dev_wait_o = seq_dev_wait;
+
+  // An evicted line is named by its address; the offset in the line is zero.
+  logic unused_evict_offset;
+  assign unused_evict_offset = ^dc_evict_addr_i[ResvGranuleLog2-1:0];
 
   // ---------------------------------------------------------------------------------------------
   // Assertions

@@ -44,7 +44,7 @@ module ib_lsu_agu
   logic misaligned;
   logic is_dev_region;
   logic is_mem_region;
-  logic is_tcm_region;
+  logic is_atomic_region;
 
   assign addr_o        = rs1_i + imm_i;
   assign base_region_o = ib_region(Cfg, rs1_i);
@@ -61,7 +61,8 @@ module ib_lsu_agu
 
   assign is_mem_region = (region_o == REGION_ITCM) || (region_o == REGION_DTCM)
                       || (region_o == REGION_AXIMEM);
-  assign is_tcm_region = (region_o == REGION_ITCM) || (region_o == REGION_DTCM);
+  // LR, SC and AMOs: DTCM (locked bank) and cacheable AXI memory (in the D-cache).
+  assign is_atomic_region = (region_o == REGION_DTCM) || (region_o == REGION_AXIMEM);
   assign is_dev_region = (region_o == REGION_LOCAL) || (region_o == REGION_PERIPH)
                       || (region_o == REGION_AXIDEV);
 
@@ -88,9 +89,9 @@ module ib_lsu_agu
         if (misaligned) begin
           exc_o       = 1'b1;
           exc_cause_o = EXC_STORE_MISALIGNED;
-        end else if (is_tcm_region) begin
-          // Stores go through the store buffer only to the TCMs; a store to cacheable AXI
-          // memory takes the access fault below, as the drain has no target for it.
+        end else if (is_mem_region) begin
+          // Stores to the TCMs and to AXI memory go through the store buffer; the drain
+          // routes them to the TCMs or the D-cache.
           kind_o = LSK_STORE;
         end else if (is_dev_region) begin
           kind_o = LSK_DEV;
@@ -103,7 +104,7 @@ module ib_lsu_agu
         if (misaligned) begin
           exc_o       = 1'b1;
           exc_cause_o = EXC_LOAD_MISALIGNED;
-        end else if (region_o == REGION_DTCM) begin
+        end else if (is_atomic_region) begin
           kind_o = LSK_READ;
         end else begin
           exc_o       = 1'b1;
@@ -114,7 +115,7 @@ module ib_lsu_agu
         if (misaligned) begin
           exc_o       = 1'b1;
           exc_cause_o = EXC_STORE_MISALIGNED;
-        end else if (region_o == REGION_DTCM) begin
+        end else if (is_atomic_region) begin
           kind_o = (op_i == MEM_SC) ? LSK_SC : LSK_AMO;
         end else begin
           exc_o       = 1'b1;
@@ -123,10 +124,13 @@ module ib_lsu_agu
       end
       MEM_FENCE, MEM_FENCE_I: kind_o = LSK_FENCE;
       MEM_CBO_CLEAN, MEM_CBO_FLUSH, MEM_CBO_INVAL: begin
-        // A no-operation on every mapped region (no region holds cached data).
+        // A D-cache operation on AXI memory; a no-operation on every other mapped region (no
+        // other region holds cached data).
         if (region_o == REGION_NONE) begin
           exc_o       = 1'b1;
           exc_cause_o = EXC_STORE_ACCESS;
+        end else if (region_o == REGION_AXIMEM) begin
+          kind_o = LSK_DCOP;
         end
       end
       default:                kind_o = LSK_NONE;
@@ -154,9 +158,9 @@ module ib_lsu_agu
       assert (!exc_o || (exc_cause_o inside {EXC_LOAD_MISALIGNED, EXC_LOAD_ACCESS,
                                              EXC_STORE_MISALIGNED, EXC_STORE_ACCESS}))
       else $error("ib_lsu_agu: exception cause %0d", exc_cause_o);
-      a_atomic_dtcm :
-      assert (!(kind_o inside {LSK_AMO, LSK_SC}) || (region_o == REGION_DTCM && size_o == SIZE_W))
-      else $error("ib_lsu_agu: AMO or SC outside DTCM or not a word");
+      a_atomic_region :
+      assert (!(kind_o inside {LSK_AMO, LSK_SC}) || (is_atomic_region && size_o == SIZE_W))
+      else $error("ib_lsu_agu: AMO or SC outside DTCM and AXI memory or not a word");
       a_action_mapped :
       assert (!access || (region_o != REGION_NONE))
       else $error("ib_lsu_agu: access to an unmapped address");

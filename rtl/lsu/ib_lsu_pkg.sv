@@ -13,9 +13,10 @@ package ib_lsu_pkg;
     LSK_READ  = 3'd1,  // load or LR from ITCM, DTCM or cacheable AXI memory
     LSK_STORE = 3'd2,  // store through the store buffer
     LSK_DEV   = 3'd3,  // load or store to a device region (oldest, non-posted)
-    LSK_AMO   = 3'd4,  // atomic read-modify-write on DTCM
-    LSK_SC    = 3'd5,  // store-conditional on DTCM
-    LSK_FENCE = 3'd6   // FENCE, FENCE.I: wait until the store buffer is empty
+    LSK_AMO   = 3'd4,  // atomic read-modify-write on DTCM or in the D-cache
+    LSK_SC    = 3'd5,  // store-conditional on DTCM or in the D-cache
+    LSK_FENCE = 3'd6,  // FENCE, FENCE.I: wait until the store buffer is empty
+    LSK_DCOP  = 3'd7   // cache-block operation on AXI memory (D-cache sequenced port)
   } ib_lsu_kind_e;
 
   // LR/SC reservation granule: 32 bytes.

@@ -33,7 +33,10 @@ module ib_lsu_resv
     input  logic [ResvTagW-1:0] wb_tag_i,
     output logic                wb_dma_hit_o,
     // Status
-    output logic                valid_o
+    output logic                valid_o,
+    // A line left the D-cache (eviction, maintenance): clears a reservation on its granule
+    input  logic                evict_valid_i,
+    input  logic [ResvTagW-1:0] evict_tag_i
 );
 
   // The reservation has no configurable field: Cfg is taken for the uniform unit interface.
@@ -46,12 +49,16 @@ module ib_lsu_resv
   logic [ResvTagW-1:0] tag_q;
   logic                dma_hit_resv;
 
-  assign dma_hit_resv = dma_wr_valid_i && (dma_tag_i == tag_q);
-  assign me_dma_hit_o = dma_wr_valid_i && (dma_tag_i == me_tag_i);
-  assign wb_dma_hit_o = dma_wr_valid_i && (dma_tag_i == wb_tag_i);
+  // A D-cache eviction of the granule counts as a DMA write into it (the line is the granule).
+  assign dma_hit_resv = (dma_wr_valid_i && (dma_tag_i == tag_q))
+                     || (evict_valid_i && (evict_tag_i == tag_q));
+  assign me_dma_hit_o = (dma_wr_valid_i && (dma_tag_i == me_tag_i))
+                     || (evict_valid_i && (evict_tag_i == me_tag_i));
+  assign wb_dma_hit_o = (dma_wr_valid_i && (dma_tag_i == wb_tag_i))
+                     || (evict_valid_i && (evict_tag_i == wb_tag_i));
 
-  assign sc_ok_o      = valid_q && (sc_tag_i == tag_q) && !dma_hit_resv;
-  assign valid_o      = valid_q;
+  assign sc_ok_o = valid_q && (sc_tag_i == tag_q) && !dma_hit_resv;
+  assign valid_o = valid_q;
 
   // A clear in the same cycle as a set wins; a DMA write into the granule clears it.
   always_comb begin

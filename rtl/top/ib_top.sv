@@ -188,48 +188,62 @@ module ib_top
   // ---------------------------------------------------------------------------------------------
   // Core
   // ---------------------------------------------------------------------------------------------
-  logic                imem_valid;
-  ib_imem_req_t        imem_req;
-  logic                imem_gnt;
-  logic                imem_rsp_valid;
-  ib_mem_rsp_t         imem_rsp;
-  logic                itcm_d_valid;
-  ib_tcm_req_t         itcm_d_req;
-  logic                itcm_d_gnt;
-  logic                itcm_d_rsp_valid;
-  ib_mem_rsp_t         itcm_d_rsp;
-  logic                dtcm_d_valid;
-  ib_tcm_req_t         dtcm_d_req;
-  logic                dtcm_d_gnt;
-  logic                dtcm_d_rsp_valid;
-  ib_mem_rsp_t         dtcm_d_rsp;
-  logic                dc_valid;
-  ib_tcm_req_t         dc_req;
-  logic                dc_rsp_valid;
-  ib_mem_rsp_t         dc_rsp;
-  logic                drain_valid;
-  ib_tcm_req_t         drain_req;
-  logic                drain_gnt;
-  logic                dev_valid;
-  ib_dev_req_t         dev_req;
-  logic                dev_ready;
-  logic                dev_rsp_valid;
-  ib_dev_rsp_t         dev_rsp;
-  logic                dma_wr_valid;
-  ib_dma_wr_t          dma_wr;
-  ib_irq_t             core_irq;
-  ib_retire_t    [1:0] retire;
+  logic                           imem_valid;
+  ib_imem_req_t                   imem_req;
+  logic                           imem_gnt;
+  logic                           imem_rsp_valid;
+  ib_mem_rsp_t                    imem_rsp;
+  logic                           itcm_d_valid;
+  ib_tcm_req_t                    itcm_d_req;
+  logic                           itcm_d_gnt;
+  logic                           itcm_d_rsp_valid;
+  ib_mem_rsp_t                    itcm_d_rsp;
+  logic                           dtcm_d_valid;
+  ib_tcm_req_t                    dtcm_d_req;
+  logic                           dtcm_d_gnt;
+  logic                           dtcm_d_rsp_valid;
+  ib_mem_rsp_t                    dtcm_d_rsp;
+  logic                           dc_valid;
+  ib_tcm_req_t                    dc_req;
+  logic                           dc_rsp_valid;
+  ib_mem_rsp_t                    dc_rsp;
+  logic                           drain_valid;
+  ib_tcm_req_t                    drain_req;
+  logic                           drain_gnt;
+  logic                           dev_valid;
+  ib_dev_req_t                    dev_req;
+  logic                           dev_ready;
+  logic                           dev_rsp_valid;
+  ib_dev_rsp_t                    dev_rsp;
+  logic                           dma_wr_valid;
+  ib_dma_wr_t                     dma_wr;
+  ib_irq_t                        core_irq;
+  ib_retire_t              [ 1:0] retire;
   // Interrupt acknowledge and MRET, for the interrupt controller (not built: unused)
-  logic                irq_ack;
-  logic          [6:0] irq_ack_id;
-  logic          [4:0] irq_ack_cause;
-  logic                nmi_ack;
-  logic                core_mret;
-  // Cache control from the CSRs (caches not built: never busy)
-  ib_cache_ctl_t       cache_ctl;
-  ib_cache_sts_t       cache_sts;
+  logic                           irq_ack;
+  logic                    [ 6:0] irq_ack_id;
+  logic                    [ 4:0] irq_ack_cause;
+  logic                           nmi_ack;
+  logic                           core_mret;
+  // Cache control from the CSRs and the caches' status
+  ib_cache_ctl_t                  cache_ctl;
+  ib_cache_sts_t                  cache_sts;
+  logic                           dc_busy;
+  // D-cache: read grant, sequenced port, line evictions, miss event
+  logic                           dc_gnt;
+  logic                           dcs_valid;
+  ib_dcache_pkg::dcs_req_t        dcs_req;
+  logic                           dcs_gnt;
+  logic                           dcs_done;
+  ib_dcache_pkg::dcs_rsp_t        dcs_rsp;
+  logic                           dc_evict_valid;
+  logic                    [31:0] dc_evict_addr;
+  logic                           dc_miss;
 
-  assign cache_sts = '0;
+  always_comb begin
+    cache_sts         = '0;
+    cache_sts.dc_busy = dc_busy;
+  end
 
   ib_core #(
       .Cfg(Cfg)
@@ -256,7 +270,7 @@ module ib_top
       .dtcm_rsp_i      (dtcm_d_rsp),
       .dc_valid_o      (dc_valid),
       .dc_req_o        (dc_req),
-      .dc_gnt_i        (1'b1),
+      .dc_gnt_i        (dc_gnt),
       .dc_rsp_valid_i  (dc_rsp_valid),
       .dc_rsp_i        (dc_rsp),
       .drain_valid_o   (drain_valid),
@@ -278,7 +292,15 @@ module ib_top
       .nmi_ack_o       (nmi_ack),
       .mret_o          (core_mret),
       .cache_ctl_o     (cache_ctl),
-      .cache_sts_i     (cache_sts)
+      .cache_sts_i     (cache_sts),
+      .dcs_valid_o     (dcs_valid),
+      .dcs_req_o       (dcs_req),
+      .dcs_gnt_i       (dcs_gnt),
+      .dcs_done_i      (dcs_done),
+      .dcs_rsp_i       (dcs_rsp),
+      .dc_evict_valid_i(dc_evict_valid),
+      .dc_evict_addr_i (dc_evict_addr),
+      .dc_miss_i       (dc_miss)
   );
 
   // Interrupt controller and machine timer are not built: no maskable interrupt is raised.
@@ -333,32 +355,18 @@ module ib_top
     end
   end
 
-  // Cacheable data reads need the D-cache (not built): answered with a bus error.
-  logic dc_err_q;
-
-  always_ff @(posedge clk_i or negedge rst_core_n) begin
-    if (!rst_core_n) begin
-      dc_err_q <= 1'b0;
-    end else begin
-      dc_err_q <= dc_valid;
-    end
-  end
-
-  always_comb begin
-    dc_rsp_valid = dc_err_q;
-    dc_rsp       = '0;
-    dc_rsp.err   = 1'b1;
-  end
-
-  // The drain goes to the ITCM or the DTCM: the LSU faults stores to every other region, as
-  // there is no D-cache (asserted below). Any other address is granted so nothing can hang.
+  // The drain goes to the ITCM, the DTCM or the D-cache (AXI memory): the LSU enters stores to
+  // no other region into the store buffer (asserted below).
   logic drain_itcm;
   logic drain_dtcm;
+  logic drain_dc;
   logic itcm_drain_gnt;
   logic dtcm_drain_gnt;
+  logic dc_drain_gnt;
 
   assign drain_itcm = ib_in_tcm(drain_req.addr, Cfg.ItcmBase, Cfg.ItcmBytes);
   assign drain_dtcm = ib_in_tcm(drain_req.addr, Cfg.DtcmBase, Cfg.DtcmBytes);
+  assign drain_dc   = ib_in_pow2(drain_req.addr, Cfg.AxiMemBase, IbAxiMemSizeLog2);
 
   always_comb begin
     if (drain_itcm) begin
@@ -366,7 +374,7 @@ module ib_top
     end else if (drain_dtcm) begin
       drain_gnt = dtcm_drain_gnt;
     end else begin
-      drain_gnt = 1'b1;
+      drain_gnt = dc_drain_gnt;
     end
   end
 
@@ -640,24 +648,109 @@ module ib_top
     lpage_rsp     = '0;
   end
 
-  // AXI device path (D-side uncached path, not built): every access answers an error one cycle
-  // after acceptance.
-  logic axidev_err_q;
+  // ---------------------------------------------------------------------------------------------
+  // D-cache, uncached and AXI device paths, AXI4 data master
+  // ---------------------------------------------------------------------------------------------
+  axi_ax_t       d_aw;
+  axi_w_t        d_w;
+  axi_b_t        d_b;
+  axi_ax_t       d_ar;
+  axi_r_t        d_r;
+  // Error events of the D-cache and the data master, for the fault collector (not built).
+  logic          dc_err_valid;
+  ib_err_event_t dc_err;
+  logic          dc_err_lost;
+  logic          axi_d_err_valid;
+  ib_err_event_t axi_d_err;
+  logic          axi_d_err_lost;
 
-  always_ff @(posedge clk_i or negedge rst_core_n) begin
-    if (!rst_core_n) begin
-      axidev_err_q <= 1'b0;
-    end else begin
-      axidev_err_q <= axidev_valid;
-    end
-  end
-
-  assign axidev_ready     = 1'b1;
-  assign axidev_rsp_valid = axidev_err_q;
   always_comb begin
-    axidev_rsp     = '0;
-    axidev_rsp.err = 1'b1;
+    d_b.id   = m_axi_d_bid_i;
+    d_b.resp = m_axi_d_bresp_i;
+    d_r.id   = m_axi_d_rid_i;
+    d_r.data = m_axi_d_rdata_i;
+    d_r.resp = m_axi_d_rresp_i;
+    d_r.last = m_axi_d_rlast_i;
   end
+
+  ib_dcache #(
+      .Cfg      (Cfg),
+      .aw_chan_t(axi_ax_t),
+      .w_chan_t (axi_w_t),
+      .b_chan_t (axi_b_t),
+      .ar_chan_t(axi_ax_t),
+      .r_chan_t (axi_r_t)
+  ) u_dcache (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_core_n),
+      .cache_ctl_i    (cache_ctl),
+      .dc_busy_o      (dc_busy),
+      .rd_valid_i     (dc_valid),
+      .rd_req_i       (dc_req),
+      .rd_gnt_o       (dc_gnt),
+      .rd_rsp_valid_o (dc_rsp_valid),
+      .rd_rsp_o       (dc_rsp),
+      .st_valid_i     (drain_valid && drain_dc),
+      .st_req_i       (drain_req),
+      .st_gnt_o       (dc_drain_gnt),
+      .dcs_valid_i    (dcs_valid),
+      .dcs_req_i      (dcs_req),
+      .dcs_gnt_o      (dcs_gnt),
+      .dcs_done_o     (dcs_done),
+      .dcs_rsp_o      (dcs_rsp),
+      .evict_valid_o  (dc_evict_valid),
+      .evict_addr_o   (dc_evict_addr),
+      .dev_valid_i    (axidev_valid),
+      .dev_req_i      (axidev_req),
+      .dev_ready_o    (axidev_ready),
+      .dev_rsp_valid_o(axidev_rsp_valid),
+      .dev_rsp_o      (axidev_rsp),
+      .aw_valid_o     (m_axi_d_awvalid_o),
+      .aw_o           (d_aw),
+      .aw_ready_i     (m_axi_d_awready_i),
+      .w_valid_o      (m_axi_d_wvalid_o),
+      .w_o            (d_w),
+      .w_ready_i      (m_axi_d_wready_i),
+      .b_valid_i      (m_axi_d_bvalid_i),
+      .b_i            (d_b),
+      .b_ready_o      (m_axi_d_bready_o),
+      .ar_valid_o     (m_axi_d_arvalid_o),
+      .ar_o           (d_ar),
+      .ar_ready_i     (m_axi_d_arready_i),
+      .r_valid_i      (m_axi_d_rvalid_i),
+      .r_i            (d_r),
+      .r_ready_o      (m_axi_d_rready_o),
+      .timeout_limit_i(Cfg.AxiTimeoutReset),
+      .err_valid_o    (dc_err_valid),
+      .err_o          (dc_err),
+      .err_lost_o     (dc_err_lost),
+      .axi_err_valid_o(axi_d_err_valid),
+      .axi_err_o      (axi_d_err),
+      .axi_err_lost_o (axi_d_err_lost),
+      .perf_miss_o    (dc_miss)
+  );
+
+  assign m_axi_d_awid_o    = d_aw.id;
+  assign m_axi_d_awaddr_o  = d_aw.addr;
+  assign m_axi_d_awlen_o   = d_aw.len;
+  assign m_axi_d_awsize_o  = d_aw.size;
+  assign m_axi_d_awburst_o = d_aw.burst;
+  assign m_axi_d_awlock_o  = d_aw.lock;
+  assign m_axi_d_awcache_o = d_aw.cache;
+  assign m_axi_d_awprot_o  = d_aw.prot;
+  assign m_axi_d_awqos_o   = d_aw.qos;
+  assign m_axi_d_wdata_o   = d_w.data;
+  assign m_axi_d_wstrb_o   = d_w.strb;
+  assign m_axi_d_wlast_o   = d_w.last;
+  assign m_axi_d_arid_o    = d_ar.id;
+  assign m_axi_d_araddr_o  = d_ar.addr;
+  assign m_axi_d_arlen_o   = d_ar.len;
+  assign m_axi_d_arsize_o  = d_ar.size;
+  assign m_axi_d_arburst_o = d_ar.burst;
+  assign m_axi_d_arlock_o  = d_ar.lock;
+  assign m_axi_d_arcache_o = d_ar.cache;
+  assign m_axi_d_arprot_o  = d_ar.prot;
+  assign m_axi_d_arqos_o   = d_ar.qos;
 
   // ---------------------------------------------------------------------------------------------
   // Units not built yet: idle outputs
@@ -674,33 +767,6 @@ module ib_top
   assign m_axi_i_arqos_o   = '0;
   assign m_axi_i_arvalid_o = 1'b0;
   assign m_axi_i_rready_o  = 1'b1;
-  // AXI4 data master (D-cache, uncached and device paths): no request; B and R accepted.
-  assign m_axi_d_awid_o    = '0;
-  assign m_axi_d_awaddr_o  = '0;
-  assign m_axi_d_awlen_o   = '0;
-  assign m_axi_d_awsize_o  = '0;
-  assign m_axi_d_awburst_o = AXI_BURST_INCR;
-  assign m_axi_d_awlock_o  = 1'b0;
-  assign m_axi_d_awcache_o = '0;
-  assign m_axi_d_awprot_o  = '0;
-  assign m_axi_d_awqos_o   = '0;
-  assign m_axi_d_awvalid_o = 1'b0;
-  assign m_axi_d_wdata_o   = '0;
-  assign m_axi_d_wstrb_o   = '0;
-  assign m_axi_d_wlast_o   = 1'b0;
-  assign m_axi_d_wvalid_o  = 1'b0;
-  assign m_axi_d_bready_o  = 1'b1;
-  assign m_axi_d_arid_o    = '0;
-  assign m_axi_d_araddr_o  = '0;
-  assign m_axi_d_arlen_o   = '0;
-  assign m_axi_d_arsize_o  = '0;
-  assign m_axi_d_arburst_o = AXI_BURST_INCR;
-  assign m_axi_d_arlock_o  = 1'b0;
-  assign m_axi_d_arcache_o = '0;
-  assign m_axi_d_arprot_o  = '0;
-  assign m_axi_d_arqos_o   = '0;
-  assign m_axi_d_arvalid_o = 1'b0;
-  assign m_axi_d_rready_o  = 1'b1;
   // APB4 debug port (debug unit): every access completes at once with PSLVERR.
   assign dbg_pready_o      = 1'b1;
   assign dbg_prdata_o      = '0;
@@ -713,15 +779,13 @@ module ib_top
   // Inputs of units not built yet.
   logic unused_inputs;
   assign unused_inputs = ^{irq_i, m_axi_i_arready_i, m_axi_i_rid_i, m_axi_i_rdata_i,
-                           m_axi_i_rresp_i, m_axi_i_rlast_i, m_axi_i_rvalid_i,
-                           m_axi_d_awready_i, m_axi_d_wready_i, m_axi_d_bid_i, m_axi_d_bresp_i,
-                           m_axi_d_bvalid_i, m_axi_d_arready_i, m_axi_d_rid_i, m_axi_d_rdata_i,
-                           m_axi_d_rresp_i, m_axi_d_rlast_i, m_axi_d_rvalid_i, dbg_pclk_i,
+                           m_axi_i_rresp_i, m_axi_i_rlast_i, m_axi_i_rvalid_i, dbg_pclk_i,
                            dbg_presetn_i, dbg_psel_i, dbg_penable_i, dbg_paddr_i, dbg_pwrite_i,
                            dbg_pwdata_i, dbg_pstrb_i, dbg_pprot_i, wdt_clk_i, wdt_rst_ni,
                            periph_timeout, itcm_err_valid, itcm_err, itcm_err_lost,
-                           dtcm_err_valid, dtcm_err, dtcm_err_lost, dc_req, retire, lpage_valid,
-                           lpage_req, axidev_req, irq_ack,
+                           dtcm_err_valid, dtcm_err, dtcm_err_lost, retire, lpage_valid,
+                           lpage_req, irq_ack, dc_err_valid, dc_err, dc_err_lost,
+                           axi_d_err_valid, axi_d_err, axi_d_err_lost,
                            irq_ack_id, irq_ack_cause, nmi_ack, core_mret, cache_ctl};
 
   // Fetch request as a TCM read of the 64-bit block.
@@ -740,10 +804,10 @@ module ib_top
   // The fetch error responder and the ITCM both answer one cycle after the grant.
   a_fetch_rsp_one_source :
   assert property (@(posedge clk_i) disable iff (!rst_core_n) !(itcm_f_rsp_valid && fetch_err_q));
-  // Only stores to the TCMs enter the store buffer.
-  a_drain_tcm :
+  // Only stores to the TCMs and to AXI memory enter the store buffer.
+  a_drain_target :
   assert property (@(posedge clk_i) disable iff (!rst_core_n)
-    drain_valid |-> (drain_itcm || drain_dtcm));
+    drain_valid |-> (drain_itcm || drain_dtcm || drain_dc));
 `endif
 
 endmodule : ib_top

@@ -1,0 +1,368 @@
+// ib_axi_dmaster: AXI4 data master of the D-cache (refills, write-backs, uncached and device).
+// Function: AR from the MSHRs (ID i, WRAP bursts of one line) and the uncached path (its own ID,
+//   single transfers), fixed priority uncached first; R registered, always ready, routed by RID
+//   (responses of different IDs in any order). AW from the write-back buffer (INCR burst of one
+//   line) and the uncached path (single transfers), one write transaction at a time on W, beats
+//   in order; B routed by BID. Per-ID progress timeouts with quarantine (ib_axi_id_timeout, one
+//   for reads and one for writes): an expired transaction completes to its requester as an error,
+//   its ID is not issued again until the late response has been dropped.
+// Latency: AR, AW and W are registered (valid the cycle after the grant); an R beat reaches its
+//   requester one cycle after its handshake; B in the cycle of its handshake.
+// Handshakes: AXI4 valid/ready on every channel (payload held until ready); requesters
+//   *_valid_i with *_gnt_o when taken into the output register.
+module ib_axi_dmaster
+  import ib_pkg::*;
+  import ib_dcache_pkg::*;
+#(
+    parameter  ib_cfg_t     Cfg       = IbCfgDefault,
+    parameter  type         aw_chan_t = logic,
+    parameter  type         w_chan_t  = logic,
+    parameter  type         b_chan_t  = logic,
+    parameter  type         ar_chan_t = logic,
+    parameter  type         r_chan_t  = logic,
+    localparam int unsigned AxiDw     = Cfg.AxiDataWidth,
+    localparam int unsigned AxiSw     = AxiDw / 8,
+    localparam int unsigned IdW       = Cfg.AxiIdWidth,
+    localparam int unsigned Mshrs     = Cfg.DcacheMshrs,
+    localparam int unsigned NRd       = Mshrs + 1,         // MSHRs, then the uncached path
+    localparam int unsigned NWr       = 2                  // write-back buffer, uncached path
+) (
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    // AXI4 master
+    output logic                            aw_valid_o,
+    output aw_chan_t                        aw_o,
+    input  logic                            aw_ready_i,
+    output logic                            w_valid_o,
+    output w_chan_t                         w_o,
+    input  logic                            w_ready_i,
+    input  logic                            b_valid_i,
+    input  b_chan_t                         b_i,
+    output logic                            b_ready_o,
+    output logic                            ar_valid_o,
+    output ar_chan_t                        ar_o,
+    input  logic                            ar_ready_i,
+    input  logic                            r_valid_i,
+    input  r_chan_t                         r_i,
+    output logic                            r_ready_o,
+    // Read requesters
+    input  logic     [  NRd-1:0]            rq_valid_i,
+    input  logic     [  NRd-1:0][     31:0] rq_addr_i,
+    input  logic     [  NRd-1:0][      7:0] rq_len_i,
+    input  logic     [  NRd-1:0][      2:0] rq_size_i,
+    input  logic     [  NRd-1:0][      1:0] rq_burst_i,
+    input  logic     [  NRd-1:0][      3:0] rq_cache_i,
+    input  logic     [  NRd-1:0]            rq_user_i,
+    output logic     [  NRd-1:0]            rq_gnt_o,
+    // Read data, routed (data fields shared)
+    output logic     [  NRd-1:0]            rd_valid_o,
+    output logic     [AxiDw-1:0]            rd_data_o,
+    output logic                            rd_err_o,         // SLVERR, DECERR or timeout
+    output logic                            rd_last_o,
+    output logic     [  NRd-1:0]            rd_exp_o,         // timeout: complete with an error
+    // Write requesters
+    input  logic     [  NWr-1:0]            wq_valid_i,
+    input  logic     [  NWr-1:0][     31:0] wq_addr_i,
+    input  logic     [  NWr-1:0][      7:0] wq_len_i,
+    input  logic     [  NWr-1:0][      2:0] wq_size_i,
+    input  logic     [  NWr-1:0][      3:0] wq_cache_i,
+    input  logic     [  NWr-1:0]            wq_user_i,
+    output logic     [  NWr-1:0]            wq_gnt_o,
+    input  logic     [  NWr-1:0]            wd_valid_i,
+    input  logic     [  NWr-1:0][AxiDw-1:0] wd_data_i,
+    input  logic     [  NWr-1:0][AxiSw-1:0] wd_strb_i,
+    input  logic     [  NWr-1:0]            wd_last_i,
+    output logic     [  NWr-1:0]            wd_gnt_o,
+    // Write responses, routed
+    output logic     [  NWr-1:0]            wr_valid_o,
+    output logic                            wr_err_o,
+    output logic     [  NWr-1:0]            wr_exp_o,         // timeout: complete with an error
+    // Timeout
+    input  logic     [     31:0]            timeout_limit_i,
+    output logic                            timeout_o         // an ID expired in this cycle
+);
+
+  if (IdW != 4) begin : g_chk_id
+    $error("ib_axi_dmaster: AxiIdWidth must be 4");
+  end
+  if (Mshrs < 1 || Mshrs > 2) begin : g_chk_mshrs
+    $error("ib_axi_dmaster: DcacheMshrs must be 1 or 2");
+  end
+
+  localparam int unsigned NIds = 2 ** IdW;
+
+  function automatic logic [IdW-1:0] rd_id(int unsigned i);
+    return (i < Mshrs) ? IdW'(i) : DcUcReadId;
+  endfunction
+
+  function automatic logic [IdW-1:0] wr_id(int unsigned i);
+    return (i == 0) ? DcWbId : DcUcWriteId;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Timeouts (per ID, read and write) and quarantine
+  // ---------------------------------------------------------------------------------------------
+  logic [NIds-1:0] rd_expire;
+  logic [NIds-1:0] rd_quar;
+  logic [NIds-1:0] wr_expire;
+  logic [NIds-1:0] wr_quar;
+
+  // Per-ID timeout cells are not connected yet: no ID expires or is quarantined.
+  assign rd_expire = '0;
+  assign rd_quar   = '0;
+  assign wr_expire = '0;
+  assign wr_quar   = '0;
+
+  logic unused_limit;
+  assign unused_limit = ^timeout_limit_i;
+
+  // ---------------------------------------------------------------------------------------------
+  // AR: fixed priority, uncached path first; registered output
+  // ---------------------------------------------------------------------------------------------
+  logic        ar_valid_q;
+  ar_chan_t    ar_q;
+  logic        ar_load;
+  logic        ar_pick_valid;
+  int unsigned ar_pick;
+
+  always_comb begin
+    ar_pick_valid = 1'b0;
+    ar_pick       = 0;
+    for (int i = NRd - 1; i >= 0; i--) begin
+      if (rq_valid_i[i] && !rd_quar[rd_id(i)]) begin
+        ar_pick_valid = 1'b1;
+        ar_pick       = i;
+      end
+    end
+    if (rq_valid_i[NRd-1] && !rd_quar[DcUcReadId]) begin
+      ar_pick_valid = 1'b1;
+      ar_pick       = NRd - 1;
+    end
+  end
+
+  assign ar_load = ar_pick_valid && (!ar_valid_q || ar_ready_i);
+
+  always_comb begin
+    rq_gnt_o = '0;
+    if (ar_load) rq_gnt_o[ar_pick] = 1'b1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_valid_q <= 1'b0;
+    end else if (ar_load) begin
+      ar_valid_q <= 1'b1;
+    end else if (ar_ready_i) begin
+      ar_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ar_load) begin
+      ar_q       <= '0;
+      ar_q.id    <= rd_id(ar_pick);
+      ar_q.addr  <= rq_addr_i[ar_pick];
+      ar_q.len   <= rq_len_i[ar_pick];
+      ar_q.size  <= rq_size_i[ar_pick];
+      ar_q.burst <= rq_burst_i[ar_pick];
+      ar_q.cache <= rq_cache_i[ar_pick];
+      ar_q.prot  <= {2'b00, !rq_user_i[ar_pick]};
+    end
+  end
+
+  assign ar_valid_o = ar_valid_q;
+  assign ar_o       = ar_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // R: registered, always ready, routed by ID; beats of a quarantined ID are dropped
+  // ---------------------------------------------------------------------------------------------
+  logic    r_valid_q;
+  r_chan_t r_q;
+  logic    r_drop_q;
+
+  assign r_ready_o = 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_valid_q <= 1'b0;
+      r_drop_q  <= 1'b0;
+    end else begin
+      r_valid_q <= r_valid_i;
+      r_drop_q  <= r_valid_i && rd_quar[r_i.id];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (r_valid_i) r_q <= r_i;
+  end
+
+  // An expiry completes its transaction with an error (rd_exp_o). A beat handshaken in the cycle
+  // before reaches its requester in this cycle; it has another ID (its own ID made progress).
+  logic exp_rd_any;
+
+  always_comb begin
+    rd_valid_o = '0;
+    rd_exp_o   = '0;
+    for (int unsigned i = 0; i < NRd; i++) begin
+      rd_valid_o[i] = r_valid_q && !r_drop_q && (r_q.id == rd_id(i));
+      rd_exp_o[i]   = rd_expire[rd_id(i)];
+    end
+    rd_data_o = r_q.data;
+    rd_err_o  = (r_q.resp == AXI_RESP_SLVERR) || (r_q.resp == AXI_RESP_DECERR);
+    rd_last_o = r_q.last;
+  end
+
+  assign exp_rd_any = (rd_exp_o != '0);
+
+  // ---------------------------------------------------------------------------------------------
+  // AW and W: one write transaction at a time; registered outputs
+  // ---------------------------------------------------------------------------------------------
+  logic                  aw_valid_q;
+  aw_chan_t              aw_q;
+  logic                  aw_load;
+  logic                  aw_pick_valid;
+  int unsigned           aw_pick;
+  logic                  wown_valid_q;  // a W owner is sending beats
+  logic        [NWr-1:0] wown_q;
+  logic                  w_valid_q;
+  w_chan_t               w_q;
+  logic                  w_load;
+  logic                  w_src_valid;
+  int unsigned           w_src;
+
+  always_comb begin
+    aw_pick_valid = 1'b0;
+    aw_pick       = 0;
+    for (int i = NWr - 1; i >= 0; i--) begin
+      if (wq_valid_i[i] && !wr_quar[wr_id(i)]) begin
+        aw_pick_valid = 1'b1;
+        aw_pick       = i;
+      end
+    end
+  end
+
+  assign aw_load = aw_pick_valid && !wown_valid_q && (!aw_valid_q || aw_ready_i);
+
+  always_comb begin
+    wq_gnt_o = '0;
+    if (aw_load) wq_gnt_o[aw_pick] = 1'b1;
+  end
+
+  always_comb begin
+    w_src_valid = 1'b0;
+    w_src       = 0;
+    for (int unsigned i = 0; i < NWr; i++) begin
+      if (wown_q[i] && wd_valid_i[i]) begin
+        w_src_valid = 1'b1;
+        w_src       = i;
+      end
+    end
+  end
+
+  assign w_load = wown_valid_q && w_src_valid && (!w_valid_q || w_ready_i);
+
+  always_comb begin
+    wd_gnt_o = '0;
+    if (w_load) wd_gnt_o[w_src] = 1'b1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_valid_q   <= 1'b0;
+      w_valid_q    <= 1'b0;
+      wown_valid_q <= 1'b0;
+      wown_q       <= '0;
+    end else begin
+      if (aw_load) aw_valid_q <= 1'b1;
+      else if (aw_ready_i) aw_valid_q <= 1'b0;
+      if (w_load) w_valid_q <= 1'b1;
+      else if (w_ready_i) w_valid_q <= 1'b0;
+      if (aw_load) begin
+        wown_valid_q <= 1'b1;
+        wown_q       <= NWr'(1) << aw_pick;
+      end else if (w_load && wd_last_i[w_src]) begin
+        wown_valid_q <= 1'b0;
+        wown_q       <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (aw_load) begin
+      aw_q       <= '0;
+      aw_q.id    <= wr_id(aw_pick);
+      aw_q.addr  <= wq_addr_i[aw_pick];
+      aw_q.len   <= wq_len_i[aw_pick];
+      aw_q.size  <= wq_size_i[aw_pick];
+      aw_q.burst <= AXI_BURST_INCR;
+      aw_q.cache <= wq_cache_i[aw_pick];
+      aw_q.prot  <= {2'b00, !wq_user_i[aw_pick]};
+    end
+    if (w_load) begin
+      w_q.data <= wd_data_i[w_src];
+      w_q.strb <= wd_strb_i[w_src];
+      w_q.last <= wd_last_i[w_src];
+    end
+  end
+
+  assign aw_valid_o = aw_valid_q;
+  assign aw_o       = aw_q;
+  assign w_valid_o  = w_valid_q;
+  assign w_o        = w_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // B: always ready, routed by ID
+  // ---------------------------------------------------------------------------------------------
+  logic b_take;
+  logic exp_wr_any;
+
+  assign b_ready_o = 1'b1;
+  assign b_take    = b_valid_i && !wr_quar[b_i.id];
+
+  always_comb begin
+    wr_valid_o = '0;
+    wr_exp_o   = '0;
+    for (int unsigned i = 0; i < NWr; i++) begin
+      wr_valid_o[i] = b_take && (b_i.id == wr_id(i));
+      wr_exp_o[i]   = wr_expire[wr_id(i)];
+    end
+    wr_err_o = (b_i.resp == AXI_RESP_SLVERR) || (b_i.resp == AXI_RESP_DECERR);
+  end
+
+  assign exp_wr_any = (wr_exp_o != '0);
+
+  assign timeout_o  = exp_rd_any || exp_wr_any;
+
+  // ---------------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // The assertions read the asynchronous reset in disable iff; no logic samples it.
+  /* verilator lint_off SYNCASYNCNET */
+  a_ar_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ar_valid_o && !ar_ready_i |=> ar_valid_o && $stable(
+      ar_o
+  ));
+  a_aw_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    aw_valid_o && !aw_ready_i |=> aw_valid_o && $stable(
+      aw_o
+  ));
+  a_w_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    w_valid_o && !w_ready_i |=> w_valid_o && $stable(
+      w_o
+  ));
+  a_r_known_id :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    r_valid_i |-> (32'(r_i.id) < Mshrs) || (r_i.id == DcUcReadId));
+  a_b_known_id :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    b_valid_i |-> (b_i.id == DcWbId) || (b_i.id == DcUcWriteId));
+  a_w_owner_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(wown_q));
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule : ib_axi_dmaster

@@ -1,0 +1,165 @@
+// ib_dcache_arrays: tag and data arrays of the D-cache, and its valid, dirty and pseudo-LRU state.
+// Function: per way one tag RAM (Sets x (TagW + 1), bit TagW the tag's even parity) and two data
+//   RAMs (Sets * 4 x 39, one per 32-bit half of a 64-bit row, SECDED code words), all
+//   ib_ram_sp. A read (tag_rd_i, data_rd_i) reads every way at rd_index_i (and rd_row_i); a
+//   write goes to the RAMs selected by tag_we_i / data_we_i. Valid, dirty and pseudo-LRU state
+//   are flops, reset to zero, read combinationally at st_index_i, updated by two ports (A: the
+//   lookup stage, B: the maintenance engine; B wins on the same line).
+// Latency: RAM read data the cycle after the read; flop updates visible in the next cycle.
+// Handshakes: none. The caller never reads and writes one RAM in the same cycle (asserted).
+module ib_dcache_arrays
+  import ib_pkg::*;
+  import ib_dcache_pkg::*;
+#(
+    parameter  ib_cfg_t     Cfg    = IbCfgDefault,
+    localparam int unsigned Ways   = Cfg.DcacheWays,
+    localparam int unsigned WayW   = (Cfg.DcacheWays > 2) ? 2 : 1,
+    localparam int unsigned Sets   = dc_sets(Cfg),
+    localparam int unsigned IndexW = dc_index_w(Cfg),
+    localparam int unsigned TagW   = dc_tag_w(Cfg),
+    localparam int unsigned TagEW  = TagW + 1
+) (
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
+    // RAM read (every way)
+    input  logic                                        tag_rd_i,
+    input  logic                                        data_rd_i,
+    input  logic [IndexW-1:0]                           rd_index_i,
+    input  logic [DcRowW-1:0]                           rd_row_i,
+    output logic [  Ways-1:0][  TagEW-1:0]              tag_o,          // cycle after the read
+    output logic [  Ways-1:0][        1:0][DcCodeW-1:0] data_o,
+    // RAM writes
+    input  logic [  Ways-1:0]                           tag_we_i,
+    input  logic [IndexW-1:0]                           tag_windex_i,
+    input  logic [ TagEW-1:0]                           tag_wdata_i,
+    input  logic [  Ways-1:0][        1:0]              data_we_i,      // per way and half
+    input  logic [IndexW-1:0]                           data_windex_i,
+    input  logic [DcRowW-1:0]                           data_wrow_i,
+    input  logic [       1:0][DcCodeW-1:0]              data_wdata_i,
+    // State read at one set
+    input  logic [IndexW-1:0]                           st_index_i,
+    output logic [  Ways-1:0]                           valid_o,
+    output logic [  Ways-1:0]                           dirty_o,
+    output logic [       1:0]                           plru_victim_o,
+    output logic                                        any_dirty_o,
+    // State update port A (lookup stage) and B (engine)
+    input  logic                                        a_en_i,
+    input  logic [IndexW-1:0]                           a_index_i,
+    input  logic [       1:0]                           a_way_i,
+    input  logic                                        a_valid_we_i,
+    input  logic                                        a_valid_i,
+    input  logic                                        a_dirty_we_i,
+    input  logic                                        a_dirty_i,
+    input  logic                                        a_touch_i,      // pseudo-LRU: way used
+    input  logic                                        b_en_i,
+    input  logic [IndexW-1:0]                           b_index_i,
+    input  logic [       1:0]                           b_way_i,
+    input  logic                                        b_valid_we_i,
+    input  logic                                        b_valid_i,
+    input  logic                                        b_dirty_we_i,
+    input  logic                                        b_dirty_i,
+    input  logic                                        b_touch_i
+);
+
+  if (Ways != 2 && Ways != 4) begin : g_chk_ways
+    $error("ib_dcache_arrays: DcacheWays must be 2 or 4");
+  end
+  if ((Sets & (Sets - 1)) != 0 || Sets < 2) begin : g_chk_sets
+    $error("ib_dcache_arrays: the number of sets must be a power of two");
+  end
+
+  localparam int unsigned DataDepth = Sets * DcRows;
+  localparam int unsigned DataAW = IndexW + DcRowW;
+
+  // ---------------------------------------------------------------------------------------------
+  // RAMs
+  // ---------------------------------------------------------------------------------------------
+  for (genvar w = 0; w < Ways; w++) begin : g_way
+    logic              tag_req;
+    logic [IndexW-1:0] tag_addr;
+
+    assign tag_req  = tag_rd_i || tag_we_i[w];
+    assign tag_addr = tag_we_i[w] ? tag_windex_i : rd_index_i;
+
+    ib_ram_sp #(
+        .Depth(Sets),
+        .Width(TagEW)
+    ) u_tag (
+        .clk_i  (clk_i),
+        .req_i  (tag_req),
+        .we_i   (tag_we_i[w]),
+        .addr_i (tag_addr),
+        .wdata_i(tag_wdata_i),
+        .rdata_o(tag_o[w])
+    );
+
+    for (genvar h = 0; h < 2; h++) begin : g_half
+      logic              data_req;
+      logic [DataAW-1:0] data_addr;
+
+      assign data_req  = data_rd_i || data_we_i[w][h];
+      assign data_addr = data_we_i[w][h] ? {data_windex_i, data_wrow_i} : {rd_index_i, rd_row_i};
+
+      ib_ram_sp #(
+          .Depth(DataDepth),
+          .Width(DcCodeW)
+      ) u_data (
+          .clk_i  (clk_i),
+          .req_i  (data_req),
+          .we_i   (data_we_i[w][h]),
+          .addr_i (data_addr),
+          .wdata_i(data_wdata_i[h]),
+          .rdata_o(data_o[w][h])
+      );
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Valid, dirty and pseudo-LRU flops
+  // ---------------------------------------------------------------------------------------------
+  logic [Sets-1:0][Ways-1:0] valid_q;
+  logic [Sets-1:0][Ways-1:0] dirty_q;
+  logic [Sets-1:0][     2:0] plru_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+      dirty_q <= '0;
+      plru_q  <= '0;
+    end else begin
+      if (a_en_i) begin
+        if (a_valid_we_i) valid_q[a_index_i][a_way_i[WayW-1:0]] <= a_valid_i;
+        if (a_dirty_we_i) dirty_q[a_index_i][a_way_i[WayW-1:0]] <= a_dirty_i;
+        if (a_touch_i) plru_q[a_index_i] <= dc_plru_touch(Ways, plru_q[a_index_i], a_way_i);
+      end
+      // Port B after port A: the engine's update wins on the same line.
+      if (b_en_i) begin
+        if (b_valid_we_i) valid_q[b_index_i][b_way_i[WayW-1:0]] <= b_valid_i;
+        if (b_dirty_we_i) dirty_q[b_index_i][b_way_i[WayW-1:0]] <= b_dirty_i;
+        if (b_touch_i) plru_q[b_index_i] <= dc_plru_touch(Ways, plru_q[b_index_i], b_way_i);
+      end
+    end
+  end
+
+  assign valid_o       = valid_q[st_index_i];
+  assign dirty_o       = dirty_q[st_index_i];
+  assign plru_victim_o = dc_plru_victim(Ways, plru_q[st_index_i]);
+  assign any_dirty_o   = |dirty_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // The assertions read the asynchronous reset in disable iff; no logic samples it.
+  /* verilator lint_off SYNCASYNCNET */
+  a_tag_rw_excl :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(tag_rd_i && (tag_we_i != '0)));
+  a_data_rw_excl :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(data_rd_i && (data_we_i != '0)));
+  a_way_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (!a_en_i || 32'(a_way_i) < Ways) && (!b_en_i || 32'(b_way_i) < Ways));
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule : ib_dcache_arrays

@@ -1,0 +1,1113 @@
+// ib_dcache_ctrl: lookup pipeline and control of the D-cache.
+// Function: stage L0 arbitrates one lookup per cycle (engine > replays > read port > walk step >
+//   sequenced port > drain) and reads the arrays; stage L1 compares tags (parity checked),
+//   decodes the addressed word of every way, selects the hit way and acts: read answer, store
+//   or SC write, AMO old word, cache-block operation, MSHR allocation with victim selection and
+//   write-back buffer load, or a wait in the pending read, sequenced or store replay register.
+//   The maintenance engine (ib_dcache_eng) writes fills, copies victims, scrubs, writes AMO
+//   results and walks the cache; its L0 requests come first.
+// Latency: read hit answered in L1 (the cycle after the grant); miss answered with the critical
+//   beat; store hit written at the end of L1; sequenced operations answered one cycle after
+//   their last action (registered).
+// Handshakes: read, drain and sequenced ports valid/gnt (grants from registered state and the
+//   higher-priority requests); read answers in order; engine and MSHR signals as ib_dcache.
+module ib_dcache_ctrl
+  import ib_pkg::*;
+  import ib_dcache_pkg::*;
+#(
+    parameter  ib_cfg_t     Cfg       = IbCfgDefault,
+    parameter  type         tcm_req_t = ib_pkg::ib_tcm_req_t,
+    parameter  type         mem_rsp_t = ib_pkg::ib_mem_rsp_t,
+    localparam int unsigned Ways      = Cfg.DcacheWays,
+    localparam int unsigned WayW      = (Cfg.DcacheWays > 2) ? 2 : 1,
+    localparam int unsigned Mshrs     = Cfg.DcacheMshrs,
+    localparam int unsigned IndexW    = dc_index_w(Cfg),
+    localparam int unsigned TagW      = dc_tag_w(Cfg),
+    localparam int unsigned TagEW     = TagW + 1,
+    localparam int unsigned MsW       = (Mshrs > 1) ? $clog2(Mshrs) : 1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic dc_en_i,
+    // Read port (loads, LR)
+    input logic rd_valid_i,
+    input tcm_req_t rd_req_i,
+    output logic rd_gnt_o,
+    output logic rd_rsp_valid_o,
+    output mem_rsp_t rd_rsp_o,
+    // Drain port (committed stores)
+    input logic st_valid_i,
+    input tcm_req_t st_req_i,
+    output logic st_gnt_o,
+    // Sequenced port
+    input logic dcs_valid_i,
+    input dcs_req_t dcs_req_i,
+    output logic dcs_gnt_o,
+    output logic dcs_done_o,
+    output dcs_rsp_t dcs_rsp_o,
+    // Lines leaving the cache (reservation)
+    output logic evict_valid_o,
+    output logic [31:0] evict_addr_o,
+    // L0 to the arrays (reads) and L1 inputs
+    output logic l0_tag_rd_o,
+    output logic l0_data_rd_o,
+    output logic [IndexW-1:0] l0_index_o,
+    output logic [DcRowW-1:0] l0_row_o,
+    input logic [Ways-1:0][TagEW-1:0] tag_i,
+    input logic [Ways-1:0][1:0][DcCodeW-1:0] data_i,
+    output logic [IndexW-1:0] st_index_o,
+    input logic [Ways-1:0] valid_i,
+    input logic [Ways-1:0] dirty_i,
+    input logic [1:0] plru_victim_i,
+    input logic any_dirty_i,
+    // L1 writes of stores and SC
+    output logic [Ways-1:0][1:0] st_we_o,
+    output logic [IndexW-1:0] st_windex_o,
+    output logic [DcRowW-1:0] st_wrow_o,
+    output logic [DcCodeW-1:0] st_wcode_o,
+    // State update port A
+    output logic a_en_o,
+    output logic [IndexW-1:0] a_index_o,
+    output logic [1:0] a_way_o,
+    output logic a_valid_we_o,
+    output logic a_valid_o,
+    output logic a_dirty_we_o,
+    output logic a_dirty_o,
+    output logic a_touch_o,
+    // Engine
+    input logic eng_busy_i,  // the engine owns L0
+    input logic eng_copy_i,  // L0 copy read this cycle
+    input logic [IndexW-1:0] eng_copy_index_i,
+    input logic [DcRowW-1:0] eng_copy_row_i,
+    input logic [1:0] eng_copy_way_i,
+    output logic l1_writes_o,  // L1 may write a data RAM
+    output logic amo_o,  // AMO result to write
+    output logic [31:0] amo_old_o,
+    output logic [31:0] amo_src_o,
+    output ib_amo_op_e amo_op_o,
+    output logic [IndexW-1:0] amo_index_o,
+    output logic [DcRowW-1:0] amo_row_o,
+    output logic amo_half_o,
+    output logic [1:0] amo_way_o,
+    output logic scrub_o,  // corrected word to write
+    output logic [IndexW-1:0] scrub_index_o,
+    output logic [DcRowW-1:0] scrub_row_o,
+    output logic scrub_half_o,
+    output logic [1:0] scrub_way_o,
+    output logic [31:0] scrub_word_o,
+    input logic scrub_take_i,
+    input logic scrub_cancel_i,  // a data write since
+    input logic walk_active_i,
+    input logic walk_step_i,  // engine wants a walk step
+    input logic [IndexW-1:0] walk_set_i,
+    input logic [1:0] walk_way_i,
+    input dc_walk_op_e walk_op_i,
+    output logic walk_go_o,  // step issued in L0
+    output logic walk_done_o,  // step finished in L1
+    output logic walk_start_o,  // FENCE.I clean
+    input logic [Mshrs-1:0] fill_done_i,  // engine freed MSHR i
+    // MSHRs
+    output logic [Mshrs-1:0] ms_alloc_o,
+    output logic [DcLineW-1:0] ms_line_o,
+    output logic [1:0] ms_way_o,
+    output logic [2:0] ms_word_o,
+    output logic ms_cw_o,
+    output logic ms_user_o,
+    output logic [Mshrs-1:0] ms_store_o,
+    output logic [DcRowW-1:0] ms_store_row_o,
+    output logic [7:0] ms_store_be_o,
+    output logic [63:0] ms_store_data_o,
+    input logic [Mshrs-1:0] ms_active_i,
+    input logic [Mshrs-1:0][DcLineW-1:0] ms_line_i,
+    input logic [Mshrs-1:0][1:0] ms_way_i,
+    input logic [Mshrs-1:0] ms_cw_valid_i,
+    input logic [Mshrs-1:0][31:0] ms_cw_word_i,
+    input logic [Mshrs-1:0] ms_cw_err_i,
+    input logic [Mshrs-1:0] ms_fill_err_i,
+    // Write-back buffer
+    output logic wb_load_o,
+    output logic [DcLineW-1:0] wb_load_line_o,
+    output logic [IndexW-1:0] wb_load_index_o,
+    output logic [1:0] wb_load_way_o,
+    output logic wb_row_valid_o,
+    output logic [DcRowW-1:0] wb_row_o,
+    output logic [1:0][DcCodeW-1:0] wb_row_code_o,
+    input logic wb_busy_i,
+    input logic [DcLineW-1:0] wb_line_i,
+    // Uncached path
+    input logic uc_idle_i,
+    input logic dev_valid_i,
+    output logic uc_rd_o,
+    output logic uc_wr_o,
+    output logic [31:0] uc_addr_o,
+    output logic [7:0] uc_be_o,
+    output logic [63:0] uc_data_o,
+    output logic uc_user_o,
+    input logic uc_rd_done_i,
+    input logic [31:0] uc_rd_data_i,
+    input logic uc_rd_err_i,
+    // Error event of the lookup stage and performance events
+    output logic ev_valid_o,
+    output ib_err_event_t ev_o,
+    output logic ev_lost_o,
+    output logic perf_miss_o,
+    output logic perf_wait_o
+);
+
+  // ---------------------------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------------------------
+  // L1: the lookup of the previous cycle.
+  logic                     l1_valid_q;
+  dc_lk_kind_e              l1_kind_q;
+  logic        [      31:0] l1_addr_q;
+  logic        [       7:0] l1_be_q;
+  logic        [      63:0] l1_wdata_q;
+  logic                     l1_user_q;
+  dcs_req_t                 l1_seq_q;
+  logic        [       1:0] l1_way_q;  // copy and walk: the way
+  // Pending read (granted, not answered): waiting for a replay, an MSHR or the uncached path.
+  logic                     ld_pend_q;
+  logic                     ld_wait_q;
+  logic                     ld_ms_q;
+  logic        [   MsW-1:0] ld_ms_idx_q;
+  logic                     ld_uc_q;
+  logic        [      31:0] ld_addr_q;
+  logic                     ld_user_q;
+  // Pending sequenced operation (granted, not done).
+  logic                     sq_pend_q;
+  logic                     sq_wait_q;
+  logic                     sq_ms_q;
+  logic        [   MsW-1:0] sq_ms_idx_q;
+  logic                     sq_wbb_q;  // done when the write-back buffer no longer holds the line
+  logic                     sq_walk_q;  // done when the walk has finished
+  dcs_req_t                 sq_req_q;
+  // Store waiting for a replay.
+  logic                     sr_pend_q;
+  logic        [      31:0] sr_addr_q;
+  logic        [       7:0] sr_be_q;
+  logic        [      63:0] sr_data_q;
+  logic                     sr_user_q;
+  // AMO old word for the engine's write in the next cycle.
+  logic                     amo_q;
+  logic        [      31:0] amo_old_q;
+  logic        [IndexW-1:0] amo_index_q;
+  logic        [DcRowW-1:0] amo_row_q;
+  logic                     amo_half_q;
+  logic        [       1:0] amo_way_q;
+  // Corrected word to scrub.
+  logic                     scrub_q;
+  logic        [IndexW-1:0] scrub_index_q;
+  logic        [DcRowW-1:0] scrub_row_q;
+  logic                     scrub_half_q;
+  logic        [       1:0] scrub_way_q;
+  logic        [      31:0] scrub_word_q;
+  // Registered answer of the sequenced port.
+  logic                     done_q;
+  dcs_rsp_t                 done_rsp_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Common conditions
+  // ---------------------------------------------------------------------------------------------
+  logic                     l1_writes;
+  logic                     l1_seq;
+  logic                     st_full;
+
+  assign l1_writes = l1_valid_q && (l1_kind_q == LK_STORE || l1_kind_q == LK_SEQ);
+  assign l1_seq    = l1_valid_q && (l1_kind_q == LK_SEQ);
+  // A full-word store needs no data read (nothing to merge).
+  assign st_full   = (st_req_i.be == 8'h0f) || (st_req_i.be == 8'hf0);
+
+  // A waiting request is looked up again once nothing it may wait for is left: no MSHR or
+  // write-back buffer holds its line, an MSHR is free, the write-back buffer and the uncached
+  // path are idle (conservative; each frees on its own).
+  function automatic logic replay_ok(logic [DcLineW-1:0] line, logic [Mshrs-1:0] act,
+                                     logic [Mshrs-1:0][DcLineW-1:0] lines, logic wbb_busy,
+                                     logic uc_idle);
+    logic ok;
+    ok = !wbb_busy && uc_idle && (act != '1);
+    for (int unsigned i = 0; i < Mshrs; i++) begin
+      if (act[i] && lines[i] == line) ok = 1'b0;
+    end
+    return ok;
+  endfunction
+
+  logic ld_replay;
+  logic sq_replay;
+  logic sr_replay;
+  logic rep_any;
+
+  logic ld_ok;
+  logic sq_ok;
+  logic sr_ok;
+
+  assign ld_ok = replay_ok(ld_addr_q[31:DcOffW], ms_active_i, ms_line_i, wb_busy_i, uc_idle_i);
+  assign sq_ok = replay_ok(sq_req_q.addr[31:DcOffW], ms_active_i, ms_line_i, wb_busy_i, uc_idle_i);
+  assign sr_ok = replay_ok(sr_addr_q[31:DcOffW], ms_active_i, ms_line_i, wb_busy_i, uc_idle_i);
+
+  assign ld_replay = !eng_busy_i && !l1_writes && ld_pend_q && ld_wait_q && ld_ok;
+  assign sq_replay = !eng_busy_i && !l1_writes && !ld_replay && sq_pend_q && sq_wait_q && sq_ok;
+  assign sr_replay = !eng_busy_i && !l1_writes && !ld_replay && !sq_replay && sr_pend_q
+                  && !(l1_valid_q && l1_kind_q == LK_STORE) && sr_ok;
+  assign rep_any = ld_replay || sq_replay || sr_replay;
+
+  // ---------------------------------------------------------------------------------------------
+  // L0: grants and the lookup of this cycle
+  // ---------------------------------------------------------------------------------------------
+  logic               rd_take;
+  logic               dcs_l0;  // the sequenced request needs a lookup
+  logic               dcs_take;
+  logic               dcs_all_take;
+  logic               st_take;
+  logic               l0_free;
+  logic               l0_valid;
+  dc_lk_kind_e        l0_kind;
+  logic        [31:0] l0_addr;
+  logic        [ 7:0] l0_be;
+  logic        [63:0] l0_wdata;
+  logic               l0_user;
+  dcs_req_t           l0_seq;
+  logic        [ 1:0] l0_way;
+
+  // The read port: nothing pending or waiting ahead of it, no data write in L1.
+  assign rd_gnt_o  = !eng_busy_i && !l1_writes && !rep_any && !ld_pend_q && !sr_pend_q;
+  assign rd_take   = rd_valid_i && rd_gnt_o;
+  assign l0_free   = !eng_busy_i && !rep_any && !rd_take;
+
+  assign walk_go_o = l0_free && walk_step_i && !(l1_valid_q && l1_kind_q == LK_WALK);
+
+  // Sequenced operations one at a time, behind every store the cache still holds. The FENCE.I
+  // clean needs no lookup: it starts a walk (or is done) once no store is held anywhere.
+  assign dcs_l0    = (dcs_req_i.op != DCS_CLEAN_ALL);
+  always_comb begin
+    dcs_gnt_o = 1'b0;
+    if (!sq_pend_q && !sr_pend_q && !done_q) begin
+      if (dcs_l0) begin
+        dcs_gnt_o = l0_free && !walk_go_o && !l1_writes;
+      end else begin
+        dcs_gnt_o = !walk_active_i && (ms_active_i == '0) && !l1_writes;
+      end
+    end
+  end
+  assign dcs_take = dcs_valid_i && dcs_gnt_o && dcs_l0;
+  assign dcs_all_take = dcs_valid_i && dcs_gnt_o && !dcs_l0;
+  assign walk_start_o = dcs_all_take && any_dirty_i;
+
+  // The drain: behind every other request; a partial store only when L1 writes no data RAM.
+  assign st_gnt_o = l0_free && !walk_go_o && !(dcs_valid_i && dcs_l0) && !sr_pend_q && !l1_seq
+                 && (!l1_writes || st_full);
+  assign st_take = st_valid_i && st_gnt_o;
+
+  always_comb begin
+    l0_valid = 1'b1;
+    l0_kind  = LK_NONE;
+    l0_addr  = rd_req_i.addr;
+    l0_be    = st_req_i.be;
+    l0_wdata = st_req_i.wdata;
+    l0_user  = rd_req_i.user;
+    l0_seq   = dcs_req_i;
+    l0_way   = eng_copy_way_i;
+    if (eng_copy_i) begin
+      l0_kind = LK_COPY;
+      l0_addr = {{(32 - DcOffW - IndexW) {1'b0}}, eng_copy_index_i, eng_copy_row_i, 3'b000};
+    end else if (eng_busy_i) begin
+      l0_valid = 1'b0;
+    end else if (ld_replay) begin
+      l0_kind = LK_READ;
+      l0_addr = ld_addr_q;
+      l0_user = ld_user_q;
+    end else if (sq_replay) begin
+      l0_kind = LK_SEQ;
+      l0_addr = sq_req_q.addr;
+      l0_user = sq_req_q.user;
+      l0_seq  = sq_req_q;
+    end else if (sr_replay) begin
+      l0_kind  = LK_STORE;
+      l0_addr  = sr_addr_q;
+      l0_be    = sr_be_q;
+      l0_wdata = sr_data_q;
+      l0_user  = sr_user_q;
+    end else if (rd_take) begin
+      l0_kind = LK_READ;
+    end else if (walk_go_o) begin
+      l0_kind = LK_WALK;
+      l0_addr = {{(32 - DcOffW - IndexW) {1'b0}}, walk_set_i, 5'b00000};
+      l0_way  = walk_way_i;
+    end else if (dcs_take) begin
+      l0_kind = LK_SEQ;
+      l0_addr = dcs_req_i.addr;
+      l0_user = dcs_req_i.user;
+    end else if (st_take) begin
+      // Bit 2 of a store's address selects the 32-bit half its byte enables fall in.
+      l0_kind = LK_STORE;
+      l0_addr = {st_req_i.addr[31:3], (st_req_i.be[7:4] != '0), 2'b00};
+      l0_user = st_req_i.user;
+    end else begin
+      l0_valid = 1'b0;
+    end
+  end
+
+  // Array reads: tags for every lookup; data for reads, sequenced operations, copies and partial
+  // stores (never while L1 writes a data RAM: those requests wait for it).
+  assign l0_tag_rd_o = l0_valid && (l0_kind != LK_COPY);
+  assign l0_data_rd_o = l0_valid && ((l0_kind == LK_READ) || (l0_kind == LK_SEQ)
+                     || (l0_kind == LK_COPY)
+                     || ((l0_kind == LK_STORE) && (l0_be != 8'h0f) && (l0_be != 8'hf0)));
+  assign l0_index_o = l0_addr[DcOffW+:IndexW];
+  assign l0_row_o = l0_addr[4:3];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      l1_valid_q <= 1'b0;
+      l1_kind_q  <= LK_NONE;
+    end else begin
+      l1_valid_q <= l0_valid;
+      l1_kind_q  <= l0_valid ? l0_kind : LK_NONE;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (l0_valid) begin
+      l1_addr_q  <= l0_addr;
+      l1_be_q    <= l0_be;
+      l1_wdata_q <= l0_wdata;
+      l1_user_q  <= l0_user;
+      l1_seq_q   <= l0_seq;
+      l1_way_q   <= l0_way;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // L1: tag compare, parity, decode, way select
+  // ---------------------------------------------------------------------------------------------
+  logic [ IndexW-1:0]       l1_index;
+  logic [ DcRowW-1:0]       l1_row;
+  logic                     l1_half;
+  logic [   TagW-1:0]       l1_tag;
+  logic [DcLineW-1:0]       l1_line;
+  logic [   Ways-1:0]       way_match;
+  logic [   Ways-1:0]       way_perr;
+  logic [   Ways-1:0]       way_hit;
+  logic [   Ways-1:0][31:0] dec_data;
+  logic [   Ways-1:0][ 6:0] dec_synd;
+  logic [   Ways-1:0]       dec_single;
+  logic [   Ways-1:0]       dec_double;
+  logic                     hit;
+  logic [        1:0]       hw;  // hit way
+  logic                     perr;
+  logic [        1:0]       pw;  // first way with a parity error
+  logic [       31:0]       hit_word;
+  logic                     hit_single;
+  logic                     hit_double;
+  logic [        6:0]       hit_synd;
+  logic                     hit_dirty;
+
+  assign l1_index   = l1_addr_q[DcOffW+:IndexW];
+  assign l1_row     = l1_addr_q[4:3];
+  assign l1_half    = l1_addr_q[2];
+  assign l1_tag     = l1_addr_q[31-:TagW];
+  assign l1_line    = l1_addr_q[31:DcOffW];
+  assign st_index_o = l1_index;
+
+  for (genvar w = 0; w < Ways; w++) begin : g_way
+    assign way_match[w] = (tag_i[w][TagW-1:0] == l1_tag);
+    assign way_perr[w]  = valid_i[w] && (^tag_i[w]);
+    assign way_hit[w]   = valid_i[w] && way_match[w] && !(^tag_i[w]);
+
+    // Decode in parallel with the compare: the way select picks a decoded word.
+    ib_secded_dec u_dec (
+        .code_i      (data_i[w][l1_half]),
+        .data_o      (dec_data[w]),
+        .syndrome_o  (dec_synd[w]),
+        .single_err_o(dec_single[w]),
+        .double_err_o(dec_double[w])
+    );
+  end
+
+  always_comb begin
+    hw = '0;
+    pw = '0;
+    for (int w = Ways - 1; w >= 0; w--) begin
+      if (way_hit[w]) hw = 2'(w);
+      if (way_perr[w]) pw = 2'(w);
+    end
+  end
+
+  assign hit        = (way_hit != '0) && dc_en_i;
+  assign perr       = (way_perr != '0) && dc_en_i;
+  assign hit_word   = dec_data[hw];
+  assign hit_single = dec_single[hw[WayW-1:0]];
+  assign hit_double = dec_double[hw[WayW-1:0]];
+  assign hit_synd   = dec_synd[hw];
+  assign hit_dirty  = dirty_i[hw[WayW-1:0]];
+
+  // Line held elsewhere.
+  logic [Mshrs-1:0] line_ms;
+  logic             in_ms;
+  logic [  MsW-1:0] in_ms_idx;
+  logic             in_wbb;
+  logic             any_free;
+  logic [  MsW-1:0] free_idx;
+  logic [ Ways-1:0] reserved;
+
+  always_comb begin
+    in_ms     = 1'b0;
+    in_ms_idx = '0;
+    any_free  = 1'b0;
+    free_idx  = '0;
+    reserved  = '0;
+    for (int i = Mshrs - 1; i >= 0; i--) begin
+      line_ms[i] = ms_active_i[i] && (ms_line_i[i] == l1_line);
+      if (line_ms[i]) begin
+        in_ms     = 1'b1;
+        in_ms_idx = MsW'(i);
+      end
+      if (!ms_active_i[i]) begin
+        any_free = 1'b1;
+        free_idx = MsW'(i);
+      end
+      if (ms_active_i[i] && (ms_line_i[i][IndexW-1:0] == l1_index)) begin
+        reserved[ms_way_i[i][WayW-1:0]] = 1'b1;
+      end
+    end
+  end
+
+  assign in_wbb = wb_busy_i && (wb_line_i == l1_line);
+
+  // Victim: an invalid unreserved way, else the pseudo-LRU way (the next one if reserved).
+  logic [1:0] victim;
+  logic       victim_valid;
+  logic       victim_dirty;
+  logic       can_alloc;
+
+  always_comb begin
+    victim = plru_victim_i;
+    if (reserved[victim[WayW-1:0]]) victim = victim ^ 2'b01;
+    for (int w = Ways - 1; w >= 0; w--) begin
+      if (!valid_i[w] && !reserved[w]) victim = 2'(w);
+    end
+  end
+
+  assign victim_valid = valid_i[victim[WayW-1:0]];
+  assign victim_dirty = valid_i[victim[WayW-1:0]] && dirty_i[victim[WayW-1:0]];
+  assign can_alloc    = any_free && !in_ms && !in_wbb && !(victim_dirty && wb_busy_i);
+
+  // ---------------------------------------------------------------------------------------------
+  // L1: actions
+  // ---------------------------------------------------------------------------------------------
+  logic [        3:0] st_be4;
+  logic [       31:0] st_word;
+  logic               st_part;
+  logic [       31:0] wr_word;  // word written by a store or SC hit
+  logic [DcCodeW-1:0] wr_code;
+
+  assign st_be4  = l1_half ? l1_be_q[7:4] : l1_be_q[3:0];
+  assign st_word = l1_half ? l1_wdata_q[63:32] : l1_wdata_q[31:0];
+  assign st_part = (st_be4 != 4'hf);
+
+  always_comb begin
+    wr_word = l1_seq_q.wdata;
+    if (l1_kind_q == LK_STORE) begin
+      for (int unsigned b = 0; b < 4; b++) begin
+        wr_word[b*8+:8] = st_be4[b] ? st_word[b*8+:8] : hit_word[b*8+:8];
+      end
+    end
+  end
+
+  ib_secded_enc u_enc (
+      .data_i(wr_word),
+      .code_o(wr_code)
+  );
+
+  assign st_windex_o = l1_index;
+  assign st_wrow_o   = l1_row;
+  assign st_wcode_o  = wr_code;
+
+  // Decisions of this cycle.
+  logic                 l1_rsp_valid;
+  mem_rsp_t             l1_rsp;
+  logic                 ld_resolve;  // the read in L1 is answered
+  logic                 ld_to_wait;
+  logic                 ld_to_ms;
+  logic                 ld_to_uc;
+  logic                 sq_resolve;  // the sequenced operation is done now
+  dcs_rsp_t             sq_rsp;
+  logic                 sq_to_wait;
+  logic                 sq_to_ms;
+  logic                 sq_to_wbb;
+  logic                 sq_to_amo;
+  logic                 sr_to_wait;
+  logic                 sr_resolve;
+  logic                 scrub_set;
+  logic                 alloc;
+  logic                 alloc_store;
+  logic                 merge;
+  logic                 ev_par;
+  logic                 ev_ecc;
+  ib_err_class_e        ecc_cls;
+  logic                 inval_hit;  // invalidate the hit way
+  logic                 evict;
+  logic          [31:0] evict_addr;
+  logic                 walk_adv;
+  logic                 wr_hit;  // write the hit way's word
+  logic                 wb_load_act;  // a CBO or walk step loads the write-back buffer
+
+  logic                 l1_read;
+  logic                 l1_store;
+  logic                 l1_sq;
+  logic                 l1_walk;
+  logic                 l1_copy;
+
+  assign l1_read  = l1_valid_q && (l1_kind_q == LK_READ);
+  assign l1_store = l1_valid_q && (l1_kind_q == LK_STORE);
+  assign l1_sq    = l1_valid_q && (l1_kind_q == LK_SEQ);
+  assign l1_walk  = l1_valid_q && (l1_kind_q == LK_WALK);
+  assign l1_copy  = l1_valid_q && (l1_kind_q == LK_COPY);
+
+  // Walk step: the way of the step.
+  logic [TagW-1:0] walk_tag;
+  logic            walk_valid;
+  logic            walk_dirty;
+  logic            walk_perr;
+
+  assign walk_tag   = tag_i[l1_way_q][TagW-1:0];
+  assign walk_valid = valid_i[l1_way_q[WayW-1:0]];
+  assign walk_dirty = dirty_i[l1_way_q[WayW-1:0]];
+  assign walk_perr  = walk_valid && (^tag_i[l1_way_q]);
+
+  always_comb begin
+    l1_rsp_valid = 1'b0;
+    l1_rsp       = '0;
+    l1_rsp.rdata = {hit_word, hit_word};
+    ld_resolve   = 1'b0;
+    ld_to_wait   = 1'b0;
+    ld_to_ms     = 1'b0;
+    ld_to_uc     = 1'b0;
+    sq_resolve   = 1'b0;
+    sq_rsp       = '0;
+    sq_rsp.rdata = hit_word;
+    sq_to_wait   = 1'b0;
+    sq_to_ms     = 1'b0;
+    sq_to_wbb    = 1'b0;
+    sq_to_amo    = 1'b0;
+    sr_to_wait   = 1'b0;
+    sr_resolve   = 1'b0;
+    scrub_set    = 1'b0;
+    alloc        = 1'b0;
+    alloc_store  = 1'b0;
+    merge        = 1'b0;
+    ev_par       = 1'b0;
+    ev_ecc       = 1'b0;
+    ecc_cls      = ECLS_CORRECTED;
+    inval_hit    = 1'b0;
+    wr_hit       = 1'b0;
+    walk_adv     = 1'b0;
+    wb_load_act  = 1'b0;
+    uc_rd_o      = 1'b0;
+    uc_wr_o      = 1'b0;
+
+    // A parity error on a valid way of the set: that way is invalidated and the lookup repeated.
+    if ((l1_read || l1_store || l1_sq) && perr) begin
+      ev_par = 1'b1;
+      if (l1_read) ld_to_wait = 1'b1;
+      if (l1_store) sr_to_wait = 1'b1;
+      if (l1_sq) sq_to_wait = 1'b1;
+    end else if (l1_read) begin
+      if (!dc_en_i) begin
+        if (uc_idle_i && !dev_valid_i) begin
+          uc_rd_o  = 1'b1;
+          ld_to_uc = 1'b1;
+        end else begin
+          ld_to_wait = 1'b1;
+        end
+      end else if (hit) begin
+        l1_rsp_valid  = 1'b1;
+        l1_rsp.corr   = {2{hit_single}};
+        l1_rsp.uncorr = {2{hit_double}};
+        ld_resolve    = 1'b1;
+        scrub_set     = hit_single && !scrub_q;
+        ev_ecc        = hit_single || hit_double;
+        ecc_cls       = !hit_double ? ECLS_CORRECTED : (hit_dirty ? ECLS_FATAL : ECLS_UNCORRECTED);
+        inval_hit     = hit_double && !hit_dirty;
+      end else if (can_alloc) begin
+        alloc    = 1'b1;
+        ld_to_ms = 1'b1;
+      end else begin
+        ld_to_wait = 1'b1;
+      end
+    end else if (l1_store) begin
+      if (!dc_en_i) begin
+        if (uc_idle_i && !dev_valid_i) begin
+          uc_wr_o    = 1'b1;
+          sr_resolve = 1'b1;
+        end else begin
+          sr_to_wait = 1'b1;
+        end
+      end else if (hit) begin
+        // A partial store over an uncorrectable word is dropped: never re-encode bad data.
+        sr_resolve = 1'b1;
+        wr_hit     = !(st_part && hit_double);
+        ev_ecc     = st_part && (hit_single || hit_double);
+        ecc_cls    = hit_double ? ECLS_FATAL : ECLS_CORRECTED;
+      end else if (in_ms) begin
+        merge      = 1'b1;
+        sr_resolve = 1'b1;
+      end else if (can_alloc) begin
+        alloc       = 1'b1;
+        alloc_store = 1'b1;
+        sr_resolve  = 1'b1;
+      end else begin
+        sr_to_wait = 1'b1;
+      end
+    end else if (l1_sq) begin
+      unique case (l1_seq_q.op)
+        DCS_AMO: begin
+          if (!dc_en_i) begin
+            sq_resolve = 1'b1;
+            sq_rsp.err = 1'b1;
+          end else if (hit) begin
+            ev_ecc  = hit_single || hit_double;
+            ecc_cls = !hit_double ? ECLS_CORRECTED : (hit_dirty ? ECLS_FATAL : ECLS_UNCORRECTED);
+            if (hit_double) begin
+              sq_resolve = 1'b1;
+              sq_rsp.err = 1'b1;
+              inval_hit  = !hit_dirty;
+            end else begin
+              sq_to_amo = 1'b1;
+            end
+          end else if (can_alloc) begin
+            alloc    = 1'b1;
+            sq_to_ms = 1'b1;
+          end else begin
+            sq_to_wait = 1'b1;
+          end
+        end
+        DCS_SC: begin
+          if (hit) begin
+            wr_hit     = 1'b1;
+            sq_resolve = 1'b1;
+          end else if (in_ms && dc_en_i) begin
+            sq_to_wait = 1'b1;
+          end else begin
+            sq_resolve     = 1'b1;
+            sq_rsp.sc_fail = 1'b1;
+          end
+        end
+        DCS_CBO_CLEAN, DCS_CBO_FLUSH: begin
+          if (hit && hit_dirty) begin
+            if (wb_busy_i) begin
+              sq_to_wait = 1'b1;
+            end else begin
+              wb_load_act = 1'b1;
+              sq_to_wbb   = 1'b1;
+              inval_hit   = (l1_seq_q.op == DCS_CBO_FLUSH);
+            end
+          end else if (in_ms && dc_en_i) begin
+            sq_to_wait = 1'b1;
+          end else begin
+            inval_hit  = hit && (l1_seq_q.op == DCS_CBO_FLUSH);
+            sq_to_wbb  = in_wbb;
+            sq_resolve = !in_wbb;
+          end
+        end
+        default: begin  // DCS_CBO_INVAL
+          if (in_ms && dc_en_i) begin
+            sq_to_wait = 1'b1;
+          end else begin
+            inval_hit  = hit;
+            sq_resolve = 1'b1;
+          end
+        end
+      endcase
+    end else if (l1_walk) begin
+      // One way of one set: write back a dirty line (clean, flush), invalidate (inval, flush).
+      walk_adv = 1'b1;
+      if (walk_perr) begin
+        ev_par = 1'b1;
+      end else if (walk_valid && walk_dirty && (walk_op_i != WALK_INVAL)) begin
+        if (wb_busy_i) walk_adv = 1'b0;
+        else wb_load_act = 1'b1;
+      end
+    end
+  end
+
+  // Write-back buffer load: victim of an allocation, dirty CBO hit, dirty walk line.
+  always_comb begin
+    wb_load_line_o  = {tag_i[victim][TagW-1:0], l1_index};
+    wb_load_index_o = l1_index;
+    wb_load_way_o   = victim;
+    if (l1_sq) begin
+      wb_load_line_o = l1_line;
+      wb_load_way_o  = hw;
+    end else if (l1_walk) begin
+      wb_load_line_o = {walk_tag, l1_index};
+      wb_load_way_o  = l1_way_q;
+    end
+  end
+
+  // The victim goes to the write-back buffer when dirty.
+  logic victim_wb;
+  assign victim_wb = alloc && victim_dirty;
+  assign wb_load_o = wb_load_act || victim_wb;
+
+  // State update port A and the evict pulse (at most one line per cycle).
+  always_comb begin
+    a_en_o       = 1'b0;
+    a_index_o    = l1_index;
+    a_way_o      = hw;
+    a_valid_we_o = 1'b0;
+    a_valid_o    = 1'b0;
+    a_dirty_we_o = 1'b0;
+    a_dirty_o    = 1'b0;
+    a_touch_o    = 1'b0;
+    evict        = 1'b0;
+    evict_addr   = {l1_tag, l1_index, 5'b00000};
+    if (ev_par) begin
+      a_en_o       = 1'b1;
+      a_way_o      = l1_walk ? l1_way_q : pw;
+      a_valid_we_o = 1'b1;
+      a_dirty_we_o = 1'b1;
+      evict        = 1'b1;
+      evict_addr   = {(l1_walk ? walk_tag : tag_i[pw][TagW-1:0]), l1_index, 5'b00000};
+    end else if (alloc) begin
+      a_en_o       = victim_valid;
+      a_way_o      = victim;
+      a_valid_we_o = 1'b1;
+      a_dirty_we_o = 1'b1;
+      evict        = victim_valid;
+      evict_addr   = {tag_i[victim][TagW-1:0], l1_index, 5'b00000};
+    end else if (l1_walk) begin
+      a_way_o    = l1_way_q;
+      evict_addr = {walk_tag, l1_index, 5'b00000};
+      if (walk_adv && walk_valid && (walk_op_i != WALK_CLEAN)) begin
+        a_en_o       = 1'b1;
+        a_valid_we_o = 1'b1;
+        a_dirty_we_o = 1'b1;
+        evict        = 1'b1;
+      end else if (wb_load_act) begin
+        a_en_o       = 1'b1;
+        a_dirty_we_o = 1'b1;
+      end
+    end else if (inval_hit) begin
+      a_en_o       = 1'b1;
+      a_valid_we_o = 1'b1;
+      a_dirty_we_o = 1'b1;
+      evict        = 1'b1;
+    end else if (l1_sq && wb_load_act) begin
+      // CBO clean of a dirty line: clean from now on, the buffer holds its data.
+      a_en_o       = 1'b1;
+      a_dirty_we_o = 1'b1;
+    end else if (wr_hit) begin
+      a_en_o       = 1'b1;
+      a_dirty_we_o = 1'b1;
+      a_dirty_o    = 1'b1;
+      a_touch_o    = 1'b1;
+    end else if ((l1_read || sq_to_amo) && hit) begin
+      a_en_o    = 1'b1;
+      a_touch_o = 1'b1;
+    end
+  end
+
+  assign evict_valid_o = evict;
+  assign evict_addr_o  = evict_addr;
+  assign walk_done_o   = l1_walk && walk_adv;
+
+  // Data RAM write of a store or SC hit.
+  always_comb begin
+    st_we_o = '0;
+    if (wr_hit) st_we_o[hw][l1_half] = 1'b1;
+  end
+
+  // MSHR allocation and store merge.
+  always_comb begin
+    ms_alloc_o = '0;
+    ms_store_o = '0;
+    if (alloc) ms_alloc_o[free_idx] = 1'b1;
+    if (alloc_store) ms_store_o[free_idx] = 1'b1;
+    if (merge) ms_store_o[in_ms_idx] = 1'b1;
+  end
+
+  assign ms_line_o       = l1_line;
+  assign ms_way_o        = victim;
+  assign ms_word_o       = l1_addr_q[4:2];
+  assign ms_cw_o         = l1_read;
+  assign ms_user_o       = l1_user_q;
+  assign ms_store_row_o  = l1_row;
+  assign ms_store_be_o   = l1_be_q;
+  assign ms_store_data_o = l1_wdata_q;
+
+  // Uncached path request.
+  assign uc_addr_o       = l1_addr_q;
+  assign uc_be_o         = l1_be_q;
+  assign uc_data_o       = l1_wdata_q;
+  assign uc_user_o       = l1_user_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Pending read: answers (L1 hit, critical beat, uncached read) and next state
+  // ---------------------------------------------------------------------------------------------
+  logic ms_cw;
+
+  assign ms_cw = ld_pend_q && ld_ms_q && ms_cw_valid_i[ld_ms_idx_q];
+
+  always_comb begin
+    rd_rsp_valid_o = l1_rsp_valid;
+    rd_rsp_o       = l1_rsp;
+    if (ms_cw) begin
+      rd_rsp_valid_o = 1'b1;
+      rd_rsp_o       = '0;
+      rd_rsp_o.rdata = {2{ms_cw_word_i[ld_ms_idx_q]}};
+      rd_rsp_o.err   = ms_cw_err_i[ld_ms_idx_q];
+    end else if (ld_pend_q && ld_uc_q && uc_rd_done_i) begin
+      rd_rsp_valid_o = 1'b1;
+      rd_rsp_o       = '0;
+      rd_rsp_o.rdata = {2{uc_rd_data_i}};
+      rd_rsp_o.err   = uc_rd_err_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ld_pend_q <= 1'b0;
+      ld_wait_q <= 1'b0;
+      ld_ms_q   <= 1'b0;
+      ld_uc_q   <= 1'b0;
+    end else begin
+      if (ld_replay) ld_wait_q <= 1'b0;
+      if (ms_cw || (ld_pend_q && ld_uc_q && uc_rd_done_i)) begin
+        ld_pend_q <= 1'b0;
+        ld_ms_q   <= 1'b0;
+        ld_uc_q   <= 1'b0;
+      end
+      if (l1_read) begin
+        ld_pend_q <= !ld_resolve;
+        ld_wait_q <= ld_to_wait;
+        ld_ms_q   <= ld_to_ms;
+        ld_uc_q   <= ld_to_uc;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (l1_read) begin
+      ld_addr_q   <= l1_addr_q;
+      ld_user_q   <= l1_user_q;
+      ld_ms_idx_q <= free_idx;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Pending sequenced operation, AMO write and the registered answer
+  // ---------------------------------------------------------------------------------------------
+  logic     sq_ms_end;
+  logic     sq_wbb_end;
+  logic     sq_walk_end;
+  logic     done_d;
+  dcs_rsp_t done_rsp_d;
+
+  assign sq_ms_end   = sq_pend_q && sq_ms_q && fill_done_i[sq_ms_idx_q];
+  assign sq_wbb_end  = sq_pend_q && sq_wbb_q && !wb_busy_i;
+  assign sq_walk_end = sq_pend_q && sq_walk_q && !walk_active_i && !wb_busy_i;
+
+  always_comb begin
+    done_d     = 1'b0;
+    done_rsp_d = '0;
+    if (l1_sq && sq_resolve) begin
+      done_d     = 1'b1;
+      done_rsp_d = sq_rsp;
+    end else if (amo_q) begin
+      done_d           = 1'b1;
+      done_rsp_d.rdata = amo_old_q;
+    end else if (sq_ms_end && ms_fill_err_i[sq_ms_idx_q]) begin
+      done_d         = 1'b1;
+      done_rsp_d.err = 1'b1;
+    end else if (sq_wbb_end || sq_walk_end) begin
+      done_d = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sq_pend_q <= 1'b0;
+      sq_wait_q <= 1'b0;
+      sq_ms_q   <= 1'b0;
+      sq_wbb_q  <= 1'b0;
+      sq_walk_q <= 1'b0;
+      amo_q     <= 1'b0;
+      done_q    <= 1'b0;
+    end else begin
+      done_q <= done_d;
+      amo_q  <= l1_sq && sq_to_amo;
+      if (sq_replay) sq_wait_q <= 1'b0;
+      if (sq_ms_end) begin
+        sq_ms_q   <= 1'b0;
+        sq_wait_q <= !ms_fill_err_i[sq_ms_idx_q];
+      end
+      if (dcs_take) begin
+        sq_pend_q <= 1'b1;
+      end else if (dcs_all_take) begin
+        sq_pend_q <= 1'b1;
+        sq_walk_q <= any_dirty_i;
+        sq_wbb_q  <= !any_dirty_i;
+      end
+      if (l1_sq) begin
+        sq_wait_q <= sq_to_wait;
+        sq_ms_q   <= sq_to_ms;
+        sq_wbb_q  <= sq_to_wbb;
+      end
+      if (done_d) begin
+        sq_pend_q <= 1'b0;
+        sq_wait_q <= 1'b0;
+        sq_ms_q   <= 1'b0;
+        sq_wbb_q  <= 1'b0;
+        sq_walk_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (dcs_take || dcs_all_take) sq_req_q <= dcs_req_i;
+    if (l1_sq) sq_ms_idx_q <= free_idx;
+    if (l1_sq && sq_to_amo) begin
+      amo_old_q   <= hit_word;
+      amo_index_q <= l1_index;
+      amo_row_q   <= l1_row;
+      amo_half_q  <= l1_half;
+      amo_way_q   <= hw;
+    end
+    if (done_d) done_rsp_q <= done_rsp_d;
+  end
+
+  assign dcs_done_o  = done_q;
+  assign dcs_rsp_o   = done_rsp_q;
+  assign amo_o       = amo_q;
+  assign amo_old_o   = amo_old_q;
+  assign amo_src_o   = sq_req_q.wdata;
+  assign amo_op_o    = sq_req_q.amo_op;
+  assign amo_index_o = amo_index_q;
+  assign amo_row_o   = amo_row_q;
+  assign amo_half_o  = amo_half_q;
+  assign amo_way_o   = amo_way_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Store waiting for a replay
+  // ---------------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sr_pend_q <= 1'b0;
+    end else begin
+      if (sr_replay) sr_pend_q <= 1'b0;
+      if (l1_store && sr_to_wait) sr_pend_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (l1_store && sr_to_wait) begin
+      sr_addr_q <= l1_addr_q;
+      sr_be_q   <= l1_be_q;
+      sr_data_q <= l1_wdata_q;
+      sr_user_q <= l1_user_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Scrub of a corrected read word (dropped when a data write may have changed it)
+  // ---------------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_q <= 1'b0;
+    end else begin
+      if (scrub_take_i || scrub_cancel_i || wr_hit) scrub_q <= 1'b0;
+      if (scrub_set) scrub_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (scrub_set) begin
+      scrub_index_q <= l1_index;
+      scrub_row_q   <= l1_row;
+      scrub_half_q  <= l1_half;
+      scrub_way_q   <= hw;
+      scrub_word_q  <= hit_word;
+    end
+  end
+
+  assign scrub_o        = scrub_q;
+  assign scrub_index_o  = scrub_index_q;
+  assign scrub_row_o    = scrub_row_q;
+  assign scrub_half_o   = scrub_half_q;
+  assign scrub_way_o    = scrub_way_q;
+  assign scrub_word_o   = scrub_word_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Copy rows to the write-back buffer, engine hazard flag
+  // ---------------------------------------------------------------------------------------------
+  assign wb_row_valid_o = l1_copy;
+  assign wb_row_o       = l1_row;
+  assign wb_row_code_o  = data_i[l1_way_q];
+  assign l1_writes_o    = l1_writes;
+
+  // ---------------------------------------------------------------------------------------------
+  // Error event and performance events
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin
+    ev_valid_o     = ev_par || ev_ecc;
+    ev_o           = '0;
+    ev_o.src       = ESRC_DCACHE;
+    ev_o.requester = l1_store ? EREQ_DRAIN : (l1_walk ? EREQ_SCRUB : EREQ_CORE_A);
+    if (ev_par) begin
+      ev_o.kind = EKIND_PARITY;
+      ev_o.cls  = (l1_walk ? walk_dirty : dirty_i[pw[WayW-1:0]]) ? ECLS_FATAL : ECLS_CORRECTED;
+      ev_o.addr = evict_addr;
+    end else begin
+      ev_o.kind     = hit_double ? EKIND_ECC_DOUBLE : EKIND_ECC_SINGLE;
+      ev_o.cls      = ecc_cls;
+      ev_o.addr     = {l1_addr_q[31:2], 2'b00};
+      ev_o.syndrome = hit_synd;
+    end
+  end
+
+  assign ev_lost_o = 1'b0;
+
+  // Request fields used elsewhere or not at all: lock and write flags of the ports, the parts of
+  // a sequenced request that only the engine or the pending register read.
+  logic unused_req;
+  assign unused_req = ^{rd_req_i.we, rd_req_i.be, rd_req_i.wdata, rd_req_i.lock, st_req_i.we,
+                        st_req_i.lock, st_req_i.addr[2:0], l1_seq_q.addr, l1_seq_q.amo_op,
+                        l1_seq_q.user, sr_resolve};
+  assign perf_miss_o = alloc;
+  assign perf_wait_o = ld_pend_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // The assertions read the asynchronous reset in disable iff; no logic samples it.
+  /* verilator lint_off SYNCASYNCNET */
+  // Reads are answered in order: no read enters L1 while another is pending.
+  a_one_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    l1_read && ld_pend_q |-> !ld_wait_q && !ld_ms_q && !ld_uc_q);
+  // Answers never collide.
+  a_rsp_excl :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {l1_rsp_valid, ms_cw, ld_pend_q && ld_uc_q && uc_rd_done_i}
+  ));
+  // The sequenced port is used one operation at a time.
+  a_seq_one :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) l1_sq |-> sq_pend_q);
+  // At most one hit way.
+  a_hit_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (l1_read || l1_store || l1_sq) |-> $onehot0(
+      way_hit
+  ));
+  // Two MSHRs never hold the same line.
+  a_alloc_unique :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc |-> !in_ms);
+  // The AMO write comes in the cycle after its L1, with L0 free for it.
+  a_amo_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) amo_q |-> !l1_valid_q);
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule : ib_dcache_ctrl

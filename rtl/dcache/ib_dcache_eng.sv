@@ -1,0 +1,335 @@
+// ib_dcache_eng: maintenance engine of the D-cache.
+// Function: owns stage L0 of the lookup pipeline for its operations, in priority: AMO result
+//   write (the cycle after the AMO's lookup), a running fill or copy, a new victim copy (four
+//   row reads into the write-back buffer), a new fill (four row writes of a completed MSHR,
+//   SECDED-encoded, then its tag with parity, valid, dirty and pseudo-LRU; a failed fill only
+//   frees the MSHR), a scrub write of a corrected word. An operation starts only while the
+//   lookup stage writes no data RAM. Also holds the whole-cache walk (operation, set, way): the
+//   lookup stage runs its steps (walk_step_o, walk_done_i); a new request restarts the walk at
+//   set 0 with the stronger operation.
+// Latency: fill four cycles (one for a failed fill); copy four cycles; scrub and AMO one.
+// Handshakes: none of its own: requests from registered state of the MSHRs, the write-back
+//   buffer and the lookup stage; fill_done_o and scrub_take_o one-cycle acknowledges.
+module ib_dcache_eng
+  import ib_pkg::*;
+  import ib_dcache_pkg::*;
+#(
+    parameter  ib_cfg_t     Cfg    = IbCfgDefault,
+    localparam int unsigned Ways   = Cfg.DcacheWays,
+    localparam int unsigned WayW   = (Cfg.DcacheWays > 2) ? 2 : 1,
+    localparam int unsigned Mshrs  = Cfg.DcacheMshrs,
+    localparam int unsigned Sets   = dc_sets(Cfg),
+    localparam int unsigned IndexW = dc_index_w(Cfg),
+    localparam int unsigned TagW   = dc_tag_w(Cfg),
+    localparam int unsigned TagEW  = TagW + 1,
+    localparam int unsigned MsW    = (Mshrs > 1) ? $clog2(Mshrs) : 1
+) (
+    input  logic                                  clk_i,
+    input  logic                                  rst_ni,
+    // Lookup stage
+    input  logic                                  l1_writes_i,
+    output logic                                  busy_o,           // owns L0 in this cycle
+    // AMO result write
+    input  logic                                  amo_i,
+    input  logic        [      31:0]              amo_old_i,
+    input  logic        [      31:0]              amo_src_i,
+    input  ib_amo_op_e                            amo_op_i,
+    input  logic        [IndexW-1:0]              amo_index_i,
+    input  logic        [DcRowW-1:0]              amo_row_i,
+    input  logic                                  amo_half_i,
+    input  logic        [       1:0]              amo_way_i,
+    // Scrub write
+    input  logic                                  scrub_i,
+    input  logic        [IndexW-1:0]              scrub_index_i,
+    input  logic        [DcRowW-1:0]              scrub_row_i,
+    input  logic                                  scrub_half_i,
+    input  logic        [       1:0]              scrub_way_i,
+    input  logic        [      31:0]              scrub_word_i,
+    output logic                                  scrub_take_o,
+    output logic                                  scrub_cancel_o,
+    // Victim copy (write-back buffer)
+    input  logic                                  wb_copy_i,
+    input  logic        [IndexW-1:0]              wb_copy_index_i,
+    input  logic        [       1:0]              wb_copy_way_i,
+    output logic                                  copy_o,           // L0 copy read this cycle
+    output logic        [IndexW-1:0]              copy_index_o,
+    output logic        [DcRowW-1:0]              copy_row_o,
+    output logic        [       1:0]              copy_way_o,
+    // Fills
+    input  logic        [ Mshrs-1:0]              ms_fill_req_i,
+    input  logic        [ Mshrs-1:0]              ms_fill_err_i,
+    input  logic        [ Mshrs-1:0]              ms_has_store_i,
+    input  logic        [ Mshrs-1:0][DcLineW-1:0] ms_line_i,
+    input  logic        [ Mshrs-1:0][        1:0] ms_way_i,
+    input  logic        [ Mshrs-1:0][       63:0] ms_fill_data_i,
+    output logic        [DcRowW-1:0]              fill_row_o,
+    output logic        [ Mshrs-1:0]              fill_done_o,
+    // Array writes
+    output logic        [  Ways-1:0]              tag_we_o,
+    output logic        [IndexW-1:0]              tag_windex_o,
+    output logic        [ TagEW-1:0]              tag_wdata_o,
+    output logic        [  Ways-1:0][        1:0] data_we_o,
+    output logic        [IndexW-1:0]              data_windex_o,
+    output logic        [DcRowW-1:0]              data_wrow_o,
+    output logic        [       1:0][DcCodeW-1:0] data_wdata_o,
+    // State update port B
+    output logic                                  b_en_o,
+    output logic        [IndexW-1:0]              b_index_o,
+    output logic        [       1:0]              b_way_o,
+    output logic                                  b_valid_we_o,
+    output logic                                  b_valid_o,
+    output logic                                  b_dirty_we_o,
+    output logic                                  b_dirty_o,
+    output logic                                  b_touch_o,
+    // Whole-cache walk
+    input  logic                                  walk_start_i,
+    input  dc_walk_op_e                           walk_op_i,
+    input  logic                                  walk_go_i,        // a step entered L0
+    input  logic                                  walk_done_i,      // the step finished in L1
+    output logic                                  walk_active_o,
+    output logic                                  walk_step_o,
+    output logic        [IndexW-1:0]              walk_set_o,
+    output logic        [       1:0]              walk_way_o,
+    output dc_walk_op_e                           walk_op_o
+);
+
+  typedef enum logic [1:0] {
+    EN_IDLE,
+    EN_FILL,
+    EN_COPY
+  } eng_state_e;
+
+  eng_state_e              state_q;
+  logic       [DcRowW-1:0] row_q;
+  logic       [   MsW-1:0] ms_q;
+  logic                    copy_issued_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Start decisions (registered inputs and the lookup stage's registered kind)
+  // ---------------------------------------------------------------------------------------------
+  logic                    can_start;
+  logic                    copy_go;
+  logic                    fill_pick_valid;
+  logic       [   MsW-1:0] fill_pick;
+  logic                    fill_go;
+  logic                    scrub_go;
+  logic                    fill_on;
+  logic       [   MsW-1:0] fill_ms;
+  logic       [DcRowW-1:0] fill_row;
+  logic                    fill_last;
+
+  always_comb begin
+    fill_pick_valid = 1'b0;
+    fill_pick       = '0;
+    for (int i = Mshrs - 1; i >= 0; i--) begin
+      if (ms_fill_req_i[i]) begin
+        fill_pick_valid = 1'b1;
+        fill_pick       = MsW'(i);
+      end
+    end
+  end
+
+  assign can_start = (state_q == EN_IDLE) && !amo_i && !l1_writes_i;
+  assign copy_go   = can_start && wb_copy_i && !copy_issued_q;
+  // A fill waits for every victim copy, so its victim way is read out before it is written.
+  assign fill_go   = can_start && !copy_go && fill_pick_valid && !wb_copy_i;
+  assign scrub_go  = can_start && !copy_go && !fill_go && scrub_i;
+
+  assign busy_o    = amo_i || (state_q != EN_IDLE) || copy_go || fill_go || scrub_go;
+
+  // Fill in progress (the first row in the cycle of fill_go).
+  assign fill_on   = (fill_go && !ms_fill_err_i[fill_pick]) || (state_q == EN_FILL);
+  assign fill_ms   = (state_q == EN_FILL) ? ms_q : fill_pick;
+  assign fill_row  = (state_q == EN_FILL) ? row_q : '0;
+  assign fill_last = fill_on && (fill_row == DcRowW'(DcRows - 1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q       <= EN_IDLE;
+      row_q         <= '0;
+      copy_issued_q <= 1'b0;
+    end else begin
+      if (copy_go) copy_issued_q <= 1'b1;
+      else if (!wb_copy_i) copy_issued_q <= 1'b0;
+      unique case (state_q)
+        EN_IDLE: begin
+          if (copy_go) begin
+            state_q <= EN_COPY;
+            row_q   <= DcRowW'(1);
+          end else if (fill_go && !ms_fill_err_i[fill_pick]) begin
+            state_q <= EN_FILL;
+            row_q   <= DcRowW'(1);
+          end
+        end
+        default: begin
+          row_q <= row_q + DcRowW'(1);
+          if (row_q == DcRowW'(DcRows - 1)) state_q <= EN_IDLE;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fill_go) ms_q <= fill_pick;
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Copy reads
+  // ---------------------------------------------------------------------------------------------
+  assign copy_o       = copy_go || (state_q == EN_COPY);
+  assign copy_index_o = wb_copy_index_i;
+  assign copy_row_o   = (state_q == EN_COPY) ? row_q : '0;
+  assign copy_way_o   = wb_copy_way_i;
+
+  // ---------------------------------------------------------------------------------------------
+  // Writes: fill rows, AMO result, scrub
+  // ---------------------------------------------------------------------------------------------
+  logic [       31:0] amo_new;
+  logic [       31:0] enc_lo_data;
+  logic [DcCodeW-1:0] enc_lo;
+  logic [DcCodeW-1:0] enc_hi;
+  logic [ IndexW-1:0] fill_index;
+  logic [   TagW-1:0] fill_tag;
+
+  ib_amo_alu u_amo_alu (
+      .op_i    (amo_op_i),
+      .old_i   (amo_old_i),
+      .src_i   (amo_src_i),
+      .result_o(amo_new)
+  );
+
+  assign fill_row_o = fill_row;
+  assign fill_index = ms_line_i[fill_ms][IndexW-1:0];
+  assign fill_tag   = ms_line_i[fill_ms][DcLineW-1:IndexW];
+
+  always_comb begin
+    enc_lo_data = ms_fill_data_i[fill_ms][31:0];
+    if (amo_i) enc_lo_data = amo_new;
+    else if (!fill_on) enc_lo_data = scrub_word_i;
+  end
+
+  ib_secded_enc u_enc_lo (
+      .data_i(enc_lo_data),
+      .code_o(enc_lo)
+  );
+
+  ib_secded_enc u_enc_hi (
+      .data_i(ms_fill_data_i[fill_ms][63:32]),
+      .code_o(enc_hi)
+  );
+
+  always_comb begin
+    data_we_o     = '0;
+    data_windex_o = fill_index;
+    data_wrow_o   = fill_row;
+    data_wdata_o  = {enc_hi, enc_lo};
+    tag_we_o      = '0;
+    tag_windex_o  = fill_index;
+    tag_wdata_o   = {dc_parity(32'(fill_tag)), fill_tag};
+    if (amo_i) begin
+      data_we_o[amo_way_i][amo_half_i] = 1'b1;
+      data_windex_o                    = amo_index_i;
+      data_wrow_o                      = amo_row_i;
+      data_wdata_o                     = {enc_lo, enc_lo};
+    end else if (fill_on) begin
+      data_we_o[ms_way_i[fill_ms]] = 2'b11;
+      if (fill_last) tag_we_o[ms_way_i[fill_ms][WayW-1:0]] = 1'b1;
+    end else if (scrub_go) begin
+      data_we_o[scrub_way_i][scrub_half_i] = 1'b1;
+      data_windex_o                        = scrub_index_i;
+      data_wrow_o                          = scrub_row_i;
+      data_wdata_o                         = {enc_lo, enc_lo};
+    end
+  end
+
+  assign scrub_take_o   = scrub_go;
+  assign scrub_cancel_o = amo_i || fill_on;
+
+  // Fill done: after the last row, or at once for a failed fill.
+  always_comb begin
+    fill_done_o = '0;
+    if (fill_last) fill_done_o[fill_ms] = 1'b1;
+    if (fill_go && ms_fill_err_i[fill_pick]) fill_done_o[fill_pick] = 1'b1;
+  end
+
+  // State update port B: the filled line becomes valid; an AMO's line becomes dirty.
+  always_comb begin
+    b_en_o       = fill_last || amo_i;
+    b_index_o    = amo_i ? amo_index_i : fill_index;
+    b_way_o      = amo_i ? amo_way_i : ms_way_i[fill_ms];
+    b_valid_we_o = fill_last;
+    b_valid_o    = 1'b1;
+    b_dirty_we_o = 1'b1;
+    b_dirty_o    = amo_i || ms_has_store_i[fill_ms];
+    b_touch_o    = fill_last;
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Whole-cache walk
+  // ---------------------------------------------------------------------------------------------
+  logic                     walk_active_q;
+  dc_walk_op_e              walk_op_q;
+  logic        [IndexW-1:0] walk_set_q;
+  logic        [       1:0] walk_way_q;
+  logic                     walk_inflight_q;
+  logic                     walk_ignore_q;  // the step in flight belongs to a walk since restarted
+  logic                     walk_adv;
+  logic                     walk_last;
+
+  assign walk_adv  = walk_done_i && !walk_ignore_q;
+  assign walk_last = (walk_set_q == IndexW'(Sets - 1)) && (walk_way_q == 2'(Ways - 1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_active_q   <= 1'b0;
+      walk_op_q       <= WALK_CLEAN;
+      walk_set_q      <= '0;
+      walk_way_q      <= '0;
+      walk_inflight_q <= 1'b0;
+      walk_ignore_q   <= 1'b0;
+    end else begin
+      walk_inflight_q <= walk_go_i;
+      if (walk_done_i) walk_ignore_q <= 1'b0;
+      if (walk_start_i) begin
+        walk_active_q <= 1'b1;
+        walk_op_q     <= (!walk_active_q || walk_op_q == walk_op_i) ? walk_op_i : WALK_FLUSH;
+        walk_set_q    <= '0;
+        walk_way_q    <= '0;
+        walk_ignore_q <= walk_go_i || walk_inflight_q;
+      end else if (walk_adv) begin
+        if (walk_last) begin
+          walk_active_q <= 1'b0;
+        end
+        if (walk_way_q == 2'(Ways - 1)) begin
+          walk_way_q <= '0;
+          walk_set_q <= walk_set_q + IndexW'(1);
+        end else begin
+          walk_way_q <= walk_way_q + 2'd1;
+        end
+      end
+    end
+  end
+
+  assign walk_active_o = walk_active_q;
+  assign walk_step_o   = walk_active_q && !walk_inflight_q;
+  assign walk_set_o    = walk_set_q;
+  assign walk_way_o    = walk_way_q;
+  assign walk_op_o     = walk_op_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // The assertions read the asynchronous reset in disable iff; no logic samples it.
+  /* verilator lint_off SYNCASYNCNET */
+  a_amo_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) amo_i |-> state_q == EN_IDLE);
+  a_fill_state :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (state_q == EN_FILL) |-> ms_fill_req_i[ms_q]);
+  a_copy_state :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (state_q == EN_COPY) |-> wb_copy_i);
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule : ib_dcache_eng

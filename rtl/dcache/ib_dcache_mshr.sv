@@ -1,0 +1,213 @@
+// ib_dcache_mshr: one miss status holding register of the D-cache with its fill buffer and store
+//   overlay.
+// Function: allocated by the lookup stage with the line, the victim way, the critical word and
+//   optionally a store; requests one WRAP read burst of the line starting at the critical beat;
+//   collects the beats in the fill buffer; flags the critical beat (cw_valid_o) for a pending
+//   read; merges later stores to the line into the overlay (byte enables over the line); when
+//   every beat has arrived, asks the maintenance engine to write the line (fill_req_o) and gives
+//   it row by row with the overlay merged; freed by fill_done_i. A bus error or timeout on any
+//   beat marks the fill as failed (the line is not written).
+// Latency: AR requested the cycle after allocation; cw_valid_o in the cycle the critical beat
+//   is presented (the master registers R); fill_req_o the cycle after the last beat.
+// Handshakes: ar_valid_o/ar_gnt_i (AR taken into the master's register); R beats never
+//   back-pressured (the buffer has room for every beat of the burst).
+module ib_dcache_mshr
+  import ib_pkg::*;
+  import ib_dcache_pkg::*;
+#(
+    parameter  ib_cfg_t     Cfg   = IbCfgDefault,
+    localparam int unsigned AxiDw = Cfg.AxiDataWidth
+) (
+    input  logic               clk_i,
+    input  logic               rst_ni,
+    // Allocation (lookup stage)
+    input  logic               alloc_i,
+    input  logic [DcLineW-1:0] alloc_line_i,
+    input  logic [        1:0] alloc_way_i,
+    input  logic [        2:0] alloc_word_i,  // critical 32-bit word in the line
+    input  logic               alloc_cw_i,    // a pending read takes the critical word
+    input  logic               alloc_user_i,
+    // Store into the overlay (with the allocation, or a later store to the line)
+    input  logic               store_i,
+    input  logic [ DcRowW-1:0] store_row_i,
+    input  logic [        7:0] store_be_i,
+    input  logic [       63:0] store_data_i,
+    // AXI read address
+    output logic               ar_valid_o,
+    output logic [       31:0] ar_addr_o,
+    output logic               ar_user_o,
+    input  logic               ar_gnt_i,
+    // AXI read data of this MSHR's ID (registered by the master)
+    input  logic               r_valid_i,
+    input  logic [  AxiDw-1:0] r_data_i,
+    input  logic               r_err_i,       // SLVERR, DECERR or timeout
+    input  logic               r_last_i,
+    // Critical word for the pending read
+    output logic               cw_valid_o,
+    output logic [       31:0] cw_word_o,
+    output logic               cw_err_o,
+    // Fill write by the maintenance engine
+    output logic               fill_req_o,    // every beat arrived
+    output logic               fill_err_o,    // a beat failed: do not write the line
+    input  logic [ DcRowW-1:0] fill_row_i,
+    output logic [       63:0] fill_data_o,   // row fill_row_i, overlay merged
+    input  logic               fill_done_i,   // line written or dropped: free
+    // Status
+    output logic               active_o,
+    output logic [DcLineW-1:0] line_o,
+    output logic [        1:0] way_o,
+    output logic               has_store_o,
+    output logic               beat_err_o     // a beat failed in this cycle
+);
+
+  if (AxiDw != 32 && AxiDw != 64) begin : g_chk_dw
+    $error("ib_dcache_mshr: AxiDataWidth must be 32 or 64");
+  end
+
+  localparam int unsigned Beats = (DcLineBytes * 8) / AxiDw;
+  localparam int unsigned BeatW = $clog2(Beats);
+  localparam int unsigned BeatBytesLog2 = $clog2(AxiDw / 8);
+  localparam int unsigned WordsPerBeat = AxiDw / 32;
+
+  typedef enum logic [1:0] {
+    MS_IDLE,
+    MS_AR,    // AR requested, not yet taken
+    MS_FILL,  // beats arriving
+    MS_WRITE  // every beat in: waiting for the engine's fill write
+  } ms_state_e;
+
+  ms_state_e                     state_q;
+  ms_state_e                     state_d;
+  logic      [      DcLineW-1:0] line_q;
+  logic      [              1:0] way_q;
+  logic      [              2:0] word_q;
+  logic                          cw_q;
+  logic                          user_q;
+  logic      [        BeatW-1:0] beat_q;  // position of the next beat
+  logic                          first_q;  // the next beat is the critical one
+  logic                          err_q;
+  logic                          has_store_q;
+  logic      [DcLineBytes*8-1:0] buf_q;
+  logic      [  DcLineBytes-1:0] ov_be_q;
+  logic      [DcLineBytes*8-1:0] ov_data_q;
+  logic      [        BeatW-1:0] crit_beat;
+  logic                          beat;
+
+  assign beat      = r_valid_i && (state_q == MS_FILL);
+  assign crit_beat = BeatW'(alloc_word_i >> $clog2(WordsPerBeat));
+
+  // ---------------------------------------------------------------------------------------------
+  // State
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin
+    state_d = state_q;
+    unique case (state_q)
+      MS_IDLE:  if (alloc_i) state_d = MS_AR;
+      MS_AR:    if (ar_gnt_i) state_d = MS_FILL;
+      MS_FILL:  if (beat && r_last_i) state_d = MS_WRITE;
+      MS_WRITE: if (fill_done_i) state_d = MS_IDLE;
+      default:  state_d = MS_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q     <= MS_IDLE;
+      first_q     <= 1'b0;
+      err_q       <= 1'b0;
+      has_store_q <= 1'b0;
+      ov_be_q     <= '0;
+    end else begin
+      state_q <= state_d;
+      if (alloc_i) begin
+        first_q     <= 1'b1;
+        err_q       <= 1'b0;
+        has_store_q <= store_i;
+        ov_be_q     <= '0;
+      end
+      if (beat) begin
+        first_q <= 1'b0;
+        if (r_err_i) err_q <= 1'b1;
+      end
+      if (store_i) begin
+        has_store_q               <= 1'b1;
+        ov_be_q[store_row_i*8+:8] <= (alloc_i ? 8'h00 : ov_be_q[store_row_i*8+:8]) | store_be_i;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Datapath registers
+  // ---------------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i) begin
+    if (alloc_i) begin
+      line_q <= alloc_line_i;
+      way_q  <= alloc_way_i;
+      word_q <= alloc_word_i;
+      cw_q   <= alloc_cw_i;
+      user_q <= alloc_user_i;
+      beat_q <= crit_beat;
+    end else if (beat) begin
+      beat_q <= beat_q + BeatW'(1);
+    end
+    if (beat) buf_q[beat_q*AxiDw+:AxiDw] <= r_data_i;
+    if (store_i) begin
+      for (int unsigned b = 0; b < 8; b++) begin
+        if (store_be_i[b]) ov_data_q[store_row_i*64+b*8+:8] <= store_data_i[b*8+:8];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------------------------
+  assign ar_valid_o = (state_q == MS_AR);
+  assign ar_addr_o  = {line_q, 5'(0)} | (32'(beat_q) << BeatBytesLog2);
+  assign ar_user_o  = user_q;
+
+  always_comb begin
+    cw_word_o = r_data_i[31:0];
+    if (WordsPerBeat == 2 && word_q[0]) cw_word_o = r_data_i[AxiDw-1-:32];
+  end
+  assign cw_valid_o = beat && first_q && cw_q;
+  assign cw_err_o   = r_err_i;
+
+  assign fill_req_o = (state_q == MS_WRITE);
+  assign fill_err_o = err_q;
+
+  always_comb begin
+    for (int unsigned b = 0; b < 8; b++) begin
+      fill_data_o[b*8+:8] = ov_be_q[fill_row_i*8+b] ? ov_data_q[fill_row_i*64+b*8+:8]
+                                                     : buf_q[fill_row_i*64+b*8+:8];
+    end
+  end
+
+  assign active_o    = (state_q != MS_IDLE);
+  assign line_o      = line_q;
+  assign way_o       = way_q;
+  assign has_store_o = has_store_q;
+  assign beat_err_o  = beat && r_err_i;
+
+  // The word within a 64-bit beat is word_q[0]; the rest locates the critical beat (beat_q).
+  logic unused_word;
+  assign unused_word = ^word_q[2:1];
+
+  // ---------------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // The assertions read the asynchronous reset in disable iff; no logic samples it.
+  /* verilator lint_off SYNCASYNCNET */
+  a_alloc_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> state_q == MS_IDLE);
+  a_store_active :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    store_i && !alloc_i |-> state_q inside {MS_AR, MS_FILL, MS_WRITE});
+  a_beat_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_valid_i |-> state_q == MS_FILL);
+  a_fill_done_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fill_done_i |-> state_q == MS_WRITE);
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule : ib_dcache_mshr

@@ -1,0 +1,108 @@
+// ib_dcache_pkg: geometry, request kinds and encodings of the D-cache and the AXI data master.
+// The line is 32 bytes: four 64-bit rows of two 32-bit SECDED words. Sets, index and tag widths
+// follow from the configuration (functions below). The sequenced port (AMO, SC, cache-block
+// operations, FENCE.I clean) carries dcs_req_t / dcs_rsp_t between the LSU and the cache.
+// Constants, types and pure functions only: no logic, no latency, no handshakes.
+package ib_dcache_pkg;
+
+  import ib_pkg::*;
+
+  // Line geometry (fixed: the configuration's CacheLineBytes must be 32).
+  localparam int unsigned DcLineBytes = 32;
+  localparam int unsigned DcOffW = 5;  // byte offset in the line
+  localparam int unsigned DcRows = 4;  // 64-bit rows per line
+  localparam int unsigned DcRowW = 2;
+  localparam int unsigned DcCodeW = 39;  // SECDED (39,32) code word
+  localparam int unsigned DcLineW = 32 - DcOffW;  // line address width
+
+  function automatic int unsigned dc_sets(ib_cfg_t cfg);
+    return cfg.DcacheBytes / (cfg.DcacheWays * DcLineBytes);
+  endfunction
+
+  function automatic int unsigned dc_index_w(ib_cfg_t cfg);
+    return $clog2(dc_sets(cfg));
+  endfunction
+
+  function automatic int unsigned dc_tag_w(ib_cfg_t cfg);
+    return 32 - DcOffW - dc_index_w(cfg);
+  endfunction
+
+  // AXI IDs of the data master (one transaction outstanding per ID); MSHR i reads with ID i.
+  localparam logic [3:0] DcUcReadId = 4'd3;
+  localparam logic [3:0] DcWbId = 4'd4;
+  localparam logic [3:0] DcUcWriteId = 4'd5;
+
+  // AxCACHE encodings (AXI4 memory types)
+  localparam logic [3:0] AxCacheWriteBack = 4'b1111;  // write-back read and write allocate
+  localparam logic [3:0] AxCacheNormalNc = 4'b0011;  // normal non-cacheable bufferable
+  localparam logic [3:0] AxCacheDevice = 4'b0000;  // device non-bufferable
+
+  // Operations of the sequenced port.
+  typedef enum logic [2:0] {
+    DCS_AMO       = 3'd0,
+    DCS_SC        = 3'd1,
+    DCS_CBO_CLEAN = 3'd2,
+    DCS_CBO_FLUSH = 3'd3,
+    DCS_CBO_INVAL = 3'd4,
+    DCS_CLEAN_ALL = 3'd5
+  } dcs_op_e;
+
+  typedef struct packed {
+    dcs_op_e     op;
+    logic [31:0] addr;    // byte address (word-aligned for AMO and SC)
+    ib_amo_op_e  amo_op;
+    logic [31:0] wdata;   // AMO operand (rs2), SC data
+    logic        user;    // access in U-mode
+  } dcs_req_t;
+
+  typedef struct packed {
+    logic [31:0] rdata;    // AMO: old word
+    logic        err;      // access fault (uncorrectable data, bus error or timeout of the refill)
+    logic        sc_fail;  // SC: the line was no longer in the cache, nothing written
+  } dcs_rsp_t;
+
+  // What a lookup (stage L0 to L1) does.
+  typedef enum logic [3:0] {
+    LK_NONE  = 4'd0,
+    LK_READ  = 4'd1,  // load or LR from the read port, or its replay
+    LK_STORE = 4'd2,  // drained store, or its replay
+    LK_SEQ   = 4'd3,  // sequenced operation (AMO, SC, CBO), or its replay
+    LK_COPY  = 4'd4,  // engine: read a row of a line into the write-back buffer
+    LK_WALK  = 4'd5   // engine: one way of one set in a whole-cache walk (tags only)
+  } dc_lk_kind_e;
+
+  // Whole-cache walk operations.
+  typedef enum logic [1:0] {
+    WALK_CLEAN = 2'd0,
+    WALK_INVAL = 2'd1,
+    WALK_FLUSH = 2'd2
+  } dc_walk_op_e;
+
+  // Even parity of a tag.
+  function automatic logic dc_parity(logic [31:0] tag);
+    return ^tag;
+  endfunction
+
+  // Pseudo-LRU (tree) victim and update, for two or four ways. State bit 0 is the root (four
+  // ways: 0 evicts from ways 0-1, 1 from ways 2-3); bits 1 and 2 choose within ways 0-1 and 2-3.
+  // Two ways: bit 0 is the way to evict.
+  function automatic logic [1:0] dc_plru_victim(int unsigned ways, logic [2:0] state);
+    if (ways == 2) return {1'b0, state[0]};
+    return state[0] ? {1'b1, state[2]} : {1'b0, state[1]};
+  endfunction
+
+  function automatic logic [2:0] dc_plru_touch(int unsigned ways, logic [2:0] state,
+                                               logic [1:0] way);
+    logic [2:0] s;
+    s = state;
+    if (ways == 2) begin
+      s[0] = ~way[0];
+    end else begin
+      s[0] = ~way[1];
+      if (way[1]) s[2] = ~way[0];
+      else s[1] = ~way[0];
+    end
+    return s;
+  endfunction
+
+endpackage : ib_dcache_pkg

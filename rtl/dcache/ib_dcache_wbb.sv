@@ -1,0 +1,163 @@
+// ib_dcache_wbb: write-back buffer of the D-cache (one line).
+// Function: loaded with a dirty line's address (victim, cache-block clean or flush, walk); takes
+//   the line's four rows from the data RAMs (SECDED-decoded, single errors corrected) as the
+//   maintenance engine reads them; then writes the line with one INCR burst (AW, then its W beats
+//   in order) and frees on the B response. A bus error on B, or a double-bit error in a copied
+//   word (written as read), is reported for a fatal event.
+// Latency: AW requested the cycle after the last row; W beats one per W handshake; free the
+//   cycle after B.
+// Handshakes: aw_valid_o/aw_gnt_i and w_valid_o/w_gnt_i (taken into the master's registers;
+//   payload held until then); B routed by ID, never back-pressured.
+module ib_dcache_wbb
+  import ib_pkg::*;
+  import ib_dcache_pkg::*;
+#(
+    parameter  ib_cfg_t     Cfg    = IbCfgDefault,
+    localparam int unsigned AxiDw  = Cfg.AxiDataWidth,
+    localparam int unsigned IndexW = dc_index_w(Cfg)
+) (
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    // Load (from the lookup stage or the walk)
+    input  logic                            load_i,
+    input  logic [DcLineW-1:0]              load_line_i,
+    input  logic [ IndexW-1:0]              load_index_i,
+    input  logic [        1:0]              load_way_i,
+    // Rows read by the engine (data RAM outputs of the copied way)
+    output logic                            copy_o,        // rows still to be read
+    output logic [ IndexW-1:0]              copy_index_o,
+    output logic [        1:0]              copy_way_o,
+    input  logic                            row_valid_i,
+    input  logic [ DcRowW-1:0]              row_i,
+    input  logic [        1:0][DcCodeW-1:0] row_code_i,
+    // AXI write address and data
+    output logic                            aw_valid_o,
+    output logic [       31:0]              aw_addr_o,
+    input  logic                            aw_gnt_i,
+    output logic                            w_valid_o,
+    output logic [  AxiDw-1:0]              w_data_o,
+    output logic                            w_last_o,
+    input  logic                            w_gnt_i,
+    // AXI write response of the write-back ID
+    input  logic                            b_valid_i,
+    input  logic                            b_err_i,       // SLVERR, DECERR or timeout
+    // Status
+    output logic                            busy_o,
+    output logic [DcLineW-1:0]              line_o,
+    // Error reports (one cycle)
+    output logic                            ecc_single_o,
+    output logic                            ecc_double_o,
+    output logic [        6:0]              syndrome_o,
+    output logic                            b_err_o
+);
+
+  localparam int unsigned Beats = (DcLineBytes * 8) / AxiDw;
+  localparam int unsigned BeatW = $clog2(Beats);
+
+  typedef enum logic [2:0] {
+    WB_IDLE,
+    WB_COPY,  // rows being read from the data RAMs
+    WB_AW,    // AW requested
+    WB_W,     // W beats
+    WB_B      // waiting for B
+  } wb_state_e;
+
+  wb_state_e                           state_q;
+  wb_state_e                           state_d;
+  logic      [      DcLineW-1:0]       line_q;
+  logic      [       IndexW-1:0]       index_q;
+  logic      [              1:0]       way_q;
+  logic      [       DcRows-1:0]       rows_q;  // rows received
+  logic      [        BeatW-1:0]       beat_q;
+  logic      [DcLineBytes*8-1:0]       data_q;
+  logic      [              1:0][31:0] dec_data;
+  logic      [              1:0][ 6:0] dec_synd;
+  logic      [              1:0]       dec_single;
+  logic      [              1:0]       dec_double;
+  logic                                last_row;
+  logic                                w_take_last;
+
+  for (genvar h = 0; h < 2; h++) begin : g_dec
+    ib_secded_dec u_dec (
+        .code_i      (row_code_i[h]),
+        .data_o      (dec_data[h]),
+        .syndrome_o  (dec_synd[h]),
+        .single_err_o(dec_single[h]),
+        .double_err_o(dec_double[h])
+    );
+  end
+
+  assign last_row    = row_valid_i && ((rows_q | (DcRows'(1) << row_i)) == '1);
+  assign w_take_last = w_gnt_i && (beat_q == BeatW'(Beats - 1));
+
+  always_comb begin
+    state_d = state_q;
+    unique case (state_q)
+      WB_IDLE: if (load_i) state_d = WB_COPY;
+      WB_COPY: if (last_row) state_d = WB_AW;
+      WB_AW:   if (aw_gnt_i) state_d = WB_W;
+      WB_W:    if (w_take_last) state_d = WB_B;
+      WB_B:    if (b_valid_i) state_d = WB_IDLE;
+      default: state_d = WB_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= WB_IDLE;
+      rows_q  <= '0;
+      beat_q  <= '0;
+    end else begin
+      state_q <= state_d;
+      if (load_i) rows_q <= '0;
+      else if (row_valid_i) rows_q <= rows_q | (DcRows'(1) << row_i);
+      if (load_i) beat_q <= '0;
+      else if (w_gnt_i) beat_q <= beat_q + BeatW'(1);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load_i) begin
+      line_q  <= load_line_i;
+      index_q <= load_index_i;
+      way_q   <= load_way_i;
+    end
+    if (row_valid_i) data_q[row_i*64+:64] <= {dec_data[1], dec_data[0]};
+  end
+
+  assign copy_o = (state_q == WB_COPY);
+  assign copy_index_o = index_q;
+  assign copy_way_o = way_q;
+  assign aw_valid_o = (state_q == WB_AW);
+  assign aw_addr_o = {line_q, 5'(0)};
+  assign w_valid_o = (state_q == WB_W);
+  assign w_data_o = data_q[beat_q*AxiDw+:AxiDw];
+  assign w_last_o = (beat_q == BeatW'(Beats - 1));
+  assign busy_o = (state_q != WB_IDLE);
+  assign line_o = line_q;
+
+  // A double-bit error is reported with its syndrome; a single one only when no double.
+  assign ecc_double_o = row_valid_i && (dec_double != '0);
+  assign ecc_single_o = row_valid_i && (dec_single != '0) && !ecc_double_o;
+  assign syndrome_o   = (dec_double[0] || (dec_single[0] && !dec_double[1])) ? dec_synd[0]
+                                                                              : dec_synd[1];
+  assign b_err_o = (state_q == WB_B) && b_valid_i && b_err_i;
+
+  // ---------------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // The assertions read the asynchronous reset in disable iff; no logic samples it.
+  /* verilator lint_off SYNCASYNCNET */
+  a_load_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load_i |-> state_q == WB_IDLE);
+  a_row_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) row_valid_i |-> state_q == WB_COPY);
+  a_b_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) b_valid_i |-> state_q == WB_B);
+  a_w_in_w :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) w_gnt_i |-> state_q == WB_W);
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule : ib_dcache_wbb

@@ -1,0 +1,182 @@
+// ib_lsu_dcseq: ME-stage sequencer of the load-store unit for the D-cache's sequenced port.
+// Function: AMO and SC on cacheable AXI memory, the Zicbom cache-block operations on AXI memory
+//   and the D-cache clean of FENCE.I. Starts when the uop in ME is the oldest and the store
+//   buffer is empty; one request on the sequenced port (valid until the grant), then the answer.
+//   An SC whose reservation check fails completes at once without a request. Once granted, an
+//   AMO, SC or cache-block operation is performed and not flushable (a flushed sequence waits for
+//   its answer with busy_o high); the FENCE.I clean stays flushable (the cache finishes it).
+// Latency: done the cycle after the cache's answer; an SC without reservation one cycle after
+//   the start.
+// Handshakes: dcs_valid_o/dcs_gnt_i (request held until the grant), dcs_done_i one cycle.
+module ib_lsu_dcseq
+  import ib_pkg::*;
+  import ib_lsu_pkg::*;
+  import ib_dcache_pkg::*;
+#(
+    parameter ib_cfg_t Cfg = IbCfgDefault
+) (
+    input  logic              clk_i,
+    input  logic              rst_ni,
+    // Uop in ME
+    input  logic              live_i,       // valid memory uop in ME
+    input  logic              dc_i,         // its action is a D-cache sequence
+    input  ib_mem_op_e        op_i,
+    input  logic              oldest_i,
+    input  logic              sb_empty_i,
+    input  logic              flush_i,
+    input  logic              adv_i,
+    input  logic       [31:0] addr_i,
+    input  ib_amo_op_e        amo_op_i,
+    input  logic       [31:0] src_i,        // rs2: AMO operand, SC data
+    input  logic              sc_ok_i,      // reservation check of the SC
+    // Sequenced port of the D-cache
+    output logic              dcs_valid_o,
+    output dcs_req_t          dcs_req_o,
+    input  logic              dcs_gnt_i,
+    input  logic              dcs_done_i,
+    input  dcs_rsp_t          dcs_rsp_i,
+    // Results for the uop in ME
+    output logic              done_o,
+    output logic              busy_o,       // unflushable and not complete: hold ME
+    output logic       [31:0] rdata_o,      // AMO old word
+    output logic       [31:0] amo_new_o,    // AMO new word
+    output logic              err_o,
+    output logic              sc_fail_o,
+    output logic              performed_o,  // AMO or SC write granted
+    output logic              sc_clear_o    // an SC started: clear the reservation
+);
+
+  // The sequencer has no configurable field: Cfg is taken for the uniform unit interface.
+  /* verilator lint_off UNUSEDPARAM */
+  localparam ib_cfg_t UnusedCfg = Cfg;
+  /* verilator lint_on UNUSEDPARAM */
+
+  typedef enum logic [1:0] {
+    DQ_IDLE,
+    DQ_REQ,   // request presented, not yet granted (flushable)
+    DQ_WAIT,  // granted, waiting for the answer
+    DQ_DONE   // result ready; ME completes
+  } dq_state_e;
+
+  dq_state_e        state_q;
+  dq_state_e        state_d;
+  logic             orphan_q;
+  logic             performed_q;
+  logic             clean_all_q;  // the running sequence is the FENCE.I clean
+  logic             err_q;
+  logic             sc_fail_q;
+  logic      [31:0] rdata_q;
+  dcs_op_e          op;
+  logic             start;
+  logic             sc_nores;  // SC without its reservation: fail without a request
+  logic             req;
+  logic             gnt;
+  logic             killed;
+
+  always_comb begin
+    unique case (op_i)
+      MEM_AMO:       op = DCS_AMO;
+      MEM_SC:        op = DCS_SC;
+      MEM_CBO_CLEAN: op = DCS_CBO_CLEAN;
+      MEM_CBO_FLUSH: op = DCS_CBO_FLUSH;
+      MEM_CBO_INVAL: op = DCS_CBO_INVAL;
+      default:       op = DCS_CLEAN_ALL;
+    endcase
+  end
+
+  assign start    = (state_q == DQ_IDLE) && live_i && dc_i && oldest_i && sb_empty_i && !flush_i;
+  assign sc_nores = start && (op == DCS_SC) && !sc_ok_i;
+  assign req      = (start && !sc_nores) || ((state_q == DQ_REQ) && !flush_i);
+  assign gnt      = req && dcs_gnt_i;
+  assign killed   = flush_i || orphan_q;
+
+  always_comb begin
+    dcs_valid_o      = req;
+    dcs_req_o        = '0;
+    dcs_req_o.op     = op;
+    dcs_req_o.addr   = addr_i;
+    dcs_req_o.amo_op = amo_op_i;
+    dcs_req_o.wdata  = src_i;
+  end
+
+  always_comb begin
+    state_d = state_q;
+    unique case (state_q)
+      DQ_IDLE: begin
+        if (sc_nores) state_d = DQ_DONE;
+        else if (start) state_d = dcs_gnt_i ? DQ_WAIT : DQ_REQ;
+      end
+      DQ_REQ: begin
+        if (flush_i) state_d = DQ_IDLE;
+        else if (dcs_gnt_i) state_d = DQ_WAIT;
+      end
+      DQ_WAIT: if (dcs_done_i) state_d = killed ? DQ_IDLE : DQ_DONE;
+      DQ_DONE: if (adv_i || flush_i) state_d = DQ_IDLE;
+      default: state_d = DQ_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q     <= DQ_IDLE;
+      orphan_q    <= 1'b0;
+      performed_q <= 1'b0;
+      clean_all_q <= 1'b0;
+    end else begin
+      state_q <= state_d;
+      if (state_d == DQ_IDLE) orphan_q <= 1'b0;
+      else if (state_q == DQ_WAIT && flush_i) orphan_q <= 1'b1;
+      if (start) performed_q <= 1'b0;
+      if (gnt && (op == DCS_AMO || op == DCS_SC)) performed_q <= 1'b1;
+      if (start) clean_all_q <= (op == DCS_CLEAN_ALL);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sc_nores) begin
+      sc_fail_q <= 1'b1;
+      err_q     <= 1'b0;
+    end else if (state_q == DQ_WAIT && dcs_done_i) begin
+      rdata_q   <= dcs_rsp_i.rdata;
+      err_q     <= dcs_rsp_i.err;
+      sc_fail_q <= dcs_rsp_i.sc_fail;
+    end
+  end
+
+  ib_amo_alu u_amo_alu (
+      .op_i    (amo_op_i),
+      .old_i   (rdata_q),
+      .src_i   (src_i),
+      .result_o(amo_new_o)
+  );
+
+  assign done_o      = (state_q == DQ_DONE);
+  // A granted AMO, SC or cache-block operation is performed: ME holds until its answer. An
+  // orphaned FENCE.I clean also holds ME, so that no new sequence starts before its answer.
+  assign busy_o      = (state_q == DQ_WAIT) && (!clean_all_q || orphan_q);
+  assign rdata_o     = rdata_q;
+  assign err_o       = err_q;
+  assign sc_fail_o   = sc_fail_q;
+  assign performed_o = performed_q;
+  assign sc_clear_o  = start && (op == DCS_SC);
+
+  // ---------------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // The assertions read the asynchronous reset in disable iff; no logic samples it.
+  /* verilator lint_off SYNCASYNCNET */
+  a_req_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    dcs_valid_o && !dcs_gnt_i && !flush_i |=> dcs_valid_o && $stable(
+      dcs_req_o
+  ));
+  a_done_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dcs_done_i |-> state_q == DQ_WAIT);
+  a_no_flush_performed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (state_q == DQ_WAIT) && !clean_all_q |-> !flush_i);
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule : ib_lsu_dcseq
