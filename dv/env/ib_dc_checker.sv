@@ -42,6 +42,7 @@ class ib_dc_checker;
   local int unsigned rd_open[16];  // outstanding reads per ID
   local int unsigned wr_open[16];
   local longint unsigned cycle;
+  local bit debug;  // +DC_DEBUG: print every data-master request, W beat and B
 
   localparam bit [31:0] CboMask = 32'hfff0_7fff;
   localparam bit [31:0] CboClean = 32'h0010_200f;  // cbo.clean (rs1), rs1 field masked
@@ -54,6 +55,7 @@ class ib_dc_checker;
     this.mon     = agent.mon;
     this.mem_drv = agent.drv;
     this.mem     = agent.mem;
+    debug        = $test$plusargs("DC_DEBUG");
   endfunction
 
   function void fail(string msg);
@@ -231,6 +233,7 @@ class ib_dc_checker;
         prot
     );
     string err = "";
+    if (debug) $display("[%0d] dc checker: %s", cycle, what);
     if (lock || qos != 0 || prot[2:1] != 2'b00) err = "AxLOCK, AxQOS or AxPROT[2:1] not zero";
     else if (!(rg inside {ib_pkg::REGION_AXIMEM, ib_pkg::REGION_AXIDEV}))
       err = "address outside the AXI regions";
@@ -281,6 +284,12 @@ class ib_dc_checker;
         n_aw[vif.awid]++;
       end
       if (vif.bvalid === 1'b1 && vif.bready === 1'b1 && wr_open[vif.bid] != 0) wr_open[vif.bid]--;
+      if (debug && vif.wvalid === 1'b1 && vif.wready === 1'b1)
+        $display(
+            "[%0d] dc checker: W data %h strb %h last %b", cycle, vif.wdata, vif.wstrb, vif.wlast
+        );
+      if (debug && vif.bvalid === 1'b1 && vif.bready === 1'b1)
+        $display("[%0d] dc checker: B id %0d resp %0d", cycle, vif.bid, vif.bresp);
     end
   endtask
 

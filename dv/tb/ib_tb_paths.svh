@@ -24,8 +24,8 @@
 `define IB_TB_TCM_MEM(tcm, b, h,
                       r) `IB_TB_TCM_RAM(tcm, b, h).g_macro.g_row[r].g_col[0].g_m.u_macro.mem
 
-// D-cache and data-master error-event ports (D-cache specification, error handling). Define
-// IB_TB_DC_EVENTS once ib_top holds u_dcache.
+// D-cache and data-master error-event ports (D-cache specification, error handling).
+`define IB_TB_DC_EVENTS
 `ifdef IB_TB_DC_EVENTS
 `define IB_TB_DC_ERR_VALID `IB_TB_DUT.u_dcache.err_valid_o
 `define IB_TB_DC_ERR `IB_TB_DUT.u_dcache.err_o

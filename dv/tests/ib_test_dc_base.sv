@@ -46,7 +46,7 @@ virtual class ib_test_dc_base extends ib_test_base;
 
   // Loads the program, finds its synchronization words and starts it.
   function ib_mem_image start_program(string prog, int unsigned axi_bytes);
-    ib_mem_image img = load_program(prog);
+    ib_mem_image img = load_dc_program(prog);
     if (errors.size() != 0) return img;
     sync_addr = img.sym("dc_sync");
     ack_addr  = img.sym("dc_ack");
@@ -135,6 +135,13 @@ virtual class ib_test_dc_base extends ib_test_base;
         return;
       end
     end
+  endfunction
+
+  // load_program with the retirement trace of +TRACE=<file>.
+  function ib_mem_image load_dc_program(string prog);
+    string trace;
+    if ($value$plusargs("TRACE=%s", trace)) env.sb.open_trace(trace);
+    return load_program(prog);
   endfunction
 
   // Runs to the end; the exit code must be 0.

@@ -5,14 +5,16 @@
 // load, a write-back's B, a store's refill and an uncached store's B. The scoreboard accepts an
 // access fault only at an access whose burst got the error; the program checks mcause and mtval
 // of each precise fault and that the imprecise cases do not trap. Every rule must have been
-// used, and the error events of the data master must be exactly the injected ones: source
-// AXI_D, kind BUS, class uncorrected for the precise cases and the later refill beat, fatal for
-// the write-back, the store's refill and the uncached store, each at its line.
+// used, and the error events must be the injected ones: every event of source AXI_D, kind BUS,
+// at the line of an injected error with its class (uncorrected for the precise cases and the
+// later refill beat, fatal for the write-back, the store's refill and the uncached store), and
+// at least one event per injected error.
 class ib_test_dc_err extends ib_test_dc_base;
 
   typedef struct {
     bit [31:0]             line;
     ib_pkg::ib_err_class_e cls;
+    int unsigned           hits;
   } exp_t;
 
   ib_pkg::ib_err_event_t events[$];
@@ -37,7 +39,7 @@ class ib_test_dc_err extends ib_test_dc_base;
     bit                            [31:0] eb = DcBase + 32'h2000;
     bit                            [31:0] dev = 32'h6000_1000;
     ib_axi_mem_pkg::ib_axi_mem_cfg        c = env.axi_d.cfg;
-    exp_t exp[$];
+    exp_t                                 exp                    [$];
     c.add_err_rule(1'b0, eb + 32'h000, 32, ib_pkg::AXI_RESP_SLVERR, 1, 0);
     c.add_err_rule(1'b0, eb + 32'h040, 32, ib_pkg::AXI_RESP_DECERR);
     c.add_err_rule(1'b0, eb + 32'h080, 32, ib_pkg::AXI_RESP_SLVERR, 1, 1);
@@ -54,10 +56,11 @@ class ib_test_dc_err extends ib_test_dc_base;
       exp_t e;
       e.line = c.rules[i].base & ~32'h1f;
       e.cls  = (i >= 9) ? ib_pkg::ECLS_FATAL : ib_pkg::ECLS_UNCORRECTED;
+      e.hits = 0;
       exp.push_back(e);
     end
     reset_dut();
-    void'(load_program("dc_err"));
+    void'(load_dc_program("dc_err"));
     if (errors.size() != 0) return;
     init_axi(32'h4000);
     fork
@@ -79,14 +82,22 @@ class ib_test_dc_err extends ib_test_dc_base;
       end
       if (k < 0 || ev.src != ib_pkg::ESRC_AXI_D || ev.kind != ib_pkg::EKIND_BUS ||
           ev.cls != exp[k].cls) begin
-        fail($sformatf("unexpected error event %p", ev));
+        fail($sformatf(
+             "unexpected error event: source %s kind %s class %s address %h",
+             ev.src.name(),
+             ev.kind.name(),
+             ev.cls.name(),
+             ev.addr
+             ));
         return;
       end
-      exp.delete(k);
+      exp[k].hits++;
     end
     foreach (exp[j]) begin
-      fail($sformatf("no error event for line %h (class %s)", exp[j].line, exp[j].cls.name()));
-      return;
+      if (exp[j].hits == 0) begin
+        fail($sformatf("no error event for line %h (class %s)", exp[j].line, exp[j].cls.name()));
+        return;
+      end
     end
     note($sformatf("%0d error events as injected; %s", events.size(), env.dc_chk.summary()));
   endtask

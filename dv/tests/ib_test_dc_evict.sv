@@ -26,7 +26,7 @@ class ib_test_dc_evict extends ib_test_dc_base;
     int unsigned ways = env.cfg.DcacheWays;
     int unsigned way_bytes = env.cfg.DcacheBytes / ways;
     reset_dut();
-    void'(load_program("dc_evict"));
+    void'(load_dc_program("dc_evict"));
     if (errors.size() != 0) return;
     init_axi(32'h2_0000);
     finish_program(400_000);

@@ -23,7 +23,7 @@ class ib_test_dc_perf extends ib_test_dc_base;
   task body();
     real hit, dtcm, miss, hum, alone;
     reset_dut();
-    void'(load_program("dc_perf"));
+    void'(load_dc_program("dc_perf"));
     if (errors.size() != 0) return;
     init_axi(32'h8000);
     finish_program(300_000);

@@ -11,7 +11,7 @@ class ib_test_dc_resv extends ib_test_dc_base;
 
   task body();
     reset_dut();
-    void'(load_program("dc_resv"));
+    void'(load_dc_program("dc_resv"));
     if (errors.size() != 0) return;
     init_axi(32'h2_0000);
     finish_program();

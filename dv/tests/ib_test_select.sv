@@ -23,6 +23,7 @@ class ib_test_select;
     ib_test_dc_ftl_ipc     t_dc_ftl;
     ib_test_dc_err         t_dc_err;
     ib_test_dc_reset       t_dc_reset;
+    ib_test_dc_envcfg      t_dc_envcfg;
     case (name)
       "idle": begin
         t_idle = new(vifs);
@@ -103,6 +104,10 @@ class ib_test_select;
       "dc_reset": begin
         t_dc_reset = new(vifs);
         return t_dc_reset;
+      end
+      "dc_envcfg": begin
+        t_dc_envcfg = new(vifs);
+        return t_dc_envcfg;
       end
       default: return null;
     endcase

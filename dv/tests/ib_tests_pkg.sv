@@ -25,6 +25,7 @@ package ib_tests_pkg;
   `include "ib_test_dc_ftl_ipc.sv"
   `include "ib_test_dc_err.sv"
   `include "ib_test_dc_reset.sv"
+  `include "ib_test_dc_envcfg.sv"
   `include "ib_test_select.sv"
 
 endpackage : ib_tests_pkg

@@ -12,7 +12,8 @@
  *   9  write-back of a dirty line (cbo.clean), SLVERR on B: imprecise, the program goes on
  *  10  store miss, DECERR on the refill: imprecise (the store is lost), the program goes on
  *  11  store with the D-cache disabled (uncached, posted), DECERR on B: imprecise
- * The trap handler logs mcause and mtval and skips the instruction; the program checks them. */
+ * Case 8 runs last. The trap handler logs mcause and mtval and skips the instruction; the
+ * program checks them. */
 #include "ib_tb_asm.h"
 #include "ib_dc_asm.h"
 
@@ -99,15 +100,6 @@ main:
   addi a1, s1, 0x0c0
   sw t0, 0(a1)
   EXPECT_TRAP(10, 7, a1)
-  /* 8 */
-  WHOLE(4)
-  li t0, 1
-  csrw 0x7c0, t0
-  addi a1, s0, 0x100
-  lw t0, 0(a1)
-  EXPECT_TRAP(11, 5, a1)
-  li t0, 3
-  csrw 0x7c0, t0
   /* 9 */
   addi a1, s0, 0x140
   li t0, 0x99
@@ -129,6 +121,15 @@ main:
   li t0, 3
   csrw 0x7c0, t0
   EXPECT_NO_TRAP(14)
+  /* 8 */
+  WHOLE(4)
+  li t0, 1
+  csrw 0x7c0, t0
+  addi a1, s0, 0x100
+  lw t0, 0(a1)
+  EXPECT_TRAP(11, 5, a1)
+  li t0, 3
+  csrw 0x7c0, t0
   /* the other lines still work */
   addi a1, s0, 0x200
   lw t0, 0(a1)
