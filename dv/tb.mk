@@ -38,10 +38,11 @@ tb_cfg_define = $(if $(filter channel,$(1)),+define+IB_CFG_CHANNEL,)
 # port first. The Spike comparison uses the traces of the prog runs (ftl). Programs that need
 # their test class (DMA or peripheral timing set per access) run only under it.
 TB_CLASS_PROGS := periph_timeout lr_sc_dma dc_maint dc_evict dc_resv dc_perf dc_err dc_ftl_kernel \
-                  dc_envcfg
+                  dc_envcfg dc_ecc
 TB_PROG_TESTS := $(addprefix prog:,$(filter-out $(TB_CLASS_PROGS),$(TB_PROGS)))
 # D-cache, uncached and device paths, AXI4 data master (programs dc_* run under their classes).
-TB_DC_TESTS := dc_rand dc_maint dc_evict dc_resv dc_perf dc_ftl_ipc dc_err dc_reset dc_envcfg
+TB_DC_TESTS := dc_rand dc_maint dc_evict dc_resv dc_perf dc_ftl_ipc dc_err dc_reset dc_envcfg \
+               dc_ecc
 TB_TESTS ?= idle rand reset_traffic dma_tput dma_wait branch_perf ftl_ipc pipe_perf \
             periph_timeout lr_sc_dma axi_load:c_mix $(TB_PROG_TESTS) $(TB_DC_TESTS)
 # Not compared with Spike: impl_faults (AMO/LR/SC outside DTCM fault by this architecture's

@@ -13,5 +13,6 @@ class ib_tb_vifs;
   virtual ib_probe_if    probe;
   virtual ib_tcm_bd_if   bd;
   virtual ib_dc_probe_if dc;  // D-cache and data-master error events
+  virtual ib_dc_bd_if    dc_bd;  // D-cache RAM backdoor (error injection)
 
 endclass : ib_tb_vifs

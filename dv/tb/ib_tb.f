@@ -17,6 +17,7 @@ dv/tb/ib_apb_if.sv
 dv/tb/ib_probe_if.sv
 dv/tb/ib_tcm_bd_if.sv
 dv/tb/ib_dc_probe_if.sv
+dv/tb/ib_dc_bd_if.sv
 dv/tb/ib_axi_sva.sv
 dv/tb/ib_apb_sva.sv
 dv/tb/ib_periph_sva.sv

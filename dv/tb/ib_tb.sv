@@ -62,6 +62,7 @@ module ib_tb;
       .rst_n(core_cr.rst_n)
   );
   ib_tcm_bd_if bd_if ();
+  ib_dc_bd_if dc_bd_if ();
   ib_dc_probe_if dc_probe_if (
       .clk  (clk),
       .rst_n(core_cr.rst_n)
@@ -268,6 +269,7 @@ module ib_tb;
     vifs.probe   = probe_if;
     vifs.bd      = bd_if;
     vifs.dc      = dc_probe_if;
+    vifs.dc_bd   = dc_bd_if;
     if (!$value$plusargs("TEST=%s", name)) name = "idle";
     test = ib_tests_pkg::ib_test_select::create(name, vifs);
     if (test == null) begin

@@ -63,6 +63,11 @@ virtual class ib_test_dc_base extends ib_test_base;
     ok = 1'b0;
     if (!vifs.probe.fetch_enable) start_fetch();
     while (cycle() - t0 < limit && env.failure() == "" && errors.size() == 0) begin
+      if (env.sb.tohost_seen) begin
+        fail($sformatf(
+             "the program ended (exit code %0d) before SYNC(%0d)", env.sb.tohost_val >> 1, n));
+        return;
+      end
       if (sync_q.size() != 0) begin
         int unsigned v = sync_q.pop_front();
         if (v != n) begin

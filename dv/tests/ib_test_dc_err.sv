@@ -29,8 +29,26 @@ class ib_test_dc_err extends ib_test_dc_base;
     forever begin
       @(posedge vifs.dc.clk);
       if (vifs.dc.rst_n !== 1'b1) continue;
-      if (vifs.dc.dc_err_valid === 1'b1) events.push_back(vifs.dc.dc_err);
-      if (vifs.dc.axi_err_valid === 1'b1) events.push_back(vifs.dc.axi_err);
+      if (vifs.dc.dc_err_valid === 1'b1) begin
+        events.push_back(vifs.dc.dc_err);
+        note($sformatf(
+             "error event: %s %s %s at %h",
+             vifs.dc.dc_err.src.name(),
+             vifs.dc.dc_err.kind.name(),
+             vifs.dc.dc_err.cls.name(),
+             vifs.dc.dc_err.addr
+             ));
+      end
+      if (vifs.dc.axi_err_valid === 1'b1) begin
+        events.push_back(vifs.dc.axi_err);
+        note($sformatf(
+             "error event: %s %s %s at %h",
+             vifs.dc.axi_err.src.name(),
+             vifs.dc.axi_err.kind.name(),
+             vifs.dc.axi_err.cls.name(),
+             vifs.dc.axi_err.addr
+             ));
+      end
       if (vifs.dc.dc_err_lost === 1'b1 || vifs.dc.axi_err_lost === 1'b1) n_lost++;
     end
   endtask

@@ -24,6 +24,7 @@ class ib_test_select;
     ib_test_dc_err         t_dc_err;
     ib_test_dc_reset       t_dc_reset;
     ib_test_dc_envcfg      t_dc_envcfg;
+    ib_test_dc_ecc         t_dc_ecc;
     case (name)
       "idle": begin
         t_idle = new(vifs);
@@ -108,6 +109,10 @@ class ib_test_select;
       "dc_envcfg": begin
         t_dc_envcfg = new(vifs);
         return t_dc_envcfg;
+      end
+      "dc_ecc": begin
+        t_dc_ecc = new(vifs);
+        return t_dc_ecc;
       end
       default: return null;
     endcase

@@ -26,6 +26,7 @@ package ib_tests_pkg;
   `include "ib_test_dc_err.sv"
   `include "ib_test_dc_reset.sv"
   `include "ib_test_dc_envcfg.sv"
+  `include "ib_test_dc_ecc.sv"
   `include "ib_test_select.sv"
 
 endpackage : ib_tests_pkg
