@@ -86,7 +86,10 @@ module ib_commit
     output logic                       fence_i_o,                // FENCE.I commits (slot 0)
     // Performance events
     output logic                       perf_intr_o,
-    output logic                       perf_exc_o
+    output logic                       perf_exc_o,
+    // menvcfg cache-block fields: which cache-block operations U-mode may execute
+    input  logic          [ 1:0]       menvcfg_cbie_i,
+    input  logic                       menvcfg_cbcfe_i
 );
 
   if (Cfg.NmiVector[0] != 1'b0) begin : g_chk_nmi_vector
@@ -151,6 +154,11 @@ module ib_commit
     return (op == MEM_CBO_CLEAN) || (op == MEM_CBO_FLUSH) || (op == MEM_CBO_INVAL);
   endfunction
 
+  // U-mode: cbo.clean and cbo.flush need menvcfg.CBCFE, cbo.inval needs CBIE 01 or 11.
+  function automatic logic cbo_allowed_u(ib_mem_op_e op, logic [1:0] cbie, logic cbcfe);
+    return (op == MEM_CBO_INVAL) ? (cbie != 2'b00) : cbcfe;
+  endfunction
+
   for (genvar s = 0; s < 2; s++) begin : g_exc
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the fields that decide the exception are read from this copy of the uop.
@@ -168,7 +176,9 @@ module ib_commit
                   || (sys && (u.sys_op == SYS_WFI) && (priv_i == PRIV_U) && tw_i)
                   || ((u.fu == FU_LSU) && is_cbo(
         u.mem_op
-    ) && (priv_i == PRIV_U));
+    ) && (priv_i == PRIV_U) && !cbo_allowed_u(
+        u.mem_op, menvcfg_cbie_i, menvcfg_cbcfe_i
+    ));
 
     always_comb begin
       exc[s]       = 1'b1;

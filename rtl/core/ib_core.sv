@@ -19,76 +19,78 @@ module ib_core
     parameter type     tcm_req_t  = ib_tcm_req_t,
     parameter type     mem_rsp_t  = ib_mem_rsp_t,
     parameter type     dev_req_t  = ib_dev_req_t,
-    parameter type     dev_rsp_t  = ib_dev_rsp_t
+    parameter type     dev_rsp_t  = ib_dev_rsp_t,
+    parameter type     dcs_req_t  = ib_dcache_pkg::dcs_req_t,
+    parameter type     dcs_rsp_t  = ib_dcache_pkg::dcs_rsp_t
 ) (
     // Clock and reset
-    input logic clk_i,
-    input logic rst_ni,
+    input  logic                 clk_i,
+    input  logic                 rst_ni,
     // Static configuration
-    input logic [31:0] hart_id_i,
-    input logic [31:0] boot_addr_i,
-    input logic fetch_enable_i,
+    input  logic          [31:0] hart_id_i,
+    input  logic          [31:0] boot_addr_i,
+    input  logic                 fetch_enable_i,
     // Instruction fetch port (valid/gnt, in-order responses)
-    output logic imem_valid_o,
-    output imem_req_t imem_req_o,
-    input logic imem_gnt_i,
-    input logic imem_rsp_valid_i,
-    input mem_rsp_t imem_rsp_i,
+    output logic                 imem_valid_o,
+    output imem_req_t            imem_req_o,
+    input  logic                 imem_gnt_i,
+    input  logic                 imem_rsp_valid_i,
+    input  mem_rsp_t             imem_rsp_i,
     // Core data port into the ITCM (loads)
-    output logic itcm_valid_o,
-    output tcm_req_t itcm_req_o,
-    input logic itcm_gnt_i,
-    input logic itcm_rsp_valid_i,
-    input mem_rsp_t itcm_rsp_i,
+    output logic                 itcm_valid_o,
+    output tcm_req_t             itcm_req_o,
+    input  logic                 itcm_gnt_i,
+    input  logic                 itcm_rsp_valid_i,
+    input  mem_rsp_t             itcm_rsp_i,
     // Core data port into the DTCM (loads, AMO read and write)
-    output logic dtcm_valid_o,
-    output tcm_req_t dtcm_req_o,
-    input logic dtcm_gnt_i,
-    input logic dtcm_rsp_valid_i,
-    input mem_rsp_t dtcm_rsp_i,
+    output logic                 dtcm_valid_o,
+    output tcm_req_t             dtcm_req_o,
+    input  logic                 dtcm_gnt_i,
+    input  logic                 dtcm_rsp_valid_i,
+    input  mem_rsp_t             dtcm_rsp_i,
     // Core data port into the D-cache (cacheable loads)
-    output logic dc_valid_o,
-    output tcm_req_t dc_req_o,
-    input logic dc_gnt_i,
-    input logic dc_rsp_valid_i,
-    input mem_rsp_t dc_rsp_i,
+    output logic                 dc_valid_o,
+    output tcm_req_t             dc_req_o,
+    input  logic                 dc_gnt_i,
+    input  logic                 dc_rsp_valid_i,
+    input  mem_rsp_t             dc_rsp_i,
     // Store-buffer drain (writes, routed by address)
-    output logic drain_valid_o,
-    output tcm_req_t drain_req_o,
-    input logic drain_gnt_i,
+    output logic                 drain_valid_o,
+    output tcm_req_t             drain_req_o,
+    input  logic                 drain_gnt_i,
     // Device port (valid/ready request, response any cycle later)
-    output logic dev_valid_o,
-    output dev_req_t dev_req_o,
-    input logic dev_ready_i,
-    input logic dev_rsp_valid_i,
-    input dev_rsp_t dev_rsp_i,
+    output logic                 dev_valid_o,
+    output dev_req_t             dev_req_o,
+    input  logic                 dev_ready_i,
+    input  logic                 dev_rsp_valid_i,
+    input  dev_rsp_t             dev_rsp_i,
     // AXI slave write into a TCM (LR/SC reservation clear)
-    input logic dma_wr_valid_i,
-    input ib_dma_wr_t dma_wr_i,
+    input  logic                 dma_wr_valid_i,
+    input  ib_dma_wr_t           dma_wr_i,
     // Interrupts and machine timer
-    input ib_irq_t irq_i,
-    input logic [63:0] mtime_i,
+    input  ib_irq_t              irq_i,
+    input  logic          [63:0] mtime_i,
     // Retirement port (per slot, every cycle)
-    output ib_retire_t [1:0] retire_o,
+    output ib_retire_t    [ 1:0] retire_o,
     // Interrupt controller acknowledges (registered, one cycle per event)
-    output logic irq_ack_o,  // a maskable interrupt was taken
-    output logic [6:0] irq_ack_id_o,  // its ext_id when external, else 0
-    output logic [4:0] irq_ack_cause_o,  // its mip bit: IRQ_M_SOFT, _TIMER or _EXT
-    output logic nmi_ack_o,  // an NMI was taken
-    output logic mret_o,  // an MRET committed
+    output logic                 irq_ack_o,         // a maskable interrupt was taken
+    output logic          [ 6:0] irq_ack_id_o,      // its ext_id when external, else 0
+    output logic          [ 4:0] irq_ack_cause_o,   // its mip bit: IRQ_M_SOFT, _TIMER or _EXT
+    output logic                 nmi_ack_o,         // an NMI was taken
+    output logic                 mret_o,            // an MRET committed
     // Cache control (mcachectl, micinval, FENCE.I) and status
-    output ib_cache_ctl_t cache_ctl_o,
-    input ib_cache_sts_t cache_sts_i,
+    output ib_cache_ctl_t        cache_ctl_o,
+    input  ib_cache_sts_t        cache_sts_i,
     // D-cache sequenced port (AMO, SC, cache-block operations, FENCE.I clean), line evictions
     // and the miss event
-    output logic dcs_valid_o,
-    output ib_dcache_pkg::dcs_req_t dcs_req_o,
-    input logic dcs_gnt_i,
-    input logic dcs_done_i,
-    input ib_dcache_pkg::dcs_rsp_t dcs_rsp_i,
-    input logic dc_evict_valid_i,
-    input logic [31:0] dc_evict_addr_i,
-    input logic dc_miss_i
+    output logic                 dcs_valid_o,
+    output dcs_req_t             dcs_req_o,
+    input  logic                 dcs_gnt_i,
+    input  logic                 dcs_done_i,
+    input  dcs_rsp_t             dcs_rsp_i,
+    input  logic                 dc_evict_valid_i,
+    input  logic          [31:0] dc_evict_addr_i,
+    input  logic                 dc_miss_i
 );
 
   // ---------------------------------------------------------------------------------------------
@@ -300,6 +302,11 @@ module ib_core
   logic          [31:0] lsu_wb_mem_rdata;
   logic                 lsu_sb_empty;
   logic                 perf_sb_full;
+  // Privilege and menvcfg cache-block fields (commit: U-mode legality of cache-block operations;
+  // LSU: whether they are performed and whether a cbo.inval flushes)
+  logic                 lsu_priv_user;
+  logic          [ 1:0] menvcfg_cbie;
+  logic                 menvcfg_cbcfe;
   logic                 perf_dev_wait;
 
   ib_lsu #(
@@ -369,7 +376,12 @@ module ib_core
       .dcs_done_i      (dcs_done_i),
       .dcs_rsp_i       (dcs_rsp_i),
       .dc_evict_valid_i(dc_evict_valid_i),
-      .dc_evict_addr_i (dc_evict_addr_i)
+      .dc_evict_addr_i (dc_evict_addr_i),
+      .dc_en_i         (cache_ctl_o.dc_en),
+      .dc_op_clear_i   (cache_ctl_o.dc_op_valid),
+      .priv_user_i     (lsu_priv_user),
+      .menvcfg_cbie_i  (menvcfg_cbie),
+      .menvcfg_cbcfe_i (menvcfg_cbcfe)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -471,7 +483,9 @@ module ib_core
       .mret_done_o            (mret_o),
       .fence_i_o              (fence_i_commit),
       .perf_intr_o            (perf_intr),
-      .perf_exc_o             (perf_exc)
+      .perf_exc_o             (perf_exc),
+      .menvcfg_cbie_i         (menvcfg_cbie),
+      .menvcfg_cbcfe_i        (menvcfg_cbcfe)
   );
 
   ib_csr #(
@@ -515,8 +529,12 @@ module ib_core
       .nmi_req_o    (nmi_req),
       .fence_i_i    (fence_i_commit),
       .cache_ctl_o  (cache_ctl_o),
-      .cache_sts_i  (cache_sts_i)
+      .cache_sts_i  (cache_sts_i),
+      .cbie_o       (menvcfg_cbie),
+      .cbcfe_o      (menvcfg_cbcfe)
   );
+
+  assign lsu_priv_user = (priv == PRIV_U);
 
   // ---------------------------------------------------------------------------------------------
   // Performance events

@@ -66,7 +66,10 @@ module ib_csr
     // Cache control (mcachectl, micinval, FENCE.I)
     input  logic                 fence_i_i,      // FENCE.I committed in WB
     output ib_cache_ctl_t        cache_ctl_o,
-    input  ib_cache_sts_t        cache_sts_i
+    input  ib_cache_sts_t        cache_sts_i,
+    // menvcfg cache-block fields (Zicbom, for U-mode)
+    output logic          [ 1:0] cbie_o,         // 00 illegal, 01 flush, 11 invalidate
+    output logic                 cbcfe_o         // cbo.clean and cbo.flush allowed
 );
 
   localparam int unsigned NumHpm = Cfg.HpmCounters;
@@ -92,6 +95,12 @@ module ib_csr
   // ---------------------------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------------------------
+  // menvcfg cache-block fields
+  localparam int unsigned MenvcfgCbieLsb = 4;
+  localparam int unsigned MenvcfgCbcfeBit = 6;
+  logic     [ 1:0] menvcfg_cbie_q;
+  logic            menvcfg_cbcfe_q;
+
   ib_priv_e        priv_q;
   logic            mie_q;  // mstatus.MIE
   logic            mpie_q;
@@ -151,7 +160,10 @@ module ib_csr
       end
       CSR_MTVEC:      own_rdata = {mtvec_base_q, 1'b0, mtvec_mode_q};
       CSR_MCOUNTEREN: own_rdata = mcounteren_q;
-      CSR_MENVCFG:    own_rdata = '0;
+      CSR_MENVCFG: begin
+        own_rdata[MenvcfgCbieLsb+:2] = menvcfg_cbie_q;
+        own_rdata[MenvcfgCbcfeBit]   = menvcfg_cbcfe_q;
+      end
       CSR_MSTATUSH:   own_rdata = '0;
       CSR_MENVCFGH:   own_rdata = '0;
       CSR_MSCRATCH:   own_rdata = mscratch_q;
@@ -345,6 +357,32 @@ module ib_csr
       mnpp_d = legal_priv(wdata[MnstatusMnppLsb+:2]);
     end
   end
+
+  // menvcfg: CBIE (the reserved value 10 is written as 00) and CBCFE; FIOM and CBZE read zero.
+  logic [1:0] menvcfg_cbie_d;
+  logic       menvcfg_cbcfe_d;
+
+  always_comb begin
+    menvcfg_cbie_d  = menvcfg_cbie_q;
+    menvcfg_cbcfe_d = menvcfg_cbcfe_q;
+    if (wr(csr_we, csr_addr_i, CSR_MENVCFG)) begin
+      menvcfg_cbie_d  = (wdata[MenvcfgCbieLsb+:2] == 2'b10) ? 2'b00 : wdata[MenvcfgCbieLsb+:2];
+      menvcfg_cbcfe_d = wdata[MenvcfgCbcfeBit];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      menvcfg_cbie_q  <= 2'b00;
+      menvcfg_cbcfe_q <= 1'b0;
+    end else begin
+      menvcfg_cbie_q  <= menvcfg_cbie_d;
+      menvcfg_cbcfe_q <= menvcfg_cbcfe_d;
+    end
+  end
+
+  assign cbie_o  = menvcfg_cbie_q;
+  assign cbcfe_o = menvcfg_cbcfe_q;
 
   always_comb begin
     msie_d = msie_q;

@@ -19,85 +19,95 @@ module ib_lsu
     parameter type     tcm_req_t = ib_pkg::ib_tcm_req_t,
     parameter type     mem_rsp_t = ib_pkg::ib_mem_rsp_t,
     parameter type     dev_req_t = ib_pkg::ib_dev_req_t,
-    parameter type     dev_rsp_t = ib_pkg::ib_dev_rsp_t
+    parameter type     dev_rsp_t = ib_pkg::ib_dev_rsp_t,
+    parameter type     dcs_req_t = ib_dcache_pkg::dcs_req_t,
+    parameter type     dcs_rsp_t = ib_dcache_pkg::dcs_rsp_t
 ) (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
+    input  logic                 clk_i,
+    input  logic                 rst_ni,
     // EX stage: the memory uop of the pair and its forwarded operands
-    input  logic                           ex_valid_i,
+    input  logic                 ex_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the memory fields of the uop are used here.
-    input  ib_uop_t                        ex_uop_i,
+    input  ib_uop_t              ex_uop_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                    [31:0] ex_rs1_i,
-    input  logic                    [31:0] ex_rs2_i,
-    input  logic                           ex_adv_i,
+    input  logic          [31:0] ex_rs1_i,
+    input  logic          [31:0] ex_rs2_i,
+    input  logic                 ex_adv_i,
     // ME stage
-    input  logic                           me_valid_i,
-    input  logic                           me_oldest_i,
-    output logic                           me_stall_o,
-    input  logic                           me_adv_i,
+    input  logic                 me_valid_i,
+    input  logic                 me_oldest_i,
+    output logic                 me_stall_o,
+    input  logic                 me_adv_i,
     // WB stage: commit, result and exception of the memory uop
-    input  logic                           wb_valid_i,
-    input  logic                           wb_commit_i,
-    output logic                           wb_exc_o,
-    output ib_exc_cause_e                  wb_exc_cause_o,
-    output logic                    [31:0] wb_exc_tval_o,
-    output logic                    [31:0] wb_result_o,
-    output logic                           wb_noint_o,
+    input  logic                 wb_valid_i,
+    input  logic                 wb_commit_i,
+    output logic                 wb_exc_o,
+    output ib_exc_cause_e        wb_exc_cause_o,
+    output logic          [31:0] wb_exc_tval_o,
+    output logic          [31:0] wb_result_o,
+    output logic                 wb_noint_o,
     // WB stage: retirement memory fields
-    output logic                           wb_mem_valid_o,
-    output logic                           wb_mem_we_o,
-    output logic                    [31:0] wb_mem_addr_o,
-    output logic                    [ 3:0] wb_mem_be_o,
-    output logic                    [31:0] wb_mem_wdata_o,
-    output logic                    [31:0] wb_mem_rdata_o,
+    output logic                 wb_mem_valid_o,
+    output logic                 wb_mem_we_o,
+    output logic          [31:0] wb_mem_addr_o,
+    output logic          [ 3:0] wb_mem_be_o,
+    output logic          [31:0] wb_mem_wdata_o,
+    output logic          [31:0] wb_mem_rdata_o,
     // Flush, reservation clears and store-buffer status
-    input  logic                           flush_i,
-    input  logic                           resv_clear_i,
-    input  logic                           dma_wr_valid_i,
-    input  ib_dma_wr_t                     dma_wr_i,
-    output logic                           sb_empty_o,
+    input  logic                 flush_i,
+    input  logic                 resv_clear_i,
+    input  logic                 dma_wr_valid_i,
+    input  ib_dma_wr_t           dma_wr_i,
+    output logic                 sb_empty_o,
     // ITCM data port (loads)
-    output logic                           itcm_valid_o,
-    output tcm_req_t                       itcm_req_o,
-    input  logic                           itcm_gnt_i,
-    input  logic                           itcm_rsp_valid_i,
-    input  mem_rsp_t                       itcm_rsp_i,
+    output logic                 itcm_valid_o,
+    output tcm_req_t             itcm_req_o,
+    input  logic                 itcm_gnt_i,
+    input  logic                 itcm_rsp_valid_i,
+    input  mem_rsp_t             itcm_rsp_i,
     // DTCM data port (loads, LR, AMO, SC)
-    output logic                           dtcm_valid_o,
-    output tcm_req_t                       dtcm_req_o,
-    input  logic                           dtcm_gnt_i,
-    input  logic                           dtcm_rsp_valid_i,
-    input  mem_rsp_t                       dtcm_rsp_i,
+    output logic                 dtcm_valid_o,
+    output tcm_req_t             dtcm_req_o,
+    input  logic                 dtcm_gnt_i,
+    input  logic                 dtcm_rsp_valid_i,
+    input  mem_rsp_t             dtcm_rsp_i,
     // D-cache data port (cacheable loads)
-    output logic                           dc_valid_o,
-    output tcm_req_t                       dc_req_o,
-    input  logic                           dc_gnt_i,
-    input  logic                           dc_rsp_valid_i,
-    input  mem_rsp_t                       dc_rsp_i,
+    output logic                 dc_valid_o,
+    output tcm_req_t             dc_req_o,
+    input  logic                 dc_gnt_i,
+    input  logic                 dc_rsp_valid_i,
+    input  mem_rsp_t             dc_rsp_i,
     // Store-buffer drain port
-    output logic                           drain_valid_o,
-    output tcm_req_t                       drain_req_o,
-    input  logic                           drain_gnt_i,
+    output logic                 drain_valid_o,
+    output tcm_req_t             drain_req_o,
+    input  logic                 drain_gnt_i,
     // Device port
-    output logic                           dev_valid_o,
-    output dev_req_t                       dev_req_o,
-    input  logic                           dev_ready_i,
-    input  logic                           dev_rsp_valid_i,
-    input  dev_rsp_t                       dev_rsp_i,
+    output logic                 dev_valid_o,
+    output dev_req_t             dev_req_o,
+    input  logic                 dev_ready_i,
+    input  logic                 dev_rsp_valid_i,
+    input  dev_rsp_t             dev_rsp_i,
     // Performance events
-    output logic                           perf_sb_full_o,
-    output logic                           perf_dev_wait_o,
+    output logic                 perf_sb_full_o,
+    output logic                 perf_dev_wait_o,
     // D-cache sequenced port (AMO, SC, cache-block operations, FENCE.I clean)
-    output logic                           dcs_valid_o,
-    output ib_dcache_pkg::dcs_req_t        dcs_req_o,
-    input  logic                           dcs_gnt_i,
-    input  logic                           dcs_done_i,
-    input  ib_dcache_pkg::dcs_rsp_t        dcs_rsp_i,
+    output logic                 dcs_valid_o,
+    output dcs_req_t             dcs_req_o,
+    input  logic                 dcs_gnt_i,
+    input  logic                 dcs_done_i,
+    input  dcs_rsp_t             dcs_rsp_i,
     // A line left the D-cache (reservation clear)
-    input  logic                           dc_evict_valid_i,
-    input  logic                    [31:0] dc_evict_addr_i
+    input  logic                 dc_evict_valid_i,
+    input  logic          [31:0] dc_evict_addr_i,
+    // Cache control and privilege: D-cache enable (atomics on AXI memory need it), a whole D-cache
+    // operation committed (clears a reservation in AXI memory), U-mode and the menvcfg fields
+    // that allow cache-block operations there
+    input  logic                 dc_en_i,
+    input  logic                 dc_op_clear_i,
+    input  logic                 priv_user_i,
+    input  logic          [ 1:0] menvcfg_cbie_i,
+    input  logic                 menvcfg_cbcfe_i
 );
 
   // Elaboration checks of the memory map fields (TCM fields are checked in ib_lsu_agu).
@@ -149,9 +159,27 @@ module ib_lsu
       .kind_o       (ex_agu_kind)
   );
 
-  // A uop that carries an exception from fetch or decode does nothing here.
-  assign ex_exc  = ex_agu_exc && !ex_uop_i.exc;
-  assign ex_kind = ex_uop_i.exc ? LSK_NONE : ex_agu_kind;
+  // A uop that carries an exception from fetch or decode does nothing here. LR, SC and AMOs on
+  // AXI memory are performed in the D-cache: an access fault while it is disabled. A cache-block
+  // operation that U-mode may not execute is not performed (commit raises illegal instruction);
+  // in U-mode with menvcfg.CBIE = 01 a cbo.inval is performed as a flush.
+  logic ex_atomic_off;
+  logic ex_cbo_denied;
+  logic ex_cbo_as_flush;
+
+  assign ex_atomic_off = ((ex_agu_kind == LSK_AMO) || (ex_agu_kind == LSK_SC)
+                          || ((ex_agu_kind == LSK_READ) && (ex_uop_i.mem_op == MEM_LR)))
+                      && (ex_region == REGION_AXIMEM) && !dc_en_i;
+  assign ex_cbo_denied = priv_user_i && ((ex_uop_i.mem_op == MEM_CBO_INVAL) ? !menvcfg_cbie_i[0]
+                                                                            : !menvcfg_cbcfe_i);
+  assign ex_cbo_as_flush = priv_user_i && (ex_uop_i.mem_op == MEM_CBO_INVAL)
+                        && (menvcfg_cbie_i == 2'b01);
+
+  assign ex_exc = (ex_agu_exc || ex_atomic_off) && !ex_uop_i.exc;
+  always_comb begin
+    ex_kind = ex_uop_i.exc ? LSK_NONE : ex_agu_kind;
+    if (ex_atomic_off || ((ex_agu_kind == LSK_DCOP) && ex_cbo_denied)) ex_kind = LSK_NONE;
+  end
 
   // ME port ownership (below) masks the EX request; ME requests only while ME stalls.
   logic me_own_itcm;
@@ -187,6 +215,7 @@ module ib_lsu
   logic                 me_exc_q;
   ib_exc_cause_e        me_cause_q;
   logic                 me_dma_hit_q;  // a DMA write hit the ME uop's granule (LR)
+  logic                 me_cbo_flush_q;  // a cbo.inval performed as a flush
 
   logic                 me_vld_d;
 
@@ -207,17 +236,19 @@ module ib_lsu
 
   always_ff @(posedge clk_i) begin
     if (ex_load) begin
-      me_kind_q     <= ex_kind;
-      me_op_q       <= ex_uop_i.mem_op;
-      me_size_q     <= ex_size;
+      me_kind_q <= ex_kind;
+      me_op_q <= ex_uop_i.mem_op;
+      me_size_q <= ex_size;
       me_unsigned_q <= ex_uop_i.mem_unsigned;
-      me_amo_op_q   <= ex_uop_i.amo_op;
-      me_addr_q     <= ex_addr;
-      me_lanes_q    <= ex_lanes;
-      me_wdata_q    <= ib_lsu_replicate(ex_size, ex_rs2_i);
-      me_region_q   <= ex_region;
-      me_exc_q      <= ex_exc;
-      me_cause_q    <= ex_agu_cause;
+      me_amo_op_q <= ex_uop_i.amo_op;
+      me_addr_q <= ex_addr;
+      me_lanes_q <= ex_lanes;
+      me_wdata_q <= ib_lsu_replicate(ex_size, ex_rs2_i);
+      me_region_q <= ex_region;
+      me_exc_q <= ex_exc;
+      me_cause_q    <= ex_agu_exc ? ex_agu_cause
+                     : ((ex_uop_i.mem_op == MEM_LR) ? EXC_LOAD_ACCESS : EXC_STORE_ACCESS);
+      me_cbo_flush_q <= ex_cbo_as_flush;
     end
   end
 
@@ -306,6 +337,9 @@ module ib_lsu
   logic                 dq_sc_fail;
   logic                 dq_performed;
   logic                 dq_sc_clear;
+  logic                 dq_cbo_start;  // a cache-block operation starts: clears its granule
+
+  assign dq_cbo_start = dcs_valid_o && dcs_gnt_i && (me_kind_q == LSK_DCOP);
 
   assign me_dc = (((me_kind_q == LSK_AMO) || (me_kind_q == LSK_SC))
                   && (me_region_q == REGION_AXIMEM))
@@ -373,7 +407,9 @@ module ib_lsu
       .wb_dma_hit_o  (resv_wb_dma_hit),
       .valid_o       (resv_valid),
       .evict_valid_i (dc_evict_valid_i),
-      .evict_tag_i   (dc_evict_addr_i[31-:ResvTagW])
+      .evict_tag_i   (dc_evict_addr_i[31-:ResvTagW]),
+      .cbo_clear_i   (dq_cbo_start),
+      .dcop_clear_i  (dc_op_clear_i)
   );
 
   ib_lsu_dcseq #(
@@ -383,7 +419,7 @@ module ib_lsu
       .rst_ni     (rst_ni),
       .live_i     (me_live),
       .dc_i       (me_dc),
-      .op_i       (me_op_q),
+      .op_i       (me_cbo_flush_q ? MEM_CBO_FLUSH : me_op_q),
       .oldest_i   (me_oldest_i),
       .sb_empty_i (sb_empty),
       .flush_i    (flush_i),

@@ -36,13 +36,13 @@ module ib_lsu_resv
     output logic                valid_o,
     // A line left the D-cache (eviction, maintenance): clears a reservation on its granule
     input  logic                evict_valid_i,
-    input  logic [ResvTagW-1:0] evict_tag_i
+    input  logic [ResvTagW-1:0] evict_tag_i,
+    // A cache-block operation on the granule of the uop in ME (me_tag_i) starts; a whole D-cache
+    // operation commits (clears a reservation in AXI memory)
+    input  logic                cbo_clear_i,
+    input  logic                dcop_clear_i
 );
 
-  // The reservation has no configurable field: Cfg is taken for the uniform unit interface.
-  /* verilator lint_off UNUSEDPARAM */
-  localparam ib_cfg_t UnusedCfg = Cfg;
-  /* verilator lint_on UNUSEDPARAM */
 
   logic                valid_q;
   logic                valid_d;
@@ -60,10 +60,16 @@ module ib_lsu_resv
   assign sc_ok_o = valid_q && (sc_tag_i == tag_q) && !dma_hit_resv;
   assign valid_o = valid_q;
 
+  logic maint_clear;
+
+  assign maint_clear = (cbo_clear_i && (me_tag_i == tag_q)) || (dcop_clear_i && ib_in_pow2(
+      {tag_q, ResvGranuleLog2'(0)}, Cfg.AxiMemBase, IbAxiMemSizeLog2
+  ));
+
   // A clear in the same cycle as a set wins; a DMA write into the granule clears it.
   always_comb begin
     valid_d = valid_q;
-    if (trap_clear_i || sc_clear_i) valid_d = 1'b0;
+    if (trap_clear_i || sc_clear_i || maint_clear) valid_d = 1'b0;
     else if (set_i) valid_d = set_ok_i;
     else if (dma_hit_resv) valid_d = 1'b0;
   end

@@ -159,6 +159,8 @@ module ib_top
   `IB_AXI_TYPEDEF_W(axi_w_t, AxiDw)
   `IB_AXI_TYPEDEF_B(axi_b_t, AxiIw)
   `IB_AXI_TYPEDEF_R(axi_r_t, AxiIw, AxiDw)
+  typedef ib_dcache_pkg::dcs_req_t dcs_req_t;
+  typedef ib_dcache_pkg::dcs_rsp_t dcs_rsp_t;
 
   // ---------------------------------------------------------------------------------------------
   // Elaboration checks
@@ -188,62 +190,60 @@ module ib_top
   // ---------------------------------------------------------------------------------------------
   // Core
   // ---------------------------------------------------------------------------------------------
-  logic                           imem_valid;
-  ib_imem_req_t                   imem_req;
-  logic                           imem_gnt;
-  logic                           imem_rsp_valid;
-  ib_mem_rsp_t                    imem_rsp;
-  logic                           itcm_d_valid;
-  ib_tcm_req_t                    itcm_d_req;
-  logic                           itcm_d_gnt;
-  logic                           itcm_d_rsp_valid;
-  ib_mem_rsp_t                    itcm_d_rsp;
-  logic                           dtcm_d_valid;
-  ib_tcm_req_t                    dtcm_d_req;
-  logic                           dtcm_d_gnt;
-  logic                           dtcm_d_rsp_valid;
-  ib_mem_rsp_t                    dtcm_d_rsp;
-  logic                           dc_valid;
-  ib_tcm_req_t                    dc_req;
-  logic                           dc_rsp_valid;
-  ib_mem_rsp_t                    dc_rsp;
-  logic                           drain_valid;
-  ib_tcm_req_t                    drain_req;
-  logic                           drain_gnt;
-  logic                           dev_valid;
-  ib_dev_req_t                    dev_req;
-  logic                           dev_ready;
-  logic                           dev_rsp_valid;
-  ib_dev_rsp_t                    dev_rsp;
-  logic                           dma_wr_valid;
-  ib_dma_wr_t                     dma_wr;
-  ib_irq_t                        core_irq;
-  ib_retire_t              [ 1:0] retire;
+  logic                imem_valid;
+  ib_imem_req_t        imem_req;
+  logic                imem_gnt;
+  logic                imem_rsp_valid;
+  ib_mem_rsp_t         imem_rsp;
+  logic                itcm_d_valid;
+  ib_tcm_req_t         itcm_d_req;
+  logic                itcm_d_gnt;
+  logic                itcm_d_rsp_valid;
+  ib_mem_rsp_t         itcm_d_rsp;
+  logic                dtcm_d_valid;
+  ib_tcm_req_t         dtcm_d_req;
+  logic                dtcm_d_gnt;
+  logic                dtcm_d_rsp_valid;
+  ib_mem_rsp_t         dtcm_d_rsp;
+  logic                dc_valid;
+  ib_tcm_req_t         dc_req;
+  logic                dc_rsp_valid;
+  ib_mem_rsp_t         dc_rsp;
+  logic                drain_valid;
+  ib_tcm_req_t         drain_req;
+  logic                drain_gnt;
+  logic                dev_valid;
+  ib_dev_req_t         dev_req;
+  logic                dev_ready;
+  logic                dev_rsp_valid;
+  ib_dev_rsp_t         dev_rsp;
+  logic                dma_wr_valid;
+  ib_dma_wr_t          dma_wr;
+  ib_irq_t             core_irq;
+  ib_retire_t    [1:0] retire;
   // Interrupt acknowledge and MRET, for the interrupt controller (not built: unused)
-  logic                           irq_ack;
-  logic                    [ 6:0] irq_ack_id;
-  logic                    [ 4:0] irq_ack_cause;
-  logic                           nmi_ack;
-  logic                           core_mret;
+  logic                irq_ack;
+  logic          [6:0] irq_ack_id;
+  logic          [4:0] irq_ack_cause;
+  logic                nmi_ack;
+  logic                core_mret;
   // Cache control from the CSRs and the caches' status
-  ib_cache_ctl_t                  cache_ctl;
-  ib_cache_sts_t                  cache_sts;
-  logic                           dc_busy;
-  // D-cache: read grant, sequenced port, line evictions, miss event
-  logic                           dc_gnt;
-  logic                           dcs_valid;
-  ib_dcache_pkg::dcs_req_t        dcs_req;
-  logic                           dcs_gnt;
-  logic                           dcs_done;
-  ib_dcache_pkg::dcs_rsp_t        dcs_rsp;
-  logic                           dc_evict_valid;
-  logic                    [31:0] dc_evict_addr;
-  logic                           dc_miss;
+  ib_cache_ctl_t       cache_ctl;
+  ib_cache_sts_t       cache_sts;
+  // D-cache: read grant, busy flag, sequenced port, line evictions, miss event
+  logic                dc_gnt;
+  logic                dc_busy;
+  logic                dcs_valid;
+  dcs_req_t            dcs_req;
+  logic                dcs_gnt;
+  logic                dcs_done;
+  dcs_rsp_t            dcs_rsp;
+  logic                dc_evict_valid;
+  logic                dc_miss;
 
-  always_comb begin
-    cache_sts         = '0;
-    cache_sts.dc_busy = dc_busy;
-  end
+  assign cache_sts = '{ic_busy: 1'b0, dc_busy: dc_busy};
+
+  logic [31:0] dc_evict_addr;
 
   ib_core #(
       .Cfg(Cfg)
