@@ -23,7 +23,9 @@ file                        content
 ``ib_dcache_wbb.sv``        write-back buffer (one line)
 ``ib_dcache_uc.sv``         uncached and device path (one single transfer at a time)
 ``ib_dcache_ctrl.sv``       request arbitration (stage L0), lookup and hit logic (stage L1),
-                            pending and replay registers, maintenance engine and walk
+                            pending and replay registers
+``ib_dcache_eng.sv``        maintenance engine: fill writes, victim copies, scrub and AMO
+                            writes, whole-cache walk state
 ``ib_dcache.sv``            the unit: instances, error-event ports, performance events
 ``ib_axi_dmaster.sv``       AXI4 data master: AR/R, AW/W/B, ID routing, per-ID timeout
 ==========================  =======================================================================
@@ -59,9 +61,9 @@ request):
   are cleared at reset (no tag initialization walk), read in L1 with the registered index, and
   feed the "any dirty line" flag that lets FENCE.I skip the clean.
 
-The wrappers choose the macros (``ib_tech_pkg``): in ftl a tag RAM is 256 x 20 (5,120 bits, a
-fakeram macro) and a data RAM 1024 x 39; in channel a tag RAM is 64 x 22 (flops) and a data RAM
-256 x 39 (a macro). Hierarchical paths for error injection by a testbench (prefix
+The wrappers choose the macros (``ib_tech_pkg``; counts from ``make elab``): in ftl a tag RAM is
+256 x 20 (one ``fakeram7_256x32``) and a data RAM 1024 x 39 (four ``fakeram_256x64`` rows); in
+channel a tag RAM is 64 x 22 (flops) and a data RAM 256 x 39 (one ``fakeram_256x64``). Hierarchical paths for error injection by a testbench (prefix
 ``ib_top.u_dcache.``), following the wrapper's naming (``g_flop.mem[addr]`` when flops,
 ``g_macro.g_row[r].g_col[c].g_m.u_macro.mem[addr % MacroDepth]`` when a macro):
 
@@ -75,12 +77,16 @@ Ports with the load-store unit
 Cacheable read port ``dc_valid_i/dc_req_i/dc_gnt_o``, ``dc_rsp_valid_o/dc_rsp_o``
 (``ib_tcm_req_t`` / ``ib_mem_rsp_t``): loads and LR to AXI memory. Valid/gnt in one cycle;
 every granted read is answered exactly once, in order, one or more cycles after the grant (the
-LSU drops answers of reads it abandoned). The response's ``rdata`` holds the addressed 32-bit
+LSU drops answers of reads it abandoned; it may have two reads outstanding, for instance when a
+load forwarded from the store buffer left ME before its cache answer). The response's ``rdata``
+holds the addressed 32-bit
 word in both halves; ``corr``/``uncorr`` flag both halves alike; ``err`` is a bus error or
 timeout of the critical refill beat or of the uncached read. ``dc_gnt_o`` comes from registered
-state only: it is low while a read is pending in the cache (miss, wait or uncached), while the
-maintenance engine owns the arrays, while stage L1 writes a data RAM (store, AMO, SC) and while
-a store waits for replay.
+state only: it is low while a read is pending in the cache (miss, wait or uncached) or waits
+behind one, while the maintenance engine owns the arrays, while stage L1 writes a data RAM
+(store, AMO, SC) and while a store waits for replay. A read granted while the previous one was in
+L1 and became pending is not answered from its lookup: it waits in a second register and is
+looked up again after the first one's answer, so answers stay in order.
 
 Drain port ``drain_valid_i/drain_req_i/drain_gnt_o``: committed stores (64-bit word address,
 byte enables, data) to AXI memory. Granted when no read request and no internal operation use
@@ -109,12 +115,20 @@ operation          action in the cache, answered by ``dcs_done_o`` (one cycle)
 ``DCS_CLEAN_ALL``  FENCE.I: done at once when no line is dirty, else after a clean walk
 =================  ===========================================================================
 
-An operation on a line that an MSHR fills or that the write-back buffer holds waits until that
-is finished and is then looked up again. AMO, SC and CBO operations are performed once granted
+An operation on a line that an MSHR fills, or that misses while the write-back buffer holds it,
+waits until that is finished and is then looked up again. The answer is registered (one cycle
+after the last action). An AMO hit takes two cycles: L1 decodes and keeps the old word, the
+engine computes and writes the new word in the next cycle (L0 is kept free for it). AMO, SC and
+CBO operations are performed once granted
 (the LSU marks them unflushable and holds interrupts behind them); a FENCE.I clean whose
 instruction is flushed (interrupt) keeps running as a walk and the FENCE.I is re-executed later.
 
 The LSU gives the address in EX for reads (the RAM samples it at the end of EX, as for a TCM).
+The LSU faults LR, SC and AMOs on AXI memory while ``dc_en`` is 0 (load access fault for LR,
+store/AMO access fault otherwise); in U-mode it does not perform a cache-block operation that
+``menvcfg`` forbids (commit raises illegal instruction: CBCFE for clean and flush, CBIE 01 or 11
+for inval) and performs ``cbo.inval`` as a flush when CBIE is 01. A cache-block operation clears
+a reservation on its block, and a whole D-cache operation (``mcachectl``) one in AXI memory.
 Reservation: ``evict_valid_o/evict_addr_o`` pulses for every line that leaves the cache
 (replacement, CBO flush/inval, walk invalidate or flush, ECC or parity invalidate); the LSU
 clears a reservation on its granule (32 bytes, the line).
@@ -184,9 +198,11 @@ filled wait until it is written (they are not served from the fill buffer).
 
 Write-back buffer (one line): filled by a victim copy, a CBO clean/flush copy or a walk copy;
 sends AW (INCR, one line, line-aligned, write-back ID) and its W beats in order with no gap
-beyond the W handshakes, and frees on B. While it holds a line, any lookup of that line misses
-in the tags and waits (no access sees stale memory data, no dirty data is lost or written
-twice).
+beyond the W handshakes, and frees on B. While it holds a line, a lookup of that line that
+misses in the tags waits (a victim or a flushed line: no access refetches stale memory data, no
+dirty data is lost or written twice); a line cleaned by ``cbo.clean`` or a clean walk stays
+valid and clean in the cache and hits (a later store makes it dirty again and it is written back
+again later, behind the first write-back on the same ID).
 
 Hazards and their rules:
 
@@ -233,10 +249,12 @@ AW and W: one write transaction at a time (write-back or uncached), AW and W out
 W beats follow in order; B routed by BID. AxPROT ``{1'b0, 1'b0, !user}``; AxCACHE ``1111``
 (write-back read/write-allocate) for refills and write-backs. AxLOCK and AxQOS zero.
 
-Timeout: one ``ib_axi_id_timeout`` for R (start at AR, progress every R beat, done at RLAST)
-and one for B (start at AW, progress on W beats, done at B), limit ``timeout_i``. An expiry
-completes the transaction to its requester as SLVERR and raises an ``EKIND_TIMEOUT`` event; the
-ID is not issued again while quarantined, and the late beats are dropped.
+Timeout (planned; the common cell ``ib_axi_id_timeout`` is not connected yet, so no ID expires):
+one cell for R (start at AR, progress every R beat, done at RLAST) and one for B (start at AW,
+progress on W beats, done at B), limit ``timeout_limit_i`` (``Cfg.AxiTimeoutReset`` at the
+top). An expiry completes the transaction to its requester as an error (``rd_exp``/``wr_exp``
+into the MSHR, uncached path or write-back buffer) and raises an ``EKIND_TIMEOUT`` event; the ID
+is not issued again while quarantined, and the late beats are dropped.
 
 Error handling
 --------------
@@ -289,7 +307,10 @@ Known limits of this implementation
 -----------------------------------
 
 * A read to a line being filled waits for the whole line instead of being served from the fill
-  buffer once its word has arrived.
+  buffer once its word has arrived. A waiting read is looked up again only when no MSHR or the
+  write-back buffer holds its line, an MSHR is free and the write-back buffer and the uncached
+  path are idle (conservative).
+* The per-ID timeout of the data master is not connected (see above).
 * The write-back buffer holds one line; a second dirty eviction waits for its B response.
 * ``user`` (AxPROT[0]) is taken from the requests; the LSU drives it zero until the effective
   privilege is wired.
