@@ -181,7 +181,8 @@ buffer is busy, or another MSHR is still copying a victim.
 
 Victim: the first invalid way of the set that no other MSHR has reserved, else the pseudo-LRU
 way (the next way when that one is reserved by another MSHR of the same set). At allocation the
-victim is invalidated (an evict pulse if it was valid); a dirty victim's tag is written into the
+victim is invalidated (an evict pulse if it was valid) and becomes the most recently used way of
+its set, so the replacement order follows the order of the misses, not of the fills; a dirty victim's tag is written into the
 write-back buffer and the maintenance engine copies its four rows there in the next cycles
 (ECC-decoded). The victim way stays reserved until the fill is written.
 
@@ -192,7 +193,7 @@ cycle after the R handshake, as the master registers R): the rest of the line fi
 background while later reads hit in L1 (hit-under-miss), and a second miss takes the other
 MSHR (miss-under-miss, ftl). When the last beat has arrived the engine writes the line in four
 cycles (one row of both halves per cycle, overlay bytes merged, SECDED encoded), the tag with
-parity in the last one; valid set, dirty set when the overlay is not empty, pseudo-LRU updated.
+parity in the last one; valid set, dirty set when the overlay is not empty.
 A read, AMO, SC or CBO that waited for the line is then looked up again. Reads to a line being
 filled wait until it is written (they are not served from the fill buffer).
 

@@ -836,4 +836,77 @@ module ib_dcache
   assign unused_ctl = ^{timeout, perf_wait, cache_ctl_i.ic_en, cache_ctl_i.ic_inval_all,
                         cache_ctl_i.ic_inval_line, cache_ctl_i.ic_inval_addr};
 
+`ifdef IB_DCACHE_TRACE
+  // Debug trace of the cache's actions (simulation only, with +define+IB_DCACHE_TRACE).
+  always_ff @(posedge clk_i) begin
+    if (rd_valid_i && rd_gnt_o) $display("[%0t] DC rd gnt %h", $time, rd_req_i.addr);
+    if (rd_rsp_valid_o)
+      $display(
+          "[%0t] DC rd rsp %h err %b uncorr %b",
+          $time,
+          rd_rsp_o.rdata,
+          rd_rsp_o.err,
+          rd_rsp_o.uncorr
+      );
+    if (st_valid_i && st_gnt_o)
+      $display(
+          "[%0t] DC st gnt %h be %h data %h", $time, st_req_i.addr, st_req_i.be, st_req_i.wdata
+      );
+    if (dcs_valid_i && dcs_gnt_o)
+      $display("[%0t] DC seq gnt op %0d addr %h", $time, dcs_req_i.op, dcs_req_i.addr);
+    if (dcs_done_o) $display("[%0t] DC seq done %h", $time, dcs_rsp_o);
+    for (int i = 0; i < Mshrs; i++) begin
+      if (ms_alloc[i])
+        $display(
+            "[%0t] DC ms%0d alloc line %h way %0d", $time, i, {ms_alloc_line, 5'b0}, ms_alloc_way
+        );
+      if (ms_store[i])
+        $display(
+            "[%0t] DC ms%0d store row %0d be %h data %h",
+            $time,
+            i,
+            ms_store_row,
+            ms_store_be,
+            ms_store_data
+        );
+      if (fill_done[i]) $display("[%0t] DC ms%0d fill done err %b", $time, i, ms_fill_err[i]);
+    end
+    if (data_we != '0)
+      $display(
+          "[%0t] DC data we %b idx %h row %0d wd %h",
+          $time,
+          data_we,
+          data_windex,
+          data_wrow,
+          data_wdata
+      );
+    if (eng_tag_we != '0)
+      $display("[%0t] DC tag we %b idx %h %h", $time, eng_tag_we, eng_tag_windex, eng_tag_wdata);
+    if (a_en)
+      $display(
+          "[%0t] DC A idx %h way %0d v %b/%b d %b/%b",
+          $time,
+          a_index,
+          a_way,
+          a_valid_we,
+          a_valid,
+          a_dirty_we,
+          a_dirty
+      );
+    if (b_en)
+      $display(
+          "[%0t] DC B idx %h way %0d v %b/%b d %b/%b",
+          $time,
+          b_index,
+          b_way,
+          b_valid_we,
+          b_valid,
+          b_dirty_we,
+          b_dirty
+      );
+    if (wb_load) $display("[%0t] DC wbb load %h way %0d", $time, {wb_load_line, 5'b0}, wb_load_way);
+    if (evict_valid_o) $display("[%0t] DC evict %h", $time, evict_addr_o);
+  end
+`endif
+
 endmodule : ib_dcache

@@ -160,6 +160,12 @@ module ib_dcache_ctrl
   // L1: the lookup of the previous cycle.
   logic                     l1_valid_q;
   dc_lk_kind_e              l1_kind_q;
+  logic                     l1_replay_q;  // the read in L1 is the pending read's replay
+  // A second read granted while the first one was in L1 and then became pending: it waits here
+  // and is looked up again after the first one's answer (answers in order).
+  logic                     ld2_q;
+  logic        [      31:0] ld2_addr_q;
+  logic                     ld2_user_q;
   logic        [      31:0] l1_addr_q;
   logic        [       7:0] l1_be_q;
   logic        [      63:0] l1_wdata_q;
@@ -188,6 +194,12 @@ module ib_dcache_ctrl
   logic        [       7:0] sr_be_q;
   logic        [      63:0] sr_data_q;
   logic                     sr_user_q;
+  logic                     sr1_q;
+  logic        [      31:0] sr1_addr_q;
+  logic        [       7:0] sr1_be_q;
+  logic        [      63:0] sr1_data_q;
+  logic                     sr1_user_q;
+  logic                     l1_st_rep_q;  // the store in L1 is the waiting store's replay
   // AMO old word for the engine's write in the next cycle.
   logic                     amo_q;
   logic        [      31:0] amo_old_q;
@@ -270,11 +282,11 @@ module ib_dcache_ctrl
   logic        [ 1:0] l0_way;
 
   // The read port: nothing pending or waiting ahead of it, no data write in L1.
-  assign rd_gnt_o  = !eng_busy_i && !l1_writes && !rep_any && !ld_pend_q && !sr_pend_q;
+  assign rd_gnt_o  = !eng_busy_i && !l1_writes && !rep_any && !ld_pend_q && !ld2_q && !sr_pend_q;
   assign rd_take   = rd_valid_i && rd_gnt_o;
   assign l0_free   = !eng_busy_i && !rep_any && !rd_take;
 
-  assign walk_go_o = l0_free && walk_step_i && !(l1_valid_q && l1_kind_q == LK_WALK);
+  assign walk_go_o = l0_free && !l1_writes && walk_step_i && !(l1_valid_q && l1_kind_q == LK_WALK);
 
   // Sequenced operations one at a time, behind every store the cache still holds. The FENCE.I
   // clean needs no lookup: it starts a walk (or is done) once no store is held anywhere.
@@ -358,11 +370,15 @@ module ib_dcache_ctrl
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      l1_valid_q <= 1'b0;
-      l1_kind_q  <= LK_NONE;
+      l1_valid_q  <= 1'b0;
+      l1_kind_q   <= LK_NONE;
+      l1_replay_q <= 1'b0;
+      l1_st_rep_q <= 1'b0;
     end else begin
-      l1_valid_q <= l0_valid;
-      l1_kind_q  <= l0_valid ? l0_kind : LK_NONE;
+      l1_valid_q  <= l0_valid;
+      l1_kind_q   <= l0_valid ? l0_kind : LK_NONE;
+      l1_replay_q <= ld_replay;
+      l1_st_rep_q <= sr_replay;
     end
   end
 
@@ -553,16 +569,20 @@ module ib_dcache_ctrl
   logic                 wb_load_act;  // a CBO or walk step loads the write-back buffer
 
   logic                 l1_read;
+  logic                 l1_read_behind;
+  logic                 l1_store_behind;
   logic                 l1_store;
   logic                 l1_sq;
   logic                 l1_walk;
   logic                 l1_copy;
 
-  assign l1_read  = l1_valid_q && (l1_kind_q == LK_READ);
-  assign l1_store = l1_valid_q && (l1_kind_q == LK_STORE);
-  assign l1_sq    = l1_valid_q && (l1_kind_q == LK_SEQ);
-  assign l1_walk  = l1_valid_q && (l1_kind_q == LK_WALK);
-  assign l1_copy  = l1_valid_q && (l1_kind_q == LK_COPY);
+  assign l1_read         = l1_valid_q && (l1_kind_q == LK_READ);
+  assign l1_read_behind  = l1_read && !l1_replay_q && ld_pend_q;
+  assign l1_store_behind = l1_store && !l1_st_rep_q && sr_pend_q;
+  assign l1_store        = l1_valid_q && (l1_kind_q == LK_STORE);
+  assign l1_sq           = l1_valid_q && (l1_kind_q == LK_SEQ);
+  assign l1_walk         = l1_valid_q && (l1_kind_q == LK_WALK);
+  assign l1_copy         = l1_valid_q && (l1_kind_q == LK_COPY);
 
   // Walk step: the way of the step.
   logic [TagW-1:0] walk_tag;
@@ -607,7 +627,9 @@ module ib_dcache_ctrl
     uc_wr_o      = 1'b0;
 
     // A parity error on a valid way of the set: that way is invalidated and the lookup repeated.
-    if ((l1_read || l1_store || l1_sq) && perr) begin
+    if (l1_read_behind || l1_store_behind) begin
+      // Behind a pending read or a waiting store: waits in ld2_q or sr1_*_q, no action now.
+    end else if ((l1_read || l1_store || l1_sq) && perr) begin
       ev_par = 1'b1;
       if (l1_read) ld_to_wait = 1'b1;
       if (l1_store) sr_to_wait = 1'b1;
@@ -770,10 +792,13 @@ module ib_dcache_ctrl
       evict        = 1'b1;
       evict_addr   = {(l1_walk ? walk_tag : tag_i[pw][TagW-1:0]), l1_index, 5'b00000};
     end else if (alloc) begin
-      a_en_o       = victim_valid;
+      // The victim way is invalidated and becomes the most recently used of its set (the
+      // replacement order follows the order of the misses).
+      a_en_o       = 1'b1;
       a_way_o      = victim;
       a_valid_we_o = 1'b1;
       a_dirty_we_o = 1'b1;
+      a_touch_o    = 1'b1;
       evict        = victim_valid;
       evict_addr   = {tag_i[victim][TagW-1:0], l1_index, 5'b00000};
     end else if (l1_walk) begin
@@ -878,20 +903,41 @@ module ib_dcache_ctrl
         ld_ms_q   <= 1'b0;
         ld_uc_q   <= 1'b0;
       end
-      if (l1_read) begin
+      if (l1_read && !l1_read_behind) begin
         ld_pend_q <= !ld_resolve;
         ld_wait_q <= ld_to_wait;
         ld_ms_q   <= ld_to_ms;
         ld_uc_q   <= ld_to_uc;
       end
+      // The read behind takes the pending register once the first one is answered.
+      if (!ld_pend_q && ld2_q) begin
+        ld_pend_q <= 1'b1;
+        ld_wait_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ld2_q <= 1'b0;
+    end else begin
+      if (l1_read_behind) ld2_q <= 1'b1;
+      else if (!ld_pend_q) ld2_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (l1_read) begin
+    if (l1_read && !l1_read_behind) begin
       ld_addr_q   <= l1_addr_q;
       ld_user_q   <= l1_user_q;
       ld_ms_idx_q <= free_idx;
+    end else if (!ld_pend_q && ld2_q) begin
+      ld_addr_q <= ld2_addr_q;
+      ld_user_q <= ld2_user_q;
+    end
+    if (l1_read_behind) begin
+      ld2_addr_q <= l1_addr_q;
+      ld2_user_q <= l1_user_q;
     end
   end
 
@@ -991,21 +1037,45 @@ module ib_dcache_ctrl
   // ---------------------------------------------------------------------------------------------
   // Store waiting for a replay
   // ---------------------------------------------------------------------------------------------
+  // The waiting store stays in sr_*_q until its replay is written, merged or allocated; a store
+  // granted in the cycle the first one started to wait follows it in sr1_*_q (stores in order).
+  logic sr_pop;
+  logic sr_take;
+
+  assign sr_pop  = l1_store && l1_st_rep_q && !sr_to_wait;
+  assign sr_take = l1_store && !l1_st_rep_q && !l1_store_behind && sr_to_wait;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sr_pend_q <= 1'b0;
+      sr1_q     <= 1'b0;
     end else begin
-      if (sr_replay) sr_pend_q <= 1'b0;
-      if (l1_store && sr_to_wait) sr_pend_q <= 1'b1;
+      if (sr_pop) begin
+        sr_pend_q <= sr1_q;
+        sr1_q     <= 1'b0;
+      end
+      if (sr_take) sr_pend_q <= 1'b1;
+      if (l1_store_behind) sr1_q <= 1'b1;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (l1_store && sr_to_wait) begin
+    if (sr_take) begin
       sr_addr_q <= l1_addr_q;
       sr_be_q   <= l1_be_q;
       sr_data_q <= l1_wdata_q;
       sr_user_q <= l1_user_q;
+    end else if (sr_pop) begin
+      sr_addr_q <= sr1_addr_q;
+      sr_be_q   <= sr1_be_q;
+      sr_data_q <= sr1_data_q;
+      sr_user_q <= sr1_user_q;
+    end
+    if (l1_store_behind) begin
+      sr1_addr_q <= l1_addr_q;
+      sr1_be_q   <= l1_be_q;
+      sr1_data_q <= l1_wdata_q;
+      sr1_user_q <= l1_user_q;
     end
   end
 
@@ -1086,7 +1156,13 @@ module ib_dcache_ctrl
   // Reads are answered in order: no read enters L1 while another is pending.
   a_one_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    l1_read && ld_pend_q |-> !ld_wait_q && !ld_ms_q && !ld_uc_q);
+    l1_read && l1_replay_q |-> ld_pend_q && !ld_wait_q && !ld_ms_q && !ld_uc_q);
+  a_two_reads :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) l1_read_behind |-> !ld2_q);
+  a_two_stores :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) l1_store_behind |-> !sr1_q);
+  a_store_replay :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) l1_store && l1_st_rep_q |-> sr_pend_q);
   // Answers never collide.
   a_rsp_excl :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(

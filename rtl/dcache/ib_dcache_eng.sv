@@ -261,7 +261,7 @@ module ib_dcache_eng
     b_valid_o    = 1'b1;
     b_dirty_we_o = 1'b1;
     b_dirty_o    = amo_i || ms_has_store_i[fill_ms];
-    b_touch_o    = fill_last;
+    b_touch_o    = 1'b0;  // the way was made most recently used at its allocation
   end
 
   // ---------------------------------------------------------------------------------------------
