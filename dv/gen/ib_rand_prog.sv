@@ -816,7 +816,7 @@ class ib_rand_prog;
           end
         end
       endcase
-      if ($urandom % 4 == 0) filler();
+      if ($urandom % 4 == 0) alu_into(other(ra, rb));  // the bases stay
     end
     if (allow_exc && $urandom % 16 == 0) e32(E::load(3'b010, other(ra, rb), ra, 2));  // misaligned
     if (axi_dev != 0 && $urandom % 6 == 0) begin  // AXI device load and store

@@ -5,7 +5,9 @@
 // buffer still holds the victim when the operation or the access comes; reads answer after 5 to
 // 40 cycles. The program checks every line it wrote; at the end (after a whole-cache flush) the
 // test checks that the AXI memory model holds the model's bytes and that no dirty data was lost
-// or written twice: each line has exactly the expected number of write bursts.
+// or written twice: each line has exactly one write burst (XW none when only loaded); X0 of
+// variant 5 one, or two with different data when the victim had left the cache before the
+// second store.
 class ib_test_dc_evict extends ib_test_dc_base;
 
   function new(ib_tb_vifs vifs);
@@ -20,6 +22,15 @@ class ib_test_dc_evict extends ib_test_dc_base;
     env.axi_d.cfg.lat_min     = 5;
     env.axi_d.cfg.lat_max     = 40;
     env.axi_d.cfg.stall_pct   = 1;
+    env.axi_d.drv.keep_log    = 1'b1;
+  endfunction
+
+  // Write bursts of the line at addr, in the order their address was accepted.
+  function void writes_to(bit [31:0] line, ref ib_axi_pkg::ib_axi_txn q[$]);
+    foreach (env.axi_d.drv.log_q[i]) begin
+      if (env.axi_d.drv.log_q[i].is_write && (env.axi_d.drv.log_q[i].addr & ~32'h1f) == line)
+        q.push_back(env.axi_d.drv.log_q[i]);
+    end
   endfunction
 
   task body();
@@ -39,9 +50,22 @@ class ib_test_dc_evict extends ib_test_dc_base;
       for (int unsigned j = 0; j <= ways; j++) begin
         bit          [31:0] line = DcBase + 32'h800 + 32 * k + j * way_bytes;
         int unsigned        exp = 1;
+        string              what = $sformatf("iteration %0d (variant %0d) line %0d", k, v, j);
         if (j == ways) exp = (v == 1 || v == 2) ? 0 : 1;
-        else if (j == 0 && v == 5) exp = 2;
-        check_writes($sformatf("iteration %0d (variant %0d) line %0d", k, v, j), line, exp);
+        if (j == 0 && v == 5) begin
+          // Written a second time: once more only if it had left the cache in between, and
+          // then with the new data.
+          ib_axi_pkg::ib_axi_txn q[$];
+          writes_to(line, q);
+          check(q.size() == 1 || q.size() == 2, $sformatf(
+                "%s: line %h written %0d times, expected 1 or 2", what, line, q.size()));
+          if (q.size() == 2) begin
+            check(q[0].data != q[1].data, $sformatf(
+                  "%s: line %h written twice with the same data", what, line));
+          end
+          continue;
+        end
+        check_writes(what, line, exp);
       end
     end
     note($sformatf(

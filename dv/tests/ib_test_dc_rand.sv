@@ -102,7 +102,9 @@ class ib_test_dc_rand extends ib_test_base;
 
   task body();
     int unsigned n = 4;
+    string       trace;
     void'($value$plusargs("RAND_PROGS=%d", n));
+    if ($value$plusargs("TRACE=%s", trace)) env.sb.open_trace(trace);
     for (int unsigned p = 0; p < n && errors.size() == 0 && env.failure() == ""; p++) begin
       ib_gen_pkg::ib_rand_prog g = make(p);
       ib_mem_image             img = g.generate_program();

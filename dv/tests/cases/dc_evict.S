@@ -1,7 +1,8 @@
 /* dc_evict.S: dirty evictions racing cache-block operations and accesses to a line in the
  * write-back buffer (requirements' corner case), run by the dc_evict test with a slow write
  * channel. Iteration k (0..11) uses its own set: lines X0..XW (W = DC_WAYS) at DC_BASE + 0x800 +
- * 32 k + j * DC_WAY. X0..X(W-1) are written (every way of the set dirty); then, by k % 6:
+ * 32 k + j * DC_WAY. X0..X(W-1) are written (every way of the set dirty), then X1..X(W-1)
+ * read again, so that X0 is the pseudo-LRU victim of the next miss; then, by k % 6:
  *   0  store to XW (drain miss, X0 the victim), cbo.clean X0 at once
  *   1  load of XW (load miss), cbo.clean X0 at once
  *   2  load of XW, cbo.flush X0 at once
@@ -32,6 +33,14 @@
   addi a3, a3, 1
   addi a2, a2, -1
   bnez a2, 1b
+  /* X1..X(W-1) used again: X0 is the least recently used line, the victim of the next miss */
+  li a0, LINE(\k, 1)
+  li a2, DC_WAYS - 1
+2:
+  lw a4, 0(a0)
+  add a0, a0, a1
+  addi a2, a2, -1
+  bnez a2, 2b
   .endm
 
   .macro pad n
