@@ -208,6 +208,60 @@ Units
      - cache tests
      - AXI masters under ``ib_axi_sva``
      - not built
+   * - D-cache: loads, stores, AMOs and LR/SC on AXI memory; write-allocate, write-back,
+       hit-under-miss, miss-under-miss, dirty evictions; uncached path with the D-cache
+       disabled; AXI device loads and stores
+     - ``dc_rand`` (four profiles; working set of aliasing windows and a linear region larger
+       than the cache; memory model at random latency 1 to 40, reordering, backpressure and
+       stalls), ``dc_reset``, ``dc_ftl_ipc``
+     - model scoreboard with the AXI memory model's word for each AXI-memory read; after the
+       final whole-cache flush every byte of the working set equals the model's;
+       ``ib_dc_checker``: data-master requests by ID (refill WRAP line, write-back INCR line,
+       single uncached and device transfers), AxCACHE, AxPROT, one transaction per ID, device
+       stores against their AXI writes
+     - run (``dc_rand`` fails: :doc:`known_issues`)
+   * - Zicbom by address and whole-cache clean, invalidate and flush (``mcachectl``, DC_BUSY);
+       ``menvcfg.CBIE``/``CBCFE`` in U-mode; software coherence with DMA
+     - ``dc_maint`` (program ``dc_maint``), ``dc_envcfg``
+     - AXI memory contents and write bursts per line at each synchronization point: a clean
+       writes a dirty line once and a clean line never, a flush writes it, an invalidate drops
+       dirty data, the whole-cache operations likewise; data written behind the cache after an
+       invalidate or flush is read back; every retired ``cbo.clean``/``cbo.flush`` of AXI
+       memory is checked against memory; illegal-instruction traps from ``menvcfg``
+     - run
+   * - LR/SC reservation on a D-cache line: cleared by eviction and maintenance, kept by the
+       hart's own stores and AMOs
+     - ``dc_resv``
+     - model scoreboard; SC results checked by the program
+     - run
+   * - Corner case: a dirty eviction racing a clean-by-address of the same line; accesses and
+       operations on a line in the write-back buffer
+     - ``dc_evict`` (twelve sets, six variants, slow write channel)
+     - every line read back; memory equals the model; one write burst per dirty line (a second
+       one only with new data)
+     - run (the pseudo-LRU victim decides whether the operation meets the write-back buffer;
+       not counted)
+   * - SLVERR and DECERR on every data path: refill (critical and later beat), AMO refill,
+       uncached load, device load and store, write-back, refill for a store, uncached store
+     - ``dc_err`` (one error rule per case)
+     - precise faults accepted only at the access whose burst got the error (mcause, mtval by
+       the program); every rule used; data-master error events (source, kind, class, line)
+     - run (fails: :doc:`known_issues`)
+   * - D-cache SECDED single and double errors, tag parity (clean and dirty lines)
+     - ``dc_ecc`` (bits flipped in the RAM models through ``ib_dc_bd_if``)
+     - corrected data and scrub, precise fault, refetch; one D-cache error event per case with
+       kind and class
+     - run (fails: :doc:`known_issues`)
+   * - AXI data-master timeout per ID
+     - ``dc_err`` extension with drop rules of the memory model (planned)
+     - 
+     - not built (the timeout cell is not connected)
+   * - D-cache latencies: hit (a DTCM load's latency), miss at a fixed memory latency,
+       hits under a miss; FTL kernel with its data in AXI memory (warm)
+     - ``dc_perf`` (memory latency 20), ``dc_ftl_ipc``
+     - hit chain cycles equal the DTCM chain's; hits after a miss not held by the fill;
+       figures printed
+     - run
    * - TCM controller: SECDED encoding, banking, arbitration, read-modify-write, starvation
        counter
      - ``dma_tput`` (backdoor decode of DMA-written words), ``dma_wait``, all programs (byte and

@@ -101,7 +101,12 @@ second.
   and reorders different IDs at random, inserts random gaps between beats and random
   backpressure, injects SLVERR and DECERR per burst (random or by address window) and can drop a
   burst entirely (missing response, for timeout tests). Strobes outside a beat's lanes are
-  flagged. Bytes never written read as a fixed function of the address.
+  flagged. Bytes never written read as a fixed function of the address. Error rules answer the
+  next bursts that touch a window with SLVERR or DECERR (on every beat or on one read beat);
+  drop rules leave them unanswered or answer them late; stalls hold every channel for up to
+  ``stall_max`` cycles; a fixed-latency mode serves the latency measurements. It logs error and
+  dropped bursts (``err_log``), write bursts per 32-byte line (``line_writes``) and, on request,
+  every burst with its write data (``keep_log``); its memory is the tests' backdoor.
 * **DMA master** (``axi_dma``, on the slave port): queues of write and read bursts presented in
   order with up to eight outstanding per direction; W beats follow from the cycle their AW is
   presented, back to back; random valid gaps and B/R backpressure, or the zero-wait mode (valid as
@@ -164,6 +169,19 @@ that a write burst in flight at the same time could have written (either value i
 
 ``ib_dtcm_wait_monitor`` measures, for every core request on its DTCM port, the cycles from the
 first cycle of valid to the grant.
+
+``ib_dc_checker`` (D-cache and data master, called by the scoreboard around each record):
+before the check of an AXI-memory read it passes the AXI memory model's word to the model
+(``ib_ref_set_backing32``), so that a byte whose dirty copy may have been dropped is checked
+against both values; it matches AXI device stores with their AXI writes; it accepts an access
+fault at an AXI address only when the memory model logged an error or a missing response for
+that line (or a test expects one, ECC); after a ``cbo.clean`` or ``cbo.flush`` of AXI memory
+retires, the block in the AXI memory model must equal the model's. Every cycle it checks the
+data master's AR and AW requests by ID (refills, write-backs, uncached and device transfers),
+their AxCACHE and AxPROT, and one transaction per ID (``+DC_DEBUG`` prints them). The D-cache
+tests synchronize with their programs through ``ib_dc_asm.h`` (SYNC: a store to ``dc_sync``
+seen on the retirement port, the answer written into ``dc_ack`` by the DMA master), see the
+error events through ``ib_dc_probe_if`` and flip RAM bits through ``ib_dc_bd_if``.
 
 ``ib_branch_monitor`` (branch microbenchmarks) records, for every conditional branch retired in
 a measured window (from the retirement of one pc to that of another), its direction, slot, the
@@ -230,7 +248,12 @@ joins it in slot 1. For an instruction access fault in slot 1 a stub in the last
 the ITCM holds a long divide, a compressed move that reads its quotient (so it waits in IS slot
 0) and the first half of a 32-bit instruction whose second half lies past the ITCM end; the
 fault (mtval = its pc + 2) pairs behind the move, and the handler resumes at a return address
-the calling segment left in x28. It ends with the store to ``tohost``.
+the calling segment left in x28. It ends with the store to ``tohost``. With an AXI-memory base set
+(test ``dc_rand``) it adds segments of loads, stores, AMOs, LR/SC, cache-block operations,
+fences and AXI device accesses on a working set of windows that alias onto the same D-cache
+sets plus a linear region larger than the cache, whole-cache operations with the DC_BUSY poll
+and stretches with the D-cache disabled; the working set is initialized in the image, and the
+program ends with a whole-cache flush.
 
 Directed tests with their own stimulus
 --------------------------------------

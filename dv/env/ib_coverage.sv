@@ -14,6 +14,9 @@
 //               mispredict), per slot
 //  - cg_trap:   synchronous exception cause and slot (ECALL and EBREAK issue alone: slot 0)
 //  - cg_rvc:    compressed or not x slot
+//  - cg_dc:     D-cache operations on AXI memory: load, store, AMO, LR, SC succeeded or failed,
+//               cbo.clean/flush/inval, whole-cache clean/invalidate/flush (mcachectl writes);
+//               register operands are read from the reference model before the record's check
 class ib_coverage;
 
   typedef enum int {
@@ -135,6 +138,26 @@ class ib_coverage;
     }
   endgroup
 
+  // D-cache operation code (see the header)
+  int dc_op;
+
+  covergroup cg_dc;
+    cp_dc: coverpoint dc_op {
+      bins load = {1};
+      bins store = {2};
+      bins amo = {3};
+      bins lr = {4};
+      bins sc_ok = {5};
+      bins sc_fail = {6};
+      bins cbo_clean = {7};
+      bins cbo_flush = {8};
+      bins cbo_inval = {9};
+      bins whole_clean = {10};
+      bins whole_inval = {11};
+      bins whole_flush = {12};
+    }
+  endgroup
+
   covergroup cg_rvc;
     cp_rvc: coverpoint rvc {bins r[] = {[0 : 1]};}
     cp_slot: coverpoint slot {bins s[] = {[0 : 1]};}
@@ -166,6 +189,38 @@ class ib_coverage;
     cg_branch = new();
     cg_trap   = new();
     cg_rvc    = new();
+    cg_dc     = new();
+  endfunction
+
+  // D-cache operation of a retired instruction, or 0.
+  local function int dc_code(ib_pkg::ib_retire_t r);
+    bit [31:0] rs1 = ib_ref_dpi_pkg::ib_ref_get_reg(32'(r.insn[19:15]));
+    bit        axi_rs1 = ib_pkg::ib_region(ib_pkg::IbCfgDefault, rs1) == ib_pkg::REGION_AXIMEM;
+    bit [ 4:0] f5 = r.insn[31:27];
+    if (r.insn[1:0] == 2'b11 && r.insn[6:0] == 7'h2f && r.insn[14:12] == 3'b010 && axi_rs1) begin
+      if (f5 == 5'h02) return 4;
+      if (f5 == 5'h03) return (r.rd_wdata == 0) ? 5 : 6;
+      return 3;
+    end
+    if (r.insn[6:0] == 7'h0f && r.insn[14:12] == 3'b010 && axi_rs1) begin
+      case (r.insn[31:20])
+        12'h001: return 7;
+        12'h002: return 8;
+        12'h000: return 9;
+        default: return 0;
+      endcase
+    end
+    if (r.insn[6:0] == 7'h73 && r.insn[31:20] == 12'h7c0 && r.insn[14:12] == 3'b001) begin
+      case (rs1[6:4])
+        3'd2:    return 10;
+        3'd3:    return 11;
+        3'd4:    return 12;
+        default: return 0;
+      endcase
+    end
+    if (r.mem_valid && ib_pkg::ib_region(ib_pkg::IbCfgDefault, r.mem_addr) == ib_pkg::REGION_AXIMEM)
+      return r.mem_we ? 2 : 1;
+    return 0;
   endfunction
 
   function void reset();
@@ -213,6 +268,8 @@ class ib_coverage;
     slot = s;
     rvc  = d.rvc;
     cg_rvc.sample();
+    dc_op = dc_code(r);
+    if (dc_op != 0) cg_dc.sample();
     if (s == 0) begin
       s0_cycle = cyc;
       s0_cls   = d.cls;
