@@ -28,6 +28,9 @@ class ib_dc_checker;
   longint unsigned n_dev_writes;  // AXI device stores matched
   longint unsigned n_bus_faults;  // access faults accepted from bus errors
   longint unsigned n_cbo_checked;  // cbo.clean/flush blocks compared
+  // Cache-block operations that retired while, or right after, a write-back of their line was in
+  // flight (the line was in the write-back buffer).
+  longint unsigned n_cbo_wbb;
   longint unsigned n_ar[16];  // read requests per ID
   longint unsigned n_aw[16];
 
@@ -43,6 +46,8 @@ class ib_dc_checker;
   local int unsigned wr_open[16];
   local longint unsigned cycle;
   local bit debug;  // +DC_DEBUG: print every data-master request, W beat and B
+  local longint unsigned wb_addr_cycle[bit [31:0]];  // last write-back per line: AW cycle
+  local longint unsigned wb_done_cycle[bit [31:0]];  // ... and its B
 
   localparam bit [31:0] CboMask = 32'hfff0_7fff;
   localparam bit [31:0] CboClean = 32'h0010_200f;  // cbo.clean (rs1), rs1 field masked
@@ -85,6 +90,10 @@ class ib_dc_checker;
         i++;
       end else begin
         if (region(t.addr) == ib_pkg::REGION_AXIDEV) dev_wr_q.push_back(t);
+        if (t.is_write && region(t.addr) == ib_pkg::REGION_AXIMEM) begin
+          wb_addr_cycle[t.addr&~32'h1f] = t.t_addr;
+          wb_done_cycle[t.addr&~32'h1f] = t.t_done;
+        end
         mon.done_q.delete(i);
       end
     end
@@ -117,6 +126,12 @@ class ib_dc_checker;
             a
         ) == ib_pkg::REGION_AXIDEV) begin
       check_dev_write(r);
+    end
+    if (r.kind == ib_pkg::RET_INSN && (r.insn & 32'hffc0_7fff) == 32'h0000_200f) begin
+      // Any cache-block operation: did a write-back of its line overlap it?
+      bit [31:0] blk = ib_ref_dpi_pkg::ib_ref_get_reg(32'(r.insn[19:15])) & ~32'h1f;
+      // The operation waits for the write-back's B when its line is in the write-back buffer.
+      if (wb_done_cycle.exists(blk) && wb_done_cycle[blk] + 8 >= cycle) n_cbo_wbb++;
     end
     if (r.kind == ib_pkg::RET_INSN && ((r.insn & CboMask) == CboClean ||
                                        (r.insn & CboMask) == CboFlush)) begin
@@ -295,7 +310,7 @@ class ib_dc_checker;
 
   function string summary();
     return $sformatf(
-        "AR per ID 0/1/3: %0d/%0d/%0d, AW per ID 4/5: %0d/%0d; %0d AXI-memory reads with backing, %0d device stores, %0d bus faults, %0d cleaned blocks compared",
+        "AR per ID 0/1/3: %0d/%0d/%0d, AW per ID 4/5: %0d/%0d; %0d AXI-memory reads with backing, %0d device stores, %0d bus faults, %0d cleaned blocks compared, %0d cache-block operations met a write-back of their line",
         n_ar[0],
         n_ar[1],
         n_ar[3],
@@ -304,7 +319,8 @@ class ib_dc_checker;
         n_backing,
         n_dev_writes,
         n_bus_faults,
-        n_cbo_checked
+        n_cbo_checked,
+        n_cbo_wbb
     );
   endfunction
 

@@ -5,9 +5,10 @@
 // buffer still holds the victim when the operation or the access comes; reads answer after 5 to
 // 40 cycles. The program checks every line it wrote; at the end (after a whole-cache flush) the
 // test checks that the AXI memory model holds the model's bytes and that no dirty data was lost
-// or written twice: each line has exactly one write burst (XW none when only loaded); X0 of
-// variant 5 one, or two with different data when the victim had left the cache before the
-// second store.
+// or written twice: each line has exactly one write burst (XW none when only loaded), the
+// target of variant 5 one, or two with different data when it had left the cache before the
+// second store, the target of variant 3 at most one; and that at least one cache-block
+// operation retired while a write-back of its line was in flight (ib_dc_checker n_cbo_wbb).
 class ib_test_dc_evict extends ib_test_dc_base;
 
   function new(ib_tb_vifs vifs);
@@ -48,15 +49,21 @@ class ib_test_dc_evict extends ib_test_dc_base;
     for (int unsigned k = 0; k < 12; k++) begin
       int unsigned v = k % 6;
       for (int unsigned j = 0; j <= ways; j++) begin
-        bit          [31:0] line = DcBase + 32'h800 + 32 * k + j * way_bytes;
-        int unsigned        exp = 1;
-        string              what = $sformatf("iteration %0d (variant %0d) line %0d", k, v, j);
+        bit [31:0] line = DcBase + 32'h800 + 32 * k + j * way_bytes;
+        int unsigned exp = 1;
+        string what = $sformatf("iteration %0d (variant %0d) line %0d", k, v, j);
+        ib_axi_pkg::ib_axi_txn q[$];
         if (j == ways) exp = (v == 1 || v == 2) ? 0 : 1;
-        if (j == 0 && v == 5) begin
+        writes_to(line, q);
+        if (j == k % ways && v == 3) begin
+          // Invalidated: written once if it was the victim, dropped if it was still cached.
+          check(q.size() <= 1, $sformatf(
+                "%s: line %h written %0d times, expected 0 or 1", what, line, q.size()));
+          continue;
+        end
+        if (j == k % ways && v == 5) begin
           // Written a second time: once more only if it had left the cache in between, and
           // then with the new data.
-          ib_axi_pkg::ib_axi_txn q[$];
-          writes_to(line, q);
           check(q.size() == 1 || q.size() == 2, $sformatf(
                 "%s: line %h written %0d times, expected 1 or 2", what, line, q.size()));
           if (q.size() == 2) begin
@@ -70,6 +77,8 @@ class ib_test_dc_evict extends ib_test_dc_base;
     end
     note($sformatf(
          "%0d write bursts, %0d read bursts", env.axi_d.drv.n_writes, env.axi_d.drv.n_reads));
+    check(env.dc_chk.n_cbo_wbb != 0,
+          "no cache-block operation met a write-back of its line (corner case not reached)");
     note(env.dc_chk.summary());
   endtask
 

@@ -1,18 +1,16 @@
 /* dc_evict.S: dirty evictions racing cache-block operations and accesses to a line in the
  * write-back buffer (requirements' corner case), run by the dc_evict test with a slow write
  * channel. Iteration k (0..11) uses its own set: lines X0..XW (W = DC_WAYS) at DC_BASE + 0x800 +
- * 32 k + j * DC_WAY. X0..X(W-1) are written (every way of the set dirty), then X1..X(W-1)
- * read again, so that X0 is the pseudo-LRU victim of the next miss; then, by k % 6:
- *   0  store to XW (drain miss, X0 the victim), cbo.clean X0 at once
- *   1  load of XW (load miss), cbo.clean X0 at once
- *   2  load of XW, cbo.flush X0 at once
- *   3  store to XW, cbo.inval X0 at once (X0 has left the cache: its data is written)
- *   4  store to XW, load of X0 at once (the line is in the write-back buffer)
- *   5  store to XW, store to X0 at once (written a second time), load of X0
- * with k / 6 fill instructions between the miss and the operation. Then every line of the set is
- * read back and checked, and after all iterations a whole-cache flush. The test checks memory
- * against the model and the number of write-backs per line (X0 of variant 5: two; the others
- * written once each; XW once when stored, never when only loaded). */
+ * 32 k + j * DC_WAY. X0..X(W-1) are written (every way of the set dirty) and X1..X(W-1) read
+ * again; then a miss to XW evicts one of them (the pseudo-LRU victim) and, at once (after k / 6
+ * fill instructions), an operation or access targets T = X(k % W), by k % 6:
+ *   0  store miss to XW, cbo.clean T       1  load miss to XW, cbo.clean T
+ *   2  load miss to XW, cbo.flush T        3  store miss to XW, cbo.inval T
+ *   4  store miss to XW, load of T         5  store miss to XW, store to T (word 7 + 0x100)
+ * The target index cycles, so in some iterations T is the victim, still in the write-back
+ * buffer. Then word 0 of every line of the set is read back (not T in variant 3: dropped if it
+ * was still in the cache), and word 7 of T in variant 5; after all iterations a whole-cache
+ * flush. The test checks memory against the model and the write-backs per line. */
 #include "ib_tb_asm.h"
 #include "ib_dc_asm.h"
 
@@ -49,21 +47,23 @@
   .endr
   .endm
 
-  .macro check_set k, n, x0_extra
+  /* word 0 of every line of the set (the target T of variant 3 may have been dropped) */
+  .macro check_set k, n, skip
   li a0, LINE(\k, 0)
   li a1, DC_WAY
-  li a2, DC_WAYS
-  li a3, 0x70000000 + (\k << 8) + \x0_extra
-  lw a4, 28(a0)
-  bne a4, a3, 2f
+  li a2, 0
   li a3, 0x70000000 + (\k << 8)
 1:
+  li a5, \skip
+  beq a2, a5, 4f
   lw a5, 0(a0)
   bne a5, a3, 2f
+4:
   add a0, a0, a1
   addi a3, a3, 1
-  addi a2, a2, -1
-  bnez a2, 1b
+  addi a2, a2, 1
+  li a5, DC_WAYS
+  bne a2, a5, 1b
   j 3f
 2:
   li a0, \n
@@ -73,7 +73,7 @@
 
   .macro iter k
   fill_set \k
-  li s0, LINE(\k, 0)
+  li s0, LINE(\k, (\k % DC_WAYS))
   li s1, LINE(\k, DC_WAYS)
   li t0, 0x7f000000 + \k
   .if (\k % 6) == 0
@@ -103,10 +103,16 @@
   addi t2, t2, 0x100
   sw t2, 28(s0)
   .endif
-  .if (\k % 6) == 5
-  check_set \k, (100 + \k), 0x100
+  .if (\k % 6) == 3
+  check_set \k, (100 + \k), (\k % DC_WAYS)
   .else
-  check_set \k, (100 + \k), 0
+  check_set \k, (100 + \k), -1
+  .endif
+  .if (\k % 6) == 5
+  lw a4, 28(s0)
+  li a3, 0x70000100 + (\k << 8) + (\k % DC_WAYS)
+  li a0, 200 + \k
+  bne a4, a3, tb_exit
   .endif
   .endm
 
