@@ -236,11 +236,12 @@ Units
      - run
    * - Corner case: a dirty eviction racing a clean-by-address of the same line; accesses and
        operations on a line in the write-back buffer
-     - ``dc_evict`` (twelve sets, six variants, slow write channel)
+     - ``dc_evict`` (twelve sets, six variants, the target line cycling over the ways, slow
+       write channel)
      - every line read back; memory equals the model; one write burst per dirty line (a second
-       one only with new data)
-     - run (the pseudo-LRU victim decides whether the operation meets the write-back buffer;
-       not counted)
+       one only with new data); at least one cache-block operation waited for the write-back of
+       its own line (``ib_dc_checker``; six per run in ftl and channel)
+     - run
    * - SLVERR and DECERR on every data path: refill (critical and later beat), AMO refill,
        uncached load, device load and store, write-back, refill for a store, uncached store
      - ``dc_err`` (one error rule per case)
