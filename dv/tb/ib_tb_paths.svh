@@ -31,11 +31,13 @@
 // way w (tag, parity in the top bit). The tag RAMs are one macro in ftl and flops in channel
 // (ib_dc_bd_if checks the tiling at elaboration).
 `define IB_TB_DC_ARRAYS `IB_TB_DUT.u_dcache.u_arrays
-`define IB_TB_DC_DATA_MEM(w, h, r) `IB_TB_DC_ARRAYS.g_way[w].g_half[h].u_data.g_macro.g_row[r].g_col[0].g_m.u_macro.mem
+`define IB_TB_DC_DATA_MEM(
+    w, h, r) `IB_TB_DC_ARRAYS.g_way[w].g_half[h].u_data.g_macro.g_row[r].g_col[0].g_m.u_macro.mem
 `ifdef IB_CFG_CHANNEL
 `define IB_TB_DC_TAG_MEM(w) `IB_TB_DC_ARRAYS.g_way[w].u_tag.g_flop.mem
 `else
-`define IB_TB_DC_TAG_MEM(w) `IB_TB_DC_ARRAYS.g_way[w].u_tag.g_macro.g_row[0].g_col[0].g_m.u_macro.mem
+`define IB_TB_DC_TAG_MEM(
+    w) `IB_TB_DC_ARRAYS.g_way[w].u_tag.g_macro.g_row[0].g_col[0].g_m.u_macro.mem
 `endif
 
 `ifdef IB_TB_DC_EVENTS
