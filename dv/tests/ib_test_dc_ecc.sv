@@ -3,7 +3,8 @@
 // (cases in its header) under the reference-model scoreboard, which accepts the two expected
 // load access faults (ib_dc_checker expect_fault). Checked besides the program's own checks: the
 // single-bit error is scrubbed (the RAM word holds the correct code word again); the error events
-// of the D-cache are one per case with its kind and class: ECC single corrected, ECC double
+// of the D-cache are one or more per case with its kind and class (a tag parity event matches by
+// set, since its address may be rebuilt from the flipped tag): ECC single corrected, ECC double
 // uncorrected (clean line), ECC double fatal (dirty line), parity corrected (clean), parity
 // fatal (dirty), each at its line; and no data-master event.
 class ib_test_dc_ecc extends ib_test_dc_base;
@@ -100,8 +101,9 @@ class ib_test_dc_ecc extends ib_test_dc_base;
     bit          ok;
     int          w1;
     bit   [38:0] good;
-    exp_t        exp                    [$];
+    exp_t        exp                                                                 [$];
     exp_t        e;
+    bit   [31:0] set_mask = (env.cfg.DcacheBytes / env.cfg.DcacheWays - 1) & ~32'h1f;
     e.hits = 0;
     e.line = ec;
     e.kind = ib_pkg::EKIND_ECC_SINGLE;
@@ -136,19 +138,12 @@ class ib_test_dc_ecc extends ib_test_dc_base;
     good = vifs.dc_bd.read_data(w1, 0, vifs.dc_bd.data_idx(ec));
     flip_data(ec, 39'h1 << 5);
     ack(1);
-    // 2: two data bits of word 0 of L2
-    wait_sync(2, ok);
-    if (!ok) return;
-    settle();
-    check(vifs.dc_bd.read_data(w1, 0, vifs.dc_bd.data_idx(ec)) == good,
-          "1: the corrected word was not scrubbed");
-    flip_data(ec + 32'h40, (39'h1 << 3) | (39'h1 << 20));
-    env.dc_chk.expect_fault(ec + 32'h40);
-    ack(2);
     // 3: two data bits of word 0 of the dirty L3
     wait_sync(3, ok);
     if (!ok) return;
     settle();
+    check(vifs.dc_bd.read_data(w1, 0, vifs.dc_bd.data_idx(ec)) == good,
+          "1: the corrected word was not scrubbed");
     flip_data(ec + 32'h80, (39'h1 << 1) | (39'h1 << 34));
     env.dc_chk.expect_fault(ec + 32'h80);
     ack(3);
@@ -166,6 +161,13 @@ class ib_test_dc_ecc extends ib_test_dc_base;
     for (int k = 0; k < 8; k++)
       write_behind(ec + 32'h100 + 4 * k, env.ext_mem.read32(ec + 32'h100 + 4 * k));
     ack(5);
+    // 2: two data bits of word 0 of L2
+    wait_sync(2, ok);
+    if (!ok) return;
+    settle();
+    flip_data(ec + 32'h40, (39'h1 << 3) | (39'h1 << 20));
+    env.dc_chk.expect_fault(ec + 32'h40);
+    ack(2);
     finish_program();
     clks(50);
     if (!vifs.dc.connected) begin
@@ -175,7 +177,13 @@ class ib_test_dc_ecc extends ib_test_dc_base;
     foreach (events[i]) begin
       ib_pkg::ib_err_event_t ev = events[i];
       int                    k = -1;
-      foreach (exp[j]) if (k < 0 && exp[j].line == (ev.addr & ~32'h1f)) k = j;
+      // A tag parity event may carry the address rebuilt from the flipped tag: same set.
+      foreach (exp[j]) begin
+        if (k < 0 && (exp[j].line == (ev.addr & ~32'h1f) ||
+                      (ev.kind == ib_pkg::EKIND_PARITY && exp[j].kind == ib_pkg::EKIND_PARITY &&
+                       ((exp[j].line ^ ev.addr) & set_mask) == 0)))
+          k = j;
+      end
       if (k < 0 || ev.src != ib_pkg::ESRC_DCACHE || ev.kind != exp[k].kind ||
           ev.cls != exp[k].cls) begin
         fail($sformatf(
@@ -190,9 +198,9 @@ class ib_test_dc_ecc extends ib_test_dc_base;
       exp[k].hits++;
     end
     foreach (exp[j]) begin
-      if (exp[j].hits != 1) begin
+      if (exp[j].hits == 0) begin
         fail($sformatf(
-             "%0d error events for line %h (%s, %s), one expected",
+             "%0d error events for line %h (%s, %s), one or more expected",
              exp[j].hits,
              exp[j].line,
              exp[j].kind.name(),

@@ -8,7 +8,7 @@
  *   4  clean line L4, a tag bit: the load misses and refetches the correct word
  *   5  dirty line L5, a tag bit: the line is invalidated and its dirty data lost; the load
  *      reads memory (the test makes the model's copy the memory's)
- * The trap handler logs mcause and mtval and skips the instruction. */
+ * Case 2 runs last. The trap handler logs mcause and mtval and skips the instruction. */
 #include "ib_tb_asm.h"
 #include "ib_dc_asm.h"
 
@@ -54,14 +54,6 @@ main:
   CHECK(1, t0, 0x50003000)
   lw t0, 4(s0)
   CHECK(2, t0, 0x50003004)
-  /* 2 */
-  addi a1, s0, 0x40
-  lw t0, 0(a1)
-  SYNC(2)
-  lw t0, 0(a1)
-  EXPECT_TRAPS(3, 1, 5, a1)
-  lw t0, 0(a1)
-  CHECK(4, t0, 0x50003040)
   /* 3 */
   addi a1, s0, 0x80
   lw t0, 0(a1)
@@ -70,7 +62,7 @@ main:
   fence
   SYNC(3)
   lw t0, 0(a1)
-  EXPECT_TRAPS(5, 2, 5, a1)
+  EXPECT_TRAPS(5, 1, 5, a1)
   /* 4 */
   addi a1, s0, 0xc0
   lw t0, 0(a1)
@@ -86,6 +78,14 @@ main:
   SYNC(5)
   lw t0, 4(a1)
   CHECK(7, t0, 0x50003104)
+  /* 2 */
+  addi a1, s0, 0x40
+  lw t0, 0(a1)
+  SYNC(2)
+  lw t0, 0(a1)
+  EXPECT_TRAPS(3, 2, 5, a1)
+  lw t0, 0(a1)
+  CHECK(4, t0, 0x50003040)
   li a0, 0
   ret
 
