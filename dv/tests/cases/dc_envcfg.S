@@ -1,6 +1,6 @@
 /* dc_envcfg.S: cache-block operations in U-mode under menvcfg (RISC-V CMO specification; the
- * issue of the D-cache names menvcfg.CBIE), without stores to AXI memory. Run by the dc_envcfg
- * test. PMP entry 0 is NAPOT over the whole address space (RWX) before U-mode.
+ * D-cache chapter, ports with the load-store unit), without stores to AXI memory. Run by the
+ * dc_envcfg test. PMP entry 0 is NAPOT over the whole address space (RWX) before U-mode.
  *   1  menvcfg = 0: cbo.clean, cbo.flush and cbo.inval in U-mode are illegal (three traps)
  *   2  CBCFE = 1: cbo.clean and cbo.flush in U-mode retire; cbo.inval (CBIE = 00) is illegal
  *   3  CBIE = 01 and 11: cbo.inval in U-mode retires
