@@ -7,7 +7,7 @@
 // eviction heavy (stores and loads only); atomics heavy; maintenance heavy (cache-block and
 // whole-cache operations, a stretch with the D-cache disabled). Each program ends with a
 // whole-cache flush; then every byte of the working set in the AXI memory model must equal the
-// model's memory, and the data master must be idle.
+// model's memory, and the data master must be idle. +RAND_FIRST=<p> starts at profile p.
 class ib_test_dc_rand extends ib_test_base;
 
   function new(ib_tb_vifs vifs);
@@ -102,10 +102,14 @@ class ib_test_dc_rand extends ib_test_base;
 
   task body();
     int unsigned n = 4;
+    int unsigned first = 0;
     string       trace;
     void'($value$plusargs("RAND_PROGS=%d", n));
+    void'($value$plusargs("RAND_FIRST=%d", first));
     if ($value$plusargs("TRACE=%s", trace)) env.sb.open_trace(trace);
-    for (int unsigned p = 0; p < n && errors.size() == 0 && env.failure() == ""; p++) begin
+    for (
+        int unsigned p = first; p < first + n && errors.size() == 0 && env.failure() == ""; p++
+    ) begin
       ib_gen_pkg::ib_rand_prog g = make(p);
       ib_mem_image             img = g.generate_program();
       int                      code;
