@@ -22,8 +22,10 @@ file                        content
                             overlay (instanced ``Cfg.DcacheMshrs`` times)
 ``ib_dcache_wbb.sv``        write-back buffer (one line)
 ``ib_dcache_uc.sv``         uncached and device path (one single transfer at a time)
-``ib_dcache_ctrl.sv``       request arbitration (stage L0), lookup and hit logic (stage L1),
-                            pending and replay registers
+``ib_dcache_lookup.sv``     stage L1: tag compare and parity, decode, way select, victim, the
+                            action of the lookup (combinational)
+``ib_dcache_ctrl.sv``       request arbitration (stage L0), L1 registers, pending and replay
+                            registers, read answers
 ``ib_dcache_eng.sv``        maintenance engine: fill writes, victim copies, scrub and AMO
                             writes, whole-cache walk state
 ``ib_dcache.sv``            the unit: instances, error-event ports, performance events
@@ -135,10 +137,13 @@ clears a reservation on its granule (32 bytes, the line).
 
 Cache control: ``cache_ctl_i.dc_en`` (a disabled cache neither allocates nor hits: reads and
 drained stores to AXI memory take the uncached path; software cleans the cache before disabling
-it), ``dc_op_valid``/``dc_op`` start a whole-cache walk (``COP_DC_CLEAN``, ``COP_DC_INVAL``,
+it; a drained store whose line is still in the cache is also written into the line, so that a
+later write-back does not overwrite it), ``dc_op_valid``/``dc_op`` start a whole-cache walk (``COP_DC_CLEAN``, ``COP_DC_INVAL``,
 ``COP_DC_FLUSH``); ``cache_sts_o.dc_busy`` is high while a walk runs. A walk request while a
 walk runs is merged (the running walk is restarted with the stronger operation: flush beats
-clean and invalidate).
+clean and invalidate). A walk of the cache control starts once the cache holds no store (no
+drain request, no store waiting for its replay, no MSHR overlay), so it covers every store
+drained before it; ``dc_busy`` is high from the request.
 
 Pipeline
 --------
@@ -250,10 +255,9 @@ AW and W: one write transaction at a time (write-back or uncached), AW and W out
 W beats follow in order; B routed by BID. AxPROT ``{1'b0, 1'b0, !user}``; AxCACHE ``1111``
 (write-back read/write-allocate) for refills and write-backs. AxLOCK and AxQOS zero.
 
-Timeout (planned; the common cell ``ib_axi_id_timeout`` is not connected yet, so no ID expires):
-one cell for R (start at AR, progress every R beat, done at RLAST) and one for B (start at AW,
-progress on W beats, done at B), limit ``timeout_limit_i`` (``Cfg.AxiTimeoutReset`` at the
-top). An expiry completes the transaction to its requester as an error (``rd_exp``/``wr_exp``
+Timeout: one ``ib_axi_id_timeout`` cell for R (start at AR, progress every R beat, done at
+RLAST) and one for B (start at AW, progress on W beats, done at B), limit ``timeout_limit_i``
+(``Cfg.AxiTimeoutReset`` at the top until the fault collector drives it; injection tied off). An expiry completes the transaction to its requester as an error (``rd_exp``/``wr_exp``
 into the MSHR, uncached path or write-back buffer) and raises an ``EKIND_TIMEOUT`` event; the ID
 is not issued again while quarantined, and the late beats are dropped.
 
@@ -311,7 +315,8 @@ Known limits of this implementation
   buffer once its word has arrived. A waiting read is looked up again only when no MSHR or the
   write-back buffer holds its line, an MSHR is free and the write-back buffer and the uncached
   path are idle (conservative).
-* The per-ID timeout of the data master is not connected (see above).
+* A write whose B expires while its W beats are still owed (the slave stopped taking W) is not
+  completed: the write-back buffer or the uncached path waits for its W handshakes.
 * The write-back buffer holds one line; a second dirty eviction waits for its B response.
 * ``user`` (AxPROT[0]) is taken from the requests; the LSU drives it zero until the effective
   privilege is wired.

@@ -1,10 +1,13 @@
 // D-cache, its uncached and device paths and the AXI4 data master; needs rtl/pkg and the common
 // cells first. Paths are relative to the repository root (read with -f from there).
+// The per-ID timeout common cell (it imports ib_pkg) is listed here until rtl/common.f lists it.
+rtl/common/ib_axi_id_timeout.sv
 rtl/dcache/ib_dcache_pkg.sv
 rtl/dcache/ib_dcache_arrays.sv
 rtl/dcache/ib_dcache_mshr.sv
 rtl/dcache/ib_dcache_wbb.sv
 rtl/dcache/ib_dcache_uc.sv
+rtl/dcache/ib_dcache_lookup.sv
 rtl/dcache/ib_dcache_ctrl.sv
 rtl/dcache/ib_dcache_eng.sv
 rtl/dcache/ib_axi_dmaster.sv

@@ -107,14 +107,58 @@ module ib_axi_dmaster
   logic [NIds-1:0] wr_expire;
   logic [NIds-1:0] wr_quar;
 
-  // Per-ID timeout cells are not connected yet: no ID expires or is quarantined.
-  assign rd_expire = '0;
-  assign rd_quar   = '0;
-  assign wr_expire = '0;
-  assign wr_quar   = '0;
+  // IDs 0 .. DcUcWriteId are issued. Reads: start at the AR handshake, progress every R beat,
+  // done with RLAST. Writes: start at the AW handshake, progress every W beat (of the
+  // transaction the W register belongs to) and done with B. R and B are always ready, so a
+  // handshake is a valid beat. Injection (force_i) belongs to the fault collector: tied off.
+  localparam int unsigned IdsUsed = 32'(DcUcWriteId) + 1;
 
-  logic unused_limit;
-  assign unused_limit = ^timeout_limit_i;
+  logic [NIds-1:0] rd_busy;
+  logic [NIds-1:0] wr_busy;
+  logic [ IdW-1:0] w_id_q;  // ID of the transaction of the beat in the W register
+
+  ib_axi_id_timeout #(
+      .Cfg    (Cfg),
+      .IdW    (IdW),
+      .IdsUsed(IdsUsed)
+  ) u_rd_timeout (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .start_valid_i   (ar_valid_o && ar_ready_i),
+      .start_id_i      (ar_o.id),
+      .progress_valid_i(r_valid_i),
+      .progress_id_i   (r_i.id),
+      .done_valid_i    (r_valid_i && r_i.last),
+      .done_id_i       (r_i.id),
+      .limit_i         (timeout_limit_i),
+      .force_i         (1'b0),
+      .expire_o        (rd_expire),
+      .quarantine_o    (rd_quar),
+      .busy_o          (rd_busy)
+  );
+
+  ib_axi_id_timeout #(
+      .Cfg    (Cfg),
+      .IdW    (IdW),
+      .IdsUsed(IdsUsed)
+  ) u_wr_timeout (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .start_valid_i   (aw_valid_o && aw_ready_i),
+      .start_id_i      (aw_o.id),
+      .progress_valid_i(w_valid_o && w_ready_i),
+      .progress_id_i   (w_id_q),
+      .done_valid_i    (b_valid_i),
+      .done_id_i       (b_i.id),
+      .limit_i         (timeout_limit_i),
+      .force_i         (1'b0),
+      .expire_o        (wr_expire),
+      .quarantine_o    (wr_quar),
+      .busy_o          (wr_busy)
+  );
+
+  logic unused_busy;
+  assign unused_busy = ^{rd_busy, wr_busy};
 
   // ---------------------------------------------------------------------------------------------
   // AR: fixed priority, uncached path first; registered output
@@ -299,6 +343,7 @@ module ib_axi_dmaster
       aw_q.prot  <= {2'b00, !wq_user_i[aw_pick]};
     end
     if (w_load) begin
+      w_id_q   <= wr_id(w_src);
       w_q.data <= wd_data_i[w_src];
       w_q.strb <= wd_strb_i[w_src];
       w_q.last <= wd_last_i[w_src];

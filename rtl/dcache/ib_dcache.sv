@@ -301,6 +301,7 @@ module ib_dcache
   ib_err_event_t                            l1_ev;
   logic                                     l1_ev_lost;
   logic                                     perf_wait;
+  logic                                     ctrl_stores_held;
 
   // Whole-cache operations from the cache control, and the FENCE.I clean of the sequenced port.
   logic                                     ctl_walk;
@@ -315,13 +316,35 @@ module ib_dcache
       COP_DC_FLUSH: ctl_walk_op = WALK_FLUSH;
       default:      ctl_walk = 1'b0;
     endcase
-    walk_start = ctl_walk || walk_start_seq;
-    walk_start_op = ctl_walk ? ((walk_start_seq && ctl_walk_op == WALK_INVAL) ? WALK_FLUSH
-                                                                                : ctl_walk_op)
-                             : WALK_CLEAN;
   end
 
-  assign dc_busy_o = walk_active;
+  // A whole-cache operation of the cache control waits until the cache holds no store (a drain
+  // request, a store waiting for its replay or in an MSHR's overlay), so that the walk sees every
+  // store drained before it; it shows as busy meanwhile. A second request merges (flush when the
+  // operations differ).
+  logic        walk_req_q;
+  dc_walk_op_e walk_req_op_q;
+  logic        walk_req_go;
+  logic        stores_held;
+
+  assign walk_req_go = walk_req_q && !stores_held && !st_valid_i && !walk_start_seq;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_req_q    <= 1'b0;
+      walk_req_op_q <= WALK_CLEAN;
+    end else if (ctl_walk) begin
+      walk_req_q <= 1'b1;
+      walk_req_op_q <= (!walk_req_q || walk_req_go || (walk_req_op_q == ctl_walk_op)) ? ctl_walk_op
+                                                                                     : WALK_FLUSH;
+    end else if (walk_req_go) begin
+      walk_req_q <= 1'b0;
+    end
+  end
+
+  assign walk_start    = walk_req_go || walk_start_seq;
+  assign walk_start_op = walk_req_go ? walk_req_op_q : WALK_CLEAN;
+  assign dc_busy_o     = walk_active || walk_req_q;
 
   // ---------------------------------------------------------------------------------------------
   // Lookup stages
@@ -444,8 +467,11 @@ module ib_dcache
       .ev_o            (l1_ev),
       .ev_lost_o       (l1_ev_lost),
       .perf_miss_o     (perf_miss_o),
-      .perf_wait_o     (perf_wait)
+      .perf_wait_o     (perf_wait),
+      .stores_held_o   (ctrl_stores_held)
   );
+
+  assign stores_held = ctrl_stores_held || ((ms_active & ms_has_store) != '0);
 
   // ---------------------------------------------------------------------------------------------
   // Maintenance engine
@@ -906,6 +932,29 @@ module ib_dcache
       );
     if (wb_load) $display("[%0t] DC wbb load %h way %0d", $time, {wb_load_line, 5'b0}, wb_load_way);
     if (evict_valid_o) $display("[%0t] DC evict %h", $time, evict_addr_o);
+    if (u_ctrl.l1_store)
+      $display(
+          "[%0t] DC L1 st %h rep %b behind %b wait %b wr %b hit %b",
+          $time,
+          u_ctrl.l1_addr_q,
+          u_ctrl.l1_st_rep_q,
+          u_ctrl.l1_store_behind,
+          u_ctrl.sr_to_wait,
+          u_ctrl.wr_hit,
+          u_ctrl.u_lookup.hit
+      );
+    if (u_ctrl.l1_read)
+      $display(
+          "[%0t] DC L1 rd %h rep %b behind %b wait %b ms %b hit %b",
+          $time,
+          u_ctrl.l1_addr_q,
+          u_ctrl.l1_replay_q,
+          u_ctrl.l1_read_behind,
+          u_ctrl.ld_to_wait,
+          u_ctrl.ld_to_ms,
+          u_ctrl.u_lookup.hit
+      );
+    if (walk_start) $display("[%0t] DC walk start op %0d", $time, walk_start_op);
   end
 `endif
 

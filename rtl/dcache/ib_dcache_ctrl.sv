@@ -1,11 +1,11 @@
-// ib_dcache_ctrl: lookup pipeline and control of the D-cache.
+// ib_dcache_ctrl: lookup pipeline control of the D-cache.
 // Function: stage L0 arbitrates one lookup per cycle (engine > replays > read port > walk step >
-//   sequenced port > drain) and reads the arrays; stage L1 compares tags (parity checked),
-//   decodes the addressed word of every way, selects the hit way and acts: read answer, store
-//   or SC write, AMO old word, cache-block operation, MSHR allocation with victim selection and
-//   write-back buffer load, or a wait in the pending read, sequenced or store replay register.
-//   The maintenance engine (ib_dcache_eng) writes fills, copies victims, scrubs, writes AMO
-//   results and walks the cache; its L0 requests come first.
+//   sequenced port > drain) and reads the arrays; the L1 registers hold it for stage L1
+//   (ib_dcache_lookup: tag compare, decode, way select and the action). This module keeps the
+//   state the actions leave: the pending read (and one read behind it), the pending sequenced
+//   operation, the waiting stores (two, in order), the AMO word for the engine's write, the
+//   scrub word, and the registered answer of the sequenced port; it drives the read answer (L1
+//   hit, critical beat, uncached read) and the replays.
 // Latency: read hit answered in L1 (the cycle after the grant); miss answered with the critical
 //   beat; store hit written at the end of L1; sequenced operations answered one cycle after
 //   their last action (registered).
@@ -19,7 +19,6 @@ module ib_dcache_ctrl
     parameter  type         tcm_req_t = ib_pkg::ib_tcm_req_t,
     parameter  type         mem_rsp_t = ib_pkg::ib_mem_rsp_t,
     localparam int unsigned Ways      = Cfg.DcacheWays,
-    localparam int unsigned WayW      = (Cfg.DcacheWays > 2) ? 2 : 1,
     localparam int unsigned Mshrs     = Cfg.DcacheMshrs,
     localparam int unsigned IndexW    = dc_index_w(Cfg),
     localparam int unsigned TagW      = dc_tag_w(Cfg),
@@ -151,7 +150,8 @@ module ib_dcache_ctrl
     output ib_err_event_t ev_o,
     output logic ev_lost_o,
     output logic perf_miss_o,
-    output logic perf_wait_o
+    output logic perf_wait_o,
+    output logic stores_held_o  // a drained store waits in the cache
 );
 
   // ---------------------------------------------------------------------------------------------
@@ -394,478 +394,139 @@ module ib_dcache_ctrl
   end
 
   // ---------------------------------------------------------------------------------------------
-  // L1: tag compare, parity, decode, way select
+  // L1: lookup result and action (ib_dcache_lookup)
   // ---------------------------------------------------------------------------------------------
-  logic [ IndexW-1:0]       l1_index;
-  logic [ DcRowW-1:0]       l1_row;
-  logic                     l1_half;
-  logic [   TagW-1:0]       l1_tag;
-  logic [DcLineW-1:0]       l1_line;
-  logic [   Ways-1:0]       way_match;
-  logic [   Ways-1:0]       way_perr;
-  logic [   Ways-1:0]       way_hit;
-  logic [   Ways-1:0][31:0] dec_data;
-  logic [   Ways-1:0][ 6:0] dec_synd;
-  logic [   Ways-1:0]       dec_single;
-  logic [   Ways-1:0]       dec_double;
-  logic                     hit;
-  logic [        1:0]       hw;  // hit way
-  logic                     perr;
-  logic [        1:0]       pw;  // first way with a parity error
-  logic [       31:0]       hit_word;
-  logic                     hit_single;
-  logic                     hit_double;
-  logic [        6:0]       hit_synd;
-  logic                     hit_dirty;
+  logic     [IndexW-1:0] l1_index;
+  logic     [DcRowW-1:0] l1_row;
+  logic                  l1_half;
+  logic                  l1_read;
+  logic                  l1_read_behind;
+  logic                  l1_store;
+  logic                  l1_store_behind;
+  logic                  l1_sq;
+  logic                  l1_copy;
+  mem_rsp_t              l1_rsp;
+  logic                  l1_rsp_valid;
+  logic                  ld_resolve;
+  logic                  ld_to_wait;
+  logic                  ld_to_ms;
+  logic                  ld_to_uc;
+  logic     [   MsW-1:0] free_idx;
+  logic                  sq_resolve;
+  dcs_rsp_t              sq_rsp;
+  logic                  sq_to_wait;
+  logic                  sq_to_ms;
+  logic                  sq_to_wbb;
+  logic                  sq_to_amo;
+  logic                  sr_to_wait;
+  logic                  scrub_set;
+  logic                  wr_hit;
+  logic     [      31:0] hit_word;
+  logic     [       1:0] hw;
+  logic                  alloc;
 
-  assign l1_index   = l1_addr_q[DcOffW+:IndexW];
-  assign l1_row     = l1_addr_q[4:3];
-  assign l1_half    = l1_addr_q[2];
-  assign l1_tag     = l1_addr_q[31-:TagW];
-  assign l1_line    = l1_addr_q[31:DcOffW];
-  assign st_index_o = l1_index;
+  assign l1_index = l1_addr_q[DcOffW+:IndexW];
+  assign l1_row   = l1_addr_q[4:3];
+  assign l1_half  = l1_addr_q[2];
 
-  for (genvar w = 0; w < Ways; w++) begin : g_way
-    assign way_match[w] = (tag_i[w][TagW-1:0] == l1_tag);
-    assign way_perr[w]  = valid_i[w] && (^tag_i[w]);
-    assign way_hit[w]   = valid_i[w] && way_match[w] && !(^tag_i[w]);
-
-    // Decode in parallel with the compare: the way select picks a decoded word.
-    ib_secded_dec u_dec (
-        .code_i      (data_i[w][l1_half]),
-        .data_o      (dec_data[w]),
-        .syndrome_o  (dec_synd[w]),
-        .single_err_o(dec_single[w]),
-        .double_err_o(dec_double[w])
-    );
-  end
-
-  always_comb begin
-    hw = '0;
-    pw = '0;
-    for (int w = Ways - 1; w >= 0; w--) begin
-      if (way_hit[w]) hw = 2'(w);
-      if (way_perr[w]) pw = 2'(w);
-    end
-  end
-
-  assign hit        = (way_hit != '0) && dc_en_i;
-  assign perr       = (way_perr != '0) && dc_en_i;
-  assign hit_word   = dec_data[hw];
-  assign hit_single = dec_single[hw[WayW-1:0]];
-  assign hit_double = dec_double[hw[WayW-1:0]];
-  assign hit_synd   = dec_synd[hw];
-  assign hit_dirty  = dirty_i[hw[WayW-1:0]];
-
-  // Line held elsewhere.
-  logic [Mshrs-1:0] line_ms;
-  logic             in_ms;
-  logic [  MsW-1:0] in_ms_idx;
-  logic             in_wbb;
-  logic             any_free;
-  logic [  MsW-1:0] free_idx;
-  logic [ Ways-1:0] reserved;
-
-  always_comb begin
-    in_ms     = 1'b0;
-    in_ms_idx = '0;
-    any_free  = 1'b0;
-    free_idx  = '0;
-    reserved  = '0;
-    for (int i = Mshrs - 1; i >= 0; i--) begin
-      line_ms[i] = ms_active_i[i] && (ms_line_i[i] == l1_line);
-      if (line_ms[i]) begin
-        in_ms     = 1'b1;
-        in_ms_idx = MsW'(i);
-      end
-      if (!ms_active_i[i]) begin
-        any_free = 1'b1;
-        free_idx = MsW'(i);
-      end
-      if (ms_active_i[i] && (ms_line_i[i][IndexW-1:0] == l1_index)) begin
-        reserved[ms_way_i[i][WayW-1:0]] = 1'b1;
-      end
-    end
-  end
-
-  assign in_wbb = wb_busy_i && (wb_line_i == l1_line);
-
-  // Victim: an invalid unreserved way, else the pseudo-LRU way (the next one if reserved).
-  logic [1:0] victim;
-  logic       victim_valid;
-  logic       victim_dirty;
-  logic       can_alloc;
-
-  always_comb begin
-    victim = plru_victim_i;
-    if (reserved[victim[WayW-1:0]]) victim = victim ^ 2'b01;
-    for (int w = Ways - 1; w >= 0; w--) begin
-      if (!valid_i[w] && !reserved[w]) victim = 2'(w);
-    end
-  end
-
-  assign victim_valid = valid_i[victim[WayW-1:0]];
-  assign victim_dirty = valid_i[victim[WayW-1:0]] && dirty_i[victim[WayW-1:0]];
-  assign can_alloc    = any_free && !in_ms && !in_wbb && !(victim_dirty && wb_busy_i);
-
-  // ---------------------------------------------------------------------------------------------
-  // L1: actions
-  // ---------------------------------------------------------------------------------------------
-  logic [        3:0] st_be4;
-  logic [       31:0] st_word;
-  logic               st_part;
-  logic [       31:0] wr_word;  // word written by a store or SC hit
-  logic [DcCodeW-1:0] wr_code;
-
-  assign st_be4  = l1_half ? l1_be_q[7:4] : l1_be_q[3:0];
-  assign st_word = l1_half ? l1_wdata_q[63:32] : l1_wdata_q[31:0];
-  assign st_part = (st_be4 != 4'hf);
-
-  always_comb begin
-    wr_word = l1_seq_q.wdata;
-    if (l1_kind_q == LK_STORE) begin
-      for (int unsigned b = 0; b < 4; b++) begin
-        wr_word[b*8+:8] = st_be4[b] ? st_word[b*8+:8] : hit_word[b*8+:8];
-      end
-    end
-  end
-
-  ib_secded_enc u_enc (
-      .data_i(wr_word),
-      .code_o(wr_code)
+  ib_dcache_lookup #(
+      .Cfg      (Cfg),
+      .mem_rsp_t(mem_rsp_t)
+  ) u_lookup (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .dc_en_i        (dc_en_i),
+      .l1_valid_i     (l1_valid_q),
+      .l1_kind_i      (l1_kind_q),
+      .l1_addr_i      (l1_addr_q),
+      .l1_be_i        (l1_be_q),
+      .l1_wdata_i     (l1_wdata_q),
+      .l1_user_i      (l1_user_q),
+      .l1_seq_i       (l1_seq_q),
+      .l1_way_i       (l1_way_q),
+      .l1_replay_i    (l1_replay_q),
+      .l1_st_rep_i    (l1_st_rep_q),
+      .ld_pend_i      (ld_pend_q),
+      .sr_pend_i      (sr_pend_q),
+      .scrub_busy_i   (scrub_q),
+      .tag_i          (tag_i),
+      .data_i         (data_i),
+      .st_index_o     (st_index_o),
+      .valid_i        (valid_i),
+      .dirty_i        (dirty_i),
+      .plru_victim_i  (plru_victim_i),
+      .ms_active_i    (ms_active_i),
+      .ms_line_i      (ms_line_i),
+      .ms_way_i       (ms_way_i),
+      .wb_busy_i      (wb_busy_i),
+      .wb_line_i      (wb_line_i),
+      .uc_idle_i      (uc_idle_i),
+      .dev_valid_i    (dev_valid_i),
+      .walk_op_i      (walk_op_i),
+      .st_we_o        (st_we_o),
+      .st_windex_o    (st_windex_o),
+      .st_wrow_o      (st_wrow_o),
+      .st_wcode_o     (st_wcode_o),
+      .a_en_o         (a_en_o),
+      .a_index_o      (a_index_o),
+      .a_way_o        (a_way_o),
+      .a_valid_we_o   (a_valid_we_o),
+      .a_valid_o      (a_valid_o),
+      .a_dirty_we_o   (a_dirty_we_o),
+      .a_dirty_o      (a_dirty_o),
+      .a_touch_o      (a_touch_o),
+      .evict_valid_o  (evict_valid_o),
+      .evict_addr_o   (evict_addr_o),
+      .walk_done_o    (walk_done_o),
+      .wb_load_o      (wb_load_o),
+      .wb_load_line_o (wb_load_line_o),
+      .wb_load_index_o(wb_load_index_o),
+      .wb_load_way_o  (wb_load_way_o),
+      .ms_alloc_o     (ms_alloc_o),
+      .ms_line_o      (ms_line_o),
+      .ms_way_o       (ms_way_o),
+      .ms_word_o      (ms_word_o),
+      .ms_cw_o        (ms_cw_o),
+      .ms_user_o      (ms_user_o),
+      .ms_store_o     (ms_store_o),
+      .ms_store_row_o (ms_store_row_o),
+      .ms_store_be_o  (ms_store_be_o),
+      .ms_store_data_o(ms_store_data_o),
+      .uc_rd_o        (uc_rd_o),
+      .uc_wr_o        (uc_wr_o),
+      .uc_addr_o      (uc_addr_o),
+      .uc_be_o        (uc_be_o),
+      .uc_data_o      (uc_data_o),
+      .uc_user_o      (uc_user_o),
+      .read_o         (l1_read),
+      .read_behind_o  (l1_read_behind),
+      .store_o        (l1_store),
+      .store_behind_o (l1_store_behind),
+      .seq_o          (l1_sq),
+      .copy_o         (l1_copy),
+      .rsp_valid_o    (l1_rsp_valid),
+      .rsp_o          (l1_rsp),
+      .ld_resolve_o   (ld_resolve),
+      .ld_to_wait_o   (ld_to_wait),
+      .ld_to_ms_o     (ld_to_ms),
+      .ld_to_uc_o     (ld_to_uc),
+      .free_idx_o     (free_idx),
+      .sq_resolve_o   (sq_resolve),
+      .sq_rsp_o       (sq_rsp),
+      .sq_to_wait_o   (sq_to_wait),
+      .sq_to_ms_o     (sq_to_ms),
+      .sq_to_wbb_o    (sq_to_wbb),
+      .sq_to_amo_o    (sq_to_amo),
+      .sr_to_wait_o   (sr_to_wait),
+      .scrub_set_o    (scrub_set),
+      .wr_hit_o       (wr_hit),
+      .hit_word_o     (hit_word),
+      .hit_way_o      (hw),
+      .alloc_o        (alloc),
+      .ev_valid_o     (ev_valid_o),
+      .ev_o           (ev_o),
+      .ev_lost_o      (ev_lost_o)
   );
-
-  assign st_windex_o = l1_index;
-  assign st_wrow_o   = l1_row;
-  assign st_wcode_o  = wr_code;
-
-  // Decisions of this cycle.
-  logic                 l1_rsp_valid;
-  mem_rsp_t             l1_rsp;
-  logic                 ld_resolve;  // the read in L1 is answered
-  logic                 ld_to_wait;
-  logic                 ld_to_ms;
-  logic                 ld_to_uc;
-  logic                 sq_resolve;  // the sequenced operation is done now
-  dcs_rsp_t             sq_rsp;
-  logic                 sq_to_wait;
-  logic                 sq_to_ms;
-  logic                 sq_to_wbb;
-  logic                 sq_to_amo;
-  logic                 sr_to_wait;
-  logic                 sr_resolve;
-  logic                 scrub_set;
-  logic                 alloc;
-  logic                 alloc_store;
-  logic                 merge;
-  logic                 ev_par;
-  logic                 ev_ecc;
-  ib_err_class_e        ecc_cls;
-  logic                 inval_hit;  // invalidate the hit way
-  logic                 evict;
-  logic          [31:0] evict_addr;
-  logic                 walk_adv;
-  logic                 wr_hit;  // write the hit way's word
-  logic                 wb_load_act;  // a CBO or walk step loads the write-back buffer
-
-  logic                 l1_read;
-  logic                 l1_read_behind;
-  logic                 l1_store_behind;
-  logic                 l1_store;
-  logic                 l1_sq;
-  logic                 l1_walk;
-  logic                 l1_copy;
-
-  assign l1_read         = l1_valid_q && (l1_kind_q == LK_READ);
-  assign l1_read_behind  = l1_read && !l1_replay_q && ld_pend_q;
-  assign l1_store_behind = l1_store && !l1_st_rep_q && sr_pend_q;
-  assign l1_store        = l1_valid_q && (l1_kind_q == LK_STORE);
-  assign l1_sq           = l1_valid_q && (l1_kind_q == LK_SEQ);
-  assign l1_walk         = l1_valid_q && (l1_kind_q == LK_WALK);
-  assign l1_copy         = l1_valid_q && (l1_kind_q == LK_COPY);
-
-  // Walk step: the way of the step.
-  logic [TagW-1:0] walk_tag;
-  logic            walk_valid;
-  logic            walk_dirty;
-  logic            walk_perr;
-
-  assign walk_tag   = tag_i[l1_way_q][TagW-1:0];
-  assign walk_valid = valid_i[l1_way_q[WayW-1:0]];
-  assign walk_dirty = dirty_i[l1_way_q[WayW-1:0]];
-  assign walk_perr  = walk_valid && (^tag_i[l1_way_q]);
-
-  always_comb begin
-    l1_rsp_valid = 1'b0;
-    l1_rsp       = '0;
-    l1_rsp.rdata = {hit_word, hit_word};
-    ld_resolve   = 1'b0;
-    ld_to_wait   = 1'b0;
-    ld_to_ms     = 1'b0;
-    ld_to_uc     = 1'b0;
-    sq_resolve   = 1'b0;
-    sq_rsp       = '0;
-    sq_rsp.rdata = hit_word;
-    sq_to_wait   = 1'b0;
-    sq_to_ms     = 1'b0;
-    sq_to_wbb    = 1'b0;
-    sq_to_amo    = 1'b0;
-    sr_to_wait   = 1'b0;
-    sr_resolve   = 1'b0;
-    scrub_set    = 1'b0;
-    alloc        = 1'b0;
-    alloc_store  = 1'b0;
-    merge        = 1'b0;
-    ev_par       = 1'b0;
-    ev_ecc       = 1'b0;
-    ecc_cls      = ECLS_CORRECTED;
-    inval_hit    = 1'b0;
-    wr_hit       = 1'b0;
-    walk_adv     = 1'b0;
-    wb_load_act  = 1'b0;
-    uc_rd_o      = 1'b0;
-    uc_wr_o      = 1'b0;
-
-    // A parity error on a valid way of the set: that way is invalidated and the lookup repeated.
-    if (l1_read_behind || l1_store_behind) begin
-      // Behind a pending read or a waiting store: waits in ld2_q or sr1_*_q, no action now.
-    end else if ((l1_read || l1_store || l1_sq) && perr) begin
-      ev_par = 1'b1;
-      if (l1_read) ld_to_wait = 1'b1;
-      if (l1_store) sr_to_wait = 1'b1;
-      if (l1_sq) sq_to_wait = 1'b1;
-    end else if (l1_read) begin
-      if (!dc_en_i) begin
-        if (uc_idle_i && !dev_valid_i) begin
-          uc_rd_o  = 1'b1;
-          ld_to_uc = 1'b1;
-        end else begin
-          ld_to_wait = 1'b1;
-        end
-      end else if (hit) begin
-        l1_rsp_valid  = 1'b1;
-        l1_rsp.corr   = {2{hit_single}};
-        l1_rsp.uncorr = {2{hit_double}};
-        ld_resolve    = 1'b1;
-        scrub_set     = hit_single && !scrub_q;
-        ev_ecc        = hit_single || hit_double;
-        ecc_cls       = !hit_double ? ECLS_CORRECTED : (hit_dirty ? ECLS_FATAL : ECLS_UNCORRECTED);
-        inval_hit     = hit_double && !hit_dirty;
-      end else if (can_alloc) begin
-        alloc    = 1'b1;
-        ld_to_ms = 1'b1;
-      end else begin
-        ld_to_wait = 1'b1;
-      end
-    end else if (l1_store) begin
-      if (!dc_en_i) begin
-        if (uc_idle_i && !dev_valid_i) begin
-          uc_wr_o    = 1'b1;
-          sr_resolve = 1'b1;
-        end else begin
-          sr_to_wait = 1'b1;
-        end
-      end else if (hit) begin
-        // A partial store over an uncorrectable word is dropped: never re-encode bad data.
-        sr_resolve = 1'b1;
-        wr_hit     = !(st_part && hit_double);
-        ev_ecc     = st_part && (hit_single || hit_double);
-        ecc_cls    = hit_double ? ECLS_FATAL : ECLS_CORRECTED;
-      end else if (in_ms) begin
-        merge      = 1'b1;
-        sr_resolve = 1'b1;
-      end else if (can_alloc) begin
-        alloc       = 1'b1;
-        alloc_store = 1'b1;
-        sr_resolve  = 1'b1;
-      end else begin
-        sr_to_wait = 1'b1;
-      end
-    end else if (l1_sq) begin
-      unique case (l1_seq_q.op)
-        DCS_AMO: begin
-          if (!dc_en_i) begin
-            sq_resolve = 1'b1;
-            sq_rsp.err = 1'b1;
-          end else if (hit) begin
-            ev_ecc  = hit_single || hit_double;
-            ecc_cls = !hit_double ? ECLS_CORRECTED : (hit_dirty ? ECLS_FATAL : ECLS_UNCORRECTED);
-            if (hit_double) begin
-              sq_resolve = 1'b1;
-              sq_rsp.err = 1'b1;
-              inval_hit  = !hit_dirty;
-            end else begin
-              sq_to_amo = 1'b1;
-            end
-          end else if (can_alloc) begin
-            alloc    = 1'b1;
-            sq_to_ms = 1'b1;
-          end else begin
-            sq_to_wait = 1'b1;
-          end
-        end
-        DCS_SC: begin
-          if (hit) begin
-            wr_hit     = 1'b1;
-            sq_resolve = 1'b1;
-          end else if (in_ms && dc_en_i) begin
-            sq_to_wait = 1'b1;
-          end else begin
-            sq_resolve     = 1'b1;
-            sq_rsp.sc_fail = 1'b1;
-          end
-        end
-        DCS_CBO_CLEAN, DCS_CBO_FLUSH: begin
-          if (hit && hit_dirty) begin
-            if (wb_busy_i) begin
-              sq_to_wait = 1'b1;
-            end else begin
-              wb_load_act = 1'b1;
-              sq_to_wbb   = 1'b1;
-              inval_hit   = (l1_seq_q.op == DCS_CBO_FLUSH);
-            end
-          end else if (in_ms && dc_en_i) begin
-            sq_to_wait = 1'b1;
-          end else begin
-            inval_hit  = hit && (l1_seq_q.op == DCS_CBO_FLUSH);
-            sq_to_wbb  = in_wbb;
-            sq_resolve = !in_wbb;
-          end
-        end
-        default: begin  // DCS_CBO_INVAL
-          if (in_ms && dc_en_i) begin
-            sq_to_wait = 1'b1;
-          end else begin
-            inval_hit  = hit;
-            sq_resolve = 1'b1;
-          end
-        end
-      endcase
-    end else if (l1_walk) begin
-      // One way of one set: write back a dirty line (clean, flush), invalidate (inval, flush).
-      walk_adv = 1'b1;
-      if (walk_perr) begin
-        ev_par = 1'b1;
-      end else if (walk_valid && walk_dirty && (walk_op_i != WALK_INVAL)) begin
-        if (wb_busy_i) walk_adv = 1'b0;
-        else wb_load_act = 1'b1;
-      end
-    end
-  end
-
-  // Write-back buffer load: victim of an allocation, dirty CBO hit, dirty walk line.
-  always_comb begin
-    wb_load_line_o  = {tag_i[victim][TagW-1:0], l1_index};
-    wb_load_index_o = l1_index;
-    wb_load_way_o   = victim;
-    if (l1_sq) begin
-      wb_load_line_o = l1_line;
-      wb_load_way_o  = hw;
-    end else if (l1_walk) begin
-      wb_load_line_o = {walk_tag, l1_index};
-      wb_load_way_o  = l1_way_q;
-    end
-  end
-
-  // The victim goes to the write-back buffer when dirty.
-  logic victim_wb;
-  assign victim_wb = alloc && victim_dirty;
-  assign wb_load_o = wb_load_act || victim_wb;
-
-  // State update port A and the evict pulse (at most one line per cycle).
-  always_comb begin
-    a_en_o       = 1'b0;
-    a_index_o    = l1_index;
-    a_way_o      = hw;
-    a_valid_we_o = 1'b0;
-    a_valid_o    = 1'b0;
-    a_dirty_we_o = 1'b0;
-    a_dirty_o    = 1'b0;
-    a_touch_o    = 1'b0;
-    evict        = 1'b0;
-    evict_addr   = {l1_tag, l1_index, 5'b00000};
-    if (ev_par) begin
-      a_en_o       = 1'b1;
-      a_way_o      = l1_walk ? l1_way_q : pw;
-      a_valid_we_o = 1'b1;
-      a_dirty_we_o = 1'b1;
-      evict        = 1'b1;
-      evict_addr   = {(l1_walk ? walk_tag : tag_i[pw][TagW-1:0]), l1_index, 5'b00000};
-    end else if (alloc) begin
-      // The victim way is invalidated and becomes the most recently used of its set (the
-      // replacement order follows the order of the misses).
-      a_en_o       = 1'b1;
-      a_way_o      = victim;
-      a_valid_we_o = 1'b1;
-      a_dirty_we_o = 1'b1;
-      a_touch_o    = 1'b1;
-      evict        = victim_valid;
-      evict_addr   = {tag_i[victim][TagW-1:0], l1_index, 5'b00000};
-    end else if (l1_walk) begin
-      a_way_o    = l1_way_q;
-      evict_addr = {walk_tag, l1_index, 5'b00000};
-      if (walk_adv && walk_valid && (walk_op_i != WALK_CLEAN)) begin
-        a_en_o       = 1'b1;
-        a_valid_we_o = 1'b1;
-        a_dirty_we_o = 1'b1;
-        evict        = 1'b1;
-      end else if (wb_load_act) begin
-        a_en_o       = 1'b1;
-        a_dirty_we_o = 1'b1;
-      end
-    end else if (inval_hit) begin
-      a_en_o       = 1'b1;
-      a_valid_we_o = 1'b1;
-      a_dirty_we_o = 1'b1;
-      evict        = 1'b1;
-    end else if (l1_sq && wb_load_act) begin
-      // CBO clean of a dirty line: clean from now on, the buffer holds its data.
-      a_en_o       = 1'b1;
-      a_dirty_we_o = 1'b1;
-    end else if (wr_hit) begin
-      a_en_o       = 1'b1;
-      a_dirty_we_o = 1'b1;
-      a_dirty_o    = 1'b1;
-      a_touch_o    = 1'b1;
-    end else if ((l1_read || sq_to_amo) && hit) begin
-      a_en_o    = 1'b1;
-      a_touch_o = 1'b1;
-    end
-  end
-
-  assign evict_valid_o = evict;
-  assign evict_addr_o  = evict_addr;
-  assign walk_done_o   = l1_walk && walk_adv;
-
-  // Data RAM write of a store or SC hit.
-  always_comb begin
-    st_we_o = '0;
-    if (wr_hit) st_we_o[hw][l1_half] = 1'b1;
-  end
-
-  // MSHR allocation and store merge.
-  always_comb begin
-    ms_alloc_o = '0;
-    ms_store_o = '0;
-    if (alloc) ms_alloc_o[free_idx] = 1'b1;
-    if (alloc_store) ms_store_o[free_idx] = 1'b1;
-    if (merge) ms_store_o[in_ms_idx] = 1'b1;
-  end
-
-  assign ms_line_o       = l1_line;
-  assign ms_way_o        = victim;
-  assign ms_word_o       = l1_addr_q[4:2];
-  assign ms_cw_o         = l1_read;
-  assign ms_user_o       = l1_user_q;
-  assign ms_store_row_o  = l1_row;
-  assign ms_store_be_o   = l1_be_q;
-  assign ms_store_data_o = l1_wdata_q;
-
-  // Uncached path request.
-  assign uc_addr_o       = l1_addr_q;
-  assign uc_be_o         = l1_be_q;
-  assign uc_data_o       = l1_wdata_q;
-  assign uc_user_o       = l1_user_q;
 
   // ---------------------------------------------------------------------------------------------
   // Pending read: answers (L1 hit, critical beat, uncached read) and next state
@@ -1116,36 +777,14 @@ module ib_dcache_ctrl
   assign wb_row_code_o  = data_i[l1_way_q];
   assign l1_writes_o    = l1_writes;
 
-  // ---------------------------------------------------------------------------------------------
-  // Error event and performance events
-  // ---------------------------------------------------------------------------------------------
-  always_comb begin
-    ev_valid_o     = ev_par || ev_ecc;
-    ev_o           = '0;
-    ev_o.src       = ESRC_DCACHE;
-    ev_o.requester = l1_store ? EREQ_DRAIN : (l1_walk ? EREQ_SCRUB : EREQ_CORE_A);
-    if (ev_par) begin
-      ev_o.kind = EKIND_PARITY;
-      ev_o.cls  = (l1_walk ? walk_dirty : dirty_i[pw[WayW-1:0]]) ? ECLS_FATAL : ECLS_CORRECTED;
-      ev_o.addr = evict_addr;
-    end else begin
-      ev_o.kind     = hit_double ? EKIND_ECC_DOUBLE : EKIND_ECC_SINGLE;
-      ev_o.cls      = ecc_cls;
-      ev_o.addr     = {l1_addr_q[31:2], 2'b00};
-      ev_o.syndrome = hit_synd;
-    end
-  end
-
-  assign ev_lost_o = 1'b0;
-
   // Request fields used elsewhere or not at all: lock and write flags of the ports, the parts of
   // a sequenced request that only the engine or the pending register read.
   logic unused_req;
   assign unused_req = ^{rd_req_i.we, rd_req_i.be, rd_req_i.wdata, rd_req_i.lock, st_req_i.we,
-                        st_req_i.lock, st_req_i.addr[2:0], l1_seq_q.addr, l1_seq_q.amo_op,
-                        l1_seq_q.user, sr_resolve};
+                        st_req_i.lock, st_req_i.addr[2:0]};
   assign perf_miss_o = alloc;
   assign perf_wait_o = ld_pend_q;
+  assign stores_held_o = sr_pend_q || (l1_valid_q && (l1_kind_q == LK_STORE));
 
   // ---------------------------------------------------------------------------------------------
   // Assertions
@@ -1171,15 +810,6 @@ module ib_dcache_ctrl
   // The sequenced port is used one operation at a time.
   a_seq_one :
   assert property (@(posedge clk_i) disable iff (!rst_ni) l1_sq |-> sq_pend_q);
-  // At most one hit way.
-  a_hit_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (l1_read || l1_store || l1_sq) |-> $onehot0(
-      way_hit
-  ));
-  // Two MSHRs never hold the same line.
-  a_alloc_unique :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc |-> !in_ms);
   // The AMO write comes in the cycle after its L1, with L0 free for it.
   a_amo_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) amo_q |-> !l1_valid_q);

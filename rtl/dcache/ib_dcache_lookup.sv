@@ -1,0 +1,688 @@
+// ib_dcache_lookup: stage L1 of the D-cache lookup pipeline (combinational).
+// Function: tag compare with parity, SECDED decode of the addressed word of every way (in
+//   parallel with the compare), way select, pseudo-LRU victim with the ways other MSHRs reserve,
+//   and the action of the lookup in L1: read answer or wait, store or SC write (partial stores
+//   merged with the decoded word and re-encoded), AMO old word, cache-block operation, MSHR
+//   allocation (victim invalidated, dirty victim to the write-back buffer), store merge into an
+//   MSHR's overlay, uncached request, walk step, state update port A, evict pulse, error event.
+// Latency: combinational from the L1 registers of ib_dcache_ctrl and the RAM outputs; the
+//   controller registers every decision.
+// Handshakes: none (decisions for ib_dcache_ctrl, which owns the registers and the ports).
+module ib_dcache_lookup
+  import ib_pkg::*;
+  import ib_dcache_pkg::*;
+#(
+    parameter  ib_cfg_t     Cfg       = IbCfgDefault,
+    parameter  type         mem_rsp_t = ib_pkg::ib_mem_rsp_t,
+    localparam int unsigned Ways      = Cfg.DcacheWays,
+    localparam int unsigned WayW      = (Cfg.DcacheWays > 2) ? 2 : 1,
+    localparam int unsigned Mshrs     = Cfg.DcacheMshrs,
+    localparam int unsigned IndexW    = dc_index_w(Cfg),
+    localparam int unsigned TagW      = dc_tag_w(Cfg),
+    localparam int unsigned TagEW     = TagW + 1,
+    localparam int unsigned MsW       = (Mshrs > 1) ? $clog2(Mshrs) : 1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic dc_en_i,
+    // L1 registers of the controller
+    input logic l1_valid_i,
+    input dc_lk_kind_e l1_kind_i,
+    input logic [31:0] l1_addr_i,
+    input logic [7:0] l1_be_i,
+    input logic [63:0] l1_wdata_i,
+    input logic l1_user_i,
+    input dcs_req_t l1_seq_i,
+    input logic [1:0] l1_way_i,
+    input logic l1_replay_i,  // replay of the pending read
+    input logic l1_st_rep_i,  // replay of the waiting store
+    input logic ld_pend_i,  // a read is pending
+    input logic sr_pend_i,  // a store waits
+    input logic scrub_busy_i,  // the scrub register is full
+    // Arrays (RAM outputs of the lookup read, state flops at the L1 index)
+    input logic [Ways-1:0][TagEW-1:0] tag_i,
+    input logic [Ways-1:0][1:0][DcCodeW-1:0] data_i,
+    output logic [IndexW-1:0] st_index_o,
+    input logic [Ways-1:0] valid_i,
+    input logic [Ways-1:0] dirty_i,
+    input logic [1:0] plru_victim_i,
+    // MSHRs, write-back buffer, uncached path, walk
+    input logic [Mshrs-1:0] ms_active_i,
+    input logic [Mshrs-1:0][DcLineW-1:0] ms_line_i,
+    input logic [Mshrs-1:0][1:0] ms_way_i,
+    input logic wb_busy_i,
+    input logic [DcLineW-1:0] wb_line_i,
+    input logic uc_idle_i,
+    input logic dev_valid_i,
+    input dc_walk_op_e walk_op_i,
+    // Store and SC write
+    output logic [Ways-1:0][1:0] st_we_o,
+    output logic [IndexW-1:0] st_windex_o,
+    output logic [DcRowW-1:0] st_wrow_o,
+    output logic [DcCodeW-1:0] st_wcode_o,
+    // State update port A, evict pulse, walk step done
+    output logic a_en_o,
+    output logic [IndexW-1:0] a_index_o,
+    output logic [1:0] a_way_o,
+    output logic a_valid_we_o,
+    output logic a_valid_o,
+    output logic a_dirty_we_o,
+    output logic a_dirty_o,
+    output logic a_touch_o,
+    output logic evict_valid_o,
+    output logic [31:0] evict_addr_o,
+    output logic walk_done_o,
+    // Write-back buffer load
+    output logic wb_load_o,
+    output logic [DcLineW-1:0] wb_load_line_o,
+    output logic [IndexW-1:0] wb_load_index_o,
+    output logic [1:0] wb_load_way_o,
+    // MSHR allocation and store merge
+    output logic [Mshrs-1:0] ms_alloc_o,
+    output logic [DcLineW-1:0] ms_line_o,
+    output logic [1:0] ms_way_o,
+    output logic [2:0] ms_word_o,
+    output logic ms_cw_o,
+    output logic ms_user_o,
+    output logic [Mshrs-1:0] ms_store_o,
+    output logic [DcRowW-1:0] ms_store_row_o,
+    output logic [7:0] ms_store_be_o,
+    output logic [63:0] ms_store_data_o,
+    // Uncached request
+    output logic uc_rd_o,
+    output logic uc_wr_o,
+    output logic [31:0] uc_addr_o,
+    output logic [7:0] uc_be_o,
+    output logic [63:0] uc_data_o,
+    output logic uc_user_o,
+    // Decisions for the controller's registers
+    output logic read_o,  // a read is in L1
+    output logic read_behind_o,  // behind a pending read
+    output logic store_o,  // a store is in L1
+    output logic store_behind_o,  // behind a waiting store
+    output logic seq_o,  // a sequenced operation
+    output logic copy_o,  // a copy row
+    output logic rsp_valid_o,  // read answer
+    output mem_rsp_t rsp_o,
+    output logic ld_resolve_o,
+    output logic ld_to_wait_o,
+    output logic ld_to_ms_o,
+    output logic ld_to_uc_o,
+    output logic [MsW-1:0] free_idx_o,  // MSHR allocated
+    output logic sq_resolve_o,
+    output dcs_rsp_t sq_rsp_o,
+    output logic sq_to_wait_o,
+    output logic sq_to_ms_o,
+    output logic sq_to_wbb_o,
+    output logic sq_to_amo_o,
+    output logic sr_to_wait_o,
+    output logic scrub_set_o,  // scrub the hit word
+    output logic wr_hit_o,  // a store or SC writes
+    output logic [31:0] hit_word_o,  // decoded hit word
+    output logic [1:0] hit_way_o,
+    output logic alloc_o,  // an MSHR is allocated
+    // Error event
+    output logic ev_valid_o,
+    output ib_err_event_t ev_o,
+    output logic ev_lost_o
+);
+
+  // ---------------------------------------------------------------------------------------------
+  // L1: tag compare, parity, decode, way select
+  // ---------------------------------------------------------------------------------------------
+  logic [ IndexW-1:0]       l1_index;
+  logic [ DcRowW-1:0]       l1_row;
+  logic                     l1_half;
+  logic [   TagW-1:0]       l1_tag;
+  logic [DcLineW-1:0]       l1_line;
+  logic [   Ways-1:0]       way_match;
+  logic [   Ways-1:0]       way_perr;
+  logic [   Ways-1:0]       way_hit;
+  logic [   Ways-1:0][31:0] dec_data;
+  logic [   Ways-1:0][ 6:0] dec_synd;
+  logic [   Ways-1:0]       dec_single;
+  logic [   Ways-1:0]       dec_double;
+  logic                     hit;
+  logic [        1:0]       hw;  // hit way
+  logic                     perr;
+  logic [        1:0]       pw;  // first way with a parity error
+  logic [       31:0]       hit_word;
+  logic                     hit_single;
+  logic                     hit_double;
+  logic [        6:0]       hit_synd;
+  logic                     hit_dirty;
+
+  assign l1_index   = l1_addr_i[DcOffW+:IndexW];
+  assign l1_row     = l1_addr_i[4:3];
+  assign l1_half    = l1_addr_i[2];
+  assign l1_tag     = l1_addr_i[31-:TagW];
+  assign l1_line    = l1_addr_i[31:DcOffW];
+  assign st_index_o = l1_index;
+
+  for (genvar w = 0; w < Ways; w++) begin : g_way
+    assign way_match[w] = (tag_i[w][TagW-1:0] == l1_tag);
+    assign way_perr[w]  = valid_i[w] && (^tag_i[w]);
+    assign way_hit[w]   = valid_i[w] && way_match[w] && !(^tag_i[w]);
+
+    // Decode in parallel with the compare: the way select picks a decoded word.
+    ib_secded_dec u_dec (
+        .code_i      (data_i[w][l1_half]),
+        .data_o      (dec_data[w]),
+        .syndrome_o  (dec_synd[w]),
+        .single_err_o(dec_single[w]),
+        .double_err_o(dec_double[w])
+    );
+  end
+
+  always_comb begin
+    hw = '0;
+    pw = '0;
+    for (int w = Ways - 1; w >= 0; w--) begin
+      if (way_hit[w]) hw = 2'(w);
+      if (way_perr[w]) pw = 2'(w);
+    end
+  end
+
+  assign hit        = (way_hit != '0) && dc_en_i;
+  assign perr       = (way_perr != '0) && dc_en_i;
+  assign hit_word   = dec_data[hw];
+  assign hit_single = dec_single[hw[WayW-1:0]];
+  assign hit_double = dec_double[hw[WayW-1:0]];
+  assign hit_synd   = dec_synd[hw];
+  assign hit_dirty  = dirty_i[hw[WayW-1:0]];
+
+  // Line held elsewhere.
+  logic [Mshrs-1:0] line_ms;
+  logic             in_ms;
+  logic [  MsW-1:0] in_ms_idx;
+  logic             in_wbb;
+  logic             any_free;
+  logic [  MsW-1:0] free_idx;
+  logic [ Ways-1:0] reserved;
+
+  always_comb begin
+    in_ms     = 1'b0;
+    in_ms_idx = '0;
+    any_free  = 1'b0;
+    free_idx  = '0;
+    reserved  = '0;
+    for (int i = Mshrs - 1; i >= 0; i--) begin
+      line_ms[i] = ms_active_i[i] && (ms_line_i[i] == l1_line);
+      if (line_ms[i]) begin
+        in_ms     = 1'b1;
+        in_ms_idx = MsW'(i);
+      end
+      if (!ms_active_i[i]) begin
+        any_free = 1'b1;
+        free_idx = MsW'(i);
+      end
+      if (ms_active_i[i] && (ms_line_i[i][IndexW-1:0] == l1_index)) begin
+        reserved[ms_way_i[i][WayW-1:0]] = 1'b1;
+      end
+    end
+  end
+
+  assign in_wbb = wb_busy_i && (wb_line_i == l1_line);
+
+  // Victim: an invalid unreserved way, else the pseudo-LRU way (the next one if reserved).
+  logic [1:0] victim;
+  logic       victim_valid;
+  logic       victim_dirty;
+  logic       can_alloc;
+
+  always_comb begin
+    victim = plru_victim_i;
+    if (reserved[victim[WayW-1:0]]) victim = victim ^ 2'b01;
+    for (int w = Ways - 1; w >= 0; w--) begin
+      if (!valid_i[w] && !reserved[w]) victim = 2'(w);
+    end
+  end
+
+  assign victim_valid = valid_i[victim[WayW-1:0]];
+  assign victim_dirty = valid_i[victim[WayW-1:0]] && dirty_i[victim[WayW-1:0]];
+  assign can_alloc    = any_free && !in_ms && !in_wbb && !(victim_dirty && wb_busy_i);
+
+  // ---------------------------------------------------------------------------------------------
+  // L1: actions
+  // ---------------------------------------------------------------------------------------------
+  logic [        3:0] st_be4;
+  logic [       31:0] st_word;
+  logic               st_part;
+  logic [       31:0] wr_word;  // word written by a store or SC hit
+  logic [DcCodeW-1:0] wr_code;
+
+  assign st_be4  = l1_half ? l1_be_i[7:4] : l1_be_i[3:0];
+  assign st_word = l1_half ? l1_wdata_i[63:32] : l1_wdata_i[31:0];
+  assign st_part = (st_be4 != 4'hf);
+
+  always_comb begin
+    wr_word = l1_seq_i.wdata;
+    if (l1_kind_i == LK_STORE) begin
+      for (int unsigned b = 0; b < 4; b++) begin
+        wr_word[b*8+:8] = st_be4[b] ? st_word[b*8+:8] : hit_word[b*8+:8];
+      end
+    end
+  end
+
+  ib_secded_enc u_enc (
+      .data_i(wr_word),
+      .code_o(wr_code)
+  );
+
+  assign st_windex_o = l1_index;
+  assign st_wrow_o   = l1_row;
+  assign st_wcode_o  = wr_code;
+
+  // Decisions of this cycle.
+  logic                 l1_rsp_valid;
+  mem_rsp_t             l1_rsp;
+  logic                 ld_resolve;  // the read in L1 is answered
+  logic                 ld_to_wait;
+  logic                 ld_to_ms;
+  logic                 ld_to_uc;
+  logic                 sq_resolve;  // the sequenced operation is done now
+  dcs_rsp_t             sq_rsp;
+  logic                 sq_to_wait;
+  logic                 sq_to_ms;
+  logic                 sq_to_wbb;
+  logic                 sq_to_amo;
+  logic                 sr_to_wait;
+  logic                 sr_resolve;
+  logic                 scrub_set;
+  logic                 alloc;
+  logic                 alloc_store;
+  logic                 merge;
+  logic                 ev_par;
+  logic                 ev_ecc;
+  ib_err_class_e        ecc_cls;
+  logic                 inval_hit;  // invalidate the hit way
+  logic                 evict;
+  logic          [31:0] evict_addr;
+  logic                 walk_adv;
+  logic                 wr_hit;  // write the hit way's word
+  logic                 wb_load_act;  // a CBO or walk step loads the write-back buffer
+
+  logic                 l1_read;
+  logic                 l1_aximem;  // the address lies in AXI memory
+  logic                 l1_read_behind;
+  logic                 l1_store_behind;
+  logic                 l1_store;
+  logic                 l1_sq;
+  logic                 l1_walk;
+  logic                 l1_copy;
+
+  assign l1_read         = l1_valid_i && (l1_kind_i == LK_READ);
+  assign l1_aximem       = ib_in_pow2(l1_addr_i, Cfg.AxiMemBase, IbAxiMemSizeLog2);
+  assign l1_read_behind  = l1_read && !l1_replay_i && ld_pend_i;
+  assign l1_store_behind = l1_store && !l1_st_rep_i && sr_pend_i;
+  assign l1_store        = l1_valid_i && (l1_kind_i == LK_STORE);
+  assign l1_sq           = l1_valid_i && (l1_kind_i == LK_SEQ);
+  assign l1_walk         = l1_valid_i && (l1_kind_i == LK_WALK);
+  assign l1_copy         = l1_valid_i && (l1_kind_i == LK_COPY);
+
+  // Walk step: the way of the step.
+  logic [TagW-1:0] walk_tag;
+  logic            walk_valid;
+  logic            walk_dirty;
+  logic            walk_perr;
+
+  assign walk_tag   = tag_i[l1_way_i][TagW-1:0];
+  assign walk_valid = valid_i[l1_way_i[WayW-1:0]];
+  assign walk_dirty = dirty_i[l1_way_i[WayW-1:0]];
+  assign walk_perr  = walk_valid && (^tag_i[l1_way_i]);
+
+  always_comb begin
+    l1_rsp_valid = 1'b0;
+    l1_rsp       = '0;
+    l1_rsp.rdata = {hit_word, hit_word};
+    ld_resolve   = 1'b0;
+    ld_to_wait   = 1'b0;
+    ld_to_ms     = 1'b0;
+    ld_to_uc     = 1'b0;
+    sq_resolve   = 1'b0;
+    sq_rsp       = '0;
+    sq_rsp.rdata = hit_word;
+    sq_to_wait   = 1'b0;
+    sq_to_ms     = 1'b0;
+    sq_to_wbb    = 1'b0;
+    sq_to_amo    = 1'b0;
+    sr_to_wait   = 1'b0;
+    sr_resolve   = 1'b0;
+    scrub_set    = 1'b0;
+    alloc        = 1'b0;
+    alloc_store  = 1'b0;
+    merge        = 1'b0;
+    ev_par       = 1'b0;
+    ev_ecc       = 1'b0;
+    ecc_cls      = ECLS_CORRECTED;
+    inval_hit    = 1'b0;
+    wr_hit       = 1'b0;
+    walk_adv     = 1'b0;
+    wb_load_act  = 1'b0;
+    uc_rd_o      = 1'b0;
+    uc_wr_o      = 1'b0;
+
+    // A parity error on a valid way of the set: that way is invalidated and the lookup repeated.
+    if (l1_read_behind || l1_store_behind) begin
+      // Behind a pending read or a waiting store: waits in the controller's second read or store register, no action now.
+    end else if ((l1_read || l1_store || l1_sq) && perr) begin
+      ev_par = 1'b1;
+      if (l1_read) ld_to_wait = 1'b1;
+      if (l1_store) sr_to_wait = 1'b1;
+      if (l1_sq) sq_to_wait = 1'b1;
+    end else if (l1_read) begin
+      if (!l1_aximem) begin
+        // A read the LSU requested in EX from the base register's region whose address left AXI
+        // memory (it drops the answer): answered at once, no bus access.
+        l1_rsp_valid = 1'b1;
+        l1_rsp.err   = 1'b1;
+        ld_resolve   = 1'b1;
+      end else if (!dc_en_i) begin
+        if (uc_idle_i && !dev_valid_i) begin
+          uc_rd_o  = 1'b1;
+          ld_to_uc = 1'b1;
+        end else begin
+          ld_to_wait = 1'b1;
+        end
+      end else if (hit) begin
+        l1_rsp_valid  = 1'b1;
+        l1_rsp.corr   = {2{hit_single}};
+        l1_rsp.uncorr = {2{hit_double}};
+        ld_resolve    = 1'b1;
+        scrub_set     = hit_single && !scrub_busy_i;
+        ev_ecc        = hit_single || hit_double;
+        ecc_cls       = !hit_double ? ECLS_CORRECTED : (hit_dirty ? ECLS_FATAL : ECLS_UNCORRECTED);
+        inval_hit     = hit_double && !hit_dirty;
+      end else if (can_alloc) begin
+        alloc    = 1'b1;
+        ld_to_ms = 1'b1;
+      end else begin
+        ld_to_wait = 1'b1;
+      end
+    end else if (l1_store) begin
+      if (!dc_en_i) begin
+        // Disabled: written to memory uncached; a line still in the cache (the cache was not
+        // cleaned before it was disabled) takes the store too, so that a later write-back does
+        // not overwrite it with older data.
+        if (uc_idle_i && !dev_valid_i) begin
+          uc_wr_o    = 1'b1;
+          sr_resolve = 1'b1;
+          wr_hit     = (way_hit != '0) && !(st_part && hit_double);
+        end else begin
+          sr_to_wait = 1'b1;
+        end
+      end else if (hit) begin
+        // A partial store over an uncorrectable word is dropped: never re-encode bad data.
+        sr_resolve = 1'b1;
+        wr_hit     = !(st_part && hit_double);
+        ev_ecc     = st_part && (hit_single || hit_double);
+        ecc_cls    = hit_double ? ECLS_FATAL : ECLS_CORRECTED;
+      end else if (in_ms) begin
+        merge      = 1'b1;
+        sr_resolve = 1'b1;
+      end else if (can_alloc) begin
+        alloc       = 1'b1;
+        alloc_store = 1'b1;
+        sr_resolve  = 1'b1;
+      end else begin
+        sr_to_wait = 1'b1;
+      end
+    end else if (l1_sq) begin
+      unique case (l1_seq_i.op)
+        DCS_AMO: begin
+          if (!dc_en_i) begin
+            sq_resolve = 1'b1;
+            sq_rsp.err = 1'b1;
+          end else if (hit) begin
+            ev_ecc  = hit_single || hit_double;
+            ecc_cls = !hit_double ? ECLS_CORRECTED : (hit_dirty ? ECLS_FATAL : ECLS_UNCORRECTED);
+            if (hit_double) begin
+              sq_resolve = 1'b1;
+              sq_rsp.err = 1'b1;
+              inval_hit  = !hit_dirty;
+            end else begin
+              sq_to_amo = 1'b1;
+            end
+          end else if (can_alloc) begin
+            alloc    = 1'b1;
+            sq_to_ms = 1'b1;
+          end else begin
+            sq_to_wait = 1'b1;
+          end
+        end
+        DCS_SC: begin
+          if (hit) begin
+            wr_hit     = 1'b1;
+            sq_resolve = 1'b1;
+          end else if (in_ms && dc_en_i) begin
+            sq_to_wait = 1'b1;
+          end else begin
+            sq_resolve     = 1'b1;
+            sq_rsp.sc_fail = 1'b1;
+          end
+        end
+        DCS_CBO_CLEAN, DCS_CBO_FLUSH: begin
+          if (hit && hit_dirty) begin
+            if (wb_busy_i) begin
+              sq_to_wait = 1'b1;
+            end else begin
+              wb_load_act = 1'b1;
+              sq_to_wbb   = 1'b1;
+              inval_hit   = (l1_seq_i.op == DCS_CBO_FLUSH);
+            end
+          end else if (in_ms && dc_en_i) begin
+            sq_to_wait = 1'b1;
+          end else begin
+            inval_hit  = hit && (l1_seq_i.op == DCS_CBO_FLUSH);
+            sq_to_wbb  = in_wbb;
+            sq_resolve = !in_wbb;
+          end
+        end
+        default: begin  // DCS_CBO_INVAL
+          if (in_ms && dc_en_i) begin
+            sq_to_wait = 1'b1;
+          end else begin
+            inval_hit  = hit;
+            sq_resolve = 1'b1;
+          end
+        end
+      endcase
+    end else if (l1_walk) begin
+      // One way of one set: write back a dirty line (clean, flush), invalidate (inval, flush).
+      walk_adv = 1'b1;
+      if (walk_perr) begin
+        ev_par = 1'b1;
+      end else if (walk_valid && walk_dirty && (walk_op_i != WALK_INVAL)) begin
+        if (wb_busy_i) walk_adv = 1'b0;
+        else wb_load_act = 1'b1;
+      end
+    end
+  end
+
+  // Write-back buffer load: victim of an allocation, dirty CBO hit, dirty walk line.
+  always_comb begin
+    wb_load_line_o  = {tag_i[victim][TagW-1:0], l1_index};
+    wb_load_index_o = l1_index;
+    wb_load_way_o   = victim;
+    if (l1_sq && !alloc) begin
+      // A CBO clean or flush of the hit line (an AMO's allocation takes the victim above).
+      wb_load_line_o = l1_line;
+      wb_load_way_o  = hw;
+    end else if (l1_walk) begin
+      wb_load_line_o = {walk_tag, l1_index};
+      wb_load_way_o  = l1_way_i;
+    end
+  end
+
+  // The victim goes to the write-back buffer when dirty.
+  logic victim_wb;
+  assign victim_wb = alloc && victim_dirty;
+  assign wb_load_o = wb_load_act || victim_wb;
+
+  // State update port A and the evict pulse (at most one line per cycle).
+  always_comb begin
+    a_en_o       = 1'b0;
+    a_index_o    = l1_index;
+    a_way_o      = hw;
+    a_valid_we_o = 1'b0;
+    a_valid_o    = 1'b0;
+    a_dirty_we_o = 1'b0;
+    a_dirty_o    = 1'b0;
+    a_touch_o    = 1'b0;
+    evict        = 1'b0;
+    evict_addr   = {l1_tag, l1_index, 5'b00000};
+    if (ev_par) begin
+      a_en_o       = 1'b1;
+      a_way_o      = l1_walk ? l1_way_i : pw;
+      a_valid_we_o = 1'b1;
+      a_dirty_we_o = 1'b1;
+      evict        = 1'b1;
+      evict_addr   = {(l1_walk ? walk_tag : tag_i[pw][TagW-1:0]), l1_index, 5'b00000};
+    end else if (alloc) begin
+      // The victim way is invalidated and becomes the most recently used of its set (the
+      // replacement order follows the order of the misses).
+      a_en_o       = 1'b1;
+      a_way_o      = victim;
+      a_valid_we_o = 1'b1;
+      a_dirty_we_o = 1'b1;
+      a_touch_o    = 1'b1;
+      evict        = victim_valid;
+      evict_addr   = {tag_i[victim][TagW-1:0], l1_index, 5'b00000};
+    end else if (l1_walk) begin
+      a_way_o    = l1_way_i;
+      evict_addr = {walk_tag, l1_index, 5'b00000};
+      if (walk_adv && walk_valid && (walk_op_i != WALK_CLEAN)) begin
+        a_en_o       = 1'b1;
+        a_valid_we_o = 1'b1;
+        a_dirty_we_o = 1'b1;
+        evict        = 1'b1;
+      end else if (wb_load_act) begin
+        a_en_o       = 1'b1;
+        a_dirty_we_o = 1'b1;
+      end
+    end else if (inval_hit) begin
+      a_en_o       = 1'b1;
+      a_valid_we_o = 1'b1;
+      a_dirty_we_o = 1'b1;
+      evict        = 1'b1;
+    end else if (l1_sq && wb_load_act) begin
+      // CBO clean of a dirty line: clean from now on, the buffer holds its data.
+      a_en_o       = 1'b1;
+      a_dirty_we_o = 1'b1;
+    end else if (wr_hit) begin
+      a_en_o       = 1'b1;
+      a_dirty_we_o = 1'b1;
+      a_dirty_o    = 1'b1;
+      a_touch_o    = 1'b1;
+    end else if ((l1_read || sq_to_amo) && hit) begin
+      a_en_o    = 1'b1;
+      a_touch_o = 1'b1;
+    end
+  end
+
+  assign evict_valid_o = evict;
+  assign evict_addr_o  = evict_addr;
+  assign walk_done_o   = l1_walk && walk_adv;
+
+  // Data RAM write of a store or SC hit.
+  always_comb begin
+    st_we_o = '0;
+    if (wr_hit) st_we_o[hw][l1_half] = 1'b1;
+  end
+
+  // MSHR allocation and store merge.
+  always_comb begin
+    ms_alloc_o = '0;
+    ms_store_o = '0;
+    if (alloc) ms_alloc_o[free_idx] = 1'b1;
+    if (alloc_store) ms_store_o[free_idx] = 1'b1;
+    if (merge) ms_store_o[in_ms_idx] = 1'b1;
+  end
+
+  assign ms_line_o       = l1_line;
+  assign ms_way_o        = victim;
+  assign ms_word_o       = l1_addr_i[4:2];
+  assign ms_cw_o         = l1_read;
+  assign ms_user_o       = l1_user_i;
+  assign ms_store_row_o  = l1_row;
+  assign ms_store_be_o   = l1_be_i;
+  assign ms_store_data_o = l1_wdata_i;
+
+  // Uncached path request.
+  assign uc_addr_o       = l1_addr_i;
+  assign uc_be_o         = l1_be_i;
+  assign uc_data_o       = l1_wdata_i;
+  assign uc_user_o       = l1_user_i;
+
+  // ---------------------------------------------------------------------------------------------
+  // Error event and performance events
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin
+    ev_valid_o     = ev_par || ev_ecc;
+    ev_o           = '0;
+    ev_o.src       = ESRC_DCACHE;
+    ev_o.requester = l1_store ? EREQ_DRAIN : (l1_walk ? EREQ_SCRUB : EREQ_CORE_A);
+    if (ev_par) begin
+      ev_o.kind = EKIND_PARITY;
+      ev_o.cls  = (l1_walk ? walk_dirty : dirty_i[pw[WayW-1:0]]) ? ECLS_FATAL : ECLS_CORRECTED;
+      ev_o.addr = evict_addr;
+    end else begin
+      ev_o.kind     = hit_double ? EKIND_ECC_DOUBLE : EKIND_ECC_SINGLE;
+      ev_o.cls      = ecc_cls;
+      ev_o.addr     = {l1_addr_i[31:2], 2'b00};
+      ev_o.syndrome = hit_synd;
+    end
+  end
+
+  assign ev_lost_o      = 1'b0;
+
+  // Decisions for the controller.
+  assign read_o         = l1_read;
+  assign read_behind_o  = l1_read_behind;
+  assign store_o        = l1_store;
+  assign store_behind_o = l1_store_behind;
+  assign seq_o          = l1_sq;
+  assign copy_o         = l1_copy;
+  assign rsp_valid_o    = l1_rsp_valid;
+  assign rsp_o          = l1_rsp;
+  assign ld_resolve_o   = ld_resolve;
+  assign ld_to_wait_o   = ld_to_wait;
+  assign ld_to_ms_o     = ld_to_ms;
+  assign ld_to_uc_o     = ld_to_uc;
+  assign free_idx_o     = free_idx;
+  assign sq_resolve_o   = sq_resolve;
+  assign sq_rsp_o       = sq_rsp;
+  assign sq_to_wait_o   = sq_to_wait;
+  assign sq_to_ms_o     = sq_to_ms;
+  assign sq_to_wbb_o    = sq_to_wbb;
+  assign sq_to_amo_o    = sq_to_amo;
+  assign sr_to_wait_o   = sr_to_wait;
+  assign scrub_set_o    = scrub_set;
+  assign wr_hit_o       = wr_hit;
+  assign hit_word_o     = hit_word;
+  assign hit_way_o      = hw;
+  assign alloc_o        = alloc;
+
+  // Request fields the engine or the controller's pending registers use.
+  logic unused_seq;
+  assign unused_seq = ^{l1_seq_i.addr, l1_seq_i.amo_op, l1_seq_i.user, sr_resolve};
+
+  // ---------------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // The assertions read the asynchronous reset in disable iff; no logic samples it.
+  /* verilator lint_off SYNCASYNCNET */
+  // At most one hit way.
+  a_hit_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (l1_read || l1_store || l1_sq) |-> $onehot0(
+      way_hit
+  ));
+  // Two MSHRs never hold the same line.
+  a_alloc_unique :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc |-> !in_ms);
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule : ib_dcache_lookup
