@@ -141,6 +141,12 @@ port                              dir  function
                                        7 timer, 11 external)
 ``nmi_ack_o``                     out  registered pulse: an NMI was taken
 ``mret_o``                        out  registered pulse: an MRET committed
+``dcs_valid_o/dcs_req_o``         out  D-cache sequenced port (AMO, SC, cache-block
+                                       operations, FENCE.I clean), ``dcs_req_t``
+``dcs_gnt_i``                     in
+``dcs_done_i/dcs_rsp_i``          in   one-cycle answer, ``dcs_rsp_t``
+``dc_evict_valid_i/_addr_i``      in   a line left the D-cache (reservation clear)
+``dc_miss_i``                     in   performance event: a D-cache miss took an MSHR
 ================================  ===  ====================================================
 
 ib_fetch
@@ -278,6 +284,13 @@ Parameters: ``Cfg``, ``tcm_req_t``, ``mem_rsp_t``, ``dev_req_t``, ``dev_rsp_t``.
 ``dev_*``                         i/o  device port, as ``ib_core``
 ``perf_sb_full_o``                out  a store waited for a store-buffer entry
 ``perf_dev_wait_o``               out  ME waited for a device access
+``dcs_*``, ``dc_evict_*``         i/o  D-cache sequenced port and evictions, as ``ib_core``
+``dc_en_i``                       in   ``mcachectl.DC_EN`` (LR, SC, AMO on AXI memory fault
+                                       while 0)
+``dc_op_clear_i``                 in   a whole D-cache operation committed (reservation in
+                                       AXI memory cleared)
+``priv_user_i``                   in   U-mode (cache-block operation legality)
+``menvcfg_cbie_i``, ``_cbcfe_i``  in   ``menvcfg`` CBIE and CBCFE
 ================================  ===  ====================================================
 
 EX: address generation, alignment check, region decode, data-port request of loads (the RAM
@@ -394,3 +407,14 @@ Every unit that detects a fault drives ``err_valid_o`` and ``err_o`` (``ib_err_e
 source, kind, class, requester, address, syndrome) for one cycle per event, and ``err_lost_o``
 when events of the same cycle were detected and not reported. The fault collector takes one such
 port per source.
+
+D-cache
+-------
+
+``ib_dcache`` (:doc:`dcache`) sits behind the LSU's read port ``dc_*`` (loads and LR to AXI
+memory), the store-buffer drain for AXI memory, the sequenced port ``dcs_*`` and the AXI device
+path of ``ib_dev_bridge`` (``axidev_*``), drives the AXI4 data master and ``cache_sts.dc_busy``.
+Its error events are ``dc_err_valid``/``dc_err``/``dc_err_lost`` (source ``ESRC_DCACHE``) and
+``axi_d_err_valid``/``axi_d_err``/``axi_d_err_lost`` (``ESRC_AXI_D``) in ``ib_top``. ``menvcfg``
+holds CBIE and CBCFE (``ib_csr`` outputs ``cbie_o``, ``cbcfe_o``); commit raises an illegal
+instruction for a cache-block operation that U-mode may not execute.
