@@ -305,8 +305,15 @@ write-back B, uncached store B                     imprecise; fatal
 Performance events
 ------------------
 
-``perf_miss_o`` (one cycle per MSHR allocation), ``perf_wait_o`` (a read is pending in the
-cache), ``perf_wb_o`` (one cycle per write-back started).
+``perf_miss_o``: one cycle per MSHR allocation (a read, store or AMO miss); the core counts it
+as ``dcache_miss`` (mhpmevent bit 2).
+
+Measured (``make test-top-ftl-dc_perf`` and ``make test-top-channel-dc_perf``, written from this
+chapter by the tests): a dependent chain of D-cache load hits takes 2.00 cycles per load (one
+bubble, as the DTCM); a load miss at a fixed memory latency of 20 cycles 27.0 cycles per load
+(ftl) and 37.8 (channel); hits under a miss 1.19 cycles per hit (1.06 alone). The FTL kernel
+with its data in AXI memory and a warm D-cache reaches IPC 1.482 (``make
+test-top-ftl-dc_ftl_ipc``). ``make synth`` has not been run with the D-cache.
 
 Known limits of this implementation
 -----------------------------------
