@@ -5,8 +5,9 @@
 //   clean, invalidate and flush walks from the cache control; MSHRs with critical-word-first
 //   refill, a write-back buffer, the uncached path (AXI memory while disabled, AXI device
 //   accesses from the device bridge); error events of the cache and of the data master.
-//   Instances: ib_dcache_ctrl (lookup stages), ib_dcache_eng (engine, walk), ib_dcache_arrays,
-//   ib_dcache_mshr (Cfg.DcacheMshrs), ib_dcache_wbb, ib_dcache_uc, ib_axi_dmaster.
+//   Instances: ib_dcache_ctrl (lookup stages, with ib_dcache_lookup), ib_dcache_eng (engine,
+//   walk), ib_dcache_arrays, ib_dcache_mshr (Cfg.DcacheMshrs), ib_dcache_wbb, ib_dcache_uc,
+//   ib_axi_dmaster.
 // Latency: read hit answered the cycle after the grant; miss with the critical beat (one cycle
 //   after its R handshake); see the specification chapter for every path.
 // Handshakes: LSU ports valid/gnt (read answers in order), device port valid/ready with a
