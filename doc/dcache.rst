@@ -90,6 +90,16 @@ behind one, while the maintenance engine owns the arrays, while stage L1 writes 
 L1 and became pending is not answered from its lookup: it waits in a second register and is
 looked up again after the first one's answer, so answers stay in order.
 
+PMP: the LSU checks a read in ME (registered match vector), after its request in EX. While the
+read in ME is PMP-denied, ``rd_deny_i`` is high and any read in L1 is answered with ``err`` at
+once: no refill, no uncached read, no replacement-state change, no ECC event (a read of an older
+uop that left ME, whose answer the LSU drops, may be denied as well). A parity error found on the
+set in that lookup is still handled. AMOs, SCs and cache-block operations that PMP denies never
+reach the sequenced port, and denied stores never enter the store buffer. ``core_idle_o`` is
+low while the cache holds a read, a sequenced operation or a drained store of the core, or a
+walk runs: ``ib_top`` then keeps the core clock running in WFI, so that answers and eviction
+pulses reach the LSU.
+
 Drain port ``drain_valid_i/drain_req_i/drain_gnt_o``: committed stores (64-bit word address,
 byte enables, data) to AXI memory. Granted when no read request and no internal operation use
 L0 this cycle, no store waits for replay and, for a partial store, L1 does not write a data RAM.
@@ -257,7 +267,10 @@ W beats follow in order; B routed by BID. AxPROT ``{1'b0, 1'b0, !user}``; AxCACH
 
 Timeout: one ``ib_axi_id_timeout`` cell for R (start at AR, progress every R beat, done at
 RLAST) and one for B (start at AW, progress on W beats, done at B), limit ``timeout_limit_i``
-(``Cfg.AxiTimeoutReset`` at the top until the fault collector drives it; injection tied off). An expiry completes the transaction to its requester as an error (``rd_exp``/``wr_exp``
+(the fault collector's ``axi_timeout_limit``). The injection pulse ``timeout_force_i``
+(``inject.axi_d_timeout``) is held until the next read or write transaction starts and forces
+that one to expire (the read when both start in one cycle). An expiry completes the
+transaction to its requester as an error (``rd_exp``/``wr_exp``
 into the MSHR, uncached path or write-back buffer) and raises an ``EKIND_TIMEOUT`` event; the ID
 is not issued again while quarantined, and the late beats are dropped.
 

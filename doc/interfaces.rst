@@ -43,7 +43,14 @@ module              function
 ``ib_lsu``          address generation, region decode, alignment, TCM and device ports, store
                     buffer with forwarding and drain, LR/SC reservation, AMOs, fences
 ``ib_csr``          CSR file, counters, trap and return sequencing (inside ``ib_core``)
-``ib_tcm_ctrl``     one TCM (instanced as ITCM and DTCM): banks, SECDED, arbitration, RMW
+``ib_tcm_ctrl``     one TCM (instanced as ITCM and DTCM): banks, SECDED, arbitration, RMW,
+                    write-back of corrected reads, error injection
+``ib_tcm_scrub``    background scrubber of one TCM (on the controller's scrub port)
+``ib_tcm_regs``     TCM configuration page of the core-local block (starvation limit,
+                    scrubbers)
+``ib_csr_pmp``      PMP registers and their per-entry decode (inside ``ib_csr``)
+``ib_pmp_match``    PMP match vector of one address (fetch F1, LSU EX)
+``ib_pmp_perm``     PMP lowest match and permission (fetch F1, LSU ME)
 ``ib_axi_slave``    AXI4 slave into both TCMs
 ==================  ===========================================================================
 
@@ -96,7 +103,11 @@ Commit
   WB commits slot 0 then slot 1 in one cycle. Exceptions travel with the instruction and are
   taken only at WB; a trapping slot 0 kills slot 1. Interrupts and NMI are taken at WB before the
   oldest instruction there, except before an instruction whose device access or AMO has already
-  been performed (``wb_noint_o`` of the LSU). CSR writes, MRET, MNRET, FENCE.I and traps refetch
+  been performed (``wb_noint_o`` of the LSU); with WB empty, except while the memory uop in ME
+  has issued its device access, AMO or SC (``me_noint_o``). While an interrupt or NMI is
+  requested, no such sequence starts (``me_oldest_i`` is held low), so the request is taken
+  before the waiting access, which runs again after the handler. CSR writes, MRET, MNRET, WFI,
+  FENCE.I and traps refetch
   (commit redirect).
 
 ib_core
@@ -115,6 +126,8 @@ port                              dir  function
 ``imem_valid_o/imem_req_o``       out  fetch port (valid/gnt), ``imem_req_t``
 ``imem_gnt_i``                    in
 ``imem_rsp_valid_i/imem_rsp_i``   in   fetch response, ``mem_rsp_t``, in order
+``imem_flush_o``                  out  fetch restarts: requests not answered by the end of
+                                       this cycle are abandoned (no response)
 ``itcm_valid_o/itcm_req_o``       out  core data port into ITCM (loads), ``tcm_req_t``
 ``itcm_gnt_i``                    in
 ``itcm_rsp_valid_i/itcm_rsp_i``   in   one cycle after a granted read
@@ -147,7 +160,18 @@ port                              dir  function
 ``dcs_done_i/dcs_rsp_i``          in   one-cycle answer, ``dcs_rsp_t``
 ``dc_evict_valid_i/_addr_i``      in   a line left the D-cache (reservation clear)
 ``dc_miss_i``                     in   performance event: a D-cache miss took an MSHR
+``dc_deny_o``                     out  the read in the D-cache's lookup is PMP-denied (no
+                                       access, answered with an error)
+``exc_ack_o``                     out  registered pulse: a synchronous exception was taken
+``dbg_halt_req_i``                in   debug halt request: ends the WFI wait state
+``sleep_o``                       out  WFI wait state settled, store buffer empty: the core
+                                       clock may be stopped (``ib_core_clk_ctl``)
+``cache_ctl_o``, ``cache_sts_i``  i/o  cache control and status (`Cache control`_)
+``ic_miss_i``                     in   I-cache performance event: demand miss
+``ic_fill_wait_i``                in   I-cache performance event: fetch waits for a fill
 ================================  ===  ====================================================
+
+``imem_req_o.user`` is set by the core for a fetch in U-mode (current privilege).
 
 ib_fetch
 --------
@@ -167,11 +191,14 @@ port                              dir  function
 ``de_redirect_i``                 in   ``ib_de_redirect_t``
 ``bp_update_valid_i``             in   registered resolution of a control transfer in EX
 ``bp_update_i``                   in   ``ib_bp_update_t``
-``imem_*``                        i/o  fetch port, as ``ib_core``
+``imem_*``                        i/o  fetch port, as ``ib_core`` (``imem_flush_o`` included)
 ``fe_valid_o[1:0]``               out  instruction-queue head valid (``[1]`` implies ``[0]``)
 ``fe_instr_o[1:0]``               out  ``ib_finstr_t``, slot 0 older
 ``de_take_i[1:0]``                in   decode takes these (thermometer, subset of valid)
-``icache_miss_o``                 out  performance event (zero until the I-cache lands)
+``icache_miss_o``                 out  performance event, always zero: the I-cache drives its
+                                       events into ``ib_core`` directly
+``priv_i``                        in   privilege of fetches (PMP check, ``imem_req.user``)
+``pmp_entry_i``                   in   decoded PMP entries (``ib_pmp_pkg::ib_pmp_entry_t``)
 ================================  ===  ====================================================
 
 F1 presents the next fetch block address on the fetch port; a block not granted is requested
@@ -180,7 +207,9 @@ error flags and writes the four halfwords into the eight-halfword realignment bu
 instruction whose halves lie in two blocks is assembled there. Up to two instructions per cycle
 are extracted into the six-entry queue, or bypass it when it is empty. Branch prediction looks up
 the fetch block in F1; the prediction of the instruction it concerns is stored in that
-instruction's ``bp`` field. Responses of blocks requested before a redirect are discarded.
+instruction's ``bp`` field. On a redirect or repair ``imem_flush_o`` abandons the requests not
+yet answered; the memory side sends no response for them. ``imem_valid_o`` comes from registers
+and this cycle's redirects and extraction, never from ``imem_rsp_valid_i``.
 
 ib_idu (decode and issue)
 -------------------------
@@ -273,6 +302,7 @@ Parameters: ``Cfg``, ``tcm_req_t``, ``mem_rsp_t``, ``dev_req_t``, ``dev_rsp_t``.
 ``wb_exc_tval_o``                 out  faulting address
 ``wb_result_o[31:0]``             out  load, LR, SC, AMO result (aligned, extended)
 ``wb_noint_o``                    out  device access or AMO performed: no interrupt before it
+``me_noint_o``                    out  the ME uop's device access, AMO or SC has been issued
 ``wb_mem_valid_o`` ...            out  retirement memory fields: ``we``, ``addr``, ``be``,
                                        ``wdata``, ``rdata``
 ``flush_i``                       in   commit redirect: drop uncommitted state
@@ -291,6 +321,9 @@ Parameters: ``Cfg``, ``tcm_req_t``, ``mem_rsp_t``, ``dev_req_t``, ``dev_rsp_t``.
                                        AXI memory cleared)
 ``priv_user_i``                   in   U-mode (cache-block operation legality)
 ``menvcfg_cbie_i``, ``_cbcfe_i``  in   ``menvcfg`` CBIE and CBCFE
+``dc_deny_o``                     out  as ``ib_core``: the PMP-denied read in ME
+``data_priv_i``                   in   effective privilege of data accesses (MPRV, MPP)
+``pmp_entry_i``                   in   decoded PMP entries
 ================================  ===  ====================================================
 
 EX: address generation, alignment check, region decode, data-port request of loads (the RAM
@@ -318,10 +351,14 @@ Parameters: ``Cfg``, ``SizeBytes``, ``BaseAddr``, ``ib_err_src_e ErrSrc``,
 ``axi_rsp_valid_o/axi_rsp_o``     out
 ``axi_wr_err_o``                  out  cycle after a granted AXI write: a partial half was
                                        uncorrectable and not written (SLVERR on B)
-``scrub_valid_i/scrub_req_i``     in   scrubber (engine comes with the ECC recovery work)
+``scrub_valid_i/scrub_req_i``     in   scrubber (``ib_tcm_scrub``)
 ``scrub_gnt_o``                   out
 ``scrub_rsp_valid_o/_rsp_o``      out
 ``starve_limit_i[7:0]``           in   lost cycles before the AXI slave wins a bank
+``inject_arm_i``                  in   error injection armed (``ib_inject_t.itcm_arm`` or
+                                       ``dtcm_arm``)
+``inject_mask_i[38:0]``           in   ``ib_inject_t.flip_mask``
+``inject_done_o``                 out  ``ib_inject_ack_t.itcm_done`` or ``dtcm_done``
 ``err_valid_o/err_o``             out  ``ib_err_event_t`` per detected error
 ``err_lost_o``                    out  with ``err_valid_o``: more events of the same cycle
                                        were detected and not reported
@@ -329,13 +366,16 @@ Parameters: ``Cfg``, ``SizeBytes``, ``BaseAddr``, ``ib_err_src_e ErrSrc``,
 
 Two banks interleaved on 64-bit words (bank = address bit 3); each bank two 39-bit halves
 (SECDED (39,32) per 32-bit word). Per bank and cycle one access. Priority: core B, core A,
-drain, AXI, scrubber, except that after ``starve_limit_i`` consecutive cycles in which the AXI
-slave requested the bank and lost, the AXI slave wins the next cycle. A write whose byte enables
+drain, AXI, the bank's write-back of a corrected read, scrubber, except that after
+``starve_limit_i`` consecutive cycles in which the AXI slave requested the bank and lost, the AXI
+slave wins the next cycle. A write whose byte enables
 cover a 32-bit half partially is a read-modify-write of that half: the bank is held for two
 cycles and the requester is granted once. A read with ``lock`` keeps the bank for that requester
 until its next access (AMO). Read data is corrected; ``corr`` and ``uncorr`` flag each half; an
 uncorrectable half is never re-encoded by a merge (the write of that half is dropped and
-reported).
+reported); a corrected half of a read is written back in a later cycle the bank is free, and the
+``inject_*`` port flips bits of the next written code word (TCM chapter, "ECC recovery" and
+"Error injection").
 
 ib_axi_slave
 ------------
@@ -415,6 +455,19 @@ D-cache
 memory), the store-buffer drain for AXI memory, the sequenced port ``dcs_*`` and the AXI device
 path of ``ib_dev_bridge`` (``axidev_*``), drives the AXI4 data master and ``cache_sts.dc_busy``.
 Its error events are ``dc_err_valid``/``dc_err``/``dc_err_lost`` (source ``ESRC_DCACHE``) and
-``axi_d_err_valid``/``axi_d_err``/``axi_d_err_lost`` (``ESRC_AXI_D``) in ``ib_top``. ``menvcfg``
+``axi_d_err_valid``/``axi_d_err``/``axi_d_err_lost`` (``ESRC_AXI_D``) into the fault collector;
+its data master takes ``axi_timeout_limit`` and ``inject.axi_d_timeout``; ``dc_core_idle`` joins
+``core_req_active`` (WFI clock gating). ``menvcfg``
 holds CBIE and CBCFE (``ib_csr`` outputs ``cbie_o``, ``cbcfe_o``); commit raises an illegal
 instruction for a cache-block operation that U-mode may not execute.
+
+Error injection
+---------------
+
+The fault collector's injection registers drive ``ib_inject_t`` to the targets and take
+``ib_inject_ack_t`` back. ``itcm_arm``, ``dtcm_arm`` and ``dc_arm`` stay high until the target
+has written its next data word with ``flip_mask`` inverted over the 39-bit encoded word (one or
+two bits: a single- or double-bit error); the target then pulses its ``*_done`` for one cycle
+and the collector disarms. ``ic_tag_arm`` and ``dc_tag_arm`` do the same with the parity bit of
+the next tag written. ``axi_i_timeout`` and ``axi_d_timeout`` are one-cycle pulses into the
+masters' timeout cells (``force_i``).

@@ -3,14 +3,17 @@ Test plan
 
 Every feature of the requirements with the tests that check it and their cover points. Tests
 named ``prog:<name>`` run the program ``dv/tests/cases/<name>`` under the reference-model
-scoreboard; the other tests are classes in ``dv/tests`` (see :doc:`verification`). All
+scoreboard; the prefix ``axi-`` runs a test with its program built for the AXI-memory layout
+(code fetched through the I-cache); the other tests are classes in ``dv/tests`` (see
+:doc:`verification`). All
 top-level tests run in both configurations unless noted; ``make test-top`` runs them. Status:
 **run** (the test exists and runs in ``make test-top``; see :doc:`known_issues` for those that
 fail), **not built** (the RTL of the feature is not built yet; the test is planned), **planned**
 (the RTL exists, the test is not written yet).
 
 Cover points are the covergroups of ``ib_coverage`` (``cg_pair``, ``cg_hazard``, ``cg_fwd``,
-``cg_branch``, ``cg_trap``, ``cg_rvc``; their bins are listed under Cover points below), the
+``cg_branch``, ``cg_trap``, ``cg_rvc``, ``cg_sys``, ``cg_ifetch``; their bins are listed under Cover points
+below), the
 protocol checkers of ``ib_top_bind`` and the checks of the scoreboards.
 
 Use cases and targets
@@ -55,25 +58,37 @@ Use cases and targets
        load/store program
      - run
    * - Interrupt reaches its handler within 20 cycles; preemption by a higher priority
-     - ``irq_latency``
-     - rising edge at ``ib_top`` to retirement of the handler's first instruction
-     - not built
+     - ``irq_rand`` (random sources, levels, modes and priorities; nesting handler with MIE
+       re-enabled; divides, device accesses, AMOs and WFI in the program)
+     - ``ib_irq_checker``: every source that could be taken at once when its pin was sampled
+       high (E0) must be taken within 20 cycles; latency from E0 to the cycle the handler's first
+       instruction is on the retirement port, worst case printed for a first interrupt and for a
+       preemption
+     - run (fails until the interrupt controller is in the RTL: ``TB_KNOWN_FAIL``)
    * - Single-bit TCM or D-cache error corrected in line and scrubbed
-     - ``ecc_single`` (raw code words with one flipped bit by the backdoor loader)
-     - load result correct, word rewritten, event logged
-     - not built
+     - ``ecc`` (program ``ecc``: load, AMO, byte store, fetch; AXI read and partial write; one
+       flipped bit planted by backdoor), ``scrub``; TCM unit bench (write-back modelled)
+     - results checked by the model; stored word clean afterwards; corrected event per word
+     - run (TCM; D-cache not built)
    * - Double-bit error: precise load access fault; SLVERR on the slave port
-     - ``ecc_double``
-     - mcause 5 with mtval; RRESP SLVERR; memory unchanged
-     - not built
+     - ``ecc`` (load, LR, AMO, fetch, AXI read, AXI and store-buffer merges)
+     - faults accepted by the model only at the planted words, mtval checked by the program;
+       RRESP/BRESP SLVERR; merged words unchanged; uncorrected, fatal and latent events
+     - run
    * - AXI response missing past its timeout: error, NMI within timeout + 16 cycles
      - ``axi_timeout`` (memory-model slave with a dropped burst)
      - NMI trap entry cycle
      - not built
    * - Every fault logged with address, syndrome and source
-     - ``fault_log``
-     - log records against the injected faults
-     - not built
+     - ``fault_log`` (program ``fault_log``: twelve single-bit and one double-bit DTCM error
+       planted by backdoor, queue overflow, drops, records read and popped, action NMI and
+       FAULT, lock), ``fault_periph``; ``ib_fault_checker`` in every test
+     - ``ib_fault_checker`` (model of the log, counters, causes and actions written from the
+       fault-collector chapter, fed with the events at the collector's event port): every page
+       read (records, counters, STATUS, causes) and error answer; ``nmi_o``, ``fault_o``,
+       ``safe_state_o``, ``reset_req_o`` each cycle; peripheral timeout events against the bus
+       monitor's timeouts; timeout to NMI against the limit + 16 cycles
+     - run
 
 Interfaces
 ----------
@@ -111,18 +126,26 @@ Interfaces
        before it); two timeouts and two dropped responses on the monitor; expiry-cycle responses
        without error; fault causes and addresses; fault retired within 16 cycles of the expiry
      - run (the NMI of the fault collector: not built)
-   * - AXI4 instruction and data masters: bursts, four outstanding reads, SLVERR, DECERR
-     - agents self-test (``ib_agent_tb``); top-level tests with the caches
-     - ``ib_axi_sva`` on ``m_axi_i`` and ``m_axi_d`` (idle today: checked for no request)
-     - not built (caches); agents run
+   * - AXI4 instruction master: WRAP fills and single transfers, four outstanding reads with
+       their own IDs, responses reordered by ID, SLVERR, DECERR, per-ID timeout with quarantine
+     - every ``axi-*`` test; ``axi-ic_err``, ``axi-ic_timeout``
+     - ``ib_axi_sva`` and ``ib_ifetch_monitor`` on ``m_axi_i``
+     - run
+   * - AXI4 data master: bursts, four outstanding reads, SLVERR, DECERR
+     - agents self-test (``ib_agent_tb``); top-level tests with the D-cache
+     - ``ib_axi_sva`` on ``m_axi_d`` (idle today: checked for no request)
+     - not built (D-cache); agents run
    * - APB4 debug port
      - ``idle`` (every access completes with PSLVERR while the debug unit is not built)
      - ``ib_apb_sva``
      - run (protocol); debug functions not built
    * - Interrupt and NMI inputs
-     - ``irq_latency``, ``nmi``
-     - ``ib_sig_sva`` (no X)
-     - not built
+     - ``rand_sys`` (NMI at random cycles, densely during AMOs, and in the cycle of a
+       peripheral request), ``irq_rand``
+     - ``ib_sig_sva`` (no X); model scoreboard at every NMI entry and MNRET; no peripheral
+       access without a retired instruction (an access performed twice is caught);
+       ``ib_irq_checker``
+     - run (NMI); ``irq_rand`` fails until the interrupt controller is in the RTL
    * - Fault, safe-state and reset-request outputs
      - ``idle`` (low while no fault); fault tests
      - ``ib_sig_sva``
@@ -145,9 +168,11 @@ Units
      - ``cg_rvc``; model scoreboard
      - run
    * - Branch prediction: gshare, BTB, return stack, repair of history and return stack on
-       mispredict
+       mispredict and on a commit redirect
      - ``prog:calls`` (recursion deeper than the return stack, calls on mispredicted paths),
-       ``branch_perf``, ``rand``
+       ``prog:trap_ras`` (three returns popped on the wrong path behind an ECALL, predicted
+       after MRET: fewer than one mispredict per iteration; 109 in 32 iterations without the
+       restore, 13 with it, ftl), ``branch_perf``, ``rand``
      - ``cg_branch`` (direction, target direction, redirect, slot)
      - run
    * - Decode: RV32IMAC, Zba, Zbb, Zbs, Zbkb, Zicond, Zicsr, Zifencei, Zicbom; illegal
@@ -181,7 +206,8 @@ Units
      - model scoreboard; ``cg_trap``
      - run
    * - LR/SC, AMOs on DTCM, AMO outside DTCM faults, FENCE, FENCE.I
-     - ``prog:atomics``, ``prog:impl_faults``
+     - ``prog:atomics``, ``prog:impl_faults``, ``rand_sys`` (random AMOs, LR/SC, misaligned and
+       out-of-DTCM AMOs)
      - model scoreboard
      - run
    * - DMA write into a reserved granule between LR and SC (requirements' corner case)
@@ -201,12 +227,87 @@ Units
      - ``cg_trap`` (cause and slot)
      - run
    * - PMP (TOR, NA4, NAPOT, lock, U-mode default deny)
-     - ``pmp``
-     - model with PMP
-     - not built
-   * - I-cache, D-cache (refill, write-back, maintenance operations, parity and SECDED)
+     - ``prog:pmp`` (match types, modes, NAPOT 8 B to 4 GiB, TOR with entry 0, boundaries of
+       data and of fetches across granules and blocks, AMO/LR/SC, locks), ``prog:pmp_mprv``,
+       ``rand_pmp`` (random entries: entry 0 over the code as TOR from 0 or NAPOT, the others
+       OFF, TOR, NA4 or NAPOT from 8 bytes to 2 KiB, 4 GiB or all addresses over the data window,
+       some locked; random permissions including W without R; M/U switches, MPRV with MPP = U,
+       PMP rewrites); model unit tests (``make test-model``)
+     - reference model with PMP (``dv/model/ib_ref_pmp.cpp``) predicting every access fault;
+       cause, mtval and trap counts in the programs
+     - run
+   * - I-cache: programs from AXI memory (hits with the ITCM's timing, critical-word-first
+       WRAP fills streaming to fetch, next-line prefetch, fills under hits, up to four reads
+       with reordered responses), memory model at random latency with reordering and beat gaps
+     - ``axi-prog:c_mix``, ``axi-prog:ftl_kernel`` (``ftl-axi`` / ``channel-axi`` layouts),
+       ``axi-ftl_ipc``, ``axi-branch_perf``, every ``axi-ic_*`` test
+     - model scoreboard on every instruction; ``ib_ifetch_monitor`` on every read (region,
+       burst, length, size, ARCACHE, ARPROT, one read per ID, IDs of the fill buffers, no
+       response without a read); ``ib_axi_sva`` on ``m_axi_i``; Spike comparison of c_mix and
+       ftl_kernel from AXI memory
+     - run
+   * - I-cache maintenance: FENCE.I, invalidate-all (``mcachectl`` operation 1), line
+       invalidate (``micinval``), disable and re-enable; fetch ordered behind each
+     - ``axi-ic_maint`` (program ``ic_maint``: the test rewrites the code in memory on the
+       program's requests)
+     - every call runs the rewritten code (model); five rewrites; single transfers while
+       disabled
+     - run
+   * - Maintenance while a fill of the rewritten line is outstanding (fill buffers stale at
+       invalidate-all and at a line invalidate: no answer, no allocation)
+     - ``axi-ic_stale`` (program ``ic_stale``; memory data taken at the address handshake, the
+       prefetch of the rewritten line slowed to 600 cycles)
+     - the new code runs after FENCE.I and after micinval, also after the stale fill ended; a
+       read of each line outstanding across its rewrite (scenario reached)
+     - run
+   * - Several fills outstanding across EX and decode redirects
+     - ``axi-ic_mlp`` (program ``ic_mlp``; prefetches slowed to 300 cycles)
+     - model scoreboard (wrong-path code never retires); three or more reads outstanding
+     - run
+   * - Random programs from AXI memory (up to 32 KiB of code, larger than the channel cache),
+       memory latency 1 to 40 cycles with reordering, gaps and AR backpressure
+     - ``ic_rand`` (three profiles of ``ib_rand_prog``, no exceptions and no loads of the code:
+       both need loads from AXI memory, which need the D-cache)
+     - model scoreboard; ``ib_ifetch_monitor``
+     - run
+   * - I-cache capacity and conflict evictions (code larger than the cache; ways + 1 lines of
+       one set)
+     - ``axi-ic_evict`` (program ``ic_evict``)
+     - line reads per phase: second pass >= block lines - cache lines, no read of ways warm
+       lines of one set, >= 16 reads in 16 rounds over ways + 1 lines; after FENCE.I and the
+       fills of every way, the miss after a fill does not evict the line filled (pseudo-LRU)
+     - run
+   * - Uncached fetch from the AXI device region (single transfers, no allocation)
+     - ``axi-ic_uncached`` (program ``ic_uncached``: 32-bit and compressed code, a 32-bit
+       instruction across two blocks, a loop)
+     - every read a device single (ARCACHE 0000); at least calls x (function + iterations x
+       loop) / bus width transfers
+     - run
+   * - Fetch bus errors: SLVERR and DECERR on the critical beat, a later beat, a prefetch and a
+       wrong-path fetch; a line with an error beat not allocated
+     - ``axi-ic_err`` (program ``ic_err``; per-beat error windows with random data)
+     - instruction access faults (cause, mtval) only where the newest beat of the block
+       answered an error (scoreboard with ``ib_ifetch_monitor.fault_ok``), exactly three;
+       every window answered an error beat; every function runs its real code after the
+       windows are removed
+     - run
+   * - I-cache tag and data parity: invalidate and refetch, no visible effect, corrected event
+     - ``axi-ic_parity`` (program ``ic_parity``; bits flipped through ``ib_ic_bd_if``:
+       tag bit, valid bit, data bit, data parity bit)
+     - model scoreboard; one event per flip (source, kind, class, block address, way, tag or
+       data flag); the line read again
+     - run
+   * - Miss latency to the first instruction at a fixed memory latency
+     - ``axi-ic_lat`` (program ``ic_lat``)
+     - printed; fetch-port grant to response against the specification's t + 4 + m (ftl)
+     - run
+   * - I-cache reset under fetch traffic
+     - ``axi-ic_reset`` (program ``c_mix``, three resets with reads outstanding)
+     - the fourth run completes under the scoreboard; ``ib_ifetch_monitor``
+     - run
+   * - D-cache (refill, write-back, maintenance operations, SECDED)
      - cache tests
-     - AXI masters under ``ib_axi_sva``
+     - AXI data master under ``ib_axi_sva``
      - not built
    * - D-cache: loads, stores, AMOs and LR/SC on AXI memory; write-allocate, write-back,
        hit-under-miss, miss-under-miss, dirty evictions; uncached path with the D-cache
@@ -269,13 +370,24 @@ Units
      - ``ib_dtcm_wait_monitor``
      - run (the unit's own testbench is in ``dv/tcm``)
    * - Scrubber, ECC recovery
-     - ``ecc_single``, ``ecc_double``
-     - 
-     - not built
-   * - Interrupt controller, machine timer, NMI, debug, fault collector, watchdogs
-     - ``irq_latency``, ``nmi``, ``debug``, ``fault_log``
-     - 
-     - not built
+     - ``scrub`` (planted errors in both TCMs, DMA stream and core traffic), ``ecc``; TCM unit
+       bench (write-back register, injection port)
+     - planted errors found within the first pass and corrected; scrub counters; core DTCM
+       wait with DMA and scrubbing
+     - run
+   * - Interrupt controller (priorities, level and edge, nesting stack, running level, ties to
+       the lowest number, MRET pop, register reads)
+     - ``irq_rand``
+     - ``ib_irq_model`` (cycle model from the interrupt-controller chapter: synchronizer, edge
+       latches, registered selection, check stage, level and stack) in ``ib_irq_checker``: the
+       source of every external interrupt taken was presented by the model three edges before
+       the record (one edge of tolerance), every page read matches the model
+     - run (fails until the interrupt controller is in the RTL)
+   * - NMI, fault collector, watchdogs; machine timer, debug
+     - ``rand_sys``, ``fault_log``, ``fault_periph``; timer, WFI wake by the timer, debug:
+       planned
+     - see the rows above
+     - run (NMI, collector); planned (timer, debug)
 
 Verification and sign-off requirements
 --------------------------------------
@@ -294,7 +406,7 @@ Verification and sign-off requirements
      - run
    * - Reset under traffic
      - ``reset_traffic`` (core reset during a random program and random DMA traffic, with
-       bursts queued across the reset)
+       bursts queued across the reset); ``axi-ic_reset`` (line fills outstanding)
      - program and DMA complete under both scoreboards
      - run
    * - Backpressure and errors
@@ -302,11 +414,13 @@ Verification and sign-off requirements
      - protocol checkers, scoreboards
      - run
    * - Constrained-random instruction streams
-     - ``rand`` (four profiles), ``reset_traffic``, ``dma_wait``
+     - ``rand`` (four profiles), ``rand_sys``, ``rand_pmp``, ``irq_rand``, ``reset_traffic``,
+       ``dma_wait``
      - model scoreboard; all covergroups
      - run
    * - ISA simulator commit-trace comparison
-     - ``test-top-spike``: every program except ``periph`` and ``impl_faults`` (ftl images)
+     - ``test-top-spike``: every program except ``periph`` and ``impl_faults`` (ftl images);
+       c_mix and ftl_kernel with their code in AXI memory (``ftl-axi`` images)
      - ``ib_spike_cmp.py``
      - run
    * - Core loads racing DMA writes into the DTCM
@@ -318,16 +432,24 @@ Verification and sign-off requirements
      - see the LR/SC row above
      - run
    * - Corner case: a late response arriving in the same cycle its timeout fires
-     - ``periph_timeout`` (peripheral port: response in the expiry cycle, and one cycle after);
-       AXI masters: ``axi_timeout``
-     - normal response in the expiry cycle, access fault one cycle later
-     - run (peripheral port); not built (AXI timeouts)
+     - ``periph_timeout``, ``fault_periph`` (peripheral port: response in the expiry cycle, and
+       one cycle after); AXI masters: ``axi_timeout``
+     - normal response in the expiry cycle, access fault one cycle later; no timeout event at the
+       collector (``ib_fault_checker``: events equal the bus monitor's timeouts), so no record
+       and no NMI (``nmi_o`` against the model); instruction master: ``axi-ic_timeout`` (first
+       beat in the expiry cycle: normal; one cycle later: fault, late response dropped; 3000
+       cycles later: fault, retry on another ID while the expired one is quarantined), the
+       expiry modelled by ``ib_ifetch_monitor``
+     - run (peripheral port, instruction master); not built (data master)
    * - Corner cases: interrupt while the older instruction of a pair faults and the younger is
-       a store; dirty eviction racing a clean-by-address; double-bit error on a wrong-path
-       fetch
+       a store; dirty eviction racing a clean-by-address
      - ``corner_*``
      - 
      - not built
+   * - Corner case: a double-bit error on a wrong-path fetch, which must not trap
+     - ``ecc`` (``wp_bad``: code after a jump that misses the branch target buffer)
+     - no trap (model); latent ITCM event at the word
+     - run
 
 Cover points
 ------------
@@ -335,7 +457,7 @@ Cover points
 The covergroups of ``ib_coverage`` sample the retired stream of every top-level test. Every bin
 below belongs to built RTL and must be hit in each configuration by ``make test-top``, which
 fails otherwise and names the bins not hit (``ib_cov_report.py --check``, result line
-``<config> coverage``). Cover points of features not built (interrupts, NMI, debug, caches, PMP,
+``<config> coverage``). Cover points of features not built (interrupts, NMI, debug, D-cache, PMP,
 ECC recovery, fault collector) have no covergroup yet; they are listed with those features
 above.
 
@@ -368,3 +490,14 @@ above.
        from U and from M mode (slot 0)
    * - ``cg_rvc``
      - compressed or not x slot 0, 1
+   * - ``cg_sys``
+     - AMO, LR, SC success, SC failure; NMI taken at the instruction after a device access, after
+       an AMO (it waited for the performed access), elsewhere. Ignored bins until the interrupt
+       controller and the PMP checks are in the RTL: external interrupt, nested external
+       interrupt, interrupt ending WFI, U-mode fetch, load and store access faults, MPRV
+   * - ``cg_ifetch``
+     - events of the AXI instruction master seen by ``ib_ifetch_monitor``: line fill, uncached
+       transfer from the AXI device region, uncached transfer from AXI memory (I-cache
+       disabled), error on the critical beat, error on a later beat, a response before that of
+       an older read of another ID (reordering), two or more reads outstanding, expiry, first
+       beat in the cycle the counter expires, late response ended

@@ -31,9 +31,11 @@ Structure
 ===================  =========================================================================
 folder               contents
 ===================  =========================================================================
-``dv/tb``            top ``ib_tb``, interfaces, protocol checkers and their bind file, TCM
-                     backdoor, hierarchical paths (``ib_tb_paths.svh``), agent self-test top
-                     ``ib_agent_tb``, file list ``ib_tb.f``
+``dv/tb``            top ``ib_tb``, interfaces (``ib_axi_if`` is the one AXI interface of every
+                     AXI agent, also used by the TCM unit bench), protocol checkers and their
+                     bind file, TCM and I-cache RAM backdoors, hierarchical paths
+                     (``ib_tb_paths.svh``), agent self-test top ``ib_agent_tb``, file list
+                     ``ib_tb.f``
 ``dv/agents``        one folder (and package) per agent: ``axi`` (burst transaction, monitor),
                      ``axi_mem``, ``axi_dma``, ``periph``, ``irq``, ``apb``
 ``dv/env``           environment, scoreboards, DMA write monitor, coverage, loader, SECDED
@@ -99,14 +101,19 @@ second.
 * **AXI memory-model slave** (``axi_mem``, on both masters, sharing one sparse memory): accepts
   up to four outstanding reads and writes, answers after a random latency, keeps the order per ID
   and reorders different IDs at random, inserts random gaps between beats and random
-  backpressure, injects SLVERR and DECERR per burst (random or by address window) and can drop a
-  burst entirely (missing response, for timeout tests). Strobes outside a beat's lanes are
-  flagged. Bytes never written read as a fixed function of the address. Error rules answer the
-  next bursts that touch a window with SLVERR or DECERR (on every beat or on one read beat);
-  drop rules leave them unanswered or answer them late; stalls hold every channel for up to
-  ``stall_max`` cycles; a fixed-latency mode serves the latency measurements. It logs error and
-  dropped bursts (``err_log``), write bursts per 32-byte line (``line_writes``) and, on request,
-  every burst with its write data (``keep_log``); its memory is the tests' backdoor.
+  backpressure, injects SLVERR and DECERR per burst (random or by address window; with
+  ``err_per_beat`` a window answers only the beats whose address lies in it, and with
+  ``err_junk`` error beats carry random data) and can drop a burst entirely (missing response,
+  for timeout tests). ``add_addr_latency`` gives the next read of a 32-byte block a fixed
+  latency (first beat latency + 1 cycles after the address handshake when the R channel is
+  free); with ``data_at_ar`` read data is taken from the memory at the address handshake.
+  Strobes outside a beat's lanes are flagged. Bytes never written read as a fixed function of the
+  address. Error rules answer the next bursts that touch a window with SLVERR or DECERR (on every
+  beat or on one read beat); drop rules leave them unanswered or answer them late; stalls hold
+  every channel for up to ``stall_max`` cycles; a fixed-latency mode serves the latency
+  measurements. It logs error and dropped bursts (``err_log``), write bursts per 32-byte line
+  (``line_writes``) and, on request, every burst with its write data (``keep_log``); its memory
+  is the tests' backdoor.
 * **DMA master** (``axi_dma``, on the slave port): queues of write and read bursts presented in
   order with up to eight outstanding per direction; W beats follow from the cycle their AW is
   presented, back to back; random valid gaps and B/R backpressure, or the zero-wait mode (valid as
@@ -128,8 +135,20 @@ second.
 
 The AXI memory-model slave and the DMA master are also run against each other in ``ib_agent_tb``
 (64-bit and 32-bit buses, errors, reordering) under ``ib_axi_sva``, with every written burst read
-back and compared: the instruction and data masters of ``ib_top`` carry no traffic until the
-caches are built.
+back and compared: the data master of ``ib_top`` carries no traffic until the D-cache is built.
+
+**Instruction-master checker** (``ib_ifetch_monitor``, on ``m_axi_i``), written from the memory
+map and the I-cache chapter: every read goes to AXI memory (a WRAP fill of one line of
+full-width beats starting at a fetch block, ARCACHE 1111; or, with the I-cache disabled, a
+single INCR transfer, ARCACHE 0011) or to the AXI device region (single INCR transfer, ARCACHE
+0000); ARPROT[2:1] = 10; IDs below ``Cfg.AxiMaxReads``; one read per ID; no R beat without a
+read; RLAST on the last beat. It models the per-ID timeout at ``Cfg.AxiTimeoutReset`` cycles
+without a handshake (a beat in the expiry cycle is a normal response), counts late beats, and
+checks that no read uses an ID whose late response has not ended. For the scoreboard it keeps,
+per 8-byte fetch block, whether the newest beat covering it answered an error or expired. It
+counts reads per region, error beats (critical, later, uncached), reordered responses,
+expiries, late responses and the largest number of reads outstanding, and logs every read's
+address and cycle.
 
 Scoreboards
 -----------
@@ -144,8 +163,11 @@ device access the scoreboard also checks that the bus access matches the record 
 byte lanes, write data) and that an error response or a response timeout gives a precise access
 fault at the same address (the model accepts that fault only for such a record, through
 ``ib_ref_set_fault_injection``). While the peripheral port is quarantined after a timeout (and
-16 cycles after), a peripheral access fault without a bus cycle is accepted the same way. On
-every pair retired in one cycle it checks the pairing rules: at most one memory operation, one
+16 cycles after), a peripheral access fault without a bus cycle is accepted the same way. An
+instruction access fault at an address in AXI memory or the AXI device region is accepted when
+the instruction-master checker saw the newest beat of that fetch block answered with an error
+or expired. On every pair retired in one cycle it checks the pairing rules: at most one memory
+operation, one
 multiply or divide and one control transfer, no divide behind a control transfer, no
 serializing instruction, and slot 1 not reading slot 0's destination. It watches the store to
 ``tohost`` (program end) and the result area (``tb_result``), counts dual issue, and optionally
@@ -220,7 +242,11 @@ read from the coverage data file by ``dv/scripts/ib_cov_report.py``):
 * ``cg_branch``: direction x target direction, direction x redirect (a gap of at least three
   cycles to the next retirement), direction x slot;
 * ``cg_trap``: synchronous exception cause and slot;
-* ``cg_rvc``: compressed or not x slot.
+* ``cg_rvc``: compressed or not x slot;
+* ``cg_ifetch``: events of the AXI instruction master, sampled by ``ib_ifetch_monitor`` (line
+  fill, uncached transfer from the device region and from AXI memory, error on the critical and
+  on a later beat, reordered response, two or more reads outstanding, expiry, first beat in the
+  expiry cycle, late response ended).
 
 ``ib_cov_report.py --check`` adds the bin counts of every test of a configuration and fails,
 listing them, when a bin other than an illegal or ignored one was not hit; ``make test-top``
@@ -255,10 +281,67 @@ sets plus a linear region larger than the cache, whole-cache operations with the
 and stretches with the D-cache disabled; the working set is initialized in the image, and the
 program ends with a whole-cache flush.
 
+System features in the random stream
+------------------------------------
+
+Knobs of ``ib_rand_prog``, all off in the four profiles of ``rand`` (whose programs are
+unchanged): AMOs and LR/SC on words of the data window (with an own store to the reserved
+word, an SC to another address, an SC without LR, misaligned AMOs and AMOs on the ITCM or an
+unmapped address); peripheral-port loads and stores of every size and lane; an NMI handler
+(MNRET) at ``NmiVector`` with ``mnstatus.NMIE`` set; random PMP entries (entry 0 over the program
+as TOR from 0 or NAPOT with R and X, the others OFF, TOR, NA4 or NAPOT from 8 bytes to 2 KiB, 4 GiB
+or all addresses over the data window, random R, W, X including the reserved W without R, some
+NA4 and NAPOT entries locked inside the data window), switches from M to U mode by MRET (an ECALL
+from U returns in M, the trap handler sets MPP), MPRV with MPP = U around loads and stores, and
+PMP rewrites; interrupts: the interrupt-controller registers written at the start (mode,
+priority, enable per source, master enable), mie.MEIE and mstatus.MIE set, direct or vectored
+``mtvec`` (a jump table), a handler that saves ``mepc`` and ``mstatus`` on a stack (x25) and
+re-enables MIE for a few instructions so that a higher priority preempts it, register writes
+(source 0, the wake-up source, keeps its enable, mode and priority), register reads (into x0:
+the testbench checks the value on the bus), MIE off and on, WFI. Tests: ``rand_sys`` (AMOs,
+LR/SC, device accesses, NMIs from ``ib_nmi_stim`` at random cycles, densely, or in the cycle of
+a peripheral request), ``rand_pmp`` (the same with PMP and privilege), ``irq_rand`` (interrupts
+from ``ib_irq_stim``). ``rand_sys`` and ``rand_pmp`` check at the end of each program that no
+peripheral access seen on the bus is left without a retired instruction: an access performed
+twice, for example replayed after an NMI that should have waited for it, leaves one.
+
+Interrupt-controller and fault-collector models
+-----------------------------------------------
+
+``ib_irq_model`` is a cycle model of the interrupt controller written from its chapter
+(two-flop synchronizer, edge latches with set winning over clear, registers with byte enables,
+the registered selection: stage 1, stage 2, check stage against the running level, the running
+level with its eight-entry stack, VECTOR, HIGHEST, LEVEL). ``ib_irq_checker`` feeds it every
+core clock edge with the pins of ``ib_top``, the core-local block's access to the interrupt page
+(through ``ib_irq_if``'s view of the device bridge) and the entries and returns on the
+retirement port (the controller acts at the end of the cycle of the record). At every external
+interrupt taken, the model must have presented that source three edges before the record (one
+edge of tolerance); every page read must match the model. Its latency monitor arms a source
+whose pin is sampled high (E0) while it can be taken at once (enabled, above the running level,
+not already pending, no eligible source that beats it, and the reference model's
+``mstatus.MIE`` or U-mode, ``mie.MEIE`` and ``mnstatus.NMIE``) and disarms it on anything that
+may rightly delay it (a trap or NMI, a page write, a dropped level, the core closing, a better
+source). An armed source must be taken within 20 cycles; the latency is counted from E0 to the
+cycle in which the handler's first instruction is on the retirement port, separately for takes
+nested in another handler (preemption).
+
+``ib_fault_ref`` models the fault collector's log from its chapter (input cycle, class counters
+saturating at 0xFFFF, one slot per source, a round-robin arbiter into the eight-record queue,
+drops with CNT_DROP and OVERFLOW, lost events, NMI and FAULT causes with set winning over a W1C
+clear, the class and timeout actions, the watchdog actions, safe state and reset request,
+CTRL.LOCK and WDT_CTRL.LOCK with LOCK_VIOL, the other registers). ``ib_fault_checker`` runs it in
+every test on the events at the collector's event port (the log's input) and checks every page
+read (data and error), the error answer of every write, ``nmi_o``, ``fault_o``,
+``safe_state_o`` and ``reset_req_o`` every cycle (the model's value of that cycle or the one
+before), that the peripheral timeout events equal the timeouts the bus monitor saw (a response
+in the expiry cycle gives no event, so no record and no NMI), and measures the peripheral
+timeout to NMI, from the request cycle to the NMI on the retirement port, against the programmed
+limit + 16 cycles.
+
 Directed tests with their own stimulus
 --------------------------------------
 
-Most tests run a program (generated or from ``dv/tests/cases``) under the scoreboards; three
+Most tests run a program (generated or from ``dv/tests/cases``) under the scoreboards; some
 also drive the ports in step with the program (the features and checks are in :doc:`testplan`):
 
 * ``periph_timeout`` (program ``periph_timeout``): the peripheral agent's latency list withholds
@@ -281,6 +364,20 @@ also drive the ports in step with the program (the features and checks are in :d
   direction, slot and successor offset with the histogram of branch-to-successor cycles and the
   cycles lost to the next branch against the same branch predicted right. The targets are
   checked in ftl, where the architecture measures them.
+* The I-cache tests ``ic_*`` (``ib_test_ic_base``: programs of the AXI-memory layout; the test
+  follows the program's phase markers, result word 50, and requests, result word 60, in the
+  cycle they retire): ``ic_maint`` rewrites ``ic_patch_fn`` in the memory model and the
+  reference model on each request; ``ic_evict`` counts line reads per phase against bounds
+  from the cache geometry; ``ic_uncached`` counts the uncached transfers; ``ic_err`` places
+  per-beat error windows and removes them on request; ``ic_timeout`` sets first-beat latencies
+  of the expiry cycle, one cycle later and 3000 cycles later; ``ic_parity`` flips bits in the
+  I-cache RAM models (``ib_ic_bd_if``) at the markers and checks the error events;
+  ``ic_lat`` measures the miss latency at a fixed memory latency; ``ic_reset`` resets the core
+  three times with line fills outstanding; ``ic_stale`` rewrites a line while its prefetch
+  (data taken at the address handshake, ``data_at_ar``) is outstanding across FENCE.I or a line
+  invalidate; ``ic_mlp`` slows two prefetches so that misses after redirects overlap them.
+  ``ic_rand`` runs generated programs from AXI memory (base ``AxiMemBase``, no exceptions, no
+  loads of the code) at memory latencies of 1 to 40 cycles.
 
 Bare-metal programs
 -------------------
@@ -289,7 +386,14 @@ The programs in ``dv/tests/cases`` are built with gcc for riscv64-unknown-elf,
 ``-march=rv32imac_zba_zbb_zbs_zbkb_zicond_zicsr_zifencei_zicbom -mabi=ilp32 -nostdlib -O2``, with
 the project's ``crt0.S`` (clears every register, sets the stack and ``mtvec``, clears ``.bss``,
 calls ``main``) and ``ib_link.ld`` (code and read-only data in ITCM, ``tohost``, data, bss and
-stack in DTCM). A program ends by storing ``(code << 1) | 1`` to ``tohost``, the first DTCM word;
+stack in DTCM). The AXI-memory layouts ``ftl-axi`` and ``channel-axi`` (``ib_link_axi.ld``, for
+``c_mix``, ``ftl_kernel``, ``branch_bench`` and the ``ic_*`` programs, which are built only in
+them) place the code at 0x8000_0000 in AXI memory, the section ``.devtext`` at 0x6000_0000 in
+the AXI device region, and read-only data with the data in DTCM; they define
+``IB_TB_CODE_AXI``, with which ``ftl_kernel`` and ``branch_bench`` run each measured piece once
+before measuring it (warm I-cache). The loader writes the bytes outside the TCMs into the AXI
+memory model; tests prefixed ``axi-`` in ``dv/tb.mk`` use these images. A program ends by
+storing ``(code << 1) | 1`` to ``tohost``, the first DTCM word;
 the testbench stops on the retirement of that store; code 0 is a pass. Results for the
 performance tests are stored to ``tb_result`` with word stores. The ftl images leave the low
 8 KiB of ITCM and 4 KiB of DTCM unused (code from ``0x2000``, data from ``0x1000_1000``) because
@@ -303,7 +407,9 @@ The requirements name Spike with ``--log-commits``. Debian does not package Spik
 the package ``spike`` (0.0.5.dev20, which installs the Spike binary; Spike also needs Debian's
 ``device-tree-compiler``). The ftl ELF files run on Spike with
 ``--isa=rv32imac_zicntr_zihpm_zba_zbb_zbs_zbkb_zicond_zicsr_zifencei_zicbom --priv=mu`` and the
-two TCM regions as memory; ``dv/scripts/ib_spike_cmp.py`` compares Spike's commit log with the
+two TCM regions as memory (and AXI memory at 0x8000_0000 for c_mix and ftl_kernel of the
+``ftl-axi`` layout, traces of ``axi-prog:c_mix`` and ``axi-prog:ftl_kernel``);
+``dv/scripts/ib_spike_cmp.py`` compares Spike's commit log with the
 core's retirement trace of the same ELF instruction by instruction (pc, encoding, destination
 value, store address and data), skipping values that legitimately differ (counters, ID
 registers, ``misa``, and values computed from them). Four programs are not compared: ``periph``

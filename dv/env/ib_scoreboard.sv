@@ -5,7 +5,8 @@
 // records with a kind other than RET_NONE are passed to ib_ref_check. Device loads take their
 // data from the bus monitors (peripheral port; AXI data master for the AXI device region), never
 // from the core, and the testbench checks that the bus access matches the record (address,
-// lanes, write data) and that a bus error, or a response timeout, gives a precise access fault;
+// lanes, write data) and that a bus error, or a response timeout, gives a precise access fault
+// (also for fetches over the AXI instruction master);
 // while the peripheral port is quarantined after a timeout, a device access fault needs no bus
 // cycle. The first mismatch fails the test with the model's message and stops checking. It also
 // checks the pairing rules on every pair retired together, watches stores to the tohost word
@@ -16,11 +17,19 @@ class ib_scoreboard;
   virtual ib_probe_if vif;
   ib_pkg::ib_cfg_t cfg;
   ib_periph_pkg::ib_periph_monitor periph_mon;
+  ib_local_monitor local_mon;  // core-local block accesses (device data, error answers)
+  // Word addresses at which a test planted an uncorrectable error: an access fault there is
+  // the expected answer of the memory.
+  bit [31:0] ecc_fault_words[$];
   ib_axi_pkg::ib_axi_monitor axi_d_mon;
   ib_coverage cov;
   ib_dma_write_monitor dma_wr;  // applies DMA writes to the model, sampled before the checks
   ib_dc_checker dc;  // D-cache and data-master checks around each record
+  ib_ifetch_monitor ifetch_mon;  // bus errors and timeouts of the AXI instruction master
   bit check_en = 1'b1;  // compare with the model
+  // Word addresses (bits 1:0 zero) where the test planted an uncorrectable ECC error: an access
+  // fault there is accepted as an injected fault.
+  bit ecc_bad[bit [31:0]];
   // Result
   bit failed;
   string fail_msg;
@@ -32,6 +41,8 @@ class ib_scoreboard;
   longint unsigned n_dual;  // cycles with both slots retiring an instruction
   longint unsigned n_slot1;
   longint unsigned n_quarantine_faults;  // device faults without a bus cycle (port quarantined)
+  longint unsigned n_nobus_faults;  // device faults without a bus cycle, checked by the model
+  longint unsigned n_nmi;  // NMIs taken
   longint unsigned cycle;
   longint unsigned last_retire_cycle;
   // Program end and results
@@ -99,6 +110,10 @@ class ib_scoreboard;
         ib_pkg::ib_region(
         cfg, r.tval
     ) == ib_pkg::REGION_PERIPH;
+    // An instruction access fault at an address fetched over the AXI instruction master
+    bit axi_fetch_fault = r.kind == ib_pkg::RET_EXC && r.cause == 32'd1 && ib_pkg::ib_region(
+        cfg, r.tval
+    ) inside {ib_pkg::REGION_AXIMEM, ib_pkg::REGION_AXIDEV};
     if ($isunknown(
             r.kind
         ) || $isunknown(
@@ -141,6 +156,30 @@ class ib_scoreboard;
           dev_valid = 1'b1;
           dev_rdata = t.rdata;
         end
+      end else if (region == ib_pkg::REGION_LOCAL && local_mon != null) begin
+        if (local_mon.done_q.size() == 0) begin
+          fail($sformatf("pc %h: core-local access at %h not seen", r.pc, r.mem_addr));
+          return;
+        end
+        begin
+          ib_local_monitor::acc_t a = local_mon.done_q.pop_front();
+          if (a.addr != r.mem_addr || a.we != r.mem_we || a.err) begin
+            fail($sformatf(
+                 "pc %h: retired %s at %h, core-local block saw %s at %h err %b",
+                 r.pc,
+                 r.mem_we ? "store" : "load",
+                 r.mem_addr,
+                 a.we ? "write" : "read",
+                 a.addr,
+                 a.err
+                 ));
+            return;
+          end
+          if (!r.mem_we) begin
+            dev_valid = 1'b1;
+            dev_rdata = a.rdata;
+          end
+        end
       end else if (region == ib_pkg::REGION_AXIDEV && !r.mem_we && axi_d_mon != null) begin
         ib_axi_pkg::ib_axi_txn t;
         int                    k = -1;
@@ -159,6 +198,26 @@ class ib_scoreboard;
         dev_valid = 1'b1;
         dev_rdata = 32'(t.data[0] >> (8 * ((r.mem_addr & ~32'h3) % axi_d_mon.vif.bus_bytes)));
       end
+    end else if (r.kind == ib_pkg::RET_EXC && (r.cause == 32'd5 || r.cause == 32'd7) &&
+                 ib_pkg::ib_region(
+            cfg, r.tval
+        ) == ib_pkg::REGION_LOCAL && local_mon != null && local_mon.done_q.size() != 0) begin
+      // A core-local access answered with an error (unmapped or refused register access).
+      ib_local_monitor::acc_t a = local_mon.done_q.pop_front();
+      if (!a.err || a.addr != r.tval) begin
+        fail($sformatf(
+             "pc %h: access fault at %h, core-local block answered %h err %b",
+             r.pc,
+             r.tval,
+             a.addr,
+             a.err
+             ));
+        return;
+      end
+      bus_fault = 1'b1;
+    end else if (r.kind == ib_pkg::RET_EXC && (r.cause == 32'd5 || r.cause == 32'd7) &&
+                 ((r.tval & ~32'h3) inside {ecc_fault_words})) begin
+      bus_fault = 1'b1;
     end else if (periph_fault && periph_mon != null && periph_mon.done_q.size() == 0 &&
                  periph_mon.quarantined_near(
             cycle, QuarantineSlack
@@ -167,6 +226,10 @@ class ib_scoreboard;
       // bus cycle.
       bus_fault = 1'b1;
       n_quarantine_faults++;
+    end else if (periph_fault && periph_mon != null && periph_mon.done_q.size() == 0) begin
+      // No bus cycle: a fault the core raises before the bus (PMP). The model accepts it only
+      // where it predicts that fault itself (no fault injection).
+      n_nobus_faults++;
     end else if (periph_fault) begin
       ib_periph_pkg::ib_periph_txn t = take_periph(r.tval, "device access fault");
       if (t == null) return;
@@ -181,6 +244,9 @@ class ib_scoreboard;
         return;
       end
       bus_fault = 1'b1;
+    end else if (axi_fetch_fault && ifetch_mon != null && ifetch_mon.fault_ok(r.tval)) begin
+      // The newest beat of that fetch block answered an error, or its read timed out.
+      bus_fault = 1'b1;
     end
     if (trace_fd != 0) begin
       $fdisplay(trace_fd, "%0d %0d %0d %08x %08x %0d %0d %08x %0d %0d %08x %x %08x %08x %08x %08x",
@@ -191,10 +257,21 @@ class ib_scoreboard;
     case (r.kind)
       ib_pkg::RET_INSN: n_insn++;
       ib_pkg::RET_EXC:  n_exc++;
-      default:          n_intr++;
+      default: begin
+        n_intr++;
+        if (r.nmi) n_nmi++;
+      end
     endcase
     if (s == 1) n_slot1++;
     if (check_en && !failed && dc != null && dc.pre_check(r)) bus_fault = 1'b1;
+    // An access fault at a word where the test planted an uncorrectable ECC error is an injected
+    // fault as well.
+    if (r.kind == ib_pkg::RET_EXC && (r.cause == 32'd1 || r.cause == 32'd5 || r.cause == 32'd7)
+        && ecc_bad.exists(
+            r.tval & ~32'h3
+        )) begin
+      bus_fault = 1'b1;
+    end
     if (check_en && !failed) begin
       // The model takes an access fault only where the bus answered with an error.
       if (bus_fault) ib_ref_dpi_pkg::ib_ref_set_fault_injection(1);
@@ -243,6 +320,19 @@ class ib_scoreboard;
           r.mem_be == 4'hf) begin
         results[(wa-result_base)/4] = r.mem_wdata;
       end
+    end
+  endfunction
+
+  // Every peripheral-port access seen on the bus belongs to a retired instruction (or to an
+  // access fault): none is left over. An access performed twice (for example replayed after an
+  // interrupt or NMI that should have waited for it) leaves one. Call when the program is done.
+  function void check_no_unclaimed_device_access();
+    if (periph_mon != null && periph_mon.done_q.size() != 0) begin
+      fail($sformatf(
+           "%0d peripheral-port access(es) without a retired instruction, first: %s",
+           periph_mon.done_q.size(),
+           periph_mon.done_q[0].sprint()
+           ));
     end
   endfunction
 

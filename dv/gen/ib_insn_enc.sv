@@ -135,8 +135,16 @@ class ib_insn_enc;
     return 32'h0000_100f;
   endfunction
 
-  // AMO, LR.W, SC.W (width W, aq = rl = 0): funct5 2 LR, 3 SC, 1 SWAP, 0 ADD, 4 XOR, 12 AND,
-  // 8 OR, 16 MIN, 20 MAX, 24 MINU, 28 MAXU.
+  static function bit [31:0] mnret();
+    return 32'h7020_0073;
+  endfunction
+
+  static function bit [31:0] wfi();
+    return 32'h1050_0073;
+  endfunction
+
+  // AMO of width W (funct3 010), aq = rl = 0: funct5 2 LR.W (rs2 = x0), 3 SC.W, 1 AMOSWAP,
+  // 0 AMOADD, 4 AMOXOR, 12 AMOAND, 8 AMOOR, 16 AMOMIN, 20 AMOMAX, 24 AMOMINU, 28 AMOMAXU.
   static function bit [31:0] amo(bit [4:0] f5, bit [4:0] rd, bit [4:0] rs1, bit [4:0] rs2);
     return {f5, 2'b00, rs2, rs1, 3'b010, rd, 7'b0101111};
   endfunction

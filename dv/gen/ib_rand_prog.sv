@@ -30,44 +30,79 @@ class ib_rand_prog;
   typedef ib_insn_enc E;
 
   // Knobs
-  bit          [31:0] base        = 32'h0000_0000;  // ITCM address of the program
-  bit          [31:0] limit_bytes = 32'h2000;  // room for the program
-  bit          [31:0] data_base   = 32'h1000_0800;  // x8 and x31; data accesses in +-2 KiB
-  bit          [31:0] tohost_addr = 32'h1000_1000;
-  bit          [31:0] fault_addr  = 32'h3000_0000;  // unmapped: access fault
-  bit          [31:0] itcm_end    = 32'h0;  // end of the ITCM: slot 1 fetch-fault stub (0: none)
-  int unsigned        n_segments  = 200;
-  bit                 allow_exc   = 1'b1;
-  bit                 allow_rvc   = 1'b1;
+  bit [31:0] base = 32'h0000_0000;  // ITCM address of the program
+  bit [31:0] limit_bytes = 32'h2000;  // room for the program
+  bit [31:0] data_base = 32'h1000_0800;  // x8 and x31; data accesses in +-2 KiB
+  bit [31:0] tohost_addr = 32'h1000_1000;
+  bit [31:0] fault_addr = 32'h3000_0000;  // unmapped: access fault
+  bit [31:0] itcm_end = 32'h0;  // end of the ITCM: slot 1 fetch-fault stub (0: none)
+  int unsigned n_segments = 200;
+  bit allow_exc = 1'b1;
+  bit allow_rvc = 1'b1;
+  bit code_loads = 1'b1;  // loads from the code itself (ITCM programs)
   // Segment weights
-  int unsigned        w_alu       = 20;
-  int unsigned        w_mem       = 16;
-  int unsigned        w_muldiv    = 8;
-  int unsigned        w_brfwd     = 10;
-  int unsigned        w_loop      = 5;
-  int unsigned        w_call      = 4;
-  int unsigned        w_jalr      = 3;
-  int unsigned        w_rvc       = 10;
-  int unsigned        w_csr       = 5;
-  int unsigned        w_exc       = 5;
-  int unsigned        w_pair      = 12;
-  int unsigned        w_lineup    = 6;
+  int unsigned w_alu = 20;
+  int unsigned w_mem = 16;
+  int unsigned w_muldiv = 8;
+  int unsigned w_brfwd = 10;
+  int unsigned w_loop = 5;
+  int unsigned w_call = 4;
+  int unsigned w_jalr = 3;
+  int unsigned w_rvc = 10;
+  int unsigned w_csr = 5;
+  int unsigned w_exc = 5;
+  int unsigned w_pair = 12;
+  int unsigned w_lineup = 6;
   // AXI memory and the D-cache (axi_base = 0: none)
-  bit          [31:0] axi_base    = 32'h0;
-  bit          [31:0] axi_dev     = 32'h6000_0000;  // AXI device region (0: no device accesses)
-  int unsigned        axi_way     = 32'h2000;  // bytes of one cache way (alias stride)
-  int unsigned        axi_aliases = 8;  // windows mapping to the same sets
-  int unsigned        axi_window  = 512;  // bytes per window (< 2 KiB)
-  int unsigned        axi_linear  = 32'hc000;  // linear region after the windows
-  int unsigned        w_axi       = 0;  // loads and stores
-  int unsigned        w_amo       = 0;  // AMOs and LR/SC
-  int unsigned        w_cbo       = 0;  // cache-block operations and fences
-  int unsigned        w_whole     = 0;  // whole-cache operations, D-cache disabled stretches
-  bit                 allow_inval = 1'b1;  // cbo.inval and invalidate-all (dirty data dropped)
+  bit [31:0] axi_base = 32'h0;
+  bit [31:0] axi_dev = 32'h6000_0000;  // AXI device region (0: no device accesses)
+  int unsigned axi_way = 32'h2000;  // bytes of one cache way (alias stride)
+  int unsigned axi_aliases = 8;  // windows mapping to the same sets
+  int unsigned axi_window = 512;  // bytes per window (< 2 KiB)
+  int unsigned axi_linear = 32'hc000;  // linear region after the windows
+  int unsigned w_axi = 0;  // loads and stores
+  int unsigned w_axi_amo = 0;  // AMOs and LR/SC
+  int unsigned w_cbo = 0;  // cache-block operations and fences
+  int unsigned w_whole = 0;  // whole-cache operations, D-cache disabled stretches
+  bit allow_inval = 1'b1;  // cbo.inval and invalidate-all (dirty data dropped)
+  // System features, all off by default (the programs of the base profiles do not change):
+  // NMI handler (MNRET) at nmi_vector with mnstatus.NMIE set (0: none); random PMP entries at
+  // the start (pmp_en, pmp_regions entries; entry 0 covers the program with R and X); segment
+  // weights for AMOs and LR/SC in the data window, peripheral-port accesses, privilege
+  // switches (M to U by MRET; ECALL from U returns in M), MPRV loads and stores, PMP rewrites.
+  bit [31:0] nmi_vector = 32'h0;
+  bit irq_en = 1'b0;  // the trap handler returns from interrupts unchanged
+  bit pmp_en = 1'b0;
+  int unsigned pmp_regions = 16;
+  bit [31:0] periph_base = 32'h4000_0000;
+  int unsigned w_amo = 0;
+  int unsigned w_dev = 0;
+  int unsigned w_priv = 0;
+  int unsigned w_mprv = 0;
+  int unsigned w_pmp = 0;
+  // Interrupts (with irq_en): the interrupt-controller page at irq_page with irq_sources
+  // sources, written at the start from irq_init (address, data pairs), then MER, mie.MEIE and
+  // mstatus.MIE set; vectored mtvec with a jump table (irq_vectored); a nesting interrupt
+  // handler that saves mepc and mstatus on a stack at irq_stack (x25) and re-enables MIE for
+  // irq_window instructions (irq_nest); segments: register writes (source 0, the wake-up source,
+  // keeps its enable, mode and priority), register reads, MIE off and on, WFI.
+  bit [31:0] irq_page = 32'h0;
+  int unsigned irq_sources = 64;
+  bit [31:0] irq_init[$];
+  bit irq_vectored = 1'b0;
+  bit irq_nest = 1'b0;
+  bit [31:0] irq_stack = 32'h1000_1800;
+  int unsigned irq_window = 6;
+  bit [3:0] irq_prio0 = 4'd1;  // priority of source 0 (kept by the writes)
+  bit irq_mode0 = 1'b0;
+  int unsigned w_irqreg = 0;
+  int unsigned w_irqread = 0;
+  int unsigned w_mie = 0;
+  int unsigned w_wfi = 0;
 
-  ib_mem_image        img;
-  bit          [31:0] pc;
-  int unsigned        n_insn;
+  ib_mem_image img;
+  bit [31:0] pc;
+  int unsigned n_insn;
 
   // Labels and fixups
   typedef enum int {
@@ -400,7 +435,7 @@ class ib_rand_prog;
         wrote(rd);
       end
     end
-    if ($urandom % 8 == 0) begin  // load from ITCM: the code itself
+    if (code_loads && $urandom % 8 == 0) begin  // load from ITCM: the code itself
       bit [4:0] rd = dst();
       e32(E::auipc(rd, 20'h0));
       e32(E::load(3'b010, rd, rd, 0));
@@ -832,7 +867,7 @@ class ib_rand_prog;
 
   // AMOs and LR/SC on the working set; an SC sometimes after a cache-block operation on the
   // reserved block (which clears the reservation).
-  local function void seg_amo();
+  local function void seg_axi_amo();
     bit [4:0] ra = dst();
     bit [4:0] f5s        [9] = '{5'd1, 5'd0, 5'd4, 5'd12, 5'd8, 5'd16, 5'd20, 5'd24, 5'd28};
     li(ra, axi_pick_base() + 32'(axi_off(4)));
@@ -922,14 +957,16 @@ class ib_rand_prog;
   endfunction
 
   local function void segment();
-    int unsigned w_dc = (axi_base != 0) ? w_axi + w_amo + w_cbo + w_whole : 0;
+    int unsigned w_dc = (axi_base != 0) ? w_axi + w_axi_amo + w_cbo + w_whole : 0;
     int unsigned tot = w_alu + w_mem + w_muldiv + w_brfwd + w_loop + w_call + w_jalr + w_rvc
                        + w_csr + (allow_exc ? w_exc : 0) + w_pair + w_lineup + w_dc;
-    int unsigned k = $urandom % tot;
+    int unsigned k;
+    if (sys_segment(tot)) return;
+    k = $urandom % tot;
     if (k < w_dc) begin
       if (k < w_axi) seg_axi();
-      else if (k < w_axi + w_amo) seg_amo();
-      else if (k < w_axi + w_amo + w_cbo) seg_cbo();
+      else if (k < w_axi + w_axi_amo) seg_axi_amo();
+      else if (k < w_axi + w_axi_amo + w_cbo) seg_cbo();
       else seg_whole();
       return;
     end
@@ -994,6 +1031,391 @@ class ib_rand_prog;
   endfunction
 
   // ---------------------------------------------------------------------------------------------
+  // System segments: AMOs and LR/SC, peripheral-port accesses, NMI handler, PMP and privilege
+  // ---------------------------------------------------------------------------------------------
+  local bit [7:0] pmp_cfg_sh[16];  // pmpcfg bytes as written (locks kept)
+
+  // Picks a system segment with the share of its weights; 0 when none was emitted. Without
+  // system weights it draws no random number (the base profiles' programs stay the same).
+  local function bit sys_segment(int unsigned base_tot);
+    int unsigned wi = irq_en ? w_irqreg + w_irqread + w_mie + w_wfi : 0;
+    int unsigned ws = w_amo + w_dev + (pmp_en ? w_priv + w_mprv + w_pmp : 0) + wi;
+    int unsigned k;
+    if (ws == 0) return 1'b0;
+    k = $urandom % (ws + base_tot);
+    if (k >= ws) return 1'b0;
+    if (k < w_amo) begin
+      seg_amo();
+      return 1'b1;
+    end
+    k -= w_amo;
+    if (k < w_dev) begin
+      seg_dev();
+      return 1'b1;
+    end
+    k -= w_dev;
+    if (irq_en) begin
+      if (k < w_irqreg) begin
+        if (irq_page != 0) seg_irq_reg();
+        return 1'b1;
+      end
+      k -= w_irqreg;
+      if (k < w_irqread) begin
+        if (irq_page != 0) seg_irq_read();
+        return 1'b1;
+      end
+      k -= w_irqread;
+      if (k < w_mie) begin
+        seg_mie();
+        return 1'b1;
+      end
+      k -= w_mie;
+      if (k < w_wfi) begin
+        e32(E::wfi());
+        return 1'b1;
+      end
+      k -= w_wfi;
+    end
+    if (k < w_priv) seg_to_user();
+    else if (k < w_priv + w_mprv) seg_mprv();
+    else seg_pmp_rewrite();
+    return 1'b1;
+  endfunction
+
+  // Trap handler, after reading mcause into x26: an NMI handler may interrupt the handler, so
+  // x26/x27 are the handler's only registers. An interrupt (mcause bit 31) returns without
+  // skipping an instruction.
+  local function void handler_sys_entry();
+    int l_exc = new_label();
+    fix(FX_B, l_exc, 3'b101, 5'd26, 5'd0);  // bge x26, x0: an exception
+    e32(32'h0);
+    bind_label(l_intr);
+    if (irq_nest) begin  // the body lies after the NMI handler (emit_irq_body)
+      l_nest = new_label();
+      fix(FX_J, l_nest, 0, 5'd0);
+      e32(32'h0);
+    end else begin
+      e32(E::mret());
+    end
+    bind_label(l_exc);
+  endfunction
+
+  local int l_intr = -1;  // interrupt path of the handler (vector table target)
+  local int l_nest = -1;  // nesting interrupt handler body
+
+  local function void emit_irq_body();
+    bind_label(l_nest);
+    emit_irq_nest();
+    e32(E::mret());
+  endfunction
+
+  // Interrupt handler body: read VECTOR (into x0), save mepc and mstatus on the stack (x25), MIE = 1 for
+  // irq_window instructions (a higher-priority source preempts here), MIE = 0, restore.
+  local function void emit_irq_nest();
+    e32(E::addi(5'd25, 5'd25, -16));
+    e32(E::csr(3'b010, 5'd27, 12'h341, 5'd0));  // csrr x27, mepc
+    e32(E::store(3'b010, 5'd27, 5'd25, 4));
+    e32(E::csr(3'b010, 5'd27, 12'h300, 5'd0));  // csrr x27, mstatus
+    e32(E::store(3'b010, 5'd27, 5'd25, 8));
+    if (irq_page != 0) begin
+      li(5'd27, irq_page);
+      e32(E::load(3'b010, 5'd0, 5'd27, 'h48));  // VECTOR (checked on the bus by the testbench)
+    end
+    e32(E::csr(3'b110, 5'd0, 12'h300, 5'd8));  // csrsi mstatus, MIE
+    repeat (irq_window) e32(E::addi(5'd27, 5'd27, 1));
+    e32(E::csr(3'b111, 5'd0, 12'h300, 5'd8));  // csrci mstatus, MIE
+    e32(E::load(3'b010, 5'd27, 5'd25, 8));
+    e32(E::csr(3'b001, 5'd0, 12'h300, 5'd27));  // csrw mstatus
+    e32(E::load(3'b010, 5'd27, 5'd25, 4));
+    e32(E::csr(3'b001, 5'd0, 12'h341, 5'd27));  // csrw mepc
+    e32(E::addi(5'd25, 5'd25, 16));
+  endfunction
+
+  // Vector table (vectored mtvec): entry 0 (exceptions) to the handler, the others to the
+  // interrupt path; aligned to 64 bytes.
+  local function bit [31:0] emit_vector_table(bit [31:0] handler);
+    bit [31:0] tb;
+    while (pc % 64 != 0) begin
+      img.write32(pc, 32'h0);
+      pc += 4;
+    end
+    tb = pc;
+    e32(E::jal(5'd0, int'(handler) - int'(pc)));
+    for (int unsigned c = 1; c < 16 + irq_sources; c++) begin
+      fix(FX_J, l_intr, 0, 5'd0);
+      e32(32'h0);
+    end
+    return tb;
+  endfunction
+
+  // Start: controller registers, then mie.MEIE and mstatus.MIE.
+  local function void irq_start();
+    for (int i = 0; i + 1 < irq_init.size(); i += 2) begin
+      li(5'd26, irq_init[i]);
+      li(5'd27, irq_init[i+1]);
+      e32(E::store(3'b010, 5'd27, 5'd26, 0));
+    end
+    li(5'd25, irq_stack);
+    e32(E::lui(5'd27, 20'h1));
+    e32(E::addi(5'd27, 5'd27, -2048));  // 0x800: MEIE
+    e32(E::csr(3'b010, 5'd0, 12'h304, 5'd27));  // csrs mie
+    e32(E::csr(3'b110, 5'd0, 12'h300, 5'd8));  // csrsi mstatus, MIE
+  endfunction
+
+  // A write to the interrupt-controller page; source 0 keeps its enable, mode and priority.
+  local function void seg_irq_reg();
+    bit          [ 4:0] a = dst();
+    bit          [ 4:0] d = other(a);
+    bit          [31:0] v = $urandom;
+    int unsigned        k = $urandom % 9;
+    int unsigned        w = (irq_sources > 32) ? $urandom % 2 : 0;
+    int unsigned        off;
+    if ($urandom % 2) v &= $urandom;  // sparse
+    case (k)
+      0: off = 'h010 + 4 * w;  // ENABLE
+      1: off = 'h020 + 4 * w;  // SET
+      2: off = 'h028 + 4 * w;  // CLR
+      3: off = 'h030 + 4 * w;  // PSET
+      4: off = 'h038 + 4 * w;  // PCLR
+      5: off = 'h018 + 4 * w;  // ACK
+      6: off = 'h040 + 4 * w;  // MODE
+      7: off = 'h080 + 4 * (w * 4 + $urandom % 4) % (4 * ((irq_sources + 7) / 8));  // PRIO
+      default: begin  // LEVEL: clear OVF / UNF
+        off = 'h054;
+        v   = 32'h3_0000;
+      end
+    endcase
+    if (w == 0) begin
+      if (k == 0) v[0] = 1'b1;
+      if (k == 2) v[0] = 1'b0;
+      if (k == 6) v[0] = irq_mode0;
+    end
+    if (off == 'h080) v[3:0] = irq_prio0;
+    li(a, irq_page + off);
+    li(d, v);
+    e32(E::store(3'b010, d, a, 0));
+    wrote(a);
+    wrote(d);
+  endfunction
+
+  local function void seg_irq_read();
+    bit [4:0] a = dst();
+    bit [4:0] rd = 5'd0;  // the value is checked on the bus by the testbench's model
+    int unsigned offs[10] = '{'h000, 'h008, 'h010, 'h040, 'h048, 'h04c, 'h050, 'h054, 'h080, 'h004};
+    int unsigned off = offs[$urandom%10];
+    if (off == 'h004 && irq_sources <= 32) off = 'h000;
+    li(a, irq_page + off);
+    e32(E::load(3'b010, rd, a, 0));
+    wrote(a);
+  endfunction
+
+  local function void seg_mie();
+    e32(E::csr(3'b111, 5'd0, 12'h300, 5'd8));  // csrci mstatus, MIE
+    repeat (urange(1, 6)) filler();
+    e32(E::csr(3'b110, 5'd0, 12'h300, 5'd8));  // csrsi mstatus, MIE
+  endfunction
+
+  // Trap handler: an ECALL from U-mode returns in M-mode (MPP = M), after the ECALL.
+  local function void handler_ecall_user();
+    int l_no = new_label();
+    e32(E::addi(5'd27, 5'd0, 8));
+    fix(FX_B, l_no, 3'b001, 5'd26, 5'd27);  // bne x26, x27
+    e32(32'h0);
+    e32(E::lui(5'd27, 20'h2));
+    e32(E::addi(5'd27, 5'd27, -2048));  // 0x1800: MPP
+    e32(E::csr(3'b010, 5'd0, 12'h300, 5'd27));  // csrs mstatus, x27
+    bind_label(l_no);
+  endfunction
+
+  // NMI handler at nmi_vector: MNRET to the interrupted instruction (mnepc); it touches no
+  // register, so it may interrupt the trap handler.
+  local function void emit_nmi_handler();
+    if (pc > nmi_vector) begin
+      $fatal(1, "ib_rand_prog: the trap handler reaches past the NMI vector %h", nmi_vector);
+    end
+    while (pc < nmi_vector) begin
+      img.write32(pc, 32'h0);
+      pc += 4;
+    end
+    e32(E::mnret());
+  endfunction
+
+  // AMO, LR/SC on a word of the data window; with exceptions allowed also misaligned AMOs and
+  // AMOs outside the DTCM (access faults).
+  local function void seg_amo();
+    bit [4:0] f5s               [9] = '{5'd1, 5'd0, 5'd4, 5'd12, 5'd8, 5'd16, 5'd20, 5'd24, 5'd28};
+    bit [4:0] a = dst();
+    bit [4:0] rd = other(a);
+    int       off = data_off(4);
+    case ($urandom % 8)
+      0, 1, 2, 3: begin
+        e32(E::addi(a, 5'd31, off));
+        e32(E::amo(f5s[$urandom%9], rd, a, src()));
+        wrote(rd);
+      end
+      4, 5: begin  // LR, a few instructions, SC to the same or another granule
+        bit [4:0] r2 = other(a, rd);
+        e32(E::addi(a, 5'd31, off));
+        e32(E::amo(5'd2, rd, a, 5'd0));
+        wrote(rd);
+        repeat (urange(0, 2)) filler();
+        case ($urandom % 4)
+          0: store_at(off, 4, src());  // own store to the reserved word: the SC still succeeds
+          1: begin
+            e32(E::addi(a, 5'd31, data_off(4)));  // another address
+          end
+          default: ;
+        endcase
+        e32(E::amo(5'd3, r2, a, src()));
+        wrote(r2);
+      end
+      6: begin  // SC without a fresh LR
+        e32(E::addi(a, 5'd31, off));
+        e32(E::amo(5'd3, rd, a, src()));
+        wrote(rd);
+      end
+      default: begin
+        if (allow_exc) begin
+          case ($urandom % 3)
+            0:       e32(E::addi(a, 5'd31, off + 2));  // misaligned
+            1:       e32(E::auipc(a, 20'h0));  // ITCM: not an atomic region
+            default: e32(E::addi(a, 5'd29, 0));  // unmapped
+          endcase
+          e32(E::amo(f5s[$urandom%9], rd, a, src()));
+        end else begin
+          e32(E::addi(a, 5'd31, off));
+          e32(E::amo(5'd0, rd, a, src()));
+        end
+        wrote(a);
+        wrote(rd);
+      end
+    endcase
+  endfunction
+
+  // A load or store on the peripheral port (a word of its first 1 KiB, any size and lane).
+  local function void seg_dev();
+    bit          [ 4:0] a = dst();
+    int unsigned        sz = rand_size();
+    bit          [31:0] addr = periph_base + 4 * urange(0, 255) + (urange(0, 3) & ~(sz - 1));
+    bit          [ 2:0] f3 = (sz == 1) ? 3'b000 : (sz == 2) ? 3'b001 : 3'b010;
+    li(a, addr);
+    wrote(a);
+    repeat (urange(
+        1, 3
+    )) begin
+      if ($urandom % 2) begin
+        e32(E::store(f3, src(), a, 0));
+      end else begin
+        bit [4:0] rd = other(a);
+        if (sz < 4 && $urandom % 2) f3[2] = 1'b1;
+        e32(E::load(f3, rd, a, 0));
+        wrote(rd);
+        f3[2] = 1'b0;
+      end
+    end
+  endfunction
+
+  // One random PMP entry: OFF, TOR or NA4/NAPOT over the data window (NAPOT 8 bytes to 2 KiB, or
+  // 4 GiB / all addresses), random R, W, X (W without R is legalized by the core). Locked only
+  // with lock_ok, for NA4 and NAPOT inside the data window (never over the code or tohost).
+  local function void pmp_random_entry(bit lock_ok, output bit [31:0] addr, output bit [7:0] cfg);
+    bit [31:0] lo = data_base - 32'd2048;
+    bit [ 1:0] mode = 2'($urandom % 4);
+    bit        lock = 1'b0;
+    case (mode)
+      2'd0: addr = $urandom;
+      2'd1: addr = (lo + 4 * urange(0, 1024)) >> 2;
+      2'd2: begin
+        addr = (lo + 4 * urange(0, 1023)) >> 2;
+        lock = lock_ok && ($urandom % 6 == 0);
+      end
+      default: begin
+        int unsigned sl = urange(3, 11);
+        if ($urandom % 8 == 0) begin
+          addr = ($urandom % 2) ? 32'h1fff_ffff : 32'hffff_ffff;
+        end else begin
+          addr = ((lo + (urange(0, (4096 >> sl) - 1) << sl)) >> 2) | ((32'h1 << (sl - 3)) - 1);
+          lock = lock_ok && ($urandom % 6 == 0);
+        end
+      end
+    endcase
+    cfg = {lock, 2'b00, mode, 3'($urandom % 8)};
+  endfunction
+
+  local function void pmp_write_cfg_reg(int unsigned r);
+    li(5'd26, {pmp_cfg_sh[4*r+3], pmp_cfg_sh[4*r+2], pmp_cfg_sh[4*r+1], pmp_cfg_sh[4*r]});
+    e32(E::csr(3'b001, 5'd0, 12'h3a0 + 12'(r), 5'd26));  // csrw pmpcfg<r>
+  endfunction
+
+  // Entry 0: the ITCM with R and X (TOR from 0, or NAPOT); the others random.
+  local function void pmp_init();
+    bit [31:0] bytes = itcm_end - base;
+    foreach (pmp_cfg_sh[e]) pmp_cfg_sh[e] = 8'h0;
+    if ($urandom % 2) begin
+      li(5'd26, itcm_end >> 2);
+      pmp_cfg_sh[0] = 8'h0d | {6'b0, 1'($urandom), 1'b0};  // TOR, X, R, W random
+    end else begin
+      li(5'd26, (base >> 2) | ((bytes >> 3) - 1));
+      pmp_cfg_sh[0] = 8'h1d | {6'b0, 1'($urandom), 1'b0};  // NAPOT, X, R, W random
+    end
+    e32(E::csr(3'b001, 5'd0, 12'h3b0, 5'd26));
+    for (int unsigned e = 1; e < pmp_regions; e++) begin
+      bit [31:0] addr;
+      bit [ 7:0] cfg;
+      pmp_random_entry(1'b1, addr, cfg);
+      li(5'd26, addr);
+      e32(E::csr(3'b001, 5'd0, 12'h3b0 + 12'(e), 5'd26));
+      pmp_cfg_sh[e] = cfg;
+    end
+    for (int unsigned r = 0; r < (pmp_regions + 3) / 4; r++) pmp_write_cfg_reg(r);
+  endfunction
+
+  // Rewrites one entry other than 0 (never locking it; a locked entry ignores the writes).
+  local function void seg_pmp_rewrite();
+    int unsigned        e = urange(1, pmp_regions - 1);
+    bit          [31:0] addr;
+    bit          [ 7:0] cfg;
+    pmp_random_entry(1'b0, addr, cfg);
+    li(5'd26, addr);
+    e32(E::csr(3'b001, 5'd0, 12'h3b0 + 12'(e), 5'd26));
+    if (!pmp_cfg_sh[e][7]) pmp_cfg_sh[e] = cfg;
+    pmp_write_cfg_reg(e / 4);
+  endfunction
+
+  // M to U: mepc = the next label, MPP = U, MRET (in U-mode these trap and are skipped).
+  local function void seg_to_user();
+    int        l = new_label();
+    bit [31:0] at = pc;
+    e32(E::auipc(5'd26, 20'h0));
+    fix(FX_PCREL, l, 0, 5'd26, 0, at);
+    e32(32'h0);
+    e32(E::csr(3'b001, 5'd0, 12'h341, 5'd26));  // csrw mepc, x26
+    e32(E::lui(5'd27, 20'h2));
+    e32(E::addi(5'd27, 5'd27, -2048));
+    e32(E::csr(3'b011, 5'd0, 12'h300, 5'd27));  // csrc mstatus, MPP
+    e32(E::mret());
+    bind_label(l);
+  endfunction
+
+  // M-mode loads and stores with MPRV = 1 and MPP = U, then MPRV cleared.
+  local function void seg_mprv();
+    e32(E::lui(5'd26, 20'h20));  // 0x20000: MPRV
+    e32(E::csr(3'b010, 5'd0, 12'h300, 5'd26));
+    e32(E::lui(5'd27, 20'h2));
+    e32(E::addi(5'd27, 5'd27, -2048));
+    e32(E::csr(3'b011, 5'd0, 12'h300, 5'd27));  // MPP = U
+    repeat (urange(
+        1, 3
+    )) begin
+      int unsigned sz = rand_size();
+      if ($urandom % 2) store_at(data_off(sz), sz, src());
+      else load_at(data_off(sz), sz, $urandom % 2, dst());
+    end
+    e32(E::lui(5'd26, 20'h20));
+    e32(E::csr(3'b011, 5'd0, 12'h300, 5'd26));  // csrc mstatus, MPRV
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
   // Whole program
   // ---------------------------------------------------------------------------------------------
   function ib_mem_image generate_program();
@@ -1009,6 +1431,12 @@ class ib_rand_prog;
     recent.delete();
     no_link = 1'b0;
     l_stub  = new_label();
+    if (irq_en) begin
+      int idx[$];
+      idx = pool.find_first_index(r) with (r == 5'd25);
+      if (idx.size() != 0) pool.delete(idx[0]);  // x25: interrupt stack
+      l_intr = new_label();
+    end
     fix(FX_J, l_init, 0, 5'd0);
     e32(32'h0);
     // Trap handler: resume a fetch fault at x28; otherwise skip the instruction at mepc.
@@ -1017,12 +1445,14 @@ class ib_rand_prog;
       int l_skip = new_label();
       int l_other = new_label();
       e32(E::csr(3'b010, 5'd26, 12'h342, 5'd0));  // csrr x26, mcause
+      if (irq_en) handler_sys_entry();
       e32(E::addi(5'd27, 5'd0, 1));
       fix(FX_B, l_other, 3'b001, 5'd26, 5'd27);  // bne x26, x27: not a fetch fault
       e32(32'h0);
       e32(E::csr(3'b001, 5'd0, 12'h341, 5'd28));  // csrw mepc, x28
       e32(E::mret());
       bind_label(l_other);
+      if (pmp_en) handler_ecall_user();
       e32(E::csr(3'b010, 5'd26, 12'h341, 5'd0));  // csrr x26, mepc
       e32(E::load(3'b101, 5'd27, 5'd26, 0));  // lhu x27, 0(x26)
       e32(E::i_type(3, 5'd27, 3'b111, 5'd27, E::OpImm));  // andi x27, x27, 3
@@ -1035,6 +1465,9 @@ class ib_rand_prog;
       e32(E::csr(3'b001, 5'd0, 12'h341, 5'd26));  // csrw mepc, x26
       e32(E::mret());
     end
+    if (nmi_vector != 0) emit_nmi_handler();
+    if (irq_en && irq_nest) emit_irq_body();
+    if (irq_en && irq_vectored) handler = emit_vector_table(handler) | 32'h1;
     bind_label(l_init);
     li(5'd26, handler);
     e32(E::csr(3'b001, 5'd0, 12'h305, 5'd26));  // csrw mtvec, x26
@@ -1042,10 +1475,15 @@ class ib_rand_prog;
     li(5'd8, data_base);
     li(5'd29, fault_addr);
     e32(E::addi(5'd30, 5'd0, 0));
+    if (nmi_vector != 0) e32(E::csr(3'b110, 5'd0, 12'h744, 5'd8));  // csrsi mnstatus, NMIE
+    if (pmp_en) pmp_init();
     foreach (pool[i]) li(pool[i], rand_value());
     if (axi_base != 0) axi_init();
+    if (irq_en) irq_start();
     for (int s = 0; s < n_segments && pc < base + limit_bytes - 256; s++) segment();
-    // End: every dirty line written back, then tohost = 1, then spin.
+    // End (from U-mode an ECALL returns in M-mode): every dirty line written back, then
+    // tohost = 1, then spin.
+    if (pmp_en) e32(E::ecall());
     if (axi_base != 0) whole_op(5'd27, 4);
     li(5'd29, tohost_addr);
     e32(E::addi(5'd27, 5'd0, 1));

@@ -12,7 +12,12 @@
 //   4. core DTCM waits under continuous DMA and drain traffic (core A bound: three cycles; AXI and
 //      drain: starvation limit + 6);
 //   5. AXI and drain progress under saturating core traffic (bound: starvation limit + 6 unlocked
-//      cycles; DTCM core A: three cycles).
+//      cycles; DTCM core A: three cycles);
+//   6. error injection through the injection port: one- and two-bit flips carried by core,
+//      drain and AXI writes (full and merged halves), read back; an arm held after its done
+//      pulse flips nothing more.
+// Throughout, the reference models the write-back of every corrected read (ECC recovery) and
+// the corrected words are read back clean.
 // Configuration: ib_pkg::IbCfgDefault (define IB_CFG_CHANNEL for the channel configuration).
 `include "ib_axi_typedef.svh"
 
@@ -64,7 +69,10 @@ module tb_tcm;
   ib_tcm_port_if dp_scrub (.clk(clk));
   ib_tcm_err_if ierr (.clk(clk));
   ib_tcm_err_if derr (.clk(clk));
-  ib_axi_tb_if axi (.clk(clk));
+  ib_axi_if axi (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   assign ierr.rst_n = rst_n;
   assign derr.rst_n = rst_n;
@@ -79,34 +87,34 @@ module tb_tcm;
   r_chan_t  r;
 
   assign aw = '{
-          id: axi.aw_id,
-          addr: axi.aw_addr,
-          len: axi.aw_len,
-          size: axi.aw_size,
-          burst: axi.aw_burst,
-          lock: axi.aw_lock,
+          id: axi.awid,
+          addr: axi.awaddr,
+          len: axi.awlen,
+          size: axi.awsize,
+          burst: axi.awburst,
+          lock: axi.awlock,
           cache: 4'd0,
           prot: 3'd0,
           qos: 4'd0
       };
   assign ar = '{
-          id: axi.ar_id,
-          addr: axi.ar_addr,
-          len: axi.ar_len,
-          size: axi.ar_size,
-          burst: axi.ar_burst,
-          lock: axi.ar_lock,
+          id: axi.arid,
+          addr: axi.araddr,
+          len: axi.arlen,
+          size: axi.arsize,
+          burst: axi.arburst,
+          lock: axi.arlock,
           cache: 4'd0,
           prot: 3'd0,
           qos: 4'd0
       };
-  assign w = '{data: axi.w_data[DataW-1:0], strb: axi.w_strb[BusBytes-1:0], last: axi.w_last};
-  assign axi.b_id = b.id;
-  assign axi.b_resp = b.resp;
-  assign axi.r_id = r.id;
-  assign axi.r_data = 64'(r.data);
-  assign axi.r_resp = r.resp;
-  assign axi.r_last = r.last;
+  assign w = '{data: axi.wdata[DataW-1:0], strb: axi.wstrb[BusBytes-1:0], last: axi.wlast};
+  assign axi.bid = b.id;
+  assign axi.bresp = b.resp;
+  assign axi.rid = r.id;
+  assign axi.rdata = 64'(r.data);
+  assign axi.rresp = r.resp;
+  assign axi.rlast = r.last;
 
   ib_axi_slave #(
       .Cfg      (Cfg),
@@ -118,21 +126,21 @@ module tb_tcm;
   ) u_axi_slave (
       .clk_i           (clk),
       .rst_ni          (rst_n),
-      .aw_valid_i      (axi.aw_valid),
+      .aw_valid_i      (axi.awvalid),
       .aw_i            (aw),
-      .aw_ready_o      (axi.aw_ready),
-      .w_valid_i       (axi.w_valid),
+      .aw_ready_o      (axi.awready),
+      .w_valid_i       (axi.wvalid),
       .w_i             (w),
-      .w_ready_o       (axi.w_ready),
-      .b_valid_o       (axi.b_valid),
+      .w_ready_o       (axi.wready),
+      .b_valid_o       (axi.bvalid),
       .b_o             (b),
-      .b_ready_i       (axi.b_ready),
-      .ar_valid_i      (axi.ar_valid),
+      .b_ready_i       (axi.bready),
+      .ar_valid_i      (axi.arvalid),
       .ar_i            (ar),
-      .ar_ready_o      (axi.ar_ready),
-      .r_valid_o       (axi.r_valid),
+      .ar_ready_o      (axi.arready),
+      .r_valid_o       (axi.rvalid),
       .r_o             (r),
-      .r_ready_i       (axi.r_ready),
+      .r_ready_i       (axi.rready),
       .itcm_valid_o    (ip_axi.valid),
       .itcm_req_o      (ip_axi.req),
       .itcm_gnt_i      (ip_axi.gnt),
@@ -199,7 +207,10 @@ module tb_tcm;
       .starve_limit_i    (starve_limit),
       .err_valid_o       (ierr.err_valid),
       .err_o             (ierr.err),
-      .err_lost_o        (ierr.err_lost)
+      .err_lost_o        (ierr.err_lost),
+      .inject_arm_i      (ierr.inject_arm),
+      .inject_mask_i     (ierr.inject_mask),
+      .inject_done_o     (ierr.inject_done)
   );
 
   ib_tcm_ctrl #(
@@ -237,7 +248,10 @@ module tb_tcm;
       .starve_limit_i    (starve_limit),
       .err_valid_o       (derr.err_valid),
       .err_o             (derr.err),
-      .err_lost_o        (derr.err_lost)
+      .err_lost_o        (derr.err_lost),
+      .inject_arm_i      (derr.inject_arm),
+      .inject_mask_i     (derr.inject_mask),
+      .inject_done_o     (derr.inject_done)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -707,6 +721,60 @@ module tb_tcm;
     end
   endtask
 
+  // Error injection port: arm with a one- or two-bit mask, let a directed write carry it, keep
+  // the arm a few cycles after the done pulse, then read the word back (the reference applies
+  // the flips to its model and checks the responses and events).
+  task automatic phase_inject(int unsigned n);
+    traffic_off();
+    wait_quiet();
+    for (int unsigned k = 0; k < n; k++) begin
+      ib_tcm_ref                   t;
+      virtual ib_tcm_err_if        e;
+      int unsigned                 rqi;
+      int unsigned                 w;
+      int unsigned                 b0;
+      int unsigned                 b1;
+      bit                   [38:0] mask;
+      bit                   [ 7:0] be;
+      int unsigned                 guard;
+      t = (k % 2 == 0) ? ref_d : ref_i;
+      if (k % 2 == 0) e = derr;
+      else e = ierr;
+      rqi = (k % 2 == 0) ? ((k % 4 == 0) ? RqDA : RqDD) : ((k % 4 == 1) ? RqID : RqIB);
+      // The upper half of each TCM: the core and drain write window.
+      w   = t.mem.words / 2 + $urandom_range(t.mem.words / 2 - 1);
+      b0  = $urandom_range(38);
+      do b1 = $urandom_range(38); while (b1 == b0);
+      mask = 39'd1 << b0;
+      if (k % 3 == 2) mask |= 39'd1 << b1;
+      // Full word, one full half, or a partial half (merged in the second cycle).
+      case (k % 5)
+        0:       be = 8'hff;
+        1:       be = 8'hf0;
+        2:       be = 8'h0f;
+        3:       be = 8'h06;
+        default: be = 8'h30;
+      endcase
+      @(posedge clk);
+      #1;
+      e.inject_mask = mask;
+      e.inject_arm  = 1'b1;
+      rq[rqi].directed.push_back(mk_req(t.base + 8 * w, 1'b1, be, 1'b0));
+      guard = 0;
+      while (e.inject_done !== 1'b1) begin
+        @(posedge clk);
+        guard++;
+        if (guard > 1000) tb_fail(Name, "injection not applied");
+      end
+      repeat (3) @(posedge clk);
+      #1;
+      e.inject_arm = 1'b0;
+      wait_quiet();
+      rq[(k%2==0)?RqDA : RqIB].directed.push_back(mk_req(t.base + 8 * w, 1'b0, 8'h00, 1'b0));
+      wait_quiet();
+    end
+  endtask
+
   task automatic require(bit cond, string what);
     if (!cond) tb_fail(Name, {"not exercised: ", what});
   endtask
@@ -715,16 +783,20 @@ module tb_tcm;
     int unsigned           random_cycles;
     virtual ib_tcm_port_if ivp           [5];
     virtual ib_tcm_port_if dvp           [5];
-    rst_n         = 1'b0;
-    starve_limit  = Cfg.TcmStarveReset;
-    bd_req        = 1'b0;
-    bd_ack        = 1'b0;
-    axi_traffic   = 1'b0;
-    resets_done   = 0;
-    random_cycles = (Cfg.DtcmBytes > 16384) ? 30000 : 20000;
-    code          = new();
-    glog          = new();
-    amem          = new();
+    rst_n            = 1'b0;
+    starve_limit     = Cfg.TcmStarveReset;
+    ierr.inject_arm  = 1'b0;
+    ierr.inject_mask = '0;
+    derr.inject_arm  = 1'b0;
+    derr.inject_mask = '0;
+    bd_req           = 1'b0;
+    bd_ack           = 1'b0;
+    axi_traffic      = 1'b0;
+    resets_done      = 0;
+    random_cycles    = (Cfg.DtcmBytes > 16384) ? 30000 : 20000;
+    code             = new();
+    glog             = new();
+    amem             = new();
     glog.clear();
     ref_i = new("ITCM", 0, ib_pkg::ESRC_ITCM, Cfg.ItcmBase, Cfg.ItcmBytes, code, glog);
     ref_d = new("DTCM", 1, ib_pkg::ESRC_DTCM, Cfg.DtcmBase, Cfg.DtcmBytes, code, glog);
@@ -788,6 +860,7 @@ module tb_tcm;
     phase_dma_throughput(4352, 255);
     phase_core_wait(8000);
     phase_axi_progress(8000);
+    phase_inject(40);
 
     $display("tcm: ITCM grants A %0d B %0d drain %0d AXI %0d scrub %0d, RMW %0d, starve wins %0d",
              ref_i.grants[0], ref_i.grants[1], ref_i.grants[2], ref_i.grants[3], ref_i.grants[4],
@@ -808,6 +881,12 @@ module tb_tcm;
     $write("SLVERR %0d, DECERR %0d, AXI-model bytes checked %0d, W before AW %0d, resets ",
            master.slverr_seen, master.decerr_seen, amem.bytes_checked, master.w_before_aw);
     $display("%0d", resets_done);
+    $display("tcm: write-backs loaded %0d, written %0d, cancelled %0d, not queued %0d; %s %0d",
+             ref_i.fix_loads + ref_d.fix_loads, ref_i.fix_writes + ref_d.fix_writes,
+             ref_i.fix_cancels + ref_d.fix_cancels, ref_i.fix_skipped + ref_d.fix_skipped,
+             "injections through the port", ref_i.inj_applied + ref_d.inj_applied);
+    require(ref_i.fix_writes + ref_d.fix_writes > 0, "write-back of a corrected read");
+    require(ref_i.inj_applied + ref_d.inj_applied >= 40, "injection through the port");
     require(ref_i.starve_wins + ref_d.starve_wins > 0, "starvation win");
     require(ref_i.starve_wins_drain + ref_d.starve_wins_drain > 0, "drain starvation win");
     require(ref_i.turn_wins + ref_d.turn_wins > 0, "starvation grant with both starving");

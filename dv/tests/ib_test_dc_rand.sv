@@ -44,22 +44,22 @@ class ib_test_dc_rand extends ib_test_base;
     g.axi_window  = 512;
     g.axi_linear  = env.cfg.DcacheBytes + env.cfg.DcacheBytes / 2;
     g.w_axi       = 30;
-    g.w_amo       = 6;
+    g.w_axi_amo   = 6;
     g.w_cbo       = 4;
     g.w_whole     = 1;
     case (profile % 4)
       1: begin
         g.allow_exc   = 1'b0;
         g.w_axi       = 80;
-        g.w_amo       = 0;
+        g.w_axi_amo   = 0;
         g.w_cbo       = 0;
         g.w_whole     = 0;
         g.axi_window  = 128;
         g.axi_aliases = 3 * env.cfg.DcacheWays;
       end
       2: begin
-        g.w_amo = 30;
-        g.w_cbo = 6;
+        g.w_axi_amo = 30;
+        g.w_cbo     = 6;
       end
       3: begin
         g.w_cbo   = 20;

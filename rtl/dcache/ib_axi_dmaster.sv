@@ -79,6 +79,7 @@ module ib_axi_dmaster
     output logic     [  NWr-1:0]            wr_exp_o,         // timeout: complete with an error
     // Timeout
     input  logic     [     31:0]            timeout_limit_i,
+    input  logic                            timeout_force_i,  // pulse: next transaction expires
     output logic                            timeout_o         // an ID expired in this cycle
 );
 
@@ -110,8 +111,30 @@ module ib_axi_dmaster
   // IDs 0 .. DcUcWriteId are issued. Reads: start at the AR handshake, progress every R beat,
   // done with RLAST. Writes: start at the AW handshake, progress every W beat (of the
   // transaction the W register belongs to) and done with B. R and B are always ready, so a
-  // handshake is a valid beat. Injection (force_i) belongs to the fault collector: tied off.
+  // handshake is a valid beat. An injection (timeout_force_i) is held until the next read or
+  // write transaction starts and forces that one (the read when both start in one cycle).
   localparam int unsigned IdsUsed = 32'(DcUcWriteId) + 1;
+
+  logic force_armed_q;
+  logic force_now;
+  logic force_rd;
+  logic force_wr;
+  logic ar_hs;
+  logic aw_hs;
+
+  assign ar_hs     = ar_valid_o && ar_ready_i;
+  assign aw_hs     = aw_valid_o && aw_ready_i;
+  assign force_now = timeout_force_i || force_armed_q;
+  assign force_rd  = force_now && ar_hs;
+  assign force_wr  = force_now && aw_hs && !ar_hs;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      force_armed_q <= 1'b0;
+    end else begin
+      force_armed_q <= force_now && !ar_hs && !aw_hs;
+    end
+  end
 
   logic [NIds-1:0] rd_busy;
   logic [NIds-1:0] wr_busy;
@@ -124,14 +147,14 @@ module ib_axi_dmaster
   ) u_rd_timeout (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .start_valid_i   (ar_valid_o && ar_ready_i),
+      .start_valid_i   (ar_hs),
       .start_id_i      (ar_o.id),
       .progress_valid_i(r_valid_i),
       .progress_id_i   (r_i.id),
       .done_valid_i    (r_valid_i && r_i.last),
       .done_id_i       (r_i.id),
       .limit_i         (timeout_limit_i),
-      .force_i         (1'b0),
+      .force_i         (force_rd),
       .expire_o        (rd_expire),
       .quarantine_o    (rd_quar),
       .busy_o          (rd_busy)
@@ -144,14 +167,14 @@ module ib_axi_dmaster
   ) u_wr_timeout (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .start_valid_i   (aw_valid_o && aw_ready_i),
+      .start_valid_i   (aw_hs),
       .start_id_i      (aw_o.id),
       .progress_valid_i(w_valid_o && w_ready_i),
       .progress_id_i   (w_id_q),
       .done_valid_i    (b_valid_i),
       .done_id_i       (b_i.id),
       .limit_i         (timeout_limit_i),
-      .force_i         (1'b0),
+      .force_i         (force_wr),
       .expire_o        (wr_expire),
       .quarantine_o    (wr_quar),
       .busy_o          (wr_busy)

@@ -39,12 +39,14 @@ module ib_dcache
     // Cache control
     input  ib_cache_ctl_t        cache_ctl_i,
     output logic                 dc_busy_o,
+    output logic                 core_idle_o,      // no core request or answer outstanding
     // Read port (loads and LR to AXI memory)
     input  logic                 rd_valid_i,
     input  tcm_req_t             rd_req_i,
     output logic                 rd_gnt_o,
     output logic                 rd_rsp_valid_o,
     output mem_rsp_t             rd_rsp_o,
+    input  logic                 rd_deny_i,        // the read in lookup is PMP-denied
     // Drain port (committed stores to AXI memory)
     input  logic                 st_valid_i,
     input  tcm_req_t             st_req_i,
@@ -81,6 +83,7 @@ module ib_dcache
     input  r_chan_t              r_i,
     output logic                 r_ready_o,
     input  logic          [31:0] timeout_limit_i,
+    input  logic                 timeout_force_i,  // injection: the next transaction expires
     // Error events: D-cache (ESRC_DCACHE) and data master (ESRC_AXI_D)
     output logic                 err_valid_o,
     output ib_err_event_t        err_o,
@@ -303,6 +306,7 @@ module ib_dcache
   logic                                     l1_ev_lost;
   logic                                     perf_wait;
   logic                                     ctrl_stores_held;
+  logic                                     ctrl_core_idle;
 
   // Whole-cache operations from the cache control, and the FENCE.I clean of the sequenced port.
   logic                                     ctl_walk;
@@ -346,6 +350,7 @@ module ib_dcache
   assign walk_start    = walk_req_go || walk_start_seq;
   assign walk_start_op = walk_req_go ? walk_req_op_q : WALK_CLEAN;
   assign dc_busy_o     = walk_active || walk_req_q;
+  assign core_idle_o   = ctrl_core_idle && !stores_held && !dc_busy_o;
 
   // ---------------------------------------------------------------------------------------------
   // Lookup stages
@@ -363,6 +368,7 @@ module ib_dcache
       .rd_gnt_o        (rd_gnt_o),
       .rd_rsp_valid_o  (rd_rsp_valid_o),
       .rd_rsp_o        (rd_rsp_o),
+      .rd_deny_i       (rd_deny_i),
       .st_valid_i      (st_valid_i),
       .st_req_i        (st_req_i),
       .st_gnt_o        (st_gnt_o),
@@ -469,7 +475,8 @@ module ib_dcache
       .ev_lost_o       (l1_ev_lost),
       .perf_miss_o     (perf_miss_o),
       .perf_wait_o     (perf_wait),
-      .stores_held_o   (ctrl_stores_held)
+      .stores_held_o   (ctrl_stores_held),
+      .core_idle_o     (ctrl_core_idle)
   );
 
   assign stores_held = ctrl_stores_held || ((ms_active & ms_has_store) != '0);
@@ -796,6 +803,7 @@ module ib_dcache
       .wr_err_o       (wr_err),
       .wr_exp_o       (wr_exp),
       .timeout_limit_i(timeout_limit_i),
+      .timeout_force_i(timeout_force_i),
       .timeout_o      (timeout)
   );
 

@@ -34,6 +34,7 @@ module ib_dcache_ctrl
     output logic rd_gnt_o,
     output logic rd_rsp_valid_o,
     output mem_rsp_t rd_rsp_o,
+    input logic rd_deny_i,  // the read in L1 is PMP-denied (LSU, ME)
     // Drain port (committed stores)
     input logic st_valid_i,
     input tcm_req_t st_req_i,
@@ -151,7 +152,8 @@ module ib_dcache_ctrl
     output logic ev_lost_o,
     output logic perf_miss_o,
     output logic perf_wait_o,
-    output logic stores_held_o  // a drained store waits in the cache
+    output logic stores_held_o,  // a drained store waits in the cache
+    output logic core_idle_o  // no read, sequenced operation or store of the core in the lookup
 );
 
   // ---------------------------------------------------------------------------------------------
@@ -436,6 +438,7 @@ module ib_dcache_ctrl
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .dc_en_i        (dc_en_i),
+      .rd_deny_i      (rd_deny_i),
       .l1_valid_i     (l1_valid_q),
       .l1_kind_i      (l1_kind_q),
       .l1_addr_i      (l1_addr_q),
@@ -785,6 +788,10 @@ module ib_dcache_ctrl
   assign perf_miss_o = alloc;
   assign perf_wait_o = ld_pend_q;
   assign stores_held_o = sr_pend_q || (l1_valid_q && (l1_kind_q == LK_STORE));
+  // The core's clock may stop (WFI) only when nothing is left to answer it: no access in L1, no
+  // pending or second read, no sequenced operation, no held store (it may evict a line).
+  assign core_idle_o   = !l1_valid_q && !ld_pend_q && !ld2_q && !sq_pend_q && !done_q && !sr_pend_q
+                      && !sr1_q;
 
   // ---------------------------------------------------------------------------------------------
   // Assertions

@@ -25,6 +25,7 @@ module ib_dcache_lookup
     input logic clk_i,
     input logic rst_ni,
     input logic dc_en_i,
+    input logic rd_deny_i,  // a read in L1 is PMP-denied: no access, answered with an error
     // L1 registers of the controller
     input logic l1_valid_i,
     input dc_lk_kind_e l1_kind_i,
@@ -371,9 +372,10 @@ module ib_dcache_lookup
       if (l1_store) sr_to_wait = 1'b1;
       if (l1_sq) sq_to_wait = 1'b1;
     end else if (l1_read) begin
-      if (!l1_aximem) begin
+      if (!l1_aximem || rd_deny_i) begin
         // A read the LSU requested in EX from the base register's region whose address left AXI
-        // memory (it drops the answer): answered at once, no bus access.
+        // memory (it drops the answer), or a read that PMP denies (the LSU raises the access
+        // fault): answered at once, no bus access, no change of the cache state.
         l1_rsp_valid = 1'b1;
         l1_rsp.err   = 1'b1;
         ld_resolve   = 1'b1;
@@ -574,7 +576,7 @@ module ib_dcache_lookup
       a_dirty_we_o = 1'b1;
       a_dirty_o    = 1'b1;
       a_touch_o    = 1'b1;
-    end else if ((l1_read || sq_to_amo) && hit) begin
+    end else if (((l1_read && !rd_deny_i) || sq_to_amo) && hit) begin
       a_en_o    = 1'b1;
       a_touch_o = 1'b1;
     end

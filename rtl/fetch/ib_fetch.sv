@@ -4,49 +4,60 @@
 // of the 64-bit block in the predictor, request on the fetch port (valid/gnt; not granted: asked
 // again next cycle). At most two requests outstanding; a request is made only when the
 // realignment buffer has room for its response, which is never back-pressured.
-// F2: in-order response (one cycle after the grant from a TCM, later from the I-cache); the
-// responses of requests made before a redirect are counted and dropped; error flags per
-// halfword; the segment's halfwords enter the realignment buffer.
+// F2: in-order response (one cycle after the grant from a TCM, later from the I-cache); on a
+// redirect or repair imem_flush_o tells the memory side to abandon every request not answered
+// by the end of that cycle, and the response of that cycle is dropped; error flags per halfword;
+// the segment's halfwords enter the realignment buffer.
 // DE: up to two instructions extracted per cycle, shown to decode through the six-entry queue or
 // bypassing it when it is empty (fe_valid_o, fe_instr_o, de_take_i). A redirect asserted in
 // cycle t (F1) reaches decode in t+2. While a redirect input is asserted fe_valid_o is zero and
 // the queue, the buffer and F2 are dropped.
 module ib_fetch
   import ib_pkg::*;
+  import ib_isa_pkg::*;
   import ib_fetch_pkg::*;
+  import ib_pmp_pkg::*;
 #(
-    parameter ib_cfg_t Cfg        = IbCfgDefault,
-    parameter type     imem_req_t = ib_pkg::ib_imem_req_t,
-    parameter type     mem_rsp_t  = ib_pkg::ib_mem_rsp_t
+    parameter  ib_cfg_t     Cfg        = IbCfgDefault,
+    parameter  type         imem_req_t = ib_pkg::ib_imem_req_t,
+    parameter  type         mem_rsp_t  = ib_pkg::ib_mem_rsp_t,
+    localparam int unsigned PmpW       = (Cfg.PmpRegions > 0) ? Cfg.PmpRegions : 1
 ) (
     // Clock and reset
-    input  logic                   clk_i,
-    input  logic                   rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
     // Static inputs
-    input  logic            [31:0] boot_addr_i,              // first PC after reset
-    input  logic                   fetch_enable_i,           // requests only while high
+    input logic [31:0] boot_addr_i,  // first PC after reset
+    input logic fetch_enable_i,  // requests only while high
     // Redirects (registered by their producers, one cycle each)
-    input  logic                   commit_redirect_valid_i,
-    input  ib_redirect_t           commit_redirect_i,
-    input  logic                   ex_redirect_valid_i,
-    input  ib_redirect_t           ex_redirect_i,
-    input  logic                   de_redirect_valid_i,
-    input  ib_de_redirect_t        de_redirect_i,
+    input logic commit_redirect_valid_i,
+    input ib_redirect_t commit_redirect_i,
+    input logic ex_redirect_valid_i,
+    input ib_redirect_t ex_redirect_i,
+    input logic de_redirect_valid_i,
+    input ib_de_redirect_t de_redirect_i,
     // Resolution of a control transfer in EX (registered)
-    input  logic                   bp_update_valid_i,
-    input  ib_bp_update_t          bp_update_i,
+    input logic bp_update_valid_i,
+    input ib_bp_update_t bp_update_i,
     // Fetch port
-    output logic                   imem_valid_o,
-    output imem_req_t              imem_req_o,
-    input  logic                   imem_gnt_i,
-    input  logic                   imem_rsp_valid_i,
-    input  mem_rsp_t               imem_rsp_i,
+    output logic imem_valid_o,
+    output imem_req_t imem_req_o,
+    input logic imem_gnt_i,
+    input logic imem_rsp_valid_i,
+    input mem_rsp_t imem_rsp_i,
+    output logic imem_flush_o,  // abandon unanswered requests
     // To decode
-    output logic            [ 1:0] fe_valid_o,               // thermometer
-    output ib_finstr_t      [ 1:0] fe_instr_o,               // slot 0 older
-    input  logic            [ 1:0] de_take_i,                // thermometer, subset of fe_valid_o
+    output logic [1:0] fe_valid_o,  // thermometer
+    output ib_finstr_t [1:0] fe_instr_o,  // slot 0 older
+    input logic [1:0] de_take_i,  // thermometer, subset of fe_valid_o
     // Performance event
-    output logic                   icache_miss_o
+    output logic icache_miss_o,
+    // Checkpoint (history, return-stack pointer) of the commit redirect, valid with it
+    input logic commit_ckpt_valid_i,
+    input ib_bp_info_t commit_ckpt_i,
+    // PMP: privilege of the fetch and the decoded entries (checked in F1, applied in F2)
+    input ib_priv_e priv_i,
+    input ib_pmp_entry_t [PmpW-1:0] pmp_entry_i
 );
 
   localparam logic [1:0] MaxOutstanding = 2'd2;
@@ -157,6 +168,10 @@ module ib_fetch
       .rp_valid_i            (rp_restore),
       .rp_ghist_i            (repair.ghist),
       .rp_ras_ptr_i          (repair.ras_ptr),
+      .cm_redirect_i         (commit_redirect_valid_i),
+      .cm_ckpt_valid_i       (commit_ckpt_valid_i),
+      .cm_ghist_i            (commit_ckpt_i.ghist),
+      .cm_ras_ptr_i          (commit_ckpt_i.ras_ptr),
       .inv_valid_i           (repair_valid),
       .inv_pc_i              (repair.flag_pc),
       .inv_way_i             (repair.way)
@@ -167,8 +182,6 @@ module ib_fetch
   // -----------------------------------------------------------------------------------------
   logic [1:0] outst_q;  // granted requests without response
   logic [1:0] outst_d;
-  logic [1:0] disc_q;  // oldest outstanding responses to drop
-  logic [1:0] disc_d;
   logic [3:0] reserved_q;  // halfwords of live outstanding segments
   logic [3:0] reserved_d;
   logic [2:0] buf_gross;  // halfwords extracted this cycle (before the check)
@@ -181,7 +194,6 @@ module ib_fetch
   logic       tgt_ok;  // the target FIFO has room for one more taken segment
   logic       room_ok;
   logic       outst_ok;
-  logic       rsp_drop;  // response of a request made before a redirect
   logic       rsp_live;  // response of the request FIFO head
 
   // Room: fill - extracted + reserved + max_len <= 8 + credit, from registered state and this
@@ -201,7 +213,8 @@ module ib_fetch
                      (tgt_ok && (room_need <= ({1'b0, BufHw} + {2'b0, buf_gross} +
                                                (room2_next ? {2'b0, Credit} : 5'd0))));
 
-  assign outst_ok = (outst_q != MaxOutstanding) || imem_rsp_valid_i;
+  // From registers only: the request valid does not depend on this cycle's response.
+  assign outst_ok = (outst_q != MaxOutstanding);
 
   assign imem_valid_o = fetch_enable_i && pc_valid && outst_ok && room_ok;
   assign fire = imem_valid_o && imem_gnt_i;
@@ -209,22 +222,51 @@ module ib_fetch
   always_comb begin
     imem_req_o      = '0;
     imem_req_o.addr = {cur_pc[FeHwPcW-1:2], 3'b000};
+    imem_req_o.user = (priv_i == PRIV_U);
   end
 
-  assign rsp_drop = imem_rsp_valid_i && (disc_q != 2'd0);
-  assign rsp_live = imem_rsp_valid_i && (disc_q == 2'd0);
+  // PMP check of the requested block in F1, one per 4-byte granule (the PMP granularity); the
+  // result travels with the request (pmp_deny_q beside the request FIFO) and marks the
+  // halfwords of the response in F2. cur_pc comes from registers through the PC select.
+  logic [1:0] f1_pmp_deny;  // granule g of this cycle's block is not executable
 
-  assign outst_d  = outst_q + {1'b0, fire} - {1'b0, imem_rsp_valid_i};
-  assign disc_d   = restart ? (outst_q - {1'b0, imem_rsp_valid_i}) : (disc_q - {1'b0, rsp_drop});
+  for (genvar g = 0; g < 2; g++) begin : g_pmp
+    logic [PmpW-1:0] match;
+    logic            allow;
+
+    ib_pmp_match #(
+        .Cfg(Cfg)
+    ) u_match (
+        .entry_i(pmp_entry_i),
+        .addr_i ({cur_pc[FeHwPcW-1:2], 1'(g), 2'b00}),
+        .match_o(match)
+    );
+
+    ib_pmp_perm #(
+        .Cfg(Cfg)
+    ) u_perm (
+        .entry_i(pmp_entry_i),
+        .match_i(match),
+        .priv_i (priv_i),
+        .acc_i  (PMP_ACC_X),
+        .allow_o(allow)
+    );
+
+    assign f1_pmp_deny[g] = !allow;
+  end
+
+  // A restart abandons every request not answered in this cycle (the memory side sends no
+  // response for them): only the request of this cycle stays outstanding.
+  assign imem_flush_o = restart;
+  assign rsp_live = imem_rsp_valid_i;
+  assign outst_d = restart ? {1'b0, fire} : (outst_q + {1'b0, fire} - {1'b0, imem_rsp_valid_i});
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       outst_q    <= 2'd0;
-      disc_q     <= 2'd0;
       reserved_q <= 4'd0;
     end else begin
       outst_q    <= outst_d;
-      disc_q     <= disc_d;
       reserved_q <= reserved_d;
     end
   end
@@ -291,9 +333,12 @@ module ib_fetch
     end
   end
 
+  logic [1:0] pmp_deny_q[2];  // PMP result of each live outstanding request, per granule
+
   always_ff @(posedge clk_i) begin
     if (fire) begin
-      fifo_q[push_ptr] <= lk_seg;
+      fifo_q[push_ptr]     <= lk_seg;
+      pmp_deny_q[push_ptr] <= f1_pmp_deny;
     end
   end
 
@@ -322,7 +367,7 @@ module ib_fetch
 
   always_comb begin
     for (int unsigned o = 0; o < 4; o++) begin
-      wr_err[o] = imem_rsp_i.err || imem_rsp_i.uncorr[o/2];
+      wr_err[o] = imem_rsp_i.err || imem_rsp_i.uncorr[o/2] || pmp_deny_q[rptr_q][o/2];
     end
   end
 
@@ -378,21 +423,22 @@ module ib_fetch
   logic unused_pc_bits;
   assign unused_pc_bits = ^{commit_redirect_i.pc[0], ex_redirect_i.pc[0], de_redirect_i.pc[0],
                             de_redirect_i.ret_addr[0], boot_addr_i[0], imem_rsp_i.corr};
+  // Unused: the prediction fields of the commit checkpoint (only history and pointer restore).
+  logic unused_ckpt;
+  assign unused_ckpt = ^{commit_ckpt_i.pred_taken, commit_ckpt_i.pred_target,
+                         commit_ckpt_i.btb_hit};
 
 `ifndef SYNTHESIS
   // The assertions read the asynchronous reset in disable iff; no logic samples it.
   /* verilator lint_off SYNCASYNCNET */
   a_outst_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) outst_q <= MaxOutstanding);
-  a_disc_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) disc_q <= outst_q);
   a_live_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fcnt_q == (outst_q - disc_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fcnt_q == outst_q);
   a_no_rsp_unasked :
   assert property (@(posedge clk_i) disable iff (!rst_ni) imem_rsp_valid_i |-> (outst_q != 2'd0));
   a_req_outst :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   fire |-> (outst_q < MaxOutstanding) || imem_rsp_valid_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fire |-> (outst_q < MaxOutstanding));
   a_req_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    imem_valid_o && !restart && !boot_now |->

@@ -43,7 +43,11 @@ module ib_lsu_dcseq
     output logic              err_o,
     output logic              sc_fail_o,
     output logic              performed_o,  // AMO or SC write granted
-    output logic              sc_clear_o    // an SC started: clear the reservation
+    output logic              sc_clear_o,   // an SC started: clear the reservation
+    // Effective privilege of the access (AxPROT[0] of refills and write-backs it causes)
+    input  logic              user_i,
+    // The request has been presented or granted: no interrupt may be taken before the uop
+    output logic              noint_o
 );
 
   // The sequencer has no configurable field: Cfg is taken for the uniform unit interface.
@@ -97,6 +101,7 @@ module ib_lsu_dcseq
     dcs_req_o.addr   = addr_i;
     dcs_req_o.amo_op = amo_op_i;
     dcs_req_o.wdata  = src_i;
+    dcs_req_o.user   = user_i;
   end
 
   always_comb begin
@@ -158,6 +163,9 @@ module ib_lsu_dcseq
   assign err_o       = err_q;
   assign sc_fail_o   = sc_fail_q;
   assign performed_o = performed_q;
+  // As the device and DTCM sequences: an interrupt may be taken before the uop in ME only while
+  // nothing has been requested (a request may be granted in the cycle it is presented).
+  assign noint_o     = !orphan_q && (req || (state_q == DQ_WAIT) || (state_q == DQ_DONE));
   assign sc_clear_o  = start && (op == DCS_SC);
 
   // ---------------------------------------------------------------------------------------------

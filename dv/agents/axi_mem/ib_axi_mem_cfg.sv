@@ -40,7 +40,22 @@ class ib_axi_mem_cfg;
     bit          drop;      // drop rule
     int unsigned late;      // drop rules: 0 never answered, else answered this many cycles late
   } rule_t;
-  rule_t rules[$];
+  rule_t              rules       [$];
+
+  // Error windows per beat: a window answers its response only on the beats whose address lies
+  // in it (the other beats of the burst answer OKAY), decided when the beat is sent.
+  bit                 err_per_beat     = 1'b0;
+  // Beats answered with an error carry random data instead of the memory's bytes.
+  bit                 err_junk         = 1'b0;
+  // Read latencies by address: the next read burst whose start address lies in
+  // [lat_base[i], lat_base[i] + 32) takes lat_cycles[i] as its latency instead of
+  // a random one (the entry is used once). With a free R channel its first beat handshakes
+  // latency + 1 cycles after the address (rready high).
+  bit          [31:0] lat_base    [$];
+  int unsigned        lat_cycles  [$];
+  // Read data taken from the memory at the address handshake (a write to the memory while the
+  // read is outstanding is not seen by it), instead of when each beat is sent.
+  bit                 data_at_ar       = 1'b0;
 
   // Full-speed slave: always ready, no latency beyond one cycle, no gaps, no errors.
   function void set_zero_wait();
@@ -117,6 +132,11 @@ class ib_axi_mem_cfg;
     int unsigned n = 0;
     foreach (rules[i]) n += rules[i].count;
     return n;
+  endfunction
+
+  function void add_addr_latency(bit [31:0] base, int unsigned cycles);
+    lat_base.push_back(base);
+    lat_cycles.push_back(cycles);
   endfunction
 
 endclass : ib_axi_mem_cfg

@@ -2,12 +2,13 @@
 // data masters of ib_top). Accepts up to cfg.max_reads / max_writes bursts; answers each after a
 // random latency; responses of one ID keep their order, different IDs are reordered at random
 // (cfg.reorder); R beats of a burst are not interleaved with other bursts; random gaps between
-// beats and random stalls of every channel; SLVERR/DECERR injected per burst, by error window or
-// by error rule (one burst, optionally one beat); a dropped burst is never answered (it keeps its
-// ID blocked until reset) or, by a drop rule, answered late. Writes apply their strobed bytes
-// when not in error. Logs: error and dropped bursts (err_log), write bursts per 32-byte line
-// (line_writes), every accepted burst (keep_log). All outputs change right after a rising edge;
-// a valid stays up until its handshake.
+// beats and random stalls of every channel; SLVERR/DECERR injected per burst, by error window
+// (or per beat, with junk data when configured) or by error rule (one burst, optionally one
+// beat); latencies given per address; a dropped burst is never answered (it keeps its ID blocked
+// until reset) or, by a drop rule, answered late. Writes apply their strobed bytes when not in
+// error. Logs: error and dropped bursts (err_log), write bursts per 32-byte line (line_writes),
+// every accepted burst (keep_log). All outputs change right after a rising edge; a valid stays
+// up until its handshake.
 class ib_axi_mem_driver;
 
   ib_axi_vif     vif;
@@ -97,7 +98,7 @@ class ib_axi_mem_driver;
   // Response of a burst: error window, else random injection. Error rules are applied by
   // new_job.
   local function bit [1:0] pick_resp(ib_axi_txn t);
-    for (int i = 0; i < cfg.err_base.size(); i++) begin
+    for (int i = 0; i < cfg.err_base.size() && !cfg.err_per_beat; i++) begin
       if ((cfg.err_dir[i] == 2 || cfg.err_dir[i] == 32'(t.is_write)) && touches(
               t, cfg.err_base[i], cfg.err_size[i]
           )) begin
@@ -115,6 +116,19 @@ class ib_axi_mem_driver;
     return ib_pkg::AXI_RESP_OKAY;
   endfunction
 
+  // Response of beat i: the error window holding the beat (per-beat windows), else the burst's
+  // (an error rule on one beat answers only that beat with its error).
+  local function bit [1:0] beat_resp(job_t j, int unsigned i);
+    bit [31:0] a = j.t.beat_addr(i);
+    if (cfg.err_per_beat) begin
+      for (int k = 0; k < cfg.err_base.size(); k++) begin
+        if (a >= cfg.err_base[k] && a - cfg.err_base[k] < cfg.err_size[k]) return cfg.err_resp[k];
+      end
+    end
+    if (j.err_beat >= 0 && j.err_beat != int'(i)) return ib_pkg::AXI_RESP_OKAY;
+    return j.resp;
+  endfunction
+
   local function job_t new_job(ib_axi_txn t, int unsigned lo, int unsigned hi);
     job_t     j;
     int       e = take_rule(t, 1'b0);
@@ -122,6 +136,14 @@ class ib_axi_mem_driver;
     err_rec_t rec;
     j.t        = t;
     j.ready_at = cycle + urange(lo, hi);
+    foreach (cfg.lat_base[k]) begin
+      if (!t.is_write && t.addr >= cfg.lat_base[k] && t.addr - cfg.lat_base[k] < 32) begin
+        j.ready_at = cycle + cfg.lat_cycles[k];
+        cfg.lat_base.delete(k);
+        cfg.lat_cycles.delete(k);
+        break;
+      end
+    end
     j.err_beat = -1;
     if (e >= 0) begin
       j.resp     = cfg.rules[e].resp;
@@ -141,6 +163,9 @@ class ib_axi_mem_driver;
       end else begin
         j.drop = 1'b1;
       end
+    end
+    if (!t.is_write && cfg.data_at_ar) begin
+      for (int unsigned i = 0; i < t.beats(); i++) t.data.push_back(read_beat(t, i));
     end
     if (j.drop) n_dropped++;
     if (j.drop || rec.late || j.resp != ib_pkg::AXI_RESP_OKAY) begin
@@ -283,11 +308,16 @@ class ib_axi_mem_driver;
         end
       end
       if (r_active && !(r_beat != 0 && chance(cfg.r_gap_pct))) begin
+        bit [1:0] resp = beat_resp(r_cur, r_beat);
+        // Data taken at the address handshake (data_at_ar), else now; junk on an error beat.
+        bit [63:0] d = (r_beat < r_cur.t.data.size()) ? r_cur.t.data[r_beat] : read_beat(
+            r_cur.t, r_beat
+        );
+        if (resp != ib_pkg::AXI_RESP_OKAY && cfg.err_junk) d = {$urandom, $urandom};
         rvalid_q = 1'b1;
-        vif.rid <= r_cur.t.id;
-        vif.rdata <= read_beat(r_cur.t, r_beat);
-        vif.rresp <= (r_cur.err_beat < 0 || r_cur.err_beat == int'(r_beat)) ? r_cur.resp :
-            ib_pkg::AXI_RESP_OKAY;
+        vif.rid   <= r_cur.t.id;
+        vif.rdata <= d;
+        vif.rresp <= resp;
         vif.rlast <= (r_beat + 1 == r_cur.t.beats());
       end
     end

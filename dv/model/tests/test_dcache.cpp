@@ -57,8 +57,11 @@ void csrw(Cpu& c, uint32_t csr, uint32_t val) {
   c.exec32(CSR(1, csr, RA, X0));
 }
 
-// Drops to U-mode at the next pc (mepc = pc + 8 after the csrw, MPP = U).
+// Drops to U-mode at the next pc (mepc = pc + 8 after the csrw, MPP = U). PMP entry 0 first
+// covers every address with R, W and X (without a matching entry U-mode has no access).
 void to_user(Cpu& c) {
+  c.m.csr_poke(0x3b0, 0x1fffffffu);  // pmpaddr0: NAPOT, 2**32 bytes
+  c.m.csr_poke(0x3a0, 0x1fu);        // pmpcfg0 entry 0: NAPOT, R, W, X
   csrw(c, 0x341, c.m.pc() + 8);
   c.exec32(kMret);
 }

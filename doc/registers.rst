@@ -1,0 +1,164 @@
+Core-local registers
+====================
+
+The core-local register block is the 64 KiB device region at ``Cfg.LocalBase`` (default
+0x2000_0000), split into sixteen 4 KiB pages, one per unit (``ib_local_page_e``). Every register
+is 32 bits wide. Accesses answer in one cycle; an access from U-mode, an access whose address is
+not word aligned, a write with no byte enabled, an access to a page with no unit or to an offset
+not listed in its page's table is refused with an access fault (load or store access fault,
+``mtval`` = the address) and changes nothing. Byte enables apply to writes: only the enabled
+bytes of a register are written (for write-1-to-set and write-1-to-clear registers, only the
+enabled bytes take effect). Reads have no side effects. The C header is
+``sw/include/ib_regs.h``.
+
+Access types: RO read-only (writes ignored), RW read-write, W1S write 1 to set, W1C write 1 to
+clear, WO write-only (reads zero).
+
+===========  ======================  =============================================
+page         address (default)       unit
+===========  ======================  =============================================
+LPAGE_IRQ    0x2000_0000             interrupt controller (:doc:`irq`)
+LPAGE_TIMER  0x2000_1000             machine timer and software interrupt
+LPAGE_FAULT  0x2000_2000             fault collector (:doc:`fault`)
+LPAGE_TCM    0x2000_3000             TCM arbitration and scrubber
+===========  ======================  =============================================
+
+Interrupt controller page (LPAGE_IRQ)
+-------------------------------------
+
+Bitmap registers hold one bit per source; source n is bit ``n mod 32`` of word ``n / 32`` at the
+register's offset + 4 x (n / 32). The map reserves two words per bitmap (64 sources); a word
+past ``Cfg.IrqSources`` (offset + 4 in channel, 16 sources) is unmapped (access fault), and bits
+of sources past ``Cfg.IrqSources`` in a mapped word read 0 and ignore writes. All registers reset
+to 0.
+
+=======  =========  ======  =================================================================
+offset   name       access  function
+=======  =========  ======  =================================================================
+0x000    STATUS     RO      pending sources, whatever the enable (level high, or edge/soft
+                            latch set)
+0x008    PENDING    RO      STATUS & ENABLE
+0x010    ENABLE     RW      source enables
+0x018    ACK        WO/W1C  acknowledge: clears the edge/soft latch of the sources written 1
+                            (a level source stays pending while its input is high)
+0x020    SET        W1S     sets ENABLE bits; reads ENABLE
+0x028    CLR        W1C     clears ENABLE bits; reads ENABLE
+0x030    PSET       WO/W1S  sets the software pending latch (a pending source in either mode)
+0x038    PCLR       WO/W1C  clears the pending latch (as ACK)
+0x040    MODE       RW      1: rising edge, 0: level
+0x048    VECTOR     RO      last external interrupt taken by the core: [6:0] source number,
+                            [10:8] its priority at the take; [31] set at the first take after
+                            reset
+0x04C    HIGHEST    RO      request now presented to the core: [31] ``meip``, [6:0] source
+                            number (``ext_id``), [10:8] its priority
+0x050    MER        RW      master enable: [0] ME (the controller presents requests), [1] HIE
+                            (hardware inputs are seen; with HIE = 0 only PSET makes a source
+                            pending)
+0x054    LEVEL      RO/W1C  [2:0] running level ``L`` (RO), [11:8] stack entries in use (RO),
+                            [16] OVF: a push found the stack full (W1C), [17] UNF: an MRET found
+                            it empty (W1C)
+0x080    PRIO0      RW      priorities of sources 0 .. 7: source 8w + k in bits [4k+2:4k] of
+  ..                        word w (offset 0x080 + 4w); bit 4k+3 reads 0. Eight words for 64
+0x09C    PRIO7              sources, two in channel (words past the sources are unmapped)
+=======  =========  ======  =================================================================
+
+Machine timer page (LPAGE_TIMER)
+--------------------------------
+
+=======  ===========  ======  ================================================================
+offset   name         access  function
+=======  ===========  ======  ================================================================
+0x000    MTIME        RW      ``mtime[31:0]``, reset 0
+0x004    MTIMEH       RW      ``mtime[63:32]``, reset 0
+0x008    MTIMECMP     RW      ``mtimecmp[31:0]``, reset 0xFFFF_FFFF
+0x00C    MTIMECMPH    RW      ``mtimecmp[63:32]``, reset 0xFFFF_FFFF
+0x010    MSIP         RW      [0] software interrupt (``mip.MSIP``), reset 0
+0x014    PRESCALE     RW      [15:0]: ``mtime`` increments every PRESCALE + 1 core cycles,
+                              reset 0
+=======  ===========  ======  ================================================================
+
+``mip.MTIP`` = ``mtime >= mtimecmp`` (unsigned 64-bit), registered. A write to a half of
+``mtime`` replaces that half in that cycle (the increment of that cycle is lost); to change
+``mtimecmp`` without a spurious MTIP, write ``MTIMECMP`` = 0xFFFF_FFFF first, then ``MTIMECMPH``,
+then ``MTIMECMP``.
+
+Fault collector page (LPAGE_FAULT)
+----------------------------------
+
+Fields, reset values and the effect of each access are specified in :doc:`fault` (register map);
+the C names are ``IB_FLT_*``. Software driver: ``sw/ib_fault.h`` and ``sw/ib_fault.c`` (read and
+pop the log, clear causes).
+
+======  ===================  ====  ============================================================
+offset  register             acc.  function
+======  ===================  ====  ============================================================
+0x000   ``CTRL``             RW    LOCK: configuration read-only until reset
+0x004   ``STATUS``           RO    log valid and count, overflow (W1C), lock violation (W1C),
+                                   safe state, fault, reset request
+0x008   ``NMI_CAUSE``        W1C   why the collector requests the NMI
+0x00C   ``FAULT_CAUSE``      W1C   why ``fault_o`` is high
+0x010   ``ACT_CORRECTED``    RW    action of corrected events
+0x014   ``ACT_UNCORRECTED``  RW    action of uncorrected-reported events
+0x018   ``ACT_FATAL``        RW    action of fatal events
+0x01C   ``ACT_LATENT``       RW    action of latent events
+0x020   ``ACT_TIMEOUT``      RW    additional action of timeouts
+0x024   ``NMI_TAKEN``        RO    ``NMI_CAUSE`` when the last NMI was taken
+0x030   ``CNT_CORRECTED``    RW    events per class, saturating; a write clears
+0x034   ``CNT_UNCORRECTED``  RW
+0x038   ``CNT_FATAL``        RW
+0x03C   ``CNT_LATENT``       RW
+0x040   ``CNT_DROP``         RW    events not logged
+0x050   ``LOG_INFO``         RO    oldest record: source, kind, class, requester, syndrome
+0x054   ``LOG_ADDR``         RO    oldest record: address
+0x058   ``LOG_TIME``         RO    oldest record: timestamp
+0x05C   ``LOG_POP``          WO    remove the oldest record
+0x060   ``TIME``             RO    timestamp counter (core cycles)
+0x070   ``AXI_TIMEOUT``      RW    per-ID timeout of both AXI masters
+0x074   ``PERIPH_TIMEOUT``   RW    peripheral-port timeout
+0x080   ``RWDT_CTRL``        RW    retire watchdog enable and second-expiry actions
+0x084   ``RWDT_LIMIT``       RW    retire watchdog limit
+0x090   ``WDT_CTRL``         RW    windowed watchdog enable, lock, copy busy
+0x094   ``WDT_OPEN``         RW    window open (``wdt_clk`` cycles)
+0x098   ``WDT_LIMIT``        RW    window end (``wdt_clk`` cycles)
+0x09C   ``WDT_KICK``         WO    service with the key 0x0000_5A5A
+0x0A0   ``WDT_STATUS``       RO    last expiry report, kick in flight
+0x0B0   ``INJ_CTRL``         RW    error-injection arms and timeout pulses
+0x0B4   ``INJ_MASK_LO``      RW    injection flip mask, code bits 31..0
+0x0B8   ``INJ_MASK_HI``      RW    injection flip mask, code bits 38..32
+======  ===================  ====  ============================================================
+
+TCM configuration (page 3, LPAGE_TCM, ``LocalBase + 0x3000``)
+-------------------------------------------------------------
+
+Arbitration limit of both TCM controllers and the background scrubbers of ITCM and DTCM
+(:doc:`tcm`, "Starvation counters", "ib_tcm_scrub"). The scrubber block of the DTCM is the
+ITCM's at offset + 0x20.
+
+======  =====================  ======  ========================================================
+offset  name                   access  fields, reset value
+======  =====================  ======  ========================================================
+0x000   TCM_STARVE             RW      LIMIT [7:0]: lost cycles before the AXI slave or the
+                                       drain is served (0 behaves as 1). Reset
+                                       ``Cfg.TcmStarveReset`` (2)
+0x010   ITCM_SCRUB_CTRL        RW      EN [0]: scrubber enabled. Reset 0 (the RAMs must be
+                                       initialized before it is enabled)
+0x014   ITCM_SCRUB_INTERVAL    RW      INTERVAL [23:0]: cycles between two word reads (0
+                                       behaves as 1). Reset 4096
+0x018   ITCM_SCRUB_POS         RO      [31:0]: index of the next 64-bit word read
+0x01C   ITCM_SCRUB_WORDS       RW      [31:0]: words read by the scrubber (wraps). Reset 0
+0x020   ITCM_SCRUB_CORR        RW      [31:0]: words read with a corrected half (written
+                                       back). Reset 0
+0x024   ITCM_SCRUB_UNCORR      RW      [31:0]: words read with an uncorrectable half. Reset 0
+0x028   ITCM_SCRUB_PASSES      RW      [31:0]: complete passes over the TCM. Reset 0
+0x030   DTCM_SCRUB_CTRL        RW      as ITCM_SCRUB_CTRL, for the DTCM
+0x034   DTCM_SCRUB_INTERVAL    RW      as ITCM_SCRUB_INTERVAL
+0x038   DTCM_SCRUB_POS         RO      as ITCM_SCRUB_POS
+0x03C   DTCM_SCRUB_WORDS       RW      as ITCM_SCRUB_WORDS
+0x040   DTCM_SCRUB_CORR        RW      as ITCM_SCRUB_CORR
+0x044   DTCM_SCRUB_UNCORR      RW      as ITCM_SCRUB_UNCORR
+0x048   DTCM_SCRUB_PASSES      RW      as ITCM_SCRUB_PASSES
+======  =====================  ======  ========================================================
+
+A counter written in the same cycle as the scrubber counts keeps the written value (that count
+is lost). The scrub counters count only the scrubber's own reads; corrections of other reads are
+reported as error events (:doc:`tcm`, "Error events").
