@@ -119,14 +119,14 @@ WARL legalization
 * ``mtvec``: MODE stores bit 0 of the written mode (2 becomes direct, 3 vectored).
 * ``mepc``, ``mnepc``: bit 0 is always 0.
 * ``mnstatus.NMIE``: writing 1 sets it; writing 0 has no effect (Smrnmi).
-* ``mhpmevent``: bits [4:0] are stored; selectors 1 to 14 count an event, all other values
+* ``mhpmevent``: bits [4:0] are stored; selectors 1 to 15 count an event, all other values
   count nothing.
 * ``pmpcfg``: W is stored only together with R (R = 0, W = 1 is reserved); an entry with L = 1
   ignores writes to its configuration byte and its ``pmpaddr``; ``pmpaddr[i]`` also ignores
   writes when entry i+1 has L = 1 and A = TOR.
 
-PMP: the registers are storage only: no access is checked against them, and
-``mstatus.MPRV`` has no effect on any check.
+PMP: the checks, the granularity (4 bytes, NA4 selectable) and the effect of ``mstatus.MPRV``
+on loads and stores are specified in :doc:`pmp`.
 
 Counters and performance events
 -------------------------------
@@ -199,7 +199,8 @@ set; an NMI when ``mnstatus.NMIE`` = 1. Because NMIE resets to 0 (Smrnmi), start
 must set it (``csrsi mnstatus, 8``) before any interrupt or NMI is taken.
 
 MRET, MNRET in U-mode and WFI in U-mode with ``mstatus.TW`` = 1 are illegal instructions.
-WFI otherwise completes at once (no-operation).
+WFI otherwise commits, refetches the next instruction and holds fetch until ``(mip & mie) != 0``,
+an NMI or a debug halt request (``wfi_wake_o``, registered; :doc:`irq`).
 
 Ports of ``ib_csr``
 -------------------
@@ -237,4 +238,8 @@ port                             dir  function
 ``intr_cause_o[4:0]``            out  its ``mip`` bit (3, 7 or 11), registered with it
 ``intr_ext_id_o[6:0]``           out  n for the external one, else 0, registered with it
 ``nmi_req_o``                    out  registered NMI request
+``pmp_entry_o``                  out  decoded PMP entries for the checkers (:doc:`pmp`)
+``data_priv_o``                  out  effective privilege of loads and stores: ``mstatus.MPP``
+                                      when in M-mode with MPRV = 1 and NMIE = 1, else the
+                                      privilege
 ===============================  ===  ============================================================

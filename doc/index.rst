@@ -11,14 +11,20 @@ SECDED, and AXI4 ports, for the firmware of SSD controllers.
    architecture
    integration
    interfaces
+   registers
    pipeline
    fetch
+   icache
    decode
    exec_units
    lsu
    dcache
    csr
+   irq
+   pmp
    tcm
+   fault
+   registers
    common_cells
    refmodel
    verification

@@ -5,6 +5,7 @@ rtl/dcache/ib_dcache_arrays.sv
 rtl/dcache/ib_dcache_mshr.sv
 rtl/dcache/ib_dcache_wbb.sv
 rtl/dcache/ib_dcache_uc.sv
+rtl/dcache/ib_dcache_lookup.sv
 rtl/dcache/ib_dcache_ctrl.sv
 rtl/dcache/ib_dcache_eng.sv
 rtl/dcache/ib_axi_dmaster.sv

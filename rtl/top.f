@@ -5,6 +5,10 @@ rtl/pkg/ib_pkg.sv
 -f rtl/dcache.f
 -f rtl/tcm.f
 -f rtl/core.f
+-f rtl/irq.f
+-f rtl/fault.f
+rtl/top/ib_core_clk_ctl.sv
+-f rtl/icache.f
 rtl/top/ib_dev_bridge.sv
 rtl/top/ib_local_regs.sv
 rtl/top/ib_top.sv

@@ -14,5 +14,7 @@ class ib_tb_vifs;
   virtual ib_tcm_bd_if   bd;
   virtual ib_dc_probe_if dc;  // D-cache and data-master error events
   virtual ib_dc_bd_if    dc_bd;  // D-cache RAM backdoor (error injection)
+  virtual ib_fault_if    fault;  // fault collector observation
+  virtual ib_ic_bd_if    ic_bd;  // I-cache RAM backdoor
 
 endclass : ib_tb_vifs

@@ -221,8 +221,9 @@ class IbRef {
   // source number; the NMI request. Call once per cycle before that cycle's checks.
   void set_irq(uint32_t mip_ext, uint32_t ext_id, uint32_t nmi);
   // Regions an instruction may be fetched from, and AMO / LR / SC target regions (masks of
-  // region_bit()). Defaults: fetch from ITCM, atomics in DTCM and AXI memory (the latter only
-  // while the D-cache is enabled: the atomic is performed on a D-cache line).
+  // region_bit()). Defaults: fetch from ITCM, the AXI device region (uncached) and AXI memory
+  // (through the I-cache), as the architecture's memory map gives; atomics in DTCM and AXI memory
+  // (the latter only while the D-cache is enabled: the atomic is performed on a D-cache line).
   void set_regions(uint32_t fetch_mask, uint32_t atomic_mask);
   // While error injection runs (ECC double-bit errors, bus errors, timeouts), an access fault
   // the DUT reports exactly where the instruction accesses memory is accepted: instruction access
@@ -266,14 +267,23 @@ class IbRef {
   // CSR value as a read in M-mode would return it, without side effects or checks; counters
   // read from the DUT give the model's last known value. False if the CSR does not exist.
   bool csr_peek(uint32_t addr, uint32_t* val) const;
+  // Writes a CSR as an M-mode write would (WARL rules, locks), without an instruction (unit tests
+  // set up PMP entries with it). False if the CSR does not exist.
+  bool csr_poke(uint32_t addr, uint32_t val);
   const std::vector<DevStore>& dev_stores() const { return dev_stores_; }
   void clear_dev_stores() { dev_stores_.clear(); }
 
  protected:
-  // PMP hook: true when the access is permitted. PMP regions are plain storage for now, so this
-  // allows everything; the PMP checks (TOR, NA4, NAPOT, lock, U-mode default deny) go here.
+  // PMP check (ib_ref_pmp.cpp): true when an access of `bytes` bytes at addr with privilege
+  // priv is permitted (TOR, NA4, NAPOT, R/W/X, lock, lowest-numbered match, U denied without a
+  // match, partial match denied).
   virtual bool pmp_allows(const ArchState& s, uint32_t addr, unsigned bytes, Access acc,
                           uint32_t priv) const;
+  // pmpcfg byte after the WARL rules; pmpaddr as read (granularity); an entry's byte range
+  // [lo, hi) as 34-bit addresses, false when the entry matches nothing.
+  uint8_t pmp_legal_cfg(uint8_t val) const;
+  uint32_t pmp_addr_read(const ArchState& s, unsigned entry) const;
+  bool pmp_range(const ArchState& s, unsigned entry, uint64_t* lo, uint64_t* hi) const;
 
  private:
   // Execution (ib_ref_exec.cpp)
@@ -329,7 +339,7 @@ class IbRef {
   bool cfg_ok_ = true;
   ArchState s_;
   uint64_t retired_ = 0;
-  uint32_t fetch_mask_ = region_bit(kRegionItcm);
+  uint32_t fetch_mask_ = kFetchRegionsDefault;
   uint32_t atomic_mask_ = region_bit(kRegionDtcm) | region_bit(kRegionAxiMem);
   bool fault_injection_ = false;
   static constexpr unsigned kIrqHistory = 8;

@@ -28,7 +28,25 @@ module ib_tb;
 
   always #(CoreHalfPs) clk = ~clk;
   always #(DbgHalfPs) dbg_clk = ~dbg_clk;
-  always #(WdtHalfPs) wdt_clk = ~wdt_clk;
+  // The watchdog clock starts at a phase against the core clock drawn from the test's seed
+  // (+verilator+seed+<n>), without taking a number from the simulator's random stream, so the
+  // other random choices of a test do not change. Its first rising edge comes within one period,
+  // before the core reset is first released, so that the watchdog domain's flops see their reset
+  // applied at a clock edge (a reset that starts low gives no edge in simulation).
+  initial begin
+    int unsigned seed = 0;
+    int unsigned phase;
+    void'($value$plusargs("verilator+seed+%d", seed));
+    phase = (seed * 32'd2654435761) % (2 * WdtHalfPs);
+    $display("[tb] wdt_clk phase %0d ps", phase);
+    #(phase * 1ps);
+    forever begin
+      wdt_clk = 1'b1;
+      #(WdtHalfPs);
+      wdt_clk = 1'b0;
+      #(WdtHalfPs);
+    end
+  end
 
   ib_clk_rst_if core_cr (.clk(clk));
   ib_clk_rst_if dbg_cr (.clk(dbg_clk));
@@ -67,6 +85,12 @@ module ib_tb;
       .clk  (clk),
       .rst_n(core_cr.rst_n)
   );
+  ib_fault_if fault_if (
+      .clk    (clk),
+      .rst_n  (core_cr.rst_n),
+      .wdt_clk(wdt_clk)
+  );
+  ib_ic_bd_if ic_bd_if ();
 
   initial begin
     core_cr.period_ps  = 2 * CoreHalfPs;
@@ -218,20 +242,71 @@ module ib_tb;
   );
 
   // Write channels of the read-only instruction master stay idle.
-  assign axi_i_if.awvalid      = 1'b0;
-  assign axi_i_if.wvalid       = 1'b0;
-  assign axi_i_if.bready       = 1'b0;
+  assign axi_i_if.awvalid = 1'b0;
+  assign axi_i_if.wvalid = 1'b0;
+  assign axi_i_if.bready = 1'b0;
 
   // ---------------------------------------------------------------------------------------------
   // Probes into the core
   // ---------------------------------------------------------------------------------------------
-  assign probe_if.retire       = `IB_TB_RETIRE;
-  assign probe_if.dtcm_valid   = `IB_TB_DTCM_VALID;
-  assign probe_if.dtcm_gnt     = `IB_TB_DTCM_GNT;
-  assign probe_if.core_irq     = `IB_TB_CORE_IRQ;
+  assign probe_if.retire = `IB_TB_RETIRE;
+  assign probe_if.dtcm_valid = `IB_TB_DTCM_VALID;
+  assign probe_if.dtcm_gnt = `IB_TB_DTCM_GNT;
+  assign probe_if.core_irq = `IB_TB_CORE_IRQ;
+  assign probe_if.local_valid = `IB_TB_LOCAL_VALID;
+  assign probe_if.local_addr = `IB_TB_LOCAL_REQ.addr;
+  assign probe_if.local_we = `IB_TB_LOCAL_REQ.we;
+  assign probe_if.local_rdata = `IB_TB_LOCAL_RSP.rdata;
+  assign probe_if.local_err = `IB_TB_LOCAL_RSP.err;
+  assign probe_if.core_wait = {
+    `IB_TB_WAIT_DRAIN, `IB_TB_WAIT_AMO, `IB_TB_WAIT_DEV, `IB_TB_WAIT_DIV
+  };
   assign probe_if.dma_wr_valid = `IB_TB_DMA_WR_VALID;
-  assign probe_if.dma_wr_addr  = `IB_TB_DMA_WR_ADDR;
-  assign probe_if.dma_wr_err   = `IB_TB_DMA_WR_ERR;
+  assign probe_if.dma_wr_addr = `IB_TB_DMA_WR_ADDR;
+  assign probe_if.dma_wr_err = `IB_TB_DMA_WR_ERR;
+  assign probe_if.itcm_err_valid = `IB_TB_ITCM_ERR_VALID;
+  assign probe_if.itcm_err = `IB_TB_ITCM_ERR;
+  assign probe_if.dtcm_err_valid = `IB_TB_DTCM_ERR_VALID;
+  assign probe_if.dtcm_err = `IB_TB_DTCM_ERR;
+  assign probe_if.scrub_pass = `IB_TB_SCRUB_PASS;
+  assign probe_if.scrub_cnt = `IB_TB_SCRUB_CNT;
+  // Fault collector
+  assign fault_if.core_rst_n = `IB_TB_FAULT.rst_ni;
+  assign fault_if.ev_valid = `IB_TB_FAULT.ev_valid;
+  assign fault_if.ev = `IB_TB_FAULT.ev;
+  assign fault_if.ev_lost = `IB_TB_FAULT.ev_lost;
+  assign fault_if.reg_valid = `IB_TB_FAULT.reg_valid_i;
+  assign fault_if.reg_req = `IB_TB_FAULT.reg_req_i;
+  assign fault_if.reg_rsp = `IB_TB_FAULT.reg_rsp_o;
+  assign fault_if.retire_insn = `IB_TB_FAULT.retire_valid_i;
+  assign fault_if.retire_pc = `IB_TB_FAULT.retire_pc_i;
+  assign fault_if.fetch_enable = `IB_TB_FAULT.fetch_enable_i;
+  assign fault_if.halted = `IB_TB_FAULT.halted_i;
+  assign fault_if.wfi = `IB_TB_FAULT.wfi_i;
+  assign fault_if.nmi_ack = `IB_TB_FAULT.nmi_ack_i;
+  assign fault_if.nmi = `IB_TB_FAULT.nmi_o;
+  assign fault_if.fault = `IB_TB_FAULT.fault_o;
+  assign fault_if.safe_state = `IB_TB_FAULT.safe_state_o;
+  assign fault_if.reset_req = `IB_TB_FAULT.reset_req_o;
+  assign fault_if.axi_timeout_limit = `IB_TB_FAULT.axi_timeout_limit_o;
+  assign fault_if.periph_timeout_limit = `IB_TB_FAULT.periph_timeout_limit_o;
+  assign fault_if.inject = `IB_TB_FAULT.inject_o;
+  assign fault_if.inject_ack = `IB_TB_FAULT.inject_ack_i;
+  assign fault_if.w_rst_n = `IB_TB_WDT.rst_wdt_n;
+  assign fault_if.w_cfg_valid = `IB_TB_WDT.w_cfg_valid;
+  assign fault_if.w_cfg = `IB_TB_WDT.w_cfg_data;
+  assign fault_if.w_kick = `IB_TB_WDT.w_kick;
+  assign fault_if.local_valid = `IB_TB_LOCAL.req_valid_i;
+  assign fault_if.local_req = `IB_TB_LOCAL.req_i;
+  assign fault_if.local_rsp = `IB_TB_LOCAL.rsp_o;
+  assign probe_if.imem_valid = `IB_TB_IMEM_VALID;
+  assign probe_if.imem_addr = `IB_TB_IMEM_ADDR;
+  assign probe_if.imem_gnt = `IB_TB_IMEM_GNT;
+  assign probe_if.imem_rvalid = `IB_TB_IMEM_RVALID;
+  assign probe_if.ic_err_valid = `IB_TB_IC_ERR_VALID;
+  assign probe_if.ic_err = `IB_TB_IC_ERR;
+  assign probe_if.im_err_valid = `IB_TB_IM_ERR_VALID;
+  assign probe_if.im_err = `IB_TB_IM_ERR;
 `ifdef IB_TB_DC_EVENTS
   assign dc_probe_if.connected     = 1'b1;
   assign dc_probe_if.dc_err_valid  = `IB_TB_DC_ERR_VALID;
@@ -270,6 +345,8 @@ module ib_tb;
     vifs.bd      = bd_if;
     vifs.dc      = dc_probe_if;
     vifs.dc_bd   = dc_bd_if;
+    vifs.fault   = fault_if;
+    vifs.ic_bd   = ic_bd_if;
     if (!$value$plusargs("TEST=%s", name)) name = "idle";
     test = ib_tests_pkg::ib_test_select::create(name, vifs);
     if (test == null) begin
@@ -278,5 +355,15 @@ module ib_tb;
     end
     test.run();
   end
+
+  // Core-local register block accesses for the interrupt-controller model
+  assign irq_if.local_valid = `IB_TB_LREG_VALID;
+  assign irq_if.local_addr  = `IB_TB_LREG_REQ.addr;
+  assign irq_if.local_we    = `IB_TB_LREG_REQ.we;
+  assign irq_if.local_be    = `IB_TB_LREG_REQ.be;
+  assign irq_if.local_wdata = `IB_TB_LREG_REQ.wdata;
+  assign irq_if.local_user  = `IB_TB_LREG_REQ.user;
+  assign irq_if.local_rdata = `IB_TB_LREG_RSP.rdata;
+  assign irq_if.local_err   = `IB_TB_LREG_RSP.err;
 
 endmodule : ib_tb

@@ -10,12 +10,40 @@
 `define IB_TB_DTCM_VALID `IB_TB_CORE.dtcm_valid_o
 `define IB_TB_DTCM_GNT `IB_TB_CORE.dtcm_gnt_i
 `define IB_TB_CORE_IRQ `IB_TB_CORE.irq_i
+// Core fetch port: request, block address, grant, response valid.
+`define IB_TB_IMEM_VALID `IB_TB_CORE.imem_valid_o
+`define IB_TB_IMEM_ADDR `IB_TB_CORE.imem_req_o.addr
+`define IB_TB_IMEM_GNT `IB_TB_CORE.imem_gnt_i
+`define IB_TB_IMEM_RVALID `IB_TB_CORE.imem_rsp_valid_i
+
+// Core-local register block: the device bridge's one-cycle access and its answer.
+`define IB_TB_LOCAL_VALID `IB_TB_DUT.local_valid
+`define IB_TB_LOCAL_REQ `IB_TB_DUT.local_req
+`define IB_TB_LOCAL_RSP `IB_TB_DUT.local_rsp
+
+// What the pipeline waits on (interrupt latency cases): divider busy, device access waiting,
+// AMO in ME, fence in ME waiting for the store-buffer drain.
+`define IB_TB_LSU `IB_TB_CORE.u_lsu
+`define IB_TB_WAIT_DIV `IB_TB_CORE.perf_div_busy
+`define IB_TB_WAIT_DEV `IB_TB_CORE.perf_dev_wait
+`define IB_TB_WAIT_AMO (`IB_TB_LSU.me_vld_q && (`IB_TB_LSU.me_kind_q == ib_lsu_pkg::LSK_AMO))
+`define IB_TB_WAIT_DRAIN \
+  (`IB_TB_LSU.me_vld_q && (`IB_TB_LSU.me_kind_q == ib_lsu_pkg::LSK_FENCE) && !`IB_TB_LSU.sb_empty)
 
 // AXI slave port: a write beat reached a TCM word (cycle after its grant), the 64-bit word's
 // address, and the TCM's uncorrectable-merge flag of that beat (same cycle).
 `define IB_TB_DMA_WR_VALID `IB_TB_DUT.u_axi_slave.dma_wr_valid_o
 `define IB_TB_DMA_WR_ADDR `IB_TB_DUT.u_axi_slave.dma_wr_o.addr
 `define IB_TB_DMA_WR_ERR (`IB_TB_DUT.sl_itcm_wr_err | `IB_TB_DUT.sl_dtcm_wr_err)
+
+// TCM error events, scrubber pass pulses and scrub counters (index 0 ITCM, 1 DTCM; counters
+// words, corrected, uncorrectable, passes).
+`define IB_TB_ITCM_ERR_VALID `IB_TB_DUT.itcm_err_valid
+`define IB_TB_ITCM_ERR `IB_TB_DUT.itcm_err
+`define IB_TB_DTCM_ERR_VALID `IB_TB_DUT.dtcm_err_valid
+`define IB_TB_DTCM_ERR `IB_TB_DUT.dtcm_err
+`define IB_TB_SCRUB_PASS `IB_TB_DUT.scrub_cnt_pass
+`define IB_TB_SCRUB_CNT `IB_TB_DUT.u_tcm_regs.cnt_q
 
 // TCM RAM words: tcm is itcm or dtcm, b the bank (address bit 3), h the 32-bit half (address
 // bit 2), r the macro row of the ib_ram_sp wrapper (word index / macro depth). The word array of
@@ -48,5 +76,32 @@
 `define IB_TB_AXI_D_ERR `IB_TB_DUT.u_dcache.axi_err_o
 `define IB_TB_AXI_D_ERR_LOST `IB_TB_DUT.u_dcache.axi_err_lost_o
 `endif
+
+// Core-local register block: the device bridge's one-cycle access and the block's answer (the
+// interrupt-controller model of the testbench follows the register writes and checks the reads).
+`define IB_TB_LREG_VALID `IB_TB_DUT.local_valid
+`define IB_TB_LREG_REQ `IB_TB_DUT.local_req
+`define IB_TB_LREG_RSP `IB_TB_DUT.local_rsp
+
+// Fault collector (ib_fault) and the core-local block's access at the device bridge.
+`define IB_TB_FAULT `IB_TB_DUT.u_fault
+`define IB_TB_WDT `IB_TB_FAULT.u_wdt
+`define IB_TB_LOCAL `IB_TB_DUT.u_local_regs
+
+// I-cache RAM models (the I-cache chapter of the specification): tag entry array of way w and
+// data column c of way w.
+`define IB_TB_IC `IB_TB_DUT.u_icache
+`define IB_TB_IC_WAY(w) `IB_TB_IC.u_arrays.g_way[w]
+`ifdef IB_CFG_CHANNEL
+`define IB_TB_IC_TAG_MEM(w) `IB_TB_IC_WAY(w).u_tag.g_flop.mem
+`else
+`define IB_TB_IC_TAG_MEM(w) `IB_TB_IC_WAY(w).u_tag.g_macro.g_row[0].g_col[0].g_m.u_macro.mem
+`endif
+`define IB_TB_IC_DATA_MEM(w, c) `IB_TB_IC_WAY(w).u_data.g_macro.g_row[0].g_col[c].g_m.u_macro.mem
+// Error-event ports of the I-cache and of the AXI instruction master
+`define IB_TB_IC_ERR_VALID `IB_TB_IC.err_valid_o
+`define IB_TB_IC_ERR `IB_TB_IC.err_o
+`define IB_TB_IM_ERR_VALID `IB_TB_DUT.u_axi_imaster.err_valid_o
+`define IB_TB_IM_ERR `IB_TB_DUT.u_axi_imaster.err_o
 
 `endif

@@ -25,6 +25,27 @@ class ib_test_select;
     ib_test_dc_reset       t_dc_reset;
     ib_test_dc_envcfg      t_dc_envcfg;
     ib_test_dc_ecc         t_dc_ecc;
+    ib_test_irq_lat        t_irq_lat;
+    ib_test_rand_sys       t_rand_sys;
+    ib_test_ecc            t_ecc;
+    ib_test_scrub          t_scrub;
+    ib_test_irq_rand       t_irq_rand;
+    ib_test_fault_periph   t_fperiph;
+    ib_test_fault_log      t_flog;
+    ib_test_fault_rwdt     t_frwdt;
+    ib_test_fault_wdt      t_fwdt;
+    ib_test_fault_tcm      t_ftcm;
+    ib_test_ic_maint       t_ic_maint;
+    ib_test_ic_evict       t_ic_evict;
+    ib_test_ic_uncached    t_ic_unc;
+    ib_test_ic_err         t_ic_err;
+    ib_test_ic_timeout     t_ic_tmo;
+    ib_test_ic_lat         t_ic_lat;
+    ib_test_ic_reset       t_ic_reset;
+    ib_test_ic_parity      t_ic_par;
+    ib_test_ic_rand        t_ic_rand;
+    ib_test_ic_stale       t_ic_stale;
+    ib_test_ic_mlp         t_ic_mlp;
     case (name)
       "idle": begin
         t_idle = new(vifs);
@@ -113,6 +134,94 @@ class ib_test_select;
       "dc_ecc": begin
         t_dc_ecc = new(vifs);
         return t_dc_ecc;
+      end
+      "irq_lat": begin
+        t_irq_lat = new(vifs);
+        return t_irq_lat;
+      end
+      "rand_sys": begin
+        t_rand_sys = new(vifs);
+        return t_rand_sys;
+      end
+      "rand_pmp": begin
+        t_rand_sys = new(vifs, 1'b1);
+        return t_rand_sys;
+      end
+      "ecc": begin
+        t_ecc = new(vifs);
+        return t_ecc;
+      end
+      "scrub": begin
+        t_scrub = new(vifs);
+        return t_scrub;
+      end
+      "irq_rand": begin
+        t_irq_rand = new(vifs);
+        return t_irq_rand;
+      end
+      "fault_periph": begin
+        t_fperiph = new(vifs);
+        return t_fperiph;
+      end
+      "fault_log": begin
+        t_flog = new(vifs);
+        return t_flog;
+      end
+      "fault_rwdt": begin
+        t_frwdt = new(vifs);
+        return t_frwdt;
+      end
+      "fault_wdt": begin
+        t_fwdt = new(vifs);
+        return t_fwdt;
+      end
+      "fault_tcm": begin
+        t_ftcm = new(vifs);
+        return t_ftcm;
+      end
+      "ic_maint": begin
+        t_ic_maint = new(vifs);
+        return t_ic_maint;
+      end
+      "ic_evict": begin
+        t_ic_evict = new(vifs);
+        return t_ic_evict;
+      end
+      "ic_uncached": begin
+        t_ic_unc = new(vifs);
+        return t_ic_unc;
+      end
+      "ic_err": begin
+        t_ic_err = new(vifs);
+        return t_ic_err;
+      end
+      "ic_timeout": begin
+        t_ic_tmo = new(vifs);
+        return t_ic_tmo;
+      end
+      "ic_lat": begin
+        t_ic_lat = new(vifs);
+        return t_ic_lat;
+      end
+      "ic_reset": begin
+        t_ic_reset = new(vifs);
+        return t_ic_reset;
+      end
+      "ic_parity": begin
+        t_ic_par = new(vifs);
+        return t_ic_par;
+      end
+      "ic_rand": begin
+        t_ic_rand = new(vifs);
+        return t_ic_rand;
+      end
+      "ic_stale": begin
+        t_ic_stale = new(vifs);
+        return t_ic_stale;
+      end
+      "ic_mlp": begin
+        t_ic_mlp = new(vifs);
+        return t_ic_mlp;
       end
       default: return null;
     endcase

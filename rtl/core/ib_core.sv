@@ -81,6 +81,18 @@ module ib_core
     // Cache control (mcachectl, micinval, FENCE.I) and status
     output ib_cache_ctl_t        cache_ctl_o,
     input  ib_cache_sts_t        cache_sts_i,
+    // Running-level stack of the interrupt controller: exception taken (registered pulse)
+    output logic                 exc_ack_o,
+    // Wait for interrupt: debug halt request (wakes WFI), clock may be stopped
+    input  logic                 dbg_halt_req_i,
+    output logic                 sleep_o,
+    // The core waits in WFI (no fetch request until an interrupt is pending)
+    output logic                 wfi_o,
+    // Fetch port flush (redirect or repair: unanswered requests are abandoned)
+    output logic                 imem_flush_o,
+    // I-cache performance events
+    input  logic                 ic_miss_i,         // a demand miss took a fill buffer
+    input  logic                 ic_fill_wait_i,    // fetch waits for a fill
     // D-cache sequenced port (AMO, SC, cache-block operations, FENCE.I clean), line evictions
     // and the miss event
     output logic                 dcs_valid_o,
@@ -90,7 +102,9 @@ module ib_core
     input  dcs_rsp_t             dcs_rsp_i,
     input  logic                 dc_evict_valid_i,
     input  logic          [31:0] dc_evict_addr_i,
-    input  logic                 dc_miss_i
+    input  logic                 dc_miss_i,
+    // The read in the D-cache's lookup stage is PMP-denied (no refill, answered with an error)
+    output logic                 dc_deny_o
 );
 
   // ---------------------------------------------------------------------------------------------
@@ -98,6 +112,8 @@ module ib_core
   // ---------------------------------------------------------------------------------------------
   logic            commit_redirect_valid;
   ib_redirect_t    commit_redirect;
+  logic            commit_ckpt_valid;
+  ib_bp_info_t     commit_ckpt;
   logic            ex_redirect_valid;
   ib_redirect_t    ex_redirect;
   logic            de_redirect_valid;
@@ -105,18 +121,28 @@ module ib_core
   logic            bp_update_valid;
   ib_bp_update_t   bp_update;
   logic            flush;  // commit redirect asserted: drop EX, ME, WB and LSU speculation
+  logic            wfi_wait;  // wait state after WFI: fetch makes no request
   logic            idu_flush;
 
   assign flush     = commit_redirect_valid;
   assign idu_flush = commit_redirect_valid || ex_redirect_valid;
 
+  // PMP state from the CSR file (ib_csr_pmp) to the fetch and load-store checkers, and the
+  // privilege of fetches (current) and data accesses (effective, with mstatus.MPRV).
+  localparam int unsigned PmpW = (Cfg.PmpRegions > 0) ? Cfg.PmpRegions : 1;
+
+  ib_pmp_pkg::ib_pmp_entry_t [PmpW-1:0] pmp_entry;
+  ib_priv_e fetch_priv;
+  ib_priv_e data_priv;
+
   // ---------------------------------------------------------------------------------------------
   // Fetch (F1, F2, realignment buffer, instruction queue)
   // ---------------------------------------------------------------------------------------------
-  logic       [1:0] fe_valid;
+  logic [1:0] fe_valid;
   ib_finstr_t [1:0] fe_instr;
-  logic       [1:0] de_take;
-  logic             perf_icache_miss;
+  logic [1:0] de_take;
+  logic perf_icache_miss;
+  imem_req_t fetch_imem_req;  // fetch request before the privilege is added
 
   ib_fetch #(
       .Cfg       (Cfg),
@@ -126,7 +152,7 @@ module ib_core
       .clk_i                  (clk_i),
       .rst_ni                 (rst_ni),
       .boot_addr_i            (boot_addr_i),
-      .fetch_enable_i         (fetch_enable_i),
+      .fetch_enable_i         (fetch_enable_i && !wfi_wait),
       .commit_redirect_valid_i(commit_redirect_valid),
       .commit_redirect_i      (commit_redirect),
       .ex_redirect_valid_i    (ex_redirect_valid),
@@ -136,14 +162,19 @@ module ib_core
       .bp_update_valid_i      (bp_update_valid),
       .bp_update_i            (bp_update),
       .imem_valid_o           (imem_valid_o),
-      .imem_req_o             (imem_req_o),
+      .imem_req_o             (fetch_imem_req),
       .imem_gnt_i             (imem_gnt_i),
       .imem_rsp_valid_i       (imem_rsp_valid_i),
       .imem_rsp_i             (imem_rsp_i),
+      .imem_flush_o           (imem_flush_o),
       .fe_valid_o             (fe_valid),
       .fe_instr_o             (fe_instr),
       .de_take_i              (de_take),
-      .icache_miss_o          (perf_icache_miss)
+      .icache_miss_o          (perf_icache_miss),
+      .commit_ckpt_valid_i    (commit_ckpt_valid),
+      .commit_ckpt_i          (commit_ckpt),
+      .priv_i                 (fetch_priv),
+      .pmp_entry_i            (pmp_entry)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -271,11 +302,14 @@ module ib_core
   logic me_lslot;
   logic lsu_me_valid;
   logic lsu_me_oldest;
+  logic intr_pending;  // registered interrupt or NMI request: it is taken before a new sequence
 
   assign me_lslot      = me_q[0].uop.fu != FU_LSU;
   assign lsu_me_valid  = me_v[me_lslot] && (me_q[me_lslot].uop.fu == FU_LSU);
-  // Oldest uncommitted: WB is empty (a slot 0 paired with a memory slot 1 cannot trap).
-  assign lsu_me_oldest = !(|wb_v);
+  // Oldest uncommitted: WB is empty (a slot 0 paired with a memory slot 1 cannot trap). While an
+  // interrupt is requested no device access, AMO or SC starts, so a stream of them cannot keep
+  // the interrupt out (it is taken before the waiting one, which runs again after the handler).
+  assign lsu_me_oldest = !(|wb_v) && !intr_pending;
 
   // CSR instruction in ME (slot 0 only: it issues alone): read and checked there, registered
   // into WB by ib_csr.
@@ -294,6 +328,7 @@ module ib_core
   logic          [31:0] lsu_wb_exc_tval;
   logic          [31:0] lsu_wb_result;
   logic                 lsu_wb_noint;
+  logic                 lsu_me_noint;  // ME: device access, AMO or SC under way
   logic                 lsu_wb_mem_valid;
   logic                 lsu_wb_mem_we;
   logic          [31:0] lsu_wb_mem_addr;
@@ -370,6 +405,9 @@ module ib_core
       .dev_rsp_i       (dev_rsp_i),
       .perf_sb_full_o  (perf_sb_full),
       .perf_dev_wait_o (perf_dev_wait),
+      .me_noint_o      (lsu_me_noint),
+      .data_priv_i     (data_priv),
+      .pmp_entry_i     (pmp_entry),
       .dcs_valid_o     (dcs_valid_o),
       .dcs_req_o       (dcs_req_o),
       .dcs_gnt_i       (dcs_gnt_i),
@@ -381,7 +419,8 @@ module ib_core
       .dc_op_clear_i   (cache_ctl_o.dc_op_valid),
       .priv_user_i     (lsu_priv_user),
       .menvcfg_cbie_i  (menvcfg_cbie),
-      .menvcfg_cbcfe_i (menvcfg_cbcfe)
+      .menvcfg_cbcfe_i (menvcfg_cbcfe),
+      .dc_deny_o       (dc_deny_o)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -418,6 +457,8 @@ module ib_core
   logic              perf_intr;
   logic              perf_exc;
   ib_perf_t          perf;
+  logic              wfi_commit;
+  logic              wfi_wake;
 
   ib_commit #(
       .Cfg(Cfg)
@@ -428,7 +469,7 @@ module ib_core
       .wb_v_i                 (wb_v),
       .wb_i                   (wb_q),
       .wb_mul_i               (wb_mul),
-      .me_mem_valid_i         (lsu_me_valid),
+      .me_mem_valid_i         (lsu_me_valid && lsu_me_noint),
       .lsu_wb_valid_o         (lsu_wb_valid),
       .lsu_wb_commit_o        (lsu_wb_commit),
       .lsu_resv_clear_o       (lsu_resv_clear),
@@ -482,8 +523,12 @@ module ib_core
       .nmi_ack_o              (nmi_ack_o),
       .mret_done_o            (mret_o),
       .fence_i_o              (fence_i_commit),
+      .redirect_ckpt_valid_o  (commit_ckpt_valid),
+      .redirect_ckpt_o        (commit_ckpt),
       .perf_intr_o            (perf_intr),
       .perf_exc_o             (perf_exc),
+      .wfi_o                  (wfi_commit),
+      .exc_ack_o              (exc_ack_o),
       .menvcfg_cbie_i         (menvcfg_cbie),
       .menvcfg_cbcfe_i        (menvcfg_cbcfe)
   );
@@ -530,11 +575,35 @@ module ib_core
       .fence_i_i    (fence_i_commit),
       .cache_ctl_o  (cache_ctl_o),
       .cache_sts_i  (cache_sts_i),
+      .wfi_wake_o   (wfi_wake),
+      .pmp_entry_o  (pmp_entry),
+      .data_priv_o  (data_priv),
       .cbie_o       (menvcfg_cbie),
       .cbcfe_o      (menvcfg_cbcfe)
   );
 
   assign lsu_priv_user = (priv == PRIV_U);
+
+  assign intr_pending  = intr_valid || nmi_req;
+
+  // ---------------------------------------------------------------------------------------------
+  // Wait for interrupt
+  // ---------------------------------------------------------------------------------------------
+  ib_wfi #(
+      .Cfg(Cfg)
+  ) u_wfi (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .wfi_i         (wfi_commit),
+      .wake_i        (wfi_wake),
+      .dbg_halt_req_i(dbg_halt_req_i),
+      .sb_empty_i    (lsu_sb_empty),
+      .wait_o        (wfi_wait),
+      .gate_ok_o     (sleep_o)
+  );
+
+  assign fetch_priv = priv;
+  assign wfi_o      = wfi_wait;
 
   // ---------------------------------------------------------------------------------------------
   // Performance events
@@ -542,7 +611,7 @@ module ib_core
   always_comb begin
     perf                 = '0;
     perf.cycle           = 1'b1;
-    perf.icache_miss     = perf_icache_miss;
+    perf.icache_miss     = perf_icache_miss || ic_miss_i;
     perf.dcache_miss     = dc_miss_i;
     perf.dual_issue      = perf_dual_issue;
     perf.issue_empty     = perf_issue_empty;
@@ -555,12 +624,13 @@ module ib_core
     perf.sb_full_stall   = perf_sb_full;
     perf.intr_taken      = perf_intr;
     perf.exc_taken       = perf_exc;
+    perf.ic_fill_wait    = ic_fill_wait_i;
   end
 
-  // The store buffer's empty flag is used inside the LSU (fences, device accesses); the core
-  // makes no other use of it.
-  logic unused_sb_empty;
-  assign unused_sb_empty = lsu_sb_empty;
+  // Fetch requests carry the current privilege (ARPROT[0] of the instruction master), set by
+  // fetch from fetch_priv. It changes at the commit of a trap or return, which redirects fetch
+  // in the same cycle.
+  assign imem_req_o = fetch_imem_req;
 
   // ---------------------------------------------------------------------------------------------
   // Assertions

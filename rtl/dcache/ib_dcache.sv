@@ -5,8 +5,9 @@
 //   clean, invalidate and flush walks from the cache control; MSHRs with critical-word-first
 //   refill, a write-back buffer, the uncached path (AXI memory while disabled, AXI device
 //   accesses from the device bridge); error events of the cache and of the data master.
-//   Instances: ib_dcache_ctrl (lookup stages), ib_dcache_eng (engine, walk), ib_dcache_arrays,
-//   ib_dcache_mshr (Cfg.DcacheMshrs), ib_dcache_wbb, ib_dcache_uc, ib_axi_dmaster.
+//   Instances: ib_dcache_ctrl (lookup stages, with ib_dcache_lookup), ib_dcache_eng (engine,
+//   walk), ib_dcache_arrays, ib_dcache_mshr (Cfg.DcacheMshrs), ib_dcache_wbb, ib_dcache_uc,
+//   ib_axi_dmaster.
 // Latency: read hit answered the cycle after the grant; miss with the critical beat (one cycle
 //   after its R handshake); see the specification chapter for every path.
 // Handshakes: LSU ports valid/gnt (read answers in order), device port valid/ready with a
@@ -38,12 +39,14 @@ module ib_dcache
     // Cache control
     input  ib_cache_ctl_t        cache_ctl_i,
     output logic                 dc_busy_o,
+    output logic                 core_idle_o,      // no core request or answer outstanding
     // Read port (loads and LR to AXI memory)
     input  logic                 rd_valid_i,
     input  tcm_req_t             rd_req_i,
     output logic                 rd_gnt_o,
     output logic                 rd_rsp_valid_o,
     output mem_rsp_t             rd_rsp_o,
+    input  logic                 rd_deny_i,        // the read in lookup is PMP-denied
     // Drain port (committed stores to AXI memory)
     input  logic                 st_valid_i,
     input  tcm_req_t             st_req_i,
@@ -80,6 +83,7 @@ module ib_dcache
     input  r_chan_t              r_i,
     output logic                 r_ready_o,
     input  logic          [31:0] timeout_limit_i,
+    input  logic                 timeout_force_i,  // injection: the next transaction expires
     // Error events: D-cache (ESRC_DCACHE) and data master (ESRC_AXI_D)
     output logic                 err_valid_o,
     output ib_err_event_t        err_o,
@@ -301,6 +305,8 @@ module ib_dcache
   ib_err_event_t                            l1_ev;
   logic                                     l1_ev_lost;
   logic                                     perf_wait;
+  logic                                     ctrl_stores_held;
+  logic                                     ctrl_core_idle;
 
   // Whole-cache operations from the cache control, and the FENCE.I clean of the sequenced port.
   logic                                     ctl_walk;
@@ -315,13 +321,36 @@ module ib_dcache
       COP_DC_FLUSH: ctl_walk_op = WALK_FLUSH;
       default:      ctl_walk = 1'b0;
     endcase
-    walk_start = ctl_walk || walk_start_seq;
-    walk_start_op = ctl_walk ? ((walk_start_seq && ctl_walk_op == WALK_INVAL) ? WALK_FLUSH
-                                                                                : ctl_walk_op)
-                             : WALK_CLEAN;
   end
 
-  assign dc_busy_o = walk_active;
+  // A whole-cache operation of the cache control waits until the cache holds no store (a drain
+  // request, a store waiting for its replay or in an MSHR's overlay), so that the walk sees every
+  // store drained before it; it shows as busy meanwhile. A second request merges (flush when the
+  // operations differ).
+  logic        walk_req_q;
+  dc_walk_op_e walk_req_op_q;
+  logic        walk_req_go;
+  logic        stores_held;
+
+  assign walk_req_go = walk_req_q && !stores_held && !st_valid_i && !walk_start_seq;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_req_q    <= 1'b0;
+      walk_req_op_q <= WALK_CLEAN;
+    end else if (ctl_walk) begin
+      walk_req_q <= 1'b1;
+      walk_req_op_q <= (!walk_req_q || walk_req_go || (walk_req_op_q == ctl_walk_op)) ? ctl_walk_op
+                                                                                     : WALK_FLUSH;
+    end else if (walk_req_go) begin
+      walk_req_q <= 1'b0;
+    end
+  end
+
+  assign walk_start    = walk_req_go || walk_start_seq;
+  assign walk_start_op = walk_req_go ? walk_req_op_q : WALK_CLEAN;
+  assign dc_busy_o     = walk_active || walk_req_q;
+  assign core_idle_o   = ctrl_core_idle && !stores_held && !dc_busy_o;
 
   // ---------------------------------------------------------------------------------------------
   // Lookup stages
@@ -339,6 +368,7 @@ module ib_dcache
       .rd_gnt_o        (rd_gnt_o),
       .rd_rsp_valid_o  (rd_rsp_valid_o),
       .rd_rsp_o        (rd_rsp_o),
+      .rd_deny_i       (rd_deny_i),
       .st_valid_i      (st_valid_i),
       .st_req_i        (st_req_i),
       .st_gnt_o        (st_gnt_o),
@@ -444,8 +474,12 @@ module ib_dcache
       .ev_o            (l1_ev),
       .ev_lost_o       (l1_ev_lost),
       .perf_miss_o     (perf_miss_o),
-      .perf_wait_o     (perf_wait)
+      .perf_wait_o     (perf_wait),
+      .stores_held_o   (ctrl_stores_held),
+      .core_idle_o     (ctrl_core_idle)
   );
+
+  assign stores_held = ctrl_stores_held || ((ms_active & ms_has_store) != '0);
 
   // ---------------------------------------------------------------------------------------------
   // Maintenance engine
@@ -769,6 +803,7 @@ module ib_dcache
       .wr_err_o       (wr_err),
       .wr_exp_o       (wr_exp),
       .timeout_limit_i(timeout_limit_i),
+      .timeout_force_i(timeout_force_i),
       .timeout_o      (timeout)
   );
 
@@ -906,6 +941,29 @@ module ib_dcache
       );
     if (wb_load) $display("[%0t] DC wbb load %h way %0d", $time, {wb_load_line, 5'b0}, wb_load_way);
     if (evict_valid_o) $display("[%0t] DC evict %h", $time, evict_addr_o);
+    if (u_ctrl.l1_store)
+      $display(
+          "[%0t] DC L1 st %h rep %b behind %b wait %b wr %b hit %b",
+          $time,
+          u_ctrl.l1_addr_q,
+          u_ctrl.l1_st_rep_q,
+          u_ctrl.l1_store_behind,
+          u_ctrl.sr_to_wait,
+          u_ctrl.wr_hit,
+          u_ctrl.u_lookup.hit
+      );
+    if (u_ctrl.l1_read)
+      $display(
+          "[%0t] DC L1 rd %h rep %b behind %b wait %b ms %b hit %b",
+          $time,
+          u_ctrl.l1_addr_q,
+          u_ctrl.l1_replay_q,
+          u_ctrl.l1_read_behind,
+          u_ctrl.ld_to_wait,
+          u_ctrl.ld_to_ms,
+          u_ctrl.u_lookup.hit
+      );
+    if (walk_start) $display("[%0t] DC walk start op %0d", $time, walk_start_op);
   end
 `endif
 

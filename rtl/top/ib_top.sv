@@ -188,71 +188,124 @@ module ib_top
   );
 
   // ---------------------------------------------------------------------------------------------
+  // Fetch enable: a static input that may change in any clock domain; synchronized, so the first
+  // fetch starts from a register (two cycles after the input rises). The boot address is static
+  // from reset on; it is registered so that the first fetch address comes from a register too.
+  // ---------------------------------------------------------------------------------------------
+  logic        fetch_enable_sync;
+  logic [31:0] boot_addr_q;
+
+  // Datapath: loaded until fetch is enabled, then held.
+  always_ff @(posedge clk_i) begin
+    if (!fetch_enable_sync) begin
+      boot_addr_q <= boot_addr_i;
+    end
+  end
+
+  ib_sync #(
+      .Stages    (2),
+      .ResetValue(1'b0)
+  ) u_sync_fetch_enable (
+      .clk_i (clk_i),
+      .rst_ni(rst_core_n),
+      .d_i   (fetch_enable_i),
+      .q_o   (fetch_enable_sync)
+  );
+
+  // ---------------------------------------------------------------------------------------------
   // Core
   // ---------------------------------------------------------------------------------------------
-  logic                imem_valid;
-  ib_imem_req_t        imem_req;
-  logic                imem_gnt;
-  logic                imem_rsp_valid;
-  ib_mem_rsp_t         imem_rsp;
-  logic                itcm_d_valid;
-  ib_tcm_req_t         itcm_d_req;
-  logic                itcm_d_gnt;
-  logic                itcm_d_rsp_valid;
-  ib_mem_rsp_t         itcm_d_rsp;
-  logic                dtcm_d_valid;
-  ib_tcm_req_t         dtcm_d_req;
-  logic                dtcm_d_gnt;
-  logic                dtcm_d_rsp_valid;
-  ib_mem_rsp_t         dtcm_d_rsp;
-  logic                dc_valid;
-  ib_tcm_req_t         dc_req;
-  logic                dc_rsp_valid;
-  ib_mem_rsp_t         dc_rsp;
-  logic                drain_valid;
-  ib_tcm_req_t         drain_req;
-  logic                drain_gnt;
-  logic                dev_valid;
-  ib_dev_req_t         dev_req;
-  logic                dev_ready;
-  logic                dev_rsp_valid;
-  ib_dev_rsp_t         dev_rsp;
-  logic                dma_wr_valid;
-  ib_dma_wr_t          dma_wr;
-  ib_irq_t             core_irq;
-  ib_retire_t    [1:0] retire;
-  // Interrupt acknowledge and MRET, for the interrupt controller (not built: unused)
-  logic                irq_ack;
-  logic          [6:0] irq_ack_id;
-  logic          [4:0] irq_ack_cause;
-  logic                nmi_ack;
-  logic                core_mret;
-  // Cache control from the CSRs and the caches' status
-  ib_cache_ctl_t       cache_ctl;
-  ib_cache_sts_t       cache_sts;
-  // D-cache: read grant, busy flag, sequenced port, line evictions, miss event
-  logic                dc_gnt;
-  logic                dc_busy;
-  logic                dcs_valid;
-  dcs_req_t            dcs_req;
-  logic                dcs_gnt;
-  logic                dcs_done;
-  dcs_rsp_t            dcs_rsp;
-  logic                dc_evict_valid;
-  logic                dc_miss;
+  logic                 imem_valid;
+  ib_imem_req_t         imem_req;
+  logic                 imem_gnt;
+  logic                 imem_rsp_valid;
+  ib_mem_rsp_t          imem_rsp;
+  logic                 itcm_d_valid;
+  ib_tcm_req_t          itcm_d_req;
+  logic                 itcm_d_gnt;
+  logic                 itcm_d_rsp_valid;
+  ib_mem_rsp_t          itcm_d_rsp;
+  logic                 dtcm_d_valid;
+  ib_tcm_req_t          dtcm_d_req;
+  logic                 dtcm_d_gnt;
+  logic                 dtcm_d_rsp_valid;
+  ib_mem_rsp_t          dtcm_d_rsp;
+  logic                 dc_valid;
+  ib_tcm_req_t          dc_req;
+  logic                 dc_rsp_valid;
+  ib_mem_rsp_t          dc_rsp;
+  logic                 drain_valid;
+  ib_tcm_req_t          drain_req;
+  logic                 drain_gnt;
+  logic                 dev_valid;
+  ib_dev_req_t          dev_req;
+  logic                 dev_ready;
+  logic                 dev_rsp_valid;
+  ib_dev_rsp_t          dev_rsp;
+  logic                 dma_wr_valid;
+  ib_dma_wr_t           dma_wr;
+  ib_irq_t              core_irq;
+  logic          [63:0] mtime;
+  ib_retire_t    [ 1:0] retire;
+  // Trap entries and MRET, for the interrupt controller's running-level stack
+  logic                 irq_ack;
+  logic          [ 6:0] irq_ack_id;
+  logic          [ 4:0] irq_ack_cause;
+  logic                 nmi_ack;
+  logic                 core_mret;
+  logic                 exc_ack;
+  // WFI: core clock gating; debug halt request (no debug unit yet: low)
+  logic                 clk_core;
+  logic                 core_sleep;
+  logic                 core_wfi;  // the core waits in WFI (retire watchdog paused)
+  logic                 core_req_active;
+  logic                 dbg_halt_req;
+  // Cache control from the CSRs and status of the caches
+  ib_cache_ctl_t        cache_ctl;
+  ib_cache_sts_t        cache_sts;
+  // Fetch port flush and I-cache performance events
+  logic                 imem_flush;
+  logic                 ic_busy;
+  logic                 ic_perf_miss;
+  logic                 ic_perf_fill_wait;
+  logic                 ic_idle;  // no I-cache request outstanding
+  // Error events of the I-cache and the AXI instruction master, for the fault collector
+  logic                 ic_err_valid;
+  ib_err_event_t        ic_err;
+  logic                 ic_err_lost;
+  logic                 axi_i_err_valid;
+  ib_err_event_t        axi_i_err;
+  logic                 axi_i_err_lost;
 
-  assign cache_sts = '{ic_busy: 1'b0, dc_busy: dc_busy};
+  // D-cache: read grant, busy flag, sequenced port, line evictions, miss event, PMP denial of
+  // the read in its lookup, no core request outstanding
+  logic                 dc_gnt;
+  logic                 dc_busy;
+  logic                 dc_core_idle;
+  logic                 dcs_valid;
+  dcs_req_t             dcs_req;
+  logic                 dcs_gnt;
+  logic                 dcs_done;
+  dcs_rsp_t             dcs_rsp;
+  logic                 dc_evict_valid;
+  logic          [31:0] dc_evict_addr;
+  logic                 dc_miss;
+  logic                 dc_deny;
 
-  logic [31:0] dc_evict_addr;
+  always_comb begin
+    cache_sts         = '0;
+    cache_sts.ic_busy = ic_busy;
+    cache_sts.dc_busy = dc_busy;
+  end
 
   ib_core #(
       .Cfg(Cfg)
   ) u_core (
-      .clk_i           (clk_i),
+      .clk_i           (clk_core),
       .rst_ni          (rst_core_n),
       .hart_id_i       (hart_id_i),
-      .boot_addr_i     (boot_addr_i),
-      .fetch_enable_i  (fetch_enable_i),
+      .boot_addr_i     (boot_addr_q),
+      .fetch_enable_i  (fetch_enable_sync),
       .imem_valid_o    (imem_valid),
       .imem_req_o      (imem_req),
       .imem_gnt_i      (imem_gnt),
@@ -284,7 +337,7 @@ module ib_top
       .dma_wr_valid_i  (dma_wr_valid),
       .dma_wr_i        (dma_wr),
       .irq_i           (core_irq),
-      .mtime_i         (64'd0),
+      .mtime_i         (mtime),
       .retire_o        (retire),
       .irq_ack_o       (irq_ack),
       .irq_ack_id_o    (irq_ack_id),
@@ -293,6 +346,13 @@ module ib_top
       .mret_o          (core_mret),
       .cache_ctl_o     (cache_ctl),
       .cache_sts_i     (cache_sts),
+      .exc_ack_o       (exc_ack),
+      .dbg_halt_req_i  (dbg_halt_req),
+      .sleep_o         (core_sleep),
+      .wfi_o           (core_wfi),
+      .imem_flush_o    (imem_flush),
+      .ic_miss_i       (ic_perf_miss),
+      .ic_fill_wait_i  (ic_perf_fill_wait),
       .dcs_valid_o     (dcs_valid),
       .dcs_req_o       (dcs_req),
       .dcs_gnt_i       (dcs_gnt),
@@ -300,13 +360,42 @@ module ib_top
       .dcs_rsp_i       (dcs_rsp),
       .dc_evict_valid_i(dc_evict_valid),
       .dc_evict_addr_i (dc_evict_addr),
-      .dc_miss_i       (dc_miss)
+      .dc_miss_i       (dc_miss),
+      .dc_deny_o       (dc_deny)
   );
 
-  // Interrupt controller and machine timer are not built: no maskable interrupt is raised.
+  assign dbg_halt_req = 1'b0;
+
+  // Core clock: stopped in the WFI wait state once the core is idle. The interrupt controller,
+  // timer, synchronizers, TCMs, AXI slave, device bridge and core-local block stay on clk_i.
+  // An I-cache request still to be answered keeps the clock too: the response must reach fetch.
+  // So does the D-cache while it holds a read, a sequenced operation or a drained store of the
+  // core (its answers and its eviction pulses must reach the LSU).
+  assign core_req_active = imem_valid || itcm_d_valid || dtcm_d_valid || dc_valid
+                        || drain_valid || dev_valid || !ic_idle || dcs_valid || !dc_core_idle;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  ib_core_clk_ctl #(
+      .Cfg(Cfg)
+  ) u_core_clk_ctl (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_core_n),
+      .test_en_i     (1'b0),
+      .sleep_i       (core_sleep),
+      .req_active_i  (core_req_active),
+      .irq_i         (core_irq),
+      .dbg_halt_req_i(dbg_halt_req),
+      .dma_wr_valid_i(dma_wr_valid),
+      .clk_core_o    (clk_core),
+      .gated_o       ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
   // The NMI input may come from another clock domain: it is synchronized (level, held by its
-  // source until the handler clears the cause).
+  // source until the handler clears the cause). The fault collector's request is a level held
+  // until the handler clears its cause in the collector.
   logic nmi_sync;
+  logic fault_nmi;
 
   ib_sync #(
       .Stages    (2),
@@ -318,41 +407,31 @@ module ib_top
       .q_o   (nmi_sync)
   );
 
-  always_comb begin
-    core_irq     = '0;
-    core_irq.nmi = nmi_sync;
-  end
 
   // ---------------------------------------------------------------------------------------------
   // Routing of the fetch port and the store-buffer drain by region
   // ---------------------------------------------------------------------------------------------
-  // Fetch outside the ITCM needs the I-cache (not built): it is answered one cycle later with a
-  // bus error, so the instruction carries an access fault. Both targets answer after exactly one
-  // cycle, so responses stay in order.
+  // ITCM addresses go to the ITCM, every other fetch to the I-cache (which answers an access
+  // error, without a bus cycle, outside AXI memory and the AXI device region). Responses stay in
+  // order: an ITCM request (answered exactly one cycle after its grant) is granted only while
+  // the I-cache holds no request, or in a flush cycle, in which the I-cache drops what it holds;
+  // an I-cache request answers at least one cycle after its grant.
   logic        fetch_itcm;
+  logic        itcm_f_ok;
   logic        itcm_f_gnt;
   logic        itcm_f_rsp_valid;
   ib_mem_rsp_t itcm_f_rsp;
-  logic        fetch_err_q;
+  logic        ic_gnt;
+  logic        ic_rsp_valid;
+  ib_mem_rsp_t ic_rsp;
 
   assign fetch_itcm = ib_in_tcm(imem_req.addr, Cfg.ItcmBase, Cfg.ItcmBytes);
-  assign imem_gnt   = fetch_itcm ? itcm_f_gnt : 1'b1;
-
-  always_ff @(posedge clk_i or negedge rst_core_n) begin
-    if (!rst_core_n) begin
-      fetch_err_q <= 1'b0;
-    end else begin
-      fetch_err_q <= imem_valid && !fetch_itcm;
-    end
-  end
+  assign itcm_f_ok  = ic_idle || imem_flush;
+  assign imem_gnt   = fetch_itcm ? (itcm_f_gnt && itcm_f_ok) : ic_gnt;
 
   always_comb begin
-    imem_rsp_valid = itcm_f_rsp_valid || fetch_err_q;
-    imem_rsp       = itcm_f_rsp;
-    if (fetch_err_q) begin
-      imem_rsp     = '0;
-      imem_rsp.err = 1'b1;
-    end
+    imem_rsp_valid = itcm_f_rsp_valid || ic_rsp_valid;
+    imem_rsp       = ic_rsp_valid ? ic_rsp : itcm_f_rsp;
   end
 
   // The drain goes to the ITCM, the DTCM or the D-cache (AXI memory): the LSU enters stores to
@@ -501,6 +580,37 @@ module ib_top
   logic          itcm_err_lost;
   logic          dtcm_err_lost;
 
+  // TCM recovery: scrubbers, configuration page, error injection. The injection inputs are
+  // idle until the fault collector drives them.
+  localparam int unsigned ScrubItcm = 0;
+  localparam int unsigned ScrubDtcm = 1;
+
+  ib_inject_t                                                                inject;
+  ib_inject_ack_t                                                            inject_ack;
+  logic           [                        7:0]                              tcm_starve_limit;
+  logic           [ib_tcm_pkg::IbScrubTcms-1:0]                              scrub_en;
+  logic           [ib_tcm_pkg::IbScrubTcms-1:0][ib_tcm_pkg::IbScrubIntW-1:0] scrub_interval;
+  logic           [ib_tcm_pkg::IbScrubTcms-1:0][                       31:0] scrub_word;
+  logic           [ib_tcm_pkg::IbScrubTcms-1:0]                              scrub_cnt_word;
+  logic           [ib_tcm_pkg::IbScrubTcms-1:0]                              scrub_cnt_corr;
+  logic           [ib_tcm_pkg::IbScrubTcms-1:0]                              scrub_cnt_uncorr;
+  logic           [ib_tcm_pkg::IbScrubTcms-1:0]                              scrub_cnt_pass;
+  logic           [ib_tcm_pkg::IbScrubTcms-1:0]                              scrub_valid;
+  ib_tcm_req_t    [ib_tcm_pkg::IbScrubTcms-1:0]                              scrub_req;
+  logic           [ib_tcm_pkg::IbScrubTcms-1:0]                              scrub_gnt;
+  logic           [ib_tcm_pkg::IbScrubTcms-1:0]                              scrub_rsp_valid;
+  ib_mem_rsp_t    [ib_tcm_pkg::IbScrubTcms-1:0]                              scrub_rsp;
+  ib_reg_rsp_t                                                               tcm_page_rsp;
+  logic                                                                      itcm_inject_done;
+  logic                                                                      dtcm_inject_done;
+
+
+  always_comb begin
+    inject_ack           = '0;
+    inject_ack.itcm_done = itcm_inject_done;
+    inject_ack.dtcm_done = dtcm_inject_done;
+  end
+
   ib_tcm_ctrl #(
       .Cfg       (Cfg),
       .SizeBytes (Cfg.ItcmBytes),
@@ -510,7 +620,7 @@ module ib_top
   ) u_itcm (
       .clk_i             (clk_i),
       .rst_ni            (rst_core_n),
-      .core_a_valid_i    (imem_valid && fetch_itcm),
+      .core_a_valid_i    (imem_valid && fetch_itcm && itcm_f_ok),
       .core_a_req_i      (fetch_req(imem_req)),
       .core_a_gnt_o      (itcm_f_gnt),
       .core_a_rsp_valid_o(itcm_f_rsp_valid),
@@ -529,15 +639,18 @@ module ib_top
       .axi_rsp_valid_o   (sl_itcm_rsp_valid),
       .axi_rsp_o         (sl_itcm_rsp),
       .axi_wr_err_o      (sl_itcm_wr_err),
-      .scrub_valid_i     (1'b0),
-      .scrub_req_i       ('0),
-      .scrub_gnt_o       (),
-      .scrub_rsp_valid_o (),
-      .scrub_rsp_o       (),
-      .starve_limit_i    (Cfg.TcmStarveReset),
+      .scrub_valid_i     (scrub_valid[ScrubItcm]),
+      .scrub_req_i       (scrub_req[ScrubItcm]),
+      .scrub_gnt_o       (scrub_gnt[ScrubItcm]),
+      .scrub_rsp_valid_o (scrub_rsp_valid[ScrubItcm]),
+      .scrub_rsp_o       (scrub_rsp[ScrubItcm]),
+      .starve_limit_i    (tcm_starve_limit),
       .err_valid_o       (itcm_err_valid),
       .err_o             (itcm_err),
-      .err_lost_o        (itcm_err_lost)
+      .err_lost_o        (itcm_err_lost),
+      .inject_arm_i      (inject.itcm_arm),
+      .inject_mask_i     (inject.flip_mask),
+      .inject_done_o     (itcm_inject_done)
   );
 
   ib_tcm_ctrl #(
@@ -567,29 +680,75 @@ module ib_top
       .axi_rsp_valid_o   (sl_dtcm_rsp_valid),
       .axi_rsp_o         (sl_dtcm_rsp),
       .axi_wr_err_o      (sl_dtcm_wr_err),
-      .scrub_valid_i     (1'b0),
-      .scrub_req_i       ('0),
-      .scrub_gnt_o       (),
-      .scrub_rsp_valid_o (),
-      .scrub_rsp_o       (),
-      .starve_limit_i    (Cfg.TcmStarveReset),
+      .scrub_valid_i     (scrub_valid[ScrubDtcm]),
+      .scrub_req_i       (scrub_req[ScrubDtcm]),
+      .scrub_gnt_o       (scrub_gnt[ScrubDtcm]),
+      .scrub_rsp_valid_o (scrub_rsp_valid[ScrubDtcm]),
+      .scrub_rsp_o       (scrub_rsp[ScrubDtcm]),
+      .starve_limit_i    (tcm_starve_limit),
       .err_valid_o       (dtcm_err_valid),
       .err_o             (dtcm_err),
-      .err_lost_o        (dtcm_err_lost)
+      .err_lost_o        (dtcm_err_lost),
+      .inject_arm_i      (inject.dtcm_arm),
+      .inject_mask_i     (inject.flip_mask),
+      .inject_done_o     (dtcm_inject_done)
+  );
+
+  ib_tcm_scrub #(
+      .Cfg      (Cfg),
+      .SizeBytes(Cfg.ItcmBytes),
+      .BaseAddr (Cfg.ItcmBase)
+  ) u_itcm_scrub (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_core_n),
+      .en_i             (scrub_en[ScrubItcm]),
+      .interval_i       (scrub_interval[ScrubItcm]),
+      .scrub_valid_o    (scrub_valid[ScrubItcm]),
+      .scrub_req_o      (scrub_req[ScrubItcm]),
+      .scrub_gnt_i      (scrub_gnt[ScrubItcm]),
+      .scrub_rsp_valid_i(scrub_rsp_valid[ScrubItcm]),
+      .scrub_rsp_i      (scrub_rsp[ScrubItcm]),
+      .word_o           (scrub_word[ScrubItcm]),
+      .cnt_word_o       (scrub_cnt_word[ScrubItcm]),
+      .cnt_corr_o       (scrub_cnt_corr[ScrubItcm]),
+      .cnt_uncorr_o     (scrub_cnt_uncorr[ScrubItcm]),
+      .cnt_pass_o       (scrub_cnt_pass[ScrubItcm])
+  );
+
+  ib_tcm_scrub #(
+      .Cfg      (Cfg),
+      .SizeBytes(Cfg.DtcmBytes),
+      .BaseAddr (Cfg.DtcmBase)
+  ) u_dtcm_scrub (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_core_n),
+      .en_i             (scrub_en[ScrubDtcm]),
+      .interval_i       (scrub_interval[ScrubDtcm]),
+      .scrub_valid_o    (scrub_valid[ScrubDtcm]),
+      .scrub_req_o      (scrub_req[ScrubDtcm]),
+      .scrub_gnt_i      (scrub_gnt[ScrubDtcm]),
+      .scrub_rsp_valid_i(scrub_rsp_valid[ScrubDtcm]),
+      .scrub_rsp_i      (scrub_rsp[ScrubDtcm]),
+      .word_o           (scrub_word[ScrubDtcm]),
+      .cnt_word_o       (scrub_cnt_word[ScrubDtcm]),
+      .cnt_corr_o       (scrub_cnt_corr[ScrubDtcm]),
+      .cnt_uncorr_o     (scrub_cnt_uncorr[ScrubDtcm]),
+      .cnt_pass_o       (scrub_cnt_pass[ScrubDtcm])
   );
 
   // ---------------------------------------------------------------------------------------------
   // Device accesses: peripheral port, core-local register block, AXI device path
   // ---------------------------------------------------------------------------------------------
-  logic        periph_timeout;
-  logic        local_valid;
-  ib_dev_req_t local_req;
-  ib_dev_rsp_t local_rsp;
-  logic        axidev_valid;
-  ib_dev_req_t axidev_req;
-  logic        axidev_ready;
-  logic        axidev_rsp_valid;
-  ib_dev_rsp_t axidev_rsp;
+  logic               periph_timeout;
+  logic        [31:0] periph_timeout_limit;
+  logic               local_valid;
+  ib_dev_req_t        local_req;
+  ib_dev_rsp_t        local_rsp;
+  logic               axidev_valid;
+  ib_dev_req_t        axidev_req;
+  logic               axidev_ready;
+  logic               axidev_rsp_valid;
+  ib_dev_rsp_t        axidev_rsp;
 
   ib_dev_bridge #(
       .Cfg(Cfg)
@@ -601,7 +760,7 @@ module ib_top
       .dev_ready_o       (dev_ready),
       .dev_rsp_valid_o   (dev_rsp_valid),
       .dev_rsp_o         (dev_rsp),
-      .timeout_i         (Cfg.PeriphTimeoutReset),
+      .timeout_i         (periph_timeout_limit),
       .timeout_o         (periph_timeout),
       .periph_req_o      (periph_req_o),
       .periph_we_o       (periph_we_o),
@@ -627,6 +786,9 @@ module ib_top
   logic        [IbLocalPages-1:0] lpage_valid;
   ib_reg_req_t                    lpage_req;
   ib_reg_rsp_t [IbLocalPages-1:0] lpage_rsp;
+  ib_reg_rsp_t                    irq_page_rsp;  // interrupt controller page
+  ib_reg_rsp_t                    tmr_page_rsp;  // machine timer page
+  ib_reg_rsp_t                    fault_page_rsp;
 
   ib_local_regs #(
       .Cfg(Cfg)
@@ -644,25 +806,186 @@ module ib_top
 
   // Pages of units not built yet.
   always_comb begin
-    lpage_present = '0;
-    lpage_rsp     = '0;
+    lpage_present              = '0;
+    lpage_rsp                  = '0;
+    lpage_present[LPAGE_IRQ]   = 1'b1;
+    lpage_rsp[LPAGE_IRQ]       = irq_page_rsp;
+    lpage_present[LPAGE_TIMER] = 1'b1;
+    lpage_rsp[LPAGE_TIMER]     = tmr_page_rsp;
+    lpage_present[LPAGE_TCM]   = 1'b1;
+    lpage_rsp[LPAGE_TCM]       = tcm_page_rsp;
+    lpage_present[LPAGE_FAULT] = 1'b1;
+    lpage_rsp[LPAGE_FAULT]     = fault_page_rsp;
   end
 
   // ---------------------------------------------------------------------------------------------
   // D-cache, uncached and AXI device paths, AXI4 data master
   // ---------------------------------------------------------------------------------------------
-  axi_ax_t       d_aw;
-  axi_w_t        d_w;
-  axi_b_t        d_b;
-  axi_ax_t       d_ar;
-  axi_r_t        d_r;
-  // Error events of the D-cache and the data master, for the fault collector (not built).
-  logic          dc_err_valid;
-  ib_err_event_t dc_err;
-  logic          dc_err_lost;
-  logic          axi_d_err_valid;
-  ib_err_event_t axi_d_err;
-  logic          axi_d_err_lost;
+  axi_ax_t             d_aw;
+  axi_w_t              d_w;
+  axi_b_t              d_b;
+  axi_ax_t             d_ar;
+  axi_r_t              d_r;
+  // Error events of the D-cache and the data master, for the fault collector.
+  logic                dc_err_valid;
+  ib_err_event_t       dc_err;
+  logic                dc_err_lost;
+  logic                axi_d_err_valid;
+  ib_err_event_t       axi_d_err;
+  logic                axi_d_err_lost;
+
+  // Interrupt controller (page LPAGE_IRQ) and machine timer (page LPAGE_TIMER).
+  logic                irq_meip;
+  logic          [6:0] irq_ext_id;
+  logic                tmr_mtip;
+  logic                tmr_msip;
+
+  ib_irq_ctrl #(
+      .Cfg(Cfg)
+  ) u_irq_ctrl (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_core_n),
+      .irq_i          (irq_i),
+      .reg_valid_i    (lpage_valid[LPAGE_IRQ]),
+      .reg_req_i      (lpage_req),
+      .reg_rsp_o      (irq_page_rsp),
+      .irq_ack_i      (irq_ack),
+      .irq_ack_id_i   (irq_ack_id),
+      .irq_ack_cause_i(irq_ack_cause),
+      .exc_ack_i      (exc_ack),
+      .mret_i         (core_mret),
+      .meip_o         (irq_meip),
+      .ext_id_o       (irq_ext_id)
+  );
+
+  ib_mtimer #(
+      .Cfg(Cfg)
+  ) u_mtimer (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_core_n),
+      .reg_valid_i(lpage_valid[LPAGE_TIMER]),
+      .reg_req_i  (lpage_req),
+      .reg_rsp_o  (tmr_page_rsp),
+      .mtime_o    (mtime),
+      .mtip_o     (tmr_mtip),
+      .msip_o     (tmr_msip)
+  );
+
+  always_comb begin
+    core_irq        = '0;
+    core_irq.meip   = irq_meip;
+    core_irq.ext_id = irq_ext_id;
+    core_irq.mtip   = tmr_mtip;
+    core_irq.msip   = tmr_msip;
+    core_irq.nmi    = nmi_sync || fault_nmi;
+  end
+
+  // TCM configuration page: starvation limit, scrubbers.
+  ib_tcm_regs #(
+      .Cfg(Cfg)
+  ) u_tcm_regs (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_core_n),
+      .reg_valid_i     (lpage_valid[LPAGE_TCM]),
+      .reg_req_i       (lpage_req),
+      .reg_rsp_o       (tcm_page_rsp),
+      .starve_limit_o  (tcm_starve_limit),
+      .scrub_en_o      (scrub_en),
+      .scrub_interval_o(scrub_interval),
+      .scrub_word_i    (scrub_word),
+      .cnt_word_i      (scrub_cnt_word),
+      .cnt_corr_i      (scrub_cnt_corr),
+      .cnt_uncorr_i    (scrub_cnt_uncorr),
+      .cnt_pass_i      (scrub_cnt_pass)
+  );
+
+  // Error-injection targets not built yet: the D-cache data and tag arms (the D-cache has no
+  // injection hook) and the I-cache tag arm.
+  logic unused_inject;
+  assign unused_inject = ^{inject.dc_arm, inject.ic_tag_arm, inject.dc_tag_arm};
+
+  // ---------------------------------------------------------------------------------------------
+  // Fault collector: error logs, bus timeout limits, retire and windowed watchdogs, injection
+  // ---------------------------------------------------------------------------------------------
+  logic           [ib_fault_pkg::FltSrcs-1:0] fault_err_valid;
+  ib_err_event_t  [ib_fault_pkg::FltSrcs-1:0] fault_err;
+  logic           [ib_fault_pkg::FltSrcs-1:0] fault_err_lost;
+  logic           [                      1:0] retire_insn;
+  logic           [                     31:0] retire_pc;
+  logic           [                     31:0] axi_timeout_limit;
+  ib_inject_t                                 fault_inject;
+  ib_inject_ack_t                             fault_inject_ack;
+
+  // Event ports by source. The AXI slave's errors are TCM events with requester EREQ_AXI. The
+  // watchdog entries are the collector's own.
+  always_comb begin
+    fault_err_valid                  = '0;
+    fault_err                        = '0;
+    fault_err_lost                   = '0;
+    fault_err_valid[ESRC_ITCM]       = itcm_err_valid;
+    fault_err[ESRC_ITCM]             = itcm_err;
+    fault_err_lost[ESRC_ITCM]        = itcm_err_lost;
+    fault_err_valid[ESRC_DTCM]       = dtcm_err_valid;
+    fault_err[ESRC_DTCM]             = dtcm_err;
+    fault_err_lost[ESRC_DTCM]        = dtcm_err_lost;
+    fault_err_valid[ESRC_ICACHE]     = ic_err_valid;
+    fault_err[ESRC_ICACHE]           = ic_err;
+    fault_err_lost[ESRC_ICACHE]      = ic_err_lost;
+    fault_err_valid[ESRC_AXI_I]      = axi_i_err_valid;
+    fault_err[ESRC_AXI_I]            = axi_i_err;
+    fault_err_lost[ESRC_AXI_I]       = axi_i_err_lost;
+    fault_err_valid[ESRC_DCACHE]     = dc_err_valid;
+    fault_err[ESRC_DCACHE]           = dc_err;
+    fault_err_lost[ESRC_DCACHE]      = dc_err_lost;
+    fault_err_valid[ESRC_AXI_D]      = axi_d_err_valid;
+    fault_err[ESRC_AXI_D]            = axi_d_err;
+    fault_err_lost[ESRC_AXI_D]       = axi_d_err_lost;
+    // Peripheral-port timeout: the bridge holds the access's address while it waits.
+    fault_err_valid[ESRC_PERIPH]     = periph_timeout;
+    fault_err[ESRC_PERIPH].src       = ESRC_PERIPH;
+    fault_err[ESRC_PERIPH].kind      = EKIND_TIMEOUT;
+    fault_err[ESRC_PERIPH].cls       = ECLS_UNCORRECTED;
+    fault_err[ESRC_PERIPH].requester = EREQ_CORE_A;
+    fault_err[ESRC_PERIPH].addr      = periph_addr_o;
+  end
+
+  // Retirement for the retire watchdog: instructions only (a trap loop is no progress).
+  assign retire_insn[0]   = (retire[0].kind == RET_INSN);
+  assign retire_insn[1]   = (retire[1].kind == RET_INSN);
+  assign retire_pc        = retire_insn[1] ? retire[1].pc : retire[0].pc;
+
+  // Injection: the TCMs answer their arms; the other targets are not built (no done pulse).
+  assign inject           = fault_inject;
+  assign fault_inject_ack = inject_ack;
+
+  ib_fault #(
+      .Cfg(Cfg)
+  ) u_fault (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_core_n),
+      .wdt_clk_i             (wdt_clk_i),
+      .wdt_rst_ni            (wdt_rst_ni),
+      .err_valid_i           (fault_err_valid),
+      .err_i                 (fault_err),
+      .err_lost_i            (fault_err_lost),
+      .retire_valid_i        (retire_insn),
+      .retire_pc_i           (retire_pc),
+      .fetch_enable_i        (fetch_enable_sync),
+      .halted_i              (1'b0),
+      .wfi_i                 (core_wfi),
+      .nmi_ack_i             (nmi_ack),
+      .reg_valid_i           (lpage_valid[LPAGE_FAULT]),
+      .reg_req_i             (lpage_req),
+      .reg_rsp_o             (fault_page_rsp),
+      .axi_timeout_limit_o   (axi_timeout_limit),
+      .periph_timeout_limit_o(periph_timeout_limit),
+      .inject_o              (fault_inject),
+      .inject_ack_i          (fault_inject_ack),
+      .nmi_o                 (fault_nmi),
+      .fault_o               (fault_o),
+      .safe_state_o          (safe_state_o),
+      .reset_req_o           (reset_req_o)
+  );
 
   always_comb begin
     d_b.id   = m_axi_d_bid_i;
@@ -685,11 +1008,13 @@ module ib_top
       .rst_ni         (rst_core_n),
       .cache_ctl_i    (cache_ctl),
       .dc_busy_o      (dc_busy),
+      .core_idle_o    (dc_core_idle),
       .rd_valid_i     (dc_valid),
       .rd_req_i       (dc_req),
       .rd_gnt_o       (dc_gnt),
       .rd_rsp_valid_o (dc_rsp_valid),
       .rd_rsp_o       (dc_rsp),
+      .rd_deny_i      (dc_deny),
       .st_valid_i     (drain_valid && drain_dc),
       .st_req_i       (drain_req),
       .st_gnt_o       (dc_drain_gnt),
@@ -720,7 +1045,8 @@ module ib_top
       .r_valid_i      (m_axi_d_rvalid_i),
       .r_i            (d_r),
       .r_ready_o      (m_axi_d_rready_o),
-      .timeout_limit_i(Cfg.AxiTimeoutReset),
+      .timeout_limit_i(axi_timeout_limit),
+      .timeout_force_i(inject.axi_d_timeout),
       .err_valid_o    (dc_err_valid),
       .err_o          (dc_err),
       .err_lost_o     (dc_err_lost),
@@ -753,40 +1079,108 @@ module ib_top
   assign m_axi_d_arqos_o   = d_ar.qos;
 
   // ---------------------------------------------------------------------------------------------
+  // I-cache and AXI4 instruction master
+  // ---------------------------------------------------------------------------------------------
+  logic                                        ic_fill_valid;
+  ib_icache_pkg::ic_fill_req_t                 ic_fill_req;
+  logic                                        ic_fill_ready;
+  logic                                        ic_beat_valid;
+  ib_icache_pkg::ic_fill_beat_t                ic_beat;
+  logic                         [2**AxiIw-1:0] ic_expire;
+  logic                         [2**AxiIw-1:0] ic_quarantine;
+  axi_ax_t                                     m_i_ar;
+  axi_r_t                                      m_i_r;
+
+  ib_icache #(
+      .Cfg       (Cfg),
+      .imem_req_t(ib_imem_req_t),
+      .mem_rsp_t (ib_mem_rsp_t)
+  ) u_icache (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_core_n),
+      .req_valid_i     (imem_valid && !fetch_itcm),
+      .req_i           (imem_req),
+      .gnt_o           (ic_gnt),
+      .flush_i         (imem_flush),
+      .rsp_valid_o     (ic_rsp_valid),
+      .rsp_o           (ic_rsp),
+      .idle_o          (ic_idle),
+      .ctl_i           (cache_ctl),
+      .busy_o          (ic_busy),
+      .fill_valid_o    (ic_fill_valid),
+      .fill_req_o      (ic_fill_req),
+      .fill_ready_i    (ic_fill_ready),
+      .beat_valid_i    (ic_beat_valid),
+      .beat_i          (ic_beat),
+      .expire_i        (ic_expire),
+      .quarantine_i    (ic_quarantine),
+      .err_valid_o     (ic_err_valid),
+      .err_o           (ic_err),
+      .err_lost_o      (ic_err_lost),
+      .perf_miss_o     (ic_perf_miss),
+      .perf_fill_wait_o(ic_perf_fill_wait)
+  );
+
+  always_comb begin
+    m_i_r.id   = m_axi_i_rid_i;
+    m_i_r.data = m_axi_i_rdata_i;
+    m_i_r.resp = m_axi_i_rresp_i;
+    m_i_r.last = m_axi_i_rlast_i;
+  end
+
+  // The timeout limit is programmed in the fault collector; its injection register forces the
+  // next transaction's timeout.
+  ib_axi_imaster #(
+      .Cfg      (Cfg),
+      .ar_chan_t(axi_ax_t),
+      .r_chan_t (axi_r_t)
+  ) u_axi_imaster (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_core_n),
+      .fill_valid_i(ic_fill_valid),
+      .fill_req_i  (ic_fill_req),
+      .fill_ready_o(ic_fill_ready),
+      .beat_valid_o(ic_beat_valid),
+      .beat_o      (ic_beat),
+      .expire_o    (ic_expire),
+      .quarantine_o(ic_quarantine),
+      .ar_valid_o  (m_axi_i_arvalid_o),
+      .ar_o        (m_i_ar),
+      .ar_ready_i  (m_axi_i_arready_i),
+      .r_valid_i   (m_axi_i_rvalid_i),
+      .r_i         (m_i_r),
+      .r_ready_o   (m_axi_i_rready_o),
+      .limit_i     (axi_timeout_limit),
+      .force_i     (inject.axi_i_timeout),
+      .err_valid_o (axi_i_err_valid),
+      .err_o       (axi_i_err),
+      .err_lost_o  (axi_i_err_lost)
+  );
+
+  assign m_axi_i_arid_o    = m_i_ar.id;
+  assign m_axi_i_araddr_o  = m_i_ar.addr;
+  assign m_axi_i_arlen_o   = m_i_ar.len;
+  assign m_axi_i_arsize_o  = m_i_ar.size;
+  assign m_axi_i_arburst_o = m_i_ar.burst;
+  assign m_axi_i_arlock_o  = m_i_ar.lock;
+  assign m_axi_i_arcache_o = m_i_ar.cache;
+  assign m_axi_i_arprot_o  = m_i_ar.prot;
+  assign m_axi_i_arqos_o   = m_i_ar.qos;
+
+  // ---------------------------------------------------------------------------------------------
   // Units not built yet: idle outputs
   // ---------------------------------------------------------------------------------------------
-  // AXI4 instruction master (I-cache): no request; R accepted and dropped.
-  assign m_axi_i_arid_o    = '0;
-  assign m_axi_i_araddr_o  = '0;
-  assign m_axi_i_arlen_o   = '0;
-  assign m_axi_i_arsize_o  = '0;
-  assign m_axi_i_arburst_o = AXI_BURST_INCR;
-  assign m_axi_i_arlock_o  = 1'b0;
-  assign m_axi_i_arcache_o = '0;
-  assign m_axi_i_arprot_o  = '0;
-  assign m_axi_i_arqos_o   = '0;
-  assign m_axi_i_arvalid_o = 1'b0;
-  assign m_axi_i_rready_o  = 1'b1;
   // APB4 debug port (debug unit): every access completes at once with PSLVERR.
   assign dbg_pready_o      = 1'b1;
   assign dbg_prdata_o      = '0;
   assign dbg_pslverr_o     = 1'b1;
-  // Fault collector and watchdog: no fault reported.
-  assign fault_o           = 1'b0;
-  assign safe_state_o      = 1'b0;
-  assign reset_req_o       = 1'b0;
 
   // Inputs of units not built yet.
   logic unused_inputs;
-  assign unused_inputs = ^{irq_i, m_axi_i_arready_i, m_axi_i_rid_i, m_axi_i_rdata_i,
-                           m_axi_i_rresp_i, m_axi_i_rlast_i, m_axi_i_rvalid_i, dbg_pclk_i,
+  assign unused_inputs = ^{dbg_pclk_i,
                            dbg_presetn_i, dbg_psel_i, dbg_penable_i, dbg_paddr_i, dbg_pwrite_i,
-                           dbg_pwdata_i, dbg_pstrb_i, dbg_pprot_i, wdt_clk_i, wdt_rst_ni,
-                           periph_timeout, itcm_err_valid, itcm_err, itcm_err_lost,
-                           dtcm_err_valid, dtcm_err, dtcm_err_lost, retire, lpage_valid,
-                           lpage_req, irq_ack, dc_err_valid, dc_err, dc_err_lost,
-                           axi_d_err_valid, axi_d_err, axi_d_err_lost,
-                           irq_ack_id, irq_ack_cause, nmi_ack, core_mret, cache_ctl};
+                           dbg_pwdata_i, dbg_pstrb_i, dbg_pprot_i, retire, lpage_valid,
+                           lpage_req, cache_ctl};
 
   // Fetch request as a TCM read of the 64-bit block.
   function automatic ib_tcm_req_t fetch_req(ib_imem_req_t req);
@@ -801,9 +1195,9 @@ module ib_top
   // Assertions
   // ---------------------------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  // The fetch error responder and the ITCM both answer one cycle after the grant.
+  // The ITCM and the I-cache never answer in the same cycle.
   a_fetch_rsp_one_source :
-  assert property (@(posedge clk_i) disable iff (!rst_core_n) !(itcm_f_rsp_valid && fetch_err_q));
+  assert property (@(posedge clk_i) disable iff (!rst_core_n) !(itcm_f_rsp_valid && ic_rsp_valid));
   // Only stores to the TCMs and to AXI memory enter the store buffer.
   a_drain_target :
   assert property (@(posedge clk_i) disable iff (!rst_core_n)

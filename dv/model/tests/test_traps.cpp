@@ -38,6 +38,7 @@ void exceptions() {
   {
     Vec v("ecall from U");
     Cpu c;
+    c.open_pmp();
     csrw(c, 0x341, 0x40);
     c.exec32(kMret);
     StepOut o = c.exec32(kEcall);
@@ -101,6 +102,50 @@ void exceptions() {
     v.eq("kind", c.m.step().rec.kind, ibref::kRetInsn);
   }
   {
+    Vec v("fetch from AXI memory by default (I-cache)");
+    Cpu c;
+    c.m.reset(kAxiMem + 0x100, 0);
+    c.m.mem_write32(kAxiMem + 0x100, kNop);
+    StepOut o = c.m.step();
+    v.eq("kind", o.rec.kind, ibref::kRetInsn);
+    v.eq("next_pc", o.rec.next_pc, kAxiMem + 0x104);
+  }
+  {
+    Vec v("fetch from the AXI device region by default (uncached)");
+    Cpu c(1);
+    c.m.reset(0x60000000u, 0);
+    c.m.mem_write32(0x60000000u, kNop);
+    StepOut o = c.m.step();
+    v.eq("kind", o.rec.kind, ibref::kRetInsn);
+    v.eq("insn", o.rec.insn, kNop);
+  }
+  {
+    Vec v("32-bit instruction across the AXI device and AXI memory regions executes");
+    Cpu c;
+    c.m.reset(0x7ffffffeu, 0);
+    c.put16(0x7ffffffeu, 0x0013);
+    c.put16(0x80000000u, 0x0000);
+    StepOut o = c.m.step();
+    v.eq("kind", o.rec.kind, ibref::kRetInsn);
+    v.eq("next_pc", o.rec.next_pc, 0x80000002u);
+  }
+  {
+    Vec v("fetch from the peripheral port and the core-local registers faults");
+    Cpu c;
+    c.m.reset(0x40000000u, 0);
+    exc_vec(v, c.m.step(), ibref::kExcInsnAccess, 0x40000000u);
+    c.m.reset(0x20000000u, 0);
+    exc_vec(v, c.m.step(), ibref::kExcInsnAccess, 0x20000000u);
+  }
+  {
+    Vec v("fetch from AXI memory refused after set_regions without it");
+    Cpu c;
+    using ibref::region_bit;
+    c.m.set_regions(region_bit(ibref::kRegionItcm), region_bit(ibref::kRegionDtcm));
+    c.m.reset(kAxiMem, 0);
+    exc_vec(v, c.m.step(), ibref::kExcInsnAccess, kAxiMem);
+  }
+  {
     Vec v("fetch from the channel ITCM end (8 KiB)");
     Cpu c(1);
     c.m.reset(0x2000, 0);
@@ -131,6 +176,7 @@ void returns_and_wfi() {
   {
     Vec v("mret in U is illegal");
     Cpu c;
+    c.open_pmp();
     csrw(c, 0x341, 0x40);
     c.exec32(kMret);
     exc_vec(v, c.exec32(kMret), ibref::kExcIllegal, kMret);
@@ -138,6 +184,7 @@ void returns_and_wfi() {
   {
     Vec v("mnret in U is illegal");
     Cpu c;
+    c.open_pmp();
     csrw(c, 0x341, 0x40);
     c.exec32(kMret);
     exc_vec(v, c.exec32(kMnret), ibref::kExcIllegal, kMnret);
@@ -161,6 +208,7 @@ void returns_and_wfi() {
   {
     Vec v("wfi in U with TW = 0 retires");
     Cpu c;
+    c.open_pmp();
     csrw(c, 0x341, 0x40);
     c.exec32(kMret);
     v.eq("kind", c.exec32(kWfi).rec.kind, ibref::kRetInsn);
@@ -168,6 +216,7 @@ void returns_and_wfi() {
   {
     Vec v("wfi in U with TW = 1 is illegal");
     Cpu c;
+    c.open_pmp();
     csrw(c, 0x341, 0x40);
     csrw(c, 0x300, 0x00200000u);
     c.exec32(kMret);
