@@ -18,6 +18,7 @@ SECDED, and AXI4 ports, for the firmware of SSD controllers.
    decode
    exec_units
    lsu
+   dcache
    csr
    irq
    pmp

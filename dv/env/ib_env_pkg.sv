@@ -11,6 +11,7 @@ package ib_env_pkg;
   `include "ib_coverage.sv"
   `include "ib_dma_scoreboard.sv"
   `include "ib_dma_write_monitor.sv"
+  `include "ib_dc_checker.sv"
   `include "ib_local_monitor.sv"
   `include "ib_fault_model.sv"
   `include "ib_ifetch_monitor.sv"

@@ -24,6 +24,7 @@ class ib_scoreboard;
   ib_axi_pkg::ib_axi_monitor axi_d_mon;
   ib_coverage cov;
   ib_dma_write_monitor dma_wr;  // applies DMA writes to the model, sampled before the checks
+  ib_dc_checker dc;  // D-cache and data-master checks around each record
   ib_ifetch_monitor ifetch_mon;  // bus errors and timeouts of the AXI instruction master
   bit check_en = 1'b1;  // compare with the model
   // Word addresses (bits 1:0 zero) where the test planted an uncorrectable ECC error: an access
@@ -262,6 +263,7 @@ class ib_scoreboard;
       end
     endcase
     if (s == 1) n_slot1++;
+    if (check_en && !failed && dc != null && dc.pre_check(r)) bus_fault = 1'b1;
     // An access fault at a word where the test planted an uncorrectable ECC error is an injected
     // fault as well.
     if (r.kind == ib_pkg::RET_EXC && (r.cause == 32'd1 || r.cause == 32'd5 || r.cause == 32'd7)
@@ -295,6 +297,7 @@ class ib_scoreboard;
           dev_rdata
       );
       if (bus_fault) ib_ref_dpi_pkg::ib_ref_set_fault_injection(0);
+      if (dc != null && res == 0) dc.post_check();
       n_checked++;
       if (res != 0) begin
         fail($sformatf(

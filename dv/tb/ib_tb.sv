@@ -80,6 +80,11 @@ module ib_tb;
       .rst_n(core_cr.rst_n)
   );
   ib_tcm_bd_if bd_if ();
+  ib_dc_bd_if dc_bd_if ();
+  ib_dc_probe_if dc_probe_if (
+      .clk  (clk),
+      .rst_n(core_cr.rst_n)
+  );
   ib_fault_if fault_if (
       .clk    (clk),
       .rst_n  (core_cr.rst_n),
@@ -297,6 +302,23 @@ module ib_tb;
   assign probe_if.ic_err = `IB_TB_IC_ERR;
   assign probe_if.im_err_valid = `IB_TB_IM_ERR_VALID;
   assign probe_if.im_err = `IB_TB_IM_ERR;
+`ifdef IB_TB_DC_EVENTS
+  assign dc_probe_if.connected     = 1'b1;
+  assign dc_probe_if.dc_err_valid  = `IB_TB_DC_ERR_VALID;
+  assign dc_probe_if.dc_err        = `IB_TB_DC_ERR;
+  assign dc_probe_if.dc_err_lost   = `IB_TB_DC_ERR_LOST;
+  assign dc_probe_if.axi_err_valid = `IB_TB_AXI_D_ERR_VALID;
+  assign dc_probe_if.axi_err       = `IB_TB_AXI_D_ERR;
+  assign dc_probe_if.axi_err_lost  = `IB_TB_AXI_D_ERR_LOST;
+`else
+  assign dc_probe_if.connected     = 1'b0;
+  assign dc_probe_if.dc_err_valid  = 1'b0;
+  assign dc_probe_if.dc_err        = '0;
+  assign dc_probe_if.dc_err_lost   = 1'b0;
+  assign dc_probe_if.axi_err_valid = 1'b0;
+  assign dc_probe_if.axi_err       = '0;
+  assign dc_probe_if.axi_err_lost  = 1'b0;
+`endif
 
   // ---------------------------------------------------------------------------------------------
   // Test
@@ -316,6 +338,8 @@ module ib_tb;
     vifs.apb     = apb_if;
     vifs.probe   = probe_if;
     vifs.bd      = bd_if;
+    vifs.dc      = dc_probe_if;
+    vifs.dc_bd   = dc_bd_if;
     vifs.fault   = fault_if;
     vifs.ic_bd   = ic_bd_if;
     if (!$value$plusargs("TEST=%s", name)) name = "idle";

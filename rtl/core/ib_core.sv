@@ -19,7 +19,9 @@ module ib_core
     parameter type     tcm_req_t  = ib_tcm_req_t,
     parameter type     mem_rsp_t  = ib_mem_rsp_t,
     parameter type     dev_req_t  = ib_dev_req_t,
-    parameter type     dev_rsp_t  = ib_dev_rsp_t
+    parameter type     dev_rsp_t  = ib_dev_rsp_t,
+    parameter type     dcs_req_t  = ib_dcache_pkg::dcs_req_t,
+    parameter type     dcs_rsp_t  = ib_dcache_pkg::dcs_rsp_t
 ) (
     // Clock and reset
     input  logic                 clk_i,
@@ -90,7 +92,19 @@ module ib_core
     output logic                 imem_flush_o,
     // I-cache performance events
     input  logic                 ic_miss_i,         // a demand miss took a fill buffer
-    input  logic                 ic_fill_wait_i     // fetch waits for a fill
+    input  logic                 ic_fill_wait_i,    // fetch waits for a fill
+    // D-cache sequenced port (AMO, SC, cache-block operations, FENCE.I clean), line evictions
+    // and the miss event
+    output logic                 dcs_valid_o,
+    output dcs_req_t             dcs_req_o,
+    input  logic                 dcs_gnt_i,
+    input  logic                 dcs_done_i,
+    input  dcs_rsp_t             dcs_rsp_i,
+    input  logic                 dc_evict_valid_i,
+    input  logic          [31:0] dc_evict_addr_i,
+    input  logic                 dc_miss_i,
+    // The read in the D-cache's lookup stage is PMP-denied (no refill, answered with an error)
+    output logic                 dc_deny_o
 );
 
   // ---------------------------------------------------------------------------------------------
@@ -323,6 +337,11 @@ module ib_core
   logic          [31:0] lsu_wb_mem_rdata;
   logic                 lsu_sb_empty;
   logic                 perf_sb_full;
+  // Privilege and menvcfg cache-block fields (commit: U-mode legality of cache-block operations;
+  // LSU: whether they are performed and whether a cbo.inval flushes)
+  logic                 lsu_priv_user;
+  logic          [ 1:0] menvcfg_cbie;
+  logic                 menvcfg_cbcfe;
   logic                 perf_dev_wait;
 
   ib_lsu #(
@@ -388,7 +407,20 @@ module ib_core
       .perf_dev_wait_o (perf_dev_wait),
       .me_noint_o      (lsu_me_noint),
       .data_priv_i     (data_priv),
-      .pmp_entry_i     (pmp_entry)
+      .pmp_entry_i     (pmp_entry),
+      .dcs_valid_o     (dcs_valid_o),
+      .dcs_req_o       (dcs_req_o),
+      .dcs_gnt_i       (dcs_gnt_i),
+      .dcs_done_i      (dcs_done_i),
+      .dcs_rsp_i       (dcs_rsp_i),
+      .dc_evict_valid_i(dc_evict_valid_i),
+      .dc_evict_addr_i (dc_evict_addr_i),
+      .dc_en_i         (cache_ctl_o.dc_en),
+      .dc_op_clear_i   (cache_ctl_o.dc_op_valid),
+      .priv_user_i     (lsu_priv_user),
+      .menvcfg_cbie_i  (menvcfg_cbie),
+      .menvcfg_cbcfe_i (menvcfg_cbcfe),
+      .dc_deny_o       (dc_deny_o)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -496,7 +528,9 @@ module ib_core
       .perf_intr_o            (perf_intr),
       .perf_exc_o             (perf_exc),
       .wfi_o                  (wfi_commit),
-      .exc_ack_o              (exc_ack_o)
+      .exc_ack_o              (exc_ack_o),
+      .menvcfg_cbie_i         (menvcfg_cbie),
+      .menvcfg_cbcfe_i        (menvcfg_cbcfe)
   );
 
   ib_csr #(
@@ -543,10 +577,14 @@ module ib_core
       .cache_sts_i  (cache_sts_i),
       .wfi_wake_o   (wfi_wake),
       .pmp_entry_o  (pmp_entry),
-      .data_priv_o  (data_priv)
+      .data_priv_o  (data_priv),
+      .cbie_o       (menvcfg_cbie),
+      .cbcfe_o      (menvcfg_cbcfe)
   );
 
-  assign intr_pending = intr_valid || nmi_req;
+  assign lsu_priv_user = (priv == PRIV_U);
+
+  assign intr_pending  = intr_valid || nmi_req;
 
   // ---------------------------------------------------------------------------------------------
   // Wait for interrupt
@@ -574,7 +612,7 @@ module ib_core
     perf                 = '0;
     perf.cycle           = 1'b1;
     perf.icache_miss     = perf_icache_miss || ic_miss_i;
-    perf.dcache_miss     = 1'b0;  // the D-cache port carries no miss indication: reads zero
+    perf.dcache_miss     = dc_miss_i;
     perf.dual_issue      = perf_dual_issue;
     perf.issue_empty     = perf_issue_empty;
     perf.issue_stall     = perf_issue_stall;

@@ -21,6 +21,8 @@ module ib_lsu
     parameter  type         mem_rsp_t = ib_pkg::ib_mem_rsp_t,
     parameter  type         dev_req_t = ib_pkg::ib_dev_req_t,
     parameter  type         dev_rsp_t = ib_pkg::ib_dev_rsp_t,
+    parameter  type         dcs_req_t = ib_dcache_pkg::dcs_req_t,
+    parameter  type         dcs_rsp_t = ib_dcache_pkg::dcs_rsp_t,
     localparam int unsigned PmpW      = (Cfg.PmpRegions > 0) ? Cfg.PmpRegions : 1
 ) (
     input  logic                     clk_i,
@@ -95,7 +97,27 @@ module ib_lsu
     output logic                     me_noint_o,
     // PMP: effective privilege of data accesses (mstatus.MPRV/MPP) and the decoded entries
     input  ib_priv_e                 data_priv_i,
-    input  ib_pmp_entry_t [PmpW-1:0] pmp_entry_i
+    input  ib_pmp_entry_t [PmpW-1:0] pmp_entry_i,
+    // D-cache sequenced port (AMO, SC, cache-block operations, FENCE.I clean)
+    output logic                     dcs_valid_o,
+    output dcs_req_t                 dcs_req_o,
+    input  logic                     dcs_gnt_i,
+    input  logic                     dcs_done_i,
+    input  dcs_rsp_t                 dcs_rsp_i,
+    // A line left the D-cache (reservation clear)
+    input  logic                     dc_evict_valid_i,
+    input  logic          [    31:0] dc_evict_addr_i,
+    // Cache control and privilege: D-cache enable (atomics on AXI memory need it), a whole D-cache
+    // operation committed (clears a reservation in AXI memory), U-mode and the menvcfg fields
+    // that allow cache-block operations there
+    input  logic                     dc_en_i,
+    input  logic                     dc_op_clear_i,
+    input  logic                     priv_user_i,
+    input  logic          [     1:0] menvcfg_cbie_i,
+    input  logic                     menvcfg_cbcfe_i,
+    // D-cache: the read in its lookup stage belongs to a PMP-denied read in ME (no refill, no
+    // cache state change: answered with an error at once)
+    output logic                     dc_deny_o
 );
 
   // Elaboration checks of the memory map fields (TCM fields are checked in ib_lsu_agu).
@@ -147,9 +169,27 @@ module ib_lsu
       .kind_o       (ex_agu_kind)
   );
 
-  // A uop that carries an exception from fetch or decode does nothing here.
-  assign ex_exc  = ex_agu_exc && !ex_uop_i.exc;
-  assign ex_kind = ex_uop_i.exc ? LSK_NONE : ex_agu_kind;
+  // A uop that carries an exception from fetch or decode does nothing here. LR, SC and AMOs on
+  // AXI memory are performed in the D-cache: an access fault while it is disabled. A cache-block
+  // operation that U-mode may not execute is not performed (commit raises illegal instruction);
+  // in U-mode with menvcfg.CBIE = 01 a cbo.inval is performed as a flush.
+  logic ex_atomic_off;
+  logic ex_cbo_denied;
+  logic ex_cbo_as_flush;
+
+  assign ex_atomic_off = ((ex_agu_kind == LSK_AMO) || (ex_agu_kind == LSK_SC)
+                          || ((ex_agu_kind == LSK_READ) && (ex_uop_i.mem_op == MEM_LR)))
+                      && (ex_region == REGION_AXIMEM) && !dc_en_i;
+  assign ex_cbo_denied = priv_user_i && ((ex_uop_i.mem_op == MEM_CBO_INVAL) ? !menvcfg_cbie_i[0]
+                                                                            : !menvcfg_cbcfe_i);
+  assign ex_cbo_as_flush = priv_user_i && (ex_uop_i.mem_op == MEM_CBO_INVAL)
+                        && (menvcfg_cbie_i == 2'b01);
+
+  assign ex_exc = (ex_agu_exc || ex_atomic_off) && !ex_uop_i.exc;
+  always_comb begin
+    ex_kind = ex_uop_i.exc ? LSK_NONE : ex_agu_kind;
+    if (ex_atomic_off || ((ex_agu_kind == LSK_DCOP) && ex_cbo_denied)) ex_kind = LSK_NONE;
+  end
 
   // ME port ownership (below) masks the EX request; ME requests only while ME stalls.
   logic me_own_itcm;
@@ -197,6 +237,7 @@ module ib_lsu
   logic                     me_exc_q;
   ib_exc_cause_e            me_cause_q;
   logic                     me_dma_hit_q;  // a DMA write hit the ME uop's granule (LR)
+  logic                     me_cbo_flush_q;  // a cbo.inval performed as a flush
   logic          [PmpW-1:0] me_pmp_match_q;  // PMP match vector of the address
   logic                     me_pmp_chk_q;  // the uop is PMP-checked (no earlier exception)
 
@@ -219,19 +260,21 @@ module ib_lsu
 
   always_ff @(posedge clk_i) begin
     if (ex_load) begin
-      me_kind_q      <= ex_kind;
-      me_op_q        <= ex_uop_i.mem_op;
-      me_size_q      <= ex_size;
-      me_unsigned_q  <= ex_uop_i.mem_unsigned;
-      me_amo_op_q    <= ex_uop_i.amo_op;
-      me_addr_q      <= ex_addr;
-      me_lanes_q     <= ex_lanes;
-      me_wdata_q     <= ib_lsu_replicate(ex_size, ex_rs2_i);
-      me_region_q    <= ex_region;
-      me_exc_q       <= ex_exc;
-      me_cause_q     <= ex_agu_cause;
+      me_kind_q <= ex_kind;
+      me_op_q <= ex_uop_i.mem_op;
+      me_size_q <= ex_size;
+      me_unsigned_q <= ex_uop_i.mem_unsigned;
+      me_amo_op_q <= ex_uop_i.amo_op;
+      me_addr_q <= ex_addr;
+      me_lanes_q <= ex_lanes;
+      me_wdata_q <= ib_lsu_replicate(ex_size, ex_rs2_i);
+      me_region_q <= ex_region;
+      me_exc_q <= ex_exc;
+      me_cause_q     <= ex_agu_exc ? ex_agu_cause
+                      : ((ex_uop_i.mem_op == MEM_LR) ? EXC_LOAD_ACCESS : EXC_STORE_ACCESS);
+      me_cbo_flush_q <= ex_cbo_as_flush;
       me_pmp_match_q <= ex_pmp_match;
-      me_pmp_chk_q   <= !ex_uop_i.exc && !ex_exc;
+      me_pmp_chk_q <= !ex_uop_i.exc && !ex_exc;
     end
   end
 
@@ -339,13 +382,33 @@ module ib_lsu
   logic                 resv_me_dma_hit;
   logic                 resv_wb_dma_hit;
   logic                 resv_valid;
+  // D-cache sequences: AMO and SC on AXI memory, cache-block operations, the FENCE.I clean.
+  logic                 me_dc;
+  logic                 dq_done;
+  logic                 dq_busy;
+  logic [         31:0] dq_rdata;
+  logic [         31:0] dq_amo_new;
+  logic                 dq_err;
+  logic                 dq_sc_fail;
+  logic                 dq_performed;
+  logic                 dq_sc_clear;
+  logic                 dq_cbo_start;  // a cache-block operation starts: clears its granule
+  logic                 seq_noint;
+  logic                 dq_noint;
+
+  assign dq_cbo_start = dcs_valid_o && dcs_gnt_i && (me_kind_q == LSK_DCOP);
+
+  assign me_dc = (((me_kind_q == LSK_AMO) || (me_kind_q == LSK_SC))
+                  && (me_region_q == REGION_AXIMEM))
+              || (me_kind_q == LSK_DCOP)
+              || ((me_kind_q == LSK_FENCE) && (me_op_q == MEM_FENCE_I));
 
   ib_lsu_seq #(
       .Cfg(Cfg)
   ) u_seq (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .live_i          (me_live && !me_pmp_fault),
+      .live_i          (me_live && !me_dc && !me_pmp_fault),
       .kind_i          (me_kind_q),
       .oldest_i        (me_oldest_i),
       .sb_empty_i      (sb_empty),
@@ -379,7 +442,7 @@ module ib_lsu
       .performed_o     (seq_performed),
       .sc_clear_o      (seq_sc_clear),
       .dev_wait_o      (seq_dev_wait),
-      .noint_o         (me_noint_o)
+      .noint_o         (seq_noint)
   );
 
   ib_lsu_resv #(
@@ -390,7 +453,7 @@ module ib_lsu
       .set_i         (resv_set),
       .set_ok_i      (resv_set_ok),
       .set_tag_i     (wb_resv_tag),
-      .sc_clear_i    (seq_sc_clear),
+      .sc_clear_i    (seq_sc_clear || dq_sc_clear),
       .trap_clear_i  (resv_clear_i),
       .dma_wr_valid_i(dma_wr_valid_i),
       .dma_tag_i     (dma_wr_i.addr[31-:ResvTagW]),
@@ -400,7 +463,44 @@ module ib_lsu
       .me_dma_hit_o  (resv_me_dma_hit),
       .wb_tag_i      (wb_resv_tag),
       .wb_dma_hit_o  (resv_wb_dma_hit),
-      .valid_o       (resv_valid)
+      .valid_o       (resv_valid),
+      .evict_valid_i (dc_evict_valid_i),
+      .evict_tag_i   (dc_evict_addr_i[31-:ResvTagW]),
+      .cbo_clear_i   (dq_cbo_start),
+      .dcop_clear_i  (dc_op_clear_i)
+  );
+
+  ib_lsu_dcseq #(
+      .Cfg(Cfg)
+  ) u_dcseq (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .live_i     (me_live && !me_pmp_fault),
+      .dc_i       (me_dc),
+      .op_i       (me_cbo_flush_q ? MEM_CBO_FLUSH : me_op_q),
+      .oldest_i   (me_oldest_i),
+      .sb_empty_i (sb_empty),
+      .flush_i    (flush_i),
+      .adv_i      (me_adv_i),
+      .addr_i     (me_addr_q),
+      .amo_op_i   (me_amo_op_q),
+      .src_i      (me_wdata_q),
+      .sc_ok_i    (resv_sc_ok),
+      .dcs_valid_o(dcs_valid_o),
+      .dcs_req_o  (dcs_req_o),
+      .dcs_gnt_i  (dcs_gnt_i),
+      .dcs_done_i (dcs_done_i),
+      .dcs_rsp_i  (dcs_rsp_i),
+      .done_o     (dq_done),
+      .busy_o     (dq_busy),
+      .rdata_o    (dq_rdata),
+      .amo_new_o  (dq_amo_new),
+      .err_o      (dq_err),
+      .sc_fail_o  (dq_sc_fail),
+      .performed_o(dq_performed),
+      .sc_clear_o (dq_sc_clear),
+      .user_i     (data_priv_i == PRIV_U),
+      .noint_o    (dq_noint)
   );
 
   // DMA writes into the granule of the uop in ME (used by LR).
@@ -429,13 +529,15 @@ module ib_lsu
     unique case (me_kind_q)
       LSK_READ:                 me_done = ld_ok;
       LSK_STORE:                me_done = !sb_full;
-      LSK_DEV, LSK_AMO, LSK_SC: me_done = seq_done || me_pmp_fault;
-      LSK_FENCE:                me_done = sb_empty;
+      LSK_DEV, LSK_AMO, LSK_SC: me_done = me_pmp_fault || (me_dc ? dq_done : seq_done);
+      LSK_FENCE:                me_done = sb_empty && (!me_dc || dq_done);
+      LSK_DCOP:                 me_done = me_pmp_fault || dq_done;
       default:                  me_done = 1'b1;
     endcase
   end
 
-  assign me_stall_o = seq_busy || (me_live && !me_done);
+  assign me_stall_o = seq_busy || dq_busy || (me_live && !me_done);
+  assign me_noint_o = seq_noint || dq_noint;
 
   // ---------------------------------------------------------------------------------------------
   // Data ports
@@ -450,6 +552,10 @@ module ib_lsu
   assign me_rd_itcm = me_own_itcm && me_valid_i && !flush_i;
   assign me_rd_dtcm = me_rd_need && (me_region_q == REGION_DTCM) && me_valid_i && !flush_i;
   assign me_rd_dc = me_own_dc && me_valid_i && !flush_i && dc_room;
+  // The D-cache looks a read up in the cycle after its grant, while its uop is in ME (a uop
+  // leaves ME only with its answer or by a flush): a PMP-denied read in ME denies the lookup. A
+  // read of an older uop that left ME (its answer is dropped) may be denied as well.
+  assign dc_deny_o = me_vld_q && me_read && me_pmp_fault;
 
   always_comb begin
     itcm_valid_o    = ex_itcm_req || me_rd_itcm;
@@ -588,14 +694,14 @@ module ib_lsu
   always_comb begin
     unique case (me_kind_q)
       LSK_READ:         me_err = ld_err;
-      LSK_DEV, LSK_AMO: me_err = seq_err;
+      LSK_DEV, LSK_AMO: me_err = me_dc ? dq_err : seq_err;
       default:          me_err = 1'b0;
     endcase
     me_err_cause = ((me_kind_q == LSK_READ) || me_is_dev_load) ? EXC_LOAD_ACCESS : EXC_STORE_ACCESS;
   end
 
-  assign me_rdata     = (me_kind_q == LSK_READ) ? ld_word : seq_rdata;
-  assign me_wdata     = (me_kind_q == LSK_AMO) ? seq_amo_new : me_wdata_q;
+  assign me_rdata     = (me_kind_q == LSK_READ) ? ld_word : (me_dc ? dq_rdata : seq_rdata);
+  assign me_wdata     = (me_kind_q == LSK_AMO) ? (me_dc ? dq_amo_new : seq_amo_new) : me_wdata_q;
   assign me_exc_all   = me_exc_q || me_pmp_fault || me_err;
   assign me_exc_cause = me_exc_q ? me_cause_q : me_pmp_fault ? me_pmp_cause : me_err_cause;
   assign me_dma_hit   = me_dma_hit_q || resv_me_dma_hit;
@@ -616,8 +722,8 @@ module ib_lsu
       .wdata_i       (me_wdata),
       .exc_i         (me_exc_all),
       .cause_i       (me_exc_cause),
-      .sc_fail_i     (seq_sc_fail),
-      .performed_i   (seq_performed),
+      .sc_fail_i     (me_dc ? dq_sc_fail : seq_sc_fail),
+      .performed_i   (me_dc ? dq_performed : seq_performed),
       .sb_push_i     (sb_push),
       .dma_hit_i     (me_dma_hit),
       .flush_i       (flush_i),
@@ -647,6 +753,10 @@ module ib_lsu
   // ---------------------------------------------------------------------------------------------
   assign perf_sb_full_o  = me_live && (me_kind_q == LSK_STORE) && sb_full;
   assign perf_dev_wait_o = seq_dev_wait;
+
+  // An evicted line is named by its address; the offset in the line is zero.
+  logic unused_evict_offset;
+  assign unused_evict_offset = ^dc_evict_addr_i[ResvGranuleLog2-1:0];
 
   // ---------------------------------------------------------------------------------------------
   // Assertions

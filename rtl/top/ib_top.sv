@@ -159,6 +159,8 @@ module ib_top
   `IB_AXI_TYPEDEF_W(axi_w_t, AxiDw)
   `IB_AXI_TYPEDEF_B(axi_b_t, AxiIw)
   `IB_AXI_TYPEDEF_R(axi_r_t, AxiIw, AxiDw)
+  typedef ib_dcache_pkg::dcs_req_t dcs_req_t;
+  typedef ib_dcache_pkg::dcs_rsp_t dcs_rsp_t;
 
   // ---------------------------------------------------------------------------------------------
   // Elaboration checks
@@ -275,9 +277,25 @@ module ib_top
   ib_err_event_t        axi_i_err;
   logic                 axi_i_err_lost;
 
+  // D-cache: read grant, busy flag, sequenced port, line evictions, miss event, PMP denial of
+  // the read in its lookup, no core request outstanding
+  logic                 dc_gnt;
+  logic                 dc_busy;
+  logic                 dc_core_idle;
+  logic                 dcs_valid;
+  dcs_req_t             dcs_req;
+  logic                 dcs_gnt;
+  logic                 dcs_done;
+  dcs_rsp_t             dcs_rsp;
+  logic                 dc_evict_valid;
+  logic          [31:0] dc_evict_addr;
+  logic                 dc_miss;
+  logic                 dc_deny;
+
   always_comb begin
     cache_sts         = '0;
     cache_sts.ic_busy = ic_busy;
+    cache_sts.dc_busy = dc_busy;
   end
 
   ib_core #(
@@ -305,7 +323,7 @@ module ib_top
       .dtcm_rsp_i      (dtcm_d_rsp),
       .dc_valid_o      (dc_valid),
       .dc_req_o        (dc_req),
-      .dc_gnt_i        (1'b1),
+      .dc_gnt_i        (dc_gnt),
       .dc_rsp_valid_i  (dc_rsp_valid),
       .dc_rsp_i        (dc_rsp),
       .drain_valid_o   (drain_valid),
@@ -334,7 +352,16 @@ module ib_top
       .wfi_o           (core_wfi),
       .imem_flush_o    (imem_flush),
       .ic_miss_i       (ic_perf_miss),
-      .ic_fill_wait_i  (ic_perf_fill_wait)
+      .ic_fill_wait_i  (ic_perf_fill_wait),
+      .dcs_valid_o     (dcs_valid),
+      .dcs_req_o       (dcs_req),
+      .dcs_gnt_i       (dcs_gnt),
+      .dcs_done_i      (dcs_done),
+      .dcs_rsp_i       (dcs_rsp),
+      .dc_evict_valid_i(dc_evict_valid),
+      .dc_evict_addr_i (dc_evict_addr),
+      .dc_miss_i       (dc_miss),
+      .dc_deny_o       (dc_deny)
   );
 
   assign dbg_halt_req = 1'b0;
@@ -342,8 +369,10 @@ module ib_top
   // Core clock: stopped in the WFI wait state once the core is idle. The interrupt controller,
   // timer, synchronizers, TCMs, AXI slave, device bridge and core-local block stay on clk_i.
   // An I-cache request still to be answered keeps the clock too: the response must reach fetch.
+  // So does the D-cache while it holds a read, a sequenced operation or a drained store of the
+  // core (its answers and its eviction pulses must reach the LSU).
   assign core_req_active = imem_valid || itcm_d_valid || dtcm_d_valid || dc_valid
-                        || drain_valid || dev_valid || !ic_idle;
+                        || drain_valid || dev_valid || !ic_idle || dcs_valid || !dc_core_idle;
 
   /* verilator lint_off PINCONNECTEMPTY */
   ib_core_clk_ctl #(
@@ -405,32 +434,18 @@ module ib_top
     imem_rsp       = ic_rsp_valid ? ic_rsp : itcm_f_rsp;
   end
 
-  // Cacheable data reads need the D-cache (not built): answered with a bus error.
-  logic dc_err_q;
-
-  always_ff @(posedge clk_i or negedge rst_core_n) begin
-    if (!rst_core_n) begin
-      dc_err_q <= 1'b0;
-    end else begin
-      dc_err_q <= dc_valid;
-    end
-  end
-
-  always_comb begin
-    dc_rsp_valid = dc_err_q;
-    dc_rsp       = '0;
-    dc_rsp.err   = 1'b1;
-  end
-
-  // The drain goes to the ITCM or the DTCM: the LSU faults stores to every other region, as
-  // there is no D-cache (asserted below). Any other address is granted so nothing can hang.
+  // The drain goes to the ITCM, the DTCM or the D-cache (AXI memory): the LSU enters stores to
+  // no other region into the store buffer (asserted below).
   logic drain_itcm;
   logic drain_dtcm;
+  logic drain_dc;
   logic itcm_drain_gnt;
   logic dtcm_drain_gnt;
+  logic dc_drain_gnt;
 
   assign drain_itcm = ib_in_tcm(drain_req.addr, Cfg.ItcmBase, Cfg.ItcmBytes);
   assign drain_dtcm = ib_in_tcm(drain_req.addr, Cfg.DtcmBase, Cfg.DtcmBytes);
+  assign drain_dc   = ib_in_pow2(drain_req.addr, Cfg.AxiMemBase, IbAxiMemSizeLog2);
 
   always_comb begin
     if (drain_itcm) begin
@@ -438,7 +453,7 @@ module ib_top
     end else if (drain_dtcm) begin
       drain_gnt = dtcm_drain_gnt;
     end else begin
-      drain_gnt = 1'b1;
+      drain_gnt = dc_drain_gnt;
     end
   end
 
@@ -803,11 +818,27 @@ module ib_top
     lpage_rsp[LPAGE_FAULT]     = fault_page_rsp;
   end
 
+  // ---------------------------------------------------------------------------------------------
+  // D-cache, uncached and AXI device paths, AXI4 data master
+  // ---------------------------------------------------------------------------------------------
+  axi_ax_t             d_aw;
+  axi_w_t              d_w;
+  axi_b_t              d_b;
+  axi_ax_t             d_ar;
+  axi_r_t              d_r;
+  // Error events of the D-cache and the data master, for the fault collector.
+  logic                dc_err_valid;
+  ib_err_event_t       dc_err;
+  logic                dc_err_lost;
+  logic                axi_d_err_valid;
+  ib_err_event_t       axi_d_err;
+  logic                axi_d_err_lost;
+
   // Interrupt controller (page LPAGE_IRQ) and machine timer (page LPAGE_TIMER).
-  logic       irq_meip;
-  logic [6:0] irq_ext_id;
-  logic       tmr_mtip;
-  logic       tmr_msip;
+  logic                irq_meip;
+  logic          [6:0] irq_ext_id;
+  logic                tmr_mtip;
+  logic                tmr_msip;
 
   ib_irq_ctrl #(
       .Cfg(Cfg)
@@ -868,10 +899,10 @@ module ib_top
       .cnt_pass_i      (scrub_cnt_pass)
   );
 
-  // Error-injection targets not built yet: the D-cache data and both tags, the AXI masters.
+  // Error-injection targets not built yet: the D-cache data and tag arms (the D-cache has no
+  // injection hook) and the I-cache tag arm.
   logic unused_inject;
-  assign unused_inject = ^{inject.dc_arm, inject.ic_tag_arm, inject.dc_tag_arm,
-                           inject.axi_d_timeout};
+  assign unused_inject = ^{inject.dc_arm, inject.ic_tag_arm, inject.dc_tag_arm};
 
   // ---------------------------------------------------------------------------------------------
   // Fault collector: error logs, bus timeout limits, retire and windowed watchdogs, injection
@@ -885,9 +916,8 @@ module ib_top
   ib_inject_t                                 fault_inject;
   ib_inject_ack_t                             fault_inject_ack;
 
-  // Event ports by source. The D-cache and the AXI data master are not built: their entries are
-  // tied to zero. The AXI slave's errors are TCM events with requester EREQ_AXI. The watchdog
-  // entries are the collector's own.
+  // Event ports by source. The AXI slave's errors are TCM events with requester EREQ_AXI. The
+  // watchdog entries are the collector's own.
   always_comb begin
     fault_err_valid                  = '0;
     fault_err                        = '0;
@@ -904,6 +934,12 @@ module ib_top
     fault_err_valid[ESRC_AXI_I]      = axi_i_err_valid;
     fault_err[ESRC_AXI_I]            = axi_i_err;
     fault_err_lost[ESRC_AXI_I]       = axi_i_err_lost;
+    fault_err_valid[ESRC_DCACHE]     = dc_err_valid;
+    fault_err[ESRC_DCACHE]           = dc_err;
+    fault_err_lost[ESRC_DCACHE]      = dc_err_lost;
+    fault_err_valid[ESRC_AXI_D]      = axi_d_err_valid;
+    fault_err[ESRC_AXI_D]            = axi_d_err;
+    fault_err_lost[ESRC_AXI_D]       = axi_d_err_lost;
     // Peripheral-port timeout: the bridge holds the access's address while it waits.
     fault_err_valid[ESRC_PERIPH]     = periph_timeout;
     fault_err[ESRC_PERIPH].src       = ESRC_PERIPH;
@@ -951,24 +987,96 @@ module ib_top
       .reset_req_o           (reset_req_o)
   );
 
-  // AXI device path (D-side uncached path, not built): every access answers an error one cycle
-  // after acceptance.
-  logic axidev_err_q;
-
-  always_ff @(posedge clk_i or negedge rst_core_n) begin
-    if (!rst_core_n) begin
-      axidev_err_q <= 1'b0;
-    end else begin
-      axidev_err_q <= axidev_valid;
-    end
-  end
-
-  assign axidev_ready     = 1'b1;
-  assign axidev_rsp_valid = axidev_err_q;
   always_comb begin
-    axidev_rsp     = '0;
-    axidev_rsp.err = 1'b1;
+    d_b.id   = m_axi_d_bid_i;
+    d_b.resp = m_axi_d_bresp_i;
+    d_r.id   = m_axi_d_rid_i;
+    d_r.data = m_axi_d_rdata_i;
+    d_r.resp = m_axi_d_rresp_i;
+    d_r.last = m_axi_d_rlast_i;
   end
+
+  ib_dcache #(
+      .Cfg      (Cfg),
+      .aw_chan_t(axi_ax_t),
+      .w_chan_t (axi_w_t),
+      .b_chan_t (axi_b_t),
+      .ar_chan_t(axi_ax_t),
+      .r_chan_t (axi_r_t)
+  ) u_dcache (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_core_n),
+      .cache_ctl_i    (cache_ctl),
+      .dc_busy_o      (dc_busy),
+      .core_idle_o    (dc_core_idle),
+      .rd_valid_i     (dc_valid),
+      .rd_req_i       (dc_req),
+      .rd_gnt_o       (dc_gnt),
+      .rd_rsp_valid_o (dc_rsp_valid),
+      .rd_rsp_o       (dc_rsp),
+      .rd_deny_i      (dc_deny),
+      .st_valid_i     (drain_valid && drain_dc),
+      .st_req_i       (drain_req),
+      .st_gnt_o       (dc_drain_gnt),
+      .dcs_valid_i    (dcs_valid),
+      .dcs_req_i      (dcs_req),
+      .dcs_gnt_o      (dcs_gnt),
+      .dcs_done_o     (dcs_done),
+      .dcs_rsp_o      (dcs_rsp),
+      .evict_valid_o  (dc_evict_valid),
+      .evict_addr_o   (dc_evict_addr),
+      .dev_valid_i    (axidev_valid),
+      .dev_req_i      (axidev_req),
+      .dev_ready_o    (axidev_ready),
+      .dev_rsp_valid_o(axidev_rsp_valid),
+      .dev_rsp_o      (axidev_rsp),
+      .aw_valid_o     (m_axi_d_awvalid_o),
+      .aw_o           (d_aw),
+      .aw_ready_i     (m_axi_d_awready_i),
+      .w_valid_o      (m_axi_d_wvalid_o),
+      .w_o            (d_w),
+      .w_ready_i      (m_axi_d_wready_i),
+      .b_valid_i      (m_axi_d_bvalid_i),
+      .b_i            (d_b),
+      .b_ready_o      (m_axi_d_bready_o),
+      .ar_valid_o     (m_axi_d_arvalid_o),
+      .ar_o           (d_ar),
+      .ar_ready_i     (m_axi_d_arready_i),
+      .r_valid_i      (m_axi_d_rvalid_i),
+      .r_i            (d_r),
+      .r_ready_o      (m_axi_d_rready_o),
+      .timeout_limit_i(axi_timeout_limit),
+      .timeout_force_i(inject.axi_d_timeout),
+      .err_valid_o    (dc_err_valid),
+      .err_o          (dc_err),
+      .err_lost_o     (dc_err_lost),
+      .axi_err_valid_o(axi_d_err_valid),
+      .axi_err_o      (axi_d_err),
+      .axi_err_lost_o (axi_d_err_lost),
+      .perf_miss_o    (dc_miss)
+  );
+
+  assign m_axi_d_awid_o    = d_aw.id;
+  assign m_axi_d_awaddr_o  = d_aw.addr;
+  assign m_axi_d_awlen_o   = d_aw.len;
+  assign m_axi_d_awsize_o  = d_aw.size;
+  assign m_axi_d_awburst_o = d_aw.burst;
+  assign m_axi_d_awlock_o  = d_aw.lock;
+  assign m_axi_d_awcache_o = d_aw.cache;
+  assign m_axi_d_awprot_o  = d_aw.prot;
+  assign m_axi_d_awqos_o   = d_aw.qos;
+  assign m_axi_d_wdata_o   = d_w.data;
+  assign m_axi_d_wstrb_o   = d_w.strb;
+  assign m_axi_d_wlast_o   = d_w.last;
+  assign m_axi_d_arid_o    = d_ar.id;
+  assign m_axi_d_araddr_o  = d_ar.addr;
+  assign m_axi_d_arlen_o   = d_ar.len;
+  assign m_axi_d_arsize_o  = d_ar.size;
+  assign m_axi_d_arburst_o = d_ar.burst;
+  assign m_axi_d_arlock_o  = d_ar.lock;
+  assign m_axi_d_arcache_o = d_ar.cache;
+  assign m_axi_d_arprot_o  = d_ar.prot;
+  assign m_axi_d_arqos_o   = d_ar.qos;
 
   // ---------------------------------------------------------------------------------------------
   // I-cache and AXI4 instruction master
@@ -1062,33 +1170,6 @@ module ib_top
   // ---------------------------------------------------------------------------------------------
   // Units not built yet: idle outputs
   // ---------------------------------------------------------------------------------------------
-  // AXI4 data master (D-cache, uncached and device paths): no request; B and R accepted.
-  assign m_axi_d_awid_o    = '0;
-  assign m_axi_d_awaddr_o  = '0;
-  assign m_axi_d_awlen_o   = '0;
-  assign m_axi_d_awsize_o  = '0;
-  assign m_axi_d_awburst_o = AXI_BURST_INCR;
-  assign m_axi_d_awlock_o  = 1'b0;
-  assign m_axi_d_awcache_o = '0;
-  assign m_axi_d_awprot_o  = '0;
-  assign m_axi_d_awqos_o   = '0;
-  assign m_axi_d_awvalid_o = 1'b0;
-  assign m_axi_d_wdata_o   = '0;
-  assign m_axi_d_wstrb_o   = '0;
-  assign m_axi_d_wlast_o   = 1'b0;
-  assign m_axi_d_wvalid_o  = 1'b0;
-  assign m_axi_d_bready_o  = 1'b1;
-  assign m_axi_d_arid_o    = '0;
-  assign m_axi_d_araddr_o  = '0;
-  assign m_axi_d_arlen_o   = '0;
-  assign m_axi_d_arsize_o  = '0;
-  assign m_axi_d_arburst_o = AXI_BURST_INCR;
-  assign m_axi_d_arlock_o  = 1'b0;
-  assign m_axi_d_arcache_o = '0;
-  assign m_axi_d_arprot_o  = '0;
-  assign m_axi_d_arqos_o   = '0;
-  assign m_axi_d_arvalid_o = 1'b0;
-  assign m_axi_d_rready_o  = 1'b1;
   // APB4 debug port (debug unit): every access completes at once with PSLVERR.
   assign dbg_pready_o      = 1'b1;
   assign dbg_prdata_o      = '0;
@@ -1096,12 +1177,10 @@ module ib_top
 
   // Inputs of units not built yet.
   logic unused_inputs;
-  assign unused_inputs = ^{m_axi_d_awready_i, m_axi_d_wready_i, m_axi_d_bid_i, m_axi_d_bresp_i,
-                           m_axi_d_bvalid_i, m_axi_d_arready_i, m_axi_d_rid_i, m_axi_d_rdata_i,
-                           m_axi_d_rresp_i, m_axi_d_rlast_i, m_axi_d_rvalid_i, dbg_pclk_i,
+  assign unused_inputs = ^{dbg_pclk_i,
                            dbg_presetn_i, dbg_psel_i, dbg_penable_i, dbg_paddr_i, dbg_pwrite_i,
-                           dbg_pwdata_i, dbg_pstrb_i, dbg_pprot_i, dc_req, retire, lpage_valid,
-                           lpage_req, axidev_req, axi_timeout_limit, cache_ctl};
+                           dbg_pwdata_i, dbg_pstrb_i, dbg_pprot_i, retire, lpage_valid,
+                           lpage_req, cache_ctl};
 
   // Fetch request as a TCM read of the 64-bit block.
   function automatic ib_tcm_req_t fetch_req(ib_imem_req_t req);
@@ -1119,10 +1198,10 @@ module ib_top
   // The ITCM and the I-cache never answer in the same cycle.
   a_fetch_rsp_one_source :
   assert property (@(posedge clk_i) disable iff (!rst_core_n) !(itcm_f_rsp_valid && ic_rsp_valid));
-  // Only stores to the TCMs enter the store buffer.
-  a_drain_tcm :
+  // Only stores to the TCMs and to AXI memory enter the store buffer.
+  a_drain_target :
   assert property (@(posedge clk_i) disable iff (!rst_core_n)
-    drain_valid |-> (drain_itcm || drain_dtcm));
+    drain_valid |-> (drain_itcm || drain_dtcm || drain_dc));
 `endif
 
 endmodule : ib_top

@@ -179,6 +179,7 @@ void test_csr();
 void test_traps();
 void test_mem();
 void test_check();
+void test_dcache();
 void test_pmp();
 
 }  // namespace ibtest

@@ -1,0 +1,826 @@
+// ib_dcache_ctrl: lookup pipeline control of the D-cache.
+// Function: stage L0 arbitrates one lookup per cycle (engine > replays > read port > walk step >
+//   sequenced port > drain) and reads the arrays; the L1 registers hold it for stage L1
+//   (ib_dcache_lookup: tag compare, decode, way select and the action). This module keeps the
+//   state the actions leave: the pending read (and one read behind it), the pending sequenced
+//   operation, the waiting stores (two, in order), the AMO word for the engine's write, the
+//   scrub word, and the registered answer of the sequenced port; it drives the read answer (L1
+//   hit, critical beat, uncached read) and the replays.
+// Latency: read hit answered in L1 (the cycle after the grant); miss answered with the critical
+//   beat; store hit written at the end of L1; sequenced operations answered one cycle after
+//   their last action (registered).
+// Handshakes: read, drain and sequenced ports valid/gnt (grants from registered state and the
+//   higher-priority requests); read answers in order; engine and MSHR signals as ib_dcache.
+module ib_dcache_ctrl
+  import ib_pkg::*;
+  import ib_dcache_pkg::*;
+#(
+    parameter  ib_cfg_t     Cfg       = IbCfgDefault,
+    parameter  type         tcm_req_t = ib_pkg::ib_tcm_req_t,
+    parameter  type         mem_rsp_t = ib_pkg::ib_mem_rsp_t,
+    localparam int unsigned Ways      = Cfg.DcacheWays,
+    localparam int unsigned Mshrs     = Cfg.DcacheMshrs,
+    localparam int unsigned IndexW    = dc_index_w(Cfg),
+    localparam int unsigned TagW      = dc_tag_w(Cfg),
+    localparam int unsigned TagEW     = TagW + 1,
+    localparam int unsigned MsW       = (Mshrs > 1) ? $clog2(Mshrs) : 1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic dc_en_i,
+    // Read port (loads, LR)
+    input logic rd_valid_i,
+    input tcm_req_t rd_req_i,
+    output logic rd_gnt_o,
+    output logic rd_rsp_valid_o,
+    output mem_rsp_t rd_rsp_o,
+    input logic rd_deny_i,  // the read in L1 is PMP-denied (LSU, ME)
+    // Drain port (committed stores)
+    input logic st_valid_i,
+    input tcm_req_t st_req_i,
+    output logic st_gnt_o,
+    // Sequenced port
+    input logic dcs_valid_i,
+    input dcs_req_t dcs_req_i,
+    output logic dcs_gnt_o,
+    output logic dcs_done_o,
+    output dcs_rsp_t dcs_rsp_o,
+    // Lines leaving the cache (reservation)
+    output logic evict_valid_o,
+    output logic [31:0] evict_addr_o,
+    // L0 to the arrays (reads) and L1 inputs
+    output logic l0_tag_rd_o,
+    output logic l0_data_rd_o,
+    output logic [IndexW-1:0] l0_index_o,
+    output logic [DcRowW-1:0] l0_row_o,
+    input logic [Ways-1:0][TagEW-1:0] tag_i,
+    input logic [Ways-1:0][1:0][DcCodeW-1:0] data_i,
+    output logic [IndexW-1:0] st_index_o,
+    input logic [Ways-1:0] valid_i,
+    input logic [Ways-1:0] dirty_i,
+    input logic [1:0] plru_victim_i,
+    input logic any_dirty_i,
+    // L1 writes of stores and SC
+    output logic [Ways-1:0][1:0] st_we_o,
+    output logic [IndexW-1:0] st_windex_o,
+    output logic [DcRowW-1:0] st_wrow_o,
+    output logic [DcCodeW-1:0] st_wcode_o,
+    // State update port A
+    output logic a_en_o,
+    output logic [IndexW-1:0] a_index_o,
+    output logic [1:0] a_way_o,
+    output logic a_valid_we_o,
+    output logic a_valid_o,
+    output logic a_dirty_we_o,
+    output logic a_dirty_o,
+    output logic a_touch_o,
+    // Engine
+    input logic eng_busy_i,  // the engine owns L0
+    input logic eng_copy_i,  // L0 copy read this cycle
+    input logic [IndexW-1:0] eng_copy_index_i,
+    input logic [DcRowW-1:0] eng_copy_row_i,
+    input logic [1:0] eng_copy_way_i,
+    output logic l1_writes_o,  // L1 may write a data RAM
+    output logic amo_o,  // AMO result to write
+    output logic [31:0] amo_old_o,
+    output logic [31:0] amo_src_o,
+    output ib_amo_op_e amo_op_o,
+    output logic [IndexW-1:0] amo_index_o,
+    output logic [DcRowW-1:0] amo_row_o,
+    output logic amo_half_o,
+    output logic [1:0] amo_way_o,
+    output logic scrub_o,  // corrected word to write
+    output logic [IndexW-1:0] scrub_index_o,
+    output logic [DcRowW-1:0] scrub_row_o,
+    output logic scrub_half_o,
+    output logic [1:0] scrub_way_o,
+    output logic [31:0] scrub_word_o,
+    input logic scrub_take_i,
+    input logic scrub_cancel_i,  // a data write since
+    input logic walk_active_i,
+    input logic walk_step_i,  // engine wants a walk step
+    input logic [IndexW-1:0] walk_set_i,
+    input logic [1:0] walk_way_i,
+    input dc_walk_op_e walk_op_i,
+    output logic walk_go_o,  // step issued in L0
+    output logic walk_done_o,  // step finished in L1
+    output logic walk_start_o,  // FENCE.I clean
+    input logic [Mshrs-1:0] fill_done_i,  // engine freed MSHR i
+    // MSHRs
+    output logic [Mshrs-1:0] ms_alloc_o,
+    output logic [DcLineW-1:0] ms_line_o,
+    output logic [1:0] ms_way_o,
+    output logic [2:0] ms_word_o,
+    output logic ms_cw_o,
+    output logic ms_user_o,
+    output logic [Mshrs-1:0] ms_store_o,
+    output logic [DcRowW-1:0] ms_store_row_o,
+    output logic [7:0] ms_store_be_o,
+    output logic [63:0] ms_store_data_o,
+    input logic [Mshrs-1:0] ms_active_i,
+    input logic [Mshrs-1:0][DcLineW-1:0] ms_line_i,
+    input logic [Mshrs-1:0][1:0] ms_way_i,
+    input logic [Mshrs-1:0] ms_cw_valid_i,
+    input logic [Mshrs-1:0][31:0] ms_cw_word_i,
+    input logic [Mshrs-1:0] ms_cw_err_i,
+    input logic [Mshrs-1:0] ms_fill_err_i,
+    // Write-back buffer
+    output logic wb_load_o,
+    output logic [DcLineW-1:0] wb_load_line_o,
+    output logic [IndexW-1:0] wb_load_index_o,
+    output logic [1:0] wb_load_way_o,
+    output logic wb_row_valid_o,
+    output logic [DcRowW-1:0] wb_row_o,
+    output logic [1:0][DcCodeW-1:0] wb_row_code_o,
+    input logic wb_busy_i,
+    input logic [DcLineW-1:0] wb_line_i,
+    // Uncached path
+    input logic uc_idle_i,
+    input logic dev_valid_i,
+    output logic uc_rd_o,
+    output logic uc_wr_o,
+    output logic [31:0] uc_addr_o,
+    output logic [7:0] uc_be_o,
+    output logic [63:0] uc_data_o,
+    output logic uc_user_o,
+    input logic uc_rd_done_i,
+    input logic [31:0] uc_rd_data_i,
+    input logic uc_rd_err_i,
+    // Error event of the lookup stage and performance events
+    output logic ev_valid_o,
+    output ib_err_event_t ev_o,
+    output logic ev_lost_o,
+    output logic perf_miss_o,
+    output logic perf_wait_o,
+    output logic stores_held_o,  // a drained store waits in the cache
+    output logic core_idle_o  // no read, sequenced operation or store of the core in the lookup
+);
+
+  // ---------------------------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------------------------
+  // L1: the lookup of the previous cycle.
+  logic                     l1_valid_q;
+  dc_lk_kind_e              l1_kind_q;
+  logic                     l1_replay_q;  // the read in L1 is the pending read's replay
+  // A second read granted while the first one was in L1 and then became pending: it waits here
+  // and is looked up again after the first one's answer (answers in order).
+  logic                     ld2_q;
+  logic        [      31:0] ld2_addr_q;
+  logic                     ld2_user_q;
+  logic        [      31:0] l1_addr_q;
+  logic        [       7:0] l1_be_q;
+  logic        [      63:0] l1_wdata_q;
+  logic                     l1_user_q;
+  dcs_req_t                 l1_seq_q;
+  logic        [       1:0] l1_way_q;  // copy and walk: the way
+  // Pending read (granted, not answered): waiting for a replay, an MSHR or the uncached path.
+  logic                     ld_pend_q;
+  logic                     ld_wait_q;
+  logic                     ld_ms_q;
+  logic        [   MsW-1:0] ld_ms_idx_q;
+  logic                     ld_uc_q;
+  logic        [      31:0] ld_addr_q;
+  logic                     ld_user_q;
+  // Pending sequenced operation (granted, not done).
+  logic                     sq_pend_q;
+  logic                     sq_wait_q;
+  logic                     sq_ms_q;
+  logic        [   MsW-1:0] sq_ms_idx_q;
+  logic                     sq_wbb_q;  // done when the write-back buffer no longer holds the line
+  logic                     sq_walk_q;  // done when the walk has finished
+  dcs_req_t                 sq_req_q;
+  // Store waiting for a replay.
+  logic                     sr_pend_q;
+  logic        [      31:0] sr_addr_q;
+  logic        [       7:0] sr_be_q;
+  logic        [      63:0] sr_data_q;
+  logic                     sr_user_q;
+  logic                     sr1_q;
+  logic        [      31:0] sr1_addr_q;
+  logic        [       7:0] sr1_be_q;
+  logic        [      63:0] sr1_data_q;
+  logic                     sr1_user_q;
+  logic                     l1_st_rep_q;  // the store in L1 is the waiting store's replay
+  // AMO old word for the engine's write in the next cycle.
+  logic                     amo_q;
+  logic        [      31:0] amo_old_q;
+  logic        [IndexW-1:0] amo_index_q;
+  logic        [DcRowW-1:0] amo_row_q;
+  logic                     amo_half_q;
+  logic        [       1:0] amo_way_q;
+  // Corrected word to scrub.
+  logic                     scrub_q;
+  logic        [IndexW-1:0] scrub_index_q;
+  logic        [DcRowW-1:0] scrub_row_q;
+  logic                     scrub_half_q;
+  logic        [       1:0] scrub_way_q;
+  logic        [      31:0] scrub_word_q;
+  // Registered answer of the sequenced port.
+  logic                     done_q;
+  dcs_rsp_t                 done_rsp_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Common conditions
+  // ---------------------------------------------------------------------------------------------
+  logic                     l1_writes;
+  logic                     l1_seq;
+  logic                     st_full;
+
+  assign l1_writes = l1_valid_q && (l1_kind_q == LK_STORE || l1_kind_q == LK_SEQ);
+  assign l1_seq    = l1_valid_q && (l1_kind_q == LK_SEQ);
+  // A full-word store needs no data read (nothing to merge).
+  assign st_full   = (st_req_i.be == 8'h0f) || (st_req_i.be == 8'hf0);
+
+  // A waiting request is looked up again once nothing it may wait for is left: no MSHR or
+  // write-back buffer holds its line, an MSHR is free, the write-back buffer and the uncached
+  // path are idle (conservative; each frees on its own).
+  function automatic logic replay_ok(logic [DcLineW-1:0] line, logic [Mshrs-1:0] act,
+                                     logic [Mshrs-1:0][DcLineW-1:0] lines, logic wbb_busy,
+                                     logic uc_idle);
+    logic ok;
+    ok = !wbb_busy && uc_idle && (act != '1);
+    for (int unsigned i = 0; i < Mshrs; i++) begin
+      if (act[i] && lines[i] == line) ok = 1'b0;
+    end
+    return ok;
+  endfunction
+
+  logic ld_replay;
+  logic sq_replay;
+  logic sr_replay;
+  logic rep_any;
+
+  logic ld_ok;
+  logic sq_ok;
+  logic sr_ok;
+
+  assign ld_ok = replay_ok(ld_addr_q[31:DcOffW], ms_active_i, ms_line_i, wb_busy_i, uc_idle_i);
+  assign sq_ok = replay_ok(sq_req_q.addr[31:DcOffW], ms_active_i, ms_line_i, wb_busy_i, uc_idle_i);
+  assign sr_ok = replay_ok(sr_addr_q[31:DcOffW], ms_active_i, ms_line_i, wb_busy_i, uc_idle_i);
+
+  assign ld_replay = !eng_busy_i && !l1_writes && ld_pend_q && ld_wait_q && ld_ok;
+  assign sq_replay = !eng_busy_i && !l1_writes && !ld_replay && sq_pend_q && sq_wait_q && sq_ok;
+  assign sr_replay = !eng_busy_i && !l1_writes && !ld_replay && !sq_replay && sr_pend_q
+                  && !(l1_valid_q && l1_kind_q == LK_STORE) && sr_ok;
+  assign rep_any = ld_replay || sq_replay || sr_replay;
+
+  // ---------------------------------------------------------------------------------------------
+  // L0: grants and the lookup of this cycle
+  // ---------------------------------------------------------------------------------------------
+  logic               rd_take;
+  logic               dcs_l0;  // the sequenced request needs a lookup
+  logic               dcs_take;
+  logic               dcs_all_take;
+  logic               st_take;
+  logic               l0_free;
+  logic               l0_valid;
+  dc_lk_kind_e        l0_kind;
+  logic        [31:0] l0_addr;
+  logic        [ 7:0] l0_be;
+  logic        [63:0] l0_wdata;
+  logic               l0_user;
+  dcs_req_t           l0_seq;
+  logic        [ 1:0] l0_way;
+
+  // The read port: nothing pending or waiting ahead of it, no data write in L1.
+  assign rd_gnt_o  = !eng_busy_i && !l1_writes && !rep_any && !ld_pend_q && !ld2_q && !sr_pend_q;
+  assign rd_take   = rd_valid_i && rd_gnt_o;
+  assign l0_free   = !eng_busy_i && !rep_any && !rd_take;
+
+  assign walk_go_o = l0_free && !l1_writes && walk_step_i && !(l1_valid_q && l1_kind_q == LK_WALK);
+
+  // Sequenced operations one at a time, behind every store the cache still holds. The FENCE.I
+  // clean needs no lookup: it starts a walk (or is done) once no store is held anywhere.
+  assign dcs_l0    = (dcs_req_i.op != DCS_CLEAN_ALL);
+  always_comb begin
+    dcs_gnt_o = 1'b0;
+    if (!sq_pend_q && !sr_pend_q && !done_q) begin
+      if (dcs_l0) begin
+        dcs_gnt_o = l0_free && !walk_go_o && !l1_writes;
+      end else begin
+        dcs_gnt_o = !walk_active_i && (ms_active_i == '0) && !l1_writes;
+      end
+    end
+  end
+  assign dcs_take = dcs_valid_i && dcs_gnt_o && dcs_l0;
+  assign dcs_all_take = dcs_valid_i && dcs_gnt_o && !dcs_l0;
+  assign walk_start_o = dcs_all_take && any_dirty_i;
+
+  // The drain: behind every other request; a partial store only when L1 writes no data RAM.
+  assign st_gnt_o = l0_free && !walk_go_o && !(dcs_valid_i && dcs_l0) && !sr_pend_q && !l1_seq
+                 && (!l1_writes || st_full);
+  assign st_take = st_valid_i && st_gnt_o;
+
+  always_comb begin
+    l0_valid = 1'b1;
+    l0_kind  = LK_NONE;
+    l0_addr  = rd_req_i.addr;
+    l0_be    = st_req_i.be;
+    l0_wdata = st_req_i.wdata;
+    l0_user  = rd_req_i.user;
+    l0_seq   = dcs_req_i;
+    l0_way   = eng_copy_way_i;
+    if (eng_copy_i) begin
+      l0_kind = LK_COPY;
+      l0_addr = {{(32 - DcOffW - IndexW) {1'b0}}, eng_copy_index_i, eng_copy_row_i, 3'b000};
+    end else if (eng_busy_i) begin
+      l0_valid = 1'b0;
+    end else if (ld_replay) begin
+      l0_kind = LK_READ;
+      l0_addr = ld_addr_q;
+      l0_user = ld_user_q;
+    end else if (sq_replay) begin
+      l0_kind = LK_SEQ;
+      l0_addr = sq_req_q.addr;
+      l0_user = sq_req_q.user;
+      l0_seq  = sq_req_q;
+    end else if (sr_replay) begin
+      l0_kind  = LK_STORE;
+      l0_addr  = sr_addr_q;
+      l0_be    = sr_be_q;
+      l0_wdata = sr_data_q;
+      l0_user  = sr_user_q;
+    end else if (rd_take) begin
+      l0_kind = LK_READ;
+    end else if (walk_go_o) begin
+      l0_kind = LK_WALK;
+      l0_addr = {{(32 - DcOffW - IndexW) {1'b0}}, walk_set_i, 5'b00000};
+      l0_way  = walk_way_i;
+    end else if (dcs_take) begin
+      l0_kind = LK_SEQ;
+      l0_addr = dcs_req_i.addr;
+      l0_user = dcs_req_i.user;
+    end else if (st_take) begin
+      // Bit 2 of a store's address selects the 32-bit half its byte enables fall in.
+      l0_kind = LK_STORE;
+      l0_addr = {st_req_i.addr[31:3], (st_req_i.be[7:4] != '0), 2'b00};
+      l0_user = st_req_i.user;
+    end else begin
+      l0_valid = 1'b0;
+    end
+  end
+
+  // Array reads: tags for every lookup; data for reads, sequenced operations, copies and partial
+  // stores (never while L1 writes a data RAM: those requests wait for it).
+  assign l0_tag_rd_o = l0_valid && (l0_kind != LK_COPY);
+  assign l0_data_rd_o = l0_valid && ((l0_kind == LK_READ) || (l0_kind == LK_SEQ)
+                     || (l0_kind == LK_COPY)
+                     || ((l0_kind == LK_STORE) && (l0_be != 8'h0f) && (l0_be != 8'hf0)));
+  assign l0_index_o = l0_addr[DcOffW+:IndexW];
+  assign l0_row_o = l0_addr[4:3];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      l1_valid_q  <= 1'b0;
+      l1_kind_q   <= LK_NONE;
+      l1_replay_q <= 1'b0;
+      l1_st_rep_q <= 1'b0;
+    end else begin
+      l1_valid_q  <= l0_valid;
+      l1_kind_q   <= l0_valid ? l0_kind : LK_NONE;
+      l1_replay_q <= ld_replay;
+      l1_st_rep_q <= sr_replay;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (l0_valid) begin
+      l1_addr_q  <= l0_addr;
+      l1_be_q    <= l0_be;
+      l1_wdata_q <= l0_wdata;
+      l1_user_q  <= l0_user;
+      l1_seq_q   <= l0_seq;
+      l1_way_q   <= l0_way;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // L1: lookup result and action (ib_dcache_lookup)
+  // ---------------------------------------------------------------------------------------------
+  logic     [IndexW-1:0] l1_index;
+  logic     [DcRowW-1:0] l1_row;
+  logic                  l1_half;
+  logic                  l1_read;
+  logic                  l1_read_behind;
+  logic                  l1_store;
+  logic                  l1_store_behind;
+  logic                  l1_sq;
+  logic                  l1_copy;
+  mem_rsp_t              l1_rsp;
+  logic                  l1_rsp_valid;
+  logic                  ld_resolve;
+  logic                  ld_to_wait;
+  logic                  ld_to_ms;
+  logic                  ld_to_uc;
+  logic     [   MsW-1:0] free_idx;
+  logic                  sq_resolve;
+  dcs_rsp_t              sq_rsp;
+  logic                  sq_to_wait;
+  logic                  sq_to_ms;
+  logic                  sq_to_wbb;
+  logic                  sq_to_amo;
+  logic                  sr_to_wait;
+  logic                  scrub_set;
+  logic                  wr_hit;
+  logic     [      31:0] hit_word;
+  logic     [       1:0] hw;
+  logic                  alloc;
+
+  assign l1_index = l1_addr_q[DcOffW+:IndexW];
+  assign l1_row   = l1_addr_q[4:3];
+  assign l1_half  = l1_addr_q[2];
+
+  ib_dcache_lookup #(
+      .Cfg      (Cfg),
+      .mem_rsp_t(mem_rsp_t)
+  ) u_lookup (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .dc_en_i        (dc_en_i),
+      .rd_deny_i      (rd_deny_i),
+      .l1_valid_i     (l1_valid_q),
+      .l1_kind_i      (l1_kind_q),
+      .l1_addr_i      (l1_addr_q),
+      .l1_be_i        (l1_be_q),
+      .l1_wdata_i     (l1_wdata_q),
+      .l1_user_i      (l1_user_q),
+      .l1_seq_i       (l1_seq_q),
+      .l1_way_i       (l1_way_q),
+      .l1_replay_i    (l1_replay_q),
+      .l1_st_rep_i    (l1_st_rep_q),
+      .ld_pend_i      (ld_pend_q),
+      .sr_pend_i      (sr_pend_q),
+      .scrub_busy_i   (scrub_q),
+      .tag_i          (tag_i),
+      .data_i         (data_i),
+      .st_index_o     (st_index_o),
+      .valid_i        (valid_i),
+      .dirty_i        (dirty_i),
+      .plru_victim_i  (plru_victim_i),
+      .ms_active_i    (ms_active_i),
+      .ms_line_i      (ms_line_i),
+      .ms_way_i       (ms_way_i),
+      .wb_busy_i      (wb_busy_i),
+      .wb_line_i      (wb_line_i),
+      .uc_idle_i      (uc_idle_i),
+      .dev_valid_i    (dev_valid_i),
+      .walk_op_i      (walk_op_i),
+      .st_we_o        (st_we_o),
+      .st_windex_o    (st_windex_o),
+      .st_wrow_o      (st_wrow_o),
+      .st_wcode_o     (st_wcode_o),
+      .a_en_o         (a_en_o),
+      .a_index_o      (a_index_o),
+      .a_way_o        (a_way_o),
+      .a_valid_we_o   (a_valid_we_o),
+      .a_valid_o      (a_valid_o),
+      .a_dirty_we_o   (a_dirty_we_o),
+      .a_dirty_o      (a_dirty_o),
+      .a_touch_o      (a_touch_o),
+      .evict_valid_o  (evict_valid_o),
+      .evict_addr_o   (evict_addr_o),
+      .walk_done_o    (walk_done_o),
+      .wb_load_o      (wb_load_o),
+      .wb_load_line_o (wb_load_line_o),
+      .wb_load_index_o(wb_load_index_o),
+      .wb_load_way_o  (wb_load_way_o),
+      .ms_alloc_o     (ms_alloc_o),
+      .ms_line_o      (ms_line_o),
+      .ms_way_o       (ms_way_o),
+      .ms_word_o      (ms_word_o),
+      .ms_cw_o        (ms_cw_o),
+      .ms_user_o      (ms_user_o),
+      .ms_store_o     (ms_store_o),
+      .ms_store_row_o (ms_store_row_o),
+      .ms_store_be_o  (ms_store_be_o),
+      .ms_store_data_o(ms_store_data_o),
+      .uc_rd_o        (uc_rd_o),
+      .uc_wr_o        (uc_wr_o),
+      .uc_addr_o      (uc_addr_o),
+      .uc_be_o        (uc_be_o),
+      .uc_data_o      (uc_data_o),
+      .uc_user_o      (uc_user_o),
+      .read_o         (l1_read),
+      .read_behind_o  (l1_read_behind),
+      .store_o        (l1_store),
+      .store_behind_o (l1_store_behind),
+      .seq_o          (l1_sq),
+      .copy_o         (l1_copy),
+      .rsp_valid_o    (l1_rsp_valid),
+      .rsp_o          (l1_rsp),
+      .ld_resolve_o   (ld_resolve),
+      .ld_to_wait_o   (ld_to_wait),
+      .ld_to_ms_o     (ld_to_ms),
+      .ld_to_uc_o     (ld_to_uc),
+      .free_idx_o     (free_idx),
+      .sq_resolve_o   (sq_resolve),
+      .sq_rsp_o       (sq_rsp),
+      .sq_to_wait_o   (sq_to_wait),
+      .sq_to_ms_o     (sq_to_ms),
+      .sq_to_wbb_o    (sq_to_wbb),
+      .sq_to_amo_o    (sq_to_amo),
+      .sr_to_wait_o   (sr_to_wait),
+      .scrub_set_o    (scrub_set),
+      .wr_hit_o       (wr_hit),
+      .hit_word_o     (hit_word),
+      .hit_way_o      (hw),
+      .alloc_o        (alloc),
+      .ev_valid_o     (ev_valid_o),
+      .ev_o           (ev_o),
+      .ev_lost_o      (ev_lost_o)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Pending read: answers (L1 hit, critical beat, uncached read) and next state
+  // ---------------------------------------------------------------------------------------------
+  logic ms_cw;
+
+  assign ms_cw = ld_pend_q && ld_ms_q && ms_cw_valid_i[ld_ms_idx_q];
+
+  always_comb begin
+    rd_rsp_valid_o = l1_rsp_valid;
+    rd_rsp_o       = l1_rsp;
+    if (ms_cw) begin
+      rd_rsp_valid_o = 1'b1;
+      rd_rsp_o       = '0;
+      rd_rsp_o.rdata = {2{ms_cw_word_i[ld_ms_idx_q]}};
+      rd_rsp_o.err   = ms_cw_err_i[ld_ms_idx_q];
+    end else if (ld_pend_q && ld_uc_q && uc_rd_done_i) begin
+      rd_rsp_valid_o = 1'b1;
+      rd_rsp_o       = '0;
+      rd_rsp_o.rdata = {2{uc_rd_data_i}};
+      rd_rsp_o.err   = uc_rd_err_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ld_pend_q <= 1'b0;
+      ld_wait_q <= 1'b0;
+      ld_ms_q   <= 1'b0;
+      ld_uc_q   <= 1'b0;
+    end else begin
+      if (ld_replay) ld_wait_q <= 1'b0;
+      if (ms_cw || (ld_pend_q && ld_uc_q && uc_rd_done_i)) begin
+        ld_pend_q <= 1'b0;
+        ld_ms_q   <= 1'b0;
+        ld_uc_q   <= 1'b0;
+      end
+      if (l1_read && !l1_read_behind) begin
+        ld_pend_q <= !ld_resolve;
+        ld_wait_q <= ld_to_wait;
+        ld_ms_q   <= ld_to_ms;
+        ld_uc_q   <= ld_to_uc;
+      end
+      // The read behind takes the pending register once the first one is answered.
+      if (!ld_pend_q && ld2_q) begin
+        ld_pend_q <= 1'b1;
+        ld_wait_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ld2_q <= 1'b0;
+    end else begin
+      if (l1_read_behind) ld2_q <= 1'b1;
+      else if (!ld_pend_q) ld2_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (l1_read && !l1_read_behind) begin
+      ld_addr_q   <= l1_addr_q;
+      ld_user_q   <= l1_user_q;
+      ld_ms_idx_q <= free_idx;
+    end else if (!ld_pend_q && ld2_q) begin
+      ld_addr_q <= ld2_addr_q;
+      ld_user_q <= ld2_user_q;
+    end
+    if (l1_read_behind) begin
+      ld2_addr_q <= l1_addr_q;
+      ld2_user_q <= l1_user_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Pending sequenced operation, AMO write and the registered answer
+  // ---------------------------------------------------------------------------------------------
+  logic     sq_ms_end;
+  logic     sq_wbb_end;
+  logic     sq_walk_end;
+  logic     done_d;
+  dcs_rsp_t done_rsp_d;
+
+  assign sq_ms_end   = sq_pend_q && sq_ms_q && fill_done_i[sq_ms_idx_q];
+  assign sq_wbb_end  = sq_pend_q && sq_wbb_q && !wb_busy_i;
+  assign sq_walk_end = sq_pend_q && sq_walk_q && !walk_active_i && !wb_busy_i;
+
+  always_comb begin
+    done_d     = 1'b0;
+    done_rsp_d = '0;
+    if (l1_sq && sq_resolve) begin
+      done_d     = 1'b1;
+      done_rsp_d = sq_rsp;
+    end else if (amo_q) begin
+      done_d           = 1'b1;
+      done_rsp_d.rdata = amo_old_q;
+    end else if (sq_ms_end && ms_fill_err_i[sq_ms_idx_q]) begin
+      done_d         = 1'b1;
+      done_rsp_d.err = 1'b1;
+    end else if (sq_wbb_end || sq_walk_end) begin
+      done_d = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sq_pend_q <= 1'b0;
+      sq_wait_q <= 1'b0;
+      sq_ms_q   <= 1'b0;
+      sq_wbb_q  <= 1'b0;
+      sq_walk_q <= 1'b0;
+      amo_q     <= 1'b0;
+      done_q    <= 1'b0;
+    end else begin
+      done_q <= done_d;
+      amo_q  <= l1_sq && sq_to_amo;
+      if (sq_replay) sq_wait_q <= 1'b0;
+      if (sq_ms_end) begin
+        sq_ms_q   <= 1'b0;
+        sq_wait_q <= !ms_fill_err_i[sq_ms_idx_q];
+      end
+      if (dcs_take) begin
+        sq_pend_q <= 1'b1;
+      end else if (dcs_all_take) begin
+        sq_pend_q <= 1'b1;
+        sq_walk_q <= any_dirty_i;
+        sq_wbb_q  <= !any_dirty_i;
+      end
+      if (l1_sq) begin
+        sq_wait_q <= sq_to_wait;
+        sq_ms_q   <= sq_to_ms;
+        sq_wbb_q  <= sq_to_wbb;
+      end
+      if (done_d) begin
+        sq_pend_q <= 1'b0;
+        sq_wait_q <= 1'b0;
+        sq_ms_q   <= 1'b0;
+        sq_wbb_q  <= 1'b0;
+        sq_walk_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (dcs_take || dcs_all_take) sq_req_q <= dcs_req_i;
+    if (l1_sq) sq_ms_idx_q <= free_idx;
+    if (l1_sq && sq_to_amo) begin
+      amo_old_q   <= hit_word;
+      amo_index_q <= l1_index;
+      amo_row_q   <= l1_row;
+      amo_half_q  <= l1_half;
+      amo_way_q   <= hw;
+    end
+    if (done_d) done_rsp_q <= done_rsp_d;
+  end
+
+  assign dcs_done_o  = done_q;
+  assign dcs_rsp_o   = done_rsp_q;
+  assign amo_o       = amo_q;
+  assign amo_old_o   = amo_old_q;
+  assign amo_src_o   = sq_req_q.wdata;
+  assign amo_op_o    = sq_req_q.amo_op;
+  assign amo_index_o = amo_index_q;
+  assign amo_row_o   = amo_row_q;
+  assign amo_half_o  = amo_half_q;
+  assign amo_way_o   = amo_way_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Store waiting for a replay
+  // ---------------------------------------------------------------------------------------------
+  // The waiting store stays in sr_*_q until its replay is written, merged or allocated; a store
+  // granted in the cycle the first one started to wait follows it in sr1_*_q (stores in order).
+  logic sr_pop;
+  logic sr_take;
+
+  assign sr_pop  = l1_store && l1_st_rep_q && !sr_to_wait;
+  assign sr_take = l1_store && !l1_st_rep_q && !l1_store_behind && sr_to_wait;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sr_pend_q <= 1'b0;
+      sr1_q     <= 1'b0;
+    end else begin
+      if (sr_pop) begin
+        sr_pend_q <= sr1_q;
+        sr1_q     <= 1'b0;
+      end
+      if (sr_take) sr_pend_q <= 1'b1;
+      if (l1_store_behind) sr1_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sr_take) begin
+      sr_addr_q <= l1_addr_q;
+      sr_be_q   <= l1_be_q;
+      sr_data_q <= l1_wdata_q;
+      sr_user_q <= l1_user_q;
+    end else if (sr_pop) begin
+      sr_addr_q <= sr1_addr_q;
+      sr_be_q   <= sr1_be_q;
+      sr_data_q <= sr1_data_q;
+      sr_user_q <= sr1_user_q;
+    end
+    if (l1_store_behind) begin
+      sr1_addr_q <= l1_addr_q;
+      sr1_be_q   <= l1_be_q;
+      sr1_data_q <= l1_wdata_q;
+      sr1_user_q <= l1_user_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Scrub of a corrected read word (dropped when a data write may have changed it)
+  // ---------------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_q <= 1'b0;
+    end else begin
+      if (scrub_take_i || scrub_cancel_i || wr_hit) scrub_q <= 1'b0;
+      if (scrub_set) scrub_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (scrub_set) begin
+      scrub_index_q <= l1_index;
+      scrub_row_q   <= l1_row;
+      scrub_half_q  <= l1_half;
+      scrub_way_q   <= hw;
+      scrub_word_q  <= hit_word;
+    end
+  end
+
+  assign scrub_o        = scrub_q;
+  assign scrub_index_o  = scrub_index_q;
+  assign scrub_row_o    = scrub_row_q;
+  assign scrub_half_o   = scrub_half_q;
+  assign scrub_way_o    = scrub_way_q;
+  assign scrub_word_o   = scrub_word_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Copy rows to the write-back buffer, engine hazard flag
+  // ---------------------------------------------------------------------------------------------
+  assign wb_row_valid_o = l1_copy;
+  assign wb_row_o       = l1_row;
+  assign wb_row_code_o  = data_i[l1_way_q];
+  assign l1_writes_o    = l1_writes;
+
+  // Request fields used elsewhere or not at all: lock and write flags of the ports, the parts of
+  // a sequenced request that only the engine or the pending register read.
+  logic unused_req;
+  assign unused_req = ^{rd_req_i.we, rd_req_i.be, rd_req_i.wdata, rd_req_i.lock, st_req_i.we,
+                        st_req_i.lock, st_req_i.addr[2:0]};
+  assign perf_miss_o = alloc;
+  assign perf_wait_o = ld_pend_q;
+  assign stores_held_o = sr_pend_q || (l1_valid_q && (l1_kind_q == LK_STORE));
+  // The core's clock may stop (WFI) only when nothing is left to answer it: no access in L1, no
+  // pending or second read, no sequenced operation, no held store (it may evict a line).
+  assign core_idle_o   = !l1_valid_q && !ld_pend_q && !ld2_q && !sq_pend_q && !done_q && !sr_pend_q
+                      && !sr1_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // The assertions read the asynchronous reset in disable iff; no logic samples it.
+  /* verilator lint_off SYNCASYNCNET */
+  // Reads are answered in order: no read enters L1 while another is pending.
+  a_one_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    l1_read && l1_replay_q |-> ld_pend_q && !ld_wait_q && !ld_ms_q && !ld_uc_q);
+  a_two_reads :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) l1_read_behind |-> !ld2_q);
+  a_two_stores :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) l1_store_behind |-> !sr1_q);
+  a_store_replay :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) l1_store && l1_st_rep_q |-> sr_pend_q);
+  // Answers never collide.
+  a_rsp_excl :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {l1_rsp_valid, ms_cw, ld_pend_q && ld_uc_q && uc_rd_done_i}
+  ));
+  // The sequenced port is used one operation at a time.
+  a_seq_one :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) l1_sq |-> sq_pend_q);
+  // The AMO write comes in the cycle after its L1, with L0 free for it.
+  a_amo_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) amo_q |-> !l1_valid_q);
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule : ib_dcache_ctrl
