@@ -783,6 +783,10 @@ module tb_tcm;
     int unsigned           random_cycles;
     virtual ib_tcm_port_if ivp           [5];
     virtual ib_tcm_port_if dvp           [5];
+    // Power-on reset: a falling edge at once, so the asynchronous reset of every flop applies
+    // before the backdoor load and the first clock edge (a reset that starts low has no edge).
+    rst_n = 1'b1;
+    #1;
     rst_n            = 1'b0;
     starve_limit     = Cfg.TcmStarveReset;
     ierr.inject_arm  = 1'b0;
