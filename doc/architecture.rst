@@ -11,19 +11,23 @@ Block diagram
 
                     +-------------------------------------------------------------+
    APB4 debug ----->| (debug: not built)                                          |
+   irq_i, nmi_i --->| ib_irq_ctrl, ib_mtimer -> core interrupt request           |
                     |   +------------------------- ib_core ---------------------+ |
                     |   | F1 -> F2 -> DE -> IS -> EX -> ME -> WB                 | |
                     |   | ib_fetch    ib_idu     2x ib_alu, ib_mul,   commit,    | |
-                    |   | (ib_bpu)               ib_div, ib_lsu       ib_csr     | |
+                    |   | (ib_bpu,               ib_div, ib_lsu       ib_csr     | |
+                    |   |  PMP)                  (PMP)                (PMP regs) | |
                     |   +--+--------------+-------------+----------+------------+ |
                     |      | fetch        | data        | drain    | device       |
-                    |   +--v-----+     +--v-----+       |        +-v--------+     |
-   AXI4 slave ----->|-->| ITCM   |<----| DTCM   |<------+        | local /  |---->|--> peripheral
-   (DMA)  ib_axi_   |   | ib_tcm_|     | ib_tcm_|                | periph   |     |    port
-          slave     |   | ctrl   |     | ctrl   |                | bridge   |     |
-                    |   +--------+     +--------+                +----------+     |
-                    |   I-cache (ib_icache) -> AXI4 instruction master            |
-                    |   D-cache (not built) -> AXI4 data master                   |
+                    |   +--v-----+     +--v-----+  +----v-----+  +-v--------+     |
+   AXI4 slave ----->|-->| ITCM   |<----| DTCM   |  | ib_dcache|  | dev      |---->|--> peripheral
+   (DMA)  ib_axi_   |   | ib_tcm_|     | ib_tcm_|  | (D-cache,|  | bridge,  |     |    port
+          slave     |   | ctrl,  |     | ctrl,  |  | uncached,|  | local    |     |
+                    |   | scrub  |     | scrub  |  | device)  |  | regs     |     |
+                    |   +--------+     +--------+  +----+-----+  +----------+     |
+                    |   ib_icache -> ib_axi_imaster   ib_axi_dmaster              |
+                    |   ib_fault: error events, timeouts, watchdogs -> NMI,       |---->| fault, safe
+                    |   fault_o, safe_state_o, reset_req_o                        |     | state, reset
                     +-------------------------------------------------------------+
 
 Pipeline
@@ -72,12 +76,12 @@ region              base         size      use
 ITCM                0x0000_0000  config    fetch, loads and stores
 DTCM                0x1000_0000  config    loads, stores, AMO, LR/SC
 core-local          0x2000_0000  64 KiB    device (interrupt controller, timer, fault
-                                           collector: not built)
+                                           collector, TCM configuration; :doc:`registers`)
 peripheral port     0x4000_0000  512 MiB   device, non-posted
 AXI device          0x6000_0000  512 MiB   device; uncached fetch (instruction master),
-                                           data through the AXI data master (not built)
+                                           data through the AXI data master
 AXI memory          0x8000_0000  2 GiB     cacheable: fetch through the I-cache, data
-                                           through the D-cache (not built)
+                                           through the D-cache
 ==================  ===========  ========  =============================================
 
 An access beyond a TCM's size or to an unmapped address is an access fault without a bus
@@ -108,5 +112,6 @@ Clocks and resets
 -----------------
 
 Three clock domains: core (425 MHz), debug APB (100 MHz), watchdog (50 MHz). Every reset is
-active-low, asserted asynchronously and released synchronously in its domain. The debug and
-watchdog domains are not built yet; their ports are driven idle (see :doc:`known_issues`).
+active-low, asserted asynchronously and released synchronously in its domain. The watchdog
+domain holds the windowed watchdog of the fault collector (:doc:`fault`); the debug domain is not
+built yet and its port answers PSLVERR (see :doc:`known_issues`).

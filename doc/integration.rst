@@ -50,14 +50,13 @@ later cycle, nominally the next; a later answer is legal. There is one access ou
 time. The port follows the single-cycle non-blocking peripheral bus of "VSRV1 and VSRV2 RISC-V
 CPU Cores: Architecture, Design and Implementation" (VLSI Solution Oy, 2026), section 3.4.12,
 with a response strobe added so that a slow peripheral can answer late. The response timeout
-comes with the fault collector (not built).
+is programmed in the fault collector (``PERIPH_TIMEOUT``, :doc:`fault`).
 
 State of the ports
 ------------------
 
-Units that are not built drive their ports idle: the AXI data master never requests and
-accepts any response; the APB debug port completes every access at once with ``PSLVERR``; the fault outputs
-stay low; ``irq_i`` is not used. See :doc:`known_issues`.
+The run-control debug unit is not built: the APB debug port completes every access at once with
+``PSLVERR``. Every other port is driven by its unit. See :doc:`known_issues`.
 
 Memories
 --------

@@ -29,7 +29,8 @@ Module hierarchy and ownership of stages
 module              function
 ==================  ===========================================================================
 ``ib_top``          core complex: core, ITCM and DTCM controllers, AXI slave port, routing of
-                    the core's memory ports, idle tie-offs of units not yet built
+                    the core's memory ports, caches, AXI masters, interrupt controller, fault
+                    collector, core-local registers; idle tie-off of the debug port
 ``ib_core``         the pipeline: instantiates the units below, owns the EX, ME and WB stage
                     registers, forwarding, branch resolution, commit, traps, retirement port
 ``ib_fetch``        F1, F2, realignment buffer, instruction queue, fetch port

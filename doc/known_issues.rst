@@ -18,17 +18,21 @@ Failing tests and missed targets
   per mispredict. Listed in ``TB_KNOWN_FAIL``.
 * ``branch_perf`` in channel prints its figures without checking them: the 64-entry gshare does
   not learn the benchmark's reference pattern, so the mispredict cost is not measurable there.
-* ``dc_err`` (ftl, channel) fails: a wrong-path uncached load of AXI memory (D-cache disabled)
-  takes the single SLVERR answer the test planted, so the architectural load reads OKAY and does
-  not fault. Listed in ``TB_KNOWN_FAIL``. Speculative uncached reads of AXI memory are a
-  weakness below.
-* ``dc_ecc`` (ftl, channel) fails in its case 2: a wrong-path load sees the planted double-bit
-  error first and invalidates the clean line, so the architectural load refetches good data
-  instead of taking the precise load access fault. No data is corrupted. Listed in
-  ``TB_KNOWN_FAIL``.
-* ``irq_rand`` (ftl, channel) was listed failing: the interrupt-controller model presented an edge
-  source one cycle later than the RTL, after the chapter's text and timing table disagreed; the
-  text and the model now follow the table.
+* ``dc_err`` (ftl, channel) fails in its case 8: an uncached load of AXI memory (D-cache
+  disabled) answered SLVERR retires without the precise load access fault; the read is made
+  twice, and the second answer is OKAY. The designer's trace shows the first read made by a
+  wrong-path load that took the test's single SLVERR answer; whether the test or the RTL changes
+  (speculative uncached reads of AXI memory) is not settled. Listed in ``TB_KNOWN_FAIL``.
+* ``dc_ecc`` (ftl, channel) fails in its case 2: a double-bit error on a load of a clean line
+  gives no precise load access fault; the line is invalidated and the load refetches good data
+  (no data corrupted). The designer's trace shows a wrong-path load seeing the error first.
+  Listed in ``TB_KNOWN_FAIL``.
+* ``irq_rand`` (ftl) fails: the program of its densest profile (nesting handler, NMIs, sources
+  changing every 25 cycles) does not finish within the test's cycle watchdog of 1.5 M cycles
+  (638,473 instructions retired); every interrupt taken before agrees with the
+  interrupt-controller model. Not analysed: a generated program that makes too little progress
+  under that interrupt rate, or a core livelock. Listed in ``TB_KNOWN_FAIL``. The channel run
+  passes.
 * Core clock: ``make synth`` (ftl, flat) and ``make synth-hier`` (ftl, unit hierarchy kept):
   see :doc:`implementation` for the figures; a synthesis with the hierarchy kept failed 425 MHz
   on paths that cross units combinationally (the commit redirect through the fetch restart and

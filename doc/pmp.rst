@@ -187,13 +187,15 @@ Timing: EX adder about 1.1 ns plus a 32-bit comparison; ME priority pick over 16
 the fault gating of the store-buffer push. ``pmpcfg``/``pmpaddr`` and the privilege come from
 registers.
 
-What is not built
------------------
+Interaction with the caches
+---------------------------
 
-* The D-cache (not built) receives the load request in EX before the PMP result of ME exists;
-  when it is built it must not start a refill for a load that ME reports denied.
-* The I-cache (not built) likewise receives the block request in F1; the F1 result of the two
-  granules is available there to cancel a refill.
+* The D-cache receives the load request in EX before the PMP result of ME exists; a read that
+  ME reports denied is answered without an access in the D-cache, and a denied AMO, SC or
+  cache-block operation never reaches its sequenced port (:doc:`dcache`).
+* The I-cache receives the block request in F1; the result of the two granules is applied to
+  the fetched block in F2, so a denied fetch can still make an I-cache refill or an uncached
+  read of the AXI device region (a weakness listed in :doc:`known_issues`).
 
 What was run
 ------------

@@ -64,7 +64,8 @@ Use cases and targets
        high (E0) must be taken within 20 cycles; latency from E0 to the cycle the handler's first
        instruction is on the retirement port, worst case printed for a first interrupt and for a
        preemption
-     - run (fails until the interrupt controller is in the RTL: ``TB_KNOWN_FAIL``)
+     - run; fails in ftl (the densest profile's program does not finish within the cycle
+       watchdog: ``TB_KNOWN_FAIL``); passes in channel
    * - Interrupt latency and preemption, directed: edge pulses of 1-3 cycles and level sources,
        a priority-7 source preempting a priority-1 handler, NMIs; program with divides, device
        accesses, AMOs, fence drains, CSR writes, FENCE.I and WFI (gated clock)
@@ -83,16 +84,18 @@ Use cases and targets
      - ``ecc`` (program ``ecc``: load, AMO, byte store, fetch; AXI read and partial write; one
        flipped bit planted by backdoor), ``scrub``; TCM unit bench (write-back modelled)
      - results checked by the model; stored word clean afterwards; corrected event per word
-     - run (TCM; D-cache not built)
+     - run (TCM; D-cache: ``dc_ecc``)
    * - Double-bit error: precise load access fault; SLVERR on the slave port
      - ``ecc`` (load, LR, AMO, fetch, AXI read, AXI and store-buffer merges)
      - faults accepted by the model only at the planted words, mtval checked by the program;
        RRESP/BRESP SLVERR; merged words unchanged; uncorrected, fatal and latent events
      - run
    * - AXI response missing past its timeout: error, NMI within timeout + 16 cycles
-     - ``axi_timeout`` (memory-model slave with a dropped burst)
-     - NMI trap entry cycle
-     - not built
+     - ``axi-ic_timeout`` (instruction master: expiry, error completion, quarantine until the
+       late response); the NMI bound: ``fault_periph`` (peripheral port)
+     - error completion and quarantine (``ib_ifetch_monitor``); NMI trap entry cycle against the
+       limit + 16 on the peripheral port; the AXI masters' timeout to NMI is not measured
+     - partly run (instruction master; the NMI bound on the AXI masters is planned)
    * - Every fault logged with address, syndrome and source
      - ``fault_log`` (program ``fault_log``: twelve single-bit and one double-bit DTCM error
        planted by backdoor, queue overflow, drops, records read and popped, action NMI and
@@ -139,7 +142,7 @@ Interfaces
        made while the port was quarantined; ``ib_periph_sva`` (late response legal, no request
        before it); two timeouts and two dropped responses on the monitor; expiry-cycle responses
        without error; fault causes and addresses; fault retired within 16 cycles of the expiry
-     - run (the NMI of the fault collector: not built)
+     - run; the NMI of the timeout: ``fault_periph`` (timeout + 4 cycles)
    * - AXI4 instruction master: WRAP fills and single transfers, four outstanding reads with
        their own IDs, responses reordered by ID, SLVERR, DECERR, per-ID timeout with quarantine
      - every ``axi-*`` test; ``axi-ic_err``, ``axi-ic_timeout``
@@ -147,8 +150,8 @@ Interfaces
      - run
    * - AXI4 data master: bursts, four outstanding reads, SLVERR, DECERR
      - agents self-test (``ib_agent_tb``); top-level tests with the D-cache
-     - ``ib_axi_sva`` on ``m_axi_d`` (idle today: checked for no request)
-     - not built (D-cache); agents run
+     - ``ib_axi_sva`` on ``m_axi_d``; ``ib_dc_checker`` on every request
+     - run (``dc_*`` tests, ``rand``, agents self-test)
    * - APB4 debug port
      - ``idle`` (every access completes with PSLVERR while the debug unit is not built)
      - ``ib_apb_sva``
@@ -159,11 +162,11 @@ Interfaces
      - ``ib_sig_sva`` (no X); model scoreboard at every NMI entry and MNRET; no peripheral
        access without a retired instruction (an access performed twice is caught);
        ``ib_irq_checker``
-     - run (NMI); ``irq_rand`` fails until the interrupt controller is in the RTL
+     - run (NMI); ``irq_rand`` fails in ftl (:doc:`known_issues`)
    * - Fault, safe-state and reset-request outputs
      - ``idle`` (low while no fault); fault tests
      - ``ib_sig_sva``
-     - run (idle); not built (fault collector)
+     - run (idle, ``fault_rwdt``, ``fault_wdt``, ``fault_tcm``)
 
 Units
 -----
@@ -319,10 +322,6 @@ Units
      - ``axi-ic_reset`` (program ``c_mix``, three resets with reads outstanding)
      - the fourth run completes under the scoreboard; ``ib_ifetch_monitor``
      - run
-   * - D-cache (refill, write-back, maintenance operations, SECDED)
-     - cache tests
-     - AXI data master under ``ib_axi_sva``
-     - not built
    * - D-cache: loads, stores, AMOs and LR/SC on AXI memory; write-allocate, write-back,
        hit-under-miss, miss-under-miss, dirty evictions; uncached path with the D-cache
        disabled; AXI device loads and stores
@@ -371,7 +370,7 @@ Units
    * - AXI data-master timeout per ID
      - ``dc_err`` extension with drop rules of the memory model (planned)
      - 
-     - not built (the timeout cell is not connected)
+     - planned (the timeout cell is connected; no test drives a data-master timeout)
    * - D-cache latencies: hit (a DTCM load's latency), miss at a fixed memory latency,
        hits under a miss; FTL kernel with its data in AXI memory (warm)
      - ``dc_perf`` (memory latency 20), ``dc_ftl_ipc``
@@ -464,9 +463,11 @@ Verification and sign-off requirements
        before the trap and performed once after, both orders seen
      - run
    * - Corner case: dirty eviction racing a clean-by-address
-     - ``corner_*``
-     - 
-     - not built
+     - ``dc_evict`` (cache-block operations on each way's line of a set while its eviction is in
+       the write-back buffer), ``dc_maint``
+     - memory contents checked by ``ib_dc_checker`` after every retired clean or flush; counted
+       (6 per run)
+     - run
    * - Corner case: a double-bit error on a wrong-path fetch, which must not trap
      - ``ecc`` (``wp_bad``: code after a jump that misses the branch target buffer)
      - no trap (model); latent ITCM event at the word
@@ -478,9 +479,8 @@ Cover points
 The covergroups of ``ib_coverage`` sample the retired stream of every top-level test. Every bin
 below belongs to built RTL and must be hit in each configuration by ``make test-top``, which
 fails otherwise and names the bins not hit (``ib_cov_report.py --check``, result line
-``<config> coverage``). Cover points of features not built (interrupts, NMI, debug, D-cache, PMP,
-ECC recovery, fault collector) have no covergroup yet; they are listed with those features
-above.
+``<config> coverage``). Cover points of features not built (debug) have no covergroup yet; they
+are listed with those features above.
 
 .. list-table::
    :header-rows: 1
