@@ -20,6 +20,7 @@ SECDED, and AXI4 ports, for the firmware of SSD controllers.
    csr
    irq
    pmp
+   debug
    tcm
    registers
    common_cells
