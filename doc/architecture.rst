@@ -10,7 +10,7 @@ Block diagram
 ::
 
                     +-------------------------------------------------------------+
-   APB4 debug ----->| (debug: not built)                                          |
+   APB4 debug ----->| ib_dbg_apb -> ib_dbg_regs (run control; halt, step)         |
                     |   +------------------------- ib_core ---------------------+ |
                     |   | F1 -> F2 -> DE -> IS -> EX -> ME -> WB                 | |
                     |   | ib_fetch    ib_idu     2x ib_alu, ib_mul,   commit,    | |

@@ -40,7 +40,8 @@ Every APB4 transfer is decided in the debug domain as follows.
 * The core-reset flag is the core reset (``rst_core_n``) passed through a two-flop ``ib_sync``
   into the debug domain. If it shows the core domain in reset in the first access-phase cycle,
   the transfer completes in the next cycle with ``PSLVERR`` = 1 and ``PRDATA`` = 0, without
-  crossing.
+  crossing. The flag follows the core reset (and the debug reset) with the synchronizer delay:
+  a debugger waits about 5 debug cycles after releasing either reset.
 * Otherwise the slave sends {write, word offset, write data, strobes} through an
   ``ib_cdc_handshake`` (request, debug to core) and waits for the answer {read data, error}
   through a second ``ib_cdc_handshake`` (response, core to debug). The register block answers
@@ -104,8 +105,8 @@ bits     field       meaning
 =======  ==========  ===================================================================
 0        HALTED      the core is in debug mode
 1        RUNNING     the core is out of reset and not halted
-2        HAVERESET   the core domain has been in reset since the last ACKHAVERESET (set
-                     also by the first reset after the debug reset)
+2        HAVERESET   the core domain has been in reset since the last ACKHAVERESET (1 after
+                     the debug reset)
 3        RESUMEACK   a resume has been taken since the last RESUMEREQ write
 10:8     CAUSE       why the core last halted: 1 EBREAK, 2 trigger, 3 halt request, 4 step,
                      5 halt-on-reset (0: never halted since the core reset)

@@ -56,7 +56,7 @@ State of the ports
 ------------------
 
 Units that are not built drive their ports idle: the AXI masters never request and accept any
-response; the APB debug port completes every access at once with ``PSLVERR``; the fault outputs
+response; the APB debug port is the run-control debug unit (:doc:`debug`); the fault outputs
 stay low; ``irq_i`` is not used. See :doc:`known_issues`.
 
 Memories

@@ -156,6 +156,9 @@ port                              dir  function
 ``dbg_halt_req_i``                in   debug halt request: ends the WFI wait state
 ``sleep_o``                       out  WFI wait state settled, store buffer empty: the core
                                        clock may be stopped (``ib_core_clk_ctl``)
+``dbg_ctrl_i``                    in   ``ib_dbg_ctrl_t``: run-control levels of the debug
+                                       registers (:doc:`debug`)
+``dbg_sts_o``                     out  ``ib_dbg_sts_t``: halted, cause, privilege, DPC
 ================================  ===  ====================================================
 
 ib_fetch

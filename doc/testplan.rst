@@ -118,9 +118,12 @@ Interfaces
      - ``ib_axi_sva`` on ``m_axi_i`` and ``m_axi_d`` (idle today: checked for no request)
      - not built (caches); agents run
    * - APB4 debug port
-     - ``idle`` (every access completes with PSLVERR while the debug unit is not built)
-     - ``ib_apb_sva``
-     - run (protocol); debug functions not built
+     - ``idle`` (unmapped offsets answer PSLVERR); ``dbg_regs`` (register map, PSLVERR cases,
+       accesses during a core reset, halt-on-reset); ``dbg_halt`` (halt and resume under a
+       program with the scoreboard); ``dbg_step`` (single step, traps and compressed code);
+       ``dbg_ebreak`` (EBREAK into debug mode)
+     - ``ib_apb_sva``; assertions of ``ib_dbg_apb``, ``ib_dbg_regs``, ``ib_dbg_core``
+     - run; abstract commands and triggers not built
    * - Interrupt and NMI inputs
      - ``irq_latency``, ``nmi``
      - ``ib_sig_sva`` (no X)

@@ -3,6 +3,7 @@ rtl/pkg/ib_isa_pkg.sv
 rtl/pkg/ib_pkg.sv
 -f rtl/common.f
 -f rtl/tcm.f
+-f rtl/debug.f
 -f rtl/core.f
 -f rtl/irq.f
 rtl/top/ib_core_clk_ctl.sv

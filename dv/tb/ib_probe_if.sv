@@ -44,6 +44,10 @@ interface ib_probe_if (
   ib_pkg::ib_err_event_t                   dtcm_err;
   logic                  [ 1:0]            scrub_pass;
   logic                  [ 1:0][3:0][31:0] scrub_cnt;
+  // Run-control debug: halt request, resume request, core halted
+  logic                                    dbg_halt_req;
+  logic                                    dbg_resume_req;
+  logic                                    dbg_halted;
   // Fault outputs
   logic                                    fault;
   logic                                    safe_state;

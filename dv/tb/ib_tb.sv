@@ -241,6 +241,9 @@ module ib_tb;
   assign probe_if.dtcm_err = `IB_TB_DTCM_ERR;
   assign probe_if.scrub_pass = `IB_TB_SCRUB_PASS;
   assign probe_if.scrub_cnt = `IB_TB_SCRUB_CNT;
+  assign probe_if.dbg_halt_req = `IB_TB_DBG_HALT_REQ;
+  assign probe_if.dbg_resume_req = `IB_TB_DBG_RESUME_REQ;
+  assign probe_if.dbg_halted = `IB_TB_DBG_HALTED;
 
   // ---------------------------------------------------------------------------------------------
   // Test

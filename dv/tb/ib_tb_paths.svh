@@ -47,4 +47,10 @@
 `define IB_TB_TCM_MEM(tcm, b, h,
                       r) `IB_TB_TCM_RAM(tcm, b, h).g_macro.g_row[r].g_col[0].g_m.u_macro.mem
 
+// Run-control debug: halt and resume requests of the debug registers, the core halted (latency
+// measurements of the debug tests).
+`define IB_TB_DBG_HALT_REQ `IB_TB_DUT.dbg_ctrl.halt_req
+`define IB_TB_DBG_RESUME_REQ `IB_TB_DUT.dbg_ctrl.resume_req
+`define IB_TB_DBG_HALTED `IB_TB_DUT.core_halted
+
 `endif

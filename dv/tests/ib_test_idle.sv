@@ -1,8 +1,8 @@
 // ib_test_idle: ib_top out of reset with fetch disabled and every agent idle except the APB
 // debug master. Checks: the protocol checkers stay quiet; the AXI masters issue no request and
-// the peripheral port none; the fault outputs stay low; every APB access completes within the
-// driver's bound and, while the debug unit is not built, answers PSLVERR (integration
-// specification, state of the ports).
+// the peripheral port none; the fault outputs stay low; every APB access to an unmapped debug
+// offset (0x010 and up: run-control debug chapter, register map) completes within the driver's
+// bound and answers PSLVERR.
 class ib_test_idle extends ib_test_base;
 
   function new(ib_tb_vifs vifs);
@@ -18,12 +18,12 @@ class ib_test_idle extends ib_test_base;
         for (int i = 0; i < 16; i++) begin
           t       = new();
           t.write = $urandom % 2;
-          t.addr  = 12'($urandom) & 12'hffc;
+          t.addr  = 12'h010 + ((12'($urandom) % 12'hff0) & 12'hffc);
           t.wdata = $urandom;
           t.strb  = 4'hf;
           env.apb.drv.transfer(t);
           check(!t.timed_out, $sformatf("APB %s: no pready", t.sprint()));
-          check(t.slverr, $sformatf("APB %s: PSLVERR expected (debug unit not built)", t.sprint()));
+          check(t.slverr, $sformatf("APB %s: PSLVERR expected (unmapped offset)", t.sprint()));
         end
       end
       begin

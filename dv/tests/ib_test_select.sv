@@ -19,6 +19,10 @@ class ib_test_select;
     ib_test_rand_sys       t_rand_sys;
     ib_test_ecc            t_ecc;
     ib_test_scrub          t_scrub;
+    ib_test_dbg_regs       t_dbg_regs;
+    ib_test_dbg_halt       t_dbg_halt;
+    ib_test_dbg_step       t_dbg_step;
+    ib_test_dbg_ebreak     t_dbg_ebreak;
     case (name)
       "idle": begin
         t_idle = new(vifs);
@@ -87,6 +91,22 @@ class ib_test_select;
       "scrub": begin
         t_scrub = new(vifs);
         return t_scrub;
+      end
+      "dbg_regs": begin
+        t_dbg_regs = new(vifs);
+        return t_dbg_regs;
+      end
+      "dbg_halt": begin
+        t_dbg_halt = new(vifs);
+        return t_dbg_halt;
+      end
+      "dbg_step": begin
+        t_dbg_step = new(vifs);
+        return t_dbg_step;
+      end
+      "dbg_ebreak": begin
+        t_dbg_ebreak = new(vifs);
+        return t_dbg_ebreak;
       end
       default: return null;
     endcase

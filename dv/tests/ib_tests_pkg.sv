@@ -20,6 +20,11 @@ package ib_tests_pkg;
   `include "ib_test_rand_sys.sv"
   `include "ib_test_ecc.sv"
   `include "ib_test_scrub.sv"
+  `include "ib_dbg_ops.sv"
+  `include "ib_test_dbg_regs.sv"
+  `include "ib_test_dbg_halt.sv"
+  `include "ib_test_dbg_step.sv"
+  `include "ib_test_dbg_ebreak.sv"
   `include "ib_test_select.sv"
 
 endpackage : ib_tests_pkg

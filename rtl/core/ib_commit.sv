@@ -13,6 +13,7 @@ module ib_commit
   import ib_pkg::*;
   import ib_isa_pkg::*;
   import ib_core_pkg::*;
+  import ib_dbg_pkg::*;
 #(
     parameter ib_cfg_t Cfg = IbCfgDefault
 ) (
@@ -92,7 +93,19 @@ module ib_commit
     output logic                       perf_exc_o,
     // Wait for interrupt and the controller's running-level stack
     output logic                       wfi_o,                    // WFI commits (slot 0)
-    output logic                       exc_ack_o                 // registered: exception taken
+    output logic                       exc_ack_o,                // registered: exception taken
+    // Debug mode (ib_dbg_core): halt taken like an interrupt, EBREAK and end of a step enter
+    // debug mode; a resume redirects to the resume PC
+    input  logic                       dbg_halt_req_i,           // halt request (not halted)
+    input  ib_dbg_cause_e              dbg_halt_cause_i,         // its cause
+    input  logic                       dbg_resume_i,             // redirect to dbg_dpc_i
+    input  logic          [31:0]       dbg_dpc_i,                // resume PC
+    input  logic                       dbg_step_i,               // step: retire slot 0 only
+    input  logic                       dbg_intr_mask_i,          // interrupts and NMI held off
+    input  logic                       dbg_ebreak_en_i,          // EBREAK enters debug mode
+    output logic                       dbg_enter_o,              // debug entry this cycle
+    output ib_dbg_cause_e              dbg_enter_cause_o,
+    output logic          [31:0]       dbg_enter_pc_o            // the PC to resume at
 );
 
   if (Cfg.NmiVector[0] != 1'b0) begin : g_chk_nmi_vector
@@ -221,6 +234,11 @@ module ib_commit
   logic        is_mnret;
   logic        refetch0;
   logic        is_wfi;
+  logic        take_halt;  // debug halt before WB slot 0 (or between instructions)
+  logic        intr_allow;
+  logic        stop0;  // nothing in WB commits: interrupt or halt before slot 0
+  logic        ebreak_dbg;  // EBREAK in WB slot 0 enters debug mode
+  logic        step_done;  // the stepped instruction left WB: halt after it
 
   assign arch_pc = arch_known_q ? arch_pc_q : boot_addr_i;
 
@@ -228,15 +246,22 @@ module ib_commit
   // WB empty, unless the memory uop in ME has issued its device access, AMO or SC (one that is
   // still waiting for the store buffer is flushed and executed again after the handler).
   assign intr_ok = wb_v_i[0] ? !(wb_lsu && lsu_wb_noint_i) : !me_mem_valid_i;
-  assign take_nmi = nmi_req_i && intr_ok;
-  assign take_intr = intr_valid_i && !nmi_req_i && intr_ok;
+  // A debug halt is taken where an interrupt would be, with priority over NMI and interrupts.
+  assign take_halt = dbg_halt_req_i && intr_ok;
+  assign intr_allow = intr_ok && !take_halt && !dbg_intr_mask_i;
+  assign take_nmi = nmi_req_i && intr_allow;
+  assign take_intr = intr_valid_i && !nmi_req_i && intr_allow;
   assign intr = take_nmi || take_intr;
   assign intr_pc = wb_v_i[0] ? wb_i[0].uop.pc : arch_pc;
+  assign stop0 = intr || take_halt;
+  assign ebreak_dbg = wb_v_i[0] && !stop0 && dbg_ebreak_en_i && !wb_i[0].uop.exc
+                   && (wb_i[0].uop.fu == FU_SYS) && (wb_i[0].uop.sys_op == SYS_EBREAK);
 
-  assign exc0 = wb_v_i[0] && exc[0] && !intr;
-  assign commit0 = wb_v_i[0] && !exc[0] && !intr;
-  assign trap1 = commit0 && wb_v_i[1] && exc[1];
-  assign commit1 = commit0 && wb_v_i[1] && !exc[1];
+  assign exc0 = wb_v_i[0] && exc[0] && !stop0 && !ebreak_dbg;
+  assign commit0 = wb_v_i[0] && !exc[0] && !stop0;
+  // While stepping only slot 0 leaves WB (slot 1 is flushed and runs as the next step).
+  assign trap1 = commit0 && wb_v_i[1] && exc[1] && !dbg_step_i;
+  assign commit1 = commit0 && wb_v_i[1] && !exc[1] && !dbg_step_i;
   assign trap_exc = exc0 || trap1;
   assign exc_slot = !exc0;
 
@@ -247,7 +272,8 @@ module ib_commit
   assign refetch0 = ((wb_i[0].uop.fu == FU_CSR) && csr_write_o)
                  || ((wb_i[0].uop.fu == FU_LSU) && (wb_i[0].uop.mem_op == MEM_FENCE_I))
                  || is_wfi;
-  assign wfi_o = commit0 && is_wfi;
+  // A stepped WFI retires as a no-op: the core halts after it instead of waiting.
+  assign wfi_o = commit0 && is_wfi && !dbg_step_i;
 
   // FENCE.I issues alone, so it is always in slot 0.
   assign fence_i_o = commit0 && (wb_i[0].uop.fu == FU_LSU) && (wb_i[0].uop.mem_op == MEM_FENCE_I);
@@ -298,10 +324,20 @@ module ib_commit
                   ? {mtvec_i[31:2] + {22'd0, intr_code_i}, 2'b00} : vec_base;
   assign next_pc0 = is_mret ? mepc_i : is_mnret ? mnepc_i : wb_i[0].next_pc;
 
-  assign redirect = intr || trap_exc || (commit0 && (is_mret || is_mnret || refetch0));
+  // The first retirement record of a step (instruction, exception or interrupt) ends it.
+  assign step_done = dbg_step_i && (commit0 || trap_exc || intr);
+
+  assign redirect = intr || trap_exc || (commit0 && (is_mret || is_mnret || refetch0))
+                 || take_halt || ebreak_dbg || step_done || dbg_resume_i;
 
   always_comb begin
-    if (take_nmi) begin
+    if (dbg_resume_i) begin
+      redirect_pc = dbg_dpc_i;
+    end else if (take_halt) begin
+      redirect_pc = intr_pc;
+    end else if (ebreak_dbg) begin
+      redirect_pc = wb_i[0].uop.pc;
+    end else if (take_nmi) begin
       redirect_pc = Cfg.NmiVector;
     end else if (take_intr) begin
       redirect_pc = intr_vec;
@@ -316,8 +352,19 @@ module ib_commit
   // (an interrupt or a trap of slot 0: slot 0; a trap of slot 1: slot 1). A return or refetch
   // follows a slot-0 instruction that is no control transfer, so its checkpoint is the state
   // after it. With WB empty (an interrupt between instructions) there is none.
-  assign ckpt_valid = wb_v_i[0];
-  assign ckpt       = (trap1 && !intr) ? wb_i[1].uop.bp : wb_i[0].uop.bp;
+  // A step that ends after slot 0 restarts at slot 1: its checkpoint is the state after slot 0.
+  logic step_after0;
+
+  assign step_after0 = step_done && commit0 && !(is_mret || is_mnret || refetch0);
+  assign ckpt_valid = step_after0 ? wb_v_i[1] : wb_v_i[0];
+  assign ckpt = ((trap1 && !intr) || step_after0) ? wb_i[1].uop.bp : wb_i[0].uop.bp;
+
+  // Debug entry: the resume PC is the redirect target (the halted instruction, the EBREAK, or
+  // the next PC after the stepped record).
+  assign dbg_enter_o = take_halt || ebreak_dbg || step_done;
+  assign dbg_enter_cause_o = take_halt ? dbg_halt_cause_i
+                           : ebreak_dbg ? DBG_CAUSE_EBREAK : DBG_CAUSE_STEP;
+  assign dbg_enter_pc_o = redirect_pc;
 
   // Architectural next pc: the redirect target, else the next pc of the last committed slot.
   always_comb begin
@@ -498,9 +545,15 @@ module ib_commit
       wb_v_i[1] |-> wb_v_i[0] && (wb_i[1].uop.pc == wb_i[0].next_pc));
   // WB never holds an instruction: a valid slot 0 leaves with a retire record (retired, trapped
   // or interrupted); a valid slot 1 behind a retired slot 0 too.
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wb_v_i[0] |-> (ret[0].kind != RET_NONE));
+  // A debug halt or an EBREAK entering debug mode leaves no record (the instruction runs again
+  // after the resume); a step retires slot 0 only.
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      wb_v_i[1] && (ret[0].kind == RET_INSN) |-> (ret[1].kind != RET_NONE));
+      wb_v_i[0] && !take_halt && !ebreak_dbg |-> (ret[0].kind != RET_NONE));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wb_v_i[1] && (ret[0].kind == RET_INSN) && !dbg_step_i |-> (ret[1].kind != RET_NONE));
+  // A resume comes only with WB empty and no other redirect source.
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dbg_resume_i |-> !(|wb_v_i) && !take_halt && !intr);
   // Serializing work is handled in slot 0 only.
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       wb_v_i[1] |-> (wb_i[1].uop.fu != FU_CSR) && (wb_i[1].uop.fu != FU_SYS)

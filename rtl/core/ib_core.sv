@@ -13,6 +13,7 @@ module ib_core
   import ib_pkg::*;
   import ib_isa_pkg::*;
   import ib_core_pkg::*;
+  import ib_dbg_pkg::*;
 #(
     parameter ib_cfg_t Cfg        = IbCfgDefault,
     parameter type     imem_req_t = ib_imem_req_t,
@@ -83,7 +84,11 @@ module ib_core
     output logic                 exc_ack_o,
     // Wait for interrupt: debug halt request (wakes WFI), clock may be stopped
     input  logic                 dbg_halt_req_i,
-    output logic                 sleep_o
+    output logic                 sleep_o,
+    // Run-control debug: control levels of the debug registers (free-running clock) and the
+    // debug-mode state of the core
+    input  ib_dbg_ctrl_t         dbg_ctrl_i,
+    output ib_dbg_sts_t          dbg_sts_o
 );
 
   // ---------------------------------------------------------------------------------------------
@@ -105,6 +110,20 @@ module ib_core
 
   assign flush     = commit_redirect_valid;
   assign idu_flush = commit_redirect_valid || ex_redirect_valid;
+
+  // Debug mode (ib_dbg_core)
+  logic                 dbg_halted;  // fetch stops
+  logic                 dbg_step;  // a step is in progress: single issue
+  logic                 dbg_intr_mask;  // interrupts and NMI held off
+  logic                 dbg_halt_req;  // halt request towards WB
+  logic                 dbg_count_stop;
+  ib_dbg_cause_e        dbg_halt_cause;
+  logic                 dbg_resume;
+  logic          [31:0] dbg_dpc;
+  logic                 dbg_ebreak_en;
+  logic                 dbg_enter;
+  ib_dbg_cause_e        dbg_enter_cause;
+  logic          [31:0] dbg_enter_pc;
 
   // PMP state from the CSR file (ib_csr_pmp) to the fetch and load-store checkers, and the
   // privilege of fetches (current) and data accesses (effective, with mstatus.MPRV).
@@ -130,7 +149,7 @@ module ib_core
       .clk_i                  (clk_i),
       .rst_ni                 (rst_ni),
       .boot_addr_i            (boot_addr_i),
-      .fetch_enable_i         (fetch_enable_i && !wfi_wait),
+      .fetch_enable_i         (fetch_enable_i && !wfi_wait && !dbg_halted),
       .commit_redirect_valid_i(commit_redirect_valid),
       .commit_redirect_i      (commit_redirect),
       .ex_redirect_valid_i    (ex_redirect_valid),
@@ -182,7 +201,7 @@ module ib_core
       .de_redirect_valid_o(de_redirect_valid),
       .de_redirect_o      (de_redirect),
       .flush_i            (idu_flush),
-      .single_issue_i     (1'b0),
+      .single_issue_i     (dbg_step),
       .is_valid_o         (is_valid),
       .is_o               (is_pair),
       .ex_ready_i         (ex_ready),
@@ -487,7 +506,17 @@ module ib_core
       .perf_intr_o            (perf_intr),
       .perf_exc_o             (perf_exc),
       .wfi_o                  (wfi_commit),
-      .exc_ack_o              (exc_ack_o)
+      .exc_ack_o              (exc_ack_o),
+      .dbg_halt_req_i         (dbg_halt_req),
+      .dbg_halt_cause_i       (dbg_halt_cause),
+      .dbg_resume_i           (dbg_resume),
+      .dbg_dpc_i              (dbg_dpc),
+      .dbg_step_i             (dbg_step),
+      .dbg_intr_mask_i        (dbg_intr_mask),
+      .dbg_ebreak_en_i        (dbg_ebreak_en),
+      .dbg_enter_o            (dbg_enter),
+      .dbg_enter_cause_o      (dbg_enter_cause),
+      .dbg_enter_pc_o         (dbg_enter_pc)
   );
 
   ib_csr #(
@@ -534,10 +563,39 @@ module ib_core
       .cache_sts_i  (cache_sts_i),
       .wfi_wake_o   (wfi_wake),
       .pmp_entry_o  (pmp_entry),
-      .data_priv_o  (data_priv)
+      .data_priv_o  (data_priv),
+      .count_stop_i (dbg_count_stop)
   );
 
-  assign intr_pending = intr_valid || nmi_req;
+  // A request held off by debug (halted, or stepping without STEPIE) does not hold back device
+  // accesses; a debug halt request does, like an interrupt.
+  assign intr_pending = ((intr_valid || nmi_req) && !dbg_intr_mask) || dbg_halt_req;
+
+  // ---------------------------------------------------------------------------------------------
+  // Debug mode
+  // ---------------------------------------------------------------------------------------------
+
+  ib_dbg_core #(
+      .Cfg(Cfg)
+  ) u_dbg_core (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .ctrl_i       (dbg_ctrl_i),
+      .sts_o        (dbg_sts_o),
+      .priv_i       (priv),
+      .halt_req_o   (dbg_halt_req),
+      .halt_cause_o (dbg_halt_cause),
+      .resume_o     (dbg_resume),
+      .dpc_o        (dbg_dpc),
+      .step_o       (dbg_step),
+      .intr_mask_o  (dbg_intr_mask),
+      .ebreak_en_o  (dbg_ebreak_en),
+      .enter_i      (dbg_enter),
+      .enter_cause_i(dbg_enter_cause),
+      .enter_pc_i   (dbg_enter_pc),
+      .halted_o     (dbg_halted),
+      .count_stop_o (dbg_count_stop)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Wait for interrupt

@@ -26,7 +26,9 @@ module ib_counters
     input  logic     [31:0] wdata_i,
     // Counting
     input  logic     [ 1:0] instret_i,  // instructions retired this cycle
-    input  ib_perf_t        perf_i
+    input  ib_perf_t        perf_i,
+    // Debug: no counter counts (halted with DCTRL.STOPCOUNT)
+    input  logic            stop_i
 );
 
   localparam int unsigned NumHpm = Cfg.HpmCounters;
@@ -84,13 +86,13 @@ module ib_counters
   logic [HpmW-1:0] hpm_inc;
 
   assign event_vec   = {{(31 - NumEvent) {1'b0}}, perf_q, 1'b0};
-  assign cycle_inc   = !inhibit_q[0];
+  assign cycle_inc   = !inhibit_q[0] && !stop_i;
   assign instret_inc = inhibit_q[2] ? 2'd0 : instret_i;
 
   always_comb begin
     hpm_inc = '0;
     for (int unsigned k = 0; k < NumHpm; k++) begin
-      hpm_inc[k] = !inhibit_q[3+k] && event_vec[event_q[k]];
+      hpm_inc[k] = !inhibit_q[3+k] && !stop_i && event_vec[event_q[k]];
     end
   end
 

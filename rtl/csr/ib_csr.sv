@@ -73,7 +73,9 @@ module ib_csr
     output logic wfi_wake_o,
     // PMP: decoded entries and the effective privilege of loads and stores (MPRV, MPP)
     output ib_pmp_entry_t [PmpW-1:0] pmp_entry_o,
-    output ib_priv_e data_priv_o
+    output ib_priv_e data_priv_o,
+    // Debug: the performance counters stop (halted with DCTRL.STOPCOUNT)
+    input logic count_stop_i
 );
 
   localparam int unsigned NumHpm = Cfg.HpmCounters;
@@ -255,7 +257,8 @@ module ib_csr
       .we_i     (csr_we),
       .wdata_i  (wdata),
       .instret_i(instret_i),
-      .perf_i   (perf_i)
+      .perf_i   (perf_i),
+      .stop_i   (count_stop_i)
   );
 
   ib_csr_cache #(

@@ -10,6 +10,7 @@
 
 module ib_top
   import ib_pkg::*;
+  import ib_dbg_pkg::*;
 #(
     parameter  ib_cfg_t     Cfg   = IbCfgDefault,
     localparam int unsigned AxiDw = Cfg.AxiDataWidth,
@@ -252,11 +253,15 @@ module ib_top
   logic                 nmi_ack;
   logic                 core_mret;
   logic                 exc_ack;
-  // WFI: core clock gating; debug halt request (no debug unit yet: low)
+  // WFI: core clock gating; debug halt request (a level of the debug registers)
   logic                 clk_core;
   logic                 core_sleep;
   logic                 core_req_active;
   logic                 dbg_halt_req;
+  // Run-control debug (rtl/debug): control levels and the core's debug-mode state
+  ib_dbg_ctrl_t         dbg_ctrl;
+  ib_dbg_sts_t          dbg_sts;
+  logic                 core_halted;
   // Cache control from the CSRs (caches not built: never busy)
   ib_cache_ctl_t        cache_ctl;
   ib_cache_sts_t        cache_sts;
@@ -313,10 +318,14 @@ module ib_top
       .cache_sts_i     (cache_sts),
       .exc_ack_o       (exc_ack),
       .dbg_halt_req_i  (dbg_halt_req),
-      .sleep_o         (core_sleep)
+      .sleep_o         (core_sleep),
+      .dbg_ctrl_i      (dbg_ctrl),
+      .dbg_sts_o       (dbg_sts)
   );
 
-  assign dbg_halt_req = 1'b0;
+  assign dbg_halt_req = dbg_ctrl.halt_req;
+  // The core is in debug mode (pauses the retire watchdog of the fault collector).
+  assign core_halted = dbg_sts.halted;
 
   // Core clock: stopped in the WFI wait state once the core is idle. The interrupt controller,
   // timer, synchronizers, TCMs, AXI slave, device bridge and core-local block stay on clk_i.
@@ -913,10 +922,6 @@ module ib_top
   assign m_axi_d_arqos_o   = '0;
   assign m_axi_d_arvalid_o = 1'b0;
   assign m_axi_d_rready_o  = 1'b1;
-  // APB4 debug port (debug unit): every access completes at once with PSLVERR.
-  assign dbg_pready_o      = 1'b1;
-  assign dbg_prdata_o      = '0;
-  assign dbg_pslverr_o     = 1'b1;
   // Fault collector and watchdog: no fault reported.
   assign fault_o           = 1'b0;
   assign safe_state_o      = 1'b0;
@@ -928,12 +933,82 @@ module ib_top
                            m_axi_i_rresp_i, m_axi_i_rlast_i, m_axi_i_rvalid_i,
                            m_axi_d_awready_i, m_axi_d_wready_i, m_axi_d_bid_i, m_axi_d_bresp_i,
                            m_axi_d_bvalid_i, m_axi_d_arready_i, m_axi_d_rid_i, m_axi_d_rdata_i,
-                           m_axi_d_rresp_i, m_axi_d_rlast_i, m_axi_d_rvalid_i, dbg_pclk_i,
-                           dbg_presetn_i, dbg_psel_i, dbg_penable_i, dbg_paddr_i, dbg_pwrite_i,
-                           dbg_pwdata_i, dbg_pstrb_i, dbg_pprot_i, wdt_clk_i, wdt_rst_ni,
+                           m_axi_d_rresp_i, m_axi_d_rlast_i, m_axi_d_rvalid_i, dbg_pprot_i,
+                           wdt_clk_i, wdt_rst_ni, core_halted,
                            periph_timeout, itcm_err_valid, itcm_err, itcm_err_lost,
                            dtcm_err_valid, dtcm_err, dtcm_err_lost, dc_req, retire, lpage_valid,
                            lpage_req, axidev_req, nmi_ack, cache_ctl};
+
+  // ---------------------------------------------------------------------------------------------
+  // Run-control debug: APB4 slave (debug clock) crossing into the debug registers (free-running
+  // core clock, debug reset), so the registers survive a core reset and answer while the core
+  // clock is gated.
+  // ---------------------------------------------------------------------------------------------
+  logic        rst_dbg_core_n;  // debug reset released in the core clock domain
+  logic        rst_dbg_n;  // debug reset released in the debug clock domain
+  logic        dbg_req_valid;
+  ib_dbg_req_t dbg_req;
+  logic        dbg_req_ready;
+  logic        dbg_rsp_valid;
+  ib_dbg_rsp_t dbg_rsp;
+  logic        dbg_rsp_ready;
+  logic        dbg_core_up;
+
+  ib_rst_sync u_rst_sync_dbg (
+      .clk_i      (dbg_pclk_i),
+      .rst_ni     (dbg_presetn_i),
+      .test_mode_i(1'b0),
+      .rst_no     (rst_dbg_n)
+  );
+
+  ib_rst_sync u_rst_sync_dbg_core (
+      .clk_i      (clk_i),
+      .rst_ni     (dbg_presetn_i),
+      .test_mode_i(1'b0),
+      .rst_no     (rst_dbg_core_n)
+  );
+
+  ib_dbg_apb #(
+      .Cfg(Cfg)
+  ) u_dbg_apb (
+      .pclk_i         (dbg_pclk_i),
+      .presetn_i      (rst_dbg_n),
+      .psel_i         (dbg_psel_i),
+      .penable_i      (dbg_penable_i),
+      .paddr_i        (dbg_paddr_i),
+      .pwrite_i       (dbg_pwrite_i),
+      .pwdata_i       (dbg_pwdata_i),
+      .pstrb_i        (dbg_pstrb_i),
+      .pready_o       (dbg_pready_o),
+      .prdata_o       (dbg_prdata_o),
+      .pslverr_o      (dbg_pslverr_o),
+      .clk_i          (clk_i),
+      .core_dbg_rst_ni(rst_dbg_core_n),
+      .core_up_i      (dbg_core_up),
+      .req_valid_o    (dbg_req_valid),
+      .req_o          (dbg_req),
+      .req_ready_i    (dbg_req_ready),
+      .rsp_valid_i    (dbg_rsp_valid),
+      .rsp_i          (dbg_rsp),
+      .rsp_ready_o    (dbg_rsp_ready)
+  );
+
+  ib_dbg_regs #(
+      .Cfg(Cfg)
+  ) u_dbg_regs (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_dbg_core_n),
+      .core_rst_ni(rst_core_n),
+      .req_valid_i(dbg_req_valid),
+      .req_i      (dbg_req),
+      .req_ready_o(dbg_req_ready),
+      .rsp_valid_o(dbg_rsp_valid),
+      .rsp_o      (dbg_rsp),
+      .rsp_ready_i(dbg_rsp_ready),
+      .core_up_o  (dbg_core_up),
+      .ctrl_o     (dbg_ctrl),
+      .sts_i      (dbg_sts)
+  );
 
   // Fetch request as a TCM read of the 64-bit block.
   function automatic ib_tcm_req_t fetch_req(ib_imem_req_t req);
