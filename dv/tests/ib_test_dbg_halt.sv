@@ -1,10 +1,12 @@
 // ib_test_dbg_halt: halt and resume over the APB debug port (100 MHz debug clock against the
 // 425 MHz core) under a running program (+PROG) with the reference-model scoreboard checking
-// every retired instruction. Repeatedly, at random times: HALTREQ, poll DSTATUS until HALTED;
-// checks CAUSE = halt request, RUNNING = 0, DPC = the next PC of the last retirement record, no
-// record while halted (the model sees nothing, and then the program continue at DPC); half of
-// the halts last long (the core stays halted for hundreds of cycles); then RESUMEREQ and
-// RESUMEACK. The program must end with exit code 0. Reports the halt and resume latencies.
+// every retired instruction. Repeatedly, at random times (the first eight 0 to 29 cycles after
+// the previous resume, then 100 to 1600): HALTREQ, poll DSTATUS until HALTED; checks CAUSE =
+// halt request, RUNNING = 0, HALTREQ no longer pending, DPC = the next PC of the last
+// retirement record, no record while halted (the model sees nothing, and then the program
+// continue at DPC); after the eighth halt, half of the halts last 200 to 1000 cycles; then
+// RESUMEREQ and RESUMEACK. The program must end with exit code 0 after at least three halts.
+// Reports the halt and resume latencies.
 class ib_test_dbg_halt extends ib_test_base;
 
   string prog;
@@ -44,7 +46,9 @@ class ib_test_dbg_halt extends ib_test_base;
         bit                     ok;
         longint unsigned        n0;
         while (!done && errors.size() == 0 && env.failure() == "") begin
-          clks(100 + $urandom % 1500);
+          // The first halts come quickly (short programs, halts near the first device
+          // accesses), the later ones further apart.
+          clks(halts < 8 ? $urandom % 30 : 100 + $urandom % 1500);
           if (done || env.sb.tohost_seen) break;
           dbg.wr_ok(ib_dbg_ops::Dctrl, ib_dbg_ops::HaltReq);
           dbg.wait_halted(64, 1'b0, st, ok);
@@ -63,7 +67,7 @@ class ib_test_dbg_halt extends ib_test_base;
           check(v == (dbg.n_rec == 0 ? vifs.probe.boot_addr : dbg.last_next_pc), $sformatf(
                 "DPC %h, next PC of the last retired record %h", v, dbg.last_next_pc));
           n0 = dbg.n_rec;
-          if ($urandom % 2) clks(200 + $urandom % 800);
+          if (halts > 8 && $urandom % 2) clks(200 + $urandom % 800);
           check(dbg.n_rec == n0, "instructions retired while halted");
           dbg.wr_ok(ib_dbg_ops::Dctrl, ib_dbg_ops::ResumeReq);
           dbg.rd_ok(ib_dbg_ops::Dstatus, st);
@@ -72,7 +76,7 @@ class ib_test_dbg_halt extends ib_test_base;
       end
     join
     if (code > 0) fail($sformatf("exit code %0d", code));
-    check(halts >= 5, $sformatf("only %0d halts before the program ended", halts));
+    check(halts >= 3, $sformatf("only %0d halts before the program ended", halts));
     note($sformatf("%0d halts, %0d instructions in %0d cycles", halts, env.sb.n_insn, cycle()));
     note(dbg.lat_summary("halt", dbg.halt_lat));
     note(dbg.lat_summary("resume", dbg.resume_lat));

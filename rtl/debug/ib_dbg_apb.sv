@@ -1,9 +1,10 @@
 // ib_dbg_apb: APB4 slave of the debug port (debug clock domain) and the crossing into the core
 //   clock domain.
 // Function: a transfer is answered at once with PSLVERR (PRDATA 0) while the core domain is in
-//   reset (the register block's core-up flag synchronized into the debug domain); otherwise it is sent to the register
-//   block in the core clock domain through an ib_cdc_handshake and answered when the register
-//   block's answer has come back through a second one. PPROT is not checked.
+//   reset (the register block's core-up flag synchronized into the debug domain); otherwise it
+//   is sent to the register block in the core clock domain through an ib_cdc_handshake and
+//   answered when the register block's answer has come back through a second one. PPROT is not
+//   checked.
 // Latency: error in reset: PREADY in the second access-phase cycle. Crossed transfer: the
 //   request reaches the register block 2 to 3 core cycles after it is sent, the register block
 //   answers in that cycle, the answer arrives 2 to 3 debug cycles later and PREADY rises in the
