@@ -42,7 +42,7 @@ TB_PROG_TESTS := $(addprefix prog:,$(filter-out $(TB_CLASS_PROGS),$(TB_PROGS)))
 TB_TESTS ?= idle rand reset_traffic dma_tput dma_wait branch_perf ftl_ipc pipe_perf \
             periph_timeout lr_sc_dma irq_lat axi_load:c_mix rand_sys rand_pmp ecc scrub \
             dbg_regs:calls dbg_halt:c_mix dbg_halt:periph dbg_halt:irq_nest dbg_step:traps \
-            dbg_step:rvc dbg_ebreak \
+            dbg_step:rvc dbg_step:irq_nest dbg_ebreak \
             $(TB_PROG_TESTS)
 # Not compared with Spike: impl_faults (AMO/LR/SC outside DTCM fault by this architecture's
 # choice, Spike allows them), periph (the peripheral port's register file is a testbench model

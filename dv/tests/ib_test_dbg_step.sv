@@ -3,8 +3,9 @@
 // enabled; then up to +STEPS=<n> (default 400) steps: DCTRL.STEP with RESUMEREQ, poll until
 // HALTED with RESUMEACK. Each step must add exactly one retirement record (instruction,
 // exception or interrupt, any pairing or length), end with CAUSE = step and DPC = that record's
-// next PC. Interrupts are held off while stepping (STEPIE = 0). Then the program runs to its end
-// with exit code 0.
+// next PC. STEPIE is chosen at random per step: with 0 interrupts and NMI are held off, with 1
+// an interrupt may be the stepped record (its next PC is the handler). Then the program runs to
+// its end with exit code 0.
 class ib_test_dbg_step extends ib_test_base;
 
   string       prog;
@@ -26,6 +27,8 @@ class ib_test_dbg_step extends ib_test_base;
     bit                     ok;
     longint unsigned        n0;
     int unsigned            n_exc = 0;
+    int unsigned            n_intr = 0;
+    bit              [31:0] ie;
     int unsigned            n_done = 0;
     if (prog == "") begin
       fail("no +PROG given");
@@ -46,7 +49,8 @@ class ib_test_dbg_step extends ib_test_base;
     for (int unsigned i = 0; i < steps && ok && errors.size() == 0; i++) begin
       if (env.sb.tohost_seen || env.failure() != "") break;
       n0 = dbg.n_rec;
-      dbg.wr_ok(ib_dbg_ops::Dctrl, ib_dbg_ops::Step | ib_dbg_ops::ResumeReq);
+      ie = ($urandom % 2) ? ib_dbg_ops::StepIe : 32'h0;
+      dbg.wr_ok(ib_dbg_ops::Dctrl, ib_dbg_ops::Step | ie | ib_dbg_ops::ResumeReq);
       dbg.wait_halted(64, 1'b1, st, ok);
       if (!ok) begin
         fail($sformatf("step %0d: core did not halt again", i));
@@ -58,6 +62,10 @@ class ib_test_dbg_step extends ib_test_base;
       check(dbg.n_rec == n0 + 1, $sformatf(
             "step %0d: %0d retirement records, 1 expected", i, dbg.n_rec - n0));
       if (dbg.last_rec.kind == ib_pkg::RET_EXC) n_exc++;
+      if (dbg.last_rec.kind == ib_pkg::RET_INTR) begin
+        n_intr++;
+        check(ie != 0, $sformatf("step %0d: interrupt taken with STEPIE = 0", i));
+      end
       dbg.rd_ok(ib_dbg_ops::Dpc, v);
       check(v == dbg.last_next_pc, $sformatf(
             "step %0d: DPC %h, next PC of the stepped record %h", i, v, dbg.last_next_pc));
@@ -66,9 +74,10 @@ class ib_test_dbg_step extends ib_test_base;
     run_program(max_cycles - 10_000, code);
     if (code > 0) fail($sformatf("exit code %0d", code));
     note($sformatf(
-         "%0d steps (%0d exceptions), %0d instructions in %0d cycles",
+         "%0d steps (%0d exceptions, %0d interrupts), %0d instructions in %0d cycles",
          n_done,
          n_exc,
+         n_intr,
          env.sb.n_insn,
          cycle()
          ));
