@@ -10,7 +10,7 @@ Block diagram
 ::
 
                     +-------------------------------------------------------------+
-   APB4 debug ----->| (debug: not built)                                          |
+   APB4 debug ----->| ib_dbg_apb -> ib_dbg_regs (run control; halt, step)         |
    irq_i, nmi_i --->| ib_irq_ctrl, ib_mtimer -> core interrupt request           |
                     |   +------------------------- ib_core ---------------------+ |
                     |   | F1 -> F2 -> DE -> IS -> EX -> ME -> WB                 | |

@@ -22,6 +22,7 @@ SECDED, and AXI4 ports, for the firmware of SSD controllers.
    csr
    irq
    pmp
+   debug
    tcm
    fault
    common_cells

@@ -170,6 +170,9 @@ port                              dir  function
 ``cache_ctl_o``, ``cache_sts_i``  i/o  cache control and status (`Cache control`_)
 ``ic_miss_i``                     in   I-cache performance event: demand miss
 ``ic_fill_wait_i``                in   I-cache performance event: fetch waits for a fill
+``dbg_ctrl_i``                    in   ``ib_dbg_ctrl_t``: run-control levels of the debug
+                                       registers (:doc:`debug`)
+``dbg_sts_o``                     out  ``ib_dbg_sts_t``: halted, cause, privilege, DPC
 ================================  ===  ====================================================
 
 ``imem_req_o.user`` is set by the core for a fetch in U-mode (current privilege).

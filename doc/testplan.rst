@@ -153,9 +153,12 @@ Interfaces
      - ``ib_axi_sva`` on ``m_axi_d``; ``ib_dc_checker`` on every request
      - run (``dc_*`` tests, ``rand``, agents self-test)
    * - APB4 debug port
-     - ``idle`` (every access completes with PSLVERR while the debug unit is not built)
-     - ``ib_apb_sva``
-     - run (protocol); debug functions not built
+     - ``idle`` (unmapped offsets answer PSLVERR); ``dbg_regs`` (register map, PSLVERR cases,
+       accesses during a core reset, halt-on-reset); ``dbg_halt`` (halt and resume under a
+       program with the scoreboard); ``dbg_step`` (single step, traps and compressed code);
+       ``dbg_ebreak`` (EBREAK into debug mode)
+     - ``ib_apb_sva``; assertions of ``ib_dbg_apb``, ``ib_dbg_regs``, ``ib_dbg_core``
+     - run; abstract commands and triggers not built
    * - Interrupt and NMI inputs
      - ``rand_sys`` (NMI at random cycles, densely during AMOs, and in the cycle of a
        peripheral request), ``irq_rand``

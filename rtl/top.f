@@ -4,6 +4,7 @@ rtl/pkg/ib_pkg.sv
 -f rtl/common.f
 -f rtl/dcache.f
 -f rtl/tcm.f
+-f rtl/debug.f
 -f rtl/core.f
 -f rtl/irq.f
 -f rtl/fault.f

@@ -319,6 +319,9 @@ module ib_tb;
   assign dc_probe_if.axi_err       = '0;
   assign dc_probe_if.axi_err_lost  = 1'b0;
 `endif
+  assign probe_if.dbg_halt_req   = `IB_TB_DBG_HALT_REQ;
+  assign probe_if.dbg_resume_req = `IB_TB_DBG_RESUME_REQ;
+  assign probe_if.dbg_halted     = `IB_TB_DBG_HALTED;
 
   // ---------------------------------------------------------------------------------------------
   // Test

@@ -99,5 +99,10 @@
 `define IB_TB_IC_ERR `IB_TB_IC.err_o
 `define IB_TB_IM_ERR_VALID `IB_TB_DUT.u_axi_imaster.err_valid_o
 `define IB_TB_IM_ERR `IB_TB_DUT.u_axi_imaster.err_o
+// Run-control debug: halt and resume requests of the debug registers, the core halted (latency
+// measurements of the debug tests).
+`define IB_TB_DBG_HALT_REQ `IB_TB_DUT.dbg_ctrl.halt_req
+`define IB_TB_DBG_RESUME_REQ `IB_TB_DUT.dbg_ctrl.resume_req
+`define IB_TB_DBG_HALTED `IB_TB_DUT.core_halted
 
 `endif

@@ -46,6 +46,10 @@ class ib_test_select;
     ib_test_ic_rand        t_ic_rand;
     ib_test_ic_stale       t_ic_stale;
     ib_test_ic_mlp         t_ic_mlp;
+    ib_test_dbg_regs       t_dbg_regs;
+    ib_test_dbg_halt       t_dbg_halt;
+    ib_test_dbg_step       t_dbg_step;
+    ib_test_dbg_ebreak     t_dbg_ebreak;
     case (name)
       "idle": begin
         t_idle = new(vifs);
@@ -222,6 +226,22 @@ class ib_test_select;
       "ic_mlp": begin
         t_ic_mlp = new(vifs);
         return t_ic_mlp;
+      end
+      "dbg_regs": begin
+        t_dbg_regs = new(vifs);
+        return t_dbg_regs;
+      end
+      "dbg_halt": begin
+        t_dbg_halt = new(vifs);
+        return t_dbg_halt;
+      end
+      "dbg_step": begin
+        t_dbg_step = new(vifs);
+        return t_dbg_step;
+      end
+      "dbg_ebreak": begin
+        t_dbg_ebreak = new(vifs);
+        return t_dbg_ebreak;
       end
       default: return null;
     endcase

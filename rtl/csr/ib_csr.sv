@@ -76,7 +76,9 @@ module ib_csr
     output ib_priv_e data_priv_o,
     // menvcfg cache-block fields (Zicbom, for U-mode)
     output logic [1:0] cbie_o,  // 00 illegal, 01 flush, 11 invalidate
-    output logic cbcfe_o  // cbo.clean and cbo.flush allowed
+    output logic cbcfe_o,  // cbo.clean and cbo.flush allowed
+    // Debug: the performance counters stop (halted with DCTRL.STOPCOUNT)
+    input logic count_stop_i
 );
 
   localparam int unsigned NumHpm = Cfg.HpmCounters;
@@ -267,7 +269,8 @@ module ib_csr
       .we_i     (csr_we),
       .wdata_i  (wdata),
       .instret_i(instret_i),
-      .perf_i   (perf_i)
+      .perf_i   (perf_i),
+      .stop_i   (count_stop_i)
   );
 
   ib_csr_cache #(

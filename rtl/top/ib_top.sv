@@ -10,6 +10,7 @@
 
 module ib_top
   import ib_pkg::*;
+  import ib_dbg_pkg::*;
 #(
     parameter  ib_cfg_t     Cfg   = IbCfgDefault,
     localparam int unsigned AxiDw = Cfg.AxiDataWidth,
@@ -254,12 +255,16 @@ module ib_top
   logic                 nmi_ack;
   logic                 core_mret;
   logic                 exc_ack;
-  // WFI: core clock gating; debug halt request (no debug unit yet: low)
+  // WFI: core clock gating; debug halt request (a level of the debug registers)
   logic                 clk_core;
   logic                 core_sleep;
   logic                 core_wfi;  // the core waits in WFI (retire watchdog paused)
   logic                 core_req_active;
   logic                 dbg_halt_req;
+  // Run-control debug (rtl/debug): control levels and the core's debug-mode state
+  ib_dbg_ctrl_t         dbg_ctrl;
+  ib_dbg_sts_t          dbg_sts;
+  logic                 core_halted;
   // Cache control from the CSRs and status of the caches
   ib_cache_ctl_t        cache_ctl;
   ib_cache_sts_t        cache_sts;
@@ -361,10 +366,14 @@ module ib_top
       .dc_evict_valid_i(dc_evict_valid),
       .dc_evict_addr_i (dc_evict_addr),
       .dc_miss_i       (dc_miss),
-      .dc_deny_o       (dc_deny)
+      .dc_deny_o       (dc_deny),
+      .dbg_ctrl_i      (dbg_ctrl),
+      .dbg_sts_o       (dbg_sts)
   );
 
-  assign dbg_halt_req = 1'b0;
+  assign dbg_halt_req = dbg_ctrl.halt_req;
+  // The core is in debug mode (pauses the retire watchdog of the fault collector).
+  assign core_halted = dbg_sts.halted;
 
   // Core clock: stopped in the WFI wait state once the core is idle. The interrupt controller,
   // timer, synchronizers, TCMs, AXI slave, device bridge and core-local block stay on clk_i.
@@ -971,7 +980,7 @@ module ib_top
       .retire_valid_i        (retire_insn),
       .retire_pc_i           (retire_pc),
       .fetch_enable_i        (fetch_enable_sync),
-      .halted_i              (1'b0),
+      .halted_i              (core_halted),
       .wfi_i                 (core_wfi),
       .nmi_ack_i             (nmi_ack),
       .reg_valid_i           (lpage_valid[LPAGE_FAULT]),
@@ -1170,17 +1179,81 @@ module ib_top
   // ---------------------------------------------------------------------------------------------
   // Units not built yet: idle outputs
   // ---------------------------------------------------------------------------------------------
-  // APB4 debug port (debug unit): every access completes at once with PSLVERR.
-  assign dbg_pready_o      = 1'b1;
-  assign dbg_prdata_o      = '0;
-  assign dbg_pslverr_o     = 1'b1;
-
-  // Inputs of units not built yet.
+  // Inputs not used: the APB protection bits, retirement fields the fault collector does not
+  // read, pages without a unit, cache-control fields the caches take from other nets.
   logic unused_inputs;
-  assign unused_inputs = ^{dbg_pclk_i,
-                           dbg_presetn_i, dbg_psel_i, dbg_penable_i, dbg_paddr_i, dbg_pwrite_i,
-                           dbg_pwdata_i, dbg_pstrb_i, dbg_pprot_i, retire, lpage_valid,
-                           lpage_req, cache_ctl};
+  assign unused_inputs = ^{dbg_pprot_i, retire, lpage_valid, lpage_req, cache_ctl};
+
+  // ---------------------------------------------------------------------------------------------
+  // Run-control debug: APB4 slave (debug clock) crossing into the debug registers (free-running
+  // core clock, debug reset), so the registers survive a core reset and answer while the core
+  // clock is gated.
+  // ---------------------------------------------------------------------------------------------
+  logic        rst_dbg_core_n;  // debug reset released in the core clock domain
+  logic        rst_dbg_n;  // debug reset released in the debug clock domain
+  logic        dbg_req_valid;
+  ib_dbg_req_t dbg_req;
+  logic        dbg_req_ready;
+  logic        dbg_rsp_valid;
+  ib_dbg_rsp_t dbg_rsp;
+  logic        dbg_rsp_ready;
+  logic        dbg_core_up;
+
+  ib_rst_sync u_rst_sync_dbg (
+      .clk_i      (dbg_pclk_i),
+      .rst_ni     (dbg_presetn_i),
+      .test_mode_i(1'b0),
+      .rst_no     (rst_dbg_n)
+  );
+
+  ib_rst_sync u_rst_sync_dbg_core (
+      .clk_i      (clk_i),
+      .rst_ni     (dbg_presetn_i),
+      .test_mode_i(1'b0),
+      .rst_no     (rst_dbg_core_n)
+  );
+
+  ib_dbg_apb #(
+      .Cfg(Cfg)
+  ) u_dbg_apb (
+      .pclk_i         (dbg_pclk_i),
+      .presetn_i      (rst_dbg_n),
+      .psel_i         (dbg_psel_i),
+      .penable_i      (dbg_penable_i),
+      .paddr_i        (dbg_paddr_i),
+      .pwrite_i       (dbg_pwrite_i),
+      .pwdata_i       (dbg_pwdata_i),
+      .pstrb_i        (dbg_pstrb_i),
+      .pready_o       (dbg_pready_o),
+      .prdata_o       (dbg_prdata_o),
+      .pslverr_o      (dbg_pslverr_o),
+      .clk_i          (clk_i),
+      .core_dbg_rst_ni(rst_dbg_core_n),
+      .core_up_i      (dbg_core_up),
+      .req_valid_o    (dbg_req_valid),
+      .req_o          (dbg_req),
+      .req_ready_i    (dbg_req_ready),
+      .rsp_valid_i    (dbg_rsp_valid),
+      .rsp_i          (dbg_rsp),
+      .rsp_ready_o    (dbg_rsp_ready)
+  );
+
+  ib_dbg_regs #(
+      .Cfg(Cfg)
+  ) u_dbg_regs (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_dbg_core_n),
+      .core_rst_ni(rst_core_n),
+      .req_valid_i(dbg_req_valid),
+      .req_i      (dbg_req),
+      .req_ready_o(dbg_req_ready),
+      .rsp_valid_o(dbg_rsp_valid),
+      .rsp_o      (dbg_rsp),
+      .rsp_ready_i(dbg_rsp_ready),
+      .core_up_o  (dbg_core_up),
+      .ctrl_o     (dbg_ctrl),
+      .sts_i      (dbg_sts)
+  );
 
   // Fetch request as a TCM read of the 64-bit block.
   function automatic ib_tcm_req_t fetch_req(ib_imem_req_t req);
