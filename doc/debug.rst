@@ -15,18 +15,15 @@ registers, core clock domain, debug reset), ``ib_dbg_core.sv`` (debug-mode state
 Clocks and resets
 -----------------
 
-============================  =============================================================
-domain                        contents
-============================  =============================================================
-debug (``dbg_pclk_i``,        the APB4 slave state machine, the source of the request
-``dbg_presetn_i``)            crossing and the destination of the response crossing, the
-                              synchronized core-reset flag
-core clock, debug reset       the debug registers (``ib_dbg_regs``), the other ends of both
-(``clk_i``, ``dbg_presetn_i``  crossings; ``clk_i`` is the free-running core clock (not the
-synchronized to ``clk_i``)    WFI-gated one), so the registers answer while the core sleeps
-core clock, core reset        debug-mode state (halted, cause, resume PC, step in progress)
-(``clk_core``, core reset)    in ``ib_dbg_core``
-============================  =============================================================
+* Debug clock domain (``dbg_pclk_i``, ``dbg_presetn_i``): the APB4 slave state machine, the
+  source of the request crossing, the destination of the response crossing and the
+  synchronized core-up flag.
+* Core clock with the debug reset (``clk_i``, ``dbg_presetn_i`` synchronized to ``clk_i``): the
+  debug registers (``ib_dbg_regs``) and the other ends of both crossings. ``clk_i`` is the
+  free-running core clock (not the WFI-gated one), so the registers answer while the core
+  sleeps.
+* Core clock with the core reset: the debug-mode state (halted, cause, resume PC, step in
+  progress) in ``ib_dbg_core`` inside ``ib_core``.
 
 The debug reset is released synchronously in each domain by ``ib_rst_sync``. The core reset does
 not reset the debug registers: halt-on-reset, the EBREAK enables and the step control survive a
@@ -54,7 +51,8 @@ Every APB4 transfer is decided in the debug domain as follows.
 
 Latency of a transfer with the core out of reset (debug clock 100 MHz, core 425 MHz): the
 request crosses in 2 to 3 core cycles, the answer in 2 to 3 debug cycles; the access phase lasts
-about 4 to 5 debug cycles (``PREADY`` low for 3 to 4 of them).
+about 4 to 5 debug cycles (``PREADY`` low for 3 to 4 of them). These transfer figures follow from
+the crossing cells; they were not measured.
 
 Register map
 ------------
@@ -74,8 +72,8 @@ offset      name        access  built
 ``0x014``   ABSDATA0    RW      no
 ``0x018``   ABSADDR     RW      no
 ``0x01C``   ABSSTATUS   RW      no
-``0x040``   TCTRL0..3   RW      no (triggers, 8 bytes per trigger: control, address)
- .. 0x05C
+``0x040``   TCTRL0..3   RW      no (triggers 0 to 3 up to ``0x05C``, 8 bytes each: control,
+                                address)
 ==========  ==========  ======  ==========================================================
 
 DCTRL (reset 0 by the debug reset; the core reset does not change it)
@@ -164,13 +162,15 @@ Core reset while halted: the core leaves reset running (unless HALTRESET), HAVER
 Latencies (core cycles)
 -----------------------
 
-* Halt: from the HALTREQ write reaching the register block to HALTED: 1 cycle for the request
-  register, then the WB decision (the next cycle if WB holds no performed device access and ME
-  none that has issued; otherwise until that access completes), then 1 cycle. Measured by the
-  ``dbg_halt`` test (notes give the figures and the make target).
-* Resume: from the RESUMEREQ write reaching the register block to the first instruction's
-  retirement: 1 cycle for the request, the redirect cycle, then the fetch-to-WB latency of the
-  pipeline (seven stages plus the memory latency of the first fetch).
+* Halt: from the registered halt request of the register block to HALTED: the WB decision is
+  made in the cycle the request is high unless WB holds a performed device access or ME one
+  that has issued (then when that access has retired), and HALTED rises at the next edge: 1
+  cycle without a device access in flight. Measured by ``make test-top-ftl-dbg_halt-c_mix``
+  (and ``-channel-``): 1 cycle at every halt; ``dbg_halt-periph`` and ``dbg_halt-irq_nest``
+  measured up to 2 (ftl) and 4 (channel) cycles.
+* Resume: from the registered resume request to the first retirement record: the redirect to
+  DPC in that cycle, then the fetch-to-WB latency of the pipeline. Measured by the same tests:
+  8 cycles with the program in the ITCM, up to 16 (channel, ``dbg_halt-c_mix``).
 
 Abstract commands (specified, not built)
 ----------------------------------------

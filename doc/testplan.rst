@@ -120,7 +120,8 @@ Interfaces
    * - APB4 debug port
      - ``idle`` (unmapped offsets answer PSLVERR); ``dbg_regs`` (register map, PSLVERR cases,
        accesses during a core reset, halt-on-reset); ``dbg_halt`` (halt and resume under a
-       program with the scoreboard); ``dbg_step`` (single step, traps and compressed code);
+       program with the scoreboard); ``dbg_step`` (single step: traps, compressed code,
+       interrupts with STEPIE at random);
        ``dbg_ebreak`` (EBREAK into debug mode)
      - ``ib_apb_sva``; assertions of ``ib_dbg_apb``, ``ib_dbg_regs``, ``ib_dbg_core``
      - run; abstract commands and triggers not built
