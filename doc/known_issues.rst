@@ -42,8 +42,9 @@ Failing tests and missed targets
 Features not built
 ------------------
 
-* Run-control debug: the APB port completes every access with PSLVERR; no halt, step or
-  abstract access; EBREAK always traps; ``dbg_halt_req`` (the WFI wake) is tied low.
+* Run-control debug: abstract register and memory access and the four triggers are specified in
+  :doc:`debug` and not built; their offsets answer PSLVERR. Halt, resume, single step,
+  halt-on-reset and EBREAK into debug mode are built.
 * Error injection into the D-cache data and tags and the I-cache tags: the fault collector's
   registers drive ``ib_inject_t``, but only the TCMs and the AXI masters' timeout cells take it;
   the cache arms are never answered.
@@ -83,6 +84,15 @@ Caches and AXI masters
 * An I-cache fill buffer whose ID is quarantined after a timeout is unusable until the late
   response ends; four hung reads stop I-cache misses until the fault collector's NMI redirects
   fetch.
+
+Debug
+
+* The APB port has no timeout of its own: an access that has started crossing waits for the
+  core-domain answer, which needs the free-running core clock.
+* Not tested: STOPCOUNT (counters are not readable over APB without abstract commands), EBREAK
+  from U-mode, NMI held off while halted or stepping, a resume from a DPC the debugger changed,
+  clock ratios other than 100 MHz against 425 MHz, halts under the random instruction streams;
+  no debug cover points.
 
 TCMs, PMP, interrupts, fault collector
 

@@ -6,7 +6,7 @@ controllers. Target: ASAP7, core clock 425 MHz.
 
 ```
                 +-------------------------------------------------------------------------+
- APB4 debug --->| (debug: not built, answers PSLVERR)                                     |
+ APB4 debug --->| run-control debug (halt, resume, step) over its own clock                |
                 |  +----------------------------- ib_core --------------------------+     |
  irq_i, nmi_i ->|  | F1 -> F2 -> DE -> IS -> EX -> ME -> WB   (two slots)           |     |
     |           |  | fetch+BPU+PMP  decode/issue  2 ALU, MUL, DIV, LSU+PMP  commit  |     |
@@ -67,6 +67,9 @@ controllers. Target: ASAP7, core clock 425 MHz.
   state, reset request), a log queue with per-class counters and overflow, NMI cause,
   programmable AXI and peripheral timeouts, retire watchdog, windowed watchdog on its own clock,
   error-injection registers, locks.
+- Run-control debug over APB4 in its own clock domain: halt, resume, single step, halt-on-reset,
+  EBREAK into debug mode per privilege, counters stopped while halted (abstract commands and
+  triggers not built).
 - Core-local register block (0x2000_0000: interrupt controller, timer, fault collector, TCM
   configuration), register header and drivers in `sw/`.
 
@@ -111,6 +114,8 @@ figures.
 | D-cache miss at memory latency 20, dependent loads (ftl / channel) | - | 27.0 / 37.8 cycles per load | `make test-top` (`dc_perf`) |
 | D-cache hits under a miss (ftl) | - | 1.19 cycles per hit (1.06 without the miss) | `make test-top` (`dc_perf`) |
 | I-cache miss to the first instruction, memory first beat 21 cycles after the address (ftl / channel) | - | 25 / 26 cycles (hit: 1) | `make test-top` (`axi-ic_lat`) |
+| debug halt: registered halt request to halted (typical / worst) | - | 1 / 4 cycles | `make test-top` (`dbg_halt`) |
+| debug resume: registered resume request to the first retirement (typical / worst) | - | 8 / 16 cycles | `make test-top` (`dbg_halt`) |
 | core clock (ftl, after synthesis, before placement) | 425 MHz (2353 ps) | SYNFLAT | `make synth` |
 | core clock (ftl, unit hierarchy kept, before placement) | 425 MHz (2353 ps) | SYNHIER | `make synth-hier` |
 
@@ -146,7 +151,7 @@ The test command CI runs is `.ci/run`: it installs the packages above, then runs
 
 ## Known issues
 
-See `doc/known_issues.rst` for the full list. In short: the run-control debug unit is not
-built; the mispredict cost measures above its four-cycle target; two D-cache tests fail on
+See `doc/known_issues.rst` for the full list. In short: debug's abstract commands and
+triggers are not built; the mispredict cost measures above its four-cycle target; two D-cache tests fail on
 wrong-path loads; the caches read for fetches and loads before the PMP result; no layout has
 been run.
