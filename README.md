@@ -5,24 +5,24 @@ Zicond, Zicsr, Zifencei and Zicbom, in hand-written SystemVerilog, for the firmw
 controllers. Target: ASAP7, core clock 425 MHz.
 
 ```
-                +-------------------------------------------------------------------------+
- APB4 debug --->| run-control debug (halt, resume, step) over its own clock                |
-                |  +----------------------------- ib_core --------------------------+     |
- irq_i, nmi_i ->|  | F1 -> F2 -> DE -> IS -> EX -> ME -> WB   (two slots)           |     |
-    |           |  | fetch+BPU+PMP  decode/issue  2 ALU, MUL, DIV, LSU+PMP  commit  |     |
-    v           |  +--+------------+--------------+-------------+-----------+------+     |
- +---------+    |     | fetch      | loads, AMO   | drain       | device    | retire     |
- | irq ctrl|--->|  +--v-----+  +---v----+   +-----v---+    +----v------+   v            |
- | timer   |    |  | ITCM   |  | DTCM   |   | D-cache |--->| dev bridge|  fault collector|
- +---------+    |  | SECDED |  | SECDED |   | SECDED  |    | local regs|  watchdogs  --->|--> fault,
-                |  | scrub  |  | scrub  |   | MSHRs   |    +--+-----+--+                |    safe state,
- AXI4 slave --->|->+--------+<-+--------+   +----+----+       |     |                   |    reset req
- (DMA)          |  +---------+                   |            |     +---------------------> peripheral
-                |  | I-cache |<-- fetch          |            |                         |    port
-                |  +----+----+                   v            v                         |
-                |       v                  AXI4 data master (cacheable, uncached, device)|--> m_axi_d
-                |  AXI4 instruction master ------------------------------------------------> m_axi_i
-                +-------------------------------------------------------------------------+
+                 +-------------------------------------------------------------+
+ APB4 debug ---->| run-control debug (own clock domain)                        |
+ irq_i, nmi_i -->| interrupt controller, machine timer                         |
+                 | +------------------------ ib_core ------------------------+ |
+                 | | F1 F2: fetch, branch prediction, PMP                    | |
+                 | | DE IS: dual decode, pairing, scoreboard                 | |
+                 | | EX ME WB: 2 ALU, MUL, DIV, LSU with PMP, commit, CSR    | |
+                 | +---+------------------+------------------+-----------+---+ |
+                 |     | fetch            | loads, drain     | device    |     |
+                 |  +--v------+---------+ +-v------+---------+ +---------v---+ |
+ AXI4 slave ---->|->| ITCM    | I-cache | | DTCM   | D-cache | | dev bridge, |-|--> peripheral
+ (DMA)           |  | SECDED, |         | | SECDED,| SECDED, | | core-local  | |    port
+                 |  | scrub   |         | | scrub  | MSHRs   | | registers   | |
+                 |  +---------+----+----+ +--------+----+----+ +-------------+ |
+                 |                 |                    |                      |
+                 |   AXI4 instruction master    AXI4 data master               |--> m_axi_i, m_axi_d
+                 |   fault collector, watchdogs, error injection               |--> fault, safe
+                 +-------------------------------------------------------------+    state, reset
 ```
 
 ## Features (built)
