@@ -56,12 +56,12 @@ With a model left in the list the frontend passes the model's local parameters (
 named 'Bits'". The configuration is selected by the define ``IB_CFG_CHANNEL`` (channel) or none
 (ftl); ``SYNTHESIS`` is defined by the flow.
 
-RAM macros: the TCM banks are the only users of the RAM wrappers, through ``ib_ram_sp``. ftl
-instances 32 ``fakeram7_2048x39`` (128 KiB ITCM and DTCM with SECDED), channel 16
-``fakeram_256x64`` (8 KiB each); these are the ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS`` of
-each configuration. The branch predictor tables, the register file and the queues are flops (each
-at most 4,096 bits, the flow's limit for a memory that is not a macro). No unit instances the
-clock-gate wrapper ``ib_clock_gate``, so no ICG cell is in the design.
+RAM macros (``make elab`` prints them per configuration; ``syn/config.mk`` lists them as
+``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``): ftl 32 ``fakeram7_2048x39`` (ITCM and DTCM), 8
+``fakeram7_256x32`` (I-cache tags) and 52 ``fakeram_256x64`` (I-cache and D-cache data, D-cache
+tags); channel 20 ``fakeram7_64x28`` and 20 ``fakeram_256x64``. Arrays of at most 4,096 bits
+(branch predictor tables, the register file, queues, the channel cache tags) are flops. The
+core clock gate of WFI is the ASAP7 ``ICGx1_ASAP7_75t_R`` cell, through ``ib_clock_gate``.
 
 Settings
 --------
@@ -123,145 +123,71 @@ slack per path group (``core_clk``: register or macro to register or macro; ``in
 input port; ``x2out``: to an output port); the ten worst setup paths of each group at WC and the
 ten worst hold paths at BC in full; every failing endpoint.
 
-Measured by make synth (ftl)
-----------------------------
+Measured by make synth-hier (ftl, unit hierarchy kept)
+------------------------------------------------------
 
-All figures in this section are from one run of ``make synth`` on ftl; rerun it after an RTL
-change. Yosys took 12 minutes (one thread, peak memory 0.5 GB).
+One run of ``make synth-hier`` on ftl with the caches, the AXI masters, PMP, the TCM recovery
+paths, the interrupt controller and the fault collector (the run-control debug unit, added
+afterwards, was not in the synthesized source). Report:
+``build/syn/reports/asap7/ib_top_ftl/hier/ib_timing_1_synth.rpt``.
 
-Size
-~~~~
+======  ======  ===========  ============  ================
+corner  check   worst (ps)   TNS (ps)      failing endpoints
+======  ======  ===========  ============  ================
+WC      setup   -931.2       -2,112,365.6  9152
+WC      hold    +67.2        0             0
+BC      setup   +403.7       0             0
+BC      hold    +30.8        0             0
+======  ======  ===========  ============  ================
 
-===========================  ==============================================================
-cells                        126,923: 126,891 standard cells and 32 ``fakeram7_2048x39``
-flip-flops                   14,705: 4,062 with asynchronous reset (``DFFASRHQNx1``), 10,643
-                             without (``DFFHQx4``); no latch, no ICG cell
-area (liberty, Yosys)        123,455 um2: 16,131 um2 standard cells, 107,323 um2 macros
-area (LEF, OpenROAD)         standard cells 16,131 um2, macros 108,383 um2
-===========================  ==============================================================
+Size: 265,527 standard cells (33,937 um2) and 92 macros (147,709 um2). Worst setup slack at WC
+per path group: ``in2x`` -931.2 ps, ``core_clk`` -675.7 ps (shortest core clock period 3284.2 ps,
+304.5 MHz), ``x2out`` +1309.0 ps. The 425 MHz target is missed with the hierarchy kept. The two
+worst chains cross several units combinationally:
 
-Slack
-~~~~~
+* ``in2x``: ``m_axi_d_rvalid_i`` into the data master's read timeout cell (an expiry is
+  suppressed by a beat of the same cycle), the MSHR's critical-word valid, the D-cache response
+  valid to the LSU, the ME stall (``me_stall``), the EX advance (``ex_adv``), the LSU's EX data
+  request to the ITCM (``itcm_d_valid``), the ITCM grant to the AXI slave (``sl_itcm_gnt``) and
+  the AXI slave's write-burst state (``u_wr.b_out_q``, ``u_burst``).
+* ``core_clk``: the D-cache lookup address register (``u_ctrl.l1_addr_q``) through the arrays'
+  store-hazard compare and the lookup (hit, way select, ``ld_resolve``) into the D-cache response
+  valid, then the same ME-stall, EX-advance, ITCM-request and AXI-slave tail.
+
+The shared tail is the LSU's EX request to a TCM, which depends on ``ex_adv`` and so on the ME
+stall network; the TCM arbitration then decides the AXI slave's grant in the same cycle. Making
+the EX request independent of this cycle's stall (request, then drop or repeat) and registering
+the D-cache's response valid are the RTL changes these paths call for; not done.
+
+Measured by make synth (ftl, flat)
+----------------------------------
+
+One run of ``make synth`` on ftl with the same source as the run above (before the debug unit).
+Report: ``build/syn/reports/asap7/ib_top_ftl/base/ib_timing_1_synth.rpt``. Yosys took about 50
+minutes (one thread, ABC on the flat netlist most of it).
 
 ======  ======  ===========  =========  ================
 corner  check   worst (ps)   TNS (ps)   failing endpoints
 ======  ======  ===========  =========  ================
-WC      setup   +72.7        0          0
+WC      setup   +114.0       0          0
 WC      hold    +67.2        0          0
-BC      setup   +886.6       0          0
-BC      hold    +27.9        0          0
+BC      setup   +966.6       0          0
+BC      hold    +29.0        0          0
 ======  ======  ===========  =========  ================
 
-Worst setup slack at WC per path group: ``in2x`` (from an input port) +72.7 ps, ``core_clk``
-(register or macro to register or macro) +199.7 ps, ``x2out`` (to an output port) +1309.0 ps.
-The shortest core clock period over all paths is 2280.3 ps (438.5 MHz). No path misses 2353 ps
-at this stage; the margins are before wire delay and clock skew (see Timing method).
-
-Ten worst setup paths at WC
-~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-All ten start at the input ``fetch_enable_i`` (input delay 705.9 ps); depth counts the cells on
-the path, buffers included.
-
-======  =================================================  ======  ===========
-slack   endpoint                                           depth   arrival
-======  =================================================  ======  ===========
-+72.7   ``u_core.u_fetch.reserved_q[3]``                   35      2246.1
-+104.5  ``u_core.u_fetch.reserved_q[2]``                   34      2214.3
-+128.1  ``u_core.u_fetch.reserved_q[1]``                   33      2190.7
-+181.4  ``u_core.u_fetch.reserved_q[0]``                   31      2137.5
-+188.3  ``u_core.u_fetch.f1_pc_q[28]``                     31      2156.4
-+188.3  ``u_core.u_fetch.f1_pc_q[9]``                      31      2156.4
-+189.3  ``u_core.u_fetch.f1_pc_q[24]``                     31      2155.1
-+189.3  ``u_core.u_fetch.f1_pc_q[26]``                     31      2155.1
-+189.3  ``u_core.u_fetch.f1_pc_q[21]``                     31      2155.1
-+189.3  ``u_core.u_fetch.f1_pc_q[25]``                     31      2155.1
-======  =================================================  ======  ===========
-
-The path (``ib_fetch``, F1): ``fetch_enable_i`` starts the first fetch (``boot_now``), which
-selects ``boot_addr_i`` as ``cur_pc`` in the next-PC select; ``cur_pc`` drives the BTB, gshare
-and return-stack lookup in ``ib_bpu`` (``lk_pc_i``), whose fetch segment (``lk_seg``: predicted
-end of the block) gives the segment length added to the realignment-buffer reservation
-(``reserved_d``), or the predicted next PC (``lk_next_pc``) loaded into ``f1_pc_q``. Six of the
-35 cells are a buffer chain on the select of ``cur_pc`` (about 60 loads). Started from a
-register (``started_q``) the same logic has 663 ps of slack into ``reserved_q`` and 779 ps into
-``f1_pc_q``; from the input port it carries the external 30 % of the cycle.
-
-Ten worst register-to-register paths at WC
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-All ten start at ``u_core.u_me.wb_o[513]`` (the WB stage register, functional-unit field of slot
-1) and end in the CSR read-data register ``u_core.u_csr.csr_rdata_o`` (``rdata_q`` of
-``ib_csr``):
-
-======  ====================  ======  ===========
-slack   endpoint bit          depth   arrival
-======  ====================  ======  ===========
-+199.7  ``csr_rdata_o[30]``   33      2134.3
-+212.2  ``csr_rdata_o[31]``   33      2131.4
-+217.8  ``csr_rdata_o[29]``   33      2116.1
-+252.7  ``csr_rdata_o[28]``   32      2081.3
-+281.0  ``csr_rdata_o[27]``   32      2052.6
-+309.2  ``csr_rdata_o[26]``   31      2024.7
-+337.5  ``csr_rdata_o[25]``   31      1996.0
-+372.4  ``csr_rdata_o[24]``   30      1961.2
-+423.3  ``csr_rdata_o[23]``   29      1910.3
-+430.2  ``csr_rdata_o[22]``   29      1903.4
-======  ====================  ======  ===========
-
-The path: the commit decision in WB (``ib_commit``: which slots retire) gives the instructions
-retired this cycle (``instret``) to ``ib_counters``, whose read value is the counter plus that
-increment (``rd_cnt_next``, a 64-bit add whose carry sets the slope over the bits), then the
-read multiplexer of ``ib_csr`` (``cnt_rdata``, ``rdata``) in ME and ``rdata_q``. The comment in
-``ib_counters`` already marks the increment as late.
-
-Near-critical paths by cause
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The 300 worst endpoints at WC of each of the groups ``in2x`` and ``core_clk``, by start and end:
-
-============================================================  =========  ================
-cause (start to end)                                          endpoints  worst slack (ps)
-============================================================  =========  ================
-``in2x``: ``fetch_enable_i`` through the F1 next-PC select    300        +72.7
-and the BPU lookup into ``reserved_q``, ``f1_pc_q``, the
-return stack (``u_ras.ent_q``), the segment FIFO
-(``fifo_q``), the global history (``ghist_q``) and the ITCM
-macro inputs
-WB commit decision to the counter read value in               18         +199.7
-``u_csr.csr_rdata_o``
-ME and WB results forwarded into EX (``u_me.wb_o``,           92         +446.9
-``u_ex.me_o``, ``u_lsu.u_wb``): ALU result into
-``u_me.me_o``, multiplier stage 1 (``u_mul.me_*_q``)
-branch-training valid (``u_bpu.tr_valid_q``) to the           38         +462.0
-hardware event counters (``u_counters.hpm_q``)
-WB commit decision to ``u_counters.minstret_q``               6          +509.6
-ME address (``u_lsu.me_addr_q``) through the DTCM bank        112        +584.4
-select and arbitration to the macro write data (``wd_in``)
-ME address through the DTCM arbitration into the AXI slave    5          +607.0
-write path (``beat_addr_o``, ``b_out_q``)
-WB to the EX redirect and predictor update                    6          +627.3
-(``u_ex.ex_redirect_o``, ``u_ex.bp_update_o``)
-fetch start (``u_fetch.started_q``) to ``reserved_q``         1          +663.4
-WB commit decision (``u_me.wb_o``, functional-unit field)     22         +679.3
-through the ITCM arbitration to the macro write data
-============================================================  =========  ================
-
-Hold
-~~~~
-
-The worst hold slack at BC is +27.9 ps: ``u_itcm.g_bank[1].u_bank.rmw_row_q[11]`` through two
-cells to ``ce_in`` of an ITCM macro (macro hold time 50 ps, ideal clocks). The reset
-synchronizer ``u_rst_sync_core`` has +30.8 ps. No hold check fails at either corner; hold
-repair and clock skew come with the clock tree (``make pnr``).
+Size: 222,798 standard cells (28,831 um2) and 92 macros (147,709 um2). Worst setup slack at WC
+per path group: ``core_clk`` +114.0 ps (shortest core clock period 2239.0 ps, 446.6 MHz),
+``in2x`` +287.6 ps, ``x2out`` +1309.0 ps. The worst paths start in the realignment buffer
+(``u_core.u_fetch.u_realign.hw_q``: room for the next fetch block) and end at the I-cache data
+macros' inputs (the F1 RAM address and enable). No path misses 2353 ps before placement; the
+margins are before wire delay and clock skew.
 
 What was run and what was not
 -----------------------------
 
-Run: ``make synth`` on ftl, to the end, with the results above; the constraint check of
+Run: ``make synth-hier`` on ftl, to the end, with the results above; the constraint check of
 ``syn/timing.tcl`` passed (every port has a delay, every register a clock, no unconstrained
-endpoint) and was seen to fail on a copy of the constraints with one input and one output delay
-removed.
+endpoint). ``make synth`` on ftl, to the end, with the results above and the same constraint check.
 
 Not run: ``make pnr`` (the channel layout), so there is no placed, clock-tree or routed timing,
 no DRC result and no gate-level simulation of a netlist; no synthesis of the channel

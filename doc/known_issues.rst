@@ -33,11 +33,14 @@ Failing tests and missed targets
   interrupt-controller model. Not analysed: a generated program that makes too little progress
   under that interrupt rate, or a core livelock. Listed in ``TB_KNOWN_FAIL``. The channel run
   passes.
-* Core clock: ``make synth`` (ftl, flat) and ``make synth-hier`` (ftl, unit hierarchy kept):
-  see :doc:`implementation` for the figures; a synthesis with the hierarchy kept failed 425 MHz
-  on paths that cross units combinationally (the commit redirect through the fetch restart and
-  the fetch request into the ITCM arbitration and the AXI slave's state). No layout has been run
-  (``make pnr`` is written, not run).
+* Core clock with the unit hierarchy kept (``make synth-hier``, ftl, before placement): worst
+  setup slack -931.2 ps at the slow corner (304.5 MHz on register-to-register paths): the D-cache
+  response valid (from the R channel and from the lookup) runs through the ME stall, the EX
+  advance and the LSU's EX request into the ITCM arbitration and the AXI slave's state in one
+  cycle (:doc:`implementation`). First measurement with the caches; not fixed.
+  The flat synthesis (``make synth``) of the same source meets 425 MHz before placement (+114.0
+  ps).
+  No layout has been run (``make pnr`` is written, not run).
 
 Features not built
 ------------------

@@ -116,8 +116,8 @@ figures.
 | I-cache miss to the first instruction, memory first beat 21 cycles after the address (ftl / channel) | - | 25 / 26 cycles (hit: 1) | `make test-top` (`axi-ic_lat`) |
 | debug halt: registered halt request to halted (typical / worst) | - | 1 / 4 cycles | `make test-top` (`dbg_halt`) |
 | debug resume: registered resume request to the first retirement (typical / worst) | - | 8 / 16 cycles | `make test-top` (`dbg_halt`) |
-| core clock (ftl, after synthesis, before placement) | 425 MHz (2353 ps) | SYNFLAT | `make synth` |
-| core clock (ftl, unit hierarchy kept, before placement) | 425 MHz (2353 ps) | SYNHIER | `make synth-hier` |
+| core clock (ftl, after synthesis, before placement) | 425 MHz (2353 ps) | met: setup slack +114.0 ps (WC; from inputs +287.6 ps), hold +29.0 ps (BC); 222,798 cells and 92 macros; measured before the debug unit was added; no layout run | `make synth` |
+| core clock (ftl, unit hierarchy kept, before placement) | 425 MHz (2353 ps) | missed: setup slack -931.2 ps (WC; register to register -675.7 ps, 304.5 MHz); hold +30.8 ps (BC); measured before the debug unit was added | `make synth-hier` |
 
 ## Build and test
 
@@ -141,8 +141,8 @@ The test command CI runs is `.ci/run`: it installs the packages above, then runs
 
 - `rtl/`: `pkg` (configuration, structs, encodings), `common` (RAM wrappers and macro models,
   SECDED, FIFO, arbiters, synchronizers, the AXI ID timeout), `fetch`, `icache`, `decode`,
-  `exec`, `lsu`, `dcache`, `csr` (with PMP), `core`, `tcm`, `irq`, `fault`, `top`; `top.f` is
-  the file list.
+  `exec`, `lsu`, `dcache`, `csr` (with PMP), `core`, `tcm`, `irq`, `fault`, `debug`, `top`;
+  `top.f` is the file list.
 - `dv/`: reference model (`model`), agents, environment, generator, tests and programs
   (`tests/cases`), the common-cell and TCM unit benches, formal proofs.
 - `doc/`: specification in reStructuredText (start at `doc/index.rst`).
@@ -151,7 +151,8 @@ The test command CI runs is `.ci/run`: it installs the packages above, then runs
 
 ## Known issues
 
-See `doc/known_issues.rst` for the full list. In short: debug's abstract commands and
-triggers are not built; the mispredict cost measures above its four-cycle target; two D-cache tests fail on
-wrong-path loads; the caches read for fetches and loads before the PMP result; no layout has
+See `doc/known_issues.rst` for the full list. In short: debug's abstract commands and triggers
+are not built; the mispredict cost measures above its four-cycle target; two D-cache tests fail
+around wrong-path loads and one random interrupt test does not finish in ftl; the I-cache reads
+for fetches before the PMP result; 425 MHz is missed with the unit hierarchy kept; no layout has
 been run.
