@@ -78,7 +78,10 @@ variable                       value                            reason
 ``ADDER_MAP_FILE``             empty                            adders keep the flow's
                                                                 Kogge-Stone carry mapping instead
                                                                 of chains of full-adder cells
-``SYNTH_HIERARCHICAL``         0 (flow default)                 flat: optimization across units
+``SYNTH_HIERARCHICAL``         0 (``make synth``);              flat: optimization across units;
+                               1 (``make synth-hier``)          hierarchy kept: paths between
+                                                                units as a unit-by-unit layout
+                                                                sees them
 ``ABC_AREA``                   0 (flow default)                 ABC speed script
 ``CORNER``                     ``WC``                           synthesis maps against the slow
                                                                 corner
