@@ -367,7 +367,7 @@ Verification status
 -------------------
 
 The committed tests of this unit are the top-level tests (see :doc:`testplan`). During
-development the designer ran the following checks, which are not part of the repository:
+development the following checks were run; they are not part of the repository:
 
 * Verilator ``--lint-only -Wall`` and slang on ``ib_idu`` in both configurations, and a Yosys
   ``read_slang`` elaboration with the latch and ``check -assert`` tests: clean.

@@ -165,12 +165,12 @@ is known whenever a multiply was captured. ``ib_div``:
 ``busy_o``, a started division finishes within 35 cycles unless killed, the result is known on
 ``done_o``.
 
-Designer checks
----------------
+Development checks
+------------------
 
-The committed tests of these units are the top-level tests written by the verification
-engineers (see :doc:`testplan`). During development the designer ran the following checks,
-which are not part of the repository:
+The committed tests of these units are the top-level tests (see :doc:`testplan`), written from
+the specification. During development the following checks were run; they are not part of the
+repository:
 
 * Verilator ``--lint-only -Wall`` and slang on ``ib_alu``, ``ib_mul`` and ``ib_div`` in both
   configurations, and a Yosys ``read_slang`` elaboration with the latch and ``check -assert``

@@ -20,12 +20,12 @@ Failing tests and missed targets
   not learn the benchmark's reference pattern, so the mispredict cost is not measurable there.
 * ``dc_err`` (ftl, channel) fails in its case 8: an uncached load of AXI memory (D-cache
   disabled) answered SLVERR retires without the precise load access fault; the read is made
-  twice, and the second answer is OKAY. The designer's trace shows the first read made by a
+  twice, and the second answer is OKAY. A trace shows the first read made by a
   wrong-path load that took the test's single SLVERR answer; whether the test or the RTL changes
   (speculative uncached reads of AXI memory) is not settled. Listed in ``TB_KNOWN_FAIL``.
 * ``dc_ecc`` (ftl, channel) fails in its case 2: a double-bit error on a load of a clean line
   gives no precise load access fault; the line is invalidated and the load refetches good data
-  (no data corrupted). The designer's trace shows a wrong-path load seeing the error first.
+  (no data corrupted). A trace shows a wrong-path load seeing the error first.
   Listed in ``TB_KNOWN_FAIL``.
 * ``irq_rand`` (ftl) fails: the program of its densest profile (nesting handler, NMIs, sources
   changing every 25 cycles) does not finish within the test's cycle watchdog of 1.5 M cycles

@@ -541,5 +541,4 @@ configurations, the Verible format check, and the Yosys ``read_slang`` elaborati
 (no latch, ``check -assert``). The unit has no committed testbench of its own; it is tested at
 the top level (``make test-top-ftl test-top-channel``, see :doc:`testplan`) with its assertions
 on.
-The designer's own simulation checks (not committed) are listed in the report of the landing,
-not here.
+Simulation checks made during development (not committed) are not listed here.

@@ -430,13 +430,12 @@ the comparison of the adder's target with the predicted one, and only a control 
 taken; a counted mispredict comes with its redirect; at most one interrupt-controller
 acknowledge per cycle, each with its commit redirect.
 
-Designer checks
----------------
+Development checks
+------------------
 
-The committed tests of the backbone are the top-level tests of :doc:`testplan`, written by the
-verification engineers; the designer ran ``make test-top-ftl`` and ``make test-top-channel``.
-What the designer ran on ``ib_core`` with the fetch, decode, execution and load-store units, not
-committed:
+The committed tests of the backbone are the top-level tests of :doc:`testplan`, written from the
+specification; ``make test-top-ftl`` and ``make test-top-channel`` were run. What was run on
+``ib_core`` with the fetch, decode, execution and load-store units, not committed:
 
 * Verilator ``--lint-only -Wall`` and slang on ``ib_top`` in both configurations: no warning
   in ``rtl/core`` and ``rtl/csr``; Verible's format check; Yosys ``read_slang``, ``proc`` and
@@ -472,5 +471,5 @@ committed:
   the commit decision and the ``minstret`` read increment into the CSR read register. It is a
   synthesis estimate, not a sign-off.
 
-Not run by the designer: placement and routing (``make pnr``), and anything with an interrupt
+Not run: placement and routing (``make pnr``), and anything with an interrupt
 controller, PMP checks or debug, which the design does not contain.
