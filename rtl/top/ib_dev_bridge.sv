@@ -153,9 +153,10 @@ module ib_dev_bridge
       wait_cnt_q   <= '0;
     end else begin
       state_q <= state_d;
-      req_q   <= accept && to_periph && !quarantine_q;
+      // The request strobes follow the routing decision of the next-state logic.
+      req_q   <= accept && (state_d == ST_PERIPH);
       if (accept) begin
-        axidev_req_q <= !(to_periph && !quarantine_q) && !to_local && to_axidev;
+        axidev_req_q <= (state_d == ST_AXIDEV);
       end else if (axidev_ready_i) begin
         axidev_req_q <= 1'b0;
       end
