@@ -68,12 +68,12 @@ offset      name        access  built
 ``0x004``   DSTATUS     RO      yes
 ``0x008``   DPC         RW      yes
 ``0x00C``   DID         RO      yes
-``0x010``   ABSCMD      RW      no (abstract command; answers PSLVERR in this build)
-``0x014``   ABSDATA0    RW      no
-``0x018``   ABSADDR     RW      no
-``0x01C``   ABSSTATUS   RW      no
-``0x040``   TCTRL0..3   RW      no (triggers 0 to 3 up to ``0x05C``, 8 bytes each: control,
-                                address)
+``0x010``   ABSCMD      RW      see the end of the chapter
+``0x014``   ABSDATA0    RW      see the end of the chapter
+``0x018``   ABSADDR     RW      see the end of the chapter
+``0x01C``   ABSSTATUS   RW      see the end of the chapter
+``0x040``   TCTRL0      RW      see the end of the chapter (trigger n: TCTRLn at ``0x040`` +
+                                8n, TADDRn at ``0x044`` + 8n, up to ``0x05C``)
 ==========  ==========  ======  ==========================================================
 
 DCTRL (reset 0 by the debug reset; the core reset does not change it)
@@ -172,23 +172,134 @@ Latencies (core cycles)
   DPC in that cycle, then the fetch-to-WB latency of the pipeline. Measured by the same tests:
   8 cycles with the program in the ITCM, up to 16 (channel, ``dbg_halt-c_mix``).
 
-Abstract commands (specified, not built)
-----------------------------------------
+Abstract commands
+-----------------
 
-While halted, ABSCMD starts a register access (GPR x1..x31, a CSR by number, the PC = DPC) or a
-memory access through the core's data path (8, 16 or 32-bit, optional auto-increment of ABSADDR)
-to the TCMs, the D-cache (coherent), AXI memory, the AXI device region and the peripheral port.
-ABSSTATUS has BUSY and a sticky error field (1 command while running, 2 command while busy,
-3 access fault, 4 bus error, 5 unsupported). A command while running or busy answers an error
-status, never a hang.
+Four registers drive abstract commands. They live in the register block (debug reset) and are
+accessible while the core domain is out of reset.
 
-Triggers (specified, not built)
--------------------------------
+==========  =========  ===================================================================
+offset      register   meaning
+==========  =========  ===================================================================
+``0x010``   ABSCMD     write: start a command (fields below); read: the last command written
+``0x014``   ABSDATA0   data: the value a register or memory read returns, the value a write
+                       stores (bytes and halfwords in its low bits)
+``0x018``   ABSADDR    memory address of the next memory command
+``0x01C``   ABSSTATUS  bit 0 BUSY (read-only): a command is running; bits 10:8 ERR (sticky):
+                       the first error since ERR was last cleared; writing 1 to any ERR bit
+                       clears the field; other bits read 0
+==========  =========  ===================================================================
 
-Four triggers: execute address (checked before the instruction executes) and load or store
-address (checked in ME); exact, range (two chained triggers) and mask match; action halt (cause
-2) or breakpoint exception; a hit in either slot of a pair takes effect precisely at that
-instruction.
+ABSCMD fields
+
+=======  ========  =========================================================================
+bits     field     meaning
+=======  ========  =========================================================================
+31:28    TYPE      0 register access, 1 memory access; other values: ERR 5, nothing runs
+19       POSTINC   memory access: after a command without error, ABSADDR += the access size
+18:17    SIZE      memory access: 0 byte, 1 halfword, 2 word; 3 is ERR 5
+16       WRITE     1: write (ABSDATA0 into the register or memory); 0: read (into ABSDATA0)
+15:0     REGNO     register access: ``0x0000``-``0x0FFF`` the CSR of that number,
+                   ``0x1000``-``0x101F`` GPR x0 to x31 (x0 reads 0, a write to it is ignored);
+                   other values ERR 5. Memory access: ignored.
+=======  ========  =========================================================================
+
+Other ABSCMD bits (27:20) are written as 0; a command with any of them set is ERR 5, and so is
+a register access with SIZE or POSTINC not 0.
+
+ERR codes: 0 none, 1 command while the core is not halted, 2 access while busy, 3 exception
+(misaligned, unmapped, PMP denial, CSR that does not exist or is read-only), 4 bus error,
+5 unsupported command.
+
+Rules.
+
+* A command starts only while HALTED = 1, BUSY = 0 and ERR = 0. Written while the core is not
+  halted: ERR = 1, nothing runs. Written while BUSY: ERR = 2, the running command goes on.
+  Written while ERR is not 0: ignored (ERR unchanged). A write to ABSDATA0 or ABSADDR while BUSY
+  is ignored and sets ERR = 2; reads while BUSY return the current contents. None of these
+  answers PSLVERR: the status is in ERR.
+* BUSY rises at the edge after the ABSCMD write and falls when the command has completed: its
+  register write or memory access has been performed (a store has left the store buffer: written
+  into a TCM or the D-cache, or answered on B or on the peripheral port), ABSDATA0 holds a read's
+  value, and ABSADDR has been incremented.
+* A resume request while BUSY waits until the command has completed. No command can leave the
+  core running or hang: every access ends with data, an error or the fault collector's timeout
+  of its port.
+* Register access. CSR ``0x7B1`` (dpc) is the resume PC (DPC, bit 0 written as 0). A CSR access
+  runs with M-mode privilege and the effects of a CSR instruction (a write to ``mstatus``
+  changes the machine state as ``csrrw`` would; a read of a counter reads its current value).
+  A CSR number that does not exist, or a write to a read-only CSR, is ERR 3 and changes nothing.
+* Memory access through the core's load-store unit, with M-mode privilege (``mstatus.MPRV`` is
+  not applied; PMP entries that bind M-mode are), as a load (zero-extended into ABSDATA0) or a
+  store of SIZE at ABSADDR. It reaches every region a load or store reaches: the TCMs, the
+  D-cache (coherent: a hit is served and written in the cache, a miss refills or, with the
+  D-cache disabled, goes uncached), AXI memory, the AXI device region, the peripheral port and
+  the core-local page. Errors: a misaligned address, an unmapped address or a PMP denial is
+  ERR 3 (no bus access); a bus error (SLVERR or DECERR, a peripheral-port error, a timeout, an
+  uncorrectable ECC or parity error) is ERR 4. ABSADDR is not incremented after an error.
+* A command produces no retirement record, takes no trap, and does not change ``mepc``,
+  ``mcause``, ``mtval``, ``mstatus`` or the privilege (apart from a CSR write to them). Error
+  events of a memory access go to the fault collector as for any access.
+
+Triggers
+--------
+
+Four triggers, each a control register TCTRLn (offset ``0x040`` + 8n) and an address register
+TADDRn (``0x044`` + 8n), reset to 0 by the debug reset (they survive a core reset). They are
+written over APB at any time; a write takes effect at the next edge for instructions that have
+not reached their check point.
+
+TCTRLn fields
+
+=======  ========  =========================================================================
+bits     field     meaning
+=======  ========  =========================================================================
+0        EXEC      match the PC of an instruction (its first byte)
+1        LOAD      match the effective address of a load, LR or AMO
+2        STORE     match the effective address of a store, SC or AMO
+3        M         enabled in M-mode
+4        U         enabled in U-mode
+6:5      MATCH     0 exact (equal to TADDR); 1 mask: TADDR's trailing ones and the zero
+                   above them are don't-care bits (``M = TADDR ^ (TADDR + 1)``, a match when
+                   ``(a & ~M) == (TADDR & ~M)``); 2 ``a >= TADDR``; 3 ``a < TADDR`` (unsigned)
+7        CHAIN     trigger n fires only when trigger n + 1 matches the same instruction or
+                   access too (a range: n with MATCH 2 chained to n + 1 with MATCH 3); CHAIN in
+                   trigger 3 is ignored. The action of a chain is that of its last trigger.
+8        ACTION    0 breakpoint exception; 1 enter debug mode (DSTATUS.CAUSE = 2)
+9        HIT       set when the trigger fires (alone or in a chain); cleared by writing 0
+=======  ========  =========================================================================
+
+Other bits read 0. A trigger with none of EXEC, LOAD, STORE set, or none of M, U, never
+matches. The kinds, privilege enables and MATCH of chained triggers are each their own: a
+chain fires when each of its triggers matches on its own terms.
+
+Rules.
+
+* Execute triggers are checked before the instruction executes: a hit keeps the instruction from
+  executing (no register write, no memory access, no CSR effect). Load and store triggers are
+  checked in ME on the access's effective address (the lowest byte address) before the access
+  is performed: no store enters the store buffer, no device or peripheral access is made, no
+  AMO or SC writes. An address trigger has priority over every other exception of the same
+  instruction (misaligned, access fault, illegal instruction).
+* The action is precise at the matching instruction, in either slot of a pair: the older slot of
+  a pair retires normally when the younger one hits; nothing younger than the hit executes.
+  ACTION 0 raises the breakpoint exception (``mcause`` 3, ``mepc`` = the instruction's PC,
+  ``mtval`` = the matching address: the PC for an execute trigger, the effective address for a
+  load or store trigger). ACTION 1 halts without a retirement record, with DPC = the
+  instruction's PC and cause 2; a resume executes that instruction only if the trigger no longer
+  matches.
+* Triggers are not checked in debug mode (abstract commands never hit). A trigger with ACTION 0
+  and M set also fires inside M-mode trap handlers; software that uses it there clears it first.
+* When several triggers hit one instruction the action is halt if any of them has ACTION 1; all
+  that fire set HIT.
+
+APB timeout
+-----------
+
+An access that has started crossing and has no answer within 256 debug-clock cycles (the core
+clock stopped) completes with ``PSLVERR`` = 1 and ``PRDATA`` = 0. Until the late answer has
+arrived (and is dropped) every further access answers ``PSLVERR`` in its second cycle without
+crossing; then accesses cross again. A write that timed out may have been performed.
 
 What this build implements
 --------------------------
