@@ -32,13 +32,7 @@ trap_vector:
   .balign 4
   .globl nmi_entry
 nmi_entry:
-  la s10, nmi_rec
-  lw s11, 0(s10)
-  addi s11, s11, 1
-  sw s11, 0(s10)
-  li s9, FLT_BASE
-  lw s11, FLT_NMI_CAUSE(s9)
-  sw s11, 4(s10)
+  NMI_RECORD_ENTER(nmi_rec)
   lw s8, FLT_FAULT_CAUSE(s9)
   sw s8, 8(s10)
   lw s8, FLT_LOG_INFO(s9)

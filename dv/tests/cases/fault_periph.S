@@ -17,29 +17,12 @@
   .globl trap_vector
   .balign 4
 trap_vector:
-  la t5, trap_rec
-  lw t4, 0(t5)
-  addi t4, t4, 1
-  sw t4, 0(t5)
-  csrr t4, mcause
-  sw t4, 4(t5)
-  csrr t4, mtval
-  sw t4, 8(t5)
-  csrr t4, mepc
-  addi t4, t4, 4
-  csrw mepc, t4
-  mret
+  TRAP_RECORD_SKIP4(trap_rec)
 
   .balign 4
   .globl nmi_entry
 nmi_entry:
-  la s10, nmi_rec
-  lw s11, 0(s10)
-  addi s11, s11, 1
-  sw s11, 0(s10)
-  li s9, FLT_BASE
-  lw s11, FLT_NMI_CAUSE(s9)
-  sw s11, 4(s10)
+  NMI_RECORD_ENTER(nmi_rec)
   lw s11, FLT_LOG_INFO(s9)
   sw s11, 8(s10)
   lw s11, FLT_LOG_ADDR(s9)

@@ -7,9 +7,14 @@
  *   FRESULT(i, reg)        stores reg to result word i (uses t6)
  *   FLT_RD(reg, off)       reg = fault register off (uses t6)
  *   FLT_WR(off, val)       fault register off = val (uses t5, t6)
- *   WAIT_CYCLES(n)         busy-waits about n cycles (mcycle; uses t3, t4) */
+ *   WAIT_CYCLES(n)         busy-waits about n cycles (mcycle; uses t3, t4)
+ *   NMI_RECORD_ENTER(rec)  NMI handler start: counts the NMI in word 0 of rec, s9 = FLT_BASE,
+ *                          s11 = NMI_CAUSE, also stored in word 1 (uses s9 to s11)
+ * TRAP_RECORD_SKIP4 of ib_tb_asm.h is the trap handler of most of these programs. */
 #ifndef IB_FAULT_ASM_H
 #define IB_FAULT_ASM_H
+
+#include "ib_tb_asm.h"
 
 #define FLT_BASE            0x20002000
 #define FLT_CTRL            0x000
@@ -71,6 +76,15 @@
   li t5, val;            \
   li t6, FLT_BASE;       \
   sw t5, off(t6)
+
+#define NMI_RECORD_ENTER(rec) \
+  la s10, rec;                 \
+  lw s11, 0(s10);              \
+  addi s11, s11, 1;            \
+  sw s11, 0(s10);              \
+  li s9, FLT_BASE;             \
+  lw s11, FLT_NMI_CAUSE(s9);   \
+  sw s11, 4(s10)
 
 #define WAIT_CYCLES(n) \
   csrr t3, mcycle;     \

@@ -21,18 +21,7 @@
   .globl trap_vector
   .balign 4
 trap_vector:
-  la t5, trap_rec
-  lw t4, 0(t5)
-  addi t4, t4, 1
-  sw t4, 0(t5)
-  csrr t4, mcause
-  sw t4, 4(t5)
-  csrr t4, mtval
-  sw t4, 8(t5)
-  csrr t4, mepc
-  addi t4, t4, 4
-  csrw mepc, t4
-  mret
+  TRAP_RECORD_SKIP4(trap_rec)
 
   .globl main
 main:
