@@ -27,12 +27,6 @@ Failing tests and missed targets
   gives no precise load access fault; the line is invalidated and the load refetches good data
   (no data corrupted). A trace shows a wrong-path load seeing the error first.
   Listed in ``TB_KNOWN_FAIL``.
-* ``irq_rand`` (ftl) fails: the program of its densest profile (nesting handler, NMIs, sources
-  changing every 25 cycles) does not finish within the test's cycle watchdog of 1.5 M cycles
-  (638,473 instructions retired); every interrupt taken before agrees with the
-  interrupt-controller model. Not analysed: a generated program that makes too little progress
-  under that interrupt rate, or a core livelock. Listed in ``TB_KNOWN_FAIL``. The channel run
-  passes.
 * Core clock with the unit hierarchy kept (``make synth-hier``, ftl, before placement): worst
   setup slack -931.2 ps at the slow corner (304.5 MHz on register-to-register paths): the D-cache
   response valid (from the R channel and from the lookup) runs through the ME stall, the EX
@@ -105,6 +99,12 @@ TCMs, PMP, interrupts, fault collector
   bank every cycle.
 * The core-local page reads of the TCM page are checked only by its unit bench; the reference
   model does not predict core-local access faults (unmapped offsets).
+* Interrupt service rate: a take with the handler of ``irq_rand`` costs about 75 cycles (entry,
+  the claim read and five serializing CSR writes), so requests arriving faster starve the
+  interrupted program: at request rates of one per 25 and 32 cycles (``irq_rand``'s densest
+  profile before) the ftl program retired only handler code for over a million cycles, every
+  take matching the model. The profile now runs at one per 40 cycles; a core-side measure
+  (cheaper CSR writes in handlers) is not made.
 * Interrupt latency margin is one cycle (worst 19 of 20); a device slower than the peripheral
   port's single-cycle response adds its response time. A level source can be taken up to two
   cycles after its synchronized level drops (a spurious entry, as :doc:`irq` states); more
