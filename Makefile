@@ -3,6 +3,7 @@
 #   make elab   Yosys (read_slang) reads ib_top per configuration: no latch, loop, undriven or
 #               multiply driven net
 #   make test   unit and top-level self-checking tests (both configurations)
+#   make coverage  RTL line and branch coverage of the last make test, both configurations
 #   make formal SymbiYosys proofs of the small control blocks
 #   make synth  OpenROAD flow synthesis and timing of ftl (make pnr: layout of channel)
 # Every target fails when a tool is missing or a step fails.

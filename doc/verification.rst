@@ -257,6 +257,17 @@ runs it per configuration and counts its result (``PASS <config> coverage``) wit
 test that did not end normally writes no coverage data; the report lists its file as missing and
 its bins count as not hit.
 
+RTL line and branch coverage (``make coverage``, run by CI after ``make test``): the testbench is
+built with ``--coverage-line`` as well, so every top-level test writes the RTL's line points (one
+per block of procedural statements; continuous assignments carry none) and branch points (one
+per arm of an ``if``, ``case`` item or conditional) into its data file. ``verilator_coverage --write-info`` merges the files of every test
+of both configurations, and ``dv/scripts/ib_line_cov.py`` counts the lines and branch arms of the
+files under ``rtl/`` that any test hit, per unit and in total, and fails when either total is
+below 90%. Ranges that do not count are listed in ``dv/cov_exclusions.txt``, each with its reason;
+an exclusion that matches no instrumented line fails the check. A missing data file fails it too,
+except for a test listed in ``TB_KNOWN_FAIL``. The report, with every line and branch not hit, is
+``build/tb/linecov/report.txt``.
+
 Instruction-stream generator
 ----------------------------
 

@@ -27,7 +27,8 @@ endif
 TB_SRCS := $(shell sed -n 's/^\(dv\/.*\.sv\)$$/\1/p' dv/tb/ib_tb.f) \
            $(wildcard dv/*/*.sv dv/*/*.svh dv/agents/*/*.sv)
 # C++ at -O1: the simulations run as fast as at -O2 and the build takes about a quarter less CPU.
-TB_VFLAGS := --binary --timing --assert --x-initial unique --x-assign unique --coverage-user \
+TB_VFLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
+             --coverage-user --coverage-line \
              --top-module ib_tb -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
              --build-jobs $(TB_JOBS) -O2 \
              -CFLAGS "-std=c++17 -O1 -I$(abspath $(MODEL_INC))"
@@ -232,6 +233,33 @@ test-top: $(foreach c,$(TB_CONFIGS),test-top-cov-$(c)) test-top-spike test-top-a
 	  echo "top-level: $$pass passed, $$fail failed, $$known known failing"; test $$fail -eq 0
 
 .PHONY: cov-top
+# RTL line and branch coverage (Verilator --coverage-line) over every top-level test of both
+# configurations, from the data files of the last make test: a missing file fails, except for a
+# test listed in TB_KNOWN_FAIL (it may end without writing one; it is named in the report).
+# Ranges that do not count are in dv/cov_exclusions.txt, each with its reason.
+.PHONY: coverage
+coverage:
+	@mkdir -p $(TB_BUILD)/linecov
+	@rm -f $(TB_BUILD)/linecov/coverage.result
+	@dats=""; fail=0; set -- $(TB_KNOWN_FAIL); known=" "; \
+	  while [ $$# -ge 2 ]; do known="$$known$(TB_BUILD)/$$1/cov/$$2.dat "; shift 2; done; \
+	  for f in $(foreach c,$(TB_CONFIGS),$(foreach t,$(TB_TESTS),\
+	           $(TB_BUILD)/$(c)/cov/$(call tb_test_id,$(t)).dat)); do \
+	    if [ -f $$f ]; then dats="$$dats $$f"; \
+	    elif [ "$${known#* $$f }" != "$$known" ]; then \
+	      echo "coverage: $$f not written (known failing)"; \
+	    else echo "FAIL coverage: $$f missing (make test writes it)"; fail=1; fi; \
+	  done; \
+	  if [ $$fail -ne 0 ]; then \
+	    echo "FAIL coverage: data missing" > $(TB_BUILD)/linecov/coverage.result; exit 1; fi; \
+	  verilator_coverage --write-info $(TB_BUILD)/linecov/rtl.info $$dats \
+	    > $(TB_BUILD)/linecov/merge.log 2>&1 || { cat $(TB_BUILD)/linecov/merge.log; exit 1; }; \
+	  $(PYTHON) dv/scripts/ib_line_cov.py dv/cov_exclusions.txt $(TB_BUILD)/linecov/rtl.info \
+	    > $(TB_BUILD)/linecov/report.txt 2>&1; rc=$$?; \
+	  grep -v '^  \(line\|branch\) ' $(TB_BUILD)/linecov/report.txt; \
+	  echo "see $(TB_BUILD)/linecov/report.txt for every line and branch not hit"; \
+	  tail -1 $(TB_BUILD)/linecov/report.txt > $(TB_BUILD)/linecov/coverage.result; exit $$rc
+
 cov-top:
 	@$(foreach c,$(TB_CONFIGS),$(PYTHON) dv/scripts/ib_cov_report.py $(c) \
 	  $(foreach t,$(TB_TESTS),$(TB_BUILD)/$(c)/cov/$(call tb_test_id,$(t)).dat);)

@@ -129,13 +129,15 @@ binary; Debian does not package it) with the device-tree compiler.
 make lint        # Verilator -Wall and slang on both configurations, Verible format check
 make elab        # Yosys: no latch, combinational loop, undriven or multiply driven net
 make test        # reference-model, common-cell, TCM and top-level tests, both configurations
+make coverage    # RTL line and branch coverage of the last make test (>= 90%), both configurations
 make formal      # SymbiYosys proofs of the FIFO and the arbiters
 make synth       # OpenROAD flow synthesis and timing of ftl (not part of CI)
 make synth-hier  # the same with the unit hierarchy kept (not part of CI)
 ```
 
 The test command CI runs is `.ci/run`: it installs the packages above, then runs `make lint`,
-`make elab` and `make test`.
+`make elab`, `make test`, `make coverage` and `make formal`. The mutants stage (30 planted
+faults) is not part of CI yet (doc/mutants.rst).
 
 ## Layout
 
