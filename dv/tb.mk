@@ -39,11 +39,11 @@ tb_cfg_define = $(if $(filter channel,$(1)),+define+IB_CFG_CHANNEL,)
 # their test class (DMA or peripheral timing set per access) run only under it.
 TB_CLASS_PROGS := periph_timeout lr_sc_dma irq_lat ecc scrub fault_periph fault_log fault_rwdt \
                   fault_wdt fault_tcm dc_maint dc_evict dc_resv dc_perf dc_err dc_ftl_kernel \
-                  dc_envcfg dc_ecc
+                  dc_envcfg dc_ecc dc_wbb dc_fill dc_ecc_ops dc_err_resp
 TB_PROG_TESTS := $(addprefix prog:,$(filter-out $(TB_CLASS_PROGS),$(TB_PROGS)))
 # D-cache, uncached and device paths, AXI4 data master (programs dc_* run under their classes).
 TB_DC_TESTS := dc_rand dc_maint dc_evict dc_resv dc_perf dc_ftl_ipc dc_err dc_reset dc_envcfg \
-               dc_ecc
+               dc_ecc dc_wbb dc_fill dc_ecc_ops dc_err_resp
 TB_TESTS ?= idle rand reset_traffic dma_tput dma_wait branch_perf ftl_ipc pipe_perf \
             periph_timeout lr_sc_dma axi_load:c_mix \
             rand_sys rand_pmp ecc scrub \

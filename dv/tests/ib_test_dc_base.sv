@@ -3,8 +3,19 @@
 // AXI memory model and the reference model (word at DC_BASE + o = 0x50000000 + o), the program's
 // SYNC(n) seen on the retirement port (its store to dc_sync), the answer written into dc_ack by
 // the DMA master through the AXI slave port, and checks of AXI memory blocks against expected
-// words and of the number of write bursts per line.
+// words and of the number of write bursts per line; the error events of the D-cache and the data
+// master (ib_dc_probe_if) against the expected ones; bit flips in the D-cache RAM models
+// (ib_dc_bd_if).
 virtual class ib_test_dc_base extends ib_test_base;
+
+  // An expected error event: at least one event at the line with this source, kind and class.
+  typedef struct {
+    bit [31:0]             line;
+    ib_pkg::ib_err_src_e   src;
+    ib_pkg::ib_err_kind_e  kind;
+    ib_pkg::ib_err_class_e cls;
+    int unsigned           hits;
+  } exp_event_t;
 
   localparam bit [31:0] DcBase = 32'h8100_0000;
   localparam bit [31:0] InitWord = 32'h5000_0000;
@@ -12,6 +23,8 @@ virtual class ib_test_dc_base extends ib_test_base;
   bit [31:0] sync_addr;
   bit [31:0] ack_addr;
   int unsigned sync_q[$];  // values stored to dc_sync, in retirement order
+  ib_pkg::ib_err_event_t events[$];  // error events seen by watch_events, in order
+  longint unsigned n_lost;  // cycles with an event lost (err_lost of either source)
 
   function new(string name, ib_tb_vifs vifs);
     super.new(name, vifs);
@@ -84,12 +97,7 @@ virtual class ib_test_dc_base extends ib_test_base;
 
   // Lets the program continue after SYNC(n).
   task ack(int unsigned n);
-    bit        ok;
-    bit [63:0] d  [$];
-    d.push_back(64'(n));
-    env.dma.drv.queue_write(env.dma.seq.write_words(ack_addr, d, 4'h1));
-    env.dma.drv.wait_idle(10_000, ok);
-    check(ok, $sformatf("DMA write of dc_ack (%0d) did not complete", n));
+    ack_arg(n, 32'h0);
   endtask
 
   // The 32-byte block at addr in the AXI memory model holds tag + k in word k (initial: tag 0
@@ -154,6 +162,152 @@ virtual class ib_test_dc_base extends ib_test_base;
     int code;
     run_program(limit, code);
     if (code > 0) fail($sformatf("exit code %0d", code));
+  endtask
+
+  // Lets the program continue after SYNC(n) and passes it a word (dc_ack + 4, read by the
+  // program after SYNC returns).
+  task ack_arg(int unsigned n, bit [31:0] arg);
+    bit        ok;
+    bit [63:0] d  [$];
+    if (env.dma.seq.bus_bytes == 8) begin
+      d.push_back({arg, 32'(n)});
+    end else begin
+      // 32-bit slave port: the argument first, so that the program sees it with n.
+      d.push_back(64'(arg));
+      env.dma.drv.queue_write(env.dma.seq.write_words(ack_addr + 4, d, 4'h1));
+      env.dma.drv.wait_idle(10_000, ok);
+      d.delete();
+      d.push_back(64'(n));
+    end
+    env.dma.drv.queue_write(env.dma.seq.write_words(ack_addr, d, 4'h1));
+    env.dma.drv.wait_idle(10_000, ok);
+    check(ok, $sformatf("DMA write of dc_ack (%0d, %h) did not complete", n, arg));
+  endtask
+
+  // Collects the error events of the D-cache and of the data master.
+  task watch_events();
+    forever begin
+      @(posedge vifs.dc.clk);
+      if (vifs.dc.rst_n !== 1'b1) continue;
+      if (vifs.dc.dc_err_valid === 1'b1) note_event(vifs.dc.dc_err);
+      if (vifs.dc.axi_err_valid === 1'b1) note_event(vifs.dc.axi_err);
+      if (vifs.dc.dc_err_lost === 1'b1 || vifs.dc.axi_err_lost === 1'b1) n_lost++;
+    end
+  endtask
+
+  local function void note_event(ib_pkg::ib_err_event_t ev);
+    events.push_back(ev);
+    note($sformatf(
+         "error event: %s %s %s at %h", ev.src.name(), ev.kind.name(), ev.cls.name(), ev.addr));
+  endfunction
+
+  function void expect_event(ref exp_event_t q[$], input bit [31:0] addr,
+                             input ib_pkg::ib_err_src_e src, input ib_pkg::ib_err_kind_e kind,
+                             input ib_pkg::ib_err_class_e cls);
+    exp_event_t e;
+    e.line = addr & ~32'h1f;
+    e.src  = src;
+    e.kind = kind;
+    e.cls  = cls;
+    e.hits = 0;
+    q.push_back(e);
+  endfunction
+
+  // Every event collected is one of exp (the first entry of its line; a tag parity event may
+  // carry the address rebuilt from the flipped tag, so it matches a parity entry of the same
+  // set) with that entry's source, kind and class, and every entry has one event or more.
+  function void check_events(exp_event_t exp[$]);
+    bit [31:0] set_mask = (env.cfg.DcacheBytes / env.cfg.DcacheWays - 1) & ~32'h1f;
+    if (!vifs.dc.connected) begin
+      fail("the D-cache error-event ports are not connected (IB_TB_DC_EVENTS)");
+      return;
+    end
+    foreach (events[i]) begin
+      ib_pkg::ib_err_event_t ev = events[i];
+      int                    k = -1;
+      foreach (exp[j]) begin
+        if (k < 0 && (exp[j].line == (ev.addr & ~32'h1f) ||
+                      (ev.kind == ib_pkg::EKIND_PARITY && exp[j].kind == ib_pkg::EKIND_PARITY &&
+                       ((exp[j].line ^ ev.addr) & set_mask) == 0)))
+          k = j;
+      end
+      if (k < 0 || ev.src != exp[k].src || ev.kind != exp[k].kind || ev.cls != exp[k].cls) begin
+        fail($sformatf(
+             "unexpected error event: source %s kind %s class %s address %h",
+             ev.src.name(),
+             ev.kind.name(),
+             ev.cls.name(),
+             ev.addr
+             ));
+        return;
+      end
+      exp[k].hits++;
+    end
+    foreach (exp[j]) begin
+      if (exp[j].hits == 0) begin
+        fail($sformatf(
+             "no error event for line %h (%s, %s, %s)",
+             exp[j].line,
+             exp[j].src.name(),
+             exp[j].kind.name(),
+             exp[j].cls.name()
+             ));
+        return;
+      end
+    end
+  endfunction
+
+  // Way of the line at addr in the tag RAMs, or -1 with a failure.
+  function int way_of(bit [31:0] addr);
+    int w = vifs.dc_bd.find_way(addr);
+    if (w < 0) begin
+      string t = "";
+      for (int unsigned k = 0; k < env.cfg.DcacheWays; k++) begin
+        t = {t, $sformatf(" %h", vifs.dc_bd.read_tag(k, vifs.dc_bd.set_of(addr)))};
+      end
+      fail($sformatf(
+           "line %h (set %0d) not found in the tag RAMs (%0d): entries%s",
+           addr,
+           vifs.dc_bd.set_of(
+               addr
+           ),
+           w,
+           t
+           ));
+    end
+    return w;
+  endfunction
+
+  // The code word of the 32-bit word at addr in its way (X when the line is not cached).
+  function bit [38:0] code_word(bit [31:0] addr);
+    int w = way_of(addr);
+    if (w < 0) return 'x;
+    return vifs.dc_bd.read_data(w, vifs.dc_bd.half_of(addr), vifs.dc_bd.data_idx(addr));
+  endfunction
+
+  function void flip_data(bit [31:0] addr, bit [38:0] mask);
+    int          w = way_of(addr);
+    int unsigned idx = vifs.dc_bd.data_idx(addr);
+    int unsigned h = vifs.dc_bd.half_of(addr);
+    if (w < 0) return;
+    vifs.dc_bd.write_data(w, h, idx, vifs.dc_bd.read_data(w, h, idx) ^ mask);
+  endfunction
+
+  function void flip_tag(bit [31:0] addr, int unsigned bitn);
+    int          w = way_of(addr);
+    int unsigned set = vifs.dc_bd.set_of(addr);
+    if (w < 0) return;
+    vifs.dc_bd.write_tag(w, set, vifs.dc_bd.read_tag(w, set) ^ (32'h1 << bitn));
+  endfunction
+
+  // The refills of the line the program just read are written: the data master is idle.
+  task settle();
+    int unsigned n = 0;
+    while (env.axi_d.drv.outstanding() != 0 && n < 2000) begin
+      clks(1);
+      n++;
+    end
+    clks(20);
   endtask
 
 endclass : ib_test_dc_base

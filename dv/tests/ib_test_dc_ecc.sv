@@ -9,120 +9,25 @@
 // fatal (dirty), each at its line; and no data-master event.
 class ib_test_dc_ecc extends ib_test_dc_base;
 
-  typedef struct {
-    bit [31:0]             line;
-    ib_pkg::ib_err_kind_e  kind;
-    ib_pkg::ib_err_class_e cls;
-    int unsigned           hits;
-  } exp_t;
-
-  ib_pkg::ib_err_event_t events[$];
-
   function new(ib_tb_vifs vifs);
     super.new("dc_ecc", vifs);
     max_cycles = 200_000;
   endfunction
 
-  task watch_events();
-    forever begin
-      @(posedge vifs.dc.clk);
-      if (vifs.dc.rst_n !== 1'b1) continue;
-      if (vifs.dc.dc_err_valid === 1'b1) begin
-        events.push_back(vifs.dc.dc_err);
-        note($sformatf(
-             "error event: %s %s %s at %h",
-             vifs.dc.dc_err.src.name(),
-             vifs.dc.dc_err.kind.name(),
-             vifs.dc.dc_err.cls.name(),
-             vifs.dc.dc_err.addr
-             ));
-      end
-      if (vifs.dc.axi_err_valid === 1'b1) begin
-        events.push_back(vifs.dc.axi_err);
-        note($sformatf(
-             "error event: %s %s %s at %h",
-             vifs.dc.axi_err.src.name(),
-             vifs.dc.axi_err.kind.name(),
-             vifs.dc.axi_err.cls.name(),
-             vifs.dc.axi_err.addr
-             ));
-      end
-    end
-  endtask
-
-  // Way of the line at addr, or -1 with a failure.
-  function int way_of(bit [31:0] addr);
-    int w = vifs.dc_bd.find_way(addr);
-    if (w < 0) begin
-      string t = "";
-      for (int unsigned k = 0; k < env.cfg.DcacheWays; k++) begin
-        t = {t, $sformatf(" %h", vifs.dc_bd.read_tag(k, vifs.dc_bd.set_of(addr)))};
-      end
-      fail($sformatf(
-           "line %h (set %0d) not found in the tag RAMs (%0d): entries%s",
-           addr,
-           vifs.dc_bd.set_of(
-               addr
-           ),
-           w,
-           t
-           ));
-    end
-    return w;
-  endfunction
-
-  function void flip_data(bit [31:0] addr, bit [38:0] mask);
-    int          w = way_of(addr);
-    int unsigned idx = vifs.dc_bd.data_idx(addr);
-    int unsigned h = vifs.dc_bd.half_of(addr);
-    if (w < 0) return;
-    vifs.dc_bd.write_data(w, h, idx, vifs.dc_bd.read_data(w, h, idx) ^ mask);
-  endfunction
-
-  function void flip_tag(bit [31:0] addr, int unsigned bitn);
-    int          w = way_of(addr);
-    int unsigned set = vifs.dc_bd.set_of(addr);
-    if (w < 0) return;
-    vifs.dc_bd.write_tag(w, set, vifs.dc_bd.read_tag(w, set) ^ (32'h1 << bitn));
-  endfunction
-
-  // The refills of the line the program just read are written: the data master is idle.
-  task settle();
-    int unsigned n = 0;
-    while (env.axi_d.drv.outstanding() != 0 && n < 2000) begin
-      clks(1);
-      n++;
-    end
-    clks(20);
-  endtask
-
   task body();
-    bit   [31:0] ec = DcBase + 32'h3000;
-    bit          ok;
-    int          w1;
-    bit   [38:0] good;
-    exp_t        exp                                                                 [$];
-    exp_t        e;
-    bit   [31:0] set_mask = (env.cfg.DcacheBytes / env.cfg.DcacheWays - 1) & ~32'h1f;
-    e.hits = 0;
-    e.line = ec;
-    e.kind = ib_pkg::EKIND_ECC_SINGLE;
-    e.cls  = ib_pkg::ECLS_CORRECTED;
-    exp.push_back(e);
-    e.line = ec + 32'h40;
-    e.kind = ib_pkg::EKIND_ECC_DOUBLE;
-    e.cls  = ib_pkg::ECLS_UNCORRECTED;
-    exp.push_back(e);
-    e.line = ec + 32'h80;
-    e.cls  = ib_pkg::ECLS_FATAL;
-    exp.push_back(e);
-    e.line = ec + 32'hc0;
-    e.kind = ib_pkg::EKIND_PARITY;
-    e.cls  = ib_pkg::ECLS_CORRECTED;
-    exp.push_back(e);
-    e.line = ec + 32'h100;
-    e.cls  = ib_pkg::ECLS_FATAL;
-    exp.push_back(e);
+    bit         [31:0] ec = DcBase + 32'h3000;
+    bit                ok;
+    int                w1;
+    bit         [38:0] good;
+    exp_event_t        exp                    [$];
+    expect_event(exp, ec, ib_pkg::ESRC_DCACHE, ib_pkg::EKIND_ECC_SINGLE, ib_pkg::ECLS_CORRECTED);
+    expect_event(exp, ec + 32'h40, ib_pkg::ESRC_DCACHE, ib_pkg::EKIND_ECC_DOUBLE,
+                 ib_pkg::ECLS_UNCORRECTED);
+    expect_event(exp, ec + 32'h80, ib_pkg::ESRC_DCACHE, ib_pkg::EKIND_ECC_DOUBLE,
+                 ib_pkg::ECLS_FATAL);
+    expect_event(exp, ec + 32'hc0, ib_pkg::ESRC_DCACHE, ib_pkg::EKIND_PARITY,
+                 ib_pkg::ECLS_CORRECTED);
+    expect_event(exp, ec + 32'h100, ib_pkg::ESRC_DCACHE, ib_pkg::EKIND_PARITY, ib_pkg::ECLS_FATAL);
     reset_dut();
     void'(start_program("dc_ecc", 32'h4000));
     if (errors.size() != 0) return;
@@ -170,45 +75,8 @@ class ib_test_dc_ecc extends ib_test_dc_base;
     ack(2);
     finish_program();
     clks(50);
-    if (!vifs.dc.connected) begin
-      fail("the D-cache error-event ports are not connected (IB_TB_DC_EVENTS)");
-      return;
-    end
-    foreach (events[i]) begin
-      ib_pkg::ib_err_event_t ev = events[i];
-      int                    k = -1;
-      // A tag parity event may carry the address rebuilt from the flipped tag: same set.
-      foreach (exp[j]) begin
-        if (k < 0 && (exp[j].line == (ev.addr & ~32'h1f) ||
-                      (ev.kind == ib_pkg::EKIND_PARITY && exp[j].kind == ib_pkg::EKIND_PARITY &&
-                       ((exp[j].line ^ ev.addr) & set_mask) == 0)))
-          k = j;
-      end
-      if (k < 0 || ev.src != ib_pkg::ESRC_DCACHE || ev.kind != exp[k].kind ||
-          ev.cls != exp[k].cls) begin
-        fail($sformatf(
-             "unexpected error event: source %s kind %s class %s address %h",
-             ev.src.name(),
-             ev.kind.name(),
-             ev.cls.name(),
-             ev.addr
-             ));
-        return;
-      end
-      exp[k].hits++;
-    end
-    foreach (exp[j]) begin
-      if (exp[j].hits == 0) begin
-        fail($sformatf(
-             "%0d error events for line %h (%s, %s), one or more expected",
-             exp[j].hits,
-             exp[j].line,
-             exp[j].kind.name(),
-             exp[j].cls.name()
-             ));
-        return;
-      end
-    end
+    check_events(exp);
+    if (errors.size() != 0) return;
     note($sformatf("%0d error events as injected", events.size()));
   endtask
 

@@ -11,53 +11,16 @@
 // at least one event per injected error.
 class ib_test_dc_err extends ib_test_dc_base;
 
-  typedef struct {
-    bit [31:0]             line;
-    ib_pkg::ib_err_class_e cls;
-    int unsigned           hits;
-  } exp_t;
-
-  ib_pkg::ib_err_event_t events[$];
-  longint unsigned n_lost;
-
   function new(ib_tb_vifs vifs);
     super.new("dc_err", vifs);
     max_cycles = 300_000;
   endfunction
 
-  task watch_events();
-    forever begin
-      @(posedge vifs.dc.clk);
-      if (vifs.dc.rst_n !== 1'b1) continue;
-      if (vifs.dc.dc_err_valid === 1'b1) begin
-        events.push_back(vifs.dc.dc_err);
-        note($sformatf(
-             "error event: %s %s %s at %h",
-             vifs.dc.dc_err.src.name(),
-             vifs.dc.dc_err.kind.name(),
-             vifs.dc.dc_err.cls.name(),
-             vifs.dc.dc_err.addr
-             ));
-      end
-      if (vifs.dc.axi_err_valid === 1'b1) begin
-        events.push_back(vifs.dc.axi_err);
-        note($sformatf(
-             "error event: %s %s %s at %h",
-             vifs.dc.axi_err.src.name(),
-             vifs.dc.axi_err.kind.name(),
-             vifs.dc.axi_err.cls.name(),
-             vifs.dc.axi_err.addr
-             ));
-      end
-      if (vifs.dc.dc_err_lost === 1'b1 || vifs.dc.axi_err_lost === 1'b1) n_lost++;
-    end
-  endtask
-
   task body();
     bit                            [31:0] eb = DcBase + 32'h2000;
     bit                            [31:0] dev = 32'h6000_1000;
     ib_axi_mem_pkg::ib_axi_mem_cfg        c = env.axi_d.cfg;
-    exp_t                                 exp                    [$];
+    exp_event_t                           exp                    [$];
     c.add_err_rule(1'b0, eb + 32'h000, 32, ib_pkg::AXI_RESP_SLVERR, 1, 0);
     c.add_err_rule(1'b0, eb + 32'h040, 32, ib_pkg::AXI_RESP_DECERR);
     c.add_err_rule(1'b0, eb + 32'h080, 32, ib_pkg::AXI_RESP_SLVERR, 1, 1);
@@ -71,11 +34,8 @@ class ib_test_dc_err extends ib_test_dc_base;
     c.add_err_rule(1'b0, eb + 32'h180, 32, ib_pkg::AXI_RESP_DECERR);
     c.add_err_rule(1'b1, eb + 32'h1c0, 32, ib_pkg::AXI_RESP_DECERR);
     foreach (c.rules[i]) begin
-      exp_t e;
-      e.line = c.rules[i].base & ~32'h1f;
-      e.cls  = (i >= 9) ? ib_pkg::ECLS_FATAL : ib_pkg::ECLS_UNCORRECTED;
-      e.hits = 0;
-      exp.push_back(e);
+      expect_event(exp, c.rules[i].base, ib_pkg::ESRC_AXI_D, ib_pkg::EKIND_BUS,
+                   (i >= 9) ? ib_pkg::ECLS_FATAL : ib_pkg::ECLS_UNCORRECTED);
     end
     reset_dut();
     void'(load_dc_program("dc_err"));
@@ -87,36 +47,9 @@ class ib_test_dc_err extends ib_test_dc_base;
     finish_program();
     clks(100);
     check(c.rules_left() == 0, $sformatf("%0d error rules not hit by a burst", c.rules_left()));
-    if (!vifs.dc.connected) begin
-      fail("the D-cache error-event ports are not connected (IB_TB_DC_EVENTS)");
-      return;
-    end
     check(n_lost == 0, $sformatf("%0d cycles with an error event lost", n_lost));
-    foreach (events[i]) begin
-      ib_pkg::ib_err_event_t ev = events[i];
-      int                    k = -1;
-      foreach (exp[j]) begin
-        if (k < 0 && exp[j].line == (ev.addr & ~32'h1f)) k = j;
-      end
-      if (k < 0 || ev.src != ib_pkg::ESRC_AXI_D || ev.kind != ib_pkg::EKIND_BUS ||
-          ev.cls != exp[k].cls) begin
-        fail($sformatf(
-             "unexpected error event: source %s kind %s class %s address %h",
-             ev.src.name(),
-             ev.kind.name(),
-             ev.cls.name(),
-             ev.addr
-             ));
-        return;
-      end
-      exp[k].hits++;
-    end
-    foreach (exp[j]) begin
-      if (exp[j].hits == 0) begin
-        fail($sformatf("no error event for line %h (class %s)", exp[j].line, exp[j].cls.name()));
-        return;
-      end
-    end
+    check_events(exp);
+    if (errors.size() != 0) return;
     note($sformatf("%0d error events as injected; %s", events.size(), env.dc_chk.summary()));
   endtask
 

@@ -25,6 +25,10 @@ class ib_test_select;
     ib_test_dc_reset       t_dc_reset;
     ib_test_dc_envcfg      t_dc_envcfg;
     ib_test_dc_ecc         t_dc_ecc;
+    ib_test_dc_wbb         t_dc_wbb;
+    ib_test_dc_fill        t_dc_fill;
+    ib_test_dc_ecc_ops     t_dc_ecc_ops;
+    ib_test_dc_err_resp    t_dc_err_resp;
     ib_test_irq_lat        t_irq_lat;
     ib_test_rand_sys       t_rand_sys;
     ib_test_ecc            t_ecc;
@@ -138,6 +142,22 @@ class ib_test_select;
       "dc_ecc": begin
         t_dc_ecc = new(vifs);
         return t_dc_ecc;
+      end
+      "dc_wbb": begin
+        t_dc_wbb = new(vifs);
+        return t_dc_wbb;
+      end
+      "dc_fill": begin
+        t_dc_fill = new(vifs);
+        return t_dc_fill;
+      end
+      "dc_ecc_ops": begin
+        t_dc_ecc_ops = new(vifs);
+        return t_dc_ecc_ops;
+      end
+      "dc_err_resp": begin
+        t_dc_err_resp = new(vifs);
+        return t_dc_err_resp;
       end
       "irq_lat": begin
         t_irq_lat = new(vifs);
