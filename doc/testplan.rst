@@ -355,19 +355,22 @@ Units
    * - Corner case: a dirty eviction racing a clean-by-address of the same line; accesses and
        operations on a line in the write-back buffer
      - ``dc_evict`` (twelve sets, six variants, the target line cycling over the ways, slow
-       write channel)
+       write channel); ``dc_wbb`` (load, store, byte store and AMO to the victim while the
+       write channels are held)
      - every line read back; memory equals the model; one write burst per dirty line (a second
        one only with new data); at least one cache-block operation waited for the write-back of
-       its own line (``ib_dc_checker``; six per run in ftl and channel)
+       its own line (``ib_dc_checker``; six per run in ftl and channel); ``dc_wbb``: see
+       D-cache acceptance
      - run
    * - SLVERR and DECERR on every data path: refill (critical and later beat), AMO refill,
        uncached load, device load and store, write-back, refill for a store, uncached store
-     - ``dc_err`` (one error rule per case)
+     - ``dc_err`` (one error rule per case), ``dc_err_resp`` (the other response per path)
      - precise faults accepted only at the access whose burst got the error (mcause, mtval by
        the program); every rule used; data-master error events (source, kind, class, line)
      - run (fails: :doc:`known_issues`)
    * - D-cache SECDED single and double errors, tag parity (clean and dirty lines)
-     - ``dc_ecc`` (bits flipped in the RAM models through ``ib_dc_bd_if``)
+     - ``dc_ecc`` (bits flipped in the RAM models through ``ib_dc_bd_if``), ``dc_ecc_ops``
+       (partial stores, AMOs, dirty-line copy, busy scrub register)
      - corrected data and scrub, precise fault, refetch; one D-cache error event per case with
        kind and class
      - run (fails: :doc:`known_issues`)
@@ -406,6 +409,114 @@ Units
        planned
      - see the rows above
      - run (NMI, collector); planned (timer, debug)
+
+D-cache acceptance
+------------------
+
+The D-cache's acceptance list, line by line, with the tests that check each item. Every test
+named runs in both configurations (``make test-top-ftl-<test>``, ``make test-top-channel-<test>``);
+the status gives the result of each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 30 30 12
+
+   * - Item
+     - Tests
+     - Checks
+     - Status
+   * - Random loads, stores, AMOs and LR/SC with data in AXI memory under the scoreboard; memory
+       agent at random latency, ID reordering and backpressure on every channel
+     - ``dc_rand`` (four profiles: balanced, eviction heavy, atomics heavy, maintenance heavy)
+     - model scoreboard with the AXI memory model's word for each AXI-memory read; after the
+       final flush the working set equals the model's; ``ib_dc_checker`` request checks. The
+       memory model: latency 1 to 40 (R) and 1 to 30 (B), reordering by ID, AR 60 %, AW 60 %
+       and W 70 % ready, R gaps 20 %, stalls of every channel (2 %, up to 30 cycles); the data
+       master keeps RREADY and BREADY high, as its chapter specifies
+     - run, ftl and channel
+   * - Working sets larger than the cache, dirty evictions under hit-under-miss
+     - ``dc_rand`` (aliasing windows of 2 x ways + 1 lines per set and a linear region of 1.5
+       cache sizes)
+     - at least ten write-backs per program; at least one AXI-memory load retired while a refill
+       of another line and a write-back were both in flight (``ib_dc_checker``
+       ``n_hit_under_evict``, printed per program)
+     - run, ftl and channel
+   * - Dirty eviction racing a clean-by-address of the same line
+     - ``dc_evict``
+     - see the corner-case row under Units; counted (``n_cbo_wbb``)
+     - run, ftl and channel
+   * - Accesses to a line still in the write-back buffer (load, store, byte store, AMO):
+       served there or waiting, no dirty data lost or written twice
+     - ``dc_wbb`` (the write channels held until the access is made: forced in each of eight
+       iterations)
+     - the access made while the buffer held the line (AW still pending: 8 of 8); a load or AMO
+       retires after the write-back's B or before its AW; no read of the line starts before the
+       B; the victim written once (load) or twice with different data (store, byte store,
+       AMO), every other line of the set once; final memory equals the model's; scoreboard on
+       every value
+     - run, ftl and channel
+   * - Maintenance operations on a line in the write-back buffer
+     - ``dc_evict``
+     - as above; at least one operation waited for its line's write-back
+     - run, ftl and channel
+   * - Zicbom and whole-cache operations checked against the memory model's contents
+     - ``dc_maint``, ``dc_envcfg``; ``ib_dc_checker`` in every test
+     - block contents and write bursts per line at each synchronization point; after every
+       retired ``cbo.clean``/``cbo.flush`` of AXI memory the memory model holds the model's block
+     - run, ftl and channel
+   * - Software coherence with DMA: clean, then a DMA read sees the data; DMA data written behind
+       the cache is read after an invalidate or flush
+     - ``dc_maint`` (steps 1 and 6: the AXI memory model is read when the program signals, which
+       is what a DMA read of AXI memory returns; steps 4 and 5: data written behind the cache);
+       every retired ``cbo.clean``/``cbo.flush`` (``ib_dc_checker``, at the retirement)
+     - memory words against the values the program wrote; the program reads the data written
+       behind the cache. The testbench has no second AXI master on AXI memory: the DMA read is a
+       read of the memory model
+     - run, ftl and channel
+   * - SLVERR and DECERR on every path: load (critical and later refill beat), uncached load,
+       device load and store, write-back (clean and eviction), refill for a store (every beat
+       and a later beat), AMO refill, uncached store
+     - ``dc_err`` (one response per path), ``dc_err_resp`` (the other response, the eviction
+       write-back and the store refill's later beat)
+     - precise faults only at the access whose burst got the error (cause and mtval checked by
+       the programs); imprecise cases do not trap; every rule used; one or more data-master
+       events per case with its class, no other event, none lost
+     - run; both fail in ftl and channel at the uncached load (SLVERR in ``dc_err``, DECERR in
+       ``dc_err_resp``: no access fault); their other cases and events pass
+   * - Single- and double-bit errors and tag parity flipped in the RAM model
+     - ``dc_ecc`` (load: single-bit with scrub, double-bit in a clean and a dirty line, tag
+       parity of a clean and a dirty line), ``dc_ecc_ops`` (partial store over a single- and a
+       double-bit error, AMO over a single- and a double-bit error, a double-bit error in a
+       dirty line copied by ``cbo.clean``, eight back-to-back corrected loads with scrubs
+       skipped behind a busy scrub register)
+     - RAM code words against the testbench's SECDED model (merged, unchanged, scrubbed or
+       skipped); AXI memory after the copy (written back as read); precise faults; error events
+       by kind and class
+     - ``dc_ecc`` fails in ftl and channel (double-bit error of a clean line not faulted);
+       ``dc_ecc_ops`` run, ftl and channel
+   * - Reset under traffic
+     - ``dc_reset``
+     - the program runs again to its end under the scoreboard after a reset with refills and
+       write-backs in flight; final memory equals the model's
+     - run, ftl and channel
+   * - An access to a line being filled is served from the fill buffer once its word has
+       arrived, or waits
+     - ``dc_fill`` (fixed memory latency 20: a load right behind a miss of its line, its word in
+       the last beat, in the next beat, wrapped, and after two instructions; four lines each)
+     - data by the scoreboard; B retires max(1, rB - rA) cycles after A, one more allowed (rA,
+       rB: R handshakes of their beats)
+     - run; fails in ftl and channel (the read waits for the line to be written:
+       :doc:`known_issues`)
+   * - Load hit latency, hit-under-miss, miss latency at a fixed memory latency, FTL kernel IPC
+       with data in AXI memory (warm)
+     - ``dc_perf``, ``dc_ftl_ipc``
+     - hit chain equal to the DTCM chain; hits after a miss not held by the fill; figures printed
+       (:doc:`dcache`, measured)
+     - run, ftl and channel
+   * - AXI data-master timeout per ID
+     - not in this list's tests (fault-injection and timeout tests)
+     -
+     - planned
 
 Verification and sign-off requirements
 --------------------------------------

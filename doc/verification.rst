@@ -200,10 +200,20 @@ fault at an AXI address only when the memory model logged an error or a missing 
 that line (or a test expects one, ECC); after a ``cbo.clean`` or ``cbo.flush`` of AXI memory
 retires, the block in the AXI memory model must equal the model's. Every cycle it checks the
 data master's AR and AW requests by ID (refills, write-backs, uncached and device transfers),
-their AxCACHE and AxPROT, and one transaction per ID (``+DC_DEBUG`` prints them). The D-cache
-tests synchronize with their programs through ``ib_dc_asm.h`` (SYNC: a store to ``dc_sync``
-seen on the retirement port, the answer written into ``dc_ack`` by the DMA master), see the
-error events through ``ib_dc_probe_if`` and flip RAM bits through ``ib_dc_bd_if``.
+their AxCACHE and AxPROT, and one transaction per ID (``+DC_DEBUG`` prints them); it counts
+the AXI-memory loads that retire while a refill of another line and a write-back are both in
+flight (hits under a miss with a dirty eviction on the bus; ``dc_rand`` requires one or more).
+The D-cache tests (base class ``ib_test_dc_base``) synchronize with their programs through
+``ib_dc_asm.h`` (SYNC: a store to ``dc_sync`` seen on the retirement port, the answer written
+into ``dc_ack`` by the DMA master, optionally with an argument word that the program reads at
+``dc_ack + 4``), collect the error events through ``ib_dc_probe_if`` and match them against
+the expected ones (source, kind, class, line; a tag parity event by its set), and flip RAM bits
+through ``ib_dc_bd_if``. Tests with their own stimulus: ``dc_wbb`` holds the data master's AW
+and W channels (ready 0 %) while a miss evicts a dirty line, so that the program's access to
+the victim meets it in the write-back buffer, and takes the victim's address from the pending
+AW; ``dc_fill`` records the R beat handshakes of every refill at a fixed memory latency and the
+retirement of the loads behind a miss; ``dc_ecc_ops`` checks RAM code words against the
+testbench's SECDED model (``ib_secded_model``).
 
 ``ib_branch_monitor`` (branch microbenchmarks) records, for every conditional branch retired in
 a measured window (from the retirement of one pc to that of another), its direction, slot, the

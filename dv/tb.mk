@@ -212,7 +212,8 @@ TB_RESULTS := $(foreach c,$(TB_CONFIGS),$(foreach t,$(TB_TESTS),\
 # irq_rand (ftl): the program of the densest profile does not finish within the test's cycle
 # watchdog (1.5 M cycles); every interrupt checked before agrees with the model.
 TB_KNOWN_FAIL ?= ftl branch_perf ftl axi-branch_perf ftl dc_err channel dc_err ftl dc_ecc \
-                 channel dc_ecc ftl irq_rand
+                 channel dc_ecc ftl irq_rand ftl dc_err_resp channel dc_err_resp ftl dc_fill \
+                 channel dc_fill
 
 .PHONY: test-top
 test-top: $(foreach c,$(TB_CONFIGS),test-top-cov-$(c)) test-top-spike test-top-agents

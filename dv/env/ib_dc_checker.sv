@@ -13,7 +13,9 @@
 //    1) are cacheable WRAP bursts of one line starting at any beat, write-backs (ID 4) INCR bursts
 //    of one aligned line, uncached and device reads (ID 3) and writes (ID 5) single transfers of
 //    one word or less; AxCACHE 1111 (refill, write-back), 0011 (AXI memory uncached), 0000
-//    (device); AxPROT[2:1] zero; AxLOCK and AxQOS zero; at most one transaction per ID.
+//    (device); AxPROT[2:1] zero; AxLOCK and AxQOS zero; at most one transaction per ID; and it
+//    counts the AXI-memory loads that retire while a refill of another line and a write-back
+//    are both in flight (n_hit_under_evict).
 class ib_dc_checker;
 
   ib_pkg::ib_cfg_t cfg;
@@ -31,6 +33,9 @@ class ib_dc_checker;
   // Cache-block operations that retired while, or right after, a write-back of their line was in
   // flight (the line was in the write-back buffer).
   longint unsigned n_cbo_wbb;
+  // AXI-memory loads retired while a refill of another line and a write-back were both in
+  // flight: hits under a miss with a dirty eviction on the bus.
+  longint unsigned n_hit_under_evict;
   longint unsigned n_ar[16];  // read requests per ID
   longint unsigned n_aw[16];
 
@@ -44,6 +49,7 @@ class ib_dc_checker;
   local bit cbo_pending;
   local int unsigned rd_open[16];  // outstanding reads per ID
   local int unsigned wr_open[16];
+  local bit [31:0] rd_line[16];  // line of the open read per ID
   local longint unsigned cycle;
   local bit debug;  // +DC_DEBUG: print every data-master request, W beat and B
   local longint unsigned wb_addr_cycle[bit [31:0]];  // last write-back per line: AW cycle
@@ -121,6 +127,7 @@ class ib_dc_checker;
         ib_ref_dpi_pkg::ib_ref_set_backing32(a & ~32'h3, mem.read32(a & ~32'h3));
         n_backing++;
       end
+      if (!r.mem_we && wr_open[4] != 0 && refill_other(a)) n_hit_under_evict++;
     end
     if (r.kind == ib_pkg::RET_INSN && r.mem_valid && r.mem_we && region(
             a
@@ -166,6 +173,14 @@ class ib_dc_checker;
           return 1'b1;
         end
       end
+    end
+    return 1'b0;
+  endfunction
+
+  // A refill (ID 0 or 1) of a line other than addr's is in flight.
+  local function bit refill_other(bit [31:0] addr);
+    for (int unsigned id = 0; id < 2; id++) begin
+      if (rd_open[id] != 0 && rd_line[id] != (addr & ~32'h1f)) return 1'b1;
     end
     return 1'b0;
   endfunction
@@ -288,6 +303,7 @@ class ib_dc_checker;
         check_req(1'b0, vif.arid, vif.araddr, vif.arlen, vif.arsize, vif.arburst, vif.arlock,
                   vif.arcache, vif.arprot, vif.arqos);
         rd_open[vif.arid]++;
+        rd_line[vif.arid] = vif.araddr & ~32'h1f;
         n_ar[vif.arid]++;
       end
       if (vif.rvalid === 1'b1 && vif.rready === 1'b1 && vif.rlast === 1'b1 && rd_open[vif.rid] != 0)
@@ -310,7 +326,7 @@ class ib_dc_checker;
 
   function string summary();
     return $sformatf(
-        "AR per ID 0/1/3: %0d/%0d/%0d, AW per ID 4/5: %0d/%0d; %0d AXI-memory reads with backing, %0d device stores, %0d bus faults, %0d cleaned blocks compared, %0d cache-block operations met a write-back of their line",
+        "AR per ID 0/1/3: %0d/%0d/%0d, AW per ID 4/5: %0d/%0d; %0d AXI-memory reads with backing, %0d device stores, %0d bus faults, %0d cleaned blocks compared, %0d cache-block operations met a write-back of their line, %0d loads retired under a refill and a write-back",
         n_ar[0],
         n_ar[1],
         n_ar[3],
@@ -320,7 +336,8 @@ class ib_dc_checker;
         n_dev_writes,
         n_bus_faults,
         n_cbo_checked,
-        n_cbo_wbb
+        n_cbo_wbb,
+        n_hit_under_evict
     );
   endfunction
 

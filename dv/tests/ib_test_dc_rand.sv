@@ -7,7 +7,9 @@
 // eviction heavy (stores and loads only); atomics heavy; maintenance heavy (cache-block and
 // whole-cache operations, a stretch with the D-cache disabled). Each program ends with a
 // whole-cache flush; then every byte of the working set in the AXI memory model must equal the
-// model's memory, and the data master must be idle. +RAND_FIRST=<p> starts at profile p.
+// model's memory, and the data master must be idle. Over the run, at least one AXI-memory load
+// must retire while a refill of another line and a write-back are both in flight (counted by
+// ib_dc_checker). +RAND_FIRST=<p> starts at profile p.
 class ib_test_dc_rand extends ib_test_base;
 
   function new(ib_tb_vifs vifs);
@@ -116,6 +118,7 @@ class ib_test_dc_rand extends ib_test_base;
       longint unsigned         n0 = env.sb.n_insn;
       longint unsigned         r0 = env.axi_d.drv.n_reads;
       longint unsigned         w0 = env.axi_d.drv.n_writes;
+      longint unsigned         h0 = env.dc_chk.n_hit_under_evict;
       reset_dut();
       load_image(img);
       if (errors.size() != 0) return;
@@ -125,16 +128,20 @@ class ib_test_dc_rand extends ib_test_base;
       check(env.axi_d.drv.outstanding() == 0, "data master not idle after the program");
       compare_memory(g, p);
       note($sformatf(
-           "program %0d: %0d instructions generated, %0d retired; %0d AXI reads, %0d writes",
+           "program %0d: %0d instructions generated, %0d retired; %0d AXI reads, %0d writes; %0d loads retired under a refill and a write-back",
            p,
            g.n_insn,
            env.sb.n_insn - n0,
            env.axi_d.drv.n_reads - r0,
-           env.axi_d.drv.n_writes - w0
+           env.axi_d.drv.n_writes - w0,
+           env.dc_chk.n_hit_under_evict - h0
            ));
       check(env.sb.n_insn - n0 > 100, "fewer than 100 instructions retired");
       check(env.axi_d.drv.n_writes - w0 > 10, "fewer than 10 write-backs");
     end
+    if (errors.size() == 0)
+      check(env.dc_chk.n_hit_under_evict != 0,
+            "no load retired under a refill and a write-back (dirty eviction under a miss)");
     note(env.dc_chk.summary());
   endtask
 
