@@ -124,6 +124,15 @@ virtual class ib_test_dc_base extends ib_test_base;
     check(got == n, $sformatf("%s: line %h written %0d times, expected %0d", what, addr, got, n));
   endfunction
 
+  // Write bursts of the line, in the order their address was accepted (memory model's log,
+  // keep_log set).
+  function void writes_to(bit [31:0] line, ref ib_axi_pkg::ib_axi_txn q[$]);
+    foreach (env.axi_d.drv.log_q[i]) begin
+      if (env.axi_d.drv.log_q[i].is_write && (env.axi_d.drv.log_q[i].addr & ~32'h1f) == line)
+        q.push_back(env.axi_d.drv.log_q[i]);
+    end
+  endfunction
+
   // Every D-cache line of the area written back: each block matches the reference model.
   function void compare_area(string what, int unsigned bytes);
     for (bit [31:0] a = DcBase; a < DcBase + bytes; a++) begin
@@ -256,6 +265,31 @@ virtual class ib_test_dc_base extends ib_test_base;
       end
     end
   endfunction
+
+  // After the program: no event lost, and the events are the expected ones.
+  function void events_done(exp_event_t exp[$]);
+    check(n_lost == 0, $sformatf("%0d cycles with an error event lost", n_lost));
+    check_events(exp);
+    if (errors.size() == 0)
+      note($sformatf("%0d error events as expected; %s", events.size(), env.dc_chk.summary()));
+  endfunction
+
+  // Runs prog with the error rules of the data master's memory model installed: the program
+  // ends with exit code 0, every rule was used by a burst and the events are the expected ones.
+  task run_err_rules(string prog, int unsigned axi_bytes, exp_event_t exp[$]);
+    reset_dut();
+    void'(load_dc_program(prog));
+    if (errors.size() != 0) return;
+    init_axi(axi_bytes);
+    fork
+      watch_events();
+    join_none
+    finish_program();
+    clks(100);
+    check(env.axi_d.cfg.rules_left() == 0, $sformatf(
+          "%0d error rules not hit by a burst", env.axi_d.cfg.rules_left()));
+    events_done(exp);
+  endtask
 
   // Way of the line at addr in the tag RAMs, or -1 with a failure.
   function int way_of(bit [31:0] addr);

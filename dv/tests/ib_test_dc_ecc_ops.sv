@@ -177,10 +177,7 @@ class ib_test_dc_ecc_ops extends ib_test_dc_base;
     ack(12);
     finish_program();
     clks(50);
-    check(n_lost == 0, $sformatf("%0d cycles with an error event lost", n_lost));
-    check_events(exp);
-    if (errors.size() != 0) return;
-    note($sformatf("%0d error events as injected; %s", events.size(), env.dc_chk.summary()));
+    events_done(exp);
   endtask
 
 endclass : ib_test_dc_ecc_ops

@@ -37,20 +37,7 @@ class ib_test_dc_err extends ib_test_dc_base;
       expect_event(exp, c.rules[i].base, ib_pkg::ESRC_AXI_D, ib_pkg::EKIND_BUS,
                    (i >= 9) ? ib_pkg::ECLS_FATAL : ib_pkg::ECLS_UNCORRECTED);
     end
-    reset_dut();
-    void'(load_dc_program("dc_err"));
-    if (errors.size() != 0) return;
-    init_axi(32'h4000);
-    fork
-      watch_events();
-    join_none
-    finish_program();
-    clks(100);
-    check(c.rules_left() == 0, $sformatf("%0d error rules not hit by a burst", c.rules_left()));
-    check(n_lost == 0, $sformatf("%0d cycles with an error event lost", n_lost));
-    check_events(exp);
-    if (errors.size() != 0) return;
-    note($sformatf("%0d error events as injected; %s", events.size(), env.dc_chk.summary()));
+    run_err_rules("dc_err", 32'h4000, exp);
   endtask
 
 endclass : ib_test_dc_err

@@ -41,20 +41,7 @@ class ib_test_dc_err_resp extends ib_test_dc_base;
     c.add_err_rule(1'b0, eb + 32'h1c0, 32, ib_pkg::AXI_RESP_DECERR);
     foreach (c.rules[i])
       expect_event(exp, c.rules[i].base, ib_pkg::ESRC_AXI_D, ib_pkg::EKIND_BUS, cls[i]);
-    reset_dut();
-    void'(load_dc_program("dc_err_resp"));
-    if (errors.size() != 0) return;
-    init_axi(32'h2_0000);
-    fork
-      watch_events();
-    join_none
-    finish_program();
-    clks(100);
-    check(c.rules_left() == 0, $sformatf("%0d error rules not hit by a burst", c.rules_left()));
-    check(n_lost == 0, $sformatf("%0d cycles with an error event lost", n_lost));
-    check_events(exp);
-    if (errors.size() != 0) return;
-    note($sformatf("%0d error events as injected; %s", events.size(), env.dc_chk.summary()));
+    run_err_rules("dc_err_resp", 32'h2_0000, exp);
   endtask
 
 endclass : ib_test_dc_err_resp

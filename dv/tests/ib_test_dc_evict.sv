@@ -26,14 +26,6 @@ class ib_test_dc_evict extends ib_test_dc_base;
     env.axi_d.drv.keep_log    = 1'b1;
   endfunction
 
-  // Write bursts of the line at addr, in the order their address was accepted.
-  function void writes_to(bit [31:0] line, ref ib_axi_pkg::ib_axi_txn q[$]);
-    foreach (env.axi_d.drv.log_q[i]) begin
-      if (env.axi_d.drv.log_q[i].is_write && (env.axi_d.drv.log_q[i].addr & ~32'h1f) == line)
-        q.push_back(env.axi_d.drv.log_q[i]);
-    end
-  endfunction
-
   task body();
     int unsigned ways = env.cfg.DcacheWays;
     int unsigned way_bytes = env.cfg.DcacheBytes / ways;

@@ -41,34 +41,24 @@ class ib_test_dc_wbb extends ib_test_dc_base;
     env.axi_d.drv.keep_log  = 1'b1;
   endfunction
 
+  function void bus_event(bit is_ar, bit is_b, bit [3:0] id, bit [31:0] addr);
+    bus_ev_t e;
+    e.is_ar = is_ar;
+    e.is_b  = is_b;
+    e.id    = id;
+    e.addr  = addr & ~32'h1f;
+    e.cycle = cycle();
+    bus_q.push_back(e);
+  endfunction
+
   task watch_bus();
     ib_axi_pkg::ib_axi_vif v = env.dc_chk.vif;
     forever begin
-      bus_ev_t e;
       @(posedge v.clk);
       if (v.rst_n !== 1'b1) continue;
-      e.cycle = cycle();
-      if (v.arvalid === 1'b1 && v.arready === 1'b1) begin
-        e.is_ar = 1'b1;
-        e.is_b  = 1'b0;
-        e.id    = v.arid;
-        e.addr  = v.araddr & ~32'h1f;
-        bus_q.push_back(e);
-      end
-      if (v.awvalid === 1'b1 && v.awready === 1'b1) begin
-        e.is_ar = 1'b0;
-        e.is_b  = 1'b0;
-        e.id    = v.awid;
-        e.addr  = v.awaddr & ~32'h1f;
-        bus_q.push_back(e);
-      end
-      if (v.bvalid === 1'b1 && v.bready === 1'b1) begin
-        e.is_ar = 1'b0;
-        e.is_b  = 1'b1;
-        e.id    = v.bid;
-        e.addr  = 32'h0;
-        bus_q.push_back(e);
-      end
+      if (v.arvalid === 1'b1 && v.arready === 1'b1) bus_event(1'b1, 1'b0, v.arid, v.araddr);
+      if (v.awvalid === 1'b1 && v.awready === 1'b1) bus_event(1'b0, 1'b0, v.awid, v.awaddr);
+      if (v.bvalid === 1'b1 && v.bready === 1'b1) bus_event(1'b0, 1'b1, v.bid, 32'h0);
     end
   endtask
 
@@ -94,14 +84,6 @@ class ib_test_dc_wbb extends ib_test_dc_base;
   function void write_channels(bit open);
     env.axi_d.cfg.aw_ready_pct = open ? 70 : 0;
     env.axi_d.cfg.w_ready_pct  = open ? 80 : 0;
-  endfunction
-
-  // Write bursts of the line, in the order their address was accepted.
-  function void writes_to(bit [31:0] line, ref ib_axi_pkg::ib_axi_txn q[$]);
-    foreach (env.axi_d.drv.log_q[i]) begin
-      if (env.axi_d.drv.log_q[i].is_write && (env.axi_d.drv.log_q[i].addr & ~32'h1f) == line)
-        q.push_back(env.axi_d.drv.log_q[i]);
-    end
   endfunction
 
   // Iteration k: the AW handshake and B of the victim's write-back, and the reads of its line

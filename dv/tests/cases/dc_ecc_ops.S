@@ -12,29 +12,15 @@
  *      read; then cbo.inval L5
  *   6  clean line L6, one data bit in each of its eight words: eight back-to-back loads, then
  *      the eight loads again one at a time
- * The trap handler logs mcause and mtval and skips the instruction. */
+ * The trap handler logs mcause and mtval and skips the instruction (DC_TRAP_LOG). */
 #include "ib_tb_asm.h"
 #include "ib_dc_asm.h"
 
 #define EO (DC_BASE + 0x5000)
 
-  .text
-  .globl trap_vector
-  .balign 4
-trap_vector:
-  la t0, trap_log
-  lw t1, 0(t0)
-  addi t1, t1, 1
-  sw t1, 0(t0)
-  csrr t2, mcause
-  sw t2, 4(t0)
-  csrr t2, mtval
-  sw t2, 8(t0)
-  csrr t0, mepc
-  addi t0, t0, 4
-  csrw mepc, t0
-  mret
+DC_TRAP_LOG
 
+  .text
   .macro spaced off
   lw t1, \off(s0)
   .rept 8
@@ -44,6 +30,7 @@ trap_vector:
 
   .globl main
 main:
+  li s11, 0
   /* 1 */
   li s0, EO
   lw t0, 0(s0)
@@ -83,16 +70,7 @@ main:
   li t0, 0x100
   addi a1, s0, 8
   amoadd.w t1, t0, (a1)
-  la a5, trap_log
-  lw a6, 0(a5)
-  li a7, 1
-  li a0, 5
-  bne a6, a7, tb_exit
-  lw a6, 4(a5)
-  li a7, 7
-  bne a6, a7, tb_exit
-  lw a6, 8(a5)
-  bne a6, a1, tb_exit
+  EXPECT_TRAP(5, 7, a1)
   lw t1, 8(s0)
   CHECK(6, t1, 0x500050c8)
   /* 5 */
@@ -131,6 +109,4 @@ main:
   ret
 
   DC_SYNC_DATA
-  .balign 4
-trap_log:
-  .word 0, 0, 0
+DC_TRAP_LOG_DATA

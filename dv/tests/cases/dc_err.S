@@ -20,71 +20,22 @@
 #define EB (DC_BASE + 0x2000)
 #define DEV 0x60001000
 
+DC_TRAP_LOG
+
   .text
-  .globl trap_vector
-  .balign 4
-trap_vector:
-  la t0, trap_log
-  lw t1, 0(t0)
-  slli t2, t1, 3
-  add t2, t0, t2
-  csrr t3, mcause
-  sw t3, 4(t2)
-  csrr t3, mtval
-  sw t3, 8(t2)
-  addi t1, t1, 1
-  sw t1, 0(t0)
-  csrr t0, mepc
-  addi t0, t0, 4
-  csrw mepc, t0
-  mret
-
-/* The n-th trap (s11 counts them) had cause c and mtval in register r. */
-#define EXPECT_TRAP(n, c, r) \
-  la a5, trap_log;           \
-  lw a6, 0(a5);              \
-  addi s11, s11, 1;          \
-  li a0, n;                  \
-  bne a6, s11, tb_exit;      \
-  slli a6, a6, 3;            \
-  add a5, a5, a6;            \
-  lw a6, -4(a5);             \
-  li a7, c;                  \
-  bne a6, a7, tb_exit;       \
-  lw a6, 0(a5);              \
-  bne a6, r, tb_exit
-
-#define EXPECT_NO_TRAP(n)    \
-  la a5, trap_log;           \
-  lw a6, 0(a5);              \
-  li a0, n;                  \
-  bne a6, s11, tb_exit
-
   .globl main
 main:
   li s11, 0
   li s0, EB
   li s1, DEV
   /* 1 */
-  addi a1, s0, 0x008
-  lw t0, 0(a1)
-  EXPECT_TRAP(1, 5, a1)
+  LOAD_FAULT(1, s0, 0x008)
   /* 2 */
-  addi a1, s0, 0x040
-  lw t0, 0(a1)
-  EXPECT_TRAP(2, 5, a1)
+  LOAD_FAULT(2, s0, 0x040)
   /* 3 */
-  addi a1, s0, 0x080
-  lw t0, 0(a1)
-  EXPECT_NO_TRAP(3)
-  CHECK(4, t0, 0x50002080)
-  lw t0, 4(a1)
-  CHECK(5, t0, 0x50002084)
+  LOAD_LATER_BEAT(3, s0, 0x080, 4, 0x50002080)
   /* 4 */
-  addi a1, s0, 0x0c0
-  li t1, 1
-  amoadd.w t0, t1, (a1)
-  EXPECT_TRAP(6, 7, a1)
+  AMO_FAULT(6, s0, 0x0c0)
   /* 5 */
   mv a1, s1
   lw t0, 0(a1)
@@ -94,9 +45,7 @@ main:
   sw t0, 0(a1)
   EXPECT_TRAP(8, 7, a1)
   /* 7 */
-  addi a1, s1, 0x080
-  lw t0, 0(a1)
-  EXPECT_TRAP(9, 5, a1)
+  LOAD_FAULT(9, s1, 0x080)
   addi a1, s1, 0x0c0
   sw t0, 0(a1)
   EXPECT_TRAP(10, 7, a1)
@@ -137,7 +86,4 @@ main:
   li a0, 0
   ret
 
-  .data
-  .balign 4
-trap_log:
-  .space 8 * 16 + 4
+DC_TRAP_LOG_DATA

@@ -17,62 +17,17 @@
 
 #define EB (DC_BASE + 0x2800)
 
+DC_TRAP_LOG
+
   .text
-  .globl trap_vector
-  .balign 4
-trap_vector:
-  la t0, trap_log
-  lw t1, 0(t0)
-  slli t2, t1, 3
-  add t2, t0, t2
-  csrr t3, mcause
-  sw t3, 4(t2)
-  csrr t3, mtval
-  sw t3, 8(t2)
-  addi t1, t1, 1
-  sw t1, 0(t0)
-  csrr t0, mepc
-  addi t0, t0, 4
-  csrw mepc, t0
-  mret
-
-/* The n-th trap (s11 counts them) had cause c and mtval in register r. */
-#define EXPECT_TRAP(n, c, r) \
-  la a5, trap_log;           \
-  lw a6, 0(a5);              \
-  addi s11, s11, 1;          \
-  li a0, n;                  \
-  bne a6, s11, tb_exit;      \
-  slli a6, a6, 3;            \
-  add a5, a5, a6;            \
-  lw a6, -4(a5);             \
-  li a7, c;                  \
-  bne a6, a7, tb_exit;       \
-  lw a6, 0(a5);              \
-  bne a6, r, tb_exit
-
-#define EXPECT_NO_TRAP(n)    \
-  la a5, trap_log;           \
-  lw a6, 0(a5);              \
-  li a0, n;                  \
-  bne a6, s11, tb_exit
-
   .globl main
 main:
   li s11, 0
   li s0, EB
   /* 1 */
-  addi a1, s0, 0x000
-  lw t0, 0(a1)
-  EXPECT_NO_TRAP(1)
-  CHECK(2, t0, 0x50002800)
-  lw t0, 28(a1)
-  CHECK(3, t0, 0x5000281c)
+  LOAD_LATER_BEAT(1, s0, 0x000, 28, 0x50002800)
   /* 2 */
-  addi a1, s0, 0x040
-  li t1, 1
-  amoadd.w t0, t1, (a1)
-  EXPECT_TRAP(4, 7, a1)
+  AMO_FAULT(4, s0, 0x040)
   /* 3 */
   addi a1, s0, 0x080
   lw t0, 0(a1)
@@ -121,9 +76,7 @@ main:
   WHOLE(4)
   li t0, 1
   csrw 0x7c0, t0
-  addi a1, s0, 0x1c0
-  lw t0, 0(a1)
-  EXPECT_TRAP(10, 5, a1)
+  LOAD_FAULT(10, s0, 0x1c0)
   li t0, 3
   csrw 0x7c0, t0
   /* the other lines still work */
@@ -133,7 +86,4 @@ main:
   li a0, 0
   ret
 
-  .data
-  .balign 4
-trap_log:
-  .space 8 * 16 + 4
+DC_TRAP_LOG_DATA

@@ -20,17 +20,7 @@
 #define LINE(k, j) (EV_BASE + 32 * (k) + (j) * DC_WAY)
 
   .macro fill_set k
-  li a0, LINE(\k, 0)
-  li a1, DC_WAY
-  li a2, DC_WAYS
-  li a3, 0x70000000 + (\k << 8)
-1:
-  sw a3, 0(a0)
-  sw a3, 28(a0)
-  add a0, a0, a1
-  addi a3, a3, 1
-  addi a2, a2, -1
-  bnez a2, 1b
+  dc_dirty_ways LINE(\k, 0), (0x70000000 + (\k << 8))
   /* X1..X(W-1) used again: X0 is the least recently used line, the victim of the next miss */
   li a0, LINE(\k, 1)
   li a2, DC_WAYS - 1

@@ -17,17 +17,7 @@
 #define LINE(k, j) (WB_BASE + 32 * (k) + (j) * DC_WAY)
 
   .macro dirty_set k
-  li a0, LINE(\k, 0)
-  li a1, DC_WAY
-  li a2, DC_WAYS
-  li a3, 0x71000000 + (\k << 8)
-1:
-  sw a3, 0(a0)
-  sw a3, 28(a0)
-  add a0, a0, a1
-  addi a3, a3, 1
-  addi a2, a2, -1
-  bnez a2, 1b
+  dc_dirty_ways LINE(\k, 0), (0x71000000 + (\k << 8))
   fence
   .endm
 
@@ -68,17 +58,18 @@
   read_set \k
   .endm
 
+  /* iterations from..to */
+  .macro iters from, to
+  iter \from
+  .if (\to) - (\from)
+  iters "(\from + 1)", \to
+  .endif
+  .endm
+
   .text
   .globl main
 main:
-  iter 0
-  iter 1
-  iter 2
-  iter 3
-  iter 4
-  iter 5
-  iter 6
-  iter 7
+  iters 0, 7
   WHOLE(4)
   li a0, 0
   ret
