@@ -95,7 +95,25 @@ read in ME is PMP-denied, ``rd_deny_i`` is high and any read in L1 is answered w
 once: no refill, no uncached read, no replacement-state change, no ECC event (a read of an older
 uop that left ME, whose answer the LSU drops, may be denied as well). A parity error found on the
 set in that lookup is still handled. AMOs, SCs and cache-block operations that PMP denies never
-reach the sequenced port, and denied stores never enter the store buffer. ``core_idle_o`` is
+reach the sequenced port, and denied stores never enter the store buffer.
+
+Live reads: the LSU reads ahead (a load requests in EX, before a mispredict of its pair's slot 0
+or a trap of an older instruction is known), so a read may belong to a uop that never commits.
+``rd_live_i`` (``dc_live_o`` of the LSU, registered terms) is high while the read the cache
+answers next (the read in L1 when none is pending, else the pending read) belongs to the uop in
+ME, that uop is valid and not flushed in this cycle, and no dropped answer is ahead of it.
+``rd_oldest_i`` is ``rd_live_i`` and that uop is the oldest in the pipeline (WB empty, no
+interrupt requested), as for a device access. A read in L1 that is the next answer while
+``rd_live_i`` is low is answered with ``err`` at once (the LSU drops that answer): no refill,
+no uncached read, no replacement-state change, no ECC or parity action and no error event. So
+every error action of a read (the error event, the invalidation of a clean line after a
+double-bit error, the scrub write of a corrected word, a parity invalidation) is taken only for
+a read whose uop is live in ME; a wrong-path or flushed read leaves the arrays as they were. A
+refill that a live read started completes even if its uop is flushed later (the critical word's
+answer is then dropped by the LSU), and a bus error on that refill is still reported by the data
+master. A waiting read whose uop is no longer live is looked up again and answered at once.
+
+``core_idle_o`` is
 low while the cache holds a read, a sequenced operation or a drained store of the core, or a
 walk runs: ``ib_top`` then keeps the core clock running in WFI, so that answers and eviction
 pulses reach the LSU.
@@ -236,7 +254,12 @@ Uncached and device paths
 ``ib_dcache_uc`` performs one single transfer at a time (ID ``UcReadId`` or ``UcWriteId``):
 
 * reads of AXI memory while ``dc_en`` is 0 (the pending read is bound to the uncached path),
-  size 4 bytes at the word address, AxCACHE ``0011`` (normal non-cacheable bufferable);
+  size 4 bytes at the word address, AxCACHE ``0011`` (normal non-cacheable bufferable); issued
+  only for the oldest uop (``rd_oldest_i`` in L1), so that no branch can kill the load after its
+  bus read and each such load reads memory once (unless an interrupt is taken before it
+  commits: it is then executed again and reads again, normal memory having no read side
+  effects). A read that is not yet oldest waits and is looked up again once it is (or once it is
+  no longer live);
 * drained stores to AXI memory while ``dc_en`` is 0: write with the store's byte enables; posted
   (the drain is released at the AW/W handshake), a bus error on B is imprecise (fatal event);
 * AXI device accesses from ``ib_dev_bridge`` (``axidev_valid_i/axidev_req_i/axidev_ready_o``,

@@ -163,6 +163,11 @@ port                              dir  function
 ``dc_miss_i``                     in   performance event: a D-cache miss took an MSHR
 ``dc_deny_o``                     out  the read in the D-cache's lookup is PMP-denied (no
                                        access, answered with an error)
+``dc_live_o``                     out  the read the D-cache answers next belongs to the live
+                                       uop in ME (registered terms); when low the read takes
+                                       no action and is answered with an error at once
+``dc_oldest_o``                   out  ``dc_live_o`` and that uop is the oldest: an uncached
+                                       read of AXI memory may go to the bus
 ``exc_ack_o``                     out  registered pulse: a synchronous exception was taken
 ``dbg_halt_req_i``                in   debug halt request: ends the WFI wait state
 ``sleep_o``                       out  WFI wait state settled, store buffer empty: the core
@@ -326,6 +331,7 @@ Parameters: ``Cfg``, ``tcm_req_t``, ``mem_rsp_t``, ``dev_req_t``, ``dev_rsp_t``.
 ``priv_user_i``                   in   U-mode (cache-block operation legality)
 ``menvcfg_cbie_i``, ``_cbcfe_i``  in   ``menvcfg`` CBIE and CBCFE
 ``dc_deny_o``                     out  as ``ib_core``: the PMP-denied read in ME
+``dc_live_o``, ``dc_oldest_o``    out  as ``ib_core``
 ``data_priv_i``                   in   effective privilege of data accesses (MPRV, MPP)
 ``pmp_entry_i``                   in   decoded PMP entries
 ================================  ===  ====================================================

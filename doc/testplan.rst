@@ -365,12 +365,12 @@ Units
      - ``dc_err`` (one error rule per case)
      - precise faults accepted only at the access whose burst got the error (mcause, mtval by
        the program); every rule used; data-master error events (source, kind, class, line)
-     - run (fails: :doc:`known_issues`)
+     - run
    * - D-cache SECDED single and double errors, tag parity (clean and dirty lines)
      - ``dc_ecc`` (bits flipped in the RAM models through ``ib_dc_bd_if``)
      - corrected data and scrub, precise fault, refetch; one D-cache error event per case with
        kind and class
-     - run (fails: :doc:`known_issues`)
+     - run
    * - AXI data-master timeout per ID
      - ``dc_err`` extension with drop rules of the memory model (planned)
      - 

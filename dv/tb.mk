@@ -206,13 +206,9 @@ TB_RESULTS := $(foreach c,$(TB_CONFIGS),$(foreach t,$(TB_TESTS),\
 # failing test that passes is reported so that the list is brought up to date.
 # axi-branch_perf: the mispredict cost with the code in the I-cache is above four cycles like
 # from the ITCM (the EX redirect path of the core, doc/known_issues.rst).
-# D-cache tests (known-issue lines in doc/known_issues.rst): dc_err, an uncached load answered
-# SLVERR is read again instead of faulting; dc_ecc, a double-bit error on a clean line's load is
-# refetched instead of faulting.
 # irq_rand (ftl): the program of the densest profile does not finish within the test's cycle
 # watchdog (1.5 M cycles); every interrupt checked before agrees with the model.
-TB_KNOWN_FAIL ?= ftl branch_perf ftl axi-branch_perf ftl dc_err channel dc_err ftl dc_ecc \
-                 channel dc_ecc ftl irq_rand
+TB_KNOWN_FAIL ?= ftl branch_perf ftl axi-branch_perf ftl irq_rand
 
 .PHONY: test-top
 test-top: $(foreach c,$(TB_CONFIGS),test-top-cov-$(c)) test-top-spike test-top-agents

@@ -109,7 +109,10 @@ module ib_core
     // Run-control debug: control levels of the debug registers (free-running clock) and the
     // debug-mode state of the core
     input  ib_dbg_ctrl_t         dbg_ctrl_i,
-    output ib_dbg_sts_t          dbg_sts_o
+    output ib_dbg_sts_t          dbg_sts_o,
+    // The read the D-cache answers next belongs to the live uop in ME; that uop is the oldest
+    output logic                 dc_live_o,
+    output logic                 dc_oldest_o
 );
 
   // ---------------------------------------------------------------------------------------------
@@ -439,7 +442,9 @@ module ib_core
       .priv_user_i     (lsu_priv_user),
       .menvcfg_cbie_i  (menvcfg_cbie),
       .menvcfg_cbcfe_i (menvcfg_cbcfe),
-      .dc_deny_o       (dc_deny_o)
+      .dc_deny_o       (dc_deny_o),
+      .dc_live_o       (dc_live_o),
+      .dc_oldest_o     (dc_oldest_o)
   );
 
   // ---------------------------------------------------------------------------------------------

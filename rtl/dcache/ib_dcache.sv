@@ -47,6 +47,8 @@ module ib_dcache
     output logic                 rd_rsp_valid_o,
     output mem_rsp_t             rd_rsp_o,
     input  logic                 rd_deny_i,        // the read in lookup is PMP-denied
+    input  logic                 rd_live_i,        // the next read answered has a live uop
+    input  logic                 rd_oldest_i,      // ... which is the oldest (uncached read)
     // Drain port (committed stores to AXI memory)
     input  logic                 st_valid_i,
     input  tcm_req_t             st_req_i,
@@ -369,6 +371,8 @@ module ib_dcache
       .rd_rsp_valid_o  (rd_rsp_valid_o),
       .rd_rsp_o        (rd_rsp_o),
       .rd_deny_i       (rd_deny_i),
+      .rd_live_i       (rd_live_i),
+      .rd_oldest_i     (rd_oldest_i),
       .st_valid_i      (st_valid_i),
       .st_req_i        (st_req_i),
       .st_gnt_o        (st_gnt_o),

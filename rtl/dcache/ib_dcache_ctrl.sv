@@ -35,6 +35,8 @@ module ib_dcache_ctrl
     output logic rd_rsp_valid_o,
     output mem_rsp_t rd_rsp_o,
     input logic rd_deny_i,  // the read in L1 is PMP-denied (LSU, ME)
+    input logic rd_live_i,  // the next read answered belongs to the live uop in ME
+    input logic rd_oldest_i,  // and that uop is the oldest
     // Drain port (committed stores)
     input logic st_valid_i,
     input tcm_req_t st_req_i,
@@ -259,7 +261,10 @@ module ib_dcache_ctrl
   assign sq_ok = replay_ok(sq_req_q.addr[31:DcOffW], ms_active_i, ms_line_i, wb_busy_i, uc_idle_i);
   assign sr_ok = replay_ok(sr_addr_q[31:DcOffW], ms_active_i, ms_line_i, wb_busy_i, uc_idle_i);
 
-  assign ld_replay = !eng_busy_i && !l1_writes && ld_pend_q && ld_wait_q && ld_ok;
+  // A read of AXI memory with the cache disabled is replayed once its uop is the oldest (it then
+  // goes to the bus uncached), or once no live uop waits for it (it is then answered at once).
+  assign ld_replay = !eng_busy_i && !l1_writes && ld_pend_q && ld_wait_q && ld_ok
+                  && (dc_en_i || rd_oldest_i || !rd_live_i);
   assign sq_replay = !eng_busy_i && !l1_writes && !ld_replay && sq_pend_q && sq_wait_q && sq_ok;
   assign sr_replay = !eng_busy_i && !l1_writes && !ld_replay && !sq_replay && sr_pend_q
                   && !(l1_valid_q && l1_kind_q == LK_STORE) && sr_ok;
@@ -439,6 +444,8 @@ module ib_dcache_ctrl
       .rst_ni         (rst_ni),
       .dc_en_i        (dc_en_i),
       .rd_deny_i      (rd_deny_i),
+      .rd_live_i      (rd_live_i),
+      .rd_oldest_i    (rd_oldest_i),
       .l1_valid_i     (l1_valid_q),
       .l1_kind_i      (l1_kind_q),
       .l1_addr_i      (l1_addr_q),

@@ -26,6 +26,8 @@ module ib_dcache_lookup
     input logic rst_ni,
     input logic dc_en_i,
     input logic rd_deny_i,  // a read in L1 is PMP-denied: no access, answered with an error
+    input logic rd_live_i,  // the read answered next belongs to the live uop in ME
+    input logic rd_oldest_i,  // and that uop is the oldest: an uncached read may be issued
     // L1 registers of the controller
     input logic l1_valid_i,
     input dc_lk_kind_e l1_kind_i,
@@ -366,6 +368,13 @@ module ib_dcache_lookup
     // A parity error on a valid way of the set: that way is invalidated and the lookup repeated.
     if (l1_read_behind || l1_store_behind) begin
       // Behind a pending read or a waiting store: waits in the controller's second read or store register, no action now.
+    end else if (l1_read && !rd_live_i) begin
+      // No live uop waits for this read (wrong path, flushed, or its answer is dropped): answered
+      // at once, no refill, no uncached read, no state change, no error event, so that only the
+      // access that commits sees an error and takes its action.
+      l1_rsp_valid = 1'b1;
+      l1_rsp.err   = 1'b1;
+      ld_resolve   = 1'b1;
     end else if ((l1_read || l1_store || l1_sq) && perr) begin
       ev_par = 1'b1;
       if (l1_read) ld_to_wait = 1'b1;
@@ -380,7 +389,8 @@ module ib_dcache_lookup
         l1_rsp.err   = 1'b1;
         ld_resolve   = 1'b1;
       end else if (!dc_en_i) begin
-        if (uc_idle_i && !dev_valid_i) begin
+        // Uncached: only for the oldest uop, so that no branch kills it after the bus read.
+        if (rd_oldest_i && uc_idle_i && !dev_valid_i) begin
           uc_rd_o  = 1'b1;
           ld_to_uc = 1'b1;
         end else begin
@@ -576,7 +586,8 @@ module ib_dcache_lookup
       a_dirty_we_o = 1'b1;
       a_dirty_o    = 1'b1;
       a_touch_o    = 1'b1;
-    end else if (((l1_read && !rd_deny_i) || sq_to_amo) && hit) begin
+    end else if (((l1_read && !rd_deny_i && rd_live_i && !l1_read_behind) || sq_to_amo) && hit)
+    begin
       a_en_o    = 1'b1;
       a_touch_o = 1'b1;
     end

@@ -117,7 +117,11 @@ module ib_lsu
     input  logic                     menvcfg_cbcfe_i,
     // D-cache: the read in its lookup stage belongs to a PMP-denied read in ME (no refill, no
     // cache state change: answered with an error at once)
-    output logic                     dc_deny_o
+    output logic                     dc_deny_o,
+    // D-cache: the read it answers next belongs to the live uop in ME (not flushed, not dropped),
+    // and that uop is the oldest (an uncached read of AXI memory may go to the bus)
+    output logic                     dc_live_o,
+    output logic                     dc_oldest_o
 );
 
   // Elaboration checks of the memory map fields (TCM fields are checked in ib_lsu_agu).
@@ -343,6 +347,7 @@ module ib_lsu
   logic                         dc_gnt_drop;
   logic                         me_leave;
   logic                         drain_gnt;
+  logic                         dc_next_mine;
 
   assign me_live = me_vld_q && me_valid_i;
   assign me_half = me_addr_q[HalfBit];
@@ -556,6 +561,11 @@ module ib_lsu
   // leaves ME only with its answer or by a flush): a PMP-denied read in ME denies the lookup. A
   // read of an older uop that left ME (its answer is dropped) may be denied as well.
   assign dc_deny_o = me_vld_q && me_read && me_pmp_fault;
+  // A read that no live uop waits for (wrong path, flushed, dropped) takes no error action in the
+  // cache and no uncached bus read; a live one reads AXI memory uncached only when oldest, so that
+  // no branch can kill it after the bus read.
+  assign dc_live_o = me_live && dc_next_mine;
+  assign dc_oldest_o = dc_live_o && me_oldest_i;
 
   always_comb begin
     itcm_valid_o    = ex_itcm_req || me_rd_itcm;
@@ -623,7 +633,8 @@ module ib_lsu
       .word_o        (ld_word),
       .err_o         (ld_err),
       .rd_need_o     (me_rd_need),
-      .dc_room_o     (dc_room)
+      .dc_room_o     (dc_room),
+      .dc_next_mine_o(dc_next_mine)
   );
 
   // Device request payload from the ME register (held while ME stalls).

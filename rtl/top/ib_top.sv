@@ -296,6 +296,8 @@ module ib_top
   logic          [31:0] dc_evict_addr;
   logic                 dc_miss;
   logic                 dc_deny;
+  logic                 dc_live;
+  logic                 dc_oldest;
 
   always_comb begin
     cache_sts         = '0;
@@ -368,7 +370,9 @@ module ib_top
       .dc_miss_i       (dc_miss),
       .dc_deny_o       (dc_deny),
       .dbg_ctrl_i      (dbg_ctrl),
-      .dbg_sts_o       (dbg_sts)
+      .dbg_sts_o       (dbg_sts),
+      .dc_live_o       (dc_live),
+      .dc_oldest_o     (dc_oldest)
   );
 
   assign dbg_halt_req = dbg_ctrl.halt_req;
@@ -1024,6 +1028,8 @@ module ib_top
       .rd_rsp_valid_o (dc_rsp_valid),
       .rd_rsp_o       (dc_rsp),
       .rd_deny_i      (dc_deny),
+      .rd_live_i      (dc_live),
+      .rd_oldest_i    (dc_oldest),
       .st_valid_i     (drain_valid && drain_dc),
       .st_req_i       (drain_req),
       .st_gnt_o       (dc_drain_gnt),
