@@ -337,7 +337,7 @@ Units
        ``ib_dc_checker``: data-master requests by ID (refill WRAP line, write-back INCR line,
        single uncached and device transfers), AxCACHE, AxPROT, one transaction per ID, device
        stores against their AXI writes
-     - run (``dc_rand`` fails: :doc:`known_issues`)
+     - run
    * - Zicbom by address and whole-cache clean, invalidate and flush (``mcachectl``, DC_BUSY);
        ``menvcfg.CBIE``/``CBCFE`` in U-mode; software coherence with DMA
      - ``dc_maint`` (program ``dc_maint``), ``dc_envcfg``
@@ -481,8 +481,7 @@ the status gives the result of each.
      - precise faults only at the access whose burst got the error (cause and mtval checked by
        the programs); imprecise cases do not trap; every rule used; one or more data-master
        events per case with its class, no other event, none lost
-     - run; both fail in ftl and channel at the uncached load (SLVERR in ``dc_err``, DECERR in
-       ``dc_err_resp``: no access fault); their other cases and events pass
+     - run, ftl and channel
    * - Single- and double-bit errors and tag parity flipped in the RAM model
      - ``dc_ecc`` (load: single-bit with scrub, double-bit in a clean and a dirty line, tag
        parity of a clean and a dirty line), ``dc_ecc_ops`` (partial store over a single- and a
@@ -492,8 +491,7 @@ the status gives the result of each.
      - RAM code words against the testbench's SECDED model (merged, unchanged, scrubbed or
        skipped); AXI memory after the copy (written back as read); precise faults; error events
        by kind and class
-     - ``dc_ecc`` fails in ftl and channel (double-bit error of a clean line not faulted);
-       ``dc_ecc_ops`` run, ftl and channel
+     - run, ftl and channel
    * - Reset under traffic
      - ``dc_reset``
      - the program runs again to its end under the scoreboard after a reset with refills and
