@@ -447,13 +447,14 @@ the status gives the result of each.
      - run, ftl and channel
    * - Accesses to a line still in the write-back buffer (load, store, byte store, AMO):
        served there or waiting, no dirty data lost or written twice
-     - ``dc_wbb`` (the write channels held until the access is made: forced in each of eight
-       iterations)
-     - the access made while the buffer held the line (AW still pending: 8 of 8); a load or AMO
+     - ``dc_wbb`` (the write channels held until the access is made: forced in each of 16
+       iterations; in eight of them the victim is the only dirty line of its set, so the refill
+       for the access could replace a clean line at once)
+     - the access made while the buffer held the line (AW still pending: 16 of 16); a load or AMO
        retires after the write-back's B or before its AW; no read of the line starts before the
        B; the victim written once (load) or twice with different data (store, byte store,
-       AMO), every other line of the set once; final memory equals the model's; scoreboard on
-       every value
+       AMO), every other written line of the set once; final memory equals the model's;
+       scoreboard on every value
      - run, ftl and channel
    * - Maintenance operations on a line in the write-back buffer
      - ``dc_evict``

@@ -4,18 +4,21 @@
 // dc_wbb (iterations in its header) under the reference-model scoreboard. Before each evicting
 // miss the test stops the data master's AW and W channels, so the victim's write-back stays in
 // the buffer; it takes the victim's address from the pending AW (ID 4, a line of the iteration's
-// set), passes it to the program, and reopens the channels 300 cycles after the program's access.
-// Checked: every access met its line in the write-back buffer (the AW was still pending when the
-// program was released: counted, all eight iterations); the load and AMO retire no earlier than
+// set), passes it to the program, and reopens the channels 300 cycles after releasing it. In
+// iterations 8..15 the victim is the only dirty line of its set, so the refill that its access
+// needs may replace a clean line at once: only the write-back buffer holds that access back.
+// Checked: every access met its line in the write-back buffer (the AW was still pending 300
+// cycles after the program was released: counted, all 16 iterations); the load and AMO retire no
+// earlier than
 // the B of the write-back unless they retire before its AW (served from the buffer); no read of
 // the victim's line starts before that B; after the final whole-cache flush the AXI memory model
 // holds the model's bytes; the victim is written twice (eviction, final flush) with different
-// data after a store, byte store or AMO, once after a load; every other line of the set once,
-// the missing line never.
+// data after a store, byte store or AMO, once after a load; every other line of the set once
+// when it was written (iterations 0..7), else never; the missing line never.
 class ib_test_dc_wbb extends ib_test_dc_base;
 
   localparam bit [31:0] WbBase = DcBase + 32'h6000;
-  localparam int unsigned Iters = 8;
+  localparam int unsigned Iters = 16;
 
   typedef struct {
     bit              is_ar;
@@ -201,8 +204,9 @@ class ib_test_dc_wbb extends ib_test_dc_base;
     for (int unsigned k = 0; k < Iters; k++) begin
       for (int unsigned j = 0; j <= ways; j++) begin
         bit                    [31:0] line = WbBase + 32 * k + j * way_bytes;
-        ib_axi_pkg::ib_axi_txn        q                                      [$];
-        int unsigned                  exp = (j == ways) ? 0 : 1;
+        ib_axi_pkg::ib_axi_txn        q                                               [$];
+        // Iterations 8..15: only X0 dirty.
+        int unsigned                  exp = (j == ways || (k >= 8 && j != 0)) ? 0 : 1;
         if (line == victims[k]) exp = (k % 4 == 0) ? 1 : 2;
         writes_to(line, q);
         check(q.size() == exp, $sformatf(

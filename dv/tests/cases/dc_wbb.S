@@ -1,7 +1,10 @@
 /* dc_wbb.S: loads, stores and AMOs to a dirty victim while the write-back buffer holds it, run by
- * the dc_wbb test. Iteration k (0..7) uses its own set: lines X0..XW (W = DC_WAYS) at WB_BASE +
- * 32 k + j * DC_WAY. X0..X(W-1) are written (every way of the set dirty, word 0 and word 7 hold
- * 0x71000000 + (k << 8) + j); at SYNC(10 + 2k) the test stops the data master's write channels;
+ * the dc_wbb test. Iteration k (0..15) uses its own set: lines X0..XW (W = DC_WAYS) at WB_BASE +
+ * 32 k + j * DC_WAY. In iterations 0..7 X0..X(W-1) are written (every way of the set dirty, word
+ * 0 and word 7 hold 0x71000000 + (k << 8) + j); in iterations 8..15 only X0 is written and
+ * X1..X(W-1) are loaded after it, so that X0 is the pseudo-LRU victim and the refill of the
+ * victim after its access replaces a clean line; at SYNC(10 + 2k) the test stops the data
+ * master's write channels;
  * a load miss to XW then evicts one of the dirty lines, whose write-back waits in the buffer. At
  * SYNC(11 + 2k) the test passes the victim's address (from the pending AW) and the program
  * accesses the victim at once, by k % 4:
@@ -17,7 +20,23 @@
 #define LINE(k, j) (WB_BASE + 32 * (k) + (j) * DC_WAY)
 
   .macro dirty_set k
+  .if \k < 8
   dc_dirty_ways LINE(\k, 0), (0x71000000 + (\k << 8))
+  .else
+  /* X0 dirty, then X1..X(W-1) loaded: X0 is the least recently used line */
+  li a0, LINE(\k, 0)
+  li a3, 0x71000000 + (\k << 8)
+  sw a3, 0(a0)
+  sw a3, 28(a0)
+  fence
+  li a1, DC_WAY
+  li a2, DC_WAYS - 1
+1:
+  add a0, a0, a1
+  lw a4, 0(a0)
+  addi a2, a2, -1
+  bnez a2, 1b
+  .endif
   fence
   .endm
 
@@ -69,7 +88,7 @@
   .text
   .globl main
 main:
-  iters 0, 7
+  iters 0, 15
   WHOLE(4)
   li a0, 0
   ret
