@@ -513,8 +513,8 @@ the status gives the result of each.
        (:doc:`dcache`, measured)
      - run, ftl and channel
    * - AXI data-master timeout per ID
-     - not in this list's tests (fault-injection and timeout tests)
-     -
+     - none yet (see the data-master timeout row under Units)
+     - 
      - planned
 
 Verification and sign-off requirements
