@@ -338,6 +338,26 @@ any beat of a refill holding a committed store     imprecise: store lost, line n
 write-back B, uncached store B                     imprecise; fatal
 ================================================  =========================================
 
+Error injection
+---------------
+
+``inj_i`` (``ib_inject_t`` from the fault collector's injection registers) and the one-cycle
+answers ``inj_done_o`` (``dc_done``) and ``inj_tag_done_o`` (``dc_tag_done``), in
+``ib_dcache_inject``:
+
+* ``dc_arm``: the next cycle that writes a D-cache data RAM inverts ``flip_mask`` (39 bits, check
+  bits 38:32) over one 39-bit word it writes, the lower half of the row when both halves are
+  written. The writes are: a store or SC hit (its word, in L1), an AMO's new word, a scrub write
+  of a corrected word and a fill (word 0 of row 0, the first row the engine writes, i.e. the
+  line's word at offset 0). ``dc_done`` pulses the cycle after.
+* ``dc_tag_arm``: the next tag write (the last cycle of a fill, the only tag writer) stores the
+  tag with an inverted parity bit; ``dc_tag_done`` the cycle after. A later lookup of the set finds
+  the parity error (invalidate, event; fatal when the line is dirty).
+
+Each arm is used once and flips nothing more until it falls and rises again (the fault collector
+clears it on the done pulse). Injected errors are found by the normal checks of later accesses
+(SECDED decode on a read, AMO, partial store, copy; tag parity on any lookup of the set).
+
 Performance events
 ------------------
 

@@ -8,5 +8,6 @@ rtl/dcache/ib_dcache_uc.sv
 rtl/dcache/ib_dcache_lookup.sv
 rtl/dcache/ib_dcache_ctrl.sv
 rtl/dcache/ib_dcache_eng.sv
+rtl/dcache/ib_dcache_inject.sv
 rtl/dcache/ib_axi_dmaster.sv
 rtl/dcache/ib_dcache.sv

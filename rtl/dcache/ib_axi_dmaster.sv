@@ -315,6 +315,15 @@ module ib_axi_dmaster
     if (aw_load) wq_gnt_o[aw_pick] = 1'b1;
   end
 
+  // W beats owed by the transaction that owns W (loaded with AWLEN + 1 at its AW). A timeout of
+  // that transaction completes it to its requester at once (wr_exp_o) while beats may still be
+  // owed: AXI allows no withdrawal of an issued write, so the master sends the rest itself with
+  // WSTRB zero (no byte written), and the next AW waits until WLAST has been loaded.
+  logic [8:0] w_left_q;
+  logic       w_orphan_q;  // the owner timed out: the master sends its remaining beats
+  logic       w_orphan_set;
+  logic       w_last_load;
+
   always_comb begin
     w_src_valid = 1'b0;
     w_src       = 0;
@@ -326,11 +335,20 @@ module ib_axi_dmaster
     end
   end
 
-  assign w_load = wown_valid_q && w_src_valid && (!w_valid_q || w_ready_i);
+  assign w_load      = wown_valid_q && (w_src_valid || w_orphan_q) && (!w_valid_q || w_ready_i);
+  assign w_last_load = w_load && (w_orphan_q ? (w_left_q == 9'd1) : wd_last_i[w_src]);
+
+  always_comb begin
+    w_orphan_set = 1'b0;
+    for (int unsigned i = 0; i < NWr; i++) begin
+      if (wown_q[i] && wr_expire[wr_id(i)]) w_orphan_set = 1'b1;
+    end
+    w_orphan_set = w_orphan_set && wown_valid_q && !w_last_load;
+  end
 
   always_comb begin
     wd_gnt_o = '0;
-    if (w_load) wd_gnt_o[w_src] = 1'b1;
+    if (w_load && !w_orphan_q) wd_gnt_o[w_src] = 1'b1;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -339,6 +357,8 @@ module ib_axi_dmaster
       w_valid_q    <= 1'b0;
       wown_valid_q <= 1'b0;
       wown_q       <= '0;
+      w_orphan_q   <= 1'b0;
+      w_left_q     <= '0;
     end else begin
       if (aw_load) aw_valid_q <= 1'b1;
       else if (aw_ready_i) aw_valid_q <= 1'b0;
@@ -347,10 +367,14 @@ module ib_axi_dmaster
       if (aw_load) begin
         wown_valid_q <= 1'b1;
         wown_q       <= NWr'(1) << aw_pick;
-      end else if (w_load && wd_last_i[w_src]) begin
+      end else if (w_last_load) begin
         wown_valid_q <= 1'b0;
         wown_q       <= '0;
       end
+      if (aw_load || w_last_load) w_orphan_q <= 1'b0;
+      else if (w_orphan_set) w_orphan_q <= 1'b1;
+      if (aw_load) w_left_q <= 9'(wq_len_i[aw_pick]) + 9'd1;
+      else if (w_load) w_left_q <= w_left_q - 9'd1;
     end
   end
 
@@ -365,7 +389,11 @@ module ib_axi_dmaster
       aw_q.cache <= wq_cache_i[aw_pick];
       aw_q.prot  <= {2'b00, !wq_user_i[aw_pick]};
     end
-    if (w_load) begin
+    if (w_load && w_orphan_q) begin
+      w_q.data <= '0;
+      w_q.strb <= '0;
+      w_q.last <= (w_left_q == 9'd1);
+    end else if (w_load) begin
       w_id_q   <= wr_id(w_src);
       w_q.data <= wd_data_i[w_src];
       w_q.strb <= wd_strb_i[w_src];
@@ -428,6 +456,10 @@ module ib_axi_dmaster
   a_b_known_id :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     b_valid_i |-> (b_i.id == DcWbId) || (b_i.id == DcUcWriteId));
+  // The requester's last beat is the transaction's last (AWLEN + 1 beats).
+  a_w_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    w_load && !w_orphan_q |-> wd_last_i[w_src] == (w_left_q == 9'd1));
   a_w_owner_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(wown_q));
   /* verilator lint_on SYNCASYNCNET */

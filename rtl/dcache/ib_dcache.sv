@@ -94,7 +94,12 @@ module ib_dcache
     output ib_err_event_t        axi_err_o,
     output logic                 axi_err_lost_o,
     // Performance event: a miss allocated an MSHR
-    output logic                 perf_miss_o
+    output logic                 perf_miss_o,
+    // Error injection (fault collector): dc_arm flips flip_mask over the next data word written,
+    // dc_tag_arm forces a parity error on the next tag written; one-cycle done pulses
+    input  ib_inject_t           inj_i,
+    output logic                 inj_done_o,
+    output logic                 inj_tag_done_o
 );
 
   if (Cfg.CacheLineBytes != DcLineBytes) begin : g_chk_line
@@ -135,7 +140,6 @@ module ib_dcache
   logic [ IndexW-1:0]                           data_windex;
   logic [ DcRowW-1:0]                           data_wrow;
   logic [        1:0][DcCodeW-1:0]              data_wdata;
-  logic [ IndexW-1:0]                           st_index;
   logic [   Ways-1:0]                           st_valid;
   logic [   Ways-1:0]                           st_dirty;
   logic [        1:0]                           plru_victim;
@@ -172,6 +176,28 @@ module ib_dcache
     end
   end
 
+  // Error injection on the write data of the RAMs.
+  logic [      1:0][DcCodeW-1:0] data_wdata_inj;
+  logic [TagEW-1:0]              tag_wdata_inj;
+
+  ib_dcache_inject #(
+      .Cfg(Cfg)
+  ) u_inject (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .data_arm_i  (inj_i.dc_arm),
+      .mask_i      (inj_i.flip_mask),
+      .tag_arm_i   (inj_i.dc_tag_arm),
+      .data_done_o (inj_done_o),
+      .tag_done_o  (inj_tag_done_o),
+      .data_we_i   (data_we),
+      .data_wdata_i(data_wdata),
+      .data_wdata_o(data_wdata_inj),
+      .tag_we_i    (eng_tag_we),
+      .tag_wdata_i (eng_tag_wdata),
+      .tag_wdata_o (tag_wdata_inj)
+  );
+
   ib_dcache_arrays #(
       .Cfg(Cfg)
   ) u_arrays (
@@ -185,12 +211,11 @@ module ib_dcache
       .data_o       (data_rdata),
       .tag_we_i     (eng_tag_we),
       .tag_windex_i (eng_tag_windex),
-      .tag_wdata_i  (eng_tag_wdata),
+      .tag_wdata_i  (tag_wdata_inj),
       .data_we_i    (data_we),
       .data_windex_i(data_windex),
       .data_wrow_i  (data_wrow),
-      .data_wdata_i (data_wdata),
-      .st_index_i   (st_index),
+      .data_wdata_i (data_wdata_inj),
       .valid_o      (st_valid),
       .dirty_o      (st_dirty),
       .plru_victim_o(plru_victim),
@@ -389,7 +414,6 @@ module ib_dcache
       .l0_row_o        (l0_row),
       .tag_i           (tag_rdata),
       .data_i          (data_rdata),
-      .st_index_o      (st_index),
       .valid_i         (st_valid),
       .dirty_i         (st_dirty),
       .plru_victim_i   (plru_victim),
@@ -870,10 +894,12 @@ module ib_dcache
   end
 
   // The timeout pulse is reported through the requesters' completions above; the I-cache fields
-  // of the cache control belong to the I-cache.
+  // of the cache control and the injection arms of other targets belong to other units.
   logic unused_ctl;
   assign unused_ctl = ^{timeout, perf_wait, cache_ctl_i.ic_en, cache_ctl_i.ic_inval_all,
-                        cache_ctl_i.ic_inval_line, cache_ctl_i.ic_inval_addr};
+                        cache_ctl_i.ic_inval_line, cache_ctl_i.ic_inval_addr, inj_i.itcm_arm,
+                        inj_i.dtcm_arm, inj_i.ic_tag_arm, inj_i.axi_i_timeout,
+                        inj_i.axi_d_timeout};
 
 `ifdef IB_DCACHE_TRACE
   // Debug trace of the cache's actions (simulation only, with +define+IB_DCACHE_TRACE).

@@ -3,9 +3,11 @@
 //   RAMs (Sets * 4 x 39, one per 32-bit half of a 64-bit row, SECDED code words), all
 //   ib_ram_sp. A read (tag_rd_i, data_rd_i) reads every way at rd_index_i (and rd_row_i); a
 //   write goes to the RAMs selected by tag_we_i / data_we_i. Valid, dirty and pseudo-LRU state
-//   are flops, reset to zero, read combinationally at st_index_i, updated by two ports (A: the
-//   lookup stage, B: the maintenance engine; B wins on the same line).
-// Latency: RAM read data the cycle after the read; flop updates visible in the next cycle.
+//   are flops, reset to zero, read with every tag read into registers (the updates of the read
+//   cycle applied after them), updated by two ports (A: the lookup stage, B: the maintenance
+//   engine; B wins on the same line).
+// Latency: RAM and state read data the cycle after the read; flop updates visible in the next
+//   cycle.
 // Handshakes: none. The caller never reads and writes one RAM in the same cycle (asserted).
 module ib_dcache_arrays
   import ib_pkg::*;
@@ -36,8 +38,7 @@ module ib_dcache_arrays
     input  logic [IndexW-1:0]                           data_windex_i,
     input  logic [DcRowW-1:0]                           data_wrow_i,
     input  logic [       1:0][DcCodeW-1:0]              data_wdata_i,
-    // State read at one set
-    input  logic [IndexW-1:0]                           st_index_i,
+    // State of the set of the last tag read (cycle after the read, as the RAMs)
     output logic [  Ways-1:0]                           valid_o,
     output logic [  Ways-1:0]                           dirty_o,
     output logic [       1:0]                           plru_victim_o,
@@ -141,10 +142,98 @@ module ib_dcache_arrays
     end
   end
 
-  assign valid_o       = valid_q[st_index_i];
-  assign dirty_o       = dirty_q[st_index_i];
-  assign plru_victim_o = dc_plru_victim(Ways, plru_q[st_index_i]);
-  assign any_dirty_o   = |dirty_q;
+  assign any_dirty_o = |dirty_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // State read: registered with the tag read at rd_index_i (the lookup's L0), so that the
+  // lookup's L1 starts from registers, not from a set multiplexer behind its address register.
+  // The updates made at the end of the read cycle are applied to the registered copy in L1 (an
+  // index compare of registered values, beside the RAM access), so valid_o, dirty_o and the
+  // victim equal the flops' state during L1.
+  // ---------------------------------------------------------------------------------------------
+  logic [  Ways-1:0] valid_rd_q;
+  logic [  Ways-1:0] dirty_rd_q;
+  logic [       2:0] plru_rd_q;
+  logic [IndexW-1:0] rd_index_q;
+  logic              a_en_q;
+  logic [IndexW-1:0] a_index_q;
+  logic [       1:0] a_way_q;
+  logic              a_valid_we_q;
+  logic              a_valid_q;
+  logic              a_dirty_we_q;
+  logic              a_dirty_q;
+  logic              a_touch_q;
+  logic              b_en_q;
+  logic [IndexW-1:0] b_index_q;
+  logic [       1:0] b_way_q;
+  logic              b_valid_we_q;
+  logic              b_valid_q;
+  logic              b_dirty_we_q;
+  logic              b_dirty_q;
+  logic              b_touch_q;
+
+  always_ff @(posedge clk_i) begin
+    if (tag_rd_i) begin
+      valid_rd_q <= valid_q[rd_index_i];
+      dirty_rd_q <= dirty_q[rd_index_i];
+      plru_rd_q  <= plru_q[rd_index_i];
+      rd_index_q <= rd_index_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      a_en_q <= 1'b0;
+      b_en_q <= 1'b0;
+    end else begin
+      a_en_q <= a_en_i;
+      b_en_q <= b_en_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (a_en_i) begin
+      a_index_q    <= a_index_i;
+      a_way_q      <= a_way_i;
+      a_valid_we_q <= a_valid_we_i;
+      a_valid_q    <= a_valid_i;
+      a_dirty_we_q <= a_dirty_we_i;
+      a_dirty_q    <= a_dirty_i;
+      a_touch_q    <= a_touch_i;
+    end
+    if (b_en_i) begin
+      b_index_q    <= b_index_i;
+      b_way_q      <= b_way_i;
+      b_valid_we_q <= b_valid_we_i;
+      b_valid_q    <= b_valid_i;
+      b_dirty_we_q <= b_dirty_we_i;
+      b_dirty_q    <= b_dirty_i;
+      b_touch_q    <= b_touch_i;
+    end
+  end
+
+  // Same order as the flops: port A, then port B (B wins on the same way; the pseudo-LRU state
+  // written by B is computed from the state before A's update).
+  logic       a_same;
+  logic       b_same;
+  logic [2:0] plru_rd;
+
+  assign a_same = a_en_q && (a_index_q == rd_index_q);
+  assign b_same = b_en_q && (b_index_q == rd_index_q);
+
+  always_comb begin
+    valid_o = valid_rd_q;
+    dirty_o = dirty_rd_q;
+    plru_rd = plru_rd_q;
+    if (a_same && a_valid_we_q) valid_o[a_way_q[WayW-1:0]] = a_valid_q;
+    if (a_same && a_dirty_we_q) dirty_o[a_way_q[WayW-1:0]] = a_dirty_q;
+    if (a_same && a_touch_q) plru_rd = dc_plru_touch(Ways, plru_rd_q, a_way_q);
+    if (b_same && b_valid_we_q) valid_o[b_way_q[WayW-1:0]] = b_valid_q;
+    if (b_same && b_dirty_we_q) dirty_o[b_way_q[WayW-1:0]] = b_dirty_q;
+    if (b_same && b_touch_q) plru_rd = dc_plru_touch(Ways, plru_rd_q, b_way_q);
+  end
+
+  assign plru_victim_o = dc_plru_victim(Ways, plru_rd);
 
   // ---------------------------------------------------------------------------------------------
   // Assertions

@@ -42,10 +42,9 @@ module ib_dcache_lookup
     input logic ld_pend_i,  // a read is pending
     input logic sr_pend_i,  // a store waits
     input logic scrub_busy_i,  // the scrub register is full
-    // Arrays (RAM outputs of the lookup read, state flops at the L1 index)
+    // Arrays (RAM outputs and registered state of the lookup read)
     input logic [Ways-1:0][TagEW-1:0] tag_i,
     input logic [Ways-1:0][1:0][DcCodeW-1:0] data_i,
-    output logic [IndexW-1:0] st_index_o,
     input logic [Ways-1:0] valid_i,
     input logic [Ways-1:0] dirty_i,
     input logic [1:0] plru_victim_i,
@@ -155,12 +154,11 @@ module ib_dcache_lookup
   logic [        6:0]       hit_synd;
   logic                     hit_dirty;
 
-  assign l1_index   = l1_addr_i[DcOffW+:IndexW];
-  assign l1_row     = l1_addr_i[4:3];
-  assign l1_half    = l1_addr_i[2];
-  assign l1_tag     = l1_addr_i[31-:TagW];
-  assign l1_line    = l1_addr_i[31:DcOffW];
-  assign st_index_o = l1_index;
+  assign l1_index = l1_addr_i[DcOffW+:IndexW];
+  assign l1_row   = l1_addr_i[4:3];
+  assign l1_half  = l1_addr_i[2];
+  assign l1_tag   = l1_addr_i[31-:TagW];
+  assign l1_line  = l1_addr_i[31:DcOffW];
 
   for (genvar w = 0; w < Ways; w++) begin : g_way
     assign way_match[w] = (tag_i[w][TagW-1:0] == l1_tag);

@@ -129,7 +129,11 @@ module ib_dcache_uc
       UC_IDLE: if (start) state_d = start_wr ? UC_AW : UC_AR;
       UC_AR:   if (ar_gnt_i) state_d = UC_R;
       UC_R:    if (r_valid_i) state_d = UC_IDLE;
-      UC_AW:   if ((aw_done_q || aw_gnt_i) && (w_done_q || w_gnt_i)) state_d = UC_B;
+      // A timeout completes the write even while its W beat is still owed (the master sends it).
+      UC_AW: begin
+        if (b_valid_i) state_d = UC_IDLE;
+        else if ((aw_done_q || aw_gnt_i) && (w_done_q || w_gnt_i)) state_d = UC_B;
+      end
       UC_B:    if (b_valid_i) state_d = UC_IDLE;
       default: state_d = UC_IDLE;
     endcase
@@ -218,13 +222,14 @@ module ib_dcache_uc
     assign r_word   = r_data_i[31:0];
   end
 
-  // Answers.
-  assign idle_o = (state_q == UC_IDLE);
-  assign rd_done_o = (state_q == UC_R) && r_valid_i && !dev_q;
-  assign rd_data_o = r_word;
-  assign rd_err_o = r_err_i;
-  assign dev_rsp_valid_o = dev_q && (((state_q == UC_R) && r_valid_i)
-                                  || ((state_q == UC_B) && b_valid_i));
+  // Answers. A write ends with B, or with a timeout while its W beat is still owed.
+  logic b_end;
+  assign b_end           = (state_q == UC_B) || (state_q == UC_AW);
+  assign idle_o          = (state_q == UC_IDLE);
+  assign rd_done_o       = (state_q == UC_R) && r_valid_i && !dev_q;
+  assign rd_data_o       = r_word;
+  assign rd_err_o        = r_err_i;
+  assign dev_rsp_valid_o = dev_q && (((state_q == UC_R) && r_valid_i) || (b_end && b_valid_i));
 
   always_comb begin
     dev_rsp_o       = '0;
@@ -232,9 +237,8 @@ module ib_dcache_uc
     dev_rsp_o.err   = (state_q == UC_R) ? r_err_i : b_err_i;
   end
 
-  assign err_o = ((state_q == UC_R) && r_valid_i && r_err_i)
-              || ((state_q == UC_B) && b_valid_i && b_err_i);
-  assign err_posted_o = (state_q == UC_B) && posted_q;
+  assign err_o = ((state_q == UC_R) && r_valid_i && r_err_i) || (b_end && b_valid_i && b_err_i);
+  assign err_posted_o = b_end && posted_q;
   assign err_addr_o = addr_q;
 
   // Lanes come from the byte enables: the low address bits of the requests are not needed.
@@ -253,7 +257,7 @@ module ib_dcache_uc
   a_r_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) r_valid_i |-> state_q == UC_R);
   a_b_expected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) b_valid_i |-> state_q == UC_B);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) b_valid_i |-> b_end);
   a_dev_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     dev_valid_i && !dev_ready_o |=> dev_valid_i && $stable(

@@ -2,7 +2,8 @@
 // Function: loaded with a dirty line's address (victim, cache-block clean or flush, walk); takes
 //   the line's four rows from the data RAMs (SECDED-decoded, single errors corrected) as the
 //   maintenance engine reads them; then writes the line with one INCR burst (AW, then its W beats
-//   in order) and frees on the B response. A bus error on B, or a double-bit error in a copied
+//   in order) and frees on the B response, or on a timeout (the data master then sends any W
+//   beats still owed). A bus error on B, or a double-bit error in a copied
 //   word (written as read), is reported for a fatal event.
 // Latency: AW requested the cycle after the last row; W beats one per W handshake; free the
 //   cycle after B.
@@ -96,7 +97,11 @@ module ib_dcache_wbb
       WB_IDLE: if (load_i) state_d = WB_COPY;
       WB_COPY: if (last_row) state_d = WB_AW;
       WB_AW:   if (aw_gnt_i) state_d = WB_W;
-      WB_W:    if (w_take_last) state_d = WB_B;
+      // A timeout may complete the write while beats are still owed: the master sends them.
+      WB_W: begin
+        if (b_valid_i) state_d = WB_IDLE;
+        else if (w_take_last) state_d = WB_B;
+      end
       WB_B:    if (b_valid_i) state_d = WB_IDLE;
       default: state_d = WB_IDLE;
     endcase
@@ -141,7 +146,7 @@ module ib_dcache_wbb
   assign ecc_single_o = row_valid_i && (dec_single != '0) && !ecc_double_o;
   assign syndrome_o   = (dec_double[0] || (dec_single[0] && !dec_double[1])) ? dec_synd[0]
                                                                               : dec_synd[1];
-  assign b_err_o = (state_q == WB_B) && b_valid_i && b_err_i;
+  assign b_err_o = ((state_q == WB_W) || (state_q == WB_B)) && b_valid_i && b_err_i;
 
   // ---------------------------------------------------------------------------------------------
   // Assertions
@@ -154,7 +159,8 @@ module ib_dcache_wbb
   a_row_copy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) row_valid_i |-> state_q == WB_COPY);
   a_b_expected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) b_valid_i |-> state_q == WB_B);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    b_valid_i |-> (state_q == WB_B) || (state_q == WB_W));
   a_w_in_w :
   assert property (@(posedge clk_i) disable iff (!rst_ni) w_gnt_i |-> state_q == WB_W);
   /* verilator lint_on SYNCASYNCNET */

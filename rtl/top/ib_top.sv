@@ -616,12 +616,16 @@ module ib_top
   ib_reg_rsp_t                                                               tcm_page_rsp;
   logic                                                                      itcm_inject_done;
   logic                                                                      dtcm_inject_done;
+  logic                                                                      dc_inject_done;
+  logic                                                                      dc_tag_inject_done;
 
 
   always_comb begin
-    inject_ack           = '0;
-    inject_ack.itcm_done = itcm_inject_done;
-    inject_ack.dtcm_done = dtcm_inject_done;
+    inject_ack             = '0;
+    inject_ack.itcm_done   = itcm_inject_done;
+    inject_ack.dtcm_done   = dtcm_inject_done;
+    inject_ack.dc_done     = dc_inject_done;
+    inject_ack.dc_tag_done = dc_tag_inject_done;
   end
 
   ib_tcm_ctrl #(
@@ -912,10 +916,9 @@ module ib_top
       .cnt_pass_i      (scrub_cnt_pass)
   );
 
-  // Error-injection targets not built yet: the D-cache data and tag arms (the D-cache has no
-  // injection hook) and the I-cache tag arm.
+  // Error-injection target not built yet: the I-cache tag arm.
   logic unused_inject;
-  assign unused_inject = ^{inject.dc_arm, inject.ic_tag_arm, inject.dc_tag_arm};
+  assign unused_inject = ^{inject.ic_tag_arm};
 
   // ---------------------------------------------------------------------------------------------
   // Fault collector: error logs, bus timeout limits, retire and windowed watchdogs, injection
@@ -1068,7 +1071,10 @@ module ib_top
       .axi_err_valid_o(axi_d_err_valid),
       .axi_err_o      (axi_d_err),
       .axi_err_lost_o (axi_d_err_lost),
-      .perf_miss_o    (dc_miss)
+      .perf_miss_o    (dc_miss),
+      .inj_i          (inject),
+      .inj_done_o     (dc_inject_done),
+      .inj_tag_done_o (dc_tag_inject_done)
   );
 
   assign m_axi_d_awid_o    = d_aw.id;
