@@ -28,6 +28,7 @@ file                        content
                             registers, read answers
 ``ib_dcache_eng.sv``        maintenance engine: fill writes, victim copies, scrub and AMO
                             writes, whole-cache walk state
+``ib_dcache_inject.sv``     error injection into the data and tag RAM writes
 ``ib_dcache.sv``            the unit: instances, error-event ports, performance events
 ``ib_axi_dmaster.sv``       AXI4 data master: AR/R, AW/W/B, ID routing, per-ID timeout
 ==========================  =======================================================================
@@ -84,11 +85,13 @@ load forwarded from the store buffer left ME before its cache answer). The respo
 holds the addressed 32-bit
 word in both halves; ``corr``/``uncorr`` flag both halves alike; ``err`` is a bus error or
 timeout of the critical refill beat or of the uncached read. ``dc_gnt_o`` comes from registered
-state only: it is low while a read is pending in the cache (miss, wait or uncached) or waits
-behind one, while the maintenance engine owns the arrays, while stage L1 writes a data RAM
-(store, AMO, SC) and while a store waits for replay. A read granted while the previous one was in
-L1 and became pending is not answered from its lookup: it waits in a second register and is
-looked up again after the first one's answer, so answers stay in order.
+state only: it is low while a read waits behind a pending one (in L1 or in the second register),
+while the maintenance engine owns the arrays, while stage L1 writes a data RAM (store, AMO, SC)
+and while a store waits for replay. A read may be granted while another is pending (miss, wait
+or uncached): if the pending read is answered in the grant cycle (the load behind a miss enters
+ME with the miss's answer and requests in EX in that cycle), the new read is looked up normally
+in the next cycle; otherwise it is not answered from its lookup but waits in a second register
+and is looked up again after the first one's answer, so answers stay in order.
 
 PMP: the LSU checks a read in ME (registered match vector), after its request in EX. While the
 read in ME is PMP-denied, ``rd_deny_i`` is high and any read in L1 is answered with ``err`` at
@@ -185,20 +188,27 @@ L0 (cycle t, the LSU's EX for a load)
   tag RAMs (all ways) and the data RAMs (all ways, both halves) at the end of t.
 
 L1 (cycle t+1, the LSU's ME for a load)
-  Tag parity and compare per way, valid and dirty flops at the registered index, SECDED decode
-  of the addressed word of every way (in parallel with the compare), way select. Registered
-  index, row, half and kind only: the way select and the LSU's alignment into the ME result
-  start from RAM outputs. Results:
+  Tag parity and compare per way, valid, dirty and pseudo-LRU state of the set, SECDED decode
+  of the addressed word of every way (in parallel with the compare), way select. The state flops
+  are read in L0 with the tag RAMs (same index) into registers, and the updates written at the
+  end of L0 are applied to that copy in L1 by an index compare of registered values (beside the
+  RAM access), so L1 sees the flops' current state without a set multiplexer behind its address
+  register. Registered index, row, half and kind only: the way select and the LSU's alignment
+  into the ME result start from RAM outputs and registers. Results:
 
   * read hit: ``dc_rsp_valid_o`` in t+1 (a DTCM load's latency; load-use one cycle);
-  * read miss: the read becomes the pending read; an MSHR is allocated if possible;
+  * read miss: the read becomes the pending read; an MSHR is allocated if possible; a read of a
+    line that an MSHR fills is bound to that MSHR (served from its fill buffer);
   * store, AMO or SC hit: the data RAM of the hit way and half is written at the end of t+1
     (full word: encoded store data; partial: decoded old word merged, re-encoded), dirty set;
   * pseudo-LRU updated on every hit.
 
 Timing budget of L1 (425 MHz, 2.353 ns): RAM clock-to-output, 20-bit compare and parity in
 parallel with SECDED decode (about 1 ns), 4:1 way select, then the LSU's lane select and sign
-extension into the WB register. The MSHR allocation decision is registered: L1 computes
+extension into the WB register. The read answer's valid in L1 is the hit (compare, parity and
+the registered valid bits) and registered terms (kind, deny, live, region); an answer from the
+fill buffer or the uncached path comes from registers only (no path from the AXI R inputs,
+whose beats and expiries the data master registers). The MSHR allocation decision is registered: L1 computes
 "miss, no conflict, MSHR i free" and the MSHR starts its AR in t+2. The grants of L0 use
 registered state (plus the read request, as the TCM arbiter does).
 
@@ -221,14 +231,26 @@ write-back buffer and the maintenance engine copies its four rows there in the n
 
 Refill: AR with the MSHR's ID, WRAP burst of one line (ftl ``len 3, size 3``; channel ``len 7,
 size 2``) starting at the critical beat (the requested word's beat). Beats go to the MSHR's
-fill buffer. A pending read bound to the MSHR is answered when the critical beat arrives (one
-cycle after the R handshake, as the master registers R): the rest of the line fills in the
-background while later reads hit in L1 (hit-under-miss), and a second miss takes the other
-MSHR (miss-under-miss, ftl). When the last beat has arrived the engine writes the line in four
+fill buffer, each with an arrived and an error flag (a timeout completes the burst: every beat
+still owed is then flagged arrived with an error). A read bound to the MSHR (the read whose
+miss allocated it, or a later read of the same line) is answered from the fill buffer, the
+overlay's bytes merged, in the cycle after its word's beat has reached the MSHR: for the
+critical word two cycles after the R handshake (the master registers R, the MSHR registers the
+flags), at once (the cycle after its lookup) when the beat is already there. ``err`` is the
+error flag of that beat only: a read whose beat arrived intact gets its data even if another
+beat of the burst failed. The rest of the line fills in the background while later reads hit in
+L1 (hit-under-miss) or are served from the fill buffer, and a second miss takes the other MSHR
+(miss-under-miss, ftl). When the last beat has arrived the engine writes the line in four
 cycles (one row of both halves per cycle, overlay bytes merged, SECDED encoded), the tag with
 parity in the last one; valid set, dirty set when the overlay is not empty.
-A read, AMO, SC or CBO that waited for the line is then looked up again. Reads to a line being
-filled wait until it is written (they are not served from the fill buffer).
+An AMO, SC or CBO that waited for the line is then looked up again.
+
+Stores to a line being filled merge: a drained store whose line an MSHR holds is written into
+that MSHR's overlay (byte enables over the line) and released at once; the fill write merges the
+overlay over the beats, so the store is written once, with the line, and never lost (a failed
+fill drops the line with its overlay: fatal, as for a store's own refill). A read served from
+the fill buffer sees every store merged before its answer; a store drained between a read's
+grant and its answer is the LSU's stale-read case (the read is requested again).
 
 Write-back buffer (one line): filled by a victim copy, a CBO clean/flush copy or a walk copy;
 sends AW (INCR, one line, line-aligned, write-back ID) and its W beats in order with no gap
@@ -242,7 +264,8 @@ Hazards and their rules:
 
 * a store drained between a read's grant and answer is handled by the LSU (stale read,
   requested again); a read is not granted while L1 writes a data RAM, so it sees the store;
-* a read to a line with an overlay waits for the fill (the overlay is newer than memory);
+* a read to a line with an overlay is served with the overlay merged (the overlay is newer than
+  memory);
 * a store waiting for replay blocks reads and further drains (order of stores kept);
 * victim copy before the fill write: the engine serializes them, and the fill write of an MSHR
   waits until its victim copy is done;
@@ -295,7 +318,15 @@ RLAST) and one for B (start at AW, progress on W beats, done at B), limit ``time
 that one to expire (the read when both start in one cycle). An expiry completes the
 transaction to its requester as an error (``rd_exp``/``wr_exp``
 into the MSHR, uncached path or write-back buffer) and raises an ``EKIND_TIMEOUT`` event; the ID
-is not issued again while quarantined, and the late beats are dropped.
+is not issued again while quarantined, and the late beats are dropped. An expiry reaches its
+requester, and the data master's ``EKIND_TIMEOUT`` event the fault collector, one cycle after
+the cell fires (registered like the R beats; a beat or B handshaken in that cycle has another ID
+or is dropped by the quarantine). A write expiry completes the write at once even while W beats are still
+owed (the slave stopped taking W): the write-back buffer or the uncached path is freed and
+reports the error, and since AXI allows no withdrawal of an issued write, the master sends the
+remaining beats of that burst itself with WSTRB zero (no byte written) and WLAST on the last;
+the next AW waits until those beats have been handed over. The late B of the quarantined ID is
+dropped.
 
 Error handling
 --------------
@@ -366,20 +397,22 @@ as ``dcache_miss`` (mhpmevent bit 2).
 
 Measured (``make test-top-ftl-dc_perf`` and ``make test-top-channel-dc_perf``, written from this
 chapter by the tests): a dependent chain of D-cache load hits takes 2.00 cycles per load (one
-bubble, as the DTCM); a load miss at a fixed memory latency of 20 cycles 27.0 cycles per load
-(ftl) and 37.8 (channel); hits under a miss 1.19 cycles per hit (1.06 alone). The FTL kernel
+bubble, as the DTCM); a load miss at a fixed memory latency of 20 cycles 28.0 cycles per load
+(ftl) and 37.8 (channel); hits under a miss 1.12 cycles per hit (1.06 alone), in both
+configurations. The FTL kernel
 with its data in AXI memory and a warm D-cache reaches IPC 1.482 (``make
 test-top-ftl-dc_ftl_ipc``). ``make synth`` has not been run with the D-cache.
 
 Known limits of this implementation
 -----------------------------------
 
-* A read to a line being filled waits for the whole line instead of being served from the fill
-  buffer once its word has arrived. A waiting read is looked up again only when no MSHR or the
-  write-back buffer holds its line, an MSHR is free and the write-back buffer and the uncached
-  path are idle (conservative).
-* A write whose B expires while its W beats are still owed (the slave stopped taking W) is not
-  completed: the write-back buffer or the uncached path waits for its W handshakes.
+* A waiting read is looked up again only when no MSHR or the write-back buffer holds its line,
+  an MSHR is free and the write-back buffer and the uncached path are idle (conservative).
+* After a write timeout the write-back buffer or the uncached path is free, but a new write on
+  the expired ID waits until the late B arrives (quarantine); a slave that never answers stops
+  the write-backs (the fault collector's NMI reports the timeout).
 * The write-back buffer holds one line; a second dirty eviction waits for its B response.
+* An uncached read of AXI memory (cache disabled) waits until its load is the oldest; an
+  interrupt taken before the load commits makes it read again when it is executed again.
 * ``user`` (AxPROT[0]) is taken from the requests; the LSU drives it zero until the effective
   privilege is wired.

@@ -6,8 +6,9 @@
 //   in order; B routed by BID. Per-ID progress timeouts with quarantine (ib_axi_id_timeout, one
 //   for reads and one for writes): an expired transaction completes to its requester as an error,
 //   its ID is not issued again until the late response has been dropped.
-// Latency: AR, AW and W are registered (valid the cycle after the grant); an R beat reaches its
-//   requester one cycle after its handshake; B in the cycle of its handshake.
+// Latency: AR, AW and W are registered (valid the cycle after the grant); an R beat and an
+//   expiry reach the requester one cycle after the handshake (the expiry); B in the cycle of
+//   its handshake.
 // Handshakes: AXI4 valid/ready on every channel (payload held until ready); requesters
 //   *_valid_i with *_gnt_o when taken into the output register.
 module ib_axi_dmaster
@@ -263,16 +264,27 @@ module ib_axi_dmaster
     if (r_valid_i) r_q <= r_i;
   end
 
-  // An expiry completes its transaction with an error (rd_exp_o). A beat handshaken in the cycle
-  // before reaches its requester in this cycle; it has another ID (its own ID made progress).
-  logic exp_rd_any;
+  // An expiry completes its transaction with an error (rd_exp_o), registered like the beats, so
+  // that no requester sees the R channel's inputs combinationally (a beat of the same cycle
+  // suppresses the expiry in the timeout cell). A beat handshaken in the cycle of the expiry
+  // reaches its requester with the registered expiry; it has another ID (its own ID made no
+  // progress), and a later beat of the expired ID is dropped (quarantine).
+  logic [NRd-1:0] rd_exp_q;
+  logic           exp_rd_any;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_exp_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < NRd; i++) rd_exp_q[i] <= rd_expire[rd_id(i)];
+    end
+  end
 
   always_comb begin
     rd_valid_o = '0;
-    rd_exp_o   = '0;
+    rd_exp_o   = rd_exp_q;
     for (int unsigned i = 0; i < NRd; i++) begin
       rd_valid_o[i] = r_valid_q && !r_drop_q && (r_q.id == rd_id(i));
-      rd_exp_o[i]   = rd_expire[rd_id(i)];
     end
     rd_data_o = r_q.data;
     rd_err_o  = (r_q.resp == AXI_RESP_SLVERR) || (r_q.resp == AXI_RESP_DECERR);
@@ -415,12 +427,23 @@ module ib_axi_dmaster
   assign b_ready_o = 1'b1;
   assign b_take    = b_valid_i && !wr_quar[b_i.id];
 
+  // A write expiry reaches its requester one cycle after the cell fires, as a read expiry (a B of
+  // the expired ID in that cycle is dropped by the quarantine).
+  logic [NWr-1:0] wr_exp_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_exp_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < NWr; i++) wr_exp_q[i] <= wr_expire[wr_id(i)];
+    end
+  end
+
   always_comb begin
     wr_valid_o = '0;
-    wr_exp_o   = '0;
+    wr_exp_o   = wr_exp_q;
     for (int unsigned i = 0; i < NWr; i++) begin
       wr_valid_o[i] = b_take && (b_i.id == wr_id(i));
-      wr_exp_o[i]   = wr_expire[wr_id(i)];
     end
     wr_err_o = (b_i.resp == AXI_RESP_SLVERR) || (b_i.resp == AXI_RESP_DECERR);
   end
@@ -450,6 +473,11 @@ module ib_axi_dmaster
     w_valid_o && !w_ready_i |=> w_valid_o && $stable(
       w_o
   ));
+  // A requester never sees a beat and its expiry in one cycle.
+  a_exp_beat_excl :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (rd_valid_o & rd_exp_o) == '0);
+  a_exp_b_excl :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (wr_valid_o & wr_exp_o) == '0);
   a_r_known_id :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     r_valid_i |-> (32'(r_i.id) < Mshrs) || (r_i.id == DcUcReadId));

@@ -279,7 +279,6 @@ module ib_dcache
   logic          [DcLineW-1:0]              ms_alloc_line;
   logic          [        1:0]              ms_alloc_way;
   logic          [        2:0]              ms_alloc_word;
-  logic                                     ms_alloc_cw;
   logic                                     ms_alloc_user;
   logic          [  Mshrs-1:0]              ms_store;
   logic          [ DcRowW-1:0]              ms_store_row;
@@ -288,9 +287,10 @@ module ib_dcache
   logic          [  Mshrs-1:0]              ms_active;
   logic          [  Mshrs-1:0][DcLineW-1:0] ms_line;
   logic          [  Mshrs-1:0][        1:0] ms_way;
-  logic          [  Mshrs-1:0]              ms_cw_valid;
-  logic          [  Mshrs-1:0][       31:0] ms_cw_word;
-  logic          [  Mshrs-1:0]              ms_cw_err;
+  logic          [        2:0]              ms_fb_word;
+  logic          [  Mshrs-1:0]              ms_fb_valid;
+  logic          [  Mshrs-1:0][       31:0] ms_fb_data;
+  logic          [  Mshrs-1:0]              ms_fb_err;
   logic          [  Mshrs-1:0]              ms_fill_req;
   logic          [  Mshrs-1:0]              ms_fill_err;
   logic          [  Mshrs-1:0][       63:0] ms_fill_data;
@@ -465,7 +465,6 @@ module ib_dcache
       .ms_line_o       (ms_alloc_line),
       .ms_way_o        (ms_alloc_way),
       .ms_word_o       (ms_alloc_word),
-      .ms_cw_o         (ms_alloc_cw),
       .ms_user_o       (ms_alloc_user),
       .ms_store_o      (ms_store),
       .ms_store_row_o  (ms_store_row),
@@ -474,9 +473,10 @@ module ib_dcache
       .ms_active_i     (ms_active),
       .ms_line_i       (ms_line),
       .ms_way_i        (ms_way),
-      .ms_cw_valid_i   (ms_cw_valid),
-      .ms_cw_word_i    (ms_cw_word),
-      .ms_cw_err_i     (ms_cw_err),
+      .ms_fb_word_o    (ms_fb_word),
+      .ms_fb_valid_i   (ms_fb_valid),
+      .ms_fb_data_i    (ms_fb_data),
+      .ms_fb_err_i     (ms_fb_err),
       .ms_fill_err_i   (ms_fill_err),
       .wb_load_o       (wb_load),
       .wb_load_line_o  (wb_load_line),
@@ -637,7 +637,6 @@ module ib_dcache
         .alloc_line_i(ms_alloc_line),
         .alloc_way_i (ms_alloc_way),
         .alloc_word_i(ms_alloc_word),
-        .alloc_cw_i  (ms_alloc_cw),
         .alloc_user_i(ms_alloc_user),
         .store_i     (ms_store[i]),
         .store_row_i (ms_store_row),
@@ -651,9 +650,10 @@ module ib_dcache
         .r_data_i    (rd_data),
         .r_err_i     (rd_err || rd_exp[i]),
         .r_last_i    (rd_last || rd_exp[i]),
-        .cw_valid_o  (ms_cw_valid[i]),
-        .cw_word_o   (ms_cw_word[i]),
-        .cw_err_o    (ms_cw_err[i]),
+        .fb_word_i   (ms_fb_word),
+        .fb_valid_o  (ms_fb_valid[i]),
+        .fb_data_o   (ms_fb_data[i]),
+        .fb_err_o    (ms_fb_err[i]),
         .fill_req_o  (ms_fill_req[i]),
         .fill_err_o  (ms_fill_err[i]),
         .fill_row_i  (fill_row),

@@ -112,7 +112,6 @@ module ib_dcache_ctrl
     output logic [DcLineW-1:0] ms_line_o,
     output logic [1:0] ms_way_o,
     output logic [2:0] ms_word_o,
-    output logic ms_cw_o,
     output logic ms_user_o,
     output logic [Mshrs-1:0] ms_store_o,
     output logic [DcRowW-1:0] ms_store_row_o,
@@ -121,9 +120,10 @@ module ib_dcache_ctrl
     input logic [Mshrs-1:0] ms_active_i,
     input logic [Mshrs-1:0][DcLineW-1:0] ms_line_i,
     input logic [Mshrs-1:0][1:0] ms_way_i,
-    input logic [Mshrs-1:0] ms_cw_valid_i,
-    input logic [Mshrs-1:0][31:0] ms_cw_word_i,
-    input logic [Mshrs-1:0] ms_cw_err_i,
+    output logic [2:0] ms_fb_word_o,  // word of the pending read in its line
+    input logic [Mshrs-1:0] ms_fb_valid_i,
+    input logic [Mshrs-1:0][31:0] ms_fb_data_i,
+    input logic [Mshrs-1:0] ms_fb_err_i,
     input logic [Mshrs-1:0] ms_fill_err_i,
     // Write-back buffer
     output logic wb_load_o,
@@ -287,16 +287,22 @@ module ib_dcache_ctrl
   dcs_req_t           l0_seq;
   logic        [ 1:0] l0_way;
 
-  // The read port: nothing pending or waiting ahead of it, no data write in L1.
-  assign rd_gnt_o  = !eng_busy_i && !l1_writes && !rep_any && !ld_pend_q && !ld2_q && !sr_pend_q;
-  assign rd_take   = rd_valid_i && rd_gnt_o;
-  assign l0_free   = !eng_busy_i && !rep_any && !rd_take;
+  // The read port: no data write in L1, no read waiting behind another (at most the pending read
+  // and one read behind it). A read granted while another is pending is looked up in the next
+  // cycle: as a normal lookup if the pending read was answered in this cycle (a load that
+  // follows a miss into ME is granted with the miss's answer), else it waits behind it.
+  logic               l1_read_waits;
+
+  assign l1_read_waits = l1_valid_q && (l1_kind_q == LK_READ) && !l1_replay_q && ld_pend_q;
+  assign rd_gnt_o = !eng_busy_i && !l1_writes && !rep_any && !l1_read_waits && !ld2_q && !sr_pend_q;
+  assign rd_take = rd_valid_i && rd_gnt_o;
+  assign l0_free = !eng_busy_i && !rep_any && !rd_take;
 
   assign walk_go_o = l0_free && !l1_writes && walk_step_i && !(l1_valid_q && l1_kind_q == LK_WALK);
 
   // Sequenced operations one at a time, behind every store the cache still holds. The FENCE.I
   // clean needs no lookup: it starts a walk (or is done) once no store is held anywhere.
-  assign dcs_l0    = (dcs_req_i.op != DCS_CLEAN_ALL);
+  assign dcs_l0 = (dcs_req_i.op != DCS_CLEAN_ALL);
   always_comb begin
     dcs_gnt_o = 1'b0;
     if (!sq_pend_q && !sr_pend_q && !done_q) begin
@@ -418,6 +424,7 @@ module ib_dcache_ctrl
   logic                  ld_to_ms;
   logic                  ld_to_uc;
   logic     [   MsW-1:0] free_idx;
+  logic     [   MsW-1:0] rd_ms_idx;
   logic                  sq_resolve;
   dcs_rsp_t              sq_rsp;
   logic                  sq_to_wait;
@@ -494,7 +501,6 @@ module ib_dcache_ctrl
       .ms_line_o      (ms_line_o),
       .ms_way_o       (ms_way_o),
       .ms_word_o      (ms_word_o),
-      .ms_cw_o        (ms_cw_o),
       .ms_user_o      (ms_user_o),
       .ms_store_o     (ms_store_o),
       .ms_store_row_o (ms_store_row_o),
@@ -519,6 +525,7 @@ module ib_dcache_ctrl
       .ld_to_ms_o     (ld_to_ms),
       .ld_to_uc_o     (ld_to_uc),
       .free_idx_o     (free_idx),
+      .rd_ms_idx_o    (rd_ms_idx),
       .sq_resolve_o   (sq_resolve),
       .sq_rsp_o       (sq_rsp),
       .sq_to_wait_o   (sq_to_wait),
@@ -539,9 +546,12 @@ module ib_dcache_ctrl
   // ---------------------------------------------------------------------------------------------
   // Pending read: answers (L1 hit, critical beat, uncached read) and next state
   // ---------------------------------------------------------------------------------------------
+  // A read bound to an MSHR (its miss, or a fill of its line) is answered from the fill buffer
+  // once its word's beat has arrived: registered terms only, no path from the R channel.
   logic ms_cw;
 
-  assign ms_cw = ld_pend_q && ld_ms_q && ms_cw_valid_i[ld_ms_idx_q];
+  assign ms_cw        = ld_pend_q && ld_ms_q && ms_fb_valid_i[ld_ms_idx_q];
+  assign ms_fb_word_o = ld_addr_q[4:2];
 
   always_comb begin
     rd_rsp_valid_o = l1_rsp_valid;
@@ -549,8 +559,8 @@ module ib_dcache_ctrl
     if (ms_cw) begin
       rd_rsp_valid_o = 1'b1;
       rd_rsp_o       = '0;
-      rd_rsp_o.rdata = {2{ms_cw_word_i[ld_ms_idx_q]}};
-      rd_rsp_o.err   = ms_cw_err_i[ld_ms_idx_q];
+      rd_rsp_o.rdata = {2{ms_fb_data_i[ld_ms_idx_q]}};
+      rd_rsp_o.err   = ms_fb_err_i[ld_ms_idx_q];
     end else if (ld_pend_q && ld_uc_q && uc_rd_done_i) begin
       rd_rsp_valid_o = 1'b1;
       rd_rsp_o       = '0;
@@ -599,7 +609,7 @@ module ib_dcache_ctrl
     if (l1_read && !l1_read_behind) begin
       ld_addr_q   <= l1_addr_q;
       ld_user_q   <= l1_user_q;
-      ld_ms_idx_q <= free_idx;
+      ld_ms_idx_q <= rd_ms_idx;
     end else if (!ld_pend_q && ld2_q) begin
       ld_addr_q <= ld2_addr_q;
       ld_user_q <= ld2_user_q;

@@ -84,7 +84,6 @@ module ib_dcache_lookup
     output logic [DcLineW-1:0] ms_line_o,
     output logic [1:0] ms_way_o,
     output logic [2:0] ms_word_o,
-    output logic ms_cw_o,
     output logic ms_user_o,
     output logic [Mshrs-1:0] ms_store_o,
     output logic [DcRowW-1:0] ms_store_row_o,
@@ -111,6 +110,7 @@ module ib_dcache_lookup
     output logic ld_to_ms_o,
     output logic ld_to_uc_o,
     output logic [MsW-1:0] free_idx_o,  // MSHR allocated
+    output logic [MsW-1:0] rd_ms_idx_o,  // MSHR the read is bound to (allocated or filling)
     output logic sq_resolve_o,
     output dcs_rsp_t sq_rsp_o,
     output logic sq_to_wait_o,
@@ -403,6 +403,10 @@ module ib_dcache_lookup
         ev_ecc        = hit_single || hit_double;
         ecc_cls       = !hit_double ? ECLS_CORRECTED : (hit_dirty ? ECLS_FATAL : ECLS_UNCORRECTED);
         inval_hit     = hit_double && !hit_dirty;
+      end else if (in_ms) begin
+        // The line is being filled: the read is served from that MSHR's fill buffer (overlay
+        // merged) once its word's beat has arrived.
+        ld_to_ms = 1'b1;
       end else if (can_alloc) begin
         alloc    = 1'b1;
         ld_to_ms = 1'b1;
@@ -613,7 +617,6 @@ module ib_dcache_lookup
   assign ms_line_o       = l1_line;
   assign ms_way_o        = victim;
   assign ms_word_o       = l1_addr_i[4:2];
-  assign ms_cw_o         = l1_read;
   assign ms_user_o       = l1_user_i;
   assign ms_store_row_o  = l1_row;
   assign ms_store_be_o   = l1_be_i;
@@ -661,6 +664,7 @@ module ib_dcache_lookup
   assign ld_to_ms_o     = ld_to_ms;
   assign ld_to_uc_o     = ld_to_uc;
   assign free_idx_o     = free_idx;
+  assign rd_ms_idx_o    = in_ms ? in_ms_idx : free_idx;
   assign sq_resolve_o   = sq_resolve;
   assign sq_rsp_o       = sq_rsp;
   assign sq_to_wait_o   = sq_to_wait;

@@ -2,13 +2,16 @@
 //   overlay.
 // Function: allocated by the lookup stage with the line, the victim way, the critical word and
 //   optionally a store; requests one WRAP read burst of the line starting at the critical beat;
-//   collects the beats in the fill buffer; flags the critical beat (cw_valid_o) for a pending
-//   read; merges later stores to the line into the overlay (byte enables over the line); when
-//   every beat has arrived, asks the maintenance engine to write the line (fill_req_o) and gives
-//   it row by row with the overlay merged; freed by fill_done_i. A bus error or timeout on any
-//   beat marks the fill as failed (the line is not written).
-// Latency: AR requested the cycle after allocation; cw_valid_o in the cycle the critical beat
-//   is presented (the master registers R); fill_req_o the cycle after the last beat.
+//   collects the beats in the fill buffer with an arrived and an error flag per beat; serves
+//   the word fb_word_i of a read bound to it (fb_valid_o once that word's beat has arrived,
+//   overlay merged); merges later stores to the line into the overlay (byte enables over the
+//   line); when every beat has arrived, asks the maintenance engine to write the line
+//   (fill_req_o) and gives it row by row with the overlay merged; freed by fill_done_i. A bus
+//   error or timeout on any beat marks the fill as failed (the line is not written); a timeout
+//   marks every beat still owed as arrived with an error.
+// Latency: AR requested the cycle after allocation; fb_valid_o from registers, the cycle after
+//   the word's beat is presented (two cycles after its R handshake); fill_req_o the cycle after
+//   the last beat.
 // Handshakes: ar_valid_o/ar_gnt_i (AR taken into the master's register); R beats never
 //   back-pressured (the buffer has room for every beat of the burst).
 module ib_dcache_mshr
@@ -25,7 +28,6 @@ module ib_dcache_mshr
     input  logic [DcLineW-1:0] alloc_line_i,
     input  logic [        1:0] alloc_way_i,
     input  logic [        2:0] alloc_word_i,  // critical 32-bit word in the line
-    input  logic               alloc_cw_i,    // a pending read takes the critical word
     input  logic               alloc_user_i,
     // Store into the overlay (with the allocation, or a later store to the line)
     input  logic               store_i,
@@ -42,10 +44,11 @@ module ib_dcache_mshr
     input  logic [  AxiDw-1:0] r_data_i,
     input  logic               r_err_i,       // SLVERR, DECERR or timeout
     input  logic               r_last_i,
-    // Critical word for the pending read
-    output logic               cw_valid_o,
-    output logic [       31:0] cw_word_o,
-    output logic               cw_err_o,
+    // Fill-buffer read: the word of the pending read bound to this MSHR
+    input  logic [        2:0] fb_word_i,     // 32-bit word in the line
+    output logic               fb_valid_o,    // its beat has arrived (registered terms)
+    output logic [       31:0] fb_data_o,     // overlay merged
+    output logic               fb_err_o,      // its beat had a bus error or timed out
     // Fill write by the maintenance engine
     output logic               fill_req_o,    // every beat arrived
     output logic               fill_err_o,    // a beat failed: do not write the line
@@ -80,11 +83,10 @@ module ib_dcache_mshr
   ms_state_e                     state_d;
   logic      [      DcLineW-1:0] line_q;
   logic      [              1:0] way_q;
-  logic      [              2:0] word_q;
-  logic                          cw_q;
   logic                          user_q;
   logic      [        BeatW-1:0] beat_q;  // position of the next beat
-  logic                          first_q;  // the next beat is the critical one
+  logic      [        Beats-1:0] arr_q;  // beat arrived
+  logic      [        Beats-1:0] berr_q;  // beat failed
   logic                          err_q;
   logic                          has_store_q;
   logic      [DcLineBytes*8-1:0] buf_q;
@@ -113,20 +115,29 @@ module ib_dcache_mshr
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q     <= MS_IDLE;
-      first_q     <= 1'b0;
+      arr_q       <= '0;
+      berr_q      <= '0;
       err_q       <= 1'b0;
       has_store_q <= 1'b0;
       ov_be_q     <= '0;
     end else begin
       state_q <= state_d;
       if (alloc_i) begin
-        first_q     <= 1'b1;
+        arr_q       <= '0;
+        berr_q      <= '0;
         err_q       <= 1'b0;
         has_store_q <= store_i;
         ov_be_q     <= '0;
       end
+      // The last beat (or a timeout, which comes as a failed last beat) ends the burst: every beat
+      // not arrived by then failed.
       if (beat) begin
-        first_q <= 1'b0;
+        arr_q[beat_q]  <= 1'b1;
+        berr_q[beat_q] <= r_err_i;
+        if (r_last_i) begin
+          arr_q  <= '1;
+          berr_q <= berr_q | (~arr_q & ~(Beats'(1) << beat_q)) | (Beats'(r_err_i) << beat_q);
+        end
         if (r_err_i) err_q <= 1'b1;
       end
       if (store_i) begin
@@ -143,8 +154,6 @@ module ib_dcache_mshr
     if (alloc_i) begin
       line_q <= alloc_line_i;
       way_q  <= alloc_way_i;
-      word_q <= alloc_word_i;
-      cw_q   <= alloc_cw_i;
       user_q <= alloc_user_i;
       beat_q <= crit_beat;
     end else if (beat) begin
@@ -165,12 +174,19 @@ module ib_dcache_mshr
   assign ar_addr_o  = {line_q, 5'(0)} | (32'(beat_q) << BeatBytesLog2);
   assign ar_user_o  = user_q;
 
+  // Fill-buffer read: the word's beat, its flags and the word with the overlay merged.
+  logic [BeatW-1:0] fb_beat;
+
+  assign fb_beat    = BeatW'(fb_word_i >> $clog2(WordsPerBeat));
+  assign fb_valid_o = arr_q[fb_beat];
+  assign fb_err_o   = berr_q[fb_beat];
+
   always_comb begin
-    cw_word_o = r_data_i[31:0];
-    if (WordsPerBeat == 2 && word_q[0]) cw_word_o = r_data_i[AxiDw-1-:32];
+    for (int unsigned b = 0; b < 4; b++) begin
+      fb_data_o[b*8+:8] = ov_be_q[fb_word_i*4+b] ? ov_data_q[fb_word_i*32+b*8+:8]
+                                                  : buf_q[fb_word_i*32+b*8+:8];
+    end
   end
-  assign cw_valid_o = beat && first_q && cw_q;
-  assign cw_err_o   = r_err_i;
 
   assign fill_req_o = (state_q == MS_WRITE);
   assign fill_err_o = err_q;
@@ -188,9 +204,6 @@ module ib_dcache_mshr
   assign has_store_o = has_store_q;
   assign beat_err_o  = beat && r_err_i;
 
-  // The word within a 64-bit beat is word_q[0]; the rest locates the critical beat (beat_q).
-  logic unused_word;
-  assign unused_word = ^word_q[2:1];
 
   // ---------------------------------------------------------------------------------------------
   // Assertions
