@@ -270,13 +270,16 @@ module ib_axi_dmaster
   // reaches its requester with the registered expiry; it has another ID (its own ID made no
   // progress), and a later beat of the expired ID is dropped (quarantine).
   logic [NRd-1:0] rd_exp_q;
+  logic [NWr-1:0] wr_exp_q;
   logic           exp_rd_any;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_exp_q <= '0;
+      wr_exp_q <= '0;
     end else begin
       for (int unsigned i = 0; i < NRd; i++) rd_exp_q[i] <= rd_expire[rd_id(i)];
+      for (int unsigned i = 0; i < NWr; i++) wr_exp_q[i] <= wr_expire[wr_id(i)];
     end
   end
 
@@ -427,18 +430,8 @@ module ib_axi_dmaster
   assign b_ready_o = 1'b1;
   assign b_take    = b_valid_i && !wr_quar[b_i.id];
 
-  // A write expiry reaches its requester one cycle after the cell fires, as a read expiry (a B of
-  // the expired ID in that cycle is dropped by the quarantine).
-  logic [NWr-1:0] wr_exp_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wr_exp_q <= '0;
-    end else begin
-      for (int unsigned i = 0; i < NWr; i++) wr_exp_q[i] <= wr_expire[wr_id(i)];
-    end
-  end
-
+  // A write expiry (registered with the read expiries above) reaches its requester one cycle
+  // after the cell fires; a B of the expired ID in that cycle is dropped by the quarantine.
   always_comb begin
     wr_valid_o = '0;
     wr_exp_o   = wr_exp_q;

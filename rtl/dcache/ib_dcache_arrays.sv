@@ -151,26 +151,37 @@ module ib_dcache_arrays
   // index compare of registered values, beside the RAM access), so valid_o, dirty_o and the
   // victim equal the flops' state during L1.
   // ---------------------------------------------------------------------------------------------
-  logic [  Ways-1:0] valid_rd_q;
-  logic [  Ways-1:0] dirty_rd_q;
-  logic [       2:0] plru_rd_q;
-  logic [IndexW-1:0] rd_index_q;
-  logic              a_en_q;
-  logic [IndexW-1:0] a_index_q;
-  logic [       1:0] a_way_q;
-  logic              a_valid_we_q;
-  logic              a_valid_q;
-  logic              a_dirty_we_q;
-  logic              a_dirty_q;
-  logic              a_touch_q;
-  logic              b_en_q;
-  logic [IndexW-1:0] b_index_q;
-  logic [       1:0] b_way_q;
-  logic              b_valid_we_q;
-  logic              b_valid_q;
-  logic              b_dirty_we_q;
-  logic              b_dirty_q;
-  logic              b_touch_q;
+  // One update of port A or B, as registered for the patch.
+  typedef struct packed {
+    logic [IndexW-1:0] index;
+    logic [1:0]        way;
+    logic              valid_we;
+    logic              valid;
+    logic              dirty_we;
+    logic              dirty;
+    logic              touch;
+  } st_upd_t;
+
+  localparam int unsigned PortA = 0;
+  localparam int unsigned PortB = 1;
+
+  logic    [  Ways-1:0] valid_rd_q;
+  logic    [  Ways-1:0] dirty_rd_q;
+  logic    [       2:0] plru_rd_q;
+  logic    [IndexW-1:0] rd_index_q;
+  logic    [       1:0] upd_en;
+  st_upd_t [       1:0] upd;
+  logic    [       1:0] upd_en_q;
+  st_upd_t [       1:0] upd_q;
+
+  assign upd_en[PortA] = a_en_i;
+  assign upd_en[PortB] = b_en_i;
+  assign upd[PortA] = {
+    a_index_i, a_way_i, a_valid_we_i, a_valid_i, a_dirty_we_i, a_dirty_i, a_touch_i
+  };
+  assign upd[PortB] = {
+    b_index_i, b_way_i, b_valid_we_i, b_valid_i, b_dirty_we_i, b_dirty_i, b_touch_i
+  };
 
   always_ff @(posedge clk_i) begin
     if (tag_rd_i) begin
@@ -183,54 +194,33 @@ module ib_dcache_arrays
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      a_en_q <= 1'b0;
-      b_en_q <= 1'b0;
+      upd_en_q <= '0;
     end else begin
-      a_en_q <= a_en_i;
-      b_en_q <= b_en_i;
+      upd_en_q <= upd_en;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (a_en_i) begin
-      a_index_q    <= a_index_i;
-      a_way_q      <= a_way_i;
-      a_valid_we_q <= a_valid_we_i;
-      a_valid_q    <= a_valid_i;
-      a_dirty_we_q <= a_dirty_we_i;
-      a_dirty_q    <= a_dirty_i;
-      a_touch_q    <= a_touch_i;
-    end
-    if (b_en_i) begin
-      b_index_q    <= b_index_i;
-      b_way_q      <= b_way_i;
-      b_valid_we_q <= b_valid_we_i;
-      b_valid_q    <= b_valid_i;
-      b_dirty_we_q <= b_dirty_we_i;
-      b_dirty_q    <= b_dirty_i;
-      b_touch_q    <= b_touch_i;
+    for (int unsigned p = 0; p < 2; p++) begin
+      if (upd_en[p]) upd_q[p] <= upd[p];
     end
   end
 
   // Same order as the flops: port A, then port B (B wins on the same way; the pseudo-LRU state
   // written by B is computed from the state before A's update).
-  logic       a_same;
-  logic       b_same;
   logic [2:0] plru_rd;
-
-  assign a_same = a_en_q && (a_index_q == rd_index_q);
-  assign b_same = b_en_q && (b_index_q == rd_index_q);
 
   always_comb begin
     valid_o = valid_rd_q;
     dirty_o = dirty_rd_q;
     plru_rd = plru_rd_q;
-    if (a_same && a_valid_we_q) valid_o[a_way_q[WayW-1:0]] = a_valid_q;
-    if (a_same && a_dirty_we_q) dirty_o[a_way_q[WayW-1:0]] = a_dirty_q;
-    if (a_same && a_touch_q) plru_rd = dc_plru_touch(Ways, plru_rd_q, a_way_q);
-    if (b_same && b_valid_we_q) valid_o[b_way_q[WayW-1:0]] = b_valid_q;
-    if (b_same && b_dirty_we_q) dirty_o[b_way_q[WayW-1:0]] = b_dirty_q;
-    if (b_same && b_touch_q) plru_rd = dc_plru_touch(Ways, plru_rd_q, b_way_q);
+    for (int unsigned p = 0; p < 2; p++) begin
+      if (upd_en_q[p] && (upd_q[p].index == rd_index_q)) begin
+        if (upd_q[p].valid_we) valid_o[upd_q[p].way[WayW-1:0]] = upd_q[p].valid;
+        if (upd_q[p].dirty_we) dirty_o[upd_q[p].way[WayW-1:0]] = upd_q[p].dirty;
+        if (upd_q[p].touch) plru_rd = dc_plru_touch(Ways, plru_rd_q, upd_q[p].way);
+      end
+    end
   end
 
   assign plru_victim_o = dc_plru_victim(Ways, plru_rd);
