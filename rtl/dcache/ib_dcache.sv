@@ -94,7 +94,12 @@ module ib_dcache
     output ib_err_event_t        axi_err_o,
     output logic                 axi_err_lost_o,
     // Performance event: a miss allocated an MSHR
-    output logic                 perf_miss_o
+    output logic                 perf_miss_o,
+    // Error injection (fault collector): dc_arm flips flip_mask over the next data word written,
+    // dc_tag_arm forces a parity error on the next tag written; one-cycle done pulses
+    input  ib_inject_t           inj_i,
+    output logic                 inj_done_o,
+    output logic                 inj_tag_done_o
 );
 
   if (Cfg.CacheLineBytes != DcLineBytes) begin : g_chk_line
@@ -135,7 +140,6 @@ module ib_dcache
   logic [ IndexW-1:0]                           data_windex;
   logic [ DcRowW-1:0]                           data_wrow;
   logic [        1:0][DcCodeW-1:0]              data_wdata;
-  logic [ IndexW-1:0]                           st_index;
   logic [   Ways-1:0]                           st_valid;
   logic [   Ways-1:0]                           st_dirty;
   logic [        1:0]                           plru_victim;
@@ -172,6 +176,28 @@ module ib_dcache
     end
   end
 
+  // Error injection on the write data of the RAMs.
+  logic [      1:0][DcCodeW-1:0] data_wdata_inj;
+  logic [TagEW-1:0]              tag_wdata_inj;
+
+  ib_dcache_inject #(
+      .Cfg(Cfg)
+  ) u_inject (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .data_arm_i  (inj_i.dc_arm),
+      .mask_i      (inj_i.flip_mask),
+      .tag_arm_i   (inj_i.dc_tag_arm),
+      .data_done_o (inj_done_o),
+      .tag_done_o  (inj_tag_done_o),
+      .data_we_i   (data_we),
+      .data_wdata_i(data_wdata),
+      .data_wdata_o(data_wdata_inj),
+      .tag_we_i    (eng_tag_we),
+      .tag_wdata_i (eng_tag_wdata),
+      .tag_wdata_o (tag_wdata_inj)
+  );
+
   ib_dcache_arrays #(
       .Cfg(Cfg)
   ) u_arrays (
@@ -185,12 +211,11 @@ module ib_dcache
       .data_o       (data_rdata),
       .tag_we_i     (eng_tag_we),
       .tag_windex_i (eng_tag_windex),
-      .tag_wdata_i  (eng_tag_wdata),
+      .tag_wdata_i  (tag_wdata_inj),
       .data_we_i    (data_we),
       .data_windex_i(data_windex),
       .data_wrow_i  (data_wrow),
-      .data_wdata_i (data_wdata),
-      .st_index_i   (st_index),
+      .data_wdata_i (data_wdata_inj),
       .valid_o      (st_valid),
       .dirty_o      (st_dirty),
       .plru_victim_o(plru_victim),
@@ -254,7 +279,6 @@ module ib_dcache
   logic          [DcLineW-1:0]              ms_alloc_line;
   logic          [        1:0]              ms_alloc_way;
   logic          [        2:0]              ms_alloc_word;
-  logic                                     ms_alloc_cw;
   logic                                     ms_alloc_user;
   logic          [  Mshrs-1:0]              ms_store;
   logic          [ DcRowW-1:0]              ms_store_row;
@@ -263,9 +287,10 @@ module ib_dcache
   logic          [  Mshrs-1:0]              ms_active;
   logic          [  Mshrs-1:0][DcLineW-1:0] ms_line;
   logic          [  Mshrs-1:0][        1:0] ms_way;
-  logic          [  Mshrs-1:0]              ms_cw_valid;
-  logic          [  Mshrs-1:0][       31:0] ms_cw_word;
-  logic          [  Mshrs-1:0]              ms_cw_err;
+  logic          [        2:0]              ms_fb_word;
+  logic          [  Mshrs-1:0]              ms_fb_valid;
+  logic          [  Mshrs-1:0][       31:0] ms_fb_data;
+  logic          [  Mshrs-1:0]              ms_fb_err;
   logic          [  Mshrs-1:0]              ms_fill_req;
   logic          [  Mshrs-1:0]              ms_fill_err;
   logic          [  Mshrs-1:0][       63:0] ms_fill_data;
@@ -389,7 +414,6 @@ module ib_dcache
       .l0_row_o        (l0_row),
       .tag_i           (tag_rdata),
       .data_i          (data_rdata),
-      .st_index_o      (st_index),
       .valid_i         (st_valid),
       .dirty_i         (st_dirty),
       .plru_victim_i   (plru_victim),
@@ -441,7 +465,6 @@ module ib_dcache
       .ms_line_o       (ms_alloc_line),
       .ms_way_o        (ms_alloc_way),
       .ms_word_o       (ms_alloc_word),
-      .ms_cw_o         (ms_alloc_cw),
       .ms_user_o       (ms_alloc_user),
       .ms_store_o      (ms_store),
       .ms_store_row_o  (ms_store_row),
@@ -450,9 +473,10 @@ module ib_dcache
       .ms_active_i     (ms_active),
       .ms_line_i       (ms_line),
       .ms_way_i        (ms_way),
-      .ms_cw_valid_i   (ms_cw_valid),
-      .ms_cw_word_i    (ms_cw_word),
-      .ms_cw_err_i     (ms_cw_err),
+      .ms_fb_word_o    (ms_fb_word),
+      .ms_fb_valid_i   (ms_fb_valid),
+      .ms_fb_data_i    (ms_fb_data),
+      .ms_fb_err_i     (ms_fb_err),
       .ms_fill_err_i   (ms_fill_err),
       .wb_load_o       (wb_load),
       .wb_load_line_o  (wb_load_line),
@@ -613,7 +637,6 @@ module ib_dcache
         .alloc_line_i(ms_alloc_line),
         .alloc_way_i (ms_alloc_way),
         .alloc_word_i(ms_alloc_word),
-        .alloc_cw_i  (ms_alloc_cw),
         .alloc_user_i(ms_alloc_user),
         .store_i     (ms_store[i]),
         .store_row_i (ms_store_row),
@@ -627,9 +650,10 @@ module ib_dcache
         .r_data_i    (rd_data),
         .r_err_i     (rd_err || rd_exp[i]),
         .r_last_i    (rd_last || rd_exp[i]),
-        .cw_valid_o  (ms_cw_valid[i]),
-        .cw_word_o   (ms_cw_word[i]),
-        .cw_err_o    (ms_cw_err[i]),
+        .fb_word_i   (ms_fb_word),
+        .fb_valid_o  (ms_fb_valid[i]),
+        .fb_data_o   (ms_fb_data[i]),
+        .fb_err_o    (ms_fb_err[i]),
         .fill_req_o  (ms_fill_req[i]),
         .fill_err_o  (ms_fill_err[i]),
         .fill_row_i  (fill_row),
@@ -870,10 +894,12 @@ module ib_dcache
   end
 
   // The timeout pulse is reported through the requesters' completions above; the I-cache fields
-  // of the cache control belong to the I-cache.
+  // of the cache control and the injection arms of other targets belong to other units.
   logic unused_ctl;
   assign unused_ctl = ^{timeout, perf_wait, cache_ctl_i.ic_en, cache_ctl_i.ic_inval_all,
-                        cache_ctl_i.ic_inval_line, cache_ctl_i.ic_inval_addr};
+                        cache_ctl_i.ic_inval_line, cache_ctl_i.ic_inval_addr, inj_i.itcm_arm,
+                        inj_i.dtcm_arm, inj_i.ic_tag_arm, inj_i.axi_i_timeout,
+                        inj_i.axi_d_timeout};
 
 `ifdef IB_DCACHE_TRACE
   // Debug trace of the cache's actions (simulation only, with +define+IB_DCACHE_TRACE).

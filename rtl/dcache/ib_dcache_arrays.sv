@@ -3,9 +3,11 @@
 //   RAMs (Sets * 4 x 39, one per 32-bit half of a 64-bit row, SECDED code words), all
 //   ib_ram_sp. A read (tag_rd_i, data_rd_i) reads every way at rd_index_i (and rd_row_i); a
 //   write goes to the RAMs selected by tag_we_i / data_we_i. Valid, dirty and pseudo-LRU state
-//   are flops, reset to zero, read combinationally at st_index_i, updated by two ports (A: the
-//   lookup stage, B: the maintenance engine; B wins on the same line).
-// Latency: RAM read data the cycle after the read; flop updates visible in the next cycle.
+//   are flops, reset to zero, read with every tag read into registers (the updates of the read
+//   cycle applied after them), updated by two ports (A: the lookup stage, B: the maintenance
+//   engine; B wins on the same line).
+// Latency: RAM and state read data the cycle after the read; flop updates visible in the next
+//   cycle.
 // Handshakes: none. The caller never reads and writes one RAM in the same cycle (asserted).
 module ib_dcache_arrays
   import ib_pkg::*;
@@ -36,8 +38,7 @@ module ib_dcache_arrays
     input  logic [IndexW-1:0]                           data_windex_i,
     input  logic [DcRowW-1:0]                           data_wrow_i,
     input  logic [       1:0][DcCodeW-1:0]              data_wdata_i,
-    // State read at one set
-    input  logic [IndexW-1:0]                           st_index_i,
+    // State of the set of the last tag read (cycle after the read, as the RAMs)
     output logic [  Ways-1:0]                           valid_o,
     output logic [  Ways-1:0]                           dirty_o,
     output logic [       1:0]                           plru_victim_o,
@@ -141,10 +142,88 @@ module ib_dcache_arrays
     end
   end
 
-  assign valid_o       = valid_q[st_index_i];
-  assign dirty_o       = dirty_q[st_index_i];
-  assign plru_victim_o = dc_plru_victim(Ways, plru_q[st_index_i]);
-  assign any_dirty_o   = |dirty_q;
+  assign any_dirty_o = |dirty_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // State read: registered with the tag read at rd_index_i (the lookup's L0), so that the
+  // lookup's L1 starts from registers, not from a set multiplexer behind its address register.
+  // The updates made at the end of the read cycle are applied to the registered copy in L1 (an
+  // index compare of registered values, beside the RAM access), so valid_o, dirty_o and the
+  // victim equal the flops' state during L1.
+  // ---------------------------------------------------------------------------------------------
+  // One update of port A or B, as registered for the patch.
+  typedef struct packed {
+    logic [IndexW-1:0] index;
+    logic [1:0]        way;
+    logic              valid_we;
+    logic              valid;
+    logic              dirty_we;
+    logic              dirty;
+    logic              touch;
+  } st_upd_t;
+
+  localparam int unsigned PortA = 0;
+  localparam int unsigned PortB = 1;
+
+  logic    [  Ways-1:0] valid_rd_q;
+  logic    [  Ways-1:0] dirty_rd_q;
+  logic    [       2:0] plru_rd_q;
+  logic    [IndexW-1:0] rd_index_q;
+  logic    [       1:0] upd_en;
+  st_upd_t [       1:0] upd;
+  logic    [       1:0] upd_en_q;
+  st_upd_t [       1:0] upd_q;
+
+  assign upd_en[PortA] = a_en_i;
+  assign upd_en[PortB] = b_en_i;
+  assign upd[PortA] = {
+    a_index_i, a_way_i, a_valid_we_i, a_valid_i, a_dirty_we_i, a_dirty_i, a_touch_i
+  };
+  assign upd[PortB] = {
+    b_index_i, b_way_i, b_valid_we_i, b_valid_i, b_dirty_we_i, b_dirty_i, b_touch_i
+  };
+
+  always_ff @(posedge clk_i) begin
+    if (tag_rd_i) begin
+      valid_rd_q <= valid_q[rd_index_i];
+      dirty_rd_q <= dirty_q[rd_index_i];
+      plru_rd_q  <= plru_q[rd_index_i];
+      rd_index_q <= rd_index_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      upd_en_q <= '0;
+    end else begin
+      upd_en_q <= upd_en;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned p = 0; p < 2; p++) begin
+      if (upd_en[p]) upd_q[p] <= upd[p];
+    end
+  end
+
+  // Same order as the flops: port A, then port B (B wins on the same way; the pseudo-LRU state
+  // written by B is computed from the state before A's update).
+  logic [2:0] plru_rd;
+
+  always_comb begin
+    valid_o = valid_rd_q;
+    dirty_o = dirty_rd_q;
+    plru_rd = plru_rd_q;
+    for (int unsigned p = 0; p < 2; p++) begin
+      if (upd_en_q[p] && (upd_q[p].index == rd_index_q)) begin
+        if (upd_q[p].valid_we) valid_o[upd_q[p].way[WayW-1:0]] = upd_q[p].valid;
+        if (upd_q[p].dirty_we) dirty_o[upd_q[p].way[WayW-1:0]] = upd_q[p].dirty;
+        if (upd_q[p].touch) plru_rd = dc_plru_touch(Ways, plru_rd_q, upd_q[p].way);
+      end
+    end
+  end
+
+  assign plru_victim_o = dc_plru_victim(Ways, plru_rd);
 
   // ---------------------------------------------------------------------------------------------
   // Assertions
