@@ -504,8 +504,7 @@ the status gives the result of each.
        the last beat, in the next beat, wrapped, and after two instructions; four lines each)
      - data by the scoreboard; B retires max(1, rB - rA) cycles after A, one more allowed (rA,
        rB: R handshakes of their beats)
-     - run; fails in ftl and channel (the read waits for the line to be written:
-       :doc:`known_issues`)
+     - run, ftl and channel
    * - Load hit latency, hit-under-miss, miss latency at a fixed memory latency, FTL kernel IPC
        with data in AXI memory (warm)
      - ``dc_perf``, ``dc_ftl_ipc``

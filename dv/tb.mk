@@ -206,9 +206,7 @@ TB_RESULTS := $(foreach c,$(TB_CONFIGS),$(foreach t,$(TB_TESTS),\
 # failing test that passes is reported so that the list is brought up to date.
 # axi-branch_perf: the mispredict cost with the code in the I-cache is above four cycles like
 # from the ITCM (the EX redirect path of the core, doc/known_issues.rst).
-# dc_fill: a read to a line being filled waits for the whole line instead of being served from
-# the fill buffer once its word has arrived (doc/known_issues.rst).
-TB_KNOWN_FAIL ?= ftl branch_perf ftl axi-branch_perf ftl dc_fill channel dc_fill
+TB_KNOWN_FAIL ?= ftl branch_perf ftl axi-branch_perf
 
 .PHONY: test-top
 test-top: $(foreach c,$(TB_CONFIGS),test-top-cov-$(c)) test-top-spike test-top-agents

@@ -3,12 +3,13 @@
 // data, and the data master's memory model at a fixed read latency (+DC_LAT=<cycles>, default
 // 20; no gaps, always ready, so the beats of a refill handshake in consecutive cycles). The test
 // records the R beats of every refill and the retirement of the two loads of each pair (miss A,
-// then B to the same line). Expected, from the D-cache specification: A is answered one cycle
-// after the R handshake of its critical beat; B is served from the fill buffer once its word has
-// arrived (one cycle after the handshake of its beat) and, when its word is already there, as a
-// hit one cycle after A. So B retires max(1, rB - rA) cycles after A, where rA and rB are the
-// handshake cycles of their beats (rB - rA from the WRAP order of the burst); one more cycle is
-// allowed for the replay of a read that waited behind A. Every pair is checked and printed.
+// then B to the same line). Expected, from the D-cache specification (miss handling, refill): a
+// read bound to the MSHR is answered from the fill buffer in the cycle after its word's beat has
+// reached the MSHR (the critical word two cycles after its R handshake), or the cycle after its
+// lookup when the beat is already there; B is looked up after A's answer. So B retires
+// max(1, rB - rA) cycles after A, where rA and rB are the handshake cycles of their beats (rB - rA
+// from the WRAP order of the burst), plus at most one cycle (the registered answer after a
+// lookup). Every pair is checked and printed.
 class ib_test_dc_fill extends ib_test_dc_base;
 
   localparam bit [31:0] FillBase = DcBase + 32'h7000;
