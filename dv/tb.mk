@@ -40,11 +40,11 @@ tb_cfg_define = $(if $(filter channel,$(1)),+define+IB_CFG_CHANNEL,)
 # their test class (DMA or peripheral timing set per access) run only under it.
 TB_CLASS_PROGS := periph_timeout lr_sc_dma irq_lat ecc scrub fault_periph fault_log fault_rwdt \
                   fault_wdt fault_tcm dc_maint dc_evict dc_resv dc_perf dc_err dc_ftl_kernel \
-                  dc_envcfg dc_ecc
+                  dc_envcfg dc_ecc dc_wbb dc_fill dc_ecc_ops dc_err_resp
 TB_PROG_TESTS := $(addprefix prog:,$(filter-out $(TB_CLASS_PROGS),$(TB_PROGS)))
 # D-cache, uncached and device paths, AXI4 data master (programs dc_* run under their classes).
 TB_DC_TESTS := dc_rand dc_maint dc_evict dc_resv dc_perf dc_ftl_ipc dc_err dc_reset dc_envcfg \
-               dc_ecc
+               dc_ecc dc_wbb dc_fill dc_ecc_ops dc_err_resp
 TB_TESTS ?= idle rand reset_traffic dma_tput dma_wait branch_perf ftl_ipc pipe_perf \
             periph_timeout lr_sc_dma axi_load:c_mix \
             rand_sys rand_pmp ecc scrub \
@@ -207,11 +207,7 @@ TB_RESULTS := $(foreach c,$(TB_CONFIGS),$(foreach t,$(TB_TESTS),\
 # failing test that passes is reported so that the list is brought up to date.
 # axi-branch_perf: the mispredict cost with the code in the I-cache is above four cycles like
 # from the ITCM (the EX redirect path of the core, doc/known_issues.rst).
-# D-cache tests (known-issue lines in doc/known_issues.rst): dc_err, an uncached load answered
-# SLVERR is read again instead of faulting; dc_ecc, a double-bit error on a clean line's load is
-# refetched instead of faulting.
-TB_KNOWN_FAIL ?= ftl branch_perf ftl axi-branch_perf ftl dc_err channel dc_err ftl dc_ecc \
-                 channel dc_ecc
+TB_KNOWN_FAIL ?= ftl branch_perf ftl axi-branch_perf
 
 .PHONY: test-top
 test-top: $(foreach c,$(TB_CONFIGS),test-top-cov-$(c)) test-top-spike test-top-agents
