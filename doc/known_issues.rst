@@ -18,15 +18,6 @@ Failing tests and missed targets
   per mispredict. Listed in ``TB_KNOWN_FAIL``.
 * ``branch_perf`` in channel prints its figures without checking them: the 64-entry gshare does
   not learn the benchmark's reference pattern, so the mispredict cost is not measurable there.
-* ``dc_err`` (ftl, channel) fails in its case 8: an uncached load of AXI memory (D-cache
-  disabled) answered SLVERR retires without the precise load access fault; the read is made
-  twice, and the second answer is OKAY. A trace shows the first read made by a
-  wrong-path load that took the test's single SLVERR answer; whether the test or the RTL changes
-  (speculative uncached reads of AXI memory) is not settled. Listed in ``TB_KNOWN_FAIL``.
-* ``dc_ecc`` (ftl, channel) fails in its case 2: a double-bit error on a load of a clean line
-  gives no precise load access fault; the line is invalidated and the load refetches good data
-  (no data corrupted). A trace shows a wrong-path load seeing the error first.
-  Listed in ``TB_KNOWN_FAIL``.
 * Core clock with the unit hierarchy kept (``make synth-hier``, ftl, before placement): worst
   setup slack -931.2 ps at the slow corner (304.5 MHz on register-to-register paths): the D-cache
   response valid (from the R channel and from the lookup) runs through the ME stall, the EX
