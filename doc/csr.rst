@@ -112,6 +112,29 @@ The number of event counters is ``Cfg.HpmCounters`` (8 in both shipped configura
 checked at elaboration to be 0..29); counters and selectors past it read 0 with writes ignored,
 and their ``mcounteren`` and ``mcountinhibit`` bits read 0.
 
+Debug-only CSRs
+~~~~~~~~~~~~~~~
+
+Four CSRs exist only while the core is halted (debug mode); outside it an access to them, as to
+any number from ``0x7B0`` to ``0x7BF``, is an illegal instruction. They belong to the
+abstract-command engine (``ib_dbg_abs``), which feeds the pipeline the instructions that use
+them; the CSR file returns their read value and the engine takes their writes from commit.
+``dpc`` (``0x7B1``) is not one of them: an abstract command serves it from the debug-mode state
+directly (:doc:`debug`, How commands run).
+
+=============  ================  ======  ============================================================
+address        name              access  fields, reset value
+=============  ================  ======  ============================================================
+0x7B2          dscratch0         RW      read: ABSDATA0; write: the command's result (not reset)
+0x7B3          dscratch1         RW      x1 saved by a command sequence (not reset)
+0x7B4          dbgaddr           RWI     read: ABSADDR
+0x7B5          dscratch2         RW      x2 saved by a command sequence (not reset)
+=============  ================  ======  ============================================================
+
+In debug mode the access check treats the core as M-mode whatever its privilege (so the
+sequences reach every machine CSR), and loads and stores run with M-mode privilege without
+``mstatus.MPRV``.
+
 WARL legalization
 ~~~~~~~~~~~~~~~~~
 

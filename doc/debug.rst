@@ -241,6 +241,106 @@ Rules.
   ``mcause``, ``mtval``, ``mstatus`` or the privilege (apart from a CSR write to them). Error
   events of a memory access go to the fault collector as for any access.
 
+How commands run
+~~~~~~~~~~~~~~~~
+
+Files: ``rtl/debug/ib_dbg_abs_regs.sv`` (the four registers and the command checks, inside
+``ib_dbg_regs``: debug reset), ``rtl/debug/ib_dbg_abs.sv`` (the command engine, inside
+``ib_core``: core reset), definitions in ``rtl/debug/ib_dbg_abs_pkg.sv``.
+
+The register block checks an ABSCMD write against the rules above. The dpc command (REGNO
+``0x07B1``) is served at once: a read loads DPC into ABSDATA0, a write drives ABSDATA0 through
+the DPC write port of the debug-mode state, both at the edge after the ABSCMD write (BUSY never
+reads 1). Any other command is decoded into one of six kinds (GPR read or write, CSR read or
+write, memory read or write); the kind, REGNO and SIZE are registered, and BUSY and a
+one-cycle start pulse to the engine rise at the edge after the write.
+
+The engine runs every kind as a short sequence of real instructions that the pipeline executes.
+While the core is halted the input of the decoder's slot 0 is the engine's instruction instead
+of the instruction queue (fetch makes no request while halted), and issue is single (as while
+stepping). The instructions are CSR instructions and at most one load or store, so a memory
+command takes the load-store unit's own paths and rules: the TCMs, the D-cache (a hit is served
+from and written into the cache, a miss refills, uncached with the cache disabled), AXI memory,
+the AXI device region and the peripheral port (strongly ordered, issued when oldest), the
+core-local page, the PMP check, alignment, and the error events to the fault collector. A CSR
+command is a ``csrrs`` (read, no write) or a ``csrrw`` with ``rd`` = x0 (write, no read side
+effect), so it has exactly the effect of that instruction. In debug mode the CSR file checks
+CSR accesses as in M-mode and gives loads and stores M-mode privilege without ``mstatus.MPRV``
+(PMP entries with L set still bind them).
+
+Data moves through four debug-only CSRs of the engine. They exist only in debug mode: outside it
+an access to them is an illegal instruction, and an abstract command to any CSR in
+``0x7B0``-``0x7BF`` other than dpc is ERR 3.
+
+=========  =================================================================================
+CSR        function
+=========  =================================================================================
+``0x7B2``  data: a read returns ABSDATA0; a write sets the command's result
+``0x7B3``  save: holds x1 while a sequence borrows it
+``0x7B4``  address: a read returns ABSADDR; writes are ignored
+``0x7B5``  save: holds x2 while a memory write borrows it
+=========  =================================================================================
+
+================  ===================================================================  =====
+kind              sequence                                                             insns
+================  ===================================================================  =====
+GPR read          ``csrrw x0, 0x7B2, xn``                                              1
+GPR write         ``csrrs xn, 0x7B2, x0``                                              1
+CSR read          save x1; ``csrrs x1, csr, x0``; ``csrrw x0, 0x7B2, x1``; restore x1  4
+CSR write         save x1; ``csrrs x1, 0x7B2, x0``; ``csrrw x0, csr, x1``; restore x1  4
+memory read       save x1; x1 = ABSADDR; ``lbu``, ``lhu`` or ``lw x1, 0(x1)``;         5
+                  data = x1; restore x1
+memory write      save x1 and x2; x1 = ABSADDR; x2 = ABSDATA0; ``sb``, ``sh`` or       7
+                  ``sw x2, 0(x1)``; restore x1 and x2
+================  ===================================================================  =====
+
+(save x1 is ``csrrw x0, 0x7B3, x1``, restore x1 ``csrrs x1, 0x7B3, x0``; x2 likewise with
+``0x7B5``.)
+
+Commit in debug mode retires these instructions without a retirement record, without counting
+``minstret``, without a commit redirect and without moving the architectural next PC. A CSR
+write therefore does not refetch: each sequence reads a CSR it wrote only three or more
+instructions later, so no read in ME meets a write of the same CSR still in WB, and a command
+starts only after the previous one has left the pipeline. An exception of a sequence instruction
+takes no trap (``mepc``, ``mcause``, ``mtval``, ``mstatus`` and the privilege stay unchanged);
+commit reports it to the engine, and the first one is the command's error: ERR 4 when the
+load-store unit marks it a bus error (a load's SLVERR or DECERR, a peripheral-port error, a
+timeout, an uncorrectable ECC or parity error; ``wb_bus_err_o`` of ``ib_lsu``), ERR 3 for any
+other (misaligned, unmapped, PMP denial, a CSR access refused). The instruction that faults
+writes no register; the sequence goes on, so the borrowed GPRs are always restored, but after
+the error the data CSR ignores writes and ABSDATA0 keeps its value.
+
+The command is done when every instruction of its sequence has left WB and the store buffer is
+empty; the engine then answers with a one-cycle done and its outcome. The register block loads a
+read's value into ABSDATA0 and increments ABSADDR (POSTINC) if there was no error, records the
+error otherwise, and clears BUSY at the same edge. DCTRL.RESUMEREQ reaches the core only while
+BUSY is 0, so a resume waits for the command. A core reset resets the engine and clears BUSY;
+the outcome of a command cut off by it is undefined and ERR is left as it was.
+
+Latencies, in core cycles from the edge after the ABSCMD write (BUSY rises) to the edge where
+BUSY falls, measured by ``make test-top-ftl-dbg_abs_lat-c_mix`` at three halts of the program
+(every command of a kind took the same time unless a range is given): GPR read or write 8; CSR
+read or write 12; memory read from the DTCM 14 (also an error: misaligned or unmapped 14, a CSR
+refused 12); memory write into the DTCM 15 (the store drained); memory read from AXI memory 27
+for the first (a D-cache miss; the memory model's latency is random) and 14 for the two
+later ones (hits). The dpc command and a refused command never set BUSY. One APB
+transfer takes about 20 core cycles, so a debugger polling ABSSTATUS after a command into a TCM
+finds BUSY already 0.
+
+Why this mechanism: it reuses the data path instead of building a second one. A debug port on
+the register file and a private memory port into every memory would need their own arbitration,
+D-cache coherence, device ordering, PMP check and error handling, all of which the load-store
+unit already has; the cost here is a multiplexer at the decoder's slot-0 input, the four CSRs,
+a small sequencer and a few gates in commit. Commands are rare and short (the APB round trip of
+one access is longer than any command into a TCM), so running them through the pipeline costs
+nothing that matters.
+
+Other effects: the sequence's events reach the performance counters (issue, D-cache misses) and
+``mcycle`` counts unless DCTRL.STOPCOUNT is set. A store that enters the store buffer (TCMs,
+AXI memory) is complete when it has drained; an error found while it drains (an uncorrectable
+read-modify-write word, a failed write-allocate refill) is reported to the fault collector as
+for any store, not in ERR.
+
 Triggers
 --------
 
@@ -309,6 +409,8 @@ partial strobes and core reset, DCTRL, DSTATUS, DPC and DID, halt, resume, singl
 (with STEPIE), halt-on-reset, EBREAK into debug mode per privilege, fetch stop, interrupt and
 NMI masking while halted, counter stop (STOPCOUNT), the WFI wake and ``core_halted``.
 
-Not built: abstract register and memory access (ABSCMD, ABSDATA0, ABSADDR, ABSSTATUS answer
-PSLVERR), triggers (TCTRL answer PSLVERR). Tests: see :doc:`testplan` and the ``dbg_*``
-top-level tests.
+Built: abstract commands (ABSCMD, ABSDATA0, ABSADDR, ABSSTATUS with every rule above; GPR, CSR,
+dpc and memory access through the pipeline as described in "How commands run").
+
+Not built: triggers (TCTRL answer PSLVERR), the APB timeout (an access with the core clock
+stopped waits for it). Tests: see :doc:`testplan` and the ``dbg_*`` top-level tests.

@@ -173,6 +173,11 @@ port                              dir  function
 ``dbg_ctrl_i``                    in   ``ib_dbg_ctrl_t``: run-control levels of the debug
                                        registers (:doc:`debug`)
 ``dbg_sts_o``                     out  ``ib_dbg_sts_t``: halted, cause, privilege, DPC
+``dbg_abs_cmd_i``                 in   ``ib_abs_cmd_t`` (``ib_dbg_abs_pkg``): abstract
+                                       command of the debug registers (start pulse, kind,
+                                       REGNO, SIZE, ABSDATA0, ABSADDR)
+``dbg_abs_rsp_o``                 out  ``ib_abs_rsp_t``: its answer (done pulse, ERR 0, 3 or
+                                       4, read value) from the command engine
 ================================  ===  ====================================================
 
 ``imem_req_o.user`` is set by the core for a fetch in U-mode (current privilege).
@@ -228,7 +233,8 @@ port                              dir  function
 ``de_redirect_valid_o``           out  registered direct-JAL redirect
 ``de_redirect_o``                 out  ``ib_de_redirect_t``
 ``flush_i``                       in   drop DE and IS contents (commit or execute redirect)
-``single_issue_i``                in   issue at most one instruction per cycle (debug step)
+``single_issue_i``                in   issue at most one instruction per cycle (debug step,
+                                       and while halted: abstract-command sequences)
 ``is_valid_o[1:0]``               out  issued pair (``[1]`` implies ``[0]``)
 ``is_o[1:0]``                     out  ``ib_issue_t``
 ``ex_ready_i``                    in   EX takes the pair this cycle
@@ -326,6 +332,10 @@ Parameters: ``Cfg``, ``tcm_req_t``, ``mem_rsp_t``, ``dev_req_t``, ``dev_rsp_t``.
 ``priv_user_i``                   in   U-mode (cache-block operation legality)
 ``menvcfg_cbie_i``, ``_cbcfe_i``  in   ``menvcfg`` CBIE and CBCFE
 ``dc_deny_o``                     out  as ``ib_core``: the PMP-denied read in ME
+``wb_bus_err_o``                  out  with ``wb_exc_o``: the exception is a bus error
+                                       (SLVERR, DECERR, peripheral error or timeout,
+                                       uncorrectable ECC or parity), not a misalignment,
+                                       map or PMP fault (abstract commands: ERR 4 or 3)
 ``data_priv_i``                   in   effective privilege of data accesses (MPRV, MPP)
 ``pmp_entry_i``                   in   decoded PMP entries
 ================================  ===  ====================================================

@@ -157,9 +157,13 @@ Interfaces
        accesses during a core reset, halt-on-reset); ``dbg_halt`` (halt and resume under a
        program with the scoreboard); ``dbg_step`` (single step: traps, compressed code,
        interrupts with STEPIE at random);
-       ``dbg_ebreak`` (EBREAK into debug mode)
-     - ``ib_apb_sva``; assertions of ``ib_dbg_apb``, ``ib_dbg_regs``, ``ib_dbg_core``
-     - run; abstract commands and triggers not built
+       ``dbg_ebreak`` (EBREAK into debug mode); ``dbg_abs_lat`` (abstract commands at halts
+       of a program with the scoreboard: GPR, CSR, dpc and DTCM round trips, POSTINC, the
+       error codes 1, 3 and 5, sticky ERR; latency of each command kind)
+     - ``ib_apb_sva``; assertions of ``ib_dbg_apb``, ``ib_dbg_regs``, ``ib_dbg_core``,
+       ``ib_dbg_abs_regs``, ``ib_dbg_abs``
+     - run; abstract commands: ERR 2 and 4, the device regions and the peripheral port not
+       yet exercised; triggers not built
    * - Interrupt and NMI inputs
      - ``rand_sys`` (NMI at random cycles, densely during AMOs, and in the cycle of a
        peripheral request), ``irq_rand``

@@ -50,7 +50,7 @@ TB_TESTS ?= idle rand reset_traffic dma_tput dma_wait branch_perf ftl_ipc pipe_p
             irq_lat irq_rand \
             fault_periph fault_log fault_rwdt fault_wdt fault_tcm \
             dbg_regs:calls dbg_halt:c_mix dbg_halt:periph dbg_halt:irq_nest dbg_step:traps \
-            dbg_step:rvc dbg_step:irq_nest dbg_ebreak \
+            dbg_step:rvc dbg_step:irq_nest dbg_ebreak dbg_abs_lat:c_mix \
             $(TB_PROG_TESTS) $(TB_AXI_TESTS) $(TB_DC_TESTS)
 # Tests with their code in AXI memory (prefix "axi-": the programs of the <cfg>-axi layout of
 # dv/sw.mk, fetched through the I-cache and the AXI instruction master).

@@ -44,6 +44,7 @@ interface ib_probe_if (
   logic                                    dbg_halt_req;
   logic                                    dbg_resume_req;
   logic                                    dbg_halted;
+  logic                                    dbg_abs_busy;  // ABSSTATUS.BUSY
   // Fault outputs
   logic                                    fault;
   logic                                    safe_state;

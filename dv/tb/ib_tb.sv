@@ -322,6 +322,7 @@ module ib_tb;
   assign probe_if.dbg_halt_req   = `IB_TB_DBG_HALT_REQ;
   assign probe_if.dbg_resume_req = `IB_TB_DBG_RESUME_REQ;
   assign probe_if.dbg_halted     = `IB_TB_DBG_HALTED;
+  assign probe_if.dbg_abs_busy   = `IB_TB_DBG_ABS_BUSY;
 
   // ---------------------------------------------------------------------------------------------
   // Test

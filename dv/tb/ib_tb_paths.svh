@@ -104,5 +104,7 @@
 `define IB_TB_DBG_HALT_REQ `IB_TB_DUT.dbg_ctrl.halt_req
 `define IB_TB_DBG_RESUME_REQ `IB_TB_DUT.dbg_ctrl.resume_req
 `define IB_TB_DBG_HALTED `IB_TB_DUT.core_halted
+// Abstract command running (ABSSTATUS.BUSY; command latency measurements)
+`define IB_TB_DBG_ABS_BUSY `IB_TB_DUT.u_dbg_regs.u_abs_regs.busy_q
 
 `endif

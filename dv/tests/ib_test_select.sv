@@ -50,6 +50,7 @@ class ib_test_select;
     ib_test_dbg_halt       t_dbg_halt;
     ib_test_dbg_step       t_dbg_step;
     ib_test_dbg_ebreak     t_dbg_ebreak;
+    ib_test_dbg_abs_lat    t_dbg_abs_lat;
     case (name)
       "idle": begin
         t_idle = new(vifs);
@@ -242,6 +243,10 @@ class ib_test_select;
       "dbg_ebreak": begin
         t_dbg_ebreak = new(vifs);
         return t_dbg_ebreak;
+      end
+      "dbg_abs_lat": begin
+        t_dbg_abs_lat = new(vifs);
+        return t_dbg_abs_lat;
       end
       default: return null;
     endcase

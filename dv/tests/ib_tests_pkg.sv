@@ -55,6 +55,7 @@ package ib_tests_pkg;
   `include "ib_test_dbg_halt.sv"
   `include "ib_test_dbg_step.sv"
   `include "ib_test_dbg_ebreak.sv"
+  `include "ib_test_dbg_abs_lat.sv"
   `include "ib_test_select.sv"
 
 endpackage : ib_tests_pkg

@@ -108,7 +108,13 @@ module ib_commit
     input  logic                       dbg_ebreak_en_i,          // EBREAK enters debug mode
     output logic                       dbg_enter_o,              // debug entry this cycle
     output ib_dbg_cause_e              dbg_enter_cause_o,
-    output logic          [31:0]       dbg_enter_pc_o            // the PC to resume at
+    output logic          [31:0]       dbg_enter_pc_o,           // the PC to resume at
+    // Debug mode: WB holds only abstract-command instructions (ib_dbg_abs). They retire without
+    // a record, instret, redirect or change of the architectural next pc; an exception is
+    // reported instead of trapping.
+    input  logic                       dbg_mode_i,
+    output logic                       dbg_abs_wb_o,             // one leaves WB this cycle
+    output logic                       dbg_abs_exc_o             // with an exception
 );
 
   if (Cfg.NmiVector[0] != 1'b0) begin : g_chk_nmi_vector
@@ -272,7 +278,7 @@ module ib_commit
   // While stepping only slot 0 leaves WB (slot 1 is flushed and runs as the next step).
   assign trap1 = commit0 && wb_v_i[1] && exc[1] && !dbg_step_i;
   assign commit1 = commit0 && wb_v_i[1] && !exc[1] && !dbg_step_i;
-  assign trap_exc = exc0 || trap1;
+  assign trap_exc = (exc0 || trap1) && !dbg_mode_i;
   assign exc_slot = !exc0;
 
   assign is_mret = (wb_i[0].uop.fu == FU_SYS) && (wb_i[0].uop.sys_op == SYS_MRET);
@@ -298,7 +304,7 @@ module ib_commit
   assign mret_o = commit0 && is_mret;
   assign mnret_o = commit0 && is_mnret;
   assign csr_commit_o = commit0 && (wb_i[0].uop.fu == FU_CSR);
-  assign instret_o = {1'b0, commit0} + {1'b0, commit1};
+  assign instret_o = dbg_mode_i ? 2'd0 : {1'b0, commit0} + {1'b0, commit1};
 
   // Register file and LSU commit.
   assign rf_we_o[0] = commit0 && wb_i[0].uop.rd_en;
@@ -337,7 +343,8 @@ module ib_commit
   // The first retirement record of a step (instruction, exception or interrupt) ends it.
   assign step_done = dbg_step_i && (commit0 || trap_exc || intr);
 
-  assign redirect = intr || trap_exc || (commit0 && (is_mret || is_mnret || refetch0))
+  assign redirect = intr || trap_exc
+                 || (commit0 && !dbg_mode_i && (is_mret || is_mnret || refetch0))
                  || take_halt || ebreak_dbg || step_done || dbg_resume_i;
 
   always_comb begin
@@ -376,6 +383,10 @@ module ib_commit
                            : ebreak_dbg ? DBG_CAUSE_EBREAK : DBG_CAUSE_STEP;
   assign dbg_enter_pc_o = redirect_pc;
 
+  // Abstract-command instructions issue one at a time in slot 0.
+  assign dbg_abs_wb_o = dbg_mode_i && wb_v_i[0];
+  assign dbg_abs_exc_o = exc[0];
+
   // Architectural next pc: the redirect target, else the next pc of the last committed slot.
   always_comb begin
     arch_known_d = arch_known_q;
@@ -383,7 +394,7 @@ module ib_commit
     if (redirect) begin
       arch_known_d = 1'b1;
       arch_pc_d    = redirect_pc;
-    end else if (commit0) begin
+    end else if (commit0 && !dbg_mode_i) begin
       arch_known_d = 1'b1;
       arch_pc_d    = commit1 ? wb_i[1].next_pc : next_pc0;
     end
@@ -485,7 +496,7 @@ module ib_commit
       if (!rst_ni) begin
         ret_kind_q[s] <= RET_NONE;
       end else begin
-        ret_kind_q[s] <= ret[s].kind;
+        ret_kind_q[s] <= dbg_mode_i ? RET_NONE : ret[s].kind;
       end
     end
 
@@ -550,7 +561,8 @@ module ib_commit
   /* verilator lint_off SYNCASYNCNET */
   // In-order, contiguous commit: WB slot 0 is the next instruction in program order, slot 1
   // follows it.
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wb_v_i[0] |-> wb_i[0].uop.pc == arch_pc);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wb_v_i[0] && !dbg_mode_i |-> wb_i[0].uop.pc == arch_pc);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       wb_v_i[1] |-> wb_v_i[0] && (wb_i[1].uop.pc == wb_i[0].next_pc));
   // WB never holds an instruction: a valid slot 0 leaves with a retire record (retired, trapped

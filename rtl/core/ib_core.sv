@@ -14,6 +14,7 @@ module ib_core
   import ib_isa_pkg::*;
   import ib_core_pkg::*;
   import ib_dbg_pkg::*;
+  import ib_dbg_abs_pkg::*;
 #(
     parameter ib_cfg_t Cfg        = IbCfgDefault,
     parameter type     imem_req_t = ib_imem_req_t,
@@ -109,7 +110,10 @@ module ib_core
     // Run-control debug: control levels of the debug registers (free-running clock) and the
     // debug-mode state of the core
     input  ib_dbg_ctrl_t         dbg_ctrl_i,
-    output ib_dbg_sts_t          dbg_sts_o
+    output ib_dbg_sts_t          dbg_sts_o,
+    // Abstract commands: command of the debug registers and the engine's answer
+    input  ib_abs_cmd_t          dbg_abs_cmd_i,
+    output ib_abs_rsp_t          dbg_abs_rsp_o
 );
 
   // ---------------------------------------------------------------------------------------------
@@ -196,6 +200,18 @@ module ib_core
       .pmp_entry_i            (pmp_entry)
   );
 
+  // Decoder input: the instruction queue, or while halted the abstract-command sequence
+  logic       [1:0] idu_fe_valid;
+  ib_finstr_t [1:0] idu_fe_instr;
+  logic       [1:0] idu_take;
+  logic             abs_insn_valid;
+  ib_finstr_t       abs_insn;
+
+  assign idu_fe_valid    = dbg_halted ? {1'b0, abs_insn_valid} : fe_valid;
+  assign idu_fe_instr[0] = dbg_halted ? abs_insn : fe_instr[0];
+  assign idu_fe_instr[1] = fe_instr[1];
+  assign de_take         = dbg_halted ? 2'b00 : idu_take;
+
   // ---------------------------------------------------------------------------------------------
   // Decode and issue (DE, IS)
   // ---------------------------------------------------------------------------------------------
@@ -218,13 +234,13 @@ module ib_core
   ) u_idu (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
-      .fe_valid_i         (fe_valid),
-      .fe_instr_i         (fe_instr),
-      .de_take_o          (de_take),
+      .fe_valid_i         (idu_fe_valid),
+      .fe_instr_i         (idu_fe_instr),
+      .de_take_o          (idu_take),
       .de_redirect_valid_o(de_redirect_valid),
       .de_redirect_o      (de_redirect),
       .flush_i            (idu_flush),
-      .single_issue_i     (dbg_step),
+      .single_issue_i     (dbg_step || dbg_halted),
       .is_valid_o         (is_valid),
       .is_o               (is_pair),
       .ex_ready_i         (ex_ready),
@@ -362,6 +378,7 @@ module ib_core
   logic          [ 1:0] menvcfg_cbie;
   logic                 menvcfg_cbcfe;
   logic                 perf_dev_wait;
+  logic                 lsu_wb_bus_err;  // the WB uop's exception is a bus error
 
   ib_lsu #(
       .Cfg      (Cfg),
@@ -439,7 +456,8 @@ module ib_core
       .priv_user_i     (lsu_priv_user),
       .menvcfg_cbie_i  (menvcfg_cbie),
       .menvcfg_cbcfe_i (menvcfg_cbcfe),
-      .dc_deny_o       (dc_deny_o)
+      .dc_deny_o       (dc_deny_o),
+      .wb_bus_err_o    (lsu_wb_bus_err)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -478,6 +496,12 @@ module ib_core
   ib_perf_t          perf;
   logic              wfi_commit;
   logic              wfi_wake;
+
+  // Abstract-command engine: sequence instructions leaving WB and its debug-only CSRs
+  logic              abs_wb;
+  logic              abs_exc;
+  logic              abs_csr_hit;
+  logic       [31:0] abs_csr_rdata;
 
   ib_commit #(
       .Cfg(Cfg)
@@ -559,7 +583,10 @@ module ib_core
       .dbg_ebreak_en_i        (dbg_ebreak_en),
       .dbg_enter_o            (dbg_enter),
       .dbg_enter_cause_o      (dbg_enter_cause),
-      .dbg_enter_pc_o         (dbg_enter_pc)
+      .dbg_enter_pc_o         (dbg_enter_pc),
+      .dbg_mode_i             (dbg_halted),
+      .dbg_abs_wb_o           (abs_wb),
+      .dbg_abs_exc_o          (abs_exc)
   );
 
   ib_csr #(
@@ -609,7 +636,10 @@ module ib_core
       .data_priv_o  (data_priv),
       .cbie_o       (menvcfg_cbie),
       .cbcfe_o      (menvcfg_cbcfe),
-      .count_stop_i (dbg_count_stop)
+      .count_stop_i (dbg_count_stop),
+      .dbg_mode_i   (dbg_halted),
+      .dbg_hit_i    (abs_csr_hit),
+      .dbg_rdata_i  (abs_csr_rdata)
   );
 
   assign lsu_priv_user = (priv == PRIV_U);
@@ -642,6 +672,32 @@ module ib_core
       .enter_pc_i   (dbg_enter_pc),
       .halted_o     (dbg_halted),
       .count_stop_o (dbg_count_stop)
+  );
+
+  // Abstract commands: instruction sequences fed to the decoder while halted. A debug-only CSR
+  // is written by a committed csrrw (the only form the sequences use to write them).
+  ib_dbg_abs #(
+      .Cfg(Cfg)
+  ) u_dbg_abs (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cmd_i        (dbg_abs_cmd_i),
+      .rsp_o        (dbg_abs_rsp_o),
+      .halted_i     (dbg_halted),
+      .dpc_i        (dbg_dpc),
+      .insn_valid_o (abs_insn_valid),
+      .insn_o       (abs_insn),
+      .insn_take_i  (dbg_halted && idu_take[0]),
+      .wb_valid_i   (abs_wb),
+      .wb_exc_i     (abs_exc),
+      .wb_bus_err_i (lsu_wb_valid && lsu_wb_exc && lsu_wb_bus_err),
+      .csr_rd_addr_i(me_q[0].uop.csr_addr),
+      .csr_rd_hit_o (abs_csr_hit),
+      .csr_rd_data_o(abs_csr_rdata),
+      .csr_we_i     (csr_commit && csr_write && !csr_illegal && (csr_op == CSR_OP_RW)),
+      .csr_wr_addr_i(csr_addr),
+      .csr_wr_data_i(csr_src),
+      .sb_empty_i   (lsu_sb_empty)
   );
 
   // ---------------------------------------------------------------------------------------------

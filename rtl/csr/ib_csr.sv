@@ -78,7 +78,12 @@ module ib_csr
     output logic [1:0] cbie_o,  // 00 illegal, 01 flush, 11 invalidate
     output logic cbcfe_o,  // cbo.clean and cbo.flush allowed
     // Debug: the performance counters stop (halted with DCTRL.STOPCOUNT)
-    input logic count_stop_i
+    input logic count_stop_i,
+    // Debug mode: the abstract-command sequences run with M-mode privilege (CSR checks and
+    // data accesses, MPRV not applied) and read the debug-only CSRs of the command engine
+    input logic dbg_mode_i,
+    input logic dbg_hit_i,  // rd_addr_i is a debug-only CSR (debug mode only)
+    input logic [31:0] dbg_rdata_i
 );
 
   localparam int unsigned NumHpm = Cfg.HpmCounters;
@@ -197,7 +202,8 @@ module ib_csr
     endcase
   end
 
-  assign rdata = own_hit ? own_rdata : cnt_hit ? cnt_rdata : cache_hit ? cache_rdata : pmp_rdata;
+  assign rdata = dbg_hit_i ? dbg_rdata_i : own_hit ? own_rdata : cnt_hit ? cnt_rdata
+               : cache_hit ? cache_rdata : pmp_rdata;
 
   // ---------------------------------------------------------------------------------------------
   // Illegal access (ME)
@@ -208,12 +214,14 @@ module ib_csr
   logic user_cnt;
   logic cnt_ok;
   logic illegal;
+  logic check_m;  // checked as M-mode: M-mode or debug mode
 
-  assign exists    = own_hit || cnt_hit || pmp_hit || cache_hit;
+  assign check_m   = (priv_q == PRIV_M) || dbg_mode_i;
+  assign exists    = own_hit || cnt_hit || pmp_hit || cache_hit || dbg_hit_i;
   assign read_only = rd_addr_i[11:10] == AddrReadOnly;
-  assign priv_ok   = (priv_q == PRIV_M) || (rd_addr_i[9:8] == AddrUserLevel);
+  assign priv_ok   = check_m || (rd_addr_i[9:8] == AddrUserLevel);
   assign user_cnt  = (rd_addr_i[11:5] == AddrUserCnt) || (rd_addr_i[11:5] == AddrUserCntH);
-  assign cnt_ok    = (priv_q == PRIV_M) || !user_cnt || mcounteren_q[rd_addr_i[4:0]];
+  assign cnt_ok    = check_m || !user_cnt || mcounteren_q[rd_addr_i[4:0]];
   assign illegal   = !exists || (rd_write_i && read_only) || !priv_ok || !cnt_ok;
 
   // ---------------------------------------------------------------------------------------------
@@ -309,8 +317,10 @@ module ib_csr
   /* verilator lint_on PINCONNECTEMPTY */
 
   // Effective privilege of loads and stores: MPP while MPRV is set in M-mode, unless NMIE is
-  // clear (Smrnmi: MPRV acts as clear while NMIE is 0). Registered state only.
-  assign data_priv_o = (mprv_q && nmie_q && (priv_q == PRIV_M)) ? mpp_q : priv_q;
+  // clear (Smrnmi: MPRV acts as clear while NMIE is 0); M-mode in debug mode. Registered state
+  // only.
+  assign data_priv_o = dbg_mode_i ? PRIV_M : (mprv_q && nmie_q && (priv_q == PRIV_M)) ? mpp_q
+                     : priv_q;
 
   // ---------------------------------------------------------------------------------------------
   // Next state: privilege and status (trap entry, returns, CSR writes)

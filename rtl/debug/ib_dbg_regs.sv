@@ -19,22 +19,25 @@ module ib_dbg_regs
     parameter type     req_t = ib_dbg_req_t,
     parameter type     rsp_t = ib_dbg_rsp_t
 ) (
-    input  logic         clk_i,        // free-running core clock
-    input  logic         rst_ni,       // debug reset, released synchronously to clk_i
-    input  logic         core_rst_ni,  // core reset (core domain)
+    input logic clk_i,  // free-running core clock
+    input logic rst_ni,  // debug reset, released synchronously to clk_i
+    input logic core_rst_ni,  // core reset (core domain)
     // Register access from the request crossing
-    input  logic         req_valid_i,
-    input  req_t         req_i,
-    output logic         req_ready_o,
+    input logic req_valid_i,
+    input req_t req_i,
+    output logic req_ready_o,
     // Answer into the response crossing
-    output logic         rsp_valid_o,
-    output rsp_t         rsp_o,
-    input  logic         rsp_ready_i,
+    output logic rsp_valid_o,
+    output rsp_t rsp_o,
+    input logic rsp_ready_i,
     // Core domain out of reset (to the APB slave's synchronizer)
-    output logic         core_up_o,
+    output logic core_up_o,
     // Core (ib_dbg_core)
     output ib_dbg_ctrl_t ctrl_o,
-    input  ib_dbg_sts_t  sts_i
+    input ib_dbg_sts_t sts_i,
+    // Abstract commands: command to the core's engine and its answer
+    output ib_dbg_abs_pkg::ib_abs_cmd_t abs_cmd_o,
+    input ib_dbg_abs_pkg::ib_abs_rsp_t abs_rsp_i
 );
 
   if (Cfg.IrqSources < 1) begin : g_chk_cfg
@@ -64,6 +67,7 @@ module ib_dbg_regs
   logic        sel_dstatus;
   logic        sel_dpc;
   logic        sel_did;
+  logic        sel_abs;
   logic        mapped;
   logic        wr_ro;
   logic        err;
@@ -82,7 +86,7 @@ module ib_dbg_regs
   assign sel_dstatus = req_i.offset == DbgOffDstatus;
   assign sel_dpc = req_i.offset == DbgOffDpc;
   assign sel_did = req_i.offset == DbgOffDid;
-  assign mapped = sel_dctrl || sel_dstatus || sel_dpc || sel_did;
+  assign mapped = sel_dctrl || sel_dstatus || sel_dpc || sel_did || sel_abs;
   assign wr_ro = req_i.write && (sel_dstatus || sel_did);
 
   // DPC is written only while halted; a write carries all four bytes.
@@ -91,6 +95,32 @@ module ib_dbg_regs
   assign wr_ok = access && req_i.write && !err;
   assign wr_dctrl = wr_ok && sel_dctrl;
   assign wr_dpc = wr_ok && sel_dpc;
+
+  // Abstract-command registers
+  logic [31:0] abs_rdata;
+  logic        abs_dpc_we;
+  logic [31:0] abs_dpc_wdata;
+  logic        abs_busy;
+
+  ib_dbg_abs_regs #(
+      .Cfg(Cfg)
+  ) u_abs_regs (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .core_up_i  (core_up_q),
+      .offset_i   (req_i.offset),
+      .sel_o      (sel_abs),
+      .rdata_o    (abs_rdata),
+      .wr_i       (wr_ok && sel_abs),
+      .wdata_i    (req_i.wdata),
+      .halted_i   (sts_i.halted),
+      .dpc_i      (sts_i.dpc),
+      .dpc_we_o   (abs_dpc_we),
+      .dpc_wdata_o(abs_dpc_wdata),
+      .busy_o     (abs_busy),
+      .cmd_o      (abs_cmd_o),
+      .rsp_i      (abs_rsp_i)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Control bits and run-control state
@@ -211,6 +241,7 @@ module ib_dbg_regs
         sel_dstatus: rdata = dstatus_rd;
         sel_dpc:     rdata = sts_i.dpc;
         sel_did:     rdata = DbgIdValue;
+        sel_abs:     rdata = abs_rdata;
         default:     rdata = '0;
       endcase
     end
@@ -224,14 +255,15 @@ module ib_dbg_regs
   // ---------------------------------------------------------------------------------------------
   assign ctrl_o.halt_req   = halt_req_q || reset_halt_q;
   assign ctrl_o.halt_cause = reset_halt_q ? DBG_CAUSE_RESETHALT : DBG_CAUSE_HALTREQ;
-  assign ctrl_o.resume_req = resume_req_q;
+  // A resume waits for the running abstract command.
+  assign ctrl_o.resume_req = resume_req_q && !abs_busy;
   assign ctrl_o.step       = step_q;
   assign ctrl_o.step_ie    = step_ie_q;
   assign ctrl_o.stop_count = stop_count_q;
   assign ctrl_o.ebreak_m   = ebreak_m_q;
   assign ctrl_o.ebreak_u   = ebreak_u_q;
-  assign ctrl_o.dpc_we     = wr_dpc;
-  assign ctrl_o.dpc_wdata  = req_i.wdata;
+  assign ctrl_o.dpc_we     = wr_dpc || abs_dpc_we;
+  assign ctrl_o.dpc_wdata  = abs_dpc_we ? abs_dpc_wdata : req_i.wdata;
 
   // ---------------------------------------------------------------------------------------------
   // Assertions

@@ -117,7 +117,9 @@ module ib_lsu
     input  logic                     menvcfg_cbcfe_i,
     // D-cache: the read in its lookup stage belongs to a PMP-denied read in ME (no refill, no
     // cache state change: answered with an error at once)
-    output logic                     dc_deny_o
+    output logic                     dc_deny_o,
+    // The exception of the uop in WB is a bus error (not a misalignment, map or PMP fault)
+    output logic                     wb_bus_err_o
 );
 
   // Elaboration checks of the memory map fields (TCM fields are checked in ib_lsu_agu).
@@ -705,6 +707,17 @@ module ib_lsu
   assign me_exc_all   = me_exc_q || me_pmp_fault || me_err;
   assign me_exc_cause = me_exc_q ? me_cause_q : me_pmp_fault ? me_pmp_cause : me_err_cause;
   assign me_dma_hit   = me_dma_hit_q || resv_me_dma_hit;
+
+  // Bus errors of the access (the debug unit tells them from the other access faults).
+  logic wb_bus_err_q;
+
+  always_ff @(posedge clk_i) begin
+    if (wb_load) begin
+      wb_bus_err_q <= me_err && !me_exc_q && !me_pmp_fault;
+    end
+  end
+
+  assign wb_bus_err_o = wb_bus_err_q;
 
   ib_lsu_wb #(
       .Cfg(Cfg)

@@ -11,6 +11,7 @@
 module ib_top
   import ib_pkg::*;
   import ib_dbg_pkg::*;
+  import ib_dbg_abs_pkg::*;
 #(
     parameter  ib_cfg_t     Cfg   = IbCfgDefault,
     localparam int unsigned AxiDw = Cfg.AxiDataWidth,
@@ -264,6 +265,10 @@ module ib_top
   // Run-control debug (rtl/debug): control levels and the core's debug-mode state
   ib_dbg_ctrl_t         dbg_ctrl;
   ib_dbg_sts_t          dbg_sts;
+
+  // Abstract command from the debug registers to the core's engine, and its answer
+  ib_abs_cmd_t          dbg_abs_cmd;
+  ib_abs_rsp_t          dbg_abs_rsp;
   logic                 core_halted;
   // Cache control from the CSRs and status of the caches
   ib_cache_ctl_t        cache_ctl;
@@ -368,7 +373,9 @@ module ib_top
       .dc_miss_i       (dc_miss),
       .dc_deny_o       (dc_deny),
       .dbg_ctrl_i      (dbg_ctrl),
-      .dbg_sts_o       (dbg_sts)
+      .dbg_sts_o       (dbg_sts),
+      .dbg_abs_cmd_i   (dbg_abs_cmd),
+      .dbg_abs_rsp_o   (dbg_abs_rsp)
   );
 
   assign dbg_halt_req = dbg_ctrl.halt_req;
@@ -1252,7 +1259,9 @@ module ib_top
       .rsp_ready_i(dbg_rsp_ready),
       .core_up_o  (dbg_core_up),
       .ctrl_o     (dbg_ctrl),
-      .sts_i      (dbg_sts)
+      .sts_i      (dbg_sts),
+      .abs_cmd_o  (dbg_abs_cmd),
+      .abs_rsp_i  (dbg_abs_rsp)
   );
 
   // Fetch request as a TCM read of the 64-bit block.
