@@ -323,7 +323,8 @@ BUSY falls, measured by ``make test-top-ftl-dbg_abs_lat-c_mix`` at three halts o
 read or write 12; memory read from the DTCM 14 (also an error: misaligned or unmapped 14, a CSR
 refused 12); memory write into the DTCM 15 (the store drained); memory read from AXI memory 27
 for the first (a D-cache miss; the memory model's latency is random) and 14 for the two
-later ones (hits). The dpc command and a refused command never set BUSY. One APB
+later ones (hits). ``make test-top-channel-dbg_abs_lat-c_mix`` measured the same figures, with
+28 for the miss. The dpc command and a refused command never set BUSY. One APB
 transfer takes about 20 core cycles, so a debugger polling ABSSTATUS after a command into a TCM
 finds BUSY already 0.
 
@@ -412,5 +413,12 @@ NMI masking while halted, counter stop (STOPCOUNT), the WFI wake and ``core_halt
 Built: abstract commands (ABSCMD, ABSDATA0, ABSADDR, ABSSTATUS with every rule above; GPR, CSR,
 dpc and memory access through the pipeline as described in "How commands run").
 
-Not built: triggers (TCTRL answer PSLVERR), the APB timeout (an access with the core clock
-stopped waits for it). Tests: see :doc:`testplan` and the ``dbg_*`` top-level tests.
+Built: the APB timeout (``ib_dbg_apb``): a counter of the debug cycles a crossed transfer has
+waited in the access phase; PREADY with PSLVERR comes in the 258th access-phase cycle (the
+counter reaches 256 two cycles after the first). A transfer whose request never entered the
+crossing (the request cell still busy with the previous transfer's handshake when the core
+clock stopped) times out the same way but leaves no late answer behind.
+
+Not built: triggers (TCTRL answer PSLVERR). Tests: see :doc:`testplan` and the ``dbg_*``
+top-level tests; no committed test yet stops the core clock, so the APB timeout is not covered
+by the suite.

@@ -4,8 +4,11 @@
 //   reset (the register block's core-up flag synchronized into the debug domain); otherwise it
 //   is sent to the register block in the core clock domain through an ib_cdc_handshake and
 //   answered when the register block's answer has come back through a second one. PPROT is not
-//   checked.
-// Latency: error in reset: PREADY in the second access-phase cycle. Crossed transfer: the
+//   checked. A crossed transfer without an answer within TimeoutCycles debug cycles (the core
+//   clock stopped) completes with PSLVERR; while its late answer is outstanding every access
+//   answers PSLVERR without crossing, and the late answer is dropped when it arrives.
+// Latency: error in reset or with a late answer outstanding: PREADY in the second access-phase
+//   cycle; timeout: PREADY TimeoutCycles + 1 cycles after the first. Crossed transfer: the
 //   request reaches the register block 2 to 3 core cycles after it is sent, the register block
 //   answers in that cycle, the answer arrives 2 to 3 debug cycles later and PREADY rises in the
 //   next debug cycle.
@@ -48,6 +51,10 @@ module ib_dbg_apb
     $error("ib_dbg_apb: IrqSources must be at least 1");
   end
 
+  // Debug cycles a transfer waits for the crossing and its answer before it times out
+  localparam int unsigned TimeoutCycles = 256;
+  localparam int unsigned TimeoutW = $clog2(TimeoutCycles);
+
   typedef enum logic [1:0] {
     APB_IDLE,  // waiting for an access phase
     APB_SEND,  // sending the request into the crossing
@@ -68,6 +75,9 @@ module ib_dbg_apb
   logic       [31:0] prdata_q;
   logic              pslverr_q;
   logic              rsp_load;
+  logic              timeout;  // the transfer has waited TimeoutCycles
+  logic              late_q;  // a timed-out transfer's answer is still to come
+  logic              refuse;  // answer PSLVERR without crossing
 
   ib_sync #(
       .Stages    (2),
@@ -94,16 +104,18 @@ module ib_dbg_apb
     unique case (state_q)
       APB_IDLE: begin
         if (access) begin
-          state_d = core_up ? APB_SEND : APB_RESP;
+          state_d = refuse ? APB_RESP : APB_SEND;
         end
       end
       APB_SEND: begin
         if (src_req_ready) begin
           state_d = APB_WAIT;
+        end else if (timeout) begin
+          state_d = APB_RESP;
         end
       end
       APB_WAIT: begin
-        if (dst_rsp_valid) begin
+        if (dst_rsp_valid || timeout) begin
           state_d = APB_RESP;
         end
       end
@@ -129,22 +141,54 @@ module ib_dbg_apb
     src_req.wdata  = pwdata_i;
   end
 
-  assign dst_rsp_ready = state_q == APB_WAIT;
+  // A late answer is taken (and dropped) as soon as it arrives.
+  assign dst_rsp_ready = (state_q == APB_WAIT) || late_q;
 
-  // Answer: the crossed answer, or the in-reset error.
-  assign rsp_load = ((state_q == APB_IDLE) && access) || ((state_q == APB_WAIT) && dst_rsp_valid);
+  // ---------------------------------------------------------------------------------------------
+  // Timeout
+  // ---------------------------------------------------------------------------------------------
+  logic [TimeoutW-1:0] wait_cnt_q;
+  logic                crossed;  // the answer is taken this cycle
+
+  assign refuse  = !core_up || late_q;
+  assign crossed = (state_q == APB_WAIT) && dst_rsp_valid;
+  assign timeout = (&wait_cnt_q) && (state_q inside {APB_SEND, APB_WAIT});
+
+  always_ff @(posedge pclk_i or negedge presetn_i) begin
+    if (!presetn_i) begin
+      wait_cnt_q <= '0;
+    end else if (state_q inside {APB_SEND, APB_WAIT}) begin
+      wait_cnt_q <= wait_cnt_q + 1'b1;
+    end else begin
+      wait_cnt_q <= '0;
+    end
+  end
+
+  // Only a request that has entered the crossing has an answer to come.
+  always_ff @(posedge pclk_i or negedge presetn_i) begin
+    if (!presetn_i) begin
+      late_q <= 1'b0;
+    end else if ((state_q == APB_WAIT) && timeout && !dst_rsp_valid) begin
+      late_q <= 1'b1;
+    end else if (late_q && dst_rsp_valid) begin
+      late_q <= 1'b0;
+    end
+  end
+
+  // Answer: the crossed answer, or the error (core in reset, late answer outstanding, timeout).
+  assign rsp_load = (state_q != APB_RESP) && (state_d == APB_RESP);
 
   always_ff @(posedge pclk_i or negedge presetn_i) begin
     if (!presetn_i) begin
       pslverr_q <= 1'b0;
     end else if (rsp_load) begin
-      pslverr_q <= (state_q == APB_IDLE) ? 1'b1 : dst_rsp.err;
+      pslverr_q <= crossed ? dst_rsp.err : 1'b1;
     end
   end
 
   always_ff @(posedge pclk_i) begin
     if (rsp_load) begin
-      prdata_q <= (state_q == APB_IDLE) ? 32'h0 : dst_rsp.rdata;
+      prdata_q <= crossed ? dst_rsp.rdata : 32'h0;
     end
   end
 
@@ -198,8 +242,11 @@ module ib_dbg_apb
   // Only one request in flight: the response crossing is idle when a request is sent.
   a_one_in_flight :
   assert property (@(posedge pclk_i) disable iff (!presetn_i)
-                   (state_q == APB_SEND) |-> !dst_rsp_valid)
+                   (state_q == APB_SEND) |-> !dst_rsp_valid && !late_q)
   else $error("ib_dbg_apb: answer present before the request was sent");
+  // No access crosses while a late answer is outstanding.
+  a_no_cross_late :
+  assert property (@(posedge pclk_i) disable iff (!presetn_i) late_q |-> !src_req_valid);
   a_known :
   assert property (@(posedge pclk_i) disable iff (!presetn_i) !$isunknown(
       {state_q, pready_o, pslverr_o}
