@@ -181,7 +181,8 @@ accessible while the core domain is out of reset.
 ==========  =========  ===================================================================
 offset      register   meaning
 ==========  =========  ===================================================================
-``0x010``   ABSCMD     write: start a command (fields below); read: the last command written
+``0x010``   ABSCMD     write: start a command (fields below); read: the last value written
+                       (also when the command was refused or ignored)
 ``0x014``   ABSDATA0   data: the value a register or memory read returns, the value a write
                        stores (bytes and halfwords in its low bits)
 ``0x018``   ABSADDR    memory address of the next memory command
@@ -228,7 +229,10 @@ Rules.
 * Register access. CSR ``0x7B1`` (dpc) is the resume PC (DPC, bit 0 written as 0). A CSR access
   runs with M-mode privilege and the effects of a CSR instruction (a write to ``mstatus``
   changes the machine state as ``csrrw`` would; a read of a counter reads its current value).
-  A CSR number that does not exist, or a write to a read-only CSR, is ERR 3 and changes nothing.
+  A CSR number that does not exist, or a write to a read-only CSR, is ERR 3 and changes nothing;
+  so is any CSR number from ``0x7B0`` to ``0x7BF`` other than dpc (debug-only CSRs of the
+  command engine). The dpc command completes at the edge after the ABSCMD write: BUSY does not
+  read 1.
 * Memory access through the core's load-store unit, with M-mode privilege (``mstatus.MPRV`` is
   not applied; PMP entries that bind M-mode are), as a load (zero-extended into ABSDATA0) or a
   store of SIZE at ABSADDR. It reaches every region a load or store reaches: the TCMs, the
@@ -237,6 +241,11 @@ Rules.
   the core-local page. Errors: a misaligned address, an unmapped address or a PMP denial is
   ERR 3 (no bus access); a bus error (SLVERR or DECERR, a peripheral-port error, a timeout, an
   uncorrectable ECC or parity error) is ERR 4. ABSADDR is not incremented after an error.
+  A store that enters the store buffer (TCMs, AXI memory) has no bus answer of its own: an
+  error found when it drains (an uncorrectable read-modify-write word, a failed write-allocate
+  refill) goes to the fault collector as for any store and is not reported in ERR.
+* A core reset ends a running command: BUSY falls, ERR is unchanged, and what the command has
+  done is undefined.
 * A command produces no retirement record, takes no trap, and does not change ``mepc``,
   ``mcause``, ``mtval``, ``mstatus`` or the privilege (apart from a CSR write to them). Error
   events of a memory access go to the fault collector as for any access.
