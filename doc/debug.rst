@@ -327,15 +327,17 @@ BUSY is 0, so a resume waits for the command. A core reset resets the engine and
 the outcome of a command cut off by it is undefined and ERR is left as it was.
 
 Latencies, in core cycles from the edge after the ABSCMD write (BUSY rises) to the edge where
-BUSY falls, measured by ``make test-top-ftl-dbg_abs_lat-c_mix`` at three halts of the program
-(every command of a kind took the same time unless a range is given): GPR read or write 8; CSR
-read or write 12; memory read from the DTCM 14 (also an error: misaligned or unmapped 14, a CSR
-refused 12); memory write into the DTCM 15 (the store drained); memory read from AXI memory 27
-for the first (a D-cache miss; the memory model's latency is random) and 14 for the two
-later ones (hits). ``make test-top-channel-dbg_abs_lat-c_mix`` measured the same figures, with
-28 for the miss. The dpc command and a refused command never set BUSY. One APB
-transfer takes about 20 core cycles, so a debugger polling ABSSTATUS after a command into a TCM
-finds BUSY already 0.
+BUSY falls, measured by ``make test-top-ftl-dbg_abs_lat-c_mix`` and
+``make test-top-channel-dbg_abs_lat-c_mix`` at three halts of the program (the same in both
+configurations, and the same for every command of a kind, unless said otherwise): GPR read or
+write 8; CSR read or write 12 (also a CSR refused, ERR 3); memory read from the DTCM or the ITCM
+14 (also a misaligned or unmapped one, ERR 3); memory write into the DTCM 15 (the store
+drained); memory read from AXI memory 14 for a D-cache hit and, for the first read (a miss; the
+memory model's latency is random), 24 in ftl and 27 in channel; peripheral port, with the model
+answering in the next cycle, read 17, write 18, a read answered with an error (ERR 4) 17; a
+peripheral read answered 240 cycles late 256. The dpc command and a refused command never set
+BUSY. One APB transfer takes about 20 core cycles (from the crossing cells, not measured), so a
+debugger polling ABSSTATUS after a command into a TCM finds BUSY already 0.
 
 Why this mechanism: it reuses the data path instead of building a second one. A debug port on
 the register file and a private memory port into every memory would need their own arbitration,

@@ -158,12 +158,14 @@ Interfaces
        program with the scoreboard); ``dbg_step`` (single step: traps, compressed code,
        interrupts with STEPIE at random);
        ``dbg_ebreak`` (EBREAK into debug mode); ``dbg_abs_lat`` (abstract commands at halts
-       of a program with the scoreboard: GPR, CSR, dpc and DTCM round trips, POSTINC, the
-       error codes 1, 3 and 5, sticky ERR; latency of each command kind)
+       of a program with the scoreboard: GPR, CSR, dpc, DTCM and peripheral-port round trips,
+       POSTINC, every error code, sticky ERR, a resume waiting for a command; latency of each
+       command kind)
      - ``ib_apb_sva``; assertions of ``ib_dbg_apb``, ``ib_dbg_regs``, ``ib_dbg_core``,
        ``ib_dbg_abs_regs``, ``ib_dbg_abs``
-     - run; abstract commands: ERR 2 and 4, the device regions and the peripheral port not
-       yet exercised; triggers not built
+     - run; abstract commands into the AXI device region, the core-local page and the
+       ITCM, with PMP entries or from U-mode, not yet exercised; the APB timeout not run;
+       triggers not built
    * - Interrupt and NMI inputs
      - ``rand_sys`` (NMI at random cycles, densely during AMOs, and in the cycle of a
        peripheral request), ``irq_rand``

@@ -4,11 +4,14 @@
 // of each command kind in core cycles (ABSSTATUS.BUSY high, from the probe) and reports it.
 // Checks, against values the test itself chose: a GPR (x1, x2, x5, x31; x1 and x2 are the ones
 // the command sequences borrow) and mscratch read back what was written; x0 reads 0 after a
-// write; the dpc command reads DPC; a DTCM word, its bytes (POSTINC: ABSADDR advances by the
+// write; the dpc command reads DPC; the first ITCM word reads as the loaded image has it; a DTCM word, its bytes (POSTINC: ABSADDR advances by the
 // size) and its upper halfword read back a written word, a byte write changes one byte.
-// Errors: a misaligned or unmapped memory read and a read of a CSR that does not exist are
-// ERR 3 and leave ABSADDR, mepc and mcause unchanged; a write to a read-only CSR is ERR 3; a
-// command while ERR is set is ignored; TYPE 2 is ERR 5; a command while running is ERR 1.
+// A peripheral-port word reads back what was written. Errors: a misaligned or unmapped memory
+// read and a read of a CSR that does not exist are ERR 3 and leave ABSADDR, mepc and mcause
+// unchanged; a read in the peripheral model's error window is ERR 4 (ABSADDR unchanged); a
+// write to a read-only CSR is ERR 3; a command while ERR is set is ignored; TYPE 2 is ERR 5; a
+// command while running is ERR 1. At the second halt a resume requested during a 240-cycle
+// peripheral read waits for it, and a write to ABSDATA0 meanwhile is ignored with ERR 2.
 class ib_test_dbg_abs_lat extends ib_test_base;
 
   // Abstract-command registers and fields (run-control debug chapter, Abstract commands)
@@ -29,15 +32,22 @@ class ib_test_dbg_abs_lat extends ib_test_base;
   localparam bit [15:0] CsrAbsent = 16'h05C0;  // no CSR at this number
   localparam bit [2:0] ErrNone = 3'd0;
   localparam bit [2:0] ErrRunning = 3'd1;
+  localparam bit [2:0] ErrBusy = 3'd2;
   localparam bit [2:0] ErrExc = 3'd3;
+  localparam bit [2:0] ErrBus = 3'd4;
   localparam bit [2:0] ErrUnsupp = 3'd5;
   // Unmapped: between the core-local page and the peripheral port (memory map)
   localparam bit [31:0] Unmapped = 32'h3000_0000;
+  // Peripheral port: a register of the model, and its error window (peripheral agent)
+  localparam bit [31:0] Periph = 32'h4000_0100;
+  localparam bit [31:0] PeriphErr = 32'h4f00_0000;
 
   string prog;
   ib_dbg_ops dbg;
   string kind;  // kind of the command running, for the latency monitor
   int unsigned lat[string][$];
+  bit [31:0] periph_val;  // the value written into the peripheral register Periph
+  ib_mem_image img;  // the program
 
   function new(ib_tb_vifs vifs);
     super.new("dbg_abs_lat", vifs);
@@ -104,20 +114,20 @@ class ib_test_dbg_abs_lat extends ib_test_base;
   endtask
 
   // A memory read at ABSADDR as it stands.
-  task mem_rd_next(bit [1:0] size, bit postinc, output bit [31:0] v);
-    run_ok("mem_rd", cmd_mem(1'b0, size, postinc));
+  task mem_rd_next(bit [1:0] size, bit postinc, output bit [31:0] v, input string k = "mem_rd");
+    run_ok(k, cmd_mem(1'b0, size, postinc));
     dbg.rd_ok(AbsData0, v);
   endtask
 
-  task mem_rd(bit [31:0] a, bit [1:0] size, output bit [31:0] v);
+  task mem_rd(bit [31:0] a, bit [1:0] size, output bit [31:0] v, input string k = "mem_rd");
     dbg.wr_ok(AbsAddr, a);
-    mem_rd_next(size, 1'b0, v);
+    mem_rd_next(size, 1'b0, v, k);
   endtask
 
-  task mem_wr(bit [31:0] a, bit [1:0] size, bit [31:0] v);
+  task mem_wr(bit [31:0] a, bit [1:0] size, bit [31:0] v, string k = "mem_wr");
     dbg.wr_ok(AbsAddr, a);
     dbg.wr_ok(AbsData0, v);
-    run_ok("mem_wr", cmd_mem(1'b1, size, 1'b0));
+    run_ok(k, cmd_mem(1'b1, size, 1'b0));
   endtask
 
   // A register's value survives a write and restore; the written value reads back.
@@ -156,6 +166,12 @@ class ib_test_dbg_abs_lat extends ib_test_base;
     reg_rd(Gpr0, v);
     check(v == 0, $sformatf("x0 reads %h", v));
     reg_roundtrip(CsrMscratch);
+    // ITCM: the program's first word, as loaded
+    mem_rd(env.cfg.ItcmBase, 2'd2, v, "mem_rd_itcm");
+    check(
+        v == img.read32(env.cfg.ItcmBase), $sformatf(
+        "ITCM word %h reads %h, the image has %h", env.cfg.ItcmBase, v, img.read32(env.cfg.ItcmBase)
+        ));
     // DTCM: word, bytes with POSTINC, upper halfword, byte write
     a = env.cfg.DtcmBase + env.cfg.DtcmBytes - 32'h100;
     r = $urandom;
@@ -179,6 +195,16 @@ class ib_test_dbg_abs_lat extends ib_test_base;
     // AXI memory (D-cache or uncached path): latency only
     dbg.wr_ok(AbsAddr, 32'h8000_1000);
     run_ok("mem_rd_axi", cmd_mem(1'b0, 2'd2, 1'b0));
+    // Peripheral port: a word round trip; a read in the model's error window is ERR 4
+    r = $urandom;
+    mem_wr(Periph, 2'd2, r, "mem_wr_periph");
+    periph_val = r;
+    mem_rd(Periph, 2'd2, v, "mem_rd_periph");
+    check(v == r, $sformatf("peripheral word %h reads %h after writing %h", Periph, v, r));
+    dbg.wr_ok(AbsAddr, PeriphErr);
+    expect_err("mem_bus_err", cmd_mem(1'b0, 2'd2, 1'b1), ErrBus);
+    dbg.rd_ok(AbsAddr, v);
+    check(v == PeriphErr, $sformatf("ABSADDR %h after a bus error at %h", v, PeriphErr));
     // Errors leave ABSADDR, mepc and mcause as they were
     reg_rd(CsrMepc, mepc);
     reg_rd(CsrMcause, mcause);
@@ -208,6 +234,34 @@ class ib_test_dbg_abs_lat extends ib_test_base;
     check(v == x5, $sformatf("x5 %h changed to %h by an ignored command", x5, v));
   endtask
 
+  // A resume requested while a slow peripheral read runs waits for it; a write to ABSDATA0 while
+  // busy is ignored with ERR 2, and the command completes normally.
+  task resume_during_command();
+    bit [31:0] st;
+    bit [31:0] v;
+    env.periph.cfg.lat_q.push_back(240);
+    dbg.wr_ok(AbsAddr, Periph);
+    kind = "mem_rd_periph_slow";
+    dbg.wr_ok(AbsCmd, cmd_mem(1'b0, 2'd2, 1'b0));
+    dbg.wr_ok(AbsData0, ~periph_val);
+    dbg.wr_ok(ib_dbg_ops::Dctrl, ib_dbg_ops::ResumeReq);
+    dbg.rd_ok(ib_dbg_ops::Dstatus, st);
+    check(st[ib_dbg_ops::StHalted], $sformatf("DSTATUS %h: resumed while a command ran", st));
+    dbg.rd_ok(AbsStatus, v);
+    check(v[0], $sformatf("ABSSTATUS %h: BUSY low during a 240-cycle peripheral read", v));
+    for (int i = 0; i < 100 && v[0]; i++) dbg.rd_ok(AbsStatus, v);
+    check(!v[0] && v[10:8] == ErrBusy, $sformatf("ABSSTATUS %h, ERR 2 expected", v));
+    dbg.rd_ok(AbsData0, v);
+    check(v == periph_val, $sformatf("slow peripheral read %h, expected %h", v, periph_val));
+    dbg.wr_ok(AbsStatus, 32'h7 << 8);
+    for (int i = 0; i < 20; i++) begin
+      dbg.rd_ok(ib_dbg_ops::Dstatus, st);
+      if (!st[ib_dbg_ops::StHalted]) break;
+    end
+    check(!st[ib_dbg_ops::StHalted] && st[ib_dbg_ops::StResumeAck], $sformatf(
+          "DSTATUS %h: no resume after the command", st));
+  endtask
+
   task body();
     int        code;
     int        halts = 0;
@@ -219,7 +273,7 @@ class ib_test_dbg_abs_lat extends ib_test_base;
       return;
     end
     reset_dut();
-    void'(load_program(prog));
+    img = load_program(prog);
     if (errors.size() != 0) return;
     dbg = new(this, env.apb, vifs.probe);
     dbg.settle();
@@ -245,7 +299,8 @@ class ib_test_dbg_abs_lat extends ib_test_base;
           end
           halts++;
           session();
-          dbg.wr_ok(ib_dbg_ops::Dctrl, ib_dbg_ops::ResumeReq);
+          if (halts == 2) resume_during_command();
+          else dbg.wr_ok(ib_dbg_ops::Dctrl, ib_dbg_ops::ResumeReq);
         end
       end
     join

@@ -95,22 +95,19 @@ module ib_dbg_abs
   function automatic logic [31:0] seq_insn(ib_abs_kind_e kind, logic [11:0] regno, logic [1:0] size,
                                            logic [IdxW-1:0] idx);
     logic [31:0] i;
+    logic [11:0] src;
+    logic [11:0] dst;
     i = csr_write(CsrDbgSave1, RegX1);
     unique case (kind)
       ABS_GPR_RD: i = csr_write(CsrDbgData, regno[4:0]);
       ABS_GPR_WR: i = csr_read(regno[4:0], CsrDbgData);
-      ABS_CSR_RD: begin
+      ABS_CSR_RD, ABS_CSR_WR: begin
+        // x1 = the source (the CSR or the data CSR), then x1 into the destination
+        src = (kind == ABS_CSR_WR) ? CsrDbgData : regno;
+        dst = (kind == ABS_CSR_WR) ? regno : CsrDbgData;
         unique case (idx)
-          3'd1:    i = csr_read(RegX1, regno);
-          3'd2:    i = csr_write(CsrDbgData, RegX1);
-          3'd3:    i = csr_read(RegX1, CsrDbgSave1);
-          default: i = csr_write(CsrDbgSave1, RegX1);
-        endcase
-      end
-      ABS_CSR_WR: begin
-        unique case (idx)
-          3'd1:    i = csr_read(RegX1, CsrDbgData);
-          3'd2:    i = csr_write(regno, RegX1);
+          3'd1:    i = csr_read(RegX1, src);
+          3'd2:    i = csr_write(dst, RegX1);
           3'd3:    i = csr_read(RegX1, CsrDbgSave1);
           default: i = csr_write(CsrDbgSave1, RegX1);
         endcase
