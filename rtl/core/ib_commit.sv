@@ -343,6 +343,8 @@ module ib_commit
   // The first retirement record of a step (instruction, exception or interrupt) ends it.
   assign step_done = dbg_step_i && (commit0 || trap_exc || intr);
 
+  // In debug mode a CSR write does not refetch: no abstract-command sequence reads a CSR in ME
+  // while a write of it is in WB (ib_dbg_abs orders them), and nothing else is in flight.
   assign redirect = intr || trap_exc
                  || (commit0 && !dbg_mode_i && (is_mret || is_mnret || refetch0))
                  || take_halt || ebreak_dbg || step_done || dbg_resume_i;
