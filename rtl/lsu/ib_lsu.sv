@@ -121,7 +121,9 @@ module ib_lsu
     // D-cache: the read it answers next belongs to the live uop in ME (not flushed, not dropped),
     // and that uop is the oldest (an uncached read of AXI memory may go to the bus)
     output logic                     dc_live_o,
-    output logic                     dc_oldest_o
+    output logic                     dc_oldest_o,
+    // The exception of the uop in WB is a bus error (not a misalignment, map or PMP fault)
+    output logic                     wb_bus_err_o
 );
 
   // Elaboration checks of the memory map fields (TCM fields are checked in ib_lsu_agu).
@@ -716,6 +718,17 @@ module ib_lsu
   assign me_exc_all   = me_exc_q || me_pmp_fault || me_err;
   assign me_exc_cause = me_exc_q ? me_cause_q : me_pmp_fault ? me_pmp_cause : me_err_cause;
   assign me_dma_hit   = me_dma_hit_q || resv_me_dma_hit;
+
+  // Bus errors of the access (the debug unit tells them from the other access faults).
+  logic wb_bus_err_q;
+
+  always_ff @(posedge clk_i) begin
+    if (wb_load) begin
+      wb_bus_err_q <= me_err && !me_exc_q && !me_pmp_fault;
+    end
+  end
+
+  assign wb_bus_err_o = wb_bus_err_q;
 
   ib_lsu_wb #(
       .Cfg(Cfg)
