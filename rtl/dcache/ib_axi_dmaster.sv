@@ -404,12 +404,13 @@ module ib_axi_dmaster
       aw_q.cache <= wq_cache_i[aw_pick];
       aw_q.prot  <= {2'b00, !wq_user_i[aw_pick]};
     end
+    // The beat belongs to the W owner (one-hot wown_q), also when the master sends it itself.
+    if (w_load) w_id_q <= wown_q[1] ? wr_id(1) : wr_id(0);
     if (w_load && w_orphan_q) begin
       w_q.data <= '0;
       w_q.strb <= '0;
       w_q.last <= (w_left_q == 9'd1);
     end else if (w_load) begin
-      w_id_q   <= wr_id(w_src);
       w_q.data <= wd_data_i[w_src];
       w_q.strb <= wd_strb_i[w_src];
       w_q.last <= wd_last_i[w_src];

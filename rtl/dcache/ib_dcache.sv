@@ -8,8 +8,8 @@
 //   Instances: ib_dcache_ctrl (lookup stages, with ib_dcache_lookup), ib_dcache_eng (engine,
 //   walk), ib_dcache_arrays, ib_dcache_mshr (Cfg.DcacheMshrs), ib_dcache_wbb, ib_dcache_uc,
 //   ib_axi_dmaster.
-// Latency: read hit answered the cycle after the grant; miss with the critical beat (one cycle
-//   after its R handshake); see the specification chapter for every path.
+// Latency: read hit answered the cycle after the grant; miss from the fill buffer two cycles
+//   after the critical beat's R handshake; see the specification chapter for every path.
 // Handshakes: LSU ports valid/gnt (read answers in order), device port valid/ready with a
 //   one-cycle answer, AXI4 valid/ready.
 module ib_dcache

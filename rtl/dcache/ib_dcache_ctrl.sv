@@ -5,10 +5,10 @@
 //   state the actions leave: the pending read (and one read behind it), the pending sequenced
 //   operation, the waiting stores (two, in order), the AMO word for the engine's write, the
 //   scrub word, and the registered answer of the sequenced port; it drives the read answer (L1
-//   hit, critical beat, uncached read) and the replays.
-// Latency: read hit answered in L1 (the cycle after the grant); miss answered with the critical
-//   beat; store hit written at the end of L1; sequenced operations answered one cycle after
-//   their last action (registered).
+//   hit, fill buffer, uncached read) and the replays.
+// Latency: read hit answered in L1 (the cycle after the grant); a read bound to an MSHR the
+//   cycle after its word's beat reached the MSHR; store hit written at the end of L1;
+//   sequenced operations answered one cycle after their last action (registered).
 // Handshakes: read, drain and sequenced ports valid/gnt (grants from registered state and the
 //   higher-priority requests); read answers in order; engine and MSHR signals as ib_dcache.
 module ib_dcache_ctrl
@@ -544,7 +544,7 @@ module ib_dcache_ctrl
   );
 
   // ---------------------------------------------------------------------------------------------
-  // Pending read: answers (L1 hit, critical beat, uncached read) and next state
+  // Pending read: answers (L1 hit, fill buffer, uncached read) and next state
   // ---------------------------------------------------------------------------------------------
   // A read bound to an MSHR (its miss, or a fill of its line) is answered from the fill buffer
   // once its word's beat has arrived: registered terms only, no path from the R channel.
