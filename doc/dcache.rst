@@ -203,14 +203,14 @@ L1 (cycle t+1, the LSU's ME for a load)
     (full word: encoded store data; partial: decoded old word merged, re-encoded), dirty set;
   * pseudo-LRU updated on every hit.
 
-Timing budget of L1 (425 MHz, 2.353 ns): RAM clock-to-output, 20-bit compare and parity in
-parallel with SECDED decode (about 1 ns), 4:1 way select, then the LSU's lane select and sign
-extension into the WB register. The read answer's valid in L1 is the hit (compare, parity and
-the registered valid bits) and registered terms (kind, deny, live, region); an answer from the
-fill buffer or the uncached path comes from registers only (no path from the AXI R inputs,
-whose beats and expiries the data master registers). The MSHR allocation decision is registered: L1 computes
-"miss, no conflict, MSHR i free" and the MSHR starts its AR in t+2. The grants of L0 use
-registered state (plus the read request, as the TCM arbiter does).
+Timing budget of L1 (425 MHz, 2.353 ns): RAM clock-to-output, 20-bit compare and parity in parallel
+with SECDED decode (about 1 ns), 4:1 way select, then the LSU's lane select and sign extension into
+the WB register. The read answer's valid in L1 is the hit (compare, parity and the registered valid
+bits) and registered terms (kind, deny, live, region); an answer from the fill buffer or the
+uncached path comes from registers only (no path from the AXI R inputs, whose beats and expiries the
+data master registers). The MSHR allocation decision is registered: L1 computes "miss, no conflict,
+MSHR i free" and the MSHR starts its AR in t+2. The grants of L0 use registered state (plus the read
+request, as the TCM arbiter does).
 
 Miss handling
 -------------
@@ -311,22 +311,21 @@ AW and W: one write transaction at a time (write-back or uncached), AW and W out
 W beats follow in order; B routed by BID. AxPROT ``{1'b0, 1'b0, !user}``; AxCACHE ``1111``
 (write-back read/write-allocate) for refills and write-backs. AxLOCK and AxQOS zero.
 
-Timeout: one ``ib_axi_id_timeout`` cell for R (start at AR, progress every R beat, done at
-RLAST) and one for B (start at AW, progress on W beats, done at B), limit ``timeout_limit_i``
-(the fault collector's ``axi_timeout_limit``). The injection pulse ``timeout_force_i``
-(``inject.axi_d_timeout``) is held until the next read or write transaction starts and forces
-that one to expire (the read when both start in one cycle). An expiry completes the
-transaction to its requester as an error (``rd_exp``/``wr_exp``
-into the MSHR, uncached path or write-back buffer) and raises an ``EKIND_TIMEOUT`` event; the ID
-is not issued again while quarantined, and the late beats are dropped. An expiry reaches its
-requester, and the data master's ``EKIND_TIMEOUT`` event the fault collector, one cycle after
-the cell fires (registered like the R beats; a beat or B handshaken in that cycle has another ID
-or is dropped by the quarantine). A write expiry completes the write at once even while W beats are still
-owed (the slave stopped taking W): the write-back buffer or the uncached path is freed and
-reports the error, and since AXI allows no withdrawal of an issued write, the master sends the
-remaining beats of that burst itself with WSTRB zero (no byte written) and WLAST on the last;
-the next AW waits until those beats have been handed over. The late B of the quarantined ID is
-dropped.
+Timeout: one ``ib_axi_id_timeout`` cell for R (start at AR, progress every R beat, done at RLAST)
+and one for B (start at AW, progress on W beats, done at B), limit ``timeout_limit_i`` (the fault
+collector's ``axi_timeout_limit``). The injection pulse ``timeout_force_i``
+(``inject.axi_d_timeout``) is held until the next read or write transaction starts and forces that
+one to expire (the read when both start in one cycle). An expiry completes the transaction to its
+requester as an error (``rd_exp``/``wr_exp`` into the MSHR, uncached path or write-back buffer) and
+raises an ``EKIND_TIMEOUT`` event; the ID is not issued again while quarantined, and the late beats
+are dropped. An expiry reaches its requester, and the data master's ``EKIND_TIMEOUT`` event the
+fault collector, one cycle after the cell fires (registered like the R beats; a beat or B handshaken
+in that cycle has another ID or is dropped by the quarantine). A write expiry completes the write at
+once even while W beats are still owed (the slave stopped taking W): the write-back buffer or the
+uncached path is freed and reports the error, and since AXI allows no withdrawal of an issued write,
+the master sends the remaining beats of that burst itself with WSTRB zero (no byte written) and
+WLAST on the last; the next AW waits until those beats have been handed over. The late B of the
+quarantined ID is dropped.
 
 Error handling
 --------------
