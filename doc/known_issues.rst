@@ -58,12 +58,17 @@ Caches and AXI masters
 * PMP and fetch: the I-cache issues reads (uncached from the AXI device region too) for fetches
   the PMP denies or that lie on a wrong path; the PMP result is applied to the fetched block in
   F2, after the bus read. Fetch from the device region is speculative.
-* D-cache: wrong-path loads of AXI memory make refills and, with the D-cache disabled, uncached
-  reads; their errors raise events, and a double-bit error they see invalidates a clean line.
-* D-cache: a read to a line being filled waits for the whole fill (not served from the fill
-  buffer once its word has arrived); a waiting read replays conservatively; the write-back
-  buffer holds one line and the write channel one transaction at a time; a write whose B expires
-  while its W beats are still owed is not completed.
+* D-cache: a wrong-path load may still start a refill (a miss allocates before the load's
+  branch resolves); a bus error on that refill is reported by the data master (event, no trap).
+* D-cache: an uncached read of AXI memory (cache disabled) waits until its load is the oldest;
+  an interrupt taken before the load commits makes it read again.
+* D-cache: after a write timeout the next write on the same ID waits for the late B
+  (quarantine); a slave that never answers stops the write-backs (the NMI reports it).
+* D-cache: a waiting read replays conservatively; the write-back buffer holds one line and the
+  write channel one transaction at a time.
+* D-cache: the completion of a timed-out write with W beats still owed is not exercised by any
+  test (``fault_axi_d`` times out B with the W beats accepted); the injection hooks are tested
+  on a store hit's word and a fill's tag, not on a fill, scrub or AMO word.
 * D-cache: a tag parity error on a dirty line invalidates it (fatal event) and its address is
   lost, so a reservation on it is not cleared by address; with the cache disabled, uncached
   reads do not see dirty data still in the cache (software cleans before disabling).
