@@ -327,6 +327,22 @@ Event fields: bus error ``EKIND_BUS``, ``ECLS_UNCORRECTED``, ``ESRC_AXI_I``; tim
   ``EREQ_CORE_A``. One event per transaction (its first error beat, or its expiry). When two
   events fall in one cycle the expiry is reported and ``err_lost_o`` is set.
 
+Error injection
+~~~~~~~~~~~~~~~
+
+Ports ``inject_tag_arm_i`` (``ib_inject_t.ic_tag_arm`` of the fault collector's ``INJ_CTRL``)
+and ``inject_tag_done_o`` (``ib_inject_ack_t.ic_tag_done``), at the end of the port list of
+``ib_icache``. While the arm is high and has not been used, the next allocation write (priority
+3, the tag and data of a filled line written with the valid bit set) writes its tag entry with
+the parity bit inverted; ``inject_tag_done_o`` is high for one cycle in the cycle after that
+write, and the arm is then used until it falls (a still-high arm flips nothing more). Walk and
+invalidation writes (entries written invalid) do not take the injection: the flip would be
+cleared by the next allocation of the way without ever being seen. The next lookup of that set
+finds the tag parity error on that way and follows the recovery above (invalidate, event
+``EKIND_PARITY`` corrected with ``syndrome[3]`` set and ``syndrome[2:0]`` the way, refetch);
+no instruction sees the line before the recovery. A line filled and never looked up again
+(evicted by another allocation first) keeps the error unseen.
+
 AXI4 instruction master
 -----------------------
 
@@ -351,9 +367,9 @@ port                               dir  function
 ``ar_ready_i``
 ``r_valid_i``, ``r_i``,            i/o  AXI R; ``r_ready_o`` is always 1 (every buffer has
 ``r_ready_o``                           room for its whole burst)
-``limit_i[31:0]``                  in   timeout limit (``Cfg.AxiTimeoutReset`` in
-                                        ``ib_top`` until the fault collector drives it)
-``force_i``                        in   timeout injection (tied low in ``ib_top`` for now)
+``limit_i[31:0]``                  in   timeout limit (the fault collector's
+                                        ``AXI_TIMEOUT``)
+``force_i``                        in   timeout injection (``ib_inject_t.axi_i_timeout``)
 ``err_valid_o``, ``err_o``         out  error event (bus error, timeout)
 ``err_lost_o``                     out  events lost in the cycle
 =================================  ===  ====================================================

@@ -23,34 +23,37 @@ module ib_icache
     localparam int unsigned Ent        = Cfg.AxiMaxReads
 ) (
     // Clock and reset
-    input  logic                       clk_i,            // clock
-    input  logic                       rst_ni,           // asynchronous reset, active low
+    input  logic                       clk_i,             // clock
+    input  logic                       rst_ni,            // asynchronous reset, active low
     // Fetch port
-    input  logic                       req_valid_i,      // request of a 64-bit block
+    input  logic                       req_valid_i,       // request of a 64-bit block
     input  imem_req_t                  req_i,
-    output logic                       gnt_o,            // request taken
-    input  logic                       flush_i,          // drop the requests not answered
-    output logic                       rsp_valid_o,      // response of the oldest request
+    output logic                       gnt_o,             // request taken
+    input  logic                       flush_i,           // drop the requests not answered
+    output logic                       rsp_valid_o,       // response of the oldest request
     output mem_rsp_t                   rsp_o,
-    output logic                       idle_o,           // no request held (registered)
+    output logic                       idle_o,            // no request held (registered)
     // Cache control and status
-    input  ib_cache_ctl_t              ctl_i,            // enable and maintenance pulses
-    output logic                       busy_o,           // walk or line invalidate running
+    input  ib_cache_ctl_t              ctl_i,             // enable and maintenance pulses
+    output logic                       busy_o,            // walk or line invalidate running
     // Instruction master
-    output logic                       fill_valid_o,     // read request of a fill buffer
+    output logic                       fill_valid_o,      // read request of a fill buffer
     output ic_fill_req_t               fill_req_o,
     input  logic                       fill_ready_i,
-    input  logic                       beat_valid_i,     // R beat (registered)
+    input  logic                       beat_valid_i,      // R beat (registered)
     input  ic_fill_beat_t              beat_i,
-    input  logic          [NumIds-1:0] expire_i,         // the ID's transaction expired
-    input  logic          [NumIds-1:0] quarantine_i,     // the ID must not be issued
+    input  logic          [NumIds-1:0] expire_i,          // the ID's transaction expired
+    input  logic          [NumIds-1:0] quarantine_i,      // the ID must not be issued
     // Error events
-    output logic                       err_valid_o,      // parity error (corrected)
+    output logic                       err_valid_o,       // parity error (corrected)
     output ib_err_event_t              err_o,
-    output logic                       err_lost_o,       // never set: one lookup per cycle
+    output logic                       err_lost_o,        // never set: one lookup per cycle
     // Performance events (registered)
-    output logic                       perf_miss_o,      // a demand miss took a fill buffer
-    output logic                       perf_fill_wait_o  // L waits for a fill
+    output logic                       perf_miss_o,       // a demand miss took a fill buffer
+    output logic                       perf_fill_wait_o,  // L waits for a fill
+    // Error injection (fault collector): parity flip on the next allocated tag entry
+    input  logic                       inject_arm_i,      // armed until inject_done_o
+    output logic                       inject_done_o      // applied (one cycle, after the write)
 );
 
   localparam int unsigned Ways = Cfg.IcacheWays;
@@ -136,6 +139,10 @@ module ib_icache
   logic [Ways-1:0][IcDataEntW-1:0] data_rdata;
   ic_owner_e owner_q;
   logic [TagW-1:0] cmp_tag;
+  // Error injection
+  logic inj_apply;  // this allocation write takes the parity flip
+  logic inj_used_q;  // applied; waiting for the arm to fall
+  logic inj_done_q;
   // Lookup results
   logic [Ways-1:0] lk_tag_perr;
   logic [Ways-1:0] lk_valid;
@@ -384,8 +391,25 @@ module ib_icache
       .wr_valid_i  (op_allocw),
       .wr_line_i   (alloc_data),
       .tag_rdata_o (tag_rdata),
-      .data_rdata_o(data_rdata)
+      .data_rdata_o(data_rdata),
+      .tag_flip_i  (inj_apply)
   );
+
+  // Error injection: the next allocation write (a valid tag entry) while the arm is high takes
+  // the inverted parity bit; the arm is then used until it falls, so a still-high arm after the
+  // done pulse flips nothing more.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inj_used_q <= 1'b0;
+      inj_done_q <= 1'b0;
+    end else begin
+      inj_used_q <= inject_arm_i && (inj_used_q || inj_apply);
+      inj_done_q <= inj_apply;
+    end
+  end
+
+  assign inj_apply     = inject_arm_i && !inj_used_q && alloc_ok;
+  assign inject_done_o = inj_done_q;
 
   // Owner of the RAM outputs: the last read.
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -3,7 +3,8 @@
 // the whole 32-byte line, word k in [32k+31:32k], its even parity in bit 256 + k.
 // One action per cycle, chosen by the unit: a read of every way (tags, and data when data_rd_i)
 // at index_i, or a write of the ways in tag_we_i (tag entry built from wr_tag_i and wr_valid_i)
-// and data_we_i (data entry built from wr_line_i) at index_i. Parity is generated here.
+// and data_we_i (data entry built from wr_line_i) at index_i. Parity is generated here;
+// tag_flip_i inverts the parity bit of the tag entries written (error injection).
 // Latency: read data on tag_rdata_o / data_rdata_o the cycle after the read, held until the
 // next read (the RAM wrappers' contract).
 module ib_icache_arrays
@@ -30,7 +31,9 @@ module ib_icache_arrays
     input logic [IcLineW-1:0] wr_line_i,  // line written
     // Read data (cycle after the read)
     output logic [Ways-1:0][TagEntW-1:0] tag_rdata_o,  // raw tag entries
-    output logic [Ways-1:0][IcDataEntW-1:0] data_rdata_o  // raw data entries
+    output logic [Ways-1:0][IcDataEntW-1:0] data_rdata_o,  // raw data entries
+    // Error injection
+    input logic tag_flip_i  // with tag_we_i: write the tag parity bit inverted
 );
 
   if (Sets < 2) begin : g_sets_err
@@ -59,7 +62,7 @@ module ib_icache_arrays
     );
   end
 
-  assign tag_wentry  = {tag_wpar, wr_valid_i, wr_tag_i};
+  assign tag_wentry  = {tag_wpar ^ tag_flip_i, wr_valid_i, wr_tag_i};
   assign data_wentry = {data_wpar, wr_line_i};
 
   for (genvar w = 0; w < Ways; w++) begin : g_way
@@ -101,8 +104,11 @@ module ib_icache_arrays
   a_data_with_tag :
   assert property (@(posedge clk_i) (data_we_i & ~tag_we_i) == '0)
   else $error("ib_icache_arrays: data written without its tag");
+  a_flip_with_write :
+  assert property (@(posedge clk_i) tag_flip_i |-> (tag_we_i != '0))
+  else $error("ib_icache_arrays: parity flip without a tag write");
   a_ctrl_known :
-  assert property (@(posedge clk_i) !$isunknown({rd_i, tag_we_i, data_we_i}))
+  assert property (@(posedge clk_i) !$isunknown({rd_i, tag_we_i, data_we_i, tag_flip_i}))
   else $error("ib_icache_arrays: control unknown");
 `endif
 

@@ -612,12 +612,14 @@ module ib_top
   ib_reg_rsp_t                                                               tcm_page_rsp;
   logic                                                                      itcm_inject_done;
   logic                                                                      dtcm_inject_done;
+  logic                                                                      ic_inject_done;
 
 
   always_comb begin
-    inject_ack           = '0;
-    inject_ack.itcm_done = itcm_inject_done;
-    inject_ack.dtcm_done = dtcm_inject_done;
+    inject_ack             = '0;
+    inject_ack.itcm_done   = itcm_inject_done;
+    inject_ack.dtcm_done   = dtcm_inject_done;
+    inject_ack.ic_tag_done = ic_inject_done;
   end
 
   ib_tcm_ctrl #(
@@ -909,9 +911,9 @@ module ib_top
   );
 
   // Error-injection targets not built yet: the D-cache data and tag arms (the D-cache has no
-  // injection hook) and the I-cache tag arm.
+  // injection hook).
   logic unused_inject;
-  assign unused_inject = ^{inject.dc_arm, inject.ic_tag_arm, inject.dc_tag_arm};
+  assign unused_inject = ^{inject.dc_arm, inject.dc_tag_arm};
 
   // ---------------------------------------------------------------------------------------------
   // Fault collector: error logs, bus timeout limits, retire and windowed watchdogs, injection
@@ -963,7 +965,8 @@ module ib_top
   assign retire_insn[1]   = (retire[1].kind == RET_INSN);
   assign retire_pc        = retire_insn[1] ? retire[1].pc : retire[0].pc;
 
-  // Injection: the TCMs answer their arms; the other targets are not built (no done pulse).
+  // Injection: the TCMs and the I-cache tags answer their arms; the D-cache targets are not
+  // built (no done pulse).
   assign inject           = fault_inject;
   assign fault_inject_ack = inject_ack;
 
@@ -1127,7 +1130,9 @@ module ib_top
       .err_o           (ic_err),
       .err_lost_o      (ic_err_lost),
       .perf_miss_o     (ic_perf_miss),
-      .perf_fill_wait_o(ic_perf_fill_wait)
+      .perf_fill_wait_o(ic_perf_fill_wait),
+      .inject_arm_i    (inject.ic_tag_arm),
+      .inject_done_o   (ic_inject_done)
   );
 
   always_comb begin
