@@ -60,7 +60,8 @@ source                unit                    events (kind, class)
                                               on a clean line, fatal on a dirty line), tag parity
                                               (fatal on a dirty line)
 ``ESRC_AXI_I``        instruction master      SLVERR or DECERR (uncorrected), timeout
-                                              (``EKIND_TIMEOUT``, uncorrected)
+                                              (``EKIND_TIMEOUT``, fatal, as the instruction
+                                              cache chapter gives)
 ``ESRC_AXI_D``        data master             SLVERR or DECERR (uncorrected when precise, fatal on
                                               a write-back or a committed store's refill),
                                               timeout (uncorrected or fatal as for SLVERR)
@@ -180,7 +181,9 @@ cycle      step
            peripheral port, the request cycle (``periph_req_o``)
 ``P+L``    the counter reaches the limit: ``expire_o`` (AXI cell) or ``timeout_o`` (bridge);
            a handshake in this cycle wins and nothing below happens
-``P+L+1``  AXI: the master's registered event (``err_valid_o``). Peripheral: ``ib_top`` feeds
+``P+L+1``  instruction master: its registered event (``err_valid_o``). Data master: the
+           event reaches the collector in ``P+L`` already (the expiry completes the requester's
+           access in that cycle and its event follows from it). Peripheral: ``ib_top`` feeds
            ``timeout_o`` to the collector in ``P+L``, one cycle earlier
 ``P+L+2``  event in the collector's input register; ``NMI_CAUSE.TIMEOUT`` written at the end
 ``P+L+3``  ``nmi_o`` high; the CSR unit registers the request at the end
@@ -203,8 +206,8 @@ Retire watchdog
 
 Counts core cycles in which the core is *running* and no instruction retired (no slot of the
 retirement port with ``RET_INSN``). Running: ``fetch_enable_i`` high, ``halted_i`` low (debug
-halt) and ``wfi_i`` low (waiting in WFI). Both are inputs of the collector, tied low in
-``ib_top`` until debug and WFI exist. The count restarts from 0 on a retirement; it holds (does
+halt: the debug unit's halted state) and ``wfi_i`` low (waiting in WFI: the core's WFI
+state), both driven in ``ib_top``. The count restarts from 0 on a retirement; it holds (does
 not count, not cleared) while not running.
 
 * ``RWDT_CTRL.EN`` (reset 1) enables it; with EN low the count is 0.
@@ -272,7 +275,12 @@ Error injection
   38..32) over the next encoded data word it writes, pulses its ``*_done``, and the bit clears.
   One mask bit gives a single-bit error, two a double-bit error. Writing 0 disarms.
 * ``IC_TAG_ARM``, ``DC_TAG_ARM`` (bits 3, 4): the next tag written gets a wrong parity bit;
-  cleared by ``ic_tag_done`` / ``dc_tag_done``.
+  cleared by ``ic_tag_done`` / ``dc_tag_done``. I-cache: the next tag entry written by a line
+  allocation (valid bit set) takes the inverted parity bit and ``ic_tag_done`` pulses in the
+  cycle after that write (walk and invalidation writes do not take it); the next lookup of the
+  set detects the error, invalidates the way and refetches the line, with a corrected parity
+  event of ``ESRC_ICACHE`` (syndrome bit 3 set, bits 2..0 the way) (instruction cache chapter,
+  error injection).
 * ``AXI_I_TIMEOUT``, ``AXI_D_TIMEOUT`` (bits 8, 9): write 1: a one-cycle pulse into the
   master's timeout cell (``force_i``): the next transaction started on that master expires at
   its first cycle without progress. They read 0.
@@ -357,8 +365,8 @@ port                                  dir  function
 ``retire_valid_i[1:0]``               in   a slot retired an instruction (``RET_INSN``)
 ``retire_pc_i[31:0]``                 in   pc of the youngest instruction retired this cycle
 ``fetch_enable_i``                    in   the core may run
-``halted_i``                          in   debug halt (tied low until debug exists)
-``wfi_i``                             in   waiting in WFI (tied low until WFI exists)
+``halted_i``                          in   debug halt (the debug unit's halted state)
+``wfi_i``                             in   waiting in WFI (the core's WFI state)
 ``nmi_ack_i``                         in   the core took an NMI (registered pulse)
 ``reg_valid_i/reg_req_i/reg_rsp_o``   i/o  page ``LPAGE_FAULT`` (``ib_reg_req_t``,
                                            ``ib_reg_rsp_t``, answer in the same cycle)
@@ -402,12 +410,47 @@ test                what it checks
                     requester AXI, SLVERR); simultaneous ITCM and DTCM events, lost events,
                     overflow, every record's address and syndrome against the testbench's
                     SECDED model, an uncorrected load with NMI, fault output and safe state
+``fault_axi_d``     data-master timeouts (``AXI_TIMEOUT`` 200; the memory model answers 1500
+                    cycles late): a load's refill, a store's refill, an uncached load, an AXI
+                    device store's B, a write-back's B; the precise faults, the imprecise
+                    (fatal) cases, the NMI causes and records; the late responses dropped and
+                    the IDs quarantined until them (a timeout model of the master's pins,
+                    ``ib_fault_axi_tmo``, predicts every expiry); a refill whose first beat
+                    comes in the expiry cycle is normal (no trap, no NMI, no record); timeout to
+                    NMI against the timeout plus 16 cycles, per expiry
+``fault_axi_i``     instruction-master timeouts (``AXI_TIMEOUT`` 200, code in AXI memory): a
+                    fill whose first beat comes in the expiry cycle (normal), one cycle later and
+                    1500 cycles late (expired: the instruction access fault, or the NMI first and
+                    a refetch; record, NMI); timeout to NMI against the timeout plus 16 cycles
+``fault_inject``    every built injection target: ITCM and DTCM with one and two data bits and
+                    one and two check bits (random positions; corrected or precise load fault,
+                    record syndrome against the SECDED model), the I-cache tag (corrected parity
+                    record with the tag syndrome bit, the line refetched), the forced timeout of
+                    each master (expiry in the first cycle without progress of the next
+                    transaction, record, NMI)
+``fault_inj_dc``    the D-cache injection arms: data with one and two bits, tag parity on a
+                    clean and a dirty line (listed in ``TB_KNOWN_FAIL``: the D-cache does not
+                    answer its arms yet)
+``fault_rwdt_wfi``  retire watchdog (limit 300): no expiry during a WFI of 3000 cycles and a
+                    debug halt of 3000 cycles (``DCTRL.HALTREQ`` over the APB agent), expiries
+                    on a device access answered after 800 cycles
 ==================  ==========================================================================
 
-Measured (ftl, make test-top-ftl-fault_periph): peripheral timeout to NMI trap entry 104 cycles
-at a timeout of 100, i.e. the timeout plus 4 cycles.
+Measured, timeout to NMI trap entry from the transaction's last progress (requirement: the
+timeout plus 16 cycles):
 
-Not tested here: the AXI masters' timeouts (with the corner case of a response in the expiry
-cycle), the cache events and the injection into each target (the targets are not connected on
-this path yet); the retire watchdog during WFI and debug halt (the core has neither yet: the
-inputs are tied low).
+================  =========================================  =============  =============
+port              make target                                ftl            channel
+================  =========================================  =============  =============
+peripheral port   ``make test-top-ftl-fault_periph``         timeout + 4    (not measured)
+data master       ``make test-top-<cfg>-fault_axi_d``        timeout + 5    CHANNEL_D
+instruction       ``make test-top-<cfg>-fault_axi_i``        timeout + 5    CHANNEL_I
+master
+================  =========================================  =============  =============
+
+The data-master figure is the worst of its five cases (the reads and the device store +4, the
+write-back +5).
+
+Not tested here: the D-cache injection targets (the D-cache has no hook yet: ``fault_inj_dc``
+fails); lock of the injection registers under ``CTRL.LOCK`` (the lock itself is tested on the
+other registers by ``fault_rwdt``).

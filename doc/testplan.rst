@@ -91,11 +91,17 @@ Use cases and targets
        RRESP/BRESP SLVERR; merged words unchanged; uncorrected, fatal and latent events
      - run
    * - AXI response missing past its timeout: error, NMI within timeout + 16 cycles
-     - ``axi-ic_timeout`` (instruction master: expiry, error completion, quarantine until the
-       late response); the NMI bound: ``fault_periph`` (peripheral port)
-     - error completion and quarantine (``ib_ifetch_monitor``); NMI trap entry cycle against the
-       limit + 16 on the peripheral port; the AXI masters' timeout to NMI is not measured
-     - partly run (instruction master; the NMI bound on the AXI masters is planned)
+     - ``fault_axi_d`` (data master: load refill, store refill, uncached load, device store B,
+       write-back B, each answered 1500 cycles late), ``fault_axi_i`` (instruction master: fill
+       one cycle after the expiry and 1500 cycles late), ``axi-ic_timeout``; ``fault_periph``
+       (peripheral port); forced timeouts: ``fault_inject``
+     - ``ib_fault_axi_tmo`` (per-ID timeout model of the master's pins, from the
+       specification): every expiry, no start on an outstanding or quarantined ID, late
+       responses ended; the master's events at the collector equal the expiries (kind, class
+       per the D-cache and I-cache chapters, line); precise faults and imprecise cases by the
+       programs and the scoreboard; one NMI per expiry, trap entry at most the limit + 16
+       cycles after the transaction's last progress (worst: timeout + 5 on both masters, ftl)
+     - run
    * - Every fault logged with address, syndrome and source
      - ``fault_log`` (program ``fault_log``: twelve single-bit and one double-bit DTCM error
        planted by backdoor, queue overflow, drops, records read and popped, action NMI and
@@ -372,9 +378,9 @@ Units
        kind and class
      - run (fails: :doc:`known_issues`)
    * - AXI data-master timeout per ID
-     - ``dc_err`` extension with drop rules of the memory model (planned)
-     - 
-     - planned (the timeout cell is connected; no test drives a data-master timeout)
+     - ``fault_axi_d`` (drop rules of the memory model answering 1500 cycles late)
+     - see the timeout row of the requirements table
+     - run
    * - D-cache latencies: hit (a DTCM load's latency), miss at a fixed memory latency,
        hits under a miss; FTL kernel with its data in AXI memory (warm)
      - ``dc_perf`` (memory latency 20), ``dc_ftl_ipc``
@@ -402,10 +408,19 @@ Units
        the record (one edge of tolerance), every page read matches the model
      - run (fails until the interrupt controller is in the RTL)
    * - NMI, fault collector, watchdogs; machine timer, debug
-     - ``rand_sys``, ``fault_log``, ``fault_periph``; timer, WFI wake by the timer, debug:
-       planned
-     - see the rows above
-     - run (NMI, collector); planned (timer, debug)
+     - ``rand_sys``, ``fault_log``, ``fault_periph``; retire watchdog in WFI (timer wake) and
+       in a debug halt: ``fault_rwdt_wfi``
+     - see the rows above; ``fault_rwdt_wfi``: the runs without retirement of the WFI and the
+       halt (over three limits each) give no expiry, the others give their length divided by
+       the limit
+     - run
+   * - Error-injection registers on every target
+     - ``fault_inject`` (ITCM, DTCM: one and two data bits, one and two check bits; I-cache tag;
+       forced timeout on each master), ``fault_inj_dc`` (D-cache data one and two bits, tag on a
+       clean and a dirty line)
+     - corrections, precise faults, NMIs by the programs; every record popped against the
+       expected list (source, kind, class, address, syndrome from the SECDED model)
+     - run; ``fault_inj_dc`` fails (``TB_KNOWN_FAIL``: the D-cache has no injection hook)
 
 Verification and sign-off requirements
 --------------------------------------
@@ -451,14 +466,17 @@ Verification and sign-off requirements
      - run
    * - Corner case: a late response arriving in the same cycle its timeout fires
      - ``periph_timeout``, ``fault_periph`` (peripheral port: response in the expiry cycle, and
-       one cycle after); AXI masters: ``axi_timeout``
+       one cycle after); AXI masters: ``axi-ic_timeout``, ``fault_axi_i``, ``fault_axi_d``
      - normal response in the expiry cycle, access fault one cycle later; no timeout event at the
        collector (``ib_fault_checker``: events equal the bus monitor's timeouts), so no record
        and no NMI (``nmi_o`` against the model); instruction master: ``axi-ic_timeout`` (first
        beat in the expiry cycle: normal; one cycle later: fault, late response dropped; 3000
        cycles later: fault, retry on another ID while the expired one is quarantined), the
-       expiry modelled by ``ib_ifetch_monitor``
-     - run (peripheral port, instruction master); not built (data master)
+       expiry modelled by ``ib_ifetch_monitor``; ``fault_axi_i`` the same with the NMI path (no
+       event, no NMI for the beat in the expiry cycle); data master: ``fault_axi_d`` (a refill's
+       first beat in the expiry cycle: normal, no event, no NMI; ``ib_fault_axi_tmo`` counts the
+       handshake in the expiry cycle)
+     - run
    * - Corner case: interrupt arriving around a faulting instruction followed by a store (the
        pairing rules never pair a store behind an instruction that can trap at WB, asserted in
        ``ib_core``, so the store is in the next issue group)

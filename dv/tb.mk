@@ -39,7 +39,8 @@ tb_cfg_define = $(if $(filter channel,$(1)),+define+IB_CFG_CHANNEL,)
 # their test class (DMA or peripheral timing set per access) run only under it.
 TB_CLASS_PROGS := periph_timeout lr_sc_dma irq_lat ecc scrub fault_periph fault_log fault_rwdt \
                   fault_wdt fault_tcm dc_maint dc_evict dc_resv dc_perf dc_err dc_ftl_kernel \
-                  dc_envcfg dc_ecc
+                  dc_envcfg dc_ecc fault_axi_d fault_inject \
+                  fault_axi_i fault_rwdt_wfi fault_inj_dc
 TB_PROG_TESTS := $(addprefix prog:,$(filter-out $(TB_CLASS_PROGS),$(TB_PROGS)))
 # D-cache, uncached and device paths, AXI4 data master (programs dc_* run under their classes).
 TB_DC_TESTS := dc_rand dc_maint dc_evict dc_resv dc_perf dc_ftl_ipc dc_err dc_reset dc_envcfg \
@@ -48,7 +49,8 @@ TB_TESTS ?= idle rand reset_traffic dma_tput dma_wait branch_perf ftl_ipc pipe_p
             periph_timeout lr_sc_dma axi_load:c_mix \
             rand_sys rand_pmp ecc scrub \
             irq_lat irq_rand \
-            fault_periph fault_log fault_rwdt fault_wdt fault_tcm \
+            fault_periph fault_log fault_rwdt fault_wdt fault_tcm fault_axi_d fault_inject \
+            fault_axi_i fault_rwdt_wfi fault_inj_dc \
             dbg_regs:calls dbg_halt:c_mix dbg_halt:periph dbg_halt:irq_nest dbg_step:traps \
             dbg_step:rvc dbg_step:irq_nest dbg_ebreak \
             $(TB_PROG_TESTS) $(TB_AXI_TESTS) $(TB_DC_TESTS)
@@ -211,8 +213,9 @@ TB_RESULTS := $(foreach c,$(TB_CONFIGS),$(foreach t,$(TB_TESTS),\
 # refetched instead of faulting.
 # irq_rand (ftl): the program of the densest profile does not finish within the test's cycle
 # watchdog (1.5 M cycles); every interrupt checked before agrees with the model.
+# fault_inj_dc: the D-cache has no injection hook yet (its arms are never answered).
 TB_KNOWN_FAIL ?= ftl branch_perf ftl axi-branch_perf ftl dc_err channel dc_err ftl dc_ecc \
-                 channel dc_ecc ftl irq_rand
+                 channel dc_ecc ftl irq_rand ftl fault_inj_dc channel fault_inj_dc
 
 .PHONY: test-top
 test-top: $(foreach c,$(TB_CONFIGS),test-top-cov-$(c)) test-top-spike test-top-agents

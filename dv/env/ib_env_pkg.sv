@@ -25,6 +25,7 @@ package ib_env_pkg;
   `include "ib_irq_stim.sv"
   `include "ib_fault_ref.sv"
   `include "ib_fault_checker.sv"
+  `include "ib_fault_axi_tmo.sv"
   `include "ib_env.sv"
 
 endpackage : ib_env_pkg

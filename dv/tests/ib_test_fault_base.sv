@@ -8,6 +8,8 @@
 virtual class ib_test_fault_base extends ib_test_base;
 
   longint unsigned nmi_cycles[$];  // NMI trap entries (RET_INTR with nmi)
+  ib_pkg::ib_err_event_t src_ev[$];  // events of the source watch_src() watches
+  longint unsigned src_ev_t[$];  // and their cycles at the collector's port
 
   function new(string name, ib_tb_vifs vifs);
     super.new(name, vifs);
@@ -21,6 +23,8 @@ virtual class ib_test_fault_base extends ib_test_base;
 
   function ib_mem_image load_fault_program(string prog);
     ib_mem_image img = new();
+    string       trace;
+    if ($value$plusargs("TRACE=%s", trace)) env.sb.open_trace(trace);
     if (sw_dir == "") begin
       fail("no +SW_DIR given");
       return img;
@@ -61,6 +65,107 @@ virtual class ib_test_fault_base extends ib_test_base;
       if (vifs.probe.rst_n === 1'b1 && vifs.probe.retire[0].kind == ib_pkg::RET_INTR &&
           vifs.probe.retire[0].nmi) begin
         nmi_cycles.push_back(vifs.probe.cycle);
+      end
+    end
+  endtask
+
+  // The timeout model m's counts after a run: n_exp expiries, n_exact handshakes in an expiry
+  // cycle, every late response ended; the memory model c used every drop rule and set latency.
+  function void check_tmo_counts(ib_fault_axi_tmo m, ib_axi_mem_pkg::ib_axi_mem_cfg c,
+                                 int unsigned n_exp, int unsigned n_exact);
+    check(!m.failed, m.fail_msg);
+    check(c.rules_left() == 0, $sformatf("%s: %0d drop rules not hit", m.name, c.rules_left()));
+    check(c.lat_base.size() == 0, $sformatf(
+          "%s: %0d set latencies not used", m.name, c.lat_base.size()));
+    note($sformatf(
+         {
+           "%s: %0d transactions, %0d expiries, %0d handshakes in an expiry cycle, ",
+           "%0d late beats, %0d late ends"
+         },
+         m.name,
+         m.n_starts,
+         m.exps.size(),
+         m.n_expiry_cycle_hs,
+         m.n_late_beats,
+         m.n_late_done
+         ));
+    check(m.exps.size() == n_exp, $sformatf(
+          "%s: %0d expiries, %0d expected", m.name, m.exps.size(), n_exp));
+    check(
+        m.n_expiry_cycle_hs == n_exact, $sformatf(
+        "%s: %0d handshakes in an expiry cycle, %0d expected", m.name, m.n_expiry_cycle_hs, n_exact
+        ));
+    check(m.n_late_done == m.exps.size(), $sformatf(
+          "%s: %0d late responses ended, %0d expiries", m.name, m.n_late_done, m.exps.size()));
+  endfunction
+
+  // One NMI per expiry of the timeout model m (in order: the programs wait for each NMI before
+  // the next timeout), taken more than limit and at most limit + 16 cycles after the
+  // transaction's last progress (the requirement's bound, to the NMI trap entry). Returns the
+  // worst excess over the limit.
+  function int check_tmo_nmi(ib_fault_axi_tmo m, int unsigned limit);
+    int worst = -1;
+    check(nmi_cycles.size() == m.exps.size(), $sformatf(
+          "%0d NMIs taken, %0d expiries on %s", nmi_cycles.size(), m.exps.size(), m.name));
+    foreach (m.exps[i]) begin
+      int d;
+      if (i >= nmi_cycles.size()) break;
+      d = int'(nmi_cycles[i] - m.exps[i].p);
+      note($sformatf(
+           "%s %s %h: timeout to NMI %0d cycles from the last progress (timeout %0d + %0d)",
+           m.name,
+           m.exps[i].is_write ? "write" : "read",
+           m.exps[i].addr,
+           d,
+           limit,
+           d - int'(limit)
+           ));
+      if (d - int'(limit) > worst) worst = d - int'(limit);
+      check(d > int'(limit) && d <= int'(limit + 16), $sformatf(
+            "NMI %0d cycles after the last progress of %h, bound %0d", d, m.exps[i].addr, limit + 16
+            ));
+    end
+    note($sformatf("%s: worst timeout to NMI = timeout + %0d cycles (bound + 16)", m.name, worst));
+    return worst;
+  endfunction
+
+  // The events of source src at the collector's port are exactly the expiries of m: in order,
+  // kind timeout, class cls[i], address in the expired transaction's line (or block), not before
+  // the expiry cycle (the instruction master registers its event, the data master's comes in
+  // the expiry cycle); the delay is printed.
+  function void check_tmo_events(ib_fault_axi_tmo m, ib_pkg::ib_err_event_t ev[$],
+                                 longint unsigned ev_t[$], ib_pkg::ib_err_class_e cls[$],
+                                 bit [31:0] addr_mask);
+    check(ev.size() == m.exps.size(), $sformatf(
+          "%0d %s events at the collector, %0d expiries", ev.size(), m.name, m.exps.size()));
+    foreach (ev[i]) begin
+      if (i >= m.exps.size() || i >= cls.size()) break;
+      check(
+          ev[i].kind == ib_pkg::EKIND_TIMEOUT && ev[i].cls == cls[i] &&
+                ((ev[i].addr ^ m.exps[i].addr) & addr_mask) == 0 && ev_t[i] >= m.exps[i].t,
+          $sformatf(
+          "event %0d: %s %s at %h in cycle %0d; expiry of %h in cycle %0d, class %s expected",
+          i,
+          ev[i].kind.name(),
+          ev[i].cls.name(),
+          ev[i].addr,
+          ev_t[i],
+          m.exps[i].addr,
+          m.exps[i].t,
+          cls[i].name()
+          ));
+      note($sformatf("%s event %0d: %0d cycles after the expiry", m.name, i, ev_t[i] - m.exps[i].t
+           ));
+    end
+  endfunction
+
+  // Events of source src at the collector's port, with their cycle, into src_ev and src_ev_t.
+  task watch_src(ib_pkg::ib_err_src_e src);
+    forever begin
+      @(posedge vifs.fault.clk);
+      if (vifs.fault.core_rst_n === 1'b1 && vifs.fault.ev_valid[src] === 1'b1) begin
+        src_ev.push_back(vifs.fault.ev[src]);
+        src_ev_t.push_back(vifs.probe.cycle);
       end
     end
   endtask

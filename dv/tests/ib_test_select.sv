@@ -35,6 +35,11 @@ class ib_test_select;
     ib_test_fault_rwdt     t_frwdt;
     ib_test_fault_wdt      t_fwdt;
     ib_test_fault_tcm      t_ftcm;
+    ib_test_fault_axi_d    t_faxid;
+    ib_test_fault_axi_i    t_faxii;
+    ib_test_fault_inject   t_finj;
+    ib_test_fault_inj_dc   t_finjdc;
+    ib_test_fault_rwdt_wfi t_frwdtw;
     ib_test_ic_maint       t_ic_maint;
     ib_test_ic_evict       t_ic_evict;
     ib_test_ic_uncached    t_ic_unc;
@@ -182,6 +187,26 @@ class ib_test_select;
       "fault_tcm": begin
         t_ftcm = new(vifs);
         return t_ftcm;
+      end
+      "fault_axi_d": begin
+        t_faxid = new(vifs);
+        return t_faxid;
+      end
+      "fault_axi_i": begin
+        t_faxii = new(vifs);
+        return t_faxii;
+      end
+      "fault_inject": begin
+        t_finj = new(vifs);
+        return t_finj;
+      end
+      "fault_inj_dc": begin
+        t_finjdc = new(vifs);
+        return t_finjdc;
+      end
+      "fault_rwdt_wfi": begin
+        t_frwdtw = new(vifs);
+        return t_frwdtw;
       end
       "ic_maint": begin
         t_ic_maint = new(vifs);

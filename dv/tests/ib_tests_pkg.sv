@@ -38,6 +38,10 @@ package ib_tests_pkg;
   `include "ib_test_fault_rwdt.sv"
   `include "ib_test_fault_wdt.sv"
   `include "ib_test_fault_tcm.sv"
+  `include "ib_test_fault_axi_d.sv"
+  `include "ib_test_fault_inject.sv"
+  `include "ib_test_fault_axi_i.sv"
+  `include "ib_test_fault_inj_dc.sv"
   `include "ib_test_ic_base.sv"
   `include "ib_test_ic_maint.sv"
   `include "ib_test_ic_evict.sv"
@@ -55,6 +59,7 @@ package ib_tests_pkg;
   `include "ib_test_dbg_halt.sv"
   `include "ib_test_dbg_step.sv"
   `include "ib_test_dbg_ebreak.sv"
+  `include "ib_test_fault_rwdt_wfi.sv"
   `include "ib_test_select.sv"
 
 endpackage : ib_tests_pkg

@@ -80,6 +80,100 @@
   csrr t3, mcycle;     \
   bltu t3, t4, 98b
 
+/* Handlers and waits of the timeout and injection programs (fault_axi_d, fault_axi_i,
+ * fault_inject, fault_inj_dc, fault_rwdt_wfi); they keep their records in FAULT_RECORDS and
+ * expect s1 = trap_rec and s2 = nmi_rec.
+ *   FAULT_TRAP_HANDLER    trap_vector: counts the trap and keeps mcause and mtval in trap_rec;
+ *                         an instruction access fault returns to ra (a called function's first
+ *                         fetch faulted), any other trap skips its instruction (uses t4, t5)
+ *   FAULT_NMI_HANDLER     nmi_entry: counts the NMI and keeps NMI_CAUSE, LOG_INFO and LOG_ADDR
+ *                         in nmi_rec, pops that record, clears the causes it read in NMI_CAUSE
+ *                         and FAULT_CAUSE, MNRET (uses s9..s11)
+ *   WAIT_NMI(code, n)     until n NMIs were taken, bounded, else exit code (uses t1..t3)
+ *   WAIT_INJ_DONE(code)   until INJ_CTRL reads 0, bounded, else exit code (uses t1, t2, t6)
+ *   DRAIN_LOG             after 40 cycles, pops every record (uses t0, t1, t3, t4) */
+#define FAULT_TRAP_HANDLER \
+  .globl trap_vector;      \
+  .balign 4;               \
+trap_vector:               \
+  la t5, trap_rec;         \
+  lw t4, 0(t5);            \
+  addi t4, t4, 1;          \
+  sw t4, 0(t5);            \
+  csrr t4, mtval;          \
+  sw t4, 8(t5);            \
+  csrr t4, mcause;         \
+  sw t4, 4(t5);            \
+  li t5, 1;                \
+  beq t4, t5, 1f;          \
+  csrr t4, mepc;           \
+  addi t4, t4, 4;          \
+  csrw mepc, t4;           \
+  mret;                    \
+1:                         \
+  csrw mepc, ra;           \
+  mret
+
+#define FAULT_NMI_HANDLER       \
+  .globl nmi_entry;             \
+  .balign 4;                    \
+nmi_entry:                      \
+  la s10, nmi_rec;              \
+  lw s11, 0(s10);               \
+  addi s11, s11, 1;             \
+  sw s11, 0(s10);               \
+  li s9, FLT_BASE;              \
+  lw s11, FLT_NMI_CAUSE(s9);    \
+  sw s11, 4(s10);               \
+  lw s11, FLT_LOG_INFO(s9);     \
+  sw s11, 8(s10);               \
+  lw s11, FLT_LOG_ADDR(s9);     \
+  sw s11, 12(s10);              \
+  sw zero, FLT_LOG_POP(s9);     \
+  lw s11, 4(s10);               \
+  sw s11, FLT_NMI_CAUSE(s9);    \
+  sw s11, FLT_FAULT_CAUSE(s9);  \
+  .word 0x70200073 /* mnret */
+
+#define WAIT_NMI(code, n) \
+  li t2, 20000;           \
+1:                        \
+  lw t3, 0(s2);           \
+  li t1, n;               \
+  beq t3, t1, 2f;         \
+  addi t2, t2, -1;        \
+  bnez t2, 1b;            \
+  FEXIT(code);            \
+2:
+
+#define WAIT_INJ_DONE(code)  \
+  li t2, 2000;               \
+1:                           \
+  FLT_RD(t1, FLT_INJ_CTRL);  \
+  beqz t1, 2f;               \
+  addi t2, t2, -1;           \
+  bnez t2, 1b;               \
+  FEXIT(code);               \
+2:
+
+#define DRAIN_LOG           \
+  WAIT_CYCLES(40);          \
+  li t0, FLT_BASE;          \
+1:                          \
+  lw t1, FLT_LOG_INFO(t0);  \
+  bgez t1, 2f;              \
+  sw zero, FLT_LOG_POP(t0); \
+  j 1b;                     \
+2:
+
+#define FAULT_RECORDS \
+  .bss;               \
+  .balign 4;          \
+trap_rec:             \
+  .space 16;          \
+nmi_rec:              \
+  .space 16
+
 /* Program end: (code << 1) | 1 to tohost. */
 #define FAULT_EXIT_CODE \
   .globl fault_exit;    \
