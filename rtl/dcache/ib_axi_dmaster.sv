@@ -6,8 +6,9 @@
 //   in order; B routed by BID. Per-ID progress timeouts with quarantine (ib_axi_id_timeout, one
 //   for reads and one for writes): an expired transaction completes to its requester as an error,
 //   its ID is not issued again until the late response has been dropped.
-// Latency: AR, AW and W are registered (valid the cycle after the grant); an R beat reaches its
-//   requester one cycle after its handshake; B in the cycle of its handshake.
+// Latency: AR, AW and W are registered (valid the cycle after the grant); an R beat and an
+//   expiry reach the requester one cycle after the handshake (the expiry); B in the cycle of
+//   its handshake.
 // Handshakes: AXI4 valid/ready on every channel (payload held until ready); requesters
 //   *_valid_i with *_gnt_o when taken into the output register.
 module ib_axi_dmaster
@@ -263,16 +264,30 @@ module ib_axi_dmaster
     if (r_valid_i) r_q <= r_i;
   end
 
-  // An expiry completes its transaction with an error (rd_exp_o). A beat handshaken in the cycle
-  // before reaches its requester in this cycle; it has another ID (its own ID made progress).
-  logic exp_rd_any;
+  // An expiry completes its transaction with an error (rd_exp_o), registered like the beats, so
+  // that no requester sees the R channel's inputs combinationally (a beat of the same cycle
+  // suppresses the expiry in the timeout cell). A beat handshaken in the cycle of the expiry
+  // reaches its requester with the registered expiry; it has another ID (its own ID made no
+  // progress), and a later beat of the expired ID is dropped (quarantine).
+  logic [NRd-1:0] rd_exp_q;
+  logic [NWr-1:0] wr_exp_q;
+  logic           exp_rd_any;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_exp_q <= '0;
+      wr_exp_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < NRd; i++) rd_exp_q[i] <= rd_expire[rd_id(i)];
+      for (int unsigned i = 0; i < NWr; i++) wr_exp_q[i] <= wr_expire[wr_id(i)];
+    end
+  end
 
   always_comb begin
     rd_valid_o = '0;
-    rd_exp_o   = '0;
+    rd_exp_o   = rd_exp_q;
     for (int unsigned i = 0; i < NRd; i++) begin
       rd_valid_o[i] = r_valid_q && !r_drop_q && (r_q.id == rd_id(i));
-      rd_exp_o[i]   = rd_expire[rd_id(i)];
     end
     rd_data_o = r_q.data;
     rd_err_o  = (r_q.resp == AXI_RESP_SLVERR) || (r_q.resp == AXI_RESP_DECERR);
@@ -315,6 +330,15 @@ module ib_axi_dmaster
     if (aw_load) wq_gnt_o[aw_pick] = 1'b1;
   end
 
+  // W beats owed by the transaction that owns W (loaded with AWLEN + 1 at its AW). A timeout of
+  // that transaction completes it to its requester at once (wr_exp_o) while beats may still be
+  // owed: AXI allows no withdrawal of an issued write, so the master sends the rest itself with
+  // WSTRB zero (no byte written), and the next AW waits until WLAST has been loaded.
+  logic [8:0] w_left_q;
+  logic       w_orphan_q;  // the owner timed out: the master sends its remaining beats
+  logic       w_orphan_set;
+  logic       w_last_load;
+
   always_comb begin
     w_src_valid = 1'b0;
     w_src       = 0;
@@ -326,11 +350,20 @@ module ib_axi_dmaster
     end
   end
 
-  assign w_load = wown_valid_q && w_src_valid && (!w_valid_q || w_ready_i);
+  assign w_load      = wown_valid_q && (w_src_valid || w_orphan_q) && (!w_valid_q || w_ready_i);
+  assign w_last_load = w_load && (w_orphan_q ? (w_left_q == 9'd1) : wd_last_i[w_src]);
+
+  always_comb begin
+    w_orphan_set = 1'b0;
+    for (int unsigned i = 0; i < NWr; i++) begin
+      if (wown_q[i] && wr_expire[wr_id(i)]) w_orphan_set = 1'b1;
+    end
+    w_orphan_set = w_orphan_set && wown_valid_q && !w_last_load;
+  end
 
   always_comb begin
     wd_gnt_o = '0;
-    if (w_load) wd_gnt_o[w_src] = 1'b1;
+    if (w_load && !w_orphan_q) wd_gnt_o[w_src] = 1'b1;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -339,6 +372,8 @@ module ib_axi_dmaster
       w_valid_q    <= 1'b0;
       wown_valid_q <= 1'b0;
       wown_q       <= '0;
+      w_orphan_q   <= 1'b0;
+      w_left_q     <= '0;
     end else begin
       if (aw_load) aw_valid_q <= 1'b1;
       else if (aw_ready_i) aw_valid_q <= 1'b0;
@@ -347,10 +382,14 @@ module ib_axi_dmaster
       if (aw_load) begin
         wown_valid_q <= 1'b1;
         wown_q       <= NWr'(1) << aw_pick;
-      end else if (w_load && wd_last_i[w_src]) begin
+      end else if (w_last_load) begin
         wown_valid_q <= 1'b0;
         wown_q       <= '0;
       end
+      if (aw_load || w_last_load) w_orphan_q <= 1'b0;
+      else if (w_orphan_set) w_orphan_q <= 1'b1;
+      if (aw_load) w_left_q <= 9'(wq_len_i[aw_pick]) + 9'd1;
+      else if (w_load) w_left_q <= w_left_q - 9'd1;
     end
   end
 
@@ -365,7 +404,11 @@ module ib_axi_dmaster
       aw_q.cache <= wq_cache_i[aw_pick];
       aw_q.prot  <= {2'b00, !wq_user_i[aw_pick]};
     end
-    if (w_load) begin
+    if (w_load && w_orphan_q) begin
+      w_q.data <= '0;
+      w_q.strb <= '0;
+      w_q.last <= (w_left_q == 9'd1);
+    end else if (w_load) begin
       w_id_q   <= wr_id(w_src);
       w_q.data <= wd_data_i[w_src];
       w_q.strb <= wd_strb_i[w_src];
@@ -387,12 +430,13 @@ module ib_axi_dmaster
   assign b_ready_o = 1'b1;
   assign b_take    = b_valid_i && !wr_quar[b_i.id];
 
+  // A write expiry (registered with the read expiries above) reaches its requester one cycle
+  // after the cell fires; a B of the expired ID in that cycle is dropped by the quarantine.
   always_comb begin
     wr_valid_o = '0;
-    wr_exp_o   = '0;
+    wr_exp_o   = wr_exp_q;
     for (int unsigned i = 0; i < NWr; i++) begin
       wr_valid_o[i] = b_take && (b_i.id == wr_id(i));
-      wr_exp_o[i]   = wr_expire[wr_id(i)];
     end
     wr_err_o = (b_i.resp == AXI_RESP_SLVERR) || (b_i.resp == AXI_RESP_DECERR);
   end
@@ -422,12 +466,21 @@ module ib_axi_dmaster
     w_valid_o && !w_ready_i |=> w_valid_o && $stable(
       w_o
   ));
+  // A requester never sees a beat and its expiry in one cycle.
+  a_exp_beat_excl :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (rd_valid_o & rd_exp_o) == '0);
+  a_exp_b_excl :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (wr_valid_o & wr_exp_o) == '0);
   a_r_known_id :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     r_valid_i |-> (32'(r_i.id) < Mshrs) || (r_i.id == DcUcReadId));
   a_b_known_id :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     b_valid_i |-> (b_i.id == DcWbId) || (b_i.id == DcUcWriteId));
+  // The requester's last beat is the transaction's last (AWLEN + 1 beats).
+  a_w_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    w_load && !w_orphan_q |-> wd_last_i[w_src] == (w_left_q == 9'd1));
   a_w_owner_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(wown_q));
   /* verilator lint_on SYNCASYNCNET */
