@@ -181,9 +181,8 @@ cycle      step
            peripheral port, the request cycle (``periph_req_o``)
 ``P+L``    the counter reaches the limit: ``expire_o`` (AXI cell) or ``timeout_o`` (bridge);
            a handshake in this cycle wins and nothing below happens
-``P+L+1``  instruction master: its registered event (``err_valid_o``). Data master: the
-           event reaches the collector in ``P+L`` already (the expiry completes the requester's
-           access in that cycle and its event follows from it). Peripheral: ``ib_top`` feeds
+``P+L+1``  AXI: the master's registered event (``err_valid_o``; the data master's through
+           the requester it completes). Peripheral: ``ib_top`` feeds
            ``timeout_o`` to the collector in ``P+L``, one cycle earlier
 ``P+L+2``  event in the collector's input register; ``NMI_CAUSE.TIMEOUT`` written at the end
 ``P+L+3``  ``nmi_o`` high; the CSR unit registers the request at the end
@@ -432,9 +431,10 @@ test                what it checks
                     record with the tag syndrome bit, the line refetched), the forced timeout of
                     each master (expiry in the first cycle without progress of the next
                     transaction, record, NMI)
-``fault_inj_dc``    the D-cache injection arms: data with one and two bits, tag parity on a
-                    clean and a dirty line (listed in ``TB_KNOWN_FAIL``: the D-cache does not
-                    answer its arms yet)
+``fault_inj_dc``    the D-cache injection arms: data with one data bit, one check bit and two
+                    data bits on a store hit's word (corrected; on the dirty line a precise load
+                    fault, fatal, NMI), tag parity on a clean line (refetched, corrected) and a
+                    dirty line (fatal, NMI, the store lost)
 ``fault_rwdt_wfi``  retire watchdog (limit 300): no expiry during a WFI of 3000 cycles and a
                     debug halt of 3000 cycles (``DCTRL.HALTREQ`` over the APB agent), expiries
                     on a device access answered after 800 cycles
@@ -447,14 +447,15 @@ timeout plus 16 cycles):
 port              make target                                ftl            channel
 ================  =========================================  =============  =============
 peripheral port   ``make test-top-<cfg>-fault_periph``       timeout + 4    timeout + 4
-data master       ``make test-top-<cfg>-fault_axi_d``        timeout + 5    timeout + 5
+data master       ``make test-top-<cfg>-fault_axi_d``        timeout + 6    CH_D
 instruction       ``make test-top-<cfg>-fault_axi_i``        timeout + 5    timeout + 5
 master
 ================  =========================================  =============  =============
 
-The data-master figure is the worst of its five cases (the reads and the device store +4, the
-write-back +5).
+The data-master figure is the worst of its five cases (the reads and the device store +5, the
+write-back +6).
 
-Not tested here: the D-cache injection targets (the D-cache has no hook yet: ``fault_inj_dc``
-fails); lock of the injection registers under ``CTRL.LOCK`` (the lock itself is tested on the
-other registers by ``fault_rwdt``).
+``fault_inject`` also locks the page (``CTRL.LOCK``): a write of ``INJ_CTRL`` is then ignored
+(``LOCK_VIOL``) and the next DTCM write takes no flip. Not tested: a D-cache data flip taken by
+a fill, a scrub write or an AMO (the tests make a store hit the next data write); the injection
+into two targets armed at once.

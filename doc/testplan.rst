@@ -420,7 +420,7 @@ Units
        clean and a dirty line)
      - corrections, precise faults, NMIs by the programs; every record popped against the
        expected list (source, kind, class, address, syndrome from the SECDED model)
-     - run; ``fault_inj_dc`` fails (``TB_KNOWN_FAIL``: the D-cache has no injection hook)
+     - run
 
 Verification and sign-off requirements
 --------------------------------------

@@ -130,9 +130,8 @@ virtual class ib_test_fault_base extends ib_test_base;
   endfunction
 
   // The events of source src at the collector's port are exactly the expiries of m: in order,
-  // kind timeout, class cls[i], address in the expired transaction's line (or block), not before
-  // the expiry cycle (the instruction master registers its event, the data master's comes in
-  // the expiry cycle); the delay is printed.
+  // kind timeout, class cls[i], address in the expired transaction's line (or block), in the
+  // cycle after the expiry (the master's registered event, fault chapter, timeouts).
   function void check_tmo_events(ib_fault_axi_tmo m, ib_pkg::ib_err_event_t ev[$],
                                  longint unsigned ev_t[$], ib_pkg::ib_err_class_e cls[$],
                                  bit [31:0] addr_mask);
@@ -142,7 +141,7 @@ virtual class ib_test_fault_base extends ib_test_base;
       if (i >= m.exps.size() || i >= cls.size()) break;
       check(
           ev[i].kind == ib_pkg::EKIND_TIMEOUT && ev[i].cls == cls[i] &&
-                ((ev[i].addr ^ m.exps[i].addr) & addr_mask) == 0 && ev_t[i] >= m.exps[i].t,
+                ((ev[i].addr ^ m.exps[i].addr) & addr_mask) == 0 && ev_t[i] == m.exps[i].t + 1,
           $sformatf(
           "event %0d: %s %s at %h in cycle %0d; expiry of %h in cycle %0d, class %s expected",
           i,
@@ -154,8 +153,6 @@ virtual class ib_test_fault_base extends ib_test_base;
           m.exps[i].t,
           cls[i].name()
           ));
-      note($sformatf("%s event %0d: %0d cycles after the expiry", m.name, i, ev_t[i] - m.exps[i].t
-           ));
     end
   endfunction
 
