@@ -198,7 +198,7 @@ Budget: ``L + 8`` cycles against ``L + 16`` (peripheral port ``L + 7``). An inst
 whose fill expired delivers its instruction access fault only if the instruction reaches WB
 before the NMI is taken: the NMI is taken before the oldest instruction, and after MNRET the
 instruction is fetched again (a new fill). ``fault_axi_i`` saw the NMI first in both of its
-cases, in both configurations. The collector's own
+cases with the NMI enabled, in both configurations; with the NMI masked the fault is taken. The collector's own
 share is two cycles (input register, cause register). The bound assumes no other device access
 is outstanding: an interrupt of any kind waits for a device access already issued to another
 target (which is bounded by that target's own timeout), and an NMI that arrives while
@@ -424,7 +424,8 @@ test                what it checks
 ``fault_axi_i``     instruction-master timeouts (``AXI_TIMEOUT`` 200, code in AXI memory): a
                     fill whose first beat comes in the expiry cycle (normal), one cycle later and
                     1500 cycles late (expired: the instruction access fault, or the NMI first and
-                    a refetch; record, NMI); timeout to NMI against the timeout plus 16 cycles
+                    a refetch; record, NMI), once with the NMI masked (the fault is taken);
+                    timeout to NMI against the timeout plus 16 cycles
 ``fault_inject``    every built injection target: ITCM and DTCM with one and two data bits and
                     one and two check bits (random positions; corrected or precise load fault,
                     record syndrome against the SECDED model), the I-cache tag (corrected parity
@@ -447,7 +448,7 @@ timeout plus 16 cycles):
 port              make target                                ftl            channel
 ================  =========================================  =============  =============
 peripheral port   ``make test-top-<cfg>-fault_periph``       timeout + 4    timeout + 4
-data master       ``make test-top-<cfg>-fault_axi_d``        timeout + 6    CH_D
+data master       ``make test-top-<cfg>-fault_axi_d``        timeout + 6    timeout + 6
 instruction       ``make test-top-<cfg>-fault_axi_i``        timeout + 5    timeout + 5
 master
 ================  =========================================  =============  =============

@@ -100,16 +100,17 @@ virtual class ib_test_fault_base extends ib_test_base;
   endfunction
 
   // One NMI per expiry of the timeout model m (in order: the programs wait for each NMI before
-  // the next timeout), taken more than limit and at most limit + 16 cycles after the
-  // transaction's last progress (the requirement's bound, to the NMI trap entry). Returns the
-  // worst excess over the limit.
-  function int check_tmo_nmi(ib_fault_axi_tmo m, int unsigned limit);
+  // the next timeout); from expiry `first` on (the earlier ones with the NMI masked), each taken
+  // more than limit and at most limit + 16 cycles after the transaction's last progress (the
+  // requirement's bound, to the NMI trap entry). Returns the worst excess over the limit.
+  function int check_tmo_nmi(ib_fault_axi_tmo m, int unsigned limit, int unsigned first = 0);
     int worst = -1;
     check(nmi_cycles.size() == m.exps.size(), $sformatf(
           "%0d NMIs taken, %0d expiries on %s", nmi_cycles.size(), m.exps.size(), m.name));
     foreach (m.exps[i]) begin
       int d;
       if (i >= nmi_cycles.size()) break;
+      if (i < first) continue;
       d = int'(nmi_cycles[i] - m.exps[i].p);
       note($sformatf(
            "%s %s %h: timeout to NMI %0d cycles from the last progress (timeout %0d + %0d)",

@@ -1,19 +1,24 @@
 /* fault_axi_i.S: response timeouts of the AXI4 instruction master through the fault collector to
  * the NMI (run by the fault_axi_i test, which places a jump to nmi_entry at the NMI vector and
- * writes three leaf functions into AXI memory, each setting a0 to 0x5a and returning, with the
- * first beat of their first fill answered: FN_EXACT in the cycle its counter expires, FN_LATE1
- * one cycle later, FN_LATE2 1500 cycles late). The program enables the NMI and programs
- * AXI_TIMEOUT to 200 cycles.
+ * writes four leaf functions into AXI memory, each setting a0 to 0x5a and returning, with the
+ * first beat of their first fill answered: FN_EXACT in the cycle its counter expires, FN_LATE0
+ * and FN_LATE1 one cycle later, FN_LATE2 1500 cycles late). The program programs AXI_TIMEOUT to
+ * 200 cycles.
+ *   0  FN_LATE0 with the NMI still masked (mnstatus.NMIE 0): the fill expires and completes with
+ *      an error: the instruction access fault at FN_LATE0 is taken; then the program sets NMIE
+ *      and the NMI of the timeout is taken at once
  *   1  FN_EXACT: a normal response (a0 right, no trap, no NMI)
  *   2  FN_LATE1: the fill expires and completes with an error: either the instruction access
  *      fault at FN_LATE1 is taken (the handler returns to the caller; a0 stays 0), or the NMI
  *      is taken before the faulting instruction (the oldest) and it is fetched again after
  *      MNRET (a0 right); then the NMI with NMI_CAUSE TIMEOUT and FATAL, record of the
- *      instruction master. Result word 0 counts the faults taken
+ *      instruction master
  *   3  FN_LATE2: as 2
- *   4  after the late responses both functions run (the fill buffers' IDs are free again) */
+ *   4  after the late responses the functions run (the fill buffers' IDs are free again)
+ * Result word 0: the number of instruction access faults taken (case 0 and any of 2, 3). */
 #include "ib_fault_asm.h"
 
+#define FN_LATE0 0x82000100
 #define FN_EXACT 0x82000200
 #define FN_LATE1 0x82000300
 #define FN_LATE2 0x82000400
@@ -67,8 +72,6 @@
 
   .globl main
 main:
-  li t0, MNSTATUS_NMIE
-  csrs CSR_MNSTATUS, t0
   FLT_WR(FLT_AXI_TIMEOUT, LIMIT)
   FLT_RD(t0, FLT_AXI_TIMEOUT)
   FCHECK(1, t0, LIMIT)
@@ -76,18 +79,40 @@ main:
   la s2, nmi_rec
   li s5, 0
 
+  /* 0: NMI masked: the instruction access fault */
+  CALL_FN(FN_LATE0)
+  FCHECK(2, a0, 0)
+  lw t3, 0(s1)
+  FCHECK(3, t3, 1)
+  lw t3, 4(s1)
+  FCHECK(4, t3, 1)
+  lw t3, 8(s1)
+  li t1, FN_LATE0
+  beq t3, t1, 1f
+  FEXIT(5)
+1:
+  li s5, 1
+  lw t3, 0(s2)
+  FCHECK(6, t3, 0)
+  li t0, MNSTATUS_NMIE
+  csrs CSR_MNSTATUS, t0
+  WAIT_NMI(7, 1)
+  lw t3, 4(s2)
+  FCHECK(8, t3, 0x14)
+  WAIT_CYCLES(300)
+
   /* 1: first beat in the expiry cycle */
   CALL_FN(FN_EXACT)
   FCHECK(10, a0, 0x5a)
   WAIT_CYCLES(300)
   lw t3, 0(s1)
-  FCHECK(11, t3, 0)
+  FCHECK(11, t3, 1)
   lw t3, 0(s2)
-  FCHECK(12, t3, 0)
+  FCHECK(12, t3, 1)
 
   /* 2, 3 */
-  EXPECT_TMO(20, 1, FN_LATE1)
-  EXPECT_TMO(30, 2, FN_LATE2)
+  EXPECT_TMO(20, 2, FN_LATE1)
+  EXPECT_TMO(30, 3, FN_LATE2)
 
   /* 4 */
   WAIT_CYCLES(2000)
@@ -103,7 +128,7 @@ main:
 1:
   FRESULT(0, s5)
   FLT_RD(t3, FLT_CNT_FATAL)
-  FCHECK(44, t3, 2)
+  FCHECK(44, t3, 3)
   FLT_RD(t3, FLT_STATUS)
   FCHECK(45, t3, 0)
   FEXIT(0)
