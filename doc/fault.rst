@@ -194,15 +194,17 @@ cycle      step
            +1 to WB where it traps), after which the NMI is taken before the next instruction
 =========  ==================================================================================
 
-Budget: ``L + 8`` cycles against ``L + 16`` (peripheral port ``L + 7``). An instruction fetch
-whose fill expired delivers its instruction access fault only if the instruction reaches WB
-before the NMI is taken: the NMI is taken before the oldest instruction, and after MNRET the
-instruction is fetched again (a new fill). ``fault_axi_i`` saw the NMI first in both of its
-cases with the NMI enabled, in both configurations; with the NMI masked the fault is taken. The collector's own
+Budget: ``L + 8`` cycles against ``L + 16`` (peripheral port ``L + 7``). The collector's own
 share is two cycles (input register, cause register). The bound assumes no other device access
 is outstanding: an interrupt of any kind waits for a device access already issued to another
 target (which is bounded by that target's own timeout), and an NMI that arrives while
 ``mnstatus.NMIE`` is clear waits for MNRET.
+
+An instruction fetch whose fill expired delivers its instruction access fault only if the
+instruction reaches WB before the NMI is taken: the NMI is taken before the oldest instruction,
+and after MNRET the instruction is fetched again (a new fill). ``fault_axi_i`` saw the NMI first
+in both of its cases with the NMI enabled, in both configurations; with the NMI masked the fault
+is taken.
 
 Retire watchdog
 ---------------

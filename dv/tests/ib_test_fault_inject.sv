@@ -115,7 +115,10 @@ class ib_test_fault_inject extends ib_test_fault_base;
     check(m.exps.size() == 1, $sformatf("%s: %0d expiries, 1 expected", m.name, m.exps.size()));
     if (m.exps.size() >= 1) begin
       check(m.exps[0].forced && (m.exps[0].addr & mask) == (addr & mask), $sformatf(
-            "%s: expiry of %h in cycle %0d (last progress %0d, forced %0d), expected the forced one at %h",
+            {
+              "%s: expiry of %h in cycle %0d (last progress %0d, forced %0d), ",
+              "expected the forced one at %h"
+            },
             m.name,
             m.exps[0].addr,
             m.exps[0].t,
@@ -167,7 +170,8 @@ class ib_test_fault_inject extends ib_test_fault_base;
       g = env.fault_model.popped[i].ev;
       check(
           g.src == e.src && g.kind == e.kind && g.cls == e.cls &&
-                ((g.addr ^ e.addr) & e.addr_mask) == 0 && ((g.syndrome ^ e.synd) & e.synd_mask) == 0,
+                ((g.addr ^ e.addr) & e.addr_mask) == 0 &&
+                ((g.syndrome ^ e.synd) & e.synd_mask) == 0,
           $sformatf(
           "record %0d: %s %s %s at %h syndrome %h; expected %s %s %s at %h syndrome %h (mask %h)",
           i,
