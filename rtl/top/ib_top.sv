@@ -623,6 +623,7 @@ module ib_top
   ib_reg_rsp_t                                                               tcm_page_rsp;
   logic                                                                      itcm_inject_done;
   logic                                                                      dtcm_inject_done;
+  logic                                                                      ic_inject_done;
   logic                                                                      dc_inject_done;
   logic                                                                      dc_tag_inject_done;
 
@@ -631,6 +632,7 @@ module ib_top
     inject_ack             = '0;
     inject_ack.itcm_done   = itcm_inject_done;
     inject_ack.dtcm_done   = dtcm_inject_done;
+    inject_ack.ic_tag_done = ic_inject_done;
     inject_ack.dc_done     = dc_inject_done;
     inject_ack.dc_tag_done = dc_tag_inject_done;
   end
@@ -923,10 +925,6 @@ module ib_top
       .cnt_pass_i      (scrub_cnt_pass)
   );
 
-  // Error-injection target not built yet: the I-cache tag arm.
-  logic unused_inject;
-  assign unused_inject = ^{inject.ic_tag_arm};
-
   // ---------------------------------------------------------------------------------------------
   // Fault collector: error logs, bus timeout limits, retire and windowed watchdogs, injection
   // ---------------------------------------------------------------------------------------------
@@ -977,7 +975,7 @@ module ib_top
   assign retire_insn[1]   = (retire[1].kind == RET_INSN);
   assign retire_pc        = retire_insn[1] ? retire[1].pc : retire[0].pc;
 
-  // Injection: the TCMs answer their arms; the other targets are not built (no done pulse).
+  // Injection: every target (TCMs, I-cache tags, D-cache data and tags) answers its arm.
   assign inject           = fault_inject;
   assign fault_inject_ack = inject_ack;
 
@@ -1146,7 +1144,9 @@ module ib_top
       .err_o           (ic_err),
       .err_lost_o      (ic_err_lost),
       .perf_miss_o     (ic_perf_miss),
-      .perf_fill_wait_o(ic_perf_fill_wait)
+      .perf_fill_wait_o(ic_perf_fill_wait),
+      .inject_arm_i    (inject.ic_tag_arm),
+      .inject_done_o   (ic_inject_done)
   );
 
   always_comb begin
