@@ -33,9 +33,6 @@ Features not built
 * Run-control debug: abstract register and memory access and the four triggers are specified in
   :doc:`debug` and not built; their offsets answer PSLVERR. Halt, resume, single step,
   halt-on-reset and EBREAK into debug mode are built.
-* Error injection into the D-cache data and tags and the I-cache tags: the fault collector's
-  registers drive ``ib_inject_t``, but only the TCMs and the AXI masters' timeout cells take it;
-  the cache arms are never answered.
 * A unit testbench of the I-cache or the D-cache alone; formal proofs of their control and of
   ``ib_axi_id_timeout`` (SVA only).
 * The stages coverage, formal, mutants (30 planted faults) and the layout (``make pnr``) are not
@@ -106,6 +103,14 @@ TCMs, PMP, interrupts, fault collector
   cycles after its synchronized level drops (a spurious entry, as :doc:`irq` states); more
   than 8 open trap entries overflow the running-level stack (``LEVEL.OVF``); the running level
   is not writable by software.
+* Error injection: a D-cache data flip taken by a fill, a scrub write or an AMO is not tested
+  (the tests make a store hit the next data write); neither are two targets armed at once.
+* An expired instruction fetch delivers its instruction access fault only if the instruction
+  reaches WB before the NMI; with the NMI enabled the NMI came first in every case run and the
+  instruction was fetched again after MNRET (as doc/fault.rst specifies); the access fault is
+  seen only with the NMI masked (``fault_axi_i``).
+* The fault checker of every test measures timeout to NMI only for the peripheral port; the AXI
+  masters' bound is checked by ``fault_axi_d`` and ``fault_axi_i`` only.
 * Fault collector: the timeout + 16 bound to NMI holds only with no other device access
   outstanding; NMIs are masked after reset until software sets ``mnstatus.NMIE`` (Smrnmi). A
   reset of the watchdog domain alone leaves the windowed watchdog disabled until software
