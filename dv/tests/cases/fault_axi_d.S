@@ -52,13 +52,13 @@
   lw t3, 0(s1);               \
   FCHECK(code, t3, n)
 
-#define EXPECT_TRAP(code, n, c, addr) \
-  EXPECT_TRAPS(code, n);              \
-  lw t3, 4(s1);                       \
-  FCHECK(code + 1, t3, c);            \
-  lw t3, 8(s1);                       \
-  beq t3, addr, 4f;                   \
-  FEXIT(code + 2);                    \
+#define EXPECT_TRAP_AT(code, n, c, addr) \
+  EXPECT_TRAPS(code, n);             \
+  lw t3, 4(s1);                      \
+  FCHECK(code + 1, t3, c);           \
+  lw t3, 8(s1);                      \
+  beq t3, addr, 4f;                  \
+  FEXIT(code + 2);                   \
 4:
 
   .globl main
@@ -77,7 +77,7 @@ main:
   addi a1, s0, 0x000
   lw t0, 0(a1)
   EXPECT_NMI(10, 1, 0x10, INFO(SRC_AXI_D, KIND_TIMEOUT, CLS_UNCORR), a1)
-  EXPECT_TRAP(15, 1, 5, a1)
+  EXPECT_TRAP_AT(15, 1, 5, a1)
   WAIT_CYCLES(2000)
   addi a1, s0, 0x000
   lw t0, 4(a1)
@@ -104,7 +104,7 @@ main:
   li t0, 3
   csrw 0x7c0, t0
   EXPECT_NMI(30, 3, 0x10, INFO(SRC_AXI_D, KIND_TIMEOUT, CLS_UNCORR), a1)
-  EXPECT_TRAP(35, 2, 5, a1)
+  EXPECT_TRAP_AT(35, 2, 5, a1)
   WAIT_CYCLES(2000)
 
   /* 4: AXI device store, B late */
@@ -112,7 +112,7 @@ main:
   li t0, 0x4444
   sw t0, 0(a1)
   EXPECT_NMI(40, 4, 0x10, INFO(SRC_AXI_D, KIND_TIMEOUT, CLS_UNCORR), a1)
-  EXPECT_TRAP(45, 3, 7, a1)
+  EXPECT_TRAP_AT(45, 3, 7, a1)
   WAIT_CYCLES(2000)
 
   /* 5: write-back B late */
