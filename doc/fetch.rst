@@ -18,12 +18,14 @@ Structure
             |              |                                  |
             |              +--> ib_bpu lookup: ib_btb, ib_gshare, ib_ras (flop arrays)
             |                   segment end, prediction, next pc, ghist / RAS checkpoint
-            |                   -> f1_pc (on grant)       -> request FIFO (2 entries)
+            |                   (after a restart: also the next block, double lookup)
+            |                   -> f1_pc (on grant)       -> request FIFO (3 entries)
             +----------------------------------------------------+
                                         |  imem_rsp_valid_i / imem_rsp_i (in order)
             +--------- F2 ---------------v-------------------+
             | drop (discard counter) or write the segment's halfwords with their
-            | metadata into ib_realign (8 halfwords, head at position 0)
+            | metadata into ib_realign (8 halfwords, head at position 0); a double
+            | response writes the segments of both blocks
             +----------------------------------------------------+
                                         |
             +--------- DE (fetch side) --v-------------------+
@@ -38,10 +40,14 @@ module             function
                    F2 response handling; instantiates the modules below
 ``ib_fetch_pkg``   internal structs of the front end (segment descriptor, buffer entry, taken
                    target, repair)
-``ib_bpu``         segment prediction from BTB, gshare and return stack; speculative global
-                   history and return-stack pointer, their restore; training stage
-``ib_btb``         set-associative BTB, flop array, lookup port, training port, invalidate port
-``ib_gshare``      2-bit counters, flop array, lookup of four counters, training port
+``ib_bpu``         segment prediction from BTB, gshare and return stack (two lookups after a
+                   restart); speculative global history and return-stack pointer, their
+                   restore; training stage
+``ib_bpu_seg``     prediction of one segment from the table outputs of its block (instanced
+                   for the looked-up block and the block after it)
+``ib_btb``         set-associative BTB, flop array, two lookup ports, training port, invalidate
+                   port
+``ib_gshare``      2-bit counters, flop array, two lookups of four counters, training port
 ``ib_ras``         return stack (entries and pointer)
 ``ib_realign``     eight-halfword realignment buffer with its target FIFO, extraction,
                    consistency check (repair)
@@ -67,7 +73,9 @@ DE      extraction of up to two instructions from the realignment buffer; with a
 ======  ===================================================================================
 
 A redirect asserted in cycle t (F1) gives the target instruction to decode in cycle t+2, to IS in
-t+3 and to EX in t+4.
+t+3 and to EX in t+4. With the double-width fetch of a restart (`Double-width fetch after a
+restart`_) the block after the target's block reaches decode in t+2 as well, and the lookup of
+t+1 is the block after those two.
 
 Fetch blocks and segments
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -107,7 +115,8 @@ next cycle for the same block, or for a redirect target. Responses come in reque
 cycle after the grant from a TCM and possibly later from the I-cache; they are never
 back-pressured, so a request is made only when the response will fit:
 
-* outstanding: at most two granted requests without response (``MaxOutstanding = 2``). A request
+* outstanding: at most two granted requests without response (``MaxOutstanding = 2``; a
+  double request counts once). A request
   is allowed when fewer than two are outstanding at the start of the cycle. ``imem_valid_o``
   does not depend on ``imem_rsp_valid_i``: the I-cache's response comes from its tag compare
   late in the cycle, and the memory side's RAM address depends on the request. With a memory
@@ -144,6 +153,43 @@ So ``R + reserved <= 8 + C`` holds at the start of every cycle except a repair c
 credit a halfword left over from a 32-bit instruction that spans two blocks would hold back
 every other request. With straight-line code and a TCM the check admits one block per cycle.
 
+Double-width fetch after a restart
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The front end looks up one fetch block per cycle, and on code that decode takes two
+instructions per cycle from, the lookups are the limit: a segment that starts inside a block
+(a restart target at halfword 1 to 3) or ends early (a taken prediction) gives fewer
+halfwords, and nothing is ahead to make up for it. After a restart the instruction queue is
+empty, so a short first segment costs decode slots that are never recovered: with the target
+at halfword 3 of its block, for example, the restart delivers one halfword where the
+correctly predicted path had delivered the whole block with the branch. To keep the
+mispredict cost at the four cycles of the architecture, the first request after a restart
+(commit, EX and DE redirect, repair) fetches and predicts two blocks:
+
+* Request: ``imem_dbl_o`` is high with the request in the restart cycle and, when it is not
+  granted, until it is (``dbl_pend_q``); it depends on the redirect inputs and a register only.
+  The memory side grants the following block with the request (``imem_dbl_gnt_i`` with
+  ``imem_gnt_i``) when it can read it in the same cycle: the ITCM when the other bank (the
+  following block is always in the other bank) has no request, no busy cycle and no lock, and
+  the block is inside the ITCM; the I-cache when the block is cacheable and not the last of
+  its line (both blocks come from the one line read, or from its fill buffer). Otherwise only
+  the requested block is granted and fetch continues as with a single request.
+* Double lookup: in the same cycle ``ib_bpu`` looks up the next block too (second read port of
+  the BTB and of the gshare table, ``ib_bpu_seg`` instanced twice). When the target's block has
+  no counted BTB hit from the target on, its segment runs to offset 3 and changes neither the
+  history nor the return stack, so the next block's prediction starts from the same state and
+  is exact. If both blocks are granted, both segment descriptors enter the request FIFO (the
+  second one marked as answered by the upper half of the first one's response), the next PC
+  and the speculative history and return-stack update are those of the second segment. With a
+  hit in the target's block, or without the double grant, the lookup is the single one.
+* Response: ``imem_rsp_hi_i`` carries the following block with the response. It is the first
+  response after the restart, so the realignment buffer is empty and both segments (at most
+  4 + 4 halfwords) are written in that cycle; the FIFO pops both entries.
+
+The request FIFO has three entries: two granted requests and the second segment of a double
+one. ``outstanding`` counts granted requests, so the request after a double one is made in
+the next cycle as usual. Measured effect: see `Costs in cycles`_.
+
 Flush of older requests
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -167,7 +213,11 @@ are not used, so their errors are ignored. An extracted instruction carries
 only the second halfword of a 32-bit instruction has the error (mtval = pc + 2). The PMP result
 of the block's two 4-byte granules, computed in F1 on the requested address (``ib_pmp_match``,
 ``ib_pmp_perm``, permission X, privilege ``priv_i``) and stored beside the request FIFO entry,
-is ORed into the same flags: ``err |= pmp_deny[offset / 4]`` (:doc:`pmp`). The fetch request's
+is ORed into the same flags: ``err |= pmp_deny[offset / 4]`` (:doc:`pmp`). The second block of
+a double response is checked in F2 instead, from the block address registered in its FIFO
+entry (two more ``ib_pmp_match`` and ``ib_pmp_perm``), so that F1 forms no second address; the
+privilege cannot change in between (it changes only with a commit redirect, which drops the
+response). Its ``err`` and ``uncorr`` flags come with ``imem_rsp_hi_i``. The fetch request's
 ``user`` bit is set in U-mode.
 
 Realignment buffer
@@ -189,7 +239,9 @@ field           meaning
 ==============  =========================================================================
 
 Each cycle the extracted halfwords (0 to 4) are removed at the head, the rest shifts down, and the
-segment of a live response is appended behind it. Extraction reads fixed positions 0 to 3 only,
+segment of a live response is appended behind it (for a double response the segment of the
+second block behind that of the first, ``wr2_*``; a second segment that would not fit is not
+written, which the fetch asserts never happens: a double response reaches an empty buffer). Extraction reads fixed positions 0 to 3 only,
 so the decode path has no pointer multiplexer.
 
 The target and the BTB way of a taken prediction are needed only by the instruction that ends on
@@ -322,6 +374,9 @@ In F1, for the block of ``cur_pc`` with start halfword ``s``:
    holds at most one prediction and every gshare index uses the history at its segment's start;
    otherwise the segment runs to offset 3 and the next PC is the next block.
 5. No hit: the segment runs to offset 3, the next PC is the next block.
+6. Double lookup (first request after a restart): the same steps for the next block from its
+   offset 0, with the same history and return-stack state; used when step 5 applies to the
+   target's block and both blocks are granted (`Double-width fetch after a restart`_).
 
 The speculative global history shifts in the predicted direction of each predicted conditional
 branch, and the speculative return-stack pointer moves, when the request is granted. The segment
@@ -395,9 +450,16 @@ predicted-taken control transfer  no fetch bubble: the target block is requested
                                   cycle after the block holding the branch. A target in the
                                   middle of a block gives a shorter segment.
 mispredict (EX redirect at t)     target requested at t (F1), in decode at t+2, in EX at t+4;
-                                  in t+2 decode gets only the instructions complete in the
-                                  target's segment (one when the next one spans into the
-                                  following block), the next block follows in t+3
+                                  with the double-width fetch decode gets the halfwords of
+                                  the target's block and of the next one in t+2, and the
+                                  lookup of t+1 is the block after them; without it (a hit in
+                                  the target's block after the target, the other ITCM bank
+                                  requested, the last block of an I-cache line) decode gets
+                                  only the instructions complete in the target's segment in
+                                  t+2, the next block follows in t+3.
+                                  Measured: 3.996 cycles per mispredict from the ITCM (ftl;
+                                  4.49 with single fetch), ``make test-top-ftl-branch_perf``;
+                                  from the I-cache see ``axi-branch_perf`` in the README
 decode redirect (at t)            target requested at t, in decode at t+2
 repair (detected at t)            restart requested at t+1, in decode at t+3
 fetch port not granted            one cycle per retry
@@ -405,7 +467,11 @@ fetch port not granted            one cycle per retry
 
 Critical path: F1 ``cur_pc`` select -> BTB set read (flops) -> tag compare -> first-hit
 selection -> target or return-stack top -> next-PC multiplexer -> ``f1_pc``, in parallel with
-the history restore -> gshare row read -> column select -> direction. Both arrays are flops
+the history restore -> gshare row read -> column select -> direction. The double lookup runs
+the same path for the next block in parallel (its block address is ``cur_pc``'s block + 1, an
+increment beside the set read) and adds one 2:1 multiplexer at the end, selected by the first
+block's hit flag and the double grant. ``imem_dbl_o`` and the request valid use no lookup
+output; the double grant of the ITCM comes from its arbitration inputs and core A's grant. Both arrays are flops
 (ftl: BTB 64 x 60 bits, gshare 2,048 bits; both below the 4,096-bit macro threshold of the RAM
 wrappers), read without a clock edge so that a taken prediction costs no bubble. The fetch
 request valid depends on registered state and the extraction of the cycle, not on the lookup.
@@ -420,7 +486,8 @@ an overflowing response only in a cycle that detects a repair, and ``R + reserve
 outside repair cycles; target FIFO within its four
 entries, never popped empty, and its fill plus the outstanding taken segments at most four;
 ``outstanding <= 2``, no response without an outstanding request, the request FIFO holding
-exactly the outstanding requests; no request without room or beyond two
+the outstanding requests and at most one second segment; a double push only into an empty
+FIFO and both segments of a double response written; no request without room or beyond two
 outstanding; extraction a thermometer within the queue room; the BTB lookup select one-hot on a
 hit, no duplicate BTB entry on training; one return-stack operation per cycle; a mispredict
 resolution comes with a redirect; request and decode valid never unknown.

@@ -173,9 +173,17 @@ port                              dir  function
 ``dbg_ctrl_i``                    in   ``ib_dbg_ctrl_t``: run-control levels of the debug
                                        registers (:doc:`debug`)
 ``dbg_sts_o``                     out  ``ib_dbg_sts_t``: halted, cause, privilege, DPC
+``imem_dbl_o``                    out  with ``imem_valid_o``: the request also asks for the
+                                       following 64-bit block (first request after a
+                                       fetch restart)
+``imem_dbl_gnt_i``                in   with ``imem_gnt_i``: the following block is granted
+``imem_rsp_hi_i``                 in   ``mem_rsp_t`` of the following block, with the
+                                       response of a double-granted request
 ================================  ===  ====================================================
 
-``imem_req_o.user`` is set by the core for a fetch in U-mode (current privilege).
+``imem_req_o.user`` is set by the core for a fetch in U-mode (current privilege). The memory
+side may ignore ``imem_dbl_o`` (``imem_dbl_gnt_i`` low); ``ib_top`` routes the double grant and
+the upper response from the ITCM or the I-cache like the rest of the fetch port.
 
 ib_fetch
 --------
@@ -203,6 +211,7 @@ port                              dir  function
                                        events into ``ib_core`` directly
 ``priv_i``                        in   privilege of fetches (PMP check, ``imem_req.user``)
 ``pmp_entry_i``                   in   decoded PMP entries (``ib_pmp_pkg::ib_pmp_entry_t``)
+``imem_dbl_*/imem_rsp_hi_i``      i/o  double-width fetch, as ``ib_core``
 ================================  ===  ====================================================
 
 F1 presents the next fetch block address on the fetch port; a block not granted is requested

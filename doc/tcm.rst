@@ -98,9 +98,31 @@ port                              dir  function
 ``err_valid_o/err_o``             out  ``ib_err_event_t``, registered
 ``err_lost_o``                    out  with ``err_valid_o``: further events of the same
                                        cycle were detected and not reported
+``core_a_dbl_i``                  in   with ``core_a_valid_i``: read the following 64-bit
+                                       word too (double-width fetch, ITCM)
+``core_a_dbl_gnt_o``              out  with ``core_a_gnt_o``: the following word is read
+``core_a_rsp_hi_o``               out  ``mem_rsp_t`` of the following word, with
+                                       ``core_a_rsp_valid_o`` after a double grant
 ================================  ===  ====================================================
 
-``axi_wr_err_o`` and ``err_lost_o`` extend the port list of :doc:`interfaces`.
+``axi_wr_err_o``, ``err_lost_o`` and the ``core_a_dbl`` ports extend the port list of
+:doc:`interfaces`; the DTCM ties ``core_a_dbl_i`` low.
+
+Double read of core A
+~~~~~~~~~~~~~~~~~~~~~
+
+The word after core A's word (``addr + 8``) is in the other bank: the same row when core A's
+word is in bank 0, the next row when it is in bank 1. With ``core_a_dbl_i`` it is read in the
+cycle of core A's read request, as a second access of that bank, when the bank has no request
+of any requester, no busy cycle of a read-modify-write and no lock, and the word lies inside
+the TCM (core A's word is not the last one). No requester loses a cycle to it, and the read
+is decided from the arbitration's inputs only, not from core A's grant, so the other bank's
+RAM enable is no later than with its own arbitration; ``core_a_dbl_gnt_o`` is that read
+together with core A's grant (when core A is not granted, the word is read for nothing). Its data, ``corr`` and ``uncorr`` come in ``core_a_rsp_hi_o`` one cycle later; its
+corrected halves are written back like those of any read, and its errors are events with
+``requester = EREQ_CORE_A`` (class as for core A). Among the events of one cycle it ranks
+below all others, so it never hides an event of an access that was needed (its word is a fetch
+ahead of need and is read again when fetched on its own, unless it was corrected).
 
 The ``err`` field of every response is zero. Responses are never back-pressured. The request
 address is the full byte address (``BaseAddr`` plus offset); the controller uses bits

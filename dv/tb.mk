@@ -204,14 +204,16 @@ TB_RESULTS := $(foreach c,$(TB_CONFIGS),$(foreach t,$(TB_TESTS),\
 # Tests whose failure is a listed known issue (doc/known_issues.rst, a line and a reason each):
 # they run and their result is printed as KNOWN-FAIL; they do not fail the suite. A known
 # failing test that passes is reported so that the list is brought up to date.
-# axi-branch_perf: the mispredict cost with the code in the I-cache is above four cycles like
-# from the ITCM (the EX redirect path of the core, doc/known_issues.rst).
+# axi-branch_perf: the mispredict cost with the code in the I-cache is above four cycles: the
+# benchmark's not-taken successor is in the last block of its I-cache line, and the I-cache reads
+# one line per cycle, so the double-width fetch of the restart falls back to one block
+# (doc/known_issues.rst).
 # D-cache tests (known-issue lines in doc/known_issues.rst): dc_err, an uncached load answered
 # SLVERR is read again instead of faulting; dc_ecc, a double-bit error on a clean line's load is
 # refetched instead of faulting.
 # irq_rand (ftl): the program of the densest profile does not finish within the test's cycle
 # watchdog (1.5 M cycles); every interrupt checked before agrees with the model.
-TB_KNOWN_FAIL ?= ftl branch_perf ftl axi-branch_perf ftl dc_err channel dc_err ftl dc_ecc \
+TB_KNOWN_FAIL ?= ftl axi-branch_perf ftl dc_err channel dc_err ftl dc_ecc \
                  channel dc_ecc ftl irq_rand
 
 .PHONY: test-top

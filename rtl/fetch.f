@@ -4,6 +4,7 @@ rtl/fetch/ib_fetch_pkg.sv
 rtl/fetch/ib_btb.sv
 rtl/fetch/ib_gshare.sv
 rtl/fetch/ib_ras.sv
+rtl/fetch/ib_bpu_seg.sv
 rtl/fetch/ib_bpu.sv
 rtl/fetch/ib_realign.sv
 rtl/fetch/ib_iq.sv

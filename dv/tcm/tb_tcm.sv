@@ -210,7 +210,10 @@ module tb_tcm;
       .err_lost_o        (ierr.err_lost),
       .inject_arm_i      (ierr.inject_arm),
       .inject_mask_i     (ierr.inject_mask),
-      .inject_done_o     (ierr.inject_done)
+      .inject_done_o     (ierr.inject_done),
+      .core_a_dbl_i      (1'b0),
+      .core_a_dbl_gnt_o  (),
+      .core_a_rsp_hi_o   ()
   );
 
   ib_tcm_ctrl #(
@@ -251,7 +254,10 @@ module tb_tcm;
       .err_lost_o        (derr.err_lost),
       .inject_arm_i      (derr.inject_arm),
       .inject_mask_i     (derr.inject_mask),
-      .inject_done_o     (derr.inject_done)
+      .inject_done_o     (derr.inject_done),
+      .core_a_dbl_i      (1'b0),
+      .core_a_dbl_gnt_o  (),
+      .core_a_rsp_hi_o   ()
   );
 
   // ---------------------------------------------------------------------------------------------

@@ -109,7 +109,12 @@ module ib_core
     // Run-control debug: control levels of the debug registers (free-running clock) and the
     // debug-mode state of the core
     input  ib_dbg_ctrl_t         dbg_ctrl_i,
-    output ib_dbg_sts_t          dbg_sts_o
+    output ib_dbg_sts_t          dbg_sts_o,
+    // Double-width fetch (with the fetch port): the request also asks for the following block,
+    // granted with imem_gnt_i, answered in imem_rsp_hi_i with the response
+    output logic                 imem_dbl_o,
+    input  logic                 imem_dbl_gnt_i,
+    input  mem_rsp_t             imem_rsp_hi_i
 );
 
   // ---------------------------------------------------------------------------------------------
@@ -193,7 +198,10 @@ module ib_core
       .commit_ckpt_valid_i    (commit_ckpt_valid),
       .commit_ckpt_i          (commit_ckpt),
       .priv_i                 (fetch_priv),
-      .pmp_entry_i            (pmp_entry)
+      .pmp_entry_i            (pmp_entry),
+      .imem_dbl_o             (imem_dbl_o),
+      .imem_dbl_gnt_i         (imem_dbl_gnt_i),
+      .imem_rsp_hi_i          (imem_rsp_hi_i)
   );
 
   // ---------------------------------------------------------------------------------------------

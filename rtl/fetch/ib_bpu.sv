@@ -1,11 +1,12 @@
 // ib_bpu: branch prediction of one fetch segment per cycle (F1) from the BTB, the gshare table
 // and the return stack; speculative global history and return-stack pointer with their restore;
 // training from EX resolutions.
-// Lookup (combinational in F1): the first BTB hit at or after the start halfword is the predicted
-// control transfer (taken: jump, call, return, or a branch whose counter says taken). Taken ends
-// the segment there; a not-taken branch ends it only when another hit follows in the block (the
-// next lookup starts after it). Outputs: segment descriptor (with the history and pointer
+// Lookup (combinational in F1, ib_bpu_seg): the first BTB hit at or after the start halfword is
+// the predicted control transfer. Outputs: segment descriptor (with the history and pointer
 // checkpoint at its start) and the next PC. State is updated only on lk_fire_i (request granted).
+// Double lookup (lk_dbl_i): the next block is predicted too, from a second BTB and gshare read;
+// when the first block has no counted hit, its segment runs to the block end without changing
+// history or stack, so the second segment's prediction starts from the same state.
 // Restore (same cycle, before the lookup): commit redirect > EX mispredict > DE redirect > fetch
 // restart. A commit redirect drops every younger instruction, so an EX or DE restore of the same
 // cycle belongs to the wrong path and is ignored.
@@ -47,11 +48,18 @@ module ib_bpu
     // Invalidation of the BTB entry that made an inconsistent prediction
     input  logic                          inv_valid_i,
     input  logic          [  FeHwPcW-1:0] inv_pc_i,                // halfword that carried it
-    input  logic          [   FeWayW-1:0] inv_way_i
+    input  logic          [   FeWayW-1:0] inv_way_i,
+    // Double lookup (fetch restart): the block after the looked-up one is predicted in the same
+    // cycle; used when the first block has no counted hit (lk_dbl_o) and the fetch port grants
+    // both blocks (lk_dbl_gnt_i, with lk_fire_i): the next PC and the speculative update are
+    // then those of the second segment
+    input  logic                          lk_dbl_i,                // double lookup wanted
+    input  logic                          lk_dbl_gnt_i,            // both blocks granted
+    output logic                          lk_dbl_o,                // second segment usable
+    output ib_fe_seg_t                    lk_seg2_o                // its descriptor
 );
 
   localparam int unsigned Ways = Cfg.BtbWays;
-  localparam int unsigned WayW = (Ways > 1) ? $clog2(Ways) : 1;
   localparam int unsigned GhW = $clog2(Cfg.GshareEntries);  // history length = index width
   localparam int unsigned RowW = GhW - 2;
 
@@ -190,29 +198,44 @@ module ib_bpu
   logic        [    Ways-1:0][FeHwPcW-1:0] btb_target;
   logic        [    RowW-1:0]              gs_row;
   logic        [         3:0][        1:0] gs_ctr;
+  // Second lookup: the next block
+  logic        [FeBlockW-1:0]              lk2_block;
+  logic        [    Ways-1:0]              btb2_hit;
+  logic        [    Ways-1:0][        1:0] btb2_off;
+  ib_cf_type_e [    Ways-1:0]              btb2_type;
+  logic        [    Ways-1:0][FeHwPcW-1:0] btb2_target;
+  logic        [    RowW-1:0]              gs2_row;
+  logic        [         3:0][        1:0] gs2_ctr;
 
-  assign lk_block = lk_pc_i[FeHwPcW-1:2];
-  assign lk_start = lk_pc_i[1:0];
-  assign gs_row   = lk_block[RowW-1:0] ^ ghist_cur[GhW-1:2];
+  assign lk_block  = lk_pc_i[FeHwPcW-1:2];
+  assign lk_start  = lk_pc_i[1:0];
+  assign gs_row    = lk_block[RowW-1:0] ^ ghist_cur[GhW-1:2];
+  assign lk2_block = lk_block + FeBlockW'(1);
+  assign gs2_row   = lk2_block[RowW-1:0] ^ ghist_cur[GhW-1:2];
 
   ib_btb #(
       .Cfg(Cfg)
   ) u_btb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .lk_block_i (lk_block),
-      .lk_hit_o   (btb_hit),
-      .lk_off_o   (btb_off),
-      .lk_type_o  (btb_type),
-      .lk_target_o(btb_target),
-      .tr_valid_i (tr_valid_q),
-      .tr_pc_i    (tr_pc_q),
-      .tr_taken_i (tr_taken_q),
-      .tr_type_i  (tr_type_q),
-      .tr_target_i(tr_target_q),
-      .inv_valid_i(inv_valid_i),
-      .inv_pc_i   (inv_pc_i),
-      .inv_way_i  (inv_way_i)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .lk_block_i  (lk_block),
+      .lk_hit_o    (btb_hit),
+      .lk_off_o    (btb_off),
+      .lk_type_o   (btb_type),
+      .lk_target_o (btb_target),
+      .tr_valid_i  (tr_valid_q),
+      .tr_pc_i     (tr_pc_q),
+      .tr_taken_i  (tr_taken_q),
+      .tr_type_i   (tr_type_q),
+      .tr_target_i (tr_target_q),
+      .inv_valid_i (inv_valid_i),
+      .inv_pc_i    (inv_pc_i),
+      .inv_way_i   (inv_way_i),
+      .lk2_block_i (lk2_block),
+      .lk2_hit_o   (btb2_hit),
+      .lk2_off_o   (btb2_off),
+      .lk2_type_o  (btb2_type),
+      .lk2_target_o(btb2_target)
   );
 
   ib_gshare #(
@@ -224,125 +247,98 @@ module ib_bpu
       .lk_ctr_o  (gs_ctr),
       .tr_valid_i(tr_valid_q && (tr_type_q == CF_BRANCH)),
       .tr_idx_i  (tr_idx),
-      .tr_taken_i(tr_taken_q)
+      .tr_taken_i(tr_taken_q),
+      .lk2_row_i (gs2_row),
+      .lk2_ctr_o (gs2_ctr)
   );
 
   // -----------------------------------------------------------------------------------------
-  // Segment prediction
+  // Segment prediction: the looked-up block and the next one
   // -----------------------------------------------------------------------------------------
-  logic        [         3:0] hit_at;  // a counted hit ends on halfword o
-  logic                       pred_valid;
-  logic        [         1:0] first_off;  // offset of the first hit
-  logic        [    Ways-1:0] way_sel;  // one-hot way of the first hit
-  logic        [    WayW-1:0] way_idx;
-  ib_cf_type_e                sel_type;
-  logic        [ FeHwPcW-1:0] sel_target;
-  logic                       sel_dir;  // gshare direction of the first hit
-  logic                       pred_taken;
-  logic                       later_hit;  // another counted hit after the first
-  logic                       split;  // not-taken branch followed by another hit: end here
-  logic        [ FeHwPcW-1:0] pred_target;
-  logic        [FeBlockW-1:0] seq_block;  // next block
-  logic        [ FeHwPcW-1:0] after_first;  // halfword after the first hit
+  logic                     s1_hit;
+  logic       [FeHwPcW-1:0] s1_next_pc;
+  logic                     s1_push;
+  logic                     s1_pop;
+  logic       [FeHwPcW-1:0] s1_push_addr;
+  logic                     s1_shift;
+  logic                     s1_dir;
+  ib_fe_seg_t               s2_seg;
+  logic       [FeHwPcW-1:0] s2_next_pc;
+  logic                     s2_push;
+  logic                     s2_pop;
+  logic       [FeHwPcW-1:0] s2_push_addr;
+  logic                     s2_shift;
+  logic                     s2_dir;
+  logic                     use2;  // the granted lookup continues with the second segment
 
-  always_comb begin
-    for (int unsigned o = 0; o < 4; o++) begin
-      hit_at[o] = 1'b0;
-      for (int unsigned w = 0; w < Ways; w++) begin
-        if (btb_hit[w] && (btb_off[w] == 2'(o))) begin
-          hit_at[o] = 1'b1;
-        end
-      end
-      if (2'(o) < lk_start || lk_suppress_i) begin
-        hit_at[o] = 1'b0;
-      end
-    end
-  end
+  ib_bpu_seg #(
+      .Cfg(Cfg)
+  ) u_seg1 (
+      .block_i     (lk_block),
+      .start_i     (lk_start),
+      .suppress_i  (lk_suppress_i),
+      .btb_hit_i   (btb_hit),
+      .btb_off_i   (btb_off),
+      .btb_type_i  (btb_type),
+      .btb_target_i(btb_target),
+      .gs_ctr_i    (gs_ctr),
+      .ghist_i     (ghist_cur),
+      .ras_ptr_i   (ras_ptr),
+      .ras_top_i   (ras_top),
+      .hit_o       (s1_hit),
+      .seg_o       (lk_seg_o),
+      .next_pc_o   (s1_next_pc),
+      .push_o      (s1_push),
+      .pop_o       (s1_pop),
+      .push_addr_o (s1_push_addr),
+      .shift_o     (s1_shift),
+      .dir_o       (s1_dir)
+  );
 
-  always_comb begin
-    pred_valid = 1'b0;
-    first_off  = 2'd3;
-    for (int o = 3; o >= 0; o--) begin
-      if (hit_at[o]) begin
-        pred_valid = 1'b1;
-        first_off  = 2'(o);
-      end
-    end
-  end
+  // The second block is predicted from its start, with the prediction the first block's
+  // suppression allows (a repair suppresses the restarted block only).
+  ib_bpu_seg #(
+      .Cfg(Cfg)
+  ) u_seg2 (
+      .block_i     (lk2_block),
+      .start_i     (2'd0),
+      .suppress_i  (1'b0),
+      .btb_hit_i   (btb2_hit),
+      .btb_off_i   (btb2_off),
+      .btb_type_i  (btb2_type),
+      .btb_target_i(btb2_target),
+      .gs_ctr_i    (gs2_ctr),
+      .ghist_i     (ghist_cur),
+      .ras_ptr_i   (ras_ptr),
+      .ras_top_i   (ras_top),
+      // Its hit flag is not needed: the second segment is used only whole.
+      /* verilator lint_off PINCONNECTEMPTY */
+      .hit_o       (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .seg_o       (s2_seg),
+      .next_pc_o   (s2_next_pc),
+      .push_o      (s2_push),
+      .pop_o       (s2_pop),
+      .push_addr_o (s2_push_addr),
+      .shift_o     (s2_shift),
+      .dir_o       (s2_dir)
+  );
 
-  always_comb begin
-    later_hit = 1'b0;
-    for (int unsigned o = 1; o < 4; o++) begin
-      if (hit_at[o] && 2'(o) > first_off) begin
-        later_hit = 1'b1;
-      end
-    end
-  end
+  assign lk_dbl_o     = lk_dbl_i && !s1_hit;
+  assign lk_seg2_o    = s2_seg;
+  assign use2         = lk_dbl_o && lk_dbl_gnt_i;
+  assign lk_next_pc_o = use2 ? s2_next_pc : s1_next_pc;
 
-  // Lowest way whose entry is the first hit.
-  always_comb begin
-    way_sel = '0;
-    way_idx = '0;
-    for (int w = Ways - 1; w >= 0; w--) begin
-      if (btb_hit[w] && btb_off[w] == first_off) begin
-        way_sel    = '0;
-        way_sel[w] = 1'b1;
-        way_idx    = WayW'(w);
-      end
-    end
-  end
-
-  always_comb begin
-    sel_type   = CF_BRANCH;
-    sel_target = '0;
-    for (int unsigned w = 0; w < Ways; w++) begin
-      if (way_sel[w]) begin
-        sel_type   = btb_type[w];
-        sel_target = btb_target[w];
-      end
-    end
-  end
-
-  assign sel_dir     = gs_ctr[first_off^ghist_cur[1:0]][1];
-  assign pred_taken  = pred_valid && ((sel_type != CF_BRANCH) || sel_dir);
-  assign split       = pred_valid && !pred_taken && later_hit;
-  assign pred_target = (sel_type == CF_RET) ? ras_top : sel_target;
-  assign seq_block   = lk_block + FeBlockW'(1);
-  assign after_first = (first_off == 2'd3) ? {seq_block, 2'd0} : {lk_block, first_off + 2'd1};
-
-  always_comb begin
-    if (pred_taken) begin
-      lk_next_pc_o = pred_target;
-    end else if (split) begin
-      lk_next_pc_o = after_first;
-    end else begin
-      lk_next_pc_o = {seq_block, 2'd0};
-    end
-  end
-
-  always_comb begin
-    lk_seg_o             = '0;
-    lk_seg_o.block       = lk_block;
-    lk_seg_o.start       = lk_start;
-    lk_seg_o.last        = (pred_taken || split) ? first_off : 2'd3;
-    lk_seg_o.pred_valid  = pred_valid;
-    lk_seg_o.pred_off    = first_off;
-    lk_seg_o.pred_taken  = pred_taken;
-    lk_seg_o.pred_target = pred_target;
-    lk_seg_o.pred_way    = FeWayW'(way_idx);
-    lk_seg_o.ghist       = IbGhistW'(ghist_cur);
-    lk_seg_o.ras_ptr     = ras_ptr;
-  end
-
-  // Speculative updates of a granted block.
-  assign ras_sp_push = lk_fire_i && pred_taken && (sel_type == CF_CALL);
-  assign ras_sp_pop  = lk_fire_i && pred_taken && (sel_type == CF_RET);
-  assign ras_sp_addr = after_first;
+  // Speculative updates of a granted lookup (the first segment has none when the second is
+  // used).
+  assign ras_sp_push  = lk_fire_i && (use2 ? s2_push : s1_push);
+  assign ras_sp_pop   = lk_fire_i && (use2 ? s2_pop : s1_pop);
+  assign ras_sp_addr  = use2 ? s2_push_addr : s1_push_addr;
 
   always_comb begin
     ghist_d = ghist_cur;
-    if (lk_fire_i && pred_valid && (sel_type == CF_BRANCH)) begin
-      ghist_d = {ghist_cur[GhW-2:0], pred_taken};
+    if (lk_fire_i && (use2 ? s2_shift : s1_shift)) begin
+      ghist_d = {ghist_cur[GhW-2:0], use2 ? s2_dir : s1_dir};
     end
   end
 
@@ -363,12 +359,8 @@ module ib_bpu
 `ifndef SYNTHESIS
   // The assertions read the asynchronous reset in disable iff; no logic samples it.
   /* verilator lint_off SYNCASYNCNET */
-  a_way_sel_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(way_sel));
-  a_way_sel_hit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pred_valid |-> $onehot(way_sel));
-  a_split_not_last :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) split |-> (first_off != 2'd3));
+  a_dbl_no_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) use2 |-> !s1_push && !s1_pop && !s1_shift);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

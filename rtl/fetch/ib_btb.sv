@@ -2,7 +2,8 @@
 // An entry belongs to the fetch block that holds the control transfer's last halfword: set index
 // block[log2(sets)-1:0], tag the block bits above, plus that halfword's offset, the type and the
 // target (pc[31:1]). Flop array.
-// Lookup: combinational, the ways of one set with their hit flags (valid and tag equal).
+// Lookup: combinational, the ways of one set with their hit flags (valid and tag equal); a
+// second lookup port of the same kind serves the block after a restart target.
 // Training: one write per cycle; a hit on tag and offset is rewritten in place, otherwise the
 // entry is installed in the lowest invalid way or the set's round-robin way. A not-taken branch
 // that hits an entry of another type invalidates it. Invalidate port: clears one entry's valid
@@ -32,7 +33,13 @@ module ib_btb
     // Invalidate (repair of an inconsistent prediction)
     input  logic                                    inv_valid_i,
     input  logic        [ FeHwPcW-1:0]              inv_pc_i,     // halfword that carried the hit
-    input  logic        [  FeWayW-1:0]              inv_way_i
+    input  logic        [  FeWayW-1:0]              inv_way_i,
+    // Second lookup (the block after the first one, for a double lookup)
+    input  logic        [FeBlockW-1:0]              lk2_block_i,
+    output logic        [    Ways-1:0]              lk2_hit_o,
+    output logic        [    Ways-1:0][        1:0] lk2_off_o,
+    output ib_cf_type_e [    Ways-1:0]              lk2_type_o,
+    output logic        [    Ways-1:0][FeHwPcW-1:0] lk2_target_o
 );
 
   localparam int unsigned Sets = Cfg.BtbEntries / Cfg.BtbWays;
@@ -73,6 +80,21 @@ module ib_btb
       lk_off_o[w]    = entry_q[lk_set][w].off;
       lk_type_o[w]   = entry_q[lk_set][w].cf_type;
       lk_target_o[w] = entry_q[lk_set][w].target;
+    end
+  end
+
+  logic [SetW-1:0] lk2_set;
+  logic [TagW-1:0] lk2_tag;
+
+  assign lk2_set = lk2_block_i[SetW-1:0];
+  assign lk2_tag = lk2_block_i[FeBlockW-1:SetW];
+
+  always_comb begin
+    for (int unsigned w = 0; w < Ways; w++) begin
+      lk2_hit_o[w]    = valid_q[lk2_set][w] && (entry_q[lk2_set][w].tag == lk2_tag);
+      lk2_off_o[w]    = entry_q[lk2_set][w].off;
+      lk2_type_o[w]   = entry_q[lk2_set][w].cf_type;
+      lk2_target_o[w] = entry_q[lk2_set][w].target;
     end
   end
 

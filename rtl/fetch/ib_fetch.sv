@@ -12,6 +12,9 @@
 // bypassing it when it is empty (fe_valid_o, fe_instr_o, de_take_i). A redirect asserted in
 // cycle t (F1) reaches decode in t+2. While a redirect input is asserted fe_valid_o is zero and
 // the queue, the buffer and F2 are dropped.
+// Double-width fetch: the first request after a restart asks for the following block too
+// (imem_dbl_o) and the predictor looks up both; granted together (imem_dbl_gnt_i), the response
+// carries it in imem_rsp_hi_i and both segments reach decode in t+2.
 module ib_fetch
   import ib_pkg::*;
   import ib_isa_pkg::*;
@@ -57,7 +60,12 @@ module ib_fetch
     input ib_bp_info_t commit_ckpt_i,
     // PMP: privilege of the fetch and the decoded entries (checked in F1, applied in F2)
     input ib_priv_e priv_i,
-    input ib_pmp_entry_t [PmpW-1:0] pmp_entry_i
+    input ib_pmp_entry_t [PmpW-1:0] pmp_entry_i,
+    // Double-width fetch: the request also asks for the following block; granted together with
+    // imem_gnt_i, the response then carries that block in imem_rsp_hi_i
+    output logic imem_dbl_o,
+    input logic imem_dbl_gnt_i,
+    input mem_rsp_t imem_rsp_hi_i
 );
 
   localparam logic [1:0] MaxOutstanding = 2'd2;
@@ -91,7 +99,11 @@ module ib_fetch
   logic       [FeHwPcW-1:0] cur_pc;  // pc looked up and requested in this cycle
   logic                     suppress;  // no prediction for this cycle's block
   logic                     fire;  // request granted
+  logic                     lk_fire;  // the lookup of this cycle is taken (request granted)
   ib_fe_seg_t               lk_seg;
+  ib_fe_seg_t               lk_seg2;  // segment of the next block (double lookup)
+  logic                     dbl_req;  // this cycle's request asks for two blocks
+  logic                     lk_dbl;  // the lookup's second segment is usable
   logic       [FeHwPcW-1:0] lk_next_pc;
 
   assign boot_now = !started_q && fetch_enable_i;
@@ -114,7 +126,7 @@ module ib_fetch
   end
 
   assign suppress = (repair_valid && !redirect_ext) || (suppress_q && !restart);
-  assign f1_pc_d  = fire ? lk_next_pc : cur_pc;
+  assign f1_pc_d  = lk_fire ? lk_next_pc : cur_pc;
 
   always_ff @(posedge clk_i) begin
     f1_pc_q <= f1_pc_d;
@@ -126,7 +138,7 @@ module ib_fetch
       suppress_q <= 1'b0;
     end else begin
       started_q  <= pc_valid;
-      suppress_q <= suppress && !fire;
+      suppress_q <= suppress && !lk_fire;
     end
   end
 
@@ -155,7 +167,7 @@ module ib_fetch
       .rst_ni                (rst_ni),
       .lk_pc_i               (cur_pc),
       .lk_suppress_i         (suppress),
-      .lk_fire_i             (fire),
+      .lk_fire_i             (lk_fire),
       .lk_seg_o              (lk_seg),
       .lk_next_pc_o          (lk_next_pc),
       .bp_update_valid_i     (bp_update_valid_i),
@@ -174,7 +186,11 @@ module ib_fetch
       .cm_ras_ptr_i          (commit_ckpt_i.ras_ptr),
       .inv_valid_i           (repair_valid),
       .inv_pc_i              (repair.flag_pc),
-      .inv_way_i             (repair.way)
+      .inv_way_i             (repair.way),
+      .lk_dbl_i              (dbl_req),
+      .lk_dbl_gnt_i          (imem_dbl_gnt_i),
+      .lk_dbl_o              (lk_dbl),
+      .lk_seg2_o             (lk_seg2)
   );
 
   // -----------------------------------------------------------------------------------------
@@ -216,8 +232,31 @@ module ib_fetch
   // From registers only: the request valid does not depend on this cycle's response.
   assign outst_ok = (outst_q != MaxOutstanding);
 
+  // Double-width fetch. The first request after a restart also asks for the following block
+  // (imem_dbl_o) and the predictor looks up both blocks (double lookup). When the memory side
+  // grants both (imem_dbl_gnt_i) and the target's block has no counted BTB hit after the target
+  // (lk_dbl: its segment runs to the block end without changing history or return stack), the
+  // two segments enter the request FIFO together (the second one marked virt_q) and the next
+  // lookup is the block after them: the stream after a restart is one block ahead of a single
+  // fetch, and decode gets the halfwords of both blocks one cycle after the request. dbl_req is
+  // registered state and the redirect inputs, so the request valid depends on no more logic.
+  logic dbl_pend_q;  // the first request after a restart is not granted yet
+  logic push2;  // both segments are pushed
+
+  assign dbl_req      = restart || dbl_pend_q;
   assign imem_valid_o = fetch_enable_i && pc_valid && outst_ok && room_ok;
-  assign fire = imem_valid_o && imem_gnt_i;
+  assign imem_dbl_o   = dbl_req;
+  assign fire         = imem_valid_o && imem_gnt_i;
+  assign lk_fire      = fire;
+  assign push2        = fire && dbl_req && imem_dbl_gnt_i && lk_dbl;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dbl_pend_q <= 1'b0;
+    end else begin
+      dbl_pend_q <= dbl_req && !fire;
+    end
+  end
 
   always_comb begin
     imem_req_o      = '0;
@@ -255,6 +294,75 @@ module ib_fetch
     assign f1_pmp_deny[g] = !allow;
   end
 
+  // -----------------------------------------------------------------------------------------
+  // Request FIFO: segment descriptors of live outstanding requests
+  // -----------------------------------------------------------------------------------------
+  // An entry is pushed for every granted request; a double-granted restart request with a
+  // usable second segment pushes that one too (virt_q: answered by the upper half of the
+  // response of the entry before it), into the empty FIFO. That response pops both. Three
+  // entries: the two outstanding requests and the second segment of a double one.
+  localparam logic [1:0] FifoLast = 2'd2;  // index of the last entry
+
+  ib_fe_seg_t fifo_q[3];
+  logic virt_q[3];  // answered by the upper half of the entry before it
+  logic [1:0] pmp_deny_q[3];  // PMP result of each live outstanding entry, per granule
+  logic [1:0] rptr_q;
+  logic [1:0] wptr_q;
+  logic [1:0] fcnt_q;  // live entries (0 to 3)
+  logic [1:0] rptr_d;
+  logic [1:0] wptr_d;
+  logic [1:0] fcnt_d;
+  logic [1:0] push_ptr;
+  logic [1:0] push_ptr2;  // entry of the second segment
+  logic [1:0] rptr2;  // entry after the head
+  logic pop2;  // the response also answers the second entry
+  ib_fe_seg_t head;
+  ib_fe_seg_t second;
+  logic [3:0] head_len;
+  logic [3:0] second_len;
+  logic [3:0] seg_len;
+  logic [3:0] seg2_len;
+
+  // Next entry of the three-entry ring.
+  function automatic logic [1:0] ring_next(logic [1:0] p);
+    return (p == FifoLast) ? 2'd0 : p + 2'd1;
+  endfunction
+
+  assign rptr2      = ring_next(rptr_q);
+  assign head       = fifo_q[rptr_q];
+  assign second     = fifo_q[rptr2];
+  assign head_len   = {2'b0, head.last} - {2'b0, head.start} + 4'd1;
+  assign second_len = {2'b0, second.last} - {2'b0, second.start} + 4'd1;
+  assign seg_len    = {2'b0, lk_seg.last} - {2'b0, lk_seg.start} + 4'd1;
+  assign seg2_len   = {2'b0, lk_seg2.last} + 4'd1;
+  assign push_ptr   = restart ? 2'd0 : wptr_q;
+  assign push_ptr2  = ring_next(push_ptr);
+  assign pop2       = rsp_live && (fcnt_q >= 2'd2) && virt_q[rptr2];
+
+  always_comb begin
+    rptr_d = rptr_q;
+    wptr_d = wptr_q;
+    fcnt_d = fcnt_q;
+    if (restart) begin
+      rptr_d = 2'd0;
+      wptr_d = 2'd0;
+      fcnt_d = 2'd0;
+    end else if (pop2) begin
+      rptr_d = ring_next(rptr2);
+      fcnt_d = fcnt_q - 2'd2;
+    end else if (rsp_live) begin
+      rptr_d = rptr2;
+      fcnt_d = fcnt_q - 2'd1;
+    end
+    if (push2) begin
+      wptr_d = ring_next(push_ptr2);
+      fcnt_d = fcnt_d + 2'd2;
+    end else if (fire) begin
+      wptr_d = push_ptr2;
+      fcnt_d = fcnt_d + 2'd1;
+    end
+  end
+
   // A restart abandons every request not answered in this cycle (the memory side sends no
   // response for them): only the request of this cycle stays outstanding.
   assign imem_flush_o = restart;
@@ -271,52 +379,18 @@ module ib_fetch
     end
   end
 
-  // -----------------------------------------------------------------------------------------
-  // Request FIFO: segment descriptors of live outstanding requests
-  // -----------------------------------------------------------------------------------------
-  ib_fe_seg_t       fifo_q   [2];
-  logic             rptr_q;
-  logic             wptr_q;
-  logic       [1:0] fcnt_q;
-  logic             rptr_d;
-  logic             wptr_d;
-  logic       [1:0] fcnt_d;
-  logic             push_ptr;
-  ib_fe_seg_t       head;
-  logic       [3:0] head_len;
-  logic       [3:0] seg_len;
-
-  assign head     = fifo_q[rptr_q];
-  assign head_len = {2'b0, head.last} - {2'b0, head.start} + 4'd1;
-  assign seg_len  = {2'b0, lk_seg.last} - {2'b0, lk_seg.start} + 4'd1;
-  assign push_ptr = restart ? 1'b0 : wptr_q;
-
-  always_comb begin
-    rptr_d = rptr_q;
-    wptr_d = wptr_q;
-    fcnt_d = fcnt_q;
-    if (restart) begin
-      rptr_d = 1'b0;
-      wptr_d = 1'b0;
-      fcnt_d = 2'd0;
-    end else if (rsp_live) begin
-      rptr_d = !rptr_q;
-      fcnt_d = fcnt_q - 2'd1;
-    end
-    if (fire) begin
-      wptr_d = !push_ptr;
-      fcnt_d = fcnt_d + 2'd1;
-    end
-  end
-
   always_comb begin
     reserved_d = reserved_q;
     if (restart) begin
       reserved_d = 4'd0;
+    end else if (pop2) begin
+      reserved_d = reserved_q - head_len - second_len;
     end else if (rsp_live) begin
       reserved_d = reserved_q - head_len;
     end
-    if (fire) begin
+    if (push2) begin
+      reserved_d = reserved_d + seg_len + seg2_len;
+    end else if (fire) begin
       reserved_d = reserved_d + seg_len;
     end
   end
@@ -325,27 +399,40 @@ module ib_fetch
     out_taken_d = out_taken_q;
     if (restart) begin
       out_taken_d = 2'd0;
-    end else if (rsp_live && head.pred_taken) begin
-      out_taken_d = out_taken_q - 2'd1;
+    end else begin
+      if (rsp_live && head.pred_taken) begin
+        out_taken_d = out_taken_d - 2'd1;
+      end
+      if (pop2 && second.pred_taken) begin
+        out_taken_d = out_taken_d - 2'd1;
+      end
     end
     if (fire && lk_seg.pred_taken) begin
       out_taken_d = out_taken_d + 2'd1;
     end
+    if (push2 && lk_seg2.pred_taken) begin
+      out_taken_d = out_taken_d + 2'd1;
+    end
   end
 
-  logic [1:0] pmp_deny_q[2];  // PMP result of each live outstanding request, per granule
-
+  // The second segment's PMP result is computed in F2 (f2_pmp_deny), from its registered block.
   always_ff @(posedge clk_i) begin
     if (fire) begin
       fifo_q[push_ptr]     <= lk_seg;
+      virt_q[push_ptr]     <= 1'b0;
       pmp_deny_q[push_ptr] <= f1_pmp_deny;
+    end
+    if (push2) begin
+      fifo_q[push_ptr2]     <= lk_seg2;
+      virt_q[push_ptr2]     <= 1'b1;
+      pmp_deny_q[push_ptr2] <= 2'b00;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rptr_q      <= 1'b0;
-      wptr_q      <= 1'b0;
+      rptr_q      <= 2'd0;
+      wptr_q      <= 2'd0;
       fcnt_q      <= 2'd0;
       out_taken_q <= 2'd0;
     end else begin
@@ -360,18 +447,53 @@ module ib_fetch
   // F2: error flags, write into the realignment buffer
   // -----------------------------------------------------------------------------------------
   logic       [3:0] wr_err;
+  logic       [3:0] wr2_err;
   logic             wr_valid;
+  logic             wr2_valid;
+  logic             wr2_done;
   logic       [1:0] iq_room;
   logic       [1:0] ext_valid;
   ib_finstr_t [1:0] ext_instr;
 
+  // PMP check of the second block of a double response in F2, from the FIFO's registered
+  // block address (cur_pc's block + 8 is not formed in F1). The privilege cannot have changed
+  // since F1: it changes only with a commit redirect, which drops the response.
+  logic       [1:0] f2_pmp_deny;
+
+  for (genvar g = 0; g < 2; g++) begin : g_pmp2
+    logic [PmpW-1:0] match;
+    logic            allow;
+
+    ib_pmp_match #(
+        .Cfg(Cfg)
+    ) u_match (
+        .entry_i(pmp_entry_i),
+        .addr_i ({second.block, 1'(g), 2'b00}),
+        .match_o(match)
+    );
+
+    ib_pmp_perm #(
+        .Cfg(Cfg)
+    ) u_perm (
+        .entry_i(pmp_entry_i),
+        .match_i(match),
+        .priv_i (priv_i),
+        .acc_i  (PMP_ACC_X),
+        .allow_o(allow)
+    );
+
+    assign f2_pmp_deny[g] = !allow;
+  end
+
   always_comb begin
     for (int unsigned o = 0; o < 4; o++) begin
-      wr_err[o] = imem_rsp_i.err || imem_rsp_i.uncorr[o/2] || pmp_deny_q[rptr_q][o/2];
+      wr_err[o]  = imem_rsp_i.err || imem_rsp_i.uncorr[o/2] || pmp_deny_q[rptr_q][o/2];
+      wr2_err[o] = imem_rsp_hi_i.err || imem_rsp_hi_i.uncorr[o/2] || f2_pmp_deny[o/2];
     end
   end
 
-  assign wr_valid = rsp_live && !restart;
+  assign wr_valid  = rsp_live && !restart;
+  assign wr2_valid = pop2 && !restart;
 
   // A live response that does not fit the buffer is not written; that happens only in a cycle
   // that detects a repair (see room), and the repair drops everything in the next cycle.
@@ -395,9 +517,13 @@ module ib_fetch
       .overflow_o    (buf_overflow),
       .fill_o        (buf_fill),
       .repair_valid_o(repair_valid),
-      .repair_o      (repair)
+      .repair_o      (repair),
+      .wr2_valid_i   (wr2_valid),
+      .wr2_seg_i     (second),
+      .wr2_data_i    (imem_rsp_hi_i.rdata),
+      .wr2_err_i     (wr2_err),
+      .wr2_done_o    (wr2_done)
   );
-
   // -----------------------------------------------------------------------------------------
   // Instruction queue and decode view
   // -----------------------------------------------------------------------------------------
@@ -422,7 +548,8 @@ module ib_fetch
   // Unused: bit 0 of redirect targets and return addresses (halfword aligned), corrected flags.
   logic unused_pc_bits;
   assign unused_pc_bits = ^{commit_redirect_i.pc[0], ex_redirect_i.pc[0], de_redirect_i.pc[0],
-                            de_redirect_i.ret_addr[0], boot_addr_i[0], imem_rsp_i.corr};
+                            de_redirect_i.ret_addr[0], boot_addr_i[0], imem_rsp_i.corr,
+                            imem_rsp_hi_i.corr};
   // Unused: the prediction fields of the commit checkpoint (only history and pointer restore).
   logic unused_ckpt;
   assign unused_ckpt = ^{commit_ckpt_i.pred_taken, commit_ckpt_i.pred_target,
@@ -433,8 +560,10 @@ module ib_fetch
   /* verilator lint_off SYNCASYNCNET */
   a_outst_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) outst_q <= MaxOutstanding);
+  // The FIFO holds the outstanding requests and at most one second segment behind them.
   a_live_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fcnt_q == outst_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (fcnt_q == outst_q) || (fcnt_q == outst_q + 2'd1));
   a_no_rsp_unasked :
   assert property (@(posedge clk_i) disable iff (!rst_ni) imem_rsp_valid_i |-> (outst_q != 2'd0));
   a_req_outst :
@@ -450,6 +579,11 @@ module ib_fetch
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    !repair_valid |-> ({1'b0, buf_fill} + {1'b0, reserved_q}) <=
                                      ({1'b0, BufHw} + {2'b0, Credit}));
+  // Both segments of a double response are written: it is the first response after a restart.
+  a_dbl_into_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push2 |-> restart || fcnt_q == 2'd0);
+  a_dbl_written :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr2_valid |-> wr2_done);
   a_overflow_repair :
   assert property (@(posedge clk_i) disable iff (!rst_ni) buf_overflow |=> repair_valid);
   a_tgt_reserved :

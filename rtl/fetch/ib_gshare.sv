@@ -1,7 +1,7 @@
 // ib_gshare: Cfg.GshareEntries 2-bit saturating direction counters, flop array in rows of four
 // (one counter per halfword column), reset to weakly not taken.
 // Lookup: combinational read of one row (the caller forms row = block xor history and selects
-// the column offset xor history[1:0]).
+// the column offset xor history[1:0]); a second read port of the same kind for a double lookup.
 // Training: one counter per cycle, full index, counts up when taken and down when not taken;
 // the write is seen by lookups from the next cycle.
 module ib_gshare
@@ -20,7 +20,10 @@ module ib_gshare
     // Training
     input  logic                 tr_valid_i,
     input  logic [IdxW-1:0]      tr_idx_i,
-    input  logic                 tr_taken_i
+    input  logic                 tr_taken_i,
+    // Second lookup (the block after the first one, for a double lookup)
+    input  logic [RowW-1:0]      lk2_row_i,
+    output logic [     3:0][1:0] lk2_ctr_o
 );
 
   localparam int unsigned Rows = Cfg.GshareEntries / 4;
@@ -35,7 +38,8 @@ module ib_gshare
 
   logic [3:0][1:0] ctr_q[Rows];
 
-  assign lk_ctr_o = ctr_q[lk_row_i];
+  assign lk_ctr_o  = ctr_q[lk_row_i];
+  assign lk2_ctr_o = ctr_q[lk2_row_i];
 
   // Training: read-modify-write of one counter.
   logic [RowW-1:0] tr_row;

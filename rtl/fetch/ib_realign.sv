@@ -12,6 +12,8 @@
 // 32-bit (halves not contiguous), or that is predicted taken without being a control transfer,
 // is not extracted; repair_valid_o is asserted in the next cycle (registered) with its pc and
 // checkpoint. flush_i empties the buffer and stops extraction and repair detection.
+// A double response (wr2_valid_i) writes a second segment, of the following block, behind the
+// first one in the same cycle when both fit (wr2_done_o); otherwise the caller writes it later.
 module ib_realign
   import ib_isa_pkg::*;
   import ib_pkg::*;
@@ -38,7 +40,14 @@ module ib_realign
     output logic                 overflow_o,      // the live response does not fit
     // Repair (registered)
     output logic                 repair_valid_o,
-    output ib_fe_repair_t        repair_o
+    output ib_fe_repair_t        repair_o,
+    // Second segment of a double response (with wr_valid_i): the halfwords 0..last of the
+    // following block, appended behind the first segment
+    input  logic                 wr2_valid_i,
+    input  ib_fe_seg_t           wr2_seg_i,
+    input  logic          [63:0] wr2_data_i,
+    input  logic          [ 3:0] wr2_err_i,
+    output logic                 wr2_done_o       // the second segment is written
 );
 
   localparam int unsigned Hw = 8;  // entries
@@ -202,29 +211,65 @@ module ib_realign
   logic               wr_fit;  // the live response fits behind the remaining entries
   logic               wr_en;  // write it
 
-  assign keep       = cnt_q - {1'b0, ext_len};
-  assign wr_len     = {1'b0, wr_seg_i.last} - {1'b0, wr_seg_i.start} + 3'd1;
-  assign wr_fit     = ({1'b0, keep} + {2'b0, wr_len}) <= {1'b0, HwCount};
-  assign wr_en      = wr_valid_i && !flush_i && wr_fit;
-  assign overflow_o = wr_valid_i && !flush_i && !wr_fit;
+  assign keep   = cnt_q - {1'b0, ext_len};
+  assign wr_len = {1'b0, wr_seg_i.last} - {1'b0, wr_seg_i.start} + 3'd1;
+  assign wr_fit = ({1'b0, keep} + {2'b0, wr_len}) <= {1'b0, HwCount};
+  assign wr_en  = wr_valid_i && !flush_i && wr_fit;
 
-  // Halfword j of the segment is block halfword start + j.
+  // Halfword j of a segment is block halfword start + j (the target and way fields are not
+  // used here: the target FIFO holds them).
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic ib_fe_hw_t seg_hw(ib_fe_seg_t seg, logic [63:0] data, logic [3:0] err,
+                                       logic [1:0] j);
+    ib_fe_hw_t       h;
+    logic      [1:0] off;
+    off          = seg.start + j;
+    h            = '0;
+    h.data       = data[16*off+:16];
+    h.pc         = {seg.block, off};
+    h.err        = err[off];
+    h.pred_end   = seg.pred_valid && (off == seg.pred_off);
+    h.pred_taken = seg.pred_taken;
+    h.ghist      = seg.ghist;
+    h.ras_ptr    = seg.ras_ptr;
+    // Halfwords after a not-taken prediction follow its history shift.
+    if (seg.pred_valid && !seg.pred_taken && (off > seg.pred_off)) begin
+      h.ghist          = '0;
+      h.ghist[GhW-1:0] = {seg.ghist[GhW-2:0], 1'b0};
+    end
+    return h;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   always_comb begin
     for (int unsigned j = 0; j < 4; j++) begin
-      logic [1:0] off;
-      off                 = wr_seg_i.start + 2'(j);
-      wr_hw[j]            = '0;
-      wr_hw[j].data       = wr_data_i[16*off+:16];
-      wr_hw[j].pc         = {wr_seg_i.block, off};
-      wr_hw[j].err        = wr_err_i[off];
-      wr_hw[j].pred_end   = wr_seg_i.pred_valid && (off == wr_seg_i.pred_off);
-      wr_hw[j].pred_taken = wr_seg_i.pred_taken;
-      wr_hw[j].ghist      = wr_seg_i.ghist;
-      wr_hw[j].ras_ptr    = wr_seg_i.ras_ptr;
-      // Halfwords after a not-taken prediction follow its history shift.
-      if (wr_seg_i.pred_valid && !wr_seg_i.pred_taken && (off > wr_seg_i.pred_off)) begin
-        wr_hw[j].ghist          = '0;
-        wr_hw[j].ghist[GhW-1:0] = {wr_seg_i.ghist[GhW-2:0], 1'b0};
+      wr_hw[j] = seg_hw(wr_seg_i, wr_data_i, wr_err_i, 2'(j));
+    end
+  end
+
+  // Double response: the second segment follows the first one; position j of the two takes
+  // halfword j of the first segment or halfword j - wr_len of the second.
+  logic               wr2_fit;  // both segments fit behind the remaining entries
+  logic               wr2_en;
+  logic      [   2:0] wr2_len;
+  logic      [   3:0] wr_tot;  // halfwords of both segments
+  ib_fe_hw_t [Hw-1:0] dbl_hw;
+
+  assign wr2_len    = {1'b0, wr2_seg_i.last} - {1'b0, wr2_seg_i.start} + 3'd1;
+  assign wr_tot     = {1'b0, wr_len} + {1'b0, wr2_len};
+  assign wr2_fit    = ({1'b0, keep} + {1'b0, wr_tot}) <= {1'b0, HwCount};
+  assign wr2_en     = wr_en && wr2_valid_i && wr2_fit;
+  assign wr2_done_o = wr2_en;
+  assign overflow_o = wr_valid_i && !flush_i && !wr_fit;
+
+  always_comb begin
+    for (int unsigned j = 0; j < Hw; j++) begin
+      logic [1:0] k;  // index into the second segment (positions past both segments unused)
+      k = 2'(j) - wr_len[1:0];
+      if (4'(j) < {1'b0, wr_len}) begin
+        dbl_hw[j] = wr_hw[2'(j)];
+      end else begin
+        dbl_hw[j] = seg_hw(wr2_seg_i, wr2_data_i, wr2_err_i, k);
       end
     end
   end
@@ -238,6 +283,8 @@ module ib_realign
       hw_d[i] = hw_q[i];
       if (4'(i) < keep) begin
         hw_d[i] = hw_q[src];
+      end else if (wr2_en && (wpos < wr_tot)) begin
+        hw_d[i] = dbl_hw[wpos[2:0]];
       end else if (wr_en && ({1'b0, wpos} < {2'b0, wr_len})) begin
         hw_d[i] = wr_hw[wpos[1:0]];
       end
@@ -247,6 +294,8 @@ module ib_realign
   always_comb begin
     if (flush_i) begin
       cnt_d = 4'd0;
+    end else if (wr2_en) begin
+      cnt_d = keep + wr_tot;
     end else if (wr_en) begin
       cnt_d = keep + {1'b0, wr_len};
     end else begin
@@ -320,13 +369,21 @@ module ib_realign
   logic [        1:0] tgt_pop;
   logic [TgtPtrW-1:0] tgt_tail;
 
-  assign tgt_push = wr_en && wr_seg_i.pred_valid && wr_seg_i.pred_taken;
-  assign tgt_pop  = {1'b0, ext0 && ins0.bp.pred_taken} + {1'b0, ext1 && ins1.bp.pred_taken};
-  assign tgt_tail = tgt_head_q + TgtPtrW'(tgt_cnt_q);
+  logic               tgt_push1;  // the first segment ends in a taken prediction
+  logic               tgt_push2;  // the second one does (then the first does not)
+
+  assign tgt_push1 = wr_en && wr_seg_i.pred_valid && wr_seg_i.pred_taken;
+  assign tgt_push2 = wr2_en && wr2_seg_i.pred_valid && wr2_seg_i.pred_taken;
+  assign tgt_push  = tgt_push1 || tgt_push2;
+  assign tgt_pop   = {1'b0, ext0 && ins0.bp.pred_taken} + {1'b0, ext1 && ins1.bp.pred_taken};
+  assign tgt_tail  = tgt_head_q + TgtPtrW'(tgt_cnt_q);
 
   always_ff @(posedge clk_i) begin
     if (tgt_push) begin
-      tgt_q[tgt_tail] <= '{target: wr_seg_i.pred_target, way: wr_seg_i.pred_way};
+      tgt_q[tgt_tail] <= tgt_push2 ?
+      '{target: wr2_seg_i.pred_target, way: wr2_seg_i.pred_way}
+      :
+      '{target: wr_seg_i.pred_target, way: wr_seg_i.pred_way};
     end
   end
 
@@ -370,6 +427,11 @@ module ib_realign
                    tgt_push |-> (32'(tgt_cnt_q) - 32'(tgt_pop) < FeTgtEntries));
   a_tgt_no_underflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) {1'b0, tgt_pop} <= tgt_cnt_q);
+  a_dbl_one_push :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(tgt_push1 && tgt_push2));
+  a_dbl_start0 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   wr2_en |-> wr2_seg_i.start == 2'd0 && wr_seg_i.last == 2'd3);
   a_no_ext_flush :
   assert property (@(posedge clk_i) disable iff (!rst_ni) flush_i |-> ext_valid_o == 2'b00);
   /* verilator lint_on SYNCASYNCNET */

@@ -70,7 +70,12 @@ module ib_tcm_ctrl
     // Error injection (fault collector): flip bits of the next written code word
     input logic inject_arm_i,  // armed until inject_done_o
     input logic [IbEccWordW-1:0] inject_mask_i,  // bits inverted (check bits 38:32)
-    output logic inject_done_o  // applied (one cycle, t+1)
+    output logic inject_done_o,  // applied (one cycle, t+1)
+    // Double-width read on core port A (fetch): with core_a_valid_i, also read the following
+    // 64-bit word; granted together with core_a_gnt_o, answered with core_a_rsp_valid_o
+    input logic core_a_dbl_i,  // read the following word too
+    output logic core_a_dbl_gnt_o,  // the following word is read in this cycle
+    output mem_rsp_t core_a_rsp_hi_o  // the following word (after a double grant)
 );
 
   // Requester indices in priority order (index 0 wins).
@@ -319,6 +324,35 @@ module ib_tcm_ctrl
   end
 
   // ---------------------------------------------------------------------------------------------
+  // Double-width read of core A: the following word is in the other bank (in the next row when
+  // core A's word is in bank 1). It is read when core A requests it and the other bank has no
+  // request, no busy cycle and no lock and the word lies inside the TCM, so no requester loses
+  // a cycle to it. The read does not wait for core A's grant (the other bank's RAM enable
+  // stays as short as its arbitration); it counts as granted only with core A's grant.
+  // ---------------------------------------------------------------------------------------------
+  logic                    a2_other;  // bank of the following word
+  logic                    a2_last;  // core A's word is the last one of the TCM
+  logic                    a2_rd;  // the following word is read in this cycle
+  logic     [NumBanks-1:0] a2_on;  // per bank: it carries that read
+  tcm_req_t                a2_req;
+
+  assign a2_other = !req_bank[ReqCoreA];
+  assign a2_last = req_bank[ReqCoreA] && (req[ReqCoreA].addr[RowLsb+:RowW] == '1);
+  assign a2_rd   = core_a_dbl_i && core_a_valid_i && !req_we[ReqCoreA] && !a2_last &&
+                    !busy[a2_other] && !lock_q[a2_other] && (bank_req[a2_other] == '0);
+  assign a2_on = a2_rd ? (a2_other ? 2'b10 : 2'b01) : 2'b00;
+
+  always_comb begin
+    a2_req                    = '0;
+    a2_req.addr               = req[ReqCoreA].addr;
+    a2_req.addr[BankBit]      = a2_other;
+    a2_req.addr[RowLsb+:RowW] = req[ReqCoreA].addr[RowLsb+:RowW] + RowW'(req_bank[ReqCoreA]);
+    a2_req.user               = req[ReqCoreA].user;
+  end
+
+  assign core_a_dbl_gnt_o = a2_rd && gnt[ReqCoreA];
+
+  // ---------------------------------------------------------------------------------------------
   // Banks
   // ---------------------------------------------------------------------------------------------
   tcm_req_t acc[NumBanks];  // granted request per bank
@@ -342,9 +376,10 @@ module ib_tcm_ctrl
       for (int unsigned r = 0; r < NumReq; r++) begin
         acc[b] = acc[b] | (bank_gnt[b][r] ? req[r] : '0);
       end
+      acc[b] = acc[b] | (a2_on[b] ? a2_req : '0);
     end
 
-    assign acc_valid[b] = |bank_gnt[b];
+    assign acc_valid[b] = (|bank_gnt[b]) || a2_on[b];
 
     ib_tcm_bank #(
         .Cfg (Cfg),
@@ -375,6 +410,9 @@ module ib_tcm_ctrl
           if (bank_gnt[b][r]) begin
             acc_who_q[b] <= ReqCode[r];
           end
+        end
+        if (a2_on[b]) begin
+          acc_who_q[b] <= EREQ_CORE_A;
         end
       end
     end
@@ -494,6 +532,14 @@ module ib_tcm_ctrl
 
   assign core_a_rsp_valid_o = rsp_valid_q[ReqCoreA];
   assign core_a_rsp_o       = rsp[ReqCoreA];
+  // The following word of a double read comes from the other bank than core A's word.
+  always_comb begin
+    core_a_rsp_hi_o        = '0;
+    core_a_rsp_hi_o.rdata  = rd_data[!rsp_bank_q[ReqCoreA]];
+    core_a_rsp_hi_o.corr   = rd_single[!rsp_bank_q[ReqCoreA]];
+    core_a_rsp_hi_o.uncorr = rd_double[!rsp_bank_q[ReqCoreA]];
+  end
+
   assign core_b_rsp_valid_o = rsp_valid_q[ReqCoreB];
   assign core_b_rsp_o       = rsp[ReqCoreB];
   assign axi_rsp_valid_o    = rsp_valid_q[ReqAxi];
@@ -519,7 +565,6 @@ module ib_tcm_ctrl
   logic                             pick_valid;
   logic                             cand_multi;  // more than one candidate
   ib_err_event_t                    pick;
-  logic          [        1:0]      pick_sev;
   logic                             err_valid_q;
   ib_err_event_t                    err_q;
   logic                             err_lost_q;
@@ -552,18 +597,42 @@ module ib_tcm_ctrl
     end
   end
 
+  // The following word of a double read ranks below every other candidate: it is a fetch ahead
+  // of need, so the events of the cycle's own accesses are not lost to it (its word is read
+  // again when its block is fetched, unless corrected).
+  logic                    a2_q;  // the last cycle read the following word of a double read
+  logic [NumCand-1:0]      cand_ahead;  // candidate of that read
+  logic [NumCand-1:0][2:0] cand_rank;
+  logic [        2:0]      pick_rank;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      a2_q <= 1'b0;
+    end else begin
+      a2_q <= a2_rd;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumCand; c++) begin
+      cand_ahead[c] = a2_q && (1'(c >> 1) != rsp_bank_q[ReqCoreA]);
+      cand_rank[c]  = {!cand_ahead[c], cand_sev[c]};
+    end
+  end
+
   always_comb begin
     pick_valid = 1'b0;
     pick       = cand[0];
-    pick_sev   = 2'd0;
+    pick_rank  = 3'd0;
     for (int unsigned c = 0; c < NumCand; c++) begin
-      if (cand_valid[c] && (!pick_valid || (cand_sev[c] > pick_sev))) begin
+      if (cand_valid[c] && (!pick_valid || (cand_rank[c] > pick_rank))) begin
         pick_valid = 1'b1;
         pick       = cand[c];
-        pick_sev   = cand_sev[c];
+        pick_rank  = cand_rank[c];
       end
     end
   end
+
 
   // More than one candidate: some candidate has another one below it.
   always_comb begin
@@ -699,6 +768,15 @@ module ib_tcm_ctrl
                    core_a_valid_i && !core_a_contend && (req_bank[ReqCoreA] == core_a_bank_q)
                    && (core_a_wait_q == WaitCntW'(CoreWaitMax)) |-> core_a_gnt_o)
   else $error("ib_tcm_ctrl: core A waited more than %0d cycles", CoreWaitMax);
+  a_a2_answered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   a2_rd |=> rd_valid[!rsp_bank_q[ReqCoreA]] == 2'b11)
+  else $error("ib_tcm_ctrl: following word of a double read not answered");
+  a_a2_in_tcm :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) a2_rd |-> ib_in_tcm(
+      a2_req.addr, BaseAddr, SizeBytes
+  ))
+  else $error("ib_tcm_ctrl: following word of a double read outside the TCM window");
   a_drain_writes :
   assert property (@(posedge clk_i) disable iff (!rst_ni) drain_valid_i |-> drain_req_i.we)
   else $error("ib_tcm_ctrl: drain request is not a write");

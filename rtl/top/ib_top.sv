@@ -270,6 +270,9 @@ module ib_top
   ib_cache_sts_t        cache_sts;
   // Fetch port flush and I-cache performance events
   logic                 imem_flush;
+  logic                 imem_dbl;  // the fetch request asks for the following block too
+  logic                 imem_dbl_gnt;
+  ib_mem_rsp_t          imem_rsp_hi;  // the following block of a double grant
   logic                 ic_busy;
   logic                 ic_perf_miss;
   logic                 ic_perf_fill_wait;
@@ -368,7 +371,10 @@ module ib_top
       .dc_miss_i       (dc_miss),
       .dc_deny_o       (dc_deny),
       .dbg_ctrl_i      (dbg_ctrl),
-      .dbg_sts_o       (dbg_sts)
+      .dbg_sts_o       (dbg_sts),
+      .imem_dbl_o      (imem_dbl),
+      .imem_dbl_gnt_i  (imem_dbl_gnt),
+      .imem_rsp_hi_i   (imem_rsp_hi)
   );
 
   assign dbg_halt_req = dbg_ctrl.halt_req;
@@ -433,6 +439,10 @@ module ib_top
   logic        ic_gnt;
   logic        ic_rsp_valid;
   ib_mem_rsp_t ic_rsp;
+  logic        itcm_f_dbl_gnt;
+  ib_mem_rsp_t itcm_f_rsp_hi;
+  logic        ic_dbl_gnt;
+  ib_mem_rsp_t ic_rsp_hi;
 
   assign fetch_itcm = ib_in_tcm(imem_req.addr, Cfg.ItcmBase, Cfg.ItcmBytes);
   assign itcm_f_ok  = ic_idle || imem_flush;
@@ -442,6 +452,11 @@ module ib_top
     imem_rsp_valid = itcm_f_rsp_valid || ic_rsp_valid;
     imem_rsp       = ic_rsp_valid ? ic_rsp : itcm_f_rsp;
   end
+
+  // Double-width fetch: the ITCM reads the following block from its other bank when that bank
+  // is free, the I-cache the next block of the same line.
+  assign imem_dbl_gnt = fetch_itcm ? itcm_f_dbl_gnt : ic_dbl_gnt;
+  assign imem_rsp_hi  = ic_rsp_valid ? ic_rsp_hi : itcm_f_rsp_hi;
 
   // The drain goes to the ITCM, the DTCM or the D-cache (AXI memory): the LSU enters stores to
   // no other region into the store buffer (asserted below).
@@ -659,7 +674,10 @@ module ib_top
       .err_lost_o        (itcm_err_lost),
       .inject_arm_i      (inject.itcm_arm),
       .inject_mask_i     (inject.flip_mask),
-      .inject_done_o     (itcm_inject_done)
+      .inject_done_o     (itcm_inject_done),
+      .core_a_dbl_i      (imem_dbl),
+      .core_a_dbl_gnt_o  (itcm_f_dbl_gnt),
+      .core_a_rsp_hi_o   (itcm_f_rsp_hi)
   );
 
   ib_tcm_ctrl #(
@@ -700,7 +718,10 @@ module ib_top
       .err_lost_o        (dtcm_err_lost),
       .inject_arm_i      (inject.dtcm_arm),
       .inject_mask_i     (inject.flip_mask),
-      .inject_done_o     (dtcm_inject_done)
+      .inject_done_o     (dtcm_inject_done),
+      .core_a_dbl_i      (1'b0),
+      .core_a_dbl_gnt_o  (),
+      .core_a_rsp_hi_o   ()
   );
 
   ib_tcm_scrub #(
@@ -1127,7 +1148,10 @@ module ib_top
       .err_o           (ic_err),
       .err_lost_o      (ic_err_lost),
       .perf_miss_o     (ic_perf_miss),
-      .perf_fill_wait_o(ic_perf_fill_wait)
+      .perf_fill_wait_o(ic_perf_fill_wait),
+      .req_dbl_i       (imem_dbl),
+      .gnt_dbl_o       (ic_dbl_gnt),
+      .rsp_hi_o        (ic_rsp_hi)
   );
 
   always_comb begin
