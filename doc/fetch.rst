@@ -171,9 +171,13 @@ mispredict cost at the four cycles of the architecture, the first request after 
   The memory side grants the following block with the request (``imem_dbl_gnt_i`` with
   ``imem_gnt_i``) when it can read it in the same cycle: the ITCM when the other bank (the
   following block is always in the other bank) has no request, no busy cycle and no lock, and
-  the block is inside the ITCM; the I-cache when the block is cacheable and not the last of
-  its line (both blocks come from the one line read, or from its fill buffer). Otherwise only
-  the requested block is granted and fetch continues as with a single request.
+  the block is inside the ITCM. The I-cache grants single blocks: its data entry is the whole
+  line, so the next block of the same line could be returned with a hit, but a miss answers
+  the critical block from its fill buffer before the next block's beats arrive, and a target
+  in the last block of a line needs the next line, which its one-port arrays cannot read in
+  the same cycle (a response without the second block, answered later on its own, is the
+  extension this port leaves room for). Without the double grant fetch continues as with a
+  single request.
 * Double lookup: in the same cycle ``ib_bpu`` looks up the next block too (second read port of
   the BTB and of the gshare table, ``ib_bpu_seg`` instanced twice). When the target's block has
   no counted BTB hit from the target on, its segment runs to offset 3 and changes neither the
@@ -241,8 +245,8 @@ field           meaning
 Each cycle the extracted halfwords (0 to 4) are removed at the head, the rest shifts down, and the
 segment of a live response is appended behind it (for a double response the segment of the
 second block behind that of the first, ``wr2_*``; a second segment that would not fit is not
-written, which the fetch asserts never happens: a double response reaches an empty buffer). Extraction reads fixed positions 0 to 3 only,
-so the decode path has no pointer multiplexer.
+written, which the fetch asserts never happens: a double response reaches an empty buffer).
+Extraction reads fixed positions 0 to 3 only, so the decode path has no pointer multiplexer.
 
 The target and the BTB way of a taken prediction are needed only by the instruction that ends on
 the flagged halfword, and taken predictions leave the buffer in order, so they are not copied into
@@ -454,12 +458,13 @@ mispredict (EX redirect at t)     target requested at t (F1), in decode at t+2, 
                                   the target's block and of the next one in t+2, and the
                                   lookup of t+1 is the block after them; without it (a hit in
                                   the target's block after the target, the other ITCM bank
-                                  requested, the last block of an I-cache line) decode gets
+                                  requested, code in the I-cache) decode gets
                                   only the instructions complete in the target's segment in
                                   t+2, the next block follows in t+3.
                                   Measured: 3.996 cycles per mispredict from the ITCM (ftl;
                                   4.49 with single fetch), ``make test-top-ftl-branch_perf``;
-                                  from the I-cache see ``axi-branch_perf`` in the README
+                                  from the I-cache 4.48 (single fetch),
+                                  ``make test-top-ftl-axi-branch_perf``
 decode redirect (at t)            target requested at t, in decode at t+2
 repair (detected at t)            restart requested at t+1, in decode at t+3
 fetch port not granted            one cycle per retry
@@ -471,7 +476,8 @@ the history restore -> gshare row read -> column select -> direction. The double
 the same path for the next block in parallel (its block address is ``cur_pc``'s block + 1, an
 increment beside the set read) and adds one 2:1 multiplexer at the end, selected by the first
 block's hit flag and the double grant. ``imem_dbl_o`` and the request valid use no lookup
-output; the double grant of the ITCM comes from its arbitration inputs and core A's grant. Both arrays are flops
+output; the double grant of the ITCM comes from its arbitration inputs and core A's grant. Both
+arrays are flops
 (ftl: BTB 64 x 60 bits, gshare 2,048 bits; both below the 4,096-bit macro threshold of the RAM
 wrappers), read without a clock edge so that a taken prediction costs no bubble. The fetch
 request valid depends on registered state and the extraction of the cycle, not on the lookup.
@@ -505,3 +511,12 @@ target in the last halfword of a block) and, with a TCM-like port and decode tak
 cycle, about two instructions per cycle on straight-line code with mixed instruction lengths and
 through a loop closed by a predicted-taken branch. The committed tests of fetch and prediction
 are the top-level tests; the timing of the F1 path has not been signed off.
+
+The double-width fetch was run only at the top level (it was not in that unit testbench):
+``make test-top-ftl`` and ``make test-top-channel``, among them ``branch_perf``, the program
+``fetch_dbl`` (restarts to each halfword of a block, with a store and a load to the two ITCM
+banks just before each, and targets in the last block of an I-cache line; from the ITCM and, as
+``axi-prog:fetch_dbl``, from AXI memory) and the random programs, all with the reference model
+checking every retired instruction and the assertions on, and the TCM unit bench
+(``make test-tcm``, which ties the double-read port off). Synthesis timing of the second BTB
+and gshare read, of the final multiplexer and of the ITCM's second-bank read was not run.

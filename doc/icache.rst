@@ -83,19 +83,7 @@ port                        dir  function
                                  ``uncorr`` always zero (parity errors never reach fetch)
 ``idle_o``                  out  no request outstanding (registered): ``ib_top`` orders ITCM
                                  requests behind the I-cache with it
-``req_dbl_i``               in   with ``req_valid_i``: also the block after ``req_i.addr``
-                                 (double-width fetch after a fetch restart)
-``gnt_dbl_o``               out  with ``gnt_o``: the following block is granted too (a cached
-                                 request whose block is not the last of its line)
-``rsp_hi_o``                out  ``mem_rsp_t`` of the following block, with ``rsp_valid_o`` of a
-                                 double-granted request (``err`` from its fill beats)
 ==========================  ===  ==================================================================
-
-A double-granted request is answered with both blocks of its line: on a RAM hit from the line
-read (both blocks parity checked; an error in either invalidates the way and replays the
-request), from a fill buffer once the beats of both blocks are there (in WRAP order the next
-block's beats follow the critical block's, so a miss answers one beat later than a single
-request, two in channel). ``gnt_dbl_o`` depends on the request address and ``gnt_o`` only.
 
 Fetch makes at most two requests outstanding and decides to request from registered state only
 (:doc:`fetch`), so at most two requests are in the I-cache: the lookup stage ``L`` and the

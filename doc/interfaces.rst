@@ -182,8 +182,8 @@ port                              dir  function
 ================================  ===  ====================================================
 
 ``imem_req_o.user`` is set by the core for a fetch in U-mode (current privilege). The memory
-side may ignore ``imem_dbl_o`` (``imem_dbl_gnt_i`` low); ``ib_top`` routes the double grant and
-the upper response from the ITCM or the I-cache like the rest of the fetch port.
+side may ignore ``imem_dbl_o`` (``imem_dbl_gnt_i`` low); in ``ib_top`` the ITCM grants double
+reads and the I-cache single ones (:doc:`fetch`).
 
 ib_fetch
 --------

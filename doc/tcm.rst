@@ -118,7 +118,8 @@ of any requester, no busy cycle of a read-modify-write and no lock, and the word
 the TCM (core A's word is not the last one). No requester loses a cycle to it, and the read
 is decided from the arbitration's inputs only, not from core A's grant, so the other bank's
 RAM enable is no later than with its own arbitration; ``core_a_dbl_gnt_o`` is that read
-together with core A's grant (when core A is not granted, the word is read for nothing). Its data, ``corr`` and ``uncorr`` come in ``core_a_rsp_hi_o`` one cycle later; its
+together with core A's grant (when core A is not granted, the word is read for nothing). Its data,
+``corr`` and ``uncorr`` come in ``core_a_rsp_hi_o`` one cycle later; its
 corrected halves are written back like those of any read, and its errors are events with
 ``requester = EREQ_CORE_A`` (class as for core A). Among the events of one cycle it ranks
 below all others, so it never hides an event of an access that was needed (its word is a fetch

@@ -54,9 +54,10 @@ TB_TESTS ?= idle rand reset_traffic dma_tput dma_wait branch_perf ftl_ipc pipe_p
             $(TB_PROG_TESTS) $(TB_AXI_TESTS) $(TB_DC_TESTS)
 # Tests with their code in AXI memory (prefix "axi-": the programs of the <cfg>-axi layout of
 # dv/sw.mk, fetched through the I-cache and the AXI instruction master).
-TB_AXI_TESTS ?= axi-prog:c_mix axi-prog:ftl_kernel axi-ftl_ipc axi-branch_perf axi-ic_maint \
-                axi-ic_evict axi-ic_uncached axi-ic_err axi-ic_timeout axi-ic_lat axi-ic_reset \
-                axi-ic_parity axi-ic_stale axi-ic_mlp ic_rand
+TB_AXI_TESTS ?= axi-prog:c_mix axi-prog:ftl_kernel axi-prog:fetch_dbl axi-ftl_ipc \
+                axi-branch_perf axi-ic_maint axi-ic_evict axi-ic_uncached axi-ic_err \
+                axi-ic_timeout axi-ic_lat axi-ic_reset axi-ic_parity axi-ic_stale axi-ic_mlp \
+                ic_rand
 # Not compared with Spike: impl_faults (AMO/LR/SC outside DTCM fault by this architecture's
 # choice, Spike allows them), periph (the peripheral port's register file is a testbench model
 # that Spike does not have), irq_nest and irq_fault (the interrupt controller and timer of the
@@ -65,7 +66,7 @@ TB_AXI_TESTS ?= axi-prog:c_mix axi-prog:ftl_kernel axi-ftl_ipc axi-branch_perf a
 TB_SPIKE_PROGS ?= $(filter-out impl_faults periph irq_nest irq_fault pmp_mprv \
                     $(TB_CLASS_PROGS),$(TB_PROGS))
 # Programs compared with Spike with their code in AXI memory (traces of the axi-prog runs).
-TB_SPIKE_AXI_PROGS ?= c_mix ftl_kernel
+TB_SPIKE_AXI_PROGS ?= c_mix ftl_kernel fetch_dbl
 
 tb_test_id   = $(subst :,-,$(1))
 tb_test_axi  = $(filter axi-%,$(1))

@@ -188,41 +188,40 @@ module ib_bpu
   assign tr_idx = tr_pc_q[GhW-1:0] ^ tr_ghist_q;
 
   // -----------------------------------------------------------------------------------------
-  // Tables
+  // Tables: port 0 looks up the fetch block, port 1 the block after it
   // -----------------------------------------------------------------------------------------
-  logic        [FeBlockW-1:0]              lk_block;
-  logic        [         1:0]              lk_start;
-  logic        [    Ways-1:0]              btb_hit;
-  logic        [    Ways-1:0][        1:0] btb_off;
-  ib_cf_type_e [    Ways-1:0]              btb_type;
-  logic        [    Ways-1:0][FeHwPcW-1:0] btb_target;
-  logic        [    RowW-1:0]              gs_row;
-  logic        [         3:0][        1:0] gs_ctr;
-  // Second lookup: the next block
-  logic        [FeBlockW-1:0]              lk2_block;
-  logic        [    Ways-1:0]              btb2_hit;
-  logic        [    Ways-1:0][        1:0] btb2_off;
-  ib_cf_type_e [    Ways-1:0]              btb2_type;
-  logic        [    Ways-1:0][FeHwPcW-1:0] btb2_target;
-  logic        [    RowW-1:0]              gs2_row;
-  logic        [         3:0][        1:0] gs2_ctr;
+  logic        [1:0][FeBlockW-1:0]              pt_block;
+  logic        [1:0][    Ways-1:0]              btb_hit;
+  logic        [1:0][    Ways-1:0][        1:0] btb_off;
+  ib_cf_type_e [1:0][    Ways-1:0]              btb_type;
+  logic        [1:0][    Ways-1:0][FeHwPcW-1:0] btb_target;
+  logic        [1:0][    RowW-1:0]              gs_row;
+  logic        [1:0][         3:0][        1:0] gs_ctr;
+  logic        [1:0][         1:0]              pt_start;
+  logic        [1:0]                            pt_suppress;
+  logic        [1:0]                            lk_start;
 
-  assign lk_block  = lk_pc_i[FeHwPcW-1:2];
-  assign lk_start  = lk_pc_i[1:0];
-  assign gs_row    = lk_block[RowW-1:0] ^ ghist_cur[GhW-1:2];
-  assign lk2_block = lk_block + FeBlockW'(1);
-  assign gs2_row   = lk2_block[RowW-1:0] ^ ghist_cur[GhW-1:2];
+  assign lk_start       = lk_pc_i[1:0];
+  assign pt_block[0]    = lk_pc_i[FeHwPcW-1:2];
+  assign pt_block[1]    = pt_block[0] + FeBlockW'(1);
+  assign pt_start[0]    = lk_start;
+  assign pt_start[1]    = 2'd0;
+  // The second block is predicted from its start; a repair suppresses the restarted block only.
+  assign pt_suppress[0] = lk_suppress_i;
+  assign pt_suppress[1] = 1'b0;
+  assign gs_row[0]      = pt_block[0][RowW-1:0] ^ ghist_cur[GhW-1:2];
+  assign gs_row[1]      = pt_block[1][RowW-1:0] ^ ghist_cur[GhW-1:2];
 
   ib_btb #(
       .Cfg(Cfg)
   ) u_btb (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .lk_block_i  (lk_block),
-      .lk_hit_o    (btb_hit),
-      .lk_off_o    (btb_off),
-      .lk_type_o   (btb_type),
-      .lk_target_o (btb_target),
+      .lk_block_i  (pt_block[0]),
+      .lk_hit_o    (btb_hit[0]),
+      .lk_off_o    (btb_off[0]),
+      .lk_type_o   (btb_type[0]),
+      .lk_target_o (btb_target[0]),
       .tr_valid_i  (tr_valid_q),
       .tr_pc_i     (tr_pc_q),
       .tr_taken_i  (tr_taken_q),
@@ -231,11 +230,11 @@ module ib_bpu
       .inv_valid_i (inv_valid_i),
       .inv_pc_i    (inv_pc_i),
       .inv_way_i   (inv_way_i),
-      .lk2_block_i (lk2_block),
-      .lk2_hit_o   (btb2_hit),
-      .lk2_off_o   (btb2_off),
-      .lk2_type_o  (btb2_type),
-      .lk2_target_o(btb2_target)
+      .lk2_block_i (pt_block[1]),
+      .lk2_hit_o   (btb_hit[1]),
+      .lk2_off_o   (btb_off[1]),
+      .lk2_type_o  (btb_type[1]),
+      .lk2_target_o(btb_target[1])
   );
 
   ib_gshare #(
@@ -243,102 +242,72 @@ module ib_bpu
   ) u_gshare (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .lk_row_i  (gs_row),
-      .lk_ctr_o  (gs_ctr),
+      .lk_row_i  (gs_row[0]),
+      .lk_ctr_o  (gs_ctr[0]),
       .tr_valid_i(tr_valid_q && (tr_type_q == CF_BRANCH)),
       .tr_idx_i  (tr_idx),
       .tr_taken_i(tr_taken_q),
-      .lk2_row_i (gs2_row),
-      .lk2_ctr_o (gs2_ctr)
+      .lk2_row_i (gs_row[1]),
+      .lk2_ctr_o (gs_ctr[1])
   );
 
   // -----------------------------------------------------------------------------------------
-  // Segment prediction: the looked-up block and the next one
+  // Segment prediction: the looked-up block (0) and the next one (1)
   // -----------------------------------------------------------------------------------------
-  logic                     s1_hit;
-  logic       [FeHwPcW-1:0] s1_next_pc;
-  logic                     s1_push;
-  logic                     s1_pop;
-  logic       [FeHwPcW-1:0] s1_push_addr;
-  logic                     s1_shift;
-  logic                     s1_dir;
-  ib_fe_seg_t               s2_seg;
-  logic       [FeHwPcW-1:0] s2_next_pc;
-  logic                     s2_push;
-  logic                     s2_pop;
-  logic       [FeHwPcW-1:0] s2_push_addr;
-  logic                     s2_shift;
-  logic                     s2_dir;
-  logic                     use2;  // the granted lookup continues with the second segment
+  logic       [1:0]              sg_hit;
+  ib_fe_seg_t [1:0]              sg_seg;
+  logic       [1:0][FeHwPcW-1:0] sg_next_pc;
+  logic       [1:0]              sg_push;
+  logic       [1:0]              sg_pop;
+  logic       [1:0][FeHwPcW-1:0] sg_push_addr;
+  logic       [1:0]              sg_shift;
+  logic       [1:0]              sg_dir;
+  logic                          use2;  // the granted lookup continues with the second segment
+  logic                          sel;  // index of the segment whose prediction is used
 
-  ib_bpu_seg #(
-      .Cfg(Cfg)
-  ) u_seg1 (
-      .block_i     (lk_block),
-      .start_i     (lk_start),
-      .suppress_i  (lk_suppress_i),
-      .btb_hit_i   (btb_hit),
-      .btb_off_i   (btb_off),
-      .btb_type_i  (btb_type),
-      .btb_target_i(btb_target),
-      .gs_ctr_i    (gs_ctr),
-      .ghist_i     (ghist_cur),
-      .ras_ptr_i   (ras_ptr),
-      .ras_top_i   (ras_top),
-      .hit_o       (s1_hit),
-      .seg_o       (lk_seg_o),
-      .next_pc_o   (s1_next_pc),
-      .push_o      (s1_push),
-      .pop_o       (s1_pop),
-      .push_addr_o (s1_push_addr),
-      .shift_o     (s1_shift),
-      .dir_o       (s1_dir)
-  );
+  for (genvar p = 0; p < 2; p++) begin : g_seg
+    ib_bpu_seg #(
+        .Cfg(Cfg)
+    ) u_seg (
+        .block_i     (pt_block[p]),
+        .start_i     (pt_start[p]),
+        .suppress_i  (pt_suppress[p]),
+        .btb_hit_i   (btb_hit[p]),
+        .btb_off_i   (btb_off[p]),
+        .btb_type_i  (btb_type[p]),
+        .btb_target_i(btb_target[p]),
+        .gs_ctr_i    (gs_ctr[p]),
+        .ghist_i     (ghist_cur),
+        .ras_ptr_i   (ras_ptr),
+        .ras_top_i   (ras_top),
+        .hit_o       (sg_hit[p]),
+        .seg_o       (sg_seg[p]),
+        .next_pc_o   (sg_next_pc[p]),
+        .push_o      (sg_push[p]),
+        .pop_o       (sg_pop[p]),
+        .push_addr_o (sg_push_addr[p]),
+        .shift_o     (sg_shift[p]),
+        .dir_o       (sg_dir[p])
+    );
+  end
 
-  // The second block is predicted from its start, with the prediction the first block's
-  // suppression allows (a repair suppresses the restarted block only).
-  ib_bpu_seg #(
-      .Cfg(Cfg)
-  ) u_seg2 (
-      .block_i     (lk2_block),
-      .start_i     (2'd0),
-      .suppress_i  (1'b0),
-      .btb_hit_i   (btb2_hit),
-      .btb_off_i   (btb2_off),
-      .btb_type_i  (btb2_type),
-      .btb_target_i(btb2_target),
-      .gs_ctr_i    (gs2_ctr),
-      .ghist_i     (ghist_cur),
-      .ras_ptr_i   (ras_ptr),
-      .ras_top_i   (ras_top),
-      // Its hit flag is not needed: the second segment is used only whole.
-      /* verilator lint_off PINCONNECTEMPTY */
-      .hit_o       (),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .seg_o       (s2_seg),
-      .next_pc_o   (s2_next_pc),
-      .push_o      (s2_push),
-      .pop_o       (s2_pop),
-      .push_addr_o (s2_push_addr),
-      .shift_o     (s2_shift),
-      .dir_o       (s2_dir)
-  );
-
-  assign lk_dbl_o     = lk_dbl_i && !s1_hit;
-  assign lk_seg2_o    = s2_seg;
+  assign lk_seg_o     = sg_seg[0];
+  assign lk_dbl_o     = lk_dbl_i && !sg_hit[0];
+  assign lk_seg2_o    = sg_seg[1];
   assign use2         = lk_dbl_o && lk_dbl_gnt_i;
-  assign lk_next_pc_o = use2 ? s2_next_pc : s1_next_pc;
+  assign sel          = use2;
+  assign lk_next_pc_o = sg_next_pc[sel];
 
   // Speculative updates of a granted lookup (the first segment has none when the second is
   // used).
-  assign ras_sp_push  = lk_fire_i && (use2 ? s2_push : s1_push);
-  assign ras_sp_pop   = lk_fire_i && (use2 ? s2_pop : s1_pop);
-  assign ras_sp_addr  = use2 ? s2_push_addr : s1_push_addr;
+  assign ras_sp_push  = lk_fire_i && sg_push[sel];
+  assign ras_sp_pop   = lk_fire_i && sg_pop[sel];
+  assign ras_sp_addr  = sg_push_addr[sel];
 
   always_comb begin
     ghist_d = ghist_cur;
-    if (lk_fire_i && (use2 ? s2_shift : s1_shift)) begin
-      ghist_d = {ghist_cur[GhW-2:0], use2 ? s2_dir : s1_dir};
+    if (lk_fire_i && sg_shift[sel]) begin
+      ghist_d = {ghist_cur[GhW-2:0], sg_dir[sel]};
     end
   end
 
@@ -350,6 +319,10 @@ module ib_bpu
     end
   end
 
+  // Unused: the second segment's hit flag (it is used whole or not at all).
+  logic unused_hit2;
+  assign unused_hit2 = sg_hit[1];
+
   // Unused: fields of the resolution that prediction does not need, history bits above GhW.
   logic unused_update;
   assign unused_update = ^{bp_update_i.pc[0], bp_update_i.target[0], bp_update_i.bp.pred_taken,
@@ -360,7 +333,8 @@ module ib_bpu
   // The assertions read the asynchronous reset in disable iff; no logic samples it.
   /* verilator lint_off SYNCASYNCNET */
   a_dbl_no_first :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) use2 |-> !s1_push && !s1_pop && !s1_shift);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   use2 |-> !sg_push[0] && !sg_pop[0] && !sg_shift[0]);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

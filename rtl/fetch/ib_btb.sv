@@ -61,42 +61,47 @@ module ib_btb
     logic [FeHwPcW-1:0] target;
   } btb_entry_t;
 
-  btb_entry_t [Ways-1:0] entry_q [Sets];
-  logic       [Ways-1:0] valid_q [Sets];
-  logic       [WayW-1:0] victim_q[Sets];
+  btb_entry_t  [Ways-1:0]                            entry_q   [Sets];
+  logic        [Ways-1:0]                            valid_q   [Sets];
+  logic        [WayW-1:0]                            victim_q  [Sets];
 
   // -----------------------------------------------------------------------------------------
   // Lookup
   // -----------------------------------------------------------------------------------------
-  logic       [SetW-1:0] lk_set;
-  logic       [TagW-1:0] lk_tag;
+  // Port 0 is the lookup of the fetch block, port 1 that of the block after it.
+  logic        [     1:0][FeBlockW-1:0]              pt_block;
+  logic        [     1:0][    Ways-1:0]              pt_hit;
+  logic        [     1:0][    Ways-1:0][        1:0] pt_off;
+  ib_cf_type_e [     1:0][    Ways-1:0]              pt_type;
+  logic        [     1:0][    Ways-1:0][FeHwPcW-1:0] pt_target;
 
-  assign lk_set = lk_block_i[SetW-1:0];
-  assign lk_tag = lk_block_i[FeBlockW-1:SetW];
+  assign pt_block = {lk2_block_i, lk_block_i};
 
-  always_comb begin
-    for (int unsigned w = 0; w < Ways; w++) begin
-      lk_hit_o[w]    = valid_q[lk_set][w] && (entry_q[lk_set][w].tag == lk_tag);
-      lk_off_o[w]    = entry_q[lk_set][w].off;
-      lk_type_o[w]   = entry_q[lk_set][w].cf_type;
-      lk_target_o[w] = entry_q[lk_set][w].target;
+  for (genvar p = 0; p < 2; p++) begin : g_lk
+    logic [SetW-1:0] set;
+    logic [TagW-1:0] tag;
+
+    assign set = pt_block[p][SetW-1:0];
+    assign tag = pt_block[p][FeBlockW-1:SetW];
+
+    always_comb begin
+      for (int unsigned w = 0; w < Ways; w++) begin
+        pt_hit[p][w]    = valid_q[set][w] && (entry_q[set][w].tag == tag);
+        pt_off[p][w]    = entry_q[set][w].off;
+        pt_type[p][w]   = entry_q[set][w].cf_type;
+        pt_target[p][w] = entry_q[set][w].target;
+      end
     end
   end
 
-  logic [SetW-1:0] lk2_set;
-  logic [TagW-1:0] lk2_tag;
-
-  assign lk2_set = lk2_block_i[SetW-1:0];
-  assign lk2_tag = lk2_block_i[FeBlockW-1:SetW];
-
-  always_comb begin
-    for (int unsigned w = 0; w < Ways; w++) begin
-      lk2_hit_o[w]    = valid_q[lk2_set][w] && (entry_q[lk2_set][w].tag == lk2_tag);
-      lk2_off_o[w]    = entry_q[lk2_set][w].off;
-      lk2_type_o[w]   = entry_q[lk2_set][w].cf_type;
-      lk2_target_o[w] = entry_q[lk2_set][w].target;
-    end
-  end
+  assign lk_hit_o     = pt_hit[0];
+  assign lk_off_o     = pt_off[0];
+  assign lk_type_o    = pt_type[0];
+  assign lk_target_o  = pt_target[0];
+  assign lk2_hit_o    = pt_hit[1];
+  assign lk2_off_o    = pt_off[1];
+  assign lk2_type_o   = pt_type[1];
+  assign lk2_target_o = pt_target[1];
 
   // -----------------------------------------------------------------------------------------
   // Training: find the entry (tag and offset), choose the way

@@ -266,10 +266,15 @@ module ib_fetch
 
   // PMP check of the requested block in F1, one per 4-byte granule (the PMP granularity); the
   // result travels with the request (pmp_deny_q beside the request FIFO) and marks the
-  // halfwords of the response in F2. cur_pc comes from registers through the PC select.
-  logic [1:0] f1_pmp_deny;  // granule g of this cycle's block is not executable
+  // halfwords of the response in F2. cur_pc comes from registers through the PC select. The
+  // second block of a double response is checked in F2 instead, from the block address
+  // registered in its FIFO entry (cur_pc's block + 8 is not formed in F1); the privilege cannot
+  // have changed since F1: it changes only with a commit redirect, which drops the response.
+  logic       [1:0] f1_pmp_deny;  // granule g of this cycle's block is not executable
+  logic       [1:0] f2_pmp_deny;  // granule g of the FIFO's second block is not executable
+  ib_fe_seg_t       second;  // FIFO entry after the head
 
-  for (genvar g = 0; g < 2; g++) begin : g_pmp
+  for (genvar g = 0; g < 4; g++) begin : g_pmp
     logic [PmpW-1:0] match;
     logic            allow;
 
@@ -277,7 +282,7 @@ module ib_fetch
         .Cfg(Cfg)
     ) u_match (
         .entry_i(pmp_entry_i),
-        .addr_i ({cur_pc[FeHwPcW-1:2], 1'(g), 2'b00}),
+        .addr_i ({(g < 2) ? cur_pc[FeHwPcW-1:2] : second.block, 1'(g), 2'b00}),
         .match_o(match)
     );
 
@@ -291,7 +296,11 @@ module ib_fetch
         .allow_o(allow)
     );
 
-    assign f1_pmp_deny[g] = !allow;
+    if (g < 2) begin : g_f1
+      assign f1_pmp_deny[g] = !allow;
+    end else begin : g_f2
+      assign f2_pmp_deny[g-2] = !allow;
+    end
   end
 
   // -----------------------------------------------------------------------------------------
@@ -317,7 +326,6 @@ module ib_fetch
   logic [1:0] rptr2;  // entry after the head
   logic pop2;  // the response also answers the second entry
   ib_fe_seg_t head;
-  ib_fe_seg_t second;
   logic [3:0] head_len;
   logic [3:0] second_len;
   logic [3:0] seg_len;
@@ -454,36 +462,6 @@ module ib_fetch
   logic       [1:0] iq_room;
   logic       [1:0] ext_valid;
   ib_finstr_t [1:0] ext_instr;
-
-  // PMP check of the second block of a double response in F2, from the FIFO's registered
-  // block address (cur_pc's block + 8 is not formed in F1). The privilege cannot have changed
-  // since F1: it changes only with a commit redirect, which drops the response.
-  logic       [1:0] f2_pmp_deny;
-
-  for (genvar g = 0; g < 2; g++) begin : g_pmp2
-    logic [PmpW-1:0] match;
-    logic            allow;
-
-    ib_pmp_match #(
-        .Cfg(Cfg)
-    ) u_match (
-        .entry_i(pmp_entry_i),
-        .addr_i ({second.block, 1'(g), 2'b00}),
-        .match_o(match)
-    );
-
-    ib_pmp_perm #(
-        .Cfg(Cfg)
-    ) u_perm (
-        .entry_i(pmp_entry_i),
-        .match_i(match),
-        .priv_i (priv_i),
-        .acc_i  (PMP_ACC_X),
-        .allow_o(allow)
-    );
-
-    assign f2_pmp_deny[g] = !allow;
-  end
 
   always_comb begin
     for (int unsigned o = 0; o < 4; o++) begin

@@ -23,40 +23,34 @@ module ib_icache
     localparam int unsigned Ent        = Cfg.AxiMaxReads
 ) (
     // Clock and reset
-    input  logic                       clk_i,             // clock
-    input  logic                       rst_ni,            // asynchronous reset, active low
+    input  logic                       clk_i,            // clock
+    input  logic                       rst_ni,           // asynchronous reset, active low
     // Fetch port
-    input  logic                       req_valid_i,       // request of a 64-bit block
+    input  logic                       req_valid_i,      // request of a 64-bit block
     input  imem_req_t                  req_i,
-    output logic                       gnt_o,             // request taken
-    input  logic                       flush_i,           // drop the requests not answered
-    output logic                       rsp_valid_o,       // response of the oldest request
+    output logic                       gnt_o,            // request taken
+    input  logic                       flush_i,          // drop the requests not answered
+    output logic                       rsp_valid_o,      // response of the oldest request
     output mem_rsp_t                   rsp_o,
-    output logic                       idle_o,            // no request held (registered)
+    output logic                       idle_o,           // no request held (registered)
     // Cache control and status
-    input  ib_cache_ctl_t              ctl_i,             // enable and maintenance pulses
-    output logic                       busy_o,            // walk or line invalidate running
+    input  ib_cache_ctl_t              ctl_i,            // enable and maintenance pulses
+    output logic                       busy_o,           // walk or line invalidate running
     // Instruction master
-    output logic                       fill_valid_o,      // read request of a fill buffer
+    output logic                       fill_valid_o,     // read request of a fill buffer
     output ic_fill_req_t               fill_req_o,
     input  logic                       fill_ready_i,
-    input  logic                       beat_valid_i,      // R beat (registered)
+    input  logic                       beat_valid_i,     // R beat (registered)
     input  ic_fill_beat_t              beat_i,
-    input  logic          [NumIds-1:0] expire_i,          // the ID's transaction expired
-    input  logic          [NumIds-1:0] quarantine_i,      // the ID must not be issued
+    input  logic          [NumIds-1:0] expire_i,         // the ID's transaction expired
+    input  logic          [NumIds-1:0] quarantine_i,     // the ID must not be issued
     // Error events
-    output logic                       err_valid_o,       // parity error (corrected)
+    output logic                       err_valid_o,      // parity error (corrected)
     output ib_err_event_t              err_o,
-    output logic                       err_lost_o,        // never set: one lookup per cycle
+    output logic                       err_lost_o,       // never set: one lookup per cycle
     // Performance events (registered)
-    output logic                       perf_miss_o,       // a demand miss took a fill buffer
-    output logic                       perf_fill_wait_o,  // L waits for a fill
-    // Double-width fetch: with req_valid_i, also the block after the requested one; granted
-    // (with gnt_o) for a cached block that is not the last of its line; its response then
-    // carries that block in rsp_hi_o
-    input  logic                       req_dbl_i,
-    output logic                       gnt_dbl_o,
-    output mem_rsp_t                   rsp_hi_o
+    output logic                       perf_miss_o,      // a demand miss took a fill buffer
+    output logic                       perf_fill_wait_o  // L waits for a fill
 );
 
   localparam int unsigned Ways = Cfg.IcacheWays;
@@ -93,7 +87,6 @@ module ib_icache
   logic l_valid_q;
   logic [IcBlkAddrW-1:0] l_addr_q;  // block address
   logic l_user_q;
-  logic l_dbl_q;  // the request in L also asks for the next block of its line
   ic_req_kind_e l_kind_q;
   logic l_rd_q;  // the RAM outputs are this request's read
   logic l_wait_q;  // waiting on fill buffer l_ent_q
@@ -102,7 +95,6 @@ module ib_icache
   logic p_valid_q;
   logic [IcBlkAddrW-1:0] p_addr_q;
   logic p_user_q;
-  logic p_dbl_q;
   ic_req_kind_e p_kind_q;
   // New request
   logic new_fire;
@@ -152,9 +144,6 @@ module ib_icache
   logic [IcWayW-1:0] lk_hit_way;
   logic [63:0] lk_data;
   logic lk_data_perr;
-  logic [63:0] lk_data2;  // the block after it (double-width fetch)
-  logic lk_data2_perr;
-  logic lk_blk_perr;  // a parity error in the block(s) of the request
   // Fill buffers
   logic [EntW-1:0] lfb_create_idx;
   logic lfb_free_any;
@@ -166,9 +155,6 @@ module ib_icache
   logic lfb_ready;
   logic [63:0] lfb_data;
   logic lfb_err;
-  logic lfb2_ready;  // the block after the request's (double-width fetch)
-  logic [63:0] lfb2_data;
-  logic lfb2_err;
   logic [Ent-1:0] lfb_hold;
   logic lfb_create;
   ic_fill_kind_e lfb_create_kind;
@@ -241,12 +227,11 @@ module ib_icache
 
   // While an invalidation is pending the RAM outputs predate it: the request is replayed.
   assign ram_eval = l_valid_q && l_cached && !use_lfb && l_rd_q && !inv_pend_q;
-  assign perr_now = ram_eval && ((lk_tag_perr != '0) || (lk_hit && lk_blk_perr));
+  assign perr_now = ram_eval && ((lk_tag_perr != '0) || (lk_hit && lk_data_perr));
   assign ram_hit = ram_eval && lk_hit && !perr_now;
   assign ram_miss = ram_eval && !lk_hit && (lk_tag_perr == '0);
 
-  assign respond = l_valid_q && ((l_kind_q == IC_REQ_ERR) ||
-                                 (use_lfb && lfb_ready && (!l_dbl_q || lfb2_ready)) || ram_hit);
+  assign respond = l_valid_q && ((l_kind_q == IC_REQ_ERR) || (use_lfb && lfb_ready) || ram_hit);
   assign adv = !l_valid_q || respond;
 
   // Fill buffers are taken only for a request that is not flushed, and not in the cycle of a
@@ -276,24 +261,6 @@ module ib_icache
   end
 
   assign rsp_valid_o = respond;
-
-  // Double-width fetch: granted for a cached block below the last of its line, so both blocks
-  // come from one line (the RAM read of the whole line, or its fill buffer, which answers once
-  // both blocks' beats are there: in WRAP order the next block's beats follow the critical
-  // block's). A parity error in either block invalidates the way and replays the request.
-  assign gnt_dbl_o = gnt_o && req_dbl_i && (new_kind == IC_REQ_CACHED) &&
-                     (req_i.addr[LineOffW-1:3] != 2'd3);
-  assign lk_blk_perr = lk_data_perr || (l_dbl_q && lk_data2_perr);
-
-  always_comb begin
-    rsp_hi_o = '0;
-    if (use_lfb) begin
-      rsp_hi_o.rdata = lfb2_data;
-      rsp_hi_o.err   = lfb2_err;
-    end else begin
-      rsp_hi_o.rdata = lk_data2;
-    end
-  end
 
   // L and P: control state
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -340,12 +307,10 @@ module ib_icache
       l_addr_q <= req_i.addr[31:3];
       l_user_q <= req_i.user;
       l_kind_q <= new_kind;
-      l_dbl_q  <= gnt_dbl_o;
     end else if (adv && !flush_i && p_valid_q) begin
       l_addr_q <= p_addr_q;
       l_user_q <= p_user_q;
       l_kind_q <= p_kind_q;
-      l_dbl_q  <= p_dbl_q;
     end
   end
 
@@ -354,7 +319,6 @@ module ib_icache
       p_addr_q <= req_i.addr[31:3];
       p_user_q <= req_i.user;
       p_kind_q <= new_kind;
-      p_dbl_q  <= gnt_dbl_o;
     end
   end
 
@@ -454,9 +418,7 @@ module ib_icache
       .hit_o       (lk_hit),
       .hit_way_o   (lk_hit_way),
       .blk_data_o  (lk_data),
-      .data_perr_o (lk_data_perr),
-      .blk2_data_o (lk_data2),
-      .data2_perr_o(lk_data2_perr)
+      .data_perr_o (lk_data_perr)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -517,7 +479,7 @@ module ib_icache
   // ---------------------------------------------------------------------------------------------
   // Parity errors: invalidate the erring ways, report, replay
   // ---------------------------------------------------------------------------------------------
-  assign perr_ways = lk_tag_perr | ((lk_hit && lk_blk_perr) ? lk_match : '0);
+  assign perr_ways = lk_tag_perr | ((lk_hit && lk_data_perr) ? lk_match : '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -554,7 +516,7 @@ module ib_icache
       end
     end
     err_d.syndrome[3] = (lk_tag_perr != '0);
-    err_d.syndrome[4] = lk_hit && lk_blk_perr;
+    err_d.syndrome[4] = lk_hit && lk_data_perr;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -677,11 +639,7 @@ module ib_icache
       .beat_valid_i     (beat_valid_i),
       .beat_i           (beat_i),
       .expire_i         (expire_i),
-      .quarantine_i     (quarantine_i),
-      .rd2_blk_i        (l_addr_q[1:0] + 2'd1),
-      .rd2_ready_o      (lfb2_ready),
-      .rd2_data_o       (lfb2_data),
-      .rd2_err_o        (lfb2_err)
+      .quarantine_i     (quarantine_i)
   );
 
   // ---------------------------------------------------------------------------------------------

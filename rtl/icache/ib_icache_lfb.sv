@@ -6,9 +6,8 @@
 // carries an error). A done, clean, cacheable buffer is allocated by the unit (alloc_*: read of
 // its line, release after the write); any other done buffer is released once no request waits
 // on it (hold_i). Uncached channel fetches read the two words of the block one after the other.
-// Lookups are combinational from the registers; the block views (rd_*, and rd2_* for the block
-// after it in a double-width fetch) include the beat being written in this cycle, so a request
-// is answered in the cycle its beat is written.
+// Lookups are combinational from the registers; the block view (rd_*) includes the beat being
+// written in this cycle, so a request is answered in the cycle its beat is written.
 module ib_icache_lfb
   import ib_pkg::*;
   import ib_icache_pkg::*;
@@ -69,12 +68,7 @@ module ib_icache_lfb
     input  logic                            beat_valid_i,       // R beat (registered)
     input  ic_fill_beat_t                   beat_i,
     input  logic          [     NumIds-1:0] expire_i,           // the ID's transaction expired
-    input  logic          [     NumIds-1:0] quarantine_i,       // the ID is not to be issued
-    // Second block view of the same buffer (the block after rd_blk_i, double-width fetch)
-    input  logic          [            1:0] rd2_blk_i,
-    output logic                            rd2_ready_o,
-    output logic          [           63:0] rd2_data_o,
-    output logic                            rd2_err_o
+    input  logic          [     NumIds-1:0] quarantine_i        // the ID is not to be issued
 );
 
   if (Ent < 2 || Ent > NumIds) begin : g_ent_err
@@ -155,37 +149,20 @@ module ib_icache_lfb
   // ---------------------------------------------------------------------------------------------
   // Block view: registered beats, or the beat written in this cycle
   // ---------------------------------------------------------------------------------------------
-  logic [1:0][ 1:0] view_blk;
-  logic [1:0]       view_ready;
-  logic [1:0]       view_err;
-  logic [1:0][63:0] view_data;
-
-  assign view_blk = {rd2_blk_i, rd_blk_i};
-
   always_comb begin
-    for (int unsigned v = 0; v < 2; v++) begin
-      view_ready[v] = 1'b1;
-      view_err[v]   = 1'b0;
-      view_data[v]  = '0;
-      for (int unsigned j = 0; j < 64 / BeatW; j++) begin
-        logic [BeatIdW-1:0] b;
-        logic               byp;
-        b = BeatIdW'(view_blk[v] * BlkBts + j);
-        byp = wr_beat[rd_idx_i] && (wr_idx[rd_idx_i] == b);
-        view_ready[v] = view_ready[v] && (bv_q[rd_idx_i][b] || byp);
-        view_err[v] = view_err[v] || (byp ? beat_i.err : (bv_q[rd_idx_i][b] && be_q[rd_idx_i][b]));
-        view_data[v][BeatW*j+:BeatW] = byp ? beat_i.data[BeatW-1:0] :
-                                             data_q[rd_idx_i][BeatW*b+:BeatW];
-      end
+    rd_ready_o = 1'b1;
+    rd_err_o   = 1'b0;
+    rd_data_o  = '0;
+    for (int unsigned j = 0; j < 64 / BeatW; j++) begin
+      logic [BeatIdW-1:0] b;
+      logic               byp;
+      b = BeatIdW'(rd_blk_i * BlkBts + j);
+      byp = wr_beat[rd_idx_i] && (wr_idx[rd_idx_i] == b);
+      rd_ready_o = rd_ready_o && (bv_q[rd_idx_i][b] || byp);
+      rd_err_o = rd_err_o || (byp ? beat_i.err : (bv_q[rd_idx_i][b] && be_q[rd_idx_i][b]));
+      rd_data_o[BeatW*j+:BeatW] = byp ? beat_i.data[BeatW-1:0] : data_q[rd_idx_i][BeatW*b+:BeatW];
     end
   end
-
-  assign rd_ready_o  = view_ready[0];
-  assign rd_err_o    = view_err[0];
-  assign rd_data_o   = view_data[0];
-  assign rd2_ready_o = view_ready[1];
-  assign rd2_err_o   = view_err[1];
-  assign rd2_data_o  = view_data[1];
 
   // ---------------------------------------------------------------------------------------------
   // Issue: demand and uncached before prefetch, then the lowest index

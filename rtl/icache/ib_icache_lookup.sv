@@ -2,8 +2,7 @@
 // Every way's tag entry is parity checked (the valid bit may be the flipped bit); a way matches
 // when its entry is clean, valid and holds cmp_tag_i. The 64-bit block blk_i of every way is
 // selected and its two words parity checked; the block of the matching way is returned with
-// its parity result, and likewise the block after it (double-width fetch). Used for fetch
-// lookups, allocation (victim choice) and the probes.
+// its parity result. Used for fetch lookups, allocation (victim choice) and the probes.
 // Combinational, no latency; at most one way matches (asserted by the unit).
 module ib_icache_lookup
   import ib_pkg::*;
@@ -27,19 +26,11 @@ module ib_icache_lookup
     output logic                              hit_o,         // some way matches
     output logic [IcWayW-1:0]                 hit_way_o,     // index of the matching way
     output logic [      63:0]                 blk_data_o,    // block of the matching way
-    output logic                              data_perr_o,   // its parity error
-    // The block after blk_i in the line (double-width fetch; blk_i below 3), the same way
-    output logic [      63:0]                 blk2_data_o,   // block of the matching way
-    output logic                              data2_perr_o   // its parity error
+    output logic                              data_perr_o    // its parity error
 );
 
   logic [Ways-1:0]       blk_perr;  // per way: a parity error in the selected block
   logic [Ways-1:0][63:0] blk_data;
-  logic [Ways-1:0]       blk2_perr;  // per way: a parity error in the block after it
-  logic [Ways-1:0][63:0] blk2_data;
-  logic [     1:0]       blk2;
-
-  assign blk2 = blk_i + 2'd1;
 
   for (genvar w = 0; w < Ways; w++) begin : g_way
     logic       tag_odd;
@@ -63,20 +54,6 @@ module ib_icache_lookup
       );
     end
 
-    logic [1:0] word2_odd;
-
-    assign blk2_data[w] = data_rdata_i[w][64*blk2+:64];
-
-    for (genvar k = 0; k < 2; k++) begin : g_word2
-      ib_parity #(
-          .Width(33)
-      ) u_word_par (
-          .data_i  ({data_rdata_i[w][IcLineW+2*blk2+k], blk2_data[w][32*k+:32]}),
-          .parity_o(word2_odd[k])
-      );
-    end
-
-    assign blk2_perr[w]  = |word2_odd;
     assign tag_perr_o[w] = tag_odd;
     assign valid_o[w]    = !tag_odd && tag_rdata_i[w][TagW];
     assign match_o[w]    = valid_o[w] && (tag_rdata_i[w][TagW-1:0] == cmp_tag_i);
@@ -85,19 +62,15 @@ module ib_icache_lookup
 
   // Way select: AND-OR over the (at most one) matching way.
   always_comb begin
-    hit_way_o    = '0;
-    blk_data_o   = '0;
-    data_perr_o  = 1'b0;
-    blk2_data_o  = '0;
-    data2_perr_o = 1'b0;
+    hit_way_o   = '0;
+    blk_data_o  = '0;
+    data_perr_o = 1'b0;
     for (int unsigned w = 0; w < Ways; w++) begin
       if (match_o[w]) begin
         hit_way_o = hit_way_o | IcWayW'(w);
       end
-      blk_data_o   = blk_data_o | (blk_data[w] & {64{match_o[w]}});
-      data_perr_o  = data_perr_o | (blk_perr[w] && match_o[w]);
-      blk2_data_o  = blk2_data_o | (blk2_data[w] & {64{match_o[w]}});
-      data2_perr_o = data2_perr_o | (blk2_perr[w] && match_o[w]);
+      blk_data_o  = blk_data_o | (blk_data[w] & {64{match_o[w]}});
+      data_perr_o = data_perr_o | (blk_perr[w] && match_o[w]);
     end
   end
 

@@ -441,8 +441,6 @@ module ib_top
   ib_mem_rsp_t ic_rsp;
   logic        itcm_f_dbl_gnt;
   ib_mem_rsp_t itcm_f_rsp_hi;
-  logic        ic_dbl_gnt;
-  ib_mem_rsp_t ic_rsp_hi;
 
   assign fetch_itcm = ib_in_tcm(imem_req.addr, Cfg.ItcmBase, Cfg.ItcmBytes);
   assign itcm_f_ok  = ic_idle || imem_flush;
@@ -454,9 +452,9 @@ module ib_top
   end
 
   // Double-width fetch: the ITCM reads the following block from its other bank when that bank
-  // is free, the I-cache the next block of the same line.
-  assign imem_dbl_gnt = fetch_itcm ? itcm_f_dbl_gnt : ic_dbl_gnt;
-  assign imem_rsp_hi  = ic_rsp_valid ? ic_rsp_hi : itcm_f_rsp_hi;
+  // is free; the I-cache grants single blocks.
+  assign imem_dbl_gnt = fetch_itcm && itcm_f_dbl_gnt;
+  assign imem_rsp_hi  = itcm_f_rsp_hi;
 
   // The drain goes to the ITCM, the DTCM or the D-cache (AXI memory): the LSU enters stores to
   // no other region into the store buffer (asserted below).
@@ -1148,10 +1146,7 @@ module ib_top
       .err_o           (ic_err),
       .err_lost_o      (ic_err_lost),
       .perf_miss_o     (ic_perf_miss),
-      .perf_fill_wait_o(ic_perf_fill_wait),
-      .req_dbl_i       (imem_dbl),
-      .gnt_dbl_o       (ic_dbl_gnt),
-      .rsp_hi_o        (ic_rsp_hi)
+      .perf_fill_wait_o(ic_perf_fill_wait)
   );
 
   always_comb begin
