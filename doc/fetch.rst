@@ -463,7 +463,7 @@ mispredict (EX redirect at t)     target requested at t (F1), in decode at t+2, 
                                   t+2, the next block follows in t+3.
                                   Measured: 3.996 cycles per mispredict from the ITCM (ftl;
                                   4.49 with single fetch), ``make test-top-ftl-branch_perf``;
-                                  from the I-cache 4.48 (single fetch),
+                                  from the I-cache 4.49 (single fetch),
                                   ``make test-top-ftl-axi-branch_perf``
 decode redirect (at t)            target requested at t, in decode at t+2
 repair (detected at t)            restart requested at t+1, in decode at t+3
