@@ -6,7 +6,7 @@
  * second block of the double response. Around each jump a store and a load go to two words of
  * the ITCM in alternating banks (drain and core data port requests beside the restart fetch:
  * the second block is then refused or the fetch waits). Targets 4 to 7 lie in the last block
- * of a 32-byte line (from AXI memory the I-cache serves those restarts with one block). The
+ * of a 32-byte line (their next block is in the next line, another I-cache set). The
  * reference model checks every retired instruction; the sums below check that every target
  * ran once per pass. */
 #include "ib_tb_asm.h"
