@@ -116,7 +116,12 @@ module ib_core
     output logic                 dc_oldest_o,
     // Abstract commands: command of the debug registers and the engine's answer
     input  ib_abs_cmd_t          dbg_abs_cmd_i,
-    output ib_abs_rsp_t          dbg_abs_rsp_o
+    output ib_abs_rsp_t          dbg_abs_rsp_o,
+    // Double-width fetch (with the fetch port): the request also asks for the following block,
+    // granted with imem_gnt_i, answered in imem_rsp_hi_i with the response
+    output logic                 imem_dbl_o,
+    input  logic                 imem_dbl_gnt_i,
+    input  mem_rsp_t             imem_rsp_hi_i
 );
 
   // ---------------------------------------------------------------------------------------------
@@ -200,7 +205,10 @@ module ib_core
       .commit_ckpt_valid_i    (commit_ckpt_valid),
       .commit_ckpt_i          (commit_ckpt),
       .priv_i                 (fetch_priv),
-      .pmp_entry_i            (pmp_entry)
+      .pmp_entry_i            (pmp_entry),
+      .imem_dbl_o             (imem_dbl_o),
+      .imem_dbl_gnt_i         (imem_dbl_gnt_i),
+      .imem_rsp_hi_i          (imem_rsp_hi_i)
   );
 
   // Decoder input: the instruction queue, or while halted the abstract-command sequence

@@ -2,7 +2,8 @@
 // An entry belongs to the fetch block that holds the control transfer's last halfword: set index
 // block[log2(sets)-1:0], tag the block bits above, plus that halfword's offset, the type and the
 // target (pc[31:1]). Flop array.
-// Lookup: combinational, the ways of one set with their hit flags (valid and tag equal).
+// Lookup: combinational, the ways of one set with their hit flags (valid and tag equal); a
+// second lookup port of the same kind serves the block after a restart target.
 // Training: one write per cycle; a hit on tag and offset is rewritten in place, otherwise the
 // entry is installed in the lowest invalid way or the set's round-robin way. A not-taken branch
 // that hits an entry of another type invalidates it. Invalidate port: clears one entry's valid
@@ -32,7 +33,13 @@ module ib_btb
     // Invalidate (repair of an inconsistent prediction)
     input  logic                                    inv_valid_i,
     input  logic        [ FeHwPcW-1:0]              inv_pc_i,     // halfword that carried the hit
-    input  logic        [  FeWayW-1:0]              inv_way_i
+    input  logic        [  FeWayW-1:0]              inv_way_i,
+    // Second lookup (the block after the first one, for a double lookup)
+    input  logic        [FeBlockW-1:0]              lk2_block_i,
+    output logic        [    Ways-1:0]              lk2_hit_o,
+    output logic        [    Ways-1:0][        1:0] lk2_off_o,
+    output ib_cf_type_e [    Ways-1:0]              lk2_type_o,
+    output logic        [    Ways-1:0][FeHwPcW-1:0] lk2_target_o
 );
 
   localparam int unsigned Sets = Cfg.BtbEntries / Cfg.BtbWays;
@@ -54,27 +61,47 @@ module ib_btb
     logic [FeHwPcW-1:0] target;
   } btb_entry_t;
 
-  btb_entry_t [Ways-1:0] entry_q [Sets];
-  logic       [Ways-1:0] valid_q [Sets];
-  logic       [WayW-1:0] victim_q[Sets];
+  btb_entry_t  [Ways-1:0]                            entry_q   [Sets];
+  logic        [Ways-1:0]                            valid_q   [Sets];
+  logic        [WayW-1:0]                            victim_q  [Sets];
 
   // -----------------------------------------------------------------------------------------
   // Lookup
   // -----------------------------------------------------------------------------------------
-  logic       [SetW-1:0] lk_set;
-  logic       [TagW-1:0] lk_tag;
+  // Port 0 is the lookup of the fetch block, port 1 that of the block after it.
+  logic        [     1:0][FeBlockW-1:0]              pt_block;
+  logic        [     1:0][    Ways-1:0]              pt_hit;
+  logic        [     1:0][    Ways-1:0][        1:0] pt_off;
+  ib_cf_type_e [     1:0][    Ways-1:0]              pt_type;
+  logic        [     1:0][    Ways-1:0][FeHwPcW-1:0] pt_target;
 
-  assign lk_set = lk_block_i[SetW-1:0];
-  assign lk_tag = lk_block_i[FeBlockW-1:SetW];
+  assign pt_block = {lk2_block_i, lk_block_i};
 
-  always_comb begin
-    for (int unsigned w = 0; w < Ways; w++) begin
-      lk_hit_o[w]    = valid_q[lk_set][w] && (entry_q[lk_set][w].tag == lk_tag);
-      lk_off_o[w]    = entry_q[lk_set][w].off;
-      lk_type_o[w]   = entry_q[lk_set][w].cf_type;
-      lk_target_o[w] = entry_q[lk_set][w].target;
+  for (genvar p = 0; p < 2; p++) begin : g_lk
+    logic [SetW-1:0] set;
+    logic [TagW-1:0] tag;
+
+    assign set = pt_block[p][SetW-1:0];
+    assign tag = pt_block[p][FeBlockW-1:SetW];
+
+    always_comb begin
+      for (int unsigned w = 0; w < Ways; w++) begin
+        pt_hit[p][w]    = valid_q[set][w] && (entry_q[set][w].tag == tag);
+        pt_off[p][w]    = entry_q[set][w].off;
+        pt_type[p][w]   = entry_q[set][w].cf_type;
+        pt_target[p][w] = entry_q[set][w].target;
+      end
     end
   end
+
+  assign lk_hit_o     = pt_hit[0];
+  assign lk_off_o     = pt_off[0];
+  assign lk_type_o    = pt_type[0];
+  assign lk_target_o  = pt_target[0];
+  assign lk2_hit_o    = pt_hit[1];
+  assign lk2_off_o    = pt_off[1];
+  assign lk2_type_o   = pt_type[1];
+  assign lk2_target_o = pt_target[1];
 
   // -----------------------------------------------------------------------------------------
   // Training: find the entry (tag and offset), choose the way
