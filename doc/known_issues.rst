@@ -8,14 +8,17 @@ reason. The README's list is this one. Tests listed in ``TB_KNOWN_FAIL`` of ``dv
 Failing tests and missed targets
 --------------------------------
 
-* ``branch_perf`` (ftl) fails: it measures 4.49 cycles per mispredict against the four-cycle
-  target (``make test-top``). The redirect brings every mispredicted branch's target into EX
-  four cycles later, as specified; the extra cycle comes when the successor sits at halfword 1
-  or 3 of its 64-bit fetch block, so the first block after the redirect gives decode one
-  instruction instead of two. Fetching both banks' blocks on a redirect would remove it; not
-  done. Listed in ``TB_KNOWN_FAIL``.
-* ``axi-branch_perf`` (ftl) fails for the same reason with the code in the I-cache: 4.49 cycles
-  per mispredict. Listed in ``TB_KNOWN_FAIL``.
+* ``axi-branch_perf`` (ftl) fails: 4.490 cycles per mispredict with the code in AXI memory,
+  against the four-cycle target (``make test-top-ftl-axi-branch_perf``); from the ITCM the same
+  benchmark measures 3.996 (``branch_perf``, passes). The benchmark's not-taken successor is in the
+  last 64-bit block of its 32-byte line; the I-cache reads one set per cycle from single-port
+  arrays, so it grants the double-width fetch of a restart one block only. Removing this needs
+  the I-cache arrays split by set parity (adjacent lines in different RAMs) and a response whose
+  second block may come later; not done. Second attempt at this target: the miss is listed here
+  with its best figure. Listed in ``TB_KNOWN_FAIL``.
+* The ITCM mispredict figure has little margin (3.996 against 4): the taken mispredicts of the
+  benchmark's inner ``bnez`` (10 per run, successor at halfword 1 of its block) still cost five
+  cycles, not analysed; a change in pairing or layout of the benchmark can move it over 4.
 * ``branch_perf`` in channel prints its figures without checking them: the 64-entry gshare does
   not learn the benchmark's reference pattern, so the mispredict cost is not measurable there.
 * Core clock with the unit hierarchy kept (``make synth-hier``, ftl, before placement): worst
@@ -86,6 +89,10 @@ Debug
 
 TCMs, PMP, interrupts, fault collector
 
+* ITCM double read after a fetch restart: a read-ahead word whose error event collides with
+  another event in the same cycle is not reported (it ranks lowest; the lost-event flag is
+  set), and a single-bit error of it is corrected without its event; a double read whose first
+  block is not granted reads the other bank for nothing.
 * A TCM write-back of a corrected word is cancelled by any write to its 64-bit word and dropped
   when its bank's register is full; those errors wait for the scrubber's next pass. The scrubber
   uses idle bank cycles only and has no forward-progress bound under a requester that takes a
