@@ -54,6 +54,7 @@ bool IbRef::init(int cfg_id) {
   fetch_mask_ = kFetchRegionsDefault;
   atomic_mask_ = region_bit(kRegionDtcm) | region_bit(kRegionAxiMem);
   fault_injection_ = false;
+  for (unsigned n = 0; n < kTriggers; ++n) dbg_trigger_write(n, 0, 0);  // debug reset
   reset(cfg_->itcm_base, 0);
   if (!cfg_ok_) last_error_ = "ib_ref_init: unknown configuration id " + std::to_string(cfg_id);
   return cfg_ok_;
@@ -242,7 +243,11 @@ StepOut IbRef::step(const StepIn& in) {
   StepOut o;
   ArchState next = s_;
   exec(next, in, o);
+  if (o.trig_halt) return o;  // the core halts before the instruction: nothing changes
   s_ = next;
+  for (unsigned n = 0; n < kTriggers; ++n) {
+    if ((o.trig_fired >> n) & 1u) trig_ctrl_[n] |= kTctrlHit;
+  }
   commit_write(o);
   dc_commit(o);
   if (o.rec.kind == kRetInsn) ++retired_;
@@ -359,6 +364,15 @@ int IbRef::check(const Retire& dut, bool dev_rdata_valid, uint32_t dev_rdata) {
   ArchState next = s_;
   StepOut o;
   exec(next, in, o);
+  if (o.trig_halt) {
+    // A trigger should have halted the core before this instruction: report, then follow the
+    // DUT, which executed it.
+    e.text("trigger halt expected (triggers " + hex(o.trig_fired) + "), got a record");
+    in.no_triggers = true;
+    next = s_;
+    o = StepOut();
+    exec(next, in, o);
+  }
   const bool dut_fetch_fault = dut.kind == kRetExc && dut.cause == kExcInsnAccess;
   if (!o.fetch_fault && !dut_fetch_fault && dut.insn != o.rec.insn) {
     // The DUT executed other bits than the model's memory holds: report, then execute them.
@@ -512,6 +526,11 @@ int IbRef::check(const Retire& dut, bool dev_rdata_valid, uint32_t dev_rdata) {
     commit_write(o);
     dc_commit(o);
     ++retired_;
+  }
+  if (o.rec.kind == dut.kind) {
+    for (unsigned n = 0; n < kTriggers; ++n) {
+      if ((o.trig_fired >> n) & 1u) trig_ctrl_[n] |= kTctrlHit;
+    }
   }
   if (e.items.empty()) return 0;
   std::string msg = "pc " + hex(dut.pc);

@@ -176,6 +176,7 @@ struct StepIn {
   bool dut_sc_fail = false;  // the DUT reported an SC failure (accepted in cacheable regions)
   bool dut_mem_valid = false;  // the DUT's read data, for bytes a recent DMA write changed
   uint32_t dut_mem_rdata = 0;
+  bool no_triggers = false;  // execute without the trigger checks (resynchronization)
 };
 
 // Result of one execution step.
@@ -195,7 +196,28 @@ struct StepOut {
   uint32_t cbo_op = 0;            // cache-block operation on AXI memory: 1 clean, 2 flush, 3 inval
   uint32_t cbo_block = 0;         // its block address
   uint32_t dc_op = 0;             // whole D-cache operation written to mcachectl (2, 3, 4)
+  bool trig_off = false;          // copy of StepIn::no_triggers for the execution units
+  uint32_t trig_fired = 0;        // triggers that fired on this instruction (mask, bit n)
+  bool trig_halt = false;         // a fired trigger halts: no record (debug mode, cause 2)
 };
+
+// Debug triggers (run-control debug chapter, Triggers): TCTRLn fields.
+constexpr unsigned kTriggers = 4;
+constexpr uint32_t kTctrlExec = 1u << 0;
+constexpr uint32_t kTctrlLoad = 1u << 1;
+constexpr uint32_t kTctrlStore = 1u << 2;
+constexpr uint32_t kTctrlM = 1u << 3;
+constexpr uint32_t kTctrlU = 1u << 4;
+constexpr unsigned kTctrlMatchShift = 5;  // [6:5] 0 exact, 1 mask, 2 >=, 3 <
+constexpr uint32_t kTctrlChain = 1u << 7;
+constexpr uint32_t kTctrlAction = 1u << 8;  // 0 breakpoint exception, 1 halt
+constexpr uint32_t kTctrlHit = 1u << 9;
+constexpr uint32_t kTctrlMask = 0x3ffu;  // other bits read 0
+
+// Abstract-command error codes the model predicts (ABSSTATUS.ERR).
+constexpr uint32_t kAbsErrNone = 0;
+constexpr uint32_t kAbsErrException = 3;  // misaligned, unmapped, PMP, CSR missing / read-only
+constexpr uint32_t kCsrDpc = 0x7b1;      // the resume PC as a register-access CSR number
 
 class IbRef {
  public:
@@ -273,6 +295,39 @@ class IbRef {
   const std::vector<DevStore>& dev_stores() const { return dev_stores_; }
   void clear_dev_stores() { dev_stores_.clear(); }
 
+  // Debug mode (ib_ref_debug.cpp): what a debugger changes while the core is halted, and the
+  // triggers. The hooks change the state directly: no record, no trap, no counter step.
+  // DPC written: the core resumes at pc (bit 0 written as 0).
+  void dbg_set_pc(uint32_t pc) { s_.pc = pc & ~1u; }
+  // Register access to a GPR (x0: reads 0, a write is ignored).
+  void dbg_write_gpr(unsigned idx, uint32_t v) { set_reg(idx, v); }
+  // Register access to a CSR with M-mode privilege and the effects of csrrw; 0x7b1 is DPC.
+  // Returns kAbsErrException (nothing changes) for a CSR that does not exist or a write to a
+  // read-only one, else kAbsErrNone.
+  uint32_t dbg_csr_write(uint32_t addr, uint32_t val);
+  // A read: *exp is the value expected; for values the model takes from the DUT (counters,
+  // mip) dut_val is checked as for a CSR instruction and *ok is false when it is not
+  // acceptable (last_error() says why).
+  uint32_t dbg_csr_read(uint32_t addr, uint32_t dut_val, uint32_t* exp, bool* ok);
+  // Memory access of size bytes (1, 2, 4) at addr, M-mode privilege, mstatus.MPRV not applied.
+  // kAbsErrException for a misaligned or unmapped address or a PMP denial (no access). A write
+  // goes to memory (a device region records a device store instead); a read gives the value in
+  // *exp, zero-extended, with *predicted false in device regions (value not modelled). AXI
+  // memory reads accept the AXI memory model's byte where a dropped dirty line allows it (the
+  // word passed with set_backing32 before, dut_val the DUT's read).
+  uint32_t dbg_mem_write(uint32_t addr, unsigned size, uint32_t data);
+  uint32_t dbg_mem_read(uint32_t addr, unsigned size, uint32_t dut_val, uint32_t* exp,
+                        bool* predicted);
+  // Trigger n written over APB (TCTRLn, TADDRn); TCTRLn as read back (HIT included).
+  void dbg_trigger_write(unsigned n, uint32_t tctrl, uint32_t taddr);
+  uint32_t dbg_trigger_tctrl(unsigned n) const;
+  // What the triggers do to the next instruction: 0 nothing, 1 breakpoint exception, 2 halt;
+  // *fired the triggers that fire (mask). The model's state does not change.
+  unsigned dbg_trigger_predict(uint32_t* fired) const;
+  // The DUT halted with cause trigger at dpc: true when the model predicts that halt at its pc
+  // (then the fired triggers' HIT bits are set), else false with last_error() set.
+  bool dbg_trigger_halt(uint32_t dpc);
+
  protected:
   // PMP check (ib_ref_pmp.cpp): true when an access of `bytes` bytes at addr with privilege
   // priv is permitted (TOR, NA4, NAPOT, R/W/X, lock, lowest-numbered match, U denied without a
@@ -302,6 +357,13 @@ class IbRef {
   uint32_t load_word(uint32_t addr, const StepIn& in) const;
   bool dma_recent_old(uint32_t addr, uint8_t value) const;
   bool dma_recent_granule(uint32_t granule) const;
+
+  // Triggers (ib_ref_debug.cpp): mask of the triggers of the kinds `kinds` (TCTRL bits) that
+  // match addr at privilege priv on their own terms; the mask that fires after the chains; the
+  // check of one address, which raises the breakpoint exception or marks the halt in o.
+  uint32_t trig_match(uint32_t kinds, uint32_t addr, uint32_t priv) const;
+  uint32_t trig_chain(uint32_t match) const;
+  bool trig_take(ArchState& s, StepOut& o, uint32_t kinds, uint32_t addr) const;
 
   // CSRs (ib_ref_csr.cpp)
   bool csr_exists(uint32_t addr) const;
@@ -362,6 +424,8 @@ class IbRef {
   std::unordered_map<uint32_t, std::unique_ptr<uint8_t[]>> mem_;
   std::vector<DevStore> dev_stores_;
   std::string last_error_;
+  uint32_t trig_ctrl_[kTriggers] = {};  // TCTRLn as written, HIT as fired
+  uint32_t trig_addr_[kTriggers] = {};
   std::unordered_set<uint32_t> dc_dirty_;    // AXI-memory blocks possibly dirty in the D-cache
   std::unordered_set<uint32_t> dc_unknown_;  // AXI-memory bytes: model's or backing value
   bool backing_valid_ = false;

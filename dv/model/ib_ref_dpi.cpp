@@ -86,4 +86,52 @@ unsigned int ib_ref_csr_peek(unsigned int addr) {
 
 unsigned int ib_ref_get_priv() { return ref().priv(); }
 
+// Debug mode (doc/refmodel.rst, Debug mode)
+void ib_ref_dbg_set_pc(unsigned int pc) { ref().dbg_set_pc(pc); }
+
+void ib_ref_dbg_write_gpr(unsigned int idx, unsigned int val) { ref().dbg_write_gpr(idx, val); }
+
+int ib_ref_dbg_csr_write(unsigned int addr, unsigned int val) {
+  return static_cast<int>(ref().dbg_csr_write(addr, val));
+}
+
+int ib_ref_dbg_csr_read(unsigned int addr, unsigned int dut_val, unsigned int* exp,
+                        unsigned int* ok) {
+  bool good = true;
+  uint32_t e = 0;
+  const uint32_t err = ref().dbg_csr_read(addr, dut_val, &e, &good);
+  *exp = e;
+  *ok = good ? 1u : 0u;
+  return static_cast<int>(err);
+}
+
+int ib_ref_dbg_mem_write(unsigned int addr, unsigned int size, unsigned int data) {
+  return static_cast<int>(ref().dbg_mem_write(addr, size, data));
+}
+
+int ib_ref_dbg_mem_read(unsigned int addr, unsigned int size, unsigned int dut_val,
+                        unsigned int* exp, unsigned int* predicted) {
+  bool p = false;
+  uint32_t e = 0;
+  const uint32_t err = ref().dbg_mem_read(addr, size, dut_val, &e, &p);
+  *exp = e;
+  *predicted = p ? 1u : 0u;
+  return static_cast<int>(err);
+}
+
+void ib_ref_dbg_trigger_write(unsigned int n, unsigned int tctrl, unsigned int taddr) {
+  ref().dbg_trigger_write(n, tctrl, taddr);
+}
+
+unsigned int ib_ref_dbg_trigger_tctrl(unsigned int n) { return ref().dbg_trigger_tctrl(n); }
+
+int ib_ref_dbg_trigger_predict(unsigned int* fired) {
+  uint32_t f = 0;
+  const unsigned what = ref().dbg_trigger_predict(&f);
+  *fired = f;
+  return static_cast<int>(what);
+}
+
+int ib_ref_dbg_trigger_halt(unsigned int dpc) { return ref().dbg_trigger_halt(dpc) ? 1 : 0; }
+
 }  // extern "C"

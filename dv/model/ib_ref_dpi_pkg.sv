@@ -84,4 +84,52 @@ package ib_ref_dpi_pkg;
   // Instructions retired by the model since reset.
   import "DPI-C" function longint unsigned ib_ref_retired();
 
+  // Debug mode: what abstract commands change while the core is halted, and the triggers.
+  // DPC written by the debugger: the model continues at pc.
+  import "DPI-C" function void ib_ref_dbg_set_pc(input int unsigned pc);
+  // Register access to GPR idx (x0 ignored).
+  import "DPI-C" function void ib_ref_dbg_write_gpr(
+    input int unsigned idx,
+    input int unsigned val
+  );
+  // Register access to a CSR (M-mode, csrrw effects; 0x7b1 is DPC): the ABSSTATUS.ERR the model
+  // expects (0, or 3 for a missing CSR or a read-only write). A read returns the expected value
+  // in exp; for values taken from the DUT (counters, mip) ok = 0 when dut_val is not acceptable.
+  import "DPI-C" function int ib_ref_dbg_csr_write(
+    input int unsigned addr,
+    input int unsigned val
+  );
+  import "DPI-C" function int ib_ref_dbg_csr_read(
+    input  int unsigned addr,
+    input  int unsigned dut_val,
+    output int unsigned exp,
+    output int unsigned ok
+  );
+  // Memory access of size bytes (1, 2, 4): the expected ERR (0, or 3 misaligned, unmapped, PMP).
+  // A read returns the expected value (zero-extended) with predicted = 0 in device regions.
+  import "DPI-C" function int ib_ref_dbg_mem_write(
+    input int unsigned addr,
+    input int unsigned size,
+    input int unsigned data
+  );
+  import "DPI-C" function int ib_ref_dbg_mem_read(
+    input  int unsigned addr,
+    input  int unsigned size,
+    input  int unsigned dut_val,
+    output int unsigned exp,
+    output int unsigned predicted
+  );
+  // Trigger n written over APB; TCTRLn as the model expects it read (HIT included).
+  import "DPI-C" function void ib_ref_dbg_trigger_write(
+    input int unsigned n,
+    input int unsigned tctrl,
+    input int unsigned taddr
+  );
+  import "DPI-C" function int unsigned ib_ref_dbg_trigger_tctrl(input int unsigned n);
+  // What the triggers do to the next instruction: 0 nothing, 1 breakpoint exception, 2 halt.
+  import "DPI-C" function int ib_ref_dbg_trigger_predict(output int unsigned fired);
+  // The DUT halted with cause trigger at dpc: 1 when the model predicts it (sets HIT), else 0
+  // with ib_ref_last_error().
+  import "DPI-C" function int ib_ref_dbg_trigger_halt(input int unsigned dpc);
+
 endpackage : ib_ref_dpi_pkg

@@ -83,8 +83,19 @@ void IbRef::exec(ArchState& s, const StepIn& in, StepOut& o) const {
   const bool instret_inhibited = (s.mcountinhibit & 4u) != 0;
   o.rec.pc = s.pc;
   o.rec.priv = s.priv;
+  o.trig_off = in.no_triggers;
+  // An execute trigger is checked before the instruction executes and has priority over every
+  // exception of the instruction, a fetch fault included (its bits are then unknown).
+  const bool exec_hit = !o.trig_off && trig_chain(trig_match(kTctrlExec, s.pc, s.priv)) != 0;
   uint32_t insn = 0;
   unsigned ilen = 4;
+  if (exec_hit && !in.insn_valid &&
+      (!fetchable(s, s.pc) ||
+       ((mem_read8(s.pc) & 3u) == 3u && !fetchable(s, s.pc + 2)))) {
+    o.fetch_fault = true;
+    trig_take(s, o, kTctrlExec, o.rec.pc);
+    return;
+  }
   if (in.insn_valid) {
     insn = in.insn;
     ilen = (insn & 3u) == 3u ? 4 : 2;
@@ -115,6 +126,10 @@ void IbRef::exec(ArchState& s, const StepIn& in, StepOut& o) const {
   }
   o.rec.insn = insn;
   o.rec.kind = kRetInsn;
+  if (exec_hit) {
+    trig_take(s, o, kTctrlExec, o.rec.pc);
+    return;
+  }
   if (ilen == 2) {
     uint32_t x = 0;
     if (!rvc_expand(insn, &x)) {
@@ -372,6 +387,7 @@ void IbRef::exec_load(ArchState& s, uint32_t insn, const StepIn& in, StepOut& o)
       raise(s, o, kExcIllegal, o.rec.insn);
       return;
   }
+  if (trig_take(s, o, kTctrlLoad, addr)) return;  // before misalignment and access faults
   if (addr & (size - 1)) {
     raise(s, o, kExcLoadMisaligned, addr);
     return;
@@ -426,6 +442,7 @@ void IbRef::exec_store(ArchState& s, uint32_t insn, StepOut& o) const {
     return;
   }
   const unsigned size = 1u << f3;
+  if (trig_take(s, o, kTctrlStore, addr)) return;  // before misalignment and access faults
   if (addr & (size - 1)) {
     raise(s, o, kExcStoreMisaligned, addr);
     return;
@@ -479,6 +496,9 @@ void IbRef::exec_amo(ArchState& s, uint32_t insn, const StepIn& in, StepOut& o) 
     return;
   }
   const bool is_lr = f5 == 0x02;
+  const uint32_t trig_kinds = is_lr ? kTctrlLoad
+                                    : (f5 == 0x03 ? kTctrlStore : (kTctrlLoad | kTctrlStore));
+  if (trig_take(s, o, trig_kinds, addr)) return;  // before misalignment and access faults
   if (addr & 3u) {
     raise(s, o, is_lr ? kExcLoadMisaligned : kExcStoreMisaligned, addr);
     return;

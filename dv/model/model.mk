@@ -16,6 +16,7 @@ MODEL_SRCS := $(MODEL_DIR)/ib_ref.cpp \
               $(MODEL_DIR)/ib_ref_exec.cpp \
               $(MODEL_DIR)/ib_ref_csr.cpp \
               $(MODEL_DIR)/ib_ref_dcache.cpp \
+              $(MODEL_DIR)/ib_ref_debug.cpp \
               $(MODEL_DIR)/ib_ref_pmp.cpp \
               $(MODEL_DIR)/ib_ref_rvc.cpp
 MODEL_DPI_SRCS := $(MODEL_SRCS) $(MODEL_DIR)/ib_ref_dpi.cpp

@@ -181,6 +181,7 @@ void test_mem();
 void test_check();
 void test_dcache();
 void test_pmp();
+void test_debug();
 
 }  // namespace ibtest
 

@@ -20,6 +20,7 @@ int main() {
   test_check();
   test_dcache();
   test_pmp();
+  test_debug();
   std::printf("%d passed, %d failed\n", g_suite.passed, g_suite.failed);
   return (g_suite.failed == 0 && g_suite.passed > 0) ? 0 : 1;
 }
