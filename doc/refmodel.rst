@@ -246,6 +246,41 @@ write of ``minstret`` or ``minstreth`` the next instruction reads the written va
 instruction is not counted). Whether an instruction is counted depends on ``mcountinhibit.IR``
 before it.
 
+Debug mode
+~~~~~~~~~~
+
+The model has no debug mode of its own: a halt produces no record, and the test that halts the
+core tells the model what the debugger changed while it was halted (``dv/model/ib_ref_debug.cpp``,
+written from :doc:`debug`):
+
+* DPC: ``dbg_set_pc`` (a resume continues at the written PC, bit 0 written as 0).
+* Abstract register access: ``dbg_write_gpr`` (x0 ignored); ``dbg_csr_write`` with M-mode
+  privilege and the effects of ``csrrw`` (``mstatus`` WARL fields, ``mtvec`` mode, ``minstret``
+  read back by the next instruction, a counter write known exactly while the counter is
+  stopped), CSR ``0x7B1`` as DPC; ERR 3 for a CSR that does not exist or a write to a read-only
+  one (nothing changes). ``dbg_csr_read`` gives the expected value; a counter or ``mip`` read
+  is checked as for a CSR instruction (not behind the last value, or a recent input).
+* Abstract memory access: ``dbg_mem_write`` and ``dbg_mem_read`` of 1, 2 or 4 bytes with M-mode
+  privilege (PMP entries that bind M-mode apply, ``mstatus.MPRV`` does not); ERR 3 for a
+  misaligned or unmapped address or a PMP denial. A write goes to the model's memory (AXI memory
+  through the D-cache view: the block becomes possibly dirty), a device region records a device
+  store; a read of memory the model holds is predicted (with the AXI memory model's word passed
+  by ``set_backing32`` where a dropped dirty line allows it), a device read is not. Bus errors
+  (ERR 4) are not predicted: the test that injects them expects them.
+* Triggers: ``dbg_trigger_write(n, tctrl, taddr)`` (the model's copy of TCTRLn and TADDRn, reset
+  by ``init``, kept by ``reset`` as the debug reset domain keeps them). For every executed
+  instruction the model makes the execute check (its PC, before any exception of it, a fetch
+  fault included) and, for loads, stores, LR, SC and AMOs, the data check (the effective
+  address, before misalignment and access faults), with the kinds of that check point, the M
+  and U enables for the privilege it executes in, the four match kinds and chains (maximal runs
+  of CHAIN, firing only together, the action of the last trigger). A fired chain with ACTION 0
+  is the breakpoint exception (``mcause`` 3, ``mtval`` = the PC or the effective address); with
+  ACTION 1 the model expects no record: a record there is a mismatch (the model then follows the
+  DUT without triggers). ``dbg_trigger_predict`` says what the next instruction will do;
+  ``dbg_trigger_halt(dpc)``, called by the test at a halt with cause trigger, checks that the
+  model predicts that halt at its PC. HIT is set in the model when the action is taken (the
+  breakpoint record checked, or the halt confirmed); a TCTRL write stores it as written.
+
 Values taken from the DUT
 -------------------------
 
@@ -370,9 +405,17 @@ side is ``dv/model/ib_ref_dpi.cpp``, with one model instance per simulation.
      - The one-line description of the last mismatch.
    * - ``ib_ref_get_pc()``, ``ib_ref_get_reg(idx)``, ``ib_ref_retired()``
      - Model pc, register and number of retired instructions.
+   * - ``ib_ref_dbg_set_pc``, ``ib_ref_dbg_write_gpr``, ``ib_ref_dbg_csr_write``,
+       ``ib_ref_dbg_csr_read``, ``ib_ref_dbg_mem_write``, ``ib_ref_dbg_mem_read``
+     - What an abstract command or a DPC write changed while halted; the expected ERR (0 or 3)
+       and read value (see *Debug mode*).
+   * - ``ib_ref_dbg_trigger_write``, ``ib_ref_dbg_trigger_tctrl``,
+       ``ib_ref_dbg_trigger_predict``, ``ib_ref_dbg_trigger_halt``
+     - The triggers: configuration, TCTRL as expected on a read (HIT), the prediction for the
+       next instruction, the check of a trigger halt.
 
-``ib_ref_set_regions`` and ``ib_ref_set_fault_injection`` were added to the interface first
-agreed; the others are unchanged.
+``ib_ref_set_regions``, ``ib_ref_set_fault_injection`` and the ``ib_ref_dbg_*`` functions were
+added to the interface first agreed; the others are unchanged.
 
 For the testbench build, ``dv/model/model.mk`` gives ``MODEL_DPI_SRCS`` (the C++ sources),
 ``MODEL_INC`` (include directory) and ``MODEL_DPI_PKG`` (the package). The sources compile with
@@ -393,8 +436,9 @@ Limits
 
 Not modeled yet, or not predictable at this level:
 
-* Debug: halt, single-step, abstract register and memory access and triggers change state the
-  model does not see.
+* Debug: a halt, a step and abstract commands are not predicted; the test tells the model what
+  the debugger wrote (see *Debug mode*). A halt request is checked by the test (DPC = the
+  model's next PC).
 * Interrupt priority and latency, and missed interrupts (the model has no deadline).
 * Which dirty data a ``cbo.inval`` or an invalidate-all actually dropped (either value is
   accepted, above); a store to AXI memory with the D-cache disabled while the line is dirty in
@@ -417,6 +461,11 @@ trap entry and return, vectored and direct interrupts, NMIs, misaligned and acce
 device loads and stores, AMOs, LR/SC with DMA, trap and MRET clearing, Zicbom with
 ``menvcfg``, cacheable AXI memory (atomics, dropped dirty data, DC_BUSY), and the
 comparison itself (each mismatch kind, resynchronization, values taken from the DUT, the DPI-C
-functions, DMA races). The RVC encodings were checked against the GNU assembler. The binary prints
+functions, DMA races), and the debug hooks (``test_debug.cpp``: GPR, CSR and DPC writes and
+their effect on the next instructions, ERR 3 for missing and read-only CSRs, memory writes and
+reads of every size, misaligned, unmapped and PMP-denied accesses, device regions; every trigger
+kind, match kind, chains and their action, priority over misalignment, access and fetch faults
+and illegal instructions, M and U enables, AMO/LR/SC kinds, HIT, a record where a halt was due).
+The RVC encodings were checked against the GNU assembler. The binary prints
 ``N passed, N failed`` last and exits non-zero on a failure; at the time of writing it reports
-475 passed, 0 failed.
+506 passed, 0 failed.

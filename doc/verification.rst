@@ -382,6 +382,37 @@ also drive the ports in step with the program (the features and checks are in :d
   ``ic_rand`` runs generated programs from AXI memory (base ``AxiMemBase``, no exceptions, no
   loads of the code) at memory latencies of 1 to 40 cycles.
 
+Debug tests
+-----------
+
+The ``dbg_*`` tests drive the APB debug port through ``ib_dbg_ops`` (the register map of
+:doc:`debug` typed in, checked accesses, abstract commands with the BUSY poll, trigger writes,
+a retirement monitor that fails on any record while halted and measures the halt and resume
+latencies). What the debugger changes while the core is halted goes to the reference model
+through its debug hooks (:doc:`refmodel`, *Debug mode*), so the scoreboard keeps checking
+every record after the resume. The programs ``dbg_absreg``, ``dbg_absmem``, ``dbg_trig`` and
+``dbg_run`` stop at EBREAKs (with ``DCTRL.EBREAKM``) where the test acts and then moves DPC past
+the EBREAK; they run only under their tests.
+
+* ``dbg_regacc``, ``dbg_memacc``: abstract register and memory access; every read is compared
+  with the model (counters and device data as :doc:`refmodel` allows, device data against the
+  peripheral agent's register file and the AXI memory model), every ERR with the model's
+  prediction (0, 3) or the specification's (1, 2, 4, 5); each device access of a command
+  must appear once on its bus (and is taken off the monitors' queues, which pair device
+  accesses with records).
+* ``dbg_trigger``: the model predicts every trigger hit; at a trigger halt it must predict that
+  halt at DPC; HIT of all four triggers is compared at every halt.
+* ``dbg_rand`` (and ``dbg_rand_c200``: core clock 200 MHz; ``dbg_rand_dfast``: debug clock
+  500 MHz against the core's 425 MHz): random halts, resumes and steps under three generated
+  programs, NMIs held during halts and steps.
+* ``dbg_run``: STOPCOUNT from the program's ``mcycle`` reads around long halts, a resume at a
+  changed DPC, a halt in the WFI wait, EBREAK in U-mode with and without EBREAKU.
+* ``dbg_timeout``: the testbench top stops the core clock (``core_cr.hold``) to make the APB
+  access time out; core resets with accesses at random phases.
+
+The testbench top generates the core and debug clocks from their interfaces' ``period_ps`` after
+the first half period, so a test may change the clock ratio; the defaults are unchanged.
+
 Bare-metal programs
 -------------------
 

@@ -39,7 +39,7 @@ tb_cfg_define = $(if $(filter channel,$(1)),+define+IB_CFG_CHANNEL,)
 # their test class (DMA or peripheral timing set per access) run only under it.
 TB_CLASS_PROGS := periph_timeout lr_sc_dma irq_lat ecc scrub fault_periph fault_log fault_rwdt \
                   fault_wdt fault_tcm dc_maint dc_evict dc_resv dc_perf dc_err dc_ftl_kernel \
-                  dc_envcfg dc_ecc
+                  dc_envcfg dc_ecc dbg_absreg dbg_absmem dbg_trig dbg_run
 TB_PROG_TESTS := $(addprefix prog:,$(filter-out $(TB_CLASS_PROGS),$(TB_PROGS)))
 # D-cache, uncached and device paths, AXI4 data master (programs dc_* run under their classes).
 TB_DC_TESTS := dc_rand dc_maint dc_evict dc_resv dc_perf dc_ftl_ipc dc_err dc_reset dc_envcfg \
@@ -50,7 +50,8 @@ TB_TESTS ?= idle rand reset_traffic dma_tput dma_wait branch_perf ftl_ipc pipe_p
             irq_lat irq_rand \
             fault_periph fault_log fault_rwdt fault_wdt fault_tcm \
             dbg_regs:calls dbg_halt:c_mix dbg_halt:periph dbg_halt:irq_nest dbg_step:traps \
-            dbg_step:rvc dbg_step:irq_nest dbg_ebreak \
+            dbg_step:rvc dbg_step:irq_nest dbg_ebreak dbg_regacc dbg_memacc dbg_trigger \
+            dbg_rand dbg_rand_c200 dbg_rand_dfast dbg_run dbg_timeout:calls \
             $(TB_PROG_TESTS) $(TB_AXI_TESTS) $(TB_DC_TESTS)
 # Tests with their code in AXI memory (prefix "axi-": the programs of the <cfg>-axi layout of
 # dv/sw.mk, fetched through the I-cache and the AXI instruction master).

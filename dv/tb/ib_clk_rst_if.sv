@@ -6,10 +6,12 @@ interface ib_clk_rst_if (
 
   logic            rst_n;  // active-low reset, driven by the test
   longint unsigned cycle;  // rising edges since time zero
-  longint unsigned period_ps;  // clock period, set by the top
+  longint unsigned period_ps;  // clock period, set by the top (a test may change it)
+  bit              hold;  // 1: the top stops this clock (core clock only)
 
   initial begin
     cycle = 0;
+    hold  = 1'b0;
   end
 
   always @(posedge clk) begin

@@ -26,8 +26,23 @@ module ib_tb;
   logic dbg_clk = 1'b0;
   logic wdt_clk = 1'b0;
 
-  always #(CoreHalfPs) clk = ~clk;
-  always #(DbgHalfPs) dbg_clk = ~dbg_clk;
+  // After the first half period the core and debug clocks follow their interfaces' period_ps,
+  // which a test may change (other clock ratios); core_cr.hold stops the core clock (APB
+  // timeout). Half periods of whole picoseconds.
+  initial begin
+    #(CoreHalfPs);
+    forever begin
+      if (core_cr.hold !== 1'b1) clk = ~clk;
+      #(core_cr.period_ps / 2);
+    end
+  end
+  initial begin
+    #(DbgHalfPs);
+    forever begin
+      dbg_clk = ~dbg_clk;
+      #(dbg_cr.period_ps / 2);
+    end
+  end
   // The watchdog clock starts at a phase against the core clock drawn from the test's seed
   // (+verilator+seed+<n>), without taking a number from the simulator's random stream, so the
   // other random choices of a test do not change. Its first rising edge comes within one period,

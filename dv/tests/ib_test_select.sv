@@ -50,6 +50,12 @@ class ib_test_select;
     ib_test_dbg_halt       t_dbg_halt;
     ib_test_dbg_step       t_dbg_step;
     ib_test_dbg_ebreak     t_dbg_ebreak;
+    ib_test_dbg_regacc     t_dbg_regacc;
+    ib_test_dbg_memacc     t_dbg_memacc;
+    ib_test_dbg_trigger    t_dbg_trigger;
+    ib_test_dbg_rand       t_dbg_rand;
+    ib_test_dbg_run        t_dbg_run;
+    ib_test_dbg_timeout    t_dbg_timeout;
     case (name)
       "idle": begin
         t_idle = new(vifs);
@@ -242,6 +248,40 @@ class ib_test_select;
       "dbg_ebreak": begin
         t_dbg_ebreak = new(vifs);
         return t_dbg_ebreak;
+      end
+      "dbg_regacc": begin
+        t_dbg_regacc = new(vifs);
+        return t_dbg_regacc;
+      end
+      "dbg_memacc": begin
+        t_dbg_memacc = new(vifs);
+        return t_dbg_memacc;
+      end
+      "dbg_trigger": begin
+        t_dbg_trigger = new(vifs);
+        return t_dbg_trigger;
+      end
+      "dbg_rand": begin
+        t_dbg_rand = new(vifs);
+        return t_dbg_rand;
+      end
+      // Other clock ratios: core 200 MHz against the debug clock's 100 MHz; a debug clock of
+      // 500 MHz, faster than the core's 425 MHz.
+      "dbg_rand_c200": begin
+        t_dbg_rand = new(vifs, "dbg_rand_c200", 5000, 0);
+        return t_dbg_rand;
+      end
+      "dbg_rand_dfast": begin
+        t_dbg_rand = new(vifs, "dbg_rand_dfast", 0, 2000);
+        return t_dbg_rand;
+      end
+      "dbg_run": begin
+        t_dbg_run = new(vifs);
+        return t_dbg_run;
+      end
+      "dbg_timeout": begin
+        t_dbg_timeout = new(vifs);
+        return t_dbg_timeout;
       end
       default: return null;
     endcase

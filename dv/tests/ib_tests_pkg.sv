@@ -55,6 +55,12 @@ package ib_tests_pkg;
   `include "ib_test_dbg_halt.sv"
   `include "ib_test_dbg_step.sv"
   `include "ib_test_dbg_ebreak.sv"
+  `include "ib_test_dbg_regacc.sv"
+  `include "ib_test_dbg_memacc.sv"
+  `include "ib_test_dbg_trigger.sv"
+  `include "ib_test_dbg_rand.sv"
+  `include "ib_test_dbg_run.sv"
+  `include "ib_test_dbg_timeout.sv"
   `include "ib_test_select.sv"
 
 endpackage : ib_tests_pkg

@@ -1,0 +1,207 @@
+// ib_test_dbg_rand: halt, resume and single step at random times under the constrained-random
+// instruction stream (ib_rand_prog), with the reference-model scoreboard checking every record.
+// Six programs, two of each kind: with AMOs, device accesses and an NMI handler (NMIE set); balanced with
+// exceptions and compressed code; pairing and hazard heavy. While each runs, the debugger
+// halts after a random gap (0 to 30 cycles for the first halts, then 20 to 800) and checks
+// CAUSE = halt request, DPC = the model's next PC and no record while halted; then, at random,
+// it resumes at once or after up to 600 cycles, or single-steps 1 to 4 times (STEPIE at random:
+// exactly one record per step, DPC = the model's next PC, no interrupt or NMI with STEPIE = 0)
+// before resuming. In the program with the NMI handler the test raises the NMI at some halts
+// and before some steps and holds it: it must not be taken while halted, nor by a step with
+// STEPIE = 0, and must be taken after the resume. With +CORE_PS / +DBG_PS the core and debug
+// clock periods change (other clock ratios).
+class ib_test_dbg_rand extends ib_test_base;
+
+  ib_dbg_ops       dbg;
+  int unsigned     n_halts;
+  int unsigned     n_steps;
+  int unsigned     n_nmi_halted;  // halts during which the NMI was held
+  int unsigned     n_nmi_step;  // steps with STEPIE = 0 while the NMI was held
+  int unsigned     n_nmi_after;  // NMIs held during a halt taken after the resume
+  bit              nmi_prog;  // the running program has an NMI handler
+  bit              nmi_held;  // the test holds the NMI input high
+  longint unsigned nmi_seen;  // NMI records seen (by the monitor below)
+
+  longint unsigned core_ps;  // clock periods of this variant (0: the testbench's)
+  longint unsigned dbg_ps;
+
+  function new(ib_tb_vifs vifs, string name = "dbg_rand", longint unsigned core_ps = 0,
+               longint unsigned dbg_ps = 0);
+    super.new(name, vifs);
+    max_cycles   = 4_000_000;
+    this.core_ps = core_ps;
+    this.dbg_ps  = dbg_ps;
+  endfunction
+
+  function ib_gen_pkg::ib_rand_prog make(int unsigned profile);
+    ib_gen_pkg::ib_rand_prog g = new();
+    g.base        = env.cfg.ItcmBase;
+    g.limit_bytes = (env.cfg.ItcmBytes < 32'h8000) ? env.cfg.ItcmBytes : 32'h8000;
+    g.data_base   = env.cfg.DtcmBase + 32'h800;
+    g.tohost_addr = env.cfg.DtcmBase + 32'h1000;
+    g.itcm_end    = env.cfg.ItcmBase + env.cfg.ItcmBytes;
+    g.n_segments  = 300;
+    case (profile % 3)
+      0: begin
+        g.periph_base = env.cfg.PeriphBase;
+        g.nmi_vector  = env.cfg.NmiVector;
+        g.w_amo       = 10;
+        g.w_dev       = 6;
+      end
+      1: begin
+        g.w_rvc = 25;
+        g.w_exc = 15;
+        g.w_csr = 8;
+      end
+      default: begin
+        g.allow_exc = 1'b0;
+        g.w_pair    = 30;
+        g.w_mem     = 20;
+        g.w_muldiv  = 12;
+      end
+    endcase
+    return g;
+  endfunction
+
+  task watch_nmi();
+    forever begin
+      @(posedge vifs.probe.clk);
+      if (vifs.probe.retire[0].kind == ib_pkg::RET_INTR && vifs.probe.retire[0].nmi === 1'b1) begin
+        nmi_seen++;
+        if (nmi_held) begin
+          nmi_held = 1'b0;
+          vifs.irq.nmi <= 1'b0;
+          n_nmi_after++;
+        end
+      end
+    end
+  endtask
+
+  task raise_nmi();
+    if (!nmi_prog || nmi_held) return;
+    nmi_held = 1'b1;
+    vifs.irq.nmi <= 1'b1;
+  endtask
+
+  task halt_once();
+    bit              [31:0] st;
+    bit              [31:0] v;
+    bit                     ok;
+    longint unsigned        n0;
+    bit              [31:0] ie;
+    dbg.wr_ok(ib_dbg_ops::Dctrl, ib_dbg_ops::HaltReq);
+    dbg.wait_halted(64, 1'b0, st, ok);
+    if (!ok) begin
+      fail("core did not halt within 64 DSTATUS reads");
+      return;
+    end
+    n_halts++;
+    check(ib_dbg_ops::cause(st) == ib_dbg_ops::CauseHaltReq, $sformatf(
+          "DSTATUS %h: cause %0d, halt request expected", st, ib_dbg_ops::cause(st)));
+    dbg.rd_ok(ib_dbg_ops::Dpc, v);
+    check(v == ib_ref_dpi_pkg::ib_ref_get_pc(), $sformatf(
+          "DPC %h, model's next PC %h", v, ib_ref_dpi_pkg::ib_ref_get_pc()));
+    n0 = dbg.n_rec;
+    if ($urandom % 3 == 0) begin
+      raise_nmi();
+      if (nmi_held) n_nmi_halted++;
+    end
+    case ($urandom % 4)
+      0, 1: ;
+      2:    clks($urandom % 600);
+      default: begin
+        int unsigned k = 1 + $urandom % 4;
+        for (int unsigned i = 0; i < k && errors.size() == 0; i++) begin
+          if (env.sb.tohost_seen || env.failure() != "") break;
+          if ($urandom % 4 == 0) raise_nmi();
+          ie = ($urandom % 2) ? ib_dbg_ops::StepIe : 32'h0;
+          if (nmi_held && ie == 0) n_nmi_step++;
+          n0 = dbg.n_rec;
+          dbg.wr_ok(ib_dbg_ops::Dctrl, ib_dbg_ops::Step | ie | ib_dbg_ops::ResumeReq);
+          dbg.wait_halted(64, 1'b1, st, ok);
+          if (!ok) begin
+            fail($sformatf("step %0d: no halt", n_steps));
+            return;
+          end
+          n_steps++;
+          check(ib_dbg_ops::cause(st) == ib_dbg_ops::CauseStep, $sformatf(
+                "step: DSTATUS %h, cause step expected", st));
+          check(dbg.n_rec == n0 + 1, $sformatf("step: %0d records, 1 expected", dbg.n_rec - n0));
+          check(ie != 0 || dbg.last_rec.kind != ib_pkg::RET_INTR, $sformatf(
+                "step with STEPIE = 0: interrupt record at %h (nmi %0d)",
+                dbg.last_rec.pc,
+                dbg.last_rec.nmi
+                ));
+          dbg.rd_ok(ib_dbg_ops::Dpc, v);
+          check(v == ib_ref_dpi_pkg::ib_ref_get_pc(), $sformatf(
+                "step: DPC %h, model's next PC %h", v, ib_ref_dpi_pkg::ib_ref_get_pc()));
+        end
+        n0 = dbg.n_rec;
+      end
+    endcase
+    clks($urandom % 40);
+    check(dbg.n_rec == n0, "records while halted");
+    dbg.wr_ok(ib_dbg_ops::Dctrl, ib_dbg_ops::ResumeReq);
+  endtask
+
+  task body();
+    void'($value$plusargs("CORE_PS=%d", core_ps));
+    void'($value$plusargs("DBG_PS=%d", dbg_ps));
+    if (core_ps != 0) vifs.core_cr.period_ps = core_ps;
+    if (dbg_ps != 0) vifs.dbg_cr.period_ps = dbg_ps;
+    note($sformatf(
+         "core clock %0d ps, debug clock %0d ps", vifs.core_cr.period_ps, vifs.dbg_cr.period_ps));
+    dbg = new(this, env.apb, vifs.probe);
+    fork
+      dbg.monitor();
+      watch_nmi();
+    join_none
+    for (int unsigned p = 0; p < 6 && errors.size() == 0 && env.failure() == ""; p++) begin
+      ib_gen_pkg::ib_rand_prog g = make(p);
+      ib_mem_image             img = g.generate_program();
+      int                      code;
+      bit                      done = 1'b0;
+      int unsigned             h0 = n_halts;
+      longint unsigned         n0 = env.sb.n_insn;
+      nmi_prog = g.nmi_vector != 0;
+      reset_dut();
+      load_image(img);
+      if (errors.size() != 0) return;
+      dbg.settle();
+      fork
+        begin
+          run_program(1_200_000, code);
+          done = 1'b1;
+        end
+        while (!done && errors.size() == 0 && env.failure() == "") begin
+          clks(n_halts - h0 < 6 ? $urandom % 30 : 20 + $urandom % 780);
+          if (done || env.sb.tohost_seen) break;
+          halt_once();
+        end
+      join
+      if (nmi_held) begin
+        nmi_held = 1'b0;
+        vifs.irq.nmi <= 1'b0;
+      end
+      if (code != 0) fail($sformatf("program %0d: exit code %0d", p, code));
+      if (nmi_prog) env.sb.check_no_unclaimed_device_access();
+      note($sformatf(
+           "program %0d: %0d halts, %0d instructions retired", p, n_halts - h0, env.sb.n_insn - n0
+           ));
+      check(n_halts - h0 >= 5, $sformatf("program %0d: only %0d halts", p, n_halts - h0));
+    end
+    check(n_nmi_halted != 0 && n_nmi_after != 0, $sformatf(
+          "NMI held during %0d halts, taken after %0d resumes", n_nmi_halted, n_nmi_after));
+    note($sformatf(
+         "%0d halts, %0d steps, NMI held in %0d halts and %0d steps with STEPIE 0, %0d taken after",
+         n_halts,
+         n_steps,
+         n_nmi_halted,
+         n_nmi_step,
+         n_nmi_after
+         ));
+    note(dbg.lat_summary("halt", dbg.halt_lat));
+    note(dbg.lat_summary("resume", dbg.resume_lat));
+  endtask
+
+endclass : ib_test_dbg_rand
