@@ -273,6 +273,24 @@ Other bits read 0. A trigger with none of EXEC, LOAD, STORE set, or none of M, U
 matches. The kinds, privilege enables and MATCH of chained triggers are each their own: a
 chain fires when each of its triggers matches on its own terms.
 
+Chains and check points, precisely:
+
+* A chain is a maximal run of triggers n .. k in which triggers n .. k - 1 have CHAIN set and
+  trigger k has CHAIN clear (or is trigger 3). A trigger without CHAIN whose predecessor has
+  none is a chain of one. The triggers of a chain fire together, and only together: the last
+  trigger of a chain (the upper bound of a range) never fires alone.
+* There are two check points per instruction: the execute check (the instruction's PC, before
+  it executes) and, for a load, store, LR, SC or AMO, the data check (its effective address, in
+  ME). A trigger matches at a check point only with a kind of that point (EXEC at the execute
+  check; LOAD or STORE at the data check, LOAD for loads, LR and AMOs, STORE for stores, SC and
+  AMOs). A chain fires when all its triggers match at the same check point, so a chain that
+  mixes EXEC with LOAD or STORE triggers never fires. Cache-block operations are not checked.
+* An execute-check hit keeps the instruction from executing, so its data check is not made.
+  The execute check comes before every exception of the instruction, an instruction access
+  fault included (the breakpoint record then carries no instruction bits).
+* M and U select the privilege the instruction executes in (``mstatus.MPRV`` does not change
+  it for the data check).
+
 Rules.
 
 * Execute triggers are checked before the instruction executes: a hit keeps the instruction from
