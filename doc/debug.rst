@@ -266,7 +266,9 @@ bits     field     meaning
                    access too (a range: n with MATCH 2 chained to n + 1 with MATCH 3); CHAIN in
                    trigger 3 is ignored. The action of a chain is that of its last trigger.
 8        ACTION    0 breakpoint exception; 1 enter debug mode (DSTATUS.CAUSE = 2)
-9        HIT       set when the trigger fires (alone or in a chain); cleared by writing 0
+9        HIT       set when the trigger fires (alone or in a chain); a TCTRL write stores the
+                   bit as written (0 clears it); a trigger that fires in the cycle of the write
+                   sets it
 =======  ========  =========================================================================
 
 Other bits read 0. A trigger with none of EXEC, LOAD, STORE set, or none of M, U, never
@@ -310,6 +312,13 @@ Rules.
   and M set also fires inside M-mode trap handlers; software that uses it there clears it first.
 * When several triggers hit one instruction the action is halt if any of them has ACTION 1; all
   that fire set HIT.
+* A trigger fires when its action is taken: the matching instruction reaches WB as the oldest
+  instruction and takes the breakpoint exception or the halt. A matching instruction on a wrong
+  path, or one that an older exception, an interrupt, NMI or a halt request overtakes, does not
+  fire (HIT stays as it was; the instruction is checked again when it executes again).
+* A step of an instruction that fires a trigger ends like any other step: with ACTION 0 its
+  record is the breakpoint exception and the core halts at the handler (cause step); with
+  ACTION 1 the core halts at the instruction with cause trigger and no record.
 
 APB timeout
 -----------
