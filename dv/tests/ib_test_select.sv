@@ -56,6 +56,7 @@ class ib_test_select;
     ib_test_dbg_rand       t_dbg_rand;
     ib_test_dbg_run        t_dbg_run;
     ib_test_dbg_timeout    t_dbg_timeout;
+    ib_test_dbg_abs_lat    t_dbg_abs_lat;
     case (name)
       "idle": begin
         t_idle = new(vifs);
@@ -282,6 +283,10 @@ class ib_test_select;
       "dbg_timeout": begin
         t_dbg_timeout = new(vifs);
         return t_dbg_timeout;
+      end
+      "dbg_abs_lat": begin
+        t_dbg_abs_lat = new(vifs);
+        return t_dbg_abs_lat;
       end
       default: return null;
     endcase

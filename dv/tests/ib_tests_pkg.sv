@@ -61,6 +61,7 @@ package ib_tests_pkg;
   `include "ib_test_dbg_rand.sv"
   `include "ib_test_dbg_run.sv"
   `include "ib_test_dbg_timeout.sv"
+  `include "ib_test_dbg_abs_lat.sv"
   `include "ib_test_select.sv"
 
 endpackage : ib_tests_pkg
