@@ -435,8 +435,9 @@ APB timeout
 
 An access that has started crossing and has no answer within 256 debug-clock cycles (the core
 clock stopped) completes with ``PSLVERR`` = 1 and ``PRDATA`` = 0. Until the late answer has
-arrived (and is dropped) every further access answers ``PSLVERR`` in its second cycle without
-crossing; then accesses cross again. A write that timed out may have been performed.
+arrived (and is dropped) every further access answers ``PSLVERR`` in its second access-phase
+cycle (``PREADY`` low for one cycle, as for an access during a core reset) without crossing;
+then accesses cross again. A write that timed out may have been performed.
 
 What this build implements
 --------------------------
