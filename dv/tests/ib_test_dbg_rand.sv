@@ -3,7 +3,9 @@
 // Six programs, two of each kind: with AMOs, device accesses and an NMI handler (NMIE set); balanced with
 // exceptions and compressed code; pairing and hazard heavy. While each runs, the debugger
 // halts after a random gap (0 to 30 cycles for the first halts, then 20 to 800) and checks
-// CAUSE = halt request, DPC = the model's next PC and no record while halted; then, at random,
+// CAUSE = halt request, DPC = the model's next PC and no record while halted; at a third of the
+// halts it reads four random GPRs, mstatus, mepc, mcause and mtval by abstract commands and
+// compares them with the model; then, at random,
 // it resumes at once or after up to 600 cycles, or single-steps 1 to 4 times (STEPIE at random:
 // exactly one record per step, DPC = the model's next PC, no interrupt or NMI with STEPIE = 0)
 // before resuming. In the program with the NMI handler the test raises the NMI at some halts
@@ -89,6 +91,7 @@ class ib_test_dbg_rand extends ib_test_base;
     bit                     ok;
     longint unsigned        n0;
     bit              [31:0] ie;
+    bit              [15:0] trap_csrs[4] = '{16'h300, 16'h341, 16'h342, 16'h343};
     dbg.wr_ok(ib_dbg_ops::Dctrl, ib_dbg_ops::HaltReq);
     dbg.wait_halted(64, 1'b0, st, ok);
     if (!ok) begin
@@ -102,6 +105,13 @@ class ib_test_dbg_rand extends ib_test_base;
     check(v == ib_ref_dpi_pkg::ib_ref_get_pc(), $sformatf(
           "DPC %h, model's next PC %h", v, ib_ref_dpi_pkg::ib_ref_get_pc()));
     n0 = dbg.n_rec;
+    // Abstract register reads against the model: GPRs and trap CSRs
+    if ($urandom % 3 == 0) begin
+      for (int i = 0; i < 4; i++) begin
+        dbg.reg_read_chk(ib_dbg_ops::RegGpr0 + 16'($urandom % 32), v, "random halt");
+      end
+      foreach (trap_csrs[i]) dbg.reg_read_chk(trap_csrs[i], v, "random halt");
+    end
     if ($urandom % 3 == 0) begin
       raise_nmi();
       if (nmi_held) n_nmi_halted++;

@@ -3,7 +3,7 @@
 // reference-model scoreboard. The testbench stops the core clock (core_cr.hold) at a random
 // time; an access then gets no answer and must complete with PSLVERR and PRDATA 0 after
 // TimeoutCycles debug cycles (within Tol); until the late answer has arrived every further
-// access answers PSLVERR with no wait state; after the core clock runs again accesses cross
+// access answers PSLVERR in its second access-phase cycle (one wait state); after the core clock runs again accesses cross
 // again (DID, DCTRL read back). A DCTRL write that timed out may have been performed: DCTRL
 // then reads the old or the new value. Then core resets of random length with accesses at
 // random phases: each completes within the driver's bound, with its value or with PSLVERR and
@@ -49,7 +49,7 @@ class ib_test_dbg_timeout extends ib_test_base;
           "time-out after %0d wait states, %0d expected", x.wait_states, TimeoutCycles));
     for (int i = 0; i < 3; i++) begin
       xfer(i % 2, i == 0 ? ib_dbg_ops::Did : ib_dbg_ops::Dctrl, 32'h0, x);
-      check(x.slverr && x.rdata == 0 && x.wait_states == 0, $sformatf(
+      check(x.slverr && x.rdata == 0 && x.wait_states == 1, $sformatf(
             "access before the late answer: %s", x.sprint()));
     end
     vifs.dbg_cr.wait_clks(20 + $urandom % 100);

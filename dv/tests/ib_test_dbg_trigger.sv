@@ -16,7 +16,7 @@
 //    trigger halting in U-mode (DSTATUS.PRV = 0) on a load that a U load trigger also matches
 //    (the execute check comes first; after the resume the load takes its exception);
 //  * seg5: an abstract read at a halting load trigger's address while halted does not fire it;
-//    the program's load of it after the resume halts.
+//    a step onto the program's load of it halts with cause trigger and no record.
 // At every trigger halt (CAUSE = trigger) the model must predict the halt at DPC; the test
 // then compares HIT, disables the triggers that fired and resumes without moving DPC. The
 // numbers of trigger halts and breakpoint records are those the program's segments give.
@@ -195,7 +195,9 @@ class ib_test_dbg_trigger extends ib_test_base;
       check_hits($sformatf("sync %0d:", sync));
       clear_all();
       segment(sync);
-      dbg.resume_past(dpc, 1'b0, ib_dbg_ops::EbreakM);
+      // The last resume is a step onto a halting load trigger: it halts with cause trigger
+      // and no record (the final loop below handles that halt).
+      dbg.resume_past(dpc, 1'b0, ib_dbg_ops::EbreakM | (sync == 5 ? ib_dbg_ops::Step : 32'h0));
     end
     // The rest: trigger halts of segment 5, then the end
     fork
