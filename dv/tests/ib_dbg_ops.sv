@@ -82,6 +82,9 @@ class ib_dbg_ops;
   int unsigned                    halt_lat                                  [$];
   int unsigned                    resume_lat                                [$];
   int unsigned                    n_halts;
+  // GPRs written by a retired instruction since the core reset (the others hold the random
+  // values of the register file: their reset value is not specified)
+  bit                      [31:0] gpr_written;
 
   function new(ib_test_base t, ib_apb_pkg::ib_apb_agent apb, virtual ib_probe_if probe);
     this.t     = t;
@@ -333,6 +336,7 @@ class ib_dbg_ops;
         prev_res    = 1'b0;
         prev_halted = 1'b0;
         wait_first  = 1'b0;
+        gpr_written = 32'h1;
         continue;
       end
       if (probe.dbg_halt_req === 1'b1 && !prev_req) t_req = probe.cycle;
@@ -354,9 +358,11 @@ class ib_dbg_ops;
         end
         n_rec++;
         last_rec = probe.retire[0];
+        if (probe.retire[0].rd_we === 1'b1) gpr_written[probe.retire[0].rd] = 1'b1;
         if (probe.retire[1].kind != ib_pkg::RET_NONE) begin
           n_rec++;
           last_rec = probe.retire[1];
+          if (probe.retire[1].rd_we === 1'b1) gpr_written[probe.retire[1].rd] = 1'b1;
         end
         last_next_pc = last_rec.next_pc;
       end

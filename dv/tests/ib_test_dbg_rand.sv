@@ -1,12 +1,13 @@
 // ib_test_dbg_rand: halt, resume and single step at random times under the constrained-random
 // instruction stream (ib_rand_prog), with the reference-model scoreboard checking every record.
-// Six programs, two of each kind: with AMOs, device accesses and an NMI handler (NMIE set); balanced with
-// exceptions and compressed code; pairing and hazard heavy. While each runs, the debugger
-// halts after a random gap (0 to 30 cycles for the first halts, then 20 to 800) and checks
-// CAUSE = halt request, DPC = the model's next PC and no record while halted; at a third of the
-// halts it reads four random GPRs, mstatus, mepc, mcause and mtval by abstract commands and
-// compares them with the model; then, at random,
-// it resumes at once or after up to 600 cycles, or single-steps 1 to 4 times (STEPIE at random:
+// Six programs, two of each kind: with AMOs, device accesses and an NMI handler (NMIE set);
+// balanced with exceptions and compressed code; pairing and hazard heavy. While each runs, the
+// debugger halts after a random gap (0 to 30 cycles for the first halts, then 20 to 800) and
+// checks CAUSE = halt request, DPC = the model's next PC and no record while halted; at a third
+// of the halts it reads up to four random GPRs (those the program has written), mstatus and,
+// once a trap has written them, mepc, mcause and mtval by abstract commands and compares them
+// with the model; then, at random, it
+// resumes at once or after up to 600 cycles, or single-steps 1 to 4 times (STEPIE at random:
 // exactly one record per step, DPC = the model's next PC, no interrupt or NMI with STEPIE = 0)
 // before resuming. In the program with the NMI handler the test raises the NMI at some halts
 // and before some steps and holds it: it must not be taken while halted, nor by a step with
@@ -22,6 +23,7 @@ class ib_test_dbg_rand extends ib_test_base;
   int unsigned     n_nmi_after;  // NMIs held during a halt taken after the resume
   bit              nmi_prog;  // the running program has an NMI handler
   bit              nmi_held;  // the test holds the NMI input high
+  longint unsigned traps0;  // exception and interrupt records before the running program
   longint unsigned nmi_seen;  // NMI records seen (by the monitor below)
 
   longint unsigned core_ps;  // clock periods of this variant (0: the testbench's)
@@ -108,9 +110,16 @@ class ib_test_dbg_rand extends ib_test_base;
     // Abstract register reads against the model: GPRs and trap CSRs
     if ($urandom % 3 == 0) begin
       for (int i = 0; i < 4; i++) begin
-        dbg.reg_read_chk(ib_dbg_ops::RegGpr0 + 16'($urandom % 32), v, "random halt");
+        int unsigned r = $urandom % 32;
+        // A GPR the program has not written holds the register file's random start value.
+        if (dbg.gpr_written[r]) dbg.reg_read_chk(ib_dbg_ops::RegGpr0 + 16'(r), v, "random halt");
       end
-      foreach (trap_csrs[i]) dbg.reg_read_chk(trap_csrs[i], v, "random halt");
+      // mepc, mcause and mtval have no reset value: read once a trap has written them.
+      foreach (trap_csrs[i]) begin
+        if (i == 0 || env.sb.n_exc + env.sb.n_intr > traps0) begin
+          dbg.reg_read_chk(trap_csrs[i], v, "random halt");
+        end
+      end
     end
     if ($urandom % 3 == 0) begin
       raise_nmi();
@@ -174,6 +183,7 @@ class ib_test_dbg_rand extends ib_test_base;
       int unsigned             h0 = n_halts;
       longint unsigned         n0 = env.sb.n_insn;
       nmi_prog = g.nmi_vector != 0;
+      traps0   = env.sb.n_exc + env.sb.n_intr;
       reset_dut();
       load_image(img);
       if (errors.size() != 0) return;
