@@ -320,6 +320,64 @@ Rules.
   record is the breakpoint exception and the core halts at the handler (cause step); with
   ACTION 1 the core halts at the instruction with cause trigger and no record.
 
+How triggers are checked
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Files: ``rtl/debug/ib_dbg_trig_regs.sv`` (TCTRLn, TADDRn, HIT; inside ``ib_dbg_regs``, debug
+reset), ``ib_dbg_trig.sv`` (the check points, inside ``ib_core``), ``ib_dbg_trig_cmp.sv`` (one
+address comparator), ``ib_dbg_trig_pkg.sv`` (fields, the configuration struct, chain and
+action functions). The register block drives every trigger's fields to the core as levels
+(``dbg_trig_cfg_i`` of ``ib_core``, same clock); the core reports the triggers that fired
+(``dbg_trig_fire_o``, a registered one-cycle pulse from ``ib_commit``), which set HIT.
+
+* Execute check, in DE, for both slots: each PC is compared with the four TADDRs. The fired
+  triggers mark the decoded uop before it enters the IS register: ``exc`` set with cause
+  breakpoint and ``exc_tval`` = the PC, ``trig_hit`` (which triggers fired) and ``trig_halt``
+  (the action is a halt). The mark replaces any exception that decode or fetch found (the
+  trigger has priority), and the uop loses its operation as the decoder's own exceptions do
+  (no function unit, operands, destination, memory, CSR or system operation). From IS on the
+  instruction is an excepting uop: it issues alone when it is in slot 0 (so no memory uop is
+  paired behind it and treated as oldest in ME), makes no memory access, no CSR access and no
+  register write, and holds no scoreboard entry.
+* Load/store check, in EX, for the memory uop of the pair (the slot with the load-store unit),
+  unless it carries an exception already: its base register (after forwarding) and offset are
+  compared with the four TADDRs. The fired triggers mark the uop as it enters the ME register
+  (``exc_tval`` = the effective address). In ME the registered mark goes to the LSU
+  (``me_trig_i``), which treats the uop as it treats a PMP denial: no store-buffer entry, no
+  device or peripheral request, no AMO or SC sequence on the DTCM or in the D-cache, and a
+  D-cache read of the uop is denied (no refill). A load's TCM or D-cache read that started in
+  EX may complete; its data is dropped.
+* WB (``ib_commit``): a marked uop with the exception action is taken as the exception it
+  carries (cause 3; ``mepc``, ``mtval`` as above), with priority over the LSU's exception of
+  the same uop. One with the halt action enters debug mode as an EBREAK does with EBREAKM: no
+  retirement record, a commit redirect to its PC, DPC = its PC, cause 2. In slot 1 it is taken
+  after slot 0 retires. Interrupts, NMI and a halt request are taken before it (it then
+  executes, and is checked, again). The triggers of the uop whose exception or halt is taken
+  are reported to HIT in the next cycle.
+* Not while halted: both check points are disabled while the core is in debug mode.
+* Privilege: the current privilege of the CSR file. It changes only at the commit of a trap or
+  a return, which flushes every younger instruction, so every instruction that reaches WB was
+  checked with the privilege it executes in.
+* A TCTRL or TADDR write takes effect at the edge after the access; an instruction that passed
+  its check point before keeps its result.
+
+Timing. Every compare ends in a register (the IS register for the execute check, the ME
+register for the load/store check); what acts later (pairing, the LSU's ME action, commit)
+reads a registered flag. The equality and mask tests work on the sum base + offset (one 32-bit
+adder shared by the four comparators; offset 0 for the PC); the magnitude tests do not wait
+for the sum: a carry-save step folds base + offset - TADDR into one 34-bit addition in
+parallel with the sum, and the sum's carry out corrects for the wrap of the address. Each
+path is thus one adder delay plus a few gate levels in front of the register, beside the AGU
+and the decoders; the issue decision and the TCM request see nothing new, and the ME stall
+only a registered flag (``me_trig_i``, beside the PMP denial).
+These are estimates from the logic depth; no synthesis of this build has been timed. The
+comparator is proved equal to the definitions of the four match kinds for all base, offset
+and TADDR values by ``dv/formal/ib_dbg_trig_cmp.sby`` (SymbiYosys, run by hand: the Makefile
+has no formal target yet).
+
+Cost: 12 address comparators (4 per check point), about 40 flops of configuration per
+trigger, and 5 uop bits.
+
 APB timeout
 -----------
 
@@ -336,6 +394,9 @@ partial strobes and core reset, DCTRL, DSTATUS, DPC and DID, halt, resume, singl
 (with STEPIE), halt-on-reset, EBREAK into debug mode per privilege, fetch stop, interrupt and
 NMI masking while halted, counter stop (STOPCOUNT), the WFI wake and ``core_halted``.
 
+Built: the four triggers (TCTRLn, TADDRn with every field above; execute, load and store
+kinds, the four match kinds, chains, privilege enables, both actions, HIT), checked as
+described in "How triggers are checked".
+
 Not built: abstract register and memory access (ABSCMD, ABSDATA0, ABSADDR, ABSSTATUS answer
-PSLVERR), triggers (TCTRL answer PSLVERR). Tests: see :doc:`testplan` and the ``dbg_*``
-top-level tests.
+PSLVERR). Tests: see :doc:`testplan` and the ``dbg_*`` top-level tests.

@@ -48,6 +48,7 @@ TB_TESTS ?= idle rand reset_traffic dma_tput dma_wait branch_perf ftl_ipc pipe_p
             periph_timeout lr_sc_dma axi_load:c_mix \
             rand_sys rand_pmp ecc scrub \
             irq_lat irq_rand \
+            dbg_trig_halt:c_mix dbg_trig_halt:periph \
             fault_periph fault_log fault_rwdt fault_wdt fault_tcm \
             dbg_regs:calls dbg_halt:c_mix dbg_halt:periph dbg_halt:irq_nest dbg_step:traps \
             dbg_step:rvc dbg_step:irq_nest dbg_ebreak \

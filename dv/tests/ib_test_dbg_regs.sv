@@ -56,7 +56,9 @@ class ib_test_dbg_regs extends ib_test_base;
     dbg.rd_ok(ib_dbg_ops::Dctrl, v);
     check(v == ctl, $sformatf("DCTRL %h, expected %h (reserved bits read 0)", v, ctl));
     // Errors
-    for (int i = 0; i < 24; i++) unmapped.push_back(12'h010 + 12'(4 * i));
+    // Unmapped: 0x020-0x03C and 0x060 up (abstract commands at 0x010, triggers at 0x040).
+    for (int i = 0; i < 8; i++) unmapped.push_back(12'h020 + 12'(4 * i));
+    for (int i = 0; i < 4; i++) unmapped.push_back(12'h060 + 12'(4 * i));
     for (int i = 0; i < 16; i++)
       unmapped.push_back(12'h070 + ((12'($urandom) % 12'hf90) & 12'hffc));
     unmapped.push_back(12'hffc);

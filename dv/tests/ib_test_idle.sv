@@ -1,7 +1,7 @@
 // ib_test_idle: ib_top out of reset with fetch disabled and every agent idle except the APB
 // debug master. Checks: the protocol checkers stay quiet; the AXI masters issue no request and
 // the peripheral port none; the fault outputs stay low; every APB access to an unmapped debug
-// offset (0x010 and up: run-control debug chapter, register map) completes within the driver's
+// offset (0x060 and up: run-control debug chapter, register map) completes within the driver's
 // bound and answers PSLVERR.
 class ib_test_idle extends ib_test_base;
 
@@ -22,7 +22,7 @@ class ib_test_idle extends ib_test_base;
         for (int i = 0; i < 16; i++) begin
           t       = new();
           t.write = $urandom % 2;
-          t.addr  = 12'h010 + ((12'($urandom) % 12'hff0) & 12'hffc);
+          t.addr  = 12'h060 + ((12'($urandom) % 12'hfa0) & 12'hffc);
           t.wdata = $urandom;
           t.strb  = 4'hf;
           env.apb.drv.transfer(t);

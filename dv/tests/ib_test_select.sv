@@ -46,6 +46,7 @@ class ib_test_select;
     ib_test_ic_rand        t_ic_rand;
     ib_test_ic_stale       t_ic_stale;
     ib_test_ic_mlp         t_ic_mlp;
+    ib_test_dbg_trig_halt  t_dbg_trig_halt;
     ib_test_dbg_regs       t_dbg_regs;
     ib_test_dbg_halt       t_dbg_halt;
     ib_test_dbg_step       t_dbg_step;
@@ -226,6 +227,10 @@ class ib_test_select;
       "ic_mlp": begin
         t_ic_mlp = new(vifs);
         return t_ic_mlp;
+      end
+      "dbg_trig_halt": begin
+        t_dbg_trig_halt = new(vifs);
+        return t_dbg_trig_halt;
       end
       "dbg_regs": begin
         t_dbg_regs = new(vifs);

@@ -51,6 +51,7 @@ package ib_tests_pkg;
   `include "ib_test_ic_stale.sv"
   `include "ib_test_ic_mlp.sv"
   `include "ib_dbg_ops.sv"
+  `include "ib_test_dbg_trig_halt.sv"
   `include "ib_test_dbg_regs.sv"
   `include "ib_test_dbg_halt.sv"
   `include "ib_test_dbg_step.sv"

@@ -14,6 +14,7 @@ module ib_commit
   import ib_isa_pkg::*;
   import ib_core_pkg::*;
   import ib_dbg_pkg::*;
+  import ib_dbg_trig_pkg::*;
 #(
     parameter ib_cfg_t Cfg = IbCfgDefault
 ) (
@@ -108,7 +109,9 @@ module ib_commit
     input  logic                       dbg_ebreak_en_i,          // EBREAK enters debug mode
     output logic                       dbg_enter_o,              // debug entry this cycle
     output ib_dbg_cause_e              dbg_enter_cause_o,
-    output logic          [31:0]       dbg_enter_pc_o            // the PC to resume at
+    output logic          [31:0]       dbg_enter_pc_o,           // the PC to resume at
+    // Debug triggers that fired on the instruction trapped or halted at WB (registered)
+    output ib_trig_hit_t               dbg_trig_fire_o
 );
 
   if (Cfg.NmiVector[0] != 1'b0) begin : g_chk_nmi_vector
@@ -249,6 +252,8 @@ module ib_commit
   logic        stop0;  // nothing in WB commits: interrupt or halt before slot 0
   logic        ebreak_dbg;  // EBREAK in WB slot 0 enters debug mode
   logic        step_done;  // the stepped instruction left WB: halt after it
+  logic        trig_halt0;  // WB slot 0 stopped by a trigger whose action is a halt
+  logic        trig_halt1;  // the same for slot 1, behind a retired slot 0
 
   assign arch_pc = arch_known_q ? arch_pc_q : boot_addr_i;
 
@@ -267,10 +272,15 @@ module ib_commit
   assign ebreak_dbg = wb_v_i[0] && !stop0 && dbg_ebreak_en_i && !wb_i[0].uop.exc
                    && (wb_i[0].uop.fu == FU_SYS) && (wb_i[0].uop.sys_op == SYS_EBREAK);
 
-  assign exc0 = wb_v_i[0] && exc[0] && !stop0 && !ebreak_dbg;
+  // A trigger with the halt action enters debug mode before its instruction (no record); one
+  // with the exception action is the exception the uop carries.
+  assign trig_halt0 = wb_v_i[0] && !stop0 && wb_i[0].uop.exc && wb_i[0].uop.trig_halt;
+  assign exc0 = wb_v_i[0] && exc[0] && !stop0 && !ebreak_dbg && !trig_halt0;
   assign commit0 = wb_v_i[0] && !exc[0] && !stop0;
   // While stepping only slot 0 leaves WB (slot 1 is flushed and runs as the next step).
-  assign trap1 = commit0 && wb_v_i[1] && exc[1] && !dbg_step_i;
+  assign trig_halt1 = commit0 && wb_v_i[1] && wb_i[1].uop.exc && wb_i[1].uop.trig_halt
+                   && !dbg_step_i;
+  assign trap1 = commit0 && wb_v_i[1] && exc[1] && !dbg_step_i && !trig_halt1;
   assign commit1 = commit0 && wb_v_i[1] && !exc[1] && !dbg_step_i;
   assign trap_exc = exc0 || trap1;
   assign exc_slot = !exc0;
@@ -338,15 +348,18 @@ module ib_commit
   assign step_done = dbg_step_i && (commit0 || trap_exc || intr);
 
   assign redirect = intr || trap_exc || (commit0 && (is_mret || is_mnret || refetch0))
-                 || take_halt || ebreak_dbg || step_done || dbg_resume_i;
+                 || take_halt || ebreak_dbg || step_done || dbg_resume_i || trig_halt0
+                 || trig_halt1;
 
   always_comb begin
     if (dbg_resume_i) begin
       redirect_pc = dbg_dpc_i;
     end else if (take_halt) begin
       redirect_pc = intr_pc;
-    end else if (ebreak_dbg) begin
+    end else if (ebreak_dbg || trig_halt0) begin
       redirect_pc = wb_i[0].uop.pc;
+    end else if (trig_halt1) begin
+      redirect_pc = wb_i[1].uop.pc;
     end else if (take_nmi) begin
       redirect_pc = Cfg.NmiVector;
     end else if (take_intr) begin
@@ -367,13 +380,14 @@ module ib_commit
 
   assign step_after0 = step_done && commit0 && !(is_mret || is_mnret || refetch0);
   assign ckpt_valid = step_after0 ? wb_v_i[1] : wb_v_i[0];
-  assign ckpt = ((trap1 && !intr) || step_after0) ? wb_i[1].uop.bp : wb_i[0].uop.bp;
+  assign ckpt = ((trap1 && !intr) || step_after0 || trig_halt1) ? wb_i[1].uop.bp : wb_i[0].uop.bp;
 
   // Debug entry: the resume PC is the redirect target (the halted instruction, the EBREAK, or
   // the next PC after the stepped record).
-  assign dbg_enter_o = take_halt || ebreak_dbg || step_done;
+  assign dbg_enter_o = take_halt || ebreak_dbg || step_done || trig_halt0 || trig_halt1;
   assign dbg_enter_cause_o = take_halt ? dbg_halt_cause_i
-                           : ebreak_dbg ? DBG_CAUSE_EBREAK : DBG_CAUSE_STEP;
+                           : ebreak_dbg ? DBG_CAUSE_EBREAK
+                           : (trig_halt0 || trig_halt1) ? DBG_CAUSE_TRIGGER : DBG_CAUSE_STEP;
   assign dbg_enter_pc_o = redirect_pc;
 
   // Architectural next pc: the redirect target, else the next pc of the last committed slot.
@@ -425,6 +439,30 @@ module ib_commit
   assign commit_redirect_valid_o = redirect_q;
   assign commit_redirect_o.pc    = redirect_pc_q;
   assign lsu_resv_clear_o        = resv_clear_q;
+
+  // Triggers that fired on the instruction whose exception or halt is taken (their HIT bits).
+  ib_trig_hit_t trig_fire_q;
+  ib_trig_vec_t trig_fire;
+
+  always_comb begin
+    trig_fire = '0;
+    if (exc0 || trig_halt0) begin
+      trig_fire = wb_i[0].uop.trig_hit;
+    end else if (trap1 || trig_halt1) begin
+      trig_fire = wb_i[1].uop.trig_hit;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trig_fire_q <= '0;
+    end else begin
+      trig_fire_q.valid <= |trig_fire;
+      trig_fire_q.hit   <= trig_fire;
+    end
+  end
+
+  assign dbg_trig_fire_o = trig_fire_q;
 
   // ---------------------------------------------------------------------------------------------
   // Retirement port (registered)
@@ -558,9 +596,17 @@ module ib_commit
   // A debug halt or an EBREAK entering debug mode leaves no record (the instruction runs again
   // after the resume); a step retires slot 0 only.
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      wb_v_i[0] && !take_halt && !ebreak_dbg |-> (ret[0].kind != RET_NONE));
+      wb_v_i[0] && !take_halt && !ebreak_dbg && !trig_halt0 |-> (ret[0].kind != RET_NONE));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      wb_v_i[1] && (ret[0].kind == RET_INSN) && !dbg_step_i |-> (ret[1].kind != RET_NONE));
+      wb_v_i[1] && (ret[0].kind == RET_INSN) && !dbg_step_i && !trig_halt1
+      |-> (ret[1].kind != RET_NONE));
+  // A trigger mark comes with the exception it stands for.
+  for (genvar s = 0; s < 2; s++) begin : g_chk_trig
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        wb_v_i[s] && ((wb_i[s].uop.trig_hit != '0) || wb_i[s].uop.trig_halt)
+        |-> wb_i[s].uop.exc && (wb_i[s].uop.exc_cause == EXC_BREAKPOINT)
+            && (wb_i[s].uop.trig_hit != '0));
+  end
   // A resume comes only with WB empty and no other redirect source.
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       dbg_resume_i |-> !(|wb_v_i) && !take_halt && !intr);

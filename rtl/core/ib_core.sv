@@ -14,6 +14,7 @@ module ib_core
   import ib_isa_pkg::*;
   import ib_core_pkg::*;
   import ib_dbg_pkg::*;
+  import ib_dbg_trig_pkg::*;
 #(
     parameter ib_cfg_t Cfg        = IbCfgDefault,
     parameter type     imem_req_t = ib_imem_req_t,
@@ -109,7 +110,10 @@ module ib_core
     // Run-control debug: control levels of the debug registers (free-running clock) and the
     // debug-mode state of the core
     input  ib_dbg_ctrl_t         dbg_ctrl_i,
-    output ib_dbg_sts_t          dbg_sts_o
+    output ib_dbg_sts_t          dbg_sts_o,
+    // Debug triggers: configuration (debug registers) and the triggers that fired (registered)
+    input  ib_trig_cfg_t         dbg_trig_cfg_i,
+    output ib_trig_hit_t         dbg_trig_fire_o
 );
 
   // ---------------------------------------------------------------------------------------------
@@ -145,6 +149,14 @@ module ib_core
   logic                 dbg_enter;
   ib_dbg_cause_e        dbg_enter_cause;
   logic          [31:0] dbg_enter_pc;
+
+  // Debug triggers (ib_dbg_trig): fired triggers and action per execute check point (the DE
+  // slots) and for the memory uop in EX
+  ib_trig_vec_t  [ 1:0] trig_de_fire;
+  logic          [ 1:0] trig_de_halt;
+  ib_trig_vec_t         trig_ex_fire;
+  logic                 trig_ex_halt;
+  logic          [31:0] trig_ex_addr;
 
   // PMP state from the CSR file (ib_csr_pmp) to the fetch and load-store checkers, and the
   // privilege of fetches (current) and data accesses (effective, with mstatus.MPRV).
@@ -237,7 +249,9 @@ module ib_core
       .perf_dual_issue_o  (perf_dual_issue),
       .perf_issue_stall_o (perf_issue_stall),
       .perf_issue_empty_o (perf_issue_empty),
-      .perf_load_use_o    (perf_load_use)
+      .perf_load_use_o    (perf_load_use),
+      .trig_fire_i        (trig_de_fire),
+      .trig_halt_i        (trig_de_halt)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -285,6 +299,18 @@ module ib_core
       .perf_mispredict_o  (perf_mispredict)
   );
 
+  // A load/store trigger marks the memory uop as it enters ME (the ME register holds the flag).
+  ib_pipe_t [1:0] ex_me_trig;
+  logic           ex_lslot;
+
+  assign ex_lslot = ex_me[0].uop.fu != FU_LSU;
+
+  always_comb begin
+    ex_me_trig = ex_me;
+    ex_me_trig[ex_lslot].uop =
+        ib_trig_mark(ex_me[ex_lslot].uop, trig_ex_fire, trig_ex_halt, trig_ex_addr);
+  end
+
   // ---------------------------------------------------------------------------------------------
   // ME and WB stage registers
   // ---------------------------------------------------------------------------------------------
@@ -301,7 +327,7 @@ module ib_core
       .flush_i     (flush),
       .ex_adv_i    (ex_adv),
       .me_valid_i  (ex_me_valid),
-      .me_i        (ex_me),
+      .me_i        (ex_me_trig),
       .mul_result_i(mul_result),
       .me_stall_i  (me_stall),
       .me_adv_o    (me_adv),
@@ -439,7 +465,8 @@ module ib_core
       .priv_user_i     (lsu_priv_user),
       .menvcfg_cbie_i  (menvcfg_cbie),
       .menvcfg_cbcfe_i (menvcfg_cbcfe),
-      .dc_deny_o       (dc_deny_o)
+      .dc_deny_o       (dc_deny_o),
+      .me_trig_i       (me_q[me_lslot].uop.trig_hit != '0)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -559,7 +586,8 @@ module ib_core
       .dbg_ebreak_en_i        (dbg_ebreak_en),
       .dbg_enter_o            (dbg_enter),
       .dbg_enter_cause_o      (dbg_enter_cause),
-      .dbg_enter_pc_o         (dbg_enter_pc)
+      .dbg_enter_pc_o         (dbg_enter_pc),
+      .dbg_trig_fire_o        (dbg_trig_fire_o)
   );
 
   ib_csr #(
@@ -642,6 +670,24 @@ module ib_core
       .enter_pc_i   (dbg_enter_pc),
       .halted_o     (dbg_halted),
       .count_stop_o (dbg_count_stop)
+  );
+
+  // Triggers: execute check on the PCs in DE, load/store check on the memory uop in EX (the slot
+  // with FU_LSU; lsu_ex_valid qualifies it: another uop there is not a memory operation).
+  ib_dbg_trig u_dbg_trig (
+      .cfg_i      (dbg_trig_cfg_i),
+      .priv_i     (priv),
+      .halted_i   (dbg_halted),
+      .de_pc_i    ({fe_instr[1].pc, fe_instr[0].pc}),
+      .de_fire_o  (trig_de_fire),
+      .de_halt_o  (trig_de_halt),
+      .ex_mem_op_i(lsu_ex_valid ? lsu_ex_uop.mem_op : MEM_NONE),
+      .ex_exc_i   (lsu_ex_uop.exc),
+      .ex_rs1_i   (lsu_ex_rs1),
+      .ex_imm_i   (lsu_ex_uop.imm),
+      .ex_fire_o  (trig_ex_fire),
+      .ex_halt_o  (trig_ex_halt),
+      .ex_addr_o  (trig_ex_addr)
   );
 
   // ---------------------------------------------------------------------------------------------

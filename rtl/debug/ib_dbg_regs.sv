@@ -14,6 +14,7 @@
 module ib_dbg_regs
   import ib_pkg::*;
   import ib_dbg_pkg::*;
+  import ib_dbg_trig_pkg::*;
 #(
     parameter ib_cfg_t Cfg   = IbCfgDefault,
     parameter type     req_t = ib_dbg_req_t,
@@ -34,7 +35,10 @@ module ib_dbg_regs
     output logic         core_up_o,
     // Core (ib_dbg_core)
     output ib_dbg_ctrl_t ctrl_o,
-    input  ib_dbg_sts_t  sts_i
+    input  ib_dbg_sts_t  sts_i,
+    // Core: trigger configuration and the triggers that fired
+    output ib_trig_cfg_t trig_cfg_o,
+    input  ib_trig_hit_t trig_fire_i
 );
 
   if (Cfg.IrqSources < 1) begin : g_chk_cfg
@@ -64,6 +68,8 @@ module ib_dbg_regs
   logic        sel_dstatus;
   logic        sel_dpc;
   logic        sel_did;
+  logic        sel_trig;  // TCTRLn, TADDRn
+  logic [31:0] trig_rdata;
   logic        mapped;
   logic        wr_ro;
   logic        err;
@@ -82,7 +88,7 @@ module ib_dbg_regs
   assign sel_dstatus = req_i.offset == DbgOffDstatus;
   assign sel_dpc = req_i.offset == DbgOffDpc;
   assign sel_did = req_i.offset == DbgOffDid;
-  assign mapped = sel_dctrl || sel_dstatus || sel_dpc || sel_did;
+  assign mapped = sel_dctrl || sel_dstatus || sel_dpc || sel_did || sel_trig;
   assign wr_ro = req_i.write && (sel_dstatus || sel_did);
 
   // DPC is written only while halted; a write carries all four bytes.
@@ -180,6 +186,23 @@ module ib_dbg_regs
   end
 
   // ---------------------------------------------------------------------------------------------
+  // Trigger registers
+  // ---------------------------------------------------------------------------------------------
+  ib_dbg_trig_regs #(
+      .Cfg(Cfg)
+  ) u_trig_regs (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .offset_i(req_i.offset),
+      .wr_i    (wr_ok),
+      .wdata_i (req_i.wdata),
+      .sel_o   (sel_trig),
+      .rdata_o (trig_rdata),
+      .cfg_o   (trig_cfg_o),
+      .fire_i  (trig_fire_i)
+  );
+
+  // ---------------------------------------------------------------------------------------------
   // Read data and answer
   // ---------------------------------------------------------------------------------------------
   always_comb begin
@@ -211,6 +234,7 @@ module ib_dbg_regs
         sel_dstatus: rdata = dstatus_rd;
         sel_dpc:     rdata = sts_i.dpc;
         sel_did:     rdata = DbgIdValue;
+        sel_trig:    rdata = trig_rdata;
         default:     rdata = '0;
       endcase
     end

@@ -44,7 +44,10 @@ module ib_idu
     output logic                        perf_dual_issue_o,
     output logic                        perf_issue_stall_o,
     output logic                        perf_issue_empty_o,
-    output logic                        perf_load_use_o
+    output logic                        perf_load_use_o,
+    // Execute triggers fired on the DE slots (ib_dbg_trig): the instruction does not execute
+    input  ib_trig_vec_t    [1:0]       trig_fire_i,
+    input  logic            [1:0]       trig_halt_i           // their action is a halt
 );
 
   // The IS stage holds two instructions: the two-wide pipeline of every shipped configuration.
@@ -108,7 +111,9 @@ module ib_idu
     end
   end
 
-  // A redirecting JAL enters IS as a correctly predicted jump.
+  // A redirecting JAL enters IS as a correctly predicted jump. An execute trigger marks the
+  // uop with its exception (mtval = the PC) before it enters IS: an excepting slot 0 issues
+  // alone, so a marked instruction never has a memory uop paired behind it.
   ib_uop_t [1:0] de_uop;
   always_comb begin
     de_uop = dec_uop;
@@ -117,6 +122,7 @@ module ib_idu
         de_uop[s].bp.pred_taken  = 1'b1;
         de_uop[s].bp.pred_target = jal_target[s];
       end
+      de_uop[s] = ib_dbg_trig_pkg::ib_trig_mark_decoded(de_uop[s], trig_fire_i[s], trig_halt_i[s]);
     end
   end
 

@@ -117,7 +117,9 @@ module ib_lsu
     input  logic                     menvcfg_cbcfe_i,
     // D-cache: the read in its lookup stage belongs to a PMP-denied read in ME (no refill, no
     // cache state change: answered with an error at once)
-    output logic                     dc_deny_o
+    output logic                     dc_deny_o,
+    // ME: a debug trigger fired on the uop (registered): no access, as for a PMP denial
+    input  logic                     me_trig_i
 );
 
   // Elaboration checks of the memory map fields (TCM fields are checked in ib_lsu_agu).
@@ -305,7 +307,9 @@ module ib_lsu
       .allow_o(me_pmp_allow)
   );
 
-  assign me_pmp_fault = me_pmp_chk_q && !me_pmp_allow;
+  // A debug trigger hit stops the access the same way (commit takes the trigger's action, which
+  // has priority over the access fault).
+  assign me_pmp_fault = (me_pmp_chk_q && !me_pmp_allow) || me_trig_i;
 
   // ---------------------------------------------------------------------------------------------
   // ME results toward WB (declarations; driven below)

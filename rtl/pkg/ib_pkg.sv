@@ -145,6 +145,7 @@ package ib_pkg;
   localparam int unsigned IbGhistW = 10;  // global history bits (log2 of the largest gshare)
   localparam int unsigned IbRasPtrW = 3;  // return-stack pointer (entries <= 4)
   localparam int unsigned IbFetchW = 64;  // fetch block
+  localparam int unsigned IbDbgTriggers = 4;  // debug triggers (TCTRLn, TADDRn)
   localparam int unsigned IbTcmW = 64;  // TCM bank word
   localparam int unsigned IbTcmBeW = IbTcmW / 8;
   localparam int unsigned IbSyndW = 7;  // SECDED (39,32) check bits and syndrome
@@ -386,6 +387,9 @@ package ib_pkg;
   // ---------------------------------------------------------------------------------------------
   // Decode -> issue: decoded micro-operation
   // ---------------------------------------------------------------------------------------------
+  // One bit per debug trigger.
+  typedef logic [IbDbgTriggers-1:0] ib_trig_vec_t;
+
   typedef struct packed {
     logic [31:0] pc;
     logic [31:0] insn;  // original encoding (compressed in [15:0]) for mtval and retire
@@ -417,6 +421,8 @@ package ib_pkg;
     ib_exc_cause_e exc_cause;
     logic [31:0] exc_tval;
     ib_bp_info_t bp;
+    ib_trig_vec_t trig_hit;  // debug triggers that fired on it (exc is set with them)
+    logic trig_halt;  // their action is a debug halt, not the breakpoint exception
   } ib_uop_t;
 
   // Forwarding source of an operand, chosen in IS and applied at the EX input.

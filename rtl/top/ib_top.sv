@@ -11,6 +11,7 @@
 module ib_top
   import ib_pkg::*;
   import ib_dbg_pkg::*;
+  import ib_dbg_trig_pkg::*;
 #(
     parameter  ib_cfg_t     Cfg   = IbCfgDefault,
     localparam int unsigned AxiDw = Cfg.AxiDataWidth,
@@ -264,6 +265,8 @@ module ib_top
   // Run-control debug (rtl/debug): control levels and the core's debug-mode state
   ib_dbg_ctrl_t         dbg_ctrl;
   ib_dbg_sts_t          dbg_sts;
+  ib_trig_cfg_t         dbg_trig_cfg;  // trigger registers -> core
+  ib_trig_hit_t         dbg_trig_fire;  // fired triggers, core -> HIT bits
   logic                 core_halted;
   // Cache control from the CSRs and status of the caches
   ib_cache_ctl_t        cache_ctl;
@@ -368,7 +371,9 @@ module ib_top
       .dc_miss_i       (dc_miss),
       .dc_deny_o       (dc_deny),
       .dbg_ctrl_i      (dbg_ctrl),
-      .dbg_sts_o       (dbg_sts)
+      .dbg_sts_o       (dbg_sts),
+      .dbg_trig_cfg_i  (dbg_trig_cfg),
+      .dbg_trig_fire_o (dbg_trig_fire)
   );
 
   assign dbg_halt_req = dbg_ctrl.halt_req;
@@ -1252,7 +1257,9 @@ module ib_top
       .rsp_ready_i(dbg_rsp_ready),
       .core_up_o  (dbg_core_up),
       .ctrl_o     (dbg_ctrl),
-      .sts_i      (dbg_sts)
+      .sts_i      (dbg_sts),
+      .trig_cfg_o (dbg_trig_cfg),
+      .trig_fire_i(dbg_trig_fire)
   );
 
   // Fetch request as a TCM read of the 64-bit block.
