@@ -159,11 +159,24 @@ Interfaces
        interrupts with STEPIE at random);
        ``dbg_ebreak`` (EBREAK into debug mode); ``dbg_abs_lat`` (abstract commands at halts
        of a program with the scoreboard: GPR, CSR, dpc and DTCM round trips, POSTINC, the
-       error codes 1, 3 and 5, sticky ERR; latency of each command kind)
+       error codes 1, 3 and 5, sticky ERR; latency of each command kind);
+       ``dbg_regacc`` (every GPR, x0, CSRs with their effect on the program, missing and
+       read-only CSRs, dpc, mcycle and minstret with STOPCOUNT 0 and 1, ERR 1, 5, sticky ERR);
+       ``dbg_memacc`` (8, 16, 32 bits with POSTINC to ITCM, DTCM, a dirty D-cache line, AXI
+       memory uncached, the AXI device region, the peripheral port, the core-local page;
+       ERR 3 misaligned and unmapped, ERR 4 SLVERR, DECERR and a peripheral error, ERR 2,
+       ERR 5, a resume while busy); ``dbg_trigger`` (see Units); ``dbg_rand``,
+       ``dbg_rand_c200``, ``dbg_rand_dfast`` (random halts, resumes and steps under random
+       programs, NMIs held off while halted and while stepping, abstract register reads; core
+       at 200 MHz, debug clock at 500 MHz); ``dbg_run`` (STOPCOUNT, resume at a changed DPC,
+       halt in the WFI wait, EBREAK in U-mode with and without EBREAKU); ``dbg_timeout``
+       (the core clock stopped: APB timeout, quick PSLVERR until the late answer, accesses
+       during core resets of random length)
      - ``ib_apb_sva``; assertions of ``ib_dbg_apb``, ``ib_dbg_regs``, ``ib_dbg_core``,
-       ``ib_dbg_abs_regs``, ``ib_dbg_abs``
-     - run; abstract commands: ERR 2 and 4, the device regions and the peripheral port not
-       yet exercised; triggers not built
+       ``ib_dbg_abs_regs``, ``ib_dbg_abs``; reference model with its debug hooks
+       (:doc:`refmodel`, Debug mode): every record after the debugger's writes, every
+       abstract read and ERR, every trigger hit
+     - run (STATUS_PORT)
    * - Interrupt and NMI inputs
      - ``rand_sys`` (NMI at random cycles, densely during AMOs, and in the cycle of a
        peripheral request), ``irq_rand``
@@ -405,11 +418,19 @@ Units
        source of every external interrupt taken was presented by the model three edges before
        the record (one edge of tolerance), every page read matches the model
      - run (fails until the interrupt controller is in the RTL)
-   * - NMI, fault collector, watchdogs; machine timer, debug
-     - ``rand_sys``, ``fault_log``, ``fault_periph``; timer, WFI wake by the timer, debug:
-       planned
+   * - NMI, fault collector, watchdogs; machine timer
+     - ``rand_sys``, ``fault_log``, ``fault_periph``; timer, WFI wake by the timer: planned
      - see the rows above
-     - run (NMI, collector); planned (timer, debug)
+     - run (NMI, collector); planned (timer)
+   * - Debug triggers: execute, load and store address; exact, mask, range (chained) match;
+       ACTION 0 and 1; slot 0 and slot 1 of a pair; M and U enables; priority over a
+       misaligned and an access-faulting load; HIT; not firing while halted; a step onto a
+       halting trigger
+     - ``dbg_trigger`` (program ``dbg_trig``)
+     - reference model predicts every hit (breakpoint record or halt at DPC); HIT of all four
+       triggers at every halt; trigger halts and breakpoint records counted against the
+       program's segments; slot 1 hits
+     - STATUS_TRIG
 
 Verification and sign-off requirements
 --------------------------------------

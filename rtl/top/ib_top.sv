@@ -12,6 +12,7 @@ module ib_top
   import ib_pkg::*;
   import ib_dbg_pkg::*;
   import ib_dbg_abs_pkg::*;
+  import ib_dbg_trig_pkg::*;
 #(
     parameter  ib_cfg_t     Cfg   = IbCfgDefault,
     localparam int unsigned AxiDw = Cfg.AxiDataWidth,
@@ -269,6 +270,8 @@ module ib_top
   // Abstract command from the debug registers to the core's engine, and its answer
   ib_abs_cmd_t          dbg_abs_cmd;
   ib_abs_rsp_t          dbg_abs_rsp;
+  ib_trig_cfg_t         dbg_trig_cfg;  // trigger registers -> core
+  ib_trig_hit_t         dbg_trig_fire;  // fired triggers, core -> HIT bits
   logic                 core_halted;
   // Cache control from the CSRs and status of the caches
   ib_cache_ctl_t        cache_ctl;
@@ -375,7 +378,9 @@ module ib_top
       .dbg_ctrl_i      (dbg_ctrl),
       .dbg_sts_o       (dbg_sts),
       .dbg_abs_cmd_i   (dbg_abs_cmd),
-      .dbg_abs_rsp_o   (dbg_abs_rsp)
+      .dbg_abs_rsp_o   (dbg_abs_rsp),
+      .dbg_trig_cfg_i  (dbg_trig_cfg),
+      .dbg_trig_fire_o (dbg_trig_fire)
   );
 
   assign dbg_halt_req = dbg_ctrl.halt_req;
@@ -1261,7 +1266,9 @@ module ib_top
       .ctrl_o     (dbg_ctrl),
       .sts_i      (dbg_sts),
       .abs_cmd_o  (dbg_abs_cmd),
-      .abs_rsp_i  (dbg_abs_rsp)
+      .abs_rsp_i  (dbg_abs_rsp),
+      .trig_cfg_o (dbg_trig_cfg),
+      .trig_fire_i(dbg_trig_fire)
   );
 
   // Fetch request as a TCM read of the 64-bit block.
