@@ -166,9 +166,10 @@ Interfaces
        memory uncached, the AXI device region, the peripheral port, the core-local page;
        ERR 3 misaligned and unmapped, ERR 4 SLVERR, DECERR and a peripheral error, ERR 2,
        ERR 5, a resume while busy); ``dbg_trigger`` (see Units); ``dbg_rand``,
-       ``dbg_rand_c200``, ``dbg_rand_dfast`` (random halts, resumes and steps under random
-       programs, NMIs held off while halted and while stepping, abstract register reads; core
-       at 200 MHz, debug clock at 500 MHz); ``dbg_run`` (STOPCOUNT, resume at a changed DPC,
+       ``dbg_rand_c200``, ``dbg_rand_dfast``, ``dbg_rand_trig`` (random halts, resumes and
+       steps under random programs, NMIs held off while halted and while stepping, abstract
+       register and data-window reads; core at 200 MHz, debug clock at 500 MHz; random
+       triggers); ``dbg_run`` (STOPCOUNT, resume at a changed DPC,
        halt in the WFI wait, EBREAK in U-mode with and without EBREAKU); ``dbg_timeout``
        (the core clock stopped: APB timeout, quick PSLVERR until the late answer, accesses
        during core resets of random length)
@@ -176,7 +177,7 @@ Interfaces
        ``ib_dbg_abs_regs``, ``ib_dbg_abs``; reference model with its debug hooks
        (:doc:`refmodel`, Debug mode): every record after the debugger's writes, every
        abstract read and ERR, every trigger hit
-     - run (STATUS_PORT)
+     - run (both configurations)
    * - Interrupt and NMI inputs
      - ``rand_sys`` (NMI at random cycles, densely during AMOs, and in the cycle of a
        peripheral request), ``irq_rand``
@@ -426,11 +427,12 @@ Units
        ACTION 0 and 1; slot 0 and slot 1 of a pair; M and U enables; priority over a
        misaligned and an access-faulting load; HIT; not firing while halted; a step onto a
        halting trigger
-     - ``dbg_trigger`` (program ``dbg_trig``)
+     - ``dbg_trigger`` (program ``dbg_trig``); ``dbg_trig_halt``; ``dbg_rand_trig`` (random
+       triggers under random programs)
      - reference model predicts every hit (breakpoint record or halt at DPC); HIT of all four
        triggers at every halt; trigger halts and breakpoint records counted against the
        program's segments; slot 1 hits
-     - STATUS_TRIG
+     - run (both configurations)
 
 Verification and sign-off requirements
 --------------------------------------
@@ -508,8 +510,9 @@ Cover points
 The covergroups of ``ib_coverage`` sample the retired stream of every top-level test. Every bin
 below belongs to built RTL and must be hit in each configuration by ``make test-top``, which
 fails otherwise and names the bins not hit (``ib_cov_report.py --check``, result line
-``<config> coverage``). Cover points of features not built (debug) have no covergroup yet; they
-are listed with those features above.
+``<config> coverage``). The debug unit has no covergroup yet: its tests count what they must
+hit (trigger halts and breakpoint records per kind, a hit in slot 1, halts at slot 1 of a pair,
+NMIs held during halts and steps, halts per program) and fail when a count is not reached.
 
 .. list-table::
    :header-rows: 1

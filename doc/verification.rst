@@ -403,8 +403,11 @@ the EBREAK; they run only under their tests.
 * ``dbg_trigger``: the model predicts every trigger hit; at a trigger halt it must predict that
   halt at DPC; HIT of all four triggers is compared at every halt.
 * ``dbg_rand`` (and ``dbg_rand_c200``: core clock 200 MHz; ``dbg_rand_dfast``: debug clock
-  500 MHz against the core's 425 MHz): random halts, resumes and steps under three generated
-  programs, NMIs held during halts and steps.
+  500 MHz against the core's 425 MHz; ``dbg_rand_trig``: random triggers): random halts,
+  resumes and steps under six generated programs, NMIs held during halts and steps, abstract
+  reads of GPRs, trap CSRs and the data window and writes into the data window at random halts.
+  GPRs the program has not written and ``mepc``, ``mcause``, ``mtval`` before the first trap
+  hold random start values and are not compared.
 * ``dbg_run``: STOPCOUNT from the program's ``mcycle`` reads around long halts, a resume at a
   changed DPC, a halt in the WFI wait, EBREAK in U-mode with and without EBREAKU.
 * ``dbg_timeout``: the testbench top stops the core clock (``core_cr.hold``) to make the APB
