@@ -52,7 +52,7 @@ TB_TESTS ?= idle rand reset_traffic dma_tput dma_wait branch_perf ftl_ipc pipe_p
             fault_periph fault_log fault_rwdt fault_wdt fault_tcm \
             dbg_regs:calls dbg_halt:c_mix dbg_halt:periph dbg_halt:irq_nest dbg_step:traps \
             dbg_step:rvc dbg_step:irq_nest dbg_ebreak dbg_regacc dbg_memacc dbg_trigger \
-            dbg_rand dbg_rand_c200 dbg_rand_dfast dbg_run dbg_timeout:calls dbg_abs_lat:c_mix \
+            dbg_rand dbg_rand_c200 dbg_rand_dfast dbg_rand_trig dbg_run dbg_timeout:calls dbg_abs_lat:c_mix \
             $(TB_PROG_TESTS) $(TB_AXI_TESTS) $(TB_DC_TESTS)
 # Tests with their code in AXI memory (prefix "axi-": the programs of the <cfg>-axi layout of
 # dv/sw.mk, fetched through the I-cache and the AXI instruction master).

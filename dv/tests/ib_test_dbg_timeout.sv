@@ -3,11 +3,12 @@
 // reference-model scoreboard. The testbench stops the core clock (core_cr.hold) at a random
 // time; an access then gets no answer and must complete with PSLVERR and PRDATA 0 after
 // TimeoutCycles debug cycles (within Tol); until the late answer has arrived every further
-// access answers PSLVERR in its second access-phase cycle (one wait state); after the core clock runs again accesses cross
-// again (DID, DCTRL read back). A DCTRL write that timed out may have been performed: DCTRL
-// then reads the old or the new value. Then core resets of random length with accesses at
-// random phases: each completes within the driver's bound, with its value or with PSLVERR and
-// PRDATA 0. Then the program, loaded again, must end with exit code 0.
+// access answers PSLVERR in its second access-phase cycle (one wait state); after the core
+// clock runs again accesses cross again (DID, DCTRL read back). A DCTRL write that timed out
+// may have been performed: DCTRL then reads the old or the new value. Then core resets of
+// random length with accesses at random phases: each completes within the driver's bound, with
+// its value or with PSLVERR and PRDATA 0. Then the program, loaded again, must end with exit
+// code 0.
 class ib_test_dbg_timeout extends ib_test_base;
 
   localparam int unsigned TimeoutCycles = 256;

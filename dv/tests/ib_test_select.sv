@@ -281,6 +281,10 @@ class ib_test_select;
         t_dbg_rand = new(vifs, "dbg_rand_dfast", 0, 2000);
         return t_dbg_rand;
       end
+      "dbg_rand_trig": begin
+        t_dbg_rand = new(vifs, "dbg_rand_trig", 0, 0, 1'b1);
+        return t_dbg_rand;
+      end
       "dbg_run": begin
         t_dbg_run = new(vifs);
         return t_dbg_run;
