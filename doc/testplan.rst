@@ -158,8 +158,9 @@ Interfaces
        program with the scoreboard); ``dbg_step`` (single step: traps, compressed code,
        interrupts with STEPIE at random);
        ``dbg_ebreak`` (EBREAK into debug mode); ``dbg_abs_lat`` (abstract commands at halts
-       of a program with the scoreboard: GPR, CSR, dpc and DTCM round trips, POSTINC, the
-       error codes 1, 3 and 5, sticky ERR; latency of each command kind);
+       of a program with the scoreboard: GPR, CSR, dpc, DTCM and peripheral-port round trips,
+       POSTINC, every error code, sticky ERR, a resume waiting for a command; latency of each
+       command kind);
        ``dbg_regacc`` (every GPR, x0, CSRs with their effect on the program, missing and
        read-only CSRs, dpc, mcycle and minstret with STOPCOUNT 0 and 1, ERR 1, 5, sticky ERR);
        ``dbg_memacc`` (8, 16, 32 bits with POSTINC to ITCM, DTCM, a dirty D-cache line, AXI
