@@ -334,8 +334,8 @@ action functions). The register block drives every trigger's fields to the core 
   triggers mark the decoded uop before it enters the IS register: ``exc`` set with cause
   breakpoint and ``exc_tval`` = the PC, ``trig_hit`` (which triggers fired) and ``trig_halt``
   (the action is a halt). The mark replaces any exception that decode or fetch found (the
-  trigger has priority), and the uop loses its operation as the decoder's own exceptions do
-  (no function unit, operands, destination, memory, CSR or system operation). From IS on the
+  trigger has priority): the decoder sees the instruction as one with a fetch error, so the uop
+  has no function unit, operands, destination, memory, CSR or system operation. From IS on the
   instruction is an excepting uop: it issues alone when it is in slot 0 (so no memory uop is
   paired behind it and treated as oldest in ME), makes no memory access, no CSR access and no
   register write, and holds no scoreboard entry.

@@ -67,36 +67,38 @@ class ib_test_dbg_trig_halt extends ib_test_base;
     max_cycles = 3_000_000;
   endfunction
 
+  // A setup with no trigger armed yet.
+  function setup_t new_setup(string name, kind_e kind, bit [31:0] lo, bit [31:0] hi,
+                             int unsigned times);
+    setup_t s;
+    s.name  = name;
+    s.ctrl  = '0;
+    s.addr  = '0;
+    s.kind  = kind;
+    s.lo    = lo;
+    s.hi    = hi;
+    s.times = times;
+    return s;
+  endfunction
+
+  // [lo, hi): trigger 1 (>=) chained to trigger 2 (<), which halts.
   function setup_t range_setup(string name, kind_e kind, bit [31:0] lo, bit [31:0] hi,
                                int unsigned times);
-    setup_t        s;
+    setup_t        s = new_setup(name, kind, lo, hi, times);
     bit     [31:0] k = (kind == K_LOAD) ? TLoad : TStore;
-    s.name    = name;
-    s.ctrl    = '0;
-    s.addr    = '0;
     s.ctrl[1] = k | TM | TGe | TChain;
     s.addr[1] = lo;
     s.ctrl[2] = k | TM | TLt | THalt;
     s.addr[2] = hi;
-    s.kind    = kind;
-    s.lo      = lo;
-    s.hi      = hi;
-    s.times   = times;
     return s;
   endfunction
 
+  // Trigger 0 alone.
   function setup_t single_setup(string name, kind_e kind, bit [31:0] ctrl, bit [31:0] addr,
                                 bit [31:0] lo, bit [31:0] hi, int unsigned times);
-    setup_t s;
-    s.name    = name;
-    s.ctrl    = '0;
-    s.addr    = '0;
+    setup_t s = new_setup(name, kind, lo, hi, times);
     s.ctrl[0] = ctrl;
     s.addr[0] = addr;
-    s.kind    = kind;
-    s.lo      = lo;
-    s.hi      = hi;
-    s.times   = times;
     return s;
   endfunction
 

@@ -104,25 +104,4 @@ package ib_dbg_trig_pkg;
     return u;
   endfunction
 
-  // The same for a decoded instruction (execute check, before issue): it also loses its
-  // operation as the decoder's own exceptions do (no function unit, operands, destination,
-  // memory, CSR or system operation, not serializing), so it takes no resource on its way to WB.
-  function automatic ib_uop_t ib_trig_mark_decoded(ib_uop_t uop, logic [TrigN-1:0] fire,
-                                                   logic halt);
-    ib_uop_t u;
-    u = ib_trig_mark(uop, fire, halt, uop.pc);
-    if (|fire) begin
-      u.fu        = FU_NONE;
-      u.rs1_en    = 1'b0;
-      u.rs2_en    = 1'b0;
-      u.rd_en     = 1'b0;
-      u.br_op     = BR_NONE;
-      u.mem_op    = MEM_NONE;
-      u.csr_op    = CSR_OP_NONE;
-      u.sys_op    = SYS_NONE;
-      u.serialize = 1'b0;
-    end
-    return u;
-  endfunction
-
 endpackage : ib_dbg_trig_pkg

@@ -58,13 +58,24 @@ module ib_idu
   // ---------------------------------------------------------------------------------------------
   // Decoders
   // ---------------------------------------------------------------------------------------------
-  ib_uop_t [1:0] dec_uop;
+  ib_uop_t    [1:0] dec_uop;
+  ib_finstr_t [1:0] dec_in;
+
+  // An instruction that fired an execute trigger is decoded as one that cannot execute, as for a
+  // fetch error (no function unit, operands or destination); the mark below gives it the
+  // trigger's exception instead.
+  always_comb begin
+    dec_in = fe_instr_i;
+    for (int unsigned s = 0; s < 2; s++) begin
+      dec_in[s].fetch_err = fe_instr_i[s].fetch_err || (trig_fire_i[s] != '0);
+    end
+  end
 
   for (genvar s = 0; s < 2; s++) begin : g_dec
     ib_decoder #(
         .Cfg(Cfg)
     ) u_decoder (
-        .fe_instr_i(fe_instr_i[s]),
+        .fe_instr_i(dec_in[s]),
         .uop_o     (dec_uop[s])
     );
   end
@@ -122,7 +133,8 @@ module ib_idu
         de_uop[s].bp.pred_taken  = 1'b1;
         de_uop[s].bp.pred_target = jal_target[s];
       end
-      de_uop[s] = ib_dbg_trig_pkg::ib_trig_mark_decoded(de_uop[s], trig_fire_i[s], trig_halt_i[s]);
+      de_uop[s] =
+          ib_dbg_trig_pkg::ib_trig_mark(de_uop[s], trig_fire_i[s], trig_halt_i[s], dec_uop[s].pc);
     end
   end
 
