@@ -146,6 +146,7 @@ module ib_lsu
   logic                 ex_exc;
   logic                 ex_is_read;
   logic                 ex_go;
+  logic                 ex_tcm_go;
   logic                 ex_itcm_req;
   logic                 ex_dtcm_req;
   logic                 ex_dc_req;
@@ -197,17 +198,30 @@ module ib_lsu
   logic me_own_dc;
   logic dc_room;
 
-  // Read request in EX on the port of the base region, in the cycle the uop moves to ME.
-  assign ex_is_read   = (ex_uop_i.mem_op == MEM_LOAD) || (ex_uop_i.mem_op == MEM_LR);
-  assign ex_go        = ex_valid_i && !ex_uop_i.exc && ex_adv_i && !flush_i && ex_is_read;
-  assign ex_itcm_req  = ex_go && (ex_base_region == REGION_ITCM) && !me_own_itcm;
-  assign ex_dtcm_req  = ex_go && (ex_base_region == REGION_DTCM) && !me_own_dtcm;
-  assign ex_dc_req    = ex_go && (ex_base_region == REGION_AXIMEM) && !me_own_dc && dc_room;
+  // Read request in EX on the port of the base region. A TCM read is requested whether or not EX
+  // advances in this cycle: ex_adv_i comes late from the ME stall network and must not reach the
+  // TCM arbitration. A TCM read granted while EX holds is answered and dropped, and the uop
+  // requests again in the next cycle (a TCM read has no side effect). No TCM request is made
+  // while ME is known from registered state to wait for the store-buffer drain (me_drain_wait:
+  // the load would take the bank cycles the drain needs), nor after a dropped read found an ECC
+  // error (ex_rd_block_q: the TCM's write-back of the corrected word gets the bank). A D-cache
+  // read is requested only in the cycle the uop moves to ME: the D-cache looks it up in the next
+  // cycle, while the uop is in ME, and a miss starts a refill.
+  logic me_drain_wait;
+  logic ex_rd_block_q;
+
+  assign ex_is_read = (ex_uop_i.mem_op == MEM_LOAD) || (ex_uop_i.mem_op == MEM_LR);
+  assign ex_go = ex_valid_i && !ex_uop_i.exc && !flush_i && ex_is_read;
+  assign ex_tcm_go = ex_go && !me_drain_wait && !ex_rd_block_q;
+  assign ex_itcm_req = ex_tcm_go && (ex_base_region == REGION_ITCM) && !me_own_itcm;
+  assign ex_dtcm_req = ex_tcm_go && (ex_base_region == REGION_DTCM) && !me_own_dtcm;
+  assign ex_dc_req    = ex_go && ex_adv_i && (ex_base_region == REGION_AXIMEM) && !me_own_dc
+                     && dc_room;
   // The read is usable in ME when the address stayed in the base region and has no exception.
   assign ex_rd_usable = (ex_region == ex_base_region) && !ex_exc;
 
   // The ME register is loaded when EX advances with a valid memory uop.
-  assign ex_load      = ex_valid_i && ex_adv_i && !flush_i;
+  assign ex_load = ex_valid_i && ex_adv_i && !flush_i;
 
   // PMP match vector of the address (one comparator level behind the adder), registered into
   // ME; the priority pick and the permission are in ME (ib_pmp_perm below).
@@ -330,6 +344,7 @@ module ib_lsu
   logic          [IbTcmBeW-1:0] sb_cov;
   logic          [  IbTcmW-1:0] sb_data;
   logic                         me_read;
+  logic                         ld_partial;  // the ME load partially overlaps a buffer entry
   logic                         ld_ok;
   logic          [        31:0] ld_word;
   logic                         ld_err;
@@ -584,8 +599,8 @@ module ib_lsu
 
   // Reads granted in this cycle. A TCM read is the ME load's data in the next cycle when it is
   // usable (EX: the address stayed in the base region without exception; ME: always).
-  assign tcm_gnt_mine = ((ex_itcm_req && itcm_gnt_i) && ex_rd_usable)
-                     || ((ex_dtcm_req && dtcm_gnt_i) && ex_rd_usable)
+  assign tcm_gnt_mine = ((ex_itcm_req && itcm_gnt_i) && ex_rd_usable && ex_adv_i)
+                     || ((ex_dtcm_req && dtcm_gnt_i) && ex_rd_usable && ex_adv_i)
                      || (me_rd_itcm && itcm_gnt_i) || (me_rd_dtcm && dtcm_gnt_i);
   assign dc_gnt = dc_valid_o && dc_gnt_i;
   assign dc_gnt_mine = (ex_dc_req && dc_gnt_i && ex_rd_usable) || (me_rd_dc && dc_gnt_i);
@@ -623,8 +638,51 @@ module ib_lsu
       .word_o        (ld_word),
       .err_o         (ld_err),
       .rd_need_o     (me_rd_need),
-      .dc_room_o     (dc_room)
+      .dc_room_o     (dc_room),
+      .partial_o     (ld_partial)
   );
+
+  // ME waits for the store-buffer drain in this cycle, known from registered state: a store with
+  // the buffer full, a load that partially overlaps an entry, or a FENCE, FENCE.I, device access,
+  // AMO, SC or cache-block operation with the buffer not empty (their sequences start only with
+  // the buffer empty). A PMP denial, which completes at once, is not looked at: the uop traps and
+  // the load in EX is flushed.
+  logic me_drain_seq;
+
+  assign me_drain_seq  = (me_kind_q == LSK_FENCE) || (me_kind_q == LSK_DEV)
+                      || (me_kind_q == LSK_AMO) || (me_kind_q == LSK_SC) || (me_kind_q == LSK_DCOP);
+  assign me_drain_wait = me_vld_q && (((me_kind_q == LSK_STORE) && sb_full)
+                                      || (me_read && ld_partial) || (me_drain_seq && !sb_empty));
+
+  // Dropped EX reads: a TCM read granted in EX while EX holds. When its response carries a
+  // corrected or uncorrectable half, EX stops requesting until the uop leaves EX, so that a held
+  // load does not keep the bank from the TCM's write-back of the corrected word (each repeated
+  // read would report the error again). The uop then reads again from ME.
+  logic ex_drop_q;  // a TCM read of EX was granted and dropped in the last cycle
+  logic ex_drop_dtcm_q;  // that read was on the DTCM port
+  logic ex_drop_ecc;  // its response of this cycle has an ECC error in a half
+  logic ex_rd_block_d;
+
+  assign ex_drop_ecc = ex_drop_q && (ex_drop_dtcm_q ? ((dtcm_rsp_i.corr | dtcm_rsp_i.uncorr) != '0)
+                                                    : ((itcm_rsp_i.corr | itcm_rsp_i.uncorr) != '0));
+
+  always_comb begin
+    ex_rd_block_d = ex_rd_block_q;
+    if (flush_i || ex_adv_i) ex_rd_block_d = 1'b0;
+    else if (ex_drop_ecc) ex_rd_block_d = 1'b1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ex_drop_q      <= 1'b0;
+      ex_drop_dtcm_q <= 1'b0;
+      ex_rd_block_q  <= 1'b0;
+    end else begin
+      ex_drop_q      <= ((ex_itcm_req && itcm_gnt_i) || (ex_dtcm_req && dtcm_gnt_i)) && !ex_adv_i;
+      ex_drop_dtcm_q <= ex_dtcm_req;
+      ex_rd_block_q  <= ex_rd_block_d;
+    end
+  end
 
   // Device request payload from the ME register (held while ME stalls).
   always_comb begin
@@ -807,6 +865,19 @@ module ib_lsu
     dev_valid_o && !dev_ready_i |=> dev_valid_o && $stable(
       dev_req_o
   ));
+  // A TCM read granted in EX is the ME load's data only when EX advances; a blocked EX requests
+  // no TCM read.
+  a_ex_tcm_drop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (ex_itcm_req && itcm_gnt_i || ex_dtcm_req && dtcm_gnt_i) && !ex_adv_i
+    && !(me_rd_itcm && itcm_gnt_i) && !(me_rd_dtcm && dtcm_gnt_i) |=> !u_ld.tcm_want_q);
+  a_ex_blocked_no_req :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ex_rd_block_q |-> !ex_itcm_req && !ex_dtcm_req);
+  // No EX TCM read while ME waits for the drain; ME then stalls.
+  a_drain_wait_stalls :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    me_drain_wait && me_live && !me_pmp_fault && !flush_i |-> me_stall_o);
   // While a DTCM sequence runs, only the sequencer uses the DTCM port.
   a_dtcm_seq_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -46,7 +46,8 @@ module ib_lsu_ld
     output logic       [         31:0] word_o,          // the load's 32-bit word (lane-aligned)
     output logic                       err_o,           // uncorrectable or bus error on that word
     output logic                       rd_need_o,       // ME reads again (registered terms)
-    output logic                       dc_room_o        // a D-cache read may be requested
+    output logic                       dc_room_o,       // a D-cache read may be requested
+    output logic                       partial_o        // partial overlap: waits for the drain
 );
 
   // The read path has no configurable field: Cfg is taken for the uniform unit interface.
@@ -106,6 +107,7 @@ module ib_lsu_ld
   // Read again from ME: no overlap, nothing outstanding for this uop (registered terms only).
   assign rd_need_o = vld_i && read_i && !overlap && !tcm_want_q && !dc_q;
   assign dc_room_o = dc_out_q < DcMaxOut;
+  assign partial_o = overlap && !fwd_full;
 
   // ---------------------------------------------------------------------------------------------
   // TCM response flag: exactly one cycle after the grant.

@@ -8,7 +8,7 @@
 // TCM, a per-port flag chooses and toggles after every granted conflict (reads and writes
 // alternate). Requests come from registers; grants are the TCMs' (valid/gnt).
 // Handshakes: AXI valid/ready with registered ready and response outputs.
-// Latency: first beat two cycles after the address handshake; one beat per cycle; R and B two
+// Latency: first beat three cycles after the address handshake; one beat per cycle; R and B two
 // cycles after the (last) beat is granted; dma_wr_valid_o one cycle after a write beat's grant.
 // Specification: chapter "TCM controller and AXI4 slave port".
 module ib_axi_slave

@@ -1,13 +1,15 @@
 // ib_axi_slave_rd: read path of the TCM slave port (AR, R).
-// Function: bursts from the AR FIFO (ib_axi_burst) issue one beat per cycle: a TCM burst presents
-// each beat as a TCM read (req_valid_o/req_o to the TCM selected by req_dtcm_o) until granted
-// (gnt_i); a DECERR/SLVERR burst takes its beats at once. In the cycle after a beat is taken its
+// Function: bursts from the AR FIFO (ib_axi_burst) issue one beat per cycle into a beat register
+// (ib_spill_reg): a TCM beat is presented from there as a TCM read (req_valid_o/req_o to the TCM
+// selected by req_dtcm_o) until granted (gnt_i); a DECERR/SLVERR beat leaves at once. The grant
+// reaches only the beat register's output side. In the cycle after a beat is issued its
 // R entry is formed (TCM data and SLVERR from the uncorrectable flags of the halves holding the
 // beat's bytes, or the error code with zero data) and pushed into a four-entry R FIFO.
 // Handshakes: AXI valid/ready; ar_ready_o, r_valid_o and r_o are registered. At most four beats
 // are outstanding (taken, R not yet accepted), so the R FIFO always has room for the TCM
 // response, which cannot be back-pressured.
-// Latency: one beat per cycle; R from t+2 for a beat taken in t.
+// Latency: one beat per cycle; a beat taken in t is presented from t+1; R from t+2 for a beat
+//   issued (granted) in t.
 module ib_axi_slave_rd
   import ib_pkg::*;
 #(
@@ -98,12 +100,13 @@ module ib_axi_slave_rd
   // Read beat
   // ---------------------------------------------------------------------------------------------
   logic       beat_valid;  // burst active and room for its response
+  logic       beat_in_ready;  // the beat register has room (registered)
   logic       beat_tcm;  // the burst accesses a TCM
   logic [1:0] beat_halves;  // halves of the TCM word that hold bytes of the beat
 
   assign beat_valid = beat_active && (r_out_q < CntW'(RDepth));
   assign beat_tcm   = (burst_resp == AXI_RESP_OKAY);
-  assign beat_take  = beat_valid && (!beat_tcm || gnt_i);
+  assign beat_take  = beat_valid && beat_in_ready;
 
   if (DataW == 64) begin : g_halves64
     assign beat_halves = {beat_addr[2] || (beat_size == 3'd3), !beat_addr[2]};
@@ -113,15 +116,65 @@ module ib_axi_slave_rd
     assign unused_size = ^beat_size;
   end
 
+  // ---------------------------------------------------------------------------------------------
+  // Beat register: a taken beat waits here for its TCM grant (a beat of an error burst leaves at
+  // once). The TCM grant follows the core's request of the same cycle through the bank
+  // arbitration, so it reaches only this register's output side; the burst state and the
+  // outstanding count advance on the register's registered ready.
+  // ---------------------------------------------------------------------------------------------
+  typedef struct packed {
+    logic [31:3]    addr;    // 64-bit TCM word
+    logic           last;    // last beat of the burst
+    logic           tcm;     // the burst accesses a TCM (else the beat carries the code)
+    logic           dtcm;    // the TCM is the DTCM
+    logic [IdW-1:0] id;      // burst ID
+    logic [1:0]     resp;    // burst response code
+    logic [1:0]     halves;  // halves of the TCM word that hold bytes of the beat
+    logic           hi;      // 32-bit bus: the beat is in the upper half
+  } rd_beat_t;
+
+  rd_beat_t beat_in;
+  rd_beat_t beat_q;
+  logic     beat_q_valid;  // the beat register holds a beat
+  logic     beat_issue;  // the held beat is granted or answered with its code in this cycle
+
+  always_comb begin
+    beat_in        = '0;
+    beat_in.addr   = beat_addr[31:3];
+    beat_in.last   = beat_last;
+    beat_in.tcm    = beat_tcm;
+    beat_in.dtcm   = burst_dtcm;
+    beat_in.id     = burst_id;
+    beat_in.resp   = burst_resp;
+    beat_in.halves = beat_halves;
+    beat_in.hi     = beat_addr[2];
+  end
+
+  ib_spill_reg #(
+      .T(rd_beat_t)
+  ) u_beat_reg (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (beat_valid),
+      .in_ready_o (beat_in_ready),
+      .in_data_i  (beat_in),
+      .out_valid_o(beat_q_valid),
+      .out_ready_i(beat_issue),
+      .out_data_o (beat_q)
+  );
+
+  assign beat_issue = beat_q_valid && (!beat_q.tcm || gnt_i);
+
   always_comb begin
     req_o      = '0;
-    req_o.addr = {beat_addr[31:3], 3'b000};
+    req_o.addr = {beat_q.addr, 3'b000};
     req_o.we   = 1'b0;
     req_o.lock = 1'b0;
   end
 
-  assign req_valid_o = beat_valid && beat_tcm;
-  assign req_dtcm_o  = burst_dtcm;
+  assign req_valid_o = beat_q_valid && beat_q.tcm;
+  assign req_dtcm_o  = beat_q.dtcm;
 
   // ---------------------------------------------------------------------------------------------
   // Response in the cycle after the beat was taken
@@ -146,19 +199,19 @@ module ib_axi_slave_rd
     if (!rst_ni) begin
       meta_valid_q <= 1'b0;
     end else begin
-      meta_valid_q <= beat_take;
+      meta_valid_q <= beat_issue;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (beat_take) begin
-      meta_last_q   <= beat_last;
-      meta_tcm_q    <= beat_tcm;
-      meta_dtcm_q   <= burst_dtcm;
-      meta_id_q     <= burst_id;
-      meta_resp_q   <= burst_resp;
-      meta_halves_q <= beat_halves;
-      meta_hi_q     <= beat_addr[2];
+    if (beat_issue) begin
+      meta_last_q   <= beat_q.last;
+      meta_tcm_q    <= beat_q.tcm;
+      meta_dtcm_q   <= beat_q.dtcm;
+      meta_id_q     <= beat_q.id;
+      meta_resp_q   <= beat_q.resp;
+      meta_halves_q <= beat_q.halves;
+      meta_hi_q     <= beat_q.hi;
     end
   end
 

@@ -1,12 +1,14 @@
 // ib_axi_slave_wr: write path of the TCM slave port (AW, W, B).
 // Function: bursts from the AW FIFO (ib_axi_burst) are paired with W beats from a spill register;
-// each beat of a TCM burst is presented as a TCM write (req_valid_o/req_o to the TCM selected by
-// req_dtcm_o) until granted (gnt_i); beats of a DECERR/SLVERR burst are discarded at once. The
-// TCM's write-error flag of each granted beat (cycle after the grant) is accumulated; after the
-// last beat the B response is pushed into a four-entry FIFO.
+// each beat goes through a beat register (ib_spill_reg), from which a beat of a TCM burst is
+// presented as a TCM write (req_valid_o/req_o to the TCM selected by req_dtcm_o) until granted
+// (gnt_i); beats of a DECERR/SLVERR burst are discarded at once. The TCM's write-error flag of
+// each granted beat (cycle after the grant) is accumulated; after the last beat the B response
+// is pushed into a four-entry FIFO. The grant reaches only the beat register's output side.
 // Handshakes: AXI valid/ready; aw_ready_o, w_ready_o, b_valid_o and b_o are registered. At most
 // four bursts are outstanding (loaded, B not yet accepted), so the B FIFO never overflows.
-// Latency: one beat per cycle; B from t+2 for a last beat taken in t; dma_wr_valid_o in t+1.
+// Latency: one beat per cycle; a beat taken in t is presented from t+1; B from t+2 for a last
+//   beat granted in t; dma_wr_valid_o in t+1 after the grant.
 module ib_axi_slave_wr
   import ib_pkg::*;
 #(
@@ -117,12 +119,13 @@ module ib_axi_slave_wr
   // Write beat
   // ---------------------------------------------------------------------------------------------
   logic                beat_valid;  // burst and data present
+  logic                beat_in_ready;  // the beat register has room (registered)
   logic                beat_tcm;  // the burst accesses a TCM
   logic [BusBytes-1:0] strb;  // strobes within the beat's lanes
 
   assign beat_valid = beat_active && w_valid;
   assign beat_tcm   = (burst_resp == AXI_RESP_OKAY);
-  assign beat_take  = beat_valid && (!beat_tcm || gnt_i);
+  assign beat_take  = beat_valid && beat_in_ready;
   assign strb       = w_beat.strb & beat_lanes;
 
   logic [IbTcmBeW-1:0] tcm_be;  // strobes placed on the 64-bit TCM word
@@ -138,20 +141,70 @@ module ib_axi_slave_wr
     assign tcm_wdata = {w_beat.data, w_beat.data};
   end
 
+  // ---------------------------------------------------------------------------------------------
+  // Beat register: a taken beat waits here for its TCM grant (a beat of an error burst leaves at
+  // once). The TCM grant follows the core's request of the same cycle through the bank
+  // arbitration, so it reaches only this register's output side; the burst and W state advance
+  // on the register's registered ready.
+  // ---------------------------------------------------------------------------------------------
+  typedef struct packed {
+    logic [31:3]         addr;   // 64-bit TCM word
+    logic [IbTcmBeW-1:0] be;     // strobes on the word
+    logic [IbTcmW-1:0]   wdata;  // data on the word
+    logic                last;   // last beat of the burst
+    logic                tcm;    // the burst accesses a TCM (else its beats are discarded)
+    logic                dtcm;   // the TCM is the DTCM
+    logic [IdW-1:0]      id;     // burst ID
+    logic [1:0]          resp;   // burst response code
+  } wr_beat_t;
+
+  wr_beat_t beat_in;
+  wr_beat_t beat_q;
+  logic     beat_q_valid;  // the beat register holds a beat
+  logic     beat_issue;  // the held beat is granted or discarded in this cycle
+
+  always_comb begin
+    beat_in       = '0;
+    beat_in.addr  = beat_addr[31:3];
+    beat_in.be    = tcm_be;
+    beat_in.wdata = tcm_wdata;
+    beat_in.last  = beat_last;
+    beat_in.tcm   = beat_tcm;
+    beat_in.dtcm  = burst_dtcm;
+    beat_in.id    = burst_id;
+    beat_in.resp  = burst_resp;
+  end
+
+  ib_spill_reg #(
+      .T(wr_beat_t)
+  ) u_beat_reg (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (beat_valid),
+      .in_ready_o (beat_in_ready),
+      .in_data_i  (beat_in),
+      .out_valid_o(beat_q_valid),
+      .out_ready_i(beat_issue),
+      .out_data_o (beat_q)
+  );
+
+  assign beat_issue = beat_q_valid && (!beat_q.tcm || gnt_i);
+
   always_comb begin
     req_o       = '0;
-    req_o.addr  = {beat_addr[31:3], 3'b000};
+    req_o.addr  = {beat_q.addr, 3'b000};
     req_o.we    = 1'b1;
-    req_o.be    = tcm_be;
-    req_o.wdata = tcm_wdata;
+    req_o.be    = beat_q.be;
+    req_o.wdata = beat_q.wdata;
     req_o.lock  = 1'b0;
   end
 
-  assign req_valid_o = beat_valid && beat_tcm;
-  assign req_dtcm_o  = burst_dtcm;
+  assign req_valid_o = beat_q_valid && beat_q.tcm;
+  assign req_dtcm_o  = beat_q.dtcm;
 
   // ---------------------------------------------------------------------------------------------
-  // Beat information for the cycle after it was taken
+  // Beat information for the cycle after it was issued
   // ---------------------------------------------------------------------------------------------
   logic               meta_valid_q;
   logic               meta_last_q;
@@ -172,18 +225,18 @@ module ib_axi_slave_wr
     if (!rst_ni) begin
       meta_valid_q <= 1'b0;
     end else begin
-      meta_valid_q <= beat_take;
+      meta_valid_q <= beat_issue;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (beat_take) begin
-      meta_last_q <= beat_last;
-      meta_tcm_q  <= beat_tcm;
-      meta_dtcm_q <= burst_dtcm;
-      meta_id_q   <= burst_id;
-      meta_resp_q <= burst_resp;
-      meta_addr_q <= beat_addr[31:3];
+    if (beat_issue) begin
+      meta_last_q <= beat_q.last;
+      meta_tcm_q  <= beat_q.tcm;
+      meta_dtcm_q <= beat_q.dtcm;
+      meta_id_q   <= beat_q.id;
+      meta_resp_q <= beat_q.resp;
+      meta_addr_q <= beat_q.addr;
     end
   end
 
