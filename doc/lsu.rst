@@ -27,8 +27,14 @@ file                       content
 ``ib_lsu_align.sv``        WB: byte/halfword/word select and sign or zero extension (combinational)
 ``ib_lsu_wb.sv``           WB: WB register, result, exception, retirement fields, store commit and
                            flush, reservation set
-``ib_lsu.sv``              the unit: EX request, ME register, port multiplexing, store-buffer and
-                           device glue; instantiates the modules above
+``ib_lsu_ex.sv``           EX decode around ``ib_lsu_agu`` (atomics with the D-cache off, CBO
+                           permission), PMP match vector, the ME register, PMP permission in ME
+``ib_lsu_port.sv``         data ports: EX read request (TCM reads repeated while EX holds, paused
+                           on a drain wait or after a dropped read's ECC error), ME requests,
+                           port ownership and address multiplexers, grants of the cycle, drain
+                           and device request payloads
+``ib_lsu.sv``              the unit: ME completion and stall, WB results, store-buffer,
+                           sequencer and reservation glue; instantiates the modules above
 =========================  ========================================================================
 
 Structure
@@ -154,13 +160,47 @@ cached data, and without a D-cache neither does AXI memory.
 Read request in EX
 ~~~~~~~~~~~~~~~~~~
 
-A load or LR in EX requests the port of its base region in the cycle EX advances into ME
-(``ex_valid_i & ex_adv_i``, not in a flush cycle):
+A load or LR in EX (``ex_valid_i``, no exception from fetch or decode, not in a flush cycle)
+requests the port of its base region:
 
-* ITCM: ``itcm_valid_o``; DTCM: ``dtcm_valid_o``; cacheable AXI memory: ``dc_valid_o`` (only
-  while fewer than two D-cache reads are outstanding);
+* ITCM: ``itcm_valid_o``; DTCM: ``dtcm_valid_o``: in every cycle the uop is in EX, whether or
+  not EX advances (``ex_adv_i`` is not looked at), except while ME waits for the store-buffer
+  drain and while the request is blocked after an ECC error (both below);
+* cacheable AXI memory: ``dc_valid_o``, only in the cycle EX advances into ME (``ex_adv_i``) and
+  while fewer than two D-cache reads are outstanding;
 * request: ``addr`` = the adder output (the 64-bit word is ``addr[31:3]``), ``we = 0``,
   ``be = 0``, ``wdata = 0``, ``lock = 0``.
+
+A TCM read granted in a cycle in which EX does not advance is answered in the next cycle and its
+answer is dropped (the response flag of ME is set only for a read granted while EX advances);
+the uop requests again in the next cycle, so the read granted in the cycle EX advances is the one
+ME uses, with the same latency as before the hold. A TCM read has no side effect that must not be
+repeated: it takes no lock (the locked read of an AMO is the sequencer's, from ME), it changes no
+data, and the reservation is set at WB. What a repeated read does cost is bank cycles, so:
+
+* *Drain wait*: no EX TCM request while ME is known from registered state to wait for the
+  store-buffer drain (``me_drain_wait``): a store with the buffer full, a load with a partial
+  overlap, or a FENCE, FENCE.I, device access, AMO, SC or cache-block operation with the buffer
+  not empty (their sequences start only with an empty buffer). ME stalls in all these cases, so
+  EX cannot advance, and the drain does not have to win the bank through its starvation counter.
+  A PMP denial in ME (which completes at once) is not looked at; that uop traps and the load in
+  EX is flushed.
+* *ECC block*: when the response of a dropped EX read has a corrected or uncorrectable half (any
+  half of the word), EX stops requesting TCM reads until the uop leaves EX (``ex_adv_i`` or a
+  flush). The TCM's write-back of the corrected word, which is granted only in a cycle without
+  another request on its bank, then gets the bank; the uop reads again from ME. The error is
+  reported by the TCM for each read that saw it: the dropped read, at most one more read issued
+  in the cycle its answer was checked, and the ME read if the write-back has not yet landed.
+* The repeated reads share the bank with the fetch (ITCM), the AXI slave, the drain and the
+  scrubber under the TCM's priorities and starvation counters (chapter "TCM controller and AXI4
+  slave port"): on an ITCM bank the data port wins over the fetch, so the fetch does not use
+  that bank while a load to it is held in EX (the instruction queue is full or filling then). They
+  occur only while ME stalls for a reason other than the drain (a D-cache miss, a device
+  response); a DTCM sequence in ME owns the DTCM port, and EX does not request it then.
+
+The D-cache read stays tied to the EX advance: the D-cache looks a read up in the cycle after
+its grant while its uop is in ME, and a miss allocates an MSHR and starts a refill, so a read
+that is repeated every cycle of a hold is not free there.
 
 No request is made for the base regions none and device. The request is made without knowing
 the alignment or the address region; a read that turns out unusable (misaligned, exception,
@@ -472,10 +512,15 @@ Timing
   The forwarding selects are computed from registers.
 * WB register -> alignment and extension -> ``wb_result_o`` (one 4:1 byte multiplexer and the
   extension; the register-file write and forwarding follow in the core).
+* The TCM read request valid does not depend on ``ex_adv_i`` (so not on ``me_stall_o``, the
+  D-cache response valid or the device response): ``ex_valid_i``, the uop, the base-region decode
+  of ``ex_rs1_i``, the port ownership of ME and ``me_drain_wait`` / ``ex_rd_block_q``, all from
+  registers or the forwarded operand. The TCM grant, which follows it through the bank
+  arbitration, enters only the response flag register (with ``ex_adv_i``). So no path runs from
+  the ME stall network through the TCM arbitration into the AXI slave or the fetch unit.
 * Store-buffer compare (registered ME address against registered entries) -> ``me_stall_o`` ->
-  the core's ``ex_adv`` -> ``ex_adv_i`` -> read request valid -> TCM grant. The request is gated
-  by ``ex_adv_i`` so that a load held in EX never takes TCM bank cycles from the drain (which a
-  FENCE or a full store buffer in ME may be waiting for).
+  the core's ``ex_adv`` -> ``ex_adv_i`` -> D-cache read request valid -> D-cache grant. The
+  D-cache grant is computed from the D-cache's own registers.
 * The AMO computation has its own cycle between the read response and the write, so neither the
   RAM output nor the TCM's encoder sees the AMO adder in the same cycle.
 

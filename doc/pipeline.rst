@@ -110,6 +110,16 @@ divider's registered ``done_o`` -> ``ex_adv`` -> ``ex_ready_o`` -> IS issue deci
 take: two stages. All kills use registered signals (``flush``, ``ex_redir``) except the
 same-cycle kill of slot 1 behind a mispredicting slot 0, which only gates the ME valid bit.
 
+Reach of the stall network: ``me_stall`` and ``ex_adv`` are late (the D-cache and device
+response valids, the store-buffer compare and the sequencers' states come through them), so they
+end in register enables and valid bits inside the core and the LSU and in the IS issue decision.
+They do not reach a TCM: the LSU's EX read request to the ITCM or DTCM is made whether or not EX
+advances (a read granted while EX holds is dropped and made again, chapter "Load-store unit",
+*Read request in EX*), so the TCM bank arbitration, and through it the AXI slave port's and the
+fetch unit's grants, never wait for the stall of the same cycle. The D-cache read request of EX
+is still made in the cycle EX advances; the D-cache computes its grant from its own registers, so
+``ex_adv`` ends there in the lookup register's enable.
+
 Forwarding and operand capture
 ------------------------------
 

@@ -157,6 +157,14 @@ Grants are combinational from the requests' ``valid`` and ``addr[3]`` and the re
 the AXI and drain requests (early signals, both from registers) so that the late core address
 only drives the bank select of its own grant.
 
+Where the grants go: the core requests arrive late in the cycle (the fetch request follows the
+next-pc selection, the LSU's EX read the address adder), so every grant is late too. Each
+requester uses its grant only in short logic near a register: the AXI slave port in its beat
+registers (*Write path pipeline*, *Read path pipeline*), the drain in the store buffer's shift,
+the LSU in its response flag. The core's data requests do not depend on the pipeline's stall of
+the same cycle (chapter "Load-store unit", *Read request in EX*), so no path runs from the ME
+stall network through a bank arbiter.
+
 Starvation counters
 ~~~~~~~~~~~~~~~~~~~
 
@@ -509,13 +517,20 @@ Write path pipeline
   taken in this cycle, and fewer than 4 bursts are outstanding (loaded, B not yet handshaken). So
   the first beat of the next burst follows the last beat of the previous one without a dead
   cycle.
-* Write beat: valid when the burst register and the W register are valid. A TCM burst presents
-  the beat on the port of its TCM (``we = 1``, ``lock = 0``) and takes it when granted; an error
-  burst takes it at once. Taking the beat pops W and advances the beat address. The request is
-  held until granted.
-* Beat information registered in ``t`` (the cycle the beat is taken) is used in ``t+1``: the
-  TCM's ``*_wr_err_i`` is accumulated into the burst's error flag; after the last beat, the B
-  response ``{id, resp}`` is pushed into an ``ib_fifo`` of 4 (``b_valid_o`` in ``t+2``).
+* Write beat: valid when the burst register and the W register are valid. It is taken into the
+  beat register (an ``ib_spill_reg``: two entries, registered ready) when that has room; taking
+  the beat pops W and advances the beat address. The beat register holds the TCM word address,
+  strobes and data and the burst's last flag, target, ID and response code.
+* Beat register output: a beat of a TCM burst presents the write on the port of its TCM
+  (``we = 1``, ``lock = 0``) and leaves when granted; a beat of an error burst leaves at once.
+  The request is held until granted. The TCM grant depends on the core's requests of the same
+  cycle (bank arbitration); it enters only the beat register's output side, the port-sharing
+  flag and the beat information below, never the burst register, the W register or the
+  outstanding-burst count, which advance on the beat register's registered ready.
+* Beat information registered in ``t`` (the cycle the beat leaves the beat register) is used in
+  ``t+1``: the TCM's ``*_wr_err_i`` is accumulated into the burst's error flag; after the last
+  beat, the B response ``{id, resp}`` is pushed into an ``ib_fifo`` of 4 (``b_valid_o`` in
+  ``t+2``).
 * ``dma_wr_valid_o`` is high in ``t+1`` for every write beat granted by a TCM in ``t`` (strobes
   set or not), with ``dma_wr_o.addr = {a_k[31:3], 3'b000}``.
 
@@ -527,11 +542,17 @@ Read path pipeline
 
 * AR: ``ib_fifo`` of 2. Burst register: loaded as for writes (no outstanding limit per burst).
 * Read beat: valid when the burst register is valid and fewer than 4 beats are outstanding
-  (taken, R not yet handshaken). A TCM beat presents a read (``we = 0``, ``be = 0``, ``lock =
-  0``) and is taken when granted; an error beat is taken at once.
-* Beat information registered in ``t`` is combined in ``t+1`` with the TCM response and pushed
-  into the R ``ib_fifo`` of 4; ``r_valid_o`` in ``t+2``. The outstanding limit equals the FIFO
-  depth, so a response always has room; the TCM's responses are never back-pressured.
+  (taken, R not yet handshaken). It is taken into the beat register (an ``ib_spill_reg``) when
+  that has room, which advances the beat address.
+* Beat register output: a TCM beat presents a read (``we = 0``, ``be = 0``, ``lock = 0``) and
+  leaves when granted; an error beat leaves at once. As for writes, the grant reaches only the
+  beat register's output side and the beat information.
+* Beat information registered in ``t`` (the cycle the beat leaves) is combined in ``t+1`` with
+  the TCM response and pushed into the R ``ib_fifo`` of 4; ``r_valid_o`` in ``t+2``. The
+  outstanding limit equals the FIFO depth, so a response always has room; the TCM's responses
+  are never back-pressured. A beat taken in ``c`` and granted at once is popped from the FIFO at
+  the earliest in ``c+3``, so at most three beats are outstanding when the next is taken and
+  reads stream at one beat per cycle.
 
 Port sharing
 ~~~~~~~~~~~~
@@ -554,9 +575,9 @@ delayed.
 event                                      cycle
 =========================================  ==================================================
 AW or AR handshake                         ``a``
-first beat request of that burst           ``a+2`` at the earliest (W handshake at ``w``: not
-                                           before ``w+1``)
-beat granted (taken)                       ``t``
+first beat request of that burst           ``a+3`` at the earliest (W handshake at ``w``: not
+                                           before ``w+2``)
+beat granted (leaves the beat register)    ``t``
 ``dma_wr_valid_o``                         ``t+1``
 B of the burst whose last beat is ``t``    ``b_valid_o`` from ``t+2``
 R of a beat                                ``r_valid_o`` from ``t+2``

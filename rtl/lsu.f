@@ -7,6 +7,8 @@ rtl/lsu/ib_lsu_align.sv
 rtl/lsu/ib_lsu_ld.sv
 rtl/lsu/ib_lsu_wb.sv
 rtl/lsu/ib_lsu_resv.sv
+rtl/lsu/ib_lsu_ex.sv
+rtl/lsu/ib_lsu_port.sv
 rtl/lsu/ib_lsu_seq.sv
 rtl/lsu/ib_lsu_dcseq.sv
 rtl/lsu/ib_store_buffer.sv

@@ -132,195 +132,67 @@ module ib_lsu
   end
 
   // ---------------------------------------------------------------------------------------------
-  // EX stage
+  // EX stage and ME register (ib_lsu_ex)
   // ---------------------------------------------------------------------------------------------
   logic          [31:0] ex_addr;
   ib_region_e           ex_base_region;
-  ib_region_e           ex_region;
-  ib_mem_size_e         ex_size;
-  logic          [ 3:0] ex_lanes;
-  logic                 ex_agu_exc;
-  ib_exc_cause_e        ex_agu_cause;
-  ib_lsu_kind_e         ex_agu_kind;
-  ib_lsu_kind_e         ex_kind;
-  logic                 ex_exc;
-  logic                 ex_is_read;
-  logic                 ex_go;
-  logic                 ex_tcm_go;
-  logic                 ex_itcm_req;
-  logic                 ex_dtcm_req;
-  logic                 ex_dc_req;
+  logic                 ex_read;  // a load or LR without an earlier exception in EX
   logic                 ex_rd_usable;
   logic                 ex_load;
+  logic                 me_vld_q;
+  ib_lsu_kind_e         me_kind_q;
+  ib_mem_op_e           me_op_q;
+  ib_mem_size_e         me_size_q;
+  logic                 me_unsigned_q;
+  ib_amo_op_e           me_amo_op_q;
+  logic          [31:0] me_addr_q;
+  logic          [ 3:0] me_lanes_q;
+  logic          [31:0] me_wdata_q;
+  ib_region_e           me_region_q;
+  logic                 me_exc_q;
+  ib_exc_cause_e        me_cause_q;
+  logic                 me_cbo_flush_q;  // a cbo.inval performed as a flush
+  logic                 me_dma_hit_q;  // a DMA write hit the ME uop's granule (LR)
+  logic                 me_pmp_fault;  // denied: no access, the uop completes with an access fault
 
-  ib_lsu_agu #(
+  ib_lsu_ex #(
       .Cfg(Cfg)
-  ) u_agu (
-      .op_i         (ex_uop_i.mem_op),
-      .size_i       (ex_uop_i.mem_size),
-      .imm_i        (ex_uop_i.imm),
-      .rs1_i        (ex_rs1_i),
-      .addr_o       (ex_addr),
-      .base_region_o(ex_base_region),
-      .region_o     (ex_region),
-      .size_o       (ex_size),
-      .lanes_o      (ex_lanes),
-      .exc_o        (ex_agu_exc),
-      .exc_cause_o  (ex_agu_cause),
-      .kind_o       (ex_agu_kind)
+  ) u_ex (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .ex_valid_i      (ex_valid_i),
+      .ex_uop_i        (ex_uop_i),
+      .ex_rs1_i        (ex_rs1_i),
+      .ex_rs2_i        (ex_rs2_i),
+      .ex_adv_i        (ex_adv_i),
+      .me_adv_i        (me_adv_i),
+      .flush_i         (flush_i),
+      .dc_en_i         (dc_en_i),
+      .priv_user_i     (priv_user_i),
+      .menvcfg_cbie_i  (menvcfg_cbie_i),
+      .menvcfg_cbcfe_i (menvcfg_cbcfe_i),
+      .data_priv_i     (data_priv_i),
+      .pmp_entry_i     (pmp_entry_i),
+      .ex_addr_o       (ex_addr),
+      .ex_base_region_o(ex_base_region),
+      .ex_read_o       (ex_read),
+      .ex_rd_usable_o  (ex_rd_usable),
+      .ex_load_o       (ex_load),
+      .me_vld_o        (me_vld_q),
+      .me_kind_o       (me_kind_q),
+      .me_op_o         (me_op_q),
+      .me_size_o       (me_size_q),
+      .me_unsigned_o   (me_unsigned_q),
+      .me_amo_op_o     (me_amo_op_q),
+      .me_addr_o       (me_addr_q),
+      .me_lanes_o      (me_lanes_q),
+      .me_wdata_o      (me_wdata_q),
+      .me_region_o     (me_region_q),
+      .me_exc_o        (me_exc_q),
+      .me_cause_o      (me_cause_q),
+      .me_cbo_flush_o  (me_cbo_flush_q),
+      .me_pmp_fault_o  (me_pmp_fault)
   );
-
-  // A uop that carries an exception from fetch or decode does nothing here. LR, SC and AMOs on
-  // AXI memory are performed in the D-cache: an access fault while it is disabled. A cache-block
-  // operation that U-mode may not execute is not performed (commit raises illegal instruction);
-  // in U-mode with menvcfg.CBIE = 01 a cbo.inval is performed as a flush.
-  logic ex_atomic_off;
-  logic ex_cbo_denied;
-  logic ex_cbo_as_flush;
-
-  assign ex_atomic_off = ((ex_agu_kind == LSK_AMO) || (ex_agu_kind == LSK_SC)
-                          || ((ex_agu_kind == LSK_READ) && (ex_uop_i.mem_op == MEM_LR)))
-                      && (ex_region == REGION_AXIMEM) && !dc_en_i;
-  assign ex_cbo_denied = priv_user_i && ((ex_uop_i.mem_op == MEM_CBO_INVAL) ? !menvcfg_cbie_i[0]
-                                                                            : !menvcfg_cbcfe_i);
-  assign ex_cbo_as_flush = priv_user_i && (ex_uop_i.mem_op == MEM_CBO_INVAL)
-                        && (menvcfg_cbie_i == 2'b01);
-
-  assign ex_exc = (ex_agu_exc || ex_atomic_off) && !ex_uop_i.exc;
-  always_comb begin
-    ex_kind = ex_uop_i.exc ? LSK_NONE : ex_agu_kind;
-    if (ex_atomic_off || ((ex_agu_kind == LSK_DCOP) && ex_cbo_denied)) ex_kind = LSK_NONE;
-  end
-
-  // ME port ownership (below) masks the EX request; ME requests only while ME stalls.
-  logic me_own_itcm;
-  logic me_own_dtcm;
-  logic me_own_dc;
-  logic dc_room;
-
-  // Read request in EX on the port of the base region. A TCM read is requested whether or not EX
-  // advances in this cycle: ex_adv_i comes late from the ME stall network and must not reach the
-  // TCM arbitration. A TCM read granted while EX holds is answered and dropped, and the uop
-  // requests again in the next cycle (a TCM read has no side effect). No TCM request is made
-  // while ME is known from registered state to wait for the store-buffer drain (me_drain_wait:
-  // the load would take the bank cycles the drain needs), nor after a dropped read found an ECC
-  // error (ex_rd_block_q: the TCM's write-back of the corrected word gets the bank). A D-cache
-  // read is requested only in the cycle the uop moves to ME: the D-cache looks it up in the next
-  // cycle, while the uop is in ME, and a miss starts a refill.
-  logic me_drain_wait;
-  logic ex_rd_block_q;
-
-  assign ex_is_read = (ex_uop_i.mem_op == MEM_LOAD) || (ex_uop_i.mem_op == MEM_LR);
-  assign ex_go = ex_valid_i && !ex_uop_i.exc && !flush_i && ex_is_read;
-  assign ex_tcm_go = ex_go && !me_drain_wait && !ex_rd_block_q;
-  assign ex_itcm_req = ex_tcm_go && (ex_base_region == REGION_ITCM) && !me_own_itcm;
-  assign ex_dtcm_req = ex_tcm_go && (ex_base_region == REGION_DTCM) && !me_own_dtcm;
-  assign ex_dc_req    = ex_go && ex_adv_i && (ex_base_region == REGION_AXIMEM) && !me_own_dc
-                     && dc_room;
-  // The read is usable in ME when the address stayed in the base region and has no exception.
-  assign ex_rd_usable = (ex_region == ex_base_region) && !ex_exc;
-
-  // The ME register is loaded when EX advances with a valid memory uop.
-  assign ex_load = ex_valid_i && ex_adv_i && !flush_i;
-
-  // PMP match vector of the address (one comparator level behind the adder), registered into
-  // ME; the priority pick and the permission are in ME (ib_pmp_perm below).
-  logic [PmpW-1:0] ex_pmp_match;
-
-  ib_pmp_match #(
-      .Cfg(Cfg)
-  ) u_pmp_match (
-      .entry_i(pmp_entry_i),
-      .addr_i (ex_addr),
-      .match_o(ex_pmp_match)
-  );
-
-  // ---------------------------------------------------------------------------------------------
-  // ME register
-  // ---------------------------------------------------------------------------------------------
-  logic                     me_vld_q;
-  ib_lsu_kind_e             me_kind_q;
-  ib_mem_op_e               me_op_q;
-  ib_mem_size_e             me_size_q;
-  logic                     me_unsigned_q;
-  ib_amo_op_e               me_amo_op_q;
-  logic          [    31:0] me_addr_q;
-  logic          [     3:0] me_lanes_q;
-  logic          [    31:0] me_wdata_q;
-  ib_region_e               me_region_q;
-  logic                     me_exc_q;
-  ib_exc_cause_e            me_cause_q;
-  logic                     me_dma_hit_q;  // a DMA write hit the ME uop's granule (LR)
-  logic                     me_cbo_flush_q;  // a cbo.inval performed as a flush
-  logic          [PmpW-1:0] me_pmp_match_q;  // PMP match vector of the address
-  logic                     me_pmp_chk_q;  // the uop is PMP-checked (no earlier exception)
-
-  logic                     me_vld_d;
-
-  always_comb begin
-    me_vld_d = me_vld_q;
-    if (flush_i) me_vld_d = 1'b0;
-    else if (ex_adv_i) me_vld_d = ex_valid_i;
-    else if (me_adv_i) me_vld_d = 1'b0;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      me_vld_q <= 1'b0;
-    end else begin
-      me_vld_q <= me_vld_d;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (ex_load) begin
-      me_kind_q <= ex_kind;
-      me_op_q <= ex_uop_i.mem_op;
-      me_size_q <= ex_size;
-      me_unsigned_q <= ex_uop_i.mem_unsigned;
-      me_amo_op_q <= ex_uop_i.amo_op;
-      me_addr_q <= ex_addr;
-      me_lanes_q <= ex_lanes;
-      me_wdata_q <= ib_lsu_replicate(ex_size, ex_rs2_i);
-      me_region_q <= ex_region;
-      me_exc_q <= ex_exc;
-      me_cause_q     <= ex_agu_exc ? ex_agu_cause
-                      : ((ex_uop_i.mem_op == MEM_LR) ? EXC_LOAD_ACCESS : EXC_STORE_ACCESS);
-      me_cbo_flush_q <= ex_cbo_as_flush;
-      me_pmp_match_q <= ex_pmp_match;
-      me_pmp_chk_q <= !ex_uop_i.exc && !ex_exc;
-    end
-  end
-
-  // ---------------------------------------------------------------------------------------------
-  // ME stage: PMP permission (registered match vector, effective privilege, access type)
-  // ---------------------------------------------------------------------------------------------
-  ib_pmp_acc_e me_pmp_acc;
-  logic        me_pmp_allow;
-  logic        me_pmp_fault;  // denied: no access, the uop completes with an access fault
-
-  always_comb begin
-    unique case (me_op_q)
-      MEM_LOAD, MEM_LR:                            me_pmp_acc = PMP_ACC_R;
-      MEM_STORE, MEM_SC:                           me_pmp_acc = PMP_ACC_W;
-      MEM_AMO:                                     me_pmp_acc = PMP_ACC_RW;
-      MEM_CBO_CLEAN, MEM_CBO_FLUSH, MEM_CBO_INVAL: me_pmp_acc = PMP_ACC_ANY;
-      default:                                     me_pmp_acc = PMP_ACC_NONE;
-    endcase
-  end
-
-  ib_pmp_perm #(
-      .Cfg(Cfg)
-  ) u_pmp_perm (
-      .entry_i(pmp_entry_i),
-      .match_i(me_pmp_match_q),
-      .priv_i (data_priv_i),
-      .acc_i  (me_pmp_acc),
-      .allow_o(me_pmp_allow)
-  );
-
-  assign me_pmp_fault = me_pmp_chk_q && !me_pmp_allow;
-
   // ---------------------------------------------------------------------------------------------
   // ME results toward WB (declarations; driven below)
   // ---------------------------------------------------------------------------------------------
@@ -349,9 +221,6 @@ module ib_lsu
   logic          [        31:0] ld_word;
   logic                         ld_err;
   logic                         me_rd_need;
-  logic                         me_rd_itcm;
-  logic                         me_rd_dtcm;
-  logic                         me_rd_dc;
   logic                         tcm_gnt_mine;
   logic                         dc_gnt;
   logic                         dc_gnt_mine;
@@ -555,59 +424,79 @@ module ib_lsu
   assign me_noint_o = seq_noint || dq_noint;
 
   // ---------------------------------------------------------------------------------------------
-  // Data ports
+  // Data ports (ib_lsu_port)
   // ---------------------------------------------------------------------------------------------
-  // ME owns a port while it reads again or runs a DTCM sequence (registered terms only: these
-  // select the address multiplexers in front of the RAM address).
-  assign me_own_itcm = me_rd_need && (me_region_q == REGION_ITCM);
-  assign me_own_dtcm = (me_rd_need && (me_region_q == REGION_DTCM)) || seq_dtcm_own
-                    || (me_vld_q && (me_kind_q == LSK_AMO || me_kind_q == LSK_SC));
-  assign me_own_dc = me_rd_need && (me_region_q == REGION_AXIMEM);
+  logic dc_room;
+  logic me_drain_wait;  // ME waits for the store-buffer drain (no EX TCM read)
 
-  assign me_rd_itcm = me_own_itcm && me_valid_i && !flush_i;
-  assign me_rd_dtcm = me_rd_need && (me_region_q == REGION_DTCM) && me_valid_i && !flush_i;
-  assign me_rd_dc = me_own_dc && me_valid_i && !flush_i && dc_room;
+  ib_lsu_port #(
+      .Cfg      (Cfg),
+      .tcm_req_t(tcm_req_t),
+      .mem_rsp_t(mem_rsp_t),
+      .dev_req_t(dev_req_t)
+  ) u_port (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .ex_read_i       (ex_read),
+      .ex_addr_i       (ex_addr),
+      .ex_base_region_i(ex_base_region),
+      .ex_rd_usable_i  (ex_rd_usable),
+      .ex_adv_i        (ex_adv_i),
+      .flush_i         (flush_i),
+      .me_vld_i        (me_vld_q),
+      .me_valid_i      (me_valid_i),
+      .me_kind_i       (me_kind_q),
+      .me_op_i         (me_op_q),
+      .me_region_i     (me_region_q),
+      .me_addr_i       (me_addr_q),
+      .me_lanes_i      (me_lanes_q),
+      .me_wdata_i      (me_wdata_q),
+      .me_rd_need_i    (me_rd_need),
+      .ld_partial_i    (ld_partial),
+      .dc_room_i       (dc_room),
+      .data_priv_user_i(data_priv_i == PRIV_U),
+      .sb_full_i       (sb_full),
+      .sb_empty_i      (sb_empty),
+      .sb_drain_valid_i(sb_drain_valid),
+      .sb_drain_addr_i (sb_drain_addr),
+      .sb_drain_be_i   (sb_drain_be),
+      .sb_drain_data_i (sb_drain_data),
+      .seq_dtcm_valid_i(seq_dtcm_valid),
+      .seq_dtcm_we_i   (seq_dtcm_we),
+      .seq_dtcm_lock_i (seq_dtcm_lock),
+      .seq_dtcm_be_i   (seq_dtcm_be),
+      .seq_dtcm_wdata_i(seq_dtcm_wdata),
+      .seq_dtcm_own_i  (seq_dtcm_own),
+      .itcm_valid_o    (itcm_valid_o),
+      .itcm_req_o      (itcm_req_o),
+      .itcm_gnt_i      (itcm_gnt_i),
+      .itcm_rsp_valid_i(itcm_rsp_valid_i),
+      .itcm_rsp_i      (itcm_rsp_i),
+      .dtcm_valid_o    (dtcm_valid_o),
+      .dtcm_req_o      (dtcm_req_o),
+      .dtcm_gnt_i      (dtcm_gnt_i),
+      .dtcm_rsp_valid_i(dtcm_rsp_valid_i),
+      .dtcm_rsp_i      (dtcm_rsp_i),
+      .dc_valid_o      (dc_valid_o),
+      .dc_req_o        (dc_req_o),
+      .dc_gnt_i        (dc_gnt_i),
+      .drain_valid_o   (drain_valid_o),
+      .drain_req_o     (drain_req_o),
+      .drain_gnt_i     (drain_gnt_i),
+      .dev_req_o       (dev_req_o),
+      .tcm_gnt_mine_o  (tcm_gnt_mine),
+      .dc_gnt_o        (dc_gnt),
+      .dc_gnt_mine_o   (dc_gnt_mine),
+      .dc_gnt_drop_o   (dc_gnt_drop),
+      .drain_gnt_o     (drain_gnt),
+      .me_drain_wait_o (me_drain_wait)
+  );
+
   // The D-cache looks a read up in the cycle after its grant, while its uop is in ME (a uop
   // leaves ME only with its answer or by a flush): a PMP-denied read in ME denies the lookup. A
   // read of an older uop that left ME (its answer is dropped) may be denied as well.
   assign dc_deny_o = me_vld_q && me_read && me_pmp_fault;
-
-  always_comb begin
-    itcm_valid_o    = ex_itcm_req || me_rd_itcm;
-    itcm_req_o      = '0;
-    itcm_req_o.addr = me_own_itcm ? me_addr_q : ex_addr;
-    itcm_req_o.user = (data_priv_i == PRIV_U);
-  end
-
-  always_comb begin
-    dtcm_valid_o     = ex_dtcm_req || me_rd_dtcm || seq_dtcm_valid;
-    dtcm_req_o       = '0;
-    dtcm_req_o.addr  = me_own_dtcm ? me_addr_q : ex_addr;
-    dtcm_req_o.we    = seq_dtcm_we;
-    dtcm_req_o.be    = seq_dtcm_be;
-    dtcm_req_o.wdata = seq_dtcm_wdata;
-    dtcm_req_o.lock  = seq_dtcm_lock;
-    dtcm_req_o.user  = (data_priv_i == PRIV_U);
-  end
-
-  always_comb begin
-    dc_valid_o    = ex_dc_req || me_rd_dc;
-    dc_req_o      = '0;
-    dc_req_o.addr = me_own_dc ? me_addr_q : ex_addr;
-    dc_req_o.user = (data_priv_i == PRIV_U);
-  end
-
-  // Reads granted in this cycle. A TCM read is the ME load's data in the next cycle when it is
-  // usable (EX: the address stayed in the base region without exception; ME: always).
-  assign tcm_gnt_mine = ((ex_itcm_req && itcm_gnt_i) && ex_rd_usable && ex_adv_i)
-                     || ((ex_dtcm_req && dtcm_gnt_i) && ex_rd_usable && ex_adv_i)
-                     || (me_rd_itcm && itcm_gnt_i) || (me_rd_dtcm && dtcm_gnt_i);
-  assign dc_gnt = dc_valid_o && dc_gnt_i;
-  assign dc_gnt_mine = (ex_dc_req && dc_gnt_i && ex_rd_usable) || (me_rd_dc && dc_gnt_i);
-  assign dc_gnt_drop = ex_dc_req && dc_gnt_i && !ex_rd_usable;
-  assign me_leave = me_adv_i || flush_i;
-  assign drain_gnt = drain_valid_o && drain_gnt_i;
-
+  assign me_leave  = me_adv_i || flush_i;
   ib_lsu_ld #(
       .Cfg      (Cfg),
       .mem_rsp_t(mem_rsp_t)
@@ -642,58 +531,6 @@ module ib_lsu
       .partial_o     (ld_partial)
   );
 
-  // ME waits for the store-buffer drain in this cycle, known from registered state: a store with
-  // the buffer full, a load that partially overlaps an entry, or a FENCE, FENCE.I, device access,
-  // AMO, SC or cache-block operation with the buffer not empty (their sequences start only with
-  // the buffer empty). A PMP denial, which completes at once, is not looked at: the uop traps and
-  // the load in EX is flushed.
-  logic me_drain_seq;
-
-  assign me_drain_seq  = (me_kind_q == LSK_FENCE) || (me_kind_q == LSK_DEV)
-                      || (me_kind_q == LSK_AMO) || (me_kind_q == LSK_SC) || (me_kind_q == LSK_DCOP);
-  assign me_drain_wait = me_vld_q && (((me_kind_q == LSK_STORE) && sb_full)
-                                      || (me_read && ld_partial) || (me_drain_seq && !sb_empty));
-
-  // Dropped EX reads: a TCM read granted in EX while EX holds. When its response carries a
-  // corrected or uncorrectable half, EX stops requesting until the uop leaves EX, so that a held
-  // load does not keep the bank from the TCM's write-back of the corrected word (each repeated
-  // read would report the error again). The uop then reads again from ME.
-  logic ex_drop_q;  // a TCM read of EX was granted and dropped in the last cycle
-  logic ex_drop_dtcm_q;  // that read was on the DTCM port
-  logic ex_drop_ecc;  // its response of this cycle has an ECC error in a half
-  logic ex_rd_block_d;
-
-  assign ex_drop_ecc = ex_drop_q && (ex_drop_dtcm_q ? ((dtcm_rsp_i.corr | dtcm_rsp_i.uncorr) != '0)
-                                                    : ((itcm_rsp_i.corr | itcm_rsp_i.uncorr) != '0));
-
-  always_comb begin
-    ex_rd_block_d = ex_rd_block_q;
-    if (flush_i || ex_adv_i) ex_rd_block_d = 1'b0;
-    else if (ex_drop_ecc) ex_rd_block_d = 1'b1;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ex_drop_q      <= 1'b0;
-      ex_drop_dtcm_q <= 1'b0;
-      ex_rd_block_q  <= 1'b0;
-    end else begin
-      ex_drop_q      <= ((ex_itcm_req && itcm_gnt_i) || (ex_dtcm_req && dtcm_gnt_i)) && !ex_adv_i;
-      ex_drop_dtcm_q <= ex_dtcm_req;
-      ex_rd_block_q  <= ex_rd_block_d;
-    end
-  end
-
-  // Device request payload from the ME register (held while ME stalls).
-  always_comb begin
-    dev_req_o       = '0;
-    dev_req_o.addr  = me_addr_q;
-    dev_req_o.we    = (me_op_q == MEM_STORE);
-    dev_req_o.be    = me_lanes_q;
-    dev_req_o.wdata = me_wdata_q;
-    dev_req_o.user  = (data_priv_i == PRIV_U);
-  end
-
   // ---------------------------------------------------------------------------------------------
   // Store buffer
   // ---------------------------------------------------------------------------------------------
@@ -724,15 +561,6 @@ module ib_lsu
       .full_o       (sb_full),
       .empty_o      (sb_empty)
   );
-
-  always_comb begin
-    drain_valid_o     = sb_drain_valid;
-    drain_req_o       = '0;
-    drain_req_o.addr  = {sb_drain_addr, WordLsb'(0)};
-    drain_req_o.we    = 1'b1;
-    drain_req_o.be    = sb_drain_be;
-    drain_req_o.wdata = sb_drain_data;
-  end
 
   assign sb_empty_o     = sb_empty;
 
@@ -822,19 +650,6 @@ module ib_lsu
 `ifndef SYNTHESIS
   // The assertions read the asynchronous reset in disable iff; no logic samples it.
   /* verilator lint_off SYNCASYNCNET */
-  logic itcm_rd_gnt_q;
-  logic dtcm_rd_gnt_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      itcm_rd_gnt_q <= 1'b0;
-      dtcm_rd_gnt_q <= 1'b0;
-    end else begin
-      itcm_rd_gnt_q <= itcm_valid_o && itcm_gnt_i && !itcm_req_o.we;
-      dtcm_rd_gnt_q <= dtcm_valid_o && dtcm_gnt_i && !dtcm_req_o.we;
-    end
-  end
-
   // Core contract: EX and ME do not advance while ME stalls; ME advances when it does not stall.
   a_ex_adv_no_stall :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -845,43 +660,16 @@ module ib_lsu
   a_me_adv_when_done :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     me_live && !me_stall_o && !flush_i |-> me_adv_i);
-  // One requester per port and cycle.
-  a_itcm_one_req :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(ex_itcm_req && me_rd_itcm));
-  a_dtcm_one_req :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {ex_dtcm_req, me_rd_dtcm, seq_dtcm_valid}
-  ));
-  a_dc_one_req :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(ex_dc_req && me_rd_dc));
-  // TCM responses come exactly one cycle after a granted read.
-  a_itcm_rsp_expected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) itcm_rsp_valid_i == itcm_rd_gnt_q);
-  a_dtcm_rsp_expected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) dtcm_rsp_valid_i == dtcm_rd_gnt_q);
   // Device request payload stable until ready.
   a_dev_req_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     dev_valid_o && !dev_ready_i |=> dev_valid_o && $stable(
       dev_req_o
   ));
-  // A TCM read granted in EX is the ME load's data only when EX advances; a blocked EX requests
-  // no TCM read.
-  a_ex_tcm_drop :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (ex_itcm_req && itcm_gnt_i || ex_dtcm_req && dtcm_gnt_i) && !ex_adv_i
-    && !(me_rd_itcm && itcm_gnt_i) && !(me_rd_dtcm && dtcm_gnt_i) |=> !u_ld.tcm_want_q);
-  a_ex_blocked_no_req :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ex_rd_block_q |-> !ex_itcm_req && !ex_dtcm_req);
   // No EX TCM read while ME waits for the drain; ME then stalls.
   a_drain_wait_stalls :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     me_drain_wait && me_live && !me_pmp_fault && !flush_i |-> me_stall_o);
-  // While a DTCM sequence runs, only the sequencer uses the DTCM port.
-  a_dtcm_seq_alone :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    seq_dtcm_own |-> !ex_dtcm_req && !me_rd_dtcm);
   // Every SC clears the reservation.
   a_sc_clears_resv :
   assert property (@(posedge clk_i) disable iff (!rst_ni) seq_sc_clear |=> !resv_valid);

@@ -1,0 +1,253 @@
+// ib_lsu_ex: EX stage and ME register of the load-store unit.
+// Function: EX: address generation and region decode (ib_lsu_agu), the ME action of the uop
+//   (exceptions, atomics on AXI memory with the D-cache off, cache-block operations U-mode may not
+//   perform), the PMP match vector of the address (ib_pmp_match). ME register: the memory uop as
+//   ME uses it, loaded when EX advances; the PMP permission in ME (ib_pmp_perm).
+// Latency: the EX outputs are combinational from the forwarded operands and the uop; the ME
+//   outputs come from the ME register, except me_pmp_fault_o (the permission behind it).
+// Handshakes: none; the ME register follows the core's advance and flush.
+module ib_lsu_ex
+  import ib_pkg::*;
+  import ib_isa_pkg::*;
+  import ib_lsu_pkg::*;
+  import ib_pmp_pkg::*;
+#(
+    parameter  ib_cfg_t     Cfg  = IbCfgDefault,
+    localparam int unsigned PmpW = (Cfg.PmpRegions > 0) ? Cfg.PmpRegions : 1
+) (
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    // EX stage: the memory uop and its forwarded operands, the pipeline's advance and flush
+    input  logic                     ex_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the memory fields of the uop are used here.
+    input  ib_uop_t                  ex_uop_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic          [    31:0] ex_rs1_i,
+    input  logic          [    31:0] ex_rs2_i,
+    input  logic                     ex_adv_i,
+    input  logic                     me_adv_i,
+    input  logic                     flush_i,
+    // Privilege and configuration: D-cache enable, U-mode, menvcfg CBO fields, PMP
+    input  logic                     dc_en_i,
+    input  logic                     priv_user_i,
+    input  logic          [     1:0] menvcfg_cbie_i,
+    input  logic                     menvcfg_cbcfe_i,
+    input  ib_priv_e                 data_priv_i,
+    input  ib_pmp_entry_t [PmpW-1:0] pmp_entry_i,
+    // EX results: address, base region, the uop reads (load, LR), the read is usable in ME,
+    // the ME register is loaded in this cycle
+    output logic          [    31:0] ex_addr_o,
+    output ib_region_e               ex_base_region_o,
+    output logic                     ex_read_o,
+    output logic                     ex_rd_usable_o,
+    output logic                     ex_load_o,
+    // ME register
+    output logic                     me_vld_o,
+    output ib_lsu_kind_e             me_kind_o,
+    output ib_mem_op_e               me_op_o,
+    output ib_mem_size_e             me_size_o,
+    output logic                     me_unsigned_o,
+    output ib_amo_op_e               me_amo_op_o,
+    output logic          [    31:0] me_addr_o,
+    output logic          [     3:0] me_lanes_o,
+    output logic          [    31:0] me_wdata_o,
+    output ib_region_e               me_region_o,
+    output logic                     me_exc_o,
+    output ib_exc_cause_e            me_cause_o,
+    output logic                     me_cbo_flush_o,
+    // ME: the PMP denies the access (no access, the uop completes with an access fault)
+    output logic                     me_pmp_fault_o
+);
+
+  // ---------------------------------------------------------------------------------------------
+  // EX stage
+  // ---------------------------------------------------------------------------------------------
+  logic          [31:0] ex_addr;
+  ib_region_e           ex_base_region;
+  ib_region_e           ex_region;
+  ib_mem_size_e         ex_size;
+  logic          [ 3:0] ex_lanes;
+  logic                 ex_agu_exc;
+  ib_exc_cause_e        ex_agu_cause;
+  ib_lsu_kind_e         ex_agu_kind;
+  ib_lsu_kind_e         ex_kind;
+  logic                 ex_exc;
+  logic                 ex_load;
+
+  ib_lsu_agu #(
+      .Cfg(Cfg)
+  ) u_agu (
+      .op_i         (ex_uop_i.mem_op),
+      .size_i       (ex_uop_i.mem_size),
+      .imm_i        (ex_uop_i.imm),
+      .rs1_i        (ex_rs1_i),
+      .addr_o       (ex_addr),
+      .base_region_o(ex_base_region),
+      .region_o     (ex_region),
+      .size_o       (ex_size),
+      .lanes_o      (ex_lanes),
+      .exc_o        (ex_agu_exc),
+      .exc_cause_o  (ex_agu_cause),
+      .kind_o       (ex_agu_kind)
+  );
+
+  // A uop that carries an exception from fetch or decode does nothing here. LR, SC and AMOs on
+  // AXI memory are performed in the D-cache: an access fault while it is disabled. A cache-block
+  // operation that U-mode may not execute is not performed (commit raises illegal instruction);
+  // in U-mode with menvcfg.CBIE = 01 a cbo.inval is performed as a flush.
+  logic ex_atomic_off;
+  logic ex_cbo_denied;
+  logic ex_cbo_as_flush;
+
+  assign ex_atomic_off = ((ex_agu_kind == LSK_AMO) || (ex_agu_kind == LSK_SC)
+                          || ((ex_agu_kind == LSK_READ) && (ex_uop_i.mem_op == MEM_LR)))
+                      && (ex_region == REGION_AXIMEM) && !dc_en_i;
+  assign ex_cbo_denied = priv_user_i && ((ex_uop_i.mem_op == MEM_CBO_INVAL) ? !menvcfg_cbie_i[0]
+                                                                            : !menvcfg_cbcfe_i);
+  assign ex_cbo_as_flush = priv_user_i && (ex_uop_i.mem_op == MEM_CBO_INVAL)
+                        && (menvcfg_cbie_i == 2'b01);
+
+  assign ex_exc = (ex_agu_exc || ex_atomic_off) && !ex_uop_i.exc;
+  always_comb begin
+    ex_kind = ex_uop_i.exc ? LSK_NONE : ex_agu_kind;
+    if (ex_atomic_off || ((ex_agu_kind == LSK_DCOP) && ex_cbo_denied)) ex_kind = LSK_NONE;
+  end
+
+  assign ex_addr_o = ex_addr;
+  assign ex_base_region_o = ex_base_region;
+  assign ex_read_o = ex_valid_i && !ex_uop_i.exc
+                  && ((ex_uop_i.mem_op == MEM_LOAD) || (ex_uop_i.mem_op == MEM_LR));
+  // The read is usable in ME when the address stayed in the base region and has no exception.
+  assign ex_rd_usable_o = (ex_region == ex_base_region) && !ex_exc;
+
+  // The ME register is loaded when EX advances with a valid memory uop.
+  assign ex_load = ex_valid_i && ex_adv_i && !flush_i;
+  assign ex_load_o = ex_load;
+
+  // PMP match vector of the address (one comparator level behind the adder), registered into
+  // ME; the priority pick and the permission are in ME (ib_pmp_perm below).
+  logic [PmpW-1:0] ex_pmp_match;
+
+  ib_pmp_match #(
+      .Cfg(Cfg)
+  ) u_pmp_match (
+      .entry_i(pmp_entry_i),
+      .addr_i (ex_addr),
+      .match_o(ex_pmp_match)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // ME register
+  // ---------------------------------------------------------------------------------------------
+  logic                     me_vld_q;
+  ib_lsu_kind_e             me_kind_q;
+  ib_mem_op_e               me_op_q;
+  ib_mem_size_e             me_size_q;
+  logic                     me_unsigned_q;
+  ib_amo_op_e               me_amo_op_q;
+  logic          [    31:0] me_addr_q;
+  logic          [     3:0] me_lanes_q;
+  logic          [    31:0] me_wdata_q;
+  ib_region_e               me_region_q;
+  logic                     me_exc_q;
+  ib_exc_cause_e            me_cause_q;
+  logic                     me_cbo_flush_q;  // a cbo.inval performed as a flush
+  logic          [PmpW-1:0] me_pmp_match_q;  // PMP match vector of the address
+  logic                     me_pmp_chk_q;  // the uop is PMP-checked (no earlier exception)
+
+  logic                     me_vld_d;
+
+  always_comb begin
+    me_vld_d = me_vld_q;
+    if (flush_i) me_vld_d = 1'b0;
+    else if (ex_adv_i) me_vld_d = ex_valid_i;
+    else if (me_adv_i) me_vld_d = 1'b0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      me_vld_q <= 1'b0;
+    end else begin
+      me_vld_q <= me_vld_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ex_load) begin
+      me_kind_q <= ex_kind;
+      me_op_q <= ex_uop_i.mem_op;
+      me_size_q <= ex_size;
+      me_unsigned_q <= ex_uop_i.mem_unsigned;
+      me_amo_op_q <= ex_uop_i.amo_op;
+      me_addr_q <= ex_addr;
+      me_lanes_q <= ex_lanes;
+      me_wdata_q <= ib_lsu_replicate(ex_size, ex_rs2_i);
+      me_region_q <= ex_region;
+      me_exc_q <= ex_exc;
+      me_cause_q     <= ex_agu_exc ? ex_agu_cause
+                      : ((ex_uop_i.mem_op == MEM_LR) ? EXC_LOAD_ACCESS : EXC_STORE_ACCESS);
+      me_cbo_flush_q <= ex_cbo_as_flush;
+      me_pmp_match_q <= ex_pmp_match;
+      me_pmp_chk_q <= !ex_uop_i.exc && !ex_exc;
+    end
+  end
+
+  assign me_vld_o       = me_vld_q;
+  assign me_kind_o      = me_kind_q;
+  assign me_op_o        = me_op_q;
+  assign me_size_o      = me_size_q;
+  assign me_unsigned_o  = me_unsigned_q;
+  assign me_amo_op_o    = me_amo_op_q;
+  assign me_addr_o      = me_addr_q;
+  assign me_lanes_o     = me_lanes_q;
+  assign me_wdata_o     = me_wdata_q;
+  assign me_region_o    = me_region_q;
+  assign me_exc_o       = me_exc_q;
+  assign me_cause_o     = me_cause_q;
+  assign me_cbo_flush_o = me_cbo_flush_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // ME stage: PMP permission (registered match vector, effective privilege, access type)
+  // ---------------------------------------------------------------------------------------------
+  ib_pmp_acc_e me_pmp_acc;
+  logic        me_pmp_allow;
+
+  always_comb begin
+    unique case (me_op_q)
+      MEM_LOAD, MEM_LR:                            me_pmp_acc = PMP_ACC_R;
+      MEM_STORE, MEM_SC:                           me_pmp_acc = PMP_ACC_W;
+      MEM_AMO:                                     me_pmp_acc = PMP_ACC_RW;
+      MEM_CBO_CLEAN, MEM_CBO_FLUSH, MEM_CBO_INVAL: me_pmp_acc = PMP_ACC_ANY;
+      default:                                     me_pmp_acc = PMP_ACC_NONE;
+    endcase
+  end
+
+  ib_pmp_perm #(
+      .Cfg(Cfg)
+  ) u_pmp_perm (
+      .entry_i(pmp_entry_i),
+      .match_i(me_pmp_match_q),
+      .priv_i (data_priv_i),
+      .acc_i  (me_pmp_acc),
+      .allow_o(me_pmp_allow)
+  );
+
+  assign me_pmp_fault_o = me_pmp_chk_q && !me_pmp_allow;
+
+  // ---------------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // The assertions read the asynchronous reset in disable iff; no logic samples it.
+  /* verilator lint_off SYNCASYNCNET */
+  // The ME register holds a uop only after an EX advance with a valid uop.
+  a_me_vld_after_load :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !me_vld_q && !ex_load |=> !me_vld_q);
+  // No PMP fault for a uop that carries an exception from an earlier stage.
+  a_pmp_only_checked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) me_pmp_fault_o |-> me_pmp_chk_q);
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule : ib_lsu_ex

@@ -1,0 +1,296 @@
+// ib_lsu_port: data-port requests of the load-store unit (ITCM, DTCM, D-cache, drain, device).
+// Function: the EX read request on the port of the base region (TCM: whether or not EX advances,
+//   answer dropped and read repeated while EX holds; D-cache: in the cycle EX advances), the ME
+//   requests (read again, DTCM sequences), the port ownership that selects the address, the
+//   grants of this cycle as the ME read path sees them, the store-buffer drain and device request
+//   payloads. EX TCM reads pause while ME waits for the drain and after a dropped read's ECC
+//   error.
+// Latency: requests combinational from the EX address and ME registers; the grant inputs reach
+//   only the grant outputs and the dropped-read registers.
+// Handshakes: valid/gnt per port (TCM responses one cycle after a granted read); device
+//   valid/ready is the sequencer's, the payload here is held from the ME register.
+module ib_lsu_port
+  import ib_pkg::*;
+  import ib_lsu_pkg::*;
+#(
+    parameter ib_cfg_t Cfg       = IbCfgDefault,
+    parameter type     tcm_req_t = ib_pkg::ib_tcm_req_t,
+    parameter type     mem_rsp_t = ib_pkg::ib_mem_rsp_t,
+    parameter type     dev_req_t = ib_pkg::ib_dev_req_t
+) (
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    // EX: a load or LR without an earlier exception, its address, base region, usability
+    input  logic                         ex_read_i,
+    input  logic         [         31:0] ex_addr_i,
+    input  ib_region_e                   ex_base_region_i,
+    input  logic                         ex_rd_usable_i,
+    input  logic                         ex_adv_i,
+    input  logic                         flush_i,
+    // ME register and state
+    input  logic                         me_vld_i,          // the ME register holds a uop
+    input  logic                         me_valid_i,        // ... that is still valid
+    input  ib_lsu_kind_e                 me_kind_i,
+    input  ib_mem_op_e                   me_op_i,
+    input  ib_region_e                   me_region_i,
+    input  logic         [         31:0] me_addr_i,
+    input  logic         [          3:0] me_lanes_i,
+    input  logic         [         31:0] me_wdata_i,
+    input  logic                         me_rd_need_i,      // ME reads again (ib_lsu_ld)
+    input  logic                         ld_partial_i,      // the ME load partially overlaps
+    input  logic                         dc_room_i,         // a D-cache read may be requested
+    input  logic                         data_priv_user_i,  // data accesses in U-mode
+    // Store buffer: status and drain head
+    input  logic                         sb_full_i,
+    input  logic                         sb_empty_i,
+    input  logic                         sb_drain_valid_i,
+    input  logic         [WordAddrW-1:0] sb_drain_addr_i,
+    input  logic         [ IbTcmBeW-1:0] sb_drain_be_i,
+    input  logic         [   IbTcmW-1:0] sb_drain_data_i,
+    // DTCM sequence of ME (AMO, SC): request and port ownership
+    input  logic                         seq_dtcm_valid_i,
+    input  logic                         seq_dtcm_we_i,
+    input  logic                         seq_dtcm_lock_i,
+    input  logic         [ IbTcmBeW-1:0] seq_dtcm_be_i,
+    input  logic         [   IbTcmW-1:0] seq_dtcm_wdata_i,
+    input  logic                         seq_dtcm_own_i,
+    // ITCM data port
+    output logic                         itcm_valid_o,
+    output tcm_req_t                     itcm_req_o,
+    input  logic                         itcm_gnt_i,
+    input  logic                         itcm_rsp_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the ECC flags are used here (the data goes to ib_lsu_ld).
+    input  mem_rsp_t                     itcm_rsp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // DTCM data port
+    output logic                         dtcm_valid_o,
+    output tcm_req_t                     dtcm_req_o,
+    input  logic                         dtcm_gnt_i,
+    input  logic                         dtcm_rsp_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the ECC flags are used here (the data goes to ib_lsu_ld).
+    input  mem_rsp_t                     dtcm_rsp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // D-cache data port
+    output logic                         dc_valid_o,
+    output tcm_req_t                     dc_req_o,
+    input  logic                         dc_gnt_i,
+    // Store-buffer drain port
+    output logic                         drain_valid_o,
+    output tcm_req_t                     drain_req_o,
+    input  logic                         drain_gnt_i,
+    // Device request payload
+    output dev_req_t                     dev_req_o,
+    // Grants of this cycle for the ME read path (ib_lsu_ld)
+    output logic                         tcm_gnt_mine_o,    // a usable TCM read: data next cycle
+    output logic                         dc_gnt_o,          // any D-cache read
+    output logic                         dc_gnt_mine_o,     // a usable D-cache read
+    output logic                         dc_gnt_drop_o,     // an unusable D-cache read
+    output logic                         drain_gnt_o,       // a store-buffer entry drains
+    // ME waits for the store-buffer drain in this cycle (registered state)
+    output logic                         me_drain_wait_o
+);
+
+  // The port logic has no configurable field: Cfg is taken for the uniform unit interface.
+  /* verilator lint_off UNUSEDPARAM */
+  localparam ib_cfg_t UnusedCfg = Cfg;
+  /* verilator lint_on UNUSEDPARAM */
+
+  // ---------------------------------------------------------------------------------------------
+  // ME waits for the drain: a store with the buffer full, a load that partially overlaps an
+  // entry, or a FENCE, FENCE.I, device access, AMO, SC or cache-block operation with the buffer
+  // not empty (their sequences start only with the buffer empty). All registered state; ME
+  // stalls in every case. A PMP denial, which completes at once, is not looked at: the uop traps
+  // and the load in EX is flushed.
+  // ---------------------------------------------------------------------------------------------
+  logic me_drain_seq;
+  logic me_drain_wait;
+
+  assign me_drain_seq  = (me_kind_i == LSK_FENCE) || (me_kind_i == LSK_DEV)
+                      || (me_kind_i == LSK_AMO) || (me_kind_i == LSK_SC) || (me_kind_i == LSK_DCOP);
+  assign me_drain_wait = me_vld_i && (((me_kind_i == LSK_STORE) && sb_full_i)
+                                      || ((me_kind_i == LSK_READ) && ld_partial_i)
+                                      || (me_drain_seq && !sb_empty_i));
+  assign me_drain_wait_o = me_drain_wait;
+
+  // ---------------------------------------------------------------------------------------------
+  // Requests
+  // ---------------------------------------------------------------------------------------------
+  // ME owns a port while it reads again or runs a DTCM sequence (registered terms only: these
+  // select the address multiplexers in front of the RAM address) and masks the EX request.
+  logic me_own_itcm;
+  logic me_own_dtcm;
+  logic me_own_dc;
+  logic me_rd_itcm;
+  logic me_rd_dtcm;
+  logic me_rd_dc;
+  logic ex_go;
+  logic ex_tcm_go;
+  logic ex_itcm_req;
+  logic ex_dtcm_req;
+  logic ex_dc_req;
+  logic ex_rd_block_q;  // EX TCM reads paused after a dropped read's ECC error
+
+  assign me_own_itcm = me_rd_need_i && (me_region_i == REGION_ITCM);
+  assign me_own_dtcm = (me_rd_need_i && (me_region_i == REGION_DTCM)) || seq_dtcm_own_i
+                    || (me_vld_i && (me_kind_i == LSK_AMO || me_kind_i == LSK_SC));
+  assign me_own_dc = me_rd_need_i && (me_region_i == REGION_AXIMEM);
+
+  assign me_rd_itcm = me_own_itcm && me_valid_i && !flush_i;
+  assign me_rd_dtcm = me_rd_need_i && (me_region_i == REGION_DTCM) && me_valid_i && !flush_i;
+  assign me_rd_dc = me_own_dc && me_valid_i && !flush_i && dc_room_i;
+
+  // EX read on the port of the base region. A TCM read does not wait for ex_adv_i, which comes
+  // late from the ME stall network and must not reach the TCM arbitration: a read granted while
+  // EX holds is answered and dropped, and the uop requests again in the next cycle (a TCM read
+  // has no side effect). A D-cache read is requested only in the cycle the uop moves to ME: the
+  // D-cache looks it up in the next cycle, while the uop is in ME, and a miss starts a refill.
+  assign ex_go = ex_read_i && !flush_i;
+  assign ex_tcm_go = ex_go && !me_drain_wait && !ex_rd_block_q;
+  assign ex_itcm_req = ex_tcm_go && (ex_base_region_i == REGION_ITCM) && !me_own_itcm;
+  assign ex_dtcm_req = ex_tcm_go && (ex_base_region_i == REGION_DTCM) && !me_own_dtcm;
+  assign ex_dc_req   = ex_go && ex_adv_i && (ex_base_region_i == REGION_AXIMEM) && !me_own_dc
+                    && dc_room_i;
+
+  always_comb begin
+    itcm_valid_o    = ex_itcm_req || me_rd_itcm;
+    itcm_req_o      = '0;
+    itcm_req_o.addr = me_own_itcm ? me_addr_i : ex_addr_i;
+    itcm_req_o.user = data_priv_user_i;
+  end
+
+  always_comb begin
+    dtcm_valid_o     = ex_dtcm_req || me_rd_dtcm || seq_dtcm_valid_i;
+    dtcm_req_o       = '0;
+    dtcm_req_o.addr  = me_own_dtcm ? me_addr_i : ex_addr_i;
+    dtcm_req_o.we    = seq_dtcm_we_i;
+    dtcm_req_o.be    = seq_dtcm_be_i;
+    dtcm_req_o.wdata = seq_dtcm_wdata_i;
+    dtcm_req_o.lock  = seq_dtcm_lock_i;
+    dtcm_req_o.user  = data_priv_user_i;
+  end
+
+  always_comb begin
+    dc_valid_o    = ex_dc_req || me_rd_dc;
+    dc_req_o      = '0;
+    dc_req_o.addr = me_own_dc ? me_addr_i : ex_addr_i;
+    dc_req_o.user = data_priv_user_i;
+  end
+
+  always_comb begin
+    drain_valid_o     = sb_drain_valid_i;
+    drain_req_o       = '0;
+    drain_req_o.addr  = {sb_drain_addr_i, WordLsb'(0)};
+    drain_req_o.we    = 1'b1;
+    drain_req_o.be    = sb_drain_be_i;
+    drain_req_o.wdata = sb_drain_data_i;
+  end
+
+  // Device request payload from the ME register (held while ME stalls).
+  always_comb begin
+    dev_req_o       = '0;
+    dev_req_o.addr  = me_addr_i;
+    dev_req_o.we    = (me_op_i == MEM_STORE);
+    dev_req_o.be    = me_lanes_i;
+    dev_req_o.wdata = me_wdata_i;
+    dev_req_o.user  = data_priv_user_i;
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Grants of this cycle. A TCM read is the ME load's data in the next cycle when it is usable:
+  // granted in EX in the cycle EX advances, with the address in the base region and no
+  // exception; or granted in ME.
+  // ---------------------------------------------------------------------------------------------
+  logic ex_tcm_gnt;  // an EX TCM read is granted in this cycle
+
+  assign ex_tcm_gnt = (ex_itcm_req && itcm_gnt_i) || (ex_dtcm_req && dtcm_gnt_i);
+  assign tcm_gnt_mine_o = (ex_tcm_gnt && ex_rd_usable_i && ex_adv_i)
+                       || (me_rd_itcm && itcm_gnt_i) || (me_rd_dtcm && dtcm_gnt_i);
+  assign dc_gnt_o = dc_valid_o && dc_gnt_i;
+  assign dc_gnt_mine_o = (ex_dc_req && dc_gnt_i && ex_rd_usable_i) || (me_rd_dc && dc_gnt_i);
+  assign dc_gnt_drop_o = ex_dc_req && dc_gnt_i && !ex_rd_usable_i;
+  assign drain_gnt_o = drain_valid_o && drain_gnt_i;
+
+  // ---------------------------------------------------------------------------------------------
+  // Dropped EX reads: a TCM read granted in EX while EX holds. When its response carries a
+  // corrected or uncorrectable half, EX stops requesting until the uop leaves EX, so that a held
+  // load does not keep the bank from the TCM's write-back of the corrected word (each repeated
+  // read would report the error again). The uop then reads again from ME.
+  // ---------------------------------------------------------------------------------------------
+  logic ex_drop_q;  // a TCM read of EX was granted and dropped in the last cycle
+  logic ex_drop_dtcm_q;  // that read was on the DTCM port
+  logic ex_drop_ecc;  // its response of this cycle has an ECC error in a half
+  logic ex_rd_block_d;
+
+  assign ex_drop_ecc = ex_drop_q && (ex_drop_dtcm_q ? ((dtcm_rsp_i.corr | dtcm_rsp_i.uncorr) != '0)
+                                                    : ((itcm_rsp_i.corr | itcm_rsp_i.uncorr) != '0));
+
+  always_comb begin
+    ex_rd_block_d = ex_rd_block_q;
+    if (flush_i || ex_adv_i) ex_rd_block_d = 1'b0;
+    else if (ex_drop_ecc) ex_rd_block_d = 1'b1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ex_drop_q      <= 1'b0;
+      ex_drop_dtcm_q <= 1'b0;
+      ex_rd_block_q  <= 1'b0;
+    end else begin
+      ex_drop_q      <= ex_tcm_gnt && !ex_adv_i;
+      ex_drop_dtcm_q <= ex_dtcm_req;
+      ex_rd_block_q  <= ex_rd_block_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // The assertions read the asynchronous reset in disable iff; no logic samples it.
+  /* verilator lint_off SYNCASYNCNET */
+  logic itcm_rd_gnt_q;
+  logic dtcm_rd_gnt_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      itcm_rd_gnt_q <= 1'b0;
+      dtcm_rd_gnt_q <= 1'b0;
+    end else begin
+      itcm_rd_gnt_q <= itcm_valid_o && itcm_gnt_i && !itcm_req_o.we;
+      dtcm_rd_gnt_q <= dtcm_valid_o && dtcm_gnt_i && !dtcm_req_o.we;
+    end
+  end
+
+  // One requester per port and cycle.
+  a_itcm_one_req :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(ex_itcm_req && me_rd_itcm));
+  a_dtcm_one_req :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {ex_dtcm_req, me_rd_dtcm, seq_dtcm_valid_i}
+  ));
+  a_dc_one_req :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(ex_dc_req && me_rd_dc));
+  // TCM responses come exactly one cycle after a granted read.
+  a_itcm_rsp_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) itcm_rsp_valid_i == itcm_rd_gnt_q);
+  a_dtcm_rsp_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dtcm_rsp_valid_i == dtcm_rd_gnt_q);
+  // A TCM read granted in EX while EX holds is not the ME load's data.
+  a_ex_tcm_drop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ex_tcm_gnt && !ex_adv_i && !(me_rd_itcm && itcm_gnt_i) && !(me_rd_dtcm && dtcm_gnt_i)
+    |-> !tcm_gnt_mine_o);
+  // No EX TCM read while blocked or while ME waits for the drain.
+  a_ex_paused_no_req :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ex_rd_block_q || me_drain_wait |-> !ex_itcm_req && !ex_dtcm_req);
+  // While a DTCM sequence runs, only the sequencer uses the DTCM port.
+  a_dtcm_seq_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    seq_dtcm_own_i |-> !ex_dtcm_req && !me_rd_dtcm);
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule : ib_lsu_port
