@@ -11,6 +11,7 @@ error events), ``rtl/tcm/ib_tcm_bank.sv`` (one bank: RAMs, SECDED, read-modify-w
 ``rtl/tcm/ib_tcm_scrub.sv`` (background scrubber), ``rtl/tcm/ib_tcm_regs.sv`` (TCM
 configuration page), ``rtl/tcm/ib_axi_slave.sv`` (port sharing between the read and write paths),
 ``rtl/tcm/ib_axi_slave_wr.sv`` (AW, W, B), ``rtl/tcm/ib_axi_slave_rd.sv`` (AR, R),
+``rtl/tcm/ib_axi_slave_beat.sv`` (beat register between a path and its TCM request),
 ``rtl/tcm/ib_axi_burst.sv`` (address FIFO, burst decode and beat address generation, one per
 path), ``rtl/tcm/ib_axi_slave_pkg.sv`` (default AXI channel types). File list ``rtl/tcm.f``.
 
@@ -37,10 +38,11 @@ Block diagram
                   error event select -> err_valid_o / err_o / err_lost_o
 
    AW -> [ib_fifo 2] -> burst decode -> burst register --+
-   W  -> [ib_spill_reg] ---------------------------------+-> write beat --+
-                                      B <- [ib_fifo 4] <- beat meta (t+1) |   per TCM port:
-                                                                          +-> read/write share,
-   AR -> [ib_fifo 2] -> burst decode -> burst register --> read beat -----+   alternate on conflict
+   W  -> [ib_spill_reg] ---------------------------------+-> write beat -> [beat reg] --+
+                                      B <- [ib_fifo 4] <- beat meta (t+1)               |
+                                                                     per TCM port:      |
+                                                                     read/write share <-+
+   AR -> [ib_fifo 2] -> burst decode -> burst register --> read beat -> [beat reg] -----+
                                       R <- [ib_fifo 4] <- beat meta (t+1) + TCM response
 
 ib_tcm_ctrl
@@ -518,7 +520,8 @@ Write path pipeline
   the first beat of the next burst follows the last beat of the previous one without a dead
   cycle.
 * Write beat: valid when the burst register and the W register are valid. It is taken into the
-  beat register (an ``ib_spill_reg``: two entries, registered ready) when that has room; taking
+  beat register (``ib_axi_slave_beat``: an ``ib_spill_reg`` of two entries, registered ready)
+  when that has room; taking
   the beat pops W and advances the beat address. The beat register holds the TCM word address,
   strobes and data and the burst's last flag, target, ID and response code.
 * Beat register output: a beat of a TCM burst presents the write on the port of its TCM
@@ -542,7 +545,7 @@ Read path pipeline
 
 * AR: ``ib_fifo`` of 2. Burst register: loaded as for writes (no outstanding limit per burst).
 * Read beat: valid when the burst register is valid and fewer than 4 beats are outstanding
-  (taken, R not yet handshaken). It is taken into the beat register (an ``ib_spill_reg``) when
+  (taken, R not yet handshaken). It is taken into the beat register (``ib_axi_slave_beat``) when
   that has room, which advances the beat address.
 * Beat register output: a TCM beat presents a read (``we = 0``, ``be = 0``, ``lock = 0``) and
   leaves when granted; an error beat leaves at once. As for writes, the grant reaches only the

@@ -8,6 +8,7 @@ rtl/tcm/ib_tcm_ctrl.sv
 rtl/tcm/ib_tcm_scrub.sv
 rtl/tcm/ib_tcm_regs.sv
 rtl/tcm/ib_axi_burst.sv
+rtl/tcm/ib_axi_slave_beat.sv
 rtl/tcm/ib_axi_slave_wr.sv
 rtl/tcm/ib_axi_slave_rd.sv
 rtl/tcm/ib_axi_slave.sv

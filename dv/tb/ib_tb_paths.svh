@@ -21,10 +21,10 @@
 `define IB_TB_LSU `IB_TB_CORE.u_lsu
 `define IB_TB_WAIT_DIV `IB_TB_CORE.perf_div_busy
 `define IB_TB_WAIT_DEV `IB_TB_CORE.perf_dev_wait
-`define IB_TB_WAIT_AMO (`IB_TB_LSU.me_vld_q && (`IB_TB_LSU.me_kind_q == ib_lsu_pkg::LSK_AMO))
+`define IB_TB_WAIT_AMO (`IB_TB_LSU.me_vld_q && (`IB_TB_LSU.me_q.kind == ib_lsu_pkg::LSK_AMO))
 `define IB_TB_CORE_GATED `IB_TB_DUT.u_core_clk_ctl.gated_o
 `define IB_TB_WAIT_DRAIN \
-  (`IB_TB_LSU.me_vld_q && (`IB_TB_LSU.me_kind_q == ib_lsu_pkg::LSK_FENCE) && !`IB_TB_LSU.sb_empty)
+  (`IB_TB_LSU.me_vld_q && (`IB_TB_LSU.me_q.kind == ib_lsu_pkg::LSK_FENCE) && !`IB_TB_LSU.sb_empty)
 
 // AXI slave port: a write beat reached a TCM word (cycle after its grant), the 64-bit word's
 // address, and the TCM's uncorrectable-merge flag of that beat (same cycle).

@@ -138,26 +138,15 @@ module ib_lsu
   // ---------------------------------------------------------------------------------------------
   // EX stage and ME register (ib_lsu_ex)
   // ---------------------------------------------------------------------------------------------
-  logic          [31:0] ex_addr;
-  ib_region_e           ex_base_region;
-  logic                 ex_read;  // a load or LR without an earlier exception in EX
-  logic                 ex_rd_usable;
-  logic                 ex_load;
-  logic                 me_vld_q;
-  ib_lsu_kind_e         me_kind_q;
-  ib_mem_op_e           me_op_q;
-  ib_mem_size_e         me_size_q;
-  logic                 me_unsigned_q;
-  ib_amo_op_e           me_amo_op_q;
-  logic          [31:0] me_addr_q;
-  logic          [ 3:0] me_lanes_q;
-  logic          [31:0] me_wdata_q;
-  ib_region_e           me_region_q;
-  logic                 me_exc_q;
-  ib_exc_cause_e        me_cause_q;
-  logic                 me_cbo_flush_q;  // a cbo.inval performed as a flush
-  logic                 me_dma_hit_q;  // a DMA write hit the ME uop's granule (LR)
-  logic                 me_pmp_fault;  // denied: no access, the uop completes with an access fault
+  logic       [31:0] ex_addr;
+  ib_region_e        ex_base_region;
+  logic              ex_read;  // a load or LR without an earlier exception in EX
+  logic              ex_rd_usable;
+  logic              ex_load;
+  logic              me_vld_q;
+  ib_lsu_me_t        me_q;  // the ME register
+  logic              me_dma_hit_q;  // a DMA write hit the ME uop's granule (LR)
+  logic              me_pmp_fault;  // denied: no access, the uop completes with an access fault
 
   ib_lsu_ex #(
       .Cfg(Cfg)
@@ -183,18 +172,7 @@ module ib_lsu
       .ex_rd_usable_o  (ex_rd_usable),
       .ex_load_o       (ex_load),
       .me_vld_o        (me_vld_q),
-      .me_kind_o       (me_kind_q),
-      .me_op_o         (me_op_q),
-      .me_size_o       (me_size_q),
-      .me_unsigned_o   (me_unsigned_q),
-      .me_amo_op_o     (me_amo_op_q),
-      .me_addr_o       (me_addr_q),
-      .me_lanes_o      (me_lanes_q),
-      .me_wdata_o      (me_wdata_q),
-      .me_region_o     (me_region_q),
-      .me_exc_o        (me_exc_q),
-      .me_cause_o      (me_cause_q),
-      .me_cbo_flush_o  (me_cbo_flush_q),
+      .me_o            (me_q),
       .me_pmp_fault_o  (me_pmp_fault)
   );
   // ---------------------------------------------------------------------------------------------
@@ -234,9 +212,9 @@ module ib_lsu
   logic                         dc_next_mine;
 
   assign me_live = me_vld_q && me_valid_i;
-  assign me_half = me_addr_q[HalfBit];
-  assign me_need = ib_lsu_lanes64(me_half, me_lanes_q);
-  assign me_read = (me_kind_q == LSK_READ);
+  assign me_half = me_q.addr[HalfBit];
+  assign me_need = ib_lsu_lanes64(me_half, me_q.lanes);
+  assign me_read = (me_q.kind == LSK_READ);
 
   // ---------------------------------------------------------------------------------------------
   // ME stage: sequencer (device, AMO, SC) and reservation
@@ -285,12 +263,12 @@ module ib_lsu
   logic                 seq_noint;
   logic                 dq_noint;
 
-  assign dq_cbo_start = dcs_valid_o && dcs_gnt_i && (me_kind_q == LSK_DCOP);
+  assign dq_cbo_start = dcs_valid_o && dcs_gnt_i && (me_q.kind == LSK_DCOP);
 
-  assign me_dc = (((me_kind_q == LSK_AMO) || (me_kind_q == LSK_SC))
-                  && (me_region_q == REGION_AXIMEM))
-              || (me_kind_q == LSK_DCOP)
-              || ((me_kind_q == LSK_FENCE) && (me_op_q == MEM_FENCE_I));
+  assign me_dc = (((me_q.kind == LSK_AMO) || (me_q.kind == LSK_SC))
+                  && (me_q.region == REGION_AXIMEM))
+              || (me_q.kind == LSK_DCOP)
+              || ((me_q.kind == LSK_FENCE) && (me_q.op == MEM_FENCE_I));
 
   ib_lsu_seq #(
       .Cfg(Cfg)
@@ -298,14 +276,14 @@ module ib_lsu
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .live_i          (me_live && !me_dc && !me_pmp_fault),
-      .kind_i          (me_kind_q),
+      .kind_i          (me_q.kind),
       .oldest_i        (me_oldest_i),
       .sb_empty_i      (sb_empty),
       .flush_i         (flush_i),
       .adv_i           (me_adv_i),
       .half_i          (me_half),
-      .amo_op_i        (me_amo_op_q),
-      .src_i           (me_wdata_q),
+      .amo_op_i        (me_q.amo_op),
+      .src_i           (me_q.wdata),
       .sc_ok_i         (resv_sc_ok),
       .dtcm_valid_o    (seq_dtcm_valid),
       .dtcm_we_o       (seq_dtcm_we),
@@ -346,9 +324,9 @@ module ib_lsu
       .trap_clear_i  (resv_clear_i),
       .dma_wr_valid_i(dma_wr_valid_i),
       .dma_tag_i     (dma_wr_i.addr[31-:ResvTagW]),
-      .sc_tag_i      (me_addr_q[31-:ResvTagW]),
+      .sc_tag_i      (me_q.addr[31-:ResvTagW]),
       .sc_ok_o       (resv_sc_ok),
-      .me_tag_i      (me_addr_q[31-:ResvTagW]),
+      .me_tag_i      (me_q.addr[31-:ResvTagW]),
       .me_dma_hit_o  (resv_me_dma_hit),
       .wb_tag_i      (wb_resv_tag),
       .wb_dma_hit_o  (resv_wb_dma_hit),
@@ -366,14 +344,14 @@ module ib_lsu
       .rst_ni     (rst_ni),
       .live_i     (me_live && !me_pmp_fault),
       .dc_i       (me_dc),
-      .op_i       (me_cbo_flush_q ? MEM_CBO_FLUSH : me_op_q),
+      .op_i       (me_q.cbo_flush ? MEM_CBO_FLUSH : me_q.op),
       .oldest_i   (me_oldest_i),
       .sb_empty_i (sb_empty),
       .flush_i    (flush_i),
       .adv_i      (me_adv_i),
-      .addr_i     (me_addr_q),
-      .amo_op_i   (me_amo_op_q),
-      .src_i      (me_wdata_q),
+      .addr_i     (me_q.addr),
+      .amo_op_i   (me_q.amo_op),
+      .src_i      (me_q.wdata),
       .sc_ok_i    (resv_sc_ok),
       .dcs_valid_o(dcs_valid_o),
       .dcs_req_o  (dcs_req_o),
@@ -415,7 +393,7 @@ module ib_lsu
   logic me_done;
 
   always_comb begin
-    unique case (me_kind_q)
+    unique case (me_q.kind)
       LSK_READ:                 me_done = ld_ok;
       LSK_STORE:                me_done = !sb_full;
       LSK_DEV, LSK_AMO, LSK_SC: me_done = me_pmp_fault || (me_dc ? dq_done : seq_done);
@@ -450,12 +428,7 @@ module ib_lsu
       .flush_i         (flush_i),
       .me_vld_i        (me_vld_q),
       .me_valid_i      (me_valid_i),
-      .me_kind_i       (me_kind_q),
-      .me_op_i         (me_op_q),
-      .me_region_i     (me_region_q),
-      .me_addr_i       (me_addr_q),
-      .me_lanes_i      (me_lanes_q),
-      .me_wdata_i      (me_wdata_q),
+      .me_i            (me_q),
       .me_rd_need_i    (me_rd_need),
       .ld_partial_i    (ld_partial),
       .dc_room_i       (dc_room),
@@ -516,8 +489,8 @@ module ib_lsu
       .rst_ni        (rst_ni),
       .vld_i         (me_vld_q),
       .read_i        (me_read),
-      .region_i      (me_region_q),
-      .word_i        (me_addr_q[31:WordLsb]),
+      .region_i      (me_q.region),
+      .word_i        (me_q.addr[31:WordLsb]),
       .half_i        (me_half),
       .need_i        (me_need),
       .leave_i       (me_leave),
@@ -548,7 +521,7 @@ module ib_lsu
   // ---------------------------------------------------------------------------------------------
   // A store leaving ME enters the buffer unless the speculative entries are freed in this cycle
   // (sb_flush from the WB stage: a flush, or a WB store that does not commit).
-  assign sb_push = me_live && (me_kind_q == LSK_STORE) && me_adv_i && !sb_flush && !sb_full
+  assign sb_push = me_live && (me_q.kind == LSK_STORE) && me_adv_i && !sb_flush && !sb_full
                 && !me_pmp_fault;
 
   ib_store_buffer #(
@@ -557,12 +530,12 @@ module ib_lsu
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .push_i       (sb_push),
-      .push_addr_i  (me_addr_q[31:WordLsb]),
+      .push_addr_i  (me_q.addr[31:WordLsb]),
       .push_be_i    (me_need),
-      .push_data_i  ({me_wdata_q, me_wdata_q}),
+      .push_data_i  ({me_q.wdata, me_q.wdata}),
       .commit_i     (sb_commit),
       .flush_i      (sb_flush),
-      .lookup_addr_i(me_addr_q[31:WordLsb]),
+      .lookup_addr_i(me_q.addr[31:WordLsb]),
       .lookup_cov_o (sb_cov),
       .lookup_data_o(sb_data),
       .drain_valid_o(sb_drain_valid),
@@ -580,28 +553,28 @@ module ib_lsu
   // WB stage
   // ---------------------------------------------------------------------------------------------
   assign wb_load        = me_live && me_adv_i && !flush_i;
-  assign me_is_dev_load = (me_kind_q == LSK_DEV) && (me_op_q != MEM_STORE);
+  assign me_is_dev_load = (me_q.kind == LSK_DEV) && (me_q.op != MEM_STORE);
 
   // Errors found in ME become access faults; a PMP denial of a load or LR is a load access
   // fault, of a store, SC, AMO or cache-block operation a store/AMO access fault.
   ib_exc_cause_e me_pmp_cause;
 
-  assign me_pmp_cause = (me_op_q == MEM_LOAD || me_op_q == MEM_LR) ? EXC_LOAD_ACCESS
+  assign me_pmp_cause = (me_q.op == MEM_LOAD || me_q.op == MEM_LR) ? EXC_LOAD_ACCESS
                                                                     : EXC_STORE_ACCESS;
 
   always_comb begin
-    unique case (me_kind_q)
+    unique case (me_q.kind)
       LSK_READ:         me_err = ld_err;
       LSK_DEV, LSK_AMO: me_err = me_dc ? dq_err : seq_err;
       default:          me_err = 1'b0;
     endcase
-    me_err_cause = ((me_kind_q == LSK_READ) || me_is_dev_load) ? EXC_LOAD_ACCESS : EXC_STORE_ACCESS;
+    me_err_cause = ((me_q.kind == LSK_READ) || me_is_dev_load) ? EXC_LOAD_ACCESS : EXC_STORE_ACCESS;
   end
 
-  assign me_rdata     = (me_kind_q == LSK_READ) ? ld_word : (me_dc ? dq_rdata : seq_rdata);
-  assign me_wdata     = (me_kind_q == LSK_AMO) ? (me_dc ? dq_amo_new : seq_amo_new) : me_wdata_q;
-  assign me_exc_all   = me_exc_q || me_pmp_fault || me_err;
-  assign me_exc_cause = me_exc_q ? me_cause_q : me_pmp_fault ? me_pmp_cause : me_err_cause;
+  assign me_rdata     = (me_q.kind == LSK_READ) ? ld_word : (me_dc ? dq_rdata : seq_rdata);
+  assign me_wdata     = (me_q.kind == LSK_AMO) ? (me_dc ? dq_amo_new : seq_amo_new) : me_q.wdata;
+  assign me_exc_all   = me_q.exc || me_pmp_fault || me_err;
+  assign me_exc_cause = me_q.exc ? me_q.cause : me_pmp_fault ? me_pmp_cause : me_err_cause;
   assign me_dma_hit   = me_dma_hit_q || resv_me_dma_hit;
 
   ib_lsu_wb #(
@@ -610,12 +583,12 @@ module ib_lsu
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .load_i        (wb_load),
-      .kind_i        (me_kind_q),
-      .op_i          (me_op_q),
-      .size_i        (me_size_q),
-      .unsigned_i    (me_unsigned_q),
-      .addr_i        (me_addr_q),
-      .lanes_i       (me_lanes_q),
+      .kind_i        (me_q.kind),
+      .op_i          (me_q.op),
+      .size_i        (me_q.size),
+      .unsigned_i    (me_q.mem_unsigned),
+      .addr_i        (me_q.addr),
+      .lanes_i       (me_q.lanes),
       .rdata_i       (me_rdata),
       .wdata_i       (me_wdata),
       .exc_i         (me_exc_all),
@@ -649,7 +622,7 @@ module ib_lsu
   // ---------------------------------------------------------------------------------------------
   // Performance events
   // ---------------------------------------------------------------------------------------------
-  assign perf_sb_full_o  = me_live && (me_kind_q == LSK_STORE) && sb_full;
+  assign perf_sb_full_o  = me_live && (me_q.kind == LSK_STORE) && sb_full;
   assign perf_dev_wait_o = seq_dev_wait;
 
   // An evicted line is named by its address; the offset in the line is zero.

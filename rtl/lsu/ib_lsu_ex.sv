@@ -44,18 +44,7 @@ module ib_lsu_ex
     output logic                     ex_load_o,
     // ME register
     output logic                     me_vld_o,
-    output ib_lsu_kind_e             me_kind_o,
-    output ib_mem_op_e               me_op_o,
-    output ib_mem_size_e             me_size_o,
-    output logic                     me_unsigned_o,
-    output ib_amo_op_e               me_amo_op_o,
-    output logic          [    31:0] me_addr_o,
-    output logic          [     3:0] me_lanes_o,
-    output logic          [    31:0] me_wdata_o,
-    output ib_region_e               me_region_o,
-    output logic                     me_exc_o,
-    output ib_exc_cause_e            me_cause_o,
-    output logic                     me_cbo_flush_o,
+    output ib_lsu_me_t               me_o,
     // ME: the PMP denies the access (no access, the uop completes with an access fault)
     output logic                     me_pmp_fault_o
 );
@@ -140,23 +129,12 @@ module ib_lsu_ex
   // ---------------------------------------------------------------------------------------------
   // ME register
   // ---------------------------------------------------------------------------------------------
-  logic                     me_vld_q;
-  ib_lsu_kind_e             me_kind_q;
-  ib_mem_op_e               me_op_q;
-  ib_mem_size_e             me_size_q;
-  logic                     me_unsigned_q;
-  ib_amo_op_e               me_amo_op_q;
-  logic          [    31:0] me_addr_q;
-  logic          [     3:0] me_lanes_q;
-  logic          [    31:0] me_wdata_q;
-  ib_region_e               me_region_q;
-  logic                     me_exc_q;
-  ib_exc_cause_e            me_cause_q;
-  logic                     me_cbo_flush_q;  // a cbo.inval performed as a flush
-  logic          [PmpW-1:0] me_pmp_match_q;  // PMP match vector of the address
-  logic                     me_pmp_chk_q;  // the uop is PMP-checked (no earlier exception)
+  logic                  me_vld_q;
+  ib_lsu_me_t            me_q;
+  logic       [PmpW-1:0] me_pmp_match_q;  // PMP match vector of the address
+  logic                  me_pmp_chk_q;  // the uop is PMP-checked (no earlier exception)
 
-  logic                     me_vld_d;
+  logic                  me_vld_d;
 
   always_comb begin
     me_vld_d = me_vld_q;
@@ -175,37 +153,26 @@ module ib_lsu_ex
 
   always_ff @(posedge clk_i) begin
     if (ex_load) begin
-      me_kind_q <= ex_kind;
-      me_op_q <= ex_uop_i.mem_op;
-      me_size_q <= ex_size;
-      me_unsigned_q <= ex_uop_i.mem_unsigned;
-      me_amo_op_q <= ex_uop_i.amo_op;
-      me_addr_q <= ex_addr;
-      me_lanes_q <= ex_lanes;
-      me_wdata_q <= ib_lsu_replicate(ex_size, ex_rs2_i);
-      me_region_q <= ex_region;
-      me_exc_q <= ex_exc;
-      me_cause_q     <= ex_agu_exc ? ex_agu_cause
+      me_q.kind <= ex_kind;
+      me_q.op <= ex_uop_i.mem_op;
+      me_q.size <= ex_size;
+      me_q.mem_unsigned <= ex_uop_i.mem_unsigned;
+      me_q.amo_op <= ex_uop_i.amo_op;
+      me_q.addr <= ex_addr;
+      me_q.lanes <= ex_lanes;
+      me_q.wdata <= ib_lsu_replicate(ex_size, ex_rs2_i);
+      me_q.region <= ex_region;
+      me_q.exc <= ex_exc;
+      me_q.cause     <= ex_agu_exc ? ex_agu_cause
                       : ((ex_uop_i.mem_op == MEM_LR) ? EXC_LOAD_ACCESS : EXC_STORE_ACCESS);
-      me_cbo_flush_q <= ex_cbo_as_flush;
+      me_q.cbo_flush <= ex_cbo_as_flush;
       me_pmp_match_q <= ex_pmp_match;
       me_pmp_chk_q <= !ex_uop_i.exc && !ex_exc;
     end
   end
 
-  assign me_vld_o       = me_vld_q;
-  assign me_kind_o      = me_kind_q;
-  assign me_op_o        = me_op_q;
-  assign me_size_o      = me_size_q;
-  assign me_unsigned_o  = me_unsigned_q;
-  assign me_amo_op_o    = me_amo_op_q;
-  assign me_addr_o      = me_addr_q;
-  assign me_lanes_o     = me_lanes_q;
-  assign me_wdata_o     = me_wdata_q;
-  assign me_region_o    = me_region_q;
-  assign me_exc_o       = me_exc_q;
-  assign me_cause_o     = me_cause_q;
-  assign me_cbo_flush_o = me_cbo_flush_q;
+  assign me_vld_o = me_vld_q;
+  assign me_o     = me_q;
 
   // ---------------------------------------------------------------------------------------------
   // ME stage: PMP permission (registered match vector, effective privilege, access type)
@@ -214,7 +181,7 @@ module ib_lsu_ex
   logic        me_pmp_allow;
 
   always_comb begin
-    unique case (me_op_q)
+    unique case (me_q.op)
       MEM_LOAD, MEM_LR:                            me_pmp_acc = PMP_ACC_R;
       MEM_STORE, MEM_SC:                           me_pmp_acc = PMP_ACC_W;
       MEM_AMO:                                     me_pmp_acc = PMP_ACC_RW;

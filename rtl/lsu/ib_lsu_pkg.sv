@@ -1,10 +1,11 @@
 // ib_lsu_pkg: encodings and lane functions private to the load-store unit.
-// The ME action of a memory uop (decided in EX), the reservation granule and the functions that
-// give the byte lanes of an access and the replicated store data.
-// Constants and pure functions only: no logic, no latency, no handshakes.
+// The ME action of a memory uop (decided in EX), the ME register's fields, the reservation granule
+// and the functions that give the byte lanes of an access and the replicated store data.
+// Types, constants and pure functions only: no logic, no latency, no handshakes.
 package ib_lsu_pkg;
 
   import ib_pkg::*;
+  import ib_isa_pkg::*;
 
   // What ME does with a memory uop; decided in EX from the operation, the region of the address
   // and the alignment. A uop with an exception is LSK_NONE (it passes ME at once).
@@ -18,6 +19,22 @@ package ib_lsu_pkg;
     LSK_FENCE = 3'd6,  // FENCE, FENCE.I: wait until the store buffer is empty
     LSK_DCOP  = 3'd7   // cache-block operation on AXI memory (D-cache sequenced port)
   } ib_lsu_kind_e;
+
+  // The ME register: the memory uop as ME uses it (loaded when EX advances).
+  typedef struct packed {
+    ib_lsu_kind_e  kind;          // ME action
+    ib_mem_op_e    op;            // memory operation
+    ib_mem_size_e  size;          // access size
+    logic          mem_unsigned;  // zero-extended load
+    ib_amo_op_e    amo_op;        // AMO operation
+    logic [31:0]   addr;          // effective address
+    logic [3:0]    lanes;         // byte lanes in the 32-bit word
+    logic [31:0]   wdata;         // store data replicated over the word
+    ib_region_e    region;        // region of the address
+    logic          exc;           // exception found in EX
+    ib_exc_cause_e cause;         // its cause (or the access-fault cause of the operation)
+    logic          cbo_flush;     // a cbo.inval performed as a flush
+  } ib_lsu_me_t;
 
   // LR/SC reservation granule: 32 bytes.
   localparam int unsigned ResvGranuleLog2 = 5;

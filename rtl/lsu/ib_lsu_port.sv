@@ -18,78 +18,76 @@ module ib_lsu_port
     parameter type     mem_rsp_t = ib_pkg::ib_mem_rsp_t,
     parameter type     dev_req_t = ib_pkg::ib_dev_req_t
 ) (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
     // EX: a load or LR without an earlier exception, its address, base region, usability
-    input  logic                         ex_read_i,
-    input  logic         [         31:0] ex_addr_i,
-    input  ib_region_e                   ex_base_region_i,
-    input  logic                         ex_rd_usable_i,
-    input  logic                         ex_adv_i,
-    input  logic                         flush_i,
+    input  logic                       ex_read_i,
+    input  logic       [         31:0] ex_addr_i,
+    input  ib_region_e                 ex_base_region_i,
+    input  logic                       ex_rd_usable_i,
+    input  logic                       ex_adv_i,
+    input  logic                       flush_i,
     // ME register and state
-    input  logic                         me_vld_i,          // the ME register holds a uop
-    input  logic                         me_valid_i,        // ... that is still valid
-    input  ib_lsu_kind_e                 me_kind_i,
-    input  ib_mem_op_e                   me_op_i,
-    input  ib_region_e                   me_region_i,
-    input  logic         [         31:0] me_addr_i,
-    input  logic         [          3:0] me_lanes_i,
-    input  logic         [         31:0] me_wdata_i,
-    input  logic                         me_rd_need_i,      // ME reads again (ib_lsu_ld)
-    input  logic                         ld_partial_i,      // the ME load partially overlaps
-    input  logic                         dc_room_i,         // a D-cache read may be requested
-    input  logic                         data_priv_user_i,  // data accesses in U-mode
+    input  logic                       me_vld_i,          // the ME register holds a uop
+    input  logic                       me_valid_i,        // ... that is still valid
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the fields the requests and the drain wait need are used here.
+    input  ib_lsu_me_t                 me_i,              // the ME register
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                       me_rd_need_i,      // ME reads again (ib_lsu_ld)
+    input  logic                       ld_partial_i,      // the ME load partially overlaps
+    input  logic                       dc_room_i,         // a D-cache read may be requested
+    input  logic                       data_priv_user_i,  // data accesses in U-mode
     // Store buffer: status and drain head
-    input  logic                         sb_full_i,
-    input  logic                         sb_empty_i,
-    input  logic                         sb_drain_valid_i,
-    input  logic         [WordAddrW-1:0] sb_drain_addr_i,
-    input  logic         [ IbTcmBeW-1:0] sb_drain_be_i,
-    input  logic         [   IbTcmW-1:0] sb_drain_data_i,
+    input  logic                       sb_full_i,
+    input  logic                       sb_empty_i,
+    input  logic                       sb_drain_valid_i,
+    input  logic       [WordAddrW-1:0] sb_drain_addr_i,
+    input  logic       [ IbTcmBeW-1:0] sb_drain_be_i,
+    input  logic       [   IbTcmW-1:0] sb_drain_data_i,
     // DTCM sequence of ME (AMO, SC): request and port ownership
-    input  logic                         seq_dtcm_valid_i,
-    input  logic                         seq_dtcm_we_i,
-    input  logic                         seq_dtcm_lock_i,
-    input  logic         [ IbTcmBeW-1:0] seq_dtcm_be_i,
-    input  logic         [   IbTcmW-1:0] seq_dtcm_wdata_i,
-    input  logic                         seq_dtcm_own_i,
+    input  logic                       seq_dtcm_valid_i,
+    input  logic                       seq_dtcm_we_i,
+    input  logic                       seq_dtcm_lock_i,
+    input  logic       [ IbTcmBeW-1:0] seq_dtcm_be_i,
+    input  logic       [   IbTcmW-1:0] seq_dtcm_wdata_i,
+    input  logic                       seq_dtcm_own_i,
     // ITCM data port
-    output logic                         itcm_valid_o,
-    output tcm_req_t                     itcm_req_o,
-    input  logic                         itcm_gnt_i,
-    input  logic                         itcm_rsp_valid_i,
+    output logic                       itcm_valid_o,
+    output tcm_req_t                   itcm_req_o,
+    input  logic                       itcm_gnt_i,
+    input  logic                       itcm_rsp_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the ECC flags are used here (the data goes to ib_lsu_ld).
-    input  mem_rsp_t                     itcm_rsp_i,
+    input  mem_rsp_t                   itcm_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
     // DTCM data port
-    output logic                         dtcm_valid_o,
-    output tcm_req_t                     dtcm_req_o,
-    input  logic                         dtcm_gnt_i,
-    input  logic                         dtcm_rsp_valid_i,
+    output logic                       dtcm_valid_o,
+    output tcm_req_t                   dtcm_req_o,
+    input  logic                       dtcm_gnt_i,
+    input  logic                       dtcm_rsp_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the ECC flags are used here (the data goes to ib_lsu_ld).
-    input  mem_rsp_t                     dtcm_rsp_i,
+    input  mem_rsp_t                   dtcm_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
     // D-cache data port
-    output logic                         dc_valid_o,
-    output tcm_req_t                     dc_req_o,
-    input  logic                         dc_gnt_i,
+    output logic                       dc_valid_o,
+    output tcm_req_t                   dc_req_o,
+    input  logic                       dc_gnt_i,
     // Store-buffer drain port
-    output logic                         drain_valid_o,
-    output tcm_req_t                     drain_req_o,
-    input  logic                         drain_gnt_i,
+    output logic                       drain_valid_o,
+    output tcm_req_t                   drain_req_o,
+    input  logic                       drain_gnt_i,
     // Device request payload
-    output dev_req_t                     dev_req_o,
+    output dev_req_t                   dev_req_o,
     // Grants of this cycle for the ME read path (ib_lsu_ld)
-    output logic                         tcm_gnt_mine_o,    // a usable TCM read: data next cycle
-    output logic                         dc_gnt_o,          // any D-cache read
-    output logic                         dc_gnt_mine_o,     // a usable D-cache read
-    output logic                         dc_gnt_drop_o,     // an unusable D-cache read
-    output logic                         drain_gnt_o,       // a store-buffer entry drains
+    output logic                       tcm_gnt_mine_o,    // a usable TCM read: data next cycle
+    output logic                       dc_gnt_o,          // any D-cache read
+    output logic                       dc_gnt_mine_o,     // a usable D-cache read
+    output logic                       dc_gnt_drop_o,     // an unusable D-cache read
+    output logic                       drain_gnt_o,       // a store-buffer entry drains
     // ME waits for the store-buffer drain in this cycle (registered state)
-    output logic                         me_drain_wait_o
+    output logic                       me_drain_wait_o
 );
 
   // The port logic has no configurable field: Cfg is taken for the uniform unit interface.
@@ -107,10 +105,10 @@ module ib_lsu_port
   logic me_drain_seq;
   logic me_drain_wait;
 
-  assign me_drain_seq  = (me_kind_i == LSK_FENCE) || (me_kind_i == LSK_DEV)
-                      || (me_kind_i == LSK_AMO) || (me_kind_i == LSK_SC) || (me_kind_i == LSK_DCOP);
-  assign me_drain_wait = me_vld_i && (((me_kind_i == LSK_STORE) && sb_full_i)
-                                      || ((me_kind_i == LSK_READ) && ld_partial_i)
+  assign me_drain_seq  = (me_i.kind == LSK_FENCE) || (me_i.kind == LSK_DEV)
+                      || (me_i.kind == LSK_AMO) || (me_i.kind == LSK_SC) || (me_i.kind == LSK_DCOP);
+  assign me_drain_wait = me_vld_i && (((me_i.kind == LSK_STORE) && sb_full_i)
+                                      || ((me_i.kind == LSK_READ) && ld_partial_i)
                                       || (me_drain_seq && !sb_empty_i));
   assign me_drain_wait_o = me_drain_wait;
 
@@ -132,13 +130,13 @@ module ib_lsu_port
   logic ex_dc_req;
   logic ex_rd_block_q;  // EX TCM reads paused after a dropped read's ECC error
 
-  assign me_own_itcm = me_rd_need_i && (me_region_i == REGION_ITCM);
-  assign me_own_dtcm = (me_rd_need_i && (me_region_i == REGION_DTCM)) || seq_dtcm_own_i
-                    || (me_vld_i && (me_kind_i == LSK_AMO || me_kind_i == LSK_SC));
-  assign me_own_dc = me_rd_need_i && (me_region_i == REGION_AXIMEM);
+  assign me_own_itcm = me_rd_need_i && (me_i.region == REGION_ITCM);
+  assign me_own_dtcm = (me_rd_need_i && (me_i.region == REGION_DTCM)) || seq_dtcm_own_i
+                    || (me_vld_i && (me_i.kind == LSK_AMO || me_i.kind == LSK_SC));
+  assign me_own_dc = me_rd_need_i && (me_i.region == REGION_AXIMEM);
 
   assign me_rd_itcm = me_own_itcm && me_valid_i && !flush_i;
-  assign me_rd_dtcm = me_rd_need_i && (me_region_i == REGION_DTCM) && me_valid_i && !flush_i;
+  assign me_rd_dtcm = me_rd_need_i && (me_i.region == REGION_DTCM) && me_valid_i && !flush_i;
   assign me_rd_dc = me_own_dc && me_valid_i && !flush_i && dc_room_i;
 
   // EX read on the port of the base region. A TCM read does not wait for ex_adv_i, which comes
@@ -156,14 +154,14 @@ module ib_lsu_port
   always_comb begin
     itcm_valid_o    = ex_itcm_req || me_rd_itcm;
     itcm_req_o      = '0;
-    itcm_req_o.addr = me_own_itcm ? me_addr_i : ex_addr_i;
+    itcm_req_o.addr = me_own_itcm ? me_i.addr : ex_addr_i;
     itcm_req_o.user = data_priv_user_i;
   end
 
   always_comb begin
     dtcm_valid_o     = ex_dtcm_req || me_rd_dtcm || seq_dtcm_valid_i;
     dtcm_req_o       = '0;
-    dtcm_req_o.addr  = me_own_dtcm ? me_addr_i : ex_addr_i;
+    dtcm_req_o.addr  = me_own_dtcm ? me_i.addr : ex_addr_i;
     dtcm_req_o.we    = seq_dtcm_we_i;
     dtcm_req_o.be    = seq_dtcm_be_i;
     dtcm_req_o.wdata = seq_dtcm_wdata_i;
@@ -174,7 +172,7 @@ module ib_lsu_port
   always_comb begin
     dc_valid_o    = ex_dc_req || me_rd_dc;
     dc_req_o      = '0;
-    dc_req_o.addr = me_own_dc ? me_addr_i : ex_addr_i;
+    dc_req_o.addr = me_own_dc ? me_i.addr : ex_addr_i;
     dc_req_o.user = data_priv_user_i;
   end
 
@@ -190,10 +188,10 @@ module ib_lsu_port
   // Device request payload from the ME register (held while ME stalls).
   always_comb begin
     dev_req_o       = '0;
-    dev_req_o.addr  = me_addr_i;
-    dev_req_o.we    = (me_op_i == MEM_STORE);
-    dev_req_o.be    = me_lanes_i;
-    dev_req_o.wdata = me_wdata_i;
+    dev_req_o.addr  = me_i.addr;
+    dev_req_o.we    = (me_i.op == MEM_STORE);
+    dev_req_o.be    = me_i.lanes;
+    dev_req_o.wdata = me_i.wdata;
     dev_req_o.user  = data_priv_user_i;
   end
 

@@ -1,8 +1,9 @@
 // ib_axi_slave_rd: read path of the TCM slave port (AR, R).
-// Function: bursts from the AR FIFO (ib_axi_burst) issue one beat per cycle into a beat register
-// (ib_spill_reg): a TCM beat is presented from there as a TCM read (req_valid_o/req_o to the TCM
-// selected by req_dtcm_o) until granted (gnt_i); a DECERR/SLVERR beat leaves at once. The grant
-// reaches only the beat register's output side. In the cycle after a beat is issued its
+// Function: bursts from the AR FIFO (ib_axi_burst) issue one beat per cycle into a beat
+// register (ib_axi_slave_beat): a TCM beat is presented from there as a TCM read (req_valid_o/
+// req_o to the TCM selected by req_dtcm_o) until granted (gnt_i); a DECERR/SLVERR beat leaves at
+// once. The grant reaches only the beat register's output side. In the cycle after a beat leaves,
+// its
 // R entry is formed (TCM data and SLVERR from the uncorrectable flags of the halves holding the
 // beat's bytes, or the error code with zero data) and pushed into a four-entry R FIFO.
 // Handshakes: AXI valid/ready; ar_ready_o, r_valid_o and r_o are registered. At most four beats
@@ -117,15 +118,11 @@ module ib_axi_slave_rd
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Beat register: a taken beat waits here for its TCM grant (a beat of an error burst leaves at
-  // once). The TCM grant follows the core's request of the same cycle through the bank
-  // arbitration, so it reaches only this register's output side; the burst state and the
-  // outstanding count advance on the register's registered ready.
+  // Beat register (ib_axi_slave_beat): the TCM grant reaches only its output side.
   // ---------------------------------------------------------------------------------------------
   typedef struct packed {
     logic [31:3]    addr;    // 64-bit TCM word
     logic           last;    // last beat of the burst
-    logic           tcm;     // the burst accesses a TCM (else the beat carries the code)
     logic           dtcm;    // the TCM is the DTCM
     logic [IdW-1:0] id;      // burst ID
     logic [1:0]     resp;    // burst response code
@@ -135,14 +132,13 @@ module ib_axi_slave_rd
 
   rd_beat_t beat_in;
   rd_beat_t beat_q;
-  logic     beat_q_valid;  // the beat register holds a beat
+  logic     beat_q_tcm;  // the held beat's burst accesses a TCM
   logic     beat_issue;  // the held beat is granted or answered with its code in this cycle
 
   always_comb begin
     beat_in        = '0;
     beat_in.addr   = beat_addr[31:3];
     beat_in.last   = beat_last;
-    beat_in.tcm    = beat_tcm;
     beat_in.dtcm   = burst_dtcm;
     beat_in.id     = burst_id;
     beat_in.resp   = burst_resp;
@@ -150,21 +146,21 @@ module ib_axi_slave_rd
     beat_in.hi     = beat_addr[2];
   end
 
-  ib_spill_reg #(
+  ib_axi_slave_beat #(
       .T(rd_beat_t)
   ) u_beat_reg (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
       .in_valid_i (beat_valid),
-      .in_ready_o (beat_in_ready),
+      .in_tcm_i   (beat_tcm),
       .in_data_i  (beat_in),
-      .out_valid_o(beat_q_valid),
-      .out_ready_i(beat_issue),
+      .in_ready_o (beat_in_ready),
+      .req_valid_o(req_valid_o),
+      .gnt_i      (gnt_i),
+      .issue_o    (beat_issue),
+      .out_tcm_o  (beat_q_tcm),
       .out_data_o (beat_q)
   );
-
-  assign beat_issue = beat_q_valid && (!beat_q.tcm || gnt_i);
 
   always_comb begin
     req_o      = '0;
@@ -173,8 +169,7 @@ module ib_axi_slave_rd
     req_o.lock = 1'b0;
   end
 
-  assign req_valid_o = beat_q_valid && beat_q.tcm;
-  assign req_dtcm_o  = beat_q.dtcm;
+  assign req_dtcm_o = beat_q.dtcm;
 
   // ---------------------------------------------------------------------------------------------
   // Response in the cycle after the beat was taken
@@ -206,7 +201,7 @@ module ib_axi_slave_rd
   always_ff @(posedge clk_i) begin
     if (beat_issue) begin
       meta_last_q   <= beat_q.last;
-      meta_tcm_q    <= beat_q.tcm;
+      meta_tcm_q    <= beat_q_tcm;
       meta_dtcm_q   <= beat_q.dtcm;
       meta_id_q     <= beat_q.id;
       meta_resp_q   <= beat_q.resp;

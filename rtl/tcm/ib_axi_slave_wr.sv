@@ -1,6 +1,6 @@
 // ib_axi_slave_wr: write path of the TCM slave port (AW, W, B).
 // Function: bursts from the AW FIFO (ib_axi_burst) are paired with W beats from a spill register;
-// each beat goes through a beat register (ib_spill_reg), from which a beat of a TCM burst is
+// each beat goes through a beat register (ib_axi_slave_beat), from which a beat of a TCM burst is
 // presented as a TCM write (req_valid_o/req_o to the TCM selected by req_dtcm_o) until granted
 // (gnt_i); beats of a DECERR/SLVERR burst are discarded at once. The TCM's write-error flag of
 // each granted beat (cycle after the grant) is accumulated; after the last beat the B response
@@ -142,17 +142,13 @@ module ib_axi_slave_wr
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Beat register: a taken beat waits here for its TCM grant (a beat of an error burst leaves at
-  // once). The TCM grant follows the core's request of the same cycle through the bank
-  // arbitration, so it reaches only this register's output side; the burst and W state advance
-  // on the register's registered ready.
+  // Beat register (ib_axi_slave_beat): the TCM grant reaches only its output side.
   // ---------------------------------------------------------------------------------------------
   typedef struct packed {
     logic [31:3]         addr;   // 64-bit TCM word
     logic [IbTcmBeW-1:0] be;     // strobes on the word
     logic [IbTcmW-1:0]   wdata;  // data on the word
     logic                last;   // last beat of the burst
-    logic                tcm;    // the burst accesses a TCM (else its beats are discarded)
     logic                dtcm;   // the TCM is the DTCM
     logic [IdW-1:0]      id;     // burst ID
     logic [1:0]          resp;   // burst response code
@@ -160,7 +156,7 @@ module ib_axi_slave_wr
 
   wr_beat_t beat_in;
   wr_beat_t beat_q;
-  logic     beat_q_valid;  // the beat register holds a beat
+  logic     beat_q_tcm;  // the held beat's burst accesses a TCM
   logic     beat_issue;  // the held beat is granted or discarded in this cycle
 
   always_comb begin
@@ -169,27 +165,26 @@ module ib_axi_slave_wr
     beat_in.be    = tcm_be;
     beat_in.wdata = tcm_wdata;
     beat_in.last  = beat_last;
-    beat_in.tcm   = beat_tcm;
     beat_in.dtcm  = burst_dtcm;
     beat_in.id    = burst_id;
     beat_in.resp  = burst_resp;
   end
 
-  ib_spill_reg #(
+  ib_axi_slave_beat #(
       .T(wr_beat_t)
   ) u_beat_reg (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
       .in_valid_i (beat_valid),
-      .in_ready_o (beat_in_ready),
+      .in_tcm_i   (beat_tcm),
       .in_data_i  (beat_in),
-      .out_valid_o(beat_q_valid),
-      .out_ready_i(beat_issue),
+      .in_ready_o (beat_in_ready),
+      .req_valid_o(req_valid_o),
+      .gnt_i      (gnt_i),
+      .issue_o    (beat_issue),
+      .out_tcm_o  (beat_q_tcm),
       .out_data_o (beat_q)
   );
-
-  assign beat_issue = beat_q_valid && (!beat_q.tcm || gnt_i);
 
   always_comb begin
     req_o       = '0;
@@ -200,8 +195,7 @@ module ib_axi_slave_wr
     req_o.lock  = 1'b0;
   end
 
-  assign req_valid_o = beat_q_valid && beat_q.tcm;
-  assign req_dtcm_o  = beat_q.dtcm;
+  assign req_dtcm_o = beat_q.dtcm;
 
   // ---------------------------------------------------------------------------------------------
   // Beat information for the cycle after it was issued
@@ -232,7 +226,7 @@ module ib_axi_slave_wr
   always_ff @(posedge clk_i) begin
     if (beat_issue) begin
       meta_last_q <= beat_q.last;
-      meta_tcm_q  <= beat_q.tcm;
+      meta_tcm_q  <= beat_q_tcm;
       meta_dtcm_q <= beat_q.dtcm;
       meta_id_q   <= beat_q.id;
       meta_resp_q <= beat_q.resp;
