@@ -113,7 +113,10 @@ module ib_core
     output ib_dbg_sts_t          dbg_sts_o,
     // Debug triggers: configuration (debug registers) and the triggers that fired (registered)
     input  ib_trig_cfg_t         dbg_trig_cfg_i,
-    output ib_trig_hit_t         dbg_trig_fire_o
+    output ib_trig_hit_t         dbg_trig_fire_o,
+    // The read the D-cache answers next belongs to the live uop in ME; that uop is the oldest
+    output logic                 dc_live_o,
+    output logic                 dc_oldest_o
 );
 
   // ---------------------------------------------------------------------------------------------
@@ -466,6 +469,8 @@ module ib_core
       .menvcfg_cbie_i  (menvcfg_cbie),
       .menvcfg_cbcfe_i (menvcfg_cbcfe),
       .dc_deny_o       (dc_deny_o),
+      .dc_live_o       (dc_live_o),
+      .dc_oldest_o     (dc_oldest_o),
       .me_trig_i       (me_q[me_lslot].uop.trig_hit != '0)
   );
 

@@ -118,6 +118,10 @@ module ib_lsu
     // D-cache: the read in its lookup stage belongs to a PMP-denied read in ME (no refill, no
     // cache state change: answered with an error at once)
     output logic                     dc_deny_o,
+    // D-cache: the read it answers next belongs to the live uop in ME (not flushed, not dropped),
+    // and that uop is the oldest (an uncached read of AXI memory may go to the bus)
+    output logic                     dc_live_o,
+    output logic                     dc_oldest_o,
     // ME: a debug trigger fired on the uop (registered): no access, as for a PMP denial
     input  logic                     me_trig_i
 );
@@ -134,183 +138,50 @@ module ib_lsu
   end
 
   // ---------------------------------------------------------------------------------------------
-  // EX stage
+  // EX stage and ME register (ib_lsu_ex)
   // ---------------------------------------------------------------------------------------------
-  logic          [31:0] ex_addr;
-  ib_region_e           ex_base_region;
-  ib_region_e           ex_region;
-  ib_mem_size_e         ex_size;
-  logic          [ 3:0] ex_lanes;
-  logic                 ex_agu_exc;
-  ib_exc_cause_e        ex_agu_cause;
-  ib_lsu_kind_e         ex_agu_kind;
-  ib_lsu_kind_e         ex_kind;
-  logic                 ex_exc;
-  logic                 ex_is_read;
-  logic                 ex_go;
-  logic                 ex_itcm_req;
-  logic                 ex_dtcm_req;
-  logic                 ex_dc_req;
-  logic                 ex_rd_usable;
-  logic                 ex_load;
+  logic       [31:0] ex_addr;
+  ib_region_e        ex_base_region;
+  logic              ex_read;  // a load or LR without an earlier exception in EX
+  logic              ex_rd_usable;
+  logic              ex_load;
+  logic              me_vld_q;
+  ib_lsu_me_t        me_q;  // the ME register
+  logic              me_dma_hit_q;  // a DMA write hit the ME uop's granule (LR)
+  logic              me_pmp_fault;  // denied: no access, the uop completes with an access fault
+  logic              me_pmp_deny;  // by PMP
 
-  ib_lsu_agu #(
+  ib_lsu_ex #(
       .Cfg(Cfg)
-  ) u_agu (
-      .op_i         (ex_uop_i.mem_op),
-      .size_i       (ex_uop_i.mem_size),
-      .imm_i        (ex_uop_i.imm),
-      .rs1_i        (ex_rs1_i),
-      .addr_o       (ex_addr),
-      .base_region_o(ex_base_region),
-      .region_o     (ex_region),
-      .size_o       (ex_size),
-      .lanes_o      (ex_lanes),
-      .exc_o        (ex_agu_exc),
-      .exc_cause_o  (ex_agu_cause),
-      .kind_o       (ex_agu_kind)
-  );
-
-  // A uop that carries an exception from fetch or decode does nothing here. LR, SC and AMOs on
-  // AXI memory are performed in the D-cache: an access fault while it is disabled. A cache-block
-  // operation that U-mode may not execute is not performed (commit raises illegal instruction);
-  // in U-mode with menvcfg.CBIE = 01 a cbo.inval is performed as a flush.
-  logic ex_atomic_off;
-  logic ex_cbo_denied;
-  logic ex_cbo_as_flush;
-
-  assign ex_atomic_off = ((ex_agu_kind == LSK_AMO) || (ex_agu_kind == LSK_SC)
-                          || ((ex_agu_kind == LSK_READ) && (ex_uop_i.mem_op == MEM_LR)))
-                      && (ex_region == REGION_AXIMEM) && !dc_en_i;
-  assign ex_cbo_denied = priv_user_i && ((ex_uop_i.mem_op == MEM_CBO_INVAL) ? !menvcfg_cbie_i[0]
-                                                                            : !menvcfg_cbcfe_i);
-  assign ex_cbo_as_flush = priv_user_i && (ex_uop_i.mem_op == MEM_CBO_INVAL)
-                        && (menvcfg_cbie_i == 2'b01);
-
-  assign ex_exc = (ex_agu_exc || ex_atomic_off) && !ex_uop_i.exc;
-  always_comb begin
-    ex_kind = ex_uop_i.exc ? LSK_NONE : ex_agu_kind;
-    if (ex_atomic_off || ((ex_agu_kind == LSK_DCOP) && ex_cbo_denied)) ex_kind = LSK_NONE;
-  end
-
-  // ME port ownership (below) masks the EX request; ME requests only while ME stalls.
-  logic me_own_itcm;
-  logic me_own_dtcm;
-  logic me_own_dc;
-  logic dc_room;
-
-  // Read request in EX on the port of the base region, in the cycle the uop moves to ME.
-  assign ex_is_read   = (ex_uop_i.mem_op == MEM_LOAD) || (ex_uop_i.mem_op == MEM_LR);
-  assign ex_go        = ex_valid_i && !ex_uop_i.exc && ex_adv_i && !flush_i && ex_is_read;
-  assign ex_itcm_req  = ex_go && (ex_base_region == REGION_ITCM) && !me_own_itcm;
-  assign ex_dtcm_req  = ex_go && (ex_base_region == REGION_DTCM) && !me_own_dtcm;
-  assign ex_dc_req    = ex_go && (ex_base_region == REGION_AXIMEM) && !me_own_dc && dc_room;
-  // The read is usable in ME when the address stayed in the base region and has no exception.
-  assign ex_rd_usable = (ex_region == ex_base_region) && !ex_exc;
-
-  // The ME register is loaded when EX advances with a valid memory uop.
-  assign ex_load      = ex_valid_i && ex_adv_i && !flush_i;
-
-  // PMP match vector of the address (one comparator level behind the adder), registered into
-  // ME; the priority pick and the permission are in ME (ib_pmp_perm below).
-  logic [PmpW-1:0] ex_pmp_match;
-
-  ib_pmp_match #(
-      .Cfg(Cfg)
-  ) u_pmp_match (
-      .entry_i(pmp_entry_i),
-      .addr_i (ex_addr),
-      .match_o(ex_pmp_match)
-  );
-
-  // ---------------------------------------------------------------------------------------------
-  // ME register
-  // ---------------------------------------------------------------------------------------------
-  logic                     me_vld_q;
-  ib_lsu_kind_e             me_kind_q;
-  ib_mem_op_e               me_op_q;
-  ib_mem_size_e             me_size_q;
-  logic                     me_unsigned_q;
-  ib_amo_op_e               me_amo_op_q;
-  logic          [    31:0] me_addr_q;
-  logic          [     3:0] me_lanes_q;
-  logic          [    31:0] me_wdata_q;
-  ib_region_e               me_region_q;
-  logic                     me_exc_q;
-  ib_exc_cause_e            me_cause_q;
-  logic                     me_dma_hit_q;  // a DMA write hit the ME uop's granule (LR)
-  logic                     me_cbo_flush_q;  // a cbo.inval performed as a flush
-  logic          [PmpW-1:0] me_pmp_match_q;  // PMP match vector of the address
-  logic                     me_pmp_chk_q;  // the uop is PMP-checked (no earlier exception)
-
-  logic                     me_vld_d;
-
-  always_comb begin
-    me_vld_d = me_vld_q;
-    if (flush_i) me_vld_d = 1'b0;
-    else if (ex_adv_i) me_vld_d = ex_valid_i;
-    else if (me_adv_i) me_vld_d = 1'b0;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      me_vld_q <= 1'b0;
-    end else begin
-      me_vld_q <= me_vld_d;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (ex_load) begin
-      me_kind_q <= ex_kind;
-      me_op_q <= ex_uop_i.mem_op;
-      me_size_q <= ex_size;
-      me_unsigned_q <= ex_uop_i.mem_unsigned;
-      me_amo_op_q <= ex_uop_i.amo_op;
-      me_addr_q <= ex_addr;
-      me_lanes_q <= ex_lanes;
-      me_wdata_q <= ib_lsu_replicate(ex_size, ex_rs2_i);
-      me_region_q <= ex_region;
-      me_exc_q <= ex_exc;
-      me_cause_q     <= ex_agu_exc ? ex_agu_cause
-                      : ((ex_uop_i.mem_op == MEM_LR) ? EXC_LOAD_ACCESS : EXC_STORE_ACCESS);
-      me_cbo_flush_q <= ex_cbo_as_flush;
-      me_pmp_match_q <= ex_pmp_match;
-      me_pmp_chk_q <= !ex_uop_i.exc && !ex_exc;
-    end
-  end
-
-  // ---------------------------------------------------------------------------------------------
-  // ME stage: PMP permission (registered match vector, effective privilege, access type)
-  // ---------------------------------------------------------------------------------------------
-  ib_pmp_acc_e me_pmp_acc;
-  logic        me_pmp_allow;
-  logic        me_pmp_fault;  // denied: no access, the uop completes with an access fault
-
-  always_comb begin
-    unique case (me_op_q)
-      MEM_LOAD, MEM_LR:                            me_pmp_acc = PMP_ACC_R;
-      MEM_STORE, MEM_SC:                           me_pmp_acc = PMP_ACC_W;
-      MEM_AMO:                                     me_pmp_acc = PMP_ACC_RW;
-      MEM_CBO_CLEAN, MEM_CBO_FLUSH, MEM_CBO_INVAL: me_pmp_acc = PMP_ACC_ANY;
-      default:                                     me_pmp_acc = PMP_ACC_NONE;
-    endcase
-  end
-
-  ib_pmp_perm #(
-      .Cfg(Cfg)
-  ) u_pmp_perm (
-      .entry_i(pmp_entry_i),
-      .match_i(me_pmp_match_q),
-      .priv_i (data_priv_i),
-      .acc_i  (me_pmp_acc),
-      .allow_o(me_pmp_allow)
+  ) u_ex (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .ex_valid_i      (ex_valid_i),
+      .ex_uop_i        (ex_uop_i),
+      .ex_rs1_i        (ex_rs1_i),
+      .ex_rs2_i        (ex_rs2_i),
+      .ex_adv_i        (ex_adv_i),
+      .me_adv_i        (me_adv_i),
+      .flush_i         (flush_i),
+      .dc_en_i         (dc_en_i),
+      .priv_user_i     (priv_user_i),
+      .menvcfg_cbie_i  (menvcfg_cbie_i),
+      .menvcfg_cbcfe_i (menvcfg_cbcfe_i),
+      .data_priv_i     (data_priv_i),
+      .pmp_entry_i     (pmp_entry_i),
+      .ex_addr_o       (ex_addr),
+      .ex_base_region_o(ex_base_region),
+      .ex_read_o       (ex_read),
+      .ex_rd_usable_o  (ex_rd_usable),
+      .ex_load_o       (ex_load),
+      .me_vld_o        (me_vld_q),
+      .me_o            (me_q),
+      .me_pmp_fault_o  (me_pmp_deny)
   );
 
   // A debug trigger hit stops the access the same way (commit takes the trigger's action, which
   // has priority over the access fault).
-  assign me_pmp_fault = (me_pmp_chk_q && !me_pmp_allow) || me_trig_i;
-
+  assign me_pmp_fault = me_pmp_deny || me_trig_i;
   // ---------------------------------------------------------------------------------------------
   // ME results toward WB (declarations; driven below)
   // ---------------------------------------------------------------------------------------------
@@ -334,24 +205,23 @@ module ib_lsu
   logic          [IbTcmBeW-1:0] sb_cov;
   logic          [  IbTcmW-1:0] sb_data;
   logic                         me_read;
+  logic                         ld_partial;  // the ME load partially overlaps a buffer entry
   logic                         ld_ok;
   logic          [        31:0] ld_word;
   logic                         ld_err;
   logic                         me_rd_need;
-  logic                         me_rd_itcm;
-  logic                         me_rd_dtcm;
-  logic                         me_rd_dc;
   logic                         tcm_gnt_mine;
   logic                         dc_gnt;
   logic                         dc_gnt_mine;
   logic                         dc_gnt_drop;
   logic                         me_leave;
   logic                         drain_gnt;
+  logic                         dc_next_mine;
 
   assign me_live = me_vld_q && me_valid_i;
-  assign me_half = me_addr_q[HalfBit];
-  assign me_need = ib_lsu_lanes64(me_half, me_lanes_q);
-  assign me_read = (me_kind_q == LSK_READ);
+  assign me_half = me_q.addr[HalfBit];
+  assign me_need = ib_lsu_lanes64(me_half, me_q.lanes);
+  assign me_read = (me_q.kind == LSK_READ);
 
   // ---------------------------------------------------------------------------------------------
   // ME stage: sequencer (device, AMO, SC) and reservation
@@ -400,12 +270,12 @@ module ib_lsu
   logic                 seq_noint;
   logic                 dq_noint;
 
-  assign dq_cbo_start = dcs_valid_o && dcs_gnt_i && (me_kind_q == LSK_DCOP);
+  assign dq_cbo_start = dcs_valid_o && dcs_gnt_i && (me_q.kind == LSK_DCOP);
 
-  assign me_dc = (((me_kind_q == LSK_AMO) || (me_kind_q == LSK_SC))
-                  && (me_region_q == REGION_AXIMEM))
-              || (me_kind_q == LSK_DCOP)
-              || ((me_kind_q == LSK_FENCE) && (me_op_q == MEM_FENCE_I));
+  assign me_dc = (((me_q.kind == LSK_AMO) || (me_q.kind == LSK_SC))
+                  && (me_q.region == REGION_AXIMEM))
+              || (me_q.kind == LSK_DCOP)
+              || ((me_q.kind == LSK_FENCE) && (me_q.op == MEM_FENCE_I));
 
   ib_lsu_seq #(
       .Cfg(Cfg)
@@ -413,14 +283,14 @@ module ib_lsu
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .live_i          (me_live && !me_dc && !me_pmp_fault),
-      .kind_i          (me_kind_q),
+      .kind_i          (me_q.kind),
       .oldest_i        (me_oldest_i),
       .sb_empty_i      (sb_empty),
       .flush_i         (flush_i),
       .adv_i           (me_adv_i),
       .half_i          (me_half),
-      .amo_op_i        (me_amo_op_q),
-      .src_i           (me_wdata_q),
+      .amo_op_i        (me_q.amo_op),
+      .src_i           (me_q.wdata),
       .sc_ok_i         (resv_sc_ok),
       .dtcm_valid_o    (seq_dtcm_valid),
       .dtcm_we_o       (seq_dtcm_we),
@@ -461,9 +331,9 @@ module ib_lsu
       .trap_clear_i  (resv_clear_i),
       .dma_wr_valid_i(dma_wr_valid_i),
       .dma_tag_i     (dma_wr_i.addr[31-:ResvTagW]),
-      .sc_tag_i      (me_addr_q[31-:ResvTagW]),
+      .sc_tag_i      (me_q.addr[31-:ResvTagW]),
       .sc_ok_o       (resv_sc_ok),
-      .me_tag_i      (me_addr_q[31-:ResvTagW]),
+      .me_tag_i      (me_q.addr[31-:ResvTagW]),
       .me_dma_hit_o  (resv_me_dma_hit),
       .wb_tag_i      (wb_resv_tag),
       .wb_dma_hit_o  (resv_wb_dma_hit),
@@ -481,14 +351,14 @@ module ib_lsu
       .rst_ni     (rst_ni),
       .live_i     (me_live && !me_pmp_fault),
       .dc_i       (me_dc),
-      .op_i       (me_cbo_flush_q ? MEM_CBO_FLUSH : me_op_q),
+      .op_i       (me_q.cbo_flush ? MEM_CBO_FLUSH : me_q.op),
       .oldest_i   (me_oldest_i),
       .sb_empty_i (sb_empty),
       .flush_i    (flush_i),
       .adv_i      (me_adv_i),
-      .addr_i     (me_addr_q),
-      .amo_op_i   (me_amo_op_q),
-      .src_i      (me_wdata_q),
+      .addr_i     (me_q.addr),
+      .amo_op_i   (me_q.amo_op),
+      .src_i      (me_q.wdata),
       .sc_ok_i    (resv_sc_ok),
       .dcs_valid_o(dcs_valid_o),
       .dcs_req_o  (dcs_req_o),
@@ -530,7 +400,7 @@ module ib_lsu
   logic me_done;
 
   always_comb begin
-    unique case (me_kind_q)
+    unique case (me_q.kind)
       LSK_READ:                 me_done = ld_ok;
       LSK_STORE:                me_done = !sb_full;
       LSK_DEV, LSK_AMO, LSK_SC: me_done = me_pmp_fault || (me_dc ? dq_done : seq_done);
@@ -544,58 +414,79 @@ module ib_lsu
   assign me_noint_o = seq_noint || dq_noint;
 
   // ---------------------------------------------------------------------------------------------
-  // Data ports
+  // Data ports (ib_lsu_port)
   // ---------------------------------------------------------------------------------------------
-  // ME owns a port while it reads again or runs a DTCM sequence (registered terms only: these
-  // select the address multiplexers in front of the RAM address).
-  assign me_own_itcm = me_rd_need && (me_region_q == REGION_ITCM);
-  assign me_own_dtcm = (me_rd_need && (me_region_q == REGION_DTCM)) || seq_dtcm_own
-                    || (me_vld_q && (me_kind_q == LSK_AMO || me_kind_q == LSK_SC));
-  assign me_own_dc = me_rd_need && (me_region_q == REGION_AXIMEM);
+  logic dc_room;
+  logic me_drain_wait;  // ME waits for the store-buffer drain (no EX TCM read)
 
-  assign me_rd_itcm = me_own_itcm && me_valid_i && !flush_i;
-  assign me_rd_dtcm = me_rd_need && (me_region_q == REGION_DTCM) && me_valid_i && !flush_i;
-  assign me_rd_dc = me_own_dc && me_valid_i && !flush_i && dc_room;
+  ib_lsu_port #(
+      .Cfg      (Cfg),
+      .tcm_req_t(tcm_req_t),
+      .mem_rsp_t(mem_rsp_t),
+      .dev_req_t(dev_req_t)
+  ) u_port (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .ex_read_i       (ex_read),
+      .ex_addr_i       (ex_addr),
+      .ex_base_region_i(ex_base_region),
+      .ex_rd_usable_i  (ex_rd_usable),
+      .ex_adv_i        (ex_adv_i),
+      .flush_i         (flush_i),
+      .me_vld_i        (me_vld_q),
+      .me_valid_i      (me_valid_i),
+      .me_i            (me_q),
+      .me_rd_need_i    (me_rd_need),
+      .ld_partial_i    (ld_partial),
+      .dc_room_i       (dc_room),
+      .data_priv_user_i(data_priv_i == PRIV_U),
+      .sb_full_i       (sb_full),
+      .sb_empty_i      (sb_empty),
+      .sb_drain_valid_i(sb_drain_valid),
+      .sb_drain_addr_i (sb_drain_addr),
+      .sb_drain_be_i   (sb_drain_be),
+      .sb_drain_data_i (sb_drain_data),
+      .seq_dtcm_valid_i(seq_dtcm_valid),
+      .seq_dtcm_we_i   (seq_dtcm_we),
+      .seq_dtcm_lock_i (seq_dtcm_lock),
+      .seq_dtcm_be_i   (seq_dtcm_be),
+      .seq_dtcm_wdata_i(seq_dtcm_wdata),
+      .seq_dtcm_own_i  (seq_dtcm_own),
+      .itcm_valid_o    (itcm_valid_o),
+      .itcm_req_o      (itcm_req_o),
+      .itcm_gnt_i      (itcm_gnt_i),
+      .itcm_rsp_valid_i(itcm_rsp_valid_i),
+      .itcm_rsp_i      (itcm_rsp_i),
+      .dtcm_valid_o    (dtcm_valid_o),
+      .dtcm_req_o      (dtcm_req_o),
+      .dtcm_gnt_i      (dtcm_gnt_i),
+      .dtcm_rsp_valid_i(dtcm_rsp_valid_i),
+      .dtcm_rsp_i      (dtcm_rsp_i),
+      .dc_valid_o      (dc_valid_o),
+      .dc_req_o        (dc_req_o),
+      .dc_gnt_i        (dc_gnt_i),
+      .drain_valid_o   (drain_valid_o),
+      .drain_req_o     (drain_req_o),
+      .drain_gnt_i     (drain_gnt_i),
+      .dev_req_o       (dev_req_o),
+      .tcm_gnt_mine_o  (tcm_gnt_mine),
+      .dc_gnt_o        (dc_gnt),
+      .dc_gnt_mine_o   (dc_gnt_mine),
+      .dc_gnt_drop_o   (dc_gnt_drop),
+      .drain_gnt_o     (drain_gnt),
+      .me_drain_wait_o (me_drain_wait)
+  );
+
   // The D-cache looks a read up in the cycle after its grant, while its uop is in ME (a uop
   // leaves ME only with its answer or by a flush): a PMP-denied read in ME denies the lookup. A
   // read of an older uop that left ME (its answer is dropped) may be denied as well.
-  assign dc_deny_o = me_vld_q && me_read && me_pmp_fault;
-
-  always_comb begin
-    itcm_valid_o    = ex_itcm_req || me_rd_itcm;
-    itcm_req_o      = '0;
-    itcm_req_o.addr = me_own_itcm ? me_addr_q : ex_addr;
-    itcm_req_o.user = (data_priv_i == PRIV_U);
-  end
-
-  always_comb begin
-    dtcm_valid_o     = ex_dtcm_req || me_rd_dtcm || seq_dtcm_valid;
-    dtcm_req_o       = '0;
-    dtcm_req_o.addr  = me_own_dtcm ? me_addr_q : ex_addr;
-    dtcm_req_o.we    = seq_dtcm_we;
-    dtcm_req_o.be    = seq_dtcm_be;
-    dtcm_req_o.wdata = seq_dtcm_wdata;
-    dtcm_req_o.lock  = seq_dtcm_lock;
-    dtcm_req_o.user  = (data_priv_i == PRIV_U);
-  end
-
-  always_comb begin
-    dc_valid_o    = ex_dc_req || me_rd_dc;
-    dc_req_o      = '0;
-    dc_req_o.addr = me_own_dc ? me_addr_q : ex_addr;
-    dc_req_o.user = (data_priv_i == PRIV_U);
-  end
-
-  // Reads granted in this cycle. A TCM read is the ME load's data in the next cycle when it is
-  // usable (EX: the address stayed in the base region without exception; ME: always).
-  assign tcm_gnt_mine = ((ex_itcm_req && itcm_gnt_i) && ex_rd_usable)
-                     || ((ex_dtcm_req && dtcm_gnt_i) && ex_rd_usable)
-                     || (me_rd_itcm && itcm_gnt_i) || (me_rd_dtcm && dtcm_gnt_i);
-  assign dc_gnt = dc_valid_o && dc_gnt_i;
-  assign dc_gnt_mine = (ex_dc_req && dc_gnt_i && ex_rd_usable) || (me_rd_dc && dc_gnt_i);
-  assign dc_gnt_drop = ex_dc_req && dc_gnt_i && !ex_rd_usable;
-  assign me_leave = me_adv_i || flush_i;
-  assign drain_gnt = drain_valid_o && drain_gnt_i;
+  assign dc_deny_o   = me_vld_q && me_read && me_pmp_fault;
+  assign me_leave    = me_adv_i || flush_i;
+  // A read that no live uop waits for (wrong path, flushed, dropped) takes no error action in the
+  // cache and no uncached bus read; a live one reads AXI memory uncached only when oldest, so that
+  // no branch can kill it after the bus read.
+  assign dc_live_o   = me_live && dc_next_mine;
+  assign dc_oldest_o = dc_live_o && me_oldest_i;
 
   ib_lsu_ld #(
       .Cfg      (Cfg),
@@ -605,8 +496,8 @@ module ib_lsu
       .rst_ni        (rst_ni),
       .vld_i         (me_vld_q),
       .read_i        (me_read),
-      .region_i      (me_region_q),
-      .word_i        (me_addr_q[31:WordLsb]),
+      .region_i      (me_q.region),
+      .word_i        (me_q.addr[31:WordLsb]),
       .half_i        (me_half),
       .need_i        (me_need),
       .leave_i       (me_leave),
@@ -627,25 +518,17 @@ module ib_lsu
       .word_o        (ld_word),
       .err_o         (ld_err),
       .rd_need_o     (me_rd_need),
-      .dc_room_o     (dc_room)
+      .dc_room_o     (dc_room),
+      .partial_o     (ld_partial),
+      .dc_next_mine_o(dc_next_mine)
   );
-
-  // Device request payload from the ME register (held while ME stalls).
-  always_comb begin
-    dev_req_o       = '0;
-    dev_req_o.addr  = me_addr_q;
-    dev_req_o.we    = (me_op_q == MEM_STORE);
-    dev_req_o.be    = me_lanes_q;
-    dev_req_o.wdata = me_wdata_q;
-    dev_req_o.user  = (data_priv_i == PRIV_U);
-  end
 
   // ---------------------------------------------------------------------------------------------
   // Store buffer
   // ---------------------------------------------------------------------------------------------
   // A store leaving ME enters the buffer unless the speculative entries are freed in this cycle
   // (sb_flush from the WB stage: a flush, or a WB store that does not commit).
-  assign sb_push = me_live && (me_kind_q == LSK_STORE) && me_adv_i && !sb_flush && !sb_full
+  assign sb_push = me_live && (me_q.kind == LSK_STORE) && me_adv_i && !sb_flush && !sb_full
                 && !me_pmp_fault;
 
   ib_store_buffer #(
@@ -654,12 +537,12 @@ module ib_lsu
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .push_i       (sb_push),
-      .push_addr_i  (me_addr_q[31:WordLsb]),
+      .push_addr_i  (me_q.addr[31:WordLsb]),
       .push_be_i    (me_need),
-      .push_data_i  ({me_wdata_q, me_wdata_q}),
+      .push_data_i  ({me_q.wdata, me_q.wdata}),
       .commit_i     (sb_commit),
       .flush_i      (sb_flush),
-      .lookup_addr_i(me_addr_q[31:WordLsb]),
+      .lookup_addr_i(me_q.addr[31:WordLsb]),
       .lookup_cov_o (sb_cov),
       .lookup_data_o(sb_data),
       .drain_valid_o(sb_drain_valid),
@@ -671,43 +554,34 @@ module ib_lsu
       .empty_o      (sb_empty)
   );
 
-  always_comb begin
-    drain_valid_o     = sb_drain_valid;
-    drain_req_o       = '0;
-    drain_req_o.addr  = {sb_drain_addr, WordLsb'(0)};
-    drain_req_o.we    = 1'b1;
-    drain_req_o.be    = sb_drain_be;
-    drain_req_o.wdata = sb_drain_data;
-  end
-
   assign sb_empty_o     = sb_empty;
 
   // ---------------------------------------------------------------------------------------------
   // WB stage
   // ---------------------------------------------------------------------------------------------
   assign wb_load        = me_live && me_adv_i && !flush_i;
-  assign me_is_dev_load = (me_kind_q == LSK_DEV) && (me_op_q != MEM_STORE);
+  assign me_is_dev_load = (me_q.kind == LSK_DEV) && (me_q.op != MEM_STORE);
 
   // Errors found in ME become access faults; a PMP denial of a load or LR is a load access
   // fault, of a store, SC, AMO or cache-block operation a store/AMO access fault.
   ib_exc_cause_e me_pmp_cause;
 
-  assign me_pmp_cause = (me_op_q == MEM_LOAD || me_op_q == MEM_LR) ? EXC_LOAD_ACCESS
+  assign me_pmp_cause = (me_q.op == MEM_LOAD || me_q.op == MEM_LR) ? EXC_LOAD_ACCESS
                                                                     : EXC_STORE_ACCESS;
 
   always_comb begin
-    unique case (me_kind_q)
+    unique case (me_q.kind)
       LSK_READ:         me_err = ld_err;
       LSK_DEV, LSK_AMO: me_err = me_dc ? dq_err : seq_err;
       default:          me_err = 1'b0;
     endcase
-    me_err_cause = ((me_kind_q == LSK_READ) || me_is_dev_load) ? EXC_LOAD_ACCESS : EXC_STORE_ACCESS;
+    me_err_cause = ((me_q.kind == LSK_READ) || me_is_dev_load) ? EXC_LOAD_ACCESS : EXC_STORE_ACCESS;
   end
 
-  assign me_rdata     = (me_kind_q == LSK_READ) ? ld_word : (me_dc ? dq_rdata : seq_rdata);
-  assign me_wdata     = (me_kind_q == LSK_AMO) ? (me_dc ? dq_amo_new : seq_amo_new) : me_wdata_q;
-  assign me_exc_all   = me_exc_q || me_pmp_fault || me_err;
-  assign me_exc_cause = me_exc_q ? me_cause_q : me_pmp_fault ? me_pmp_cause : me_err_cause;
+  assign me_rdata     = (me_q.kind == LSK_READ) ? ld_word : (me_dc ? dq_rdata : seq_rdata);
+  assign me_wdata     = (me_q.kind == LSK_AMO) ? (me_dc ? dq_amo_new : seq_amo_new) : me_q.wdata;
+  assign me_exc_all   = me_q.exc || me_pmp_fault || me_err;
+  assign me_exc_cause = me_q.exc ? me_q.cause : me_pmp_fault ? me_pmp_cause : me_err_cause;
   assign me_dma_hit   = me_dma_hit_q || resv_me_dma_hit;
 
   ib_lsu_wb #(
@@ -716,12 +590,12 @@ module ib_lsu
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .load_i        (wb_load),
-      .kind_i        (me_kind_q),
-      .op_i          (me_op_q),
-      .size_i        (me_size_q),
-      .unsigned_i    (me_unsigned_q),
-      .addr_i        (me_addr_q),
-      .lanes_i       (me_lanes_q),
+      .kind_i        (me_q.kind),
+      .op_i          (me_q.op),
+      .size_i        (me_q.size),
+      .unsigned_i    (me_q.mem_unsigned),
+      .addr_i        (me_q.addr),
+      .lanes_i       (me_q.lanes),
       .rdata_i       (me_rdata),
       .wdata_i       (me_wdata),
       .exc_i         (me_exc_all),
@@ -755,7 +629,7 @@ module ib_lsu
   // ---------------------------------------------------------------------------------------------
   // Performance events
   // ---------------------------------------------------------------------------------------------
-  assign perf_sb_full_o  = me_live && (me_kind_q == LSK_STORE) && sb_full;
+  assign perf_sb_full_o  = me_live && (me_q.kind == LSK_STORE) && sb_full;
   assign perf_dev_wait_o = seq_dev_wait;
 
   // An evicted line is named by its address; the offset in the line is zero.
@@ -768,19 +642,6 @@ module ib_lsu
 `ifndef SYNTHESIS
   // The assertions read the asynchronous reset in disable iff; no logic samples it.
   /* verilator lint_off SYNCASYNCNET */
-  logic itcm_rd_gnt_q;
-  logic dtcm_rd_gnt_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      itcm_rd_gnt_q <= 1'b0;
-      dtcm_rd_gnt_q <= 1'b0;
-    end else begin
-      itcm_rd_gnt_q <= itcm_valid_o && itcm_gnt_i && !itcm_req_o.we;
-      dtcm_rd_gnt_q <= dtcm_valid_o && dtcm_gnt_i && !dtcm_req_o.we;
-    end
-  end
-
   // Core contract: EX and ME do not advance while ME stalls; ME advances when it does not stall.
   a_ex_adv_no_stall :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -791,30 +652,16 @@ module ib_lsu
   a_me_adv_when_done :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     me_live && !me_stall_o && !flush_i |-> me_adv_i);
-  // One requester per port and cycle.
-  a_itcm_one_req :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(ex_itcm_req && me_rd_itcm));
-  a_dtcm_one_req :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {ex_dtcm_req, me_rd_dtcm, seq_dtcm_valid}
-  ));
-  a_dc_one_req :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(ex_dc_req && me_rd_dc));
-  // TCM responses come exactly one cycle after a granted read.
-  a_itcm_rsp_expected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) itcm_rsp_valid_i == itcm_rd_gnt_q);
-  a_dtcm_rsp_expected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) dtcm_rsp_valid_i == dtcm_rd_gnt_q);
   // Device request payload stable until ready.
   a_dev_req_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     dev_valid_o && !dev_ready_i |=> dev_valid_o && $stable(
       dev_req_o
   ));
-  // While a DTCM sequence runs, only the sequencer uses the DTCM port.
-  a_dtcm_seq_alone :
+  // No EX TCM read while ME waits for the drain; ME then stalls.
+  a_drain_wait_stalls :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    seq_dtcm_own |-> !ex_dtcm_req && !me_rd_dtcm);
+    me_drain_wait && me_live && !me_pmp_fault && !flush_i |-> me_stall_o);
   // Every SC clears the reservation.
   a_sc_clears_resv :
   assert property (@(posedge clk_i) disable iff (!rst_ni) seq_sc_clear |=> !resv_valid);
