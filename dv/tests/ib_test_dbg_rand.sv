@@ -29,6 +29,7 @@ class ib_test_dbg_rand extends ib_test_base;
   longint unsigned traps0;  // exception and interrupt records before the running program
   bit              trig_en;  // random triggers (dbg_rand_trig)
   bit              prog_done;  // the running program has ended
+  bit              haltreq_left;  // a halt request was written while a trigger halted the core
   int unsigned     n_trig_halts;
   int unsigned     n_trig_sets;
   longint unsigned nmi_seen;  // NMI records seen (by the monitor below)
@@ -102,6 +103,18 @@ class ib_test_dbg_rand extends ib_test_base;
     for (int n = 0; n < 4; n++) if (fired[n]) dbg.trig_set(n, 32'h0, 32'h0);
   endtask
 
+  // Resumes and waits for RESUMEACK. The core may halt again (a trigger on one of the next
+  // instructions) before the APB write has completed: the caller sees that halt next.
+  task resume();
+    bit [31:0] st;
+    dbg.wr_ok(ib_dbg_ops::Dctrl, ib_dbg_ops::ResumeReq);
+    for (int i = 0; i < 16; i++) begin
+      dbg.rd_ok(ib_dbg_ops::Dstatus, st);
+      if (st[ib_dbg_ops::StResumeAck]) return;
+    end
+    fail($sformatf("no RESUMEACK after the resume: DSTATUS %h", st));
+  endtask
+
   // Waits n cycles; a trigger halt meanwhile is checked and resumed.
   task wait_gap(int unsigned n);
     bit [31:0] st;
@@ -110,13 +123,22 @@ class ib_test_dbg_rand extends ib_test_base;
       if (trig_en && vifs.probe.dbg_halted === 1'b1) begin
         dbg.rd_ok(ib_dbg_ops::Dstatus, st);
         if (!st[ib_dbg_ops::StHalted]) continue;
+        if (haltreq_left && ib_dbg_ops::cause(st) == ib_dbg_ops::CauseHaltReq) begin
+          // The halt request written while a trigger had already halted the core.
+          bit [31:0] dpc;
+          haltreq_left = 1'b0;
+          dbg.rd_ok(ib_dbg_ops::Dpc, dpc);
+          check(dpc == ib_ref_dpi_pkg::ib_ref_get_pc(), $sformatf(
+                "DPC %h, model's next PC %h", dpc, ib_ref_dpi_pkg::ib_ref_get_pc()));
+          resume();
+          continue;
+        end
         if (ib_dbg_ops::cause(st) != ib_dbg_ops::CauseTrigger) begin
           fail($sformatf("halt with DSTATUS %h while running", st));
           return;
         end
         trigger_halt(st);
-        dbg.wr_ok(ib_dbg_ops::Dctrl, ib_dbg_ops::ResumeReq);
-        while (vifs.probe.dbg_halted === 1'b1 && errors.size() == 0) clks(1);
+        resume();
       end
     end
   endtask
@@ -186,8 +208,10 @@ class ib_test_dbg_rand extends ib_test_base;
     end
     n_halts++;
     if (trig_en && ib_dbg_ops::cause(st) == ib_dbg_ops::CauseTrigger) begin
-      // A trigger halted the core before the halt request did.
+      // A trigger halted the core before the halt request did; the request may still be
+      // pending and halt the core again after the resume.
       trigger_halt(st);
+      haltreq_left = 1'b1;
     end else begin
       check(ib_dbg_ops::cause(st) == ib_dbg_ops::CauseHaltReq, $sformatf(
             "DSTATUS %h: cause %0d, halt request expected", st, ib_dbg_ops::cause(st)));
@@ -280,7 +304,7 @@ class ib_test_dbg_rand extends ib_test_base;
     endcase
     clks($urandom % 40);
     check(dbg.n_rec == n0, "records while halted");
-    dbg.wr_ok(ib_dbg_ops::Dctrl, ib_dbg_ops::ResumeReq);
+    resume();
   endtask
 
   task body();
