@@ -175,6 +175,10 @@ port                              dir  function
 ``cache_ctl_o``, ``cache_sts_i``  i/o  cache control and status (`Cache control`_)
 ``ic_miss_i``                     in   I-cache performance event: demand miss
 ``ic_fill_wait_i``                in   I-cache performance event: fetch waits for a fill
+``dbg_trig_cfg_i``                in   ``ib_trig_cfg_t`` (``ib_dbg_trig_pkg``): the fields of
+                                       the four triggers, levels of the debug registers
+``dbg_trig_fire_o``               out  ``ib_trig_hit_t``: registered pulse, the triggers whose
+                                       exception or halt was taken (sets their HIT)
 ``dbg_ctrl_i``                    in   ``ib_dbg_ctrl_t``: run-control levels of the debug
                                        registers (:doc:`debug`)
 ``dbg_sts_o``                     out  ``ib_dbg_sts_t``: halted, cause, privilege, DPC
@@ -334,6 +338,8 @@ Parameters: ``Cfg``, ``tcm_req_t``, ``mem_rsp_t``, ``dev_req_t``, ``dev_rsp_t``.
 ``dc_live_o``, ``dc_oldest_o``    out  as ``ib_core``
 ``data_priv_i``                   in   effective privilege of data accesses (MPRV, MPP)
 ``pmp_entry_i``                   in   decoded PMP entries
+``me_trig_i``                     in   a debug trigger fired on the ME uop (registered): no
+                                       access, handled as a PMP denial
 ================================  ===  ====================================================
 
 EX: address generation, alignment check, region decode, data-port request of loads (the RAM
