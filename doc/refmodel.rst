@@ -429,7 +429,10 @@ C++ interface
 ``check``), plus ``step()`` (execute the next instruction without a DUT record and return the
 predicted record), ``interrupt()`` (take an interrupt or NMI), ``set_reg``, ``csr_peek`` and
 ``dev_stores()`` for unit tests, and ``csr_poke`` (an M-mode CSR write without an instruction,
-used by the unit tests to set PMP entries). ``pmp_allows()`` is the PMP check.
+used by the unit tests to set PMP entries). ``pmp_allows()`` is the PMP check. The debug hooks
+``dbg_set_pc``, ``dbg_write_gpr``, ``dbg_csr_write``, ``dbg_csr_read``, ``dbg_mem_write``,
+``dbg_mem_read``, ``dbg_trigger_write``, ``dbg_trigger_tctrl``, ``dbg_trigger_predict`` and
+``dbg_trigger_halt`` are the C++ side of the ``ib_ref_dbg_*`` functions (see *Debug mode*).
 
 Limits
 ------
