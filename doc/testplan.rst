@@ -165,7 +165,8 @@ Interfaces
        read-only CSRs, dpc, mcycle and minstret with STOPCOUNT 0 and 1, ERR 1, 5, sticky ERR);
        ``dbg_memacc`` (8, 16, 32 bits with POSTINC to ITCM, DTCM, a dirty D-cache line, AXI
        memory uncached, the AXI device region, the peripheral port, the core-local page;
-       ERR 3 misaligned and unmapped, ERR 4 SLVERR, DECERR and a peripheral error, ERR 2,
+       ERR 3 misaligned, unmapped and PMP-denied (a locked entry), ERR 4 SLVERR, DECERR and a
+       peripheral error, ERR 2,
        ERR 5, a resume while busy); ``dbg_trigger`` (see Units); ``dbg_rand``,
        ``dbg_rand_c200``, ``dbg_rand_dfast``, ``dbg_rand_trig`` (random halts, resumes and
        steps under random programs, NMIs held off while halted and while stepping, abstract

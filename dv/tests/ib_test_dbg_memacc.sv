@@ -11,12 +11,13 @@
 //    memory model), the peripheral port (against the agent's register file) and the core-local
 //    page (the machine timer's PRESCALE written and read back); each device access appears
 //    once on its bus;
-//  * sync3: ERR 3 for misaligned addresses, unmapped addresses and past the end of a TCM, with
-//    ABSADDR not incremented; ERR 4 for a SLVERR read and a DECERR write on the AXI device
-//    region and for a peripheral-port error; ERR 2 for ABSCMD and ABSDATA0 written while a
-//    command (a slow peripheral read) is busy, with reads while busy returning the current
-//    contents and the running command completing; SIZE 3 and TYPE 2 are ERR 5; a resume
-//    requested while a command is busy waits for it (no record before its response).
+//  * sync3: ERR 3 for misaligned addresses, unmapped addresses, past the end of a TCM and for a
+//    locked PMP entry without permissions, with ABSADDR not incremented; ERR 4 for a SLVERR
+//    read and a DECERR write on the AXI device region and for a peripheral-port error; ERR 2
+//    for ABSCMD and ABSDATA0 written while a command (a slow peripheral read) is busy, with
+//    reads while busy returning the current contents and the running command completing;
+//    SIZE 3 and TYPE 2 are ERR 5; a resume requested while a command is busy waits for it (no
+//    record before its response).
 class ib_test_dbg_memacc extends ib_test_base;
 
   localparam bit [31:0] Axi = 32'h8000_4000;  // the program's DBG_AXI line
@@ -242,6 +243,14 @@ class ib_test_dbg_memacc extends ib_test_base;
     wr_chk(32'h3000_0000, 0, $urandom, 1'b1);
     rd_chk(env.cfg.DtcmBase + env.cfg.DtcmBytes, 2, v, 1'b1);
     wr_chk(env.cfg.ItcmBase + env.cfg.ItcmBytes + 4, 2, $urandom, 1'b1);
+    // ERR 3: a PMP denial. A locked NA4 entry without permissions binds M-mode too (entry 0,
+    // over a word the program does not use; the entries are written by abstract commands, so
+    // the model has them as well).
+    dbg.reg_write_chk(16'h3B0, (d + 28) >> 2, "pmpaddr0");
+    dbg.reg_write_chk(16'h3A0, 32'h0000_0090, "pmpcfg0");
+    rd_chk(d + 28, 2, v, 1'b1);
+    wr_chk(d + 28, 0, $urandom, 1'b1);
+    rd_chk(d + 24, 2, v, 1'b1);
     // ERR 4: bus errors
     env.axi_d.cfg.add_err_rule(1'b0, AxiDev + 32'h80, 4, ib_pkg::AXI_RESP_SLVERR);
     env.axi_d.cfg.add_err_rule(1'b1, AxiDev + 32'hc0, 4, ib_pkg::AXI_RESP_DECERR);
