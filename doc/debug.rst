@@ -378,12 +378,32 @@ bits     field     meaning
                    access too (a range: n with MATCH 2 chained to n + 1 with MATCH 3); CHAIN in
                    trigger 3 is ignored. The action of a chain is that of its last trigger.
 8        ACTION    0 breakpoint exception; 1 enter debug mode (DSTATUS.CAUSE = 2)
-9        HIT       set when the trigger fires (alone or in a chain); cleared by writing 0
+9        HIT       set when the trigger fires (alone or in a chain); a TCTRL write stores the
+                   bit as written (0 clears it); a trigger that fires in the cycle of the write
+                   sets it
 =======  ========  =========================================================================
 
 Other bits read 0. A trigger with none of EXEC, LOAD, STORE set, or none of M, U, never
 matches. The kinds, privilege enables and MATCH of chained triggers are each their own: a
 chain fires when each of its triggers matches on its own terms.
+
+Chains and check points, precisely:
+
+* A chain is a maximal run of triggers n .. k in which triggers n .. k - 1 have CHAIN set and
+  trigger k has CHAIN clear (or is trigger 3). A trigger without CHAIN whose predecessor has
+  none is a chain of one. The triggers of a chain fire together, and only together: the last
+  trigger of a chain (the upper bound of a range) never fires alone.
+* There are two check points per instruction: the execute check (the instruction's PC, before
+  it executes) and, for a load, store, LR, SC or AMO, the data check (its effective address, in
+  ME). A trigger matches at a check point only with a kind of that point (EXEC at the execute
+  check; LOAD or STORE at the data check, LOAD for loads, LR and AMOs, STORE for stores, SC and
+  AMOs). A chain fires when all its triggers match at the same check point, so a chain that
+  mixes EXEC with LOAD or STORE triggers never fires. Cache-block operations are not checked.
+* An execute-check hit keeps the instruction from executing, so its data check is not made.
+  The execute check comes before every exception of the instruction, an instruction access
+  fault included (the breakpoint record then carries no instruction bits).
+* M and U select the privilege the instruction executes in (``mstatus.MPRV`` does not change
+  it for the data check).
 
 Rules.
 
@@ -404,14 +424,80 @@ Rules.
   and M set also fires inside M-mode trap handlers; software that uses it there clears it first.
 * When several triggers hit one instruction the action is halt if any of them has ACTION 1; all
   that fire set HIT.
+* A trigger fires when its action is taken: the matching instruction reaches WB as the oldest
+  instruction and takes the breakpoint exception or the halt. A matching instruction on a wrong
+  path, or one that an older exception, an interrupt, NMI or a halt request overtakes, does not
+  fire (HIT stays as it was; the instruction is checked again when it executes again).
+* A step of an instruction that fires a trigger ends like any other step: with ACTION 0 its
+  record is the breakpoint exception and the core halts at the handler (cause step); with
+  ACTION 1 the core halts at the instruction with cause trigger and no record.
+
+How triggers are checked
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Files: ``rtl/debug/ib_dbg_trig_regs.sv`` (TCTRLn, TADDRn, HIT; inside ``ib_dbg_regs``, debug
+reset), ``ib_dbg_trig.sv`` (the check points, inside ``ib_core``), ``ib_dbg_trig_cmp.sv`` (one
+address comparator), ``ib_dbg_trig_pkg.sv`` (fields, the configuration struct, chain and
+action functions). The register block drives every trigger's fields to the core as levels
+(``dbg_trig_cfg_i`` of ``ib_core``, same clock); the core reports the triggers that fired
+(``dbg_trig_fire_o``, a registered one-cycle pulse from ``ib_commit``), which set HIT.
+
+* Execute check, in DE, for both slots: each PC is compared with the four TADDRs. The fired
+  triggers mark the decoded uop before it enters the IS register: ``exc`` set with cause
+  breakpoint and ``exc_tval`` = the PC, ``trig_hit`` (which triggers fired) and ``trig_halt``
+  (the action is a halt). The mark replaces any exception that decode or fetch found (the
+  trigger has priority): the decoder sees the instruction as one with a fetch error, so the uop
+  has no function unit, operands, destination, memory, CSR or system operation. From IS on the
+  instruction is an excepting uop: it issues alone when it is in slot 0 (so no memory uop is
+  paired behind it and treated as oldest in ME), makes no memory access, no CSR access and no
+  register write, and holds no scoreboard entry.
+* Load/store check, in EX, for the memory uop of the pair (the slot with the load-store unit),
+  unless it carries an exception already: its base register (after forwarding) and offset are
+  compared with the four TADDRs. The fired triggers mark the uop as it enters the ME register
+  (``exc_tval`` = the effective address). In ME the registered mark goes to the LSU
+  (``me_trig_i``), which treats the uop as it treats a PMP denial: no store-buffer entry, no
+  device or peripheral request, no AMO or SC sequence on the DTCM or in the D-cache, and a
+  D-cache read of the uop is denied (no refill). A load's TCM or D-cache read that started in
+  EX may complete; its data is dropped.
+* WB (``ib_commit``): a marked uop with the exception action is taken as the exception it
+  carries (cause 3; ``mepc``, ``mtval`` as above), with priority over the LSU's exception of
+  the same uop. One with the halt action enters debug mode as an EBREAK does with EBREAKM: no
+  retirement record, a commit redirect to its PC, DPC = its PC, cause 2. In slot 1 it is taken
+  after slot 0 retires. Interrupts, NMI and a halt request are taken before it (it then
+  executes, and is checked, again). The triggers of the uop whose exception or halt is taken
+  are reported to HIT in the next cycle.
+* Not while halted: both check points are disabled while the core is in debug mode.
+* Privilege: the current privilege of the CSR file. It changes only at the commit of a trap or
+  a return, which flushes every younger instruction, so every instruction that reaches WB was
+  checked with the privilege it executes in.
+* A TCTRL or TADDR write takes effect at the edge after the access; an instruction that passed
+  its check point before keeps its result.
+
+Timing. Every compare ends in a register (the IS register for the execute check, the ME
+register for the load/store check); what acts later (pairing, the LSU's ME action, commit)
+reads a registered flag. The equality and mask tests work on the sum base + offset (one 32-bit
+adder shared by the four comparators; offset 0 for the PC); the magnitude tests do not wait
+for the sum: a carry-save step folds base + offset - TADDR into one 34-bit addition in
+parallel with the sum, and the sum's carry out corrects for the wrap of the address. Each
+path is thus one adder delay plus a few gate levels in front of the register, beside the AGU
+and the decoders; the issue decision and the TCM request see nothing new, and the ME stall
+only a registered flag (``me_trig_i``, beside the PMP denial).
+These are estimates from the logic depth; no synthesis of this build has been timed. The
+comparator is proved equal to the definitions of the four match kinds for all base, offset
+and TADDR values by ``dv/formal/ib_dbg_trig_cmp.sby`` (SymbiYosys, run by hand: the Makefile
+has no formal target yet).
+
+Cost: 12 address comparators (4 per check point), about 40 flops of configuration per
+trigger, and 5 uop bits.
 
 APB timeout
 -----------
 
 An access that has started crossing and has no answer within 256 debug-clock cycles (the core
 clock stopped) completes with ``PSLVERR`` = 1 and ``PRDATA`` = 0. Until the late answer has
-arrived (and is dropped) every further access answers ``PSLVERR`` in its second cycle without
-crossing; then accesses cross again. A write that timed out may have been performed.
+arrived (and is dropped) every further access answers ``PSLVERR`` in its second access-phase
+cycle (``PREADY`` low for one cycle, as for an access during a core reset) without crossing;
+then accesses cross again. A write that timed out may have been performed.
 
 What this build implements
 --------------------------
@@ -430,6 +516,9 @@ counter reaches 256 two cycles after the first). A transfer whose request never 
 crossing (the request cell still busy with the previous transfer's handshake when the core
 clock stopped) times out the same way but leaves no late answer behind.
 
-Not built: triggers (TCTRL answer PSLVERR). Tests: see :doc:`testplan` and the ``dbg_*``
-top-level tests; no committed test yet stops the core clock, so the APB timeout is not covered
-by the suite.
+Built: the four triggers (TCTRLn, TADDRn with every field above; execute, load and store
+kinds, the four match kinds, chains, privilege enables, both actions, HIT), checked as
+described in "How triggers are checked".
+
+Tests: see :doc:`testplan` and the ``dbg_*`` top-level tests (``dbg_timeout`` stops the core
+clock for the APB timeout).

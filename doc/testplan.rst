@@ -166,12 +166,26 @@ Interfaces
        ``dbg_ebreak`` (EBREAK into debug mode); ``dbg_abs_lat`` (abstract commands at halts
        of a program with the scoreboard: GPR, CSR, dpc, DTCM and peripheral-port round trips,
        POSTINC, every error code, sticky ERR, a resume waiting for a command; latency of each
-       command kind)
+       command kind);
+       ``dbg_regacc`` (every GPR, x0, CSRs with their effect on the program, missing and
+       read-only CSRs, dpc, mcycle and minstret with STOPCOUNT 0 and 1, ERR 1, 5, sticky ERR);
+       ``dbg_memacc`` (8, 16, 32 bits with POSTINC to ITCM, DTCM, a dirty D-cache line, AXI
+       memory uncached, the AXI device region, the peripheral port, the core-local page;
+       ERR 3 misaligned, unmapped and PMP-denied (a locked entry), ERR 4 SLVERR, DECERR and a
+       peripheral error, ERR 2,
+       ERR 5, a resume while busy); ``dbg_trigger`` (see Units); ``dbg_rand``,
+       ``dbg_rand_c200``, ``dbg_rand_dfast``, ``dbg_rand_trig`` (random halts, resumes and
+       steps under random programs, NMIs held off while halted and while stepping, abstract
+       register and data-window reads; core at 200 MHz, debug clock at 500 MHz; random
+       triggers); ``dbg_run`` (STOPCOUNT, resume at a changed DPC,
+       halt in the WFI wait, EBREAK in U-mode with and without EBREAKU); ``dbg_timeout``
+       (the core clock stopped: APB timeout, quick PSLVERR until the late answer, accesses
+       during core resets of random length)
      - ``ib_apb_sva``; assertions of ``ib_dbg_apb``, ``ib_dbg_regs``, ``ib_dbg_core``,
-       ``ib_dbg_abs_regs``, ``ib_dbg_abs``
-     - run; abstract commands into the AXI device region, the core-local page and the
-       ITCM, with PMP entries or from U-mode, not yet exercised; the APB timeout not run;
-       triggers not built
+       ``ib_dbg_abs_regs``, ``ib_dbg_abs``; reference model with its debug hooks
+       (:doc:`refmodel`, Debug mode): every record after the debugger's writes, every
+       abstract read and ERR, every trigger hit
+     - run (both configurations)
    * - Interrupt and NMI inputs
      - ``rand_sys`` (NMI at random cycles, densely during AMOs, and in the cycle of a
        peripheral request), ``irq_rand``
@@ -430,6 +444,16 @@ Units
      - corrections, precise faults, NMIs by the programs; every record popped against the
        expected list (source, kind, class, address, syndrome from the SECDED model)
      - run
+   * - Debug triggers: execute, load and store address; exact, mask, range (chained) match;
+       ACTION 0 and 1; slot 0 and slot 1 of a pair; M and U enables; priority over a
+       misaligned and an access-faulting load; HIT; not firing while halted; a step onto a
+       halting trigger
+     - ``dbg_trigger`` (program ``dbg_trig``); ``dbg_trig_halt``; ``dbg_rand_trig`` (random
+       triggers under random programs)
+     - reference model predicts every hit (breakpoint record or halt at DPC); HIT of all four
+       triggers at every halt; trigger halts and breakpoint records counted against the
+       program's segments; slot 1 hits
+     - run (both configurations)
 
 D-cache acceptance
 ------------------
@@ -533,9 +557,11 @@ the status gives the result of each.
        (:doc:`dcache`, measured)
      - run, ftl and channel
    * - AXI data-master timeout per ID
-     - none yet (see the data-master timeout row under Units)
-     - 
-     - planned
+     - ``fault_axi_d`` (load refill, store refill, uncached load, device store's B, write-back's
+       B; a refill whose first beat comes in the expiry cycle)
+     - precise faults and fatal events per the D-cache chapter, the log records, the ID
+       quarantined until its late response (dropped), timeout to NMI against timeout + 16
+     - run, ftl and channel
 
 Verification and sign-off requirements
 --------------------------------------
@@ -616,8 +642,9 @@ Cover points
 The covergroups of ``ib_coverage`` sample the retired stream of every top-level test. Every bin
 below belongs to built RTL and must be hit in each configuration by ``make test-top``, which
 fails otherwise and names the bins not hit (``ib_cov_report.py --check``, result line
-``<config> coverage``). Cover points of features not built (debug) have no covergroup yet; they
-are listed with those features above.
+``<config> coverage``). The debug unit has no covergroup yet: its tests count what they must
+hit (trigger halts and breakpoint records per kind, a hit in slot 1, halts at slot 1 of a pair,
+NMIs held during halts and steps, halts per program) and fail when a count is not reached.
 
 .. list-table::
    :header-rows: 1

@@ -44,7 +44,10 @@ module ib_idu
     output logic                        perf_dual_issue_o,
     output logic                        perf_issue_stall_o,
     output logic                        perf_issue_empty_o,
-    output logic                        perf_load_use_o
+    output logic                        perf_load_use_o,
+    // Execute triggers fired on the DE slots (ib_dbg_trig): the instruction does not execute
+    input  ib_trig_vec_t    [1:0]       trig_fire_i,
+    input  logic            [1:0]       trig_halt_i           // their action is a halt
 );
 
   // The IS stage holds two instructions: the two-wide pipeline of every shipped configuration.
@@ -55,13 +58,24 @@ module ib_idu
   // ---------------------------------------------------------------------------------------------
   // Decoders
   // ---------------------------------------------------------------------------------------------
-  ib_uop_t [1:0] dec_uop;
+  ib_uop_t    [1:0] dec_uop;
+  ib_finstr_t [1:0] dec_in;
+
+  // An instruction that fired an execute trigger is decoded as one that cannot execute, as for a
+  // fetch error (no function unit, operands or destination); the mark below gives it the
+  // trigger's exception instead.
+  always_comb begin
+    dec_in = fe_instr_i;
+    for (int unsigned s = 0; s < 2; s++) begin
+      dec_in[s].fetch_err = fe_instr_i[s].fetch_err || (trig_fire_i[s] != '0);
+    end
+  end
 
   for (genvar s = 0; s < 2; s++) begin : g_dec
     ib_decoder #(
         .Cfg(Cfg)
     ) u_decoder (
-        .fe_instr_i(fe_instr_i[s]),
+        .fe_instr_i(dec_in[s]),
         .uop_o     (dec_uop[s])
     );
   end
@@ -108,7 +122,9 @@ module ib_idu
     end
   end
 
-  // A redirecting JAL enters IS as a correctly predicted jump.
+  // A redirecting JAL enters IS as a correctly predicted jump. An execute trigger marks the
+  // uop with its exception (mtval = the PC) before it enters IS: an excepting slot 0 issues
+  // alone, so a marked instruction never has a memory uop paired behind it.
   ib_uop_t [1:0] de_uop;
   always_comb begin
     de_uop = dec_uop;
@@ -117,6 +133,8 @@ module ib_idu
         de_uop[s].bp.pred_taken  = 1'b1;
         de_uop[s].bp.pred_target = jal_target[s];
       end
+      de_uop[s] =
+          ib_dbg_trig_pkg::ib_trig_mark(de_uop[s], trig_fire_i[s], trig_halt_i[s], dec_uop[s].pc);
     end
   end
 
