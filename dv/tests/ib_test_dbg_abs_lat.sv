@@ -144,7 +144,7 @@ class ib_test_dbg_abs_lat extends ib_test_base;
     check(v == orig, $sformatf("register %h reads %h after restoring %h", regno, v, orig));
   endtask
 
-  task session();
+  task debug_visit();
     bit [31:0] v;
     bit [31:0] dpc;
     bit [31:0] orig;
@@ -298,7 +298,7 @@ class ib_test_dbg_abs_lat extends ib_test_base;
             break;
           end
           halts++;
-          session();
+          debug_visit();
           if (halts == 2) resume_during_command();
           else dbg.wr_ok(ib_dbg_ops::Dctrl, ib_dbg_ops::ResumeReq);
         end
