@@ -210,7 +210,8 @@ module tb_tcm;
       .err_lost_o        (ierr.err_lost),
       .inject_arm_i      (ierr.inject_arm),
       .inject_mask_i     (ierr.inject_mask),
-      .inject_done_o     (ierr.inject_done)
+      .inject_done_o     (ierr.inject_done),
+      .data_drop_i       (1'b0)
   );
 
   ib_tcm_ctrl #(
@@ -251,7 +252,8 @@ module tb_tcm;
       .err_lost_o        (derr.err_lost),
       .inject_arm_i      (derr.inject_arm),
       .inject_mask_i     (derr.inject_mask),
-      .inject_done_o     (derr.inject_done)
+      .inject_done_o     (derr.inject_done),
+      .data_drop_i       (1'b0)
   );
 
   // ---------------------------------------------------------------------------------------------

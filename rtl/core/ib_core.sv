@@ -112,7 +112,10 @@ module ib_core
     output ib_dbg_sts_t          dbg_sts_o,
     // The read the D-cache answers next belongs to the live uop in ME; that uop is the oldest
     output logic                 dc_live_o,
-    output logic                 dc_oldest_o
+    output logic                 dc_oldest_o,
+    // ITCM / DTCM: the data read granted in the last cycle was dropped (a load held in EX)
+    output logic                 itcm_rd_drop_o,
+    output logic                 dtcm_rd_drop_o
 );
 
   // ---------------------------------------------------------------------------------------------
@@ -444,7 +447,9 @@ module ib_core
       .menvcfg_cbcfe_i (menvcfg_cbcfe),
       .dc_deny_o       (dc_deny_o),
       .dc_live_o       (dc_live_o),
-      .dc_oldest_o     (dc_oldest_o)
+      .dc_oldest_o     (dc_oldest_o),
+      .itcm_rd_drop_o  (itcm_rd_drop_o),
+      .dtcm_rd_drop_o  (dtcm_rd_drop_o)
   );
 
   // ---------------------------------------------------------------------------------------------

@@ -121,7 +121,10 @@ module ib_lsu
     // D-cache: the read it answers next belongs to the live uop in ME (not flushed, not dropped),
     // and that uop is the oldest (an uncached read of AXI memory may go to the bus)
     output logic                     dc_live_o,
-    output logic                     dc_oldest_o
+    output logic                     dc_oldest_o,
+    // ITCM / DTCM: the data read granted in the last cycle was dropped (a load held in EX)
+    output logic                     itcm_rd_drop_o,
+    output logic                     dtcm_rd_drop_o
 );
 
   // Elaboration checks of the memory map fields (TCM fields are checked in ib_lsu_agu).
@@ -449,12 +452,10 @@ module ib_lsu
       .itcm_req_o      (itcm_req_o),
       .itcm_gnt_i      (itcm_gnt_i),
       .itcm_rsp_valid_i(itcm_rsp_valid_i),
-      .itcm_rsp_i      (itcm_rsp_i),
       .dtcm_valid_o    (dtcm_valid_o),
       .dtcm_req_o      (dtcm_req_o),
       .dtcm_gnt_i      (dtcm_gnt_i),
       .dtcm_rsp_valid_i(dtcm_rsp_valid_i),
-      .dtcm_rsp_i      (dtcm_rsp_i),
       .dc_valid_o      (dc_valid_o),
       .dc_req_o        (dc_req_o),
       .dc_gnt_i        (dc_gnt_i),
@@ -467,7 +468,9 @@ module ib_lsu
       .dc_gnt_mine_o   (dc_gnt_mine),
       .dc_gnt_drop_o   (dc_gnt_drop),
       .drain_gnt_o     (drain_gnt),
-      .me_drain_wait_o (me_drain_wait)
+      .me_drain_wait_o (me_drain_wait),
+      .itcm_rd_drop_o  (itcm_rd_drop_o),
+      .dtcm_rd_drop_o  (dtcm_rd_drop_o)
   );
 
   // The D-cache looks a read up in the cycle after its grant, while its uop is in ME (a uop

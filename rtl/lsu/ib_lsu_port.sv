@@ -3,8 +3,8 @@
 //   answer dropped and read repeated while EX holds; D-cache: in the cycle EX advances), the ME
 //   requests (read again, DTCM sequences), the port ownership that selects the address, the
 //   grants of this cycle as the ME read path sees them, the store-buffer drain and device request
-//   payloads. EX TCM reads pause while ME waits for the drain and after a dropped read's ECC
-//   error.
+//   payloads. EX TCM reads pause while ME waits for the drain; a dropped read is reported to the
+//   TCM in the next cycle.
 // Latency: requests combinational from the EX address and ME registers; the grant inputs reach
 //   only the grant outputs and the dropped-read registers.
 // Handshakes: valid/gnt per port (TCM responses one cycle after a granted read); device
@@ -57,19 +57,11 @@ module ib_lsu_port
     output tcm_req_t                   itcm_req_o,
     input  logic                       itcm_gnt_i,
     input  logic                       itcm_rsp_valid_i,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Only the ECC flags are used here (the data goes to ib_lsu_ld).
-    input  mem_rsp_t                   itcm_rsp_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     // DTCM data port
     output logic                       dtcm_valid_o,
     output tcm_req_t                   dtcm_req_o,
     input  logic                       dtcm_gnt_i,
     input  logic                       dtcm_rsp_valid_i,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Only the ECC flags are used here (the data goes to ib_lsu_ld).
-    input  mem_rsp_t                   dtcm_rsp_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     // D-cache data port
     output logic                       dc_valid_o,
     output tcm_req_t                   dc_req_o,
@@ -87,7 +79,10 @@ module ib_lsu_port
     output logic                       dc_gnt_drop_o,     // an unusable D-cache read
     output logic                       drain_gnt_o,       // a store-buffer entry drains
     // ME waits for the store-buffer drain in this cycle (registered state)
-    output logic                       me_drain_wait_o
+    output logic                       me_drain_wait_o,
+    // The TCM read granted in the last cycle on the ITCM / DTCM data port was dropped (registered)
+    output logic                       itcm_rd_drop_o,
+    output logic                       dtcm_rd_drop_o
 );
 
   // The port logic has no configurable field: Cfg is taken for the uniform unit interface.
@@ -128,7 +123,6 @@ module ib_lsu_port
   logic ex_itcm_req;
   logic ex_dtcm_req;
   logic ex_dc_req;
-  logic ex_rd_block_q;  // EX TCM reads paused after a dropped read's ECC error
 
   assign me_own_itcm = me_rd_need_i && (me_i.region == REGION_ITCM);
   assign me_own_dtcm = (me_rd_need_i && (me_i.region == REGION_DTCM)) || seq_dtcm_own_i
@@ -145,7 +139,7 @@ module ib_lsu_port
   // has no side effect). A D-cache read is requested only in the cycle the uop moves to ME: the
   // D-cache looks it up in the next cycle, while the uop is in ME, and a miss starts a refill.
   assign ex_go = ex_read_i && !flush_i;
-  assign ex_tcm_go = ex_go && !me_drain_wait && !ex_rd_block_q;
+  assign ex_tcm_go = ex_go && !me_drain_wait;
   assign ex_itcm_req = ex_tcm_go && (ex_base_region_i == REGION_ITCM) && !me_own_itcm;
   assign ex_dtcm_req = ex_tcm_go && (ex_base_region_i == REGION_DTCM) && !me_own_dtcm;
   assign ex_dc_req   = ex_go && ex_adv_i && (ex_base_region_i == REGION_AXIMEM) && !me_own_dc
@@ -211,36 +205,25 @@ module ib_lsu_port
   assign drain_gnt_o = drain_valid_o && drain_gnt_i;
 
   // ---------------------------------------------------------------------------------------------
-  // Dropped EX reads: a TCM read granted in EX while EX holds. When its response carries a
-  // corrected or uncorrectable half, EX stops requesting until the uop leaves EX, so that a held
-  // load does not keep the bank from the TCM's write-back of the corrected word (each repeated
-  // read would report the error again). The uop then reads again from ME.
+  // Dropped EX reads: a TCM read granted in EX while EX holds. The TCM is told in the next cycle,
+  // so that the dropped read reports no ECC error event and queues no write-back: the read the
+  // uop uses (granted in the cycle EX advances, or from ME) reports and corrects the error once.
   // ---------------------------------------------------------------------------------------------
   logic ex_drop_q;  // a TCM read of EX was granted and dropped in the last cycle
   logic ex_drop_dtcm_q;  // that read was on the DTCM port
-  logic ex_drop_ecc;  // its response of this cycle has an ECC error in a half
-  logic ex_rd_block_d;
-
-  assign ex_drop_ecc = ex_drop_q && (ex_drop_dtcm_q ? ((dtcm_rsp_i.corr | dtcm_rsp_i.uncorr) != '0)
-                                                    : ((itcm_rsp_i.corr | itcm_rsp_i.uncorr) != '0));
-
-  always_comb begin
-    ex_rd_block_d = ex_rd_block_q;
-    if (flush_i || ex_adv_i) ex_rd_block_d = 1'b0;
-    else if (ex_drop_ecc) ex_rd_block_d = 1'b1;
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ex_drop_q      <= 1'b0;
       ex_drop_dtcm_q <= 1'b0;
-      ex_rd_block_q  <= 1'b0;
     end else begin
       ex_drop_q      <= ex_tcm_gnt && !ex_adv_i;
       ex_drop_dtcm_q <= ex_dtcm_req;
-      ex_rd_block_q  <= ex_rd_block_d;
     end
   end
+
+  assign itcm_rd_drop_o = ex_drop_q && !ex_drop_dtcm_q;
+  assign dtcm_rd_drop_o = ex_drop_q && ex_drop_dtcm_q;
 
   // ---------------------------------------------------------------------------------------------
   // Assertions
@@ -280,10 +263,10 @@ module ib_lsu_port
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     ex_tcm_gnt && !ex_adv_i && !(me_rd_itcm && itcm_gnt_i) && !(me_rd_dtcm && dtcm_gnt_i)
     |-> !tcm_gnt_mine_o);
-  // No EX TCM read while blocked or while ME waits for the drain.
+  // No EX TCM read while ME waits for the drain.
   a_ex_paused_no_req :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ex_rd_block_q || me_drain_wait |-> !ex_itcm_req && !ex_dtcm_req);
+    me_drain_wait |-> !ex_itcm_req && !ex_dtcm_req);
   // While a DTCM sequence runs, only the sequencer uses the DTCM port.
   a_dtcm_seq_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -10,7 +10,8 @@
 // Latency: a read granted in t answers in t+1 (rsp_valid, corrected data, corr/uncorr per half);
 // a full-half write is written in t; a partial half in t+1 (bank busy in t+1); axi_wr_err_o in
 // t+1; error events are registered and appear in t+2 (one per cycle, err_lost_o for the rest);
-// a corrected half is queued for write-back at the end of t+1; inject_done_o in t+1.
+// a corrected half is queued for write-back at the end of t+1; inject_done_o in t+1. A data-port
+// read dropped by the core (data_drop_i in t+1) reports no event and queues no write-back.
 // Specification: chapter "TCM controller and AXI4 slave port".
 module ib_tcm_ctrl
   import ib_pkg::*;
@@ -70,7 +71,10 @@ module ib_tcm_ctrl
     // Error injection (fault collector): flip bits of the next written code word
     input logic inject_arm_i,  // armed until inject_done_o
     input logic [IbEccWordW-1:0] inject_mask_i,  // bits inverted (check bits 38:32)
-    output logic inject_done_o  // applied (one cycle, t+1)
+    output logic inject_done_o,  // applied (one cycle, t+1)
+    // Core data port (core B with CoreAFetch, else core A): its read granted in the last cycle
+    // was dropped by the core (a load held in EX): no error event, no write-back from it
+    input logic data_drop_i
 );
 
   // Requester indices in priority order (index 0 wins).
@@ -380,6 +384,18 @@ module ib_tcm_ctrl
     end
   end
 
+  // A dropped data read checked in this cycle (its bank's last access was the data port's read):
+  // the core reads the word again, and that read reports and corrects the error.
+  localparam ib_err_req_e DataCode = CoreAFetch ? EREQ_CORE_B : EREQ_CORE_A;
+
+  logic [NumBanks-1:0] rd_dropped;
+
+  always_comb begin
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      rd_dropped[b] = data_drop_i && (acc_who_q[b] == DataCode);
+    end
+  end
+
   // ---------------------------------------------------------------------------------------------
   // ECC recovery: write-back of the corrected halves of a read (bank b read in t, checked in
   // t+1). The register is loaded at the end of t+1 when it is empty, the read found a corrected
@@ -399,7 +415,7 @@ module ib_tcm_ctrl
       fix_single[b] = rd_single[b] & ~rd_double[b];
       acc_wr_row[b] = acc_valid[b] && acc[b].we && !fix_gnt[b]
                    && (acc[b].addr[RowLsb+:RowW] == fix_row_q[b]);
-      fix_load[b]   = !fix_valid_q[b] && !busy[b] && (fix_single[b] != '0)
+      fix_load[b]   = !fix_valid_q[b] && !busy[b] && (fix_single[b] != '0) && !rd_dropped[b]
                    && !(acc_valid[b] && acc[b].we
                         && (acc[b].addr[RowLsb+:RowW] == acc_addr_q[b][RowLsb+:RowW]));
       fix_valid_d[b] = fix_load[b] || (fix_valid_q[b] && !fix_gnt[b] && !acc_wr_row[b]);
@@ -536,7 +552,7 @@ module ib_tcm_ctrl
   always_comb begin
     for (int unsigned b = 0; b < NumBanks; b++) begin
       for (int unsigned h = 0; h < 2; h++) begin
-        cand_valid[2*b+h]     = rd_single[b][h] || rd_double[b][h];
+        cand_valid[2*b+h]     = (rd_single[b][h] || rd_double[b][h]) && !rd_dropped[b];
         cand[2*b+h].src       = ErrSrc;
         cand[2*b+h].kind      = rd_double[b][h] ? EKIND_ECC_DOUBLE : EKIND_ECC_SINGLE;
         cand[2*b+h].cls       = ECLS_CORRECTED;
@@ -712,6 +728,11 @@ module ib_tcm_ctrl
                                       & ~(NumReq'(1) << ReqScrub)) == '0))
     else $error("ib_tcm_ctrl: bank %0d write-back granted over another requester", b);
   end
+  a_drop_after_data_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) data_drop_i |-> $past(
+      gnt[CoreAFetch?ReqCoreB : ReqCoreA] && !req_we[CoreAFetch?ReqCoreB : ReqCoreA]
+  ))
+  else $error("ib_tcm_ctrl: data read dropped without a data read granted in the last cycle");
   a_inject_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) inj_done_q |-> inj_used_q)
   else $error("ib_tcm_ctrl: injection done without being used");

@@ -298,6 +298,8 @@ module ib_top
   logic                 dc_deny;
   logic                 dc_live;
   logic                 dc_oldest;
+  logic                 itcm_d_rd_drop;  // the LSU dropped its ITCM read of the last cycle
+  logic                 dtcm_d_rd_drop;  // ... its DTCM read
 
   always_comb begin
     cache_sts         = '0;
@@ -372,7 +374,9 @@ module ib_top
       .dbg_ctrl_i      (dbg_ctrl),
       .dbg_sts_o       (dbg_sts),
       .dc_live_o       (dc_live),
-      .dc_oldest_o     (dc_oldest)
+      .dc_oldest_o     (dc_oldest),
+      .itcm_rd_drop_o  (itcm_d_rd_drop),
+      .dtcm_rd_drop_o  (dtcm_d_rd_drop)
   );
 
   assign dbg_halt_req = dbg_ctrl.halt_req;
@@ -663,7 +667,8 @@ module ib_top
       .err_lost_o        (itcm_err_lost),
       .inject_arm_i      (inject.itcm_arm),
       .inject_mask_i     (inject.flip_mask),
-      .inject_done_o     (itcm_inject_done)
+      .inject_done_o     (itcm_inject_done),
+      .data_drop_i       (itcm_d_rd_drop)
   );
 
   ib_tcm_ctrl #(
@@ -704,7 +709,8 @@ module ib_top
       .err_lost_o        (dtcm_err_lost),
       .inject_arm_i      (inject.dtcm_arm),
       .inject_mask_i     (inject.flip_mask),
-      .inject_done_o     (dtcm_inject_done)
+      .inject_done_o     (dtcm_inject_done),
+      .data_drop_i       (dtcm_d_rd_drop)
   );
 
   ib_tcm_scrub #(
