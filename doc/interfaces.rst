@@ -168,6 +168,9 @@ port                              dir  function
                                        no action and is answered with an error at once
 ``dc_oldest_o``                   out  ``dc_live_o`` and that uop is the oldest: an uncached
                                        read of AXI memory may go to the bus
+``itcm_rd_drop_o``,               out  registered: the LSU's ITCM / DTCM read granted in the
+``dtcm_rd_drop_o``                     last cycle was dropped (a load held in EX); to the TCM's
+                                       ``data_drop_i``
 ``exc_ack_o``                     out  registered pulse: a synchronous exception was taken
 ``dbg_halt_req_i``                in   debug halt request: ends the WFI wait state
 ``sleep_o``                       out  WFI wait state settled, store buffer empty: the core
@@ -332,6 +335,8 @@ Parameters: ``Cfg``, ``tcm_req_t``, ``mem_rsp_t``, ``dev_req_t``, ``dev_rsp_t``.
 ``menvcfg_cbie_i``, ``_cbcfe_i``  in   ``menvcfg`` CBIE and CBCFE
 ``dc_deny_o``                     out  as ``ib_core``: the PMP-denied read in ME
 ``dc_live_o``, ``dc_oldest_o``    out  as ``ib_core``
+``itcm_rd_drop_o``,               out  as ``ib_core``
+``dtcm_rd_drop_o``
 ``data_priv_i``                   in   effective privilege of data accesses (MPRV, MPP)
 ``pmp_entry_i``                   in   decoded PMP entries
 ================================  ===  ====================================================
@@ -369,6 +374,8 @@ Parameters: ``Cfg``, ``SizeBytes``, ``BaseAddr``, ``ib_err_src_e ErrSrc``,
                                        ``dtcm_arm``)
 ``inject_mask_i[38:0]``           in   ``ib_inject_t.flip_mask``
 ``inject_done_o``                 out  ``ib_inject_ack_t.itcm_done`` or ``dtcm_done``
+``data_drop_i``                   in   the core data port's read granted in the last cycle
+                                       was dropped: no error event, no write-back from it
 ``err_valid_o/err_o``             out  ``ib_err_event_t`` per detected error
 ``err_lost_o``                    out  with ``err_valid_o``: more events of the same cycle
                                        were detected and not reported

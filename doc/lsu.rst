@@ -30,7 +30,7 @@ file                       content
 ``ib_lsu_ex.sv``           EX decode around ``ib_lsu_agu`` (atomics with the D-cache off, CBO
                            permission), PMP match vector, the ME register, PMP permission in ME
 ``ib_lsu_port.sv``         data ports: EX read request (TCM reads repeated while EX holds, paused
-                           on a drain wait or after a dropped read's ECC error), ME requests,
+                           on a drain wait, dropped reads told to the TCM), ME requests,
                            port ownership and address multiplexers, grants of the cycle, drain
                            and device request payloads
 ``ib_lsu.sv``              the unit: ME completion and stall, WB results, store-buffer,
@@ -165,7 +165,7 @@ requests the port of its base region:
 
 * ITCM: ``itcm_valid_o``; DTCM: ``dtcm_valid_o``: in every cycle the uop is in EX, whether or
   not EX advances (``ex_adv_i`` is not looked at), except while ME waits for the store-buffer
-  drain and while the request is blocked after an ECC error (both below);
+  drain (below);
 * cacheable AXI memory: ``dc_valid_o``, only in the cycle EX advances into ME (``ex_adv_i``) and
   while fewer than two D-cache reads are outstanding;
 * request: ``addr`` = the adder output (the 64-bit word is ``addr[31:3]``), ``we = 0``,
@@ -176,7 +176,8 @@ answer is dropped (the response flag of ME is set only for a read granted while 
 the uop requests again in the next cycle, so the read granted in the cycle EX advances is the one
 ME uses, with the same latency as before the hold. A TCM read has no side effect that must not be
 repeated: it takes no lock (the locked read of an AMO is the sequencer's, from ME), it changes no
-data, and the reservation is set at WB. What a repeated read does cost is bank cycles, so:
+data, the reservation is set at WB, and its ECC check is cancelled (below). What a repeated read
+does cost is bank cycles, so:
 
 * *Drain wait*: no EX TCM request while ME is known from registered state to wait for the
   store-buffer drain (``me_drain_wait``): a store with the buffer full, a load with a partial
@@ -185,12 +186,13 @@ data, and the reservation is set at WB. What a repeated read does cost is bank c
   EX cannot advance, and the drain does not have to win the bank through its starvation counter.
   A PMP denial in ME (which completes at once) is not looked at; that uop traps and the load in
   EX is flushed.
-* *ECC block*: when the response of a dropped EX read has a corrected or uncorrectable half (any
-  half of the word), EX stops requesting TCM reads until the uop leaves EX (``ex_adv_i`` or a
-  flush). The TCM's write-back of the corrected word, which is granted only in a cycle without
-  another request on its bank, then gets the bank; the uop reads again from ME. The error is
-  reported by the TCM for each read that saw it: the dropped read, at most one more read issued
-  in the cycle its answer was checked, and the ME read if the write-back has not yet landed.
+* *Dropped reads and ECC*: in the cycle after a dropped EX read the LSU tells the TCM
+  (``itcm_rd_drop_o`` / ``dtcm_rd_drop_o``, from a register), and the TCM takes no action on the
+  ECC check of that read: no error event and no write-back of a corrected word (chapter "TCM
+  controller and AXI4 slave port", *ECC recovery* and *Error events*). An error in the word is
+  then reported and corrected exactly once, by the read the uop uses (granted in the cycle EX
+  advances, or from ME), as without the hold; a load that is flushed while held leaves the
+  error to a later access or the scrubber.
 * The repeated reads share the bank with the fetch (ITCM), the AXI slave, the drain and the
   scrubber under the TCM's priorities and starvation counters (chapter "TCM controller and AXI4
   slave port"): on an ITCM bank the data port wins over the fetch, so the fetch does not use
@@ -514,8 +516,8 @@ Timing
   extension; the register-file write and forwarding follow in the core).
 * The TCM read request valid does not depend on ``ex_adv_i`` (so not on ``me_stall_o``, the
   D-cache response valid or the device response): ``ex_valid_i``, the uop, the base-region decode
-  of ``ex_rs1_i``, the port ownership of ME and ``me_drain_wait`` / ``ex_rd_block_q``, all from
-  registers or the forwarded operand. The TCM grant, which follows it through the bank
+  of ``ex_rs1_i``, the port ownership of ME and ``me_drain_wait``, all from registers or the
+  forwarded operand. The TCM grant, which follows it through the bank
   arbitration, enters only the response flag register (with ``ex_adv_i``). So no path runs from
   the ME stall network through the TCM arbitration into the AXI slave or the fetch unit.
 * Store-buffer compare (registered ME address against registered entries) -> ``me_stall_o`` ->

@@ -97,6 +97,10 @@ port                              dir  function
 ``inject_arm_i``                  in   error injection armed (``ib_inject_t``)
 ``inject_mask_i[38:0]``           in   bits inverted in the carrier's code word
 ``inject_done_o``                 out  the injection was applied (one cycle)
+``data_drop_i``                   in   the core data port's read (core B with ``CoreAFetch``,
+                                       else core A) granted in the last cycle was dropped by
+                                       the core: its ECC check reports no event and queues no
+                                       write-back
 ``err_valid_o/err_o``             out  ``ib_err_event_t``, registered
 ``err_lost_o``                    out  with ``err_valid_o``: further events of the same
                                        cycle were detected and not reported
@@ -247,7 +251,8 @@ Error events
 ~~~~~~~~~~~~
 
 Every half read in cycle ``t`` (by a read or by the first cycle of a read-modify-write) is checked
-in ``t+1``; each single or double error is an event with ``src = ErrSrc``, ``requester`` the
+in ``t+1``, except a core data read dropped by the core (``data_drop_i`` in ``t+1``, *ECC
+recovery*); each single or double error is an event with ``src = ErrSrc``, ``requester`` the
 requester of the access (``EREQ_CORE_A``, ``EREQ_CORE_B``, ``EREQ_DRAIN``, ``EREQ_AXI``,
 ``EREQ_SCRUB``), ``addr`` the byte address of the 32-bit half (``{addr[31:3], h, 2'b00}``) and
 the decoder's ``syndrome``. Class:
@@ -298,6 +303,12 @@ starvation). It is cleared when granted, and cancelled (cleared without a write)
 of any requester to the same row of the bank is granted, so a newer write is never overwritten
 with older data. A corrected read that finds the register of its bank full is not written back
 (the error event is reported as always; the scrubber corrects the word on its next pass).
+
+*Dropped data reads.* The LSU repeats a load's read while the load is held in EX and drops the
+answers it does not use (chapter "Load-store unit", *Read request in EX*). For such a read
+``data_drop_i`` is high in ``t+1`` (from a register of the LSU), and the read's ECC check takes
+no action: the write-back register is not loaded from it and it gives no error event (*Error
+events*). The read that the load uses reports and corrects the error, once.
 
 The write-back wins only a cycle that no core, drain or AXI request of that bank takes, and it
 never makes the bank busy: it delays no core access beyond the arbitration above (the core wait
