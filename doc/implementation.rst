@@ -130,43 +130,58 @@ Measured by make synth-hier (ftl, unit hierarchy kept)
 ------------------------------------------------------
 
 One run of ``make synth-hier`` on ftl with the caches, the AXI masters, PMP, the TCM recovery
-paths, the interrupt controller and the fault collector (the run-control debug unit, added
-afterwards, was not in the synthesized source). Report:
+paths, the interrupt controller, the fault collector and the run-control debug unit, with the
+LSU's EX read request to the TCMs independent of the stall of its cycle and the AXI slave port's
+beat registers (chapters "Load-store unit", *Read request in EX*, and "TCM controller and AXI4
+slave port", *Write path pipeline*), before the LSU was divided into ``ib_lsu_ex`` and
+``ib_lsu_port`` and before the LSU told the TCMs of its dropped reads (``data_drop_i``, one
+registered input into the error-event and write-back logic). Report:
 ``build/syn/reports/asap7/ib_top_ftl/hier/ib_timing_1_synth.rpt``.
 
 ======  ======  ===========  ============  ================
 corner  check   worst (ps)   TNS (ps)      failing endpoints
 ======  ======  ===========  ============  ================
-WC      setup   -931.2       -2,112,365.6  9152
+WC      setup   -592.0       -2,032,414.8  8018
 WC      hold    +67.2        0             0
-BC      setup   +403.7       0             0
-BC      hold    +30.8        0             0
+BC      setup   +697.5       0             0
+BC      hold    +28.8        0             0
 ======  ======  ===========  ============  ================
 
-Size: 265,527 standard cells (33,937 um2) and 92 macros (147,709 um2). Worst setup slack at WC
-per path group: ``in2x`` -931.2 ps, ``core_clk`` -675.7 ps (shortest core clock period 3284.2 ps,
-304.5 MHz), ``x2out`` +1309.0 ps. The 425 MHz target is missed with the hierarchy kept. The two
-worst chains cross several units combinationally:
+Size: 267,782 standard cells (34,187 um2) and 92 macros (147,709 um2). Worst setup slack at WC
+per path group: ``core_clk`` -592.0 ps (shortest core clock period 2945.0 ps, 339.6 MHz),
+``in2x`` -262.9 ps, ``x2out`` +1309.0 ps. The 425 MHz target is missed with the hierarchy kept.
+No failing path runs through a TCM bank arbiter into the AXI slave port or from the ME stall
+network into a TCM request. The failing endpoints by start point:
 
-* ``in2x``: ``m_axi_d_rvalid_i`` into the data master's read timeout cell (an expiry is
-  suppressed by a beat of the same cycle), the MSHR's critical-word valid, the D-cache response
-  valid to the LSU, the ME stall (``me_stall``), the EX advance (``ex_adv``), the LSU's EX data
-  request to the ITCM (``itcm_d_valid``), the ITCM grant to the AXI slave (``sl_itcm_gnt``) and
-  the AXI slave's write-burst state (``u_wr.b_out_q``, ``u_burst``).
-* ``core_clk``: the D-cache lookup address register (``u_ctrl.l1_addr_q``) through the arrays'
-  store-hazard compare and the lookup (hit, way select, ``ld_resolve``) into the D-cache response
-  valid, then the same ME-stall, EX-advance, ITCM-request and AXI-slave tail.
+* 5924 from the D-cache lookup address register (``u_dcache.u_ctrl.l1_addr_q``). Worst chain
+  (the ten worst ``core_clk`` paths): the arrays' pseudo-LRU victim, the lookup, the evicted
+  line address ``dc_evict_addr`` (combinational from the lookup), the LSU's reservation check of
+  an SC (an eviction of the reserved granule in the same cycle fails the SC), the D-cache
+  sequencer's request ``dcs_valid``, the LSU's no-interrupt flag ``me_noint``, the commit stage's
+  retire count ``instret``, the counters' read data and the CSR read data register
+  (``u_core.u_csr.csr_rdata_o``).
+* 1154 from the registered commit redirect (``u_core.u_commit.commit_redirect_valid_o``): the
+  next-pc selection of F1 into the I-cache RAM addresses (worst -474.8 ps), into the ITCM RAM
+  addresses through the ITCM bank arbitration (worst -288.5 ps) and into fetch state.
+* 940 from ``m_axi_d_rvalid_i``: the data master's read timeout cell, the MSHR's critical-word
+  valid, the D-cache response valid, the ME stall (``me_stall``) and the EX advance
+  (``ex_adv``), then the LSU's EX read request to the D-cache (``dc_valid``) into the D-cache
+  data RAM addresses (worst, -262.9 ps), or the ME advance into the store buffer's entry
+  enables.
 
-The shared tail is the LSU's EX request to a TCM, which depends on ``ex_adv`` and so on the ME
-stall network; the TCM arbitration then decides the AXI slave's grant in the same cycle. Making
-the EX request independent of this cycle's stall (request, then drop or repeat) and registering
-the D-cache's response valid are the RTL changes these paths call for; not done.
+What these call for: the D-cache response valid registered on its side and the evicted line
+address from a register, so that the ME stall starts at registers; an SC reservation check that
+does not wait for the same cycle's eviction, or a sequencer request that does not feed the
+interrupt decision in the same cycle; the retire count into the counter read data from a
+register; the F1 next-pc selection to the fetch RAM addresses shortened (for example the commit
+redirect's target as an early, registered alternative). Not done here.
 
 Measured by make synth (ftl, flat)
 ----------------------------------
 
-One run of ``make synth`` on ftl with the same source as the run above (before the debug unit).
-Report: ``build/syn/reports/asap7/ib_top_ftl/base/ib_timing_1_synth.rpt``. Yosys took about 50
+One run of ``make synth`` on ftl with an earlier source: before the debug unit, with the LSU's
+EX read request to the TCMs still made in the cycle EX advances and no beat registers in the
+AXI slave port. Report: ``build/syn/reports/asap7/ib_top_ftl/base/ib_timing_1_synth.rpt``. Yosys took about 50
 minutes (one thread, ABC on the flat netlist most of it).
 
 ======  ======  ===========  =========  ================
@@ -190,7 +205,9 @@ What was run and what was not
 
 Run: ``make synth-hier`` on ftl, to the end, with the results above; the constraint check of
 ``syn/timing.tcl`` passed (every port has a delay, every register a clock, no unconstrained
-endpoint). ``make synth`` on ftl, to the end, with the results above and the same constraint check.
+endpoint). ``make synth`` on ftl, to the end, on the earlier source named above, with the same
+constraint check. Neither run has the source of the last LSU and TCM change (the dropped-read
+indication ``data_drop_i``).
 
 Not run: ``make pnr`` (the channel layout), so there is no placed, clock-tree or routed timing,
 no DRC result and no gate-level simulation of a netlist; no synthesis of the channel
