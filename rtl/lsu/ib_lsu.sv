@@ -247,6 +247,7 @@ module ib_lsu
   logic                 seq_sc_clear;
   logic                 seq_dev_wait;
   logic                 resv_sc_ok;
+  logic                 resv_sc_ok_tcm;  // SC check without the D-cache eviction (DTCM SCs)
   logic                 resv_set;
   logic                 resv_set_ok;
   logic                 resv_me_dma_hit;
@@ -287,7 +288,7 @@ module ib_lsu
       .half_i          (me_half),
       .amo_op_i        (me_q.amo_op),
       .src_i           (me_q.wdata),
-      .sc_ok_i         (resv_sc_ok),
+      .sc_ok_i         (resv_sc_ok_tcm),
       .dtcm_valid_o    (seq_dtcm_valid),
       .dtcm_we_o       (seq_dtcm_we),
       .dtcm_lock_o     (seq_dtcm_lock),
@@ -329,6 +330,7 @@ module ib_lsu
       .dma_tag_i     (dma_wr_i.addr[31-:ResvTagW]),
       .sc_tag_i      (me_q.addr[31-:ResvTagW]),
       .sc_ok_o       (resv_sc_ok),
+      .sc_ok_tcm_o   (resv_sc_ok_tcm),
       .me_tag_i      (me_q.addr[31-:ResvTagW]),
       .me_dma_hit_o  (resv_me_dma_hit),
       .wb_tag_i      (wb_resv_tag),

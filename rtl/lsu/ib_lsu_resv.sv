@@ -2,7 +2,8 @@
 // Function: one reservation (valid bit and 32-byte granule). Replaced by a committing LR (valid
 //   unless a DMA write hit its granule since its read); cleared by any SC, by a trap or return
 //   (trap_clear_i) and by a DMA write into the granule. Gives the SC
-//   check (valid, same granule, no DMA write into it reported in this cycle) and compares DMA
+//   check (valid, same granule, no DMA write into it reported in this cycle; for a DTCM SC
+//   without the D-cache eviction term, which cannot hit a DTCM granule) and compares DMA
 //   writes with the granules of the LR in ME and in WB.
 // Latency: a set or clear is visible in the next cycle; the checks are combinational.
 // Handshakes: none.
@@ -27,6 +28,10 @@ module ib_lsu_resv
     // SC check
     input  logic [ResvTagW-1:0] sc_tag_i,
     output logic                sc_ok_o,
+    // SC check of a DTCM SC: the same without the D-cache eviction term (the D-cache holds only
+    // AXI memory lines, so an eviction never hits a DTCM granule); no path from the D-cache
+    // lookup into the DTCM write of the SC
+    output logic                sc_ok_tcm_o,
     // DMA writes into the granule of the uop in ME and in WB (LR tracking)
     input  logic [ResvTagW-1:0] me_tag_i,
     output logic                me_dma_hit_o,
@@ -58,6 +63,7 @@ module ib_lsu_resv
                      || (evict_valid_i && (evict_tag_i == wb_tag_i));
 
   assign sc_ok_o = valid_q && (sc_tag_i == tag_q) && !dma_hit_resv;
+  assign sc_ok_tcm_o = valid_q && (sc_tag_i == tag_q) && !(dma_wr_valid_i && (dma_tag_i == tag_q));
   assign valid_o = valid_q;
 
   logic maint_clear;
@@ -92,6 +98,12 @@ module ib_lsu_resv
   // An LR commit and an SC completion never fall in the same cycle (both issue alone).
   a_set_xor_sc :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(set_i && sc_clear_i));
+  // The D-cache evicts only AXI memory lines, so the two SC checks differ only for a granule
+  // there (sc_ok_tcm_o is used for DTCM SCs alone).
+  a_evict_in_aximem :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) evict_valid_i |-> ib_in_pow2(
+      {evict_tag_i, ResvGranuleLog2'(0)}, Cfg.AxiMemBase, IbAxiMemSizeLog2
+  ));
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
