@@ -131,50 +131,54 @@ Measured by make synth-hier (ftl, unit hierarchy kept)
 
 One run of ``make synth-hier`` on ftl with the caches, the AXI masters, PMP, the TCM recovery
 paths, the interrupt controller, the fault collector and the run-control debug unit, with the
-LSU's EX read request to the TCMs independent of the stall of its cycle and the AXI slave port's
-beat registers (chapters "Load-store unit", *Read request in EX*, and "TCM controller and AXI4
-slave port", *Write path pipeline*), before the LSU was divided into ``ib_lsu_ex`` and
-``ib_lsu_port`` and before the LSU told the TCMs of its dropped reads (``data_drop_i``, one
-registered input into the error-event and write-back logic). Report:
+LSU's EX read request to the TCMs independent of the stall of its cycle (chapter "Load-store
+unit", *Read request in EX*) and the AXI slave port's beat registers (chapter "TCM controller
+and AXI4 slave port", *Write path pipeline*). Not in the synthesized source: the LSU's
+dropped-read indication to the TCMs (``data_drop_i``, one registered input into the
+error-event and write-back logic) and the DTCM SC's reservation check without the D-cache
+eviction (chapter "Load-store unit", *LR and SC*). Report:
 ``build/syn/reports/asap7/ib_top_ftl/hier/ib_timing_1_synth.rpt``.
 
 ======  ======  ===========  ============  ================
 corner  check   worst (ps)   TNS (ps)      failing endpoints
 ======  ======  ===========  ============  ================
-WC      setup   -592.0       -2,032,414.8  8018
+WC      setup   -504.7       -1,543,330.5  7598
 WC      hold    +67.2        0             0
-BC      setup   +697.5       0             0
-BC      hold    +28.8        0             0
+BC      setup   +731.3       0             0
+BC      hold    +29.1        0             0
 ======  ======  ===========  ============  ================
 
-Size: 267,782 standard cells (34,187 um2) and 92 macros (147,709 um2). Worst setup slack at WC
-per path group: ``core_clk`` -592.0 ps (shortest core clock period 2945.0 ps, 339.6 MHz),
-``in2x`` -262.9 ps, ``x2out`` +1309.0 ps. The 425 MHz target is missed with the hierarchy kept.
-No failing path runs through a TCM bank arbiter into the AXI slave port or from the ME stall
-network into a TCM request. The failing endpoints by start point:
+Size: 268,522 standard cells (34,238 um2) and 92 macros (147,709 um2). Worst setup slack at WC
+per path group: ``core_clk`` -504.7 ps (shortest core clock period 2857.7 ps, 349.9 MHz),
+``in2x`` -217.8 ps, ``x2out`` +1309.0 ps. The 425 MHz target is missed with the hierarchy kept.
+No failing path runs from the ME stall network through a TCM bank arbiter. The failing endpoints
+by start point:
 
-* 5924 from the D-cache lookup address register (``u_dcache.u_ctrl.l1_addr_q``). Worst chain
+* 5058 from the D-cache lookup address register (``u_dcache.u_ctrl.l1_addr_q``). Worst chain
   (the ten worst ``core_clk`` paths): the arrays' pseudo-LRU victim, the lookup, the evicted
   line address ``dc_evict_addr`` (combinational from the lookup), the LSU's reservation check of
   an SC (an eviction of the reserved granule in the same cycle fails the SC), the D-cache
   sequencer's request ``dcs_valid``, the LSU's no-interrupt flag ``me_noint``, the commit stage's
   retire count ``instret``, the counters' read data and the CSR read data register
-  (``u_core.u_csr.csr_rdata_o``).
-* 1154 from the registered commit redirect (``u_core.u_commit.commit_redirect_valid_o``): the
-  next-pc selection of F1 into the I-cache RAM addresses (worst -474.8 ps), into the ITCM RAM
-  addresses through the ITCM bank arbitration (worst -288.5 ps) and into fetch state.
-* 940 from ``m_axi_d_rvalid_i``: the data master's read timeout cell, the MSHR's critical-word
-  valid, the D-cache response valid, the ME stall (``me_stall``) and the EX advance
-  (``ex_adv``), then the LSU's EX read request to the D-cache (``dc_valid``) into the D-cache
-  data RAM addresses (worst, -262.9 ps), or the ME advance into the store buffer's entry
-  enables.
+  (``u_core.u_csr.csr_rdata_o``). 1313 of these endpoints are DTCM RAM inputs (worst -387.2 ps,
+  write data): the same reservation check into the DTCM write of an SC, through the DTCM bank
+  arbitration and the encoder; the DTCM SC's check without the eviction term (not in this
+  source) removes that branch.
+* 1789 from the registered commit redirect (``u_core.u_commit.commit_redirect_valid_o``): the
+  next-pc selection of F1 into the I-cache RAM addresses (worst -481.5 ps), into the ITCM RAM
+  addresses through the ITCM bank arbitration (worst -374.8 ps), into fetch, branch predictor
+  and ITCM scrubber state, and through the ITCM grant into the AXI slave port's beat registers
+  (output side and beat information, 328 endpoints, worst -57.5 ps).
+* 751 from ``m_axi_d_rvalid_i``: the data master's read timeout cell, the MSHR's critical-word
+  valid, the D-cache response valid, the ME stall (``me_stall``) and the EX advance (``ex_adv``),
+  then the LSU's EX read request to the D-cache (``dc_valid``), the D-cache's drain grant and the
+  store buffer's shift enables (worst, -217.8 ps), or the D-cache data RAM addresses (-196.7 ps).
 
 What these call for: the D-cache response valid registered on its side and the evicted line
-address from a register, so that the ME stall starts at registers; an SC reservation check that
-does not wait for the same cycle's eviction, or a sequencer request that does not feed the
-interrupt decision in the same cycle; the retire count into the counter read data from a
-register; the F1 next-pc selection to the fetch RAM addresses shortened (for example the commit
-redirect's target as an early, registered alternative). Not done here.
+address from a register, so that the ME stall and the SC check start at registers; a D-cache
+sequencer request that does not feed the interrupt decision in the same cycle; the retire count
+into the counter read data from a register; the F1 next-pc selection to the fetch RAM addresses
+shortened. Not done here.
 
 Measured by make synth (ftl, flat)
 ----------------------------------
@@ -206,8 +210,7 @@ What was run and what was not
 Run: ``make synth-hier`` on ftl, to the end, with the results above; the constraint check of
 ``syn/timing.tcl`` passed (every port has a delay, every register a clock, no unconstrained
 endpoint). ``make synth`` on ftl, to the end, on the earlier source named above, with the same
-constraint check. Neither run has the source of the last LSU and TCM change (the dropped-read
-indication ``data_drop_i``).
+constraint check. Neither run has the source of the last two LSU and TCM changes named above.
 
 Not run: ``make pnr`` (the channel layout), so there is no placed, clock-tree or routed timing,
 no DRC result and no gate-level simulation of a netlist; no synthesis of the channel

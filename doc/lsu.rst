@@ -363,6 +363,13 @@ happen in the same cycle, so a DMA write into the granule that the TCM granted b
 write (reported by the AXI slave in the cycle after its grant, ``dma_wr_valid_i``) always makes
 the SC fail. ``wb_noint_o`` is high in WB for a successful SC.
 
+The reservation check of a DTCM SC (``ib_lsu_resv.sc_ok_tcm_o``) leaves out the D-cache eviction
+of the same cycle, which the check of an SC on AXI memory (through the D-cache) includes: the
+D-cache holds only AXI memory lines, so an eviction never hits a DTCM granule (an assertion in
+``ib_lsu_resv`` checks that every eviction is in AXI memory), and the two checks agree for every
+DTCM SC. So no path runs from the D-cache lookup, which produces the eviction, into the DTCM
+write.
+
 Reservation
 ~~~~~~~~~~~
 
