@@ -183,34 +183,35 @@ shortened. Not done here.
 Measured by make synth (ftl, flat)
 ----------------------------------
 
-One run of ``make synth`` on ftl with an earlier source: before the debug unit, with the LSU's
-EX read request to the TCMs still made in the cycle EX advances and no beat registers in the
-AXI slave port. Report: ``build/syn/reports/asap7/ib_top_ftl/base/ib_timing_1_synth.rpt``. Yosys took about 50
-minutes (one thread, ABC on the flat netlist most of it).
+One run of ``make synth`` on ftl with the same source as the run above. Report:
+``build/syn/reports/asap7/ib_top_ftl/base/ib_timing_1_synth.rpt``. Yosys took about 70 minutes
+(one thread, ABC on the flat netlist most of it, on a loaded machine).
 
 ======  ======  ===========  =========  ================
 corner  check   worst (ps)   TNS (ps)   failing endpoints
 ======  ======  ===========  =========  ================
-WC      setup   +114.0       0          0
+WC      setup   -2.3         -140.6     120
 WC      hold    +67.2        0          0
-BC      setup   +966.6       0          0
-BC      hold    +29.0        0          0
+BC      setup   +1039.8      0          0
+BC      hold    +26.9        0          0
 ======  ======  ===========  =========  ================
 
-Size: 222,798 standard cells (28,831 um2) and 92 macros (147,709 um2). Worst setup slack at WC
-per path group: ``core_clk`` +114.0 ps (shortest core clock period 2239.0 ps, 446.6 MHz),
-``in2x`` +287.6 ps, ``x2out`` +1309.0 ps. The worst paths start in the realignment buffer
-(``u_core.u_fetch.u_realign.hw_q``: room for the next fetch block) and end at the I-cache data
-macros' inputs (the F1 RAM address and enable). No path misses 2353 ps before placement; the
-margins are before wire delay and clock skew.
+Size: 226,616 standard cells (29,389 um2) and 92 macros (147,709 um2). Worst setup slack at WC
+per path group: ``core_clk`` -2.3 ps (shortest core clock period 2355.3 ps, 424.6 MHz),
+``in2x`` +424.6 ps, ``x2out`` +1309.0 ps. All 120 failing endpoints start in the realignment
+buffer (``u_core.u_fetch.u_realign.hw_q``: room for the next fetch block) and end at the
+I-cache data and tag macros' inputs (the F1 RAM address): 425 MHz is missed by 2.3 ps there,
+before placement. No other path misses 2353 ps; the margins are before wire delay and clock
+skew.
 
 What was run and what was not
 -----------------------------
 
-Run: ``make synth-hier`` on ftl, to the end, with the results above; the constraint check of
-``syn/timing.tcl`` passed (every port has a delay, every register a clock, no unconstrained
-endpoint). ``make synth`` on ftl, to the end, on the earlier source named above, with the same
-constraint check. Neither run has the source of the last two LSU and TCM changes named above.
+Run: ``make synth-hier`` and ``make synth`` on ftl, to the end, on the source named above, with
+the results above; the constraint check of ``syn/timing.tcl`` passed in both (every port has a
+delay, every register a clock, no unconstrained endpoint). Neither run has the source of the last
+two LSU and TCM changes named in the first section (``data_drop_i``, the DTCM SC's reservation
+check).
 
 Not run: ``make pnr`` (the channel layout), so there is no placed, clock-tree or routed timing,
 no DRC result and no gate-level simulation of a netlist; no synthesis of the channel
