@@ -184,8 +184,8 @@ Measured by make synth (ftl, flat)
 ----------------------------------
 
 One run of ``make synth`` on ftl with the same source as the run above. Report:
-``build/syn/reports/asap7/ib_top_ftl/base/ib_timing_1_synth.rpt``. Yosys took about 70 minutes
-(one thread, ABC on the flat netlist most of it, on a loaded machine).
+``build/syn/reports/asap7/ib_top_ftl/base/ib_timing_1_synth.rpt``. Yosys took 80 minutes
+(44 minutes of CPU time, ABC on the flat netlist most of it, on a loaded machine).
 
 ======  ======  ===========  =========  ================
 corner  check   worst (ps)   TNS (ps)   failing endpoints
