@@ -130,67 +130,88 @@ Measured by make synth-hier (ftl, unit hierarchy kept)
 ------------------------------------------------------
 
 One run of ``make synth-hier`` on ftl with the caches, the AXI masters, PMP, the TCM recovery
-paths, the interrupt controller and the fault collector (the run-control debug unit, added
-afterwards, was not in the synthesized source). Report:
+paths, the interrupt controller, the fault collector and the run-control debug unit, with the
+LSU's EX read request to the TCMs independent of the stall of its cycle (chapter "Load-store
+unit", *Read request in EX*) and the AXI slave port's beat registers (chapter "TCM controller
+and AXI4 slave port", *Write path pipeline*). Not in the synthesized source: the LSU's
+dropped-read indication to the TCMs (``data_drop_i``, one registered input into the
+error-event and write-back logic) and the DTCM SC's reservation check without the D-cache
+eviction (chapter "Load-store unit", *LR and SC*). Report:
 ``build/syn/reports/asap7/ib_top_ftl/hier/ib_timing_1_synth.rpt``.
 
 ======  ======  ===========  ============  ================
 corner  check   worst (ps)   TNS (ps)      failing endpoints
 ======  ======  ===========  ============  ================
-WC      setup   -931.2       -2,112,365.6  9152
+WC      setup   -504.7       -1,543,330.5  7598
 WC      hold    +67.2        0             0
-BC      setup   +403.7       0             0
-BC      hold    +30.8        0             0
+BC      setup   +731.3       0             0
+BC      hold    +29.1        0             0
 ======  ======  ===========  ============  ================
 
-Size: 265,527 standard cells (33,937 um2) and 92 macros (147,709 um2). Worst setup slack at WC
-per path group: ``in2x`` -931.2 ps, ``core_clk`` -675.7 ps (shortest core clock period 3284.2 ps,
-304.5 MHz), ``x2out`` +1309.0 ps. The 425 MHz target is missed with the hierarchy kept. The two
-worst chains cross several units combinationally:
+Size: 268,522 standard cells (34,238 um2) and 92 macros (147,709 um2). Worst setup slack at WC
+per path group: ``core_clk`` -504.7 ps (shortest core clock period 2857.7 ps, 349.9 MHz),
+``in2x`` -217.8 ps, ``x2out`` +1309.0 ps. The 425 MHz target is missed with the hierarchy kept.
+No failing path runs from the ME stall network through a TCM bank arbiter. The failing endpoints
+by start point:
 
-* ``in2x``: ``m_axi_d_rvalid_i`` into the data master's read timeout cell (an expiry is
-  suppressed by a beat of the same cycle), the MSHR's critical-word valid, the D-cache response
-  valid to the LSU, the ME stall (``me_stall``), the EX advance (``ex_adv``), the LSU's EX data
-  request to the ITCM (``itcm_d_valid``), the ITCM grant to the AXI slave (``sl_itcm_gnt``) and
-  the AXI slave's write-burst state (``u_wr.b_out_q``, ``u_burst``).
-* ``core_clk``: the D-cache lookup address register (``u_ctrl.l1_addr_q``) through the arrays'
-  store-hazard compare and the lookup (hit, way select, ``ld_resolve``) into the D-cache response
-  valid, then the same ME-stall, EX-advance, ITCM-request and AXI-slave tail.
+* 5058 from the D-cache lookup address register (``u_dcache.u_ctrl.l1_addr_q``). Worst chain
+  (the ten worst ``core_clk`` paths): the arrays' pseudo-LRU victim, the lookup, the evicted
+  line address ``dc_evict_addr`` (combinational from the lookup), the LSU's reservation check of
+  an SC (an eviction of the reserved granule in the same cycle fails the SC), the D-cache
+  sequencer's request ``dcs_valid``, the LSU's no-interrupt flag ``me_noint``, the commit stage's
+  retire count ``instret``, the counters' read data and the CSR read data register
+  (``u_core.u_csr.csr_rdata_o``). 1313 of these endpoints are DTCM RAM inputs (worst -387.2 ps,
+  write data): the same reservation check into the DTCM write of an SC, through the DTCM bank
+  arbitration and the encoder; the DTCM SC's check without the eviction term (not in this
+  source) removes that branch.
+* 1789 from the registered commit redirect (``u_core.u_commit.commit_redirect_valid_o``): the
+  next-pc selection of F1 into the I-cache RAM addresses (worst -481.5 ps), into the ITCM RAM
+  addresses through the ITCM bank arbitration (worst -374.8 ps), into fetch, branch predictor
+  and ITCM scrubber state, and through the ITCM grant into the AXI slave port's beat registers
+  (output side and beat information, 328 endpoints, worst -57.5 ps).
+* 751 from ``m_axi_d_rvalid_i``: the data master's read timeout cell, the MSHR's critical-word
+  valid, the D-cache response valid, the ME stall (``me_stall``) and the EX advance (``ex_adv``),
+  then the LSU's EX read request to the D-cache (``dc_valid``), the D-cache's drain grant and the
+  store buffer's shift enables (worst, -217.8 ps), or the D-cache data RAM addresses (-196.7 ps).
 
-The shared tail is the LSU's EX request to a TCM, which depends on ``ex_adv`` and so on the ME
-stall network; the TCM arbitration then decides the AXI slave's grant in the same cycle. Making
-the EX request independent of this cycle's stall (request, then drop or repeat) and registering
-the D-cache's response valid are the RTL changes these paths call for; not done.
+What these call for: the D-cache response valid registered on its side and the evicted line
+address from a register, so that the ME stall and the SC check start at registers; a D-cache
+sequencer request that does not feed the interrupt decision in the same cycle; the retire count
+into the counter read data from a register; the F1 next-pc selection to the fetch RAM addresses
+shortened. Not done here.
 
 Measured by make synth (ftl, flat)
 ----------------------------------
 
-One run of ``make synth`` on ftl with the same source as the run above (before the debug unit).
-Report: ``build/syn/reports/asap7/ib_top_ftl/base/ib_timing_1_synth.rpt``. Yosys took about 50
-minutes (one thread, ABC on the flat netlist most of it).
+One run of ``make synth`` on ftl with the same source as the run above. Report:
+``build/syn/reports/asap7/ib_top_ftl/base/ib_timing_1_synth.rpt``. Yosys took 80 minutes
+(44 minutes of CPU time, ABC on the flat netlist most of it, on a loaded machine).
 
 ======  ======  ===========  =========  ================
 corner  check   worst (ps)   TNS (ps)   failing endpoints
 ======  ======  ===========  =========  ================
-WC      setup   +114.0       0          0
+WC      setup   -2.3         -140.6     120
 WC      hold    +67.2        0          0
-BC      setup   +966.6       0          0
-BC      hold    +29.0        0          0
+BC      setup   +1039.8      0          0
+BC      hold    +26.9        0          0
 ======  ======  ===========  =========  ================
 
-Size: 222,798 standard cells (28,831 um2) and 92 macros (147,709 um2). Worst setup slack at WC
-per path group: ``core_clk`` +114.0 ps (shortest core clock period 2239.0 ps, 446.6 MHz),
-``in2x`` +287.6 ps, ``x2out`` +1309.0 ps. The worst paths start in the realignment buffer
-(``u_core.u_fetch.u_realign.hw_q``: room for the next fetch block) and end at the I-cache data
-macros' inputs (the F1 RAM address and enable). No path misses 2353 ps before placement; the
-margins are before wire delay and clock skew.
+Size: 226,616 standard cells (29,389 um2) and 92 macros (147,709 um2). Worst setup slack at WC
+per path group: ``core_clk`` -2.3 ps (shortest core clock period 2355.3 ps, 424.6 MHz),
+``in2x`` +424.6 ps, ``x2out`` +1309.0 ps. All 120 failing endpoints start in the realignment
+buffer (``u_core.u_fetch.u_realign.hw_q``: room for the next fetch block) and end at the
+I-cache data and tag macros' inputs (the F1 RAM address): 425 MHz is missed by 2.3 ps there,
+before placement. No other path misses 2353 ps; the margins are before wire delay and clock
+skew.
 
 What was run and what was not
 -----------------------------
 
-Run: ``make synth-hier`` on ftl, to the end, with the results above; the constraint check of
-``syn/timing.tcl`` passed (every port has a delay, every register a clock, no unconstrained
-endpoint). ``make synth`` on ftl, to the end, with the results above and the same constraint check.
+Run: ``make synth-hier`` and ``make synth`` on ftl, to the end, on the source named above, with
+the results above; the constraint check of ``syn/timing.tcl`` passed in both (every port has a
+delay, every register a clock, no unconstrained endpoint). Neither run has the source of the last
+two LSU and TCM changes named in the first section (``data_drop_i``, the DTCM SC's reservation
+check).
 
 Not run: ``make pnr`` (the channel layout), so there is no placed, clock-tree or routed timing,
 no DRC result and no gate-level simulation of a netlist; no synthesis of the channel

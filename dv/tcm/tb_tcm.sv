@@ -213,7 +213,8 @@ module tb_tcm;
       .inject_done_o     (ierr.inject_done),
       .core_a_dbl_i      (1'b0),
       .core_a_dbl_gnt_o  (),
-      .core_a_rsp_hi_o   ()
+      .core_a_rsp_hi_o   (),
+      .data_drop_i       (1'b0)
   );
 
   ib_tcm_ctrl #(
@@ -257,7 +258,8 @@ module tb_tcm;
       .inject_done_o     (derr.inject_done),
       .core_a_dbl_i      (1'b0),
       .core_a_dbl_gnt_o  (),
-      .core_a_rsp_hi_o   ()
+      .core_a_rsp_hi_o   (),
+      .data_drop_i       (1'b0)
   );
 
   // ---------------------------------------------------------------------------------------------

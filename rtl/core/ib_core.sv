@@ -125,7 +125,10 @@ module ib_core
     input  mem_rsp_t             imem_rsp_hi_i,
     // Debug triggers: configuration (debug registers) and the triggers that fired (registered)
     input  ib_trig_cfg_t         dbg_trig_cfg_i,
-    output ib_trig_hit_t         dbg_trig_fire_o
+    output ib_trig_hit_t         dbg_trig_fire_o,
+    // ITCM / DTCM: the data read granted in the last cycle was dropped (a load held in EX)
+    output logic                 itcm_rd_drop_o,
+    output logic                 dtcm_rd_drop_o
 );
 
   // ---------------------------------------------------------------------------------------------
@@ -497,7 +500,9 @@ module ib_core
       .wb_bus_err_o    (lsu_wb_bus_err),
       .dc_live_o       (dc_live_o),
       .dc_oldest_o     (dc_oldest_o),
-      .me_trig_i       (me_q[me_lslot].uop.trig_hit != '0)
+      .me_trig_i       (me_q[me_lslot].uop.trig_hit != '0),
+      .itcm_rd_drop_o  (itcm_rd_drop_o),
+      .dtcm_rd_drop_o  (dtcm_rd_drop_o)
   );
 
   // ---------------------------------------------------------------------------------------------

@@ -125,7 +125,10 @@ module ib_lsu
     // The exception of the uop in WB is a bus error (not a misalignment, map or PMP fault)
     output logic                     wb_bus_err_o,
     // ME: a debug trigger fired on the uop (registered): no access, as for a PMP denial
-    input  logic                     me_trig_i
+    input  logic                     me_trig_i,
+    // ITCM / DTCM: the data read granted in the last cycle was dropped (a load held in EX)
+    output logic                     itcm_rd_drop_o,
+    output logic                     dtcm_rd_drop_o
 );
 
   // Elaboration checks of the memory map fields (TCM fields are checked in ib_lsu_agu).
@@ -253,6 +256,7 @@ module ib_lsu
   logic                 seq_sc_clear;
   logic                 seq_dev_wait;
   logic                 resv_sc_ok;
+  logic                 resv_sc_ok_tcm;  // SC check without the D-cache eviction (DTCM SCs)
   logic                 resv_set;
   logic                 resv_set_ok;
   logic                 resv_me_dma_hit;
@@ -293,7 +297,7 @@ module ib_lsu
       .half_i          (me_half),
       .amo_op_i        (me_q.amo_op),
       .src_i           (me_q.wdata),
-      .sc_ok_i         (resv_sc_ok),
+      .sc_ok_i         (resv_sc_ok_tcm),
       .dtcm_valid_o    (seq_dtcm_valid),
       .dtcm_we_o       (seq_dtcm_we),
       .dtcm_lock_o     (seq_dtcm_lock),
@@ -335,6 +339,7 @@ module ib_lsu
       .dma_tag_i     (dma_wr_i.addr[31-:ResvTagW]),
       .sc_tag_i      (me_q.addr[31-:ResvTagW]),
       .sc_ok_o       (resv_sc_ok),
+      .sc_ok_tcm_o   (resv_sc_ok_tcm),
       .me_tag_i      (me_q.addr[31-:ResvTagW]),
       .me_dma_hit_o  (resv_me_dma_hit),
       .wb_tag_i      (wb_resv_tag),
@@ -458,12 +463,10 @@ module ib_lsu
       .itcm_req_o      (itcm_req_o),
       .itcm_gnt_i      (itcm_gnt_i),
       .itcm_rsp_valid_i(itcm_rsp_valid_i),
-      .itcm_rsp_i      (itcm_rsp_i),
       .dtcm_valid_o    (dtcm_valid_o),
       .dtcm_req_o      (dtcm_req_o),
       .dtcm_gnt_i      (dtcm_gnt_i),
       .dtcm_rsp_valid_i(dtcm_rsp_valid_i),
-      .dtcm_rsp_i      (dtcm_rsp_i),
       .dc_valid_o      (dc_valid_o),
       .dc_req_o        (dc_req_o),
       .dc_gnt_i        (dc_gnt_i),
@@ -476,7 +479,9 @@ module ib_lsu
       .dc_gnt_mine_o   (dc_gnt_mine),
       .dc_gnt_drop_o   (dc_gnt_drop),
       .drain_gnt_o     (drain_gnt),
-      .me_drain_wait_o (me_drain_wait)
+      .me_drain_wait_o (me_drain_wait),
+      .itcm_rd_drop_o  (itcm_rd_drop_o),
+      .dtcm_rd_drop_o  (dtcm_rd_drop_o)
   );
 
   // The D-cache looks a read up in the cycle after its grant, while its uop is in ME (a uop

@@ -309,6 +309,8 @@ module ib_top
   logic                 dc_deny;
   logic                 dc_live;
   logic                 dc_oldest;
+  logic                 itcm_d_rd_drop;  // the LSU dropped its ITCM read of the last cycle
+  logic                 dtcm_d_rd_drop;  // ... its DTCM read
 
   always_comb begin
     cache_sts         = '0;
@@ -390,7 +392,9 @@ module ib_top
       .imem_dbl_gnt_i  (imem_dbl_gnt),
       .imem_rsp_hi_i   (imem_rsp_hi),
       .dbg_trig_cfg_i  (dbg_trig_cfg),
-      .dbg_trig_fire_o (dbg_trig_fire)
+      .dbg_trig_fire_o (dbg_trig_fire),
+      .itcm_rd_drop_o  (itcm_d_rd_drop),
+      .dtcm_rd_drop_o  (dtcm_d_rd_drop)
   );
 
   assign dbg_halt_req = dbg_ctrl.halt_req;
@@ -697,7 +701,8 @@ module ib_top
       .inject_done_o     (itcm_inject_done),
       .core_a_dbl_i      (imem_dbl),
       .core_a_dbl_gnt_o  (itcm_f_dbl_gnt),
-      .core_a_rsp_hi_o   (itcm_f_rsp_hi)
+      .core_a_rsp_hi_o   (itcm_f_rsp_hi),
+      .data_drop_i       (itcm_d_rd_drop)
   );
 
   ib_tcm_ctrl #(
@@ -741,7 +746,8 @@ module ib_top
       .inject_done_o     (dtcm_inject_done),
       .core_a_dbl_i      (1'b0),
       .core_a_dbl_gnt_o  (),
-      .core_a_rsp_hi_o   ()
+      .core_a_rsp_hi_o   (),
+      .data_drop_i       (dtcm_d_rd_drop)
   );
 
   ib_tcm_scrub #(
