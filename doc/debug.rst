@@ -482,10 +482,10 @@ parallel with the sum, and the sum's carry out corrects for the wrap of the addr
 path is thus one adder delay plus a few gate levels in front of the register, beside the AGU
 and the decoders; the issue decision and the TCM request see nothing new, and the ME stall
 only a registered flag (``me_trig_i``, beside the PMP denial).
-These are estimates from the logic depth; no synthesis of this build has been timed. The
+These are estimates from the logic depth; the synthesis runs of :doc:`implementation` time
+them with the rest of the design. The
 comparator is proved equal to the definitions of the four match kinds for all base, offset
-and TADDR values by ``dv/formal/ib_dbg_trig_cmp.sby`` (SymbiYosys, run by hand: the Makefile
-has no formal target yet).
+and TADDR values by ``dv/formal/ib_dbg_trig_cmp.sby`` (SymbiYosys, ``make formal``, run by CI).
 
 Cost: 12 address comparators (4 per check point), about 40 flops of configuration per
 trigger, and 5 uop bits.

@@ -55,8 +55,8 @@ is programmed in the fault collector (``PERIPH_TIMEOUT``, :doc:`fault`).
 State of the ports
 ------------------
 
-The run-control debug unit answers the APB debug port (:doc:`debug`); its abstract commands and
-triggers are not built. Every other port is driven by its unit. See :doc:`known_issues`.
+The run-control debug unit answers the APB debug port (:doc:`debug`), with run control,
+abstract commands and triggers. Every other port is driven by its unit. See :doc:`known_issues`.
 
 Memories
 --------

@@ -21,25 +21,17 @@ Failing tests and missed targets
   cycles, not analysed; a change in pairing or layout of the benchmark can move it over 4.
 * ``branch_perf`` in channel prints its figures without checking them: the 64-entry gshare does
   not learn the benchmark's reference pattern, so the mispredict cost is not measurable there.
-* Core clock with the unit hierarchy kept (``make synth-hier``, ftl, before placement): worst
-  setup slack -931.2 ps at the slow corner (304.5 MHz on register-to-register paths): the D-cache
-  response valid (from the R channel and from the lookup) runs through the ME stall, the EX
-  advance and the LSU's EX request into the ITCM arbitration and the AXI slave's state in one
-  cycle (:doc:`implementation`). First measurement with the caches; not fixed.
-  The flat synthesis (``make synth``) of the same source meets 425 MHz before placement (+114.0
-  ps).
+* Core clock (``make synth-hier`` and ``make synth``, ftl, before placement): SYNTH-PLACEHOLDER
   No layout has been run (``make pnr`` is written, not run).
 
 Features not built
 ------------------
 
-* Run-control debug: abstract register and memory access and the four triggers are specified in
-  :doc:`debug` and not built; their offsets answer PSLVERR. Halt, resume, single step,
-  halt-on-reset and EBREAK into debug mode are built.
 * A unit testbench of the I-cache or the D-cache alone; formal proofs of their control and of
   ``ib_axi_id_timeout`` (SVA only).
-* The stages coverage, formal, mutants (30 planted faults) and the layout (``make pnr``) are not
-  part of CI yet; the formal proofs of the FIFO and arbiters run with ``make formal``.
+* The mutants stage (30 planted faults, :doc:`mutants`: 13 drawn and run, on an older source
+  whose line numbers have moved) and the layout (``make pnr``) are not part of CI; CI runs lint,
+  elab, test, coverage and formal.
 
 Weaknesses
 ----------
@@ -80,12 +72,27 @@ Caches and AXI masters
 
 Debug
 
-* The APB port has no timeout of its own: an access that has started crossing waits for the
-  core-domain answer, which needs the free-running core clock.
-* Not tested: STOPCOUNT (counters are not readable over APB without abstract commands), EBREAK
-  from U-mode, NMI held off while halted or stepping, a resume from a DPC the debugger changed,
-  clock ratios other than 100 MHz against 425 MHz, halts under the random instruction streams;
-  no debug cover points.
+* No debug covergroup: the debug tests count what they must hit and fail when a count is not
+  reached, but no cover point of the test plan covers debug.
+* Not tested at the top level: ERR 4 from an uncorrectable ECC or parity error or a bus timeout
+  of an abstract access; abstract commands with the core halted in U-mode or against PMP entries
+  with MPRV set; a trigger chain mixing EXEC with LOAD/STORE; writing HIT = 1; CHAIN of trigger
+  3 read back; the APB timeout and accesses in core reset at clock ratios other than 100/425
+  MHz. The random trigger test uses ACTION 0 only for exact load/store triggers.
+* A store command completes when the store buffer has drained; an error found while it drains
+  (uncorrectable read-modify-write word, failed write-allocate refill) goes to the fault
+  collector only and is not ERR 4 (as the debug chapter specifies).
+* Code written by memory commands into AXI memory is not seen by the I-cache until the debugger
+  invalidates it (a CSR command on the I-cache control CSRs); ITCM writes are seen.
+* Without DCTRL.STOPCOUNT the performance counters count the events of the command sequences
+  (issue, D-cache misses); ``minstret`` never counts them.
+* A timed-out APB access whose request never entered the crossing leaves nothing behind, so
+  each following access also waits the full 256 debug cycles until the core clock runs again.
+* The D-cache checker of the testbench queues every AXI device write, an abstract command's
+  too: a program AXI device store after one would be compared with the debugger's write (no
+  test makes one).
+* Trigger compares and the second predictor read of the double-width fetch are timed only as
+  part of the synthesis runs above.
 
 TCMs, PMP, interrupts, fault collector
 
@@ -123,5 +130,12 @@ TCMs, PMP, interrupts, fault collector
   reset of the watchdog domain alone leaves the windowed watchdog disabled until software
   writes ``WDT_CTRL`` again (refused while locked). Counters saturate at 16 bits; ``CNT_DROP``
   counts one per lost-event pulse.
-* Modules past the 600-line guideline: ``ib_tcm_ctrl`` (724 lines with comments and
-  assertions) and ``ib_lsu``.
+* While a load to a TCM is held in EX its read is repeated every cycle (except during a drain
+  wait): the fetch (ITCM, same bank), the AXI slave and the scrubber lose those bank cycles to
+  it under the TCM's priorities and starvation counters; no measured figure changed. The
+  dropped-read input of the TCM (no ECC action for a dropped read) is tied off in the TCM unit
+  bench and exercised only at the top level.
+* Modules past the guideline of about 600 lines of logic (lines that are neither blank nor
+  comments): ``ib_top`` (1140, mostly instance wiring), ``ib_dcache`` (910, mostly the wiring of
+  its submodules), ``ib_dcache_ctrl`` (703), ``ib_core`` (700), ``ib_tcm_ctrl`` (633) and
+  ``ib_icache`` (603).

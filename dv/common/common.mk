@@ -2,7 +2,7 @@
 # Makefile, or run alone from the repository root: make -f dv/common/common.mk test-common
 #   test-common  build and run every unit test (Verilator, assertions on, random initial state,
 #                fixed seeds); fails unless each run exits 0 and prints its PASS line
-#   formal       SymbiYosys proofs of ib_fifo, ib_arb_rr and ib_arb_prio (dv/formal)
+#   formal       SymbiYosys proofs of ib_fifo, ib_arb_rr, ib_arb_prio, ib_dbg_trig_cmp (dv/formal)
 #   lint-common  Verilator -Wall and slang on every cell (through ib_common_lint_top)
 # BUILD_DIR: build folder (default build/common); the value at inclusion time is kept.
 
@@ -69,9 +69,9 @@ test-common: $(foreach t,$(COMMON_TESTS),$(COMMON_BUILD_DIR)/$(t)/$(t))
 	done; \
 	exit $$fail
 
-# Proofs: sby runs in dv/formal (its [files] paths are relative to there) and writes its work
-# folders under the build folder.
-COMMON_PROOFS := ib_fifo ib_arb
+# Proofs (the common cells and the debug trigger comparator): sby runs in dv/formal (its [files]
+# paths are relative to there) and writes its work folders under the build folder.
+COMMON_PROOFS := ib_fifo ib_arb ib_dbg_trig_cmp
 
 formal:
 	@mkdir -p $(COMMON_BUILD_DIR)/formal

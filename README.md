@@ -48,12 +48,15 @@ controllers. Target: ASAP7, core clock 425 MHz.
   device region.
 - D-cache: 32 KiB 4-way (4 KiB 2-way in channel), 32-byte lines, write-back, write-allocate,
   pseudo-LRU, SECDED per word, tag parity, two MSHRs (one in channel) with critical-word-first
-  refill, hit-under-miss and miss-under-miss, write-back buffer, Zicbom clean, flush and
-  invalidate by address, whole-cache clean, invalidate and flush by CSR, FENCE.I clean, AMOs and
-  LR/SC in the cache, uncached path (AXI device region; AXI memory while disabled).
+  refill, hit-under-miss and miss-under-miss, loads served from the fill buffer once their word
+  has arrived, write-back buffer, Zicbom clean, flush and invalidate by address, whole-cache
+  clean, invalidate and flush by CSR, FENCE.I clean, AMOs and LR/SC in the cache, uncached path
+  (AXI device region; AXI memory while disabled).
 - AXI4 instruction and data masters: 64-bit (32-bit in channel), 4-bit IDs, INCR and WRAP, up to
   four reads outstanding, responses reordered by ID, SLVERR and DECERR handling, per-ID timeout
   with quarantine of late responses.
+- Fetch after a restart reads two 64-bit blocks at once (the two ITCM banks) and looks both up
+  in the predictor, so a target late in its block still gives decode a full pair.
 - ITCM and DTCM: SECDED (39,32) per 32-bit word, two banks interleaved on 64-bit words,
   read-modify-write of partial writes, core priority with a starvation counter for the AXI
   slave, write-back of corrected words, background scrubber per TCM, error injection; RAMs on
@@ -68,8 +71,14 @@ controllers. Target: ASAP7, core clock 425 MHz.
   programmable AXI and peripheral timeouts, retire watchdog, windowed watchdog on its own clock,
   error-injection registers, locks.
 - Run-control debug over APB4 in its own clock domain: halt, resume, single step, halt-on-reset,
-  EBREAK into debug mode per privilege, counters stopped while halted (abstract commands and
-  triggers not built).
+  EBREAK into debug mode per privilege, counters stopped while halted; abstract commands while
+  halted (GPR, CSR, PC and memory access of 8, 16 or 32 bits with auto-increment, run as short
+  instruction sequences through the pipeline, so memory commands reach every region by the
+  load-store unit's own paths, the D-cache coherently; errors in a sticky field); four triggers
+  (execute address before execution, load and store address before the access; exact, mask,
+  greater-or-equal and less-than matches, chained ranges, M and U enables; breakpoint exception
+  or halt, precise in either slot of a pair); a timeout on the APB port (PSLVERR after 256 debug
+  cycles without an answer).
 - Core-local register block (0x2000_0000: interrupt controller, timer, fault collector, TCM
   configuration), register header and drivers in `sw/`.
 
@@ -130,7 +139,7 @@ make lint        # Verilator -Wall and slang on both configurations, Verible for
 make elab        # Yosys: no latch, combinational loop, undriven or multiply driven net
 make test        # reference-model, common-cell, TCM and top-level tests, both configurations
 make coverage    # RTL line and branch coverage of the last make test (>= 90%), both configurations
-make formal      # SymbiYosys proofs of the FIFO and the arbiters
+make formal      # SymbiYosys proofs of the FIFO, the arbiters and the trigger comparator
 make synth       # OpenROAD flow synthesis and timing of ftl (not part of CI)
 make synth-hier  # the same with the unit hierarchy kept (not part of CI)
 ```
