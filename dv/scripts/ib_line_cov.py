@@ -76,30 +76,29 @@ def main():
         print("FAIL no RTL line in the coverage data")
         return 1
 
-    def excluded(path, num):
-        return any(p == path and a <= num <= b for p, a, b, _, _ in excl)
-
     used = set()
+
+    def counted(path, num):
+        """False for an excluded point (its exclusion then counts as used)."""
+        hits = [i for i, e in enumerate(excl) if e[0] == path and e[1] <= num <= e[2]]
+        used.update(hits)
+        return not hits
+
     units = collections.defaultdict(lambda: [0, 0, 0, 0])
     missed = []
     for path in rtl:
         unit = path.split("/")[1] if path.count("/") >= 2 else path
-        for num, count in sorted(lines[path].items()):
-            if excluded(path, num):
-                used.update(i for i, e in enumerate(excl) if e[0] == path and e[1] <= num <= e[2])
+        points = [(0, num, f"line    {path}:{num}", count)
+                  for num, count in sorted(lines[path].items())]
+        points += [(2, num, f"branch  {path}:{num} {block} {arm}", count)
+                   for (num, block, arm), count in sorted(branches[path].items())]
+        for kind, num, name, count in points:
+            if not counted(path, num):
                 continue
-            units[unit][0] += 1
-            units[unit][1] += count > 0
+            units[unit][kind] += 1
+            units[unit][kind + 1] += count > 0
             if count == 0:
-                missed.append(f"line    {path}:{num}")
-        for (num, block, arm), count in sorted(branches[path].items()):
-            if excluded(path, num):
-                used.update(i for i, e in enumerate(excl) if e[0] == path and e[1] <= num <= e[2])
-                continue
-            units[unit][2] += 1
-            units[unit][3] += count > 0
-            if count == 0:
-                missed.append(f"branch  {path}:{num} {block} {arm}")
+                missed.append(name)
     stale = [e for i, e in enumerate(excl) if i not in used]
     total = [sum(u[i] for u in units.values()) for i in range(4)]
 

@@ -48,21 +48,13 @@ class ib_test_fault_axi_d extends ib_test_fault_base;
         ib_pkg::ECLS_UNCORRECTED;
   endfunction
 
-  function void init_axi(int unsigned bytes);
-    for (bit [31:0] o = 0; o < bytes; o += 4) begin
-      bit [31:0] w = 32'h5000_0000 + o;
-      env.ext_mem.write32(DcBase + o, w);
-      for (int b = 0; b < 4; b++) ib_ref_dpi_pkg::ib_ref_mem_write8(DcBase + o + b, w[8*b+:8]);
-    end
-  endfunction
-
   task body();
     int code;
     tmo = new("m_axi_d", vifs.axi_d, vifs.fault, ib_fault_pkg::FLT_INJ_AXI_D_TIMEOUT_BIT, Limit);
     reset_fault();
     void'(load_fault_program("fault_axi_d"));
     if (errors.size() != 0) return;
-    init_axi(32'h2000);
+    init_axi(DcBase, 32'h2000);
     fork
       tmo.run();
       watch_src(ib_pkg::ESRC_AXI_D);

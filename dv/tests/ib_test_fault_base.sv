@@ -178,4 +178,13 @@ virtual class ib_test_fault_base extends ib_test_base;
          ));
   endfunction
 
+  // AXI memory from base on: word o holds 0x5000_0000 + o, in the memory agent and in the model.
+  function void init_axi(bit [31:0] base, int unsigned bytes);
+    for (bit [31:0] o = 0; o < bytes; o += 4) begin
+      bit [31:0] w = 32'h5000_0000 + o;
+      env.ext_mem.write32(base + o, w);
+      for (int b = 0; b < 4; b++) ib_ref_dpi_pkg::ib_ref_mem_write8(base + o + b, w[8*b+:8]);
+    end
+  endfunction
+
 endclass : ib_test_fault_base

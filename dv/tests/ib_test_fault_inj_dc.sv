@@ -48,20 +48,12 @@ class ib_test_fault_inj_dc extends ib_test_fault_base;
     env.sb.ecc_bad[Tb+32'h208] = 1'b1;
   endfunction
 
-  function void init_axi(int unsigned bytes);
-    for (bit [31:0] o = 0; o < bytes; o += 4) begin
-      bit [31:0] w = 32'h5000_0000 + o;
-      env.ext_mem.write32(DcBase + o, w);
-      for (int b = 0; b < 4; b++) ib_ref_dpi_pkg::ib_ref_mem_write8(DcBase + o + b, w[8*b+:8]);
-    end
-  endfunction
-
   task body();
     int code;
     reset_fault();
     void'(load_fault_program("fault_inj_dc"));
     if (errors.size() != 0) return;
-    init_axi(32'h4000);
+    init_axi(DcBase, 32'h4000);
     run_program(max_cycles - 5000, code);
     if (code != 0) fail($sformatf("exit code %0d", code));
     clks(200);

@@ -102,14 +102,6 @@ class ib_test_fault_inject extends ib_test_fault_base;
     env.sb.ecc_bad[DcArea] = 1'b1;
   endfunction
 
-  function void init_axi(int unsigned bytes);
-    for (bit [31:0] o = 0; o < bytes; o += 4) begin
-      bit [31:0] w = 32'h5000_0000 + o;
-      env.ext_mem.write32(DcBase + o, w);
-      for (int b = 0; b < 4; b++) ib_ref_dpi_pkg::ib_ref_mem_write8(DcBase + o + b, w[8*b+:8]);
-    end
-  endfunction
-
   function void check_forced(ib_fault_axi_tmo m, bit [31:0] addr, bit [31:0] mask);
     check(!m.failed, m.fail_msg);
     check(m.exps.size() == 1, $sformatf("%s: %0d expiries, 1 expected", m.name, m.exps.size()));
@@ -150,7 +142,7 @@ class ib_test_fault_inject extends ib_test_fault_base;
     reset_fault();
     void'(load_fault_program("fault_inject"));
     if (errors.size() != 0) return;
-    init_axi(32'h4000);
+    init_axi(DcBase, 32'h4000);
     fork
       tmo_i.run();
       tmo_d.run();
