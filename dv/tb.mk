@@ -246,7 +246,7 @@ coverage:
 	@mkdir -p $(TB_BUILD)/linecov
 	@rm -f $(TB_BUILD)/linecov/coverage.result
 	@dats=""; fail=0; set -- $(TB_KNOWN_FAIL); known=" "; \
-	  while [ $$# -ge 2 ]; do known="$$known$(TB_BUILD)/$$1/cov/$$2.dat "; shift 2; done; \
+	  while [ $$# -ge 2 ]; do known="$${known}$(TB_BUILD)/$$1/cov/$$2.dat "; shift 2; done; \
 	  for f in $(foreach c,$(TB_CONFIGS),$(foreach t,$(TB_TESTS),\
 	           $(TB_BUILD)/$(c)/cov/$(call tb_test_id,$(t)).dat)); do \
 	    if [ -f $$f ]; then dats="$$dats $$f"; \
