@@ -167,10 +167,10 @@ Latencies (core cycles)
   that has issued (then when that access has retired), and HALTED rises at the next edge: 1
   cycle without a device access in flight. Measured by ``make test-top-ftl-dbg_halt-c_mix``
   (and ``-channel-``): 1 cycle at every halt; ``dbg_halt-periph`` and ``dbg_halt-irq_nest``
-  measured up to 2 (ftl) and 4 (channel) cycles.
+  measured up to 5 (ftl) and 4 (channel) cycles in the last run of both.
 * Resume: from the registered resume request to the first retirement record: the redirect to
   DPC in that cycle, then the fetch-to-WB latency of the pipeline. Measured by the same tests:
-  8 cycles with the program in the ITCM, up to 16 (channel, ``dbg_halt-c_mix``).
+  8 cycles with the program in the ITCM, up to 17 (ftl, ``dbg_halt-c_mix``) in the last run.
 
 Abstract commands
 -----------------

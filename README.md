@@ -109,22 +109,24 @@ figures.
 |---|---|---|---|
 | FTL kernel IPC, code in ITCM, data in DTCM (ftl / channel) | >= 1.25 | 1.508 / 1.373 | `make test-top` (`ftl_ipc`) |
 | FTL kernel IPC, code in AXI memory through the I-cache, warm (ftl / channel) | - | 1.531 / 1.441 | `make test-top` (`axi-ftl_ipc`) |
-| FTL kernel IPC, data in AXI memory through the D-cache, warm (ftl / channel) | - | 1.482 / 0.504 (the channel D-cache, 4 KiB, is smaller than the kernel's mapping table) | `make test-top` (`dc_ftl_ipc`) |
+| FTL kernel IPC, data in AXI memory through the D-cache, warm (ftl / channel) | - | 1.482 / 0.519 (the channel D-cache, 4 KiB, is smaller than the kernel's mapping table) | `make test-top` (`dc_ftl_ipc`) |
 | predicted-taken branch, ITCM (ftl / channel) | <= 1 bubble | 0.391 / 0.453 bubbles | `make test-top` (`branch_perf`) |
 | predicted-taken branch, I-cache (ftl / channel) | <= 1 bubble | 0.422 / 0.289 bubbles | `make test-top` (`axi-branch_perf`) |
-| mispredict, ITCM and I-cache (ftl) | <= 4 cycles | 4.49 cycles: missed, see Known issues | `make test-top` (`branch_perf`, `axi-branch_perf`) |
+| mispredict, ITCM (ftl) | <= 4 cycles | 3.996 cycles (the test's figure from the random and alternating runs; its per-branch trace estimate gives 4.045) | `make test-top` (`branch_perf`) |
+| mispredict, I-cache (ftl) | <= 4 cycles | 4.490 cycles: missed, see Known issues | `make test-top` (`axi-branch_perf`) |
 | DMA into DTCM, 64-bit, core idle | >= 0.9 beats/cycle | 1.000 (4096 beats in 4097 cycles) | `make test-top` (`dma_tput`) |
 | core DTCM wait under DMA (random program; with both scrubbers running) | <= 4 cycles | 2; 0 | `make test-top` (`dma_wait`; `scrub`) |
 | interrupt latency, pin to the handler's first instruction (ftl / channel) | <= 20 cycles | 19 / 18 (worst over 242 takes, behind AMOs, device accesses, divides, fence drains and from WFI) | `make test-top` (`irq_lat`) |
 | preemption by a higher-priority source (ftl / channel) | <= 20 cycles | 14 / 14 (worst over 60) | `make test-top` (`irq_lat`) |
 | peripheral-port timeout to NMI | <= timeout + 16 | timeout + 4 | `make test-top` (`fault_periph`) |
-| AXI timeout to NMI | <= timeout + 16 | not measured (the masters' timeouts complete with an error; the NMI bound is measured on the peripheral port only) | - |
+| AXI timeout to NMI, from the transaction's last progress (data / instruction master) | <= timeout + 16 | timeout + 6 / timeout + 5 (worst; ftl and channel) | `make test-top` (`fault_axi_d`, `fault_axi_i`) |
 | D-cache load hit, dependent loads (ftl / channel) | a DTCM load's latency | 2.00 / 2.00 cycles per load, the same as a DTCM load (2.00) | `make test-top` (`dc_perf`) |
-| D-cache miss at memory latency 20, dependent loads (ftl / channel) | - | 27.0 / 37.8 cycles per load | `make test-top` (`dc_perf`) |
-| D-cache hits under a miss (ftl) | - | 1.19 cycles per hit (1.06 without the miss) | `make test-top` (`dc_perf`) |
+| D-cache miss at memory latency 20, dependent loads (ftl / channel) | - | 28.0 / 37.8 cycles per load | `make test-top` (`dc_perf`) |
+| D-cache hits under a miss (ftl / channel) | - | 1.12 / 1.12 cycles per hit (1.06 without the miss) | `make test-top` (`dc_perf`) |
 | I-cache miss to the first instruction, memory first beat 21 cycles after the address (ftl / channel) | - | 25 / 26 cycles (hit: 1) | `make test-top` (`axi-ic_lat`) |
-| debug halt: registered halt request to halted (typical / worst) | - | 1 / 4 cycles | `make test-top` (`dbg_halt`) |
-| debug resume: registered resume request to the first retirement (typical / worst) | - | 8 / 16 cycles | `make test-top` (`dbg_halt`) |
+| debug halt: registered halt request to halted (typical / worst) | - | 1 / 5 cycles | `make test-top` (`dbg_halt`) |
+| debug resume: registered resume request to the first retirement (typical / worst) | - | 8 / 17 cycles | `make test-top` (`dbg_halt`) |
+| debug abstract command, BUSY high: GPR / CSR / TCM read / TCM write / peripheral read / AXI memory read (hit / miss, ftl) | - | 8 / 12 / 14 / 15 / 17 / 14 / 27 cycles | `make test-top` (`dbg_abs_lat`) |
 | core clock (ftl, after synthesis, before placement) | 425 MHz (2353 ps) | met: setup slack +114.0 ps (WC; from inputs +287.6 ps), hold +29.0 ps (BC); 222,798 cells and 92 macros; measured before the debug unit was added; no layout run | `make synth` |
 | core clock (ftl, unit hierarchy kept, before placement) | 425 MHz (2353 ps) | missed: setup slack -931.2 ps (WC; register to register -675.7 ps, 304.5 MHz); hold +30.8 ps (BC); measured before the debug unit was added | `make synth-hier` |
 
