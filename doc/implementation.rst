@@ -129,89 +129,89 @@ ten worst hold paths at BC in full; every failing endpoint.
 Measured by make synth-hier (ftl, unit hierarchy kept)
 ------------------------------------------------------
 
-One run of ``make synth-hier`` on ftl with the caches, the AXI masters, PMP, the TCM recovery
-paths, the interrupt controller, the fault collector and the run-control debug unit, with the
-LSU's EX read request to the TCMs independent of the stall of its cycle (chapter "Load-store
-unit", *Read request in EX*) and the AXI slave port's beat registers (chapter "TCM controller
-and AXI4 slave port", *Write path pipeline*). Not in the synthesized source: the LSU's
-dropped-read indication to the TCMs (``data_drop_i``, one registered input into the
-error-event and write-back logic) and the DTCM SC's reservation check without the D-cache
-eviction (chapter "Load-store unit", *LR and SC*). Report:
+One run of ``make synth-hier`` on ftl with the whole design of this tree: the caches, the AXI
+masters, PMP, the TCM recovery paths, the interrupt controller, the fault collector, the debug
+unit with abstract commands and triggers, the double-width fetch after a restart, the LSU's EX
+read request to the TCMs independent of the stall of its cycle (chapter "Load-store unit",
+*Read request in EX*), the AXI slave port's beat registers (chapter "TCM controller and AXI4
+slave port") and the D-cache's registered response valid. Report:
 ``build/syn/reports/asap7/ib_top_ftl/hier/ib_timing_1_synth.rpt``.
 
 ======  ======  ===========  ============  ================
 corner  check   worst (ps)   TNS (ps)      failing endpoints
 ======  ======  ===========  ============  ================
-WC      setup   -504.7       -1,543,330.5  7598
+WC      setup   -586.4       -361,672.6    2626
 WC      hold    +67.2        0             0
-BC      setup   +731.3       0             0
-BC      hold    +29.1        0             0
+BC      setup   +973.6       0             0
+BC      hold    +27.9        0             0
 ======  ======  ===========  ============  ================
 
-Size: 268,522 standard cells (34,238 um2) and 92 macros (147,709 um2). Worst setup slack at WC
-per path group: ``core_clk`` -504.7 ps (shortest core clock period 2857.7 ps, 349.9 MHz),
-``in2x`` -217.8 ps, ``x2out`` +1309.0 ps. The 425 MHz target is missed with the hierarchy kept.
-No failing path runs from the ME stall network through a TCM bank arbiter. The failing endpoints
-by start point:
+Size: 298,522 standard cells (37,361 um2) and 92 macros (147,709 um2). Worst setup slack at WC
+per path group: ``core_clk`` -586.4 ps (shortest core clock period 2939.4 ps, 340.2 MHz),
+``in2x`` +895.1 ps, ``x2out`` +1309.0 ps. The 425 MHz target is missed with the hierarchy kept.
+No failing path starts at an input port, and none runs from the ME stall network through a TCM
+bank arbiter or from the D-cache lookup into the LSU. The failing endpoints by start point:
 
-* 5058 from the D-cache lookup address register (``u_dcache.u_ctrl.l1_addr_q``). Worst chain
-  (the ten worst ``core_clk`` paths): the arrays' pseudo-LRU victim, the lookup, the evicted
-  line address ``dc_evict_addr`` (combinational from the lookup), the LSU's reservation check of
-  an SC (an eviction of the reserved granule in the same cycle fails the SC), the D-cache
-  sequencer's request ``dcs_valid``, the LSU's no-interrupt flag ``me_noint``, the commit stage's
-  retire count ``instret``, the counters' read data and the CSR read data register
-  (``u_core.u_csr.csr_rdata_o``). 1313 of these endpoints are DTCM RAM inputs (worst -387.2 ps,
-  write data): the same reservation check into the DTCM write of an SC, through the DTCM bank
-  arbitration and the encoder; the DTCM SC's check without the eviction term (not in this
-  source) removes that branch.
-* 1789 from the registered commit redirect (``u_core.u_commit.commit_redirect_valid_o``): the
-  next-pc selection of F1 into the I-cache RAM addresses (worst -481.5 ps), into the ITCM RAM
-  addresses through the ITCM bank arbitration (worst -374.8 ps), into fetch, branch predictor
-  and ITCM scrubber state, and through the ITCM grant into the AXI slave port's beat registers
-  (output side and beat information, 328 endpoints, worst -57.5 ps).
-* 751 from ``m_axi_d_rvalid_i``: the data master's read timeout cell, the MSHR's critical-word
-  valid, the D-cache response valid, the ME stall (``me_stall``) and the EX advance (``ex_adv``),
-  then the LSU's EX read request to the D-cache (``dc_valid``), the D-cache's drain grant and the
-  store buffer's shift enables (worst, -217.8 ps), or the D-cache data RAM addresses (-196.7 ps).
+* 2587 from the registered commit redirect (``u_core.u_commit.commit_redirect_valid_o``). The
+  redirect valid qualifies the EX redirect, which qualifies the decode flush and the decode
+  redirect, which the fetch unit ORs into its restart (``imem_flush``); the realignment buffer's
+  room and the instruction queue then decide the F1 request, and the next-pc selection drives
+  the RAM addresses. Endpoints: the I-cache data and tag macros (192, worst -586.4 ps), the
+  ITCM banks through the bank arbitration (1116, worst -431.3 ps), fetch and branch predictor
+  state (442, -278.6 ps), the LSU (411, -207.3 ps), the AXI slave's read beat register through
+  the ITCM grant (worst -77.8 ps). On the worst path the last gate, a single AO221x1 driving the
+  24 address pins of the I-cache data macros of way 0, takes 792.3 ps: the unplaced netlist of
+  the kept hierarchy has no buffer tree there.
+* 39 from the PMP entry registers (``u_core.u_csr.u_pmp.entry_o``) into the D-cache arrays'
+  valid and pseudo-LRU read registers (worst -126.3 ps): the EX PMP match of a data access into
+  the D-cache lookup enable.
 
-What these call for: the D-cache response valid registered on its side and the evicted line
-address from a register, so that the ME stall and the SC check start at registers; a D-cache
-sequencer request that does not feed the interrupt decision in the same cycle; the retire count
-into the counter read data from a register; the F1 next-pc selection to the fetch RAM addresses
-shortened. Not done here.
+What these call for: the three redirect levels decoded in parallel in fetch (any redirect from
+the unqualified valids, the priority only in the PC selection) and the commit redirect valid
+duplicated per destination, so that the F1 RAM addresses start from registers through a short
+selection; the PMP match of EX kept out of the D-cache lookup enable. Not done.
+
+An earlier run on the same flow (of the source before the double-width fetch, the D-cache's
+registered response valid and the debug abstract commands and triggers were merged) measured
+-504.7 ps (TNS -1,543,330.5 ps, 7598 failing endpoints, ``in2x`` -217.8 ps), with the D-cache
+lookup into the LSU's SC reservation check and the D-cache response valid into the ME stall as
+its worst chains; a run before the LSU and AXI slave changes measured -872.5 ps (TNS
+-3,577,877 ps). The final run above has the larger worst slack but a quarter of the failing
+endpoints and a quarter of the TNS, all but 39 endpoints on the one fetch-restart chain.
 
 Measured by make synth (ftl, flat)
 ----------------------------------
 
-One run of ``make synth`` on ftl with the same source as the run above. Report:
-``build/syn/reports/asap7/ib_top_ftl/base/ib_timing_1_synth.rpt``. Yosys took 80 minutes
-(44 minutes of CPU time, ABC on the flat netlist most of it, on a loaded machine).
+One run of ``make synth`` on ftl with the same source as the ``make synth-hier`` run above.
+Report: ``build/syn/reports/asap7/ib_top_ftl/base/ib_timing_1_synth.rpt``. Yosys took 36
+minutes (one thread, ABC on the flat netlist most of it).
 
 ======  ======  ===========  =========  ================
 corner  check   worst (ps)   TNS (ps)   failing endpoints
 ======  ======  ===========  =========  ================
-WC      setup   -2.3         -140.6     120
+WC      setup   +9.3         0          0
 WC      hold    +67.2        0          0
-BC      setup   +1039.8      0          0
-BC      hold    +26.9        0          0
+BC      setup   +1268.8      0          0
+BC      hold    +28.7        0          0
 ======  ======  ===========  =========  ================
 
-Size: 226,616 standard cells (29,389 um2) and 92 macros (147,709 um2). Worst setup slack at WC
-per path group: ``core_clk`` -2.3 ps (shortest core clock period 2355.3 ps, 424.6 MHz),
-``in2x`` +424.6 ps, ``x2out`` +1309.0 ps. All 120 failing endpoints start in the realignment
-buffer (``u_core.u_fetch.u_realign.hw_q``: room for the next fetch block) and end at the
-I-cache data and tag macros' inputs (the F1 RAM address): 425 MHz is missed by 2.3 ps there,
-before placement. No other path misses 2353 ps; the margins are before wire delay and clock
-skew.
+Size: 249,356 standard cells (31,845 um2) and 92 macros (147,709 um2). Worst setup slack at WC
+per path group: ``core_clk`` +9.3 ps (shortest core clock period 2343.8 ps, 426.7 MHz),
+``in2x`` +859.1 ps, ``x2out`` +1309.0 ps. The worst paths run from the registered commit
+redirect (``u_core.u_commit.commit_redirect_valid_o``) through the fetch restart and the F1
+next-pc selection to the I-cache data and tag macros' address inputs: the same chain that
+fails with the hierarchy kept. 425 MHz is met before placement with 9.3 ps to spare, before
+wire delay and clock skew; an earlier run of a source without the double-width fetch and the
+debug abstract commands and triggers measured -2.3 ps on the realignment buffer's path to the
+same macros.
 
 What was run and what was not
 -----------------------------
 
 Run: ``make synth-hier`` and ``make synth`` on ftl, to the end, on the source named above, with
 the results above; the constraint check of ``syn/timing.tcl`` passed in both (every port has a
-delay, every register a clock, no unconstrained endpoint). Neither run has the source of the last
-two LSU and TCM changes named in the first section (``data_drop_i``, the DTCM SC's reservation
-check).
+delay, every register a clock, no unconstrained endpoint). Both ran on the RTL of this tree as
+it is.
 
 Not run: ``make pnr`` (the channel layout), so there is no placed, clock-tree or routed timing,
 no DRC result and no gate-level simulation of a netlist; no synthesis of the channel

@@ -21,7 +21,17 @@ Failing tests and missed targets
   cycles, not analysed; a change in pairing or layout of the benchmark can move it over 4.
 * ``branch_perf`` in channel prints its figures without checking them: the 64-entry gshare does
   not learn the benchmark's reference pattern, so the mispredict cost is not measurable there.
-* Core clock (``make synth-hier`` and ``make synth``, ftl, before placement): SYNTH-PLACEHOLDER
+* Core clock with the unit hierarchy kept (``make synth-hier``, ftl, before placement): missed,
+  worst setup slack -586.4 ps at the slow corner (340.2 MHz), 2626 failing endpoints, all but 39
+  on one chain: the registered commit redirect qualifies the EX redirect, the decode flush and
+  the decode redirect in series, the fetch unit's restart decides the F1 request, and the F1
+  next-pc selection drives the I-cache and ITCM RAM addresses (:doc:`implementation`). The other
+  39 run from the PMP entry registers into the D-cache lookup enable (-126.3 ps). Second attempt
+  at this target: the first run measured -931.2 ps and an intermediate source -504.7 ps (best
+  worst slack; the final source has a quarter of its failing endpoints and of its TNS). Decoding
+  the redirect levels in parallel in fetch and duplicating the redirect valid per destination
+  are the changes these paths call for; not made. The flat synthesis of the same source
+  (``make synth``) meets 425 MHz before placement (+9.3 ps).
   No layout has been run (``make pnr`` is written, not run).
 
 Features not built
