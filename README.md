@@ -164,8 +164,8 @@ faults) is not part of CI yet (doc/mutants.rst).
 
 ## Known issues
 
-See `doc/known_issues.rst` for the full list. In short: debug's abstract commands and triggers
-are not built; the mispredict cost measures above its four-cycle target; two D-cache tests fail
-around wrong-path loads and one random interrupt test does not finish in ftl; the I-cache reads
-for fetches before the PMP result; 425 MHz is missed with the unit hierarchy kept; no layout has
-been run.
+See `doc/known_issues.rst` for the full list. In short: the mispredict cost from the I-cache
+measures above its four-cycle target (from the ITCM it is met); 425 MHz is met by the flat
+synthesis but missed with the unit hierarchy kept; the mutants stage and the layout are not
+part of CI and no layout has been run; the I-cache reads for fetches before the PMP result;
+debug has no cover points of its own.
