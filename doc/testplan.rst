@@ -12,8 +12,8 @@ fail), **not built** (the RTL of the feature is not built yet; the test is plann
 (the RTL exists, the test is not written yet).
 
 Cover points are the covergroups of ``ib_coverage`` (``cg_pair``, ``cg_hazard``, ``cg_fwd``,
-``cg_branch``, ``cg_trap``, ``cg_rvc``, ``cg_sys``, ``cg_ifetch``; their bins are listed under Cover points
-below), the
+``cg_branch``, ``cg_trap``, ``cg_rvc``, ``cg_sys``, ``cg_ifetch``) and ``cg_dbg`` of
+``ib_dbg_cov`` (their bins are listed under Cover points below), the
 protocol checkers of ``ib_top_bind`` and the checks of the scoreboards.
 
 Use cases and targets
@@ -171,8 +171,10 @@ Interfaces
        read-only CSRs, dpc, mcycle and minstret with STOPCOUNT 0 and 1, ERR 1, 5, sticky ERR);
        ``dbg_memacc`` (8, 16, 32 bits with POSTINC to ITCM, DTCM, a dirty D-cache line, AXI
        memory uncached, the AXI device region, the peripheral port, the core-local page;
-       ERR 3 misaligned, unmapped and PMP-denied (a locked entry), ERR 4 SLVERR, DECERR and a
-       peripheral error, ERR 2,
+       ERR 3 misaligned, unmapped and PMP-denied (a locked entry), ERR 4 SLVERR, DECERR, a
+       peripheral error, a DTCM word with an uncorrectable ECC error (two bits flipped by
+       backdoor) and an AXI device read answered only after the fault collector's AXI timeout
+       (its reset value; the memory model's drop rule answers late), ERR 2,
        ERR 5, a resume while busy); ``dbg_trigger`` (see Units); ``dbg_rand``,
        ``dbg_rand_c200``, ``dbg_rand_dfast``, ``dbg_rand_trig`` (random halts, resumes and
        steps under random programs, NMIs held off while halted and while stepping, abstract
@@ -642,9 +644,10 @@ Cover points
 The covergroups of ``ib_coverage`` sample the retired stream of every top-level test. Every bin
 below belongs to built RTL and must be hit in each configuration by ``make test-top``, which
 fails otherwise and names the bins not hit (``ib_cov_report.py --check``, result line
-``<config> coverage``). The debug unit has no covergroup yet: its tests count what they must
-hit (trigger halts and breakpoint records per kind, a hit in slot 1, halts at slot 1 of a pair,
-NMIs held during halts and steps, halts per program) and fail when a count is not reached.
+``<config> coverage``). ``cg_dbg`` (``ib_dbg_cov``) samples the debug unit through the probe
+interface every core cycle; besides it the debug tests count what they must hit (trigger halts
+and breakpoint records per kind, a hit in slot 1, halts at slot 1 of a pair, NMIs held during
+halts and steps, halts per program) and fail when a count is not reached.
 
 .. list-table::
    :header-rows: 1
@@ -686,3 +689,9 @@ NMIs held during halts and steps, halts per program) and fail when a count is no
        disabled), error on the critical beat, error on a later beat, a response before that of
        an older read of another ID (reordering), two or more reads outstanding, expiry, first
        beat in the cycle the counter expires, late response ended
+   * - ``cg_dbg``
+     - halt cause EBREAK, trigger, halt request, step, halt on reset (5); abstract command kind
+       at the engine's start: GPR read, GPR write, CSR read, CSR write, memory read and memory
+       write of 8, 16 and 32 bits (10); ABSSTATUS.ERR 0 at the end of a command without an
+       error, 1 to 5 when ERR becomes that code (6); trigger kind exec, load, store x action
+       breakpoint exception, halt x WB slot 0, 1 of the stopped instruction (12)

@@ -260,6 +260,16 @@ read from the coverage data file by ``dv/scripts/ib_cov_report.py``):
 * ``cg_sys``: AMO, LR, SC success and failure, NMI taken right after a device access or an AMO
   (it waited for the performed access) or elsewhere; external, nested external and WFI-ending
   interrupts and U-mode PMP faults as ignored bins while their RTL is not in this tree.
+* ``cg_dbg`` (``ib_dbg_cov``, sampled every core cycle from the probe interface, since the
+  retired stream does not show the debug unit): halt cause at each entry into debug mode
+  (EBREAK, trigger, halt request, step, halt on reset); abstract command kind at the command
+  engine's start (GPR read and write, CSR read and write, memory read and write of a byte, a
+  halfword and a word; the dpc command completes in the register block and is not counted);
+  ABSSTATUS.ERR 0 (a command ended without an error) and 1 to 5 (ERR became that code); trigger
+  kind (exec, load, store) x action (breakpoint exception, halt) x WB slot of the instruction
+  the trigger stopped. The kind is load (store) when a fired trigger has kind LOAD (STORE) and
+  the instruction is a load (store; an AMO is both), exec otherwise, so a trigger with EXEC and
+  LOAD set that fires on a load counts as a load trigger.
 
 ``ib_cov_report.py --check`` adds the bin counts of every test of a configuration and fails,
 listing them, when a bin other than an illegal or ignored one was not hit; ``make test-top``

@@ -20,6 +20,7 @@ class ib_env;
   ib_dma_scoreboard                dma_sb;
   ib_dma_write_monitor             dma_wr;
   ib_coverage                      cov;
+  ib_dbg_cov                       dbg_cov;  // cg_dbg
   ib_tcm_loader                    loader;
   ib_dtcm_wait_monitor             dtcm_mon;
   ib_dc_checker                    dc_chk;
@@ -41,6 +42,7 @@ class ib_env;
     irq                = new("irq", vifs.irq);
     apb                = new("dbg_apb", vifs.apb);
     cov                = new();
+    dbg_cov            = new(vifs.probe);
     sb                 = new(vifs.probe, cfg);
     sb.periph_mon      = periph.mon;
     sb.axi_d_mon       = axi_d.mon;
@@ -82,6 +84,7 @@ class ib_env;
       local_mon.run();
       fault_chk.run();
       ifetch_mon.run();
+      dbg_cov.run();
     join_none
     err_mon.run();
   endtask

@@ -45,6 +45,19 @@ interface ib_probe_if (
   logic                                    dbg_resume_req;
   logic                                    dbg_halted;
   logic                                    dbg_abs_busy;  // ABSSTATUS.BUSY
+  // Debug cover points: DSTATUS.CAUSE; an abstract command started in the core's engine (its
+  // kind, ib_dbg_abs_pkg::ib_abs_kind_e, and memory size) and ABSSTATUS.ERR; per WB slot: a
+  // trigger stopped the instruction this cycle (exception or halt), the halt action, and a fired
+  // trigger of kind LOAD (STORE) stopped a load (store; an AMO is both)
+  logic                  [ 2:0]            dbg_cause;
+  logic                                    dbg_abs_start;
+  logic                  [ 2:0]            dbg_abs_kind;
+  logic                  [ 1:0]            dbg_abs_size;
+  logic                  [ 2:0]            dbg_abs_err;
+  logic                  [ 1:0]            dbg_trig_stop;
+  logic                  [ 1:0]            dbg_trig_halt;
+  logic                  [ 1:0]            dbg_trig_load;
+  logic                  [ 1:0]            dbg_trig_store;
   // Fault outputs
   logic                                    fault;
   logic                                    safe_state;

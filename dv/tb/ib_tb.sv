@@ -338,6 +338,31 @@ module ib_tb;
   assign probe_if.dbg_resume_req = `IB_TB_DBG_RESUME_REQ;
   assign probe_if.dbg_halted     = `IB_TB_DBG_HALTED;
   assign probe_if.dbg_abs_busy   = `IB_TB_DBG_ABS_BUSY;
+  assign probe_if.dbg_cause      = `IB_TB_DBG_CAUSE;
+  assign probe_if.dbg_abs_start  = `IB_TB_DBG_ABS_REGS.start_q;
+  assign probe_if.dbg_abs_kind   = `IB_TB_DBG_ABS_REGS.kind_q;
+  assign probe_if.dbg_abs_size   = `IB_TB_DBG_ABS_REGS.size_q;
+  assign probe_if.dbg_abs_err    = `IB_TB_DBG_ABS_REGS.err_q;
+  for (genvar s = 0; s < 2; s++) begin : g_dbg_trig_probe
+    logic [ib_pkg::IbDbgTriggers-1:0] load_kind;
+    logic [ib_pkg::IbDbgTriggers-1:0] store_kind;
+    for (genvar i = 0; i < ib_pkg::IbDbgTriggers; i++) begin : g_kind
+      assign load_kind[i]  = `IB_TB_DBG_TRIG_CFG[i].load;
+      assign store_kind[i] = `IB_TB_DBG_TRIG_CFG[i].store;
+    end
+    assign probe_if.dbg_trig_stop[s] = `IB_TB_DBG_TRIG_STOP(s) && |`IB_TB_DBG_WB_UOP(s).trig_hit;
+    assign probe_if.dbg_trig_halt[s] = `IB_TB_DBG_WB_UOP(s).trig_halt;
+    assign probe_if.dbg_trig_load[s] = |(
+        `IB_TB_DBG_WB_UOP(s).trig_hit
+        & load_kind) && (
+        `IB_TB_DBG_WB_UOP(s).mem_op
+        inside {ib_pkg::MEM_LOAD, ib_pkg::MEM_LR, ib_pkg::MEM_AMO});
+    assign probe_if.dbg_trig_store[s] = |(
+        `IB_TB_DBG_WB_UOP(s).trig_hit
+        & store_kind) && (
+        `IB_TB_DBG_WB_UOP(s).mem_op
+        inside {ib_pkg::MEM_STORE, ib_pkg::MEM_SC, ib_pkg::MEM_AMO});
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Test

@@ -106,5 +106,16 @@
 `define IB_TB_DBG_HALTED `IB_TB_DUT.core_halted
 // Abstract command running (ABSSTATUS.BUSY; command latency measurements)
 `define IB_TB_DBG_ABS_BUSY `IB_TB_DUT.u_dbg_regs.u_abs_regs.busy_q
+// Debug cover points: halt cause, the command engine's start pulse with the decoded command,
+// ABSSTATUS.ERR; commit's trigger stops of WB slot 0 and slot 1 (exception or halt), the
+// uops there and the trigger registers.
+`define IB_TB_DBG_CAUSE `IB_TB_DUT.dbg_sts.cause
+`define IB_TB_DBG_ABS_REGS `IB_TB_DUT.u_dbg_regs.u_abs_regs
+`define IB_TB_DBG_COMMIT `IB_TB_CORE.u_commit
+`define IB_TB_DBG_TRIG_STOP(s) \
+  ((s) == 0 ? (`IB_TB_DBG_COMMIT.exc0 || `IB_TB_DBG_COMMIT.trig_halt0) \
+            : (`IB_TB_DBG_COMMIT.trap1 || `IB_TB_DBG_COMMIT.trig_halt1))
+`define IB_TB_DBG_WB_UOP(s) `IB_TB_DBG_COMMIT.wb_i[s].uop
+`define IB_TB_DBG_TRIG_CFG `IB_TB_DUT.dbg_trig_cfg
 
 `endif

@@ -13,7 +13,9 @@
 //    once on its bus;
 //  * sync3: ERR 3 for misaligned addresses, unmapped addresses, past the end of a TCM and for a
 //    locked PMP entry without permissions, with ABSADDR not incremented; ERR 4 for a SLVERR
-//    read and a DECERR write on the AXI device region and for a peripheral-port error; ERR 2
+//    read and a DECERR write on the AXI device region, for a peripheral-port error, for a DTCM
+//    word with an uncorrectable ECC error (two code bits flipped by backdoor) and for an AXI
+//    device read whose response comes only after the fault collector's AXI timeout; ERR 2
 //    for ABSCMD and ABSDATA0 written while a command (a slow peripheral read) is busy, with
 //    reads while busy returning the current contents and the running command completing;
 //    SIZE 3 and TYPE 2 are ERR 5; a resume requested while a command is busy waits for it (no
@@ -26,6 +28,8 @@ class ib_test_dbg_memacc extends ib_test_base;
   localparam bit [31:0] PeriphErr = 32'h4f00_0010;  // the peripheral agent's error window
   localparam bit [31:0] Prescale = 32'h2000_1014;  // machine timer page, PRESCALE
   localparam int unsigned SlowLat = 150;  // below the peripheral port's timeout
+  localparam int unsigned TmoLate = 8000;  // past the AXI timeout's reset value
+  localparam int unsigned TmoPolls = 4000;  // ABSSTATUS reads while the timeout runs
 
   ib_dbg_ops dbg;
 
@@ -115,6 +119,42 @@ class ib_test_dbg_memacc extends ib_test_base;
       end
     end
   endfunction
+
+  // ERR 4 from an uncorrectable ECC error: two code bits of the DTCM word at addr (one the
+  // program no longer uses) flipped by backdoor; a word read is ERR 4 with ABSADDR unchanged.
+  // The word's code is restored afterwards.
+  task ecc_err(bit [31:0] addr);
+    bit          [38:0] code = env.loader.read_raw(addr);
+    int unsigned        b1 = $urandom_range(38, 0);
+    int unsigned        b2 = (b1 + $urandom_range(38, 1)) % 39;
+    env.loader.write_raw(addr, code ^ (39'(1) << b1) ^ (39'(1) << b2));
+    expect_err(1'b0, addr, 2, ib_dbg_ops::ErrBus, "uncorrectable DTCM read");
+    env.loader.write_raw(addr, code);
+  endtask
+
+  // ERR 4 from an AXI response that does not come in time: the memory model answers the read
+  // of an AXI device word TmoLate cycles late, past the fault collector's AXI timeout (its reset
+  // value), which completes the command with an error. ABSADDR stays; the late response is
+  // awaited (the master ends it) before the test goes on.
+  task axi_timeout_err();
+    bit          [ 2:0] err;
+    bit          [31:0] a;
+    int unsigned        n_late = env.axi_d.drv.n_late;
+    bit          [31:0] addr = AxiDev + 32'h100;
+    env.axi_d.cfg.add_drop_rule(1'b0, addr, 4, 1, TmoLate);
+    dbg.wr_ok(ib_dbg_ops::AbsAddr, addr);
+    dbg.abs_run(ib_dbg_ops::cmd_mem(1'b0, 2, 1'b1), err, TmoPolls);
+    check(err == ib_dbg_ops::ErrBus, $sformatf(
+          "AXI read timeout at %h: ERR %0d, 4 expected", addr, err));
+    dbg.rd_ok(ib_dbg_ops::AbsAddr, a);
+    check(a == addr, $sformatf("AXI read timeout: ABSADDR %h incremented after an error", a));
+    if (err != ib_dbg_ops::ErrNone) dbg.abs_clear();
+    for (int unsigned i = 0; i < 4 * TmoLate && env.axi_d.drv.n_late == n_late; i++) begin
+      @(posedge vifs.probe.clk);
+    end
+    check(env.axi_d.drv.n_late != n_late, "AXI read timeout: the late response never came");
+    drop_axi_dev_reads();
+  endtask
 
   task sync1(ib_mem_image img);
     bit [31:0] v;
@@ -261,6 +301,8 @@ class ib_test_dbg_memacc extends ib_test_base;
     void'(periph_access(PeriphErr, 1'b0, 0, 4'hf));
     expect_err(1'b1, PeriphErr + 4, 2, ib_dbg_ops::ErrBus, "peripheral error write");
     void'(periph_access(PeriphErr + 4, 1'b1, 32'h5a5a_5a5a, 4'hf));
+    ecc_err(d + 20);
+    axi_timeout_err();
     // ERR 5
     dbg.wr_ok(ib_dbg_ops::AbsAddr, d);
     dbg.abs_run(ib_dbg_ops::cmd_mem(1'b0, 3, 1'b0), err);
