@@ -694,6 +694,6 @@ halts and steps, halts per program) and fail when a count is not reached.
        at the engine's start: GPR read, GPR write, CSR read, CSR write, memory read and memory
        write of 8, 16 and 32 bits (10); ABSSTATUS.ERR 0 at the end of a command without an
        error, 1 to 5 when ERR becomes that code (6); trigger kind exec, load, store x action
-       breakpoint exception, halt x WB slot 0, 1 of the stopped instruction (12). Ignored bin
-       (no existing test hits it; a pair case in ``dbg_trig`` is planned): store x breakpoint
-       exception x slot 1
+       breakpoint exception, halt x WB slot 0, 1 of the stopped instruction (12). Ignored bins
+       (no directed test hits them; pair cases in ``dbg_trig`` are planned): load and store x
+       breakpoint exception x slot 1

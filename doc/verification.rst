@@ -270,9 +270,11 @@ read from the coverage data file by ``dv/scripts/ib_cov_report.py``):
   the trigger stopped. The kind is load (store) when a fired trigger has kind LOAD (STORE) and
   the instruction is a load (store; an AMO is both), exec otherwise, so a trigger with EXEC and
   LOAD set that fires on a load counts as a load trigger. Store x breakpoint exception x slot 1
-  is an ignored bin: no existing test stops a store in slot 1 with a trigger of ACTION 0
-  (``dbg_trigger``'s slot-1 store case halts, and the random triggers of ``dbg_rand_trig`` gave
-  none in the runs made); it becomes a bin with such a pair case in the program ``dbg_trig``.
+  and load x breakpoint exception x slot 1 are ignored bins: no directed test stops a load or a
+  store in slot 1 with a trigger of ACTION 0 (``dbg_trigger``'s slot-1 load and store cases
+  halt); the random triggers of ``dbg_rand_trig`` gave one such load in ftl, none in channel,
+  and no such store. They become bins with pair cases (ALU + load, ALU + store, ACTION 0) in
+  the program ``dbg_trig``.
 
 ``ib_cov_report.py --check`` adds the bin counts of every test of a configuration and fails,
 listing them, when a bin other than an illegal or ignored one was not hit; ``make test-top``

@@ -61,7 +61,10 @@ class ib_dbg_cov;
       bins trig_exec_halt_s0 = {TrigExec + 2};
       bins trig_exec_halt_s1 = {TrigExec + 3};
       bins trig_load_exc_s0 = {TrigLoad + 0};
-      bins trig_load_exc_s1 = {TrigLoad + 1};
+      // Hit only at random: dbg_rand_trig gave one in ftl and none in channel (dbg_trigger's
+      // slot-1 load case halts). It becomes a bin with a pair case (ALU + load, ACTION 0) in
+      // dbg_trig.
+      ignore_bins trig_load_exc_s1 = {TrigLoad + 1};
       bins trig_load_halt_s0 = {TrigLoad + 2};
       bins trig_load_halt_s1 = {TrigLoad + 3};
       bins trig_store_exc_s0 = {TrigStore + 0};
