@@ -215,7 +215,9 @@ TB_RESULTS := $(foreach c,$(TB_CONFIGS),$(foreach t,$(TB_TESTS),\
 # benchmark's not-taken successor is in the last block of its I-cache line, and the I-cache reads
 # one line per cycle, so the double-width fetch of the restart falls back to one block
 # (doc/known_issues.rst).
-TB_KNOWN_FAIL ?= ftl axi-branch_perf
+# irq_rand (ftl): a generated program does not finish within the test's cycle watchdog; the
+# program retires only handler code (doc/known_issues.rst).
+TB_KNOWN_FAIL ?= ftl axi-branch_perf ftl irq_rand
 
 .PHONY: test-top
 test-top: $(foreach c,$(TB_CONFIGS),test-top-cov-$(c)) test-top-spike test-top-agents

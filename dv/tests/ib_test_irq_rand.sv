@@ -86,11 +86,10 @@ class ib_test_irq_rand extends ib_test_base;
       2: begin
         g.irq_nest   = 1'b1;
         g.irq_window = 12;
-        // Densest profile. A take with this handler costs about 75 cycles (entry, the claim
-        // read and five serializing CSR writes), so the core serves at most one interrupt per
-        // about 75 cycles: at rates 25 and 32 the requests outran the handler in ftl and the
-        // program retired nothing but handler code for a million cycles (every take still
-        // matched the model); 40 is the densest rate tried at which the program progresses.
+        // Nesting with NMIs, at the rate of the other profiles. A take with this handler costs
+        // about 75 cycles (entry, the claim read and five serializing CSR writes); at rates 25
+        // and 32 the requests outran the handler in ftl and the program retired nothing but
+        // handler code (every take still matched the model).
         stim.rate    = 40;
       end
       3: begin

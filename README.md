@@ -167,5 +167,5 @@ faults) is not part of CI yet (doc/mutants.rst).
 See `doc/known_issues.rst` for the full list. In short: the mispredict cost from the I-cache
 measures above its four-cycle target (from the ITCM it is met); 425 MHz is met by the flat
 synthesis but missed with the unit hierarchy kept; the mutants stage and the layout are not
-part of CI and no layout has been run; the I-cache reads for fetches before the PMP result;
-debug has no cover points of its own.
+part of CI and no layout has been run; the random interrupt test does not finish one of its
+programs in ftl; the I-cache reads for fetches before the PMP result.
