@@ -94,7 +94,8 @@ module ib_branch_unit
   // The assertions read the asynchronous reset in disable iff; no logic samples it.
   /* verilator lint_off SYNCASYNCNET */
   // The carry-free target check equals the comparison of the adder's target.
-  assert property (@(posedge clk_i) disable iff (!rst_ni) target_hit == (target_o == pred_target_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      target_hit == (target_o == pred_target_i));
   // Only a control transfer is taken; JAL and JALR always are.
   assert property (@(posedge clk_i) disable iff (!rst_ni) !is_ct_i |-> !taken_o);
   assert property (@(posedge clk_i) disable iff (!rst_ni)

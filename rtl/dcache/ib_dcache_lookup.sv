@@ -365,7 +365,8 @@ module ib_dcache_lookup
 
     // A parity error on a valid way of the set: that way is invalidated and the lookup repeated.
     if (l1_read_behind || l1_store_behind) begin
-      // Behind a pending read or a waiting store: waits in the controller's second read or store register, no action now.
+      // Behind a pending read or a waiting store: waits in the controller's second read or
+      // store register, no action now.
     end else if (l1_read && !rd_live_i) begin
       // No live uop waits for this read (wrong path, flushed, or its answer is dropped): answered
       // at once, no refill, no uncached read, no state change, no error event, so that only the

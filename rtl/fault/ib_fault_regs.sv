@@ -236,7 +236,8 @@ module ib_fault_regs
           end
         end else begin
           nmi_set[3'(in_ev_i[s].cls)] = nmi_set[3'(in_ev_i[s].cls)] || act_q[in_ev_i[s].cls].nmi;
-          fault_set[3'(in_ev_i[s].cls)] = fault_set[3'(in_ev_i[s].cls)] || act_q[in_ev_i[s].cls].fault;
+          fault_set[3'(in_ev_i[s].cls)] = fault_set[3'(in_ev_i[s].cls)]
+                                        || act_q[in_ev_i[s].cls].fault;
           safe_set = safe_set || act_q[in_ev_i[s].cls].safe;
           reset_set = reset_set || act_q[in_ev_i[s].cls].reset;
           if (in_ev_i[s].kind == EKIND_TIMEOUT) begin

@@ -1,8 +1,9 @@
 // ib_icache_lfb: line fill buffers of the I-cache, one per outstanding read; buffer e always uses
 // AXI ID e. A buffer is taken (create_*) for a demand miss, a prefetch or an uncached fetch,
 // presents its read to the instruction master (fill_*; in the cycle it is taken when no other
-// buffer waits to issue, else demand and uncached before prefetch, then the lowest index), takes its beats (beat_*, registered by the master) in WRAP order from its
-// first beat, and is done when its last beat arrived or its ID expired (every missing beat then
+// buffer waits to issue, else demand and uncached before prefetch, then the lowest index),
+// takes its beats (beat_*, registered by the master) in WRAP order from its first beat, and is
+// done when its last beat arrived or its ID expired (every missing beat then
 // carries an error). A done, clean, cacheable buffer is allocated by the unit (alloc_*: read of
 // its line, release after the write); any other done buffer is released once no request waits
 // on it (hold_i). Uncached channel fetches read the two words of the block one after the other.
