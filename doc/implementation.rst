@@ -210,8 +210,9 @@ What was run and what was not
 
 Run: ``make synth-hier`` and ``make synth`` on ftl, to the end, on the source named above, with
 the results above; the constraint check of ``syn/timing.tcl`` passed in both (every port has a
-delay, every register a clock, no unconstrained endpoint). Both ran on the RTL of this tree as
-it is.
+delay, every register a clock, no unconstrained endpoint). Both ran on the RTL of this tree; its
+only later change re-wraps four source lines (a comment, a file header, an assertion and one
+expression), not the logic.
 
 Not run: ``make pnr`` (the channel layout), so there is no placed, clock-tree or routed timing,
 no DRC result and no gate-level simulation of a netlist; no synthesis of the channel
