@@ -2,7 +2,8 @@
 // core in reset with fetch disabled, starts the agents and scoreboards and a cycle watchdog,
 // calls body(), then checks the scoreboards and prints the final line "PASS <name>" or
 // "FAIL <name>: <reason>" (a failure ends with $fatal, so the simulator exits non-zero).
-// Helpers: reset, image loading (backdoor), program runs to the tohost store, result words.
+// Helpers: reset, image loading (backdoor), program runs to the tohost store, result words, the
+// TCM layout of a generated program.
 virtual class ib_test_base;
 
   string name;
@@ -120,6 +121,18 @@ virtual class ib_test_base;
     if (env.sb.tohost_val[0] != 1'b1) fail($sformatf("tohost value %h", env.sb.tohost_val));
     code = int'(env.sb.tohost_val >> 1);
   endtask
+
+  // A generated program in the TCMs: code from the ITCM base (at most code_limit bytes), data
+  // from DTCM + 0x800, tohost at DTCM + 0x1000.
+  function ib_gen_pkg::ib_rand_prog tcm_prog(int unsigned code_limit);
+    ib_gen_pkg::ib_rand_prog g = new();
+    g.base        = env.cfg.ItcmBase;
+    g.limit_bytes = (env.cfg.ItcmBytes < code_limit) ? env.cfg.ItcmBytes : code_limit;
+    g.data_base   = env.cfg.DtcmBase + 32'h800;
+    g.tohost_addr = env.cfg.DtcmBase + 32'h1000;
+    g.itcm_end    = env.cfg.ItcmBase + env.cfg.ItcmBytes;
+    return g;
+  endfunction
 
   function bit [31:0] result(int unsigned idx);
     if (!env.sb.results.exists(idx)) begin

@@ -33,12 +33,7 @@ class ib_test_dc_rand extends ib_test_base;
   endfunction
 
   function ib_gen_pkg::ib_rand_prog make(int unsigned profile);
-    ib_gen_pkg::ib_rand_prog g = new();
-    g.base        = env.cfg.ItcmBase;
-    g.limit_bytes = (env.cfg.ItcmBytes < 32'h6000) ? env.cfg.ItcmBytes : 32'h6000;
-    g.data_base   = env.cfg.DtcmBase + 32'h800;
-    g.tohost_addr = env.cfg.DtcmBase + 32'h1000;
-    g.itcm_end    = env.cfg.ItcmBase + env.cfg.ItcmBytes;
+    ib_gen_pkg::ib_rand_prog g = tcm_prog(32'h6000);
     g.n_segments  = 500;
     g.axi_base    = env.cfg.AxiMemBase + 32'h0010_0000 * (profile + 1);
     g.axi_way     = env.cfg.DcacheBytes / env.cfg.DcacheWays;

@@ -30,17 +30,12 @@ class ib_test_irq_rand extends ib_test_base;
   endfunction
 
   function ib_gen_pkg::ib_rand_prog make(int unsigned profile);
-    ib_gen_pkg::ib_rand_prog g = new();
+    ib_gen_pkg::ib_rand_prog g = tcm_prog(32'h8000);
     int unsigned n = env.cfg.IrqSources;
     bit [31:0] page = env.cfg.LocalBase + (ib_pkg::LPAGE_IRQ << ib_pkg::IbLocalPageLog2);
     bit [63:0] en = {$urandom, $urandom};
     bit [63:0] md = {$urandom, $urandom};
     bit [2:0] pr[64];
-    g.base        = env.cfg.ItcmBase;
-    g.limit_bytes = (env.cfg.ItcmBytes < 32'h8000) ? env.cfg.ItcmBytes : 32'h8000;
-    g.data_base   = env.cfg.DtcmBase + 32'h800;
-    g.tohost_addr = env.cfg.DtcmBase + 32'h1000;
-    g.itcm_end    = env.cfg.ItcmBase + env.cfg.ItcmBytes;
     g.periph_base = env.cfg.PeriphBase;
     g.nmi_vector  = env.cfg.NmiVector;
     g.irq_stack   = env.cfg.DtcmBase + 32'h1800;

@@ -28,12 +28,7 @@ class ib_test_rand_sys extends ib_test_base;
   endfunction
 
   function ib_gen_pkg::ib_rand_prog make(int unsigned profile);
-    ib_gen_pkg::ib_rand_prog g = new();
-    g.base        = env.cfg.ItcmBase;
-    g.limit_bytes = (env.cfg.ItcmBytes < 32'h8000) ? env.cfg.ItcmBytes : 32'h8000;
-    g.data_base   = env.cfg.DtcmBase + 32'h800;
-    g.tohost_addr = env.cfg.DtcmBase + 32'h1000;
-    g.itcm_end    = env.cfg.ItcmBase + env.cfg.ItcmBytes;
+    ib_gen_pkg::ib_rand_prog g = tcm_prog(32'h8000);
     g.periph_base = env.cfg.PeriphBase;
     g.nmi_vector  = env.cfg.NmiVector;
     g.n_segments  = 400;
