@@ -14,12 +14,49 @@ A CSR instruction *writes* unless it is CSRRS, CSRRC, CSRRSI or CSRRCI with ``rs
 5-bit immediate) equal to zero; CSRRW and CSRRWI always write. Read value: the CSR before the
 instruction. Written value: CSRRW ``src``; CSRRS ``old | src``; CSRRC ``old & ~src`` (``src`` =
 rs1 or the zero-extended immediate), then legalized per field below (WARL). The write takes
-effect at the end of the WB cycle; the core then refetches the next instruction.
+effect at the end of the WB cycle; the core refetches the next instruction only after the writes
+listed in *Write ordering and refetch* below.
 
 The read and the access check are made while the instruction is in ME and registered into WB.
-Nothing changes the read CSR in between: every event in WB that changes CSR state raises the
-commit redirect and flushes the reading instruction, and counters are read with their
-increment of the ME cycle added (below). ``mip`` and ``time`` are sampled in ME.
+Nothing changes the read CSR in between: a trap, an interrupt, an NMI, MRET and MNRET raise the
+commit redirect and flush the reading instruction; a CSR instruction is never in ME while a
+writing CSR instruction is in WB (the issue rule below); counters are read with their increment
+of the ME cycle added (below). ``mip`` and ``time`` are sampled in ME.
+
+Write ordering and refetch
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A CSR write refetches the next instruction (commit redirect to pc + 4, ``csr_flush_o`` of
+``ib_csr``) only when it changes what the instructions behind it in the pipeline were fetched,
+checked or run with:
+
+* ``mstatus`` when the written MPP or MPRV differs from the current one (the privilege of loads
+  and stores, used in EX and ME); a write that changes only MIE, MPIE or TW does not refetch;
+* ``mnstatus`` (NMIE gates MPRV; MNPP);
+* ``menvcfg`` (the cache-block operations allowed in U-mode);
+* the PMP registers ``0x3A0``-``0x3EF`` (fetch is checked in F1, data in EX and ME);
+* ``mcachectl`` and ``micinval`` (cache enables and operations).
+
+Every other write takes effect in order without a flush: ``mscratch``, ``mepc``, ``mcause``,
+``mtval``, ``mtvec``, ``mie``, ``mip`` (writes ignored), ``mcounteren``, ``mcountinhibit``, the
+counters and event selectors, ``mnscratch``, ``mnepc``, ``mncause`` and the registers whose writes
+are ignored. Their readers see the write in order:
+
+* a CSR instruction behind a writing CSR instruction is held in IS while the writer is in EX
+  (``ib_issue``): it reads in ME in the cycle after the writer's WB cycle, one cycle later than
+  without the writer; a CSR instruction that only reads holds nothing back;
+* ``mtvec``, ``mepc`` and ``mnepc`` are read by WB itself (trap entry, MRET, MNRET), in the
+  cycle after the write at the earliest;
+* the interrupt request is registered from the next values of ``mie``, ``mstatus.MIE`` and
+  ``mnstatus.NMIE`` (below), so a write that enables an interrupt has it taken before the next
+  instruction in WB (``mepc`` = that instruction), and a write that disables it leaves no request
+  in the cycle after; an interrupt registered before the write is taken before the write (which
+  then does not commit);
+* a counter written in WB is read by a CSR instruction in ME one cycle later at the earliest,
+  with the increment of that cycle (the writing cycle does not count).
+
+The directed test ``prog:csr_b2b`` (both configurations) runs these sequences back to back, with
+every retirement checked by the reference model.
 
 An access raises an illegal-instruction exception (cause 2, ``mtval`` = the instruction
 encoding) and changes nothing when:

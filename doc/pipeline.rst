@@ -236,10 +236,13 @@ result select, so the CSR read multiplexers of ``ib_csr``, ``ib_counters`` and `
 are not in front of the WB forwarding path, and the illegal flag is a flop ahead of the commit
 decision. The value read in ME equals the value the CSR holds when the instruction is in WB:
 
-* every event in WB that changes a CSR (a writing CSR instruction, a trap, an interrupt or NMI,
-  MRET, MNRET) raises the commit redirect, which flushes the CSR instruction behind it (it is
-  in WB, masked, in the redirect cycle); the privilege mode and ``mcounteren`` that the access
-  check uses change only through those events;
+* a trap, an interrupt or NMI, MRET and MNRET raise the commit redirect, which flushes the CSR
+  instruction behind them (it is in WB, masked, in the redirect cycle); the privilege mode
+  changes only through those events;
+* a writing CSR instruction does not always refetch (:doc:`csr`, Write ordering and refetch), so
+  ``ib_issue`` holds a CSR instruction in IS while EX holds a writing CSR instruction: the
+  reader is in ME one cycle after the writer's WB cycle and reads the written value (also of
+  ``mcounteren`` for the access check);
 * counters change by counting: ``ib_counters`` adds the counter's increment of the ME cycle to
   the value read (``mcycle`` +1, ``minstret`` + the instructions WB retires in that cycle,
   ``mhpmcounterN`` + its registered event), so ``minstret`` and ``mcycle`` read exactly what
@@ -297,12 +300,14 @@ exception (either slot)                 ``mtvec`` base (direct or vectored)
 interrupt                               ``mtvec`` base, or base + 4 x cause (vectored)
 NMI                                     ``Cfg.NmiVector``
 MRET / MNRET committed                  ``mepc`` / ``mnepc``
-CSR instruction that writes committed   pc + 4 (refetch)
+CSR write that refetches committed      pc + 4 (refetch)
 FENCE.I committed                       pc + 4 (refetch)
 ======================================  ===============================================
 
 A CSR instruction writes unless it is CSRRS/CSRRC (or an immediate form) with ``rs1`` (the
-immediate field) zero; every writing CSR instruction refetches, whatever CSR it writes. In the
+immediate field) zero; a write refetches only when it changes fetch, PMP, privilege or cache
+behaviour (``csr_flush_o`` of ``ib_csr``; the list is in :doc:`csr`), the others take effect in
+order without a redirect. In the
 redirect cycle fetch, DE, IS, EX and ME drop their contents, WB drops what came from ME, the
 LSU drops its uncommitted state (``flush_i``) and, after a trap, MRET or MNRET, the LR/SC
 reservation (``resv_clear_i``, registered with the redirect).

@@ -61,6 +61,7 @@ module ib_commit
     output logic                       csr_commit_o,
     input  logic          [31:0]       csr_rdata_i,
     input  logic                       csr_illegal_i,
+    input  logic                       csr_flush_i,              // the CSR write refetches
     output logic                       trap_valid_o,
     output logic          [31:0]       trap_cause_o,
     output logic          [31:0]       trap_epc_o,
@@ -294,8 +295,10 @@ module ib_commit
   assign is_mret = (wb_i[0].uop.fu == FU_SYS) && (wb_i[0].uop.sys_op == SYS_MRET);
   assign is_mnret = (wb_i[0].uop.fu == FU_SYS) && (wb_i[0].uop.sys_op == SYS_MNRET);
   assign is_wfi = (wb_i[0].uop.fu == FU_SYS) && (wb_i[0].uop.sys_op == SYS_WFI);
-  // WFI refetches too: the instructions behind it wait in fetch while the core waits.
-  assign refetch0 = ((wb_i[0].uop.fu == FU_CSR) && csr_write_o)
+  // A CSR write refetches only when it changes fetch, PMP, privilege or cache behaviour
+  // (csr_flush_i); the others take effect in order. WFI refetches too: the instructions behind it
+  // wait in fetch while the core waits.
+  assign refetch0 = ((wb_i[0].uop.fu == FU_CSR) && csr_write_o && csr_flush_i)
                  || ((wb_i[0].uop.fu == FU_LSU) && (wb_i[0].uop.mem_op == MEM_FENCE_I))
                  || is_wfi;
   // A stepped WFI retires as a no-op: the core halts after it instead of waiting.

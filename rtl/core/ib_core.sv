@@ -527,6 +527,7 @@ module ib_core
   logic              csr_commit;
   logic       [31:0] csr_rdata;
   logic              csr_illegal;
+  logic              csr_flush;
   logic              trap_valid;
   logic       [31:0] trap_cause;
   logic       [31:0] trap_epc;
@@ -590,6 +591,7 @@ module ib_core
       .csr_commit_o           (csr_commit),
       .csr_rdata_i            (csr_rdata),
       .csr_illegal_i          (csr_illegal),
+      .csr_flush_i            (csr_flush),
       .trap_valid_o           (trap_valid),
       .trap_cause_o           (trap_cause),
       .trap_epc_o             (trap_epc),
@@ -654,6 +656,7 @@ module ib_core
       .csr_commit_i (csr_commit),
       .csr_rdata_o  (csr_rdata),
       .csr_illegal_o(csr_illegal),
+      .csr_flush_o  (csr_flush),
       .trap_valid_i (trap_valid),
       .trap_cause_i (trap_cause),
       .trap_epc_i   (trap_epc),

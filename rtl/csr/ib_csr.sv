@@ -5,12 +5,15 @@
 //   ib_counters, PMP registers in ib_csr_pmp, Smrnmi CSRs). The CSR instruction (issued
 //   alone) is read and checked in ME slot 0 and both results are registered into WB; write,
 //   trap entry (exception, interrupt, NMI), MRET and MNRET at the end of the WB cycle. A CSR
-//   changes between ME and WB only through an event in WB that refetches (CSR write, trap,
-//   return), which flushes the reader, or by counting: counters are read with the increment of
-//   the ME cycle. The interrupt request is registered from the next values of the enables, so it
-//   never lags a CSR write, trap or return.
+//   changes between ME and WB through a trap or return (they refetch and flush the reader), a
+//   CSR write (no CSR instruction is in ME behind one: the issue stage holds it a cycle) or
+//   counting (counters are read with the increment of the ME cycle). csr_flush_o tells commit
+//   which writes refetch: those that change fetch, PMP, privilege or cache behaviour. The
+//   interrupt request is registered from the next values of the enables, so it never lags a CSR
+//   write, trap or return.
 // Latency: read value and illegal flag one cycle after the ME read (in WB); state updates at the
-//   clock edge; the interrupt and NMI requests one cycle after irq_i.
+//   clock edge; the interrupt and NMI requests one cycle after irq_i. csr_flush_o is
+//   combinational from the WB inputs and the CSR state.
 // Handshakes: none. At most one of CSR write, trap, NMI, MRET and MNRET per cycle.
 module ib_csr
   import ib_pkg::*;
@@ -39,6 +42,7 @@ module ib_csr
     input logic csr_commit_i,  // it commits this cycle
     output logic [31:0] csr_rdata_o,  // old value (registered in ME)
     output logic csr_illegal_o,  // access refused (registered in ME)
+    output logic csr_flush_o,  // the write of WB needs a refetch behind it
     // Trap entry and return (committed this cycle)
     input logic trap_valid_i,  // exception or maskable interrupt
     input logic [31:0] trap_cause_i,
@@ -264,6 +268,29 @@ module ib_csr
   function automatic logic wr(logic we, logic [11:0] addr, ib_csr_addr_e target);
     return we && (addr == target);
   endfunction
+
+  // Writes that refetch: the instructions behind them in the pipeline were fetched, PMP-checked
+  // or run against the old value. mstatus when MPP or MPRV changes (the privilege of loads and
+  // stores, read in EX and ME); mnstatus (NMIE gates MPRV; MNPP); menvcfg (cache-block operations
+  // in U-mode); PMP registers (checked in F1 and EX/ME); mcachectl and micinval (cache enables
+  // and operations). The others (mscratch, mepc, mcause, mtval, mtvec, mie, mcounteren, the
+  // counters and selectors, the Smrnmi scratch, epc and cause, the registers whose writes are
+  // ignored) take effect in order: their readers are WB (trap entry, MRET, MNRET, the interrupt
+  // request from the next values) and CSR instructions, read in ME after the write.
+  localparam logic [11:0] PmpFirst = 12'h3A0;  // pmpcfg0
+  localparam logic [11:0] PmpLast = 12'h3EF;  // pmpaddr63
+
+  logic     flush_pmp;
+  logic     flush_mstatus;
+  ib_priv_e wr_mpp;  // MPP as a write of mstatus would store it
+
+  assign flush_pmp = (csr_addr_i >= PmpFirst) && (csr_addr_i <= PmpLast);
+  assign wr_mpp = legal_priv(wdata[MSTATUS_MPP_LSB+:2]);
+  assign flush_mstatus = (csr_addr_i == CSR_MSTATUS)
+                      && ((wr_mpp != mpp_q) || (wdata[MSTATUS_MPRV_BIT] != mprv_q));
+  assign csr_flush_o = flush_pmp || flush_mstatus || (csr_addr_i == CSR_MNSTATUS)
+                    || (csr_addr_i == CSR_MENVCFG) || (csr_addr_i == CSR_MCACHECTL)
+                    || (csr_addr_i == CSR_MICINVAL);
 
   ib_counters #(
       .Cfg(Cfg)
@@ -652,6 +679,10 @@ module ib_csr
   end
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       csr_valid_i |-> chk_rd_valid_q && (chk_rd_addr_q == csr_addr_i));
+  // No CSR is read in ME while a CSR instruction that writes is in WB (the read would miss the
+  // write when it does not refetch).
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_valid_i |-> !(csr_valid_i && csr_write_i));
   // No trap is taken while the request it needs is disabled.
   assert property (@(posedge clk_i) disable iff (!rst_ni) nmi_valid_i |-> nmie_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni)

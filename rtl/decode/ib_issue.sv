@@ -7,7 +7,9 @@
 //   as there are free IS slots after this cycle's issue). IS -> EX: is_valid_o offers the pair
 //   (independent of ex_ready_i), EX takes it when ex_ready_i is high. flush_i clears the IS
 //   register and blocks offer and take in that cycle.
-// Latency: an instruction taken in cycle t can issue in cycle t+1 at the earliest.
+// Latency: an instruction taken in cycle t can issue in cycle t+1 at the earliest. A CSR
+//   instruction waits one cycle behind a writing CSR instruction (it issues when that one is in
+//   ME, so its ME read follows that one's WB write).
 module ib_issue
   import ib_pkg::*;
 #(
@@ -124,18 +126,46 @@ module ib_issue
                        || is_uop_q[0].serialize || is_uop_q[1].serialize || is_uop_q[0].exc;
 
   // ---------------------------------------------------------------------------------------------
+  // CSR read after CSR write
+  // ---------------------------------------------------------------------------------------------
+  // A CSR instruction reads its CSR in ME; a writing CSR instruction ahead of it writes at the
+  // end of its WB cycle and does not always refetch. So a CSR instruction (always slot 0) is held
+  // while EX holds a writing CSR instruction: it issues when that one moves to ME and reads in
+  // ME in the cycle after that one's write. csr_wr_ex_q mirrors the EX register: EX loads the
+  // issued pair when ex_ready_i is high and drops its pair in a flush cycle.
+  logic is_csr0;
+  logic is_csr_wr0;  // it writes: CSRRW, or CSRRS/CSRRC with a nonzero rs1 field (immediate)
+  logic csr_wr_ex_q;
+  logic csr_hold;
+
+  assign is_csr0    = is_uop_q[0].fu == FU_CSR;
+  assign is_csr_wr0 = is_csr0 && ((is_uop_q[0].csr_op == CSR_OP_RW) || (is_uop_q[0].rs1 != 5'd0));
+  assign csr_hold   = is_csr0 && csr_wr_ex_q;
+
+  // ---------------------------------------------------------------------------------------------
   // Issue decision
   // ---------------------------------------------------------------------------------------------
   logic offer0;
   logic offer1;
   logic issue0;
   logic issue1;
-  assign offer0 = is_valid_q[0] && !sb_hold[0] && !flush_i;
+  assign offer0 = is_valid_q[0] && !sb_hold[0] && !csr_hold && !flush_i;
   assign offer1 = offer0 && is_valid_q[1] && !sb_hold[1] && !raw_01 && !pair_conflict
                 && !single_issue_i;
   assign issue0 = offer0 && ex_ready_i;
   assign issue1 = offer1 && ex_ready_i;
   assign is_valid_o = {offer1, offer0};
+
+  // EX holds a writing CSR instruction (see above).
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      csr_wr_ex_q <= 1'b0;
+    end else if (flush_i) begin
+      csr_wr_ex_q <= 1'b0;
+    end else if (ex_ready_i) begin
+      csr_wr_ex_q <= issue0 && is_csr_wr0;
+    end
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Register file and issued operands
@@ -317,6 +347,13 @@ module ib_issue
         && ((is_uop_q[s].rs2 != 5'd0) || (rs2_fwd[s] == FWD_RF)))
     else $error("ib_issue: x0 operand of slot %0d forwarded", s);
   end
+  a_csr_behind_csr_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      is_valid_o[0] && (fu0 == FU_CSR) |-> !csr_wr_ex_q)
+  else $error("ib_issue: CSR instruction offered while EX holds a writing CSR instruction");
+  a_csr_slot0 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) is_valid_o[1] |-> (fu1 != FU_CSR))
+  else $error("ib_issue: CSR instruction offered in slot 1");
   a_single_issue :
   assert property (@(posedge clk_i) disable iff (!rst_ni) single_issue_i |-> !is_valid_o[1])
   else $error("ib_issue: pair offered in single-issue mode");
