@@ -50,7 +50,7 @@ TB_DC_TESTS := dc_rand dc_maint dc_evict dc_resv dc_perf dc_ftl_ipc dc_err dc_re
 TB_TESTS ?= idle rand reset_traffic dma_tput dma_wait branch_perf ftl_ipc pipe_perf \
             periph_timeout lr_sc_dma axi_load:c_mix \
             rand_sys rand_pmp ecc scrub \
-            irq_lat irq_rand \
+            irq_lat irq_rand irq_cost \
             dbg_trig_halt:c_mix dbg_trig_halt:periph \
             fault_periph fault_log fault_rwdt fault_wdt fault_tcm fault_axi_d fault_inject \
             fault_axi_i fault_rwdt_wfi fault_inj_dc \
@@ -69,8 +69,9 @@ TB_AXI_TESTS ?= axi-prog:c_mix axi-prog:ftl_kernel axi-prog:fetch_dbl axi-ftl_ip
 # choice, Spike allows them), periph (the peripheral port's register file is a testbench model
 # that Spike does not have), irq_nest and irq_fault (the interrupt controller and timer of the
 # core-local block are not Spike's), pmp_mprv (MPRV acts only with mnstatus.NMIE set, and Spike
-# has no Smrnmi) and the programs of TB_CLASS_PROGS (DMA and bus timing).
-TB_SPIKE_PROGS ?= $(filter-out impl_faults periph irq_nest irq_fault pmp_mprv \
+# has no Smrnmi), csr_b2b (the Smrnmi CSRs and the core-local software interrupt) and the
+# programs of TB_CLASS_PROGS (DMA and bus timing).
+TB_SPIKE_PROGS ?= $(filter-out impl_faults periph irq_nest irq_fault pmp_mprv csr_b2b \
                     $(TB_CLASS_PROGS),$(TB_PROGS))
 # Programs compared with Spike with their code in AXI memory (traces of the axi-prog runs).
 TB_SPIKE_AXI_PROGS ?= c_mix ftl_kernel fetch_dbl
@@ -216,9 +217,7 @@ TB_RESULTS := $(foreach c,$(TB_CONFIGS),$(foreach t,$(TB_TESTS),\
 # benchmark's not-taken successor is in the last block of its I-cache line, and the I-cache reads
 # one line per cycle, so the double-width fetch of the restart falls back to one block
 # (doc/known_issues.rst).
-# irq_rand (ftl): a generated program does not finish within the test's cycle watchdog; the
-# program retires only handler code (doc/known_issues.rst).
-TB_KNOWN_FAIL ?= ftl axi-branch_perf ftl irq_rand
+TB_KNOWN_FAIL ?= ftl axi-branch_perf
 
 .PHONY: test-top
 test-top: $(foreach c,$(TB_CONFIGS),test-top-cov-$(c)) test-top-spike test-top-agents

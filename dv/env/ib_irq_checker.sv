@@ -14,6 +14,17 @@
 // latency is counted from E0 to the cycle in which the handler's first instruction (the
 // instruction at the vector) is on the retirement port. Takes nested in another handler count
 // as preemptions. Worst cases are kept per kind.
+// Retake: a source taken again needs a new reason since its previous take: a rising edge at its
+// pin, its pin high in level mode, or a software set (PSET), sampled from two edges before the
+// previous take's record (an edge that arrives with the acknowledge is kept) up to four edges
+// before this take's record (the shortest path from the pin to a take record); without one the
+// same request was taken twice. The pins and the page writes are read directly, not the model.
+// Progress (progress_limit > 0): the interrupted program, the instructions retired outside
+// every trap and NMI handler (entries and MRET/MNRET counted on the retirement port), must
+// retire one within progress_limit cycles of the last one; the worst gap is reported.
+// Take cost: for an external interrupt taken by the program (no handler open) and served with
+// no other entry before the program's next retirement, the cycles from the interrupt's record
+// to that retirement (entry, the handler, MRET and the refetch of the interrupted instruction).
 class ib_irq_checker;
 
   virtual ib_probe_if probe;
@@ -36,6 +47,10 @@ class ib_irq_checker;
   bit count_only;  // +IRQ_COUNT_UNMATCHED (diagnostic): count takes the model did not present
   int unsigned n_unmatched;
   int unsigned n_unmatched_edge;  // of them, sources in rising-edge mode
+  int unsigned progress_limit;  // cycles between program retirements (0: not checked)
+  longint unsigned worst_gap;  // longest run of cycles without a program retirement
+  longint unsigned n_retakes;  // takes of a source taken before, each with its new reason
+  int unsigned take_cost[$];  // cycles per isolated take (see above)
 
   local bit [63:0] pins_prev;
   local longint unsigned last_rise[64];  // edge at which each pin was last sampled rising
@@ -46,6 +61,19 @@ class ib_irq_checker;
   local longint unsigned lat_e0;
   local bit lat_preempt;
   local int unsigned lat_src;
+  // Retake check: reasons of the last edges per source (bit k: edge e-k), taken before, and a
+  // reason old enough seen since the last take.
+  localparam int unsigned ReasonDelay = 4;  // edges from a reason to the earliest take record
+  local bit [7:0] reason_hist[64];
+  local bit taken_before[64];
+  local bit reason_since_take[64];
+  // Progress check: open trap entries, open NMI entry, edge of the last program retirement.
+  local int unsigned trap_depth;
+  local bit in_nmi;
+  local longint unsigned last_prog_edge;
+  local longint unsigned gap_takes0;  // n_takes at the last program retirement
+  local bit cost_wait;  // an isolated take waits for the program's next retirement
+  local longint unsigned cost_e0;
 
   function new(virtual ib_probe_if probe, virtual ib_irq_if irq, ib_pkg::ib_cfg_t cfg);
     this.probe = probe;
@@ -142,6 +170,82 @@ class ib_irq_checker;
     end
   endfunction
 
+  local function void retake_reset();
+    foreach (reason_hist[i]) begin
+      reason_hist[i]       = '0;
+      taken_before[i]      = 1'b0;
+      reason_since_take[i] = 1'b0;
+    end
+    trap_depth = 0;
+    in_nmi     = 1'b0;
+    cost_wait  = 1'b0;
+  endfunction
+
+  // Reasons for a new take of each source at this edge: a rise at the pin, the pin high in level
+  // mode, a PSET write (pset: the written bits placed at their sources).
+  local function void retake_sample(bit [63:0] pins, bit [63:0] pset);
+    for (int n = 0; n < cfg.IrqSources; n++) begin
+      bit r = (pins[n] && !pins_prev[n]) || (pins[n] && !model.mode[n]) || pset[n];
+      reason_hist[n] = {reason_hist[n][6:0], r};
+      if (reason_hist[n][ReasonDelay]) reason_since_take[n] = 1'b1;
+    end
+  endfunction
+
+  local function void retake_check(longint unsigned e, int unsigned n);
+    if (taken_before[n]) begin
+      n_retakes++;
+      if (!reason_since_take[n]) begin
+        fail($sformatf(
+             "source %0d taken again at cycle %0d without a new edge, level or software set since its previous take",
+             n,
+             e
+             ));
+      end
+    end
+    taken_before[n]      = 1'b1;
+    // Reasons of the last edges belong to the next take (an edge with the acknowledge is kept).
+    reason_since_take[n] = |reason_hist[n][ReasonDelay-1:0];
+  endfunction
+
+  // Entries, returns and program retirements of this edge's records; the gap check.
+  local function void progress_step(longint unsigned e, ib_pkg::ib_retire_t r0,
+                                    ib_pkg::ib_retire_t r1);
+    ib_pkg::ib_retire_t r[2] = '{r0, r1};
+    for (int k = 0; k < 2; k++) begin
+      if (r[k].kind == ib_pkg::RET_INTR && r[k].nmi) begin
+        in_nmi    = 1'b1;
+        cost_wait = 1'b0;
+      end else if (r[k].kind == ib_pkg::RET_INTR || r[k].kind == ib_pkg::RET_EXC) begin
+        cost_wait = r[k].kind == ib_pkg::RET_INTR && r[k].cause[30:0] >= 16 && trap_depth == 0
+                 && !in_nmi;
+        cost_e0 = e;
+        trap_depth++;
+      end else if (r[k].kind == ib_pkg::RET_INSN) begin
+        if (trap_depth == 0 && !in_nmi) begin
+          last_prog_edge = e;
+          gap_takes0     = n_takes;
+          if (cost_wait) take_cost.push_back(int'(e - cost_e0));
+          cost_wait = 1'b0;
+        end
+        if (r[k].insn == 32'h7020_0073) in_nmi = 1'b0;  // MNRET
+        else if (r[k].insn == 32'h3020_0073 && !in_nmi && trap_depth != 0) trap_depth--;  // MRET
+      end
+    end
+    if (e - last_prog_edge > worst_gap) worst_gap = e - last_prog_edge;
+    if (progress_limit != 0 && e - last_prog_edge == progress_limit + 1) begin
+      fail($sformatf(
+           "the interrupted program retired nothing outside the handlers for %0d cycles (from cycle %0d; %0d trap entries open, %0d external takes since, %0d sources eligible now)",
+           progress_limit,
+           last_prog_edge,
+           trap_depth,
+           n_takes - gap_takes0,
+           $countones(
+               model.eligible()
+           )
+           ));
+    end
+  endfunction
+
   task run();
     forever begin
       ib_pkg::ib_retire_t        r0;
@@ -155,18 +259,22 @@ class ib_irq_checker;
       bit                        push_only = 1'b0;
       bit                        pop = 1'b0;
       bit                        trap = 1'b0;
+      bit                 [63:0] pset;
       @(posedge probe.clk);
       e = probe.cycle;
       if (probe.rst_n !== 1'b1) begin
         model.reset();
         disarm_all();
-        lat_wait  = 1'b0;
-        pins_prev = '0;
+        retake_reset();
+        lat_wait       = 1'b0;
+        pins_prev      = '0;
+        last_prog_edge = e;
         continue;
       end
       pins = irq.irq;
       r0   = probe.retire[0];
       r1   = probe.retire[1];
+      pset = '0;
       // Register access to the interrupt-controller page
       if (irq.local_valid === 1'b1 &&
           (irq.local_addr >> ib_pkg::IbLocalPageLog2) ==
@@ -177,6 +285,12 @@ class ib_irq_checker;
         end else if (!irq.local_user && irq.local_be != 0 && off[1:0] == 0) begin
           wr = 1'b1;
           n_writes++;
+          if ((off & ~32'h4) == ib_irq_model::OffPset) begin
+            bit [31:0] wm = {
+              {8{irq.local_be[3]}}, {8{irq.local_be[2]}}, {8{irq.local_be[1]}}, {8{irq.local_be[0]}}
+            };
+            pset = off[2] ? {irq.local_wdata & wm, 32'h0} : {32'h0, irq.local_wdata & wm};
+          end
           if (irq.local_err !== !model.mapped(off)) begin
             fail($sformatf(
                  "interrupt page write at %03h: error %0b, model expects %0b",
@@ -189,6 +303,8 @@ class ib_irq_checker;
           end
         end
       end
+      retake_sample(pins, pset);
+      progress_step(e, r0, r1);
       // Entries and returns
       if (r0.kind == ib_pkg::RET_INTR) begin
         trap = 1'b1;
@@ -199,6 +315,7 @@ class ib_irq_checker;
             take_id  = 7'(code - 16);
             n_takes++;
             check_take(e, code - 16);
+            retake_check(e, code - 16);
           end else begin
             push_only = 1'b1;
           end
@@ -273,13 +390,31 @@ class ib_irq_checker;
     end
   endtask
 
+  // Take cost over the isolated takes: minimum, median, mean and maximum cycles.
+  function string cost_report();
+    int unsigned     q       [$] = take_cost;
+    longint unsigned sum = 0;
+    if (q.size() == 0) return "no isolated take measured";
+    q.sort();
+    foreach (q[i]) sum += q[i];
+    return $sformatf(
+        "take cost over %0d isolated takes: min %0d, median %0d, mean %0.1f, max %0d cycles",
+        q.size(),
+        q[0],
+        q[q.size()/2],
+        real'(sum) / q.size(),
+        q[q.size()-1]
+    );
+  endfunction
+
   function string report();
     string s = $sformatf(
-        "%0d external interrupts taken (model presented them 4/3/2 edges before: %0d/%0d/%0d), %0d page reads and %0d writes checked, stack depth up to %0d; latency worst %0d cycles over %0d, preemption worst %0d over %0d (limit %0d)",
+        "%0d external interrupts taken (model presented them 4/3/2 edges before: %0d/%0d/%0d; %0d retakes of a source, each after a new reason), %0d page reads and %0d writes checked, stack depth up to %0d; latency worst %0d cycles over %0d, preemption worst %0d over %0d (limit %0d); program retirement gap worst %0d cycles (limit %0d)",
         n_takes,
         take_offset_hist[0],
         take_offset_hist[1],
         take_offset_hist[2],
+        n_retakes,
         n_reads,
         n_writes,
         model.max_depth,
@@ -287,7 +422,9 @@ class ib_irq_checker;
         n_lat,
         worst_lat_preempt,
         n_lat_preempt,
-        limit
+        limit,
+        worst_gap,
+        progress_limit
     );
     if (count_only) begin
       s = {

@@ -9,9 +9,18 @@
 // random in two profiles. The checker checks every external interrupt taken against the
 // model, every page read, and the latency of every source that could be taken at once against
 // 20 cycles (from the edge that samples the pin high to the handler's first instruction on the
-// retirement port), for a first interrupt and for a preemption; the worst cases are printed.
+// retirement port), for a first interrupt and for a preemption; the worst cases are printed. It
+// also fails on a source taken again without a new edge, level or software set, and when the
+// interrupted program retires nothing outside the handlers for ProgressLimit cycles; it prints
+// the take cost of the handler (isolated takes).
 // The peripheral agent answers in one cycle (a slower device adds its response time).
 class ib_test_irq_rand extends ib_test_base;
+
+  // Progress bound of the interrupted program (ib_irq_checker): cycles between two retirements
+  // outside the handlers. The densest profiles keep the core in handlers for up to about 9,000
+  // cycles at a time (the worst gap is printed); a request served without end holds it there for
+  // the whole program.
+  localparam int unsigned ProgressLimit = 20_000;
 
   ib_irq_checker chk;
   ib_irq_stim    stim;
@@ -106,6 +115,7 @@ class ib_test_irq_rand extends ib_test_base;
       stim.run();
       nmi.run();
     join_none
+    chk.progress_limit = ProgressLimit;
     for (
         int unsigned p = 0; p < n && errors.size() == 0 && env.failure() == "" && !chk.failed; p++
     ) begin
@@ -146,6 +156,7 @@ class ib_test_irq_rand extends ib_test_base;
     end
     if (chk.failed) fail(chk.fail_msg);
     note(chk.report());
+    note(chk.cost_report());
     check(chk.n_lat > 0, "no latency measured");
     check(chk.model.max_depth >= 2, "no nested interrupt");
   endtask

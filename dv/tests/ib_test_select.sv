@@ -34,6 +34,7 @@ class ib_test_select;
     ib_test_ecc            t_ecc;
     ib_test_scrub          t_scrub;
     ib_test_irq_rand       t_irq_rand;
+    ib_test_irq_cost       t_irq_cost;
     ib_test_fault_periph   t_fperiph;
     ib_test_fault_log      t_flog;
     ib_test_fault_rwdt     t_frwdt;
@@ -195,6 +196,10 @@ class ib_test_select;
       "irq_rand": begin
         t_irq_rand = new(vifs);
         return t_irq_rand;
+      end
+      "irq_cost": begin
+        t_irq_cost = new(vifs);
+        return t_irq_cost;
       end
       "fault_periph": begin
         t_fperiph = new(vifs);

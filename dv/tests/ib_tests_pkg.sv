@@ -36,6 +36,7 @@ package ib_tests_pkg;
   `include "ib_test_ecc.sv"
   `include "ib_test_scrub.sv"
   `include "ib_test_irq_rand.sv"
+  `include "ib_test_irq_cost.sv"
   `include "ib_test_fault_base.sv"
   `include "ib_test_fault_periph.sv"
   `include "ib_test_fault_log.sv"
