@@ -30,6 +30,32 @@ Block diagram
                     |   fault_o, safe_state_o, reset_req_o                        |     | state, reset
                     +-------------------------------------------------------------+
 
+Shell and complex
+-----------------
+
+``ib_top`` is a shell around one ``ib_complex``. The shell holds everything that samples an
+asynchronous input or runs on another clock: the reset synchronizers (core reset, and the debug
+reset in the debug and the core clock domains), the two-flop synchronizers of ``irq_i``,
+``nmi_i`` and ``fetch_enable_i``, the debug APB domain with its crossing (``ib_dbg_apb`` and
+its ``ib_cdc_handshake`` cells) and the windowed watchdog (``ib_fault_wdt``: its crossings and
+its counter on ``wdt_clk_i``). ``ib_complex`` holds the rest (core, caches, TCMs with their RAMs,
+AXI and peripheral interfaces, core-local register block, interrupt controller and timer, the
+fault collector with the windowed watchdog's registers, the debug registers) on the core clock
+alone; every one of its inputs is synchronous to ``clk_i``. The ports and behaviour of
+``ib_top`` are those of the unsplit block: each moved synchronizer keeps its stages and its
+reset.
+
+=================================  ==========================================================
+shell (``rtl/top/ib_top.sv``)      complex (``rtl/top/ib_complex.sv``)
+=================================  ==========================================================
+``u_rst_sync_core``,               ``u_core``, ``u_core_clk_ctl``, ``u_itcm``, ``u_dtcm`` and
+``u_rst_sync_dbg``,                their scrubbers, ``u_tcm_regs``, ``u_axi_slave``,
+``u_rst_sync_dbg_core``            ``u_icache``, ``u_axi_imaster``, ``u_dcache``,
+``u_sync_fetch_enable``,           ``u_dev_bridge``, ``u_local_regs``, ``u_irq_ctrl``,
+``u_sync_nmi``, ``u_sync_irq``     ``u_mtimer``, ``u_fault`` (log, registers, retire
+``u_dbg_apb``, ``u_wdt``           watchdog), ``u_dbg_regs``
+=================================  ==========================================================
+
 Pipeline
 --------
 

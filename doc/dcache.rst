@@ -67,7 +67,7 @@ request):
 The wrappers choose the macros (``ib_tech_pkg``; counts from ``make elab``): in ftl a tag RAM is
 256 x 20 (one ``fakeram7_256x32``) and a data RAM 1024 x 39 (four ``fakeram_256x64`` rows); in
 channel a tag RAM is 64 x 22 (flops) and a data RAM 256 x 39 (one ``fakeram_256x64``). Hierarchical paths for error injection by a testbench (prefix
-``ib_top.u_dcache.``), following the wrapper's naming (``g_flop.mem[addr]`` when flops,
+``ib_top.u_complex.u_dcache.``), following the wrapper's naming (``g_flop.mem[addr]`` when flops,
 ``g_macro.g_row[r].g_col[c].g_m.u_macro.mem[addr % MacroDepth]`` when a macro):
 
 * data word: ``u_arrays.g_way[w].g_half[h].u_data`` at word ``set * 4 + row``; flip bits

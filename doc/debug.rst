@@ -7,7 +7,8 @@ EBREAK into debug mode) and debug mode in the core. It also specifies the parts 
 builds add (abstract commands and triggers) so that the register map is fixed now. The section
 "What this build implements" at the end says which parts exist in the RTL.
 
-Files: ``rtl/debug/ib_dbg_apb.sv`` (APB4 slave, debug clock domain), ``ib_dbg_regs.sv`` (debug
+Files: ``rtl/debug/ib_dbg_apb.sv`` (APB4 slave, debug clock domain, and both crossings; in the
+shell of ``ib_top``), ``ib_dbg_regs.sv`` (debug
 registers, core clock domain, debug reset), ``ib_dbg_core.sv`` (debug-mode state inside
 ``ib_core``, core reset); hooks in ``ib_commit`` (halt, step and EBREAK entry at WB) and in
 ``ib_core`` (fetch stop, interrupt mask, counter stop, single issue).

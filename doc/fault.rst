@@ -232,7 +232,9 @@ Windowed watchdog
 -----------------
 
 A counter in the ``wdt_clk_i`` domain (50 MHz), reset by ``wdt_rst_ni`` through
-``ib_rst_sync``. Configuration (``WDT_CTRL.EN``, ``WDT_OPEN``, ``WDT_LIMIT``) is held in the core
+``ib_rst_sync``. ``ib_fault_wdt`` (the crossings and the counter) sits in the shell of
+``ib_top``, beside the complex that holds ``ib_fault``; it reaches the collector through the
+``wdt_*`` ports. Configuration (``WDT_CTRL.EN``, ``WDT_OPEN``, ``WDT_LIMIT``) is held in the core
 domain and copied to the watchdog domain by an ``ib_cdc_handshake`` cell after every write of
 one of these registers, and once after the core-domain reset so that both domains agree (a
 write while a copy is in flight starts another copy when it ends; ``WDT_CTRL.CFG_BUSY`` reads 1
@@ -362,8 +364,6 @@ Ports of ib_fault
 port                                  dir  function
 ====================================  ===  ====================================================
 ``clk_i``, ``rst_ni``                 in   core clock, core-domain reset (synchronized)
-``wdt_clk_i``, ``wdt_rst_ni``         in   watchdog clock and its reset (asynchronous; released
-                                           inside by ``ib_rst_sync``)
 ``err_valid_i[IbErrSrcs]``            in   event pulse per ``ib_err_src_e``
 ``err_i[IbErrSrcs]``                  in   ``ib_err_event_t`` per source
 ``err_lost_i[IbErrSrcs]``             in   more events of that cycle were lost by the source
@@ -373,6 +373,12 @@ port                                  dir  function
 ``halted_i``                          in   debug halt (the debug unit's halted state)
 ``wfi_i``                             in   waiting in WFI (the core's WFI state)
 ``nmi_ack_i``                         in   the core took an NMI (registered pulse)
+``wdt_cfg_o``, ``wdt_cfg_write_o``,   out  windowed watchdog configuration, its write pulse and
+``wdt_kick_o``                             the kick pulse, to ``ib_fault_wdt``
+``wdt_cfg_busy_i``,                   in   from ``ib_fault_wdt``: copy or kick pending or in
+``wdt_kick_busy_i``                        flight
+``wdt_err_valid_i``, ``wdt_err_i``,   in   expiry report of ``ib_fault_wdt`` (one cycle), its
+``wdt_exp_i``                              event and expiry number
 ``reg_valid_i/reg_req_i/reg_rsp_o``   i/o  page ``LPAGE_FAULT`` (``ib_reg_req_t``,
                                            ``ib_reg_rsp_t``, answer in the same cycle)
 ``axi_timeout_limit_o[31:0]``         out  limit of both AXI masters' timeout cells

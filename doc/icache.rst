@@ -440,7 +440,7 @@ data (per way)            256 x 264:              64 x 264: 10 x fakeram7_64x28 
 total                     24 macros               20 macros
 ========================  ======================  ==============================================
 
-Hierarchical paths for bit flips by a testbench (``<ic>`` = ``ib_top.u_icache``, way ``w``,
+Hierarchical paths for bit flips by a testbench (``<ic>`` = ``ib_top.u_complex.u_icache``, way ``w``,
 set ``s``):
 
 * ftl tag: ``<ic>.u_arrays.g_way[w].u_tag.g_macro.g_row[0].g_col[0].g_m.u_macro.mem[s]``, bits

@@ -37,7 +37,8 @@ Source path
 -----------
 
 Each ``irq_i[n]`` may change at any time (other clock domains). It passes through a two-flop
-``ib_sync``; its output ``s[n]`` follows the pin two edges later (``s[n]`` is high in cycle 1
+``ib_sync`` (``u_sync_irq`` in the shell of ``ib_top``; the controller takes the synchronized
+inputs); its output ``s[n]`` follows the pin two edges later (``s[n]`` is high in cycle 1
 when the pin was sampled high at E0). ``MER.HIE`` = 0 forces every ``s[n]`` low (hardware inputs
 ignored; software-set pending bits still count).
 
@@ -176,7 +177,8 @@ empty and no request is open (fetch, TCM data, drain, device), ``ib_core_clk_ctl
 core's clock through ``ib_clock_gate``. It enables the clock again in the cycle in which any of
 ``meip``, ``mtip``, ``msip``, the synchronized NMI, the debug halt request or a DMA write (the
 reservation clear) is seen, so the core's edge at the end of that cycle registers it exactly as
-without gating. What stays clocked: the interrupt controller and its synchronizers, the machine
+without gating. What stays clocked: the interrupt controller and the synchronizers (in the shell
+of ``ib_top``), the machine
 timer, the core-local register block and device bridge, the TCMs and the AXI slave (DMA goes
 on), the NMI synchronizer and the (future) debug unit. What stops: ``ib_core`` (fetch, decode,
 execute, LSU, CSRs and counters: ``mcycle`` and the event counters do not count while gated; the

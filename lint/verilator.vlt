@@ -20,5 +20,5 @@ lint_off -rule SYNCASYNCNET -file "*rtl/common/ib_rst_sync.sv"
 lint_off -rule SYNCASYNCNET -file "*" -match "*u_rst_sync*"
 
 // Outputs of units whose consumers are not built yet (scrubber, second core port of the DTCM)
-// are left open at ib_top on purpose.
-lint_off -rule PINCONNECTEMPTY -file "*rtl/top/ib_top.sv"
+// are left open in the core complex on purpose.
+lint_off -rule PINCONNECTEMPTY -file "*rtl/top/ib_complex.sv"

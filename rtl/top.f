@@ -12,4 +12,5 @@ rtl/top/ib_core_clk_ctl.sv
 -f rtl/icache.f
 rtl/top/ib_dev_bridge.sv
 rtl/top/ib_local_regs.sv
+rtl/top/ib_complex.sv
 rtl/top/ib_top.sv

@@ -9,6 +9,7 @@ endif
 IB_ROOT := $(abspath $(dir $(DESIGN_CONFIG))..)
 
 export PLATFORM        = asap7
+# The top is the shell ib_top; its core complex ib_complex comes in through rtl/top.f.
 export DESIGN_NAME     = ib_top
 export DESIGN_NICKNAME = ib_top_$(IB_CFG)
 

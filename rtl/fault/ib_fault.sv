@@ -3,9 +3,11 @@
 //   them per class, logs them in a queue of records read and popped through the core-local page
 //   LPAGE_FAULT, and applies the programmed action of each event's class and kind: NMI request,
 //   fault output, safe state, reset request. Holds the bus timeout limits of both AXI masters
-//   and the peripheral port, the retire watchdog, the windowed watchdog on wdt_clk_i and the
-//   error-injection registers. The watchdogs' own events enter the log like external ones; the
-//   port entries ESRC_RETIRE_WDT and ESRC_WDT are not used.
+//   and the peripheral port, the retire watchdog, the windowed watchdog's registers and the
+//   error-injection registers. The windowed watchdog's crossing and counter (ib_fault_wdt, on
+//   wdt_clk) sit beside the collector, outside its clock domain, on the wdt_* ports. The
+//   watchdogs' own events enter the log like external ones; the port entries ESRC_RETIRE_WDT and
+//   ESRC_WDT are not used.
 // Latency: an event pulsed in t is in the input register in t+1, its causes are set at the end
 //   of t+1 (nmi_o, fault_o, safe_state_o, reset_req_o from registers in t+2), its record is
 //   readable from t+3 at the earliest.
@@ -22,9 +24,6 @@ module ib_fault
     // Core clock and reset
     input  logic                         clk_i,
     input  logic                         rst_ni,
-    // Watchdog clock and reset (asynchronous, synchronized inside)
-    input  logic                         wdt_clk_i,
-    input  logic                         wdt_rst_ni,
     // Error events, one port per ib_err_src_e value
     input  logic           [FltSrcs-1:0] err_valid_i,
     input  ib_err_event_t  [FltSrcs-1:0] err_i,
@@ -36,6 +35,15 @@ module ib_fault
     input  logic                         halted_i,                // debug halt
     input  logic                         wfi_i,                   // waiting in WFI
     input  logic                         nmi_ack_i,               // the core took an NMI
+    // Windowed watchdog (ib_fault_wdt, core-domain side)
+    output ib_wdt_cfg_t                  wdt_cfg_o,               // configuration registers
+    output logic                         wdt_cfg_write_o,         // one of them was written
+    output logic                         wdt_kick_o,              // kick written with the key
+    input  logic                         wdt_cfg_busy_i,
+    input  logic                         wdt_kick_busy_i,
+    input  logic                         wdt_err_valid_i,         // expiry report
+    input  ib_err_event_t                wdt_err_i,
+    input  ib_wdt_exp_t                  wdt_exp_i,
     // Register page LPAGE_FAULT
     input  logic                         reg_valid_i,
     input  reg_req_t                     reg_req_i,
@@ -89,22 +97,15 @@ module ib_fault
       .err_o         (rwdt_err)
   );
 
-  ib_fault_wdt #(
-      .Cfg(Cfg)
-  ) u_wdt (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .cfg_i      (wdt_cfg),
-      .cfg_write_i(wdt_cfg_write),
-      .kick_i     (wdt_kick),
-      .cfg_busy_o (wdt_cfg_busy),
-      .kick_busy_o(wdt_kick_busy),
-      .err_valid_o(wdt_err_valid),
-      .err_o      (wdt_err),
-      .exp_o      (wdt_exp),
-      .wdt_clk_i  (wdt_clk_i),
-      .wdt_rst_ni (wdt_rst_ni)
-  );
+  // Windowed watchdog: ib_fault_wdt outside the collector, on the wdt_* ports.
+  assign wdt_cfg_o       = wdt_cfg;
+  assign wdt_cfg_write_o = wdt_cfg_write;
+  assign wdt_kick_o      = wdt_kick;
+  assign wdt_cfg_busy    = wdt_cfg_busy_i;
+  assign wdt_kick_busy   = wdt_kick_busy_i;
+  assign wdt_err_valid   = wdt_err_valid_i;
+  assign wdt_err         = wdt_err_i;
+  assign wdt_exp         = wdt_exp_i;
 
   // ---------------------------------------------------------------------------------------------
   // Event ports: external sources and the watchdogs

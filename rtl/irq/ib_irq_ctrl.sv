@@ -1,13 +1,15 @@
 // ib_irq_ctrl: interrupt controller (page LPAGE_IRQ of the core-local register block).
-// Function: Cfg.IrqSources sources, each through a two-flop synchronizer, level or rising edge
-//   per source (MODE), a pending latch set by an edge or by software (PSET) and cleared by
-//   ACK, PCLR or the core's acknowledge; ENABLE with set/clear aliases; a 3-bit priority per
-//   source (0 never interrupts); master enables (MER); running level and nesting stack
-//   (ib_irq_stack: push on every trap entry, pop on MRET); the highest-priority eligible source
-//   above the running level goes to the core through the registered tree ib_irq_tree.
-// Latency: pin sampled high at E0 -> meip_o at E4 (synchronizer E1, tree stage 1 E2, stage 2 E3,
-//   check E4). Register writes and acknowledges act at the end of their cycle; a removal reaches
-//   meip_o two edges later. Page reads are combinational from registers.
+// Function: Cfg.IrqSources sources, synchronized to clk_i by the caller (two-flop ib_sync in the
+//   shell of ib_top), level or rising edge per source (MODE), a pending latch set by an edge or
+//   by software (PSET) and cleared by ACK, PCLR or the core's acknowledge; ENABLE with set/clear
+//   aliases; a 3-bit priority per source (0 never interrupts); master enables (MER); running
+//   level and nesting stack (ib_irq_stack: push on every trap entry, pop on MRET); the
+//   highest-priority eligible source above the running level goes to the core through the
+//   registered tree ib_irq_tree.
+// Latency: ib_top pin sampled high at E0 -> meip_o at E4 (synchronizer E1, then irq_i here;
+//   tree stage 1 E2, stage 2 E3, check E4). Register writes and acknowledges act at the end of
+//   their cycle; a removal reaches meip_o two edges later. Page reads are combinational from
+//   registers.
 // Handshakes: reg_valid_i is a one-cycle access answered in the same cycle (reg_rsp_o);
 //   irq_ack_i, exc_ack_i and mret_i are one-cycle pulses of the core, never together.
 module ib_irq_ctrl
@@ -21,7 +23,7 @@ module ib_irq_ctrl
 ) (
     input  logic             clk_i,
     input  logic             rst_ni,
-    // Interrupt inputs (asynchronous)
+    // Interrupt inputs (synchronized to clk_i)
     input  logic     [N-1:0] irq_i,
     // Register page
     input  logic             reg_valid_i,
@@ -53,26 +55,14 @@ module ib_irq_ctrl
   localparam int unsigned SelBits = (N > 1) ? $clog2(N) : 1;  // source index bits
 
   // ---------------------------------------------------------------------------------------------
-  // Synchronizers and edge detection
+  // Edge detection (the synchronizers are in the shell of ib_top)
   // ---------------------------------------------------------------------------------------------
-  logic [N-1:0] s_raw;
   logic [N-1:0] s_in;  // synchronized inputs, HIE applied
   logic [N-1:0] s_prev_q;
   logic [N-1:0] rise;
   logic         hie_q;
 
-  ib_sync #(
-      .Stages    (2),
-      .ResetValue(1'b0),
-      .Width     (N)
-  ) u_sync (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .d_i   (irq_i),
-      .q_o   (s_raw)
-  );
-
-  assign s_in = s_raw & {N{hie_q}};
+  assign s_in = irq_i & {N{hie_q}};
   assign rise = s_in & ~s_prev_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -1,0 +1,1281 @@
+// ib_complex: the core complex of ib_top, all on the core clock.
+// Function: core, ITCM and DTCM with their RAMs, I-cache and AXI4 instruction master, D-cache and
+//   AXI4 data master, AXI4 slave into the TCMs, device bridge (peripheral port, core-local
+//   register block), interrupt controller and machine timer, fault collector, debug registers.
+//   Every input is synchronous to clk_i: the shell (ib_top) releases the resets, synchronizes
+//   irq_i, nmi_i and fetch_enable_i, and holds the debug APB domain with its crossing and the
+//   windowed watchdog (ib_fault_wdt); the complex sees their core-domain ends.
+// Latency: that of ib_top less the shell's synchronizers (two core cycles on irq, nmi, fetch
+//   enable and resets).
+// Handshakes: AXI4 valid/ready on every channel; peripheral port: a one-cycle request
+//   (periph_req_o), a response (periph_rvalid_i) one or more cycles later; debug register access
+//   dbg_req_valid_i/dbg_req_ready_o and dbg_rsp_valid_o/dbg_rsp_ready_i (the core-side ends of
+//   the shell's ib_cdc_handshake cells); watchdog configuration write and kick are one-cycle
+//   pulses, an expiry report one cycle of wdt_err_valid_i.
+// Combinational paths from inputs to outputs: those of the units (their chapters give them);
+//   the glue logic here adds none.
+`include "ib_axi_typedef.svh"
+
+module ib_complex
+  import ib_pkg::*;
+  import ib_dbg_pkg::*;
+  import ib_dbg_abs_pkg::*;
+  import ib_dbg_trig_pkg::*;
+  import ib_fault_pkg::ib_wdt_cfg_t;
+  import ib_fault_pkg::ib_wdt_exp_t;
+#(
+    parameter  ib_cfg_t     Cfg   = IbCfgDefault,
+    localparam int unsigned AxiDw = Cfg.AxiDataWidth,
+    localparam int unsigned AxiIw = Cfg.AxiIdWidth,
+    localparam int unsigned AxiSw = AxiDw / 8,
+    localparam int unsigned IrqN  = Cfg.IrqSources
+) (
+    // Core clock and resets, both released synchronously to clk_i by the shell
+    input  logic                      clk_i,
+    input  logic                      rst_core_ni,          // core reset
+    input  logic                      rst_dbg_core_ni,      // debug reset (debug registers)
+    // Static configuration; fetch enable synchronized by the shell
+    input  logic          [     31:0] hart_id_i,
+    input  logic          [     31:0] boot_addr_i,
+    input  logic                      fetch_enable_sync_i,
+    // AXI4 instruction master (read only)
+    output logic          [AxiIw-1:0] m_axi_i_arid_o,
+    output logic          [     31:0] m_axi_i_araddr_o,
+    output logic          [      7:0] m_axi_i_arlen_o,
+    output logic          [      2:0] m_axi_i_arsize_o,
+    output logic          [      1:0] m_axi_i_arburst_o,
+    output logic                      m_axi_i_arlock_o,
+    output logic          [      3:0] m_axi_i_arcache_o,
+    output logic          [      2:0] m_axi_i_arprot_o,
+    output logic          [      3:0] m_axi_i_arqos_o,
+    output logic                      m_axi_i_arvalid_o,
+    input  logic                      m_axi_i_arready_i,
+    input  logic          [AxiIw-1:0] m_axi_i_rid_i,
+    input  logic          [AxiDw-1:0] m_axi_i_rdata_i,
+    input  logic          [      1:0] m_axi_i_rresp_i,
+    input  logic                      m_axi_i_rlast_i,
+    input  logic                      m_axi_i_rvalid_i,
+    output logic                      m_axi_i_rready_o,
+    // AXI4 data master
+    output logic          [AxiIw-1:0] m_axi_d_awid_o,
+    output logic          [     31:0] m_axi_d_awaddr_o,
+    output logic          [      7:0] m_axi_d_awlen_o,
+    output logic          [      2:0] m_axi_d_awsize_o,
+    output logic          [      1:0] m_axi_d_awburst_o,
+    output logic                      m_axi_d_awlock_o,
+    output logic          [      3:0] m_axi_d_awcache_o,
+    output logic          [      2:0] m_axi_d_awprot_o,
+    output logic          [      3:0] m_axi_d_awqos_o,
+    output logic                      m_axi_d_awvalid_o,
+    input  logic                      m_axi_d_awready_i,
+    output logic          [AxiDw-1:0] m_axi_d_wdata_o,
+    output logic          [AxiSw-1:0] m_axi_d_wstrb_o,
+    output logic                      m_axi_d_wlast_o,
+    output logic                      m_axi_d_wvalid_o,
+    input  logic                      m_axi_d_wready_i,
+    input  logic          [AxiIw-1:0] m_axi_d_bid_i,
+    input  logic          [      1:0] m_axi_d_bresp_i,
+    input  logic                      m_axi_d_bvalid_i,
+    output logic                      m_axi_d_bready_o,
+    output logic          [AxiIw-1:0] m_axi_d_arid_o,
+    output logic          [     31:0] m_axi_d_araddr_o,
+    output logic          [      7:0] m_axi_d_arlen_o,
+    output logic          [      2:0] m_axi_d_arsize_o,
+    output logic          [      1:0] m_axi_d_arburst_o,
+    output logic                      m_axi_d_arlock_o,
+    output logic          [      3:0] m_axi_d_arcache_o,
+    output logic          [      2:0] m_axi_d_arprot_o,
+    output logic          [      3:0] m_axi_d_arqos_o,
+    output logic                      m_axi_d_arvalid_o,
+    input  logic                      m_axi_d_arready_i,
+    input  logic          [AxiIw-1:0] m_axi_d_rid_i,
+    input  logic          [AxiDw-1:0] m_axi_d_rdata_i,
+    input  logic          [      1:0] m_axi_d_rresp_i,
+    input  logic                      m_axi_d_rlast_i,
+    input  logic                      m_axi_d_rvalid_i,
+    output logic                      m_axi_d_rready_o,
+    // AXI4 slave into ITCM and DTCM
+    input  logic          [AxiIw-1:0] s_axi_awid_i,
+    input  logic          [     31:0] s_axi_awaddr_i,
+    input  logic          [      7:0] s_axi_awlen_i,
+    input  logic          [      2:0] s_axi_awsize_i,
+    input  logic          [      1:0] s_axi_awburst_i,
+    input  logic                      s_axi_awlock_i,
+    input  logic          [      3:0] s_axi_awcache_i,
+    input  logic          [      2:0] s_axi_awprot_i,
+    input  logic          [      3:0] s_axi_awqos_i,
+    input  logic                      s_axi_awvalid_i,
+    output logic                      s_axi_awready_o,
+    input  logic          [AxiDw-1:0] s_axi_wdata_i,
+    input  logic          [AxiSw-1:0] s_axi_wstrb_i,
+    input  logic                      s_axi_wlast_i,
+    input  logic                      s_axi_wvalid_i,
+    output logic                      s_axi_wready_o,
+    output logic          [AxiIw-1:0] s_axi_bid_o,
+    output logic          [      1:0] s_axi_bresp_o,
+    output logic                      s_axi_bvalid_o,
+    input  logic                      s_axi_bready_i,
+    input  logic          [AxiIw-1:0] s_axi_arid_i,
+    input  logic          [     31:0] s_axi_araddr_i,
+    input  logic          [      7:0] s_axi_arlen_i,
+    input  logic          [      2:0] s_axi_arsize_i,
+    input  logic          [      1:0] s_axi_arburst_i,
+    input  logic                      s_axi_arlock_i,
+    input  logic          [      3:0] s_axi_arcache_i,
+    input  logic          [      2:0] s_axi_arprot_i,
+    input  logic          [      3:0] s_axi_arqos_i,
+    input  logic                      s_axi_arvalid_i,
+    output logic                      s_axi_arready_o,
+    output logic          [AxiIw-1:0] s_axi_rid_o,
+    output logic          [AxiDw-1:0] s_axi_rdata_o,
+    output logic          [      1:0] s_axi_rresp_o,
+    output logic                      s_axi_rlast_o,
+    output logic                      s_axi_rvalid_o,
+    input  logic                      s_axi_rready_i,
+    // Peripheral port (32-bit, single cycle request, non-posted)
+    output logic                      periph_req_o,
+    output logic                      periph_we_o,
+    output logic          [     31:0] periph_addr_o,
+    output logic          [      3:0] periph_be_o,
+    output logic          [     31:0] periph_wdata_o,
+    input  logic                      periph_rvalid_i,
+    input  logic          [     31:0] periph_rdata_i,
+    input  logic                      periph_err_i,
+    // Interrupts and NMI, synchronized by the shell
+    input  logic          [ IrqN-1:0] irq_sync_i,
+    input  logic                      nmi_sync_i,
+    // Debug register access: core-side ends of the shell's APB crossing
+    input  logic                      dbg_req_valid_i,
+    input  ib_dbg_req_t               dbg_req_i,
+    output logic                      dbg_req_ready_o,
+    output logic                      dbg_rsp_valid_o,
+    output ib_dbg_rsp_t               dbg_rsp_o,
+    input  logic                      dbg_rsp_ready_i,
+    output logic                      dbg_core_up_o,        // core domain out of reset (register)
+    // Windowed watchdog: core-domain side of the shell's ib_fault_wdt
+    output ib_wdt_cfg_t               wdt_cfg_o,            // configuration registers
+    output logic                      wdt_cfg_write_o,
+    output logic                      wdt_kick_o,
+    input  logic                      wdt_cfg_busy_i,
+    input  logic                      wdt_kick_busy_i,
+    input  logic                      wdt_err_valid_i,      // expiry report
+    input  ib_err_event_t             wdt_err_i,
+    input  ib_wdt_exp_t               wdt_exp_i,
+    // Fault outputs
+    output logic                      fault_o,
+    output logic                      safe_state_o,
+    output logic                      reset_req_o
+);
+
+  // ---------------------------------------------------------------------------------------------
+  // Types
+  // ---------------------------------------------------------------------------------------------
+  `IB_AXI_TYPEDEF_AX(axi_ax_t, AxiIw)
+  `IB_AXI_TYPEDEF_W(axi_w_t, AxiDw)
+  `IB_AXI_TYPEDEF_B(axi_b_t, AxiIw)
+  `IB_AXI_TYPEDEF_R(axi_r_t, AxiIw, AxiDw)
+  typedef ib_dcache_pkg::dcs_req_t dcs_req_t;
+  typedef ib_dcache_pkg::dcs_rsp_t dcs_rsp_t;
+
+  // ---------------------------------------------------------------------------------------------
+  // Elaboration checks
+  // ---------------------------------------------------------------------------------------------
+  if (AxiDw != 32 && AxiDw != 64) begin : g_chk_axi_dw
+    $error("ib_complex: AxiDataWidth must be 32 or 64");
+  end
+  if (AxiIw != 4) begin : g_chk_axi_iw
+    $error("ib_complex: AxiIdWidth must be 4");
+  end
+  if (IrqN < 1 || IrqN > 64) begin : g_chk_irq
+    $error("ib_complex: IrqSources must be 1..64");
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Resets and synchronized inputs from the shell
+  // ---------------------------------------------------------------------------------------------
+  logic rst_core_n;
+  logic rst_dbg_core_n;  // debug reset released in the core clock domain
+  logic fetch_enable_sync;
+
+  assign rst_core_n        = rst_core_ni;
+  assign rst_dbg_core_n    = rst_dbg_core_ni;
+  assign fetch_enable_sync = fetch_enable_sync_i;
+
+  // ---------------------------------------------------------------------------------------------
+  // Fetch enable: synchronized in the shell, so the first fetch starts from a register. The boot
+  // address is static from reset on; it is registered so that the first fetch address comes from
+  // a register too.
+  // ---------------------------------------------------------------------------------------------
+  logic [31:0] boot_addr_q;
+
+  // Datapath: loaded until fetch is enabled, then held.
+  always_ff @(posedge clk_i) begin
+    if (!fetch_enable_sync) begin
+      boot_addr_q <= boot_addr_i;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Core
+  // ---------------------------------------------------------------------------------------------
+  logic                 imem_valid;
+  ib_imem_req_t         imem_req;
+  logic                 imem_gnt;
+  logic                 imem_rsp_valid;
+  ib_mem_rsp_t          imem_rsp;
+  logic                 itcm_d_valid;
+  ib_tcm_req_t          itcm_d_req;
+  logic                 itcm_d_gnt;
+  logic                 itcm_d_rsp_valid;
+  ib_mem_rsp_t          itcm_d_rsp;
+  logic                 dtcm_d_valid;
+  ib_tcm_req_t          dtcm_d_req;
+  logic                 dtcm_d_gnt;
+  logic                 dtcm_d_rsp_valid;
+  ib_mem_rsp_t          dtcm_d_rsp;
+  logic                 dc_valid;
+  ib_tcm_req_t          dc_req;
+  logic                 dc_rsp_valid;
+  ib_mem_rsp_t          dc_rsp;
+  logic                 drain_valid;
+  ib_tcm_req_t          drain_req;
+  logic                 drain_gnt;
+  logic                 dev_valid;
+  ib_dev_req_t          dev_req;
+  logic                 dev_ready;
+  logic                 dev_rsp_valid;
+  ib_dev_rsp_t          dev_rsp;
+  logic                 dma_wr_valid;
+  ib_dma_wr_t           dma_wr;
+  ib_irq_t              core_irq;
+  logic          [63:0] mtime;
+  ib_retire_t    [ 1:0] retire;
+  // Trap entries and MRET, for the interrupt controller's running-level stack
+  logic                 irq_ack;
+  logic          [ 6:0] irq_ack_id;
+  logic          [ 4:0] irq_ack_cause;
+  logic                 nmi_ack;
+  logic                 core_mret;
+  logic                 exc_ack;
+  // WFI: core clock gating; debug halt request (a level of the debug registers)
+  logic                 clk_core;
+  logic                 core_sleep;
+  logic                 core_wfi;  // the core waits in WFI (retire watchdog paused)
+  logic                 core_req_active;
+  logic                 dbg_halt_req;
+  // Run-control debug (rtl/debug): control levels and the core's debug-mode state
+  ib_dbg_ctrl_t         dbg_ctrl;
+  ib_dbg_sts_t          dbg_sts;
+
+  // Abstract command from the debug registers to the core's engine, and its answer
+  ib_abs_cmd_t          dbg_abs_cmd;
+  ib_abs_rsp_t          dbg_abs_rsp;
+  ib_trig_cfg_t         dbg_trig_cfg;  // trigger registers -> core
+  ib_trig_hit_t         dbg_trig_fire;  // fired triggers, core -> HIT bits
+  logic                 core_halted;
+  // Cache control from the CSRs and status of the caches
+  ib_cache_ctl_t        cache_ctl;
+  ib_cache_sts_t        cache_sts;
+  // Fetch port flush and I-cache performance events
+  logic                 imem_flush;
+  logic                 imem_dbl;  // the fetch request asks for the following block too
+  logic                 imem_dbl_gnt;
+  ib_mem_rsp_t          imem_rsp_hi;  // the following block of a double grant
+  logic                 ic_busy;
+  logic                 ic_perf_miss;
+  logic                 ic_perf_fill_wait;
+  logic                 ic_idle;  // no I-cache request outstanding
+  // Error events of the I-cache and the AXI instruction master, for the fault collector
+  logic                 ic_err_valid;
+  ib_err_event_t        ic_err;
+  logic                 ic_err_lost;
+  logic                 axi_i_err_valid;
+  ib_err_event_t        axi_i_err;
+  logic                 axi_i_err_lost;
+
+  // D-cache: read grant, busy flag, sequenced port, line evictions, miss event, PMP denial of
+  // the read in its lookup, no core request outstanding
+  logic                 dc_gnt;
+  logic                 dc_busy;
+  logic                 dc_core_idle;
+  logic                 dcs_valid;
+  dcs_req_t             dcs_req;
+  logic                 dcs_gnt;
+  logic                 dcs_done;
+  dcs_rsp_t             dcs_rsp;
+  logic                 dc_evict_valid;
+  logic          [31:0] dc_evict_addr;
+  logic                 dc_miss;
+  logic                 dc_deny;
+  logic                 dc_live;
+  logic                 dc_oldest;
+  logic                 itcm_d_rd_drop;  // the LSU dropped its ITCM read of the last cycle
+  logic                 dtcm_d_rd_drop;  // ... its DTCM read
+
+  always_comb begin
+    cache_sts         = '0;
+    cache_sts.ic_busy = ic_busy;
+    cache_sts.dc_busy = dc_busy;
+  end
+
+  ib_core #(
+      .Cfg(Cfg)
+  ) u_core (
+      .clk_i           (clk_core),
+      .rst_ni          (rst_core_n),
+      .hart_id_i       (hart_id_i),
+      .boot_addr_i     (boot_addr_q),
+      .fetch_enable_i  (fetch_enable_sync),
+      .imem_valid_o    (imem_valid),
+      .imem_req_o      (imem_req),
+      .imem_gnt_i      (imem_gnt),
+      .imem_rsp_valid_i(imem_rsp_valid),
+      .imem_rsp_i      (imem_rsp),
+      .itcm_valid_o    (itcm_d_valid),
+      .itcm_req_o      (itcm_d_req),
+      .itcm_gnt_i      (itcm_d_gnt),
+      .itcm_rsp_valid_i(itcm_d_rsp_valid),
+      .itcm_rsp_i      (itcm_d_rsp),
+      .dtcm_valid_o    (dtcm_d_valid),
+      .dtcm_req_o      (dtcm_d_req),
+      .dtcm_gnt_i      (dtcm_d_gnt),
+      .dtcm_rsp_valid_i(dtcm_d_rsp_valid),
+      .dtcm_rsp_i      (dtcm_d_rsp),
+      .dc_valid_o      (dc_valid),
+      .dc_req_o        (dc_req),
+      .dc_gnt_i        (dc_gnt),
+      .dc_rsp_valid_i  (dc_rsp_valid),
+      .dc_rsp_i        (dc_rsp),
+      .drain_valid_o   (drain_valid),
+      .drain_req_o     (drain_req),
+      .drain_gnt_i     (drain_gnt),
+      .dev_valid_o     (dev_valid),
+      .dev_req_o       (dev_req),
+      .dev_ready_i     (dev_ready),
+      .dev_rsp_valid_i (dev_rsp_valid),
+      .dev_rsp_i       (dev_rsp),
+      .dma_wr_valid_i  (dma_wr_valid),
+      .dma_wr_i        (dma_wr),
+      .irq_i           (core_irq),
+      .mtime_i         (mtime),
+      .retire_o        (retire),
+      .irq_ack_o       (irq_ack),
+      .irq_ack_id_o    (irq_ack_id),
+      .irq_ack_cause_o (irq_ack_cause),
+      .nmi_ack_o       (nmi_ack),
+      .mret_o          (core_mret),
+      .cache_ctl_o     (cache_ctl),
+      .cache_sts_i     (cache_sts),
+      .exc_ack_o       (exc_ack),
+      .dbg_halt_req_i  (dbg_halt_req),
+      .sleep_o         (core_sleep),
+      .wfi_o           (core_wfi),
+      .imem_flush_o    (imem_flush),
+      .ic_miss_i       (ic_perf_miss),
+      .ic_fill_wait_i  (ic_perf_fill_wait),
+      .dcs_valid_o     (dcs_valid),
+      .dcs_req_o       (dcs_req),
+      .dcs_gnt_i       (dcs_gnt),
+      .dcs_done_i      (dcs_done),
+      .dcs_rsp_i       (dcs_rsp),
+      .dc_evict_valid_i(dc_evict_valid),
+      .dc_evict_addr_i (dc_evict_addr),
+      .dc_miss_i       (dc_miss),
+      .dc_deny_o       (dc_deny),
+      .dbg_ctrl_i      (dbg_ctrl),
+      .dbg_sts_o       (dbg_sts),
+      .dc_live_o       (dc_live),
+      .dc_oldest_o     (dc_oldest),
+      .dbg_abs_cmd_i   (dbg_abs_cmd),
+      .dbg_abs_rsp_o   (dbg_abs_rsp),
+      .imem_dbl_o      (imem_dbl),
+      .imem_dbl_gnt_i  (imem_dbl_gnt),
+      .imem_rsp_hi_i   (imem_rsp_hi),
+      .dbg_trig_cfg_i  (dbg_trig_cfg),
+      .dbg_trig_fire_o (dbg_trig_fire),
+      .itcm_rd_drop_o  (itcm_d_rd_drop),
+      .dtcm_rd_drop_o  (dtcm_d_rd_drop)
+  );
+
+  assign dbg_halt_req = dbg_ctrl.halt_req;
+  // The core is in debug mode (pauses the retire watchdog of the fault collector).
+  assign core_halted = dbg_sts.halted;
+
+  // Core clock: stopped in the WFI wait state once the core is idle. The interrupt controller,
+  // timer, synchronizers, TCMs, AXI slave, device bridge and core-local block stay on clk_i.
+  // An I-cache request still to be answered keeps the clock too: the response must reach fetch.
+  // So does the D-cache while it holds a read, a sequenced operation or a drained store of the
+  // core (its answers and its eviction pulses must reach the LSU).
+  assign core_req_active = imem_valid || itcm_d_valid || dtcm_d_valid || dc_valid
+                        || drain_valid || dev_valid || !ic_idle || dcs_valid || !dc_core_idle;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  ib_core_clk_ctl #(
+      .Cfg(Cfg)
+  ) u_core_clk_ctl (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_core_n),
+      .test_en_i     (1'b0),
+      .sleep_i       (core_sleep),
+      .req_active_i  (core_req_active),
+      .irq_i         (core_irq),
+      .dbg_halt_req_i(dbg_halt_req),
+      .dma_wr_valid_i(dma_wr_valid),
+      .clk_core_o    (clk_core),
+      .gated_o       ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // The NMI input is synchronized by the shell (level, held by its source until the handler
+  // clears the cause). The fault collector's request is a level held until the handler clears
+  // its cause in the collector.
+  logic nmi_sync;
+  logic fault_nmi;
+
+  assign nmi_sync = nmi_sync_i;
+  // ---------------------------------------------------------------------------------------------
+  // Routing of the fetch port and the store-buffer drain by region
+  // ---------------------------------------------------------------------------------------------
+  // ITCM addresses go to the ITCM, every other fetch to the I-cache (which answers an access
+  // error, without a bus cycle, outside AXI memory and the AXI device region). Responses stay in
+  // order: an ITCM request (answered exactly one cycle after its grant) is granted only while
+  // the I-cache holds no request, or in a flush cycle, in which the I-cache drops what it holds;
+  // an I-cache request answers at least one cycle after its grant.
+  logic        fetch_itcm;
+  logic        itcm_f_ok;
+  logic        itcm_f_gnt;
+  logic        itcm_f_rsp_valid;
+  ib_mem_rsp_t itcm_f_rsp;
+  logic        ic_gnt;
+  logic        ic_rsp_valid;
+  ib_mem_rsp_t ic_rsp;
+  logic        itcm_f_dbl_gnt;
+  ib_mem_rsp_t itcm_f_rsp_hi;
+
+  assign fetch_itcm = ib_in_tcm(imem_req.addr, Cfg.ItcmBase, Cfg.ItcmBytes);
+  assign itcm_f_ok  = ic_idle || imem_flush;
+  assign imem_gnt   = fetch_itcm ? (itcm_f_gnt && itcm_f_ok) : ic_gnt;
+
+  always_comb begin
+    imem_rsp_valid = itcm_f_rsp_valid || ic_rsp_valid;
+    imem_rsp       = ic_rsp_valid ? ic_rsp : itcm_f_rsp;
+  end
+
+  // Double-width fetch: the ITCM reads the following block from its other bank when that bank
+  // is free; the I-cache grants single blocks.
+  assign imem_dbl_gnt = fetch_itcm && itcm_f_dbl_gnt;
+  assign imem_rsp_hi  = itcm_f_rsp_hi;
+
+  // The drain goes to the ITCM, the DTCM or the D-cache (AXI memory): the LSU enters stores to
+  // no other region into the store buffer (asserted below).
+  logic drain_itcm;
+  logic drain_dtcm;
+  logic drain_dc;
+  logic itcm_drain_gnt;
+  logic dtcm_drain_gnt;
+  logic dc_drain_gnt;
+
+  assign drain_itcm = ib_in_tcm(drain_req.addr, Cfg.ItcmBase, Cfg.ItcmBytes);
+  assign drain_dtcm = ib_in_tcm(drain_req.addr, Cfg.DtcmBase, Cfg.DtcmBytes);
+  assign drain_dc   = ib_in_pow2(drain_req.addr, Cfg.AxiMemBase, IbAxiMemSizeLog2);
+
+  always_comb begin
+    if (drain_itcm) begin
+      drain_gnt = itcm_drain_gnt;
+    end else if (drain_dtcm) begin
+      drain_gnt = dtcm_drain_gnt;
+    end else begin
+      drain_gnt = dc_drain_gnt;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // AXI4 slave port into the TCMs
+  // ---------------------------------------------------------------------------------------------
+  axi_ax_t     s_aw;
+  axi_w_t      s_w;
+  axi_b_t      s_b;
+  axi_ax_t     s_ar;
+  axi_r_t      s_r;
+  logic        sl_itcm_valid;
+  ib_tcm_req_t sl_itcm_req;
+  logic        sl_itcm_gnt;
+  logic        sl_itcm_rsp_valid;
+  ib_mem_rsp_t sl_itcm_rsp;
+  logic        sl_dtcm_valid;
+  ib_tcm_req_t sl_dtcm_req;
+  logic        sl_dtcm_gnt;
+  logic        sl_dtcm_rsp_valid;
+  ib_mem_rsp_t sl_dtcm_rsp;
+  logic        sl_itcm_wr_err;
+  logic        sl_dtcm_wr_err;
+
+  always_comb begin
+    s_aw.id    = s_axi_awid_i;
+    s_aw.addr  = s_axi_awaddr_i;
+    s_aw.len   = s_axi_awlen_i;
+    s_aw.size  = s_axi_awsize_i;
+    s_aw.burst = s_axi_awburst_i;
+    s_aw.lock  = s_axi_awlock_i;
+    s_aw.cache = s_axi_awcache_i;
+    s_aw.prot  = s_axi_awprot_i;
+    s_aw.qos   = s_axi_awqos_i;
+    s_w.data   = s_axi_wdata_i;
+    s_w.strb   = s_axi_wstrb_i;
+    s_w.last   = s_axi_wlast_i;
+    s_ar.id    = s_axi_arid_i;
+    s_ar.addr  = s_axi_araddr_i;
+    s_ar.len   = s_axi_arlen_i;
+    s_ar.size  = s_axi_arsize_i;
+    s_ar.burst = s_axi_arburst_i;
+    s_ar.lock  = s_axi_arlock_i;
+    s_ar.cache = s_axi_arcache_i;
+    s_ar.prot  = s_axi_arprot_i;
+    s_ar.qos   = s_axi_arqos_i;
+  end
+
+  // The port is closed (no ready, requests ignored) until the core-domain reset has been
+  // released: rst_ni reaches the slave two cycles late through the reset synchronizer, and an
+  // AXI master may start as soon as it sees its own reset released.
+  logic s_axi_en_q;
+  logic sl_aw_ready;
+  logic sl_w_ready;
+  logic sl_ar_ready;
+
+  always_ff @(posedge clk_i or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      s_axi_en_q <= 1'b0;
+    end else begin
+      s_axi_en_q <= 1'b1;
+    end
+  end
+
+  assign s_axi_awready_o = sl_aw_ready && s_axi_en_q;
+  assign s_axi_wready_o  = sl_w_ready && s_axi_en_q;
+  assign s_axi_arready_o = sl_ar_ready && s_axi_en_q;
+
+  assign s_axi_bid_o     = s_b.id;
+  assign s_axi_bresp_o   = s_b.resp;
+  assign s_axi_rid_o     = s_r.id;
+  assign s_axi_rdata_o   = s_r.data;
+  assign s_axi_rresp_o   = s_r.resp;
+  assign s_axi_rlast_o   = s_r.last;
+
+  ib_axi_slave #(
+      .Cfg      (Cfg),
+      .aw_chan_t(axi_ax_t),
+      .w_chan_t (axi_w_t),
+      .b_chan_t (axi_b_t),
+      .ar_chan_t(axi_ax_t),
+      .r_chan_t (axi_r_t)
+  ) u_axi_slave (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_core_n),
+      .aw_valid_i      (s_axi_awvalid_i && s_axi_en_q),
+      .aw_i            (s_aw),
+      .aw_ready_o      (sl_aw_ready),
+      .w_valid_i       (s_axi_wvalid_i && s_axi_en_q),
+      .w_i             (s_w),
+      .w_ready_o       (sl_w_ready),
+      .b_valid_o       (s_axi_bvalid_o),
+      .b_o             (s_b),
+      .b_ready_i       (s_axi_bready_i),
+      .ar_valid_i      (s_axi_arvalid_i && s_axi_en_q),
+      .ar_i            (s_ar),
+      .ar_ready_o      (sl_ar_ready),
+      .r_valid_o       (s_axi_rvalid_o),
+      .r_o             (s_r),
+      .r_ready_i       (s_axi_rready_i),
+      .itcm_valid_o    (sl_itcm_valid),
+      .itcm_req_o      (sl_itcm_req),
+      .itcm_gnt_i      (sl_itcm_gnt),
+      .itcm_rsp_valid_i(sl_itcm_rsp_valid),
+      .itcm_rsp_i      (sl_itcm_rsp),
+      .dtcm_valid_o    (sl_dtcm_valid),
+      .dtcm_req_o      (sl_dtcm_req),
+      .dtcm_gnt_i      (sl_dtcm_gnt),
+      .dtcm_rsp_valid_i(sl_dtcm_rsp_valid),
+      .dtcm_rsp_i      (sl_dtcm_rsp),
+      .itcm_wr_err_i   (sl_itcm_wr_err),
+      .dtcm_wr_err_i   (sl_dtcm_wr_err),
+      .dma_wr_valid_o  (dma_wr_valid),
+      .dma_wr_o        (dma_wr)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // ITCM and DTCM
+  // ---------------------------------------------------------------------------------------------
+  logic          itcm_err_valid;
+  ib_err_event_t itcm_err;
+  logic          dtcm_err_valid;
+  ib_err_event_t dtcm_err;
+  logic          itcm_err_lost;
+  logic          dtcm_err_lost;
+
+  // TCM recovery: scrubbers, configuration page, error injection. The injection inputs are
+  // idle until the fault collector drives them.
+  localparam int unsigned ScrubItcm = 0;
+  localparam int unsigned ScrubDtcm = 1;
+
+  ib_inject_t                                                                inject;
+  ib_inject_ack_t                                                            inject_ack;
+  logic           [                        7:0]                              tcm_starve_limit;
+  logic           [ib_tcm_pkg::IbScrubTcms-1:0]                              scrub_en;
+  logic           [ib_tcm_pkg::IbScrubTcms-1:0][ib_tcm_pkg::IbScrubIntW-1:0] scrub_interval;
+  logic           [ib_tcm_pkg::IbScrubTcms-1:0][                       31:0] scrub_word;
+  logic           [ib_tcm_pkg::IbScrubTcms-1:0]                              scrub_cnt_word;
+  logic           [ib_tcm_pkg::IbScrubTcms-1:0]                              scrub_cnt_corr;
+  logic           [ib_tcm_pkg::IbScrubTcms-1:0]                              scrub_cnt_uncorr;
+  logic           [ib_tcm_pkg::IbScrubTcms-1:0]                              scrub_cnt_pass;
+  logic           [ib_tcm_pkg::IbScrubTcms-1:0]                              scrub_valid;
+  ib_tcm_req_t    [ib_tcm_pkg::IbScrubTcms-1:0]                              scrub_req;
+  logic           [ib_tcm_pkg::IbScrubTcms-1:0]                              scrub_gnt;
+  logic           [ib_tcm_pkg::IbScrubTcms-1:0]                              scrub_rsp_valid;
+  ib_mem_rsp_t    [ib_tcm_pkg::IbScrubTcms-1:0]                              scrub_rsp;
+  ib_reg_rsp_t                                                               tcm_page_rsp;
+  logic                                                                      itcm_inject_done;
+  logic                                                                      dtcm_inject_done;
+  logic                                                                      ic_inject_done;
+  logic                                                                      dc_inject_done;
+  logic                                                                      dc_tag_inject_done;
+
+
+  always_comb begin
+    inject_ack             = '0;
+    inject_ack.itcm_done   = itcm_inject_done;
+    inject_ack.dtcm_done   = dtcm_inject_done;
+    inject_ack.ic_tag_done = ic_inject_done;
+    inject_ack.dc_done     = dc_inject_done;
+    inject_ack.dc_tag_done = dc_tag_inject_done;
+  end
+
+  ib_tcm_ctrl #(
+      .Cfg       (Cfg),
+      .SizeBytes (Cfg.ItcmBytes),
+      .BaseAddr  (Cfg.ItcmBase),
+      .ErrSrc    (ESRC_ITCM),
+      .CoreAFetch(1'b1)
+  ) u_itcm (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_core_n),
+      .core_a_valid_i    (imem_valid && fetch_itcm && itcm_f_ok),
+      .core_a_req_i      (fetch_req(imem_req)),
+      .core_a_gnt_o      (itcm_f_gnt),
+      .core_a_rsp_valid_o(itcm_f_rsp_valid),
+      .core_a_rsp_o      (itcm_f_rsp),
+      .core_b_valid_i    (itcm_d_valid),
+      .core_b_req_i      (itcm_d_req),
+      .core_b_gnt_o      (itcm_d_gnt),
+      .core_b_rsp_valid_o(itcm_d_rsp_valid),
+      .core_b_rsp_o      (itcm_d_rsp),
+      .drain_valid_i     (drain_valid && drain_itcm),
+      .drain_req_i       (drain_req),
+      .drain_gnt_o       (itcm_drain_gnt),
+      .axi_valid_i       (sl_itcm_valid),
+      .axi_req_i         (sl_itcm_req),
+      .axi_gnt_o         (sl_itcm_gnt),
+      .axi_rsp_valid_o   (sl_itcm_rsp_valid),
+      .axi_rsp_o         (sl_itcm_rsp),
+      .axi_wr_err_o      (sl_itcm_wr_err),
+      .scrub_valid_i     (scrub_valid[ScrubItcm]),
+      .scrub_req_i       (scrub_req[ScrubItcm]),
+      .scrub_gnt_o       (scrub_gnt[ScrubItcm]),
+      .scrub_rsp_valid_o (scrub_rsp_valid[ScrubItcm]),
+      .scrub_rsp_o       (scrub_rsp[ScrubItcm]),
+      .starve_limit_i    (tcm_starve_limit),
+      .err_valid_o       (itcm_err_valid),
+      .err_o             (itcm_err),
+      .err_lost_o        (itcm_err_lost),
+      .inject_arm_i      (inject.itcm_arm),
+      .inject_mask_i     (inject.flip_mask),
+      .inject_done_o     (itcm_inject_done),
+      .core_a_dbl_i      (imem_dbl),
+      .core_a_dbl_gnt_o  (itcm_f_dbl_gnt),
+      .core_a_rsp_hi_o   (itcm_f_rsp_hi),
+      .data_drop_i       (itcm_d_rd_drop)
+  );
+
+  ib_tcm_ctrl #(
+      .Cfg      (Cfg),
+      .SizeBytes(Cfg.DtcmBytes),
+      .BaseAddr (Cfg.DtcmBase),
+      .ErrSrc   (ESRC_DTCM)
+  ) u_dtcm (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_core_n),
+      .core_a_valid_i    (dtcm_d_valid),
+      .core_a_req_i      (dtcm_d_req),
+      .core_a_gnt_o      (dtcm_d_gnt),
+      .core_a_rsp_valid_o(dtcm_d_rsp_valid),
+      .core_a_rsp_o      (dtcm_d_rsp),
+      .core_b_valid_i    (1'b0),
+      .core_b_req_i      ('0),
+      .core_b_gnt_o      (),
+      .core_b_rsp_valid_o(),
+      .core_b_rsp_o      (),
+      .drain_valid_i     (drain_valid && drain_dtcm),
+      .drain_req_i       (drain_req),
+      .drain_gnt_o       (dtcm_drain_gnt),
+      .axi_valid_i       (sl_dtcm_valid),
+      .axi_req_i         (sl_dtcm_req),
+      .axi_gnt_o         (sl_dtcm_gnt),
+      .axi_rsp_valid_o   (sl_dtcm_rsp_valid),
+      .axi_rsp_o         (sl_dtcm_rsp),
+      .axi_wr_err_o      (sl_dtcm_wr_err),
+      .scrub_valid_i     (scrub_valid[ScrubDtcm]),
+      .scrub_req_i       (scrub_req[ScrubDtcm]),
+      .scrub_gnt_o       (scrub_gnt[ScrubDtcm]),
+      .scrub_rsp_valid_o (scrub_rsp_valid[ScrubDtcm]),
+      .scrub_rsp_o       (scrub_rsp[ScrubDtcm]),
+      .starve_limit_i    (tcm_starve_limit),
+      .err_valid_o       (dtcm_err_valid),
+      .err_o             (dtcm_err),
+      .err_lost_o        (dtcm_err_lost),
+      .inject_arm_i      (inject.dtcm_arm),
+      .inject_mask_i     (inject.flip_mask),
+      .inject_done_o     (dtcm_inject_done),
+      .core_a_dbl_i      (1'b0),
+      .core_a_dbl_gnt_o  (),
+      .core_a_rsp_hi_o   (),
+      .data_drop_i       (dtcm_d_rd_drop)
+  );
+
+  ib_tcm_scrub #(
+      .Cfg      (Cfg),
+      .SizeBytes(Cfg.ItcmBytes),
+      .BaseAddr (Cfg.ItcmBase)
+  ) u_itcm_scrub (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_core_n),
+      .en_i             (scrub_en[ScrubItcm]),
+      .interval_i       (scrub_interval[ScrubItcm]),
+      .scrub_valid_o    (scrub_valid[ScrubItcm]),
+      .scrub_req_o      (scrub_req[ScrubItcm]),
+      .scrub_gnt_i      (scrub_gnt[ScrubItcm]),
+      .scrub_rsp_valid_i(scrub_rsp_valid[ScrubItcm]),
+      .scrub_rsp_i      (scrub_rsp[ScrubItcm]),
+      .word_o           (scrub_word[ScrubItcm]),
+      .cnt_word_o       (scrub_cnt_word[ScrubItcm]),
+      .cnt_corr_o       (scrub_cnt_corr[ScrubItcm]),
+      .cnt_uncorr_o     (scrub_cnt_uncorr[ScrubItcm]),
+      .cnt_pass_o       (scrub_cnt_pass[ScrubItcm])
+  );
+
+  ib_tcm_scrub #(
+      .Cfg      (Cfg),
+      .SizeBytes(Cfg.DtcmBytes),
+      .BaseAddr (Cfg.DtcmBase)
+  ) u_dtcm_scrub (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_core_n),
+      .en_i             (scrub_en[ScrubDtcm]),
+      .interval_i       (scrub_interval[ScrubDtcm]),
+      .scrub_valid_o    (scrub_valid[ScrubDtcm]),
+      .scrub_req_o      (scrub_req[ScrubDtcm]),
+      .scrub_gnt_i      (scrub_gnt[ScrubDtcm]),
+      .scrub_rsp_valid_i(scrub_rsp_valid[ScrubDtcm]),
+      .scrub_rsp_i      (scrub_rsp[ScrubDtcm]),
+      .word_o           (scrub_word[ScrubDtcm]),
+      .cnt_word_o       (scrub_cnt_word[ScrubDtcm]),
+      .cnt_corr_o       (scrub_cnt_corr[ScrubDtcm]),
+      .cnt_uncorr_o     (scrub_cnt_uncorr[ScrubDtcm]),
+      .cnt_pass_o       (scrub_cnt_pass[ScrubDtcm])
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Device accesses: peripheral port, core-local register block, AXI device path
+  // ---------------------------------------------------------------------------------------------
+  logic               periph_timeout;
+  logic        [31:0] periph_timeout_limit;
+  logic               local_valid;
+  ib_dev_req_t        local_req;
+  ib_dev_rsp_t        local_rsp;
+  logic               axidev_valid;
+  ib_dev_req_t        axidev_req;
+  logic               axidev_ready;
+  logic               axidev_rsp_valid;
+  ib_dev_rsp_t        axidev_rsp;
+
+  ib_dev_bridge #(
+      .Cfg(Cfg)
+  ) u_dev_bridge (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_core_n),
+      .dev_valid_i       (dev_valid),
+      .dev_req_i         (dev_req),
+      .dev_ready_o       (dev_ready),
+      .dev_rsp_valid_o   (dev_rsp_valid),
+      .dev_rsp_o         (dev_rsp),
+      .timeout_i         (periph_timeout_limit),
+      .timeout_o         (periph_timeout),
+      .periph_req_o      (periph_req_o),
+      .periph_we_o       (periph_we_o),
+      .periph_addr_o     (periph_addr_o),
+      .periph_be_o       (periph_be_o),
+      .periph_wdata_o    (periph_wdata_o),
+      .periph_rvalid_i   (periph_rvalid_i),
+      .periph_rdata_i    (periph_rdata_i),
+      .periph_err_i      (periph_err_i),
+      .local_valid_o     (local_valid),
+      .local_req_o       (local_req),
+      .local_rsp_i       (local_rsp),
+      .axidev_valid_o    (axidev_valid),
+      .axidev_req_o      (axidev_req),
+      .axidev_ready_i    (axidev_ready),
+      .axidev_rsp_valid_i(axidev_rsp_valid),
+      .axidev_rsp_i      (axidev_rsp)
+  );
+
+  // Core-local register block: one 4 KiB page per unit (ib_local_page_e). A page with no unit
+  // connected answers an access fault.
+  logic        [IbLocalPages-1:0] lpage_present;
+  logic        [IbLocalPages-1:0] lpage_valid;
+  ib_reg_req_t                    lpage_req;
+  ib_reg_rsp_t [IbLocalPages-1:0] lpage_rsp;
+  ib_reg_rsp_t                    irq_page_rsp;  // interrupt controller page
+  ib_reg_rsp_t                    tmr_page_rsp;  // machine timer page
+  ib_reg_rsp_t                    fault_page_rsp;
+
+  ib_local_regs #(
+      .Cfg(Cfg)
+  ) u_local_regs (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_core_n),
+      .req_valid_i   (local_valid),
+      .req_i         (local_req),
+      .rsp_o         (local_rsp),
+      .page_present_i(lpage_present),
+      .page_valid_o  (lpage_valid),
+      .page_req_o    (lpage_req),
+      .page_rsp_i    (lpage_rsp)
+  );
+
+  // Pages of units not built yet.
+  always_comb begin
+    lpage_present              = '0;
+    lpage_rsp                  = '0;
+    lpage_present[LPAGE_IRQ]   = 1'b1;
+    lpage_rsp[LPAGE_IRQ]       = irq_page_rsp;
+    lpage_present[LPAGE_TIMER] = 1'b1;
+    lpage_rsp[LPAGE_TIMER]     = tmr_page_rsp;
+    lpage_present[LPAGE_TCM]   = 1'b1;
+    lpage_rsp[LPAGE_TCM]       = tcm_page_rsp;
+    lpage_present[LPAGE_FAULT] = 1'b1;
+    lpage_rsp[LPAGE_FAULT]     = fault_page_rsp;
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // D-cache, uncached and AXI device paths, AXI4 data master
+  // ---------------------------------------------------------------------------------------------
+  axi_ax_t             d_aw;
+  axi_w_t              d_w;
+  axi_b_t              d_b;
+  axi_ax_t             d_ar;
+  axi_r_t              d_r;
+  // Error events of the D-cache and the data master, for the fault collector.
+  logic                dc_err_valid;
+  ib_err_event_t       dc_err;
+  logic                dc_err_lost;
+  logic                axi_d_err_valid;
+  ib_err_event_t       axi_d_err;
+  logic                axi_d_err_lost;
+
+  // Interrupt controller (page LPAGE_IRQ) and machine timer (page LPAGE_TIMER).
+  logic                irq_meip;
+  logic          [6:0] irq_ext_id;
+  logic                tmr_mtip;
+  logic                tmr_msip;
+
+  ib_irq_ctrl #(
+      .Cfg(Cfg)
+  ) u_irq_ctrl (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_core_n),
+      .irq_i          (irq_sync_i),
+      .reg_valid_i    (lpage_valid[LPAGE_IRQ]),
+      .reg_req_i      (lpage_req),
+      .reg_rsp_o      (irq_page_rsp),
+      .irq_ack_i      (irq_ack),
+      .irq_ack_id_i   (irq_ack_id),
+      .irq_ack_cause_i(irq_ack_cause),
+      .exc_ack_i      (exc_ack),
+      .mret_i         (core_mret),
+      .meip_o         (irq_meip),
+      .ext_id_o       (irq_ext_id)
+  );
+
+  ib_mtimer #(
+      .Cfg(Cfg)
+  ) u_mtimer (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_core_n),
+      .reg_valid_i(lpage_valid[LPAGE_TIMER]),
+      .reg_req_i  (lpage_req),
+      .reg_rsp_o  (tmr_page_rsp),
+      .mtime_o    (mtime),
+      .mtip_o     (tmr_mtip),
+      .msip_o     (tmr_msip)
+  );
+
+  always_comb begin
+    core_irq        = '0;
+    core_irq.meip   = irq_meip;
+    core_irq.ext_id = irq_ext_id;
+    core_irq.mtip   = tmr_mtip;
+    core_irq.msip   = tmr_msip;
+    core_irq.nmi    = nmi_sync || fault_nmi;
+  end
+
+  // TCM configuration page: starvation limit, scrubbers.
+  ib_tcm_regs #(
+      .Cfg(Cfg)
+  ) u_tcm_regs (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_core_n),
+      .reg_valid_i     (lpage_valid[LPAGE_TCM]),
+      .reg_req_i       (lpage_req),
+      .reg_rsp_o       (tcm_page_rsp),
+      .starve_limit_o  (tcm_starve_limit),
+      .scrub_en_o      (scrub_en),
+      .scrub_interval_o(scrub_interval),
+      .scrub_word_i    (scrub_word),
+      .cnt_word_i      (scrub_cnt_word),
+      .cnt_corr_i      (scrub_cnt_corr),
+      .cnt_uncorr_i    (scrub_cnt_uncorr),
+      .cnt_pass_i      (scrub_cnt_pass)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Fault collector: error logs, bus timeout limits, retire watchdog, windowed watchdog
+  // registers (its crossing and counter are in the shell), injection
+  // ---------------------------------------------------------------------------------------------
+  logic           [ib_fault_pkg::FltSrcs-1:0] fault_err_valid;
+  ib_err_event_t  [ib_fault_pkg::FltSrcs-1:0] fault_err;
+  logic           [ib_fault_pkg::FltSrcs-1:0] fault_err_lost;
+  logic           [                      1:0] retire_insn;
+  logic           [                     31:0] retire_pc;
+  logic           [                     31:0] axi_timeout_limit;
+  ib_inject_t                                 fault_inject;
+  ib_inject_ack_t                             fault_inject_ack;
+
+  // Event ports by source. The AXI slave's errors are TCM events with requester EREQ_AXI. The
+  // watchdog entries are the collector's own.
+  always_comb begin
+    fault_err_valid                  = '0;
+    fault_err                        = '0;
+    fault_err_lost                   = '0;
+    fault_err_valid[ESRC_ITCM]       = itcm_err_valid;
+    fault_err[ESRC_ITCM]             = itcm_err;
+    fault_err_lost[ESRC_ITCM]        = itcm_err_lost;
+    fault_err_valid[ESRC_DTCM]       = dtcm_err_valid;
+    fault_err[ESRC_DTCM]             = dtcm_err;
+    fault_err_lost[ESRC_DTCM]        = dtcm_err_lost;
+    fault_err_valid[ESRC_ICACHE]     = ic_err_valid;
+    fault_err[ESRC_ICACHE]           = ic_err;
+    fault_err_lost[ESRC_ICACHE]      = ic_err_lost;
+    fault_err_valid[ESRC_AXI_I]      = axi_i_err_valid;
+    fault_err[ESRC_AXI_I]            = axi_i_err;
+    fault_err_lost[ESRC_AXI_I]       = axi_i_err_lost;
+    fault_err_valid[ESRC_DCACHE]     = dc_err_valid;
+    fault_err[ESRC_DCACHE]           = dc_err;
+    fault_err_lost[ESRC_DCACHE]      = dc_err_lost;
+    fault_err_valid[ESRC_AXI_D]      = axi_d_err_valid;
+    fault_err[ESRC_AXI_D]            = axi_d_err;
+    fault_err_lost[ESRC_AXI_D]       = axi_d_err_lost;
+    // Peripheral-port timeout: the bridge holds the access's address while it waits.
+    fault_err_valid[ESRC_PERIPH]     = periph_timeout;
+    fault_err[ESRC_PERIPH].src       = ESRC_PERIPH;
+    fault_err[ESRC_PERIPH].kind      = EKIND_TIMEOUT;
+    fault_err[ESRC_PERIPH].cls       = ECLS_UNCORRECTED;
+    fault_err[ESRC_PERIPH].requester = EREQ_CORE_A;
+    fault_err[ESRC_PERIPH].addr      = periph_addr_o;
+  end
+
+  // Retirement for the retire watchdog: instructions only (a trap loop is no progress).
+  assign retire_insn[0]   = (retire[0].kind == RET_INSN);
+  assign retire_insn[1]   = (retire[1].kind == RET_INSN);
+  assign retire_pc        = retire_insn[1] ? retire[1].pc : retire[0].pc;
+
+  // Injection: every target (TCMs, I-cache tags, D-cache data and tags) answers its arm.
+  assign inject           = fault_inject;
+  assign fault_inject_ack = inject_ack;
+
+  ib_fault #(
+      .Cfg(Cfg)
+  ) u_fault (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_core_n),
+      .err_valid_i           (fault_err_valid),
+      .err_i                 (fault_err),
+      .err_lost_i            (fault_err_lost),
+      .retire_valid_i        (retire_insn),
+      .retire_pc_i           (retire_pc),
+      .fetch_enable_i        (fetch_enable_sync),
+      .halted_i              (core_halted),
+      .wfi_i                 (core_wfi),
+      .nmi_ack_i             (nmi_ack),
+      .wdt_cfg_o             (wdt_cfg_o),
+      .wdt_cfg_write_o       (wdt_cfg_write_o),
+      .wdt_kick_o            (wdt_kick_o),
+      .wdt_cfg_busy_i        (wdt_cfg_busy_i),
+      .wdt_kick_busy_i       (wdt_kick_busy_i),
+      .wdt_err_valid_i       (wdt_err_valid_i),
+      .wdt_err_i             (wdt_err_i),
+      .wdt_exp_i             (wdt_exp_i),
+      .reg_valid_i           (lpage_valid[LPAGE_FAULT]),
+      .reg_req_i             (lpage_req),
+      .reg_rsp_o             (fault_page_rsp),
+      .axi_timeout_limit_o   (axi_timeout_limit),
+      .periph_timeout_limit_o(periph_timeout_limit),
+      .inject_o              (fault_inject),
+      .inject_ack_i          (fault_inject_ack),
+      .nmi_o                 (fault_nmi),
+      .fault_o               (fault_o),
+      .safe_state_o          (safe_state_o),
+      .reset_req_o           (reset_req_o)
+  );
+
+  always_comb begin
+    d_b.id   = m_axi_d_bid_i;
+    d_b.resp = m_axi_d_bresp_i;
+    d_r.id   = m_axi_d_rid_i;
+    d_r.data = m_axi_d_rdata_i;
+    d_r.resp = m_axi_d_rresp_i;
+    d_r.last = m_axi_d_rlast_i;
+  end
+
+  ib_dcache #(
+      .Cfg      (Cfg),
+      .aw_chan_t(axi_ax_t),
+      .w_chan_t (axi_w_t),
+      .b_chan_t (axi_b_t),
+      .ar_chan_t(axi_ax_t),
+      .r_chan_t (axi_r_t)
+  ) u_dcache (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_core_n),
+      .cache_ctl_i    (cache_ctl),
+      .dc_busy_o      (dc_busy),
+      .core_idle_o    (dc_core_idle),
+      .rd_valid_i     (dc_valid),
+      .rd_req_i       (dc_req),
+      .rd_gnt_o       (dc_gnt),
+      .rd_rsp_valid_o (dc_rsp_valid),
+      .rd_rsp_o       (dc_rsp),
+      .rd_deny_i      (dc_deny),
+      .rd_live_i      (dc_live),
+      .rd_oldest_i    (dc_oldest),
+      .st_valid_i     (drain_valid && drain_dc),
+      .st_req_i       (drain_req),
+      .st_gnt_o       (dc_drain_gnt),
+      .dcs_valid_i    (dcs_valid),
+      .dcs_req_i      (dcs_req),
+      .dcs_gnt_o      (dcs_gnt),
+      .dcs_done_o     (dcs_done),
+      .dcs_rsp_o      (dcs_rsp),
+      .evict_valid_o  (dc_evict_valid),
+      .evict_addr_o   (dc_evict_addr),
+      .dev_valid_i    (axidev_valid),
+      .dev_req_i      (axidev_req),
+      .dev_ready_o    (axidev_ready),
+      .dev_rsp_valid_o(axidev_rsp_valid),
+      .dev_rsp_o      (axidev_rsp),
+      .aw_valid_o     (m_axi_d_awvalid_o),
+      .aw_o           (d_aw),
+      .aw_ready_i     (m_axi_d_awready_i),
+      .w_valid_o      (m_axi_d_wvalid_o),
+      .w_o            (d_w),
+      .w_ready_i      (m_axi_d_wready_i),
+      .b_valid_i      (m_axi_d_bvalid_i),
+      .b_i            (d_b),
+      .b_ready_o      (m_axi_d_bready_o),
+      .ar_valid_o     (m_axi_d_arvalid_o),
+      .ar_o           (d_ar),
+      .ar_ready_i     (m_axi_d_arready_i),
+      .r_valid_i      (m_axi_d_rvalid_i),
+      .r_i            (d_r),
+      .r_ready_o      (m_axi_d_rready_o),
+      .timeout_limit_i(axi_timeout_limit),
+      .timeout_force_i(inject.axi_d_timeout),
+      .err_valid_o    (dc_err_valid),
+      .err_o          (dc_err),
+      .err_lost_o     (dc_err_lost),
+      .axi_err_valid_o(axi_d_err_valid),
+      .axi_err_o      (axi_d_err),
+      .axi_err_lost_o (axi_d_err_lost),
+      .perf_miss_o    (dc_miss),
+      .inj_i          (inject),
+      .inj_done_o     (dc_inject_done),
+      .inj_tag_done_o (dc_tag_inject_done)
+  );
+
+  assign m_axi_d_awid_o    = d_aw.id;
+  assign m_axi_d_awaddr_o  = d_aw.addr;
+  assign m_axi_d_awlen_o   = d_aw.len;
+  assign m_axi_d_awsize_o  = d_aw.size;
+  assign m_axi_d_awburst_o = d_aw.burst;
+  assign m_axi_d_awlock_o  = d_aw.lock;
+  assign m_axi_d_awcache_o = d_aw.cache;
+  assign m_axi_d_awprot_o  = d_aw.prot;
+  assign m_axi_d_awqos_o   = d_aw.qos;
+  assign m_axi_d_wdata_o   = d_w.data;
+  assign m_axi_d_wstrb_o   = d_w.strb;
+  assign m_axi_d_wlast_o   = d_w.last;
+  assign m_axi_d_arid_o    = d_ar.id;
+  assign m_axi_d_araddr_o  = d_ar.addr;
+  assign m_axi_d_arlen_o   = d_ar.len;
+  assign m_axi_d_arsize_o  = d_ar.size;
+  assign m_axi_d_arburst_o = d_ar.burst;
+  assign m_axi_d_arlock_o  = d_ar.lock;
+  assign m_axi_d_arcache_o = d_ar.cache;
+  assign m_axi_d_arprot_o  = d_ar.prot;
+  assign m_axi_d_arqos_o   = d_ar.qos;
+
+  // ---------------------------------------------------------------------------------------------
+  // I-cache and AXI4 instruction master
+  // ---------------------------------------------------------------------------------------------
+  logic                                        ic_fill_valid;
+  ib_icache_pkg::ic_fill_req_t                 ic_fill_req;
+  logic                                        ic_fill_ready;
+  logic                                        ic_beat_valid;
+  ib_icache_pkg::ic_fill_beat_t                ic_beat;
+  logic                         [2**AxiIw-1:0] ic_expire;
+  logic                         [2**AxiIw-1:0] ic_quarantine;
+  axi_ax_t                                     m_i_ar;
+  axi_r_t                                      m_i_r;
+
+  ib_icache #(
+      .Cfg       (Cfg),
+      .imem_req_t(ib_imem_req_t),
+      .mem_rsp_t (ib_mem_rsp_t)
+  ) u_icache (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_core_n),
+      .req_valid_i     (imem_valid && !fetch_itcm),
+      .req_i           (imem_req),
+      .gnt_o           (ic_gnt),
+      .flush_i         (imem_flush),
+      .rsp_valid_o     (ic_rsp_valid),
+      .rsp_o           (ic_rsp),
+      .idle_o          (ic_idle),
+      .ctl_i           (cache_ctl),
+      .busy_o          (ic_busy),
+      .fill_valid_o    (ic_fill_valid),
+      .fill_req_o      (ic_fill_req),
+      .fill_ready_i    (ic_fill_ready),
+      .beat_valid_i    (ic_beat_valid),
+      .beat_i          (ic_beat),
+      .expire_i        (ic_expire),
+      .quarantine_i    (ic_quarantine),
+      .err_valid_o     (ic_err_valid),
+      .err_o           (ic_err),
+      .err_lost_o      (ic_err_lost),
+      .perf_miss_o     (ic_perf_miss),
+      .perf_fill_wait_o(ic_perf_fill_wait),
+      .inject_arm_i    (inject.ic_tag_arm),
+      .inject_done_o   (ic_inject_done)
+  );
+
+  always_comb begin
+    m_i_r.id   = m_axi_i_rid_i;
+    m_i_r.data = m_axi_i_rdata_i;
+    m_i_r.resp = m_axi_i_rresp_i;
+    m_i_r.last = m_axi_i_rlast_i;
+  end
+
+  // The timeout limit is programmed in the fault collector; its injection register forces the
+  // next transaction's timeout.
+  ib_axi_imaster #(
+      .Cfg      (Cfg),
+      .ar_chan_t(axi_ax_t),
+      .r_chan_t (axi_r_t)
+  ) u_axi_imaster (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_core_n),
+      .fill_valid_i(ic_fill_valid),
+      .fill_req_i  (ic_fill_req),
+      .fill_ready_o(ic_fill_ready),
+      .beat_valid_o(ic_beat_valid),
+      .beat_o      (ic_beat),
+      .expire_o    (ic_expire),
+      .quarantine_o(ic_quarantine),
+      .ar_valid_o  (m_axi_i_arvalid_o),
+      .ar_o        (m_i_ar),
+      .ar_ready_i  (m_axi_i_arready_i),
+      .r_valid_i   (m_axi_i_rvalid_i),
+      .r_i         (m_i_r),
+      .r_ready_o   (m_axi_i_rready_o),
+      .limit_i     (axi_timeout_limit),
+      .force_i     (inject.axi_i_timeout),
+      .err_valid_o (axi_i_err_valid),
+      .err_o       (axi_i_err),
+      .err_lost_o  (axi_i_err_lost)
+  );
+
+  assign m_axi_i_arid_o    = m_i_ar.id;
+  assign m_axi_i_araddr_o  = m_i_ar.addr;
+  assign m_axi_i_arlen_o   = m_i_ar.len;
+  assign m_axi_i_arsize_o  = m_i_ar.size;
+  assign m_axi_i_arburst_o = m_i_ar.burst;
+  assign m_axi_i_arlock_o  = m_i_ar.lock;
+  assign m_axi_i_arcache_o = m_i_ar.cache;
+  assign m_axi_i_arprot_o  = m_i_ar.prot;
+  assign m_axi_i_arqos_o   = m_i_ar.qos;
+
+  // ---------------------------------------------------------------------------------------------
+  // Units not built yet: idle outputs
+  // ---------------------------------------------------------------------------------------------
+  // Inputs not used: the APB protection bits, retirement fields the fault collector does not
+  // Inputs not used: retirement fields the fault collector does not read, pages without a unit,
+  // cache-control fields the caches take from other nets.
+  logic unused_inputs;
+  assign unused_inputs = ^{retire, lpage_valid, lpage_req, cache_ctl};
+  // ---------------------------------------------------------------------------------------------
+  // Run-control debug: the debug registers (free-running core clock, debug reset), reached from
+  // the shell's APB crossing, so the registers survive a core reset and answer while the core
+  // clock is gated.
+  // ---------------------------------------------------------------------------------------------
+  ib_dbg_regs #(
+      .Cfg(Cfg)
+  ) u_dbg_regs (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_dbg_core_n),
+      .core_rst_ni(rst_core_n),
+      .req_valid_i(dbg_req_valid_i),
+      .req_i      (dbg_req_i),
+      .req_ready_o(dbg_req_ready_o),
+      .rsp_valid_o(dbg_rsp_valid_o),
+      .rsp_o      (dbg_rsp_o),
+      .rsp_ready_i(dbg_rsp_ready_i),
+      .core_up_o  (dbg_core_up_o),
+      .ctrl_o     (dbg_ctrl),
+      .sts_i      (dbg_sts),
+      .abs_cmd_o  (dbg_abs_cmd),
+      .abs_rsp_i  (dbg_abs_rsp),
+      .trig_cfg_o (dbg_trig_cfg),
+      .trig_fire_i(dbg_trig_fire)
+  );
+
+  // Fetch request as a TCM read of the 64-bit block.
+  function automatic ib_tcm_req_t fetch_req(ib_imem_req_t req);
+    ib_tcm_req_t r;
+    r      = '0;
+    r.addr = req.addr;
+    r.user = req.user;
+    return r;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // The ITCM and the I-cache never answer in the same cycle.
+  a_fetch_rsp_one_source :
+  assert property (@(posedge clk_i) disable iff (!rst_core_n) !(itcm_f_rsp_valid && ic_rsp_valid));
+  // Only stores to the TCMs and to AXI memory enter the store buffer.
+  a_drain_target :
+  assert property (@(posedge clk_i) disable iff (!rst_core_n)
+    drain_valid |-> (drain_itcm || drain_dtcm || drain_dc));
+`endif
+
+endmodule : ib_complex

@@ -97,7 +97,8 @@ What is not built yet is listed under Known issues below.
 | store buffer / D-cache MSHRs | 4 / 2 | 2 / 1 |
 
 `ib_top` takes `parameter ib_pkg::ib_cfg_t Cfg`; the default is ftl, or channel with the define
-`IB_CFG_CHANNEL`.
+`IB_CFG_CHANNEL`. It is a shell (reset and input synchronizers, debug APB domain, windowed
+watchdog) around the core complex `ib_complex`, which runs on the core clock alone.
 
 ## Measured results
 
