@@ -224,6 +224,47 @@ time to the latency. The same budget holds for a higher-priority source preempti
 handler (its ``mstatus.MIE`` = 1), and for a source arriving while the core is in the wait state
 with its clock gated.
 
+Service cost and request rate
+-----------------------------
+
+A take of a maskable interrupt costs the core its entry (the commit redirect to the vector and
+the refetch, about seven cycles before the handler's first instruction reaches WB), the handler
+and its MRET (another redirect and refetch to the interrupted instruction). CSR writes of
+``mscratch``, ``mepc``, ``mcause``, ``mtval``, ``mtvec``, ``mie`` and of ``mstatus.MIE``, MPIE
+and TW do not refetch (:doc:`csr`, Write ordering and refetch), so a handler that saves and
+restores ``mepc`` and ``mstatus`` and opens a nesting window with ``csrsi``/``csrci mstatus``
+pays for the redirects of entry and MRET only.
+
+``irq_cost`` measures the take cost of the nesting handlers of ``irq_rand`` (the cycles from the
+interrupt's record on the retirement port to the interrupted program's next retirement, over
+takes with no other entry in between; ``ib_irq_checker``). ``make test-top-ftl-irq_cost``, ftl,
+median (minimum) over the isolated takes:
+
+=====================================================  ================  =========================
+handler                                                take cost         every CSR write
+                                                                         refetching (before)
+=====================================================  ================  =========================
+vectored, nesting window of 8 (``irq_rand`` profile 1)  47 (45) cycles    71 (69) cycles
+direct, nesting window of 12 (profile 2)                51 (50) cycles    74 (74) cycles
+=====================================================  ================  =========================
+
+The figures before were measured by the same target on the source before the change (not
+kept). The largest takes (about 80 cycles in both) were not analysed.
+
+The core serves at most one take per take cost; requests that arrive faster keep it in the
+handlers, and the interrupted program then retires nothing until they stop (every take is
+correct; the program makes no progress). ``irq_rand`` runs its nesting profiles at one event per
+40 cycles per source set: with the handler's take cost of about 75 cycles, when every CSR write
+refetched, the level sources held until served accumulated (64 sources in ftl; the channel run,
+16 sources, passed) and the ftl program retired nothing but handler code for over a million
+cycles, each take matching the controller's model and none
+taking a source again without a new request (``ib_irq_checker``'s retake check). With the cost
+above the same profile leaves the program progressing; the longest run of cycles in which it
+retired nothing is printed by ``irq_rand`` and checked against 20,000 (``make
+test-top-ftl-irq_rand``: 1,814 in ftl, 7,341 in channel with the checker's previous bound of
+10,000; on the source before the change the ftl run fails this check, 269 takes in 20,000
+cycles, one per take cost).
+
 Pair with a faulting older instruction: the interrupt is taken before WB slot 0; if in a WB cycle
 no interrupt is taken and slot 0 faults, the trap is taken and the younger slot (a store
 included) is killed and never performed (its store-buffer entry is dropped); the interrupt is then

@@ -19,14 +19,6 @@ Failing tests and missed targets
 * The ITCM mispredict figure has little margin (3.996 against 4): the taken mispredicts of the
   benchmark's inner ``bnez`` (10 per run, successor at halfword 1 of its block) still cost five
   cycles, not analysed; a change in pairing or layout of the benchmark can move it over 4.
-* ``irq_rand`` (ftl) fails: a generated program does not finish within the test's watchdog of
-  1.5 M cycles (``make test-top-ftl-irq_rand``: program 2, 630,612 instructions and 20,072
-  interrupts taken). Run by hand with three other seeds, two fail the same way in the
-  vectored nesting profile at the default request rate, with nearly the same counts (about
-  22,900 takes at 26 instructions a take: nothing but handler code retires), which points to a
-  take repeated without end rather than to random overload; every take matched the
-  interrupt-controller model. Not analysed further. Listed in ``TB_KNOWN_FAIL``; the channel run
-  passes.
 * ``branch_perf`` in channel prints its figures without checking them: the 64-entry gshare does
   not learn the benchmark's reference pattern, so the mispredict cost is not measurable there.
 * Core clock with the unit hierarchy kept (``make synth-hier``, ftl, before placement): missed,
@@ -110,6 +102,11 @@ Debug
 * The D-cache checker of the testbench queues every AXI device write, an abstract command's
   too: a program AXI device store after one would be compared with the debugger's write (no
   test makes one).
+* Abstract commands take two cycles more than before CSR writes stopped refetching (``dbg_abs_lat``,
+  ftl: GPR 8, CSR 14, TCM read 16, TCM write 17, peripheral read 19 cycles): the issue stage
+  holds a CSR instruction behind a writing CSR instruction in debug mode too, where the command
+  sequences need no hold (they read a CSR they wrote three or more instructions later);
+  exempting debug mode is not done.
 * Trigger compares and the second predictor read of the double-width fetch are timed only as
   part of the synthesis runs above.
 
@@ -125,15 +122,26 @@ TCMs, PMP, interrupts, fault collector
   bank every cycle.
 * The core-local page reads of the TCM page are checked only by its unit bench; the reference
   model does not predict core-local access faults (unmapped offsets).
-* Interrupt service rate: a take with the handler of ``irq_rand`` costs about 75 cycles (entry,
-  the claim read and five serializing CSR writes), so requests arriving faster starve the
-  interrupted program: at request rates of one per 25 and 32 cycles (``irq_rand``'s densest
-  profile before) the ftl program retired only handler code for over a million cycles, every
-  take matching the model. The profile now runs at one per 40 cycles; a core-side measure
-  (cheaper CSR writes in handlers) is not made.
-* Interrupt latency margin is one cycle (worst 19 of 20); a device slower than the peripheral
-  port's single-cycle response adds its response time. A level source can be taken up to two
-  cycles after its synchronized level drops (a spurious entry, as :doc:`irq` states); more
+* Interrupt service rate: the core serves at most one take per take cost (``irq_cost``, ftl:
+  47 and 51 cycles for ``irq_rand``'s vectored and direct nesting handlers, :doc:`irq`);
+  requests arriving faster keep it in the handlers and the interrupted program retires nothing
+  until they stop. This, not a repeated take, stopped ``irq_rand``'s nesting profiles in ftl
+  before CSR writes stopped refetching: a take cost 71 and 74 cycles then (``irq_cost`` on that
+  source), and the failing run took one interrupt per take cost (269 in 20,000 cycles without a
+  program retirement); every take matched the model and none took a source again without a new
+  edge, level or software set. At the test's rate of one event per 40 cycles the ftl program
+  still spends long runs in the handlers (longest 1,814 cycles; 8,884 on another random stream
+  of the same seed) against the progress check's 20,000; the denser rates tried before (one per
+  25 and 32 cycles) exceed the service rate and are not run.
+* Interrupt latency margin is one cycle (``irq_lat``, ftl: worst 19 of 20 for a first interrupt
+  and, since the handler's ``csrsi mstatus`` no longer refetches, for a preemption too (14
+  before): the handler's AMO, eight instructions after its ``csrsi``, is now under way when the
+  preempting request arrives and is completed first, as an AMO of the program delays a first
+  interrupt (reasoned from the handler's code, not traced)). The entry path was not shortened: removing the CSR file's request
+  register (one cycle on every take) puts the controller's check register and the enables in
+  front of the commit decision, not done without a timing run. A device slower than the
+  peripheral port's single-cycle response adds its response time. A level source can be taken
+  up to two cycles after its synchronized level drops (a spurious entry, as :doc:`irq` states); more
   than 8 open trap entries overflow the running-level stack (``LEVEL.OVF``); the running level
   is not writable by software.
 * Error injection: a D-cache data flip taken by a fill, a scrub write or an AMO is not tested

@@ -64,8 +64,9 @@ Use cases and targets
        high (E0) must be taken within 20 cycles; latency from E0 to the cycle the handler's first
        instruction is on the retirement port, worst case printed for a first interrupt and for a
        preemption
-     - run; fails in ftl (the densest profile's program does not finish within the cycle
-       watchdog: ``TB_KNOWN_FAIL``); passes in channel
+     - run (both configurations); ``ib_irq_checker`` also fails on a source taken again
+       without a new edge, level or software set since its previous take, and on the
+       interrupted program retiring nothing outside the handlers for 20,000 cycles
    * - Interrupt latency and preemption, directed: edge pulses of 1-3 cycles and level sources,
        a priority-7 source preempting a priority-1 handler, NMIs; program with divides, device
        accesses, AMOs, fence drains, CSR writes, FENCE.I and WFI (gated clock)
@@ -194,7 +195,7 @@ Interfaces
      - ``ib_sig_sva`` (no X); model scoreboard at every NMI entry and MNRET; no peripheral
        access without a retired instruction (an access performed twice is caught);
        ``ib_irq_checker``
-     - run (NMI); ``irq_rand`` fails in ftl (:doc:`known_issues`)
+     - run (NMI)
    * - Fault, safe-state and reset-request outputs
      - ``idle`` (low while no fault); fault tests
      - ``ib_sig_sva``
@@ -269,6 +270,21 @@ Units
    * - CSRs, M and U mode, counters, mcountinhibit, mcounteren, mtvec direct and vectored
      - ``prog:csr_priv``, ``prog:traps``, ``rand`` (CSR segments)
      - model scoreboard
+     - run
+   * - CSR writes without a refetch, back to back: write then read of mscratch, mepc, mcause,
+       mtval, mnscratch, mnepc, mncause, mcounteren, mcountinhibit, mhpmevent3, mip, mstatus,
+       minstret/minstreth (carry), mcycle; mepc then MRET; mtvec then ECALL (direct and
+       vectored); MIE and MSIE set with a software interrupt pending (taken before the next
+       instruction)
+     - ``prog:csr_b2b`` (both configurations; not compared with Spike: Smrnmi CSRs)
+     - model scoreboard (every retirement, the interrupt entries with their mepc); the
+       program's own checks of the values the CSR chapter gives; the assertions of ``ib_issue``
+       and ``ib_csr`` (no CSR read in ME behind a writing CSR instruction in WB)
+     - run
+   * - Take cost of the nesting interrupt handlers of ``irq_rand``
+     - ``irq_cost`` (both configurations)
+     - ``ib_irq_checker`` take cost over isolated takes (minimum, median, mean, maximum),
+       printed; at least 30 per handler; every take checked as in ``irq_rand``
      - run
    * - Precise synchronous exceptions from either slot, including an instruction access fault
        in slot 1 (32-bit instruction whose second half lies past the ITCM end)
