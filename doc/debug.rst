@@ -331,12 +331,14 @@ Latencies, in core cycles from the edge after the ABSCMD write (BUSY rises) to t
 BUSY falls, measured by ``make test-top-ftl-dbg_abs_lat-c_mix`` and
 ``make test-top-channel-dbg_abs_lat-c_mix`` at three halts of the program (the same in both
 configurations, and the same for every command of a kind, unless said otherwise): GPR read or
-write 8; CSR read or write 12 (also a CSR refused, ERR 3); memory read from the DTCM or the ITCM
-14 (also a misaligned or unmapped one, ERR 3); memory write into the DTCM 15 (the store
-drained); memory read from AXI memory 14 for a D-cache hit and, for the first read (a miss; the
-memory model's latency is random), 24 in ftl and 27 in channel; peripheral port, with the model
-answering in the next cycle, read 17, write 18, a read answered with an error (ERR 4) 17; a
-peripheral read answered 240 cycles late 256. The dpc command and a refused command never set
+write 8; CSR read or write 14 (also a CSR refused, ERR 3); memory read from the DTCM or the ITCM
+16 (also a misaligned or unmapped one, ERR 3); memory write into the DTCM 17 (the store
+drained); memory read from AXI memory 16 for a D-cache hit and, for the first read (a miss; the
+memory model's latency is random), 29 in ftl and 28 in channel; peripheral port, with the model
+answering in the next cycle, read 19, write 20, a read answered with an error (ERR 4) 19; a
+peripheral read answered 240 cycles late 258. Each is two cycles more than while every CSR write
+refetched: the issue stage holds a CSR instruction of a sequence behind a writing one
+(:doc:`csr`). The dpc command and a refused command never set
 BUSY. One APB transfer takes about 20 core cycles (from the crossing cells, not measured), so a
 debugger polling ABSSTATUS after a command into a TCM finds BUSY already 0.
 

@@ -238,7 +238,8 @@ pays for the redirects of entry and MRET only.
 ``irq_cost`` measures the take cost of the nesting handlers of ``irq_rand`` (the cycles from the
 interrupt's record on the retirement port to the interrupted program's next retirement, over
 takes with no other entry in between; ``ib_irq_checker``). ``make test-top-ftl-irq_cost``, ftl,
-median (minimum) over the isolated takes:
+median (minimum) over the isolated takes (``make test-top-channel-irq_cost``: 49 (45) and 50
+(50) cycles):
 
 =====================================================  ================  =========================
 handler                                                take cost         every CSR write
@@ -261,9 +262,8 @@ cycles, each take matching the controller's model and none
 taking a source again without a new request (``ib_irq_checker``'s retake check). With the cost
 above the same profile leaves the program progressing; the longest run of cycles in which it
 retired nothing is printed by ``irq_rand`` and checked against 20,000 (``make
-test-top-ftl-irq_rand``: 1,814 in ftl, 7,341 in channel with the checker's previous bound of
-10,000; on the source before the change the ftl run fails this check, 269 takes in 20,000
-cycles, one per take cost).
+test-top-ftl-irq_rand``: 1,814 cycles in ftl, 11,227 in channel; on the source before the
+change the ftl run fails this check, 269 takes in 20,000 cycles, one per take cost).
 
 Pair with a faulting older instruction: the interrupt is taken before WB slot 0; if in a WB cycle
 no interrupt is taken and slot 0 faults, the trap is taken and the younger slot (a store

@@ -102,8 +102,12 @@ Debug
 * The D-cache checker of the testbench queues every AXI device write, an abstract command's
   too: a program AXI device store after one would be compared with the debugger's write (no
   test makes one).
-* Abstract commands take two cycles more than before CSR writes stopped refetching (``dbg_abs_lat``,
-  ftl: GPR 8, CSR 14, TCM read 16, TCM write 17, peripheral read 19 cycles): the issue stage
+* ``make synth`` and ``make synth-hier`` were not run after CSR writes stopped refetching: the
+  change adds a term from WB registers to the commit redirect's refetch decision and one from
+  IS and EX registers to the issue decision; their timing is not measured.
+* Abstract commands other than GPR accesses take two cycles more than before CSR writes stopped
+  refetching (``dbg_abs_lat``, ftl and channel: CSR 14, TCM read 16, TCM write 17, peripheral
+  read 19 cycles): the issue stage
   holds a CSR instruction behind a writing CSR instruction in debug mode too, where the command
   sequences need no hold (they read a CSR they wrote three or more instructions later);
   exempting debug mode is not done.
@@ -131,11 +135,11 @@ TCMs, PMP, interrupts, fault collector
   program retirement); every take matched the model and none took a source again without a new
   edge, level or software set. At the test's rate of one event per 40 cycles the ftl program
   still spends long runs in the handlers (longest 1,814 cycles; 8,884 on another random stream
-  of the same seed) against the progress check's 20,000; the denser rates tried before (one per
+  of the same seed; channel 11,227) against the progress check's 20,000; the denser rates tried before (one per
   25 and 32 cycles) exceed the service rate and are not run.
-* Interrupt latency margin is one cycle (``irq_lat``, ftl: worst 19 of 20 for a first interrupt
-  and, since the handler's ``csrsi mstatus`` no longer refetches, for a preemption too (14
-  before): the handler's AMO, eight instructions after its ``csrsi``, is now under way when the
+* Interrupt latency margin is one cycle (``irq_lat``, ftl and channel: worst 19 of 20 for a
+  first interrupt and, since the handler's ``csrsi mstatus`` no longer refetches, for a
+  preemption too (14 before): the handler's AMO, eight instructions after its ``csrsi``, is now under way when the
   preempting request arrives and is completed first, as an AMO of the program delays a first
   interrupt (reasoned from the handler's code, not traced)). The entry path was not shortened: removing the CSR file's request
   register (one cycle on every take) puts the controller's check register and the enables in

@@ -117,8 +117,9 @@ figures.
 | mispredict, I-cache (ftl) | <= 4 cycles | 4.490 cycles: missed, see Known issues | `make test-top` (`axi-branch_perf`) |
 | DMA into DTCM, 64-bit, core idle | >= 0.9 beats/cycle | 1.000 (4096 beats in 4097 cycles) | `make test-top` (`dma_tput`) |
 | core DTCM wait under DMA (random program; with both scrubbers running) | <= 4 cycles | 2; 0 | `make test-top` (`dma_wait`; `scrub`) |
-| interrupt latency, pin to the handler's first instruction (ftl / channel) | <= 20 cycles | 19 / 18 (worst over 242 takes, behind AMOs, device accesses, divides, fence drains and from WFI) | `make test-top` (`irq_lat`) |
-| preemption by a higher-priority source (ftl / channel) | <= 20 cycles | 14 / 14 (worst over 60) | `make test-top` (`irq_lat`) |
+| interrupt latency, pin to the handler's first instruction (ftl / channel) | <= 20 cycles | 19 / 19 (worst over 241 takes, behind AMOs, device accesses, divides, fence drains and from WFI) | `make test-top` (`irq_lat`) |
+| preemption by a higher-priority source (ftl / channel) | <= 20 cycles | 19 / 19 (worst over 60; 14 / 14 while every CSR write refetched: the handler's AMO after its `csrsi mstatus` now comes first, see Known issues) | `make test-top` (`irq_lat`) |
+| interrupt take cost of `irq_rand`'s nesting handlers, vectored / direct (median; ftl / channel) | - | 47 / 51; 49 / 50 cycles (71 / 74 in ftl while every CSR write refetched) | `make test-top` (`irq_cost`) |
 | peripheral-port timeout to NMI | <= timeout + 16 | timeout + 4 | `make test-top` (`fault_periph`) |
 | AXI timeout to NMI, from the transaction's last progress (data / instruction master) | <= timeout + 16 | timeout + 6 / timeout + 5 (worst; ftl and channel) | `make test-top` (`fault_axi_d`, `fault_axi_i`) |
 | D-cache load hit, dependent loads (ftl / channel) | a DTCM load's latency | 2.00 / 2.00 cycles per load, the same as a DTCM load (2.00) | `make test-top` (`dc_perf`) |
@@ -127,7 +128,7 @@ figures.
 | I-cache miss to the first instruction, memory first beat 21 cycles after the address (ftl / channel) | - | 25 / 26 cycles (hit: 1) | `make test-top` (`axi-ic_lat`) |
 | debug halt: registered halt request to halted (typical / worst) | - | 1 / 5 cycles | `make test-top` (`dbg_halt`) |
 | debug resume: registered resume request to the first retirement (typical / worst) | - | 8 / 17 cycles | `make test-top` (`dbg_halt`) |
-| debug abstract command, BUSY high: GPR / CSR / TCM read / TCM write / peripheral read / AXI memory read (hit / miss, ftl) | - | 8 / 12 / 14 / 15 / 17 / 14 / 27 cycles | `make test-top` (`dbg_abs_lat`) |
+| debug abstract command, BUSY high: GPR / CSR / TCM read / TCM write / peripheral read / AXI memory read (hit / miss, ftl) | - | 8 / 14 / 16 / 17 / 19 / 16 / 29 cycles (all but GPR 2 more than while every CSR write refetched: see Known issues) | `make test-top` (`dbg_abs_lat`) |
 | RTL line and branch coverage, every top-level test of both configurations | >= 90% | 98.9% of line points, 96.9% of branch points, no exclusion | `make coverage` |
 | core clock (ftl, after synthesis, before placement) | 425 MHz (2353 ps) | met: setup slack +9.3 ps (WC, 426.7 MHz; from inputs +859.1 ps), hold +28.7 ps (BC); 249,356 cells and 92 macros; no layout run | `make synth` |
 | core clock (ftl, unit hierarchy kept, before placement) | 425 MHz (2353 ps) | missed: setup slack -586.4 ps (WC, 340.2 MHz; 2626 failing endpoints, all but 39 on the commit-redirect to fetch-RAM-address chain); from inputs +895.1 ps; hold +27.9 ps (BC) | `make synth-hier` |
@@ -169,5 +170,4 @@ faults) is not part of CI yet (doc/mutants.rst).
 See `doc/known_issues.rst` for the full list. In short: the mispredict cost from the I-cache
 measures above its four-cycle target (from the ITCM it is met); 425 MHz is met by the flat
 synthesis but missed with the unit hierarchy kept; the mutants stage and the layout are not
-part of CI and no layout has been run; the random interrupt test does not finish one of its
-programs in ftl; the I-cache reads for fetches before the PMP result.
+part of CI and no layout has been run; the I-cache reads for fetches before the PMP result.
