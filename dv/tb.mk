@@ -26,12 +26,16 @@ endif
 
 TB_SRCS := $(shell sed -n 's/^\(dv\/.*\.sv\)$$/\1/p' dv/tb/ib_tb.f) \
            $(wildcard dv/*/*.sv dv/*/*.svh dv/agents/*/*.sv)
-# C++ at -O1: the simulations run as fast as at -O2 and the build takes about a quarter less CPU.
+# C++ at -O1 (OPT_FAST): the simulations run as fast as at -O2 and the build takes about a quarter
+# less CPU. Verilator's run-once code (constructors, initial blocks, the registration of every
+# line coverage point: one function of over 13,000 lines) is compiled at -O0 (OPT_SLOW): at -O1
+# that one file took 13 of the build's 13.5 minutes; at -O0 it takes under half a minute. The
+# levels go through OPT_FAST and OPT_SLOW, not CFLAGS, which come after them and would win.
 TB_VFLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
              --coverage-user --coverage-line \
              --top-module ib_tb -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
-             --build-jobs $(TB_JOBS) -O2 \
-             -CFLAGS "-std=c++17 -O1 -I$(abspath $(MODEL_INC))"
+             --build-jobs $(TB_JOBS) -O2 -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 \
+             -CFLAGS "-std=c++17 -I$(abspath $(MODEL_INC))"
 
 tb_cfg_define = $(if $(filter channel,$(1)),+define+IB_CFG_CHANNEL,)
 
