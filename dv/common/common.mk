@@ -2,7 +2,9 @@
 # Makefile, or run alone from the repository root: make -f dv/common/common.mk test-common
 #   test-common  build and run every unit test (Verilator, assertions on, random initial state,
 #                fixed seeds); fails unless each run exits 0 and prints its PASS line
-#   formal       SymbiYosys proofs of ib_fifo, ib_arb_rr, ib_arb_prio, ib_dbg_trig_cmp (dv/formal)
+#   formal       SymbiYosys proofs of ib_fifo, ib_arb_rr, ib_arb_prio, ib_dbg_trig_cmp, the SECDED
+#                pair, ib_axi_id_timeout, ib_irq_tree and ib_store_buffer (dv/formal), then the
+#                concurrent SVA form of the last four in a Verilator run (tb_formal_sva)
 #   lint-common  Verilator -Wall and slang on every cell (through ib_common_lint_top)
 # BUILD_DIR: build folder (default build/common); the value at inclusion time is kept.
 
@@ -69,17 +71,36 @@ test-common: $(foreach t,$(COMMON_TESTS),$(COMMON_BUILD_DIR)/$(t)/$(t))
 	done; \
 	exit $$fail
 
-# Proofs (the common cells and the debug trigger comparator): sby runs in dv/formal (its [files]
-# paths are relative to there) and writes its work folders under the build folder.
-COMMON_PROOFS := ib_fifo ib_arb ib_dbg_trig_cmp
+# Proofs (the common cells, the debug trigger comparator, the interrupt selection tree and the
+# store buffer): sby runs in dv/formal (its [files] paths are relative to there) and writes its
+# work folders under the build folder. A proof that does not finish within FORMAL_TIMEOUT
+# seconds fails.
+COMMON_PROOFS := ib_fifo ib_arb ib_dbg_trig_cmp ib_secded ib_axi_id_timeout ib_irq_tree \
+                 ib_store_buffer
+FORMAL_TIMEOUT ?= 600
+# The harnesses of the last four proofs with their concurrent SVA, under random legal inputs.
+FORMAL_SVA_SRCS := rtl/pkg/ib_isa_pkg.sv rtl/pkg/ib_pkg.sv rtl/common/ib_secded_pkg.sv \
+                   rtl/lsu/ib_lsu_pkg.sv rtl/irq/ib_irq_ctrl_pkg.sv rtl/common/ib_secded_enc.sv \
+                   rtl/common/ib_secded_dec.sv rtl/common/ib_axi_id_timeout.sv \
+                   rtl/irq/ib_irq_tree.sv rtl/lsu/ib_store_buffer.sv \
+                   dv/formal/ib_secded_formal.sv dv/formal/ib_axi_id_timeout_formal.sv \
+                   dv/formal/ib_irq_tree_formal.sv dv/formal/ib_store_buffer_formal.sv \
+                   dv/formal/tb_formal_sva.sv
+FORMAL_SVA_SIM := $(COMMON_BUILD_DIR)/formal_sva/tb_formal_sva
 
-formal:
+$(FORMAL_SVA_SIM): $(FORMAL_SVA_SRCS)
+	@mkdir -p $(COMMON_BUILD_DIR)/formal_sva
+	$(VERILATOR) $(COMMON_VFLAGS) -Mdir $(COMMON_BUILD_DIR)/formal_sva -o tb_formal_sva \
+	  $(FORMAL_SVA_SRCS) --top-module tb_formal_sva > $(COMMON_BUILD_DIR)/formal_sva/build.log 2>&1 \
+	  || { tail -40 $(COMMON_BUILD_DIR)/formal_sva/build.log; exit 1; }
+
+formal: $(FORMAL_SVA_SIM)
 	@mkdir -p $(COMMON_BUILD_DIR)/formal
 	@fail=0; \
 	for p in $(COMMON_PROOFS); do \
 	  log=$(abspath $(COMMON_BUILD_DIR))/formal/$$p.log; \
-	  ( cd dv/formal && TMPDIR=/tmp $(SBY) -f --prefix $(abspath $(COMMON_BUILD_DIR))/formal/$$p \
-	    $$p.sby ) > $$log 2>&1; \
+	  ( cd dv/formal && TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) $(SBY) -f \
+	    --prefix $(abspath $(COMMON_BUILD_DIR))/formal/$$p $$p.sby ) > $$log 2>&1; \
 	  rc=$$?; \
 	  grep -E 'DONE' $$log | sed -e 's/^SBY [0-9:]* //'; \
 	  if [ $$rc -ne 0 ] || grep -q 'DONE (FAIL\|DONE (ERROR\|DONE (UNKNOWN' $$log \
@@ -87,6 +108,16 @@ formal:
 	    echo "FAIL formal $$p: see $$log"; fail=1; \
 	  else \
 	    echo "PASS formal $$p"; \
+	  fi; \
+	done; \
+	for s in $(COMMON_SEEDS); do \
+	  log=$(COMMON_BUILD_DIR)/formal_sva/run_seed$$s.log; \
+	  $(FORMAL_SVA_SIM) $(COMMON_RUNFLAGS) +verilator+seed+$$s > $$log 2>&1; rc=$$?; \
+	  if [ $$rc -eq 0 ] && grep -q '^PASS formal_sva' $$log; then \
+	    echo "PASS formal_sva (seed $$s)"; \
+	  else \
+	    echo "FAIL formal_sva seed $$s (exit $$rc): see $$log"; grep -m3 -E 'FAIL|Error' $$log; \
+	    fail=1; \
 	  fi; \
 	done; \
 	exit $$fail
