@@ -5,6 +5,8 @@
 #   make test   unit and top-level self-checking tests (both configurations)
 #   make coverage  RTL line and branch coverage of the last make test, both configurations
 #   make formal SymbiYosys proofs of the small control blocks
+#   make mutants   planted one-line RTL faults (dv/mutants), each built in a copy and run against
+#               its test; fails unless each is killed, proved equivalent or waived as listed
 #   make synth  OpenROAD flow synthesis and timing of ftl (make pnr: layout of channel)
 # Every target fails when a tool is missing or a step fails.
 
@@ -21,7 +23,7 @@ MACROS     := $(basename $(notdir $(wildcard rtl/common/tech/*.sv)))
 cfg_define = $(if $(filter channel,$(1)),+define+IB_CFG_CHANNEL,)
 cfg_slang  = $(if $(filter channel,$(1)),-DIB_CFG_CHANNEL,)
 
-.PHONY: all lint lint-verilator lint-slang lint-format elab test formal clean
+.PHONY: all lint lint-verilator lint-slang lint-format elab test formal mutants clean
 
 all: lint elab test
 
@@ -58,6 +60,13 @@ include dv/tb.mk
 include syn/synth.mk
 
 test: test-model test-common test-tcm test-top
+
+# Copies under $(BUILD_DIR)/mutants; MUTANTS_JOBS faults at a time (default nproc / 2), each
+# build with TB_JOBS jobs (default 2); the Verilator C++ goes through ccache when it is installed.
+mutants:
+	BUILD_DIR=$(BUILD_DIR) MUTANTS_DIR=$(abspath $(BUILD_DIR))/mutants \
+	  TB_JOBS=$(if $(filter command line environment,$(origin TB_JOBS)),$(TB_JOBS),2) \
+	  $(PYTHON) dv/mutants/ib_mutants.py run $(MUTANTS)
 
 clean:
 	rm -rf $(BUILD_DIR)

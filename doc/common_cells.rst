@@ -346,8 +346,13 @@ Verification
   and ``push_ready_o``) and ``dv/formal/ib_arb.sby`` (N = 1, 3, 4, 5: one-hot grant, grant only
   with a request, a grant for any request, fixed-priority order, round-robin fairness). The same
   properties are concurrent SVA in the cells (deferred assertions in ``ib_arb_prio``).
-  ``make formal`` also proves the debug trigger comparator (``dv/formal/ib_dbg_trig_cmp.sby``,
-  :doc:`debug`).
+  ``dv/formal/ib_secded.sby`` proves the SECDED pair (every single-bit error of any word
+  corrected, every double-bit error detected, no false error) and
+  ``dv/formal/ib_axi_id_timeout.sby`` the timeout cell (expiry, outstanding and quarantine state
+  of two IDs against a reference, unbounded); their properties run again as concurrent SVA in
+  ``tb_formal_sva`` (:doc:`verification`, *Formal proofs*). ``make formal`` also proves the debug
+  trigger comparator (``dv/formal/ib_dbg_trig_cmp.sby``, :doc:`debug`), the interrupt selection
+  tree and the store buffer.
 
 All three targets passed when this was written. One-line planted faults, each applied to a copy
 and run against its test, were caught in every cell except the behavioral-only paths listed

@@ -490,3 +490,51 @@ registers, ``misa``, and values computed from them). Four programs are not compa
 the DTCM fault by this architecture's choice; Spike allows them), and ``periph_timeout`` and
 ``lr_sc_dma``, which depend on bus timing and DMA writes from their test classes (they run only
 under those). The compared programs must not branch on counter values.
+
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on every ``dv/formal/*.sby`` (a proof that does not finish
+within ``FORMAL_TIMEOUT``, 600 s, or ends UNKNOWN fails) and then ``tb_formal_sva``, a Verilator
+run of the four newest harnesses with random inputs inside their assumptions (Verilator checks
+the assumptions as assertions), in which every proved property runs again as concurrent SVA;
+the run fails unless each case it counts was reached (single and double flips, expiries, forced
+expiries, late responses, requests, full buffers, drains, forwards and flushes). Proof flow
+limits (:doc:`common_cells`): immediate assertions or a clocked assertion of one expression.
+
+=========================  ==========================================================================
+proof                      what is proved (engine)
+=========================  ==========================================================================
+``ib_fifo``, ``ib_arb``,   the common cells and the debug trigger comparator (:doc:`common_cells`,
+``ib_dbg_trig_cmp``        :doc:`debug`)
+``ib_secded``              ``ib_secded_enc`` then ``ib_secded_dec`` for every 32-bit word: no flip
+                           decodes clean with no error flag, a flip of any one of the 39 code bits
+                           is corrected (data back, single error only), a flip of any two different
+                           bits is flagged uncorrectable only (smtbmc, combinational)
+``ib_axi_id_timeout``      two IDs, free handshakes within the protocol (a start only on a free ID,
+                           responses only on an outstanding or quarantined ID), free limit below 15
+                           and free injection: ``expire_o``, ``busy_o`` and ``quarantine_o`` equal
+                           a reference written from the cell's description in every reachable
+                           state (abc pdr)
+``ib_irq_tree``            ftl (64 sources) and channel (16): the presented request, source and
+                           priority equal a plain scan for the eligible source of highest priority,
+                           lowest number among equals, on the inputs of two cycles before, still
+                           eligible and above the running level in the check cycle (smtbmc,
+                           k-induction over 6 steps; the tree is a pipeline without feedback)
+``ib_store_buffer``        ftl (4 entries) and channel (2), within the load-store unit's rules (no
+                           push when full or in a flush cycle, a commit only with a speculative
+                           entry): ``full_o``, ``empty_o`` and ``drain_valid_o`` from a reference
+                           queue's entry and commit counts; the drain port shows the oldest entry;
+                           the forwarding cover is the OR of the byte enables of the entries at
+                           the address, byte 0 from the youngest writer (abc pdr). The reference
+                           keeps byte enables and four address and data bits per entry; the
+                           buffer's control reads none of the payload
+=========================  ==========================================================================
+
+Each of the four was checked against planted faults before it was kept (a copy of the cell with
+one change, the proof run on it): a check-bit error not counted as single (``p_single`` fails),
+an expiry one cycle late and an injection taken only when armed before the start (all three
+timeout properties fail), the tie rule of the two-way pick inverted and a group's sources read
+from group 0 (the tree's properties fail in both configurations), a commit that marks every
+speculative entry and a forwarding loop that prefers the oldest entry (occupancy and forwarding
+properties fail).

@@ -27,11 +27,15 @@ endif
 TB_SRCS := $(shell sed -n 's/^\(dv\/.*\.sv\)$$/\1/p' dv/tb/ib_tb.f) \
            $(wildcard dv/*/*.sv dv/*/*.svh dv/agents/*/*.sv)
 # C++ at -O1: the simulations run as fast as at -O2 and the build takes about a quarter less CPU.
+# The mutants stage builds one testbench per planted fault with TB_COPT=-O0 and TB_COVERAGE empty
+# (no coverage instrumentation): such a build takes a fraction of the CPU time.
+TB_COPT     ?= -O1
+TB_COVERAGE ?= --coverage-user --coverage-line
 TB_VFLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
-             --coverage-user --coverage-line \
+             $(TB_COVERAGE) \
              --top-module ib_tb -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
              --build-jobs $(TB_JOBS) -O2 \
-             -CFLAGS "-std=c++17 -O1 -I$(abspath $(MODEL_INC))"
+             -CFLAGS "-std=c++17 $(TB_COPT) -I$(abspath $(MODEL_INC))"
 
 tb_cfg_define = $(if $(filter channel,$(1)),+define+IB_CFG_CHANNEL,)
 

@@ -121,3 +121,17 @@ formal: $(FORMAL_SVA_SIM)
 	  fi; \
 	done; \
 	exit $$fail
+
+# One proof alone (make formal-<proof>); the mutants stage runs one against a planted fault.
+.PHONY: $(addprefix formal-,$(COMMON_PROOFS))
+$(addprefix formal-,$(COMMON_PROOFS)): formal-%:
+	@mkdir -p $(COMMON_BUILD_DIR)/formal
+	@log=$(abspath $(COMMON_BUILD_DIR))/formal/$*.log; \
+	( cd dv/formal && TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) $(SBY) -f \
+	  --prefix $(abspath $(COMMON_BUILD_DIR))/formal/$* $*.sby ) > $$log 2>&1; rc=$$?; \
+	if [ $$rc -eq 0 ] && grep -q 'DONE (PASS' $$log \
+	   && ! grep -q 'DONE (FAIL\|DONE (ERROR\|DONE (UNKNOWN' $$log; then \
+	  echo "PASS formal $*"; \
+	else \
+	  echo "FAIL formal $*: see $$log"; exit 1; \
+	fi

@@ -67,3 +67,19 @@ test-tcm: $(foreach c,$(TCM_CONFIGS),$(TCM_BUILD_DIR)/$(c)/tb_tcm) $(TCM_BUILD_D
 	  done; \
 	done; \
 	exit $$fail
+
+# One configuration alone, for the mutants stage: build-tcm-<cfg> builds tb_tcm, test-tcm-<cfg>
+# runs it with TCM_SEEDS into $(TCM_BUILD_DIR)/<cfg>/run.log and fails unless every run passes.
+define TCM_CFG_RULE
+.PHONY: build-tcm-$(1) test-tcm-$(1)
+build-tcm-$(1): $(TCM_BUILD_DIR)/$(1)/tb_tcm
+test-tcm-$(1): $(TCM_BUILD_DIR)/$(1)/tb_tcm
+	@rm -f $(TCM_BUILD_DIR)/$(1)/run.log; fail=0; \
+	for s in $(TCM_SEEDS); do \
+	  $(TCM_BUILD_DIR)/$(1)/tb_tcm $(TCM_RUNFLAGS) +verilator+seed+$$$$s \
+	    >> $(TCM_BUILD_DIR)/$(1)/run.log 2>&1 || fail=1; \
+	done; \
+	grep -q '^PASS tcm' $(TCM_BUILD_DIR)/$(1)/run.log || fail=1; \
+	if [ $$$$fail -eq 0 ]; then echo "PASS tcm $(1)"; else echo "FAIL tcm $(1)"; fi; exit $$$$fail
+endef
+$(foreach c,$(TCM_CONFIGS),$(eval $(call TCM_CFG_RULE,$(c))))

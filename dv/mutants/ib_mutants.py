@@ -1,0 +1,306 @@
+#!/usr/bin/env python3
+"""Mutants stage: planted one-line RTL faults (deliberate test bugs), each applied to a copy.
+
+  ib_mutants.py candidates          list the lines a fault may be drawn from (file:line)
+  ib_mutants.py run [-j N] [ID...]  apply each fault of mutants.tsv to its own copy of the
+                                    repository, build and run its test there; fail unless every
+                                    fault is killed, proved equivalent, or waived as the table says
+The table (mutants.tsv, tab-separated, one fault a row) gives id, file, line, class, config,
+test, old text, new text, status (killed, equivalent, waived) and the recorded result. A fault is
+applied by exact match of its old text: on the recorded line, or else on the one line of the
+file that holds it; otherwise the stage fails with the fault's id.
+"""
+import os
+import re
+import shutil
+import subprocess
+import sys
+import time
+from concurrent.futures import ThreadPoolExecutor
+
+ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
+TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+
+# Lines that carry no logic of their own: declarations, module structure, port connections,
+# generate labels, loop heads, elaboration checks, lint sinks and the reset condition.
+SKIP = re.compile(
+    r"^(logic\b|input\b|output\b|inout\b|parameter\b|localparam\b|typedef\b|module\b|"
+    r"endmodule\b|import\b|package\b|endpackage\b|genvar\b|function\b|endfunction\b|task\b|"
+    r"endtask\b|return\b|`|\.|\)|\(|\}|begin\b|end\b(?!\s+else)|endcase\b|endgenerate\b|"
+    r"(unique\s+|priority\s+)?case[xz]?\s*\(|for\s*\(|always|initial\b|struct\b|enum\b|"
+    r"\$error|\$fatal|\$info|assert\b|assume\b|cover\b|default\s*:\s*;|[a-z_]\w*\s*:\s*$|"
+    r"[\w, ']+:\s*begin$)")
+# Assignments, conditions, continued expressions and case items with a statement.
+LOGIC = re.compile(r"(<?=|\?|^(end\s+)?else\s+if\b|^if\b|^(&&|\|\||[|&^~+\-:])|"
+                   r"^\w[\w\[\]' ,]*:\s*\S)")
+
+
+def elaboration_ifs(lines):
+    """Line numbers of generate conditions (an if whose statement opens a g_ block)."""
+    out = set()
+    for i, s in enumerate(lines):
+        if re.match(r"(end\s+else\s+)?if\s*\(", s):
+            for j in range(i, min(i + 6, len(lines))):
+                if ";" in lines[j] or "begin" in lines[j]:
+                    if re.search(r"begin\s*:\s*g_", lines[j]):
+                        out.update(range(i + 1, j + 2))
+                    break
+    return out
+
+
+def candidates(files):
+    """Yield file:line for each logic line outside the assertion blocks."""
+    for path in files:
+        depth = 0  # nesting of `ifndef SYNTHESIS (and any conditional inside it)
+        with open(os.path.join(ROOT, path)) as f:
+            lines = [re.sub(r"//.*", "", raw).strip() for raw in f]
+        skip = elaboration_ifs(lines)
+        for num, s in enumerate(lines, 1):
+            if num in skip:
+                continue
+            if depth:
+                if re.match(r"`if", s):
+                    depth += 1
+                elif re.match(r"`endif", s):
+                    depth -= 1
+                continue
+            if re.match(r"`ifndef\s+SYNTHESIS", s):
+                depth = 1
+                continue
+            if not s or SKIP.match(s) or re.match(r"if\s*\(\s*!rst_ni\s*\)", s):
+                continue
+            if re.match(r"[A-Z][A-Z0-9_]*\s*=[^=]", s):
+                continue  # an enumeration member
+            if re.match(r"(assign\s+)?unused", s) or "/*" in s or s.startswith("*"):
+                continue
+            if LOGIC.search(s):
+                print(f"{path}:{num}")
+
+
+def unit_files():
+    rtl = os.path.join(ROOT, "rtl")
+    out = []
+    for unit in sorted(os.listdir(rtl)):
+        d = os.path.join(rtl, unit)
+        if unit == "pkg" or not os.path.isdir(d):
+            continue
+        out += [f"rtl/{unit}/{n}" for n in sorted(os.listdir(d)) if n.endswith(".sv")]
+    return out
+
+
+
+def read_table():
+    cols = None
+    rows = []
+    with open(TABLE) as f:
+        for raw in f:
+            if raw.startswith("#") or not raw.strip():
+                continue
+            fields = raw.rstrip("\n").split("\t")
+            if cols is None:
+                cols = fields
+                continue
+            if len(fields) != len(cols):
+                sys.exit(f"mutants: {TABLE}: row {fields[0]} has {len(fields)} fields")
+            rows.append(dict(zip(cols, fields)))
+    return rows
+
+
+def apply(m, copy):
+    """Replace the old text by the new text on one line of the copy; the error names the fault."""
+    path = os.path.join(copy, m["file"])
+    if not os.path.isfile(path):
+        raise RuntimeError(f"{m['id']}: {m['file']} does not exist")
+    with open(path) as f:
+        lines = f.read().split("\n")
+    rec = int(m["line"]) - 1
+    if rec < len(lines) and lines[rec].count(m["old"]) == 1:
+        at = rec
+    else:
+        hits = [i for i, l in enumerate(lines) if m["old"] in l]
+        if len(hits) != 1 or lines[hits[0]].count(m["old"]) != 1:
+            raise RuntimeError(f"{m['id']}: old text found {len(hits)} times in {m['file']}, "
+                               f"not on line {m['line']}: the line changed; draw it again")
+        at = hits[0]
+    lines[at] = lines[at].replace(m["old"], m["new"])
+    with open(path, "w") as f:
+        f.write("\n".join(lines))
+    return at + 1
+
+
+def sh(cmd, cwd, log, timeout):
+    """Run a command; return its exit status (None after a wall-clock time-out)."""
+    with open(log, "w") as out:
+        try:
+            return subprocess.run(cmd, cwd=cwd, stdout=out, stderr=subprocess.STDOUT,
+                                  timeout=timeout).returncode
+        except subprocess.TimeoutExpired:
+            return None
+
+
+# A test (make target) and where its outcome is: the testbench build target, the run's log.
+def targets(test, build):
+    top = re.match(r"test-top-(ftl|channel)-(.+)$", test)
+    if top:
+        cfg, name = top.groups()
+        logs = f"{build}/tb/{cfg}/logs/{name}"
+        return f"tb-{cfg}", logs + ".log", logs + ".result"
+    unit = re.match(r"test-(common|tcm)-(.+)$", test)
+    if unit:
+        kind, name = unit.groups()
+        return f"build-{kind}-{name}", f"{build}/{kind}/{name}/run.log", None
+    proof = re.match(r"formal-(\w+)$", test)
+    if proof:
+        return None, f"{build}/formal/{proof.group(1)}.log", None
+    raise RuntimeError(f"unknown test {test}")
+
+
+def outcome(log, unit=False):
+    """The first check that failed in a test log, with its core cycle, or None."""
+    try:
+        text = open(log, errors="replace").read()
+    except OSError:
+        return None
+    # An RTL or testbench assertion stops the simulation; Verilator prints simulation time in
+    # ps: cycle = (t - half period) / period + 1.
+    sva = re.search(r"^\[(\d+)\] %Error: (\S+): Assertion failed in (\S+?)(:|$)", text, re.M)
+    fail = re.search(r"^FAIL (\S+): (.*)$", text, re.M)
+    if sva and (not fail or sva.start() < fail.start()):
+        cyc = (int(sva.group(1)) - 1176) // 2352 + 1
+        return f"SVA {sva.group(3).split('.')[-1]} ({sva.group(2)}) at cycle {cyc}"
+    if not fail:
+        return None
+    # A checker's message: the test's first error, printed by its checker with the cycle.
+    reason = fail.group(2)
+    stamp = re.search(r"^\[(\d+)\] [\w.]+: " + re.escape(reason[:60]), text, re.M)
+    wdog = re.match(r"watchdog: (\d+) cycles", reason)
+    cyc = stamp.group(1) if stamp else wdog.group(1) if wdog else None
+    # The unit benches stop at the failing check, with a 10-unit clock period.
+    stop = re.search(r"^\[(\d+)\] %Fatal: .*FAIL", text, re.M)
+    if unit and stop and not cyc:
+        cyc = str(int(stop.group(1)) // 10)
+    return f"{reason[:150]}" + (f" at cycle {cyc}" if cyc else " (no cycle printed)")
+
+
+def run_one(m, base, work, jobs, timeout):
+    """Apply one fault to a fresh copy, build and run its test; return (verdict, detail)."""
+    copy = os.path.join(work, m["id"])
+    shutil.rmtree(copy, ignore_errors=True)
+    shutil.copytree(base, copy, ignore=lambda d, n: ["build"] if d == base else [])
+    try:
+        line = apply(m, copy)
+    except RuntimeError as e:
+        return "not applied", str(e)
+    build_t, log, result = targets(m["test"], "build")
+    make = make_cmd(jobs)
+    t0 = time.time()
+    rc = sh(make + [build_t], copy, os.path.join(copy, "build.log"), timeout) if build_t else 0
+    if rc != 0:
+        return "build error", f"line {line}: {'time-out' if rc is None else 'exit %d' % rc}"
+    rc = sh(make + [m["test"]], copy, os.path.join(copy, "test.log"), timeout)
+    secs = time.time() - t0
+    log = os.path.join(copy, log)
+    status = open(os.path.join(copy, result)).read() if result and os.path.exists(
+        os.path.join(copy, result)) else ""
+    if rc is None or " rc 124 " in status:
+        return "time-out", f"line {line}: wall-clock limit (no kill)"
+    failed = status.startswith("FAIL") if result else rc != 0
+    why = outcome(log, unit=result is None)
+    if failed and why:
+        return "killed", f"line {line}: {why} ({secs:.0f} s)"
+    if failed:
+        return "no check", f"line {line}: failed without a testbench check: {status.strip()}"
+    return "survived", f"line {line}: {m['test']} passed ({secs:.0f} s)"
+
+
+def make_cmd(jobs):
+    # The testbench of a copy without coverage instrumentation and with unoptimized C++ (the
+    # compile time, not the simulation, dominates one test); the verilated runtime and the
+    # reference model come from ccache.
+    return ["make", "BUILD_DIR=build", f"TB_JOBS={jobs}", f"COMMON_JOBS={jobs}",
+            f"TCM_JOBS={jobs}", "TB_COPT=-O0", "TB_COVERAGE="]
+
+
+def run(argv):
+    ncpu = os.cpu_count() or 2
+    jobs_par = int(os.environ.get("MUTANTS_JOBS") or max(1, ncpu // 2))
+    tb_jobs = os.environ.get("TB_JOBS", "2")
+    timeout = int(os.environ.get("MUTANTS_TIMEOUT", "2400"))
+    build = os.path.abspath(os.path.join(ROOT, os.environ.get("BUILD_DIR", "build")))
+    work = os.path.abspath(os.environ.get("MUTANTS_DIR", os.path.join(build, "mutants")))
+    if "OBJCACHE" not in os.environ and shutil.which("ccache"):
+        os.environ["OBJCACHE"] = "ccache"
+        os.environ.setdefault("CCACHE_DIR", os.path.join(build, "ccache"))
+    if os.environ.get("OBJCACHE"):
+        os.environ.setdefault("CCACHE_BASEDIR", os.path.commonpath([ROOT, work]))
+        os.environ.setdefault("CCACHE_SLOPPINESS",
+                              "pch_defines,time_macros,include_file_mtime,include_file_ctime")
+    rows = read_table()
+    if argv:
+        rows = [m for m in rows if m["id"] in argv]
+    os.makedirs(work, exist_ok=True)
+    t0 = time.time()
+    # The unmodified source (no build folders), copied once; each fault gets a copy of it. Its
+    # testbenches are built first with every core (they fill the compiler cache), and every
+    # test must pass there, or it cannot kill a fault.
+    base = os.path.join(work, "base")
+    shutil.rmtree(base, ignore_errors=True)
+    skip = shutil.ignore_patterns(".git", "build")
+    shutil.copytree(ROOT, base, ignore=lambda d, n: skip(d, n) if d == ROOT else [])
+    fail = 0
+    tests = sorted({m["test"] for m in rows})
+    # The programs too, before the tests run in parallel in the same tree.
+    builds = {targets(t, "build")[0] for t in tests} - {None}
+    builds |= {f"sw-{b[3:]}{axi}" for b in builds if b.startswith("tb-") for axi in ("", "-axi")}
+    for build_t in sorted(builds, key=lambda b: (b.startswith("sw-"), b)):
+        rc = sh(make_cmd(ncpu) + [build_t], base, os.path.join(work, f"ref-{build_t}.log"),
+                timeout)
+        print(f"{'PASS' if rc == 0 else 'FAIL'} reference build {build_t} "
+              f"({time.time() - t0:.0f} s)", flush=True)
+        fail |= rc != 0
+
+    def reference(test):
+        build_t, log, result = targets(test, "build")
+        rc = sh(make_cmd(tb_jobs) + [test], base, os.path.join(work, f"ref-{test}.log"), timeout)
+        if result:
+            path = os.path.join(base, result)
+            return rc == 0 and os.path.exists(path) and open(path).read().startswith("PASS")
+        return rc == 0
+
+    if not fail:
+        with ThreadPoolExecutor(jobs_par) as pool:
+            for test, ok in zip(tests, pool.map(reference, tests)):
+                print(f"{'PASS' if ok else 'FAIL'} reference {test}", flush=True)
+                fail |= not ok
+    if fail:
+        sys.exit("mutants: a test fails on the unmodified source, so it cannot kill a fault")
+    with ThreadPoolExecutor(jobs_par) as pool:
+        futs = [(m, pool.submit(run_one, m, base, work, tb_jobs, timeout)) for m in rows]
+        for m, fut in futs:
+            verdict, detail = fut.result()
+            want = m["status"]
+            ok = verdict == "killed" if want == "killed" else (
+                verdict == "survived" if want in ("equivalent", "waived") else False)
+            # An equivalent fault must also pass its proof; a waived one is reported as such.
+            if ok and want == "equivalent":
+                ok, detail = prove_equivalent(m, work, detail)
+            tag = {"killed": "PASS", "equivalent": "PASS", "waived": "WAIVED"}.get(want, "FAIL") \
+                if ok else "FAIL"
+            print(f"{tag} {m['id']} {m['class']} {m['file']}: {verdict}, {detail}", flush=True)
+            fail |= not ok
+    print(f"mutants: {len(rows)} faults in {time.time() - t0:.0f} s "
+          f"({jobs_par} at a time, TB_JOBS={tb_jobs})")
+    sys.exit(1 if fail else 0)
+
+
+def prove_equivalent(m, work, detail):
+    return False, detail + "; no equivalence proof"
+
+
+if __name__ == "__main__":
+    if sys.argv[1:2] == ["candidates"]:
+        candidates(unit_files())
+    elif sys.argv[1:2] == ["run"]:
+        run(sys.argv[2:])
+    else:
+        sys.exit(__doc__)
