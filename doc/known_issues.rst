@@ -42,25 +42,40 @@ Failing tests and missed targets
   (``make synth``) meets 425 MHz before placement (+9.3 ps).
   No layout has been run (``make pnr`` is written, not run).
 
+* Mutants stage (``make mutants``, :doc:`mutants`): of the 30 drawn faults, the rows marked
+  *open* in ``dv/mutants/mutants.tsv`` (23 of them: M01, M03, M05, M06, M07, M08, M09, M10, M11, M12, M13, M14, M15, M16, M17, M19, M21, M23, M24, M27, M28, M29, M30) have a test chosen but not confirmed by a run
+  (the build of one faulty copy took 2.5 to 8 minutes on the shared machine); the stage reports
+  them as OPEN without failing. Not run: the whole stage on all 30 faults and ``.ci/run``; the
+  stage's time in CI (about 25 to 30 minutes, so about 50 minutes for ``.ci/run``) is an
+  estimate, above the half hour the requirements aim at.
+
 Features not built
 ------------------
 
-* A unit testbench of the I-cache or the D-cache alone; formal proofs of their control and of
-  ``ib_axi_id_timeout`` (SVA only).
-* The mutants stage (30 planted faults, :doc:`mutants`: 13 drawn and run, on an older source
-  whose line numbers have moved) and the layout (``make pnr``) are not part of CI; CI runs lint,
-  elab, test, coverage and formal.
+* A unit testbench of the I-cache or the D-cache alone; formal proofs of their control.
+* The layout (``make pnr``) is not part of CI; CI runs lint, elab, test, coverage, formal and
+  mutants.
 
 Weaknesses
 ----------
+
+Verification infrastructure
+
+* Mutants stage: a fault whose old text occurs on several lines (M02: three, M18: two) applies on
+  its recorded line; if edits move another occurrence onto that line, the fault lands there
+  without an error.
+* The proofs of ``ib_store_buffer`` and ``ib_axi_id_timeout`` hold within the environment rules
+  they assume (no push when full or in a flush cycle, a commit only with a speculative entry; a
+  start only on a free ID, responses only for an outstanding or quarantined ID, a limit below
+  15); the store-buffer reference keeps four address and data bits per entry.
 
 Core and fetch
 
 * Return-stack entries overwritten on a wrong path are not restored, only the pointer (the
   commit redirect and the EX mispredict restore the pointer and the history).
-* Planted faults that the top-level tests miss (see :doc:`mutants`): reserved SYSTEM encodings
-  decoded as legal (no test executes them); predictor training and history faults that only
-  cost cycles. One further survivor is argued equivalent, not proved.
+* Faults that the top-level tests missed in an earlier planted-fault run on an older source
+  (not rerun; not part of the table of :doc:`mutants`): reserved SYSTEM encodings decoded as
+  legal (no test executes them); predictor training and history faults that only cost cycles.
 * ``mcycle`` and the event counters do not count while WFI gates the core clock.
 
 Caches and AXI masters

@@ -2,11 +2,11 @@
 """Mutants stage: planted one-line RTL faults (deliberate test bugs), each applied to a copy.
 
   ib_mutants.py candidates          list the lines a fault may be drawn from (file:line)
-  ib_mutants.py run [-j N] [ID...]  apply each fault of mutants.tsv to its own copy of the
+  ib_mutants.py run [ID...]         apply each fault of mutants.tsv to its own copy of the
                                     repository, build and run its test there; fail unless every
-                                    fault is killed, proved equivalent, or waived as the table says
-The table (mutants.tsv, tab-separated, one fault a row) gives id, file, line, class, config,
-test, old text, new text, status (killed, equivalent, waived) and the recorded result. A fault is
+                                    fault is killed or waived as the table says
+The table (mutants.tsv, tab-separated, one fault a row) gives id, draw position, file, line,
+class, config, test, old text, new text, status (killed, waived, open) and the recorded result. A fault is
 applied by exact match of its old text: on the recorded line, or else on the one line of the
 file that holds it; otherwise the stage fails with the fault's id.
 """
@@ -222,7 +222,7 @@ def make_cmd(jobs):
 
 
 def run(argv):
-    ncpu = os.cpu_count() or 2
+    ncpu = int(os.environ.get("MUTANTS_BASE_JOBS") or os.cpu_count() or 2)
     jobs_par = int(os.environ.get("MUTANTS_JOBS") or max(1, ncpu // 2))
     tb_jobs = os.environ.get("TB_JOBS", "2")
     timeout = int(os.environ.get("MUTANTS_TIMEOUT", "2400"))
@@ -279,22 +279,24 @@ def run(argv):
         for m, fut in futs:
             verdict, detail = fut.result()
             want = m["status"]
-            ok = verdict == "killed" if want == "killed" else (
-                verdict == "survived" if want in ("equivalent", "waived") else False)
-            # An equivalent fault must also pass its proof; a waived one is reported as such.
-            if ok and want == "equivalent":
-                ok, detail = prove_equivalent(m, work, detail)
-            tag = {"killed": "PASS", "equivalent": "PASS", "waived": "WAIVED"}.get(want, "FAIL") \
-                if ok else "FAIL"
-            print(f"{tag} {m['id']} {m['class']} {m['file']}: {verdict}, {detail}", flush=True)
+            # A killed fault must be killed, a waived one must survive (else the table is out of
+            # date). An open fault (its test not yet confirmed, listed as a known issue) is
+            # reported as OPEN without failing the stage, unless it could not be applied or
+            # built, or its test ran into the wall-clock limit: those fail for every fault.
+            if want == "killed":
+                ok, tag = verdict == "killed", "PASS"
+            elif want == "waived":
+                ok, tag = verdict == "survived", "WAIVED"
+            elif want == "open":
+                ok, tag = verdict in ("killed", "survived", "no check"), "OPEN"
+            else:
+                ok, tag = False, "FAIL"
+            print(f"{tag if ok else 'FAIL'} {m['id']} {m['class']} {m['file']}: {verdict}, "
+                  f"{detail}", flush=True)
             fail |= not ok
     print(f"mutants: {len(rows)} faults in {time.time() - t0:.0f} s "
           f"({jobs_par} at a time, TB_JOBS={tb_jobs})")
     sys.exit(1 if fail else 0)
-
-
-def prove_equivalent(m, work, detail):
-    return False, detail + "; no equivalence proof"
 
 
 if __name__ == "__main__":

@@ -143,14 +143,16 @@ make lint        # Verilator -Wall and slang on both configurations, Verible for
 make elab        # Yosys: no latch, combinational loop, undriven or multiply driven net
 make test        # reference-model, common-cell, TCM and top-level tests, both configurations
 make coverage    # RTL line and branch coverage of the last make test (>= 90%), both configurations
-make formal      # SymbiYosys proofs of the FIFO, the arbiters and the trigger comparator
+make formal      # SymbiYosys proofs: FIFO, arbiters, trigger comparator, SECDED pair, AXI ID
+                 # timeout, interrupt selection tree, store buffer; their SVA in a Verilator run
+make mutants     # 30 planted one-line RTL faults, each built in a copy and run against its test
 make synth       # OpenROAD flow synthesis and timing of ftl (not part of CI)
 make synth-hier  # the same with the unit hierarchy kept (not part of CI)
 ```
 
-The test command CI runs is `.ci/run`: it installs the packages above, then runs `make lint`,
-`make elab`, `make test`, `make coverage` and `make formal`. The mutants stage (30 planted
-faults) is not part of CI yet (doc/mutants.rst).
+The test command CI runs is `.ci/run`: it installs the packages above (and ccache, for the
+Verilator C++ builds), then runs `make lint`, `make elab`, `make test`, `make coverage`,
+`make formal` and `make mutants` (doc/mutants.rst) and prints the time of each stage.
 
 ## Layout
 
@@ -159,7 +161,8 @@ faults) is not part of CI yet (doc/mutants.rst).
   `exec`, `lsu`, `dcache`, `csr` (with PMP), `core`, `tcm`, `irq`, `fault`, `debug`, `top`;
   `top.f` is the file list.
 - `dv/`: reference model (`model`), agents, environment, generator, tests and programs
-  (`tests/cases`), the common-cell and TCM unit benches, formal proofs.
+  (`tests/cases`), the common-cell and TCM unit benches, formal proofs, planted faults
+  (`mutants`).
 - `doc/`: specification in reStructuredText (start at `doc/index.rst`).
 - `syn/`: constraints and flow settings. `lint/`: waivers and the elaboration script.
   `sw/`: register header and small drivers (CSRs, interrupt controller, fault log).
@@ -168,6 +171,6 @@ faults) is not part of CI yet (doc/mutants.rst).
 
 See `doc/known_issues.rst` for the full list. In short: the mispredict cost from the I-cache
 measures above its four-cycle target (from the ITCM it is met); 425 MHz is met by the flat
-synthesis but missed with the unit hierarchy kept; the mutants stage and the layout are not
-part of CI and no layout has been run; the random interrupt test does not finish one of its
+synthesis but missed with the unit hierarchy kept; the layout is not part of CI and no layout
+has been run; the random interrupt test does not finish one of its
 programs in ftl; the I-cache reads for fetches before the PMP result.
