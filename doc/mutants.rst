@@ -36,13 +36,14 @@ that cannot be applied is never a pass.
 
 A fault is *killed* when its test, which passes on the unmodified copy, fails on the faulty copy
 through one of the testbench's own checks: the reference-model scoreboard, another checker of the
-environment, an SVA assertion of the RTL or the testbench, a unit bench's check, or the test's
-cycle watchdog. A build error is no kill, nor is the wall-clock limit (``timeout 900`` of the
-test rule in ``dv/tb.mk``, exit status 124, or the stage's own ``MUTANTS_TIMEOUT``), nor a test
-that ends without a check's message. The stage prints the first failing check of each kill with
-its core cycle: the scoreboard's ``[N]`` is the cycle; Verilator's assertion messages print the
-simulation time t in ps, converted as (t - 1176) / 2352 + 1 (2352 ps clock period, first rising
-edge at 1176 ps).
+environment, an SVA assertion of the RTL or the testbench, a unit bench's check, a proof's
+counterexample, or the test's cycle watchdog. A build error is no kill, nor is the wall-clock
+limit (``timeout 900`` of the test rule in ``dv/tb.mk``, exit status 124, or the stage's own
+``MUTANTS_TIMEOUT``), nor a test that ends without a check's message. The stage prints the first
+failing check of each kill with its core cycle: the scoreboard's ``[N]`` is the cycle;
+Verilator's assertion messages print the simulation time t in ps, converted as
+(t - 1176) / 2352 + 1 (2352 ps clock period, first rising edge at 1176 ps); the unit benches'
+stop time is divided by their 10-unit clock period.
 
 Build time: the testbench of each copy is built without coverage instrumentation and with
 unoptimized C++ (``TB_COVERAGE=`` and ``TB_COPT=-O0`` of ``dv/tb.mk``; the simulation of one test
@@ -50,8 +51,8 @@ is short, its build dominates), and the C++ goes through ccache (``OBJCACHE=ccac
 the cache in ``build/ccache``). ccache serves the reference model, the verilated runtime and any
 file of the generated model that the fault leaves unchanged; a fault that reorders a declaration
 of the generated model's root class changes its precompiled header, and then every file of the
-model is compiled again. Such builds (coverage instrumentation, -O0) behave like the ones of
-``make test``: neither option changes what is simulated.
+model is compiled again. Such builds (no coverage instrumentation, -O0) simulate exactly what
+the builds of ``make test`` simulate.
 
 The draw
 --------
@@ -94,7 +95,7 @@ configuration, test (the make target run in the copy), old text, new text, statu
 waived) and the result recorded when the table was last run (the killing check and its cycle).
 Every fault runs in channel, the smallest shipped configuration, which has every drawn line; the
 TCM fault runs in the TCM unit bench (``test-tcm-channel``), the one unit bench that exercises its
-line.
+line; M15 and M23 run their cell's proof (``formal-<proof>``, a target of ``make formal``).
 
 .. literalinclude:: ../dv/mutants/mutants.tsv
    :tab-width: 2
@@ -128,10 +129,27 @@ hour the requirements aim at.
 Survivors
 ---------
 
-No fault run so far survived its test, so none is waived or argued equivalent. The open rows
-may still survive when CI first runs them; a survivor then gets a new test or a stronger check
-(or a proof of equivalence with eqy), or is one of at most two waivers, each with its reason in
-this chapter.
+One fault run so far survived its test; it is waived (one of the at most two waivers):
+
+M05, waived: the reset value of the TCM response flag of the load unit (``ib_lsu_ld``)
+  The fault resets ``tcm_want_q`` (the TCM response of this cycle is the ME load's data) to 1
+  instead of 0. It survived ``reset_traffic`` and ``rand``. The flag is 1 only in the first cycle
+  after reset, and it is read only through ``ok_o`` and ``rd_need_o``, which the load-store unit
+  uses under the ME stage's valid; that valid is reset, so no load is in ME in that cycle and
+  nothing reads the flag. Argued from the RTL, not proved: an equivalence check of ``ib_lsu_ld``
+  alone fails (its ME valid is an input there), and a proof at the level of ``ib_lsu`` with the
+  two reset values was not run. If the argument holds, no test can catch the fault at the ports
+  of ``ib_top``.
+
+The open rows may still survive when CI first runs them; a survivor then gets a new test or a
+stronger check (or a proof of equivalence with eqy), or is the second and last waiver, with its
+reason in this chapter.
+
+Two faults are killed by a proof instead of a simulation (their cells have no unit bench and
+their proofs exercise every case): M15 (the timeout cell's injection taken only when armed
+before the start) by ``formal-ib_axi_id_timeout``, M23 (a group of the interrupt tree reading the
+eligibility of group 0) by ``formal-ib_irq_tree``; their top-level tests (``fault_inject``,
+``irq_rand``) were not run against them.
 
 Earlier planted-fault runs (13 faults on an older source, whose lines had moved) are replaced by
 this table and do not count; the weaknesses they showed are kept in :doc:`known_issues`.

@@ -502,9 +502,9 @@ the run fails unless each case it counts was reached (single and double flips, e
 expiries, late responses, requests, full buffers, drains, forwards and flushes). Proof flow
 limits (:doc:`common_cells`): immediate assertions or a clocked assertion of one expression.
 
-=========================  ==========================================================================
+=========================  =========================================================================
 proof                      what is proved (engine)
-=========================  ==========================================================================
+=========================  =========================================================================
 ``ib_fifo``, ``ib_arb``,   the common cells and the debug trigger comparator (:doc:`common_cells`,
 ``ib_dbg_trig_cmp``        :doc:`debug`)
 ``ib_secded``              ``ib_secded_enc`` then ``ib_secded_dec`` for every 32-bit word: no flip
@@ -529,7 +529,7 @@ proof                      what is proved (engine)
                            the address, byte 0 from the youngest writer (abc pdr). The reference
                            keeps byte enables and four address and data bits per entry; the
                            buffer's control reads none of the payload
-=========================  ==========================================================================
+=========================  =========================================================================
 
 Each of the four was checked against planted faults before it was kept (a copy of the cell with
 one change, the proof run on it): a check-bit error not counted as single (``p_single`` fails),

@@ -94,22 +94,8 @@ $(FORMAL_SVA_SIM): $(FORMAL_SVA_SRCS)
 	  $(FORMAL_SVA_SRCS) --top-module tb_formal_sva > $(COMMON_BUILD_DIR)/formal_sva/build.log 2>&1 \
 	  || { tail -40 $(COMMON_BUILD_DIR)/formal_sva/build.log; exit 1; }
 
-formal: $(FORMAL_SVA_SIM)
-	@mkdir -p $(COMMON_BUILD_DIR)/formal
+formal: $(FORMAL_SVA_SIM) $(addprefix formal-,$(COMMON_PROOFS))
 	@fail=0; \
-	for p in $(COMMON_PROOFS); do \
-	  log=$(abspath $(COMMON_BUILD_DIR))/formal/$$p.log; \
-	  ( cd dv/formal && TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) $(SBY) -f \
-	    --prefix $(abspath $(COMMON_BUILD_DIR))/formal/$$p $$p.sby ) > $$log 2>&1; \
-	  rc=$$?; \
-	  grep -E 'DONE' $$log | sed -e 's/^SBY [0-9:]* //'; \
-	  if [ $$rc -ne 0 ] || grep -q 'DONE (FAIL\|DONE (ERROR\|DONE (UNKNOWN' $$log \
-	     || ! grep -q 'DONE (PASS' $$log; then \
-	    echo "FAIL formal $$p: see $$log"; fail=1; \
-	  else \
-	    echo "PASS formal $$p"; \
-	  fi; \
-	done; \
 	for s in $(COMMON_SEEDS); do \
 	  log=$(COMMON_BUILD_DIR)/formal_sva/run_seed$$s.log; \
 	  $(FORMAL_SVA_SIM) $(COMMON_RUNFLAGS) +verilator+seed+$$s > $$log 2>&1; rc=$$?; \
@@ -122,13 +108,15 @@ formal: $(FORMAL_SVA_SIM)
 	done; \
 	exit $$fail
 
-# One proof alone (make formal-<proof>); the mutants stage runs one against a planted fault.
+# One proof (make formal-<proof>); make formal runs them all, the mutants stage one against a
+# planted fault.
 .PHONY: $(addprefix formal-,$(COMMON_PROOFS))
 $(addprefix formal-,$(COMMON_PROOFS)): formal-%:
 	@mkdir -p $(COMMON_BUILD_DIR)/formal
 	@log=$(abspath $(COMMON_BUILD_DIR))/formal/$*.log; \
 	( cd dv/formal && TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) $(SBY) -f \
 	  --prefix $(abspath $(COMMON_BUILD_DIR))/formal/$* $*.sby ) > $$log 2>&1; rc=$$?; \
+	grep -E 'DONE' $$log | sed -e 's/^SBY [0-9:]* //'; \
 	if [ $$rc -eq 0 ] && grep -q 'DONE (PASS' $$log \
 	   && ! grep -q 'DONE (FAIL\|DONE (ERROR\|DONE (UNKNOWN' $$log; then \
 	  echo "PASS formal $*"; \

@@ -161,6 +161,10 @@ def outcome(log, unit=False):
         text = open(log, errors="replace").read()
     except OSError:
         return None
+    # A proof: the property that a counterexample violates.
+    proof = re.search(r"Assert failed in (\S+): (\S+)", text)
+    if proof and "DONE (FAIL" in text:
+        return f"proof: {proof.group(1)}.{proof.group(2)} fails (counterexample)"
     # An RTL or testbench assertion stops the simulation; Verilator prints simulation time in
     # ps: cycle = (t - half period) / period + 1.
     sva = re.search(r"^\[(\d+)\] %Error: (\S+): Assertion failed in (\S+?)(:|$)", text, re.M)
