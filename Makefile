@@ -62,7 +62,8 @@ include syn/synth.mk
 test: test-model test-common test-tcm test-top
 
 # Copies under $(BUILD_DIR)/mutants; MUTANTS_JOBS faults at a time (default nproc / 2), each
-# build with TB_JOBS jobs (default 2); the Verilator C++ goes through ccache when it is installed.
+# build with TB_JOBS jobs (default 2); MUTANTS="M01 M07" runs some faults only. The Verilator C++
+# goes through ccache when it is installed.
 mutants:
 	BUILD_DIR=$(BUILD_DIR) MUTANTS_DIR=$(abspath $(BUILD_DIR))/mutants \
 	  TB_JOBS=$(if $(filter command line environment,$(origin TB_JOBS)),$(TB_JOBS),2) \

@@ -20,7 +20,8 @@ The stage
    unmodified copy: a test that fails there cannot kill a fault, and the stage fails;
 #. for each fault, copies the base again to ``build/mutants/<id>``, applies the fault, builds the
    testbench of its test and runs that one test; ``MUTANTS_JOBS`` faults at a time (default half
-   the cores), each build with ``TB_JOBS`` jobs (default 2);
+   the cores), each build with ``TB_JOBS`` jobs (default 2); ``MUTANTS="M01 M07"`` runs some
+   faults only, ``MUTANTS_BASE_JOBS`` sets the jobs of the base build (default every core);
 #. prints one line per fault and fails unless each fault marked *killed* is killed and each
    marked *waived* survives (a waived fault that is killed is a failure too: the table is then
    out of date). A fault marked *open* (drawn and given a test, but not yet confirmed by a run)
@@ -117,9 +118,12 @@ machine shared with other builds (load average 20 to 30 on 8 cores):
   generated model's root class; the killing tests took 21 to 33 s; the TCM unit bench with its
   two seeds 276 s including its build. The base build of the stage (every file compiled) is one
   such build with every core.
-* ``make mutants`` end to end, with two of the faults, after the merge of the shell/complex
-  split of the top level (which moved the line of M27 by ten lines; the stage's match still
-  applies it): see the README's CI figures.
+* ``make mutants MUTANTS="M20 M26" MUTANTS_JOBS=1 MUTANTS_BASE_JOBS=2``, end to end, after the
+  merge of the shell/complex split of the top level (which moved the line of M27 by ten lines;
+  the stage's match still applies it, checked for all 30 rows): passed in 1293 s under that
+  load: the base builds of the TCM bench and the channel testbench and the programs 736 s, the
+  two reference tests, then M20 killed at cycle 80 (303 s for its build and test) and M26 at
+  cycle 8 (137 s).
 
 Not run: the whole stage on all 30 faults, and ``.ci/run``. Estimate for CI from the figures
 above (8 free cores, four faults at a time): about 3 minutes per fault and 25 to 30 minutes for
