@@ -108,16 +108,18 @@ What was run, on the sources of commit ``fd8690f`` (the draw's), with the stage'
 (copy, apply, build, the one test), at most two faults at a time with two build jobs each, on a
 machine shared with other builds (load average 20 to 30 on 8 cores):
 
-* the tests of the killed rows, on the unmodified copy: each passes (``rand``,
-  ``reset_traffic``, ``test-tcm-channel``);
+* the tests of the killed and waived rows, on the unmodified copy: each passes (``rand``,
+  ``reset_traffic``, ``test-tcm-channel``, ``formal-ib_axi_id_timeout``, ``formal-ib_irq_tree``);
 * the faults marked *killed* in the table: each failed its test by the check named in its row,
-  at the cycle given; every other fault of the table is *open*: drawn, given the test that
-  should catch it, and not run yet (:doc:`known_issues`);
-* build of one faulty copy's testbench, channel, under that load: 153 to 169 s when ccache held
-  the unchanged files, 364 s and 8.3 minutes (2 min 50 s of CPU) when the fault reordered the
-  generated model's root class; the killing tests took 21 to 33 s; the TCM unit bench with its
-  two seeds 276 s including its build. The base build of the stage (every file compiled) is one
-  such build with every core.
+  at the cycle given; M05 survived and is waived (below); every other fault of the table is
+  *open*: drawn, given the test that should catch it, and not run yet (:doc:`known_issues`);
+* build of one faulty copy's channel testbench with the stage's options (-O0, no coverage) under
+  that load: 157 to 364 s, and 8.3 and 11.3 minutes (M18, M01) where the fault changed the
+  generated model's root class and nothing came from ccache (M18: 2 min 50 s of CPU); M20 and
+  M04 ran before those options were chosen, in builds with coverage at -O1 (153 and 163 s, the
+  unchanged files from ccache); the killing tests took 21 to 33 s; the TCM unit bench with its
+  two seeds 276 s including its build. The base build of the stage is one such build with every
+  core.
 * ``make mutants MUTANTS="M20 M26" MUTANTS_JOBS=1 MUTANTS_BASE_JOBS=2``, end to end, after the
   merge of the shell/complex split of the top level (which moved the line of M27 by ten lines;
   the stage's match still applies it, checked for all 30 rows): passed in 1293 s under that
