@@ -63,6 +63,9 @@ Weaknesses
 
 Verification infrastructure
 
+* Mutants stage, M01 (uncached line fills no longer wait in the I-cache): its test
+  ``axi-ic_uncached`` ran into the 900 s wall-clock limit in the one run made here (unoptimized
+  build on the loaded machine) before its 2,000,000-cycle watchdog; no kill, the row stays open.
 * Mutants stage, M05 waived: the load unit's TCM response flag reset to 1 survives its tests;
   argued to have no effect (it is read only under the ME valid, which is reset), not proved
   (:doc:`mutants`, *Survivors*).

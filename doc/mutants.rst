@@ -25,9 +25,8 @@ The stage
 #. prints one line per fault and fails unless each fault marked *killed* is killed and each
    marked *waived* survives (a waived fault that is killed is a failure too: the table is then
    out of date). A fault marked *open* (drawn and given a test, but not yet confirmed by a run)
-   is printed as OPEN with what happened; it fails the stage only when it cannot be applied or
-   built or its test runs into the wall-clock limit. Every open fault is listed in
-   :doc:`known_issues`.
+   is printed as OPEN with what happened (a wall-clock time-out is no kill); it fails the stage
+   only when it cannot be applied or built. Every open fault is listed in :doc:`known_issues`.
 
 A fault is applied by exact match of its old text: on its recorded line if the old text occurs
 there once, or else on the one line of the file that holds it (a line that moved still applies).
@@ -111,7 +110,8 @@ machine shared with other builds (load average 20 to 30 on 8 cores):
 * the tests of the killed and waived rows, on the unmodified copy: each passes (``rand``,
   ``reset_traffic``, ``test-tcm-channel``, ``formal-ib_axi_id_timeout``, ``formal-ib_irq_tree``);
 * the faults marked *killed* in the table: each failed its test by the check named in its row,
-  at the cycle given; M05 survived and is waived (below); every other fault of the table is
+  at the cycle given; M05 survived and is waived (below); M01's test ran into the 900 s
+  wall-clock limit (no kill; the row stays open); every other fault of the table is
   *open*: drawn, given the test that should catch it, and not run yet (:doc:`known_issues`);
 * build of one faulty copy's channel testbench with the stage's options (-O0, no coverage) under
   that load: 157 to 364 s, and 8.3 and 11.3 minutes (M18, M01) where the fault changed the

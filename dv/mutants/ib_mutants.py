@@ -285,14 +285,14 @@ def run(argv):
             want = m["status"]
             # A killed fault must be killed, a waived one must survive (else the table is out of
             # date). An open fault (its test not yet confirmed, listed as a known issue) is
-            # reported as OPEN without failing the stage, unless it could not be applied or
-            # built, or its test ran into the wall-clock limit: those fail for every fault.
+            # reported as OPEN with its verdict (a time-out is no kill) without failing the
+            # stage, unless it could not be applied or built: that fails for every fault.
             if want == "killed":
                 ok, tag = verdict == "killed", "PASS"
             elif want == "waived":
                 ok, tag = verdict == "survived", "WAIVED"
             elif want == "open":
-                ok, tag = verdict in ("killed", "survived", "no check"), "OPEN"
+                ok, tag = verdict not in ("not applied", "build error"), "OPEN"
             else:
                 ok, tag = False, "FAIL"
             print(f"{tag if ok else 'FAIL'} {m['id']} {m['class']} {m['file']}: {verdict}, "
