@@ -42,10 +42,10 @@ Failing tests and missed targets
   (``make synth``) meets 425 MHz before placement (+9.3 ps).
   No layout has been run (``make pnr`` is written, not run).
 
-* Mutants stage (``make mutants``, :doc:`mutants`): of the 30 drawn faults, 9 are killed, 1 waived
-  and 20 open (M01, M03, M06, M07, M08, M09, M10, M11, M12, M13, M14, M16, M17, M19, M21, M24, M27,
-  M28, M29, M30): each open row has a test chosen but not confirmed by a run (the build of one
-  faulty copy took 2.5 to 8 minutes on the shared machine), and the stage reports it as OPEN without
+* Mutants stage (``make mutants``, :doc:`mutants`): of the 30 drawn faults, 10 are killed, 1 waived
+  and 19 open (M01, M03, M06, M07, M08, M10, M11, M12, M13, M14, M16, M17, M19, M21, M24, M27, M28,
+  M29, M30): each open row has a test chosen but not confirmed by a run (the build of one faulty
+  copy took 2.5 to 8 minutes on the shared machine), and the stage reports it as OPEN without
   failing; an open row that survives needs a new test, a stronger check, a proof of equivalence or
   the last waiver. Not run: the whole stage on all 30 faults and ``.ci/run``; the stage's time in CI
   (about 25 to 30 minutes, so about 50 minutes for ``.ci/run``) is an estimate, above the half hour

@@ -108,7 +108,8 @@ What was run, on the sources of commit ``fd8690f`` (the draw's), with the stage'
 machine shared with other builds (load average 20 to 30 on 8 cores):
 
 * the tests of the killed and waived rows, on the unmodified copy: each passes (``rand``,
-  ``reset_traffic``, ``test-tcm-channel``, ``formal-ib_axi_id_timeout``, ``formal-ib_irq_tree``);
+  ``reset_traffic``, ``dc_err_resp``, ``test-tcm-channel``, ``formal-ib_axi_id_timeout``,
+  ``formal-ib_irq_tree``);
 * the faults marked *killed* in the table: each failed its test by the check named in its row,
   at the cycle given; M05 survived and is waived (below); M01's test ran into the 900 s
   wall-clock limit (no kill; the row stays open); every other fault of the table is
