@@ -130,6 +130,7 @@ figures.
 | debug resume: registered resume request to the first retirement (typical / worst) | - | 8 / 17 cycles | `make test-top` (`dbg_halt`) |
 | debug abstract command, BUSY high: GPR / CSR / TCM read / TCM write / peripheral read / AXI memory read (hit / miss, ftl) | - | 8 / 14 / 16 / 17 / 19 / 16 / 29 cycles (all but GPR 2 more than while every CSR write refetched: see Known issues) | `make test-top` (`dbg_abs_lat`) |
 | RTL line and branch coverage, every top-level test of both configurations | >= 90% | 98.9% of line points, 96.9% of branch points, no exclusion | `make coverage` |
+| planted one-line RTL faults killed (30 drawn, doc/mutants.rst) | each killed or proved equivalent, at most two waived | 10 killed, 1 waived, 19 open (not confirmed by a run) | `make mutants` |
 | core clock (ftl, after synthesis, before placement) | 425 MHz (2353 ps) | met: setup slack +9.3 ps (WC, 426.7 MHz; from inputs +859.1 ps), hold +28.7 ps (BC); 249,356 cells and 92 macros; no layout run | `make synth` |
 | core clock (ftl, unit hierarchy kept, before placement) | 425 MHz (2353 ps) | missed: setup slack -586.4 ps (WC, 340.2 MHz; 2626 failing endpoints, all but 39 on the commit-redirect to fetch-RAM-address chain); from inputs +895.1 ps; hold +27.9 ps (BC) | `make synth-hier` |
 
@@ -144,14 +145,16 @@ make lint        # Verilator -Wall and slang on both configurations, Verible for
 make elab        # Yosys: no latch, combinational loop, undriven or multiply driven net
 make test        # reference-model, common-cell, TCM and top-level tests, both configurations
 make coverage    # RTL line and branch coverage of the last make test (>= 90%), both configurations
-make formal      # SymbiYosys proofs of the FIFO, the arbiters and the trigger comparator
+make formal      # SymbiYosys proofs: FIFO, arbiters, trigger comparator, SECDED pair, AXI ID
+                 # timeout, interrupt selection tree, store buffer; their SVA in a Verilator run
+make mutants     # 30 planted one-line RTL faults, each built in a copy and run against its test
 make synth       # OpenROAD flow synthesis and timing of ftl (not part of CI)
 make synth-hier  # the same with the unit hierarchy kept (not part of CI)
 ```
 
-The test command CI runs is `.ci/run`: it installs the packages above, then runs `make lint`,
-`make elab`, `make test`, `make coverage` and `make formal`. The mutants stage (30 planted
-faults) is not part of CI yet (doc/mutants.rst).
+The test command CI runs is `.ci/run`: it installs the packages above (and ccache, for the
+Verilator C++ builds), then runs `make lint`, `make elab`, `make test`, `make coverage`,
+`make formal` and `make mutants` (doc/mutants.rst) and prints the time of each stage.
 
 ## Layout
 
@@ -160,7 +163,8 @@ faults) is not part of CI yet (doc/mutants.rst).
   `exec`, `lsu`, `dcache`, `csr` (with PMP), `core`, `tcm`, `irq`, `fault`, `debug`, `top`;
   `top.f` is the file list.
 - `dv/`: reference model (`model`), agents, environment, generator, tests and programs
-  (`tests/cases`), the common-cell and TCM unit benches, formal proofs.
+  (`tests/cases`), the common-cell and TCM unit benches, formal proofs, planted faults
+  (`mutants`).
 - `doc/`: specification in reStructuredText (start at `doc/index.rst`).
 - `syn/`: constraints and flow settings. `lint/`: waivers and the elaboration script.
   `sw/`: register header and small drivers (CSRs, interrupt controller, fault log).
@@ -169,5 +173,6 @@ faults) is not part of CI yet (doc/mutants.rst).
 
 See `doc/known_issues.rst` for the full list. In short: the mispredict cost from the I-cache
 measures above its four-cycle target (from the ITCM it is met); 425 MHz is met by the flat
-synthesis but missed with the unit hierarchy kept; the mutants stage and the layout are not
-part of CI and no layout has been run; the I-cache reads for fetches before the PMP result.
+synthesis but missed with the unit hierarchy kept; the layout is not part of CI; part of the
+30 planted faults of the mutants stage are not confirmed by a run yet; the I-cache reads for
+fetches before the PMP result.
