@@ -95,9 +95,13 @@ and is looked up again after the first one's answer, so answers stay in order.
 
 PMP: the LSU checks a read in ME (registered match vector), after its request in EX. While the
 read in ME is PMP-denied, ``rd_deny_i`` is high and any read in L1 is answered with ``err`` at
-once: no refill, no uncached read, no replacement-state change, no ECC event (a read of an older
-uop that left ME, whose answer the LSU drops, may be denied as well). A parity error found on the
-set in that lookup is still handled. AMOs, SCs and cache-block operations that PMP denies never
+once: no refill and no uncached read (a read of an older uop that left ME, whose answer the LSU
+drops, may be denied as well). The PMP result arrives late in the cycle (the permission of the
+registered match vector), so the lookup itself does not depend on it: a hit updates the
+pseudo-LRU, and its ECC result takes its actions (event, scrub, invalidation of a clean line
+with a double error) whether or not the read is denied; only the answer (``err`` instead of the
+data) and the miss actions use ``rd_deny_i``. A parity error found on the set in that lookup is
+still handled. AMOs, SCs and cache-block operations that PMP denies never
 reach the sequenced port, and denied stores never enter the store buffer.
 
 Live reads: the LSU reads ahead (a load requests in EX, before a mispredict of its pair's slot 0

@@ -380,10 +380,30 @@ module ib_dcache_lookup
       if (l1_store) sr_to_wait = 1'b1;
       if (l1_sq) sq_to_wait = 1'b1;
     end else if (l1_read) begin
-      if (!l1_aximem || rd_deny_i) begin
+      if (!l1_aximem) begin
         // A read the LSU requested in EX from the base register's region whose address left AXI
-        // memory (it drops the answer), or a read that PMP denies (the LSU raises the access
-        // fault): answered at once, no bus access, no change of the cache state.
+        // memory (it drops the answer): answered at once, no bus access, no change of the cache
+        // state.
+        l1_rsp_valid = 1'b1;
+        l1_rsp.err   = 1'b1;
+        ld_resolve   = 1'b1;
+      end else if (hit) begin
+        // A hit is looked up whatever the PMP result (it arrives late in the cycle): the
+        // pseudo-LRU, the scrub, the invalidation of a clean line with a double error and the
+        // error event do not depend on it; only the answer does (a PMP-denied read is answered
+        // with an error, and the LSU raises the access fault).
+        l1_rsp_valid  = 1'b1;
+        l1_rsp.err    = rd_deny_i;
+        l1_rsp.corr   = {2{hit_single && !rd_deny_i}};
+        l1_rsp.uncorr = {2{hit_double && !rd_deny_i}};
+        ld_resolve    = 1'b1;
+        scrub_set     = hit_single && !scrub_busy_i;
+        ev_ecc        = hit_single || hit_double;
+        ecc_cls       = !hit_double ? ECLS_CORRECTED : (hit_dirty ? ECLS_FATAL : ECLS_UNCORRECTED);
+        inval_hit     = hit_double && !hit_dirty;
+      end else if (rd_deny_i) begin
+        // A miss that PMP denies (the LSU raises the access fault): answered at once, no bus
+        // access, no change of the cache state.
         l1_rsp_valid = 1'b1;
         l1_rsp.err   = 1'b1;
         ld_resolve   = 1'b1;
@@ -395,15 +415,6 @@ module ib_dcache_lookup
         end else begin
           ld_to_wait = 1'b1;
         end
-      end else if (hit) begin
-        l1_rsp_valid  = 1'b1;
-        l1_rsp.corr   = {2{hit_single}};
-        l1_rsp.uncorr = {2{hit_double}};
-        ld_resolve    = 1'b1;
-        scrub_set     = hit_single && !scrub_busy_i;
-        ev_ecc        = hit_single || hit_double;
-        ecc_cls       = !hit_double ? ECLS_CORRECTED : (hit_dirty ? ECLS_FATAL : ECLS_UNCORRECTED);
-        inval_hit     = hit_double && !hit_dirty;
       end else if (in_ms) begin
         // The line is being filled: the read is served from that MSHR's fill buffer (overlay
         // merged) once its word's beat has arrived.
@@ -589,8 +600,7 @@ module ib_dcache_lookup
       a_dirty_we_o = 1'b1;
       a_dirty_o    = 1'b1;
       a_touch_o    = 1'b1;
-    end else if (((l1_read && !rd_deny_i && rd_live_i && !l1_read_behind) || sq_to_amo) && hit)
-    begin
+    end else if (((l1_read && rd_live_i && !l1_read_behind) || sq_to_amo) && hit) begin
       a_en_o    = 1'b1;
       a_touch_o = 1'b1;
     end
