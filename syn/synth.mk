@@ -7,6 +7,8 @@
 #   make synth-hier  ftl: the same with the unit hierarchy kept (SYNTH_HIERARCHICAL=1, flow
 #               variant hier): build/syn/reports/asap7/ib_top_ftl/hier/ib_timing_1_synth.rpt;
 #               paths across unit boundaries are not optimized across them
+#   IB_CFG=channel selects the channel configuration for synth and synth-hier (reports under
+#               ib_top_channel); ftl is the default
 #   make pnr    channel: the whole flow to a routed design, then its timing at WC and BC:
 #               build/syn/reports/asap7/ib_top_channel/base/ib_timing_6_final.rpt; fails on a
 #               router DRC violation or a negative setup or hold slack
@@ -27,6 +29,11 @@ syn_timing = $(call syn_orfs,$(1),run RUN_SCRIPT=$(SYN_ROOT)/syn/timing.tcl \
 syn_reports = $(SYN_WORK)/reports/asap7/ib_top_$(1)/$(or $(2),base)
 # Flow variables of the hierarchical run (own results, logs and reports folders).
 SYN_HIER_VARS := SYNTH_HIERARCHICAL=1 FLOW_VARIANT=hier
+# Configuration of make synth and make synth-hier.
+IB_CFG ?= ftl
+ifeq ($(filter ftl channel,$(IB_CFG)),)
+  $(error syn/synth.mk: IB_CFG must be ftl or channel, not '$(IB_CFG)')
+endif
 
 .PHONY: synth synth-hier pnr syn-check-flow
 
@@ -37,14 +44,14 @@ syn-check-flow:
 	  || { echo "synth: yosys or openroad not found"; exit 1; }
 
 synth: syn-check-flow
-	$(call syn_orfs,ftl,synth)
-	$(call syn_timing,ftl,1_synth)
-	@grep -A6 '^cells:' $(call syn_reports,ftl)/ib_timing_1_synth.rpt
+	$(call syn_orfs,$(IB_CFG),synth)
+	$(call syn_timing,$(IB_CFG),1_synth)
+	@grep -A6 '^cells:' $(call syn_reports,$(IB_CFG))/ib_timing_1_synth.rpt
 
 synth-hier: syn-check-flow
-	$(call syn_orfs,ftl,synth $(SYN_HIER_VARS))
-	$(call syn_timing,ftl,1_synth $(SYN_HIER_VARS))
-	@grep -A6 '^cells:' $(call syn_reports,ftl,hier)/ib_timing_1_synth.rpt
+	$(call syn_orfs,$(IB_CFG),synth $(SYN_HIER_VARS))
+	$(call syn_timing,$(IB_CFG),1_synth $(SYN_HIER_VARS))
+	@grep -A6 '^cells:' $(call syn_reports,$(IB_CFG),hier)/ib_timing_1_synth.rpt
 
 pnr: syn-check-flow
 	$(call syn_orfs,channel,finish)
