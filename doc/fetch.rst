@@ -89,7 +89,9 @@ blocks start at offset 0. Only the segment's halfwords enter the realignment buf
 PC select (F1)
 --------------
 
-``cur_pc``, the PC whose block is looked up and requested in the cycle, is in priority order:
+``cur_pc``, the PC whose block is looked up and requested in the cycle, is in priority order
+(the selects are the raw registered redirect valids, fetch's copies, see :doc:`pipeline`; the
+priority applies here and in the predictor restore only):
 
 1. commit redirect (``commit_redirect_i.pc``),
 2. execute redirect (``ex_redirect_i.pc``),
@@ -98,6 +100,14 @@ PC select (F1)
 5. ``boot_addr_i`` in the first cycle with ``fetch_enable_i`` high after reset,
 6. ``f1_pc``: the prediction or the sequential block registered by the last granted request,
    or the same PC again when the last request was not granted.
+
+Every candidate is a register (or the static boot address), so the request address is the
+output of one six-way priority multiplexer. Beside it, each candidate's ITCM region (an
+address compare against the ITCM base) is decoded in parallel and selected the same way
+(``imem_itcm_o``): the top level routes the request to the ITCM or the I-cache by that bit
+instead of decoding the multiplexed address. The I-cache's flush (``imem_flush_o``) and the
+ITCM arbitration's flush (``imem_flush_itcm_o``) are each the OR of their own copies of the
+commit, EX, decode and repair valids.
 
 The lookup of ``cur_pc`` gives the next PC used when the request is granted: the predicted
 target, the halfword after a not-taken predicted branch when the block must be split (see
@@ -240,6 +250,7 @@ field           meaning
 ``pred_taken``  that hit is predicted taken
 ``ghist``       global history before the prediction of an instruction ending here
 ``ras_ptr``     return-stack pointer before the segment's prediction
+``ras_top``     return-stack top entry then
 ==============  =========================================================================
 
 Each cycle the extracted halfwords (0 to 4) are removed at the head, the rest shifts down, and the
@@ -407,13 +418,14 @@ event                    restored state
 =======================  ==================================================================
 EX mispredict            ``ghist = bp.ghist`` shifted with the actual direction for a
 (``bp_update_valid_i``   conditional branch, ``bp.ghist`` otherwise; RAS pointer
-and ``mispredict``)      ``bp.ras_ptr``, then a call pushes pc + 2/4 and a return pops
-DE redirect              ``ghist`` and RAS pointer of the last instruction decode took (the
+and ``mispredict``)      ``bp.ras_ptr`` and top entry ``bp.ras_top``, then a call pushes
+                         pc + 2/4 and a return pops
+DE redirect              ``ghist``, RAS pointer and top of the last instruction decode took (the
                          JAL: decode does not take the instruction after it); a call pushes
                          ``ret_addr``. Decode passes the JAL on marked predicted taken, so
                          EX trains the BTB with it without a second redirect
-repair                   ``ghist`` and RAS pointer of the flagged halfword
-commit redirect          ``ghist`` and RAS pointer of the instruction at which execution
+repair                   ``ghist``, RAS pointer and top of the flagged halfword
+commit redirect          ``ghist``, RAS pointer and top of the instruction at which execution
                          restarts (``commit_ckpt_i``, registered with the redirect by
                          ``ib_commit``): the trapping instruction, or for an interrupt the
                          oldest instruction in WB (the state before it); for a return or a
@@ -426,8 +438,13 @@ commit redirect          ``ghist`` and RAS pointer of the instruction at which e
 Priority when several come together: commit, then EX, then DE, then repair. An EX or DE restore
 in the cycle of a commit redirect belongs to an instruction younger than the commit point
 (flushed), so it is ignored. A value pushed in the same cycle
-is forwarded to the return-stack top of that cycle's lookup. Entries overwritten on a wrong path
-are not restored (only the pointer).
+is forwarded to the return-stack top of that cycle's lookup. Every prediction checkpoints the
+return-stack top entry with the pointer (``ras_top`` in the segment, in each halfword of the
+realignment buffer and in ``ib_bp_info_t``, as the history is), and a restore writes it back
+to the entry below the restored pointer (forwarded to that cycle's lookup), so a wrong-path
+return followed by a wrong-path call, which overwrites the top entry, leaves no trace; a
+speculative push in the restore cycle is written after it and wins. Entries further below the
+top that a longer wrong path overwrote are not restored.
 
 Training
 ~~~~~~~~

@@ -206,18 +206,41 @@ then resolves as slot 0 of a later pair. In the cycle EX advances with the resol
   mispredicted BTB alias: ``pc``, ``is_rvc``, ``cf_type`` (``CF_BRANCH`` for an alias),
   ``taken`` (0 for an alias), ``target``, ``mispredict``, and the prediction checkpoint ``bp``.
 
-Both registers are asserted for one cycle, the cycle after resolution, and are masked in a
-flush cycle (the branch is then younger than the trapping instruction). In that cycle the EX
-stage drops its pair (the wrong-path pair IS handed over at the end of the resolution cycle),
-and ``ib_idu`` is flushed (``flush_i = commit redirect | EX redirect``). The redirect is
+Both registers are asserted for one cycle, the cycle after resolution; ``ex_redirect_valid_o``
+and ``bp_update_valid_o`` are masked in a flush cycle (the branch is then younger than the
+trapping instruction). In that cycle the EX stage drops its pair (the wrong-path pair IS handed
+over at the end of the resolution cycle), and ``ib_idu`` is flushed (``flush_i = commit
+redirect | EX redirect``). The redirect is
 registered only when EX advances, so a branch held in EX by ME does not redirect until it
 moves on, and the pair behind it is still in IS then.
 
 Penalty: branch in EX in cycle t, target in F1 in t+1, in EX in t+5: four cycles. A correctly
 predicted branch costs nothing here.
 
-Redirect priority at fetch: commit (WB) > EX > DE (see :doc:`interfaces`). ``ib_core`` passes
-each producer's registered redirect unchanged except for the flush mask above.
+Redirect distribution. Each producer registers its redirect valid once per destination, so
+that no single flop drives more than one unit (the copies carry the synthesis attribute
+``keep``, which stops them from being merged; an assertion in each producer checks that the
+copies equal the valid):
+
+================  =====================================================================
+producer          copies (``ib_fetch_pkg::Rdst*``)
+================  =====================================================================
+``ib_commit``     fetch, I-cache flush, ITCM arbitration, decode/issue flush, EX and ME
+                  flush, LSU flush (``commit_redirect_dst_o``)
+``ib_ex_stage``   fetch, I-cache flush, ITCM arbitration, decode/issue flush
+                  (``ex_redirect_dst_o``)
+``ib_idu``        fetch, I-cache flush, ITCM arbitration (``de_redirect_dst_o``)
+``ib_realign``    the repair: fetch, I-cache flush, ITCM arbitration (``repair_dst_o``)
+================  =====================================================================
+
+The copies are the raw registered valids: the EX and decode copies are not masked by an older
+redirect of the same cycle. Every destination gives the older one priority itself: fetch in
+its next-PC selection and the predictor restore (commit > EX > DE > repair), decode and issue
+by flushing on either the commit or the EX copy. "Any redirect" (fetch's restart, the I-cache
+flush and the ITCM arbitration's flush, each the OR of its own copies) is the same whether the
+valids are masked or not, since a masked valid comes with the older redirect that masks it;
+so no redirect qualifies another in series. The masked ``ex_redirect_valid_o`` and
+``de_redirect_valid_o`` remain for the assertions of ``ib_core`` only.
 
 ME stage
 --------

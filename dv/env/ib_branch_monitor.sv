@@ -8,7 +8,8 @@
 // branch (target in F1 the cycle after EX, in EX four cycles later); a predicted branch's
 // successor retires with it or within two cycles (at most one bubble). gap() >= MispredictGap
 // classifies the mispredicts without the core's counter. The runs also count the instructions
-// retired and the taken branches per pc.
+// retired and the taken branches per pc. With returns set, returns (JALR x0, 0(ra) and
+// C.JR ra) are recorded as well (is_ret), their mispredicts classified the same way.
 class ib_branch_monitor;
 
   localparam int unsigned MispredictGap = 4;
@@ -18,6 +19,7 @@ class ib_branch_monitor;
     bit [31:0]       pc;
     int              slot;
     bit              taken;
+    bit              is_ret;         // a return (returns only)
     bit [2:0]        succ_off;       // byte offset of the successor in its fetch block
     longint unsigned cycle;
     longint unsigned next_cycle;     // retirement of the successor
@@ -27,6 +29,7 @@ class ib_branch_monitor;
   virtual ib_probe_if        vif;
   bit                 [31:0] start_pc;
   bit                 [31:0] stop_pc;
+  bit                        returns;
   br_t                       br       [$];
   longint unsigned           n_insn   [$];  // per run
   longint unsigned           t_start  [$];
@@ -57,6 +60,12 @@ class ib_branch_monitor;
     return (br[i].next_br_cycle == 0) ? 0 : br[i].next_br_cycle - br[i].cycle;
   endfunction
 
+  // JALR x0, 0(ra) or C.JR ra.
+  static function bit is_return(bit [31:0] insn);
+    if (insn[1:0] != 2'b11) return insn[15:0] == 16'h8082;
+    return insn == 32'h0000_8067;
+  endfunction
+
   local function void record(int s, ib_pkg::ib_retire_t r, longint unsigned c);
     ib_insn_info d;
     if (active && pend_next >= 0) begin
@@ -79,13 +88,14 @@ class ib_branch_monitor;
     end
     if (r.kind != ib_pkg::RET_INSN) return;
     d = ib_insn_info::decode(r.insn);
-    if (d.cls != ib_insn_info::CL_BR) return;
+    if (d.cls != ib_insn_info::CL_BR && !(returns && is_return(r.insn))) return;
     begin
       br_t b;
       b.run           = n_insn.size() - 1;
       b.pc            = r.pc;
       b.slot          = s;
       b.taken         = r.next_pc != r.pc + (d.rvc ? 32'd2 : 32'd4);
+      b.is_ret        = d.cls != ib_insn_info::CL_BR;
       b.succ_off      = '0;
       b.cycle         = c;
       b.next_cycle    = 0;

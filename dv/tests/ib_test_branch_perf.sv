@@ -21,11 +21,29 @@
 // and successor offset (histogram of branch-to-successor retirement cycles, and the cycles to
 // the next branch against those of the same branch predicted right) shows which case costs
 // more; it is printed always and marked when the cost exceeds 4.
+// Cost of each mispredict (both configurations): from the retirement trace, the cycles from a
+// mispredicted branch's retirement to its successor's, less one (the architecture's cost: the
+// target is in F1 the cycle after the branch's EX and in EX four cycles later; the one cycle
+// is the branch's own redirect cycle); the worst over the mispredicts of both measured runs and
+// their mean must each be at most 4. This needs no learned pattern, so it is checked in channel
+// too, where the run difference is only printed. The breakdown also prints, per branch,
+// direction, slot and successor offset, the cycles lost to the next conditional branch against
+// the same branch predicted right: a branch in slot 0 whose predicted-right successor shares
+// its pair loses one cycle more there (the pair), which the redirect timing cannot recover.
+// Return-stack restore (both configurations): the program's call loop branches at random right
+// before each return of rs_g, and the wrong path behind a mispredict returns and calls again
+// (overwriting the return-stack top entry) before the branch resolves. From the retirement
+// trace of its second run (call_loop_start to call_loop_stop): the mispredicted branches must
+// be at least 1/8 of the branches (the case is exercised), and the mispredicted returns at most
+// 1/8 of the mispredicted branches (a restore of the pointer alone mispredicts rs_g's return
+// behind nearly every one of them).
 // Result words: 0 unrolled cycles, 1 groups, 2 loop cycles, 3 iterations, 4 random-run cycles,
-// 5 its mispredicts, 6 alternating-run cycles, 7 its mispredicts, 8 bit branches per run.
+// 5 its mispredicts, 6 alternating-run cycles, 7 its mispredicts, 8 bit branches per run, 9 call
+// loop mispredicts (branches and returns, second run).
 class ib_test_branch_perf extends ib_test_base;
 
   ib_branch_monitor bmon;
+  ib_branch_monitor cmon;  // call loop, with returns
 
   function new(ib_tb_vifs vifs);
     super.new("branch_perf", vifs);
@@ -51,6 +69,78 @@ class ib_test_branch_perf extends ib_test_base;
       check(taken[pc][0] == taken[pc][1], $sformatf(
             "branch %h taken %0d and %0d times in the two runs", pc, taken[pc][0], taken[pc][1]));
     end
+  endfunction
+
+  // Call loop: branches, mispredicted branches, returns and mispredicted returns of run r.
+  local task check_call_loop(int unsigned r);
+    int unsigned n_br = 0;
+    int unsigned n_br_mis = 0;
+    int unsigned n_ret = 0;
+    int unsigned n_ret_mis = 0;
+    if (cmon.runs() != 2) begin
+      fail($sformatf("%0d call-loop runs seen on the retirement port, 2 expected", cmon.runs()));
+      return;
+    end
+    foreach (cmon.br[i]) begin
+      if (cmon.br[i].run != r) continue;
+      if (cmon.br[i].is_ret) begin
+        n_ret++;
+        if (cmon.mispredicted(i)) n_ret_mis++;
+      end else begin
+        n_br++;
+        if (cmon.mispredicted(i)) n_br_mis++;
+      end
+    end
+    note($sformatf(
+         "call loop: %0d branches, %0d mispredicted; %0d returns, %0d mispredicted%s",
+         n_br,
+         n_br_mis,
+         n_ret,
+         n_ret_mis,
+         $sformatf(
+             " (counter: %0d mispredicts)", result(9)
+         )
+         ));
+    check(n_br_mis * 8 >= n_br && n_br_mis > 0, $sformatf(
+          "call loop: %0d of %0d branches mispredicted, too few to test the restore", n_br_mis, n_br
+          ));
+    check(
+        n_ret_mis * 8 <= n_br_mis, $sformatf(
+        "call loop: %0d returns mispredicted behind %0d mispredicted branches", n_ret_mis, n_br_mis
+        ));
+    check(
+        n_br_mis + n_ret_mis == result(9), $sformatf(
+        "call loop: counter %0d mispredicts, retirement trace %0d", result(9), n_br_mis + n_ret_mis
+        ));
+  endtask
+
+  // Per-mispredict cost from the trace: worst and mean of (branch-to-successor cycles - 1) over
+  // the mispredicts of runs ra and rb; worst_at names the worst one.
+  local function void trace_cost(int unsigned ra, int unsigned rb, output longint unsigned worst,
+                                 output real mean, output int unsigned n, output string worst_at);
+    longint unsigned sum = 0;
+    worst    = 0;
+    n        = 0;
+    worst_at = "none";
+    foreach (bmon.br[i]) begin
+      longint unsigned c;
+      if (bmon.br[i].run != ra && bmon.br[i].run != rb) continue;
+      if (!bmon.mispredicted(i)) continue;
+      c = bmon.gap(i) - 1;
+      sum += c;
+      n++;
+      if (c > worst) begin
+        worst = c;
+        worst_at = $sformatf(
+            "branch %h %s, slot %0d, successor at +%0d",
+            bmon.br[i].pc,
+            bmon.br[i].taken ? "taken" : "not-taken",
+            bmon.br[i].slot,
+            bmon.br[i].succ_off
+        );
+      end
+    end
+    mean = (n == 0) ? 0.0 : real'(sum) / real'(n);
   endfunction
 
   // Breakdown of the mispredicts of both runs by branch, direction, slot and successor offset.
@@ -132,8 +222,13 @@ class ib_test_branch_perf extends ib_test_base;
     bmon          = new(vifs.probe);
     bmon.start_pc = img.sym("bit_loop_start");
     bmon.stop_pc  = img.sym("bit_loop_stop");
+    cmon          = new(vifs.probe);
+    cmon.start_pc = img.sym("call_loop_start");
+    cmon.stop_pc  = img.sym("call_loop_stop");
+    cmon.returns  = 1'b1;
     fork
       bmon.run();
+      cmon.run();
     join_none
     run_program(max_cycles - 1000, code);
     if (code != 0) begin
@@ -235,7 +330,29 @@ class ib_test_branch_perf extends ib_test_base;
           )
           ));
     check_same_work(ra, rb);
-    breakdown(ra, rb, cost > 4.0);
+    begin
+      longint unsigned worst;
+      real             mean;
+      int unsigned     n;
+      string           worst_at;
+      trace_cost(ra, rb, worst, mean, n, worst_at);
+      note($sformatf(
+           "mispredict cost per mispredict (trace, %0d mispredicts): %s %s",
+           n,
+           $sformatf(
+               "worst %0d cycles (%s),", worst, worst_at
+           ),
+           $sformatf(
+               "mean %.3f", mean
+           )
+           ));
+      check(n > 0, "no mispredict in the measured runs");
+      check(worst <= 4, $sformatf("the worst single mispredict costs %0d cycles, more than 4", worst
+            ));
+      check(mean <= 4.0, $sformatf("mispredicts cost %.3f cycles each (trace), more than 4", mean));
+      breakdown(ra, rb, cost > 4.0 || worst > 4);
+    end
+    check_call_loop(1);
   endtask
 
 endclass : ib_test_branch_perf

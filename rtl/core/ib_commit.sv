@@ -15,6 +15,8 @@ module ib_commit
   import ib_core_pkg::*;
   import ib_dbg_pkg::*;
   import ib_dbg_trig_pkg::*;
+  import ib_fetch_pkg::RdCmN;
+  import ib_fetch_pkg::ib_rdst_cm_t;
 #(
     parameter ib_cfg_t Cfg = IbCfgDefault
 ) (
@@ -77,6 +79,8 @@ module ib_commit
     // Commit redirect (registered)
     output logic                       commit_redirect_valid_o,
     output ib_redirect_t               commit_redirect_o,
+    // Copies of the registered redirect valid, one per destination (ib_fetch_pkg::Rdst*)
+    output ib_rdst_cm_t                commit_redirect_dst_o,
     // Retirement port (registered)
     output ib_retire_t    [ 1:0]       retire_o,
     // Interrupt controller (registered one-cycle pulses)
@@ -453,6 +457,23 @@ module ib_commit
   assign commit_redirect_o.pc    = redirect_pc_q;
   assign lsu_resv_clear_o        = resv_clear_q;
 
+  // One copy of the redirect flop per destination: each drives one unit only. The keep
+  // attribute stops synthesis from merging the copies back into one flop.
+  logic [RdCmN-1:0] redirect_dst_q;
+
+  for (genvar d = 0; d < RdCmN; d++) begin : g_redirect_dst
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        redirect_dst_q[d] <= 1'b0;
+      end else begin
+        redirect_dst_q[d] <= redirect;
+      end
+    end
+  end
+
+  assign commit_redirect_dst_o = redirect_dst_q;
+
   // Triggers that fired on the instruction whose exception or halt is taken (their HIT bits).
   ib_trig_hit_t trig_fire_q;
   ib_trig_vec_t trig_fire;
@@ -638,6 +659,8 @@ module ib_commit
   ));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (irq_ack_q || nmi_ack_q || mret_done_q) |-> redirect_q);
+  // The per-destination copies of the redirect valid equal it.
+  assert property (@(posedge clk_i) disable iff (!rst_ni) redirect_dst_q == {RdCmN{redirect_q}});
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
       {redirect_q, ret_q[0].kind, ret_q[1].kind, intr, commit0, commit1}
   ));

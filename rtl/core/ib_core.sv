@@ -16,6 +16,7 @@ module ib_core
   import ib_dbg_pkg::*;
   import ib_dbg_abs_pkg::*;
   import ib_dbg_trig_pkg::*;
+  import ib_fetch_pkg::*;
 #(
     parameter ib_cfg_t Cfg        = IbCfgDefault,
     parameter type     imem_req_t = ib_imem_req_t,
@@ -91,8 +92,11 @@ module ib_core
     output logic                 sleep_o,
     // The core waits in WFI (no fetch request until an interrupt is pending)
     output logic                 wfi_o,
-    // Fetch port flush (redirect or repair: unanswered requests are abandoned)
+    // Fetch port flush (redirect or repair: unanswered requests are abandoned): the I-cache's
+    // copy and the ITCM arbitration's copy; the fetch request's block is in the ITCM
     output logic                 imem_flush_o,
+    output logic                 imem_flush_tcm_o,
+    output logic                 imem_itcm_o,
     // I-cache performance events
     input  logic                 ic_miss_i,         // a demand miss took a fill buffer
     input  logic                 ic_fill_wait_i,    // fetch waits for a fill
@@ -144,12 +148,24 @@ module ib_core
   ib_de_redirect_t de_redirect;
   logic            bp_update_valid;
   ib_bp_update_t   bp_update;
-  logic            flush;  // commit redirect asserted: drop EX, ME, WB and LSU speculation
   logic            wfi_wait;  // wait state after WFI: fetch makes no request
-  logic            idu_flush;
+  // Raw registered redirect valids, one copy per destination (ib_fetch_pkg Rdst*): each unit
+  // takes its own copy, and the priority commit > EX > decode applies in the destinations.
+  ib_rdst_cm_t     commit_redirect_dst;
+  ib_rdst_ex_t     ex_redirect_dst;
+  ib_rdst_fe_t     de_redirect_dst;
+  ib_rdst_fe_t     commit_redirect_fe;  // the fetch-side copies of the commit and EX valids
+  ib_rdst_fe_t     ex_redirect_fe;
+  logic            ex_flush;  // commit redirect asserted: drop EX and ME (and WB)
+  logic            lsu_flush;  // the same for the LSU's speculation
+  logic            idu_flush;  // commit or EX redirect asserted: drop DE and IS
 
-  assign flush     = commit_redirect_valid;
-  assign idu_flush = commit_redirect_valid || ex_redirect_valid;
+  assign ex_flush           = commit_redirect_dst[RdstEx];
+  assign lsu_flush          = commit_redirect_dst[RdstLsu];
+  assign idu_flush          = commit_redirect_dst[RdstDe] || ex_redirect_dst[RdstDe];
+
+  assign commit_redirect_fe = commit_redirect_dst[RdFeN-1:0];
+  assign ex_redirect_fe     = ex_redirect_dst[RdFeN-1:0];
 
   // Debug mode (ib_dbg_core)
   logic                 dbg_halted;  // fetch stops
@@ -195,35 +211,37 @@ module ib_core
       .imem_req_t(imem_req_t),
       .mem_rsp_t (mem_rsp_t)
   ) u_fetch (
-      .clk_i                  (clk_i),
-      .rst_ni                 (rst_ni),
-      .boot_addr_i            (boot_addr_i),
-      .fetch_enable_i         (fetch_enable_i && !wfi_wait && !dbg_halted),
-      .commit_redirect_valid_i(commit_redirect_valid),
-      .commit_redirect_i      (commit_redirect),
-      .ex_redirect_valid_i    (ex_redirect_valid),
-      .ex_redirect_i          (ex_redirect),
-      .de_redirect_valid_i    (de_redirect_valid),
-      .de_redirect_i          (de_redirect),
-      .bp_update_valid_i      (bp_update_valid),
-      .bp_update_i            (bp_update),
-      .imem_valid_o           (imem_valid_o),
-      .imem_req_o             (fetch_imem_req),
-      .imem_gnt_i             (imem_gnt_i),
-      .imem_rsp_valid_i       (imem_rsp_valid_i),
-      .imem_rsp_i             (imem_rsp_i),
-      .imem_flush_o           (imem_flush_o),
-      .fe_valid_o             (fe_valid),
-      .fe_instr_o             (fe_instr),
-      .de_take_i              (de_take),
-      .icache_miss_o          (perf_icache_miss),
-      .commit_ckpt_valid_i    (commit_ckpt_valid),
-      .commit_ckpt_i          (commit_ckpt),
-      .priv_i                 (fetch_priv),
-      .pmp_entry_i            (pmp_entry),
-      .imem_dbl_o             (imem_dbl_o),
-      .imem_dbl_gnt_i         (imem_dbl_gnt_i),
-      .imem_rsp_hi_i          (imem_rsp_hi_i)
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .boot_addr_i          (boot_addr_i),
+      .fetch_enable_i       (fetch_enable_i && !wfi_wait && !dbg_halted),
+      .commit_redirect_dst_i(commit_redirect_fe),
+      .commit_redirect_i    (commit_redirect),
+      .ex_redirect_dst_i    (ex_redirect_fe),
+      .ex_redirect_i        (ex_redirect),
+      .de_redirect_dst_i    (de_redirect_dst),
+      .de_redirect_i        (de_redirect),
+      .bp_update_valid_i    (bp_update_valid),
+      .bp_update_i          (bp_update),
+      .imem_valid_o         (imem_valid_o),
+      .imem_req_o           (fetch_imem_req),
+      .imem_gnt_i           (imem_gnt_i),
+      .imem_rsp_valid_i     (imem_rsp_valid_i),
+      .imem_rsp_i           (imem_rsp_i),
+      .imem_flush_o         (imem_flush_o),
+      .imem_flush_itcm_o    (imem_flush_tcm_o),
+      .imem_itcm_o          (imem_itcm_o),
+      .fe_valid_o           (fe_valid),
+      .fe_instr_o           (fe_instr),
+      .de_take_i            (de_take),
+      .icache_miss_o        (perf_icache_miss),
+      .commit_ckpt_valid_i  (commit_ckpt_valid),
+      .commit_ckpt_i        (commit_ckpt),
+      .priv_i               (fetch_priv),
+      .pmp_entry_i          (pmp_entry),
+      .imem_dbl_o           (imem_dbl_o),
+      .imem_dbl_gnt_i       (imem_dbl_gnt_i),
+      .imem_rsp_hi_i        (imem_rsp_hi_i)
   );
 
   // Decoder input: the instruction queue, or while halted the abstract-command sequence
@@ -265,6 +283,7 @@ module ib_core
       .de_take_o          (idu_take),
       .de_redirect_valid_o(de_redirect_valid),
       .de_redirect_o      (de_redirect),
+      .de_redirect_dst_o  (de_redirect_dst),
       .flush_i            (idu_flush),
       .single_issue_i     (dbg_step || dbg_halted),
       .is_valid_o         (is_valid),
@@ -308,7 +327,7 @@ module ib_core
       .is_valid_i         (is_valid),
       .is_i               (is_pair),
       .ex_ready_o         (ex_ready),
-      .flush_i            (flush),
+      .flush_i            (ex_flush),
       .me_fwd_i           (me_fwd),
       .wb_fwd_i           (rf_wdata),
       .me_stall_i         (me_stall),
@@ -323,6 +342,7 @@ module ib_core
       .mul_result_o       (mul_result),
       .ex_redirect_valid_o(ex_redirect_valid),
       .ex_redirect_o      (ex_redirect),
+      .ex_redirect_dst_o  (ex_redirect_dst),
       .bp_update_valid_o  (bp_update_valid),
       .bp_update_o        (bp_update),
       .perf_div_busy_o    (perf_div_busy),
@@ -354,7 +374,7 @@ module ib_core
   ib_me_stage u_me (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .flush_i     (flush),
+      .flush_i     (ex_flush),
       .ex_adv_i    (ex_adv),
       .me_valid_i  (ex_me_valid),
       .me_i        (ex_me_trig),
@@ -451,7 +471,7 @@ module ib_core
       .wb_mem_be_o     (lsu_wb_mem_be),
       .wb_mem_wdata_o  (lsu_wb_mem_wdata),
       .wb_mem_rdata_o  (lsu_wb_mem_rdata),
-      .flush_i         (flush),
+      .flush_i         (lsu_flush),
       .resv_clear_i    (lsu_resv_clear),
       .dma_wr_valid_i  (dma_wr_valid_i),
       .dma_wr_i        (dma_wr_i),
@@ -604,6 +624,7 @@ module ib_core
       .rf_wdata_o             (rf_wdata),
       .commit_redirect_valid_o(commit_redirect_valid),
       .commit_redirect_o      (commit_redirect),
+      .commit_redirect_dst_o  (commit_redirect_dst),
       .retire_o               (retire_o),
       .irq_ack_o              (irq_ack_o),
       .irq_ack_id_o           (irq_ack_id_o),

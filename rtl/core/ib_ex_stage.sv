@@ -11,6 +11,8 @@
 module ib_ex_stage
   import ib_pkg::*;
   import ib_core_pkg::*;
+  import ib_fetch_pkg::RdExN;
+  import ib_fetch_pkg::ib_rdst_ex_t;
 #(
     parameter ib_cfg_t Cfg = IbCfgDefault
 ) (
@@ -43,6 +45,9 @@ module ib_ex_stage
     // Registered EX redirect and branch-predictor update
     output logic                       ex_redirect_valid_o,
     output ib_redirect_t               ex_redirect_o,
+    // Copies of the registered redirect valid, one per destination (ib_fetch_pkg::Rdst*), not
+    // masked by flush_i: the destinations give the commit redirect priority themselves
+    output ib_rdst_ex_t                ex_redirect_dst_o,
     output logic                       bp_update_valid_o,
     output ib_bp_update_t              bp_update_o,
     // Performance events
@@ -377,6 +382,23 @@ module ib_ex_stage
     end
   end
 
+  // One copy of the redirect flop per destination: each drives one unit only. The keep
+  // attribute stops synthesis from merging the copies back into one flop.
+  logic [RdExN-1:0] redir_dst_q;
+
+  for (genvar d = 0; d < RdExN; d++) begin : g_redir_dst
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        redir_dst_q[d] <= 1'b0;
+      end else begin
+        redir_dst_q[d] <= res_valid && mis;
+      end
+    end
+  end
+
+  assign ex_redirect_dst_o   = redir_dst_q;
+
   // A redirect or update of a branch that a trap overtook is dropped (fetch takes the commit
   // redirect in this cycle anyway).
   assign ex_redirect_valid_o = ex_redir_q && !flush_i;
@@ -416,6 +438,8 @@ module ib_ex_stage
   // The redirect lasts one cycle, never follows a flush, and the pair behind it is dropped.
   assert property (@(posedge clk_i) disable iff (!rst_ni) ex_redir_q |=> !ex_redir_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni) flush_i |=> !ex_redir_q);
+  // The per-destination copies of the redirect valid equal it.
+  assert property (@(posedge clk_i) disable iff (!rst_ni) redir_dst_q == {RdExN{ex_redir_q}});
   assert property (@(posedge clk_i) disable iff (!rst_ni) ex_redir_q |-> !(|me_valid_o));
   // A counted misprediction always comes with its redirect.
   assert property (@(posedge clk_i) disable iff (!rst_ni) mispredict_q |-> ex_redir_q);

@@ -12,6 +12,8 @@
 module ib_idu
   import ib_pkg::*;
   import ib_isa_pkg::*;
+  import ib_fetch_pkg::RdFeN;
+  import ib_fetch_pkg::ib_rdst_fe_t;
 #(
     parameter ib_cfg_t Cfg = IbCfgDefault
 ) (
@@ -25,6 +27,9 @@ module ib_idu
     // Decode redirect to fetch
     output logic                        de_redirect_valid_o,  // registered direct-JAL redirect
     output ib_de_redirect_t             de_redirect_o,        // target, RAS push
+    // Copies of the registered redirect valid, one per fetch-side destination
+    // (ib_fetch_pkg::Rdst*), not masked by flush_i: fetch gives the older redirects priority
+    output ib_rdst_fe_t                 de_redirect_dst_o,
     // Pipeline control
     input  logic                        flush_i,              // commit or execute redirect
     input  logic                        single_issue_i,       // issue one instruction per cycle
@@ -203,6 +208,22 @@ module ib_idu
     end
   end
 
+  // One copy of the redirect flop per destination: each drives one unit only. The keep
+  // attribute stops synthesis from merging the copies back into one flop.
+  logic [RdFeN-1:0] redirect_dst_q;
+
+  for (genvar d = 0; d < RdFeN; d++) begin : g_redirect_dst
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        redirect_dst_q[d] <= 1'b0;
+      end else begin
+        redirect_dst_q[d] <= redir_set;
+      end
+    end
+  end
+
+  assign de_redirect_dst_o   = redirect_dst_q;
   assign de_redirect_valid_o = de_redirect_q && !flush_i;
   assign de_redirect_o       = redir_q;
 
@@ -224,6 +245,9 @@ module ib_idu
   a_redirect_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) de_redirect_q |=> !de_redirect_q)
   else $error("ib_idu: decode redirect longer than one cycle");
+  a_redirect_dst :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) redirect_dst_q == {RdFeN{de_redirect_q}})
+  else $error("ib_idu: a copy of the decode redirect valid differs from it");
   a_no_take_in_redirect :
   assert property (@(posedge clk_i) disable iff (!rst_ni) de_redirect_q |-> de_take_o == 2'b00)
   else $error("ib_idu: instruction taken while the decode redirect is asserted");

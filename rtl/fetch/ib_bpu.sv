@@ -33,18 +33,21 @@ module ib_bpu
     input  logic                          de_restore_valid_i,
     input  logic          [ IbGhistW-1:0] de_restore_ghist_i,
     input  logic          [IbRasPtrW-1:0] de_restore_ras_ptr_i,
+    input  logic          [  FeHwPcW-1:0] de_restore_ras_top_i,
     input  logic                          de_restore_push_i,
     input  logic          [  FeHwPcW-1:0] de_restore_push_addr_i,
     // Restore of a fetch restart (repair or replay)
     input  logic                          rp_valid_i,
     input  logic          [ IbGhistW-1:0] rp_ghist_i,
     input  logic          [IbRasPtrW-1:0] rp_ras_ptr_i,
+    input  logic          [  FeHwPcW-1:0] rp_ras_top_i,
     // Commit redirect (trap, interrupt, return, refetch) with the checkpoint of the instruction
     // at which execution restarts, when WB held one
     input  logic                          cm_redirect_i,
     input  logic                          cm_ckpt_valid_i,
     input  logic          [ IbGhistW-1:0] cm_ghist_i,
     input  logic          [IbRasPtrW-1:0] cm_ras_ptr_i,
+    input  logic          [  FeHwPcW-1:0] cm_ras_top_i,
     // Invalidation of the BTB entry that made an inconsistent prediction
     input  logic                          inv_valid_i,
     input  logic          [  FeHwPcW-1:0] inv_pc_i,                // halfword that carried it
@@ -103,6 +106,7 @@ module ib_bpu
   // -----------------------------------------------------------------------------------------
   logic                 ras_rs_valid;
   logic [IbRasPtrW-1:0] ras_rs_ptr;
+  logic [  FeHwPcW-1:0] ras_rs_top;
   logic                 ras_rs_push;
   logic                 ras_rs_pop;
   logic [  FeHwPcW-1:0] ras_rs_addr;
@@ -118,21 +122,25 @@ module ib_bpu
   always_comb begin
     ras_rs_valid = 1'b0;
     ras_rs_ptr   = rp_ras_ptr_i;
+    ras_rs_top   = rp_ras_top_i;
     ras_rs_push  = 1'b0;
     ras_rs_pop   = 1'b0;
     ras_rs_addr  = de_restore_push_addr_i;
     if (cm_restore) begin
       ras_rs_valid = 1'b1;
       ras_rs_ptr   = cm_ras_ptr_i;
+      ras_rs_top   = cm_ras_top_i;
     end else if (ex_restore) begin
       ras_rs_valid = 1'b1;
       ras_rs_ptr   = bp_update_i.bp.ras_ptr;
+      ras_rs_top   = bp_update_i.bp.ras_top;
       ras_rs_push  = (bp_update_i.cf_type == CF_CALL);
       ras_rs_pop   = (bp_update_i.cf_type == CF_RET);
       ras_rs_addr  = ex_ret_addr;
     end else if (de_restore_valid_i && !cm_redirect_i) begin
       ras_rs_valid = 1'b1;
       ras_rs_ptr   = de_restore_ras_ptr_i;
+      ras_rs_top   = de_restore_ras_top_i;
       ras_rs_push  = de_restore_push_i;
     end else if (rp_valid_i) begin
       ras_rs_valid = 1'b1;
@@ -146,6 +154,7 @@ module ib_bpu
       .rst_ni        (rst_ni),
       .rs_valid_i    (ras_rs_valid),
       .rs_ptr_i      (ras_rs_ptr),
+      .rs_top_i      (ras_rs_top),
       .rs_push_i     (ras_rs_push),
       .rs_pop_i      (ras_rs_pop),
       .rs_push_addr_i(ras_rs_addr),

@@ -142,6 +142,7 @@ module ib_bpu_seg
     seg_o.pred_way    = FeWayW'(way_idx);
     seg_o.ghist       = IbGhistW'(ghist_i);
     seg_o.ras_ptr     = ras_ptr_i;
+    seg_o.ras_top     = ras_top_i;
   end
 
   assign hit_o       = pred_valid;

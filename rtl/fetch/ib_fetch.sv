@@ -1,20 +1,23 @@
 // ib_fetch: instruction fetch, F1 and F2, with the realignment buffer, the instruction queue and
 // branch prediction (ib_bpu).
-// F1: PC select (commit > EX > DE redirect > repair > boot > predicted or sequential PC), lookup
-// of the 64-bit block in the predictor, request on the fetch port (valid/gnt; not granted: asked
-// again next cycle). At most two requests outstanding; a request is made only when the
-// realignment buffer has room for its response, which is never back-pressured.
+// F1: PC select (commit > EX > DE redirect > repair > boot > predicted or sequential PC) from the
+// raw registered redirect valids, predictor lookup of the 64-bit block, request on the fetch
+// port (valid/gnt; not granted: asked again next cycle). At most two requests outstanding, and
+// only with room in the realignment buffer for the response (never back-pressured).
 // F2: in-order response (one cycle after the grant from a TCM, later from the I-cache); on a
 // redirect or repair imem_flush_o tells the memory side to abandon every request not answered
-// by the end of that cycle, and the response of that cycle is dropped; error flags per halfword;
-// the segment's halfwords enter the realignment buffer.
+// by the end of that cycle, and the response of that cycle is dropped; the segment's halfwords
+// enter the realignment buffer with error flags per halfword.
 // DE: up to two instructions extracted per cycle, shown to decode through the six-entry queue or
 // bypassing it when it is empty (fe_valid_o, fe_instr_o, de_take_i). A redirect asserted in
-// cycle t (F1) reaches decode in t+2. While a redirect input is asserted fe_valid_o is zero and
-// the queue, the buffer and F2 are dropped.
+// cycle t (F1) reaches decode in t+2; while one is asserted fe_valid_o is zero and the queue,
+// the buffer and F2 are dropped.
 // Double-width fetch: the first request after a restart asks for the following block too
 // (imem_dbl_o) and the predictor looks up both; granted together (imem_dbl_gnt_i), the response
 // carries it in imem_rsp_hi_i and both segments reach decode in t+2.
+// Combinational from inputs: imem_req_o, imem_itcm_o (targets and valids through the PC select),
+// imem_valid_o, imem_dbl_o, imem_flush_o, imem_flush_itcm_o (OR of the redirect valids) and
+// fe_valid_o, fe_instr_o (hidden by a redirect; queue bypass).
 module ib_fetch
   import ib_pkg::*;
   import ib_isa_pkg::*;
@@ -32,12 +35,14 @@ module ib_fetch
     // Static inputs
     input logic [31:0] boot_addr_i,  // first PC after reset
     input logic fetch_enable_i,  // requests only while high
-    // Redirects (registered by their producers, one cycle each)
-    input logic commit_redirect_valid_i,
+    // Redirects (registered by their producers, one cycle each): the raw valids, one copy per
+    // destination (ib_fetch_pkg::Rdst*: fetch, I-cache, ITCM arbitration); priority commit > EX >
+    // decode applies here
+    input ib_rdst_fe_t commit_redirect_dst_i,
     input ib_redirect_t commit_redirect_i,
-    input logic ex_redirect_valid_i,
+    input ib_rdst_fe_t ex_redirect_dst_i,
     input ib_redirect_t ex_redirect_i,
-    input logic de_redirect_valid_i,
+    input ib_rdst_fe_t de_redirect_dst_i,
     input ib_de_redirect_t de_redirect_i,
     // Resolution of a control transfer in EX (registered)
     input logic bp_update_valid_i,
@@ -48,7 +53,9 @@ module ib_fetch
     input logic imem_gnt_i,
     input logic imem_rsp_valid_i,
     input mem_rsp_t imem_rsp_i,
-    output logic imem_flush_o,  // abandon unanswered requests
+    output logic imem_flush_o,  // abandon unanswered requests (I-cache copy)
+    output logic imem_flush_itcm_o,  // the same, ITCM arbitration copy
+    output logic imem_itcm_o,  // the request's block is in the ITCM (with imem_req_o)
     // To decode
     output logic [1:0] fe_valid_o,  // thermometer
     output ib_finstr_t [1:0] fe_instr_o,  // slot 0 older
@@ -79,12 +86,23 @@ module ib_fetch
   // -----------------------------------------------------------------------------------------
   // Redirects
   // -----------------------------------------------------------------------------------------
+  // Any redirect is the OR of the raw registered valids (each producer's fetch copy); their
+  // priority applies only in the next-pc selection and the predictor restore. A commit
+  // redirect can come with an EX or decode redirect, an EX redirect with a decode redirect:
+  // the older one wins there.
   logic          repair_valid;  // registered repair from the realignment buffer
   ib_fe_repair_t repair;
+  ib_rdst_fe_t   repair_dst;  // copies of repair_valid per destination
+  logic          cm_redir;  // raw valids, fetch copies
+  logic          ex_redir;
+  logic          de_redir;
   logic          redirect_ext;  // a redirect input is asserted
   logic          restart;  // redirect input or repair: drop buffer, F2 and responses
 
-  assign redirect_ext = commit_redirect_valid_i || ex_redirect_valid_i || de_redirect_valid_i;
+  assign cm_redir     = commit_redirect_dst_i[RdstFetch];
+  assign ex_redir     = ex_redirect_dst_i[RdstFetch];
+  assign de_redir     = de_redirect_dst_i[RdstFetch];
+  assign redirect_ext = cm_redir || ex_redir || de_redir;
   assign restart      = redirect_ext || repair_valid;
 
   // -----------------------------------------------------------------------------------------
@@ -109,24 +127,42 @@ module ib_fetch
   assign boot_now = !started_q && fetch_enable_i;
   assign pc_valid = started_q || boot_now || redirect_ext;
 
+  // Next-pc selection: registered targets and the registered sequential or predicted pc, the
+  // selects raw registered valids. The ITCM region of each candidate is decoded in parallel and
+  // selected the same way (imem_itcm_o), so the routing of the request by region starts from
+  // the same short selection as the address.
+  logic cur_itcm;
+
+  function automatic logic hw_in_itcm(logic [FeHwPcW-1:0] hw_pc);
+    return ib_in_tcm({hw_pc, 1'b0}, Cfg.ItcmBase, Cfg.ItcmBytes);
+  endfunction
+
   always_comb begin
-    if (commit_redirect_valid_i) begin
-      cur_pc = commit_redirect_i.pc[31:1];
-    end else if (ex_redirect_valid_i) begin
-      cur_pc = ex_redirect_i.pc[31:1];
-    end else if (de_redirect_valid_i) begin
-      cur_pc = de_redirect_i.pc[31:1];
+    if (cm_redir) begin
+      cur_pc   = commit_redirect_i.pc[31:1];
+      cur_itcm = hw_in_itcm(commit_redirect_i.pc[31:1]);
+    end else if (ex_redir) begin
+      cur_pc   = ex_redirect_i.pc[31:1];
+      cur_itcm = hw_in_itcm(ex_redirect_i.pc[31:1]);
+    end else if (de_redir) begin
+      cur_pc   = de_redirect_i.pc[31:1];
+      cur_itcm = hw_in_itcm(de_redirect_i.pc[31:1]);
     end else if (repair_valid) begin
-      cur_pc = repair.pc;
+      cur_pc   = repair.pc;
+      cur_itcm = hw_in_itcm(repair.pc);
     end else if (boot_now) begin
-      cur_pc = boot_addr_i[31:1];
+      cur_pc   = boot_addr_i[31:1];
+      cur_itcm = hw_in_itcm(boot_addr_i[31:1]);
     end else begin
-      cur_pc = f1_pc_q;
+      cur_pc   = f1_pc_q;
+      cur_itcm = hw_in_itcm(f1_pc_q);
     end
   end
 
-  assign suppress = (repair_valid && !redirect_ext) || (suppress_q && !restart);
-  assign f1_pc_d  = lk_fire ? lk_next_pc : cur_pc;
+  assign imem_itcm_o = cur_itcm;
+
+  assign suppress    = (repair_valid && !redirect_ext) || (suppress_q && !restart);
+  assign f1_pc_d     = lk_fire ? lk_next_pc : cur_pc;
 
   always_ff @(posedge clk_i) begin
     f1_pc_q <= f1_pc_d;
@@ -147,16 +183,18 @@ module ib_fetch
   // -----------------------------------------------------------------------------------------
   logic [ IbGhistW-1:0] ckpt_ghist_q;  // checkpoint of the last instruction decode took
   logic [IbRasPtrW-1:0] ckpt_ras_ptr_q;
+  logic [  FeHwPcW-1:0] ckpt_ras_top_q;
   logic                 de_restore;
   logic                 rp_restore;
 
-  assign de_restore = de_redirect_valid_i && !commit_redirect_valid_i && !ex_redirect_valid_i;
+  assign de_restore = de_redir && !cm_redir && !ex_redir;
   assign rp_restore = repair_valid && !redirect_ext;
 
   always_ff @(posedge clk_i) begin
     if (de_take_i != 2'b00) begin
       ckpt_ghist_q   <= de_take_i[1] ? fe_instr_o[1].bp.ghist : fe_instr_o[0].bp.ghist;
       ckpt_ras_ptr_q <= de_take_i[1] ? fe_instr_o[1].bp.ras_ptr : fe_instr_o[0].bp.ras_ptr;
+      ckpt_ras_top_q <= de_take_i[1] ? fe_instr_o[1].bp.ras_top : fe_instr_o[0].bp.ras_top;
     end
   end
 
@@ -175,15 +213,18 @@ module ib_fetch
       .de_restore_valid_i    (de_restore),
       .de_restore_ghist_i    (ckpt_ghist_q),
       .de_restore_ras_ptr_i  (ckpt_ras_ptr_q),
+      .de_restore_ras_top_i  (ckpt_ras_top_q),
       .de_restore_push_i     (de_redirect_i.is_call),
       .de_restore_push_addr_i(de_redirect_i.ret_addr[31:1]),
       .rp_valid_i            (rp_restore),
       .rp_ghist_i            (repair.ghist),
       .rp_ras_ptr_i          (repair.ras_ptr),
-      .cm_redirect_i         (commit_redirect_valid_i),
+      .rp_ras_top_i          (repair.ras_top),
+      .cm_redirect_i         (cm_redir),
       .cm_ckpt_valid_i       (commit_ckpt_valid_i),
       .cm_ghist_i            (commit_ckpt_i.ghist),
       .cm_ras_ptr_i          (commit_ckpt_i.ras_ptr),
+      .cm_ras_top_i          (commit_ckpt_i.ras_top),
       .inv_valid_i           (repair_valid),
       .inv_pc_i              (repair.flag_pc),
       .inv_way_i             (repair.way),
@@ -372,8 +413,12 @@ module ib_fetch
   end
 
   // A restart abandons every request not answered in this cycle (the memory side sends no
-  // response for them): only the request of this cycle stays outstanding.
-  assign imem_flush_o = restart;
+  // response for them): only the request of this cycle stays outstanding. The I-cache and the
+  // ITCM arbitration each get the OR of their own copies of the redirect valids.
+  assign imem_flush_o = commit_redirect_dst_i[RdstIc] || ex_redirect_dst_i[RdstIc] ||
+                        de_redirect_dst_i[RdstIc] || repair_dst[RdstIc];
+  assign imem_flush_itcm_o = commit_redirect_dst_i[RdstItcm] || ex_redirect_dst_i[RdstItcm] ||
+                             de_redirect_dst_i[RdstItcm] || repair_dst[RdstItcm];
   assign rsp_live = imem_rsp_valid_i;
   assign outst_d = restart ? {1'b0, fire} : (outst_q + {1'b0, fire} - {1'b0, imem_rsp_valid_i});
 
@@ -496,6 +541,7 @@ module ib_fetch
       .fill_o        (buf_fill),
       .repair_valid_o(repair_valid),
       .repair_o      (repair),
+      .repair_dst_o  (repair_dst),
       .wr2_valid_i   (wr2_valid),
       .wr2_seg_i     (second),
       .wr2_data_i    (imem_rsp_hi_i.rdata),
@@ -577,8 +623,21 @@ module ib_fetch
   assert property (@(posedge clk_i) disable iff (!rst_ni) redirect_ext |-> fe_valid_o == 2'b00);
   a_mispredict_redirects :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   bp_update_valid_i && bp_update_i.mispredict |->
-                   ex_redirect_valid_i || commit_redirect_valid_i);
+                   bp_update_valid_i && bp_update_i.mispredict |-> ex_redir || cm_redir);
+  // The copies of each redirect valid agree, and the flush copies equal the restart.
+  a_redirect_copies :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (commit_redirect_dst_i == {RdFeN{cm_redir}}) &&
+                   (ex_redirect_dst_i == {RdFeN{ex_redir}}) &&
+                   (de_redirect_dst_i == {RdFeN{de_redir}}) &&
+                   (repair_dst == {RdFeN{repair_valid}}));
+  a_flush_copies :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (imem_flush_o == restart) && (imem_flush_itcm_o == restart));
+  a_itcm_region :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) imem_valid_o |-> imem_itcm_o == ib_in_tcm(
+      imem_req_o.addr, Cfg.ItcmBase, Cfg.ItcmBytes
+  ));
   a_req_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(imem_valid_o));
   a_fe_valid_known :

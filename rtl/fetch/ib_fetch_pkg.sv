@@ -11,6 +11,22 @@ package ib_fetch_pkg;
   localparam int unsigned FeHwPcW = 31;  // halfword address, pc[31:1]
   localparam int unsigned FeTgtEntries = 4;  // taken predictions held by the realignment buffer
 
+  // Destinations of a registered redirect valid. Each producer registers one copy of its valid
+  // per destination it drives (commit: all six; EX: the first four; decode and the realignment
+  // buffer's repair: the first three), so that no single flop fans out across units.
+  localparam int unsigned RdstFetch = 0;  // fetch: restart, next-pc selection, predictor
+  localparam int unsigned RdstIc = 1;  // I-cache: abandon unanswered requests
+  localparam int unsigned RdstItcm = 2;  // ITCM bank arbitration of the fetch port
+  localparam int unsigned RdstDe = 3;  // decode and issue flush
+  localparam int unsigned RdstEx = 4;  // EX and ME stage flush
+  localparam int unsigned RdstLsu = 5;  // load-store unit flush
+  localparam int unsigned RdFeN = 3;  // copies of a decode or repair redirect (fetch side)
+  localparam int unsigned RdExN = 4;  // copies of an EX redirect
+  localparam int unsigned RdCmN = 6;  // copies of a commit redirect
+  typedef logic [RdCmN-1:0] ib_rdst_cm_t;  // commit redirect valid per destination
+  typedef logic [RdExN-1:0] ib_rdst_ex_t;  // EX redirect valid per destination
+  typedef logic [RdFeN-1:0] ib_rdst_fe_t;  // decode redirect or repair valid per destination
+
   // Segment of one fetch block: the halfwords start..last, with the prediction made for it in F1.
   typedef struct packed {
     logic [FeBlockW-1:0]  block;        // pc[31:3] of the block
@@ -23,6 +39,7 @@ package ib_fetch_pkg;
     logic [FeWayW-1:0]    pred_way;     // BTB way of the hit
     logic [IbGhistW-1:0]  ghist;        // global history at the segment start
     logic [IbRasPtrW-1:0] ras_ptr;      // return-stack pointer at the segment start
+    logic [FeHwPcW-1:0]   ras_top;      // return-stack top entry there
   } ib_fe_seg_t;
 
   // One halfword of the realignment buffer with the metadata of its segment. The target and way
@@ -35,6 +52,7 @@ package ib_fetch_pkg;
     logic                 pred_taken;
     logic [IbGhistW-1:0]  ghist;       // history before the prediction of an insn ending here
     logic [IbRasPtrW-1:0] ras_ptr;     // return-stack pointer before the segment's prediction
+    logic [FeHwPcW-1:0]   ras_top;     // return-stack top entry then
   } ib_fe_hw_t;
 
   // Target and BTB way of a taken prediction held in the realignment buffer.
@@ -50,6 +68,7 @@ package ib_fetch_pkg;
     logic [FeWayW-1:0]    way;      // BTB way that made the prediction
     logic [IbGhistW-1:0]  ghist;    // checkpoint restored
     logic [IbRasPtrW-1:0] ras_ptr;
+    logic [FeHwPcW-1:0]   ras_top;
   } ib_fe_repair_t;
 
 endpackage : ib_fetch_pkg

@@ -1,8 +1,11 @@
 // ib_ras: return stack of Cfg.RasEntries return addresses (pc[31:1]) and a wrapping pointer to
 // the next free entry (top = pointer - 1). Entries are flops without reset; the pointer is reset.
-// Restore (EX mispredict, DE redirect, repair): the pointer is set from a checkpoint and then one
-// push or pop of the restoring instruction is redone, in the same cycle, before the lookup.
-// Lookup: ptr_o and top_o reflect the restore of the cycle (a value pushed by it is forwarded).
+// Restore (commit redirect, EX mispredict, DE redirect, repair): the pointer and the top entry
+// are set from a checkpoint (a wrong-path pop and push may have overwritten that entry), and
+// then one push or pop of the restoring instruction is redone, in the same cycle, before the
+// lookup. Entries below the top that the wrong path overwrote are not restored.
+// Lookup: ptr_o and top_o reflect the restore of the cycle (the restored top and a value pushed
+// by it are forwarded).
 // Speculative push or pop (F1 grant) applies after the restore; pointer and entries are
 // registered at the end of the cycle.
 module ib_ras
@@ -17,6 +20,7 @@ module ib_ras
     // Restore from a checkpoint
     input  logic                 rs_valid_i,
     input  logic [IbRasPtrW-1:0] rs_ptr_i,        // pointer before the restoring instruction
+    input  logic [  FeHwPcW-1:0] rs_top_i,        // top entry (at rs_ptr_i - 1) before it
     input  logic                 rs_push_i,       // it is a call
     input  logic                 rs_pop_i,        // it is a return
     input  logic [  FeHwPcW-1:0] rs_push_addr_i,  // its return address
@@ -58,8 +62,21 @@ module ib_ras
     end
   end
 
-  // The top of a restore push is the value being written at base.
-  assign top_o = rs_push ? rs_push_addr_i : ent_q[ptr_cur-PtrW'(1)];
+  // The top of a restore push is the value being written at base; without a push or pop the
+  // top is the restored entry at base - 1.
+  logic [PtrW-1:0] top_idx;
+
+  assign top_idx = ptr_cur - PtrW'(1);
+
+  always_comb begin
+    if (rs_push) begin
+      top_o = rs_push_addr_i;
+    end else if (rs_valid_i && !rs_pop) begin
+      top_o = rs_top_i;
+    end else begin
+      top_o = ent_q[top_idx];
+    end
+  end
   assign ptr_o = IbRasPtrW'(ptr_cur);
 
   always_comb begin
@@ -71,9 +88,18 @@ module ib_ras
     end
   end
 
-  // Entries: the restore push writes at base, the speculative push at ptr_cur = base + 1 when
-  // both happen, so the two writes never meet (Entries >= 2).
+  // Entries: the restored top at base - 1, the restore push at base, the speculative push at
+  // ptr_cur. The push of a restore goes to base and the speculative push then to base + 1, so
+  // those two never meet (Entries >= 2); the speculative push may meet the restored top (after
+  // a restore pop, or with two entries), and it is younger, so it is written last and wins.
+  logic [PtrW-1:0] rs_top_idx;
+
+  assign rs_top_idx = base - PtrW'(1);
+
   always_ff @(posedge clk_i) begin
+    if (rs_valid_i) begin
+      ent_q[rs_top_idx] <= rs_top_i;
+    end
     if (rs_push) begin
       ent_q[base] <= rs_push_addr_i;
     end

@@ -41,6 +41,7 @@ module ib_realign
     // Repair (registered)
     output logic                 repair_valid_o,
     output ib_fe_repair_t        repair_o,
+    output ib_rdst_fe_t          repair_dst_o,    // repair_valid_o per destination
     // Second segment of a double response (with wr_valid_i): the halfwords 0..last of the
     // following block, appended behind the first segment
     input  logic                 wr2_valid_i,
@@ -117,6 +118,7 @@ module ib_realign
                              (second.pred_end && second.pred_taken);
     i.bp.ghist = rvc ? first.ghist : second.ghist;
     i.bp.ras_ptr = rvc ? first.ras_ptr : second.ras_ptr;
+    i.bp.ras_top = rvc ? first.ras_top : second.ras_top;
     return i;
   endfunction
 
@@ -232,6 +234,7 @@ module ib_realign
     h.pred_taken = seg.pred_taken;
     h.ghist      = seg.ghist;
     h.ras_ptr    = seg.ras_ptr;
+    h.ras_top    = seg.ras_top;
     // Halfwords after a not-taken prediction follow its history shift.
     if (seg.pred_valid && !seg.pred_taken && (off > seg.pred_off)) begin
       h.ghist          = '0;
@@ -346,6 +349,7 @@ module ib_realign
     rep_d.way     = rep0 ? tgt0.way : tgt_s1.way;
     rep_d.ghist   = hw_q[flag_pos].ghist;
     rep_d.ras_ptr = hw_q[flag_pos].ras_ptr;
+    rep_d.ras_top = hw_q[flag_pos].ras_top;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -355,6 +359,23 @@ module ib_realign
       repair_q <= rep0 || rep1;
     end
   end
+
+  // One copy of the repair flop per destination (fetch, I-cache, ITCM arbitration). The keep
+  // attribute stops synthesis from merging the copies back into one flop.
+  logic [RdFeN-1:0] repair_dst_q;
+
+  for (genvar d = 0; d < RdFeN; d++) begin : g_repair_dst
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        repair_dst_q[d] <= 1'b0;
+      end else begin
+        repair_dst_q[d] <= rep0 || rep1;
+      end
+    end
+  end
+
+  assign repair_dst_o = repair_dst_q;
 
   always_ff @(posedge clk_i) begin
     if (rep0 || rep1) begin
@@ -408,6 +429,8 @@ module ib_realign
 `ifndef SYNTHESIS
   // The assertions read the asynchronous reset in disable iff; no logic samples it.
   /* verilator lint_off SYNCASYNCNET */
+  a_repair_dst :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) repair_dst_q == {RdFeN{repair_q}});
   a_fill_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cnt_q <= HwCount);
   a_fill_next :

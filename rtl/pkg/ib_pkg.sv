@@ -348,6 +348,7 @@ package ib_pkg;
     logic                 btb_hit;      // the BTB held this instruction
     logic [IbGhistW-1:0]  ghist;        // global history before this instruction's prediction
     logic [IbRasPtrW-1:0] ras_ptr;      // return-stack pointer before this instruction
+    logic [30:0]          ras_top;      // return-stack top entry (pc[31:1]) before it
   } ib_bp_info_t;
 
   // Resolution of a control transfer in EX, registered at the end of EX (FE updates gshare, BTB,

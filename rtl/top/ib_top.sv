@@ -278,6 +278,8 @@ module ib_top
   ib_cache_sts_t        cache_sts;
   // Fetch port flush and I-cache performance events
   logic                 imem_flush;
+  logic                 imem_flush_itcm;  // the ITCM arbitration's copy of imem_flush
+  logic                 imem_itcm;  // the fetch request's block is in the ITCM
   logic                 imem_dbl;  // the fetch request asks for the following block too
   logic                 imem_dbl_gnt;
   ib_mem_rsp_t          imem_rsp_hi;  // the following block of a double grant
@@ -371,6 +373,8 @@ module ib_top
       .sleep_o         (core_sleep),
       .wfi_o           (core_wfi),
       .imem_flush_o    (imem_flush),
+      .imem_flush_tcm_o(imem_flush_itcm),
+      .imem_itcm_o     (imem_itcm),
       .ic_miss_i       (ic_perf_miss),
       .ic_fill_wait_i  (ic_perf_fill_wait),
       .dcs_valid_o     (dcs_valid),
@@ -462,8 +466,10 @@ module ib_top
   logic        itcm_f_dbl_gnt;
   ib_mem_rsp_t itcm_f_rsp_hi;
 
-  assign fetch_itcm = ib_in_tcm(imem_req.addr, Cfg.ItcmBase, Cfg.ItcmBytes);
-  assign itcm_f_ok  = ic_idle || imem_flush;
+  // Both from fetch's short next-pc selection: the region decoded per candidate pc, and the
+  // ITCM arbitration's own copy of the flush.
+  assign fetch_itcm = imem_itcm;
+  assign itcm_f_ok  = ic_idle || imem_flush_itcm;
   assign imem_gnt   = fetch_itcm ? (itcm_f_gnt && itcm_f_ok) : ic_gnt;
 
   always_comb begin

@@ -6,6 +6,7 @@
  *   4,5  bit loop, random bits: cycles, mispredicts
  *   6,7  bit loop, alternating bits (0x55555555 words): cycles, mispredicts
  *   8    branches executed by each bit loop
+ *   9    call loop: mispredicts (branches and returns)
  * The bit loop shifts the next bit out of a word loaded in advance and branches on it over one
  * instruction. The random words are 8 xorshift32 words followed by their 8 complements, so both
  * runs have exactly 256 one bits among their 512: every instruction executes the same number
@@ -13,7 +14,13 @@
  * differs. Mispredicts are counted by mhpmcounter3 with the mispredict event (selector 8). The
  * labels bit_loop_start and bit_loop_stop mark the measured window for the testbench's
  * retirement-trace analysis. Every measured run follows a run of the same code, so that code in
- * AXI memory (IB_TB_CODE_AXI) is measured from the warm I-cache. */
+ * AXI memory (IB_TB_CODE_AXI) is measured from the warm I-cache.
+ * The call loop (labels call_loop_start, call_loop_stop) calls rs_g and then rs_h for each bit
+ * of new random words; rs_g branches on the bit (mispredicted about half the time) right before
+ * its return. The wrong path behind a mispredict returns (pops rs_g's return address) and calls
+ * rs_h (pushes over that entry) before the branch resolves, so rs_g's own return is predicted
+ * right only if the mispredict restores the return-stack top entry, not only its pointer. The
+ * testbench counts the mispredicted returns from the retirement trace. */
 #include "ib_tb_asm.h"
 
 #define GROUP        \
@@ -107,6 +114,24 @@ unrolled_pass:
   RESULT(7, a1)
   li s11, WORDS * 32
   RESULT(8, s11)
+  /* call loop on new random words */
+  la s0, words
+  li t0, 0x6b43a9b5
+  li t1, WORDS
+4:
+  slli t2, t0, 13
+  xor t0, t0, t2
+  srli t2, t0, 17
+  xor t0, t0, t2
+  slli t2, t0, 5
+  xor t0, t0, t2
+  sw t0, 0(s0)
+  addi s0, s0, 4
+  addi t1, t1, -1
+  bnez t1, 4b
+  call call_loop
+  call call_loop
+  RESULT(9, a0)
   mv ra, s9
   li a0, 0
   ret
@@ -157,6 +182,47 @@ bit_loop_stop:
   csrr s6, mhpmcounter3
   sub a0, s11, s10
   sub a1, s6, s7
+  ret
+
+/* call_loop: rs_g and rs_h called for each of the 32 bits of each of the WORDS words; a0 =
+ * mispredicts */
+call_loop:
+  mv s6, ra
+  la s0, words
+  li s1, WORDS
+  .globl call_loop_start
+call_loop_start:
+  csrr s10, mhpmcounter3
+1:
+  lw s2, 0(s0)
+  addi s0, s0, 4
+  li s3, 32
+2:
+  call rs_g
+  call rs_h
+  addi s3, s3, -1
+  bnez s3, 2b
+  addi s1, s1, -1
+  bnez s1, 1b
+  .globl call_loop_stop
+call_loop_stop:
+  csrr s11, mhpmcounter3
+  sub a0, s11, s10
+  mv ra, s6
+  ret
+
+/* rs_g: a branch on the next bit of s2 right before the return */
+  .balign 8
+rs_g:
+  andi t1, s2, 1
+  srli s2, s2, 1
+  beqz t1, 1f
+  addi a2, a2, 1
+1:
+  ret
+
+rs_h:
+  addi a3, a3, 1
   ret
 
   .data
