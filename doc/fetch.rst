@@ -478,9 +478,10 @@ mispredict (EX redirect at t)     target requested at t (F1), in decode at t+2, 
                                   requested, code in the I-cache) decode gets
                                   only the instructions complete in the target's segment in
                                   t+2, the next block follows in t+3.
-                                  Measured: 3.996 cycles per mispredict from the ITCM (ftl;
-                                  4.49 with single fetch), ``make test-top-ftl-branch_perf``;
-                                  from the I-cache 4.49 (single fetch),
+                                  Measured: 3.992 cycles per mispredict from the ITCM (ftl;
+                                  4.49 with single fetch), per mispredict from the trace
+                                  worst 4 and mean 4.000, ``make test-top-ftl-branch_perf``;
+                                  from the I-cache 4.521 (single fetch),
                                   ``make test-top-ftl-axi-branch_perf``
 decode redirect (at t)            target requested at t, in decode at t+2
 repair (detected at t)            restart requested at t+1, in decode at t+3

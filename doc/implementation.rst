@@ -34,6 +34,15 @@ Targets
   or when the constraint check finds an input or output without delay, an unclocked register or
   an unconstrained endpoint. It does not fail on negative slack: it measures.
 
+``make synth-hier``
+  The same with the unit hierarchy kept (``SYNTH_HIERARCHICAL=1``, flow variant ``hier``,
+  reports under ``.../ib_top_<cfg>/hier/``): paths between the kept units are not optimized
+  across them, as a unit-by-unit layout sees them.
+
+``IB_CFG=channel``
+  Selects the channel configuration for ``make synth`` and ``make synth-hier`` (for example
+  ``make synth-hier IB_CFG=channel``); ftl is the default.
+
 ``make pnr``
   Configuration channel. The whole flow (``finish``: floorplan, placement, clock tree, global and
   detailed routing, fill, final report), then ``syn/timing.tcl`` on the routed design (stage
@@ -129,60 +138,81 @@ ten worst hold paths at BC in full; every failing endpoint.
 Measured by make synth-hier (ftl, unit hierarchy kept)
 ------------------------------------------------------
 
-One run of ``make synth-hier`` on ftl with the whole design of this tree: the caches, the AXI
-masters, PMP, the TCM recovery paths, the interrupt controller, the fault collector, the debug
-unit with abstract commands and triggers, the double-width fetch after a restart, the LSU's EX
-read request to the TCMs independent of the stall of its cycle (chapter "Load-store unit",
-*Read request in EX*), the AXI slave port's beat registers (chapter "TCM controller and AXI4
-slave port") and the D-cache's registered response valid. Report:
-``build/syn/reports/asap7/ib_top_ftl/hier/ib_timing_1_synth.rpt``.
+One run of ``make synth-hier`` on ftl with the redirect structure of the pipeline chapter
+(*Redirect distribution*): the raw registered valids of commit, EX, decode and repair, one
+flop copy per destination, decoded in parallel in fetch; the next-pc selection and the ITCM
+region bit from registers through one priority multiplexer; the I-cache and the ITCM
+arbitration each flushed by the OR of their own copies; and the D-cache lookup's hit actions
+(pseudo-LRU, scrub, ECC event and invalidation) independent of the PMP result. Report:
+``build/syn/reports/asap7/ib_top_ftl/hier/ib_timing_1_synth.rpt``. Yosys took 62 minutes on a
+loaded machine (24 minutes of CPU).
 
 ======  ======  ===========  ============  ================
 corner  check   worst (ps)   TNS (ps)      failing endpoints
 ======  ======  ===========  ============  ================
-WC      setup   -586.4       -361,672.6    2626
+WC      setup   -276.1       -252,893.6    2868
 WC      hold    +67.2        0             0
-BC      setup   +973.6       0             0
-BC      hold    +27.9        0             0
+BC      setup   +1013.3      0             0
+BC      hold    +30.8        0             0
 ======  ======  ===========  ============  ================
 
-Size: 298,522 standard cells (37,361 um2) and 92 macros (147,709 um2). Worst setup slack at WC
-per path group: ``core_clk`` -586.4 ps (shortest core clock period 2939.4 ps, 340.2 MHz),
-``in2x`` +895.1 ps, ``x2out`` +1309.0 ps. The 425 MHz target is missed with the hierarchy kept.
-No failing path starts at an input port, and none runs from the ME stall network through a TCM
-bank arbiter or from the D-cache lookup into the LSU. The failing endpoints by start point:
+Size: 305,601 standard cells (38,260 um2) and 92 macros (147,709 um2). Worst setup slack at WC
+per path group: ``core_clk`` -276.1 ps (shortest core clock period 2629.1 ps, 380.4 MHz),
+``in2x`` +911.9 ps, ``x2out`` +1309.0 ps. The 425 MHz target is missed with the hierarchy kept.
+The duplicated redirect flops are kept as separate cells in the netlist (six copies of the
+commit redirect in ``ib_commit``).
 
-* 2587 from the registered commit redirect (``u_core.u_commit.commit_redirect_valid_o``). The
-  redirect valid qualifies the EX redirect, which qualifies the decode flush and the decode
-  redirect, which the fetch unit ORs into its restart (``imem_flush``); the realignment buffer's
-  room and the instruction queue then decide the F1 request, and the next-pc selection drives
-  the RAM addresses. Endpoints: the I-cache data and tag macros (192, worst -586.4 ps), the
-  ITCM banks through the bank arbitration (1116, worst -431.3 ps), fetch and branch predictor
-  state (442, -278.6 ps), the LSU (411, -207.3 ps), the AXI slave's read beat register through
-  the ITCM grant (worst -77.8 ps). On the worst path the last gate, a single AO221x1 driving the
-  24 address pins of the I-cache data macros of way 0, takes 792.3 ps: the unplaced netlist of
-  the kept hierarchy has no buffer tree there.
-* 39 from the PMP entry registers (``u_core.u_csr.u_pmp.entry_o``) into the D-cache arrays'
-  valid and pseudo-LRU read registers (worst -126.3 ps): the EX PMP match of a data access into
-  the D-cache lookup enable.
+The ten worst paths all start at the D-cache arrays' registered read index
+(``u_dcache.u_arrays.rd_index_q``) and end in the CSR file:
 
-What these call for: the three redirect levels decoded in parallel in fetch (any redirect from
-the unqualified valids, the priority only in the PC selection) and the commit redirect valid
-duplicated per destination, so that the F1 RAM addresses start from registers through a short
-selection; the PMP match of EX kept out of the D-cache lookup enable. Not done.
+=========  ==================================================================
+slack      endpoint
+=========  ==================================================================
+-276.1     ``u_core.u_csr.u_counters.minstret_q[61]``
+-261.9     ``u_core.u_csr.u_counters.minstret_q[55]``
+-251.5     ``u_core.u_csr.u_counters.minstret_q[63]``
+-247.3     ``u_core.u_csr.u_counters.minstret_q[51]``
+-239.2     ``u_core.u_csr.u_counters.minstret_q[59]``
+-224.5     ``u_core.u_csr.u_counters.minstret_q[53]``
+-222.1     ``u_core.u_csr.u_counters.minstret_q[60]``
+-220.3     ``u_core.u_csr.csr_rdata_o[8]``
+-218.9     ``u_core.u_csr.csr_rdata_o[10]``
+-218.7     ``u_core.u_csr.u_counters.minstret_q[57]``
+=========  ==================================================================
 
-An earlier run on the same flow (of the source before the double-width fetch, the D-cache's
-registered response valid and the debug abstract commands and triggers were merged) measured
--504.7 ps (TNS -1,543,330.5 ps, 7598 failing endpoints, ``in2x`` -217.8 ps), with the D-cache
-lookup into the LSU's SC reservation check and the D-cache response valid into the ME stall as
-its worst chains; a run before the LSU and AXI slave changes measured -872.5 ps (TNS
--3,577,877 ps). The final run above has the larger worst slack but a quarter of the failing
-endpoints and a quarter of the TNS, all but 39 endpoints on the one fetch-restart chain.
+The chain of these paths: the pseudo-LRU read state -> victim way -> the lookup's eviction
+address (``dc_evict_addr``, combinational from L1) -> the LSU's reservation compare
+(``resv_sc_ok``) -> the D-cache sequencer's request (``dcs_valid``) -> its no-interrupt flag
+(``dq_noint``, ``lsu_me_noint``) -> the interrupt decision of ``ib_commit`` -> ``instret`` and
+the CSR write -> the counters. The failing endpoints by start point:
+
+* 2585 from ``u_dcache.u_arrays.rd_index_q`` (worst -276.1 ps): the chain above, into the
+  counters, the CSR file, the PMP registers and the interrupt state.
+* 242 from fetch's copy of the commit redirect (``commit_redirect_dst_o[0]``, worst -214.3
+  ps): fetch's restart -> the request valid -> the ITCM bank arbitration -> the write-data
+  multiplexer of the ITCM macros (116 endpoints), and the return-stack restore (entries and
+  pointer, -188.8 ps).
+* 39 from the PMP entry registers (worst -19.9 ps, was -126.3 ps): the data PMP permission in
+  ME -> the ME stall -> the EX advance -> the D-cache read request of EX -> the lookup enable
+  (``l0_tag_rd``).
+* 2 from the debug unit's halted flag into fetch's ``reserved_q`` (-3.4 ps, -0.3 ps).
+
+The chain of the previous run (commit redirect qualifying the EX redirect, the decode flush
+and the decode redirect in series, into the I-cache RAM addresses, -586.4 ps, 2587 endpoints)
+is gone: no path from a redirect into the I-cache arrays fails. What the remaining paths call
+for: the eviction address registered before the reservation compare (or the no-interrupt flag
+from the sequencer's registered state), the ITCM arbitration's write-data multiplexer selected
+without the fetch request, the D-cache read request of EX made whether or not EX advances (as
+the TCM read is). Not done.
+
+Earlier runs of this target: -586.4 ps (TNS -361,672.6 ps, 2626 failing endpoints) on the
+source before the redirect rework, -504.7 ps and -872.5 ps on older sources.
 
 Measured by make synth (ftl, flat)
 ----------------------------------
 
-One run of ``make synth`` on ftl with the same source as the ``make synth-hier`` run above.
+One run of ``make synth`` on ftl with the source before the redirect rework (the source of
+the earlier -586.4 ps ``make synth-hier`` run); not run again on the current source.
 Report: ``build/syn/reports/asap7/ib_top_ftl/base/ib_timing_1_synth.rpt``. Yosys took 36
 minutes (one thread, ABC on the flat netlist most of it).
 

@@ -8,17 +8,24 @@ reason. The README's list is this one. Tests listed in ``TB_KNOWN_FAIL`` of ``dv
 Failing tests and missed targets
 --------------------------------
 
-* ``axi-branch_perf`` (ftl) fails: 4.490 cycles per mispredict with the code in AXI memory,
+* ``axi-branch_perf`` (ftl) fails: 4.521 cycles per mispredict with the code in AXI memory,
   against the four-cycle target (``make test-top-ftl-axi-branch_perf``); from the ITCM the same
-  benchmark measures 3.996 (``branch_perf``, passes). The benchmark's not-taken successor is in the
+  benchmark measures 3.992 (``branch_perf``, passes). The benchmark's not-taken successor is in the
   last 64-bit block of its 32-byte line; the I-cache reads one set per cycle from single-port
   arrays, so it grants the double-width fetch of a restart one block only. Removing this needs
   the I-cache arrays split by set parity (adjacent lines in different RAMs) and a response whose
   second block may come later; not done. Second attempt at this target: the miss is listed here
   with its best figure. Listed in ``TB_KNOWN_FAIL``.
-* The ITCM mispredict figure has little margin (3.996 against 4): the taken mispredicts of the
-  benchmark's inner ``bnez`` (10 per run, successor at halfword 1 of its block) still cost five
-  cycles, not analysed; a change in pairing or layout of the benchmark can move it over 4.
+* The ITCM mispredict figure has little margin (3.992 against 4). Per mispredict, from the
+  retirement trace, every mispredict of the benchmark costs four cycles by the architecture's
+  measure (its successor retires five cycles after it: the redirect cycle and the four of the
+  target from F1 to EX; ``branch_perf``, ftl: worst 4, mean 4.000 over 289 mispredicts). The
+  taken mispredicts of the inner ``bnez`` (10 per run, successor at halfword 1 of its block)
+  lose five cycles to the next branch against the same branch predicted right: analysed, the
+  cause is the pairing, not the halfword. Predicted right, that ``bnez`` sits in slot 0 with
+  its target in slot 1 of the same pair; after the mispredict the target comes five cycles
+  after the branch's retirement, so the stream loses the pair's cycle as well. The four-stage
+  restart (F1, F2, DE, IS) cannot recover it; not fixed.
 * ``irq_rand`` (ftl) fails: a generated program does not finish within the test's watchdog of
   1.5 M cycles (``make test-top-ftl-irq_rand``: program 2, 630,612 instructions and 20,072
   interrupts taken). Run by hand with three other seeds, two fail the same way in the
@@ -27,20 +34,24 @@ Failing tests and missed targets
   take repeated without end rather than to random overload; every take matched the
   interrupt-controller model. Not analysed further. Listed in ``TB_KNOWN_FAIL``; the channel run
   passes.
-* ``branch_perf`` in channel prints its figures without checking them: the 64-entry gshare does
-  not learn the benchmark's reference pattern, so the mispredict cost is not measurable there.
+* ``branch_perf`` in channel checks the mispredict cost per mispredict from the retirement
+  trace (worst and mean, which need no learned pattern) and the return-stack call loop; the
+  run-difference figure is printed only: the 64-entry gshare does not learn the benchmark's
+  reference pattern.
 * Core clock with the unit hierarchy kept (``make synth-hier``, ftl, before placement): missed,
-  worst setup slack -586.4 ps at the slow corner (340.2 MHz), 2626 failing endpoints, all but 39
-  on one chain: the registered commit redirect qualifies the EX redirect, the decode flush and
-  the decode redirect in series, the fetch unit's restart decides the F1 request, and the F1
-  next-pc selection drives the I-cache and ITCM RAM addresses (:doc:`implementation`). The other
-  39 run from the PMP entry registers into the D-cache lookup enable (-126.3 ps). Second attempt
-  at this target: the first run measured -931.2 ps and an intermediate source -504.7 ps (best
-  worst slack; the final source has a quarter of its failing endpoints and of its TNS). Decoding
-  the redirect levels in parallel in fetch and duplicating the redirect valid per destination
-  are the changes these paths call for; not made. The flat synthesis of the same source
-  (``make synth``) meets 425 MHz before placement (+9.3 ps).
-  No layout has been run (``make pnr`` is written, not run).
+  worst setup slack -276.1 ps at the slow corner (380.4 MHz), 2868 failing endpoints
+  (:doc:`implementation`), after the redirect rework (raw redirect valids, one copy per
+  destination, decoded in parallel in fetch), which removed the redirect chain into the
+  I-cache addresses (-586.4 ps before). Remaining: 2585 endpoints on the D-cache eviction
+  address (combinational from the lookup) into the LSU's reservation compare, the D-cache
+  sequencer's request and no-interrupt flag and the interrupt decision of commit (-276.1 ps);
+  242 from fetch's copy of the commit redirect through the request valid and the ITCM bank
+  arbitration into the ITCM macros' write data, and into the return-stack restore (-214.3 ps);
+  39 from the PMP entries through the ME stall and the EX advance into the D-cache lookup
+  enable (-19.9 ps); 2 from the debug halted flag into fetch (-3.4 ps). One run of the reworked
+  source (earlier attempts: -931.2, -504.7 and -586.4 ps); the best figure is this one. The
+  flat synthesis (``make synth``, +9.3 ps) was not run again on the reworked source. No layout
+  has been run (``make pnr`` is written, not run).
 
 Features not built
 ------------------
@@ -56,8 +67,11 @@ Weaknesses
 
 Core and fetch
 
-* Return-stack entries overwritten on a wrong path are not restored, only the pointer (the
-  commit redirect and the EX mispredict restore the pointer and the history).
+* Return stack: a restore sets the pointer and the top entry from the checkpoint; entries below
+  the top that a longer wrong path overwrote (two or more returns followed by calls before the
+  redirect) are not restored. Measured: ``branch_perf``'s call loop, 0 of 1024 returns
+  mispredicted behind 256 mispredicted branches (ftl); ``prog:trap_ras`` passes (fewer than
+  one mispredict per iteration).
 * Planted faults that the top-level tests miss (see :doc:`mutants`): reserved SYSTEM encodings
   decoded as legal (no test executes them); predictor training and history faults that only
   cost cycles. One further survivor is argued equivalent, not proved.

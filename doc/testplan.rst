@@ -45,7 +45,9 @@ Use cases and targets
        1/8); from the retirement trace: run cycles equal to the mcycle differences, mispredicts
        counted independently (successor retiring four or more cycles after the branch) equal to
        the counter's, same retired instructions and taken counts; breakdown per branch,
-       direction, slot and successor offset. Target checked in ftl, printed in channel
+       direction, slot and successor offset. Run-difference target checked in ftl, printed in
+       channel. Per mispredict from the trace (successor's retirement after the branch's, less
+       the redirect cycle): worst and mean at most 4, checked in both configurations
      - run
    * - DMA into DTCM >= 0.9 beats/cycle (64-bit, core idle, >= 4096 beats)
      - ``dma_tput``
@@ -221,7 +223,10 @@ Units
      - ``prog:calls`` (recursion deeper than the return stack, calls on mispredicted paths),
        ``prog:trap_ras`` (three returns popped on the wrong path behind an ECALL, predicted
        after MRET: fewer than one mispredict per iteration; 109 in 32 iterations without the
-       restore, 13 with it, ftl), ``branch_perf``, ``rand``
+       restore, 13 with it, ftl), ``branch_perf`` (call loop: a random branch right before each
+       return, whose wrong path returns and calls again over the top entry before it resolves;
+       mispredicted returns at most 1/8 of the mispredicted branches, both configurations; ftl:
+       0 of 1024 returns behind 256 mispredicted branches), ``rand``
      - ``cg_branch`` (direction, target direction, redirect, slot)
      - run
    * - Decode: RV32IMAC, Zba, Zbb, Zbs, Zbkb, Zicond, Zicsr, Zifencei, Zicbom; illegal

@@ -113,7 +113,8 @@ figures.
 | FTL kernel IPC, data in AXI memory through the D-cache, warm (ftl / channel) | - | 1.482 / 0.519 (the channel D-cache, 4 KiB, is smaller than the kernel's mapping table) | `make test-top` (`dc_ftl_ipc`) |
 | predicted-taken branch, ITCM (ftl / channel) | <= 1 bubble | 0.391 / 0.453 bubbles | `make test-top` (`branch_perf`) |
 | predicted-taken branch, I-cache (ftl / channel) | <= 1 bubble | 0.422 / 0.289 bubbles | `make test-top` (`axi-branch_perf`) |
-| mispredict, ITCM (ftl) | <= 4 cycles | 3.996 cycles (the test's figure from the random and alternating runs; its per-branch trace estimate gives 4.045) | `make test-top` (`branch_perf`) |
+| mispredict, ITCM (ftl) | <= 4 cycles | 3.992 cycles (the test's figure from the random and alternating runs); per mispredict from the retirement trace (branch to successor, less the branch's redirect cycle): worst 4, mean 4.000 over 289 mispredicts | `make test-top` (`branch_perf`) |
+| return-stack restore: returns mispredicted behind mispredicted branches (call loop, ftl) | - | 0 of 1024 returns, behind 256 mispredicted branches | `make test-top` (`branch_perf`) |
 | mispredict, I-cache (ftl) | <= 4 cycles | 4.490 cycles: missed, see Known issues | `make test-top` (`axi-branch_perf`) |
 | DMA into DTCM, 64-bit, core idle | >= 0.9 beats/cycle | 1.000 (4096 beats in 4097 cycles) | `make test-top` (`dma_tput`) |
 | core DTCM wait under DMA (random program; with both scrubbers running) | <= 4 cycles | 2; 0 | `make test-top` (`dma_wait`; `scrub`) |
@@ -129,8 +130,8 @@ figures.
 | debug resume: registered resume request to the first retirement (typical / worst) | - | 8 / 17 cycles | `make test-top` (`dbg_halt`) |
 | debug abstract command, BUSY high: GPR / CSR / TCM read / TCM write / peripheral read / AXI memory read (hit / miss, ftl) | - | 8 / 12 / 14 / 15 / 17 / 14 / 27 cycles | `make test-top` (`dbg_abs_lat`) |
 | RTL line and branch coverage, every top-level test of both configurations | >= 90% | 98.9% of line points, 96.9% of branch points, no exclusion | `make coverage` |
-| core clock (ftl, after synthesis, before placement) | 425 MHz (2353 ps) | met: setup slack +9.3 ps (WC, 426.7 MHz; from inputs +859.1 ps), hold +28.7 ps (BC); 249,356 cells and 92 macros; no layout run | `make synth` |
-| core clock (ftl, unit hierarchy kept, before placement) | 425 MHz (2353 ps) | missed: setup slack -586.4 ps (WC, 340.2 MHz; 2626 failing endpoints, all but 39 on the commit-redirect to fetch-RAM-address chain); from inputs +895.1 ps; hold +27.9 ps (BC) | `make synth-hier` |
+| core clock (ftl, after synthesis, before placement; source before the redirect rework, not rerun) | 425 MHz (2353 ps) | met: setup slack +9.3 ps (WC, 426.7 MHz; from inputs +859.1 ps), hold +28.7 ps (BC); 249,356 cells and 92 macros; no layout run | `make synth` |
+| core clock (ftl, unit hierarchy kept, before placement) | 425 MHz (2353 ps) | missed: setup slack -276.1 ps (WC, 380.4 MHz; 2868 failing endpoints: 2585 on the D-cache eviction address to LSU reservation to commit interrupt decision chain, 242 from fetch's redirect copy into the ITCM write-data multiplexer and the return stack); from inputs +911.9 ps; hold +30.8 ps (BC); 305,601 cells and 92 macros | `make synth-hier` |
 
 ## Build and test
 
@@ -146,6 +147,7 @@ make coverage    # RTL line and branch coverage of the last make test (>= 90%), 
 make formal      # SymbiYosys proofs of the FIFO, the arbiters and the trigger comparator
 make synth       # OpenROAD flow synthesis and timing of ftl (not part of CI)
 make synth-hier  # the same with the unit hierarchy kept (not part of CI)
+make synth-hier IB_CFG=channel  # either one for the channel configuration
 ```
 
 The test command CI runs is `.ci/run`: it installs the packages above, then runs `make lint`,
@@ -167,7 +169,8 @@ faults) is not part of CI yet (doc/mutants.rst).
 ## Known issues
 
 See `doc/known_issues.rst` for the full list. In short: the mispredict cost from the I-cache
-measures above its four-cycle target (from the ITCM it is met); 425 MHz is met by the flat
-synthesis but missed with the unit hierarchy kept; the mutants stage and the layout are not
+measures above its four-cycle target (from the ITCM it is met); 425 MHz was met by the flat
+synthesis of the source before the redirect rework and is missed with the unit hierarchy kept
+(-276.1 ps after the rework); the mutants stage and the layout are not
 part of CI and no layout has been run; the random interrupt test does not finish one of its
 programs in ftl; the I-cache reads for fetches before the PMP result.
