@@ -149,7 +149,12 @@ back-pressured, so a request is made only when the response will fit:
   check passes.
 
 The check depends on registered state and the extraction amount of the cycle only, not on the
-prediction, which decides the real segment length later in the cycle.
+prediction, which decides the real segment length later in the cycle. ``E`` and the queue's
+next fill are taken from the extraction as it would be without a flush (``ext_nf_o`` of the
+buffer, ``ext_nf_i`` of the queue): the restart itself passes the check, so the check does not
+wait for the restart (the OR of the redirect valids), which would otherwise gate the extraction
+at its start (the buffer stops extracting in a flush cycle). Outside a restart both are the
+extraction of the cycle (asserted in ``ib_realign``), so the request decisions are the same.
 
 Why the response fits: responses come in order, so every older live segment is written before the
 new one. With ``C = 0`` the bound holds without any later extraction. With ``C = 2`` the queue

@@ -199,11 +199,17 @@ the CSR write -> the counters. The failing endpoints by start point:
 
 The chain of the previous run (commit redirect qualifying the EX redirect, the decode flush
 and the decode redirect in series, into the I-cache RAM addresses, -586.4 ps, 2587 endpoints)
-is gone: no path from a redirect into the I-cache arrays fails. What the remaining paths call
-for: the eviction address registered before the reservation compare (or the no-interrupt flag
-from the sequencer's registered state), the ITCM arbitration's write-data multiplexer selected
-without the fetch request, the D-cache read request of EX made whether or not EX advances (as
-the TCM read is). Not done.
+is gone: no path from a redirect into the I-cache arrays fails. The worst path of the second
+group runs from the redirect copy through fetch's restart into the realignment buffer's
+extraction (stopped in a flush cycle), the queue's next-cycle room, the request's room check,
+the request valid, the ITCM bank arbitration and its write-data multiplexer into the ECC
+encoder in front of the macros. After this run the room check was changed to count the
+extraction without the flush (the restart passes the check by itself; outside a restart the
+decisions are the same), which takes the restart off the start of that path; not synthesized
+since. What the other paths call for: the eviction address registered before the reservation
+compare (or the no-interrupt flag from the sequencer's registered state), the ITCM
+arbitration's write-data multiplexer and ECC encoder not behind the fetch request's grant, the
+D-cache read request of EX made whether or not EX advances (as the TCM read is). Not done.
 
 Earlier runs of this target: -586.4 ps (TNS -361,672.6 ps, 2626 failing endpoints) on the
 source before the redirect rework, -504.7 ps and -872.5 ps on older sources.

@@ -506,6 +506,7 @@ module ib_fetch
   logic             wr2_done;
   logic       [1:0] iq_room;
   logic       [1:0] ext_valid;
+  logic       [1:0] ext_nf;  // ext_valid as if no restart were asserted (room check only)
   ib_finstr_t [1:0] ext_instr;
 
   always_comb begin
@@ -536,6 +537,7 @@ module ib_fetch
       .ext_valid_o   (ext_valid),
       .ext_instr_o   (ext_instr),
       .gross_len_o   (buf_gross),
+      .ext_nf_o      (ext_nf),
       .tgt_cnt_o     (buf_tgt_cnt),
       .overflow_o    (buf_overflow),
       .fill_o        (buf_fill),
@@ -560,6 +562,7 @@ module ib_fetch
       .flush_i     (redirect_ext),
       .ext_valid_i (ext_valid),
       .ext_instr_i (ext_instr),
+      .ext_nf_i    (ext_nf),
       .room_o      (iq_room),
       .room2_next_o(room2_next),
       .fe_valid_o  (fe_valid_o),

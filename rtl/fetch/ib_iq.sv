@@ -19,6 +19,7 @@ module ib_iq
     input  logic       [1:0] ext_valid_i,   // thermometer
     input  ib_finstr_t [1:0] ext_instr_i,
     output logic       [1:0] room_o,        // free entries, at most 2
+    input  logic       [1:0] ext_nf_i,      // ext_valid_i as if flush_i were low
     output logic             room2_next_o,  // two entries free next cycle, whatever is taken
     // To decode
     output logic       [1:0] fe_valid_o,
@@ -66,8 +67,12 @@ module ib_iq
   end
 
   // Two entries free in the next cycle even if decode takes nothing (registered fill and this
-  // cycle's extraction only).
-  assign room2_next_o = ({1'b0, cnt_q} + {{CntW - 1{1'b0}}, n_ext}) <= {1'b0, Full - CntW'(2)};
+  // cycle's extraction only). The extraction is counted without the flush (ext_nf_i): a flush
+  // empties the queue anyway, and the caller uses room2_next_o only outside a flush.
+  logic [1:0] n_ext_nf;
+
+  assign n_ext_nf     = {1'b0, ext_nf_i[0]} + {1'b0, ext_nf_i[1]};
+  assign room2_next_o = ({1'b0, cnt_q} + {{CntW - 1{1'b0}}, n_ext_nf}) <= {1'b0, Full - CntW'(2)};
 
   // -----------------------------------------------------------------------------------------
   // Decode view

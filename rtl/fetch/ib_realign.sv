@@ -35,6 +35,7 @@ module ib_realign
     output logic          [ 1:0] ext_valid_o,     // thermometer
     output ib_finstr_t    [ 1:0] ext_instr_o,
     output logic          [ 2:0] gross_len_o,     // halfwords extracted (before the check)
+    output logic          [ 1:0] ext_nf_o,        // ext_valid_o as if flush_i were low
     output logic          [ 3:0] fill_o,          // halfwords held (registered)
     output logic          [ 2:0] tgt_cnt_o,       // taken predictions held (registered)
     output logic                 overflow_o,      // the live response does not fit
@@ -166,13 +167,19 @@ module ib_realign
   // -----------------------------------------------------------------------------------------
   logic       cand0;  // slot 0 would be extracted, before the consistency check
   logic       cand1;
+  logic       cand0_nf;  // cand0 and cand1 as if flush_i were low
+  logic       cand1_nf;
   logic       ext0;
   logic       ext1;
   logic [2:0] ext_len;  // halfwords removed this cycle
   logic [2:0] gross_len;  // halfwords removed without the consistency check
 
-  assign cand0          = !flush_i && full0 && (room_i != 2'd0);
-  assign cand1          = cand0 && full1 && (room_i == 2'd2);
+  // The fetch request's room check (gross_len_o, ext_nf_o) uses the extraction without the
+  // flush: a flush is a restart, which makes room by itself, so the check is not behind it.
+  assign cand0_nf       = full0 && (room_i != 2'd0);
+  assign cand1_nf       = cand0_nf && full1 && (room_i == 2'd2);
+  assign cand0          = !flush_i && cand0_nf;
+  assign cand1          = !flush_i && cand1_nf;
   assign ext0           = cand0 && !bad0;
   assign ext1           = ext0 && cand1 && !bad1;
 
@@ -191,12 +198,15 @@ module ib_realign
 
   always_comb begin
     gross_len = 3'd0;
-    if (cand1) begin
+    if (cand1_nf) begin
       gross_len = len01;
-    end else if (cand0) begin
+    end else if (cand0_nf) begin
       gross_len = len0;
     end
   end
+
+  assign ext_nf_o[0] = cand0_nf && !bad0;
+  assign ext_nf_o[1] = cand0_nf && !bad0 && cand1_nf && !bad1;
 
   assign gross_len_o = gross_len;
   assign fill_o      = cnt_q;
@@ -455,6 +465,8 @@ module ib_realign
   a_dbl_start0 :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    wr2_en |-> wr2_seg_i.start == 2'd0 && wr_seg_i.last == 2'd3);
+  a_ext_nf :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !flush_i |-> ext_nf_o == ext_valid_o);
   a_no_ext_flush :
   assert property (@(posedge clk_i) disable iff (!rst_ni) flush_i |-> ext_valid_o == 2'b00);
   /* verilator lint_on SYNCASYNCNET */
