@@ -170,5 +170,5 @@ TCMs, PMP, interrupts, fault collector
   bench and exercised only at the top level.
 * Modules past the guideline of about 600 lines of logic (lines that are neither blank nor
   comments): ``ib_complex`` (1084, mostly instance wiring), ``ib_dcache`` (910, mostly the wiring of
-  its submodules), ``ib_dcache_ctrl`` (703), ``ib_core`` (700), ``ib_tcm_ctrl`` (633) and
+  its submodules), ``ib_dcache_ctrl`` (703), ``ib_core`` (717), ``ib_tcm_ctrl`` (633) and
   ``ib_icache`` (603).

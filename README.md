@@ -28,7 +28,9 @@ controllers. Target: ASAP7, core clock 425 MHz.
 ## Features (built)
 
 - Seven-stage pipeline, two slots, in order: gshare, set-associative BTB and return stack looked
-  up in F1, restored on an EX mispredict and on a commit redirect; eight-halfword realignment
+  up in F1, restored (history, return-stack pointer and top entry) on an EX mispredict and on a
+  commit redirect; redirect valids registered once per destination and decoded in parallel in
+  fetch; eight-halfword realignment
   buffer and six-entry instruction queue; dual decode with RVC expansion; pairing rules,
   scoreboard and forwarding from ME and WB of both pipes; two ALUs with Zba, Zbb, Zbs, Zbkb and
   Zicond; two-stage pipelined multiplier; early-out radix-2 divider; precise exceptions at WB
