@@ -244,13 +244,17 @@ same macros.
 What was run and what was not
 -----------------------------
 
-Run: ``make synth-hier`` and ``make synth`` on ftl, to the end, on the source named above, with
-the results above; the constraint check of ``syn/timing.tcl`` passed in both (every port has a
-delay, every register a clock, no unconstrained endpoint). Both ran on the RTL of this tree; its
-only later change re-wraps four source lines (a comment, a file header, an assertion and one
-expression), not the logic.
+Run: ``make synth-hier`` on ftl on the reworked source (the first section above), to the end;
+the constraint check of ``syn/timing.tcl`` passed (every port has a delay, every register a
+clock, no unconstrained endpoint). ``make synth`` (flat) ran on the source before the rework
+only. The later room-check change of fetch and the split of ``ib_top`` into shell and complex
+are not synthesized.
 
-Not run: ``make pnr`` (the channel layout), so there is no placed, clock-tree or routed timing,
-no DRC result and no gate-level simulation of a netlist; no synthesis of the channel
-configuration; no timing of the asynchronous reset pins (recovery and removal). Timing at
-425 MHz is not signed off.
+Not finished: ``make synth-hier IB_CFG=channel`` on the same source as the ftl run (started,
+its synthesis did not end in the time given to this work): there is no channel timing figure
+and no channel cell count per unit of this source.
+
+Not run: ``make synth`` on the reworked source; ``make pnr`` (the channel layout), so there is
+no placed, clock-tree or routed timing, no DRC result and no gate-level simulation of a
+netlist; no timing of the asynchronous reset pins (recovery and removal). Timing at 425 MHz is
+not signed off.

@@ -50,8 +50,10 @@ Failing tests and missed targets
   39 from the PMP entries through the ME stall and the EX advance into the D-cache lookup
   enable (-19.9 ps); 2 from the debug halted flag into fetch (-3.4 ps). One run of the reworked
   source (earlier attempts: -931.2, -504.7 and -586.4 ps); the best figure is this one. The
-  flat synthesis (``make synth``, +9.3 ps) was not run again on the reworked source. No layout
-  has been run (``make pnr`` is written, not run).
+  flat synthesis (``make synth``, +9.3 ps) was not run again on the reworked source, and the
+  channel configuration (``make synth-hier IB_CFG=channel``) was started but not finished, so
+  channel has no timing figure and no cells per unit yet. No layout has been run (``make pnr``
+  is written, not run).
 
 Features not built
 ------------------
