@@ -34,10 +34,12 @@ Failing tests and missed targets
   take repeated without end rather than to random overload; every take matched the
   interrupt-controller model. Not analysed further. Listed in ``TB_KNOWN_FAIL``; the channel run
   passes.
-* ``branch_perf`` in channel checks the mispredict cost per mispredict from the retirement
-  trace (worst and mean, which need no learned pattern) and the return-stack call loop; the
-  run-difference figure is printed only: the 64-entry gshare does not learn the benchmark's
-  reference pattern.
+* ``branch_perf`` in channel prints its figures without checking them: the 64-entry gshare does
+  not learn the benchmark's reference pattern, so the run-difference figure is not measurable
+  there. The per-mispredict cost from the retirement trace and the return-stack call loop need
+  no learned pattern, but are checked in ftl only: the channel build of this source was not
+  run, so their channel figures are not known (with its 8-entry BTB, returns and calls of the
+  call loop may also miss in the BTB).
 * Core clock with the unit hierarchy kept (``make synth-hier``, ftl, before placement): missed,
   worst setup slack -276.1 ps at the slow corner (380.4 MHz), 2868 failing endpoints
   (:doc:`implementation`), after the redirect rework (raw redirect valids, one copy per

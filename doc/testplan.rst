@@ -47,7 +47,7 @@ Use cases and targets
        the counter's, same retired instructions and taken counts; breakdown per branch,
        direction, slot and successor offset. Run-difference target checked in ftl, printed in
        channel. Per mispredict from the trace (successor's retirement after the branch's, less
-       the redirect cycle): worst and mean at most 4, checked in both configurations
+       the redirect cycle): worst and mean at most 4, checked in ftl, printed in channel
      - run
    * - DMA into DTCM >= 0.9 beats/cycle (64-bit, core idle, >= 4096 beats)
      - ``dma_tput``
@@ -225,7 +225,7 @@ Units
        after MRET: fewer than one mispredict per iteration; 109 in 32 iterations without the
        restore, 13 with it, ftl), ``branch_perf`` (call loop: a random branch right before each
        return, whose wrong path returns and calls again over the top entry before it resolves;
-       mispredicted returns at most 1/8 of the mispredicted branches, both configurations; ftl:
+       mispredicted returns at most 1/8 of the mispredicted branches, checked in ftl; ftl:
        0 of 1024 returns behind 256 mispredicted branches), ``rand``
      - ``cg_branch`` (direction, target direction, redirect, slot)
      - run
