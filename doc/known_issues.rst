@@ -26,6 +26,12 @@ Failing tests and missed targets
   its target in slot 1 of the same pair; after the mispredict the target comes five cycles
   after the branch's retirement, so the stream loses the pair's cycle as well. The four-stage
   restart (F1, F2, DE, IS) cannot recover it; not fixed.
+* The per-mispredict figure of ``branch_perf`` (successor's retirement after the branch's, less
+  the redirect cycle) sees only the successor's delay, not a lag of the instructions behind it:
+  ``axi-branch_perf`` (ftl) measures worst 4 and mean 4.000 by it while its run difference is
+  4.521 (the I-cache's single-block restart delays the second instruction of the target's
+  stream). The breakdown's cycles lost to the next branch show those cases; it is printed, not
+  checked.
 * ``irq_rand`` (ftl) fails: a generated program does not finish within the test's watchdog of
   1.5 M cycles (``make test-top-ftl-irq_rand``: program 2, 630,612 instructions and 20,072
   interrupts taken). Run by hand with three other seeds, two fail the same way in the
