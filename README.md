@@ -28,7 +28,9 @@ controllers. Target: ASAP7, core clock 425 MHz.
 ## Features (built)
 
 - Seven-stage pipeline, two slots, in order: gshare, set-associative BTB and return stack looked
-  up in F1, restored on an EX mispredict and on a commit redirect; eight-halfword realignment
+  up in F1, restored (history, return-stack pointer and top entry) on an EX mispredict and on a
+  commit redirect; redirect valids registered once per destination and decoded in parallel in
+  fetch; eight-halfword realignment
   buffer and six-entry instruction queue; dual decode with RVC expansion; pairing rules,
   scoreboard and forwarding from ME and WB of both pipes; two ALUs with Zba, Zbb, Zbs, Zbkb and
   Zicond; two-stage pipelined multiplier; early-out radix-2 divider; precise exceptions at WB
@@ -113,7 +115,8 @@ figures.
 | FTL kernel IPC, data in AXI memory through the D-cache, warm (ftl / channel) | - | 1.482 / 0.519 (the channel D-cache, 4 KiB, is smaller than the kernel's mapping table) | `make test-top` (`dc_ftl_ipc`) |
 | predicted-taken branch, ITCM (ftl / channel) | <= 1 bubble | 0.391 / 0.453 bubbles | `make test-top` (`branch_perf`) |
 | predicted-taken branch, I-cache (ftl / channel) | <= 1 bubble | 0.422 / 0.289 bubbles | `make test-top` (`axi-branch_perf`) |
-| mispredict, ITCM (ftl) | <= 4 cycles | 3.996 cycles (the test's figure from the random and alternating runs; its per-branch trace estimate gives 4.045) | `make test-top` (`branch_perf`) |
+| mispredict, ITCM (ftl) | <= 4 cycles | 3.992 cycles (the test's figure from the random and alternating runs); per mispredict from the retirement trace (branch to successor, less the branch's redirect cycle): worst 4, mean 4.000 over 289 mispredicts | `make test-top` (`branch_perf`) |
+| return-stack restore: returns mispredicted behind mispredicted branches (call loop, ftl) | - | 0 of 1024 returns, behind 256 mispredicted branches | `make test-top` (`branch_perf`) |
 | mispredict, I-cache (ftl) | <= 4 cycles | 4.490 cycles: missed, see Known issues | `make test-top` (`axi-branch_perf`) |
 | DMA into DTCM, 64-bit, core idle | >= 0.9 beats/cycle | 1.000 (4096 beats in 4097 cycles) | `make test-top` (`dma_tput`) |
 | core DTCM wait under DMA (random program; with both scrubbers running) | <= 4 cycles | 2; 0 | `make test-top` (`dma_wait`; `scrub`) |
@@ -131,8 +134,8 @@ figures.
 | debug abstract command, BUSY high: GPR / CSR / TCM read / TCM write / peripheral read / AXI memory read (hit / miss, ftl) | - | 8 / 14 / 16 / 17 / 19 / 16 / 29 cycles (all but GPR 2 more than while every CSR write refetched: see Known issues) | `make test-top` (`dbg_abs_lat`) |
 | RTL line and branch coverage, every top-level test of both configurations | >= 90% | 98.9% of line points, 96.9% of branch points, no exclusion | `make coverage` |
 | planted one-line RTL faults killed (30 drawn, doc/mutants.rst) | each killed or proved equivalent, at most two waived | 10 killed, 1 waived, 19 open (not confirmed by a run) | `make mutants` |
-| core clock (ftl, after synthesis, before placement) | 425 MHz (2353 ps) | met: setup slack +9.3 ps (WC, 426.7 MHz; from inputs +859.1 ps), hold +28.7 ps (BC); 249,356 cells and 92 macros; no layout run | `make synth` |
-| core clock (ftl, unit hierarchy kept, before placement) | 425 MHz (2353 ps) | missed: setup slack -586.4 ps (WC, 340.2 MHz; 2626 failing endpoints, all but 39 on the commit-redirect to fetch-RAM-address chain); from inputs +895.1 ps; hold +27.9 ps (BC) | `make synth-hier` |
+| core clock (ftl, after synthesis, before placement; source before the redirect rework, not rerun) | 425 MHz (2353 ps) | met: setup slack +9.3 ps (WC, 426.7 MHz; from inputs +859.1 ps), hold +28.7 ps (BC); 249,356 cells and 92 macros; no layout run | `make synth` |
+| core clock (ftl, unit hierarchy kept, before placement) | 425 MHz (2353 ps) | missed: setup slack -276.1 ps (WC, 380.4 MHz; 2868 failing endpoints: 2585 on the D-cache eviction address to LSU reservation to commit interrupt decision chain, 242 from fetch's redirect copy into the ITCM write-data multiplexer and the return stack); from inputs +911.9 ps; hold +30.8 ps (BC); 305,601 cells and 92 macros | `make synth-hier` |
 
 ## Build and test
 
@@ -150,6 +153,7 @@ make formal      # SymbiYosys proofs: FIFO, arbiters, trigger comparator, SECDED
 make mutants     # 30 planted one-line RTL faults, each built in a copy and run against its test
 make synth       # OpenROAD flow synthesis and timing of ftl (not part of CI)
 make synth-hier  # the same with the unit hierarchy kept (not part of CI)
+make synth-hier IB_CFG=channel  # either one for the channel configuration
 ```
 
 The test command CI runs is `.ci/run`: it installs the packages above (and ccache, for the
@@ -172,7 +176,8 @@ Verilator C++ builds), then runs `make lint`, `make elab`, `make test`, `make co
 ## Known issues
 
 See `doc/known_issues.rst` for the full list. In short: the mispredict cost from the I-cache
-measures above its four-cycle target (from the ITCM it is met); 425 MHz is met by the flat
-synthesis but missed with the unit hierarchy kept; the layout is not part of CI; part of the
-30 planted faults of the mutants stage are not confirmed by a run yet; the I-cache reads for
-fetches before the PMP result.
+measures above its four-cycle target (from the ITCM it is met); 425 MHz was met by the flat
+synthesis of the source before the redirect rework and is missed with the unit hierarchy kept
+(-276.1 ps after the rework); the layout is not part of CI; part of the 30 planted faults of
+the mutants stage are not confirmed by a run yet; the I-cache reads for fetches before the PMP
+result.
