@@ -43,6 +43,7 @@ TB_CLASS_PROGS := periph_timeout lr_sc_dma irq_lat ecc scrub fault_periph fault_
                   dc_envcfg dc_ecc dc_wbb dc_fill dc_ecc_ops dc_err_resp fault_axi_d \
                   fault_inject fault_axi_i fault_rwdt_wfi fault_inj_dc dbg_absreg dbg_absmem \
                   dbg_trig dbg_run
+TB_CLASS_PROGS += fault_multi scrub_starve
 TB_PROG_TESTS := $(addprefix prog:,$(filter-out $(TB_CLASS_PROGS),$(TB_PROGS)))
 # D-cache, uncached and device paths, AXI4 data master (programs dc_* run under their classes).
 TB_DC_TESTS := dc_rand dc_maint dc_evict dc_resv dc_perf dc_ftl_ipc dc_err dc_reset dc_envcfg \
@@ -54,6 +55,7 @@ TB_TESTS ?= idle rand reset_traffic dma_tput dma_wait branch_perf ftl_ipc pipe_p
             dbg_trig_halt:c_mix dbg_trig_halt:periph \
             fault_periph fault_log fault_rwdt fault_wdt fault_tcm fault_axi_d fault_inject \
             fault_axi_i fault_rwdt_wfi fault_inj_dc \
+            fault_multi scrub_starve \
             dbg_regs:calls dbg_halt:c_mix dbg_halt:periph dbg_halt:irq_nest dbg_step:traps \
             dbg_step:rvc dbg_step:irq_nest dbg_ebreak dbg_regacc dbg_memacc dbg_trigger \
             dbg_rand dbg_rand_c200 dbg_rand_dfast dbg_rand_trig dbg_run dbg_timeout:calls \

@@ -1,7 +1,7 @@
 // ib_err_event_monitor: records the error events of the I-cache (parity) and of the AXI
 // instruction master (bus error, timeout) from their event ports (ib_probe_if), with the cycle
-// of each, and prints each. Each port gives one event per cycle with its valid; the monitor
-// sleeps while valid is low.
+// of each, and prints each. Each source has one port per detector, each giving one event per
+// cycle with its valid; the monitor sleeps while no valid is high.
 class ib_err_event_monitor;
 
   virtual ib_probe_if vif;
@@ -28,24 +28,32 @@ class ib_err_event_monitor;
 
   local task watch_ic();
     forever begin
-      wait (vif.ic_err_valid === 1'b1 && vif.rst_n === 1'b1);
+      wait (vif.ic_err_valid != '0 && vif.rst_n === 1'b1);
       @(posedge vif.clk);
-      if (vif.ic_err_valid === 1'b1 && vif.rst_n === 1'b1) begin
-        ic_events.push_back(vif.ic_err);
-        ic_cycles.push_back(vif.cycle);
-        $display("[%0d] I-cache error event: %s", vif.cycle, sprint(vif.ic_err));
+      if (vif.rst_n === 1'b1) begin
+        for (int unsigned p = 0; p < ib_pkg::IbErrIcDets; p++) begin
+          if (vif.ic_err_valid[p] === 1'b1) begin
+            ic_events.push_back(vif.ic_err[p]);
+            ic_cycles.push_back(vif.cycle);
+            $display("[%0d] I-cache error event: %s", vif.cycle, sprint(vif.ic_err[p]));
+          end
+        end
       end
     end
   endtask
 
   local task watch_im();
     forever begin
-      wait (vif.im_err_valid === 1'b1 && vif.rst_n === 1'b1);
+      wait (vif.im_err_valid != '0 && vif.rst_n === 1'b1);
       @(posedge vif.clk);
-      if (vif.im_err_valid === 1'b1 && vif.rst_n === 1'b1) begin
-        im_events.push_back(vif.im_err);
-        im_cycles.push_back(vif.cycle);
-        $display("[%0d] instruction-master error event: %s", vif.cycle, sprint(vif.im_err));
+      if (vif.rst_n === 1'b1) begin
+        for (int unsigned p = 0; p < ib_pkg::IbErrAxiIDets; p++) begin
+          if (vif.im_err_valid[p] === 1'b1) begin
+            im_events.push_back(vif.im_err[p]);
+            im_cycles.push_back(vif.cycle);
+            $display("[%0d] instruction-master error event: %s", vif.cycle, sprint(vif.im_err[p]));
+          end
+        end
       end
     end
   endtask

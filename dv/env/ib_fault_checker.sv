@@ -148,8 +148,8 @@ class ib_fault_checker;
         end
       end
       foreach (ev[i]) ev[i] = fvif.ev[i];
-      if (verbose && (fvif.ev_valid != 0 || fvif.ev_lost != 0)) begin
-        $display("[%0d] fault events: valid %b lost %b", probe.cycle, fvif.ev_valid, fvif.ev_lost);
+      if (verbose && fvif.ev_valid != 0) begin
+        $display("[%0d] fault events: valid %b", probe.cycle, fvif.ev_valid);
       end
       done = {
         fvif.inject_ack.dc_tag_done,
@@ -159,7 +159,7 @@ class ib_fault_checker;
         fvif.inject_ack.itcm_done
       };
       // Timeout to NMI: a peripheral timeout event (pulsed in the cycle before this edge)
-      if (fvif.ev_valid[ib_pkg::ESRC_PERIPH] === 1'b1) begin
+      if (fvif.ev_valid[ib_fault_pkg::FltPortPeriph] === 1'b1) begin
         n_periph_tmo_events++;
         if (!tmo_wait && model.act[4][0] && ib_ref_dpi_pkg::ib_ref_csr_peek(32'h744) & 32'h8) begin
           tmo_wait = 1'b1;
@@ -184,7 +184,7 @@ class ib_fault_checker;
         end
         tmo_wait = 1'b0;
       end
-      model.step(fvif.ev_valid, ev, fvif.ev_lost, wr, off, fvif.reg_req.be, fvif.reg_req.wdata,
+      model.step(fvif.ev_valid, ev, wr, off, fvif.reg_req.be, fvif.reg_req.wdata,
                  fvif.nmi_ack === 1'b1, done, in_cycle);
     end
   endtask

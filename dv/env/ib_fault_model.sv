@@ -7,11 +7,11 @@
 // timeout limits, the injection outputs and the retire watchdog's events. Not modelled: the
 // CFG_BUSY and KICK_BUSY bits (crossing timing; masked in the compare) and the windowed
 // watchdog's counter (its events are inputs here; the watchdog test checks them).
-// The log arbiter is modelled as specified: round-robin over full slots, pointer after the
-// granted source.
+// The log arbiter is modelled as specified: one slot per event port (detector), round-robin over
+// full slots, pointer after the granted port.
 class ib_fault_model;
 
-  localparam int unsigned Srcs = FltSrcs;
+  localparam int unsigned Srcs = FltPorts;  // event ports (one per detector)
 
   virtual ib_fault_if vif;
   ib_pkg::ib_cfg_t cfg;
@@ -26,7 +26,6 @@ class ib_fault_model;
   // Input stage
   bit in_valid[Srcs];
   ib_pkg::ib_err_event_t in_ev[Srcs];
-  bit in_lost[Srcs];
   // Slots, arbiter pointer, queue
   bit slot_v[Srcs];
   ib_fault_rec_t slot[Srcs];
@@ -86,7 +85,6 @@ class ib_fault_model;
   function void reset();
     foreach (in_valid[s]) begin
       in_valid[s] = 0;
-      in_lost[s]  = 0;
       slot_v[s]   = 0;
     end
     rr_ptr   = 0;
@@ -300,14 +298,11 @@ class ib_fault_model;
       fail($sformatf("injection outputs %p", vif.inject));
     end
     // The retire watchdog's event, predicted at the end of the previous cycle.
-    if (vif.ev_valid[ib_pkg::ESRC_RETIRE_WDT] !== rw_ev_valid) begin
-      fail($sformatf(
-           "retire watchdog event %b, expected %b",
-           vif.ev_valid[ib_pkg::ESRC_RETIRE_WDT],
-           rw_ev_valid
+    if (vif.ev_valid[FltPortRwdt] !== rw_ev_valid) begin
+      fail($sformatf("retire watchdog event %b, expected %b", vif.ev_valid[FltPortRwdt], rw_ev_valid
            ));
     end else if (rw_ev_valid) begin
-      ib_pkg::ib_err_event_t e = vif.ev[ib_pkg::ESRC_RETIRE_WDT];
+      ib_pkg::ib_err_event_t e = vif.ev[FltPortRwdt];
       if (e.src != ib_pkg::ESRC_RETIRE_WDT || e.kind != ib_pkg::EKIND_WATCHDOG ||
           e.cls != ib_pkg::ECLS_FATAL || e.addr != rw_pc || e.syndrome != 7'(rw_ev_num)) begin
         fail($sformatf("retire watchdog event %p, expected pc %h number %0d", e, rw_pc, rw_ev_num));
@@ -353,7 +348,6 @@ class ib_fault_model;
         n_events++;
       end
       if (in_valid[s] && !take[s]) drop_sum++;
-      if (in_lost[s]) drop_sum++;
     end
     if (acc && rq.we && !err && rq.offset == FLT_LOG_POP && q.size() != 0) begin
       popped.push_back(q.pop_front());
@@ -384,13 +378,13 @@ class ib_fault_model;
     // ---- Actions of the input stage -----------------------------------------------------------
     for (int s = 0; s < Srcs; s++) begin
       if (!in_valid[s]) continue;
-      if (s == ib_pkg::ESRC_RETIRE_WDT) begin
+      if (s == FltPortRwdt) begin
         nmi_set[FLT_CAUSE_RWDT_BIT] = 1;
         if (in_ev[s].syndrome[1:0] == 2) begin
           safe_set |= rwdt_ctrl[1];
           reset_set |= rwdt_ctrl[2];
         end
-      end else if (s == ib_pkg::ESRC_WDT) begin
+      end else if (s == FltPortWdt) begin
         nmi_set[FLT_CAUSE_WDT_BIT] = 1;
         if (in_ev[s].syndrome[1:0] == 2) begin
           safe_set  = 1;
@@ -417,9 +411,9 @@ class ib_fault_model;
     fault_cause = (fault_cause & ~fault_clr) | fault_set;
     safe |= safe_set;
     reset_req |= reset_set;
-    if (vif.ev_valid[ib_pkg::ESRC_WDT]) begin
-      wdt_num   = vif.ev[ib_pkg::ESRC_WDT].syndrome[1:0];
-      wdt_early = vif.ev[ib_pkg::ESRC_WDT].syndrome[2];
+    if (vif.ev_valid[FltPortWdt]) begin
+      wdt_num   = vif.ev[FltPortWdt].syndrome[1:0];
+      wdt_early = vif.ev[FltPortWdt].syndrome[2];
     end
 
     // ---- Register writes ----------------------------------------------------------------------
@@ -463,7 +457,6 @@ class ib_fault_model;
     // ---- Input stage and time -----------------------------------------------------------------
     for (int s = 0; s < Srcs; s++) begin
       in_valid[s] = vif.ev_valid[s];
-      in_lost[s]  = vif.ev_lost[s];
       if (vif.ev_valid[s]) in_ev[s] = vif.ev[s];
     end
     time_cnt++;

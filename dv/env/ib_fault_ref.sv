@@ -1,13 +1,14 @@
 // ib_fault_ref: model of the fault collector's log, counters, causes and actions, written from
 // its specification chapter (fault collector and watchdogs), not from the RTL. step() is called
-// once per core clock edge with the event pulses the sources presented in the cycle before the
-// edge (one ib_err_event_t per source, with err_lost) and the page access of that cycle. An event
-// pulsed in cycle t is in its input cycle t+1: counted per class (saturating), its action taken
-// (cause bits, safe state, reset request) and offered to its source's one-record slot, which
-// takes it when empty or drained in the same cycle, else the event is dropped (CNT_DROP,
-// OVERFLOW). Each cycle a round-robin arbiter (first full slot at or after the pointer, the
-// pointer then moves past it) moves one record into the 8-record queue when the queue is not
-// full. read() predicts a register read of the current cycle.
+// once per core clock edge with the event pulses the detectors presented in the cycle before the
+// edge (one ib_err_event_t per event port, the ports of the chapter's port table) and the page
+// access of that cycle. An event pulsed in cycle t is in its input cycle t+1: counted per class
+// (saturating), its action taken (cause bits, safe state, reset request; a watchdog event is
+// known by its source field) and offered to its port's one-record slot, which takes it when
+// empty or drained in the same cycle, else the event is dropped (CNT_DROP, OVERFLOW). Each
+// cycle a round-robin arbiter (first full slot at or after the pointer, the pointer then moves
+// past it) moves one record into the 8-record queue when the queue is not full. read() predicts
+// a register read of the current cycle.
 class ib_fault_ref;
 
   typedef struct {
@@ -20,7 +21,7 @@ class ib_fault_ref;
     bit [31:0] time_stamp;
   } rec_t;
 
-  localparam int unsigned Srcs = 10;
+  localparam int unsigned Srcs = 27;  // event ports (one per detector, port table)
   localparam int unsigned QueueDepth = 8;
   localparam int unsigned CntMax = 'hffff;
   // Register offsets
@@ -86,7 +87,6 @@ class ib_fault_ref;
   // Input registers: the pulses of the cycle before (their input cycle is the current one)
   bit [Srcs-1:0] in_valid;
   ib_pkg::ib_err_event_t in_ev[Srcs];
-  bit [Srcs-1:0] in_lost;
   // Statistics
   longint unsigned n_events;
   longint unsigned n_logged;
@@ -130,7 +130,6 @@ class ib_fault_ref;
     q.delete();
     rr_ptr   = 0;
     in_valid = '0;
-    in_lost  = '0;
   endfunction
 
   function bit [31:0] status();
@@ -210,11 +209,11 @@ class ib_fault_ref;
   // before) are counted, acted on and enter their slots; the page write of the cycle takes
   // effect; the arbiter moves a record; TIME advances; the pulses of the cycle (ev_*) enter the
   // input registers. in_cycle returns the records of the events of the input cycle.
-  // ev_valid/ev/ev_lost: the event port; wr/off/be/wdata: a page write without error;
+  // ev_valid/ev: the event ports; wr/off/be/wdata: a page write without error;
   // nmi_ack: the core reported an NMI taken in that cycle; inj_done: target done pulses.
-  function void step(bit [Srcs-1:0] ev_valid, ib_pkg::ib_err_event_t ev[Srcs],
-                     bit [Srcs-1:0] ev_lost, bit wr, int unsigned off, bit [3:0] be,
-                     bit [31:0] wdata, bit nmi_ack, bit [4:0] inj_done, ref rec_t in_cycle[$]);
+  function void step(bit [Srcs-1:0] ev_valid, ib_pkg::ib_err_event_t ev[Srcs], bit wr,
+                     int unsigned off, bit [3:0] be, bit [31:0] wdata, bit nmi_ack,
+                     bit [4:0] inj_done, ref rec_t in_cycle[$]);
     bit [ 6:0] nmi_set = '0;
     bit [ 6:0] fault_set = '0;
     bit [ 6:0] nmi_clr = '0;
@@ -242,10 +241,6 @@ class ib_fault_ref;
     // Events of the input cycle
     in_cycle.delete();
     for (int s = 0; s < Srcs; s++) begin
-      if (in_lost[s]) begin
-        cnt_drop = sat_inc(cnt_drop);
-        overflow = 1'b1;
-      end
       if (in_valid[s]) begin
         rec_t       r;
         bit   [3:0] a = '0;
@@ -259,11 +254,11 @@ class ib_fault_ref;
         in_cycle.push_back(r);
         n_events++;
         cnt[r.cls] = sat_inc(cnt[r.cls]);
-        if (s == ib_pkg::ESRC_RETIRE_WDT) begin
+        if (in_ev[s].src == ib_pkg::ESRC_RETIRE_WDT) begin
           nmi_set[CauseRwdt] = 1'b1;
           if (r.synd[1:0] == 2 && rwdt_ctrl[1]) safe = 1'b1;
           if (r.synd[1:0] == 2 && rwdt_ctrl[2]) reset_req = 1'b1;
-        end else if (s == ib_pkg::ESRC_WDT) begin
+        end else if (in_ev[s].src == ib_pkg::ESRC_WDT) begin
           nmi_set[CauseWdt] = 1'b1;
           if (r.synd[1:0] == 2) begin
             safe      = 1'b1;
@@ -347,7 +342,6 @@ class ib_fault_ref;
     end
     time_now++;
     in_valid = ev_valid;
-    in_lost  = ev_lost;
     foreach (in_ev[i]) in_ev[i] = ev[i];
   endfunction
 

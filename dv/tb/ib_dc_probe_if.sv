@@ -6,12 +6,12 @@ interface ib_dc_probe_if (
     input logic rst_n  // core reset
 );
 
-  logic                  connected;
-  logic                  dc_err_valid;  // D-cache event, one cycle each
-  ib_pkg::ib_err_event_t dc_err;
-  logic                  dc_err_lost;
-  logic                  axi_err_valid;  // data master event
-  ib_pkg::ib_err_event_t axi_err;
-  logic                  axi_err_lost;
+  logic                                              connected;
+  // D-cache events (lookup, write-back copy half 0 and 1), one cycle each
+  logic                  [  ib_pkg::IbErrDcDets-1:0] dc_err_valid;
+  ib_pkg::ib_err_event_t [  ib_pkg::IbErrDcDets-1:0] dc_err;
+  // Data master events (MSHR 0, MSHR 1, uncached path, write-back)
+  logic                  [ib_pkg::IbErrAxiDDets-1:0] axi_err_valid;
+  ib_pkg::ib_err_event_t [ib_pkg::IbErrAxiDDets-1:0] axi_err;
 
 endinterface : ib_dc_probe_if

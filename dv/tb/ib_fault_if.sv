@@ -9,42 +9,41 @@ interface ib_fault_if (
     input logic wdt_clk  // watchdog clock
 );
 
-  localparam int unsigned Srcs = ib_fault_pkg::FltSrcs;
+  localparam int unsigned Ports = ib_fault_pkg::FltPorts;
 
-  logic                                 core_rst_n;  // the collector's reset (synchronized)
+  logic                                  core_rst_n;  // the collector's reset (synchronized)
 
-  // Event port of the log (external sources and watchdogs)
-  logic                      [Srcs-1:0] ev_valid;
-  ib_pkg::ib_err_event_t     [Srcs-1:0] ev;
-  logic                      [Srcs-1:0] ev_lost;
+  // Event ports of the log, one per detector (external sources and watchdogs)
+  logic                      [Ports-1:0] ev_valid;
+  ib_pkg::ib_err_event_t     [Ports-1:0] ev;
   // Register page
-  logic                                 reg_valid;
-  ib_pkg::ib_reg_req_t                  reg_req;
-  ib_pkg::ib_reg_rsp_t                  reg_rsp;
+  logic                                  reg_valid;
+  ib_pkg::ib_reg_req_t                   reg_req;
+  ib_pkg::ib_reg_rsp_t                   reg_rsp;
   // Core state
-  logic                      [     1:0] retire_insn;
-  logic                      [    31:0] retire_pc;
-  logic                                 fetch_enable;
-  logic                                 halted;
-  logic                                 wfi;
-  logic                                 nmi_ack;
+  logic                      [      1:0] retire_insn;
+  logic                      [     31:0] retire_pc;
+  logic                                  fetch_enable;
+  logic                                  halted;
+  logic                                  wfi;
+  logic                                  nmi_ack;
   // Outputs
-  logic                                 nmi;
-  logic                                 fault;
-  logic                                 safe_state;
-  logic                                 reset_req;
-  logic                      [    31:0] axi_timeout_limit;
-  logic                      [    31:0] periph_timeout_limit;
-  ib_pkg::ib_inject_t                   inject;
-  ib_pkg::ib_inject_ack_t               inject_ack;
+  logic                                  nmi;
+  logic                                  fault;
+  logic                                  safe_state;
+  logic                                  reset_req;
+  logic                      [     31:0] axi_timeout_limit;
+  logic                      [     31:0] periph_timeout_limit;
+  ib_pkg::ib_inject_t                    inject;
+  ib_pkg::ib_inject_ack_t                inject_ack;
   // Windowed watchdog, watchdog domain: synchronized reset, configuration copy, kick
-  logic                                 w_rst_n;
-  logic                                 w_cfg_valid;
-  ib_fault_pkg::ib_wdt_cfg_t            w_cfg;
-  logic                                 w_kick;
+  logic                                  w_rst_n;
+  logic                                  w_cfg_valid;
+  ib_fault_pkg::ib_wdt_cfg_t             w_cfg;
+  logic                                  w_kick;
   // Core-local register block at the device bridge (one-cycle access, answer in the cycle)
-  logic                                 local_valid;
-  ib_pkg::ib_dev_req_t                  local_req;
-  ib_pkg::ib_dev_rsp_t                  local_rsp;
+  logic                                  local_valid;
+  ib_pkg::ib_dev_req_t                   local_req;
+  ib_pkg::ib_dev_rsp_t                   local_rsp;
 
 endinterface : ib_fault_if

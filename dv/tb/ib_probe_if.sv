@@ -9,6 +9,13 @@ interface ib_probe_if (
     input logic rst_n  // core reset
 );
 
+  // Error event ports per source, one per detector: the widths below are IbErrTcmDets (4),
+  // IbErrIcDets (4) and IbErrAxiIDets (5) of ib_pkg
+  initial begin
+    if (ib_pkg::IbErrTcmDets != 4 || ib_pkg::IbErrIcDets != 4 || ib_pkg::IbErrAxiIDets != 5)
+      $fatal(1, "ib_probe_if: event port widths differ from ib_pkg");
+  end
+
   longint unsigned cycle;  // rising edges of clk since time zero
 
   initial cycle = 0;
@@ -32,13 +39,17 @@ interface ib_probe_if (
   ib_pkg::ib_irq_t                         core_irq;
   // What the pipeline waits on: {core clock gated (WFI), fence drain, AMO, device access, divide}
   logic                  [ 4:0]            core_wait;
-  // TCM error events (ITCM, DTCM), scrubber pass pulses and scrub counters per TCM (index 0
-  // ITCM, 1 DTCM; counters: words, corrected, uncorrectable, passes)
-  logic                                    itcm_err_valid;
-  ib_pkg::ib_err_event_t                   itcm_err;
-  logic                                    dtcm_err_valid;
-  ib_pkg::ib_err_event_t                   dtcm_err;
+  // TCM error events (ITCM, DTCM; one port per bank and half), scrubber pass pulses and scrub
+  // counters per TCM (index 0 ITCM, 1 DTCM; counters: words, corrected, uncorrectable, passes)
+  logic                  [ 3:0]            itcm_err_valid;
+  ib_pkg::ib_err_event_t [ 3:0]            itcm_err;
+  logic                  [ 3:0]            dtcm_err_valid;
+  ib_pkg::ib_err_event_t [ 3:0]            dtcm_err;
   logic                  [ 1:0]            scrub_pass;
+  // Scrubber requests at their controllers (index 0 ITCM, 1 DTCM): valid, grant, bank
+  logic                  [ 1:0]            scrub_valid;
+  logic                  [ 1:0]            scrub_gnt;
+  logic                  [ 1:0]            scrub_bank;
   logic                  [ 1:0][3:0][31:0] scrub_cnt;
   // Run-control debug: halt request, resume request, core halted
   logic                                    dbg_halt_req;
@@ -67,10 +78,11 @@ interface ib_probe_if (
   logic                  [31:0]            imem_addr;
   logic                                    imem_gnt;
   logic                                    imem_rvalid;
-  // Error events of the I-cache (parity) and of the AXI instruction master (bus error, timeout)
-  logic                                    ic_err_valid;
-  ib_pkg::ib_err_event_t                   ic_err;
-  logic                                    im_err_valid;
-  ib_pkg::ib_err_event_t                   im_err;
+  // Error events of the I-cache (parity, one port per way) and of the AXI instruction master
+  // (bus error on port 0, timeout of ID i on port 1 + i)
+  logic                  [ 3:0]            ic_err_valid;
+  ib_pkg::ib_err_event_t [ 3:0]            ic_err;
+  logic                  [ 4:0]            im_err_valid;
+  ib_pkg::ib_err_event_t [ 4:0]            im_err;
 
 endinterface : ib_probe_if

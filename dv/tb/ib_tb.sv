@@ -279,12 +279,15 @@ module ib_tb;
   assign probe_if.dtcm_err_valid = `IB_TB_DTCM_ERR_VALID;
   assign probe_if.dtcm_err = `IB_TB_DTCM_ERR;
   assign probe_if.scrub_pass = `IB_TB_SCRUB_PASS;
+  assign probe_if.scrub_valid = `IB_TB_SCRUB_VALID;
+  assign probe_if.scrub_gnt = `IB_TB_SCRUB_GNT;
+  assign probe_if.scrub_bank[0] = `IB_TB_SCRUB_REQ[0].addr[3];
+  assign probe_if.scrub_bank[1] = `IB_TB_SCRUB_REQ[1].addr[3];
   assign probe_if.scrub_cnt = `IB_TB_SCRUB_CNT;
   // Fault collector
   assign fault_if.core_rst_n = `IB_TB_FAULT.rst_ni;
   assign fault_if.ev_valid = `IB_TB_FAULT.ev_valid;
   assign fault_if.ev = `IB_TB_FAULT.ev;
-  assign fault_if.ev_lost = `IB_TB_FAULT.ev_lost;
   assign fault_if.reg_valid = `IB_TB_FAULT.reg_valid_i;
   assign fault_if.reg_req = `IB_TB_FAULT.reg_req_i;
   assign fault_if.reg_rsp = `IB_TB_FAULT.reg_rsp_o;
@@ -321,18 +324,14 @@ module ib_tb;
   assign dc_probe_if.connected     = 1'b1;
   assign dc_probe_if.dc_err_valid  = `IB_TB_DC_ERR_VALID;
   assign dc_probe_if.dc_err        = `IB_TB_DC_ERR;
-  assign dc_probe_if.dc_err_lost   = `IB_TB_DC_ERR_LOST;
   assign dc_probe_if.axi_err_valid = `IB_TB_AXI_D_ERR_VALID;
   assign dc_probe_if.axi_err       = `IB_TB_AXI_D_ERR;
-  assign dc_probe_if.axi_err_lost  = `IB_TB_AXI_D_ERR_LOST;
 `else
   assign dc_probe_if.connected     = 1'b0;
   assign dc_probe_if.dc_err_valid  = 1'b0;
   assign dc_probe_if.dc_err        = '0;
-  assign dc_probe_if.dc_err_lost   = 1'b0;
   assign dc_probe_if.axi_err_valid = 1'b0;
   assign dc_probe_if.axi_err       = '0;
-  assign dc_probe_if.axi_err_lost  = 1'b0;
 `endif
   assign probe_if.dbg_halt_req   = `IB_TB_DBG_HALT_REQ;
   assign probe_if.dbg_resume_req = `IB_TB_DBG_RESUME_REQ;

@@ -39,6 +39,9 @@
 `define IB_TB_DTCM_ERR_VALID `IB_TB_DUT.dtcm_err_valid
 `define IB_TB_DTCM_ERR `IB_TB_DUT.dtcm_err
 `define IB_TB_SCRUB_PASS `IB_TB_DUT.scrub_cnt_pass
+`define IB_TB_SCRUB_VALID `IB_TB_DUT.scrub_valid
+`define IB_TB_SCRUB_GNT `IB_TB_DUT.scrub_gnt
+`define IB_TB_SCRUB_REQ `IB_TB_DUT.scrub_req
 `define IB_TB_SCRUB_CNT `IB_TB_DUT.u_tcm_regs.cnt_q
 
 // TCM RAM words: tcm is itcm or dtcm, b the bank (address bit 3), h the 32-bit half (address
@@ -67,10 +70,8 @@
 `ifdef IB_TB_DC_EVENTS
 `define IB_TB_DC_ERR_VALID `IB_TB_DUT.u_dcache.err_valid_o
 `define IB_TB_DC_ERR `IB_TB_DUT.u_dcache.err_o
-`define IB_TB_DC_ERR_LOST `IB_TB_DUT.u_dcache.err_lost_o
 `define IB_TB_AXI_D_ERR_VALID `IB_TB_DUT.u_dcache.axi_err_valid_o
 `define IB_TB_AXI_D_ERR `IB_TB_DUT.u_dcache.axi_err_o
-`define IB_TB_AXI_D_ERR_LOST `IB_TB_DUT.u_dcache.axi_err_lost_o
 `endif
 
 // Core-local register block: the device bridge's one-cycle access and the block's answer (the

@@ -4,9 +4,8 @@ interface ib_tcm_err_if (
     input logic clk  // core clock
 );
   logic                         rst_n;  // reset of the TCMs and the AXI slave
-  logic                         err_valid;  // error event
-  ib_pkg::ib_err_event_t        err;  // its payload
-  logic                         err_lost;  // further events of the same cycle
+  logic                  [ 3:0] err_valid;  // error event per bank and half (bank * 2 + half)
+  ib_pkg::ib_err_event_t [ 3:0] err;  // their payloads
   logic                         dma_wr_valid;  // AXI slave wrote a TCM word
   ib_pkg::ib_dma_wr_t           dma_wr;  // its word address
   logic                         inject_arm;  // error injection armed (driven by the test)

@@ -53,7 +53,11 @@ class ib_tcm_ref;
   int unsigned lost_drain[2];
   bit hold[2];
   bit turn[2];  // set: the drain is served when both starve
+  bit starve_scrub[2];
+  int unsigned lost_scrub[2];
+  bit sturn[2];  // set: a starving scrubber is served before a starving AXI slave or drain
   int unsigned starve_limit;
+  int unsigned scrub_starve_limit;
   // Write-back register per bank, and the corrected read of the last cycle per bank.
   bit fix_valid[2];
   int unsigned fix_word[2];
@@ -85,17 +89,24 @@ class ib_tcm_ref;
   int unsigned core_wait_limit;  // 0: not checked
   int unsigned axi_wait_limit;  // 0: not checked
   int unsigned drain_wait_limit;  // 0: not checked
+  int unsigned scrub_wait_limit;  // 0: not checked
   bit check_core_a_only;  // core wait bound applies to core A
   // Statistics
   int unsigned wait_cnt[NumPorts];
   int unsigned axi_req_wait;  // unlocked cycles the current AXI request has waited
   int unsigned axi_port_wait;  // unlocked cycles the AXI port has waited
+  int unsigned axi_req_extra;  // bound extension: scrub starvation grants during the wait
+  int unsigned axi_port_extra;
+  int unsigned drain_req_extra;
   ib_pkg::ib_tcm_req_t axi_req_prev;  // AXI request of the previous cycle
   bit axi_prev_waiting;  // it was presented and not granted
   int unsigned max_axi_req_wait;
   int unsigned drain_req_wait;  // cycles the current drain request has waited, lock cycles not
                                 // counted
   int unsigned max_drain_req_wait;
+  int unsigned scrub_req_wait;  // unlocked cycles the current scrub request has waited
+  int unsigned max_scrub_req_wait;
+  int unsigned scrub_starve_wins;
   int unsigned max_wait[NumPorts];
   int unsigned grants[NumPorts];
   int unsigned rmw_grants;
@@ -105,7 +116,7 @@ class ib_tcm_ref;
   int unsigned turn_wins;  // starvation grants with both starving
   int unsigned hold_core_wins;  // core grants in a hold cycle with a starving requester
   int unsigned events_checked;
-  int unsigned lost_checked;
+  int unsigned lost_checked;  // cycles with two or more events of this TCM
   int unsigned rsp_checked;
   int unsigned corr_seen;
   int unsigned uncorr_seen;
@@ -123,23 +134,26 @@ class ib_tcm_ref;
 
   function new(string n, int unsigned t, ib_pkg::ib_err_src_e s, bit [31:0] b, int unsigned size,
                ib_hsiao_model code, ib_tcm_grant_log l);
-    name              = n;
-    tcm               = t;
-    src               = s;
-    base              = b;
-    size_bytes        = size;
-    mem               = new(size, code);
-    log               = l;
-    starve_limit      = 2;
-    inject_per_mille  = 0;
-    core_wait_limit   = 0;
-    axi_wait_limit    = 0;
-    drain_wait_limit  = 0;
-    check_core_a_only = 1'b1;
+    name               = n;
+    tcm                = t;
+    src                = s;
+    base               = b;
+    size_bytes         = size;
+    mem                = new(size, code);
+    log                = l;
+    starve_limit       = 2;
+    scrub_starve_limit = 16;
+    scrub_wait_limit   = 0;
+    inject_per_mille   = 0;
+    core_wait_limit    = 0;
+    axi_wait_limit     = 0;
+    drain_wait_limit   = 0;
+    check_core_a_only  = 1'b1;
     clear_state();
     foreach (max_wait[p]) max_wait[p] = 0;
     max_axi_req_wait   = 0;
     max_drain_req_wait = 0;
+    max_scrub_req_wait = 0;
     axi_req_wait       = 0;
     axi_prev_waiting   = 1'b0;
     foreach (grants[p]) grants[p] = 0;
@@ -155,10 +169,17 @@ class ib_tcm_ref;
       lost_drain[b]   = 0;
       hold[b]         = 1'b0;
       turn[b]         = 1'b0;
+      starve_scrub[b] = 1'b0;
+      lost_scrub[b]   = 0;
+      sturn[b]        = 1'b0;
     end
-    drain_req_wait = 0;
-    axi_req_wait   = 0;
-    axi_port_wait  = 0;
+    drain_req_wait  = 0;
+    scrub_req_wait  = 0;
+    axi_req_wait    = 0;
+    axi_port_wait   = 0;
+    axi_req_extra   = 0;
+    axi_port_extra  = 0;
+    drain_req_extra = 0;
     foreach (exp_rsp[p]) begin
       exp_rsp[p]  = 1'b0;
       wait_cnt[p] = 0;
@@ -236,6 +257,7 @@ class ib_tcm_ref;
     bit exp_gnt[NumPorts];
     int winner[2];
     bit starve_grant[2];
+    bit scrub_starving[2];  // the scrubber starves and requests the bank
     bit lock_before[2];
     bit busy_n[2];
     bit lock_n[2];
@@ -330,19 +352,24 @@ class ib_tcm_ref;
     for (int unsigned b = 0; b < 2; b++) begin
       bit axi_starves;
       bit drain_starves;
-      winner[b]       = -1;
-      starve_grant[b] = 1'b0;
-      axi_starves     = starve_axi[b] && req[PAxi] && bank_of[PAxi] == b;
-      drain_starves   = starve_drain[b] && req[PDrain] && bank_of[PDrain] == b;
+      bit scrub_starves;
+      winner[b]         = -1;
+      starve_grant[b]   = 1'b0;
+      axi_starves       = starve_axi[b] && req[PAxi] && bank_of[PAxi] == b;
+      drain_starves     = starve_drain[b] && req[PDrain] && bank_of[PDrain] == b;
+      scrub_starves     = starve_scrub[b] && req[PScrub] && bank_of[PScrub] == b;
+      scrub_starving[b] = scrub_starves;
       if (busy[b]) begin
         winner[b] = -1;
       end else if (lock[b]) begin
         if (req[PCoreA] && bank_of[PCoreA] == b) winner[b] = PCoreA;
-      end else if (axi_starves || drain_starves) begin
-        // Rule 3: the served starving requester (the drain when both starve and the turn is
-        // set); in a hold cycle a core request (core B before core A) goes first.
+      end else if (axi_starves || drain_starves || scrub_starves) begin
+        // Rule 3: the served starving requester (the scrubber when it starves alone or its turn
+        // is set, else the drain when both starve and the turn is set); in a hold cycle a core
+        // request (core B before core A) goes first.
         int served;
-        served = (drain_starves && (!axi_starves || turn[b])) ? PDrain : PAxi;
+        if (scrub_starves && (sturn[b] || !(axi_starves || drain_starves))) served = PScrub;
+        else served = (drain_starves && (!axi_starves || turn[b])) ? PDrain : PAxi;
         if (hold[b] && req[PCoreB] && bank_of[PCoreB] == b) begin
           winner[b] = PCoreB;
           hold_core_wins++;
@@ -354,6 +381,7 @@ class ib_tcm_ref;
           starve_grant[b] = 1'b1;
           starve_wins++;
           if (served == PDrain) starve_wins_drain++;
+          if (served == PScrub) scrub_starve_wins++;
           if (axi_starves && drain_starves) turn_wins++;
         end
       end else begin
@@ -640,15 +668,21 @@ class ib_tcm_ref;
     for (int unsigned b = 0; b < 2; b++) begin
       bit axi_lost;
       bit drain_lost;
+      bit scrub_lost;
       axi_lost   = req[PAxi] && bank_of[PAxi] == b && !exp_gnt[PAxi];
       drain_lost = req[PDrain] && bank_of[PDrain] == b && !exp_gnt[PDrain];
-      count_lost(axi_lost, lost_axi[b], starve_axi[b]);
-      count_lost(drain_lost, lost_drain[b], starve_drain[b]);
+      scrub_lost = req[PScrub] && bank_of[PScrub] == b && !exp_gnt[PScrub];
+      count_lost(axi_lost, lost_axi[b], starve_axi[b], starve_limit);
+      count_lost(drain_lost, lost_drain[b], starve_drain[b], starve_limit);
+      count_lost(scrub_lost, lost_scrub[b], starve_scrub[b], scrub_starve_limit);
       // Hold: set by a starvation grant, kept through a busy cycle, else cleared. Turn: passes
-      // to the other requester after a starvation grant.
+      // to the other requester after a starvation grant of the AXI slave or the drain. Scrub
+      // turn: set when one of those is served over a starving scrubber, cleared when the
+      // scrubber is served.
       if (starve_grant[b]) begin
         hold[b] = 1'b1;
-        turn[b] = (winner[b] == PAxi);
+        if (winner[b] != PScrub) turn[b] = (winner[b] == PAxi);
+        sturn[b] = (winner[b] != PScrub) && scrub_starving[b];
       end else if (!busy[b]) begin
         hold[b] = 1'b0;
       end
@@ -683,47 +717,83 @@ class ib_tcm_ref;
     // six more (core access in a hold cycle, the other requester's starvation grant, core access
     // in the next hold cycle, each with its read-modify-write cycle); cycles in which the bank is
     // locked are not counted. The AXI port may switch to the other path's beat while waiting
-    // (port sharing): the bound holds per presented request, twice the bound per port.
+    // (port sharing): the bound holds per presented request, twice the bound per port. Each
+    // starvation grant of the scrubber on the waiting request's bank extends the bound by three
+    // cycles (the scrub access, then a core access in the hold cycle with its read-modify-write
+    // cycle).
     if (req[PAxi] && !exp_gnt[PAxi]) begin
+      bit scrub_won;
+      scrub_won = starve_grant[bank_of[PAxi]] && (winner[bank_of[PAxi]] == PScrub);
       if (!(axi_prev_waiting && vport[PAxi].req.addr == axi_req_prev.addr
           && vport[PAxi].req.we == axi_req_prev.we)) begin
-        axi_req_wait = 0;
+        axi_req_wait  = 0;
+        axi_req_extra = 0;
+      end
+      if (scrub_won) begin
+        axi_req_extra += 3;
+        axi_port_extra += 3;
       end
       if (!lock_before[bank_of[PAxi]]) axi_req_wait++;
       if (axi_req_wait > max_axi_req_wait) max_axi_req_wait = axi_req_wait;
-      if (axi_wait_limit > 0 && axi_req_wait > axi_wait_limit) begin
+      if (axi_wait_limit > 0 && axi_req_wait > axi_wait_limit + axi_req_extra) begin
         fail($sformatf(
              "AXI request %h waited %0d cycles (bound %0d)",
              vport[PAxi].req.addr,
              axi_req_wait,
-             axi_wait_limit
+             axi_wait_limit + axi_req_extra
              ));
       end
       if (!lock_before[bank_of[PAxi]]) axi_port_wait++;
-      if (axi_wait_limit > 0 && axi_port_wait > 2 * axi_wait_limit) begin
+      if (axi_wait_limit > 0 && axi_port_wait > 2 * axi_wait_limit + axi_port_extra) begin
         fail($sformatf(
-             "AXI port waited %0d unlocked cycles (bound %0d)", axi_port_wait, 2 * axi_wait_limit));
+             "AXI port waited %0d unlocked cycles (bound %0d)",
+             axi_port_wait,
+             2 * axi_wait_limit + axi_port_extra
+             ));
       end
     end else begin
-      axi_req_wait  = 0;
-      axi_port_wait = 0;
+      axi_req_wait   = 0;
+      axi_port_wait  = 0;
+      axi_req_extra  = 0;
+      axi_port_extra = 0;
     end
     axi_prev_waiting = req[PAxi] && !exp_gnt[PAxi];
     axi_req_prev     = vport[PAxi].req;
     // The drain holds its request until granted.
     if (req[PDrain] && !exp_gnt[PDrain]) begin
+      if (starve_grant[bank_of[PDrain]] && (winner[bank_of[PDrain]] == PScrub)) begin
+        drain_req_extra += 3;
+      end
       if (!lock_before[bank_of[PDrain]]) drain_req_wait++;
       if (drain_req_wait > max_drain_req_wait) max_drain_req_wait = drain_req_wait;
-      if (drain_wait_limit > 0 && drain_req_wait > drain_wait_limit) begin
+      if (drain_wait_limit > 0 && drain_req_wait > drain_wait_limit + drain_req_extra) begin
         fail($sformatf(
              "drain request %h waited %0d unlocked cycles (bound %0d)",
              vport[PDrain].req.addr,
              drain_req_wait,
-             drain_wait_limit
+             drain_wait_limit + drain_req_extra
              ));
       end
     end else begin
-      drain_req_wait = 0;
+      drain_req_wait  = 0;
+      drain_req_extra = 0;
+    end
+    // The scrubber holds its request until granted: max(limit, 1) lost cycles, then at most six
+    // more (as for the AXI slave: a core in a hold cycle, one other starving requester, a core
+    // in the next hold cycle, each with its read-modify-write cycle); lock cycles not counted.
+    if (req[PScrub] && !exp_gnt[PScrub]) begin
+      if (!lock_before[bank_of[PScrub]]) scrub_req_wait++;
+      if (scrub_req_wait > max_scrub_req_wait) max_scrub_req_wait = scrub_req_wait;
+      if (scrub_wait_limit > 0 && scrub_req_wait > scrub_wait_limit) begin
+        fail($sformatf(
+             "scrub request %h waited %0d unlocked cycles (bound %0d)",
+             vport[PScrub].req.addr,
+             scrub_req_wait,
+             scrub_wait_limit
+             ));
+      end
+    end else begin
+      scrub_req_wait = 0;
     end
 
     // 7. Error injection into a word not accessed in this or the previous cycle.
@@ -734,60 +804,60 @@ class ib_tcm_ref;
   endtask
 
   // Starvation counter and flag of one requester and bank at the end of a cycle.
-  function void count_lost(bit lost_now, ref int unsigned cnt, ref bit flag);
+  function void count_lost(bit lost_now, ref int unsigned cnt, ref bit flag,
+                           input int unsigned lim);
     if (lost_now) begin
       if (cnt < 255) cnt++;
-      flag = (cnt >= ((starve_limit == 0) ? 1 : starve_limit));
+      flag = (cnt >= ((lim == 0) ? 1 : lim));
     end else begin
       cnt  = 0;
       flag = 1'b0;
     end
   endfunction
 
-  // Checks err_valid_o, err_o and err_lost_o against the events of two cycles ago.
+  // Checks the event port of every bank and half (order = bank * 2 + half) against the events of
+  // two cycles ago: each detector reports its own error, none is lost.
   function void check_events();
-    event_t                exp;
-    ib_pkg::ib_err_event_t e;
+    bit     [3:0] exp_valid = '0;
+    event_t       exp            [4];
     if (ev_skip_now) return;
-    if (verr.err_valid !== (ev_due_now.size() > 0)) begin
-      fail($sformatf("err_valid_o %b, expected %0d events", verr.err_valid, ev_due_now.size()));
-    end
-    if (ev_due_now.size() == 0) return;
-    exp = ev_due_now[0];
     foreach (ev_due_now[i]) begin
-      if (class_rank(
-              ev_due_now[i].cls
-          ) < class_rank(
-              exp.cls
-          ) || (class_rank(
-              ev_due_now[i].cls
-          ) == class_rank(
-              exp.cls
-          ) && ev_due_now[i].order < exp.order)) begin
-        exp = ev_due_now[i];
+      exp_valid[ev_due_now[i].order] = 1'b1;
+      exp[ev_due_now[i].order]       = ev_due_now[i];
+    end
+    for (int unsigned o = 0; o < 4; o++) begin
+      ib_pkg::ib_err_event_t e;
+      if (verr.err_valid[o] !== exp_valid[o]) begin
+        fail($sformatf(
+             "err_valid_o[%0d] %b, expected %b (%0d events due)",
+             o,
+             verr.err_valid[o],
+             exp_valid[o],
+             ev_due_now.size()
+             ));
+        continue;
       end
+      if (!exp_valid[o]) continue;
+      e = verr.err[o];
+      if (e.src !== src || e.cls !== exp[o].cls || e.requester !== exp[o].requester
+          || e.addr !== exp[o].addr || e.syndrome !== exp[o].syndrome) begin
+        fail($sformatf(
+             "error event %0d src %s cls %s req %s addr %h syn %h, expected %s %s %s %h %h",
+             o,
+             e.src.name(),
+             e.cls.name(),
+             e.requester.name(),
+             e.addr,
+             e.syndrome,
+             src.name(),
+             exp[o].cls.name(),
+             exp[o].requester.name(),
+             exp[o].addr,
+             exp[o].syndrome
+             ));
+      end
+      events_checked++;
     end
-    e = verr.err;
-    if (e.src !== src || e.cls !== exp.cls || e.requester !== exp.requester
-        || e.addr !== exp.addr || e.syndrome !== exp.syndrome) begin
-      fail($sformatf(
-           "error event src %s cls %s req %s addr %h syn %h, expected %s %s %s %h %h",
-           e.src.name(),
-           e.cls.name(),
-           e.requester.name(),
-           e.addr,
-           e.syndrome,
-           src.name(),
-           exp.cls.name(),
-           exp.requester.name(),
-           exp.addr,
-           exp.syndrome
-           ));
-    end
-    if (verr.err_lost !== (ev_due_now.size() > 1)) begin
-      fail($sformatf("err_lost_o %b with %0d events", verr.err_lost, ev_due_now.size()));
-    end
-    events_checked++;
     if (ev_due_now.size() > 1) lost_checked++;
   endfunction
 

@@ -27,6 +27,8 @@ module tb_tcm;
 
   localparam ib_pkg::ib_cfg_t Cfg = ib_pkg::IbCfgDefault;
   localparam int unsigned DataW = Cfg.AxiDataWidth;
+  // Scrubbers' starvation limit of this bench (the bound checked is the limit plus six)
+  localparam int unsigned ScrubStarve = 4;
   localparam int unsigned IdW = Cfg.AxiIdWidth;
   localparam int unsigned BusBytes = DataW / 8;
   localparam string Name = "tcm";
@@ -48,6 +50,7 @@ module tb_tcm;
   logic       clk;
   logic       rst_n;
   logic [7:0] starve_limit;
+  logic [7:0] scrub_starve_limit;
 
   initial begin
     clk = 1'b0;
@@ -205,9 +208,9 @@ module tb_tcm;
       .scrub_rsp_valid_o (ip_scrub.rsp_valid),
       .scrub_rsp_o       (ip_scrub.rsp),
       .starve_limit_i    (starve_limit),
+      .scrub_limit_i     (scrub_starve_limit),
       .err_valid_o       (ierr.err_valid),
       .err_o             (ierr.err),
-      .err_lost_o        (ierr.err_lost),
       .inject_arm_i      (ierr.inject_arm),
       .inject_mask_i     (ierr.inject_mask),
       .inject_done_o     (ierr.inject_done),
@@ -250,9 +253,9 @@ module tb_tcm;
       .scrub_rsp_valid_o (dp_scrub.rsp_valid),
       .scrub_rsp_o       (dp_scrub.rsp),
       .starve_limit_i    (starve_limit),
+      .scrub_limit_i     (scrub_starve_limit),
       .err_valid_o       (derr.err_valid),
       .err_o             (derr.err),
-      .err_lost_o        (derr.err_lost),
       .inject_arm_i      (derr.inject_arm),
       .inject_mask_i     (derr.inject_mask),
       .inject_done_o     (derr.inject_done),
@@ -564,7 +567,7 @@ module tb_tcm;
       rq[RqDD].directed.push_back(mk_req(ref_d.base + 8 * w, 1'b1, 8'h30, 1'b0));
       rq[RqDA].directed.push_back(mk_req(ref_d.base + 8 * w, 1'b0, 8'h00, 1'b0));
       wait_quiet();
-      // Two events in one cycle: single errors in both halves, one read (err_lost_o).
+      // Two events in one cycle: single errors in both halves, one read (both reported).
       w = $urandom_range(ref_i.mem.words - 1);
       inject(ref_i, w, 0, 1);
       inject(ref_i, w, 1, 1);
@@ -795,20 +798,21 @@ module tb_tcm;
     // before the backdoor load and the first clock edge (a reset that starts low has no edge).
     rst_n = 1'b1;
     #1;
-    rst_n            = 1'b0;
-    starve_limit     = Cfg.TcmStarveReset;
-    ierr.inject_arm  = 1'b0;
-    ierr.inject_mask = '0;
-    derr.inject_arm  = 1'b0;
-    derr.inject_mask = '0;
-    bd_req           = 1'b0;
-    bd_ack           = 1'b0;
-    axi_traffic      = 1'b0;
-    resets_done      = 0;
-    random_cycles    = (Cfg.DtcmBytes > 16384) ? 30000 : 20000;
-    code             = new();
-    glog             = new();
-    amem             = new();
+    rst_n              = 1'b0;
+    starve_limit       = Cfg.TcmStarveReset;
+    scrub_starve_limit = 8'(ScrubStarve);
+    ierr.inject_arm    = 1'b0;
+    ierr.inject_mask   = '0;
+    derr.inject_arm    = 1'b0;
+    derr.inject_mask   = '0;
+    bd_req             = 1'b0;
+    bd_ack             = 1'b0;
+    axi_traffic        = 1'b0;
+    resets_done        = 0;
+    random_cycles      = (Cfg.DtcmBytes > 16384) ? 30000 : 20000;
+    code               = new();
+    glog               = new();
+    amem               = new();
     glog.clear();
     ref_i = new("ITCM", 0, ib_pkg::ESRC_ITCM, Cfg.ItcmBase, Cfg.ItcmBytes, code, glog);
     ref_d = new("DTCM", 1, ib_pkg::ESRC_DTCM, Cfg.DtcmBase, Cfg.DtcmBytes, code, glog);
@@ -818,6 +822,10 @@ module tb_tcm;
     ref_d.vport = dvp;
     ref_i.verr = ierr;
     ref_d.verr = derr;
+    ref_i.scrub_starve_limit = ScrubStarve;
+    ref_d.scrub_starve_limit = ScrubStarve;
+    ref_i.scrub_wait_limit = ScrubStarve + 6;
+    ref_d.scrub_wait_limit = ScrubStarve + 6;
     backdoor = new();
     ref_i.bd = backdoor;
     ref_d.bd = backdoor;
@@ -881,10 +889,13 @@ module tb_tcm;
            ref_d.grants[0], ref_d.grants[1], ref_d.grants[2], ref_d.grants[3], ref_d.grants[4],
            ref_d.rmw_grants);
     $display("%0d, locked reads %0d", ref_d.starve_wins, ref_d.locked_reads);
+    $display("tcm: scrub starvation wins %0d, longest scrub wait %0d / %0d cycles (bound %0d)",
+             ref_i.scrub_starve_wins + ref_d.scrub_starve_wins, ref_i.max_scrub_req_wait,
+             ref_d.max_scrub_req_wait, ScrubStarve + 6);
     $write("tcm: responses checked %0d, injected single %0d double %0d, corr %0d uncorr ",
            ref_i.rsp_checked + ref_d.rsp_checked, ref_i.injected_single + ref_d.injected_single,
            ref_i.injected_double + ref_d.injected_double, ref_i.corr_seen + ref_d.corr_seen);
-    $display("%0d, dropped merges %0d, events %0d (%0d with lost)",
+    $display("%0d, dropped merges %0d, events %0d (%0d cycles with two or more)",
              ref_i.uncorr_seen + ref_d.uncorr_seen, ref_i.dropped_merges + ref_d.dropped_merges,
              ref_i.events_checked + ref_d.events_checked, ref_i.lost_checked + ref_d.lost_checked);
     $write("tcm: AXI writes %0d reads %0d, W beats %0d, R beats %0d, beats paired %0d, ",
@@ -911,6 +922,7 @@ module tb_tcm;
     require(ref_i.uncorr_seen + ref_d.uncorr_seen > 0, "uncorrectable read");
     require(ref_i.dropped_merges + ref_d.dropped_merges > 0, "dropped merge");
     require(ref_i.lost_checked + ref_d.lost_checked > 0, "two events in one cycle");
+    require(ref_i.scrub_starve_wins + ref_d.scrub_starve_wins > 0, "scrub starvation win");
     require(master.w_before_aw > 0, "W beat before its AW");
     require(master.slverr_seen > 0, "SLVERR");
     require(master.decerr_seen > 0, "DECERR");

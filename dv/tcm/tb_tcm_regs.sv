@@ -17,6 +17,7 @@ module tb_tcm_regs;
   ib_pkg::ib_reg_req_t             reg_req;
   ib_pkg::ib_reg_rsp_t             reg_rsp;
   logic                [7:0]       starve;
+  logic                [7:0]       scrub_starve;
   logic                [1:0]       en;
   logic                [1:0][23:0] interval;
   logic                [1:0][31:0] pos;
@@ -39,6 +40,7 @@ module tb_tcm_regs;
       .reg_req_i       (reg_req),
       .reg_rsp_o       (reg_rsp),
       .starve_limit_o  (starve),
+      .scrub_starve_o  (scrub_starve),
       .scrub_en_o      (en),
       .scrub_interval_o(interval),
       .scrub_word_i    (pos),
@@ -104,6 +106,9 @@ module tb_tcm_regs;
   task automatic check_outputs();
     checks++;
     if (starve !== exp_val[12'h000][7:0]) tb_fail(Name, "starve_limit_o differs from TCM_STARVE");
+    if (scrub_starve !== exp_val[12'h004][7:0]) begin
+      tb_fail(Name, "scrub_starve_o differs from TCM_SCRUB_STARVE");
+    end
     for (int t = 0; t < NumT; t++) begin
       if (en[t] !== exp_val[blk(t, 0)][0]) tb_fail(Name, $sformatf("scrub_en_o[%0d]", t));
       if (interval[t] !== exp_val[blk(t, 4)][23:0]) begin
@@ -125,6 +130,8 @@ module tb_tcm_regs;
     // Reset values and writable bits (register map)
     exp_val[12'h000] = 32'(Cfg.TcmStarveReset);
     wr_mask[12'h000] = 32'h0000_00ff;
+    exp_val[12'h004] = 32'd16;  // TCM_SCRUB_STARVE, register map
+    wr_mask[12'h004] = 32'h0000_00ff;
     for (int t = 0; t < NumT; t++) begin
       exp_val[blk(t, 'h00)] = 32'd0;
       wr_mask[blk(t, 'h00)] = 32'h1;

@@ -24,7 +24,7 @@ virtual class ib_test_dc_base extends ib_test_base;
   bit [31:0] ack_addr;
   int unsigned sync_q[$];  // values stored to dc_sync, in retirement order
   ib_pkg::ib_err_event_t events[$];  // error events seen by watch_events, in order
-  longint unsigned n_lost;  // cycles with an event lost (err_lost of either source)
+  longint unsigned n_multi;  // cycles with two or more events of one source
 
   function new(string name, ib_tb_vifs vifs);
     super.new(name, vifs);
@@ -198,9 +198,16 @@ virtual class ib_test_dc_base extends ib_test_base;
     forever begin
       @(posedge vifs.dc.clk);
       if (vifs.dc.rst_n !== 1'b1) continue;
-      if (vifs.dc.dc_err_valid === 1'b1) note_event(vifs.dc.dc_err);
-      if (vifs.dc.axi_err_valid === 1'b1) note_event(vifs.dc.axi_err);
-      if (vifs.dc.dc_err_lost === 1'b1 || vifs.dc.axi_err_lost === 1'b1) n_lost++;
+      for (int unsigned p = 0; p < ib_pkg::IbErrDcDets; p++) begin
+        if (vifs.dc.dc_err_valid[p] === 1'b1) note_event(vifs.dc.dc_err[p]);
+      end
+      for (int unsigned p = 0; p < ib_pkg::IbErrAxiDDets; p++) begin
+        if (vifs.dc.axi_err_valid[p] === 1'b1) note_event(vifs.dc.axi_err[p]);
+      end
+      // Two events of one source in a cycle (each detector has its own port).
+      if ($countones(vifs.dc.dc_err_valid) > 1 || $countones(vifs.dc.axi_err_valid) > 1) begin
+        n_multi++;
+      end
     end
   endtask
 
@@ -266,10 +273,10 @@ virtual class ib_test_dc_base extends ib_test_base;
     end
   endfunction
 
-  // After the program: no event lost, and the events are the expected ones.
+  // After the program: the events (all ports of both sources) are the expected ones.
   function void events_done(exp_event_t exp[$]);
-    check(n_lost == 0, $sformatf("%0d cycles with an error event lost", n_lost));
     check_events(exp);
+    if (n_multi != 0) note($sformatf("%0d cycles with two or more events of one source", n_multi));
     if (errors.size() == 0)
       note($sformatf("%0d error events as expected; %s", events.size(), env.dc_chk.summary()));
   endfunction

@@ -26,8 +26,10 @@ class ib_test_ecc extends ib_test_base;
   task collect_events();
     forever begin
       @(posedge vifs.probe.clk);
-      if (vifs.probe.itcm_err_valid === 1'b1) events.push_back(vifs.probe.itcm_err);
-      if (vifs.probe.dtcm_err_valid === 1'b1) events.push_back(vifs.probe.dtcm_err);
+      for (int unsigned p = 0; p < ib_pkg::IbErrTcmDets; p++) begin
+        if (vifs.probe.itcm_err_valid[p] === 1'b1) events.push_back(vifs.probe.itcm_err[p]);
+        if (vifs.probe.dtcm_err_valid[p] === 1'b1) events.push_back(vifs.probe.dtcm_err[p]);
+      end
     end
   endtask
 

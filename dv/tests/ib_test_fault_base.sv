@@ -161,9 +161,13 @@ virtual class ib_test_fault_base extends ib_test_base;
   task watch_src(ib_pkg::ib_err_src_e src);
     forever begin
       @(posedge vifs.fault.clk);
-      if (vifs.fault.core_rst_n === 1'b1 && vifs.fault.ev_valid[src] === 1'b1) begin
-        src_ev.push_back(vifs.fault.ev[src]);
-        src_ev_t.push_back(vifs.probe.cycle);
+      if (vifs.fault.core_rst_n === 1'b1) begin
+        for (int unsigned p = 0; p < ib_fault_pkg::FltPorts; p++) begin
+          if (ib_fault_pkg::flt_port_src(p) == src && vifs.fault.ev_valid[p] === 1'b1) begin
+            src_ev.push_back(vifs.fault.ev[p]);
+            src_ev_t.push_back(vifs.probe.cycle);
+          end
+        end
       end
     end
   endtask

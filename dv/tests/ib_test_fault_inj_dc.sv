@@ -62,11 +62,20 @@ class ib_test_fault_inj_dc extends ib_test_fault_base;
           "%0d records popped, %0d expected", env.fault_model.popped.size(), exp_q.size()));
     foreach (exp_q[i]) begin
       ib_pkg::ib_err_event_t g;
+      bit [31:0] set_mask = (env.cfg.DcacheBytes / env.cfg.DcacheWays - 1) & ~32'h1f;
+      bit addr_ok;
       if (i >= env.fault_model.popped.size()) break;
       g = env.fault_model.popped[i].ev;
+      // A tag parity event carries the set (index bits of the address, the rest zero) and the
+      // way with the tag flag in the syndrome: the line's address is lost with its tag.
+      if (g.kind == ib_pkg::EKIND_PARITY) begin
+        addr_ok = (g.addr == (exp_q[i].line & set_mask)) && g.syndrome[3];
+      end else begin
+        addr_ok = (g.addr & ~32'h1f) == exp_q[i].line;
+      end
       check(
           g.src == ib_pkg::ESRC_DCACHE && g.kind == exp_q[i].kind && g.cls == exp_q[i].cls &&
-                (g.addr & ~32'h1f) == exp_q[i].line,
+                addr_ok,
           $sformatf(
           "record %0d: %s %s %s at %h; expected ESRC_DCACHE %s %s in line %h",
           i,

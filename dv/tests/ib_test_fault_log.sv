@@ -5,8 +5,9 @@
 // double-bit word's load access fault is the expected answer of the memory. The fault-collector
 // checker (ib_fault_checker, written from the specification) checks every record, counter,
 // status and cause the program reads, the error answers and nmi_o, fault_o; this test also
-// requires that it saw the twelve corrected and the uncorrected event, the three drops and the
-// ten records popped, and prints its report.
+// requires that it saw the twelve corrected and the uncorrected event, the two drops (queue of
+// eight and the slots of the two DTCM event ports the loads use) and the eleven records popped,
+// and prints its report.
 class ib_test_fault_log extends ib_test_fault_base;
 
   function new(ib_tb_vifs vifs);
@@ -35,10 +36,10 @@ class ib_test_fault_log extends ib_test_fault_base;
     if (code != 0) fail($sformatf("exit code %0d", code));
     check(env.fault_chk.model.n_events - e0 == 13, $sformatf(
           "%0d events at the collector, 13 expected", env.fault_chk.model.n_events - e0));
-    check(env.fault_chk.model.n_dropped == 3, $sformatf(
-          "%0d events dropped by the model, 3 expected", env.fault_chk.model.n_dropped));
-    check(env.fault_chk.model.n_popped == 10, $sformatf(
-          "%0d records popped, 10 expected", env.fault_chk.model.n_popped));
+    check(env.fault_chk.model.n_dropped == 2, $sformatf(
+          "%0d events dropped by the model, 2 expected", env.fault_chk.model.n_dropped));
+    check(env.fault_chk.model.n_popped == 11, $sformatf(
+          "%0d records popped, 11 expected", env.fault_chk.model.n_popped));
     check(env.fault_chk.n_log_reads >= 30, "fewer than 30 log register reads checked");
     check(nmi_cycles.size() == 1, $sformatf("%0d NMIs taken, 1 expected", nmi_cycles.size()));
     note(env.fault_chk.report());

@@ -6,8 +6,9 @@
 // (SLVERR expected on the double-bit beat). Checked besides the program's own checks, the reference-model
 // scoreboard and the fault-collector model (every page read, so every record, counter and flag
 // software reads, and the NMI, fault and safe-state outputs):
-// * events of two sources in one input cycle happened, and TCM events with a lost second error
-//   (err_lost) happened, so the simultaneous and lost-event paths were taken;
+// * events of two sources in one input cycle happened, and cycles with two events of one TCM
+//   (two detectors: both halves of a 64-bit access) happened, so both simultaneous paths were
+//   taken;
 // * the log overflowed (CNT_DROP and STATUS.OVERFLOW read non-zero) and the program drained at
 //   least a full queue;
 // * every DTCM or ITCM single-bit record popped names a flipped word, with the syndrome that the
@@ -19,7 +20,7 @@ class ib_test_fault_tcm extends ib_test_fault_base;
   bit [5:0] flip_bit[bit [31:0]];  // flipped code bit per word address
   bit [31:0] dbl_addr;
   int unsigned n_multi;  // input cycles with events of two or more sources
-  int unsigned n_lost;  // lost-event pulses
+  int unsigned n_same;  // cycles with two or more events of one TCM
   int unsigned n_axi_single;  // popped records of AXI slave reads, corrected
   int unsigned n_axi_double;  // ... uncorrected
   ib_secded_model ecc = new();
@@ -38,7 +39,12 @@ class ib_test_fault_tcm extends ib_test_fault_base;
       @(posedge vifs.fault.clk);
       if (vifs.fault.core_rst_n !== 1'b1) continue;
       if ($countones(vifs.fault.ev_valid) >= 2) n_multi++;
-      n_lost += $countones(vifs.fault.ev_lost);
+      if ($countones(
+              vifs.fault.ev_valid[ib_fault_pkg::FltPortItcm+:ib_pkg::IbErrTcmDets]
+          ) >= 2 || $countones(
+              vifs.fault.ev_valid[ib_fault_pkg::FltPortDtcm+:ib_pkg::IbErrTcmDets]
+          ) >= 2)
+        n_same++;
     end
   endtask
 
@@ -88,9 +94,10 @@ class ib_test_fault_tcm extends ib_test_fault_base;
     join_none
     run_program(max_cycles - 1000, code);
     if (code != 0) fail($sformatf("exit code %0d", code));
-    note($sformatf("%0d cycles with simultaneous events, %0d lost-event pulses", n_multi, n_lost));
-    check(n_multi > 0, "no two sources in the same cycle");
-    check(n_lost > 0, "no lost-event pulse");
+    note($sformatf("%0d cycles with simultaneous events, %0d with two of one TCM", n_multi, n_same
+         ));
+    check(n_multi > 0, "no two events in the same cycle");
+    check(n_same > 0, "no two events of one TCM in the same cycle");
     check(result(2) != 0 && result(0) [ib_fault_pkg::FLT_STATUS_OVERFLOW_BIT], $sformatf(
           "no overflow: STATUS %h, CNT_DROP %0d", result(0), result(2)));
     check(result(3) >= ib_fault_pkg::FltLogDepth, $sformatf(

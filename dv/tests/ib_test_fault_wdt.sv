@@ -109,10 +109,10 @@ class ib_test_fault_wdt extends ib_test_fault_base;
     forever begin
       @(posedge vifs.fault.clk);
       if (vifs.fault.core_rst_n !== 1'b1) continue;
-      if (vifs.fault.ev_valid[ib_pkg::ESRC_WDT] === 1'b1) begin
+      if (vifs.fault.ev_valid[ib_fault_pkg::FltPortWdt] === 1'b1) begin
         exp_t e;
-        e.num   = vifs.fault.ev[ib_pkg::ESRC_WDT].syndrome[1:0];
-        e.early = vifs.fault.ev[ib_pkg::ESRC_WDT].syndrome[2];
+        e.num   = vifs.fault.ev[ib_fault_pkg::FltPortWdt].syndrome[1:0];
+        e.early = vifs.fault.ev[ib_fault_pkg::FltPortWdt].syndrome[2];
         e.t     = $time;
         seen_q.push_back(e);
       end

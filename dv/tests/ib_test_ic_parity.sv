@@ -4,11 +4,14 @@
 // RAMs (it was just called twice) and one bit of its entry is inverted: par0 tag bit 0, par1
 // the valid bit, par2 data bit 3 of its first word, par3 the parity bit of its second word; at
 // marker 5 tag bit 0 of another way of par0's set (the specification checks the tags of every
-// way). The program goes on calling the function and the scoreboard checks every instruction
-// (no instruction sees bad data). The test checks, per flip, the first I-cache error event for
-// that block after the flip (parity, corrected, the block's address, the flipped way, the tag
-// or data flag), a new read of the line on the instruction master when the flipped way held
-// it, and no other I-cache event.
+// way), at marker 6 tag bit 0 of par0's way and of another way at once. The program goes on
+// calling the function and the scoreboard checks every instruction (no instruction sees bad
+// data); at the end it drains the log and counts the I-cache records (seven) with no overflow,
+// every read compared with the fault-collector reference. The test checks, per flip, the first
+// I-cache error event for that block and way after the flip (parity, corrected, the block's
+// address, the flipped way, the tag or data flag), that the two events of marker 6 came in one
+// cycle, a new read of the line on the instruction master when the flipped way held it, and no
+// other I-cache event.
 class ib_test_ic_parity extends ib_test_ic_base;
 
   typedef struct {
@@ -34,15 +37,15 @@ class ib_test_ic_parity extends ib_test_ic_base;
   function void on_marker(bit [31:0] m);
     virtual ib_ic_bd_if bd = vifs.ic_bd;
     int unsigned sets = env.cfg.IcacheBytes / (env.cfg.IcacheWays * env.cfg.CacheLineBytes);
-    int unsigned k = (m == 5) ? 0 : m - 1;
+    int unsigned k = (m >= 5) ? 0 : m - 1;
     bit [31:0] fn;
     flip_t f;
     int unsigned set;
-    if (m < 1 || m > 5) return;
+    if (m < 1 || m > 6) return;
     fn       = sym($sformatf("par%0d", k));
     f.blk    = fn & ~32'h7;
     f.line   = fn & ~32'(env.cfg.CacheLineBytes - 1);
-    f.is_tag = m <= 2 || m == 5;
+    f.is_tag = m <= 2 || m >= 5;
     f.other  = m == 5;
     f.t      = cycle();
     set      = (f.line / env.cfg.CacheLineBytes) % sets;
@@ -52,6 +55,14 @@ class ib_test_ic_parity extends ib_test_ic_base;
       return;
     end
     if (f.other) f.way = (f.way + 1) % env.cfg.IcacheWays;
+    if (m == 6) begin
+      // Both ways in one lookup: the line's way and the next one.
+      flip_t g = f;
+      g.other = 1'b1;
+      g.way   = (f.way + 1) % env.cfg.IcacheWays;
+      bd.flip_tag(g.way, set, 0);
+      flips.push_back(g);
+    end
     case (m)
       2:       bd.flip_tag(f.way, set, bd.TagW);
       3:       bd.flip_data(f.way, set, 3);
@@ -73,18 +84,24 @@ class ib_test_ic_parity extends ib_test_ic_base;
   function void final_checks();
     ib_pkg::ib_err_event_t events  [$] = env.err_mon.ic_events;
     longint unsigned       ev_cycle[$] = env.err_mon.ic_cycles;
-    check(flips.size() == 5, $sformatf("%0d flips made, 5 expected", flips.size()));
+    longint unsigned       found_t [$];
+    check(flips.size() == 7, $sformatf("%0d flips made, 7 expected", flips.size()));
     check(events.size() == flips.size(), $sformatf(
           "%0d I-cache error events for %0d flips", events.size(), flips.size()));
     foreach (flips[i]) begin
       int k = -1;
       foreach (events[j]) begin
-        if (k < 0 && ev_cycle[j] >= flips[i].t && events[j].addr == flips[i].blk) k = j;
+        if (k < 0 && ev_cycle[j] >= flips[i].t && events[j].addr == flips[i].blk &&
+            int'(events[j].syndrome[2:0]) == flips[i].way)
+          k = j;
       end
       if (k < 0) begin
-        fail($sformatf("no parity event for the block %h after its flip", flips[i].blk));
+        fail($sformatf(
+             "no parity event for the block %h, way %0d after its flip", flips[i].blk, flips[i].way
+             ));
         continue;
       end
+      found_t.push_back(ev_cycle[k]);
       check(
           events[k].src == ib_pkg::ESRC_ICACHE && events[k].kind == ib_pkg::EKIND_PARITY &&
             events[k].cls == ib_pkg::ECLS_CORRECTED,
@@ -105,6 +122,15 @@ class ib_test_ic_parity extends ib_test_ic_base;
         check(env.ifetch_mon.reads_in(flips[i].line, env.cfg.CacheLineBytes, flips[i].t, cycle()
               ) != 0, $sformatf("line %h not fetched again after the parity error", flips[i].line));
       end
+    end
+    // Marker 6: both ways' events in one cycle (one event port per way).
+    if (found_t.size() == 7) begin
+      check(found_t[5] == found_t[6], $sformatf(
+            "marker 6: events of the two ways in cycles %0d and %0d, one cycle expected",
+            found_t[5],
+            found_t[6]
+            ));
+      note($sformatf("marker 6: both ways reported in cycle %0d", found_t[5]));
     end
   endfunction
 

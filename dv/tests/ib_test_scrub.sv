@@ -36,22 +36,24 @@ class ib_test_scrub extends ib_test_base;
     forever begin
       @(posedge vifs.probe.clk);
       for (int t = 0; t < 2; t++) begin
-        ib_pkg::ib_err_event_t e;
-        bit                    v;
-        v = (t == 0) ? vifs.probe.itcm_err_valid : vifs.probe.dtcm_err_valid;
-        e = (t == 0) ? vifs.probe.itcm_err : vifs.probe.dtcm_err;
-        if (v === 1'b1 && e.requester == ib_pkg::EREQ_SCRUB) begin
-          if (e.kind == ib_pkg::EKIND_ECC_SINGLE && e.cls == ib_pkg::ECLS_CORRECTED) begin
-            if (found_at.exists(e.addr)) begin
-              fail($sformatf("scrubber found the corrected word %h twice", e.addr));
-            end
-            found_at[e.addr]   = cycle();
-            found_pass[e.addr] = passes[t];
-          end else if (e.kind == ib_pkg::EKIND_ECC_DOUBLE && e.addr == dbl_addr
+        for (int unsigned p = 0; p < ib_pkg::IbErrTcmDets; p++) begin
+          ib_pkg::ib_err_event_t e;
+          bit                    v;
+          v = (t == 0) ? vifs.probe.itcm_err_valid[p] : vifs.probe.dtcm_err_valid[p];
+          e = (t == 0) ? vifs.probe.itcm_err[p] : vifs.probe.dtcm_err[p];
+          if (v === 1'b1 && e.requester == ib_pkg::EREQ_SCRUB) begin
+            if (e.kind == ib_pkg::EKIND_ECC_SINGLE && e.cls == ib_pkg::ECLS_CORRECTED) begin
+              if (found_at.exists(e.addr)) begin
+                fail($sformatf("scrubber found the corrected word %h twice", e.addr));
+              end
+              found_at[e.addr]   = cycle();
+              found_pass[e.addr] = passes[t];
+            end else if (e.kind == ib_pkg::EKIND_ECC_DOUBLE && e.addr == dbl_addr
                        && e.cls == ib_pkg::ECLS_FATAL) begin
-            dbl_seen = 1'b1;
-          end else begin
-            fail($sformatf("unexpected scrub event %p", e));
+              dbl_seen = 1'b1;
+            end else begin
+              fail($sformatf("unexpected scrub event %p", e));
+            end
           end
         end
         if (vifs.probe.scrub_pass[t] === 1'b1) begin

@@ -39,6 +39,8 @@ class ib_test_select;
     ib_test_fault_rwdt     t_frwdt;
     ib_test_fault_wdt      t_fwdt;
     ib_test_fault_tcm      t_ftcm;
+    ib_test_fault_multi    t_fmulti;
+    ib_test_scrub_starve   t_sstarve;
     ib_test_fault_axi_d    t_faxid;
     ib_test_fault_axi_i    t_faxii;
     ib_test_fault_inject   t_finj;
@@ -215,6 +217,14 @@ class ib_test_select;
       "fault_tcm": begin
         t_ftcm = new(vifs);
         return t_ftcm;
+      end
+      "fault_multi": begin
+        t_fmulti = new(vifs);
+        return t_fmulti;
+      end
+      "scrub_starve": begin
+        t_sstarve = new(vifs);
+        return t_sstarve;
       end
       "fault_axi_d": begin
         t_faxid = new(vifs);

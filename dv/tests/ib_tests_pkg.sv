@@ -42,6 +42,8 @@ package ib_tests_pkg;
   `include "ib_test_fault_rwdt.sv"
   `include "ib_test_fault_wdt.sv"
   `include "ib_test_fault_tcm.sv"
+  `include "ib_test_fault_multi.sv"
+  `include "ib_test_scrub_starve.sv"
   `include "ib_test_fault_axi_d.sv"
   `include "ib_test_fault_inject.sv"
   `include "ib_test_fault_axi_i.sv"

@@ -105,6 +105,7 @@ module ib_core
     input  dcs_rsp_t             dcs_rsp_i,
     input  logic                 dc_evict_valid_i,
     input  logic          [31:0] dc_evict_addr_i,
+    input  logic                 dc_evict_set_i,    // only the set of the address is known
     input  logic                 dc_miss_i,
     // The read in the D-cache's lookup stage is PMP-denied (no refill, answered with an error)
     output logic                 dc_deny_o,
@@ -491,6 +492,7 @@ module ib_core
       .dcs_rsp_i       (dcs_rsp_i),
       .dc_evict_valid_i(dc_evict_valid_i),
       .dc_evict_addr_i (dc_evict_addr_i),
+      .dc_evict_set_i  (dc_evict_set_i),
       .dc_en_i         (cache_ctl_o.dc_en),
       .dc_op_clear_i   (cache_ctl_o.dc_op_valid),
       .priv_user_i     (lsu_priv_user),

@@ -62,6 +62,7 @@ module ib_dcache
     // Lines leaving the cache
     output logic                 evict_valid_o,
     output logic          [31:0] evict_addr_o,
+    output logic                 evict_set_o,      // only the set is known (tag parity error)
     // AXI device accesses from the device bridge
     input  logic                 dev_valid_i,
     input  dev_req_t             dev_req_i,
@@ -86,13 +87,13 @@ module ib_dcache
     output logic                 r_ready_o,
     input  logic          [31:0] timeout_limit_i,
     input  logic                 timeout_force_i,  // injection: the next transaction expires
-    // Error events: D-cache (ESRC_DCACHE) and data master (ESRC_AXI_D)
-    output logic                 err_valid_o,
-    output ib_err_event_t        err_o,
-    output logic                 err_lost_o,
-    output logic                 axi_err_valid_o,
-    output ib_err_event_t        axi_err_o,
-    output logic                 axi_err_lost_o,
+    // Error events, one port per detector: D-cache (ESRC_DCACHE: lookup, write-back copy half 0
+    // and 1) and data master (ESRC_AXI_D: MSHR 0, MSHR 1, uncached path, write-back); widths
+    // IbErrDcDets and IbErrAxiDDets (checked)
+    output logic          [ 2:0] err_valid_o,
+    output ib_err_event_t [ 2:0] err_o,
+    output logic          [ 3:0] axi_err_valid_o,
+    output ib_err_event_t [ 3:0] axi_err_o,
     // Performance event: a miss allocated an MSHR
     output logic                 perf_miss_o,
     // Error injection (fault collector): dc_arm flips flip_mask over the next data word written,
@@ -311,9 +312,9 @@ module ib_dcache
   logic          [        1:0][DcCodeW-1:0] wb_row_code;
   logic                                     wb_busy;
   logic          [DcLineW-1:0]              wb_line;
-  logic                                     wb_ecc_single;
-  logic                                     wb_ecc_double;
-  logic          [        6:0]              wb_syndrome;
+  logic          [        1:0]              wb_ecc_single;
+  logic          [        1:0]              wb_ecc_double;
+  logic          [        1:0][        6:0] wb_syndrome;
   logic                                     wb_b_err;
   logic                                     uc_idle;
   logic                                     uc_rd;
@@ -330,7 +331,6 @@ module ib_dcache
   logic          [       31:0]              uc_err_addr;
   logic                                     l1_ev_valid;
   ib_err_event_t                            l1_ev;
-  logic                                     l1_ev_lost;
   logic                                     perf_wait;
   logic                                     ctrl_stores_held;
   logic                                     ctrl_core_idle;
@@ -408,6 +408,7 @@ module ib_dcache
       .dcs_rsp_o       (dcs_rsp_o),
       .evict_valid_o   (evict_valid_o),
       .evict_addr_o    (evict_addr_o),
+      .evict_set_o     (evict_set_o),
       .l0_tag_rd_o     (l0_tag_rd),
       .l0_data_rd_o    (l0_data_rd),
       .l0_index_o      (l0_index),
@@ -500,7 +501,6 @@ module ib_dcache
       .uc_rd_err_i     (uc_rd_err),
       .ev_valid_o      (l1_ev_valid),
       .ev_o            (l1_ev),
-      .ev_lost_o       (l1_ev_lost),
       .perf_miss_o     (perf_miss_o),
       .perf_wait_o     (perf_wait),
       .stores_held_o   (ctrl_stores_held),
@@ -838,19 +838,24 @@ module ib_dcache
   // ---------------------------------------------------------------------------------------------
   // Error events
   // ---------------------------------------------------------------------------------------------
-  // D-cache: the lookup stage's event first, then the write-back buffer's copy.
+  // D-cache: the lookup stage's event on port 0, each half of the write-back buffer's row copy
+  // on ports 1 and 2 (word address of the half).
+  if (IbErrDcDets != 3 || IbErrAxiDDets != 4 || Mshrs > 2) begin : g_det_err
+    $error("ib_dcache: event ports: 3 D-cache detectors, one per data-master requester");
+  end
+
   always_comb begin
-    err_valid_o = l1_ev_valid || wb_ecc_single || wb_ecc_double;
-    err_o       = l1_ev;
-    err_lost_o  = l1_ev_lost || (l1_ev_valid && (wb_ecc_single || wb_ecc_double));
-    if (!l1_ev_valid) begin
-      err_o           = '0;
-      err_o.src       = ESRC_DCACHE;
-      err_o.kind      = wb_ecc_double ? EKIND_ECC_DOUBLE : EKIND_ECC_SINGLE;
-      err_o.cls       = wb_ecc_double ? ECLS_FATAL : ECLS_CORRECTED;
-      err_o.requester = EREQ_SCRUB;
-      err_o.addr      = {wb_line, 5'b00000};
-      err_o.syndrome  = wb_syndrome;
+    err_valid_o[0] = l1_ev_valid;
+    err_o[0]       = l1_ev;
+    for (int unsigned h = 0; h < 2; h++) begin
+      err_valid_o[1+h]     = wb_ecc_single[h] || wb_ecc_double[h];
+      err_o[1+h]           = '0;
+      err_o[1+h].src       = ESRC_DCACHE;
+      err_o[1+h].kind      = wb_ecc_double[h] ? EKIND_ECC_DOUBLE : EKIND_ECC_SINGLE;
+      err_o[1+h].cls       = wb_ecc_double[h] ? ECLS_FATAL : ECLS_CORRECTED;
+      err_o[1+h].requester = EREQ_SCRUB;
+      err_o[1+h].addr      = {wb_line, wb_row, 1'(h), 2'b00};
+      err_o[1+h].syndrome  = wb_syndrome[h];
     end
   end
 
@@ -884,12 +889,18 @@ module ib_dcache
     axi_ev_d[Mshrs+1].requester = EREQ_DRAIN;
   end
 
+  // One port per requester: MSHR 0 .. Mshrs-1, then the uncached path and the write-back
+  // buffer on the last two ports (a configuration with one MSHR leaves port 1 unused).
   always_comb begin
-    axi_err_valid_o = (axi_ev != '0);
-    axi_err_o       = axi_ev_d[0];
-    axi_err_lost_o  = ((axi_ev & (axi_ev - 1'b1)) != '0);
-    for (int i = Mshrs + 1; i >= 0; i--) begin
-      if (axi_ev[i]) axi_err_o = axi_ev_d[i];
+    axi_err_valid_o = '0;
+    axi_err_o       = '0;
+    for (int unsigned i = 0; i < Mshrs; i++) begin
+      axi_err_valid_o[i] = axi_ev[i];
+      axi_err_o[i]       = axi_ev_d[i];
+    end
+    for (int unsigned i = 0; i < 2; i++) begin
+      axi_err_valid_o[IbErrAxiDDets-2+i] = axi_ev[Mshrs+i];
+      axi_err_o[IbErrAxiDDets-2+i]       = axi_ev_d[Mshrs+i];
     end
   end
 

@@ -50,6 +50,7 @@ module ib_dcache_ctrl
     // Lines leaving the cache (reservation)
     output logic evict_valid_o,
     output logic [31:0] evict_addr_o,
+    output logic evict_set_o,  // only the set of evict_addr_o is known (tag parity error)
     // L0 to the arrays (reads) and L1 inputs
     output logic l0_tag_rd_o,
     output logic l0_data_rd_o,
@@ -150,7 +151,6 @@ module ib_dcache_ctrl
     // Error event of the lookup stage and performance events
     output logic ev_valid_o,
     output ib_err_event_t ev_o,
-    output logic ev_lost_o,
     output logic perf_miss_o,
     output logic perf_wait_o,
     output logic stores_held_o,  // a drained store waits in the cache
@@ -492,6 +492,7 @@ module ib_dcache_ctrl
       .a_touch_o      (a_touch_o),
       .evict_valid_o  (evict_valid_o),
       .evict_addr_o   (evict_addr_o),
+      .evict_set_o    (evict_set_o),
       .walk_done_o    (walk_done_o),
       .wb_load_o      (wb_load_o),
       .wb_load_line_o (wb_load_line_o),
@@ -539,8 +540,7 @@ module ib_dcache_ctrl
       .hit_way_o      (hw),
       .alloc_o        (alloc),
       .ev_valid_o     (ev_valid_o),
-      .ev_o           (ev_o),
-      .ev_lost_o      (ev_lost_o)
+      .ev_o           (ev_o)
   );
 
   // ---------------------------------------------------------------------------------------------

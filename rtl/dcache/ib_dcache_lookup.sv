@@ -73,6 +73,7 @@ module ib_dcache_lookup
     output logic a_touch_o,
     output logic evict_valid_o,
     output logic [31:0] evict_addr_o,
+    output logic evict_set_o,  // only the set of evict_addr_o is known (tag parity error)
     output logic walk_done_o,
     // Write-back buffer load
     output logic wb_load_o,
@@ -123,10 +124,9 @@ module ib_dcache_lookup
     output logic [31:0] hit_word_o,  // decoded hit word
     output logic [1:0] hit_way_o,
     output logic alloc_o,  // an MSHR is allocated
-    // Error event
+    // Error event (one detector: a lookup finds a tag parity error or checks one data word)
     output logic ev_valid_o,
-    output ib_err_event_t ev_o,
-    output logic ev_lost_o
+    output ib_err_event_t ev_o
 );
 
   // ---------------------------------------------------------------------------------------------
@@ -598,6 +598,7 @@ module ib_dcache_lookup
 
   assign evict_valid_o = evict;
   assign evict_addr_o  = evict_addr;
+  assign evict_set_o   = ev_par;
   assign walk_done_o   = l1_walk && walk_adv;
 
   // Data RAM write of a store or SC hit.
@@ -638,9 +639,13 @@ module ib_dcache_lookup
     ev_o.src       = ESRC_DCACHE;
     ev_o.requester = l1_store ? EREQ_DRAIN : (l1_walk ? EREQ_SCRUB : EREQ_CORE_A);
     if (ev_par) begin
+      // The tag is unknown: the address holds the set in its index bits (other bits zero), the
+      // syndrome the way (bits 2:0) and the tag flag (bit 3).
       ev_o.kind = EKIND_PARITY;
-      ev_o.cls  = (l1_walk ? walk_dirty : dirty_i[pw[WayW-1:0]]) ? ECLS_FATAL : ECLS_CORRECTED;
-      ev_o.addr = evict_addr;
+      ev_o.cls = (l1_walk ? walk_dirty : dirty_i[pw[WayW-1:0]]) ? ECLS_FATAL : ECLS_CORRECTED;
+      ev_o.addr[DcOffW+:IndexW] = l1_index;
+      ev_o.syndrome[2:0] = {1'b0, (l1_walk ? l1_way_i : pw)};
+      ev_o.syndrome[DcSyndTagBit] = 1'b1;
     end else begin
       ev_o.kind     = hit_double ? EKIND_ECC_DOUBLE : EKIND_ECC_SINGLE;
       ev_o.cls      = ecc_cls;
@@ -648,8 +653,6 @@ module ib_dcache_lookup
       ev_o.syndrome = hit_synd;
     end
   end
-
-  assign ev_lost_o      = 1'b0;
 
   // Decisions for the controller.
   assign read_o         = l1_read;

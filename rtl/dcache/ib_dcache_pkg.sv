@@ -14,6 +14,8 @@ package ib_dcache_pkg;
   localparam int unsigned DcRowW = 2;
   localparam int unsigned DcCodeW = 39;  // SECDED (39,32) code word
   localparam int unsigned DcLineW = 32 - DcOffW;  // line address width
+  // Syndrome field of a tag parity event: bits 2:0 the way, this bit set (tag)
+  localparam int unsigned DcSyndTagBit = 3;
 
   function automatic int unsigned dc_sets(ib_cfg_t cfg);
     return cfg.DcacheBytes / (cfg.DcacheWays * DcLineBytes);

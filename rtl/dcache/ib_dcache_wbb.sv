@@ -4,7 +4,8 @@
 //   maintenance engine reads them; then writes the line with one INCR burst (AW, then its W beats
 //   in order) and frees on the B response, or on a timeout (the data master then sends any W
 //   beats still owed). A bus error on B, or a double-bit error in a copied
-//   word (written as read), is reported for a fatal event.
+//   word (written as read), is reported for a fatal event; each half of a copied row reports
+//   its own single- or double-bit error (two detectors).
 // Latency: AW requested the cycle after the last row; W beats one per W handshake; free the
 //   cycle after B.
 // Handshakes: aw_valid_o/aw_gnt_i and w_valid_o/w_gnt_i (taken into the master's registers;
@@ -45,10 +46,10 @@ module ib_dcache_wbb
     // Status
     output logic                            busy_o,
     output logic [DcLineW-1:0]              line_o,
-    // Error reports (one cycle)
-    output logic                            ecc_single_o,
-    output logic                            ecc_double_o,
-    output logic [        6:0]              syndrome_o,
+    // Error reports (one cycle), per half of the row copied in this cycle
+    output logic [        1:0]              ecc_single_o,
+    output logic [        1:0]              ecc_double_o,
+    output logic [        1:0][        6:0] syndrome_o,
     output logic                            b_err_o
 );
 
@@ -130,23 +131,22 @@ module ib_dcache_wbb
     if (row_valid_i) data_q[row_i*64+:64] <= {dec_data[1], dec_data[0]};
   end
 
-  assign copy_o = (state_q == WB_COPY);
+  assign copy_o       = (state_q == WB_COPY);
   assign copy_index_o = index_q;
-  assign copy_way_o = way_q;
-  assign aw_valid_o = (state_q == WB_AW);
-  assign aw_addr_o = {line_q, 5'(0)};
-  assign w_valid_o = (state_q == WB_W);
-  assign w_data_o = data_q[beat_q*AxiDw+:AxiDw];
-  assign w_last_o = (beat_q == BeatW'(Beats - 1));
-  assign busy_o = (state_q != WB_IDLE);
-  assign line_o = line_q;
+  assign copy_way_o   = way_q;
+  assign aw_valid_o   = (state_q == WB_AW);
+  assign aw_addr_o    = {line_q, 5'(0)};
+  assign w_valid_o    = (state_q == WB_W);
+  assign w_data_o     = data_q[beat_q*AxiDw+:AxiDw];
+  assign w_last_o     = (beat_q == BeatW'(Beats - 1));
+  assign busy_o       = (state_q != WB_IDLE);
+  assign line_o       = line_q;
 
-  // A double-bit error is reported with its syndrome; a single one only when no double.
-  assign ecc_double_o = row_valid_i && (dec_double != '0);
-  assign ecc_single_o = row_valid_i && (dec_single != '0) && !ecc_double_o;
-  assign syndrome_o   = (dec_double[0] || (dec_single[0] && !dec_double[1])) ? dec_synd[0]
-                                                                              : dec_synd[1];
-  assign b_err_o = ((state_q == WB_W) || (state_q == WB_B)) && b_valid_i && b_err_i;
+  // Each half reports its own error with its syndrome.
+  assign ecc_double_o = row_valid_i ? dec_double : 2'b00;
+  assign ecc_single_o = row_valid_i ? (dec_single & ~dec_double) : 2'b00;
+  assign syndrome_o   = dec_synd;
+  assign b_err_o      = ((state_q == WB_W) || (state_q == WB_B)) && b_valid_i && b_err_i;
 
   // ---------------------------------------------------------------------------------------------
   // Assertions

@@ -1,11 +1,12 @@
 // ib_fault: fault collector of Ibadan-CPU.
-// Function: takes the error events of every source (one port per ib_err_src_e value), counts
-//   them per class, logs them in a queue of records read and popped through the core-local page
-//   LPAGE_FAULT, and applies the programmed action of each event's class and kind: NMI request,
-//   fault output, safe state, reset request. Holds the bus timeout limits of both AXI masters
+// Function: takes the error events of every detector of every source (one port per detector,
+//   ib_fault_pkg port table, each event naming its source), counts them per class, logs them in
+//   a queue of records read and popped through the core-local page LPAGE_FAULT, and applies the
+//   programmed action of each event's class and kind: NMI request, fault output, safe state,
+//   reset request. Holds the bus timeout limits of both AXI masters
 //   and the peripheral port, the retire watchdog, the windowed watchdog on wdt_clk_i and the
-//   error-injection registers. The watchdogs' own events enter the log like external ones; the
-//   port entries ESRC_RETIRE_WDT and ESRC_WDT are not used.
+//   error-injection registers. The watchdogs' own events enter the log like external ones on the
+//   ports FltPortRwdt and FltPortWdt; those entries of err_valid_i are not used.
 // Latency: an event pulsed in t is in the input register in t+1, its causes are set at the end
 //   of t+1 (nmi_o, fault_o, safe_state_o, reset_req_o from registers in t+2), its record is
 //   readable from t+3 at the earliest.
@@ -20,37 +21,36 @@ module ib_fault
     parameter type     reg_rsp_t = ib_reg_rsp_t
 ) (
     // Core clock and reset
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
     // Watchdog clock and reset (asynchronous, synchronized inside)
-    input  logic                         wdt_clk_i,
-    input  logic                         wdt_rst_ni,
-    // Error events, one port per ib_err_src_e value
-    input  logic           [FltSrcs-1:0] err_valid_i,
-    input  ib_err_event_t  [FltSrcs-1:0] err_i,
-    input  logic           [FltSrcs-1:0] err_lost_i,
+    input  logic                          wdt_clk_i,
+    input  logic                          wdt_rst_ni,
+    // Error events, one port per detector
+    input  logic           [FltPorts-1:0] err_valid_i,
+    input  ib_err_event_t  [FltPorts-1:0] err_i,
     // Core state for the retire watchdog
-    input  logic           [        1:0] retire_valid_i,          // slot retired an instruction
-    input  logic           [       31:0] retire_pc_i,             // pc of the youngest one
-    input  logic                         fetch_enable_i,
-    input  logic                         halted_i,                // debug halt
-    input  logic                         wfi_i,                   // waiting in WFI
-    input  logic                         nmi_ack_i,               // the core took an NMI
+    input  logic           [         1:0] retire_valid_i,          // slot retired an instruction
+    input  logic           [        31:0] retire_pc_i,             // pc of the youngest one
+    input  logic                          fetch_enable_i,
+    input  logic                          halted_i,                // debug halt
+    input  logic                          wfi_i,                   // waiting in WFI
+    input  logic                          nmi_ack_i,               // the core took an NMI
     // Register page LPAGE_FAULT
-    input  logic                         reg_valid_i,
-    input  reg_req_t                     reg_req_i,
-    output reg_rsp_t                     reg_rsp_o,
+    input  logic                          reg_valid_i,
+    input  reg_req_t                      reg_req_i,
+    output reg_rsp_t                      reg_rsp_o,
     // Bus timeout limits
-    output logic           [       31:0] axi_timeout_limit_o,
-    output logic           [       31:0] periph_timeout_limit_o,
+    output logic           [        31:0] axi_timeout_limit_o,
+    output logic           [        31:0] periph_timeout_limit_o,
     // Error injection
-    output ib_inject_t                   inject_o,
-    input  ib_inject_ack_t               inject_ack_i,
+    output ib_inject_t                    inject_o,
+    input  ib_inject_ack_t                inject_ack_i,
     // Outputs
-    output logic                         nmi_o,
-    output logic                         fault_o,
-    output logic                         safe_state_o,
-    output logic                         reset_req_o
+    output logic                          nmi_o,
+    output logic                          fault_o,
+    output logic                          safe_state_o,
+    output logic                          reset_req_o
 );
 
   if (FltSrcs != int'(ESRC_CORE) + 1) begin : g_chk_srcs
@@ -109,27 +109,23 @@ module ib_fault
   // ---------------------------------------------------------------------------------------------
   // Event ports: external sources and the watchdogs
   // ---------------------------------------------------------------------------------------------
-  logic          [FltSrcs-1:0] ev_valid;
-  ib_err_event_t [FltSrcs-1:0] ev;
-  logic          [FltSrcs-1:0] ev_lost;
+  logic          [FltPorts-1:0] ev_valid;
+  ib_err_event_t [FltPorts-1:0] ev;
 
   always_comb begin
-    ev_valid                  = err_valid_i;
-    ev                        = err_i;
-    ev_lost                   = err_lost_i;
-    ev_valid[ESRC_RETIRE_WDT] = rwdt_err_valid;
-    ev[ESRC_RETIRE_WDT]       = rwdt_err;
-    ev_lost[ESRC_RETIRE_WDT]  = 1'b0;
-    ev_valid[ESRC_WDT]        = wdt_err_valid;
-    ev[ESRC_WDT]              = wdt_err;
-    ev_lost[ESRC_WDT]         = 1'b0;
+    ev_valid              = err_valid_i;
+    ev                    = err_i;
+    ev_valid[FltPortRwdt] = rwdt_err_valid;
+    ev[FltPortRwdt]       = rwdt_err;
+    ev_valid[FltPortWdt]  = wdt_err_valid;
+    ev[FltPortWdt]        = wdt_err;
   end
 
   // ---------------------------------------------------------------------------------------------
   // Log and registers
   // ---------------------------------------------------------------------------------------------
-  logic          [   FltSrcs-1:0]              in_valid;
-  ib_err_event_t [   FltSrcs-1:0]              in_ev;
+  logic          [  FltPorts-1:0]              in_valid;
+  ib_err_event_t [  FltPorts-1:0]              in_ev;
   logic                                        head_valid;
   ib_fault_rec_t                               head;
   logic          [FltLogCntW-1:0]              count;
@@ -149,7 +145,6 @@ module ib_fault
       .rst_ni      (rst_ni),
       .ev_valid_i  (ev_valid),
       .ev_i        (ev),
-      .ev_lost_i   (ev_lost),
       .in_valid_o  (in_valid),
       .in_ev_o     (in_ev),
       .head_valid_o(head_valid),
@@ -215,17 +210,16 @@ module ib_fault
   // The watchdog entries of the external port are not used: they must be tied to zero.
   a_wdt_ports_tied :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !err_valid_i[ESRC_RETIRE_WDT] && !err_valid_i[ESRC_WDT])
+    !err_valid_i[FltPortRwdt] && !err_valid_i[FltPortWdt])
   else $error("ib_fault: event on a watchdog entry of the external port");
-  // Every external event names its own source.
-  for (genvar s = 0; s < FltSrcs; s++) begin : g_src_chk
+  // Every external event names the source of its port.
+  for (genvar s = 0; s < FltPorts; s++) begin : g_src_chk
     a_src_field :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      err_valid_i[s] |-> (err_i[s].src == ib_err_src_e'(s)))
+      err_valid_i[s] |-> (err_i[s].src == flt_port_src(
+        s
+    )))
     else $error("ib_fault: event on port %0d names source %0d", s, err_i[s].src);
-    a_lost_has_event :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) err_lost_i[s] |-> err_valid_i[s])
-    else $error("ib_fault: lost-event flag without an event on port %0d", s);
   end
 `endif
 

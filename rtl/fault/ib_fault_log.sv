@@ -1,12 +1,12 @@
-// ib_fault_log: event input stage, per-class counters, per-source slots and the log queue of the
+// ib_fault_log: event input stage, per-class counters, per-port slots and the log queue of the
 //   fault collector.
-// Function: registers the event port of every source (input cycle t+1 for a pulse in t) and
-//   exports it for the actions; counts the events of the input cycle per class (any number of
-//   sources per cycle, saturating) and the dropped ones; offers each event to its source's
-//   one-record slot; a round-robin arbiter moves one slot per cycle into the log queue when it
-//   has room. An event whose slot is full and not drained in that cycle, and every err_lost
-//   pulse, count in the drop counter and set the overflow flag. Also the free-running TIME
-//   counter that stamps the records.
+// Function: registers every event port (one per detector of a source; input cycle t+1 for a
+//   pulse in t) and exports it for the actions; counts the events of the input cycle per class
+//   (any number of ports per cycle, saturating) and the dropped ones; offers each event to its
+//   port's one-record slot; a round-robin arbiter moves one slot per cycle into the log queue
+//   when it has room. An event whose slot is full and not drained in that cycle counts in the
+//   drop counter and sets the overflow flag (log overflow). Also the free-running TIME counter
+//   that stamps the records.
 // Latency: event pulse in t: input register in t+1 (counted, slot written at the end of t+1),
 //   moved into the queue at the end of t+2 at the earliest, readable at the head from t+3.
 // Handshakes: pop_i removes the head record (ignored when empty); clear inputs are one-cycle.
@@ -18,13 +18,12 @@ module ib_fault_log
 ) (
     input  logic                                        clk_i,
     input  logic                                        rst_ni,
-    // Event ports, one per ib_err_src_e value
-    input  logic          [   FltSrcs-1:0]              ev_valid_i,
-    input  ib_err_event_t [   FltSrcs-1:0]              ev_i,
-    input  logic          [   FltSrcs-1:0]              ev_lost_i,
+    // Event ports, one per detector (ib_fault_pkg port table)
+    input  logic          [  FltPorts-1:0]              ev_valid_i,
+    input  ib_err_event_t [  FltPorts-1:0]              ev_i,
     // Input stage, for the actions (registered)
-    output logic          [   FltSrcs-1:0]              in_valid_o,
-    output ib_err_event_t [   FltSrcs-1:0]              in_ev_o,
+    output logic          [  FltPorts-1:0]              in_valid_o,
+    output ib_err_event_t [  FltPorts-1:0]              in_ev_o,
     // Log queue head and control
     output logic                                        head_valid_o,
     output ib_fault_rec_t                               head_o,
@@ -41,7 +40,7 @@ module ib_fault_log
     output logic          [          31:0]              time_o
 );
 
-  localparam int unsigned SumW = $clog2(2 * FltSrcs + 1);
+  localparam int unsigned SumW = $clog2(FltPorts + 1);
 
   if ($bits(ib_err_src_e) != 4 || FltSrcs > 16) begin : g_chk_src
     $error("ib_fault_log: FltSrcs must cover ib_err_src_e");
@@ -50,24 +49,21 @@ module ib_fault_log
   // ---------------------------------------------------------------------------------------------
   // Input stage (control reset, payload with enables) and timestamp
   // ---------------------------------------------------------------------------------------------
-  logic          [FltSrcs-1:0] in_valid_q;
-  logic          [FltSrcs-1:0] in_lost_q;
-  ib_err_event_t [FltSrcs-1:0] in_ev_q;
-  logic          [       31:0] time_q;
+  logic          [FltPorts-1:0] in_valid_q;
+  ib_err_event_t [FltPorts-1:0] in_ev_q;
+  logic          [        31:0] time_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       in_valid_q <= '0;
-      in_lost_q  <= '0;
       time_q     <= '0;
     end else begin
       in_valid_q <= ev_valid_i;
-      in_lost_q  <= ev_lost_i;
       time_q     <= time_q + 32'd1;
     end
   end
 
-  for (genvar s = 0; s < FltSrcs; s++) begin : g_in
+  for (genvar s = 0; s < FltPorts; s++) begin : g_in
     always_ff @(posedge clk_i) begin
       if (ev_valid_i[s]) begin
         in_ev_q[s] <= ev_i[s];
@@ -80,21 +76,21 @@ module ib_fault_log
   assign time_o     = time_q;
 
   // ---------------------------------------------------------------------------------------------
-  // Per-source slots and the round-robin drain into the queue
+  // Per-port slots and the round-robin drain into the queue
   // ---------------------------------------------------------------------------------------------
-  logic          [FltSrcs-1:0] slot_valid_q;
-  logic          [FltSrcs-1:0] slot_valid_d;
-  ib_fault_rec_t [FltSrcs-1:0] slot_q;
-  logic          [FltSrcs-1:0] gnt;
-  logic          [FltSrcs-1:0] drain;  // slot moves into the queue this cycle
-  logic          [FltSrcs-1:0] take;  // input event enters its slot
-  logic          [FltSrcs-1:0] drop;  // input event dropped: slot full
-  logic                        q_ready;
-  logic                        q_push;
-  ib_fault_rec_t               q_push_data;
+  logic          [FltPorts-1:0] slot_valid_q;
+  logic          [FltPorts-1:0] slot_valid_d;
+  ib_fault_rec_t [FltPorts-1:0] slot_q;
+  logic          [FltPorts-1:0] gnt;
+  logic          [FltPorts-1:0] drain;  // slot moves into the queue this cycle
+  logic          [FltPorts-1:0] take;  // input event enters its slot
+  logic          [FltPorts-1:0] drop;  // input event dropped: slot full
+  logic                         q_ready;
+  logic                         q_push;
+  ib_fault_rec_t                q_push_data;
 
   ib_arb_rr #(
-      .N(FltSrcs)
+      .N(FltPorts)
   ) u_arb (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
@@ -110,7 +106,7 @@ module ib_fault_log
 
   always_comb begin
     slot_valid_d = slot_valid_q;
-    for (int unsigned s = 0; s < FltSrcs; s++) begin
+    for (int unsigned s = 0; s < FltPorts; s++) begin
       if (take[s]) begin
         slot_valid_d[s] = 1'b1;
       end else if (drain[s]) begin
@@ -122,7 +118,7 @@ module ib_fault_log
   // One-hot AND-OR select of the granted slot.
   always_comb begin
     q_push_data = '0;
-    for (int unsigned s = 0; s < FltSrcs; s++) begin
+    for (int unsigned s = 0; s < FltPorts; s++) begin
       q_push_data = q_push_data | (slot_q[s] & {$bits(ib_fault_rec_t) {gnt[s]}});
     end
   end
@@ -135,7 +131,7 @@ module ib_fault_log
     end
   end
 
-  for (genvar s = 0; s < FltSrcs; s++) begin : g_slot
+  for (genvar s = 0; s < FltPorts; s++) begin : g_slot
     always_ff @(posedge clk_i) begin
       if (take[s]) begin
         slot_q[s].ev    <= in_ev_q[s];
@@ -170,17 +166,17 @@ module ib_fault_log
   logic [   FltCntW-1:0]              drop_q;
   logic                               ovf_q;
 
-  // Events of the input cycle per class, and the dropped and lost ones.
+  // Events of the input cycle per class, and the dropped ones.
   always_comb begin
     cls_sum  = '0;
     drop_sum = '0;
-    for (int unsigned s = 0; s < FltSrcs; s++) begin
+    for (int unsigned s = 0; s < FltPorts; s++) begin
       for (int unsigned c = 0; c < FltClasses; c++) begin
         if (in_valid_q[s] && (in_ev_q[s].cls == ib_err_class_e'(c))) begin
           cls_sum[c] = cls_sum[c] + SumW'(1);
         end
       end
-      drop_sum = drop_sum + SumW'(drop[s]) + SumW'(in_lost_q[s]);
+      drop_sum = drop_sum + SumW'(drop[s]);
     end
   end
 
@@ -239,13 +235,11 @@ module ib_fault_log
   // The watchdog entries carry the collector's own events only (checked by source field).
   a_src_field :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (!in_valid_q[ESRC_RETIRE_WDT] || in_ev_q[ESRC_RETIRE_WDT].src == ESRC_RETIRE_WDT) &&
-    (!in_valid_q[ESRC_WDT] || in_ev_q[ESRC_WDT].src == ESRC_WDT))
+    (!in_valid_q[FltPortRwdt] || in_ev_q[FltPortRwdt].src == ESRC_RETIRE_WDT) &&
+    (!in_valid_q[FltPortWdt] || in_ev_q[FltPortWdt].src == ESRC_WDT))
   else $error("ib_fault_log: watchdog event with a wrong source field");
   a_ctrl_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {ev_valid_i, ev_lost_i, pop_i}
-  ))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({ev_valid_i, pop_i}))
   else $error("ib_fault_log: control input unknown");
 `endif
 

@@ -16,6 +16,32 @@ package ib_fault_pkg;
   localparam int unsigned FltCauseW = 7;  // NMI_CAUSE and FAULT_CAUSE bits
   localparam int unsigned FltInjArmW = 5;  // armed injection targets
 
+  // Event ports: one per detector, grouped by source (ib_err_src_e order); the collector's
+  // inputs, log slots and actions are indexed by port. ESRC_CORE has no port.
+  localparam int unsigned FltPortItcm = 0;
+  localparam int unsigned FltPortDtcm = FltPortItcm + IbErrTcmDets;
+  localparam int unsigned FltPortIcache = FltPortDtcm + IbErrTcmDets;
+  localparam int unsigned FltPortDcache = FltPortIcache + IbErrIcDets;
+  localparam int unsigned FltPortAxiI = FltPortDcache + IbErrDcDets;
+  localparam int unsigned FltPortAxiD = FltPortAxiI + IbErrAxiIDets;
+  localparam int unsigned FltPortPeriph = FltPortAxiD + IbErrAxiDDets;
+  localparam int unsigned FltPortRwdt = FltPortPeriph + 1;
+  localparam int unsigned FltPortWdt = FltPortRwdt + 1;
+  localparam int unsigned FltPorts = FltPortWdt + 1;
+
+  // Source of the events of port p.
+  function automatic ib_err_src_e flt_port_src(int unsigned p);
+    if (p < FltPortDtcm) return ESRC_ITCM;
+    if (p < FltPortIcache) return ESRC_DTCM;
+    if (p < FltPortDcache) return ESRC_ICACHE;
+    if (p < FltPortAxiI) return ESRC_DCACHE;
+    if (p < FltPortAxiD) return ESRC_AXI_I;
+    if (p < FltPortPeriph) return ESRC_AXI_D;
+    if (p == FltPortPeriph) return ESRC_PERIPH;
+    if (p == FltPortRwdt) return ESRC_RETIRE_WDT;
+    return ESRC_WDT;
+  endfunction
+
   // ---------------------------------------------------------------------------------------------
   // Register offsets in the page LPAGE_FAULT
   // ---------------------------------------------------------------------------------------------

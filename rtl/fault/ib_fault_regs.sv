@@ -23,9 +23,9 @@ module ib_fault_regs
     input  logic                                         reg_valid_i,
     input  reg_req_t                                     reg_req_i,
     output reg_rsp_t                                     reg_rsp_o,
-    // Input stage of the log (events of this cycle)
-    input  logic           [   FltSrcs-1:0]              in_valid_i,
-    input  ib_err_event_t  [   FltSrcs-1:0]              in_ev_i,
+    // Input stage of the log (events of this cycle, one per port)
+    input  logic           [  FltPorts-1:0]              in_valid_i,
+    input  ib_err_event_t  [  FltPorts-1:0]              in_ev_i,
     // Log queue, counters, overflow, time
     input  logic                                         head_valid_i,
     input  ib_fault_rec_t                                head_i,
@@ -220,15 +220,15 @@ module ib_fault_regs
     fault_set = '0;
     safe_set  = 1'b0;
     reset_set = 1'b0;
-    for (int unsigned s = 0; s < FltSrcs; s++) begin
+    for (int unsigned s = 0; s < FltPorts; s++) begin
       if (in_valid_i[s]) begin
-        if (ib_err_src_e'(s) == ESRC_RETIRE_WDT) begin
+        if (s == FltPortRwdt) begin
           nmi_set[FLT_CAUSE_RWDT_BIT] = 1'b1;
           if (in_ev_i[s].syndrome[1:0] == 2'd2) begin
             safe_set  = safe_set || rwdt_ctrl_q[FLT_RWDT_SAFE_BIT];
             reset_set = reset_set || rwdt_ctrl_q[FLT_RWDT_RESET_BIT];
           end
-        end else if (ib_err_src_e'(s) == ESRC_WDT) begin
+        end else if (s == FltPortWdt) begin
           nmi_set[FLT_CAUSE_WDT_BIT] = 1'b1;
           if (in_ev_i[s].syndrome[1:0] == 2'd2) begin
             safe_set  = 1'b1;

@@ -7,9 +7,9 @@
 // ID or a beat of an ID with nothing outstanding, which is dropped.
 // Timeout: ib_axi_id_timeout on the pin handshakes (AR starts, every R beat is progress, RLAST
 // is done). An expiry is passed on registered (expire_o, the cycle after it), the ID stays
-// quarantined (quarantine_o) until its late RLAST. Error events (registered): a timeout, or the
-// first SLVERR/DECERR beat of a transaction, with its ARADDR; a timeout wins over a bus error of
-// the same cycle, a second event of a cycle sets err_lost_o.
+// quarantined (quarantine_o) until its late RLAST. Error events (registered), each with its
+// ARADDR: the first SLVERR/DECERR beat of a transaction on port 0 (one R beat per cycle), the
+// timeout of ID i on port 1 + i, so that events of one cycle are all reported.
 module ib_axi_imaster
   import ib_pkg::*;
   import ib_icache_pkg::*;
@@ -19,7 +19,8 @@ module ib_axi_imaster
     parameter  type         r_chan_t  = logic,
     localparam int unsigned NumIds    = 2 ** IcAxiIdW,
     localparam int unsigned IdsUsed   = Cfg.AxiMaxReads,
-    localparam int unsigned BeatW     = Cfg.AxiDataWidth
+    localparam int unsigned BeatW     = Cfg.AxiDataWidth,
+    localparam int unsigned Dets      = IbErrAxiIDets
 ) (
     // Clock and reset
     input  logic                       clk_i,         // clock
@@ -42,10 +43,9 @@ module ib_axi_imaster
     // Timeout configuration and injection
     input  logic          [      31:0] limit_i,       // cycles without progress
     input  logic                       force_i,       // next transaction expires at once
-    // Error events
-    output logic                       err_valid_o,   // one cycle per event
-    output ib_err_event_t              err_o,
-    output logic                       err_lost_o     // another event of the cycle not reported
+    // Error events: port 0 bus error, port 1 + i timeout of ID i
+    output logic          [  Dets-1:0] err_valid_o,   // one cycle per event
+    output ib_err_event_t [  Dets-1:0] err_o
 );
 
   if (Cfg.AxiIdWidth != IcAxiIdW) begin : g_idw_err
@@ -54,8 +54,11 @@ module ib_axi_imaster
   if (BeatW != 32 && BeatW != 64) begin : g_beat_err
     $error("ib_axi_imaster: AxiDataWidth must be 32 or 64");
   end
-  if (IdsUsed < 1 || IdsUsed > NumIds) begin : g_ids_err
-    $error("ib_axi_imaster: AxiMaxReads must be 1 to 16");
+  if (IdsUsed < 1 || IdsUsed > NumIds || IdsUsed > IbErrAxiIDets - 1) begin : g_ids_err
+    $error(
+        "ib_axi_imaster: AxiMaxReads must be 1 to %0d (one timeout event port each)",
+        IbErrAxiIDets - 1
+    );
   end
 
   localparam logic [2:0] ArSize = 3'($clog2(BeatW / 8));
@@ -188,17 +191,12 @@ module ib_axi_imaster
   // ---------------------------------------------------------------------------------------------
   // Error events
   // ---------------------------------------------------------------------------------------------
-  logic          [  NumIds-1:0] err_seen_q;  // the transaction of the ID has reported a bus error
-  logic                         bus_ev;  // first error beat of a transaction in this cycle
-  logic                         tmo_ev;
-  logic          [IcAxiIdW-1:0] tmo_id;  // lowest expiring ID
-  logic                         tmo_many;  // more than one ID expires
-  logic                         ev_valid_d;
-  logic                         ev_lost_d;
-  ib_err_event_t                ev_d;
-  logic                         err_valid_q;
-  logic                         err_lost_q;
-  ib_err_event_t                err_q;
+  logic          [NumIds-1:0] err_seen_q;  // the transaction of the ID has reported a bus error
+  logic                       bus_ev;  // first error beat of a transaction in this cycle
+  logic          [  Dets-1:0] ev_valid_d;
+  ib_err_event_t [  Dets-1:0] ev_d;
+  logic          [  Dets-1:0] err_valid_q;
+  ib_err_event_t [  Dets-1:0] err_q;
 
   assign bus_ev = r_accept && r_err && !err_seen_q[r_i.id];
 
@@ -215,55 +213,43 @@ module ib_axi_imaster
   end
 
   always_comb begin
-    tmo_ev   = 1'b0;
-    tmo_id   = '0;
-    tmo_many = 1'b0;
-    for (int i = NumIds - 1; i >= 0; i--) begin
-      if (expire[i]) begin
-        tmo_many = tmo_many || tmo_ev;
-        tmo_ev   = 1'b1;
-        tmo_id   = IcAxiIdW'(i);
-      end
-    end
-  end
-
-  always_comb begin
-    ev_d           = '0;
-    ev_d.src       = ESRC_AXI_I;
-    ev_d.requester = EREQ_CORE_A;
-    ev_valid_d     = tmo_ev || bus_ev;
-    ev_lost_d      = tmo_many || (tmo_ev && bus_ev);
-    if (tmo_ev) begin
-      ev_d.kind = EKIND_TIMEOUT;
-      ev_d.cls  = ECLS_FATAL;
-      ev_d.addr = id_addr(tmo_id);
-    end else begin
-      ev_d.kind          = EKIND_BUS;
-      ev_d.cls           = ECLS_UNCORRECTED;
-      ev_d.addr          = id_addr(r_i.id);
-      ev_d.syndrome[1:0] = r_i.resp;
+    ev_valid_d            = '0;
+    ev_d                  = '0;
+    ev_valid_d[0]         = bus_ev;
+    ev_d[0].src           = ESRC_AXI_I;
+    ev_d[0].requester     = EREQ_CORE_A;
+    ev_d[0].kind          = EKIND_BUS;
+    ev_d[0].cls           = ECLS_UNCORRECTED;
+    ev_d[0].addr          = id_addr(r_i.id);
+    ev_d[0].syndrome[1:0] = r_i.resp;
+    for (int unsigned i = 0; i < IdsUsed; i++) begin
+      ev_valid_d[1+i]     = expire[i];
+      ev_d[1+i].src       = ESRC_AXI_I;
+      ev_d[1+i].requester = EREQ_CORE_A;
+      ev_d[1+i].kind      = EKIND_TIMEOUT;
+      ev_d[1+i].cls       = ECLS_FATAL;
+      ev_d[1+i].addr      = id_addr(IcAxiIdW'(i));
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      err_valid_q <= 1'b0;
-      err_lost_q  <= 1'b0;
+      err_valid_q <= '0;
     end else begin
       err_valid_q <= ev_valid_d;
-      err_lost_q  <= ev_lost_d;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (ev_valid_d) begin
-      err_q <= ev_d;
+  for (genvar p = 0; p < IbErrAxiIDets; p++) begin : g_err
+    always_ff @(posedge clk_i) begin
+      if (ev_valid_d[p]) begin
+        err_q[p] <= ev_d[p];
+      end
     end
   end
 
   assign err_valid_o = err_valid_q;
   assign err_o       = err_q;
-  assign err_lost_o  = err_lost_q;
 
   function automatic logic [31:0] id_addr(logic [IcAxiIdW-1:0] id);
     logic [31:0] a;

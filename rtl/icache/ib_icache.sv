@@ -20,7 +20,8 @@ module ib_icache
     parameter  type         imem_req_t = ib_pkg::ib_imem_req_t,
     parameter  type         mem_rsp_t  = ib_pkg::ib_mem_rsp_t,
     localparam int unsigned NumIds     = 2 ** IcAxiIdW,
-    localparam int unsigned Ent        = Cfg.AxiMaxReads
+    localparam int unsigned Ent        = Cfg.AxiMaxReads,
+    localparam int unsigned Dets       = IbErrIcDets
 ) (
     // Clock and reset
     input  logic                       clk_i,             // clock
@@ -45,9 +46,8 @@ module ib_icache
     input  logic          [NumIds-1:0] expire_i,          // the ID's transaction expired
     input  logic          [NumIds-1:0] quarantine_i,      // the ID must not be issued
     // Error events
-    output logic                       err_valid_o,       // parity error (corrected)
-    output ib_err_event_t              err_o,
-    output logic                       err_lost_o,        // never set: one lookup per cycle
+    output logic          [  Dets-1:0] err_valid_o,       // parity error (corrected), per way
+    output ib_err_event_t [  Dets-1:0] err_o,
     // Performance events (registered)
     output logic                       perf_miss_o,       // a demand miss took a fill buffer
     output logic                       perf_fill_wait_o,  // L waits for a fill
@@ -522,44 +522,51 @@ module ib_icache
     end
   end
 
-  // Error event (registered): fetch block address, lowest erring way, tag / data flags.
-  logic          err_valid_q;
-  ib_err_event_t err_q;
-  ib_err_event_t err_d;
+  // Error events (registered), one port per way: fetch block address, the way, its tag / data
+  // flags. Ports of ways the configuration does not have stay idle.
+  if (Ways > IbErrIcDets) begin : g_det_err
+    $error("ib_icache: one error event port per way (IbErrIcDets)");
+  end
+
+  logic          [IbErrIcDets-1:0] err_valid_q;
+  logic          [IbErrIcDets-1:0] err_valid_d;
+  ib_err_event_t [IbErrIcDets-1:0] err_q;
+  ib_err_event_t [IbErrIcDets-1:0] err_d;
 
   always_comb begin
-    err_d           = '0;
-    err_d.src       = ESRC_ICACHE;
-    err_d.kind      = EKIND_PARITY;
-    err_d.cls       = ECLS_CORRECTED;
-    err_d.requester = EREQ_CORE_A;
-    err_d.addr      = {l_addr_q, 3'b000};
-    for (int w = Ways - 1; w >= 0; w--) begin
-      if (perr_ways[w]) begin
-        err_d.syndrome[2:0] = 3'(w);
-      end
+    err_valid_d = '0;
+    err_d       = '0;
+    for (int unsigned w = 0; w < Ways; w++) begin
+      err_valid_d[w]         = perr_now && perr_ways[w];
+      err_d[w].src           = ESRC_ICACHE;
+      err_d[w].kind          = EKIND_PARITY;
+      err_d[w].cls           = ECLS_CORRECTED;
+      err_d[w].requester     = EREQ_CORE_A;
+      err_d[w].addr          = {l_addr_q, 3'b000};
+      err_d[w].syndrome[2:0] = 3'(w);
+      err_d[w].syndrome[3]   = lk_tag_perr[w];
+      err_d[w].syndrome[4]   = lk_hit && lk_data_perr && lk_match[w];
     end
-    err_d.syndrome[3] = (lk_tag_perr != '0);
-    err_d.syndrome[4] = lk_hit && lk_data_perr;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      err_valid_q <= 1'b0;
+      err_valid_q <= '0;
     end else begin
-      err_valid_q <= perr_now;
+      err_valid_q <= err_valid_d;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (perr_now) begin
-      err_q <= err_d;
+  for (genvar w = 0; w < IbErrIcDets; w++) begin : g_err
+    always_ff @(posedge clk_i) begin
+      if (err_valid_d[w]) begin
+        err_q[w] <= err_d[w];
+      end
     end
   end
 
   assign err_valid_o = err_valid_q;
   assign err_o       = err_q;
-  assign err_lost_o  = 1'b0;
 
   // ---------------------------------------------------------------------------------------------
   // Maintenance

@@ -107,6 +107,7 @@ module ib_lsu
     // A line left the D-cache (reservation clear)
     input  logic                     dc_evict_valid_i,
     input  logic          [    31:0] dc_evict_addr_i,
+    input  logic                     dc_evict_set_i,    // only the set is known (tag parity)
     // Cache control and privilege: D-cache enable (atomics on AXI memory need it), a whole D-cache
     // operation committed (clears a reservation in AXI memory), U-mode and the menvcfg fields
     // that allow cache-block operations there
@@ -347,6 +348,7 @@ module ib_lsu
       .valid_o       (resv_valid),
       .evict_valid_i (dc_evict_valid_i),
       .evict_tag_i   (dc_evict_addr_i[31-:ResvTagW]),
+      .evict_set_i   (dc_evict_set_i),
       .cbo_clear_i   (dq_cbo_start),
       .dcop_clear_i  (dc_op_clear_i)
   );

@@ -4,7 +4,9 @@
 //   (trap_clear_i) and by a DMA write into the granule. Gives the SC
 //   check (valid, same granule, no DMA write into it reported in this cycle; for a DTCM SC
 //   without the D-cache eviction term, which cannot hit a DTCM granule) and compares DMA
-//   writes with the granules of the LR in ME and in WB.
+//   writes with the granules of the LR in ME and in WB. A D-cache eviction clears a
+//   reservation on its line; one after a tag parity error (only the set known) clears a
+//   reservation in AXI memory whose line falls in that set.
 // Latency: a set or clear is visible in the next cycle; the checks are combinational.
 // Handshakes: none.
 module ib_lsu_resv
@@ -42,6 +44,7 @@ module ib_lsu_resv
     // A line left the D-cache (eviction, maintenance): clears a reservation on its granule
     input  logic                evict_valid_i,
     input  logic [ResvTagW-1:0] evict_tag_i,
+    input  logic                evict_set_i,     // only the set (index bits) of the tag is known
     // A cache-block operation on the granule of the uop in ME (me_tag_i) starts; a whole D-cache
     // operation commits (clears a reservation in AXI memory)
     input  logic                cbo_clear_i,
@@ -49,22 +52,36 @@ module ib_lsu_resv
 );
 
 
+  // D-cache set index bits of a granule tag (the granule is the D-cache line).
+  localparam int unsigned DcIndexW = ib_dcache_pkg::dc_index_w(Cfg);
+
+  if (ResvGranuleLog2 != ib_dcache_pkg::DcOffW || DcIndexW >= ResvTagW) begin : g_chk_granule
+    $error("ib_lsu_resv: the reservation granule must be the D-cache line");
+  end
+
   logic                valid_q;
   logic                valid_d;
   logic [ResvTagW-1:0] tag_q;
   logic                dma_hit_resv;
 
-  // A D-cache eviction of the granule counts as a DMA write into it (the line is the granule).
-  assign dma_hit_resv = (dma_wr_valid_i && (dma_tag_i == tag_q))
-                     || (evict_valid_i && (evict_tag_i == tag_q));
-  assign me_dma_hit_o = (dma_wr_valid_i && (dma_tag_i == me_tag_i))
-                     || (evict_valid_i && (evict_tag_i == me_tag_i));
-  assign wb_dma_hit_o = (dma_wr_valid_i && (dma_tag_i == wb_tag_i))
-                     || (evict_valid_i && (evict_tag_i == wb_tag_i));
+  // An eviction hits a granule: the same line, or (only the set known) a line of AXI memory in
+  // the same set.
+  function automatic logic evict_hit(logic [ResvTagW-1:0] t);
+    if (!evict_valid_i) return 1'b0;
+    if (!evict_set_i) return evict_tag_i == t;
+    return (evict_tag_i[DcIndexW-1:0] == t[DcIndexW-1:0]) && ib_in_pow2(
+        {t, ResvGranuleLog2'(0)}, Cfg.AxiMemBase, IbAxiMemSizeLog2
+    );
+  endfunction
 
-  assign sc_ok_o = valid_q && (sc_tag_i == tag_q) && !dma_hit_resv;
-  assign sc_ok_tcm_o = valid_q && (sc_tag_i == tag_q) && !(dma_wr_valid_i && (dma_tag_i == tag_q));
-  assign valid_o = valid_q;
+  // A D-cache eviction of the granule counts as a DMA write into it (the line is the granule).
+  assign dma_hit_resv = (dma_wr_valid_i && (dma_tag_i == tag_q)) || evict_hit(tag_q);
+  assign me_dma_hit_o = (dma_wr_valid_i && (dma_tag_i == me_tag_i)) || evict_hit(me_tag_i);
+  assign wb_dma_hit_o = (dma_wr_valid_i && (dma_tag_i == wb_tag_i)) || evict_hit(wb_tag_i);
+
+  assign sc_ok_o      = valid_q && (sc_tag_i == tag_q) && !dma_hit_resv;
+  assign sc_ok_tcm_o  = valid_q && (sc_tag_i == tag_q) && !(dma_wr_valid_i && (dma_tag_i == tag_q));
+  assign valid_o      = valid_q;
 
   logic maint_clear;
 
@@ -99,9 +116,12 @@ module ib_lsu_resv
   a_set_xor_sc :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(set_i && sc_clear_i));
   // The D-cache evicts only AXI memory lines, so the two SC checks differ only for a granule
-  // there (sc_ok_tcm_o is used for DTCM SCs alone).
+  // there (sc_ok_tcm_o is used for DTCM SCs alone). A set-only eviction (tag parity error) has a
+  // tag built from the flipped bits.
+  logic evict_full;
+  assign evict_full = evict_valid_i && !evict_set_i;
   a_evict_in_aximem :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) evict_valid_i |-> ib_in_pow2(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) evict_full |-> ib_in_pow2(
       {evict_tag_i, ResvGranuleLog2'(0)}, Cfg.AxiMemBase, IbAxiMemSizeLog2
   ));
   /* verilator lint_on SYNCASYNCNET */

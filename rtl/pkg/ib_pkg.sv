@@ -559,6 +559,17 @@ package ib_pkg;
     logic [IbSyndW-1:0] syndrome;
   } ib_err_event_t;
 
+  // Detectors per source that can fire in one cycle, each with its own event port (fault
+  // chapter, event ports): a TCM checks two banks of two halves, the I-cache the tags and data of
+  // its ways, the D-cache its lookup and the two halves of a write-back copy row; the instruction
+  // master reports one bus error (one R beat per cycle) and a timeout per ID in use, the data
+  // master one event per requester (MSHRs, uncached path, write-back buffer).
+  localparam int unsigned IbErrTcmDets = 4;  // bank * 2 + half
+  localparam int unsigned IbErrIcDets = 4;  // way (at most 4 ways)
+  localparam int unsigned IbErrDcDets = 3;  // lookup, write-back copy half 0, half 1
+  localparam int unsigned IbErrAxiIDets = 5;  // bus error, timeout of ID 0 .. 3
+  localparam int unsigned IbErrAxiDDets = 4;  // MSHR 0, MSHR 1, uncached path, write-back
+
   // Error injection (fault collector registers -> targets). An armed target applies the flip to
   // its next write and answers with a one-cycle done pulse, which disarms it.
   localparam int unsigned IbEccWordW = 32 + IbSyndW;  // SECDED (39,32) word

@@ -1,15 +1,17 @@
 // ib_tcm_ctrl: one tightly coupled memory (instanced as ITCM and DTCM): two banks interleaved on
 // 64-bit words (bank = addr[3]), SECDED (39,32) per 32-bit half, read-modify-write of partial
 // halves, per-bank arbitration of five requesters and a write-back register per bank, with lock
-// and starvation counters for the AXI slave and the store-buffer drain; error injection.
+// and starvation counters for the AXI slave, the store-buffer drain and the scrubber; error
+// injection.
 // Handshakes: valid/gnt per requester; the grant is combinational from valid, addr[3] and
 // registered bank state (busy, lock, starve, hold, turn). Priority per bank: core B, core A,
 // drain, AXI, write-back of a corrected read, scrubber; a locked bank grants only core A; a
-// starving AXI or drain request wins its bank (the two alternate when both starve), except that
-// in the first free cycle after such a win a core request goes first.
+// starving AXI, drain or scrub request wins its bank (AXI and drain alternate when both starve;
+// a starving scrubber goes first when it is its turn or no other one starves), except that in
+// the first free cycle after such a win a core request goes first.
 // Latency: a read granted in t answers in t+1 (rsp_valid, corrected data, corr/uncorr per half);
 // a full-half write is written in t; a partial half in t+1 (bank busy in t+1); axi_wr_err_o in
-// t+1; error events are registered and appear in t+2 (one per cycle, err_lost_o for the rest);
+// t+1; error events are registered and appear in t+2 (one port per bank and half);
 // a corrected half is queued for write-back at the end of t+1; inject_done_o in t+1. A data-port
 // read dropped by the core (data_drop_i in t+1) reports no event and queues no write-back.
 // Specification: chapter "TCM controller and AXI4 slave port".
@@ -64,10 +66,10 @@ module ib_tcm_ctrl
     output mem_rsp_t scrub_rsp_o,  // corrected data and error flags
     // Configuration
     input logic [LostW-1:0] starve_limit_i,  // lost cycles before AXI/drain wins
-    // Error events toward the fault collector
-    output logic err_valid_o,  // an event (registered)
-    output ib_err_event_t err_o,  // source, class, requester, address
-    output logic err_lost_o,  // more events this cycle, not reported
+    input logic [LostW-1:0] scrub_limit_i,  // lost cycles before the scrubber wins
+    // Error events toward the fault collector, one port per bank and half (bank * 2 + half)
+    output logic [IbErrTcmDets-1:0] err_valid_o,  // an event (registered)
+    output ib_err_event_t [IbErrTcmDets-1:0] err_o,  // source, class, requester, address
     // Error injection (fault collector): flip bits of the next written code word
     input logic inject_arm_i,  // armed until inject_done_o
     input logic [IbEccWordW-1:0] inject_mask_i,  // bits inverted (check bits 38:32)
@@ -94,7 +96,7 @@ module ib_tcm_ctrl
   localparam int unsigned NumBanks = 2;
   localparam int unsigned BankBit = 3;  // address bit that selects the bank (2:0 the byte)
   localparam int unsigned RowLsb = BankBit + 1;  // lowest row address bit
-  localparam int unsigned NumCand = 4;  // error candidates per cycle: bank x half
+  localparam int unsigned NumCand = IbErrTcmDets;  // error detectors: bank x half
 
   // Requester code of each index, for the error events. The write-backs only write full halves
   // (no read, no event); they carry the scrubber's code.
@@ -117,6 +119,9 @@ module ib_tcm_ctrl
   end
   if ($bits(core_a_req_i.wdata) != IbTcmW || $bits(core_a_req_i.be) != IbTcmBeW) begin : g_w_err
     $error("ib_tcm_ctrl: tcm_req_t must carry a 64-bit word with 8 byte enables");
+  end
+  if (IbErrTcmDets != 4) begin : g_det_err
+    $error("ib_tcm_ctrl: one error event port per bank and half (IbErrTcmDets = 4)");
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -187,8 +192,11 @@ module ib_tcm_ctrl
   logic [NumBanks-1:0][ LostW-1:0] axi_lost_q;  // consecutive cycles the AXI slave lost the bank
   logic [NumBanks-1:0]             drain_starve_q;  // the drain wins the bank when it requests
   logic [NumBanks-1:0][ LostW-1:0] drain_lost_q;  // consecutive cycles the drain lost the bank
+  logic [NumBanks-1:0]             scrub_starve_q;  // the scrubber wins the bank when it requests
+  logic [NumBanks-1:0][ LostW-1:0] scrub_lost_q;  // consecutive cycles the scrubber lost it
   logic [NumBanks-1:0]             hold_q;  // a starving requester won; no free cycle since
   logic [NumBanks-1:0]             turn_q;  // both starving: the drain goes first
+  logic [NumBanks-1:0]             scrub_turn_q;  // a starving scrubber goes first
 
   // ---------------------------------------------------------------------------------------------
   // Per-bank arbitration
@@ -198,11 +206,15 @@ module ib_tcm_ctrl
   logic [NumBanks-1:0][NumReq-1:0] bank_gnt;  // one-hot grant per bank
   logic [NumBanks-1:0]             axi_ovr;  // the AXI slave starves and requests the bank
   logic [NumBanks-1:0]             drain_ovr;  // the drain starves and requests the bank
+  logic [NumBanks-1:0]             scrub_ovr;  // the scrubber starves and requests the bank
+  logic [NumBanks-1:0]             any_ovr;  // some starving requester requests the bank
   logic [NumBanks-1:0]             ovr_drain;  // the starving requester served is the drain
+  logic [NumBanks-1:0]             ovr_scrub;  // ... the scrubber
   logic [NumBanks-1:0][NumReq-1:0] ovr_mask;  // the starving requester served
   logic [NumBanks-1:0]             ovr_gnt;  // the bank is granted to that starving requester
   logic [NumBanks-1:0]             axi_lost;  // AXI requested the bank and was not granted
   logic [NumBanks-1:0]             drain_lost;  // the drain requested the bank, not granted
+  logic [NumBanks-1:0]             scrub_lost;  // the scrubber requested the bank, not granted
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_arb
     always_comb begin
@@ -211,11 +223,19 @@ module ib_tcm_ctrl
       end
     end
 
-    // Starvation override: of two starving requesters the one whose turn it is.
+    // Starvation override: the starving scrubber when it is its turn or it starves alone, else
+    // of the AXI slave and the drain the one whose turn it is.
     assign axi_ovr[b]   = axi_starve_q[b] && bank_req[b][ReqAxi];
     assign drain_ovr[b] = drain_starve_q[b] && bank_req[b][ReqDrain];
-    assign ovr_drain[b] = drain_ovr[b] && (!axi_ovr[b] || turn_q[b]);
-    assign ovr_mask[b]  = ovr_drain[b] ? (NumReq'(1) << ReqDrain) : (NumReq'(1) << ReqAxi);
+    assign scrub_ovr[b] = scrub_starve_q[b] && bank_req[b][ReqScrub];
+    assign any_ovr[b]   = axi_ovr[b] || drain_ovr[b] || scrub_ovr[b];
+    assign ovr_scrub[b] = scrub_ovr[b] && (scrub_turn_q[b] || !(axi_ovr[b] || drain_ovr[b]));
+    assign ovr_drain[b] = !ovr_scrub[b] && drain_ovr[b] && (!axi_ovr[b] || turn_q[b]);
+    always_comb begin
+      if (ovr_scrub[b]) ovr_mask[b] = NumReq'(1) << ReqScrub;
+      else if (ovr_drain[b]) ovr_mask[b] = NumReq'(1) << ReqDrain;
+      else ovr_mask[b] = NumReq'(1) << ReqAxi;
+    end
 
     // The mask depends on registered state and the AXI and drain requests only (early signals,
     // from registers); the late core address enters through bank_req alone. In a hold cycle a
@@ -225,7 +245,7 @@ module ib_tcm_ctrl
         bank_mask[b] = '0;
       end else if (lock_q[b]) begin
         bank_mask[b] = NumReq'(1) << ReqCoreA;
-      end else if (axi_ovr[b] || drain_ovr[b]) begin
+      end else if (any_ovr[b]) begin
         bank_mask[b] = hold_q[b] ? (ovr_mask[b] | CoreMask) : ovr_mask[b];
       end else begin
         bank_mask[b] = '1;
@@ -239,10 +259,10 @@ module ib_tcm_ctrl
         .gnt_o(bank_gnt[b])
     );
 
-    assign ovr_gnt[b] = (axi_ovr[b] || drain_ovr[b]) && !busy[b] && !lock_q[b]
-                     && ((bank_gnt[b] & ovr_mask[b]) != '0);
+    assign ovr_gnt[b] = any_ovr[b] && !busy[b] && !lock_q[b] && ((bank_gnt[b] & ovr_mask[b]) != '0);
     assign axi_lost[b] = bank_req[b][ReqAxi] && !bank_gnt[b][ReqAxi];
     assign drain_lost[b] = bank_req[b][ReqDrain] && !bank_gnt[b][ReqDrain];
+    assign scrub_lost[b] = bank_req[b][ReqScrub] && !bank_gnt[b][ReqScrub];
   end
 
   assign gnt          = bank_gnt[0] | bank_gnt[1];
@@ -268,7 +288,7 @@ module ib_tcm_ctrl
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Starvation counters (AXI slave and drain), hold and turn
+  // Starvation counters (AXI slave, drain, scrubber), hold and turns
   // ---------------------------------------------------------------------------------------------
   // Saturating count of consecutive lost cycles; cleared by any cycle not lost.
   function automatic logic [LostW-1:0] lost_next(logic lost, logic [LostW-1:0] cnt);
@@ -285,8 +305,11 @@ module ib_tcm_ctrl
   logic [NumBanks-1:0]            axi_starve_d;
   logic [NumBanks-1:0][LostW-1:0] drain_lost_d;
   logic [NumBanks-1:0]            drain_starve_d;
+  logic [NumBanks-1:0][LostW-1:0] scrub_lost_d;
+  logic [NumBanks-1:0]            scrub_starve_d;
   logic [NumBanks-1:0]            hold_d;
   logic [NumBanks-1:0]            turn_d;
+  logic [NumBanks-1:0]            scrub_turn_d;
 
   always_comb begin
     for (int unsigned b = 0; b < NumBanks; b++) begin
@@ -294,16 +317,21 @@ module ib_tcm_ctrl
       axi_starve_d[b]   = starve_next(axi_lost[b], axi_lost_q[b], starve_limit_i);
       drain_lost_d[b]   = lost_next(drain_lost[b], drain_lost_q[b]);
       drain_starve_d[b] = starve_next(drain_lost[b], drain_lost_q[b], starve_limit_i);
+      scrub_lost_d[b]   = lost_next(scrub_lost[b], scrub_lost_q[b]);
+      scrub_starve_d[b] = starve_next(scrub_lost[b], scrub_lost_q[b], scrub_limit_i);
     end
   end
 
   // Hold: set by a grant to a starving requester, kept through the bank's busy cycle, cleared by
   // the next free cycle (which the cores get first). Turn: after a starving requester is served,
-  // the other one goes first when both starve.
+  // the other one goes first when both starve. Scrub turn: set when the AXI slave or the drain
+  // is served over a starving scrubber, cleared when the scrubber is served.
   always_comb begin
     for (int unsigned b = 0; b < NumBanks; b++) begin
-      hold_d[b] = ovr_gnt[b] || (hold_q[b] && busy[b]);
-      turn_d[b] = ovr_gnt[b] ? !ovr_drain[b] : turn_q[b];
+      hold_d[b]       = ovr_gnt[b] || (hold_q[b] && busy[b]);
+      turn_d[b]       = (ovr_gnt[b] && !ovr_scrub[b]) ? !ovr_drain[b] : turn_q[b];
+      scrub_turn_d[b] = scrub_turn_q[b];
+      if (ovr_gnt[b]) scrub_turn_d[b] = !ovr_scrub[b] && scrub_ovr[b];
     end
   end
 
@@ -314,16 +342,22 @@ module ib_tcm_ctrl
       axi_starve_q   <= '0;
       drain_lost_q   <= '0;
       drain_starve_q <= '0;
+      scrub_lost_q   <= '0;
+      scrub_starve_q <= '0;
       hold_q         <= '0;
       turn_q         <= '0;
+      scrub_turn_q   <= '0;
     end else begin
       lock_q         <= lock_d;
       axi_lost_q     <= axi_lost_d;
       axi_starve_q   <= axi_starve_d;
       drain_lost_q   <= drain_lost_d;
       drain_starve_q <= drain_starve_d;
+      scrub_lost_q   <= scrub_lost_d;
+      scrub_starve_q <= scrub_starve_d;
       hold_q         <= hold_d;
       turn_q         <= turn_d;
+      scrub_turn_q   <= scrub_turn_d;
     end
   end
 
@@ -572,18 +606,14 @@ module ib_tcm_ctrl
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Error events: up to four candidates per cycle, the most severe (then lowest index) reported.
+  // Error events: one detector per bank and half (the read checked in this cycle, whatever its
+  // requester: core port, read-ahead word of a double read, merge, AXI slave, scrubber), each
+  // with its own registered event port, so that no event of a cycle is lost.
   // ---------------------------------------------------------------------------------------------
-  ib_err_event_t                    cand                                             [NumCand];
-
-  logic          [NumCand-1:0]      cand_valid;
-  logic          [NumCand-1:0][1:0] cand_sev;  // 2 fatal, 1 uncorrected, 0 corrected
-  logic                             pick_valid;
-  logic                             cand_multi;  // more than one candidate
-  ib_err_event_t                    pick;
-  logic                             err_valid_q;
-  ib_err_event_t                    err_q;
-  logic                             err_lost_q;
+  logic          [NumCand-1:0] cand_valid;
+  ib_err_event_t [NumCand-1:0] cand;
+  logic          [NumCand-1:0] err_valid_q;
+  ib_err_event_t [NumCand-1:0] err_q;
 
   // Class of an uncorrectable error: reported to software only for core and AXI reads and for
   // AXI merges (SLVERR); otherwise data is lost.
@@ -597,89 +627,35 @@ module ib_tcm_ctrl
   always_comb begin
     for (int unsigned b = 0; b < NumBanks; b++) begin
       for (int unsigned h = 0; h < 2; h++) begin
-        cand_valid[2*b+h]     = (rd_single[b][h] || rd_double[b][h]) && !rd_dropped[b];
-        cand[2*b+h].src       = ErrSrc;
-        cand[2*b+h].kind      = rd_double[b][h] ? EKIND_ECC_DOUBLE : EKIND_ECC_SINGLE;
-        cand[2*b+h].cls       = ECLS_CORRECTED;
+        cand_valid[2*b+h] = (rd_single[b][h] || rd_double[b][h]) && !rd_dropped[b];
+        cand[2*b+h].src = ErrSrc;
+        cand[2*b+h].kind = rd_double[b][h] ? EKIND_ECC_DOUBLE : EKIND_ECC_SINGLE;
+        cand[2*b+h].cls = rd_double[b][h] ? double_class(acc_who_q[b], busy[b]) : ECLS_CORRECTED;
         cand[2*b+h].requester = acc_who_q[b];
-        cand[2*b+h].addr      = {acc_addr_q[b], 1'(h), 2'b00};
-        cand[2*b+h].syndrome  = rd_synd[b][h];
-        cand_sev[2*b+h]       = 2'd0;
-        if (rd_double[b][h]) begin
-          cand[2*b+h].cls = double_class(acc_who_q[b], busy[b]);
-          cand_sev[2*b+h] = (cand[2*b+h].cls == ECLS_FATAL) ? 2'd2 : 2'd1;
-        end
+        cand[2*b+h].addr = {acc_addr_q[b], 1'(h), 2'b00};
+        cand[2*b+h].syndrome = rd_synd[b][h];
       end
-    end
-  end
-
-  // The following word of a double read ranks below every other candidate: it is a fetch ahead
-  // of need, so the events of the cycle's own accesses are not lost to it (its word is read
-  // again when its block is fetched, unless corrected).
-  logic                    a2_q;  // the last cycle read the following word of a double read
-  logic [NumCand-1:0]      cand_ahead;  // candidate of that read
-  logic [NumCand-1:0][2:0] cand_rank;
-  logic [        2:0]      pick_rank;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      a2_q <= 1'b0;
-    end else begin
-      a2_q <= a2_rd;
-    end
-  end
-
-  always_comb begin
-    for (int unsigned c = 0; c < NumCand; c++) begin
-      cand_ahead[c] = a2_q && (1'(c >> 1) != rsp_bank_q[ReqCoreA]);
-      cand_rank[c]  = {!cand_ahead[c], cand_sev[c]};
-    end
-  end
-
-  always_comb begin
-    pick_valid = 1'b0;
-    pick       = cand[0];
-    pick_rank  = 3'd0;
-    for (int unsigned c = 0; c < NumCand; c++) begin
-      if (cand_valid[c] && (!pick_valid || (cand_rank[c] > pick_rank))) begin
-        pick_valid = 1'b1;
-        pick       = cand[c];
-        pick_rank  = cand_rank[c];
-      end
-    end
-  end
-
-
-  // More than one candidate: some candidate has another one below it.
-  always_comb begin
-    logic seen;
-    seen       = 1'b0;
-    cand_multi = 1'b0;
-    for (int unsigned c = 0; c < NumCand; c++) begin
-      cand_multi = cand_multi || (seen && cand_valid[c]);
-      seen       = seen || cand_valid[c];
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      err_valid_q <= 1'b0;
-      err_lost_q  <= 1'b0;
+      err_valid_q <= '0;
     end else begin
-      err_valid_q <= pick_valid;
-      err_lost_q  <= cand_multi;
+      err_valid_q <= cand_valid;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (pick_valid) begin
-      err_q <= pick;
+  for (genvar c = 0; c < NumCand; c++) begin : g_err
+    always_ff @(posedge clk_i) begin
+      if (cand_valid[c]) begin
+        err_q[c] <= cand[c];
+      end
     end
   end
 
   assign err_valid_o = err_valid_q;
   assign err_o       = err_q;
-  assign err_lost_o  = err_lost_q;
 
   // ---------------------------------------------------------------------------------------------
   // Assertions
@@ -703,14 +679,25 @@ module ib_tcm_ctrl
     else $error("ib_tcm_ctrl: bank %0d locked and granted to another requester", b);
     a_axi_starve_wins :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     axi_ovr[b] && !busy[b] && !lock_q[b] && !hold_q[b]
+                     axi_ovr[b] && !busy[b] && !lock_q[b] && !hold_q[b] && !ovr_scrub[b]
                      && !(drain_ovr[b] && turn_q[b]) |-> bank_gnt[b][ReqAxi])
     else $error("ib_tcm_ctrl: bank %0d starving AXI request not granted", b);
     a_drain_starve_wins :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     drain_ovr[b] && !busy[b] && !lock_q[b] && !hold_q[b]
+                     drain_ovr[b] && !busy[b] && !lock_q[b] && !hold_q[b] && !ovr_scrub[b]
                      && !(axi_ovr[b] && !turn_q[b]) |-> bank_gnt[b][ReqDrain])
     else $error("ib_tcm_ctrl: bank %0d starving drain request not granted", b);
+    a_scrub_starve_wins :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     scrub_ovr[b] && !busy[b] && !lock_q[b] && !hold_q[b]
+                     && (scrub_turn_q[b] || !(axi_ovr[b] || drain_ovr[b]))
+                     |-> bank_gnt[b][ReqScrub])
+    else $error("ib_tcm_ctrl: bank %0d starving scrub request not granted", b);
+    // Of two overrides in a row with the scrubber starving, one is the scrubber's.
+    a_scrub_turn :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     scrub_turn_q[b] && scrub_ovr[b] && ovr_gnt[b] |-> ovr_scrub[b])
+    else $error("ib_tcm_ctrl: bank %0d scrub turn not taken", b);
     a_hold_core_first :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      hold_q[b] && !busy[b] && ((bank_req[b] & CoreMask) != '0)
@@ -720,7 +707,8 @@ module ib_tcm_ctrl
     assert property (@(posedge clk_i) disable iff (!rst_ni) ovr_gnt[b] |=> hold_q[b])
     else $error("ib_tcm_ctrl: bank %0d starving requester served without a hold", b);
     a_starving_alternate :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) ovr_gnt[b] |=> (turn_q[b] == !$past(
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     ovr_gnt[b] && !ovr_scrub[b] |=> (turn_q[b] == !$past(
         ovr_drain[b]
     )))
     else $error("ib_tcm_ctrl: bank %0d turn not passed after a starving requester won", b);
@@ -814,9 +802,6 @@ module ib_tcm_ctrl
   a_inject_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) inj_done_q |-> inj_used_q)
   else $error("ib_tcm_ctrl: injection done without being used");
-  a_err_lost_has_err :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) err_lost_q |-> err_valid_q)
-  else $error("ib_tcm_ctrl: lost events without a reported event");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

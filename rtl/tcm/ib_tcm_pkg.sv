@@ -1,5 +1,6 @@
 // ib_tcm_pkg: constants of the TCM recovery paths and of the TCM configuration page
-// (core-local page LPAGE_TCM): scrub interval width and reset value, register offsets.
+// (core-local page LPAGE_TCM): scrub interval width and reset value, scrub starvation reset
+// value, register offsets.
 // Constants only: no logic, no latency, no handshakes.
 package ib_tcm_pkg;
 
@@ -13,6 +14,11 @@ package ib_tcm_pkg;
   // Register offsets in the page (bytes). The scrubber block of TCM k starts at
   // TcmRegScrubBase + k * TcmRegScrubStride.
   localparam logic [11:0] TcmRegStarve = 12'h000;  // LIMIT [7:0]
+  localparam logic [11:0] TcmRegScrubStarve = 12'h004;  // LIMIT [7:0], scrubbers
+
+  // Reset value of the scrubbers' starvation limit (bank cycles a scrub read may lose before it
+  // wins its bank).
+  localparam logic [7:0] IbScrubStarveReset = 8'd16;
   localparam logic [11:0] TcmRegScrubBase = 12'h010;
   localparam logic [11:0] TcmRegScrubStride = 12'h020;
   localparam logic [4:0] TcmRegScrubCtrl = 5'h00;  // EN [0]

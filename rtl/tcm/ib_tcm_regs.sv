@@ -1,5 +1,6 @@
 // ib_tcm_regs: TCM configuration page of the core-local register block (LPAGE_TCM).
-// Function: the starvation limit of both TCM controllers, enable and interval of the ITCM and
+// Function: the starvation limits of both TCM controllers (AXI slave and drain; scrubbers),
+//   enable and interval of the ITCM and
 //   DTCM scrubbers, their positions (read only) and their counters (words read, words with a
 //   corrected half, words with an uncorrectable half, passes), incremented by the scrubbers'
 //   count pulses; 32-bit wrapping counters, a write sets a counter (a pulse of that cycle is
@@ -25,6 +26,7 @@ module ib_tcm_regs
     output ib_reg_rsp_t                       reg_rsp_o,         // rdata, err (same cycle)
     // TCM controllers
     output logic        [LostW-1:0]           starve_limit_o,    // both controllers
+    output logic        [LostW-1:0]           scrub_starve_o,    // both controllers, scrubbers
     // Scrubbers, index 0 ITCM, 1 DTCM
     output logic        [ NumT-1:0]           scrub_en_o,        // enable
     output logic        [ NumT-1:0][IntW-1:0] scrub_interval_o,  // cycles between reads
@@ -41,8 +43,8 @@ module ib_tcm_regs
   localparam int unsigned CntUncorr = 2;
   localparam int unsigned CntPasses = 3;
 
-  if (LostW > 32) begin : g_chk_lost
-    $error("ib_tcm_regs: TcmStarveReset must be at most 32 bits");
+  if (LostW > 32 || LostW != $bits(IbScrubStarveReset)) begin : g_chk_lost
+    $error("ib_tcm_regs: TcmStarveReset must be at most 32 bits, as wide as IbScrubStarveReset");
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -50,10 +52,12 @@ module ib_tcm_regs
   // ---------------------------------------------------------------------------------------------
   logic [    31:0] wmask;  // byte enables as a bit mask
   logic            hit_starve;
+  logic            hit_sstarve;  // scrubbers' starvation limit
   logic [NumT-1:0] hit_blk;  // offset inside scrubber block k
   logic [     4:0] blk_off;  // offset inside a block
 
-  assign hit_starve = (reg_req_i.offset == TcmRegStarve);
+  assign hit_starve  = (reg_req_i.offset == TcmRegStarve);
+  assign hit_sstarve = (reg_req_i.offset == TcmRegScrubStarve);
   always_comb begin
     for (int unsigned k = 0; k < NumT; k++) begin
       hit_blk[k] = (reg_req_i.offset >= (TcmRegScrubBase + 12'(k) * TcmRegScrubStride))
@@ -77,6 +81,7 @@ module ib_tcm_regs
   // Registers
   // ---------------------------------------------------------------------------------------------
   logic [LostW-1:0]                   starve_q;
+  logic [LostW-1:0]                   sstarve_q;
   logic [ NumT-1:0]                   en_q;
   logic [ NumT-1:0][  IntW-1:0]       interval_q;
   logic [ NumT-1:0][NumCnt-1:0][31:0] cnt_q;
@@ -87,6 +92,14 @@ module ib_tcm_regs
       starve_q <= Cfg.TcmStarveReset;
     end else if (wr && hit_starve) begin
       starve_q <= LostW'(merge(32'(starve_q), reg_req_i.wdata, wmask));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sstarve_q <= IbScrubStarveReset;
+    end else if (wr && hit_sstarve) begin
+      sstarve_q <= LostW'(merge(32'(sstarve_q), reg_req_i.wdata, wmask));
     end
   end
 
@@ -135,6 +148,7 @@ module ib_tcm_regs
   end
 
   assign starve_limit_o   = starve_q;
+  assign scrub_starve_o   = sstarve_q;
   assign scrub_en_o       = en_q;
   assign scrub_interval_o = interval_q;
 
@@ -146,6 +160,10 @@ module ib_tcm_regs
     reg_rsp_o.err = 1'b1;
     if (hit_starve) begin
       reg_rsp_o.rdata = 32'(starve_q);
+      reg_rsp_o.err   = 1'b0;
+    end
+    if (hit_sstarve) begin
+      reg_rsp_o.rdata = 32'(sstarve_q);
       reg_rsp_o.err   = 1'b0;
     end
     for (int unsigned k = 0; k < NumT; k++) begin
@@ -172,7 +190,9 @@ module ib_tcm_regs
   // The assertions read the asynchronous reset in disable iff; no logic samples it.
   /* verilator lint_off SYNCASYNCNET */
   a_blocks_disjoint :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({hit_starve, hit_blk}))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {hit_starve, hit_sstarve, hit_blk}
+  ))
   else $error("ib_tcm_regs: offset decodes to more than one register block");
   a_req_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(reg_valid_i))

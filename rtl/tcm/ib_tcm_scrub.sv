@@ -2,10 +2,12 @@
 // Function: walks the 64-bit words 0 .. SizeBytes/8 - 1 in order, one read every
 //   max(interval_i, 1) cycles while en_i is high; the controller writes a corrected half back
 //   (its write-back register), so reading is how the scrubber corrects in place. The scrub
-//   requester has the lowest priority: it is granted idle bank cycles only. Count pulses per
-//   word read, per word with a corrected half, per word with an uncorrectable half, per pass.
-// Handshakes: scrub_valid_o/scrub_req_o held until scrub_gnt_i; the response comes one cycle
-//   after the grant (scrub_rsp_valid_i), never back-pressured.
+//   requester has the lowest priority: it is granted idle bank cycles, or by its starvation
+//   counter in the controller. Count pulses per word read, per word with a corrected half, per
+//   word with an uncorrectable half, per pass.
+// Handshakes: scrub_valid_o/scrub_req_o held until scrub_gnt_i or until en_i falls (withdrawn;
+//   the position is kept); the response comes one cycle after the grant (scrub_rsp_valid_i),
+//   never back-pressured.
 // Latency: a request when the interval counter reaches zero; count pulses registered, in the
 //   cycle after the response (word, corrected, uncorrectable) or after the grant (pass).
 module ib_tcm_scrub
@@ -135,9 +137,10 @@ module ib_tcm_scrub
 
   a_req_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   scrub_valid_o && !scrub_gnt_i && en_i |=> scrub_valid_o && $stable(
+                   scrub_valid_o && !scrub_gnt_i && en_i
+                   |=> !en_i || (scrub_valid_o && $stable(
       scrub_req_o
-  ))
+  )))
   else $error("ib_tcm_scrub: request withdrawn before its grant");
   a_rsp_after_gnt :
   assert property (@(posedge clk_i) disable iff (!rst_ni) scrub_rsp_valid_i == gnt_q)

@@ -285,13 +285,6 @@ module ib_top
   logic                 ic_perf_miss;
   logic                 ic_perf_fill_wait;
   logic                 ic_idle;  // no I-cache request outstanding
-  // Error events of the I-cache and the AXI instruction master, for the fault collector
-  logic                 ic_err_valid;
-  ib_err_event_t        ic_err;
-  logic                 ic_err_lost;
-  logic                 axi_i_err_valid;
-  ib_err_event_t        axi_i_err;
-  logic                 axi_i_err_lost;
 
   // D-cache: read grant, busy flag, sequenced port, line evictions, miss event, PMP denial of
   // the read in its lookup, no core request outstanding
@@ -305,6 +298,7 @@ module ib_top
   dcs_rsp_t             dcs_rsp;
   logic                 dc_evict_valid;
   logic          [31:0] dc_evict_addr;
+  logic                 dc_evict_set;  // only the set of dc_evict_addr is known
   logic                 dc_miss;
   logic                 dc_deny;
   logic                 dc_live;
@@ -380,6 +374,7 @@ module ib_top
       .dcs_rsp_i       (dcs_rsp),
       .dc_evict_valid_i(dc_evict_valid),
       .dc_evict_addr_i (dc_evict_addr),
+      .dc_evict_set_i  (dc_evict_set),
       .dc_miss_i       (dc_miss),
       .dc_deny_o       (dc_deny),
       .dbg_ctrl_i      (dbg_ctrl),
@@ -615,12 +610,10 @@ module ib_top
   // ---------------------------------------------------------------------------------------------
   // ITCM and DTCM
   // ---------------------------------------------------------------------------------------------
-  logic          itcm_err_valid;
-  ib_err_event_t itcm_err;
-  logic          dtcm_err_valid;
-  ib_err_event_t dtcm_err;
-  logic          itcm_err_lost;
-  logic          dtcm_err_lost;
+  logic          [IbErrTcmDets-1:0] itcm_err_valid;
+  ib_err_event_t [IbErrTcmDets-1:0] itcm_err;
+  logic          [IbErrTcmDets-1:0] dtcm_err_valid;
+  ib_err_event_t [IbErrTcmDets-1:0] dtcm_err;
 
   // TCM recovery: scrubbers, configuration page, error injection. The injection inputs are
   // idle until the fault collector drives them.
@@ -630,6 +623,7 @@ module ib_top
   ib_inject_t                                                                inject;
   ib_inject_ack_t                                                            inject_ack;
   logic           [                        7:0]                              tcm_starve_limit;
+  logic           [                        7:0]                              scrub_starve_limit;
   logic           [ib_tcm_pkg::IbScrubTcms-1:0]                              scrub_en;
   logic           [ib_tcm_pkg::IbScrubTcms-1:0][ib_tcm_pkg::IbScrubIntW-1:0] scrub_interval;
   logic           [ib_tcm_pkg::IbScrubTcms-1:0][                       31:0] scrub_word;
@@ -693,9 +687,9 @@ module ib_top
       .scrub_rsp_valid_o (scrub_rsp_valid[ScrubItcm]),
       .scrub_rsp_o       (scrub_rsp[ScrubItcm]),
       .starve_limit_i    (tcm_starve_limit),
+      .scrub_limit_i     (scrub_starve_limit),
       .err_valid_o       (itcm_err_valid),
       .err_o             (itcm_err),
-      .err_lost_o        (itcm_err_lost),
       .inject_arm_i      (inject.itcm_arm),
       .inject_mask_i     (inject.flip_mask),
       .inject_done_o     (itcm_inject_done),
@@ -738,9 +732,9 @@ module ib_top
       .scrub_rsp_valid_o (scrub_rsp_valid[ScrubDtcm]),
       .scrub_rsp_o       (scrub_rsp[ScrubDtcm]),
       .starve_limit_i    (tcm_starve_limit),
+      .scrub_limit_i     (scrub_starve_limit),
       .err_valid_o       (dtcm_err_valid),
       .err_o             (dtcm_err),
-      .err_lost_o        (dtcm_err_lost),
       .inject_arm_i      (inject.dtcm_arm),
       .inject_mask_i     (inject.flip_mask),
       .inject_done_o     (dtcm_inject_done),
@@ -877,24 +871,17 @@ module ib_top
   // ---------------------------------------------------------------------------------------------
   // D-cache, uncached and AXI device paths, AXI4 data master
   // ---------------------------------------------------------------------------------------------
-  axi_ax_t             d_aw;
-  axi_w_t              d_w;
-  axi_b_t              d_b;
-  axi_ax_t             d_ar;
-  axi_r_t              d_r;
-  // Error events of the D-cache and the data master, for the fault collector.
-  logic                dc_err_valid;
-  ib_err_event_t       dc_err;
-  logic                dc_err_lost;
-  logic                axi_d_err_valid;
-  ib_err_event_t       axi_d_err;
-  logic                axi_d_err_lost;
+  axi_ax_t       d_aw;
+  axi_w_t        d_w;
+  axi_b_t        d_b;
+  axi_ax_t       d_ar;
+  axi_r_t        d_r;
 
   // Interrupt controller (page LPAGE_IRQ) and machine timer (page LPAGE_TIMER).
-  logic                irq_meip;
-  logic          [6:0] irq_ext_id;
-  logic                tmr_mtip;
-  logic                tmr_msip;
+  logic          irq_meip;
+  logic    [6:0] irq_ext_id;
+  logic          tmr_mtip;
+  logic          tmr_msip;
 
   ib_irq_ctrl #(
       .Cfg(Cfg)
@@ -946,6 +933,7 @@ module ib_top
       .reg_req_i       (lpage_req),
       .reg_rsp_o       (tcm_page_rsp),
       .starve_limit_o  (tcm_starve_limit),
+      .scrub_starve_o  (scrub_starve_limit),
       .scrub_en_o      (scrub_en),
       .scrub_interval_o(scrub_interval),
       .scrub_word_i    (scrub_word),
@@ -958,46 +946,57 @@ module ib_top
   // ---------------------------------------------------------------------------------------------
   // Fault collector: error logs, bus timeout limits, retire and windowed watchdogs, injection
   // ---------------------------------------------------------------------------------------------
-  logic           [ib_fault_pkg::FltSrcs-1:0] fault_err_valid;
-  ib_err_event_t  [ib_fault_pkg::FltSrcs-1:0] fault_err;
-  logic           [ib_fault_pkg::FltSrcs-1:0] fault_err_lost;
-  logic           [                      1:0] retire_insn;
-  logic           [                     31:0] retire_pc;
-  logic           [                     31:0] axi_timeout_limit;
-  ib_inject_t                                 fault_inject;
-  ib_inject_ack_t                             fault_inject_ack;
+  // Error events of the D-cache and the data master, of the I-cache and the AXI instruction
+  // master, for the fault collector
+  logic           [           IbErrDcDets-1:0] dc_err_valid;
+  ib_err_event_t  [           IbErrDcDets-1:0] dc_err;
+  logic           [         IbErrAxiDDets-1:0] axi_d_err_valid;
+  ib_err_event_t  [         IbErrAxiDDets-1:0] axi_d_err;
+  logic           [           IbErrIcDets-1:0] ic_err_valid;
+  ib_err_event_t  [           IbErrIcDets-1:0] ic_err;
+  logic           [         IbErrAxiIDets-1:0] axi_i_err_valid;
+  ib_err_event_t  [         IbErrAxiIDets-1:0] axi_i_err;
 
-  // Event ports by source. The AXI slave's errors are TCM events with requester EREQ_AXI. The
-  // watchdog entries are the collector's own.
+  logic           [ib_fault_pkg::FltPorts-1:0] fault_err_valid;
+  ib_err_event_t  [ib_fault_pkg::FltPorts-1:0] fault_err;
+  logic           [                       1:0] retire_insn;
+  logic           [                      31:0] retire_pc;
+  logic           [                      31:0] axi_timeout_limit;
+  ib_inject_t                                  fault_inject;
+  ib_inject_ack_t                              fault_inject_ack;
+
+  // Event ports, one per detector (ib_fault_pkg port table). The AXI slave's errors are TCM
+  // events with requester EREQ_AXI. The watchdog entries are the collector's own.
+  localparam int unsigned FpItcm = ib_fault_pkg::FltPortItcm;
+  localparam int unsigned FpDtcm = ib_fault_pkg::FltPortDtcm;
+  localparam int unsigned FpIc = ib_fault_pkg::FltPortIcache;
+  localparam int unsigned FpDc = ib_fault_pkg::FltPortDcache;
+  localparam int unsigned FpAxiI = ib_fault_pkg::FltPortAxiI;
+  localparam int unsigned FpAxiD = ib_fault_pkg::FltPortAxiD;
+  localparam int unsigned FpPer = ib_fault_pkg::FltPortPeriph;
+
   always_comb begin
-    fault_err_valid                  = '0;
-    fault_err                        = '0;
-    fault_err_lost                   = '0;
-    fault_err_valid[ESRC_ITCM]       = itcm_err_valid;
-    fault_err[ESRC_ITCM]             = itcm_err;
-    fault_err_lost[ESRC_ITCM]        = itcm_err_lost;
-    fault_err_valid[ESRC_DTCM]       = dtcm_err_valid;
-    fault_err[ESRC_DTCM]             = dtcm_err;
-    fault_err_lost[ESRC_DTCM]        = dtcm_err_lost;
-    fault_err_valid[ESRC_ICACHE]     = ic_err_valid;
-    fault_err[ESRC_ICACHE]           = ic_err;
-    fault_err_lost[ESRC_ICACHE]      = ic_err_lost;
-    fault_err_valid[ESRC_AXI_I]      = axi_i_err_valid;
-    fault_err[ESRC_AXI_I]            = axi_i_err;
-    fault_err_lost[ESRC_AXI_I]       = axi_i_err_lost;
-    fault_err_valid[ESRC_DCACHE]     = dc_err_valid;
-    fault_err[ESRC_DCACHE]           = dc_err;
-    fault_err_lost[ESRC_DCACHE]      = dc_err_lost;
-    fault_err_valid[ESRC_AXI_D]      = axi_d_err_valid;
-    fault_err[ESRC_AXI_D]            = axi_d_err;
-    fault_err_lost[ESRC_AXI_D]       = axi_d_err_lost;
+    fault_err_valid                        = '0;
+    fault_err                              = '0;
+    fault_err_valid[FpItcm+:IbErrTcmDets]  = itcm_err_valid;
+    fault_err[FpItcm+:IbErrTcmDets]        = itcm_err;
+    fault_err_valid[FpDtcm+:IbErrTcmDets]  = dtcm_err_valid;
+    fault_err[FpDtcm+:IbErrTcmDets]        = dtcm_err;
+    fault_err_valid[FpIc+:IbErrIcDets]     = ic_err_valid;
+    fault_err[FpIc+:IbErrIcDets]           = ic_err;
+    fault_err_valid[FpAxiI+:IbErrAxiIDets] = axi_i_err_valid;
+    fault_err[FpAxiI+:IbErrAxiIDets]       = axi_i_err;
+    fault_err_valid[FpDc+:IbErrDcDets]     = dc_err_valid;
+    fault_err[FpDc+:IbErrDcDets]           = dc_err;
+    fault_err_valid[FpAxiD+:IbErrAxiDDets] = axi_d_err_valid;
+    fault_err[FpAxiD+:IbErrAxiDDets]       = axi_d_err;
     // Peripheral-port timeout: the bridge holds the access's address while it waits.
-    fault_err_valid[ESRC_PERIPH]     = periph_timeout;
-    fault_err[ESRC_PERIPH].src       = ESRC_PERIPH;
-    fault_err[ESRC_PERIPH].kind      = EKIND_TIMEOUT;
-    fault_err[ESRC_PERIPH].cls       = ECLS_UNCORRECTED;
-    fault_err[ESRC_PERIPH].requester = EREQ_CORE_A;
-    fault_err[ESRC_PERIPH].addr      = periph_addr_o;
+    fault_err_valid[FpPer]                 = periph_timeout;
+    fault_err[FpPer].src                   = ESRC_PERIPH;
+    fault_err[FpPer].kind                  = EKIND_TIMEOUT;
+    fault_err[FpPer].cls                   = ECLS_UNCORRECTED;
+    fault_err[FpPer].requester             = EREQ_CORE_A;
+    fault_err[FpPer].addr                  = periph_addr_o;
   end
 
   // Retirement for the retire watchdog: instructions only (a trap loop is no progress).
@@ -1018,7 +1017,6 @@ module ib_top
       .wdt_rst_ni            (wdt_rst_ni),
       .err_valid_i           (fault_err_valid),
       .err_i                 (fault_err),
-      .err_lost_i            (fault_err_lost),
       .retire_valid_i        (retire_insn),
       .retire_pc_i           (retire_pc),
       .fetch_enable_i        (fetch_enable_sync),
@@ -1078,6 +1076,7 @@ module ib_top
       .dcs_rsp_o      (dcs_rsp),
       .evict_valid_o  (dc_evict_valid),
       .evict_addr_o   (dc_evict_addr),
+      .evict_set_o    (dc_evict_set),
       .dev_valid_i    (axidev_valid),
       .dev_req_i      (axidev_req),
       .dev_ready_o    (axidev_ready),
@@ -1102,10 +1101,8 @@ module ib_top
       .timeout_force_i(inject.axi_d_timeout),
       .err_valid_o    (dc_err_valid),
       .err_o          (dc_err),
-      .err_lost_o     (dc_err_lost),
       .axi_err_valid_o(axi_d_err_valid),
       .axi_err_o      (axi_d_err),
-      .axi_err_lost_o (axi_d_err_lost),
       .perf_miss_o    (dc_miss),
       .inj_i          (inject),
       .inj_done_o     (dc_inject_done),
@@ -1172,7 +1169,6 @@ module ib_top
       .quarantine_i    (ic_quarantine),
       .err_valid_o     (ic_err_valid),
       .err_o           (ic_err),
-      .err_lost_o      (ic_err_lost),
       .perf_miss_o     (ic_perf_miss),
       .perf_fill_wait_o(ic_perf_fill_wait),
       .inject_arm_i    (inject.ic_tag_arm),
@@ -1211,8 +1207,7 @@ module ib_top
       .limit_i     (axi_timeout_limit),
       .force_i     (inject.axi_i_timeout),
       .err_valid_o (axi_i_err_valid),
-      .err_o       (axi_i_err),
-      .err_lost_o  (axi_i_err_lost)
+      .err_o       (axi_i_err)
   );
 
   assign m_axi_i_arid_o    = m_i_ar.id;

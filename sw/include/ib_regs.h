@@ -86,6 +86,7 @@
 #define IB_LPAGE_TCM_BASE      (IB_LOCAL_BASE + 0x3000u)
 #define IB_TCM_STARVE          (IB_LPAGE_TCM_BASE + 0x000u) /* LIMIT [7:0], reset 2 */
 #define IB_TCM_STARVE_LIMIT_MASK 0xFFu
+#define IB_TCM_SCRUB_STARVE    (IB_LPAGE_TCM_BASE + 0x004u) /* LIMIT [7:0], reset 16 */
 /* Scrubber block of TCM t (IB_SCRUB_ITCM, IB_SCRUB_DTCM) */
 #define IB_SCRUB_ITCM          0u
 #define IB_SCRUB_DTCM          1u

@@ -4,8 +4,9 @@
  * every page read below: records, counters, status, causes, error answers). The corrupted words
  * are the even words of ecc_words, one per 64-bit TCM word, so that each load finds one error.
  *   1. Twelve loads of words with a single-bit error, without popping: twelve corrected events
- *      from the DTCM; the queue takes eight, the DTCM slot one, three are dropped (CNT_DROP,
- *      OVERFLOW; CNT_DROP also counts events the source reported lost). The counters and STATUS are read, then every record (LOG_INFO, LOG_ADDR,
+ *      from the DTCM, alternately on the event ports of bank 0 and bank 1 (half 0); the queue
+ *      takes eight, the slots of those two ports one each, two are dropped (CNT_DROP,
+ *      OVERFLOW). The counters and STATUS are read, then every record (LOG_INFO, LOG_ADDR,
  *      LOG_TIME) and LOG_POP until the queue is empty; OVERFLOW and the counters are cleared.
  *   2. ACT_UNCORRECTED = NMI | FAULT: a load of the word with a double-bit error takes a load
  *      access fault and raises the NMI (the handler reads NMI_CAUSE and FAULT_CAUSE, clears
@@ -67,7 +68,7 @@ main:
   FLT_RD(t1, FLT_CNT_CORRECTED)
   FCHECK(1, t1, 12)
   FLT_RD(t1, FLT_CNT_DROP)
-  FCHECK(2, t1, 3)
+  FCHECK(2, t1, 2)
   li s1, 0
 1:
   FLT_RD(t1, FLT_LOG_INFO)
@@ -78,7 +79,7 @@ main:
   addi s1, s1, 1
   j 1b
 2:
-  FCHECK(3, s1, 9)
+  FCHECK(3, s1, 10)
   FLT_RD(t1, FLT_STATUS)
   FLT_WR(FLT_STATUS, 2)
   FLT_RD(t1, FLT_STATUS)

@@ -3,10 +3,10 @@
  * each of the 16 words of flip_data (DTCM), one bit in each instruction word of flip_code (ITCM)
  * and two bits in the first word of dbl_word (DTCM)).
  *   flip_code loads the 16 flip_data words: corrected data, corrected fetches; ITCM and DTCM
- *   events in the same cycles, two errors per 64-bit access (one reported, one lost), more
- *   events than the log holds (overflow). The program then reads STATUS, CNT_CORRECTED and
- *   CNT_DROP (result words 0..2) and drains the log into result words 4.. (LOG_INFO, LOG_ADDR
- *   per record; count in word 3).
+ *   events in the same cycles, two errors per 64-bit access (both reported, each half by its
+ *   own detector), more events than the log holds (overflow). The program then reads STATUS,
+ *   CNT_CORRECTED and CNT_DROP (result words 0..2) and drains the log into result words 4..
+ *   (LOG_INFO, LOG_ADDR per record; count in word 3).
  *   Before the start the test also reads flip_data and dbl_word through the AXI slave port
  *   (events with requester AXI; SLVERR on the double-bit beat), so CNT_UNCORRECTED is cleared
  *   after the drain.
