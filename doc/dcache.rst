@@ -164,7 +164,9 @@ for inval) and performs ``cbo.inval`` as a flush when CBIE is 01. A cache-block 
 a reservation on its block, and a whole D-cache operation (``mcachectl``) one in AXI memory.
 Reservation: ``evict_valid_o/evict_addr_o`` pulses for every line that leaves the cache
 (replacement, CBO flush/inval, walk invalidate or flush, ECC or parity invalidate); the LSU
-clears a reservation on its granule (32 bytes, the line).
+clears a reservation on its granule (32 bytes, the line). A parity invalidation's address is
+built from the flipped tag, so it comes with ``evict_set_o``: the LSU then clears a reservation
+in AXI memory whose line lies in the same set.
 
 Cache control: ``cache_ctl_i.dc_en`` (a disabled cache neither allocates nor hits: reads and
 drained stores to AXI memory take the uncached path; software cleans the cache before disabling
@@ -330,7 +332,14 @@ quarantined ID is dropped.
 Error handling
 --------------
 
-D-cache events (``err_valid_o/err_o/err_lost_o``, source ``ESRC_DCACHE``):
+D-cache events (``err_valid_o[2:0]/err_o[2:0]``, source ``ESRC_DCACHE``), one port per
+detector so that events of one cycle are all reported: port 0 the lookup (a lookup finds a tag
+parity error of its set or checks the addressed word of the hit way, one event at most), ports
+1 and 2 the two halves of the row the write-back buffer copies in the cycle (its word address,
+``{line, row, half, 00}``, requester ``EREQ_SCRUB``). A tag parity event cannot name the line
+(the tag is the error): its address holds the set in the index bits (other bits zero) and its
+syndrome the way (bits 2:0) and the tag flag (bit ``DcSyndTagBit`` = 3); its eviction pulse
+carries ``evict_set_o``, so the LSU clears a reservation on any line of AXI memory in that set.
 
 ================================================  =========================================
 detected                                           action, event kind and class
@@ -347,14 +356,20 @@ double-bit error, read or AMO, dirty line          precise access fault; line ke
 double-bit error in a partial store's old word     store dropped for that word (never
                                                    re-encoded over bad data); ECC double,
                                                    fatal
+single-bit error in a copied dirty line            written back corrected; ECC single,
+                                                   corrected (per half of the row)
 double-bit error in a copied dirty line            written back as read; ECC double, fatal
 tag parity error, clean line                       line invalidated, the access misses and
                                                    refetches; parity, corrected
-tag parity error, dirty line                       line invalidated (its address is lost);
+tag parity error, dirty line                       line invalidated (its address is lost:
+                                                   the event carries set and way; a
+                                                   reservation in that set is cleared);
                                                    parity, fatal
 ================================================  =========================================
 
-Data master events (``axi_err_valid_o/axi_err_o/axi_err_lost_o``, source ``ESRC_AXI_D``):
+Data master events (``axi_err_valid_o[3:0]/axi_err_o[3:0]``, source ``ESRC_AXI_D``), one
+port per requester: MSHR 0, MSHR 1 (unused with one MSHR), the uncached path, the write-back
+buffer:
 
 ================================================  =========================================
 SLVERR/DECERR or timeout on                        action, class

@@ -12,7 +12,7 @@ a ``wdt_clk`` cycle is named.
 Files: ``rtl/fault/ib_fault_pkg.sv`` (register offsets, fields, record type),
 ``rtl/fault/ib_fault.sv`` (the unit: instances and output registers),
 ``rtl/fault/ib_fault_regs.sv`` (register page, actions, causes, timeouts, injection),
-``rtl/fault/ib_fault_log.sv`` (event input stage, per-class counters, per-source slots, log
+``rtl/fault/ib_fault_log.sv`` (event input stage, per-class counters, per-port slots, log
 queue), ``rtl/fault/ib_fault_rwdt.sv`` (retire watchdog), ``rtl/fault/ib_fault_wdt.sv`` (windowed
 watchdog, both clock domains). File list ``rtl/fault.f``.
 
@@ -21,15 +21,15 @@ Block diagram
 
 ::
 
-   err_valid_i/err_i/err_lost_i [source]          retire_valid_i, running
+   err_valid_i/err_i [port]                       retire_valid_i, running
         |                                                |
    +----v---------------------------+            +-------v--------+
-   | input register (one per source)|<-----------| ib_fault_rwdt  | expiry event
+   | input register (one per port)  |<-----------| ib_fault_rwdt  | expiry event
    +----+----------------+----------+<----+      +----------------+
         |                |                |      +----------------+  core | wdt_clk
         | class, kind    | record         +------| ib_fault_wdt   |<-- kick, config
         v                v                       |  cdc handshakes|    (handshake cells)
-   actions, counters  per-source slot            +----------------+
+   actions, counters  per-port slot              +----------------+
    NMI/fault causes   round-robin -> log queue (ib_fifo, 8 records)
         |                                  |
         v                                  v
@@ -39,10 +39,43 @@ Block diagram
 Event sources
 -------------
 
-The collector takes one event port per ``ib_err_src_e`` value: ``err_valid_i[s]``,
-``err_i[s]`` (``ib_err_event_t``), ``err_lost_i[s]``, each a registered one-cycle pulse per
-event from its source. The two watchdogs are inside the collector; their port entries
-(``ESRC_RETIRE_WDT``, ``ESRC_WDT``) are ignored and must be tied to zero.
+The collector takes one event port per *detector*: every check that can find an error in a
+cycle has its own ``err_valid_i[p]`` and ``err_i[p]`` (``ib_err_event_t``, which names its
+source), a one-cycle pulse per event. A source that can detect several errors in one cycle
+(two TCM banks of two halves, the ways of the I-cache, the D-cache lookup and the two halves
+of a write-back copy row, the IDs of a master) presents each on its own port, so no event of a
+cycle is lost at the source: every detected error reaches the collector with its address and
+syndrome. The only lost events are those of a full log (overflow, below). The port table
+(``ib_fault_pkg``; the per-source counts ``IbErrTcmDets`` .. ``IbErrAxiDDets`` in
+``ib_pkg``):
+
+==================  ==========  ==============================================================
+ports               source      detector (port index within the source)
+==================  ==========  ==============================================================
+0 .. 3              ITCM        bank ``b``, half ``h``: ``2b + h``; the check of whatever read
+                                the bank did in the cycle before (fetch, read-ahead word of a
+                                double read, data load, merge of a partial write, AXI slave,
+                                scrubber)
+4 .. 7              DTCM        as ITCM
+8 .. 11             I-cache     way ``w`` (tag or data parity of that way in one lookup); ways
+                                the configuration does not have stay idle
+12                  D-cache     the lookup (tag parity of the set, or SECDED of the addressed
+                                word of the hit way; one of the two per lookup)
+13, 14              D-cache     half 0 and half 1 of the row copied into the write-back buffer
+15                  AXI_I       SLVERR or DECERR beat (one R beat per cycle)
+16 .. 19            AXI_I       timeout of ID 0 .. 3 (``Cfg.AxiMaxReads`` at most 4)
+20, 21              AXI_D       MSHR 0, MSHR 1 (channel: port 21 unused)
+22, 23              AXI_D       uncached path, write-back buffer
+24                  PERIPH      peripheral-port timeout (made in ``ib_top``)
+25                  RETIRE_WDT  the retire watchdog (inside the collector; input tied to zero)
+26                  WDT         the windowed watchdog (inside the collector; input tied to
+                                zero)
+==================  ==========  ==============================================================
+
+Each event's ``src`` field must be its port's source (an assertion checks it). ``ESRC_CORE``
+has no port. The AXI slave's errors are TCM events (requester ``EREQ_AXI``) on the TCM ports:
+its read and its merge go through the bank's check like any other access. The sources' events
+per port:
 
 ====================  ======================  ====================================================
 source                unit                    events (kind, class)
@@ -58,7 +91,11 @@ source                unit                    events (kind, class)
                                               refetch)
 ``ESRC_DCACHE``       D-cache                 SECDED data single (corrected), double (uncorrected
                                               on a clean line, fatal on a dirty line), tag parity
-                                              (fatal on a dirty line)
+                                              (fatal on a dirty line): the tag is unknown, so the
+                                              address holds the set in its index bits (other bits
+                                              zero) and the syndrome the way (bits 2:0) and the
+                                              tag flag (bit 3); a reservation on that set is
+                                              cleared
 ``ESRC_AXI_I``        instruction master      SLVERR or DECERR (uncorrected), timeout
                                               (``EKIND_TIMEOUT``, fatal, as the instruction
                                               cache chapter gives)
@@ -139,26 +176,27 @@ syndrome (7), timestamp (32). The timestamp is the value of the free-running ``T
 
 Path of an event to the log:
 
-1. Input cycle ``t+1`` (source pulse in ``t``): the event sits in the input register of its
-   source. It is counted (``CNT_<class>`` += 1, saturating at 0xFFFF; all events of the cycle,
-   any number of sources), given its action, and offered to the per-source slot.
-2. Each source has one slot (one record). If the slot is empty, or is drained in the same
+1. Input cycle ``t+1`` (port pulse in ``t``): the event sits in the input register of its
+   port. It is counted (``CNT_<class>`` += 1, saturating at 0xFFFF; all events of the cycle,
+   any number of ports), given its action, and offered to the port's slot.
+2. Each port has one slot (one record). If the slot is empty, or is drained in the same
    cycle, the record enters it. Otherwise the record is dropped: ``CNT_DROP`` += 1 and
-   ``STATUS.OVERFLOW`` is set.
+   ``STATUS.OVERFLOW`` is set (log overflow).
 3. Each cycle a round-robin arbiter over the full slots moves one record into the log queue
    (8 records) if the queue is not full; a slot waits while the queue is full. The arbiter
-   grants the first full slot at or after its pointer (source number, wrapping to 0); after a
-   grant the pointer moves to the granted source plus one (reset: 0). A slot drained in a cycle
-   takes that cycle's new event of its source.
+   grants the first full slot at or after its pointer (port number, wrapping to 0); after a
+   grant the pointer moves to the granted port plus one (reset: 0). A slot drained in a cycle
+   takes that cycle's new event of its port.
 4. Software reads the oldest record in ``LOG_INFO``, ``LOG_ADDR``, ``LOG_TIME`` and removes it
    by writing ``LOG_POP``. Records leave the queue in the order they entered it.
 
-So the events of one cycle from different sources are all counted and all logged (within as many
-cycles as there are events, with room in the queue); an event that finds its source's slot full
-(a source with back-to-back events while the queue is full), or reported by a source only through
-``err_lost_i``, is counted in ``CNT_DROP`` and sets ``OVERFLOW``. A pulse of ``err_lost_i``
-counts one lost event (the source lost at least one); lost events are not counted in the class
-counters (their class is unknown). An event's action never waits for the log.
+So the events of one cycle, of different sources or of several detectors of one source, are all
+counted and all logged (within as many cycles as there are events, with room in the queue, and
+in the same input cycle, so their records carry one timestamp); an event that finds its port's
+slot full (a detector with a second event while its record waits behind a full queue or the
+other slots) is dropped: counted in ``CNT_DROP`` (and in its class counter) and sets
+``OVERFLOW``. This is the only way an event is lost. An event's action never waits for the
+log.
 
 Timeouts
 --------
@@ -364,9 +402,8 @@ port                                  dir  function
 ``clk_i``, ``rst_ni``                 in   core clock, core-domain reset (synchronized)
 ``wdt_clk_i``, ``wdt_rst_ni``         in   watchdog clock and its reset (asynchronous; released
                                            inside by ``ib_rst_sync``)
-``err_valid_i[IbErrSrcs]``            in   event pulse per ``ib_err_src_e``
-``err_i[IbErrSrcs]``                  in   ``ib_err_event_t`` per source
-``err_lost_i[IbErrSrcs]``             in   more events of that cycle were lost by the source
+``err_valid_i[FltPorts]``             in   event pulse per detector (port table above)
+``err_i[FltPorts]``                   in   ``ib_err_event_t`` per port (naming its source)
 ``retire_valid_i[1:0]``               in   a slot retired an instruction (``RET_INSN``)
 ``retire_pc_i[31:0]``                 in   pc of the youngest instruction retired this cycle
 ``fetch_enable_i``                    in   the core may run
@@ -412,9 +449,16 @@ test                what it checks
                     configuration
 ``fault_tcm``       backdoor bit flips in 16 DTCM and 16 ITCM words and a double-bit DTCM word:
                     AXI slave reads of a flipped and the double-bit word (events with
-                    requester AXI, SLVERR); simultaneous ITCM and DTCM events, lost events,
-                    overflow, every record's address and syndrome against the testbench's
-                    SECDED model, an uncorrected load with NMI, fault output and safe state
+                    requester AXI, SLVERR); simultaneous ITCM and DTCM events, two events of
+                    one TCM in one cycle, overflow, every record's address and syndrome against
+                    the testbench's SECDED model, an uncorrected load with NMI, fault output
+                    and safe state
+``fault_multi``     two or more detectors of one source in one cycle, every event logged with
+                    no overflow: both halves of a fetch restart's block and the read-ahead word
+                    of its double read (three ITCM events, two banks), both halves of a loaded
+                    DTCM word and of a word the AXI slave reads (random bits); the program
+                    reads every record back; each record's source, requester, address and
+                    syndrome (testbench SECDED model) and one timestamp per group
 ``fault_axi_d``     data-master timeouts (``AXI_TIMEOUT`` 200; the memory model answers 1500
                     cycles late): a load's refill, a store's refill, an uncached load, an AXI
                     device store's B, a write-back's B; the precise faults, the imprecise

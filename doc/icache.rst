@@ -317,15 +317,17 @@ Event fields: bus error ``EKIND_BUS``, ``ECLS_UNCORRECTED``, ``ESRC_AXI_I``; tim
   ``L`` is then replayed, misses and refills the line from memory. No instruction sees bad data.
   A tag parity error is checked on every way (the valid bit itself may be the flipped bit); data
   parity only on the selected block of the way that hits.
-* The I-cache event (``err_valid_o``, ``err_o``, ``err_lost_o``): ``src`` ``ESRC_ICACHE``,
-  ``kind`` ``EKIND_PARITY``, ``cls`` ``ECLS_CORRECTED``, ``requester`` ``EREQ_CORE_A``, ``addr``
-  the fetch block address, ``syndrome[2:0]`` the lowest erring way, ``syndrome[3]`` a tag parity
-  error, ``syndrome[4]`` a data parity error, ``syndrome[6:5]`` zero. One lookup per cycle, so at
-  most one event per cycle; ``err_lost_o`` is always zero.
+* The I-cache events (``err_valid_o[w]``, ``err_o[w]``, one port per way ``w``, so the ways
+  that err in one lookup each report): ``src`` ``ESRC_ICACHE``, ``kind`` ``EKIND_PARITY``,
+  ``cls`` ``ECLS_CORRECTED``, ``requester`` ``EREQ_CORE_A``, ``addr`` the fetch block address,
+  ``syndrome[2:0]`` the way, ``syndrome[3]`` a tag parity error of that way, ``syndrome[4]`` a
+  data parity error of that way (the hit way), ``syndrome[6:5]`` zero. Ports of ways the
+  configuration does not have stay idle.
 * Master events: ``addr`` the transaction's ``ARADDR``, ``syndrome[1:0]`` the first error
   ``RRESP`` (zero for a timeout), ``syndrome[6:4]`` zero, ``syndrome[3:2]`` zero, ``requester``
-  ``EREQ_CORE_A``. One event per transaction (its first error beat, or its expiry). When two
-  events fall in one cycle the expiry is reported and ``err_lost_o`` is set.
+  ``EREQ_CORE_A``. One event per transaction (its first error beat, or its expiry): the bus
+  error on port 0 (one R beat per cycle), the expiry of ID ``i`` on port ``1 + i``, so events of
+  one cycle are all reported.
 
 Error injection
 ~~~~~~~~~~~~~~~
@@ -370,8 +372,8 @@ port                               dir  function
 ``limit_i[31:0]``                  in   timeout limit (the fault collector's
                                         ``AXI_TIMEOUT``)
 ``force_i``                        in   timeout injection (``ib_inject_t.axi_i_timeout``)
-``err_valid_o``, ``err_o``         out  error event (bus error, timeout)
-``err_lost_o``                     out  events lost in the cycle
+``err_valid_o``, ``err_o``         out  error events, ``IbErrAxiIDets`` ports (bus error;
+                                        timeout of ID 0 .. 3)
 =================================  ===  ====================================================
 
 AR fields:

@@ -160,6 +160,9 @@ port                              dir  function
 ``dcs_gnt_i``                     in
 ``dcs_done_i/dcs_rsp_i``          in   one-cycle answer, ``dcs_rsp_t``
 ``dc_evict_valid_i/_addr_i``      in   a line left the D-cache (reservation clear)
+``dc_evict_set_i``                in   with ``dc_evict_valid_i``: only the set of the address
+                                       is known (tag parity error); a reservation in AXI
+                                       memory in that set is cleared
 ``dc_miss_i``                     in   performance event: a D-cache miss took an MSHR
 ``dc_deny_o``                     out  the read in the D-cache's lookup is PMP-denied (no
                                        access, answered with an error)
@@ -395,15 +398,15 @@ Parameters: ``Cfg``, ``SizeBytes``, ``BaseAddr``, ``ib_err_src_e ErrSrc``,
 ``scrub_gnt_o``                   out
 ``scrub_rsp_valid_o/_rsp_o``      out
 ``starve_limit_i[7:0]``           in   lost cycles before the AXI slave wins a bank
+``scrub_limit_i[7:0]``     in   lost cycles before the scrubber wins a bank
 ``inject_arm_i``                  in   error injection armed (``ib_inject_t.itcm_arm`` or
                                        ``dtcm_arm``)
 ``inject_mask_i[38:0]``           in   ``ib_inject_t.flip_mask``
 ``inject_done_o``                 out  ``ib_inject_ack_t.itcm_done`` or ``dtcm_done``
 ``data_drop_i``                   in   the core data port's read granted in the last cycle
                                        was dropped: no error event, no write-back from it
-``err_valid_o/err_o``             out  ``ib_err_event_t`` per detected error
-``err_lost_o``                    out  with ``err_valid_o``: more events of the same cycle
-                                       were detected and not reported
+``err_valid_o[3:0]/err_o[3:0]``   out  ``ib_err_event_t`` per detected error, one port per
+                                       bank ``b`` and half ``h`` (index ``2b + h``)
 ================================  ===  ====================================================
 
 Two banks interleaved on 64-bit words (bank = address bit 3); each bank two 39-bit halves
@@ -485,10 +488,25 @@ FENCE.I is sequenced by the LSU: store-buffer drain, then the D-cache clean of e
 Error events
 ------------
 
-Every unit that detects a fault drives ``err_valid_o`` and ``err_o`` (``ib_err_event_t``:
-source, kind, class, requester, address, syndrome) for one cycle per event, and ``err_lost_o``
-when events of the same cycle were detected and not reported. The fault collector takes one such
-port per source.
+Every unit that detects a fault drives ``err_valid_o[d]`` and ``err_o[d]`` (``ib_err_event_t``:
+source, kind, class, requester, address, syndrome) for one cycle per event, one port per
+*detector* ``d``: each check that can find an error in the same cycle as another of the unit
+has its own port, so no event is lost at the source. Detectors per source (``ib_pkg``):
+
+=================  =====================  ===========================================================
+source             count                  detectors
+=================  =====================  ===========================================================
+ITCM, DTCM         ``IbErrTcmDets`` = 4   bank ``b``, half ``h`` (``2b + h``): any read of the bank
+I-cache            ``IbErrIcDets`` = 4    way ``w`` (tag and data parity of that way in one lookup)
+D-cache            ``IbErrDcDets`` = 3    lookup; write-back copy row half 0; half 1
+AXI instruction    ``IbErrAxiIDets`` = 5  bus error (port 0); timeout of ID ``i`` (port ``1 + i``)
+AXI data           ``IbErrAxiDDets`` = 4  MSHR 0, MSHR 1, uncached path, write-back buffer
+peripheral port    1                      timeout (made in ``ib_top``)
+=================  =====================  ===========================================================
+
+``ib_top`` places the ports in the collector's port table (``ib_fault_pkg``, chapter "Fault
+collector and watchdogs"); the collector gives each port its own log slot. No source has a lost-event output: an event is lost
+only by log overflow, which the collector counts in ``CNT_DROP``.
 
 D-cache
 -------
@@ -496,8 +514,10 @@ D-cache
 ``ib_dcache`` (:doc:`dcache`) sits behind the LSU's read port ``dc_*`` (loads and LR to AXI
 memory), the store-buffer drain for AXI memory, the sequenced port ``dcs_*`` and the AXI device
 path of ``ib_dev_bridge`` (``axidev_*``), drives the AXI4 data master and ``cache_sts.dc_busy``.
-Its error events are ``dc_err_valid``/``dc_err``/``dc_err_lost`` (source ``ESRC_DCACHE``) and
-``axi_d_err_valid``/``axi_d_err``/``axi_d_err_lost`` (``ESRC_AXI_D``) into the fault collector;
+Its error events are ``dc_err_valid``/``dc_err`` (source ``ESRC_DCACHE``, three ports) and
+``axi_d_err_valid``/``axi_d_err`` (``ESRC_AXI_D``, four ports) into the fault collector; its
+eviction pulse ``dc_evict_valid``/``dc_evict_addr`` carries ``dc_evict_set`` (only the set of
+the address is known: a tag parity invalidation) to the LSU's reservation;
 its data master takes ``axi_timeout_limit`` and ``inject.axi_d_timeout``; ``dc_core_idle`` joins
 ``core_req_active`` (WFI clock gating). ``menvcfg``
 holds CBIE and CBCFE (``ib_csr`` outputs ``cbie_o``, ``cbcfe_o``); commit raises an illegal

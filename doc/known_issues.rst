@@ -79,9 +79,11 @@ Caches and AXI masters
 * D-cache: the completion of a timed-out write with W beats still owed is not exercised by any
   test (``fault_axi_d`` times out B with the W beats accepted); the injection hooks are tested
   on a store hit's word and a fill's tag, not on a fill, scrub or AMO word.
-* D-cache: a tag parity error on a dirty line invalidates it (fatal event) and its address is
-  lost, so a reservation on it is not cleared by address; with the cache disabled, uncached
-  reads do not see dirty data still in the cache (software cleans before disabling).
+* D-cache: a tag parity error invalidates the line with its address unknown: the event carries
+  the set and way, and the reservation is cleared when it lies in AXI memory in that set (a
+  reservation on another line of the set is cleared too, so its SC fails); with the cache
+  disabled, uncached reads do not see dirty data still in the cache (software cleans before
+  disabling).
 * The store-buffer drain carries ``user = 0`` (AxPROT[0]); stores are PMP-checked before they
   enter the buffer.
 * An I-cache fill buffer whose ID is quarantined after a timeout is unusable until the late
@@ -115,14 +117,14 @@ Debug
 
 TCMs, PMP, interrupts, fault collector
 
-* ITCM double read after a fetch restart: a read-ahead word whose error event collides with
-  another event in the same cycle is not reported (it ranks lowest; the lost-event flag is
-  set), and a single-bit error of it is corrected without its event; a double read whose first
-  block is not granted reads the other bank for nothing.
+* ITCM double read after a fetch restart: a double read whose first block is not granted reads
+  the other bank for nothing; a read-ahead word with an error that is fetched again before its
+  write-back is granted is reported twice (two records of one error).
 * A TCM write-back of a corrected word is cancelled by any write to its 64-bit word and dropped
-  when its bank's register is full; those errors wait for the scrubber's next pass. The scrubber
-  uses idle bank cycles only and has no forward-progress bound under a requester that takes a
-  bank every cycle.
+  when its bank's register is full; those errors wait for the scrubber's next pass. A scrubber
+  starving under a requester that takes its bank every cycle takes one bank cycle per
+  starvation period (``TCM_SCRUB_STARVE`` + 1 cycles or more) from that requester, DMA
+  included, while it is enabled.
 * The core-local page reads of the TCM page are checked only by its unit bench; the reference
   model does not predict core-local access faults (unmapped offsets).
 * Interrupt service rate: a take with the handler of ``irq_rand`` costs about 75 cycles (entry,
@@ -148,12 +150,27 @@ TCMs, PMP, interrupts, fault collector
   outstanding; NMIs are masked after reset until software sets ``mnstatus.NMIE`` (Smrnmi). A
   reset of the watchdog domain alone leaves the windowed watchdog disabled until software
   writes ``WDT_CTRL`` again (refused while locked). Counters saturate at 16 bits; ``CNT_DROP``
-  counts one per lost-event pulse.
+  counts the events a full log dropped (one slot per event port: a port with a second event
+  while its first waits behind the queue).
 * While a load to a TCM is held in EX its read is repeated every cycle (except during a drain
   wait): the fetch (ITCM, same bank), the AXI slave and the scrubber lose those bank cycles to
   it under the TCM's priorities and starvation counters; no measured figure changed. The
   dropped-read input of the TCM (no ECC action for a dropped read) is tied off in the TCM unit
   bench and exercised only at the top level.
+* Fault collector: one log slot and one input register per event port (27 ports) instead of
+  per source (10): about 2,300 more flops by count of bits; the area was not measured again
+  (``make synth`` not run after the change). Repeated events of one error (a word read again
+  before its write-back is granted) take slots like new ones, so a burst of them can still
+  overflow the log (``fault_tcm`` overflows by design).
+* A starving scrubber lengthens the starvation bound of the AXI slave and the drain by up to
+  three cycles per scrub starvation grant in between (at most one per grant of the AXI slave
+  or the drain); the unit bench checks the bound with that extension.
+* The instruction master has timeout event ports for four IDs: ``Cfg.AxiMaxReads`` above 4 is
+  refused at elaboration.
+* ``fault_multi``, ``dc_ecc`` cases 6 and 7, ``axi-ic_parity`` marker 6 and ``scrub_starve``
+  were not run against the design before its one-port-per-detector events, set-only evictions
+  and scrub starvation counter: that they would fail there (events lost, the SC succeeding, the
+  scrubber waiting without bound) is argued from the old RTL, not shown by a run.
 * Modules past the guideline of about 600 lines of logic (lines that are neither blank nor
   comments): ``ib_top`` (1140, mostly instance wiring), ``ib_dcache`` (910, mostly the wiring of
   its submodules), ``ib_dcache_ctrl`` (703), ``ib_core`` (700), ``ib_tcm_ctrl`` (633) and

@@ -132,6 +132,8 @@ offset  name                   access  fields, reset value
 0x000   TCM_STARVE             RW      LIMIT [7:0]: lost cycles before the AXI slave or the
                                        drain is served (0 behaves as 1). Reset
                                        ``Cfg.TcmStarveReset`` (2)
+0x004   TCM_SCRUB_STARVE       RW      LIMIT [7:0]: lost cycles before a scrub read is served
+                                       (both TCMs, both scrubbers; 0 behaves as 1). Reset 16
 0x010   ITCM_SCRUB_CTRL        RW      EN [0]: scrubber enabled. Reset 0 (the RAMs must be
                                        initialized before it is enabled)
 0x014   ITCM_SCRUB_INTERVAL    RW      INTERVAL [23:0]: cycles between two word reads (0

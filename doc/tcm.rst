@@ -24,8 +24,8 @@ Block diagram
                    |        |        |       |        |
                  +-v--------v--------v-------v--------v-+
                  | per bank: request decode (addr[3]),  |  registered: RMW busy, lock,
-                 | priority B > A > drain > AXI > scrub,|  AXI and drain starvation flags
-                 | lock, starvation override, hold      |  and counters, hold, turn
+                 | priority B > A > drain > AXI > scrub,|  AXI, drain, scrub starvation flags
+                 | lock, starvation override, hold      |  and counters, hold, turns
                  +------+------------------------+------+
                         | bank 0 access          | bank 1 access
                  +------v------+          +------v------+
@@ -35,7 +35,7 @@ Block diagram
                         +-----------+------------+
                                     v
                   response routing (bank of each requester's read, registered),
-                  error event select -> err_valid_o / err_o / err_lost_o
+                  error events, one port per bank and half -> err_valid_o[3:0] / err_o[3:0]
 
    AW -> [ib_fifo 2] -> burst decode -> burst register --+
    W  -> [ib_spill_reg] ---------------------------------+-> write beat -> [beat reg] --+
@@ -66,8 +66,9 @@ parameter         meaning
 ================  ======================================================================
 
 Elaboration checks (``$error``): ``SizeBytes`` is a power of two and at least 8 KiB;
-``BaseAddr`` is aligned to ``SizeBytes``; the request struct has a 64-bit data word. The width of
-``starve_limit_i`` is that of ``Cfg.TcmStarveReset``. Each bank (``ib_tcm_bank``) takes ``Cfg``
+``BaseAddr`` is aligned to ``SizeBytes``; the request struct has a 64-bit data word; four error
+event ports (``IbErrTcmDets``). The width of ``starve_limit_i`` and ``scrub_limit_i`` is
+that of ``Cfg.TcmStarveReset``. Each bank (``ib_tcm_bank``) takes ``Cfg``
 (no field used) and ``Rows = SizeBytes / 16`` from the controller, checked to be a power of two.
 
 Ports
@@ -94,6 +95,7 @@ port                              dir  function
 ``scrub_rsp_valid_o/_rsp_o``      out  read response
 ``starve_limit_i[7:0]``           in   lost cycles before the AXI slave or the drain wins
                                        a bank
+``scrub_limit_i[7:0]``     in   lost cycles before the scrubber wins a bank
 ``inject_arm_i``                  in   error injection armed (``ib_inject_t``)
 ``inject_mask_i[38:0]``           in   bits inverted in the carrier's code word
 ``inject_done_o``                 out  the injection was applied (one cycle)
@@ -101,9 +103,8 @@ port                              dir  function
                                        else core A) granted in the last cycle was dropped by
                                        the core: its ECC check reports no event and queues no
                                        write-back
-``err_valid_o/err_o``             out  ``ib_err_event_t``, registered
-``err_lost_o``                    out  with ``err_valid_o``: further events of the same
-                                       cycle were detected and not reported
+``err_valid_o[3:0]/err_o[3:0]``   out  ``ib_err_event_t`` per bank ``b`` and half ``h``
+                                       (index ``2b + h``), registered
 ``core_a_dbl_i``                  in   with ``core_a_valid_i``: read the following 64-bit
                                        word too (double-width fetch, ITCM)
 ``core_a_dbl_gnt_o``              out  with ``core_a_gnt_o``: the following word is read
@@ -111,8 +112,8 @@ port                              dir  function
                                        ``core_a_rsp_valid_o`` after a double grant
 ================================  ===  ====================================================
 
-``axi_wr_err_o``, ``err_lost_o`` and the ``core_a_dbl`` ports extend the port list of
-:doc:`interfaces`; the DTCM ties ``core_a_dbl_i`` low.
+``axi_wr_err_o``, ``scrub_limit_i`` and the ``core_a_dbl`` ports extend the port list
+of :doc:`interfaces`; the DTCM ties ``core_a_dbl_i`` low.
 
 Double read of core A
 ~~~~~~~~~~~~~~~~~~~~~
@@ -155,16 +156,18 @@ Arbitration
 A requester *requests bank b* in a cycle when its ``*_valid_i`` is high and its
 ``*_req_i.addr[3] == b``. Each bank grants at most one requester per cycle; each requester has
 one request, so it is granted by at most one bank, and ``*_gnt_o`` is the grant of the bank it
-addresses. Two requesters have a starvation counter per bank: the AXI slave and the store-buffer
-drain (below); one of them *starves* on bank ``b`` when its flag ``starve_axi[b]`` or
-``starve_drain[b]`` is set and it requests bank ``b``. In cycle ``t``, for each bank ``b``, in
-this order:
+addresses. Three requesters have a starvation counter per bank: the AXI slave, the store-buffer
+drain and the scrubber (below); one of them *starves* on bank ``b`` when its flag
+``starve_axi[b]``, ``starve_drain[b]`` or ``starve_scrub[b]`` is set and it requests bank ``b``.
+In cycle ``t``, for each bank ``b``, in this order:
 
 1. ``busy[b]`` (the bank is in the second cycle of a read-modify-write): no grant.
 2. ``lock[b]`` (reserved by a locked read of core A): core A is granted if it requests bank
    ``b``; nobody else is.
-3. The AXI slave or the drain starves on bank ``b``: the *served starving requester* is the one
-   that starves; when both do, the drain if ``turn[b]`` is set, else the AXI slave.
+3. The AXI slave, the drain or the scrubber starves on bank ``b``: the *served starving
+   requester* is the scrubber when it starves and ``sturn[b]`` is set or neither of the others
+   starves; otherwise the one of the AXI slave and the drain that starves, and when both do,
+   the drain if ``turn[b]`` is set, else the AXI slave.
 
    a. ``hold[b]`` clear: the served starving requester is granted.
    b. ``hold[b]`` set: a core request of bank ``b`` is granted (core B before core A); without
@@ -174,8 +177,9 @@ this order:
    AXI slave, the bank's write-back (*ECC recovery* below), scrubber.
 
 A grant in rule 3 (to the served starving requester, in 3a or 3b) is a *starvation grant*. At
-the end of a starvation grant's cycle ``hold[b]`` is set and ``turn[b]`` is set if the AXI slave
-was served, cleared if the drain was. ``hold[b]`` stays set through a ``busy[b]`` cycle and is
+the end of a starvation grant's cycle ``hold[b]`` is set, ``turn[b]`` is set if the AXI slave
+was served, cleared if the drain was (kept if the scrubber was), and ``sturn[b]`` is set if the
+AXI slave or the drain was served while the scrubber starved, cleared otherwise. ``hold[b]`` stays set through a ``busy[b]`` cycle and is
 cleared at the end of any other cycle without a starvation grant; so the first cycle after a
 starvation grant (and its read-modify-write cycle) in which the bank is free goes to a core
 request first, and two starving requesters alternate.
@@ -197,13 +201,21 @@ stall network through a bank arbiter.
 Starvation counters
 ~~~~~~~~~~~~~~~~~~~
 
-Each bank has two 8-bit saturating counters, ``lost_axi[b]`` for the AXI slave and
-``lost_drain[b]`` for the drain, with the same rule and the same limit ``starve_limit_i``: at the
+Each bank has three 8-bit saturating counters, ``lost_axi[b]`` for the AXI slave,
+``lost_drain[b]`` for the drain and ``lost_scrub[b]`` for the scrubber, with the same rule; the
+first two use the limit ``starve_limit_i``, the scrubber's ``scrub_limit_i``: at the
 end of a cycle in which the requester requested bank ``b`` and was not granted it the counter
-increments, otherwise it clears. The requester's flag (``starve_axi[b]``, ``starve_drain[b]``) is
-registered: it is set at the end of such a losing cycle when the incremented count is at least
-``starve_limit_i``, and cleared at the end of any other cycle. ``starve_limit_i = 0`` behaves as
-1. A busy or locked cycle counts as lost.
+increments, otherwise it clears. The requester's flag (``starve_axi[b]``, ``starve_drain[b]``,
+``starve_scrub[b]``) is registered: it is set at the end of such a losing cycle when the
+incremented count is at least its limit, and cleared at the end of any other cycle. A limit of 0
+behaves as 1. A busy or locked cycle counts as lost.
+
+Of several starving requesters of a bank, the scrubber is served when it is the only one or its
+*scrub turn* is set; otherwise the AXI slave or the drain as their turn gives. The scrub turn
+(one flag per bank) is set when the AXI slave or the drain is served by a starvation grant
+while the scrubber starves, and cleared when the scrubber is served by one, so of two starvation
+grants in a row with the scrubber starving one is the scrubber's. Every starvation grant sets
+the hold, so a core request goes first in the next free cycle.
 
 Bounds (``N = max(starve_limit_i, 1)``; a requester that keeps requesting the same bank; lock
 cycles, which only core A's atomic sequence causes, not counted):
@@ -219,7 +231,18 @@ cycles, which only core A's atomic sequence causes, not counted):
   six more cycles: a core access in a hold cycle, the other requester's starvation grant, a core
   access in the hold cycle after it, each possibly followed by its read-modify-write cycle (four
   when the core accesses are reads or full-word writes, as all of the LSU's DTCM accesses are).
-  A committed store in the drain and every AXI beat therefore progress within a bound.
+  A committed store in the drain and every AXI beat therefore progress within a bound. A
+  starving scrubber adds to it: each scrub starvation grant in between adds at most three
+  cycles (the scrub read, then a core access in the hold cycle with its read-modify-write
+  cycle), and the scrub turn allows one scrub starvation grant per starvation grant of the AXI
+  slave or the drain (the unit bench checks the bound with this extension).
+* Scrubber: after ``M = max(scrub_limit_i, 1)`` lost cycles it starves and is granted
+  after at most six more: a core access in a hold cycle, one starvation grant of the AXI slave
+  or the drain (then the scrub turn is set), a core access in the next hold cycle, each possibly
+  with its read-modify-write cycle. So a background scrubber progresses under a requester that
+  takes its bank every cycle (requirement: a forward-progress bound as the AXI slave's); the
+  unit bench checks ``M + 6`` on every scrub read, and ``scrub_starve`` measures it at the top
+  level (*What was run*).
 
 With only the AXI slave starving and ``N >= 2``, the hold never changes a grant (the AXI slave's
 flag is clear in the cycle after its own starvation grant), so the slave wins bank ``b`` in the
@@ -300,12 +323,14 @@ wrong path is not known here: with the parameter ``CoreAFetch`` (set for the ITC
 carries the fetches) a fetch error is logged as latent, and the instruction access fault that
 the core takes when such an instruction commits is what software sees.
 
-Up to four events (two banks, two halves) can be detected in one cycle. One is reported:
-``err_valid_o`` and ``err_o`` are registered and show the chosen event in cycle ``t+2``. Choice:
-fatal before uncorrected before corrected, then bank 0 half 0, bank 0 half 1, bank 1 half 0,
-bank 1 half 1. ``err_lost_o`` is high in the same cycle when more than one event was detected;
-the others are not reported individually (the fault collector counts ``err_lost_o`` as an
-overflow).
+Up to four events (two banks, two halves) can be detected in one cycle, whatever the requesters
+of the two banks (a core port, the read-ahead word of a double read, the merge of a partial
+write, the AXI slave, the scrubber). Each bank and half is a detector with its own event port:
+``err_valid_o[2b+h]`` and ``err_o[2b+h]`` are registered and show the event of bank ``b``, half
+``h`` in cycle ``t+2``, so every detected error is reported with its address and syndrome,
+including the read-ahead word's (whose single-bit error is also written back like any other
+read's). The fault collector logs each port in its own slot (chapter "Fault collector and
+watchdogs", event ports).
 
 ECC recovery
 ~~~~~~~~~~~~
@@ -426,9 +451,12 @@ half, a pass completed). Parameters ``Cfg``, ``SizeBytes``, ``BaseAddr``, ``tcm_
 Operation: the scrubber walks the 64-bit words ``0 .. SizeBytes/8 - 1`` in order. A down-counter
 is loaded with ``max(interval_i, 1) - 1`` after each granted read (and when ``en_i`` rises);
 when it is zero and ``en_i`` is high, the scrubber requests a read (``we = 0``, ``user = 0``) of
-``BaseAddr + 8 * word`` and holds the request until it is granted. Its requester has the lowest
-priority, so it is granted only in a cycle no other requester (core, drain, AXI slave,
-write-back) takes on that bank: idle bank cycles only. On the grant the word index advances
+``BaseAddr + 8 * word`` and holds the request until it is granted (or ``en_i`` falls, which
+withdraws it; the word is read after the next enable). Its requester has the lowest
+priority, so it is granted in a cycle no other requester (core, drain, AXI slave, write-back)
+takes on that bank, or, after ``scrub_limit_i`` lost cycles, by a starvation grant
+(*Starvation counters*): a requester that takes the bank every cycle delays a scrub read by a
+bounded number of cycles. On the grant the word index advances
 (wrapping after the last word, which counts a pass). The response in the next cycle is counted;
 a corrected half is written back by the controller's write-back register (*ECC recovery*),
 which is how the scrubber corrects in place; an uncorrectable half is reported by the controller
@@ -446,7 +474,9 @@ ib_tcm_regs (core-local page LPAGE_TCM)
 The TCM configuration page (``LocalBase + 0x3000``, see :doc:`registers`), a register file
 with the page port of the core-local block (``reg_valid_i``, ``reg_req_i``, ``reg_rsp_o``,
 combinational read from registers). It drives the starvation limit of both controllers (reset
-``Cfg.TcmStarveReset``), the enable and interval of both scrubbers, and holds the scrub counters
+``Cfg.TcmStarveReset``), the scrubbers' starvation limit of both controllers
+(``TCM_SCRUB_STARVE``, reset 16, ``ib_tcm_pkg::IbScrubStarveReset``), the enable and interval
+of both scrubbers, and holds the scrub counters
 that the scrubbers' count pulses increment (32 bits, wrapping; a write sets a counter, a count
 pulse in the same cycle is lost).
 

@@ -424,6 +424,22 @@ Units
      - planted errors found within the first pass and corrected; scrub counters; core DTCM
        wait with DMA and scrubbing
      - run
+   * - Scrubber forward progress (starvation counter)
+     - ``scrub_starve`` (FIXED DMA bursts taking one bank of each TCM every cycle); TCM unit
+       bench (scrub starvation grants in the reference model)
+     - every scrub read granted within the programmed limit + 6 cycles; longest wait printed
+     - run
+   * - Every detected error logged (one event port per detector)
+     - ``fault_multi`` (three ITCM detectors and two DTCM detectors in one cycle, AXI slave
+       read of a word with two bad halves), ``dc_ecc`` case 6 (both halves of a write-back
+       copy row), ``axi-ic_parity`` marker 6 (two ways' tags in one lookup), ``fault_tcm``
+     - every planted error has its record (address, syndrome from the testbench's SECDED
+       model), one timestamp per cycle's group, no overflow; the program reads the records
+     - run
+   * - D-cache tag parity error: set and way in the event, reservation of the set cleared
+     - ``dc_ecc`` case 7 (LR, tag bit of the dirty reserved line, SC)
+     - the SC fails; the event's address holds the set, its syndrome the way and the tag flag
+     - run
    * - Interrupt controller (priorities, level and edge, nesting stack, running level, ties to
        the lowest number, MRET pop, register reads)
      - ``irq_rand``

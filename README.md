@@ -59,15 +59,17 @@ controllers. Target: ASAP7, core clock 425 MHz.
   in the predictor, so a target late in its block still gives decode a full pair.
 - ITCM and DTCM: SECDED (39,32) per 32-bit word, two banks interleaved on 64-bit words,
   read-modify-write of partial writes, core priority with a starvation counter for the AXI
-  slave, write-back of corrected words, background scrubber per TCM, error injection; RAMs on
-  ASAP7 fakeram macros through the RAM wrapper.
+  slave, write-back of corrected words, background scrubber per TCM with its own starvation
+  counter (a forward-progress bound), error injection; RAMs on ASAP7 fakeram macros through
+  the RAM wrapper.
 - AXI4 slave into both TCMs: INCR, WRAP and FIXED bursts, narrow transfers, IDs, DECERR and
   SLVERR, one beat per cycle.
 - Interrupt controller: 64 sources (16 in channel), level or rising edge, 8 priority levels,
   registered selection tree, running level with an 8-entry nesting stack, vectored or direct
   entry; machine timer with prescaler, mtimecmp and MSIP.
-- Fault collector: error events of every source with class actions (NMI, fault output, safe
-  state, reset request), a log queue with per-class counters and overflow, NMI cause,
+- Fault collector: error events of every source, one event port per detector (no event of a
+  cycle lost at its source), with class actions (NMI, fault output, safe state, reset
+  request), a log queue with per-class counters and overflow, NMI cause,
   programmable AXI and peripheral timeouts, retire watchdog, windowed watchdog on its own clock,
   error-injection registers, locks.
 - Run-control debug over APB4 in its own clock domain: halt, resume, single step, halt-on-reset,
