@@ -172,6 +172,6 @@ TCMs, PMP, interrupts, fault collector
   and scrub starvation counter: that they would fail there (events lost, the SC succeeding, the
   scrubber waiting without bound) is argued from the old RTL, not shown by a run.
 * Modules past the guideline of about 600 lines of logic (lines that are neither blank nor
-  comments): ``ib_top`` (1140, mostly instance wiring), ``ib_dcache`` (910, mostly the wiring of
+  comments): ``ib_complex`` (1084, mostly instance wiring), ``ib_dcache`` (910, mostly the wiring of
   its submodules), ``ib_dcache_ctrl`` (703), ``ib_core`` (700), ``ib_tcm_ctrl`` (633) and
   ``ib_icache`` (603).
