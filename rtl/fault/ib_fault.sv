@@ -23,27 +23,27 @@ module ib_fault
     parameter type     reg_rsp_t = ib_reg_rsp_t
 ) (
     // Core clock and reset
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
     // Error events, one port per detector
     input  logic           [FltPorts-1:0] err_valid_i,
     input  ib_err_event_t  [FltPorts-1:0] err_i,
     // Core state for the retire watchdog
-    input  logic           [        1:0] retire_valid_i,          // slot retired an instruction
-    input  logic           [       31:0] retire_pc_i,             // pc of the youngest one
-    input  logic                         fetch_enable_i,
-    input  logic                         halted_i,                // debug halt
-    input  logic                         wfi_i,                   // waiting in WFI
-    input  logic                         nmi_ack_i,               // the core took an NMI
+    input  logic           [         1:0] retire_valid_i,          // slot retired an instruction
+    input  logic           [        31:0] retire_pc_i,             // pc of the youngest one
+    input  logic                          fetch_enable_i,
+    input  logic                          halted_i,                // debug halt
+    input  logic                          wfi_i,                   // waiting in WFI
+    input  logic                          nmi_ack_i,               // the core took an NMI
     // Windowed watchdog (ib_fault_wdt, core-domain side)
-    output ib_wdt_cfg_t                  wdt_cfg_o,               // configuration registers
-    output logic                         wdt_cfg_write_o,         // one of them was written
-    output logic                         wdt_kick_o,              // kick written with the key
-    input  logic                         wdt_cfg_busy_i,
-    input  logic                         wdt_kick_busy_i,
-    input  logic                         wdt_err_valid_i,         // expiry report
-    input  ib_err_event_t                wdt_err_i,
-    input  ib_wdt_exp_t                  wdt_exp_i,
+    output ib_wdt_cfg_t                   wdt_cfg_o,               // configuration registers
+    output logic                          wdt_cfg_write_o,         // one of them was written
+    output logic                          wdt_kick_o,              // kick written with the key
+    input  logic                          wdt_cfg_busy_i,
+    input  logic                          wdt_kick_busy_i,
+    input  logic                          wdt_err_valid_i,         // expiry report
+    input  ib_err_event_t                 wdt_err_i,
+    input  ib_wdt_exp_t                   wdt_exp_i,
     // Register page LPAGE_FAULT
     input  logic                          reg_valid_i,
     input  reg_req_t                      reg_req_i,
