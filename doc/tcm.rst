@@ -700,12 +700,30 @@ error was found within the first pass and corrected and the page's counters agre
 DTCM wait, measured on every core DTCM request with DMA and both scrubbers running, was at most
 0 cycles in both configurations (requirement: four; the program's loads are a light load, the
 heavier random-program measurement without scrubbing is ``dma_wait``). Measured first-pass times (from the test start, scrubber
-enabled a few cycles later, DMA and core traffic running): ftl ITCM 18335 and DTCM 30315 cycles
-for 16384 words; channel ITCM 1436 and DTCM 3101 cycles for 1024 words. The page is tested on
+enabled a few cycles later, DMA and core traffic running): ftl ITCM 18336 and DTCM 30310 cycles
+for 16384 words (with the scrubbers' starvation counter at its reset value; before it, 18335
+and 30315); channel ITCM 1436 and DTCM 3101 cycles for 1024 words (measured before the
+starvation counter; not measured again). The page is tested on
 its own by ``tb_tcm_regs`` (``make test-tcm``): reset values, every offset of the page's first
 0x60 bytes and one past them (unmapped offsets answer an error), 200 random writes with byte
 enables followed by reads (read-only and unmapped offsets unchanged), the outputs following the
 registers, counter pulses of both TCMs with wrap-around, and a write winning over a pulse of the
 same cycle, all against the test's own model of the register map (a planted fault in the block
 offset decode was caught). At the top level programs do not read the page (the reference model
-does not predict core-local register reads); its write path is exercised by ``scrub``.
+does not predict core-local register reads); its write path is exercised by ``scrub`` and
+``scrub_starve``.
+
+Scrubber forward progress, ``scrub_starve`` (``make test-top-<cfg>-scrub_starve``): the
+program sets ``TCM_SCRUB_STARVE`` to 8 and both scrubbers to one read per cycle; the test
+streams FIXED bursts of 16 beats back to back from a zero-wait master, writes to one DTCM word
+in bank 1 and reads of one ITCM word in bank 0, so the AXI slave requests those banks in every
+cycle. Measured from every scrub request and grant at the controllers, ftl: the longest wait of
+a scrub read was 8 cycles for both scrubbers (the limit; bound checked: limit + 6 = 14), 1275
+DTCM and 715 ITCM scrub reads of the hammered banks in 12837 cycles, the DMA write stream at
+0.901 beats per cycle (the scrubber takes one cycle of the bank per starvation period).
+
+Error events of several detectors in one cycle: ``fault_multi``, ``fault_tcm`` and ``ecc``
+(chapter "Fault collector and watchdogs", verification); in ``fault_multi`` (ftl) the three
+ITCM events of a restart's double read, the two of a DTCM load and the two of an AXI slave read
+were logged with one timestamp each and no drop; ``fault_tcm`` saw 21 cycles with two events of
+one TCM. The unit bench checks all four event ports each cycle against its reference.
