@@ -720,7 +720,8 @@ in bank 1 and reads of one ITCM word in bank 0, so the AXI slave requests those 
 cycle. Measured from every scrub request and grant at the controllers, ftl: the longest wait of
 a scrub read was 8 cycles for both scrubbers (the limit; bound checked: limit + 6 = 14), 1275
 DTCM and 715 ITCM scrub reads of the hammered banks in 12837 cycles, the DMA write stream at
-0.901 beats per cycle (the scrubber takes one cycle of the bank per starvation period).
+0.901 beats per cycle (the scrubber takes one cycle of the bank per starvation period);
+channel: 8 cycles for both, 1273 and 714 reads in 12773 cycles, 0.901 beats per cycle.
 
 Error events of several detectors in one cycle: ``fault_multi``, ``fault_tcm`` and ``ecc``
 (chapter "Fault collector and watchdogs", verification); in ``fault_multi`` (ftl) the three

@@ -119,7 +119,7 @@ figures.
 | mispredict, I-cache (ftl) | <= 4 cycles | 4.490 cycles: missed, see Known issues | `make test-top` (`axi-branch_perf`) |
 | DMA into DTCM, 64-bit, core idle | >= 0.9 beats/cycle | 1.000 (4096 beats in 4097 cycles) | `make test-top` (`dma_tput`) |
 | core DTCM wait under DMA (random program; with both scrubbers running) | <= 4 cycles | 2; 0 | `make test-top` (`dma_wait`; `scrub`) |
-| scrub read wait under a DMA stream taking its bank every cycle (`TCM_SCRUB_STARVE` 8; ftl) | a bound (limit + 6 = 14) | 8 cycles (ITCM and DTCM; DMA at 0.901 beats/cycle meanwhile) | `make test-top` (`scrub_starve`) |
+| scrub read wait under a DMA stream taking its bank every cycle (`TCM_SCRUB_STARVE` 8; ftl / channel) | a bound (limit + 6 = 14) | 8 / 8 cycles (ITCM and DTCM; DMA at 0.901 beats/cycle meanwhile) | `make test-top` (`scrub_starve`) |
 | interrupt latency, pin to the handler's first instruction (ftl / channel) | <= 20 cycles | 19 / 18 (worst over 242 takes, behind AMOs, device accesses, divides, fence drains and from WFI) | `make test-top` (`irq_lat`) |
 | preemption by a higher-priority source (ftl / channel) | <= 20 cycles | 14 / 14 (worst over 60) | `make test-top` (`irq_lat`) |
 | peripheral-port timeout to NMI | <= timeout + 16 | timeout + 4 | `make test-top` (`fault_periph`) |
