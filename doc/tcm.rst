@@ -687,7 +687,12 @@ recovery*: loaded from a corrected read, granted below the AXI slave, cancelled 
 its word; the corrected word is then read back clean) and the injection port (phase 6: 40
 injections of one or two bits carried by core, drain and AXI writes, full and merged halves,
 read back); two planted faults, one removing the flip and one disabling the write-back, were
-run against it and both were caught.
+run against it and both were caught. It also models the scrubbers' starvation counter (limit 4
+in the bench, every scrub read checked against limit + 6 and the AXI and drain bounds extended
+by three cycles per scrub starvation grant): on its seeds of both configurations 300 to 467
+scrub starvation grants per run, the longest scrub wait 8 or 9 cycles (bound 10), and each of
+the four event ports checked every cycle (9 to 15 cycles per run with two or more events of one
+TCM).
 
 At the top level (``make test-top``, both configurations): ``ecc`` plants single- and
 double-bit errors by backdoor before the program ``ecc`` runs (load, LR, AMO, byte store, fetch,
