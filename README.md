@@ -61,15 +61,17 @@ controllers. Target: ASAP7, core clock 425 MHz.
   in the predictor, so a target late in its block still gives decode a full pair.
 - ITCM and DTCM: SECDED (39,32) per 32-bit word, two banks interleaved on 64-bit words,
   read-modify-write of partial writes, core priority with a starvation counter for the AXI
-  slave, write-back of corrected words, background scrubber per TCM, error injection; RAMs on
-  ASAP7 fakeram macros through the RAM wrapper.
+  slave, write-back of corrected words, background scrubber per TCM with its own starvation
+  counter (a forward-progress bound), error injection; RAMs on ASAP7 fakeram macros through
+  the RAM wrapper.
 - AXI4 slave into both TCMs: INCR, WRAP and FIXED bursts, narrow transfers, IDs, DECERR and
   SLVERR, one beat per cycle.
 - Interrupt controller: 64 sources (16 in channel), level or rising edge, 8 priority levels,
   registered selection tree, running level with an 8-entry nesting stack, vectored or direct
   entry; machine timer with prescaler, mtimecmp and MSIP.
-- Fault collector: error events of every source with class actions (NMI, fault output, safe
-  state, reset request), a log queue with per-class counters and overflow, NMI cause,
+- Fault collector: error events of every source, one event port per detector (no event of a
+  cycle lost at its source), with class actions (NMI, fault output, safe state, reset
+  request), a log queue with per-class counters and overflow, NMI cause,
   programmable AXI and peripheral timeouts, retire watchdog, windowed watchdog on its own clock,
   error-injection registers, locks.
 - Run-control debug over APB4 in its own clock domain: halt, resume, single step, halt-on-reset,
@@ -120,6 +122,7 @@ figures.
 | mispredict, I-cache (ftl) | <= 4 cycles | 4.490 cycles: missed, see Known issues | `make test-top` (`axi-branch_perf`) |
 | DMA into DTCM, 64-bit, core idle | >= 0.9 beats/cycle | 1.000 (4096 beats in 4097 cycles) | `make test-top` (`dma_tput`) |
 | core DTCM wait under DMA (random program; with both scrubbers running) | <= 4 cycles | 2; 0 | `make test-top` (`dma_wait`; `scrub`) |
+| scrub read wait under a DMA stream taking its bank every cycle (`TCM_SCRUB_STARVE` 8; ftl / channel) | a bound (limit + 6 = 14) | 8 / 8 cycles (ITCM and DTCM; DMA at 0.901 beats/cycle meanwhile) | `make test-top` (`scrub_starve`) |
 | interrupt latency, pin to the handler's first instruction (ftl / channel) | <= 20 cycles | 19 / 19 (worst over 241 takes, behind AMOs, device accesses, divides, fence drains and from WFI) | `make test-top` (`irq_lat`) |
 | preemption by a higher-priority source (ftl / channel) | <= 20 cycles | 19 / 19 (worst over 60; 14 / 14 while every CSR write refetched: the handler's AMO after its `csrsi mstatus` now comes first, see Known issues) | `make test-top` (`irq_lat`) |
 | interrupt take cost of `irq_rand`'s nesting handlers, vectored / direct (median; ftl / channel) | - | 47 / 51; 49 / 50 cycles (71 / 74 in ftl while every CSR write refetched) | `make test-top` (`irq_cost`) |
