@@ -1,7 +1,7 @@
 # Ibadan-CPU build entry points.
 #   make lint   Verilator -Wall and slang on both configurations, Verible format check
-#   make elab   Yosys (read_slang) reads ib_top per configuration: no latch, loop, undriven or
-#               multiply driven net
+#   make elab   Yosys (read_slang) reads ib_top and ib_top_ls per configuration: no latch, loop,
+#               undriven or multiply driven net
 #   make test   unit and top-level self-checking tests (both configurations)
 #   make coverage  RTL line and branch coverage of the last make test, both configurations
 #   make formal SymbiYosys proofs of the small control blocks
@@ -13,6 +13,8 @@ BUILD_DIR  ?= build
 CONFIGS    := ftl channel
 NPROC      := $(shell nproc 2>/dev/null || echo 2)
 TOP        := ib_top
+# Tops checked by lint and elab: the core and the split-lock pair (same file list).
+TOPS       := ib_top ib_top_ls
 TOP_F      := rtl/top.f
 SV_SOURCES := $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
 # RAM macros: behavioral models in simulation, black boxes in elaboration and synthesis.
@@ -29,12 +31,18 @@ lint: lint-verilator lint-slang lint-format
 
 lint-verilator: $(addprefix lint-verilator-,$(CONFIGS))
 lint-verilator-%:
-	verilator --lint-only -Wall --top-module $(TOP) $(call cfg_define,$*) \
-	  lint/verilator.vlt -f $(TOP_F)
+	@set -e; for t in $(TOPS); do \
+	  echo "verilator --lint-only -Wall --top-module $$t $(call cfg_define,$*)"; \
+	  verilator --lint-only -Wall --top-module $$t $(call cfg_define,$*) \
+	    lint/verilator.vlt -f $(TOP_F); \
+	done
 
 lint-slang: $(addprefix lint-slang-,$(CONFIGS))
 lint-slang-%:
-	slang --top $(TOP) $(call cfg_slang,$*) --error-limit=50 -f $(TOP_F)
+	@set -e; for t in $(TOPS); do \
+	  echo "slang --top $$t $(call cfg_slang,$*)"; \
+	  slang --top $$t $(call cfg_slang,$*) --error-limit=50 -f $(TOP_F); \
+	done
 
 lint-format:
 	@fail=0; for f in $(SV_SOURCES); do \
@@ -45,11 +53,15 @@ lint-format:
 elab: $(addprefix elab-,$(CONFIGS))
 elab-%:
 	@mkdir -p $(BUILD_DIR)/elab
-	TMPDIR=/tmp IB_ELAB_DEFINES="$(call cfg_slang,$*)" IB_ELAB_FILELIST=$(TOP_F) \
-	  IB_ELAB_TOP=$(TOP) IB_ELAB_BLACKBOXES="$(MACROS)" \
-	  IB_ELAB_REPORT=$(BUILD_DIR)/elab/$*.stat \
-	  yosys -q -l $(BUILD_DIR)/elab/$*.log -c lint/elab.tcl
-	@echo "elab $*: RAM macros instanced:"; grep -E 'fakeram|fakeregfile' $(BUILD_DIR)/elab/$*.stat
+	@set -e; for t in $(TOPS); do \
+	  echo "elab $$t $*"; \
+	  TMPDIR=/tmp IB_ELAB_DEFINES="$(call cfg_slang,$*)" IB_ELAB_FILELIST=$(TOP_F) \
+	    IB_ELAB_TOP=$$t IB_ELAB_BLACKBOXES="$(MACROS)" \
+	    IB_ELAB_REPORT=$(BUILD_DIR)/elab/$*-$$t.stat \
+	    yosys -q -l $(BUILD_DIR)/elab/$*-$$t.log -c lint/elab.tcl; \
+	  echo "elab $$t $*: RAM macros instanced:"; \
+	  grep -E 'fakeram|fakeregfile' $(BUILD_DIR)/elab/$*-$$t.stat; \
+	done
 
 include dv/model/model.mk
 include dv/common/common.mk

@@ -77,6 +77,11 @@ source                unit                    events (kind, class)
                                               ``ECLS_FATAL``, address 0, syndrome bit 0..1 =
                                               expiry number, bit 2 = serviced too early)
 ``ESRC_CORE``         core                    reserved (no event today; tied to zero)
+``ESRC_LOCKSTEP``     lockstep unit           ``ib_top_ls`` only: the two complexes diverged or
+                                              the comparator self-test failed
+                                              (``EKIND_LOCKSTEP``, ``ECLS_FATAL``, address bits
+                                              7:0 = groups, bit 8 = self-test failure, syndrome
+                                              0; :doc:`lockstep`); tied to zero in ``ib_top``
 ====================  ======================  ====================================================
 
 Classes (architecture, errors and the fault collector): ``ECLS_CORRECTED`` (no data lost, no

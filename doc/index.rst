@@ -25,6 +25,7 @@ SECDED, and AXI4 ports, for the firmware of SSD controllers.
    debug
    tcm
    fault
+   lockstep
    common_cells
    refmodel
    verification

@@ -154,3 +154,20 @@ offset  name                   access  fields, reset value
 A counter written in the same cycle as the scrubber counts keeps the written value (that count
 is lost). The scrub counters count only the scrubber's own reads; corrections of other reads are
 reported as error events (:doc:`tcm`, "Error events").
+
+Lockstep (page 15, LPAGE_LS, ``LocalBase + 0xF000``)
+----------------------------------------------------
+
+Present in ``ib_top_ls`` only (:doc:`lockstep`, registers); in ``ib_top`` the page has no unit
+and every access is refused.
+
+======  =====================  ======  ========================================================
+offset  name                   access  fields, reset value
+======  =====================  ======  ========================================================
+0x000   LS_STATUS              RO      LOCK [0] (mode sampled at reset), ERR [1], ST_BUSY [2],
+                                       ST_DONE [3], ST_FAIL [4], ERR_GROUPS [15:8],
+                                       SEEN_GROUPS [23:16]. Reset 0 (LOCK as sampled)
+0x004   LS_CTRL                WO      ST_REQ [0]: 1 starts a comparator self-test (complex 0,
+                                       lock mode, none running)
+0x008   LS_INFO                RO      LsDelay [7:0], groups [15:8] (8)
+======  =====================  ======  ========================================================

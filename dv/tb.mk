@@ -270,3 +270,65 @@ coverage:
 cov-top:
 	@$(foreach c,$(TB_CONFIGS),$(PYTHON) dv/scripts/ib_cov_report.py $(c) \
 	  $(foreach t,$(TB_TESTS),$(TB_BUILD)/$(c)/cov/$(call tb_test_id,$(t)).dat);)
+
+# Split-lock pair: the testbench top ib_tb built with IB_TB_LS runs ib_top_ls in lock mode behind
+# ib_tb_ls_wrap (port set 0 on the agents). Each test of TB_LS_TESTS runs with the checks it has
+# on ib_top plus ib_ls_checker (no mismatch, self-test after every reset); it passes when both
+# the test's PASS line and the "LS PASS" line are printed.
+#   make test-ls             every lockstep test, both configurations
+#   make test-ls-ftl-<test>  one test (also channel)
+TB_LS_TESTS ?= idle rand irq_lat dbg_halt:c_mix dbg_regacc fault_wdt fault_rwdt dma_tput \
+               axi-prog:c_mix dc_rand reset_traffic ls_inject
+
+# Built without line coverage (make coverage reads the ib_top runs only), which also keeps the
+# C++ build of the two complexes short.
+TB_LS_VFLAGS := $(filter-out --coverage-line,$(TB_VFLAGS))
+
+# $(1) config
+define tb_ls_cfg_rules
+TB_LS_SIM_$(1) := $(TB_BUILD)/ls-$(1)/obj/Vib_tb
+
+$$(TB_LS_SIM_$(1)): $(TB_SRCS) $(MODEL_DPI_SRCS) $(MODEL_DPI_PKG) $(shell find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f') dv/tb.mk
+	@mkdir -p $(TB_BUILD)/ls-$(1)
+	$(VERILATOR) $(TB_LS_VFLAGS) $(call tb_cfg_define,$(1)) +define+IB_TB_LS \
+	  -Mdir $(TB_BUILD)/ls-$(1)/obj -f rtl/top.f $(MODEL_DPI_PKG) -f dv/tb/ib_tb.f \
+	  dv/tb/ib_tb_ls_wrap.sv dv/tb/ib_ls_checker.sv dv/tb/ib_ls_inject.sv \
+	  $(abspath $(MODEL_DPI_SRCS)) \
+	  > $(TB_BUILD)/ls-$(1)/build.log 2>&1 || { tail -40 $(TB_BUILD)/ls-$(1)/build.log; exit 1; }
+
+.PHONY: tb-ls-$(1) test-ls-$(1)
+tb-ls-$(1): $$(TB_LS_SIM_$(1))
+test-ls-$(1): $(foreach t,$(TB_LS_TESTS),test-ls-$(1)-$(call tb_test_id,$(t)))
+endef
+
+# $(1) config, $(2) test spec
+define tb_ls_test_rules
+.PHONY: test-ls-$(1)-$(call tb_test_id,$(2))
+test-ls-$(1)-$(call tb_test_id,$(2)): $$(TB_LS_SIM_$(1)) sw-$(call tb_test_sw,$(1),$(2))
+	@mkdir -p $(TB_BUILD)/ls-$(1)/logs
+	@rm -f $(TB_BUILD)/ls-$(1)/logs/$(call tb_test_id,$(2)).result
+	@cd $(TB_BUILD)/ls-$(1) && seed=$$$$(echo $(call tb_test_id,$(2)) | cksum | cut -c1-6) && \
+	  timeout 1800 ./obj/Vib_tb +TEST=$(call tb_test_name,$(2)) \
+	  $(if $(call tb_test_prog,$(2)),+PROG=$(call tb_test_prog,$(2))) \
+	  +SW_DIR=$(abspath $(TB_SW_DIR))/$(call tb_test_sw,$(1),$(2)) \
+	  +verilator+seed+$$$$seed +verilator+rand+reset+2 \
+	  > logs/$(call tb_test_id,$(2)).log 2>&1; rc=$$$$?; \
+	  if [ $$$$rc -eq 0 ] && grep -q '^PASS ' logs/$(call tb_test_id,$(2)).log \
+	     && grep -q '^LS PASS' logs/$(call tb_test_id,$(2)).log; then \
+	    echo "PASS ls-$(1) $(call tb_test_id,$(2))" | tee logs/$(call tb_test_id,$(2)).result; \
+	  else \
+	    reason=$$$$(grep -m1 -E '^FAIL |^LS FAIL|%Error|%Fatal|Assertion failed' logs/$(call tb_test_id,$(2)).log | cut -c1-200); \
+	    echo "FAIL ls-$(1) $(call tb_test_id,$(2)): rc $$$$rc $$$$reason" | tee logs/$(call tb_test_id,$(2)).result; \
+	  fi
+endef
+
+$(foreach c,$(TB_CONFIGS),$(eval $(call tb_ls_cfg_rules,$(c))))
+$(foreach c,$(TB_CONFIGS),$(foreach t,$(TB_LS_TESTS),$(eval $(call tb_ls_test_rules,$(c),$(t)))))
+
+.PHONY: test-ls
+test-ls: $(foreach c,$(TB_CONFIGS),test-ls-$(c))
+
+# The lockstep results are part of the top-level summary (make test-top, make test).
+TB_RESULTS += $(foreach c,$(TB_CONFIGS),$(foreach t,$(TB_LS_TESTS),\
+                $(TB_BUILD)/ls-$(c)/logs/$(call tb_test_id,$(t)).result))
+test-top: test-ls

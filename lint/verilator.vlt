@@ -5,10 +5,11 @@
 // the configuration being linted.
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/*.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/fault/ib_fault_pkg.sv"
-// The fault collector's log and windowed watchdog take the configuration struct like every unit
-// module but depend on none of its fields.
+// The fault collector's log and windowed watchdog and the lockstep unit take the configuration
+// struct like every unit module but depend on none of its fields.
 lint_off -rule UNUSEDPARAM -file "*rtl/fault/ib_fault_log.sv" -match "*'Cfg'*"
 lint_off -rule UNUSEDPARAM -file "*rtl/fault/ib_fault_wdt.sv" -match "*'Cfg'*"
+lint_off -rule UNUSEDPARAM -file "*rtl/lockstep/ib_lockstep.sv" -match "*'Cfg'*"
 // ib_region() takes the whole configuration struct and reads only the memory-map fields.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/ib_pkg.sv" -match "*function variable*'cfg'*"
 // The D-cache geometry functions take the whole configuration struct and read the cache fields.
@@ -22,3 +23,10 @@ lint_off -rule SYNCASYNCNET -file "*" -match "*u_rst_sync*"
 // Outputs of units whose consumers are not built yet (scrubber, second core port of the DTCM)
 // are left open in the core complex on purpose.
 lint_off -rule PINCONNECTEMPTY -file "*rtl/top/ib_complex.sv"
+// The lockstep taps and page of the complex are used by ib_top_ls only; ib_top leaves them open.
+lint_off -rule PINCONNECTEMPTY -file "*rtl/top/ib_top.sv"
+// The split-lock package is read with the whole file list; ib_top uses none of it.
+lint_off -rule UNUSEDPARAM -file "*rtl/lockstep/ib_ls_pkg.sv"
+// The checker complex of ib_top_ls takes its resets from the lockstep unit's delay line (flops
+// of the main's synchronized resets), by design.
+lint_off -rule SYNCASYNCNET -file "*rtl/top/ib_complex.sv" -match "*g_core*u_complex.rst_*"

@@ -1,5 +1,7 @@
-// ib_tb: top-level testbench of ib_top. Generates the core (425 MHz), debug (100 MHz) and
-// watchdog (50 MHz) clocks, instantiates ib_top with the build's configuration and connects
+// ib_tb: top-level testbench of ib_top (with IB_TB_LS: of ib_top_ls in lock mode behind
+// ib_tb_ls_wrap, with the lockstep checker and fault injector). Generates the core (425 MHz),
+// debug (100 MHz) and watchdog (50 MHz) clocks, instantiates the DUT with the build's
+// configuration and connects
 // every port to an interface (AXI ports through the 64-bit interface, padded in channel);
 // observes the core through ib_probe_if (paths in ib_tb_paths.svh); runs the test named by
 // +TEST=<name>. The protocol checkers are bound to ib_top by ib_top_bind.sv.
@@ -106,6 +108,7 @@ module ib_tb;
       .wdt_clk(wdt_clk)
   );
   ib_ic_bd_if ic_bd_if ();
+  ib_ls_if ls_if (.clk(clk));
 
   initial begin
     core_cr.period_ps  = 2 * CoreHalfPs;
@@ -128,7 +131,7 @@ module ib_tb;
   assign axi_d_if.wstrb = 8'(d_wstrb);
   assign axi_s_if.rdata = 64'(s_rdata);
 
-  ib_top #(
+  `IB_TB_DUT_MODULE #(
       .Cfg(Cfg)
   ) u_dut (
       .clk_i            (clk),
@@ -255,6 +258,30 @@ module ib_tb;
       .safe_state_o     (probe_if.safe_state),
       .reset_req_o      (probe_if.reset_req)
   );
+
+  // Split-lock pair (IB_TB_LS build): lockstep checks of every test, fault injection.
+`ifdef IB_TB_LS
+  ib_ls_checker #(
+      .LsDelay(2)
+  ) u_ls_checker (
+      .clk_i       (clk),
+      .rst_core_ni (`IB_TB_PAIR.src_in[0].rst_core_n),
+      .ls_err_i    (`IB_TB_PAIR.ls_err_o),
+      .st_done_i   (`IB_TB_PAIR.u_lockstep.u_ctrl.st_done_q),
+      .st_fail_i   (`IB_TB_PAIR.u_lockstep.u_ctrl.fail_q),
+      .st_seen_i   (`IB_TB_PAIR.u_lockstep.u_ctrl.st_seen_q),
+      .err_groups_i(`IB_TB_PAIR.u_lockstep.u_ctrl.grp_q)
+  );
+
+  ib_ls_inject #(
+      .LsDelay(2)
+  ) u_ls_inject (
+      .clk_i(clk),
+      .ls   (ls_if)
+  );
+`else
+  initial ls_if.present = 1'b0;
+`endif
 
   // Write channels of the read-only instruction master stay idle.
   assign axi_i_if.awvalid = 1'b0;
@@ -386,6 +413,7 @@ module ib_tb;
     vifs.dc_bd   = dc_bd_if;
     vifs.fault   = fault_if;
     vifs.ic_bd   = ic_bd_if;
+    vifs.ls      = ls_if;
     if (!$value$plusargs("TEST=%s", name)) name = "idle";
     test = ib_tests_pkg::ib_test_select::create(name, vifs);
     if (test == null) begin

@@ -3,9 +3,23 @@
 `define IB_TB_PATHS_SVH
 
 `define IB_TB_DUT ib_tb.u_dut
+// The module of the DUT: ib_top, or ib_top_ls behind ib_top's port list in the IB_TB_LS build.
+`ifdef IB_TB_LS
+`define IB_TB_DUT_MODULE ib_tb_ls_wrap
+`else
+`define IB_TB_DUT_MODULE ib_top
+`endif
 // The core complex inside the shell of ib_top (everything but the synchronizers, the debug APB
-// domain and the windowed watchdog).
+// domain and the windowed watchdog). In the IB_TB_LS build the DUT is ib_top_ls in lock mode
+// behind ib_tb_ls_wrap, and the paths lead to complex 0 (the main) and its shell.
+`ifdef IB_TB_LS
+`define IB_TB_PAIR `IB_TB_DUT.u_ls
+`define IB_TB_CPLX `IB_TB_PAIR.g_core[0].u_complex
+`define IB_TB_SHELL `IB_TB_PAIR.g_core[0].u_shell
+`else
 `define IB_TB_CPLX `IB_TB_DUT.u_complex
+`define IB_TB_SHELL `IB_TB_DUT.u_shell
+`endif
 `define IB_TB_CORE `IB_TB_CPLX.u_core
 
 // Core ports observed by the scoreboard and the performance monitors.
@@ -50,6 +64,18 @@
 `define IB_TB_TCM_RAM(tcm, b, h) `IB_TB_CPLX.u_``tcm``.g_bank[b].u_bank.g_half[h].u_ram
 `define IB_TB_TCM_MEM(tcm, b, h,
                       r) `IB_TB_TCM_RAM(tcm, b, h).g_macro.g_row[r].g_col[0].g_m.u_macro.mem
+// A backdoor write of a TCM word; in the IB_TB_LS build it writes both complexes' RAMs, which
+// start alike in lock mode.
+`ifdef IB_TB_LS
+`define IB_TB_TCM_RAM1(tcm, b,
+                       h) `IB_TB_PAIR.g_core[1].u_complex.u_``tcm``.g_bank[b].u_bank.g_half[h].u_ram
+`define IB_TB_TCM_MEM1(tcm, b, h, r) \
+  `IB_TB_TCM_RAM1(tcm, b, h).g_macro.g_row[r].g_col[0].g_m.u_macro.mem
+`define IB_TB_TCM_WR(tcm, b, h, r, a, v) \
+  {`IB_TB_TCM_MEM(tcm, b, h, r) [a], `IB_TB_TCM_MEM1(tcm, b, h, r) [a]} = {2{v}}
+`else
+`define IB_TB_TCM_WR(tcm, b, h, r, a, v) `IB_TB_TCM_MEM(tcm, b, h, r) [a] = v
+`endif
 
 // D-cache and data-master error-event ports (D-cache specification, error handling).
 `define IB_TB_DC_EVENTS
@@ -84,7 +110,7 @@
 
 // Fault collector (ib_fault) and the core-local block's access at the device bridge.
 `define IB_TB_FAULT `IB_TB_CPLX.u_fault
-`define IB_TB_WDT `IB_TB_DUT.u_wdt
+`define IB_TB_WDT `IB_TB_SHELL.u_wdt
 `define IB_TB_LOCAL `IB_TB_CPLX.u_local_regs
 
 // I-cache RAM models (the I-cache chapter of the specification): tag entry array of way w and

@@ -1,7 +1,9 @@
-// ib_top_bind: binds the protocol checkers to every interface of ib_top.
-// The bind statements resolve AxiDw, AxiIw and Cfg in the scope of ib_top, so one file serves
-// both configurations.
-bind ib_top ib_axi_sva #(
+// ib_top_bind: binds the protocol checkers to every interface of ib_top (in the IB_TB_LS build,
+// of ib_tb_ls_wrap: port set 0 of ib_top_ls). The bind statements resolve AxiDw, AxiIw and Cfg in
+// the scope of that module, so one file serves both configurations.
+`include "ib_tb_paths.svh"
+
+bind `IB_TB_DUT_MODULE ib_axi_sva #(
     .DW      (AxiDw),
     .IW      (AxiIw),
     .HasWrite(1'b0),
@@ -41,7 +43,7 @@ bind ib_top ib_axi_sva #(
     .rready (m_axi_i_rready_o)
 );
 
-bind ib_top ib_axi_sva #(
+bind `IB_TB_DUT_MODULE ib_axi_sva #(
     .DW      (AxiDw),
     .IW      (AxiIw),
     .HasWrite(1'b1),
@@ -81,7 +83,7 @@ bind ib_top ib_axi_sva #(
     .rready (m_axi_d_rready_o)
 );
 
-bind ib_top ib_axi_sva #(
+bind `IB_TB_DUT_MODULE ib_axi_sva #(
     .DW      (AxiDw),
     .IW      (AxiIw),
     .HasWrite(1'b1),
@@ -121,7 +123,7 @@ bind ib_top ib_axi_sva #(
     .rready (s_axi_rready_i)
 );
 
-bind ib_top ib_periph_sva #(
+bind `IB_TB_DUT_MODULE ib_periph_sva #(
     .Name   ("periph"),
     .Timeout(Cfg.PeriphTimeoutReset)
 ) u_sva_periph (
@@ -137,7 +139,7 @@ bind ib_top ib_periph_sva #(
     .err   (periph_err_i)
 );
 
-bind ib_top ib_apb_sva #(
+bind `IB_TB_DUT_MODULE ib_apb_sva #(
     .Name("dbg_apb")
 ) u_sva_dbg_apb (
     .pclk   (dbg_pclk_i),
@@ -154,7 +156,7 @@ bind ib_top ib_apb_sva #(
     .pslverr(dbg_pslverr_o)
 );
 
-bind ib_top ib_sig_sva #(
+bind `IB_TB_DUT_MODULE ib_sig_sva #(
     .W   (IrqN + 1),
     .Name("irq_i/nmi_i")
 ) u_sva_irq (
@@ -163,7 +165,7 @@ bind ib_top ib_sig_sva #(
     .sig   ({irq_i, nmi_i})
 );
 
-bind ib_top ib_sig_sva #(
+bind `IB_TB_DUT_MODULE ib_sig_sva #(
     .W   (65),
     .Name("hart_id_i/boot_addr_i/fetch_enable_i")
 ) u_sva_static (
@@ -172,7 +174,7 @@ bind ib_top ib_sig_sva #(
     .sig   ({hart_id_i, boot_addr_i, fetch_enable_i})
 );
 
-bind ib_top ib_sig_sva #(
+bind `IB_TB_DUT_MODULE ib_sig_sva #(
     .W   (3),
     .Name("fault_o/safe_state_o/reset_req_o")
 ) u_sva_fault (

@@ -67,6 +67,7 @@ class ib_test_select;
     ib_test_dbg_run        t_dbg_run;
     ib_test_dbg_timeout    t_dbg_timeout;
     ib_test_dbg_abs_lat    t_dbg_abs_lat;
+    ib_test_ls_inject      t_ls_inject;
     case (name)
       "idle": begin
         t_idle = new(vifs);
@@ -341,6 +342,10 @@ class ib_test_select;
       "dbg_abs_lat": begin
         t_dbg_abs_lat = new(vifs);
         return t_dbg_abs_lat;
+      end
+      "ls_inject": begin
+        t_ls_inject = new(vifs);
+        return t_ls_inject;
       end
       default: return null;
     endcase

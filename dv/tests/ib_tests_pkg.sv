@@ -72,6 +72,7 @@ package ib_tests_pkg;
   `include "ib_test_dbg_timeout.sv"
   `include "ib_test_dbg_abs_lat.sv"
   `include "ib_test_fault_rwdt_wfi.sv"
+  `include "ib_test_ls_inject.sv"
   `include "ib_test_select.sv"
 
 endpackage : ib_tests_pkg

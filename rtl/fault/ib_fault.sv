@@ -61,7 +61,7 @@ module ib_fault
     output logic                         reset_req_o
 );
 
-  if (FltSrcs != int'(ESRC_CORE) + 1) begin : g_chk_srcs
+  if (FltSrcs != int'(ESRC_LOCKSTEP) + 1) begin : g_chk_srcs
     $error("ib_fault: FltSrcs must equal the number of ib_err_src_e values");
   end
 

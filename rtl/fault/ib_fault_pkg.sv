@@ -8,7 +8,7 @@ package ib_fault_pkg;
   // ---------------------------------------------------------------------------------------------
   // Sizes
   // ---------------------------------------------------------------------------------------------
-  localparam int unsigned FltSrcs = 10;  // ib_err_src_e values, ESRC_ITCM .. ESRC_CORE
+  localparam int unsigned FltSrcs = 11;  // ib_err_src_e values, ESRC_ITCM .. ESRC_LOCKSTEP
   localparam int unsigned FltClasses = 4;  // ib_err_class_e values
   localparam int unsigned FltLogDepth = 8;  // records in the log queue
   localparam int unsigned FltLogCntW = $clog2(FltLogDepth + 1);

@@ -521,7 +521,8 @@ package ib_pkg;
     ESRC_PERIPH,
     ESRC_RETIRE_WDT,
     ESRC_WDT,
-    ESRC_CORE
+    ESRC_CORE,
+    ESRC_LOCKSTEP     // lockstep unit of ib_top_ls: compare mismatch or self-test failure
   } ib_err_src_e;
 
   typedef enum logic [1:0] {
@@ -547,7 +548,8 @@ package ib_pkg;
     EKIND_BUS,         // SLVERR or DECERR response
     EKIND_TIMEOUT,     // response missing past its programmed timeout
     EKIND_WATCHDOG,    // retire or windowed watchdog expiry
-    EKIND_INJECTED     // forced by an error-injection register with no other kind
+    EKIND_INJECTED,    // forced by an error-injection register with no other kind
+    EKIND_LOCKSTEP     // the two complexes of a lockstep pair diverged (or its self-test failed)
   } ib_err_kind_e;
 
   typedef struct packed {
@@ -594,7 +596,8 @@ package ib_pkg;
     LPAGE_IRQ   = 4'd0,  // interrupt controller
     LPAGE_TIMER = 4'd1,  // machine timer and software interrupt
     LPAGE_FAULT = 4'd2,  // fault collector, timeouts, watchdogs, error injection
-    LPAGE_TCM   = 4'd3   // TCM arbitration and scrubber configuration
+    LPAGE_TCM   = 4'd3,  // TCM arbitration and scrubber configuration
+    LPAGE_LS    = 4'd15  // lockstep status and self-test (ib_top_ls; no unit in ib_top)
   } ib_local_page_e;
 
   // Register access inside a page: 32-bit registers, byte enables apply to writes.

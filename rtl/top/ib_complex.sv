@@ -164,7 +164,23 @@ module ib_complex
     // Fault outputs
     output logic                      fault_o,
     output logic                      safe_state_o,
-    output logic                      reset_req_o
+    output logic                      reset_req_o,
+    // Lockstep (ib_top_ls; tied off in ib_top): the lockstep page of the core-local block, the
+    // lockstep unit's fatal event, and the compare taps of the retirement port and of the
+    // interrupt controller's acknowledges
+    input  logic                      ls_page_present_i,
+    output logic                      ls_page_valid_o,
+    output ib_reg_req_t               ls_page_req_o,
+    input  ib_reg_rsp_t               ls_page_rsp_i,
+    input  logic                      ls_err_valid_i,
+    input  ib_err_event_t             ls_err_i,
+    output ib_retire_t    [      1:0] retire_o,
+    output logic                      irq_ack_o,
+    output logic          [      6:0] irq_ack_id_o,
+    output logic          [      4:0] irq_ack_cause_o,
+    output logic                      nmi_ack_o,
+    output logic                      exc_ack_o,
+    output logic                      mret_o
 );
 
   // ---------------------------------------------------------------------------------------------
@@ -862,6 +878,8 @@ module ib_complex
     lpage_rsp[LPAGE_TCM]       = tcm_page_rsp;
     lpage_present[LPAGE_FAULT] = 1'b1;
     lpage_rsp[LPAGE_FAULT]     = fault_page_rsp;
+    lpage_present[LPAGE_LS]    = ls_page_present_i;
+    lpage_rsp[LPAGE_LS]        = ls_page_rsp_i;
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -989,6 +1007,9 @@ module ib_complex
     fault_err[ESRC_PERIPH].cls       = ECLS_UNCORRECTED;
     fault_err[ESRC_PERIPH].requester = EREQ_CORE_A;
     fault_err[ESRC_PERIPH].addr      = periph_addr_o;
+    // Lockstep mismatch (ib_top_ls): a fatal event of the lockstep unit.
+    fault_err_valid[ESRC_LOCKSTEP]   = ls_err_valid_i;
+    fault_err[ESRC_LOCKSTEP]         = ls_err_i;
   end
 
   // Retirement for the retire watchdog: instructions only (a trap loop is no progress).
@@ -1229,7 +1250,18 @@ module ib_complex
   // Inputs not used: retirement fields the fault collector does not read, pages without a unit,
   // cache-control fields the caches take from other nets.
   logic unused_inputs;
-  assign unused_inputs = ^{retire, lpage_valid, lpage_req, cache_ctl};
+  assign unused_inputs   = ^{retire, lpage_valid, lpage_req, cache_ctl};
+
+  // Lockstep page and compare taps
+  assign ls_page_valid_o = lpage_valid[LPAGE_LS];
+  assign ls_page_req_o   = lpage_req;
+  assign retire_o        = retire;
+  assign irq_ack_o       = irq_ack;
+  assign irq_ack_id_o    = irq_ack_id;
+  assign irq_ack_cause_o = irq_ack_cause;
+  assign nmi_ack_o       = nmi_ack;
+  assign exc_ack_o       = exc_ack;
+  assign mret_o          = core_mret;
   // ---------------------------------------------------------------------------------------------
   // Run-control debug: the debug registers (free-running core clock, debug reset), reached from
   // the shell's APB crossing, so the registers survive a core reset and answer while the core

@@ -1,10 +1,10 @@
-// ib_top: Ibadan-CPU core complex, the shell around ib_complex.
+// ib_top: Ibadan-CPU core complex: a shell (ib_shell) around ib_complex.
 // Function: dual-issue RV32IMAC core with ITCM, DTCM, an AXI4 slave port into the TCMs, an AXI4
 //   instruction master, an AXI4 data master, a 32-bit peripheral port, interrupt inputs, an APB4
-//   debug port and fault outputs. The shell holds what samples an asynchronous input or runs on
-//   another clock: the reset synchronizers, the synchronizers of irq_i, nmi_i and fetch_enable_i,
-//   the debug APB domain with its crossing (ib_dbg_apb) and the windowed watchdog (ib_fault_wdt);
-//   ib_complex holds everything else, on the core clock alone.
+//   debug port and fault outputs. The shell ib_shell holds what samples an asynchronous input or
+//   runs on another clock: the reset synchronizers, the synchronizers of irq_i, nmi_i and
+//   fetch_enable_i, the debug APB domain with its crossing (ib_dbg_apb) and the windowed
+//   watchdog (ib_fault_wdt); ib_complex holds everything else, on the core clock alone.
 // Clocks: clk_i (core), dbg_pclk_i (debug APB), wdt_clk_i (watchdog); each with its own
 //   active-low asynchronous reset, released synchronously inside.
 // Handshakes: AXI4 valid/ready on every channel; APB4 psel/penable/pready; peripheral port: a
@@ -159,152 +159,71 @@ module ib_top
 );
 
   // ---------------------------------------------------------------------------------------------
-  // Reset synchronization (core domain)
+  // Shell: synchronizers, debug APB domain and crossing, windowed watchdog
   // ---------------------------------------------------------------------------------------------
   logic rst_core_n;
-
-  ib_rst_sync u_rst_sync_core (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .test_mode_i(1'b0),
-      .rst_no     (rst_core_n)
-  );
-
-  // ---------------------------------------------------------------------------------------------
-  // Fetch enable: a static input that may change in any clock domain; synchronized, so the first
-  // fetch starts from a register (two cycles after the input rises). The boot address is
-  // registered in the complex.
-  // ---------------------------------------------------------------------------------------------
+  logic rst_dbg_core_n;  // debug reset released in the core clock domain
   logic fetch_enable_sync;
-
-  ib_sync #(
-      .Stages    (2),
-      .ResetValue(1'b0)
-  ) u_sync_fetch_enable (
-      .clk_i (clk_i),
-      .rst_ni(rst_core_n),
-      .d_i   (fetch_enable_i),
-      .q_o   (fetch_enable_sync)
-  );
-
-  // ---------------------------------------------------------------------------------------------
-  // Interrupt and NMI synchronizers
-  // ---------------------------------------------------------------------------------------------
-  // The NMI input may come from another clock domain: it is synchronized (level, held by its
-  // source until the handler clears the cause).
   logic nmi_sync;
-
-  ib_sync #(
-      .Stages    (2),
-      .ResetValue(1'b0)
-  ) u_sync_nmi (
-      .clk_i (clk_i),
-      .rst_ni(rst_core_n),
-      .d_i   (nmi_i),
-      .q_o   (nmi_sync)
-  );
-
-  // Interrupt inputs (level or rising edge as programmed in the interrupt controller): two-flop
-  // synchronizers, then edge detection in the controller.
   logic [IrqN-1:0] irq_sync;
-
-  ib_sync #(
-      .Stages    (2),
-      .ResetValue(1'b0),
-      .Width     (IrqN)
-  ) u_sync_irq (
-      .clk_i (clk_i),
-      .rst_ni(rst_core_n),
-      .d_i   (irq_i),
-      .q_o   (irq_sync)
-  );
-
-  // Inputs not used: the APB protection bits.
-  logic unused_inputs;
-  assign unused_inputs = ^dbg_pprot_i;
-
-  // ---------------------------------------------------------------------------------------------
-  // Run-control debug: APB4 slave (debug clock) crossing into the debug registers (free-running
-  // core clock, debug reset), so the registers survive a core reset and answer while the core
-  // clock is gated.
-  // ---------------------------------------------------------------------------------------------
-  logic        rst_dbg_core_n;  // debug reset released in the core clock domain
-  logic        rst_dbg_n;  // debug reset released in the debug clock domain
-  logic        dbg_req_valid;
+  logic dbg_req_valid;
   ib_dbg_req_t dbg_req;
-  logic        dbg_req_ready;
-  logic        dbg_rsp_valid;
+  logic dbg_req_ready;
+  logic dbg_rsp_valid;
   ib_dbg_rsp_t dbg_rsp;
-  logic        dbg_rsp_ready;
-  logic        dbg_core_up;
-
-  ib_rst_sync u_rst_sync_dbg (
-      .clk_i      (dbg_pclk_i),
-      .rst_ni     (dbg_presetn_i),
-      .test_mode_i(1'b0),
-      .rst_no     (rst_dbg_n)
-  );
-
-  ib_rst_sync u_rst_sync_dbg_core (
-      .clk_i      (clk_i),
-      .rst_ni     (dbg_presetn_i),
-      .test_mode_i(1'b0),
-      .rst_no     (rst_dbg_core_n)
-  );
-
-  ib_dbg_apb #(
-      .Cfg(Cfg)
-  ) u_dbg_apb (
-      .pclk_i         (dbg_pclk_i),
-      .presetn_i      (rst_dbg_n),
-      .psel_i         (dbg_psel_i),
-      .penable_i      (dbg_penable_i),
-      .paddr_i        (dbg_paddr_i),
-      .pwrite_i       (dbg_pwrite_i),
-      .pwdata_i       (dbg_pwdata_i),
-      .pstrb_i        (dbg_pstrb_i),
-      .pready_o       (dbg_pready_o),
-      .prdata_o       (dbg_prdata_o),
-      .pslverr_o      (dbg_pslverr_o),
-      .clk_i          (clk_i),
-      .core_dbg_rst_ni(rst_dbg_core_n),
-      .core_up_i      (dbg_core_up),
-      .req_valid_o    (dbg_req_valid),
-      .req_o          (dbg_req),
-      .req_ready_i    (dbg_req_ready),
-      .rsp_valid_i    (dbg_rsp_valid),
-      .rsp_i          (dbg_rsp),
-      .rsp_ready_o    (dbg_rsp_ready)
-  );
-
-  // ---------------------------------------------------------------------------------------------
-  // Windowed watchdog: its crossings and its counter on wdt_clk_i; the configuration registers
-  // and the expiry's log entry are in the complex's fault collector.
-  // ---------------------------------------------------------------------------------------------
+  logic dbg_rsp_ready;
+  logic dbg_core_up;
   ib_fault_pkg::ib_wdt_cfg_t wdt_cfg;
-  logic                      wdt_cfg_write;
-  logic                      wdt_kick;
-  logic                      wdt_cfg_busy;
-  logic                      wdt_kick_busy;
-  logic                      wdt_err_valid;
-  ib_err_event_t             wdt_err;
+  logic wdt_cfg_write;
+  logic wdt_kick;
+  logic wdt_cfg_busy;
+  logic wdt_kick_busy;
+  logic wdt_err_valid;
+  ib_err_event_t wdt_err;
   ib_fault_pkg::ib_wdt_exp_t wdt_exp;
 
-  ib_fault_wdt #(
+  ib_shell #(
       .Cfg(Cfg)
-  ) u_wdt (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_core_n),
-      .cfg_i      (wdt_cfg),
-      .cfg_write_i(wdt_cfg_write),
-      .kick_i     (wdt_kick),
-      .cfg_busy_o (wdt_cfg_busy),
-      .kick_busy_o(wdt_kick_busy),
-      .err_valid_o(wdt_err_valid),
-      .err_o      (wdt_err),
-      .exp_o      (wdt_exp),
-      .wdt_clk_i  (wdt_clk_i),
-      .wdt_rst_ni (wdt_rst_ni)
+  ) u_shell (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .fetch_enable_i     (fetch_enable_i),
+      .irq_i              (irq_i),
+      .nmi_i              (nmi_i),
+      .dbg_pclk_i         (dbg_pclk_i),
+      .dbg_presetn_i      (dbg_presetn_i),
+      .dbg_psel_i         (dbg_psel_i),
+      .dbg_penable_i      (dbg_penable_i),
+      .dbg_paddr_i        (dbg_paddr_i),
+      .dbg_pwrite_i       (dbg_pwrite_i),
+      .dbg_pwdata_i       (dbg_pwdata_i),
+      .dbg_pstrb_i        (dbg_pstrb_i),
+      .dbg_pprot_i        (dbg_pprot_i),
+      .dbg_pready_o       (dbg_pready_o),
+      .dbg_prdata_o       (dbg_prdata_o),
+      .dbg_pslverr_o      (dbg_pslverr_o),
+      .wdt_clk_i          (wdt_clk_i),
+      .wdt_rst_ni         (wdt_rst_ni),
+      .rst_core_no        (rst_core_n),
+      .rst_dbg_core_no    (rst_dbg_core_n),
+      .fetch_enable_sync_o(fetch_enable_sync),
+      .irq_sync_o         (irq_sync),
+      .nmi_sync_o         (nmi_sync),
+      .dbg_req_valid_o    (dbg_req_valid),
+      .dbg_req_o          (dbg_req),
+      .dbg_req_ready_i    (dbg_req_ready),
+      .dbg_rsp_valid_i    (dbg_rsp_valid),
+      .dbg_rsp_i          (dbg_rsp),
+      .dbg_rsp_ready_o    (dbg_rsp_ready),
+      .dbg_core_up_i      (dbg_core_up),
+      .wdt_cfg_i          (wdt_cfg),
+      .wdt_cfg_write_i    (wdt_cfg_write),
+      .wdt_kick_i         (wdt_kick),
+      .wdt_cfg_busy_o     (wdt_cfg_busy),
+      .wdt_kick_busy_o    (wdt_kick_busy),
+      .wdt_err_valid_o    (wdt_err_valid),
+      .wdt_err_o          (wdt_err),
+      .wdt_exp_o          (wdt_exp)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -437,7 +356,20 @@ module ib_top
       .wdt_exp_i          (wdt_exp),
       .fault_o            (fault_o),
       .safe_state_o       (safe_state_o),
-      .reset_req_o        (reset_req_o)
+      .reset_req_o        (reset_req_o),
+      .ls_page_present_i  (1'b0),
+      .ls_page_valid_o    (),
+      .ls_page_req_o      (),
+      .ls_page_rsp_i      ('0),
+      .ls_err_valid_i     (1'b0),
+      .ls_err_i           ('0),
+      .retire_o           (),
+      .irq_ack_o          (),
+      .irq_ack_id_o       (),
+      .irq_ack_cause_o    (),
+      .nmi_ack_o          (),
+      .exc_ack_o          (),
+      .mret_o             ()
   );
 
 endmodule : ib_top

@@ -195,6 +195,7 @@
 #define IB_ESRC_RETIRE_WDT  7u
 #define IB_ESRC_WDT         8u
 #define IB_ESRC_CORE        9u
+#define IB_ESRC_LOCKSTEP    10u /* ib_top_ls: address [7:0] groups, [8] self-test failure */
 #define IB_EKIND_ECC_SINGLE 0u
 #define IB_EKIND_ECC_DOUBLE 1u
 #define IB_EKIND_PARITY     2u
@@ -202,6 +203,7 @@
 #define IB_EKIND_TIMEOUT    4u
 #define IB_EKIND_WATCHDOG   5u
 #define IB_EKIND_INJECTED   6u
+#define IB_EKIND_LOCKSTEP   7u
 #define IB_ECLS_CORRECTED   0u
 #define IB_ECLS_UNCORRECTED 1u
 #define IB_ECLS_FATAL       2u
@@ -211,5 +213,18 @@
 #define IB_EREQ_DRAIN       2u
 #define IB_EREQ_AXI         3u
 #define IB_EREQ_SCRUB       4u
+
+/* Lockstep page (ib_top_ls only; in ib_top the page answers an access fault), doc lockstep */
+#define IB_LPAGE_LS_BASE    (IB_LOCAL_BASE + 15u * IB_LPAGE_BYTES)
+#define IB_LS_STATUS        (IB_LPAGE_LS_BASE + 0x000u) /* RO */
+#define IB_LS_CTRL          (IB_LPAGE_LS_BASE + 0x004u) /* WO: ST_REQ bit 0 */
+#define IB_LS_INFO          (IB_LPAGE_LS_BASE + 0x008u) /* RO: [7:0] LsDelay, [15:8] groups */
+#define IB_LS_ST_LOCK       (1u << 0)
+#define IB_LS_ST_ERR        (1u << 1)
+#define IB_LS_ST_BUSY       (1u << 2)
+#define IB_LS_ST_DONE       (1u << 3)
+#define IB_LS_ST_FAIL       (1u << 4)
+#define IB_LS_ERR_GROUPS(s) (((s) >> 8) & 0xFFu)
+#define IB_LS_SEEN_GROUPS(s) (((s) >> 16) & 0xFFu)
 
 #endif /* IB_REGS_H */

@@ -81,6 +81,13 @@ controllers. Target: ASAP7, core clock 425 MHz.
   cycles without an answer).
 - Core-local register block (0x2000_0000: interrupt controller, timer, fault collector, TCM
   configuration), register header and drivers in `sw/`.
+- Split-lock pair `ib_top_ls` (doc/lockstep.rst): two shells, two core complexes and a lockstep
+  unit; `ls_lock_i` selects split mode (two cores, hart IDs `hart_id_i` and `hart_id_i + 1`,
+  the debug port's address bit 12 selects the complex) or lock mode (complex 1 runs complex 0's
+  synchronized inputs delayed by `LsDelay` = 2 cycles; eight compare groups, payloads under
+  their valids, registered compare; sticky `ls_err_o`, forced safe state, a fatal event to
+  complex 0's fault collector; comparator self-test at reset and on request; status on the
+  lockstep page of the core-local block).
 
 What is not built yet is listed under Known issues below.
 
