@@ -33,7 +33,7 @@ Block diagram
 Shell and complex
 -----------------
 
-``ib_top`` is a shell around one ``ib_complex``. The shell holds everything that samples an
+``ib_top`` is a shell (``ib_shell``) around one ``ib_complex``. The shell holds everything that samples an
 asynchronous input or runs on another clock: the reset synchronizers (core reset, and the debug
 reset in the debug and the core clock domains), the two-flop synchronizers of ``irq_i``,
 ``nmi_i`` and ``fetch_enable_i``, the debug APB domain with its crossing (``ib_dbg_apb`` and
@@ -46,7 +46,7 @@ alone; every one of its inputs is synchronous to ``clk_i``. The ports and behavi
 reset.
 
 =================================  ==========================================================
-shell (``rtl/top/ib_top.sv``)      complex (``rtl/top/ib_complex.sv``)
+shell (``rtl/top/ib_shell.sv``)    complex (``rtl/top/ib_complex.sv``)
 =================================  ==========================================================
 ``u_rst_sync_core``,               ``u_core``, ``u_core_clk_ctl``, ``u_itcm``, ``u_dtcm`` and
 ``u_rst_sync_dbg``,                their scrubbers, ``u_tcm_regs``, ``u_axi_slave``,
@@ -55,6 +55,9 @@ shell (``rtl/top/ib_top.sv``)      complex (``rtl/top/ib_complex.sv``)
 ``u_sync_nmi``, ``u_sync_irq``     ``u_mtimer``, ``u_fault`` (log, registers, retire
 ``u_dbg_apb``, ``u_wdt``           watchdog), ``u_dbg_regs``
 =================================  ==========================================================
+
+The split-lock pair ``ib_top_ls`` wires two shells and two complexes around the lockstep unit
+(:doc:`lockstep`).
 
 Pipeline
 --------

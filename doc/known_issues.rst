@@ -50,6 +50,11 @@ Features not built
 * The mutants stage (30 planted faults, :doc:`mutants`: 13 drawn and run, on an older source
   whose line numbers have moved) and the layout (``make pnr``) are not part of CI; CI runs lint,
   elab, test, coverage and formal.
+* Split-lock: the split-mode tests (two programs on the two complexes, each with its own
+  reference model and scoreboard, DMA into both TCMs, debug access to both) are not built; split
+  mode is covered by lint and elab only. The self-test against a planted stuck compare (a
+  mutant) is not run. No synthesis target for the lockstep unit (the slang frontend flattens
+  ``ib_top_ls``; cell count and timing of the unit are not measured).
 
 Weaknesses
 ----------
@@ -158,3 +163,23 @@ TCMs, PMP, interrupts, fault collector
   comments): ``ib_complex`` (1084, mostly instance wiring), ``ib_dcache`` (910, mostly the wiring of
   its submodules), ``ib_dcache_ctrl`` (703), ``ib_core`` (700), ``ib_tcm_ctrl`` (633) and
   ``ib_icache`` (603).
+
+Split-lock
+
+* The comparator self-test forces bit 0 of each group's vector; the XOR of every other bit is
+  exercised only by a real difference. In a group's forced cycle a divergence of that group on
+  another bit that lasts only that cycle is not seen (a lasting one is, in the next cycle).
+* Lock mode needs both complexes' RAMs to start alike: the testbench writes both TCMs by
+  backdoor; in a system, every RAM word that is read before it is written (the scrubber reads
+  every TCM word) must be written first in both complexes, or the two diverge.
+* A core reset asserts in both complexes at once (the delay line is not reset): complex 1 loses
+  its last ``LsDelay`` cycles before it; state they would change in the debug registers (which
+  a core reset does not reset) can differ between the two after the reset. Not seen in
+  ``reset_traffic``; not analysed further.
+* ``ls_lock_i`` is loaded in the cycles of the core reset of port set 0: the clock must run
+  during that reset. Until the first clock edge the mode, and so complex 1's reset and port set
+  1's outputs, are unknown.
+* The fault-injection targets are a list of 16 flop groups and two TCM word ranges
+  (``ib_ls_inject``), not every flop of the complex.
+* ``ib_top_ls`` is past the guideline of about 600 lines of logic (mostly the port sets and the
+  instance wiring of the two complexes).

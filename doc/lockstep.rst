@@ -178,8 +178,31 @@ duplicated:
   every reset and on request.
 * the output muxes of port set 0 and the forcing of ``p0_safe_state_o``.
 
-What this build implements and runs
------------------------------------
+Verification
+------------
 
-The RTL above, in both configurations; ``make lint`` and ``make elab`` cover ``ib_top_ls``
-(per configuration). Tests: see the verification section below.
+The ``IB_TB_LS`` build of the top-level testbench (``make test-ls``, part of ``make test-top``)
+instantiates ``ib_top_ls`` in lock mode behind ``ib_tb_ls_wrap``, which gives it ``ib_top``'s
+port list: port set 0 is on the environment's agents, port set 1 is tied off, debug accesses
+go to complex 0. The backdoor writes of the TCMs reach both complexes. The hierarchical paths of
+the environment lead to complex 0 and shell 0, so every test checks complex 0 as it checks
+``ib_top`` (reference model, scoreboards, protocol checkers). ``ib_ls_checker`` adds to every
+test: ``ls_err_o`` never rises, and after every reset the self-test completes with every group
+seen and no failure.
+
+``ls_inject`` injects 30 faults, one per run of a generated program: a random bit of one of 16
+flop groups (fetch PC, register file, commit PC, CSRs, pipeline registers, interrupt controller,
+fault collector, device bridge) of a random complex, forced for one cycle, or one or two bits of
+a TCM word of one complex. ``ib_ls_inject`` compares the two complexes' outputs itself (the
+groups above, written again in the testbench) to find the first divergent output and checks
+``ls_err_o`` against it: raised within ``LsDelay`` + 2 cycles, ``ERR_GROUPS`` equal to the
+diverging groups, ``p0_safe_state_o`` high, the ``ESRC_LOCKSTEP`` event at complex 0's fault
+collector with those groups and its NMI request; a fault that reaches no output within 1500
+cycles must leave ``ls_err_o`` low.
+
+Measured (ftl, ``make test-ls``, ``ls_inject``): of 30 injections 7 reached an output and all 7
+were detected, each within the bound: 4 cycles (``LsDelay`` + 2) from a divergent output of
+complex 0, 2 cycles from one of complex 1; 23 reached no output within the window and left
+``ls_err_o`` low. The lock-mode tests (``TB_LS_TESTS``) pass in ftl with no mismatch and the
+self-test passing after every reset. Not run: the channel configuration of these tests where
+:doc:`known_issues` says so, split-mode tests, a planted stuck comparator.

@@ -638,6 +638,46 @@ Verification and sign-off requirements
      - no trap (model); latent ITCM event at the word
      - run
 
+Split-lock
+----------
+
+Tests of ``ib_top_ls`` (:doc:`lockstep`) in the ``IB_TB_LS`` build of the testbench (lock mode,
+port set 0 on the agents): ``make test-ls``, part of ``make test-top``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 30 30 12
+
+   * - Requirement
+     - Tests
+     - Checks
+     - Status
+   * - Lock mode runs existing top-level tests with no mismatch and their checks
+     - ``TB_LS_TESTS``: ``idle``, ``rand``, ``irq_lat``, ``dbg_halt:c_mix``, ``dbg_regacc``,
+       ``fault_wdt``, ``fault_rwdt``, ``dma_tput``, ``axi-prog:c_mix``, ``dc_rand``,
+       ``reset_traffic``
+     - the test's own checks on complex 0 (reference model, scoreboards, protocol checkers);
+       ``ib_ls_checker``: ``ls_err_o`` low throughout
+     - run (ftl); channel not run
+   * - Comparator self-test passes at reset
+     - every lockstep test
+     - ``ib_ls_checker``: after each reset release ST_DONE within LsDelay + 12 cycles, every
+       group seen, no failure; at least one self-test
+     - run (ftl)
+   * - Fault injection: detection within LsDelay + 2 cycles, status, safe state, NMI record
+     - ``ls_inject`` (30 faults: random flop group of either complex, or a TCM word of one)
+     - testbench comparison of both complexes' outputs (``ib_ls_inject``) against ``ls_err_o``,
+       ``ERR_GROUPS``, ``p0_safe_state_o``, the ``ESRC_LOCKSTEP`` event and the NMI request
+     - run (ftl)
+   * - Self-test fails with a stuck comparator (mutant)
+     - none
+     - none
+     - not built
+   * - Split mode: two programs, two reference models, DMA into both TCMs, debug to both
+     - none
+     - none
+     - not built
+
 Cover points
 ------------
 

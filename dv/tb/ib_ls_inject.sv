@@ -87,6 +87,8 @@ module ib_ls_inject #(
     for (int unsigned d = LsDelay - 1; d > 0; d--) hist[d] = hist[d-1];
     hist[0] = g0;
     if (ls.obs_clear) begin
+      // Assertions, switched off for the window after an injection, watch the next run.
+      $asserton;
       ls.div_seen  = 1'b0;
       ls.err_seen  = 1'b0;
       ls.safe_seen = 1'b0;
@@ -202,7 +204,10 @@ module ib_ls_inject #(
       if (ls.inj_req) begin
         ls.inj_req   = 1'b0;
         ls.inj_cycle = cycle;
-        ls.inj_name  = TargetNames[ls.inj_target%Targets];
+        // A fault breaks the invariants the assertions check in the complex it hits (and the
+        // protocols of complex 0's ports): they are off until the next ls.obs_clear.
+        $assertoff;
+        ls.inj_name = TargetNames[ls.inj_target%Targets];
         if (ls.inj_cplx == 0) begin
           `LS_FLIPS(`IB_TB_PAIR.g_core[0].u_complex)
         end else begin
