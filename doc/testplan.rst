@@ -658,7 +658,7 @@ port set 0 on the agents): ``make test-ls``, part of ``make test-top``.
        ``reset_traffic``
      - the test's own checks on complex 0 (reference model, scoreboards, protocol checkers);
        ``ib_ls_checker``: ``ls_err_o`` low throughout
-     - run (ftl); channel not run
+     - run (ftl); channel failed on a testbench backdoor write, fixed, not run again
    * - Comparator self-test passes at reset
      - every lockstep test
      - ``ib_ls_checker``: after each reset release ST_DONE within LsDelay + 12 cycles, every
