@@ -50,11 +50,6 @@ Features not built
 * The mutants stage (30 planted faults, :doc:`mutants`: 13 drawn and run, on an older source
   whose line numbers have moved) and the layout (``make pnr``) are not part of CI; CI runs lint,
   elab, test, coverage and formal.
-* Split-lock tests in channel (``make test-ls-channel``, all twelve, in ``TB_KNOWN_FAIL``): in the
-  one run made, complex 0 and 1 both ran wrong code: the testbench's dual backdoor write of the
-  TCMs truncated each 39-bit word into the channel macro model's 64-bit word (model mismatch at
-  pc 0 and assertions that follow from it). The write is fixed in ``ib_tb_paths.svh``; the tests
-  have not been run again. The ftl runs are not affected (39-bit model words).
 * Split-lock: the split-mode tests (two programs on the two complexes, each with its own
   reference model and scoreboard, DMA into both TCMs, debug access to both) are not built; split
   mode is covered by lint and elab only. The self-test against a planted stuck compare (a

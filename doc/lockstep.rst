@@ -203,6 +203,7 @@ cycles must leave ``ls_err_o`` low.
 Measured (ftl, ``make test-ls``, ``ls_inject``): of 30 injections 7 reached an output and all 7
 were detected, each within the bound: 4 cycles (``LsDelay`` + 2) from a divergent output of
 complex 0, 2 cycles from one of complex 1; 23 reached no output within the window and left
-``ls_err_o`` low. The lock-mode tests (``TB_LS_TESTS``) pass in ftl with no mismatch and the
-self-test passing after every reset. Not run: the channel configuration of these tests where
-:doc:`known_issues` says so, split-mode tests, a planted stuck comparator.
+``ls_err_o`` low. Channel: 6 of 30 reached an output, all 6 detected within 4 cycles; 24
+reached none. The lock-mode tests (``TB_LS_TESTS``) pass in both configurations with no
+mismatch and the self-test passing after every reset. Not built: split-mode tests and a planted
+stuck comparator (:doc:`known_issues`).

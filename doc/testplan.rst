@@ -658,17 +658,17 @@ port set 0 on the agents): ``make test-ls``, part of ``make test-top``.
        ``reset_traffic``
      - the test's own checks on complex 0 (reference model, scoreboards, protocol checkers);
        ``ib_ls_checker``: ``ls_err_o`` low throughout
-     - run (ftl); channel failed on a testbench backdoor write, fixed, not run again
+     - run (ftl, channel)
    * - Comparator self-test passes at reset
      - every lockstep test
      - ``ib_ls_checker``: after each reset release ST_DONE within LsDelay + 12 cycles, every
        group seen, no failure; at least one self-test
-     - run (ftl)
+     - run (ftl, channel)
    * - Fault injection: detection within LsDelay + 2 cycles, status, safe state, NMI record
      - ``ls_inject`` (30 faults: random flop group of either complex, or a TCM word of one)
      - testbench comparison of both complexes' outputs (``ib_ls_inject``) against ``ls_err_o``,
        ``ERR_GROUPS``, ``p0_safe_state_o``, the ``ESRC_LOCKSTEP`` event and the NMI request
-     - run (ftl)
+     - run (ftl, channel)
    * - Self-test fails with a stuck comparator (mutant)
      - none
      - none

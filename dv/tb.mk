@@ -332,11 +332,6 @@ $(foreach c,$(TB_CONFIGS),$(foreach t,$(TB_LS_TESTS),$(eval $(call tb_ls_test_ru
 .PHONY: test-ls
 test-ls: $(foreach c,$(TB_CONFIGS),test-ls-$(c))
 
-# The lockstep tests in channel failed on a truncated backdoor write of the TCMs (fixed since in
-# ib_tb_paths.svh, not run again): listed as known failing until they have run.
-TB_LS_CHANNEL_UNVERIFIED := $(foreach t,$(TB_LS_TESTS),ls-channel $(call tb_test_id,$(t)))
-TB_KNOWN_FAIL += $(TB_LS_CHANNEL_UNVERIFIED)
-
 # The lockstep results are part of the top-level summary (make test-top, make test).
 TB_RESULTS += $(foreach c,$(TB_CONFIGS),$(foreach t,$(TB_LS_TESTS),\
                 $(TB_BUILD)/ls-$(c)/logs/$(call tb_test_id,$(t)).result))

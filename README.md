@@ -135,8 +135,8 @@ figures.
 | debug halt: registered halt request to halted (typical / worst) | - | 1 / 5 cycles | `make test-top` (`dbg_halt`) |
 | debug resume: registered resume request to the first retirement (typical / worst) | - | 8 / 17 cycles | `make test-top` (`dbg_halt`) |
 | debug abstract command, BUSY high: GPR / CSR / TCM read / TCM write / peripheral read / AXI memory read (hit / miss, ftl) | - | 8 / 12 / 14 / 15 / 17 / 14 / 27 cycles | `make test-top` (`dbg_abs_lat`) |
-| split-lock, lock mode: existing top-level tests on `ib_top_ls` (ftl) | no mismatch | 11 of 11 pass with no mismatch and the self-test passing after every reset | `make test-ls` |
-| split-lock: fault injection, detection from the divergent output (ftl) | <= LsDelay + 2 = 4 cycles | 7 of 30 injections reached an output, all 7 detected: 4 cycles (complex 0), 2 (complex 1); 23 reached no output in 1500 cycles | `make test-ls` (`ls_inject`) |
+| split-lock, lock mode: existing top-level tests on `ib_top_ls` (ftl / channel) | no mismatch | 11 of 11 / 11 of 11 pass with no mismatch and the self-test passing after every reset | `make test-ls` |
+| split-lock: fault injection, detection from the divergent output (ftl / channel) | <= LsDelay + 2 = 4 cycles | 7 / 6 of 30 injections reached an output, all detected, worst 4 cycles (complex 0; 2 from complex 1); 23 / 24 reached no output in 1500 cycles | `make test-ls` (`ls_inject`) |
 | RTL line and branch coverage, every top-level test of both configurations | >= 90% | 98.9% of line points, 96.9% of branch points, no exclusion | `make coverage` |
 | core clock (ftl, after synthesis, before placement) | 425 MHz (2353 ps) | met: setup slack +9.3 ps (WC, 426.7 MHz; from inputs +859.1 ps), hold +28.7 ps (BC); 249,356 cells and 92 macros; no layout run | `make synth` |
 | core clock (ftl, unit hierarchy kept, before placement) | 425 MHz (2353 ps) | missed: setup slack -586.4 ps (WC, 340.2 MHz; 2626 failing endpoints, all but 39 on the commit-redirect to fetch-RAM-address chain); from inputs +895.1 ps; hold +27.9 ps (BC) | `make synth-hier` |
