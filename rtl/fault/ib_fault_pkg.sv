@@ -8,7 +8,7 @@ package ib_fault_pkg;
   // ---------------------------------------------------------------------------------------------
   // Sizes
   // ---------------------------------------------------------------------------------------------
-  localparam int unsigned FltSrcs = 10;  // ib_err_src_e values, ESRC_ITCM .. ESRC_CORE
+  localparam int unsigned FltSrcs = 11;  // ib_err_src_e values, ESRC_ITCM .. ESRC_LOCKSTEP
   localparam int unsigned FltClasses = 4;  // ib_err_class_e values
   localparam int unsigned FltLogDepth = 8;  // records in the log queue
   localparam int unsigned FltLogCntW = $clog2(FltLogDepth + 1);
@@ -27,7 +27,8 @@ package ib_fault_pkg;
   localparam int unsigned FltPortPeriph = FltPortAxiD + IbErrAxiDDets;
   localparam int unsigned FltPortRwdt = FltPortPeriph + 1;
   localparam int unsigned FltPortWdt = FltPortRwdt + 1;
-  localparam int unsigned FltPorts = FltPortWdt + 1;
+  localparam int unsigned FltPortLs = FltPortWdt + 1;  // lockstep unit of ib_top_ls
+  localparam int unsigned FltPorts = FltPortLs + 1;
 
   // Source of the events of port p.
   function automatic ib_err_src_e flt_port_src(int unsigned p);
@@ -39,7 +40,8 @@ package ib_fault_pkg;
     if (p < FltPortPeriph) return ESRC_AXI_D;
     if (p == FltPortPeriph) return ESRC_PERIPH;
     if (p == FltPortRwdt) return ESRC_RETIRE_WDT;
-    return ESRC_WDT;
+    if (p == FltPortWdt) return ESRC_WDT;
+    return ESRC_LOCKSTEP;
   endfunction
 
   // ---------------------------------------------------------------------------------------------

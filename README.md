@@ -85,6 +85,13 @@ controllers. Target: ASAP7, core clock 425 MHz.
   cycles without an answer).
 - Core-local register block (0x2000_0000: interrupt controller, timer, fault collector, TCM
   configuration), register header and drivers in `sw/`.
+- Split-lock pair `ib_top_ls` (doc/lockstep.rst): two shells, two core complexes and a lockstep
+  unit; `ls_lock_i` selects split mode (two cores, hart IDs `hart_id_i` and `hart_id_i + 1`,
+  the debug port's address bit 12 selects the complex) or lock mode (complex 1 runs complex 0's
+  synchronized inputs delayed by `LsDelay` = 2 cycles; eight compare groups, payloads under
+  their valids, registered compare; sticky `ls_err_o`, forced safe state, a fatal event to
+  complex 0's fault collector; comparator self-test at reset and on request; status on the
+  lockstep page of the core-local block).
 
 What is not built yet is listed under Known issues below.
 
@@ -135,6 +142,8 @@ figures.
 | debug halt: registered halt request to halted (typical / worst) | - | 1 / 5 cycles | `make test-top` (`dbg_halt`) |
 | debug resume: registered resume request to the first retirement (typical / worst) | - | 8 / 17 cycles | `make test-top` (`dbg_halt`) |
 | debug abstract command, BUSY high: GPR / CSR / TCM read / TCM write / peripheral read / AXI memory read (hit / miss, ftl) | - | 8 / 14 / 16 / 17 / 19 / 16 / 29 cycles (all but GPR 2 more than while every CSR write refetched: see Known issues) | `make test-top` (`dbg_abs_lat`) |
+| split-lock, lock mode: existing top-level tests on `ib_top_ls` (ftl / channel) | no mismatch | 11 of 11 / 11 of 11 pass with no mismatch and the self-test passing after every reset | `make test-ls` |
+| split-lock: fault injection, detection from the divergent output (ftl / channel) | <= LsDelay + 2 = 4 cycles | 7 / 6 of 30 injections reached an output, all detected, worst 4 cycles (complex 0; 2 from complex 1); 23 / 24 reached no output in 1500 cycles | `make test-ls` (`ls_inject`) |
 | RTL line and branch coverage, every top-level test of both configurations | >= 90% | 98.9% of line points, 96.9% of branch points, no exclusion | `make coverage` |
 | planted one-line RTL faults killed (30 drawn, doc/mutants.rst) | each killed or proved equivalent, at most two waived | 10 killed, 1 waived, 19 open (not confirmed by a run) | `make mutants` |
 | core clock (ftl, after synthesis, before placement; source before the redirect rework, not rerun) | 425 MHz (2353 ps) | met: setup slack +9.3 ps (WC, 426.7 MHz; from inputs +859.1 ps), hold +28.7 ps (BC); 249,356 cells and 92 macros; no layout run | `make synth` |
