@@ -991,27 +991,27 @@ module ib_complex
   localparam int unsigned FpPer = ib_fault_pkg::FltPortPeriph;
 
   always_comb begin
-    fault_err_valid                        = '0;
-    fault_err                              = '0;
-    fault_err_valid[FpItcm+:IbErrTcmDets]  = itcm_err_valid;
-    fault_err[FpItcm+:IbErrTcmDets]        = itcm_err;
-    fault_err_valid[FpDtcm+:IbErrTcmDets]  = dtcm_err_valid;
-    fault_err[FpDtcm+:IbErrTcmDets]        = dtcm_err;
-    fault_err_valid[FpIc+:IbErrIcDets]     = ic_err_valid;
-    fault_err[FpIc+:IbErrIcDets]           = ic_err;
-    fault_err_valid[FpAxiI+:IbErrAxiIDets] = axi_i_err_valid;
-    fault_err[FpAxiI+:IbErrAxiIDets]       = axi_i_err;
-    fault_err_valid[FpDc+:IbErrDcDets]     = dc_err_valid;
-    fault_err[FpDc+:IbErrDcDets]           = dc_err;
-    fault_err_valid[FpAxiD+:IbErrAxiDDets] = axi_d_err_valid;
-    fault_err[FpAxiD+:IbErrAxiDDets]       = axi_d_err;
+    fault_err_valid                          = '0;
+    fault_err                                = '0;
+    fault_err_valid[FpItcm+:IbErrTcmDets]    = itcm_err_valid;
+    fault_err[FpItcm+:IbErrTcmDets]          = itcm_err;
+    fault_err_valid[FpDtcm+:IbErrTcmDets]    = dtcm_err_valid;
+    fault_err[FpDtcm+:IbErrTcmDets]          = dtcm_err;
+    fault_err_valid[FpIc+:IbErrIcDets]       = ic_err_valid;
+    fault_err[FpIc+:IbErrIcDets]             = ic_err;
+    fault_err_valid[FpAxiI+:IbErrAxiIDets]   = axi_i_err_valid;
+    fault_err[FpAxiI+:IbErrAxiIDets]         = axi_i_err;
+    fault_err_valid[FpDc+:IbErrDcDets]       = dc_err_valid;
+    fault_err[FpDc+:IbErrDcDets]             = dc_err;
+    fault_err_valid[FpAxiD+:IbErrAxiDDets]   = axi_d_err_valid;
+    fault_err[FpAxiD+:IbErrAxiDDets]         = axi_d_err;
     // Peripheral-port timeout: the bridge holds the access's address while it waits.
-    fault_err_valid[FpPer]                 = periph_timeout;
-    fault_err[FpPer].src                   = ESRC_PERIPH;
-    fault_err[FpPer].kind                  = EKIND_TIMEOUT;
-    fault_err[FpPer].cls                   = ECLS_UNCORRECTED;
-    fault_err[FpPer].requester             = EREQ_CORE_A;
-    fault_err[FpPer].addr                  = periph_addr_o;
+    fault_err_valid[FpPer]                   = periph_timeout;
+    fault_err[FpPer].src                     = ESRC_PERIPH;
+    fault_err[FpPer].kind                    = EKIND_TIMEOUT;
+    fault_err[FpPer].cls                     = ECLS_UNCORRECTED;
+    fault_err[FpPer].requester               = EREQ_CORE_A;
+    fault_err[FpPer].addr                    = periph_addr_o;
     // Lockstep mismatch (ib_top_ls): a fatal event of the lockstep unit.
     fault_err_valid[ib_fault_pkg::FltPortLs] = ls_err_valid_i;
     fault_err[ib_fault_pkg::FltPortLs]       = ls_err_i;
