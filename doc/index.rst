@@ -23,6 +23,7 @@ SECDED, and AXI4 ports, for the firmware of SSD controllers.
    irq
    pmp
    debug
+   trace
    tcm
    fault
    common_cells
