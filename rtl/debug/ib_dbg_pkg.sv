@@ -9,6 +9,10 @@ package ib_dbg_pkg;
   localparam logic [DbgOffW-1:0] DbgOffDpc = 10'h002;  // 0x008 DPC
   localparam logic [DbgOffW-1:0] DbgOffDid = 10'h003;  // 0x00C DID
 
+  // Trace registers: word offsets 0x040-0x04F (bytes 0x100-0x13C), answered by the trace unit
+  localparam int unsigned DbgTrcOffW = 4;
+  localparam logic [DbgOffW-1:0] DbgOffTrcBase = 10'h040;
+
   localparam logic [31:0] DbgIdValue = 32'h4942_0001;
 
   // DCTRL bits

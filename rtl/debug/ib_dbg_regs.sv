@@ -6,7 +6,8 @@
 //   DPC write while running, and any access while the core domain is in reset. Keeps the run
 //   control state: the pending halt request, the pending halt-on-reset, the resume request, the
 //   have-reset and resume-acknowledge flags and the DCTRL control bits, and drives them to the
-//   core (ib_dbg_core) as levels.
+//   core (ib_dbg_core) as levels. Accesses to the trace registers (byte offsets 0x100-0x13C)
+//   pass to the trace unit as a register request, answered in the same cycle.
 // Latency: a request is taken and answered in the cycle it is valid (when the response crossing
 //   is idle); the control levels change at the next edge.
 // Handshakes: req_valid_i/req_ready_o and rsp_valid_o/rsp_ready_i of the crossings; the halt
@@ -41,7 +42,13 @@ module ib_dbg_regs
     input ib_dbg_abs_pkg::ib_abs_rsp_t abs_rsp_i,
     // Core: trigger configuration and the triggers that fired
     output ib_trig_cfg_t trig_cfg_o,
-    input ib_trig_hit_t trig_fire_i
+    input ib_trig_hit_t trig_fire_i,
+    // Trace unit: register access, trigger configuration and the trace chains that fired
+    output logic trc_valid_o,
+    output ib_reg_req_t trc_req_o,
+    input ib_reg_rsp_t trc_rsp_i,
+    output ib_trig_cfg_t trc_trig_cfg_o,
+    input ib_trig_hit_t trc_trig_fire_i
 );
 
   if (Cfg.IrqSources < 1) begin : g_chk_cfg
@@ -73,6 +80,7 @@ module ib_dbg_regs
   logic        sel_did;
   logic        sel_abs;
   logic        sel_trig;  // TCTRLn, TADDRn
+  logic        sel_trc;  // trace registers
   logic [31:0] trig_rdata;
   logic        mapped;
   logic        wr_ro;
@@ -92,7 +100,9 @@ module ib_dbg_regs
   assign sel_dstatus = req_i.offset == DbgOffDstatus;
   assign sel_dpc = req_i.offset == DbgOffDpc;
   assign sel_did = req_i.offset == DbgOffDid;
-  assign mapped = sel_dctrl || sel_dstatus || sel_dpc || sel_did || sel_abs || sel_trig;
+  assign sel_trc = req_i.offset[DbgOffW-1:DbgTrcOffW] == DbgOffTrcBase[DbgOffW-1:DbgTrcOffW];
+  assign mapped = sel_dctrl || sel_dstatus || sel_dpc || sel_did || sel_abs || sel_trig
+               || (sel_trc && !trc_rsp_i.err);
   assign wr_ro = req_i.write && (sel_dstatus || sel_did);
 
   // DPC is written only while halted; a write carries all four bytes.
@@ -101,6 +111,16 @@ module ib_dbg_regs
   assign wr_ok = access && req_i.write && !err;
   assign wr_dctrl = wr_ok && sel_dctrl;
   assign wr_dpc = wr_ok && sel_dpc;
+
+  // Trace registers: the trace unit decodes the offset and flags unmapped or read-only writes.
+  assign trc_valid_o = access && sel_trc && !err;
+  always_comb begin
+    trc_req_o        = '0;
+    trc_req_o.offset = IbLocalPageLog2'({req_i.offset[DbgTrcOffW-1:0], 2'b00});
+    trc_req_o.we     = req_i.write;
+    trc_req_o.be     = req_i.strb;
+    trc_req_o.wdata  = req_i.wdata;
+  end
 
   // Abstract-command registers
   logic [31:0] abs_rdata;
@@ -221,15 +241,17 @@ module ib_dbg_regs
   ib_dbg_trig_regs #(
       .Cfg(Cfg)
   ) u_trig_regs (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .offset_i(req_i.offset),
-      .wr_i    (wr_ok),
-      .wdata_i (req_i.wdata),
-      .sel_o   (sel_trig),
-      .rdata_o (trig_rdata),
-      .cfg_o   (trig_cfg_o),
-      .fire_i  (trig_fire_i)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .offset_i    (req_i.offset),
+      .wr_i        (wr_ok),
+      .wdata_i     (req_i.wdata),
+      .sel_o       (sel_trig),
+      .rdata_o     (trig_rdata),
+      .cfg_o       (trig_cfg_o),
+      .fire_i      (trig_fire_i),
+      .trace_cfg_o (trc_trig_cfg_o),
+      .trace_fire_i(trc_trig_fire_i)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -266,6 +288,7 @@ module ib_dbg_regs
         sel_did:     rdata = DbgIdValue;
         sel_abs:     rdata = abs_rdata;
         sel_trig:    rdata = trig_rdata;
+        sel_trc:     rdata = trc_rsp_i.rdata;
         default:     rdata = '0;
       endcase
     end

@@ -25,6 +25,15 @@ package ib_dbg_trig_pkg;
   localparam int unsigned TctrlChain = 7;
   localparam int unsigned TctrlAction = 8;
   localparam int unsigned TctrlHit = 9;
+  localparam int unsigned TctrlTraceLsb = 10;
+
+  // TCTRL.TRACE: a trace chain starts or stops the instruction trace instead of its ACTION
+  typedef enum logic [1:0] {
+    TRIG_TRACE_NONE  = 2'd0,  // the chain takes its ACTION (breakpoint or halt)
+    TRIG_TRACE_START = 2'd1,
+    TRIG_TRACE_STOP  = 2'd2,
+    TRIG_TRACE_RSVD  = 2'd3   // reserved, behaves as TRIG_TRACE_NONE
+  } ib_trig_trace_e;
 
   // TCTRL.MATCH: how the address is compared with TADDR
   typedef enum logic [1:0] {
@@ -44,6 +53,7 @@ package ib_dbg_trig_pkg;
     ib_trig_match_e match;
     logic           chain;   // fires only together with trigger n + 1 (ignored for the last)
     logic           action;  // 0 breakpoint exception, 1 debug halt
+    ib_trig_trace_e trace;   // trace start or stop instead of the action
     logic [31:0]    addr;
   } ib_trig_t;
 
@@ -85,6 +95,38 @@ package ib_dbg_trig_pkg;
       if (fire[i] && cfg[i].action && (!cfg[i].chain || (i == TrigN - 1))) halt = 1'b1;
     end
     return halt;
+  endfunction
+
+  // TRACE of the chain of each trigger (that of the chain's last trigger), reserved read as none.
+  function automatic ib_trig_trace_e [TrigN-1:0] ib_trig_group_trace(ib_trig_cfg_t cfg);
+    ib_trig_trace_e [TrigN-1:0] t;
+    for (int i = TrigN - 1; i >= 0; i--) begin
+      if (cfg[i].chain && (i != TrigN - 1)) begin
+        t[i] = t[i+1];
+      end else if (cfg[i].trace == TRIG_TRACE_RSVD) begin
+        t[i] = TRIG_TRACE_NONE;
+      end else begin
+        t[i] = cfg[i].trace;
+      end
+    end
+    return t;
+  endfunction
+
+  // The configuration the core checks: the triggers of trace chains match nothing there (the
+  // trace unit checks them on the retired records).
+  function automatic ib_trig_cfg_t ib_trig_core_cfg(ib_trig_cfg_t cfg);
+    ib_trig_cfg_t               c;
+    ib_trig_trace_e [TrigN-1:0] t;
+    c = cfg;
+    t = ib_trig_group_trace(cfg);
+    for (int unsigned i = 0; i < TrigN; i++) begin
+      if (t[i] != TRIG_TRACE_NONE) begin
+        c[i].exec  = 1'b0;
+        c[i].load  = 1'b0;
+        c[i].store = 1'b0;
+      end
+    end
+    return c;
   endfunction
 
   // Mark an instruction that fired triggers: it does not execute and takes, at WB, the

@@ -4,7 +4,9 @@
 //   write (the caller has checked the access: full strobes, core out of reset) and keeps the
 //   fields of every trigger. HIT is set by the fired-trigger report of commit, and takes the
 //   written value on a TCTRL write (0 clears it); a report in the cycle of the write wins.
-//   Drives the configuration of all triggers to the core as levels.
+//   Drives the configuration of all triggers to the core as levels (trace chains with their
+//   kinds cleared: the core does not check them) and unchanged to the trace unit, whose fired
+//   trace chains set HIT as the core's report does.
 // Latency: a write takes effect at the next edge; the read data is combinational.
 // Handshakes: none (wr_i is a one-cycle strobe of an accepted write; fire_i a one-cycle report).
 module ib_dbg_trig_regs
@@ -15,16 +17,19 @@ module ib_dbg_trig_regs
     parameter ib_cfg_t Cfg = IbCfgDefault
 ) (
     input  logic                       clk_i,
-    input  logic                       rst_ni,    // debug reset
+    input  logic                       rst_ni,       // debug reset
     // Register access (decoded by ib_dbg_regs)
-    input  logic         [DbgOffW-1:0] offset_i,  // word offset
-    input  logic                       wr_i,      // accepted write to offset_i
+    input  logic         [DbgOffW-1:0] offset_i,     // word offset
+    input  logic                       wr_i,         // accepted write to offset_i
     input  logic         [       31:0] wdata_i,
-    output logic                       sel_o,     // offset_i is a trigger register
+    output logic                       sel_o,        // offset_i is a trigger register
     output logic         [       31:0] rdata_o,
     // Core: configuration and the triggers that fired
     output ib_trig_cfg_t               cfg_o,
-    input  ib_trig_hit_t               fire_i
+    input  ib_trig_hit_t               fire_i,
+    // Trace unit: configuration of every trigger and the trace chains that fired
+    output ib_trig_cfg_t               trace_cfg_o,
+    input  ib_trig_hit_t               trace_fire_i
 );
 
   if (Cfg.IrqSources < 1) begin : g_chk_cfg
@@ -66,6 +71,7 @@ module ib_dbg_trig_regs
           cfg_q[i].match  <= ib_trig_match_e'(wdata_i[TctrlMatchLsb+:2]);
           cfg_q[i].chain  <= wdata_i[TctrlChain];
           cfg_q[i].action <= wdata_i[TctrlAction];
+          cfg_q[i].trace  <= ib_trig_trace_e'(wdata_i[TctrlTraceLsb+:2]);
         end
         if (wr_addr) begin
           cfg_q[i].addr <= wdata_i;
@@ -76,7 +82,8 @@ module ib_dbg_trig_regs
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         hit_q[i] <= 1'b0;
-      end else if (fire_i.valid && fire_i.hit[i]) begin
+      end else if ((fire_i.valid && fire_i.hit[i]) || (trace_fire_i.valid && trace_fire_i.hit[i]))
+      begin
         hit_q[i] <= 1'b1;
       end else if (wr_ctrl) begin
         hit_q[i] <= wdata_i[TctrlHit];
@@ -101,10 +108,12 @@ module ib_dbg_trig_regs
       rdata_o[TctrlChain]       = t.chain;
       rdata_o[TctrlAction]      = t.action;
       rdata_o[TctrlHit]         = hit_q[idx];
+      rdata_o[TctrlTraceLsb+:2] = t.trace;
     end
   end
 
-  assign cfg_o = cfg_q;
+  assign cfg_o       = ib_trig_core_cfg(cfg_q);
+  assign trace_cfg_o = cfg_q;
 
   // ---------------------------------------------------------------------------------------------
   // Assertions
