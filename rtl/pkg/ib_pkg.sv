@@ -54,6 +54,9 @@ package ib_pkg;
     logic [31:0] AxiTimeoutReset;     // cycles without progress on an outstanding AXI ID
     logic [31:0] PeriphTimeoutReset;
     logic [31:0] RetireWdtReset;      // cycles without retirement while running
+    // Instruction trace
+    int unsigned TraceBufBytes;       // trace buffer, a power of two, 1 KiB to 64 KiB
+    int unsigned TraceFifoEntries;    // encoder input FIFO, a power of two, at least 2
   } ib_cfg_t;
 
   localparam ib_cfg_t IbCfgFtl = '{
@@ -91,7 +94,9 @@ package ib_pkg;
       TcmStarveReset: 8'd2,
       AxiTimeoutReset: 32'd4096,
       PeriphTimeoutReset: 32'd256,
-      RetireWdtReset: 32'd1048576
+      RetireWdtReset: 32'd1048576,
+      TraceBufBytes: 8 * 1024,
+      TraceFifoEntries: 8
   };
 
   localparam ib_cfg_t IbCfgChannel = '{
@@ -129,7 +134,9 @@ package ib_pkg;
       TcmStarveReset: 8'd2,
       AxiTimeoutReset: 32'd4096,
       PeriphTimeoutReset: 32'd256,
-      RetireWdtReset: 32'd1048576
+      RetireWdtReset: 32'd1048576,
+      TraceBufBytes: 1024,
+      TraceFifoEntries: 4
   };
 
   // The build selects the default configuration of ib_top: define IB_CFG_CHANNEL for channel.
@@ -594,7 +601,8 @@ package ib_pkg;
     LPAGE_IRQ   = 4'd0,  // interrupt controller
     LPAGE_TIMER = 4'd1,  // machine timer and software interrupt
     LPAGE_FAULT = 4'd2,  // fault collector, timeouts, watchdogs, error injection
-    LPAGE_TCM   = 4'd3   // TCM arbitration and scrubber configuration
+    LPAGE_TCM   = 4'd3,  // TCM arbitration and scrubber configuration
+    LPAGE_TRACE = 4'd4   // instruction trace (self-hosted trace)
   } ib_local_page_e;
 
   // Register access inside a page: 32-bit registers, byte enables apply to writes.
