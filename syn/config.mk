@@ -44,12 +44,13 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # I-cache (one tag and one data RAM per way): 4 of fakeram7_256x32 and 20 of fakeram_256x64
 # in ftl, 20 of fakeram7_64x28 in channel (flop tags). D-cache (one tag RAM per way, one data
 # RAM per way and 32-bit half): 4 of fakeram7_256x32 and 32 of fakeram_256x64 in ftl, 4 of
-# fakeram_256x64 in channel (flop tags). Totals (make elab, "RAM macros instanced"): ftl 32
-# fakeram7_2048x39, 8 fakeram7_256x32, 52 fakeram_256x64; channel 20 fakeram_256x64, 20
-# fakeram7_64x28. The one ib_clock_gate (core clock, ib_core_clk_ctl) maps to the platform's
-# standard cell ICGx1_ASAP7_75t_R: no macro.
+# fakeram_256x64 in channel (flop tags). Trace buffer: 1 fakeram7_2048x39 in ftl (8 KiB, 7 bits
+# unused), 1 fakeram7_256x32 in channel (1 KiB). Totals (make elab, "RAM macros instanced"): ftl
+# 33 fakeram7_2048x39, 8 fakeram7_256x32, 52 fakeram_256x64; channel 20 fakeram_256x64, 20
+# fakeram7_64x28, 1 fakeram7_256x32. The one ib_clock_gate (core clock, ib_core_clk_ctl) maps to
+# the platform's standard cell ICGx1_ASAP7_75t_R: no macro.
 IB_MACROS_ftl     = fakeram7_2048x39 fakeram7_256x32 fakeram_256x64
-IB_MACROS_channel = fakeram_256x64 fakeram7_64x28
+IB_MACROS_channel = fakeram_256x64 fakeram7_64x28 fakeram7_256x32
 export ADDITIONAL_LEFS  = $(foreach m,$(IB_MACROS_$(IB_CFG)),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS  = $(foreach m,$(IB_MACROS_$(IB_CFG)),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export MACRO_PLACE_HALO = 2 2

@@ -845,6 +845,7 @@ module ib_top
   ib_reg_rsp_t                    irq_page_rsp;  // interrupt controller page
   ib_reg_rsp_t                    tmr_page_rsp;  // machine timer page
   ib_reg_rsp_t                    fault_page_rsp;
+  ib_reg_rsp_t                    trace_page_rsp;  // instruction trace page
 
   ib_local_regs #(
       .Cfg(Cfg)
@@ -872,6 +873,8 @@ module ib_top
     lpage_rsp[LPAGE_TCM]       = tcm_page_rsp;
     lpage_present[LPAGE_FAULT] = 1'b1;
     lpage_rsp[LPAGE_FAULT]     = fault_page_rsp;
+    lpage_present[LPAGE_TRACE] = 1'b1;
+    lpage_rsp[LPAGE_TRACE]     = trace_page_rsp;
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -1238,15 +1241,21 @@ module ib_top
   // core clock, debug reset), so the registers survive a core reset and answer while the core
   // clock is gated.
   // ---------------------------------------------------------------------------------------------
-  logic        rst_dbg_core_n;  // debug reset released in the core clock domain
-  logic        rst_dbg_n;  // debug reset released in the debug clock domain
-  logic        dbg_req_valid;
-  ib_dbg_req_t dbg_req;
-  logic        dbg_req_ready;
-  logic        dbg_rsp_valid;
-  ib_dbg_rsp_t dbg_rsp;
-  logic        dbg_rsp_ready;
-  logic        dbg_core_up;
+  logic         rst_dbg_core_n;  // debug reset released in the core clock domain
+  logic         rst_dbg_n;  // debug reset released in the debug clock domain
+  logic         dbg_req_valid;
+  ib_dbg_req_t  dbg_req;
+  logic         dbg_req_ready;
+  logic         dbg_rsp_valid;
+  ib_dbg_rsp_t  dbg_rsp;
+  logic         dbg_rsp_ready;
+  logic         dbg_core_up;
+  // Trace registers through the debug unit, and the trace chains of the triggers
+  logic         trc_dbg_valid;
+  ib_reg_req_t  trc_dbg_req;
+  ib_reg_rsp_t  trc_dbg_rsp;
+  ib_trig_cfg_t trc_trig_cfg;
+  ib_trig_hit_t trc_trig_fire;
 
   ib_rst_sync u_rst_sync_dbg (
       .clk_i      (dbg_pclk_i),
@@ -1290,22 +1299,50 @@ module ib_top
   ib_dbg_regs #(
       .Cfg(Cfg)
   ) u_dbg_regs (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_dbg_core_n),
+      .core_rst_ni    (rst_core_n),
+      .req_valid_i    (dbg_req_valid),
+      .req_i          (dbg_req),
+      .req_ready_o    (dbg_req_ready),
+      .rsp_valid_o    (dbg_rsp_valid),
+      .rsp_o          (dbg_rsp),
+      .rsp_ready_i    (dbg_rsp_ready),
+      .core_up_o      (dbg_core_up),
+      .ctrl_o         (dbg_ctrl),
+      .sts_i          (dbg_sts),
+      .abs_cmd_o      (dbg_abs_cmd),
+      .abs_rsp_i      (dbg_abs_rsp),
+      .trig_cfg_o     (dbg_trig_cfg),
+      .trig_fire_i    (dbg_trig_fire),
+      .trc_valid_o    (trc_dbg_valid),
+      .trc_req_o      (trc_dbg_req),
+      .trc_rsp_i      (trc_dbg_rsp),
+      .trc_trig_cfg_o (trc_trig_cfg),
+      .trc_trig_fire_i(trc_trig_fire)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Instruction trace: retirement port to the trace buffer; registers in the debug unit's map
+  // and in the core-local page LPAGE_TRACE. Free-running core clock and debug reset, like the
+  // debug registers, so a trace survives a core reset.
+  // ---------------------------------------------------------------------------------------------
+  ib_trace #(
+      .Cfg(Cfg)
+  ) u_trace (
       .clk_i      (clk_i),
       .rst_ni     (rst_dbg_core_n),
-      .core_rst_ni(rst_core_n),
-      .req_valid_i(dbg_req_valid),
-      .req_i      (dbg_req),
-      .req_ready_o(dbg_req_ready),
-      .rsp_valid_o(dbg_rsp_valid),
-      .rsp_o      (dbg_rsp),
-      .rsp_ready_i(dbg_rsp_ready),
-      .core_up_o  (dbg_core_up),
-      .ctrl_o     (dbg_ctrl),
-      .sts_i      (dbg_sts),
-      .abs_cmd_o  (dbg_abs_cmd),
-      .abs_rsp_i  (dbg_abs_rsp),
-      .trig_cfg_o (dbg_trig_cfg),
-      .trig_fire_i(dbg_trig_fire)
+      .retire_i   (retire),
+      .core_up_i  (dbg_core_up),
+      .dbg_sts_i  (dbg_sts),
+      .trig_cfg_i (trc_trig_cfg),
+      .trig_fire_o(trc_trig_fire),
+      .dbg_valid_i(trc_dbg_valid),
+      .dbg_req_i  (trc_dbg_req),
+      .dbg_rsp_o  (trc_dbg_rsp),
+      .loc_valid_i(lpage_valid[LPAGE_TRACE]),
+      .loc_req_i  (lpage_req),
+      .loc_rsp_o  (trace_page_rsp)
   );
 
   // Fetch request as a TCM read of the 64-bit block.
