@@ -184,6 +184,59 @@
 #define IB_FLT_INJ_AXI_I_TIMEOUT    (1u << 8)
 #define IB_FLT_INJ_AXI_D_TIMEOUT    (1u << 9)
 
+/* Instruction trace (page IB_LPAGE_TRACE; the same registers at IB_DBG_TRACE_OFFSET + offset in
+ * the APB debug map). Packet format: the instruction trace chapter of the documentation. */
+#define IB_LPAGE_TRACE_BASE    (IB_LOCAL_BASE + 4u * IB_LPAGE_BYTES)
+#define IB_DBG_TRACE_OFFSET    0x100u
+#define IB_TR_CTRL             0x000u
+#define IB_TR_STATUS           0x004u
+#define IB_TR_WPTR             0x008u
+#define IB_TR_RADDR            0x00Cu
+#define IB_TR_RDATA            0x010u /* word at RADDR */
+#define IB_TR_RDATAI           0x014u /* word at RADDR, then RADDR + 1 (read side effect) */
+#define IB_TR_SYNC             0x018u /* PERIOD [15:0], reset 64 */
+#define IB_TR_INFO             0x01Cu /* SIZE [15:0] words, VERSION [23:16] */
+#define IB_TR_R0LO             0x020u
+#define IB_TR_R0HI             0x024u
+#define IB_TR_R1LO             0x028u
+#define IB_TR_R1HI             0x02Cu
+/* TRCTRL fields */
+#define IB_TR_CTRL_EN          (1u << 0)
+#define IB_TR_CTRL_STOPFULL    (1u << 1) /* 0 circular, 1 stop when full */
+#define IB_TR_CTRL_TRIGSTART   (1u << 2) /* wait for a start trigger */
+#define IB_TR_CTRL_PRIVM       (1u << 3)
+#define IB_TR_CTRL_PRIVU       (1u << 4)
+#define IB_TR_CTRL_R0MODE(m)   (((m) & 3u) << 5)
+#define IB_TR_CTRL_R1MODE(m)   (((m) & 3u) << 7)
+#define IB_TR_RANGE_OFF        0u
+#define IB_TR_RANGE_INCLUDE    1u
+#define IB_TR_RANGE_EXCLUDE    2u
+#define IB_TR_CTRL_FLUSH       (1u << 16)
+#define IB_TR_CTRL_CLEAR       (1u << 17)
+/* TRSTATUS fields */
+#define IB_TR_STATUS_STARTED   (1u << 0)
+#define IB_TR_STATUS_WRAP      (1u << 1)
+#define IB_TR_STATUS_STOPPED   (1u << 2)
+#define IB_TR_STATUS_OVF       (1u << 3)
+#define IB_TR_STATUS_BUSY      (1u << 4)
+#define IB_TR_STATUS_OPEN      (1u << 5)
+/* TCTRLn.TRACE of the debug triggers (bits 11:10) */
+#define IB_TCTRL_TRACE_START   (1u << 10)
+#define IB_TCTRL_TRACE_STOP    (2u << 10)
+/* Packet words: bit 31 starts a packet, bits 30:27 its kind */
+#define IB_TR_WORD_START       (1u << 31)
+#define IB_TR_WORD_KIND(w)     (((w) >> 27) & 0xFu)
+#define IB_TRK_SYNC            0x1u
+#define IB_TRK_BMAP            0x2u
+#define IB_TRK_JUMP            0x3u
+#define IB_TRK_RET             0x4u
+#define IB_TRK_TRAP            0x5u
+#define IB_TRK_PRIV            0x6u
+#define IB_TRK_HALT            0x7u
+#define IB_TRK_RESUME          0x8u
+#define IB_TRK_OVF             0x9u
+#define IB_TRK_GAP             0xAu
+
 /* Error event encodings (ib_pkg: ib_err_src_e, ib_err_kind_e, ib_err_class_e, ib_err_req_e) */
 #define IB_ESRC_ITCM        0u
 #define IB_ESRC_DTCM        1u
