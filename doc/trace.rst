@@ -365,8 +365,10 @@ Control: enable, flush, clear
   ignored): ``TRWPTR`` = 0, ``WRAP``, ``STOPPED`` and ``OVF`` cleared, ``TRRADDR`` = 0. The
   buffer contents are not erased.
 * ``TRSTATUS.BUSY`` = 1 while packets are on their way (an entry in the input FIFO, words in
-  the packetizer, a close or event not yet written). After setting FLUSH or clearing EN, wait
-  for BUSY = 0: every packet of the records that retired before is then in the buffer.
+  the packetizer, a close or event not yet written). After clearing EN, wait for BUSY = 0:
+  every packet of the records that retired before is then in the buffer. While EN = 1 and the
+  core retires instructions, BUSY may stay 1; after a FLUSH the GAP stands after the packets
+  of the records that retired before the write, and ``TRWPTR`` passes it once it is written.
 * Events (start, stop, flush, disable, halt, resume) pass through the input FIFO in order with
   the records, so their packets stand at the right place in the stream.
 
@@ -387,9 +389,13 @@ trace of a program that ended in a core reset or watchdog reset stays readable.
   oldest word is at ``TRWPTR``; a decoder reads ``TRWPTR`` .. ``SIZE`` - 1, then 0 ..
   ``TRWPTR`` - 1, skips continuation words and waits for a SYNC.
 * Stop-when-full mode (``TRCTRL.MODE`` = 1): a packet that does not fit in the words left
-  (``SIZE`` - ``TRWPTR``) is not written; ``TRSTATUS.STOPPED`` is set and nothing more is
-  written (records are no longer traced) until ``CLEAR``. The buffer then holds the words
-  0 .. ``TRWPTR`` - 1; its last stretch has no closing packet.
+  (``SIZE`` - ``TRWPTR``, or none when ``WRAP`` = 1) is not written; ``TRSTATUS.STOPPED`` is
+  set and nothing more is written (records are no longer traced) until ``CLEAR``. The buffer
+  then holds the words 0 .. ``TRWPTR`` - 1; its last stretch has no closing packet. A packet
+  that ends exactly at the last word moves ``TRWPTR`` to 0 and sets ``WRAP``: the buffer is
+  full and holds words 0 .. ``SIZE`` - 1. So in both modes the words in the buffer, oldest
+  first, are 0 .. ``TRWPTR`` - 1 when ``WRAP`` = 0, and ``TRWPTR`` .. ``SIZE`` - 1 then 0 ..
+  ``TRWPTR`` - 1 when ``WRAP`` = 1.
 * Reading: ``TRRADDR`` selects a word; ``TRRDATA`` reads it without side effect; ``TRRDATAI``
   reads it and then increments ``TRRADDR`` (from ``SIZE`` - 1 to 0). The read port fetches the
   word at ``TRRADDR`` into a holding register whenever ``TRRADDR`` changes or the packetizer
@@ -476,7 +482,43 @@ at least 2; ftl 8, channel 4), checked at elaboration by the trace unit.
 Latency and bandwidth
 ---------------------
 
-A record reaches the input FIFO two cycles after it appears on the retirement port (one
-register stage and the filters). The packetizer writes at most one word per cycle. Bits per
+A record is pushed into the input FIFO one cycle after it appears on the retirement port (one
+register stage, then the filters in front of the FIFO); a debug halt one cycle after that, so
+that it follows the records of its cycle. The packetizer writes at most one word per cycle. Bits per
 retired instruction of the FTL kernel are reported by the trace tests of :doc:`testplan`
 (figure and make target there when measured).
+
+Implementation
+--------------
+
+Files: ``rtl/trace/ib_trace_pkg.sv`` (packet kinds and fields, register offsets, the input
+FIFO entry, instruction classes, packet-building functions), ``ib_trace_in.sv`` (input
+registers, trace triggers, filters, events, overflow), ``ib_trace_pack.sv`` (packetizer),
+``ib_trace_buf.sv`` (buffer RAM, write pointer, wrap, stop-when-full, read port),
+``ib_trace_regs.sv`` (the registers and both ports), ``ib_trace.sv`` (the unit); file list
+``rtl/trace.f``. The debug unit passes its offsets ``0x100``-``0x13C`` to the unit
+(``trc_*`` ports of ``ib_dbg_regs``) and drives the trigger configuration twice: to the core
+with the kinds of trace chains cleared, to the trace unit unchanged (``ib_dbg_trig_regs``).
+``ib_top`` instances ``u_trace`` on the free-running clock with the debug reset.
+
+* Input stage: the two records and the debug status are registered; the trace triggers use
+  sixteen ``ib_dbg_trig_cmp`` comparators (four triggers, PC and data address, two slots) and
+  the address filters eight magnitude compares; an entry carries the two records (class,
+  branch bit, PC, next PC, privilege), the trap fields of the one trap record a cycle can
+  hold, and the events (overflow, close before the records and between them, halt, resume).
+* Input FIFO: ``ib_fifo`` of ``Cfg.TraceFifoEntries`` entries (flops).
+* Packetizer: walks the items of the head entry in the order of the encoding rules; at most one
+  packet per cycle, and the items after it that need no packet in the same cycle. A packet
+  queue of two packets (``ib_fifo``) decouples it from the buffer writer.
+* Buffer: ``ib_ram_sp`` of ``Cfg.TraceBufBytes`` / 4 words of 32 bits (ftl one
+  fakeram7_2048x39, channel one fakeram7_256x32); the read port's RAM read has priority over
+  the packet write, so a packet write waits a cycle when a read is due.
+
+What was run: ``make lint`` and ``make elab`` in both configurations; a unit-level bench of
+``ib_trace`` outside the repository, driving synthetic records, showed SYNC, BMAP, JUMP, RET,
+TRAP, HALT, RESUME, OVERFLOW and GAP packets as the rules above give them for the address and
+privilege filters, start and stop trace triggers, a halt and resume, overflow of the input
+FIFO, stop-when-full, circular wrap, and read-out through both register ports. That bench
+checked by inspection, not against a decoder. The timing of the packetizer's walk (a chain of
+seven item steps in one cycle) has not been synthesized.
+
