@@ -74,6 +74,8 @@ offset      name        access  built
 ``0x01C``   ABSSTATUS   RW      see the end of the chapter
 ``0x040``   TCTRL0      RW      see the end of the chapter (trigger n: TCTRLn at ``0x040`` +
                                 8n, TADDRn at ``0x044`` + 8n, up to ``0x05C``)
+``0x100``   TRCTRL      RW      trace registers ``0x100``-``0x12C``: :doc:`trace`, "Registers"
+                                (answered by the trace unit; ``0x130``-``0x13C`` unmapped)
 ==========  ==========  ======  ==========================================================
 
 DCTRL (reset 0 by the debug reset; the core reset does not change it)
@@ -381,6 +383,10 @@ bits     field     meaning
 9        HIT       set when the trigger fires (alone or in a chain); a TCTRL write stores the
                    bit as written (0 clears it); a trigger that fires in the cycle of the write
                    sets it
+11:10    TRACE     0 the ACTION above; 1 trace start, 2 trace stop (3 reserved, as 0): a chain
+                   whose last trigger has TRACE 1 or 2 is checked by the trace unit on the
+                   retired instructions instead of by the core, and never stops an
+                   instruction (:doc:`trace`, "Filters and trace triggers")
 =======  ========  =========================================================================
 
 Other bits read 0. A trigger with none of EXEC, LOAD, STORE set, or none of M, U, never

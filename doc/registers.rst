@@ -154,3 +154,12 @@ offset  name                   access  fields, reset value
 A counter written in the same cycle as the scrubber counts keeps the written value (that count
 is lost). The scrub counters count only the scrubber's own reads; corrections of other reads are
 reported as error events (:doc:`tcm`, "Error events").
+
+Instruction trace (page 4, LPAGE_TRACE, ``LocalBase + 0x4000``)
+---------------------------------------------------------------
+
+The trace registers (``TRCTRL`` at 0x000 to ``TRR1HI`` at 0x02C), their fields and the packet
+format are specified in :doc:`trace` ("Registers"); the C names are ``IB_TR_*``. The same
+registers are in the APB debug map at ``0x100`` + offset. Two rules differ from the rest of
+this block: a write changes a register only with all four byte enables set (a partial write
+changes nothing and is not refused), and a read of ``TRRDATAI`` (0x014) increments ``TRRADDR``.
