@@ -158,3 +158,16 @@ TCMs, PMP, interrupts, fault collector
   comments): ``ib_complex`` (1084, mostly instance wiring), ``ib_dcache`` (910, mostly the wiring of
   its submodules), ``ib_dcache_ctrl`` (703), ``ib_core`` (700), ``ib_tcm_ctrl`` (633) and
   ``ib_icache`` (603).
+
+Instruction trace
+
+* The packetizer decides the packet of a cycle by walking up to seven items of the head entry
+  in one cycle (a chain of map, privilege and sync-count updates); its timing at 425 MHz has not
+  been synthesized or estimated.
+* The read port's holding register is valid two cycles after ``TRRADDR`` changes or the word
+  under it is written; the trace chapter relies on the spacing of accesses through both ports
+  (APB crossing, device bridge) and no assertion checks that spacing.
+* The encoder's input FIFO holds entries of about 230 bits (8 in ftl: about 1,800 flops), sized
+  for the worst cycle (two records with PC and next PC, a trap, events), not for the common one.
+* ``TRSTATUS.BUSY`` stays set while tracing is enabled and the core retires instructions; a
+  program that polls it after a FLUSH without clearing ``EN`` may wait without end.
