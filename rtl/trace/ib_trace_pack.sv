@@ -197,18 +197,28 @@ module ib_trace_pack
                 done = 1'b0;
                 if (flush) begin
                   pkt = ib_trace_pkt_bmap(map_d, cnt_d);
-                end else if (!open_d || syncreq) begin
-                  pkt    = ib_trace_pkt_sync(open_d, r.priv, r.pc);
-                  npkt_d = '0;
-                  open_d = 1'b1;
-                  last_d = r.pc;
+                end else begin
+                  if (!open_d || syncreq) begin
+                    pkt    = ib_trace_pkt_sync(open_d, r.priv, r.pc);
+                    npkt_d = '0;
+                    open_d = 1'b1;
+                    last_d = r.pc;
+                  end else begin
+                    pkt.len  = TrLenW'(1);
+                    pkt.w[0] = ib_trace_hdr(TRK_PRIV, 27'(r.priv));
+                  end
                   priv_d = r.priv;
                   s      = 1'b1;
-                end else begin
-                  pkt.len  = TrLenW'(1);
-                  pkt.w[0] = ib_trace_hdr(TRK_PRIV, 27'(r.priv));
-                  priv_d   = r.priv;
-                  s        = 1'b1;
+                  // A record that needs no packet of its own is done in the same cycle.
+                  if ((r.cls == TRC_OTHER)
+                      || ((r.cls == TRC_BRANCH) && (cnt_d < TrMapCntW'(TrMapBits - 1)))) begin
+                    if (r.cls == TRC_BRANCH) begin
+                      map_d = map_d | (TrMapBits'(r.taken) << cnt_d);
+                      cnt_d = cnt_d + TrMapCntW'(1);
+                    end
+                    done       = 1'b1;
+                    lastnext_d = r.next_pc;
+                  end
                 end
               end else begin
                 // Step 2: the record itself
