@@ -56,11 +56,16 @@ class ib_test_dbg_regs extends ib_test_base;
     dbg.rd_ok(ib_dbg_ops::Dctrl, v);
     check(v == ctl, $sformatf("DCTRL %h, expected %h (reserved bits read 0)", v, ctl));
     // Errors
-    // Unmapped: 0x020-0x03C and 0x060 up (abstract commands at 0x010, triggers at 0x040).
+    // Unmapped: 0x020-0x03C and 0x060 up (abstract commands at 0x010, triggers at 0x040),
+    // except the trace registers.
     for (int i = 0; i < 8; i++) unmapped.push_back(12'h020 + 12'(4 * i));
     for (int i = 0; i < 4; i++) unmapped.push_back(12'h060 + 12'(4 * i));
-    for (int i = 0; i < 16; i++)
-      unmapped.push_back(12'h070 + ((12'($urandom) % 12'hf90) & 12'hffc));
+    // 0x100-0x12C: the trace registers (instruction trace chapter); 0x130-0x13C unmapped.
+    for (int i = 0; i < 16; i++) begin
+      a = 12'h070 + ((12'($urandom) % 12'hf90) & 12'hffc);
+      unmapped.push_back((a >= 12'h100 && a < 12'h130) ? a + 12'h040 : a);
+    end
+    for (int i = 0; i < 4; i++) unmapped.push_back(12'h130 + 12'(4 * i));
     unmapped.push_back(12'hffc);
     foreach (unmapped[i]) begin
       a = unmapped[i];
