@@ -47,6 +47,14 @@ Features not built
 
 * A unit testbench of the I-cache or the D-cache alone; formal proofs of their control and of
   ``ib_axi_id_timeout`` (SVA only).
+* Instruction trace: the testbench's trace decoder and the trace tests of the issue (decoder
+  against the retirement stream, overflow and resynchronization, read-out through both ports,
+  trace bandwidth of the FTL kernel, ``ftl_ipc`` with trace on) are not in ``make test`` on this
+  source; the unit was run only in a bench outside the repository and in one ``ftl_ipc`` run
+  with the trace enabled over APB by a local change of the test (IPC 1.508, the same 54,503
+  instructions in 36,144 cycles as with the trace off; that run also set ``TRSTATUS.OVF``
+  with a sync period of 16 packets, on a source before the packetizer change that does a
+  record in the cycle of its SYNC; not run again).
 * The mutants stage (30 planted faults, :doc:`mutants`: 13 drawn and run, on an older source
   whose line numbers have moved) and the layout (``make pnr``) are not part of CI; CI runs lint,
   elab, test, coverage and formal.

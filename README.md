@@ -79,8 +79,14 @@ controllers. Target: ASAP7, core clock 425 MHz.
   greater-or-equal and less-than matches, chained ranges, M and U enables; breakpoint exception
   or halt, precise in either slot of a pair); a timeout on the APB port (PSLVERR after 256 debug
   cycles without an answer).
+- Instruction trace (`doc/trace.rst`): a branch-trace encoder on the retirement port (two
+  records a cycle, never stalls the core; a full input FIFO drops and writes an overflow
+  packet), sync, branch-map, indirect-jump, trap-return, trap, privilege, debug halt and resume
+  and gap packets; two address ranges, an M/U filter and trace start/stop actions of the debug
+  triggers; an 8 KiB trace buffer (1 KiB in channel), circular or stop-when-full, read through
+  the APB debug port and the core-local page 0x2000_4000.
 - Core-local register block (0x2000_0000: interrupt controller, timer, fault collector, TCM
-  configuration), register header and drivers in `sw/`.
+  configuration, trace), register header and drivers in `sw/`.
 
 What is not built yet is listed under Known issues below.
 
@@ -156,7 +162,8 @@ faults) is not part of CI yet (doc/mutants.rst).
 
 - `rtl/`: `pkg` (configuration, structs, encodings), `common` (RAM wrappers and macro models,
   SECDED, FIFO, arbiters, synchronizers, the AXI ID timeout), `fetch`, `icache`, `decode`,
-  `exec`, `lsu`, `dcache`, `csr` (with PMP), `core`, `tcm`, `irq`, `fault`, `debug`, `top`;
+  `exec`, `lsu`, `dcache`, `csr` (with PMP), `core`, `tcm`, `irq`, `fault`, `debug`, `trace`,
+  `top`;
   `top.f` is the file list.
 - `dv/`: reference model (`model`), agents, environment, generator, tests and programs
   (`tests/cases`), the common-cell and TCM unit benches, formal proofs.
