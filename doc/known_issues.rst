@@ -75,6 +75,14 @@ Features not built
   mode is covered by lint and elab only. The self-test against a planted stuck compare (a
   mutant) is not run. No synthesis target for the lockstep unit (the slang frontend flattens
   ``ib_top_ls``; cell count and timing of the unit are not measured).
+* Instruction trace: the testbench's trace decoder and the trace tests of the issue (decoder
+  against the retirement stream, overflow and resynchronization, read-out through both ports,
+  trace bandwidth of the FTL kernel, ``ftl_ipc`` with trace on) are not in ``make test`` on this
+  source; the unit was run only in a bench outside the repository and in one ``ftl_ipc`` run
+  with the trace enabled over APB by a local change of the test (IPC 1.508, the same 54,503
+  instructions in 36,144 cycles as with the trace off; that run also set ``TRSTATUS.OVF``
+  with a sync period of 16 packets, on a source before the packetizer change that does a
+  record in the cycle of its SYNC; not run again).
 
 Weaknesses
 ----------
@@ -259,3 +267,16 @@ Split-lock
   (``ib_ls_inject``), not every flop of the complex.
 * ``ib_top_ls`` is past the guideline of about 600 lines of logic (mostly the port sets and the
   instance wiring of the two complexes).
+
+Instruction trace
+
+* The packetizer decides the packet of a cycle by walking up to seven items of the head entry
+  in one cycle (a chain of map, privilege and sync-count updates); its timing at 425 MHz has not
+  been synthesized or estimated.
+* The read port's holding register is valid two cycles after ``TRRADDR`` changes or the word
+  under it is written; the trace chapter relies on the spacing of accesses through both ports
+  (APB crossing, device bridge) and no assertion checks that spacing.
+* The encoder's input FIFO holds entries of about 230 bits (8 in ftl: about 1,800 flops), sized
+  for the worst cycle (two records with PC and next PC, a trap, events), not for the common one.
+* ``TRSTATUS.BUSY`` stays set while tracing is enabled and the core retires instructions; a
+  program that polls it after a FLUSH without clearing ``EN`` may wait without end.
