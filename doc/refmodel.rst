@@ -279,7 +279,10 @@ written from :doc:`debug`):
   DUT without triggers). ``dbg_trigger_predict`` says what the next instruction will do;
   ``dbg_trigger_halt(dpc)``, called by the test at a halt with cause trigger, checks that the
   model predicts that halt at its PC. HIT is set in the model when the action is taken (the
-  breakpoint record checked, or the halt confirmed); a TCTRL write stores it as written.
+  breakpoint record checked, or the halt confirmed); a TCTRL write stores it as written. A chain
+  whose last trigger has TCTRL.TRACE (bits 11:10) 1 or 2 is a trace chain (:doc:`trace`): the
+  core does not act on it, so the model never fires it (no breakpoint, no halt, no HIT; the
+  trace checks model its HIT); TRACE 3 acts as 0.
 
 Values taken from the DUT
 -------------------------
@@ -469,6 +472,8 @@ their effect on the next instructions, ERR 3 for missing and read-only CSRs, mem
 reads of every size, misaligned, unmapped and PMP-denied accesses, device regions; every trigger
 kind, match kind, chains and their action, priority over misalignment, access and fetch faults
 and illegal instructions, M and U enables, AMO/LR/SC kinds, HIT, a record where a halt was due).
-The RVC encodings were checked against the GNU assembler. The binary prints
+The RVC encodings were checked against the GNU assembler. The same binary runs the unit tests
+of the instruction-trace decoder, its filter model and the stream comparison on hand-made packet
+sequences (``test_trace.cpp``, written from :doc:`trace`). The binary prints
 ``N passed, N failed`` last and exits non-zero on a failure; at the time of writing it reports
-506 passed, 0 failed.
+544 passed, 0 failed.

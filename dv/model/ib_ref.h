@@ -212,7 +212,10 @@ constexpr unsigned kTctrlMatchShift = 5;  // [6:5] 0 exact, 1 mask, 2 >=, 3 <
 constexpr uint32_t kTctrlChain = 1u << 7;
 constexpr uint32_t kTctrlAction = 1u << 8;  // 0 breakpoint exception, 1 halt
 constexpr uint32_t kTctrlHit = 1u << 9;
-constexpr uint32_t kTctrlMask = 0x3ffu;  // other bits read 0
+// [11:10] TRACE (trace chapter): 1 trace start, 2 trace stop; such a chain is checked by the
+// trace unit on the records, never by the core (no breakpoint, no halt).
+constexpr unsigned kTctrlTraceShift = 10;
+constexpr uint32_t kTctrlMask = 0xfffu;  // other bits read 0
 
 // Abstract-command error codes the model predicts (ABSSTATUS.ERR).
 constexpr uint32_t kAbsErrNone = 0;

@@ -57,7 +57,8 @@ uint32_t IbRef::trig_match(uint32_t kinds, uint32_t addr, uint32_t priv) const {
 }
 
 // Chains are the maximal runs n .. k where triggers n .. k-1 have CHAIN set (CHAIN of the last
-// trigger is ignored). A run fires when every trigger of it matches the same check.
+// trigger is ignored). A run fires when every trigger of it matches the same check. A trace
+// chain (TRACE of its last trigger 1 or 2) is not the core's: it never fires here.
 uint32_t IbRef::trig_chain(uint32_t match) const {
   uint32_t fired = 0;
   unsigned n = 0;
@@ -65,7 +66,8 @@ uint32_t IbRef::trig_chain(uint32_t match) const {
     unsigned k = n;
     while (k + 1 < kTriggers && (trig_ctrl_[k] & kTctrlChain)) ++k;
     const uint32_t run = ((2u << k) - 1u) & ~((1u << n) - 1u);
-    if ((match & run) == run) fired |= run;
+    const uint32_t trace = (trig_ctrl_[k] >> kTctrlTraceShift) & 3u;
+    if ((match & run) == run && trace != 1 && trace != 2) fired |= run;
     n = k + 1;
   }
   return fired;

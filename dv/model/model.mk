@@ -6,7 +6,7 @@
 # For the testbench build:
 #   MODEL_DPI_SRCS  C++ sources to compile into the simulation (model plus DPI-C functions)
 #   MODEL_INC       include directory of the model headers
-#   MODEL_DPI_PKG   SystemVerilog package with the DPI-C imports (compile before the testbench)
+#   MODEL_DPI_PKG   SystemVerilog packages with the DPI-C imports (compile before the testbench)
 # Targets:
 #   test-model      builds the unit-test binary with $(MODEL_CXX) -O2 and runs it
 
@@ -19,8 +19,11 @@ MODEL_SRCS := $(MODEL_DIR)/ib_ref.cpp \
               $(MODEL_DIR)/ib_ref_debug.cpp \
               $(MODEL_DIR)/ib_ref_pmp.cpp \
               $(MODEL_DIR)/ib_ref_rvc.cpp
-MODEL_DPI_SRCS := $(MODEL_SRCS) $(MODEL_DIR)/ib_ref_dpi.cpp
-MODEL_DPI_PKG := $(MODEL_DIR)/ib_ref_dpi_pkg.sv
+# Instruction-trace decoder, filter model and stream comparison (testbench side of the trace).
+MODEL_TRACE_SRCS := $(MODEL_DIR)/ib_trace_cmp.cpp $(MODEL_DIR)/ib_trace_dec.cpp
+MODEL_DPI_SRCS := $(MODEL_SRCS) $(MODEL_TRACE_SRCS) $(MODEL_DIR)/ib_ref_dpi.cpp \
+                  $(MODEL_DIR)/ib_trace_dpi.cpp
+MODEL_DPI_PKG := $(MODEL_DIR)/ib_ref_dpi_pkg.sv $(MODEL_DIR)/ib_trace_dpi_pkg.sv
 MODEL_HDRS := $(wildcard $(MODEL_DIR)/*.h) $(wildcard $(MODEL_DIR)/tests/*.h)
 MODEL_TEST_SRCS := $(wildcard $(MODEL_DIR)/tests/*.cpp)
 

@@ -182,6 +182,7 @@ void test_check();
 void test_dcache();
 void test_pmp();
 void test_debug();
+void test_trace();
 
 }  // namespace ibtest
 

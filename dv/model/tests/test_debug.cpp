@@ -231,6 +231,23 @@ void triggers() {
     v.eq("resumed, executes", c.m.reg(3), 5);
   }
   {
+    Vec v("trace chains (TRACE 1 start, 2 stop) never fire in the core; TRACE 3 is as 0");
+    Cpu c;
+    nops(c, 0x20);
+    c.m.dbg_trigger_write(0, kExec | kM | (1u << ibref::kTctrlTraceShift), 0x0);
+    c.m.dbg_trigger_write(1, kExec | kM | kHalt | (2u << ibref::kTctrlTraceShift), 0x4);
+    c.m.dbg_trigger_write(2, kExec | kM | (3u << ibref::kTctrlTraceShift), 0x8);
+    v.eq("TRACE kept", c.m.dbg_trigger_tctrl(1), kExec | kM | kHalt | (2u << 10));
+    StepOut o = c.m.step();
+    v.eq("start chain: retires", o.rec.kind, ibref::kRetInsn);
+    o = c.m.step();
+    v.eq("stop chain with ACTION 1: retires", o.rec.kind, ibref::kRetInsn);
+    v.truth("no halt", !o.trig_halt);
+    o = c.m.step();
+    exc_vec(v, o, ibref::kExcBreakpoint, 0x8);
+    v.eq("no HIT on the trace chains", c.m.dbg_trigger_tctrl(0) & kHit, 0);
+  }
+  {
     Vec v("check: a record where a trigger halts is a mismatch");
     Cpu c;
     nops(c, 0x10);

@@ -21,6 +21,7 @@ int main() {
   test_dcache();
   test_pmp();
   test_debug();
+  test_trace();
   std::printf("%d passed, %d failed\n", g_suite.passed, g_suite.failed);
   return (g_suite.failed == 0 && g_suite.passed > 0) ? 0 : 1;
 }

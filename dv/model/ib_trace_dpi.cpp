@@ -1,0 +1,155 @@
+// ib_trace_dpi.cpp: DPI-C functions of the instruction-trace checks (declared in
+// ib_trace_dpi_pkg.sv): the program image, the expected stream with the filter model, the
+// buffer words, the decoder and the comparison. One instance of each per simulation. Argument
+// types follow the SystemVerilog DPI mapping (int unsigned is unsigned int, longint unsigned is
+// unsigned long long, a string result stays valid until the next call that changes it).
+#include <vector>
+
+#include "ib_trace_dec.h"
+
+namespace {
+
+struct TraceState {
+  ibtrace::Image img;
+  ibtrace::Filter filter;
+  ibtrace::Compare cmp;
+  std::vector<uint32_t> words;
+  ibtrace::Decoder dec{&img};
+  std::string err;
+};
+
+TraceState& st() {
+  static TraceState s;
+  return s;
+}
+
+}  // namespace
+
+extern "C" {
+
+void ib_trace_init() {
+  TraceState& s = st();
+  s.img.clear();
+  s.filter = ibtrace::Filter();
+  s.cmp.clear();
+  s.words.clear();
+  s.err.clear();
+}
+
+void ib_trace_mem_write8(unsigned int addr, unsigned char data) { st().img.write8(addr, data); }
+
+void ib_trace_exp_clear() { st().cmp.clear(); }
+
+unsigned long long ib_trace_exp_size() { return st().cmp.expected_size(); }
+
+void ib_trace_exp_push(unsigned int kind, unsigned int pc, unsigned int priv, unsigned int cause,
+                       unsigned int tval, unsigned int nmi, unsigned int mem_valid,
+                       unsigned int mem_we, unsigned int mem_addr, unsigned long long cycle) {
+  ibtrace::Ev e;
+  e.kind = static_cast<ibtrace::EvKind>(kind);
+  e.pc = pc;
+  e.priv = priv;
+  e.cause = cause;
+  // Interrupts and NMIs report tval 0 (trace chapter, TRAP packet).
+  e.tval = kind == static_cast<unsigned>(ibtrace::EvKind::kIntr) ? 0u : tval;
+  e.nmi = nmi;
+  e.cycle = cycle;
+  st().filter.decide(&e, mem_valid != 0, mem_we != 0, mem_addr);
+  st().cmp.push_expected(e);
+}
+
+void ib_trace_cfg(unsigned int privm, unsigned int privu, unsigned int trigstart,
+                  unsigned int r0mode, unsigned int r1mode, unsigned int r0lo, unsigned int r0hi,
+                  unsigned int r1lo, unsigned int r1hi) {
+  ibtrace::Filter::Cfg& c = st().filter.cfg;
+  c.privm = privm != 0;
+  c.privu = privu != 0;
+  c.trigstart = trigstart != 0;
+  c.rmode[0] = r0mode & 3u;
+  c.rmode[1] = r1mode & 3u;
+  c.rlo[0] = r0lo & ~1u;
+  c.rhi[0] = r0hi & ~1u;
+  c.rlo[1] = r1lo & ~1u;
+  c.rhi[1] = r1hi & ~1u;
+}
+
+void ib_trace_cfg_trigger(unsigned int n, unsigned int tctrl, unsigned int taddr) {
+  if (n >= 4) return;
+  st().filter.cfg.tctrl[n] = tctrl;
+  st().filter.cfg.taddr[n] = taddr;
+}
+
+void ib_trace_set_enable(unsigned int en) { st().filter.set_enable(en != 0); }
+
+unsigned int ib_trace_trigger_hits() { return st().filter.hit; }
+
+void ib_trace_words_clear() { st().words.clear(); }
+
+void ib_trace_words_push(unsigned int w) { st().words.push_back(w); }
+
+unsigned long long ib_trace_words_size() { return st().words.size(); }
+
+int ib_trace_decode(unsigned int from_any_word, unsigned int period) {
+  TraceState& s = st();
+  s.dec.set_period(period);
+  const bool ok = s.dec.decode(s.words, from_any_word != 0);
+  s.err = ok ? "" : "decode: " + s.dec.error();
+  return ok ? 0 : 1;
+}
+
+int ib_trace_compare(unsigned long long first, unsigned long long align_min_cycle,
+                     unsigned int strict_start, unsigned int strict_end) {
+  TraceState& s = st();
+  s.cmp.set_first(first);
+  s.cmp.set_align_min_cycle(align_min_cycle);
+  const bool ok = s.cmp.run(s.dec.events(), strict_start != 0, strict_end != 0);
+  s.err = ok ? "" : "compare: " + s.cmp.error();
+  return ok ? 0 : 1;
+}
+
+const char* ib_trace_error() { return st().err.c_str(); }
+
+// Statistics by number (ib_trace_dpi_pkg lists them).
+unsigned long long ib_trace_stat(unsigned int id) {
+  const TraceState& s = st();
+  const ibtrace::DecStats& d = s.dec.stats;
+  const ibtrace::Filter& f = s.filter;
+  const ibtrace::Compare& c = s.cmp;
+  if (id < 16) return d.kind[id];
+  switch (id) {
+    case 16: return d.words;
+    case 17: return d.packets;
+    case 18: return d.sync_start;
+    case 19: return d.sync_periodic;
+    case 20: return d.jump_long;
+    case 21: return d.ret_long;
+    case 22: return d.trap_exc;
+    case 23: return d.trap_intr;
+    case 24: return d.trap_nmi;
+    case 25: return d.branch_bits;
+    case 26: return d.insns;
+    case 27: return d.skipped_words;
+    case 28: return d.skipped_packets;
+    case 29: case 30: case 31: case 32: case 33: return d.gap_reason[id - 29];
+    case 40: return c.n_matched;
+    case 41: return c.n_skipped;
+    case 42: return c.n_gaps;
+    case 43: return c.n_ambiguous;
+    case 44: return c.n_stops;
+    case 45: return c.last_index;
+    case 46: return c.n_after_gap;
+    case 50: return f.n_incl[0];
+    case 51: return f.n_incl[1];
+    case 52: return f.n_excl[0];
+    case 53: return f.n_excl[1];
+    case 54: return f.n_priv_out[0];
+    case 55: return f.n_priv_out[1];
+    case 56: return f.n_start;
+    case 57: return f.n_stop;
+    case 58: return f.n_not_started;
+    case 59: return f.n_traced;
+    default: return 0;
+  }
+}
+
+}  // extern "C"
