@@ -27,6 +27,15 @@ Failing tests and missed targets
   take repeated without end rather than to random overload; every take matched the
   interrupt-controller model. Not analysed further. Listed in ``TB_KNOWN_FAIL``; the channel run
   passes.
+* The instruction-trace tests (``TB_TRACE_TESTS`` of ``dv/tb.mk``: ``trace_prog`` with
+  ``ftl_kernel``, ``c_mix``, ``traps``, ``irq_nest``, ``rvc``, ``trace_mix`` and
+  ``axi-trace_prog:trace_mix``, ``trace_rand``, ``trace_irq``, ``trace_dbg:c_mix``,
+  ``trace_filter:trace_mix``, ``trace_ovf:trace_mix``, ``trace_local:trace_local``,
+  ``trace_ctrl:c_mix``, ``trace_ftl_ipc``) fail in both configurations: the trace unit of the
+  trace chapter is not in this tree's RTL, so the first trace register access (TRINFO over APB,
+  or the program's TRCTRL write through the core-local page) answers with an error. Listed in
+  ``TB_KNOWN_FAIL``; the decoder they use passes its unit tests (``make test-model``). The
+  trace cover points (``cg_trace``) are ignored bins until then.
 * ``branch_perf`` in channel prints its figures without checking them: the 64-entry gshare does
   not learn the benchmark's reference pattern, so the mispredict cost is not measurable there.
 * Core clock with the unit hierarchy kept (``make synth-hier``, ftl, before placement): missed,

@@ -12,8 +12,9 @@ fail), **not built** (the RTL of the feature is not built yet; the test is plann
 (the RTL exists, the test is not written yet).
 
 Cover points are the covergroups of ``ib_coverage`` (``cg_pair``, ``cg_hazard``, ``cg_fwd``,
-``cg_branch``, ``cg_trap``, ``cg_rvc``, ``cg_sys``, ``cg_ifetch``) and ``cg_dbg`` of
-``ib_dbg_cov`` (their bins are listed under Cover points below), the
+``cg_branch``, ``cg_trap``, ``cg_rvc``, ``cg_sys``, ``cg_ifetch``), ``cg_dbg`` of
+``ib_dbg_cov`` and ``cg_trace`` of ``ib_trace_cov`` (their bins are listed under Cover points
+below), the
 protocol checkers of ``ib_top_bind`` and the checks of the scoreboards.
 
 Use cases and targets
@@ -565,6 +566,82 @@ the status gives the result of each.
        quarantined until its late response (dropped), timeout to NMI against timeout + 16
      - run, ftl and channel
 
+Instruction trace
+-----------------
+
+The trace chapter (:doc:`trace`) is checked by a decoder written from it
+(``dv/model/ib_trace_dec.cpp``: packets, layouts, the decoding walk over the program image,
+periodic sync) and a model of the unit's filters and trace triggers
+(``dv/model/ib_trace_cmp.cpp``); the decoded stream is compared event by event (instructions,
+exceptions, interrupts and NMIs with cause and tval, halts with cause and DPC, resumes) with the
+retirement stream (:doc:`verification`, *Instruction-trace checks*). Every test runs in both
+configurations; while the trace unit is not in this tree's RTL every top-level trace test fails
+at its first trace register access and is listed in :doc:`known_issues`.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 30 30 12
+
+   * - Feature
+     - Tests
+     - Checks and cover points
+     - Status
+   * - Decoder and comparison on hand-made packet sequences
+     - ``make test-model`` (``dv/model/tests/test_trace.cpp``)
+     - every packet kind, short and long differences, branch maps of 1 to 22 bits, backward
+       jumps, a wrapped buffer, periodic SYNC as a stop point; 19 layouts and streams the
+       chapter forbids must fail; the comparison's alignment, filter stops, a missing or
+       extra event; the filter model's ranges, privileges and trace chains
+     - run
+   * - Branch trace of programs: branch maps, indirect jumps, traps and trap returns, privilege
+       changes, periodic SYNC
+     - ``trace_prog`` with ``ftl_kernel``, ``c_mix``, ``traps``, ``irq_nest``, ``rvc``,
+       ``trace_mix`` (and ``axi-trace_prog:trace_mix``: code in AXI memory and the AXI device
+       region, long JUMP and RET differences); ``trace_rand`` (the four profiles of ``rand``,
+       TRSYNC.PERIOD 0, 32, 64)
+     - stop-when-full windows read over APB, decoded and compared instruction by instruction;
+       one read while tracing per program; ``cg_trace`` packet kinds
+     - run; fails while the trace RTL is missing (:doc:`known_issues`)
+   * - Interrupts with nesting, NMI
+     - ``trace_irq`` (profiles 1 and 3 of ``irq_rand``, NMIs in the second program)
+     - every take as a TRAP with cause and handler; ``ib_irq_checker``; nesting depth >= 2; an
+       NMI taken
+     - run
+   * - Debug halt and resume, single step
+     - ``trace_dbg:c_mix``
+     - HALT (cause, DPC) and RESUME per halt, RESUME-SYNC-record-HALT per step, compared with
+       the probe's halt and resume
+     - run
+   * - Filters: address ranges (include, exclude), privilege, trace-start and trace-stop
+       triggers (exec and a chained store-address range), HIT of trace chains
+     - ``trace_filter:trace_mix`` (seven configurations)
+     - only records inside the filter expected; GAP (filter, stop trigger) checked against the
+       filter model; TCTRL HIT against the model's fired chains
+     - run
+   * - Overflow: input FIFO forced to fill; the decoder resynchronizes at the next SYNC
+     - ``trace_ovf:trace_mix`` (TRSYNC.PERIOD 1, indirect-jump loop; stop-when-full and
+       circular)
+     - TRSTATUS.OVF, OVERFLOW packets, the comparison aligned again and matching after an
+       overflow; buffer stopped full and wrapped (``trace_prog``, ``trace_ctrl``)
+     - run
+   * - Read-out through APB and the core-local page, during and after tracing
+     - every trace test (APB); ``trace_local:trace_local`` (program reads through
+       ``LPAGE_TRACE``)
+     - words read while tracing decode as complete packets and match; the program's TRRDATAI
+       values (checked by the scoreboard against the block) decode and match
+     - run
+   * - Registers and controls: reset values, TRINFO, PSLVERR, TRRADDR and TRRDATAI, CLEAR
+       refused while enabled, FLUSH, core reset while tracing, circular wrap
+     - ``trace_ctrl:c_mix``
+     - register values; GAP (flush) followed by SYNC without loss; GAP (core reset) and the
+       restart at the boot address; the wrapped buffer decoded from TRWPTR
+     - run
+   * - Performance: the trace never stalls the core; trace bandwidth of the FTL kernel
+     - ``trace_ftl_ipc`` (``ftl_kernel`` with the trace off, then on, circular mode)
+     - equal instruction and cycle counts of the kernel, IPC >= 1.25 (ftl); bits per retired
+       instruction from TRWPTR polled over APB between the kernel's minstret reads
+     - run
+
 Verification and sign-off requirements
 --------------------------------------
 
@@ -697,3 +774,14 @@ halts and steps, halts per program) and fail when a count is not reached.
        breakpoint exception, halt x WB slot 0, 1 of the stopped instruction (12). Ignored bins
        (no directed test hits them; pair cases in ``dbg_trig`` are planned): load and store x
        breakpoint exception x slot 1
+   * - ``cg_trace``
+     - packet kinds: SYNC start and periodic, BMAP, JUMP short and long, RET short and long,
+       TRAP exception, interrupt and NMI, PRIV, HALT, RESUME, OVERFLOW, GAP filter, stop
+       trigger, flush, disable and core reset (19); filter hits: a record kept by an include
+       range and removed by an exclude range for ranges 0 and 1, removed by the privilege filter
+       in M and in U mode, a trace-start and a trace-stop chain fired, a record not traced
+       before the start (9); an OVERFLOW followed by matched events, the buffer stopped full, a
+       wrapped buffer decoded (3); read-out over APB after and while tracing, through the
+       core-local page after and while tracing (4). Sampled by the trace checks after each
+       decoded window (``ib_trace_cov``). Ignored bins while the trace unit is not in this
+       tree's RTL (:doc:`known_issues`)

@@ -452,6 +452,53 @@ the EBREAK; they run only under their tests.
 The testbench top generates the core and debug clocks from their interfaces' ``period_ps`` after
 the first half period, so a test may change the clock ratio; the defaults are unchanged.
 
+Instruction-trace checks
+------------------------
+
+Written from the trace chapter (:doc:`trace`), not from the RTL. The C++ side lies beside the
+reference model and is linked into the simulation over DPI (``ib_trace_dpi_pkg``):
+
+* ``ib_trace_dec`` (decoder): splits the buffer words into packets (start bit, KIND, length by
+  kind and LONG), checks each layout (reserved bits 0, PRIV U or M, BMAP COUNT 1 to 22 with no
+  bit at or above it, the long JUMP/RET form only for a difference the short form cannot hold,
+  NMI only with INTR, HALT cause 1 to 5, GAP reason 0 to 4), then walks the program image from
+  each SYNC as the chapter's "Decoding" section states: branch and backward-jump bits from the
+  maps, JUMP and RET targets from ``LAST``, stop-point packets (periodic SYNC, TRAP, HALT,
+  OVERFLOW, GAP) taken when their PC is the walk's PC with the map used up, PRIV where it
+  stands. Any packet the walk cannot use is an error (a JUMP where a bit is due, bits left at an
+  indirect jump, a stop point passed, a start SYNC in an open stream, a packet outside one, a
+  backward jump not taken, a PC outside the image). It checks the periodic sync against
+  TRSYNC.PERIOD: a periodic SYNC only after PERIOD packets, and no more than PERIOD + 3
+  packets (those of the record that reached PERIOD and a closing BMAP) without one. A wrapped
+  buffer is decoded from its first header and first SYNC.
+* ``ib_trace_cmp``: the instruction classes (RV32I and RV32C encodings), the program image, the
+  filter model (TRCTRL.EN, STARTED with TRIGSTART, start and stop trace chains matched on the
+  records' PC and data address as the chapter states, the privilege filter and both address
+  ranges; HALT and RESUME whenever tracing is enabled) and the comparison. The expected stream is
+  every retirement record (``ib_trace_monitor``: slot 0 then slot 1, with the cycle and data
+  access), a halt at each entry into debug mode (PC = the next PC of the last record, cause =
+  DSTATUS.CAUSE) and a resume at each exit, each marked traced or not by the filter model when it
+  arrives. Decoded events are compared in order with the traced expected events (kind, PC,
+  privilege, cause, tval, NMI; tval 0 for interrupts), untraced ones skipped. A window starts at
+  the first record when tracing was enabled before fetch; otherwise, and after an OVERFLOW, a
+  GAP of reason disable or core reset, the comparison aligns at the first expected event from
+  which every decoded event up to the next such gap matches (at or after the cycle tracing was
+  enabled). A GAP of reason filter requires the next record to lie outside the filter, one of
+  reason stop trigger a stop chain on the last traced record or an untraced one after it.
+
+On the SystemVerilog side ``ib_trace_ops`` has the register map typed in from the chapter,
+``ib_trace_checker`` follows a program: it writes the configuration with EN = 0 (and to the
+filter model), clears the buffer and enables tracing before fetch; in stop-when-full mode it
+polls TRSTATUS every 200 cycles and at STOPPED reads the buffer over APB (TRRADDR, then
+TRRDATAI per word), decodes and compares it, clears and enables again; once per program it reads
+the buffer while tracing (the words before TRWPTR must be complete packets that match); at the
+end it clears EN, waits for BUSY = 0 and checks the last window (a wrapped circular buffer from
+TRWPTR). Each window must match at least a minimum number of events. Coverage ``cg_trace``
+(``ib_trace_cov``) is sampled from the decoder's and the filter model's counts after each
+window. The APB accesses of one test are serialized in ``ib_dbg_ops`` (trace read-out beside
+halts). The tests are listed in :doc:`testplan` (*Instruction trace*); the reference model does
+not act on trace chains (:doc:`refmodel`, *Debug mode*).
+
 Bare-metal programs
 -------------------
 

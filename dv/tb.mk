@@ -42,7 +42,7 @@ TB_CLASS_PROGS := periph_timeout lr_sc_dma irq_lat ecc scrub fault_periph fault_
                   fault_wdt fault_tcm dc_maint dc_evict dc_resv dc_perf dc_err dc_ftl_kernel \
                   dc_envcfg dc_ecc dc_wbb dc_fill dc_ecc_ops dc_err_resp fault_axi_d \
                   fault_inject fault_axi_i fault_rwdt_wfi fault_inj_dc dbg_absreg dbg_absmem \
-                  dbg_trig dbg_run
+                  dbg_trig dbg_run trace_mix trace_local
 TB_PROG_TESTS := $(addprefix prog:,$(filter-out $(TB_CLASS_PROGS),$(TB_PROGS)))
 # D-cache, uncached and device paths, AXI4 data master (programs dc_* run under their classes).
 TB_DC_TESTS := dc_rand dc_maint dc_evict dc_resv dc_perf dc_ftl_ipc dc_err dc_reset dc_envcfg \
@@ -58,7 +58,12 @@ TB_TESTS ?= idle rand reset_traffic dma_tput dma_wait branch_perf ftl_ipc pipe_p
             dbg_step:rvc dbg_step:irq_nest dbg_ebreak dbg_regacc dbg_memacc dbg_trigger \
             dbg_rand dbg_rand_c200 dbg_rand_dfast dbg_rand_trig dbg_run dbg_timeout:calls \
             dbg_abs_lat:c_mix \
-            $(TB_PROG_TESTS) $(TB_AXI_TESTS) $(TB_DC_TESTS)
+            $(TB_PROG_TESTS) $(TB_AXI_TESTS) $(TB_DC_TESTS) $(TB_TRACE_TESTS)
+# Instruction trace (decoder and checks of dv/model/ib_trace_*, doc/trace.rst).
+TB_TRACE_TESTS := trace_prog:ftl_kernel trace_prog:c_mix trace_prog:traps trace_prog:irq_nest \
+                  trace_prog:rvc trace_prog:trace_mix axi-trace_prog:trace_mix trace_rand \
+                  trace_irq trace_dbg:c_mix trace_filter:trace_mix trace_ovf:trace_mix \
+                  trace_local:trace_local trace_ctrl:c_mix trace_ftl_ipc
 # Tests with their code in AXI memory (prefix "axi-": the programs of the <cfg>-axi layout of
 # dv/sw.mk, fetched through the I-cache and the AXI instruction master).
 TB_AXI_TESTS ?= axi-prog:c_mix axi-prog:ftl_kernel axi-prog:fetch_dbl axi-ftl_ipc \
@@ -218,7 +223,11 @@ TB_RESULTS := $(foreach c,$(TB_CONFIGS),$(foreach t,$(TB_TESTS),\
 # (doc/known_issues.rst).
 # irq_rand (ftl): a generated program does not finish within the test's cycle watchdog; the
 # program retires only handler code (doc/known_issues.rst).
-TB_KNOWN_FAIL ?= ftl axi-branch_perf ftl irq_rand
+# The trace tests (TB_TRACE_TESTS), both configurations: the trace unit's RTL is not in this
+# tree yet, so every trace register access answers PSLVERR (doc/known_issues.rst).
+TB_TRACE_KNOWN_FAIL = $(foreach c,$(TB_CONFIGS),$(foreach t,$(TB_TRACE_TESTS),$(c) \
+                        $(call tb_test_id,$(t))))
+TB_KNOWN_FAIL ?= ftl axi-branch_perf ftl irq_rand $(TB_TRACE_KNOWN_FAIL)
 
 .PHONY: test-top
 test-top: $(foreach c,$(TB_CONFIGS),test-top-cov-$(c)) test-top-spike test-top-agents

@@ -29,6 +29,8 @@ class ib_env;
   ib_fault_checker                 fault_chk;  // model of the fault collector, every test
   ib_ifetch_monitor                ifetch_mon;  // AXI instruction master checker
   ib_err_event_monitor             err_mon;  // error events of the I-cache and its master
+  ib_trace_monitor                 trace_mon;  // retirement stream of the trace checks
+  ib_trace_cov                     trace_cov;  // cg_trace
 
   function new(ib_tb_vifs vifs);
     this.vifs          = vifs;
@@ -62,6 +64,8 @@ class ib_env;
     sb.ifetch_mon      = ifetch_mon;
     ifetch_mon.cov     = cov;
     err_mon            = new(vifs.probe);
+    trace_mon          = new(vifs.probe);
+    trace_cov          = new();
     // The monitors of the master ports keep only what the scoreboard asks for (device reads).
     axi_i.mon.keep     = 1'b0;
     // ib_top completes a peripheral access with an error when no response comes in time.
@@ -85,6 +89,7 @@ class ib_env;
       fault_chk.run();
       ifetch_mon.run();
       dbg_cov.run();
+      trace_mon.run();
     join_none
     err_mon.run();
   endtask

@@ -27,6 +27,8 @@ package ib_env_pkg;
   `include "ib_fault_ref.sv"
   `include "ib_fault_checker.sv"
   `include "ib_fault_axi_tmo.sv"
+  `include "ib_trace_monitor.sv"
+  `include "ib_trace_cov.sv"
   `include "ib_env.sv"
 
 endpackage : ib_env_pkg

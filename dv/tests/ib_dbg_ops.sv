@@ -86,6 +86,8 @@ class ib_dbg_ops;
   // values of the register file: their reset value is not specified)
   bit                      [31:0] gpr_written;
 
+  bit                             apb_busy;
+
   function new(ib_test_base t, ib_apb_pkg::ib_apb_agent apb, virtual ib_probe_if probe);
     this.t     = t;
     this.apb   = apb;
@@ -99,7 +101,12 @@ class ib_dbg_ops;
     x.addr  = addr;
     x.wdata = wdata;
     x.strb  = strb;
+    // Processes of one test may share the port (trace read-out beside halts): one transfer at
+    // a time (no process switch between the wait and the set).
+    wait (!apb_busy);
+    apb_busy = 1'b1;
     apb.drv.transfer(x);
+    apb_busy = 1'b0;
     t.check(!x.timed_out, $sformatf("APB %s: no PREADY", x.sprint()));
     rdata = x.rdata;
     err   = x.slverr;

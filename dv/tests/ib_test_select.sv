@@ -67,6 +67,15 @@ class ib_test_select;
     ib_test_dbg_run        t_dbg_run;
     ib_test_dbg_timeout    t_dbg_timeout;
     ib_test_dbg_abs_lat    t_dbg_abs_lat;
+    ib_test_trace_prog     t_tr_prog;
+    ib_test_trace_rand     t_tr_rand;
+    ib_test_trace_dbg      t_tr_dbg;
+    ib_test_trace_filter   t_tr_filter;
+    ib_test_trace_ovf      t_tr_ovf;
+    ib_test_trace_local    t_tr_local;
+    ib_test_trace_irq      t_tr_irq;
+    ib_test_trace_ctrl     t_tr_ctrl;
+    ib_test_trace_ftl_ipc  t_tr_ftl;
     case (name)
       "idle": begin
         t_idle = new(vifs);
@@ -341,6 +350,42 @@ class ib_test_select;
       "dbg_abs_lat": begin
         t_dbg_abs_lat = new(vifs);
         return t_dbg_abs_lat;
+      end
+      "trace_prog": begin
+        t_tr_prog = new(vifs);
+        return t_tr_prog;
+      end
+      "trace_rand": begin
+        t_tr_rand = new(vifs);
+        return t_tr_rand;
+      end
+      "trace_dbg": begin
+        t_tr_dbg = new(vifs);
+        return t_tr_dbg;
+      end
+      "trace_filter": begin
+        t_tr_filter = new(vifs);
+        return t_tr_filter;
+      end
+      "trace_ovf": begin
+        t_tr_ovf = new(vifs);
+        return t_tr_ovf;
+      end
+      "trace_local": begin
+        t_tr_local = new(vifs);
+        return t_tr_local;
+      end
+      "trace_irq": begin
+        t_tr_irq = new(vifs);
+        return t_tr_irq;
+      end
+      "trace_ctrl": begin
+        t_tr_ctrl = new(vifs);
+        return t_tr_ctrl;
+      end
+      "trace_ftl_ipc": begin
+        t_tr_ftl = new(vifs);
+        return t_tr_ftl;
       end
       default: return null;
     endcase

@@ -72,6 +72,18 @@ package ib_tests_pkg;
   `include "ib_test_dbg_timeout.sv"
   `include "ib_test_dbg_abs_lat.sv"
   `include "ib_test_fault_rwdt_wfi.sv"
+  `include "ib_trace_ops.sv"
+  `include "ib_trace_checker.sv"
+  `include "ib_test_trace_base.sv"
+  `include "ib_test_trace_prog.sv"
+  `include "ib_test_trace_rand.sv"
+  `include "ib_test_trace_dbg.sv"
+  `include "ib_test_trace_filter.sv"
+  `include "ib_test_trace_ovf.sv"
+  `include "ib_test_trace_local.sv"
+  `include "ib_test_trace_irq.sv"
+  `include "ib_test_trace_ctrl.sv"
+  `include "ib_test_trace_ftl_ipc.sv"
   `include "ib_test_select.sv"
 
 endpackage : ib_tests_pkg
