@@ -3,6 +3,7 @@
 // buffer words, the decoder and the comparison. One instance of each per simulation. Argument
 // types follow the SystemVerilog DPI mapping (int unsigned is unsigned int, longint unsigned is
 // unsigned long long, a string result stays valid until the next call that changes it).
+#include <cstdio>
 #include <vector>
 
 #include "ib_trace_dec.h"
@@ -108,6 +109,28 @@ int ib_trace_compare(unsigned long long first, unsigned long long align_min_cycl
 }
 
 const char* ib_trace_error() { return st().err.c_str(); }
+
+// Writes the words, the decoded events and the expected events of the last decode and
+// comparison to a text file (debugging of a failing window). Returns 0 when it was written.
+int ib_trace_dump(const char* path) {
+  const TraceState& s = st();
+  FILE* f = std::fopen(path, "w");
+  if (f == nullptr) return 1;
+  std::fprintf(f, "# words %zu\n", s.words.size());
+  for (size_t i = 0; i < s.words.size(); ++i) std::fprintf(f, "w %zu %08x\n", i, s.words[i]);
+  std::fprintf(f, "# decoded %zu (%s)\n", s.dec.events().size(), s.dec.error().c_str());
+  for (size_t i = 0; i < s.dec.events().size(); ++i) {
+    std::fprintf(f, "d %zu %s\n", i, ibtrace::ev_str(s.dec.events()[i]).c_str());
+  }
+  const std::vector<ibtrace::Ev>& e = s.cmp.expected();
+  std::fprintf(f, "# expected %zu\n", e.size());
+  for (size_t i = 0; i < e.size(); ++i) {
+    std::fprintf(f, "e %zu %s%s cycle %llu\n", i, ibtrace::ev_str(e[i]).c_str(),
+                 e[i].traced ? "" : " (not traced)", static_cast<unsigned long long>(e[i].cycle));
+  }
+  std::fclose(f);
+  return 0;
+}
 
 // Statistics by number (ib_trace_dpi_pkg lists them).
 unsigned long long ib_trace_stat(unsigned int id) {

@@ -66,6 +66,8 @@ package ib_trace_dpi_pkg;
     input int unsigned     strict_end
   );
   import "DPI-C" function string ib_trace_error();
+  // Words, decoded and expected events of the last window to a text file (debugging).
+  import "DPI-C" function int ib_trace_dump(input string path);
   import "DPI-C" function longint unsigned ib_trace_stat(input int unsigned id);
 
   // Statistics: packets per KIND are ids 0 .. 15 (ib_trace_stat(KIND)).

@@ -37,13 +37,15 @@ virtual class ib_test_trace_base extends ib_test_base;
   // Tracing enabled, then fetch: the program runs to its end (exit code in code, -1 on time-out)
   // with the checker's windows and during_run beside it; the last window is checked.
   task trace_go(longint unsigned limit, output int code);
-    code        = -1;
-    tr.stop_req = 1'b0;
+    code         = -1;
+    tr.stop_req  = 1'b0;
+    tr.end_index = 0;
     tr.start();
     fork
       begin
         run_program(limit, code);
-        tr.stop_req = 1'b1;
+        tr.end_index = ib_trace_dpi_pkg::ib_trace_exp_size();
+        tr.stop_req  = 1'b1;
       end
       tr.run_windows();
       during_run();

@@ -71,6 +71,9 @@ class ib_test_trace_ctrl extends ib_test_trace_base;
       end else if (phase == 1) begin
         // Core reset only (the debug domain and the trace unit keep running); the image is
         // loaded again while it holds, as in reset_traffic.
+        // No APB access while the core domain is in reset (it answers PSLVERR).
+        tr.pause = 1'b1;
+        wait (!dbg.apb_busy);
         vifs.probe.fetch_enable = 1'b0;
         fork
           vifs.core_cr.pulse_reset(8);
@@ -79,7 +82,9 @@ class ib_test_trace_ctrl extends ib_test_trace_base;
         load_image(img_q);
         clks(8);
         start_fetch();
-        n = 100;
+        clks(20);
+        tr.pause = 1'b0;
+        n        = 100;
       end
     end
   endtask

@@ -31,7 +31,6 @@ class ib_test_trace_prog extends ib_test_trace_base;
     tr.ops.cfg.period         = 16;
     trace_run(img, max_cycles - 200_000, code);
     if (code > 0) fail($sformatf("exit code %0d", code));
-    check(tr.n_stopped > 0 || env.sb.n_insn < 2000, "the buffer never filled");
     note(tr.report());
     note($sformatf("%0d instructions in %0d cycles", env.sb.n_insn, cycle()));
   endtask

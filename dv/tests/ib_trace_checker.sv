@@ -20,6 +20,13 @@ class ib_trace_checker;
   int unsigned min_events = 20;  // per window
   bit live_read = 1'b1;  // read the buffer once while tracing
   bit stop_req;  // set by the test: the program ended
+  // Expected events up to the program's end (set by the test when the tohost store retired,
+  // 0: no check): the last window, closed by the disable and neither stopped full nor wrapped,
+  // must have matched up to there, so a trace that stops early fails.
+  longint unsigned end_index;
+  // Set by a test while the core domain is in reset (the APB port answers PSLVERR then): the
+  // windows loop does not poll.
+  bit pause;
   // Totals
   int unsigned n_windows;
   longint unsigned n_words;
@@ -34,6 +41,7 @@ class ib_trace_checker;
   longint unsigned n_resync;  // windows that aligned again after an OVERFLOW and matched
 
   local longint unsigned t_en;
+  local int unsigned n_dumps;
   local longint unsigned exp_first;
   local bit strict_next;
 
@@ -79,21 +87,80 @@ class ib_trace_checker;
   // Decodes words and compares them with the expected stream from exp_first on. what names the
   // window in messages. Returns 0 after a failure (reported).
   function bit check_words(bit [31:0] words[$], bit wrapped, bit strict_start, bit final_win,
-                           string what);
+                           string what, int unsigned min_ev = 0);
     import ib_trace_dpi_pkg::*;
     longint unsigned matched;
     string where = $sformatf("%s (%0d words%s)", what, words.size(), wrapped ? ", wrapped" : "");
+    string dump;
+    bit ok = 1'b1;
     ib_trace_words_clear();
     foreach (words[i]) ib_trace_words_push(words[i]);
     if (ib_trace_decode(wrapped, ops.cfg.period) != 0) begin
       t.fail($sformatf("trace %s: %s", where, ib_trace_error()));
-      return 1'b0;
+      ok = 1'b0;
     end
-    cov.sample_decode();
-    if (ib_trace_compare(exp_first, strict_start ? 0 : t_en, strict_start, 1'b0) != 0) begin
+    if (ok) cov.sample_decode();
+    if (ok && ib_trace_compare(exp_first, strict_start ? 0 : t_en, strict_start, 1'b0) != 0) begin
       t.fail($sformatf("trace %s: %s", where, ib_trace_error()));
-      return 1'b0;
+      ok = 1'b0;
     end
+    // +TRACE_DUMP=<prefix>: words, decoded and expected events of every window to files.
+    if ($value$plusargs("TRACE_DUMP=%s", dump)) begin
+      void'(ib_trace_dump($sformatf("%s.%0d.txt", dump, n_dumps++)));
+    end
+    t.note($sformatf(
+           {
+             "trace %s: packets SYNC %0d/%0d BMAP %0d JUMP %0d RET %0d TRAP %0d PRIV %0d ",
+             "HALT %0d RESUME %0d OVERFLOW %0d GAP %0d/%0d/%0d/%0d/%0d"
+           },
+           where,
+           ib_trace_stat(
+               StatSyncStart
+           ),
+           ib_trace_stat(
+               StatSyncPeriodic
+           ),
+           ib_trace_stat(
+               KindBmap
+           ),
+           ib_trace_stat(
+               KindJump
+           ),
+           ib_trace_stat(
+               KindRet
+           ),
+           ib_trace_stat(
+               KindTrap
+           ),
+           ib_trace_stat(
+               KindPriv
+           ),
+           ib_trace_stat(
+               KindHalt
+           ),
+           ib_trace_stat(
+               KindResume
+           ),
+           ib_trace_stat(
+               KindOverflow
+           ),
+           ib_trace_stat(
+               StatGapReason0
+           ),
+           ib_trace_stat(
+               StatGapReason0 + 1
+           ),
+           ib_trace_stat(
+               StatGapReason0 + 2
+           ),
+           ib_trace_stat(
+               StatGapReason0 + 3
+           ),
+           ib_trace_stat(
+               StatGapReason0 + 4
+           )
+           ));
+    if (!ok) return 1'b0;
     matched = ib_trace_stat(StatMatched);
     if (ib_trace_stat(KindOverflow) != 0 && ib_trace_stat(StatAfterGap) != 0) begin
       cov.hit(ib_trace_cov::TR_OVF_RESYNC);
@@ -121,8 +188,9 @@ class ib_trace_checker;
                StatGaps
            )
            ));
-    t.check(matched >= min_events, $sformatf(
-            "trace %s: %0d events matched, at least %0d expected", where, matched, min_events));
+    if (min_ev == 0) min_ev = min_events;
+    t.check(matched >= min_ev, $sformatf(
+            "trace %s: %0d events matched, at least %0d expected", where, matched, min_ev));
     if (final_win) begin
       n_windows++;
       n_words += words.size();
@@ -144,6 +212,9 @@ class ib_trace_checker;
       ops.disable_and_drain();
     end
     ops.read_buffer(words, wrapped, st);
+    // In stop-when-full mode WRAP marks an exactly full buffer whose oldest word is word 0 (the
+    // start of the window, after CLEAR): only a wrapped circular buffer starts inside a packet.
+    if (ops.cfg.stop_when_full) wrapped = 1'b0;
     cov.hit(ib_trace_cov::TR_READ_APB);
     if (st[ib_trace_ops::StOvf]) n_ovf_status++;
     if (st[ib_trace_ops::StStopped]) begin
@@ -151,9 +222,24 @@ class ib_trace_checker;
       cov.hit(ib_trace_cov::TR_BUF_STOPPED);
     end
     if (check_words(
-            words, wrapped, strict_next && !wrapped, 1'b1, $sformatf("window %0d", n_windows)
+            words,
+            wrapped,
+            strict_next && !wrapped,
+            1'b1,
+            $sformatf(
+                "window %0d", n_windows
+            ),
+            last ? 1 : 0
         )) begin
       exp_first = ib_trace_dpi_pkg::ib_trace_stat(ib_trace_dpi_pkg::StatLastIndex);
+      if (last && end_index != 0 && !st[ib_trace_ops::StStopped] && !wrapped) begin
+        t.check(exp_first >= end_index, $sformatf(
+                "trace window %0d ends at expected event %0d, before the program's end at %0d",
+                n_windows - 1,
+                exp_first,
+                end_index
+                ));
+      end
     end
     strict_next = 1'b0;
     cov.sample_filter();
@@ -183,6 +269,7 @@ class ib_trace_checker;
     while (!stop_req && t.errors.size() == 0 && t.env.failure() == "") begin
       t.clks(200);
       if (stop_req) break;
+      if (pause) continue;
       ops.status(st);
       if (ops.cfg.stop_when_full && st[ib_trace_ops::StStopped]) begin
         window(1'b0);
