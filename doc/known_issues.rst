@@ -56,6 +56,14 @@ Features not built
 
 * A unit testbench of the I-cache or the D-cache alone; formal proofs of their control and of
   ``ib_axi_id_timeout`` (SVA only).
+* Instruction trace: the testbench's trace decoder and the trace tests of the issue (decoder
+  against the retirement stream, overflow and resynchronization, read-out through both ports,
+  trace bandwidth of the FTL kernel, ``ftl_ipc`` with trace on) are not in ``make test`` on this
+  source; the unit was run only in a bench outside the repository and in one ``ftl_ipc`` run
+  with the trace enabled over APB by a local change of the test (IPC 1.508, the same 54,503
+  instructions in 36,144 cycles as with the trace off; that run also set ``TRSTATUS.OVF``
+  with a sync period of 16 packets, on a source before the packetizer change that does a
+  record in the cycle of its SYNC; not run again).
 * The mutants stage (30 planted faults, :doc:`mutants`: 13 drawn and run, on an older source
   whose line numbers have moved) and the layout (``make pnr``) are not part of CI; CI runs lint,
   elab, test, coverage and formal.
@@ -164,6 +172,19 @@ TCMs, PMP, interrupts, fault collector
   dropped-read input of the TCM (no ECC action for a dropped read) is tied off in the TCM unit
   bench and exercised only at the top level.
 * Modules past the guideline of about 600 lines of logic (lines that are neither blank nor
-  comments): ``ib_top`` (1140, mostly instance wiring), ``ib_dcache`` (910, mostly the wiring of
+  comments): ``ib_complex`` (1084, mostly instance wiring), ``ib_dcache`` (910, mostly the wiring of
   its submodules), ``ib_dcache_ctrl`` (703), ``ib_core`` (700), ``ib_tcm_ctrl`` (633) and
   ``ib_icache`` (603).
+
+Instruction trace
+
+* The packetizer decides the packet of a cycle by walking up to seven items of the head entry
+  in one cycle (a chain of map, privilege and sync-count updates); its timing at 425 MHz has not
+  been synthesized or estimated.
+* The read port's holding register is valid two cycles after ``TRRADDR`` changes or the word
+  under it is written; the trace chapter relies on the spacing of accesses through both ports
+  (APB crossing, device bridge) and no assertion checks that spacing.
+* The encoder's input FIFO holds entries of about 230 bits (8 in ftl: about 1,800 flops), sized
+  for the worst cycle (two records with PC and next PC, a trap, events), not for the common one.
+* ``TRSTATUS.BUSY`` stays set while tracing is enabled and the core retires instructions; a
+  program that polls it after a FLUSH without clearing ``EN`` may wait without end.
