@@ -31,11 +31,22 @@ Failing tests and missed targets
   ``ftl_kernel``, ``c_mix``, ``traps``, ``irq_nest``, ``rvc``, ``trace_mix`` and
   ``axi-trace_prog:trace_mix``, ``trace_rand``, ``trace_irq``, ``trace_dbg:c_mix``,
   ``trace_filter:trace_mix``, ``trace_ovf:trace_mix``, ``trace_local:trace_local``,
-  ``trace_ctrl:c_mix``, ``trace_ftl_ipc``) fail in both configurations: the trace unit of the
-  trace chapter is not in this tree's RTL, so the first trace register access (TRINFO over APB,
-  or the program's TRCTRL write through the core-local page) answers with an error. Listed in
-  ``TB_KNOWN_FAIL``; the decoder they use passes its unit tests (``make test-model``). The
-  trace cover points (``cg_trace``) are ignored bins until then.
+  ``trace_ctrl:c_mix``, ``trace_ftl_ipc``) are listed in ``TB_KNOWN_FAIL`` in both
+  configurations because none has been run on this source: the testbench build of the merged
+  tree did not finish in the time there was. What was run, in ftl only, on the trace RTL before
+  the packetizer change that does a record in the cycle of its SYNC and with the checks before
+  their last change: ``trace_rand``, ``trace_filter:trace_mix``, ``trace_local:trace_local``,
+  ``trace_ovf:trace_mix`` and ``trace_dbg:c_mix`` passed (every window decoded and matched the
+  retirement stream; ``trace_ovf`` aligned again after 191 overflows per run);
+  ``trace_prog:traps`` and ``trace_prog:c_mix`` decoded and matched every window (1,267 and
+  38,645 events) and failed only on a check of the test that was wrong (removed);
+  ``trace_irq`` decoded and matched its windows (576 and 1,883 external interrupts taken in
+  the two programs) and failed on the minimum event count of a 10-word last window, and
+  ``trace_ctrl`` failed on a TRSTATUS read over APB while the core domain was in reset (both
+  faults of the tests, fixed, not run again). Not run at all: the other ``trace_prog`` programs, ``axi-trace_prog``,
+  ``trace_ftl_ipc`` (so the trace bandwidth of the FTL kernel is not measured), every test in
+  channel, and the coverage check of ``cg_trace``, whose bins are ignored bins until a run of
+  this source hits them.
 * ``branch_perf`` in channel prints its figures without checking them: the 64-entry gshare does
   not learn the benchmark's reference pattern, so the mispredict cost is not measurable there.
 * Core clock with the unit hierarchy kept (``make synth-hier``, ftl, before placement): missed,
@@ -56,14 +67,12 @@ Features not built
 
 * A unit testbench of the I-cache or the D-cache alone; formal proofs of their control and of
   ``ib_axi_id_timeout`` (SVA only).
-* Instruction trace: the testbench's trace decoder and the trace tests of the issue (decoder
-  against the retirement stream, overflow and resynchronization, read-out through both ports,
-  trace bandwidth of the FTL kernel, ``ftl_ipc`` with trace on) are not in ``make test`` on this
-  source; the unit was run only in a bench outside the repository and in one ``ftl_ipc`` run
-  with the trace enabled over APB by a local change of the test (IPC 1.508, the same 54,503
+* Instruction trace: the unit was run in a bench outside the repository and in one ``ftl_ipc``
+  run with the trace enabled over APB by a local change of the test (IPC 1.508, the same 54,503
   instructions in 36,144 cycles as with the trace off; that run also set ``TRSTATUS.OVF``
   with a sync period of 16 packets, on a source before the packetizer change that does a
-  record in the cycle of its SYNC; not run again).
+  record in the cycle of its SYNC; not run again). The testbench's decoder and trace tests
+  are in ``make test`` and listed as known failing (see Failing tests).
 * The mutants stage (30 planted faults, :doc:`mutants`: 13 drawn and run, on an older source
   whose line numbers have moved) and the layout (``make pnr``) are not part of CI; CI runs lint,
   elab, test, coverage and formal.

@@ -575,8 +575,8 @@ periodic sync) and a model of the unit's filters and trace triggers
 (``dv/model/ib_trace_cmp.cpp``); the decoded stream is compared event by event (instructions,
 exceptions, interrupts and NMIs with cause and tval, halts with cause and DPC, resumes) with the
 retirement stream (:doc:`verification`, *Instruction-trace checks*). Every test runs in both
-configurations; while the trace unit is not in this tree's RTL every top-level trace test fails
-at its first trace register access and is listed in :doc:`known_issues`.
+configurations; the top-level trace tests have not been run on this source and are listed in
+:doc:`known_issues` with what ran on an earlier one.
 
 .. list-table::
    :header-rows: 1
@@ -601,7 +601,7 @@ at its first trace register access and is listed in :doc:`known_issues`.
        TRSYNC.PERIOD 0, 32, 64)
      - stop-when-full windows read over APB, decoded and compared instruction by instruction;
        one read while tracing per program; ``cg_trace`` packet kinds
-     - run; fails while the trace RTL is missing (:doc:`known_issues`)
+     - run (not run on this source: :doc:`known_issues`)
    * - Interrupts with nesting, NMI
      - ``trace_irq`` (profiles 1 and 3 of ``irq_rand``, NMIs in the second program)
      - every take as a TRAP with cause and handler; ``ib_irq_checker``; nesting depth >= 2; an
@@ -783,5 +783,5 @@ halts and steps, halts per program) and fail when a count is not reached.
        before the start (9); an OVERFLOW followed by matched events, the buffer stopped full, a
        wrapped buffer decoded (3); read-out over APB after and while tracing, through the
        core-local page after and while tracing (4). Sampled by the trace checks after each
-       decoded window (``ib_trace_cov``). Ignored bins while the trace unit is not in this
-       tree's RTL (:doc:`known_issues`)
+       decoded window (``ib_trace_cov``). Ignored bins until a run of this source hits them
+       (:doc:`known_issues`)

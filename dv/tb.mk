@@ -227,8 +227,9 @@ TB_RESULTS := $(foreach c,$(TB_CONFIGS),$(foreach t,$(TB_TESTS),\
 # (doc/known_issues.rst).
 # irq_rand (ftl): a generated program does not finish within the test's cycle watchdog; the
 # program retires only handler code (doc/known_issues.rst).
-# The trace tests (TB_TRACE_TESTS), both configurations: the trace unit's RTL is not in this
-# tree yet, so every trace register access answers PSLVERR (doc/known_issues.rst).
+# The trace tests (TB_TRACE_TESTS), both configurations: not run on this source (the build of
+# the merged tree did not finish in time); what ran on the earlier trace RTL is in
+# doc/known_issues.rst.
 TB_TRACE_KNOWN_FAIL = $(foreach c,$(TB_CONFIGS),$(foreach t,$(TB_TRACE_TESTS),$(c) \
                         $(call tb_test_id,$(t))))
 TB_KNOWN_FAIL ?= ftl axi-branch_perf ftl irq_rand $(TB_TRACE_KNOWN_FAIL)

@@ -52,8 +52,8 @@ class ib_trace_cov;
 
   covergroup cg_trace;
     cp_trace: coverpoint tr_code {
-      // The trace unit is not in this tree's RTL yet (the trace tests are known failing): the
-      // bins are ignored until it is.
+      // Ignored until a run of the trace tests on this source hits them (the tests are listed
+      // as known failing, not run on it: doc/known_issues.rst).
       ignore_bins sync_start = {TR_SYNC_START};
       ignore_bins sync_periodic = {TR_SYNC_PERIODIC};
       ignore_bins bmap = {TR_BMAP};
