@@ -493,7 +493,10 @@ polls TRSTATUS every 200 cycles and at STOPPED reads the buffer over APB (TRRADD
 TRRDATAI per word), decodes and compares it, clears and enables again; once per program it reads
 the buffer while tracing (the words before TRWPTR must be complete packets that match); at the
 end it clears EN, waits for BUSY = 0 and checks the last window (a wrapped circular buffer from
-TRWPTR). Each window must match at least a minimum number of events. Coverage ``cg_trace``
+TRWPTR). Each window but the last must match at least a minimum number of events; the last
+window, closed by the disable and neither stopped full nor wrapped, must have matched every
+expected event up to the program's tohost store. ``+TRACE_DUMP=<prefix>`` writes each
+window's words, decoded events and expected events to a text file. Coverage ``cg_trace``
 (``ib_trace_cov``) is sampled from the decoder's and the filter model's counts after each
 window. The APB accesses of one test are serialized in ``ib_dbg_ops`` (trace read-out beside
 halts). The tests are listed in :doc:`testplan` (*Instruction trace*); the reference model does
