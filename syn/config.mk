@@ -41,14 +41,14 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # RAM macros instanced through ib_ram_sp (see ib_tech_pkg). TCM banks: 32 of
 # fakeram7_2048x39 in ftl (128 KiB ITCM and DTCM), 16 of fakeram_256x64 in channel (8 KiB each).
-# I-cache (one tag and one data RAM per way): 4 of fakeram7_256x32 and 20 of fakeram_256x64
-# in ftl, 20 of fakeram7_64x28 in channel (flop tags). D-cache (one tag RAM per way, one data
-# RAM per way and 32-bit half): 4 of fakeram7_256x32 and 32 of fakeram_256x64 in ftl, 4 of
-# fakeram_256x64 in channel (flop tags). Totals (make elab, "RAM macros instanced"): ftl 32
-# fakeram7_2048x39, 8 fakeram7_256x32, 52 fakeram_256x64; channel 20 fakeram_256x64, 20
-# fakeram7_64x28. The one ib_clock_gate (core clock, ib_core_clk_ctl) maps to the platform's
+# I-cache (two tag RAM copies and two data halves per way): 8 of fakeram7_256x32 and 32 of
+# fakeram7_256x34 in ftl, 20 of fakeram7_64x28 in channel (flop tags). D-cache (one tag RAM per
+# way, one data RAM per way and 32-bit half): 4 of fakeram7_256x32 and 32 of fakeram_256x64 in
+# ftl, 4 of fakeram_256x64 in channel (flop tags). Totals (make elab, "RAM macros instanced"):
+# ftl 32 fakeram7_2048x39, 12 fakeram7_256x32, 32 fakeram7_256x34, 32 fakeram_256x64; channel 20
+# fakeram_256x64, 20 fakeram7_64x28. The one ib_clock_gate (core clock, ib_core_clk_ctl) maps to the platform's
 # standard cell ICGx1_ASAP7_75t_R: no macro.
-IB_MACROS_ftl     = fakeram7_2048x39 fakeram7_256x32 fakeram_256x64
+IB_MACROS_ftl     = fakeram7_2048x39 fakeram7_256x32 fakeram7_256x34 fakeram_256x64
 IB_MACROS_channel = fakeram_256x64 fakeram7_64x28
 export ADDITIONAL_LEFS  = $(foreach m,$(IB_MACROS_$(IB_CFG)),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS  = $(foreach m,$(IB_MACROS_$(IB_CFG)),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)

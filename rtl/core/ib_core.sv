@@ -128,7 +128,13 @@ module ib_core
     output ib_trig_hit_t         dbg_trig_fire_o,
     // ITCM / DTCM: the data read granted in the last cycle was dropped (a load held in EX)
     output logic                 itcm_rd_drop_o,
-    output logic                 dtcm_rd_drop_o
+    output logic                 dtcm_rd_drop_o,
+
+    // I-cache speculation control: the fetch request's PMP result (no granule executable), no
+    // older instruction in flight (from registered stage valids), the decoded PMP entries
+    output logic imem_deny_o,
+    output logic fetch_nonspec_o,
+    output ib_pmp_pkg::ib_pmp_entry_t [((Cfg.PmpRegions > 0) ? Cfg.PmpRegions : 1)-1:0] pmp_entry_o
 );
 
   // ---------------------------------------------------------------------------------------------
@@ -223,7 +229,8 @@ module ib_core
       .pmp_entry_i            (pmp_entry),
       .imem_dbl_o             (imem_dbl_o),
       .imem_dbl_gnt_i         (imem_dbl_gnt_i),
-      .imem_rsp_hi_i          (imem_rsp_hi_i)
+      .imem_rsp_hi_i          (imem_rsp_hi_i),
+      .imem_deny_o            (imem_deny_o)
   );
 
   // Decoder input: the instruction queue, or while halted the abstract-command sequence
@@ -782,6 +789,26 @@ module ib_core
 
   assign fetch_priv = priv;
   assign wfi_o      = wfi_wait;
+
+  // No older instruction in flight (a device fetch is made only then): nothing offered to decode
+  // (instruction queue and realignment buffer), IS, EX, ME and WB empty, no redirect asserted.
+  // ex_busy_q follows the EX register's valid (loaded on ex_ready, cleared by the EX kills).
+  logic ex_busy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ex_busy_q <= 1'b0;
+    end else if (flush || ex_redirect_valid) begin
+      ex_busy_q <= 1'b0;
+    end else if (ex_ready) begin
+      ex_busy_q <= |is_valid;
+    end
+  end
+
+  assign fetch_nonspec_o = !fe_valid[0] && perf_issue_empty && !ex_busy_q && !(|me_v) &&
+                           !(|wb_v) && !commit_redirect_valid && !ex_redirect_valid &&
+                           !de_redirect_valid;
+  assign pmp_entry_o = pmp_entry;
 
   // ---------------------------------------------------------------------------------------------
   // Performance events

@@ -65,7 +65,9 @@ module ib_fetch
     // imem_gnt_i, the response then carries that block in imem_rsp_hi_i
     output logic imem_dbl_o,
     input logic imem_dbl_gnt_i,
-    input mem_rsp_t imem_rsp_hi_i
+    input mem_rsp_t imem_rsp_hi_i,
+    // PMP result of this cycle's request (with imem_valid_o): no granule of the block executable
+    output logic imem_deny_o
 );
 
   localparam logic [1:0] MaxOutstanding = 2'd2;
@@ -302,6 +304,8 @@ module ib_fetch
       assign f2_pmp_deny[g-2] = !allow;
     end
   end
+
+  assign imem_deny_o = &f1_pmp_deny;
 
   // -----------------------------------------------------------------------------------------
   // Request FIFO: segment descriptors of live outstanding requests

@@ -4,8 +4,12 @@
 // every request granted before the cycle and not answered in it. At most two requests are held:
 // the lookup stage L and the pending stage P.
 // Hit: RAM address in the grant cycle (F1), tag compare, parity check and way select on the RAM
-// outputs in the next cycle (F2), response in that cycle. A request in L that no fill buffer
-// holds and whose RAM read was not made (P moved to L, port taken) re-reads the RAMs (replay).
+// outputs in the next cycle (F2), response in that cycle. Double grant (dbl_gnt_o, with gnt_o,
+// for a cacheable req_dbl_i into an empty or flushed unit): the response also carries the
+// following block (rsp_hi_o); when both hit in the read of the grant cycle (the next line's set
+// is read with it) they are answered in F2, else the lower block is held until the upper one is.
+// PMP (req_deny_i, registered with the request) and nonspec_i gate the bus reads. A request in L
+// that no fill buffer holds and whose RAM read was not made re-reads the RAMs (replay).
 // Miss: a fill buffer (ib_icache_lfb) reads the line with one WRAP burst from the critical
 // block; the request is answered in the cycle its beat is written into the buffer; the next
 // line is prefetched into a free buffer. Uncached fetches use single transfers.
@@ -15,12 +19,14 @@
 module ib_icache
   import ib_pkg::*;
   import ib_icache_pkg::*;
+  import ib_pmp_pkg::*;
 #(
     parameter  ib_cfg_t     Cfg        = IbCfgDefault,
     parameter  type         imem_req_t = ib_pkg::ib_imem_req_t,
     parameter  type         mem_rsp_t  = ib_pkg::ib_mem_rsp_t,
     localparam int unsigned NumIds     = 2 ** IcAxiIdW,
-    localparam int unsigned Ent        = Cfg.AxiMaxReads
+    localparam int unsigned Ent        = Cfg.AxiMaxReads,
+    localparam int unsigned PmpW       = (Cfg.PmpRegions > 0) ? Cfg.PmpRegions : 1
 ) (
     // Clock and reset
     input  logic                       clk_i,             // clock
@@ -28,11 +34,18 @@ module ib_icache
     // Fetch port
     input  logic                       req_valid_i,       // request of a 64-bit block
     input  imem_req_t                  req_i,
+    input  logic                       req_dbl_i,         // the following block is asked too
+    input  logic                       req_deny_i,        // PMP: no granule of it executable
     output logic                       gnt_o,             // request taken
+    output logic                       dbl_gnt_o,         // with gnt_o: both blocks taken
     input  logic                       flush_i,           // drop the requests not answered
     output logic                       rsp_valid_o,       // response of the oldest request
     output mem_rsp_t                   rsp_o,
+    output mem_rsp_t                   rsp_hi_o,          // following block of a double grant
     output logic                       idle_o,            // no request held (registered)
+    // Speculation and PMP state of the core
+    input  logic                       nonspec_i,         // no older instruction in flight
+    input  ib_pmp_entry_t [  PmpW-1:0] pmp_entry_i,       // decoded PMP entries
     // Cache control and status
     input  ib_cache_ctl_t              ctl_i,             // enable and maintenance pulses
     output logic                       busy_o,            // walk or line invalidate running
@@ -95,10 +108,36 @@ module ib_icache
   logic l_wait_q;  // waiting on fill buffer l_ent_q
   logic [EntW-1:0] l_ent_q;
   logic l_nofree_q;  // missed with no usable fill buffer
+  logic l_deny_q;  // PMP: no bus read, answered with err
+  logic l_dbl_q;  // lower block of a double grant, its upper block not answered yet
+  logic l_hi_q;  // upper block of a double grant; the lower one is in hold_q
+  logic l_nrd_q;  // the RAM read of L took the next line's set (nxt)
+  logic [IcBlkAddrW-1:0] l_nxt_q;  // block after l_addr_q (upper block of a double grant)
+  mem_rsp_t hold_q;  // lower block of a double grant, answered with the upper one
   logic p_valid_q;
   logic [IcBlkAddrW-1:0] p_addr_q;
   logic p_user_q;
   ic_req_kind_e p_kind_q;
+  logic p_deny_q;
+  // Double grant
+  logic new_dbl;  // the request granted in this cycle is a double
+  logic new_nxt;  // and its upper block lies in the next line
+  logic [TagW-1:0] nxt_tag;
+  logic ram2_eval;
+  logic hi_fast;  // the upper block hits in this cycle's read
+  logic hi_deny;  // PMP: no granule of l_nxt_q executable
+  logic l_done;  // L's block is answered (or held)
+  logic split;  // L's lower block is held, L takes the upper block
+  mem_rsp_t rsp_lo;  // response of L's own block
+  // Lookup of the second tag copy
+  logic [Ways-1:0][TagEntW-1:0] tag2_rdata;
+  logic [Ways-1:0] lk2_tag_perr;
+  logic lk2_hit;
+  logic [63:0] lk2_data;
+  logic lk2_data_perr;
+  logic lfb_dev_busy;  // a device read is outstanding
+  logic [Ways-1:0] l_tag_perr;  // tag parity errors of L's set (both copies)
+  logic arr_nxt;  // this cycle's read takes the next set for the second copy and lower half
   // New request
   logic new_fire;
   ic_req_kind_e new_kind;
@@ -207,9 +246,16 @@ module ib_icache
   // New request: grant and kind
   // ---------------------------------------------------------------------------------------------
   assign maint_pulse = ctl_i.ic_inval_all || ctl_i.ic_inval_line;
-  assign gnt_o       = !busy_o && !maint_pulse;
-  assign new_fire    = req_valid_i && gnt_o;
-  assign new_region  = ib_region(Cfg, req_i.addr);
+  assign gnt_o = !busy_o && !maint_pulse;
+  assign new_fire = req_valid_i && gnt_o;
+  assign new_region = ib_region(Cfg, req_i.addr);
+
+  // Double grant: a cacheable request into L (the unit empty or flushed) whose following block
+  // lies in the same 4 KiB (so in the same region).
+  assign dbl_gnt_o = gnt_o && req_dbl_i && (new_kind == IC_REQ_CACHED) && (flush_i || idle_o) &&
+                     !(&req_i.addr[11:3]);
+  assign new_dbl = new_fire && dbl_gnt_o;
+  assign new_nxt = req_dbl_i && (req_i.addr[4:3] == 2'd3);
 
   always_comb begin
     unique case (new_region)
@@ -233,37 +279,63 @@ module ib_icache
   assign lfb_rd_idx = l_wait_q ? l_ent_q : lfb_match_idx;
 
   // While an invalidation is pending the RAM outputs predate it: the request is replayed.
+  // Both tag copies of L's set are checked (the second one only when it was read at that set).
   assign ram_eval = l_valid_q && l_cached && !use_lfb && l_rd_q && !inv_pend_q;
-  assign perr_now = ram_eval && ((lk_tag_perr != '0) || (lk_hit && lk_data_perr));
+  assign l_tag_perr = lk_tag_perr | (l_nrd_q ? '0 : lk2_tag_perr);
+  assign perr_now = ram_eval && ((l_tag_perr != '0) || (lk_hit && lk_data_perr));
   assign ram_hit = ram_eval && lk_hit && !perr_now;
-  assign ram_miss = ram_eval && !lk_hit && (lk_tag_perr == '0);
+  assign ram_miss = ram_eval && !lk_hit && (l_tag_perr == '0);
 
-  assign respond = l_valid_q && ((l_kind_q == IC_REQ_ERR) || (use_lfb && lfb_ready) || ram_hit);
+  // A PMP-denied request is answered with err in L without a bus read.
+  assign l_done    = l_valid_q && ((l_kind_q == IC_REQ_ERR) || l_deny_q || (use_lfb && lfb_ready) ||
+                                   ram_hit);
+  // Upper block of a double grant from the read of the grant cycle: the hit way's next block, or
+  // the next line's block 0 (second tag copy and lower data half read at the next set).
+  assign ram2_eval = l_valid_q && l_dbl_q && l_rd_q && !inv_pend_q;
+  assign hi_fast = ram2_eval && lk2_hit && !lk2_data_perr && (lk2_tag_perr == '0);
+  assign split = l_done && l_dbl_q && !hi_fast;
+  assign respond = l_done && !split;
   assign adv = !l_valid_q || respond;
 
   // Fill buffers are taken only for a request that is not flushed, and not in the cycle of a
-  // maintenance pulse (it marks the buffers of the line, or all of them, stale).
-  assign create_demand = ram_miss && lfb_free_any && !flush_i && !maint_pulse;
-  assign create_unc = l_valid_q && l_unc && !l_wait_q && lfb_free_any && !flush_i && !maint_pulse;
+  // maintenance pulse (it marks the buffers of the line, or all of them, stale); never for a
+  // PMP-denied request; for a device read only when nothing older is in flight and no other
+  // device read is outstanding (device reads are not speculative).
+  logic unc_ok;
+
+  assign unc_ok = (l_kind_q != IC_REQ_UNC_DEV) || (nonspec_i && !lfb_dev_busy);
+  assign create_demand = ram_miss && !l_deny_q && lfb_free_any && !flush_i && !maint_pulse;
+  assign create_unc    = l_valid_q && l_unc && !l_deny_q && !l_wait_q && lfb_free_any && unc_ok &&
+                         !flush_i && !maint_pulse;
   assign l_create = create_demand || create_unc;
   assign nofree = (ram_miss || (l_valid_q && l_unc && !l_wait_q)) && !lfb_free_any;
 
   // Replay: L needs its RAM read; after a miss without a usable buffer only once one is free;
   // after a parity error only once the invalidation is written.
-  assign needs_read    = l_valid_q && l_cached && !use_lfb && !l_rd_q && !flush_i &&
+  assign needs_read    = l_valid_q && l_cached && !l_deny_q && !use_lfb && !l_rd_q && !flush_i &&
                          (!l_nofree_q || lfb_free_any) && !inv_pend_q;
 
   assign new_to_l = new_fire && (flush_i || (adv && !p_valid_q));
 
   always_comb begin
-    rsp_o = '0;
-    if (l_kind_q == IC_REQ_ERR) begin
-      rsp_o.err = 1'b1;
+    rsp_lo = '0;
+    if ((l_kind_q == IC_REQ_ERR) || l_deny_q) begin
+      rsp_lo.err = 1'b1;
     end else if (use_lfb) begin
-      rsp_o.rdata = lfb_data;
-      rsp_o.err   = lfb_err;
+      rsp_lo.rdata = lfb_data;
+      rsp_lo.err   = lfb_err;
     end else begin
-      rsp_o.rdata = lk_data;
+      rsp_lo.rdata = lk_data;
+    end
+  end
+
+  always_comb begin
+    rsp_hi_o       = '0;
+    rsp_hi_o.rdata = lk2_data;
+    rsp_o          = rsp_lo;
+    if (l_hi_q) begin
+      rsp_o    = hold_q;
+      rsp_hi_o = rsp_lo;
     end
   end
 
@@ -291,7 +363,7 @@ module ib_icache
       l_wait_q   <= 1'b0;
       l_ent_q    <= '0;
       l_nofree_q <= 1'b0;
-    end else if (flush_i || adv) begin
+    end else if (flush_i || adv || split) begin
       l_rd_q     <= new_to_l && op_new;
       l_wait_q   <= 1'b0;
       l_nofree_q <= 1'b0;
@@ -308,6 +380,83 @@ module ib_icache
     end
   end
 
+  // Double grant: L holds the lower block (l_dbl_q), then after a split the upper one (l_hi_q).
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      l_dbl_q <= 1'b0;
+      l_hi_q  <= 1'b0;
+      l_nrd_q <= 1'b0;
+    end else if (flush_i || adv) begin
+      l_dbl_q <= new_to_l && new_dbl;
+      l_hi_q  <= 1'b0;
+      l_nrd_q <= new_to_l && new_dbl && new_nxt && op_new;
+    end else if (split) begin
+      l_dbl_q <= 1'b0;
+      l_hi_q  <= 1'b1;
+      l_nrd_q <= 1'b0;
+    end else if (op_replay) begin
+      l_nrd_q <= arr_nxt;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (new_to_l && new_dbl) begin
+      l_nxt_q <= req_i.addr[31:3] + IcBlkAddrW'(1);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (split) begin
+      hold_q <= rsp_lo;
+    end
+  end
+
+  // PMP result of each request, registered with it (fetch's F1 check); the upper block of a
+  // double grant is checked here from l_nxt_q (registered) when L takes it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      l_deny_q <= 1'b0;
+      p_deny_q <= 1'b0;
+    end else begin
+      if (new_to_l) begin
+        l_deny_q <= req_deny_i;
+      end else if (adv && !flush_i && p_valid_q) begin
+        l_deny_q <= p_deny_q;
+      end else if (split && !flush_i) begin
+        l_deny_q <= hi_deny;
+      end
+      if (new_fire && !new_to_l) begin
+        p_deny_q <= req_deny_i;
+      end
+    end
+  end
+
+  logic [1:0] hi_allow;
+
+  for (genvar g = 0; g < 2; g++) begin : g_hi_pmp
+    logic [PmpW-1:0] match;
+
+    ib_pmp_match #(
+        .Cfg(Cfg)
+    ) u_match (
+        .entry_i(pmp_entry_i),
+        .addr_i ({l_nxt_q, 1'(g), 2'b00}),
+        .match_o(match)
+    );
+
+    ib_pmp_perm #(
+        .Cfg(Cfg)
+    ) u_perm (
+        .entry_i(pmp_entry_i),
+        .match_i(match),
+        .priv_i (l_user_q ? ib_isa_pkg::PRIV_U : ib_isa_pkg::PRIV_M),
+        .acc_i  (PMP_ACC_X),
+        .allow_o(hi_allow[g])
+    );
+  end
+
+  assign hi_deny = (hi_allow == 2'b00);
+
   // L and P: datapath
   always_ff @(posedge clk_i) begin
     if (new_to_l) begin
@@ -318,6 +467,8 @@ module ib_icache
       l_addr_q <= p_addr_q;
       l_user_q <= p_user_q;
       l_kind_q <= p_kind_q;
+    end else if (split && !flush_i) begin
+      l_addr_q <= l_nxt_q;
     end
   end
 
@@ -352,6 +503,8 @@ module ib_icache
                      !op_new && !linv_probe_req && pf_probe_req;
 
   assign arr_rd = op_allocr || op_replay || op_new || op_linv || op_pf;
+  assign arr_nxt = (op_new && new_dbl && new_nxt) ||
+                   (op_replay && l_dbl_q && (l_addr_q[1:0] == 2'd3));
 
   always_comb begin
     arr_index   = l_index;
@@ -384,6 +537,7 @@ module ib_icache
       .clk_i       (clk_i),
       .rd_i        (arr_rd),
       .data_rd_i   (op_replay || op_new),
+      .nxt_i       (arr_nxt),
       .tag_we_i    (arr_tag_we),
       .data_we_i   (arr_data_we),
       .index_i     (arr_index),
@@ -391,6 +545,7 @@ module ib_icache
       .wr_valid_i  (op_allocw),
       .wr_line_i   (alloc_data),
       .tag_rdata_o (tag_rdata),
+      .tag2_rdata_o(tag2_rdata),
       .data_rdata_o(data_rdata),
       .tag_flip_i  (inj_apply)
   );
@@ -444,6 +599,28 @@ module ib_icache
       .blk_data_o  (lk_data),
       .data_perr_o (lk_data_perr)
   );
+
+  // Second tag copy: the upper block of a double grant (the next block of the line, or block 0
+  // of the next line) and the parity of the copy at L's set.
+  assign nxt_tag = l_nxt_q[IcBlkAddrW-1:IndexW+2];
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  ib_icache_lookup #(
+      .Cfg(Cfg)
+  ) u_lookup2 (
+      .tag_rdata_i (tag2_rdata),
+      .data_rdata_i(data_rdata),
+      .cmp_tag_i   (nxt_tag),
+      .blk_i       (l_nxt_q[1:0]),
+      .tag_perr_o  (lk2_tag_perr),
+      .valid_o     (),
+      .match_o     (),
+      .hit_o       (lk2_hit),
+      .hit_way_o   (),
+      .blk_data_o  (lk2_data),
+      .data_perr_o (lk2_data_perr)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // ---------------------------------------------------------------------------------------------
   // Allocation: tag read of the set (op_allocr), then the write of one way (op_allocw)
@@ -503,7 +680,7 @@ module ib_icache
   // ---------------------------------------------------------------------------------------------
   // Parity errors: invalidate the erring ways, report, replay
   // ---------------------------------------------------------------------------------------------
-  assign perr_ways = lk_tag_perr | ((lk_hit && lk_data_perr) ? lk_match : '0);
+  assign perr_ways = l_tag_perr | ((lk_hit && lk_data_perr) ? lk_match : '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -539,7 +716,7 @@ module ib_icache
         err_d.syndrome[2:0] = 3'(w);
       end
     end
-    err_d.syndrome[3] = (lk_tag_perr != '0);
+    err_d.syndrome[3] = (l_tag_perr != '0);
     err_d.syndrome[4] = lk_hit && lk_data_perr;
   end
 
@@ -607,6 +784,7 @@ module ib_icache
       .lfb_match_i(lfb_pf_match),
       .free_two_i (lfb_free_two),
       .l_create_i (l_create),
+      .pmp_entry_i(pmp_entry_i),
       .line_o     (pf_line),
       .user_o     (pf_user),
       .create_o   (pf_create)
@@ -634,6 +812,7 @@ module ib_icache
       .create_idx_o     (lfb_create_idx),
       .free_any_o       (lfb_free_any),
       .free_two_o       (lfb_free_two),
+      .dev_busy_o       (lfb_dev_busy),
       .l_line_i         (l_line),
       .l_match_o        (lfb_match),
       .l_match_idx_o    (lfb_match_idx),

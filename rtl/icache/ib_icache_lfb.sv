@@ -34,6 +34,7 @@ module ib_icache_lfb
     output logic          [       EntW-1:0] create_idx_o,       // lowest usable buffer
     output logic                            free_any_o,         // a buffer is usable
     output logic                            free_two_o,         // two buffers are usable
+    output logic                            dev_busy_o,         // a device read is not done
     // Line match of the lookup stage and of the prefetch candidate
     input  logic          [IcLineAddrW-1:0] l_line_i,           // line of the request in L
     output logic                            l_match_o,          // a live cacheable buffer holds it
@@ -126,6 +127,15 @@ module ib_icache_lfb
         free_any_o   = 1'b1;
         create_idx_o = EntW'(e);
       end
+    end
+  end
+
+  // A buffer of an uncached device read holds it until its transfers are done.
+  always_comb begin
+    dev_busy_o = 1'b0;
+    for (int unsigned e = 0; e < Ent; e++) begin
+      dev_busy_o = dev_busy_o || ((st_q[e] == IC_LFB_ISSUE || st_q[e] == IC_LFB_WAIT) &&
+                                  (kind_q[e] == IC_FILL_UNCACHED) && dev_q[e]);
     end
   end
 

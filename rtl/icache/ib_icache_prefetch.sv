@@ -5,36 +5,41 @@
 // set (probe_req_o until probe_gnt_i); in the next cycle (check_o) it takes a fill buffer
 // (create_o) when the line is in no way (hit_i) and no live buffer (lfb_match_i), two buffers
 // are usable (free_two_i, one stays for a demand miss) and L does not take one in the same
-// cycle (l_create_i); otherwise it is dropped. A flush or maintenance drops the candidate.
+// cycle (l_create_i) and the PMP lets the candidate's privilege execute its first granule
+// (checked on the registered candidate, result registered); otherwise it is dropped. A flush or
+// maintenance drops the candidate.
 // Outputs from registers except create_o (combinational from the probe's tag compare).
 module ib_icache_prefetch
   import ib_pkg::*;
   import ib_icache_pkg::*;
+  import ib_pmp_pkg::*;
 #(
-    parameter ib_cfg_t Cfg = IbCfgDefault
+    parameter  ib_cfg_t     Cfg  = IbCfgDefault,
+    localparam int unsigned PmpW = (Cfg.PmpRegions > 0) ? Cfg.PmpRegions : 1
 ) (
     // Clock and reset
-    input  logic                   clk_i,        // clock
-    input  logic                   rst_ni,       // asynchronous reset, active low
+    input logic clk_i,  // clock
+    input logic rst_ni,  // asynchronous reset, active low
     // Trigger from the lookup stage
-    input  logic                   trig_i,       // L missed or is served by a fill buffer
-    input  logic [IcLineAddrW-1:0] l_line_i,     // its line
-    input  logic                   l_user_i,     // its privilege (U-mode)
-    input  logic                   ic_en_i,      // cache enabled
-    input  logic                   drop_i,       // flush, maintenance pulse or walk
-    input  logic                   maint_i,      // maintenance pulse or walk (forget history)
+    input logic trig_i,  // L missed or is served by a fill buffer
+    input logic [IcLineAddrW-1:0] l_line_i,  // its line
+    input logic l_user_i,  // its privilege (U-mode)
+    input logic ic_en_i,  // cache enabled
+    input logic drop_i,  // flush, maintenance pulse or walk
+    input logic maint_i,  // maintenance pulse or walk (forget history)
     // Probe of the candidate's set
-    output logic                   probe_req_o,  // tag read of line_o's set wanted
-    input  logic                   probe_gnt_i,  // the read is made in this cycle
-    output logic                   check_o,      // the probe's tags are on the RAM outputs
-    input  logic                   hit_i,        // the candidate is in a way
-    input  logic                   lfb_match_i,  // the candidate is in a live fill buffer
-    input  logic                   free_two_i,   // two fill buffers usable
-    input  logic                   l_create_i,   // L takes a fill buffer in this cycle
+    output logic probe_req_o,  // tag read of line_o's set wanted
+    input logic probe_gnt_i,  // the read is made in this cycle
+    output logic check_o,  // the probe's tags are on the RAM outputs
+    input logic hit_i,  // the candidate is in a way
+    input logic lfb_match_i,  // the candidate is in a live fill buffer
+    input logic free_two_i,  // two fill buffers usable
+    input logic l_create_i,  // L takes a fill buffer in this cycle
+    input ib_pmp_entry_t [PmpW-1:0] pmp_entry_i,  // decoded PMP entries
     // Candidate and buffer creation
-    output logic [IcLineAddrW-1:0] line_o,       // candidate line
-    output logic                   user_o,       // its privilege
-    output logic                   create_o      // take a fill buffer for it
+    output logic [IcLineAddrW-1:0] line_o,  // candidate line
+    output logic user_o,  // its privilege
+    output logic create_o  // take a fill buffer for it
 );
 
   typedef enum logic [1:0] {
@@ -83,10 +88,43 @@ module ib_icache_prefetch
     end
   end
 
+  // PMP check of the candidate's first granule (the line is read as a whole). line_q is loaded
+  // at the take, the probe's check comes two cycles later at the earliest: the registered result
+  // belongs to the candidate by then.
+  logic [PmpW-1:0] pmp_match;
+  logic            pmp_allow;
+  logic            pmp_allow_q;
+
+  ib_pmp_match #(
+      .Cfg(Cfg)
+  ) u_pmp_match (
+      .entry_i(pmp_entry_i),
+      .addr_i ({line_q, 5'd0}),
+      .match_o(pmp_match)
+  );
+
+  ib_pmp_perm #(
+      .Cfg(Cfg)
+  ) u_pmp_perm (
+      .entry_i(pmp_entry_i),
+      .match_i(pmp_match),
+      .priv_i (user_q ? ib_isa_pkg::PRIV_U : ib_isa_pkg::PRIV_M),
+      .acc_i  (PMP_ACC_X),
+      .allow_o(pmp_allow)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pmp_allow_q <= 1'b0;
+    end else begin
+      pmp_allow_q <= pmp_allow;
+    end
+  end
+
   assign probe_req_o = (pf_q == PF_PROBE) && !drop_i;
   assign check_o = (pf_q == PF_CHECK);
   assign create_o    = check_o && !hit_i && !lfb_match_i && free_two_i && !l_create_i &&
-                       !drop_i && ic_en_i;
+                       !drop_i && ic_en_i && pmp_allow_q;
   assign line_o = line_q;
   assign user_o = user_q;
 

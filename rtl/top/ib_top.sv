@@ -218,6 +218,9 @@ module ib_top
   // ---------------------------------------------------------------------------------------------
   // Core
   // ---------------------------------------------------------------------------------------------
+  localparam int unsigned PmpW = (Cfg.PmpRegions > 0) ? Cfg.PmpRegions : 1;
+  typedef ib_pmp_pkg::ib_pmp_entry_t [PmpW-1:0] pmp_entries_t;
+
   logic                 imem_valid;
   ib_imem_req_t         imem_req;
   logic                 imem_gnt;
@@ -281,6 +284,11 @@ module ib_top
   logic                 imem_dbl;  // the fetch request asks for the following block too
   logic                 imem_dbl_gnt;
   ib_mem_rsp_t          imem_rsp_hi;  // the following block of a double grant
+  // I-cache speculation control: PMP result of the fetch request, no older instruction in
+  // flight, PMP entries (for the I-cache's own reads: next-line prefetch, upper block)
+  logic                 imem_deny;
+  logic                 fetch_nonspec;
+  pmp_entries_t         core_pmp_entry;
   logic                 ic_busy;
   logic                 ic_perf_miss;
   logic                 ic_perf_fill_wait;
@@ -394,7 +402,10 @@ module ib_top
       .dbg_trig_cfg_i  (dbg_trig_cfg),
       .dbg_trig_fire_o (dbg_trig_fire),
       .itcm_rd_drop_o  (itcm_d_rd_drop),
-      .dtcm_rd_drop_o  (dtcm_d_rd_drop)
+      .dtcm_rd_drop_o  (dtcm_d_rd_drop),
+      .imem_deny_o     (imem_deny),
+      .fetch_nonspec_o (fetch_nonspec),
+      .pmp_entry_o     (core_pmp_entry)
   );
 
   assign dbg_halt_req = dbg_ctrl.halt_req;
@@ -472,9 +483,13 @@ module ib_top
   end
 
   // Double-width fetch: the ITCM reads the following block from its other bank when that bank
-  // is free; the I-cache grants single blocks.
-  assign imem_dbl_gnt = fetch_itcm && itcm_f_dbl_gnt;
-  assign imem_rsp_hi  = itcm_f_rsp_hi;
+  // is free; the I-cache reads the next line's set with the line's (double grant of a cacheable
+  // request).
+  logic        ic_dbl_gnt;
+  ib_mem_rsp_t ic_rsp_hi;
+
+  assign imem_dbl_gnt = fetch_itcm ? itcm_f_dbl_gnt : ic_dbl_gnt;
+  assign imem_rsp_hi  = ic_rsp_valid ? ic_rsp_hi : itcm_f_rsp_hi;
 
   // The drain goes to the ITCM, the DTCM or the D-cache (AXI memory): the LSU enters stores to
   // no other region into the store buffer (asserted below).
@@ -1156,11 +1171,17 @@ module ib_top
       .rst_ni          (rst_core_n),
       .req_valid_i     (imem_valid && !fetch_itcm),
       .req_i           (imem_req),
+      .req_dbl_i       (imem_dbl),
+      .req_deny_i      (imem_deny),
       .gnt_o           (ic_gnt),
+      .dbl_gnt_o       (ic_dbl_gnt),
       .flush_i         (imem_flush),
       .rsp_valid_o     (ic_rsp_valid),
       .rsp_o           (ic_rsp),
+      .rsp_hi_o        (ic_rsp_hi),
       .idle_o          (ic_idle),
+      .nonspec_i       (fetch_nonspec),
+      .pmp_entry_i     (core_pmp_entry),
       .ctl_i           (cache_ctl),
       .busy_o          (ic_busy),
       .fill_valid_o    (ic_fill_valid),
