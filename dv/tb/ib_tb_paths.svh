@@ -84,8 +84,8 @@
 `define IB_TB_WDT `IB_TB_FAULT.u_wdt
 `define IB_TB_LOCAL `IB_TB_DUT.u_local_regs
 
-// I-cache RAM models (the I-cache chapter of the specification): tag entry array of way w and
-// data column c of way w.
+// I-cache RAM models (the I-cache chapter of the specification): tag entry array of way w (first
+// copy) and data column c of the lower and upper half of way w.
 `define IB_TB_IC `IB_TB_DUT.u_icache
 `define IB_TB_IC_WAY(w) `IB_TB_IC.u_arrays.g_way[w]
 `ifdef IB_CFG_CHANNEL
@@ -93,7 +93,10 @@
 `else
 `define IB_TB_IC_TAG_MEM(w) `IB_TB_IC_WAY(w).u_tag.g_macro.g_row[0].g_col[0].g_m.u_macro.mem
 `endif
-`define IB_TB_IC_DATA_MEM(w, c) `IB_TB_IC_WAY(w).u_data.g_macro.g_row[0].g_col[c].g_m.u_macro.mem
+`define IB_TB_IC_DATA_LO_MEM(w, c) \
+    `IB_TB_IC_WAY(w).u_data_lo.g_macro.g_row[0].g_col[c].g_m.u_macro.mem
+`define IB_TB_IC_DATA_HI_MEM(w, c) \
+    `IB_TB_IC_WAY(w).u_data_hi.g_macro.g_row[0].g_col[c].g_m.u_macro.mem
 // Error-event ports of the I-cache and of the AXI instruction master
 `define IB_TB_IC_ERR_VALID `IB_TB_IC.err_valid_o
 `define IB_TB_IC_ERR `IB_TB_IC.err_o

@@ -47,6 +47,7 @@ class ib_test_select;
     ib_test_ic_maint       t_ic_maint;
     ib_test_ic_evict       t_ic_evict;
     ib_test_ic_uncached    t_ic_unc;
+    ib_test_ic_spec        t_ic_spec;
     ib_test_ic_err         t_ic_err;
     ib_test_ic_timeout     t_ic_tmo;
     ib_test_ic_lat         t_ic_lat;
@@ -247,6 +248,10 @@ class ib_test_select;
       "ic_uncached": begin
         t_ic_unc = new(vifs);
         return t_ic_unc;
+      end
+      "ic_spec": begin
+        t_ic_spec = new(vifs);
+        return t_ic_spec;
       end
       "ic_err": begin
         t_ic_err = new(vifs);

@@ -50,6 +50,7 @@ package ib_tests_pkg;
   `include "ib_test_ic_maint.sv"
   `include "ib_test_ic_evict.sv"
   `include "ib_test_ic_uncached.sv"
+  `include "ib_test_ic_spec.sv"
   `include "ib_test_ic_err.sv"
   `include "ib_test_ic_timeout.sv"
   `include "ib_test_ic_lat.sv"
