@@ -171,12 +171,9 @@ mispredict cost at the four cycles of the architecture, the first request after 
   The memory side grants the following block with the request (``imem_dbl_gnt_i`` with
   ``imem_gnt_i``) when it can read it in the same cycle: the ITCM when the other bank (the
   following block is always in the other bank) has no request, no busy cycle and no lock, and
-  the block is inside the ITCM. The I-cache grants single blocks: its data entry is the whole
-  line, so the next block of the same line could be returned with a hit, but a miss answers
-  the critical block from its fill buffer before the next block's beats arrive, and a target
-  in the last block of a line needs the next line, which its one-port arrays cannot read in
-  the same cycle (a response without the second block, answered later on its own, is the
-  extension this port leaves room for). Without the double grant fetch continues as with a
+  the block is inside the ITCM; the I-cache for a cacheable request that enters its lookup
+  stage, reading the next line's set with the line's when the target is the last block of a
+  line (:doc:`icache`, double grant). Without the double grant fetch continues as with a
   single request.
 * Double lookup: in the same cycle ``ib_bpu`` looks up the next block too (second read port of
   the BTB and of the gshare table, ``ib_bpu_seg`` instanced twice). When the target's block has
@@ -222,7 +219,8 @@ a double response is checked in F2 instead, from the block address registered in
 entry (two more ``ib_pmp_match`` and ``ib_pmp_perm``), so that F1 forms no second address; the
 privilege cannot change in between (it changes only with a commit redirect, which drops the
 response). Its ``err`` and ``uncorr`` flags come with ``imem_rsp_hi_i``. The fetch request's
-``user`` bit is set in U-mode.
+``user`` bit is set in U-mode. ``imem_deny_o`` (with the request) is high when neither granule
+of the requested block is executable: the I-cache makes no bus read for such a request.
 
 Realignment buffer
 ------------------

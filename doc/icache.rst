@@ -73,14 +73,27 @@ port                        dir  function
 ==========================  ===  ==================================================================
 ``req_valid_i``             in   fetch request of the 64-bit block ``req_i.addr`` (bits [2:0] zero)
 ``req_i``                   in   ``imem_req_t``: ``addr``, ``user`` (U-mode fetch)
+``req_dbl_i``               in   fetch's ``imem_dbl_o``: the following block is asked too
+``req_deny_i``              in   PMP result of the request (fetch's F1 check): no 4-byte granule
+                                 of the block is executable; registered with the request
 ``gnt_o``                   out  request taken in this cycle; from registers only (not busy)
+``dbl_gnt_o``               out  with ``gnt_o``: the following block is taken too (double grant,
+                                 `Double grant`_); from the request's region and registers
 ``flush_i``                 in   fetch redirect or repair: every request granted before this cycle
                                  and not answered in this cycle is abandoned (no response)
 ``rsp_valid_o``             out  response of the oldest live request, at least one cycle after its
                                  grant, in grant order, never back-pressured
-``rsp_o``                   out  ``mem_rsp_t``: ``rdata`` (the block), ``err`` (bus error, timeout
-                                 or a fetch outside AXI memory and AXI device); ``corr`` and
-                                 ``uncorr`` always zero (parity errors never reach fetch)
+``rsp_o``                   out  ``mem_rsp_t``: ``rdata`` (the block), ``err`` (bus error, timeout,
+                                 PMP denial or a fetch outside AXI memory and AXI device);
+                                 ``corr`` and ``uncorr`` always zero (parity errors never reach
+                                 fetch)
+``rsp_hi_o``                out  with the response of a double grant: the following block
+                                 (fetch's ``imem_rsp_hi_i``)
+``nonspec_i``               in   no older instruction in flight (``ib_core``'s
+                                 ``fetch_nonspec_o``, `Uncached fetch`_)
+``pmp_entry_i``             in   decoded PMP entries (``ib_core``'s ``pmp_entry_o``): the
+                                 I-cache's own reads (next-line prefetch, the upper block of a
+                                 double grant) are checked with them
 ``idle_o``                  out  no request outstanding (registered): ``ib_top`` orders ITCM
                                  requests behind the I-cache with it
 ==========================  ===  ==================================================================
@@ -129,6 +142,29 @@ A request granted while ``L`` holds a request that does not answer in that cycle
 ``P``; its RAM read of cycle t is not used. When ``L`` answers, ``P`` moves to ``L`` and is
 looked up from the fill buffers at once (a block in a fill buffer needs no RAM read) or, when no
 fill buffer holds its line, re-reads the RAMs in the next free cycle (replay: one cycle later).
+
+Double grant
+~~~~~~~~~~~~
+
+The first request after a restart asks for the following block too (``req_dbl_i``,
+:doc:`fetch`). The I-cache grants both (``dbl_gnt_o``) when the request is cacheable (AXI
+memory, ``ic_en`` = 1), enters ``L`` (the unit is idle or flushed in this cycle) and the
+following block lies in the same 4 KiB (so in the same region). The response then carries both
+blocks, ``rsp_o`` and ``rsp_hi_o``, in one cycle:
+
+* Fast path (F2, the response of a hit): the grant cycle's read takes, besides the set of the
+  request, the next line's set for the second tag copy and the lower data half (`Arrays and RAM
+  macros`_) when the request is the last block of its line. The upper block is the hit way's
+  next block (same line) or block 0 of the way whose second-copy tag matches the next line.
+  When the request and the upper block both hit with clean parity, both are answered in F2:
+  a restart into the last block of a line gets two blocks, as from the ITCM.
+* Otherwise (the upper block misses, fills, has a parity error, or the read of the grant cycle
+  was not made) the lower block is answered inside the unit into a hold register when it is
+  ready, ``L`` takes the upper block (its address registered at the grant, its PMP result
+  checked by the I-cache from it), looks it up like any request (replay, fill buffer, miss) and
+  the response of both leaves when the upper block is ready. A request granted meanwhile waits
+  in ``P``. A restart whose upper block misses thus answers its lower block only with the upper
+  one (a cold restart costs the upper block's miss).
 
 Throughput: one 64-bit block per cycle on sequential code and across predicted-taken branches
 (each granted request is looked up in the next cycle and fetch keeps one request outstanding
@@ -234,6 +270,21 @@ buffer and the line is allocated when complete. A new request after the redirect
 another line takes another buffer and its burst starts while the first fill finishes; a request
 that hits the filling line waits on that buffer (it gets the beats as they arrive).
 
+PMP and speculation
+-------------------
+
+No bus read is made for a fetch that the PMP denies. Fetch checks each 4-byte granule of the
+requested block in F1 (:doc:`fetch`); ``req_deny_i`` (no granule executable) is registered with
+the request in ``L`` or ``P``. A denied request is answered in ``L`` with ``err`` and takes no
+fill buffer (no miss, no uncached transfer); fetch marks its halfwords with the instruction
+access fault, taken only if an instruction reaches commit. A block with one executable granule
+is read (a line fill reads the whole 32-byte line): a region that must see no instruction read
+is aligned to 32 bytes. The I-cache's own reads are checked by the I-cache with the decoded
+entries (``pmp_entry_i``) and the request's privilege: the upper block of a double grant (both
+granules, from its registered address, when ``L`` takes it) and the next-line prefetch (the first
+granule of the candidate line, registered before the probe's check). A CSR write of the PMP
+refetches, which drops the requests and the candidate.
+
 Uncached fetch
 --------------
 
@@ -243,10 +294,20 @@ with single transfers (``ARLEN`` = 0, full-width beat): one transfer in ftl; two
 channel (the low word, then, after its response, the high word, both with the buffer's ID). The
 block is answered when its transfers are done; the buffer is freed then (or, after a flush, when
 the transfers are done). An uncached transfer is issued only while its request is in ``L`` and
-not flushed, so no uncached read is made for a request dropped before its issue. Fetch requests
-blocks sequentially and speculatively: code in the device region must tolerate reads of the
-blocks that follow a taken branch or a trap (the architecture makes no promise of non-speculative
-fetch).
+not flushed, so no uncached read is made for a request dropped before its issue.
+
+Device reads are not speculative. A request to the AXI device region takes its buffer only when
+``nonspec_i`` is high and no other device read is outstanding (one at a time). ``nonspec_i``
+(``ib_core``) is high when nothing older than the fetch is in flight: fetch offers no
+instruction to decode (instruction queue and realignment buffer), IS, EX, ME and WB are empty
+and no commit, EX or decode redirect is asserted; a fetch restart (``flush_i``, which covers the
+repair) drops the request itself. ``L`` holds the oldest unanswered fetch request, so an
+instruction of an older block is in the queue, the buffer or a stage until it retires. So a
+device block behind a branch, a jump or a trapping instruction is read only after that
+instruction has retired: no read is made for a mispredicted or trapped path. Fetch from the
+device region therefore runs one block at a time, each after the pipeline has drained; the
+measured rate and its make target are in the README. An interrupt taken after a device read
+was made refetches that block after the handler.
 
 A request outside AXI memory and the AXI device region (the I-cache never sees ITCM addresses)
 is answered in ``L`` with ``err`` = 1, without a bus cycle: the instruction carries an access
@@ -411,45 +472,55 @@ field           cacheable fill (demand, prefetch)   uncached fetch
 Arrays and RAM macros
 ---------------------
 
-Per way one tag RAM and one data RAM, each an ``ib_ram_sp`` (one port, no write mask):
+Per way two copies of the tag RAM and the data RAM in two halves, each an ``ib_ram_sp`` (one
+port, no write mask):
 
 ===============  ==================  ========================================================
 array            entry               layout
 ===============  ==================  ========================================================
-tag, way w       ``TagW + 2`` bits   ``[TagW-1:0]`` tag, ``[TagW]`` valid, ``[TagW+1]`` even
-                 per set             parity over valid and tag (``^entry == 0`` when clean)
-data, way w      264 bits per set    ``[32k+31:32k]`` 32-bit word ``k`` of the line (k = 0..7,
-                 (whole line)        word k at line offset 4k), ``[256+k]`` even parity of
-                                     word k
+tag, way w,      ``TagW + 2`` bits   ``[TagW-1:0]`` tag, ``[TagW]`` valid, ``[TagW+1]`` even
+two copies       per set             parity over valid and tag (``^entry == 0`` when clean)
+data, way w,     132 bits per set    lower half: words 0-3 of the line (word k at
+two halves       per half            ``[32k+31:32k]``), their even parity bits at ``[128+k]``;
+                                     upper half: words 4-7 and their parity bits, the same way
 pseudo-LRU       ways - 1 bits per   flops in ``ib_icache_plru`` (tree: ftl bit 0 selects
                  set                 the pair, bits 1 and 2 the way in pair 0 and 1; channel
                                      one bit)
 ===============  ==================  ========================================================
 
-A whole line per data entry makes an allocation one write cycle. Mapping by the RAM wrappers
-(:doc:`common_cells`):
+Every write goes to both tag copies and both data halves of a way at the same set (an allocation
+is one write cycle). Every read reads the first tag copy and the upper data half at the set of
+the action; the second tag copy and the lower data half are read at the same set, except for
+the read of a double-granted request in the last block of its line, which takes them at the
+next set: the last block of a line (upper half) and the first block of the next line (lower
+half) come out of one read. A fetch lookup checks the parity of both copies of its set (an error
+in either is recovered as a tag parity error); allocation and the probes use the first copy.
+
+Mapping by the RAM wrappers (:doc:`common_cells`):
 
 ========================  ======================  ==============================================
 array                     ftl                     channel
 ========================  ======================  ==============================================
-tag (per way)             256 x 21:               64 x 23 = 1,472 bits: flops
+tag (per way and copy)    256 x 21:               64 x 23 = 1,472 bits: flops
                           1 x fakeram7_256x32
-data (per way)            256 x 264:              64 x 264: 10 x fakeram7_64x28 (10 columns)
-                          5 x fakeram_256x64
-                          (5 columns)
-total                     24 macros               20 macros
+data (per way and half)   256 x 132:              64 x 132: 5 x fakeram7_64x28 (5 columns)
+                          4 x fakeram7_256x34
+                          (4 columns)
+total                     8 x fakeram7_256x32,    20 x fakeram7_64x28
+                          32 x fakeram7_256x34
 ========================  ======================  ==============================================
 
-Hierarchical paths for bit flips by a testbench (``<ic>`` = ``ib_top.u_complex.u_icache``, way ``w``,
-set ``s``):
+Hierarchical paths for bit flips by a testbench (``<ic>`` = ``ib_top.u_complex.u_icache``, way
+``w``, set ``s``, ``<h>`` = ``u_data_lo`` or ``u_data_hi``):
 
-* ftl tag: ``<ic>.u_arrays.g_way[w].u_tag.g_macro.g_row[0].g_col[0].g_m.u_macro.mem[s]``, bits
-  ``[20:0]`` (``[31:21]`` padding);
-* ftl data: ``<ic>.u_arrays.g_way[w].u_data.g_macro.g_row[0].g_col[c].g_m.u_macro.mem[s]``,
-  column ``c`` = 0..4 holds entry bits ``[64c+63:64c]`` (column 4: parity bits in ``[7:0]``);
+* ftl tag, first copy:
+  ``<ic>.u_arrays.g_way[w].u_tag.g_macro.g_row[0].g_col[0].g_m.u_macro.mem[s]``, bits
+  ``[20:0]`` (``[31:21]`` padding); the second copy is ``u_tag2``;
+* ftl data: ``<ic>.u_arrays.g_way[w].<h>.g_macro.g_row[0].g_col[c].g_m.u_macro.mem[s]``,
+  column ``c`` = 0..3 holds half-entry bits ``[34c+33:34c]`` (column 3: bits ``[131:102]``);
 * channel tag: ``<ic>.u_arrays.g_way[w].u_tag.g_flop.mem[s]``, bits ``[22:0]``;
-* channel data: ``<ic>.u_arrays.g_way[w].u_data.g_macro.g_row[0].g_col[c].g_m.u_macro.mem[s]``,
-  column ``c`` = 0..9 holds entry bits ``[28c+27:28c]``.
+* channel data: ``<ic>.u_arrays.g_way[w].<h>.g_macro.g_row[0].g_col[c].g_m.u_macro.mem[s]``,
+  column ``c`` = 0..4 holds half-entry bits ``[28c+27:28c]``.
 
 Flipping one bit of a valid entry gives one parity error at its next lookup; the recovery of
 `Errors`_ follows. The fill buffers and the pseudo-LRU bits are flops without parity.
@@ -480,16 +551,24 @@ Timing
 
 Paths planned for 425 MHz (not yet signed off by synthesis of the ftl configuration):
 
-* F1: fetch's ``cur_pc`` -> set index -> RAM address, as for the ITCM. ``gnt_o`` comes from
+* F1: fetch's ``cur_pc`` -> set index -> RAM address, as for the ITCM; the second tag copy and
+  the lower data half take the set + 1 through an incrementer and a select by the double request
+  (``imem_dbl_o``, from fetch's registered restart) and the block index. ``dbl_gnt_o`` runs from
+  the request address's region decode into fetch's F1 (as the ITCM's double grant does).
+  ``gnt_o`` comes from
   registers (maintenance state, the pulses of ``ib_cache_ctl_t``), and fetch's request valid no
   longer depends on the response of the cycle, so no path runs from a tag compare into a RAM
   address or into fetch's next-PC logic.
 * F2: RAM outputs -> tag parity and compare (per way, in parallel with the block select and its
   word parity) -> way select -> response multiplexer (RAM, fill buffer, error) -> fetch's
-  realignment buffer write. The fill-buffer side is registered (buffer state, the master's R
-  register), so it is not on the RAM path.
+  realignment buffer write. The upper block's compare (second copy) runs in parallel; its hit
+  joins the response valid in one AND. The fill-buffer side is registered (buffer state, the
+  master's R register), so it is not on the RAM path.
 * Miss: RAM outputs -> miss -> fill buffer taken -> AR FIFO write (the FIFO's ready is
-  registered; its head drives ``m_axi_i_ar*`` from registers).
+  registered; its head drives ``m_axi_i_ar*`` from registers). The PMP result of the request is
+  registered with it; the device read's ``nonspec_i`` comes from registered stage valids of the
+  core through a few gates. The I-cache's own PMP checks start from registers (the upper
+  block's address, the prefetch candidate) and end in registers.
 * Allocation: RAM outputs of the tag read -> victim (match, first invalid way, pseudo-LRU) ->
   RAM write enables.
 * AXI inputs: ``RVALID``/``RID`` -> timeout cell handshake decode -> expiry register and the R
@@ -505,6 +584,12 @@ the ITCM as before (all ``prog`` programs, ``rand``, ``branch_perf``, ``ftl_ipc`
 the tests written from this chapter with the code in AXI memory (``axi-prog`` c_mix and
 ftl_kernel, ``axi-ftl_ipc``, ``axi-branch_perf``, ``ic_maint``, ``ic_evict``, ``ic_uncached``,
 ``ic_err``, ``ic_timeout``, ``ic_parity``, ``ic_stale``, ``ic_mlp``, ``ic_lat``, ``ic_reset``,
-``ic_rand``); results and figures are in the README and the known-issues list. Not run: a unit
-testbench of the I-cache alone, formal proofs of its control, synthesis and timing of the new
-paths.
+``ic_rand``); results and figures are in the README and the known-issues list. For the double
+grant, the PMP gate and the non-speculative device fetch: lint and ``make elab`` in both
+configurations, ``axi-ic_spec`` (written from `PMP and speculation`_ and `Uncached fetch`_; it
+fails on the design before them: reads of the PMP-denied and device regions behind the branch
+and the ECALL) and every test above again in both configurations, ``axi-branch_perf`` with
+the mispredict cost of the I-cache at the ITCM's. Not run: a unit testbench of the I-cache
+alone, formal proofs of its control, synthesis and timing of the new paths (the second tag
+copy's address incrementer, the double grant into fetch, the PMP checks of the upper block and
+the prefetch).

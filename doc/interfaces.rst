@@ -196,11 +196,18 @@ port                              dir  function
 ``imem_dbl_gnt_i``                in   with ``imem_gnt_i``: the following block is granted
 ``imem_rsp_hi_i``                 in   ``mem_rsp_t`` of the following block, with the
                                        response of a double-granted request
+``imem_deny_o``                   out  with ``imem_valid_o``: the PMP denies execution of
+                                       both 4-byte granules of the block (no bus read)
+``fetch_nonspec_o``               out  no older instruction in flight: nothing offered to
+                                       decode, IS, EX, ME and WB empty, no redirect
+                                       (the I-cache's device fetches wait for it)
+``pmp_entry_o``                   out  decoded PMP entries (the I-cache checks its own
+                                       prefetch and upper-block reads with them)
 ================================  ===  ====================================================
 
 ``imem_req_o.user`` is set by the core for a fetch in U-mode (current privilege). The memory
-side may ignore ``imem_dbl_o`` (``imem_dbl_gnt_i`` low); in ``ib_top`` the ITCM grants double
-reads and the I-cache single ones (:doc:`fetch`).
+side may ignore ``imem_dbl_o`` (``imem_dbl_gnt_i`` low); in ``ib_complex`` both the ITCM and the
+I-cache grant double reads (:doc:`fetch`, :doc:`icache`).
 
 ib_fetch
 --------

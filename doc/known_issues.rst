@@ -8,14 +8,10 @@ reason. The README's list is this one. Tests listed in ``TB_KNOWN_FAIL`` of ``dv
 Failing tests and missed targets
 --------------------------------
 
-* ``axi-branch_perf`` (ftl) fails: 4.490 cycles per mispredict with the code in AXI memory,
-  against the four-cycle target (``make test-top-ftl-axi-branch_perf``); from the ITCM the same
-  benchmark measures 3.996 (``branch_perf``, passes). The benchmark's not-taken successor is in the
-  last 64-bit block of its 32-byte line; the I-cache reads one set per cycle from single-port
-  arrays, so it grants the double-width fetch of a restart one block only. Removing this needs
-  the I-cache arrays split by set parity (adjacent lines in different RAMs) and a response whose
-  second block may come later; not done. Second attempt at this target: the miss is listed here
-  with its best figure. Listed in ``TB_KNOWN_FAIL``.
+* The I-cache mispredict figure (``axi-branch_perf``, ftl) is 3.996 cycles, the same as the
+  ITCM's: the I-cache grants a restart two blocks (the last block of a line and the first of
+  the next in one read), and its worst single mispredicts are the ITCM's five-cycle taken
+  ``bnez`` below (same benchmark, same fetch).
 * The ITCM mispredict figure has little margin (3.996 against 4): the taken mispredicts of the
   benchmark's inner ``bnez`` (10 per run, successor at halfword 1 of its block) still cost five
   cycles, not analysed; a change in pairing or layout of the benchmark can move it over 4.
@@ -65,9 +61,19 @@ Core and fetch
 
 Caches and AXI masters
 
-* PMP and fetch: the I-cache issues reads (uncached from the AXI device region too) for fetches
-  the PMP denies or that lie on a wrong path; the PMP result is applied to the fetched block in
-  F2, after the bus read. Fetch from the device region is speculative.
+* PMP and fetch: the I-cache's PMP gate is per fetch block and its reads are lines: a block
+  with one executable granule is read, and so is the rest of its line; the next-line prefetch
+  checks the first granule of its line only. A region that must see no instruction read is
+  aligned to 32 bytes (``axi-ic_spec`` uses 64-byte regions).
+* Device fetch: an interrupt taken after a device block was read (the pipeline empty, the read
+  made) discards it and reads the block again after the handler; device code runs one block
+  at a time after the pipeline drains (the rate is in the README).
+* I-cache double grant: a restart whose upper block misses (or fills, or whose read of the grant
+  cycle was not made) answers its lower block only together with the upper one, so a cold
+  restart also waits for the upper block's line (up to a second line fill when it is the next
+  line); the double is granted without knowing whether fetch uses the upper block (a predicted
+  taken branch in the lower one). A parity error of the second tag copy is found only when its
+  set is looked up as the request's own set (the upper block's fast path only declines).
 * D-cache: a wrong-path load may still start a refill (a miss allocates before the load's
   branch resolves); a bus error on that refill is reported by the data master (event, no trap).
 * D-cache: an uncached read of AXI memory (cache disabled) waits until its load is the oldest;
@@ -155,6 +161,6 @@ TCMs, PMP, interrupts, fault collector
   dropped-read input of the TCM (no ECC action for a dropped read) is tied off in the TCM unit
   bench and exercised only at the top level.
 * Modules past the guideline of about 600 lines of logic (lines that are neither blank nor
-  comments): ``ib_complex`` (1084, mostly instance wiring), ``ib_dcache`` (910, mostly the wiring of
-  its submodules), ``ib_dcache_ctrl`` (703), ``ib_core`` (700), ``ib_tcm_ctrl`` (633) and
-  ``ib_icache`` (603).
+  comments): ``ib_complex`` (1102, mostly instance wiring), ``ib_dcache`` (910, mostly the wiring
+  of its submodules), ``ib_icache`` (748), ``ib_core`` (718), ``ib_dcache_ctrl`` (703) and
+  ``ib_tcm_ctrl`` (633).

@@ -332,6 +332,15 @@ Units
      - every read a device single (ARCACHE 0000); at least calls x (function + iterations x
        loop) / bus width transfers
      - run
+   * - No speculative instruction read: PMP-denied fetch and device fetch behind a mispredicted
+       branch and behind a trapping instruction; device code still runs; device fetch rate
+     - ``axi-ic_spec`` (program ``ic_spec``: two locked NAPOT entries without X over den1 and
+       den2 in AXI memory, behind a cold taken branch and an ECALL; dev_wrong1 and dev_wrong2
+       in the AXI device region behind the same two)
+     - no AR into den1, den2, dev_wrong1 or dev_wrong2 (``ib_ifetch_monitor`` address log); at
+       most one device read outstanding; the program's checks and the model scoreboard; the
+       fetch rate of straight-line device code printed (cycles per instruction and per block)
+     - run
    * - Fetch bus errors: SLVERR and DECERR on the critical beat, a later beat, a prefetch and a
        wrong-path fetch; a line with an error beat not allocated
      - ``axi-ic_err`` (program ``ic_err``; per-beat error windows with random data)

@@ -218,7 +218,7 @@ TB_RESULTS := $(foreach c,$(TB_CONFIGS),$(foreach t,$(TB_TESTS),\
 # (doc/known_issues.rst).
 # irq_rand (ftl): a generated program does not finish within the test's cycle watchdog; the
 # program retires only handler code (doc/known_issues.rst).
-TB_KNOWN_FAIL ?= ftl axi-branch_perf ftl irq_rand
+TB_KNOWN_FAIL ?= ftl irq_rand
 
 .PHONY: test-top
 test-top: $(foreach c,$(TB_CONFIGS),test-top-cov-$(c)) test-top-spike test-top-agents

@@ -45,7 +45,10 @@ controllers. Target: ASAP7, core clock 425 MHz.
   parity with invalidate and refetch, hits with the ITCM's timing, tag initialization walk,
   critical-word-first WRAP fill streaming to fetch, four line fill buffers, next-line prefetch,
   invalidate-all, line invalidate and enable by CSR, FENCE.I, uncached fetch from the AXI
-  device region.
+  device region; two tag copies and data in two halves, so a restart reads the last block of a
+  line and the first of the next in one cycle (double grant); no bus read for a PMP-denied
+  fetch (prefetch included); device fetches only when nothing older is in flight, one at a
+  time.
 - D-cache: 32 KiB 4-way (4 KiB 2-way in channel), 32-byte lines, write-back, write-allocate,
   pseudo-LRU, SECDED per word, tag parity, two MSHRs (one in channel) with critical-word-first
   refill, hit-under-miss and miss-under-miss, loads served from the fill buffer once their word
@@ -55,8 +58,8 @@ controllers. Target: ASAP7, core clock 425 MHz.
 - AXI4 instruction and data masters: 64-bit (32-bit in channel), 4-bit IDs, INCR and WRAP, up to
   four reads outstanding, responses reordered by ID, SLVERR and DECERR handling, per-ID timeout
   with quarantine of late responses.
-- Fetch after a restart reads two 64-bit blocks at once (the two ITCM banks) and looks both up
-  in the predictor, so a target late in its block still gives decode a full pair.
+- Fetch after a restart reads two 64-bit blocks at once (the two ITCM banks, or the I-cache's
+  double grant) and looks both up in the predictor, so a target late in its block still gives decode a full pair.
 - ITCM and DTCM: SECDED (39,32) per 32-bit word, two banks interleaved on 64-bit words,
   read-modify-write of partial writes, core priority with a starvation counter for the AXI
   slave, write-back of corrected words, background scrubber per TCM, error injection; RAMs on
@@ -109,12 +112,12 @@ figures.
 | figure | target | measured | make target |
 |---|---|---|---|
 | FTL kernel IPC, code in ITCM, data in DTCM (ftl / channel) | >= 1.25 | 1.508 / 1.373 | `make test-top` (`ftl_ipc`) |
-| FTL kernel IPC, code in AXI memory through the I-cache, warm (ftl / channel) | - | 1.531 / 1.441 | `make test-top` (`axi-ftl_ipc`) |
+| FTL kernel IPC, code in AXI memory through the I-cache, warm (ftl / channel) | - | 1.531 / 1.454 | `make test-top` (`axi-ftl_ipc`) |
 | FTL kernel IPC, data in AXI memory through the D-cache, warm (ftl / channel) | - | 1.482 / 0.519 (the channel D-cache, 4 KiB, is smaller than the kernel's mapping table) | `make test-top` (`dc_ftl_ipc`) |
 | predicted-taken branch, ITCM (ftl / channel) | <= 1 bubble | 0.391 / 0.453 bubbles | `make test-top` (`branch_perf`) |
-| predicted-taken branch, I-cache (ftl / channel) | <= 1 bubble | 0.422 / 0.289 bubbles | `make test-top` (`axi-branch_perf`) |
+| predicted-taken branch, I-cache (ftl / channel) | <= 1 bubble | 0.418 / 0.500 bubbles (channel measured 0.289 before the I-cache's double grant; from the ITCM it is 0.453; the change is not analysed) | `make test-top` (`axi-branch_perf`) |
 | mispredict, ITCM (ftl) | <= 4 cycles | 3.996 cycles (the test's figure from the random and alternating runs; its per-branch trace estimate gives 4.045) | `make test-top` (`branch_perf`) |
-| mispredict, I-cache (ftl) | <= 4 cycles | 4.490 cycles: missed, see Known issues | `make test-top` (`axi-branch_perf`) |
+| mispredict, I-cache (ftl) | <= 4 cycles | 3.996 cycles, the same as from the ITCM (a restart into the last block of a line gets two blocks); channel prints 3.988 | `make test-top` (`axi-branch_perf`) |
 | DMA into DTCM, 64-bit, core idle | >= 0.9 beats/cycle | 1.000 (4096 beats in 4097 cycles) | `make test-top` (`dma_tput`) |
 | core DTCM wait under DMA (random program; with both scrubbers running) | <= 4 cycles | 2; 0 | `make test-top` (`dma_wait`; `scrub`) |
 | interrupt latency, pin to the handler's first instruction (ftl / channel) | <= 20 cycles | 19 / 18 (worst over 242 takes, behind AMOs, device accesses, divides, fence drains and from WFI) | `make test-top` (`irq_lat`) |
@@ -125,6 +128,7 @@ figures.
 | D-cache miss at memory latency 20, dependent loads (ftl / channel) | - | 28.0 / 37.8 cycles per load | `make test-top` (`dc_perf`) |
 | D-cache hits under a miss (ftl / channel) | - | 1.12 / 1.12 cycles per hit (1.06 without the miss) | `make test-top` (`dc_perf`) |
 | I-cache miss to the first instruction, memory first beat 21 cycles after the address (ftl / channel) | - | 25 / 26 cycles (hit: 1) | `make test-top` (`axi-ic_lat`) |
+| fetch from the AXI device region (non-speculative, one read at a time), straight-line code, random memory latency (ftl / channel) | - | 9.94 / 15.88 cycles per instruction (19.88 / 31.76 per 64-bit block; channel: two 32-bit transfers a block) | `make test-top-<cfg>-axi-ic_spec` |
 | debug halt: registered halt request to halted (typical / worst) | - | 1 / 5 cycles | `make test-top` (`dbg_halt`) |
 | debug resume: registered resume request to the first retirement (typical / worst) | - | 8 / 17 cycles | `make test-top` (`dbg_halt`) |
 | debug abstract command, BUSY high: GPR / CSR / TCM read / TCM write / peripheral read / AXI memory read (hit / miss, ftl) | - | 8 / 12 / 14 / 15 / 17 / 14 / 27 cycles | `make test-top` (`dbg_abs_lat`) |
@@ -166,8 +170,7 @@ faults) is not part of CI yet (doc/mutants.rst).
 
 ## Known issues
 
-See `doc/known_issues.rst` for the full list. In short: the mispredict cost from the I-cache
-measures above its four-cycle target (from the ITCM it is met); 425 MHz is met by the flat
-synthesis but missed with the unit hierarchy kept; the mutants stage and the layout are not
-part of CI and no layout has been run; the random interrupt test does not finish one of its
-programs in ftl; the I-cache reads for fetches before the PMP result.
+See `doc/known_issues.rst` for the full list. In short: 425 MHz is met by the flat synthesis
+but missed with the unit hierarchy kept; the mutants stage and the layout are not part of CI
+and no layout has been run; the random interrupt test does not finish one of its programs in
+ftl.
