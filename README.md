@@ -128,7 +128,7 @@ figures.
 | D-cache miss at memory latency 20, dependent loads (ftl / channel) | - | 28.0 / 37.8 cycles per load | `make test-top` (`dc_perf`) |
 | D-cache hits under a miss (ftl / channel) | - | 1.12 / 1.12 cycles per hit (1.06 without the miss) | `make test-top` (`dc_perf`) |
 | I-cache miss to the first instruction, memory first beat 21 cycles after the address (ftl / channel) | - | 25 / 26 cycles (hit: 1) | `make test-top` (`axi-ic_lat`) |
-| fetch from the AXI device region (non-speculative, one read at a time), straight-line code, random memory latency (ftl / channel) | - | 9.94 / 15.88 cycles per instruction (19.88 / 31.76 per 64-bit block; channel: two 32-bit transfers a block) | `make test-top-<cfg>-axi-ic_spec` |
+| fetch from the AXI device region (non-speculative, one read at a time), straight-line code, random memory latency (ftl / channel) | - | 9.94 / 15.88 cycles per instruction (19.88 / 31.76 per 64-bit block; channel: two 32-bit transfers a block); ftl read speculatively before: 6.09 | `make test-top-<cfg>-axi-ic_spec` |
 | debug halt: registered halt request to halted (typical / worst) | - | 1 / 5 cycles | `make test-top` (`dbg_halt`) |
 | debug resume: registered resume request to the first retirement (typical / worst) | - | 8 / 17 cycles | `make test-top` (`dbg_halt`) |
 | debug abstract command, BUSY high: GPR / CSR / TCM read / TCM write / peripheral read / AXI memory read (hit / miss, ftl) | - | 8 / 12 / 14 / 15 / 17 / 14 / 27 cycles | `make test-top` (`dbg_abs_lat`) |
