@@ -8,14 +8,10 @@ reason. The README's list is this one. Tests listed in ``TB_KNOWN_FAIL`` of ``dv
 Failing tests and missed targets
 --------------------------------
 
-* ``axi-branch_perf`` (ftl) fails: 4.521 cycles per mispredict with the code in AXI memory,
-  against the four-cycle target (``make test-top-ftl-axi-branch_perf``); from the ITCM the same
-  benchmark measures 3.992 (``branch_perf``, passes). The benchmark's not-taken successor is in the
-  last 64-bit block of its 32-byte line; the I-cache reads one set per cycle from single-port
-  arrays, so it grants the double-width fetch of a restart one block only. Removing this needs
-  the I-cache arrays split by set parity (adjacent lines in different RAMs) and a response whose
-  second block may come later; not done. Second attempt at this target: the miss is listed here
-  with its best figure. Listed in ``TB_KNOWN_FAIL``.
+* The I-cache mispredict figure (``axi-branch_perf``, ftl) is 3.996 cycles, the same as the
+  ITCM's: the I-cache grants a restart two blocks (the last block of a line and the first of
+  the next in one read), and its worst single mispredicts are the ITCM's five-cycle taken
+  ``bnez`` below (same benchmark, same fetch).
 * The ITCM mispredict figure has little margin (3.992 against 4). Per mispredict, from the
   retirement trace, every mispredict of the benchmark costs four cycles by the architecture's
   measure (its successor retires five cycles after it: the redirect cycle and the four of the
@@ -27,11 +23,8 @@ Failing tests and missed targets
   after the branch's retirement, so the stream loses the pair's cycle as well. The four-stage
   restart (F1, F2, DE, IS) cannot recover it; not fixed.
 * The per-mispredict figure of ``branch_perf`` (successor's retirement after the branch's, less
-  the redirect cycle) sees only the successor's delay, not a lag of the instructions behind it:
-  ``axi-branch_perf`` (ftl) measures worst 4 and mean 4.000 by it while its run difference is
-  4.521 (the I-cache's single-block restart delays the second instruction of the target's
-  stream). The breakdown's cycles lost to the next branch show those cases; it is printed, not
-  checked.
+  the redirect cycle) sees only the successor's delay, not a lag of the instructions behind it;
+  the breakdown's cycles lost to the next branch show those cases; it is printed, not checked.
 * The instruction-trace tests (``TB_TRACE_TESTS`` of ``dv/tb.mk``: ``trace_prog`` with
   ``ftl_kernel``, ``c_mix``, ``traps``, ``irq_nest``, ``rvc``, ``trace_mix`` and
   ``axi-trace_prog:trace_mix``, ``trace_rand``, ``trace_irq``, ``trace_dbg:c_mix``,
@@ -135,9 +128,19 @@ Core and fetch
 
 Caches and AXI masters
 
-* PMP and fetch: the I-cache issues reads (uncached from the AXI device region too) for fetches
-  the PMP denies or that lie on a wrong path; the PMP result is applied to the fetched block in
-  F2, after the bus read. Fetch from the device region is speculative.
+* PMP and fetch: the I-cache's PMP gate is per fetch block and its reads are lines: a block
+  with one executable granule is read, and so is the rest of its line; the next-line prefetch
+  checks the first granule of its line only. A region that must see no instruction read is
+  aligned to 32 bytes (``axi-ic_spec`` uses 64-byte regions).
+* Device fetch: an interrupt taken after a device block was read (the pipeline empty, the read
+  made) discards it and reads the block again after the handler; device code runs one block
+  at a time after the pipeline drains (the rate is in the README).
+* I-cache double grant: a restart whose upper block misses (or fills, or whose read of the grant
+  cycle was not made) answers its lower block only together with the upper one, so a cold
+  restart also waits for the upper block's line (up to a second line fill when it is the next
+  line); the double is granted without knowing whether fetch uses the upper block (a predicted
+  taken branch in the lower one). A parity error of the second tag copy is found only when its
+  set is looked up as the request's own set (the upper block's fast path only declines).
 * D-cache: a wrong-path load may still start a refill (a miss allocates before the load's
   branch resolves); a bus error on that refill is reported by the data master (event, no trap).
 * D-cache: an uncached read of AXI memory (cache disabled) waits until its load is the oldest;
@@ -262,9 +265,9 @@ TCMs, PMP, interrupts, fault collector
   and scrub starvation counter: that they would fail there (events lost, the SC succeeding, the
   scrubber waiting without bound) is argued from the old RTL, not shown by a run.
 * Modules past the guideline of about 600 lines of logic (lines that are neither blank nor
-  comments): ``ib_complex`` (1084, mostly instance wiring), ``ib_dcache`` (910, mostly the wiring of
-  its submodules), ``ib_dcache_ctrl`` (703), ``ib_core`` (717), ``ib_tcm_ctrl`` (633) and
-  ``ib_icache`` (603).
+  comments): ``ib_complex`` (1102, mostly instance wiring), ``ib_dcache`` (910, mostly the wiring
+  of its submodules), ``ib_icache`` (748), ``ib_core`` (718), ``ib_dcache_ctrl`` (703) and
+  ``ib_tcm_ctrl`` (633).
 
 Split-lock
 

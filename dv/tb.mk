@@ -79,7 +79,7 @@ TB_TRACE_TESTS := trace_prog:ftl_kernel trace_prog:c_mix trace_prog:traps trace_
 TB_AXI_TESTS ?= axi-prog:c_mix axi-prog:ftl_kernel axi-prog:fetch_dbl axi-ftl_ipc \
                 axi-branch_perf axi-ic_maint axi-ic_evict axi-ic_uncached axi-ic_err \
                 axi-ic_timeout axi-ic_lat axi-ic_reset axi-ic_parity axi-ic_stale axi-ic_mlp \
-                ic_rand
+                axi-ic_spec ic_rand
 # Not compared with Spike: impl_faults (AMO/LR/SC outside DTCM fault by this architecture's
 # choice, Spike allows them), periph (the peripheral port's register file is a testbench model
 # that Spike does not have), irq_nest and irq_fault (the interrupt controller and timer of the
@@ -228,16 +228,12 @@ TB_RESULTS := $(foreach c,$(TB_CONFIGS),$(foreach t,$(TB_TESTS),\
 # Tests whose failure is a listed known issue (doc/known_issues.rst, a line and a reason each):
 # they run and their result is printed as KNOWN-FAIL; they do not fail the suite. A known
 # failing test that passes is reported so that the list is brought up to date.
-# axi-branch_perf: the mispredict cost with the code in the I-cache is above four cycles: the
-# benchmark's not-taken successor is in the last block of its I-cache line, and the I-cache reads
-# one line per cycle, so the double-width fetch of the restart falls back to one block
-# (doc/known_issues.rst).
 # The trace tests (TB_TRACE_TESTS), both configurations: not run on this source (the build of
 # the merged tree did not finish in time); what ran on the earlier trace RTL is in
 # doc/known_issues.rst.
 TB_TRACE_KNOWN_FAIL = $(foreach c,$(TB_CONFIGS),$(foreach t,$(TB_TRACE_TESTS),$(c) \
                         $(call tb_test_id,$(t))))
-TB_KNOWN_FAIL ?= ftl axi-branch_perf $(TB_TRACE_KNOWN_FAIL)
+TB_KNOWN_FAIL ?= $(TB_TRACE_KNOWN_FAIL)
 
 .PHONY: test-top
 test-top: $(foreach c,$(TB_CONFIGS),test-top-cov-$(c)) test-top-spike test-top-agents
