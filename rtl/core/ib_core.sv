@@ -824,7 +824,7 @@ module ib_core
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ex_busy_q <= 1'b0;
-    end else if (flush || ex_redirect_valid) begin
+    end else if (ex_flush || ex_redirect_valid) begin
       ex_busy_q <= 1'b0;
     end else if (ex_ready) begin
       ex_busy_q <= |is_valid;
