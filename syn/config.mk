@@ -10,8 +10,15 @@ IB_ROOT := $(abspath $(dir $(DESIGN_CONFIG))..)
 
 export PLATFORM        = asap7
 # The top is the shell ib_top; its core complex ib_complex comes in through rtl/top.f.
-export DESIGN_NAME     = ib_top
-export DESIGN_NICKNAME = ib_top_$(IB_CFG)
+# IB_UNIT (make pnr, unit by unit): the module laid out alone as the flow's top, with the unit
+# constraints of syn/ib_unit.sdc; empty for ib_top.
+ifeq ($(IB_UNIT),)
+  export DESIGN_NAME     = ib_top
+  export DESIGN_NICKNAME = ib_top_$(IB_CFG)
+else
+  export DESIGN_NAME     = $(IB_UNIT)
+  export DESIGN_NICKNAME = $(IB_UNIT)_$(IB_CFG)
+endif
 
 # Sources: rtl/top.f expanded into a file list (nested -f lists followed, // comments and
 # +incdir+ lines dropped), without the behavioral RAM models of rtl/common/tech: the macros come
@@ -25,7 +32,7 @@ export VERILOG_FILES := $(filter-out rtl/common/tech/%, \
 export VERILOG_FILES := $(addprefix $(IB_ROOT)/,$(VERILOG_FILES))
 export VERILOG_INCLUDE_DIRS = $(IB_ROOT)/rtl/pkg
 export VERILOG_DEFINES      = $(if $(filter channel,$(IB_CFG)),-DIB_CFG_CHANNEL,)
-export SDC_FILE             = $(IB_ROOT)/syn/ib_top.sdc
+export SDC_FILE             = $(IB_ROOT)/syn/$(if $(IB_UNIT),ib_unit,ib_top).sdc
 
 # Synthesis: slang frontend, flat. The flow runs its own ABC mapping against the liberty files
 # after `synth`, so the generic ABC pass inside `synth` is skipped (-noabc). An empty

@@ -7,9 +7,12 @@
 #   make synth-hier  ftl: the same with the unit hierarchy kept (SYNTH_HIERARCHICAL=1, flow
 #               variant hier): build/syn/reports/asap7/ib_top_ftl/hier/ib_timing_1_synth.rpt;
 #               paths across unit boundaries are not optimized across them
-#   make pnr    channel: the whole flow to a routed design, then its timing at WC and BC:
-#               build/syn/reports/asap7/ib_top_channel/base/ib_timing_6_final.rpt; fails on a
-#               router DRC violation or a negative setup or hold slack
+#   make pnr    channel, unit by unit (IB_PNR_UNITS; channel has about 220,000 cells, past the
+#               40,000 that one layout takes here): per unit the whole flow to a routed design
+#               (IB_UNIT, syn/ib_unit.sdc), its timing at WC and BC (ib_timing_6_final.rpt) and a
+#               summary line (syn/pnr_report.py) in build/syn/pnr_summary.txt; fails on a router
+#               DRC violation, an unrouted net, a negative setup or hold slack, or a missing report
+#   make pnr-<unit>  one unit of IB_PNR_UNITS
 # The flow uses half of the cores (NUM_CORES).
 
 SYN_ROOT  := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
@@ -46,9 +49,24 @@ synth-hier: syn-check-flow
 	$(call syn_timing,ftl,1_synth $(SYN_HIER_VARS))
 	@grep -A6 '^cells:' $(call syn_reports,ftl,hier)/ib_timing_1_synth.rpt
 
-pnr: syn-check-flow
-	$(call syn_orfs,channel,finish)
-	@test ! -s $(call syn_reports,channel)/5_route_drc.rpt \
-	  || { echo "pnr: router DRC violations in 5_route_drc.rpt"; exit 1; }
-	$(call syn_timing,channel,6_final)
-	@grep -A6 '^cells:' $(call syn_reports,channel)/ib_timing_6_final.rpt
+# Units of the channel layout: the modules below ib_complex and ib_top that make synth-hier
+# counts, split where a unit is past 40,000 cells (ib_core at its stage boundaries). ib_tcm_ctrl
+# is laid out once, with its default (DTCM) parameters; the ITCM instance differs by the fetch
+# port's double read. The glue logic of ib_core, ib_complex and ib_top is not laid out alone.
+IB_PNR_UNITS ?= ib_irq_ctrl ib_mtimer ib_dev_bridge ib_local_regs ib_tcm_regs ib_dbg_regs \
+                ib_axi_imaster ib_axi_slave ib_tcm_ctrl ib_fault ib_fault_wdt ib_dbg_apb \
+                ib_me_stage ib_commit ib_dbg_trig ib_lsu ib_csr ib_idu ib_ex_stage ib_fetch \
+                ib_icache ib_dcache
+
+.PHONY: $(addprefix pnr-,$(IB_PNR_UNITS))
+pnr: $(addprefix pnr-,$(IB_PNR_UNITS))
+	@cat $(addprefix $(SYN_WORK)/pnr_,$(addsuffix .txt,$(IB_PNR_UNITS))) > $(SYN_WORK)/pnr_summary.txt
+	@cat $(SYN_WORK)/pnr_summary.txt
+	@! grep -qv ' PASS$$' $(SYN_WORK)/pnr_summary.txt
+
+$(addprefix pnr-,$(IB_PNR_UNITS)): pnr-%: syn-check-flow
+	@rm -f $(SYN_WORK)/pnr_$*.txt
+	$(call syn_orfs,channel,finish IB_UNIT=$*)
+	$(call syn_timing,channel,6_final IB_UNIT=$*)
+	set -o pipefail; python3 $(SYN_ROOT)/syn/pnr_report.py $* $(SYN_WORK)/logs/asap7/$*_channel/base \
+	  $(SYN_WORK)/reports/asap7/$*_channel/base | tee $(SYN_WORK)/pnr_$*.txt

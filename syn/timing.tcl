@@ -60,7 +60,7 @@ foreach inst [[ord::get_db_block] getInsts] {
 set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
 
 set out [open $rpt w]
-puts $out "ib_top timing, stage $stage, clocks in ps"
+puts $out "$::env(DESIGN_NAME) timing, stage $stage, clocks in ps"
 puts $out [format "cells: %d standard cells, %.1f um2; %d macros, %.1f um2" $count(std) \
   [expr { $area(std) / double($dbu * $dbu) }] $count(macro) \
   [expr { $area(macro) / double($dbu * $dbu) }]]

@@ -1,0 +1,81 @@
+#!/usr/bin/env python3
+"""Summary line of one unit's layout (make pnr): reads the flow's metrics of detailed routing and
+of the final report, and the timing report of syn/timing.tcl at stage 6_final.
+
+usage: pnr_report.py <unit> <logs dir> <reports dir>
+
+Prints one line: unit, standard cells, macros, standard-cell area (um2), utilization (%), worst
+setup slack at WC (ps), worst hold slack at BC (ps), unrouted nets, router DRC violations, and
+PASS or FAIL. Exits 1 on FAIL (negative slack, unrouted nets, DRC violations) and 2 when a file,
+a metric or a timing line is missing or cannot be parsed: a missing figure is never a pass."""
+import json
+import re
+import sys
+
+
+def fail(msg):
+    print(f"pnr_report: {msg}", file=sys.stderr)
+    sys.exit(2)
+
+
+def metrics(path, keys):
+    try:
+        with open(path) as f:
+            data = json.load(f)
+    except (OSError, ValueError) as e:
+        fail(f"{path}: {e}")
+    missing = [k for k in keys if k not in data]
+    if missing:
+        fail(f"{path}: metric(s) missing: {', '.join(missing)}")
+    return {k: data[k] for k in keys}
+
+
+def slacks(path):
+    """Worst slack per (corner, check) from the summary table of ib_timing_6_final.rpt."""
+    try:
+        with open(path) as f:
+            text = f.read()
+    except OSError as e:
+        fail(f"{path}: {e}")
+    if "stage 6_final" not in text.splitlines()[0]:
+        fail(f"{path}: not a 6_final timing report")
+    found = {}
+    for m in re.finditer(r"^(WC|BC)\s+(setup|hold)\s+(-?[0-9.]+|INF|-INF)\s", text, re.M):
+        found[(m.group(1), m.group(2))] = float(m.group(3).replace("INF", "inf"))
+    for key in (("WC", "setup"), ("BC", "hold")):
+        if key not in found:
+            fail(f"{path}: no '{key[0]} {key[1]}' line in the summary table")
+    return found
+
+
+def main():
+    if len(sys.argv) != 4:
+        fail("usage: pnr_report.py <unit> <logs dir> <reports dir>")
+    unit, logs, reports = sys.argv[1:]
+    route = metrics(f"{logs}/5_2_route.json",
+                    ["detailedroute__route__drc_errors", "detailedroute__route__net"])
+    final = metrics(f"{logs}/6_report.json",
+                    ["finish__design__instance__count__stdcell",
+                     "finish__design__instance__count__macros",
+                     "finish__design__instance__area__stdcell",
+                     "finish__design__instance__utilization"])
+    grt = metrics(f"{logs}/5_1_grt.json", ["globalroute__route__net"])
+    # The flow stops detailed routing with "Design has unrouted nets" (detail_route.tcl), so a
+    # 5_2_route.json exists only for a routed design; the routed net count is compared with the
+    # global router's as a second check.
+    unrouted = grt["globalroute__route__net"] - route["detailedroute__route__net"]
+    if unrouted < 0:
+        unrouted = 0
+    sl = slacks(f"{reports}/ib_timing_6_final.rpt")
+    drc = route["detailedroute__route__drc_errors"]
+    ok = drc == 0 and unrouted == 0 and sl[("WC", "setup")] >= 0 and sl[("BC", "hold")] >= 0
+    print(f"{unit:<16} cells {final['finish__design__instance__count__stdcell']:>6} "
+          f"macros {final['finish__design__instance__count__macros']:>3} "
+          f"area {final['finish__design__instance__area__stdcell']:>9.1f} um2 "
+          f"util {100 * final['finish__design__instance__utilization']:>5.1f} % "
+          f"WC setup {sl[('WC', 'setup')]:>8.1f} ps BC hold {sl[('BC', 'hold')]:>7.1f} ps "
+          f"unrouted {unrouted} DRC {drc} {'PASS' if ok else 'FAIL'}")
+    sys.exit(0 if ok else 1)
+
+
+main()
