@@ -1,7 +1,8 @@
 # Timing constraints of one unit of ib_top laid out alone (make pnr, unit by unit; ASAP7, ps).
 # The unit is the flow's top (DESIGN_NAME). Its clocks are the ports of ib_top's clocks that it
-# has: clk_i (core, 425 MHz), dbg_pclk_i (debug APB, 100 MHz), wdt_clk_i (watchdog, 50 MHz),
-# asynchronous to each other as in ib_top.sdc.
+# has: clk_i (core, 425 MHz), dbg_pclk_i or pclk_i (debug APB, 100 MHz; the APB unit names its
+# ports without the dbg_ prefix), wdt_clk_i (watchdog, 50 MHz), asynchronous to each other as in
+# ib_top.sdc.
 #
 # Budget rule for the unit's ports: every data input arrives 30 % of its clock's period after the
 # edge, and every data output must be valid 30 % of the period before the next edge. The reason:
@@ -17,7 +18,7 @@ set wdt_period 20000
 set io_pct     0.3
 
 set clk_defs [list clk_i core_clk $clk_period dbg_pclk_i dbg_clk $dbg_period \
-                wdt_clk_i wdt_clk $wdt_period]
+                pclk_i dbg_clk $dbg_period wdt_clk_i wdt_clk $wdt_period]
 set clk_ports {}
 set groups {}
 foreach {port name period} $clk_defs {
@@ -38,8 +39,10 @@ if { [llength $clk_ports] > 1 } {
 # Ports of the debug and watchdog domains go by name: the APB signals and the debug reset to
 # dbg_clk, the watchdog reset to wdt_clk; every other port belongs to core_clk.
 set dbg_in  [get_ports -quiet {dbg_presetn_i dbg_psel_i dbg_penable_i dbg_paddr_i* dbg_pwrite_i
-                               dbg_pwdata_i* dbg_pstrb_i* dbg_pprot_i*}]
-set dbg_out [get_ports -quiet {dbg_pready_o dbg_prdata_o* dbg_pslverr_o}]
+                               dbg_pwdata_i* dbg_pstrb_i* dbg_pprot_i* presetn_i psel_i
+                               penable_i paddr_i* pwrite_i pwdata_i* pstrb_i* pprot_i*}]
+set dbg_out [get_ports -quiet {dbg_pready_o dbg_prdata_o* dbg_pslverr_o pready_o prdata_o*
+                               pslverr_o}]
 set wdt_in  [get_ports -quiet {wdt_rst_ni}]
 set core_in [delete_from_list [all_inputs] \
                [concat [get_ports $clk_ports] $dbg_in $wdt_in]]

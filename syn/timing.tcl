@@ -31,7 +31,7 @@ set check_text [string trim [sta::redirect_string_end]]
 
 # Path groups for the report: paths from input ports, paths to output ports, and the rest
 # (register or macro to register or macro) in the clock groups.
-set data_inputs [delete_from_list [all_inputs] [get_ports {clk_i dbg_pclk_i wdt_clk_i}]]
+set data_inputs [delete_from_list [all_inputs] [get_ports -quiet {clk_i dbg_pclk_i pclk_i wdt_clk_i}]]
 group_path -name in2x -from $data_inputs
 group_path -name x2out -to [all_outputs]
 set groups {core_clk in2x x2out}
