@@ -2,6 +2,9 @@
 """Mutants stage: planted one-line RTL faults (deliberate test bugs), each applied to a copy.
 
   ib_mutants.py candidates          list the lines a fault may be drawn from (file:line)
+  ib_mutants.py check               apply every fault of mutants.tsv to the file it names, in
+                                    memory (nothing is written), and fail with the ids of those
+                                    whose old text is no longer on their line or on one line
   ib_mutants.py run [ID...]         apply each fault of mutants.tsv to its own copy of the
                                     repository, build and run its test there; fail unless every
                                     fault is killed or waived as the table says
@@ -106,13 +109,8 @@ def read_table():
     return rows
 
 
-def apply(m, copy):
-    """Replace the old text by the new text on one line of the copy; the error names the fault."""
-    path = os.path.join(copy, m["file"])
-    if not os.path.isfile(path):
-        raise RuntimeError(f"{m['id']}: {m['file']} does not exist")
-    with open(path) as f:
-        lines = f.read().split("\n")
+def locate(m, lines):
+    """Index of the line that the fault applies to; the error names the fault."""
     rec = int(m["line"]) - 1
     if rec < len(lines) and lines[rec].count(m["old"]) == 1:
         at = rec
@@ -122,10 +120,40 @@ def apply(m, copy):
             raise RuntimeError(f"{m['id']}: old text found {len(hits)} times in {m['file']}, "
                                f"not on line {m['line']}: the line changed; draw it again")
         at = hits[0]
+    return at
+
+
+def apply(m, copy):
+    """Replace the old text by the new text on one line of the copy; the error names the fault."""
+    path = os.path.join(copy, m["file"])
+    if not os.path.isfile(path):
+        raise RuntimeError(f"{m['id']}: {m['file']} does not exist")
+    with open(path) as f:
+        lines = f.read().split("\n")
+    at = locate(m, lines)
     lines[at] = lines[at].replace(m["old"], m["new"])
     with open(path, "w") as f:
         f.write("\n".join(lines))
     return at + 1
+
+
+def check():
+    """Every fault applies to this tree (on its recorded line or on the one line holding it)."""
+    bad = 0
+    for m in read_table():
+        try:
+            path = os.path.join(ROOT, m["file"])
+            if not os.path.isfile(path):
+                raise RuntimeError(f"{m['id']}: {m['file']} does not exist")
+            with open(path) as f:
+                at = locate(m, f.read().split("\n")) + 1
+            moved = "" if at == int(m["line"]) else f" (recorded line {m['line']})"
+            print(f"PASS {m['id']} {m['file']}:{at}{moved}")
+        except RuntimeError as e:
+            print(f"FAIL {e}")
+            bad += 1
+    print(f"mutants check: {bad} of the table's faults do not apply")
+    sys.exit(1 if bad else 0)
 
 
 def sh(cmd, cwd, log, timeout):
@@ -244,6 +272,16 @@ def run(argv):
         rows = [m for m in rows if m["id"] in argv]
     os.makedirs(work, exist_ok=True)
     t0 = time.time()
+    # Every fault must apply before anything is built: one that does not fails the stage now.
+    unapplied = []
+    for m in rows:
+        try:
+            with open(os.path.join(ROOT, m["file"])) as f:
+                locate(m, f.read().split("\n"))
+        except (OSError, RuntimeError) as e:
+            unapplied.append(str(e))
+    if unapplied:
+        sys.exit("mutants: " + "; ".join(unapplied))
     # The unmodified source (no build folders), copied once; each fault gets a copy of it. Its
     # testbenches are built first with every core (they fill the compiler cache), and every
     # test must pass there, or it cannot kill a fault.
@@ -306,6 +344,8 @@ def run(argv):
 if __name__ == "__main__":
     if sys.argv[1:2] == ["candidates"]:
         candidates(unit_files())
+    elif sys.argv[1:2] == ["check"]:
+        check()
     elif sys.argv[1:2] == ["run"]:
         run(sys.argv[2:])
     else:
