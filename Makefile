@@ -7,6 +7,7 @@
 #   make formal SymbiYosys proofs of the small control blocks
 #   make mutants   planted one-line RTL faults (dv/mutants), each built in a copy and run against
 #               its test; fails unless each is killed, proved equivalent or waived as listed
+#   make mutants-check  every planted fault still applies to its drawn line (no build)
 #   make synth  OpenROAD flow synthesis and timing of ftl (make pnr: layout of channel)
 # Every target fails when a tool is missing or a step fails.
 
@@ -23,7 +24,8 @@ MACROS     := $(basename $(notdir $(wildcard rtl/common/tech/*.sv)))
 cfg_define = $(if $(filter channel,$(1)),+define+IB_CFG_CHANNEL,)
 cfg_slang  = $(if $(filter channel,$(1)),-DIB_CFG_CHANNEL,)
 
-.PHONY: all lint lint-verilator lint-slang lint-format elab test formal mutants clean
+.PHONY: all lint lint-verilator lint-slang lint-format elab test formal mutants mutants-check \
+        clean
 
 all: lint elab test
 
@@ -68,6 +70,10 @@ mutants:
 	BUILD_DIR=$(BUILD_DIR) MUTANTS_DIR=$(abspath $(BUILD_DIR))/mutants \
 	  TB_JOBS=$(if $(filter command line environment,$(origin TB_JOBS)),$(TB_JOBS),2) \
 	  $(PYTHON) dv/mutants/ib_mutants.py run $(MUTANTS)
+
+# Every row of the table applies to this tree (its drawn line followed through git; no build).
+mutants-check:
+	$(PYTHON) dv/mutants/ib_mutants.py check
 
 clean:
 	rm -rf $(BUILD_DIR)

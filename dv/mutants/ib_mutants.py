@@ -2,17 +2,20 @@
 """Mutants stage: planted one-line RTL faults (deliberate test bugs), each applied to a copy.
 
   ib_mutants.py candidates          list the lines a fault may be drawn from (file:line)
-  ib_mutants.py check               apply every fault of mutants.tsv to the file it names, in
-                                    memory (nothing is written), and fail with the ids of those
-                                    whose old text is no longer on their line or on one line
+  ib_mutants.py check               follow each fault's line from the commit of its draw to this
+                                    tree (git diff) and fail with the ids of those whose line
+                                    changed or vanished, or that the text match would put on
+                                    another line (nothing is written)
   ib_mutants.py run [ID...]         apply each fault of mutants.tsv to its own copy of the
                                     repository, build and run its test there; fail unless every
                                     fault is killed or waived as the table says
-The table (mutants.tsv, tab-separated, one fault a row) gives id, draw position, file, line,
-class, config, test, old text, new text, status (killed, waived, open) and the recorded result. A fault is
-applied by exact match of its old text: on the recorded line, or else on the one line of the
-file that holds it; otherwise the stage fails with the fault's id.
+The table (mutants.tsv, tab-separated, one fault a row) gives id, draw (commit:position), file,
+line (of that commit), class, config, test, old text, new text, status (killed, waived, open) and
+the recorded result. A fault applies to its drawn line, followed from the commit of its draw to
+this tree through git's copy of the file: the line must be unchanged and hold the old text once;
+otherwise the stage fails with the fault's id before anything is built.
 """
+import difflib
 import os
 import re
 import shutil
@@ -110,17 +113,15 @@ def read_table():
 
 
 def locate(m, lines):
-    """Index of the line that the fault applies to; the error names the fault."""
-    rec = int(m["line"]) - 1
-    if rec < len(lines) and lines[rec].count(m["old"]) == 1:
-        at = rec
-    else:
-        hits = [i for i, l in enumerate(lines) if m["old"] in l]
-        if len(hits) != 1 or lines[hits[0]].count(m["old"]) != 1:
-            raise RuntimeError(f"{m['id']}: old text found {len(hits)} times in {m['file']}, "
-                               f"not on line {m['line']}: the line changed; draw it again")
-        at = hits[0]
-    return at
+    """Index of the line that the fault applies to: its drawn line followed to this tree
+    (mapped_line), which must hold the old text once; the error names the fault."""
+    line = m.get("at") or mapped_line(m)
+    if line is None:
+        raise RuntimeError(f"{m['id']}: line {m['line']} of {m['file']} was changed or removed "
+                           f"since {m['draw'].split(':')[0]}; draw it again")
+    if line > len(lines) or lines[line - 1].count(m["old"]) != 1:
+        raise RuntimeError(f"{m['id']}: {m['file']}:{line} does not hold the old text once")
+    return line - 1
 
 
 def apply(m, copy):
@@ -137,23 +138,46 @@ def apply(m, copy):
     return at + 1
 
 
-def check():
-    """Every fault applies to this tree (on its recorded line or on the one line holding it)."""
-    bad = 0
-    for m in read_table():
+def mapped_line(m):
+    """The row's line in this tree, followed from the commit it was drawn on through the diff of
+    its file (git): None when that line was changed or removed since."""
+    commit, _, _ = m["draw"].partition(":")
+    try:
+        then = subprocess.run(["git", "-C", ROOT, "show", f"{commit}:{m['file']}"], check=True,
+                              capture_output=True, text=True).stdout.split("\n")
+    except (OSError, subprocess.CalledProcessError) as e:
+        raise RuntimeError(f"{m['id']}: cannot read {m['file']} of commit {commit} ({e})")
+    with open(os.path.join(ROOT, m["file"])) as f:
+        now = f.read().split("\n")
+    rec = int(m["line"]) - 1
+    for tag, a0, a1, b0, _ in difflib.SequenceMatcher(None, then, now, autojunk=False).get_opcodes():
+        if a0 <= rec < a1:
+            return b0 + rec - a0 + 1 if tag == "equal" else None
+    return None
+
+
+def check(rows=None):
+    """Every fault applies to this tree: its drawn line, followed through the diff since the
+    commit of its draw, is unchanged and holds the old text once. Returns the errors."""
+    bad = []
+    for m in rows if rows is not None else read_table():
         try:
             path = os.path.join(ROOT, m["file"])
             if not os.path.isfile(path):
                 raise RuntimeError(f"{m['id']}: {m['file']} does not exist")
             with open(path) as f:
-                at = locate(m, f.read().split("\n")) + 1
-            moved = "" if at == int(m["line"]) else f" (recorded line {m['line']})"
-            print(f"PASS {m['id']} {m['file']}:{at}{moved}")
+                m["at"] = locate(m, f.read().split("\n")) + 1
+            if rows is None:
+                moved = "" if m["at"] == int(m["line"]) else f" (drawn as line {m['line']})"
+                print(f"PASS {m['id']} {m['file']}:{m['at']}{moved}")
         except RuntimeError as e:
-            print(f"FAIL {e}")
-            bad += 1
-    print(f"mutants check: {bad} of the table's faults do not apply")
-    sys.exit(1 if bad else 0)
+            if rows is None:
+                print(f"FAIL {e}")
+            bad.append(str(e))
+    if rows is None:
+        print(f"mutants check: {len(bad)} of the table's faults do not apply")
+        sys.exit(1 if bad else 0)
+    return bad
 
 
 def sh(cmd, cwd, log, timeout):
@@ -272,14 +296,10 @@ def run(argv):
         rows = [m for m in rows if m["id"] in argv]
     os.makedirs(work, exist_ok=True)
     t0 = time.time()
-    # Every fault must apply before anything is built: one that does not fails the stage now.
-    unapplied = []
-    for m in rows:
-        try:
-            with open(os.path.join(ROOT, m["file"])) as f:
-                locate(m, f.read().split("\n"))
-        except (OSError, RuntimeError) as e:
-            unapplied.append(str(e))
+    # Every fault must apply before anything is built (its line followed from the commit of its
+    # draw through git, in this repository: the copies have no history); one that does not fails
+    # the stage now.
+    unapplied = check(rows)
     if unapplied:
         sys.exit("mutants: " + "; ".join(unapplied))
     # The unmodified source (no build folders), copied once; each fault gets a copy of it. Its
