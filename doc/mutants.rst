@@ -28,11 +28,15 @@ The stage
    is printed as OPEN with what happened (a wall-clock time-out is no kill); it fails the stage
    only when it cannot be applied or built. Every open fault is listed in :doc:`known_issues`.
 
-A fault is applied by exact match of its old text: on its recorded line if the old text occurs
-there once, or else on the one line of the file that holds it (a line that moved still applies).
-If the old text is not in the file, or is on several lines none of which is the recorded one,
-the stage fails with the fault's id: the line changed, and the fault must be drawn again. A fault
-that cannot be applied is never a pass.
+A fault is applied to its drawn line, followed from the commit of its draw to the tree being
+tested through git's diff of its file (the table's draw column names the commit, its line column
+gives that commit's line): the line must be unchanged since the draw and hold the old text once.
+A line that only moved still applies; a line that was changed or removed, or a file that is gone,
+fails the stage with the fault's id before anything is built: the fault must be drawn again. A
+fault that cannot be applied is never a pass. The match never falls back to another line holding
+the same text (the old texts of M02 and M18 occur on several lines of their files). ``make
+mutants-check`` runs this check alone (no build); it needs the repository's history back to the
+commits of the draws (a shallow clone fails it).
 
 A fault is *killed* when its test, which passes on the unmodified copy, fails on the faulty copy
 through one of the testbench's own checks: the reference-model scoreboard, another checker of the
