@@ -231,6 +231,11 @@ def outcome(log, unit=False):
     stamp = re.search(r"^\[(\d+)\] [\w.]+: " + re.escape(reason[:60]), text, re.M)
     wdog = re.match(r"watchdog: (\d+) cycles", reason)
     cyc = stamp.group(1) if stamp else wdog.group(1) if wdog else None
+    # A message printed without a cycle (the fault model's): the first checker's or test's error
+    # line stamped with one.
+    first = re.search(r"^\[(\d+)\] [^\n%]*?(checker: |error: )", text, re.M)
+    if not cyc and first:
+        cyc = first.group(1)
     # The unit benches stop at the failing check, with a 10-unit clock period.
     stop = re.search(r"^\[(\d+)\] %Fatal: .*FAIL", text, re.M)
     if unit and stop and not cyc:
