@@ -69,9 +69,6 @@ Verification infrastructure
 * Mutants stage, M05 waived: the load unit's TCM response flag reset to 1 survives its tests;
   argued to have no effect (it is read only under the ME valid, which is reset), not proved
   (:doc:`mutants`, *Survivors*).
-* Mutants stage: a fault whose old text occurs on several lines (M02: three, M18: two) applies on
-  its recorded line; if edits move another occurrence onto that line, the fault lands there
-  without an error.
 * The proofs of ``ib_store_buffer`` and ``ib_axi_id_timeout`` hold within the environment rules
   they assume (no push when full or in a flush cycle, a commit only with a speculative entry; a
   start only on a free ID, responses only for an outstanding or quarantined ID, a limit below
