@@ -75,6 +75,8 @@ offset      name        access  built
 ``0x01C``   ABSSTATUS   RW      see the end of the chapter
 ``0x040``   TCTRL0      RW      see the end of the chapter (trigger n: TCTRLn at ``0x040`` +
                                 8n, TADDRn at ``0x044`` + 8n, up to ``0x05C``)
+``0x100``   TRCTRL      RW      trace registers ``0x100``-``0x12C``: :doc:`trace`, "Registers"
+                                (answered by the trace unit; ``0x130``-``0x13C`` unmapped)
 ==========  ==========  ======  ==========================================================
 
 DCTRL (reset 0 by the debug reset; the core reset does not change it)
@@ -331,12 +333,14 @@ Latencies, in core cycles from the edge after the ABSCMD write (BUSY rises) to t
 BUSY falls, measured by ``make test-top-ftl-dbg_abs_lat-c_mix`` and
 ``make test-top-channel-dbg_abs_lat-c_mix`` at three halts of the program (the same in both
 configurations, and the same for every command of a kind, unless said otherwise): GPR read or
-write 8; CSR read or write 12 (also a CSR refused, ERR 3); memory read from the DTCM or the ITCM
-14 (also a misaligned or unmapped one, ERR 3); memory write into the DTCM 15 (the store
-drained); memory read from AXI memory 14 for a D-cache hit and, for the first read (a miss; the
-memory model's latency is random), 24 in ftl and 27 in channel; peripheral port, with the model
-answering in the next cycle, read 17, write 18, a read answered with an error (ERR 4) 17; a
-peripheral read answered 240 cycles late 256. The dpc command and a refused command never set
+write 8; CSR read or write 14 (also a CSR refused, ERR 3); memory read from the DTCM or the ITCM
+16 (also a misaligned or unmapped one, ERR 3); memory write into the DTCM 17 (the store
+drained); memory read from AXI memory 16 for a D-cache hit and, for the first read (a miss; the
+memory model's latency is random), 29 in ftl and 28 in channel; peripheral port, with the model
+answering in the next cycle, read 19, write 20, a read answered with an error (ERR 4) 19; a
+peripheral read answered 240 cycles late 258. Each is two cycles more than while every CSR write
+refetched: the issue stage holds a CSR instruction of a sequence behind a writing one
+(:doc:`csr`). The dpc command and a refused command never set
 BUSY. One APB transfer takes about 20 core cycles (from the crossing cells, not measured), so a
 debugger polling ABSSTATUS after a command into a TCM finds BUSY already 0.
 
@@ -382,6 +386,10 @@ bits     field     meaning
 9        HIT       set when the trigger fires (alone or in a chain); a TCTRL write stores the
                    bit as written (0 clears it); a trigger that fires in the cycle of the write
                    sets it
+11:10    TRACE     0 the ACTION above; 1 trace start, 2 trace stop (3 reserved, as 0): a chain
+                   whose last trigger has TRACE 1 or 2 is checked by the trace unit on the
+                   retired instructions instead of by the core, and never stops an
+                   instruction (:doc:`trace`, "Filters and trace triggers")
 =======  ========  =========================================================================
 
 Other bits read 0. A trigger with none of EXEC, LOAD, STORE set, or none of M, U, never

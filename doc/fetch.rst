@@ -89,7 +89,9 @@ blocks start at offset 0. Only the segment's halfwords enter the realignment buf
 PC select (F1)
 --------------
 
-``cur_pc``, the PC whose block is looked up and requested in the cycle, is in priority order:
+``cur_pc``, the PC whose block is looked up and requested in the cycle, is in priority order
+(the selects are the raw registered redirect valids, fetch's copies, see :doc:`pipeline`; the
+priority applies here and in the predictor restore only):
 
 1. commit redirect (``commit_redirect_i.pc``),
 2. execute redirect (``ex_redirect_i.pc``),
@@ -98,6 +100,14 @@ PC select (F1)
 5. ``boot_addr_i`` in the first cycle with ``fetch_enable_i`` high after reset,
 6. ``f1_pc``: the prediction or the sequential block registered by the last granted request,
    or the same PC again when the last request was not granted.
+
+Every candidate is a register (or the static boot address), so the request address is the
+output of one six-way priority multiplexer. Beside it, each candidate's ITCM region (an
+address compare against the ITCM base) is decoded in parallel and selected the same way
+(``imem_itcm_o``): the top level routes the request to the ITCM or the I-cache by that bit
+instead of decoding the multiplexed address. The I-cache's flush (``imem_flush_o``) and the
+ITCM arbitration's flush (``imem_flush_itcm_o``) are each the OR of their own copies of the
+commit, EX, decode and repair valids.
 
 The lookup of ``cur_pc`` gives the next PC used when the request is granted: the predicted
 target, the halfword after a not-taken predicted branch when the block must be split (see
@@ -139,7 +149,12 @@ back-pressured, so a request is made only when the response will fit:
   check passes.
 
 The check depends on registered state and the extraction amount of the cycle only, not on the
-prediction, which decides the real segment length later in the cycle.
+prediction, which decides the real segment length later in the cycle. ``E`` and the queue's
+next fill are taken from the extraction as it would be without a flush (``ext_nf_o`` of the
+buffer, ``ext_nf_i`` of the queue): the restart itself passes the check, so the check does not
+wait for the restart (the OR of the redirect valids), which would otherwise gate the extraction
+at its start (the buffer stops extracting in a flush cycle). Outside a restart both are the
+extraction of the cycle (asserted in ``ib_realign``), so the request decisions are the same.
 
 Why the response fits: responses come in order, so every older live segment is written before the
 new one. With ``C = 0`` the bound holds without any later extraction. With ``C = 2`` the queue
@@ -171,12 +186,9 @@ mispredict cost at the four cycles of the architecture, the first request after 
   The memory side grants the following block with the request (``imem_dbl_gnt_i`` with
   ``imem_gnt_i``) when it can read it in the same cycle: the ITCM when the other bank (the
   following block is always in the other bank) has no request, no busy cycle and no lock, and
-  the block is inside the ITCM. The I-cache grants single blocks: its data entry is the whole
-  line, so the next block of the same line could be returned with a hit, but a miss answers
-  the critical block from its fill buffer before the next block's beats arrive, and a target
-  in the last block of a line needs the next line, which its one-port arrays cannot read in
-  the same cycle (a response without the second block, answered later on its own, is the
-  extension this port leaves room for). Without the double grant fetch continues as with a
+  the block is inside the ITCM; the I-cache for a cacheable request that enters its lookup
+  stage, reading the next line's set with the line's when the target is the last block of a
+  line (:doc:`icache`, double grant). Without the double grant fetch continues as with a
   single request.
 * Double lookup: in the same cycle ``ib_bpu`` looks up the next block too (second read port of
   the BTB and of the gshare table, ``ib_bpu_seg`` instanced twice). When the target's block has
@@ -222,7 +234,8 @@ a double response is checked in F2 instead, from the block address registered in
 entry (two more ``ib_pmp_match`` and ``ib_pmp_perm``), so that F1 forms no second address; the
 privilege cannot change in between (it changes only with a commit redirect, which drops the
 response). Its ``err`` and ``uncorr`` flags come with ``imem_rsp_hi_i``. The fetch request's
-``user`` bit is set in U-mode.
+``user`` bit is set in U-mode. ``imem_deny_o`` (with the request) is high when neither granule
+of the requested block is executable: the I-cache makes no bus read for such a request.
 
 Realignment buffer
 ------------------
@@ -240,6 +253,7 @@ field           meaning
 ``pred_taken``  that hit is predicted taken
 ``ghist``       global history before the prediction of an instruction ending here
 ``ras_ptr``     return-stack pointer before the segment's prediction
+``ras_top``     return-stack top entry then
 ==============  =========================================================================
 
 Each cycle the extracted halfwords (0 to 4) are removed at the head, the rest shifts down, and the
@@ -407,13 +421,14 @@ event                    restored state
 =======================  ==================================================================
 EX mispredict            ``ghist = bp.ghist`` shifted with the actual direction for a
 (``bp_update_valid_i``   conditional branch, ``bp.ghist`` otherwise; RAS pointer
-and ``mispredict``)      ``bp.ras_ptr``, then a call pushes pc + 2/4 and a return pops
-DE redirect              ``ghist`` and RAS pointer of the last instruction decode took (the
+and ``mispredict``)      ``bp.ras_ptr`` and top entry ``bp.ras_top``, then a call pushes
+                         pc + 2/4 and a return pops
+DE redirect              ``ghist``, RAS pointer and top of the last instruction decode took (the
                          JAL: decode does not take the instruction after it); a call pushes
                          ``ret_addr``. Decode passes the JAL on marked predicted taken, so
                          EX trains the BTB with it without a second redirect
-repair                   ``ghist`` and RAS pointer of the flagged halfword
-commit redirect          ``ghist`` and RAS pointer of the instruction at which execution
+repair                   ``ghist``, RAS pointer and top of the flagged halfword
+commit redirect          ``ghist``, RAS pointer and top of the instruction at which execution
                          restarts (``commit_ckpt_i``, registered with the redirect by
                          ``ib_commit``): the trapping instruction, or for an interrupt the
                          oldest instruction in WB (the state before it); for a return or a
@@ -426,8 +441,13 @@ commit redirect          ``ghist`` and RAS pointer of the instruction at which e
 Priority when several come together: commit, then EX, then DE, then repair. An EX or DE restore
 in the cycle of a commit redirect belongs to an instruction younger than the commit point
 (flushed), so it is ignored. A value pushed in the same cycle
-is forwarded to the return-stack top of that cycle's lookup. Entries overwritten on a wrong path
-are not restored (only the pointer).
+is forwarded to the return-stack top of that cycle's lookup. Every prediction checkpoints the
+return-stack top entry with the pointer (``ras_top`` in the segment, in each halfword of the
+realignment buffer and in ``ib_bp_info_t``, as the history is), and a restore writes it back
+to the entry below the restored pointer (forwarded to that cycle's lookup), so a wrong-path
+return followed by a wrong-path call, which overwrites the top entry, leaves no trace; a
+speculative push in the restore cycle is written after it and wins. Entries further below the
+top that a longer wrong path overwrote are not restored.
 
 Training
 ~~~~~~~~
@@ -461,9 +481,10 @@ mispredict (EX redirect at t)     target requested at t (F1), in decode at t+2, 
                                   requested, code in the I-cache) decode gets
                                   only the instructions complete in the target's segment in
                                   t+2, the next block follows in t+3.
-                                  Measured: 3.996 cycles per mispredict from the ITCM (ftl;
-                                  4.49 with single fetch), ``make test-top-ftl-branch_perf``;
-                                  from the I-cache 4.49 (single fetch),
+                                  Measured: 3.992 cycles per mispredict from the ITCM (ftl;
+                                  4.49 with single fetch), per mispredict from the trace
+                                  worst 4 and mean 4.000, ``make test-top-ftl-branch_perf``;
+                                  from the I-cache 4.521 (single fetch),
                                   ``make test-top-ftl-axi-branch_perf``
 decode redirect (at t)            target requested at t, in decode at t+2
 repair (detected at t)            restart requested at t+1, in decode at t+3

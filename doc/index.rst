@@ -23,8 +23,10 @@ SECDED, and AXI4 ports, for the firmware of SSD controllers.
    irq
    pmp
    debug
+   trace
    tcm
    fault
+   lockstep
    common_cells
    refmodel
    verification

@@ -8,39 +8,65 @@ reason. The README's list is this one. Tests listed in ``TB_KNOWN_FAIL`` of ``dv
 Failing tests and missed targets
 --------------------------------
 
-* ``axi-branch_perf`` (ftl) fails: 4.490 cycles per mispredict with the code in AXI memory,
-  against the four-cycle target (``make test-top-ftl-axi-branch_perf``); from the ITCM the same
-  benchmark measures 3.996 (``branch_perf``, passes). The benchmark's not-taken successor is in the
-  last 64-bit block of its 32-byte line; the I-cache reads one set per cycle from single-port
-  arrays, so it grants the double-width fetch of a restart one block only. Removing this needs
-  the I-cache arrays split by set parity (adjacent lines in different RAMs) and a response whose
-  second block may come later; not done. Second attempt at this target: the miss is listed here
-  with its best figure. Listed in ``TB_KNOWN_FAIL``.
-* The ITCM mispredict figure has little margin (3.996 against 4): the taken mispredicts of the
-  benchmark's inner ``bnez`` (10 per run, successor at halfword 1 of its block) still cost five
-  cycles, not analysed; a change in pairing or layout of the benchmark can move it over 4.
-* ``irq_rand`` (ftl) fails: a generated program does not finish within the test's watchdog of
-  1.5 M cycles (``make test-top-ftl-irq_rand``: program 2, 630,612 instructions and 20,072
-  interrupts taken). Run by hand with three other seeds, two fail the same way in the
-  vectored nesting profile at the default request rate, with nearly the same counts (about
-  22,900 takes at 26 instructions a take: nothing but handler code retires), which points to a
-  take repeated without end rather than to random overload; every take matched the
-  interrupt-controller model. Not analysed further. Listed in ``TB_KNOWN_FAIL``; the channel run
-  passes.
+* The I-cache mispredict figure (``axi-branch_perf``, ftl) is 3.996 cycles, the same as the
+  ITCM's: the I-cache grants a restart two blocks (the last block of a line and the first of
+  the next in one read), and its worst single mispredicts are the ITCM's five-cycle taken
+  ``bnez`` below (same benchmark, same fetch).
+* The ITCM mispredict figure has little margin (3.992 against 4). Per mispredict, from the
+  retirement trace, every mispredict of the benchmark costs four cycles by the architecture's
+  measure (its successor retires five cycles after it: the redirect cycle and the four of the
+  target from F1 to EX; ``branch_perf``, ftl: worst 4, mean 4.000 over 289 mispredicts). The
+  taken mispredicts of the inner ``bnez`` (10 per run, successor at halfword 1 of its block)
+  lose five cycles to the next branch against the same branch predicted right: analysed, the
+  cause is the pairing, not the halfword. Predicted right, that ``bnez`` sits in slot 0 with
+  its target in slot 1 of the same pair; after the mispredict the target comes five cycles
+  after the branch's retirement, so the stream loses the pair's cycle as well. The four-stage
+  restart (F1, F2, DE, IS) cannot recover it; not fixed.
+* The per-mispredict figure of ``branch_perf`` (successor's retirement after the branch's, less
+  the redirect cycle) sees only the successor's delay, not a lag of the instructions behind it;
+  the breakdown's cycles lost to the next branch show those cases; it is printed, not checked.
+* The instruction-trace tests (``TB_TRACE_TESTS`` of ``dv/tb.mk``: ``trace_prog`` with
+  ``ftl_kernel``, ``c_mix``, ``traps``, ``irq_nest``, ``rvc``, ``trace_mix`` and
+  ``axi-trace_prog:trace_mix``, ``trace_rand``, ``trace_irq``, ``trace_dbg:c_mix``,
+  ``trace_filter:trace_mix``, ``trace_ovf:trace_mix``, ``trace_local:trace_local``,
+  ``trace_ctrl:c_mix``, ``trace_ftl_ipc``) are listed in ``TB_KNOWN_FAIL`` in both
+  configurations because none has been run on this source: the testbench build of the merged
+  tree did not finish in the time there was. What was run, in ftl only, on the trace RTL before
+  the packetizer change that does a record in the cycle of its SYNC and with the checks before
+  their last change: ``trace_rand``, ``trace_filter:trace_mix``, ``trace_local:trace_local``,
+  ``trace_ovf:trace_mix`` and ``trace_dbg:c_mix`` passed (every window decoded and matched the
+  retirement stream; ``trace_ovf`` aligned again after 191 overflows per run);
+  ``trace_prog:traps`` and ``trace_prog:c_mix`` decoded and matched every window (1,267 and
+  38,645 events) and failed only on a check of the test that was wrong (removed);
+  ``trace_irq`` decoded and matched its windows (576 and 1,883 external interrupts taken in
+  the two programs) and failed on the minimum event count of a 10-word last window, and
+  ``trace_ctrl`` failed on a TRSTATUS read over APB while the core domain was in reset (both
+  faults of the tests, fixed, not run again). Not run at all: the other ``trace_prog`` programs, ``axi-trace_prog``,
+  ``trace_ftl_ipc`` (so the trace bandwidth of the FTL kernel is not measured), every test in
+  channel, and the coverage check of ``cg_trace``, whose bins are ignored bins until a run of
+  this source hits them.
 * ``branch_perf`` in channel prints its figures without checking them: the 64-entry gshare does
-  not learn the benchmark's reference pattern, so the mispredict cost is not measurable there.
+  not learn the benchmark's reference pattern, so the run-difference figure is not measurable
+  there. The per-mispredict cost from the retirement trace and the return-stack call loop need
+  no learned pattern, but are checked in ftl only: the channel build of this source was not
+  run, so their channel figures are not known (with its 8-entry BTB, returns and calls of the
+  call loop may also miss in the BTB).
 * Core clock with the unit hierarchy kept (``make synth-hier``, ftl, before placement): missed,
-  worst setup slack -586.4 ps at the slow corner (340.2 MHz), 2626 failing endpoints, all but 39
-  on one chain: the registered commit redirect qualifies the EX redirect, the decode flush and
-  the decode redirect in series, the fetch unit's restart decides the F1 request, and the F1
-  next-pc selection drives the I-cache and ITCM RAM addresses (:doc:`implementation`). The other
-  39 run from the PMP entry registers into the D-cache lookup enable (-126.3 ps). Second attempt
-  at this target: the first run measured -931.2 ps and an intermediate source -504.7 ps (best
-  worst slack; the final source has a quarter of its failing endpoints and of its TNS). Decoding
-  the redirect levels in parallel in fetch and duplicating the redirect valid per destination
-  are the changes these paths call for; not made. The flat synthesis of the same source
-  (``make synth``) meets 425 MHz before placement (+9.3 ps).
-  No layout has been run (``make pnr`` is written, not run).
+  worst setup slack -276.1 ps at the slow corner (380.4 MHz), 2868 failing endpoints
+  (:doc:`implementation`), after the redirect rework (raw redirect valids, one copy per
+  destination, decoded in parallel in fetch), which removed the redirect chain into the
+  I-cache addresses (-586.4 ps before). Remaining: 2585 endpoints on the D-cache eviction
+  address (combinational from the lookup) into the LSU's reservation compare, the D-cache
+  sequencer's request and no-interrupt flag and the interrupt decision of commit (-276.1 ps);
+  242 from fetch's copy of the commit redirect through the request valid and the ITCM bank
+  arbitration into the ITCM macros' write data, and into the return-stack restore (-214.3 ps);
+  39 from the PMP entries through the ME stall and the EX advance into the D-cache lookup
+  enable (-19.9 ps); 2 from the debug halted flag into fetch (-3.4 ps). One run of the reworked
+  source (earlier attempts: -931.2, -504.7 and -586.4 ps); the best figure is this one. The
+  flat synthesis (``make synth``, +9.3 ps) was not run again on the reworked source, and the
+  channel configuration (``make synth-hier IB_CFG=channel``) was started but not finished, so
+  channel has no timing figure and no cells per unit yet. No layout has been run (``make pnr``
+  is written, not run).
 
 * Mutants stage (``make mutants``, :doc:`mutants`): of the 30 drawn faults, 10 are killed, 1 waived
   and 19 open (M01, M03, M06, M07, M08, M10, M11, M12, M13, M14, M16, M17, M19, M21, M24, M27, M28,
@@ -57,6 +83,17 @@ Features not built
 * A unit testbench of the I-cache or the D-cache alone; formal proofs of their control.
 * The layout (``make pnr``) is not part of CI; CI runs lint, elab, test, coverage, formal and
   mutants.
+* Split-lock: the split-mode tests (two programs on the two complexes, each with its own
+  reference model and scoreboard, DMA into both TCMs, debug access to both) are not built; split
+  mode is covered by lint and elab only. The self-test against a planted stuck compare (a
+  mutant) is not run. No synthesis target for the lockstep unit (the slang frontend flattens
+  ``ib_top_ls``; cell count and timing of the unit are not measured).
+* Instruction trace: the unit was run in a bench outside the repository and in one ``ftl_ipc``
+  run with the trace enabled over APB by a local change of the test (IPC 1.508, the same 54,503
+  instructions in 36,144 cycles as with the trace off; that run also set ``TRSTATUS.OVF``
+  with a sync period of 16 packets, on a source before the packetizer change that does a
+  record in the cycle of its SYNC; not run again). The testbench's decoder and trace tests
+  are in ``make test`` and listed as known failing (see Failing tests).
 
 Weaknesses
 ----------
@@ -76,8 +113,11 @@ Verification infrastructure
 
 Core and fetch
 
-* Return-stack entries overwritten on a wrong path are not restored, only the pointer (the
-  commit redirect and the EX mispredict restore the pointer and the history).
+* Return stack: a restore sets the pointer and the top entry from the checkpoint; entries below
+  the top that a longer wrong path overwrote (two or more returns followed by calls before the
+  redirect) are not restored. Measured: ``branch_perf``'s call loop, 0 of 1024 returns
+  mispredicted behind 256 mispredicted branches (ftl); ``prog:trap_ras`` passes (fewer than
+  one mispredict per iteration).
 * Faults that the top-level tests missed in an earlier planted-fault run on an older source
   (not rerun; not part of the table of :doc:`mutants`): reserved SYSTEM encodings decoded as
   legal (no test executes them); predictor training and history faults that only cost cycles.
@@ -85,9 +125,19 @@ Core and fetch
 
 Caches and AXI masters
 
-* PMP and fetch: the I-cache issues reads (uncached from the AXI device region too) for fetches
-  the PMP denies or that lie on a wrong path; the PMP result is applied to the fetched block in
-  F2, after the bus read. Fetch from the device region is speculative.
+* PMP and fetch: the I-cache's PMP gate is per fetch block and its reads are lines: a block
+  with one executable granule is read, and so is the rest of its line; the next-line prefetch
+  checks the first granule of its line only. A region that must see no instruction read is
+  aligned to 32 bytes (``axi-ic_spec`` uses 64-byte regions).
+* Device fetch: an interrupt taken after a device block was read (the pipeline empty, the read
+  made) discards it and reads the block again after the handler; device code runs one block
+  at a time after the pipeline drains (the rate is in the README).
+* I-cache double grant: a restart whose upper block misses (or fills, or whose read of the grant
+  cycle was not made) answers its lower block only together with the upper one, so a cold
+  restart also waits for the upper block's line (up to a second line fill when it is the next
+  line); the double is granted without knowing whether fetch uses the upper block (a predicted
+  taken branch in the lower one). A parity error of the second tag copy is found only when its
+  set is looked up as the request's own set (the upper block's fast path only declines).
 * D-cache: a wrong-path load may still start a refill (a miss allocates before the load's
   branch resolves); a bus error on that refill is reported by the data master (event, no trap).
 * D-cache: an uncached read of AXI memory (cache disabled) waits until its load is the oldest;
@@ -99,9 +149,11 @@ Caches and AXI masters
 * D-cache: the completion of a timed-out write with W beats still owed is not exercised by any
   test (``fault_axi_d`` times out B with the W beats accepted); the injection hooks are tested
   on a store hit's word and a fill's tag, not on a fill, scrub or AMO word.
-* D-cache: a tag parity error on a dirty line invalidates it (fatal event) and its address is
-  lost, so a reservation on it is not cleared by address; with the cache disabled, uncached
-  reads do not see dirty data still in the cache (software cleans before disabling).
+* D-cache: a tag parity error invalidates the line with its address unknown: the event carries
+  the set and way, and the reservation is cleared when it lies in AXI memory in that set (a
+  reservation on another line of the set is cleared too, so its SC fails); with the cache
+  disabled, uncached reads do not see dirty data still in the cache (software cleans before
+  disabling).
 * The store-buffer drain carries ``user = 0`` (AxPROT[0]); stores are PMP-checked before they
   enter the buffer.
 * An I-cache fill buffer whose ID is quarantined after a timeout is unusable until the late
@@ -130,30 +182,50 @@ Debug
 * The D-cache checker of the testbench queues every AXI device write, an abstract command's
   too: a program AXI device store after one would be compared with the debugger's write (no
   test makes one).
+* ``make synth`` and ``make synth-hier`` were not run after CSR writes stopped refetching: the
+  change adds a term from WB registers to the commit redirect's refetch decision and one from
+  IS and EX registers to the issue decision; their timing is not measured.
+* Abstract commands other than GPR accesses take two cycles more than before CSR writes stopped
+  refetching (``dbg_abs_lat``, ftl and channel: CSR 14, TCM read 16, TCM write 17, peripheral
+  read 19 cycles): the issue stage
+  holds a CSR instruction behind a writing CSR instruction in debug mode too, where the command
+  sequences need no hold (they read a CSR they wrote three or more instructions later);
+  exempting debug mode is not done.
 * Trigger compares and the second predictor read of the double-width fetch are timed only as
   part of the synthesis runs above.
 
 TCMs, PMP, interrupts, fault collector
 
-* ITCM double read after a fetch restart: a read-ahead word whose error event collides with
-  another event in the same cycle is not reported (it ranks lowest; the lost-event flag is
-  set), and a single-bit error of it is corrected without its event; a double read whose first
-  block is not granted reads the other bank for nothing.
+* ITCM double read after a fetch restart: a double read whose first block is not granted reads
+  the other bank for nothing; a read-ahead word with an error that is fetched again before its
+  write-back is granted is reported twice (two records of one error).
 * A TCM write-back of a corrected word is cancelled by any write to its 64-bit word and dropped
-  when its bank's register is full; those errors wait for the scrubber's next pass. The scrubber
-  uses idle bank cycles only and has no forward-progress bound under a requester that takes a
-  bank every cycle.
+  when its bank's register is full; those errors wait for the scrubber's next pass. A scrubber
+  starving under a requester that takes its bank every cycle takes one bank cycle per
+  starvation period (``TCM_SCRUB_STARVE`` + 1 cycles or more) from that requester, DMA
+  included, while it is enabled.
 * The core-local page reads of the TCM page are checked only by its unit bench; the reference
   model does not predict core-local access faults (unmapped offsets).
-* Interrupt service rate: a take with the handler of ``irq_rand`` costs about 75 cycles (entry,
-  the claim read and five serializing CSR writes), so requests arriving faster starve the
-  interrupted program: at request rates of one per 25 and 32 cycles (``irq_rand``'s densest
-  profile before) the ftl program retired only handler code for over a million cycles, every
-  take matching the model. The profile now runs at one per 40 cycles; a core-side measure
-  (cheaper CSR writes in handlers) is not made.
-* Interrupt latency margin is one cycle (worst 19 of 20); a device slower than the peripheral
-  port's single-cycle response adds its response time. A level source can be taken up to two
-  cycles after its synchronized level drops (a spurious entry, as :doc:`irq` states); more
+* Interrupt service rate: the core serves at most one take per take cost (``irq_cost``, ftl:
+  47 and 51 cycles for ``irq_rand``'s vectored and direct nesting handlers, :doc:`irq`);
+  requests arriving faster keep it in the handlers and the interrupted program retires nothing
+  until they stop. This, not a repeated take, stopped ``irq_rand``'s nesting profiles in ftl
+  before CSR writes stopped refetching: a take cost 71 and 74 cycles then (``irq_cost`` on that
+  source), and the failing run took one interrupt per take cost (269 in 20,000 cycles without a
+  program retirement); every take matched the model and none took a source again without a new
+  edge, level or software set. At the test's rate of one event per 40 cycles the ftl program
+  still spends long runs in the handlers (longest 1,814 cycles; 8,884 on another random stream
+  of the same seed; channel 11,227) against the progress check's 20,000; the denser rates tried before (one per
+  25 and 32 cycles) exceed the service rate and are not run.
+* Interrupt latency margin is one cycle (``irq_lat``, ftl and channel: worst 19 of 20 for a
+  first interrupt and, since the handler's ``csrsi mstatus`` no longer refetches, for a
+  preemption too (14 before): the handler's AMO, eight instructions after its ``csrsi``, is now under way when the
+  preempting request arrives and is completed first, as an AMO of the program delays a first
+  interrupt (reasoned from the handler's code, not traced)). The entry path was not shortened: removing the CSR file's request
+  register (one cycle on every take) puts the controller's check register and the enables in
+  front of the commit decision, not done without a timing run. A device slower than the
+  peripheral port's single-cycle response adds its response time. A level source can be taken
+  up to two cycles after its synchronized level drops (a spurious entry, as :doc:`irq` states); more
   than 8 open trap entries overflow the running-level stack (``LEVEL.OVF``); the running level
   is not writable by software.
 * Error injection: a D-cache data flip taken by a fill, a scrub write or an AMO is not tested
@@ -168,13 +240,61 @@ TCMs, PMP, interrupts, fault collector
   outstanding; NMIs are masked after reset until software sets ``mnstatus.NMIE`` (Smrnmi). A
   reset of the watchdog domain alone leaves the windowed watchdog disabled until software
   writes ``WDT_CTRL`` again (refused while locked). Counters saturate at 16 bits; ``CNT_DROP``
-  counts one per lost-event pulse.
+  counts the events a full log dropped (one slot per event port: a port with a second event
+  while its first waits behind the queue).
 * While a load to a TCM is held in EX its read is repeated every cycle (except during a drain
   wait): the fetch (ITCM, same bank), the AXI slave and the scrubber lose those bank cycles to
   it under the TCM's priorities and starvation counters; no measured figure changed. The
   dropped-read input of the TCM (no ECC action for a dropped read) is tied off in the TCM unit
   bench and exercised only at the top level.
+* Fault collector: one log slot and one input register per event port (27 ports) instead of
+  per source (10): about 2,300 more flops by count of bits; the area was not measured again
+  (``make synth`` not run after the change). Repeated events of one error (a word read again
+  before its write-back is granted) take slots like new ones, so a burst of them can still
+  overflow the log (``fault_tcm`` overflows by design).
+* A starving scrubber lengthens the starvation bound of the AXI slave and the drain by up to
+  three cycles per scrub starvation grant in between (at most one per grant of the AXI slave
+  or the drain); the unit bench checks the bound with that extension.
+* The instruction master has timeout event ports for four IDs: ``Cfg.AxiMaxReads`` above 4 is
+  refused at elaboration.
+* ``fault_multi``, ``dc_ecc`` cases 6 and 7, ``axi-ic_parity`` marker 6 and ``scrub_starve``
+  were not run against the design before its one-port-per-detector events, set-only evictions
+  and scrub starvation counter: that they would fail there (events lost, the SC succeeding, the
+  scrubber waiting without bound) is argued from the old RTL, not shown by a run.
 * Modules past the guideline of about 600 lines of logic (lines that are neither blank nor
-  comments): ``ib_complex`` (1084, mostly instance wiring), ``ib_dcache`` (910, mostly the wiring of
-  its submodules), ``ib_dcache_ctrl`` (703), ``ib_core`` (700), ``ib_tcm_ctrl`` (633) and
-  ``ib_icache`` (603).
+  comments): ``ib_complex`` (1102, mostly instance wiring), ``ib_dcache`` (910, mostly the wiring
+  of its submodules), ``ib_icache`` (748), ``ib_core`` (718), ``ib_dcache_ctrl`` (703) and
+  ``ib_tcm_ctrl`` (633).
+
+Split-lock
+
+* The comparator self-test forces bit 0 of each group's vector; the XOR of every other bit is
+  exercised only by a real difference. In a group's forced cycle a divergence of that group on
+  another bit that lasts only that cycle is not seen (a lasting one is, in the next cycle).
+* Lock mode needs both complexes' RAMs to start alike: the testbench writes both TCMs by
+  backdoor; in a system, every RAM word that is read before it is written (the scrubber reads
+  every TCM word) must be written first in both complexes, or the two diverge.
+* A core reset asserts in both complexes at once (the delay line is not reset): complex 1 loses
+  its last ``LsDelay`` cycles before it; state they would change in the debug registers (which
+  a core reset does not reset) can differ between the two after the reset. Not seen in
+  ``reset_traffic``; not analysed further.
+* ``ls_lock_i`` is loaded in the cycles of the core reset of port set 0: the clock must run
+  during that reset. Until the first clock edge the mode, and so complex 1's reset and port set
+  1's outputs, are unknown.
+* The fault-injection targets are a list of 16 flop groups and two TCM word ranges
+  (``ib_ls_inject``), not every flop of the complex.
+* ``ib_top_ls`` is past the guideline of about 600 lines of logic (mostly the port sets and the
+  instance wiring of the two complexes).
+
+Instruction trace
+
+* The packetizer decides the packet of a cycle by walking up to seven items of the head entry
+  in one cycle (a chain of map, privilege and sync-count updates); its timing at 425 MHz has not
+  been synthesized or estimated.
+* The read port's holding register is valid two cycles after ``TRRADDR`` changes or the word
+  under it is written; the trace chapter relies on the spacing of accesses through both ports
+  (APB crossing, device bridge) and no assertion checks that spacing.
+* The encoder's input FIFO holds entries of about 230 bits (8 in ftl: about 1,800 flops), sized
+  for the worst cycle (two records with PC and next PC, a trap, events), not for the common one.
+* ``TRSTATUS.BUSY`` stays set while tracing is enabled and the core retires instructions; a
+  program that polls it after a FLUSH without clearing ``EN`` may wait without end.

@@ -206,18 +206,41 @@ then resolves as slot 0 of a later pair. In the cycle EX advances with the resol
   mispredicted BTB alias: ``pc``, ``is_rvc``, ``cf_type`` (``CF_BRANCH`` for an alias),
   ``taken`` (0 for an alias), ``target``, ``mispredict``, and the prediction checkpoint ``bp``.
 
-Both registers are asserted for one cycle, the cycle after resolution, and are masked in a
-flush cycle (the branch is then younger than the trapping instruction). In that cycle the EX
-stage drops its pair (the wrong-path pair IS handed over at the end of the resolution cycle),
-and ``ib_idu`` is flushed (``flush_i = commit redirect | EX redirect``). The redirect is
+Both registers are asserted for one cycle, the cycle after resolution; ``ex_redirect_valid_o``
+and ``bp_update_valid_o`` are masked in a flush cycle (the branch is then younger than the
+trapping instruction). In that cycle the EX stage drops its pair (the wrong-path pair IS handed
+over at the end of the resolution cycle), and ``ib_idu`` is flushed (``flush_i = commit
+redirect | EX redirect``). The redirect is
 registered only when EX advances, so a branch held in EX by ME does not redirect until it
 moves on, and the pair behind it is still in IS then.
 
 Penalty: branch in EX in cycle t, target in F1 in t+1, in EX in t+5: four cycles. A correctly
 predicted branch costs nothing here.
 
-Redirect priority at fetch: commit (WB) > EX > DE (see :doc:`interfaces`). ``ib_core`` passes
-each producer's registered redirect unchanged except for the flush mask above.
+Redirect distribution. Each producer registers its redirect valid once per destination, so
+that no single flop drives more than one unit (the copies carry the synthesis attribute
+``keep``, which stops them from being merged; an assertion in each producer checks that the
+copies equal the valid):
+
+================  =====================================================================
+producer          copies (``ib_fetch_pkg::Rdst*``)
+================  =====================================================================
+``ib_commit``     fetch, I-cache flush, ITCM arbitration, decode/issue flush, EX and ME
+                  flush, LSU flush (``commit_redirect_dst_o``)
+``ib_ex_stage``   fetch, I-cache flush, ITCM arbitration, decode/issue flush
+                  (``ex_redirect_dst_o``)
+``ib_idu``        fetch, I-cache flush, ITCM arbitration (``de_redirect_dst_o``)
+``ib_realign``    the repair: fetch, I-cache flush, ITCM arbitration (``repair_dst_o``)
+================  =====================================================================
+
+The copies are the raw registered valids: the EX and decode copies are not masked by an older
+redirect of the same cycle. Every destination gives the older one priority itself: fetch in
+its next-PC selection and the predictor restore (commit > EX > DE > repair), decode and issue
+by flushing on either the commit or the EX copy. "Any redirect" (fetch's restart, the I-cache
+flush and the ITCM arbitration's flush, each the OR of its own copies) is the same whether the
+valids are masked or not, since a masked valid comes with the older redirect that masks it;
+so no redirect qualifies another in series. The masked ``ex_redirect_valid_o`` and
+``de_redirect_valid_o`` remain for the assertions of ``ib_core`` only.
 
 ME stage
 --------
@@ -236,10 +259,13 @@ result select, so the CSR read multiplexers of ``ib_csr``, ``ib_counters`` and `
 are not in front of the WB forwarding path, and the illegal flag is a flop ahead of the commit
 decision. The value read in ME equals the value the CSR holds when the instruction is in WB:
 
-* every event in WB that changes a CSR (a writing CSR instruction, a trap, an interrupt or NMI,
-  MRET, MNRET) raises the commit redirect, which flushes the CSR instruction behind it (it is
-  in WB, masked, in the redirect cycle); the privilege mode and ``mcounteren`` that the access
-  check uses change only through those events;
+* a trap, an interrupt or NMI, MRET and MNRET raise the commit redirect, which flushes the CSR
+  instruction behind them (it is in WB, masked, in the redirect cycle); the privilege mode
+  changes only through those events;
+* a writing CSR instruction does not always refetch (:doc:`csr`, Write ordering and refetch), so
+  ``ib_issue`` holds a CSR instruction in IS while EX holds a writing CSR instruction: the
+  reader is in ME one cycle after the writer's WB cycle and reads the written value (also of
+  ``mcounteren`` for the access check);
 * counters change by counting: ``ib_counters`` adds the counter's increment of the ME cycle to
   the value read (``mcycle`` +1, ``minstret`` + the instructions WB retires in that cycle,
   ``mhpmcounterN`` + its registered event), so ``minstret`` and ``mcycle`` read exactly what
@@ -297,12 +323,14 @@ exception (either slot)                 ``mtvec`` base (direct or vectored)
 interrupt                               ``mtvec`` base, or base + 4 x cause (vectored)
 NMI                                     ``Cfg.NmiVector``
 MRET / MNRET committed                  ``mepc`` / ``mnepc``
-CSR instruction that writes committed   pc + 4 (refetch)
+CSR write that refetches committed      pc + 4 (refetch)
 FENCE.I committed                       pc + 4 (refetch)
 ======================================  ===============================================
 
 A CSR instruction writes unless it is CSRRS/CSRRC (or an immediate form) with ``rs1`` (the
-immediate field) zero; every writing CSR instruction refetches, whatever CSR it writes. In the
+immediate field) zero; a write refetches only when it changes fetch, PMP, privilege or cache
+behaviour (``csr_flush_o`` of ``ib_csr``; the list is in :doc:`csr`), the others take effect in
+order without a redirect. In the
 redirect cycle fetch, DE, IS, EX and ME drop their contents, WB drops what came from ME, the
 LSU drops its uncommitted state (``flush_i``) and, after a trap, MRET or MNRET, the LR/SC
 reservation (``resv_clear_i``, registered with the redirect).

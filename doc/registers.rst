@@ -132,6 +132,8 @@ offset  name                   access  fields, reset value
 0x000   TCM_STARVE             RW      LIMIT [7:0]: lost cycles before the AXI slave or the
                                        drain is served (0 behaves as 1). Reset
                                        ``Cfg.TcmStarveReset`` (2)
+0x004   TCM_SCRUB_STARVE       RW      LIMIT [7:0]: lost cycles before a scrub read is served
+                                       (both TCMs, both scrubbers; 0 behaves as 1). Reset 16
 0x010   ITCM_SCRUB_CTRL        RW      EN [0]: scrubber enabled. Reset 0 (the RAMs must be
                                        initialized before it is enabled)
 0x014   ITCM_SCRUB_INTERVAL    RW      INTERVAL [23:0]: cycles between two word reads (0
@@ -154,3 +156,29 @@ offset  name                   access  fields, reset value
 A counter written in the same cycle as the scrubber counts keeps the written value (that count
 is lost). The scrub counters count only the scrubber's own reads; corrections of other reads are
 reported as error events (:doc:`tcm`, "Error events").
+
+Instruction trace (page 4, LPAGE_TRACE, ``LocalBase + 0x4000``)
+---------------------------------------------------------------
+
+The trace registers (``TRCTRL`` at 0x000 to ``TRR1HI`` at 0x02C), their fields and the packet
+format are specified in :doc:`trace` ("Registers"); the C names are ``IB_TR_*``. The same
+registers are in the APB debug map at ``0x100`` + offset. Two rules differ from the rest of
+this block: a write changes a register only with all four byte enables set (a partial write
+changes nothing and is not refused), and a read of ``TRRDATAI`` (0x014) increments ``TRRADDR``.
+
+Lockstep (page 15, LPAGE_LS, ``LocalBase + 0xF000``)
+----------------------------------------------------
+
+Present in ``ib_top_ls`` only (:doc:`lockstep`, registers); in ``ib_top`` the page has no unit
+and every access is refused.
+
+======  =====================  ======  ========================================================
+offset  name                   access  fields, reset value
+======  =====================  ======  ========================================================
+0x000   LS_STATUS              RO      LOCK [0] (mode sampled at reset), ERR [1], ST_BUSY [2],
+                                       ST_DONE [3], ST_FAIL [4], ERR_GROUPS [15:8],
+                                       SEEN_GROUPS [23:16]. Reset 0 (LOCK as sampled)
+0x004   LS_CTRL                WO      ST_REQ [0]: 1 starts a comparator self-test (complex 0,
+                                       lock mode, none running)
+0x008   LS_INFO                RO      LsDelay [7:0], groups [15:8] (8)
+======  =====================  ======  ========================================================

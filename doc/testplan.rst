@@ -12,8 +12,9 @@ fail), **not built** (the RTL of the feature is not built yet; the test is plann
 (the RTL exists, the test is not written yet).
 
 Cover points are the covergroups of ``ib_coverage`` (``cg_pair``, ``cg_hazard``, ``cg_fwd``,
-``cg_branch``, ``cg_trap``, ``cg_rvc``, ``cg_sys``, ``cg_ifetch``) and ``cg_dbg`` of
-``ib_dbg_cov`` (their bins are listed under Cover points below), the
+``cg_branch``, ``cg_trap``, ``cg_rvc``, ``cg_sys``, ``cg_ifetch``), ``cg_dbg`` of
+``ib_dbg_cov`` and ``cg_trace`` of ``ib_trace_cov`` (their bins are listed under Cover points
+below), the
 protocol checkers of ``ib_top_bind`` and the checks of the scoreboards.
 
 Use cases and targets
@@ -45,7 +46,9 @@ Use cases and targets
        1/8); from the retirement trace: run cycles equal to the mcycle differences, mispredicts
        counted independently (successor retiring four or more cycles after the branch) equal to
        the counter's, same retired instructions and taken counts; breakdown per branch,
-       direction, slot and successor offset. Target checked in ftl, printed in channel
+       direction, slot and successor offset. Run-difference target checked in ftl, printed in
+       channel. Per mispredict from the trace (successor's retirement after the branch's, less
+       the redirect cycle): worst and mean at most 4, checked in ftl, printed in channel
      - run
    * - DMA into DTCM >= 0.9 beats/cycle (64-bit, core idle, >= 4096 beats)
      - ``dma_tput``
@@ -64,8 +67,9 @@ Use cases and targets
        high (E0) must be taken within 20 cycles; latency from E0 to the cycle the handler's first
        instruction is on the retirement port, worst case printed for a first interrupt and for a
        preemption
-     - run; fails in ftl (the densest profile's program does not finish within the cycle
-       watchdog: ``TB_KNOWN_FAIL``); passes in channel
+     - run (both configurations); ``ib_irq_checker`` also fails on a source taken again
+       without a new edge, level or software set since its previous take, and on the
+       interrupted program retiring nothing outside the handlers for 20,000 cycles
    * - Interrupt latency and preemption, directed: edge pulses of 1-3 cycles and level sources,
        a priority-7 source preempting a priority-1 handler, NMIs; program with divides, device
        accesses, AMOs, fence drains, CSR writes, FENCE.I and WFI (gated clock)
@@ -194,7 +198,7 @@ Interfaces
      - ``ib_sig_sva`` (no X); model scoreboard at every NMI entry and MNRET; no peripheral
        access without a retired instruction (an access performed twice is caught);
        ``ib_irq_checker``
-     - run (NMI); ``irq_rand`` fails in ftl (:doc:`known_issues`)
+     - run (NMI)
    * - Fault, safe-state and reset-request outputs
      - ``idle`` (low while no fault); fault tests
      - ``ib_sig_sva``
@@ -221,7 +225,10 @@ Units
      - ``prog:calls`` (recursion deeper than the return stack, calls on mispredicted paths),
        ``prog:trap_ras`` (three returns popped on the wrong path behind an ECALL, predicted
        after MRET: fewer than one mispredict per iteration; 109 in 32 iterations without the
-       restore, 13 with it, ftl), ``branch_perf``, ``rand``
+       restore, 13 with it, ftl), ``branch_perf`` (call loop: a random branch right before each
+       return, whose wrong path returns and calls again over the top entry before it resolves;
+       mispredicted returns at most 1/8 of the mispredicted branches, checked in ftl; ftl:
+       0 of 1024 returns behind 256 mispredicted branches), ``rand``
      - ``cg_branch`` (direction, target direction, redirect, slot)
      - run
    * - Decode: RV32IMAC, Zba, Zbb, Zbs, Zbkb, Zicond, Zicsr, Zifencei, Zicbom; illegal
@@ -269,6 +276,21 @@ Units
    * - CSRs, M and U mode, counters, mcountinhibit, mcounteren, mtvec direct and vectored
      - ``prog:csr_priv``, ``prog:traps``, ``rand`` (CSR segments)
      - model scoreboard
+     - run
+   * - CSR writes without a refetch, back to back: write then read of mscratch, mepc, mcause,
+       mtval, mnscratch, mnepc, mncause, mcounteren, mcountinhibit, mhpmevent3, mip, mstatus,
+       minstret/minstreth (carry), mcycle; mepc then MRET; mtvec then ECALL (direct and
+       vectored); MIE and MSIE set with a software interrupt pending (taken before the next
+       instruction)
+     - ``prog:csr_b2b`` (both configurations; not compared with Spike: Smrnmi CSRs)
+     - model scoreboard (every retirement, the interrupt entries with their mepc); the
+       program's own checks of the values the CSR chapter gives; the assertions of ``ib_issue``
+       and ``ib_csr`` (no CSR read in ME behind a writing CSR instruction in WB)
+     - run
+   * - Take cost of the nesting interrupt handlers of ``irq_rand``
+     - ``irq_cost`` (both configurations)
+     - ``ib_irq_checker`` take cost over isolated takes (minimum, median, mean, maximum),
+       printed; at least 30 per handler; every take checked as in ``irq_rand``
      - run
    * - Precise synchronous exceptions from either slot, including an instruction access fault
        in slot 1 (32-bit instruction whose second half lies past the ITCM end)
@@ -331,6 +353,15 @@ Units
        instruction across two blocks, a loop)
      - every read a device single (ARCACHE 0000); at least calls x (function + iterations x
        loop) / bus width transfers
+     - run
+   * - No speculative instruction read: PMP-denied fetch and device fetch behind a mispredicted
+       branch and behind a trapping instruction; device code still runs; device fetch rate
+     - ``axi-ic_spec`` (program ``ic_spec``: two locked NAPOT entries without X over den1 and
+       den2 in AXI memory, behind a cold taken branch and an ECALL; dev_wrong1 and dev_wrong2
+       in the AXI device region behind the same two)
+     - no AR into den1, den2, dev_wrong1 or dev_wrong2 (``ib_ifetch_monitor`` address log); at
+       most one device read outstanding; the program's checks and the model scoreboard; the
+       fetch rate of straight-line device code printed (cycles per instruction and per block)
      - run
    * - Fetch bus errors: SLVERR and DECERR on the critical beat, a later beat, a prefetch and a
        wrong-path fetch; a line with an error beat not allocated
@@ -423,6 +454,22 @@ Units
        bench (write-back register, injection port)
      - planted errors found within the first pass and corrected; scrub counters; core DTCM
        wait with DMA and scrubbing
+     - run
+   * - Scrubber forward progress (starvation counter)
+     - ``scrub_starve`` (FIXED DMA bursts taking one bank of each TCM every cycle); TCM unit
+       bench (scrub starvation grants in the reference model)
+     - every scrub read granted within the programmed limit + 6 cycles; longest wait printed
+     - run
+   * - Every detected error logged (one event port per detector)
+     - ``fault_multi`` (three ITCM detectors and two DTCM detectors in one cycle, AXI slave
+       read of a word with two bad halves), ``dc_ecc`` case 6 (both halves of a write-back
+       copy row), ``axi-ic_parity`` marker 6 (two ways' tags in one lookup), ``fault_tcm``
+     - every planted error has its record (address, syndrome from the testbench's SECDED
+       model), one timestamp per cycle's group, no overflow; the program reads the records
+     - run
+   * - D-cache tag parity error: set and way in the event, reservation of the set cleared
+     - ``dc_ecc`` case 7 (LR, tag bit of the dirty reserved line, SC)
+     - the SC fails; the event's address holds the set, its syndrome the way and the tag flag
      - run
    * - Interrupt controller (priorities, level and edge, nesting stack, running level, ties to
        the lowest number, MRET pop, register reads)
@@ -565,6 +612,82 @@ the status gives the result of each.
        quarantined until its late response (dropped), timeout to NMI against timeout + 16
      - run, ftl and channel
 
+Instruction trace
+-----------------
+
+The trace chapter (:doc:`trace`) is checked by a decoder written from it
+(``dv/model/ib_trace_dec.cpp``: packets, layouts, the decoding walk over the program image,
+periodic sync) and a model of the unit's filters and trace triggers
+(``dv/model/ib_trace_cmp.cpp``); the decoded stream is compared event by event (instructions,
+exceptions, interrupts and NMIs with cause and tval, halts with cause and DPC, resumes) with the
+retirement stream (:doc:`verification`, *Instruction-trace checks*). Every test runs in both
+configurations; the top-level trace tests have not been run on this source and are listed in
+:doc:`known_issues` with what ran on an earlier one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 30 30 12
+
+   * - Feature
+     - Tests
+     - Checks and cover points
+     - Status
+   * - Decoder and comparison on hand-made packet sequences
+     - ``make test-model`` (``dv/model/tests/test_trace.cpp``)
+     - every packet kind, short and long differences, branch maps of 1 to 22 bits, backward
+       jumps, a wrapped buffer, periodic SYNC as a stop point; 19 layouts and streams the
+       chapter forbids must fail; the comparison's alignment, filter stops, a missing or
+       extra event; the filter model's ranges, privileges and trace chains
+     - run
+   * - Branch trace of programs: branch maps, indirect jumps, traps and trap returns, privilege
+       changes, periodic SYNC
+     - ``trace_prog`` with ``ftl_kernel``, ``c_mix``, ``traps``, ``irq_nest``, ``rvc``,
+       ``trace_mix`` (and ``axi-trace_prog:trace_mix``: code in AXI memory and the AXI device
+       region, long JUMP and RET differences); ``trace_rand`` (the four profiles of ``rand``,
+       TRSYNC.PERIOD 0, 32, 64)
+     - stop-when-full windows read over APB, decoded and compared instruction by instruction;
+       one read while tracing per program; ``cg_trace`` packet kinds
+     - run (not run on this source: :doc:`known_issues`)
+   * - Interrupts with nesting, NMI
+     - ``trace_irq`` (profiles 1 and 3 of ``irq_rand``, NMIs in the second program)
+     - every take as a TRAP with cause and handler; ``ib_irq_checker``; nesting depth >= 2; an
+       NMI taken
+     - run
+   * - Debug halt and resume, single step
+     - ``trace_dbg:c_mix``
+     - HALT (cause, DPC) and RESUME per halt, RESUME-SYNC-record-HALT per step, compared with
+       the probe's halt and resume
+     - run
+   * - Filters: address ranges (include, exclude), privilege, trace-start and trace-stop
+       triggers (exec and a chained store-address range), HIT of trace chains
+     - ``trace_filter:trace_mix`` (seven configurations)
+     - only records inside the filter expected; GAP (filter, stop trigger) checked against the
+       filter model; TCTRL HIT against the model's fired chains
+     - run
+   * - Overflow: input FIFO forced to fill; the decoder resynchronizes at the next SYNC
+     - ``trace_ovf:trace_mix`` (TRSYNC.PERIOD 1, indirect-jump loop; stop-when-full and
+       circular)
+     - TRSTATUS.OVF, OVERFLOW packets, the comparison aligned again and matching after an
+       overflow; buffer stopped full and wrapped (``trace_prog``, ``trace_ctrl``)
+     - run
+   * - Read-out through APB and the core-local page, during and after tracing
+     - every trace test (APB); ``trace_local:trace_local`` (program reads through
+       ``LPAGE_TRACE``)
+     - words read while tracing decode as complete packets and match; the program's TRRDATAI
+       values (checked by the scoreboard against the block) decode and match
+     - run
+   * - Registers and controls: reset values, TRINFO, PSLVERR, TRRADDR and TRRDATAI, CLEAR
+       refused while enabled, FLUSH, core reset while tracing, circular wrap
+     - ``trace_ctrl:c_mix``
+     - register values; GAP (flush) followed by SYNC without loss; GAP (core reset) and the
+       restart at the boot address; the wrapped buffer decoded from TRWPTR
+     - run
+   * - Performance: the trace never stalls the core; trace bandwidth of the FTL kernel
+     - ``trace_ftl_ipc`` (``ftl_kernel`` with the trace off, then on, circular mode)
+     - equal instruction and cycle counts of the kernel, IPC >= 1.25 (ftl); bits per retired
+       instruction from TRWPTR polled over APB between the kernel's minstret reads
+     - run
+
 Verification and sign-off requirements
 --------------------------------------
 
@@ -638,6 +761,46 @@ Verification and sign-off requirements
      - no trap (model); latent ITCM event at the word
      - run
 
+Split-lock
+----------
+
+Tests of ``ib_top_ls`` (:doc:`lockstep`) in the ``IB_TB_LS`` build of the testbench (lock mode,
+port set 0 on the agents): ``make test-ls``, part of ``make test-top``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 30 30 12
+
+   * - Requirement
+     - Tests
+     - Checks
+     - Status
+   * - Lock mode runs existing top-level tests with no mismatch and their checks
+     - ``TB_LS_TESTS``: ``idle``, ``rand``, ``irq_lat``, ``dbg_halt:c_mix``, ``dbg_regacc``,
+       ``fault_wdt``, ``fault_rwdt``, ``dma_tput``, ``axi-prog:c_mix``, ``dc_rand``,
+       ``reset_traffic``
+     - the test's own checks on complex 0 (reference model, scoreboards, protocol checkers);
+       ``ib_ls_checker``: ``ls_err_o`` low throughout
+     - run (ftl, channel)
+   * - Comparator self-test passes at reset
+     - every lockstep test
+     - ``ib_ls_checker``: after each reset release ST_DONE within LsDelay + 12 cycles, every
+       group seen, no failure; at least one self-test
+     - run (ftl, channel)
+   * - Fault injection: detection within LsDelay + 2 cycles, status, safe state, NMI record
+     - ``ls_inject`` (30 faults: random flop group of either complex, or a TCM word of one)
+     - testbench comparison of both complexes' outputs (``ib_ls_inject``) against ``ls_err_o``,
+       ``ERR_GROUPS``, ``p0_safe_state_o``, the ``ESRC_LOCKSTEP`` event and the NMI request
+     - run (ftl, channel)
+   * - Self-test fails with a stuck comparator (mutant)
+     - none
+     - none
+     - not built
+   * - Split mode: two programs, two reference models, DMA into both TCMs, debug to both
+     - none
+     - none
+     - not built
+
 Cover points
 ------------
 
@@ -697,3 +860,14 @@ halts and steps, halts per program) and fail when a count is not reached.
        breakpoint exception, halt x WB slot 0, 1 of the stopped instruction (12). Ignored bins
        (no directed test hits them; pair cases in ``dbg_trig`` are planned): load and store x
        breakpoint exception x slot 1
+   * - ``cg_trace``
+     - packet kinds: SYNC start and periodic, BMAP, JUMP short and long, RET short and long,
+       TRAP exception, interrupt and NMI, PRIV, HALT, RESUME, OVERFLOW, GAP filter, stop
+       trigger, flush, disable and core reset (19); filter hits: a record kept by an include
+       range and removed by an exclude range for ranges 0 and 1, removed by the privilege filter
+       in M and in U mode, a trace-start and a trace-stop chain fired, a record not traced
+       before the start (9); an OVERFLOW followed by matched events, the buffer stopped full, a
+       wrapped buffer decoded (3); read-out over APB after and while tracing, through the
+       core-local page after and while tracing (4). Sampled by the trace checks after each
+       decoded window (``ib_trace_cov``). Ignored bins until a run of this source hits them
+       (:doc:`known_issues`)

@@ -8,9 +8,13 @@ rtl/pkg/ib_pkg.sv
 -f rtl/core.f
 -f rtl/irq.f
 -f rtl/fault.f
+-f rtl/trace.f
 rtl/top/ib_core_clk_ctl.sv
 -f rtl/icache.f
 rtl/top/ib_dev_bridge.sv
 rtl/top/ib_local_regs.sv
 rtl/top/ib_complex.sv
+rtl/top/ib_shell.sv
 rtl/top/ib_top.sv
+-f rtl/lockstep.f
+rtl/top/ib_top_ls.sv

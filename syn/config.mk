@@ -10,8 +10,15 @@ IB_ROOT := $(abspath $(dir $(DESIGN_CONFIG))..)
 
 export PLATFORM        = asap7
 # The top is the shell ib_top; its core complex ib_complex comes in through rtl/top.f.
-export DESIGN_NAME     = ib_top
-export DESIGN_NICKNAME = ib_top_$(IB_CFG)
+# IB_UNIT (make pnr, unit by unit): the module laid out alone as the flow's top, with the unit
+# constraints of syn/ib_unit.sdc; empty for ib_top.
+ifeq ($(IB_UNIT),)
+  export DESIGN_NAME     = ib_top
+  export DESIGN_NICKNAME = ib_top_$(IB_CFG)
+else
+  export DESIGN_NAME     = $(IB_UNIT)
+  export DESIGN_NICKNAME = $(IB_UNIT)_$(IB_CFG)
+endif
 
 # Sources: rtl/top.f expanded into a file list (nested -f lists followed, // comments and
 # +incdir+ lines dropped), without the behavioral RAM models of rtl/common/tech: the macros come
@@ -25,7 +32,7 @@ export VERILOG_FILES := $(filter-out rtl/common/tech/%, \
 export VERILOG_FILES := $(addprefix $(IB_ROOT)/,$(VERILOG_FILES))
 export VERILOG_INCLUDE_DIRS = $(IB_ROOT)/rtl/pkg
 export VERILOG_DEFINES      = $(if $(filter channel,$(IB_CFG)),-DIB_CFG_CHANNEL,)
-export SDC_FILE             = $(IB_ROOT)/syn/ib_top.sdc
+export SDC_FILE             = $(IB_ROOT)/syn/$(if $(IB_UNIT),ib_unit,ib_top).sdc
 
 # Synthesis: slang frontend, flat. The flow runs its own ABC mapping against the liberty files
 # after `synth`, so the generic ABC pass inside `synth` is skipped (-noabc). An empty
@@ -42,15 +49,17 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # RAM macros instanced through ib_ram_sp (see ib_tech_pkg). TCM banks: 32 of
 # fakeram7_2048x39 in ftl (128 KiB ITCM and DTCM), 16 of fakeram_256x64 in channel (8 KiB each).
-# I-cache (one tag and one data RAM per way): 4 of fakeram7_256x32 and 20 of fakeram_256x64
-# in ftl, 20 of fakeram7_64x28 in channel (flop tags). D-cache (one tag RAM per way, one data
-# RAM per way and 32-bit half): 4 of fakeram7_256x32 and 32 of fakeram_256x64 in ftl, 4 of
-# fakeram_256x64 in channel (flop tags). Totals (make elab, "RAM macros instanced"): ftl 32
-# fakeram7_2048x39, 8 fakeram7_256x32, 52 fakeram_256x64; channel 20 fakeram_256x64, 20
-# fakeram7_64x28. The one ib_clock_gate (core clock, ib_core_clk_ctl) maps to the platform's
-# standard cell ICGx1_ASAP7_75t_R: no macro.
-IB_MACROS_ftl     = fakeram7_2048x39 fakeram7_256x32 fakeram_256x64
-IB_MACROS_channel = fakeram_256x64 fakeram7_64x28
+# I-cache (two tag RAM copies and two data halves per way): 8 of fakeram7_256x32 and 32 of
+# fakeram7_256x34 in ftl, 20 of fakeram7_64x28 in channel (flop tags). D-cache (one tag RAM per
+# way, one data RAM per way and 32-bit half): 4 of fakeram7_256x32 and 32 of fakeram_256x64 in
+# ftl, 4 of fakeram_256x64 in channel (flop tags). Trace buffer: 1 fakeram7_2048x39 in ftl (8 KiB,
+# 7 bits unused), 1 fakeram7_256x32 in channel (1 KiB). Totals (make elab, "RAM macros
+# instanced"): ftl 33 fakeram7_2048x39, 12 fakeram7_256x32, 32 fakeram7_256x34, 32
+# fakeram_256x64; channel 20 fakeram_256x64, 20 fakeram7_64x28, 1 fakeram7_256x32. The one
+# ib_clock_gate (core clock, ib_core_clk_ctl) maps to the platform's standard cell
+# ICGx1_ASAP7_75t_R: no macro.
+IB_MACROS_ftl     = fakeram7_2048x39 fakeram7_256x32 fakeram7_256x34 fakeram_256x64
+IB_MACROS_channel = fakeram_256x64 fakeram7_64x28 fakeram7_256x32
 export ADDITIONAL_LEFS  = $(foreach m,$(IB_MACROS_$(IB_CFG)),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS  = $(foreach m,$(IB_MACROS_$(IB_CFG)),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export MACRO_PLACE_HALO = 2 2

@@ -3,9 +3,23 @@
 `define IB_TB_PATHS_SVH
 
 `define IB_TB_DUT ib_tb.u_dut
+// The module of the DUT: ib_top, or ib_top_ls behind ib_top's port list in the IB_TB_LS build.
+`ifdef IB_TB_LS
+`define IB_TB_DUT_MODULE ib_tb_ls_wrap
+`else
+`define IB_TB_DUT_MODULE ib_top
+`endif
 // The core complex inside the shell of ib_top (everything but the synchronizers, the debug APB
-// domain and the windowed watchdog).
+// domain and the windowed watchdog). In the IB_TB_LS build the DUT is ib_top_ls in lock mode
+// behind ib_tb_ls_wrap, and the paths lead to complex 0 (the main) and its shell.
+`ifdef IB_TB_LS
+`define IB_TB_PAIR `IB_TB_DUT.u_ls
+`define IB_TB_CPLX `IB_TB_PAIR.g_core[0].u_complex
+`define IB_TB_SHELL `IB_TB_PAIR.g_core[0].u_shell
+`else
 `define IB_TB_CPLX `IB_TB_DUT.u_complex
+`define IB_TB_SHELL `IB_TB_DUT.u_shell
+`endif
 `define IB_TB_CORE `IB_TB_CPLX.u_core
 
 // Core ports observed by the scoreboard and the performance monitors.
@@ -42,6 +56,9 @@
 `define IB_TB_DTCM_ERR_VALID `IB_TB_CPLX.dtcm_err_valid
 `define IB_TB_DTCM_ERR `IB_TB_CPLX.dtcm_err
 `define IB_TB_SCRUB_PASS `IB_TB_CPLX.scrub_cnt_pass
+`define IB_TB_SCRUB_VALID `IB_TB_CPLX.scrub_valid
+`define IB_TB_SCRUB_GNT `IB_TB_CPLX.scrub_gnt
+`define IB_TB_SCRUB_REQ `IB_TB_CPLX.scrub_req
 `define IB_TB_SCRUB_CNT `IB_TB_CPLX.u_tcm_regs.cnt_q
 
 // TCM RAM words: tcm is itcm or dtcm, b the bank (address bit 3), h the 32-bit half (address
@@ -50,6 +67,19 @@
 `define IB_TB_TCM_RAM(tcm, b, h) `IB_TB_CPLX.u_``tcm``.g_bank[b].u_bank.g_half[h].u_ram
 `define IB_TB_TCM_MEM(tcm, b, h,
                       r) `IB_TB_TCM_RAM(tcm, b, h).g_macro.g_row[r].g_col[0].g_m.u_macro.mem
+// A backdoor write of a TCM word; in the IB_TB_LS build it writes both complexes' RAMs, which
+// start alike in lock mode (the word widened to the macro model's width: 64 bits in channel).
+`ifdef IB_TB_LS
+`define IB_TB_TCM_RAM1(tcm, b,
+                       h) `IB_TB_PAIR.g_core[1].u_complex.u_``tcm``.g_bank[b].u_bank.g_half[h].u_ram
+`define IB_TB_TCM_MEM1(tcm, b, h, r) \
+  `IB_TB_TCM_RAM1(tcm, b, h).g_macro.g_row[r].g_col[0].g_m.u_macro.mem
+`define IB_TB_TCM_WR(tcm, b, h, r, a, v) \
+  {`IB_TB_TCM_MEM(tcm, b, h, r) [a], `IB_TB_TCM_MEM1(tcm, b, h, r) [a]} = \
+      {2{($bits(`IB_TB_TCM_MEM(tcm, b, h, r) [a]))'(v)}}
+`else
+`define IB_TB_TCM_WR(tcm, b, h, r, a, v) `IB_TB_TCM_MEM(tcm, b, h, r) [a] = v
+`endif
 
 // D-cache and data-master error-event ports (D-cache specification, error handling).
 `define IB_TB_DC_EVENTS
@@ -70,10 +100,8 @@
 `ifdef IB_TB_DC_EVENTS
 `define IB_TB_DC_ERR_VALID `IB_TB_CPLX.u_dcache.err_valid_o
 `define IB_TB_DC_ERR `IB_TB_CPLX.u_dcache.err_o
-`define IB_TB_DC_ERR_LOST `IB_TB_CPLX.u_dcache.err_lost_o
 `define IB_TB_AXI_D_ERR_VALID `IB_TB_CPLX.u_dcache.axi_err_valid_o
 `define IB_TB_AXI_D_ERR `IB_TB_CPLX.u_dcache.axi_err_o
-`define IB_TB_AXI_D_ERR_LOST `IB_TB_CPLX.u_dcache.axi_err_lost_o
 `endif
 
 // Core-local register block: the device bridge's one-cycle access and the block's answer (the
@@ -84,11 +112,11 @@
 
 // Fault collector (ib_fault) and the core-local block's access at the device bridge.
 `define IB_TB_FAULT `IB_TB_CPLX.u_fault
-`define IB_TB_WDT `IB_TB_DUT.u_wdt
+`define IB_TB_WDT `IB_TB_SHELL.u_wdt
 `define IB_TB_LOCAL `IB_TB_CPLX.u_local_regs
 
-// I-cache RAM models (the I-cache chapter of the specification): tag entry array of way w and
-// data column c of way w.
+// I-cache RAM models (the I-cache chapter of the specification): tag entry array of way w (first
+// copy) and data column c of the lower and upper half of way w.
 `define IB_TB_IC `IB_TB_CPLX.u_icache
 `define IB_TB_IC_WAY(w) `IB_TB_IC.u_arrays.g_way[w]
 `ifdef IB_CFG_CHANNEL
@@ -96,7 +124,10 @@
 `else
 `define IB_TB_IC_TAG_MEM(w) `IB_TB_IC_WAY(w).u_tag.g_macro.g_row[0].g_col[0].g_m.u_macro.mem
 `endif
-`define IB_TB_IC_DATA_MEM(w, c) `IB_TB_IC_WAY(w).u_data.g_macro.g_row[0].g_col[c].g_m.u_macro.mem
+`define IB_TB_IC_DATA_LO_MEM(w, c) \
+    `IB_TB_IC_WAY(w).u_data_lo.g_macro.g_row[0].g_col[c].g_m.u_macro.mem
+`define IB_TB_IC_DATA_HI_MEM(w, c) \
+    `IB_TB_IC_WAY(w).u_data_hi.g_macro.g_row[0].g_col[c].g_m.u_macro.mem
 // Error-event ports of the I-cache and of the AXI instruction master
 `define IB_TB_IC_ERR_VALID `IB_TB_IC.err_valid_o
 `define IB_TB_IC_ERR `IB_TB_IC.err_o

@@ -34,11 +34,14 @@ class ib_test_select;
     ib_test_ecc            t_ecc;
     ib_test_scrub          t_scrub;
     ib_test_irq_rand       t_irq_rand;
+    ib_test_irq_cost       t_irq_cost;
     ib_test_fault_periph   t_fperiph;
     ib_test_fault_log      t_flog;
     ib_test_fault_rwdt     t_frwdt;
     ib_test_fault_wdt      t_fwdt;
     ib_test_fault_tcm      t_ftcm;
+    ib_test_fault_multi    t_fmulti;
+    ib_test_scrub_starve   t_sstarve;
     ib_test_fault_axi_d    t_faxid;
     ib_test_fault_axi_i    t_faxii;
     ib_test_fault_inject   t_finj;
@@ -47,6 +50,7 @@ class ib_test_select;
     ib_test_ic_maint       t_ic_maint;
     ib_test_ic_evict       t_ic_evict;
     ib_test_ic_uncached    t_ic_unc;
+    ib_test_ic_spec        t_ic_spec;
     ib_test_ic_err         t_ic_err;
     ib_test_ic_timeout     t_ic_tmo;
     ib_test_ic_lat         t_ic_lat;
@@ -67,6 +71,16 @@ class ib_test_select;
     ib_test_dbg_run        t_dbg_run;
     ib_test_dbg_timeout    t_dbg_timeout;
     ib_test_dbg_abs_lat    t_dbg_abs_lat;
+    ib_test_ls_inject      t_ls_inject;
+    ib_test_trace_prog     t_tr_prog;
+    ib_test_trace_rand     t_tr_rand;
+    ib_test_trace_dbg      t_tr_dbg;
+    ib_test_trace_filter   t_tr_filter;
+    ib_test_trace_ovf      t_tr_ovf;
+    ib_test_trace_local    t_tr_local;
+    ib_test_trace_irq      t_tr_irq;
+    ib_test_trace_ctrl     t_tr_ctrl;
+    ib_test_trace_ftl_ipc  t_tr_ftl;
     case (name)
       "idle": begin
         t_idle = new(vifs);
@@ -196,6 +210,10 @@ class ib_test_select;
         t_irq_rand = new(vifs);
         return t_irq_rand;
       end
+      "irq_cost": begin
+        t_irq_cost = new(vifs);
+        return t_irq_cost;
+      end
       "fault_periph": begin
         t_fperiph = new(vifs);
         return t_fperiph;
@@ -215,6 +233,14 @@ class ib_test_select;
       "fault_tcm": begin
         t_ftcm = new(vifs);
         return t_ftcm;
+      end
+      "fault_multi": begin
+        t_fmulti = new(vifs);
+        return t_fmulti;
+      end
+      "scrub_starve": begin
+        t_sstarve = new(vifs);
+        return t_sstarve;
       end
       "fault_axi_d": begin
         t_faxid = new(vifs);
@@ -247,6 +273,10 @@ class ib_test_select;
       "ic_uncached": begin
         t_ic_unc = new(vifs);
         return t_ic_unc;
+      end
+      "ic_spec": begin
+        t_ic_spec = new(vifs);
+        return t_ic_spec;
       end
       "ic_err": begin
         t_ic_err = new(vifs);
@@ -341,6 +371,46 @@ class ib_test_select;
       "dbg_abs_lat": begin
         t_dbg_abs_lat = new(vifs);
         return t_dbg_abs_lat;
+      end
+      "ls_inject": begin
+        t_ls_inject = new(vifs);
+        return t_ls_inject;
+      end
+      "trace_prog": begin
+        t_tr_prog = new(vifs);
+        return t_tr_prog;
+      end
+      "trace_rand": begin
+        t_tr_rand = new(vifs);
+        return t_tr_rand;
+      end
+      "trace_dbg": begin
+        t_tr_dbg = new(vifs);
+        return t_tr_dbg;
+      end
+      "trace_filter": begin
+        t_tr_filter = new(vifs);
+        return t_tr_filter;
+      end
+      "trace_ovf": begin
+        t_tr_ovf = new(vifs);
+        return t_tr_ovf;
+      end
+      "trace_local": begin
+        t_tr_local = new(vifs);
+        return t_tr_local;
+      end
+      "trace_irq": begin
+        t_tr_irq = new(vifs);
+        return t_tr_irq;
+      end
+      "trace_ctrl": begin
+        t_tr_ctrl = new(vifs);
+        return t_tr_ctrl;
+      end
+      "trace_ftl_ipc": begin
+        t_tr_ftl = new(vifs);
+        return t_tr_ftl;
       end
       default: return null;
     endcase

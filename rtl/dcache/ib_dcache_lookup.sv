@@ -73,6 +73,7 @@ module ib_dcache_lookup
     output logic a_touch_o,
     output logic evict_valid_o,
     output logic [31:0] evict_addr_o,
+    output logic evict_set_o,  // only the set of evict_addr_o is known (tag parity error)
     output logic walk_done_o,
     // Write-back buffer load
     output logic wb_load_o,
@@ -123,10 +124,9 @@ module ib_dcache_lookup
     output logic [31:0] hit_word_o,  // decoded hit word
     output logic [1:0] hit_way_o,
     output logic alloc_o,  // an MSHR is allocated
-    // Error event
+    // Error event (one detector: a lookup finds a tag parity error or checks one data word)
     output logic ev_valid_o,
-    output ib_err_event_t ev_o,
-    output logic ev_lost_o
+    output ib_err_event_t ev_o
 );
 
   // ---------------------------------------------------------------------------------------------
@@ -380,10 +380,30 @@ module ib_dcache_lookup
       if (l1_store) sr_to_wait = 1'b1;
       if (l1_sq) sq_to_wait = 1'b1;
     end else if (l1_read) begin
-      if (!l1_aximem || rd_deny_i) begin
+      if (!l1_aximem) begin
         // A read the LSU requested in EX from the base register's region whose address left AXI
-        // memory (it drops the answer), or a read that PMP denies (the LSU raises the access
-        // fault): answered at once, no bus access, no change of the cache state.
+        // memory (it drops the answer): answered at once, no bus access, no change of the cache
+        // state.
+        l1_rsp_valid = 1'b1;
+        l1_rsp.err   = 1'b1;
+        ld_resolve   = 1'b1;
+      end else if (hit) begin
+        // A hit is looked up whatever the PMP result (it arrives late in the cycle): the
+        // pseudo-LRU, the scrub, the invalidation of a clean line with a double error and the
+        // error event do not depend on it; only the answer does (a PMP-denied read is answered
+        // with an error, and the LSU raises the access fault).
+        l1_rsp_valid  = 1'b1;
+        l1_rsp.err    = rd_deny_i;
+        l1_rsp.corr   = {2{hit_single && !rd_deny_i}};
+        l1_rsp.uncorr = {2{hit_double && !rd_deny_i}};
+        ld_resolve    = 1'b1;
+        scrub_set     = hit_single && !scrub_busy_i;
+        ev_ecc        = hit_single || hit_double;
+        ecc_cls       = !hit_double ? ECLS_CORRECTED : (hit_dirty ? ECLS_FATAL : ECLS_UNCORRECTED);
+        inval_hit     = hit_double && !hit_dirty;
+      end else if (rd_deny_i) begin
+        // A miss that PMP denies (the LSU raises the access fault): answered at once, no bus
+        // access, no change of the cache state.
         l1_rsp_valid = 1'b1;
         l1_rsp.err   = 1'b1;
         ld_resolve   = 1'b1;
@@ -395,15 +415,6 @@ module ib_dcache_lookup
         end else begin
           ld_to_wait = 1'b1;
         end
-      end else if (hit) begin
-        l1_rsp_valid  = 1'b1;
-        l1_rsp.corr   = {2{hit_single}};
-        l1_rsp.uncorr = {2{hit_double}};
-        ld_resolve    = 1'b1;
-        scrub_set     = hit_single && !scrub_busy_i;
-        ev_ecc        = hit_single || hit_double;
-        ecc_cls       = !hit_double ? ECLS_CORRECTED : (hit_dirty ? ECLS_FATAL : ECLS_UNCORRECTED);
-        inval_hit     = hit_double && !hit_dirty;
       end else if (in_ms) begin
         // The line is being filled: the read is served from that MSHR's fill buffer (overlay
         // merged) once its word's beat has arrived.
@@ -589,8 +600,7 @@ module ib_dcache_lookup
       a_dirty_we_o = 1'b1;
       a_dirty_o    = 1'b1;
       a_touch_o    = 1'b1;
-    end else if (((l1_read && !rd_deny_i && rd_live_i && !l1_read_behind) || sq_to_amo) && hit)
-    begin
+    end else if (((l1_read && rd_live_i && !l1_read_behind) || sq_to_amo) && hit) begin
       a_en_o    = 1'b1;
       a_touch_o = 1'b1;
     end
@@ -598,6 +608,7 @@ module ib_dcache_lookup
 
   assign evict_valid_o = evict;
   assign evict_addr_o  = evict_addr;
+  assign evict_set_o   = ev_par;
   assign walk_done_o   = l1_walk && walk_adv;
 
   // Data RAM write of a store or SC hit.
@@ -638,9 +649,13 @@ module ib_dcache_lookup
     ev_o.src       = ESRC_DCACHE;
     ev_o.requester = l1_store ? EREQ_DRAIN : (l1_walk ? EREQ_SCRUB : EREQ_CORE_A);
     if (ev_par) begin
+      // The tag is unknown: the address holds the set in its index bits (other bits zero), the
+      // syndrome the way (bits 2:0) and the tag flag (bit 3).
       ev_o.kind = EKIND_PARITY;
-      ev_o.cls  = (l1_walk ? walk_dirty : dirty_i[pw[WayW-1:0]]) ? ECLS_FATAL : ECLS_CORRECTED;
-      ev_o.addr = evict_addr;
+      ev_o.cls = (l1_walk ? walk_dirty : dirty_i[pw[WayW-1:0]]) ? ECLS_FATAL : ECLS_CORRECTED;
+      ev_o.addr[DcOffW+:IndexW] = l1_index;
+      ev_o.syndrome[2:0] = {1'b0, (l1_walk ? l1_way_i : pw)};
+      ev_o.syndrome[DcSyndTagBit] = 1'b1;
     end else begin
       ev_o.kind     = hit_double ? EKIND_ECC_DOUBLE : EKIND_ECC_SINGLE;
       ev_o.cls      = ecc_cls;
@@ -648,8 +663,6 @@ module ib_dcache_lookup
       ev_o.syndrome = hit_synd;
     end
   end
-
-  assign ev_lost_o      = 1'b0;
 
   // Decisions for the controller.
   assign read_o         = l1_read;

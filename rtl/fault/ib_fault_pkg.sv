@@ -8,13 +8,41 @@ package ib_fault_pkg;
   // ---------------------------------------------------------------------------------------------
   // Sizes
   // ---------------------------------------------------------------------------------------------
-  localparam int unsigned FltSrcs = 10;  // ib_err_src_e values, ESRC_ITCM .. ESRC_CORE
+  localparam int unsigned FltSrcs = 11;  // ib_err_src_e values, ESRC_ITCM .. ESRC_LOCKSTEP
   localparam int unsigned FltClasses = 4;  // ib_err_class_e values
   localparam int unsigned FltLogDepth = 8;  // records in the log queue
   localparam int unsigned FltLogCntW = $clog2(FltLogDepth + 1);
   localparam int unsigned FltCntW = 16;  // per-class and drop counters, saturating
   localparam int unsigned FltCauseW = 7;  // NMI_CAUSE and FAULT_CAUSE bits
   localparam int unsigned FltInjArmW = 5;  // armed injection targets
+
+  // Event ports: one per detector, grouped by source (ib_err_src_e order); the collector's
+  // inputs, log slots and actions are indexed by port. ESRC_CORE has no port.
+  localparam int unsigned FltPortItcm = 0;
+  localparam int unsigned FltPortDtcm = FltPortItcm + IbErrTcmDets;
+  localparam int unsigned FltPortIcache = FltPortDtcm + IbErrTcmDets;
+  localparam int unsigned FltPortDcache = FltPortIcache + IbErrIcDets;
+  localparam int unsigned FltPortAxiI = FltPortDcache + IbErrDcDets;
+  localparam int unsigned FltPortAxiD = FltPortAxiI + IbErrAxiIDets;
+  localparam int unsigned FltPortPeriph = FltPortAxiD + IbErrAxiDDets;
+  localparam int unsigned FltPortRwdt = FltPortPeriph + 1;
+  localparam int unsigned FltPortWdt = FltPortRwdt + 1;
+  localparam int unsigned FltPortLs = FltPortWdt + 1;  // lockstep unit of ib_top_ls
+  localparam int unsigned FltPorts = FltPortLs + 1;
+
+  // Source of the events of port p.
+  function automatic ib_err_src_e flt_port_src(int unsigned p);
+    if (p < FltPortDtcm) return ESRC_ITCM;
+    if (p < FltPortIcache) return ESRC_DTCM;
+    if (p < FltPortDcache) return ESRC_ICACHE;
+    if (p < FltPortAxiI) return ESRC_DCACHE;
+    if (p < FltPortAxiD) return ESRC_AXI_I;
+    if (p < FltPortPeriph) return ESRC_AXI_D;
+    if (p == FltPortPeriph) return ESRC_PERIPH;
+    if (p == FltPortRwdt) return ESRC_RETIRE_WDT;
+    if (p == FltPortWdt) return ESRC_WDT;
+    return ESRC_LOCKSTEP;
+  endfunction
 
   // ---------------------------------------------------------------------------------------------
   // Register offsets in the page LPAGE_FAULT

@@ -35,12 +35,14 @@ module ib_realign
     output logic          [ 1:0] ext_valid_o,     // thermometer
     output ib_finstr_t    [ 1:0] ext_instr_o,
     output logic          [ 2:0] gross_len_o,     // halfwords extracted (before the check)
+    output logic          [ 1:0] ext_nf_o,        // ext_valid_o as if flush_i were low
     output logic          [ 3:0] fill_o,          // halfwords held (registered)
     output logic          [ 2:0] tgt_cnt_o,       // taken predictions held (registered)
     output logic                 overflow_o,      // the live response does not fit
     // Repair (registered)
     output logic                 repair_valid_o,
     output ib_fe_repair_t        repair_o,
+    output ib_rdst_fe_t          repair_dst_o,    // repair_valid_o per destination
     // Second segment of a double response (with wr_valid_i): the halfwords 0..last of the
     // following block, appended behind the first segment
     input  logic                 wr2_valid_i,
@@ -117,6 +119,7 @@ module ib_realign
                              (second.pred_end && second.pred_taken);
     i.bp.ghist = rvc ? first.ghist : second.ghist;
     i.bp.ras_ptr = rvc ? first.ras_ptr : second.ras_ptr;
+    i.bp.ras_top = rvc ? first.ras_top : second.ras_top;
     return i;
   endfunction
 
@@ -164,13 +167,19 @@ module ib_realign
   // -----------------------------------------------------------------------------------------
   logic       cand0;  // slot 0 would be extracted, before the consistency check
   logic       cand1;
+  logic       cand0_nf;  // cand0 and cand1 as if flush_i were low
+  logic       cand1_nf;
   logic       ext0;
   logic       ext1;
   logic [2:0] ext_len;  // halfwords removed this cycle
   logic [2:0] gross_len;  // halfwords removed without the consistency check
 
-  assign cand0          = !flush_i && full0 && (room_i != 2'd0);
-  assign cand1          = cand0 && full1 && (room_i == 2'd2);
+  // The fetch request's room check (gross_len_o, ext_nf_o) uses the extraction without the
+  // flush: a flush is a restart, which makes room by itself, so the check is not behind it.
+  assign cand0_nf       = full0 && (room_i != 2'd0);
+  assign cand1_nf       = cand0_nf && full1 && (room_i == 2'd2);
+  assign cand0          = !flush_i && cand0_nf;
+  assign cand1          = !flush_i && cand1_nf;
   assign ext0           = cand0 && !bad0;
   assign ext1           = ext0 && cand1 && !bad1;
 
@@ -189,12 +198,15 @@ module ib_realign
 
   always_comb begin
     gross_len = 3'd0;
-    if (cand1) begin
+    if (cand1_nf) begin
       gross_len = len01;
-    end else if (cand0) begin
+    end else if (cand0_nf) begin
       gross_len = len0;
     end
   end
+
+  assign ext_nf_o[0] = cand0_nf && !bad0;
+  assign ext_nf_o[1] = cand0_nf && !bad0 && cand1_nf && !bad1;
 
   assign gross_len_o = gross_len;
   assign fill_o      = cnt_q;
@@ -232,6 +244,7 @@ module ib_realign
     h.pred_taken = seg.pred_taken;
     h.ghist      = seg.ghist;
     h.ras_ptr    = seg.ras_ptr;
+    h.ras_top    = seg.ras_top;
     // Halfwords after a not-taken prediction follow its history shift.
     if (seg.pred_valid && !seg.pred_taken && (off > seg.pred_off)) begin
       h.ghist          = '0;
@@ -346,6 +359,7 @@ module ib_realign
     rep_d.way     = rep0 ? tgt0.way : tgt_s1.way;
     rep_d.ghist   = hw_q[flag_pos].ghist;
     rep_d.ras_ptr = hw_q[flag_pos].ras_ptr;
+    rep_d.ras_top = hw_q[flag_pos].ras_top;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -355,6 +369,23 @@ module ib_realign
       repair_q <= rep0 || rep1;
     end
   end
+
+  // One copy of the repair flop per destination (fetch, I-cache, ITCM arbitration). The keep
+  // attribute stops synthesis from merging the copies back into one flop.
+  logic [RdFeN-1:0] repair_dst_q;
+
+  for (genvar d = 0; d < RdFeN; d++) begin : g_repair_dst
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        repair_dst_q[d] <= 1'b0;
+      end else begin
+        repair_dst_q[d] <= rep0 || rep1;
+      end
+    end
+  end
+
+  assign repair_dst_o = repair_dst_q;
 
   always_ff @(posedge clk_i) begin
     if (rep0 || rep1) begin
@@ -408,6 +439,8 @@ module ib_realign
 `ifndef SYNTHESIS
   // The assertions read the asynchronous reset in disable iff; no logic samples it.
   /* verilator lint_off SYNCASYNCNET */
+  a_repair_dst :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) repair_dst_q == {RdFeN{repair_q}});
   a_fill_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cnt_q <= HwCount);
   a_fill_next :
@@ -432,6 +465,8 @@ module ib_realign
   a_dbl_start0 :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    wr2_en |-> wr2_seg_i.start == 2'd0 && wr_seg_i.last == 2'd3);
+  a_ext_nf :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !flush_i |-> ext_nf_o == ext_valid_o);
   a_no_ext_flush :
   assert property (@(posedge clk_i) disable iff (!rst_ni) flush_i |-> ext_valid_o == 2'b00);
   /* verilator lint_on SYNCASYNCNET */

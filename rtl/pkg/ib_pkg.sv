@@ -54,6 +54,9 @@ package ib_pkg;
     logic [31:0] AxiTimeoutReset;     // cycles without progress on an outstanding AXI ID
     logic [31:0] PeriphTimeoutReset;
     logic [31:0] RetireWdtReset;      // cycles without retirement while running
+    // Instruction trace
+    int unsigned TraceBufBytes;       // trace buffer, a power of two, 1 KiB to 64 KiB
+    int unsigned TraceFifoEntries;    // encoder input FIFO, a power of two, at least 2
   } ib_cfg_t;
 
   localparam ib_cfg_t IbCfgFtl = '{
@@ -91,7 +94,9 @@ package ib_pkg;
       TcmStarveReset: 8'd2,
       AxiTimeoutReset: 32'd4096,
       PeriphTimeoutReset: 32'd256,
-      RetireWdtReset: 32'd1048576
+      RetireWdtReset: 32'd1048576,
+      TraceBufBytes: 8 * 1024,
+      TraceFifoEntries: 8
   };
 
   localparam ib_cfg_t IbCfgChannel = '{
@@ -129,7 +134,9 @@ package ib_pkg;
       TcmStarveReset: 8'd2,
       AxiTimeoutReset: 32'd4096,
       PeriphTimeoutReset: 32'd256,
-      RetireWdtReset: 32'd1048576
+      RetireWdtReset: 32'd1048576,
+      TraceBufBytes: 1024,
+      TraceFifoEntries: 4
   };
 
   // The build selects the default configuration of ib_top: define IB_CFG_CHANNEL for channel.
@@ -348,6 +355,7 @@ package ib_pkg;
     logic                 btb_hit;      // the BTB held this instruction
     logic [IbGhistW-1:0]  ghist;        // global history before this instruction's prediction
     logic [IbRasPtrW-1:0] ras_ptr;      // return-stack pointer before this instruction
+    logic [30:0]          ras_top;      // return-stack top entry (pc[31:1]) before it
   } ib_bp_info_t;
 
   // Resolution of a control transfer in EX, registered at the end of EX (FE updates gshare, BTB,
@@ -521,7 +529,8 @@ package ib_pkg;
     ESRC_PERIPH,
     ESRC_RETIRE_WDT,
     ESRC_WDT,
-    ESRC_CORE
+    ESRC_CORE,
+    ESRC_LOCKSTEP     // lockstep unit of ib_top_ls: compare mismatch or self-test failure
   } ib_err_src_e;
 
   typedef enum logic [1:0] {
@@ -547,7 +556,8 @@ package ib_pkg;
     EKIND_BUS,         // SLVERR or DECERR response
     EKIND_TIMEOUT,     // response missing past its programmed timeout
     EKIND_WATCHDOG,    // retire or windowed watchdog expiry
-    EKIND_INJECTED     // forced by an error-injection register with no other kind
+    EKIND_INJECTED,    // forced by an error-injection register with no other kind
+    EKIND_LOCKSTEP     // the two complexes of a lockstep pair diverged (or its self-test failed)
   } ib_err_kind_e;
 
   typedef struct packed {
@@ -558,6 +568,17 @@ package ib_pkg;
     logic [31:0]        addr;
     logic [IbSyndW-1:0] syndrome;
   } ib_err_event_t;
+
+  // Detectors per source that can fire in one cycle, each with its own event port (fault
+  // chapter, event ports): a TCM checks two banks of two halves, the I-cache the tags and data of
+  // its ways, the D-cache its lookup and the two halves of a write-back copy row; the instruction
+  // master reports one bus error (one R beat per cycle) and a timeout per ID in use, the data
+  // master one event per requester (MSHRs, uncached path, write-back buffer).
+  localparam int unsigned IbErrTcmDets = 4;  // bank * 2 + half
+  localparam int unsigned IbErrIcDets = 4;  // way (at most 4 ways)
+  localparam int unsigned IbErrDcDets = 3;  // lookup, write-back copy half 0, half 1
+  localparam int unsigned IbErrAxiIDets = 5;  // bus error, timeout of ID 0 .. 3
+  localparam int unsigned IbErrAxiDDets = 4;  // MSHR 0, MSHR 1, uncached path, write-back
 
   // Error injection (fault collector registers -> targets). An armed target applies the flip to
   // its next write and answers with a one-cycle done pulse, which disarms it.
@@ -594,7 +615,9 @@ package ib_pkg;
     LPAGE_IRQ   = 4'd0,  // interrupt controller
     LPAGE_TIMER = 4'd1,  // machine timer and software interrupt
     LPAGE_FAULT = 4'd2,  // fault collector, timeouts, watchdogs, error injection
-    LPAGE_TCM   = 4'd3   // TCM arbitration and scrubber configuration
+    LPAGE_TCM   = 4'd3,  // TCM arbitration and scrubber configuration
+    LPAGE_TRACE = 4'd4,  // instruction trace (self-hosted trace)
+    LPAGE_LS    = 4'd15  // lockstep status and self-test (ib_top_ls; no unit in ib_top)
   } ib_local_page_e;
 
   // Register access inside a page: 32-bit registers, byte enables apply to writes.

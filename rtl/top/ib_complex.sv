@@ -164,7 +164,23 @@ module ib_complex
     // Fault outputs
     output logic                      fault_o,
     output logic                      safe_state_o,
-    output logic                      reset_req_o
+    output logic                      reset_req_o,
+    // Lockstep (ib_top_ls; tied off in ib_top): the lockstep page of the core-local block, the
+    // lockstep unit's fatal event, and the compare taps of the retirement port and of the
+    // interrupt controller's acknowledges
+    input  logic                      ls_page_present_i,
+    output logic                      ls_page_valid_o,
+    output ib_reg_req_t               ls_page_req_o,
+    input  ib_reg_rsp_t               ls_page_rsp_i,
+    input  logic                      ls_err_valid_i,
+    input  ib_err_event_t             ls_err_i,
+    output ib_retire_t    [      1:0] retire_o,
+    output logic                      irq_ack_o,
+    output logic          [      6:0] irq_ack_id_o,
+    output logic          [      4:0] irq_ack_cause_o,
+    output logic                      nmi_ack_o,
+    output logic                      exc_ack_o,
+    output logic                      mret_o
 );
 
   // ---------------------------------------------------------------------------------------------
@@ -218,6 +234,9 @@ module ib_complex
   // ---------------------------------------------------------------------------------------------
   // Core
   // ---------------------------------------------------------------------------------------------
+  localparam int unsigned PmpW = (Cfg.PmpRegions > 0) ? Cfg.PmpRegions : 1;
+  typedef ib_pmp_pkg::ib_pmp_entry_t [PmpW-1:0] pmp_entries_t;
+
   logic                 imem_valid;
   ib_imem_req_t         imem_req;
   logic                 imem_gnt;
@@ -278,20 +297,20 @@ module ib_complex
   ib_cache_sts_t        cache_sts;
   // Fetch port flush and I-cache performance events
   logic                 imem_flush;
+  logic                 imem_flush_itcm;  // the ITCM arbitration's copy of imem_flush
+  logic                 imem_itcm;  // the fetch request's block is in the ITCM
   logic                 imem_dbl;  // the fetch request asks for the following block too
   logic                 imem_dbl_gnt;
   ib_mem_rsp_t          imem_rsp_hi;  // the following block of a double grant
+  // I-cache speculation control: PMP result of the fetch request, no older instruction in
+  // flight, PMP entries (for the I-cache's own reads: next-line prefetch, upper block)
+  logic                 imem_deny;
+  logic                 fetch_nonspec;
+  pmp_entries_t         core_pmp_entry;
   logic                 ic_busy;
   logic                 ic_perf_miss;
   logic                 ic_perf_fill_wait;
   logic                 ic_idle;  // no I-cache request outstanding
-  // Error events of the I-cache and the AXI instruction master, for the fault collector
-  logic                 ic_err_valid;
-  ib_err_event_t        ic_err;
-  logic                 ic_err_lost;
-  logic                 axi_i_err_valid;
-  ib_err_event_t        axi_i_err;
-  logic                 axi_i_err_lost;
 
   // D-cache: read grant, busy flag, sequenced port, line evictions, miss event, PMP denial of
   // the read in its lookup, no core request outstanding
@@ -305,6 +324,7 @@ module ib_complex
   dcs_rsp_t             dcs_rsp;
   logic                 dc_evict_valid;
   logic          [31:0] dc_evict_addr;
+  logic                 dc_evict_set;  // only the set of dc_evict_addr is known
   logic                 dc_miss;
   logic                 dc_deny;
   logic                 dc_live;
@@ -371,6 +391,8 @@ module ib_complex
       .sleep_o         (core_sleep),
       .wfi_o           (core_wfi),
       .imem_flush_o    (imem_flush),
+      .imem_flush_tcm_o(imem_flush_itcm),
+      .imem_itcm_o     (imem_itcm),
       .ic_miss_i       (ic_perf_miss),
       .ic_fill_wait_i  (ic_perf_fill_wait),
       .dcs_valid_o     (dcs_valid),
@@ -380,6 +402,7 @@ module ib_complex
       .dcs_rsp_i       (dcs_rsp),
       .dc_evict_valid_i(dc_evict_valid),
       .dc_evict_addr_i (dc_evict_addr),
+      .dc_evict_set_i  (dc_evict_set),
       .dc_miss_i       (dc_miss),
       .dc_deny_o       (dc_deny),
       .dbg_ctrl_i      (dbg_ctrl),
@@ -394,7 +417,10 @@ module ib_complex
       .dbg_trig_cfg_i  (dbg_trig_cfg),
       .dbg_trig_fire_o (dbg_trig_fire),
       .itcm_rd_drop_o  (itcm_d_rd_drop),
-      .dtcm_rd_drop_o  (dtcm_d_rd_drop)
+      .dtcm_rd_drop_o  (dtcm_d_rd_drop),
+      .imem_deny_o     (imem_deny),
+      .fetch_nonspec_o (fetch_nonspec),
+      .pmp_entry_o     (core_pmp_entry)
   );
 
   assign dbg_halt_req = dbg_ctrl.halt_req;
@@ -452,8 +478,10 @@ module ib_complex
   logic        itcm_f_dbl_gnt;
   ib_mem_rsp_t itcm_f_rsp_hi;
 
-  assign fetch_itcm = ib_in_tcm(imem_req.addr, Cfg.ItcmBase, Cfg.ItcmBytes);
-  assign itcm_f_ok  = ic_idle || imem_flush;
+  // Both from fetch's short next-pc selection: the region decoded per candidate pc, and the
+  // ITCM arbitration's own copy of the flush.
+  assign fetch_itcm = imem_itcm;
+  assign itcm_f_ok  = ic_idle || imem_flush_itcm;
   assign imem_gnt   = fetch_itcm ? (itcm_f_gnt && itcm_f_ok) : ic_gnt;
 
   always_comb begin
@@ -462,9 +490,13 @@ module ib_complex
   end
 
   // Double-width fetch: the ITCM reads the following block from its other bank when that bank
-  // is free; the I-cache grants single blocks.
-  assign imem_dbl_gnt = fetch_itcm && itcm_f_dbl_gnt;
-  assign imem_rsp_hi  = itcm_f_rsp_hi;
+  // is free; the I-cache reads the next line's set with the line's (double grant of a cacheable
+  // request).
+  logic        ic_dbl_gnt;
+  ib_mem_rsp_t ic_rsp_hi;
+
+  assign imem_dbl_gnt = fetch_itcm ? itcm_f_dbl_gnt : ic_dbl_gnt;
+  assign imem_rsp_hi  = ic_rsp_valid ? ic_rsp_hi : itcm_f_rsp_hi;
 
   // The drain goes to the ITCM, the DTCM or the D-cache (AXI memory): the LSU enters stores to
   // no other region into the store buffer (asserted below).
@@ -605,12 +637,10 @@ module ib_complex
   // ---------------------------------------------------------------------------------------------
   // ITCM and DTCM
   // ---------------------------------------------------------------------------------------------
-  logic          itcm_err_valid;
-  ib_err_event_t itcm_err;
-  logic          dtcm_err_valid;
-  ib_err_event_t dtcm_err;
-  logic          itcm_err_lost;
-  logic          dtcm_err_lost;
+  logic          [IbErrTcmDets-1:0] itcm_err_valid;
+  ib_err_event_t [IbErrTcmDets-1:0] itcm_err;
+  logic          [IbErrTcmDets-1:0] dtcm_err_valid;
+  ib_err_event_t [IbErrTcmDets-1:0] dtcm_err;
 
   // TCM recovery: scrubbers, configuration page, error injection. The injection inputs are
   // idle until the fault collector drives them.
@@ -620,6 +650,7 @@ module ib_complex
   ib_inject_t                                                                inject;
   ib_inject_ack_t                                                            inject_ack;
   logic           [                        7:0]                              tcm_starve_limit;
+  logic           [                        7:0]                              scrub_starve_limit;
   logic           [ib_tcm_pkg::IbScrubTcms-1:0]                              scrub_en;
   logic           [ib_tcm_pkg::IbScrubTcms-1:0][ib_tcm_pkg::IbScrubIntW-1:0] scrub_interval;
   logic           [ib_tcm_pkg::IbScrubTcms-1:0][                       31:0] scrub_word;
@@ -683,9 +714,9 @@ module ib_complex
       .scrub_rsp_valid_o (scrub_rsp_valid[ScrubItcm]),
       .scrub_rsp_o       (scrub_rsp[ScrubItcm]),
       .starve_limit_i    (tcm_starve_limit),
+      .scrub_limit_i     (scrub_starve_limit),
       .err_valid_o       (itcm_err_valid),
       .err_o             (itcm_err),
-      .err_lost_o        (itcm_err_lost),
       .inject_arm_i      (inject.itcm_arm),
       .inject_mask_i     (inject.flip_mask),
       .inject_done_o     (itcm_inject_done),
@@ -728,9 +759,9 @@ module ib_complex
       .scrub_rsp_valid_o (scrub_rsp_valid[ScrubDtcm]),
       .scrub_rsp_o       (scrub_rsp[ScrubDtcm]),
       .starve_limit_i    (tcm_starve_limit),
+      .scrub_limit_i     (scrub_starve_limit),
       .err_valid_o       (dtcm_err_valid),
       .err_o             (dtcm_err),
-      .err_lost_o        (dtcm_err_lost),
       .inject_arm_i      (inject.dtcm_arm),
       .inject_mask_i     (inject.flip_mask),
       .inject_done_o     (dtcm_inject_done),
@@ -835,6 +866,7 @@ module ib_complex
   ib_reg_rsp_t                    irq_page_rsp;  // interrupt controller page
   ib_reg_rsp_t                    tmr_page_rsp;  // machine timer page
   ib_reg_rsp_t                    fault_page_rsp;
+  ib_reg_rsp_t                    trace_page_rsp;  // instruction trace page
 
   ib_local_regs #(
       .Cfg(Cfg)
@@ -862,29 +894,26 @@ module ib_complex
     lpage_rsp[LPAGE_TCM]       = tcm_page_rsp;
     lpage_present[LPAGE_FAULT] = 1'b1;
     lpage_rsp[LPAGE_FAULT]     = fault_page_rsp;
+    lpage_present[LPAGE_TRACE] = 1'b1;
+    lpage_rsp[LPAGE_TRACE]     = trace_page_rsp;
+    lpage_present[LPAGE_LS]    = ls_page_present_i;
+    lpage_rsp[LPAGE_LS]        = ls_page_rsp_i;
   end
 
   // ---------------------------------------------------------------------------------------------
   // D-cache, uncached and AXI device paths, AXI4 data master
   // ---------------------------------------------------------------------------------------------
-  axi_ax_t             d_aw;
-  axi_w_t              d_w;
-  axi_b_t              d_b;
-  axi_ax_t             d_ar;
-  axi_r_t              d_r;
-  // Error events of the D-cache and the data master, for the fault collector.
-  logic                dc_err_valid;
-  ib_err_event_t       dc_err;
-  logic                dc_err_lost;
-  logic                axi_d_err_valid;
-  ib_err_event_t       axi_d_err;
-  logic                axi_d_err_lost;
+  axi_ax_t       d_aw;
+  axi_w_t        d_w;
+  axi_b_t        d_b;
+  axi_ax_t       d_ar;
+  axi_r_t        d_r;
 
   // Interrupt controller (page LPAGE_IRQ) and machine timer (page LPAGE_TIMER).
-  logic                irq_meip;
-  logic          [6:0] irq_ext_id;
-  logic                tmr_mtip;
-  logic                tmr_msip;
+  logic          irq_meip;
+  logic    [6:0] irq_ext_id;
+  logic          tmr_mtip;
+  logic          tmr_msip;
 
   ib_irq_ctrl #(
       .Cfg(Cfg)
@@ -936,6 +965,7 @@ module ib_complex
       .reg_req_i       (lpage_req),
       .reg_rsp_o       (tcm_page_rsp),
       .starve_limit_o  (tcm_starve_limit),
+      .scrub_starve_o  (scrub_starve_limit),
       .scrub_en_o      (scrub_en),
       .scrub_interval_o(scrub_interval),
       .scrub_word_i    (scrub_word),
@@ -949,46 +979,60 @@ module ib_complex
   // Fault collector: error logs, bus timeout limits, retire watchdog, windowed watchdog
   // registers (its crossing and counter are in the shell), injection
   // ---------------------------------------------------------------------------------------------
-  logic           [ib_fault_pkg::FltSrcs-1:0] fault_err_valid;
-  ib_err_event_t  [ib_fault_pkg::FltSrcs-1:0] fault_err;
-  logic           [ib_fault_pkg::FltSrcs-1:0] fault_err_lost;
-  logic           [                      1:0] retire_insn;
-  logic           [                     31:0] retire_pc;
-  logic           [                     31:0] axi_timeout_limit;
-  ib_inject_t                                 fault_inject;
-  ib_inject_ack_t                             fault_inject_ack;
+  // Error events of the D-cache and the data master, of the I-cache and the AXI instruction
+  // master, for the fault collector
+  logic           [           IbErrDcDets-1:0] dc_err_valid;
+  ib_err_event_t  [           IbErrDcDets-1:0] dc_err;
+  logic           [         IbErrAxiDDets-1:0] axi_d_err_valid;
+  ib_err_event_t  [         IbErrAxiDDets-1:0] axi_d_err;
+  logic           [           IbErrIcDets-1:0] ic_err_valid;
+  ib_err_event_t  [           IbErrIcDets-1:0] ic_err;
+  logic           [         IbErrAxiIDets-1:0] axi_i_err_valid;
+  ib_err_event_t  [         IbErrAxiIDets-1:0] axi_i_err;
 
-  // Event ports by source. The AXI slave's errors are TCM events with requester EREQ_AXI. The
-  // watchdog entries are the collector's own.
+  logic           [ib_fault_pkg::FltPorts-1:0] fault_err_valid;
+  ib_err_event_t  [ib_fault_pkg::FltPorts-1:0] fault_err;
+  logic           [                       1:0] retire_insn;
+  logic           [                      31:0] retire_pc;
+  logic           [                      31:0] axi_timeout_limit;
+  ib_inject_t                                  fault_inject;
+  ib_inject_ack_t                              fault_inject_ack;
+
+  // Event ports, one per detector (ib_fault_pkg port table). The AXI slave's errors are TCM
+  // events with requester EREQ_AXI. The watchdog entries are the collector's own.
+  localparam int unsigned FpItcm = ib_fault_pkg::FltPortItcm;
+  localparam int unsigned FpDtcm = ib_fault_pkg::FltPortDtcm;
+  localparam int unsigned FpIc = ib_fault_pkg::FltPortIcache;
+  localparam int unsigned FpDc = ib_fault_pkg::FltPortDcache;
+  localparam int unsigned FpAxiI = ib_fault_pkg::FltPortAxiI;
+  localparam int unsigned FpAxiD = ib_fault_pkg::FltPortAxiD;
+  localparam int unsigned FpPer = ib_fault_pkg::FltPortPeriph;
+
   always_comb begin
-    fault_err_valid                  = '0;
-    fault_err                        = '0;
-    fault_err_lost                   = '0;
-    fault_err_valid[ESRC_ITCM]       = itcm_err_valid;
-    fault_err[ESRC_ITCM]             = itcm_err;
-    fault_err_lost[ESRC_ITCM]        = itcm_err_lost;
-    fault_err_valid[ESRC_DTCM]       = dtcm_err_valid;
-    fault_err[ESRC_DTCM]             = dtcm_err;
-    fault_err_lost[ESRC_DTCM]        = dtcm_err_lost;
-    fault_err_valid[ESRC_ICACHE]     = ic_err_valid;
-    fault_err[ESRC_ICACHE]           = ic_err;
-    fault_err_lost[ESRC_ICACHE]      = ic_err_lost;
-    fault_err_valid[ESRC_AXI_I]      = axi_i_err_valid;
-    fault_err[ESRC_AXI_I]            = axi_i_err;
-    fault_err_lost[ESRC_AXI_I]       = axi_i_err_lost;
-    fault_err_valid[ESRC_DCACHE]     = dc_err_valid;
-    fault_err[ESRC_DCACHE]           = dc_err;
-    fault_err_lost[ESRC_DCACHE]      = dc_err_lost;
-    fault_err_valid[ESRC_AXI_D]      = axi_d_err_valid;
-    fault_err[ESRC_AXI_D]            = axi_d_err;
-    fault_err_lost[ESRC_AXI_D]       = axi_d_err_lost;
+    fault_err_valid                          = '0;
+    fault_err                                = '0;
+    fault_err_valid[FpItcm+:IbErrTcmDets]    = itcm_err_valid;
+    fault_err[FpItcm+:IbErrTcmDets]          = itcm_err;
+    fault_err_valid[FpDtcm+:IbErrTcmDets]    = dtcm_err_valid;
+    fault_err[FpDtcm+:IbErrTcmDets]          = dtcm_err;
+    fault_err_valid[FpIc+:IbErrIcDets]       = ic_err_valid;
+    fault_err[FpIc+:IbErrIcDets]             = ic_err;
+    fault_err_valid[FpAxiI+:IbErrAxiIDets]   = axi_i_err_valid;
+    fault_err[FpAxiI+:IbErrAxiIDets]         = axi_i_err;
+    fault_err_valid[FpDc+:IbErrDcDets]       = dc_err_valid;
+    fault_err[FpDc+:IbErrDcDets]             = dc_err;
+    fault_err_valid[FpAxiD+:IbErrAxiDDets]   = axi_d_err_valid;
+    fault_err[FpAxiD+:IbErrAxiDDets]         = axi_d_err;
     // Peripheral-port timeout: the bridge holds the access's address while it waits.
-    fault_err_valid[ESRC_PERIPH]     = periph_timeout;
-    fault_err[ESRC_PERIPH].src       = ESRC_PERIPH;
-    fault_err[ESRC_PERIPH].kind      = EKIND_TIMEOUT;
-    fault_err[ESRC_PERIPH].cls       = ECLS_UNCORRECTED;
-    fault_err[ESRC_PERIPH].requester = EREQ_CORE_A;
-    fault_err[ESRC_PERIPH].addr      = periph_addr_o;
+    fault_err_valid[FpPer]                   = periph_timeout;
+    fault_err[FpPer].src                     = ESRC_PERIPH;
+    fault_err[FpPer].kind                    = EKIND_TIMEOUT;
+    fault_err[FpPer].cls                     = ECLS_UNCORRECTED;
+    fault_err[FpPer].requester               = EREQ_CORE_A;
+    fault_err[FpPer].addr                    = periph_addr_o;
+    // Lockstep mismatch (ib_top_ls): a fatal event of the lockstep unit.
+    fault_err_valid[ib_fault_pkg::FltPortLs] = ls_err_valid_i;
+    fault_err[ib_fault_pkg::FltPortLs]       = ls_err_i;
   end
 
   // Retirement for the retire watchdog: instructions only (a trap loop is no progress).
@@ -1007,7 +1051,6 @@ module ib_complex
       .rst_ni                (rst_core_n),
       .err_valid_i           (fault_err_valid),
       .err_i                 (fault_err),
-      .err_lost_i            (fault_err_lost),
       .retire_valid_i        (retire_insn),
       .retire_pc_i           (retire_pc),
       .fetch_enable_i        (fetch_enable_sync),
@@ -1075,6 +1118,7 @@ module ib_complex
       .dcs_rsp_o      (dcs_rsp),
       .evict_valid_o  (dc_evict_valid),
       .evict_addr_o   (dc_evict_addr),
+      .evict_set_o    (dc_evict_set),
       .dev_valid_i    (axidev_valid),
       .dev_req_i      (axidev_req),
       .dev_ready_o    (axidev_ready),
@@ -1099,10 +1143,8 @@ module ib_complex
       .timeout_force_i(inject.axi_d_timeout),
       .err_valid_o    (dc_err_valid),
       .err_o          (dc_err),
-      .err_lost_o     (dc_err_lost),
       .axi_err_valid_o(axi_d_err_valid),
       .axi_err_o      (axi_d_err),
-      .axi_err_lost_o (axi_d_err_lost),
       .perf_miss_o    (dc_miss),
       .inj_i          (inject),
       .inj_done_o     (dc_inject_done),
@@ -1153,11 +1195,17 @@ module ib_complex
       .rst_ni          (rst_core_n),
       .req_valid_i     (imem_valid && !fetch_itcm),
       .req_i           (imem_req),
+      .req_dbl_i       (imem_dbl),
+      .req_deny_i      (imem_deny),
       .gnt_o           (ic_gnt),
+      .dbl_gnt_o       (ic_dbl_gnt),
       .flush_i         (imem_flush),
       .rsp_valid_o     (ic_rsp_valid),
       .rsp_o           (ic_rsp),
+      .rsp_hi_o        (ic_rsp_hi),
       .idle_o          (ic_idle),
+      .nonspec_i       (fetch_nonspec),
+      .pmp_entry_i     (core_pmp_entry),
       .ctl_i           (cache_ctl),
       .busy_o          (ic_busy),
       .fill_valid_o    (ic_fill_valid),
@@ -1169,7 +1217,6 @@ module ib_complex
       .quarantine_i    (ic_quarantine),
       .err_valid_o     (ic_err_valid),
       .err_o           (ic_err),
-      .err_lost_o      (ic_err_lost),
       .perf_miss_o     (ic_perf_miss),
       .perf_fill_wait_o(ic_perf_fill_wait),
       .inject_arm_i    (inject.ic_tag_arm),
@@ -1208,8 +1255,7 @@ module ib_complex
       .limit_i     (axi_timeout_limit),
       .force_i     (inject.axi_i_timeout),
       .err_valid_o (axi_i_err_valid),
-      .err_o       (axi_i_err),
-      .err_lost_o  (axi_i_err_lost)
+      .err_o       (axi_i_err)
   );
 
   assign m_axi_i_arid_o    = m_i_ar.id;
@@ -1229,31 +1275,77 @@ module ib_complex
   // Inputs not used: retirement fields the fault collector does not read, pages without a unit,
   // cache-control fields the caches take from other nets.
   logic unused_inputs;
-  assign unused_inputs = ^{retire, lpage_valid, lpage_req, cache_ctl};
+  assign unused_inputs   = ^{retire, lpage_valid, lpage_req, cache_ctl};
+
+  // Lockstep page and compare taps
+  assign ls_page_valid_o = lpage_valid[LPAGE_LS];
+  assign ls_page_req_o   = lpage_req;
+  assign retire_o        = retire;
+  assign irq_ack_o       = irq_ack;
+  assign irq_ack_id_o    = irq_ack_id;
+  assign irq_ack_cause_o = irq_ack_cause;
+  assign nmi_ack_o       = nmi_ack;
+  assign exc_ack_o       = exc_ack;
+  assign mret_o          = core_mret;
   // ---------------------------------------------------------------------------------------------
   // Run-control debug: the debug registers (free-running core clock, debug reset), reached from
   // the shell's APB crossing, so the registers survive a core reset and answer while the core
   // clock is gated.
   // ---------------------------------------------------------------------------------------------
+  // Trace registers through the debug unit, and the trace chains of the triggers
+  logic         trc_dbg_valid;
+  ib_reg_req_t  trc_dbg_req;
+  ib_reg_rsp_t  trc_dbg_rsp;
+  ib_trig_cfg_t trc_trig_cfg;  // trigger configuration with the trace chains
+  ib_trig_hit_t trc_trig_fire;  // trace chains that fired (HIT)
+
   ib_dbg_regs #(
       .Cfg(Cfg)
   ) u_dbg_regs (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_dbg_core_n),
+      .core_rst_ni    (rst_core_n),
+      .req_valid_i    (dbg_req_valid_i),
+      .req_i          (dbg_req_i),
+      .req_ready_o    (dbg_req_ready_o),
+      .rsp_valid_o    (dbg_rsp_valid_o),
+      .rsp_o          (dbg_rsp_o),
+      .rsp_ready_i    (dbg_rsp_ready_i),
+      .core_up_o      (dbg_core_up_o),
+      .ctrl_o         (dbg_ctrl),
+      .sts_i          (dbg_sts),
+      .abs_cmd_o      (dbg_abs_cmd),
+      .abs_rsp_i      (dbg_abs_rsp),
+      .trig_cfg_o     (dbg_trig_cfg),
+      .trig_fire_i    (dbg_trig_fire),
+      .trc_valid_o    (trc_dbg_valid),
+      .trc_req_o      (trc_dbg_req),
+      .trc_rsp_i      (trc_dbg_rsp),
+      .trc_trig_cfg_o (trc_trig_cfg),
+      .trc_trig_fire_i(trc_trig_fire)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Instruction trace: retirement port to the trace buffer; registers in the debug unit's map
+  // and in the core-local page LPAGE_TRACE. Free-running core clock and debug reset, like the
+  // debug registers, so a trace survives a core reset.
+  // ---------------------------------------------------------------------------------------------
+  ib_trace #(
+      .Cfg(Cfg)
+  ) u_trace (
       .clk_i      (clk_i),
       .rst_ni     (rst_dbg_core_n),
-      .core_rst_ni(rst_core_n),
-      .req_valid_i(dbg_req_valid_i),
-      .req_i      (dbg_req_i),
-      .req_ready_o(dbg_req_ready_o),
-      .rsp_valid_o(dbg_rsp_valid_o),
-      .rsp_o      (dbg_rsp_o),
-      .rsp_ready_i(dbg_rsp_ready_i),
-      .core_up_o  (dbg_core_up_o),
-      .ctrl_o     (dbg_ctrl),
-      .sts_i      (dbg_sts),
-      .abs_cmd_o  (dbg_abs_cmd),
-      .abs_rsp_i  (dbg_abs_rsp),
-      .trig_cfg_o (dbg_trig_cfg),
-      .trig_fire_i(dbg_trig_fire)
+      .retire_i   (retire),
+      .core_up_i  (dbg_core_up_o),
+      .dbg_sts_i  (dbg_sts),
+      .trig_cfg_i (trc_trig_cfg),
+      .trig_fire_o(trc_trig_fire),
+      .dbg_valid_i(trc_dbg_valid),
+      .dbg_req_i  (trc_dbg_req),
+      .dbg_rsp_o  (trc_dbg_rsp),
+      .loc_valid_i(lpage_valid[LPAGE_TRACE]),
+      .loc_req_i  (lpage_req),
+      .loc_rsp_o  (trace_page_rsp)
   );
 
   // Fetch request as a TCM read of the 64-bit block.

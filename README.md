@@ -28,7 +28,9 @@ controllers. Target: ASAP7, core clock 425 MHz.
 ## Features (built)
 
 - Seven-stage pipeline, two slots, in order: gshare, set-associative BTB and return stack looked
-  up in F1, restored on an EX mispredict and on a commit redirect; eight-halfword realignment
+  up in F1, restored (history, return-stack pointer and top entry) on an EX mispredict and on a
+  commit redirect; redirect valids registered once per destination and decoded in parallel in
+  fetch; eight-halfword realignment
   buffer and six-entry instruction queue; dual decode with RVC expansion; pairing rules,
   scoreboard and forwarding from ME and WB of both pipes; two ALUs with Zba, Zbb, Zbs, Zbkb and
   Zicond; two-stage pipelined multiplier; early-out radix-2 divider; precise exceptions at WB
@@ -45,7 +47,10 @@ controllers. Target: ASAP7, core clock 425 MHz.
   parity with invalidate and refetch, hits with the ITCM's timing, tag initialization walk,
   critical-word-first WRAP fill streaming to fetch, four line fill buffers, next-line prefetch,
   invalidate-all, line invalidate and enable by CSR, FENCE.I, uncached fetch from the AXI
-  device region.
+  device region; two tag copies and data in two halves, so a restart reads the last block of a
+  line and the first of the next in one cycle (double grant); no bus read for a PMP-denied
+  fetch (prefetch included); device fetches only when nothing older is in flight, one at a
+  time.
 - D-cache: 32 KiB 4-way (4 KiB 2-way in channel), 32-byte lines, write-back, write-allocate,
   pseudo-LRU, SECDED per word, tag parity, two MSHRs (one in channel) with critical-word-first
   refill, hit-under-miss and miss-under-miss, loads served from the fill buffer once their word
@@ -55,19 +60,21 @@ controllers. Target: ASAP7, core clock 425 MHz.
 - AXI4 instruction and data masters: 64-bit (32-bit in channel), 4-bit IDs, INCR and WRAP, up to
   four reads outstanding, responses reordered by ID, SLVERR and DECERR handling, per-ID timeout
   with quarantine of late responses.
-- Fetch after a restart reads two 64-bit blocks at once (the two ITCM banks) and looks both up
-  in the predictor, so a target late in its block still gives decode a full pair.
+- Fetch after a restart reads two 64-bit blocks at once (the two ITCM banks, or the I-cache's
+  double grant) and looks both up in the predictor, so a target late in its block still gives decode a full pair.
 - ITCM and DTCM: SECDED (39,32) per 32-bit word, two banks interleaved on 64-bit words,
   read-modify-write of partial writes, core priority with a starvation counter for the AXI
-  slave, write-back of corrected words, background scrubber per TCM, error injection; RAMs on
-  ASAP7 fakeram macros through the RAM wrapper.
+  slave, write-back of corrected words, background scrubber per TCM with its own starvation
+  counter (a forward-progress bound), error injection; RAMs on ASAP7 fakeram macros through
+  the RAM wrapper.
 - AXI4 slave into both TCMs: INCR, WRAP and FIXED bursts, narrow transfers, IDs, DECERR and
   SLVERR, one beat per cycle.
 - Interrupt controller: 64 sources (16 in channel), level or rising edge, 8 priority levels,
   registered selection tree, running level with an 8-entry nesting stack, vectored or direct
   entry; machine timer with prescaler, mtimecmp and MSIP.
-- Fault collector: error events of every source with class actions (NMI, fault output, safe
-  state, reset request), a log queue with per-class counters and overflow, NMI cause,
+- Fault collector: error events of every source, one event port per detector (no event of a
+  cycle lost at its source), with class actions (NMI, fault output, safe state, reset
+  request), a log queue with per-class counters and overflow, NMI cause,
   programmable AXI and peripheral timeouts, retire watchdog, windowed watchdog on its own clock,
   error-injection registers, locks.
 - Run-control debug over APB4 in its own clock domain: halt, resume, single step, halt-on-reset,
@@ -79,8 +86,21 @@ controllers. Target: ASAP7, core clock 425 MHz.
   greater-or-equal and less-than matches, chained ranges, M and U enables; breakpoint exception
   or halt, precise in either slot of a pair); a timeout on the APB port (PSLVERR after 256 debug
   cycles without an answer).
+- Instruction trace (`doc/trace.rst`): a branch-trace encoder on the retirement port (two
+  records a cycle, never stalls the core; a full input FIFO drops and writes an overflow
+  packet), sync, branch-map, indirect-jump, trap-return, trap, privilege, debug halt and resume
+  and gap packets; two address ranges, an M/U filter and trace start/stop actions of the debug
+  triggers; an 8 KiB trace buffer (1 KiB in channel), circular or stop-when-full, read through
+  the APB debug port and the core-local page 0x2000_4000.
 - Core-local register block (0x2000_0000: interrupt controller, timer, fault collector, TCM
-  configuration), register header and drivers in `sw/`.
+  configuration, trace), register header and drivers in `sw/`.
+- Split-lock pair `ib_top_ls` (doc/lockstep.rst): two shells, two core complexes and a lockstep
+  unit; `ls_lock_i` selects split mode (two cores, hart IDs `hart_id_i` and `hart_id_i + 1`,
+  the debug port's address bit 12 selects the complex) or lock mode (complex 1 runs complex 0's
+  synchronized inputs delayed by `LsDelay` = 2 cycles; eight compare groups, payloads under
+  their valids, registered compare; sticky `ls_err_o`, forced safe state, a fatal event to
+  complex 0's fault collector; comparator self-test at reset and on request; status on the
+  lockstep page of the core-local block).
 
 What is not built yet is listed under Known issues below.
 
@@ -109,29 +129,35 @@ figures.
 | figure | target | measured | make target |
 |---|---|---|---|
 | FTL kernel IPC, code in ITCM, data in DTCM (ftl / channel) | >= 1.25 | 1.508 / 1.373 | `make test-top` (`ftl_ipc`) |
-| FTL kernel IPC, code in AXI memory through the I-cache, warm (ftl / channel) | - | 1.531 / 1.441 | `make test-top` (`axi-ftl_ipc`) |
+| FTL kernel IPC, code in AXI memory through the I-cache, warm (ftl / channel) | - | 1.531 / 1.454 | `make test-top` (`axi-ftl_ipc`) |
 | FTL kernel IPC, data in AXI memory through the D-cache, warm (ftl / channel) | - | 1.482 / 0.519 (the channel D-cache, 4 KiB, is smaller than the kernel's mapping table) | `make test-top` (`dc_ftl_ipc`) |
 | predicted-taken branch, ITCM (ftl / channel) | <= 1 bubble | 0.391 / 0.453 bubbles | `make test-top` (`branch_perf`) |
-| predicted-taken branch, I-cache (ftl / channel) | <= 1 bubble | 0.422 / 0.289 bubbles | `make test-top` (`axi-branch_perf`) |
-| mispredict, ITCM (ftl) | <= 4 cycles | 3.996 cycles (the test's figure from the random and alternating runs; its per-branch trace estimate gives 4.045) | `make test-top` (`branch_perf`) |
-| mispredict, I-cache (ftl) | <= 4 cycles | 4.490 cycles: missed, see Known issues | `make test-top` (`axi-branch_perf`) |
+| predicted-taken branch, I-cache (ftl / channel) | <= 1 bubble | 0.418 / 0.500 bubbles (channel measured 0.289 before the I-cache's double grant; from the ITCM it is 0.453; the change is not analysed) | `make test-top` (`axi-branch_perf`) |
+| mispredict, ITCM (ftl) | <= 4 cycles | 3.992 cycles (the test's figure from the random and alternating runs); per mispredict from the retirement trace (branch to successor, less the branch's redirect cycle): worst 4, mean 4.000 over 289 mispredicts | `make test-top` (`branch_perf`) |
+| return-stack restore: returns mispredicted behind mispredicted branches (call loop, ftl) | - | 0 of 1024 returns, behind 256 mispredicted branches | `make test-top` (`branch_perf`) |
+| mispredict, I-cache (ftl) | <= 4 cycles | 3.996 cycles, the same as from the ITCM (a restart into the last block of a line gets two blocks); channel prints 3.988 | `make test-top` (`axi-branch_perf`) |
 | DMA into DTCM, 64-bit, core idle | >= 0.9 beats/cycle | 1.000 (4096 beats in 4097 cycles) | `make test-top` (`dma_tput`) |
 | core DTCM wait under DMA (random program; with both scrubbers running) | <= 4 cycles | 2; 0 | `make test-top` (`dma_wait`; `scrub`) |
-| interrupt latency, pin to the handler's first instruction (ftl / channel) | <= 20 cycles | 19 / 18 (worst over 242 takes, behind AMOs, device accesses, divides, fence drains and from WFI) | `make test-top` (`irq_lat`) |
-| preemption by a higher-priority source (ftl / channel) | <= 20 cycles | 14 / 14 (worst over 60) | `make test-top` (`irq_lat`) |
+| scrub read wait under a DMA stream taking its bank every cycle (`TCM_SCRUB_STARVE` 8; ftl / channel) | a bound (limit + 6 = 14) | 8 / 8 cycles (ITCM and DTCM; DMA at 0.901 beats/cycle meanwhile) | `make test-top` (`scrub_starve`) |
+| interrupt latency, pin to the handler's first instruction (ftl / channel) | <= 20 cycles | 19 / 19 (worst over 241 takes, behind AMOs, device accesses, divides, fence drains and from WFI) | `make test-top` (`irq_lat`) |
+| preemption by a higher-priority source (ftl / channel) | <= 20 cycles | 19 / 19 (worst over 60; 14 / 14 while every CSR write refetched: the handler's AMO after its `csrsi mstatus` now comes first, see Known issues) | `make test-top` (`irq_lat`) |
+| interrupt take cost of `irq_rand`'s nesting handlers, vectored / direct (median; ftl / channel) | - | 47 / 51; 49 / 50 cycles (71 / 74 in ftl while every CSR write refetched) | `make test-top` (`irq_cost`) |
 | peripheral-port timeout to NMI | <= timeout + 16 | timeout + 4 | `make test-top` (`fault_periph`) |
 | AXI timeout to NMI, from the transaction's last progress (data / instruction master) | <= timeout + 16 | timeout + 6 / timeout + 5 (worst; ftl and channel) | `make test-top` (`fault_axi_d`, `fault_axi_i`) |
 | D-cache load hit, dependent loads (ftl / channel) | a DTCM load's latency | 2.00 / 2.00 cycles per load, the same as a DTCM load (2.00) | `make test-top` (`dc_perf`) |
 | D-cache miss at memory latency 20, dependent loads (ftl / channel) | - | 28.0 / 37.8 cycles per load | `make test-top` (`dc_perf`) |
 | D-cache hits under a miss (ftl / channel) | - | 1.12 / 1.12 cycles per hit (1.06 without the miss) | `make test-top` (`dc_perf`) |
 | I-cache miss to the first instruction, memory first beat 21 cycles after the address (ftl / channel) | - | 25 / 26 cycles (hit: 1) | `make test-top` (`axi-ic_lat`) |
+| fetch from the AXI device region (non-speculative, one read at a time), straight-line code, random memory latency (ftl / channel) | - | 9.94 / 15.88 cycles per instruction (19.88 / 31.76 per 64-bit block; channel: two 32-bit transfers a block); ftl read speculatively before: 6.09 | `make test-top-<cfg>-axi-ic_spec` |
 | debug halt: registered halt request to halted (typical / worst) | - | 1 / 5 cycles | `make test-top` (`dbg_halt`) |
 | debug resume: registered resume request to the first retirement (typical / worst) | - | 8 / 17 cycles | `make test-top` (`dbg_halt`) |
-| debug abstract command, BUSY high: GPR / CSR / TCM read / TCM write / peripheral read / AXI memory read (hit / miss, ftl) | - | 8 / 12 / 14 / 15 / 17 / 14 / 27 cycles | `make test-top` (`dbg_abs_lat`) |
+| debug abstract command, BUSY high: GPR / CSR / TCM read / TCM write / peripheral read / AXI memory read (hit / miss, ftl) | - | 8 / 14 / 16 / 17 / 19 / 16 / 29 cycles (all but GPR 2 more than while every CSR write refetched: see Known issues) | `make test-top` (`dbg_abs_lat`) |
+| split-lock, lock mode: existing top-level tests on `ib_top_ls` (ftl / channel) | no mismatch | 11 of 11 / 11 of 11 pass with no mismatch and the self-test passing after every reset | `make test-ls` |
+| split-lock: fault injection, detection from the divergent output (ftl / channel) | <= LsDelay + 2 = 4 cycles | 7 / 6 of 30 injections reached an output, all detected, worst 4 cycles (complex 0; 2 from complex 1); 23 / 24 reached no output in 1500 cycles | `make test-ls` (`ls_inject`) |
 | RTL line and branch coverage, every top-level test of both configurations | >= 90% | 98.9% of line points, 96.9% of branch points, no exclusion | `make coverage` |
 | planted one-line RTL faults killed (30 drawn, doc/mutants.rst) | each killed or proved equivalent, at most two waived | 10 killed, 1 waived, 19 open (not confirmed by a run) | `make mutants` |
-| core clock (ftl, after synthesis, before placement) | 425 MHz (2353 ps) | met: setup slack +9.3 ps (WC, 426.7 MHz; from inputs +859.1 ps), hold +28.7 ps (BC); 249,356 cells and 92 macros; no layout run | `make synth` |
-| core clock (ftl, unit hierarchy kept, before placement) | 425 MHz (2353 ps) | missed: setup slack -586.4 ps (WC, 340.2 MHz; 2626 failing endpoints, all but 39 on the commit-redirect to fetch-RAM-address chain); from inputs +895.1 ps; hold +27.9 ps (BC) | `make synth-hier` |
+| core clock (ftl, after synthesis, before placement; source before the redirect rework, not rerun) | 425 MHz (2353 ps) | met: setup slack +9.3 ps (WC, 426.7 MHz; from inputs +859.1 ps), hold +28.7 ps (BC); 249,356 cells and 92 macros; no layout run | `make synth` |
+| core clock (ftl, unit hierarchy kept, before placement) | 425 MHz (2353 ps) | missed: setup slack -276.1 ps (WC, 380.4 MHz; 2868 failing endpoints: 2585 on the D-cache eviction address to LSU reservation to commit interrupt decision chain, 242 from fetch's redirect copy into the ITCM write-data multiplexer and the return stack); from inputs +911.9 ps; hold +30.8 ps (BC); 305,601 cells and 92 macros | `make synth-hier` |
 
 ## Build and test
 
@@ -149,6 +175,7 @@ make formal      # SymbiYosys proofs: FIFO, arbiters, trigger comparator, SECDED
 make mutants     # 30 planted one-line RTL faults, each built in a copy and run against its test
 make synth       # OpenROAD flow synthesis and timing of ftl (not part of CI)
 make synth-hier  # the same with the unit hierarchy kept (not part of CI)
+make synth-hier IB_CFG=channel  # either one for the channel configuration
 ```
 
 The test command CI runs is `.ci/run`: it installs the packages above (and ccache, for the
@@ -159,7 +186,8 @@ Verilator C++ builds), then runs `make lint`, `make elab`, `make test`, `make co
 
 - `rtl/`: `pkg` (configuration, structs, encodings), `common` (RAM wrappers and macro models,
   SECDED, FIFO, arbiters, synchronizers, the AXI ID timeout), `fetch`, `icache`, `decode`,
-  `exec`, `lsu`, `dcache`, `csr` (with PMP), `core`, `tcm`, `irq`, `fault`, `debug`, `top`;
+  `exec`, `lsu`, `dcache`, `csr` (with PMP), `core`, `tcm`, `irq`, `fault`, `debug`, `trace`,
+  `top`;
   `top.f` is the file list.
 - `dv/`: reference model (`model`), agents, environment, generator, tests and programs
   (`tests/cases`), the common-cell and TCM unit benches, formal proofs, planted faults
@@ -170,9 +198,7 @@ Verilator C++ builds), then runs `make lint`, `make elab`, `make test`, `make co
 
 ## Known issues
 
-See `doc/known_issues.rst` for the full list. In short: the mispredict cost from the I-cache
-measures above its four-cycle target (from the ITCM it is met); 425 MHz is met by the flat
-synthesis but missed with the unit hierarchy kept; the layout is not part of CI and no layout
-has been run; the random interrupt test does not finish one of its
-programs in ftl; part of the 30 planted faults of the mutants stage are not confirmed by a run
-yet; the I-cache reads for fetches before the PMP result.
+See `doc/known_issues.rst` for the full list. In short: 425 MHz was met by the flat synthesis
+of the source before the redirect rework and is missed with the unit hierarchy kept (-276.1 ps
+after the rework); the layout is not part of CI; part of the 30 planted faults of the mutants
+stage are not confirmed by a run yet.
