@@ -12,9 +12,14 @@
 // ib_dc_checker). +RAND_FIRST=<p> starts at profile p.
 class ib_test_dc_rand extends ib_test_base;
 
+  localparam longint unsigned ProgCycles = 200_000;  // cycle limit of one program
+
   function new(ib_tb_vifs vifs);
     super.new("dc_rand", vifs);
-    max_cycles = 4_000_000;
+    // Cycle limits about four times the longest run measured (make test-top-ftl-dc_rand: at
+    // most 45,000 cycles a program, 115,000 for the four; channel: 20,000 and 71,000), so that a
+    // program that hangs fails at the limit within the wall-clock limit of an unoptimized build.
+    max_cycles = 1_000_000;
   endfunction
 
   function void configure();
@@ -117,7 +122,7 @@ class ib_test_dc_rand extends ib_test_base;
       reset_dut();
       load_image(img);
       if (errors.size() != 0) return;
-      run_program(1_500_000, code);
+      run_program(ProgCycles, code);
       if (errors.size() != 0 || env.failure() != "") break;
       clks(200);
       check(env.axi_d.drv.outstanding() == 0, "data master not idle after the program");
