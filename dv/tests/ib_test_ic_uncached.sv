@@ -7,8 +7,9 @@ class ib_test_ic_uncached extends ib_test_ic_base;
 
   function new(ib_tb_vifs vifs);
     super.new("ic_uncached", "ic_uncached", vifs);
-    // The program is short; a fetch that never completes ends the test at this cycle limit
-    // instead of at the I-cache tests' 2,000,000 cycles.
+    // The program is short (1,483 cycles in make test-top-channel-axi-ic_uncached, about 1,100
+    // to 1,400 in ftl); a fetch that never completes ends the test at this cycle limit instead of
+    // at the I-cache tests' 2,000,000 cycles.
     max_cycles = 100_000;
   endfunction
 
