@@ -88,15 +88,46 @@ a dropped qualifying term, a stuck value, a wrong index or operand, an off-by-on
   39 to 48, 50, 52, 53, 55, 59, 61, 62, 64, 65, 67 to 71, 73 to 78.
 * Skipped because the control half was full (from position 33 on): 34, 49, 54, 56, 57, 58, 63.
 
-The units ``exec`` and ``top`` got no fault: their first drawn lines came after the draw was
-complete (``top``) or after their half was full.
+The units ``exec`` and ``top`` got no fault in this draw: their first drawn lines came after the
+draw was complete (``top``) or after their half was full.
+
+Three rows drawn again
+~~~~~~~~~~~~~~~~~~~~~~
+
+After the merge of the integration branch (commit ``7eb6dfa``, the RTL of the fetch, I-cache,
+interrupt, error-event and TCM, lockstep and trace work), ``make mutants-check`` found the lines
+of three rows changed and 27 applying (twelve of them on moved lines):
+
+* M09, ``rtl/dcache/ib_dcache.sv`` line 888 of ``fd8690f``: the D-cache's one error-event valid
+  became one valid per event, and the line is gone;
+* M14, ``rtl/icache/ib_icache.sv`` line 259: the response default of the I-cache's L stage was
+  rewritten (the response now comes from the split data halves), and the line is gone;
+* M19, ``rtl/fault/ib_fault_log.sv`` line 183: the drop count no longer adds the input's lost
+  count, which is the fault's own new text.
+
+These three rows only were drawn again, on commit ``7eb6dfa``, with the same two commands (the
+same pass phrase of the random source; 7023 candidates) and the same rules, the 27 kept rows
+counting against the unit limit and the halves: one control row (for M09) and two datapath rows
+(for M14 and M19) were open. In the order of that draw:
+
+* Accepted: 3 (``rtl/exec/ib_alu.sv:125``, the czero.nez result: datapath, M14), 4
+  (``rtl/csr/ib_csr.sv:436``, the CBCFE enable of menvcfg: control, M09), 19
+  (``rtl/fault/ib_fault_regs.sv:397``, the requester field of the log's info register:
+  datapath, M19).
+* Skipped because the unit folder already had three faults: 1, 2, 6, 8, 9, 12, 13, 14 (core, lsu,
+  fetch, decode) and, once 4 was taken, 10 and 11 (csr).
+* Skipped because the control half was full (after 4): 5, 7, 15, 17, 18.
+* Skipped because the line is a kept row's (M15): 16.
+
+Their rows name the draw ``7eb6dfa:<position>`` and the lines of that commit.
 
 The table
 ---------
 
-One row per fault: id, position in the draw, file, line (of commit ``fd8690f``), class,
-configuration, test (the make target run in the copy), old text, new text, status (killed or
-waived) and the result recorded when the table was last run (the killing check and its cycle).
+One row per fault: id, draw (the commit drawn on and the position in that draw), file, line (of
+that commit), class, configuration, test (the make target run in the copy), old text, new text,
+status (killed, waived or open) and the result recorded when the row was last run (the killing
+check and its cycle).
 Every fault runs in channel, the smallest shipped configuration, which has every drawn line; the
 TCM fault runs in the TCM unit bench (``test-tcm-channel``), the one unit bench that exercises its
 line; M15 and M23 run their cell's proof (``formal-<proof>``, a target of ``make formal``).
