@@ -163,10 +163,38 @@ machine shared with other builds (load average 20 to 30 on 8 cores):
   two reference tests, then M20 killed at cycle 80 (303 s for its build and test) and M26 at
   cycle 8 (137 s).
 
-Not run: the whole stage on all 30 faults, and ``.ci/run``. Estimate for CI from the figures
-above (8 free cores, four faults at a time): about 3 minutes per fault and 25 to 30 minutes for
-the stage, so ``.ci/run`` takes about 50 minutes, within its two-hour limit and above the half
-hour the requirements aim at.
+Second round, with the stage's functions (``run_one``: copy, apply, build with the stage's
+options, the one test) two faults at a time, ``TB_JOBS=2``, load average 11 to 19 on 8 cores:
+
+* on the stage's base copy of this branch before the merge of the integration branch: the
+  references of the open rows' tests (each passes: ``axi-prog-c_mix``, ``dbg_regacc``,
+  ``dbg_regs-calls``, ``dbg_step-traps``, ``dc_envcfg``, ``dc_rand``, ``fault_log``,
+  ``fault_rwdt``, ``irq_rand``, ``prog-periph``, ``prog-traps``, ``rand``, ``rand_pmp``), then
+  M06 killed (277 s for build and test);
+* M01 with the new cycle limit of ``ic_uncached`` (100,000 cycles; the program takes 1,483
+  cycles in channel, reference run passed on the unmodified copy, 118 s with its build): killed
+  at the limit, cycle 99,019, 71 instructions retired (279 s);
+* M03 with ``dc_rand``'s former cycle limits (1,500,000 a program, 4,000,000 in all): no check
+  had fired after 667 s (about 930 simulated cycles a second in an unoptimized build under that
+  load, so the limit was about 70 minutes away); ended by hand, no kill. ``dc_rand`` now limits
+  each program to 200,000 cycles and the run to 1,000,000, about four times its longest
+  measured run (the four programs take 71,000 cycles in channel, 115,000 in ftl, at most
+  45,000 each);
+* on the merge of the integration branch (``7eb6dfa``), base copy built and the references of
+  the three rows drawn again run first (``rand``, ``dc_envcfg``, ``fault_log``: each passes;
+  258 s with the build): M14 killed (227 s), M09 killed (96 s), M19 killed (174 s).
+
+Stage time: not measured on all 30 faults, and ``.ci/run`` not run. The figures above give
+the estimate: a faulty copy's build and test took 96 to 279 s in this round (157 to 364 s in
+the first; 8 to 11 minutes when the fault changes the generated model's root class), the base
+build of the testbench and programs 261 s with two jobs, the slowest reference tests 111 s
+(``irq_rand``) and 76 s (``dc_rand``) at -O0. In CI (8 free cores: four faults at a time, the
+base build with every core), about 4 to 6 minutes for the base and the references and about 30
+minutes for the 30 faults (30 x 4 minutes / 4), so about 35 to 40 minutes for the stage and
+about an hour for ``.ci/run`` with the earlier stages' 20 to 25 minutes (the first round's
+estimate, not measured here; ``make formal`` alone takes about 3.5 minutes): within its two-hour
+limit, above the half hour the requirements aim at. A fault that hangs in a test without a
+tight cycle limit costs up to the 900 s wall-clock limit more (and is no kill).
 
 Survivors
 ---------
