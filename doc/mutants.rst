@@ -138,7 +138,7 @@ line; M15 and M23 run their cell's proof (``formal-<proof>``, a target of ``make
 Results
 -------
 
-What was run, on the sources of commit ``fd8690f`` (the draw's), with the stage's own functions
+First round, on the sources of commit ``fd8690f`` (the draw's), with the stage's own functions
 (copy, apply, build, the one test), at most two faults at a time with two build jobs each, on a
 machine shared with other builds (load average 20 to 30 on 8 cores):
 
@@ -147,8 +147,8 @@ machine shared with other builds (load average 20 to 30 on 8 cores):
   ``formal-ib_irq_tree``);
 * the faults marked *killed* in the table: each failed its test by the check named in its row,
   at the cycle given; M05 survived and is waived (below); M01's test ran into the 900 s
-  wall-clock limit (no kill; the row stays open); every other fault of the table is
-  *open*: drawn, given the test that should catch it, and not run yet (:doc:`known_issues`);
+  wall-clock limit (no kill; killed in the second round, below); every other fault was
+  *open*: drawn, given the test that should catch it, and not run yet;
 * build of one faulty copy's channel testbench with the stage's options (-O0, no coverage) under
   that load: 157 to 364 s, and 8.3 and 11.3 minutes (M18, M01) where the fault changed the
   generated model's root class and nothing came from ccache (M18: 2 min 50 s of CPU); M20 and
@@ -162,6 +162,10 @@ machine shared with other builds (load average 20 to 30 on 8 cores):
   load: the base builds of the TCM bench and the channel testbench and the programs 736 s, the
   two reference tests, then M20 killed at cycle 80 (303 s for its build and test) and M26 at
   cycle 8 (137 s).
+
+The first round's M09 (the D-cache's error-event valid reduced to its first event, killed by
+the error-event check of ``dc_err_resp``) and the first M14 and M19 (not run) are gone with their
+lines; the rows of those ids are the ones drawn again.
 
 Second round, with the stage's functions (``run_one``: copy, apply, build with the stage's
 options, the one test) two faults at a time, ``TB_JOBS=2``, load average 11 to 19 on 8 cores:
