@@ -68,14 +68,15 @@ Failing tests and missed targets
   channel has no timing figure and no cells per unit yet. No layout has been run (``make pnr``
   is written, not run).
 
-* Mutants stage (``make mutants``, :doc:`mutants`): of the 30 drawn faults, 10 are killed, 1 waived
-  and 19 open (M01, M03, M06, M07, M08, M10, M11, M12, M13, M14, M16, M17, M19, M21, M24, M27, M28,
-  M29, M30): each open row has a test chosen but not confirmed by a run (the build of one faulty
-  copy took 2.5 to 8 minutes on the shared machine), and the stage reports it as OPEN without
-  failing; an open row that survives needs a new test, a stronger check, a proof of equivalence or
-  the last waiver. Not run: the whole stage on all 30 faults and ``.ci/run``; the stage's time in CI
-  (about 25 to 30 minutes, so about 50 minutes for ``.ci/run``) is an estimate, above the half hour
-  the requirements aim at.
+* Mutants stage (``make mutants``, :doc:`mutants`): of the 30 faults (27 drawn on one commit, three
+  drawn again after a merge changed their lines), 16 are killed, 1 waived and 13 open (M07, M08,
+  M10, M11, M12, M13, M17, M21, M24, M27, M28, M29, M30): each open row has a test chosen but not
+  confirmed by a run (the build and test of one faulty copy took 1.5 to 6 minutes on the shared
+  machine, 8 to 11 when the fault changes the generated model's root class), and the stage reports
+  it as OPEN without failing; an open row that survives needs a new test, a stronger check, a proof
+  of equivalence or the last waiver. Not run: the whole stage on all 30 faults and ``.ci/run``; the
+  stage's time in CI (about 35 to 40 minutes, so about an hour for ``.ci/run``) is an estimate from
+  the per-fault figures, above the half hour the requirements aim at.
 
 Features not built
 ------------------
@@ -100,9 +101,12 @@ Weaknesses
 
 Verification infrastructure
 
-* Mutants stage, M01 (uncached line fills no longer wait in the I-cache): its test
-  ``axi-ic_uncached`` ran into the 900 s wall-clock limit in the one run made here (unoptimized
-  build on the loaded machine) before its 2,000,000-cycle watchdog; no kill, the row stays open.
+* Mutants stage: most top-level tests end a hang only at a cycle limit far above their run
+  length (2,000,000 cycles for the program and I-cache tests, 3,000,000 for ``irq_rand``); in an
+  unoptimized build under load (about 930 simulated cycles a second) a fault that hangs such a
+  test runs into the 900 s wall-clock limit, which is no kill. ``ic_uncached`` (M01) and
+  ``dc_rand`` (M03) got limits of a few times their measured length; the other tests were not
+  changed.
 * Mutants stage, M05 waived: the load unit's TCM response flag reset to 1 survives its tests;
   argued to have no effect (it is read only under the ME valid, which is reset), not proved
   (:doc:`mutants`, *Survivors*).
