@@ -174,7 +174,7 @@ options, the one test) two faults at a time, ``TB_JOBS=2``, load average 11 to 1
   references of the open rows' tests (each passes: ``axi-prog-c_mix``, ``dbg_regacc``,
   ``dbg_regs-calls``, ``dbg_step-traps``, ``dc_envcfg``, ``dc_rand``, ``fault_log``,
   ``fault_rwdt``, ``irq_rand``, ``prog-periph``, ``prog-traps``, ``rand``, ``rand_pmp``), then
-  M06 killed (277 s for build and test);
+  M06 killed (277 s for build and test), M07 killed (140 s);
 * M01 with the new cycle limit of ``ic_uncached`` (100,000 cycles; the program takes 1,483
   cycles in channel, reference run passed on the unmodified copy, 118 s with its build): killed
   at the limit, cycle 99,019, 71 instructions retired (279 s);
@@ -184,8 +184,8 @@ options, the one test) two faults at a time, ``TB_JOBS=2``, load average 11 to 1
   each program to 200,000 cycles and the run to 1,000,000, about four times its longest
   measured run (the four programs take 71,000 cycles in channel, 115,000 in ftl, at most
   45,000 each);
-* on the merge with that ``dc_rand`` (reference run pending when this was written, see
-  :doc:`known_issues`): M03 killed at the new program limit, cycle 200,011, 3,961 instructions
+* on the merge with that ``dc_rand`` (its reference run on the unmodified copy passes: 70,536
+  cycles, 211 s with the build): M03 killed at the new program limit, cycle 200,011, 3,961 instructions
   retired (333 s), M16 killed by the scoreboard at cycle 2,981 (183 s);
 * on the merge of the integration branch (``7eb6dfa``), base copy built and the references of
   the three rows drawn again run first (``rand``, ``dc_envcfg``, ``fault_log``: each passes;
