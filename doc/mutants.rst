@@ -185,8 +185,8 @@ options, the one test) two faults at a time, ``TB_JOBS=2``, load average 11 to 1
   measured run (the four programs take 71,000 cycles in channel, 115,000 in ftl, at most
   45,000 each);
 * on the merge with that ``dc_rand`` (its reference run on the unmodified copy passes: 70,536
-  cycles, 211 s with the build): M03 killed at the new program limit, cycle 200,011, 3,961 instructions
-  retired (333 s), M16 killed by the scoreboard at cycle 2,981 (183 s);
+  cycles, 211 s with the build): M03 killed at the new program limit, cycle 200,011, 3,961
+  instructions retired (333 s), M16 killed by the scoreboard at cycle 2,981 (183 s);
 * on the merge of the integration branch (``7eb6dfa``), base copy built and the references of
   the three rows drawn again run first (``rand``, ``dc_envcfg``, ``fault_log``: each passes;
   258 s with the build): M14 killed (227 s), M09 killed (96 s), M19 killed (174 s).

@@ -150,7 +150,8 @@ def mapped_line(m):
     with open(os.path.join(ROOT, m["file"])) as f:
         now = f.read().split("\n")
     rec = int(m["line"]) - 1
-    for tag, a0, a1, b0, _ in difflib.SequenceMatcher(None, then, now, autojunk=False).get_opcodes():
+    diff = difflib.SequenceMatcher(None, then, now, autojunk=False)
+    for tag, a0, a1, b0, _ in diff.get_opcodes():
         if a0 <= rec < a1:
             return b0 + rec - a0 + 1 if tag == "equal" else None
     return None
