@@ -183,8 +183,8 @@ options, the one test) two faults at a time, ``TB_JOBS=2``, load average 11 to 1
   had fired after 667 s (about 930 simulated cycles a second in an unoptimized build under that
   load, so the limit was about 70 minutes away); ended by hand, no kill. ``dc_rand`` now limits
   each program to 200,000 cycles and the run to 1,000,000, about four times its longest
-  measured run (the four programs take 71,000 cycles in channel, 115,000 in ftl, at most
-  45,000 each);
+  measured run (the four programs take 71,000 cycles in channel, run here, and 115,000 in ftl,
+  at most 45,000 each, read from logs of earlier ftl runs; ftl was not run with the new limits);
 * on the merge with that ``dc_rand`` (its reference run on the unmodified copy passes: 70,536
   cycles, 211 s with the build): M03 killed at the new program limit, cycle 200,011, 3,961
   instructions retired (333 s), M16 killed by the scoreboard at cycle 2,981 (183 s);

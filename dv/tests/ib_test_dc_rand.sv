@@ -16,9 +16,10 @@ class ib_test_dc_rand extends ib_test_base;
 
   function new(ib_tb_vifs vifs);
     super.new("dc_rand", vifs);
-    // Cycle limits about four times the longest run measured (make test-top-ftl-dc_rand: at
-    // most 45,000 cycles a program, 115,000 for the four; channel: 20,000 and 71,000), so that a
-    // program that hangs fails at the limit within the wall-clock limit of an unoptimized build.
+    // Cycle limits about four times the longest run measured (make test-top-ftl-dc_rand, before
+    // these limits: at most 45,000 cycles a program, 115,000 for the four; channel: 20,000 and
+    // 71,000), so that a program that hangs fails here within the wall-clock limit of an
+    // unoptimized build.
     max_cycles = 1_000_000;
   endfunction
 
