@@ -175,7 +175,7 @@ options, the one test) two faults at a time, ``TB_JOBS=2``, load average 11 to 1
   ``dbg_regs-calls``, ``dbg_step-traps``, ``dc_envcfg``, ``dc_rand``, ``fault_log``,
   ``fault_rwdt``, ``irq_rand``, ``prog-periph``, ``prog-traps``, ``rand``, ``rand_pmp``), then
   M06 killed (277 s for build and test), M07 killed (140 s), M08 killed (201 s),
-  M10 killed (108 s);
+  M10 killed (108 s), M11 killed (157 s);
 * M01 with the new cycle limit of ``ic_uncached`` (100,000 cycles; the program takes 1,483
   cycles in channel, reference run passed on the unmodified copy, 118 s with its build): killed
   at the limit, cycle 99,019, 71 instructions retired (279 s);
