@@ -69,11 +69,11 @@ Failing tests and missed targets
   is written, not run).
 
 * Mutants stage (``make mutants``, :doc:`mutants`): of the 30 faults (27 drawn on one commit, three
-  drawn again after a merge changed their lines), 20 are killed, 1 waived and 9 open (M12, M13, M17,
-  M21, M24, M27, M28, M29, M30): each open row has a test chosen but not confirmed by a run (the
-  build and test of one faulty copy took 1.5 to 6 minutes on the shared machine, 8 to 11 when the
-  fault changes the generated model's root class), and the stage reports it as OPEN without failing;
-  an open row that survives needs a new test, a stronger check, a proof of equivalence or the last
+  drawn again after a merge changed their lines), 21 are killed, 1 waived and 8 open (M12, M13, M17,
+  M21, M24, M27, M29, M30): each open row has a test chosen but not confirmed by a run (the build
+  and test of one faulty copy took 1.5 to 6 minutes on the shared machine, 8 to 11 when the fault
+  changes the generated model's root class), and the stage reports it as OPEN without failing; an
+  open row that survives needs a new test, a stronger check, a proof of equivalence or the last
   waiver. Not run: the whole stage on all 30 faults and ``.ci/run``; the stage's time in CI (about
   35 to 40 minutes, so about an hour for ``.ci/run``) is an estimate from the per-fault figures,
   above the half hour the requirements aim at.

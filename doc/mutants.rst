@@ -175,7 +175,8 @@ options, the one test) two faults at a time, ``TB_JOBS=2``, load average 11 to 1
   ``dbg_regs-calls``, ``dbg_step-traps``, ``dc_envcfg``, ``dc_rand``, ``fault_log``,
   ``fault_rwdt``, ``irq_rand``, ``prog-periph``, ``prog-traps``, ``rand``, ``rand_pmp``), then
   M06 killed (277 s for build and test), M07 killed (140 s), M08 killed (201 s),
-  M10 killed (108 s), M11 killed (157 s);
+  M10 killed (108 s), M11 killed (157 s), M28 killed (146 s); M12 survived ``prog-traps``
+  (below);
 * M01 with the new cycle limit of ``ic_uncached`` (100,000 cycles; the program takes 1,483
   cycles in channel, reference run passed on the unmodified copy, 118 s with its build): killed
   at the limit, cycle 99,019, 71 instructions retired (279 s);
@@ -207,7 +208,7 @@ tight cycle limit costs up to the 900 s wall-clock limit more (and is no kill).
 Survivors
 ---------
 
-One fault run so far survived its test; it is waived (one of the at most two waivers):
+Two faults run so far survived their tests; one is waived (one of the at most two waivers):
 
 M05, waived: the reset value of the TCM response flag of the load unit (``ib_lsu_ld``)
   The fault resets ``tcm_want_q`` (the TCM response of this cycle is the ME load's data) to 1
@@ -219,7 +220,14 @@ M05, waived: the reset value of the TCM response flag of the load unit (``ib_lsu
   two reset values was not run. If the argument holds, no test can catch the fault at the ports
   of ``ib_top``.
 
-The open rows may still survive when CI first runs them; a survivor then gets a new test or a
+M12, open (survived its test, not waived): the original instruction of a compressed one keeps its
+  upper half (``orig_insn`` not zero-extended)
+  It survived ``prog-traps``: the value shows only in ``mtval`` of an illegal compressed
+  instruction whose next halfword is not zero, and no program of that test has one. The fault is
+  observable (the scoreboard compares ``mtval`` with the reference model); it needs a program with
+  such an instruction, not written yet.
+
+The other open rows may still survive when CI first runs them; a survivor then gets a new test or a
 stronger check (or a proof of equivalence with eqy), or is the second and last waiver, with its
 reason in this chapter.
 
