@@ -222,10 +222,12 @@ M05, waived: the reset value of the TCM response flag of the load unit (``ib_lsu
 
 M12, open (survived its test, not waived): the original instruction of a compressed one keeps its
   upper half (``orig_insn`` not zero-extended)
-  It survived ``prog-traps``: the value shows only in ``mtval`` of an illegal compressed
-  instruction whose next halfword is not zero, and no program of that test has one. The fault is
-  observable (the scoreboard compares ``mtval`` with the reference model); it needs a program with
-  such an instruction, not written yet.
+  It survived ``prog-traps``. The value goes to the micro-operation's instruction word (retire
+  record, trace) and to ``mtval`` of an illegal instruction, which the scoreboard compares with
+  the reference model. Not yet found out: whether the fetch ever delivers a compressed instruction
+  with a nonzero upper half (then a program with an illegal compressed instruction followed by a
+  nonzero halfword should kill it; not written yet), or never (then the fault is equivalent and
+  needs an eqy proof). The row stays open.
 
 The other open rows may still survive when CI first runs them; a survivor then gets a new test or a
 stronger check (or a proof of equivalence with eqy), or is the second and last waiver, with its
