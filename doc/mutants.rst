@@ -220,9 +220,8 @@ M05, waived: the reset value of the TCM response flag of the load unit (``ib_lsu
   two reset values was not run. If the argument holds, no test can catch the fault at the ports
   of ``ib_top``.
 
-M12, open (survived its test, not waived): the original instruction of a compressed one keeps its
-  upper half (``orig_insn`` not zero-extended)
-  It survived ``prog-traps``. The value goes to the micro-operation's instruction word (retire
+M12, open (survived, not waived): a compressed instruction's original word keeps its upper half
+  The fault drops the zero extension of ``orig_insn`` in the decoder. It survived ``prog-traps``. The value goes to the micro-operation's instruction word (retire
   record, trace) and to ``mtval`` of an illegal instruction, which the scoreboard compares with
   the reference model. Not yet found out: whether the fetch ever delivers a compressed instruction
   with a nonzero upper half (then a program with an illegal compressed instruction followed by a
