@@ -221,12 +221,12 @@ M05, waived: the reset value of the TCM response flag of the load unit (``ib_lsu
   of ``ib_top``.
 
 M12, open (survived, not waived): a compressed instruction's original word keeps its upper half
-  The fault drops the zero extension of ``orig_insn`` in the decoder. It survived ``prog-traps``. The value goes to the micro-operation's instruction word (retire
-  record, trace) and to ``mtval`` of an illegal instruction, which the scoreboard compares with
-  the reference model. Not yet found out: whether the fetch ever delivers a compressed instruction
-  with a nonzero upper half (then a program with an illegal compressed instruction followed by a
-  nonzero halfword should kill it; not written yet), or never (then the fault is equivalent and
-  needs an eqy proof). The row stays open.
+  The fault drops the zero extension of ``orig_insn`` in the decoder. It survived ``prog-traps``.
+  The value goes to the micro-operation's instruction word (retire record, trace) and to ``mtval``
+  of an illegal instruction, which the scoreboard compares with the reference model. Not yet found
+  out: whether the fetch ever delivers a compressed instruction with a nonzero upper half (then a
+  program with an illegal compressed instruction followed by a nonzero halfword should kill it; not
+  written yet), or never (then the fault is equivalent and needs an eqy proof). The row stays open.
 
 The other open rows may still survive when CI first runs them; a survivor then gets a new test or a
 stronger check (or a proof of equivalence with eqy), or is the second and last waiver, with its
