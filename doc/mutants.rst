@@ -28,11 +28,15 @@ The stage
    is printed as OPEN with what happened (a wall-clock time-out is no kill); it fails the stage
    only when it cannot be applied or built. Every open fault is listed in :doc:`known_issues`.
 
-A fault is applied by exact match of its old text: on its recorded line if the old text occurs
-there once, or else on the one line of the file that holds it (a line that moved still applies).
-If the old text is not in the file, or is on several lines none of which is the recorded one,
-the stage fails with the fault's id: the line changed, and the fault must be drawn again. A fault
-that cannot be applied is never a pass.
+A fault is applied to its drawn line, followed from the commit of its draw to the tree being
+tested through git's diff of its file (the table's draw column names the commit, its line column
+gives that commit's line): the line must be unchanged since the draw and hold the old text once.
+A line that only moved still applies; a line that was changed or removed, or a file that is gone,
+fails the stage with the fault's id before anything is built: the fault must be drawn again. A
+fault that cannot be applied is never a pass. The match never falls back to another line holding
+the same text (the old texts of M02 and M18 occur on several lines of their files). ``make
+mutants-check`` runs this check alone (no build); it needs the repository's history back to the
+commits of the draws (a shallow clone fails it).
 
 A fault is *killed* when its test, which passes on the unmodified copy, fails on the faulty copy
 through one of the testbench's own checks: the reference-model scoreboard, another checker of the
@@ -84,15 +88,46 @@ a dropped qualifying term, a stuck value, a wrong index or operand, an off-by-on
   39 to 48, 50, 52, 53, 55, 59, 61, 62, 64, 65, 67 to 71, 73 to 78.
 * Skipped because the control half was full (from position 33 on): 34, 49, 54, 56, 57, 58, 63.
 
-The units ``exec`` and ``top`` got no fault: their first drawn lines came after the draw was
-complete (``top``) or after their half was full.
+The units ``exec`` and ``top`` got no fault in this draw: their first drawn lines came after the
+draw was complete (``top``) or after their half was full.
+
+Three rows drawn again
+~~~~~~~~~~~~~~~~~~~~~~
+
+After the merge of the integration branch (commit ``7eb6dfa``, the RTL of the fetch, I-cache,
+interrupt, error-event and TCM, lockstep and trace work), ``make mutants-check`` found the lines
+of three rows changed and 27 applying (twelve of them on moved lines):
+
+* M09, ``rtl/dcache/ib_dcache.sv`` line 888 of ``fd8690f``: the D-cache's one error-event valid
+  became one valid per event, and the line is gone;
+* M14, ``rtl/icache/ib_icache.sv`` line 259: the response default of the I-cache's L stage was
+  rewritten (the response now comes from the split data halves), and the line is gone;
+* M19, ``rtl/fault/ib_fault_log.sv`` line 183: the drop count no longer adds the input's lost
+  count, which is the fault's own new text.
+
+These three rows only were drawn again, on commit ``7eb6dfa``, with the same two commands (the
+same pass phrase of the random source; 7023 candidates) and the same rules, the 27 kept rows
+counting against the unit limit and the halves: one control row (for M09) and two datapath rows
+(for M14 and M19) were open. In the order of that draw:
+
+* Accepted: 3 (``rtl/exec/ib_alu.sv:125``, the czero.nez result: datapath, M14), 4
+  (``rtl/csr/ib_csr.sv:436``, the CBCFE enable of menvcfg: control, M09), 19
+  (``rtl/fault/ib_fault_regs.sv:397``, the requester field of the log's info register:
+  datapath, M19).
+* Skipped because the unit folder already had three faults: 1, 2, 6, 8, 9, 12, 13, 14 (core, lsu,
+  fetch, decode) and, once 4 was taken, 10 and 11 (csr).
+* Skipped because the control half was full (after 4): 5, 7, 15, 17, 18.
+* Skipped because the line is a kept row's (M15): 16.
+
+Their rows name the draw ``7eb6dfa:<position>`` and the lines of that commit.
 
 The table
 ---------
 
-One row per fault: id, position in the draw, file, line (of commit ``fd8690f``), class,
-configuration, test (the make target run in the copy), old text, new text, status (killed or
-waived) and the result recorded when the table was last run (the killing check and its cycle).
+One row per fault: id, draw (the commit drawn on and the position in that draw), file, line (of
+that commit), class, configuration, test (the make target run in the copy), old text, new text,
+status (killed, waived or open) and the result recorded when the row was last run (the killing
+check and its cycle).
 Every fault runs in channel, the smallest shipped configuration, which has every drawn line; the
 TCM fault runs in the TCM unit bench (``test-tcm-channel``), the one unit bench that exercises its
 line; M15 and M23 run their cell's proof (``formal-<proof>``, a target of ``make formal``).
@@ -103,7 +138,7 @@ line; M15 and M23 run their cell's proof (``formal-<proof>``, a target of ``make
 Results
 -------
 
-What was run, on the sources of commit ``fd8690f`` (the draw's), with the stage's own functions
+First round, on the sources of commit ``fd8690f`` (the draw's), with the stage's own functions
 (copy, apply, build, the one test), at most two faults at a time with two build jobs each, on a
 machine shared with other builds (load average 20 to 30 on 8 cores):
 
@@ -112,8 +147,8 @@ machine shared with other builds (load average 20 to 30 on 8 cores):
   ``formal-ib_irq_tree``);
 * the faults marked *killed* in the table: each failed its test by the check named in its row,
   at the cycle given; M05 survived and is waived (below); M01's test ran into the 900 s
-  wall-clock limit (no kill; the row stays open); every other fault of the table is
-  *open*: drawn, given the test that should catch it, and not run yet (:doc:`known_issues`);
+  wall-clock limit (no kill; killed in the second round, below); every other fault was
+  *open*: drawn, given the test that should catch it, and not run yet;
 * build of one faulty copy's channel testbench with the stage's options (-O0, no coverage) under
   that load: 157 to 364 s, and 8.3 and 11.3 minutes (M18, M01) where the fault changed the
   generated model's root class and nothing came from ccache (M18: 2 min 50 s of CPU); M20 and
@@ -128,15 +163,52 @@ machine shared with other builds (load average 20 to 30 on 8 cores):
   two reference tests, then M20 killed at cycle 80 (303 s for its build and test) and M26 at
   cycle 8 (137 s).
 
-Not run: the whole stage on all 30 faults, and ``.ci/run``. Estimate for CI from the figures
-above (8 free cores, four faults at a time): about 3 minutes per fault and 25 to 30 minutes for
-the stage, so ``.ci/run`` takes about 50 minutes, within its two-hour limit and above the half
-hour the requirements aim at.
+The first round's M09 (the D-cache's error-event valid reduced to its first event, killed by
+the error-event check of ``dc_err_resp``) and the first M14 and M19 (not run) are gone with their
+lines; the rows of those ids are the ones drawn again.
+
+Second round, with the stage's functions (``run_one``: copy, apply, build with the stage's
+options, the one test) two faults at a time, ``TB_JOBS=2``, load average 11 to 19 on 8 cores:
+
+* on the stage's base copy of this branch before the merge of the integration branch: the
+  references of the open rows' tests (each passes: ``axi-prog-c_mix``, ``dbg_regacc``,
+  ``dbg_regs-calls``, ``dbg_step-traps``, ``dc_envcfg``, ``dc_rand``, ``fault_log``,
+  ``fault_rwdt``, ``irq_rand``, ``prog-periph``, ``prog-traps``, ``rand``, ``rand_pmp``), then
+  M06 killed (277 s for build and test), M07 killed (140 s), M08 killed (201 s),
+  M10 killed (108 s), M11 killed (157 s), M28 killed (146 s); M12 survived ``prog-traps``
+  (below);
+* M01 with the new cycle limit of ``ic_uncached`` (100,000 cycles; the program takes 1,483
+  cycles in channel, reference run passed on the unmodified copy, 118 s with its build): killed
+  at the limit, cycle 99,019, 71 instructions retired (279 s);
+* M03 with ``dc_rand``'s former cycle limits (1,500,000 a program, 4,000,000 in all): no check
+  had fired after 667 s (about 930 simulated cycles a second in an unoptimized build under that
+  load, so the limit was about 70 minutes away); ended by hand, no kill. ``dc_rand`` now limits
+  each program to 200,000 cycles and the run to 1,000,000, about four times its longest
+  measured run (the four programs take 71,000 cycles in channel, run here, and 115,000 in ftl,
+  at most 45,000 each, read from logs of earlier ftl runs; ftl was not run with the new limits);
+* on the merge with that ``dc_rand`` (its reference run on the unmodified copy passes: 70,536
+  cycles, 211 s with the build): M03 killed at the new program limit, cycle 200,011, 3,961
+  instructions retired (333 s), M16 killed by the scoreboard at cycle 2,981 (183 s);
+* on the merge of the integration branch (``7eb6dfa``), base copy built and the references of
+  the three rows drawn again run first (``rand``, ``dc_envcfg``, ``fault_log``: each passes;
+  258 s with the build): M14 killed (227 s), M09 killed (96 s), M19 killed (174 s).
+
+Stage time: not measured on all 30 faults, and ``.ci/run`` not run. The figures above give
+the estimate: a faulty copy's build and test took 96 to 279 s in this round (157 to 364 s in
+the first; 8 to 11 minutes when the fault changes the generated model's root class), the base
+build of the testbench and programs 261 s with two jobs, the slowest reference tests 111 s
+(``irq_rand``) and 76 s (``dc_rand``) at -O0. In CI (8 free cores: four faults at a time, the
+base build with every core), about 4 to 6 minutes for the base and the references and about 30
+minutes for the 30 faults (30 x 4 minutes / 4), so about 35 to 40 minutes for the stage and
+about an hour for ``.ci/run`` with the earlier stages' 20 to 25 minutes (the first round's
+estimate, not measured here; ``make formal`` alone takes about 3.5 minutes): within its two-hour
+limit, above the half hour the requirements aim at. A fault that hangs in a test without a
+tight cycle limit costs up to the 900 s wall-clock limit more (and is no kill).
 
 Survivors
 ---------
 
-One fault run so far survived its test; it is waived (one of the at most two waivers):
+Two faults run so far survived their tests; one is waived (one of the at most two waivers):
 
 M05, waived: the reset value of the TCM response flag of the load unit (``ib_lsu_ld``)
   The fault resets ``tcm_want_q`` (the TCM response of this cycle is the ME load's data) to 1
@@ -148,7 +220,15 @@ M05, waived: the reset value of the TCM response flag of the load unit (``ib_lsu
   two reset values was not run. If the argument holds, no test can catch the fault at the ports
   of ``ib_top``.
 
-The open rows may still survive when CI first runs them; a survivor then gets a new test or a
+M12, open (survived, not waived): a compressed instruction's original word keeps its upper half
+  The fault drops the zero extension of ``orig_insn`` in the decoder. It survived ``prog-traps``.
+  The value goes to the micro-operation's instruction word (retire record, trace) and to ``mtval``
+  of an illegal instruction, which the scoreboard compares with the reference model. Not yet found
+  out: whether the fetch ever delivers a compressed instruction with a nonzero upper half (then a
+  program with an illegal compressed instruction followed by a nonzero halfword should kill it; not
+  written yet), or never (then the fault is equivalent and needs an eqy proof). The row stays open.
+
+The other open rows may still survive when CI first runs them; a survivor then gets a new test or a
 stronger check (or a proof of equivalence with eqy), or is the second and last waiver, with its
 reason in this chapter.
 
