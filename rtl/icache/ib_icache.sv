@@ -332,7 +332,8 @@ module ib_icache
   assign idle_o = !l_valid_q && !p_valid_q;
 
   for (genvar e = 0; e < Ent; e++) begin : g_hold
-    assign lfb_hold[e]   = l_valid_q && l_wait_q && (l_ent_q == EntW'(e));
+    // Not in a flush cycle: L is dropped, so an uncached buffer makes no further transfer.
+    assign lfb_hold[e]   = l_valid_q && l_wait_q && (l_ent_q == EntW'(e)) && !flush_i;
     assign alloc_lock[e] = alloc_wr_q && (alloc_idx_q == EntW'(e));
   end
 

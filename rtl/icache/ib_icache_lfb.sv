@@ -6,7 +6,8 @@
 // done when its last beat arrived or its ID expired (every missing beat then
 // carries an error). A done, clean, cacheable buffer is allocated by the unit (alloc_*: read of
 // its line, release after the write); any other done buffer is released once no request waits
-// on it (hold_i). Uncached channel fetches read the two words of the block one after the other.
+// on it (hold_i). Uncached channel fetches read the two words of the block one after the other;
+// an uncached buffer no longer held (its request flushed) makes no further transfer.
 // Lookups are combinational from the registers; the block view (rd_*) includes the beat being
 // written in this cycle, so a request is answered in the cycle its beat is written.
 module ib_icache_lfb
@@ -99,6 +100,7 @@ module ib_icache_lfb
   logic [Ent-1:0] eligible;  // done and can be allocated
   logic [Ent-1:0] issue_sel;  // one-hot: the buffer presented to the master
   logic fill_fire;
+  logic [Ent-1:0] unc_drop;  // uncached buffer no longer waited on: no further transfer
 
   // ---------------------------------------------------------------------------------------------
   // Per-buffer status
@@ -168,18 +170,24 @@ module ib_icache_lfb
   // ---------------------------------------------------------------------------------------------
   // Issue: demand and uncached before prefetch, then the lowest index
   // ---------------------------------------------------------------------------------------------
+  // An uncached buffer whose request no longer waits on it (flushed) makes no further transfer.
+  for (genvar e = 0; e < Ent; e++) begin : g_unc_drop
+    assign unc_drop[e] = (kind_q[e] == IC_FILL_UNCACHED) && !hold_i[e];
+  end
+
   always_comb begin
     logic found;
     issue_sel = '0;
     found     = 1'b0;
     for (int unsigned e = 0; e < Ent; e++) begin
-      if (!found && (st_q[e] == IC_LFB_ISSUE) && (kind_q[e] != IC_FILL_PREFETCH)) begin
+      if (!found && (st_q[e] == IC_LFB_ISSUE) && (kind_q[e] != IC_FILL_PREFETCH) &&
+          !unc_drop[e]) begin
         issue_sel[e] = 1'b1;
         found        = 1'b1;
       end
     end
     for (int unsigned e = 0; e < Ent; e++) begin
-      if (!found && (st_q[e] == IC_LFB_ISSUE)) begin
+      if (!found && (st_q[e] == IC_LFB_ISSUE) && !unc_drop[e]) begin
         issue_sel[e] = 1'b1;
         found        = 1'b1;
       end
@@ -282,17 +290,23 @@ module ib_icache_lfb
     always_comb begin
       st_d = st_q[e];
       unique case (st_q[e])
-        IC_LFB_FREE:  if (create) st_d = direct ? IC_LFB_WAIT : IC_LFB_ISSUE;
-        IC_LFB_ISSUE: if (fill_fire && issue_sel[e]) st_d = IC_LFB_WAIT;
+        IC_LFB_FREE: if (create) st_d = direct ? IC_LFB_WAIT : IC_LFB_ISSUE;
+        IC_LFB_ISSUE: begin
+          if (unc_drop[e]) begin
+            st_d = IC_LFB_DONE;
+          end else if (fill_fire && issue_sel[e]) begin
+            st_d = IC_LFB_WAIT;
+          end
+        end
         IC_LFB_WAIT: begin
           if (expire) begin
             st_d = IC_LFB_DONE;
           end else if (wr_beat[e] && beat_i.last) begin
-            st_d = second_word ? IC_LFB_ISSUE : IC_LFB_DONE;
+            st_d = (second_word && !unc_drop[e]) ? IC_LFB_ISSUE : IC_LFB_DONE;
           end
         end
-        IC_LFB_DONE:  if (release_done || release_alloc) st_d = IC_LFB_FREE;
-        default:      st_d = IC_LFB_FREE;
+        IC_LFB_DONE: if (release_done || release_alloc) st_d = IC_LFB_FREE;
+        default:     st_d = IC_LFB_FREE;
       endcase
     end
 
