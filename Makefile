@@ -54,10 +54,11 @@ elab-%:
 include dv/model/model.mk
 include dv/common/common.mk
 include dv/tcm/tcm.mk
+include dv/icache/icache.mk
 include dv/tb.mk
 include syn/synth.mk
 
-test: test-model test-common test-tcm test-top
+test: test-model test-common test-tcm test-icache test-top
 
 clean:
 	rm -rf $(BUILD_DIR)

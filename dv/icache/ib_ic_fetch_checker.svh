@@ -1,0 +1,147 @@
+// ib_ic_fetch_checker: checker of the fetch port, from the I-cache chapter ("Fetch port",
+// "The flush", "Errors") and the fetch port rules of the interfaces chapter. It keeps the
+// granted requests in grant order and, at every falling edge:
+// - a response needs a live request, comes at least one cycle after its grant and answers the
+//   oldest; rdata is the reference memory's block (or a version still allowed) unless err;
+//   err only for a block outside AXI memory and device (always err there) or for a block an
+//   error beat or a timed-out transaction covered; corr and uncorr zero;
+// - the flush abandons every live request not answered in its cycle;
+// - at most two requests live; no grant in a maintenance pulse cycle; idle_o registered: high
+//   exactly when no request was live at the start of the cycle;
+// - progress: the oldest request is answered within max_wait cycles (or flushed).
+class ib_ic_fetch_checker;
+
+  virtual ib_ic_fetch_if vif;
+  ib_ic_mem_model mem;
+  mailbox #(ib_ic_blk_err) blk_mb;
+  ib_ic_req live[$];
+  longint unsigned err_until[bit [28:0]];  // block address -> last cycle err is allowed
+  int unsigned max_wait = 20000;
+  // Statistics
+  int unsigned n_gnt;
+  int unsigned n_rsp;
+  int unsigned n_err_rsp;
+  int unsigned n_flushed;
+  int unsigned n_rsp_dev;
+  int unsigned n_rsp_none;
+  int unsigned n_rsp_old;
+  int unsigned lat_hist[int unsigned];  // response latency (cycles after the grant) -> count
+  int unsigned n_rsp_with_gnt;  // response and grant in one cycle
+
+  bit trace;  // +ic_trace: one line per grant, response and flush
+
+  function new(virtual ib_ic_fetch_if vif, ib_ic_mem_model mem, mailbox#(ib_ic_blk_err) blk_mb);
+    trace       = $test$plusargs("ic_trace");
+    this.vif    = vif;
+    this.mem    = mem;
+    this.blk_mb = blk_mb;
+  endfunction
+
+  function void fail(string msg);
+    ib_common_tb_pkg::tb_fail("icache", $sformatf("cycle %0d: fetch: %s", vif.cycle, msg));
+  endfunction
+
+  function void reset();
+    live.delete();
+  endfunction
+
+  function int unsigned lat_count(int unsigned lo, int unsigned hi);
+    int unsigned n;
+    n = 0;
+    foreach (lat_hist[l]) if (l >= lo && l <= hi) n += lat_hist[l];
+    return n;
+  endfunction
+
+  function void check_rsp(ib_ic_req q);
+    ib_pkg::ib_region_e rg;
+    bit                 err_ok;
+    rg = ib_pkg::ib_region(ib_pkg::IbCfgDefault, q.addr);
+    if (vif.rsp.corr != 2'b00 || vif.rsp.uncorr != 2'b00)
+      fail($sformatf(
+           "block %h: corr %b uncorr %b (always zero)", q.addr, vif.rsp.corr, vif.rsp.uncorr));
+    if (rg != ib_pkg::REGION_AXIMEM && rg != ib_pkg::REGION_AXIDEV) begin
+      if (!vif.rsp.err)
+        fail($sformatf("block %h outside AXI memory and device without err", q.addr));
+      n_rsp_none++;
+      return;
+    end
+    if (rg == ib_pkg::REGION_AXIDEV) n_rsp_dev++;
+    err_ok = err_until.exists(q.addr[31:3]) && err_until[q.addr[31:3]] >= vif.cycle;
+    if (vif.rsp.err) begin
+      if (!err_ok)
+        fail($sformatf(
+             "block %h (granted cycle %0d) answered with err; no error beat or timeout covers it",
+             q.addr,
+             q.gnt_cycle
+             ));
+      n_err_rsp++;
+      return;
+    end
+    if (!mem.allowed(q.addr, vif.rsp.rdata))
+      fail($sformatf(
+           "block %h (granted cycle %0d): rdata %h, expected %h",
+           q.addr,
+           q.gnt_cycle,
+           vif.rsp.rdata,
+           mem.block(
+               q.addr
+           )
+           ));
+    if (vif.rsp.rdata != mem.block(q.addr)) n_rsp_old++;
+  endfunction
+
+  function void sample ();
+    ib_ic_blk_err n;
+    ib_ic_req     q;
+    bit           pulse;
+    while (blk_mb.try_get(
+        n
+    )) begin
+      if (!err_until.exists(n.addr[31:3]) || err_until[n.addr[31:3]] < n.last_cycle)
+        err_until[n.addr[31:3]] = n.last_cycle;
+    end
+    if (!vif.rst_n) begin
+      live.delete();
+      return;
+    end
+    if (vif.idle !== (live.size() == 0))
+      fail($sformatf("idle_o %b with %0d requests live", vif.idle, live.size()));
+    if (live.size() > 0 && vif.cycle - live[0].gnt_cycle > max_wait)
+      fail($sformatf(
+           "block %h granted cycle %0d not answered after %0d cycles",
+           live[0].addr,
+           live[0].gnt_cycle,
+           max_wait
+           ));
+    if (vif.rsp_valid) begin
+      if (live.size() == 0) fail("response without a live request");
+      q = live.pop_front();
+      if (trace)
+        $display("[%0d] rsp %h err %b data %h", vif.cycle, q.addr, vif.rsp.err, vif.rsp.rdata);
+      if (q.gnt_cycle >= vif.cycle) fail("response in the grant cycle");
+      check_rsp(q);
+      n_rsp++;
+      lat_hist[int'(vif.cycle-q.gnt_cycle)]++;
+      if (vif.gnt && vif.req_valid) n_rsp_with_gnt++;
+    end
+    if (vif.flush) begin
+      if (trace) $display("[%0d] flush (%0d live)", vif.cycle, live.size());
+      n_flushed += live.size();
+      live.delete();
+    end
+    pulse = vif.ctl.ic_inval_all || vif.ctl.ic_inval_line;
+    if (vif.gnt && pulse) fail("grant in a maintenance pulse cycle");
+    // Old versions of a rewritten line stop being allowed with its invalidate (after the
+    // responses of the pulse cycle, which fetch drops with the flush).
+    if (vif.ctl.ic_inval_all) mem.inval_all();
+    else if (vif.ctl.ic_inval_line) mem.inval_line(vif.ctl.ic_inval_addr[31:5]);
+    if (vif.req_valid && vif.gnt) begin
+      if (live.size() >= 2) fail("third request granted");
+      q = new(vif.req.addr, vif.req.user, vif.cycle, vif.ctl.ic_en);
+      live.push_back(q);
+      if (trace) $display("[%0d] gnt %h user %b ic_en %b", vif.cycle, q.addr, q.user, q.ic_en);
+      n_gnt++;
+    end
+  endfunction
+
+endclass : ib_ic_fetch_checker

@@ -1,0 +1,215 @@
+// ib_ic_fill_monitor: the fill buffers as seen on the fill interface (ib_icache to
+// ib_axi_imaster) and the AXI pins, with covergroups of the fill-buffer states per kind, of the
+// prefetch states and of the maintenance states (I-cache chapter, "Line fill buffers",
+// "Prefetch", "Maintenance and enable"). A buffer is requested when its read enters the AR
+// FIFO, filling from its AR handshake, streaming while fetch is answered from it before its last
+// beat, complete at its last beat or expiry. Checks: an uncached transfer and a demand fill
+// (WRAP not line-aligned) are issued only for the request in the lookup stage, not flushed in
+// that cycle; a read enters the FIFO only for an ID not quarantined.
+class ib_ic_fill_monitor;
+
+  typedef enum int {
+    ST_FREE      = 0,
+    ST_REQUESTED = 1,
+    ST_FILLING   = 2,
+    ST_STREAMING = 3,
+    ST_COMPLETE  = 4,
+    ST_EXPIRED   = 5
+  } st_e;
+  typedef enum int {
+    K_DEMAND   = 0,
+    K_PREFETCH = 1,
+    K_UNCACHED = 2
+  } kind_e;
+  typedef enum int {
+    M_INIT_WALK       = 0,
+    M_INVAL_ALL       = 1,
+    M_INVAL_ALL_WALK  = 2,  // pulse during a walk: restart
+    M_LINE_INVAL      = 3,
+    M_LINE_INVAL_WALK = 4,  // pulse during a walk: dropped
+    M_LINE_INVAL_FILL = 5,  // the line is being filled
+    M_INVAL_ALL_FILL  = 6,  // fills outstanding
+    M_WALK_DONE       = 7
+  } maint_e;
+
+  virtual ib_ic_fill_if fvif;
+  virtual ib_ic_fetch_if vif;
+  virtual ib_axi_if avif;
+  ib_ic_fetch_checker chk;
+  st_e st[4];
+  kind_e kd[4];
+  bit [31:0] fa[4];  // fill address
+  bit busy_q;
+  int unsigned hits[6][3];  // state x kind visits
+  int unsigned mhits[8];
+  int cv_s;  // sampled state
+  int cv_k;  // sampled kind
+  int cv_m;  // sampled maintenance state
+
+  covergroup cg_lfb;
+    cp_state: coverpoint cv_s {
+      bins requested = {ST_REQUESTED};
+      bins filling = {ST_FILLING};
+      bins streaming = {ST_STREAMING};
+      bins complete = {ST_COMPLETE};
+      bins expired = {ST_EXPIRED};
+    }
+    cp_kind: coverpoint cv_k {
+      bins demand = {K_DEMAND}; bins prefetch = {K_PREFETCH}; bins uncached = {K_UNCACHED};
+    }
+    x_state_kind: cross cp_state, cp_kind;
+  endgroup
+
+  covergroup cg_pf;
+    cp_pf: coverpoint cv_s {
+      bins issued = {ST_REQUESTED};
+      bins filling = {ST_FILLING};
+      bins streamed = {ST_STREAMING};
+      bins complete = {ST_COMPLETE};
+      bins expired = {ST_EXPIRED};
+    }
+  endgroup
+
+  covergroup cg_maint;
+    cp_maint: coverpoint cv_m {
+      bins init_walk = {M_INIT_WALK};
+      bins inval_all = {M_INVAL_ALL};
+      bins inval_all_walk = {M_INVAL_ALL_WALK};
+      bins line_inval = {M_LINE_INVAL};
+      bins line_inval_walk = {M_LINE_INVAL_WALK};
+      bins line_inval_fill = {M_LINE_INVAL_FILL};
+      bins inval_all_fill = {M_INVAL_ALL_FILL};
+      bins walk_done = {M_WALK_DONE};
+    }
+  endgroup
+
+  function new(virtual ib_ic_fill_if fvif, virtual ib_ic_fetch_if vif, virtual ib_axi_if avif,
+               ib_ic_fetch_checker chk);
+    this.fvif = fvif;
+    this.vif  = vif;
+    this.avif = avif;
+    this.chk  = chk;
+    cg_lfb    = new();
+    cg_pf     = new();
+    cg_maint  = new();
+    foreach (st[i]) st[i] = ST_FREE;
+  endfunction
+
+  function void fail(string msg);
+    ib_common_tb_pkg::tb_fail("icache", $sformatf("cycle %0d: fill: %s", vif.cycle, msg));
+  endfunction
+
+  function void go(int id, st_e s);
+    st[id] = s;
+    hits[s][kd[id]]++;
+    cv_s = s;
+    cv_k = kd[id];
+    cg_lfb.sample();
+    if (kd[id] == K_PREFETCH) cg_pf.sample();
+  endfunction
+
+  function void maint(maint_e m);
+    mhits[m]++;
+    cv_m = m;
+    cg_maint.sample();
+  endfunction
+
+  function void reset();
+    foreach (st[i]) st[i] = ST_FREE;
+    busy_q = 1'b1;
+    maint(M_INIT_WALK);
+  endfunction
+
+  function void sample ();
+    bit        fire;
+    bit [ 3:0] id;
+    bit        l_live;
+    bit [31:0] l_addr;
+    if (!vif.rst_n) return;
+    l_live = chk.live.size() > 0;
+    l_addr = l_live ? chk.live[0].addr : 32'd0;
+    // Maintenance
+    if (vif.ctl.ic_inval_all) begin
+      bit any;
+      any = 1'b0;
+      foreach (st[i]) if (st[i] == ST_FILLING || st[i] == ST_STREAMING) any = 1'b1;
+      maint(busy_q ? M_INVAL_ALL_WALK : M_INVAL_ALL);
+      if (any) maint(M_INVAL_ALL_FILL);
+    end else if (vif.ctl.ic_inval_line) begin
+      maint(busy_q && vif.busy ? M_LINE_INVAL_WALK : M_LINE_INVAL);
+      foreach (st[i])
+      if ((st[i] == ST_FILLING || st[i] == ST_STREAMING) && kd[i] != K_UNCACHED &&
+            fa[i][31:5] == vif.ctl.ic_inval_addr[31:5])
+        maint(M_LINE_INVAL_FILL);
+    end
+    if (busy_q && !vif.busy) maint(M_WALK_DONE);
+    busy_q = vif.busy;
+    // A read enters the AR FIFO.
+    fire   = fvif.fill_valid && fvif.fill_ready;
+    if (fire) begin
+      id = fvif.fill_req.id;
+      if (id >= 4) fail($sformatf("fill ID %0d", id));
+      if (fvif.quarantine[id]) fail($sformatf("fill issued on quarantined ID %0d", id));
+      fa[id] = fvif.fill_req.addr;
+      if (chk.trace)
+        $display(
+            "[%0d] fill id %0d addr %h len %0d burst %0d",
+            vif.cycle,
+            id,
+            fvif.fill_req.addr,
+            fvif.fill_req.len,
+            fvif.fill_req.burst
+        );
+      if (fvif.fill_req.burst == 2'b01) begin
+        kd[id] = K_UNCACHED;
+        if (!l_live || vif.flush || fvif.fill_req.addr[31:3] != l_addr[31:3])
+          fail($sformatf(
+               "uncached read of %h: lookup stage %s%h%s",
+               fvif.fill_req.addr,
+               l_live ? "holds " : "empty ",
+               l_addr,
+               vif.flush ? ", flushed" : ""
+               ));
+      end else if (fvif.fill_req.addr[4:0] != 5'd0) begin
+        kd[id] = K_DEMAND;
+        if (!l_live || vif.flush || fvif.fill_req.addr != l_addr)
+          fail($sformatf(
+               "demand fill of %h: lookup stage %s%h%s",
+               fvif.fill_req.addr,
+               l_live ? "holds " : "empty ",
+               l_addr,
+               vif.flush ? ", flushed" : ""
+               ));
+      end else begin
+        kd[id] = (l_live && !vif.flush && fvif.fill_req.addr == l_addr) ? K_DEMAND : K_PREFETCH;
+      end
+      go(id, ST_REQUESTED);
+    end
+    if (avif.arvalid && avif.arready && avif.arid < 4) go(avif.arid, ST_FILLING);
+    // Streaming: fetch answered from a buffer that is still filling.
+    if (vif.rsp_valid && l_live && !vif.rsp.err) begin
+      foreach (st[i])
+      if (st[i] == ST_FILLING && kd[i] != K_UNCACHED && fa[i][31:5] == l_addr[31:5])
+        go(i, ST_STREAMING);
+    end
+    if (fvif.beat_valid && chk.trace)
+      $display(
+          "[%0d] beat id %0d err %b last %b", vif.cycle, fvif.beat.id, fvif.beat.err, fvif.beat.last
+      );
+    if (fvif.beat_valid && fvif.beat.last && fvif.beat.id < 4) go(fvif.beat.id, ST_COMPLETE);
+    foreach (st[i]) if (fvif.expire[i]) go(i, ST_EXPIRED);
+  endfunction
+
+  function string summary();
+    string s;
+    s = "";
+    for (int k = 0; k < 3; k++) begin
+      s = {s, $sformatf(" %s:", k == 0 ? "demand" : (k == 1 ? "prefetch" : "uncached"))};
+      for (int t = 1; t < 6; t++) s = {s, $sformatf(" %0d", hits[t][k])};
+    end
+    s = {s, " | maint:"};
+    foreach (mhits[m]) s = {s, $sformatf(" %0d", mhits[m])};
+    return s;
+  endfunction
+
+endclass : ib_ic_fill_monitor

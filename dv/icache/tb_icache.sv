@@ -1,0 +1,217 @@
+// tb_icache: unit testbench of the I-cache (ib_icache with ib_axi_imaster, connected as the
+// complex connects them), written from the I-cache chapter and the fetch port rules of the
+// interfaces chapter. Class-based (ib_icache_tb_pkg): constrained-random fetch traffic with
+// flushes, maintenance pulses, ic_en changes, line rewrites and tag-injection arms; an AXI read
+// slave with random latency, reordering and interleaving by ID, SLVERR/DECERR and stalls past
+// the timeout limit; a reference memory image; checkers of the fetch port, the fill interface,
+// the AXI read channels and the error events; covergroups of the fill-buffer, prefetch and
+// maintenance states. Phases: reset and tag walk; random traffic with two resets under traffic;
+// drain (every request answered, every owed error event reported). Cycle watchdog: MaxCycles.
+// Configuration: ib_pkg::IbCfgDefault (define IB_CFG_CHANNEL for the channel configuration).
+`include "ib_axi_typedef.svh"
+
+module tb_icache;
+  import ib_common_tb_pkg::*;
+  import ib_icache_tb_pkg::*;
+
+  localparam ib_pkg::ib_cfg_t Cfg = ib_pkg::IbCfgDefault;
+  localparam int unsigned DataW = Cfg.AxiDataWidth;
+  localparam int unsigned IdW = Cfg.AxiIdWidth;
+  localparam int unsigned NumIds = 2 ** ib_icache_pkg::IcAxiIdW;
+  localparam longint unsigned TrafficCycles = 60000;
+  localparam longint unsigned MaxCycles = 200000;
+  localparam int unsigned Limit = 200;
+
+  `IB_AXI_TYPEDEF_AX(axi_ax_t, IdW)
+  `IB_AXI_TYPEDEF_R(axi_r_t, IdW, DataW)
+
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  ib_ic_fetch_if fif (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  ib_ic_fill_if lif (.clk(clk));
+  ib_axi_if axi (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Unit under test
+  // ---------------------------------------------------------------------------------------------
+  logic                                      fill_valid;
+  ib_icache_pkg::ic_fill_req_t               fill_req;
+  logic                                      fill_ready;
+  logic                                      beat_valid;
+  ib_icache_pkg::ic_fill_beat_t              beat;
+  logic                         [NumIds-1:0] expire;
+  logic                         [NumIds-1:0] quarantine;
+  axi_ax_t                                   ar;
+  axi_r_t                                    r;
+
+  ib_icache #(
+      .Cfg       (Cfg),
+      .imem_req_t(ib_pkg::ib_imem_req_t),
+      .mem_rsp_t (ib_pkg::ib_mem_rsp_t)
+  ) u_icache (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .req_valid_i     (fif.req_valid),
+      .req_i           (fif.req),
+      .gnt_o           (fif.gnt),
+      .flush_i         (fif.flush),
+      .rsp_valid_o     (fif.rsp_valid),
+      .rsp_o           (fif.rsp),
+      .idle_o          (fif.idle),
+      .ctl_i           (fif.ctl),
+      .busy_o          (fif.busy),
+      .fill_valid_o    (fill_valid),
+      .fill_req_o      (fill_req),
+      .fill_ready_i    (fill_ready),
+      .beat_valid_i    (beat_valid),
+      .beat_i          (beat),
+      .expire_i        (expire),
+      .quarantine_i    (quarantine),
+      .err_valid_o     (fif.err_valid),
+      .err_o           (fif.err),
+      .err_lost_o      (fif.err_lost),
+      .perf_miss_o     (),
+      .perf_fill_wait_o(),
+      .inject_arm_i    (fif.inject_arm),
+      .inject_done_o   (fif.inject_done)
+  );
+
+  always_comb begin
+    r.id   = axi.rid[IdW-1:0];
+    r.data = axi.rdata[DataW-1:0];
+    r.resp = axi.rresp;
+    r.last = axi.rlast;
+  end
+
+  ib_axi_imaster #(
+      .Cfg      (Cfg),
+      .ar_chan_t(axi_ax_t),
+      .r_chan_t (axi_r_t)
+  ) u_axi_imaster (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .fill_valid_i(fill_valid),
+      .fill_req_i  (fill_req),
+      .fill_ready_o(fill_ready),
+      .beat_valid_o(beat_valid),
+      .beat_o      (beat),
+      .expire_o    (expire),
+      .quarantine_o(quarantine),
+      .ar_valid_o  (axi.arvalid),
+      .ar_o        (ar),
+      .ar_ready_i  (axi.arready),
+      .r_valid_i   (axi.rvalid),
+      .r_i         (r),
+      .r_ready_o   (axi.rready),
+      .limit_i     (fif.limit),
+      .force_i     (1'b0),
+      .err_valid_o (fif.m_err_valid),
+      .err_o       (fif.m_err),
+      .err_lost_o  (fif.m_err_lost)
+  );
+
+  assign axi.arid       = 4'(ar.id);
+  assign axi.araddr     = ar.addr;
+  assign axi.arlen      = ar.len;
+  assign axi.arsize     = ar.size;
+  assign axi.arburst    = ar.burst;
+  assign axi.arlock     = ar.lock;
+  assign axi.arcache    = ar.cache;
+  assign axi.arprot     = ar.prot;
+  assign axi.arqos      = ar.qos;
+
+  assign lif.fill_valid = fill_valid;
+  assign lif.fill_req   = fill_req;
+  assign lif.fill_ready = fill_ready;
+  assign lif.beat_valid = beat_valid;
+  assign lif.beat       = beat;
+  assign lif.expire     = 16'(expire);
+  assign lif.quarantine = 16'(quarantine);
+
+  // ---------------------------------------------------------------------------------------------
+  // Test
+  // ---------------------------------------------------------------------------------------------
+  ib_ic_env env;
+
+  task automatic reset_for(int unsigned cycles);
+    @(posedge clk);
+    #2 rst_n = 1'b0;
+    repeat (cycles) @(posedge clk);
+    #2 rst_n = 1'b1;
+  endtask
+
+  // Cycle watchdog.
+  initial begin
+    wait (fif.cycle >= MaxCycles);
+    tb_fail("icache", $sformatf("watchdog: %0d cycles", MaxCycles));
+  end
+
+  initial begin
+    longint unsigned t_reset[2];
+    longint unsigned t_end;
+    axi.bus_bytes  = DataW / 8;
+    rst_n          = 1'b0;
+    fif.req_valid  = 1'b0;
+    fif.req        = '0;
+    fif.flush      = 1'b0;
+    fif.ctl        = '0;
+    fif.ctl.ic_en  = 1'b1;
+    fif.inject_arm = 1'b0;
+    fif.limit      = Limit;
+    axi.arready    = 1'b0;
+    axi.rvalid     = 1'b0;
+    axi.rid        = '0;
+    axi.rdata      = '0;
+    axi.rresp      = '0;
+    axi.rlast      = 1'b0;
+    env            = new(fif, lif, axi);
+    env.slv.limit  = Limit;
+    env.run();
+    repeat ($urandom_range(5, 2)) @(posedge clk);
+    #2 rst_n = 1'b1;
+    // Random traffic with two resets at random cycles.
+    t_reset[0] = fif.cycle + $urandom_range(TrafficCycles / 2, TrafficCycles / 8);
+    t_reset[1] = t_reset[0] + $urandom_range(TrafficCycles / 2, TrafficCycles / 8);
+    t_end      = fif.cycle + TrafficCycles;
+    while (fif.cycle < t_end) begin
+      @(posedge clk);
+      if (fif.cycle == t_reset[0] || fif.cycle == t_reset[1]) reset_for($urandom_range(4, 1));
+    end
+    // Drain: no new stimulus; every request answered, the bus idle, owed events reported.
+    env.fet.enable_traffic = 1'b0;
+    while (!env.quiet()) @(posedge clk);
+    repeat (2 * Limit + 50) @(posedge clk);
+    env.evc.final_check();
+    $display({"icache: %0d grants, %0d responses (%0d err, %0d device, %0d outside, %0d old line),",
+              " %0d flushed"}, env.chk.n_gnt, env.chk.n_rsp, env.chk.n_err_rsp, env.chk.n_rsp_dev,
+               env.chk.n_rsp_none, env.chk.n_rsp_old, env.chk.n_flushed);
+    $display({"icache: AXI %0d reads (%0d WRAP, %0d single), %0d beats, %0d error, %0d stalled,",
+              " max %0d outstanding"}, env.slv.n_ar, env.slv.n_wrap, env.slv.n_single,
+               env.slv.n_beats, env.slv.n_err, env.slv.n_stall, env.slv.max_outst);
+    $display("icache: events %0d bus, %0d timeout, %0d parity; %0d injections applied of %0d armed",
+             env.evc.n_bus, env.evc.n_timeout, env.evc.n_parity, env.evc.n_done, env.fet.n_inject);
+    $display({"icache: %0d flushes, %0d invalidate-all, %0d line invalidates, %0d ic_en changes,",
+              " %0d rewrites, %0d resets"}, env.fet.n_flush, env.fet.n_inval_all,
+               env.fet.n_inval_line, env.fet.n_en_toggle, env.fet.n_rewrite, env.n_resets);
+    $display("icache: states (requested filling streaming complete expired):%s", env.mon.summary());
+    $display("icache: response latency 1: %0d, 2: %0d, 3..9: %0d, 10 and more: %0d",
+             env.chk.lat_count(1, 1), env.chk.lat_count(2, 2), env.chk.lat_count(3, 9),
+             env.chk.lat_count(10, 1 << 30));
+    $display("icache: %0d cycles", fif.cycle);
+    tb_pass("icache");
+    $finish;
+  end
+
+endmodule : tb_icache
