@@ -5,7 +5,8 @@
 // are reordered and interleaved. Error injection: SLVERR or DECERR on a random beat (with
 // garbage data), and stalls past the timeout limit (the late beats carry garbage and must be
 // dropped). Checks: AR payload stable while ARVALID waits, an ID never reused while outstanding,
-// the AR fields of a cacheable WRAP fill and of an uncached single transfer, RREADY high.
+// the AR fields of a cacheable WRAP fill and of an uncached single transfer (ARPROT[0] from the
+// user bit of the read the fill interface took for that ID), RREADY high.
 // Reports to the fetch checker the blocks that may be answered with err (blk_mb) and to the
 // event checker the error events the master owes (ev_mb).
 class ib_ic_axi_slave;
@@ -32,6 +33,7 @@ class ib_ic_axi_slave;
   bit [1:0] ar_burst_q;
   bit r_busy;  // a beat is on the R channel
   ib_ic_axi_txn r_txn;
+  bit id_user[4];  // user bit of the read the fill interface last took for each ID
   // Statistics
   int unsigned n_ar;
   int unsigned n_wrap;
@@ -64,6 +66,10 @@ class ib_ic_axi_slave;
 
   function bit idle();
     return outst.size() == 0 && !r_busy;
+  endfunction
+
+  function bit fill_user(bit [3:0] id);
+    return id < 4 ? id_user[id[1:0]] : 1'b0;
   endfunction
 
   // A block address covered by a beat at beat address a.
@@ -102,6 +108,8 @@ class ib_ic_axi_slave;
     end else begin
       fail($sformatf("ARBURST %b", vif.arburst));
     end
+    if (vif.arprot[0] != !fill_user(vif.arid))
+      fail($sformatf("ARPROT[0] %b for a read with user %b", vif.arprot[0], fill_user(vif.arid)));
     if (vif.arid >= 4) fail($sformatf("ARID %0d: only four fill buffers", vif.arid));
   endfunction
 

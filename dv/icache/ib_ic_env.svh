@@ -31,6 +31,7 @@ class ib_ic_env;
     evc       = new(vif, ev_mb);
     mon       = new(fvif, vif, avif, chk);
     fet       = new(vif, chk, mem);
+    mon.slv   = slv;
   endfunction
 
   function void reset();

@@ -94,6 +94,8 @@ class ib_ic_fetch_checker;
     ib_ic_blk_err n;
     ib_ic_req     q;
     bit           pulse;
+    bit           req_user;
+    bit           req_en;
     while (blk_mb.try_get(
         n
     )) begin
@@ -137,7 +139,11 @@ class ib_ic_fetch_checker;
     else if (vif.ctl.ic_inval_line) mem.inval_line(vif.ctl.ic_inval_addr[31:5]);
     if (vif.req_valid && vif.gnt) begin
       if (live.size() >= 2) fail("third request granted");
-      q = new(vif.req.addr, vif.req.user, vif.cycle, vif.ctl.ic_en);
+      // One-bit fields through locals: Verilator 5.052 passed vif.req.user straight to the
+      // constructor without masking off the address bits above it.
+      req_user = vif.req.user;
+      req_en = vif.ctl.ic_en;
+      q = new(vif.req.addr, req_user, vif.cycle, req_en);
       live.push_back(q);
       if (trace) $display("[%0d] gnt %h user %b ic_en %b", vif.cycle, q.addr, q.user, q.ic_en);
       n_gnt++;

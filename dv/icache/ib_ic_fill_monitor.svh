@@ -36,6 +36,7 @@ class ib_ic_fill_monitor;
   virtual ib_ic_fetch_if vif;
   virtual ib_axi_if avif;
   ib_ic_fetch_checker chk;
+  ib_ic_axi_slave slv;  // told the user bit of each read for its ARPROT check
   st_e st[4];
   kind_e kd[4];
   bit [31:0] fa[4];  // fill address
@@ -114,6 +115,13 @@ class ib_ic_fill_monitor;
     cg_maint.sample();
   endfunction
 
+  // An uncached or demand read for the live request in L (its user bit is checked).
+  function bit kd_l(ib_icache_pkg::ic_fill_req_t r);
+    if (chk.live.size() == 0) return 1'b0;
+    if (r.burst == 2'b01) return r.addr[31:3] == chk.live[0].addr[31:3];
+    return r.addr == chk.live[0].addr && r.addr[4:0] != 5'd0;
+  endfunction
+
   function void reset();
     foreach (st[i]) st[i] = ST_FREE;
     busy_q = 1'b1;
@@ -125,6 +133,8 @@ class ib_ic_fill_monitor;
     bit [ 3:0] id;
     bit        l_live;
     bit [31:0] l_addr;
+    bit        req_user;
+    bit        l_user;
     if (!vif.rst_n) return;
     l_live = chk.live.size() > 0;
     l_addr = l_live ? chk.live[0].addr : 32'd0;
@@ -151,6 +161,7 @@ class ib_ic_fill_monitor;
       if (id >= 4) fail($sformatf("fill ID %0d", id));
       if (fvif.quarantine[id]) fail($sformatf("fill issued on quarantined ID %0d", id));
       fa[id] = fvif.fill_req.addr;
+      if (slv != null) slv.id_user[id[1:0]] = fvif.fill_req.user;
       if (chk.trace)
         $display(
             "[%0d] fill id %0d addr %h len %0d burst %0d",
@@ -160,6 +171,13 @@ class ib_ic_fill_monitor;
             fvif.fill_req.len,
             fvif.fill_req.burst
         );
+      req_user = fvif.fill_req.user;
+      if (kd_l(fvif.fill_req)) begin
+        l_user = chk.live[0].user;
+        if (req_user != l_user)
+          fail($sformatf("read of %h: user %b, request's %b", fvif.fill_req.addr, req_user, l_user
+               ));
+      end
       if (fvif.fill_req.burst == 2'b01) begin
         kd[id] = K_UNCACHED;
         if (!l_live || vif.flush || fvif.fill_req.addr[31:3] != l_addr[31:3])
@@ -198,6 +216,18 @@ class ib_ic_fill_monitor;
       );
     if (fvif.beat_valid && fvif.beat.last && fvif.beat.id < 4) go(fvif.beat.id, ST_COMPLETE);
     foreach (st[i]) if (fvif.expire[i]) go(i, ST_EXPIRED);
+  endfunction
+
+  // The bins every run must reach (an uncached buffer never streams: fetch takes its block
+  // whole); a hole fails the run.
+  function void final_check();
+    for (int k = 0; k < 3; k++) begin
+      for (int t = 1; t < 6; t++) begin
+        if (hits[t][k] == 0 && !(k == K_UNCACHED && t == ST_STREAMING))
+          fail($sformatf("coverage hole: state %0d of kind %0d never reached", t, k));
+      end
+    end
+    foreach (mhits[m]) if (mhits[m] == 0) fail($sformatf("coverage hole: maintenance bin %0d", m));
   endfunction
 
   function string summary();

@@ -193,7 +193,6 @@ module tb_icache;
     env.fet.enable_traffic = 1'b0;
     while (!env.quiet()) @(posedge clk);
     repeat (2 * Limit + 50) @(posedge clk);
-    env.evc.final_check();
     $display({"icache: %0d grants, %0d responses (%0d err, %0d device, %0d outside, %0d old line),",
               " %0d flushed"}, env.chk.n_gnt, env.chk.n_rsp, env.chk.n_err_rsp, env.chk.n_rsp_dev,
                env.chk.n_rsp_none, env.chk.n_rsp_old, env.chk.n_flushed);
@@ -210,6 +209,8 @@ module tb_icache;
              env.chk.lat_count(1, 1), env.chk.lat_count(2, 2), env.chk.lat_count(3, 9),
              env.chk.lat_count(10, 1 << 30));
     $display("icache: %0d cycles", fif.cycle);
+    env.evc.final_check();
+    env.mon.final_check();
     tb_pass("icache");
     $finish;
   end
