@@ -142,8 +142,8 @@ class ib_ic_fetch_checker;
       // One-bit fields through locals: Verilator 5.052 passed vif.req.user straight to the
       // constructor without masking off the address bits above it.
       req_user = vif.req.user;
-      req_en = vif.ctl.ic_en;
-      q = new(vif.req.addr, req_user, vif.cycle, req_en);
+      req_en   = vif.ctl.ic_en;
+      q        = new(vif.req.addr, req_user, vif.cycle, req_en);
       live.push_back(q);
       if (trace) $display("[%0d] gnt %h user %b ic_en %b", vif.cycle, q.addr, q.user, q.ic_en);
       n_gnt++;
