@@ -87,6 +87,16 @@ Caches and AXI masters
 * An I-cache fill buffer whose ID is quarantined after a timeout is unusable until the late
   response ends; four hung reads stop I-cache misses until the fault collector's NMI redirects
   fetch.
+* I-cache unit bench (``make test-icache``): no bit is flipped in the tag or data arrays (tag
+  parity is reached only through the injection port, data parity not at all), the timeout
+  injection input of the instruction master is tied low, the timeout limit is 200 cycles in
+  every run and the performance-event outputs are not connected. A block may be answered with
+  err up to 4 x limit + 4,000 cycles after an error beat or stall covered it, so a line wrongly
+  allocated from an erring fill is caught only by its data after that window.
+* The I-cache chapter does not say that a line invalidate is never pulsed while another one
+  runs; ``ib_icache_maint`` asserts it (``a_linv_single``) and the unit bench keeps to it.
+  Whether the core can commit a second ``micinval`` write before a line invalidate delayed by
+  allocation writes ends was not analysed.
 
 Debug
 

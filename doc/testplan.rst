@@ -354,6 +354,18 @@ Units
      - ``axi-ic_reset`` (program ``c_mix``, three resets with reads outstanding)
      - the fourth run completes under the scoreboard; ``ib_ifetch_monitor``
      - run
+   * - I-cache and instruction master alone (``ib_icache`` with ``ib_axi_imaster``): random fetch
+       traffic with flushes, invalidate-all, line invalidates, ``ic_en`` changes, line rewrites
+       and tag-injection arms; AXI reads answered with random latency, reordered and interleaved
+       by ID, with SLVERR/DECERR beats and stalls past the timeout; two resets under traffic
+     - ``make test-icache`` (``tb_icache``, both configurations, seeds 1 to 3, 60,000 cycles of
+       traffic each)
+     - every block against the reference memory image (old line allowed until its invalidate),
+       err only where an error beat or expiry covers the block; grant order, one response per
+       live request, flush, ``idle_o``; AR fields, ID reuse, uncached and demand reads only for
+       the unflushed request in ``L``; error events against the injected errors; injection
+       handshake; fill-buffer, prefetch and maintenance states each reached (covergroups)
+     - run
    * - D-cache: loads, stores, AMOs and LR/SC on AXI memory; write-allocate, write-back,
        hit-under-miss, miss-under-miss, dirty evictions; uncached path with the D-cache
        disabled; AXI device loads and stores
