@@ -193,17 +193,19 @@ module tb_icache;
     env.fet.enable_traffic = 1'b0;
     while (!env.quiet()) @(posedge clk);
     repeat (2 * Limit + 50) @(posedge clk);
-    $display({"icache: %0d grants, %0d responses (%0d err, %0d device, %0d outside, %0d old line),",
-              " %0d flushed"}, env.chk.n_gnt, env.chk.n_rsp, env.chk.n_err_rsp, env.chk.n_rsp_dev,
-               env.chk.n_rsp_none, env.chk.n_rsp_old, env.chk.n_flushed);
-    $display({"icache: AXI %0d reads (%0d WRAP, %0d single), %0d beats, %0d error, %0d stalled,",
-              " max %0d outstanding"}, env.slv.n_ar, env.slv.n_wrap, env.slv.n_single,
-               env.slv.n_beats, env.slv.n_err, env.slv.n_stall, env.slv.max_outst);
+    $display("icache: %0d grants, %0d responses, %0d flushed", env.chk.n_gnt, env.chk.n_rsp,
+             env.chk.n_flushed);
+    $display("icache: responses: %0d err, %0d device, %0d outside, %0d old line",
+             env.chk.n_err_rsp, env.chk.n_rsp_dev, env.chk.n_rsp_none, env.chk.n_rsp_old);
+    $display("icache: AXI %0d reads (%0d WRAP, %0d single), %0d beats, max %0d outstanding",
+             env.slv.n_ar, env.slv.n_wrap, env.slv.n_single, env.slv.n_beats, env.slv.max_outst);
+    $display("icache: AXI %0d with an error beat, %0d stalled past the timeout", env.slv.n_err,
+             env.slv.n_stall);
     $display("icache: events %0d bus, %0d timeout, %0d parity; %0d injections applied of %0d armed",
              env.evc.n_bus, env.evc.n_timeout, env.evc.n_parity, env.evc.n_done, env.fet.n_inject);
-    $display({"icache: %0d flushes, %0d invalidate-all, %0d line invalidates, %0d ic_en changes,",
-              " %0d rewrites, %0d resets"}, env.fet.n_flush, env.fet.n_inval_all,
-               env.fet.n_inval_line, env.fet.n_en_toggle, env.fet.n_rewrite, env.n_resets);
+    $display("icache: %0d flushes, %0d invalidate-all, %0d line invalidates, %0d ic_en changes",
+             env.fet.n_flush, env.fet.n_inval_all, env.fet.n_inval_line, env.fet.n_en_toggle);
+    $display("icache: %0d line rewrites, %0d resets", env.fet.n_rewrite, env.n_resets);
     $display("icache: states (requested filling streaming complete expired):%s", env.mon.summary());
     $display("icache: response latency 1: %0d, 2: %0d, 3..9: %0d, 10 and more: %0d",
              env.chk.lat_count(1, 1), env.chk.lat_count(2, 2), env.chk.lat_count(3, 9),
