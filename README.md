@@ -159,7 +159,7 @@ faults) is not part of CI yet (doc/mutants.rst).
   `exec`, `lsu`, `dcache`, `csr` (with PMP), `core`, `tcm`, `irq`, `fault`, `debug`, `top`;
   `top.f` is the file list.
 - `dv/`: reference model (`model`), agents, environment, generator, tests and programs
-  (`tests/cases`), the common-cell and TCM unit benches, formal proofs.
+  (`tests/cases`), the common-cell, TCM and I-cache unit benches, formal proofs.
 - `doc/`: specification in reStructuredText (start at `doc/index.rst`).
 - `syn/`: constraints and flow settings. `lint/`: waivers and the elaboration script.
   `sw/`: register header and small drivers (CSRs, interrupt controller, fault log).
