@@ -64,6 +64,14 @@ class ib_ic_axi_slave;
     r_busy  = 1'b0;
   endfunction
 
+  // The line of a random outstanding WRAP read, or dflt when there is none.
+  function bit [26:0] filling_line(bit [26:0] dflt);
+    bit [26:0] ls[$];
+    foreach (outst[i]) if (outst[i].burst == 2'b10) ls.push_back(outst[i].addr[31:5]);
+    if (ls.size() == 0) return dflt;
+    return ls[$urandom_range(ls.size()-1, 0)];
+  endfunction
+
   function bit idle();
     return outst.size() == 0 && !r_busy;
   endfunction

@@ -32,6 +32,7 @@ class ib_ic_env;
     mon       = new(fvif, vif, avif, chk);
     fet       = new(vif, chk, mem);
     mon.slv   = slv;
+    fet.slv   = slv;
   endfunction
 
   function void reset();

@@ -4,7 +4,8 @@
 // reused in it), held last_cycle granted, sequential 64-bit blocks with random jumps; flushes with
 // the redirect target requested in the flush cycle; maintenance pulses (invalidate-all as
 // mcachectl or FENCE.I, line invalidate) and ic_en changes, each in a flush cycle as a commit
-// redirect makes them; line rewrites of the memory image followed by their invalidate; the
+// redirect makes them; line rewrites of the memory image (mostly of a line whose fill is
+// outstanding) followed by their invalidate; the
 // tag-injection arm held last_cycle its done pulse and a few cycles more.
 // Addresses: a pool of lines aliasing on 16 sets of AXI memory (hits, evictions), random AXI
 // memory lines (cold misses), the AXI device region, and addresses outside both (err).
@@ -13,6 +14,7 @@ class ib_ic_fetcher;
   virtual ib_ic_fetch_if vif;
   ib_ic_fetch_checker chk;
   ib_ic_mem_model mem;
+  ib_ic_axi_slave slv;  // for lines with a read outstanding (rewrites during a fill)
   int unsigned way_stride;  // bytes between lines of one set
   // Knobs (per mille per cycle, or percent)
   int unsigned req_pct = 85;
@@ -105,7 +107,7 @@ class ib_ic_fetcher;
               999, 0
           ) < inval_line_pm || (rewrite_q.size() > 0 && $urandom_range(
               99, 0
-          ) < 5))) begin
+          ) < 25))) begin
         if (rewrite_q.size() > 0 && $urandom_range(3, 0) != 0) l = rewrite_q.pop_front();
         else l = pool_line() >> 5;
         vif.ctl.ic_inval_line = 1'b1;
@@ -124,6 +126,8 @@ class ib_ic_fetcher;
       if ($urandom_range(999, 0) < rewrite_pm) begin
         bit [255:0] v;
         l = pool_line() >> 5;
+        // Mostly a line being filled: its buffer must turn stale at the invalidate.
+        if (slv != null && $urandom_range(99, 0) < 60) l = slv.filling_line(l);
         for (int k = 0; k < 8; k++) v[32*k+:32] = $urandom();
         mem.write_line(l, v);
         rewrite_q.push_back(l);
