@@ -505,6 +505,9 @@ the ITCM as before (all ``prog`` programs, ``rand``, ``branch_perf``, ``ftl_ipc`
 the tests written from this chapter with the code in AXI memory (``axi-prog`` c_mix and
 ftl_kernel, ``axi-ftl_ipc``, ``axi-branch_perf``, ``ic_maint``, ``ic_evict``, ``ic_uncached``,
 ``ic_err``, ``ic_timeout``, ``ic_parity``, ``ic_stale``, ``ic_mlp``, ``ic_lat``, ``ic_reset``,
-``ic_rand``); results and figures are in the README and the known-issues list. Not run: a unit
-testbench of the I-cache alone, formal proofs of its control, synthesis and timing of the new
-paths.
+``ic_rand``); results and figures are in the README and the known-issues list. The unit
+testbench of ``ib_icache`` with ``ib_axi_imaster`` (``make test-icache``, both configurations,
+written from this chapter; its checks and what it leaves out are in the test plan and the
+known-issues list) found that a channel uncached fetch flushed between its two transfers still
+made the second one; fixed. Not run: formal proofs of its control, synthesis and timing of the
+new paths.
