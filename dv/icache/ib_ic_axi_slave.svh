@@ -5,7 +5,8 @@
 // are reordered and interleaved. Error injection: SLVERR or DECERR on a random beat (with
 // garbage data), and stalls past the timeout limit (the late beats carry garbage and must be
 // dropped). Checks: AR payload stable while ARVALID waits, an ID never reused while outstanding,
-// the AR fields of a cacheable WRAP fill and of an uncached single transfer (ARPROT[0] from the
+// one device read at a time (a timed-out one no longer counts), the AR fields of a cacheable
+// WRAP fill and of an uncached single transfer (ARPROT[0] from the
 // user bit of the read the fill interface took for that ID), RREADY high.
 // Reports to the fetch checker the blocks that may be answered with err (blk_mb) and to the
 // event checker the error events the master owes (ev_mb).
@@ -129,6 +130,17 @@ class ib_ic_axi_slave;
     int unsigned         r;
     check_ar();
     if (outst.exists(vif.arid)) fail($sformatf("ARID %0d reused while outstanding", vif.arid));
+    if (ib_pkg::ib_region(ib_pkg::IbCfgDefault, vif.araddr) == ib_pkg::REGION_AXIDEV) begin
+      foreach (outst[i])
+      if (ib_pkg::ib_region(
+              ib_pkg::IbCfgDefault, outst[i].addr
+          ) == ib_pkg::REGION_AXIDEV && !outst[i].stalled)
+        fail($sformatf(
+             "device read of %h while the device read of %h is outstanding",
+             vif.araddr,
+             outst[i].addr
+             ));
+    end
     t         = new();
     t.id      = vif.arid;
     t.addr    = vif.araddr;

@@ -25,6 +25,9 @@ class ib_ic_fetch_checker;
   int unsigned n_rsp_dev;
   int unsigned n_rsp_none;
   int unsigned n_rsp_old;
+  int unsigned n_rsp_deny;
+  int unsigned n_rsp_dbl;
+  int unsigned n_rsp_dbl_fast;  // both blocks answered in the cycle after the grant
   int unsigned lat_hist[int unsigned];  // response latency (cycles after the grant) -> count
   int unsigned n_rsp_with_gnt;  // response and grant in one cycle
 
@@ -52,42 +55,71 @@ class ib_ic_fetch_checker;
     return n;
   endfunction
 
-  function void check_rsp(ib_ic_req q);
+  // One block of a response: a the block address, r the response, what names it in messages.
+  function void check_blk(ib_ic_req q, bit [31:0] a, ib_pkg::ib_mem_rsp_t r, string what);
     ib_pkg::ib_region_e rg;
     bit                 err_ok;
-    rg = ib_pkg::ib_region(ib_pkg::IbCfgDefault, q.addr);
-    if (vif.rsp.corr != 2'b00 || vif.rsp.uncorr != 2'b00)
-      fail($sformatf(
-           "block %h: corr %b uncorr %b (always zero)", q.addr, vif.rsp.corr, vif.rsp.uncorr));
+    rg = ib_pkg::ib_region(ib_pkg::IbCfgDefault, a);
+    if (r.corr != 2'b00 || r.uncorr != 2'b00)
+      fail($sformatf("%s %h: corr %b uncorr %b (always zero)", what, a, r.corr, r.uncorr));
     if (rg != ib_pkg::REGION_AXIMEM && rg != ib_pkg::REGION_AXIDEV) begin
-      if (!vif.rsp.err)
-        fail($sformatf("block %h outside AXI memory and device without err", q.addr));
+      if (!r.err) fail($sformatf("%s %h outside AXI memory and device without err", what, a));
       n_rsp_none++;
       return;
     end
+    if (ib_ic_pmp_map::in_window(a)) begin
+      if (!r.err) fail($sformatf("%s %h (PMP: not executable) without err", what, a));
+      n_rsp_deny++;
+      return;
+    end
     if (rg == ib_pkg::REGION_AXIDEV) n_rsp_dev++;
-    err_ok = err_until.exists(q.addr[31:3]) && err_until[q.addr[31:3]] >= vif.cycle;
-    if (vif.rsp.err) begin
+    err_ok = err_until.exists(a[31:3]) && err_until[a[31:3]] >= vif.cycle;
+    if (r.err) begin
       if (!err_ok)
         fail($sformatf(
-             "block %h (granted cycle %0d) answered with err; no error beat or timeout covers it",
-             q.addr,
+             "%s %h (granted cycle %0d) answered with err; no error beat or timeout",
+             what,
+             a,
              q.gnt_cycle
              ));
       n_err_rsp++;
       return;
     end
-    if (!mem.allowed(q.addr, vif.rsp.rdata))
+    if (!mem.allowed(a, r.rdata))
       fail($sformatf(
-           "block %h (granted cycle %0d): rdata %h, expected %h",
-           q.addr,
+           "%s %h (granted cycle %0d): rdata %h, expected %h",
+           what,
+           a,
            q.gnt_cycle,
-           vif.rsp.rdata,
+           r.rdata,
            mem.block(
-               q.addr
+               a
            )
            ));
-    if (vif.rsp.rdata != mem.block(q.addr)) n_rsp_old++;
+    if (r.rdata != mem.block(a)) n_rsp_old++;
+  endfunction
+
+  function void check_rsp(ib_ic_req q);
+    ib_pkg::ib_mem_rsp_t r;
+    r = vif.rsp;
+    check_blk(q, q.addr, r, "block");
+    if (q.dbl) begin
+      r = vif.rsp_hi;
+      check_blk(q, q.addr + 8, r, "upper block");
+      n_rsp_dbl++;
+      if (vif.cycle == q.gnt_cycle + 1) n_rsp_dbl_fast++;
+    end
+  endfunction
+
+  // Double grant (I-cache chapter, "Double grant"): a cacheable double request entering L (the
+  // unit idle or flushed in this cycle) whose following block lies in the same 4 KiB.
+  function bit dbl_expected();
+    bit        cacheable;
+    bit [31:0] a;
+    a = vif.req.addr;
+    cacheable = ib_pkg::ib_region(ib_pkg::IbCfgDefault, a) == ib_pkg::REGION_AXIMEM &&
+        vif.ctl.ic_en;
+    return vif.req_dbl && cacheable && (vif.flush || live.size() == 0) && (a[11:3] != 9'h1ff);
   endfunction
 
   function void sample ();
@@ -96,6 +128,7 @@ class ib_ic_fetch_checker;
     bit           pulse;
     bit           req_user;
     bit           req_en;
+    bit           dbl_exp;
     while (blk_mb.try_get(
         n
     )) begin
@@ -106,6 +139,18 @@ class ib_ic_fetch_checker;
       live.delete();
       return;
     end
+    dbl_exp = dbl_expected();  // from the requests live at the start of the cycle
+    if (vif.dbl_gnt && !vif.gnt) fail("dbl_gnt_o without gnt_o");
+    if (vif.req_valid && vif.gnt && (vif.dbl_gnt != dbl_exp))
+      fail($sformatf(
+           "request %h (double request %b, ic_en %b, %0d live, flush %b): dbl_gnt_o %b",
+           vif.req.addr,
+           vif.req_dbl,
+           vif.ctl.ic_en,
+           live.size(),
+           vif.flush,
+           vif.dbl_gnt
+           ));
     if (vif.idle !== (live.size() == 0))
       fail($sformatf("idle_o %b with %0d requests live", vif.idle, live.size()));
     if (live.size() > 0 && vif.cycle - live[0].gnt_cycle > max_wait)
@@ -144,10 +189,12 @@ class ib_ic_fetch_checker;
       req_user = vif.req.user;
       req_en   = vif.ctl.ic_en;
       q        = new(vif.req.addr, req_user, vif.cycle, req_en);
+      q.dbl    = vif.dbl_gnt;
       live.push_back(q);
       if (trace) $display("[%0d] gnt %h user %b ic_en %b", vif.cycle, q.addr, q.user, q.ic_en);
       n_gnt++;
     end
+    if (live.size() > 0 && vif.nonspec) live[0].nonspec_seen = 1'b1;
   endfunction
 
 endclass : ib_ic_fetch_checker

@@ -8,7 +8,9 @@
 // outstanding) followed by their invalidate; the
 // tag-injection arm held last_cycle its done pulse and a few cycles more.
 // Addresses: a pool of lines aliasing on 16 sets of AXI memory (hits, evictions), random AXI
-// memory lines (cold misses), the AXI device region, and addresses outside both (err).
+// memory lines (cold misses), the AXI device region, addresses outside both (err), the
+// PMP window without execute permission and the line before it (ib_ic_pmp_map). A restart
+// asks for the following block too (double request); nonspec_i is random.
 class ib_ic_fetcher;
 
   virtual ib_ic_fetch_if vif;
@@ -33,6 +35,9 @@ class ib_ic_fetcher;
   bit [26:0] rewrite_q[$];  // rewritten lines still to invalidate
   int unsigned inject_hold;  // cycles the arm stays high after its done pulse
   bit inject_seen_done;
+  int unsigned dbl_pct = 70;  // double request on a restart
+  int unsigned nonspec_pct = 60;
+  bit dbl_q;  // the pending request is a restart's double request
   bit walk;  // a tag walk runs (after reset or an invalidate-all) until busy_o falls
   bit pulse_q;  // a maintenance pulse in the previous cycle
   // Statistics
@@ -62,7 +67,9 @@ class ib_ic_fetcher;
     if (r < 72) a = pool_line();
     else if (r < 84) a = ib_pkg::IbCfgDefault.AxiMemBase + ($urandom() & 32'h00ff_ffe0);
     else if (r < 94) a = ib_pkg::IbCfgDefault.AxiDevBase + $urandom_range(63, 0) * 32;
-    else if (r < 97) a = 32'h3000_0000 + $urandom_range(255, 0) * 32;
+    else if (r < 95) a = 32'h3000_0000 + $urandom_range(255, 0) * 32;
+    else if (r < 96) a = ib_ic_pmp_map::win_base() + $urandom_range(15, 0) * 32;
+    else if (r < 97) a = ib_ic_pmp_map::win_base() - 32;  // next line and upper block denied
     else a = ib_pkg::IbCfgDefault.DtcmBase + $urandom_range(255, 0) * 32;
     return a + 8 * $urandom_range(3, 0);
   endfunction
@@ -144,10 +151,17 @@ class ib_ic_fetcher;
     end
     // Request: from the state at the start of the cycle (two live without a flush: none).
     if (!pending) begin
-      if (enable_traffic && (flush || chk.live.size() < 2) && $urandom_range(99, 0) < req_pct)
+      if (enable_traffic && (flush || chk.live.size() < 2) && $urandom_range(99, 0) < req_pct) begin
         pending = 1'b1;
+        dbl_q   = (flush || chk.live.size() == 0) && ($urandom_range(99, 0) < dbl_pct);
+      end
     end
     vif.req_valid = pending && (flush || chk.live.size() < 2);
+    // A restart asks for the following block too (fetch chapter: the first request after a
+    // restart); the PMP result of fetch's F1 check comes with the request.
+    vif.req_dbl   = dbl_q;
+    vif.req_deny  = ib_ic_pmp_map::in_window(pc);
+    vif.nonspec   = ($urandom_range(99, 0) < nonspec_pct);
     vif.req.addr  = pc;
     vif.req.user  = user;
     // Tag injection arm.

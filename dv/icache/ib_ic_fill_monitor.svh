@@ -5,7 +5,9 @@
 // FIFO, filling from its AR handshake, streaming while fetch is answered from it before its last
 // beat, complete at its last beat or expiry. Checks: an uncached transfer and a demand fill
 // (WRAP not line-aligned) are issued only for the request in the lookup stage, not flushed in
-// that cycle; a read enters the FIFO only for an ID not quarantined.
+// that cycle; a read enters the FIFO only for an ID not quarantined; no read in the PMP window
+// without execute permission; a device read only after nonspec_i was high while its request
+// was the oldest.
 class ib_ic_fill_monitor;
 
   typedef enum int {
@@ -116,10 +118,16 @@ class ib_ic_fill_monitor;
   endfunction
 
   // An uncached or demand read for the live request in L (its user bit is checked).
+  // a is a block of the request in L: its own, or the upper block of a double grant.
+  function bit l_blk(bit [31:0] a);
+    if (chk.live.size() == 0) return 1'b0;
+    return a == chk.live[0].addr || (chk.live[0].dbl && a == chk.live[0].addr + 8);
+  endfunction
+
   function bit kd_l(ib_icache_pkg::ic_fill_req_t r);
     if (chk.live.size() == 0) return 1'b0;
     if (r.burst == 2'b01) return r.addr[31:3] == chk.live[0].addr[31:3];
-    return r.addr == chk.live[0].addr && r.addr[4:0] != 5'd0;
+    return l_blk(r.addr) && r.addr[4:0] != 5'd0;
   endfunction
 
   function void reset();
@@ -178,6 +186,18 @@ class ib_ic_fill_monitor;
           fail($sformatf("read of %h: user %b, request's %b", fvif.fill_req.addr, req_user, l_user
                ));
       end
+      // PMP (I-cache chapter, "PMP and speculation"): no read of a block or line that is not
+      // executable, whether for L, the upper block of a double grant or a prefetch.
+      if (ib_ic_pmp_map::in_window(fvif.fill_req.addr))
+        fail($sformatf("read of %h in the PMP window without execute permission", fvif.fill_req.addr
+             ));
+      // Device reads are not speculative: the buffer is taken only while nonspec_i is high.
+      if (ib_pkg::ib_region(
+              ib_pkg::IbCfgDefault, fvif.fill_req.addr
+          ) == ib_pkg::REGION_AXIDEV && !(l_live && (chk.live[0].nonspec_seen || vif.nonspec)))
+        fail($sformatf(
+             "device read of %h without nonspec_i while its request was oldest", fvif.fill_req.addr
+             ));
       if (fvif.fill_req.burst == 2'b01) begin
         kd[id] = K_UNCACHED;
         if (!l_live || vif.flush || fvif.fill_req.addr[31:3] != l_addr[31:3])
@@ -190,7 +210,7 @@ class ib_ic_fill_monitor;
                ));
       end else if (fvif.fill_req.addr[4:0] != 5'd0) begin
         kd[id] = K_DEMAND;
-        if (!l_live || vif.flush || fvif.fill_req.addr != l_addr)
+        if (!l_live || vif.flush || !l_blk(fvif.fill_req.addr))
           fail($sformatf(
                "demand fill of %h: lookup stage %s%h%s",
                fvif.fill_req.addr,
@@ -199,7 +219,7 @@ class ib_ic_fill_monitor;
                vif.flush ? ", flushed" : ""
                ));
       end else begin
-        kd[id] = (l_live && !vif.flush && fvif.fill_req.addr == l_addr) ? K_DEMAND : K_PREFETCH;
+        kd[id] = (l_live && !vif.flush && l_blk(fvif.fill_req.addr)) ? K_DEMAND : K_PREFETCH;
       end
       go(id, ST_REQUESTED);
     end
@@ -228,6 +248,10 @@ class ib_ic_fill_monitor;
       end
     end
     foreach (mhits[m]) if (mhits[m] == 0) fail($sformatf("coverage hole: maintenance bin %0d", m));
+    if (chk.n_rsp_dbl_fast == 0) fail("coverage hole: no double grant answered in F2");
+    if (chk.n_rsp_dbl == chk.n_rsp_dbl_fast)
+      fail("coverage hole: no double grant held for its upper block");
+    if (chk.n_rsp_deny == 0) fail("coverage hole: no PMP-denied block");
   endfunction
 
   function string summary();

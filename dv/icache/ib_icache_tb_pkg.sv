@@ -3,6 +3,7 @@ package ib_icache_tb_pkg;
   import ib_common_tb_pkg::*;
 
   `include "ib_ic_mem_model.svh"
+  `include "ib_ic_pmp_map.svh"
   `include "ib_ic_blk_err.svh"
   `include "ib_ic_ev_exp.svh"
   `include "ib_ic_req.svh"

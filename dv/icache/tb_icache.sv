@@ -1,12 +1,13 @@
-// tb_icache: unit testbench of the I-cache (ib_icache with ib_axi_imaster, connected as the
-// complex connects them), written from the I-cache chapter and the fetch port rules of the
-// interfaces chapter. Class-based (ib_icache_tb_pkg): constrained-random fetch traffic with
-// flushes, maintenance pulses, ic_en changes, line rewrites and tag-injection arms; an AXI read
-// slave with random latency, reordering and interleaving by ID, SLVERR/DECERR and stalls past
-// the timeout limit; a reference memory image; checkers of the fetch port, the fill interface,
-// the AXI read channels and the error events; covergroups of the fill-buffer, prefetch and
-// maintenance states. Phases: reset and tag walk; random traffic with two resets under traffic;
-// drain (every request answered, every owed error event reported). Cycle watchdog: MaxCycles.
+// tb_icache: unit testbench of the I-cache (ib_icache with ib_axi_imaster, connected as the complex
+// connects them), written from the I-cache chapter and the fetch port rules of the interfaces
+// chapter. Class-based (ib_icache_tb_pkg): constrained-random fetch traffic with flushes, double
+// requests, PMP denials (and a PMP window the unit's own reads must respect), random nonspec_i,
+// maintenance pulses, ic_en changes, line rewrites and tag-injection arms; an AXI read slave with
+// random latency, reordering and interleaving by ID, SLVERR/DECERR and stalls past the timeout
+// limit; a reference memory image; checkers of the fetch port, the fill interface, the AXI read
+// channels and the error events; covergroups of the fill-buffer, prefetch and maintenance states.
+// Phases: reset and tag walk; random traffic with two resets under traffic; drain (every request
+// answered, every owed error event reported). Cycle watchdog: MaxCycles.
 // Configuration: ib_pkg::IbCfgDefault (define IB_CFG_CHANNEL for the channel configuration).
 `include "ib_axi_typedef.svh"
 
@@ -21,6 +22,7 @@ module tb_icache;
   localparam longint unsigned TrafficCycles = 60000;
   localparam longint unsigned MaxCycles = 200000;
   localparam int unsigned Limit = 200;
+  localparam int unsigned PmpW = (Cfg.PmpRegions > 0) ? Cfg.PmpRegions : 1;
 
   `IB_AXI_TYPEDEF_AX(axi_ax_t, IdW)
   `IB_AXI_TYPEDEF_R(axi_r_t, IdW, DataW)
@@ -65,11 +67,17 @@ module tb_icache;
       .rst_ni          (rst_n),
       .req_valid_i     (fif.req_valid),
       .req_i           (fif.req),
+      .req_dbl_i       (fif.req_dbl),
+      .req_deny_i      (fif.req_deny),
       .gnt_o           (fif.gnt),
+      .dbl_gnt_o       (fif.dbl_gnt),
       .flush_i         (fif.flush),
       .rsp_valid_o     (fif.rsp_valid),
       .rsp_o           (fif.rsp),
+      .rsp_hi_o        (fif.rsp_hi),
       .idle_o          (fif.idle),
+      .nonspec_i       (fif.nonspec),
+      .pmp_entry_i     (fif.pmp_entry[PmpW-1:0]),
       .ctl_i           (fif.ctl),
       .busy_o          (fif.busy),
       .fill_valid_o    (fill_valid),
@@ -169,15 +177,19 @@ module tb_icache;
     fif.ctl        = '0;
     fif.ctl.ic_en  = 1'b1;
     fif.inject_arm = 1'b0;
-    fif.limit      = Limit;
-    axi.arready    = 1'b0;
-    axi.rvalid     = 1'b0;
-    axi.rid        = '0;
-    axi.rdata      = '0;
-    axi.rresp      = '0;
-    axi.rlast      = 1'b0;
-    env            = new(fif, lif, axi);
-    env.slv.limit  = Limit;
+    fif.req_dbl    = 1'b0;
+    fif.req_deny   = 1'b0;
+    fif.nonspec    = 1'b0;
+    for (int i = 0; i < 16; i++) fif.pmp_entry[i] = ib_ic_pmp_map::entry(i);
+    fif.limit     = Limit;
+    axi.arready   = 1'b0;
+    axi.rvalid    = 1'b0;
+    axi.rid       = '0;
+    axi.rdata     = '0;
+    axi.rresp     = '0;
+    axi.rlast     = 1'b0;
+    env           = new(fif, lif, axi);
+    env.slv.limit = Limit;
     env.run();
     repeat ($urandom_range(5, 2)) @(posedge clk);
     #2 rst_n = 1'b1;
@@ -210,6 +222,9 @@ module tb_icache;
     $display("icache: response latency 1: %0d, 2: %0d, 3..9: %0d, 10 and more: %0d",
              env.chk.lat_count(1, 1), env.chk.lat_count(2, 2), env.chk.lat_count(3, 9),
              env.chk.lat_count(10, 1 << 30));
+    $display("icache: %0d double grants answered, %0d of them in the cycle after the grant",
+             env.chk.n_rsp_dbl, env.chk.n_rsp_dbl_fast);
+    $display("icache: %0d PMP-denied blocks answered", env.chk.n_rsp_deny);
     $display("icache: %0d cycles", fif.cycle);
     env.evc.final_check();
     env.mon.final_check();
