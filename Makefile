@@ -70,10 +70,11 @@ elab-%:
 include dv/model/model.mk
 include dv/common/common.mk
 include dv/tcm/tcm.mk
+include dv/icache/icache.mk
 include dv/tb.mk
 include syn/synth.mk
 
-test: test-model test-common test-tcm test-top
+test: test-model test-common test-tcm test-icache test-top
 
 # Copies under $(BUILD_DIR)/mutants; MUTANTS_JOBS faults at a time (default nproc / 2), each
 # build with TB_JOBS jobs (default 2); MUTANTS="M01 M07" runs some faults only. The Verilator C++

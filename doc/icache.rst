@@ -591,7 +591,10 @@ grant, the PMP gate and the non-speculative device fetch: lint and ``make elab``
 configurations, ``axi-ic_spec`` (written from `PMP and speculation`_ and `Uncached fetch`_; it
 fails on the design before them: reads of the PMP-denied and device regions behind the branch
 and the ECALL) and every test above again in both configurations, ``axi-branch_perf`` with
-the mispredict cost of the I-cache at the ITCM's. Not run: a unit testbench of the I-cache
-alone, formal proofs of its control, synthesis and timing of the new paths (the second tag
-copy's address incrementer, the double grant into fetch, the PMP checks of the upper block and
-the prefetch).
+the mispredict cost of the I-cache at the ITCM's. The unit testbench of ``ib_icache`` with
+``ib_axi_imaster`` (``make test-icache``, both configurations, written from this chapter; its
+checks and what it leaves out are in the test plan and the known-issues list) found that a
+channel uncached fetch flushed between its two transfers still made the second one; fixed. Not
+run: formal proofs of its control, synthesis and timing of the new paths (the second tag copy's
+address incrementer, the double grant into fetch, the PMP checks of the upper block and the
+prefetch).

@@ -190,7 +190,7 @@ Verilator C++ builds), then runs `make lint`, `make elab`, `make test`, `make co
   `top`;
   `top.f` is the file list.
 - `dv/`: reference model (`model`), agents, environment, generator, tests and programs
-  (`tests/cases`), the common-cell and TCM unit benches, formal proofs, planted faults
+  (`tests/cases`), the common-cell, TCM and I-cache unit benches, formal proofs, planted faults
   (`mutants`).
 - `doc/`: specification in reStructuredText (start at `doc/index.rst`).
 - `syn/`: constraints and flow settings. `lint/`: waivers and the elaboration script.
