@@ -44,11 +44,17 @@ Targets
   ``make synth-hier IB_CFG=channel``); ftl is the default.
 
 ``make pnr``
-  Configuration channel. The whole flow (``finish``: floorplan, placement, clock tree, global and
-  detailed routing, fill, final report), then ``syn/timing.tcl`` on the routed design (stage
-  ``6_final``, with the extracted parasitics and propagated clocks). It fails on any router DRC
-  violation (a non-empty ``5_route_drc.rpt``) and on any negative setup or hold slack at either
-  corner.
+  Configuration channel, unit by unit: channel has about 220,000 cells (``make synth-hier``
+  of the source before the shell split, read from the flow's ``synth_stat.txt``), past the
+  40,000 that one layout may have, so each unit of ``IB_PNR_UNITS`` (``syn/synth.mk``) is the
+  flow's top alone (``IB_UNIT``: ``DESIGN_NAME``, and the constraints of ``syn/ib_unit.sdc``).
+  Per unit: the whole flow (``finish``: floorplan, macro placement, placement, clock tree,
+  global and detailed routing, fill, final report), ``syn/timing.tcl`` on the routed design
+  (stage ``6_final``), and ``syn/pnr_report.py``, which writes one summary line from the flow's
+  metrics (``5_1_grt.json``, ``5_2_route.json``, ``6_report.json``) and the timing report. The
+  script fails on a missing file, metric or summary line; the target fails on any router DRC
+  violation, unrouted net or negative setup (WC) or hold (BC) slack. ``make pnr-<unit>`` runs
+  one unit.
 
 Both use half of the machine's cores (``NUM_CORES``) and ``TMPDIR=/tmp`` (Yosys' ABC needs a
 short temporary path).
@@ -254,7 +260,37 @@ Not finished: ``make synth-hier IB_CFG=channel`` on the same source as the ftl r
 its synthesis did not end in the time given to this work): there is no channel timing figure
 and no channel cell count per unit of this source.
 
-Not run: ``make synth`` on the reworked source; ``make pnr`` (the channel layout), so there is
-no placed, clock-tree or routed timing, no DRC result and no gate-level simulation of a
-netlist; no timing of the asynchronous reset pins (recovery and removal). Timing at 425 MHz is
-not signed off.
+Not run: ``make synth`` on the reworked source; no timing of the asynchronous reset pins
+(recovery and removal) before placement. Timing at 425 MHz is not signed off.
+
+Layout of channel, unit by unit
+-------------------------------
+
+Units. The modules below ``ib_complex`` and ``ib_top`` with their ``make synth-hier`` cell
+counts (channel, source before the shell split): ``ib_core`` 108,720 (split at its stage
+boundaries: ``ib_fetch`` 31,000, ``ib_ex_stage`` 22,972, ``ib_idu`` 19,575, ``ib_csr`` 10,952,
+``ib_lsu`` 7,102, ``ib_dbg_trig`` 6,228, ``ib_commit`` 4,448, ``ib_me_stage`` 4,293, and the
+2,150 cells of ``ib_core`` itself), ``ib_dcache`` 37,287, ``ib_icache`` 28,315, ``ib_fault``
+13,275, the ITCM and DTCM controllers 8,212 and 6,970 (one module, laid out once with its
+default DTCM parameters), ``ib_axi_slave`` 5,110, ``ib_axi_imaster`` 3,072, ``ib_tcm_regs``
+2,641, ``ib_irq_ctrl`` 1,794, ``ib_mtimer`` 1,263, ``ib_dbg_regs`` 944, ``ib_dev_bridge`` 810.
+Not laid out alone: the glue of ``ib_core``, ``ib_complex`` and ``ib_top``.
+
+Port budget (``syn/ib_unit.sdc``, one rule for every unit): every data input arrives 30 % of
+its clock's period after the edge and every data output is due 30 % of the period before the
+next edge; a path from an input straight to an output gets the 40 % between. The reason: units
+meet register to register or through a short selection, and the sending side's clock-to-output
+and wire take at most 30 % of the cycle.
+
+Results (``make pnr-<unit>``, each on the source of its run; a run takes 30 to 40 minutes for
+2,000 cells on the shared machine):
+
+====================  ======  =========  ======  ==========  =========  ========  ===  =======
+unit                  cells   area um2   util %  WC setup    BC hold    unrouted  DRC  result
+====================  ======  =========  ======  ==========  =========  ========  ===  =======
+PNR_ROWS
+====================  ======  =========  ======  ==========  =========  ========  ===  =======
+
+Slacks in ps. Failing or not run, with the reason:
+
+PNR_NOTES

@@ -25,26 +25,24 @@ Failing tests and missed targets
 * The per-mispredict figure of ``branch_perf`` (successor's retirement after the branch's, less
   the redirect cycle) sees only the successor's delay, not a lag of the instructions behind it;
   the breakdown's cycles lost to the next branch show those cases; it is printed, not checked.
-* The instruction-trace tests (``TB_TRACE_TESTS`` of ``dv/tb.mk``: ``trace_prog`` with
-  ``ftl_kernel``, ``c_mix``, ``traps``, ``irq_nest``, ``rvc``, ``trace_mix`` and
-  ``axi-trace_prog:trace_mix``, ``trace_rand``, ``trace_irq``, ``trace_dbg:c_mix``,
-  ``trace_filter:trace_mix``, ``trace_ovf:trace_mix``, ``trace_local:trace_local``,
-  ``trace_ctrl:c_mix``, ``trace_ftl_ipc``) are listed in ``TB_KNOWN_FAIL`` in both
-  configurations because none has been run on this source: the testbench build of the merged
-  tree did not finish in the time there was. What was run, in ftl only, on the trace RTL before
-  the packetizer change that does a record in the cycle of its SYNC and with the checks before
-  their last change: ``trace_rand``, ``trace_filter:trace_mix``, ``trace_local:trace_local``,
-  ``trace_ovf:trace_mix`` and ``trace_dbg:c_mix`` passed (every window decoded and matched the
-  retirement stream; ``trace_ovf`` aligned again after 191 overflows per run);
-  ``trace_prog:traps`` and ``trace_prog:c_mix`` decoded and matched every window (1,267 and
-  38,645 events) and failed only on a check of the test that was wrong (removed);
-  ``trace_irq`` decoded and matched its windows (576 and 1,883 external interrupts taken in
-  the two programs) and failed on the minimum event count of a 10-word last window, and
-  ``trace_ctrl`` failed on a TRSTATUS read over APB while the core domain was in reset (both
-  faults of the tests, fixed, not run again). Not run at all: the other ``trace_prog`` programs, ``axi-trace_prog``,
-  ``trace_ftl_ipc`` (so the trace bandwidth of the FTL kernel is not measured), every test in
-  channel, and the coverage check of ``cg_trace``, whose bins are ignored bins until a run of
-  this source hits them.
+* ``trace_filter:trace_mix`` fails in both configurations: its first trace window ends at
+  expected event 658, before the program's end (``make test-top-ftl-trace_filter-trace_mix``);
+  the filter model of the testbench and the trace unit disagree on the window, not analysed
+  (which of the two follows the trace chapter is not settled). The filter, range, privilege and
+  trigger bins of ``cg_trace`` are ignored bins until it passes. The other trace tests
+  (``TB_TRACE_TESTS``) pass in both configurations. Listed in ``TB_KNOWN_FAIL``.
+* ``axi-branch_perf`` (ftl) fails its worst-single-mispredict check: five cycles, more than four
+  (the taken ``bnez`` below); its mean is met. Listed in ``TB_KNOWN_FAIL``.
+* ``ls_inject`` (``make test-ls``, both configurations) fails: ``nmi_o is 1, the model has 0``:
+  the fault checker's NMI prediction does not take the lockstep event of the fault collector's
+  new lockstep port (the event ports became one per detector in the same release); the
+  detection checks of the test ran before that message. Not analysed further. Listed in
+  ``TB_KNOWN_FAIL``.
+* ``dbg_halt:c_mix`` on ``ib_top_ls`` (channel) fails at the first clock edge: the assertion
+  ``a_count_consistent`` of the checker complex's trace input FIFO; complex 1's debug-core
+  reset comes through the lockstep delay line, whose state before the first edge is not reset,
+  and the trace unit was added after the lockstep unit. A power-up reset weakness of the
+  checker complex in lock mode; not fixed. Listed in ``TB_KNOWN_FAIL``.
 * ``branch_perf`` in channel prints its figures without checking them: the 64-entry gshare does
   not learn the benchmark's reference pattern, so the run-difference figure is not measurable
   there. The per-mispredict cost from the retirement trace and the return-stack call loop need

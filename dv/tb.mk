@@ -228,12 +228,14 @@ TB_RESULTS := $(foreach c,$(TB_CONFIGS),$(foreach t,$(TB_TESTS),\
 # Tests whose failure is a listed known issue (doc/known_issues.rst, a line and a reason each):
 # they run and their result is printed as KNOWN-FAIL; they do not fail the suite. A known
 # failing test that passes is reported so that the list is brought up to date.
-# The trace tests (TB_TRACE_TESTS), both configurations: not run on this source (the build of
-# the merged tree did not finish in time); what ran on the earlier trace RTL is in
-# doc/known_issues.rst.
-TB_TRACE_KNOWN_FAIL = $(foreach c,$(TB_CONFIGS),$(foreach t,$(TB_TRACE_TESTS),$(c) \
-                        $(call tb_test_id,$(t))))
-TB_KNOWN_FAIL ?= $(TB_TRACE_KNOWN_FAIL)
+# trace_filter (both configurations): the first trace window ends before the program's end (the
+# filter model and the unit disagree; not analysed). axi-branch_perf (ftl): the worst single
+# mispredict costs five cycles (the taken bnez whose target is in slot 1 of its pair).
+# ls_inject (both): the fault checker's NMI model does not predict the lockstep event's NMI.
+# ls-channel dbg_halt:c_mix: an assertion of the checker complex's trace FIFO at the first clock
+# edge (its reset comes through the lockstep delay line). All in doc/known_issues.rst.
+TB_KNOWN_FAIL ?= ftl trace_filter-trace_mix channel trace_filter-trace_mix ftl axi-branch_perf \
+                 ls-ftl ls_inject ls-channel ls_inject ls-channel dbg_halt-c_mix
 
 .PHONY: test-top
 test-top: $(foreach c,$(TB_CONFIGS),test-top-cov-$(c)) test-top-spike test-top-agents

@@ -52,27 +52,34 @@ class ib_trace_cov;
 
   covergroup cg_trace;
     cp_trace: coverpoint tr_code {
-      // Ignored until a run of the trace tests on this source hits them (the tests are listed
-      // as known failing, not run on it: doc/known_issues.rst).
-      ignore_bins sync_start = {TR_SYNC_START};
-      ignore_bins sync_periodic = {TR_SYNC_PERIODIC};
-      ignore_bins bmap = {TR_BMAP};
-      ignore_bins jump_short = {TR_JUMP_SHORT};
-      ignore_bins jump_long = {TR_JUMP_LONG};
-      ignore_bins ret_short = {TR_RET_SHORT};
-      ignore_bins ret_long = {TR_RET_LONG};
-      ignore_bins trap_exc = {TR_TRAP_EXC};
-      ignore_bins trap_intr = {TR_TRAP_INTR};
-      ignore_bins trap_nmi = {TR_TRAP_NMI};
-      ignore_bins priv = {TR_PRIV};
-      ignore_bins halt = {TR_HALT};
-      ignore_bins resume = {TR_RESUME};
-      ignore_bins overflow = {TR_OVERFLOW};
+      bins sync_start = {TR_SYNC_START};
+      bins sync_periodic = {TR_SYNC_PERIODIC};
+      bins bmap = {TR_BMAP};
+      bins jump_short = {TR_JUMP_SHORT};
+      bins jump_long = {TR_JUMP_LONG};
+      bins ret_short = {TR_RET_SHORT};
+      bins ret_long = {TR_RET_LONG};
+      bins trap_exc = {TR_TRAP_EXC};
+      bins trap_intr = {TR_TRAP_INTR};
+      bins trap_nmi = {TR_TRAP_NMI};
+      bins priv = {TR_PRIV};
+      bins halt = {TR_HALT};
+      bins resume = {TR_RESUME};
+      bins overflow = {TR_OVERFLOW};
+      bins gap_flush = {TR_GAP_BASE + 2};
+      bins gap_disable = {TR_GAP_BASE + 3};
+      bins gap_reset = {TR_GAP_BASE + 4};
+      bins ovf_resync = {TR_OVF_RESYNC};
+      bins buf_stopped = {TR_BUF_STOPPED};
+      bins buf_wrapped = {TR_BUF_WRAPPED};
+      bins read_apb = {TR_READ_APB};
+      bins read_apb_live = {TR_READ_APB_LIVE};
+      bins read_local = {TR_READ_LOCAL};
+      bins read_local_live = {TR_READ_LOCAL_LIVE};
+      // Ignored: hit only by trace_filter, which fails on this source (doc/known_issues.rst);
+      // they become bins when it passes.
       ignore_bins gap_filter = {TR_GAP_BASE + 0};
       ignore_bins gap_trigger = {TR_GAP_BASE + 1};
-      ignore_bins gap_flush = {TR_GAP_BASE + 2};
-      ignore_bins gap_disable = {TR_GAP_BASE + 3};
-      ignore_bins gap_reset = {TR_GAP_BASE + 4};
       ignore_bins incl_r0 = {TR_INCL0};
       ignore_bins incl_r1 = {TR_INCL1};
       ignore_bins excl_r0 = {TR_EXCL0};
@@ -82,13 +89,6 @@ class ib_trace_cov;
       ignore_bins trig_start = {TR_TRIG_START};
       ignore_bins trig_stop = {TR_TRIG_STOP};
       ignore_bins not_started = {TR_NOT_STARTED};
-      ignore_bins ovf_resync = {TR_OVF_RESYNC};
-      ignore_bins buf_stopped = {TR_BUF_STOPPED};
-      ignore_bins buf_wrapped = {TR_BUF_WRAPPED};
-      ignore_bins read_apb = {TR_READ_APB};
-      ignore_bins read_apb_live = {TR_READ_APB_LIVE};
-      ignore_bins read_local = {TR_READ_LOCAL};
-      ignore_bins read_local_live = {TR_READ_LOCAL_LIVE};
     }
   endgroup
 

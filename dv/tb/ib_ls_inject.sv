@@ -110,9 +110,9 @@ module ib_ls_inject #(
       if (ls.ev_seen && `IB_TB_FAULT.nmi_o) begin
         ls.nmi_seen = 1'b1;
       end
-      if (!ls.ev_seen && `IB_TB_FAULT.ev_valid[ESRC_LOCKSTEP]) begin
+      if (!ls.ev_seen && `IB_TB_FAULT.ev_valid[ib_fault_pkg::FltPortLs]) begin
         ls.ev_seen     = 1'b1;
-        ls.ev_syndrome = 16'(`IB_TB_FAULT.ev[ESRC_LOCKSTEP].addr);
+        ls.ev_syndrome = 16'(`IB_TB_FAULT.ev[ib_fault_pkg::FltPortLs].addr);
       end
     end
   end
