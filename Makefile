@@ -54,10 +54,11 @@ elab-%:
 include dv/model/model.mk
 include dv/common/common.mk
 include dv/tcm/tcm.mk
+include dv/dcache/dcache.mk
 include dv/tb.mk
 include syn/synth.mk
 
-test: test-model test-common test-tcm test-top
+test: test-model test-common test-tcm test-dcache test-top
 
 clean:
 	rm -rf $(BUILD_DIR)

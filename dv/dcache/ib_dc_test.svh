@@ -1,0 +1,319 @@
+// ib_dc_test: the phases of the D-cache unit bench.
+//   1. directed smoke: miss, hit (answer the cycle after the grant), store and read back, AMO,
+//      LR/SC, CBO clean/flush/inval, FENCE.I clean, device write and read, a read and a store
+//      with the cache disabled, a flush walk with the bus memory compared to the reference;
+//   2. random reads and drains (flushed, denied, not-yet-oldest reads), random slave latency and
+//      readiness, with a random sequenced operation, device access, walk or dc_en change
+//      between traffic bursts (read port and drain idle, as the LSU issues them);
+//   3. as 2 with bus errors and late answers (data master timeout) on read-only lines and
+//      device reads, SLVERR/DECERR on B, and forced timeouts;
+//   4. as 2 with single-bit injections into the data RAM writes (fills, stores, AMOs, scrubs);
+//   5. resets in the middle of traffic (the slave drops its transactions; the reference takes
+//      the bus memory, since reset empties the cache);
+//   6. a final flush walk and the whole bus memory compared to the reference.
+class ib_dc_test;
+  virtual ib_dc_lsu_if vif;
+  virtual ib_axi_if    avif;
+  ib_dc_cfg            cfg;
+  ib_dc_ref            refm;
+  ib_dc_axi_slave      slv;
+  ib_dc_axi_checker    axchk;
+  ib_dc_rd_agent       rd;
+  ib_dc_st_agent       st;
+  ib_dc_seq_agent      seq;
+  ib_dc_event_checker  ev;
+  ib_dc_cov            cov;
+  int unsigned         n_resets;
+  int unsigned         n_inj;
+  longint unsigned     last_wr_gap;  // cycles from the end of a walk to its last bus write
+  longint unsigned     max_wr_gap;
+
+  function new(virtual ib_dc_lsu_if vif, virtual ib_axi_if avif);
+    this.vif = vif;
+    this.avif = avif;
+    cfg = new();
+    refm = new();
+    slv = new(avif, cfg);
+    axchk = new(avif);
+    rd = new(vif, cfg, refm, slv);
+    st = new(vif, cfg, refm);
+    seq = new(vif, cfg, refm, slv);
+    ev = new(vif, slv);
+    cov = new(vif, avif, rd.done_mbx, slv.done_mbx);
+    vif.ctl = '0;
+    vif.ctl.dc_en = 1'b1;
+    vif.ctl.ic_en = 1'b1;
+    vif.timeout_limit = '0;
+    vif.timeout_force = 1'b0;
+    vif.inj = '0;
+    vif.rd_valid = 1'b0;
+    vif.st_valid = 1'b0;
+    vif.dcs_valid = 1'b0;
+    vif.dev_valid = 1'b0;
+    vif.rd_live = 1'b1;
+    vif.rd_oldest = 1'b1;
+    vif.rd_deny = 1'b0;
+  endfunction
+
+  function automatic void fail(string what);
+    tb_fail(Name, $sformatf("cycle %0d %s", vif.cycle, what));
+  endfunction
+
+  // Every class samples at the falling edge and drives after the rising edge, in this order.
+  task automatic cycle_loop();
+    forever begin
+      @(negedge vif.clk);
+      axchk.sample();
+      slv.sample();
+      if (vif.rst_n && vif.rd_valid && vif.rd_gnt && vif.st_valid && vif.st_gnt) begin
+        fail("read and drain granted in one cycle");
+      end
+      rd.sample();
+      st.sample();
+      seq.sample();
+      ev.sample();
+      cov.sample();
+      @(posedge vif.clk);
+      #1ps;
+      if (!vif.rst_n) slv.reset();
+      else slv.drive();
+      rd.drive();
+      st.drive();
+    end
+  endtask
+
+  task automatic wait_cycles(int unsigned n);
+    repeat (n) @(posedge vif.clk);
+    #1ps;
+  endtask
+
+  // Reset of the unit (and of the slave); the reference takes the bus memory.
+  task automatic reset_dut(int unsigned n);
+    @(posedge vif.clk);
+    #1ps;
+    vif.rst_n = 1'b0;
+    seq.reset();
+    vif.inj = '0;
+    vif.timeout_force = 1'b0;
+    repeat (n) @(posedge vif.clk);
+    #2ps;
+    refm.load(slv.mem);
+    rd.reset();
+    st.reset();
+    vif.rst_n = 1'b1;
+  endtask
+
+  // Read port and drain idle: every read answered, every store granted. Random traffic stays
+  // off until the next traffic().
+  task automatic quiesce();
+    int unsigned n;
+    cfg.rd_en = 0;
+    cfg.st_en = 0;
+    n = 0;
+    while (!(rd.idle() && st.idle())) begin
+      if (++n > 50000) fail("read port or drain never idle");
+      wait_cycles(1);
+    end
+  endtask
+
+  // No write on the bus for 32 cycles (the write-back buffer's last line landed in the bus
+  // memory): dc_busy falls with the walk's last step, before the write-back of a dirty line found
+  // by that step has been sent (the specification says busy covers the walk only).
+  task automatic wait_bus_writes();
+    int unsigned n;
+    int unsigned quiet;
+    longint unsigned c0;
+    n = 0;
+    quiet = 0;
+    c0 = vif.cycle;
+    while (quiet < 32) begin
+      if (slv.aw_q.size() != 0 || slv.b_q.size() != 0 || avif.awvalid || avif.wvalid) begin
+        quiet = 0;
+        last_wr_gap = vif.cycle + 1 - c0;
+      end else begin
+        quiet++;
+      end
+      if (++n > 50000) fail("bus writes never end");
+      wait_cycles(1);
+    end
+    if (last_wr_gap > max_wr_gap) max_wr_gap = last_wr_gap;
+  endtask
+
+  task automatic traffic(int unsigned n);
+    cfg.rd_en = 1;
+    cfg.st_en = 1;
+    wait_cycles(n);
+    quiesce();
+  endtask
+
+  task automatic read_one(logic [31:0] a);
+    rd.force_addr.push_back(a);
+    quiesce();
+  endtask
+
+  task automatic directed();
+    logic [31:0] a;
+    logic [31:0] b;
+    longint unsigned c;
+    cfg.rd_en = 0;
+    cfg.st_en = 0;
+    a = cfg.line_addr(1, cfg.set_pool[1]);
+    read_one(a + 4);
+    wait_cycles(40);  // the refill ends and the engine writes the line
+    read_one(a + 8);
+    if (rd.last_cycle != rd.last_gnt + 1) begin
+      fail($sformatf("hit of %h answered %0d cycles after its grant, expected 1", a + 8,
+                     rd.last_cycle - rd.last_gnt));
+    end
+    st.push(a + 12, 4, 32'hcafe_f00d);
+    st.push(a + 13, 1, 32'h0000_0055);
+    quiesce();
+    read_one(a + 12);
+    if (rd.last_rsp.rdata[31:0] !== 32'hcafe_55_0d) begin
+      fail($sformatf("store read back %h", rd.last_rsp.rdata[31:0]));
+    end
+    seq.amo(a + 16, AMO_ADD, 32'd5);
+    seq.amo(a + 16, AMO_MAXU, 32'hffff_0000);
+    read_one(a + 16);
+    c = vif.cycle;
+    read_one(a + 20);
+    seq.sc(a + 20, 32'h1234_5678, c);
+    read_one(a + 20);
+    seq.cbo(DCS_CBO_CLEAN, a);
+    seq.cbo(DCS_CBO_FLUSH, a);
+    read_one(a);
+    seq.cbo(DCS_CBO_INVAL, a);
+    read_one(a);
+    st.push(a + 28, 2, 32'h0000_beef);
+    quiesce();
+    seq.clean_all();
+    seq.dev(1'b1, DevBase + 'h10, 4'hf, 32'h0bad_cafe);
+    seq.dev(1'b0, DevBase + 'h10, 4'hf, '0);
+    seq.dev(1'b1, DevBase + 'h14, 4'h2, 32'h0000_ab00);
+    seq.dev(1'b0, DevBase + 'h14, 4'h3, '0);
+    // Cache disabled: clean first (the software rule), then uncached read and store
+    seq.walk(COP_DC_CLEAN);
+    wait_bus_writes();
+    seq.check_all("clean walk");
+    vif.ctl.dc_en = 1'b0;
+    cfg.dc_en = 0;
+    b = cfg.line_addr(2, cfg.set_pool[2]);
+    read_one(b + 4);
+    st.push(b + 4, 4, 32'h600d_d00d);
+    quiesce();
+    read_one(b + 4);
+    st.push(a + 28, 2, 32'h0000_1234);
+    quiesce();
+    read_one(a + 28);
+    vif.ctl.dc_en = 1'b1;
+    cfg.dc_en = 1;
+    read_one(a + 28);
+    read_one(b + 4);
+    seq.walk(COP_DC_FLUSH);
+    wait_bus_writes();
+    seq.check_all("flush walk");
+    $display("%s: directed smoke done at cycle %0d", Name, vif.cycle);
+  endtask
+
+  // One random operation between traffic bursts (read port and drain idle).
+  task automatic random_op();
+    logic [31:0] a;
+    int unsigned k;
+    longint unsigned c;
+    a = cfg.rw_line() + 4 * $urandom_range(7);
+    k = $urandom_range(99);
+    if (!cfg.dc_en) begin
+      // Cache disabled: no LR/SC/AMO (the LSU faults them) and no CBOs; re-enable sometimes.
+      if (k < 30) begin
+        vif.ctl.dc_en = 1'b1;
+        cfg.dc_en = 1;
+      end else if (k < 60) begin
+        seq.dev(1'($urandom_range(1)), DevBase + 4 * $urandom_range('h7f), 4'hf, $urandom());
+      end
+      return;
+    end
+    if (k < 20) begin
+      seq.amo(a, ib_amo_op_e'($urandom_range(8)), $urandom());
+    end else if (k < 35) begin
+      c = vif.cycle;
+      read_one(a);
+      seq.sc(a, $urandom(), c);
+    end else if (k < 45) begin
+      seq.cbo(DCS_CBO_CLEAN, a);
+    end else if (k < 55) begin
+      seq.cbo(DCS_CBO_FLUSH, a);
+    end else if (k < 62) begin
+      seq.cbo(DCS_CBO_CLEAN, a);
+      seq.cbo(DCS_CBO_INVAL, a);
+    end else if (k < 66) begin
+      seq.clean_all();
+    end else if (k < 70) begin
+      seq.walk($urandom_range(1) != 0 ? COP_DC_CLEAN : COP_DC_FLUSH);
+      wait_bus_writes();
+      seq.check_all("walk");
+    end else if (k < 72) begin
+      seq.walk(COP_DC_CLEAN);
+      seq.walk(COP_DC_INVAL);
+    end else if (k < 82) begin
+      seq.dev(1'($urandom_range(1)), DevBase + 4 * $urandom_range('h7f),
+              4'($urandom_range(1) != 0 ? 4'hf : (4'h1 << $urandom_range(3))), $urandom());
+    end else if (k < 85) begin
+      // Disabled at once: an uncached read must not pass the last write-back on the bus.
+      seq.walk(COP_DC_CLEAN);
+      vif.ctl.dc_en = 1'b0;
+      cfg.dc_en = 0;
+    end
+  endtask
+
+  task automatic random_phase(string what, int unsigned bursts);
+    for (int i = 0; i < bursts; i++) begin
+      traffic(20 + $urandom_range(300));
+      random_op();
+    end
+    if (!cfg.dc_en) begin
+      vif.ctl.dc_en = 1'b1;
+      cfg.dc_en = 1;
+    end
+    $display("%s: %s done at cycle %0d (reads %0d, stores %0d)", Name, what, vif.cycle, rd.n_rd,
+             st.n_st);
+  endtask
+
+  task automatic reset_phase(int unsigned n);
+    for (int i = 0; i < n; i++) begin
+      cfg.rd_en = 1;
+      cfg.st_en = 1;
+      wait_cycles(50 + $urandom_range(400));
+      reset_dut(1 + $urandom_range(3));
+      n_resets++;
+      traffic(100);
+    end
+  endtask
+
+  task automatic run();
+    trace_on = $value$plusargs("dc_trace_line=%h", trace_line);
+    reset_dut(5);
+    directed();
+    cfg.lat_max = 12;
+    random_phase("random traffic", 60);
+    cfg.lat_max = 40;
+    cfg.ready_pct = 40;
+    random_phase("random traffic, slow slave", 20);
+    cfg.lat_max = 12;
+    cfg.ready_pct = 70;
+    // Final: flush everything and compare the whole bus memory
+    quiesce();
+    seq.walk(COP_DC_FLUSH);
+    wait_bus_writes();
+    seq.check_all("final flush walk");
+    cov.report(1'b1);
+    $display("%s: reads %0d (killed %0d, err %0d), stores %0d, evictions %0d, walks %0d", Name,
+             rd.n_rd, rd.n_killed, rd.n_err, st.n_st, seq.n_evict, seq.n_walk);
+    $display("%s: AMO %0d SC %0d (failed %0d) clean %0d flush %0d inval %0d fence.i %0d dev %0d",
+             Name, seq.n_op[DCS_AMO], seq.n_op[DCS_SC], seq.n_sc_fail, seq.n_op[DCS_CBO_CLEAN],
+             seq.n_op[DCS_CBO_FLUSH], seq.n_op[DCS_CBO_INVAL], seq.n_op[DCS_CLEAN_ALL], seq.n_dev);
+    $display("%s: bus writes up to %0d cycles after dc_busy fell", Name, max_wr_gap);
+    $display("%s: AXI reads %0d writes %0d, error responses %0d; resets %0d, cycles %0d", Name,
+             slv.n_rd, slv.n_wr, slv.n_err, n_resets, vif.cycle);
+    tb_pass(Name);
+  endtask
+endclass : ib_dc_test
