@@ -23,6 +23,9 @@ class ib_dc_axi_slave;
   int unsigned        n_rd;
   int unsigned        n_wr;
   bit                 w_stall;  // hold WREADY low (write timeout with W beats owed)
+  int unsigned        force_rd_err;  // the next read answers SLVERR on every beat
+  bit                 force_rd_late;  // the next read expires (forced timeout): log it failed
+  bit                 force_b_err;  // the next B answers SLVERR
   // Sampled handshakes of the cycle
   bit                 ar_hs;
   bit                 aw_hs;
@@ -105,6 +108,11 @@ class ib_dc_axi_slave;
     t.ready_cycle = vif.cycle + $urandom_range(cfg.lat_max);
     err_ok = err_allowed(t.addr);
     err = err_ok && $urandom_range(99) < cfg.rd_err_pct;
+    if (force_rd_late) begin
+      force_rd_late = 0;
+      t.late = 1'b1;
+      t.failed = 1'b1;
+    end
     if (err_ok && cfg.timeout_limit != 0 && $urandom_range(99) < cfg.rd_tmo_pct) begin
       t.late = 1'b1;
       t.failed = 1'b1;
@@ -114,13 +122,15 @@ class ib_dc_axi_slave;
       ba = t.beat_addr(k) & ~(BusBytes - 1);
       for (int i = 0; i < BusBytes; i++) d[8*i+:8] = rd_byte(ba + i);
       t.data.push_back(d);
-      if (err && ($urandom_range(t.len) == k || $urandom_range(3) == 0)) begin
+      if (force_rd_err != 0 || (err && ($urandom_range(t.len) == k || $urandom_range(3) == 0)))
+      begin
         t.resp.push_back($urandom_range(1) ? 2'b10 : 2'b11);
         t.failed = 1'b1;
       end else begin
         t.resp.push_back(2'b00);
       end
     end
+    if (force_rd_err != 0) force_rd_err--;
     if (t.failed) begin
       n_err++;
       failed_rd.push_back(t);
@@ -136,7 +146,8 @@ class ib_dc_axi_slave;
     t.beat++;
     if (t.beat == t.len + 1) begin
       t.ready_cycle = vif.cycle + $urandom_range(cfg.lat_max);
-      if (cfg.b_err_pct != 0 && $urandom_range(99) < cfg.b_err_pct) begin
+      if (force_b_err || (cfg.b_err_pct != 0 && $urandom_range(99) < cfg.b_err_pct)) begin
+        force_b_err = 0;
         t.failed = 1'b1;
         n_err++;
         t.resp.push_back($urandom_range(1) ? 2'b10 : 2'b11);

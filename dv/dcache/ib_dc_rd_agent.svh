@@ -111,7 +111,8 @@ class ib_dc_rd_agent;
                                        t.gnt_cycle, rsp_v.rdata[31:0], rsp_v.err, t.killed));
     if (rsp_v.err) begin
       n_err++;
-      if (!(t.killed || t.deny || slv.rd_err_ok(t.addr, t.gnt_cycle, vif.cycle))) begin
+      if (!(t.killed || t.deny || uncorr_ok || slv.rd_err_ok(t.addr, t.gnt_cycle, vif.cycle)))
+      begin
         fail($sformatf("read of %h granted in cycle %0d answered err (live, not denied, %s)",
                        t.addr, t.gnt_cycle, "no bus error"));
       end

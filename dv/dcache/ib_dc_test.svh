@@ -289,6 +289,182 @@ class ib_dc_test;
     end
   endtask
 
+  task automatic expect_event(bit axi, ib_err_kind_e kind, ib_err_class_e cls, string what);
+    ib_err_event_t e;
+    int unsigned n;
+    n = 0;
+    while ((axi ? ev.axi_ev.size() : ev.dc_ev.size()) == 0) begin
+      if (++n > 200) fail($sformatf("%s: no %s event", what, kind.name()));
+      wait_cycles(1);
+    end
+    e = axi ? ev.axi_ev.pop_front() : ev.dc_ev.pop_front();
+    if (e.kind != kind || e.cls != cls) begin
+      fail($sformatf("%s: event %s class %s, expected %s class %s", what, e.kind.name(),
+                     e.cls.name(), kind.name(), cls.name()));
+    end
+    // One event per failed beat may follow: the same kind and class only.
+    wait_cycles(20);
+    while ((axi ? ev.axi_ev.size() : ev.dc_ev.size()) != 0) begin
+      e = axi ? ev.axi_ev.pop_front() : ev.dc_ev.pop_front();
+      if (e.kind != kind || e.cls != cls) begin
+        fail($sformatf("%s: further event %s class %s, expected %s class %s", what,
+                       e.kind.name(), e.cls.name(), kind.name(), cls.name()));
+      end
+    end
+  endtask
+
+  // Directed bus errors: SLVERR on every beat of a read-only line's refill (answer err, event,
+  // line not allocated: the next read refetches); a forced timeout of a refill; an error answer
+  // of a device read; SLVERR on the B of an uncached store (imprecise, fatal).
+  task automatic directed_errors();
+    logic [31:0] a;
+    int unsigned n_ar;
+    quiesce();
+    ev.axi_ev.delete();
+    a = cfg.line_addr(RoTag0, cfg.set_pool[3]) + 8;
+    seq.cbo(DCS_CBO_INVAL, a);
+    slv.force_rd_err = 1;
+    read_one(a);
+    if (!rd.last_rsp.err) fail($sformatf("read of %h with SLVERR on its refill: no err", a));
+    expect_event(1, EKIND_BUS, ECLS_UNCORRECTED, "SLVERR on a refill");
+    wait_cycles(20);
+    n_ar = slv.n_rd;
+    read_one(a);
+    if (rd.last_rsp.err) fail($sformatf("read of %h after a failed refill: err", a));
+    if (slv.n_rd != n_ar + 1) fail("the line of a failed refill was allocated");
+    // Forced timeout of the next transaction: a refill of another read-only line
+    wait_cycles(40);
+    vif.timeout_limit = 500;
+    a = cfg.line_addr(RoTag0 + 1, cfg.set_pool[3]) + 4;
+    seq.cbo(DCS_CBO_INVAL, a);
+    wait_bus_writes();  // the forced expiry takes the next transaction: the refill
+    ev.axi_ok = 1;
+    slv.force_rd_late = 1;
+    @(posedge vif.clk);
+    #1ps;
+    vif.timeout_force = 1'b1;
+    @(posedge vif.clk);
+    #1ps;
+    vif.timeout_force = 1'b0;
+    read_one(a);
+    if (!rd.last_rsp.err) fail($sformatf("read of %h with a forced timeout: no err", a));
+    expect_event(1, EKIND_TIMEOUT, ECLS_UNCORRECTED, "forced timeout of a refill");
+    wait_cycles(100);
+    ev.axi_ok = 0;
+    // Device read answering an error
+    slv.force_rd_err = 1;
+    seq.dev(1'b0, DevBase + DevErrOff + 'h20, 4'hf, '0);
+    if (!seq.dev_rsp.err) fail("device read with SLVERR: no err");
+    expect_event(1, EKIND_BUS, ECLS_UNCORRECTED, "SLVERR on a device read");
+    // Uncached store with SLVERR on B
+    vif.ctl.dc_en = 1'b0;
+    slv.force_b_err = 1;
+    st.push(cfg.line_addr(RoTag0 + 2, cfg.set_pool[0]) + 4, 4, 32'h1);
+    quiesce();
+    expect_event(1, EKIND_BUS, ECLS_FATAL, "SLVERR on an uncached store's B");
+    vif.ctl.dc_en = 1'b1;
+    wait_cycles(50);
+    vif.timeout_limit = '0;
+    if (ev.axi_ev.size() != 0) fail("more data master events than errors");
+    $display("%s: directed bus errors done at cycle %0d", Name, vif.cycle);
+  endtask
+
+  // Directed injections (read-only lines, clean): a double-bit flip into a fill (word 0 of the
+  // line): the read of that word is uncorrectable, the clean line is invalidated and refetched;
+  // a parity error forced on a fill's tag: the next lookup invalidates the clean line, which is
+  // refetched with the right data.
+  task automatic directed_inject();
+    logic [31:0] a;
+    int unsigned n_ar;
+    int unsigned n;
+    quiesce();
+    ev.dc_ev.delete();
+    ev.dc_ok = 1;
+    a = cfg.line_addr(RoTag0, cfg.set_pool[1]);
+    seq.cbo(DCS_CBO_INVAL, a);
+    @(posedge vif.clk);
+    #1ps;
+    vif.inj.dc_arm = 1'b1;
+    vif.inj.flip_mask = 39'h3 << $urandom_range(37);
+    read_one(a + 12);
+    n = 0;
+    while (!vif.inj_done) begin
+      if (++n > 200) fail("dc_arm: no done pulse after a fill");
+      @(negedge vif.clk);
+    end
+    @(posedge vif.clk);
+    #1ps;
+    vif.inj.dc_arm = 1'b0;
+    rd.uncorr_ok = 1;
+    read_one(a);
+    rd.uncorr_ok = 0;
+    if (rd.last_rsp.uncorr == 2'b00 && !rd.last_rsp.err) begin
+      fail($sformatf("read of %h after a double-bit injection: no error (%h)", a,
+                     rd.last_rsp.rdata));
+    end
+    expect_event(0, EKIND_ECC_DOUBLE, ECLS_UNCORRECTED, "double-bit error in a clean line");
+    n_ar = slv.n_rd;
+    read_one(a);
+    if (slv.n_rd != n_ar + 1) fail("a clean line with a double-bit error was not invalidated");
+    // Tag parity
+    wait_cycles(20);
+    a = cfg.line_addr(RoTag0 + 1, cfg.set_pool[1]);
+    seq.cbo(DCS_CBO_INVAL, a);
+    @(posedge vif.clk);
+    #1ps;
+    vif.inj.dc_tag_arm = 1'b1;
+    read_one(a + 4);
+    n = 0;
+    while (!vif.inj_tag_done) begin
+      if (++n > 200) fail("dc_tag_arm: no done pulse after a fill");
+      @(negedge vif.clk);
+    end
+    @(posedge vif.clk);
+    #1ps;
+    vif.inj.dc_tag_arm = 1'b0;
+    wait_cycles(10);
+    n_ar = slv.n_rd;
+    read_one(a + 8);
+    expect_event(0, EKIND_PARITY, ECLS_CORRECTED, "tag parity error in a clean line");
+    if (slv.n_rd != n_ar + 1) fail("a clean line with a tag parity error was not refetched");
+    if (ev.dc_ev.size() != 0) fail("more D-cache events than injections");
+    ev.dc_ok = 0;
+    n_inj += 2;
+    $display("%s: directed injections done at cycle %0d", Name, vif.cycle);
+  endtask
+
+  // Random single-bit injections under traffic: every write kind may take the flip; the data
+  // stays right (corrected on read, scrubbed, or corrected by the copy of a write-back).
+  task automatic inject_phase(int unsigned n);
+    ev.dc_ok = 1;
+    rd.ecc_ok = 1;
+    for (int i = 0; i < n; i++) begin
+      int unsigned k;
+      cfg.rd_en = 1;
+      cfg.st_en = 1;
+      wait_cycles($urandom_range(200));
+      vif.inj.dc_arm = 1'b1;
+      vif.inj.flip_mask = 39'h1 << $urandom_range(38);
+      k = 0;
+      while (!vif.inj_done) begin
+        if (++k > 20000) fail("dc_arm: no done pulse under traffic");
+        @(negedge vif.clk);
+      end
+      @(posedge vif.clk);
+      #1ps;
+      vif.inj.dc_arm = 1'b0;
+      n_inj++;
+      traffic($urandom_range(300));
+      random_op();
+    end
+    if (!cfg.dc_en) begin
+      vif.ctl.dc_en = 1'b1;
+      cfg.dc_en = 1;
+    end
+    $display("%s: injections under traffic done at cycle %0d (%0d flips, %0d corrected answers)",
+             Name, vif.cycle, n, rd.n_corr);
+  endtask
+
   task automatic run();
     trace_on = $value$plusargs("dc_trace_line=%h", trace_line);
     reset_dut(5);
@@ -300,6 +476,21 @@ class ib_dc_test;
     random_phase("random traffic, slow slave", 20);
     cfg.lat_max = 12;
     cfg.ready_pct = 70;
+    directed_errors();
+    cfg.rd_err_pct = 15;
+    cfg.rd_tmo_pct = 5;
+    cfg.b_err_pct = 5;
+    cfg.timeout_limit = 200;
+    vif.timeout_limit = 200;
+    random_phase("random traffic with bus errors", 30);
+    quiesce();
+    wait_cycles(300);
+    cfg.rd_err_pct = 0;
+    cfg.rd_tmo_pct = 0;
+    cfg.b_err_pct = 0;
+    directed_inject();
+    inject_phase(30);
+    reset_phase(6);
     // Final: flush everything and compare the whole bus memory
     quiesce();
     seq.walk(COP_DC_FLUSH);
