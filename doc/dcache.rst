@@ -220,7 +220,9 @@ the line address, the requester's kind, the victim way and, for a store, the sto
 The allocation waits (the request goes to its pending or replay register) when: the line is
 held by an MSHR (a read, AMO or SC waits; a store merges into that MSHR's overlay instead), the
 line is in the write-back buffer, no MSHR is free, the victim is dirty while the write-back
-buffer is busy, or another MSHR is still copying a victim.
+buffer is busy, another MSHR is still copying a victim, or the uncached path holds a transfer (a
+posted uncached store taken before the cache was enabled may be to the line: the refill must
+not read memory before its B response).
 
 Victim: the first invalid way of the set that no other MSHR has reserved, else the pseudo-LRU
 way (the next way when that one is reserved by another MSHR of the same set). At allocation the

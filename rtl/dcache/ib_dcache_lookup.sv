@@ -241,7 +241,9 @@ module ib_dcache_lookup
 
   assign victim_valid = valid_i[victim[WayW-1:0]];
   assign victim_dirty = valid_i[victim[WayW-1:0]] && dirty_i[victim[WayW-1:0]];
-  assign can_alloc    = any_free && !in_ms && !in_wbb && !(victim_dirty && wb_busy_i);
+  // No refill while the uncached path holds a transfer: its store (posted, taken before the
+  // cache was enabled) may be to the line, and the refill must not read memory before its B.
+  assign can_alloc    = any_free && !in_ms && !in_wbb && !(victim_dirty && wb_busy_i) && uc_idle_i;
 
   // ---------------------------------------------------------------------------------------------
   // L1: actions
