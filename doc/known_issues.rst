@@ -45,7 +45,7 @@ Failing tests and missed targets
 Features not built
 ------------------
 
-* A unit testbench of the I-cache or the D-cache alone; formal proofs of their control and of
+* A unit testbench of the I-cache alone; formal proofs of their control and of
   ``ib_axi_id_timeout`` (SVA only).
 * The mutants stage (30 planted faults, :doc:`mutants`: 13 drawn and run, on an older source
   whose line numbers have moved) and the layout (``make pnr``) are not part of CI; CI runs lint,
@@ -82,6 +82,21 @@ Caches and AXI masters
 * D-cache: a tag parity error on a dirty line invalidates it (fatal event) and its address is
   lost, so a reservation on it is not cleared by address; with the cache disabled, uncached
   reads do not see dirty data still in the cache (software cleans before disabling).
+* D-cache: ``dc_busy`` falls with the last step of a clean or flush walk, before the write-backs
+  of the dirty lines its last steps found have been sent: in the unit bench (``make
+  test-dcache``) bus writes went on up to 42 cycles after ``dc_busy`` fell (channel; 26 in ftl).
+  A DMA master that polls DC_BUSY may read memory older than the clean. The specification says
+  only that the bit is high while the walk runs. The bench disables the cache right after a
+  clean walk and checks every uncached read; none returned stale data in the runs, but the
+  window between the walk's end and its last write-back is not aimed at.
+* D-cache unit bench (``make test-dcache``) limits: bus errors and late read answers only on
+  lines the bench never stores to and on device reads (a failed refill holding a store drops it,
+  which the reference does not model); no late B (a refetch may read memory before the late
+  write lands); forced timeouts, double-bit flips and tag parity errors only in directed cases
+  on clean lines; ``cbo.inval`` and the invalidate walk only on clean lines; the write that took
+  each random single-bit flip is not identified (data, flags and event kinds are checked);
+  ``rd_deny`` only with no other read outstanding; no reset while an uncached or device access
+  is outstanding is aimed at (resets fall at random points of the traffic).
 * The store-buffer drain carries ``user = 0`` (AxPROT[0]); stores are PMP-checked before they
   enter the buffer.
 * An I-cache fill buffer whose ID is quarantined after a timeout is unusable until the late

@@ -412,6 +412,17 @@ Units
      - hit chain cycles equal the DTCM chain's; hits after a miss not held by the fill;
        figures printed
      - run
+   * - D-cache alone (``ib_dcache`` as the complex instances it): reads with flushed, denied and
+       not-yet-oldest uops, drains, AMO, LR/SC, CBO clean/flush/inval, FENCE.I clean, whole-cache
+       walks, dc_en changes, device accesses, bus errors and timeouts, injections, resets
+     - ``make test-dcache`` (``tb_dcache`` in ``dv/dcache``, ftl and channel, seeds 1 and 2):
+       directed smoke, random traffic against an AXI slave with random latency and responses
+       reordered by ID, directed bus errors and injections, resets under traffic
+     - every read against the reference memory (stale-read window allowed), AMO old words, SC
+       outcome against evict pulses, bus memory after every clean/flush against the reference,
+       AXI protocol and burst shapes per ID, event kinds; MSHR, write-back-buffer and
+       fill-buffer state coverage (every state required)
+     - run
    * - TCM controller: SECDED encoding, banking, arbitration, read-modify-write, starvation
        counter
      - ``dma_tput`` (backdoor decode of DMA-written words), ``dma_wait``, all programs (byte and

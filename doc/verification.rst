@@ -490,3 +490,37 @@ registers, ``misa``, and values computed from them). Four programs are not compa
 the DTCM fault by this architecture's choice; Spike allows them), and ``periph_timeout`` and
 ``lr_sc_dma``, which depend on bus timing and DMA writes from their test classes (they run only
 under those). The compared programs must not branch on counter values.
+
+D-cache unit bench
+------------------
+
+``tb_dcache`` (``dv/dcache``, ``make test-dcache``, part of ``make test``) tests ``ib_dcache``
+alone, as ``ib_complex`` instances it, in both configurations, with fixed seeds and a cycle
+watchdog; each run prints ``PASS dcache`` or ``FAIL dcache: <reason>``. It is written from
+:doc:`dcache` and :doc:`interfaces`: the RTL is read for its port list only. Classes (one per
+file, package ``ib_dcache_tb_pkg``), all sampling at the falling edge and driving after the
+rising edge from one loop:
+
+* ``ib_dc_ref``: the reference memory, from the accepted stores, AMOs, SCs and device writes; a
+  read may return its word as at its grant or after any store accepted before its answer (the
+  stale-read case the LSU resolves);
+* ``ib_dc_axi_slave``: AXI memory with random readiness and latency, responses of different IDs
+  in any order (read beats interleaved), read data taken at AR and writes landing at B (the
+  widest window AXI allows between IDs), SLVERR/DECERR and late answers on the lines the bench
+  never stores to and on device reads, SLVERR/DECERR on B;
+* ``ib_dc_rd_agent``, ``ib_dc_st_agent``, ``ib_dc_seq_agent``: the read port (with
+  ``rd_live``/``rd_deny``/``rd_oldest`` as the LSU drives them), the drain, the sequenced port,
+  the device port and the cache control, each with its checks (one answer per request, in
+  order; data, flags, AMO old words, SC outcome; bus memory after every clean or flush);
+* ``ib_dc_axi_checker``: valid/payload stability, IDs and burst shapes, one transaction per
+  ID, W beats and WLAST, no refill of a line another refill or a write-back in flight holds;
+* ``ib_dc_event_checker``: event sources and kinds, no event without an injection or a bus
+  error;
+* ``ib_dc_cov``: MSHR states (idle, waiting for the critical word, filling, hit-under-miss),
+  write-back-buffer states (empty, holding, draining, waiting for B) and fill-buffer states
+  (beats arrived, reads served from it), observed at the ports; a state not reached fails the
+  run;
+* ``ib_dc_test``: the phases (see the file header). ``+dc_trace_line=<hex>`` prints every
+  event of one line.
+
+Its limits are listed in :doc:`known_issues`.

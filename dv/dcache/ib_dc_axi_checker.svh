@@ -5,25 +5,25 @@
 // ID, W beats in AW order with WLAST on the last, the write-back's W beats without gaps, R
 // always ready, no refill of a line that another refill or a write-back in flight holds.
 class ib_dc_axi_checker;
-  virtual ib_axi_if   vif;
+  virtual ib_axi_if vif;
   // Previous cycle
-  bit                 ar_wait;
-  bit                 aw_wait;
-  bit                 w_wait;
-  logic        [72:0] ar_prev;
-  logic        [72:0] aw_prev;
-  logic        [72:0] w_prev;
+  bit ar_wait;
+  bit aw_wait;
+  bit w_wait;
+  logic [72:0] ar_prev;
+  logic [72:0] aw_prev;
+  logic [72:0] w_prev;
   // Outstanding transactions
-  bit                 rd_busy    [16];
-  logic        [31:0] rd_line    [16];
-  bit                 wr_busy    [16];
-  logic        [31:0] wr_line    [16];
-  int unsigned        aw_len     [$];  // AWs whose W burst has not ended, in order
-  logic        [ 3:0] aw_id      [$];
-  int unsigned        w_cnt;  // beats of the current W burst
-  int unsigned        w_done     [$];  // lengths of W bursts that ended before their AW
-  bit                 wb_w_run;  // a write-back's W burst is under way
-  int unsigned        n_checks;
+  bit rd_busy[16];
+  logic [31:0] rd_line[16];
+  bit wr_busy[16];
+  logic [31:0] wr_line[16];
+  int unsigned aw_len[$];  // AWs whose W burst has not ended, in order
+  logic [3:0] aw_id[$];
+  int unsigned w_cnt;  // beats of the current W burst
+  int unsigned w_done[$];  // lengths of W bursts that ended before their AW
+  bit wb_w_run;  // a write-back's W burst is under way
+  int unsigned n_checks;
 
   function new(virtual ib_axi_if vif);
     this.vif = vif;
@@ -32,13 +32,13 @@ class ib_dc_axi_checker;
   function automatic void reset();
     ar_wait = 0;
     aw_wait = 0;
-    w_wait = 0;
+    w_wait  = 0;
     foreach (rd_busy[i]) rd_busy[i] = 0;
     foreach (wr_busy[i]) wr_busy[i] = 0;
     aw_len.delete();
     aw_id.delete();
     w_done.delete();
-    w_cnt = 0;
+    w_cnt    = 0;
     wb_w_run = 0;
   endfunction
 
@@ -58,25 +58,45 @@ class ib_dc_axi_checker;
     end
     if (vif.arid < Mshrs) begin
       if (vif.arburst !== 2'b10 || vif.arlen !== 8'(Beats - 1) || vif.arsize !== 3'(full)
-          || vif.arcache !== AxCacheWriteBack || vif.araddr[$clog2(BusBytes)-1:0] !== '0
-          || vif.araddr < MemBase) begin
-        fail($sformatf("refill AR id %0d addr %h burst %0d len %0d size %0d cache %b", vif.arid,
-                       vif.araddr, vif.arburst, vif.arlen, vif.arsize, vif.arcache));
+          || vif.arcache !== AxCacheWriteBack || vif.araddr[$clog2(
+              BusBytes
+          )-1:0] !== '0 || vif.araddr < MemBase) begin
+        fail($sformatf(
+             "refill AR id %0d addr %h burst %0d len %0d size %0d cache %b",
+             vif.arid,
+             vif.araddr,
+             vif.arburst,
+             vif.arlen,
+             vif.arsize,
+             vif.arcache
+             ));
       end
       for (int i = 0; i < Mshrs; i++) begin
         if (rd_busy[i] && rd_line[i] == line_of(vif.araddr)) begin
-          fail($sformatf("refill AR id %0d of line %h that id %0d still fills", vif.arid,
-                         line_of(vif.araddr), i));
+          fail($sformatf(
+               "refill AR id %0d of line %h that id %0d still fills",
+               vif.arid,
+               line_of(
+                   vif.araddr
+               ),
+               i
+               ));
         end
       end
       if (wr_busy[DcWbId] && wr_line[DcWbId] == line_of(vif.araddr)) begin
         fail($sformatf("refill AR of line %h while its write-back waits for B", vif.araddr));
       end
     end else if (vif.arid == DcUcReadId) begin
-      if (vif.arlen !== 8'd0 || vif.arsize > 3'd2 || vif.arcache !== cache_of(vif.araddr)
-          || (vif.araddr & ((1 << vif.arsize) - 1)) != 0) begin
-        fail($sformatf("uncached AR addr %h len %0d size %0d cache %b", vif.araddr, vif.arlen,
-                       vif.arsize, vif.arcache));
+      if (vif.arlen !== 8'd0 || vif.arsize > 3'd2 || vif.arcache !== cache_of(
+              vif.araddr
+          ) || (vif.araddr & ((1 << vif.arsize) - 1)) != 0) begin
+        fail($sformatf(
+             "uncached AR addr %h len %0d size %0d cache %b",
+             vif.araddr,
+             vif.arlen,
+             vif.arsize,
+             vif.arcache
+             ));
       end
     end else begin
       fail($sformatf("AR with id %0d", vif.arid));
@@ -96,14 +116,26 @@ class ib_dc_axi_checker;
       if (vif.awburst !== 2'b01 || vif.awlen !== 8'(Beats - 1) || vif.awsize !== 3'(full)
           || vif.awcache !== AxCacheWriteBack || vif.awaddr[DcOffW-1:0] !== '0
           || vif.awaddr < MemBase) begin
-        fail($sformatf("write-back AW addr %h burst %0d len %0d size %0d cache %b", vif.awaddr,
-                       vif.awburst, vif.awlen, vif.awsize, vif.awcache));
+        fail($sformatf(
+             "write-back AW addr %h burst %0d len %0d size %0d cache %b",
+             vif.awaddr,
+             vif.awburst,
+             vif.awlen,
+             vif.awsize,
+             vif.awcache
+             ));
       end
     end else if (vif.awid == DcUcWriteId) begin
-      if (vif.awlen !== 8'd0 || vif.awsize > 3'd2 || vif.awcache !== cache_of(vif.awaddr)
-          || (vif.awaddr & ((1 << vif.awsize) - 1)) != 0) begin
-        fail($sformatf("uncached AW addr %h len %0d size %0d cache %b", vif.awaddr, vif.awlen,
-                       vif.awsize, vif.awcache));
+      if (vif.awlen !== 8'd0 || vif.awsize > 3'd2 || vif.awcache !== cache_of(
+              vif.awaddr
+          ) || (vif.awaddr & ((1 << vif.awsize) - 1)) != 0) begin
+        fail($sformatf(
+             "uncached AW addr %h len %0d size %0d cache %b",
+             vif.awaddr,
+             vif.awlen,
+             vif.awsize,
+             vif.awcache
+             ));
       end
     end else begin
       fail($sformatf("AW with id %0d", vif.awid));
@@ -140,7 +172,7 @@ class ib_dc_axi_checker;
   endfunction
 
   // Once per cycle at the falling edge.
-  function automatic void sample();
+  function automatic void sample ();
     logic [72:0] ar_now;
     logic [72:0] aw_now;
     logic [72:0] w_now;
@@ -151,7 +183,7 @@ class ib_dc_axi_checker;
     n_checks++;
     ar_now = {vif.arid, vif.araddr, vif.arlen, vif.arsize, vif.arburst, vif.arcache, vif.arprot};
     aw_now = {vif.awid, vif.awaddr, vif.awlen, vif.awsize, vif.awburst, vif.awcache, vif.awprot};
-    w_now = {vif.wdata, vif.wstrb, vif.wlast};
+    w_now  = {vif.wdata, vif.wstrb, vif.wlast};
     if (ar_wait && (!vif.arvalid || ar_now !== ar_prev)) fail("AR dropped or changed before ready");
     if (aw_wait && (!vif.awvalid || aw_now !== aw_prev)) fail("AW dropped or changed before ready");
     if (w_wait && (!vif.wvalid || w_now !== w_prev)) fail("W dropped or changed before ready");
@@ -159,10 +191,10 @@ class ib_dc_axi_checker;
     if (vif.rready !== 1'b1) fail("RREADY low");
     ar_wait = vif.arvalid && !vif.arready;
     aw_wait = vif.awvalid && !vif.awready;
-    w_wait = vif.wvalid && !vif.wready;
+    w_wait  = vif.wvalid && !vif.wready;
     ar_prev = ar_now;
     aw_prev = aw_now;
-    w_prev = w_now;
+    w_prev  = w_now;
     if (vif.arvalid && vif.arready) check_ar();
     if (vif.awvalid && vif.awready) check_aw();
     if (vif.wvalid && vif.wready) begin

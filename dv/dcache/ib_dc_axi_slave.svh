@@ -7,35 +7,35 @@
 // allows between transactions of different IDs. sample() runs at the falling edge, drive() 1 ps
 // after the rising edge.
 class ib_dc_axi_slave;
-  virtual ib_axi_if   vif;
-  ib_dc_cfg           cfg;
-  byte unsigned       mem       [int unsigned];
-  ib_dc_axi_txn       rd_q      [$];  // reads with beats to send
-  ib_dc_axi_txn       aw_q      [$];  // writes waiting for W beats, in AW order
-  ib_dc_axi_txn       b_q       [$];  // writes waiting for their B
-  ib_dc_axi_txn       failed_rd [$];  // reads that answered an error or late (for the checkers)
-  ib_dc_axi_txn       r_cur;
-  ib_dc_axi_txn       b_cur;
-  logic        [63:0] w_early_data[$];  // W beats before their AW
-  logic        [ 7:0] w_early_strb[$];
+  virtual ib_axi_if vif;
+  ib_dc_cfg cfg;
+  byte unsigned mem[int unsigned];
+  ib_dc_axi_txn rd_q[$];  // reads with beats to send
+  ib_dc_axi_txn aw_q[$];  // writes waiting for W beats, in AW order
+  ib_dc_axi_txn b_q[$];  // writes waiting for their B
+  ib_dc_axi_txn failed_rd[$];  // reads that answered an error or late (for the checkers)
+  ib_dc_axi_txn r_cur;
+  ib_dc_axi_txn b_cur;
+  logic [63:0] w_early_data[$];  // W beats before their AW
+  logic [7:0] w_early_strb[$];
   mailbox #(ib_dc_axi_txn) done_mbx;  // every completed transaction, to the coverage
-  int unsigned        n_err;  // error responses and late transactions issued
-  int unsigned        n_rd;
-  int unsigned        n_wr;
-  bit                 w_stall;  // hold WREADY low (write timeout with W beats owed)
-  int unsigned        force_rd_err;  // the next read answers SLVERR on every beat
-  bit                 force_rd_late;  // the next read expires (forced timeout): log it failed
-  bit                 force_b_err;  // the next B answers SLVERR
+  int unsigned n_err;  // error responses and late transactions issued
+  int unsigned n_rd;
+  int unsigned n_wr;
+  bit w_stall;  // hold WREADY low (write timeout with W beats owed)
+  int unsigned force_rd_err;  // the next read answers SLVERR on every beat
+  bit force_rd_late;  // the next read expires (forced timeout): log it failed
+  bit force_b_err;  // the next B answers SLVERR
   // Sampled handshakes of the cycle
-  bit                 ar_hs;
-  bit                 aw_hs;
-  bit                 w_hs;
-  bit                 r_hs;
-  bit                 b_hs;
-  ib_dc_axi_txn       ar_s;
-  ib_dc_axi_txn       aw_s;
-  logic        [63:0] w_data_s;
-  logic        [ 7:0] w_strb_s;
+  bit ar_hs;
+  bit aw_hs;
+  bit w_hs;
+  bit r_hs;
+  bit b_hs;
+  ib_dc_axi_txn ar_s;
+  ib_dc_axi_txn aw_s;
+  logic [63:0] w_data_s;
+  logic [7:0] w_strb_s;
 
   function new(virtual ib_axi_if vif, ib_dc_cfg cfg);
     this.vif = vif;
@@ -60,23 +60,23 @@ class ib_dc_axi_slave;
 
   function automatic ib_dc_axi_txn take_ax(bit w);
     ib_dc_axi_txn t;
-    t = new();
+    t          = new();
     t.is_write = w;
-    t.id = w ? vif.awid : vif.arid;
-    t.addr = w ? vif.awaddr : vif.araddr;
-    t.len = w ? vif.awlen : vif.arlen;
-    t.size = w ? vif.awsize : vif.arsize;
-    t.burst = w ? vif.awburst : vif.arburst;
-    t.cache = w ? vif.awcache : vif.arcache;
+    t.id       = w ? vif.awid : vif.arid;
+    t.addr     = w ? vif.awaddr : vif.araddr;
+    t.len      = w ? vif.awlen : vif.arlen;
+    t.size     = w ? vif.awsize : vif.arsize;
+    t.burst    = w ? vif.awburst : vif.arburst;
+    t.cache    = w ? vif.awcache : vif.arcache;
     return t;
   endfunction
 
-  function automatic void sample();
+  function automatic void sample ();
     ar_hs = vif.arvalid && vif.arready;
     aw_hs = vif.awvalid && vif.awready;
-    w_hs = vif.wvalid && vif.wready;
-    r_hs = vif.rvalid && vif.rready;
-    b_hs = vif.bvalid && vif.bready;
+    w_hs  = vif.wvalid && vif.wready;
+    r_hs  = vif.rvalid && vif.rready;
+    b_hs  = vif.bvalid && vif.bready;
     if (ar_hs) ar_s = take_ax(1'b0);
     if (aw_hs) aw_s = take_ax(1'b1);
     w_data_s = vif.wdata;
@@ -89,14 +89,14 @@ class ib_dc_axi_slave;
     b_q.delete();
     w_early_data.delete();
     w_early_strb.delete();
-    r_cur = null;
-    b_cur = null;
-    w_stall = 1'b0;
+    r_cur       = null;
+    b_cur       = null;
+    w_stall     = 1'b0;
     vif.arready = 1'b0;
     vif.awready = 1'b0;
-    vif.wready = 1'b0;
-    vif.rvalid = 1'b0;
-    vif.bvalid = 1'b0;
+    vif.wready  = 1'b0;
+    vif.rvalid  = 1'b0;
+    vif.bvalid  = 1'b0;
   endfunction
 
   function automatic void accept_read(ib_dc_axi_txn t);
@@ -106,24 +106,29 @@ class ib_dc_axi_slave;
     bit          err;
     t.start_cycle = vif.cycle;
     t.ready_cycle = vif.cycle + $urandom_range(cfg.lat_max);
-    err_ok = err_allowed(t.addr);
-    err = err_ok && $urandom_range(99) < cfg.rd_err_pct;
+    err_ok        = err_allowed(t.addr);
+    err           = err_ok && $urandom_range(99) < cfg.rd_err_pct;
     if (force_rd_late) begin
+      // The forced expiry fires in the first cycle without an R beat: answer some cycles later.
       force_rd_late = 0;
-      t.late = 1'b1;
-      t.failed = 1'b1;
+      t.late        = 1'b1;
+      t.failed      = 1'b1;
+      t.ready_cycle = vif.cycle + 8 + $urandom_range(cfg.lat_max);
     end
     if (err_ok && cfg.timeout_limit != 0 && $urandom_range(99) < cfg.rd_tmo_pct) begin
-      t.late = 1'b1;
-      t.failed = 1'b1;
+      t.late        = 1'b1;
+      t.failed      = 1'b1;
       t.ready_cycle = vif.cycle + cfg.timeout_limit + 4 + $urandom_range(20);
     end
     for (int k = 0; k <= t.len; k++) begin
       ba = t.beat_addr(k) & ~(BusBytes - 1);
       for (int i = 0; i < BusBytes; i++) d[8*i+:8] = rd_byte(ba + i);
       t.data.push_back(d);
-      if (force_rd_err != 0 || (err && ($urandom_range(t.len) == k || $urandom_range(3) == 0)))
-      begin
+      if (force_rd_err != 0 || (err && ($urandom_range(
+              t.len
+          ) == k || $urandom_range(
+              3
+          ) == 0))) begin
         t.resp.push_back($urandom_range(1) ? 2'b10 : 2'b11);
         t.failed = 1'b1;
       end else begin
@@ -136,7 +141,7 @@ class ib_dc_axi_slave;
       failed_rd.push_back(t);
     end
     n_rd++;
-    trace(t.addr, vif.cycle, $sformatf("AR id %0d", t.id));
+    trace(t.addr, vif.cycle, $sformatf("AR id %0d failed %0d late %0d", t.id, t.failed, t.late));
     rd_q.push_back(t);
   endfunction
 
@@ -148,7 +153,7 @@ class ib_dc_axi_slave;
       t.ready_cycle = vif.cycle + $urandom_range(cfg.lat_max);
       if (force_b_err || (cfg.b_err_pct != 0 && $urandom_range(99) < cfg.b_err_pct)) begin
         force_b_err = 0;
-        t.failed = 1'b1;
+        t.failed    = 1'b1;
         n_err++;
         t.resp.push_back($urandom_range(1) ? 2'b10 : 2'b11);
       end
@@ -190,7 +195,8 @@ class ib_dc_axi_slave;
       r_cur.beat++;
       if (r_cur.beat == r_cur.len + 1) begin
         r_cur.end_cycle = vif.cycle;
-        foreach (rd_q[k]) if (rd_q[k] == r_cur) begin
+        foreach (rd_q[k])
+        if (rd_q[k] == r_cur) begin
           rd_q.delete(k);
           break;
         end
@@ -202,7 +208,8 @@ class ib_dc_axi_slave;
       b_cur.end_cycle = vif.cycle;
       trace(b_cur.addr, vif.cycle, $sformatf("B id %0d, write lands", b_cur.id));
       write_mem(b_cur);
-      foreach (b_q[k]) if (b_q[k] == b_cur) begin
+      foreach (b_q[k])
+      if (b_q[k] == b_cur) begin
         b_q.delete(k);
         break;
       end
@@ -212,7 +219,7 @@ class ib_dc_axi_slave;
     // Next outputs
     vif.arready = $urandom_range(99) < cfg.ready_pct;
     vif.awready = $urandom_range(99) < cfg.ready_pct;
-    vif.wready = !w_stall && $urandom_range(99) < cfg.ready_pct;
+    vif.wready  = !w_stall && $urandom_range(99) < cfg.ready_pct;
     if (r_cur == null) begin
       cand.delete();
       foreach (rd_q[k]) if (rd_q[k].ready_cycle <= vif.cycle) cand.push_back(k);
@@ -221,14 +228,16 @@ class ib_dc_axi_slave;
       end
     end
     if (r_cur != null) begin
+      trace(r_cur.addr, vif.cycle, $sformatf(
+            "R id %0d beat %0d resp %0d", r_cur.id, r_cur.beat, r_cur.resp[r_cur.beat]));
       vif.rvalid = 1'b1;
-      vif.rid = r_cur.id;
-      vif.rdata = r_cur.data[r_cur.beat];
-      vif.rresp = r_cur.resp[r_cur.beat];
-      vif.rlast = r_cur.beat == r_cur.len;
+      vif.rid    = r_cur.id;
+      vif.rdata  = r_cur.data[r_cur.beat];
+      vif.rresp  = r_cur.resp[r_cur.beat];
+      vif.rlast  = r_cur.beat == r_cur.len;
     end else begin
       vif.rvalid = 1'b0;
-      vif.rdata = 'x;
+      vif.rdata  = 'x;
     end
     if (b_cur == null) begin
       cand.delete();
@@ -239,8 +248,8 @@ class ib_dc_axi_slave;
     end
     if (b_cur != null) begin
       vif.bvalid = 1'b1;
-      vif.bid = b_cur.id;
-      vif.bresp = b_cur.resp[0];
+      vif.bid    = b_cur.id;
+      vif.bresp  = b_cur.resp[0];
     end else begin
       vif.bvalid = 1'b0;
     end

@@ -14,9 +14,9 @@ class ib_dc_cfg;
   int unsigned lat_max = 12;  // slave latency of a transaction (cycles)
   int unsigned ready_pct = 70;  // AR/AW/W ready in a cycle
   int unsigned timeout_limit = 0;  // data master timeout (0: off)
-  bit          rd_en = 1;
-  bit          st_en = 1;
-  bit          dc_en = 1;
+  bit rd_en = 1;
+  bit st_en = 1;
+  bit dc_en = 1;
   int unsigned set_pool[4];
 
   function new();

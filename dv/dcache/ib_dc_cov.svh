@@ -8,78 +8,69 @@
 // and fails on a state the run should reach and did not.
 class ib_dc_cov;
   virtual ib_dc_lsu_if vif;
-  virtual ib_axi_if    avif;
-  mailbox #(ib_dc_rd_txn)  rd_mbx;
+  virtual ib_axi_if avif;
+  mailbox #(ib_dc_rd_txn) rd_mbx;
   mailbox #(ib_dc_axi_txn) axi_mbx;
   // Observed state
-  bit                  rf_busy   [2];  // refill ID i has an AR handshaken, RLAST not yet
-  logic        [31:0]  rf_line   [2];
-  int unsigned         rf_beats  [2];
-  longint unsigned     rf_end    [2];  // cycle of the last RLAST
-  int unsigned         wb_w;  // W beats of the write-back handshaken
-  bit                  wb_aw;  // write-back AW handshaken, B not yet
-  bit                  wb_wait_b;
+  bit rf_busy[2];  // refill ID i has an AR handshaken, RLAST not yet
+  logic [31:0] rf_line[2];
+  int unsigned rf_beats[2];
+  longint unsigned rf_end[2];  // cycle of the last RLAST
+  int unsigned wb_w;  // W beats of the write-back handshaken
+  bit wb_aw;  // write-back AW handshaken, B not yet
+  bit wb_wait_b;
   // Sampled values
-  int                  mshr;
-  int                  mshr_st;  // 0 idle, 1 waiting for the critical word, 2 filling, 3 hit
-  int                  wbb_st;  // 0 empty, 1 holding (AW offered), 2 draining, 3 waiting for B
-  int                  fb_beats;
-  int                  fb_served;  // 1 before the last beat, 2 after it (engine writing)
-  int                  both_busy;
-  int unsigned         hit_mshr  [2][4];
-  int unsigned         hit_wbb   [4];
-  int unsigned         hit_fb    [3];
-  int unsigned         hit_beats [9];
-  int unsigned         hit_mum;
+  int mshr;
+  int mshr_st;  // 0 idle, 1 waiting for the critical word, 2 filling, 3 hit
+  int wbb_st;  // 0 empty, 1 holding (AW offered), 2 draining, 3 waiting for B
+  int fb_beats;
+  int fb_served;  // 1 before the last beat, 2 after it (engine writing)
+  int both_busy;
+  int unsigned hit_mshr[2][4];
+  int unsigned hit_wbb[4];
+  int unsigned hit_fb[3];
+  int unsigned hit_beats[9];
+  int unsigned hit_mum;
 
   covergroup cg_mshr;
     cp_id: coverpoint mshr {bins id[] = {[0 : 1]};}
     cp_st: coverpoint mshr_st {
-      bins idle = {0};
-      bins wait_crit = {1};
-      bins filling = {2};
-      bins hit_under_miss = {3};
+      bins idle = {0}; bins wait_crit = {1}; bins filling = {2}; bins hit_under_miss = {3};
     }
     x_id_st: cross cp_id, cp_st;
   endgroup
 
   covergroup cg_wbb;
     cp_st: coverpoint wbb_st {
-      bins empty = {0};
-      bins holding = {1};
-      bins draining = {2};
-      bins wait_b = {3};
+      bins empty = {0}; bins holding = {1}; bins draining = {2}; bins wait_b = {3};
     }
     cp_miss: coverpoint both_busy {bins b[] = {[0 : 1]};}
   endgroup
 
   covergroup cg_fb;
     cp_beats: coverpoint fb_beats {bins b[] = {[1 : 7]};}
-    cp_served: coverpoint fb_served {
-      bins before_last = {1};
-      bins after_last = {2};
-    }
+    cp_served: coverpoint fb_served {bins before_last = {1}; bins after_last = {2};}
   endgroup
 
   function new(virtual ib_dc_lsu_if vif, virtual ib_axi_if avif, mailbox#(ib_dc_rd_txn) rd_mbx,
                mailbox#(ib_dc_axi_txn) axi_mbx);
-    this.vif = vif;
-    this.avif = avif;
-    this.rd_mbx = rd_mbx;
+    this.vif     = vif;
+    this.avif    = avif;
+    this.rd_mbx  = rd_mbx;
     this.axi_mbx = axi_mbx;
-    cg_mshr = new();
-    cg_wbb = new();
-    cg_fb = new();
+    cg_mshr      = new();
+    cg_wbb       = new();
+    cg_fb        = new();
   endfunction
 
   function automatic void reset();
     foreach (rf_busy[i]) rf_busy[i] = 0;
-    wb_w = 0;
-    wb_aw = 0;
+    wb_w      = 0;
+    wb_aw     = 0;
     wb_wait_b = 0;
   endfunction
 
-  function automatic void sample();
+  function automatic void sample ();
     ib_dc_rd_txn  t;
     ib_dc_axi_txn x;
     bit           hit_now;
@@ -89,7 +80,9 @@ class ib_dc_cov;
     end
     // Answered reads: hits and fill-buffer answers
     hit_now = 0;
-    while (rd_mbx.try_get(t)) begin
+    while (rd_mbx.try_get(
+        t
+    )) begin
       if (vif.cycle == t.gnt_cycle + 1 && !t.killed && !t.deny) hit_now = 1;
       for (int i = 0; i < Mshrs; i++) begin
         if (line_of(t.addr) == rf_line[i] && vif.cycle > t.gnt_cycle + 1 && !t.killed) begin
@@ -103,13 +96,15 @@ class ib_dc_cov;
         end
       end
     end
-    while (axi_mbx.try_get(x)) begin
+    while (axi_mbx.try_get(
+        x
+    )) begin
     end
     // MSHRs
     both_busy = Mshrs > 1 && rf_busy[0] && rf_busy[1];
     if (both_busy) hit_mum++;
     for (int i = 0; i < Mshrs; i++) begin
-      mshr = i;
+      mshr    = i;
       mshr_st = 0;
       if (rf_busy[i] || (avif.arvalid && avif.arid == i)) mshr_st = rf_beats[i] == 0 ? 1 : 2;
       hit_mshr[i][mshr_st]++;
@@ -129,8 +124,8 @@ class ib_dc_cov;
     cg_wbb.sample();
     // Handshakes of this cycle update the observed state
     if (avif.arvalid && avif.arready && int'(avif.arid) < Mshrs) begin
-      rf_busy[avif.arid[0]] = 1;
-      rf_line[avif.arid[0]] = line_of(avif.araddr);
+      rf_busy[avif.arid[0]]  = 1;
+      rf_line[avif.arid[0]]  = line_of(avif.araddr);
       rf_beats[avif.arid[0]] = 0;
     end
     if (avif.rvalid && avif.rready && int'(avif.rid) < Mshrs) begin
@@ -141,12 +136,12 @@ class ib_dc_cov;
         cg_fb.sample();
       end else begin
         rf_busy[avif.rid[0]] = 0;
-        rf_end[avif.rid[0]] = vif.cycle;
+        rf_end[avif.rid[0]]  = vif.cycle;
       end
     end
     if (avif.awvalid && avif.awready && avif.awid == DcWbId) begin
       wb_aw = 1;
-      wb_w = 0;
+      wb_w  = 0;
     end
     if (avif.wvalid && avif.wready && wb_aw) wb_w++;
     if (avif.bvalid && avif.bready && avif.bid == DcWbId) wb_aw = 0;
@@ -156,8 +151,8 @@ class ib_dc_cov;
   function automatic void report(bit require);
     string s;
     for (int i = 0; i < Mshrs; i++) begin
-      $display("%s: coverage MSHR %0d idle %0d wait_crit %0d filling %0d hit_under_miss %0d",
-               Name, i, hit_mshr[i][0], hit_mshr[i][1], hit_mshr[i][2], hit_mshr[i][3]);
+      $display("%s: coverage MSHR %0d idle %0d wait_crit %0d filling %0d hit_under_miss %0d", Name,
+               i, hit_mshr[i][0], hit_mshr[i][1], hit_mshr[i][2], hit_mshr[i][3]);
     end
     $display("%s: coverage WBB empty %0d holding %0d draining %0d wait_b %0d", Name, hit_wbb[0],
              hit_wbb[1], hit_wbb[2], hit_wbb[3]);

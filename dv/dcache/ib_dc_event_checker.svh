@@ -8,10 +8,10 @@ class ib_dc_event_checker;
   ib_dc_axi_slave      slv;
   bit                  dc_ok;
   bit                  axi_ok;  // a timeout was forced
-  int unsigned         n_dc[8];
-  int unsigned         n_axi[8];
-  ib_err_event_t       dc_ev[$];
-  ib_err_event_t       axi_ev[$];
+  int unsigned         n_dc                            [8];
+  int unsigned         n_axi                           [8];
+  ib_err_event_t       dc_ev                           [$];
+  ib_err_event_t       axi_ev                          [$];
 
   function new(virtual ib_dc_lsu_if vif, ib_dc_axi_slave slv);
     this.vif = vif;
@@ -22,13 +22,17 @@ class ib_dc_event_checker;
     tb_fail(Name, $sformatf("cycle %0d events: %s", vif.cycle, what));
   endfunction
 
-  function automatic void sample();
+  function automatic void sample ();
     if (!vif.rst_n) return;
     if (vif.err_valid) begin
       if (vif.err.src != ESRC_DCACHE) fail($sformatf("D-cache event source %0d", vif.err.src));
       if (!dc_ok) begin
-        fail($sformatf("D-cache event %s class %s at %h with no injection",
-                       vif.err.kind.name(), vif.err.cls.name(), vif.err.addr));
+        fail($sformatf(
+             "D-cache event %s class %s at %h with no injection",
+             vif.err.kind.name(),
+             vif.err.cls.name(),
+             vif.err.addr
+             ));
       end
       n_dc[vif.err.kind]++;
       dc_ev.push_back(vif.err);
@@ -36,8 +40,11 @@ class ib_dc_event_checker;
     if (vif.axi_err_valid) begin
       if (vif.axi_err.src != ESRC_AXI_D) fail($sformatf("AXI event source %0d", vif.axi_err.src));
       if (!(axi_ok || slv.n_err != 0)) begin
-        fail($sformatf("data master event %s at %h with no bus error", vif.axi_err.kind.name(),
-                       vif.axi_err.addr));
+        fail($sformatf(
+             "data master event %s at %h with no bus error",
+             vif.axi_err.kind.name(),
+             vif.axi_err.addr
+             ));
       end
       if (!(vif.axi_err.kind inside {EKIND_BUS, EKIND_TIMEOUT})) begin
         fail($sformatf("data master event kind %s", vif.axi_err.kind.name()));

@@ -4,9 +4,9 @@
 // before its answer (the specification's stale-read case, which the LSU resolves): every open
 // read collects those values.
 class ib_dc_ref;
-  byte unsigned       mem        [int unsigned];
-  ib_dc_rd_txn        open       [$];
-  bit                 touched    [int unsigned];  // line addresses written by the bench
+  byte unsigned mem[int unsigned];
+  ib_dc_rd_txn  open                                                          [$];
+  bit           touched[int unsigned];  // line addresses written by the bench
 
   function automatic byte unsigned rd_byte(logic [31:0] a);
     if (mem.exists(a)) return mem[a];

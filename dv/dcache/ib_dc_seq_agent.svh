@@ -12,7 +12,7 @@ class ib_dc_seq_agent;
   ib_dc_axi_slave      slv;
   longint unsigned     evict_cycle[int unsigned];  // last evict pulse of each line
   int unsigned         n_evict;
-  int unsigned         n_op[8];
+  int unsigned         n_op                                                        [8];
   int unsigned         n_sc_fail;
   int unsigned         n_dev;
   int unsigned         n_walk;
@@ -25,10 +25,10 @@ class ib_dc_seq_agent;
   longint unsigned     op_gnt_cycle;
 
   function new(virtual ib_dc_lsu_if vif, ib_dc_cfg cfg, ib_dc_ref refm, ib_dc_axi_slave slv);
-    this.vif = vif;
-    this.cfg = cfg;
+    this.vif  = vif;
+    this.cfg  = cfg;
     this.refm = refm;
-    this.slv = slv;
+    this.slv  = slv;
   endfunction
 
   function automatic void fail(string what);
@@ -36,20 +36,20 @@ class ib_dc_seq_agent;
   endfunction
 
   function automatic void reset();
-    op_open = 0;
-    dev_open = 0;
-    vif.dcs_valid = 1'b0;
-    vif.dev_valid = 1'b0;
-    vif.ctl.dc_op_valid = 1'b0;
-    vif.ctl.dc_op = COP_NONE;
-    vif.ctl.ic_inval_all = 1'b0;
+    op_open               = 0;
+    dev_open              = 0;
+    vif.dcs_valid         = 1'b0;
+    vif.dev_valid         = 1'b0;
+    vif.ctl.dc_op_valid   = 1'b0;
+    vif.ctl.dc_op         = COP_NONE;
+    vif.ctl.ic_inval_all  = 1'b0;
     vif.ctl.ic_inval_line = 1'b0;
     vif.ctl.ic_inval_addr = '0;
-    vif.ctl.ic_en = 1'b1;
+    vif.ctl.ic_en         = 1'b1;
   endfunction
 
   // Per-cycle monitor (falling edge): evict pulses, stray answers.
-  function automatic void sample();
+  function automatic void sample ();
     if (!vif.rst_n) return;
     if (vif.evict_valid) begin
       evict_cycle[line_of(vif.evict_addr)] = vif.cycle;
@@ -60,27 +60,27 @@ class ib_dc_seq_agent;
       if (!op_open) fail("dcs_done with no sequenced operation granted");
       if (vif.cycle <= op_gnt_cycle) fail("dcs_done in the grant cycle");
       op_open = 0;
-      op_rsp = vif.dcs_rsp;
+      op_rsp  = vif.dcs_rsp;
     end
     if (vif.dev_rsp_valid) begin
       if (!dev_open) fail("device answer with no device access");
       dev_open = 0;
-      dev_rsp = vif.dev_rsp;
+      dev_rsp  = vif.dev_rsp;
     end
   endfunction
 
   function automatic logic [31:0] amo_calc(ib_amo_op_e op, logic [31:0] old, logic [31:0] b);
     case (op)
       AMO_SWAP: return b;
-      AMO_ADD: return old + b;
-      AMO_XOR: return old ^ b;
-      AMO_AND: return old & b;
-      AMO_OR: return old | b;
-      AMO_MIN: return $signed(old) < $signed(b) ? old : b;
-      AMO_MAX: return $signed(old) > $signed(b) ? old : b;
+      AMO_ADD:  return old + b;
+      AMO_XOR:  return old ^ b;
+      AMO_AND:  return old & b;
+      AMO_OR:   return old | b;
+      AMO_MIN:  return $signed(old) < $signed(b) ? old : b;
+      AMO_MAX:  return $signed(old) > $signed(b) ? old : b;
       AMO_MINU: return old < b ? old : b;
       AMO_MAXU: return old > b ? old : b;
-      default: return 'x;
+      default:  return 'x;
     endcase
   endfunction
 
@@ -90,8 +90,17 @@ class ib_dc_seq_agent;
     l = line_of(a);
     for (int i = 0; i < DcLineBytes; i += 4) begin
       if (slv.word(l + i) !== refm.word(l + i)) begin
-        fail($sformatf("after %s: bus memory at %h holds %h, expected %h", what, l + i,
-                       slv.word(l + i), refm.word(l + i)));
+        fail($sformatf(
+             "after %s: bus memory at %h holds %h, expected %h",
+             what,
+             l + i,
+             slv.word(
+                 l + i
+             ),
+             refm.word(
+                 l + i
+             )
+             ));
       end
     end
   endfunction
@@ -111,40 +120,40 @@ class ib_dc_seq_agent;
     int unsigned n;
     @(posedge vif.clk);
     #1ps;
-    vif.dcs_valid = 1'b1;
-    vif.dcs_req.op = o;
-    vif.dcs_req.addr = a;
+    vif.dcs_valid      = 1'b1;
+    vif.dcs_req.op     = o;
+    vif.dcs_req.addr   = a;
     vif.dcs_req.amo_op = amo;
-    vif.dcs_req.wdata = wdata;
-    vif.dcs_req.user = 1'b0;
-    n = 0;
+    vif.dcs_req.wdata  = wdata;
+    vif.dcs_req.user   = 1'b0;
+    n                  = 0;
     forever begin
       @(negedge vif.clk);
       if (vif.dcs_gnt) break;
       if (++n > 20000) fail($sformatf("sequenced operation %s at %h never granted", o.name(), a));
     end
-    op_open = 1;
+    op_open      = 1;
     op_gnt_cycle = vif.cycle;
     if (trace_on) $display("[trace %0d] %s %h granted", vif.cycle, o.name(), a);
     @(posedge vif.clk);
     #1ps;
     vif.dcs_valid = 1'b0;
-    vif.dcs_req = 'x;
-    n = 0;
+    vif.dcs_req   = 'x;
+    n             = 0;
     while (op_open) begin
       if (++n > 20000) fail($sformatf("sequenced operation %s at %h never done", o.name(), a));
       @(negedge vif.clk);
     end
-    rsp = op_rsp;
+    rsp      = op_rsp;
     last_rsp = rsp;
-    trace(a, vif.cycle, $sformatf("%s done rdata %h err %0d sc_fail %0d", o.name(), rsp.rdata,
-                                  rsp.err, rsp.sc_fail));
+    trace(a, vif.cycle, $sformatf(
+          "%s done rdata %h err %0d sc_fail %0d", o.name(), rsp.rdata, rsp.err, rsp.sc_fail));
     n_op[o]++;
   endtask
 
   task automatic amo(logic [31:0] a, ib_amo_op_e o, logic [31:0] b);
-    dcs_rsp_t    rsp;
-    logic [31:0] old;
+    dcs_rsp_t        rsp;
+    logic     [31:0] old;
     old = refm.word(a);
     op(DCS_AMO, a, o, b, rsp);
     if (rsp.err) begin
@@ -166,8 +175,8 @@ class ib_dc_seq_agent;
     if (rsp.sc_fail) begin
       n_sc_fail++;
       if (!(evict_cycle.exists(line_of(a)) && evict_cycle[line_of(a)] >= lr_cycle)) begin
-        fail($sformatf("SC at %h failed with the reservation's line never evicted since the LR",
-                       a));
+        fail($sformatf("SC at %h failed with the reservation's line never evicted since the LR", a
+             ));
       end
     end else begin
       refm.write_word(a, 4'hf, d);
@@ -194,11 +203,11 @@ class ib_dc_seq_agent;
     @(posedge vif.clk);
     #1ps;
     vif.ctl.dc_op_valid = 1'b1;
-    vif.ctl.dc_op = o;
+    vif.ctl.dc_op       = o;
     @(posedge vif.clk);
     #1ps;
     vif.ctl.dc_op_valid = 1'b0;
-    vif.ctl.dc_op = COP_NONE;
+    vif.ctl.dc_op       = COP_NONE;
     @(negedge vif.clk);
     if (trace_on) $display("[trace %0d] %s walk requested", vif.cycle, o.name());
     if (!vif.dc_busy) fail($sformatf("dc_busy low in the cycle after the %s request", o.name()));
@@ -213,31 +222,31 @@ class ib_dc_seq_agent;
 
   // One AXI device access; checks read data against the reference device memory.
   task automatic dev(bit we, logic [31:0] a, logic [3:0] be, logic [31:0] wdata);
-    int unsigned     n;
-    logic        [31:0] exp;
-    ib_dev_rsp_t rsp;
-    longint unsigned acc_cycle;
+    int unsigned            n;
+    logic            [31:0] exp;
+    ib_dev_rsp_t            rsp;
+    longint unsigned        acc_cycle;
     exp = refm.word(a);
     @(posedge vif.clk);
     #1ps;
-    vif.dev_valid = 1'b1;
-    vif.dev_req.addr = a;
-    vif.dev_req.we = we;
-    vif.dev_req.be = be;
+    vif.dev_valid     = 1'b1;
+    vif.dev_req.addr  = a;
+    vif.dev_req.we    = we;
+    vif.dev_req.be    = be;
     vif.dev_req.wdata = wdata;
-    vif.dev_req.user = 1'b0;
-    n = 0;
+    vif.dev_req.user  = 1'b0;
+    n                 = 0;
     forever begin
       @(negedge vif.clk);
       if (vif.dev_ready) break;
       if (++n > 20000) fail($sformatf("device access at %h never accepted", a));
     end
-    dev_open = 1;
+    dev_open  = 1;
     acc_cycle = vif.cycle;
     @(posedge vif.clk);
     #1ps;
     vif.dev_valid = 1'b0;
-    n = 0;
+    n             = 0;
     while (dev_open) begin
       if (++n > 20000) fail($sformatf("device access at %h never answered", a));
       @(negedge vif.clk);

@@ -5,13 +5,13 @@ class ib_dc_st_agent;
   virtual ib_dc_lsu_if vif;
   ib_dc_cfg            cfg;
   ib_dc_ref            refm;
-  ib_tcm_req_t         q[$];  // committed stores not yet granted
+  ib_tcm_req_t         q     [$];  // committed stores not yet granted
   int unsigned         n_st;
   bit                  gnt_s;
 
   function new(virtual ib_dc_lsu_if vif, ib_dc_cfg cfg, ib_dc_ref refm);
-    this.vif = vif;
-    this.cfg = cfg;
+    this.vif  = vif;
+    this.cfg  = cfg;
     this.refm = refm;
   endfunction
 
@@ -26,12 +26,12 @@ class ib_dc_st_agent;
 
   // A store of size bytes (1, 2 or 4) of data at a.
   function automatic void push(logic [31:0] a, int unsigned size, logic [31:0] data);
-    ib_tcm_req_t r;
-    logic [7:0] be;
-    be = 8'((1 << size) - 1) << a[2:0];
-    r.addr = {a[31:3], 3'b000};
-    r.we = 1'b1;
-    r.be = be;
+    ib_tcm_req_t       r;
+    logic        [7:0] be;
+    be      = 8'((1 << size) - 1) << a[2:0];
+    r.addr  = {a[31:3], 3'b000};
+    r.we    = 1'b1;
+    r.be    = be;
     r.wdata = {data, data} << (8 * (a[1:0]));
     if (size == 4) r.wdata = {data, data};
     if (size == 2) r.wdata = {2{data[15:0], data[15:0]}};
@@ -42,15 +42,15 @@ class ib_dc_st_agent;
   endfunction
 
   function automatic void random_store();
-    logic [31:0] a;
-    int unsigned size;
+    logic        [31:0] a;
+    int unsigned        size;
     size = 1 << $urandom_range(2);
-    a = cfg.rw_line() + $urandom_range(31);
-    a = a & ~(size - 1);
+    a    = cfg.rw_line() + $urandom_range(31);
+    a    = a & ~(size - 1);
     push(a, size, $urandom());
   endfunction
 
-  function automatic void sample();
+  function automatic void sample ();
     gnt_s = vif.st_valid && vif.st_gnt;
     if (!vif.rst_n) return;
     if (gnt_s) begin

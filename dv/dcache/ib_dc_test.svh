@@ -29,30 +29,30 @@ class ib_dc_test;
   longint unsigned     max_wr_gap;
 
   function new(virtual ib_dc_lsu_if vif, virtual ib_axi_if avif);
-    this.vif = vif;
-    this.avif = avif;
-    cfg = new();
-    refm = new();
-    slv = new(avif, cfg);
-    axchk = new(avif);
-    rd = new(vif, cfg, refm, slv);
-    st = new(vif, cfg, refm);
-    seq = new(vif, cfg, refm, slv);
-    ev = new(vif, slv);
-    cov = new(vif, avif, rd.done_mbx, slv.done_mbx);
-    vif.ctl = '0;
-    vif.ctl.dc_en = 1'b1;
-    vif.ctl.ic_en = 1'b1;
+    this.vif          = vif;
+    this.avif         = avif;
+    cfg               = new();
+    refm              = new();
+    slv               = new(avif, cfg);
+    axchk             = new(avif);
+    rd                = new(vif, cfg, refm, slv);
+    st                = new(vif, cfg, refm);
+    seq               = new(vif, cfg, refm, slv);
+    ev                = new(vif, slv);
+    cov               = new(vif, avif, rd.done_mbx, slv.done_mbx);
+    vif.ctl           = '0;
+    vif.ctl.dc_en     = 1'b1;
+    vif.ctl.ic_en     = 1'b1;
     vif.timeout_limit = '0;
     vif.timeout_force = 1'b0;
-    vif.inj = '0;
-    vif.rd_valid = 1'b0;
-    vif.st_valid = 1'b0;
-    vif.dcs_valid = 1'b0;
-    vif.dev_valid = 1'b0;
-    vif.rd_live = 1'b1;
-    vif.rd_oldest = 1'b1;
-    vif.rd_deny = 1'b0;
+    vif.inj           = '0;
+    vif.rd_valid      = 1'b0;
+    vif.st_valid      = 1'b0;
+    vif.dcs_valid     = 1'b0;
+    vif.dev_valid     = 1'b0;
+    vif.rd_live       = 1'b1;
+    vif.rd_oldest     = 1'b1;
+    vif.rd_deny       = 1'b0;
   endfunction
 
   function automatic void fail(string what);
@@ -93,7 +93,7 @@ class ib_dc_test;
     #1ps;
     vif.rst_n = 1'b0;
     seq.reset();
-    vif.inj = '0;
+    vif.inj           = '0;
     vif.timeout_force = 1'b0;
     repeat (n) @(posedge vif.clk);
     #2ps;
@@ -109,7 +109,7 @@ class ib_dc_test;
     int unsigned n;
     cfg.rd_en = 0;
     cfg.st_en = 0;
-    n = 0;
+    n         = 0;
     while (!(rd.idle() && st.idle())) begin
       if (++n > 50000) fail("read port or drain never idle");
       wait_cycles(1);
@@ -120,15 +120,15 @@ class ib_dc_test;
   // memory): dc_busy falls with the walk's last step, before the write-back of a dirty line found
   // by that step has been sent (the specification says busy covers the walk only).
   task automatic wait_bus_writes();
-    int unsigned n;
-    int unsigned quiet;
+    int unsigned     n;
+    int unsigned     quiet;
     longint unsigned c0;
-    n = 0;
+    n     = 0;
     quiet = 0;
-    c0 = vif.cycle;
+    c0    = vif.cycle;
     while (quiet < 32) begin
       if (slv.aw_q.size() != 0 || slv.b_q.size() != 0 || avif.awvalid || avif.wvalid) begin
-        quiet = 0;
+        quiet       = 0;
         last_wr_gap = vif.cycle + 1 - c0;
       end else begin
         quiet++;
@@ -152,18 +152,21 @@ class ib_dc_test;
   endtask
 
   task automatic directed();
-    logic [31:0] a;
-    logic [31:0] b;
-    longint unsigned c;
+    logic            [31:0] a;
+    logic            [31:0] b;
+    longint unsigned        c;
     cfg.rd_en = 0;
     cfg.st_en = 0;
-    a = cfg.line_addr(1, cfg.set_pool[1]);
+    a         = cfg.line_addr(1, cfg.set_pool[1]);
     read_one(a + 4);
     wait_cycles(40);  // the refill ends and the engine writes the line
     read_one(a + 8);
     if (rd.last_cycle != rd.last_gnt + 1) begin
-      fail($sformatf("hit of %h answered %0d cycles after its grant, expected 1", a + 8,
-                     rd.last_cycle - rd.last_gnt));
+      fail($sformatf(
+           "hit of %h answered %0d cycles after its grant, expected 1",
+           a + 8,
+           rd.last_cycle - rd.last_gnt
+           ));
     end
     st.push(a + 12, 4, 32'hcafe_f00d);
     st.push(a + 13, 1, 32'h0000_0055);
@@ -196,8 +199,8 @@ class ib_dc_test;
     wait_bus_writes();
     seq.check_all("clean walk");
     vif.ctl.dc_en = 1'b0;
-    cfg.dc_en = 0;
-    b = cfg.line_addr(2, cfg.set_pool[2]);
+    cfg.dc_en     = 0;
+    b             = cfg.line_addr(2, cfg.set_pool[2]);
     read_one(b + 4);
     st.push(b + 4, 4, 32'h600d_d00d);
     quiesce();
@@ -205,8 +208,19 @@ class ib_dc_test;
     st.push(a + 28, 2, 32'h0000_1234);
     quiesce();
     read_one(a + 28);
+    // A posted uncached store, the cache enabled at once, a store to the line: its refill must
+    // not read the line before the uncached store's B.
+    b           = cfg.line_addr(3, cfg.set_pool[2]);
+    cfg.lat_max = 60;  // a slow B
+    st.push(b + 8, 4, 32'h5a5a_0001);
+    while (!st.idle()) wait_cycles(1);
+    wait_cycles(3);  // the store took the uncached path (AW/W issued, B outstanding)
     vif.ctl.dc_en = 1'b1;
-    cfg.dc_en = 1;
+    cfg.dc_en     = 1;
+    st.push(b + 12, 4, 32'h5a5a_0002);
+    read_one(b + 8);
+    cfg.lat_max = 12;
+    seq.cbo(DCS_CBO_FLUSH, b);
     read_one(a + 28);
     read_one(b + 4);
     seq.walk(COP_DC_FLUSH);
@@ -217,16 +231,16 @@ class ib_dc_test;
 
   // One random operation between traffic bursts (read port and drain idle).
   task automatic random_op();
-    logic [31:0] a;
-    int unsigned k;
-    longint unsigned c;
+    logic            [31:0] a;
+    int unsigned            k;
+    longint unsigned        c;
     a = cfg.rw_line() + 4 * $urandom_range(7);
     k = $urandom_range(99);
     if (!cfg.dc_en) begin
       // Cache disabled: no LR/SC/AMO (the LSU faults them) and no CBOs; re-enable sometimes.
       if (k < 30) begin
         vif.ctl.dc_en = 1'b1;
-        cfg.dc_en = 1;
+        cfg.dc_en     = 1;
       end else if (k < 60) begin
         seq.dev(1'($urandom_range(1)), DevBase + 4 * $urandom_range('h7f), 4'hf, $urandom());
       end
@@ -255,13 +269,13 @@ class ib_dc_test;
       seq.walk(COP_DC_CLEAN);
       seq.walk(COP_DC_INVAL);
     end else if (k < 82) begin
-      seq.dev(1'($urandom_range(1)), DevBase + 4 * $urandom_range('h7f),
-              4'($urandom_range(1) != 0 ? 4'hf : (4'h1 << $urandom_range(3))), $urandom());
+      seq.dev(1'($urandom_range(1)), DevBase + 4 * $urandom_range('h7f), 4'($urandom_range(1
+              ) != 0 ? 4'hf : (4'h1 << $urandom_range(3))), $urandom());
     end else if (k < 85) begin
       // Disabled at once: an uncached read must not pass the last write-back on the bus.
       seq.walk(COP_DC_CLEAN);
       vif.ctl.dc_en = 1'b0;
-      cfg.dc_en = 0;
+      cfg.dc_en     = 0;
     end
   endtask
 
@@ -272,7 +286,7 @@ class ib_dc_test;
     end
     if (!cfg.dc_en) begin
       vif.ctl.dc_en = 1'b1;
-      cfg.dc_en = 1;
+      cfg.dc_en     = 1;
     end
     $display("%s: %s done at cycle %0d (reads %0d, stores %0d)", Name, what, vif.cycle, rd.n_rd,
              st.n_st);
@@ -291,7 +305,7 @@ class ib_dc_test;
 
   task automatic expect_event(bit axi, ib_err_kind_e kind, ib_err_class_e cls, string what);
     ib_err_event_t e;
-    int unsigned n;
+    int unsigned   n;
     n = 0;
     while ((axi ? ev.axi_ev.size() : ev.dc_ev.size()) == 0) begin
       if (++n > 200) fail($sformatf("%s: no %s event", what, kind.name()));
@@ -299,16 +313,28 @@ class ib_dc_test;
     end
     e = axi ? ev.axi_ev.pop_front() : ev.dc_ev.pop_front();
     if (e.kind != kind || e.cls != cls) begin
-      fail($sformatf("%s: event %s class %s, expected %s class %s", what, e.kind.name(),
-                     e.cls.name(), kind.name(), cls.name()));
+      fail($sformatf(
+           "%s: event %s class %s, expected %s class %s",
+           what,
+           e.kind.name(),
+           e.cls.name(),
+           kind.name(),
+           cls.name()
+           ));
     end
     // One event per failed beat may follow: the same kind and class only.
     wait_cycles(20);
     while ((axi ? ev.axi_ev.size() : ev.dc_ev.size()) != 0) begin
       e = axi ? ev.axi_ev.pop_front() : ev.dc_ev.pop_front();
       if (e.kind != kind || e.cls != cls) begin
-        fail($sformatf("%s: further event %s class %s, expected %s class %s", what,
-                       e.kind.name(), e.cls.name(), kind.name(), cls.name()));
+        fail($sformatf(
+             "%s: further event %s class %s, expected %s class %s",
+             what,
+             e.kind.name(),
+             e.cls.name(),
+             kind.name(),
+             cls.name()
+             ));
       end
     end
   endtask
@@ -317,8 +343,8 @@ class ib_dc_test;
   // line not allocated: the next read refetches); a forced timeout of a refill; an error answer
   // of a device read; SLVERR on the B of an uncached store (imprecise, fatal).
   task automatic directed_errors();
-    logic [31:0] a;
-    int unsigned n_ar;
+    logic        [31:0] a;
+    int unsigned        n_ar;
     quiesce();
     ev.axi_ev.delete();
     a = cfg.line_addr(RoTag0, cfg.set_pool[3]) + 8;
@@ -335,10 +361,10 @@ class ib_dc_test;
     // Forced timeout of the next transaction: a refill of another read-only line
     wait_cycles(40);
     vif.timeout_limit = 500;
-    a = cfg.line_addr(RoTag0 + 1, cfg.set_pool[3]) + 4;
+    a                 = cfg.line_addr(RoTag0 + 1, cfg.set_pool[3]) + 4;
     seq.cbo(DCS_CBO_INVAL, a);
     wait_bus_writes();  // the forced expiry takes the next transaction: the refill
-    ev.axi_ok = 1;
+    ev.axi_ok         = 1;
     slv.force_rd_late = 1;
     @(posedge vif.clk);
     #1ps;
@@ -350,14 +376,14 @@ class ib_dc_test;
     if (!rd.last_rsp.err) fail($sformatf("read of %h with a forced timeout: no err", a));
     expect_event(1, EKIND_TIMEOUT, ECLS_UNCORRECTED, "forced timeout of a refill");
     wait_cycles(100);
-    ev.axi_ok = 0;
+    ev.axi_ok        = 0;
     // Device read answering an error
     slv.force_rd_err = 1;
     seq.dev(1'b0, DevBase + DevErrOff + 'h20, 4'hf, '0);
     if (!seq.dev_rsp.err) fail("device read with SLVERR: no err");
     expect_event(1, EKIND_BUS, ECLS_UNCORRECTED, "SLVERR on a device read");
     // Uncached store with SLVERR on B
-    vif.ctl.dc_en = 1'b0;
+    vif.ctl.dc_en   = 1'b0;
     slv.force_b_err = 1;
     st.push(cfg.line_addr(RoTag0 + 2, cfg.set_pool[0]) + 4, 4, 32'h1);
     quiesce();
@@ -374,17 +400,17 @@ class ib_dc_test;
   // a parity error forced on a fill's tag: the next lookup invalidates the clean line, which is
   // refetched with the right data.
   task automatic directed_inject();
-    logic [31:0] a;
-    int unsigned n_ar;
-    int unsigned n;
+    logic        [31:0] a;
+    int unsigned        n_ar;
+    int unsigned        n;
     quiesce();
     ev.dc_ev.delete();
     ev.dc_ok = 1;
-    a = cfg.line_addr(RoTag0, cfg.set_pool[1]);
+    a        = cfg.line_addr(RoTag0, cfg.set_pool[1]);
     seq.cbo(DCS_CBO_INVAL, a);
     @(posedge vif.clk);
     #1ps;
-    vif.inj.dc_arm = 1'b1;
+    vif.inj.dc_arm    = 1'b1;
     vif.inj.flip_mask = 39'h3 << $urandom_range(37);
     read_one(a + 12);
     n = 0;
@@ -395,12 +421,12 @@ class ib_dc_test;
     @(posedge vif.clk);
     #1ps;
     vif.inj.dc_arm = 1'b0;
-    rd.uncorr_ok = 1;
+    rd.uncorr_ok   = 1;
     read_one(a);
     rd.uncorr_ok = 0;
     if (rd.last_rsp.uncorr == 2'b00 && !rd.last_rsp.err) begin
-      fail($sformatf("read of %h after a double-bit injection: no error (%h)", a,
-                     rd.last_rsp.rdata));
+      fail($sformatf("read of %h after a double-bit injection: no error (%h)", a, rd.last_rsp.rdata
+           ));
     end
     expect_event(0, EKIND_ECC_DOUBLE, ECLS_UNCORRECTED, "double-bit error in a clean line");
     n_ar = slv.n_rd;
@@ -436,16 +462,16 @@ class ib_dc_test;
   // Random single-bit injections under traffic: every write kind may take the flip; the data
   // stays right (corrected on read, scrubbed, or corrected by the copy of a write-back).
   task automatic inject_phase(int unsigned n);
-    ev.dc_ok = 1;
+    ev.dc_ok  = 1;
     rd.ecc_ok = 1;
     for (int i = 0; i < n; i++) begin
       int unsigned k;
       cfg.rd_en = 1;
       cfg.st_en = 1;
       wait_cycles($urandom_range(200));
-      vif.inj.dc_arm = 1'b1;
+      vif.inj.dc_arm    = 1'b1;
       vif.inj.flip_mask = 39'h1 << $urandom_range(38);
-      k = 0;
+      k                 = 0;
       while (!vif.inj_done) begin
         if (++k > 20000) fail("dc_arm: no done pulse under traffic");
         @(negedge vif.clk);
@@ -459,7 +485,7 @@ class ib_dc_test;
     end
     if (!cfg.dc_en) begin
       vif.ctl.dc_en = 1'b1;
-      cfg.dc_en = 1;
+      cfg.dc_en     = 1;
     end
     $display("%s: injections under traffic done at cycle %0d (%0d flips, %0d corrected answers)",
              Name, vif.cycle, n, rd.n_corr);
@@ -471,15 +497,15 @@ class ib_dc_test;
     directed();
     cfg.lat_max = 12;
     random_phase("random traffic", 60);
-    cfg.lat_max = 40;
+    cfg.lat_max   = 40;
     cfg.ready_pct = 40;
     random_phase("random traffic, slow slave", 20);
-    cfg.lat_max = 12;
+    cfg.lat_max   = 12;
     cfg.ready_pct = 70;
     directed_errors();
-    cfg.rd_err_pct = 15;
-    cfg.rd_tmo_pct = 5;
-    cfg.b_err_pct = 5;
+    cfg.rd_err_pct    = 15;
+    cfg.rd_tmo_pct    = 5;
+    cfg.b_err_pct     = 5;
     cfg.timeout_limit = 200;
     vif.timeout_limit = 200;
     random_phase("random traffic with bus errors", 30);
@@ -487,7 +513,7 @@ class ib_dc_test;
     wait_cycles(300);
     cfg.rd_err_pct = 0;
     cfg.rd_tmo_pct = 0;
-    cfg.b_err_pct = 0;
+    cfg.b_err_pct  = 0;
     directed_inject();
     inject_phase(30);
     reset_phase(6);

@@ -32,7 +32,7 @@ package ib_dcache_tb_pkg;
   endfunction
 
   // +dc_trace_line=<hex line address>: print every event of that line (debugging a failure).
-  bit          trace_on;
+  bit trace_on;
   logic [31:0] trace_line;
 
   function automatic void trace(logic [31:0] a, longint unsigned cycle, string what);

@@ -147,8 +147,8 @@ module tb_dcache;
 
   initial begin
     axi.bus_bytes = DataW / 8;
-    lsu.rst_n = 1'b0;
-    test = new(lsu, axi);
+    lsu.rst_n     = 1'b0;
+    test          = new(lsu, axi);
     fork
       test.cycle_loop();
     join_none
