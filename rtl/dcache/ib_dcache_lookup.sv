@@ -390,8 +390,9 @@ module ib_dcache_lookup
         l1_rsp.err   = 1'b1;
         ld_resolve   = 1'b1;
       end else if (!dc_en_i) begin
-        // Uncached: only for the oldest uop, so that no branch kills it after the bus read.
-        if (rd_oldest_i && uc_idle_i && !dev_valid_i) begin
+        // Uncached: only for the oldest uop, so that no branch kills it after the bus read; not
+        // while the write-back buffer holds the line (the read would pass its write-back).
+        if (rd_oldest_i && uc_idle_i && !dev_valid_i && !in_wbb) begin
           uc_rd_o  = 1'b1;
           ld_to_uc = 1'b1;
         end else begin
@@ -420,8 +421,9 @@ module ib_dcache_lookup
       if (!dc_en_i) begin
         // Disabled: written to memory uncached; a line still in the cache (the cache was not
         // cleaned before it was disabled) takes the store too, so that a later write-back does
-        // not overwrite it with older data.
-        if (uc_idle_i && !dev_valid_i) begin
+        // not overwrite it with older data. Not while the write-back buffer holds the line (its
+        // write-back would land over the store).
+        if (uc_idle_i && !dev_valid_i && !in_wbb) begin
           uc_wr_o    = 1'b1;
           sr_resolve = 1'b1;
           wr_hit     = (way_hit != '0) && !(st_part && hit_double);
