@@ -223,6 +223,17 @@ class ib_dc_test;
     seq.cbo(DCS_CBO_FLUSH, b);
     read_one(a + 28);
     read_one(b + 4);
+    // Every way of the last set dirty, a clean walk (its last step finds a dirty line), the
+    // cache disabled at once, uncached reads of those lines: none may pass its write-back.
+    for (int w = 0; w < Ways; w++)
+      st.push(cfg.line_addr(w, Sets - 1) + 4 * w, 4, 32'h7e57_0000 + w);
+    quiesce();
+    cfg.lat_max = 60;  // slow write-backs
+    seq.walk(COP_DC_CLEAN);
+    vif.ctl.dc_en = 1'b0;
+    for (int w = Ways - 1; w >= 0; w--) read_one(cfg.line_addr(w, Sets - 1) + 4 * w);
+    vif.ctl.dc_en = 1'b1;
+    cfg.lat_max = 12;
     seq.walk(COP_DC_FLUSH);
     wait_bus_writes();
     seq.check_all("flush walk");
