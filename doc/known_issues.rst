@@ -79,7 +79,7 @@ Failing tests and missed targets
 Features not built
 ------------------
 
-* A unit testbench of the I-cache or the D-cache alone; formal proofs of their control.
+* Formal proofs of the I-cache's and the D-cache's control.
 * The layout (``make pnr``) is not part of CI; CI runs lint, elab, test, coverage, formal and
   mutants.
 * Split-lock: the split-mode tests (two programs on the two complexes, each with its own
@@ -156,6 +156,21 @@ Caches and AXI masters
   reservation on another line of the set is cleared too, so its SC fails); with the cache
   disabled, uncached reads do not see dirty data still in the cache (software cleans before
   disabling).
+* D-cache: ``dc_busy`` falls with the last step of a clean or flush walk, before the write-backs
+  of the dirty lines its last steps found have been sent: in the unit bench (``make
+  test-dcache``, seeds 1 and 2) bus writes went on up to 46 cycles after ``dc_busy`` fell
+  (channel; 35 in ftl). A DMA master that polls DC_BUSY may read memory older than the clean.
+  The specification says only that the bit is high while the walk runs. The core's own
+  uncached reads and stores of such a line wait for its write-back (the bench disables the
+  cache right after a clean walk and checks every read).
+* D-cache unit bench (``make test-dcache``) limits: bus errors and late read answers only on
+  lines the bench never stores to and on device reads (a failed refill holding a store drops it,
+  which the reference does not model); no late B (a refetch may read memory before the late
+  write lands); forced timeouts, double-bit flips and tag parity errors only in directed cases
+  on clean lines; ``cbo.inval`` and the invalidate walk only on clean lines; the write that took
+  each random single-bit flip is not identified (data, flags and event kinds are checked);
+  ``rd_deny`` only with no other read outstanding; no reset while an uncached or device access
+  is outstanding is aimed at (resets fall at random points of the traffic).
 * The store-buffer drain carries ``user = 0`` (AxPROT[0]); stores are PMP-checked before they
   enter the buffer.
 * An I-cache fill buffer whose ID is quarantined after a timeout is unusable until the late
