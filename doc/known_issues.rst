@@ -67,14 +67,22 @@ Failing tests and missed targets
   is written, not run).
 
 * Mutants stage (``make mutants``, :doc:`mutants`): of the 30 faults (27 drawn on one commit, three
-  drawn again after a merge changed their lines), 21 are killed, 1 waived and 8 open (M12, M13, M17,
-  M21, M24, M27, M29, M30): each open row has a test chosen but not confirmed by a run (the build
-  and test of one faulty copy took 1.5 to 6 minutes on the shared machine, 8 to 11 when the fault
-  changes the generated model's root class), and the stage reports it as OPEN without failing; an
-  open row that survives needs a new test, a stronger check, a proof of equivalence or the last
-  waiver. Not run: the whole stage on all 30 faults and ``.ci/run``; the stage's time in CI (about
-  35 to 40 minutes, so about an hour for ``.ci/run``) is an estimate from the per-fault figures,
-  above the half hour the requirements aim at.
+  drawn again after a merge changed their lines), 11 are killed on a source whose file of the
+  fault is the landed one, 1 is waived and 18 are open: M12 survived its test; M13, M17, M21,
+  M24, M27, M29 and M30 were never run; M01, M03, M04, M06, M07, M11, M16, M18, M25 and M26 were
+  killed on an earlier source, but their files changed before landing (the I-cache, D-cache,
+  fetch, fault-collector, debug, commit and TCM work) and they were not run again on it. The
+  stage reports an open row as OPEN with its verdict without failing; an open row that survives
+  needs a new test, a stronger check, a proof of equivalence or the last waiver. The stage's
+  time was not measured apart (estimate from the per-fault figures: 35 to 40 minutes on a
+  shared machine), above the half hour the requirements aim at for the whole of ``.ci/run``.
+* The unit benches of the I-cache and the D-cache (``make test-icache``, ``make test-dcache``,
+  both configurations) were written and passed against the caches' ports before the per-detector
+  error-event ports landed (``err_valid_o``/``err_o`` became one per detector, ``err_lost_o``
+  went away); they do not build on the landed source and are not part of ``make test`` until
+  their event checkers take the new ports. The two D-cache races and the I-cache uncached-flush
+  race they found are fixed in the RTL (:doc:`dcache`, :doc:`icache`); those fixes were run by
+  the top-level tests of ``make test``, not by the benches, on the landed source.
 
 Features not built
 ------------------

@@ -233,7 +233,7 @@ class ib_dc_test;
     vif.ctl.dc_en = 1'b0;
     for (int w = Ways - 1; w >= 0; w--) read_one(cfg.line_addr(w, Sets - 1) + 4 * w);
     vif.ctl.dc_en = 1'b1;
-    cfg.lat_max = 12;
+    cfg.lat_max   = 12;
     seq.walk(COP_DC_FLUSH);
     wait_bus_writes();
     seq.check_all("flush walk");

@@ -155,7 +155,7 @@ figures.
 | split-lock, lock mode: existing top-level tests on `ib_top_ls` (ftl / channel) | no mismatch | 11 of 11 / 11 of 11 pass with no mismatch and the self-test passing after every reset | `make test-ls` |
 | split-lock: fault injection, detection from the divergent output (ftl / channel) | <= LsDelay + 2 = 4 cycles | 7 / 6 of 30 injections reached an output, all detected, worst 4 cycles (complex 0; 2 from complex 1); 23 / 24 reached no output in 1500 cycles | `make test-ls` (`ls_inject`) |
 | RTL line and branch coverage, every top-level test of both configurations | >= 90% | 98.9% of line points, 96.9% of branch points, no exclusion | `make coverage` |
-| planted one-line RTL faults killed (30 drawn, doc/mutants.rst) | each killed or proved equivalent, at most two waived | 21 killed, 1 waived, 8 open (not confirmed by a run) | `make mutants` |
+| planted one-line RTL faults killed (30 drawn, doc/mutants.rst) | each killed or proved equivalent, at most two waived | 11 killed, 1 waived, 18 open (not run, survived, or killed on an earlier source: Known issues) | `make mutants` |
 | core clock (ftl, after synthesis, before placement; source before the redirect rework, not rerun) | 425 MHz (2353 ps) | met: setup slack +9.3 ps (WC, 426.7 MHz; from inputs +859.1 ps), hold +28.7 ps (BC); 249,356 cells and 92 macros; no layout run | `make synth` |
 | core clock (ftl, unit hierarchy kept, before placement) | 425 MHz (2353 ps) | missed: setup slack -276.1 ps (WC, 380.4 MHz; 2868 failing endpoints: 2585 on the D-cache eviction address to LSU reservation to commit interrupt decision chain, 242 from fetch's redirect copy into the ITCM write-data multiplexer and the return stack); from inputs +911.9 ps; hold +30.8 ps (BC); 305,601 cells and 92 macros | `make synth-hier` |
 
