@@ -288,9 +288,31 @@ Results (``make pnr-<unit>``, each on the source of its run; a run takes 30 to 4
 ====================  ======  =========  ======  ==========  =========  ========  ===  =======
 unit                  cells   area um2   util %  WC setup    BC hold    unrouted  DRC  result
 ====================  ======  =========  ======  ==========  =========  ========  ===  =======
-PNR_ROWS
+ib_irq_ctrl           2,075   235.8      44.5    +399.9      +28.4      0         0    PASS (source before the shell split)
+ib_mtimer             1,761   201.4      46.0    +479.5      +51.3      0         0    PASS
+ib_dev_bridge         1,364   155.6      51.5    +520.5      +35.0      0         0    PASS
+ib_tcm_regs           3,263   368.2      44.6    +363.5      +41.0      0         0    PASS
+ib_fault_wdt          1,533   203.4      45.4    +1302.6     +30.4      0         0    PASS
 ====================  ======  =========  ======  ==========  =========  ========  ===  =======
 
 Slacks in ps. Failing or not run, with the reason:
 
-PNR_NOTES
+* ``ib_ex_stage`` (22,972 cells before placement): ran to detailed routing; the timing repair
+  after placement and global routing ended at -476.6 ps worst setup slack, on ``me_o`` (the EX
+  results and addresses, combinational from the ALUs and the address adder, registered in
+  ``ib_me_stage``): the EX to ME boundary is past the 30 % budget and needs its register on the
+  EX side. Its routing had not finished when the figures above were taken.
+* ``ib_axi_imaster`` and ``ib_dcache`` do not elaborate as the flow's top: their AXI channel
+  type parameters default to ``logic`` (``ib_complex`` sets them), so the unit alone has no
+  channel fields. Needs meaningful defaults of those type parameters.
+* ``ib_dbg_apb``: the first run's constraint check failed (its APB ports and ``pclk_i`` do not
+  carry the ``dbg_`` prefix, so they were unclocked); ``syn/ib_unit.sdc`` now knows those names;
+  not run again.
+* ``ib_local_regs``: stopped at pin placement (715 pins on a die of 71 um perimeter at 40 %
+  utilization, PPL-0024): a unit with many ports and little logic needs a larger die than the
+  utilization rule gives; not run again.
+* Not run (time): ``ib_dbg_regs``, ``ib_axi_slave``, ``ib_tcm_ctrl``, ``ib_fault``,
+  ``ib_me_stage``, ``ib_commit``, ``ib_dbg_trig``, ``ib_lsu``, ``ib_csr``, ``ib_idu``,
+  ``ib_fetch``, ``ib_icache``, and ``ib_irq_ctrl`` again on the source after the shell split; the
+  new units of this source (``rtl/trace``, ``rtl/lockstep``) are not in the list.
+* The channel netlist tests (Icarus from X, a program on the synthesized netlist) are not built.

@@ -95,7 +95,7 @@ controllers. Target: ASAP7, core clock 425 MHz.
 - Core-local register block (0x2000_0000: interrupt controller, timer, fault collector, TCM
   configuration, trace), register header and drivers in `sw/`.
 - Split-lock pair `ib_top_ls` (doc/lockstep.rst): two shells, two core complexes and a lockstep
-  unit; `ls_lock_i` selects split mode (two cores, hart IDs `hart_id_i` and `hart_id_i + 1`,
+  unit; `ls_lock_i` selects split mode (built, checked by lint and elab only: two cores, hart IDs `hart_id_i` and `hart_id_i + 1`,
   the debug port's address bit 12 selects the complex) or lock mode (complex 1 runs complex 0's
   synchronized inputs delayed by `LsDelay` = 2 cycles; eight compare groups, payloads under
   their valids, registered compare; sticky `ls_err_o`, forced safe state, a fatal event to
@@ -131,11 +131,13 @@ figures.
 | FTL kernel IPC, code in ITCM, data in DTCM (ftl / channel) | >= 1.25 | 1.508 / 1.373 | `make test-top` (`ftl_ipc`) |
 | FTL kernel IPC, code in AXI memory through the I-cache, warm (ftl / channel) | - | 1.531 / 1.454 | `make test-top` (`axi-ftl_ipc`) |
 | FTL kernel IPC, data in AXI memory through the D-cache, warm (ftl / channel) | - | 1.482 / 0.519 (the channel D-cache, 4 KiB, is smaller than the kernel's mapping table) | `make test-top` (`dc_ftl_ipc`) |
+| FTL kernel IPC with the instruction trace on (ftl / channel) | the same as with it off | 1.508 / 1.373, the same as off (54,503 / 6,523 instructions in 36,144 / 4,752 cycles either way) | `make test-top` (`trace_ftl_ipc`) |
+| trace bandwidth of the FTL kernel (ftl / channel) | - | 0.082 / 0.064 bits per retired instruction (139 / 13 buffer words) | `make test-top` (`trace_ftl_ipc`) |
 | predicted-taken branch, ITCM (ftl / channel) | <= 1 bubble | 0.391 / 0.453 bubbles | `make test-top` (`branch_perf`) |
 | predicted-taken branch, I-cache (ftl / channel) | <= 1 bubble | 0.418 / 0.500 bubbles (channel measured 0.289 before the I-cache's double grant; from the ITCM it is 0.453; the change is not analysed) | `make test-top` (`axi-branch_perf`) |
 | mispredict, ITCM (ftl) | <= 4 cycles | 3.992 cycles (the test's figure from the random and alternating runs); per mispredict from the retirement trace (branch to successor, less the branch's redirect cycle): worst 4, mean 4.000 over 289 mispredicts | `make test-top` (`branch_perf`) |
 | return-stack restore: returns mispredicted behind mispredicted branches (call loop, ftl) | - | 0 of 1024 returns, behind 256 mispredicted branches | `make test-top` (`branch_perf`) |
-| mispredict, I-cache (ftl) | <= 4 cycles | 3.996 cycles, the same as from the ITCM (a restart into the last block of a line gets two blocks); channel prints 3.988 | `make test-top` (`axi-branch_perf`) |
+| mispredict, I-cache (ftl) | <= 4 cycles | 3.996 cycles mean, the same as from the ITCM (a restart into the last block of a line gets two blocks); worst single mispredict 5 cycles: missed, see Known issues; channel prints 3.988 | `make test-top` (`axi-branch_perf`) |
 | DMA into DTCM, 64-bit, core idle | >= 0.9 beats/cycle | 1.000 (4096 beats in 4097 cycles) | `make test-top` (`dma_tput`) |
 | core DTCM wait under DMA (random program; with both scrubbers running) | <= 4 cycles | 2; 0 | `make test-top` (`dma_wait`; `scrub`) |
 | scrub read wait under a DMA stream taking its bank every cycle (`TCM_SCRUB_STARVE` 8; ftl / channel) | a bound (limit + 6 = 14) | 8 / 8 cycles (ITCM and DTCM; DMA at 0.901 beats/cycle meanwhile) | `make test-top` (`scrub_starve`) |
@@ -152,12 +154,13 @@ figures.
 | debug halt: registered halt request to halted (typical / worst) | - | 1 / 5 cycles | `make test-top` (`dbg_halt`) |
 | debug resume: registered resume request to the first retirement (typical / worst) | - | 8 / 17 cycles | `make test-top` (`dbg_halt`) |
 | debug abstract command, BUSY high: GPR / CSR / TCM read / TCM write / peripheral read / AXI memory read (hit / miss, ftl) | - | 8 / 14 / 16 / 17 / 19 / 16 / 29 cycles (all but GPR 2 more than while every CSR write refetched: see Known issues) | `make test-top` (`dbg_abs_lat`) |
-| split-lock, lock mode: existing top-level tests on `ib_top_ls` (ftl / channel) | no mismatch | 11 of 11 / 11 of 11 pass with no mismatch and the self-test passing after every reset | `make test-ls` |
-| split-lock: fault injection, detection from the divergent output (ftl / channel) | <= LsDelay + 2 = 4 cycles | 7 / 6 of 30 injections reached an output, all detected, worst 4 cycles (complex 0; 2 from complex 1); 23 / 24 reached no output in 1500 cycles | `make test-ls` (`ls_inject`) |
+| split-lock, lock mode: existing top-level tests on `ib_top_ls` (ftl / channel) | no mismatch | 11 of 11 / 10 of 11 pass with no mismatch and the self-test passing after every reset (channel `dbg_halt:c_mix` fails at the first clock edge, see Known issues) | `make test-ls` |
+| split-lock: fault injection, detection from the divergent output (ftl / channel) | <= LsDelay + 2 = 4 cycles | 7 / 6 of 30 injections reached an output, all detected, worst 4 cycles (complex 0; 2 from complex 1); 23 / 24 reached no output in 1500 cycles; measured before the fault collector's per-detector event ports: on the landed source `ls_inject` fails its NMI check (Known issues) | `make test-ls` (`ls_inject`) |
 | RTL line and branch coverage, every top-level test of both configurations | >= 90% | 98.9% of line points, 96.9% of branch points, no exclusion | `make coverage` |
 | planted one-line RTL faults killed (30 drawn, doc/mutants.rst) | each killed or proved equivalent, at most two waived | 11 killed, 1 waived, 18 open (not run, survived, or killed on an earlier source: Known issues) | `make mutants` |
 | core clock (ftl, after synthesis, before placement; source before the redirect rework, not rerun) | 425 MHz (2353 ps) | met: setup slack +9.3 ps (WC, 426.7 MHz; from inputs +859.1 ps), hold +28.7 ps (BC); 249,356 cells and 92 macros; no layout run | `make synth` |
 | core clock (ftl, unit hierarchy kept, before placement) | 425 MHz (2353 ps) | missed: setup slack -276.1 ps (WC, 380.4 MHz; 2868 failing endpoints: 2585 on the D-cache eviction address to LSU reservation to commit interrupt decision chain, 242 from fetch's redirect copy into the ITCM write-data multiplexer and the return stack); from inputs +911.9 ps; hold +30.8 ps (BC); 305,601 cells and 92 macros | `make synth-hier` |
+| channel layout, unit by unit (routed, WC setup / BC hold) | every unit routed, no DRC, no negative slack | 5 of 22 units run to the end, all met (worst setup +363.5 ps, `ib_tcm_regs`; worst hold +28.4 ps, `ib_irq_ctrl`); `ib_ex_stage` -476.6 ps at its EX-to-ME outputs before routing ended; the rest not run or stopped (doc/implementation.rst) | `make pnr-<unit>` |
 
 ## Build and test
 
@@ -200,5 +203,8 @@ Verilator C++ builds), then runs `make lint`, `make elab`, `make test`, `make co
 
 See `doc/known_issues.rst` for the full list. In short: 425 MHz was met by the flat synthesis
 of the source before the redirect rework and is missed with the unit hierarchy kept (-276.1 ps
-after the rework); the layout is not part of CI; part of the 30 planted faults of the mutants
-stage are not confirmed by a run yet.
+after the rework); the worst single mispredict from the I-cache is five cycles; the channel
+layout has run for 5 of its 22 units and is not part of CI; 18 of the 30 planted faults of the
+mutants stage are open; `trace_filter`, `ls_inject` and one lock-mode test fail (listed); split
+mode of `ib_top_ls` is not tested beyond lint and elab; the cache unit benches do not build on
+the per-detector event ports yet; the two-line write-back buffer is not built.
