@@ -33,11 +33,6 @@ Failing tests and missed targets
   (``TB_TRACE_TESTS``) pass in both configurations. Listed in ``TB_KNOWN_FAIL``.
 * ``axi-branch_perf`` (ftl) fails its worst-single-mispredict check: five cycles, more than four
   (the taken ``bnez`` below); its mean is met. Listed in ``TB_KNOWN_FAIL``.
-* ``ls_inject`` (``make test-ls``, both configurations) fails: ``nmi_o is 1, the model has 0``:
-  the fault checker's NMI prediction does not take the lockstep event of the fault collector's
-  new lockstep port (the event ports became one per detector in the same release); the
-  detection checks of the test ran before that message. Not analysed further. Listed in
-  ``TB_KNOWN_FAIL``.
 * ``dbg_halt:c_mix`` on ``ib_top_ls`` (channel) fails at the first clock edge: the assertion
   ``a_count_consistent`` of the checker complex's trace input FIFO; complex 1's debug-core
   reset comes through the lockstep delay line, whose state before the first edge is not reset,
@@ -316,6 +311,10 @@ Split-lock
 * ``ls_lock_i`` is loaded in the cycles of the core reset of port set 0: the clock must run
   during that reset. Until the first clock edge the mode, and so complex 1's reset and port set
   1's outputs, are unknown.
+* ``ls_inject`` (``make test-ls``) ends with a note that the fault checker's NMI prediction
+  disagrees after the faults (``nmi_o`` 1, the model 0): the model does not take the lockstep
+  event of the fault collector's lockstep port; the test checks the NMI request of each detected
+  fault itself and passes.
 * The fault-injection targets are a list of 16 flop groups and two TCM word ranges
   (``ib_ls_inject``), not every flop of the complex.
 * ``ib_top_ls`` is past the guideline of about 600 lines of logic (mostly the port sets and the

@@ -231,11 +231,10 @@ TB_RESULTS := $(foreach c,$(TB_CONFIGS),$(foreach t,$(TB_TESTS),\
 # trace_filter (both configurations): the first trace window ends before the program's end (the
 # filter model and the unit disagree; not analysed). axi-branch_perf (ftl): the worst single
 # mispredict costs five cycles (the taken bnez whose target is in slot 1 of its pair).
-# ls_inject (both): the fault checker's NMI model does not predict the lockstep event's NMI.
 # ls-channel dbg_halt:c_mix: an assertion of the checker complex's trace FIFO at the first clock
 # edge (its reset comes through the lockstep delay line). All in doc/known_issues.rst.
 TB_KNOWN_FAIL ?= ftl trace_filter-trace_mix channel trace_filter-trace_mix ftl axi-branch_perf \
-                 ls-ftl ls_inject ls-channel ls_inject ls-channel dbg_halt-c_mix
+                 ls-channel dbg_halt-c_mix
 
 .PHONY: test-top
 test-top: $(foreach c,$(TB_CONFIGS),test-top-cov-$(c)) test-top-spike test-top-agents

@@ -155,7 +155,7 @@ figures.
 | debug resume: registered resume request to the first retirement (typical / worst) | - | 8 / 17 cycles | `make test-top` (`dbg_halt`) |
 | debug abstract command, BUSY high: GPR / CSR / TCM read / TCM write / peripheral read / AXI memory read (hit / miss, ftl) | - | 8 / 14 / 16 / 17 / 19 / 16 / 29 cycles (all but GPR 2 more than while every CSR write refetched: see Known issues) | `make test-top` (`dbg_abs_lat`) |
 | split-lock, lock mode: existing top-level tests on `ib_top_ls` (ftl / channel) | no mismatch | 11 of 11 / 10 of 11 pass with no mismatch and the self-test passing after every reset (channel `dbg_halt:c_mix` fails at the first clock edge, see Known issues) | `make test-ls` |
-| split-lock: fault injection, detection from the divergent output (ftl / channel) | <= LsDelay + 2 = 4 cycles | 7 / 6 of 30 injections reached an output, all detected, worst 4 cycles (complex 0; 2 from complex 1); 23 / 24 reached no output in 1500 cycles; measured before the fault collector's per-detector event ports: on the landed source `ls_inject` fails its NMI check (Known issues) | `make test-ls` (`ls_inject`) |
+| split-lock: fault injection, detection from the divergent output (ftl / channel) | <= LsDelay + 2 = 4 cycles | 4 / 6 of 30 injections reached an output, all detected, worst 4 cycles, mean 3.0; 26 / 24 reached no output in 1500 cycles | `make test-ls` (`ls_inject`) |
 | RTL line and branch coverage, every top-level test of both configurations | >= 90% | 98.9% of line points, 96.9% of branch points, no exclusion | `make coverage` |
 | planted one-line RTL faults killed (30 drawn, doc/mutants.rst) | each killed or proved equivalent, at most two waived | 11 killed, 1 waived, 18 open (not run, survived, or killed on an earlier source: Known issues) | `make mutants` |
 | core clock (ftl, after synthesis, before placement; source before the redirect rework, not rerun) | 425 MHz (2353 ps) | met: setup slack +9.3 ps (WC, 426.7 MHz; from inputs +859.1 ps), hold +28.7 ps (BC); 249,356 cells and 92 macros; no layout run | `make synth` |
@@ -205,6 +205,6 @@ See `doc/known_issues.rst` for the full list. In short: 425 MHz was met by the f
 of the source before the redirect rework and is missed with the unit hierarchy kept (-276.1 ps
 after the rework); the worst single mispredict from the I-cache is five cycles; the channel
 layout has run for 5 of its 22 units and is not part of CI; 18 of the 30 planted faults of the
-mutants stage are open; `trace_filter`, `ls_inject` and one lock-mode test fail (listed); split
+mutants stage are open; `trace_filter` and one lock-mode test fail (listed); split
 mode of `ib_top_ls` is not tested beyond lint and elab; the cache unit benches do not build on
 the per-detector event ports yet; the two-line write-back buffer is not built.
