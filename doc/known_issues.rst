@@ -62,15 +62,13 @@ Failing tests and missed targets
   is written, not run).
 
 * Mutants stage (``make mutants``, :doc:`mutants`): of the 30 faults (27 drawn on one commit, three
-  drawn again after a merge changed their lines), 11 are killed on a source whose file of the
-  fault is the landed one, 1 is waived and 18 are open: M12 survived its test; M13, M17, M21,
-  M24, M27, M29 and M30 were never run; M01, M03, M04, M06, M07, M11, M16, M18, M25 and M26 were
-  killed on an earlier source, but their files changed before landing (the I-cache, D-cache,
-  fetch, fault-collector, debug, commit and TCM work) and they were not run again on it. The
-  stage reports an open row as OPEN with its verdict without failing; an open row that survives
-  needs a new test, a stronger check, a proof of equivalence or the last waiver. The stage's
-  time was not measured apart (estimate from the per-fault figures: 35 to 40 minutes on a
-  shared machine), above the half hour the requirements aim at for the whole of ``.ci/run``.
+  drawn again after a merge changed their lines), 25 are killed on the landed source, 1 is
+  waived (M05) and 4 are open because they survived their tests there: M12 (``prog:traps``),
+  M22 (``reset_traffic``; killed on an earlier source by an SVA at cycle 12), M24
+  (``prog:periph``) and M27 (``irq_rand``). Each needs a new test, a stronger check, a proof of
+  equivalence or the last waiver; the stage reports an open row as OPEN with its verdict without
+  failing. The whole ``.ci/run`` took 33 minutes on the shared machine, the stage 15.5 of them
+  (30 faults, four at a time), above the half hour the requirements aim at.
 * The unit benches of the I-cache and the D-cache (``make test-icache``, ``make test-dcache``,
   both configurations) were written and passed against the caches' ports before the per-detector
   error-event ports landed (``err_valid_o``/``err_o`` became one per detector, ``err_lost_o``

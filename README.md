@@ -157,7 +157,7 @@ figures.
 | split-lock, lock mode: existing top-level tests on `ib_top_ls` (ftl / channel) | no mismatch | 11 of 11 / 10 of 11 pass with no mismatch and the self-test passing after every reset (channel `dbg_halt:c_mix` fails at the first clock edge, see Known issues) | `make test-ls` |
 | split-lock: fault injection, detection from the divergent output (ftl / channel) | <= LsDelay + 2 = 4 cycles | 4 / 6 of 30 injections reached an output, all detected, worst 4 cycles, mean 3.0; 26 / 24 reached no output in 1500 cycles | `make test-ls` (`ls_inject`) |
 | RTL line and branch coverage, every top-level test of both configurations | >= 90% | 98.9% of line points, 96.9% of branch points, no exclusion | `make coverage` |
-| planted one-line RTL faults killed (30 drawn, doc/mutants.rst) | each killed or proved equivalent, at most two waived | 11 killed, 1 waived, 18 open (not run, survived, or killed on an earlier source: Known issues) | `make mutants` |
+| planted one-line RTL faults killed (30 drawn, doc/mutants.rst) | each killed or proved equivalent, at most two waived | 25 killed, 1 waived, 4 open (survived their tests: Known issues); the stage took 929 s of a 33-minute `.ci/run` | `make mutants` |
 | core clock (ftl, after synthesis, before placement; source before the redirect rework, not rerun) | 425 MHz (2353 ps) | met: setup slack +9.3 ps (WC, 426.7 MHz; from inputs +859.1 ps), hold +28.7 ps (BC); 249,356 cells and 92 macros; no layout run | `make synth` |
 | core clock (ftl, unit hierarchy kept, before placement) | 425 MHz (2353 ps) | missed: setup slack -276.1 ps (WC, 380.4 MHz; 2868 failing endpoints: 2585 on the D-cache eviction address to LSU reservation to commit interrupt decision chain, 242 from fetch's redirect copy into the ITCM write-data multiplexer and the return stack); from inputs +911.9 ps; hold +30.8 ps (BC); 305,601 cells and 92 macros | `make synth-hier` |
 | channel layout, unit by unit (routed, WC setup / BC hold) | every unit routed, no DRC, no negative slack | 5 of 22 units run to the end, all met (worst setup +363.5 ps, `ib_tcm_regs`; worst hold +28.4 ps, `ib_irq_ctrl`); `ib_ex_stage` -476.6 ps at its EX-to-ME outputs before routing ended; the rest not run or stopped (doc/implementation.rst) | `make pnr-<unit>` |
@@ -204,7 +204,7 @@ Verilator C++ builds), then runs `make lint`, `make elab`, `make test`, `make co
 See `doc/known_issues.rst` for the full list. In short: 425 MHz was met by the flat synthesis
 of the source before the redirect rework and is missed with the unit hierarchy kept (-276.1 ps
 after the rework); the worst single mispredict from the I-cache is five cycles; the channel
-layout has run for 5 of its 22 units and is not part of CI; 18 of the 30 planted faults of the
-mutants stage are open; `trace_filter` and one lock-mode test fail (listed); split
+layout has run for 5 of its 22 units and is not part of CI; 4 of the 30 planted faults of the
+mutants stage survive their tests; `trace_filter` and one lock-mode test fail (listed); split
 mode of `ib_top_ls` is not tested beyond lint and elab; the cache unit benches do not build on
 the per-detector event ports yet; the two-line write-back buffer is not built.
