@@ -193,22 +193,20 @@ options, the one test) two faults at a time, ``TB_JOBS=2``, load average 11 to 1
   the three rows drawn again run first (``rand``, ``dc_envcfg``, ``fault_log``: each passes;
   258 s with the build): M14 killed (227 s), M09 killed (96 s), M19 killed (174 s).
 
-Stage time: not measured on all 30 faults, and ``.ci/run`` not run. The figures above give
-the estimate: a faulty copy's build and test took 96 to 279 s in this round (157 to 364 s in
-the first; 8 to 11 minutes when the fault changes the generated model's root class), the base
-build of the testbench and programs 261 s with two jobs, the slowest reference tests 111 s
-(``irq_rand``) and 76 s (``dc_rand``) at -O0. In CI (8 free cores: four faults at a time, the
-base build with every core), about 4 to 6 minutes for the base and the references and about 30
-minutes for the 30 faults (30 x 4 minutes / 4), so about 35 to 40 minutes for the stage and
-about an hour for ``.ci/run`` with the earlier stages' 20 to 25 minutes (the first round's
-estimate, not measured here; ``make formal`` alone takes about 3.5 minutes): within its two-hour
-limit, above the half hour the requirements aim at. A fault that hangs in a test without a
-tight cycle limit costs up to the 900 s wall-clock limit more (and is no kill).
+Third round, the stage in ``.ci/run`` on a clean clone of the landed source (every row, four
+faults at a time, ``TB_JOBS=2``, the shared machine): 30 faults in 929 s; the whole ``.ci/run``
+took 33 minutes (lint 43 s, elab 50 s, test 891 s, coverage 25 s, formal 24 s, mutants the
+rest). The rows that were open because their files changed before landing were killed there
+(M01, M03, M04, M06, M07, M11, M16, M18, M25, M26), and so were M13, M17, M21, M29 and M30;
+M22, killed on the first round's source by ``a_entry_is_store`` at cycle 12, survived
+``reset_traffic`` on the landed one; M24 (``prog-periph``) and M27 (``irq_rand``) survived; M12
+survived again. The table holds the verdicts of this run.
 
 Survivors
 ---------
 
-Two faults run so far survived their tests; one is waived (one of the at most two waivers):
+Five faults survived their tests on the landed source; one is waived (one of the at most two
+waivers), four are open (M12 below; M22, M24 and M27 not analysed yet):
 
 M05, waived: the reset value of the TCM response flag of the load unit (``ib_lsu_ld``)
   The fault resets ``tcm_want_q`` (the TCM response of this cycle is the ME load's data) to 1
@@ -228,9 +226,8 @@ M12, open (survived, not waived): a compressed instruction's original word keeps
   program with an illegal compressed instruction followed by a nonzero halfword should kill it; not
   written yet), or never (then the fault is equivalent and needs an eqy proof). The row stays open.
 
-The other open rows may still survive when CI first runs them; a survivor then gets a new test or a
-stronger check (or a proof of equivalence with eqy), or is the second and last waiver, with its
-reason in this chapter.
+Each open survivor gets a new test or a stronger check (or a proof of equivalence with eqy), or is
+the second and last waiver, with its reason in this chapter.
 
 Two faults are killed by a proof instead of a simulation (their cells have no unit bench and
 their proofs exercise every case): M15 (the timeout cell's injection taken only when armed
