@@ -297,11 +297,12 @@ ib_fault_wdt          1,533   203.4      45.4    +1302.6     +30.4      0       
 
 Slacks in ps. Failing or not run, with the reason:
 
-* ``ib_ex_stage`` (22,972 cells before placement): ran to detailed routing; the timing repair
-  after placement and global routing ended at -476.6 ps worst setup slack, on ``me_o`` (the EX
-  results and addresses, combinational from the ALUs and the address adder, registered in
-  ``ib_me_stage``): the EX to ME boundary is past the 30 % budget and needs its register on the
-  EX side. Its routing had not finished when the figures above were taken.
+* ``ib_ex_stage`` (22,972 cells before placement, 25,131 placed): detailed routing ended with
+  0 violations (its route log); the run was stopped before the final report, so its routed
+  timing is not measured. After global routing the flow's metrics give -476.7 ps worst setup
+  slack, on ``me_o`` (the EX results and addresses, combinational from the ALUs and the address
+  adder, registered in ``ib_me_stage``), and +51.9 ps hold: the EX to ME boundary is past the
+  30 % budget and needs its register on the EX side.
 * ``ib_axi_imaster`` and ``ib_dcache`` do not elaborate as the flow's top: their AXI channel
   type parameters default to ``logic`` (``ib_complex`` sets them), so the unit alone has no
   channel fields. Needs meaningful defaults of those type parameters.

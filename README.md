@@ -160,7 +160,7 @@ figures.
 | planted one-line RTL faults killed (30 drawn, doc/mutants.rst) | each killed or proved equivalent, at most two waived | 25 killed, 1 waived, 4 open (survived their tests: Known issues); the stage took 929 s of a 33-minute `.ci/run` | `make mutants` |
 | core clock (ftl, after synthesis, before placement; source before the redirect rework, not rerun) | 425 MHz (2353 ps) | met: setup slack +9.3 ps (WC, 426.7 MHz; from inputs +859.1 ps), hold +28.7 ps (BC); 249,356 cells and 92 macros; no layout run | `make synth` |
 | core clock (ftl, unit hierarchy kept, before placement) | 425 MHz (2353 ps) | missed: setup slack -276.1 ps (WC, 380.4 MHz; 2868 failing endpoints: 2585 on the D-cache eviction address to LSU reservation to commit interrupt decision chain, 242 from fetch's redirect copy into the ITCM write-data multiplexer and the return stack); from inputs +911.9 ps; hold +30.8 ps (BC); 305,601 cells and 92 macros | `make synth-hier` |
-| channel layout, unit by unit (routed, WC setup / BC hold) | every unit routed, no DRC, no negative slack | 5 of 22 units run to the end, all met (worst setup +363.5 ps, `ib_tcm_regs`; worst hold +28.4 ps, `ib_irq_ctrl`); `ib_ex_stage` -476.6 ps at its EX-to-ME outputs before routing ended; the rest not run or stopped (doc/implementation.rst) | `make pnr-<unit>` |
+| channel layout, unit by unit (routed, WC setup / BC hold) | every unit routed, no DRC, no negative slack | 5 of 22 units run to the end, all met (worst setup +363.5 ps, `ib_tcm_regs`; worst hold +28.4 ps, `ib_irq_ctrl`); `ib_ex_stage` routed with no DRC but -476.7 ps at its EX-to-ME outputs after global routing (final report not reached); the rest not run or stopped (doc/implementation.rst) | `make pnr-<unit>` |
 
 ## Build and test
 
