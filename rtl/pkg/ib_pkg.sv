@@ -57,6 +57,13 @@ package ib_pkg;
     // Instruction trace
     int unsigned TraceBufBytes;       // trace buffer, a power of two, 1 KiB to 64 KiB
     int unsigned TraceFifoEntries;    // encoder input FIFO, a power of two, at least 2
+    // Next-release features
+    bit          HasFpu;              // single-precision floating point (RV32F)
+    int unsigned PmaRegions;          // non-cacheable attribute regions in AXI memory
+    int unsigned ExclMonitors;        // AXI slave exclusive monitors, one per AXI ID
+    int unsigned L2Bytes;             // cluster L2 capacity (ib_cluster only)
+    int unsigned L2Ways;
+    int unsigned L2Mshrs;             // L2 misses outstanding toward its AXI master
   } ib_cfg_t;
 
   localparam ib_cfg_t IbCfgFtl = '{
@@ -96,7 +103,13 @@ package ib_pkg;
       PeriphTimeoutReset: 32'd256,
       RetireWdtReset: 32'd1048576,
       TraceBufBytes: 8 * 1024,
-      TraceFifoEntries: 8
+      TraceFifoEntries: 8,
+      HasFpu: 1'b1,
+      PmaRegions: 4,
+      ExclMonitors: 4,
+      L2Bytes: 256 * 1024,
+      L2Ways: 8,
+      L2Mshrs: 8
   };
 
   localparam ib_cfg_t IbCfgChannel = '{
@@ -136,7 +149,13 @@ package ib_pkg;
       PeriphTimeoutReset: 32'd256,
       RetireWdtReset: 32'd1048576,
       TraceBufBytes: 1024,
-      TraceFifoEntries: 4
+      TraceFifoEntries: 4,
+      HasFpu: 1'b0,
+      PmaRegions: 2,
+      ExclMonitors: 2,
+      L2Bytes: 32 * 1024,
+      L2Ways: 4,
+      L2Mshrs: 4
   };
 
   // The build selects the default configuration of ib_top: define IB_CFG_CHANNEL for channel.
