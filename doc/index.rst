@@ -27,6 +27,7 @@ SECDED, and AXI4 ports, for the firmware of SSD controllers.
    tcm
    fault
    lockstep
+   coherence
    common_cells
    refmodel
    verification

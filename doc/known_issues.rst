@@ -80,6 +80,11 @@ Failing tests and missed targets
 Features not built
 ------------------
 
+* Coherent L1 interface (:doc:`coherence`): the channels, transactions, states and rules are
+  defined with their encodings and payload structs; the caches still speak AXI through the
+  instruction and data masters (no MESI states, no snoop port, no bridges), and the two-core
+  cluster with its L2 is not built.
+
 * Formal proofs of the I-cache's and the D-cache's control.
 * The layout (``make pnr``) is not part of CI; CI runs lint, elab, test, coverage, formal and
   mutants.

@@ -1,6 +1,7 @@
 +incdir+rtl/pkg
 rtl/pkg/ib_isa_pkg.sv
 rtl/pkg/ib_pkg.sv
+rtl/pkg/ib_coh_pkg.sv
 -f rtl/common.f
 -f rtl/dcache.f
 -f rtl/tcm.f
