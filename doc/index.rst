@@ -17,6 +17,7 @@ SECDED, and AXI4 ports, for the firmware of SSD controllers.
    icache
    decode
    exec_units
+   fpu
    lsu
    dcache
    csr
