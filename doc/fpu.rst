@@ -90,7 +90,7 @@ field       width       meaning
 ``tag``     6           the core's identifier of the instruction, returned unchanged
 ==========  ==========  ===================================================================
 
-The struct is packed in the order above, ``op`` in the most significant bits (88 bits in all).
+The struct is packed in the order above, ``op`` in the most significant bits (115 bits in all).
 
 Response struct ``ib_fpu_rsp_t``
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -14,7 +14,6 @@ package ib_fpu_pkg;
   localparam int unsigned FpuLatDiv = 16;
   localparam int unsigned FpuLatMisc = 2;
   localparam int unsigned FpuDivBusy = 13;  // cycles after a divide start the divider refuses
-  localparam int unsigned FpuFlagsW = 5;
 
   localparam logic [31:0] FpuCanonNan = 32'h7fc0_0000;
   localparam logic [31:0] FpuMaxFinite = 32'h7f7f_ffff;  // without sign
@@ -80,13 +79,13 @@ package ib_fpu_pkg;
   // Interface structs
   // ---------------------------------------------------------------------------------------------
   typedef struct packed {
-    ib_fpu_op_e               op;
-    ib_fpu_rm_e               rm;   // resolved rounding mode
-    logic [31:0]              a;    // rs1 (FP), or the integer rs1 of FMV.W.X / FCVT.S.W[U]
-    logic [31:0]              b;    // rs2 (FP)
-    logic [31:0]              c;    // rs3 (FP)
-    logic [4:0]               rd;   // destination register
-    logic [FpuTagW-1:0]       tag;  // the core's identifier, returned in the response
+    ib_fpu_op_e         op;
+    ib_fpu_rm_e         rm;   // resolved rounding mode
+    logic [31:0]        a;    // rs1 (FP), or the integer rs1 of FMV.W.X / FCVT.S.W[U]
+    logic [31:0]        b;    // rs2 (FP)
+    logic [31:0]        c;    // rs3 (FP)
+    logic [4:0]         rd;   // destination register
+    logic [FpuTagW-1:0] tag;  // the core's identifier, returned in the response
   } ib_fpu_req_t;
 
   typedef struct packed {
@@ -110,13 +109,82 @@ package ib_fpu_pkg;
     logic [FpuTagW-1:0] tag;
   } ib_fpu_id_t;
 
+  // Kill window of a flush: the operations with sequence numbers from..from+count-1 (modulo
+  // 2^FpuSeqW) are not committed after this cycle's commit and die when flush is set.
+  typedef struct packed {
+    logic                     flush;
+    logic [FpuSeqW-1:0] from;
+    logic [FpuSeqW:0]         count;
+  } ib_fpu_kill_t;
+
+  function automatic logic fpu_killed(ib_fpu_kill_t k, logic [FpuSeqW-1:0] seq);
+    logic [FpuSeqW-1:0] distance;
+    distance = seq - k.from;
+    return k.flush && ({1'b0, distance} < k.count);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // FMA pipe stage payloads (window: 74 bits, product 2^0 at bit 46, addend hidden bit at 73)
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned FmaWinW = 74;
+  localparam int unsigned FmaShiftW = 7;  // addend alignment distance, saturated to 74
+  localparam int unsigned FmaExpW = 10;  // signed exponents (biased, subnormal exponent 1)
+
+  // Common fields carried from S1 to S5
+  typedef struct packed {
+    ib_fpu_id_t                id;
+    ib_fpu_rm_e                rm;
+    logic                      spec;        // special result (NaN, infinity, invalid)
+    logic [31:0]               spec_res;
+    ib_fpu_flags_t             spec_flags;
+    logic                      sign_p;      // product sign (after the operation's negation)
+    logic                      sign_c;      // addend sign (after negation)
+    logic                      zero_sign;   // sign of an exact zero result
+    logic                      far_tiny;    // no addend, product below half the least subnormal
+    logic signed [FmaExpW-1:0] e_top;       // exponent of window bit 73
+  } ib_fpu_fma_ctl_t;
+
+  typedef struct packed {
+    ib_fpu_fma_ctl_t      ctl;
+    logic [31:0]          pp_ll;  // sig_a[15:0]  * sig_b[15:0]
+    logic [23:0]          pp_lh;  // sig_a[15:0]  * sig_b[23:16]
+    logic [23:0]          pp_hl;  // sig_a[23:16] * sig_b[15:0]
+    logic [15:0]          pp_hh;  // sig_a[23:16] * sig_b[23:16]
+    logic [23:0]          sig_c;  // addend significand
+    logic [FmaShiftW-1:0] shift;  // addend right shift into the window
+  } ib_fpu_fma_s1_t;
+
+  typedef struct packed {
+    ib_fpu_fma_ctl_t    ctl;
+    logic [47:0]        prod;    // product significand, 2^0 at bit 46
+    logic [FmaWinW-1:0] add_w;   // aligned addend
+    logic               add_st;  // addend bits shifted out of the window
+  } ib_fpu_fma_s2_t;
+
+  typedef struct packed {
+    ib_fpu_fma_ctl_t    ctl;
+    logic               sign;     // sign of the sum
+    logic [FmaWinW:0]   sum_mag;  // magnitude of the sum: window and sticky bit 0
+    logic [FmaWinW-1:0] limit;    // one-hot: leading-zero count limit (subnormal position)
+  } ib_fpu_fma_s3_t;
+
+  typedef struct packed {
+    ib_fpu_fma_ctl_t           ctl;
+    logic                      sign;
+    logic                      zero;    // exact zero sum
+    logic [23:0]               sig;     // normalized significand (bit 23 clear: subnormal)
+    logic                      guard;
+    logic                      round;   // bit below the guard (tininess after rounding)
+    logic                      sticky;
+    logic signed [FmaExpW-1:0] e_res;   // exponent of sig[23]
+  } ib_fpu_fma_s4_t;
+
   // ---------------------------------------------------------------------------------------------
   // Operation properties
   // ---------------------------------------------------------------------------------------------
   function automatic ib_fpu_dp_e fpu_datapath(ib_fpu_op_e op);
     unique case (op)
-      FPU_FMADD, FPU_FMSUB, FPU_FNMSUB, FPU_FNMADD, FPU_FADD, FPU_FSUB, FPU_FMUL:
-      return FPU_DP_FMA;
+      FPU_FMADD, FPU_FMSUB, FPU_FNMSUB, FPU_FNMADD, FPU_FADD, FPU_FSUB, FPU_FMUL: return FPU_DP_FMA;
       FPU_FDIV, FPU_FSQRT: return FPU_DP_DIV;
       FPU_FSGNJ, FPU_FSGNJN, FPU_FSGNJX, FPU_FMIN, FPU_FMAX, FPU_FEQ, FPU_FLT, FPU_FLE,
           FPU_FCLASS, FPU_FMV_X_W, FPU_FMV_W_X, FPU_FCVT_W_S, FPU_FCVT_WU_S, FPU_FCVT_S_W,
@@ -136,13 +204,13 @@ package ib_fpu_pkg;
   // Classification of a single-precision value
   // ---------------------------------------------------------------------------------------------
   typedef struct packed {
-    logic zero;
-    logic subnormal;
-    logic normal;
-    logic inf;
-    logic nan;
-    logic snan;
-    logic qnan;
+    logic           zero;
+    logic           subnormal;
+    logic           normal;
+    logic infinite;
+    logic           nan;
+    logic           snan;
+    logic           qnan;
   } ib_fpu_class_t;
 
   function automatic ib_fpu_class_t fpu_classify(logic [31:0] x);
@@ -156,7 +224,7 @@ package ib_fpu_pkg;
     cl.zero      = exp_zero && frac_zero;
     cl.subnormal = exp_zero && !frac_zero;
     cl.normal    = !exp_zero && !exp_ones;
-    cl.inf       = exp_ones && frac_zero;
+    cl.infinite  = exp_ones && frac_zero;
     cl.nan       = exp_ones && !frac_zero;
     cl.snan      = exp_ones && !frac_zero && !x[22];
     cl.qnan      = exp_ones && x[22];

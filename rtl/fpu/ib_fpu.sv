@@ -1,0 +1,274 @@
+// ib_fpu: single-precision floating-point unit (RV32F arithmetic, conversions, moves, compares).
+// Function: dispatches each request to the FMA pipe (latency 5), the divide/square-root unit
+//   (16) or the misc unit (2); reserves the completion cycle of every operation so that at most
+//   one completes per cycle; numbers the operations for commit and flush; holds completed
+//   results in the completion queue until their operation is committed.
+// Handshakes: req_valid_i/req_ready_o (req_ready_o combinational from req_i.op and registered
+//   state only); rsp_valid_o/rsp_ready_i (rsp_valid_o combinational from commit_i and flush_i,
+//   rsp_o from registers); commit_i and flush_i are taken every cycle.
+// Latency: request cycle t to response cycle t + 5 / 16 / 2 when committed by then and the
+//   queue is empty; see the FP unit chapter. The unit exists only with Cfg.HasFpu.
+module ib_fpu
+  import ib_pkg::*;
+  import ib_fpu_pkg::*;
+#(
+    parameter ib_cfg_t Cfg   = IbCfgDefault,
+    parameter type     req_t = ib_fpu_req_t,
+    parameter type     rsp_t = ib_fpu_rsp_t
+) (
+    // Clock and reset
+    input  logic clk_i,
+    input  logic rst_ni,
+    // Request (EX)
+    input  logic req_valid_i,  // a request is presented
+    output logic req_ready_o,  // the request's operation can be taken in this cycle
+    input  req_t req_i,
+    // Response
+    output logic rsp_valid_o,  // a committed operation's result
+    input  logic rsp_ready_i,
+    output rsp_t rsp_o,
+    // Commit and flush (WB)
+    input  logic commit_i,     // the oldest uncommitted operation commits
+    input  logic flush_i,      // kill every uncommitted operation
+    // Status
+    output logic idle_o        // no operation outstanding
+);
+
+  if (!Cfg.HasFpu) begin : g_cfg_err
+    $error("ib_fpu: the configuration has no FPU (HasFpu off): do not instantiate the unit");
+  end
+  if ($bits(req_t) != $bits(ib_fpu_req_t)) begin : g_req_err
+    $error("ib_fpu: req_t must have the layout of ib_fpu_req_t");
+  end
+
+  ib_fpu_req_t req;
+  assign req = ib_fpu_req_t'(req_i);
+
+  // ---------------------------------------------------------------------------------------------
+  // Sequence numbers: issue (next to give) and commit (oldest uncommitted) pointers
+  // ---------------------------------------------------------------------------------------------
+  logic         [FpuSeqW-1:0] issue_ptr_q;
+  logic         [FpuSeqW-1:0] commit_ptr_q;
+  logic         [FpuSeqW-1:0] commit_ptr_d;
+  logic         [  FpuSeqW:0] ucount;  // uncommitted operations (before this cycle's commit)
+  ib_fpu_kill_t               kill;
+
+  assign ucount       = {1'b0, issue_ptr_q - commit_ptr_q};
+  assign commit_ptr_d = commit_ptr_q + FpuSeqW'(commit_i);
+  always_comb begin
+    kill.flush = flush_i;
+    kill.from  = commit_ptr_d;
+    kill.count = {1'b0, issue_ptr_q - commit_ptr_d};
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Acceptance: datapath, completion slot, divider and outstanding limit
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned ResW = FpuLatDiv;
+
+  ib_fpu_dp_e dp;
+  logic [ResW:1] res_q;  // res_q[k]: an operation completes k cycles from now
+  logic [ResW:1] res_d;
+  logic [ResW:2] res_new;
+  logic slot_free;
+  logic div_ready;
+  logic [4:0] fma_busy;
+  logic [1:0] misc_busy;
+  logic [2:0] div_busy;
+  logic [$clog2(FpuMaxOut+1)-1:0] cq_count;
+  logic [4:0] outstanding;
+  logic take;
+  logic enter;  // taken and not discarded by a flush
+
+  assign dp = fpu_datapath(req.op);
+
+  always_comb begin
+    res_new   = '0;
+    slot_free = 1'b0;
+    unique case (dp)
+      FPU_DP_FMA: begin
+        slot_free          = !res_q[FpuLatFma];
+        res_new[FpuLatFma] = 1'b1;
+      end
+      FPU_DP_DIV: begin
+        slot_free          = !res_q[FpuLatDiv] && div_ready;
+        res_new[FpuLatDiv] = 1'b1;
+      end
+      FPU_DP_MISC: begin
+        slot_free           = !res_q[FpuLatMisc];
+        res_new[FpuLatMisc] = 1'b1;
+      end
+      default: slot_free = 1'b0;
+    endcase
+  end
+
+  // Operations in the datapaths and results in the queue (dead ones included until dropped).
+  always_comb begin
+    outstanding = 5'(cq_count);
+    for (int unsigned i = 0; i < 5; i++) outstanding = outstanding + 5'(fma_busy[i]);
+    for (int unsigned i = 0; i < 2; i++) outstanding = outstanding + 5'(misc_busy[i]);
+    for (int unsigned i = 0; i < 3; i++) outstanding = outstanding + 5'(div_busy[i]);
+  end
+
+  assign req_ready_o = slot_free && (outstanding < 5'(FpuMaxOut));
+  assign take        = req_valid_i && req_ready_o;
+  assign enter       = take && !flush_i;
+
+  // The reservation of a discarded request stays, like the reservations of killed operations.
+  assign res_d       = {1'b0, res_q[ResW:2]} | (take ? {1'b0, res_new} : '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      res_q        <= '0;
+      issue_ptr_q  <= '0;
+      commit_ptr_q <= '0;
+    end else begin
+      res_q        <= res_d;
+      commit_ptr_q <= commit_ptr_d;
+      if (flush_i) begin
+        issue_ptr_q <= commit_ptr_d;
+      end else if (enter) begin
+        issue_ptr_q <= issue_ptr_q + FpuSeqW'(1);
+      end
+    end
+  end
+
+  ib_fpu_id_t id;
+  always_comb begin
+    id     = '0;
+    id.seq = issue_ptr_q;
+    id.rd  = req.rd;
+    id.tag = req.tag;
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Datapaths
+  // ---------------------------------------------------------------------------------------------
+  logic         fma_done_valid;
+  ib_fpu_done_t fma_done;
+  logic         div_done_valid;
+  ib_fpu_done_t div_done;
+  logic         misc_done_valid;
+  ib_fpu_done_t misc_done;
+
+  ib_fpu_fma #(
+      .Cfg(Cfg)
+  ) u_fma (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .kill_i      (kill),
+      .in_valid_i  (enter && (dp == FPU_DP_FMA)),
+      .op_i        (req.op),
+      .rm_i        (req.rm),
+      .a_i         (req.a),
+      .b_i         (req.b),
+      .c_i         (req.c),
+      .id_i        (id),
+      .done_valid_o(fma_done_valid),
+      .done_o      (fma_done),
+      .busy_o      (fma_busy)
+  );
+
+  ib_fpu_divsqrt #(
+      .Cfg(Cfg)
+  ) u_divsqrt (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .kill_i      (kill),
+      .in_valid_i  (enter && (dp == FPU_DP_DIV)),
+      .op_i        (req.op),
+      .rm_i        (req.rm),
+      .a_i         (req.a),
+      .b_i         (req.b),
+      .id_i        (id),
+      .ready_o     (div_ready),
+      .done_valid_o(div_done_valid),
+      .done_o      (div_done),
+      .busy_o      (div_busy)
+  );
+
+  ib_fpu_misc #(
+      .Cfg(Cfg)
+  ) u_misc (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .kill_i      (kill),
+      .in_valid_i  (enter && (dp == FPU_DP_MISC)),
+      .op_i        (req.op),
+      .rm_i        (req.rm),
+      .a_i         (req.a),
+      .b_i         (req.b),
+      .id_i        (id),
+      .done_valid_o(misc_done_valid),
+      .done_o      (misc_done),
+      .busy_o      (misc_busy)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Completion: one datapath at a time (reserved), into the completion queue
+  // ---------------------------------------------------------------------------------------------
+  logic         push_valid;
+  ib_fpu_done_t push;
+  always_comb begin
+    push_valid = fma_done_valid || div_done_valid || misc_done_valid;
+    if (fma_done_valid) begin
+      push = fma_done;
+    end else if (div_done_valid) begin
+      push = div_done;
+    end else begin
+      push = misc_done;
+    end
+  end
+
+  ib_fpu_cq #(
+      .Cfg  (Cfg),
+      .Depth(FpuMaxOut),
+      .rsp_t(rsp_t)
+  ) u_cq (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .commit_i    (commit_i),
+      .commit_ptr_i(commit_ptr_q),
+      .ucount_i    (ucount),
+      .kill_i      (kill),
+      .push_valid_i(push_valid),
+      .push_i      (push),
+      .rsp_valid_o (rsp_valid_o),
+      .rsp_ready_i (rsp_ready_i),
+      .rsp_o       (rsp_o),
+      .count_o     (cq_count)
+  );
+
+  assign idle_o = (outstanding == '0);
+
+  // ---------------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // The assertions read the asynchronous reset in disable iff; no logic samples it.
+  /* verilator lint_off SYNCASYNCNET */
+  a_op_legal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      req_valid_i |-> (dp != FPU_DP_NONE) && (req.rm <= FPU_RMM))
+  else $error("ib_fpu: request with operation %0d, rounding mode %0d", req.op, req.rm);
+  a_req_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_valid_i |-> !$isunknown(req.op))
+  else $error("ib_fpu: unknown request operation");
+  a_one_completion :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {fma_done_valid, div_done_valid, misc_done_valid}
+  ))
+  else $error("ib_fpu: two datapaths complete in one cycle");
+  a_commit_outstanding :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) commit_i |-> (ucount != '0))
+  else $error("ib_fpu: commit without an uncommitted operation");
+  a_outstanding_limit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) outstanding <= 5'(FpuMaxOut))
+  else $error("ib_fpu: %0d operations outstanding", outstanding);
+  a_ucount_limit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ucount <= (FpuSeqW + 1)'(FpuMaxOut))
+  else $error("ib_fpu: %0d uncommitted operations", ucount);
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule : ib_fpu
