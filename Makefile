@@ -1,7 +1,7 @@
 # Ibadan-CPU build entry points.
 #   make lint   Verilator -Wall and slang on both configurations, Verible format check
-#   make elab   Yosys (read_slang) reads ib_top and ib_top_ls per configuration: no latch, loop,
-#               undriven or multiply driven net
+#   make elab   Yosys (read_slang) reads ib_top and ib_top_ls per configuration, and the unit tops
+#               of UNIT_TOPS: no latch, loop, undriven or multiply driven net
 #   make test   unit and top-level self-checking tests (both configurations)
 #   make coverage  RTL line and branch coverage of the last make test, both configurations
 #   make formal SymbiYosys proofs of the small control blocks
@@ -18,6 +18,11 @@ NPROC      := $(shell nproc 2>/dev/null || echo 2)
 TOP        := ib_top
 # Tops checked by lint and elab: the core and the split-lock pair (same file list).
 TOPS       := ib_top ib_top_ls
+# Units checked by lint and elab as tops of their own, per configuration: the FP unit and its
+# register file (not instantiated by the core yet; built only with HasFpu, so ftl only).
+UNIT_TOPS_ftl     := ib_fpu ib_fpu_regfile
+UNIT_TOPS_channel :=
+UNIT_F            := rtl/fpu_unit.f
 TOP_F      := rtl/top.f
 SV_SOURCES := $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
 # RAM macros: behavioral models in simulation, black boxes in elaboration and synthesis.
@@ -40,12 +45,21 @@ lint-verilator-%:
 	  verilator --lint-only -Wall --top-module $$t $(call cfg_define,$*) \
 	    lint/verilator.vlt -f $(TOP_F); \
 	done
+	@set -e; for t in $(UNIT_TOPS_$*); do \
+	  echo "verilator --lint-only -Wall --top-module $$t $(call cfg_define,$*) ($(UNIT_F))"; \
+	  verilator --lint-only -Wall --top-module $$t $(call cfg_define,$*) \
+	    lint/verilator.vlt -f $(UNIT_F); \
+	done
 
 lint-slang: $(addprefix lint-slang-,$(CONFIGS))
 lint-slang-%:
 	@set -e; for t in $(TOPS); do \
 	  echo "slang --top $$t $(call cfg_slang,$*)"; \
 	  slang --top $$t $(call cfg_slang,$*) --error-limit=50 -f $(TOP_F); \
+	done
+	@set -e; for t in $(UNIT_TOPS_$*); do \
+	  echo "slang --top $$t $(call cfg_slang,$*) ($(UNIT_F))"; \
+	  slang --top $$t $(call cfg_slang,$*) --error-limit=50 -f $(UNIT_F); \
 	done
 
 lint-format:
@@ -65,6 +79,13 @@ elab-%:
 	    yosys -q -l $(BUILD_DIR)/elab/$*-$$t.log -c lint/elab.tcl; \
 	  echo "elab $$t $*: RAM macros instanced:"; \
 	  grep -E 'fakeram|fakeregfile' $(BUILD_DIR)/elab/$*-$$t.stat; \
+	done
+	@set -e; for t in $(UNIT_TOPS_$*); do \
+	  echo "elab $$t $* ($(UNIT_F))"; \
+	  TMPDIR=/tmp IB_ELAB_DEFINES="$(call cfg_slang,$*)" IB_ELAB_FILELIST=$(UNIT_F) \
+	    IB_ELAB_TOP=$$t IB_ELAB_BLACKBOXES="$(MACROS)" \
+	    IB_ELAB_REPORT=$(BUILD_DIR)/elab/$*-$$t.stat \
+	    yosys -q -l $(BUILD_DIR)/elab/$*-$$t.log -c lint/elab.tcl; \
 	done
 
 include dv/model/model.mk

@@ -8,6 +8,9 @@ lint_off -rule UNUSEDPARAM -file "*rtl/fault/ib_fault_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/fpu/ib_fpu_pkg.sv"
 // The FP classification reads the exponent and fraction of its operand, not the sign.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/fpu/ib_fpu_pkg.sv" -match "*function variable*'x'*"
+// The FP commit-state function reads the commit fields of the cycle's commit and flush, not the
+// flush.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fpu/ib_fpu_pkg.sv" -match "*function variable*'k'*"
 // The fault collector's log and windowed watchdog and the lockstep unit take the configuration
 // struct like every unit module but depend on none of its fields.
 lint_off -rule UNUSEDPARAM -file "*rtl/fault/ib_fault_log.sv" -match "*'Cfg'*"

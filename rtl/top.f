@@ -9,6 +9,7 @@ rtl/pkg/ib_pkg.sv
 -f rtl/irq.f
 -f rtl/fault.f
 -f rtl/trace.f
+-f rtl/fpu.f
 rtl/top/ib_core_clk_ctl.sv
 -f rtl/icache.f
 rtl/top/ib_dev_bridge.sv

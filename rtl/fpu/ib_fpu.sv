@@ -56,9 +56,9 @@ module ib_fpu
   assign ucount       = {1'b0, issue_ptr_q - commit_ptr_q};
   assign commit_ptr_d = commit_ptr_q + FpuSeqW'(commit_i);
   always_comb begin
-    kill.flush = flush_i;
-    kill.from  = commit_ptr_d;
-    kill.count = {1'b0, issue_ptr_q - commit_ptr_d};
+    kill.flush  = flush_i;
+    kill.commit = commit_i;
+    kill.ptr    = commit_ptr_q;
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -227,9 +227,6 @@ module ib_fpu
   ) u_cq (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .commit_i    (commit_i),
-      .commit_ptr_i(commit_ptr_q),
-      .ucount_i    (ucount),
       .kill_i      (kill),
       .push_valid_i(push_valid),
       .push_i      (push),

@@ -7,8 +7,8 @@
 // Handshakes: push_valid_i has no ready: the unit takes a request only while fewer than Depth
 //   operations are outstanding, so the queue never overflows (assertion). rsp_valid_o /
 //   rsp_ready_i: valid/ready, rsp_o stable while valid and not taken.
-// Latency: 0 (fall-through); rsp_valid_o is combinational from push_valid_i, commit_i and
-//   kill_i; rsp_o from push_i or the registers.
+// Latency: 0 (fall-through); rsp_valid_o is combinational from push_valid_i and kill_i (the
+//   commit and flush of the cycle); rsp_o from push_i or the registers.
 module ib_fpu_cq
   import ib_pkg::*;
   import ib_fpu_pkg::*;
@@ -19,22 +19,19 @@ module ib_fpu_cq
     localparam int unsigned CntW  = $clog2(Depth + 1)
 ) (
     // Clock and reset
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
     // Commit state
-    input  logic                       commit_i,      // the oldest uncommitted operation commits
-    input  logic         [FpuSeqW-1:0] commit_ptr_i,  // sequence number of the oldest uncommitted
-    input  logic         [  FpuSeqW:0] ucount_i,      // uncommitted operations before this commit
-    input  ib_fpu_kill_t               kill_i,        // kill window of this cycle
+    input  ib_fpu_kill_t            kill_i,        // commit and flush of this cycle
     // Push side (completing datapath)
-    input  logic                       push_valid_i,
-    input  ib_fpu_done_t               push_i,
+    input  logic                    push_valid_i,
+    input  ib_fpu_done_t            push_i,
     // Response
-    output logic                       rsp_valid_o,
-    input  logic                       rsp_ready_i,
-    output rsp_t                       rsp_o,
+    output logic                    rsp_valid_o,
+    input  logic                    rsp_ready_i,
+    output rsp_t                    rsp_o,
     // Status
-    output logic         [   CntW-1:0] count_o        // entries held (dead ones included)
+    output logic         [CntW-1:0] count_o        // entries held (dead ones included)
 );
 
   if (!Cfg.HasFpu) begin : g_cfg_err
@@ -50,31 +47,30 @@ module ib_fpu_cq
   localparam int unsigned PtrW = $clog2(Depth);
   localparam logic [PtrW-1:0] LastPtr = PtrW'(Depth - 1);
 
-  ib_fpu_done_t [  Depth-1:0] ent_q;
-  logic         [  Depth-1:0] live_q;
-  logic         [   PtrW-1:0] rd_ptr_q;
-  logic         [   PtrW-1:0] wr_ptr_q;
-  logic         [   CntW-1:0] count_q;
+  ib_fpu_done_t [Depth-1:0] ent_q;
+  logic         [Depth-1:0] live_q;
+  logic         [ PtrW-1:0] rd_ptr_q;
+  logic         [ PtrW-1:0] wr_ptr_q;
+  logic         [ CntW-1:0] count_q;
 
   // ---------------------------------------------------------------------------------------------
   // Head: the stored head entry, or the pushed result when the queue is empty
   // ---------------------------------------------------------------------------------------------
-  logic                       empty;
-  logic                       push_live;  // pushed and not killed in this cycle
-  ib_fpu_done_t               head;
-  logic                       head_live;
-  logic                       head_committed;
-  logic         [FpuSeqW-1:0] head_dist;
+  logic                     empty;
+  logic                     push_live;  // pushed and not killed in this cycle
+  ib_fpu_done_t             head;
+  logic                     head_live;
+  logic                     head_committed;
 
   assign empty = (count_q == '0);
-  assign push_live = push_valid_i && !fpu_killed(kill_i, push_i.seq);
+  assign push_live = push_valid_i && !fpu_killed(kill_i, push_i.cmt, push_i.seq);
   assign head = empty ? push_i : ent_q[rd_ptr_q];
-  assign head_live = empty ? push_live : (live_q[rd_ptr_q] && !fpu_killed(kill_i, head.seq));
+  assign head_live = empty ? push_live : (live_q[rd_ptr_q] && !fpu_killed(
+      kill_i, head.cmt, head.seq
+  ));
 
-  // Committed: outside the window of uncommitted operations, or committing in this cycle.
-  assign head_dist = head.seq - commit_ptr_i;
-  assign head_committed = ({1'b0, head_dist} >= ucount_i)
-                          || (commit_i && (head.seq == commit_ptr_i));
+  // Committed before, or committing in this cycle.
+  assign head_committed = fpu_cmt_next(kill_i, head.cmt, head.seq);
 
   assign rsp_valid_o = head_live && head_committed;
   assign rsp_o = rsp_t'(head.rsp);
@@ -99,7 +95,7 @@ module ib_fpu_cq
       live_q   <= '0;
     end else begin
       for (int unsigned i = 0; i < Depth; i++) begin
-        if (live_q[i] && fpu_killed(kill_i, ent_q[i].seq)) begin
+        if (live_q[i] && fpu_killed(kill_i, ent_q[i].cmt, ent_q[i].seq)) begin
           live_q[i] <= 1'b0;
         end
       end
@@ -115,9 +111,19 @@ module ib_fpu_cq
     end
   end
 
+  // Entries, and the commit state of each (written every cycle, read only while live).
+  ib_fpu_done_t push_upd;
+  always_comb begin
+    push_upd     = push_i;
+    push_upd.cmt = fpu_cmt_next(kill_i, push_i.cmt, push_i.seq);
+  end
+
   always_ff @(posedge clk_i) begin
+    for (int unsigned i = 0; i < Depth; i++) begin
+      ent_q[i].cmt <= fpu_cmt_next(kill_i, ent_q[i].cmt, ent_q[i].seq);
+    end
     if (store) begin
-      ent_q[wr_ptr_q] <= push_i;
+      ent_q[wr_ptr_q] <= push_upd;
     end
   end
 

@@ -196,7 +196,7 @@ module ib_fpu_divsqrt
   logic               kill_iter;
   logic               last_iter;
   assign start     = in_valid_i;
-  assign kill_iter = (iter_q || post_q) && fpu_killed(kill_i, ctl_q.id.seq);
+  assign kill_iter = (iter_q || post_q) && fpu_killed(kill_i, ctl_q.id.cmt, ctl_q.id.seq);
   assign last_iter = iter_q && (cnt_q == CntW'(Iters - 1));
 
   // One radix-4 step: trial values X4 - T_j for j = 1, 2, 3
@@ -302,7 +302,12 @@ module ib_fpu_divsqrt
         rad_q <= '0;
         dvs_q <= {norm_b, 1'b0};
       end
-    end else if (iter_q) begin
+    end else begin
+      // The commit state follows the commit of the operation held (control of a datapath
+      // register: written every cycle, read only under iter_q or post_q).
+      ctl_q.id.cmt <= fpu_cmt_next(kill_i, ctl_q.id.cmt, ctl_q.id.seq);
+    end
+    if (!start && iter_q) begin
       rem_q <= rem_next;
       quo_q <= {quo_q[QW-3:0], digit};
       q3p_q <= q3p_next;
@@ -362,12 +367,13 @@ module ib_fpu_divsqrt
   assign dn_vec = {n_sig, n_guard, 25'd0} >> dn_sh;
 
   always_comb begin
-    post        = '0;
-    post.ctl    = ctl_q;
-    post.sig    = dn_vec[49:26];
-    post.guard  = dn_vec[25];
-    post.sticky = n_sticky || (|dn_vec[24:0]);
-    post.tiny   = n_tiny;
+    post            = '0;
+    post.ctl        = ctl_q;
+    post.ctl.id.cmt = fpu_cmt_next(kill_i, ctl_q.id.cmt, ctl_q.id.seq);
+    post.sig        = dn_vec[49:26];
+    post.guard      = dn_vec[25];
+    post.sticky     = n_sticky || (|dn_vec[24:0]);
+    post.tiny       = n_tiny;
     if (n_e > FmaExpW'(0)) begin
       post.ctl.e_res = n_e;
     end else begin
@@ -431,6 +437,7 @@ module ib_fpu_divsqrt
   ib_fpu_done_t done;
   always_comb begin
     done             = '0;
+    done.cmt         = fpu_cmt_next(kill_i, p1_q.ctl.id.cmt, p1_q.ctl.id.seq);
     done.seq         = p1_q.ctl.id.seq;
     done.rsp.result  = r_result;
     done.rsp.fflags  = r_flags;
@@ -440,7 +447,7 @@ module ib_fpu_divsqrt
   end
 
   logic done_load;
-  assign done_load = p1_valid_q && !fpu_killed(kill_i, p1_q.ctl.id.seq);
+  assign done_load = p1_valid_q && !fpu_killed(kill_i, p1_q.ctl.id.cmt, p1_q.ctl.id.seq);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -1,5 +1,5 @@
 // ib_fpu_fma_add: stage S3 of the FMA pipe.
-// Function: adds or subtracts the product and the aligned addend in 75 bits (the 74-bit window
+// Function: adds or subtracts the product and the aligned addend in 79 bits (the 78-bit window
 //   and the addend's sticky bit below it). For an effective subtraction both differences are
 //   formed in parallel and the non-negative one is taken, which gives the magnitude and the
 //   sign without a negation. In parallel the exponent path decodes the normalization limit: the
@@ -45,7 +45,7 @@ module ib_fpu_fma_add
   logic            sign;
 
   assign eff_sub = in_i.ctl.sign_p ^ in_i.ctl.sign_c;
-  assign op_p    = {{(SumW - 49) {1'b0}}, in_i.prod, 1'b0};
+  assign op_p    = {{(SumW - 49 - FmaLowW) {1'b0}}, in_i.prod, {FmaLowW{1'b0}}, 1'b0};
   assign op_c    = {in_i.add_w, in_i.add_st};
   assign add_pc  = {1'b0, op_p} + {1'b0, op_c};
   assign sub_pc  = {1'b0, op_p} - {1'b0, op_c};
@@ -66,8 +66,8 @@ module ib_fpu_fma_add
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Normalization limit: a left shift by e_top - 1 brings window bit 73 to exponent 1, so the
-  // leading-zero count must not pass window bit 73 - (e_top - 1). e_top >= 1 whenever the sum
+  // Normalization limit: a left shift by e_top - 1 brings the window top to exponent 1, so the
+  // leading-zero count must stop e_top - 1 bits below the top. e_top >= 1 whenever the sum
   // is not far below the subnormal range (S5 handles that case from its flag).
   // ---------------------------------------------------------------------------------------------
   logic signed [FmaExpW-1:0] max_shift;
@@ -82,18 +82,19 @@ module ib_fpu_fma_add
 
   ib_fpu_fma_s3_t s3;
   always_comb begin
-    s3         = '0;
-    s3.ctl     = in_i.ctl;
-    s3.sign    = sign;
-    s3.sum_mag = sum_v;
-    s3.limit   = limit;
+    s3            = '0;
+    s3.ctl        = in_i.ctl;
+    s3.ctl.id.cmt = fpu_cmt_next(kill_i, in_i.ctl.id.cmt, in_i.ctl.id.seq);
+    s3.sign       = sign;
+    s3.sum_mag    = sum_v;
+    s3.limit      = limit;
   end
 
   // ---------------------------------------------------------------------------------------------
   // S3 register
   // ---------------------------------------------------------------------------------------------
   logic load;
-  assign load = in_valid_i && !fpu_killed(kill_i, in_i.ctl.id.seq);
+  assign load = in_valid_i && !fpu_killed(kill_i, in_i.ctl.id.cmt, in_i.ctl.id.seq);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -1,7 +1,7 @@
 // ib_fpu_fma_mul: stage S2 of the FMA pipe.
 // Function: reduces the four weighted sub-products of S1 (two carry-save levels, one 48-bit
 //   carry-propagate adder) to the 48-bit significand product, and in parallel shifts the
-//   addend significand right by the alignment distance into the 74-bit window; the bits shifted
+//   addend significand right by the alignment distance into the 78-bit window; the bits shifted
 //   out of the window form the addend's sticky bit.
 // Handshakes: in_valid_i loads the S2 register unless kill_i kills the operation; the pipe
 //   never stalls. Latency: one cycle (out_o, out_valid_o registered).
@@ -62,8 +62,8 @@ module ib_fpu_fma_mul
   assign prod = csa2_sum + csa2_carry;
 
   // ---------------------------------------------------------------------------------------------
-  // Addend alignment: {sig_c, 50 zeros} shifted right by 0..74; 24 extra bits catch the bits
-  // shifted out of the window (at a shift of 74 the whole addend lies in them).
+  // Addend alignment: {sig_c, 54 zeros} shifted right by 0..78; 24 extra bits catch the bits
+  // shifted out of the window (at a shift of 78 the whole addend lies in them).
   // ---------------------------------------------------------------------------------------------
   localparam int unsigned AlignW = FmaWinW + 24;
   logic [AlignW-1:0] align_in;
@@ -73,18 +73,19 @@ module ib_fpu_fma_mul
 
   ib_fpu_fma_s2_t s2;
   always_comb begin
-    s2        = '0;
-    s2.ctl    = in_i.ctl;
-    s2.prod   = prod;
-    s2.add_w  = align_out[AlignW-1-:FmaWinW];
-    s2.add_st = |align_out[23:0];
+    s2            = '0;
+    s2.ctl        = in_i.ctl;
+    s2.ctl.id.cmt = fpu_cmt_next(kill_i, in_i.ctl.id.cmt, in_i.ctl.id.seq);
+    s2.prod       = prod;
+    s2.add_w      = align_out[AlignW-1-:FmaWinW];
+    s2.add_st     = |align_out[23:0];
   end
 
   // ---------------------------------------------------------------------------------------------
   // S2 register
   // ---------------------------------------------------------------------------------------------
   logic load;
-  assign load = in_valid_i && !fpu_killed(kill_i, in_i.ctl.id.seq);
+  assign load = in_valid_i && !fpu_killed(kill_i, in_i.ctl.id.cmt, in_i.ctl.id.seq);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -57,22 +57,23 @@ module ib_fpu_fma_norm
 
   ib_fpu_fma_s4_t s4;
   always_comb begin
-    s4        = '0;
-    s4.ctl    = in_i.ctl;
-    s4.sign   = in_i.sign;
-    s4.zero   = zero;
-    s4.sig    = shifted[SumW-1-:24];
-    s4.guard  = shifted[SumW-25];
-    s4.round  = shifted[SumW-26];
-    s4.sticky = |shifted[SumW-27:0];
-    s4.e_res  = in_i.ctl.e_top - FmaExpW'(lz);
+    s4            = '0;
+    s4.ctl        = in_i.ctl;
+    s4.ctl.id.cmt = fpu_cmt_next(kill_i, in_i.ctl.id.cmt, in_i.ctl.id.seq);
+    s4.sign       = in_i.sign;
+    s4.zero       = zero;
+    s4.sig        = shifted[SumW-1-:24];
+    s4.guard      = shifted[SumW-25];
+    s4.round      = shifted[SumW-26];
+    s4.sticky     = |shifted[SumW-27:0];
+    s4.e_res      = in_i.ctl.e_top - FmaExpW'(lz);
   end
 
   // ---------------------------------------------------------------------------------------------
   // S4 register
   // ---------------------------------------------------------------------------------------------
   logic load;
-  assign load = in_valid_i && !fpu_killed(kill_i, in_i.ctl.id.seq);
+  assign load = in_valid_i && !fpu_killed(kill_i, in_i.ctl.id.cmt, in_i.ctl.id.seq);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -96,6 +96,7 @@ module ib_fpu_fma_round
   ib_fpu_done_t done;
   always_comb begin
     done             = '0;
+    done.cmt         = fpu_cmt_next(kill_i, in_i.ctl.id.cmt, in_i.ctl.id.seq);
     done.seq         = in_i.ctl.id.seq;
     done.rsp.result  = result;
     done.rsp.fflags  = flags;
@@ -108,7 +109,7 @@ module ib_fpu_fma_round
   // Completion register
   // ---------------------------------------------------------------------------------------------
   logic load;
-  assign load = in_valid_i && !fpu_killed(kill_i, in_i.ctl.id.seq);
+  assign load = in_valid_i && !fpu_killed(kill_i, in_i.ctl.id.cmt, in_i.ctl.id.seq);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -2,7 +2,7 @@
 // Function: maps the operation onto a * b + c (FADD/FSUB: a * 1.0 + b, FMUL: no addend) with
 //   the operation's negations, classifies the operands, forms the special result (NaN,
 //   infinity, invalid) and its flags, the sign of an exact zero, the product exponent and the
-//   addend's alignment distance into the 74-bit window, and the four sub-products of the
+//   addend's alignment distance into the 78-bit window, and the four sub-products of the
 //   24 x 24 significand product (16 x 16, 16 x 8, 8 x 16, 8 x 8).
 // Handshakes: in_valid_i (request taken, not discarded) loads the S1 register; the pipe never
 //   stalls. Latency: one cycle to the S1 register (out_o, out_valid_o registered).
@@ -108,7 +108,7 @@ module ib_fpu_fma_unpack
   logic signed [  FmaExpW-1:0] ea;
   logic signed [  FmaExpW-1:0] eb;
   logic signed [  FmaExpW-1:0] ec;
-  logic signed [  FmaExpW-1:0] e_prod_top;  // exponent of window bit 73 for the product: ep + 27
+  logic signed [  FmaExpW-1:0] e_prod_top;  // exponent of the window top for the product: ep + 27
   logic signed [  FmaExpW-1:0] dist_c;  // addend right shift: e_prod_top - ec
   logic                        prod_zero;
   logic                        clamp;  // addend exponent beyond the window top, or zero product

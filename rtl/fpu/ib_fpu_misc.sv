@@ -313,6 +313,7 @@ module ib_fpu_misc
   ib_fpu_done_t done;
   always_comb begin
     done             = '0;
+    done.cmt         = fpu_cmt_next(kill_i, a_q.id.cmt, a_q.id.seq);
     done.seq         = a_q.id.seq;
     done.rsp.result  = res_b;
     done.rsp.fflags  = flags_b;
@@ -325,7 +326,7 @@ module ib_fpu_misc
   // Completion register
   // ---------------------------------------------------------------------------------------------
   logic load;
-  assign load = a_valid_q && !fpu_killed(kill_i, a_q.id.seq);
+  assign load = a_valid_q && !fpu_killed(kill_i, a_q.id.cmt, a_q.id.seq);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -96,38 +96,50 @@ package ib_fpu_pkg;
     logic [FpuTagW-1:0] tag;
   } ib_fpu_rsp_t;
 
-  // Result of a datapath at its completion register (internal: rsp plus the sequence number)
+  // Result of a datapath at its completion register (internal: rsp, commit state and sequence
+  // number of the operation)
   typedef struct packed {
+    logic               cmt;
     logic [FpuSeqW-1:0] seq;
     ib_fpu_rsp_t        rsp;
   } ib_fpu_done_t;
 
-  // Per-operation information that travels beside the datapath
+  // Per-operation information that travels beside the datapath. cmt: the operation has been
+  // committed. Sequence numbers are unique among the uncommitted operations (consecutive from
+  // the commit pointer); a committed operation may share its number with a younger one.
   typedef struct packed {
+    logic               cmt;
     logic [FpuSeqW-1:0] seq;
     logic [4:0]         rd;
     logic [FpuTagW-1:0] tag;
   } ib_fpu_id_t;
 
-  // Kill window of a flush: the operations with sequence numbers from..from+count-1 (modulo
-  // 2^FpuSeqW) are not committed after this cycle's commit and die when flush is set.
+  // Commit and flush of this cycle, seen by every register that holds an operation: commit
+  // commits the uncommitted operation numbered ptr; flush then kills every uncommitted one.
   typedef struct packed {
-    logic                     flush;
-    logic [FpuSeqW-1:0] from;
-    logic [FpuSeqW:0]         count;
+    logic               flush;
+    logic               commit;
+    logic [FpuSeqW-1:0] ptr;
   } ib_fpu_kill_t;
 
-  function automatic logic fpu_killed(ib_fpu_kill_t k, logic [FpuSeqW-1:0] seq);
-    logic [FpuSeqW-1:0] distance;
-    distance = seq - k.from;
-    return k.flush && ({1'b0, distance} < k.count);
+  // Commit state of an operation after this cycle's commit
+  function automatic logic fpu_cmt_next(ib_fpu_kill_t k, logic cmt, logic [FpuSeqW-1:0] seq);
+    return cmt || (k.commit && (seq == k.ptr));
+  endfunction
+
+  // The operation dies in this cycle
+  function automatic logic fpu_killed(ib_fpu_kill_t k, logic cmt, logic [FpuSeqW-1:0] seq);
+    return k.flush && !fpu_cmt_next(k, cmt, seq);
   endfunction
 
   // ---------------------------------------------------------------------------------------------
-  // FMA pipe stage payloads (window: 74 bits, product 2^0 at bit 46, addend hidden bit at 73)
+  // FMA pipe stage payloads. Window of 78 bits: the addend's hidden bit at bit 77 when it is
+  // not shifted, the product's 2^0 bit at bit 50; below the product 4 bits keep the guard and
+  // round bits of a result whose product has a subnormal factor (leading one 23 bits lower).
   // ---------------------------------------------------------------------------------------------
-  localparam int unsigned FmaWinW = 74;
-  localparam int unsigned FmaShiftW = 7;  // addend alignment distance, saturated to 74
+  localparam int unsigned FmaWinW = 78;
+  localparam int unsigned FmaLowW = 4;  // window bits below the product
+  localparam int unsigned FmaShiftW = 7;  // addend alignment distance, saturated to FmaWinW
   localparam int unsigned FmaExpW = 10;  // signed exponents (biased, subnormal exponent 1)
 
   // Common fields carried from S1 to S5
@@ -141,7 +153,7 @@ package ib_fpu_pkg;
     logic                      sign_c;      // addend sign (after negation)
     logic                      zero_sign;   // sign of an exact zero result
     logic                      far_tiny;    // no addend, product below half the least subnormal
-    logic signed [FmaExpW-1:0] e_top;       // exponent of window bit 73
+    logic signed [FmaExpW-1:0] e_top;       // exponent of the window's top bit
   } ib_fpu_fma_ctl_t;
 
   typedef struct packed {
@@ -156,7 +168,7 @@ package ib_fpu_pkg;
 
   typedef struct packed {
     ib_fpu_fma_ctl_t    ctl;
-    logic [47:0]        prod;    // product significand, 2^0 at bit 46
+    logic [47:0]        prod;    // product significand, 2^0 at bit 46 (window bit 50)
     logic [FmaWinW-1:0] add_w;   // aligned addend
     logic               add_st;  // addend bits shifted out of the window
   } ib_fpu_fma_s2_t;
