@@ -189,7 +189,12 @@ An F instruction can trap only at decode, so the core sends it when it enters EX
 at WB like any other instruction; it may complete after its commit.
 
 * The unit numbers the accepted operations in acceptance order (4-bit sequence numbers, at most
-  8 outstanding). ``commit_i`` commits the oldest accepted operation not yet committed; the core
+  8 outstanding) and carries a committed flag with each through its datapath and the completion
+  queue. The uncommitted operations hold consecutive numbers from the commit pointer, so the
+  number identifies the one that ``commit_i`` commits; a committed operation may share its
+  number with a younger one (after a flush the numbering restarts at the commit pointer, and a
+  long FDIV can see the numbers wrap). ``commit_i`` commits the oldest accepted operation not
+  yet committed; the core
   commits in program order, at most one FP operation per cycle (one FP arithmetic operation per
   pair). ``commit_i`` is only given for an accepted operation (assertion); it may come in any
   cycle from the cycle after the request's acceptance on, before or after its completion.
@@ -284,7 +289,7 @@ FMA pipe
 ~~~~~~~~
 
 FADD and FSUB run as a * 1.0 + b (b negated for FSUB); FMUL as a * b with no addend; FMSUB,
-FNMSUB and FNMADD negate the addend, the product or both. The sum is formed exactly in a 74-bit
+FNMSUB and FNMADD negate the addend, the product or both. The sum is formed exactly in a 78-bit
 window plus a sticky bit and rounded once.
 
 =====  ==================  ==============================================================
@@ -300,28 +305,30 @@ S1     ib_fpu_fma_unpack   request cycle: operand selection per operation, class
                            after the operand multiplexer.
 S2     ib_fpu_fma_mul      the sub-products weighted and reduced (two carry-save levels, one
                            48-bit carry-propagate adder); in parallel the addend significand
-                           shifted right by d into the 74-bit window (d <= 0: no shift, the
-                           product lies entirely below the addend's rounding point; d >= 75:
+                           shifted right by d into the 78-bit window (d <= 0: no shift, the
+                           product lies entirely below the addend's rounding point; d >= 78:
                            the addend is only sticky), the bits shifted out ORed into the
                            sticky bit. 48-bit add: about 1.3 ns.
-S3     ib_fpu_fma_add      effective addition or subtraction in 75 bits (window and sticky
+S3     ib_fpu_fma_add      effective addition or subtraction in 79 bits (window and sticky
                            bit): two subtractors in parallel (product - addend, addend -
                            product) and the non-negative one selected, or one adder; result
                            sign; the normalization limit (the shift that reaches exponent 1)
-                           decoded into a one-hot mask. 75-bit add: about 1.5 ns.
+                           decoded into a one-hot mask. 79-bit add: about 1.5 ns.
 S4     ib_fpu_fma_norm     leading-zero count of the sum ORed with the limit mask (so the count
                            never passes the subnormal limit), left shift by that count,
                            exponent of the result; guard, round and sticky bits of the shifted
-                           sum. Count and 74-bit shift: about 1.2 ns.
+                           sum. Count and 79-bit shift: about 1.2 ns.
 S5     ib_fpu_fma_round    rounding increment by mode, the 31-bit increment of {exponent,
                            fraction} (a carry into the exponent renormalizes), overflow,
                            tininess after rounding, flags, the special or exact-zero result
                            selected; the completion register. About 1.8 ns.
 =====  ==================  ==============================================================
 
-Window: the addend's hidden bit sits at window bit 73 when d = 0 and the product's 2^0 bit at
-bit 46. When the addend's exponent exceeds the product's by more than 27 the addend stays at bit
-73 and the product below it only contributes to guard and sticky bits (it lies at least three
+Window: the addend's hidden bit sits at window bit 77 when d = 0 and the product's 2^0 bit at
+bit 50; bits 3..0 lie below the product, so that a product with a subnormal factor (its leading
+one up to 23 bits lower) still has its guard and round bits, and the addend's bits there, in the
+window. When the addend's exponent exceeds the product's by more than 27 the addend stays at bit
+77 and the product below it only contributes to guard and sticky bits (it lies at least three
 bits below the addend's last bit). A zero product leaves the addend unshifted. The window's
 exponent then is the addend's. When no addend takes part and the product lies below half the
 smallest subnormal (window top below exponent 1), the significand is 0 with only the sticky bit
@@ -392,9 +399,9 @@ Completion queue (``ib_fpu_cq``)
 
 Eight entries in completion order, one push and one pop per cycle, with fall-through: a
 completing operation that is committed meets an empty queue and a ready consumer leaves in its
-completion cycle without being stored. Each entry keeps its sequence number; ``flush_i`` clears
-the entries of uncommitted operations in place, and a dead head entry is dropped without a
-response (one per cycle).
+completion cycle without being stored. Each entry keeps its sequence number and committed flag;
+``flush_i`` clears the entries of uncommitted operations in place, and a dead head entry is
+dropped without a response (one per cycle).
 
 Stage cuts and timing
 ---------------------

@@ -94,6 +94,13 @@ Features not built
   with a sync period of 16 packets, on a source before the packetizer change that does a
   record in the cycle of its SYNC; not run again). The testbench's decoder and trace tests
   are in ``make test`` and listed as known failing (see Failing tests).
+* Floating point (RV32F): the unit ``ib_fpu`` and its register file ``ib_fpu_regfile``
+  (:doc:`fpu`) are built and checked by ``make lint`` and ``make elab`` as tops of their own
+  (ftl); ``ib_complex`` does not instantiate them yet. Not built: decode of the F instructions
+  and their compressed loads and stores, ``misa.F``, ``mstatus.FS`` and ``SD``, ``fcsr``
+  (``frm``, ``fflags``), the FP scoreboard and forwarding, the retirement records of FP writes
+  that complete after commit, debug access to the FP registers, the F part of the reference
+  model and the unit bench (``make test-fpu``). The unit has no committed test yet.
 
 Weaknesses
 ----------

@@ -87,6 +87,24 @@ module ib_fpu_cq
     return (p == LastPtr) ? '0 : p + PtrW'(1);
   endfunction
 
+  // Live flags: killed in place, cleared when popped, set when stored (a store into the slot
+  // popped in the same cycle, with a full queue, wins).
+  logic [Depth-1:0] live_d;
+  always_comb begin
+    live_d = live_q;
+    for (int unsigned i = 0; i < Depth; i++) begin
+      if (live_q[i] && fpu_killed(kill_i, ent_q[i].cmt, ent_q[i].seq)) begin
+        live_d[i] = 1'b0;
+      end
+    end
+    if (pop) begin
+      live_d[rd_ptr_q] = 1'b0;
+    end
+    if (store) begin
+      live_d[wr_ptr_q] = 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_ptr_q <= '0;
@@ -94,18 +112,12 @@ module ib_fpu_cq
       count_q  <= '0;
       live_q   <= '0;
     end else begin
-      for (int unsigned i = 0; i < Depth; i++) begin
-        if (live_q[i] && fpu_killed(kill_i, ent_q[i].cmt, ent_q[i].seq)) begin
-          live_q[i] <= 1'b0;
-        end
-      end
+      live_q <= live_d;
       if (pop) begin
-        rd_ptr_q         <= next_ptr(rd_ptr_q);
-        live_q[rd_ptr_q] <= 1'b0;
+        rd_ptr_q <= next_ptr(rd_ptr_q);
       end
       if (store) begin
-        wr_ptr_q         <= next_ptr(wr_ptr_q);
-        live_q[wr_ptr_q] <= 1'b1;
+        wr_ptr_q <= next_ptr(wr_ptr_q);
       end
       count_q <= count_q + CntW'(store) - CntW'(pop);
     end

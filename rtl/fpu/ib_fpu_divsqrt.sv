@@ -268,21 +268,32 @@ module ib_fpu_divsqrt
   end
 
   // Control: iterate 13 cycles after a start; post1 in the cycle after the last iteration.
+  logic            iter_d;
+  logic [CntW-1:0] cnt_d;
+  logic            post_d;
+  always_comb begin
+    iter_d = iter_q;
+    cnt_d  = cnt_q;
+    if (start) begin
+      iter_d = 1'b1;
+      cnt_d  = '0;
+    end else if (kill_iter || last_iter) begin
+      iter_d = 1'b0;
+    end else if (iter_q) begin
+      cnt_d = cnt_q + CntW'(1);
+    end
+    post_d = last_iter && !kill_iter;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       iter_q <= 1'b0;
       cnt_q  <= '0;
       post_q <= 1'b0;
     end else begin
-      if (start) begin
-        iter_q <= 1'b1;
-        cnt_q  <= '0;
-      end else if (kill_iter || last_iter) begin
-        iter_q <= 1'b0;
-      end else if (iter_q) begin
-        cnt_q <= cnt_q + CntW'(1);
-      end
-      post_q <= last_iter && !kill_iter;
+      iter_q <= iter_d;
+      cnt_q  <= cnt_d;
+      post_q <= post_d;
     end
   end
 
