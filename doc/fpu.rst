@@ -236,6 +236,7 @@ a register before reading it; the values after reset are undefined, as in RV32F)
 port              dir     function
 ================  ======  ==================================================================
 ``clk_i``         in      clock
+``rst_ni``        in      reset, active low (qualifies the assertions only: no flop is reset)
 ``raddr_i[3]``    in      read addresses: rs1, rs2, rs3 of the FP operation in IS
 ``rdata_o[3]``    out     read data, combinational, with write-through: a register written
                           in this cycle reads the value being written (port 1 over port 0)
@@ -411,8 +412,16 @@ The cycle is 2.353 ns (425 MHz) at the slow corner of ASAP7, where a 32-bit adde
 multiplier, or one count-and-shift per stage. The request cycle (S1 of every datapath) starts
 after the core's EX operand selection: the request should come straight from the IS/EX register
 and the EX forwarding multiplexers, and the FP operands from the FP register file read in IS.
-The figures above are estimates for planning; the synthesis figure of the unit alone is in
-:doc:`implementation` once measured.
+The figures above are estimates for planning. Measured: ``make synth IB_UNIT=ib_fpu`` (ftl: the
+flow's synthesis of the unit alone and its timing before placement, with the unit constraints
+of the synthesis folder: the ports get 30 % of the cycle on each side), report
+``build/syn/reports/asap7/ib_fpu_ftl/base/ib_timing_1_synth.rpt``: 17,798 standard cells
+(2,205.8 um2, 1,621 flops), worst setup slack at the slow corner +379.5 ps (from the request
+inputs through the request cycle), +1,059.7 ps register to register (the misc unit's
+FCVT.W[U].S stage B), +483.7 ps to the outputs; hold met at both corners. The target's closing
+summary line looks for the report of ``ib_top`` and fails after the unit's report is written.
+There is room to spare in every stage at this point; the place-and-route figures are not
+measured.
 
 Assertions
 ----------

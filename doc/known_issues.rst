@@ -133,6 +133,27 @@ Core and fetch
   legal (no test executes them); predictor training and history faults that only cost cycles.
 * ``mcycle`` and the event counters do not count while WFI gates the core clock.
 
+Floating-point unit
+
+* The unit was run only by a development bench outside the repository: 510,000 operation
+  vectors (every operation, all five rounding modes, operands biased to zeros, subnormals,
+  infinities, NaNs, cancellation, ties and results near 2^-126) against a model written
+  separately from the RTL in exact rational arithmetic (itself compared with the host's IEEE
+  hardware on 60,000 FMADD, FADD, FSUB, FMUL, FDIV and FSQRT in four rounding modes), each
+  vector once in isolation with the exact latency checked and once under random issue,
+  commit, flush and response back-pressure, and 150,000 FMA-group operations streamed one per
+  cycle (150,005 cycles); all passed. The register file: 600,000 reads against an array
+  model. None of it is in ``make test`` until the unit bench exists.
+* One FDIV or FSQRT at a time, the next 14 cycles after the previous one; the recurrence runs
+  its 13 steps for special operands too (fixed latency).
+* Completion-slot conflicts cost a cycle: a misc operation three cycles after an FMA
+  operation, and an FMA or misc operation that would complete with the divider, wait one
+  cycle; the slot of a killed operation stays reserved.
+* Combinational paths of the interface the core integration must budget: ``req_ready_o`` from
+  ``req_i.op``; ``rsp_valid_o`` from ``commit_i`` (a result presented in its commit cycle).
+* ``make synth IB_UNIT=<unit>`` writes the unit's timing report, then fails on the closing
+  summary, which reads the report of ``ib_top``.
+
 Caches and AXI masters
 
 * PMP and fetch: the I-cache's PMP gate is per fetch block and its reads are lines: a block
