@@ -81,7 +81,7 @@ field       width       meaning
                         RTZ (001), RDN (010), RUP (011) and RMM (100) are legal (the core
                         raises an illegal instruction for a reserved rm, or DYN with a
                         reserved ``frm``, before the request). Ignored by the operations that
-                        do not round.
+                        do not round (FSGNJ*, FMIN, FMAX, compares, FCLASS, FMV): any value.
 ``a``       32          operand 1: rs1 of the FP register file; for FMV.W.X, FCVT.S.W and
                         FCVT.S.WU the integer rs1 value
 ``b``       32          operand 2: rs2 (FP); ignored by the one-operand operations

@@ -246,7 +246,9 @@ module ib_fpu
   /* verilator lint_off SYNCASYNCNET */
   a_op_legal :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      req_valid_i |-> (dp != FPU_DP_NONE) && (req.rm <= FPU_RMM))
+      req_valid_i |-> (dp != FPU_DP_NONE) && (!fpu_rounds(
+      req.op
+  ) || (req.rm <= FPU_RMM)))
   else $error("ib_fpu: request with operation %0d, rounding mode %0d", req.op, req.rm);
   a_req_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) req_valid_i |-> !$isunknown(req.op))

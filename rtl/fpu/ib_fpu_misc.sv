@@ -356,7 +356,9 @@ module ib_fpu_misc
   ) == FPU_DP_MISC))
   else $error("ib_fpu_misc: operation %0d is not a misc operation", op_i);
   a_rm_legal :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i |-> (rm_i <= FPU_RMM))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i && fpu_rounds(
+      op_i
+  ) |-> (rm_i <= FPU_RMM))
   else $error("ib_fpu_misc: reserved rounding mode %0d", rm_i);
   // FCVT.S.W[U] never carries past the exponent of 2^32.
   a_i2f_range :

@@ -206,6 +206,12 @@ package ib_fpu_pkg;
     endcase
   endfunction
 
+  // Operations that round (rm must be one of the five modes; the others ignore it)
+  function automatic logic fpu_rounds(ib_fpu_op_e op);
+    return (fpu_datapath(op) inside {FPU_DP_FMA, FPU_DP_DIV}) ||
+        (op inside {FPU_FCVT_W_S, FPU_FCVT_WU_S, FPU_FCVT_S_W, FPU_FCVT_S_WU});
+  endfunction
+
   // Integer destination (compares, FCLASS, FMV.X.W, FCVT.W[U].S)
   function automatic logic fpu_dst_int(ib_fpu_op_e op);
     return op inside {FPU_FEQ, FPU_FLT, FPU_FLE, FPU_FCLASS, FPU_FMV_X_W, FPU_FCVT_W_S,
