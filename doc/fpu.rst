@@ -168,11 +168,16 @@ Handshakes and acceptance
     cycle (FMA taken 11, misc taken 14 cycles after the FDIV/FSQRT).
   - FDIV or FSQRT while the divider iterates: the divider takes a new operation 14 cycles
     after the previous one at the earliest (it is free in the cycle in which the previous
-    one normalizes its quotient).
-  - the unit holds 8 operations (accepted and neither answered nor killed, queued results
-    included): the completion queue has room for every operation that can complete.
+    one normalizes its quotient). A killed FDIV or FSQRT frees it from the cycle after the
+    flush.
+  - the unit holds 8 operations, counted from its registers at the start of the cycle: the
+    operations in the datapath registers (an operation killed by a flush leaves them at that
+    cycle's edge) and the entries of the completion queue (the entry of a killed operation
+    counts until it reaches the head of the queue and is dropped, one per cycle). The queue
+    thus has room for every operation that can complete.
 
-* Reservations of killed operations stay: their completion cycle passes without a response.
+* Reservations of killed operations and of requests discarded by a flush stay: their
+  completion cycle passes without a response.
 * ``rsp_valid_o`` and ``rsp_o`` follow the AXI rule: once ``rsp_valid_o`` is high it stays high
   with the same ``rsp_o`` until ``rsp_ready_i``. ``rsp_o`` comes from registers (the last
   register of the completing datapath when the queue is empty, else the queue's head entry).
