@@ -20,7 +20,7 @@ module ib_fpu_divsqrt
     input  logic                clk_i,
     input  logic                rst_ni,
     // Flush
-    input  ib_fpu_kill_t        kill_i,        // kill window of this cycle
+    input  ib_fpu_kill_t        kill_i,        // commit and flush of this cycle
     // Request
     input  logic                in_valid_i,    // FDIV or FSQRT taken (only when ready_o)
     input  ib_fpu_op_e          op_i,

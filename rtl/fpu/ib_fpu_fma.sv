@@ -1,8 +1,8 @@
 // ib_fpu_fma: the fused multiply-add pipe (FMADD, FMSUB, FNMSUB, FNMADD, FADD, FSUB, FMUL).
 // Function: five stages, S1 unpack and sub-products (request cycle), S2 product and addend
 //   alignment, S3 add, S4 normalize, S5 round into the completion register; each a module of
-//   its own. One operation per cycle; the pipe never stalls. A flush removes the operations of
-//   the kill window as they pass from one stage register to the next.
+//   its own. One operation per cycle; the pipe never stalls. A flush removes the uncommitted
+//   operations as they pass from one stage register to the next.
 // Handshakes: in_valid_i (a taken, not discarded FMA-group request) enters S1; done_valid_o is
 //   high for one cycle when the operation is in the completion register.
 // Latency: 5 cycles from the request cycle to done_valid_o (registered outputs).
@@ -16,7 +16,7 @@ module ib_fpu_fma
     input  logic                clk_i,
     input  logic                rst_ni,
     // Flush
-    input  ib_fpu_kill_t        kill_i,        // kill window of this cycle
+    input  ib_fpu_kill_t        kill_i,        // commit and flush of this cycle
     // Request
     input  logic                in_valid_i,
     input  ib_fpu_op_e          op_i,

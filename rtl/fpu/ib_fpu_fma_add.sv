@@ -16,7 +16,7 @@ module ib_fpu_fma_add
     input  logic           clk_i,
     input  logic           rst_ni,
     // Flush
-    input  ib_fpu_kill_t   kill_i,       // kill window of this cycle
+    input  ib_fpu_kill_t   kill_i,       // commit and flush of this cycle
     // S2 register
     input  logic           in_valid_i,
     input  ib_fpu_fma_s2_t in_i,

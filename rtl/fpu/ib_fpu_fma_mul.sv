@@ -15,7 +15,7 @@ module ib_fpu_fma_mul
     input  logic           clk_i,
     input  logic           rst_ni,
     // Flush
-    input  ib_fpu_kill_t   kill_i,       // kill window of this cycle
+    input  ib_fpu_kill_t   kill_i,       // commit and flush of this cycle
     // S1 register
     input  logic           in_valid_i,
     input  ib_fpu_fma_s1_t in_i,

@@ -18,7 +18,7 @@ module ib_fpu_misc
     input  logic                clk_i,
     input  logic                rst_ni,
     // Flush
-    input  ib_fpu_kill_t        kill_i,        // kill window of this cycle
+    input  ib_fpu_kill_t        kill_i,        // commit and flush of this cycle
     // Request
     input  logic                in_valid_i,
     input  ib_fpu_op_e          op_i,
