@@ -135,14 +135,15 @@ Core and fetch
 
 Floating-point unit
 
-* The unit was run only by a development bench outside the repository: 510,000 operation
+* The unit was run only by a development bench outside the repository: 790,000 operation
   vectors (every operation, all five rounding modes, operands biased to zeros, subnormals,
   infinities, NaNs, cancellation, ties and results near 2^-126) against a model written
   separately from the RTL in exact rational arithmetic (itself compared with the host's IEEE
-  hardware on 60,000 FMADD, FADD, FSUB, FMUL, FDIV and FSQRT in four rounding modes), each
-  vector once in isolation with the exact latency checked and once under random issue,
-  commit, flush and response back-pressure, and 150,000 FMA-group operations streamed one per
-  cycle (150,005 cycles); all passed. The register file: 600,000 reads against an array
+  hardware on 60,000 FMADD, FADD, FSUB, FMUL, FDIV and FSQRT in four rounding modes), all of
+  them under random issue, commit, flush and response back-pressure and 690,000 of them also
+  in isolation with the exact latency checked, and 150,000 FMA-group operations streamed one
+  per cycle (150,005 cycles); all passed. A planted rounding fault (RNE without ties to even)
+  gave 18 mismatches in 20,000 vectors. The register file: 600,000 reads against an array
   model. None of it is in ``make test`` until the unit bench exists.
 * One FDIV or FSQRT at a time, the next 14 cycles after the previous one; the recurrence runs
   its 13 steps for special operands too (fixed latency).
