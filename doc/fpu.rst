@@ -199,10 +199,10 @@ at WB like any other instruction; it may complete after its commit.
   number identifies the one that ``commit_i`` commits; a committed operation may share its
   number with a younger one (after a flush the numbering restarts at the commit pointer, and a
   long FDIV can see the numbers wrap). ``commit_i`` commits the oldest accepted operation not
-  yet committed; the core
-  commits in program order, at most one FP operation per cycle (one FP arithmetic operation per
-  pair). ``commit_i`` is only given for an accepted operation (assertion); it may come in any
-  cycle from the cycle after the request's acceptance on, before or after its completion.
+  yet committed; the core commits in program order, at most one FP operation per cycle (one
+  FP arithmetic operation per pair). ``commit_i`` is only given for an accepted operation
+  (assertion); it may come in any cycle from the cycle after the request's acceptance on,
+  before or after its completion.
 * ``flush_i`` kills every accepted operation that is not committed after this cycle's
   ``commit_i`` (a commit and a flush in one cycle: the oldest commits, the others die). Killed
   operations give no response and raise no flags. A request taken in a ``flush_i`` cycle is
