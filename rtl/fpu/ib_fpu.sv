@@ -22,11 +22,11 @@ module ib_fpu
     // Request (EX)
     input  logic req_valid_i,  // a request is presented
     output logic req_ready_o,  // the request's operation can be taken in this cycle
-    input  req_t req_i,
+    input  req_t req_i,        // the request: operation, rounding mode, operands, rd, tag
     // Response
     output logic rsp_valid_o,  // a committed operation's result
-    input  logic rsp_ready_i,
-    output rsp_t rsp_o,
+    input  logic rsp_ready_i,  // the consumer takes the response
+    output rsp_t rsp_o,        // the response: result, flags, destination kind, rd, tag
     // Commit and flush (WB)
     input  logic commit_i,     // the oldest uncommitted operation commits
     input  logic flush_i,      // kill every uncommitted operation

@@ -19,19 +19,19 @@ module ib_fpu_cq
     localparam int unsigned CntW  = $clog2(Depth + 1)
 ) (
     // Clock and reset
-    input  logic                    clk_i,
-    input  logic                    rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
     // Commit state
-    input  ib_fpu_kill_t            kill_i,        // commit and flush of this cycle
+    input ib_fpu_kill_t kill_i,  // commit and flush of this cycle
     // Push side (completing datapath)
-    input  logic                    push_valid_i,
-    input  ib_fpu_done_t            push_i,
+    input logic push_valid_i,  // a datapath completes an operation
+    input ib_fpu_done_t push_i,  // its result, commit state and sequence number
     // Response
-    output logic                    rsp_valid_o,
-    input  logic                    rsp_ready_i,
-    output rsp_t                    rsp_o,
+    output logic rsp_valid_o,  // the head result is live and committed
+    input logic rsp_ready_i,  // the consumer takes the response
+    output rsp_t rsp_o,  // the response: result, flags, destination kind, rd, tag
     // Status
-    output logic         [CntW-1:0] count_o        // entries held (dead ones included)
+    output logic [CntW-1:0] count_o  // entries held (dead ones included)
 );
 
   if (!Cfg.HasFpu) begin : g_cfg_err

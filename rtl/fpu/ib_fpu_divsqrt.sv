@@ -19,19 +19,19 @@ module ib_fpu_divsqrt
     // Clock and reset
     input  logic                clk_i,
     input  logic                rst_ni,
-    // Flush
+    // Commit and flush
     input  ib_fpu_kill_t        kill_i,        // commit and flush of this cycle
     // Request
     input  logic                in_valid_i,    // FDIV or FSQRT taken (only when ready_o)
-    input  ib_fpu_op_e          op_i,
-    input  ib_fpu_rm_e          rm_i,
-    input  logic         [31:0] a_i,
-    input  logic         [31:0] b_i,
-    input  ib_fpu_id_t          id_i,
+    input  ib_fpu_op_e          op_i,          // operation
+    input  ib_fpu_rm_e          rm_i,          // resolved rounding mode
+    input  logic         [31:0] a_i,           // operand 1 (rs1)
+    input  logic         [31:0] b_i,           // operand 2 (rs2)
+    input  ib_fpu_id_t          id_i,          // sequence number (uncommitted), rd and tag
     output logic                ready_o,       // the recurrence is free (registered)
     // Completion
-    output logic                done_valid_o,
-    output ib_fpu_done_t        done_o,
+    output logic                done_valid_o,  // the completion register holds an operation
+    output ib_fpu_done_t        done_o,        // its result, commit state and sequence number
     // Status
     output logic         [ 2:0] busy_o         // iterating, post1 register and completion valid
 );

@@ -15,19 +15,19 @@ module ib_fpu_fma
     // Clock and reset
     input  logic                clk_i,
     input  logic                rst_ni,
-    // Flush
+    // Commit and flush
     input  ib_fpu_kill_t        kill_i,        // commit and flush of this cycle
     // Request
-    input  logic                in_valid_i,
-    input  ib_fpu_op_e          op_i,
-    input  ib_fpu_rm_e          rm_i,
-    input  logic         [31:0] a_i,
-    input  logic         [31:0] b_i,
-    input  logic         [31:0] c_i,
-    input  ib_fpu_id_t          id_i,
+    input  logic                in_valid_i,    // an FMA-group request is taken
+    input  ib_fpu_op_e          op_i,          // operation
+    input  ib_fpu_rm_e          rm_i,          // resolved rounding mode
+    input  logic         [31:0] a_i,           // operand 1 (rs1)
+    input  logic         [31:0] b_i,           // operand 2 (rs2)
+    input  logic         [31:0] c_i,           // operand 3 (rs3)
+    input  ib_fpu_id_t          id_i,          // sequence number (uncommitted), rd and tag
     // Completion
     output logic                done_valid_o,  // completion register holds an operation
-    output ib_fpu_done_t        done_o,
+    output ib_fpu_done_t        done_o,        // its result, commit state and sequence number
     // Status
     output logic         [ 4:0] busy_o         // valid bit of each stage register (S1..S5)
 );

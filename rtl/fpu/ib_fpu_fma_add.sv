@@ -15,14 +15,14 @@ module ib_fpu_fma_add
     // Clock and reset
     input  logic           clk_i,
     input  logic           rst_ni,
-    // Flush
+    // Commit and flush
     input  ib_fpu_kill_t   kill_i,       // commit and flush of this cycle
     // S2 register
-    input  logic           in_valid_i,
-    input  ib_fpu_fma_s2_t in_i,
+    input  logic           in_valid_i,   // the previous register holds an operation
+    input  ib_fpu_fma_s2_t in_i,         // the previous stage register
     // S3 register
-    output logic           out_valid_o,
-    output ib_fpu_fma_s3_t out_o
+    output logic           out_valid_o,  // this stage register holds an operation
+    output ib_fpu_fma_s3_t out_o         // this stage register
 );
 
   if (!Cfg.HasFpu) begin : g_cfg_err

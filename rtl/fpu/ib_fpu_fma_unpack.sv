@@ -17,15 +17,15 @@ module ib_fpu_fma_unpack
     input  logic                  rst_ni,
     // Request
     input  logic                  in_valid_i,   // an FMA-group request is taken
-    input  ib_fpu_op_e            op_i,
-    input  ib_fpu_rm_e            rm_i,
-    input  logic           [31:0] a_i,
-    input  logic           [31:0] b_i,
-    input  logic           [31:0] c_i,
-    input  ib_fpu_id_t            id_i,
+    input  ib_fpu_op_e            op_i,         // operation
+    input  ib_fpu_rm_e            rm_i,         // resolved rounding mode
+    input  logic           [31:0] a_i,          // operand 1 (rs1)
+    input  logic           [31:0] b_i,          // operand 2 (rs2)
+    input  logic           [31:0] c_i,          // operand 3 (rs3)
+    input  ib_fpu_id_t            id_i,         // sequence number (uncommitted), rd and tag
     // S1 register
-    output logic                  out_valid_o,
-    output ib_fpu_fma_s1_t        out_o
+    output logic                  out_valid_o,  // this stage register holds an operation
+    output ib_fpu_fma_s1_t        out_o         // this stage register
 );
 
   if (!Cfg.HasFpu) begin : g_cfg_err
