@@ -99,6 +99,13 @@ Features not built
   with a sync period of 16 packets, on a source before the packetizer change that does a
   record in the cycle of its SYNC; not run again). The testbench's decoder and trace tests
   are in ``make test`` and listed as known failing (see Failing tests).
+* Floating point (RV32F): the unit ``ib_fpu`` and its register file ``ib_fpu_regfile``
+  (:doc:`fpu`) are built and checked by ``make lint`` and ``make elab`` as tops of their own
+  (ftl); ``ib_complex`` does not instantiate them yet. Not built: decode of the F instructions
+  and their compressed loads and stores, ``misa.F``, ``mstatus.FS`` and ``SD``, ``fcsr``
+  (``frm``, ``fflags``), the FP scoreboard and forwarding, the retirement records of FP writes
+  that complete after commit, debug access to the FP registers, the F part of the reference
+  model and the unit bench (``make test-fpu``). The unit has no committed test yet.
 
 Weaknesses
 ----------
@@ -130,6 +137,28 @@ Core and fetch
   (not rerun; not part of the table of :doc:`mutants`): reserved SYSTEM encodings decoded as
   legal (no test executes them); predictor training and history faults that only cost cycles.
 * ``mcycle`` and the event counters do not count while WFI gates the core clock.
+
+Floating-point unit
+
+* The unit was run only by a development bench outside the repository: 790,000 operation
+  vectors (every operation, all five rounding modes, operands biased to zeros, subnormals,
+  infinities, NaNs, cancellation, ties and results near 2^-126) against a model written
+  separately from the RTL in exact rational arithmetic (itself compared with the host's IEEE
+  hardware on 60,000 FMADD, FADD, FSUB, FMUL, FDIV and FSQRT in four rounding modes), all of
+  them under random issue, commit, flush and response back-pressure and 690,000 of them also
+  in isolation with the exact latency checked, and 150,000 FMA-group operations streamed one
+  per cycle (150,005 cycles); all passed. A planted rounding fault (RNE without ties to even)
+  gave 18 mismatches in 20,000 vectors. The register file: 600,000 reads against an array
+  model. None of it is in ``make test`` until the unit bench exists.
+* One FDIV or FSQRT at a time, the next 14 cycles after the previous one; the recurrence runs
+  its 13 steps for special operands too (fixed latency).
+* Completion-slot conflicts cost a cycle: a misc operation three cycles after an FMA
+  operation, and an FMA or misc operation that would complete with the divider, wait one
+  cycle; the slot of a killed operation stays reserved.
+* Combinational paths of the interface the core integration must budget: ``req_ready_o`` from
+  ``req_i.op``; ``rsp_valid_o`` from ``commit_i`` (a result presented in its commit cycle).
+* ``make synth IB_UNIT=<unit>`` writes the unit's timing report, then fails on the closing
+  summary, which reads the report of ``ib_top``.
 
 Caches and AXI masters
 
