@@ -69,13 +69,13 @@ Failing tests and missed targets
   equivalence or the last waiver; the stage reports an open row as OPEN with its verdict without
   failing. The whole ``.ci/run`` took 33 minutes on the shared machine, the stage 15.5 of them
   (30 faults, four at a time), above the half hour the requirements aim at.
-* The unit benches of the I-cache and the D-cache (``make test-icache``, ``make test-dcache``,
-  both configurations) were written and passed against the caches' ports before the per-detector
-  error-event ports landed (``err_valid_o``/``err_o`` became one per detector, ``err_lost_o``
-  went away); they do not build on the landed source and are not part of ``make test`` until
-  their event checkers take the new ports. The two D-cache races and the I-cache uncached-flush
-  race they found are fixed in the RTL (:doc:`dcache`, :doc:`icache`); those fixes were run by
-  the top-level tests of ``make test``, not by the benches, on the landed source.
+* The unit bench of the I-cache (``make test-icache``, both configurations) was written and
+  passed against the cache's ports before the per-detector error-event ports landed
+  (``err_valid_o``/``err_o`` became one per detector, ``err_lost_o`` went away); it does not
+  build on the landed source and is not part of ``make test`` until its event checker takes the
+  new ports. The I-cache uncached-flush race it found is fixed in the RTL (:doc:`icache`); that
+  fix was run by the top-level tests of ``make test``, not by the bench, on the landed source.
+  The D-cache unit bench (``make test-dcache``) takes the new ports and is back in ``make test``.
 
 Features not built
 ------------------

@@ -462,9 +462,10 @@ Units
        directed smoke, random traffic against an AXI slave with random latency and responses
        reordered by ID, directed bus errors and injections, resets under traffic
      - every read against the reference memory (stale-read window allowed), AMO old words, SC
-       outcome against evict pulses, bus memory after every clean/flush against the reference,
-       AXI protocol and burst shapes per ID, event kinds; MSHR, write-back-buffer and
-       fill-buffer state coverage (every state required)
+       outcome against evict pulses (set-only pulses by set), bus memory after every
+       clean/flush against the reference, AXI protocol and burst shapes per ID, event kinds per
+       detector port; MSHR, write-back-buffer and fill-buffer state coverage (every state
+       required)
      - run
    * - TCM controller: SECDED encoding, banking, arbitration, read-modify-write, starvation
        counter

@@ -48,7 +48,7 @@ test-dcache: $(foreach c,$(DCACHE_CONFIGS),$(DCACHE_BUILD_DIR)/$(c)/tb_dcache)
 	    log=$(DCACHE_BUILD_DIR)/$$c/run_seed$$s.log; \
 	    $(DCACHE_BUILD_DIR)/$$c/tb_dcache $(DCACHE_RUNFLAGS) +verilator+seed+$$s > $$log 2>&1; \
 	    rc=$$?; \
-	    grep -E '^dcache: (coverage|reads|AMO|AXI|bus writes)' $$log | sed -e "s/^/[$$c seed $$s] /"; \
+	    grep -E '^dcache: (coverage|reads|AMO|AXI|bus writes|events)' $$log | sed -e "s/^/[$$c seed $$s] /"; \
 	    if [ $$rc -eq 0 ] && grep -q '^PASS dcache' $$log; then \
 	      echo "PASS dcache $$c (seed $$s)"; \
 	    else \

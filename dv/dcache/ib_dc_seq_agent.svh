@@ -11,8 +11,9 @@ class ib_dc_seq_agent;
   ib_dc_ref            refm;
   ib_dc_axi_slave      slv;
   longint unsigned     evict_cycle[int unsigned];  // last evict pulse of each line
+  longint unsigned     evict_set_cycle[int unsigned];  // last set-only evict pulse of each set
   int unsigned         n_evict;
-  int unsigned         n_op                                                        [8];
+  int unsigned         n_op                                                                    [8];
   int unsigned         n_sc_fail;
   int unsigned         n_dev;
   int unsigned         n_walk;
@@ -51,7 +52,11 @@ class ib_dc_seq_agent;
   // Per-cycle monitor (falling edge): evict pulses, stray answers.
   function automatic void sample ();
     if (!vif.rst_n) return;
-    if (vif.evict_valid) begin
+    if (vif.evict_valid && vif.evict_set) begin
+      // Tag parity error: the address is built from the flipped tag, only its set is known.
+      evict_set_cycle[set_of(vif.evict_addr)] = vif.cycle;
+      n_evict++;
+    end else if (vif.evict_valid) begin
       evict_cycle[line_of(vif.evict_addr)] = vif.cycle;
       trace(vif.evict_addr, vif.cycle, "evicted");
       n_evict++;
@@ -166,15 +171,26 @@ class ib_dc_seq_agent;
     refm.write_word(a, 4'hf, amo_calc(o, old, b));
   endtask
 
-  // SC after an LR granted in cycle lr_cycle; the LSU sends it only while its reservation holds.
+  function automatic int unsigned set_of(logic [31:0] a);
+    return (a >> DcOffW) & (Sets - 1);
+  endfunction
+
+  // The line of a, or any line of its set (set-only pulse), left the cache since cycle c.
+  function automatic bit evicted_since(logic [31:0] a, longint unsigned c);
+    if (evict_cycle.exists(line_of(a)) && evict_cycle[line_of(a)] >= c) return 1;
+    return evict_set_cycle.exists(set_of(a)) && evict_set_cycle[set_of(a)] >= c;
+  endfunction
+
+  // SC after an LR granted in cycle lr_cycle; the LSU sends it only while its reservation holds
+  // (it clears the reservation on an evict pulse of its line or a set-only pulse of its set).
   task automatic sc(logic [31:0] a, logic [31:0] d, longint unsigned lr_cycle);
     dcs_rsp_t rsp;
-    if (evict_cycle.exists(line_of(a)) && evict_cycle[line_of(a)] >= lr_cycle) return;
+    if (evicted_since(a, lr_cycle)) return;
     op(DCS_SC, a, AMO_SWAP, d, rsp);
     if (rsp.err) fail($sformatf("SC at %h answered err", a));
     if (rsp.sc_fail) begin
       n_sc_fail++;
-      if (!(evict_cycle.exists(line_of(a)) && evict_cycle[line_of(a)] >= lr_cycle)) begin
+      if (!evicted_since(a, lr_cycle)) begin
         fail($sformatf("SC at %h failed with the reservation's line never evicted since the LR", a
              ));
       end

@@ -540,6 +540,10 @@ class ib_dc_test;
              Name, seq.n_op[DCS_AMO], seq.n_op[DCS_SC], seq.n_sc_fail, seq.n_op[DCS_CBO_CLEAN],
              seq.n_op[DCS_CBO_FLUSH], seq.n_op[DCS_CBO_INVAL], seq.n_op[DCS_CLEAN_ALL], seq.n_dev);
     $display("%s: bus writes up to %0d cycles after dc_busy fell", Name, max_wr_gap);
+    $display(
+        "%s: events per port: D-cache %0d %0d %0d, data master %0d %0d %0d %0d; cycles with several %0d",
+        Name, ev.n_dc_port[0], ev.n_dc_port[1], ev.n_dc_port[2], ev.n_axi_port[0],
+        ev.n_axi_port[1], ev.n_axi_port[2], ev.n_axi_port[3], ev.n_multi);
     $display("%s: AXI reads %0d writes %0d, error responses %0d; resets %0d, cycles %0d", Name,
              slv.n_rd, slv.n_wr, slv.n_err, n_resets, vif.cycle);
     tb_pass(Name);
