@@ -21,7 +21,8 @@ file                        content
 ``ib_dcache_mshr.sv``       one miss status holding register with its fill buffer and store
                             overlay (instanced ``Cfg.DcacheMshrs`` times)
 ``ib_dcache_wbb.sv``        write-back buffer (one line)
-``ib_dcache_uc.sv``         uncached and device path (one single transfer at a time)
+``ib_dcache_uc.sv``         uncached and device path (one single transfer at a time), the posted
+                            store's owed B
 ``ib_dcache_lookup.sv``     stage L1: tag compare and parity, decode, way select, victim, the
                             action of the lookup (combinational)
 ``ib_dcache_ctrl.sv``       request arbitration (stage L0), L1 registers, pending and replay
@@ -149,7 +150,8 @@ operation          action in the cache, answered by ``dcs_done_o`` (one cycle)
                    the write-back buffer no longer holds the line (its B response arrived)
 ``DCS_CBO_FLUSH``  as clean, and the line is invalidated
 ``DCS_CBO_INVAL``  the line is invalidated, dirty data dropped
-``DCS_CLEAN_ALL``  FENCE.I: done at once when no line is dirty, else after a clean walk
+``DCS_CLEAN_ALL``  FENCE.I: done at once when no line is dirty, else after a clean walk and the
+                   B responses of its write-backs (the write-back buffer empty)
 =================  ===========================================================================
 
 An operation on a line that an MSHR fills, or that misses while the write-back buffer holds it,
@@ -176,11 +178,25 @@ Cache control: ``cache_ctl_i.dc_en`` (a disabled cache neither allocates nor hit
 drained stores to AXI memory take the uncached path; software cleans the cache before disabling
 it; a drained store whose line is still in the cache is also written into the line, so that a
 later write-back does not overwrite it), ``dc_op_valid``/``dc_op`` start a whole-cache walk (``COP_DC_CLEAN``, ``COP_DC_INVAL``,
-``COP_DC_FLUSH``); ``cache_sts_o.dc_busy`` is high while a walk runs. A walk request while a
-walk runs is merged (the running walk is restarted with the stronger operation: flush beats
-clean and invalidate). A walk of the cache control starts once the cache holds no store (no
-drain request, no store waiting for its replay, no MSHR overlay), so it covers every store
-drained before it; ``dc_busy`` is high from the request.
+``COP_DC_FLUSH``); ``cache_sts_o.dc_busy`` is high from the request until the walk has ended
+and every write-back it made has its B response. A walk request while a walk runs is merged
+(the running walk is restarted with the stronger operation: flush beats clean and invalidate).
+A walk of the cache control starts once the cache holds no store (no drain request, no store
+waiting for its replay, no MSHR overlay), so it covers every store drained before it.
+
+Completion of a whole-cache operation: a dirty line found by a walk step is copied into the
+write-back buffer, whose write reaches memory only with its B response, up to tens of cycles
+after the walk's last step (a dirty step waits for a free buffer, so at the walk's end the
+buffer holds at most the last dirty line it found, or a victim it held before the walk).
+``dc_busy`` therefore stays high after the last step while the write-back buffer is busy, and
+falls in the second cycle after the last B (the buffer frees the cycle after B, the flag is
+registered); a line the buffer takes after the walk's end finds it idle for a cycle first and
+does not extend the operation. Software that polls ``DC_BUSY`` and then starts a DMA read of a
+buffer reads the cleaned data. The FENCE.I clean is done under the same rule. ``make
+test-dcache`` checks after every clean and flush walk that the bus memory equals the reference
+when ``dc_busy`` falls (its slave writes memory at B) and that no write-back follows in the next
+64 cycles; ``make test-top-<cfg>-dc_clean_dma`` checks it from a program (the AXI memory holds
+the data and no write burst is unanswered when the program signals after its poll).
 
 Pipeline
 --------
@@ -292,7 +308,12 @@ Uncached and device paths
   effects). A read that is not yet oldest waits and is looked up again once it is (or once it is
   no longer live);
 * drained stores to AXI memory while ``dc_en`` is 0: write with the store's byte enables; posted
-  (the drain is released at the AW/W handshake), a bus error on B is imprecise (fatal event);
+  (the drain is released at the AW/W handshake), a bus error on B is imprecise (fatal event).
+  ``wr_idle_o`` (registered) is low from the cycle after a drain grant until the second cycle
+  after the B of an uncached store (a store in L1 or waiting for its replay counts, the
+  uncached path owes the B from its request to the cycle after B); the LSU completes FENCE and
+  FENCE.I only while it is high, so a posted store is in memory (its B received) before any
+  later peripheral-port, core-local or device access (``make test-top-<cfg>-dc_fence_wr``);
 * AXI device accesses from ``ib_dev_bridge`` (``axidev_valid_i/axidev_req_i/axidev_ready_o``,
   ``axidev_rsp_valid_o/axidev_rsp_o`` for one cycle): AxCACHE ``0000`` (device non-bufferable),
   size from the byte enables, answered after R or B (non-posted). The bridge only sends them for

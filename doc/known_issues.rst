@@ -157,13 +157,6 @@ Caches and AXI masters
   reservation on another line of the set is cleared too, so its SC fails); with the cache
   disabled, uncached reads do not see dirty data still in the cache (software cleans before
   disabling).
-* D-cache: ``dc_busy`` falls with the last step of a clean or flush walk, before the write-backs
-  of the dirty lines its last steps found have been sent: in the unit bench (``make
-  test-dcache``, seeds 1 and 2) bus writes went on up to 46 cycles after ``dc_busy`` fell
-  (channel; 35 in ftl). A DMA master that polls DC_BUSY may read memory older than the clean.
-  The specification says only that the bit is high while the walk runs. The core's own
-  uncached reads and stores of such a line wait for its write-back (the bench disables the
-  cache right after a clean walk and checks every read).
 * D-cache unit bench (``make test-dcache``) limits: bus errors and late read answers only on
   lines the bench never stores to and on device reads (a failed refill holding a store drops it,
   which the reference does not model); no late B (a refetch may read memory before the late

@@ -233,7 +233,8 @@ READ          the read data is usable in this cycle (below)
 STORE         the store buffer is not full (the entry is written when ME advances)
 DEV           the device response arrives
 AMO, SC       the sequencer has finished (``ib_lsu_seq`` in its done state)
-FENCE         the store buffer is empty (FENCE and FENCE.I)
+FENCE         the store buffer is empty and no store posted on the D-cache's data master
+              awaits its B (``dc_wr_idle_i``; FENCE and FENCE.I)
 ============  ==================================================================================
 
 Loads (action READ)
@@ -387,8 +388,11 @@ FENCE, FENCE.I
 ~~~~~~~~~~~~~~
 
 Both wait in ME until the store buffer is empty (a store in WB has its speculative entry in the
-buffer, so it is included). Device accesses are non-posted and complete in ME, and loads complete
-in ME, so an empty buffer is the whole ordering work. The I-cache invalidation and refetch of
+buffer, so it is included) and the D-cache reports no posted store awaiting its B
+(``dc_wr_idle_i``, registered: an uncached store to AXI memory with the cache disabled is
+released from the drain at its AW/W handshake). Device accesses are non-posted and complete in
+ME, and loads complete in ME, so this is the whole ordering work; a B error found meanwhile
+stays the data master's imprecise fatal event. The I-cache invalidation and refetch of
 FENCE.I are done at commit by the core; there is no D-cache to write back.
 
 Port multiplexing
@@ -507,7 +511,7 @@ device access                       1 + request wait + response latency (with
                                     ``ib_dev_bridge`` and a next-cycle peripheral: 4)
 AMO                                 5
 SC                                  2
-FENCE, FENCE.I                      until the store buffer is empty
+FENCE, FENCE.I                      until the store buffer is empty and every posted B arrived
 ==================================  ==========================================================
 
 Timing

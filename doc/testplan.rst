@@ -418,6 +418,24 @@ Units
        invalidate or flush is read back; every retired ``cbo.clean``/``cbo.flush`` of AXI
        memory is checked against memory; illegal-instruction traps from ``menvcfg``
      - run
+   * - Completion of the whole-cache clean, flush and FENCE.I clean: DC_BUSY (FENCE.I) ends
+       after the B of every write-back the operation made (a DMA read after the poll sees the
+       cleaned data)
+     - ``dc_clean_dma`` (program ``dc_clean_dma``: every way of the last two sets dirty, the
+       operation, the DC_BUSY poll, the signal; slow write channel and B); ``make
+       test-dcache`` (every clean and flush walk)
+     - AXI memory holds the program's data and no write burst is unanswered in the cycle the
+       program signals; the unit bench: bus memory equals the reference when ``dc_busy`` falls
+       (writes land at B), no write-back in the 64 cycles after
+     - run
+   * - FENCE and FENCE.I order a posted uncached store (D-cache disabled) before a later
+       peripheral-port write
+     - ``dc_fence_wr`` (program ``dc_fence_wr``: four stores, each with a B 60 to 80 cycles
+       late, FENCE or FENCE.I, peripheral write); ``make test-dcache`` (``wr_idle`` against
+       the uncached stores in flight)
+     - at each peripheral write: AXI memory holds the store and no write burst of the data
+       master waits for its B; all four writes seen
+     - run
    * - LR/SC reservation on a D-cache line: cleared by eviction and maintenance, kept by the
        hart's own stores and AMOs
      - ``dc_resv``

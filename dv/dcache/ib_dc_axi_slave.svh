@@ -54,6 +54,14 @@ class ib_dc_axi_slave;
     return w;
   endfunction
 
+  // A write of this ID is on the AW channel, waits for W beats or for its B.
+  function automatic bit in_flight(logic [3:0] id);
+    if (vif.awvalid && vif.awid == id) return 1;
+    foreach (aw_q[k]) if (aw_q[k].id == id) return 1;
+    foreach (b_q[k]) if (b_q[k].id == id) return 1;
+    return 0;
+  endfunction
+
   function automatic bit err_allowed(logic [31:0] a);
     return cfg.is_ro(a) || (a >= DevBase + DevErrOff && a < MemBase);
   endfunction

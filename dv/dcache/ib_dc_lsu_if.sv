@@ -11,6 +11,7 @@ interface ib_dc_lsu_if (
   ib_pkg::ib_cache_ctl_t ctl;
   logic dc_busy;
   logic core_idle;
+  logic wr_idle;  // no posted store owes its B
   // Read port
   logic rd_valid;
   ib_pkg::ib_tcm_req_t rd_req;

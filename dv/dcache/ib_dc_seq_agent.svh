@@ -24,6 +24,7 @@ class ib_dc_seq_agent;
   dcs_rsp_t            op_rsp;  // answer taken by sample()
   ib_dev_rsp_t         dev_rsp;
   longint unsigned     op_gnt_cycle;
+  localparam int unsigned WalkQuiet = 64;  // cycles after a walk checked for write-backs
 
   function new(virtual ib_dc_lsu_if vif, ib_dc_cfg cfg, ib_dc_ref refm, ib_dc_axi_slave slv);
     this.vif  = vif;
@@ -60,6 +61,10 @@ class ib_dc_seq_agent;
       evict_cycle[line_of(vif.evict_addr)] = vif.cycle;
       trace(vif.evict_addr, vif.cycle, "evicted");
       n_evict++;
+    end
+    // A posted store (the uncached write ID with no device access open) owes its B: FENCE waits.
+    if (vif.wr_idle && slv.in_flight(DcUcWriteId) && !dev_open) begin
+      fail("wr_idle high while an uncached store waits for its B");
     end
     if (vif.dcs_done) begin
       if (!op_open) fail("dcs_done with no sequenced operation granted");
@@ -234,6 +239,20 @@ class ib_dc_seq_agent;
     end
     n_walk++;
     if (trace_on) $display("[trace %0d] %s walk ended", vif.cycle, o.name());
+    // dc_busy covers the write-backs the walk made up to their B (the slave writes its memory
+    // at B): a clean or flush is in memory when busy falls, and no write-back follows it (the
+    // read port and the drain are idle).
+    if (o != COP_DC_INVAL && !slv.in_flight(DcUcWriteId)) begin
+      check_all($sformatf("%s walk when dc_busy fell", o.name()));
+    end
+    for (int unsigned k = 0; k < WalkQuiet; k++) begin
+      if (slv.in_flight(DcWbId)) begin
+        fail($sformatf("write-back on the bus %0d cycles after dc_busy fell (%s walk)", k, o.name()
+             ));
+        break;
+      end
+      @(negedge vif.clk);
+    end
   endtask
 
   // One AXI device access; checks read data against the reference device memory.

@@ -116,9 +116,9 @@ class ib_dc_test;
     end
   endtask
 
-  // No write on the bus for 32 cycles (the write-back buffer's last line landed in the bus
-  // memory): dc_busy falls with the walk's last step, before the write-back of a dirty line found
-  // by that step has been sent (the specification says busy covers the walk only).
+  // No write on the bus for 32 cycles (every write landed in the bus memory). After a walk
+  // (whose write-backs end before dc_busy falls, checked by the sequenced agent) the figure
+  // printed, the last bus write counted from the walk's end, is expected to be zero.
   task automatic wait_bus_writes();
     int unsigned     n;
     int unsigned     quiet;

@@ -86,6 +86,7 @@ module tb_dcache;
       .cache_ctl_i    (lsu.ctl),
       .dc_busy_o      (lsu.dc_busy),
       .core_idle_o    (lsu.core_idle),
+      .wr_idle_o      (lsu.wr_idle),
       .rd_valid_i     (lsu.rd_valid),
       .rd_req_i       (lsu.rd_req),
       .rd_gnt_o       (lsu.rd_gnt),

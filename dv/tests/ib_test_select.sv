@@ -29,6 +29,9 @@ class ib_test_select;
     ib_test_dc_fill        t_dc_fill;
     ib_test_dc_ecc_ops     t_dc_ecc_ops;
     ib_test_dc_err_resp    t_dc_err_resp;
+    ib_test_dc_clean_dma   t_dc_clean_dma;
+    ib_test_dc_fence_wr    t_dc_fence_wr;
+    ib_test_dc_wb_stream   t_dc_wb_stream;
     ib_test_irq_lat        t_irq_lat;
     ib_test_rand_sys       t_rand_sys;
     ib_test_ecc            t_ecc;
@@ -133,6 +136,18 @@ class ib_test_select;
       "dc_rand": begin
         t_dc_rand = new(vifs);
         return t_dc_rand;
+      end
+      "dc_clean_dma": begin
+        t_dc_clean_dma = new(vifs);
+        return t_dc_clean_dma;
+      end
+      "dc_fence_wr": begin
+        t_dc_fence_wr = new(vifs);
+        return t_dc_fence_wr;
+      end
+      "dc_wb_stream": begin
+        t_dc_wb_stream = new(vifs);
+        return t_dc_wb_stream;
       end
       "dc_maint": begin
         t_dc_maint = new(vifs);

@@ -40,6 +40,7 @@ module ib_dcache
     input  ib_cache_ctl_t        cache_ctl_i,
     output logic                 dc_busy_o,
     output logic                 core_idle_o,      // no core request or answer outstanding
+    output logic                 wr_idle_o,        // no posted store awaits its B (registered)
     // Read port (loads and LR to AXI memory)
     input  logic                 rd_valid_i,
     input  tcm_req_t             rd_req_i,
@@ -317,6 +318,7 @@ module ib_dcache
   logic          [        1:0][        6:0] wb_syndrome;
   logic                                     wb_b_err;
   logic                                     uc_idle;
+  logic                                     uc_wr_owed;
   logic                                     uc_rd;
   logic                                     uc_wr;
   logic          [       31:0]              uc_addr;
@@ -374,10 +376,37 @@ module ib_dcache
     end
   end
 
+  // A walk is complete when the write-backs it made have their B responses, so that software
+  // polling dc_busy (then, say, starting a DMA read of the buffer) finds the data in memory:
+  // walk_wb_q is set while the walk runs and held while the write-back buffer is busy. The
+  // buffer holds at most the line of the walk's last dirty step (a dirty step waits for a free
+  // buffer), or a victim loaded before the walk; a line loaded after the walk's end finds the
+  // buffer idle for a cycle first, which clears the flag.
+  logic walk_wb_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) walk_wb_q <= 1'b0;
+    else walk_wb_q <= walk_active || (walk_wb_q && wb_busy);
+  end
+
   assign walk_start    = walk_req_go || walk_start_seq;
   assign walk_start_op = walk_req_go ? walk_req_op_q : WALK_CLEAN;
-  assign dc_busy_o     = walk_active || walk_req_q;
+  assign dc_busy_o     = walk_active || walk_req_q || walk_wb_q;
   assign core_idle_o   = ctrl_core_idle && !stores_held && !dc_busy_o;
+
+  // FENCE waits for the posted stores of the data master: a store granted on the drain port is
+  // in L1 the next cycle (or waits for its replay: stores held), then an uncached one is owed
+  // its B by the uncached path until the cycle after B. The flag is registered (the LSU's ME
+  // completion reads it) and covers each step, so it is low from the cycle after a drain grant
+  // (the store buffer empties that cycle at the earliest) to the second cycle after the B.
+  logic wr_idle_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) wr_idle_q <= 1'b1;
+    else wr_idle_q <= !(st_valid_i && st_gnt_o) && !ctrl_stores_held && !uc_wr_owed;
+  end
+
+  assign wr_idle_o = wr_idle_q;
 
   // ---------------------------------------------------------------------------------------------
   // Lookup stages
@@ -723,6 +752,7 @@ module ib_dcache
       .wr_data_i      (uc_data),
       .wr_user_i      (uc_user),
       .idle_o         (uc_idle),
+      .wr_owed_o      (uc_wr_owed),
       .rd_done_o      (uc_rd_done),
       .rd_data_o      (uc_rd_data),
       .rd_err_o       (uc_rd_err),

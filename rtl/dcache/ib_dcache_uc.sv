@@ -32,6 +32,7 @@ module ib_dcache_uc
     input  logic     [     63:0] wr_data_i,
     input  logic                 wr_user_i,
     output logic                 idle_o,
+    output logic                 wr_owed_o,        // a posted store waits for its B
     output logic                 rd_done_o,        // answer of rd_i
     output logic     [     31:0] rd_data_o,
     output logic                 rd_err_o,
@@ -226,6 +227,7 @@ module ib_dcache_uc
   logic b_end;
   assign b_end           = (state_q == UC_B) || (state_q == UC_AW);
   assign idle_o          = (state_q == UC_IDLE);
+  assign wr_owed_o       = posted_q && (state_q != UC_IDLE);
   assign rd_done_o       = (state_q == UC_R) && r_valid_i && !dev_q;
   assign rd_data_o       = r_word;
   assign rd_err_o        = r_err_i;

@@ -108,6 +108,8 @@ module ib_lsu
     input  logic                     dc_evict_valid_i,
     input  logic          [    31:0] dc_evict_addr_i,
     input  logic                     dc_evict_set_i,    // only the set is known (tag parity)
+    // No store posted on the D-cache's data master awaits its B (FENCE waits for it)
+    input  logic                     dc_wr_idle_i,
     // Cache control and privilege: D-cache enable (atomics on AXI memory need it), a whole D-cache
     // operation committed (clears a reservation in AXI memory), U-mode and the menvcfg fields
     // that allow cache-block operations there
@@ -413,7 +415,8 @@ module ib_lsu
       LSK_READ:                 me_done = ld_ok;
       LSK_STORE:                me_done = !sb_full;
       LSK_DEV, LSK_AMO, LSK_SC: me_done = me_pmp_fault || (me_dc ? dq_done : seq_done);
-      LSK_FENCE:                me_done = sb_empty && (!me_dc || dq_done);
+      // FENCE and FENCE.I: the store buffer drained and every posted store's B received
+      LSK_FENCE:                me_done = sb_empty && dc_wr_idle_i && (!me_dc || dq_done);
       LSK_DCOP:                 me_done = me_pmp_fault || dq_done;
       default:                  me_done = 1'b1;
     endcase

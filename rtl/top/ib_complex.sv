@@ -325,6 +325,7 @@ module ib_complex
   logic                 dc_evict_valid;
   logic          [31:0] dc_evict_addr;
   logic                 dc_evict_set;  // only the set of dc_evict_addr is known
+  logic                 dc_wr_idle;  // no posted store awaits its B (FENCE)
   logic                 dc_miss;
   logic                 dc_deny;
   logic                 dc_live;
@@ -403,6 +404,7 @@ module ib_complex
       .dc_evict_valid_i(dc_evict_valid),
       .dc_evict_addr_i (dc_evict_addr),
       .dc_evict_set_i  (dc_evict_set),
+      .dc_wr_idle_i    (dc_wr_idle),
       .dc_miss_i       (dc_miss),
       .dc_deny_o       (dc_deny),
       .dbg_ctrl_i      (dbg_ctrl),
@@ -1100,6 +1102,7 @@ module ib_complex
       .cache_ctl_i    (cache_ctl),
       .dc_busy_o      (dc_busy),
       .core_idle_o    (dc_core_idle),
+      .wr_idle_o      (dc_wr_idle),
       .rd_valid_i     (dc_valid),
       .rd_req_i       (dc_req),
       .rd_gnt_o       (dc_gnt),
