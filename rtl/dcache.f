@@ -6,8 +6,10 @@ rtl/dcache/ib_dcache_mshr.sv
 rtl/dcache/ib_dcache_wbb.sv
 rtl/dcache/ib_dcache_uc.sv
 rtl/dcache/ib_dcache_lookup.sv
+rtl/dcache/ib_dcache_held.sv
 rtl/dcache/ib_dcache_ctrl.sv
 rtl/dcache/ib_dcache_eng.sv
 rtl/dcache/ib_dcache_inject.sv
 rtl/dcache/ib_axi_dmaster.sv
 rtl/dcache/ib_dcache.sv
+rtl/dcache/ib_dside.sv

@@ -1,4 +1,4 @@
-# Unit bench of the D-cache (dv/dcache): ib_dcache alone, as the complex instances it. Include
+# Unit bench of the D-cache (dv/dcache): ib_dside alone, as the complex instances it. Include
 # from the top-level Makefile, or run alone from the repository root: make -f dv/dcache/dcache.mk
 # test-dcache
 #   test-dcache  builds tb_dcache for the ftl and the channel configuration and runs each with

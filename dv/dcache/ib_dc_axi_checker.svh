@@ -1,4 +1,4 @@
-// ib_dc_axi_checker: protocol checker of the data master (the AXI side of ib_dcache), from the
+// ib_dc_axi_checker: protocol checker of the data master (the AXI side of ib_dside), from the
 // specification's AXI4 data master section: valid and payload held until ready, the IDs and
 // their burst shapes (refill WRAP of one line from the critical beat, write-back INCR of one
 // aligned line, uncached and device single transfers with their AxCACHE), one transaction per

@@ -1,4 +1,4 @@
-// ib_dc_lsu_if: the core-side ports of ib_dcache as the D-cache unit bench (tb_dcache) sees them:
+// ib_dc_lsu_if: the core-side ports of ib_dside as the D-cache unit bench (tb_dcache) sees them:
 // cache control, read port with its deny/live/oldest terms, drain port, sequenced port, evict
 // pulses, AXI device port, error events, injection and the data master's timeout inputs.
 // Drivers change signals 1 ps after the rising edge; monitors sample at the falling edge.

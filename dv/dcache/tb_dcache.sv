@@ -1,4 +1,4 @@
-// tb_dcache: unit bench of ib_dcache (the D-cache with its uncached and device paths and the AXI4
+// tb_dcache: unit bench of ib_dside (the D-cache with its uncached and device paths and the AXI4
 // data master) as ib_complex instances it, written from the specification's D-cache chapter and
 // the interface chapter. The classes of ib_dcache_tb_pkg drive every core-side port (read port
 // with deny/live/oldest, drain, sequenced port, device port, cache control, injection, timeout
@@ -73,7 +73,7 @@ module tb_dcache;
   assign r.resp      = axi.rresp;
   assign r.last      = axi.rlast;
 
-  ib_dcache #(
+  ib_dside #(
       .Cfg      (Cfg),
       .aw_chan_t(ax_chan_t),
       .w_chan_t (w_chan_t),

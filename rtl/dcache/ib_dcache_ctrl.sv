@@ -2,10 +2,10 @@
 // Function: stage L0 arbitrates one lookup per cycle (engine > replays > read port > walk step >
 //   sequenced port > drain) and reads the arrays; the L1 registers hold it for stage L1
 //   (ib_dcache_lookup: tag compare, decode, way select and the action). This module keeps the
-//   state the actions leave: the pending read (and one read behind it), the pending sequenced
-//   operation, the waiting stores (two, in order), the AMO word for the engine's write, the
-//   scrub word, and the registered answer of the sequenced port; it drives the read answer (L1
-//   hit, fill buffer, uncached read) and the replays.
+//   pending read (and one read behind it) and drives the read answer (L1 hit, fill buffer,
+//   uncached read) and the replays; ib_dcache_held keeps the pending sequenced operation and
+//   its registered answer, the waiting stores (two, in order), the AMO word for the engine's
+//   write and the scrub word.
 // Latency: read hit answered in L1 (the cycle after the grant); a read bound to an MSHR the
 //   cycle after its word's beat reached the MSHR; store hit written at the end of L1;
 //   sequenced operations answered one cycle after their last action (registered).
@@ -161,72 +161,50 @@ module ib_dcache_ctrl
   // Registers
   // ---------------------------------------------------------------------------------------------
   // L1: the lookup of the previous cycle.
-  logic                     l1_valid_q;
-  dc_lk_kind_e              l1_kind_q;
-  logic                     l1_replay_q;  // the read in L1 is the pending read's replay
+  logic                  l1_valid_q;
+  dc_lk_kind_e           l1_kind_q;
+  logic                  l1_replay_q;  // the read in L1 is the pending read's replay
   // A second read granted while the first one was in L1 and then became pending: it waits here
   // and is looked up again after the first one's answer (answers in order).
-  logic                     ld2_q;
-  logic        [      31:0] ld2_addr_q;
-  logic                     ld2_user_q;
-  logic        [      31:0] l1_addr_q;
-  logic        [       7:0] l1_be_q;
-  logic        [      63:0] l1_wdata_q;
-  logic                     l1_user_q;
-  dcs_req_t                 l1_seq_q;
-  logic        [       1:0] l1_way_q;  // copy and walk: the way
+  logic                  ld2_q;
+  logic        [   31:0] ld2_addr_q;
+  logic                  ld2_user_q;
+  logic        [   31:0] l1_addr_q;
+  logic        [    7:0] l1_be_q;
+  logic        [   63:0] l1_wdata_q;
+  logic                  l1_user_q;
+  dcs_req_t              l1_seq_q;
+  logic        [    1:0] l1_way_q;  // copy and walk: the way
   // Pending read (granted, not answered): waiting for a replay, an MSHR or the uncached path.
-  logic                     ld_pend_q;
-  logic                     ld_wait_q;
-  logic                     ld_ms_q;
-  logic        [   MsW-1:0] ld_ms_idx_q;
-  logic                     ld_uc_q;
-  logic        [      31:0] ld_addr_q;
-  logic                     ld_user_q;
-  // Pending sequenced operation (granted, not done).
-  logic                     sq_pend_q;
-  logic                     sq_wait_q;
-  logic                     sq_ms_q;
-  logic        [   MsW-1:0] sq_ms_idx_q;
-  logic                     sq_wbb_q;  // done when the write-back buffer no longer holds the line
-  logic                     sq_walk_q;  // done when the walk has finished
-  dcs_req_t                 sq_req_q;
-  // Store waiting for a replay.
-  logic                     sr_pend_q;
-  logic        [      31:0] sr_addr_q;
-  logic        [       7:0] sr_be_q;
-  logic        [      63:0] sr_data_q;
-  logic                     sr_user_q;
-  logic                     sr1_q;
-  logic        [      31:0] sr1_addr_q;
-  logic        [       7:0] sr1_be_q;
-  logic        [      63:0] sr1_data_q;
-  logic                     sr1_user_q;
-  logic                     l1_st_rep_q;  // the store in L1 is the waiting store's replay
-  // AMO old word for the engine's write in the next cycle.
-  logic                     amo_q;
-  logic        [      31:0] amo_old_q;
-  logic        [IndexW-1:0] amo_index_q;
-  logic        [DcRowW-1:0] amo_row_q;
-  logic                     amo_half_q;
-  logic        [       1:0] amo_way_q;
-  // Corrected word to scrub.
-  logic                     scrub_q;
-  logic        [IndexW-1:0] scrub_index_q;
-  logic        [DcRowW-1:0] scrub_row_q;
-  logic                     scrub_half_q;
-  logic        [       1:0] scrub_way_q;
-  logic        [      31:0] scrub_word_q;
-  // Registered answer of the sequenced port.
-  logic                     done_q;
-  dcs_rsp_t                 done_rsp_q;
+  logic                  ld_pend_q;
+  logic                  ld_wait_q;
+  logic                  ld_ms_q;
+  logic        [MsW-1:0] ld_ms_idx_q;
+  logic                  ld_uc_q;
+  logic        [   31:0] ld_addr_q;
+  logic                  ld_user_q;
+  logic                  l1_st_rep_q;  // the store in L1 is the waiting store's replay
+  // Held requests (ib_dcache_held): pending sequenced operation, its answer, waiting stores,
+  // AMO word and scrub word.
+  logic                  sq_pend_q;
+  logic                  sq_wait_q;
+  dcs_req_t              sq_req_q;
+  logic                  done_q;
+  logic                  sr_pend_q;
+  logic                  sr1_q;
+  logic        [   31:0] sr_addr_q;
+  logic        [    7:0] sr_be_q;
+  logic        [   63:0] sr_data_q;
+  logic                  sr_user_q;
+  logic                  amo_q;
+  logic                  scrub_q;
 
   // ---------------------------------------------------------------------------------------------
   // Common conditions
   // ---------------------------------------------------------------------------------------------
-  logic                     l1_writes;
-  logic                     l1_seq;
-  logic                     st_full;
+  logic                  l1_writes;
+  logic                  l1_seq;
+  logic                  st_full;
 
   assign l1_writes = l1_valid_q && (l1_kind_q == LK_STORE || l1_kind_q == LK_SEQ);
   assign l1_seq    = l1_valid_q && (l1_kind_q == LK_SEQ);
@@ -408,9 +386,7 @@ module ib_dcache_ctrl
   // ---------------------------------------------------------------------------------------------
   // L1: lookup result and action (ib_dcache_lookup)
   // ---------------------------------------------------------------------------------------------
-  logic     [IndexW-1:0] l1_index;
   logic     [DcRowW-1:0] l1_row;
-  logic                  l1_half;
   logic                  l1_read;
   logic                  l1_read_behind;
   logic                  l1_store;
@@ -438,9 +414,7 @@ module ib_dcache_ctrl
   logic     [       1:0] hw;
   logic                  alloc;
 
-  assign l1_index = l1_addr_q[DcOffW+:IndexW];
-  assign l1_row   = l1_addr_q[4:3];
-  assign l1_half  = l1_addr_q[2];
+  assign l1_row = l1_addr_q[4:3];
 
   ib_dcache_lookup #(
       .Cfg      (Cfg),
@@ -621,171 +595,74 @@ module ib_dcache_ctrl
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Pending sequenced operation, AMO write and the registered answer
+  // Held requests: pending sequenced operation and its answer, AMO word, waiting stores, scrub
   // ---------------------------------------------------------------------------------------------
-  logic     sq_ms_end;
-  logic     sq_wbb_end;
-  logic     sq_walk_end;
-  logic     done_d;
-  dcs_rsp_t done_rsp_d;
+  ib_dcache_held #(
+      .Cfg(Cfg)
+  ) u_held (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .dcs_req_i        (dcs_req_i),
+      .dcs_take_i       (dcs_take),
+      .dcs_all_take_i   (dcs_all_take),
+      .any_dirty_i      (any_dirty_i),
+      .sq_replay_i      (sq_replay),
+      .sq_pend_o        (sq_pend_q),
+      .sq_wait_o        (sq_wait_q),
+      .sq_req_o         (sq_req_q),
+      .dcs_done_o       (done_q),
+      .dcs_rsp_o        (dcs_rsp_o),
+      .l1_addr_i        (l1_addr_q),
+      .l1_be_i          (l1_be_q),
+      .l1_wdata_i       (l1_wdata_q),
+      .l1_user_i        (l1_user_q),
+      .l1_sq_i          (l1_sq),
+      .sq_resolve_i     (sq_resolve),
+      .sq_rsp_i         (sq_rsp),
+      .sq_to_wait_i     (sq_to_wait),
+      .sq_to_ms_i       (sq_to_ms),
+      .sq_to_wbb_i      (sq_to_wbb),
+      .sq_to_amo_i      (sq_to_amo),
+      .free_idx_i       (free_idx),
+      .hit_word_i       (hit_word),
+      .hit_way_i        (hw),
+      .l1_store_i       (l1_store),
+      .l1_st_rep_i      (l1_st_rep_q),
+      .l1_store_behind_i(l1_store_behind),
+      .sr_to_wait_i     (sr_to_wait),
+      .scrub_set_i      (scrub_set),
+      .wr_hit_i         (wr_hit),
+      .fill_done_i      (fill_done_i),
+      .ms_fill_err_i    (ms_fill_err_i),
+      .wb_busy_i        (wb_busy_i),
+      .walk_active_i    (walk_active_i),
+      .sr_pend_o        (sr_pend_q),
+      .sr1_o            (sr1_q),
+      .sr_addr_o        (sr_addr_q),
+      .sr_be_o          (sr_be_q),
+      .sr_data_o        (sr_data_q),
+      .sr_user_o        (sr_user_q),
+      .amo_o            (amo_q),
+      .amo_old_o        (amo_old_o),
+      .amo_src_o        (amo_src_o),
+      .amo_op_o         (amo_op_o),
+      .amo_index_o      (amo_index_o),
+      .amo_row_o        (amo_row_o),
+      .amo_half_o       (amo_half_o),
+      .amo_way_o        (amo_way_o),
+      .scrub_o          (scrub_q),
+      .scrub_index_o    (scrub_index_o),
+      .scrub_row_o      (scrub_row_o),
+      .scrub_half_o     (scrub_half_o),
+      .scrub_way_o      (scrub_way_o),
+      .scrub_word_o     (scrub_word_o),
+      .scrub_take_i     (scrub_take_i),
+      .scrub_cancel_i   (scrub_cancel_i)
+  );
 
-  assign sq_ms_end   = sq_pend_q && sq_ms_q && fill_done_i[sq_ms_idx_q];
-  assign sq_wbb_end  = sq_pend_q && sq_wbb_q && !wb_busy_i;
-  assign sq_walk_end = sq_pend_q && sq_walk_q && !walk_active_i && !wb_busy_i;
-
-  always_comb begin
-    done_d     = 1'b0;
-    done_rsp_d = '0;
-    if (l1_sq && sq_resolve) begin
-      done_d     = 1'b1;
-      done_rsp_d = sq_rsp;
-    end else if (amo_q) begin
-      done_d           = 1'b1;
-      done_rsp_d.rdata = amo_old_q;
-    end else if (sq_ms_end && ms_fill_err_i[sq_ms_idx_q]) begin
-      done_d         = 1'b1;
-      done_rsp_d.err = 1'b1;
-    end else if (sq_wbb_end || sq_walk_end) begin
-      done_d = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sq_pend_q <= 1'b0;
-      sq_wait_q <= 1'b0;
-      sq_ms_q   <= 1'b0;
-      sq_wbb_q  <= 1'b0;
-      sq_walk_q <= 1'b0;
-      amo_q     <= 1'b0;
-      done_q    <= 1'b0;
-    end else begin
-      done_q <= done_d;
-      amo_q  <= l1_sq && sq_to_amo;
-      if (sq_replay) sq_wait_q <= 1'b0;
-      if (sq_ms_end) begin
-        sq_ms_q   <= 1'b0;
-        sq_wait_q <= !ms_fill_err_i[sq_ms_idx_q];
-      end
-      if (dcs_take) begin
-        sq_pend_q <= 1'b1;
-      end else if (dcs_all_take) begin
-        sq_pend_q <= 1'b1;
-        sq_walk_q <= any_dirty_i;
-        sq_wbb_q  <= !any_dirty_i;
-      end
-      if (l1_sq) begin
-        sq_wait_q <= sq_to_wait;
-        sq_ms_q   <= sq_to_ms;
-        sq_wbb_q  <= sq_to_wbb;
-      end
-      if (done_d) begin
-        sq_pend_q <= 1'b0;
-        sq_wait_q <= 1'b0;
-        sq_ms_q   <= 1'b0;
-        sq_wbb_q  <= 1'b0;
-        sq_walk_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (dcs_take || dcs_all_take) sq_req_q <= dcs_req_i;
-    if (l1_sq) sq_ms_idx_q <= free_idx;
-    if (l1_sq && sq_to_amo) begin
-      amo_old_q   <= hit_word;
-      amo_index_q <= l1_index;
-      amo_row_q   <= l1_row;
-      amo_half_q  <= l1_half;
-      amo_way_q   <= hw;
-    end
-    if (done_d) done_rsp_q <= done_rsp_d;
-  end
-
-  assign dcs_done_o  = done_q;
-  assign dcs_rsp_o   = done_rsp_q;
-  assign amo_o       = amo_q;
-  assign amo_old_o   = amo_old_q;
-  assign amo_src_o   = sq_req_q.wdata;
-  assign amo_op_o    = sq_req_q.amo_op;
-  assign amo_index_o = amo_index_q;
-  assign amo_row_o   = amo_row_q;
-  assign amo_half_o  = amo_half_q;
-  assign amo_way_o   = amo_way_q;
-
-  // ---------------------------------------------------------------------------------------------
-  // Store waiting for a replay
-  // ---------------------------------------------------------------------------------------------
-  // The waiting store stays in sr_*_q until its replay is written, merged or allocated; a store
-  // granted in the cycle the first one started to wait follows it in sr1_*_q (stores in order).
-  logic sr_pop;
-  logic sr_take;
-
-  assign sr_pop  = l1_store && l1_st_rep_q && !sr_to_wait;
-  assign sr_take = l1_store && !l1_st_rep_q && !l1_store_behind && sr_to_wait;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sr_pend_q <= 1'b0;
-      sr1_q     <= 1'b0;
-    end else begin
-      if (sr_pop) begin
-        sr_pend_q <= sr1_q;
-        sr1_q     <= 1'b0;
-      end
-      if (sr_take) sr_pend_q <= 1'b1;
-      if (l1_store_behind) sr1_q <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (sr_take) begin
-      sr_addr_q <= l1_addr_q;
-      sr_be_q   <= l1_be_q;
-      sr_data_q <= l1_wdata_q;
-      sr_user_q <= l1_user_q;
-    end else if (sr_pop) begin
-      sr_addr_q <= sr1_addr_q;
-      sr_be_q   <= sr1_be_q;
-      sr_data_q <= sr1_data_q;
-      sr_user_q <= sr1_user_q;
-    end
-    if (l1_store_behind) begin
-      sr1_addr_q <= l1_addr_q;
-      sr1_be_q   <= l1_be_q;
-      sr1_data_q <= l1_wdata_q;
-      sr1_user_q <= l1_user_q;
-    end
-  end
-
-  // ---------------------------------------------------------------------------------------------
-  // Scrub of a corrected read word (dropped when a data write may have changed it)
-  // ---------------------------------------------------------------------------------------------
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      scrub_q <= 1'b0;
-    end else begin
-      if (scrub_take_i || scrub_cancel_i || wr_hit) scrub_q <= 1'b0;
-      if (scrub_set) scrub_q <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (scrub_set) begin
-      scrub_index_q <= l1_index;
-      scrub_row_q   <= l1_row;
-      scrub_half_q  <= l1_half;
-      scrub_way_q   <= hw;
-      scrub_word_q  <= hit_word;
-    end
-  end
-
+  assign dcs_done_o     = done_q;
+  assign amo_o          = amo_q;
   assign scrub_o        = scrub_q;
-  assign scrub_index_o  = scrub_index_q;
-  assign scrub_row_o    = scrub_row_q;
-  assign scrub_half_o   = scrub_half_q;
-  assign scrub_way_o    = scrub_way_q;
-  assign scrub_word_o   = scrub_word_q;
 
   // ---------------------------------------------------------------------------------------------
   // Copy rows to the write-back buffer, engine hazard flag
@@ -820,18 +697,11 @@ module ib_dcache_ctrl
     l1_read && l1_replay_q |-> ld_pend_q && !ld_wait_q && !ld_ms_q && !ld_uc_q);
   a_two_reads :
   assert property (@(posedge clk_i) disable iff (!rst_ni) l1_read_behind |-> !ld2_q);
-  a_two_stores :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) l1_store_behind |-> !sr1_q);
-  a_store_replay :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) l1_store && l1_st_rep_q |-> sr_pend_q);
   // Answers never collide.
   a_rsp_excl :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
       {l1_rsp_valid, ms_cw, ld_pend_q && ld_uc_q && uc_rd_done_i}
   ));
-  // The sequenced port is used one operation at a time.
-  a_seq_one :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) l1_sq |-> sq_pend_q);
   // The AMO write comes in the cycle after its L1, with L0 free for it.
   a_amo_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) amo_q |-> !l1_valid_q);

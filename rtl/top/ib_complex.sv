@@ -1089,14 +1089,14 @@ module ib_complex
     d_r.last = m_axi_d_rlast_i;
   end
 
-  ib_dcache #(
+  ib_dside #(
       .Cfg      (Cfg),
       .aw_chan_t(axi_ax_t),
       .w_chan_t (axi_w_t),
       .b_chan_t (axi_b_t),
       .ar_chan_t(axi_ax_t),
       .r_chan_t (axi_r_t)
-  ) u_dcache (
+  ) u_dside (
       .clk_i          (clk_i),
       .rst_ni         (rst_core_n),
       .cache_ctl_i    (cache_ctl),

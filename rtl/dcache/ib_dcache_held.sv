@@ -1,0 +1,323 @@
+// ib_dcache_held: the requests the D-cache lookup stage holds between lookups.
+// Function: the pending sequenced operation (waiting for a replay, an MSHR's fill, the
+//   write-back buffer or the FENCE.I walk) with the registered answer of the sequenced port,
+//   the AMO old word for the engine's write in the next cycle, the stores waiting for a replay
+//   (two, in order) and the corrected word of a read to scrub. Set from the action of stage L1
+//   (ib_dcache_lookup), read by stage L0 (ib_dcache_ctrl) for its replays and grants.
+// Latency: registers only; the sequenced answer one cycle after its last action.
+// Handshakes: none (ib_dcache_ctrl's takes and the engine's scrub take and cancel).
+// Every output is registered.
+module ib_dcache_held
+  import ib_pkg::*;
+  import ib_dcache_pkg::*;
+#(
+    parameter  ib_cfg_t     Cfg    = IbCfgDefault,
+    localparam int unsigned Mshrs  = Cfg.DcacheMshrs,
+    localparam int unsigned IndexW = dc_index_w(Cfg),
+    localparam int unsigned MsW    = (Mshrs > 1) ? $clog2(Mshrs) : 1
+) (
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    // Sequenced port: request taken in L0 (lookup) or without lookup (FENCE.I clean)
+    input  dcs_req_t                dcs_req_i,
+    input  logic                    dcs_take_i,
+    input  logic                    dcs_all_take_i,
+    input  logic                    any_dirty_i,
+    input  logic                    sq_replay_i,        // L0 replays the pending operation
+    output logic                    sq_pend_o,
+    output logic                    sq_wait_o,          // waits for a replay
+    output dcs_req_t                sq_req_o,
+    output logic                    dcs_done_o,         // answer of the sequenced port
+    output dcs_rsp_t                dcs_rsp_o,
+    // Stage L1: the request in it and the action of its lookup
+    input  logic       [      31:0] l1_addr_i,
+    input  logic       [       7:0] l1_be_i,
+    input  logic       [      63:0] l1_wdata_i,
+    input  logic                    l1_user_i,
+    input  logic                    l1_sq_i,
+    input  logic                    sq_resolve_i,
+    input  dcs_rsp_t                sq_rsp_i,
+    input  logic                    sq_to_wait_i,
+    input  logic                    sq_to_ms_i,
+    input  logic                    sq_to_wbb_i,
+    input  logic                    sq_to_amo_i,
+    input  logic       [   MsW-1:0] free_idx_i,
+    input  logic       [      31:0] hit_word_i,
+    input  logic       [       1:0] hit_way_i,
+    input  logic                    l1_store_i,
+    input  logic                    l1_st_rep_i,        // the store in L1 is a replay
+    input  logic                    l1_store_behind_i,
+    input  logic                    sr_to_wait_i,
+    input  logic                    scrub_set_i,
+    input  logic                    wr_hit_i,           // L1 writes a data RAM
+    // Completions the pending operation waits for
+    input  logic       [ Mshrs-1:0] fill_done_i,
+    input  logic       [ Mshrs-1:0] ms_fill_err_i,
+    input  logic                    wb_busy_i,
+    input  logic                    walk_active_i,
+    // Waiting stores
+    output logic                    sr_pend_o,
+    output logic                    sr1_o,
+    output logic       [      31:0] sr_addr_o,
+    output logic       [       7:0] sr_be_o,
+    output logic       [      63:0] sr_data_o,
+    output logic                    sr_user_o,
+    // AMO result for the engine
+    output logic                    amo_o,
+    output logic       [      31:0] amo_old_o,
+    output logic       [      31:0] amo_src_o,
+    output ib_amo_op_e              amo_op_o,
+    output logic       [IndexW-1:0] amo_index_o,
+    output logic       [DcRowW-1:0] amo_row_o,
+    output logic                    amo_half_o,
+    output logic       [       1:0] amo_way_o,
+    // Corrected word to scrub
+    output logic                    scrub_o,
+    output logic       [IndexW-1:0] scrub_index_o,
+    output logic       [DcRowW-1:0] scrub_row_o,
+    output logic                    scrub_half_o,
+    output logic       [       1:0] scrub_way_o,
+    output logic       [      31:0] scrub_word_o,
+    input  logic                    scrub_take_i,
+    input  logic                    scrub_cancel_i      // a data write since
+);
+
+  // Pending sequenced operation (granted, not done).
+  logic                  sq_pend_q;
+  logic                  sq_wait_q;
+  logic                  sq_ms_q;
+  logic     [   MsW-1:0] sq_ms_idx_q;
+  logic                  sq_wbb_q;  // done when the write-back buffer no longer holds the line
+  logic                  sq_walk_q;  // done when the walk has finished
+  dcs_req_t              sq_req_q;
+  // Store waiting for a replay.
+  logic                  sr_pend_q;
+  logic     [      31:0] sr_addr_q;
+  logic     [       7:0] sr_be_q;
+  logic     [      63:0] sr_data_q;
+  logic                  sr_user_q;
+  logic                  sr1_q;
+  logic     [      31:0] sr1_addr_q;
+  logic     [       7:0] sr1_be_q;
+  logic     [      63:0] sr1_data_q;
+  logic                  sr1_user_q;
+  // AMO old word for the engine's write in the next cycle.
+  logic                  amo_q;
+  logic     [      31:0] amo_old_q;
+  logic     [IndexW-1:0] amo_index_q;
+  logic     [DcRowW-1:0] amo_row_q;
+  logic                  amo_half_q;
+  logic     [       1:0] amo_way_q;
+  // Corrected word to scrub.
+  logic                  scrub_q;
+  logic     [IndexW-1:0] scrub_index_q;
+  logic     [DcRowW-1:0] scrub_row_q;
+  logic                  scrub_half_q;
+  logic     [       1:0] scrub_way_q;
+  logic     [      31:0] scrub_word_q;
+  // Registered answer of the sequenced port.
+  logic                  done_q;
+  dcs_rsp_t              done_rsp_q;
+
+  logic     [IndexW-1:0] l1_index;
+  logic     [DcRowW-1:0] l1_row;
+  logic                  l1_half;
+
+  assign l1_index = l1_addr_i[DcOffW+:IndexW];
+  assign l1_row   = l1_addr_i[4:3];
+  assign l1_half  = l1_addr_i[2];
+
+  // ---------------------------------------------------------------------------------------------
+  // Pending sequenced operation, AMO write and the registered answer
+  // ---------------------------------------------------------------------------------------------
+  logic     sq_ms_end;
+  logic     sq_wbb_end;
+  logic     sq_walk_end;
+  logic     done_d;
+  dcs_rsp_t done_rsp_d;
+
+  assign sq_ms_end   = sq_pend_q && sq_ms_q && fill_done_i[sq_ms_idx_q];
+  assign sq_wbb_end  = sq_pend_q && sq_wbb_q && !wb_busy_i;
+  assign sq_walk_end = sq_pend_q && sq_walk_q && !walk_active_i && !wb_busy_i;
+
+  always_comb begin
+    done_d     = 1'b0;
+    done_rsp_d = '0;
+    if (l1_sq_i && sq_resolve_i) begin
+      done_d     = 1'b1;
+      done_rsp_d = sq_rsp_i;
+    end else if (amo_q) begin
+      done_d           = 1'b1;
+      done_rsp_d.rdata = amo_old_q;
+    end else if (sq_ms_end && ms_fill_err_i[sq_ms_idx_q]) begin
+      done_d         = 1'b1;
+      done_rsp_d.err = 1'b1;
+    end else if (sq_wbb_end || sq_walk_end) begin
+      done_d = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sq_pend_q <= 1'b0;
+      sq_wait_q <= 1'b0;
+      sq_ms_q   <= 1'b0;
+      sq_wbb_q  <= 1'b0;
+      sq_walk_q <= 1'b0;
+      amo_q     <= 1'b0;
+      done_q    <= 1'b0;
+    end else begin
+      done_q <= done_d;
+      amo_q  <= l1_sq_i && sq_to_amo_i;
+      if (sq_replay_i) sq_wait_q <= 1'b0;
+      if (sq_ms_end) begin
+        sq_ms_q   <= 1'b0;
+        sq_wait_q <= !ms_fill_err_i[sq_ms_idx_q];
+      end
+      if (dcs_take_i) begin
+        sq_pend_q <= 1'b1;
+      end else if (dcs_all_take_i) begin
+        sq_pend_q <= 1'b1;
+        sq_walk_q <= any_dirty_i;
+        sq_wbb_q  <= !any_dirty_i;
+      end
+      if (l1_sq_i) begin
+        sq_wait_q <= sq_to_wait_i;
+        sq_ms_q   <= sq_to_ms_i;
+        sq_wbb_q  <= sq_to_wbb_i;
+      end
+      if (done_d) begin
+        sq_pend_q <= 1'b0;
+        sq_wait_q <= 1'b0;
+        sq_ms_q   <= 1'b0;
+        sq_wbb_q  <= 1'b0;
+        sq_walk_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (dcs_take_i || dcs_all_take_i) sq_req_q <= dcs_req_i;
+    if (l1_sq_i) sq_ms_idx_q <= free_idx_i;
+    if (l1_sq_i && sq_to_amo_i) begin
+      amo_old_q   <= hit_word_i;
+      amo_index_q <= l1_index;
+      amo_row_q   <= l1_row;
+      amo_half_q  <= l1_half;
+      amo_way_q   <= hit_way_i;
+    end
+    if (done_d) done_rsp_q <= done_rsp_d;
+  end
+
+  assign dcs_done_o  = done_q;
+  assign dcs_rsp_o   = done_rsp_q;
+  assign amo_o       = amo_q;
+  assign amo_old_o   = amo_old_q;
+  assign amo_src_o   = sq_req_q.wdata;
+  assign amo_op_o    = sq_req_q.amo_op;
+  assign amo_index_o = amo_index_q;
+  assign amo_row_o   = amo_row_q;
+  assign amo_half_o  = amo_half_q;
+  assign amo_way_o   = amo_way_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Store waiting for a replay
+  // ---------------------------------------------------------------------------------------------
+  // The waiting store stays in sr_*_q until its replay is written, merged or allocated; a store
+  // granted in the cycle the first one started to wait follows it in sr1_*_q (stores in order).
+  logic sr_pop;
+  logic sr_take;
+
+  assign sr_pop  = l1_store_i && l1_st_rep_i && !sr_to_wait_i;
+  assign sr_take = l1_store_i && !l1_st_rep_i && !l1_store_behind_i && sr_to_wait_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sr_pend_q <= 1'b0;
+      sr1_q     <= 1'b0;
+    end else begin
+      if (sr_pop) begin
+        sr_pend_q <= sr1_q;
+        sr1_q     <= 1'b0;
+      end
+      if (sr_take) sr_pend_q <= 1'b1;
+      if (l1_store_behind_i) sr1_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sr_take) begin
+      sr_addr_q <= l1_addr_i;
+      sr_be_q   <= l1_be_i;
+      sr_data_q <= l1_wdata_i;
+      sr_user_q <= l1_user_i;
+    end else if (sr_pop) begin
+      sr_addr_q <= sr1_addr_q;
+      sr_be_q   <= sr1_be_q;
+      sr_data_q <= sr1_data_q;
+      sr_user_q <= sr1_user_q;
+    end
+    if (l1_store_behind_i) begin
+      sr1_addr_q <= l1_addr_i;
+      sr1_be_q   <= l1_be_i;
+      sr1_data_q <= l1_wdata_i;
+      sr1_user_q <= l1_user_i;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Scrub of a corrected read word (dropped when a data write may have changed it)
+  // ---------------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_q <= 1'b0;
+    end else begin
+      if (scrub_take_i || scrub_cancel_i || wr_hit_i) scrub_q <= 1'b0;
+      if (scrub_set_i) scrub_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (scrub_set_i) begin
+      scrub_index_q <= l1_index;
+      scrub_row_q   <= l1_row;
+      scrub_half_q  <= l1_half;
+      scrub_way_q   <= hit_way_i;
+      scrub_word_q  <= hit_word_i;
+    end
+  end
+
+  assign scrub_o       = scrub_q;
+  assign scrub_index_o = scrub_index_q;
+  assign scrub_row_o   = scrub_row_q;
+  assign scrub_half_o  = scrub_half_q;
+  assign scrub_way_o   = scrub_way_q;
+  assign scrub_word_o  = scrub_word_q;
+
+  assign sq_pend_o     = sq_pend_q;
+  assign sq_wait_o     = sq_wait_q;
+  assign sq_req_o      = sq_req_q;
+  assign sr_pend_o     = sr_pend_q;
+  assign sr1_o         = sr1_q;
+  assign sr_addr_o     = sr_addr_q;
+  assign sr_be_o       = sr_be_q;
+  assign sr_data_o     = sr_data_q;
+  assign sr_user_o     = sr_user_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // The assertions read the asynchronous reset in disable iff; no logic samples it.
+  /* verilator lint_off SYNCASYNCNET */
+  a_two_stores :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) l1_store_behind_i |-> !sr1_q);
+  a_store_replay :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) l1_store_i && l1_st_rep_i |-> sr_pend_q);
+  // The sequenced port is used one operation at a time.
+  a_seq_one :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) l1_sq_i |-> sq_pend_q);
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule : ib_dcache_held
