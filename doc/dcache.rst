@@ -1,8 +1,9 @@
 D-cache and AXI4 data master
 ============================
 
-``ib_dcache`` is the data cache of Ibadan-CPU together with the uncached and device data paths
-and the AXI4 data master (``ib_axi_dmaster``). It sits behind three ports of the load-store unit
+``ib_dside`` is the data side of Ibadan-CPU: the data cache ``ib_dcache`` (lookup stages, engine,
+arrays) with its MSHRs, write-back buffer and uncached and device data paths, and the AXI4 data
+master (``ib_axi_dmaster``). It sits behind three ports of the load-store unit
 (the cacheable read port ``dc_*``, the store-buffer drain ``drain_*`` for addresses in AXI
 memory and the sequenced port ``dcs_*`` for AMO, SC, cache-block operations and the FENCE.I
 clean), behind the AXI device port of ``ib_dev_bridge`` (``axidev_*``) and behind the cache
@@ -25,13 +26,20 @@ file                        content
                             store's owed B
 ``ib_dcache_lookup.sv``     stage L1: tag compare and parity, decode, way select, victim, the
                             action of the lookup (combinational)
-``ib_dcache_ctrl.sv``       request arbitration (stage L0), L1 registers, pending and replay
-                            registers, read answers
+``ib_dcache_ctrl.sv``       request arbitration (stage L0), L1 registers, the pending read and
+                            the read answers
+``ib_dcache_held.sv``       the pending sequenced operation and its answer, the waiting stores,
+                            the AMO word and the scrub word
 ``ib_dcache_eng.sv``        maintenance engine: fill writes, victim copies, scrub and AMO
                             writes, whole-cache walk state
 ``ib_dcache_inject.sv``     error injection into the data and tag RAM writes
-``ib_dcache.sv``            the unit: instances, error-event ports, performance events
+``ib_dcache.sv``            the cache: lookup stages, engine, injection and arrays, walk
+                            completion, FENCE flag, D-cache error-event ports
 ``ib_axi_dmaster.sv``       AXI4 data master: AR/R, AW/W/B, ID routing, per-ID timeout
+``ib_dside.sv``             the data side as ``ib_complex`` instances it (``u_dside``):
+                            ``ib_dcache``, the MSHRs, the write-back buffer, the uncached path,
+                            the data master, their requester wiring and the data master's
+                            error-event ports
 ==========================  =======================================================================
 
 Geometry and RAM organization
@@ -67,9 +75,10 @@ request):
 
 The wrappers choose the macros (``ib_tech_pkg``; counts from ``make elab``): in ftl a tag RAM is
 256 x 20 (one ``fakeram7_256x32``) and a data RAM 1024 x 39 (four ``fakeram_256x64`` rows); in
-channel a tag RAM is 64 x 22 (flops) and a data RAM 256 x 39 (one ``fakeram_256x64``). Hierarchical paths for error injection by a testbench (prefix
-``ib_top.u_complex.u_dcache.``), following the wrapper's naming (``g_flop.mem[addr]`` when flops,
-``g_macro.g_row[r].g_col[c].g_m.u_macro.mem[addr % MacroDepth]`` when a macro):
+channel a tag RAM is 64 x 22 (flops) and a data RAM 256 x 39 (one ``fakeram_256x64``).
+Hierarchical paths for error injection by a testbench (prefix
+``ib_top.u_complex.u_dside.u_dcache.``), following the wrapper's naming (``g_flop.mem[addr]``
+when flops, ``g_macro.g_row[r].g_col[c].g_m.u_macro.mem[addr % MacroDepth]`` when a macro):
 
 * data word: ``u_arrays.g_way[w].g_half[h].u_data`` at word ``set * 4 + row``; flip bits
   ``[31:0]`` (data) or ``[38:32]`` (check);
@@ -442,7 +451,31 @@ bubble, as the DTCM); a load miss at a fixed memory latency of 20 cycles 28.0 cy
 (ftl) and 37.8 (channel); hits under a miss 1.12 cycles per hit (1.06 alone), in both
 configurations. The FTL kernel
 with its data in AXI memory and a warm D-cache reaches IPC 1.482 (``make
-test-top-ftl-dc_ftl_ipc``). ``make synth`` has not been run with the D-cache.
+test-top-ftl-dc_ftl_ipc``; 0.519 in channel, ``make test-top-channel-dc_ftl_ipc``). ``make
+synth`` has not been run with the D-cache.
+
+Write-back buffer (one line, freed at B) against miss streams, one miss per line over a cache's
+worth of lines at a fixed memory latency of 20 cycles (``make test-top-<cfg>-dc_wb_stream``,
+cycles per miss; a B latency of 20 cycles: ``make test-top-<cfg>-dc_wb_stream_b20``):
+
+==========================================  ==============  ==============  ==============
+stream                                      ftl, B 1        ftl, B 20       channel, B 1/20
+==========================================  ==============  ==============  ==============
+store misses, clean victims                 16.98           16.98           37.77 / 37.77
+store misses, dirty victims                 16.51           33.99           37.96 / 37.96
+load misses, dirty victims                  28.08           34.03           38.20 / 38.20
+load misses, clean victims                  28.08           28.08           37.98 / 37.98
+==========================================  ==============  ==============  ==============
+
+With a slow B the ftl store stream is bound by the buffer: a dirty victim's line is held from
+its copy to its B (four copy cycles, AW, four W beats, the B latency), about 34 cycles, while
+two MSHRs take a miss every 17; a load miss waits for the buffer in the same way (a waiting read
+is looked up again only when the buffer is idle). A second line (with its own write-back ID, so
+that each line frees on its own B) would bring the dirty store stream towards the clean one's
+16.98 cycles. Channel, with one MSHR and eight-beat refills, gains nothing: its write-back ends
+within one refill. The FTL kernel (``dc_ftl_ipc``) writes back no line in ftl (0 AXI writes) and
+258 in channel, where the buffer is not the limit either. The second line is not built (see
+:doc:`known_issues`).
 
 Known limits of this implementation
 -----------------------------------
@@ -452,7 +485,8 @@ Known limits of this implementation
 * After a write timeout the write-back buffer or the uncached path is free, but a new write on
   the expired ID waits until the late B arrives (quarantine); a slave that never answers stops
   the write-backs (the fault collector's NMI reports the timeout).
-* The write-back buffer holds one line; a second dirty eviction waits for its B response.
+* The write-back buffer holds one line; a second dirty eviction waits for its B response (the
+  cost in cycles is measured above).
 * An uncached read of AXI memory (cache disabled) waits until its load is the oldest; an
   interrupt taken before the load commits makes it read again when it is executed again.
 * ``user`` (AxPROT[0]) is taken from the requests; the LSU drives it zero until the effective

@@ -147,8 +147,14 @@ Caches and AXI masters
   an interrupt taken before the load commits makes it read again.
 * D-cache: after a write timeout the next write on the same ID waits for the late B
   (quarantine); a slave that never answers stops the write-backs (the NMI reports it).
-* D-cache: a waiting read replays conservatively; the write-back buffer holds one line and the
-  write channel one transaction at a time.
+* D-cache: a waiting read replays conservatively (only when the write-back buffer is idle) and
+  the write-back buffer holds one line, freed at B; the data master sends one AW/W at a time
+  and keeps one write per ID outstanding. Measured (``make test-top-ftl-dc_wb_stream_b20``, B
+  20 cycles after the last W beat): a store-miss stream with dirty victims takes 33.99 cycles
+  per store against 16.98 with clean victims, a load-miss stream 34.03 against 28.08; at a B
+  latency of 1 and in channel there is no cost (:doc:`dcache`, performance). A second line with
+  its own write-back ID (its B error and timeout on the write-back event port, whose
+  one-event-per-cycle rule then needs the two lines' expiries kept apart) is not built.
 * D-cache: the completion of a timed-out write with W beats still owed is not exercised by any
   test (``fault_axi_d`` times out B with the W beats accepted); the injection hooks are tested
   on a store hit's word and a fill's tag, not on a fill, scrub or AMO word.
@@ -283,9 +289,9 @@ TCMs, PMP, interrupts, fault collector
   and scrub starvation counter: that they would fail there (events lost, the SC succeeding, the
   scrubber waiting without bound) is argued from the old RTL, not shown by a run.
 * Modules past the guideline of about 600 lines of logic (lines that are neither blank nor
-  comments): ``ib_complex`` (1102, mostly instance wiring), ``ib_dcache`` (910, mostly the wiring
-  of its submodules), ``ib_icache`` (748), ``ib_core`` (718), ``ib_dcache_ctrl`` (703) and
-  ``ib_tcm_ctrl`` (633).
+  comments): ``ib_complex`` (1102, mostly instance wiring), ``ib_icache`` (748), ``ib_core``
+  (718) and ``ib_tcm_ctrl`` (633). On the data side (``ib_dside`` 515, ``ib_dcache`` 515,
+  ``ib_dcache_ctrl`` 596, ``ib_dcache_held`` 268) ``ib_dcache_lookup`` has 603.
 
 Split-lock
 

@@ -436,6 +436,12 @@ Units
      - at each peripheral write: AXI memory holds the store and no write burst of the data
        master waits for its B; all four writes seen
      - run
+   * - Write-back buffer cost: store and load miss streams with clean and with dirty victims
+     - ``dc_wb_stream``, ``dc_wb_stream_b20`` (program ``dc_wb_stream``, one miss per line over
+       a cache's worth of lines, fixed memory latency 20, B latency 1 and 20)
+     - cycles per miss printed (D-cache chapter); each dirty victim written back once, no clean
+       victim written (write bursts per line)
+     - run
    * - LR/SC reservation on a D-cache line: cleared by eviction and maintenance, kept by the
        hart's own stores and AMOs
      - ``dc_resv``

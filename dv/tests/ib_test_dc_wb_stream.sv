@@ -1,9 +1,10 @@
 // ib_test_dc_wb_stream: miss streams through the D-cache's write-back buffer in cycles (program
 // dc_wb_stream, results in tb_result) with the data master's memory model at a fixed latency
-// (+DC_LAT=<cycles>, default 20: address handshake to the first R beat; +DC_BLAT=<cycles>,
-// default 1: last W beat to B; no gaps, always ready), under the reference-model scoreboard. Printed per miss:
-// a store stream with clean victims, a store stream with dirty victims (one write-back per
-// store), a load stream with dirty victims and one with clean victims. Checked: every line of
+// (+DC_LAT=<cycles>, default 20: address handshake to the first R beat; +DC_BLAT=<cycles>: last
+// W beat to B, default 1, 20 as test dc_wb_stream_b20; no gaps, always ready), under the
+// reference-model scoreboard. Printed per miss: a store stream with clean victims, a store
+// stream with dirty victims (one write-back per store), a load stream with dirty victims and one
+// with clean victims. Checked: every line of
 // the dirty streams' victims written back once and no clean victim written (write bursts per
 // line after the final flush: B and C once each, A never).
 class ib_test_dc_wb_stream extends ib_test_dc_base;
@@ -11,8 +12,9 @@ class ib_test_dc_wb_stream extends ib_test_dc_base;
   int unsigned lat  = 20;
   int unsigned blat = 1;
 
-  function new(ib_tb_vifs vifs);
-    super.new("dc_wb_stream", vifs);
+  function new(ib_tb_vifs vifs, int unsigned b_lat = 1);
+    super.new(b_lat == 1 ? "dc_wb_stream" : $sformatf("dc_wb_stream_b%0d", b_lat), vifs);
+    blat       = b_lat;
     max_cycles = 600_000;
     void'($value$plusargs("DC_LAT=%d", lat));
     void'($value$plusargs("DC_BLAT=%d", blat));

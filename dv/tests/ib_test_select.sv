@@ -149,6 +149,10 @@ class ib_test_select;
         t_dc_wb_stream = new(vifs);
         return t_dc_wb_stream;
       end
+      "dc_wb_stream_b20": begin
+        t_dc_wb_stream = new(vifs, 20);
+        return t_dc_wb_stream;
+      end
       "dc_maint": begin
         t_dc_maint = new(vifs);
         return t_dc_maint;
