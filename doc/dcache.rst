@@ -322,7 +322,10 @@ Uncached and device paths
   after the B of an uncached store (a store in L1 or waiting for its replay counts, the
   uncached path owes the B from its request to the cycle after B); the LSU completes FENCE and
   FENCE.I only while it is high, so a posted store is in memory (its B received) before any
-  later peripheral-port, core-local or device access (``make test-top-<cfg>-dc_fence_wr``);
+  later peripheral-port, core-local or device access (``make test-top-<cfg>-dc_fence_wr``).
+  The flag does not tell a store to the cache from an uncached one: a FENCE whose last store
+  drained to the D-cache (enabled) completes two cycles after the store buffer empties instead
+  of at once;
 * AXI device accesses from ``ib_dev_bridge`` (``axidev_valid_i/axidev_req_i/axidev_ready_o``,
   ``axidev_rsp_valid_o/axidev_rsp_o`` for one cycle): AxCACHE ``0000`` (device non-bufferable),
   size from the byte enables, answered after R or B (non-posted). The bridge only sends them for

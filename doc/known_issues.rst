@@ -155,6 +155,10 @@ Caches and AXI masters
   latency of 1 and in channel there is no cost (:doc:`dcache`, performance). A second line with
   its own write-back ID (its B error and timeout on the write-back event port, whose
   one-event-per-cycle rule then needs the two lines' expiries kept apart) is not built.
+* D-cache: FENCE and FENCE.I wait for the D-cache's posted-store flag (``wr_idle_o``), which is
+  low for two cycles after any store drained to the D-cache, also a cached one: such a fence
+  completes two cycles later than the empty store buffer alone would allow (reasoned from the
+  flag's terms; ``ftl_ipc``, ``pipe_perf`` and ``dc_ftl_ipc`` figures are unchanged).
 * D-cache: the completion of a timed-out write with W beats still owed is not exercised by any
   test (``fault_axi_d`` times out B with the W beats accepted); the injection hooks are tested
   on a store hit's word and a fill's tag, not on a fill, scrub or AMO word.
