@@ -1,8 +1,9 @@
 D-cache and AXI4 data master
 ============================
 
-``ib_dcache`` is the data cache of Ibadan-CPU together with the uncached and device data paths
-and the AXI4 data master (``ib_axi_dmaster``). It sits behind three ports of the load-store unit
+``ib_dside`` is the data side of Ibadan-CPU: the data cache ``ib_dcache`` (lookup stages, engine,
+arrays) with its MSHRs, write-back buffer and uncached and device data paths, and the AXI4 data
+master (``ib_axi_dmaster``). It sits behind three ports of the load-store unit
 (the cacheable read port ``dc_*``, the store-buffer drain ``drain_*`` for addresses in AXI
 memory and the sequenced port ``dcs_*`` for AMO, SC, cache-block operations and the FENCE.I
 clean), behind the AXI device port of ``ib_dev_bridge`` (``axidev_*``) and behind the cache
@@ -21,16 +22,24 @@ file                        content
 ``ib_dcache_mshr.sv``       one miss status holding register with its fill buffer and store
                             overlay (instanced ``Cfg.DcacheMshrs`` times)
 ``ib_dcache_wbb.sv``        write-back buffer (one line)
-``ib_dcache_uc.sv``         uncached and device path (one single transfer at a time)
+``ib_dcache_uc.sv``         uncached and device path (one single transfer at a time), the posted
+                            store's owed B
 ``ib_dcache_lookup.sv``     stage L1: tag compare and parity, decode, way select, victim, the
                             action of the lookup (combinational)
-``ib_dcache_ctrl.sv``       request arbitration (stage L0), L1 registers, pending and replay
-                            registers, read answers
+``ib_dcache_ctrl.sv``       request arbitration (stage L0), L1 registers, the pending read and
+                            the read answers
+``ib_dcache_held.sv``       the pending sequenced operation and its answer, the waiting stores,
+                            the AMO word and the scrub word
 ``ib_dcache_eng.sv``        maintenance engine: fill writes, victim copies, scrub and AMO
                             writes, whole-cache walk state
 ``ib_dcache_inject.sv``     error injection into the data and tag RAM writes
-``ib_dcache.sv``            the unit: instances, error-event ports, performance events
+``ib_dcache.sv``            the cache: lookup stages, engine, injection and arrays, walk
+                            completion, FENCE flag, D-cache error-event ports
 ``ib_axi_dmaster.sv``       AXI4 data master: AR/R, AW/W/B, ID routing, per-ID timeout
+``ib_dside.sv``             the data side as ``ib_complex`` instances it (``u_dside``):
+                            ``ib_dcache``, the MSHRs, the write-back buffer, the uncached path,
+                            the data master, their requester wiring and the data master's
+                            error-event ports
 ==========================  =======================================================================
 
 Geometry and RAM organization
@@ -66,9 +75,10 @@ request):
 
 The wrappers choose the macros (``ib_tech_pkg``; counts from ``make elab``): in ftl a tag RAM is
 256 x 20 (one ``fakeram7_256x32``) and a data RAM 1024 x 39 (four ``fakeram_256x64`` rows); in
-channel a tag RAM is 64 x 22 (flops) and a data RAM 256 x 39 (one ``fakeram_256x64``). Hierarchical paths for error injection by a testbench (prefix
-``ib_top.u_complex.u_dcache.``), following the wrapper's naming (``g_flop.mem[addr]`` when flops,
-``g_macro.g_row[r].g_col[c].g_m.u_macro.mem[addr % MacroDepth]`` when a macro):
+channel a tag RAM is 64 x 22 (flops) and a data RAM 256 x 39 (one ``fakeram_256x64``).
+Hierarchical paths for error injection by a testbench (prefix
+``ib_top.u_complex.u_dside.u_dcache.``), following the wrapper's naming (``g_flop.mem[addr]``
+when flops, ``g_macro.g_row[r].g_col[c].g_m.u_macro.mem[addr % MacroDepth]`` when a macro):
 
 * data word: ``u_arrays.g_way[w].g_half[h].u_data`` at word ``set * 4 + row``; flip bits
   ``[31:0]`` (data) or ``[38:32]`` (check);
@@ -149,7 +159,8 @@ operation          action in the cache, answered by ``dcs_done_o`` (one cycle)
                    the write-back buffer no longer holds the line (its B response arrived)
 ``DCS_CBO_FLUSH``  as clean, and the line is invalidated
 ``DCS_CBO_INVAL``  the line is invalidated, dirty data dropped
-``DCS_CLEAN_ALL``  FENCE.I: done at once when no line is dirty, else after a clean walk
+``DCS_CLEAN_ALL``  FENCE.I: done at once when no line is dirty, else after a clean walk and the
+                   B responses of its write-backs (the write-back buffer empty)
 =================  ===========================================================================
 
 An operation on a line that an MSHR fills, or that misses while the write-back buffer holds it,
@@ -176,11 +187,25 @@ Cache control: ``cache_ctl_i.dc_en`` (a disabled cache neither allocates nor hit
 drained stores to AXI memory take the uncached path; software cleans the cache before disabling
 it; a drained store whose line is still in the cache is also written into the line, so that a
 later write-back does not overwrite it), ``dc_op_valid``/``dc_op`` start a whole-cache walk (``COP_DC_CLEAN``, ``COP_DC_INVAL``,
-``COP_DC_FLUSH``); ``cache_sts_o.dc_busy`` is high while a walk runs. A walk request while a
-walk runs is merged (the running walk is restarted with the stronger operation: flush beats
-clean and invalidate). A walk of the cache control starts once the cache holds no store (no
-drain request, no store waiting for its replay, no MSHR overlay), so it covers every store
-drained before it; ``dc_busy`` is high from the request.
+``COP_DC_FLUSH``); ``cache_sts_o.dc_busy`` is high from the request until the walk has ended
+and every write-back it made has its B response. A walk request while a walk runs is merged
+(the running walk is restarted with the stronger operation: flush beats clean and invalidate).
+A walk of the cache control starts once the cache holds no store (no drain request, no store
+waiting for its replay, no MSHR overlay), so it covers every store drained before it.
+
+Completion of a whole-cache operation: a dirty line found by a walk step is copied into the
+write-back buffer, whose write reaches memory only with its B response, up to tens of cycles
+after the walk's last step (a dirty step waits for a free buffer, so at the walk's end the
+buffer holds at most the last dirty line it found, or a victim it held before the walk).
+``dc_busy`` therefore stays high after the last step while the write-back buffer is busy, and
+falls in the second cycle after the last B (the buffer frees the cycle after B, the flag is
+registered); a line the buffer takes after the walk's end finds it idle for a cycle first and
+does not extend the operation. Software that polls ``DC_BUSY`` and then starts a DMA read of a
+buffer reads the cleaned data. The FENCE.I clean is done under the same rule. ``make
+test-dcache`` checks after every clean and flush walk that the bus memory equals the reference
+when ``dc_busy`` falls (its slave writes memory at B) and that no write-back follows in the next
+64 cycles; ``make test-top-<cfg>-dc_clean_dma`` checks it from a program (the AXI memory holds
+the data and no write burst is unanswered when the program signals after its poll).
 
 Pipeline
 --------
@@ -292,7 +317,15 @@ Uncached and device paths
   effects). A read that is not yet oldest waits and is looked up again once it is (or once it is
   no longer live);
 * drained stores to AXI memory while ``dc_en`` is 0: write with the store's byte enables; posted
-  (the drain is released at the AW/W handshake), a bus error on B is imprecise (fatal event);
+  (the drain is released at the AW/W handshake), a bus error on B is imprecise (fatal event).
+  ``wr_idle_o`` (registered) is low from the cycle after a drain grant until the second cycle
+  after the B of an uncached store (a store in L1 or waiting for its replay counts, the
+  uncached path owes the B from its request to the cycle after B); the LSU completes FENCE and
+  FENCE.I only while it is high, so a posted store is in memory (its B received) before any
+  later peripheral-port, core-local or device access (``make test-top-<cfg>-dc_fence_wr``).
+  The flag does not tell a store to the cache from an uncached one: a FENCE whose last store
+  drained to the D-cache (enabled) completes two cycles after the store buffer empties instead
+  of at once;
 * AXI device accesses from ``ib_dev_bridge`` (``axidev_valid_i/axidev_req_i/axidev_ready_o``,
   ``axidev_rsp_valid_o/axidev_rsp_o`` for one cycle): AxCACHE ``0000`` (device non-bufferable),
   size from the byte enables, answered after R or B (non-posted). The bridge only sends them for
@@ -421,7 +454,31 @@ bubble, as the DTCM); a load miss at a fixed memory latency of 20 cycles 28.0 cy
 (ftl) and 37.8 (channel); hits under a miss 1.12 cycles per hit (1.06 alone), in both
 configurations. The FTL kernel
 with its data in AXI memory and a warm D-cache reaches IPC 1.482 (``make
-test-top-ftl-dc_ftl_ipc``). ``make synth`` has not been run with the D-cache.
+test-top-ftl-dc_ftl_ipc``; 0.519 in channel, ``make test-top-channel-dc_ftl_ipc``). ``make
+synth`` has not been run with the D-cache.
+
+Write-back buffer (one line, freed at B) against miss streams, one miss per line over a cache's
+worth of lines at a fixed memory latency of 20 cycles (``make test-top-<cfg>-dc_wb_stream``,
+cycles per miss; a B latency of 20 cycles: ``make test-top-<cfg>-dc_wb_stream_b20``):
+
+==========================================  ==============  ==============  ==============
+stream                                      ftl, B 1        ftl, B 20       channel, B 1/20
+==========================================  ==============  ==============  ==============
+store misses, clean victims                 16.98           16.98           37.77 / 37.77
+store misses, dirty victims                 16.51           33.99           37.96 / 37.96
+load misses, dirty victims                  28.08           34.03           38.20 / 38.20
+load misses, clean victims                  28.08           28.08           37.98 / 37.98
+==========================================  ==============  ==============  ==============
+
+With a slow B the ftl store stream is bound by the buffer: a dirty victim's line is held from
+its copy to its B (four copy cycles, AW, four W beats, the B latency), about 34 cycles, while
+two MSHRs take a miss every 17; a load miss waits for the buffer in the same way (a waiting read
+is looked up again only when the buffer is idle). A second line (with its own write-back ID, so
+that each line frees on its own B) would bring the dirty store stream towards the clean one's
+16.98 cycles. Channel, with one MSHR and eight-beat refills, gains nothing: its write-back ends
+within one refill. The FTL kernel (``dc_ftl_ipc``) writes back no line in ftl (0 AXI writes) and
+258 in channel, where the buffer is not the limit either. The second line is not built (see
+:doc:`known_issues`).
 
 Known limits of this implementation
 -----------------------------------
@@ -431,7 +488,8 @@ Known limits of this implementation
 * After a write timeout the write-back buffer or the uncached path is free, but a new write on
   the expired ID waits until the late B arrives (quarantine); a slave that never answers stops
   the write-backs (the fault collector's NMI reports the timeout).
-* The write-back buffer holds one line; a second dirty eviction waits for its B response.
+* The write-back buffer holds one line; a second dirty eviction waits for its B response (the
+  cost in cycles is measured above).
 * An uncached read of AXI memory (cache disabled) waits until its load is the oldest; an
   interrupt taken before the load commits makes it read again when it is executed again.
 * ``user`` (AxPROT[0]) is taken from the requests; the LSU drives it zero until the effective

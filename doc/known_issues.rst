@@ -69,13 +69,13 @@ Failing tests and missed targets
   equivalence or the last waiver; the stage reports an open row as OPEN with its verdict without
   failing. The whole ``.ci/run`` took 33 minutes on the shared machine, the stage 15.5 of them
   (30 faults, four at a time), above the half hour the requirements aim at.
-* The unit benches of the I-cache and the D-cache (``make test-icache``, ``make test-dcache``,
-  both configurations) were written and passed against the caches' ports before the per-detector
-  error-event ports landed (``err_valid_o``/``err_o`` became one per detector, ``err_lost_o``
-  went away); they do not build on the landed source and are not part of ``make test`` until
-  their event checkers take the new ports. The two D-cache races and the I-cache uncached-flush
-  race they found are fixed in the RTL (:doc:`dcache`, :doc:`icache`); those fixes were run by
-  the top-level tests of ``make test``, not by the benches, on the landed source.
+* The unit bench of the I-cache (``make test-icache``, both configurations) was written and
+  passed against the cache's ports before the per-detector error-event ports landed
+  (``err_valid_o``/``err_o`` became one per detector, ``err_lost_o`` went away); it does not
+  build on the landed source and is not part of ``make test`` until its event checker takes the
+  new ports. The I-cache uncached-flush race it found is fixed in the RTL (:doc:`icache`); that
+  fix was run by the top-level tests of ``make test``, not by the bench, on the landed source.
+  The D-cache unit bench (``make test-dcache``) takes the new ports and is back in ``make test``.
 
 Features not built
 ------------------
@@ -181,8 +181,18 @@ Caches and AXI masters
   an interrupt taken before the load commits makes it read again.
 * D-cache: after a write timeout the next write on the same ID waits for the late B
   (quarantine); a slave that never answers stops the write-backs (the NMI reports it).
-* D-cache: a waiting read replays conservatively; the write-back buffer holds one line and the
-  write channel one transaction at a time.
+* D-cache: a waiting read replays conservatively (only when the write-back buffer is idle) and
+  the write-back buffer holds one line, freed at B; the data master sends one AW/W at a time
+  and keeps one write per ID outstanding. Measured (``make test-top-ftl-dc_wb_stream_b20``, B
+  20 cycles after the last W beat): a store-miss stream with dirty victims takes 33.99 cycles
+  per store against 16.98 with clean victims, a load-miss stream 34.03 against 28.08; at a B
+  latency of 1 and in channel there is no cost (:doc:`dcache`, performance). A second line with
+  its own write-back ID (its B error and timeout on the write-back event port, whose
+  one-event-per-cycle rule then needs the two lines' expiries kept apart) is not built.
+* D-cache: FENCE and FENCE.I wait for the D-cache's posted-store flag (``wr_idle_o``), which is
+  low for two cycles after any store drained to the D-cache, also a cached one: such a fence
+  completes two cycles later than the empty store buffer alone would allow (reasoned from the
+  flag's terms; ``ftl_ipc``, ``pipe_perf`` and ``dc_ftl_ipc`` figures are unchanged).
 * D-cache: the completion of a timed-out write with W beats still owed is not exercised by any
   test (``fault_axi_d`` times out B with the W beats accepted); the injection hooks are tested
   on a store hit's word and a fill's tag, not on a fill, scrub or AMO word.
@@ -191,13 +201,6 @@ Caches and AXI masters
   reservation on another line of the set is cleared too, so its SC fails); with the cache
   disabled, uncached reads do not see dirty data still in the cache (software cleans before
   disabling).
-* D-cache: ``dc_busy`` falls with the last step of a clean or flush walk, before the write-backs
-  of the dirty lines its last steps found have been sent: in the unit bench (``make
-  test-dcache``, seeds 1 and 2) bus writes went on up to 46 cycles after ``dc_busy`` fell
-  (channel; 35 in ftl). A DMA master that polls DC_BUSY may read memory older than the clean.
-  The specification says only that the bit is high while the walk runs. The core's own
-  uncached reads and stores of such a line wait for its write-back (the bench disables the
-  cache right after a clean walk and checks every read).
 * D-cache unit bench (``make test-dcache``) limits: bus errors and late read answers only on
   lines the bench never stores to and on device reads (a failed refill holding a store drops it,
   which the reference does not model); no late B (a refetch may read memory before the late
@@ -324,9 +327,9 @@ TCMs, PMP, interrupts, fault collector
   and scrub starvation counter: that they would fail there (events lost, the SC succeeding, the
   scrubber waiting without bound) is argued from the old RTL, not shown by a run.
 * Modules past the guideline of about 600 lines of logic (lines that are neither blank nor
-  comments): ``ib_complex`` (1102, mostly instance wiring), ``ib_dcache`` (910, mostly the wiring
-  of its submodules), ``ib_icache`` (748), ``ib_core`` (718), ``ib_dcache_ctrl`` (703) and
-  ``ib_tcm_ctrl`` (633).
+  comments): ``ib_complex`` (1102, mostly instance wiring), ``ib_icache`` (748), ``ib_core``
+  (718) and ``ib_tcm_ctrl`` (633). On the data side (``ib_dside`` 515, ``ib_dcache`` 515,
+  ``ib_dcache_ctrl`` 596, ``ib_dcache_held`` 268) ``ib_dcache_lookup`` has 603.
 
 Split-lock
 

@@ -418,6 +418,30 @@ Units
        invalidate or flush is read back; every retired ``cbo.clean``/``cbo.flush`` of AXI
        memory is checked against memory; illegal-instruction traps from ``menvcfg``
      - run
+   * - Completion of the whole-cache clean, flush and FENCE.I clean: DC_BUSY (FENCE.I) ends
+       after the B of every write-back the operation made (a DMA read after the poll sees the
+       cleaned data)
+     - ``dc_clean_dma`` (program ``dc_clean_dma``: every way of the last two sets dirty, the
+       operation, the DC_BUSY poll, the signal; slow write channel and B); ``make
+       test-dcache`` (every clean and flush walk)
+     - AXI memory holds the program's data and no write burst is unanswered in the cycle the
+       program signals; the unit bench: bus memory equals the reference when ``dc_busy`` falls
+       (writes land at B), no write-back in the 64 cycles after
+     - run
+   * - FENCE and FENCE.I order a posted uncached store (D-cache disabled) before a later
+       peripheral-port write
+     - ``dc_fence_wr`` (program ``dc_fence_wr``: four stores, each with a B 60 to 80 cycles
+       late, FENCE or FENCE.I, peripheral write); ``make test-dcache`` (``wr_idle`` against
+       the uncached stores in flight)
+     - at each peripheral write: AXI memory holds the store and no write burst of the data
+       master waits for its B; all four writes seen
+     - run
+   * - Write-back buffer cost: store and load miss streams with clean and with dirty victims
+     - ``dc_wb_stream``, ``dc_wb_stream_b20`` (program ``dc_wb_stream``, one miss per line over
+       a cache's worth of lines, fixed memory latency 20, B latency 1 and 20)
+     - cycles per miss printed (D-cache chapter); each dirty victim written back once, no clean
+       victim written (write bursts per line)
+     - run
    * - LR/SC reservation on a D-cache line: cleared by eviction and maintenance, kept by the
        hart's own stores and AMOs
      - ``dc_resv``
@@ -462,9 +486,10 @@ Units
        directed smoke, random traffic against an AXI slave with random latency and responses
        reordered by ID, directed bus errors and injections, resets under traffic
      - every read against the reference memory (stale-read window allowed), AMO old words, SC
-       outcome against evict pulses, bus memory after every clean/flush against the reference,
-       AXI protocol and burst shapes per ID, event kinds; MSHR, write-back-buffer and
-       fill-buffer state coverage (every state required)
+       outcome against evict pulses (set-only pulses by set), bus memory after every
+       clean/flush against the reference, AXI protocol and burst shapes per ID, event kinds per
+       detector port; MSHR, write-back-buffer and fill-buffer state coverage (every state
+       required)
      - run
    * - TCM controller: SECDED encoding, banking, arbitration, read-modify-write, starvation
        counter

@@ -1,4 +1,4 @@
-// tb_dcache: unit bench of ib_dcache (the D-cache with its uncached and device paths and the AXI4
+// tb_dcache: unit bench of ib_dside (the D-cache with its uncached and device paths and the AXI4
 // data master) as ib_complex instances it, written from the specification's D-cache chapter and
 // the interface chapter. The classes of ib_dcache_tb_pkg drive every core-side port (read port
 // with deny/live/oldest, drain, sequenced port, device port, cache control, injection, timeout
@@ -73,7 +73,7 @@ module tb_dcache;
   assign r.resp      = axi.rresp;
   assign r.last      = axi.rlast;
 
-  ib_dcache #(
+  ib_dside #(
       .Cfg      (Cfg),
       .aw_chan_t(ax_chan_t),
       .w_chan_t (w_chan_t),
@@ -86,6 +86,7 @@ module tb_dcache;
       .cache_ctl_i    (lsu.ctl),
       .dc_busy_o      (lsu.dc_busy),
       .core_idle_o    (lsu.core_idle),
+      .wr_idle_o      (lsu.wr_idle),
       .rd_valid_i     (lsu.rd_valid),
       .rd_req_i       (lsu.rd_req),
       .rd_gnt_o       (lsu.rd_gnt),
@@ -104,6 +105,7 @@ module tb_dcache;
       .dcs_rsp_o      (lsu.dcs_rsp),
       .evict_valid_o  (lsu.evict_valid),
       .evict_addr_o   (lsu.evict_addr),
+      .evict_set_o    (lsu.evict_set),
       .dev_valid_i    (lsu.dev_valid),
       .dev_req_i      (lsu.dev_req),
       .dev_ready_o    (lsu.dev_ready),
@@ -128,10 +130,8 @@ module tb_dcache;
       .timeout_force_i(lsu.timeout_force),
       .err_valid_o    (lsu.err_valid),
       .err_o          (lsu.err),
-      .err_lost_o     (lsu.err_lost),
       .axi_err_valid_o(lsu.axi_err_valid),
       .axi_err_o      (lsu.axi_err),
-      .axi_err_lost_o (lsu.axi_err_lost),
       .perf_miss_o    (lsu.perf_miss),
       .inj_i          (lsu.inj),
       .inj_done_o     (lsu.inj_done),
