@@ -165,19 +165,29 @@ requests the port of its base region:
 
 * ITCM: ``itcm_valid_o``; DTCM: ``dtcm_valid_o``: in every cycle the uop is in EX, whether or
   not EX advances (``ex_adv_i`` is not looked at), except while ME waits for the store-buffer
-  drain (below);
+  drain and while the answer of an earlier read of the uop is kept (below);
 * cacheable AXI memory: ``dc_valid_o``, only in the cycle EX advances into ME (``ex_adv_i``) and
   while fewer than two D-cache reads are outstanding;
 * request: ``addr`` = the adder output (the 64-bit word is ``addr[31:3]``), ``we = 0``,
   ``be = 0``, ``wdata = 0``, ``lock = 0``.
 
-A TCM read granted in a cycle in which EX does not advance is answered in the next cycle and its
-answer is dropped (the response flag of ME is set only for a read granted while EX advances);
-the uop requests again in the next cycle, so the read granted in the cycle EX advances is the one
-ME uses, with the same latency as before the hold. A TCM read has no side effect that must not be
+A TCM read granted in a cycle in which EX does not advance is answered in the next cycle, and
+the answer is kept (``ib_lsu_ld``: corrected data with its ECC flags; ``ib_lsu_port``: the kept
+state): the uop makes no further request while the kept answer is current, and when EX advances
+with it the kept answer is ME's data in the next cycle, with the same latency as a read granted
+in the advance cycle. The kept answer is dropped, and the uop requests again, when the TCM
+reports a write to the word since that read (``itcm_stale_i`` / ``dtcm_stale_i``, registered in
+the TCM: chapter "TCM controller and AXI4 slave port", *Kept reads of the data port*), when the
+port serves another access (an ME read or a DTCM sequence), when the answer found an ECC error
+(below), and when the uop leaves EX. It is not used when, in the cycle EX advances, the port
+serves another access (an AMO's write) or a store-buffer entry of the word drains: that write is
+not in the kept data, and the drained entry is gone from the buffer when ME looks it up; the
+load then reads again from ME. The request masking uses registered terms only (the kept flag
+and the TCMs' stale flags); the answer's error flags, which come late from the decoder, and
+those grants reach only the kept registers and ME's flag. A TCM read has no side effect that must not be
 repeated: it takes no lock (the locked read of an AMO is the sequencer's, from ME), it changes no
-data, the reservation is set at WB, and its ECC check is cancelled (below). What a repeated read
-does cost is bank cycles, so:
+data, the reservation is set at WB, and its ECC check is cancelled when it is not used (below).
+So a load held in EX reads an error-free word once per hold, whatever the hold's length:
 
 * *Drain wait*: no EX TCM request while ME is known from registered state to wait for the
   store-buffer drain (``me_drain_wait``): a store with the buffer full, a load with a partial
@@ -186,19 +196,21 @@ does cost is bank cycles, so:
   EX cannot advance, and the drain does not have to win the bank through its starvation counter.
   A PMP denial in ME (which completes at once) is not looked at; that uop traps and the load in
   EX is flushed.
-* *Dropped reads and ECC*: in the cycle after a dropped EX read the LSU tells the TCM
-  (``itcm_rd_drop_o`` / ``dtcm_rd_drop_o``, from a register), and the TCM takes no action on the
-  ECC check of that read: no error event and no write-back of a corrected word (chapter "TCM
-  controller and AXI4 slave port", *ECC recovery* and *Error events*). An error in the word is
-  then reported and corrected exactly once, by the read the uop uses (granted in the cycle EX
-  advances, or from ME), as without the hold; a load that is flushed while held leaves the
-  error to a later access or the scrubber.
-* The repeated reads share the bank with the fetch (ITCM), the AXI slave, the drain and the
-  scrubber under the TCM's priorities and starvation counters (chapter "TCM controller and AXI4
-  slave port"): on an ITCM bank the data port wins over the fetch, so the fetch does not use
-  that bank while a load to it is held in EX (the instruction queue is full or filling then). They
-  occur only while ME stalls for a reason other than the drain (a D-cache miss, a device
-  response); a DTCM sequence in ME owns the DTCM port, and EX does not request it then.
+* *Held reads and ECC*: in the cycle after a read granted while EX holds the LSU tells the TCM
+  (``itcm_rd_drop_o`` / ``dtcm_rd_drop_o``, from a register), and if that read found an error
+  the TCM takes no action on its ECC check: no error event and no write-back of a corrected word
+  (chapter "TCM controller and AXI4 slave port", *ECC recovery* and *Error events*); the LSU
+  does not keep such an answer and reads again. An error in the word is then reported and
+  corrected exactly once, by the read the uop uses (granted in the cycle EX advances, or from
+  ME), as without the hold; a load that is flushed while held leaves the error to a later
+  access or the scrubber. (Reporting the kept read's error at once would let an NMI on an
+  uncorrectable error flush the load before its own precise trap, and the load would report the
+  error again when it runs again.)
+* The reads that remain (the first read of a hold, a read again after a write to the word, every
+  other cycle while the word holds an ECC error) share the bank with the fetch (ITCM), the AXI
+  slave, the drain and the scrubber under the TCM's priorities and starvation counters (chapter
+  "TCM controller and AXI4 slave port"). ``dma_hold`` measures the DMA rate with loads held in
+  EX behind divides and device loads.
 
 The D-cache read stays tied to the EX advance: the D-cache looks a read up in the cycle after
 its grant while its uop is in ME, and a miss allocates an MSHR and starts a refill, so a read

@@ -51,12 +51,12 @@ TB_CLASS_PROGS := periph_timeout lr_sc_dma irq_lat ecc scrub fault_periph fault_
                   dc_envcfg dc_ecc dc_wbb dc_fill dc_ecc_ops dc_err_resp fault_axi_d \
                   fault_inject fault_axi_i fault_rwdt_wfi fault_inj_dc dbg_absreg dbg_absmem \
                   dbg_trig dbg_run trace_mix trace_local
-TB_CLASS_PROGS += fault_multi scrub_starve
+TB_CLASS_PROGS += fault_multi scrub_starve dma_hold
 TB_PROG_TESTS := $(addprefix prog:,$(filter-out $(TB_CLASS_PROGS),$(TB_PROGS)))
 # D-cache, uncached and device paths, AXI4 data master (programs dc_* run under their classes).
 TB_DC_TESTS := dc_rand dc_maint dc_evict dc_resv dc_perf dc_ftl_ipc dc_err dc_reset dc_envcfg \
                dc_ecc dc_wbb dc_fill dc_ecc_ops dc_err_resp
-TB_TESTS ?= idle rand reset_traffic dma_tput dma_wait branch_perf ftl_ipc pipe_perf \
+TB_TESTS ?= idle rand reset_traffic dma_tput dma_wait dma_hold branch_perf ftl_ipc pipe_perf \
             periph_timeout lr_sc_dma axi_load:c_mix \
             rand_sys rand_pmp ecc scrub \
             irq_lat irq_rand irq_cost \

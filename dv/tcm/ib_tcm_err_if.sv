@@ -1,5 +1,6 @@
 // ib_tcm_err_if: error event output of one ib_tcm_ctrl, and the DMA write notification of the
-// AXI slave, and the error-injection port of the controller, as seen by the TCM testbench.
+// AXI slave, the error-injection port and the data port's stale flag of the controller, as seen
+// by the TCM testbench.
 interface ib_tcm_err_if (
     input logic clk  // core clock
 );
@@ -11,4 +12,5 @@ interface ib_tcm_err_if (
   logic                         inject_arm;  // error injection armed (driven by the test)
   logic                  [38:0] inject_mask;  // bits flipped in the carrier's code word
   logic                         inject_done;  // the controller applied the injection
+  logic                         data_stale;  // the data port's last read word was written since
 endinterface : ib_tcm_err_if

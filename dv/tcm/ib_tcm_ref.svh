@@ -13,7 +13,9 @@
 //   - injects single- and double-bit errors into idle words through the harness's back door;
 //   - models the write-back register of each bank (ECC recovery: loaded from a read's corrected
 //     halves, granted below the AXI slave, cancelled by a write to its word) and the error
-//     injection port (carrier write, flipped half, done pulse).
+//     injection port (carrier write, flipped half, done pulse);
+//   - models the data port's stale flag (data_stale_o: a write other than a write-back was
+//     granted to the word of the data port's last granted read since that read).
 class ib_tcm_ref;
 
   localparam int unsigned NumPorts = 5;
@@ -67,6 +69,12 @@ class ib_tcm_ref;
   int unsigned cand_word[2];
   bit [1:0] cand_half[2];
   bit [63:0] cand_data[2];
+  // Data port (core A of this bench's controllers): word of its last granted read and the
+  // expected stale flag.
+  int unsigned data_port = PCoreA;
+  int unsigned watch_word;
+  bit exp_stale;
+  int unsigned stale_sets;  // cycles the flag rose
   // Error injection port: used until the arm falls; done pulse expected in the next cycle.
   bit inj_used;
   bit exp_inj_done;
@@ -191,6 +199,7 @@ class ib_tcm_ref;
     end
     inj_used     = 1'b0;
     exp_inj_done = 1'b0;
+    exp_stale    = 1'b1;
     ev_due_next.delete();
     ev_due_now.delete();
     ev_skip_next = 1'b0;
@@ -331,6 +340,10 @@ class ib_tcm_ref;
         if (r.corr != 0) corr_seen++;
         if (r.uncorr != 0) uncorr_seen++;
       end
+    end
+    if (verr.data_stale !== exp_stale) begin
+      fail($sformatf(
+           "data_stale_o %b, expected %b (word %0d)", verr.data_stale, exp_stale, watch_word));
     end
     if (verr.inject_done !== exp_inj_done) begin
       fail($sformatf("inject_done_o %b, expected %b", verr.inject_done, exp_inj_done));
@@ -653,10 +666,19 @@ class ib_tcm_ref;
         end
       end
     end
-    cand_valid   = new_cand;
-    cand_word    = new_word;
-    cand_half    = new_half;
-    cand_data    = new_data;
+    cand_valid = new_cand;
+    cand_word  = new_word;
+    cand_half  = new_half;
+    cand_data  = new_data;
+    // Stale flag: cleared by the data port's read (new word), set by a write to the word.
+    if (exp_gnt[data_port] && !vport[data_port].req.we) begin
+      exp_stale  = 1'b0;
+      watch_word = word_of(vport[data_port].req.addr);
+    end else if ((wr_bank[0] && wr_bank_word[0] == watch_word)
+                 || (wr_bank[1] && wr_bank_word[1] == watch_word)) begin
+      if (!exp_stale) stale_sets++;
+      exp_stale = 1'b1;
+    end
     exp_inj_done = (inj_bank >= 0);
     inj_used     = (verr.inject_arm === 1'b1) && (inj_used || (inj_bank >= 0));
 

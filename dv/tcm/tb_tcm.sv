@@ -217,7 +217,8 @@ module tb_tcm;
       .core_a_dbl_i      (1'b0),
       .core_a_dbl_gnt_o  (),
       .core_a_rsp_hi_o   (),
-      .data_drop_i       (1'b0)
+      .data_drop_i       (1'b0),
+      .data_stale_o      (ierr.data_stale)
   );
 
   ib_tcm_ctrl #(
@@ -262,7 +263,8 @@ module tb_tcm;
       .core_a_dbl_i      (1'b0),
       .core_a_dbl_gnt_o  (),
       .core_a_rsp_hi_o   (),
-      .data_drop_i       (1'b0)
+      .data_drop_i       (1'b0),
+      .data_stale_o      (derr.data_stale)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -908,6 +910,9 @@ module tb_tcm;
              ref_i.fix_loads + ref_d.fix_loads, ref_i.fix_writes + ref_d.fix_writes,
              ref_i.fix_cancels + ref_d.fix_cancels, ref_i.fix_skipped + ref_d.fix_skipped,
              "injections through the port", ref_i.inj_applied + ref_d.inj_applied);
+    $display("tcm: data-port stale flag raised %0d times (ITCM %0d, DTCM %0d)",
+             ref_i.stale_sets + ref_d.stale_sets, ref_i.stale_sets, ref_d.stale_sets);
+    require(ref_i.stale_sets > 0 && ref_d.stale_sets > 0, "data-port stale flag");
     require(ref_i.fix_writes + ref_d.fix_writes > 0, "write-back of a corrected read");
     require(ref_i.inj_applied + ref_d.inj_applied >= 40, "injection through the port");
     require(ref_i.starve_wins + ref_d.starve_wins > 0, "starvation win");

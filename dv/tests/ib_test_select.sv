@@ -9,6 +9,7 @@ class ib_test_select;
     ib_test_reset_traffic  t_reset;
     ib_test_dma_tput       t_dma_tput;
     ib_test_dma_wait       t_dma_wait;
+    ib_test_dma_hold       t_dma_hold;
     ib_test_axi_load       t_axi_load;
     ib_test_branch_perf    t_branch;
     ib_test_ftl_ipc        t_ftl;
@@ -105,6 +106,10 @@ class ib_test_select;
       "dma_wait": begin
         t_dma_wait = new(vifs);
         return t_dma_wait;
+      end
+      "dma_hold": begin
+        t_dma_hold = new(vifs);
+        return t_dma_hold;
       end
       "axi_load": begin
         t_axi_load = new(vifs);

@@ -10,6 +10,7 @@ package ib_tests_pkg;
   `include "ib_test_reset_traffic.sv"
   `include "ib_test_dma_tput.sv"
   `include "ib_test_dma_wait.sv"
+  `include "ib_test_dma_hold.sv"
   `include "ib_test_axi_load.sv"
   `include "ib_test_branch_perf.sv"
   `include "ib_test_ftl_ipc.sv"

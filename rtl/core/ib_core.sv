@@ -134,6 +134,9 @@ module ib_core
     // ITCM / DTCM: the data read granted in the last cycle was dropped (a load held in EX)
     output logic                 itcm_rd_drop_o,
     output logic                 dtcm_rd_drop_o,
+    // ITCM / DTCM: the word of the data port's last granted read was written since (registered)
+    input  logic                 itcm_stale_i,
+    input  logic                 dtcm_stale_i,
 
     // I-cache speculation control: the fetch request's PMP result (no granule executable), no
     // older instruction in flight (from registered stage valids), the decoded PMP entries
@@ -531,7 +534,9 @@ module ib_core
       .dc_oldest_o     (dc_oldest_o),
       .me_trig_i       (me_q[me_lslot].uop.trig_hit != '0),
       .itcm_rd_drop_o  (itcm_rd_drop_o),
-      .dtcm_rd_drop_o  (dtcm_rd_drop_o)
+      .dtcm_rd_drop_o  (dtcm_rd_drop_o),
+      .itcm_stale_i    (itcm_stale_i),
+      .dtcm_stale_i    (dtcm_stale_i)
   );
 
   // ---------------------------------------------------------------------------------------------

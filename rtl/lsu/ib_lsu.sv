@@ -127,9 +127,13 @@ module ib_lsu
     output logic                     wb_bus_err_o,
     // ME: a debug trigger fired on the uop (registered): no access, as for a PMP denial
     input  logic                     me_trig_i,
-    // ITCM / DTCM: the data read granted in the last cycle was dropped (a load held in EX)
+    // ITCM / DTCM: the data read granted in the last cycle was a held EX load's (dropped if it
+    // found an ECC error)
     output logic                     itcm_rd_drop_o,
-    output logic                     dtcm_rd_drop_o
+    output logic                     dtcm_rd_drop_o,
+    // ITCM / DTCM: the word of the data port's last granted read was written since (registered)
+    input  logic                     itcm_stale_i,
+    input  logic                     dtcm_stale_i
 );
 
   // Elaboration checks of the memory map fields (TCM fields are checked in ib_lsu_agu).
@@ -427,6 +431,10 @@ module ib_lsu
   // ---------------------------------------------------------------------------------------------
   logic dc_room;
   logic me_drain_wait;  // ME waits for the store-buffer drain (no EX TCM read)
+  logic kept_cap;  // the TCM answer of this cycle is the held EX load's kept read
+  logic kept_dtcm;  // ... on the DTCM port
+  logic kept_use;  // the kept answer is the ME load's data in the next cycle
+  logic kept_err;  // the kept answer found an ECC error
 
   ib_lsu_port #(
       .Cfg      (Cfg),
@@ -465,10 +473,12 @@ module ib_lsu
       .itcm_req_o      (itcm_req_o),
       .itcm_gnt_i      (itcm_gnt_i),
       .itcm_rsp_valid_i(itcm_rsp_valid_i),
+      .itcm_stale_i    (itcm_stale_i),
       .dtcm_valid_o    (dtcm_valid_o),
       .dtcm_req_o      (dtcm_req_o),
       .dtcm_gnt_i      (dtcm_gnt_i),
       .dtcm_rsp_valid_i(dtcm_rsp_valid_i),
+      .dtcm_stale_i    (dtcm_stale_i),
       .dc_valid_o      (dc_valid_o),
       .dc_req_o        (dc_req_o),
       .dc_gnt_i        (dc_gnt_i),
@@ -482,6 +492,10 @@ module ib_lsu
       .dc_gnt_drop_o   (dc_gnt_drop),
       .drain_gnt_o     (drain_gnt),
       .me_drain_wait_o (me_drain_wait),
+      .kept_cap_o      (kept_cap),
+      .kept_dtcm_o     (kept_dtcm),
+      .kept_err_i      (kept_err),
+      .kept_use_o      (kept_use),
       .itcm_rd_drop_o  (itcm_rd_drop_o),
       .dtcm_rd_drop_o  (dtcm_rd_drop_o)
   );
@@ -513,6 +527,10 @@ module ib_lsu
       .sb_cov_i      (sb_cov),
       .sb_data_i     (sb_data),
       .tcm_gnt_i     (tcm_gnt_mine),
+      .kept_cap_i    (kept_cap),
+      .kept_dtcm_i   (kept_dtcm),
+      .kept_use_i    (kept_use),
+      .kept_err_o    (kept_err),
       .dc_gnt_i      (dc_gnt),
       .dc_gnt_mine_i (dc_gnt_mine),
       .dc_gnt_drop_i (dc_gnt_drop),

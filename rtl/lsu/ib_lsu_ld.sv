@@ -2,9 +2,12 @@
 // Function: the load data of the uop in ME: store-buffer forwarding (full coverage, partial
 //   overlap or none), the TCM or D-cache response of this cycle, the choice between them and the
 //   access fault of an uncorrectable half; whether ME must request the read again; tracking of
-//   the TCM response flag and of outstanding, dropped and stale D-cache reads.
+//   the TCM response flag, of the kept answer of a TCM read made while the load was held in EX,
+//   and of outstanding, dropped and stale D-cache reads.
 // Latency: ok_o, word_o and err_o are combinational in the cycle of the data; a TCM read granted
-//   in t is the load's data in t+1; a D-cache read in order, one or more cycles after its grant.
+//   in t is the load's data in t+1 (a kept answer: in the cycle after the load leaves EX); a
+//   D-cache read in order, one or more cycles after its grant. kept_err_o is combinational from
+//   the TCM answer in the cycle it is kept (registered after).
 // Handshakes: none of its own; the caller's ports are valid/gnt (TCM responses one cycle after a
 //   granted read, D-cache responses in order, never back-pressured).
 module ib_lsu_ld
@@ -29,6 +32,11 @@ module ib_lsu_ld
     input  logic       [   IbTcmW-1:0] sb_data_i,       // youngest covering entry's byte
     // Reads granted in this cycle (for the uop in ME or the one entering ME)
     input  logic                       tcm_gnt_i,       // a usable TCM read: data in the next cycle
+    // Kept TCM read of the load held in EX (ib_lsu_port)
+    input  logic                       kept_cap_i,      // this cycle's TCM answer is that read's
+    input  logic                       kept_dtcm_i,     // ... on the DTCM port (else ITCM)
+    input  logic                       kept_use_i,      // the kept answer: data in the next cycle
+    output logic                       kept_err_o,      // that answer found an ECC error
     input  logic                       dc_gnt_i,        // any D-cache read
     input  logic                       dc_gnt_mine_i,   // a usable D-cache read of the ME uop
     input  logic                       dc_gnt_drop_i,   // an unusable D-cache read (rsp dropped)
@@ -61,6 +69,10 @@ module ib_lsu_ld
   localparam logic [DcCntW-1:0] DcMaxOut = DcCntW'(2);
 
   logic                  tcm_want_q;  // the TCM response of this cycle is the ME load's data
+  logic                  kept_want_q;  // the kept TCM answer is the ME load's data
+  mem_rsp_t              kept_rsp_q;  // answer of the read made while the load was held in EX
+  logic                  kept_err_q;  // it found an ECC error (corrected or not)
+  mem_rsp_t              kept_rsp;  // the answer being kept in this cycle
   logic                  dc_q;  // the ME load has a D-cache read outstanding
   logic                  dc_stale_q;  // an overlapping entry drained since that read's grant
   logic     [DcCntW-1:0] dc_out_q;  // D-cache reads outstanding
@@ -82,13 +94,14 @@ module ib_lsu_ld
   logic                  mem_err;
 
   // Forwarding: full coverage, partial overlap or none (registered address against entries).
-  assign fwd_full    = &(sb_cov_i | ~need_i);
-  assign overlap     = |(sb_cov_i & need_i);
-  assign fwd_word    = half_i ? sb_data_i[63:32] : sb_data_i[31:0];
+  assign fwd_full = &(sb_cov_i | ~need_i);
+  assign overlap = |(sb_cov_i & need_i);
+  assign fwd_word = half_i ? sb_data_i[63:32] : sb_data_i[31:0];
 
   // Memory data of this cycle for the ME load.
   assign dc_rsp_mine = dc_rsp_valid_i && (dc_drop_q == '0) && dc_q;
-  assign rsp_usable  = (region_i == REGION_AXIMEM) ? (dc_rsp_mine && !dc_stale_q) : tcm_want_q;
+  assign rsp_usable  = (region_i == REGION_AXIMEM) ? (dc_rsp_mine && !dc_stale_q)
+                                                  : (tcm_want_q || kept_want_q);
 
   always_comb begin
     unique case (region_i)
@@ -96,6 +109,7 @@ module ib_lsu_ld
       REGION_DTCM: ld_rsp = dtcm_rsp_i;
       default:     ld_rsp = dc_rsp_i;
     endcase
+    if (kept_want_q) ld_rsp = kept_rsp_q;
   end
 
   assign mem_word  = half_i ? ld_rsp.rdata[63:32] : ld_rsp.rdata[31:0];
@@ -106,7 +120,7 @@ module ib_lsu_ld
   assign err_o     = !fwd_full && mem_err;
 
   // Read again from ME: no overlap, nothing outstanding for this uop (registered terms only).
-  assign rd_need_o = vld_i && read_i && !overlap && !tcm_want_q && !dc_q;
+  assign rd_need_o = vld_i && read_i && !overlap && !tcm_want_q && !kept_want_q && !dc_q;
   assign dc_room_o = dc_out_q < DcMaxOut;
   assign partial_o = overlap && !fwd_full;
 
@@ -122,6 +136,28 @@ module ib_lsu_ld
       tcm_want_q <= 1'b0;
     end else begin
       tcm_want_q <= tcm_gnt_i;
+    end
+  end
+
+  // Kept answer: loaded in the cycle after a read granted while the load was held in EX
+  // (corrected data with its ECC flags), used in the cycle after the load leaves EX with it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kept_want_q <= 1'b0;
+    end else begin
+      kept_want_q <= kept_use_i;
+    end
+  end
+
+  // An answer with an ECC error is not used: the TCM dropped its check (no event, no
+  // write-back), and the load reads the word again.
+  assign kept_rsp   = kept_dtcm_i ? dtcm_rsp_i : itcm_rsp_i;
+  assign kept_err_o = kept_cap_i ? ((kept_rsp.corr | kept_rsp.uncorr) != '0) : kept_err_q;
+
+  always_ff @(posedge clk_i) begin
+    if (kept_cap_i) begin
+      kept_rsp_q <= kept_rsp;
+      kept_err_q <= kept_err_o;
     end
   end
 
@@ -183,6 +219,12 @@ module ib_lsu_ld
 `ifndef SYNTHESIS
   // The assertions read the asynchronous reset in disable iff; no logic samples it.
   /* verilator lint_off SYNCASYNCNET */
+  // A kept answer and a granted read are never both the ME load's data.
+  a_tcm_one_src :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(tcm_want_q && kept_want_q));
+  // A kept answer that is used found no ECC error.
+  a_kept_clean :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) kept_want_q |-> !kept_err_q);
   // D-cache: at most two reads outstanding, no response without one, no more drops than reads.
   a_dc_outstanding :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dc_out_q <= DcMaxOut);

@@ -1,12 +1,13 @@
 // ib_lsu_port: data-port requests of the load-store unit (ITCM, DTCM, D-cache, drain, device).
-// Function: the EX read request on the port of the base region (TCM: whether or not EX advances,
-//   answer dropped and read repeated while EX holds; D-cache: in the cycle EX advances), the ME
-//   requests (read again, DTCM sequences), the port ownership that selects the address, the
+// Function: the EX read request on the port of the base region (TCM: whether or not EX advances;
+//   a read granted while EX holds is kept by ib_lsu_ld and not repeated until the TCM reports a
+//   write to its word or the port serves another access; D-cache: in the cycle EX advances), the
+//   ME requests (read again, DTCM sequences), the port ownership that selects the address, the
 //   grants of this cycle as the ME read path sees them, the store-buffer drain and device request
-//   payloads. EX TCM reads pause while ME waits for the drain; a dropped read is reported to the
-//   TCM in the next cycle.
-// Latency: requests combinational from the EX address and ME registers; the grant inputs reach
-//   only the grant outputs and the dropped-read registers.
+//   payloads. EX TCM reads pause while ME waits for the drain.
+// Latency: requests combinational from the EX address, ME registers and the kept-read state
+//   (registered, with the TCMs' registered stale flags); the grant inputs reach only the grant
+//   outputs and the kept-read registers.
 // Handshakes: valid/gnt per port (TCM responses one cycle after a granted read); device
 //   valid/ready is the sequencer's, the payload here is held from the ME register.
 module ib_lsu_port
@@ -57,11 +58,13 @@ module ib_lsu_port
     output tcm_req_t                   itcm_req_o,
     input  logic                       itcm_gnt_i,
     input  logic                       itcm_rsp_valid_i,
+    input  logic                       itcm_stale_i,      // word of its last read written since
     // DTCM data port
     output logic                       dtcm_valid_o,
     output tcm_req_t                   dtcm_req_o,
     input  logic                       dtcm_gnt_i,
     input  logic                       dtcm_rsp_valid_i,
+    input  logic                       dtcm_stale_i,      // word of its last read written since
     // D-cache data port
     output logic                       dc_valid_o,
     output tcm_req_t                   dc_req_o,
@@ -80,7 +83,15 @@ module ib_lsu_port
     output logic                       drain_gnt_o,       // a store-buffer entry drains
     // ME waits for the store-buffer drain in this cycle (registered state)
     output logic                       me_drain_wait_o,
-    // The TCM read granted in the last cycle on the ITCM / DTCM data port was dropped (registered)
+    // Kept EX read (ib_lsu_ld): the TCM response of this cycle is the held EX load's data
+    // (registered), on the DTCM port (else ITCM); that answer found an ECC error (not kept);
+    // the kept data is the ME load's data in the next cycle (the load leaves EX with it)
+    output logic                       kept_cap_o,
+    output logic                       kept_dtcm_o,
+    input  logic                       kept_err_i,
+    output logic                       kept_use_o,
+    // The TCM read granted in the last cycle on the ITCM / DTCM data port was a held EX load's
+    // (registered): dropped if it found an ECC error
     output logic                       itcm_rd_drop_o,
     output logic                       dtcm_rd_drop_o
 );
@@ -123,6 +134,7 @@ module ib_lsu_port
   logic ex_itcm_req;
   logic ex_dtcm_req;
   logic ex_dc_req;
+  logic kept_ok;  // the held EX load's kept read is current: no request (kept-read section)
 
   assign me_own_itcm = me_rd_need_i && (me_i.region == REGION_ITCM);
   assign me_own_dtcm = (me_rd_need_i && (me_i.region == REGION_DTCM)) || seq_dtcm_own_i
@@ -135,11 +147,12 @@ module ib_lsu_port
 
   // EX read on the port of the base region. A TCM read does not wait for ex_adv_i, which comes
   // late from the ME stall network and must not reach the TCM arbitration: a read granted while
-  // EX holds is answered and dropped, and the uop requests again in the next cycle (a TCM read
-  // has no side effect). A D-cache read is requested only in the cycle the uop moves to ME: the
-  // D-cache looks it up in the next cycle, while the uop is in ME, and a miss starts a refill.
+  // EX holds is answered and kept, and the uop does not request again while the kept data is
+  // current (a TCM read has no side effect). A D-cache read is requested only in the cycle the
+  // uop moves to ME: the D-cache looks it up in the next cycle, while the uop is in ME, and a
+  // miss starts a refill.
   assign ex_go = ex_read_i && !flush_i;
-  assign ex_tcm_go = ex_go && !me_drain_wait;
+  assign ex_tcm_go = ex_go && !me_drain_wait && !kept_ok;
   assign ex_itcm_req = ex_tcm_go && (ex_base_region_i == REGION_ITCM) && !me_own_itcm;
   assign ex_dtcm_req = ex_tcm_go && (ex_base_region_i == REGION_DTCM) && !me_own_dtcm;
   assign ex_dc_req   = ex_go && ex_adv_i && (ex_base_region_i == REGION_AXIMEM) && !me_own_dc
@@ -205,25 +218,66 @@ module ib_lsu_port
   assign drain_gnt_o = drain_valid_o && drain_gnt_i;
 
   // ---------------------------------------------------------------------------------------------
-  // Dropped EX reads: a TCM read granted in EX while EX holds. The TCM is told in the next cycle,
-  // so that the dropped read reports no ECC error event and queues no write-back: the read the
-  // uop uses (granted in the cycle EX advances, or from ME) reports and corrects the error once.
+  // Kept EX reads: a TCM read granted in EX while EX holds is answered in the next cycle, and
+  // ib_lsu_ld keeps that answer. It is the load's data when the load leaves EX, unless meanwhile
+  // the TCM reports a write to the word (stale, registered in the TCM: a write granted in c is
+  // seen in c+1, so the kept data is at most as old as the cycle the load leaves in) or the port
+  // serves another access (an ME read or DTCM sequence, after which the TCM's stale flag
+  // describes that access): then EX requests again. So an error-free word is read once per
+  // hold, not once per cycle. A held read is reported to the TCM as dropped in the next cycle:
+  // if it found an ECC error the TCM takes no action on it and the answer is not kept, so the
+  // load reads again and the read it uses (granted in the cycle EX advances, or from ME)
+  // reports and corrects the error once, however long the hold. A load that leaves EX, by
+  // advancing or by a kill, drops the kept data.
   // ---------------------------------------------------------------------------------------------
-  logic ex_drop_q;  // a TCM read of EX was granted and dropped in the last cycle
-  logic ex_drop_dtcm_q;  // that read was on the DTCM port
+  logic kept_q;  // a read of the EX load was granted while EX held; ib_lsu_ld keeps its answer
+  logic kept_dtcm_q;  // ... on the DTCM port
+  logic kept_cap_q;  // that read was granted in the last cycle: its answer is this cycle's
+  logic kept_stale;  // the TCM of the kept read reports a write to its word
+  logic kept_other;  // the port of the kept read serves another access in this cycle
+  logic kept_drain;  // a store-buffer entry of the kept word drains in this cycle
+  logic kept_d;
+  logic [WordAddrW-1:0] kept_word_q;  // word of the kept read (datapath, with the grant)
+
+  assign kept_stale = kept_dtcm_q ? dtcm_stale_i : itcm_stale_i;
+  assign kept_ok    = kept_q && !kept_stale;
+  assign kept_other = kept_dtcm_q ? (dtcm_valid_o && dtcm_gnt_i) : (itcm_valid_o && itcm_gnt_i);
+  assign kept_drain = sb_drain_valid_i && drain_gnt_i && (sb_drain_addr_i == kept_word_q);
+
+  always_comb begin
+    kept_d = kept_q;
+    if (!ex_go || ex_adv_i) kept_d = 1'b0;
+    else if (ex_tcm_gnt) kept_d = 1'b1;
+    else if (kept_stale || kept_other || kept_err_i) kept_d = 1'b0;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ex_drop_q      <= 1'b0;
-      ex_drop_dtcm_q <= 1'b0;
+      kept_q      <= 1'b0;
+      kept_dtcm_q <= 1'b0;
+      kept_cap_q  <= 1'b0;
     end else begin
-      ex_drop_q      <= ex_tcm_gnt && !ex_adv_i;
-      ex_drop_dtcm_q <= ex_dtcm_req;
+      kept_q     <= kept_d;
+      kept_cap_q <= ex_tcm_gnt && !ex_adv_i && ex_go;
+      if (ex_tcm_gnt) kept_dtcm_q <= ex_dtcm_req;
     end
   end
 
-  assign itcm_rd_drop_o = ex_drop_q && !ex_drop_dtcm_q;
-  assign dtcm_rd_drop_o = ex_drop_q && ex_drop_dtcm_q;
+  always_ff @(posedge clk_i) begin
+    if (ex_tcm_gnt) kept_word_q <= ex_addr_i[31:WordLsb];
+  end
+
+  assign kept_cap_o = kept_cap_q;
+  assign kept_dtcm_o = kept_dtcm_q;
+  // Not used in a cycle in which the port serves another access (an AMO's write) or an entry of
+  // the word drains: that write is not in the kept data, and the drained entry is no longer in
+  // the store buffer when the load looks it up in ME; the load then reads again from ME. These
+  // grants, like kept_err_i (combinational from the TCM answer in the capture cycle), reach the
+  // kept registers and ib_lsu_ld's flag only, never the requests.
+  assign kept_use_o     = kept_ok && !kept_err_i && !kept_other && !kept_drain && ex_go
+                       && ex_adv_i && ex_rd_usable_i;
+  assign itcm_rd_drop_o = kept_cap_q && !kept_dtcm_q;
+  assign dtcm_rd_drop_o = kept_cap_q && kept_dtcm_q;
 
   // ---------------------------------------------------------------------------------------------
   // Assertions
@@ -258,11 +312,26 @@ module ib_lsu_port
   assert property (@(posedge clk_i) disable iff (!rst_ni) itcm_rsp_valid_i == itcm_rd_gnt_q);
   a_dtcm_rsp_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dtcm_rsp_valid_i == dtcm_rd_gnt_q);
-  // A TCM read granted in EX while EX holds is not the ME load's data.
+  // A TCM read granted in EX while EX holds is not the ME load's data in the next cycle.
   a_ex_tcm_drop :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     ex_tcm_gnt && !ex_adv_i && !(me_rd_itcm && itcm_gnt_i) && !(me_rd_dtcm && dtcm_gnt_i)
     |-> !tcm_gnt_mine_o);
+  // A kept read belongs to the uop held in EX: its word does not change; no EX request while
+  // the kept data is current; a kept read and a granted read are not both the ME load's data.
+  a_kept_word :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    kept_q && ex_read_i |-> ex_addr_i[31:WordLsb] == kept_word_q)
+  else
+    $error(
+        "ib_lsu_port: EX load's word %h differs from its kept read's %h",
+        ex_addr_i[31:WordLsb],
+        kept_word_q
+    );
+  a_kept_no_req :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) kept_ok |-> !ex_itcm_req && !ex_dtcm_req);
+  a_kept_use_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(kept_use_o && tcm_gnt_mine_o));
   // No EX TCM read while ME waits for the drain.
   a_ex_paused_no_req :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

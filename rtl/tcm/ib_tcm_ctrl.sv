@@ -14,6 +14,8 @@
 // t+1; error events are registered and appear in t+2 (one port per bank and half);
 // a corrected half is queued for write-back at the end of t+1; inject_done_o in t+1. A data-port
 // read dropped by the core (data_drop_i in t+1) reports no event and queues no write-back.
+// data_stale_o (registered) is high from the cycle after a write to the word of the data port's
+// last granted read is granted until the data port's next read is granted.
 // Specification: chapter "TCM controller and AXI4 slave port".
 module ib_tcm_ctrl
   import ib_pkg::*;
@@ -80,8 +82,12 @@ module ib_tcm_ctrl
     output logic core_a_dbl_gnt_o,  // the following word is read in this cycle
     output mem_rsp_t core_a_rsp_hi_o,  // the following word (after a double grant)
     // Core data port (core B with CoreAFetch, else core A): its read granted in the last cycle
-    // was dropped by the core (a load held in EX): no error event, no write-back from it
-    input logic data_drop_i
+    // was dropped by the core (a read of a load held in EX that found an error): no error event,
+    // no write-back from it
+    input logic data_drop_i,
+    // ... a write (not a write-back) was granted to the word of its last granted read since
+    // that read (registered)
+    output logic data_stale_o
 );
 
   // Requester indices in priority order (index 0 wins).
@@ -514,6 +520,47 @@ module ib_tcm_ctrl
   end
 
   // ---------------------------------------------------------------------------------------------
+  // Data port's last read: the core keeps the answer of a read of a load held in EX and asks for
+  // the word again only when a write to it has been granted since (a write granted in c is
+  // reported in c+1). Write-backs are not counted: they write the corrected value of the word.
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned ReqData = CoreAFetch ? ReqCoreB : ReqCoreA;
+
+  logic            data_rd;  // the data port's read is granted in this cycle
+  logic            data_wr_hit;  // a write to the word of its last read is granted
+  logic            data_stale_q;
+  logic            watch_bank_q;  // bank and row of the data port's last granted read
+  logic [RowW-1:0] watch_row_q;
+
+  assign data_rd = gnt[ReqData] && !req_we[ReqData];
+
+  always_comb begin
+    data_wr_hit = 1'b0;
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      data_wr_hit = data_wr_hit || ((|bank_gnt[b]) && !fix_gnt[b] && acc[b].we
+                                    && (watch_bank_q == 1'(b))
+                                    && (acc[b].addr[RowLsb+:RowW] == watch_row_q));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      data_stale_q <= 1'b1;
+    end else begin
+      data_stale_q <= !data_rd && (data_stale_q || data_wr_hit);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (data_rd) begin
+      watch_bank_q <= req_bank[ReqData];
+      watch_row_q  <= req[ReqData].addr[RowLsb+:RowW];
+    end
+  end
+
+  assign data_stale_o = data_stale_q;
+
+  // ---------------------------------------------------------------------------------------------
   // Error injection: the next write granted to core A, core B, the drain or the AXI slave that
   // writes a half carries the flip (bank 0 first when both banks take one in the same cycle);
   // used until the arm input falls, so a still-high arm after the done pulse flips nothing more.
@@ -799,6 +846,10 @@ module ib_tcm_ctrl
       gnt[CoreAFetch?ReqCoreB : ReqCoreA] && !req_we[CoreAFetch?ReqCoreB : ReqCoreA]
   ))
   else $error("ib_tcm_ctrl: data read dropped without a data read granted in the last cycle");
+  // A granted write to the watched word is reported from the next cycle on.
+  a_data_stale :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) data_wr_hit && !data_rd |=> data_stale_q)
+  else $error("ib_tcm_ctrl: write to the data port's last read word not reported");
   a_inject_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) inj_done_q |-> inj_used_q)
   else $error("ib_tcm_ctrl: injection done without being used");

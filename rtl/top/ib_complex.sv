@@ -331,6 +331,8 @@ module ib_complex
   logic                 dc_oldest;
   logic                 itcm_d_rd_drop;  // the LSU dropped its ITCM read of the last cycle
   logic                 dtcm_d_rd_drop;  // ... its DTCM read
+  logic                 itcm_d_stale;  // the word of the LSU's last ITCM read was written since
+  logic                 dtcm_d_stale;  // ... of its last DTCM read
 
   always_comb begin
     cache_sts         = '0;
@@ -418,6 +420,8 @@ module ib_complex
       .dbg_trig_fire_o (dbg_trig_fire),
       .itcm_rd_drop_o  (itcm_d_rd_drop),
       .dtcm_rd_drop_o  (dtcm_d_rd_drop),
+      .itcm_stale_i    (itcm_d_stale),
+      .dtcm_stale_i    (dtcm_d_stale),
       .imem_deny_o     (imem_deny),
       .fetch_nonspec_o (fetch_nonspec),
       .pmp_entry_o     (core_pmp_entry)
@@ -723,7 +727,8 @@ module ib_complex
       .core_a_dbl_i      (imem_dbl),
       .core_a_dbl_gnt_o  (itcm_f_dbl_gnt),
       .core_a_rsp_hi_o   (itcm_f_rsp_hi),
-      .data_drop_i       (itcm_d_rd_drop)
+      .data_drop_i       (itcm_d_rd_drop),
+      .data_stale_o      (itcm_d_stale)
   );
 
   ib_tcm_ctrl #(
@@ -768,7 +773,8 @@ module ib_complex
       .core_a_dbl_i      (1'b0),
       .core_a_dbl_gnt_o  (),
       .core_a_rsp_hi_o   (),
-      .data_drop_i       (dtcm_d_rd_drop)
+      .data_drop_i       (dtcm_d_rd_drop),
+      .data_stale_o      (dtcm_d_stale)
   );
 
   ib_tcm_scrub #(
