@@ -270,11 +270,24 @@ TCMs, PMP, interrupts, fault collector
   writes ``WDT_CTRL`` again (refused while locked). Counters saturate at 16 bits; ``CNT_DROP``
   counts the events a full log dropped (one slot per event port: a port with a second event
   while its first waits behind the queue).
-* While a load to a TCM is held in EX its read is repeated every cycle (except during a drain
-  wait): the fetch (ITCM, same bank), the AXI slave and the scrubber lose those bank cycles to
-  it under the TCM's priorities and starvation counters; no measured figure changed. The
-  dropped-read input of the TCM (no ECC action for a dropped read) is tied off in the TCM unit
-  bench and exercised only at the top level.
+* A load to a TCM held in EX keeps the answer of its first read only when that answer has no
+  ECC error: a word with a corrected or uncorrectable error is read again every other cycle of
+  the hold (those reads' checks are dropped, so the read the load uses reports the error once),
+  and the fetch (ITCM, same bank), the AXI slave and the scrubber lose those cycles as before the
+  kept reads. A write to the kept word (any requester but the write-backs) makes the load read
+  again; a word written every few cycles (DMA into the word a held load reads) keeps a share of
+  the repeated reads. The TCM's stale flag watches one word, that of the data port's last
+  granted read.
+* The dropped-read input of the TCM (no ECC action for a dropped read) is tied off in the TCM
+  unit bench and exercised only at the top level (``ecc``, ``fault_tcm``); the stale flag and
+  the write select are checked by the unit bench's reference model.
+* The ITCM write-data path (write select, encoders) and the kept-read logic in the LSU were not
+  synthesized: ``make synth-hier`` was not run after the change, so the -214.3 ps of the fetch
+  redirect copy into the ITCM write data and the timing of the LSU's kept-read flags are not
+  measured.
+* Error injection into a TCM follows the write select: when bank 0's selected write could carry
+  the flip but loses its bank to a read, a carrier write granted on bank 1 in the same cycle
+  does not take it (the next one does).
 * Fault collector: one log slot and one input register per event port (27 ports) instead of
   per source (10): about 2,300 more flops by count of bits; the area was not measured again
   (``make synth`` not run after the change). Repeated events of one error (a word read again
@@ -290,9 +303,10 @@ TCMs, PMP, interrupts, fault collector
   and scrub starvation counter: that they would fail there (events lost, the SC succeeding, the
   scrubber waiting without bound) is argued from the old RTL, not shown by a run.
 * Modules past the guideline of about 600 lines of logic (lines that are neither blank nor
-  comments): ``ib_complex`` (1102, mostly instance wiring), ``ib_dcache`` (910, mostly the wiring
-  of its submodules), ``ib_icache`` (748), ``ib_core`` (718), ``ib_dcache_ctrl`` (703) and
-  ``ib_tcm_ctrl`` (633).
+  comments): ``ib_complex`` (1102, mostly instance wiring; the TCM subsystem moved into
+  ``ib_tcm_sub`` takes 159 lines out of it by a count of the lines that are neither blank nor
+  ``//`` comments), ``ib_dcache`` (910, mostly the wiring of its submodules), ``ib_icache``
+  (748), ``ib_core`` (718) and ``ib_dcache_ctrl`` (703).
 
 Split-lock
 

@@ -6,14 +6,16 @@ DTCM) and the AXI4 slave port into both (``ib_axi_slave``). The port lists exten
 in :doc:`interfaces`; cycle numbers below count core clock cycles, ``t`` being the cycle in which
 a request is granted (``*_valid_i`` and ``*_gnt_o`` both high).
 
-Files: ``rtl/tcm/ib_tcm_ctrl.sv`` (arbitration, lock, starvation counters, response routing,
-error events), ``rtl/tcm/ib_tcm_bank.sv`` (one bank: RAMs, SECDED, read-modify-write),
+Files: ``rtl/tcm/ib_tcm_ctrl.sv`` (requests, write-back registers, data-port stale flag,
+injection, response routing, error events), ``rtl/tcm/ib_tcm_arb.sv`` (per-bank arbitration and
+write select, lock, starvation counters, hold and turns), ``rtl/tcm/ib_tcm_bank.sv`` (one bank: RAMs, SECDED, read-modify-write),
 ``rtl/tcm/ib_tcm_scrub.sv`` (background scrubber), ``rtl/tcm/ib_tcm_regs.sv`` (TCM
 configuration page), ``rtl/tcm/ib_axi_slave.sv`` (port sharing between the read and write paths),
 ``rtl/tcm/ib_axi_slave_wr.sv`` (AW, W, B), ``rtl/tcm/ib_axi_slave_rd.sv`` (AR, R),
 ``rtl/tcm/ib_axi_slave_beat.sv`` (beat register between a path and its TCM request),
 ``rtl/tcm/ib_axi_burst.sv`` (address FIFO, burst decode and beat address generation, one per
-path), ``rtl/tcm/ib_axi_slave_pkg.sv`` (default AXI channel types). File list ``rtl/tcm.f``.
+path), ``rtl/tcm/ib_axi_slave_pkg.sv`` (default AXI channel types), ``rtl/tcm/ib_tcm_sub.sv``
+(the TCM subsystem of the complex, *ib_tcm_sub* below). File list ``rtl/tcm.f``.
 
 Block diagram
 -------------
@@ -103,6 +105,9 @@ port                              dir  function
                                        else core A) granted in the last cycle was dropped by
                                        the core: its ECC check reports no event and queues no
                                        write-back
+``data_stale_o``                  out  registered: a write (not a write-back) to the word of
+                                       the data port's last granted read has been granted
+                                       since that read (*Kept reads of the data port*)
 ``err_valid_o[3:0]/err_o[3:0]``   out  ``ib_err_event_t`` per bank ``b`` and half ``h``
                                        (index ``2b + h``), registered
 ``core_a_dbl_i``                  in   with ``core_a_valid_i``: read the following 64-bit
@@ -148,7 +153,8 @@ four ``fakeram7_2048x39`` per half, 16 per TCM; channel, 512 rows, two ``fakeram
 half (39 of 64 bits used), 8 per TCM.
 
 Instance path of a half (for error injection by tests):
-``<tcm>.g_bank[b].u_bank.g_half[h].u_ram`` (then the RAM wrapper's own path to ``mem``).
+``<tcm>.g_bank[b].u_bank.g_half[h].u_ram`` (then the RAM wrapper's own path to ``mem``); in the
+complex ``<tcm>`` is ``u_tcm_sub.u_itcm`` or ``u_tcm_sub.u_dtcm``.
 
 Arbitration
 ~~~~~~~~~~~
@@ -183,6 +189,18 @@ AXI slave or the drain was served while the scrubber starved, cleared otherwise.
 cleared at the end of any other cycle without a starvation grant; so the first cycle after a
 starvation grant (and its read-modify-write cycle) in which the bank is free goes to a core
 request first, and two starving requesters alternate.
+
+*Write select.* Each bank also selects one write: the first write request in the same
+priority order among the requests its rule allows (rules 1 to 4 with the read requests left
+out; with ``CoreAFetch`` core A, the fetch port, never writes and is left out). When the bank
+grants a write, it grants this one (the first write among the allowed requests is the first
+request when the first request is a write), so the write data, its byte enables, the injected
+flips, their multiplexer and the SECDED encoders in front of the RAMs take their select from the
+write requests alone, never from the grant or a fetch request; only the RAM enables, the
+write enables and the address follow the grant. A granted read ignores the selected write's
+data. The write select depends on the write requests' ``valid``, ``addr[3]`` and ``we`` (the
+drain, the AXI slave and the write-backs from registers, the core data port's writes from the
+LSU's DTCM sequencer) and on the same registered flags.
 
 Grants are combinational from the requests' ``valid`` and ``addr[3]`` and the registered
 ``busy``, ``lock``, starvation, ``hold`` and ``turn`` flags; they do not depend on ``we``,
@@ -352,11 +370,13 @@ of any requester to the same row of the bank is granted, so a newer write is nev
 with older data. A corrected read that finds the register of its bank full is not written back
 (the error event is reported as always; the scrubber corrects the word on its next pass).
 
-*Dropped data reads.* The LSU repeats a load's read while the load is held in EX and drops the
-answers it does not use (chapter "Load-store unit", *Read request in EX*). For such a read
-``data_drop_i`` is high in ``t+1`` (from a register of the LSU), and the read's ECC check takes
-no action: the write-back register is not loaded from it and it gives no error event (*Error
-events*). The read that the load uses reports and corrects the error, once.
+*Dropped data reads.* A read of a load held in EX is reported by the LSU in ``t+1``
+(``data_drop_i``, from a register of the LSU), and if it found an error the read's ECC check
+takes no action: the write-back register is not loaded from it and it gives no error event
+(*Error events*). The LSU does not keep such an answer and reads the word again; the read the
+load uses (granted in the cycle EX advances, or from ME) reports and corrects the error, once.
+An error-free held read is kept by the LSU (*Kept reads of the data port*); its drop flag has
+no effect, as there is nothing to report.
 
 The write-back wins only a cycle that no core, drain or AXI request of that bank takes, and it
 never makes the bank busy: it delays no core access beyond the arbitration above (the core wait
@@ -376,6 +396,27 @@ a precise load access fault (AMO: store/AMO access fault) with ``mtval`` = the a
 if the instruction commits, the event is latent; AXI slave read beat: SLVERR; partial-write
 merge: above. Nothing is written back for an uncorrectable half.
 
+Kept reads of the data port
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The LSU keeps the answer of a read of a load held in EX instead of reading the word again in
+every cycle of the hold (chapter "Load-store unit", *Read request in EX*). The controller tells
+it when the kept word may have changed: ``data_stale_o`` is set at the end of a cycle in which a
+write of any requester except the write-back registers (the drain, the AXI slave, the core data
+port's own writes, core B) is granted to the row and bank of the data port's last granted read,
+and cleared at the end of a cycle in which the data port's read is granted (that read's word is
+then watched). A write-back writes the corrected value of the word and does not count. Set by
+reset. A write granted in ``c`` is seen in ``c+1``; a read granted in ``t`` sees every write
+granted before ``t`` (one grant per bank and cycle, and a partial write's second cycle is a busy
+cycle). So a kept answer with the flag clear in cycle ``c`` is the word's value as of cycle
+``c``, and the data port reads a held load's word once per hold unless the word is written.
+
+Measured by ``dma_hold`` (``make test-top-<cfg>-dma_hold``: 4096 full-strobe DMA beats into the
+DTCM while the program's DTCM loads wait in EX behind divides and device loads), ftl: before the
+kept reads 0.541 beats per cycle with 5,329 core DTCM grants during the stream of 7,576 cycles;
+with them 0.974 beats per cycle, 215 core DTCM grants in 4,205 cycles (the test checks the
+0.9 beats per cycle that the requirements set with the core idle).
+
 Error injection
 ~~~~~~~~~~~~~~~
 
@@ -383,8 +424,11 @@ Ports ``inject_arm_i``, ``inject_mask_i[38:0]`` (from ``ib_inject_t``: ``itcm_ar
 ``dtcm_arm``, ``flip_mask``) and ``inject_done_o`` (``itcm_done`` or ``dtcm_done`` of
 ``ib_inject_ack_t``). While ``inject_arm_i`` is high and the injection has not been used, the
 next write granted to core A, core B, the drain or the AXI slave (not the write-back) that
-writes at least one half is the *carrier*: ``inject_mask_i`` is inverted over the 39-bit code
-word of the lowest half it writes (half 0 when any of ``be[3:0]`` is set, else half 1), in the
+writes at least one half is the *carrier*, taken from the write selects (*Arbitration*): the
+flips go into bank 0's selected write when that is such a write, else into bank 1's, and the
+injection counts as used when that write is granted (so when bank 0's selected write loses its
+bank to a read, bank 1's write in the same cycle does not carry it). ``inject_mask_i`` is
+inverted over the 39-bit code word of the lowest half the carrier writes (half 0 when any of ``be[3:0]`` is set, else half 1), in the
 cycle that half is written (``t`` for a full half, ``t+1`` for a merged one; a merge dropped for
 an uncorrectable old half writes nothing). ``inject_done_o`` is high for one cycle in ``t+1``.
 The injection then counts as used until ``inject_arm_i`` falls, so an arm still high in the
@@ -395,7 +439,8 @@ Reset
 ~~~~~
 
 Reset clears ``busy``, ``lock``, the starvation flags and counters, ``hold``, ``turn``, pending
-responses, the write-back registers, the injection state and the error output.
+responses, the write-back registers, the injection state and the error output, and sets the
+data port's stale flag.
 RAM contents are kept. A read granted in the cycle before reset is asserted is not answered.
 
 RAM contents after power-up are undefined: a word must be written (both halves full, or through
@@ -430,7 +475,9 @@ hold and passes the turn; a free, unlocked, requested bank grants someone; a cor
 without core B competition waits at most three cycles; each response comes exactly one cycle
 after a granted read; granted addresses lie in the TCM window; drain requests are writes; a
 valid write-back register holds at least one half; a write-back is granted only when no core,
-drain or AXI request addresses its bank; an injection done pulse follows a used injection.
+drain or AXI request addresses its bank; an injection done pulse follows a used injection; the
+write select is one-hot or zero and a granted write is the selected one; the fetch port of
+``CoreAFetch`` never writes; a write granted to the watched word sets the stale flag.
 ``ib_tcm_scrub``: a request is held until granted; the response comes one cycle after the
 grant; requests lie in the TCM window. ``ib_tcm_regs``: an offset decodes to at most one
 register block.
@@ -665,6 +712,24 @@ ready; no B without an outstanding write burst, no R without an outstanding read
 the last beat; a TCM read response arrives exactly when a TCM read beat expects it; the R and B
 FIFOs are never pushed when full.
 
+ib_tcm_sub
+----------
+
+The TCM subsystem of ``ib_complex`` (``rtl/tcm/ib_tcm_sub.sv``): the ITCM controller
+(``u_itcm``, ``CoreAFetch`` set: fetch on core port A, the LSU's ITCM loads on core port B), the
+DTCM controller (``u_dtcm``: the LSU on core port A, core port B tied off), their banks and
+RAMs, the AXI slave (``u_axi_slave``), one scrubber per TCM (``g_scrub[0]`` ITCM,
+``g_scrub[1]`` DTCM) and the TCM configuration page (``u_tcm_regs``), with the wiring between
+them. Parameters ``Cfg``, the AXI channel types ``ax_chan_t``, ``w_chan_t``, ``b_chan_t``,
+``r_chan_t`` and ``tcm_req_t``, ``mem_rsp_t``. Its ports are those of the units toward the rest of
+the complex: the fetch port with the double read, the LSU's ITCM and DTCM data ports with their
+dropped-read and stale flags, the drain (its valid split by TCM in the complex, which also
+routes the drain grant), the AXI slave channels (structs) and the DMA write notification, the
+TCM page port, the error event ports of both TCMs and the injection arms, mask and done pulses.
+The slave is closed (no ready, valids ignored) in the first cycle after reset, as before the
+split. Instance paths below the complex: ``u_tcm_sub.u_itcm``, ``u_tcm_sub.u_dtcm`` (the
+RAM path of *Organization* follows), ``u_tcm_sub.u_axi_slave``, ``u_tcm_sub.u_tcm_regs``.
+
 What is not built
 -----------------
 
@@ -693,6 +758,16 @@ by three cycles per scrub starvation grant): on its seeds of both configurations
 scrub starvation grants per run, the longest scrub wait 8 or 9 cycles (bound 10), and each of
 the four event ports checked every cycle (9 to 15 cycles per run with two or more events of one
 TCM).
+
+The unit bench's reference also models the data port's stale flag (*Kept reads of the data
+port*), compared in every cycle: on its seeds of both configurations the flag rose 888 to 1,040
+times per run (1 to 7 of them in the ITCM, whose core A is rarely written over), and the
+write select (*Arbitration*): in every cycle the write data (enabled bytes) and byte enables at
+each bank's input are compared with the write its reference would grant with only the write
+requests presented, 63,497 to 73,656 bank cycles per run, 15,145 to 17,128 of them with a read
+granted instead (``make test-tcm``). On the source before the write select the same bench
+failed at once (ITCM bank 0 presenting the granted read's zero byte enables while the drain's
+write waited). The dropped-read input is tied low in the bench.
 
 At the top level (``make test-top``, both configurations): ``ecc`` plants single- and
 double-bit errors by backdoor before the program ``ecc`` runs (load, LR, AMO, byte store, fetch,

@@ -60,6 +60,13 @@ Use cases and targets
      - wait of every core DTCM request (``ib_dtcm_wait_monitor``), maximum over a random
        load/store program
      - run
+   * - DMA into DTCM while loads wait in EX (a held load reads its word once)
+     - ``dma_hold`` (program ``dma_hold``: DTCM loads paired with divides and behind device
+       loads; 4096 full-strobe beats into the DTCM's third quarter)
+     - W beats / cycles checked against 0.9 (the requirement's core-idle figure, 64-bit bus);
+       core DTCM grants during the stream printed; program data checked; written words read back
+       through the slave port
+     - run
    * - Interrupt reaches its handler within 20 cycles; preemption by a higher priority
      - ``irq_rand`` (random sources, levels, modes and priorities; nesting handler with MIE
        re-enabled; divides, device accesses, AMOs and WFI in the program)
@@ -467,10 +474,11 @@ Units
        fill-buffer state coverage (every state required)
      - run
    * - TCM controller: SECDED encoding, banking, arbitration, read-modify-write, starvation
-       counter
-     - ``dma_tput`` (backdoor decode of DMA-written words), ``dma_wait``, all programs (byte and
-       halfword stores)
-     - ``ib_dtcm_wait_monitor``
+       counter, write select, data-port stale flag
+     - ``dma_tput`` (backdoor decode of DMA-written words), ``dma_wait``, ``dma_hold``, all
+       programs (byte and halfword stores); TCM unit bench (``make test-tcm``)
+     - ``ib_dtcm_wait_monitor``; unit bench reference: every grant, the write data and byte
+       enables at each bank's input against the write select, the stale flag every cycle
      - run (the unit's own testbench is in ``dv/tcm``)
    * - Scrubber, ECC recovery
      - ``scrub`` (planted errors in both TCMs, DMA stream and core traffic), ``ecc``; TCM unit

@@ -4,6 +4,7 @@
 rtl/tcm/ib_tcm_pkg.sv
 rtl/tcm/ib_axi_slave_pkg.sv
 rtl/tcm/ib_tcm_bank.sv
+rtl/tcm/ib_tcm_arb.sv
 rtl/tcm/ib_tcm_ctrl.sv
 rtl/tcm/ib_tcm_scrub.sv
 rtl/tcm/ib_tcm_regs.sv
@@ -12,3 +13,4 @@ rtl/tcm/ib_axi_slave_beat.sv
 rtl/tcm/ib_axi_slave_wr.sv
 rtl/tcm/ib_axi_slave_rd.sv
 rtl/tcm/ib_axi_slave.sv
+rtl/tcm/ib_tcm_sub.sv

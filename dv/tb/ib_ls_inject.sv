@@ -181,11 +181,11 @@ module ib_ls_inject #(
       14: `LS_FLIP(c.u_core.u_fetch.outst_q) \
       15: `LS_FLIP(c.u_irq_ctrl.me_q) \
       RamItcm: \
-        c.u_itcm.g_bank[0].u_bank.g_half[0].u_ram.g_macro.g_row[0].g_col[0].g_m.u_macro.mem[ \
-            ls.inj_sel % 256] ^= ram_mask(); \
+        c.u_tcm_sub.u_itcm.g_bank[0].u_bank.g_half[0].u_ram.g_macro.g_row[0].g_col[0].g_m \
+            .u_macro.mem[ls.inj_sel % 256] ^= ram_mask(); \
       RamDtcm: \
-        c.u_dtcm.g_bank[0].u_bank.g_half[0].u_ram.g_macro.g_row[0].g_col[0].g_m.u_macro.mem[ \
-            ls.inj_sel % 256] ^= ram_mask(); \
+        c.u_tcm_sub.u_dtcm.g_bank[0].u_bank.g_half[0].u_ram.g_macro.g_row[0].g_col[0].g_m \
+            .u_macro.mem[ls.inj_sel % 256] ^= ram_mask(); \
       default: $fatal(1, "ib_ls_inject: no target %0d", ls.inj_target); \
     endcase
 

@@ -45,9 +45,10 @@
 
 // AXI slave port: a write beat reached a TCM word (cycle after its grant), the 64-bit word's
 // address, and the TCM's uncorrectable-merge flag of that beat (same cycle).
-`define IB_TB_DMA_WR_VALID `IB_TB_CPLX.u_axi_slave.dma_wr_valid_o
-`define IB_TB_DMA_WR_ADDR `IB_TB_CPLX.u_axi_slave.dma_wr_o.addr
-`define IB_TB_DMA_WR_ERR (`IB_TB_CPLX.sl_itcm_wr_err | `IB_TB_CPLX.sl_dtcm_wr_err)
+`define IB_TB_DMA_WR_VALID `IB_TB_CPLX.u_tcm_sub.u_axi_slave.dma_wr_valid_o
+`define IB_TB_DMA_WR_ADDR `IB_TB_CPLX.u_tcm_sub.u_axi_slave.dma_wr_o.addr
+`define IB_TB_DMA_WR_ERR \
+  (`IB_TB_CPLX.u_tcm_sub.sl_itcm_wr_err | `IB_TB_CPLX.u_tcm_sub.sl_dtcm_wr_err)
 
 // TCM error events, scrubber pass pulses and scrub counters (index 0 ITCM, 1 DTCM; counters
 // words, corrected, uncorrectable, passes).
@@ -55,23 +56,24 @@
 `define IB_TB_ITCM_ERR `IB_TB_CPLX.itcm_err
 `define IB_TB_DTCM_ERR_VALID `IB_TB_CPLX.dtcm_err_valid
 `define IB_TB_DTCM_ERR `IB_TB_CPLX.dtcm_err
-`define IB_TB_SCRUB_PASS `IB_TB_CPLX.scrub_cnt_pass
-`define IB_TB_SCRUB_VALID `IB_TB_CPLX.scrub_valid
-`define IB_TB_SCRUB_GNT `IB_TB_CPLX.scrub_gnt
-`define IB_TB_SCRUB_REQ `IB_TB_CPLX.scrub_req
-`define IB_TB_SCRUB_CNT `IB_TB_CPLX.u_tcm_regs.cnt_q
+`define IB_TB_SCRUB_PASS `IB_TB_CPLX.u_tcm_sub.scrub_cnt_pass
+`define IB_TB_SCRUB_VALID `IB_TB_CPLX.u_tcm_sub.scrub_valid
+`define IB_TB_SCRUB_GNT `IB_TB_CPLX.u_tcm_sub.scrub_gnt
+`define IB_TB_SCRUB_REQ `IB_TB_CPLX.u_tcm_sub.scrub_req
+`define IB_TB_SCRUB_CNT `IB_TB_CPLX.u_tcm_sub.u_tcm_regs.cnt_q
 
 // TCM RAM words: tcm is itcm or dtcm, b the bank (address bit 3), h the 32-bit half (address
 // bit 2), r the macro row of the ib_ram_sp wrapper (word index / macro depth). The word array of
 // one macro is `mem` (see ib_ram_sp).
-`define IB_TB_TCM_RAM(tcm, b, h) `IB_TB_CPLX.u_``tcm``.g_bank[b].u_bank.g_half[h].u_ram
+`define IB_TB_TCM_RAM(tcm, b, h) \
+  `IB_TB_CPLX.u_tcm_sub.u_``tcm``.g_bank[b].u_bank.g_half[h].u_ram
 `define IB_TB_TCM_MEM(tcm, b, h,
                       r) `IB_TB_TCM_RAM(tcm, b, h).g_macro.g_row[r].g_col[0].g_m.u_macro.mem
 // A backdoor write of a TCM word; in the IB_TB_LS build it writes both complexes' RAMs, which
 // start alike in lock mode (the word widened to the macro model's width: 64 bits in channel).
 `ifdef IB_TB_LS
-`define IB_TB_TCM_RAM1(tcm, b,
-                       h) `IB_TB_PAIR.g_core[1].u_complex.u_``tcm``.g_bank[b].u_bank.g_half[h].u_ram
+`define IB_TB_TCM_RAM1(tcm, b, h) \
+  `IB_TB_PAIR.g_core[1].u_complex.u_tcm_sub.u_``tcm``.g_bank[b].u_bank.g_half[h].u_ram
 `define IB_TB_TCM_MEM1(tcm, b, h, r) \
   `IB_TB_TCM_RAM1(tcm, b, h).g_macro.g_row[r].g_col[0].g_m.u_macro.mem
 `define IB_TB_TCM_WR(tcm, b, h, r, a, v) \

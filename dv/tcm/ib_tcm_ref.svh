@@ -14,6 +14,9 @@
 //   - models the write-back register of each bank (ECC recovery: loaded from a read's corrected
 //     halves, granted below the AXI slave, cancelled by a write to its word) and the error
 //     injection port (carrier write, flipped half, done pulse);
+//   - checks the write data (enabled bytes) and byte enables at each bank's input against the
+//     write the bank would grant with only the write requests presented (the write select:
+//     independent of the read requests and of the grant; the injection's carrier follows it);
 //   - models the data port's stale flag (data_stale_o: a write other than a write-back was
 //     granted to the word of the data port's last granted read since that read).
 class ib_tcm_ref;
@@ -75,6 +78,8 @@ class ib_tcm_ref;
   int unsigned watch_word;
   bit exp_stale;
   int unsigned stale_sets;  // cycles the flag rose
+  int unsigned wsel_checked;  // bank cycles with a write selected, data checked
+  int unsigned wsel_read;  // ... of which the bank granted a read
   // Error injection port: used until the arm falls; done pulse expected in the next cycle.
   bit inj_used;
   bit exp_inj_done;
@@ -259,6 +264,39 @@ class ib_tcm_ref;
 
   // ---------------------------------------------------------------------------------------------
   // Per-cycle check
+  // Write select of bank b: the requester the bank would grant with only the write requests
+  // presented (the same rules; the starvation flags see all requests). -1: none, WinFix: the
+  // write-back.
+  function int write_cand(int unsigned b, bit req[NumPorts], bit bank_of[NumPorts]);
+    bit wr            [NumPorts];
+    bit axi_starves;
+    bit drain_starves;
+    bit scrub_starves;
+    int served;
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      wr[p] = req[p] && bank_of[p] == b && vport[p].req.we;
+    end
+    axi_starves   = starve_axi[b] && req[PAxi] && bank_of[PAxi] == b;
+    drain_starves = starve_drain[b] && req[PDrain] && bank_of[PDrain] == b;
+    scrub_starves = starve_scrub[b] && req[PScrub] && bank_of[PScrub] == b;
+    if (busy[b]) return -1;
+    if (lock[b]) return wr[PCoreA] ? int'(PCoreA) : -1;
+    if (axi_starves || drain_starves || scrub_starves) begin
+      if (scrub_starves && (sturn[b] || !(axi_starves || drain_starves))) served = PScrub;
+      else served = (drain_starves && (!axi_starves || turn[b])) ? PDrain : PAxi;
+      if (hold[b] && wr[PCoreB]) return PCoreB;
+      if (hold[b] && wr[PCoreA]) return PCoreA;
+      return wr[served] ? served : -1;
+    end
+    for (int unsigned k = 0; k < NumPorts; k++) begin
+      int unsigned p;
+      p = prio_port(k);
+      if (p == PScrub && fix_valid[b]) return WinFix;
+      if (wr[p]) return p;
+    end
+    return fix_valid[b] ? WinFix : -1;
+  endfunction
+
   // ---------------------------------------------------------------------------------------------
   task step();
     bit req[NumPorts];
@@ -284,6 +322,7 @@ class ib_tcm_ref;
     bit [1:0] new_half[2];
     bit [63:0] new_data[2];
     int inj_bank;  // bank of the injection carrier, -1 none
+    int wcand[2];  // write select per bank
 
     cycles++;
     if (!verr.rst_n) begin
@@ -415,6 +454,39 @@ class ib_tcm_ref;
       end
       if (winner[b] >= 0) exp_gnt[winner[b]] = 1'b1;
     end
+    // Write data at the bank inputs: that of the write select, whatever the bank grants.
+    for (int unsigned b = 0; b < 2; b++) begin
+      bit [63:0] wd;
+      bit [63:0] bm;
+      bit [ 7:0] wb;
+      wcand[b] = write_cand(b, req, bank_of);
+      if (wcand[b] == -1) continue;
+      if (wcand[b] == WinFix) begin
+        wd = fix_data[b];
+        wb = {{4{fix_half[b][1]}}, {4{fix_half[b][0]}}};
+      end else begin
+        wd = vport[wcand[b]].req.wdata;
+        wb = vport[wcand[b]].req.be;
+      end
+      // Only the enabled bytes are written.
+      for (int unsigned k = 0; k < 8; k++) bm[8*k+:8] = {8{wb[k]}};
+      if (((verr.bank_wdata[b] ^ wd) & bm) !== '0 || verr.bank_be[b] !== wb) begin
+        fail($sformatf(
+             "bank %0d write data %h be %b, expected %h %b (write of %s, winner %0d)",
+             b,
+             verr.bank_wdata[b],
+             verr.bank_be[b],
+             wd,
+             wb,
+             (wcand[b] == WinFix) ? "write-back" : port_name(
+                 wcand[b]
+             ),
+             winner[b]
+             ));
+      end
+      wsel_checked++;
+      if (winner[b] >= 0 && !vport[winner[b]].req.we) wsel_read++;
+    end
     for (int unsigned p = 0; p < NumPorts; p++) begin
       if (vport[p].gnt !== exp_gnt[p]) begin
         for (int unsigned q = 0; q < NumPorts; q++) begin
@@ -511,16 +583,18 @@ class ib_tcm_ref;
     new_half       = '{2'b00, 2'b00};
     new_data       = '{64'd0, 64'd0};
     new_word       = '{0, 0};
-    // Injection carrier: a write with a byte enabled by core A, core B, the drain or the AXI
-    // slave; bank 0 first.
+    // Injection carrier: the selected write of a bank, with a byte enabled, by core A, core B,
+    // the drain or the AXI slave (bank 0's when both banks have one); applied when that write
+    // is granted.
     inj_bank       = -1;
     if (verr.inject_arm === 1'b1 && !inj_used) begin
-      for (int b = 1; b >= 0; b--) begin
-        if (winner[b] >= 0 && winner[b] != PScrub && vport[winner[b]].req.we
-            && vport[winner[b]].req.be != '0) begin
-          inj_bank = b;
-        end
+      bit car       [2];
+      int flip_bank;
+      for (int b = 0; b < 2; b++) begin
+        car[b] = wcand[b] >= 0 && wcand[b] != PScrub && vport[wcand[b]].req.be != '0;
       end
+      flip_bank = car[0] ? 0 : (car[1] ? 1 : -1);
+      if (flip_bank >= 0 && winner[flip_bank] == wcand[flip_bank]) inj_bank = flip_bank;
     end
     for (int unsigned p = 0; p < NumPorts; p++) begin
       ib_pkg::ib_tcm_req_t            r;

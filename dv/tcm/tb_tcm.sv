@@ -160,6 +160,14 @@ module tb_tcm;
       .dma_wr_o        (derr.dma_wr)
   );
 
+  // Write data and byte enables at the bank inputs (path of the TCM chapter).
+  for (genvar gb = 0; gb < 2; gb++) begin : g_wprobe
+    assign ierr.bank_wdata[gb] = u_itcm.g_bank[gb].u_bank.acc_wdata_i;
+    assign ierr.bank_be[gb]    = u_itcm.g_bank[gb].u_bank.acc_be_i;
+    assign derr.bank_wdata[gb] = u_dtcm.g_bank[gb].u_bank.acc_wdata_i;
+    assign derr.bank_be[gb]    = u_dtcm.g_bank[gb].u_bank.acc_be_i;
+  end
+
   assign ierr.dma_wr_valid  = 1'b0;
   assign ierr.dma_wr        = '0;
   assign ip_core_a.wr_err   = 1'b0;
@@ -913,6 +921,9 @@ module tb_tcm;
     $display("tcm: data-port stale flag raised %0d times (ITCM %0d, DTCM %0d)",
              ref_i.stale_sets + ref_d.stale_sets, ref_i.stale_sets, ref_d.stale_sets);
     require(ref_i.stale_sets > 0 && ref_d.stale_sets > 0, "data-port stale flag");
+    $display("tcm: write data checked at the bank inputs in %0d cycles (%0d with a read granted)",
+             ref_i.wsel_checked + ref_d.wsel_checked, ref_i.wsel_read + ref_d.wsel_read);
+    require(ref_i.wsel_read + ref_d.wsel_read > 0, "write data selected while a read is granted");
     require(ref_i.fix_writes + ref_d.fix_writes > 0, "write-back of a corrected read");
     require(ref_i.inj_applied + ref_d.inj_applied >= 40, "injection through the port");
     require(ref_i.starve_wins + ref_d.starve_wins > 0, "starvation win");

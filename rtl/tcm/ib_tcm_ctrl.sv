@@ -90,16 +90,17 @@ module ib_tcm_ctrl
     output logic data_stale_o
 );
 
-  // Requester indices in priority order (index 0 wins).
-  localparam int unsigned ReqCoreB = 0;
-  localparam int unsigned ReqCoreA = 1;
-  localparam int unsigned ReqDrain = 2;
-  localparam int unsigned ReqAxi = 3;
-  localparam int unsigned ReqFix0 = 4;  // write-back of a corrected read, bank 0
-  localparam int unsigned ReqFix1 = 5;  // ... bank 1
-  localparam int unsigned ReqScrub = 6;
-  localparam int unsigned NumReq = 7;
-  localparam int unsigned NumBanks = 2;
+  // Requester indices in priority order (index 0 wins, ib_tcm_pkg); ReqFix0 and ReqFix1 are the
+  // write-backs of corrected reads of bank 0 and bank 1.
+  localparam int unsigned ReqCoreB = ib_tcm_pkg::TcmReqCoreB;
+  localparam int unsigned ReqCoreA = ib_tcm_pkg::TcmReqCoreA;
+  localparam int unsigned ReqDrain = ib_tcm_pkg::TcmReqDrain;
+  localparam int unsigned ReqAxi = ib_tcm_pkg::TcmReqAxi;
+  localparam int unsigned ReqFix0 = ib_tcm_pkg::TcmReqFix0;
+  localparam int unsigned ReqFix1 = ib_tcm_pkg::TcmReqFix1;
+  localparam int unsigned ReqScrub = ib_tcm_pkg::TcmReqScrub;
+  localparam int unsigned NumReq = ib_tcm_pkg::TcmNumReq;
+  localparam int unsigned NumBanks = ib_tcm_pkg::TcmNumBanks;
   localparam int unsigned BankBit = 3;  // address bit that selects the bank (2:0 the byte)
   localparam int unsigned RowLsb = BankBit + 1;  // lowest row address bit
   localparam int unsigned NumCand = IbErrTcmDets;  // error detectors: bank x half
@@ -138,6 +139,7 @@ module ib_tcm_ctrl
   logic [NumReq-1:0] req_valid;
   logic [NumReq-1:0] req_bank;  // bank addressed by each requester
   logic [NumReq-1:0] req_we;  // write
+  logic [NumReq-1:0] req_wr;  // a write of a requester that may write (not the fetch port)
   logic [NumReq-1:0] gnt;
 
   assign req_valid[ReqCoreB] = core_b_valid_i;
@@ -177,99 +179,44 @@ module ib_tcm_ctrl
   assign req[ReqFix0]       = fix_req(1'b0, fix_row_q[0], fix_half_q[0], fix_data_q[0]);
   assign req[ReqFix1]       = fix_req(1'b1, fix_row_q[1], fix_half_q[1], fix_data_q[1]);
 
+  // With CoreAFetch, core port A carries fetches only (never a write): it is left out of the write
+  // select, so that no path runs from the fetch request into the RAMs' write data.
+  localparam logic [NumReq-1:0] WrCap = CoreAFetch ? ~(NumReq'(1) << ReqCoreA) : '1;
+
   always_comb begin
     for (int unsigned r = 0; r < NumReq; r++) begin
       req_bank[r] = req[r].addr[BankBit];
       req_we[r]   = req[r].we;
+      req_wr[r]   = req[r].we && WrCap[r];
     end
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Registered bank state
+  // Arbitration (ib_tcm_arb): grants, write selects, lock, starvation counters, hold and turns
   // ---------------------------------------------------------------------------------------------
-  // Each starvation counter saturates at LostMax.
-  localparam logic [LostW-1:0] LostMax = '1;
-  // Requesters a core request may take a hold cycle from.
-  localparam logic [NumReq-1:0] CoreMask = (NumReq'(1) << ReqCoreA) | (NumReq'(1) << ReqCoreB);
-
   logic [NumBanks-1:0]             busy;  // second cycle of a read-modify-write (from the bank)
   logic [NumBanks-1:0]             lock_q;  // reserved for core A (AMO)
-  logic [NumBanks-1:0]             axi_starve_q;  // the AXI slave wins the bank when it requests
-  logic [NumBanks-1:0][ LostW-1:0] axi_lost_q;  // consecutive cycles the AXI slave lost the bank
-  logic [NumBanks-1:0]             drain_starve_q;  // the drain wins the bank when it requests
-  logic [NumBanks-1:0][ LostW-1:0] drain_lost_q;  // consecutive cycles the drain lost the bank
-  logic [NumBanks-1:0]             scrub_starve_q;  // the scrubber wins the bank when it requests
-  logic [NumBanks-1:0][ LostW-1:0] scrub_lost_q;  // consecutive cycles the scrubber lost it
-  logic [NumBanks-1:0]             hold_q;  // a starving requester won; no free cycle since
-  logic [NumBanks-1:0]             turn_q;  // both starving: the drain goes first
-  logic [NumBanks-1:0]             scrub_turn_q;  // a starving scrubber goes first
-
-  // ---------------------------------------------------------------------------------------------
-  // Per-bank arbitration
-  // ---------------------------------------------------------------------------------------------
   logic [NumBanks-1:0][NumReq-1:0] bank_req;  // requests of each bank
-  logic [NumBanks-1:0][NumReq-1:0] bank_mask;  // requesters the bank may grant this cycle
   logic [NumBanks-1:0][NumReq-1:0] bank_gnt;  // one-hot grant per bank
-  logic [NumBanks-1:0]             axi_ovr;  // the AXI slave starves and requests the bank
-  logic [NumBanks-1:0]             drain_ovr;  // the drain starves and requests the bank
-  logic [NumBanks-1:0]             scrub_ovr;  // the scrubber starves and requests the bank
-  logic [NumBanks-1:0]             any_ovr;  // some starving requester requests the bank
-  logic [NumBanks-1:0]             ovr_drain;  // the starving requester served is the drain
-  logic [NumBanks-1:0]             ovr_scrub;  // ... the scrubber
-  logic [NumBanks-1:0][NumReq-1:0] ovr_mask;  // the starving requester served
-  logic [NumBanks-1:0]             ovr_gnt;  // the bank is granted to that starving requester
-  logic [NumBanks-1:0]             axi_lost;  // AXI requested the bank and was not granted
-  logic [NumBanks-1:0]             drain_lost;  // the drain requested the bank, not granted
-  logic [NumBanks-1:0]             scrub_lost;  // the scrubber requested the bank, not granted
+  logic [NumBanks-1:0][NumReq-1:0] bank_wsel;  // one-hot write select per bank
 
-  for (genvar b = 0; b < NumBanks; b++) begin : g_arb
-    always_comb begin
-      for (int unsigned r = 0; r < NumReq; r++) begin
-        bank_req[b][r] = req_valid[r] && (req_bank[r] == 1'(b));
-      end
-    end
-
-    // Starvation override: the starving scrubber when it is its turn or it starves alone, else
-    // of the AXI slave and the drain the one whose turn it is.
-    assign axi_ovr[b]   = axi_starve_q[b] && bank_req[b][ReqAxi];
-    assign drain_ovr[b] = drain_starve_q[b] && bank_req[b][ReqDrain];
-    assign scrub_ovr[b] = scrub_starve_q[b] && bank_req[b][ReqScrub];
-    assign any_ovr[b]   = axi_ovr[b] || drain_ovr[b] || scrub_ovr[b];
-    assign ovr_scrub[b] = scrub_ovr[b] && (scrub_turn_q[b] || !(axi_ovr[b] || drain_ovr[b]));
-    assign ovr_drain[b] = !ovr_scrub[b] && drain_ovr[b] && (!axi_ovr[b] || turn_q[b]);
-    always_comb begin
-      if (ovr_scrub[b]) ovr_mask[b] = NumReq'(1) << ReqScrub;
-      else if (ovr_drain[b]) ovr_mask[b] = NumReq'(1) << ReqDrain;
-      else ovr_mask[b] = NumReq'(1) << ReqAxi;
-    end
-
-    // The mask depends on registered state and the AXI and drain requests only (early signals,
-    // from registers); the late core address enters through bank_req alone. In a hold cycle a
-    // core request still wins over the starving requester.
-    always_comb begin
-      if (busy[b]) begin
-        bank_mask[b] = '0;
-      end else if (lock_q[b]) begin
-        bank_mask[b] = NumReq'(1) << ReqCoreA;
-      end else if (any_ovr[b]) begin
-        bank_mask[b] = hold_q[b] ? (ovr_mask[b] | CoreMask) : ovr_mask[b];
-      end else begin
-        bank_mask[b] = '1;
-      end
-    end
-
-    ib_arb_prio #(
-        .N(NumReq)
-    ) u_arb (
-        .req_i(bank_req[b] & bank_mask[b]),
-        .gnt_o(bank_gnt[b])
-    );
-
-    assign ovr_gnt[b] = any_ovr[b] && !busy[b] && !lock_q[b] && ((bank_gnt[b] & ovr_mask[b]) != '0);
-    assign axi_lost[b] = bank_req[b][ReqAxi] && !bank_gnt[b][ReqAxi];
-    assign drain_lost[b] = bank_req[b][ReqDrain] && !bank_gnt[b][ReqDrain];
-    assign scrub_lost[b] = bank_req[b][ReqScrub] && !bank_gnt[b][ReqScrub];
-  end
+  ib_tcm_arb #(
+      .Cfg(Cfg)
+  ) u_arb (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .req_valid_i     (req_valid),
+      .req_bank_i      (req_bank),
+      .req_wr_i        (req_wr),
+      .core_a_lock_rd_i(!req[ReqCoreA].we && req[ReqCoreA].lock),
+      .busy_i          (busy),
+      .starve_limit_i  (starve_limit_i),
+      .scrub_limit_i   (scrub_limit_i),
+      .bank_req_o      (bank_req),
+      .bank_gnt_o      (bank_gnt),
+      .bank_wsel_o     (bank_wsel),
+      .lock_o          (lock_q)
+  );
 
   assign gnt          = bank_gnt[0] | bank_gnt[1];
   assign core_a_gnt_o = gnt[ReqCoreA];
@@ -280,105 +227,17 @@ module ib_tcm_ctrl
   assign scrub_gnt_o  = gnt[ReqScrub];
 
   // ---------------------------------------------------------------------------------------------
-  // Lock: a granted locked read of core A reserves its bank until core A's next grant.
-  // ---------------------------------------------------------------------------------------------
-  logic [NumBanks-1:0] lock_d;
-
-  always_comb begin
-    lock_d = lock_q;
-    if (gnt[ReqCoreA]) begin
-      for (int unsigned b = 0; b < NumBanks; b++) begin
-        lock_d[b] = (req_bank[ReqCoreA] == 1'(b)) && !req[ReqCoreA].we && req[ReqCoreA].lock;
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------------------------
-  // Starvation counters (AXI slave, drain, scrubber), hold and turns
-  // ---------------------------------------------------------------------------------------------
-  // Saturating count of consecutive lost cycles; cleared by any cycle not lost.
-  function automatic logic [LostW-1:0] lost_next(logic lost, logic [LostW-1:0] cnt);
-    if (!lost) return '0;
-    return (cnt == LostMax) ? cnt : cnt + LostW'(1);
-  endfunction
-
-  // Starving from the next cycle: a lost cycle that brings the count to the limit.
-  function automatic logic starve_next(logic lost, logic [LostW-1:0] cnt, logic [LostW-1:0] limit);
-    return lost && (({1'b0, cnt} + (LostW + 1)'(1)) >= {1'b0, limit});
-  endfunction
-
-  logic [NumBanks-1:0][LostW-1:0] axi_lost_d;
-  logic [NumBanks-1:0]            axi_starve_d;
-  logic [NumBanks-1:0][LostW-1:0] drain_lost_d;
-  logic [NumBanks-1:0]            drain_starve_d;
-  logic [NumBanks-1:0][LostW-1:0] scrub_lost_d;
-  logic [NumBanks-1:0]            scrub_starve_d;
-  logic [NumBanks-1:0]            hold_d;
-  logic [NumBanks-1:0]            turn_d;
-  logic [NumBanks-1:0]            scrub_turn_d;
-
-  always_comb begin
-    for (int unsigned b = 0; b < NumBanks; b++) begin
-      axi_lost_d[b]     = lost_next(axi_lost[b], axi_lost_q[b]);
-      axi_starve_d[b]   = starve_next(axi_lost[b], axi_lost_q[b], starve_limit_i);
-      drain_lost_d[b]   = lost_next(drain_lost[b], drain_lost_q[b]);
-      drain_starve_d[b] = starve_next(drain_lost[b], drain_lost_q[b], starve_limit_i);
-      scrub_lost_d[b]   = lost_next(scrub_lost[b], scrub_lost_q[b]);
-      scrub_starve_d[b] = starve_next(scrub_lost[b], scrub_lost_q[b], scrub_limit_i);
-    end
-  end
-
-  // Hold: set by a grant to a starving requester, kept through the bank's busy cycle, cleared by
-  // the next free cycle (which the cores get first). Turn: after a starving requester is served,
-  // the other one goes first when both starve. Scrub turn: set when the AXI slave or the drain
-  // is served over a starving scrubber, cleared when the scrubber is served.
-  always_comb begin
-    for (int unsigned b = 0; b < NumBanks; b++) begin
-      hold_d[b]       = ovr_gnt[b] || (hold_q[b] && busy[b]);
-      turn_d[b]       = (ovr_gnt[b] && !ovr_scrub[b]) ? !ovr_drain[b] : turn_q[b];
-      scrub_turn_d[b] = scrub_turn_q[b];
-      if (ovr_gnt[b]) scrub_turn_d[b] = !ovr_scrub[b] && scrub_ovr[b];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lock_q         <= '0;
-      axi_lost_q     <= '0;
-      axi_starve_q   <= '0;
-      drain_lost_q   <= '0;
-      drain_starve_q <= '0;
-      scrub_lost_q   <= '0;
-      scrub_starve_q <= '0;
-      hold_q         <= '0;
-      turn_q         <= '0;
-      scrub_turn_q   <= '0;
-    end else begin
-      lock_q         <= lock_d;
-      axi_lost_q     <= axi_lost_d;
-      axi_starve_q   <= axi_starve_d;
-      drain_lost_q   <= drain_lost_d;
-      drain_starve_q <= drain_starve_d;
-      scrub_lost_q   <= scrub_lost_d;
-      scrub_starve_q <= scrub_starve_d;
-      hold_q         <= hold_d;
-      turn_q         <= turn_d;
-      scrub_turn_q   <= scrub_turn_d;
-    end
-  end
-
-  // ---------------------------------------------------------------------------------------------
   // Double-width read of core A: the following word is in the other bank (in the next row when
   // core A's word is in bank 1). It is read when core A requests it and the other bank has no
   // request, no busy cycle and no lock and the word lies inside the TCM, so no requester loses
   // a cycle to it. The read does not wait for core A's grant (the other bank's RAM enable
   // stays as short as its arbitration); it counts as granted only with core A's grant.
   // ---------------------------------------------------------------------------------------------
-  logic                    a2_other;  // bank of the following word
-  logic                    a2_last;  // core A's word is the last one of the TCM
-  logic                    a2_rd;  // the following word is read in this cycle
-  logic     [NumBanks-1:0] a2_on;  // per bank: it carries that read
-  tcm_req_t                a2_req;
+  logic                a2_other;  // bank of the following word
+  logic                a2_last;  // core A's word is the last one of the TCM
+  logic                a2_rd;  // the following word is read in this cycle
+  logic [NumBanks-1:0] a2_on;  // per bank: it carries that read
+  logic [        31:0] a2_addr;
 
   assign a2_other = !req_bank[ReqCoreA];
   assign a2_last = req_bank[ReqCoreA] && (req[ReqCoreA].addr[RowLsb+:RowW] == '1);
@@ -387,11 +246,9 @@ module ib_tcm_ctrl
   assign a2_on = a2_rd ? (a2_other ? 2'b10 : 2'b01) : 2'b00;
 
   always_comb begin
-    a2_req                    = '0;
-    a2_req.addr               = req[ReqCoreA].addr;
-    a2_req.addr[BankBit]      = a2_other;
-    a2_req.addr[RowLsb+:RowW] = req[ReqCoreA].addr[RowLsb+:RowW] + RowW'(req_bank[ReqCoreA]);
-    a2_req.user               = req[ReqCoreA].user;
+    a2_addr               = req[ReqCoreA].addr;
+    a2_addr[BankBit]      = a2_other;
+    a2_addr[RowLsb+:RowW] = req[ReqCoreA].addr[RowLsb+:RowW] + RowW'(req_bank[ReqCoreA]);
   end
 
   assign core_a_dbl_gnt_o = a2_rd && gnt[ReqCoreA];
@@ -399,7 +256,10 @@ module ib_tcm_ctrl
   // ---------------------------------------------------------------------------------------------
   // Banks
   // ---------------------------------------------------------------------------------------------
-  tcm_req_t acc[NumBanks];  // granted request per bank
+  logic [NumBanks-1:0][31:0] acc_addr;  // address of the granted access per bank
+  logic [NumBanks-1:0] acc_we;  // it is a write
+  logic [NumBanks-1:0][IbTcmBeW-1:0] acc_be;  // byte enables of the selected write per bank
+  logic [NumBanks-1:0][IbTcmW-1:0] acc_wdata;  // its data
   ib_err_req_e acc_who_q[NumBanks];  // requester of the last access
 
   logic [NumBanks-1:0] acc_valid;  // the bank is accessed in this cycle
@@ -414,13 +274,21 @@ module ib_tcm_ctrl
   logic [NumBanks-1:0][1:0][IbSyndW-1:0] rd_synd;  // syndrome per half
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
-    // AND-OR multiplexer of the granted request (bank_gnt is one-hot).
+    // AND-OR multiplexers (one-hot selects): address and kind of the granted request; byte
+    // enables and data of the selected write (equal to the granted one when a write is granted;
+    // a read ignores them).
     always_comb begin
-      acc[b] = '0;
+      acc_addr[b]  = '0;
+      acc_we[b]    = 1'b0;
+      acc_be[b]    = '0;
+      acc_wdata[b] = '0;
       for (int unsigned r = 0; r < NumReq; r++) begin
-        acc[b] = acc[b] | (bank_gnt[b][r] ? req[r] : '0);
+        acc_addr[b]  = acc_addr[b] | (bank_gnt[b][r] ? req[r].addr : '0);
+        acc_we[b]    = acc_we[b] | (bank_gnt[b][r] && req[r].we);
+        acc_be[b]    = acc_be[b] | (bank_wsel[b][r] ? req[r].be : '0);
+        acc_wdata[b] = acc_wdata[b] | (bank_wsel[b][r] ? req[r].wdata : '0);
       end
-      acc[b] = acc[b] | (a2_on[b] ? a2_req : '0);
+      acc_addr[b] = acc_addr[b] | (a2_on[b] ? a2_addr : '0);
     end
 
     assign acc_valid[b] = (|bank_gnt[b]) || a2_on[b];
@@ -432,10 +300,10 @@ module ib_tcm_ctrl
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
         .acc_valid_i(acc_valid[b]),
-        .acc_we_i   (acc[b].we),
-        .acc_row_i  (acc[b].addr[RowLsb+:RowW]),
-        .acc_be_i   (acc[b].be),
-        .acc_wdata_i(acc[b].wdata),
+        .acc_we_i   (acc_we[b]),
+        .acc_row_i  (acc_addr[b][RowLsb+:RowW]),
+        .acc_be_i   (acc_be[b]),
+        .acc_wdata_i(acc_wdata[b]),
         .acc_flip_i (acc_flip[b]),
         .busy_o     (busy[b]),
         .rmw_drop_o (rmw_drop[b]),
@@ -449,7 +317,7 @@ module ib_tcm_ctrl
     // Requester and address of the access, for the error events of the next cycle: datapath.
     always_ff @(posedge clk_i) begin
       if (acc_valid[b]) begin
-        acc_addr_q[b] <= acc[b].addr[31:BankBit];
+        acc_addr_q[b] <= acc_addr[b][31:BankBit];
         for (int unsigned r = 0; r < NumReq; r++) begin
           if (bank_gnt[b][r]) begin
             acc_who_q[b] <= ReqCode[r];
@@ -491,11 +359,11 @@ module ib_tcm_ctrl
     for (int unsigned b = 0; b < NumBanks; b++) begin
       fix_gnt[b] = gnt[ReqFix0+b];
       fix_single[b] = rd_single[b] & ~rd_double[b];
-      acc_wr_row[b] = acc_valid[b] && acc[b].we && !fix_gnt[b]
-                   && (acc[b].addr[RowLsb+:RowW] == fix_row_q[b]);
+      acc_wr_row[b] = acc_valid[b] && acc_we[b] && !fix_gnt[b]
+                   && (acc_addr[b][RowLsb+:RowW] == fix_row_q[b]);
       fix_load[b]   = !fix_valid_q[b] && !busy[b] && (fix_single[b] != '0) && !rd_dropped[b]
-                   && !(acc_valid[b] && acc[b].we
-                        && (acc[b].addr[RowLsb+:RowW] == acc_addr_q[b][RowLsb+:RowW]));
+                   && !(acc_valid[b] && acc_we[b]
+                        && (acc_addr[b][RowLsb+:RowW] == acc_addr_q[b][RowLsb+:RowW]));
       fix_valid_d[b] = fix_load[b] || (fix_valid_q[b] && !fix_gnt[b] && !acc_wr_row[b]);
     end
   end
@@ -537,9 +405,9 @@ module ib_tcm_ctrl
   always_comb begin
     data_wr_hit = 1'b0;
     for (int unsigned b = 0; b < NumBanks; b++) begin
-      data_wr_hit = data_wr_hit || ((|bank_gnt[b]) && !fix_gnt[b] && acc[b].we
+      data_wr_hit = data_wr_hit || ((|bank_gnt[b]) && !fix_gnt[b] && acc_we[b]
                                     && (watch_bank_q == 1'(b))
-                                    && (acc[b].addr[RowLsb+:RowW] == watch_row_q));
+                                    && (acc_addr[b][RowLsb+:RowW] == watch_row_q));
     end
   end
 
@@ -562,25 +430,29 @@ module ib_tcm_ctrl
 
   // ---------------------------------------------------------------------------------------------
   // Error injection: the next write granted to core A, core B, the drain or the AXI slave that
-  // writes a half carries the flip (bank 0 first when both banks take one in the same cycle);
+  // writes a half carries the flip (when both banks' selected writes could carry it, bank 0's);
   // used until the arm input falls, so a still-high arm after the done pulse flips nothing more.
   // ---------------------------------------------------------------------------------------------
   localparam logic [NumReq-1:0] InjMask = (NumReq'(1) << ReqCoreB) | (NumReq'(1) << ReqCoreA)
                                         | (NumReq'(1) << ReqDrain) | (NumReq'(1) << ReqAxi);
 
-  logic [NumBanks-1:0] inj_carrier;  // a carrier write is granted on the bank
-  logic [NumBanks-1:0] inj_apply;  // the flip goes into this bank's write
+  logic [NumBanks-1:0] inj_carrier;  // the bank's selected write may carry the flip
+  logic [NumBanks-1:0] inj_flip;  // the flip goes into the bank's selected write
+  logic [NumBanks-1:0] inj_apply;  // ... and that write is granted
   logic                inj_used_q;  // applied; waiting for the arm to fall
   logic                inj_done_q;
 
+  // The flip follows the write select, not the grant (the write data does not wait for the
+  // grant); it counts as applied only when that write is granted.
   always_comb begin
     for (int unsigned b = 0; b < NumBanks; b++) begin
-      inj_carrier[b] = ((bank_gnt[b] & InjMask) != '0) && acc[b].we && (acc[b].be != '0);
+      inj_carrier[b] = ((bank_wsel[b] & InjMask) != '0) && (acc_be[b] != '0);
     end
-    inj_apply[0] = inject_arm_i && !inj_used_q && inj_carrier[0];
-    inj_apply[1] = inject_arm_i && !inj_used_q && inj_carrier[1] && !inj_carrier[0];
+    inj_flip[0] = inject_arm_i && !inj_used_q && inj_carrier[0];
+    inj_flip[1] = inject_arm_i && !inj_used_q && inj_carrier[1] && !inj_carrier[0];
     for (int unsigned b = 0; b < NumBanks; b++) begin
-      acc_flip[b] = inj_apply[b] ? inject_mask_i : '0;
+      acc_flip[b]  = inj_flip[b] ? inject_mask_i : '0;
+      inj_apply[b] = inj_flip[b] && ((bank_gnt[b] & bank_wsel[b]) != '0);
     end
   end
 
@@ -710,61 +582,6 @@ module ib_tcm_ctrl
 `ifndef SYNTHESIS
   // The assertions read the asynchronous reset in disable iff; no logic samples it.
   /* verilator lint_off SYNCASYNCNET */
-  for (genvar b = 0; b < NumBanks; b++) begin : g_sva_bank
-    a_gnt_onehot :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(bank_gnt[b]))
-    else $error("ib_tcm_ctrl: bank %0d grant not one-hot", b);
-    a_gnt_has_req :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) (bank_gnt[b] & ~bank_req[b]) == '0)
-    else $error("ib_tcm_ctrl: bank %0d grant without request", b);
-    a_busy_no_gnt :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) busy[b] |-> (bank_gnt[b] == '0))
-    else $error("ib_tcm_ctrl: bank %0d granted while busy", b);
-    a_lock_only_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     lock_q[b] |-> ((bank_gnt[b] & ~(NumReq'(1) << ReqCoreA)) == '0))
-    else $error("ib_tcm_ctrl: bank %0d locked and granted to another requester", b);
-    a_axi_starve_wins :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     axi_ovr[b] && !busy[b] && !lock_q[b] && !hold_q[b] && !ovr_scrub[b]
-                     && !(drain_ovr[b] && turn_q[b]) |-> bank_gnt[b][ReqAxi])
-    else $error("ib_tcm_ctrl: bank %0d starving AXI request not granted", b);
-    a_drain_starve_wins :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     drain_ovr[b] && !busy[b] && !lock_q[b] && !hold_q[b] && !ovr_scrub[b]
-                     && !(axi_ovr[b] && !turn_q[b]) |-> bank_gnt[b][ReqDrain])
-    else $error("ib_tcm_ctrl: bank %0d starving drain request not granted", b);
-    a_scrub_starve_wins :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     scrub_ovr[b] && !busy[b] && !lock_q[b] && !hold_q[b]
-                     && (scrub_turn_q[b] || !(axi_ovr[b] || drain_ovr[b]))
-                     |-> bank_gnt[b][ReqScrub])
-    else $error("ib_tcm_ctrl: bank %0d starving scrub request not granted", b);
-    // Of two overrides in a row with the scrubber starving, one is the scrubber's.
-    a_scrub_turn :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     scrub_turn_q[b] && scrub_ovr[b] && ovr_gnt[b] |-> ovr_scrub[b])
-    else $error("ib_tcm_ctrl: bank %0d scrub turn not taken", b);
-    a_hold_core_first :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     hold_q[b] && !busy[b] && ((bank_req[b] & CoreMask) != '0)
-                     |-> ((bank_gnt[b] & CoreMask) != '0))
-    else $error("ib_tcm_ctrl: bank %0d hold cycle not granted to a core", b);
-    a_hold_after_ovr :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) ovr_gnt[b] |=> hold_q[b])
-    else $error("ib_tcm_ctrl: bank %0d starving requester served without a hold", b);
-    a_starving_alternate :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     ovr_gnt[b] && !ovr_scrub[b] |=> (turn_q[b] == !$past(
-        ovr_drain[b]
-    )))
-    else $error("ib_tcm_ctrl: bank %0d turn not passed after a starving requester won", b);
-    a_free_bank_grants :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     !busy[b] && !lock_q[b] && (bank_req[b] != '0) |-> (bank_gnt[b] != '0))
-    else $error("ib_tcm_ctrl: bank %0d free and requested but no grant", b);
-  end
-
   for (genvar r = 0; r < NumReq; r++) begin : g_sva_req
     a_rsp_after_read :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -785,49 +602,20 @@ module ib_tcm_ctrl
     else $error("ib_tcm_ctrl: requester %0d valid unknown", r);
   end
 
-  // Bound of the core A wait (same bank, no core B request on it): at most CoreWaitMax cycles
-  // (a read-modify-write in progress, one starving requester's access and its second cycle).
-  localparam int unsigned CoreWaitMax = 3;
-  localparam int unsigned WaitCntW = 3;
-
-  logic                core_a_contend;  // core B requests the bank core A requests
-  logic                core_a_waits;  // core A requests and loses without core B contention
-  logic [WaitCntW-1:0] core_a_wait_q;  // consecutive such cycles on the same bank
-  logic                core_a_bank_q;
-
-  assign core_a_contend = core_b_valid_i && (req_bank[ReqCoreB] == req_bank[ReqCoreA]);
-  assign core_a_waits   = core_a_valid_i && !core_a_gnt_o && !core_a_contend;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      core_a_wait_q <= '0;
-      core_a_bank_q <= 1'b0;
-    end else begin
-      core_a_bank_q <= req_bank[ReqCoreA];
-      if (!core_a_waits) begin
-        core_a_wait_q <= '0;
-      end else if ((core_a_wait_q != '0) && (req_bank[ReqCoreA] != core_a_bank_q)) begin
-        core_a_wait_q <= WaitCntW'(1);
-      end else if (core_a_wait_q != '1) begin
-        core_a_wait_q <= core_a_wait_q + WaitCntW'(1);
-      end
-    end
-  end
-
-  a_core_a_wait_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   core_a_valid_i && !core_a_contend && (req_bank[ReqCoreA] == core_a_bank_q)
-                   && (core_a_wait_q == WaitCntW'(CoreWaitMax)) |-> core_a_gnt_o)
-  else $error("ib_tcm_ctrl: core A waited more than %0d cycles", CoreWaitMax);
   a_a2_answered :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    a2_rd |=> rd_valid[!rsp_bank_q[ReqCoreA]] == 2'b11)
   else $error("ib_tcm_ctrl: following word of a double read not answered");
   a_a2_in_tcm :
   assert property (@(posedge clk_i) disable iff (!rst_ni) a2_rd |-> ib_in_tcm(
-      a2_req.addr, BaseAddr, SizeBytes
+      a2_addr, BaseAddr, SizeBytes
   ))
   else $error("ib_tcm_ctrl: following word of a double read outside the TCM window");
+  if (CoreAFetch) begin : g_sva_fetch
+    a_fetch_reads :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) core_a_valid_i |-> !core_a_req_i.we)
+    else $error("ib_tcm_ctrl: write on the fetch port");
+  end
   a_drain_writes :
   assert property (@(posedge clk_i) disable iff (!rst_ni) drain_valid_i |-> drain_req_i.we)
   else $error("ib_tcm_ctrl: drain request is not a write");

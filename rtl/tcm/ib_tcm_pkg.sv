@@ -1,8 +1,20 @@
-// ib_tcm_pkg: constants of the TCM recovery paths and of the TCM configuration page
-// (core-local page LPAGE_TCM): scrub interval width and reset value, scrub starvation reset
-// value, register offsets.
+// ib_tcm_pkg: constants of the TCM controller (requester indices of its arbitration) and of the
+// TCM recovery paths and configuration page (core-local page LPAGE_TCM): scrub interval width and
+// reset value, scrub starvation reset value, register offsets.
 // Constants only: no logic, no latency, no handshakes.
 package ib_tcm_pkg;
+
+  // Requesters of a TCM controller's banks in priority order (index 0 wins): core B, core A, the
+  // store-buffer drain, the AXI slave, the write-back of bank 0 and of bank 1, the scrubber.
+  localparam int unsigned TcmReqCoreB = 0;
+  localparam int unsigned TcmReqCoreA = 1;
+  localparam int unsigned TcmReqDrain = 2;
+  localparam int unsigned TcmReqAxi = 3;
+  localparam int unsigned TcmReqFix0 = 4;
+  localparam int unsigned TcmReqFix1 = 5;
+  localparam int unsigned TcmReqScrub = 6;
+  localparam int unsigned TcmNumReq = 7;
+  localparam int unsigned TcmNumBanks = 2;  // interleaved on 64-bit words (address bit 3)
 
   // Scrub interval register width and reset value (cycles between two scrub reads).
   localparam int unsigned IbScrubIntW = 24;

@@ -1,6 +1,7 @@
 // ib_complex: the core complex of ib_top, all on the core clock.
-// Function: core, ITCM and DTCM with their RAMs, I-cache and AXI4 instruction master, D-cache and
-//   AXI4 data master, AXI4 slave into the TCMs, device bridge (peripheral port, core-local
+// Function: core, TCM subsystem (ib_tcm_sub: ITCM and DTCM with their RAMs, AXI4 slave into the
+//   TCMs, scrubbers, TCM page), I-cache and AXI4 instruction master, D-cache and AXI4 data
+//   master, device bridge (peripheral port, core-local
 //   register block), interrupt controller and machine timer, fault collector, debug registers.
 //   Every input is synchronous to clk_i: the shell (ib_top) releases the resets, synchronizes
 //   irq_i, nmi_i and fetch_enable_i, and holds the debug APB domain with its crossing and the
@@ -528,23 +529,12 @@ module ib_complex
   // ---------------------------------------------------------------------------------------------
   // AXI4 slave port into the TCMs
   // ---------------------------------------------------------------------------------------------
-  axi_ax_t     s_aw;
-  axi_w_t      s_w;
-  axi_b_t      s_b;
-  axi_ax_t     s_ar;
-  axi_r_t      s_r;
-  logic        sl_itcm_valid;
-  ib_tcm_req_t sl_itcm_req;
-  logic        sl_itcm_gnt;
-  logic        sl_itcm_rsp_valid;
-  ib_mem_rsp_t sl_itcm_rsp;
-  logic        sl_dtcm_valid;
-  ib_tcm_req_t sl_dtcm_req;
-  logic        sl_dtcm_gnt;
-  logic        sl_dtcm_rsp_valid;
-  ib_mem_rsp_t sl_dtcm_rsp;
-  logic        sl_itcm_wr_err;
-  logic        sl_dtcm_wr_err;
+  // Channel structs of the slave port (ib_tcm_sub).
+  axi_ax_t s_aw;
+  axi_w_t  s_w;
+  axi_b_t  s_b;
+  axi_ax_t s_ar;
+  axi_r_t  s_r;
 
   always_comb begin
     s_aw.id    = s_axi_awid_i;
@@ -570,110 +560,31 @@ module ib_complex
     s_ar.qos   = s_axi_arqos_i;
   end
 
-  // The port is closed (no ready, requests ignored) until the core-domain reset has been
-  // released: rst_ni reaches the slave two cycles late through the reset synchronizer, and an
-  // AXI master may start as soon as it sees its own reset released.
-  logic s_axi_en_q;
-  logic sl_aw_ready;
-  logic sl_w_ready;
-  logic sl_ar_ready;
-
-  always_ff @(posedge clk_i or negedge rst_core_n) begin
-    if (!rst_core_n) begin
-      s_axi_en_q <= 1'b0;
-    end else begin
-      s_axi_en_q <= 1'b1;
-    end
-  end
-
-  assign s_axi_awready_o = sl_aw_ready && s_axi_en_q;
-  assign s_axi_wready_o  = sl_w_ready && s_axi_en_q;
-  assign s_axi_arready_o = sl_ar_ready && s_axi_en_q;
-
-  assign s_axi_bid_o     = s_b.id;
-  assign s_axi_bresp_o   = s_b.resp;
-  assign s_axi_rid_o     = s_r.id;
-  assign s_axi_rdata_o   = s_r.data;
-  assign s_axi_rresp_o   = s_r.resp;
-  assign s_axi_rlast_o   = s_r.last;
-
-  ib_axi_slave #(
-      .Cfg      (Cfg),
-      .aw_chan_t(axi_ax_t),
-      .w_chan_t (axi_w_t),
-      .b_chan_t (axi_b_t),
-      .ar_chan_t(axi_ax_t),
-      .r_chan_t (axi_r_t)
-  ) u_axi_slave (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_core_n),
-      .aw_valid_i      (s_axi_awvalid_i && s_axi_en_q),
-      .aw_i            (s_aw),
-      .aw_ready_o      (sl_aw_ready),
-      .w_valid_i       (s_axi_wvalid_i && s_axi_en_q),
-      .w_i             (s_w),
-      .w_ready_o       (sl_w_ready),
-      .b_valid_o       (s_axi_bvalid_o),
-      .b_o             (s_b),
-      .b_ready_i       (s_axi_bready_i),
-      .ar_valid_i      (s_axi_arvalid_i && s_axi_en_q),
-      .ar_i            (s_ar),
-      .ar_ready_o      (sl_ar_ready),
-      .r_valid_o       (s_axi_rvalid_o),
-      .r_o             (s_r),
-      .r_ready_i       (s_axi_rready_i),
-      .itcm_valid_o    (sl_itcm_valid),
-      .itcm_req_o      (sl_itcm_req),
-      .itcm_gnt_i      (sl_itcm_gnt),
-      .itcm_rsp_valid_i(sl_itcm_rsp_valid),
-      .itcm_rsp_i      (sl_itcm_rsp),
-      .dtcm_valid_o    (sl_dtcm_valid),
-      .dtcm_req_o      (sl_dtcm_req),
-      .dtcm_gnt_i      (sl_dtcm_gnt),
-      .dtcm_rsp_valid_i(sl_dtcm_rsp_valid),
-      .dtcm_rsp_i      (sl_dtcm_rsp),
-      .itcm_wr_err_i   (sl_itcm_wr_err),
-      .dtcm_wr_err_i   (sl_dtcm_wr_err),
-      .dma_wr_valid_o  (dma_wr_valid),
-      .dma_wr_o        (dma_wr)
-  );
+  assign s_axi_bid_o   = s_b.id;
+  assign s_axi_bresp_o = s_b.resp;
+  assign s_axi_rid_o   = s_r.id;
+  assign s_axi_rdata_o = s_r.data;
+  assign s_axi_rresp_o = s_r.resp;
+  assign s_axi_rlast_o = s_r.last;
 
   // ---------------------------------------------------------------------------------------------
-  // ITCM and DTCM
+  // ITCM and DTCM: error events and injection of the TCM subsystem (ib_tcm_sub, instanced with
+  // the core-local register pages below)
   // ---------------------------------------------------------------------------------------------
-  logic          [IbErrTcmDets-1:0] itcm_err_valid;
-  ib_err_event_t [IbErrTcmDets-1:0] itcm_err;
-  logic          [IbErrTcmDets-1:0] dtcm_err_valid;
-  ib_err_event_t [IbErrTcmDets-1:0] dtcm_err;
+  logic           [IbErrTcmDets-1:0] itcm_err_valid;
+  ib_err_event_t  [IbErrTcmDets-1:0] itcm_err;
+  logic           [IbErrTcmDets-1:0] dtcm_err_valid;
+  ib_err_event_t  [IbErrTcmDets-1:0] dtcm_err;
 
-  // TCM recovery: scrubbers, configuration page, error injection. The injection inputs are
-  // idle until the fault collector drives them.
-  localparam int unsigned ScrubItcm = 0;
-  localparam int unsigned ScrubDtcm = 1;
-
-  ib_inject_t                                                                inject;
-  ib_inject_ack_t                                                            inject_ack;
-  logic           [                        7:0]                              tcm_starve_limit;
-  logic           [                        7:0]                              scrub_starve_limit;
-  logic           [ib_tcm_pkg::IbScrubTcms-1:0]                              scrub_en;
-  logic           [ib_tcm_pkg::IbScrubTcms-1:0][ib_tcm_pkg::IbScrubIntW-1:0] scrub_interval;
-  logic           [ib_tcm_pkg::IbScrubTcms-1:0][                       31:0] scrub_word;
-  logic           [ib_tcm_pkg::IbScrubTcms-1:0]                              scrub_cnt_word;
-  logic           [ib_tcm_pkg::IbScrubTcms-1:0]                              scrub_cnt_corr;
-  logic           [ib_tcm_pkg::IbScrubTcms-1:0]                              scrub_cnt_uncorr;
-  logic           [ib_tcm_pkg::IbScrubTcms-1:0]                              scrub_cnt_pass;
-  logic           [ib_tcm_pkg::IbScrubTcms-1:0]                              scrub_valid;
-  ib_tcm_req_t    [ib_tcm_pkg::IbScrubTcms-1:0]                              scrub_req;
-  logic           [ib_tcm_pkg::IbScrubTcms-1:0]                              scrub_gnt;
-  logic           [ib_tcm_pkg::IbScrubTcms-1:0]                              scrub_rsp_valid;
-  ib_mem_rsp_t    [ib_tcm_pkg::IbScrubTcms-1:0]                              scrub_rsp;
-  ib_reg_rsp_t                                                               tcm_page_rsp;
-  logic                                                                      itcm_inject_done;
-  logic                                                                      dtcm_inject_done;
-  logic                                                                      ic_inject_done;
-  logic                                                                      dc_inject_done;
-  logic                                                                      dc_tag_inject_done;
-
+  // Error injection: the injection inputs are idle until the fault collector drives them.
+  ib_inject_t                        inject;
+  ib_inject_ack_t                    inject_ack;
+  ib_reg_rsp_t                       tcm_page_rsp;
+  logic                              itcm_inject_done;
+  logic                              dtcm_inject_done;
+  logic                              ic_inject_done;
+  logic                              dc_inject_done;
+  logic                              dc_tag_inject_done;
 
   always_comb begin
     inject_ack             = '0;
@@ -683,141 +594,6 @@ module ib_complex
     inject_ack.dc_done     = dc_inject_done;
     inject_ack.dc_tag_done = dc_tag_inject_done;
   end
-
-  ib_tcm_ctrl #(
-      .Cfg       (Cfg),
-      .SizeBytes (Cfg.ItcmBytes),
-      .BaseAddr  (Cfg.ItcmBase),
-      .ErrSrc    (ESRC_ITCM),
-      .CoreAFetch(1'b1)
-  ) u_itcm (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_core_n),
-      .core_a_valid_i    (imem_valid && fetch_itcm && itcm_f_ok),
-      .core_a_req_i      (fetch_req(imem_req)),
-      .core_a_gnt_o      (itcm_f_gnt),
-      .core_a_rsp_valid_o(itcm_f_rsp_valid),
-      .core_a_rsp_o      (itcm_f_rsp),
-      .core_b_valid_i    (itcm_d_valid),
-      .core_b_req_i      (itcm_d_req),
-      .core_b_gnt_o      (itcm_d_gnt),
-      .core_b_rsp_valid_o(itcm_d_rsp_valid),
-      .core_b_rsp_o      (itcm_d_rsp),
-      .drain_valid_i     (drain_valid && drain_itcm),
-      .drain_req_i       (drain_req),
-      .drain_gnt_o       (itcm_drain_gnt),
-      .axi_valid_i       (sl_itcm_valid),
-      .axi_req_i         (sl_itcm_req),
-      .axi_gnt_o         (sl_itcm_gnt),
-      .axi_rsp_valid_o   (sl_itcm_rsp_valid),
-      .axi_rsp_o         (sl_itcm_rsp),
-      .axi_wr_err_o      (sl_itcm_wr_err),
-      .scrub_valid_i     (scrub_valid[ScrubItcm]),
-      .scrub_req_i       (scrub_req[ScrubItcm]),
-      .scrub_gnt_o       (scrub_gnt[ScrubItcm]),
-      .scrub_rsp_valid_o (scrub_rsp_valid[ScrubItcm]),
-      .scrub_rsp_o       (scrub_rsp[ScrubItcm]),
-      .starve_limit_i    (tcm_starve_limit),
-      .scrub_limit_i     (scrub_starve_limit),
-      .err_valid_o       (itcm_err_valid),
-      .err_o             (itcm_err),
-      .inject_arm_i      (inject.itcm_arm),
-      .inject_mask_i     (inject.flip_mask),
-      .inject_done_o     (itcm_inject_done),
-      .core_a_dbl_i      (imem_dbl),
-      .core_a_dbl_gnt_o  (itcm_f_dbl_gnt),
-      .core_a_rsp_hi_o   (itcm_f_rsp_hi),
-      .data_drop_i       (itcm_d_rd_drop),
-      .data_stale_o      (itcm_d_stale)
-  );
-
-  ib_tcm_ctrl #(
-      .Cfg      (Cfg),
-      .SizeBytes(Cfg.DtcmBytes),
-      .BaseAddr (Cfg.DtcmBase),
-      .ErrSrc   (ESRC_DTCM)
-  ) u_dtcm (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_core_n),
-      .core_a_valid_i    (dtcm_d_valid),
-      .core_a_req_i      (dtcm_d_req),
-      .core_a_gnt_o      (dtcm_d_gnt),
-      .core_a_rsp_valid_o(dtcm_d_rsp_valid),
-      .core_a_rsp_o      (dtcm_d_rsp),
-      .core_b_valid_i    (1'b0),
-      .core_b_req_i      ('0),
-      .core_b_gnt_o      (),
-      .core_b_rsp_valid_o(),
-      .core_b_rsp_o      (),
-      .drain_valid_i     (drain_valid && drain_dtcm),
-      .drain_req_i       (drain_req),
-      .drain_gnt_o       (dtcm_drain_gnt),
-      .axi_valid_i       (sl_dtcm_valid),
-      .axi_req_i         (sl_dtcm_req),
-      .axi_gnt_o         (sl_dtcm_gnt),
-      .axi_rsp_valid_o   (sl_dtcm_rsp_valid),
-      .axi_rsp_o         (sl_dtcm_rsp),
-      .axi_wr_err_o      (sl_dtcm_wr_err),
-      .scrub_valid_i     (scrub_valid[ScrubDtcm]),
-      .scrub_req_i       (scrub_req[ScrubDtcm]),
-      .scrub_gnt_o       (scrub_gnt[ScrubDtcm]),
-      .scrub_rsp_valid_o (scrub_rsp_valid[ScrubDtcm]),
-      .scrub_rsp_o       (scrub_rsp[ScrubDtcm]),
-      .starve_limit_i    (tcm_starve_limit),
-      .scrub_limit_i     (scrub_starve_limit),
-      .err_valid_o       (dtcm_err_valid),
-      .err_o             (dtcm_err),
-      .inject_arm_i      (inject.dtcm_arm),
-      .inject_mask_i     (inject.flip_mask),
-      .inject_done_o     (dtcm_inject_done),
-      .core_a_dbl_i      (1'b0),
-      .core_a_dbl_gnt_o  (),
-      .core_a_rsp_hi_o   (),
-      .data_drop_i       (dtcm_d_rd_drop),
-      .data_stale_o      (dtcm_d_stale)
-  );
-
-  ib_tcm_scrub #(
-      .Cfg      (Cfg),
-      .SizeBytes(Cfg.ItcmBytes),
-      .BaseAddr (Cfg.ItcmBase)
-  ) u_itcm_scrub (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_core_n),
-      .en_i             (scrub_en[ScrubItcm]),
-      .interval_i       (scrub_interval[ScrubItcm]),
-      .scrub_valid_o    (scrub_valid[ScrubItcm]),
-      .scrub_req_o      (scrub_req[ScrubItcm]),
-      .scrub_gnt_i      (scrub_gnt[ScrubItcm]),
-      .scrub_rsp_valid_i(scrub_rsp_valid[ScrubItcm]),
-      .scrub_rsp_i      (scrub_rsp[ScrubItcm]),
-      .word_o           (scrub_word[ScrubItcm]),
-      .cnt_word_o       (scrub_cnt_word[ScrubItcm]),
-      .cnt_corr_o       (scrub_cnt_corr[ScrubItcm]),
-      .cnt_uncorr_o     (scrub_cnt_uncorr[ScrubItcm]),
-      .cnt_pass_o       (scrub_cnt_pass[ScrubItcm])
-  );
-
-  ib_tcm_scrub #(
-      .Cfg      (Cfg),
-      .SizeBytes(Cfg.DtcmBytes),
-      .BaseAddr (Cfg.DtcmBase)
-  ) u_dtcm_scrub (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_core_n),
-      .en_i             (scrub_en[ScrubDtcm]),
-      .interval_i       (scrub_interval[ScrubDtcm]),
-      .scrub_valid_o    (scrub_valid[ScrubDtcm]),
-      .scrub_req_o      (scrub_req[ScrubDtcm]),
-      .scrub_gnt_i      (scrub_gnt[ScrubDtcm]),
-      .scrub_rsp_valid_i(scrub_rsp_valid[ScrubDtcm]),
-      .scrub_rsp_i      (scrub_rsp[ScrubDtcm]),
-      .word_o           (scrub_word[ScrubDtcm]),
-      .cnt_word_o       (scrub_cnt_word[ScrubDtcm]),
-      .cnt_corr_o       (scrub_cnt_corr[ScrubDtcm]),
-      .cnt_uncorr_o     (scrub_cnt_uncorr[ScrubDtcm]),
-      .cnt_pass_o       (scrub_cnt_pass[ScrubDtcm])
-  );
 
   // ---------------------------------------------------------------------------------------------
   // Device accesses: peripheral port, core-local register block, AXI device path
@@ -961,24 +737,73 @@ module ib_complex
     core_irq.nmi    = nmi_sync || fault_nmi;
   end
 
-  // TCM configuration page: starvation limit, scrubbers.
-  ib_tcm_regs #(
-      .Cfg(Cfg)
-  ) u_tcm_regs (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_core_n),
-      .reg_valid_i     (lpage_valid[LPAGE_TCM]),
-      .reg_req_i       (lpage_req),
-      .reg_rsp_o       (tcm_page_rsp),
-      .starve_limit_o  (tcm_starve_limit),
-      .scrub_starve_o  (scrub_starve_limit),
-      .scrub_en_o      (scrub_en),
-      .scrub_interval_o(scrub_interval),
-      .scrub_word_i    (scrub_word),
-      .cnt_word_i      (scrub_cnt_word),
-      .cnt_corr_i      (scrub_cnt_corr),
-      .cnt_uncorr_i    (scrub_cnt_uncorr),
-      .cnt_pass_i      (scrub_cnt_pass)
+  // TCM subsystem: ITCM and DTCM with their RAMs, AXI4 slave port, scrubbers, TCM
+  // configuration page (starvation limits, scrubbers).
+  ib_tcm_sub #(
+      .Cfg      (Cfg),
+      .ax_chan_t(axi_ax_t),
+      .w_chan_t (axi_w_t),
+      .b_chan_t (axi_b_t),
+      .r_chan_t (axi_r_t)
+  ) u_tcm_sub (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_core_n),
+      .fetch_valid_i     (imem_valid && fetch_itcm && itcm_f_ok),
+      .fetch_req_i       (fetch_req(imem_req)),
+      .fetch_dbl_i       (imem_dbl),
+      .fetch_gnt_o       (itcm_f_gnt),
+      .fetch_dbl_gnt_o   (itcm_f_dbl_gnt),
+      .fetch_rsp_valid_o (itcm_f_rsp_valid),
+      .fetch_rsp_o       (itcm_f_rsp),
+      .fetch_rsp_hi_o    (itcm_f_rsp_hi),
+      .itcm_d_valid_i    (itcm_d_valid),
+      .itcm_d_req_i      (itcm_d_req),
+      .itcm_d_gnt_o      (itcm_d_gnt),
+      .itcm_d_rsp_valid_o(itcm_d_rsp_valid),
+      .itcm_d_rsp_o      (itcm_d_rsp),
+      .itcm_d_drop_i     (itcm_d_rd_drop),
+      .itcm_d_stale_o    (itcm_d_stale),
+      .dtcm_d_valid_i    (dtcm_d_valid),
+      .dtcm_d_req_i      (dtcm_d_req),
+      .dtcm_d_gnt_o      (dtcm_d_gnt),
+      .dtcm_d_rsp_valid_o(dtcm_d_rsp_valid),
+      .dtcm_d_rsp_o      (dtcm_d_rsp),
+      .dtcm_d_drop_i     (dtcm_d_rd_drop),
+      .dtcm_d_stale_o    (dtcm_d_stale),
+      .itcm_drain_valid_i(drain_valid && drain_itcm),
+      .dtcm_drain_valid_i(drain_valid && drain_dtcm),
+      .drain_req_i       (drain_req),
+      .itcm_drain_gnt_o  (itcm_drain_gnt),
+      .dtcm_drain_gnt_o  (dtcm_drain_gnt),
+      .aw_valid_i        (s_axi_awvalid_i),
+      .aw_i              (s_aw),
+      .aw_ready_o        (s_axi_awready_o),
+      .w_valid_i         (s_axi_wvalid_i),
+      .w_i               (s_w),
+      .w_ready_o         (s_axi_wready_o),
+      .b_valid_o         (s_axi_bvalid_o),
+      .b_o               (s_b),
+      .b_ready_i         (s_axi_bready_i),
+      .ar_valid_i        (s_axi_arvalid_i),
+      .ar_i              (s_ar),
+      .ar_ready_o        (s_axi_arready_o),
+      .r_valid_o         (s_axi_rvalid_o),
+      .r_o               (s_r),
+      .r_ready_i         (s_axi_rready_i),
+      .dma_wr_valid_o    (dma_wr_valid),
+      .dma_wr_o          (dma_wr),
+      .reg_valid_i       (lpage_valid[LPAGE_TCM]),
+      .reg_req_i         (lpage_req),
+      .reg_rsp_o         (tcm_page_rsp),
+      .itcm_err_valid_o  (itcm_err_valid),
+      .itcm_err_o        (itcm_err),
+      .dtcm_err_valid_o  (dtcm_err_valid),
+      .dtcm_err_o        (dtcm_err),
+      .itcm_inject_arm_i (inject.itcm_arm),
+      .dtcm_inject_arm_i (inject.dtcm_arm),
+      .inject_mask_i     (inject.flip_mask),
+      .itcm_inject_done_o(itcm_inject_done),
+      .dtcm_inject_done_o(dtcm_inject_done)
   );
 
   // ---------------------------------------------------------------------------------------------
