@@ -414,8 +414,9 @@ cycle). So a kept answer with the flag clear in cycle ``c`` is the word's value 
 Measured by ``dma_hold`` (``make test-top-<cfg>-dma_hold``: 4096 full-strobe DMA beats into the
 DTCM while the program's DTCM loads wait in EX behind divides and device loads), ftl: before the
 kept reads 0.541 beats per cycle with 5,329 core DTCM grants during the stream of 7,576 cycles;
-with them 0.974 beats per cycle, 215 core DTCM grants in 4,205 cycles (the test checks the
-0.9 beats per cycle that the requirements set with the core idle).
+with them 0.974 beats per cycle, 215 core DTCM grants in 4,205 cycles; channel (32-bit bus,
+figure printed, not checked) 0.974 beats per cycle with 216 grants, not measured before (the
+test checks the 0.9 beats per cycle that the requirements set with the core idle).
 
 Error injection
 ~~~~~~~~~~~~~~~
@@ -808,3 +809,17 @@ Error events of several detectors in one cycle: ``fault_multi``, ``fault_tcm`` a
 ITCM events of a restart's double read, the two of a DTCM load and the two of an AXI slave read
 were logged with one timestamp each and no drop; ``fault_tcm`` saw 21 cycles with two events of
 one TCM. The unit bench checks all four event ports each cycle against its reference.
+
+On the source with the kept reads of the data port, the write select, ``ib_tcm_arb`` and
+``ib_tcm_sub``, in both configurations (``make test-top-<cfg>-<test>``), all passed:
+``dma_hold``, ``dma_tput``, ``dma_wait``, ``scrub``, ``scrub_starve``, ``ecc``, ``fault_tcm``,
+``fault_inject``, ``fault_multi``, ``rand``, ``rand_sys``, ``reset_traffic``, ``ftl_ipc``,
+``lr_sc_dma``, ``axi_load:c_mix`` and ``dbg_memacc``; the other top-level tests were not run on
+it. Figures: ``dma_hold`` ftl 0.974 beats per cycle (215 core DTCM grants during the stream),
+channel 0.974 (216; 32-bit bus, printed); ``dma_tput`` 1.000 in both; ``dma_wait`` longest core
+DTCM wait 2 cycles in both; ``scrub_starve`` longest scrub wait 8 cycles for both scrubbers in
+both (bound 14), DMA 0.901 beats per cycle, ftl 1,275 DTCM and 716 ITCM scrub reads of the
+hammered banks in 12,779 cycles, channel 1,273 and 714 in 12,779; ``scrub`` first passes ftl
+ITCM 18,332 and DTCM 30,304 cycles, channel 1,429 and 3,094; ``ftl_ipc`` 1.508 (ftl) and 1.373
+(channel). ``make test-tcm``, ``make lint``, ``make elab`` and ``make mutants-check`` were run on
+it.
