@@ -278,13 +278,16 @@ TCMs, PMP, interrupts, fault collector
   again; a word written every few cycles (DMA into the word a held load reads) keeps a share of
   the repeated reads. The TCM's stale flag watches one word, that of the data port's last
   granted read.
-* The dropped-read input of the TCM (no ECC action for a dropped read) is tied off in the TCM
-  unit bench and exercised only at the top level (``ecc``, ``fault_tcm``); the stale flag and
-  the write select are checked by the unit bench's reference model.
 * The ITCM write-data path (write select, encoders) and the kept-read logic in the LSU were not
   synthesized: ``make synth-hier`` was not run after the change, so the -214.3 ps of the fetch
   redirect copy into the ITCM write data and the timing of the LSU's kept-read flags are not
   measured.
+* The scrubbers' starvation bound is ``max(TCM_SCRUB_STARVE, 1) + 7`` cycles, not + 6 as the
+  TCM chapter stated: a read-modify-write granted in the scrubber's last lost cycle adds its
+  second cycle (chapter "TCM controller and AXI4 slave port", *Starvation counters*). Found by
+  the TCM unit bench (channel, a scrub read waiting 11 cycles with limit 4) once its random
+  stream changed; the bench now checks + 7. The top-level ``scrub_starve`` still checks
+  limit + 6 (14); it measured 8.
 * Error injection into a TCM follows the write select: when bank 0's selected write could carry
   the flip but loses its bank to a read, a carrier write granted on bank 1 in the same cycle
   does not take it (the next one does).

@@ -255,12 +255,16 @@ cycles, which only core A's atomic sequence causes, not counted):
   cycle), and the scrub turn allows one scrub starvation grant per starvation grant of the AXI
   slave or the drain (the unit bench checks the bound with this extension).
 * Scrubber: after ``M = max(scrub_limit_i, 1)`` lost cycles it starves and is granted
-  after at most six more: a core access in a hold cycle, one starvation grant of the AXI slave
-  or the drain (then the scrub turn is set), a core access in the next hold cycle, each possibly
-  with its read-modify-write cycle. So a background scrubber progresses under a requester that
-  takes its bank every cycle (requirement: a forward-progress bound as the AXI slave's); the
-  unit bench checks ``M + 6`` on every scrub read, and ``scrub_starve`` measures it at the top
-  level (*What was run*).
+  after at most seven more: the second cycle of a read-modify-write granted in its last lost
+  cycle, a core access in a hold cycle (the hold of a starvation grant in that last lost cycle,
+  made while the scrubber did not starve yet, so the scrub turn stays clear), one starvation
+  grant of the AXI slave or the drain (then the scrub turn is set), a core access in the next
+  hold cycle, the last three each possibly with its read-modify-write cycle. So a background
+  scrubber progresses under a requester that takes its bank every cycle (requirement: a
+  forward-progress bound as the AXI slave's); the unit bench checks ``M + 7`` on every scrub
+  read, and ``scrub_starve`` measures it at the top level (*What was run*). (The bound was
+  stated as ``M + 6`` before; the unit bench found a scrub read waiting ``M + 7`` cycles, the
+  sequence above, in its channel configuration once its random stream changed.)
 
 With only the AXI slave starving and ``N >= 2``, the hold never changes a grant (the AXI slave's
 flag is clear in the cycle after its own starvation grant), so the slave wins bank ``b`` in the
@@ -754,21 +758,27 @@ its word; the corrected word is then read back clean) and the injection port (ph
 injections of one or two bits carried by core, drain and AXI writes, full and merged halves,
 read back); two planted faults, one removing the flip and one disabling the write-back, were
 run against it and both were caught. It also models the scrubbers' starvation counter (limit 4
-in the bench, every scrub read checked against limit + 6 and the AXI and drain bounds extended
-by three cycles per scrub starvation grant): on its seeds of both configurations 300 to 467
-scrub starvation grants per run, the longest scrub wait 8 or 9 cycles (bound 10), and each of
+in the bench, every scrub read checked against limit + 7 (limit + 6 before the correction of
+the bound) and the AXI and drain bounds extended by three cycles per scrub starvation grant):
+on its seeds of both configurations 300 to 467 scrub starvation grants per run, the longest
+scrub wait 8 or 9 cycles (bound 10 then), and each of
 the four event ports checked every cycle (9 to 15 cycles per run with two or more events of one
 TCM).
 
 The unit bench's reference also models the data port's stale flag (*Kept reads of the data
-port*), compared in every cycle: on its seeds of both configurations the flag rose 888 to 1,040
-times per run (1 to 7 of them in the ITCM, whose core A is rarely written over), and the
-write select (*Arbitration*): in every cycle the write data (enabled bytes) and byte enables at
-each bank's input are compared with the write its reference would grant with only the write
-requests presented, 63,497 to 73,656 bank cycles per run, 15,145 to 17,128 of them with a read
-granted instead (``make test-tcm``). On the source before the write select the same bench
-failed at once (ITCM bank 0 presenting the granted read's zero byte enables while the drain's
-write waited). The dropped-read input is tied low in the bench.
+port*) and the write select (*Arbitration*), and the bench drops one core A read in four at
+random (``data_drop_i`` in the next cycle; its reference then expects no event and no
+write-back from that read). On the source with these (``make test-tcm``, two seeds of each
+configuration, all passed): the stale flag, compared in every cycle, rose 828 to 1,031 times per
+run (1 to 12 of them in the ITCM, whose core A is rarely written over); the write data (enabled
+bytes) and byte enables at each bank's input, compared in every cycle with the write its
+reference would grant with only the write requests presented, in 62,423 to 75,345 bank cycles
+per run, 14,023 to 18,355 of them with a read granted instead; 6,032 to 7,860 dropped reads per
+run, 38 to 86 of them with an event or a write-back withheld; 294 to 470 scrub starvation grants
+per run, the longest scrub wait 11 cycles (channel seed 1; bound 11 = limit + 7); core A waited
+at most three cycles, a drain write at most eight, an AXI request at most nine. On the source
+before the write select the bench failed at once (ITCM bank 0 presenting the granted read's
+zero byte enables while the drain's write waited).
 
 At the top level (``make test-top``, both configurations): ``ecc`` plants single- and
 double-bit errors by backdoor before the program ``ecc`` runs (load, LR, AMO, byte store, fetch,

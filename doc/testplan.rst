@@ -478,7 +478,8 @@ Units
      - ``dma_tput`` (backdoor decode of DMA-written words), ``dma_wait``, ``dma_hold``, all
        programs (byte and halfword stores); TCM unit bench (``make test-tcm``)
      - ``ib_dtcm_wait_monitor``; unit bench reference: every grant, the write data and byte
-       enables at each bank's input against the write select, the stale flag every cycle
+       enables at each bank's input against the write select, the stale flag every cycle, no
+       event and no write-back from a dropped data-port read
      - run (the unit's own testbench is in ``dv/tcm``)
    * - Scrubber, ECC recovery
      - ``scrub`` (planted errors in both TCMs, DMA stream and core traffic), ``ecc``; TCM unit

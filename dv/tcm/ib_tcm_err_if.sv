@@ -1,5 +1,6 @@
 // ib_tcm_err_if: error event output of one ib_tcm_ctrl, and the DMA write notification of the
-// AXI slave, the error-injection port and the data port's stale flag of the controller, and a
+// AXI slave, the error-injection port and the data port's dropped-read and stale flags of the
+// controller, and a
 // probe of the write data and byte enables at the inputs of its banks, as seen by the TCM
 // testbench.
 interface ib_tcm_err_if (
@@ -14,6 +15,7 @@ interface ib_tcm_err_if (
   logic [38:0] inject_mask;  // bits flipped in the carrier's code word
   logic inject_done;  // the controller applied the injection
   logic data_stale;  // the data port's last read word was written since
+  logic data_drop;  // the data port's read of the last cycle is dropped (driven by the test)
   logic [1:0][63:0] bank_wdata;  // write data at each bank's input (probe)
   logic [1:0][7:0] bank_be;  // byte enables at each bank's input (probe)
 endinterface : ib_tcm_err_if

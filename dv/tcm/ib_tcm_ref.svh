@@ -17,8 +17,10 @@
 //   - checks the write data (enabled bytes) and byte enables at each bank's input against the
 //     write the bank would grant with only the write requests presented (the write select:
 //     independent of the read requests and of the grant; the injection's carrier follows it);
-//   - models the data port's stale flag (data_stale_o: a write other than a write-back was
-//     granted to the word of the data port's last granted read since that read).
+//   - models the dropped-read input (data_drop_i: no event and no write-back from the data
+//     port's read of the last cycle) and the data port's stale flag (data_stale_o: a write
+//     other than a write-back was granted to the word of the data port's last granted read
+//     since that read).
 class ib_tcm_ref;
 
   localparam int unsigned NumPorts = 5;
@@ -69,6 +71,7 @@ class ib_tcm_ref;
   bit [1:0] fix_half[2];
   bit [63:0] fix_data[2];
   bit cand_valid[2];
+  bit cand_data_port[2];  // the candidate comes from the data port's read
   int unsigned cand_word[2];
   bit [1:0] cand_half[2];
   bit [63:0] cand_data[2];
@@ -78,6 +81,8 @@ class ib_tcm_ref;
   int unsigned watch_word;
   bit exp_stale;
   int unsigned stale_sets;  // cycles the flag rose
+  int unsigned drops;  // dropped data-port reads
+  int unsigned drop_withheld;  // ... whose event or write-back the drop withheld
   int unsigned wsel_checked;  // bank cycles with a write selected, data checked
   int unsigned wsel_read;  // ... of which the bank granted a read
   // Error injection port: used until the arm falls; done pulse expected in the next cycle.
@@ -321,6 +326,7 @@ class ib_tcm_ref;
     int unsigned new_word[2];
     bit [1:0] new_half[2];
     bit [63:0] new_data[2];
+    bit new_data_port[2];  // the corrected read of this cycle is the data port's
     int inj_bank;  // bank of the injection carrier, -1 none
     int wcand[2];  // write select per bank
 
@@ -392,7 +398,25 @@ class ib_tcm_ref;
            "axi_wr_err_o %b, expected %b (%s)", vport[PAxi].wr_err, exp_wr_err, last_axi_write));
     end
 
-    // 2. Error event due now.
+    // 2. Error event due now. A dropped data-port read of the last cycle gives no event (due in
+    // the next cycle) and no write-back candidate.
+    if (verr.data_drop === 1'b1) begin
+      bit     withheld = 1'b0;
+      event_t keep            [$];
+      drops++;
+      foreach (ev_due_next[i]) begin
+        if (ev_due_next[i].requester == port_req(data_port)) withheld = 1'b1;
+        else keep.push_back(ev_due_next[i]);
+      end
+      ev_due_next = keep;
+      for (int unsigned b = 0; b < 2; b++) begin
+        if (cand_valid[b] && cand_data_port[b]) begin
+          cand_valid[b] = 1'b0;
+          withheld      = 1'b1;
+        end
+      end
+      if (withheld) drop_withheld++;
+    end
     check_events();
 
     // 3. Arbitration.
@@ -582,6 +606,7 @@ class ib_tcm_ref;
     new_cand       = '{1'b0, 1'b0};
     new_half       = '{2'b00, 2'b00};
     new_data       = '{64'd0, 64'd0};
+    new_data_port  = '{1'b0, 1'b0};
     new_word       = '{0, 0};
     // Injection carrier: the selected write of a bank, with a byte enabled, by core A, core B,
     // the drain or the AXI slave (bank 0's when both banks have one); applied when that write
@@ -639,6 +664,7 @@ class ib_tcm_ref;
         for (int unsigned h = 0; h < 2; h++) begin
           if (res[h].known && res[h].errs == 1) begin
             new_cand[bank_of[p]]           = 1'b1;
+            new_data_port[bank_of[p]]      = (p == data_port);
             new_word[bank_of[p]]           = word;
             new_half[bank_of[p]][h]        = 1'b1;
             new_data[bank_of[p]][32*h+:32] = data[32*h+:32];
@@ -740,10 +766,11 @@ class ib_tcm_ref;
         end
       end
     end
-    cand_valid = new_cand;
-    cand_word  = new_word;
-    cand_half  = new_half;
-    cand_data  = new_data;
+    cand_valid     = new_cand;
+    cand_data_port = new_data_port;
+    cand_word      = new_word;
+    cand_half      = new_half;
+    cand_data      = new_data;
     // Stale flag: cleared by the data port's read (new word), set by a write to the word.
     if (exp_gnt[data_port] && !vport[data_port].req.we) begin
       exp_stale  = 1'b0;
@@ -874,9 +901,10 @@ class ib_tcm_ref;
       drain_req_wait  = 0;
       drain_req_extra = 0;
     end
-    // The scrubber holds its request until granted: max(limit, 1) lost cycles, then at most six
-    // more (as for the AXI slave: a core in a hold cycle, one other starving requester, a core
-    // in the next hold cycle, each with its read-modify-write cycle); lock cycles not counted.
+    // The scrubber holds its request until granted: max(limit, 1) lost cycles, then at most
+    // seven more (the second cycle of a read-modify-write granted in the last lost cycle, a core
+    // in a hold cycle, one other starving requester, a core in the next hold cycle, the last
+    // three each with its read-modify-write cycle); lock cycles not counted.
     if (req[PScrub] && !exp_gnt[PScrub]) begin
       if (!lock_before[bank_of[PScrub]]) scrub_req_wait++;
       if (scrub_req_wait > max_scrub_req_wait) max_scrub_req_wait = scrub_req_wait;

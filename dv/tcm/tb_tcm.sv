@@ -16,8 +16,9 @@
 //   6. error injection through the injection port: one- and two-bit flips carried by core,
 //      drain and AXI writes (full and merged halves), read back; an arm held after its done
 //      pulse flips nothing more.
-// Throughout, the reference models the write-back of every corrected read (ECC recovery) and
-// the corrected words are read back clean.
+// Throughout, the reference models the write-back of every corrected read (ECC recovery; one
+// core A read in four is reported dropped, which withholds its event and write-back) and the
+// corrected words are read back clean.
 // Configuration: ib_pkg::IbCfgDefault (define IB_CFG_CHANNEL for the channel configuration).
 `include "ib_axi_typedef.svh"
 
@@ -27,7 +28,7 @@ module tb_tcm;
 
   localparam ib_pkg::ib_cfg_t Cfg = ib_pkg::IbCfgDefault;
   localparam int unsigned DataW = Cfg.AxiDataWidth;
-  // Scrubbers' starvation limit of this bench (the bound checked is the limit plus six)
+  // Scrubbers' starvation limit of this bench (the bound checked is the limit plus seven)
   localparam int unsigned ScrubStarve = 4;
   localparam int unsigned IdW = Cfg.AxiIdWidth;
   localparam int unsigned BusBytes = DataW / 8;
@@ -160,6 +161,20 @@ module tb_tcm;
       .dma_wr_o        (derr.dma_wr)
   );
 
+  // Dropped data-port reads: in the cycle after a granted core A read the core reports it
+  // dropped at random (one read in four); the reference then expects no error event and no
+  // write-back from it. The requesters change their requests 1 ns after the edge.
+  always @(posedge clk) begin
+    ierr.data_drop <= rst_n && (ip_core_a.valid === 1'b1) && (ip_core_a.gnt === 1'b1)
+                   && !ip_core_a.req.we && ($urandom_range(
+        3
+    ) == 0);
+    derr.data_drop <= rst_n && (dp_core_a.valid === 1'b1) && (dp_core_a.gnt === 1'b1)
+                   && !dp_core_a.req.we && ($urandom_range(
+        3
+    ) == 0);
+  end
+
   // Write data and byte enables at the bank inputs (path of the TCM chapter).
   for (genvar gb = 0; gb < 2; gb++) begin : g_wprobe
     assign ierr.bank_wdata[gb] = u_itcm.g_bank[gb].u_bank.acc_wdata_i;
@@ -225,7 +240,7 @@ module tb_tcm;
       .core_a_dbl_i      (1'b0),
       .core_a_dbl_gnt_o  (),
       .core_a_rsp_hi_o   (),
-      .data_drop_i       (1'b0),
+      .data_drop_i       (ierr.data_drop),
       .data_stale_o      (ierr.data_stale)
   );
 
@@ -271,7 +286,7 @@ module tb_tcm;
       .core_a_dbl_i      (1'b0),
       .core_a_dbl_gnt_o  (),
       .core_a_rsp_hi_o   (),
-      .data_drop_i       (1'b0),
+      .data_drop_i       (derr.data_drop),
       .data_stale_o      (derr.data_stale)
   );
 
@@ -834,8 +849,8 @@ module tb_tcm;
     ref_d.verr = derr;
     ref_i.scrub_starve_limit = ScrubStarve;
     ref_d.scrub_starve_limit = ScrubStarve;
-    ref_i.scrub_wait_limit = ScrubStarve + 6;
-    ref_d.scrub_wait_limit = ScrubStarve + 6;
+    ref_i.scrub_wait_limit = ScrubStarve + 7;
+    ref_d.scrub_wait_limit = ScrubStarve + 7;
     backdoor = new();
     ref_i.bd = backdoor;
     ref_d.bd = backdoor;
@@ -901,7 +916,7 @@ module tb_tcm;
     $display("%0d, locked reads %0d", ref_d.starve_wins, ref_d.locked_reads);
     $display("tcm: scrub starvation wins %0d, longest scrub wait %0d / %0d cycles (bound %0d)",
              ref_i.scrub_starve_wins + ref_d.scrub_starve_wins, ref_i.max_scrub_req_wait,
-             ref_d.max_scrub_req_wait, ScrubStarve + 6);
+             ref_d.max_scrub_req_wait, ScrubStarve + 7);
     $write("tcm: responses checked %0d, injected single %0d double %0d, corr %0d uncorr ",
            ref_i.rsp_checked + ref_d.rsp_checked, ref_i.injected_single + ref_d.injected_single,
            ref_i.injected_double + ref_d.injected_double, ref_i.corr_seen + ref_d.corr_seen);
@@ -921,6 +936,9 @@ module tb_tcm;
     $display("tcm: data-port stale flag raised %0d times (ITCM %0d, DTCM %0d)",
              ref_i.stale_sets + ref_d.stale_sets, ref_i.stale_sets, ref_d.stale_sets);
     require(ref_i.stale_sets > 0 && ref_d.stale_sets > 0, "data-port stale flag");
+    $display("tcm: dropped data-port reads %0d, of which %0d with an event or write-back withheld",
+             ref_i.drops + ref_d.drops, ref_i.drop_withheld + ref_d.drop_withheld);
+    require(ref_i.drop_withheld + ref_d.drop_withheld > 0, "dropped read with an error");
     $display("tcm: write data checked at the bank inputs in %0d cycles (%0d with a read granted)",
              ref_i.wsel_checked + ref_d.wsel_checked, ref_i.wsel_read + ref_d.wsel_read);
     require(ref_i.wsel_read + ref_d.wsel_read > 0, "write data selected while a read is granted");
