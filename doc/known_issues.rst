@@ -307,11 +307,27 @@ TCMs, PMP, interrupts, fault collector
   writes ``WDT_CTRL`` again (refused while locked). Counters saturate at 16 bits; ``CNT_DROP``
   counts the events a full log dropped (one slot per event port: a port with a second event
   while its first waits behind the queue).
-* While a load to a TCM is held in EX its read is repeated every cycle (except during a drain
-  wait): the fetch (ITCM, same bank), the AXI slave and the scrubber lose those bank cycles to
-  it under the TCM's priorities and starvation counters; no measured figure changed. The
-  dropped-read input of the TCM (no ECC action for a dropped read) is tied off in the TCM unit
-  bench and exercised only at the top level.
+* A load to a TCM held in EX keeps the answer of its first read only when that answer has no
+  ECC error: a word with a corrected or uncorrectable error is read again every other cycle of
+  the hold (those reads' checks are dropped, so the read the load uses reports the error once),
+  and the fetch (ITCM, same bank), the AXI slave and the scrubber lose those cycles as before the
+  kept reads. A write to the kept word (any requester but the write-backs) makes the load read
+  again; a word written every few cycles (DMA into the word a held load reads) keeps a share of
+  the repeated reads. The TCM's stale flag watches one word, that of the data port's last
+  granted read.
+* The ITCM write-data path (write select, encoders) and the kept-read logic in the LSU were not
+  synthesized: ``make synth-hier`` was not run after the change, so the -214.3 ps of the fetch
+  redirect copy into the ITCM write data and the timing of the LSU's kept-read flags are not
+  measured.
+* The scrubbers' starvation bound is ``max(TCM_SCRUB_STARVE, 1) + 7`` cycles, not + 6 as the
+  TCM chapter stated: a read-modify-write granted in the scrubber's last lost cycle adds its
+  second cycle (chapter "TCM controller and AXI4 slave port", *Starvation counters*). Found by
+  the TCM unit bench (channel, a scrub read waiting 11 cycles with limit 4) once its random
+  stream changed; the bench now checks + 7. The top-level ``scrub_starve`` still checks
+  limit + 6 (14); it measured 8.
+* Error injection into a TCM follows the write select: when bank 0's selected write could carry
+  the flip but loses its bank to a read, a carrier write granted on bank 1 in the same cycle
+  does not take it (the next one does).
 * Fault collector: one log slot and one input register per event port (27 ports) instead of
   per source (10): about 2,300 more flops by count of bits; the area was not measured again
   (``make synth`` not run after the change). Repeated events of one error (a word read again
@@ -327,9 +343,10 @@ TCMs, PMP, interrupts, fault collector
   and scrub starvation counter: that they would fail there (events lost, the SC succeeding, the
   scrubber waiting without bound) is argued from the old RTL, not shown by a run.
 * Modules past the guideline of about 600 lines of logic (lines that are neither blank nor
-  comments): ``ib_complex`` (1102, mostly instance wiring), ``ib_icache`` (748), ``ib_core``
-  (718) and ``ib_tcm_ctrl`` (633). On the data side (``ib_dside`` 515, ``ib_dcache`` 515,
-  ``ib_dcache_ctrl`` 596, ``ib_dcache_held`` 268) ``ib_dcache_lookup`` has 603.
+  comments): ``ib_complex`` (996 after the TCM subsystem moved into ``ib_tcm_sub``, mostly
+  instance wiring), ``ib_icache`` (748) and ``ib_core`` (718). On the data side (``ib_dside``
+  515, ``ib_dcache`` 515, ``ib_dcache_ctrl`` 596, ``ib_dcache_held`` 268) ``ib_dcache_lookup``
+  has 603; ``ib_tcm_ctrl`` has 478 after ``ib_tcm_arb`` took its arbitration.
 
 Split-lock
 

@@ -13,7 +13,14 @@
 //   - injects single- and double-bit errors into idle words through the harness's back door;
 //   - models the write-back register of each bank (ECC recovery: loaded from a read's corrected
 //     halves, granted below the AXI slave, cancelled by a write to its word) and the error
-//     injection port (carrier write, flipped half, done pulse).
+//     injection port (carrier write, flipped half, done pulse);
+//   - checks the write data (enabled bytes) and byte enables at each bank's input against the
+//     write the bank would grant with only the write requests presented (the write select:
+//     independent of the read requests and of the grant; the injection's carrier follows it);
+//   - models the dropped-read input (data_drop_i: no event and no write-back from the data
+//     port's read of the last cycle) and the data port's stale flag (data_stale_o: a write
+//     other than a write-back was granted to the word of the data port's last granted read
+//     since that read).
 class ib_tcm_ref;
 
   localparam int unsigned NumPorts = 5;
@@ -64,9 +71,20 @@ class ib_tcm_ref;
   bit [1:0] fix_half[2];
   bit [63:0] fix_data[2];
   bit cand_valid[2];
+  bit cand_data_port[2];  // the candidate comes from the data port's read
   int unsigned cand_word[2];
   bit [1:0] cand_half[2];
   bit [63:0] cand_data[2];
+  // Data port (core A of this bench's controllers): word of its last granted read and the
+  // expected stale flag.
+  int unsigned data_port = PCoreA;
+  int unsigned watch_word;
+  bit exp_stale;
+  int unsigned stale_sets;  // cycles the flag rose
+  int unsigned drops;  // dropped data-port reads
+  int unsigned drop_withheld;  // ... whose event or write-back the drop withheld
+  int unsigned wsel_checked;  // bank cycles with a write selected, data checked
+  int unsigned wsel_read;  // ... of which the bank granted a read
   // Error injection port: used until the arm falls; done pulse expected in the next cycle.
   bit inj_used;
   bit exp_inj_done;
@@ -191,6 +209,7 @@ class ib_tcm_ref;
     end
     inj_used     = 1'b0;
     exp_inj_done = 1'b0;
+    exp_stale    = 1'b1;
     ev_due_next.delete();
     ev_due_now.delete();
     ev_skip_next = 1'b0;
@@ -250,6 +269,39 @@ class ib_tcm_ref;
 
   // ---------------------------------------------------------------------------------------------
   // Per-cycle check
+  // Write select of bank b: the requester the bank would grant with only the write requests
+  // presented (the same rules; the starvation flags see all requests). -1: none, WinFix: the
+  // write-back.
+  function int write_cand(int unsigned b, bit req[NumPorts], bit bank_of[NumPorts]);
+    bit wr            [NumPorts];
+    bit axi_starves;
+    bit drain_starves;
+    bit scrub_starves;
+    int served;
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      wr[p] = req[p] && bank_of[p] == b && vport[p].req.we;
+    end
+    axi_starves   = starve_axi[b] && req[PAxi] && bank_of[PAxi] == b;
+    drain_starves = starve_drain[b] && req[PDrain] && bank_of[PDrain] == b;
+    scrub_starves = starve_scrub[b] && req[PScrub] && bank_of[PScrub] == b;
+    if (busy[b]) return -1;
+    if (lock[b]) return wr[PCoreA] ? int'(PCoreA) : -1;
+    if (axi_starves || drain_starves || scrub_starves) begin
+      if (scrub_starves && (sturn[b] || !(axi_starves || drain_starves))) served = PScrub;
+      else served = (drain_starves && (!axi_starves || turn[b])) ? PDrain : PAxi;
+      if (hold[b] && wr[PCoreB]) return PCoreB;
+      if (hold[b] && wr[PCoreA]) return PCoreA;
+      return wr[served] ? served : -1;
+    end
+    for (int unsigned k = 0; k < NumPorts; k++) begin
+      int unsigned p;
+      p = prio_port(k);
+      if (p == PScrub && fix_valid[b]) return WinFix;
+      if (wr[p]) return p;
+    end
+    return fix_valid[b] ? WinFix : -1;
+  endfunction
+
   // ---------------------------------------------------------------------------------------------
   task step();
     bit req[NumPorts];
@@ -274,7 +326,9 @@ class ib_tcm_ref;
     int unsigned new_word[2];
     bit [1:0] new_half[2];
     bit [63:0] new_data[2];
+    bit new_data_port[2];  // the corrected read of this cycle is the data port's
     int inj_bank;  // bank of the injection carrier, -1 none
+    int wcand[2];  // write select per bank
 
     cycles++;
     if (!verr.rst_n) begin
@@ -332,6 +386,10 @@ class ib_tcm_ref;
         if (r.uncorr != 0) uncorr_seen++;
       end
     end
+    if (verr.data_stale !== exp_stale) begin
+      fail($sformatf(
+           "data_stale_o %b, expected %b (word %0d)", verr.data_stale, exp_stale, watch_word));
+    end
     if (verr.inject_done !== exp_inj_done) begin
       fail($sformatf("inject_done_o %b, expected %b", verr.inject_done, exp_inj_done));
     end
@@ -340,7 +398,25 @@ class ib_tcm_ref;
            "axi_wr_err_o %b, expected %b (%s)", vport[PAxi].wr_err, exp_wr_err, last_axi_write));
     end
 
-    // 2. Error event due now.
+    // 2. Error event due now. A dropped data-port read of the last cycle gives no event (due in
+    // the next cycle) and no write-back candidate.
+    if (verr.data_drop === 1'b1) begin
+      bit     withheld = 1'b0;
+      event_t keep            [$];
+      drops++;
+      foreach (ev_due_next[i]) begin
+        if (ev_due_next[i].requester == port_req(data_port)) withheld = 1'b1;
+        else keep.push_back(ev_due_next[i]);
+      end
+      ev_due_next = keep;
+      for (int unsigned b = 0; b < 2; b++) begin
+        if (cand_valid[b] && cand_data_port[b]) begin
+          cand_valid[b] = 1'b0;
+          withheld      = 1'b1;
+        end
+      end
+      if (withheld) drop_withheld++;
+    end
     check_events();
 
     // 3. Arbitration.
@@ -401,6 +477,39 @@ class ib_tcm_ref;
         if (winner[b] == -1 && fix_valid[b]) winner[b] = WinFix;
       end
       if (winner[b] >= 0) exp_gnt[winner[b]] = 1'b1;
+    end
+    // Write data at the bank inputs: that of the write select, whatever the bank grants.
+    for (int unsigned b = 0; b < 2; b++) begin
+      bit [63:0] wd;
+      bit [63:0] bm;
+      bit [ 7:0] wb;
+      wcand[b] = write_cand(b, req, bank_of);
+      if (wcand[b] == -1) continue;
+      if (wcand[b] == WinFix) begin
+        wd = fix_data[b];
+        wb = {{4{fix_half[b][1]}}, {4{fix_half[b][0]}}};
+      end else begin
+        wd = vport[wcand[b]].req.wdata;
+        wb = vport[wcand[b]].req.be;
+      end
+      // Only the enabled bytes are written.
+      for (int unsigned k = 0; k < 8; k++) bm[8*k+:8] = {8{wb[k]}};
+      if (((verr.bank_wdata[b] ^ wd) & bm) !== '0 || verr.bank_be[b] !== wb) begin
+        fail($sformatf(
+             "bank %0d write data %h be %b, expected %h %b (write of %s, winner %0d)",
+             b,
+             verr.bank_wdata[b],
+             verr.bank_be[b],
+             wd,
+             wb,
+             (wcand[b] == WinFix) ? "write-back" : port_name(
+                 wcand[b]
+             ),
+             winner[b]
+             ));
+      end
+      wsel_checked++;
+      if (winner[b] >= 0 && !vport[winner[b]].req.we) wsel_read++;
     end
     for (int unsigned p = 0; p < NumPorts; p++) begin
       if (vport[p].gnt !== exp_gnt[p]) begin
@@ -497,17 +606,20 @@ class ib_tcm_ref;
     new_cand       = '{1'b0, 1'b0};
     new_half       = '{2'b00, 2'b00};
     new_data       = '{64'd0, 64'd0};
+    new_data_port  = '{1'b0, 1'b0};
     new_word       = '{0, 0};
-    // Injection carrier: a write with a byte enabled by core A, core B, the drain or the AXI
-    // slave; bank 0 first.
+    // Injection carrier: the selected write of a bank, with a byte enabled, by core A, core B,
+    // the drain or the AXI slave (bank 0's when both banks have one); applied when that write
+    // is granted.
     inj_bank       = -1;
     if (verr.inject_arm === 1'b1 && !inj_used) begin
-      for (int b = 1; b >= 0; b--) begin
-        if (winner[b] >= 0 && winner[b] != PScrub && vport[winner[b]].req.we
-            && vport[winner[b]].req.be != '0) begin
-          inj_bank = b;
-        end
+      bit car       [2];
+      int flip_bank;
+      for (int b = 0; b < 2; b++) begin
+        car[b] = wcand[b] >= 0 && wcand[b] != PScrub && vport[wcand[b]].req.be != '0;
       end
+      flip_bank = car[0] ? 0 : (car[1] ? 1 : -1);
+      if (flip_bank >= 0 && winner[flip_bank] == wcand[flip_bank]) inj_bank = flip_bank;
     end
     for (int unsigned p = 0; p < NumPorts; p++) begin
       ib_pkg::ib_tcm_req_t            r;
@@ -552,6 +664,7 @@ class ib_tcm_ref;
         for (int unsigned h = 0; h < 2; h++) begin
           if (res[h].known && res[h].errs == 1) begin
             new_cand[bank_of[p]]           = 1'b1;
+            new_data_port[bank_of[p]]      = (p == data_port);
             new_word[bank_of[p]]           = word;
             new_half[bank_of[p]][h]        = 1'b1;
             new_data[bank_of[p]][32*h+:32] = data[32*h+:32];
@@ -653,10 +766,20 @@ class ib_tcm_ref;
         end
       end
     end
-    cand_valid   = new_cand;
-    cand_word    = new_word;
-    cand_half    = new_half;
-    cand_data    = new_data;
+    cand_valid     = new_cand;
+    cand_data_port = new_data_port;
+    cand_word      = new_word;
+    cand_half      = new_half;
+    cand_data      = new_data;
+    // Stale flag: cleared by the data port's read (new word), set by a write to the word.
+    if (exp_gnt[data_port] && !vport[data_port].req.we) begin
+      exp_stale  = 1'b0;
+      watch_word = word_of(vport[data_port].req.addr);
+    end else if ((wr_bank[0] && wr_bank_word[0] == watch_word)
+                 || (wr_bank[1] && wr_bank_word[1] == watch_word)) begin
+      if (!exp_stale) stale_sets++;
+      exp_stale = 1'b1;
+    end
     exp_inj_done = (inj_bank >= 0);
     inj_used     = (verr.inject_arm === 1'b1) && (inj_used || (inj_bank >= 0));
 
@@ -778,9 +901,10 @@ class ib_tcm_ref;
       drain_req_wait  = 0;
       drain_req_extra = 0;
     end
-    // The scrubber holds its request until granted: max(limit, 1) lost cycles, then at most six
-    // more (as for the AXI slave: a core in a hold cycle, one other starving requester, a core
-    // in the next hold cycle, each with its read-modify-write cycle); lock cycles not counted.
+    // The scrubber holds its request until granted: max(limit, 1) lost cycles, then at most
+    // seven more (the second cycle of a read-modify-write granted in the last lost cycle, a core
+    // in a hold cycle, one other starving requester, a core in the next hold cycle, the last
+    // three each with its read-modify-write cycle); lock cycles not counted.
     if (req[PScrub] && !exp_gnt[PScrub]) begin
       if (!lock_before[bank_of[PScrub]]) scrub_req_wait++;
       if (scrub_req_wait > max_scrub_req_wait) max_scrub_req_wait = scrub_req_wait;
