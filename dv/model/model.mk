@@ -18,12 +18,16 @@ MODEL_SRCS := $(MODEL_DIR)/ib_ref.cpp \
               $(MODEL_DIR)/ib_ref_dcache.cpp \
               $(MODEL_DIR)/ib_ref_debug.cpp \
               $(MODEL_DIR)/ib_ref_pmp.cpp \
-              $(MODEL_DIR)/ib_ref_rvc.cpp
+              $(MODEL_DIR)/ib_ref_rvc.cpp \
+              $(MODEL_DIR)/ib_ref_fp.cpp
 # Instruction-trace decoder, filter model and stream comparison (testbench side of the trace).
 MODEL_TRACE_SRCS := $(MODEL_DIR)/ib_trace_cmp.cpp $(MODEL_DIR)/ib_trace_dec.cpp
 MODEL_DPI_SRCS := $(MODEL_SRCS) $(MODEL_TRACE_SRCS) $(MODEL_DIR)/ib_ref_dpi.cpp \
                   $(MODEL_DIR)/ib_trace_dpi.cpp
 MODEL_DPI_PKG := $(MODEL_DIR)/ib_ref_dpi_pkg.sv $(MODEL_DIR)/ib_trace_dpi_pkg.sv
+# RV32F arithmetic alone (the FP unit bench): ib_ref_fp.cpp with its DPI-C entry.
+MODEL_FP_SRCS := $(MODEL_DIR)/ib_ref_fp.cpp
+MODEL_FP_PKG := $(MODEL_DIR)/ib_ref_fp_dpi_pkg.sv
 MODEL_HDRS := $(wildcard $(MODEL_DIR)/*.h) $(wildcard $(MODEL_DIR)/tests/*.h)
 MODEL_TEST_SRCS := $(wildcard $(MODEL_DIR)/tests/*.cpp)
 

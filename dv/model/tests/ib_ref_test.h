@@ -183,6 +183,7 @@ void test_dcache();
 void test_pmp();
 void test_debug();
 void test_trace();
+void test_fp();
 
 }  // namespace ibtest
 
