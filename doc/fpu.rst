@@ -17,7 +17,7 @@ without F instantiates neither (the core wraps both in a generate condition on `
 channel builds no FP logic.
 
 Status: the unit and the register file are built and checked by ``make lint`` and ``make elab``
-as tops of their own. The core does not instantiate them yet (no decode of F instructions, no
+as tops of their own and by their unit benches (``make test-fpu``). The core does not instantiate them yet (no decode of F instructions, no
 ``mstatus.FS``, no ``fcsr``); :doc:`known_issues` lists this under features not built. The
 interface below is the one the core integration uses.
 
@@ -432,9 +432,21 @@ measured.
 Development checks
 ------------------
 
-The committed test of the unit is the unit bench written from this chapter and the
-specifications (not built yet, :doc:`known_issues`). During development the following checks
-were run; they are not part of the repository:
+The committed test of the unit is the unit bench ``make test-fpu`` (:doc:`verification`, *FP
+unit bench*), written from this chapter and the specifications against the reference model's
+RV32F arithmetic. Run on this source (ftl, seed 1): 1,000,007 operations checked against the
+model (result, flags, destination kind, rd), 1,050,538 accepted, 50,484 killed by flushes,
+662,786 with the latency of the table checked exactly, 16 resets under traffic, 3,368,897
+cycles; in the FMA-only stream phases a request was taken in 125,003 of 125,016 cycles; no
+mismatch, every bin of the bench's covergroup hit (1,300 of 1,300). ``ib_fpu_regfile``:
+599,920 reads against an array model (129,579 of them write-through), passed. In channel both
+units stop elaboration with their configuration error (Verilator). Port 1 over port 0 of the
+register file was not run (the assertion stops the run). Two faults planted in copies of
+``ib_fpu_pkg.sv`` (not in the repository), each run for 60,000 operations, were caught: RNE
+without ties to even (``guard && sticky``; result mismatches from the first mixed phase) and a
+flush that kills nothing (a response for a killed operation in the first flush).
+
+During development the following checks were run; they are not part of the repository:
 
 * ``make lint`` and ``make elab`` with ``ib_fpu`` and ``ib_fpu_regfile`` as tops (ftl): clean.
 * A bench driving ``ib_fpu`` with 790,000 operation vectors whose expected results and flags

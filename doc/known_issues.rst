@@ -99,8 +99,9 @@ Features not built
   (ftl); ``ib_complex`` does not instantiate them yet. Not built: decode of the F instructions
   and their compressed loads and stores, ``misa.F``, ``mstatus.FS`` and ``SD``, ``fcsr``
   (``frm``, ``fflags``), the FP scoreboard and forwarding, the retirement records of FP writes
-  that complete after commit, debug access to the FP registers, the F part of the reference
-  model and the unit bench (``make test-fpu``). The unit has no committed test yet.
+  that complete after commit, debug access to the FP registers and the execution of F
+  instructions in the reference model (its RV32F arithmetic is built and serves the unit
+  bench, ``make test-fpu``).
 
 Weaknesses
 ----------
@@ -135,16 +136,19 @@ Core and fetch
 
 Floating-point unit
 
-* The unit was run only by a development bench outside the repository: 790,000 operation
-  vectors (every operation, all five rounding modes, operands biased to zeros, subnormals,
-  infinities, NaNs, cancellation, ties and results near 2^-126) against a model written
-  separately from the RTL in exact rational arithmetic (itself compared with the host's IEEE
-  hardware on 60,000 FMADD, FADD, FSUB, FMUL, FDIV and FSQRT in four rounding modes), all of
-  them under random issue, commit, flush and response back-pressure and 690,000 of them also
-  in isolation with the exact latency checked, and 150,000 FMA-group operations streamed one
-  per cycle (150,005 cycles); all passed. A planted rounding fault (RNE without ties to even)
-  gave 18 mismatches in 20,000 vectors. The register file: 600,000 reads against an array
-  model. None of it is in ``make test`` until the unit bench exists.
+* Unit bench (``make test-fpu``): one seed of 1,000,000 operations in CI. The acceptance check
+  decides refusals exactly only where the bench can count the unit's contents: while a queue
+  entry of a killed operation may still be present (it counts until it reaches the head) the
+  bench accepts either answer when the count is between its bounds, and it checks the exact
+  latency only for responses no such entry can precede. How often the eight-operation limit
+  was reached is not counted.
+  ``tb_fpu_regfile`` never writes one register from both ports in a cycle (port 1 over port 0
+  is not run: the unit's assertion stops the run). The rounding-tie constructions are counted
+  by construction (``cp_opkind``), not by looking at the exact result. The bench was run
+  against two planted faults only (:doc:`fpu`), not against the mutants stage.
+* The reference model's RV32F arithmetic was cross-checked with the host in four rounding
+  modes (RMM only against hand-derived vectors); FMADD's flags only against hand-derived
+  vectors (the host's ``fmaf`` is a library routine).
 * One FDIV or FSQRT at a time, the next 14 cycles after the previous one; the recurrence runs
   its 13 steps for special operands too (fixed latency).
 * Completion-slot conflicts cost a cycle: a misc operation three cycles after an FMA

@@ -437,6 +437,35 @@ used by the unit tests to set PMP entries). ``pmp_allows()`` is the PMP check. T
 ``dbg_mem_read``, ``dbg_trigger_write``, ``dbg_trigger_tctrl``, ``dbg_trigger_predict`` and
 ``dbg_trigger_halt`` are the C++ side of the ``ib_ref_dbg_*`` functions (see *Debug mode*).
 
+RV32F arithmetic
+----------------
+
+``dv/model/ib_ref_fp.cpp`` (``ib_ref_fp.h``, namespace ``ibfp``) computes every operation of
+the FP unit (:doc:`fpu`, operation and rounding-mode codes as in ``ib_fpu_pkg``) bit-exactly
+from "The RISC-V Instruction Set Manual, Volume I: Unprivileged ISA", chapter "F" Standard
+Extension, version 2.2, and IEEE 754-2008 clauses 4 to 7, in integer arithmetic only (no host
+floating point, no ``<cmath>``): ``fp_exec(op, rm, a, b, c)`` returns the result, the flags
+{NV, DZ, OF, UF, NX} and the destination kind. Every result is formed exactly, or up to a
+sticky bit below at least 40 significant bits (the FMA sum in a 128-bit frame with the smaller
+term jammed when it lies more than 120 bits below, the quotient with its remainder, the square
+root with its remainder), and rounded once in one routine: the five modes; overflow decided on
+the rounding with unbounded exponent (infinity or the largest finite number by mode and sign,
+OF and NX); tininess after rounding (the rounding to 24 bits with unbounded exponent below
+2^-126), UF only when tiny and inexact, the delivered value rounded at the subnormal position.
+Also: the canonical NaN 0x7fc00000 for every NaN result, NV for a signalling NaN input and for
+0 x infinity (also with a quiet-NaN addend) and infinity - infinity, DZ, exact zero sums (+0,
+-0 in RDN; equal signs keep theirs), FMIN/FMAX as minimumNumber/maximumNumber with -0 below
++0, FEQ quiet and FLT/FLE signalling, FCLASS, the conversions' saturation and NV per the
+chapter's table (NX only when in range), FSGNJ*/FMV bit patterns. The DPI-C entry
+``ib_ref_fp_exec`` (``ib_ref_fp_dpi_pkg``) serves the FP unit bench; the instruction-level
+model does not execute F instructions yet. The unit tests (group ``fp``) have the vectors worked
+out by hand (rounding of ties in every mode, exact zero sums, overflow per mode and sign,
+tininess after rounding on both sides of 2^-126, subnormal results, NaNs and invalid cases,
+division, square root, minimum/maximum, compares, classes, conversions at their limits) and a
+cross-check of 1,120,000 operations (FADD, FSUB, FMUL, FDIV, FSQRT, FMADD, FCVT.S.W; the
+flags of all but FMADD, whose host routine is a library function) against the host's IEEE 754
+arithmetic in RNE, RTZ, RDN and RUP (the host has no RMM).
+
 Limits
 ------
 
@@ -476,4 +505,4 @@ The RVC encodings were checked against the GNU assembler. The same binary runs t
 of the instruction-trace decoder, its filter model and the stream comparison on hand-made packet
 sequences (``test_trace.cpp``, written from :doc:`trace`). The binary prints
 ``N passed, N failed`` last and exits non-zero on a failure; at the time of writing it reports
-544 passed, 0 failed.
+717 passed, 0 failed.

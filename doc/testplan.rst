@@ -466,6 +466,38 @@ Units
        AXI protocol and burst shapes per ID, event kinds; MSHR, write-back-buffer and
        fill-buffer state coverage (every state required)
      - run
+   * - FP unit (``ib_fpu``, RV32F arithmetic): every operation, the five rounding modes,
+       subnormal inputs and outputs, tininess after rounding, canonical NaN, the flags; the
+       chapter's latencies, acceptance, commit, kill and completion-order rules
+     - ``make test-fpu`` (``tb_fpu`` in ``dv/fpu``, ftl only: channel has no FPU; seed 1,
+       1,000,000 checked operations): operands biased to zeros, subnormals, the least and
+       largest normals, infinities, quiet and signalling NaNs, and constructed rounding ties,
+       overflow, underflow, cancellation and exact results; stream, mixed, one-at-a-time and
+       stall phases; random gaps, commit delays, flushes, ``rsp_ready_i`` stalls and resets
+       under traffic
+     - every response against the reference model's RV32F arithmetic (result, fflags,
+       dst_int, rd), matched by tag; no lost, duplicated or killed-but-answered operation;
+       completion order; exact latency where the chapter makes it observable; acceptance
+       rules both ways; ``rsp_valid_o``/``rsp_o`` held until taken; ``idle_o``; ``cg_fpu``
+       (operation x rounding mode x operand class, operation x rounding mode x flags, classes
+       of b and c, operand constructions): every bin required
+     - run (ftl)
+   * - FP unit in a configuration without F (channel, ``HasFpu`` off)
+     - ``make test-fpu`` (``test-fpu-refuse``): ``ib_fpu`` and ``ib_fpu_regfile`` elaborated by
+       Verilator in channel
+     - elaboration stops with the unit's configuration error
+     - run
+   * - FP register file (``ib_fpu_regfile``): three read ports with write-through, two write
+       ports
+     - ``make test-fpu`` (``tb_fpu_regfile``, ftl, 200,000 cycles)
+     - every read of a written register against an array model, write-through in the write
+       cycle; port 1 over port 0 not run (the unit's assertion reports the collision)
+     - run (ftl)
+   * - Reference model RV32F arithmetic (``dv/model/ib_ref_fp``)
+     - ``make test-model`` (group ``fp``)
+     - vectors worked out by hand from the F chapter and IEEE 754-2008; 1,120,000 operations
+       against the host's IEEE arithmetic in RNE, RTZ, RDN and RUP
+     - run
    * - TCM controller: SECDED encoding, banking, arbitration, read-modify-write, starvation
        counter
      - ``dma_tput`` (backdoor decode of DMA-written words), ``dma_wait``, all programs (byte and

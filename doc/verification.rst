@@ -622,3 +622,65 @@ rising edge from one loop:
   event of one line.
 
 Its limits are listed in :doc:`known_issues`.
+
+FP unit bench
+-------------
+
+``tb_fpu`` (``dv/fpu``, ``make test-fpu``, part of ``make test``) tests ``ib_fpu`` alone in ftl
+(channel has no FPU), with seed 1, random initial state and a cycle watchdog (40,000,000
+cycles); it prints ``PASS fpu`` or ``FAIL fpu`` with the first mismatches. It is written from
+:doc:`fpu` and the RV32F chapter of the unprivileged ISA: of the RTL it reads the package's
+encodings and structs only. Expected results come from the reference model's RV32F arithmetic
+(``dv/model/ib_ref_fp.cpp``, integer arithmetic written from the specifications, called over
+DPI-C through ``ib_ref_fp_dpi_pkg``; its self-test is the ``fp`` group of ``make test-model``).
+The driver writes the inputs after the falling edge and samples the outputs one time unit
+later. Classes (one per file, package ``ib_fpu_tb_pkg``):
+
+* ``ib_fpu_op``: one operation, its model result and the cycles of its life;
+* ``ib_fpu_opgen``: operations (every one; the FMA group most often) and operands biased to
+  zeros, subnormals, the least and largest normals, large and small exponents, short
+  significands, infinities, quiet and signalling NaNs; per operation, operands constructed so
+  that the exact result lies on a rounding tie (an odd multiple of half an ulp of a sum; a
+  product of a small odd factor and a cofactor with 25 significant bits; a product or quotient
+  that is an odd multiple of 2^-150; k + 1/2 for the conversions to integer; odd integers of 25
+  bits for the conversions from integer), overflows, underflows, cancels or is exact. The
+  rounding mode is one of the five for the operations that round, any 3-bit value for the
+  others;
+* ``ib_fpu_sb``: the scoreboard and the chapter's commit, kill and completion model (see the
+  file header): every response matched by tag and compared with the model (result, fflags,
+  dst_int, rd); a response only for a committed, live operation, once, in completion order,
+  never before max(t + L, commit cycle), and exactly then when every earlier-completing
+  operation was answered before and no queue entry of a killed operation can be ahead;
+  ``rsp_valid_o`` and ``rsp_o`` held until taken; requests refused exactly when the completion
+  slot is reserved, the divider busy (or until the cycle after the flush that killed its
+  operation) or eight operations are in the unit (the bench counts the possible queue entries
+  of killed operations as an upper bound and does not decide in between); ``idle_o``;
+* ``ib_fpu_cov``: ``cg_fpu``, sampled for every checked response: operation x rounding mode x
+  class of a for the operations that round, class of a, b and c per operation, operation x
+  rounding mode x flags over the flag combinations each operation can raise, operation x
+  operand construction. Verilator ignores ``binsof``, so the crosses are drawn over the
+  operations whose bins can all occur; ``make test-fpu`` fails unless every bin was hit
+  (``ib_cov_report.py --check``);
+* ``ib_fpu_driver``: phases of 5,000 operations in turn: stream (a request every cycle,
+  commit at once, no stall; every other stream phase the FMA group only, which must be taken
+  every cycle), mixed (gaps, commit delays, ``rsp_ready_i`` low one cycle in six, flushes),
+  single (one operation at a time: every latency checked exactly) and stall (``rsp_ready_i``
+  low in bursts of up to 15 cycles, late commits, more flushes); a refused request is kept,
+  replaced or withdrawn; asynchronous resets in the middle of a cycle under traffic (the first
+  after 20,000 to 40,000 cycles, then every 150,000 to 300,000), after which nothing of the
+  operations in flight may answer; a drain at the end in which every live operation must
+  answer.
+
+``tb_fpu_regfile`` checks ``ib_fpu_regfile`` against an array model (three reads a cycle,
+write-through in the write cycle, registers compared after their first write); the two write
+ports never write one register in a cycle there, because the unit's assertion stops the run.
+``test-fpu-refuse`` elaborates both units in channel (Verilator lint) and requires the
+configuration error.
+
+Measured by ``make test-fpu`` (seed 1): 1,000,007 operations checked (1,050,538 accepted,
+50,484 killed by flushes, 662,786 with the exact latency checked) in 3,368,897 cycles with 16
+resets under traffic; the FMA-only stream phases had 125,003 of 125,016 cycles with a request
+taken; ``cg_fpu`` 1,300 of 1,300 bins; the simulation ran 41 s on one core (about 110 s for
+``make test-fpu`` with both builds from scratch at ``FPU_JOBS=2``). Two faults planted in
+copies of the unit's package (RNE without ties to even, a flush that kills nothing) were
+caught (:doc:`fpu`, *Development checks*).
