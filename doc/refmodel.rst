@@ -462,9 +462,10 @@ model does not execute F instructions yet. The unit tests (group ``fp``) have th
 out by hand (rounding of ties in every mode, exact zero sums, overflow per mode and sign,
 tininess after rounding on both sides of 2^-126, subnormal results, NaNs and invalid cases,
 division, square root, minimum/maximum, compares, classes, conversions at their limits) and a
-cross-check of 1,120,000 operations (FADD, FSUB, FMUL, FDIV, FSQRT, FMADD, FCVT.S.W; the
-flags of all but FMADD, whose host routine is a library function) against the host's IEEE 754
-arithmetic in RNE, RTZ, RDN and RUP (the host has no RMM).
+cross-check of 1,440,000 operations (FADD, FSUB, FMUL, FDIV, FSQRT, FMADD, FCVT.S.W; the
+flags of all but FMADD, whose host routine is a library function; FCVT.W.S and FCVT.WU.S
+against the host's rounding to an integral value and the chapter's range rules) against the
+host's IEEE 754 arithmetic in RNE, RTZ, RDN and RUP (the host has no RMM).
 
 Limits
 ------

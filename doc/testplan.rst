@@ -495,8 +495,8 @@ Units
      - run (ftl)
    * - Reference model RV32F arithmetic (``dv/model/ib_ref_fp``)
      - ``make test-model`` (group ``fp``)
-     - vectors worked out by hand from the F chapter and IEEE 754-2008; 1,120,000 operations
-       against the host's IEEE arithmetic in RNE, RTZ, RDN and RUP
+     - vectors worked out by hand from the F chapter and IEEE 754-2008; 1,440,000 operations
+       against the host's IEEE arithmetic in RNE, RTZ, RDN and RUP (RMM by the vectors only)
      - run
    * - TCM controller: SECDED encoding, banking, arbitration, read-modify-write, starvation
        counter

@@ -3,8 +3,9 @@
 // IEEE 754-2008 (rounding 4.3, exceptions 7, exact zero sums 6.3). Part 2: a cross-check against
 // the host's IEEE 754 arithmetic for the four rounding modes the host has (RNE, RTZ, RDN, RUP;
 // the host has no RMM): FADD, FSUB, FMUL, FDIV, FSQRT, FMADD and FCVT.S.W values, and the flags
-// of every one but FMADD (the host's fmaf is a library routine whose flags are not IEEE's). The
-// host is used only here, never by the model.
+// of every one but FMADD (the host's fmaf is a library routine whose flags are not IEEE's);
+// FCVT.W.S and FCVT.WU.S from the host's rounding to integral and the chapter's range rules.
+// The host is used only here, never by the model.
 #include <cfenv>
 #include <cmath>
 #include <cstdint>
@@ -298,6 +299,50 @@ uint32_t host_exec(unsigned op, uint32_t a, uint32_t b, uint32_t c) {
   return f2u(res);
 }
 
+// FCVT.W[U].S from the host's rounding to an integral value in the current mode (FE_INEXACT
+// when inexact) and the range rules of the F chapter's conversion table.
+uint32_t host_cvt_to_int(uint32_t a, bool uns, uint32_t* flags) {
+  const float x = u2f(a);
+  *flags = 0;
+  if (std::isnan(x)) {
+    *flags = kNv;
+    return uns ? 0xffffffffu : 0x7fffffffu;
+  }
+  // Rounding to integral in the current mode: below 2^23, x + 2^23 - 2^23 with the sign of x
+  // (the addition rounds, the subtraction is exact); at or above 2^23 x is an integer.
+  std::feclearexcept(FE_ALL_EXCEPT);
+  volatile float vx = x;
+  volatile float r = vx;
+  if (std::fabs(x) < 8388608.0f) {
+    volatile float c = (x < 0.0f) ? -8388608.0f : 8388608.0f;
+    volatile float t = vx + c;
+    r = t - c;
+  }
+  const bool inexact = std::fetestexcept(FE_INEXACT) != 0;
+  if (uns) {
+    if (r < 0.0f) {
+      *flags = kNv;
+      return 0;
+    }
+    if (r >= 4294967296.0f) {
+      *flags = kNv;
+      return 0xffffffffu;
+    }
+    *flags = inexact ? kNx : 0u;
+    return static_cast<uint32_t>(static_cast<double>(r));
+  }
+  if (r >= 2147483648.0f) {
+    *flags = kNv;
+    return 0x7fffffffu;
+  }
+  if (r < -2147483648.0f) {
+    *flags = kNv;
+    return 0x80000000u;
+  }
+  *flags = inexact ? kNx : 0u;
+  return static_cast<uint32_t>(static_cast<int32_t>(static_cast<double>(r)));
+}
+
 void cross_check_host() {
   static const unsigned kOps[] = {kFadd, kFsub, kFmul, kFdiv, kFsqrt, kFmadd, kFcvtSW};
   static const int kHostRm[] = {FE_TONEAREST, FE_TOWARDZERO, FE_DOWNWARD, FE_UPWARD};
@@ -324,6 +369,26 @@ void cross_check_host() {
             std::printf("host mismatch %s rm %u a %08x b %08x c %08x: model %08x/%02x host "
                         "%08x/%02x\n",
                         fp_op_name(op), rm, a, b, c, m.value, m.flags, hv, hf);
+          }
+        }
+      }
+    }
+  }
+  for (unsigned rm = 0; rm < 4; ++rm) {
+    for (unsigned op : {static_cast<unsigned>(kFcvtWS), static_cast<unsigned>(kFcvtWuS)}) {
+      for (int i = 0; i < 40000; ++i) {
+        uint32_t a = pick_operand();
+        if (i & 1) a = (a & 0x807fffffu) | ((118u + (rnd32() % 42u)) << 23);  // 2^-9 .. 2^32
+        std::fesetround(kHostRm[rm]);
+        uint32_t hf = 0;
+        const uint32_t hv = host_cvt_to_int(a, op == kFcvtWuS, &hf);
+        std::fesetround(saved);
+        const FpResult m = fp_exec(op, rm, a, 0, 0);
+        ++checked;
+        if (m.value != hv || m.flags != hf) {
+          if (++bad <= 10) {
+            std::printf("host mismatch %s rm %u a %08x: model %08x/%02x host %08x/%02x\n",
+                        fp_op_name(op), rm, a, m.value, m.flags, hv, hf);
           }
         }
       }
