@@ -140,8 +140,7 @@ Floating-point unit
   decides refusals exactly only where the bench can count the unit's contents: while a queue
   entry of a killed operation may still be present (it counts until it reaches the head) the
   bench accepts either answer when the count is between its bounds, and it checks the exact
-  latency only for responses no such entry can precede. How often the eight-operation limit
-  was reached is not counted.
+  latency only for responses no such entry can precede.
   ``tb_fpu_regfile`` never writes one register from both ports in a cycle (port 1 over port 0
   is not run: the unit's assertion stops the run). The rounding-tie constructions are counted
   by construction (``cp_opkind``), not by looking at the exact result. The bench was run

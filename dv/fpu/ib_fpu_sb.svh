@@ -34,6 +34,7 @@ class ib_fpu_sb;
   longint n_killed;
   longint n_exact;
   longint n_refused;
+  longint n_full;  // requests refused with eight live operations in the unit
 
   function new();
     cov = new();
@@ -110,6 +111,7 @@ class ib_fpu_sb;
               ));
       end
       if (!req_ready) n_refused++;
+      if (!req_ready && lower >= FpuMaxOut) n_full++;
     end
     // idle_o (registered): outstanding operations at the start of the cycle
     if (live.size() != 0 && idle) begin

@@ -43,6 +43,8 @@ module tb_fpu;
              drv.sb.n_checked, drv.sb.n_accepted, drv.sb.n_killed, drv.sb.n_exact);
     $display("fpu: %0d cycles, %0d resets under traffic, FMA stream %0d of %0d cycles taken",
              drv.now, drv.n_resets, drv.stream_acc, drv.stream_cycles);
+    $display("fpu: %0d requests refused, %0d of them with eight operations in the unit",
+             drv.sb.n_refused, drv.sb.n_full);
     if (drv.sb.errors == 0 && drv.sb.n_checked >= n_ops && drv.sb.n_exact > 0 &&
         drv.n_resets > 0) begin
       $display("PASS fpu");
