@@ -682,7 +682,8 @@ Measured by ``make test-fpu`` (seed 1): 1,000,007 operations checked (1,050,538 
 resets under traffic; the FMA-only stream phases had 125,003 of 125,016 cycles with a request
 taken; 756,228 requests refused, 442,766 of them with eight operations in the unit; ``cg_fpu``
 1,300 of 1,300 bins; the simulation ran 42 s on one core (``make test-fpu`` 46 s with
-the benches built, about 110 s with both builds from scratch at ``FPU_JOBS=2``). Seed 2, run
-once by hand with the same build: 1,000,007 operations checked, passed. Two faults planted in
+the benches built, about 110 s with both builds from scratch at ``FPU_JOBS=2``). Seeds 2 and 3,
+run once by hand (a build without the refusal counter, otherwise the same): 1,000,007
+operations checked each, passed. Two faults planted in
 copies of the unit's package (RNE without ties to even, a flush that kills nothing) were
 caught (:doc:`fpu`, *Development checks*).
