@@ -438,8 +438,9 @@ RV32F arithmetic. Run on this source (ftl, seed 1): 1,000,007 operations checked
 model (result, flags, destination kind, rd), 1,050,538 accepted, 50,484 killed by flushes,
 662,786 with the latency of the table checked exactly, 16 resets under traffic, 3,368,897
 cycles; in the FMA-only stream phases a request was taken in 125,003 of 125,016 cycles;
-442,766 refusals with eight operations in the unit; no
-mismatch, every bin of the bench's covergroup hit (1,300 of 1,300). ``ib_fpu_regfile``:
+442,766 refusals with eight operations in the unit; 117,148 results rounded from an exact tie
+(every operation that can meet one, in every rounding mode); no mismatch, every bin of the
+bench's covergroup hit (1,372 of 1,372). ``ib_fpu_regfile``:
 599,920 reads against an array model (129,579 of them write-through), passed. In channel both
 units stop elaboration with their configuration error (Verilator). Port 1 over port 0 of the
 register file was not run (the assertion stops the run). Two faults planted in copies of

@@ -142,8 +142,7 @@ Floating-point unit
   bench accepts either answer when the count is between its bounds, and it checks the exact
   latency only for responses no such entry can precede.
   ``tb_fpu_regfile`` never writes one register from both ports in a cycle (port 1 over port 0
-  is not run: the unit's assertion stops the run). The rounding-tie constructions are counted
-  by construction (``cp_opkind``), not by looking at the exact result. The bench was run
+  is not run: the unit's assertion stops the run). The bench was run
   against two planted faults only (:doc:`fpu`), not against the mutants stage.
 * The reference model's RV32F arithmetic was cross-checked with the host in four rounding
   modes (RMM only against hand-derived vectors); FMADD's flags only against hand-derived

@@ -506,4 +506,4 @@ The RVC encodings were checked against the GNU assembler. The same binary runs t
 of the instruction-trace decoder, its filter model and the stream comparison on hand-made packet
 sequences (``test_trace.cpp``, written from :doc:`trace`). The binary prints
 ``N passed, N failed`` last and exits non-zero on a failure; at the time of writing it reports
-717 passed, 0 failed.
+724 passed, 0 failed.

@@ -658,7 +658,9 @@ later. Classes (one per file, package ``ib_fpu_tb_pkg``):
 * ``ib_fpu_cov``: ``cg_fpu``, sampled for every checked response: operation x rounding mode x
   class of a for the operations that round, class of a, b and c per operation, operation x
   rounding mode x flags over the flag combinations each operation can raise, operation x
-  operand construction. Verilator ignores ``binsof``, so the crosses are drawn over the
+  operand construction, operation x rounding mode for results the model rounded from an
+  exact tie (the model reports ties through ``ib_ref_fp_last_tie``). Verilator ignores
+  ``binsof``, so the crosses are drawn over the
   operations whose bins can all occur; ``make test-fpu`` fails unless every bin was hit
   (``ib_cov_report.py --check``);
 * ``ib_fpu_driver``: phases of 5,000 operations in turn: stream (a request every cycle,
@@ -680,10 +682,10 @@ configuration error.
 Measured by ``make test-fpu`` (seed 1): 1,000,007 operations checked (1,050,538 accepted,
 50,484 killed by flushes, 662,786 with the exact latency checked) in 3,368,897 cycles with 16
 resets under traffic; the FMA-only stream phases had 125,003 of 125,016 cycles with a request
-taken; 756,228 requests refused, 442,766 of them with eight operations in the unit; ``cg_fpu``
-1,300 of 1,300 bins; the simulation ran 42 s on one core (``make test-fpu`` 46 s with
-the benches built, about 110 s with both builds from scratch at ``FPU_JOBS=2``). Seeds 2 and 3,
-run once by hand (a build without the refusal counter, otherwise the same): 1,000,007
-operations checked each, passed. Two faults planted in
+taken; 756,228 requests refused, 442,766 of them with eight operations in the unit; 117,148
+checked results rounded from an exact tie; ``cg_fpu`` 1,372 of 1,372 bins; the simulation ran
+44 s on one core (``make test-fpu`` 110 s with both builds from scratch at ``FPU_JOBS=2``).
+Seeds 2 and 3, run once by hand on an earlier build of the bench (without the refusal and tie
+counters and the tie cross, otherwise the same): 1,000,007 operations checked each, passed. Two faults planted in
 copies of the unit's package (RNE without ties to even, a flush that kills nothing) were
 caught (:doc:`fpu`, *Development checks*).

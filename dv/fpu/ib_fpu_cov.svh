@@ -12,8 +12,11 @@
 //    x_i2f_rm_flags, x_cmp_flags: operation x rounding mode x the flag combinations it can
 //    raise (none, NX, UF+NX, OF+NX, NV, DZ; a sum never underflows inexactly: its tiny results
 //    are exact)
-//  - x_op_kind:     operation x operand construction (random, tie, overflow, underflow,
+//  - cp_opkind:     operation x operand construction (random, tie, overflow, underflow,
 //                   cancellation, exact) as the generator builds them for that operation
+//  - x_tie_rm:      operation x rounding mode for results the reference model rounded from an
+//                   exact tie (FMA group, FDIV at the subnormal position, conversions; a
+//                   square root is never a tie)
 class ib_fpu_cov;
   int op_rnd;
   int op_misc;
@@ -32,6 +35,7 @@ class ib_fpu_cov;
   int cls_c;
   int flags;
   int opkind;
+  int op_tie;
 
   covergroup cg_fpu;
     cp_op_rnd: coverpoint op_rnd {bins o[] = {[0 : 8], 20, 21};}
@@ -71,6 +75,8 @@ class ib_fpu_cov;
                   58, 59, 61, 64, 69, 160, 161, 162, 163, 165, 168, 169, 170, 171, 173, 176,
                   177, 178, 181, 184, 185, 186, 189};
     }
+    cp_op_tie: coverpoint op_tie {bins o[] = {[0 : 7], [20 : 23]};}
+    x_tie_rm: cross cp_op_tie, cp_rm;
     x_rnd_rm_cls: cross cp_op_rnd, cp_rm, cp_cls_a;
     x_misc_cls: cross cp_op_misc, cp_cls_a;
     x_op_cls_b: cross cp_op_two, cp_cls_b;
@@ -111,6 +117,7 @@ class ib_fpu_cov;
     cls_c    = int'(class_bit(o.req.c));
     flags    = int'(o.exp_flags);
     opkind   = op * 8 + o.kind;
+    op_tie   = (o.exp_tie && (op <= 7 || (op >= 20 && op <= 23))) ? op : -1;
     cg_fpu.sample();
   endfunction
 

@@ -6,6 +6,7 @@ class ib_fpu_op;
   bit [31:0] exp_result;  // reference model (dv/model, ib_ref_fp)
   bit [4:0] exp_flags;
   bit exp_dst_int;
+  bit exp_tie;  // the model rounded a tie (coverage)
   longint t_acc;  // cycle of acceptance
   longint t_done;  // t_acc + latency: completion cycle
   longint t_cmt = -1;  // cycle of commit_i for it
@@ -24,6 +25,7 @@ class ib_fpu_op;
     exp_result  = ib_ref_fp_exec(int'(r.op), int'(r.rm), r.a, r.b, r.c, fl, di);
     exp_flags   = fl[4:0];
     exp_dst_int = di[0];
+    exp_tie     = ib_ref_fp_last_tie() != 0;
   endfunction
 
   static function int latency(ib_fpu_op_e op);

@@ -34,6 +34,7 @@ class ib_fpu_sb;
   longint n_killed;
   longint n_exact;
   longint n_refused;
+  longint n_tie;  // checked results the model rounded from a tie
   longint n_full;  // requests refused with eight live operations in the unit
 
   function new();
@@ -262,6 +263,7 @@ class ib_fpu_sb;
     tag_busy[o.req.tag] = 1'b0;
     last_take           = now;
     n_checked++;
+    if (o.exp_tie) n_tie++;
     cov.sample(o);
   endfunction
 endclass : ib_fpu_sb

@@ -45,6 +45,7 @@ module tb_fpu;
              drv.now, drv.n_resets, drv.stream_acc, drv.stream_cycles);
     $display("fpu: %0d requests refused, %0d of them with eight operations in the unit",
              drv.sb.n_refused, drv.sb.n_full);
+    $display("fpu: %0d checked results rounded from an exact tie", drv.sb.n_tie);
     if (drv.sb.errors == 0 && drv.sb.n_checked >= n_ops && drv.sb.n_exact > 0 &&
         drv.n_resets > 0) begin
       $display("PASS fpu");

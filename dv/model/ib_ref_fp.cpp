@@ -10,6 +10,10 @@ namespace {
 
 using u128 = unsigned __int128;
 
+// The last rounding of the last operation was a tie (guard bit set, nothing below it): for
+// the bench's coverage only, no effect on results.
+bool g_tie = false;
+
 constexpr uint32_t kSign = 0x80000000u;
 constexpr uint32_t kInf = 0x7f800000u;
 constexpr uint32_t kMaxFinite = 0x7f7fffffu;
@@ -92,6 +96,7 @@ uint64_t shr_round(uint64_t sig, int k, bool sign, unsigned rm, bool* inexact) {
     s = sig != 0;
   }
   *inexact = g || s;
+  g_tie = g && !s;
   return kept + (round_inc(rm, sign, (kept & 1u) != 0, g, s) ? 1u : 0u);
 }
 
@@ -381,6 +386,7 @@ FpResult fcvt_to_int(uint32_t a, unsigned rm, bool uns) {
   if (out) {
     r.value = s ? neg_sat : pos_sat;
     r.flags = kNv;
+    g_tie = false;
     return r;
   }
   const uint32_t m32 = static_cast<uint32_t>(mag);
@@ -450,6 +456,7 @@ unsigned fp_class_bit(uint32_t x) {
 FpResult fp_exec(unsigned op, unsigned rm, uint32_t a, uint32_t b, uint32_t c) {
   constexpr uint32_t kOne = 0x3f800000u;
   FpResult r;
+  g_tie = false;
   switch (op) {
     case kFmadd:
       return fma_core(a, b, c, false, false, true, rm);
@@ -512,6 +519,8 @@ FpResult fp_exec(unsigned op, unsigned rm, uint32_t a, uint32_t b, uint32_t c) {
   }
 }
 
+bool fp_last_tie() { return g_tie; }
+
 const char* fp_op_name(unsigned op) {
   static const char* const kNames[kNumOps] = {
       "FMADD",   "FMSUB",   "FNMSUB",  "FNMADD", "FADD",     "FSUB",      "FMUL",      "FDIV",
@@ -531,3 +540,6 @@ extern "C" unsigned int ib_ref_fp_exec(unsigned int op, unsigned int rm, unsigne
   *dst_int = r.dst_int ? 1u : 0u;
   return r.value;
 }
+
+// DPI-C: 1 when the delivered result of the last ib_ref_fp_exec was rounded from a tie.
+extern "C" unsigned int ib_ref_fp_last_tie() { return ibfp::fp_last_tie() ? 1u : 0u; }

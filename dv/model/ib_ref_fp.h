@@ -65,6 +65,10 @@ unsigned fp_class_bit(uint32_t x);
 
 const char* fp_op_name(unsigned op);
 
+// The delivered result of the last fp_exec was rounded from an exact value halfway between two
+// neighbours (for coverage).
+bool fp_last_tie();
+
 }  // namespace ibfp
 
 #endif  // IB_REF_FP_H

@@ -14,4 +14,7 @@ package ib_ref_fp_dpi_pkg;
     output int unsigned dst_int
   );
 
+  // 1 when the result of the last ib_ref_fp_exec was rounded from a tie (coverage only).
+  import "DPI-C" function int unsigned ib_ref_fp_last_tie();
+
 endpackage : ib_ref_fp_dpi_pkg

@@ -400,9 +400,22 @@ void cross_check_host() {
 
 }  // namespace
 
+void check_tie(unsigned op, unsigned rm, uint32_t a, uint32_t b, bool tie, const char* what) {
+  Vec t(std::string("tie indicator ") + what);
+  fp_exec(op, rm, a, b, 0);
+  t.eq("tie", fp_last_tie(), tie);
+}
+
 void test_fp() {
   begin_group("fp");
   for (const FpVec& v : kVecs) check_vec(v);
+  check_tie(kFadd, kRne, kOne, 0x33800000u, true, "1 + 2^-24");
+  check_tie(kFadd, kRne, kOne, 0x33000000u, false, "1 + 2^-25");
+  check_tie(kFadd, kRne, kOne, kOne, false, "1 + 1");
+  check_tie(kFmul, kRne, 0x3f7fffffu, kMinN, true, "subnormal position");
+  check_tie(kFcvtWS, kRne, 0x40200000u, 0, true, "2.5 to integer");
+  check_tie(kFcvtWS, kRne, 0x4f000000u, 0, false, "2^31 (out of range)");
+  check_tie(kFsgnj, kRne, kOne, 0x33800000u, false, "after a non-rounding operation");
   cross_check_host();
 }
 
