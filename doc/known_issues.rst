@@ -142,7 +142,10 @@ Floating-point unit
   bench accepts either answer when the count is between its bounds, and it checks the exact
   latency only for responses no such entry can precede.
   ``tb_fpu_regfile`` never writes one register from both ports in a cycle (port 1 over port 0
-  is not run: the unit's assertion stops the run). The bench was run
+  is not run: the unit's assertion stops the run). ``cg_fpu`` crosses the operation with the
+  rounding mode and the operand class, and the operation with the rounding mode and the flags,
+  not all four at once (most bins of a four-way cross cannot occur and Verilator ignores
+  ``binsof``, so they could not be excluded). The bench was run
   against two planted faults only (:doc:`fpu`), not against the mutants stage.
 * The reference model's RV32F arithmetic was cross-checked with the host in four rounding
   modes (RMM only against hand-derived vectors); FMADD's flags only against hand-derived
