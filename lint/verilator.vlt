@@ -27,6 +27,7 @@ lint_off -rule PINCONNECTEMPTY -file "*rtl/top/ib_complex.sv"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/top/ib_top.sv"
 // The split-lock package is read with the whole file list; ib_top uses none of it.
 lint_off -rule UNUSEDPARAM -file "*rtl/lockstep/ib_ls_pkg.sv"
-// The checker complex of ib_top_ls takes its resets from the lockstep unit's delay line (flops
-// of the main's synchronized resets), by design.
-lint_off -rule SYNCASYNCNET -file "*rtl/top/ib_complex.sv" -match "*g_core*u_complex.rst_*"
+// The core complex of ib_top_ls takes its resets in the struct of its inputs (ib_ls_core): the
+// shell's synchronized resets, or in lock mode the lockstep unit's delayed ones, by design.
+lint_off -rule SYNCASYNCNET -file "*rtl/top/ib_complex.sv" -match "*g_core*u_core.u_complex.rst_*"
+lint_off -rule SYNCASYNCNET -file "*rtl/lockstep/ib_ls_core.sv" -match "*u_core.cplx_in_i*"

@@ -1,33 +1,40 @@
 // ib_ls_ctrl: control of the lockstep unit: mode, compare enable, comparator self-test, sticky
 //   error and status, the fatal event and the lockstep register page.
-// Function: lock_o holds ls_lock_i as sampled while rst_ni is low (and in the first cycle after
-//   its release). In lock mode the comparators are enabled Depth + 1 cycles after the release
+// Function: lock_o is ls_lock_i while rst_ni is low (combinational: known from the assertion of
+//   the reset, without a clock) and, after the release, the value registered in the reset's
+//   last cycle. In lock mode the comparators are enabled Depth + 1 cycles after the release
 //   (the delay lines then hold only values from after it); a registered mismatch of a group sets
 //   ERR and the group's status bit (sticky until reset) and sends one fatal event. Self-test, at
-//   the enable and on a write of LS_CTRL bit 0 by the main complex: the groups in turn get a
-//   forced difference for one cycle each; a group that flags it is recorded in SEEN, one that
-//   does not fails the self-test (FAIL and ERR). The forced group's flag is not a mismatch.
-// Latency: registered flag (mis_q_i) to err_o and to the event pulse: one cycle. Self-test:
-//   LsGroups + 1 cycles from its start to DONE.
+//   the enable and on a write of LS_CTRL bit 0 by the main complex: in cycle b (0 .. CmpW - 1)
+//   bit b of every group at least b + 1 bits wide is forced, all groups in parallel; a group
+//   that flags each of its forced cycles is recorded in SEEN, one that misses one fails the
+//   self-test (FAIL and ERR). A forced group's flag is not a mismatch; the groups narrower than
+//   b + 1 bits compare in cycle b.
+// Latency: lock_o combinational from ls_lock_i in reset; registered flag (mis_q_i) to err_o and
+//   to the event pulse: one cycle. Self-test: CmpW + 1 cycles from its first forced cycle to
+//   its last check (DONE one cycle later).
 // Handshakes: reg_valid_i[c] is a one-cycle page access of complex c answered in the same cycle
 //   (reg_rsp_o[c] combinational from registers); err_valid_o is a one-cycle event.
 module ib_ls_ctrl
   import ib_pkg::*;
   import ib_ls_pkg::*;
 #(
-    parameter int unsigned Depth     = 2,
-    parameter type         reg_req_t = ib_reg_req_t,
-    parameter type         reg_rsp_t = ib_reg_rsp_t
+    parameter int unsigned Depth = 2,
+    parameter int unsigned CmpW = LsCmpW,  // widest group
+    parameter logic [LsGroups-1:0][LsGwW-1:0] GroupW = LsGroupW,  // group widths
+    parameter type reg_req_t = ib_reg_req_t,
+    parameter type reg_rsp_t = ib_reg_rsp_t,
+    localparam int unsigned BitW = (CmpW > 1) ? $clog2(CmpW) : 1
 ) (
     input  logic                         clk_i,
     input  logic                         rst_ni,       // main complex's core reset
     // Mode
     input  logic                         ls_lock_i,    // static, sampled in reset
     output logic                         lock_o,
-    output logic                         filled_o,     // delay lines full since the reset
     // Comparators
     output logic                         cmp_en_o,
     output logic          [LsGroups-1:0] force_o,      // self-test difference, this cycle
+    output logic          [    BitW-1:0] force_bit_o,  // its bit position
     input  logic          [LsGroups-1:0] mis_q_i,      // registered flags (last cycle)
     // Error outputs
     output logic                         err_o,        // sticky mismatch or self-test failure
@@ -39,7 +46,6 @@ module ib_ls_ctrl
     output reg_rsp_t      [         1:0] reg_rsp_o
 );
 
-  localparam int unsigned GrpW = $clog2(LsGroups);
   localparam int unsigned FillW = $clog2(Depth + 2);
 
   if (Depth < 1 || Depth > 255) begin : g_chk_depth
@@ -48,9 +54,17 @@ module ib_ls_ctrl
   if (LsGroups != 8) begin : g_chk_groups
     $error("ib_ls_ctrl: the status fields hold 8 groups");
   end
+  if (CmpW < 1 || CmpW > 65535 || BitW > LsGwW) begin : g_chk_cmp_w
+    $error("ib_ls_ctrl: CmpW must be 1..65535");
+  end
+  for (genvar g = 0; g < LsGroups; g++) begin : g_chk_group_w
+    if (GroupW[g] < 1 || 32'(GroupW[g]) > CmpW) begin : g_chk
+      $error("ib_ls_ctrl: a group width must be 1..CmpW");
+    end
+  end
 
   // ---------------------------------------------------------------------------------------------
-  // Mode: sampled while in reset
+  // Mode: the strap itself while in reset, the value registered in the reset afterwards
   // ---------------------------------------------------------------------------------------------
   logic run_q;  // out of reset for a cycle or more
   logic lock_q;
@@ -70,7 +84,12 @@ module ib_ls_ctrl
     end
   end
 
-  assign lock_o = lock_q;
+  // lock_q is loaded in every cycle of the reset (the synchronized reset lasts two or more
+  // clock edges after the release of the port), so it is known when run_q rises; before that,
+  // and whenever rst_ni is low (also before run_q has seen its reset at power-up), the strap
+  // gives the mode, so the checker complex's reset and port set 1's outputs are known from the
+  // assertion of the reset on, before the first clock edge.
+  assign lock_o = (rst_ni && run_q) ? lock_q : ls_lock_i;
 
   // ---------------------------------------------------------------------------------------------
   // Compare enable
@@ -89,57 +108,74 @@ module ib_ls_ctrl
       if (!filled) begin
         fill_q <= fill_q + 1'b1;
       end
-      en_q <= filled && lock_q;
+      en_q <= filled && lock_o;
     end
   end
 
   assign cmp_en_o = en_q;
-  assign filled_o = filled;
 
   // ---------------------------------------------------------------------------------------------
-  // Self-test
+  // Self-test: bit position b forced in every group wider than b, b = 0 .. CmpW - 1
   // ---------------------------------------------------------------------------------------------
   logic                st_auto_q;  // the self-test of the reset release is still to run
-  logic                st_busy_q;  // forcing groups
-  logic [    GrpW-1:0] st_grp_q;  // group forced this cycle
+  logic                st_busy_q;  // forcing
+  logic [    BitW-1:0] st_bit_q;  // bit position forced this cycle
   logic                st_req;  // LS_CTRL bit 0 written by the main complex
   logic                st_start;
   logic                st_last;
-  logic [LsGroups-1:0] st_chk_q;  // group forced in the last cycle: its flag is checked now
+  logic [LsGroups-1:0] st_chk_q;  // groups forced in the last cycle: their flags are checked now
+  logic                st_chk_busy_q;  // a forced cycle was the last cycle
+  logic                st_chk_first_q;  // ... and it was bit position 0
+  logic                st_chk_last_q;  // ... and it was the last bit position
   logic [LsGroups-1:0] st_seen_q;
   logic                st_done_q;
-  logic                st_fail;  // the checked group did not flag its forced difference
+  logic                st_fail;  // a checked group did not flag its forced difference
 
-  assign st_start = en_q && !st_busy_q && !(|st_chk_q) && (st_auto_q || st_req);
-  assign st_last  = st_busy_q && (st_grp_q == GrpW'(LsGroups - 1));
+  assign st_start = en_q && !st_busy_q && !st_chk_busy_q && (st_auto_q || st_req);
+  assign st_last  = st_busy_q && (st_bit_q == BitW'(CmpW - 1));
   assign st_fail  = |(st_chk_q & ~mis_q_i);
 
   always_comb begin
-    force_o = '0;
-    if (st_busy_q) begin
-      force_o[st_grp_q] = 1'b1;
+    for (int unsigned g = 0; g < LsGroups; g++) begin
+      force_o[g] = st_busy_q && (LsGwW'(st_bit_q) < GroupW[g]);
     end
   end
+
+  assign force_bit_o = st_bit_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       st_auto_q <= 1'b1;
       st_busy_q <= 1'b0;
-      st_grp_q  <= '0;
-      st_chk_q  <= '0;
+      st_bit_q  <= '0;
     end else begin
-      st_chk_q <= force_o;
       if (st_start) begin
         st_auto_q <= 1'b0;
         st_busy_q <= 1'b1;
-        st_grp_q  <= '0;
+        st_bit_q  <= '0;
       end else if (st_busy_q) begin
         st_busy_q <= !st_last;
-        st_grp_q  <= st_grp_q + 1'b1;
+        st_bit_q  <= st_last ? '0 : st_bit_q + 1'b1;
       end
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      st_chk_q       <= '0;
+      st_chk_busy_q  <= 1'b0;
+      st_chk_first_q <= 1'b0;
+      st_chk_last_q  <= 1'b0;
+    end else begin
+      st_chk_q       <= force_o;
+      st_chk_busy_q  <= st_busy_q;
+      st_chk_first_q <= st_busy_q && (st_bit_q == '0);
+      st_chk_last_q  <= st_last;
+    end
+  end
+
+  // SEEN: a group is seen when it flagged every one of its forced cycles; it is cleared at the
+  // start and set by its check of bit 0.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       st_seen_q <= '0;
@@ -148,9 +184,13 @@ module ib_ls_ctrl
       if (st_start) begin
         st_seen_q <= '0;
       end else begin
-        st_seen_q <= st_seen_q | (st_chk_q & mis_q_i);
+        for (int unsigned g = 0; g < LsGroups; g++) begin
+          if (st_chk_q[g]) begin
+            st_seen_q[g] <= mis_q_i[g] && (st_chk_first_q || st_seen_q[g]);
+          end
+        end
       end
-      if (st_chk_q[LsGroups-1]) begin
+      if (st_chk_last_q) begin
         st_done_q <= 1'b1;
       end
     end
@@ -211,9 +251,9 @@ module ib_ls_ctrl
 
   always_comb begin
     status                        = '0;
-    status[LsStLock]              = lock_q;
+    status[LsStLock]              = lock_o;
     status[LsStErr]               = err_q;
-    status[LsStBusy]              = st_busy_q || (|st_chk_q);
+    status[LsStBusy]              = st_busy_q || st_chk_busy_q;
     status[LsStDone]              = st_done_q;
     status[LsStFail]              = fail_q;
     status[LsStErrGrp+:LsGroups]  = grp_q;
@@ -233,7 +273,7 @@ module ib_ls_ctrl
       unique case (reg_req_i[c].offset)
         LS_STATUS: reg_rsp_o[c].rdata = status;
         LS_CTRL:   reg_rsp_o[c].rdata = '0;
-        LS_INFO:   reg_rsp_o[c].rdata = {16'h0, 8'(LsGroups), 8'(Depth)};
+        LS_INFO:   reg_rsp_o[c].rdata = {16'(CmpW + 1), 8'(LsGroups), 8'(Depth)};
         default:   reg_rsp_o[c].err = 1'b1;
       endcase
     end
@@ -249,12 +289,13 @@ module ib_ls_ctrl
   // One event per reset.
   a_one_event :
   assert property (@(posedge clk_i) disable iff (!rst_ni) err_valid_o |=> !err_valid_o);
-  // The self-test forces one group at a time, only while comparing.
-  a_force_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(force_o));
+  // The self-test forces only while comparing, and a bit position inside each forced group.
   a_force_enabled :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (|force_o) |-> en_q);
   // The mode is static after reset.
+  // A self-test ends with its last check; DONE follows.
+  a_st_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) st_chk_last_q |=> st_done_q);
   a_lock_static :
   assert property (@(posedge clk_i) disable iff (!rst_ni) run_q |-> (ls_lock_i == lock_q))
   else $error("ib_ls_ctrl: ls_lock_i changed outside reset");

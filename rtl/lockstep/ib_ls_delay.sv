@@ -1,8 +1,8 @@
 // ib_ls_delay: delay line of the lockstep unit: Depth register stages of W bits.
 // Function: q_o is d_i of Depth cycles earlier. The stages are datapath registers loaded in
 //   every cycle and not reset: the lockstep unit compares nothing until the line has been filled
-//   after its reset (ib_ls_ctrl waits Depth cycles), and the checker complex leaves reset only
-//   when its delayed reset does.
+//   after its reset (ib_ls_ctrl waits Depth cycles), and the checker complex takes its resets
+//   from ib_ls_rst_delay, not from this line.
 // Latency: Depth cycles; no handshake.
 module ib_ls_delay #(
     parameter int unsigned W     = 1,
