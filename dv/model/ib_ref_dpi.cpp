@@ -1,6 +1,8 @@
 // ib_ref_dpi.cpp: DPI-C functions of the reference model (declared in ib_ref_dpi_pkg.sv).
-// One model instance per simulation; it is created with the ftl configuration on first use and
-// reconfigured by ib_ref_init. Argument types follow the SystemVerilog DPI mapping: int unsigned
+// One model instance per hart (kInstances; the split-lock pair has two harts): ib_ref_select
+// chooses the instance that every following call addresses (instance 0 until it is called).
+// An instance is created with the ftl configuration on first use and reconfigured by
+// ib_ref_init. Argument types follow the SystemVerilog DPI mapping: int unsigned
 // is unsigned int, byte unsigned is unsigned char, longint unsigned is unsigned long long and a
 // string result is a const char * that stays valid until the next call of ib_ref_check.
 #include <memory>
@@ -9,16 +11,25 @@
 
 namespace {
 
-std::unique_ptr<ibref::IbRef> g_ref;
+constexpr unsigned kInstances = 2;
+std::unique_ptr<ibref::IbRef> g_ref[kInstances];
+unsigned g_cur = 0;
 
 ibref::IbRef& ref() {
-  if (!g_ref) g_ref.reset(new ibref::IbRef(0));
-  return *g_ref;
+  if (!g_ref[g_cur]) g_ref[g_cur].reset(new ibref::IbRef(0));
+  return *g_ref[g_cur];
 }
 
 }  // namespace
 
 extern "C" {
+
+// Instance handle: returns 0, or -1 (and keeps the current instance) when inst is out of range.
+int ib_ref_select(unsigned int inst) {
+  if (inst >= kInstances) return -1;
+  g_cur = inst;
+  return 0;
+}
 
 void ib_ref_init(int cfg_id) { ref().init(cfg_id); }
 

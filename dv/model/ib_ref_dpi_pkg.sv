@@ -5,6 +5,9 @@
 // mismatch; ib_ref_last_error() describes it. doc/refmodel.rst gives the full contract.
 package ib_ref_dpi_pkg;
 
+  // Instance handle: the model instance (0 or 1, one per hart) that every following call
+  // addresses; instance 0 until it is called. Returns 0, or -1 for an instance out of range.
+  import "DPI-C" function int ib_ref_select(input int unsigned inst);
   // Selects the configuration and resets the model: 0 = ftl, 1 = channel.
   import "DPI-C" function void ib_ref_init(input int cfg_id);
   // Architectural reset: pc = boot_pc, M-mode, CSR reset values; memory is kept.

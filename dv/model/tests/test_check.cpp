@@ -6,6 +6,7 @@
 #include "ib_ref_test.h"
 
 extern "C" {
+int ib_ref_select(unsigned int inst);
 void ib_ref_init(int cfg_id);
 void ib_ref_reset(unsigned int boot_pc, unsigned int hart_id);
 void ib_ref_mem_write8(unsigned int addr, unsigned char data);
@@ -527,6 +528,26 @@ void dpi() {
     ib_ref_set_irq(0, 0, 0);
     ib_ref_dma_write8(kDtcm + 3, 0xab);
     v.eq("byte", ib_ref_mem_read8(kDtcm + 3), 0xab);
+  }
+  {
+    Vec v("DPI: two instances (one per hart) keep their own state");
+    v.eq("select 1", ib_ref_select(1), 0);
+    ib_ref_init(0);
+    ib_ref_reset(0x100, 1);
+    ib_ref_mem_write8(kDtcm, 0x11);
+    v.eq("select 0", ib_ref_select(0), 0);
+    ib_ref_init(0);
+    ib_ref_reset(0x200, 0);
+    ib_ref_mem_write8(kDtcm, 0x22);
+    v.eq("pc 0", ib_ref_get_pc(), 0x200);
+    v.eq("byte 0", ib_ref_mem_read8(kDtcm), 0x22);
+    v.eq("select 1 again", ib_ref_select(1), 0);
+    v.eq("pc 1", ib_ref_get_pc(), 0x100);
+    v.eq("byte 1", ib_ref_mem_read8(kDtcm), 0x11);
+    v.truth("out of range refused", ib_ref_select(2) == -1);
+    v.eq("still 1", ib_ref_get_pc(), 0x100);
+    v.eq("back to 0", ib_ref_select(0), 0);
+    v.eq("pc 0 again", ib_ref_get_pc(), 0x200);
   }
   {
     Vec v("DPI: an unknown configuration makes every check fail");
