@@ -52,6 +52,8 @@ TB_CLASS_PROGS := periph_timeout lr_sc_dma irq_lat ecc scrub fault_periph fault_
                   fault_inject fault_axi_i fault_rwdt_wfi fault_inj_dc dbg_absreg dbg_absmem \
                   dbg_trig dbg_run trace_mix trace_local
 TB_CLASS_PROGS += fault_multi scrub_starve
+# ls_selftest reads the lockstep page: it runs in the lockstep build only (TB_LS_TESTS).
+TB_CLASS_PROGS += ls_selftest
 TB_PROG_TESTS := $(addprefix prog:,$(filter-out $(TB_CLASS_PROGS),$(TB_PROGS)))
 # D-cache, uncached and device paths, AXI4 data master (programs dc_* run under their classes).
 TB_DC_TESTS := dc_rand dc_maint dc_evict dc_resv dc_perf dc_ftl_ipc dc_err dc_reset dc_envcfg \
@@ -230,11 +232,9 @@ TB_RESULTS := $(foreach c,$(TB_CONFIGS),$(foreach t,$(TB_TESTS),\
 # failing test that passes is reported so that the list is brought up to date.
 # trace_filter (both configurations): the first trace window ends before the program's end (the
 # filter model and the unit disagree; not analysed). axi-branch_perf (ftl): the worst single
-# mispredict costs five cycles (the taken bnez whose target is in slot 1 of its pair).
-# ls-channel dbg_halt:c_mix: an assertion of the checker complex's trace FIFO at the first clock
-# edge (its reset comes through the lockstep delay line). All in doc/known_issues.rst.
-TB_KNOWN_FAIL ?= ftl trace_filter-trace_mix channel trace_filter-trace_mix ftl axi-branch_perf \
-                 ls-channel dbg_halt-c_mix
+# mispredict costs five cycles (the taken bnez whose target is in slot 1 of its pair). All in
+# doc/known_issues.rst.
+TB_KNOWN_FAIL ?= ftl trace_filter-trace_mix channel trace_filter-trace_mix ftl axi-branch_perf
 
 .PHONY: test-top
 test-top: $(foreach c,$(TB_CONFIGS),test-top-cov-$(c)) test-top-spike test-top-agents
@@ -290,11 +290,12 @@ cov-top:
 # Split-lock pair: the testbench top ib_tb built with IB_TB_LS runs ib_top_ls in lock mode behind
 # ib_tb_ls_wrap (port set 0 on the agents). Each test of TB_LS_TESTS runs with the checks it has
 # on ib_top plus ib_ls_checker (no mismatch, self-test after every reset); it passes when both
-# the test's PASS line and the "LS PASS" line are printed.
+# the test's PASS line and the "LS PASS" line are printed. ls_split runs the pair in split mode
+# (+LS_SPLIT): two programs, one per complex, each on its own reference-model instance.
 #   make test-ls             every lockstep test, both configurations
 #   make test-ls-ftl-<test>  one test (also channel)
 TB_LS_TESTS ?= idle rand irq_lat dbg_halt:c_mix dbg_regacc fault_wdt fault_rwdt dma_tput \
-               axi-prog:c_mix dc_rand reset_traffic ls_inject
+               axi-prog:c_mix dc_rand reset_traffic ls_inject ls_split prog:ls_selftest
 
 # Built without line coverage (make coverage reads the ib_top runs only), which also keeps the
 # C++ build of the two complexes short.
@@ -326,6 +327,7 @@ test-ls-$(1)-$(call tb_test_id,$(2)): $$(TB_LS_SIM_$(1)) sw-$(call tb_test_sw,$(
 	@cd $(TB_BUILD)/ls-$(1) && seed=$$$$(echo $(call tb_test_id,$(2)) | cksum | cut -c1-6) && \
 	  timeout 1800 ./obj/Vib_tb +TEST=$(call tb_test_name,$(2)) \
 	  $(if $(call tb_test_prog,$(2)),+PROG=$(call tb_test_prog,$(2))) \
+	  $(if $(filter ls_split,$(call tb_test_name,$(2))),+LS_SPLIT) \
 	  +SW_DIR=$(abspath $(TB_SW_DIR))/$(call tb_test_sw,$(1),$(2)) \
 	  +verilator+seed+$$$$seed +verilator+rand+reset+2 \
 	  > logs/$(call tb_test_id,$(2)).log 2>&1; rc=$$$$?; \

@@ -209,9 +209,9 @@ module ib_ls_inject #(
         $assertoff;
         ls.inj_name = TargetNames[ls.inj_target%Targets];
         if (ls.inj_cplx == 0) begin
-          `LS_FLIPS(`IB_TB_PAIR.g_core[0].u_complex)
+          `LS_FLIPS(`IB_TB_PAIR.g_core[0].u_core.u_complex)
         end else begin
-          `LS_FLIPS(`IB_TB_PAIR.g_core[1].u_complex)
+          `LS_FLIPS(`IB_TB_PAIR.g_core[1].u_core.u_complex)
         end
         ls.inj_done = 1'b1;
       end

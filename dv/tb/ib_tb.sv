@@ -109,15 +109,20 @@ module ib_tb;
   );
   ib_ic_bd_if ic_bd_if ();
   ib_ls_if ls_if (.clk(clk));
+  ib_axi_if axi_s1_if (
+      .clk  (clk),
+      .rst_n(core_cr.rst_n)
+  );
 
   initial begin
-    core_cr.period_ps  = 2 * CoreHalfPs;
-    dbg_cr.period_ps   = 2 * DbgHalfPs;
-    wdt_cr.period_ps   = 2 * WdtHalfPs;
-    axi_i_if.bus_bytes = AxiSw;
-    axi_d_if.bus_bytes = AxiSw;
-    axi_s_if.bus_bytes = AxiSw;
-    irq_if.num_src     = IrqN;
+    core_cr.period_ps   = 2 * CoreHalfPs;
+    dbg_cr.period_ps    = 2 * DbgHalfPs;
+    wdt_cr.period_ps    = 2 * WdtHalfPs;
+    axi_i_if.bus_bytes  = AxiSw;
+    axi_d_if.bus_bytes  = AxiSw;
+    axi_s_if.bus_bytes  = AxiSw;
+    axi_s1_if.bus_bytes = AxiSw;
+    irq_if.num_src      = IrqN;
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -131,142 +136,210 @@ module ib_tb;
   assign axi_d_if.wstrb = 8'(d_wstrb);
   assign axi_s_if.rdata = 64'(s_rdata);
 
+`ifdef IB_TB_LS
+  // Split mode from +LS_SPLIT, static from time 0 (the mode is sampled in the core reset).
+  logic [AxiDw-1:0] s1_rdata;
+
+  initial begin
+    ls_if.split           = $test$plusargs("LS_SPLIT");
+    ls_if.dbg_sel1        = 1'b0;
+    ls_if.p1_boot_addr    = Cfg.ItcmBase;
+    ls_if.p1_fetch_enable = 1'b0;
+  end
+
+  assign axi_s1_if.rdata = 64'(s1_rdata);
+`endif
+
   `IB_TB_DUT_MODULE #(
       .Cfg(Cfg)
   ) u_dut (
-      .clk_i            (clk),
-      .rst_ni           (core_cr.rst_n),
-      .hart_id_i        (probe_if.hart_id),
-      .boot_addr_i      (probe_if.boot_addr),
-      .fetch_enable_i   (probe_if.fetch_enable),
-      .m_axi_i_arid_o   (axi_i_if.arid),
-      .m_axi_i_araddr_o (axi_i_if.araddr),
-      .m_axi_i_arlen_o  (axi_i_if.arlen),
-      .m_axi_i_arsize_o (axi_i_if.arsize),
-      .m_axi_i_arburst_o(axi_i_if.arburst),
-      .m_axi_i_arlock_o (axi_i_if.arlock),
-      .m_axi_i_arcache_o(axi_i_if.arcache),
-      .m_axi_i_arprot_o (axi_i_if.arprot),
-      .m_axi_i_arqos_o  (axi_i_if.arqos),
-      .m_axi_i_arvalid_o(axi_i_if.arvalid),
-      .m_axi_i_arready_i(axi_i_if.arready),
-      .m_axi_i_rid_i    (axi_i_if.rid),
-      .m_axi_i_rdata_i  (axi_i_if.rdata[AxiDw-1:0]),
-      .m_axi_i_rresp_i  (axi_i_if.rresp),
-      .m_axi_i_rlast_i  (axi_i_if.rlast),
-      .m_axi_i_rvalid_i (axi_i_if.rvalid),
-      .m_axi_i_rready_o (axi_i_if.rready),
-      .m_axi_d_awid_o   (axi_d_if.awid),
-      .m_axi_d_awaddr_o (axi_d_if.awaddr),
-      .m_axi_d_awlen_o  (axi_d_if.awlen),
-      .m_axi_d_awsize_o (axi_d_if.awsize),
-      .m_axi_d_awburst_o(axi_d_if.awburst),
-      .m_axi_d_awlock_o (axi_d_if.awlock),
-      .m_axi_d_awcache_o(axi_d_if.awcache),
-      .m_axi_d_awprot_o (axi_d_if.awprot),
-      .m_axi_d_awqos_o  (axi_d_if.awqos),
-      .m_axi_d_awvalid_o(axi_d_if.awvalid),
-      .m_axi_d_awready_i(axi_d_if.awready),
-      .m_axi_d_wdata_o  (d_wdata),
-      .m_axi_d_wstrb_o  (d_wstrb),
-      .m_axi_d_wlast_o  (axi_d_if.wlast),
-      .m_axi_d_wvalid_o (axi_d_if.wvalid),
-      .m_axi_d_wready_i (axi_d_if.wready),
-      .m_axi_d_bid_i    (axi_d_if.bid),
-      .m_axi_d_bresp_i  (axi_d_if.bresp),
-      .m_axi_d_bvalid_i (axi_d_if.bvalid),
-      .m_axi_d_bready_o (axi_d_if.bready),
-      .m_axi_d_arid_o   (axi_d_if.arid),
-      .m_axi_d_araddr_o (axi_d_if.araddr),
-      .m_axi_d_arlen_o  (axi_d_if.arlen),
-      .m_axi_d_arsize_o (axi_d_if.arsize),
-      .m_axi_d_arburst_o(axi_d_if.arburst),
-      .m_axi_d_arlock_o (axi_d_if.arlock),
-      .m_axi_d_arcache_o(axi_d_if.arcache),
-      .m_axi_d_arprot_o (axi_d_if.arprot),
-      .m_axi_d_arqos_o  (axi_d_if.arqos),
-      .m_axi_d_arvalid_o(axi_d_if.arvalid),
-      .m_axi_d_arready_i(axi_d_if.arready),
-      .m_axi_d_rid_i    (axi_d_if.rid),
-      .m_axi_d_rdata_i  (axi_d_if.rdata[AxiDw-1:0]),
-      .m_axi_d_rresp_i  (axi_d_if.rresp),
-      .m_axi_d_rlast_i  (axi_d_if.rlast),
-      .m_axi_d_rvalid_i (axi_d_if.rvalid),
-      .m_axi_d_rready_o (axi_d_if.rready),
-      .s_axi_awid_i     (axi_s_if.awid),
-      .s_axi_awaddr_i   (axi_s_if.awaddr),
-      .s_axi_awlen_i    (axi_s_if.awlen),
-      .s_axi_awsize_i   (axi_s_if.awsize),
-      .s_axi_awburst_i  (axi_s_if.awburst),
-      .s_axi_awlock_i   (axi_s_if.awlock),
-      .s_axi_awcache_i  (axi_s_if.awcache),
-      .s_axi_awprot_i   (axi_s_if.awprot),
-      .s_axi_awqos_i    (axi_s_if.awqos),
-      .s_axi_awvalid_i  (axi_s_if.awvalid),
-      .s_axi_awready_o  (axi_s_if.awready),
-      .s_axi_wdata_i    (axi_s_if.wdata[AxiDw-1:0]),
-      .s_axi_wstrb_i    (axi_s_if.wstrb[AxiSw-1:0]),
-      .s_axi_wlast_i    (axi_s_if.wlast),
-      .s_axi_wvalid_i   (axi_s_if.wvalid),
-      .s_axi_wready_o   (axi_s_if.wready),
-      .s_axi_bid_o      (axi_s_if.bid),
-      .s_axi_bresp_o    (axi_s_if.bresp),
-      .s_axi_bvalid_o   (axi_s_if.bvalid),
-      .s_axi_bready_i   (axi_s_if.bready),
-      .s_axi_arid_i     (axi_s_if.arid),
-      .s_axi_araddr_i   (axi_s_if.araddr),
-      .s_axi_arlen_i    (axi_s_if.arlen),
-      .s_axi_arsize_i   (axi_s_if.arsize),
-      .s_axi_arburst_i  (axi_s_if.arburst),
-      .s_axi_arlock_i   (axi_s_if.arlock),
-      .s_axi_arcache_i  (axi_s_if.arcache),
-      .s_axi_arprot_i   (axi_s_if.arprot),
-      .s_axi_arqos_i    (axi_s_if.arqos),
-      .s_axi_arvalid_i  (axi_s_if.arvalid),
-      .s_axi_arready_o  (axi_s_if.arready),
-      .s_axi_rid_o      (axi_s_if.rid),
-      .s_axi_rdata_o    (s_rdata),
-      .s_axi_rresp_o    (axi_s_if.rresp),
-      .s_axi_rlast_o    (axi_s_if.rlast),
-      .s_axi_rvalid_o   (axi_s_if.rvalid),
-      .s_axi_rready_i   (axi_s_if.rready),
-      .periph_req_o     (periph_if.req),
-      .periph_we_o      (periph_if.we),
-      .periph_addr_o    (periph_if.addr),
-      .periph_be_o      (periph_if.be),
-      .periph_wdata_o   (periph_if.wdata),
-      .periph_rvalid_i  (periph_if.rvalid),
-      .periph_rdata_i   (periph_if.rdata),
-      .periph_err_i     (periph_if.err),
-      .irq_i            (irq_if.irq[IrqN-1:0]),
-      .nmi_i            (irq_if.nmi),
-      .dbg_pclk_i       (dbg_clk),
-      .dbg_presetn_i    (dbg_cr.rst_n),
-      .dbg_psel_i       (apb_if.psel),
-      .dbg_penable_i    (apb_if.penable),
-      .dbg_paddr_i      (apb_if.paddr),
-      .dbg_pwrite_i     (apb_if.pwrite),
-      .dbg_pwdata_i     (apb_if.pwdata),
-      .dbg_pstrb_i      (apb_if.pstrb),
-      .dbg_pprot_i      (apb_if.pprot),
-      .dbg_pready_o     (apb_if.pready),
-      .dbg_prdata_o     (apb_if.prdata),
-      .dbg_pslverr_o    (apb_if.pslverr),
-      .wdt_clk_i        (wdt_clk),
-      .wdt_rst_ni       (wdt_cr.rst_n),
-      .fault_o          (probe_if.fault),
-      .safe_state_o     (probe_if.safe_state),
-      .reset_req_o      (probe_if.reset_req)
+      .clk_i             (clk),
+      .rst_ni            (core_cr.rst_n),
+      .hart_id_i         (probe_if.hart_id),
+      .boot_addr_i       (probe_if.boot_addr),
+      .fetch_enable_i    (probe_if.fetch_enable),
+      .m_axi_i_arid_o    (axi_i_if.arid),
+      .m_axi_i_araddr_o  (axi_i_if.araddr),
+      .m_axi_i_arlen_o   (axi_i_if.arlen),
+      .m_axi_i_arsize_o  (axi_i_if.arsize),
+      .m_axi_i_arburst_o (axi_i_if.arburst),
+      .m_axi_i_arlock_o  (axi_i_if.arlock),
+      .m_axi_i_arcache_o (axi_i_if.arcache),
+      .m_axi_i_arprot_o  (axi_i_if.arprot),
+      .m_axi_i_arqos_o   (axi_i_if.arqos),
+      .m_axi_i_arvalid_o (axi_i_if.arvalid),
+      .m_axi_i_arready_i (axi_i_if.arready),
+      .m_axi_i_rid_i     (axi_i_if.rid),
+      .m_axi_i_rdata_i   (axi_i_if.rdata[AxiDw-1:0]),
+      .m_axi_i_rresp_i   (axi_i_if.rresp),
+      .m_axi_i_rlast_i   (axi_i_if.rlast),
+      .m_axi_i_rvalid_i  (axi_i_if.rvalid),
+      .m_axi_i_rready_o  (axi_i_if.rready),
+      .m_axi_d_awid_o    (axi_d_if.awid),
+      .m_axi_d_awaddr_o  (axi_d_if.awaddr),
+      .m_axi_d_awlen_o   (axi_d_if.awlen),
+      .m_axi_d_awsize_o  (axi_d_if.awsize),
+      .m_axi_d_awburst_o (axi_d_if.awburst),
+      .m_axi_d_awlock_o  (axi_d_if.awlock),
+      .m_axi_d_awcache_o (axi_d_if.awcache),
+      .m_axi_d_awprot_o  (axi_d_if.awprot),
+      .m_axi_d_awqos_o   (axi_d_if.awqos),
+      .m_axi_d_awvalid_o (axi_d_if.awvalid),
+      .m_axi_d_awready_i (axi_d_if.awready),
+      .m_axi_d_wdata_o   (d_wdata),
+      .m_axi_d_wstrb_o   (d_wstrb),
+      .m_axi_d_wlast_o   (axi_d_if.wlast),
+      .m_axi_d_wvalid_o  (axi_d_if.wvalid),
+      .m_axi_d_wready_i  (axi_d_if.wready),
+      .m_axi_d_bid_i     (axi_d_if.bid),
+      .m_axi_d_bresp_i   (axi_d_if.bresp),
+      .m_axi_d_bvalid_i  (axi_d_if.bvalid),
+      .m_axi_d_bready_o  (axi_d_if.bready),
+      .m_axi_d_arid_o    (axi_d_if.arid),
+      .m_axi_d_araddr_o  (axi_d_if.araddr),
+      .m_axi_d_arlen_o   (axi_d_if.arlen),
+      .m_axi_d_arsize_o  (axi_d_if.arsize),
+      .m_axi_d_arburst_o (axi_d_if.arburst),
+      .m_axi_d_arlock_o  (axi_d_if.arlock),
+      .m_axi_d_arcache_o (axi_d_if.arcache),
+      .m_axi_d_arprot_o  (axi_d_if.arprot),
+      .m_axi_d_arqos_o   (axi_d_if.arqos),
+      .m_axi_d_arvalid_o (axi_d_if.arvalid),
+      .m_axi_d_arready_i (axi_d_if.arready),
+      .m_axi_d_rid_i     (axi_d_if.rid),
+      .m_axi_d_rdata_i   (axi_d_if.rdata[AxiDw-1:0]),
+      .m_axi_d_rresp_i   (axi_d_if.rresp),
+      .m_axi_d_rlast_i   (axi_d_if.rlast),
+      .m_axi_d_rvalid_i  (axi_d_if.rvalid),
+      .m_axi_d_rready_o  (axi_d_if.rready),
+      .s_axi_awid_i      (axi_s_if.awid),
+      .s_axi_awaddr_i    (axi_s_if.awaddr),
+      .s_axi_awlen_i     (axi_s_if.awlen),
+      .s_axi_awsize_i    (axi_s_if.awsize),
+      .s_axi_awburst_i   (axi_s_if.awburst),
+      .s_axi_awlock_i    (axi_s_if.awlock),
+      .s_axi_awcache_i   (axi_s_if.awcache),
+      .s_axi_awprot_i    (axi_s_if.awprot),
+      .s_axi_awqos_i     (axi_s_if.awqos),
+      .s_axi_awvalid_i   (axi_s_if.awvalid),
+      .s_axi_awready_o   (axi_s_if.awready),
+      .s_axi_wdata_i     (axi_s_if.wdata[AxiDw-1:0]),
+      .s_axi_wstrb_i     (axi_s_if.wstrb[AxiSw-1:0]),
+      .s_axi_wlast_i     (axi_s_if.wlast),
+      .s_axi_wvalid_i    (axi_s_if.wvalid),
+      .s_axi_wready_o    (axi_s_if.wready),
+      .s_axi_bid_o       (axi_s_if.bid),
+      .s_axi_bresp_o     (axi_s_if.bresp),
+      .s_axi_bvalid_o    (axi_s_if.bvalid),
+      .s_axi_bready_i    (axi_s_if.bready),
+      .s_axi_arid_i      (axi_s_if.arid),
+      .s_axi_araddr_i    (axi_s_if.araddr),
+      .s_axi_arlen_i     (axi_s_if.arlen),
+      .s_axi_arsize_i    (axi_s_if.arsize),
+      .s_axi_arburst_i   (axi_s_if.arburst),
+      .s_axi_arlock_i    (axi_s_if.arlock),
+      .s_axi_arcache_i   (axi_s_if.arcache),
+      .s_axi_arprot_i    (axi_s_if.arprot),
+      .s_axi_arqos_i     (axi_s_if.arqos),
+      .s_axi_arvalid_i   (axi_s_if.arvalid),
+      .s_axi_arready_o   (axi_s_if.arready),
+      .s_axi_rid_o       (axi_s_if.rid),
+      .s_axi_rdata_o     (s_rdata),
+      .s_axi_rresp_o     (axi_s_if.rresp),
+      .s_axi_rlast_o     (axi_s_if.rlast),
+      .s_axi_rvalid_o    (axi_s_if.rvalid),
+      .s_axi_rready_i    (axi_s_if.rready),
+      .periph_req_o      (periph_if.req),
+      .periph_we_o       (periph_if.we),
+      .periph_addr_o     (periph_if.addr),
+      .periph_be_o       (periph_if.be),
+      .periph_wdata_o    (periph_if.wdata),
+      .periph_rvalid_i   (periph_if.rvalid),
+      .periph_rdata_i    (periph_if.rdata),
+      .periph_err_i      (periph_if.err),
+      .irq_i             (irq_if.irq[IrqN-1:0]),
+      .nmi_i             (irq_if.nmi),
+      .dbg_pclk_i        (dbg_clk),
+      .dbg_presetn_i     (dbg_cr.rst_n),
+      .dbg_psel_i        (apb_if.psel),
+      .dbg_penable_i     (apb_if.penable),
+      .dbg_paddr_i       (apb_if.paddr),
+      .dbg_pwrite_i      (apb_if.pwrite),
+      .dbg_pwdata_i      (apb_if.pwdata),
+      .dbg_pstrb_i       (apb_if.pstrb),
+      .dbg_pprot_i       (apb_if.pprot),
+      .dbg_pready_o      (apb_if.pready),
+      .dbg_prdata_o      (apb_if.prdata),
+      .dbg_pslverr_o     (apb_if.pslverr),
+      .wdt_clk_i         (wdt_clk),
+      .wdt_rst_ni        (wdt_cr.rst_n),
+      .fault_o           (probe_if.fault),
+      .safe_state_o      (probe_if.safe_state),
+`ifdef IB_TB_LS
+      .ls_split_i        (ls_if.split),
+      .dbg_sel1_i        (ls_if.dbg_sel1),
+      .p1_boot_addr_i    (ls_if.p1_boot_addr),
+      .p1_fetch_enable_i (ls_if.p1_fetch_enable),
+      .p1_s_axi_awid_i   (axi_s1_if.awid),
+      .p1_s_axi_awaddr_i (axi_s1_if.awaddr),
+      .p1_s_axi_awlen_i  (axi_s1_if.awlen),
+      .p1_s_axi_awsize_i (axi_s1_if.awsize),
+      .p1_s_axi_awburst_i(axi_s1_if.awburst),
+      .p1_s_axi_awlock_i (axi_s1_if.awlock),
+      .p1_s_axi_awcache_i(axi_s1_if.awcache),
+      .p1_s_axi_awprot_i (axi_s1_if.awprot),
+      .p1_s_axi_awqos_i  (axi_s1_if.awqos),
+      .p1_s_axi_awvalid_i(axi_s1_if.awvalid),
+      .p1_s_axi_awready_o(axi_s1_if.awready),
+      .p1_s_axi_wdata_i  (axi_s1_if.wdata[AxiDw-1:0]),
+      .p1_s_axi_wstrb_i  (axi_s1_if.wstrb[AxiSw-1:0]),
+      .p1_s_axi_wlast_i  (axi_s1_if.wlast),
+      .p1_s_axi_wvalid_i (axi_s1_if.wvalid),
+      .p1_s_axi_wready_o (axi_s1_if.wready),
+      .p1_s_axi_bid_o    (axi_s1_if.bid),
+      .p1_s_axi_bresp_o  (axi_s1_if.bresp),
+      .p1_s_axi_bvalid_o (axi_s1_if.bvalid),
+      .p1_s_axi_bready_i (axi_s1_if.bready),
+      .p1_s_axi_arid_i   (axi_s1_if.arid),
+      .p1_s_axi_araddr_i (axi_s1_if.araddr),
+      .p1_s_axi_arlen_i  (axi_s1_if.arlen),
+      .p1_s_axi_arsize_i (axi_s1_if.arsize),
+      .p1_s_axi_arburst_i(axi_s1_if.arburst),
+      .p1_s_axi_arlock_i (axi_s1_if.arlock),
+      .p1_s_axi_arcache_i(axi_s1_if.arcache),
+      .p1_s_axi_arprot_i (axi_s1_if.arprot),
+      .p1_s_axi_arqos_i  (axi_s1_if.arqos),
+      .p1_s_axi_arvalid_i(axi_s1_if.arvalid),
+      .p1_s_axi_arready_o(axi_s1_if.arready),
+      .p1_s_axi_rid_o    (axi_s1_if.rid),
+      .p1_s_axi_rdata_o  (s1_rdata),
+      .p1_s_axi_rresp_o  (axi_s1_if.rresp),
+      .p1_s_axi_rlast_o  (axi_s1_if.rlast),
+      .p1_s_axi_rvalid_o (axi_s1_if.rvalid),
+      .p1_s_axi_rready_i (axi_s1_if.rready),
+`endif
+      .reset_req_o       (probe_if.reset_req)
   );
 
   // Split-lock pair (IB_TB_LS build): lockstep checks of every test, fault injection.
 `ifdef IB_TB_LS
+  // The widest compare group as the lockstep chapter lists them: the retirement port's two slots,
+  // or the data master's AW and AR (ID, address 32, len 8, size 3, burst 2, lock, cache 4, prot 3,
+  // qos 4), W (data, strobes, last) and five valids and readies.
+  localparam int unsigned LsRetireW = 2 * $bits(ib_retire_t);
+  localparam int unsigned LsAxiDW = 2 * (Cfg.AxiIdWidth + 57) + AxiDw + AxiSw + 1 + 5;
+  localparam int unsigned LsCmpW = LsRetireW > LsAxiDW ? LsRetireW : LsAxiDW;
+
   ib_ls_checker #(
-      .LsDelay(2)
+      .LsDelay(2),
+      .CmpW   (LsCmpW)
   ) u_ls_checker (
       .clk_i       (clk),
       .rst_core_ni (`IB_TB_PAIR.src_in[0].rst_core_n),
       .ls_err_i    (`IB_TB_PAIR.ls_err_o),
+      .split_i     (ls_if.split),
+      .lock_i      (`IB_TB_PAIR.lock),
+      .st_busy_i   (`IB_TB_PAIR.u_lockstep.u_ctrl.status[ib_ls_pkg::LsStBusy]),
       .st_done_i   (`IB_TB_PAIR.u_lockstep.u_ctrl.st_done_q),
       .st_fail_i   (`IB_TB_PAIR.u_lockstep.u_ctrl.fail_q),
       .st_seen_i   (`IB_TB_PAIR.u_lockstep.u_ctrl.st_seen_q),
@@ -279,6 +352,10 @@ module ib_tb;
       .clk_i(clk),
       .ls   (ls_if)
   );
+  // Complex 1 (split-mode tests): retirement port and core reset.
+  assign ls_if.ret1   = `IB_TB_PAIR.g_core[1].u_core.u_complex.u_core.retire_o;
+  assign ls_if.rst1_n = `IB_TB_PAIR.cpl_in[1].rst_core_n;
+  assign ls_if.lock   = `IB_TB_PAIR.lock;
 `else
   initial ls_if.present = 1'b0;
 `endif
@@ -413,6 +490,7 @@ module ib_tb;
     vifs.fault   = fault_if;
     vifs.ic_bd   = ic_bd_if;
     vifs.ls      = ls_if;
+    vifs.axi_s1  = axi_s1_if;
     if (!$value$plusargs("TEST=%s", name)) name = "idle";
     test = ib_tests_pkg::ib_test_select::create(name, vifs);
     if (test == null) begin

@@ -14,8 +14,8 @@
 // behind ib_tb_ls_wrap, and the paths lead to complex 0 (the main) and its shell.
 `ifdef IB_TB_LS
 `define IB_TB_PAIR `IB_TB_DUT.u_ls
-`define IB_TB_CPLX `IB_TB_PAIR.g_core[0].u_complex
-`define IB_TB_SHELL `IB_TB_PAIR.g_core[0].u_shell
+`define IB_TB_CPLX `IB_TB_PAIR.g_core[0].u_core.u_complex
+`define IB_TB_SHELL `IB_TB_PAIR.g_core[0].u_core.u_shell
 `else
 `define IB_TB_CPLX `IB_TB_DUT.u_complex
 `define IB_TB_SHELL `IB_TB_DUT.u_shell
@@ -71,7 +71,7 @@
 // start alike in lock mode (the word widened to the macro model's width: 64 bits in channel).
 `ifdef IB_TB_LS
 `define IB_TB_TCM_RAM1(tcm, b,
-                       h) `IB_TB_PAIR.g_core[1].u_complex.u_``tcm``.g_bank[b].u_bank.g_half[h].u_ram
+                       h) `IB_TB_PAIR.g_core[1].u_core.u_complex.u_``tcm``.g_bank[b].u_bank.g_half[h].u_ram
 `define IB_TB_TCM_MEM1(tcm, b, h, r) \
   `IB_TB_TCM_RAM1(tcm, b, h).g_macro.g_row[r].g_col[0].g_m.u_macro.mem
 `define IB_TB_TCM_WR(tcm, b, h, r, a, v) \

@@ -72,6 +72,7 @@ class ib_test_select;
     ib_test_dbg_timeout    t_dbg_timeout;
     ib_test_dbg_abs_lat    t_dbg_abs_lat;
     ib_test_ls_inject      t_ls_inject;
+    ib_test_ls_split       t_ls_split;
     ib_test_trace_prog     t_tr_prog;
     ib_test_trace_rand     t_tr_rand;
     ib_test_trace_dbg      t_tr_dbg;
@@ -375,6 +376,10 @@ class ib_test_select;
       "ls_inject": begin
         t_ls_inject = new(vifs);
         return t_ls_inject;
+      end
+      "ls_split": begin
+        t_ls_split = new(vifs);
+        return t_ls_split;
       end
       "trace_prog": begin
         t_tr_prog = new(vifs);
