@@ -77,3 +77,15 @@ $(addprefix pnr-,$(IB_PNR_UNITS)): pnr-%: syn-check-flow
 	$(call syn_timing,channel,6_final IB_UNIT=$*)
 	set -o pipefail; python3 $(SYN_ROOT)/syn/pnr_report.py $* $(SYN_WORK)/logs/asap7/$*_channel/base \
 	  $(SYN_WORK)/reports/asap7/$*_channel/base | tee $(SYN_WORK)/pnr_$*.txt
+
+# make synth-unit IB_UNIT=<module>: one unit synthesized alone as the flow's top, with the unit
+# constraints of syn/ib_unit.sdc (IB_CFG: ftl, the default, or channel), then the OpenROAD timing
+# of its netlist before placement: build/syn/reports/asap7/<module>_<cfg>/base/
+# ib_timing_1_synth.rpt. For a unit inside a top that the slang frontend flattens, such as the
+# lockstep unit ib_lockstep of ib_top_ls (make synth-unit IB_UNIT=ib_lockstep).
+.PHONY: synth-unit
+synth-unit: syn-check-flow
+	@test -n "$(IB_UNIT)" || { echo "synth-unit: IB_UNIT must name the module"; exit 1; }
+	$(call syn_orfs,$(IB_CFG),synth IB_UNIT=$(IB_UNIT))
+	$(call syn_timing,$(IB_CFG),1_synth IB_UNIT=$(IB_UNIT))
+	@grep -A6 '^cells:' $(SYN_WORK)/reports/asap7/$(IB_UNIT)_$(IB_CFG)/base/ib_timing_1_synth.rpt
