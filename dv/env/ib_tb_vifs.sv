@@ -16,7 +16,7 @@ class ib_tb_vifs;
   virtual ib_dc_bd_if    dc_bd;  // D-cache RAM backdoor (error injection)
   virtual ib_fault_if    fault;  // fault collector observation
   virtual ib_ic_bd_if    ic_bd;  // I-cache RAM backdoor
-  virtual ib_ls_if       ls;
-  virtual ib_axi_if      axi_s1;  // AXI slave port of port set 1 (IB_TB_LS build, split mode)  // split-lock pair (IB_TB_LS build): injection and observation
+  virtual ib_ls_if       ls;  // split-lock pair (IB_TB_LS build): injection and observation
+  virtual ib_axi_if      axi_s1;  // AXI slave port of port set 1 (IB_TB_LS build, split mode)
 
 endclass : ib_tb_vifs

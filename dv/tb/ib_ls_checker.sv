@@ -4,11 +4,11 @@
 // complex's core reset the comparator self-test ends within SelfTestCycles cycles with every
 // group seen and no failure, and at least one self-test completes; every self-test (after a
 // reset or requested by software) is busy for CmpW + 1 cycles (CmpW forced bit positions, the
-// widest group's width as the lockstep chapter gives it, and the last check) and passes. The final line, printed at
-// the end of the simulation, is "LS PASS: ..." or "LS FAIL: <first error>"; the make rule of the
-// lockstep tests needs both it and the test's own PASS line. In split mode (split_i, the
-// split-mode tests) the lockstep unit must report LOCK 0 after every reset, run no self-test and
-// never raise ls_err_o.
+// widest group's width as the lockstep chapter gives it, and the last check) and passes. The
+// final line, printed at the end of the simulation, is "LS PASS: ..." or "LS FAIL: <first
+// error>"; the make rule of the lockstep tests needs both it and the test's own PASS line. In
+// split mode (split_i, the split-mode tests) the lockstep unit must report LOCK 0 after every
+// reset, run no self-test and never raise ls_err_o.
 module ib_ls_checker #(
     parameter int unsigned LsDelay = 2,
     parameter int unsigned Groups  = 8,

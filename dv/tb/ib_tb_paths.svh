@@ -70,8 +70,8 @@
 // A backdoor write of a TCM word; in the IB_TB_LS build it writes both complexes' RAMs, which
 // start alike in lock mode (the word widened to the macro model's width: 64 bits in channel).
 `ifdef IB_TB_LS
-`define IB_TB_TCM_RAM1(tcm, b,
-                       h) `IB_TB_PAIR.g_core[1].u_core.u_complex.u_``tcm``.g_bank[b].u_bank.g_half[h].u_ram
+`define IB_TB_TCM_RAM1(
+    tcm, b, h) `IB_TB_PAIR.g_core[1].u_core.u_complex.u_``tcm``.g_bank[b].u_bank.g_half[h].u_ram
 `define IB_TB_TCM_MEM1(tcm, b, h, r) \
   `IB_TB_TCM_RAM1(tcm, b, h).g_macro.g_row[r].g_col[0].g_m.u_macro.mem
 `define IB_TB_TCM_WR(tcm, b, h, r, a, v) \

@@ -18,7 +18,7 @@ class ib_test_ls_split extends ib_test_base;
   localparam bit [31:0] DataOff = 32'h100;  // DTCM offsets of complex 1's data word, results
   localparam bit [31:0] SumOff = 32'h104;
   localparam bit [31:0] IdOff = 32'h108;
-  localparam bit [31:0] Dma0Off = 32'h3000;  // DTCM offset of complex 0's DMA block
+  localparam bit [31:0] Dma0Off = 32'h1C00;  // DTCM offset of complex 0's DMA block (8 KiB DTCM)
   localparam int unsigned Dma0Words = 16;
 
   ib_axi_dma_pkg::ib_axi_dma_agent dma1;

@@ -111,6 +111,7 @@ module ib_lockstep
   logic [LsGroups-1:0] cmp_force;
   logic [    BitW-1:0] cmp_force_bit;
   logic [LsGroups-1:0] mis_q;
+  logic [LsGroups-1:0] rest_q;
 
   ib_ls_cmp #(
       .Groups(LsGroups),
@@ -123,7 +124,8 @@ module ib_lockstep
       .chk_i      (chk_cmp),
       .force_i    (cmp_force),
       .force_bit_i(cmp_force_bit),
-      .mis_q_o    (mis_q)
+      .mis_q_o    (mis_q),
+      .rest_q_o   (rest_q)
   );
 
   ib_ls_ctrl #(
@@ -141,6 +143,7 @@ module ib_lockstep
       .force_o    (cmp_force),
       .force_bit_o(cmp_force_bit),
       .mis_q_i    (mis_q),
+      .rest_q_i   (rest_q),
       .err_o      (ls_err_o),
       .err_valid_o(err_valid_o),
       .err_ev_o   (err_o),

@@ -8,8 +8,9 @@
 //   the enable and on a write of LS_CTRL bit 0 by the main complex: in cycle b (0 .. CmpW - 1)
 //   bit b of every group at least b + 1 bits wide is forced, all groups in parallel; a group
 //   that flags each of its forced cycles is recorded in SEEN, one that misses one fails the
-//   self-test (FAIL and ERR). A forced group's flag is not a mismatch; the groups narrower than
-//   b + 1 bits compare in cycle b.
+//   self-test (FAIL and ERR). A forced group's flag is not a mismatch: its real comparison in
+//   that cycle is its second flag (every bit but the forced one, rest_q_i); the groups
+//   narrower than b + 1 bits compare as usual in cycle b.
 // Latency: lock_o combinational from ls_lock_i in reset; registered flag (mis_q_i) to err_o and
 //   to the event pulse: one cycle. Self-test: CmpW + 1 cycles from its first forced cycle to
 //   its last check (DONE one cycle later).
@@ -36,6 +37,7 @@ module ib_ls_ctrl
     output logic          [LsGroups-1:0] force_o,      // self-test difference, this cycle
     output logic          [    BitW-1:0] force_bit_o,  // its bit position
     input  logic          [LsGroups-1:0] mis_q_i,      // registered flags (last cycle)
+    input  logic          [LsGroups-1:0] rest_q_i,     // the same without the forced bit
     // Error outputs
     output logic                         err_o,        // sticky mismatch or self-test failure
     output logic                         err_valid_o,  // fatal event (one cycle)
@@ -208,7 +210,9 @@ module ib_ls_ctrl
   logic [LsGroups-1:0] ev_grp_q;
   logic                ev_fail_q;
 
-  assign real_mis = mis_q_i & ~st_chk_q;
+  // A group forced in the last cycle compares for real through its second tree (every bit but
+  // the forced one); the others through their flag.
+  assign real_mis = (mis_q_i & ~st_chk_q) | (rest_q_i & st_chk_q);
   assign err_set  = (|real_mis) || st_fail;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
