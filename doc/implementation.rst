@@ -263,6 +263,16 @@ and no channel cell count per unit of this source.
 Not run: ``make synth`` on the reworked source; no timing of the asynchronous reset pins
 (recovery and removal) before placement. Timing at 425 MHz is not signed off.
 
+One unit alone (make synth-unit)
+--------------------------------
+
+``make synth-unit IB_UNIT=<module>`` (``IB_CFG`` ftl, the default, or channel) synthesizes one
+module as the flow's top with the unit constraints of ``syn/ib_unit.sdc``, then runs
+``syn/timing.tcl`` on its netlist (stage ``1_synth``); it measures and does not fail on
+negative slack. It serves a unit inside a top that the slang frontend flattens: the lockstep
+unit ``ib_lockstep`` of ``ib_top_ls`` (:doc:`lockstep`, synthesis), 12,561 cells and +608.9 ps
+worst setup slack at WC in ftl, 11,646 cells and +609.1 ps in channel (no failing endpoint).
+
 Layout of channel, unit by unit
 -------------------------------
 

@@ -33,11 +33,6 @@ Failing tests and missed targets
   (``TB_TRACE_TESTS``) pass in both configurations. Listed in ``TB_KNOWN_FAIL``.
 * ``axi-branch_perf`` (ftl) fails its worst-single-mispredict check: five cycles, more than four
   (the taken ``bnez`` below); its mean is met. Listed in ``TB_KNOWN_FAIL``.
-* ``dbg_halt:c_mix`` on ``ib_top_ls`` (channel) fails at the first clock edge: the assertion
-  ``a_count_consistent`` of the checker complex's trace input FIFO; complex 1's debug-core
-  reset comes through the lockstep delay line, whose state before the first edge is not reset,
-  and the trace unit was added after the lockstep unit. A power-up reset weakness of the
-  checker complex in lock mode; not fixed. Listed in ``TB_KNOWN_FAIL``.
 * ``branch_perf`` in channel prints its figures without checking them: the 64-entry gshare does
   not learn the benchmark's reference pattern, so the run-difference figure is not measurable
   there. The per-mispredict cost from the retirement trace and the return-stack call loop need
@@ -83,11 +78,12 @@ Features not built
 * Formal proofs of the I-cache's and the D-cache's control.
 * The layout (``make pnr``) is not part of CI; CI runs lint, elab, test, coverage, formal and
   mutants.
-* Split-lock: the split-mode tests (two programs on the two complexes, each with its own
-  reference model and scoreboard, DMA into both TCMs, debug access to both) are not built; split
-  mode is covered by lint and elab only. The self-test against a planted stuck compare (a
-  mutant) is not run. No synthesis target for the lockstep unit (the slang frontend flattens
-  ``ib_top_ls``; cell count and timing of the unit are not measured).
+* Split-lock, split mode: ``ls_split`` (``make test-ls``) checks complex 1 with a retirement
+  checker of the test against the reference model's second instance, not with the
+  environment's scoreboard and checkers (no device reads, interrupts, DMA during its run, AXI
+  master traffic or protocol checkers on port set 1: its AXI masters and peripheral port are
+  tied off); complex 1's program is a short hand-encoded one in the TCMs. The other tests run in
+  lock mode only.
 * Instruction trace: the unit was run in a bench outside the repository and in one ``ftl_ipc``
   run with the trace enabled over APB by a local change of the test (IPC 1.508, the same 54,503
   instructions in 36,144 cycles as with the trace off; that run also set ``TRSTATUS.OVF``
@@ -296,27 +292,31 @@ TCMs, PMP, interrupts, fault collector
 
 Split-lock
 
-* The comparator self-test forces bit 0 of each group's vector; the XOR of every other bit is
-  exercised only by a real difference. In a group's forced cycle a divergence of that group on
-  another bit that lasts only that cycle is not seen (a lasting one is, in the next cycle).
+* Comparator self-test: in a group's forced cycle its real comparison runs on a second OR tree
+  (every bit but the forced one), which the self-test does not exercise (a stuck second tree is
+  latent, and matters only in the 611 cycles of a self-test). A divergence on the forced bit
+  itself in its forced cycle fails the self-test (ERR raised, ``ST_FAIL``) instead of naming
+  its group in ``ERR_GROUPS``.
 * Lock mode needs both complexes' RAMs to start alike: the testbench writes both TCMs by
   backdoor; in a system, every RAM word that is read before it is written (the scrubber reads
   every TCM word) must be written first in both complexes, or the two diverge.
-* A core reset asserts in both complexes at once (the delay line is not reset): complex 1 loses
+* A core reset asserts in both complexes at once (by design of the reset path): complex 1 loses
   its last ``LsDelay`` cycles before it; state they would change in the debug registers (which
   a core reset does not reset) can differ between the two after the reset. Not seen in
   ``reset_traffic``; not analysed further.
-* ``ls_lock_i`` is loaded in the cycles of the core reset of port set 0: the clock must run
-  during that reset. Until the first clock edge the mode, and so complex 1's reset and port set
-  1's outputs, are unknown.
+* ``ls_lock_i`` is registered in the cycles of the core reset of port set 0, and is the mode
+  itself while that reset is asserted: a change of the strap outside that reset is flagged by an
+  assertion only. The X-start check of ``ib_top_ls`` (every control output known after reset)
+  was not run here: the argument is by construction (doc: split-lock, reset path).
 * ``ls_inject`` (``make test-ls``) ends with a note that the fault checker's NMI prediction
   disagrees after the faults (``nmi_o`` 1, the model 0): the model does not take the lockstep
   event of the fault collector's lockstep port; the test checks the NMI request of each detected
   fault itself and passes.
 * The fault-injection targets are a list of 16 flop groups and two TCM word ranges
   (``ib_ls_inject``), not every flop of the complex.
-* ``ib_top_ls`` is past the guideline of about 600 lines of logic (mostly the port sets and the
-  instance wiring of the two complexes).
+* The port structs of ``ib_top_ls`` (``ib_ls_pkg``) are declared for the build's configuration
+  (``IbCfgDefault``): ``ib_top_ls`` elaborates only with a ``Cfg`` of the same AXI widths and
+  number of interrupt sources (an elaboration check).
 
 Instruction trace
 

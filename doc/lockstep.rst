@@ -8,9 +8,13 @@ independent cores (split mode) or as one core checked cycle by cycle by a delaye
 Structure
 ---------
 
-``ib_top_ls`` holds two shells (``ib_shell``), two core complexes (``ib_complex``) and the
-lockstep unit (``ib_lockstep``). ``ib_top`` is one shell and one complex (:doc:`architecture`,
-shell and complex); ``ib_top_ls`` wires two of each around the lockstep unit.
+``ib_top_ls`` holds two cores (``ib_ls_core``: a shell ``ib_shell`` and a core complex
+``ib_complex``) and the lockstep unit (``ib_lockstep``). ``ib_top`` is one shell and one complex
+(:doc:`architecture`, shell and complex); ``ib_top_ls`` wires two of each around the lockstep
+unit. The ports of a complex, as ``ib_ls_core`` and the lockstep unit see them, are the structs
+``ib_ls_in_t`` and ``ib_ls_out_t`` of ``ib_ls_pkg``, declared for the build's configuration
+(``IbCfgDefault``); ``ib_top_ls`` checks at elaboration that its ``Cfg`` has the same AXI widths
+and number of interrupt sources.
 
 ::
 
@@ -42,8 +46,10 @@ reset, and the fault outputs. Both complexes run on ``clk_i``; the debug reset i
 Modes
 -----
 
-``ls_lock_i`` is a static strap: ``ib_ls_ctrl`` loads it in every cycle in which the core reset
-of port set 0 (after its synchronizer) is asserted and in the first cycle after its release, and
+``ls_lock_i`` is a static strap. While the core reset of port set 0 (after its synchronizer) is
+asserted the mode is ``ls_lock_i`` itself, combinationally, so it is known from the assertion
+of that reset on, without a clock edge; ``ib_ls_ctrl`` registers the strap in every cycle of
+that reset (the synchronized reset lasts two clock edges or more after the port's release) and
 holds it afterwards (an assertion flags a change outside reset). 1 selects lock mode.
 
 Split mode: complex k runs on shell k and port set k, with hart ID ``hart_id_i`` (k = 0) or
@@ -54,14 +60,24 @@ Nothing is compared; ``ls_err_o`` stays low.
 Lock mode: complex 0 (the main) runs on shell 0 and port set 0. Complex 1 (the checker) takes
 complex 0's inputs as shell 0 and port set 0 give them delayed by ``LsDelay`` core cycles
 (parameter, default 2) in the delay line ``u_delay_in``, and runs the same program from its own
-RAMs: its state in cycle t + LsDelay is complex 0's in cycle t. Its two resets (core, debug) are
-the delayed ones; the delay line is not reset, so until it has been filled after complex 0's
-core reset (``LsDelay`` + 1 cycles after the release) complex 1's resets are also asserted with
-complex 0's. A core reset therefore asserts in both complexes at once (complex 1 loses its last
-``LsDelay`` cycles before it; the comparison restarts after the release, below) and releases in
-complex 1 ``LsDelay`` cycles after complex 0; a debug reset alone reaches complex 1 delayed. Port
-set 1's outputs are held at 0 and its inputs are ignored; shell 1 sees an idle complex, so a
-debug access with ``dbg_paddr_i[12]`` = 1 answers PSLVERR (core domain down, :doc:`debug`).
+RAMs: its state in cycle t + LsDelay is complex 0's in cycle t.
+
+Reset path in lock mode: complex 1's two resets (core, debug) do not come through the delay
+line. Each is complex 0's synchronized reset (shell 0) through ``ib_ls_rst_delay``: ``LsDelay``
+flops reset asynchronously by the reset they delay, shifting in a 1 once it is released, the
+last one ANDed with that reset. The assertion of a reset of port set 0 (``p0_rst_ni``, or the
+shared ``dbg_presetn_i``) therefore reaches both complexes at once, asynchronously and without
+a clock (through shell 0's reset synchronizer, which asserts asynchronously, the gate and the
+delay flops' reset, whatever the flops held before); only the release reaches complex 1
+``LsDelay`` cycles after complex 0. The mode's own switch (strap in reset, register after) is
+likewise gated by the reset, so it holds before the mode register has seen a reset. Complex 1 loses its last ``LsDelay``
+cycles before a core reset (the comparison restarts after the release, below). At power-up,
+before the first clock edge, port set 0's core reset gives the mode (the strap, above), complex
+1 is held in reset by the delay flops in lock mode, and port set 1's outputs are at their reset
+values (0 in lock mode): no output of ``ib_top_ls`` depends on a flop that is not reset, once
+the resets of port set 0 (and in split mode of port set 1) have been asserted. Port set 1's
+outputs are held at 0 and its inputs are ignored; shell 1 sees an idle complex, so a debug
+access with ``dbg_paddr_i[12]`` = 1 answers PSLVERR (core domain down, :doc:`debug`).
 The RAMs of both complexes must start with the same contents: a program loaded through the AXI
 slave port, by the core or by the debug port reaches both; RAM words read before they are
 written (for example by the scrubber) must be initialized by software in both modes.
@@ -93,6 +109,11 @@ bit    group           compared
                        exception, nmi under an interrupt
 =====  ==============  ==========================================================================
 
+A group's width is the number of bits of its fields (``ib_ls_pkg``, ``LsGroupW``); the widest,
+``CmpW``, is RETIRE's (two retirement slots). Widths in bits, group 0 to 7 (elaboration of
+``ib_ls_pkg`` with slang): ftl 63, 200, 82, 120, 36, 16, 70, 610; channel 63, 164, 50, 120, 36,
+16, 70, 610. ``CmpW`` is 610 in both.
+
 The IRQ and RETIRE groups are taps inside the complex (``irq_ack_o`` .. ``mret_o``,
 ``retire_o``): they leave the complex only for the lockstep unit. Every other group is an
 output of the complex to its shell or port set.
@@ -100,8 +121,9 @@ output of the complex to its shell or port set.
 Compare and error
 -----------------
 
-``ib_ls_cmp`` compares each group bit by bit and registers one flag per group. A flag of a
-group that the self-test did not force is a mismatch: ``ib_ls_ctrl`` sets ERR (``ls_err_o``),
+``ib_ls_cmp`` compares each group bit by bit and registers one flag per group (and a second
+flag for the self-test, below). A flag of a group that the self-test did not force is a
+mismatch: ``ib_ls_ctrl`` sets ERR (``ls_err_o``),
 the group's bit in ``ERR_GROUPS`` (both sticky until the core reset of port set 0) and, for the
 first one, sends one fatal event to complex 0's fault collector: source ``ESRC_LOCKSTEP``, kind
 ``EKIND_LOCKSTEP``, class fatal, address bits 7:0 the groups and bit 8 a self-test failure
@@ -123,18 +145,25 @@ Self-test
 ---------
 
 At the compare enable after each reset and on a write of 1 to ``LS_CTRL`` bit 0 (from complex
-0, in lock mode, not while one runs), the self-test forces a difference in each group in turn,
-one group per cycle: bit 0 of the delayed complex-0 vector of that group is inverted at the
-comparator's input, so the group's XOR and OR tree and its flag register must flag it. The flag
-of the forced group in the following cycle is recorded in ``SEEN_GROUPS`` and does not count as
-a mismatch; a forced group that does not flag fails the self-test: ``ST_FAIL`` and ERR, with the
-event's address bit 8. The self-test takes LsGroups + 1 = 9 cycles; ``ST_DONE`` is set at its
-end.
+0, in lock mode, not while one runs), the self-test walks a forced difference across every bit
+position of every group, all groups in parallel: in its cycle b (b = 0 .. ``CmpW`` - 1) bit b
+of the delayed complex-0 vector of each group at least b + 1 bits wide is inverted at the
+comparator's input, so that bit's XOR, the group's OR tree and its flag register must flag it.
+The groups narrower than b + 1 bits are not forced in cycle b and compare for real. The flag of
+a forced group in the following cycle does not count as a mismatch; a group that flags every
+one of its forced cycles is recorded in ``SEEN_GROUPS``; a forced cycle that a group does not
+flag fails the self-test: ``ST_FAIL`` and ERR, with the event's address bit 8. The self-test is
+busy (``ST_BUSY``) for ``CmpW`` + 1 cycles (``CmpW`` forced cycles and the check of the last
+one): 611 cycles in both configurations (``LS_INFO`` bits 31:16 read it); ``ST_DONE`` is set at
+its end. A comparator bit stuck at "equal" in any position of any group fails it.
 
-While its forced cycle lasts, a group's real comparison of that cycle is masked by the forced
-difference: a divergence in that group that shows in that one cycle only, on another bit, is
-not seen (one on bit 0 cancels the forced difference and fails the self-test, which raises
-ERR). A divergence of the state shows in later cycles as well.
+The real comparison goes on during the self-test: each group has a second OR tree over its
+differences with the forced bit masked (``ib_ls_cmp``, ``rest_q_o``), and in a group's forced
+cycle its flag for the mismatch logic is that second flag instead of the first, so a
+divergence on any other bit is reported as usual (its group, within the same latency). A
+divergence on the forced bit itself cancels the forced difference: the self-test fails
+(``ST_FAIL`` and ERR, the event's bit 8, without the group in ``ERR_GROUPS``), the safe side.
+The second tree is used only in forced cycles and is not itself self-tested.
 
 Registers
 ---------
@@ -151,7 +180,8 @@ offset  register        acc   fields
                               in the last self-test)
 0x004   ``LS_CTRL``     WO    0 ST_REQ: write 1 to start a self-test (complex 0, lock mode);
                               reads 0
-0x008   ``LS_INFO``     RO    7:0 LsDelay, 15:8 number of groups (8)
+0x008   ``LS_INFO``     RO    7:0 LsDelay, 15:8 number of groups (8), 31:16 self-test
+                              duration in cycles (``CmpW`` + 1)
 ======  ==============  ====  ==============================================================
 
 In lock mode complex 1 reads the values complex 0 read (its inputs are complex 0's); in split
@@ -174,21 +204,25 @@ duplicated:
   more later).
 * the output delay line, the comparators and ``ib_ls_ctrl``: a fault that makes a comparator
   flag raises ERR (safe side); a fault that hides a mismatch is latent, which the self-test
-  finds for the comparator paths it exercises (each group's bit 0, XOR/OR tree and flag) at
-  every reset and on request.
+  finds for the comparator paths it exercises (every bit's XOR of every group, the groups' OR
+  trees and flags) at every reset and on request; the second OR trees, used only during the
+  self-test, are not exercised by it. The reset delay flops of complex 1 are outside the
+  redundant region too (a release that comes too early or too late makes complex 1 diverge).
 * the output muxes of port set 0 and the forcing of ``p0_safe_state_o``.
 
 Verification
 ------------
 
 The ``IB_TB_LS`` build of the top-level testbench (``make test-ls``, part of ``make test-top``)
-instantiates ``ib_top_ls`` in lock mode behind ``ib_tb_ls_wrap``, which gives it ``ib_top``'s
-port list: port set 0 is on the environment's agents, port set 1 is tied off, debug accesses
-go to complex 0. The backdoor writes of the TCMs reach both complexes. The hierarchical paths of
-the environment lead to complex 0 and shell 0, so every test checks complex 0 as it checks
-``ib_top`` (reference model, scoreboards, protocol checkers). ``ib_ls_checker`` adds to every
-test: ``ls_err_o`` never rises, and after every reset the self-test completes with every group
-seen and no failure.
+instantiates ``ib_top_ls`` behind ``ib_tb_ls_wrap``, which gives it ``ib_top``'s port list and
+a few controls for the split-mode tests. Lock mode (every test but ``ls_split``): port set 0 is
+on the environment's agents, port set 1 is tied off, debug accesses go to complex 0. The
+backdoor writes of the TCMs reach both complexes. The hierarchical paths of the environment
+lead to complex 0 and shell 0, so every test checks complex 0 as it checks ``ib_top``
+(reference model, scoreboards, protocol checkers). ``ib_ls_checker`` adds to every test:
+``ls_err_o`` never rises; after every reset the self-test completes with every group seen and
+no failure; every self-test is busy for ``CmpW`` + 1 cycles, with ``CmpW`` the widest group's
+width computed in the testbench from the group list above (not read from the design).
 
 ``ls_inject`` injects 30 faults, one per run of a generated program: a random bit of one of 16
 flop groups (fetch PC, register file, commit PC, CSRs, pipeline registers, interrupt controller,
@@ -200,10 +234,64 @@ diverging groups, ``p0_safe_state_o`` high, the ``ESRC_LOCKSTEP`` event at compl
 collector with those groups and its NMI request; a fault that reaches no output within 1500
 cycles must leave ``ls_err_o`` low.
 
-Measured (ftl, ``make test-ls``, ``ls_inject``): of 30 injections 7 reached an output and all 7
-were detected, each within the bound: 4 cycles (``LsDelay`` + 2) from a divergent output of
-complex 0, 2 cycles from one of complex 1; 23 reached no output within the window and left
-``ls_err_o`` low. Channel: 6 of 30 reached an output, all 6 detected within 4 cycles; 24
-reached none. The lock-mode tests (``TB_LS_TESTS``) pass in both configurations with no
-mismatch and the self-test passing after every reset. Not built: split-mode tests and a planted
-stuck comparator (:doc:`known_issues`).
+``ls_split`` runs the pair in split mode (``+LS_SPLIT``; ``ls_lock_i`` low from time 0). Complex
+0 runs a generated program under the environment (reference-model instance 0 and every
+checker of ``ib_top``) with 16 DMA word writes into its DTCM beside the program, read back by
+DMA afterwards. Complex 1 gets a different program (hand-encoded in the test: ``mhartid``, a
+load of a DMA-written word, a summing loop, two stores) and its data word by DMA through port
+set 1's AXI slave port while its fetch is disabled; the reference model's second instance
+(``ib_ref_select(1)``, one instance per hart) gets the same program and word and a reset with
+hart ID ``hart_id_i + 1``, and every retirement record of complex 1 is checked against it. Its
+result words are read back by DMA and compared with the model's memory and the program's own
+arithmetic. Then the debugger halts complex 1 (``dbg_paddr_i[12]`` = 1) and complex 0 (0) in
+turn over the one APB port, reads ``DID``, ``mhartid`` (``hart_id_i + 1`` and ``hart_id_i``),
+``DPC`` and a register by abstract command, checks that the other complex is running
+meanwhile, and resumes it. ``ib_ls_checker`` checks in split mode that ``LS_STATUS.LOCK`` is 0,
+no self-test runs and ``ls_err_o`` stays low.
+
+Measured (``make test-ls``, both configurations, this source): the 14 tests of ``TB_LS_TESTS``
+pass in ftl and channel; every self-test (after each reset, and the two requested by
+``prog:ls_selftest``) was busy 611 cycles (``CmpW`` + 1, ``CmpW`` = 610) with every group seen
+and no failure. ``ls_inject``, ftl: of 30 injections 4 reached an output and all 4 were
+detected within the bound: 4 cycles (``LsDelay`` + 2) from a divergent output of complex 0, 2
+from one of complex 1; 26 reached no output within the window and left ``ls_err_o`` low.
+Channel: 6 of 30 reached an output, all 6 detected (3 from complex 0 in 4 cycles, 3 from
+complex 1 in 2); 24 reached none. One injection in each configuration diverged during a
+self-test and was detected within the bound (the second OR tree). ``ls_split``: complex 0 ran
+2,737 (ftl) and 2,726 (channel) instructions under the environment; complex 1's 3,131 (ftl)
+and 2,893 (channel) retirement records matched model instance 1; both debug visits and the
+DMA read-backs passed.
+
+The planted stuck compare (mutant M31 of ``dv/mutants/mutants.tsv``, a directed row: bit 5 of
+every group's XOR ignored by its flag, a copy of ``ib_ls_cmp``) runs with ``make mutants``
+(test ``test-ls-channel-idle``); its verdict is the table's status column.
+
+Synthesis of the lockstep unit
+------------------------------
+
+The slang frontend flattens ``ib_top_ls``, so the lockstep unit is synthesized alone as the
+flow's top: ``make synth-unit IB_UNIT=ib_lockstep`` (``IB_CFG=ftl``, the default, or
+``IB_CFG=channel``; constraints of ``syn/ib_unit.sdc``: 425 MHz, inputs arriving and outputs
+due 30 % of the cycle from the edges), synthesis and the OpenROAD timing of the netlist before
+placement (:doc:`implementation`). The unit is ``ib_lockstep`` with its default parameters
+(``LsDelay`` 2, the port structs of the build's configuration): the input delay line, the reset
+delays, the group vectors of both complexes, the output delay line, the comparators and
+``ib_ls_ctrl``.
+
+Measured (``make synth-unit IB_UNIT=ib_lockstep``, ``IB_CFG=ftl`` and ``IB_CFG=channel``, report
+``build/syn/reports/asap7/ib_lockstep_<cfg>/base/ib_timing_1_synth.rpt``; slacks in ps, ideal
+clocks, no wire parasitics):
+
+=======  ============  ==========  ===========  ==========  ============  ============
+config   cells         area (um2)  WC setup     of which    WC hold       BC hold
+                                   (worst)      reg to reg
+=======  ============  ==========  ===========  ==========  ============  ============
+ftl      12,561        2,308.9     +608.9       +1,650.7    +67.2         +30.8
+channel  11,646        2,110.9     +609.1       +1,637.7    +67.2         +30.8
+=======  ============  ==========  ===========  ==========  ============  ============
+
+The worst setup path at WC is an input-to-output path of the unit (its 40 % share of the
+cycle, :doc:`implementation`); the worst register-to-register path runs from the self-test's
+bit-position register through the forced-bit decoder, a group's XOR and OR tree to its flag
+register (BC setup +790.7 in both). No negative slack, no failing endpoint. Not run: placement and routing of the unit,
+timing of the asynchronous reset pins (recovery and removal are not checked before placement).

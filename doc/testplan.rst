@@ -788,7 +788,8 @@ Split-lock
 ----------
 
 Tests of ``ib_top_ls`` (:doc:`lockstep`) in the ``IB_TB_LS`` build of the testbench (lock mode,
-port set 0 on the agents): ``make test-ls``, part of ``make test-top``.
+port set 0 on the agents; ``ls_split`` in split mode): ``make test-ls``, part of
+``make test-top``.
 
 .. list-table::
    :header-rows: 1
@@ -801,14 +802,16 @@ port set 0 on the agents): ``make test-ls``, part of ``make test-top``.
    * - Lock mode runs existing top-level tests with no mismatch and their checks
      - ``TB_LS_TESTS``: ``idle``, ``rand``, ``irq_lat``, ``dbg_halt:c_mix``, ``dbg_regacc``,
        ``fault_wdt``, ``fault_rwdt``, ``dma_tput``, ``axi-prog:c_mix``, ``dc_rand``,
-       ``reset_traffic``
+       ``reset_traffic``, ``prog:ls_selftest``
      - the test's own checks on complex 0 (reference model, scoreboards, protocol checkers);
        ``ib_ls_checker``: ``ls_err_o`` low throughout
      - run (ftl, channel)
-   * - Comparator self-test passes at reset
-     - every lockstep test
-     - ``ib_ls_checker``: after each reset release ST_DONE within LsDelay + 12 cycles, every
-       group seen, no failure; at least one self-test
+   * - Comparator self-test passes at reset and on a software request, walking every bit
+     - every lock-mode test; ``prog:ls_selftest`` (two requests by LS_CTRL)
+     - ``ib_ls_checker``: after each reset release ST_DONE within LsDelay + CmpW + 4 cycles,
+       every group seen, no failure, at least one self-test; every self-test busy CmpW + 1
+       cycles (CmpW from the group list, computed in the testbench); the program's checks of
+       LS_STATUS and LS_INFO
      - run (ftl, channel)
    * - Fault injection: detection within LsDelay + 2 cycles, status, safe state, NMI record
      - ``ls_inject`` (30 faults: random flop group of either complex, or a TCM word of one)
@@ -816,13 +819,16 @@ port set 0 on the agents): ``make test-ls``, part of ``make test-top``.
        ``ERR_GROUPS``, ``p0_safe_state_o``, the ``ESRC_LOCKSTEP`` event and the NMI request
      - run (ftl, channel)
    * - Self-test fails with a stuck comparator (mutant)
-     - none
-     - none
-     - not built
+     - mutant M31 (bit 5 of every group stuck at equal), ``test-ls-channel-idle``
+     - ``ib_ls_checker``: the self-test fails (ST_FAIL, groups not seen)
+     - see ``dv/mutants/mutants.tsv`` (M31)
    * - Split mode: two programs, two reference models, DMA into both TCMs, debug to both
-     - none
-     - none
-     - not built
+     - ``ls_split``
+     - complex 0: the environment's checks (model instance 0); complex 1: every retirement
+       record against model instance 1, its results read by DMA; DMA read-back of complex 0's
+       words; mhartid, DPC and a register of each complex by abstract command over the shared
+       APB port; ``ib_ls_checker``: LOCK 0, no self-test, ``ls_err_o`` low
+     - run (ftl, channel)
 
 Cover points
 ------------
