@@ -198,6 +198,11 @@ def targets(test, build):
         cfg, name = top.groups()
         logs = f"{build}/tb/{cfg}/logs/{name}"
         return f"tb-{cfg}", logs + ".log", logs + ".result"
+    pair = re.match(r"test-ls-(ftl|channel)-(.+)$", test)
+    if pair:
+        cfg, name = pair.groups()
+        logs = f"{build}/tb/ls-{cfg}/logs/{name}"
+        return f"tb-ls-{cfg}", logs + ".log", logs + ".result"
     unit = re.match(r"test-(common|tcm)-(.+)$", test)
     if unit:
         kind, name = unit.groups()
@@ -225,6 +230,10 @@ def outcome(log, unit=False):
     if sva and (not fail or sva.start() < fail.start()):
         cyc = (int(sva.group(1)) - 1176) // 2352 + 1
         return f"SVA {sva.group(3).split('.')[-1]} ({sva.group(2)}) at cycle {cyc}"
+    # The lockstep checker of the split-lock pair: its first error, stamped with the cycle.
+    pair = re.search(r"^\[(\d+)\] ls_checker: error: (.*)$", text, re.M)
+    if not fail and pair and re.search(r"^LS FAIL: ", text, re.M):
+        return f"lockstep checker: {pair.group(2)[:150]} at cycle {pair.group(1)}"
     if not fail:
         return None
     # A checker's message: the test's first error, printed by its checker with the cycle.
@@ -319,7 +328,8 @@ def run(argv):
     tests = sorted({m["test"] for m in rows})
     # The programs too, before the tests run in parallel in the same tree.
     builds = {targets(t, "build")[0] for t in tests} - {None}
-    builds |= {f"sw-{b[3:]}{axi}" for b in builds if b.startswith("tb-") for axi in ("", "-axi")}
+    builds |= {f"sw-{b[3:].replace('ls-', '', 1)}{axi}" for b in builds if b.startswith("tb-")
+               for axi in ("", "-axi")}
     for build_t in sorted(builds, key=lambda b: (b.startswith("sw-"), b)):
         rc = sh(make_cmd(ncpu) + [build_t], base, os.path.join(work, f"ref-{build_t}.log"),
                 timeout)
