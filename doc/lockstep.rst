@@ -264,7 +264,9 @@ DMA read-backs passed.
 
 The planted stuck compare (mutant M31 of ``dv/mutants/mutants.tsv``, a directed row: bit 5 of
 every group's XOR ignored by its flag, a copy of ``ib_ls_cmp``) runs with ``make mutants``
-(test ``test-ls-channel-idle``); its verdict is the table's status column.
+(test ``test-ls-channel-idle``). Run alone (``ib_mutants.py run M31``): killed; the self-test
+after the reset failed at its forced bit 5 (``ls_err_o`` raised with ``ST_FAIL``, every group
+missing from ``SEEN_GROUPS``), which ``ib_ls_checker`` reports.
 
 Synthesis of the lockstep unit
 ------------------------------

@@ -821,7 +821,7 @@ port set 0 on the agents; ``ls_split`` in split mode): ``make test-ls``, part of
    * - Self-test fails with a stuck comparator (mutant)
      - mutant M31 (bit 5 of every group stuck at equal), ``test-ls-channel-idle``
      - ``ib_ls_checker``: the self-test fails (ST_FAIL, groups not seen)
-     - see ``dv/mutants/mutants.tsv`` (M31)
+     - run (channel): killed
    * - Split mode: two programs, two reference models, DMA into both TCMs, debug to both
      - ``ls_split``
      - complex 0: the environment's checks (model instance 0); complex 1: every retirement
