@@ -520,5 +520,19 @@ TRAP, HALT, RESUME, OVERFLOW and GAP packets as the rules above give them for th
 privilege filters, start and stop trace triggers, a halt and resume, overflow of the input
 FIFO, stop-when-full, circular wrap, and read-out through both register ports. That bench
 checked by inspection, not against a decoder. The timing of the packetizer's walk (a chain of
-seven item steps in one cycle) has not been synthesized.
+seven item steps in one cycle) has not been synthesized. At the top level the trace tests of
+:doc:`testplan` (*Instruction trace*) decode the buffer with a decoder written from this chapter
+and compare it with the retirement stream under a filter model written from the section
+*Filters and trace triggers*; they run in ``make test`` in both configurations.
+
+In ``trace_filter`` the unit and the filter model agree on every record in all seven
+configurations; the test's earlier failure was the testbench's end-of-run check, which required
+the last window to reach the program's last record although an address range, a privilege
+filter or a stop trigger ends the traced stream earlier (it now requires the last record the
+filter model traces), and which did not allow for records lost in an overflow: in configuration
+6 the chained store-address stop fires on the store right after the program's overflow loop; in
+ftl that store's record is dropped (*Overflow*: a stop trigger still stops), so the stream ends
+with OVERFLOW at the store's PC and no GAP (in channel the record is traced). The check now
+accepts such an ending (the records lost are the ones from the OVERFLOW's PC on, retired
+within 64 cycles of it). The RTL of the trace unit is unchanged.
 

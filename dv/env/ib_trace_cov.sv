@@ -76,19 +76,18 @@ class ib_trace_cov;
       bins read_apb_live = {TR_READ_APB_LIVE};
       bins read_local = {TR_READ_LOCAL};
       bins read_local_live = {TR_READ_LOCAL_LIVE};
-      // Ignored: hit only by trace_filter, which fails on this source (doc/known_issues.rst);
-      // they become bins when it passes.
-      ignore_bins gap_filter = {TR_GAP_BASE + 0};
-      ignore_bins gap_trigger = {TR_GAP_BASE + 1};
-      ignore_bins incl_r0 = {TR_INCL0};
-      ignore_bins incl_r1 = {TR_INCL1};
-      ignore_bins excl_r0 = {TR_EXCL0};
-      ignore_bins excl_r1 = {TR_EXCL1};
-      ignore_bins priv_out_m = {TR_PRIV_OUT_M};
-      ignore_bins priv_out_u = {TR_PRIV_OUT_U};
-      ignore_bins trig_start = {TR_TRIG_START};
-      ignore_bins trig_stop = {TR_TRIG_STOP};
-      ignore_bins not_started = {TR_NOT_STARTED};
+      // Filters and trace triggers (trace_filter).
+      bins gap_filter = {TR_GAP_BASE + 0};
+      bins gap_trigger = {TR_GAP_BASE + 1};
+      bins incl_r0 = {TR_INCL0};
+      bins incl_r1 = {TR_INCL1};
+      bins excl_r0 = {TR_EXCL0};
+      bins excl_r1 = {TR_EXCL1};
+      bins priv_out_m = {TR_PRIV_OUT_M};
+      bins priv_out_u = {TR_PRIV_OUT_U};
+      bins trig_start = {TR_TRIG_START};
+      bins trig_stop = {TR_TRIG_STOP};
+      bins not_started = {TR_NOT_STARTED};
     }
   endgroup
 

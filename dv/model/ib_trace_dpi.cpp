@@ -3,6 +3,7 @@
 // buffer words, the decoder and the comparison. One instance of each per simulation. Argument
 // types follow the SystemVerilog DPI mapping (int unsigned is unsigned int, longint unsigned is
 // unsigned long long, a string result stays valid until the next call that changes it).
+#include <algorithm>
 #include <cstdio>
 #include <vector>
 
@@ -42,6 +43,14 @@ void ib_trace_mem_write8(unsigned int addr, unsigned char data) { st().img.write
 void ib_trace_exp_clear() { st().cmp.clear(); }
 
 unsigned long long ib_trace_exp_size() { return st().cmp.expected_size(); }
+
+unsigned long long ib_trace_exp_traced_end(unsigned long long limit) {
+  const std::vector<ibtrace::Ev>& exp = st().cmp.expected();
+  for (size_t i = std::min<size_t>(limit, exp.size()); i > 0; --i) {
+    if (exp[i - 1].traced) return i;
+  }
+  return 0;
+}
 
 void ib_trace_exp_push(unsigned int kind, unsigned int pc, unsigned int priv, unsigned int cause,
                        unsigned int tval, unsigned int nmi, unsigned int mem_valid,
@@ -89,6 +98,24 @@ void ib_trace_words_clear() { st().words.clear(); }
 void ib_trace_words_push(unsigned int w) { st().words.push_back(w); }
 
 unsigned long long ib_trace_words_size() { return st().words.size(); }
+
+unsigned int ib_trace_lost_at_end(unsigned long long limit, unsigned long long max_cycles) {
+  const TraceState& s = st();
+  const std::vector<ibtrace::Ev>& exp = s.cmp.expected();
+  const std::vector<ibtrace::Ev>& dec = s.dec.events();
+  const size_t end = std::min<size_t>(limit, exp.size());
+  size_t first = s.cmp.last_index;
+  while (first < end && !exp[first].traced) ++first;
+  if (first >= end) return 1;  // nothing traced is missing
+  if (dec.empty() || dec.back().kind != ibtrace::EvKind::kGap ||
+      dec.back().cause != ibtrace::kGapOverflow || dec.back().pc != exp[first].pc) {
+    return 0;
+  }
+  for (size_t i = first; i < end; ++i) {
+    if (exp[i].traced && exp[i].cycle > exp[first].cycle + max_cycles) return 0;
+  }
+  return 1;
+}
 
 int ib_trace_decode(unsigned int from_any_word, unsigned int period) {
   TraceState& s = st();

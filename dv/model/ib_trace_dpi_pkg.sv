@@ -16,6 +16,16 @@ package ib_trace_dpi_pkg;
   // 4 halt (pc = DPC, cause = DSTATUS.CAUSE), 5 resume; mem_* for the trace triggers.
   import "DPI-C" function void ib_trace_exp_clear();
   import "DPI-C" function longint unsigned ib_trace_exp_size();
+  // One past the last expected event before limit that the filter model traces (0: none).
+  import "DPI-C" function longint unsigned ib_trace_exp_traced_end(input longint unsigned limit);
+  // After a compare: 1 when the traced expected events from the last one matched up to limit
+  // are missing only because they retired in the cycles of the OVERFLOW that ends the decoded
+  // stream (its PC is the first of them; all retired within max_cycles of it), or none is
+  // missing; 0 otherwise.
+  import "DPI-C" function int unsigned ib_trace_lost_at_end(
+    input longint unsigned limit,
+    input longint unsigned max_cycles
+  );
   import "DPI-C" function void ib_trace_exp_push(
     input int unsigned     kind,
     input int unsigned     pc,

@@ -44,8 +44,11 @@ virtual class ib_test_trace_base extends ib_test_base;
     fork
       begin
         run_program(limit, code);
-        tr.end_index = ib_trace_dpi_pkg::ib_trace_exp_size();
-        tr.stop_req  = 1'b1;
+        // The stream ends with the last record the filters trace before the program's end
+        // (an address range, a privilege filter or a stop trigger ends it earlier).
+        tr.end_index =
+            ib_trace_dpi_pkg::ib_trace_exp_traced_end(ib_trace_dpi_pkg::ib_trace_exp_size());
+        tr.stop_req = 1'b1;
       end
       tr.run_windows();
       during_run();

@@ -18,11 +18,17 @@ class ib_trace_checker;
   ib_trace_monitor mon;
   ib_trace_cov cov;
   int unsigned min_events = 20;  // per window
+  // Cycles after the first record an ending OVERFLOW dropped within which the later missing
+  // records must have retired: a bound on one dropped stretch (the input FIFO, at most eight
+  // entries, drains within it).
+  localparam int unsigned OvfDropCycles = 64;
+  longint unsigned n_lost_at_end;  // last windows whose final records an overflow dropped
   bit live_read = 1'b1;  // read the buffer once while tracing
   bit stop_req;  // set by the test: the program ended
-  // Expected events up to the program's end (set by the test when the tohost store retired,
-  // 0: no check): the last window, closed by the disable and neither stopped full nor wrapped,
-  // must have matched up to there, so a trace that stops early fails.
+  // Expected events up to the last one that the filter model traces before the program's end
+  // (set by the test when the tohost store retired, 0: no check): the last window, closed by
+  // the disable and neither stopped full nor wrapped, must have matched up to there, so a trace
+  // that stops early fails.
   longint unsigned end_index;
   // Set by a test while the core domain is in reset (the APB port answers PSLVERR then): the
   // windows loop does not poll.
@@ -232,9 +238,23 @@ class ib_trace_checker;
             last ? 1 : 0
         )) begin
       exp_first = ib_trace_dpi_pkg::ib_trace_stat(ib_trace_dpi_pkg::StatLastIndex);
-      if (last && end_index != 0 && !st[ib_trace_ops::StStopped] && !wrapped) begin
+      // Records dropped by an overflow are lost (trace chapter, Overflow): a stream that ends
+      // with an OVERFLOW may miss the traced records retired in its dropped cycles.
+      if (last && end_index != 0 && !st[ib_trace_ops::StStopped] && !wrapped
+          && exp_first < end_index
+          && ib_trace_dpi_pkg::ib_trace_lost_at_end(
+              end_index, OvfDropCycles
+          ) != 0) begin
+        n_lost_at_end++;
+        t.note($sformatf(
+               "trace window %0d: expected events %0d to %0d lost in the overflow that ends it",
+               n_windows - 1,
+               exp_first,
+               end_index - 1
+               ));
+      end else if (last && end_index != 0 && !st[ib_trace_ops::StStopped] && !wrapped) begin
         t.check(exp_first >= end_index, $sformatf(
-                "trace window %0d ends at expected event %0d, before the program's end at %0d",
+                "trace window %0d ends at expected event %0d, before the last traced one at %0d",
                 n_windows - 1,
                 exp_first,
                 end_index
