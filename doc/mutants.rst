@@ -130,7 +130,8 @@ status (killed, waived or open) and the result recorded when the row was last ru
 check and its cycle).
 Every fault runs in channel, the smallest shipped configuration, which has every drawn line; the
 TCM fault runs in the TCM unit bench (``test-tcm-channel``), the one unit bench that exercises its
-line; M15 and M23 run their cell's proof (``formal-<proof>``, a target of ``make formal``).
+line; M12, M15, M23 and M24 run their module's proof (``formal-<proof>``, a target of ``make
+formal``).
 
 .. literalinclude:: ../dv/mutants/mutants.tsv
    :tab-width: 2
@@ -202,11 +203,26 @@ M22, killed on the first round's source by ``a_entry_is_store`` at cycle 12, sur
 ``reset_traffic`` on the landed one; M24 (``prog-periph``) and M27 (``irq_rand``) survived; M12
 survived again. The table holds the verdicts of this run.
 
+Fourth round, the four survivors of the third round, each given a stronger check (the stage's
+own run, ``make mutants MUTANTS="..." TB_JOBS=2``, two faults at a time, on the shared machine):
+M12 and M24 killed by the new unit proofs ``formal-ib_decoder`` and ``formal-ib_lsu_seq`` (6 s
+each, no build), M27 killed by the interrupt-controller model's check of a HIGHEST read in
+``irq_rand`` at cycle 6,718 (HIGHEST read 0x80000301, the model expects 0x80000303: source 1
+named instead of source 3; 1,147 s for its build and test; M22 and M27 together 1,721 s with
+the base build, on a machine at load 30 on 8 cores), and M22 killed by the testbench assertion
+``a_wb_from_me`` in ``reset_traffic`` at cycle 12, after the power-up reset (854 s
+for its build and test, 1,201 s with the base build). M22
+first ran against ``a_wb_entry_held`` alone and survived (1,094 s): the one reset of
+``reset_traffic`` did not fall after a store that kept its owner flag, and the power-up value
+of the flag was clear. The references of their tests passed on the unmodified copy first.
+
 Survivors
 ---------
 
-Five faults survived their tests on the landed source; one is waived (one of the at most two
-waivers), four are open (M12 below; M22, M24 and M27 not analysed yet):
+Four faults survived their tests on the landed source besides the waived M05; each now has a
+check that kills it (fourth round above). M12 and M24 cannot be seen at the ports of ``ib_top``
+(argued below, not proved): a unit proof of the module's interface kills them, as a unit bench's
+check would; they count as killed by that proof, and the argument is kept here.
 
 M05, waived: the reset value of the TCM response flag of the load unit (``ib_lsu_ld``)
   The fault resets ``tcm_want_q`` (the TCM response of this cycle is the ME load's data) to 1
@@ -216,23 +232,64 @@ M05, waived: the reset value of the TCM response flag of the load unit (``ib_lsu
   nothing reads the flag. Argued from the RTL, not proved: an equivalence check of ``ib_lsu_ld``
   alone fails (its ME valid is an input there), and a proof at the level of ``ib_lsu`` with the
   two reset values was not run. If the argument holds, no test can catch the fault at the ports
-  of ``ib_top``.
+  of ``ib_top``. The one waiver used of the two allowed.
 
-M12, open (survived, not waived): a compressed instruction's original word keeps its upper half
-  The fault drops the zero extension of ``orig_insn`` in the decoder. It survived ``prog-traps``.
-  The value goes to the micro-operation's instruction word (retire record, trace) and to ``mtval``
-  of an illegal instruction, which the scoreboard compares with the reference model. Not yet found
-  out: whether the fetch ever delivers a compressed instruction with a nonzero upper half (then a
-  program with an illegal compressed instruction followed by a nonzero halfword should kill it; not
-  written yet), or never (then the fault is equivalent and needs an eqy proof). The row stays open.
+M12, killed by ``formal-ib_decoder``: a compressed instruction's original word keeps its upper half
+  The fault drops the zero extension of ``orig_insn`` in the decoder. It survived ``prog-traps``
+  and cannot survive less there by another program: the only source of a compressed instruction
+  is the realigner's ``make_instr``, which already builds its word as ``{16'h0, halfword}``; the
+  instruction queue stores and returns whole entries, and the abstract-command instruction of
+  the debug unit is never compressed. So the decoder never sees a compressed instruction with a
+  nonzero upper half, and an illegal compressed instruction followed by a nonzero halfword
+  shows the same ``mtval`` with and without the fault (read from the realigner's code; not
+  run). The proof ``ib_decoder`` (``dv/formal/ib_decoder_formal.sv``) checks the
+  decoder's interface for every fetch input: the pass-through fields, the instruction word of
+  the retirement record and ``mtval`` (the 16 bits zero-extended for a compressed instruction),
+  the cause and ``tval`` of a fetch fault and of an illegal instruction; the fault fails
+  ``p_insn``.
 
-Each open survivor gets a new test or a stronger check (or a proof of equivalence with eqy), or is
-the second and last waiver, with its reason in this chapter.
+M22, killed by ``a_wb_from_me`` (``reset_traffic``): the WB register's valid reset to 1
+  In the first cycle after a reset the WB stage of the load-store unit then holds its datapath
+  register's stale uop as valid. The core's WB valid is reset, so no commit, exception, record or
+  reservation follows; the one effect is ``sb_flush_o`` when the stale ``sb_q`` is set, which
+  frees nothing in the reset store buffer. The first round's kill came from the RTL assertion
+  ``a_entry_is_store`` on the random power-up value of ``sb_q`` and ``op_q`` (set, and not a
+  store), which the landed source's power-up values no longer gave. The testbench checker
+  ``ib_lsu_sb_sva`` (``dv/tb/ib_lsu_sb_sva.sv``, bound into every ``ib_lsu``) now checks the WB
+  stage's occupancy as the header of ``ib_lsu_wb`` states it (the uop in ME in cycle t is in WB
+  in t + 1: ``a_wb_from_me``, WB valid only in the cycle after ME advanced a uop into it) and
+  the store buffer's side of the WB ownership (``a_wb_entry_held``: a valid WB store that owns a
+  store-buffer entry finds a speculative entry). The fault fails ``a_wb_from_me`` at the first
+  edge after every reset, whatever the datapath register holds; ``a_wb_entry_held`` alone
+  catches it only after a reset that follows a store which kept its owner flag.
 
-Two faults are killed by a proof instead of a simulation (their cells have no unit bench and
-their proofs exercise every case): M15 (the timeout cell's injection taken only when armed
+M24, killed by ``formal-ib_lsu_seq``: the device request counted as taken without ready
+  The fault sets the sequencer's ``performed`` flag in the cycle the device request starts
+  instead of the cycle it is taken. The flag is read only when the WB register loads the ME uop
+  (``noint`` of the retirement), and a device access leaves ME only after its response, when the
+  flag is set with and without the fault; while a flushed (orphaned) request still waits for
+  ready, the next uop that may leave ME is not a device access, AMO or SC (those wait for the
+  sequencer), so the flag is masked. ``prog-periph`` and any test with a peripheral model that
+  holds ready low cannot see it. The proof ``ib_lsu_seq`` (``dv/formal/ib_lsu_seq_formal.sv``,
+  abc pdr, every input free) checks the meaning of ``performed_o`` the module header gives (it
+  rises only after a device take or a locked read or write grant) and that a device request is
+  held until ready; the fault fails ``p_performed``.
+
+M27, killed in ``irq_rand`` (interrupt-controller model): HIGHEST reads the last taken source
+  The fault makes the HIGHEST register (the request the controller now presents) return the
+  source of VECTOR (the last one taken). ``irq_rand`` read HIGHEST only from the program, with
+  MIE set, where a presented request is taken before the load, so every HIGHEST read it made saw
+  no request (only the valid bit is specified then). The nesting handler of ``irq_rand`` now
+  reads HIGHEST after VECTOR, with MIE still clear: when a second source of higher priority is
+  pending, the controller presents it (another source than the one just taken) and the model's
+  prediction of the read differs from the fault's. ``irq_cost`` keeps the handler without that
+  read (its take cost figures).
+
+Four faults are killed by a proof instead of a simulation (their modules have no unit bench
+and their proofs exercise every case): M15 (the timeout cell's injection taken only when armed
 before the start) by ``formal-ib_axi_id_timeout``, M23 (a group of the interrupt tree reading the
-eligibility of group 0) by ``formal-ib_irq_tree``; their top-level tests (``fault_inject``,
+eligibility of group 0) by ``formal-ib_irq_tree``, M12 by ``formal-ib_decoder`` and M24 by
+``formal-ib_lsu_seq`` (above); the top-level tests of M15 and M23 (``fault_inject``,
 ``irq_rand``) were not run against them.
 
 Earlier planted-fault runs (13 faults on an older source, whose lines had moved) are replaced by

@@ -3,8 +3,10 @@
 #   test-common  build and run every unit test (Verilator, assertions on, random initial state,
 #                fixed seeds); fails unless each run exits 0 and prints its PASS line
 #   formal       SymbiYosys proofs of ib_fifo, ib_arb_rr, ib_arb_prio, ib_dbg_trig_cmp, the SECDED
-#                pair, ib_axi_id_timeout, ib_irq_tree and ib_store_buffer (dv/formal), then the
-#                concurrent SVA form of the last four in a Verilator run (tb_formal_sva)
+#                pair, ib_axi_id_timeout, ib_irq_tree, ib_store_buffer, ib_decoder and
+#                ib_lsu_seq (dv/formal), then the concurrent SVA form of the SECDED pair,
+#                ib_axi_id_timeout, ib_irq_tree and ib_store_buffer in a Verilator run
+#                (tb_formal_sva)
 #   lint-common  Verilator -Wall and slang on every cell (through ib_common_lint_top)
 # BUILD_DIR: build folder (default build/common); the value at inclusion time is kept.
 
@@ -71,12 +73,12 @@ test-common: $(foreach t,$(COMMON_TESTS),$(COMMON_BUILD_DIR)/$(t)/$(t))
 	done; \
 	exit $$fail
 
-# Proofs (the common cells, the debug trigger comparator, the interrupt selection tree and the
-# store buffer): sby runs in dv/formal (its [files] paths are relative to there) and writes its
+# Proofs (the common cells, the debug trigger comparator, the interrupt selection tree, the
+# store buffer, the decoder's interface and the load-store sequencer's performed flag): sby runs in dv/formal (its [files] paths are relative to there) and writes its
 # work folders under the build folder. A proof that does not finish within FORMAL_TIMEOUT
 # seconds fails.
 COMMON_PROOFS := ib_fifo ib_arb ib_dbg_trig_cmp ib_secded ib_axi_id_timeout ib_irq_tree \
-                 ib_store_buffer
+                 ib_store_buffer ib_decoder ib_lsu_seq
 FORMAL_TIMEOUT ?= 600
 # The harnesses of the last four proofs with their concurrent SVA, under random legal inputs.
 FORMAL_SVA_SRCS := rtl/pkg/ib_isa_pkg.sv rtl/pkg/ib_pkg.sv rtl/common/ib_secded_pkg.sv \

@@ -85,8 +85,11 @@ class ib_rand_prog;
   // mstatus.MIE set; vectored mtvec with a jump table (irq_vectored); a nesting interrupt
   // handler that saves mepc and mstatus on a stack at irq_stack (x25) and re-enables MIE for
   // irq_window instructions (irq_nest); segments: register writes (source 0, the wake-up source,
-  // keeps its enable, mode and priority), register reads, MIE off and on, WFI.
+  // keeps its enable, mode and priority), register reads, MIE off and on, WFI. The nesting
+  // handler reads VECTOR, and HIGHEST after it with irq_rd_high (with MIE clear: the request
+  // presented then is another source, above the level of the one taken).
   bit [31:0] irq_page = 32'h0;
+  bit irq_rd_high = 1'b0;
   int unsigned irq_sources = 64;
   bit [31:0] irq_init[$];
   bit irq_vectored = 1'b0;
@@ -1120,6 +1123,7 @@ class ib_rand_prog;
     if (irq_page != 0) begin
       li(5'd27, irq_page);
       e32(E::load(3'b010, 5'd0, 5'd27, 'h48));  // VECTOR (checked on the bus by the testbench)
+      if (irq_rd_high) e32(E::load(3'b010, 5'd0, 5'd27, 'h4c));  // HIGHEST (also checked)
     end
     e32(E::csr(3'b110, 5'd0, 12'h300, 5'd8));  // csrsi mstatus, MIE
     repeat (irq_window) e32(E::addi(5'd27, 5'd27, 1));

@@ -25,6 +25,7 @@ dv/tb/ib_axi_sva.sv
 dv/tb/ib_apb_sva.sv
 dv/tb/ib_periph_sva.sv
 dv/tb/ib_sig_sva.sv
+dv/tb/ib_lsu_sb_sva.sv
 dv/tb/ib_top_bind.sv
 dv/agents/axi/ib_axi_pkg.sv
 dv/agents/axi_mem/ib_axi_mem_pkg.sv

@@ -182,3 +182,16 @@ bind `IB_TB_DUT_MODULE ib_sig_sva #(
     .rst_ni(rst_ni),
     .sig   ({fault_o, safe_state_o, reset_req_o})
 );
+
+// The WB stage's occupancy and store-buffer entry (every load-store unit, both complexes of
+// ib_top_ls).
+bind ib_lsu ib_lsu_sb_sva #(
+    .N(Cfg.SbEntries)
+) u_tb_sb_sva (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .load_i    (u_wb.load_i),
+    .wb_valid_i(u_wb.vld_q),
+    .wb_owns_i (u_wb.vld_q && u_wb.sb_q),
+    .sb_spec_i (u_sb.valid_q & ~u_sb.com_q)
+);

@@ -29,8 +29,10 @@ class ib_test_irq_cost extends ib_test_irq_rand;
       chk.take_cost.delete();
       for (int p = 0; p < MaxProgs && chk.take_cost.size() < MinTakes; p++) begin
         ib_gen_pkg::ib_rand_prog g = make(profiles[i]);
-        ib_mem_image             img = g.generate_program();
+        ib_mem_image             img;
         int                      code;
+        g.irq_rd_high = 1'b0;  // the handlers whose take cost is measured read VECTOR only
+        img           = g.generate_program();
         if (errors.size() != 0 || env.failure() != "" || chk.failed) break;
         stim.rate     = 200;
         stim.wake_max = 3000;
