@@ -45,6 +45,11 @@ class ib_dc_checker;
   longint unsigned err_window = 20_000;
 
   local ib_axi_pkg::ib_axi_txn dev_wr_q[$];  // completed AXI device writes, oldest first
+  // Debug halted (set by the environment): an AXI device write whose AW is taken while the core
+  // is halted is an abstract command's (a program's device store is performed in ME before it
+  // retires, so never in debug mode); it is not compared with a program store.
+  virtual ib_probe_if probe;
+  local bit halted_aw[longint unsigned];  // cycles of such AW handshakes
   local bit [31:0] cbo_block;
   local bit cbo_pending;
   local int unsigned rd_open[16];  // outstanding reads per ID
@@ -95,7 +100,10 @@ class ib_dc_checker;
       if (region(t.addr) == ib_pkg::REGION_AXIDEV && !t.is_write) begin
         i++;
       end else begin
-        if (region(t.addr) == ib_pkg::REGION_AXIDEV) dev_wr_q.push_back(t);
+        if (region(t.addr) == ib_pkg::REGION_AXIDEV) begin
+          if (halted_aw.exists(t.t_addr)) halted_aw.delete(t.t_addr);
+          else dev_wr_q.push_back(t);
+        end
         if (t.is_write && region(t.addr) == ib_pkg::REGION_AXIMEM) begin
           wb_addr_cycle[t.addr&~32'h1f] = t.t_addr;
           wb_done_cycle[t.addr&~32'h1f] = t.t_done;
@@ -297,6 +305,7 @@ class ib_dc_checker;
         rd_open = '{default: 0};
         wr_open = '{default: 0};
         dev_wr_q.delete();
+        halted_aw.delete();
         continue;
       end
       if (vif.arvalid === 1'b1 && vif.arready === 1'b1) begin
@@ -313,6 +322,7 @@ class ib_dc_checker;
                   vif.awcache, vif.awprot, vif.awqos);
         wr_open[vif.awid]++;
         n_aw[vif.awid]++;
+        if (probe != null && probe.dbg_halted === 1'b1) halted_aw[cycle] = 1'b1;
       end
       if (vif.bvalid === 1'b1 && vif.bready === 1'b1 && wr_open[vif.bid] != 0) wr_open[vif.bid]--;
       if (debug && vif.wvalid === 1'b1 && vif.wready === 1'b1)

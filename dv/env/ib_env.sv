@@ -57,6 +57,7 @@ class ib_env;
     dma_wr             = new(vifs.axi_s, vifs.probe, cfg);
     sb.dma_wr          = dma_wr;
     dc_chk             = new(cfg, vifs.axi_d, axi_d);
+    dc_chk.probe       = vifs.probe;
     sb.dc              = dc_chk;
     dtcm_mon           = new(vifs.probe);
     loader             = new(vifs.bd, cfg, ext_mem);

@@ -27,6 +27,36 @@ inline uint32_t data_priv(const ArchState& s) {
   return s.priv;
 }
 
+// The core-local register block (registers chapter) refuses with an access fault an access
+// from U-mode, one whose address is not word aligned, one to a page without a unit (pages 5 to
+// 14) and one to an offset that the interrupt-controller or timer page's table does not list
+// (the interrupt controller's bitmap words and priority words past Cfg.IrqSources included).
+// The offsets of the fault-collector, TCM and trace pages and page 15 (the lockstep page, a unit
+// of ib_top_ls only) are not predicted: an access there is taken as mapped.
+inline bool local_refused(const Config& c, uint32_t addr, uint32_t priv) {
+  if (priv != kPrivM || (addr & 3u) != 0) return true;
+  const uint32_t page = ((addr - c.local_base) >> 12) & 0xfu;
+  const uint32_t off = addr & 0xfffu;
+  switch (page) {
+    case 0: {
+      const uint32_t words = c.irq_sources > 32 ? 2u : 1u;
+      const uint32_t prio_words = (c.irq_sources + 7u) / 8u;
+      if (off >= 0x080u && off < 0x080u + 4u * prio_words) return false;
+      if (off == 0x048u || off == 0x04cu || off == 0x050u || off == 0x054u) return false;
+      return !(off < 0x048u && (off % 8u) / 4u < words);
+    }
+    case 1:
+      return off > 0x014u;
+    case 2:
+    case 3:
+    case 4:
+    case 15:
+      return false;
+    default:
+      return true;
+  }
+}
+
 constexpr uint32_t kInsnEcall = 0x00000073u;
 constexpr uint32_t kInsnEbreak = 0x00100073u;
 constexpr uint32_t kInsnMret = 0x30200073u;
@@ -393,7 +423,8 @@ void IbRef::exec_load(ArchState& s, uint32_t insn, const StepIn& in, StepOut& o)
     return;
   }
   const Region r = region_of(*cfg_, addr);
-  if (r == kRegionNone || !pmp_allows(s, addr, size, Access::kLoad, data_priv(s))) {
+  if (r == kRegionNone || !pmp_allows(s, addr, size, Access::kLoad, data_priv(s)) ||
+      (r == kRegionLocal && local_refused(*cfg_, addr, data_priv(s)))) {
     raise(s, o, kExcLoadAccess, addr);
     return;
   }
@@ -448,7 +479,8 @@ void IbRef::exec_store(ArchState& s, uint32_t insn, StepOut& o) const {
     return;
   }
   const Region r = region_of(*cfg_, addr);
-  if (r == kRegionNone || !pmp_allows(s, addr, size, Access::kStore, data_priv(s))) {
+  if (r == kRegionNone || !pmp_allows(s, addr, size, Access::kStore, data_priv(s)) ||
+      (r == kRegionLocal && local_refused(*cfg_, addr, data_priv(s)))) {
     raise(s, o, kExcStoreAccess, addr);
     return;
   }

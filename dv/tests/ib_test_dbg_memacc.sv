@@ -10,7 +10,9 @@
 //    hold the written words), the AXI device region (read data from, and writes into, the AXI
 //    memory model), the peripheral port (against the agent's register file) and the core-local
 //    page (the machine timer's PRESCALE written and read back); each device access appears
-//    once on its bus;
+//    once on its bus; the program's AXI device store after the debugger's device write is
+//    compared with its own bus write (the D-cache checker leaves out the writes made while
+//    the core is halted) and reaches the memory model;
 //  * sync3: ERR 3 for misaligned addresses, unmapped addresses, past the end of a TCM and for a
 //    locked PMP entry without permissions, with ABSADDR not incremented; ERR 4 for a SLVERR
 //    read and a DECERR write on the AXI device region, for a peripheral-port error, for a DTCM
@@ -24,6 +26,8 @@ class ib_test_dbg_memacc extends ib_test_base;
 
   localparam bit [31:0] Axi = 32'h8000_4000;  // the program's DBG_AXI line
   localparam bit [31:0] AxiDev = 32'h6000_0400;
+  localparam bit [31:0] AxiDevSt = 32'h6000_0418;  // the program's device store (dbg_absmem)
+  localparam bit [31:0] AxiDevVal = 32'h2468_ace1;
   localparam bit [31:0] Periph = 32'h4000_0040;
   localparam bit [31:0] PeriphErr = 32'h4f00_0010;  // the peripheral agent's error window
   localparam bit [31:0] Prescale = 32'h2000_1014;  // machine timer page, PRESCALE
@@ -274,6 +278,16 @@ class ib_test_dbg_memacc extends ib_test_base;
     bit [ 2:0] err;
     bit [31:0] d = img.sym("dbg_dtcm");
     int        idx;
+    // The program's AXI device store after sync2 (after the debugger's device write; the
+    // D-cache checker compared it with its own bus write) reached the memory model.
+    check(env.ext_mem.read32(AxiDevSt) == AxiDevVal, $sformatf(
+          "program AXI device store at %h after an abstract command: memory %h, %h expected",
+          AxiDevSt,
+          env.ext_mem.read32(
+              AxiDevSt
+          ),
+          AxiDevVal
+          ));
     // ERR 3: misaligned, unmapped, past the end of a TCM
     rd_chk(d + 1, 1, v, 1'b1);
     rd_chk(d + 2, 2, v, 1'b1);

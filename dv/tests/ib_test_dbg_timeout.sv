@@ -8,19 +8,25 @@
 // may have been performed: DCTRL then reads the old or the new value. Then core resets of
 // random length with accesses at random phases: each completes within the driver's bound, with
 // its value or with PSLVERR and PRDATA 0. Then the program, loaded again, must end with exit
-// code 0.
+// code 0. The variants dbg_timeout_c200 (core clock 200 MHz) and dbg_timeout_dfast (debug
+// clock 500 MHz, faster than the core's 425 MHz) run the same at other clock ratios.
 class ib_test_dbg_timeout extends ib_test_base;
 
   localparam int unsigned TimeoutCycles = 256;
   localparam int unsigned Tol = 4;
 
   string prog;
+  longint unsigned core_ps;  // clock periods of this variant (0: the testbench's)
+  longint unsigned dbg_ps;
 
-  function new(ib_tb_vifs vifs);
-    super.new("dbg_timeout", vifs);
+  function new(ib_tb_vifs vifs, string name = "dbg_timeout", longint unsigned core_ps = 0,
+               longint unsigned dbg_ps = 0);
+    super.new(name, vifs);
     if (!$value$plusargs("PROG=%s", prog)) prog = "";
-    name       = {"dbg_timeout_", prog};
-    max_cycles = 2_000_000;
+    this.name    = {name, "_", prog};
+    this.core_ps = core_ps;
+    this.dbg_ps  = dbg_ps;
+    max_cycles   = 2_000_000;
   endfunction
 
   // One access as a transaction (wait states and time-out of the driver kept).
@@ -73,6 +79,10 @@ class ib_test_dbg_timeout extends ib_test_base;
       fail("no +PROG given");
       return;
     end
+    if (core_ps != 0) vifs.core_cr.period_ps = core_ps;
+    if (dbg_ps != 0) vifs.dbg_cr.period_ps = dbg_ps;
+    note($sformatf(
+         "core clock %0d ps, debug clock %0d ps", vifs.core_cr.period_ps, vifs.dbg_cr.period_ps));
     reset_dut();
     void'(load_program(prog));
     if (errors.size() != 0) return;

@@ -14,9 +14,14 @@
 //    of two chained triggers whose last one halts;
 //  * seg4: M-only and U-only triggers on a subroutine called in M and in U mode, an execute
 //    trigger halting in U-mode (DSTATUS.PRV = 0) on a load that a U load trigger also matches
-//    (the execute check comes first; after the resume the load takes its exception);
+//    (the execute check comes first; after the resume the load takes its exception); at that
+//    U-mode halt, CSR and memory commands with M-mode privilege, on a word that a PMP entry
+//    denies to U-mode, also with mnstatus.NMIE and mstatus.MPRV set (u_halt_commands);
 //  * seg5: an abstract read at a halting load trigger's address while halted does not fire it;
-//    a step onto the program's load of it halts with cause trigger and no record.
+//    a step onto the program's load of it halts with cause trigger and no record; a chain of
+//    an execute trigger on that load and a halting load trigger on its address (EXEC mixed
+//    with LOAD: the debug chapter's chains never fire, so the model predicts no hit and the
+//    HIT bits stay clear) stays armed over the load's execution after the resume.
 // At every trigger halt (CAUSE = trigger) the model must predict the halt at DPC; the test
 // then compares HIT, disables the triggers that fired and resumes without moving DPC. The
 // numbers of trigger halts and breakpoint records are those the program's segments give.
@@ -99,6 +104,8 @@ class ib_test_dbg_trigger extends ib_test_base;
       5: begin
         bit [2:0] err;
         dbg.trig_set(0, LM | H, buf_addr);
+        dbg.trig_set(1, XM | ib_dbg_ops::TrigChain, sym("t_mix_ld"));
+        dbg.trig_set(2, LM | H, buf_addr);
         dbg.mem_access(1'b0, buf_addr, 2, 0, v, err);
         check(err == 0 && v == {ib_ref_dpi_pkg::ib_ref_mem_read8(buf_addr + 3
               ), ib_ref_dpi_pkg::ib_ref_mem_read8(buf_addr + 2), ib_ref_dpi_pkg::ib_ref_mem_read8(
@@ -121,6 +128,67 @@ class ib_test_dbg_trigger extends ib_test_base;
       dbg.trig_set(1, LM | ib_dbg_ops::TrigGe | ib_dbg_ops::TrigChain, buf_addr + 72);
       dbg.trig_set(2, LM | ib_dbg_ops::TrigLt | ib_dbg_ops::TrigHalt, buf_addr + 76);
     end
+  endtask
+
+  // Checked abstract memory read and write of a word (ERR and read data from the model, which
+  // takes the write).
+  task mem_rd_chk(bit [31:0] addr, string what);
+    bit          [31:0] v;
+    bit          [ 2:0] err;
+    int unsigned        exp;
+    int unsigned        pred;
+    int                 exp_err;
+    dbg.mem_access(1'b0, addr, 2, 32'h0, v, err);
+    exp_err = ib_ref_dpi_pkg::ib_ref_dbg_mem_read(addr, 4, v, exp, pred);
+    check(err == 3'(exp_err) && (err != 0 || pred == 0 || v == exp), $sformatf(
+          "%s: abstract read %h: ERR %0d %h, expected ERR %0d %h", what, addr, err, v, exp_err, exp
+          ));
+  endtask
+
+  task mem_wr_chk(bit [31:0] addr, bit [31:0] data, string what);
+    bit [31:0] unused;
+    bit [ 2:0] err;
+    int        exp_err = ib_ref_dpi_pkg::ib_ref_dbg_mem_write(addr, 4, data);
+    dbg.mem_access(1'b1, addr, 2, data, unused, err);
+    check(err == 3'(exp_err), $sformatf(
+          "%s: abstract write %h = %h: ERR %0d, expected %0d", what, addr, data, err, exp_err));
+  endtask
+
+  // Halted in U-mode (at tr_sub_ld): abstract commands run with M-mode privilege (debug chapter,
+  // Abstract commands). CSR commands read and write M-mode CSRs. PMP entry 0 becomes an NA4
+  // entry without permissions (L clear) on the word at trig_buf + 84 and entry 1 takes the
+  // program's entry 0 (everything, RWX): U-mode may not touch the word, M-mode may. Memory
+  // commands read and write it in U-mode, then again with mnstatus.NMIE and mstatus.MPRV set
+  // (MPP is U after the MRET into U-mode), which the chapter says they do not apply. Every ERR
+  // and value is the reference model's; mstatus and the PMP entries are restored before the
+  // resume (NMIE stays set: no NMI is raised in this test).
+  task u_halt_commands();
+    localparam string W = "U-mode halt";
+    bit [31:0] ms;
+    bit [31:0] mn;
+    bit [31:0] v;
+    bit [31:0] word = buf_addr + 84;
+    dbg.reg_read_chk(16'h300, ms, {W, ": mstatus"});
+    dbg.reg_read_chk(16'h341, v, {W, ": mepc"});
+    dbg.reg_write_chk(16'h340, 32'h5a5a_0f0f, {W, ": mscratch"});
+    dbg.reg_read_chk(16'h340, v, {W, ": mscratch"});
+    dbg.reg_write_chk(16'h3b1, 32'hffff_ffff, {W, ": pmpaddr1"});
+    dbg.reg_write_chk(16'h3b0, word >> 2, {W, ": pmpaddr0"});
+    dbg.reg_write_chk(16'h3a0, 32'h0000_1f10, {W, ": pmpcfg0"});
+    mem_rd_chk(word, W);
+    mem_wr_chk(word, 32'hc0de_0001, W);
+    mem_rd_chk(word, W);
+    dbg.reg_read_chk(16'h744, mn, {W, ": mnstatus"});
+    dbg.reg_write_chk(16'h744, mn | 32'h8, {W, ": mnstatus.NMIE"});
+    dbg.reg_write_chk(16'h300, ms | 32'h0002_0000, {W, ": mstatus.MPRV"});
+    dbg.reg_read_chk(16'h300, v, {W, ": mstatus"});
+    mem_rd_chk(word, {W, ", MPRV"});
+    mem_wr_chk(word, 32'hc0de_0002, {W, ", MPRV"});
+    mem_rd_chk(word, {W, ", MPRV"});
+    dbg.reg_write_chk(16'h300, ms, {W, ": mstatus restored"});
+    dbg.reg_write_chk(16'h3b0, 32'hffff_ffff, {W, ": pmpaddr0 restored"});
+    dbg.reg_write_chk(16'h3a0, 32'h0000_001f, {W, ": pmpcfg0 restored"});
+    dbg.reg_write_chk(16'h3b1, 32'h0, {W, ": pmpaddr1 restored"});
   endtask
 
   task trigger_halt(bit [31:0] st);
@@ -146,6 +214,7 @@ class ib_test_dbg_trigger extends ib_test_base;
     end
     if (dpc == sym("tr_sub_ld")) begin
       check(st[ib_dbg_ops::StPrvLsb+:2] == 2'b00, $sformatf("U-mode halt: DSTATUS %h", st));
+      u_halt_commands();
     end
     for (int n = 0; n < 4; n++) begin
       if (fired[n]) dbg.trig_set(n, 32'h0, 32'h0);

@@ -368,6 +368,16 @@ class ib_test_select;
         t_dbg_timeout = new(vifs);
         return t_dbg_timeout;
       end
+      // The APB timeout and accesses in core resets at the clock ratios of dbg_rand_c200 and
+      // dbg_rand_dfast.
+      "dbg_timeout_c200": begin
+        t_dbg_timeout = new(vifs, "dbg_timeout_c200", 5000, 0);
+        return t_dbg_timeout;
+      end
+      "dbg_timeout_dfast": begin
+        t_dbg_timeout = new(vifs, "dbg_timeout_dfast", 0, 2000);
+        return t_dbg_timeout;
+      end
       "dbg_abs_lat": begin
         t_dbg_abs_lat = new(vifs);
         return t_dbg_abs_lat;

@@ -441,12 +441,12 @@ void taken_from_dut() {
     c.put32(4, kSw);
     c.put32(8, rdtime);
     c.put32(12, rdtime);
-    c.m.set_reg(1, kLocal + 0x100);
+    c.m.set_reg(1, kLocal + 0x1000);  // MTIME
     v.eq("first read", c.m.check(ret(0, rdtime, 6, 1000, 4), false, 0), 0);
     Retire st = ret(4, kSw, 0, 0, 8);
     st.mem_valid = 1;
     st.mem_we = 1;
-    st.mem_addr = kLocal + 0x100;
+    st.mem_addr = kLocal + 0x1000;
     st.mem_be = 0xf;
     v.eq("store", c.m.check(st, false, 0), 0);
     v.eq("dev store recorded", c.m.dev_stores().size(), 1);

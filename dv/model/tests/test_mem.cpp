@@ -170,8 +170,41 @@ void devices() {
     StepIn in;
     in.dev_valid = true;
     in.dev_rdata = 0x80ffffffu;
-    load(c, kLb, kLocal + 0x13, 0, in);
+    load(c, kLb, kPeriph + 0x13, 0, in);
     v.eq("x3", c.m.reg(3), 0xffffff80u);
+  }
+  // The core-local register block refuses accesses that are not word aligned, pages without a
+  // unit and offsets its interrupt-controller and timer tables do not list (registers chapter).
+  {
+    Cpu c;
+    fault_vec("core-local lb at offset 1 of a word", load(c, kLb, kLocal + 0x1015, 0),
+              ibref::kExcLoadAccess, kLocal + 0x1015);
+  }
+  {
+    Cpu c;
+    fault_vec("core-local lw past the timer's table", load(c, kLw, kLocal + 0x1018, 0),
+              ibref::kExcLoadAccess, kLocal + 0x1018);
+  }
+  {
+    Cpu c;
+    fault_vec("core-local lw in a page without a unit", load(c, kLw, kLocal + 0x5000, 0),
+              ibref::kExcLoadAccess, kLocal + 0x5000);
+  }
+  {
+    Cpu c;
+    fault_vec("core-local sw in a page without a unit", store(c, 2, kLocal + 0xe010, 0, 1u),
+              ibref::kExcStoreAccess, kLocal + 0xe010);
+  }
+  {
+    Cpu c(1);
+    fault_vec("core-local ENABLE word 1 with 16 sources (channel)",
+              load(c, kLw, kLocal + 0x14, 0), ibref::kExcLoadAccess, kLocal + 0x14);
+  }
+  {
+    Vec v("core-local ENABLE word 1 with 64 sources (ftl) and PRESCALE are mapped");
+    Cpu c;
+    v.eq("ENABLE[63:32]", load(c, kLw, kLocal + 0x14, 0).rec.kind, ibref::kRetInsn);
+    v.eq("PRESCALE", load(c, kLw, kLocal + 0x1014, 0).rec.kind, ibref::kRetInsn);
   }
   {
     Vec v("device load without bus-monitor data is flagged");

@@ -8,14 +8,16 @@
  *          writes words, halfwords and bytes into all three; the program loads them, flushes
  *          the D-cache and disables it (mcachectl.DC_EN = 0);
  *   sync2: the debugger accesses AXI memory uncached, the AXI device region, the peripheral
- *          port and the core-local page; the program loads the uncached words and enables the
- *          D-cache again;
+ *          port and the core-local page; the program stores a word into the AXI device region
+ *          (DBG_AXIDEV_ST), loads the uncached words and enables the D-cache again;
  *   sync3: error cases and the busy rules; the program ends.
  * Without the debugger the first EBREAK traps (exit code 0x103). */
 #include "ib_tb_asm.h"
 #include "ib_dc_asm.h"
 
 #define DBG_AXI 0x80004000
+#define DBG_AXIDEV_ST 0x60000418
+#define DBG_AXIDEV_VAL 0x2468ace1
 
   .text
   .globl main
@@ -57,6 +59,11 @@ dbg_sync1:
   .globl dbg_sync2
 dbg_sync2:
   ebreak
+  /* an AXI device store after the debugger's AXI device write: the bus checks compare the
+     program's store with its own AXI write, not with the debugger's */
+  li t4, DBG_AXIDEV_ST
+  li t5, DBG_AXIDEV_VAL
+  sw t5, 0(t4)
   lw t0, 0x40(s1)
   lw t1, 0x44(s1)
   lw t2, 0x48(s1)

@@ -7,7 +7,8 @@
  *   seg2: load and store triggers, one on a misaligned and one on an unmapped load
  *   seg3: mask match on a 32-byte block, execute and load ranges (chained triggers)
  *   seg4: M and U enables: tr_sub called in M-mode and in U-mode
- *   seg5: the test's abstract access at a trigger's address while halted
+ *   seg5: the test's abstract access at a trigger's address while halted; a chain of an execute
+ *         trigger on t_mix_ld and a load trigger on the address it loads (never fires)
  * Without the debugger the first EBREAK traps to the handler and the program ends with 0. */
 #include "ib_tb_asm.h"
 
@@ -126,6 +127,8 @@ u_code:
   ecall
   /* back in M-mode */
   SYNC(5)
+  .globl t_mix_ld
+t_mix_ld:
   lw t0, 0(s3)
   lw ra, 12(sp)
   addi sp, sp, 16
