@@ -25,12 +25,6 @@ Failing tests and missed targets
 * The per-mispredict figure of ``branch_perf`` (successor's retirement after the branch's, less
   the redirect cycle) sees only the successor's delay, not a lag of the instructions behind it;
   the breakdown's cycles lost to the next branch show those cases; it is printed, not checked.
-* ``trace_filter:trace_mix`` fails in both configurations: its first trace window ends at
-  expected event 658, before the program's end (``make test-top-ftl-trace_filter-trace_mix``);
-  the filter model of the testbench and the trace unit disagree on the window, not analysed
-  (which of the two follows the trace chapter is not settled). The filter, range, privilege and
-  trigger bins of ``cg_trace`` are ignored bins until it passes. The other trace tests
-  (``TB_TRACE_TESTS``) pass in both configurations. Listed in ``TB_KNOWN_FAIL``.
 * ``axi-branch_perf`` (ftl) fails its worst-single-mispredict check: five cycles, more than four
   (the taken ``bnez`` below); its mean is met. Listed in ``TB_KNOWN_FAIL``.
 * ``dbg_halt:c_mix`` on ``ib_top_ls`` (channel) fails at the first clock edge: the assertion
@@ -62,13 +56,17 @@ Failing tests and missed targets
   is written, not run).
 
 * Mutants stage (``make mutants``, :doc:`mutants`): of the 30 faults (27 drawn on one commit, three
-  drawn again after a merge changed their lines), 25 are killed on the landed source, 1 is
-  waived (M05) and 4 are open because they survived their tests there: M12 (``prog:traps``),
-  M22 (``reset_traffic``; killed on an earlier source by an SVA at cycle 12), M24
-  (``prog:periph``) and M27 (``irq_rand``). Each needs a new test, a stronger check, a proof of
-  equivalence or the last waiver; the stage reports an open row as OPEN with its verdict without
-  failing. The whole ``.ci/run`` took 33 minutes on the shared machine, the stage 15.5 of them
-  (30 faults, four at a time), above the half hour the requirements aim at.
+  drawn again after a merge changed their lines), 29 are marked killed and 1 is waived (M05).
+  The four survivors of the landed source's run got stronger checks, each run with the stage on
+  this source: M12 and M24 (not observable at the ports of ``ib_top``, argued in
+  :doc:`mutants`) are killed by the new unit proofs ``formal-ib_decoder`` and
+  ``formal-ib_lsu_seq``, M22 by the new testbench assertion of the load-store unit's WB stage,
+  M27 by a HIGHEST read in ``irq_rand``'s handler. The other 26 rows were not run again on this
+  source (their tests and limits changed: ``rand``, ``rand_pmp``, ``reset_traffic``,
+  ``irq_rand``, ``dbg_regs``, ``dbg_step``, ``dbg_regacc`` have tighter cycle limits, checked
+  against their runs on the unmodified source only). The whole ``.ci/run`` took 33 minutes on
+  the landed source, the stage 15.5 of them, above the half hour the requirements aim at; two
+  fewer builds (M12, M24 are proofs) shorten the stage, not measured.
 * The unit benches of the I-cache and the D-cache (``make test-icache``, ``make test-dcache``,
   both configurations) were written and passed against the caches' ports before the per-detector
   error-event ports landed (``err_valid_o``/``err_o`` became one per detector, ``err_lost_o``
@@ -88,24 +86,24 @@ Features not built
   mode is covered by lint and elab only. The self-test against a planted stuck compare (a
   mutant) is not run. No synthesis target for the lockstep unit (the slang frontend flattens
   ``ib_top_ls``; cell count and timing of the unit are not measured).
-* Instruction trace: the unit was run in a bench outside the repository and in one ``ftl_ipc``
-  run with the trace enabled over APB by a local change of the test (IPC 1.508, the same 54,503
-  instructions in 36,144 cycles as with the trace off; that run also set ``TRSTATUS.OVF``
-  with a sync period of 16 packets, on a source before the packetizer change that does a
-  record in the cycle of its SYNC; not run again). The testbench's decoder and trace tests
-  are in ``make test`` and listed as known failing (see Failing tests).
+* Instruction trace: no unit bench of ``ib_trace`` in the repository (a bench outside it was
+  run on an earlier source); the unit is tested at the top level by the trace tests of
+  ``make test`` (``TB_TRACE_TESTS``, both configurations, all passing).
 
 Weaknesses
 ----------
 
 Verification infrastructure
 
-* Mutants stage: most top-level tests end a hang only at a cycle limit far above their run
-  length (2,000,000 cycles for the program and I-cache tests, 3,000,000 for ``irq_rand``); in an
-  unoptimized build under load (about 930 simulated cycles a second) a fault that hangs such a
-  test runs into the 900 s wall-clock limit, which is no kill. ``ic_uncached`` (M01) and
-  ``dc_rand`` (M03) got limits of a few times their measured length; the other tests were not
-  changed.
+* Mutants stage: the top-level tests of the table end a hang at cycle limits of a few times
+  their measured length (``rand``, ``rand_pmp`` and ``rand_sys``, ``reset_traffic``,
+  ``irq_rand``, ``dbg_regs``, ``dbg_step``, ``dbg_regacc``, ``dc_rand``, ``ic_uncached``; the
+  ``fault_*`` and ``dc_envcfg`` tests had limits of 100,000 and 200,000 cycles already), within
+  the 900 s wall-clock limit at the about 350 simulated cycles a second of an unoptimized build
+  on the loaded machine (``irq_rand`` in channel: 57,000 cycles in 161 s). ``prog`` (M07's
+  ``prog:traps``) and the other program and I-cache tests keep 2,000,000 cycles (not every
+  program's length was measured): a fault that hangs one of them runs into the wall-clock limit,
+  which is no kill.
 * Mutants stage, M05 waived: the load unit's TCM response flag reset to 1 survives its tests;
   argued to have no effect (it is read only under the ME valid, which is reset), not proved
   (:doc:`mutants`, *Survivors*).
@@ -150,8 +148,10 @@ Caches and AXI masters
 * D-cache: a waiting read replays conservatively; the write-back buffer holds one line and the
   write channel one transaction at a time.
 * D-cache: the completion of a timed-out write with W beats still owed is not exercised by any
-  test (``fault_axi_d`` times out B with the W beats accepted); the injection hooks are tested
-  on a store hit's word and a fill's tag, not on a fill, scrub or AMO word.
+  test (``fault_axi_d`` times out B with the W beats accepted): the AXI memory model has no rule
+  that holds WREADY low past the timeout (its stalls hold every channel for at most
+  ``stall_max`` cycles); not written. The injection hooks are tested on a store hit's word and a
+  fill's tag, not on a fill, scrub or AMO word.
 * D-cache: a tag parity error invalidates the line with its address unknown: the event carries
   the set and way, and the reservation is cleared when it lies in AXI memory in that set (a
   reservation on another line of the set is cleared too, so its SC fails); with the cache
@@ -194,10 +194,12 @@ Debug
   a load and on a store in slot 1 of a pair (no test makes one); the trigger kind of a hit is
   inferred (load or store when a fired trigger has LOAD or STORE set and the instruction is one).
 * Not tested at the top level: ERR 4 from a parity error of an abstract access (an
-  uncorrectable DTCM word and an AXI timeout at the reset value of the limit are tested); abstract commands with the core halted in U-mode or against PMP entries
-  with MPRV set; a trigger chain mixing EXEC with LOAD/STORE; writing HIT = 1; CHAIN of trigger
-  3 read back; the APB timeout and accesses in core reset at clock ratios other than 100/425
-  MHz. The random trigger test uses ACTION 0 only for exact load/store triggers.
+  uncorrectable DTCM word and an AXI timeout at the reset value of the limit are tested);
+  writing HIT = 1; CHAIN of trigger 3 read back; a trigger chain mixing EXEC with STORE (EXEC
+  with LOAD is tested); abstract commands with MPRV set while halted in M-mode (tested halted
+  in U-mode, ``dbg_trigger``); the APB timeout at clock ratios other than the three of
+  ``dbg_timeout``, ``dbg_timeout_c200`` and ``dbg_timeout_dfast``. The random trigger test uses
+  ACTION 0 only for exact load/store triggers.
 * A store command completes when the store buffer has drained; an error found while it drains
   (uncorrectable read-modify-write word, failed write-allocate refill) goes to the fault
   collector only and is not ERR 4 (as the debug chapter specifies).
@@ -207,9 +209,11 @@ Debug
   (issue, D-cache misses); ``minstret`` never counts them.
 * A timed-out APB access whose request never entered the crossing leaves nothing behind, so
   each following access also waits the full 256 debug cycles until the core clock runs again.
-* The D-cache checker of the testbench queues every AXI device write, an abstract command's
-  too: a program AXI device store after one would be compared with the debugger's write (no
-  test makes one).
+* The D-cache checker of the testbench tells an abstract command's AXI device write from a
+  program's by the core's debug-halted state at its AW handshake (``dbg_memacc`` makes a
+  program device store after one); a program store whose AW would come while the core is
+  halted is not possible by the debug chapter (a device store is performed before it retires,
+  and the halt waits for it), and would go unchecked.
 * ``make synth`` and ``make synth-hier`` were not run after CSR writes stopped refetching: the
   change adds a term from WB registers to the commit redirect's refetch decision and one from
   IS and EX registers to the issue decision; their timing is not measured.
@@ -232,8 +236,13 @@ TCMs, PMP, interrupts, fault collector
   starving under a requester that takes its bank every cycle takes one bank cycle per
   starvation period (``TCM_SCRUB_STARVE`` + 1 cycles or more) from that requester, DMA
   included, while it is enabled.
-* The core-local page reads of the TCM page are checked only by its unit bench; the reference
-  model does not predict core-local access faults (unmapped offsets).
+* The core-local page reads of the TCM page are checked only by its unit bench. The reference
+  model predicts the core-local block's access faults of U-mode accesses, addresses not word
+  aligned, pages without a unit and offsets past the interrupt controller's and the timer's
+  tables (``prog:local_faults``); it does not predict unmapped offsets of the fault-collector,
+  TCM and trace pages (taken as mapped: a program access there would be a scoreboard
+  mismatch), nor the lockstep page of ``ib_top`` (no unit there; the page exists in
+  ``ib_top_ls``).
 * Interrupt service rate: the core serves at most one take per take cost (``irq_cost``, ftl:
   47 and 51 cycles for ``irq_rand``'s vectored and direct nesting handlers, :doc:`irq`);
   requests arriving faster keep it in the handlers and the interrupted program retires nothing
@@ -257,7 +266,8 @@ TCMs, PMP, interrupts, fault collector
   than 8 open trap entries overflow the running-level stack (``LEVEL.OVF``); the running level
   is not writable by software.
 * Error injection: a D-cache data flip taken by a fill, a scrub write or an AMO is not tested
-  (the tests make a store hit the next data write); neither are two targets armed at once.
+  (the tests make a store hit the next data write); neither are two targets armed at once
+  (``fault_inject`` and ``fault_inj_dc`` arm one target per case). Not written.
 * An expired instruction fetch delivers its instruction access fault only if the instruction
   reaches WB before the NMI; with the NMI enabled the NMI came first in every case run and the
   instruction was fetched again after MNRET (as doc/fault.rst specifies); the access fault is

@@ -216,6 +216,16 @@ first ran against ``a_wb_entry_held`` alone and survived (1,094 s): the one rese
 ``reset_traffic`` did not fall after a store that kept its owner flag, and the power-up value
 of the flag was clear. The references of their tests passed on the unmodified copy first.
 
+Cycle limits: an unoptimized build on the loaded machine simulates about 350 cycles a second
+(``irq_rand`` in channel: 57,000 cycles in 161 s), so a test limit of millions of cycles turned
+a hang into the wall-clock limit, which is no kill. The top-level tests of the table that had
+such limits now end a hang at a few times their measured length in both configurations
+(``rand`` 50,000 cycles a program and 200,000 in all, ``rand_pmp`` 150,000 and 500,000,
+``reset_traffic`` 50,000 for its program and 300,000, ``irq_rand`` 150,000 and 400,000,
+``dbg_regs`` 100,000, ``dbg_step`` 400,000, ``dbg_regacc`` 300,000; every test prints the cycle it
+ended at); ``prog`` keeps 2,000,000 (:doc:`known_issues`). The other rows were not run again
+with these limits.
+
 Survivors
 ---------
 
@@ -235,8 +245,8 @@ M05, waived: the reset value of the TCM response flag of the load unit (``ib_lsu
   of ``ib_top``. The one waiver used of the two allowed.
 
 M12, killed by ``formal-ib_decoder``: a compressed instruction's original word keeps its upper half
-  The fault drops the zero extension of ``orig_insn`` in the decoder. It survived ``prog-traps``
-  and cannot survive less there by another program: the only source of a compressed instruction
+  The fault drops the zero extension of ``orig_insn`` in the decoder. It survived ``prog-traps``,
+  and no program can kill it: the only source of a compressed instruction
   is the realigner's ``make_instr``, which already builds its word as ``{16'h0, halfword}``; the
   instruction queue stores and returns whole entries, and the abstract-command instruction of
   the debug unit is never compressed. So the decoder never sees a compressed instruction with a
@@ -259,8 +269,8 @@ M22, killed by ``a_wb_from_me`` (``reset_traffic``): the WB register's valid res
   stage's occupancy as the header of ``ib_lsu_wb`` states it (the uop in ME in cycle t is in WB
   in t + 1: ``a_wb_from_me``, WB valid only in the cycle after ME advanced a uop into it) and
   the store buffer's side of the WB ownership (``a_wb_entry_held``: a valid WB store that owns a
-  store-buffer entry finds a speculative entry). The fault fails ``a_wb_from_me`` at the first
-  edge after every reset, whatever the datapath register holds; ``a_wb_entry_held`` alone
+  store-buffer entry finds a speculative entry). By the checker's logic the fault fails
+  ``a_wb_from_me`` at the first edge after every reset, whatever the datapath register holds; ``a_wb_entry_held`` alone
   catches it only after a reset that follows a store which kept its owner flag.
 
 M24, killed by ``formal-ib_lsu_seq``: the device request counted as taken without ready
@@ -277,9 +287,10 @@ M24, killed by ``formal-ib_lsu_seq``: the device request counted as taken withou
 
 M27, killed in ``irq_rand`` (interrupt-controller model): HIGHEST reads the last taken source
   The fault makes the HIGHEST register (the request the controller now presents) return the
-  source of VECTOR (the last one taken). ``irq_rand`` read HIGHEST only from the program, with
-  MIE set, where a presented request is taken before the load, so every HIGHEST read it made saw
-  no request (only the valid bit is specified then). The nesting handler of ``irq_rand`` now
+  source of VECTOR (the last one taken). ``irq_rand`` read HIGHEST only from the program's
+  segments, with MIE set, where a presented request is taken before the load, so its HIGHEST
+  reads saw no request, and then only the valid bit is specified (argued from the generator's
+  code, not traced). The nesting handler of ``irq_rand`` now
   reads HIGHEST after VECTOR, with MIE still clear: when a second source of higher priority is
   pending, the controller presents it (another source than the one just taken) and the model's
   prediction of the read differs from the fault's. ``irq_cost`` keeps the handler without that

@@ -62,7 +62,8 @@ Use cases and targets
      - run
    * - Interrupt reaches its handler within 20 cycles; preemption by a higher priority
      - ``irq_rand`` (random sources, levels, modes and priorities; nesting handler with MIE
-       re-enabled; divides, device accesses, AMOs and WFI in the program)
+       re-enabled, reading VECTOR and HIGHEST with MIE clear; divides, device accesses, AMOs
+       and WFI in the program)
      - ``ib_irq_checker``: every source that could be taken at once when its pin was sampled
        high (E0) must be taken within 20 cycles; latency from E0 to the cycle the handler's first
        instruction is on the retirement port, worst case printed for a first interrupt and for a
@@ -179,14 +180,18 @@ Interfaces
        peripheral error, a DTCM word with an uncorrectable ECC error (two bits flipped by
        backdoor) and an AXI device read answered only after the fault collector's AXI timeout
        (its reset value; the memory model's drop rule answers late), ERR 2,
-       ERR 5, a resume while busy); ``dbg_trigger`` (see Units); ``dbg_rand``,
+       ERR 5, a resume while busy; a program AXI device store after the debugger's AXI device
+       write, compared with its own bus write); ``dbg_trigger`` (see Units; at a halt in U-mode
+       CSR and memory commands with M-mode privilege on a word a PMP entry denies to U-mode,
+       also with ``mnstatus.NMIE`` and ``mstatus.MPRV`` set); ``dbg_rand``,
        ``dbg_rand_c200``, ``dbg_rand_dfast``, ``dbg_rand_trig`` (random halts, resumes and
        steps under random programs, NMIs held off while halted and while stepping, abstract
        register and data-window reads; core at 200 MHz, debug clock at 500 MHz; random
        triggers); ``dbg_run`` (STOPCOUNT, resume at a changed DPC,
        halt in the WFI wait, EBREAK in U-mode with and without EBREAKU); ``dbg_timeout``
        (the core clock stopped: APB timeout, quick PSLVERR until the late answer, accesses
-       during core resets of random length)
+       during core resets of random length; also at the clock ratios of ``dbg_rand_c200`` and
+       ``dbg_rand_dfast``: ``dbg_timeout_c200``, ``dbg_timeout_dfast``)
      - ``ib_apb_sva``; assertions of ``ib_dbg_apb``, ``ib_dbg_regs``, ``ib_dbg_core``,
        ``ib_dbg_abs_regs``, ``ib_dbg_abs``; reference model with its debug hooks
        (:doc:`refmodel`, Debug mode): every record after the debugger's writes, every
@@ -261,6 +266,14 @@ Units
      - ``prog:memops``, ``prog:traps``, ``rand``
      - model scoreboard; ``cg_trap``
      - run
+   * - Core-local register block: access faults of U-mode accesses, addresses not word
+       aligned, pages without a unit, offsets past the timer page's and the interrupt
+       controller's tables
+     - ``prog:local_faults`` (both configurations; the interrupt controller's second bitmap
+       word is a fault in channel only)
+     - the program's mcause and mtval checks; model scoreboard (the reference model predicts
+       these faults; the offsets of the fault-collector, TCM and trace pages are not predicted)
+     - run
    * - LR/SC, AMOs on DTCM, AMO outside DTCM faults, FENCE, FENCE.I
      - ``prog:atomics``, ``prog:impl_faults``, ``rand_sys`` (random AMOs, LR/SC, misaligned and
        out-of-DTCM AMOs)
@@ -288,7 +301,7 @@ Units
        and ``ib_csr`` (no CSR read in ME behind a writing CSR instruction in WB)
      - run
    * - Take cost of the nesting interrupt handlers of ``irq_rand``
-     - ``irq_cost`` (both configurations)
+     - ``irq_cost`` (both configurations; the handlers without ``irq_rand``'s HIGHEST read)
      - ``ib_irq_checker`` take cost over isolated takes (minimum, median, mean, maximum),
        printed; at least 30 per handler; every take checked as in ``irq_rand``
      - run
@@ -519,7 +532,7 @@ Units
    * - Debug triggers: execute, load and store address; exact, mask, range (chained) match;
        ACTION 0 and 1; slot 0 and slot 1 of a pair; M and U enables; priority over a
        misaligned and an access-faulting load; HIT; not firing while halted; a step onto a
-       halting trigger
+       halting trigger; a chain mixing EXEC with LOAD (never fires)
      - ``dbg_trigger`` (program ``dbg_trig``); ``dbg_trig_halt``; ``dbg_rand_trig`` (random
        triggers under random programs)
      - reference model predicts every hit (breakpoint record or halt at DPC); HIT of all four
@@ -644,8 +657,7 @@ periodic sync) and a model of the unit's filters and trace triggers
 (``dv/model/ib_trace_cmp.cpp``); the decoded stream is compared event by event (instructions,
 exceptions, interrupts and NMIs with cause and tval, halts with cause and DPC, resumes) with the
 retirement stream (:doc:`verification`, *Instruction-trace checks*). Every test runs in both
-configurations; the top-level trace tests have not been run on this source and are listed in
-:doc:`known_issues` with what ran on an earlier one.
+configurations.
 
 .. list-table::
    :header-rows: 1
@@ -670,7 +682,7 @@ configurations; the top-level trace tests have not been run on this source and a
        TRSYNC.PERIOD 0, 32, 64)
      - stop-when-full windows read over APB, decoded and compared instruction by instruction;
        one read while tracing per program; ``cg_trace`` packet kinds
-     - run (not run on this source: :doc:`known_issues`)
+     - run
    * - Interrupts with nesting, NMI
      - ``trace_irq`` (profiles 1 and 3 of ``irq_rand``, NMIs in the second program)
      - every take as a TRAP with cause and handler; ``ib_irq_checker``; nesting depth >= 2; an
@@ -685,7 +697,11 @@ configurations; the top-level trace tests have not been run on this source and a
        triggers (exec and a chained store-address range), HIT of trace chains
      - ``trace_filter:trace_mix`` (seven configurations)
      - only records inside the filter expected; GAP (filter, stop trigger) checked against the
-       filter model; TCTRL HIT against the model's fired chains
+       filter model; TCTRL HIT against the model's fired chains; the last window matched up
+       to the last traced record (records lost to an OVERFLOW that ends the stream accepted
+       only when its PC is the first of them and they retired within 64 cycles of it: the
+       chained store-address stop in configuration 6 fires on the store after the program's
+       overflow loop)
      - run
    * - Overflow: input FIFO forced to fill; the decoder resynchronizes at the next SYNC
      - ``trace_ovf:trace_mix`` (TRSYNC.PERIOD 1, indirect-jump loop; stop-when-full and

@@ -86,6 +86,10 @@ Protocol checkers
 * ``ib_apb_sva`` on the debug port: setup then access phase, penable only with psel, request
   stable until pready, penable low after completion, known response.
 * ``ib_sig_sva`` on the interrupt inputs, NMI, static inputs and fault outputs: no X after reset.
+* ``ib_lsu_sb_sva``, bound into every ``ib_lsu`` (inside the core, so in both complexes of
+  ``ib_top_ls`` too): a valid store in the WB stage that owns a store-buffer entry finds a
+  speculative entry in the store buffer (``a_wb_entry_held``; a WB stage left valid after a
+  reset with a stale owner flag fails it).
 
 Sequence properties use only ``|->``, ``|=>`` and ``$stable``; burst counting is procedural with
 immediate checks (Verilator does not check ``or``, ``within`` or ``[->N]``).
@@ -195,7 +199,9 @@ first cycle of valid to the grant.
 ``ib_dc_checker`` (D-cache and data master, called by the scoreboard around each record):
 before the check of an AXI-memory read it passes the AXI memory model's word to the model
 (``ib_ref_set_backing32``), so that a byte whose dirty copy may have been dropped is checked
-against both values; it matches AXI device stores with their AXI writes; it accepts an access
+against both values; it matches AXI device stores with their AXI writes (leaving out the writes
+whose AW is taken while the core is halted: an abstract command's, since a program's device
+store is performed before it retires); it accepts an access
 fault at an AXI address only when the memory model logged an error or a missing response for
 that line (or a test expects one, ECC); after a ``cbo.clean`` or ``cbo.flush`` of AXI memory
 retires, the block in the AXI memory model must equal the model's. Every cycle it checks the
@@ -495,7 +501,10 @@ the buffer while tracing (the words before TRWPTR must be complete packets that 
 end it clears EN, waits for BUSY = 0 and checks the last window (a wrapped circular buffer from
 TRWPTR). Each window but the last must match at least a minimum number of events; the last
 window, closed by the disable and neither stopped full nor wrapped, must have matched every
-expected event up to the program's tohost store. ``+TRACE_DUMP=<prefix>`` writes each
+traced expected event up to the program's tohost store (up to the last one the filter model
+traces: an address range, a privilege filter or a stop trigger ends the stream earlier); records
+that an OVERFLOW ending the stream dropped are accepted as lost only when that OVERFLOW's PC is
+the first of them and all retired within 64 cycles of it (``ib_trace_lost_at_end``). ``+TRACE_DUMP=<prefix>`` writes each
 window's words, decoded events and expected events to a text file. Coverage ``cg_trace``
 (``ib_trace_cov``) is sampled from the decoder's and the filter model's counts after each
 window. The APB accesses of one test are serialized in ``ib_dbg_ops`` (trace read-out beside
@@ -535,9 +544,11 @@ two TCM regions as memory (and AXI memory at 0x8000_0000 for c_mix and ftl_kerne
 ``dv/scripts/ib_spike_cmp.py`` compares Spike's commit log with the
 core's retirement trace of the same ELF instruction by instruction (pc, encoding, destination
 value, store address and data), skipping values that legitimately differ (counters, ID
-registers, ``misa``, and values computed from them). Four programs are not compared: ``periph``
-(the peripheral register file is a testbench model), ``impl_faults`` (AMO, LR and SC outside
-the DTCM fault by this architecture's choice; Spike allows them), and ``periph_timeout`` and
+registers, ``misa``, and values computed from them). Programs not compared (``TB_SPIKE_PROGS`` of
+``dv/tb.mk`` lists them all) include ``periph`` (the peripheral register file is a testbench
+model), ``impl_faults`` (AMO, LR and SC outside the DTCM fault by this architecture's choice;
+Spike allows them), ``local_faults`` (the core-local register block, which Spike does not
+have), and ``periph_timeout`` and
 ``lr_sc_dma``, which depend on bus timing and DMA writes from their test classes (they run only
 under those). The compared programs must not branch on counter values.
 
@@ -546,7 +557,8 @@ Formal proofs
 
 ``make formal`` runs SymbiYosys on every ``dv/formal/*.sby`` (a proof that does not finish
 within ``FORMAL_TIMEOUT``, 600 s, or ends UNKNOWN fails) and then ``tb_formal_sva``, a Verilator
-run of the four newest harnesses with random inputs inside their assumptions (Verilator checks
+run of the harnesses of ``ib_secded``, ``ib_axi_id_timeout``, ``ib_irq_tree`` and
+``ib_store_buffer`` with random inputs inside their assumptions (Verilator checks
 the assumptions as assertions), in which every proved property runs again as concurrent SVA;
 the run fails unless each case it counts was reached (single and double flips, expiries, forced
 expiries, late responses, requests, full buffers, drains, forwards and flushes). Proof flow
@@ -571,6 +583,15 @@ proof                      what is proved (engine)
                            lowest number among equals, on the inputs of two cycles before, still
                            eligible and above the running level in the check cycle (smtbmc,
                            k-induction over 6 steps; the tree is a pipeline without feedback)
+``ib_decoder``             the decoder's interface for any fetch instruction: pc, compressed flag
+                           and prediction passed on; the instruction word of the retirement record
+                           and ``mtval`` is the original encoding (a compressed instruction's 16
+                           bits zero-extended); a fetch error is an instruction access fault with
+                           tval = pc (+ 2 for the second halfword), any other exception an illegal
+                           instruction with tval = the original encoding (smtbmc, combinational)
+``ib_lsu_seq``             the load-store sequencer with every input free: ``performed_o`` rises
+                           only after a device take (valid and ready) or a locked read or writing
+                           grant on the DTCM port; a device request is held until ready (abc pdr)
 ``ib_store_buffer``        ftl (4 entries) and channel (2), within the load-store unit's rules (no
                            push when full or in a flush cycle, a commit only with a speculative
                            entry): ``full_o``, ``empty_o`` and ``drain_valid_o`` from a reference
@@ -581,7 +602,9 @@ proof                      what is proved (engine)
                            buffer's control reads none of the payload
 =========================  =========================================================================
 
-Each of the four was checked against planted faults before it was kept (a copy of the cell with
+``ib_decoder`` and ``ib_lsu_seq`` kill the planted faults M12 and M24 of :doc:`mutants`
+(``p_insn`` and ``p_performed`` fail). Each of the four before them was checked against planted
+faults before it was kept (a copy of the cell with
 one change, the proof run on it): a check-bit error not counted as single (``p_single`` fails),
 an expiry one cycle late and an injection taken only when armed before the start (all three
 timeout properties fail), the tie rule of the two-way pick inverted and a group's sources read

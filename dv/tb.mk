@@ -67,6 +67,7 @@ TB_TESTS ?= idle rand reset_traffic dma_tput dma_wait branch_perf ftl_ipc pipe_p
             dbg_regs:calls dbg_halt:c_mix dbg_halt:periph dbg_halt:irq_nest dbg_step:traps \
             dbg_step:rvc dbg_step:irq_nest dbg_ebreak dbg_regacc dbg_memacc dbg_trigger \
             dbg_rand dbg_rand_c200 dbg_rand_dfast dbg_rand_trig dbg_run dbg_timeout:calls \
+            dbg_timeout_c200:calls dbg_timeout_dfast:calls \
             dbg_abs_lat:c_mix \
             $(TB_PROG_TESTS) $(TB_AXI_TESTS) $(TB_DC_TESTS) $(TB_TRACE_TESTS)
 # Instruction trace (decoder and checks of dv/model/ib_trace_*, doc/trace.rst).
@@ -84,9 +85,10 @@ TB_AXI_TESTS ?= axi-prog:c_mix axi-prog:ftl_kernel axi-prog:fetch_dbl axi-ftl_ip
 # choice, Spike allows them), periph (the peripheral port's register file is a testbench model
 # that Spike does not have), irq_nest and irq_fault (the interrupt controller and timer of the
 # core-local block are not Spike's), pmp_mprv (MPRV acts only with mnstatus.NMIE set, and Spike
-# has no Smrnmi), csr_b2b (the Smrnmi CSRs and the core-local software interrupt) and the
-# programs of TB_CLASS_PROGS (DMA and bus timing).
-TB_SPIKE_PROGS ?= $(filter-out impl_faults periph irq_nest irq_fault pmp_mprv csr_b2b \
+# has no Smrnmi), csr_b2b (the Smrnmi CSRs and the core-local software interrupt), local_faults
+# (the core-local register block's access faults) and the programs of TB_CLASS_PROGS (DMA and
+# bus timing).
+TB_SPIKE_PROGS ?= $(filter-out impl_faults periph irq_nest irq_fault pmp_mprv csr_b2b local_faults \
                     $(TB_CLASS_PROGS),$(TB_PROGS))
 # Programs compared with Spike with their code in AXI memory (traces of the axi-prog runs).
 TB_SPIKE_AXI_PROGS ?= c_mix ftl_kernel fetch_dbl
@@ -228,13 +230,11 @@ TB_RESULTS := $(foreach c,$(TB_CONFIGS),$(foreach t,$(TB_TESTS),\
 # Tests whose failure is a listed known issue (doc/known_issues.rst, a line and a reason each):
 # they run and their result is printed as KNOWN-FAIL; they do not fail the suite. A known
 # failing test that passes is reported so that the list is brought up to date.
-# trace_filter (both configurations): the first trace window ends before the program's end (the
-# filter model and the unit disagree; not analysed). axi-branch_perf (ftl): the worst single
-# mispredict costs five cycles (the taken bnez whose target is in slot 1 of its pair).
+# axi-branch_perf (ftl): the worst single mispredict costs five cycles (the taken bnez whose
+# target is in slot 1 of its pair).
 # ls-channel dbg_halt:c_mix: an assertion of the checker complex's trace FIFO at the first clock
 # edge (its reset comes through the lockstep delay line). All in doc/known_issues.rst.
-TB_KNOWN_FAIL ?= ftl trace_filter-trace_mix channel trace_filter-trace_mix ftl axi-branch_perf \
-                 ls-channel dbg_halt-c_mix
+TB_KNOWN_FAIL ?= ftl axi-branch_perf ls-channel dbg_halt-c_mix
 
 .PHONY: test-top
 test-top: $(foreach c,$(TB_CONFIGS),test-top-cov-$(c)) test-top-spike test-top-agents

@@ -171,6 +171,7 @@ virtual class ib_test_base;
     if (env.fault_chk.model.n_events != 0) note(env.fault_chk.report());
     reason = env.failure();
     if (reason != "") errors.push_front(reason);
+    note($sformatf("ended at cycle %0d (cycle limit %0d)", cycle(), max_cycles));
     if (errors.size() == 0) begin
       $display("PASS %s", name);
       $finish;

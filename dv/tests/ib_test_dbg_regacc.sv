@@ -22,7 +22,7 @@ class ib_test_dbg_regacc extends ib_test_base;
 
   function new(ib_tb_vifs vifs);
     super.new("dbg_regacc", vifs);
-    max_cycles = 3_000_000;
+    max_cycles = 300_000;  // about 7 times the measured run (39,200 cycles, ftl and channel)
   endfunction
 
   task read_all_gprs(ib_dbg_ops dbg, string what, output bit [31:0] v[32]);

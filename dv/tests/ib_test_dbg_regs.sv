@@ -16,7 +16,7 @@ class ib_test_dbg_regs extends ib_test_base;
     super.new("dbg_regs", vifs);
     if (!$value$plusargs("PROG=%s", prog)) prog = "";
     name       = {"dbg_regs_", prog};
-    max_cycles = 2_000_000;
+    max_cycles = 100_000;  // about 14 times the measured run (7,200 cycles, ftl and channel)
   endfunction
 
   task body();

@@ -16,7 +16,7 @@ class ib_test_dbg_step extends ib_test_base;
     if (!$value$plusargs("PROG=%s", prog)) prog = "";
     if (!$value$plusargs("STEPS=%d", steps)) steps = 400;
     name       = {"dbg_step_", prog};
-    max_cycles = 3_000_000;
+    max_cycles = 400_000;  // about 7 times the longest measured run (57,300 cycles, irq_nest, ftl)
   endfunction
 
   task body();

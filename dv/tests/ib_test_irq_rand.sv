@@ -28,7 +28,9 @@ class ib_test_irq_rand extends ib_test_base;
 
   function new(ib_tb_vifs vifs);
     super.new("irq_rand", vifs);
-    max_cycles = 3_000_000;
+    // Per program about four times the longest measured (37,700 cycles, channel), in all
+    // about six times the run (70,100 cycles, ftl; channel 64,500).
+    max_cycles = 400_000;
   endfunction
 
   function void configure();
@@ -51,6 +53,9 @@ class ib_test_irq_rand extends ib_test_base;
     g.n_segments  = 400;
     g.irq_en      = 1'b1;
     g.irq_page    = page;
+    // The handler reads HIGHEST after VECTOR: with a second request pending, HIGHEST names
+    // another source than VECTOR (the model's prediction is compared on the bus).
+    g.irq_rd_high = 1'b1;
     g.irq_sources = n;
     g.w_irqreg    = 4;
     g.w_irqread   = 4;
@@ -110,6 +115,7 @@ class ib_test_irq_rand extends ib_test_base;
   task body();
     int unsigned n = 4;
     void'($value$plusargs("RAND_PROGS=%d", n));
+    if (n > 4) max_cycles = max_cycles * n / 4;
     fork
       chk.run();
       stim.run();
@@ -134,7 +140,7 @@ class ib_test_irq_rand extends ib_test_base;
       fork
         begin
           fork
-            run_program(1_500_000, code);
+            run_program(150_000, code);
             begin
               while (!chk.failed && !env.sb.tohost_seen) vifs.core_cr.wait_clks(16);
             end

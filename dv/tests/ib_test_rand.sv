@@ -4,9 +4,14 @@
 // loaded by backdoor after a reset and runs to its tohost store.
 class ib_test_rand extends ib_test_base;
 
+  // Cycle limits (a hang ends at them, well within the wall-clock limit of an unoptimized
+  // build): per program about ten times the longest measured (4,500 cycles, ftl and channel),
+  // and in all (14,200 cycles for the four programs).
+  localparam int unsigned ProgCycles = 50_000;
+
   function new(ib_tb_vifs vifs);
     super.new("rand", vifs);
-    max_cycles = 3_000_000;
+    max_cycles = 200_000;
   endfunction
 
   function ib_gen_pkg::ib_rand_prog make(int unsigned profile);
@@ -37,6 +42,7 @@ class ib_test_rand extends ib_test_base;
   task body();
     int unsigned n = 4;
     void'($value$plusargs("RAND_PROGS=%d", n));
+    if (n > 4) max_cycles = max_cycles * n / 4;
     for (int unsigned p = 0; p < n && errors.size() == 0 && env.failure() == ""; p++) begin
       ib_gen_pkg::ib_rand_prog g = make(p);
       ib_mem_image             img = g.generate_program();
@@ -45,7 +51,7 @@ class ib_test_rand extends ib_test_base;
       reset_dut();
       load_image(img);
       if (errors.size() != 0) return;
-      run_program(1_000_000, code);
+      run_program(ProgCycles, code);
       note($sformatf(
            "program %0d: %0d instructions generated, %0d retired", p, g.n_insn, env.sb.n_insn - n0
            ));

@@ -17,7 +17,9 @@ class ib_test_rand_sys extends ib_test_base;
   function new(ib_tb_vifs vifs, bit pmp = 1'b0);
     super.new(pmp ? "rand_pmp" : "rand_sys", vifs);
     this.pmp   = pmp;
-    max_cycles = 3_000_000;
+    // Per program about six times the longest measured (26,000 cycles, rand_pmp), in all about
+    // seven times the longest run (70,000 cycles, rand_pmp; rand_sys 23,500).
+    max_cycles = 500_000;
   endfunction
 
   function void configure();
@@ -67,6 +69,7 @@ class ib_test_rand_sys extends ib_test_base;
   task body();
     int unsigned n = 4;
     void'($value$plusargs("RAND_PROGS=%d", n));
+    if (n > 4) max_cycles = max_cycles * n / 4;
     fork
       nmi.run();
     join_none
@@ -82,7 +85,7 @@ class ib_test_rand_sys extends ib_test_base;
       load_image(img);
       if (errors.size() != 0) return;
       nmi.enable = 1'b1;
-      run_program(1_500_000, code);
+      run_program(150_000, code);
       nmi.enable = 1'b0;
       env.sb.check_no_unclaimed_device_access();
       note($sformatf(

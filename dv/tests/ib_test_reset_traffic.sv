@@ -9,7 +9,9 @@ class ib_test_reset_traffic extends ib_test_base;
 
   function new(ib_tb_vifs vifs);
     super.new("reset_traffic", vifs);
-    max_cycles = 2_000_000;
+    // About 75 times the measured run (4,000 cycles, ftl and channel): the DMA drain wait
+    // below has 200,000 cycles of its own.
+    max_cycles = 300_000;
   endfunction
 
   task dma_traffic(int unsigned n);
@@ -59,7 +61,7 @@ class ib_test_reset_traffic extends ib_test_base;
     load_image(img);
     clks(8);
     dma_traffic(40);
-    run_program(1_000_000, code);
+    run_program(50_000, code);
     env.dma.drv.wait_idle(200_000, ok);
     check(ok, "DMA traffic did not complete after the reset");
     note($sformatf(
