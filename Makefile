@@ -75,10 +75,10 @@ include dv/dcache/dcache.mk
 include dv/tb.mk
 include syn/synth.mk
 
-# The I-cache and D-cache unit benches (make test-icache, make test-dcache) are not in make test:
-# they were written against the caches' ports before the per-detector error-event ports and do
-# not build on this source (doc/known_issues.rst).
-test: test-model test-common test-tcm test-top
+# The D-cache unit bench (make test-dcache) is not in make test: it was written against the
+# D-cache's ports before the per-detector error-event ports and does not build on this source
+# (doc/known_issues.rst).
+test: test-model test-common test-tcm test-icache test-top
 
 # Copies under $(BUILD_DIR)/mutants; MUTANTS_JOBS faults at a time (default nproc / 2), each
 # build with TB_JOBS jobs (default 2); MUTANTS="M01 M07" runs some faults only. The Verilator C++

@@ -69,13 +69,14 @@ Failing tests and missed targets
   equivalence or the last waiver; the stage reports an open row as OPEN with its verdict without
   failing. The whole ``.ci/run`` took 33 minutes on the shared machine, the stage 15.5 of them
   (30 faults, four at a time), above the half hour the requirements aim at.
-* The unit benches of the I-cache and the D-cache (``make test-icache``, ``make test-dcache``,
-  both configurations) were written and passed against the caches' ports before the per-detector
-  error-event ports landed (``err_valid_o``/``err_o`` became one per detector, ``err_lost_o``
-  went away); they do not build on the landed source and are not part of ``make test`` until
-  their event checkers take the new ports. The two D-cache races and the I-cache uncached-flush
-  race they found are fixed in the RTL (:doc:`dcache`, :doc:`icache`); those fixes were run by
-  the top-level tests of ``make test``, not by the benches, on the landed source.
+* The unit bench of the D-cache (``make test-dcache``, both configurations) was written and
+  passed against the D-cache's ports before the per-detector error-event ports landed
+  (``err_valid_o``/``err_o`` became one per detector, ``err_lost_o`` went away); it does not
+  build on the landed source and is not part of ``make test`` until its event checker takes the
+  new ports. The two D-cache races it found are fixed in the RTL (:doc:`dcache`); those fixes
+  were run by the top-level tests of ``make test``, not by the bench, on the landed source. The
+  I-cache bench (``make test-icache``) takes the per-detector ports and is part of ``make test``
+  again.
 
 Features not built
 ------------------

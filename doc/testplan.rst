@@ -394,8 +394,11 @@ Units
      - every block against the reference memory image (old line allowed until its invalidate),
        err only where an error beat or expiry covers the block; grant order, one response per
        live request, flush, ``idle_o``; AR fields, ID reuse, uncached and demand reads only for
-       the unflushed request in ``L``; error events against the injected errors; injection
-       handshake; fill-buffer, prefetch and maintenance states each reached (covergroups)
+       the unflushed request in ``L``; error events on their detector's port against the
+       injected errors (master: bus errors on port 0, the timeout of ID i on port 1 + i;
+       I-cache: way w on port w; every injected error reported); injection handshake;
+       fill-buffer, prefetch and maintenance states each reached (covergroups); part of
+       ``make test``
      - run
    * - D-cache: loads, stores, AMOs and LR/SC on AXI memory; write-allocate, write-back,
        hit-under-miss, miss-under-miss, dirty evictions; uncached path with the D-cache

@@ -168,7 +168,7 @@ class ib_ic_axi_slave;
       n_stall++;
       begin
         ib_ic_ev_exp e;
-        e = new(ib_pkg::EKIND_TIMEOUT, t.addr, 2'b00, vif.cycle);
+        e = new(ib_pkg::EKIND_TIMEOUT, t.addr, 2'b00, int'(t.id), vif.cycle);
         void'(ev_mb.try_put(e));
       end
       for (int unsigned k = t.stall_beat; k <= t.len; k++)
@@ -183,7 +183,7 @@ class ib_ic_axi_slave;
       n_err++;
       begin
         ib_ic_ev_exp e;
-        e = new(ib_pkg::EKIND_BUS, t.addr, rr, vif.cycle);
+        e = new(ib_pkg::EKIND_BUS, t.addr, rr, int'(t.id), vif.cycle);
         void'(ev_mb.try_put(e));
       end
       notice_err(t.beat_addr[eb], vif.cycle + 4 * limit + 4000);

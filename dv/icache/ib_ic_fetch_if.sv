@@ -1,8 +1,9 @@
 // ib_ic_fetch_if: the fetch side of ib_icache as seen by the I-cache unit testbench: fetch port
 // (request, double request and grant, PMP denial, flush, response, idle), speculation and
 // PMP state, cache control and status, error injection, the
-// I-cache error event and the instruction master's error event. Drivers change signals 1 ps
-// after the rising edge; monitors sample at the falling edge.
+// I-cache error events (one port per way) and the instruction master's error events (port 0 bus
+// error, port 1 + i timeout of ID i). Drivers change signals 1 ps after the rising edge;
+// monitors sample at the falling edge.
 interface ib_ic_fetch_if (
     input logic clk,   // core clock
     input logic rst_n  // core reset
@@ -29,14 +30,12 @@ interface ib_ic_fetch_if (
   // Error injection (tag parity flip on the next allocation)
   logic                             inject_arm;
   logic                             inject_done;
-  // I-cache error event
-  logic                             err_valid;
-  ib_pkg::ib_err_event_t            err;
-  logic                             err_lost;
-  // Instruction master error event and timeout limit
-  logic                             m_err_valid;
-  ib_pkg::ib_err_event_t            m_err;
-  logic                             m_err_lost;
+  // I-cache error events, one port per way
+  logic                  [ib_pkg::IbErrIcDets-1:0] err_valid;
+  ib_pkg::ib_err_event_t [ib_pkg::IbErrIcDets-1:0] err;
+  // Instruction master error events (port 0 bus error, port 1 + i timeout of ID i), time-out
+  logic                  [ib_pkg::IbErrAxiIDets-1:0] m_err_valid;
+  ib_pkg::ib_err_event_t [ib_pkg::IbErrAxiIDets-1:0] m_err;
   logic                      [31:0] limit;
 
   initial cycle = 0;

@@ -89,7 +89,6 @@ module tb_icache;
       .quarantine_i    (quarantine),
       .err_valid_o     (fif.err_valid),
       .err_o           (fif.err),
-      .err_lost_o      (fif.err_lost),
       .perf_miss_o     (),
       .perf_fill_wait_o(),
       .inject_arm_i    (fif.inject_arm),
@@ -126,8 +125,7 @@ module tb_icache;
       .limit_i     (fif.limit),
       .force_i     (1'b0),
       .err_valid_o (fif.m_err_valid),
-      .err_o       (fif.m_err),
-      .err_lost_o  (fif.m_err_lost)
+      .err_o       (fif.m_err)
   );
 
   assign axi.arid       = 4'(ar.id);
