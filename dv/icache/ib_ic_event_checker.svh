@@ -44,7 +44,7 @@ class ib_ic_event_checker;
   // Event on master port p (0: bus error, 1 + i: timeout of ID i).
   function void master_event(int unsigned p);
     ib_pkg::ib_err_event_t ev;
-    int found;
+    int                    found;
     ev    = vif.m_err[p];
     found = -1;
     if (ev.src != ib_pkg::ESRC_AXI_I || ev.requester != ib_pkg::EREQ_CORE_A)
@@ -90,7 +90,8 @@ class ib_ic_event_checker;
       fail($sformatf("I-cache event src %0d kind %0d cls %0d", ev.src, ev.kind, ev.cls));
     if (ev.syndrome[2:0] != 3'(w))
       fail($sformatf("I-cache port %0d event names way %0d", w, ev.syndrome[2:0]));
-    if (ev.syndrome[4]) fail($sformatf("data parity event at %h: no data bit was flipped", ev.addr));
+    if (ev.syndrome[4])
+      fail($sformatf("data parity event at %h: no data bit was flipped", ev.addr));
     if (!ev.syndrome[3]) fail("parity event with neither tag nor data bit");
     if (ev.syndrome[6:5] != 2'b00) fail("parity event syndrome[6:5] not zero");
     if (inj_unseen == 0)
