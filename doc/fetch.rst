@@ -201,6 +201,13 @@ mispredict cost at the four cycles of the architecture, the first request after 
 * Response: ``imem_rsp_hi_i`` carries the following block with the response. It is the first
   response after the restart, so the realignment buffer is empty and both segments (at most
   4 + 4 halfwords) are written in that cycle; the FIFO pops both entries.
+* The I-cache may answer the first block alone (``imem_rsp_hi_valid_i`` low: the following
+  block missed in the read of the grant cycle, :doc:`icache`): the FIFO pops the first entry
+  only, the second segment's PMP result (``f2_pmp_deny``) is stored with its entry, the double
+  request stays outstanding, and the next response answers the second segment like a single
+  one. ``imem_dbl_use_o`` (with the request: the double lookup's second segment is usable)
+  tells the memory side whether the following block is owed at all. The ITCM always answers
+  both blocks (``imem_rsp_hi_valid_i`` high).
 
 The request FIFO has three entries: two granted requests and the second segment of a double
 one. ``outstanding`` counts granted requests, so the request after a double one is made in

@@ -74,6 +74,8 @@ port                        dir  function
 ``req_valid_i``             in   fetch request of the 64-bit block ``req_i.addr`` (bits [2:0] zero)
 ``req_i``                   in   ``imem_req_t``: ``addr``, ``user`` (U-mode fetch)
 ``req_dbl_i``               in   fetch's ``imem_dbl_o``: the following block is asked too
+``req_dbl_use_i``           in   fetch's ``imem_dbl_use_o``, with the request: fetch uses the
+                                 following block (it pushed its segment), so it is owed
 ``req_deny_i``              in   PMP result of the request (fetch's F1 check): no 4-byte granule
                                  of the block is executable; registered with the request
 ``gnt_o``                   out  request taken in this cycle; from registers only (not busy)
@@ -89,6 +91,10 @@ port                        dir  function
                                  fetch)
 ``rsp_hi_o``                out  with the response of a double grant: the following block
                                  (fetch's ``imem_rsp_hi_i``)
+``rsp_hi_valid_o``          out  with ``rsp_valid_o``: ``rsp_hi_o`` carries the following block
+                                 of a used double grant (fetch's ``imem_rsp_hi_valid_i``); low
+                                 after a used double grant: the following block is the next
+                                 response
 ``nonspec_i``               in   no older instruction in flight (``ib_core``'s
                                  ``fetch_nonspec_o``, `Uncached fetch`_)
 ``pmp_entry_i``             in   decoded PMP entries (``ib_core``'s ``pmp_entry_o``): the
@@ -159,17 +165,24 @@ blocks, ``rsp_o`` and ``rsp_hi_o``, in one cycle:
   When the request and the upper block both hit with clean parity, both are answered in F2:
   a restart into the last block of a line gets two blocks, as from the ITCM.
 * Otherwise (the upper block misses, fills, has a parity error, or the read of the grant cycle
-  was not made) the lower block is answered inside the unit into a hold register when it is
-  ready, ``L`` takes the upper block (its address registered at the grant, its PMP result
-  checked by the I-cache from it), looks it up like any request (replay, fill buffer, miss) and
-  the response of both leaves when the upper block is ready. A request granted meanwhile waits
-  in ``P``. A restart whose upper block misses thus answers its lower block only with the upper
-  one (a cold restart costs the upper block's miss).
+  was not made) the lower block is answered alone when it is ready (``rsp_hi_valid_o`` low): a
+  lower block that hits is answered in F2, at the hit latency. When fetch uses the upper block
+  (``req_dbl_use_i`` registered at the grant), ``L`` then takes it as an ordinary request (its
+  address registered at the grant, its PMP result checked by the I-cache from it), looks it up
+  like any request (replay, fill buffer, miss) and answers it as the next response. A request
+  granted meanwhile waits in ``P``; fetch counts the double request as outstanding until the
+  upper block is answered, so at most two requests are still in the I-cache. A double that
+  fetch does not use (a predicted-taken branch in the lower block after the target) is looked
+  up as a single request: its upper block is never waited for.
+* Fetch takes a response without the upper block as the answer of the first segment only; its
+  second segment stays the oldest outstanding one (:doc:`fetch`). The ITCM always answers both.
 
 Throughput: one 64-bit block per cycle on sequential code and across predicted-taken branches
 (each granted request is looked up in the next cycle and fetch keeps one request outstanding
 with this latency). A mispredict or any redirect costs the same as from the ITCM when the target
-hits: the target is requested in the redirect cycle and answered in the next.
+hits: the target is requested in the redirect cycle and answered in the next, also when the
+block after it misses (the lower block is answered alone) and when an allocation holds the RAM
+port (the restart's read goes first, below).
 
 The arrays have one port each: a cycle in which the port is used by a higher-priority action
 (below) leaves a request granted in that cycle without its read; it is replayed (one cycle).
@@ -182,12 +195,19 @@ One action per cycle on the RAMs (all ways), in priority order:
 1. walk write (tag initialization or invalidate-all): every way's tag entry of one set;
 2. invalidation write: tag entries of the ways found with a parity error, or matching a line
    invalidate;
-3. allocation: the tag read of the set (cycle a) and, in cycle a+1 (reserved), the tag and data
-   write of the chosen way;
-4. replay read for ``L``;
-5. read for the request granted in this cycle;
-6. line-invalidate probe (tag read of the set);
-7. prefetch probe (tag read of the next line's set).
+3. read for a restart target (the cacheable request of a flush cycle, no invalidation
+   pending);
+4. allocation: the tag read of the set (cycle a) and the tag and data write of the chosen way,
+   in cycle a+1 or, when a restart's read takes that cycle, in the next cycle without one
+   (the victim, chosen from the tag read in a+1, is registered; the buffer keeps answering
+   its line until the write);
+5. replay read for ``L``;
+6. read for the request granted in this cycle;
+7. line-invalidate probe (tag read of the set);
+8. prefetch probe (tag read of the next line's set).
+
+The allocation write waits only for restart reads and the walk; an invalidation write is not
+made while an allocation write is pending (the allocation write goes first).
 
 Miss, critical beat and streaming
 ---------------------------------
@@ -238,22 +258,23 @@ flags *stale* (do not use, do not allocate) and *noalloc*.
 * Lookup: ``L`` matches a buffer that is not stale, not uncached and holds its line; it then
   waits on that buffer. A line is never in two live buffers, nor in a buffer and a way at once.
 * Allocation: a done buffer with all beats OKAY, not stale, not uncached, and ``ic_en`` = 1 reads
-  the tags of its set (priority 3), then writes in the next cycle the tag entry and the whole
-  264-bit data entry of one way: the way that already holds the line (no duplicate is made),
-  else the lowest invalid way (or a way with a tag parity error), else the pseudo-LRU victim. The
+  the tags of its set (priority 4), then writes in the next cycle (or after the restart reads
+  that take it) the tag entry and the whole 264-bit data entry of one way: the way that already
+  holds the line (no duplicate is made), else the lowest invalid way (or a way with a tag parity
+  error), else the pseudo-LRU victim. The
   buffer is freed at the end of the write cycle; in that cycle it still answers ``L``, and from
   the next cycle the line hits in the RAMs.
 * A done buffer that does not allocate (error beat, stale, cache disabled) is freed once no
   request waits on it.
-* Allocation steals two cycles of the RAM port (requests granted then are replayed); a fill
-  never blocks a hit to another line otherwise.
+* Allocation steals two cycles of the RAM port (requests granted then are replayed, except a
+  restart, whose read goes first); a fill never blocks a hit to another line otherwise.
 
 Prefetch
 ~~~~~~~~
 
 When ``L`` takes a fill buffer for line X (demand miss) or is first served by a buffer for
 line X (the line is still arriving), the next line X+1 becomes the prefetch candidate, when it
-lies in AXI memory and ``ic_en`` = 1. The candidate's set is probed (tag read, priority 7, in a
+lies in AXI memory and ``ic_en`` = 1. The candidate's set is probed (tag read, priority 8, in a
 cycle where the port is free, typically while fetch waits for the fill); in the next cycle, if
 the line is in no way and no buffer, at least two buffers are free (one is always left for a
 demand miss) and a free buffer's ID is not quarantined, a prefetch buffer is taken: a WRAP burst
@@ -329,7 +350,7 @@ Cache control comes from ``ib_csr_cache`` (``ib_cache_ctl_t``, :doc:`interfaces`
   walk restarts it from set 0.
 * Line invalidate (``ic_inval_line`` with ``ic_inval_addr``, ``micinval``): in the pulse cycle
   ``gnt_o`` is low and a fill buffer holding that line becomes stale. Then the probe reads the
-  set (priority 6), and in the next cycle the ways whose valid tag matches are written invalid
+  set (priority 7), and in the next cycle the ways whose valid tag matches are written invalid
   (priority 2). ``gnt_o`` is low and ``busy_o`` high from the pulse until the write is done
   (three cycles without contention). During a walk it is dropped (the walk invalidates more).
 * Enable (``ic_en``, reset 1): read at the grant of each request. While 0 every AXI memory fetch
@@ -396,7 +417,7 @@ Error injection
 Ports ``inject_tag_arm_i`` (``ib_inject_t.ic_tag_arm`` of the fault collector's ``INJ_CTRL``)
 and ``inject_tag_done_o`` (``ib_inject_ack_t.ic_tag_done``), at the end of the port list of
 ``ib_icache``. While the arm is high and has not been used, the next allocation write (priority
-3, the tag and data of a filled line written with the valid bit set) writes its tag entry with
+4, the tag and data of a filled line written with the valid bit set) writes its tag entry with
 the parity bit inverted; ``inject_tag_done_o`` is high for one cycle in the cycle after that
 write, and the arm is then used until it falls (a still-high arm flips nothing more). Walk and
 invalidation writes (entries written invalid) do not take the injection: the flip would be

@@ -136,12 +136,16 @@ Caches and AXI masters
 * Device fetch: an interrupt taken after a device block was read (the pipeline empty, the read
   made) discards it and reads the block again after the handler; device code runs one block
   at a time after the pipeline drains (the rate is in the README).
-* I-cache double grant: a restart whose upper block misses (or fills, or whose read of the grant
-  cycle was not made) answers its lower block only together with the upper one, so a cold
-  restart also waits for the upper block's line (up to a second line fill when it is the next
-  line); the double is granted without knowing whether fetch uses the upper block (a predicted
-  taken branch in the lower one). A parity error of the second tag copy is found only when its
-  set is looked up as the request's own set (the upper block's fast path only declines).
+* I-cache double grant: the upper block is answered with the lower one only when it hits in the
+  read of the grant cycle; a restart whose target line is still in a fill buffer (its allocation
+  pending) gets the lower block from the buffer at the hit latency and the upper block, from the
+  same buffer, one cycle later, so the stream behind the target loses that cycle. A parity error
+  of the second tag copy is found only when its set is looked up as the request's own set (the
+  upper block's fast path only declines).
+* I-cache RAM port: a restart's read goes before a pending allocation write, so restarts in
+  consecutive cycles delay the write (the line stays in its fill buffer and keeps answering);
+  no bound is argued beyond one write per cycle without a restart, and no test aims restarts at
+  every cycle.
 * D-cache: a wrong-path load may still start a refill (a miss allocates before the load's
   branch resolves); a bus error on that refill is reported by the data master (event, no trap).
 * D-cache: an uncached read of AXI memory (cache disabled) waits until its load is the oldest;

@@ -381,6 +381,13 @@ Units
      - ``axi-ic_lat`` (program ``ic_lat``)
      - printed; fetch-port grant to response against the specification's t + 4 + m (ftl)
      - run
+   * - Mispredict into the last block of a cached line whose next line is absent (double grant
+       half missed): the lower block at the hit latency, the upper block as an ordinary miss
+     - ``axi-ic_half`` (program ``ic_half``, four rounds, each a cold branch into its own line
+       after a line invalidate of the next line; memory latency 20)
+     - per round: the target block answered one cycle after its restart grant (fetch port);
+       branch to target retirement less one at most 4; the next line read again
+     - run
    * - I-cache reset under fetch traffic
      - ``axi-ic_reset`` (program ``c_mix``, three resets with reads outstanding)
      - the fourth run completes under the scoreboard; ``ib_ifetch_monitor``
@@ -397,7 +404,12 @@ Units
        the unflushed request in ``L``; error events on their detector's port against the
        injected errors (master: bus errors on port 0, the timeout of ID i on port 1 + i;
        I-cache: way w on port w; every injected error reported); injection handshake;
-       fill-buffer, prefetch and maintenance states each reached (covergroups); part of
+       fill-buffer, prefetch and maintenance states each reached (covergroups); a used double
+       grant answered with both blocks or with the lower one alone (the upper then owed as the
+       next response); directed after the traffic: a restart into the last block of a cached
+       line with the next line absent answered one cycle after its grant (then both blocks with
+       the next line cached), and a restart into a cached line in the cycle an allocation reads
+       its tags and in the cycle it writes, each answered one cycle after its grant; part of
        ``make test``
      - run
    * - D-cache: loads, stores, AMOs and LR/SC on AXI memory; write-allocate, write-back,

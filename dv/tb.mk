@@ -79,7 +79,7 @@ TB_TRACE_TESTS := trace_prog:ftl_kernel trace_prog:c_mix trace_prog:traps trace_
 TB_AXI_TESTS ?= axi-prog:c_mix axi-prog:ftl_kernel axi-prog:fetch_dbl axi-ftl_ipc \
                 axi-branch_perf axi-ic_maint axi-ic_evict axi-ic_uncached axi-ic_err \
                 axi-ic_timeout axi-ic_lat axi-ic_reset axi-ic_parity axi-ic_stale axi-ic_mlp \
-                axi-ic_spec ic_rand
+                axi-ic_spec axi-ic_half ic_rand
 # Not compared with Spike: impl_faults (AMO/LR/SC outside DTCM fault by this architecture's
 # choice, Spike allows them), periph (the peripheral port's register file is a testbench model
 # that Spike does not have), irq_nest and irq_fault (the interrupt controller and timer of the

@@ -2,7 +2,10 @@
 // "The flush", "Errors") and the fetch port rules of the interfaces chapter. It keeps the
 // granted requests in grant order and, at every falling edge:
 // - a response needs a live request, comes at least one cycle after its grant and answers the
-//   oldest; rdata is the reference memory's block (or a version still allowed) unless err;
+//   oldest; a used double grant (dbl_gnt_o with req_dbl_use_i) is answered with its following
+//   block (rsp_hi_valid_o) or without it, the following block then being the oldest live
+//   request; rsp_hi_valid_o only for a used double; rdata is the reference memory's block (or a
+//   version still allowed) unless err;
 //   err only for a block outside AXI memory and device (always err there) or for a block an
 //   error beat or a timed-out transaction covered; corr and uncorr zero;
 // - the flush abandons every live request not answered in its cycle;
@@ -26,8 +29,9 @@ class ib_ic_fetch_checker;
   int unsigned n_rsp_none;
   int unsigned n_rsp_old;
   int unsigned n_rsp_deny;
-  int unsigned n_rsp_dbl;
+  int unsigned n_rsp_dbl;  // used double grants answered with both blocks
   int unsigned n_rsp_dbl_fast;  // both blocks answered in the cycle after the grant
+  int unsigned n_rsp_lone;  // used double grants whose lower block was answered alone
   int unsigned lat_hist[int unsigned];  // response latency (cycles after the grant) -> count
   int unsigned n_rsp_with_gnt;  // response and grant in one cycle
 
@@ -101,13 +105,22 @@ class ib_ic_fetch_checker;
 
   function void check_rsp(ib_ic_req q);
     ib_pkg::ib_mem_rsp_t r;
+    ib_ic_req            u;
     r = vif.rsp;
     check_blk(q, q.addr, r, "block");
-    if (q.dbl) begin
+    if (vif.rsp_hi_valid && !q.dbl)
+      fail($sformatf("rsp_hi_valid_o for block %h without a used double grant", q.addr));
+    if (q.dbl && vif.rsp_hi_valid) begin
       r = vif.rsp_hi;
       check_blk(q, q.addr + 8, r, "upper block");
       n_rsp_dbl++;
       if (vif.cycle == q.gnt_cycle + 1) n_rsp_dbl_fast++;
+    end else if (q.dbl) begin
+      // The following block is owed as the next response.
+      u              = new(q.addr + 8, q.user, q.gnt_cycle, q.ic_en);
+      u.nonspec_seen = q.nonspec_seen;
+      live.push_front(u);
+      n_rsp_lone++;
     end
   endfunction
 
@@ -189,7 +202,7 @@ class ib_ic_fetch_checker;
       req_user = vif.req.user;
       req_en   = vif.ctl.ic_en;
       q        = new(vif.req.addr, req_user, vif.cycle, req_en);
-      q.dbl    = vif.dbl_gnt;
+      q.dbl    = vif.dbl_gnt && vif.req_dbl_use;
       live.push_back(q);
       if (trace) $display("[%0d] gnt %h user %b ic_en %b", vif.cycle, q.addr, q.user, q.ic_en);
       n_gnt++;

@@ -21,9 +21,11 @@ interface ib_ic_fetch_if (
   ib_pkg::ib_mem_rsp_t                    rsp;
   logic                                   idle;
   logic                                   req_dbl;  // the following block is asked too (restart)
+  logic                                   req_dbl_use;  // and used (fetch pushed its segment)
   logic                                   req_deny;  // PMP: no granule of the block executable
   logic                                   dbl_gnt;  // with gnt: both blocks taken
   ib_pkg::ib_mem_rsp_t                    rsp_hi;  // following block of a double grant
+  logic                                   rsp_hi_valid;  // rsp_hi holds it (else the next response)
   // Speculation and PMP state of the core
   logic                                   nonspec;  // no older instruction in flight
   ib_pmp_pkg::ib_pmp_entry_t [      15:0] pmp_entry;  // decoded PMP entries (PmpRegions used)

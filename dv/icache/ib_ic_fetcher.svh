@@ -10,7 +10,8 @@
 // Addresses: a pool of lines aliasing on 16 sets of AXI memory (hits, evictions), random AXI
 // memory lines (cold misses), the AXI device region, addresses outside both (err), the
 // PMP window without execute permission and the line before it (ib_ic_pmp_map). A restart
-// asks for the following block too (double request); nonspec_i is random.
+// asks for the following block too (double request), used by fetch or not (req_dbl_use_i);
+// nonspec_i is random.
 class ib_ic_fetcher;
 
   virtual ib_ic_fetch_if vif;
@@ -36,6 +37,7 @@ class ib_ic_fetcher;
   int unsigned inject_hold;  // cycles the arm stays high after its done pulse
   bit inject_seen_done;
   int unsigned dbl_pct = 70;  // double request on a restart
+  int unsigned use_pct = 85;  // fetch uses the following block of a double request
   int unsigned nonspec_pct = 60;
   bit dbl_q;  // the pending request is a restart's double request
   bit walk;  // a tag walk runs (after reset or an invalidate-all) until busy_o falls
@@ -156,14 +158,15 @@ class ib_ic_fetcher;
         dbl_q   = (flush || chk.live.size() == 0) && ($urandom_range(99, 0) < dbl_pct);
       end
     end
-    vif.req_valid = pending && (flush || chk.live.size() < 2);
+    vif.req_valid   = pending && (flush || chk.live.size() < 2);
     // A restart asks for the following block too (fetch chapter: the first request after a
     // restart); the PMP result of fetch's F1 check comes with the request.
-    vif.req_dbl   = dbl_q;
-    vif.req_deny  = ib_ic_pmp_map::in_window(pc);
-    vif.nonspec   = ($urandom_range(99, 0) < nonspec_pct);
-    vif.req.addr  = pc;
-    vif.req.user  = user;
+    vif.req_dbl     = dbl_q;
+    vif.req_dbl_use = ($urandom_range(99, 0) < use_pct);
+    vif.req_deny    = ib_ic_pmp_map::in_window(pc);
+    vif.nonspec     = ($urandom_range(99, 0) < nonspec_pct);
+    vif.req.addr    = pc;
+    vif.req.user    = user;
     // Tag injection arm.
     if (!vif.inject_arm) begin
       if (enable_traffic && $urandom_range(999, 0) < inject_pm) begin

@@ -249,8 +249,8 @@ class ib_ic_fill_monitor;
     end
     foreach (mhits[m]) if (mhits[m] == 0) fail($sformatf("coverage hole: maintenance bin %0d", m));
     if (chk.n_rsp_dbl_fast == 0) fail("coverage hole: no double grant answered in F2");
-    if (chk.n_rsp_dbl == chk.n_rsp_dbl_fast)
-      fail("coverage hole: no double grant held for its upper block");
+    if (chk.n_rsp_lone == 0)
+      fail("coverage hole: no double grant whose lower block was answered alone");
     if (chk.n_rsp_deny == 0) fail("coverage hole: no PMP-denied block");
   endfunction
 

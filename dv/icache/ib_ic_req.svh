@@ -4,7 +4,7 @@ class ib_ic_req;
   bit                     user;
   longint unsigned        gnt_cycle;
   bit                     ic_en;  // ic_en at the grant
-  bit                     dbl;  // double grant: the response carries the following block too
+  bit                     dbl;  // used double grant: the following block is owed too
   bit                     nonspec_seen;  // nonspec_i was high while this request was oldest
 
   function new(bit [31:0] addr, bit user, longint unsigned gnt_cycle, bit ic_en);

@@ -7,7 +7,8 @@
 // limit; a reference memory image; checkers of the fetch port, the fill interface, the AXI read
 // channels and the error events; covergroups of the fill-buffer, prefetch and maintenance states.
 // Phases: reset and tag walk; random traffic with two resets under traffic; drain (every request
-// answered, every owed error event reported). Cycle watchdog: MaxCycles.
+// answered, every owed error event reported); directed restart into the last block of a cached
+// line with the next line absent (half miss), then cached. Cycle watchdog: MaxCycles.
 // Configuration: ib_pkg::IbCfgDefault (define IB_CFG_CHANNEL for the channel configuration).
 `include "ib_axi_typedef.svh"
 
@@ -68,6 +69,7 @@ module tb_icache;
       .req_valid_i     (fif.req_valid),
       .req_i           (fif.req),
       .req_dbl_i       (fif.req_dbl),
+      .req_dbl_use_i   (fif.req_dbl_use),
       .req_deny_i      (fif.req_deny),
       .gnt_o           (fif.gnt),
       .dbl_gnt_o       (fif.dbl_gnt),
@@ -75,6 +77,7 @@ module tb_icache;
       .rsp_valid_o     (fif.rsp_valid),
       .rsp_o           (fif.rsp),
       .rsp_hi_o        (fif.rsp_hi),
+      .rsp_hi_valid_o  (fif.rsp_hi_valid),
       .idle_o          (fif.idle),
       .nonspec_i       (fif.nonspec),
       .pmp_entry_i     (fif.pmp_entry[PmpW-1:0]),
@@ -158,6 +161,161 @@ module tb_icache;
     #2 rst_n = 1'b1;
   endtask
 
+  // Directed stimulus (traffic off): driven after the fetcher's drive of the cycle, so these
+  // values hold; the checkers see it as any traffic.
+  task automatic dir_pulse(bit all, bit [31:0] addr);
+    @(posedge clk);
+    #2;
+    fif.flush = 1'b1;
+    if (all) fif.ctl.ic_inval_all = 1'b1;
+    else fif.ctl.ic_inval_line = 1'b1;
+    fif.ctl.ic_inval_addr = addr;
+    repeat (2) @(negedge clk);
+    while (fif.busy) @(negedge clk);
+  endtask
+
+  // A request of block addr (a restart when flush), held until granted; t_gnt its grant cycle.
+  task automatic dir_req(bit [31:0] addr, bit flush, bit dbl, output longint unsigned t_gnt,
+                         output bit dbl_gnt);
+    bit first;
+    first = 1'b1;
+    forever begin
+      @(posedge clk);
+      #2;
+      fif.req_valid   = 1'b1;
+      fif.req.addr    = addr;
+      fif.req.user    = 1'b0;
+      fif.req_dbl     = dbl;
+      fif.req_dbl_use = dbl;
+      fif.req_deny    = 1'b0;
+      fif.flush       = flush && first;
+      first           = 1'b0;
+      @(negedge clk);
+      if (fif.gnt) break;
+    end
+    t_gnt   = fif.cycle;
+    dbl_gnt = fif.dbl_gnt;
+  endtask
+
+  // Cycle of the next response (after the current cycle); hi: it carried the following block.
+  task automatic dir_rsp(output longint unsigned t, output bit hi);
+    do @(negedge clk); while (!fif.rsp_valid && fif.cycle < MaxCycles);
+    t  = fif.cycle;
+    hi = fif.rsp_hi_valid;
+  endtask
+
+  // I-cache chapter, "Double grant": a restart into the last block of a cached line whose next
+  // line is absent is answered at the hit latency (one cycle after the grant) with the lower
+  // block alone; the upper block follows as an ordinary miss. Then the same restart with the
+  // next line cached answers both blocks in one cycle.
+  task automatic half_miss();
+    bit              [31:0] line;
+    longint unsigned        t_gnt;
+    longint unsigned        t_lo;
+    longint unsigned        t_hi;
+    bit                     dbl;
+    bit                     hi;
+    int unsigned            n_ar;
+    env.slv.err_pct   = 0;
+    env.slv.stall_pct = 0;
+    line              = Cfg.AxiMemBase + 32'h0040_0000;
+    dir_pulse(1'b1, '0);  // invalidate-all: nothing cached
+    // Fill the line (its next line is prefetched), then invalidate the next line.
+    dir_req(line, 1'b1, 1'b0, t_gnt, dbl);
+    dir_rsp(t_lo, hi);
+    while (!env.quiet()) @(negedge clk);
+    repeat (10) @(negedge clk);
+    dir_pulse(1'b0, line + 32);
+    n_ar = env.slv.n_ar;
+    // The restart into the line's last block.
+    dir_req(line + 24, 1'b1, 1'b1, t_gnt, dbl);
+    dir_rsp(t_lo, hi);
+    if (!dbl) tb_fail("icache", "half miss: restart not double-granted");
+    if (hi) tb_fail("icache", "half miss: the upper block of an absent line answered at once");
+    dir_rsp(t_hi, hi);
+    $display("%s",
+             $sformatf(
+                 {"icache: restart into the last block of a cached line, next line absent: lower ",
+                  "block %0d cycle(s) after the grant, upper block %0d cycles after it"},
+                   t_lo - t_gnt, t_hi - t_gnt));
+    if (t_lo != t_gnt + 1)
+      tb_fail(
+          "icache", $sformatf(
+          "half miss: lower block answered %0d cycles after the grant, hit latency 1", t_lo - t_gnt
+          ));
+    if (env.slv.n_ar == n_ar) tb_fail("icache", "half miss: the next line was not read");
+    while (!env.quiet()) @(negedge clk);
+    repeat (10) @(negedge clk);
+    // The same restart with the next line cached: both blocks in the cycle after the grant.
+    dir_req(line + 24, 1'b1, 1'b1, t_gnt, dbl);
+    dir_rsp(t_lo, hi);
+    $display("%s",
+             $sformatf(
+                 {"icache: the same restart with the next line cached: both blocks %0d cycle(s) ",
+                  "after the grant (upper block with the response: %0b)"}, t_lo - t_gnt, hi));
+    if (t_lo != t_gnt + 1 || !hi)
+      tb_fail("icache", "full hit: restart not answered with both blocks in the next cycle");
+    @(posedge clk);
+    #2;
+    fif.req_valid = 1'b0;
+    while (!env.quiet()) @(negedge clk);
+  endtask
+
+  // I-cache chapter, "Port arbitration": a restart's read goes before an allocation, so a
+  // restart into a cached line is answered at the hit latency also in the cycle an allocation
+  // reads its tags (wr = 0) or writes its way (wr = 1). The cycle is found from the unit's
+  // allocation state (registered), only to aim the stimulus.
+  task automatic alloc_collide(bit wr);
+    bit              [31:0] hot;
+    bit              [31:0] cold;
+    longint unsigned        t_gnt;
+    longint unsigned        t_rsp;
+    bit                     dbl;
+    bit                     hi;
+    bit                     hit_aim;
+    hot  = Cfg.AxiMemBase + 32'h0040_0100;
+    cold = Cfg.AxiMemBase + 32'h0040_0200 + (wr ? 32'h100 : 32'h0);
+    // The hot line cached.
+    dir_req(hot, 1'b1, 1'b0, t_gnt, dbl);
+    dir_rsp(t_rsp, hi);
+    while (!env.quiet()) @(negedge clk);
+    repeat (10) @(negedge clk);
+    // A miss on the cold line; the restart into the hot line when its allocation starts.
+    dir_req(cold, 1'b1, 1'b0, t_gnt, dbl);
+    dir_rsp(t_rsp, hi);
+    hit_aim = 1'b0;
+    for (int unsigned k = 0; k < 4000 && !hit_aim; k++) begin
+      @(posedge clk);
+      #2;
+      if (wr ? u_icache.alloc_wr_q : (u_icache.alloc_req && !u_icache.alloc_wr_q)) hit_aim = 1'b1;
+    end
+    if (!hit_aim) tb_fail("icache", "allocation collision: no allocation of the cold line seen");
+    fif.req_valid   = 1'b1;
+    fif.req.addr    = hot;
+    fif.req.user    = 1'b0;
+    fif.req_dbl     = 1'b0;
+    fif.req_dbl_use = 1'b0;
+    fif.req_deny    = 1'b0;
+    fif.flush       = 1'b1;
+    @(negedge clk);
+    if (!fif.gnt) tb_fail("icache", "allocation collision: restart not granted");
+    t_gnt = fif.cycle;
+    dir_rsp(t_rsp, hi);
+    $display("%s",
+             $sformatf(
+                 {"icache: restart into a cached line in the cycle an allocation %s: answered ",
+                  "%0d cycle(s) after the grant"}, wr ? "writes" : "reads its tags",
+                   t_rsp - t_gnt));
+    if (t_rsp != t_gnt + 1)
+      tb_fail("icache", $sformatf(
+              "allocation collision (%s): restart answered %0d cycles after its grant, not 1",
+              wr ? "write" : "tag read",
+              t_rsp - t_gnt
+              ));
+    while (!env.quiet()) @(negedge clk);
+    repeat (10) @(negedge clk);
+  endtask
+
   // Cycle watchdog.
   initial begin
     wait (fif.cycle >= MaxCycles);
@@ -167,17 +325,18 @@ module tb_icache;
   initial begin
     longint unsigned t_reset[2];
     longint unsigned t_end;
-    axi.bus_bytes  = DataW / 8;
-    rst_n          = 1'b0;
-    fif.req_valid  = 1'b0;
-    fif.req        = '0;
-    fif.flush      = 1'b0;
-    fif.ctl        = '0;
-    fif.ctl.ic_en  = 1'b1;
-    fif.inject_arm = 1'b0;
-    fif.req_dbl    = 1'b0;
-    fif.req_deny   = 1'b0;
-    fif.nonspec    = 1'b0;
+    axi.bus_bytes   = DataW / 8;
+    rst_n           = 1'b0;
+    fif.req_valid   = 1'b0;
+    fif.req         = '0;
+    fif.flush       = 1'b0;
+    fif.ctl         = '0;
+    fif.ctl.ic_en   = 1'b1;
+    fif.inject_arm  = 1'b0;
+    fif.req_dbl     = 1'b0;
+    fif.req_dbl_use = 1'b0;
+    fif.req_deny    = 1'b0;
+    fif.nonspec     = 1'b0;
     for (int i = 0; i < 16; i++) fif.pmp_entry[i] = ib_ic_pmp_map::entry(i);
     fif.limit     = Limit;
     axi.arready   = 1'b0;
@@ -203,6 +362,9 @@ module tb_icache;
     env.fet.enable_traffic = 1'b0;
     while (!env.quiet()) @(posedge clk);
     repeat (2 * Limit + 50) @(posedge clk);
+    half_miss();
+    alloc_collide(1'b0);
+    alloc_collide(1'b1);
     $display("icache: %0d grants, %0d responses, %0d flushed", env.chk.n_gnt, env.chk.n_rsp,
              env.chk.n_flushed);
     $display("icache: responses: %0d err, %0d device, %0d outside, %0d old line",
@@ -220,8 +382,11 @@ module tb_icache;
     $display("icache: response latency 1: %0d, 2: %0d, 3..9: %0d, 10 and more: %0d",
              env.chk.lat_count(1, 1), env.chk.lat_count(2, 2), env.chk.lat_count(3, 9),
              env.chk.lat_count(10, 1 << 30));
-    $display("icache: %0d double grants answered, %0d of them in the cycle after the grant",
-             env.chk.n_rsp_dbl, env.chk.n_rsp_dbl_fast);
+    $display("%s",
+             $sformatf(
+                 {"icache: %0d used double grants answered with both blocks, %0d of them in the ",
+                  "cycle after the grant; %0d answered with the lower block alone"},
+                   env.chk.n_rsp_dbl, env.chk.n_rsp_dbl_fast, env.chk.n_rsp_lone));
     $display("icache: %0d PMP-denied blocks answered", env.chk.n_rsp_deny);
     $display("icache: %0d cycles", fif.cycle);
     env.evc.final_check();

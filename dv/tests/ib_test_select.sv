@@ -54,6 +54,7 @@ class ib_test_select;
     ib_test_ic_err         t_ic_err;
     ib_test_ic_timeout     t_ic_tmo;
     ib_test_ic_lat         t_ic_lat;
+    ib_test_ic_half        t_ic_half;
     ib_test_ic_reset       t_ic_reset;
     ib_test_ic_parity      t_ic_par;
     ib_test_ic_rand        t_ic_rand;
@@ -289,6 +290,10 @@ class ib_test_select;
       "ic_lat": begin
         t_ic_lat = new(vifs);
         return t_ic_lat;
+      end
+      "ic_half": begin
+        t_ic_half = new(vifs);
+        return t_ic_half;
       end
       "ic_reset": begin
         t_ic_reset = new(vifs);

@@ -57,6 +57,7 @@ package ib_tests_pkg;
   `include "ib_test_ic_err.sv"
   `include "ib_test_ic_timeout.sv"
   `include "ib_test_ic_lat.sv"
+  `include "ib_test_ic_half.sv"
   `include "ib_test_ic_reset.sv"
   `include "ib_test_ic_parity.sv"
   `include "ib_test_ic_rand.sv"

@@ -124,10 +124,13 @@ module ib_core
     input  ib_abs_cmd_t          dbg_abs_cmd_i,
     output ib_abs_rsp_t          dbg_abs_rsp_o,
     // Double-width fetch (with the fetch port): the request also asks for the following block,
-    // granted with imem_gnt_i, answered in imem_rsp_hi_i with the response
+    // granted with imem_gnt_i, answered in imem_rsp_hi_i with the response (imem_hi_valid_i) or
+    // as the next response; imem_dbl_use_o: the following block is used
     output logic                 imem_dbl_o,
+    output logic                 imem_dbl_use_o,
     input  logic                 imem_dbl_gnt_i,
     input  mem_rsp_t             imem_rsp_hi_i,
+    input  logic                 imem_hi_valid_i,
     // Debug triggers: configuration (debug registers) and the triggers that fired (registered)
     input  ib_trig_cfg_t         dbg_trig_cfg_i,
     output ib_trig_hit_t         dbg_trig_fire_o,
@@ -247,8 +250,10 @@ module ib_core
       .priv_i               (fetch_priv),
       .pmp_entry_i          (pmp_entry),
       .imem_dbl_o           (imem_dbl_o),
+      .imem_dbl_use_o       (imem_dbl_use_o),
       .imem_dbl_gnt_i       (imem_dbl_gnt_i),
       .imem_rsp_hi_i        (imem_rsp_hi_i),
+      .imem_hi_valid_i      (imem_hi_valid_i),
       .imem_deny_o          (imem_deny_o)
   );
 

@@ -69,10 +69,14 @@ module ib_fetch
     input ib_priv_e priv_i,
     input ib_pmp_entry_t [PmpW-1:0] pmp_entry_i,
     // Double-width fetch: the request also asks for the following block; granted together with
-    // imem_gnt_i, the response then carries that block in imem_rsp_hi_i
+    // imem_gnt_i, the response then carries that block in imem_rsp_hi_i (imem_hi_valid_i) or,
+    // without it, the following block comes as the next response. imem_dbl_use_o (with the
+    // request): the following block's segment is used (pushed), so the memory side owes it.
     output logic imem_dbl_o,
+    output logic imem_dbl_use_o,
     input logic imem_dbl_gnt_i,
     input mem_rsp_t imem_rsp_hi_i,
+    input logic imem_hi_valid_i,
     // PMP result of this cycle's request (with imem_valid_o): no granule of the block executable
     output logic imem_deny_o
 );
@@ -301,6 +305,9 @@ module ib_fetch
     end
   end
 
+  // The I-cache answers the following block only when its segment is pushed.
+  assign imem_dbl_use_o = lk_dbl;
+
   always_comb begin
     imem_req_o      = '0;
     imem_req_o.addr = {cur_pc[FeHwPcW-1:2], 3'b000};
@@ -370,6 +377,7 @@ module ib_fetch
   logic [1:0] push_ptr2;  // entry of the second segment
   logic [1:0] rptr2;  // entry after the head
   logic pop2;  // the response also answers the second entry
+  logic lone;  // a double response without its following block: the second entry stays
   ib_fe_seg_t head;
   logic [3:0] head_len;
   logic [3:0] second_len;
@@ -390,7 +398,8 @@ module ib_fetch
   assign seg2_len   = {2'b0, lk_seg2.last} + 4'd1;
   assign push_ptr   = restart ? 2'd0 : wptr_q;
   assign push_ptr2  = ring_next(push_ptr);
-  assign pop2       = rsp_live && (fcnt_q >= 2'd2) && virt_q[rptr2];
+  assign pop2       = rsp_live && (fcnt_q >= 2'd2) && virt_q[rptr2] && imem_hi_valid_i;
+  assign lone       = rsp_live && (fcnt_q >= 2'd2) && virt_q[rptr2] && !imem_hi_valid_i;
 
   always_comb begin
     rptr_d = rptr_q;
@@ -424,7 +433,10 @@ module ib_fetch
   assign imem_flush_itcm_o = commit_redirect_dst_i[RdstItcm] || ex_redirect_dst_i[RdstItcm] ||
                              de_redirect_dst_i[RdstItcm] || repair_dst[RdstItcm];
   assign rsp_live = imem_rsp_valid_i;
-  assign outst_d = restart ? {1'b0, fire} : (outst_q + {1'b0, fire} - {1'b0, imem_rsp_valid_i});
+  // A double response without its following block leaves the double request outstanding: the
+  // second entry, now the head, is answered by the next response.
+  assign outst_d = restart ? {1'b0, fire} :
+                   (outst_q + {1'b0, fire} - {1'b0, imem_rsp_valid_i && !lone});
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -472,8 +484,12 @@ module ib_fetch
     end
   end
 
-  // The second segment's PMP result is computed in F2 (f2_pmp_deny), from its registered block.
+  // The second segment's PMP result is computed in F2 (f2_pmp_deny), from its registered block;
+  // when its block comes as a response of its own, the result is kept with the entry then.
   always_ff @(posedge clk_i) begin
+    if (lone) begin
+      pmp_deny_q[rptr2] <= f2_pmp_deny;
+    end
     if (fire) begin
       fifo_q[push_ptr]     <= lk_seg;
       virt_q[push_ptr]     <= 1'b0;

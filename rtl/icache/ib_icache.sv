@@ -5,9 +5,10 @@
 // the lookup stage L and the pending stage P.
 // Hit: RAM address in the grant cycle (F1), tag compare, parity check and way select on the RAM
 // outputs in the next cycle (F2), response in that cycle. Double grant (dbl_gnt_o, with gnt_o,
-// for a cacheable req_dbl_i into an empty or flushed unit): the response also carries the
-// following block (rsp_hi_o); when both hit in the read of the grant cycle (the next line's set
-// is read with it) they are answered in F2, else the lower block is held until the upper one is.
+// for a cacheable req_dbl_i into an empty or flushed unit): when both blocks hit in the read of
+// the grant cycle (the next line's set is read with it) the response carries the following block
+// too (rsp_hi_o, rsp_hi_valid_o); otherwise the lower block is answered alone when ready and,
+// when fetch uses the following block (req_dbl_use_i), L takes it as its next request.
 // PMP (req_deny_i, registered with the request) and nonspec_i gate the bus reads. A request in L
 // that no fill buffer holds and whose RAM read was not made re-reads the RAMs (replay).
 // Miss: a fill buffer (ib_icache_lfb) reads the line with one WRAP burst from the critical
@@ -36,6 +37,7 @@ module ib_icache
     input  logic                       req_valid_i,       // request of a 64-bit block
     input  imem_req_t                  req_i,
     input  logic                       req_dbl_i,         // the following block is asked too
+    input  logic                       req_dbl_use_i,     // and used (fetch pushed its segment)
     input  logic                       req_deny_i,        // PMP: no granule of it executable
     output logic                       gnt_o,             // request taken
     output logic                       dbl_gnt_o,         // with gnt_o: both blocks taken
@@ -43,6 +45,7 @@ module ib_icache
     output logic                       rsp_valid_o,       // response of the oldest request
     output mem_rsp_t                   rsp_o,
     output mem_rsp_t                   rsp_hi_o,          // following block of a double grant
+    output logic                       rsp_hi_valid_o,    // with rsp_valid_o: rsp_hi_o holds it
     output logic                       idle_o,            // no request held (registered)
     // Speculation and PMP state of the core
     input  logic                       nonspec_i,         // no older instruction in flight
@@ -109,11 +112,9 @@ module ib_icache
   logic [EntW-1:0] l_ent_q;
   logic l_nofree_q;  // missed with no usable fill buffer
   logic l_deny_q;  // PMP: no bus read, answered with err
-  logic l_dbl_q;  // lower block of a double grant, its upper block not answered yet
-  logic l_hi_q;  // upper block of a double grant; the lower one is in hold_q
+  logic l_dbl_q;  // lower block of a used double grant, its upper block not answered yet
   logic l_nrd_q;  // the RAM read of L took the next line's set (nxt)
   logic [IcBlkAddrW-1:0] l_nxt_q;  // block after l_addr_q (upper block of a double grant)
-  mem_rsp_t hold_q;  // lower block of a double grant, answered with the upper one
   logic p_valid_q;
   logic [IcBlkAddrW-1:0] p_addr_q;
   logic p_user_q;
@@ -126,9 +127,8 @@ module ib_icache
   logic ram2_eval;
   logic hi_fast;  // the upper block hits in this cycle's read
   logic hi_deny;  // PMP: no granule of l_nxt_q executable
-  logic l_done;  // L's block is answered (or held)
-  logic split;  // L's lower block is held, L takes the upper block
-  mem_rsp_t rsp_lo;  // response of L's own block
+  logic l_done;  // L's block is answered
+  logic hi_next;  // L's lower block is answered alone, L takes the upper block
   // Lookup of the second tag copy
   logic [Ways-1:0][TagEntW-1:0] tag2_rdata;
   logic [Ways-1:0] lk2_tag_perr;
@@ -209,7 +209,13 @@ module ib_icache
   // Allocation
   logic alloc_req;
   logic [EntW-1:0] alloc_idx;
-  logic alloc_wr_q;
+  logic alloc_wr_q;  // the allocation write is pending (from the tag read until the write)
+  logic alloc_rd_q;  // the RAM outputs are the allocation's tag read
+  logic rst_rd;  // a restart's read takes the port from the allocation
+  logic [Ways-1:0] victim_oh_q;
+  logic [IcWayW-1:0] victim_q;
+  logic [Ways-1:0] alloc_oh;  // way written by the allocation
+  logic [IcWayW-1:0] alloc_way;
   logic [EntW-1:0] alloc_idx_q;
   logic [EntW-1:0] alloc_rd_idx;
   logic [IcLineAddrW-1:0] alloc_line;
@@ -293,9 +299,9 @@ module ib_icache
   // the next line's block 0 (second tag copy and lower data half read at the next set).
   assign ram2_eval = l_valid_q && l_dbl_q && l_rd_q && !inv_pend_q;
   assign hi_fast = ram2_eval && lk2_hit && !lk2_data_perr && (lk2_tag_perr == '0);
-  assign split = l_done && l_dbl_q && !hi_fast;
-  assign respond = l_done && !split;
-  assign adv = !l_valid_q || respond;
+  assign hi_next = l_done && l_dbl_q && !hi_fast;
+  assign respond = l_done;
+  assign adv = !l_valid_q || (respond && !hi_next);
 
   // Fill buffers are taken only for a request that is not flushed, and not in the cycle of a
   // maintenance pulse (it marks the buffers of the line, or all of them, stale); never for a
@@ -318,28 +324,25 @@ module ib_icache
   assign new_to_l = new_fire && (flush_i || (adv && !p_valid_q));
 
   always_comb begin
-    rsp_lo = '0;
+    rsp_o = '0;
     if ((l_kind_q == IC_REQ_ERR) || l_deny_q) begin
-      rsp_lo.err = 1'b1;
+      rsp_o.err = 1'b1;
     end else if (use_lfb) begin
-      rsp_lo.rdata = lfb_data;
-      rsp_lo.err   = lfb_err;
+      rsp_o.rdata = lfb_data;
+      rsp_o.err   = lfb_err;
     end else begin
-      rsp_lo.rdata = lk_data;
+      rsp_o.rdata = lk_data;
     end
   end
 
   always_comb begin
     rsp_hi_o       = '0;
     rsp_hi_o.rdata = lk2_data;
-    rsp_o          = rsp_lo;
-    if (l_hi_q) begin
-      rsp_o    = hold_q;
-      rsp_hi_o = rsp_lo;
-    end
   end
 
-  assign rsp_valid_o = respond;
+  // A lower block answered alone leaves its upper block in L, answered as the next response.
+  assign rsp_valid_o    = respond;
+  assign rsp_hi_valid_o = l_dbl_q && hi_fast;
 
   // L and P: control state
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -363,7 +366,7 @@ module ib_icache
       l_wait_q   <= 1'b0;
       l_ent_q    <= '0;
       l_nofree_q <= 1'b0;
-    end else if (flush_i || adv || split) begin
+    end else if (flush_i || adv || hi_next) begin
       l_rd_q     <= new_to_l && op_new;
       l_wait_q   <= 1'b0;
       l_nofree_q <= 1'b0;
@@ -380,19 +383,18 @@ module ib_icache
     end
   end
 
-  // Double grant: L holds the lower block (l_dbl_q), then after a split the upper one (l_hi_q).
+  // Double grant: L holds the lower block (l_dbl_q) of a double that fetch uses; after the lower
+  // block is answered alone, the upper one as an ordinary request. A double that fetch does not
+  // use is looked up as a single request (its upper block, when read, is answered unused).
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       l_dbl_q <= 1'b0;
-      l_hi_q  <= 1'b0;
       l_nrd_q <= 1'b0;
     end else if (flush_i || adv) begin
-      l_dbl_q <= new_to_l && new_dbl;
-      l_hi_q  <= 1'b0;
+      l_dbl_q <= new_to_l && new_dbl && req_dbl_use_i;
       l_nrd_q <= new_to_l && new_dbl && new_nxt && op_new;
-    end else if (split) begin
+    end else if (hi_next) begin
       l_dbl_q <= 1'b0;
-      l_hi_q  <= 1'b1;
       l_nrd_q <= 1'b0;
     end else if (op_replay) begin
       l_nrd_q <= arr_nxt;
@@ -402,12 +404,6 @@ module ib_icache
   always_ff @(posedge clk_i) begin
     if (new_to_l && new_dbl) begin
       l_nxt_q <= req_i.addr[31:3] + IcBlkAddrW'(1);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (split) begin
-      hold_q <= rsp_lo;
     end
   end
 
@@ -422,7 +418,7 @@ module ib_icache
         l_deny_q <= req_deny_i;
       end else if (adv && !flush_i && p_valid_q) begin
         l_deny_q <= p_deny_q;
-      end else if (split && !flush_i) begin
+      end else if (hi_next && !flush_i) begin
         l_deny_q <= hi_deny;
       end
       if (new_fire && !new_to_l) begin
@@ -467,7 +463,7 @@ module ib_icache
       l_addr_q <= p_addr_q;
       l_user_q <= p_user_q;
       l_kind_q <= p_kind_q;
-    end else if (split && !flush_i) begin
+    end else if (hi_next && !flush_i) begin
       l_addr_q <= l_nxt_q;
     end
   end
@@ -491,12 +487,16 @@ module ib_icache
   // ---------------------------------------------------------------------------------------------
   // RAM port: one action per cycle, fixed priority
   // ---------------------------------------------------------------------------------------------
+  // The read of a restart target (the request of a flush cycle) goes before the allocation's tag
+  // read and write, so a mispredict costs no replay; the allocation write then uses the victim
+  // registered from its tag read. Not before an invalidation (its read would be replayed anyway).
+  assign rst_rd = flush_i && new_fire && (new_kind == IC_REQ_CACHED) && !inv_pend_q;
   assign op_walk = walk;
-  assign op_allocw = !op_walk && alloc_wr_q;
+  assign op_allocw = !op_walk && alloc_wr_q && !rst_rd;
   assign op_inv = !op_walk && !alloc_wr_q && (inv_pend_q || linv_wr_req);
-  assign op_allocr = !op_walk && !alloc_wr_q && !op_inv && alloc_req && !maint_pulse;
+  assign op_allocr = !op_walk && !alloc_wr_q && !op_inv && alloc_req && !maint_pulse && !rst_rd;
   assign op_replay = !op_walk && !alloc_wr_q && !op_inv && !op_allocr && needs_read;
-  assign op_new    = !op_walk && !alloc_wr_q && !op_inv && !op_allocr && !needs_read &&
+  assign op_new    = !op_walk && !op_allocw && !op_inv && !op_allocr && !needs_read &&
                      new_fire && (new_kind == IC_REQ_CACHED) && (flush_i || !p_valid_q);
   assign op_linv   = !op_walk && !alloc_wr_q && !op_inv && !op_allocr && !needs_read &&
                      !op_new && linv_probe_req;
@@ -516,8 +516,8 @@ module ib_icache
       arr_tag_we = '1;
     end else if (op_allocw) begin
       arr_index   = alloc_line[IndexW-1:0];
-      arr_tag_we  = alloc_ok ? victim_oh : '0;
-      arr_data_we = alloc_ok ? victim_oh : '0;
+      arr_tag_we  = alloc_ok ? alloc_oh : '0;
+      arr_data_we = alloc_ok ? alloc_oh : '0;
     end else if (op_inv) begin
       arr_index  = inv_pend_q ? inv_index_q : linv_index;
       arr_tag_we = inv_pend_q ? inv_ways_q : linv_ways;
@@ -624,13 +624,16 @@ module ib_icache
   /* verilator lint_on PINCONNECTEMPTY */
 
   // ---------------------------------------------------------------------------------------------
-  // Allocation: tag read of the set (op_allocr), then the write of one way (op_allocw)
+  // Allocation: tag read of the set (op_allocr), then the write of one way (op_allocw), in the
+  // next cycle or, when a restart's read takes that cycle, later with the registered victim
   // ---------------------------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       alloc_wr_q <= 1'b0;
+      alloc_rd_q <= 1'b0;
     end else begin
-      alloc_wr_q <= op_allocr;
+      alloc_wr_q <= op_allocr || (alloc_wr_q && !op_allocw);
+      alloc_rd_q <= op_allocr;
     end
   end
 
@@ -639,6 +642,16 @@ module ib_icache
       alloc_idx_q <= alloc_idx;
     end
   end
+
+  always_ff @(posedge clk_i) begin
+    if (alloc_rd_q) begin
+      victim_q    <= victim;
+      victim_oh_q <= victim_oh;
+    end
+  end
+
+  assign alloc_way    = alloc_rd_q ? victim : victim_q;
+  assign alloc_oh     = alloc_rd_q ? victim_oh : victim_oh_q;
 
   assign alloc_rd_idx = alloc_wr_q ? alloc_idx_q : alloc_idx;
   // A maintenance pulse in the write cycle cancels the write (the line is fetched again).
@@ -673,7 +686,7 @@ module ib_icache
       .victim_o   (plru_victim),
       .upd_valid_i(alloc_ok || ram_hit),
       .upd_index_i(alloc_ok ? alloc_line[IndexW-1:0] : l_index),
-      .upd_way_i  (alloc_ok ? victim : lk_hit_way),
+      .upd_way_i  (alloc_ok ? alloc_way : lk_hit_way),
       .clr_valid_i(op_walk),
       .clr_index_i(walk_index)
   );
@@ -891,8 +904,8 @@ module ib_icache
   assert property (@(posedge clk_i) disable iff (!rst_ni) ram_eval |-> $onehot0(lk_match))
   else $error("ib_icache: line in two ways");
   a_alloc_owner :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) op_allocw |-> owner_q == OWN_ALLOC)
-  else $error("ib_icache: allocation write without its tag read");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_rd_q |-> owner_q == OWN_ALLOC)
+  else $error("ib_icache: allocation victim taken from another read");
   a_linv_owner :
   assert property (@(posedge clk_i) disable iff (!rst_ni) linv_check |-> owner_q == OWN_LINV)
   else $error("ib_icache: line invalidate check without its probe");

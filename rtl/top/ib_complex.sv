@@ -300,8 +300,10 @@ module ib_complex
   logic                 imem_flush_itcm;  // the ITCM arbitration's copy of imem_flush
   logic                 imem_itcm;  // the fetch request's block is in the ITCM
   logic                 imem_dbl;  // the fetch request asks for the following block too
+  logic                 imem_dbl_use;  // and uses it
   logic                 imem_dbl_gnt;
   ib_mem_rsp_t          imem_rsp_hi;  // the following block of a double grant
+  logic                 imem_hi_valid;  // imem_rsp_hi carries it
   // I-cache speculation control: PMP result of the fetch request, no older instruction in
   // flight, PMP entries (for the I-cache's own reads: next-line prefetch, upper block)
   logic                 imem_deny;
@@ -412,8 +414,10 @@ module ib_complex
       .dbg_abs_cmd_i   (dbg_abs_cmd),
       .dbg_abs_rsp_o   (dbg_abs_rsp),
       .imem_dbl_o      (imem_dbl),
+      .imem_dbl_use_o  (imem_dbl_use),
       .imem_dbl_gnt_i  (imem_dbl_gnt),
       .imem_rsp_hi_i   (imem_rsp_hi),
+      .imem_hi_valid_i (imem_hi_valid),
       .dbg_trig_cfg_i  (dbg_trig_cfg),
       .dbg_trig_fire_o (dbg_trig_fire),
       .itcm_rd_drop_o  (itcm_d_rd_drop),
@@ -490,13 +494,16 @@ module ib_complex
   end
 
   // Double-width fetch: the ITCM reads the following block from its other bank when that bank
-  // is free; the I-cache reads the next line's set with the line's (double grant of a cacheable
-  // request).
+  // is free and answers both at once; the I-cache reads the next line's set with the line's
+  // (double grant of a cacheable request) and answers the following block with the response
+  // when it hits in that read, else as the next response.
   logic        ic_dbl_gnt;
   ib_mem_rsp_t ic_rsp_hi;
+  logic        ic_hi_valid;
 
-  assign imem_dbl_gnt = fetch_itcm ? itcm_f_dbl_gnt : ic_dbl_gnt;
-  assign imem_rsp_hi  = ic_rsp_valid ? ic_rsp_hi : itcm_f_rsp_hi;
+  assign imem_dbl_gnt  = fetch_itcm ? itcm_f_dbl_gnt : ic_dbl_gnt;
+  assign imem_rsp_hi   = ic_rsp_valid ? ic_rsp_hi : itcm_f_rsp_hi;
+  assign imem_hi_valid = ic_rsp_valid ? ic_hi_valid : 1'b1;
 
   // The drain goes to the ITCM, the DTCM or the D-cache (AXI memory): the LSU enters stores to
   // no other region into the store buffer (asserted below).
@@ -1196,6 +1203,7 @@ module ib_complex
       .req_valid_i     (imem_valid && !fetch_itcm),
       .req_i           (imem_req),
       .req_dbl_i       (imem_dbl),
+      .req_dbl_use_i   (imem_dbl_use),
       .req_deny_i      (imem_deny),
       .gnt_o           (ic_gnt),
       .dbl_gnt_o       (ic_dbl_gnt),
@@ -1203,6 +1211,7 @@ module ib_complex
       .rsp_valid_o     (ic_rsp_valid),
       .rsp_o           (ic_rsp),
       .rsp_hi_o        (ic_rsp_hi),
+      .rsp_hi_valid_o  (ic_hi_valid),
       .idle_o          (ic_idle),
       .nonspec_i       (fetch_nonspec),
       .pmp_entry_i     (core_pmp_entry),
