@@ -127,7 +127,9 @@ back-pressured, so a request is made only when the response will fit:
 
 * outstanding: at most two granted requests without response (``MaxOutstanding = 2``; a
   double request counts once). A request
-  is allowed when fewer than two are outstanding at the start of the cycle. ``imem_valid_o``
+  is allowed when fewer than two are outstanding at the start of the cycle, or in a restart
+  cycle (the restart abandons every outstanding request, so its target is requested at once
+  also when an I-cache replay or fill left two outstanding). ``imem_valid_o``
   does not depend on ``imem_rsp_valid_i``: the I-cache's response comes from its tag compare
   late in the cycle, and the memory side's RAM address depends on the request. With a memory
   that answers one cycle after the grant at most one request is outstanding at the start of a

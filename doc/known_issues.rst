@@ -8,10 +8,11 @@ reason. The README's list is this one. Tests listed in ``TB_KNOWN_FAIL`` of ``dv
 Failing tests and missed targets
 --------------------------------
 
-* The I-cache mispredict figure (``axi-branch_perf``, ftl) is 3.996 cycles, the same as the
-  ITCM's: the I-cache grants a restart two blocks (the last block of a line and the first of
-  the next in one read), and its worst single mispredicts are the ITCM's five-cycle taken
-  ``bnez`` below (same benchmark, same fetch).
+* The I-cache mispredict figure (``make test-top-ftl-axi-branch_perf``) is 3.992 cycles, worst
+  single mispredict 4 and mean 4.000 over 290 mispredicts by the retirement trace, the ITCM's
+  figures: a restart's lower block is answered at the hit latency also when its upper block
+  misses or an allocation holds the RAM port, and fetch requests a restart target also with two
+  requests outstanding. Both targets are met with little margin, as for the ITCM (below).
 * The ITCM mispredict figure has little margin (3.992 against 4). Per mispredict, from the
   retirement trace, every mispredict of the benchmark costs four cycles by the architecture's
   measure (its successor retires five cycles after it: the redirect cycle and the four of the
@@ -31,8 +32,6 @@ Failing tests and missed targets
   (which of the two follows the trace chapter is not settled). The filter, range, privilege and
   trigger bins of ``cg_trace`` are ignored bins until it passes. The other trace tests
   (``TB_TRACE_TESTS``) pass in both configurations. Listed in ``TB_KNOWN_FAIL``.
-* ``axi-branch_perf`` (ftl) fails its worst-single-mispredict check: five cycles, more than four
-  (the taken ``bnez`` below); its mean is met. Listed in ``TB_KNOWN_FAIL``.
 * ``dbg_halt:c_mix`` on ``ib_top_ls`` (channel) fails at the first clock edge: the assertion
   ``a_count_consistent`` of the checker complex's trace input FIFO; complex 1's debug-core
   reset comes through the lockstep delay line, whose state before the first edge is not reset,

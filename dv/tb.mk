@@ -229,11 +229,10 @@ TB_RESULTS := $(foreach c,$(TB_CONFIGS),$(foreach t,$(TB_TESTS),\
 # they run and their result is printed as KNOWN-FAIL; they do not fail the suite. A known
 # failing test that passes is reported so that the list is brought up to date.
 # trace_filter (both configurations): the first trace window ends before the program's end (the
-# filter model and the unit disagree; not analysed). axi-branch_perf (ftl): the worst single
-# mispredict costs five cycles (the taken bnez whose target is in slot 1 of its pair).
+# filter model and the unit disagree; not analysed).
 # ls-channel dbg_halt:c_mix: an assertion of the checker complex's trace FIFO at the first clock
 # edge (its reset comes through the lockstep delay line). All in doc/known_issues.rst.
-TB_KNOWN_FAIL ?= ftl trace_filter-trace_mix channel trace_filter-trace_mix ftl axi-branch_perf \
+TB_KNOWN_FAIL ?= ftl trace_filter-trace_mix channel trace_filter-trace_mix \
                  ls-channel dbg_halt-c_mix
 
 .PHONY: test-top

@@ -276,8 +276,9 @@ module ib_fetch
                      (tgt_ok && (room_need <= ({1'b0, BufHw} + {2'b0, buf_gross} +
                                                (room2_next ? {2'b0, Credit} : 5'd0))));
 
-  // From registers only: the request valid does not depend on this cycle's response.
-  assign outst_ok = (outst_q != MaxOutstanding);
+  // From registers only: the request valid does not depend on this cycle's response. A restart
+  // abandons every outstanding request, so its target is requested with two outstanding too.
+  assign outst_ok = restart || (outst_q != MaxOutstanding);
 
   // Double-width fetch. The first request after a restart also asks for the following block
   // (imem_dbl_o) and the predictor looks up both blocks (double lookup). When the memory side
@@ -615,7 +616,8 @@ module ib_fetch
   a_no_rsp_unasked :
   assert property (@(posedge clk_i) disable iff (!rst_ni) imem_rsp_valid_i |-> (outst_q != 2'd0));
   a_req_outst :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fire |-> (outst_q < MaxOutstanding));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   fire && !restart |-> (outst_q < MaxOutstanding));
   a_req_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    imem_valid_o && !restart && !boot_now |->
