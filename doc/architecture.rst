@@ -50,7 +50,7 @@ shell (``rtl/top/ib_shell.sv``)    complex (``rtl/top/ib_complex.sv``)
 =================================  ==========================================================
 ``u_rst_sync_core``,               ``u_core``, ``u_core_clk_ctl``, ``u_itcm``, ``u_dtcm`` and
 ``u_rst_sync_dbg``,                their scrubbers, ``u_tcm_regs``, ``u_axi_slave``,
-``u_rst_sync_dbg_core``            ``u_icache``, ``u_axi_imaster``, ``u_dcache``,
+``u_rst_sync_dbg_core``            ``u_iside`` (I-cache, instruction master), ``u_dcache``,
 ``u_sync_fetch_enable``,           ``u_dev_bridge``, ``u_local_regs``, ``u_irq_ctrl``,
 ``u_sync_nmi``, ``u_sync_irq``     ``u_mtimer``, ``u_fault`` (log, registers, retire
 ``u_dbg_apb``, ``u_wdt``           watchdog), ``u_dbg_regs``

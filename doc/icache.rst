@@ -7,7 +7,9 @@ instruction master (``ib_axi_imaster``) that fills it. Fetch itself is specified
 is the cycle in which a fetch request is granted (``imem_valid`` and ``imem_gnt`` both high).
 
 Files: ``rtl/icache/ib_icache_pkg.sv`` (types and derived sizes), ``rtl/icache/ib_icache.sv``
-(unit top: request stages, port arbitration, response), ``rtl/icache/ib_icache_arrays.sv``
+(unit top: request stages, double grant, response), ``rtl/icache/ib_icache_ram.sv`` (RAM side:
+port arbitration, tag compare of both copies, allocation and pseudo-LRU, tag-parity injection,
+parity recovery and error events), ``rtl/icache/ib_icache_arrays.sv``
 (tag and data RAMs, parity), ``rtl/icache/ib_icache_lookup.sv`` (tag compare, way select,
 parity check), ``rtl/icache/ib_icache_lfb.sv`` (line fill buffers: miss, prefetch and uncached
 transactions), ``rtl/icache/ib_icache_prefetch.sv`` (next-line prefetch candidate),
@@ -15,7 +17,9 @@ transactions), ``rtl/icache/ib_icache_prefetch.sv`` (next-line prefetch candidat
 ``rtl/icache/ib_icache_plru.sv`` (pseudo-LRU bits), ``rtl/icache/ib_axi_imaster.sv`` (AR and R
 channels, per-ID timeout).
 File list ``rtl/icache.f``. The per-ID timeout is the common cell ``ib_axi_id_timeout``
-(:doc:`common_cells`).
+(:doc:`common_cells`). ``ib_complex`` instances both in the instruction-side subsystem
+``rtl/top/ib_iside.sv`` (``u_iside``: ``u_icache`` and ``u_axi_imaster`` with their fill, beat
+and expiry wiring and the ``m_axi_i`` pins).
 
 Configuration
 -------------
@@ -533,8 +537,9 @@ total                     8 x fakeram7_256x32,    20 x fakeram7_64x28
                           32 x fakeram7_256x34
 ========================  ======================  ==============================================
 
-Hierarchical paths for bit flips by a testbench (``<ic>`` = ``ib_top.u_complex.u_icache``, way
-``w``, set ``s``, ``<h>`` = ``u_data_lo`` or ``u_data_hi``):
+Hierarchical paths for bit flips by a testbench (``<ic>`` =
+``ib_top.u_complex.u_iside.u_icache.u_ram``, way ``w``, set ``s``, ``<h>`` = ``u_data_lo`` or
+``u_data_hi``):
 
 * ftl tag, first copy:
   ``<ic>.u_arrays.g_way[w].u_tag.g_macro.g_row[0].g_col[0].g_m.u_macro.mem[s]``, bits
@@ -619,3 +624,14 @@ channel uncached fetch flushed between its two transfers still made the second o
 run: formal proofs of its control, synthesis and timing of the new paths (the second tag copy's
 address incrementer, the double grant into fetch, the PMP checks of the upper block and the
 prefetch).
+
+For the lower block answered alone, the restart read before the allocation, fetch's restart with
+two requests outstanding and the split into ``ib_icache_ram`` and ``ib_iside``: lint and
+``make elab`` in both configurations, ``make test-icache`` (both configurations, seeds 1 to 3,
+with its directed half-miss and allocation-collision restarts after the traffic), and in both
+configurations the ``axi-*`` tests and ``ic_rand``, ``rand``, ``reset_traffic``, ``branch_perf``
+and the ``prog`` programs. ``axi-ic_half`` (written from `Double grant`_) fails on the design
+before the change (the target block answered 26 cycles after its restart grant, a mispredict
+cost of 28 and 29 cycles) and passes after it (one cycle; cost 3 or 4). Not run: synthesis and
+timing of the new selects (the registered victim, the restart read's priority into the RAM
+address).

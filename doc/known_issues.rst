@@ -295,8 +295,9 @@ TCMs, PMP, interrupts, fault collector
   scrubber waiting without bound) is argued from the old RTL, not shown by a run.
 * Modules past the guideline of about 600 lines of logic (lines that are neither blank nor
   comments): ``ib_complex`` (1102, mostly instance wiring), ``ib_dcache`` (910, mostly the wiring
-  of its submodules), ``ib_icache`` (748), ``ib_core`` (718), ``ib_dcache_ctrl`` (703) and
-  ``ib_tcm_ctrl`` (633).
+  of its submodules), ``ib_core`` (718), ``ib_dcache_ctrl`` (703) and ``ib_tcm_ctrl`` (633).
+  ``ib_icache`` is at 527 (its RAM side is ``ib_icache_ram``, 371), and the instruction side of
+  ``ib_complex`` is ``ib_iside``.
 
 Split-lock
 

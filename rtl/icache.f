@@ -7,5 +7,6 @@ rtl/icache/ib_icache_plru.sv
 rtl/icache/ib_icache_maint.sv
 rtl/icache/ib_icache_lfb.sv
 rtl/icache/ib_icache_prefetch.sv
+rtl/icache/ib_icache_ram.sv
 rtl/icache/ib_icache.sv
 rtl/icache/ib_axi_imaster.sv

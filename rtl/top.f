@@ -11,6 +11,7 @@ rtl/pkg/ib_pkg.sv
 -f rtl/trace.f
 rtl/top/ib_core_clk_ctl.sv
 -f rtl/icache.f
+rtl/top/ib_iside.sv
 rtl/top/ib_dev_bridge.sv
 rtl/top/ib_local_regs.sv
 rtl/top/ib_complex.sv

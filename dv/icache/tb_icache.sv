@@ -287,7 +287,8 @@ module tb_icache;
     for (int unsigned k = 0; k < 4000 && !hit_aim; k++) begin
       @(posedge clk);
       #2;
-      if (wr ? u_icache.alloc_wr_q : (u_icache.alloc_req && !u_icache.alloc_wr_q)) hit_aim = 1'b1;
+      if (wr ? u_icache.u_ram.alloc_wr_q : (u_icache.alloc_req && !u_icache.u_ram.alloc_wr_q))
+        hit_aim = 1'b1;
     end
     if (!hit_aim) tb_fail("icache", "allocation collision: no allocation of the cold line seen");
     fif.req_valid   = 1'b1;

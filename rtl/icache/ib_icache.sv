@@ -15,8 +15,9 @@
 // block; the request is answered in the cycle its beat is written into the buffer; the next
 // line is prefetched into a free buffer. Uncached fetches use single transfers.
 // Maintenance (ib_icache_maint): tag walk after reset and on invalidate-all, line invalidate.
-// Parity errors on a lookup invalidate the erring ways and replay the request; an error event
-// (corrected) is reported in the next cycle. One RAM action per cycle, fixed priority.
+// RAM side (ib_icache_ram): one RAM action per cycle, fixed priority; tag compare; allocation;
+// parity errors on a lookup invalidate the erring ways and replay the request, with an error
+// event (corrected) in the next cycle.
 module ib_icache
   import ib_pkg::*;
   import ib_icache_pkg::*;
@@ -75,7 +76,6 @@ module ib_icache
   localparam int unsigned Ways = Cfg.IcacheWays;
   localparam int unsigned IndexW = ic_index_w(Cfg.IcacheBytes, Cfg.IcacheWays);
   localparam int unsigned TagW = ic_tag_w(Cfg.IcacheBytes, Cfg.IcacheWays);
-  localparam int unsigned TagEntW = TagW + 2;
   localparam int unsigned EntW = (Ent > 1) ? $clog2(Ent) : 1;
   localparam int unsigned LineOffW = $clog2(IcLineBytes);
 
@@ -90,14 +90,6 @@ module ib_icache
   if (Cfg.IcacheBytes != Sets * Ways * IcLineBytes || (Sets & (Sets - 1)) != 0) begin : g_size_err
     $error("ib_icache: IcacheBytes must be ways x 32 x a power of two");
   end
-
-  typedef enum logic [1:0] {
-    OWN_L     = 2'd0,  // fetch lookup of L (replay, or the request granted into L)
-    OWN_ALLOC = 2'd1,  // allocation: victim choice
-    OWN_LINV  = 2'd2,  // line invalidate probe
-    OWN_PF    = 2'd3   // prefetch probe
-  } ic_owner_e;
-
 
   // ---------------------------------------------------------------------------------------------
   // Signals
@@ -123,18 +115,15 @@ module ib_icache
   // Double grant
   logic new_dbl;  // the request granted in this cycle is a double
   logic new_nxt;  // and its upper block lies in the next line
-  logic [TagW-1:0] nxt_tag;
   logic ram2_eval;
   logic hi_fast;  // the upper block hits in this cycle's read
   logic hi_deny;  // PMP: no granule of l_nxt_q executable
   logic l_done;  // L's block is answered
   logic hi_next;  // L's lower block is answered alone, L takes the upper block
-  // Lookup of the second tag copy
-  logic [Ways-1:0][TagEntW-1:0] tag2_rdata;
-  logic [Ways-1:0] lk2_tag_perr;
+  // Lookup of the upper block (second tag copy)
   logic lk2_hit;
   logic [63:0] lk2_data;
-  logic lk2_data_perr;
+  logic lk2_perr;  // tag (second copy) or data parity error
   logic lfb_dev_busy;  // a device read is outstanding
   logic [Ways-1:0] l_tag_perr;  // tag parity errors of L's set (both copies)
   logic arr_nxt;  // this cycle's read takes the next set for the second copy and lower half
@@ -144,8 +133,6 @@ module ib_icache
   ib_region_e new_region;
   // L decode
   logic [IcLineAddrW-1:0] l_line;
-  logic [IndexW-1:0] l_index;
-  logic [TagW-1:0] l_tag;
   logic l_cached;
   logic l_unc;
   logic use_lfb;
@@ -162,32 +149,15 @@ module ib_icache
   logic needs_read;
   logic new_to_l;  // the new request enters L
   // RAM port
-  logic op_walk;
-  logic op_allocw;
-  logic op_inv;
-  logic op_allocr;
   logic op_replay;
   logic op_new;
-  logic op_linv;
-  logic op_pf;
-  logic arr_rd;
-  logic [Ways-1:0] arr_tag_we;
-  logic [Ways-1:0] arr_data_we;
-  logic [IndexW-1:0] arr_index;
-  logic [Ways-1:0][TagEntW-1:0] tag_rdata;
-  logic [Ways-1:0][IcDataEntW-1:0] data_rdata;
-  ic_owner_e owner_q;
-  logic [TagW-1:0] cmp_tag;
-  // Error injection
-  logic inj_apply;  // this allocation write takes the parity flip
-  logic inj_used_q;  // applied; waiting for the arm to fall
-  logic inj_done_q;
+  logic linv_probe_gnt;
+  logic linv_wr_gnt;
+  logic pf_probe_gnt;
+  logic inv_pend;  // an invalidation after a parity error is pending
   // Lookup results
-  logic [Ways-1:0] lk_tag_perr;
-  logic [Ways-1:0] lk_valid;
   logic [Ways-1:0] lk_match;
   logic lk_hit;
-  logic [IcWayW-1:0] lk_hit_way;
   logic [63:0] lk_data;
   logic lk_data_perr;
   // Fill buffers
@@ -209,28 +179,12 @@ module ib_icache
   // Allocation
   logic alloc_req;
   logic [EntW-1:0] alloc_idx;
-  logic alloc_wr_q;  // the allocation write is pending (from the tag read until the write)
-  logic alloc_rd_q;  // the RAM outputs are the allocation's tag read
-  logic rst_rd;  // a restart's read takes the port from the allocation
-  logic [Ways-1:0] victim_oh_q;
-  logic [IcWayW-1:0] victim_q;
-  logic [Ways-1:0] alloc_oh;  // way written by the allocation
-  logic [IcWayW-1:0] alloc_way;
-  logic [EntW-1:0] alloc_idx_q;
   logic [EntW-1:0] alloc_rd_idx;
   logic [IcLineAddrW-1:0] alloc_line;
   logic [IcLineW-1:0] alloc_data;
-  logic alloc_ok;
   logic lfb_alloc_ok;
+  logic alloc_free;
   logic [Ent-1:0] alloc_lock;
-  logic [Ways-1:0] victim_oh;
-  logic [IcWayW-1:0] victim;
-  logic [IcWayW-1:0] plru_victim;
-  // Invalidation after a parity error
-  logic inv_pend_q;
-  logic [IndexW-1:0] inv_index_q;
-  logic [Ways-1:0] inv_ways_q;
-  logic [Ways-1:0] perr_ways;
   // Maintenance
   logic walk;
   logic [IndexW-1:0] walk_index;
@@ -275,8 +229,6 @@ module ib_icache
   // Lookup stage L
   // ---------------------------------------------------------------------------------------------
   assign l_line = l_addr_q[IcBlkAddrW-1:2];
-  assign l_index = l_line[IndexW-1:0];
-  assign l_tag = l_line[IcLineAddrW-1:IndexW];
   assign l_cached = (l_kind_q == IC_REQ_CACHED);
   assign l_unc = (l_kind_q == IC_REQ_UNC_MEM) || (l_kind_q == IC_REQ_UNC_DEV);
 
@@ -286,8 +238,7 @@ module ib_icache
 
   // While an invalidation is pending the RAM outputs predate it: the request is replayed.
   // Both tag copies of L's set are checked (the second one only when it was read at that set).
-  assign ram_eval = l_valid_q && l_cached && !use_lfb && l_rd_q && !inv_pend_q;
-  assign l_tag_perr = lk_tag_perr | (l_nrd_q ? '0 : lk2_tag_perr);
+  assign ram_eval = l_valid_q && l_cached && !use_lfb && l_rd_q && !inv_pend;
   assign perr_now = ram_eval && ((l_tag_perr != '0) || (lk_hit && lk_data_perr));
   assign ram_hit = ram_eval && lk_hit && !perr_now;
   assign ram_miss = ram_eval && !lk_hit && (l_tag_perr == '0);
@@ -297,8 +248,8 @@ module ib_icache
                                    ram_hit);
   // Upper block of a double grant from the read of the grant cycle: the hit way's next block, or
   // the next line's block 0 (second tag copy and lower data half read at the next set).
-  assign ram2_eval = l_valid_q && l_dbl_q && l_rd_q && !inv_pend_q;
-  assign hi_fast = ram2_eval && lk2_hit && !lk2_data_perr && (lk2_tag_perr == '0);
+  assign ram2_eval = l_valid_q && l_dbl_q && l_rd_q && !inv_pend;
+  assign hi_fast = ram2_eval && lk2_hit && !lk2_perr;
   assign hi_next = l_done && l_dbl_q && !hi_fast;
   assign respond = l_done;
   assign adv = !l_valid_q || (respond && !hi_next);
@@ -319,7 +270,7 @@ module ib_icache
   // Replay: L needs its RAM read; after a miss without a usable buffer only once one is free;
   // after a parity error only once the invalidation is written.
   assign needs_read    = l_valid_q && l_cached && !l_deny_q && !use_lfb && !l_rd_q && !flush_i &&
-                         (!l_nofree_q || lfb_free_any) && !inv_pend_q;
+                         (!l_nofree_q || lfb_free_any) && !inv_pend;
 
   assign new_to_l = new_fire && (flush_i || (adv && !p_valid_q));
 
@@ -342,7 +293,7 @@ module ib_icache
 
   // A lower block answered alone leaves its upper block in L, answered as the next response.
   assign rsp_valid_o    = respond;
-  assign rsp_hi_valid_o = l_dbl_q && hi_fast;
+  assign rsp_hi_valid_o = l_done && l_dbl_q && hi_fast;
 
   // L and P: control state
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -480,284 +431,72 @@ module ib_icache
 
   for (genvar e = 0; e < Ent; e++) begin : g_hold
     // Not in a flush cycle: L is dropped, so an uncached buffer makes no further transfer.
-    assign lfb_hold[e]   = l_valid_q && l_wait_q && (l_ent_q == EntW'(e)) && !flush_i;
-    assign alloc_lock[e] = alloc_wr_q && (alloc_idx_q == EntW'(e));
+    assign lfb_hold[e] = l_valid_q && l_wait_q && (l_ent_q == EntW'(e)) && !flush_i;
   end
 
   // ---------------------------------------------------------------------------------------------
-  // RAM port: one action per cycle, fixed priority
+  // RAM side: port arbitration, arrays, tag compare, allocation, parity recovery and events
   // ---------------------------------------------------------------------------------------------
-  // The read of a restart target (the request of a flush cycle) goes before the allocation's tag
-  // read and write, so a mispredict costs no replay; the allocation write then uses the victim
-  // registered from its tag read. Not before an invalidation (its read would be replayed anyway).
-  assign rst_rd = flush_i && new_fire && (new_kind == IC_REQ_CACHED) && !inv_pend_q;
-  assign op_walk = walk;
-  assign op_allocw = !op_walk && alloc_wr_q && !rst_rd;
-  assign op_inv = !op_walk && !alloc_wr_q && (inv_pend_q || linv_wr_req);
-  assign op_allocr = !op_walk && !alloc_wr_q && !op_inv && alloc_req && !maint_pulse && !rst_rd;
-  assign op_replay = !op_walk && !alloc_wr_q && !op_inv && !op_allocr && needs_read;
-  assign op_new    = !op_walk && !op_allocw && !op_inv && !op_allocr && !needs_read &&
-                     new_fire && (new_kind == IC_REQ_CACHED) && (flush_i || !p_valid_q);
-  assign op_linv   = !op_walk && !alloc_wr_q && !op_inv && !op_allocr && !needs_read &&
-                     !op_new && linv_probe_req;
-  assign op_pf     = !op_walk && !alloc_wr_q && !op_inv && !op_allocr && !needs_read &&
-                     !op_new && !linv_probe_req && pf_probe_req;
-
-  assign arr_rd = op_allocr || op_replay || op_new || op_linv || op_pf;
-  assign arr_nxt = (op_new && new_dbl && new_nxt) ||
-                   (op_replay && l_dbl_q && (l_addr_q[1:0] == 2'd3));
-
-  always_comb begin
-    arr_index   = l_index;
-    arr_tag_we  = '0;
-    arr_data_we = '0;
-    if (op_walk) begin
-      arr_index  = walk_index;
-      arr_tag_we = '1;
-    end else if (op_allocw) begin
-      arr_index   = alloc_line[IndexW-1:0];
-      arr_tag_we  = alloc_ok ? alloc_oh : '0;
-      arr_data_we = alloc_ok ? alloc_oh : '0;
-    end else if (op_inv) begin
-      arr_index  = inv_pend_q ? inv_index_q : linv_index;
-      arr_tag_we = inv_pend_q ? inv_ways_q : linv_ways;
-    end else if (op_allocr) begin
-      arr_index = alloc_line[IndexW-1:0];
-    end else if (op_new) begin
-      arr_index = req_i.addr[LineOffW+:IndexW];
-    end else if (op_linv) begin
-      arr_index = linv_index;
-    end else if (op_pf) begin
-      arr_index = pf_line[IndexW-1:0];
-    end
-  end
-
-  ib_icache_arrays #(
+  ib_icache_ram #(
       .Cfg(Cfg)
-  ) u_arrays (
-      .clk_i       (clk_i),
-      .rd_i        (arr_rd),
-      .data_rd_i   (op_replay || op_new),
-      .nxt_i       (arr_nxt),
-      .tag_we_i    (arr_tag_we),
-      .data_we_i   (arr_data_we),
-      .index_i     (arr_index),
-      .wr_tag_i    (op_allocw ? alloc_line[IcLineAddrW-1:IndexW] : '0),
-      .wr_valid_i  (op_allocw),
-      .wr_line_i   (alloc_data),
-      .tag_rdata_o (tag_rdata),
-      .tag2_rdata_o(tag2_rdata),
-      .data_rdata_o(data_rdata),
-      .tag_flip_i  (inj_apply)
+  ) u_ram (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .needs_read_i    (needs_read),
+      .l_rd_i          (l_rd_q),
+      .l_dbl_i         (l_dbl_q),
+      .l_nrd_i         (l_nrd_q),
+      .l_addr_i        (l_addr_q),
+      .nxt_tag_i       (l_nxt_q[IcBlkAddrW-1:IndexW+2]),
+      .nxt_blk_i       (l_nxt_q[1:0]),
+      .perr_now_i      (perr_now),
+      .hit_i           (ram_hit),
+      .new_read_i      (new_fire && (new_kind == IC_REQ_CACHED)),
+      .new_dbl_i       (new_dbl),
+      .new_nxt_i       (new_nxt),
+      .new_index_i     (req_i.addr[LineOffW+:IndexW]),
+      .flush_i         (flush_i),
+      .p_valid_i       (p_valid_q),
+      .maint_pulse_i   (maint_pulse),
+      .op_replay_o     (op_replay),
+      .op_new_o        (op_new),
+      .nxt_o           (arr_nxt),
+      .inv_pend_o      (inv_pend),
+      .tag_perr_o      (l_tag_perr),
+      .match_o         (lk_match),
+      .hit_o           (lk_hit),
+      .data_o          (lk_data),
+      .data_perr_o     (lk_data_perr),
+      .hi_hit_o        (lk2_hit),
+      .hi_data_o       (lk2_data),
+      .hi_perr_o       (lk2_perr),
+      .walk_i          (walk),
+      .walk_index_i    (walk_index),
+      .linv_probe_req_i(linv_probe_req),
+      .linv_probe_gnt_o(linv_probe_gnt),
+      .linv_check_i    (linv_check),
+      .linv_tag_i      (linv_tag),
+      .linv_index_i    (linv_index),
+      .linv_wr_req_i   (linv_wr_req),
+      .linv_ways_i     (linv_ways),
+      .linv_wr_gnt_o   (linv_wr_gnt),
+      .pf_probe_req_i  (pf_probe_req),
+      .pf_probe_gnt_o  (pf_probe_gnt),
+      .pf_check_i      (pf_check),
+      .pf_line_i       (pf_line),
+      .alloc_req_i     (alloc_req),
+      .alloc_idx_i     (alloc_idx),
+      .alloc_rd_idx_o  (alloc_rd_idx),
+      .alloc_line_i    (alloc_line),
+      .alloc_data_i    (alloc_data),
+      .alloc_ok_i      (lfb_alloc_ok),
+      .alloc_free_o    (alloc_free),
+      .alloc_lock_o    (alloc_lock),
+      .err_valid_o     (err_valid_o),
+      .err_o           (err_o),
+      .inject_arm_i    (inject_arm_i),
+      .inject_done_o   (inject_done_o)
   );
-
-  // Error injection: the next allocation write (a valid tag entry) while the arm is high takes
-  // the inverted parity bit; the arm is then used until it falls, so a still-high arm after the
-  // done pulse flips nothing more.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      inj_used_q <= 1'b0;
-      inj_done_q <= 1'b0;
-    end else begin
-      inj_used_q <= inject_arm_i && (inj_used_q || inj_apply);
-      inj_done_q <= inj_apply;
-    end
-  end
-
-  assign inj_apply     = inject_arm_i && !inj_used_q && alloc_ok;
-  assign inject_done_o = inj_done_q;
-
-  // Owner of the RAM outputs: the last read.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      owner_q <= OWN_L;
-    end else if (arr_rd) begin
-      owner_q <= op_allocr ? OWN_ALLOC : op_linv ? OWN_LINV : op_pf ? OWN_PF : OWN_L;
-    end
-  end
-
-  always_comb begin
-    unique case (owner_q)
-      OWN_ALLOC: cmp_tag = alloc_line[IcLineAddrW-1:IndexW];
-      OWN_LINV:  cmp_tag = linv_tag;
-      OWN_PF:    cmp_tag = pf_line[IcLineAddrW-1:IndexW];
-      default:   cmp_tag = l_tag;
-    endcase
-  end
-
-  ib_icache_lookup #(
-      .Cfg(Cfg)
-  ) u_lookup (
-      .tag_rdata_i (tag_rdata),
-      .data_rdata_i(data_rdata),
-      .cmp_tag_i   (cmp_tag),
-      .blk_i       (l_addr_q[1:0]),
-      .tag_perr_o  (lk_tag_perr),
-      .valid_o     (lk_valid),
-      .match_o     (lk_match),
-      .hit_o       (lk_hit),
-      .hit_way_o   (lk_hit_way),
-      .blk_data_o  (lk_data),
-      .data_perr_o (lk_data_perr)
-  );
-
-  // Second tag copy: the upper block of a double grant (the next block of the line, or block 0
-  // of the next line) and the parity of the copy at L's set.
-  assign nxt_tag = l_nxt_q[IcBlkAddrW-1:IndexW+2];
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  ib_icache_lookup #(
-      .Cfg(Cfg)
-  ) u_lookup2 (
-      .tag_rdata_i (tag2_rdata),
-      .data_rdata_i(data_rdata),
-      .cmp_tag_i   (nxt_tag),
-      .blk_i       (l_nxt_q[1:0]),
-      .tag_perr_o  (lk2_tag_perr),
-      .valid_o     (),
-      .match_o     (),
-      .hit_o       (lk2_hit),
-      .hit_way_o   (),
-      .blk_data_o  (lk2_data),
-      .data_perr_o (lk2_data_perr)
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  // ---------------------------------------------------------------------------------------------
-  // Allocation: tag read of the set (op_allocr), then the write of one way (op_allocw), in the
-  // next cycle or, when a restart's read takes that cycle, later with the registered victim
-  // ---------------------------------------------------------------------------------------------
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      alloc_wr_q <= 1'b0;
-      alloc_rd_q <= 1'b0;
-    end else begin
-      alloc_wr_q <= op_allocr || (alloc_wr_q && !op_allocw);
-      alloc_rd_q <= op_allocr;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (op_allocr) begin
-      alloc_idx_q <= alloc_idx;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (alloc_rd_q) begin
-      victim_q    <= victim;
-      victim_oh_q <= victim_oh;
-    end
-  end
-
-  assign alloc_way    = alloc_rd_q ? victim : victim_q;
-  assign alloc_oh     = alloc_rd_q ? victim_oh : victim_oh_q;
-
-  assign alloc_rd_idx = alloc_wr_q ? alloc_idx_q : alloc_idx;
-  // A maintenance pulse in the write cycle cancels the write (the line is fetched again).
-  assign alloc_ok     = op_allocw && lfb_alloc_ok && !maint_pulse;
-
-  // Victim: the way already holding the line, else the lowest way that is not valid (or has a
-  // tag parity error), else the pseudo-LRU way.
-  always_comb begin
-    logic found;
-    victim = plru_victim;
-    found  = 1'b0;
-    if (lk_hit) begin
-      victim = lk_hit_way;
-      found  = 1'b1;
-    end
-    for (int unsigned w = 0; w < Ways; w++) begin
-      if (!found && !lk_valid[w]) begin
-        victim = IcWayW'(w);
-        found  = 1'b1;
-      end
-    end
-    for (int unsigned w = 0; w < Ways; w++) begin
-      victim_oh[w] = (victim == IcWayW'(w));
-    end
-  end
-
-  ib_icache_plru #(
-      .Cfg(Cfg)
-  ) u_plru (
-      .clk_i      (clk_i),
-      .vic_index_i(alloc_line[IndexW-1:0]),
-      .victim_o   (plru_victim),
-      .upd_valid_i(alloc_ok || ram_hit),
-      .upd_index_i(alloc_ok ? alloc_line[IndexW-1:0] : l_index),
-      .upd_way_i  (alloc_ok ? alloc_way : lk_hit_way),
-      .clr_valid_i(op_walk),
-      .clr_index_i(walk_index)
-  );
-
-  // ---------------------------------------------------------------------------------------------
-  // Parity errors: invalidate the erring ways, report, replay
-  // ---------------------------------------------------------------------------------------------
-  assign perr_ways = l_tag_perr | ((lk_hit && lk_data_perr) ? lk_match : '0);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      inv_pend_q <= 1'b0;
-    end else if (perr_now) begin
-      inv_pend_q <= 1'b1;
-    end else if (op_inv || walk) begin
-      inv_pend_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (perr_now) begin
-      inv_index_q <= l_index;
-      inv_ways_q  <= perr_ways;
-    end
-  end
-
-  // Error events (registered), one port per way: fetch block address, the way, its tag / data
-  // flags. Ports of ways the configuration does not have stay idle.
-  if (Ways > IbErrIcDets) begin : g_det_err
-    $error("ib_icache: one error event port per way (IbErrIcDets)");
-  end
-
-  logic          [IbErrIcDets-1:0] err_valid_q;
-  logic          [IbErrIcDets-1:0] err_valid_d;
-  ib_err_event_t [IbErrIcDets-1:0] err_q;
-  ib_err_event_t [IbErrIcDets-1:0] err_d;
-
-  always_comb begin
-    err_valid_d = '0;
-    err_d       = '0;
-    for (int unsigned w = 0; w < Ways; w++) begin
-      err_valid_d[w]         = perr_now && perr_ways[w];
-      err_d[w].src           = ESRC_ICACHE;
-      err_d[w].kind          = EKIND_PARITY;
-      err_d[w].cls           = ECLS_CORRECTED;
-      err_d[w].requester     = EREQ_CORE_A;
-      err_d[w].addr          = {l_addr_q, 3'b000};
-      err_d[w].syndrome[2:0] = 3'(w);
-      err_d[w].syndrome[3]   = l_tag_perr[w];  // either tag copy
-      err_d[w].syndrome[4]   = lk_hit && lk_data_perr && lk_match[w];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_valid_q <= '0;
-    end else begin
-      err_valid_q <= err_valid_d;
-    end
-  end
-
-  for (genvar w = 0; w < IbErrIcDets; w++) begin : g_err
-    always_ff @(posedge clk_i) begin
-      if (err_valid_d[w]) begin
-        err_q[w] <= err_d[w];
-      end
-    end
-  end
-
-  assign err_valid_o = err_valid_q;
-  assign err_o       = err_q;
 
   // ---------------------------------------------------------------------------------------------
   // Maintenance
@@ -773,14 +512,14 @@ module ib_icache
       .walk_o          (walk),
       .walk_index_o    (walk_index),
       .linv_probe_req_o(linv_probe_req),
-      .linv_probe_gnt_i(op_linv),
+      .linv_probe_gnt_i(linv_probe_gnt),
       .linv_check_o    (linv_check),
       .linv_tag_o      (linv_tag),
       .linv_index_o    (linv_index),
       .linv_match_i    (lk_match),
       .linv_wr_req_o   (linv_wr_req),
       .linv_ways_o     (linv_ways),
-      .linv_wr_gnt_i   (op_inv && !inv_pend_q),
+      .linv_wr_gnt_i   (linv_wr_gnt),
       .busy_o          (busy_o)
   );
 
@@ -799,7 +538,7 @@ module ib_icache
       .drop_i     (flush_i || maint_pulse || walk),
       .maint_i    (maint_pulse || walk),
       .probe_req_o(pf_probe_req),
-      .probe_gnt_i(op_pf),
+      .probe_gnt_i(pf_probe_gnt),
       .check_o    (pf_check),
       .hit_i      (lk_hit),
       .lfb_match_i(lfb_pf_match),
@@ -853,7 +592,7 @@ module ib_icache
       .alloc_rd_line_o  (alloc_line),
       .alloc_rd_data_o  (alloc_data),
       .alloc_rd_ok_o    (lfb_alloc_ok),
-      .alloc_free_i     (op_allocw),
+      .alloc_free_i     (alloc_free),
       .stale_all_i      (ctl_i.ic_inval_all),
       .stale_line_i     (ctl_i.ic_inval_line),
       .stale_line_addr_i(ctl_i.ic_inval_addr[31:LineOffW]),
@@ -897,26 +636,9 @@ module ib_icache
   a_no_gnt_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) gnt_o |-> !busy_o)
   else $error("ib_icache: grant during maintenance");
-  a_rd_owner :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) l_rd_q |-> owner_q == OWN_L)
-  else $error("ib_icache: L's RAM data read by another action");
   a_one_way :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ram_eval |-> $onehot0(lk_match))
   else $error("ib_icache: line in two ways");
-  a_alloc_owner :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_rd_q |-> owner_q == OWN_ALLOC)
-  else $error("ib_icache: allocation victim taken from another read");
-  a_linv_owner :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) linv_check |-> owner_q == OWN_LINV)
-  else $error("ib_icache: line invalidate check without its probe");
-  a_pf_owner :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pf_check |-> owner_q == OWN_PF)
-  else $error("ib_icache: prefetch check without its probe");
-  a_one_op :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {op_walk, op_allocw, op_inv, op_allocr, op_replay, op_new, op_linv, op_pf}
-  ))
-  else $error("ib_icache: two RAM actions in one cycle");
   a_wait_live :
   assert property (@(posedge clk_i) disable iff (!rst_ni) l_valid_q && l_wait_q |->
                    u_lfb.st_q[l_ent_q] != IC_LFB_FREE)

@@ -1181,101 +1181,64 @@ module ib_complex
   assign m_axi_d_arqos_o   = d_ar.qos;
 
   // ---------------------------------------------------------------------------------------------
-  // I-cache and AXI4 instruction master
+  // Instruction side: I-cache and AXI4 instruction master (ib_iside). The timeout limit is
+  // programmed in the fault collector; its injection register forces the next transaction's
+  // timeout.
   // ---------------------------------------------------------------------------------------------
-  logic                                        ic_fill_valid;
-  ib_icache_pkg::ic_fill_req_t                 ic_fill_req;
-  logic                                        ic_fill_ready;
-  logic                                        ic_beat_valid;
-  ib_icache_pkg::ic_fill_beat_t                ic_beat;
-  logic                         [2**AxiIw-1:0] ic_expire;
-  logic                         [2**AxiIw-1:0] ic_quarantine;
-  axi_ax_t                                     m_i_ar;
-  axi_r_t                                      m_i_r;
-
-  ib_icache #(
+  ib_iside #(
       .Cfg       (Cfg),
       .imem_req_t(ib_imem_req_t),
-      .mem_rsp_t (ib_mem_rsp_t)
-  ) u_icache (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_core_n),
-      .req_valid_i     (imem_valid && !fetch_itcm),
-      .req_i           (imem_req),
-      .req_dbl_i       (imem_dbl),
-      .req_dbl_use_i   (imem_dbl_use),
-      .req_deny_i      (imem_deny),
-      .gnt_o           (ic_gnt),
-      .dbl_gnt_o       (ic_dbl_gnt),
-      .flush_i         (imem_flush),
-      .rsp_valid_o     (ic_rsp_valid),
-      .rsp_o           (ic_rsp),
-      .rsp_hi_o        (ic_rsp_hi),
-      .rsp_hi_valid_o  (ic_hi_valid),
-      .idle_o          (ic_idle),
-      .nonspec_i       (fetch_nonspec),
-      .pmp_entry_i     (core_pmp_entry),
-      .ctl_i           (cache_ctl),
-      .busy_o          (ic_busy),
-      .fill_valid_o    (ic_fill_valid),
-      .fill_req_o      (ic_fill_req),
-      .fill_ready_i    (ic_fill_ready),
-      .beat_valid_i    (ic_beat_valid),
-      .beat_i          (ic_beat),
-      .expire_i        (ic_expire),
-      .quarantine_i    (ic_quarantine),
-      .err_valid_o     (ic_err_valid),
-      .err_o           (ic_err),
-      .perf_miss_o     (ic_perf_miss),
-      .perf_fill_wait_o(ic_perf_fill_wait),
-      .inject_arm_i    (inject.ic_tag_arm),
-      .inject_done_o   (ic_inject_done)
+      .mem_rsp_t (ib_mem_rsp_t),
+      .ar_chan_t (axi_ax_t),
+      .r_chan_t  (axi_r_t)
+  ) u_iside (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_core_n),
+      .req_valid_i      (imem_valid && !fetch_itcm),
+      .req_i            (imem_req),
+      .req_dbl_i        (imem_dbl),
+      .req_dbl_use_i    (imem_dbl_use),
+      .req_deny_i       (imem_deny),
+      .gnt_o            (ic_gnt),
+      .dbl_gnt_o        (ic_dbl_gnt),
+      .flush_i          (imem_flush),
+      .rsp_valid_o      (ic_rsp_valid),
+      .rsp_o            (ic_rsp),
+      .rsp_hi_o         (ic_rsp_hi),
+      .rsp_hi_valid_o   (ic_hi_valid),
+      .idle_o           (ic_idle),
+      .nonspec_i        (fetch_nonspec),
+      .pmp_entry_i      (core_pmp_entry),
+      .ctl_i            (cache_ctl),
+      .busy_o           (ic_busy),
+      .m_axi_i_arid_o   (m_axi_i_arid_o),
+      .m_axi_i_araddr_o (m_axi_i_araddr_o),
+      .m_axi_i_arlen_o  (m_axi_i_arlen_o),
+      .m_axi_i_arsize_o (m_axi_i_arsize_o),
+      .m_axi_i_arburst_o(m_axi_i_arburst_o),
+      .m_axi_i_arlock_o (m_axi_i_arlock_o),
+      .m_axi_i_arcache_o(m_axi_i_arcache_o),
+      .m_axi_i_arprot_o (m_axi_i_arprot_o),
+      .m_axi_i_arqos_o  (m_axi_i_arqos_o),
+      .m_axi_i_arvalid_o(m_axi_i_arvalid_o),
+      .m_axi_i_arready_i(m_axi_i_arready_i),
+      .m_axi_i_rid_i    (m_axi_i_rid_i),
+      .m_axi_i_rdata_i  (m_axi_i_rdata_i),
+      .m_axi_i_rresp_i  (m_axi_i_rresp_i),
+      .m_axi_i_rlast_i  (m_axi_i_rlast_i),
+      .m_axi_i_rvalid_i (m_axi_i_rvalid_i),
+      .m_axi_i_rready_o (m_axi_i_rready_o),
+      .timeout_limit_i  (axi_timeout_limit),
+      .timeout_force_i  (inject.axi_i_timeout),
+      .ic_err_valid_o   (ic_err_valid),
+      .ic_err_o         (ic_err),
+      .axi_err_valid_o  (axi_i_err_valid),
+      .axi_err_o        (axi_i_err),
+      .perf_miss_o      (ic_perf_miss),
+      .perf_fill_wait_o (ic_perf_fill_wait),
+      .inject_arm_i     (inject.ic_tag_arm),
+      .inject_done_o    (ic_inject_done)
   );
-
-  always_comb begin
-    m_i_r.id   = m_axi_i_rid_i;
-    m_i_r.data = m_axi_i_rdata_i;
-    m_i_r.resp = m_axi_i_rresp_i;
-    m_i_r.last = m_axi_i_rlast_i;
-  end
-
-  // The timeout limit is programmed in the fault collector; its injection register forces the
-  // next transaction's timeout.
-  ib_axi_imaster #(
-      .Cfg      (Cfg),
-      .ar_chan_t(axi_ax_t),
-      .r_chan_t (axi_r_t)
-  ) u_axi_imaster (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_core_n),
-      .fill_valid_i(ic_fill_valid),
-      .fill_req_i  (ic_fill_req),
-      .fill_ready_o(ic_fill_ready),
-      .beat_valid_o(ic_beat_valid),
-      .beat_o      (ic_beat),
-      .expire_o    (ic_expire),
-      .quarantine_o(ic_quarantine),
-      .ar_valid_o  (m_axi_i_arvalid_o),
-      .ar_o        (m_i_ar),
-      .ar_ready_i  (m_axi_i_arready_i),
-      .r_valid_i   (m_axi_i_rvalid_i),
-      .r_i         (m_i_r),
-      .r_ready_o   (m_axi_i_rready_o),
-      .limit_i     (axi_timeout_limit),
-      .force_i     (inject.axi_i_timeout),
-      .err_valid_o (axi_i_err_valid),
-      .err_o       (axi_i_err)
-  );
-
-  assign m_axi_i_arid_o    = m_i_ar.id;
-  assign m_axi_i_araddr_o  = m_i_ar.addr;
-  assign m_axi_i_arlen_o   = m_i_ar.len;
-  assign m_axi_i_arsize_o  = m_i_ar.size;
-  assign m_axi_i_arburst_o = m_i_ar.burst;
-  assign m_axi_i_arlock_o  = m_i_ar.lock;
-  assign m_axi_i_arcache_o = m_i_ar.cache;
-  assign m_axi_i_arprot_o  = m_i_ar.prot;
-  assign m_axi_i_arqos_o   = m_i_ar.qos;
 
   // ---------------------------------------------------------------------------------------------
   // Units not built yet: idle outputs
