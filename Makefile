@@ -97,7 +97,7 @@ include dv/fpu/fpu.mk
 include dv/tb.mk
 include syn/synth.mk
 
-test: test-model test-common test-tcm test-dcache test-fpu test-top
+test: test-model test-common test-tcm test-icache test-dcache test-fpu test-top
 
 # Copies under $(BUILD_DIR)/mutants; MUTANTS_JOBS faults at a time (default nproc / 2), each
 # build with TB_JOBS jobs (default 2); MUTANTS="M01 M07" runs some faults only. The Verilator C++

@@ -127,7 +127,9 @@ back-pressured, so a request is made only when the response will fit:
 
 * outstanding: at most two granted requests without response (``MaxOutstanding = 2``; a
   double request counts once). A request
-  is allowed when fewer than two are outstanding at the start of the cycle. ``imem_valid_o``
+  is allowed when fewer than two are outstanding at the start of the cycle, or in a restart
+  cycle (the restart abandons every outstanding request, so its target is requested at once
+  also when an I-cache replay or fill left two outstanding). ``imem_valid_o``
   does not depend on ``imem_rsp_valid_i``: the I-cache's response comes from its tag compare
   late in the cycle, and the memory side's RAM address depends on the request. With a memory
   that answers one cycle after the grant at most one request is outstanding at the start of a
@@ -201,6 +203,13 @@ mispredict cost at the four cycles of the architecture, the first request after 
 * Response: ``imem_rsp_hi_i`` carries the following block with the response. It is the first
   response after the restart, so the realignment buffer is empty and both segments (at most
   4 + 4 halfwords) are written in that cycle; the FIFO pops both entries.
+* The I-cache may answer the first block alone (``imem_rsp_hi_valid_i`` low: the following
+  block missed in the read of the grant cycle, :doc:`icache`): the FIFO pops the first entry
+  only, the second segment's PMP result (``f2_pmp_deny``) is stored with its entry, the double
+  request stays outstanding, and the next response answers the second segment like a single
+  one. ``imem_dbl_use_o`` (with the request: the double lookup's second segment is usable)
+  tells the memory side whether the following block is owed at all. The ITCM always answers
+  both blocks (``imem_rsp_hi_valid_i`` high).
 
 The request FIFO has three entries: two granted requests and the second segment of a double
 one. ``outstanding`` counts granted requests, so the request after a double one is made in

@@ -8,10 +8,11 @@ reason. The README's list is this one. Tests listed in ``TB_KNOWN_FAIL`` of ``dv
 Failing tests and missed targets
 --------------------------------
 
-* The I-cache mispredict figure (``axi-branch_perf``, ftl) is 3.996 cycles, the same as the
-  ITCM's: the I-cache grants a restart two blocks (the last block of a line and the first of
-  the next in one read), and its worst single mispredicts are the ITCM's five-cycle taken
-  ``bnez`` below (same benchmark, same fetch).
+* The I-cache mispredict figure (``make test-top-ftl-axi-branch_perf``) is 3.992 cycles, worst
+  single mispredict 4 and mean 4.000 over 290 mispredicts by the retirement trace, the ITCM's
+  figures: a restart's lower block is answered at the hit latency also when its upper block
+  misses or an allocation holds the RAM port, and fetch requests a restart target also with two
+  requests outstanding. Both targets are met with little margin, as for the ITCM (below).
 * The ITCM mispredict figure has little margin (3.992 against 4). Per mispredict, from the
   retirement trace, every mispredict of the benchmark costs four cycles by the architecture's
   measure (its successor retires five cycles after it: the redirect cycle and the four of the
@@ -25,8 +26,6 @@ Failing tests and missed targets
 * The per-mispredict figure of ``branch_perf`` (successor's retirement after the branch's, less
   the redirect cycle) sees only the successor's delay, not a lag of the instructions behind it;
   the breakdown's cycles lost to the next branch show those cases; it is printed, not checked.
-* ``axi-branch_perf`` (ftl) fails its worst-single-mispredict check: five cycles, more than four
-  (the taken ``bnez`` below); its mean is met. Listed in ``TB_KNOWN_FAIL``.
 * ``branch_perf`` in channel prints its figures without checking them: the 64-entry gshare does
   not learn the benchmark's reference pattern, so the run-difference figure is not measurable
   there. The per-mispredict cost from the retirement trace and the return-stack call loop need
@@ -62,13 +61,6 @@ Failing tests and missed targets
   against their runs on the unmodified source only). The whole ``.ci/run`` took 33 minutes on
   the landed source, the stage 15.5 of them, above the half hour the requirements aim at; two
   fewer builds (M12, M24 are proofs) shorten the stage, not measured.
-* The unit bench of the I-cache (``make test-icache``, both configurations) was written and
-  passed against the cache's ports before the per-detector error-event ports landed
-  (``err_valid_o``/``err_o`` became one per detector, ``err_lost_o`` went away); it does not
-  build on the landed source and is not part of ``make test`` until its event checker takes the
-  new ports. The I-cache uncached-flush race it found is fixed in the RTL (:doc:`icache`); that
-  fix was run by the top-level tests of ``make test``, not by the bench, on the landed source.
-  The D-cache unit bench (``make test-dcache``) takes the new ports and is back in ``make test``.
 
 Features not built
 ------------------
@@ -168,12 +160,16 @@ Caches and AXI masters
 * Device fetch: an interrupt taken after a device block was read (the pipeline empty, the read
   made) discards it and reads the block again after the handler; device code runs one block
   at a time after the pipeline drains (the rate is in the README).
-* I-cache double grant: a restart whose upper block misses (or fills, or whose read of the grant
-  cycle was not made) answers its lower block only together with the upper one, so a cold
-  restart also waits for the upper block's line (up to a second line fill when it is the next
-  line); the double is granted without knowing whether fetch uses the upper block (a predicted
-  taken branch in the lower one). A parity error of the second tag copy is found only when its
-  set is looked up as the request's own set (the upper block's fast path only declines).
+* I-cache double grant: the upper block is answered with the lower one only when it hits in the
+  read of the grant cycle; a restart whose target line is still in a fill buffer (its allocation
+  pending) gets the lower block from the buffer at the hit latency and the upper block, from the
+  same buffer, one cycle later, so the stream behind the target loses that cycle. A parity error
+  of the second tag copy is found only when its set is looked up as the request's own set (the
+  upper block's fast path only declines).
+* I-cache RAM port: a restart's read goes before a pending allocation write, so restarts in
+  consecutive cycles delay the write (the line stays in its fill buffer and keeps answering);
+  no bound is argued beyond one write per cycle without a restart, and no test aims restarts at
+  every cycle.
 * D-cache: a wrong-path load may still start a refill (a miss allocates before the load's
   branch resolves); a bus error on that refill is reported by the data master (event, no trap).
 * D-cache: an uncached read of AXI memory (cache disabled) waits until its load is the oldest;
@@ -354,10 +350,11 @@ TCMs, PMP, interrupts, fault collector
   and scrub starvation counter: that they would fail there (events lost, the SC succeeding, the
   scrubber waiting without bound) is argued from the old RTL, not shown by a run.
 * Modules past the guideline of about 600 lines of logic (lines that are neither blank nor
-  comments): ``ib_complex`` (996 after the TCM subsystem moved into ``ib_tcm_sub``, mostly
-  instance wiring), ``ib_icache`` (748) and ``ib_core`` (718). On the data side (``ib_dside``
-  515, ``ib_dcache`` 515, ``ib_dcache_ctrl`` 596, ``ib_dcache_held`` 268) ``ib_dcache_lookup``
-  has 603; ``ib_tcm_ctrl`` has 478 after ``ib_tcm_arb`` took its arbitration.
+  comments): ``ib_complex`` (instance wiring; its instruction side, data side and TCM subsystem
+  are now ``ib_iside``, ``ib_dside`` and ``ib_tcm_sub``) and ``ib_core`` (718).
+  ``ib_icache`` is at 527 (its RAM side is ``ib_icache_ram``, 371), ``ib_dcache`` at 515,
+  ``ib_dcache_ctrl`` at 596 (``ib_dcache_held`` 268), ``ib_tcm_ctrl`` at 478 (``ib_tcm_arb``
+  270); ``ib_dcache_lookup`` has 603.
 
 Split-lock
 

@@ -301,8 +301,10 @@ module ib_complex
   logic                 imem_flush_itcm;  // the ITCM arbitration's copy of imem_flush
   logic                 imem_itcm;  // the fetch request's block is in the ITCM
   logic                 imem_dbl;  // the fetch request asks for the following block too
+  logic                 imem_dbl_use;  // and uses it
   logic                 imem_dbl_gnt;
   ib_mem_rsp_t          imem_rsp_hi;  // the following block of a double grant
+  logic                 imem_hi_valid;  // imem_rsp_hi carries it
   // I-cache speculation control: PMP result of the fetch request, no older instruction in
   // flight, PMP entries (for the I-cache's own reads: next-line prefetch, upper block)
   logic                 imem_deny;
@@ -417,8 +419,10 @@ module ib_complex
       .dbg_abs_cmd_i   (dbg_abs_cmd),
       .dbg_abs_rsp_o   (dbg_abs_rsp),
       .imem_dbl_o      (imem_dbl),
+      .imem_dbl_use_o  (imem_dbl_use),
       .imem_dbl_gnt_i  (imem_dbl_gnt),
       .imem_rsp_hi_i   (imem_rsp_hi),
+      .imem_hi_valid_i (imem_hi_valid),
       .dbg_trig_cfg_i  (dbg_trig_cfg),
       .dbg_trig_fire_o (dbg_trig_fire),
       .itcm_rd_drop_o  (itcm_d_rd_drop),
@@ -497,13 +501,16 @@ module ib_complex
   end
 
   // Double-width fetch: the ITCM reads the following block from its other bank when that bank
-  // is free; the I-cache reads the next line's set with the line's (double grant of a cacheable
-  // request).
+  // is free and answers both at once; the I-cache reads the next line's set with the line's
+  // (double grant of a cacheable request) and answers the following block with the response
+  // when it hits in that read, else as the next response.
   logic        ic_dbl_gnt;
   ib_mem_rsp_t ic_rsp_hi;
+  logic        ic_hi_valid;
 
-  assign imem_dbl_gnt = fetch_itcm ? itcm_f_dbl_gnt : ic_dbl_gnt;
-  assign imem_rsp_hi  = ic_rsp_valid ? ic_rsp_hi : itcm_f_rsp_hi;
+  assign imem_dbl_gnt  = fetch_itcm ? itcm_f_dbl_gnt : ic_dbl_gnt;
+  assign imem_rsp_hi   = ic_rsp_valid ? ic_rsp_hi : itcm_f_rsp_hi;
+  assign imem_hi_valid = ic_rsp_valid ? ic_hi_valid : 1'b1;
 
   // The drain goes to the ITCM, the DTCM or the D-cache (AXI memory): the LSU enters stores to
   // no other region into the store buffer (asserted below).
@@ -1008,99 +1015,64 @@ module ib_complex
   assign m_axi_d_arqos_o   = d_ar.qos;
 
   // ---------------------------------------------------------------------------------------------
-  // I-cache and AXI4 instruction master
+  // Instruction side: I-cache and AXI4 instruction master (ib_iside). The timeout limit is
+  // programmed in the fault collector; its injection register forces the next transaction's
+  // timeout.
   // ---------------------------------------------------------------------------------------------
-  logic                                        ic_fill_valid;
-  ib_icache_pkg::ic_fill_req_t                 ic_fill_req;
-  logic                                        ic_fill_ready;
-  logic                                        ic_beat_valid;
-  ib_icache_pkg::ic_fill_beat_t                ic_beat;
-  logic                         [2**AxiIw-1:0] ic_expire;
-  logic                         [2**AxiIw-1:0] ic_quarantine;
-  axi_ax_t                                     m_i_ar;
-  axi_r_t                                      m_i_r;
-
-  ib_icache #(
+  ib_iside #(
       .Cfg       (Cfg),
       .imem_req_t(ib_imem_req_t),
-      .mem_rsp_t (ib_mem_rsp_t)
-  ) u_icache (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_core_n),
-      .req_valid_i     (imem_valid && !fetch_itcm),
-      .req_i           (imem_req),
-      .req_dbl_i       (imem_dbl),
-      .req_deny_i      (imem_deny),
-      .gnt_o           (ic_gnt),
-      .dbl_gnt_o       (ic_dbl_gnt),
-      .flush_i         (imem_flush),
-      .rsp_valid_o     (ic_rsp_valid),
-      .rsp_o           (ic_rsp),
-      .rsp_hi_o        (ic_rsp_hi),
-      .idle_o          (ic_idle),
-      .nonspec_i       (fetch_nonspec),
-      .pmp_entry_i     (core_pmp_entry),
-      .ctl_i           (cache_ctl),
-      .busy_o          (ic_busy),
-      .fill_valid_o    (ic_fill_valid),
-      .fill_req_o      (ic_fill_req),
-      .fill_ready_i    (ic_fill_ready),
-      .beat_valid_i    (ic_beat_valid),
-      .beat_i          (ic_beat),
-      .expire_i        (ic_expire),
-      .quarantine_i    (ic_quarantine),
-      .err_valid_o     (ic_err_valid),
-      .err_o           (ic_err),
-      .perf_miss_o     (ic_perf_miss),
-      .perf_fill_wait_o(ic_perf_fill_wait),
-      .inject_arm_i    (inject.ic_tag_arm),
-      .inject_done_o   (ic_inject_done)
+      .mem_rsp_t (ib_mem_rsp_t),
+      .ar_chan_t (axi_ax_t),
+      .r_chan_t  (axi_r_t)
+  ) u_iside (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_core_n),
+      .req_valid_i      (imem_valid && !fetch_itcm),
+      .req_i            (imem_req),
+      .req_dbl_i        (imem_dbl),
+      .req_dbl_use_i    (imem_dbl_use),
+      .req_deny_i       (imem_deny),
+      .gnt_o            (ic_gnt),
+      .dbl_gnt_o        (ic_dbl_gnt),
+      .flush_i          (imem_flush),
+      .rsp_valid_o      (ic_rsp_valid),
+      .rsp_o            (ic_rsp),
+      .rsp_hi_o         (ic_rsp_hi),
+      .rsp_hi_valid_o   (ic_hi_valid),
+      .idle_o           (ic_idle),
+      .nonspec_i        (fetch_nonspec),
+      .pmp_entry_i      (core_pmp_entry),
+      .ctl_i            (cache_ctl),
+      .busy_o           (ic_busy),
+      .m_axi_i_arid_o   (m_axi_i_arid_o),
+      .m_axi_i_araddr_o (m_axi_i_araddr_o),
+      .m_axi_i_arlen_o  (m_axi_i_arlen_o),
+      .m_axi_i_arsize_o (m_axi_i_arsize_o),
+      .m_axi_i_arburst_o(m_axi_i_arburst_o),
+      .m_axi_i_arlock_o (m_axi_i_arlock_o),
+      .m_axi_i_arcache_o(m_axi_i_arcache_o),
+      .m_axi_i_arprot_o (m_axi_i_arprot_o),
+      .m_axi_i_arqos_o  (m_axi_i_arqos_o),
+      .m_axi_i_arvalid_o(m_axi_i_arvalid_o),
+      .m_axi_i_arready_i(m_axi_i_arready_i),
+      .m_axi_i_rid_i    (m_axi_i_rid_i),
+      .m_axi_i_rdata_i  (m_axi_i_rdata_i),
+      .m_axi_i_rresp_i  (m_axi_i_rresp_i),
+      .m_axi_i_rlast_i  (m_axi_i_rlast_i),
+      .m_axi_i_rvalid_i (m_axi_i_rvalid_i),
+      .m_axi_i_rready_o (m_axi_i_rready_o),
+      .timeout_limit_i  (axi_timeout_limit),
+      .timeout_force_i  (inject.axi_i_timeout),
+      .ic_err_valid_o   (ic_err_valid),
+      .ic_err_o         (ic_err),
+      .axi_err_valid_o  (axi_i_err_valid),
+      .axi_err_o        (axi_i_err),
+      .perf_miss_o      (ic_perf_miss),
+      .perf_fill_wait_o (ic_perf_fill_wait),
+      .inject_arm_i     (inject.ic_tag_arm),
+      .inject_done_o    (ic_inject_done)
   );
-
-  always_comb begin
-    m_i_r.id   = m_axi_i_rid_i;
-    m_i_r.data = m_axi_i_rdata_i;
-    m_i_r.resp = m_axi_i_rresp_i;
-    m_i_r.last = m_axi_i_rlast_i;
-  end
-
-  // The timeout limit is programmed in the fault collector; its injection register forces the
-  // next transaction's timeout.
-  ib_axi_imaster #(
-      .Cfg      (Cfg),
-      .ar_chan_t(axi_ax_t),
-      .r_chan_t (axi_r_t)
-  ) u_axi_imaster (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_core_n),
-      .fill_valid_i(ic_fill_valid),
-      .fill_req_i  (ic_fill_req),
-      .fill_ready_o(ic_fill_ready),
-      .beat_valid_o(ic_beat_valid),
-      .beat_o      (ic_beat),
-      .expire_o    (ic_expire),
-      .quarantine_o(ic_quarantine),
-      .ar_valid_o  (m_axi_i_arvalid_o),
-      .ar_o        (m_i_ar),
-      .ar_ready_i  (m_axi_i_arready_i),
-      .r_valid_i   (m_axi_i_rvalid_i),
-      .r_i         (m_i_r),
-      .r_ready_o   (m_axi_i_rready_o),
-      .limit_i     (axi_timeout_limit),
-      .force_i     (inject.axi_i_timeout),
-      .err_valid_o (axi_i_err_valid),
-      .err_o       (axi_i_err)
-  );
-
-  assign m_axi_i_arid_o    = m_i_ar.id;
-  assign m_axi_i_araddr_o  = m_i_ar.addr;
-  assign m_axi_i_arlen_o   = m_i_ar.len;
-  assign m_axi_i_arsize_o  = m_i_ar.size;
-  assign m_axi_i_arburst_o = m_i_ar.burst;
-  assign m_axi_i_arlock_o  = m_i_ar.lock;
-  assign m_axi_i_arcache_o = m_i_ar.cache;
-  assign m_axi_i_arprot_o  = m_i_ar.prot;
-  assign m_axi_i_arqos_o   = m_i_ar.qos;
 
   // ---------------------------------------------------------------------------------------------
   // Units not built yet: idle outputs
