@@ -12,6 +12,8 @@
 //   after the critical beat's R handshake; see the specification chapter for every path.
 // Handshakes: LSU ports valid/gnt (read answers in order), device port valid/ready with a
 //   one-cycle answer, AXI4 valid/ready.
+`include "ib_axi_typedef.svh"
+
 module ib_dcache
   import ib_pkg::*;
   import ib_dcache_pkg::*;
@@ -21,11 +23,11 @@ module ib_dcache
     parameter  type         mem_rsp_t = ib_pkg::ib_mem_rsp_t,
     parameter  type         dev_req_t = ib_pkg::ib_dev_req_t,
     parameter  type         dev_rsp_t = ib_pkg::ib_dev_rsp_t,
-    parameter  type         aw_chan_t = logic,
-    parameter  type         w_chan_t  = logic,
-    parameter  type         b_chan_t  = logic,
-    parameter  type         ar_chan_t = logic,
-    parameter  type         r_chan_t  = logic,
+    parameter  type         aw_chan_t = `IB_AXI_AX_T(Cfg.AxiIdWidth),
+    parameter  type         w_chan_t  = `IB_AXI_W_T(Cfg.AxiDataWidth),
+    parameter  type         b_chan_t  = `IB_AXI_B_T(Cfg.AxiIdWidth),
+    parameter  type         ar_chan_t = `IB_AXI_AX_T(Cfg.AxiIdWidth),
+    parameter  type         r_chan_t  = `IB_AXI_R_T(Cfg.AxiIdWidth, Cfg.AxiDataWidth),
     localparam int unsigned Ways      = Cfg.DcacheWays,
     localparam int unsigned Mshrs     = Cfg.DcacheMshrs,
     localparam int unsigned IndexW    = dc_index_w(Cfg),

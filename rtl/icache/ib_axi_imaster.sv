@@ -10,13 +10,15 @@
 // quarantined (quarantine_o) until its late RLAST. Error events (registered), each with its
 // ARADDR: the first SLVERR/DECERR beat of a transaction on port 0 (one R beat per cycle), the
 // timeout of ID i on port 1 + i, so that events of one cycle are all reported.
+`include "ib_axi_typedef.svh"
+
 module ib_axi_imaster
   import ib_pkg::*;
   import ib_icache_pkg::*;
 #(
     parameter  ib_cfg_t     Cfg       = IbCfgDefault,
-    parameter  type         ar_chan_t = logic,
-    parameter  type         r_chan_t  = logic,
+    parameter  type         ar_chan_t = `IB_AXI_AX_T(Cfg.AxiIdWidth),
+    parameter  type         r_chan_t  = `IB_AXI_R_T(Cfg.AxiIdWidth, Cfg.AxiDataWidth),
     localparam int unsigned NumIds    = 2 ** IcAxiIdW,
     localparam int unsigned IdsUsed   = Cfg.AxiMaxReads,
     localparam int unsigned BeatW     = Cfg.AxiDataWidth,
