@@ -72,32 +72,27 @@ export PLACE_DENSITY    = 0.55
 # (top, bottom) tracks of 48 nm pitch, one pin per two tracks at the closest (96 nm). Rule: the
 # die perimeter holds twice that per pin, IB_PIN_EDGE = 0.192 um, so that the placer can put
 # each pin near its logic. The core from CORE_UTILIZATION is a square of side
-# s = sqrt(area / utilization) (area: Yosys' chip area of the unit, synth_stat.txt); the margin
-# between core and die (CORE_MARGIN, flow default 1 um) grows to (pins * IB_PIN_EDGE / 4 - s) / 2
-# when the core's own perimeter is too short (pins: the port bits of the synthesized netlist).
-# Read when the floorplan step starts (the flow runs each step in its own make); before
-# synthesis the two files do not exist yet and the default stands.
+# s = sqrt(area / utilization); the margin between core and die (CORE_MARGIN, flow default
+# 1 um) grows to (pins * IB_PIN_EDGE / 4 - s) / 2 when the core's own perimeter is too short.
+# Pins and area: the unit's port bits and chip area in Yosys' statistics (synth_stat.txt), read
+# when the floorplan step starts (the flow runs each step in its own make); before synthesis the
+# file does not exist yet and the default stands.
 IB_PIN_EDGE := 0.192
 ifneq ($(IB_UNIT),)
-  IB_UNIT_DIR := $(WORK_HOME)/%s/$(PLATFORM)/$(DESIGN_NICKNAME)/$(or $(FLOW_VARIANT),base)
-  IB_UNIT_V   := $(subst %s,results,$(IB_UNIT_DIR))/1_2_yosys.v
-  IB_UNIT_ST  := $(subst %s,reports,$(IB_UNIT_DIR))/synth_stat.txt
-  ifeq ($(words $(wildcard $(IB_UNIT_V) $(IB_UNIT_ST))),2)
+  IB_UNIT_STAT := $(WORK_HOME)/reports/$(PLATFORM)/$(DESIGN_NICKNAME)/$(or \
+                  $(FLOW_VARIANT),base)/synth_stat.txt
+  ifneq ($(wildcard $(IB_UNIT_STAT)),)
     IB_CORE_MARGIN := $(shell awk -v top=$(IB_UNIT) -v edge=$(IB_PIN_EDGE) \
       -v util=$(CORE_UTILIZATION) ' \
-      FILENAME ~ /stat/ && /Chip area for module/ { area = $$NF } \
-      FILENAME ~ /stat/ { next } \
-      $$1 == "module" { n = $$2; sub(/[^A-Za-z0-9_].*/, "", n); in_top = n == top } \
-      in_top && $$1 ~ /^(input|output|inout)$$/ { \
-        w = 1; if (match($$0, /\[[0-9]+:[0-9]+\]/)) { \
-          split(substr($$0, RSTART + 1, RLENGTH - 2), r, ":"); \
-          w = r[1] - r[2]; if (w < 0) w = -w; w++ } \
-        pins += w } \
+      $$1 == "===" { in_top = $$2 == top } \
+      in_top && $$3 == "port" && $$4 == "bits" { pins = $$1 } \
+      $$1 == "Chip" && $$4 == "module" { n = $$5; gsub(/[^A-Za-z0-9_]/, "", n); \
+        if (n == top) area = $$NF } \
       END { if (area <= 0 || pins <= 0) { print "error"; exit } \
         s = sqrt(area / (util / 100)); m = (pins * edge / 4 - s) / 2; \
-        printf "%.2f\n", (m > 1 ? m : 1) }' $(IB_UNIT_V) $(IB_UNIT_ST) 2>/dev/null)
+        printf "%.2f\n", (m > 1 ? m : 1) }' $(IB_UNIT_STAT) 2>/dev/null)
     ifeq ($(filter-out error,$(IB_CORE_MARGIN)),)
-      $(error syn/config.mk: no chip area in $(IB_UNIT_ST) or no port in $(IB_UNIT_V))
+      $(error syn/config.mk: no port bits or chip area of $(IB_UNIT) in $(IB_UNIT_STAT))
     endif
     export CORE_MARGIN := $(IB_CORE_MARGIN)
   endif
