@@ -9,11 +9,12 @@
 #               paths across unit boundaries are not optimized across them
 #   IB_CFG=channel selects the channel configuration for synth and synth-hier (reports under
 #               ib_top_channel); ftl is the default
-#   make pnr    channel, unit by unit (IB_PNR_UNITS; channel has about 220,000 cells, past the
-#               40,000 that one layout takes here): per unit the whole flow to a routed design
-#               (IB_UNIT, syn/ib_unit.sdc), its timing at WC and BC (ib_timing_6_final.rpt) and a
-#               summary line (syn/pnr_report.py) in build/syn/pnr_summary.txt; fails on a router
-#               DRC violation, an unrouted net, a negative setup or hold slack, or a missing report
+#   make pnr    channel, unit by unit (IB_PNR_UNITS; channel has about 284,000 cells with the
+#               hierarchy kept, past the 40,000 that one layout takes here): per unit the whole
+#               flow to a routed design (IB_UNIT, syn/ib_unit.sdc), its timing at WC and BC
+#               (ib_timing_6_final.rpt) and a summary line (syn/pnr_report.py) in
+#               build/syn/pnr_summary.txt; fails on a router DRC violation, an unrouted net, a
+#               negative setup or hold slack, or a missing report
 #   make pnr-<unit>  one unit of IB_PNR_UNITS
 # The flow uses half of the cores (NUM_CORES).
 
@@ -57,13 +58,17 @@ synth-hier: syn-check-flow
 	@grep -A6 '^cells:' $(call syn_reports,$(IB_CFG),hier)/ib_timing_1_synth.rpt
 
 # Units of the channel layout: the modules below ib_complex and ib_top that make synth-hier
-# counts, split where a unit is past 40,000 cells (ib_core at its stage boundaries). ib_tcm_ctrl
-# is laid out once, with its default (DTCM) parameters; the ITCM instance differs by the fetch
-# port's double read. The glue logic of ib_core, ib_complex and ib_top is not laid out alone.
+# counts, split where a unit is past 40,000 cells: ib_core at its stage boundaries, ib_icache
+# (47,331 cells with its flop tags) at its arrays, whose outputs are registers (the RAM
+# wrappers' read registers), into ib_icache_arrays, the line-fill buffers and its smaller units.
+# A repeated unit is laid out once: ib_tcm_ctrl with its default (DTCM) parameters (the ITCM
+# instance differs by the fetch port's double read), ib_icache_lookup once for its two
+# instances. Not laid out alone: the glue logic of ib_core, ib_icache, ib_complex and ib_top.
 IB_PNR_UNITS ?= ib_irq_ctrl ib_mtimer ib_dev_bridge ib_local_regs ib_tcm_regs ib_dbg_regs \
                 ib_axi_imaster ib_axi_slave ib_tcm_ctrl ib_fault ib_fault_wdt ib_dbg_apb \
                 ib_me_stage ib_commit ib_dbg_trig ib_lsu ib_csr ib_idu ib_ex_stage ib_fetch \
-                ib_icache ib_dcache
+                ib_trace ib_icache_lookup ib_icache_plru ib_icache_maint ib_icache_prefetch \
+                ib_icache_lfb ib_icache_arrays ib_dcache
 
 .PHONY: $(addprefix pnr-,$(IB_PNR_UNITS))
 pnr: $(addprefix pnr-,$(IB_PNR_UNITS))
