@@ -13,6 +13,9 @@ import re
 import sys
 
 
+HEADER = ["corner", "check", "worst_slack", "tns", "failing"]
+
+
 def fail(msg):
     print(f"pnr_report: {msg}", file=sys.stderr)
     sys.exit(2)
@@ -27,22 +30,37 @@ def metrics(path, keys):
     missing = [k for k in keys if k not in data]
     if missing:
         fail(f"{path}: metric(s) missing: {', '.join(missing)}")
+    bad = [k for k in keys if not isinstance(data[k], (int, float))]
+    if bad:
+        fail(f"{path}: metric(s) not a number: {', '.join(bad)}")
     return {k: data[k] for k in keys}
 
 
 def slacks(path):
-    """Worst slack per (corner, check) from the summary table of ib_timing_6_final.rpt."""
+    """Worst slack per (corner, check) from the summary table of ib_timing_6_final.rpt: the
+    lines after the table's header up to the first empty line, each one corner, check, worst
+    slack, total negative slack and failing endpoints; all four (WC, BC) x (setup, hold)."""
     try:
         with open(path) as f:
-            text = f.read()
+            lines = f.read().splitlines()
     except OSError as e:
         fail(f"{path}: {e}")
-    if "stage 6_final" not in text.splitlines()[0]:
+    if not lines or "stage 6_final" not in lines[0]:
         fail(f"{path}: not a 6_final timing report")
+    head = [i for i, l in enumerate(lines) if l.split() == HEADER]
+    if len(head) != 1:
+        fail(f"{path}: {len(head)} summary table headers, expected 1")
+    num = r"(-?(?:[0-9]+\.?[0-9]*|inf))"
+    row = re.compile(rf"^(WC|BC)\s+(setup|hold)\s+{num}\s+{num}\s+([0-9]+)$", re.I)
     found = {}
-    for m in re.finditer(r"^(WC|BC)\s+(setup|hold)\s+(-?[0-9.]+|INF|-INF)\s", text, re.M):
-        found[(m.group(1), m.group(2))] = float(m.group(3).replace("INF", "inf"))
-    for key in (("WC", "setup"), ("BC", "hold")):
+    for line in lines[head[0] + 1:]:
+        if not line.strip():
+            break
+        m = row.match(line.strip())
+        if not m:
+            fail(f"{path}: cannot parse summary line '{line}'")
+        found[(m.group(1), m.group(2))] = float(m.group(3))
+    for key in ((c, k) for c in ("WC", "BC") for k in ("setup", "hold")):
         if key not in found:
             fail(f"{path}: no '{key[0]} {key[1]}' line in the summary table")
     return found
