@@ -9,6 +9,7 @@
 #               its test; fails unless each is killed, proved equivalent or waived as listed
 #   make mutants-check  every planted fault still applies to its drawn line (no build)
 #   make synth  OpenROAD flow synthesis and timing of ftl (make pnr: layout of channel)
+#   make netlist-xcheck, make netlist-test  Icarus on channel's synthesized netlist (not in test)
 # Every target fails when a tool is missing or a step fails.
 
 SHELL      := /bin/bash
@@ -74,6 +75,7 @@ include dv/icache/icache.mk
 include dv/dcache/dcache.mk
 include dv/tb.mk
 include syn/synth.mk
+include dv/netlist/netlist.mk
 
 # The I-cache and D-cache unit benches (make test-icache, make test-dcache) are not in make test:
 # they were written against the caches' ports before the per-detector error-event ports and do
