@@ -391,10 +391,12 @@ module ib_nl_tb;
       axi_write_burst(ItcmBase + 4 * f, 0, f);
     end
     $display("netlist-test: ITCM written through the AXI slave port by cycle %0d", cycle);
+    $fflush();
     for (int unsigned f = 0; f < TcmWords; f += BurstBeats) begin
       axi_write_burst(DtcmBase + 4 * f, 1, f);
     end
     $display("netlist-test: DTCM written by cycle %0d", cycle);
+    $fflush();
     boot_addr_i    = start;
     fetch_enable_i = 1'b1;
     t0             = cycle;
@@ -402,6 +404,7 @@ module ib_nl_tb;
       repeat (PollCycles) drive_point();
       axi_read_word(tohost, val);
       $display("netlist-test: cycle %0d: tohost %h", cycle, val);
+      $fflush();
       if (^val === 1'bx) begin
         fail($sformatf("tohost read unknown: %h", val));
       end
