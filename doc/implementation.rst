@@ -16,8 +16,13 @@ file                   content
 ``syn/config.mk``      flow settings (design configuration read by the flow through
                        ``DESIGN_CONFIG``); ``IB_CFG`` selects ftl or channel
 ``syn/ib_top.sdc``     clocks, clock groups, port delays, input driving cell
+``syn/ib_unit.sdc``    constraints of one unit laid out alone (``make pnr``): its clocks and the
+                       port budget
 ``syn/timing.tcl``     OpenROAD timing report at both corners, run by the flow's ``run`` target
+``syn/pnr_report.py``  summary line of one unit's layout from the flow's metrics and the timing
+                       report
 ``syn/synth.mk``       the make targets ``synth`` and ``pnr`` (included by the ``Makefile``)
+``dv/netlist``         netlist tests (``make netlist-xcheck``, ``make netlist-test``)
 =====================  ==========================================================================
 
 All flow outputs (results, logs, reports, objects) go to ``build/syn``, the flow's
@@ -56,8 +61,12 @@ Targets
   violation, unrouted net or negative setup (WC) or hold (BC) slack. ``make pnr-<unit>`` runs
   one unit.
 
-Both use half of the machine's cores (``NUM_CORES``) and ``TMPDIR=/tmp`` (Yosys' ABC needs a
-short temporary path).
+``make netlist-xcheck``, ``make netlist-test``
+  Icarus on channel's synthesized netlist (*Netlist tests* below, and :doc:`verification`); not
+  in ``make test`` and not in CI.
+
+Both flow targets use half of the machine's cores (``NUM_CORES``) and ``TMPDIR=/tmp`` (Yosys'
+ABC needs a short temporary path).
 
 Sources
 -------
@@ -266,54 +275,148 @@ Not run: ``make synth`` on the reworked source; no timing of the asynchronous re
 Layout of channel, unit by unit
 -------------------------------
 
-Units. The modules below ``ib_complex`` and ``ib_top`` with their ``make synth-hier`` cell
-counts (channel, source before the shell split): ``ib_core`` 108,720 (split at its stage
-boundaries: ``ib_fetch`` 31,000, ``ib_ex_stage`` 22,972, ``ib_idu`` 19,575, ``ib_csr`` 10,952,
-``ib_lsu`` 7,102, ``ib_dbg_trig`` 6,228, ``ib_commit`` 4,448, ``ib_me_stage`` 4,293, and the
-2,150 cells of ``ib_core`` itself), ``ib_dcache`` 37,287, ``ib_icache`` 28,315, ``ib_fault``
-13,275, the ITCM and DTCM controllers 8,212 and 6,970 (one module, laid out once with its
-default DTCM parameters), ``ib_axi_slave`` 5,110, ``ib_axi_imaster`` 3,072, ``ib_tcm_regs``
-2,641, ``ib_irq_ctrl`` 1,794, ``ib_mtimer`` 1,263, ``ib_dbg_regs`` 944, ``ib_dev_bridge`` 810.
-Not laid out alone: the glue of ``ib_core``, ``ib_complex`` and ``ib_top``.
+Units. ``make synth-hier IB_CFG=channel`` of the source this work started from (cells per unit
+summed over the unit's modules in the flow's ``synth_stat.txt``; 284,445 cells in all, 283,580
+below ``ib_top``): ``ib_icache`` 47,331, ``ib_core`` 117,371 (split at its stage boundaries:
+``ib_fetch`` 36,690, ``ib_ex_stage`` 23,344, ``ib_idu`` 20,291, ``ib_csr`` 11,077, ``ib_lsu``
+7,174, ``ib_dbg_trig`` 6,996, ``ib_me_stage`` 4,770, ``ib_commit`` 4,667, and the 2,362 cells of
+``ib_core`` itself), ``ib_dcache`` 36,034, ``ib_trace`` 23,868, ``ib_fault`` 22,640, the DTCM
+and ITCM controllers 7,663 and 7,643 (one module, laid out once with its default DTCM
+parameters), ``ib_axi_slave`` 5,044, ``ib_axi_imaster`` 3,443, ``ib_tcm_regs`` 2,684,
+``ib_irq_ctrl`` 1,700, ``ib_mtimer`` 1,237, ``ib_fault_wdt`` 1,167, ``ib_dev_bridge`` 844 (the
+smallest modules, ``ib_local_regs`` and ``ib_dbg_apb`` among them, are merged into their parent
+by the flow below its keep size of 1,000 cells; of ``ib_dbg_regs`` only its abstract-command
+registers, 955, are kept). ``ib_icache`` is past 40,000 cells with its flop tags (the four tag
+RAMs, 7,451 cells each) and is split at its arrays, whose outputs are the RAM wrappers' read
+registers: ``ib_icache_arrays`` (29,828 in its RAM wrappers), ``ib_icache_lfb`` 9,694,
+``ib_icache_lookup`` (1,381, two instances, laid out once), ``ib_icache_plru``,
+``ib_icache_maint``, ``ib_icache_prefetch`` (575; the plru and maint units are below the keep
+size). Not laid out alone: the glue of ``ib_core`` (2,362), ``ib_icache`` (3,322),
+``ib_complex`` (3,956) and ``ib_top`` (865). ``ib_lockstep`` is part of ``ib_top_ls`` only, not
+of channel's ``ib_top``, and laid out alone it takes the default one-bit input type (``in_t``)
+instead of the complex's inputs: it is not in the list.
 
 Port budget (``syn/ib_unit.sdc``, one rule for every unit): every data input arrives 30 % of
 its clock's period after the edge and every data output is due 30 % of the period before the
 next edge; a path from an input straight to an output gets the 40 % between. The reason: units
 meet register to register or through a short selection, and the sending side's clock-to-output
-and wire take at most 30 % of the cycle.
+and wire take at most 30 % of the cycle. A path that leaves a unit later than 70 % of the cycle,
+or enters one and needs more than 70 %, breaks the rule; checked against the unit-boundary paths
+of ``make synth-hier`` (below).
 
-Results (``make pnr-<unit>``, each on the source of its run; a run takes 30 to 40 minutes for
-2,000 cells on the shared machine):
+Die size (``syn/config.mk``): the core is sized by ``CORE_UTILIZATION`` (40 %); a unit with many
+ports and little logic gets a larger margin between core and die, so that the die perimeter
+holds 0.192 um per pin (twice the closest pin pitch of the pin placer, two 48 nm tracks of M4 or
+M5): margin = max(1 um, (pins x 0.192 / 4 - s) / 2), s the side of the square core, pins and
+area from Yosys' statistics of the unit. ``ib_local_regs`` (715 pins, 100 um2) gets a 34.3 um
+die (9.24 um margin) instead of the 18 um die of 71 um perimeter that stopped its pin
+placement; the pin placer then found 1,368 slots for its 715 pins (floorplan and pin placement
+run to ``3_2_place_iop``, not further). ``ib_dbg_regs`` (725 pins) gets 3.7 um; the other units
+laid out so far keep 1 um.
+
+Budget check against ``make synth-hier IB_CFG=channel`` (the run that gave the unit counts
+above, report ``build/syn/reports/asap7/ib_top_channel/hier/ib_timing_1_synth.rpt``: worst setup
+slack -316.6 ps at WC, 976 failing endpoints). The failing endpoints by start and end unit: all
+976 start at the D-cache arrays' registered read index (``u_dcache.u_arrays.rd_index_q``) and
+end in ``ib_csr`` (776, worst -316.6 ps), ``ib_lsu`` (140, -209.9 ps) and ``ib_ex_stage`` (60,
+-30.4 ps). The ten worst paths in full cross the units as follows (arrival at the WC corner):
+``ib_dcache`` 0 to 926 ps (the lookup's eviction address ``dc_evict_addr`` leaves the D-cache at
+39 % of the cycle, past its 30 % budget as the LSU's input), through ``ib_lsu`` to 1567 ps (the
+reservation compare and the sequencer's request, combinational through the unit), the
+``ib_core`` glue, through ``ib_commit`` to 2039 ps (87 %, the interrupt decision) and into
+``ib_csr`` to 2634 ps. Exceeded: the D-cache to LSU boundary (input at 39 % instead of 30 %),
+the LSU to commit and commit to CSR boundaries (the path passes through both units, not register
+to register). The RTL fix registers the D-cache's eviction pulse and address in the LSU before
+its reservation compare (:doc:`lsu`); it came after the source laid out here, and ``make
+synth-hier`` was not run on it in this work. The report lists ten paths per group in full, so
+other boundaries were checked only as far as their failing endpoints go: no failing endpoint
+starts or ends in another pair of units. The EX to ME boundary that failed in the
+``ib_ex_stage`` layout (``me_o`` at -476.7 ps after global routing, the EX results and addresses
+combinational from the ALUs and the address adder) is fixed in the RTL by the ME register moved
+to the EX side (:doc:`pipeline`), also after the source laid out here.
+
+Results (``make pnr-<unit>``, each on the source named; a run takes 30 to 90 minutes for 1,000
+to 5,000 cells on the shared machine, most of it pin access and detailed routing). "This
+source": the source of this chapter without the AXI type-parameter defaults and the die size
+rule, neither of which changes these units (their margin is 1 um under the rule too):
 
 ====================  ======  =========  ======  ==========  =========  ========  ===  =======
 unit                  cells   area um2   util %  WC setup    BC hold    unrouted  DRC  result
 ====================  ======  =========  ======  ==========  =========  ========  ===  =======
-ib_irq_ctrl           2,075   235.8      44.5    +399.9      +28.4      0         0    PASS (source before the shell split)
-ib_mtimer             1,761   201.4      46.0    +479.5      +51.3      0         0    PASS
-ib_dev_bridge         1,364   155.6      51.5    +520.5      +35.0      0         0    PASS
-ib_tcm_regs           3,263   368.2      44.6    +363.5      +41.0      0         0    PASS
-ib_fault_wdt          1,533   203.4      45.4    +1302.6     +30.4      0         0    PASS
+ib_irq_ctrl           2,075   235.8      44.5    +399.9      +28.4      0         0    PASS (1)
+ib_mtimer             1,761   201.4      46.0    +479.5      +51.3      0         0    PASS (2)
+ib_dev_bridge         1,364   155.6      51.5    +520.5      +35.0      0         0    PASS (2)
+ib_tcm_regs           3,263   368.2      44.6    +363.5      +41.0      0         0    PASS (2)
+ib_fault_wdt          1,533   203.4      45.4    +1302.6     +30.4      0         0    PASS (2)
+ib_dbg_apb            1,226   165.1      46.1    +1309.5     +27.6      0         0    PASS (3)
 ====================  ======  =========  ======  ==========  =========  ========  ===  =======
 
-Slacks in ps. Failing or not run, with the reason:
+Slacks in ps (worst setup slack at WC, worst hold slack at BC, routed design with its extracted
+parasitics and propagated clocks, ``syn/timing.tcl`` at stage ``6_final``). Sources: (1) before
+the split of ``ib_top`` into shell and complex; (2) the earlier runs of the layout as listed
+before this work (their source is not recorded in more detail); (3) this source.
+``ib_dbg_apb`` at WC by path group: ``core_clk`` +1945.2 ps, ``in2x`` +1489.4 ps, ``x2out``
++1309.5 ps; hold +62.4 ps at WC.
 
-* ``ib_ex_stage`` (22,972 cells before placement, 25,131 placed): detailed routing ended with
-  0 violations (its route log); the run was stopped before the final report, so its routed
-  timing is not measured. After global routing the flow's metrics give -476.7 ps worst setup
-  slack, on ``me_o`` (the EX results and addresses, combinational from the ALUs and the address
-  adder, registered in ``ib_me_stage``), and +51.9 ps hold: the EX to ME boundary is past the
-  30 % budget and needs its register on the EX side.
-* ``ib_axi_imaster`` and ``ib_dcache`` do not elaborate as the flow's top: their AXI channel
-  type parameters default to ``logic`` (``ib_complex`` sets them), so the unit alone has no
-  channel fields. Needs meaningful defaults of those type parameters.
-* ``ib_dbg_apb``: the first run's constraint check failed (its APB ports and ``pclk_i`` do not
-  carry the ``dbg_`` prefix, so they were unclocked); ``syn/ib_unit.sdc`` now knows those names;
-  not run again.
-* ``ib_local_regs``: stopped at pin placement (715 pins on a die of 71 um perimeter at 40 %
-  utilization, PPL-0024): a unit with many ports and little logic needs a larger die than the
-  utilization rule gives; not run again.
-* Not run (time): ``ib_dbg_regs``, ``ib_axi_slave``, ``ib_tcm_ctrl``, ``ib_fault``,
-  ``ib_me_stage``, ``ib_commit``, ``ib_dbg_trig``, ``ib_lsu``, ``ib_csr``, ``ib_idu``,
-  ``ib_fetch``, ``ib_icache``, and ``ib_irq_ctrl`` again on the source after the shell split; the
-  new units of this source (``rtl/trace``, ``rtl/lockstep``) are not in the list.
-* The channel netlist tests (Icarus from X, a program on the synthesized netlist) are not built.
+Failing, unfinished or not run, with the reason (state at the end of this work):
+
+* ``ib_dbg_regs`` (this source, 2,371 cells synthesized alone): detailed routing ended with 0
+  violations (its route log), then the process was killed by the machine's out-of-memory killer
+  while it wrote the routed database (peak 3.8 GB, with the machine's memory exhausted by other
+  work): no final report. Queued again (the flow resumes at detailed routing), not finished.
+* ``ib_fault`` (this source, 25,108 routed nets after global routing, no setup or hold
+  violation after the resizer): in detailed routing at the end of this work (its pin access
+  alone took 40 minutes); then ``ib_dbg_trig`` in the same queue. ``ib_irq_ctrl`` (again, on
+  this source) is in placement, then ``ib_axi_slave`` in that queue.
+* ``ib_local_regs``: with the die size rule its floorplan and pin placement (to
+  ``3_2_place_iop``) pass (34.3 um die, 715 pins in 1,368 slots); queued for the whole flow
+  behind the two running queues, not run.
+* ``ib_axi_imaster`` and ``ib_dcache``: with their AXI channel type parameters now defaulting to
+  the AXI4 structs at the configuration's widths, both elaborate and synthesize as the flow's
+  top (3,272 cells; 31,251 cells and 4 ``fakeram_256x64``); ``ib_axi_imaster`` is queued
+  behind ``ib_local_regs``, ``ib_dcache`` not run.
+* ``ib_trace``: synthesizes as the flow's top (17,479 cells, one ``fakeram7_256x32``); queued,
+  not run.
+* ``ib_ex_stage``: its layout on the source before this one failed the EX to ME budget
+  (-476.7 ps after global routing, see above); not run again on the source with the ME register
+  on the EX side.
+* Not run (time): ``ib_tcm_ctrl``, ``ib_me_stage``, ``ib_commit``, ``ib_lsu``, ``ib_csr``,
+  ``ib_idu``, ``ib_fetch``, ``ib_dcache`` and the I-cache units; ``ib_mtimer``,
+  ``ib_dev_bridge``, ``ib_tcm_regs`` and ``ib_fault_wdt`` not again on this source.
+* ``make pnr`` as a whole (every unit to the end) has not been run: channel's layout is not
+  signed off. No unit has needed a second attempt at its timing or routing in this work, so no
+  unit is closed on its best figure.
+
+Netlist tests
+-------------
+
+``make netlist-xcheck`` and ``make netlist-test`` (:doc:`verification`, *Netlist tests*) ran on
+channel's netlist of ``make synth IB_CFG=channel`` of this source: 230,322 standard cells and
+41 macros (20 ``fakeram_256x64``, 20 ``fakeram7_64x28``, one ``fakeram7_256x32``), worst setup
+slack at WC before placement -39.9 ps (4 failing endpoints), hold +66.9 ps at WC and +20.5 ps
+at BC (``ib_timing_1_synth.rpt``; Yosys took about 40 minutes on the loaded machine). Icarus
+builds the netlist in 4.5 minutes (2.4 GB); a simulated cycle takes about 0.15 s of CPU with
+fetch disabled, more with traffic.
+
+* ``make netlist-xcheck`` (ib_top): PASS. From the unknown start, every control output and
+  every RAM macro's controls are known in each of the 2,000 core cycles after ``rst_ni`` rises.
+  Its own test, the same run with ``+NO_RESET`` (no reset ever asserted), fails as it must: 14 of
+  the 17 control outputs unknown from the first checked cycle (``m_axi_i_rready_o``,
+  ``m_axi_d_bready_o`` and ``m_axi_d_rready_o`` are constant), and the RAM controls unknown.
+* ``make netlist-test`` (``isa_alu``): FAIL. While the AXI slave port writes the ITCM, the
+  chip enable and write enable of the ITCM macros are known but some low bits of their address
+  are unknown (``addr_in`` of bank 0, both halves, from the first burst's first beats on), so
+  the RAM model makes the macro's words unknown; after fetch is enabled the core fetches unknown
+  words and ``fault_o`` (cycle 4211, six cycles after both TCMs were written at cycle 4205),
+  the AXI master valids, ``periph_req_o``, ``safe_state_o``, ``reset_req_o`` and later
+  ``s_axi_rvalid_o`` become unknown. Not analysed: whether the unknown address bits are the
+  zero-delay gate-level simulation's pessimism (a multiplexer mapped to gates that pass an
+  unknown from an input not selected) or a register without reset whose value reaches the
+  address; the RTL tests that write the TCMs through the same port (``dma_tput``,
+  ``dma_wait``, from a random initial state) are in ``make test`` and not listed as failing
+  (not run in this work). The run was stopped at cycle 4466 by the
+  machine's memory shortage (another run of the same test on the same netlist was left to
+  finish).
+* ``ib_top_ls`` (``NL_TOP=ib_top_ls``): the check takes the split-lock top; not run (its
+  synthesis, twice ``ib_top``, did not fit in the time left).
+

@@ -58,9 +58,29 @@ Failing tests and missed targets
   source (earlier attempts: -931.2, -504.7 and -586.4 ps); the best figure is this one. The
   flat synthesis (``make synth``, +9.3 ps) was not run again on the reworked source, and the
   channel configuration (``make synth-hier IB_CFG=channel``) was started but not finished, so
-  channel has no timing figure and no cells per unit yet. No layout has been run (``make pnr``
-  is written, not run).
+  channel has no timing figure and no cells per unit yet. The layout is the item below.
 
+* Layout (``make pnr``, :doc:`implementation`): not signed off. Of the units of
+  ``IB_PNR_UNITS``, six are routed with no DRC violation, no unrouted net and positive slack
+  at both corners (``ib_irq_ctrl``, ``ib_mtimer``, ``ib_dev_bridge``, ``ib_tcm_regs``,
+  ``ib_fault_wdt`` on earlier sources, ``ib_dbg_apb`` on this one); ``ib_dbg_regs`` was routed
+  but its final step killed by the out-of-memory killer; ``ib_fault``, ``ib_irq_ctrl`` (again)
+  and the queued ``ib_dbg_trig``, ``ib_axi_slave``, ``ib_local_regs``, ``ib_axi_imaster``,
+  ``ib_trace`` were not finished; the others were not run. ``ib_ex_stage`` missed its EX to ME
+  budget on an earlier source (-476.7 ps after global routing); the RTL fix (the ME register on
+  the EX side) is not laid out. ``ib_icache`` (47,331 cells) is split into its units, which
+  were not run.
+* Unit budget exceeded (``make synth-hier IB_CFG=channel``, all 976 failing endpoints, worst
+  -316.6 ps): the D-cache's eviction address leaves ``ib_dcache`` at 39 % of the cycle and
+  runs combinationally through ``ib_lsu`` and ``ib_commit`` into ``ib_csr``. The RTL fix
+  (eviction registered in the LSU) came after the source of the run and was not synthesized
+  or laid out in that work.
+* ``make netlist-test`` (``isa_alu`` on channel's synthesized netlist) fails: while the AXI
+  slave port writes the ITCM, some low bits of the ITCM macros' address are unknown in the
+  netlist simulation (chip and write enables known), the words become unknown, and after fetch
+  is enabled ``fault_o`` and the request outputs go unknown. Not analysed whether this is the
+  gate-level simulation's pessimism on a multiplexer or a register without reset that reaches
+  the address. ``make netlist-xcheck`` (reset from the unknown start, fetch disabled) passes.
 * Mutants stage (``make mutants``, :doc:`mutants`): of the 30 faults (27 drawn on one commit, three
   drawn again after a merge changed their lines), 25 are killed on the landed source, 1 is
   waived (M05) and 4 are open because they survived their tests there: M12 (``prog:traps``),
@@ -97,6 +117,15 @@ Features not built
 
 Weaknesses
 ----------
+
+* Netlist tests: zero-delay simulation (no cell or wire delay, no timing check); one program
+  (``isa_alu``); the reset check runs with fetch disabled and no traffic, 2,000 cycles; the
+  RAM models are the project's own, written from the macros' pin lists and the one-port,
+  no-mask behavior, not from a vendor model. The check on ``ib_top_ls`` (``NL_TOP=ib_top_ls``)
+  was built but not run.
+* Layout: the unit budget of ``syn/ib_unit.sdc`` was checked only on the paths that ``make
+  synth-hier`` reports (ten per path group in full, and every failing endpoint); the die size
+  rule assumes a square core and the 96 nm pin pitch of M4 and M5.
 
 Verification infrastructure
 

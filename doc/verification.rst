@@ -622,3 +622,54 @@ rising edge from one loop:
   event of one line.
 
 Its limits are listed in :doc:`known_issues`.
+
+Netlist tests
+-------------
+
+Two tests run on channel's synthesized netlist in Icarus (``dv/netlist``, ``make
+netlist-xcheck`` and ``make netlist-test``; not in ``make test`` and not in CI; both take the
+synthesis of ``ib_top`` of :doc:`implementation`, which the targets make or bring up to date
+through the flow's synthesis step and never commit). The netlist is simulated with the
+platform's standard-cell models (``verilog/stdcell``, the RVT files and ``empty.v``), zero
+delay, and with the project's own models of the three RAM macros of channel
+(``dv/netlist/fakeram_256x64.sv``, ``fakeram7_64x28.sv``, ``fakeram7_256x32.sv``, one body
+``ib_nl_ram_body.svh``): one port, no write mask, latency 1, pin names of the macros' LEF and
+liberty views. Unlike the Verilator models of ``rtl/common/tech`` they start unknown and keep
+an unknown: an unknown chip enable or write enable makes the read data and the addressed word
+unknown (every word with an unknown address), a read of an unknown address returns unknown,
+the read data after a write is unknown; and each counts an unknown chip enable (or an unknown
+write enable or address with a request) while the testbench checks.
+
+The testbench ``ib_nl_tb`` starts from the unknown state: no initialization of any register or
+RAM word. Every reset (``rst_ni``, ``dbg_presetn_i``, ``wdt_rst_ni``) is low from time 0 for 16
+core cycles, every other input is idle and known, fetch is disabled. Inputs change at the core
+clock's falling edge, outputs are sampled 0.5 ns after it. The clocks are the three of the
+design at their ratios (core 2.36 ns, debug 10 ns, watchdog 20 ns).
+
+``make netlist-xcheck``
+  From the first core cycle after ``rst_ni`` rises, for 2000 core cycles with fetch disabled,
+  every control output is known (0 or 1) in every cycle: the valids and readies of the three
+  AXI ports (``m_axi_i_arvalid_o``, ``m_axi_i_rready_o``, ``m_axi_d_awvalid_o``,
+  ``m_axi_d_wvalid_o``, ``m_axi_d_bready_o``, ``m_axi_d_arvalid_o``, ``m_axi_d_rready_o``,
+  ``s_axi_awready_o``, ``s_axi_wready_o``, ``s_axi_bvalid_o``, ``s_axi_arready_o``,
+  ``s_axi_rvalid_o``), ``periph_req_o``, ``fault_o``, ``safe_state_o``, ``reset_req_o`` and
+  ``dbg_pready_o``; and every RAM macro's chip enable, with its write enable and address when
+  it requests. The first unknown of each output is printed with its cycle. ``+NO_RESET`` runs
+  the same check without any reset, the check's own test (it must fail).
+  ``NL_TOP=ib_top_ls`` runs the check on the split-lock top (its synthesis through the flow with
+  ``IB_UNIT=ib_top_ls``): both port sets' control outputs, ``dbg_pready_o`` and ``ls_err_o``,
+  ``NL_LS_LOCK=1`` (lock mode, the default) or ``0`` (split mode).
+``make netlist-test``
+  The program ``NL_PROG`` (default ``isa_alu``, built by ``dv/sw.mk`` for channel) from the
+  ITCM with its own self-check. After the reset both TCMs are written whole through the AXI
+  slave port (32-bit INCR bursts of 256 beats; the image's bytes, zero elsewhere, so that no
+  read meets an unwritten word; every B answered OKAY), then ``boot_addr_i`` is ``_start`` and
+  fetch is enabled. The bench reads ``tohost`` through the AXI slave port every 256 cycles
+  until it is nonzero. Pass: ``tohost`` = 1 (exit code 0 of the program's checks against the
+  instructions' definitions), every read answered OKAY, the control outputs and the RAM
+  controls known in every cycle, and no request on the AXI masters or the peripheral port,
+  which the bench does not serve (a request fails the test at once).
+
+Each run prints ``PASS netlist-xcheck`` or ``PASS netlist-test`` last, or ``FAIL`` with the
+reasons; the target fails unless the run exits 0 and prints the PASS line. Logs in
+``build/netlist``. Results are in :doc:`implementation` (*Netlist tests*).
