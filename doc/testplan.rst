@@ -116,6 +116,13 @@ Use cases and targets
        ``safe_state_o``, ``reset_req_o`` each cycle; peripheral timeout events against the bus
        monitor's timeouts; timeout to NMI against the limit + 16 cycles
      - run
+   * - Synthesized netlist: reset from the unknown start; one program (channel)
+     - ``make netlist-xcheck`` (2,000 cycles after reset, fetch disabled; ``+NO_RESET`` as its
+       own test), ``make netlist-test`` (program ``isa_alu`` loaded through the AXI slave
+       port); Icarus on the netlist of ``make synth IB_CFG=channel``, not in ``make test-top``
+     - every control output and RAM macro control known each cycle; the program's own
+       self-check (``tohost`` = 1); no request on the ports the bench does not serve
+     - run (``netlist-test`` fails, see :doc:`known_issues`)
 
 Interfaces
 ----------
