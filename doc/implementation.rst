@@ -403,20 +403,23 @@ fetch disabled, more with traffic.
   Its own test, the same run with ``+NO_RESET`` (no reset ever asserted), fails as it must: 14 of
   the 17 control outputs unknown from the first checked cycle (``m_axi_i_rready_o``,
   ``m_axi_d_bready_o`` and ``m_axi_d_rready_o`` are constant), and the RAM controls unknown.
-* ``make netlist-test`` (``isa_alu``): FAIL. While the AXI slave port writes the ITCM, the
-  chip enable and write enable of the ITCM macros are known but some low bits of their address
-  are unknown (``addr_in`` of bank 0, both halves, from the first burst's first beats on), so
-  the RAM model makes the macro's words unknown; after fetch is enabled the core fetches unknown
-  words and ``fault_o`` (cycle 4211, six cycles after both TCMs were written at cycle 4205),
-  the AXI master valids, ``periph_req_o``, ``safe_state_o``, ``reset_req_o`` and later
+* ``make netlist-test`` (``isa_alu``): FAIL. While the AXI slave port writes the ITCM, the chip
+  enable and write enable of the ITCM macros are known but some low bits of their address are
+  unknown (``addr_in`` of bank 0, both halves, from the first burst's first beats on), so the
+  RAM model makes the macro's words unknown; after fetch is enabled the core fetches unknown
+  words and ``fault_o`` (cycle 4211, six cycles after both TCMs were written at cycle 4205), the
+  AXI master valids, ``periph_req_o``, ``safe_state_o``, ``reset_req_o`` and later
   ``s_axi_rvalid_o`` become unknown. Not analysed: whether the unknown address bits are the
   zero-delay gate-level simulation's pessimism (a multiplexer mapped to gates that pass an
   unknown from an input not selected) or a register without reset whose value reaches the
-  address; the RTL tests that write the TCMs through the same port (``dma_tput``,
-  ``dma_wait``, from a random initial state) are in ``make test`` and not listed as failing
-  (not run in this work). The run was stopped at cycle 4466 by the
-  machine's memory shortage (another run of the same test on the same netlist was left to
-  finish).
+  address. In the netlist the address is an AND-OR of the bank's read-modify-write row and the
+  controller's ECC-recovery row (``rmw_row_q``, ``fix_row_q``, registers without reset) with the
+  granted request's row, selected by the arbitration; traced that far only. The RTL tests that
+  write the TCMs through the same port (``dma_tput``, ``dma_wait``,
+  from a random initial state) are in ``make test`` and not listed as failing (not run in this
+  work). Two runs (``make netlist-test``, and the same netlist and plusargs by hand) gave the
+  same unknowns to cycle 4466 and were stopped there: the hand run waited for an R beat whose
+  valid stayed unknown (the response waits have a time-out since), the other for lack of memory.
 * ``ib_top_ls`` (``NL_TOP=ib_top_ls``): the check takes the split-lock top; not run (its
   synthesis, twice ``ib_top``, did not fit in the time left).
 
