@@ -412,9 +412,13 @@ fetch disabled, more with traffic.
   ``s_axi_rvalid_o`` become unknown. Not analysed: whether the unknown address bits are the
   zero-delay gate-level simulation's pessimism (a multiplexer mapped to gates that pass an
   unknown from an input not selected) or a register without reset whose value reaches the
-  address. In the netlist the address is an AND-OR of the bank's read-modify-write row and the
-  controller's ECC-recovery row (``rmw_row_q``, ``fix_row_q``, registers without reset) with the
-  granted request's row, selected by the arbitration; traced that far only. The RTL tests that
+  address. Traced in the netlist simulation (values of the gates at the first write, cycle 32):
+  only bit 2 of the bank's row is unknown; the read-modify-write and ECC-recovery rows
+  (``rmw_row_q``, ``fix_row_q``, registers without reset) are deselected with known selects, and
+  the unknown comes through the granted request's row from gates that also take the core's
+  commit-redirect address (``u_core.commit_redirect``, a register without reset, while fetch is
+  disabled), which points to a multiplexer that passes an unknown from an input not selected.
+  Not traced to the end. The RTL tests that
   write the TCMs through the same port (``dma_tput``, ``dma_wait``,
   from a random initial state) are in ``make test`` and not listed as failing (not run in this
   work). Two runs (``make netlist-test``, and the same netlist and plusargs by hand) gave the

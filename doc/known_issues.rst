@@ -78,9 +78,11 @@ Failing tests and missed targets
 * ``make netlist-test`` (``isa_alu`` on channel's synthesized netlist) fails: while the AXI
   slave port writes the ITCM, some low bits of the ITCM macros' address are unknown in the
   netlist simulation (chip and write enables known), the words become unknown, and after fetch
-  is enabled ``fault_o`` and the request outputs go unknown. Not analysed whether this is the
-  gate-level simulation's pessimism on a multiplexer or a register without reset that reaches
-  the address. ``make netlist-xcheck`` (reset from the unknown start, fetch disabled) passes.
+  is enabled ``fault_o`` and the request outputs go unknown. Traced part of the way: bit 2 of
+  the bank row takes the unknown of the core's commit-redirect address (no reset, fetch
+  disabled) through gates of the request multiplexer; whether a real value of that register
+  could change the address (a design fault) or only the simulation's pessimism does is not
+  settled. ``make netlist-xcheck`` (reset from the unknown start, fetch disabled) passes.
 * Mutants stage (``make mutants``, :doc:`mutants`): of the 30 faults (27 drawn on one commit, three
   drawn again after a merge changed their lines), 25 are killed on the landed source, 1 is
   waived (M05) and 4 are open because they survived their tests there: M12 (``prog:traps``),
