@@ -404,26 +404,25 @@ fetch disabled, more with traffic.
   the 17 control outputs unknown from the first checked cycle (``m_axi_i_rready_o``,
   ``m_axi_d_bready_o`` and ``m_axi_d_rready_o`` are constant), and the RAM controls unknown.
 * ``make netlist-test`` (``isa_alu``): FAIL. While the AXI slave port writes the ITCM, the chip
-  enable and write enable of the ITCM macros are known but some low bits of their address are
-  unknown (``addr_in`` of bank 0, both halves, from the first burst's first beats on), so the
-  RAM model makes the macro's words unknown; after fetch is enabled the core fetches unknown
-  words and ``fault_o`` (cycle 4211, six cycles after both TCMs were written at cycle 4205), the
-  AXI master valids, ``periph_req_o``, ``safe_state_o``, ``reset_req_o`` and later
-  ``s_axi_rvalid_o`` become unknown. Not analysed: whether the unknown address bits are the
-  zero-delay gate-level simulation's pessimism (a multiplexer mapped to gates that pass an
-  unknown from an input not selected) or a register without reset whose value reaches the
-  address. Traced in the netlist simulation (values of the gates at the first write, cycle 32):
-  only bit 2 of the bank's row is unknown; the read-modify-write and ECC-recovery rows
-  (``rmw_row_q``, ``fix_row_q``, registers without reset) are deselected with known selects, and
-  the unknown comes through the granted request's row from gates that also take the core's
-  commit-redirect address (``u_core.commit_redirect``, a register without reset, while fetch is
-  disabled), which points to a multiplexer that passes an unknown from an input not selected.
-  Not traced to the end. The RTL tests that
-  write the TCMs through the same port (``dma_tput``, ``dma_wait``,
-  from a random initial state) are in ``make test`` and not listed as failing (not run in this
-  work). Two runs (``make netlist-test``, and the same netlist and plusargs by hand) gave the
-  same unknowns to cycle 4466 and were stopped there: the hand run waited for an R beat whose
-  valid stayed unknown (the response waits have a time-out since), the other for lack of memory.
+  enable and write enable of the ITCM macros are known but one bit of their address is unknown
+  (``addr_in`` bit 2 of bank 0, both halves, from the first burst's first beats on), so the RAM
+  model makes the macro's words unknown; after fetch is enabled the core fetches unknown words
+  and ``fault_o`` (cycle 4211, six cycles after both TCMs were written at cycle 4205), the AXI
+  master valids, ``periph_req_o``, ``safe_state_o``, ``reset_req_o`` and later
+  ``s_axi_rvalid_o`` become unknown. Open: whether the unknown address bit is the zero-delay
+  gate-level simulation's pessimism (a multiplexer mapped to gates that pass an unknown from an
+  input not selected) or a register without reset whose value reaches the address. Traced in the
+  netlist simulation (values of the gates at the first write, cycle 32): only bit 2 of the
+  bank's row is unknown; the read-modify-write and ECC-recovery rows (``rmw_row_q``,
+  ``fix_row_q``, registers without reset) are deselected with known selects, and the unknown
+  comes through the granted request's row from gates that also take the core's commit-redirect
+  address (``u_core.commit_redirect``, unknown then: not reset, fetch disabled), which
+  points to a multiplexer that passes an unknown from an input not selected. Not traced to the
+  end. The RTL tests that write the TCMs through the same port (``dma_tput``, ``dma_wait``, from
+  a random initial state) are in ``make test`` and not listed as failing (not run in this work).
+  Two runs (``make netlist-test``, and the same netlist and plusargs by hand) gave the same
+  unknowns to cycle 4466 and were stopped there: the hand run waited for an R beat whose valid
+  stayed unknown (the response waits have a time-out since), the other for lack of memory.
 * ``ib_top_ls`` (``NL_TOP=ib_top_ls``): the check takes the split-lock top; not run (its
   synthesis, twice ``ib_top``, did not fit in the time left).
 
