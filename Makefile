@@ -9,6 +9,7 @@
 #               its test; fails unless each is killed, proved equivalent or waived as listed
 #   make mutants-check  every planted fault still applies to its drawn line (no build)
 #   make synth  OpenROAD flow synthesis and timing of ftl (make pnr: layout of channel)
+#   make netlist-xcheck, make netlist-test  Icarus on channel's synthesized netlist (not in test)
 # Every target fails when a tool is missing or a step fails.
 
 SHELL      := /bin/bash
@@ -96,6 +97,7 @@ include dv/dcache/dcache.mk
 include dv/fpu/fpu.mk
 include dv/tb.mk
 include syn/synth.mk
+include dv/netlist/netlist.mk
 
 test: test-model test-common test-tcm test-icache test-dcache test-fpu test-top
 

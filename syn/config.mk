@@ -67,3 +67,33 @@ export MACRO_PLACE_HALO = 2 2
 # Floorplan and placement (make pnr, channel).
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.55
+
+# Die size of a unit (make pnr): its pins go on the die edge, on the M4 (left, right) and M5
+# (top, bottom) tracks of 48 nm pitch, one pin per two tracks at the closest (96 nm). Rule: the
+# die perimeter holds twice that per pin, IB_PIN_EDGE = 0.192 um, so that the placer can put
+# each pin near its logic. The core from CORE_UTILIZATION is a square of side
+# s = sqrt(area / utilization); the margin between core and die (CORE_MARGIN, flow default
+# 1 um) grows to (pins * IB_PIN_EDGE / 4 - s) / 2 when the core's own perimeter is too short.
+# Pins and area: the unit's port bits and chip area in Yosys' statistics (synth_stat.txt), read
+# when the floorplan step starts (the flow runs each step in its own make); before synthesis the
+# file does not exist yet and the default stands.
+IB_PIN_EDGE := 0.192
+ifneq ($(IB_UNIT),)
+  IB_UNIT_STAT := $(WORK_HOME)/reports/$(PLATFORM)/$(DESIGN_NICKNAME)/$(or \
+                  $(FLOW_VARIANT),base)/synth_stat.txt
+  ifneq ($(wildcard $(IB_UNIT_STAT)),)
+    IB_CORE_MARGIN := $(shell awk -v top=$(IB_UNIT) -v edge=$(IB_PIN_EDGE) \
+      -v util=$(CORE_UTILIZATION) ' \
+      $$1 == "===" { in_top = $$2 == top } \
+      in_top && $$3 == "port" && $$4 == "bits" { pins = $$1 } \
+      $$1 == "Chip" && $$4 == "module" { n = $$5; gsub(/[^A-Za-z0-9_]/, "", n); \
+        if (n == top) area = $$NF } \
+      END { if (area <= 0 || pins <= 0) { print "error"; exit } \
+        s = sqrt(area / (util / 100)); m = (pins * edge / 4 - s) / 2; \
+        printf "%.2f\n", (m > 1 ? m : 1) }' $(IB_UNIT_STAT) 2>/dev/null)
+    ifeq ($(filter-out error,$(IB_CORE_MARGIN)),)
+      $(error syn/config.mk: no port bits or chip area of $(IB_UNIT) in $(IB_UNIT_STAT))
+    endif
+    export CORE_MARGIN := $(IB_CORE_MARGIN)
+  endif
+endif

@@ -7,6 +7,8 @@
 // Latency: as ib_dcache, the buffers and ib_axi_dmaster; no register of its own.
 // Handshakes: LSU ports valid/gnt (read answers in order), device port valid/ready with a
 //   one-cycle answer, AXI4 valid/ready.
+`include "ib_axi_typedef.svh"
+
 module ib_dside
   import ib_pkg::*;
   import ib_dcache_pkg::*;
@@ -16,11 +18,11 @@ module ib_dside
     parameter  type         mem_rsp_t = ib_pkg::ib_mem_rsp_t,
     parameter  type         dev_req_t = ib_pkg::ib_dev_req_t,
     parameter  type         dev_rsp_t = ib_pkg::ib_dev_rsp_t,
-    parameter  type         aw_chan_t = logic,
-    parameter  type         w_chan_t  = logic,
-    parameter  type         b_chan_t  = logic,
-    parameter  type         ar_chan_t = logic,
-    parameter  type         r_chan_t  = logic,
+    parameter  type         aw_chan_t = `IB_AXI_AX_T(Cfg.AxiIdWidth),
+    parameter  type         w_chan_t  = `IB_AXI_W_T(Cfg.AxiDataWidth),
+    parameter  type         b_chan_t  = `IB_AXI_B_T(Cfg.AxiIdWidth),
+    parameter  type         ar_chan_t = `IB_AXI_AX_T(Cfg.AxiIdWidth),
+    parameter  type         r_chan_t  = `IB_AXI_R_T(Cfg.AxiIdWidth, Cfg.AxiDataWidth),
     localparam int unsigned Mshrs     = Cfg.DcacheMshrs,
     localparam int unsigned IndexW    = dc_index_w(Cfg),
     localparam int unsigned AxiDw     = Cfg.AxiDataWidth,

@@ -8,6 +8,8 @@
 // AXI4: AR and R only; ARVALID and the AR fields come from registers (the master's AR FIFO
 // head), RREADY is always high.
 // Error events: the I-cache's per way, the master's per detector (bus error, timeout per ID).
+`include "ib_axi_typedef.svh"
+
 module ib_iside
   import ib_pkg::*;
   import ib_pmp_pkg::ib_pmp_entry_t;
@@ -15,8 +17,8 @@ module ib_iside
     parameter  ib_cfg_t     Cfg        = IbCfgDefault,
     parameter  type         imem_req_t = ib_pkg::ib_imem_req_t,
     parameter  type         mem_rsp_t  = ib_pkg::ib_mem_rsp_t,
-    parameter  type         ar_chan_t  = logic,
-    parameter  type         r_chan_t   = logic,
+    parameter  type         ar_chan_t  = `IB_AXI_AX_T(Cfg.AxiIdWidth),
+    parameter  type         r_chan_t   = `IB_AXI_R_T(Cfg.AxiIdWidth, Cfg.AxiDataWidth),
     localparam int unsigned AxiDw      = Cfg.AxiDataWidth,
     localparam int unsigned AxiIw      = Cfg.AxiIdWidth,
     localparam int unsigned PmpW       = (Cfg.PmpRegions > 0) ? Cfg.PmpRegions : 1,
