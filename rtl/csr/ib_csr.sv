@@ -272,19 +272,21 @@ module ib_csr
   // Writes that refetch: the instructions behind them in the pipeline were fetched, PMP-checked
   // or run against the old value. mstatus when MPP or MPRV changes (the privilege of loads and
   // stores, read in EX and ME); mnstatus (NMIE gates MPRV; MNPP); menvcfg (cache-block operations
-  // in U-mode); PMP registers (checked in F1 and EX/ME); mcachectl and micinval (cache enables
+  // in U-mode); PMP registers and mseccfg (checked in F1 and EX/ME); mcachectl and micinval (cache enables
   // and operations). The others (mscratch, mepc, mcause, mtval, mtvec, mie, mcounteren, the
   // counters and selectors, the Smrnmi scratch, epc and cause, the registers whose writes are
   // ignored) take effect in order: their readers are WB (trap entry, MRET, MNRET, the interrupt
   // request from the next values) and CSR instructions, read in ME after the write.
   localparam logic [11:0] PmpFirst = 12'h3A0;  // pmpcfg0
   localparam logic [11:0] PmpLast = 12'h3EF;  // pmpaddr63
+  localparam logic [11:0] PmpSeccfg = 12'h747;  // mseccfg (Smepmp)
 
   logic     flush_pmp;
   logic     flush_mstatus;
   ib_priv_e wr_mpp;  // MPP as a write of mstatus would store it
 
-  assign flush_pmp = (csr_addr_i >= PmpFirst) && (csr_addr_i <= PmpLast);
+  assign flush_pmp = ((csr_addr_i >= PmpFirst) && (csr_addr_i <= PmpLast))
+                  || (csr_addr_i == PmpSeccfg);
   assign wr_mpp = legal_priv(wdata[MSTATUS_MPP_LSB+:2]);
   assign flush_mstatus = (csr_addr_i == CSR_MSTATUS)
                       && ((wr_mpp != mpp_q) || (wdata[MSTATUS_MPRV_BIT] != mprv_q));

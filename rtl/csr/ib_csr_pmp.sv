@@ -1,10 +1,14 @@
-// ib_csr_pmp: PMP configuration and address registers with the per-entry decode for the checkers.
+// ib_csr_pmp: PMP configuration and address registers, mseccfg (Smepmp), and the per-entry
+//   decode for the checkers.
 // Function: pmpcfg0..3 and pmpaddr0..15 for the Cfg.PmpRegions implemented entries, with the
 //   lock rules and the R/W legalization of the Privileged specification (granularity 4 bytes,
 //   NA4 selectable); pmpcfg4..15 and pmpaddr16..63 and entries past Cfg.PmpRegions read zero
-//   and ignore writes. At each pmpaddr write the NAPOT compare mask of the written value (the
-//   bits above its lowest zero bit) is loaded into a register beside it, so the checkers
-//   (ib_pmp_match) compare one comparator level deep. entry_o gives the decoded entries.
+//   and ignore writes. mseccfg: MML and MMWP sticky until reset, RLB (locked entries writable
+//   while set; frozen at 0 once cleared with an entry locked); under MML, R = 0 with W = 1 is
+//   stored and a write that would add an executable M-mode rule or a locked shared-code rule
+//   is ignored unless RLB. mseccfgh reads zero. At each pmpaddr write the NAPOT compare mask
+//   of the written value is loaded into a register beside it, so the checkers compare one
+//   comparator level deep. entry_o gives the decoded entries with the mseccfg policy bits.
 // Latency: read combinational (CSR instruction in ME); write at the clock edge (committed in
 //   WB); entry_o holds the new state from the cycle after the write. Handshakes: none.
 module ib_csr_pmp
@@ -48,16 +52,26 @@ module ib_csr_pmp
   localparam logic [11:0] AddrCfg15 = 12'h3AF;
   localparam logic [11:0] AddrAddr0 = 12'h3B0;  // pmpaddr0..63
   localparam logic [11:0] AddrAddr63 = 12'h3EF;
+  localparam logic [11:0] AddrSeccfg = 12'h747;  // mseccfg
+  localparam logic [11:0] AddrSeccfgH = 12'h757;  // mseccfgh
+  // mseccfg fields (Smepmp)
+  localparam int unsigned SecMml = 0;
+  localparam int unsigned SecMmwp = 1;
+  localparam int unsigned SecRlb = 2;
 
   logic [PmpW-1:0][ 7:0] cfg_q;
   logic [PmpW-1:0][31:0] addr_q;
   logic [PmpW-1:0][31:0] care_q;  // NAPOT compare mask of addr_q
+  logic                  mml_q;  // mseccfg.MML
+  logic                  mmwp_q;  // mseccfg.MMWP
+  logic                  rlb_q;  // mseccfg.RLB
 
   // Address decode of the read (rd_) and of the write
   logic                  rd_is_cfg;
   logic                  rd_is_addr;
   logic [     5:0]       rd_addr_idx;
   logic [     3:0]       rd_cfg_idx;
+  logic                  rd_is_sec;
   logic                  is_cfg;
   logic                  is_addr;
   logic [     5:0]       addr_idx;  // pmpaddr index
@@ -67,27 +81,33 @@ module ib_csr_pmp
     return (a >= lo) && (a <= hi);
   endfunction
 
-  assign rd_is_cfg   = in_range(rd_addr_i, AddrCfg0, AddrCfg15);
-  assign rd_is_addr  = in_range(rd_addr_i, AddrAddr0, AddrAddr63);
+  assign rd_is_cfg = in_range(rd_addr_i, AddrCfg0, AddrCfg15);
+  assign rd_is_addr = in_range(rd_addr_i, AddrAddr0, AddrAddr63);
   assign rd_addr_idx = 6'(rd_addr_i - AddrAddr0);
-  assign rd_cfg_idx  = rd_addr_i[3:0];
-  assign rd_hit_o    = rd_is_cfg || rd_is_addr;
-  assign is_cfg      = in_range(wr_addr_i, AddrCfg0, AddrCfg15);
-  assign is_addr     = in_range(wr_addr_i, AddrAddr0, AddrAddr63);
-  assign addr_idx    = 6'(wr_addr_i - AddrAddr0);
-  assign cfg_idx     = wr_addr_i[3:0];
+  assign rd_cfg_idx = rd_addr_i[3:0];
+  assign rd_is_sec = (NumPmp > 0) && (rd_addr_i == AddrSeccfg);
+  assign rd_hit_o    = rd_is_cfg || rd_is_addr || (rd_addr_i == AddrSeccfg)
+                    || (rd_addr_i == AddrSeccfgH);
+  assign is_cfg = in_range(wr_addr_i, AddrCfg0, AddrCfg15);
+  assign is_addr = in_range(wr_addr_i, AddrAddr0, AddrAddr63);
+  assign addr_idx = 6'(wr_addr_i - AddrAddr0);
+  assign cfg_idx = wr_addr_i[3:0];
 
-  // Entry i is locked: L set. Address i is also locked by a locked TOR entry i + 1.
+  // Entry i is locked: L set and RLB clear. Address i is also locked by a locked TOR entry i + 1
+  // (RLB lifts both: Smepmp, "Rule Locking Bypass").
   logic [PmpW-1:0] cfg_locked;
   logic [PmpW-1:0] addr_locked;
+  logic            any_l;  // some entry has L set (enabled or not)
 
   always_comb begin
     cfg_locked  = '0;
     addr_locked = '0;
+    any_l       = 1'b0;
     for (int unsigned i = 0; i < NumPmp; i++) begin
-      cfg_locked[i]  = cfg_q[i][CfgL];
-      addr_locked[i] = cfg_q[i][CfgL];
-      if ((i + 1 < NumPmp) && cfg_q[i+1][CfgL] && (cfg_q[i+1][CfgALsb+:2] == ATor)) begin
+      any_l          = any_l || cfg_q[i][CfgL];
+      cfg_locked[i]  = cfg_q[i][CfgL] && !rlb_q;
+      addr_locked[i] = cfg_q[i][CfgL] && !rlb_q;
+      if ((i + 1 < NumPmp) && cfg_q[i+1][CfgL] && (cfg_q[i+1][CfgALsb+:2] == ATor) && !rlb_q) begin
         addr_locked[i] = 1'b1;
       end
     end
@@ -95,6 +115,11 @@ module ib_csr_pmp
 
   always_comb begin
     rd_data_o = '0;
+    if (rd_is_sec) begin
+      rd_data_o[SecMml]  = mml_q;
+      rd_data_o[SecMmwp] = mmwp_q;
+      rd_data_o[SecRlb]  = rlb_q;
+    end
     for (int unsigned i = 0; i < NumPmp; i++) begin
       if (rd_is_cfg && (rd_cfg_idx == 4'(i / 4))) begin
         rd_data_o[(i%4)*8+:8] = cfg_q[i];
@@ -105,12 +130,21 @@ module ib_csr_pmp
     end
   end
 
-  // Legal configuration byte: bits 6:5 zero, W only together with R.
-  function automatic logic [7:0] legal_cfg(logic [7:0] w);
+  // Legal configuration byte: bits 6:5 zero, W only together with R unless MML (where R = 0,
+  // W = 1 is a shared region).
+  function automatic logic [7:0] legal_cfg(logic [7:0] w, logic mml);
     logic [7:0] c;
     c       = w & CfgWritable;
-    c[CfgW] = w[CfgW] && w[CfgR];
+    c[CfgW] = w[CfgW] && (w[CfgR] || mml);
     return c;
+  endfunction
+
+  // Under MML without RLB a configuration byte that adds an executable M-mode rule or a locked
+  // shared-code rule (L = 1, not R = W = X = 1, and X = 1 or R = 0 with W = 1) is ignored.
+  function automatic logic refused_cfg(logic [7:0] c, logic mml, logic rlb);
+    logic all_rwx;
+    all_rwx = c[CfgR] && c[CfgW] && c[CfgX];
+    return mml && !rlb && c[CfgL] && !all_rwx && (c[CfgX] || (c[CfgW] && !c[CfgR]));
   endfunction
 
   // NAPOT compare mask: bit j is compared when some bit below it is zero (the region covers the
@@ -129,8 +163,10 @@ module ib_csr_pmp
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           cfg_q[i] <= '0;
-        end else if (we_i && is_cfg && (cfg_idx == 4'(i / 4)) && !cfg_locked[i]) begin
-          cfg_q[i] <= legal_cfg(wdata_i[(i%4)*8+:8]);
+        end else if (we_i && is_cfg && (cfg_idx == 4'(i / 4)) && !cfg_locked[i] && !refused_cfg(
+                legal_cfg(wdata_i[(i%4)*8+:8], mml_q), mml_q, rlb_q
+            )) begin
+          cfg_q[i] <= legal_cfg(wdata_i[(i%4)*8+:8], mml_q);
         end
       end
 
@@ -158,6 +194,8 @@ module ib_csr_pmp
     // Decoded entry: NA4 compares every bit, NAPOT the registered mask.
     always_comb begin
       entry_o[i]      = '0;
+      entry_o[i].mml  = mml_q;
+      entry_o[i].mmwp = mmwp_q;
       entry_o[i].lock = cfg_q[i][CfgL];
       entry_o[i].mode = ib_pmp_mode_e'(cfg_q[i][CfgALsb+:2]);
       entry_o[i].x    = cfg_q[i][CfgX];
@@ -165,6 +203,26 @@ module ib_csr_pmp
       entry_o[i].r    = cfg_q[i][CfgR];
       entry_o[i].addr = addr_q[i];
       entry_o[i].care = (entry_o[i].mode == PMP_NA4) ? '1 : care_q[i];
+    end
+  end
+
+  // mseccfg: MML and MMWP only set (sticky until reset); RLB written unless it is 0 while some
+  // entry is locked. Without PMP entries mseccfg reads zero and ignores writes.
+  logic sec_we;
+
+  assign sec_we = we_i && (wr_addr_i == AddrSeccfg) && (NumPmp > 0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mml_q  <= 1'b0;
+      mmwp_q <= 1'b0;
+      rlb_q  <= 1'b0;
+    end else if (sec_we) begin
+      mml_q  <= mml_q || wdata_i[SecMml];
+      mmwp_q <= mmwp_q || wdata_i[SecMmwp];
+      if (rlb_q || !any_l) begin
+        rlb_q <= wdata_i[SecRlb];
+      end
     end
   end
 
@@ -178,16 +236,21 @@ module ib_csr_pmp
   // The assertions read the asynchronous reset in disable iff; no logic samples it.
   /* verilator lint_off SYNCASYNCNET */
   for (genvar i = 0; i < NumPmp; i++) begin : g_chk
-    // A locked entry never changes until reset; no entry holds the reserved R = 0, W = 1.
-    assert property (@(posedge clk_i) disable iff (!rst_ni) cfg_q[i][CfgL] |=> $stable(
+    // A locked entry never changes while RLB is clear; R = 0, W = 1 is stored only under MML.
+    assert property (@(posedge clk_i) disable iff (!rst_ni) cfg_q[i][CfgL] && !rlb_q |=> $stable(
         cfg_q[i]
     ) && $stable(
         addr_q[i]
     ));
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !(cfg_q[i][CfgW] && !cfg_q[i][CfgR]));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(cfg_q[i][CfgW] && !cfg_q[i][CfgR]) || mml_q);
     // The registered mask always belongs to the stored address.
     assert property (@(posedge clk_i) disable iff (!rst_ni) care_q[i] == napot_care(addr_q[i]));
   end
+  // MML and MMWP are sticky; RLB stays 0 once cleared while an entry is locked.
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mml_q |=> mml_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mmwp_q |=> mmwp_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !rlb_q && any_l |=> !rlb_q);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -1,6 +1,8 @@
 // ib_pmp_pkg: decoded PMP entry and access types shared by the PMP registers and checkers.
 // An entry is decoded at its CSR write (ib_csr_pmp) into the mode, the permissions, the address
 // register and the NAPOT/NA4 compare mask, so that a check is one comparator level per entry.
+// Each entry also carries the registered Smepmp policy bits of mseccfg (the same in every
+// entry), so that a checker needs no port beside the entries.
 // Constants and types only: no logic, no latency, no handshakes.
 package ib_pmp_pkg;
 
@@ -17,7 +19,9 @@ package ib_pmp_pkg;
 
   // One entry as the checkers see it.
   typedef struct packed {
-    logic         lock;  // L: locked, applies to M-mode
+    logic         mml;   // mseccfg.MML: L marks M-mode rules, shared-region encodings apply
+    logic         mmwp;  // mseccfg.MMWP: M-mode accesses matching no entry are denied
+    logic         lock;  // L: locked (MML = 0: applies to M-mode; MML = 1: an M-mode rule)
     ib_pmp_mode_e mode;
     logic         x;
     logic         w;

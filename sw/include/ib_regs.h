@@ -21,6 +21,13 @@
 #define IB_MTVEC_RESET      0x00000100u
 #define IB_NMI_VECTOR       0x00000080u
 
+/* Smepmp: mseccfg (machine security configuration) and its fields */
+#define IB_CSR_MSECCFG      0x747
+#define IB_CSR_MSECCFGH     0x757 /* reads zero */
+#define IB_MSECCFG_MML      (1u << 0) /* machine mode lockdown (set only, until reset) */
+#define IB_MSECCFG_MMWP     (1u << 1) /* machine mode whitelist policy (set only) */
+#define IB_MSECCFG_RLB      (1u << 2) /* rule locking bypass (stays 0 once 0 with a rule locked) */
+
 /* Custom machine-mode CSRs */
 #define IB_CSR_MCACHECTL    0x7C0 /* cache enables and whole-cache operations (reads zero) */
 #define IB_CSR_MICINVAL     0x7C1 /* I-cache line invalidate by address (reads zero) */
