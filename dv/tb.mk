@@ -81,7 +81,7 @@ TB_TRACE_TESTS := trace_prog:ftl_kernel trace_prog:c_mix trace_prog:traps trace_
 TB_AXI_TESTS ?= axi-prog:c_mix axi-prog:ftl_kernel axi-prog:fetch_dbl axi-ftl_ipc \
                 axi-branch_perf axi-ic_maint axi-ic_evict axi-ic_uncached axi-ic_err \
                 axi-ic_timeout axi-ic_lat axi-ic_reset axi-ic_parity axi-ic_stale axi-ic_mlp \
-                axi-ic_spec ic_rand
+                axi-ic_spec ic_rand axi-prog:smepmp
 # Not compared with Spike: impl_faults (AMO/LR/SC outside DTCM fault by this architecture's
 # choice, Spike allows them), periph (the peripheral port's register file is a testbench model
 # that Spike does not have), irq_nest and irq_fault (the interrupt controller and timer of the
@@ -91,7 +91,7 @@ TB_AXI_TESTS ?= axi-prog:c_mix axi-prog:ftl_kernel axi-prog:fetch_dbl axi-ftl_ip
 TB_SPIKE_PROGS ?= $(filter-out impl_faults periph irq_nest irq_fault pmp_mprv csr_b2b \
                     $(TB_CLASS_PROGS),$(TB_PROGS))
 # Programs compared with Spike with their code in AXI memory (traces of the axi-prog runs).
-TB_SPIKE_AXI_PROGS ?= c_mix ftl_kernel fetch_dbl
+TB_SPIKE_AXI_PROGS ?= c_mix ftl_kernel fetch_dbl smepmp
 
 tb_test_id   = $(subst :,-,$(1))
 tb_test_axi  = $(filter axi-%,$(1))
@@ -183,8 +183,8 @@ test-top-agents: $(TB_AGENT_SIM)
 	done
 
 # Spike comparison (ftl images, the same ELF files the core ran; the axi-layout programs with
-# AXI memory in Spike's memory map).
-TB_SPIKE_ISA := rv32imac_zicntr_zihpm_zba_zbb_zbs_zbkb_zicond_zicsr_zifencei_zicbom
+# AXI memory in Spike's memory map). Smepmp gives Spike mseccfg and the MML, MMWP and RLB rules.
+TB_SPIKE_ISA := rv32imac_zicntr_zihpm_zba_zbb_zbs_zbkb_zicond_zicsr_zifencei_zicbom_smepmp
 .PHONY: test-top-spike
 test-top-spike: test-top-ftl
 	@mkdir -p $(TB_BUILD)/spike

@@ -80,6 +80,15 @@ class ib_rand_prog;
   int unsigned w_priv = 0;
   int unsigned w_mprv = 0;
   int unsigned w_pmp = 0;
+  // Smepmp (with pmp_en): mseccfg.MML and MMWP set at the start (sticky), RLB set at the start
+  // and kept (sec_rlb) or cleared once the entries are set; entry 0 (the code) is then a locked
+  // shared-code rule (M read/execute, U execute) and entry 1 a locked M-mode read/write NA4 on
+  // tohost; random entries and rewrites use entries 2 and up. w_seccfg: segments that set or
+  // clear RLB and try to clear MML and MMWP.
+  bit sec_mml = 1'b0;
+  bit sec_mmwp = 1'b0;
+  bit sec_rlb = 1'b0;
+  int unsigned w_seccfg = 0;
   // Interrupts (with irq_en): the interrupt-controller page at irq_page with irq_sources
   // sources, written at the start from irq_init (address, data pairs), then MER, mie.MEIE and
   // mstatus.MIE set; vectored mtvec with a jump table (irq_vectored); a nesting interrupt
@@ -1039,7 +1048,7 @@ class ib_rand_prog;
   // system weights it draws no random number (the base profiles' programs stay the same).
   local function bit sys_segment(int unsigned base_tot);
     int unsigned wi = irq_en ? w_irqreg + w_irqread + w_mie + w_wfi : 0;
-    int unsigned ws = w_amo + w_dev + (pmp_en ? w_priv + w_mprv + w_pmp : 0) + wi;
+    int unsigned ws = w_amo + w_dev + (pmp_en ? w_priv + w_mprv + w_pmp + w_seccfg : 0) + wi;
     int unsigned k;
     if (ws == 0) return 1'b0;
     k = $urandom % (ws + base_tot);
@@ -1078,7 +1087,8 @@ class ib_rand_prog;
     end
     if (k < w_priv) seg_to_user();
     else if (k < w_priv + w_mprv) seg_mprv();
-    else seg_pmp_rewrite();
+    else if (k < w_priv + w_mprv + w_pmp) seg_pmp_rewrite();
+    else seg_seccfg();
     return 1'b1;
   endfunction
 
@@ -1347,10 +1357,20 @@ class ib_rand_prog;
     e32(E::csr(3'b001, 5'd0, 12'h3a0 + 12'(r), 5'd26));  // csrw pmpcfg<r>
   endfunction
 
-  // Entry 0: the ITCM with R and X (TOR from 0, or NAPOT); the others random.
+  // Smepmp setting in use: entries 0 and 1 reserved (see sec_mml).
+  local function bit sec_on();
+    return sec_mml || sec_mmwp || sec_rlb;
+  endfunction
+
+  // Entry 0: the ITCM with R and X (TOR from 0, or NAPOT); the others random. With Smepmp: RLB
+  // first, entry 0 locked with R and X (an M-mode rule under either MML value), entry 1 locked
+  // R/W NA4 on tohost, MML and MMWP, then entry 0 as a locked shared-code rule (W and X, R = 0:
+  // stored only under MML, written while RLB is set), then RLB cleared unless sec_rlb.
   local function void pmp_init();
-    bit [31:0] bytes = itcm_end - base;
+    bit          [31:0] bytes = itcm_end - base;
+    int unsigned        first = sec_on() ? 2 : 1;
     foreach (pmp_cfg_sh[e]) pmp_cfg_sh[e] = 8'h0;
+    if (sec_on()) e32(E::csr(3'b101, 5'd0, 12'h747, 5'd4));  // csrwi mseccfg, RLB
     if ($urandom % 2) begin
       li(5'd26, itcm_end >> 2);
       pmp_cfg_sh[0] = 8'h0d | {6'b0, 1'($urandom), 1'b0};  // TOR, X, R, W random
@@ -1358,8 +1378,14 @@ class ib_rand_prog;
       li(5'd26, (base >> 2) | ((bytes >> 3) - 1));
       pmp_cfg_sh[0] = 8'h1d | {6'b0, 1'($urandom), 1'b0};  // NAPOT, X, R, W random
     end
+    if (sec_on()) pmp_cfg_sh[0] = (pmp_cfg_sh[0] & 8'h18) | 8'h85;  // L, X, R
     e32(E::csr(3'b001, 5'd0, 12'h3b0, 5'd26));
-    for (int unsigned e = 1; e < pmp_regions; e++) begin
+    if (sec_on()) begin
+      li(5'd26, tohost_addr >> 2);
+      e32(E::csr(3'b001, 5'd0, 12'h3b1, 5'd26));
+      pmp_cfg_sh[1] = 8'h93;  // L, NA4, W, R
+    end
+    for (int unsigned e = first; e < pmp_regions; e++) begin
       bit [31:0] addr;
       bit [ 7:0] cfg;
       pmp_random_entry(1'b1, addr, cfg);
@@ -1368,11 +1394,21 @@ class ib_rand_prog;
       pmp_cfg_sh[e] = cfg;
     end
     for (int unsigned r = 0; r < (pmp_regions + 3) / 4; r++) pmp_write_cfg_reg(r);
+    if (sec_on()) begin
+      bit [4:0] sec = {3'b0, sec_mmwp, sec_mml};
+      if (sec != 0) e32(E::csr(3'b110, 5'd0, 12'h747, sec));  // csrsi mseccfg, MML/MMWP
+      if (sec_mml) begin
+        pmp_cfg_sh[0] = (pmp_cfg_sh[0] & 8'h18) | 8'h86;  // L, X, W: shared code
+        pmp_write_cfg_reg(0);
+      end
+      if (!sec_rlb) e32(E::csr(3'b111, 5'd0, 12'h747, 5'd4));  // csrci mseccfg, RLB
+    end
   endfunction
 
-  // Rewrites one entry other than 0 (never locking it; a locked entry ignores the writes).
+  // Rewrites one random entry other than the reserved ones (never locking it; a locked entry
+  // ignores the writes unless mseccfg.RLB is set).
   local function void seg_pmp_rewrite();
-    int unsigned        e = urange(1, pmp_regions - 1);
+    int unsigned        e = urange(sec_on() ? 2 : 1, pmp_regions - 1);
     bit          [31:0] addr;
     bit          [ 7:0] cfg;
     pmp_random_entry(1'b0, addr, cfg);
@@ -1380,6 +1416,19 @@ class ib_rand_prog;
     e32(E::csr(3'b001, 5'd0, 12'h3b0 + 12'(e), 5'd26));
     if (!pmp_cfg_sh[e][7]) pmp_cfg_sh[e] = cfg;
     pmp_write_cfg_reg(e / 4);
+  endfunction
+
+  // mseccfg: set or clear RLB (refused once it is 0 with an entry locked), or try to clear the
+  // sticky MML and MMWP. In U-mode these trap and are skipped.
+  local function void seg_seccfg();
+    bit [4:0] rd = dst();
+    case ($urandom % 3)
+      0:       e32(E::csr(3'b110, 5'd0, 12'h747, 5'd4));  // csrsi mseccfg, RLB
+      1:       e32(E::csr(3'b111, 5'd0, 12'h747, 5'd4));  // csrci mseccfg, RLB
+      default: e32(E::csr(3'b111, 5'd0, 12'h747, 5'd3));  // csrci mseccfg, MML | MMWP
+    endcase
+    e32(E::csr(3'b010, rd, 12'h747, 5'd0));  // csrr rd, mseccfg
+    wrote(rd);
   endfunction
 
   // M to U: mepc = the next label, MPP = U, MRET (in U-mode these trap and are skipped).

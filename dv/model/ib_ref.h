@@ -43,6 +43,11 @@ enum RetKind : uint32_t { kRetNone = 0, kRetInsn = 1, kRetExc = 2, kRetIntr = 3 
 // Privilege levels (ib_isa_pkg::ib_priv_e).
 enum Priv : uint32_t { kPrivU = 0, kPrivM = 3 };
 
+// mseccfg fields (Smepmp, "mseccfg").
+constexpr uint32_t kMseccfgMml = 1u << 0;
+constexpr uint32_t kMseccfgMmwp = 1u << 1;
+constexpr uint32_t kMseccfgRlb = 1u << 2;
+
 // Exception causes (ib_isa_pkg::ib_exc_cause_e).
 enum ExcCause : uint32_t {
   kExcInsnMisaligned = 0,
@@ -147,6 +152,7 @@ struct ArchState {
   uint32_t mhpmevent[32] = {};
   uint8_t pmpcfg[64] = {};
   uint32_t pmpaddr[64] = {};
+  uint32_t mseccfg = 0;  // Smepmp: MML [0], MMWP [1], RLB [2]
   uint32_t mnscratch = 0;
   uint32_t mcachectl = 0x3;  // cache enables (bits 0 and 1), reset enabled
   uint32_t menvcfg = 0;      // CBIE [5:4], CBCFE [6]
@@ -339,7 +345,9 @@ class IbRef {
                           uint32_t priv) const;
   // pmpcfg byte after the WARL rules; pmpaddr as read (granularity); an entry's byte range
   // [lo, hi) as 34-bit addresses, false when the entry matches nothing.
-  uint8_t pmp_legal_cfg(uint8_t val) const;
+  uint8_t pmp_legal_cfg(const ArchState& s, uint8_t val) const;
+  // Smepmp truth table: an entry with configuration byte cfg under mseccfg.MML.
+  bool pmp_mml_allows(uint8_t cfg, Access acc, bool m_mode) const;
   uint32_t pmp_addr_read(const ArchState& s, unsigned entry) const;
   bool pmp_range(const ArchState& s, unsigned entry, uint64_t* lo, uint64_t* hi) const;
 

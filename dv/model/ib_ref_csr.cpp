@@ -31,6 +31,8 @@ constexpr uint32_t kCsrMnscratch = 0x740;
 constexpr uint32_t kCsrMnepc = 0x741;
 constexpr uint32_t kCsrMncause = 0x742;
 constexpr uint32_t kCsrMnstatus = 0x744;
+constexpr uint32_t kCsrMseccfg = 0x747;   // Smepmp
+constexpr uint32_t kCsrMseccfgh = 0x757;  // Smepmp, upper half (no field: reads zero)
 constexpr uint32_t kCsrMcachectl = 0x7c0;
 constexpr uint32_t kCsrMicinval = 0x7c1;
 constexpr uint32_t kCsrMvendorid = 0xf11;
@@ -71,7 +73,7 @@ bool IbRef::csr_exists(uint32_t a) const {
     case kCsrMenvcfg: case kCsrMstatush: case kCsrMenvcfgh: case kCsrMcountinhibit:
     case kCsrMscratch: case kCsrMepc: case kCsrMcause: case kCsrMtval: case kCsrMip:
     case kCsrMnscratch: case kCsrMnepc: case kCsrMncause: case kCsrMnstatus:
-    case kCsrMcachectl: case kCsrMicinval:
+    case kCsrMcachectl: case kCsrMicinval: case kCsrMseccfg: case kCsrMseccfgh:
       return true;
     default:
       break;
@@ -145,6 +147,8 @@ uint32_t IbRef::csr_value(const ArchState& s, uint32_t a) const {
     case kCsrMnepc: return s.mnepc;
     case kCsrMncause: return s.mncause;
     case kCsrMnstatus: return s.mnstatus;
+    case kCsrMseccfg: return cfg_->pmp_regions > 0 ? s.mseccfg : 0;
+    case kCsrMseccfgh: return 0;
     case kCsrMvendorid: return cfg_->mvendorid;
     case kCsrMarchid: return cfg_->marchid;
     case kCsrMimpid: return cfg_->mimpid;
@@ -200,13 +204,25 @@ uint32_t IbRef::csr_read(ArchState& s, uint32_t a, const StepIn& in, StepOut& o)
   return csr_value(s, a);
 }
 
+// Smepmp: mseccfg.RLB lets locked entries be written; under mseccfg.MML (without RLB) a byte
+// that would add an M-mode rule with X, or a locked shared-code rule, is ignored: L = 1 and
+// (X = 1 or R = 0 with W = 1), except L with R, W and X all set (locked shared data).
 void IbRef::pmp_write_cfg(ArchState& s, unsigned e, uint8_t val) const {
   if (e >= cfg_->pmp_regions) return;
-  if (s.pmpcfg[e] & 0x80u) return;  // locked
-  s.pmpcfg[e] = pmp_legal_cfg(val);  // WARL rules in ib_ref_pmp.cpp
+  const bool rlb = (s.mseccfg & kMseccfgRlb) != 0;
+  const bool mml = (s.mseccfg & kMseccfgMml) != 0;
+  if ((s.pmpcfg[e] & 0x80u) && !rlb) return;  // locked
+  const uint8_t v = pmp_legal_cfg(s, val);  // WARL rules in ib_ref_pmp.cpp
+  const bool l = (v & 0x80u) != 0;
+  const bool r = (v & 0x01u) != 0;
+  const bool w = (v & 0x02u) != 0;
+  const bool x = (v & 0x04u) != 0;
+  if (mml && !rlb && l && !(r && w && x) && (x || (w && !r))) return;
+  s.pmpcfg[e] = v;
 }
 
 bool IbRef::pmp_addr_locked(const ArchState& s, unsigned e) const {
+  if (s.mseccfg & kMseccfgRlb) return false;  // Smepmp rule-locking bypass
   if (s.pmpcfg[e] & 0x80u) return true;
   if (e + 1 < cfg_->pmp_regions) {
     const uint8_t nxt = s.pmpcfg[e + 1];
@@ -257,6 +273,17 @@ void IbRef::csr_write(ArchState& s, uint32_t a, uint32_t val, StepOut& o) const 
     if (e < cfg_->pmp_regions && !pmp_addr_locked(s, e)) s.pmpaddr[e] = val;
     return;
   }
+  if (a == kCsrMseccfg) {
+    // MML and MMWP are sticky (set only); RLB stays 0 once it is 0 with some entry locked.
+    if (cfg_->pmp_regions == 0) return;
+    bool any_locked = false;
+    for (unsigned e = 0; e < cfg_->pmp_regions; ++e) any_locked |= (s.pmpcfg[e] & 0x80u) != 0;
+    uint32_t v = s.mseccfg | (val & (kMseccfgMml | kMseccfgMmwp));
+    if (!(any_locked && !(s.mseccfg & kMseccfgRlb))) v = (v & ~kMseccfgRlb) | (val & kMseccfgRlb);
+    s.mseccfg = v;
+    return;
+  }
+  if (a == kCsrMseccfgh) return;
   const uint32_t hpm_mask = ((1u << cfg_->hpm_counters) - 1u) << 3;
   switch (a) {
     case kCsrMstatus: {

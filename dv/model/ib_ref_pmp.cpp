@@ -13,6 +13,13 @@
 // mode and pmpaddr[G-2:0] read as ones in NAPOT mode; matching uses the value as read.
 // Addresses are compared as 34-bit physical addresses (pmpaddr holds bits 33:2) with bits 33:32
 // of every access zero.
+//
+// Smepmp ("PMP Enhancements for memory access and execution prevention on Machine mode",
+// version 1.0): with mseccfg.MML set the entry's L bit marks an M-mode rule (L = 1) or a
+// U-mode rule (L = 0), the other mode is denied, and the encodings L/R/W/X give the shared
+// regions of that specification's truth table; R = 0 with W = 1 is then stored. With
+// mseccfg.MMWP an M-mode access that matches no entry is denied; with MML an M-mode fetch that
+// matches no entry is denied.
 #include "ib_ref.h"
 
 namespace ibref {
@@ -35,12 +42,53 @@ inline unsigned pmp_mode(uint8_t cfg) { return (cfg >> kPmpAShift) & 3u; }
 // The low n bits set.
 inline uint32_t low_ones(unsigned n) { return n >= 32 ? ~0u : (1u << n) - 1u; }
 
+// The Smepmp truth table (mseccfg.MML = 1), one row per L/R/W/X value: the permissions of an
+// M-mode access and of a U-mode access, as R/W/X bit sets.
+struct MmlRow {
+  uint8_t m;
+  uint8_t u;
+};
+constexpr uint8_t kR = kPmpR;
+constexpr uint8_t kW = kPmpW;
+constexpr uint8_t kX = kPmpX;
+constexpr MmlRow kMmlTable[16] = {
+    // L = 0: U-mode rules; R = 0, W = 1 are shared data regions
+    {0, 0},                    // 0000 inaccessible
+    {0, kX},                   // 0001 U execute-only
+    {kR | kW, kR},             // 0010 shared data: M read/write, U read-only
+    {kR | kW, kR | kW},        // 0011 shared data: read/write for both
+    {0, kR},                   // 0100 U read-only
+    {0, kR | kX},              // 0101 U read/execute
+    {0, kR | kW},              // 0110 U read/write
+    {0, kR | kW | kX},         // 0111 U read/write/execute
+    // L = 1: M-mode rules; R = 0, W = 1 are locked shared code regions
+    {0, 0},                    // 1000 locked inaccessible
+    {kX, 0},                   // 1001 M execute-only
+    {kX, kX},                  // 1010 shared code: execute-only for both
+    {kR | kX, kX},             // 1011 shared code: M read/execute, U execute-only
+    {kR, 0},                   // 1100 M read-only
+    {kR | kX, 0},              // 1101 M read/execute
+    {kR | kW, 0},              // 1110 M read/write
+    {kR, kR},                  // 1111 locked shared data: read-only for both
+};
+
 }  // namespace
 
-uint8_t IbRef::pmp_legal_cfg(uint8_t val) const {
+bool IbRef::pmp_mml_allows(uint8_t cfg, Access acc, bool m_mode) const {
+  const unsigned idx = ((cfg & kPmpL) ? 8u : 0u) | ((cfg & kPmpR) ? 4u : 0u) |
+                       ((cfg & kPmpW) ? 2u : 0u) | ((cfg & kPmpX) ? 1u : 0u);
+  const uint8_t p = m_mode ? kMmlTable[idx].m : kMmlTable[idx].u;
+  switch (acc) {
+    case Access::kFetch: return (p & kX) != 0;
+    case Access::kLoad: return (p & kR) != 0;
+    default: return (p & kW) != 0;
+  }
+}
+
+uint8_t IbRef::pmp_legal_cfg(const ArchState& s, uint8_t val) const {
   uint8_t v = val & kPmpCfgMask;
-  // R = 0 with W = 1 is reserved: W is cleared.
-  if (!(v & kPmpR)) v &= static_cast<uint8_t>(~kPmpW);
+  // R = 0 with W = 1 is reserved unless mseccfg.MML (a shared region): W is cleared.
+  if (!(v & kPmpR) && !(s.mseccfg & kMseccfgMml)) v &= static_cast<uint8_t>(~kPmpW);
   if (kPmpGrainLog2 >= 1 && pmp_mode(v) == kPmpNa4) {
     v &= static_cast<uint8_t>(~(3u << kPmpAShift));  // NA4 not selectable: OFF
   }
@@ -98,6 +146,7 @@ bool IbRef::pmp_allows(const ArchState& s, uint32_t addr, unsigned bytes, Access
     if (!(a0 < hi && lo < a1)) continue;       // no byte matches
     if (!(lo <= a0 && a1 <= hi)) return false;  // some bytes only: denied
     const uint8_t c = s.pmpcfg[e];
+    if (s.mseccfg & kMseccfgMml) return pmp_mml_allows(c, acc, priv == kPrivM);
     if (priv == kPrivM && !(c & kPmpL)) return true;
     switch (acc) {
       case Access::kFetch: return (c & kPmpX) != 0;
@@ -105,7 +154,9 @@ bool IbRef::pmp_allows(const ArchState& s, uint32_t addr, unsigned bytes, Access
       default: return (c & kPmpW) != 0;
     }
   }
-  return priv == kPrivM;
+  if (priv != kPrivM) return false;
+  if (s.mseccfg & kMseccfgMmwp) return false;
+  return !((s.mseccfg & kMseccfgMml) && acc == Access::kFetch);
 }
 
 }  // namespace ibref

@@ -5,7 +5,10 @@
 // As "rand_pmp" the programs also set random PMP entries (entry 0 over the code, the others
 // OFF, TOR, NA4 or NAPOT over the data window, some locked), switch between M and U mode,
 // use MPRV with MPP = U and rewrite PMP entries; the model predicts every access fault.
-// +RAND_PROGS=<n> programs (default 4), one knob profile each. Checks besides the scoreboard's:
+// rand_pmp programs 4 to 7 add Smepmp (mseccfg): 4 MML with RLB kept set, 5 MML and MMWP with
+// RLB cleared, 6 MML with RLB cleared, 7 MMWP alone with RLB kept set and toggled at random;
+// all four also write mseccfg at random (RLB set and clear, attempts to clear MML and MMWP).
+// +RAND_PROGS=<n> programs (default 4, rand_pmp 8), one knob profile each. Checks besides the scoreboard's:
 // every peripheral access seen on the bus belongs to a retired instruction (none performed
 // twice), NMIs were taken in every program with NMI stimulus, and some of them while a device
 // access was outstanding.
@@ -40,6 +43,12 @@ class ib_test_rand_sys extends ib_test_base;
       g.w_priv      = 8;
       g.w_mprv      = 5;
       g.w_pmp       = 4;
+      if (profile >= 4) begin
+        g.sec_mml  = (profile % 4) != 3;
+        g.sec_mmwp = (profile % 4) == 1 || (profile % 4) == 3;
+        g.sec_rlb  = (profile % 4) == 0 || (profile % 4) == 3;
+        g.w_seccfg = 2;
+      end
     end
     nmi.trigger_dev = 1'b0;
     nmi.gap_min     = 20;
@@ -65,7 +74,7 @@ class ib_test_rand_sys extends ib_test_base;
   endfunction
 
   task body();
-    int unsigned n = 4;
+    int unsigned n = pmp ? 8 : 4;
     void'($value$plusargs("RAND_PROGS=%d", n));
     fork
       nmi.run();
