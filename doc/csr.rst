@@ -34,7 +34,8 @@ checked or run with:
   and stores, used in EX and ME); a write that changes only MIE, MPIE or TW does not refetch;
 * ``mnstatus`` (NMIE gates MPRV; MNPP);
 * ``menvcfg`` (the cache-block operations allowed in U-mode);
-* the PMP registers ``0x3A0``-``0x3EF`` (fetch is checked in F1, data in EX and ME);
+* the PMP registers ``0x3A0``-``0x3EF`` and ``mseccfg`` (fetch is checked in F1, data in EX
+  and ME);
 * ``mcachectl`` and ``micinval`` (cache enables and operations).
 
 Every other write takes effect in order without a flush: ``mscratch``, ``mepc``, ``mcause``,
@@ -117,6 +118,9 @@ address        name              access  fields, reset value
 0x742          mncause           RW      [31:0]. Reset 0
 0x744          mnstatus          RW      NMIE [3] (set only), MNPP [12:11]; MNPV [7] and others 0.
                                          Reset 0 (NMIE = 0, MNPP = U)
+0x747          mseccfg           RW      Smepmp: MML [0] (set only), MMWP [1] (set only), RLB
+                                         [2]; others 0 (:doc:`pmp`). Reset 0
+0x757          mseccfgh          RWI     0
 0x7C0          mcachectl         RW      IC_EN [0], DC_EN [1] (reset 1 each); OP [6:4] (write
                                          only, reads 0): 1 I-cache invalidate-all, 2 D-cache
                                          clean-all, 3 D-cache invalidate-all, 4 D-cache
@@ -181,9 +185,13 @@ WARL legalization
 * ``mnstatus.NMIE``: writing 1 sets it; writing 0 has no effect (Smrnmi).
 * ``mhpmevent``: bits [4:0] are stored; selectors 1 to 15 count an event, all other values
   count nothing.
-* ``pmpcfg``: W is stored only together with R (R = 0, W = 1 is reserved); an entry with L = 1
-  ignores writes to its configuration byte and its ``pmpaddr``; ``pmpaddr[i]`` also ignores
-  writes when entry i+1 has L = 1 and A = TOR.
+* ``pmpcfg``: W is stored only together with R (R = 0, W = 1 is reserved) unless
+  ``mseccfg.MML`` is set; an entry with L = 1 ignores writes to its configuration byte and its
+  ``pmpaddr``; ``pmpaddr[i]`` also ignores writes when entry i+1 has L = 1 and A = TOR; while
+  ``mseccfg.RLB`` is set neither lock applies. With MML set and RLB clear a byte with L = 1 and
+  X = 1, or with L = 1, R = 0 and W = 1, is ignored unless R, W and X are all 1.
+* ``mseccfg``: MML and MMWP are set by writing 1 and cleared only by reset; RLB is written
+  as given unless it is 0 while some entry has L = 1 (then it stays 0 until reset).
 
 PMP: the checks, the granularity (4 bytes, NA4 selectable) and the effect of ``mstatus.MPRV``
 on loads and stores are specified in :doc:`pmp`.

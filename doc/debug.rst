@@ -237,7 +237,8 @@ Rules.
   command engine). The dpc command completes at the edge after the ABSCMD write: BUSY does not
   read 1.
 * Memory access through the core's load-store unit, with M-mode privilege (``mstatus.MPRV`` is
-  not applied; PMP entries that bind M-mode are), as a load (zero-extended into ABSDATA0) or a
+  not applied; PMP entries that bind M-mode are, and with ``mseccfg.MML`` or ``MMWP`` set the
+  Smepmp rules for M-mode accesses of :doc:`pmp`), as a load (zero-extended into ABSDATA0) or a
   store of SIZE at ABSADDR. It reaches every region a load or store reaches: the TCMs, the
   D-cache (coherent: a hit is served and written in the cache, a miss refills or, with the
   D-cache disabled, goes uncached), AXI memory, the AXI device region, the peripheral port and

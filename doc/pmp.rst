@@ -5,12 +5,16 @@ This chapter specifies the physical memory protection (PMP) of Ibadan-CPU: its r
 address is matched against an entry, which access needs which permission, the faults, and where
 in the pipeline the checks are made. The rules follow the RISC-V Privileged Architecture
 specification, section "Physical Memory Protection", for a machine with M and U modes and no
-address translation; the choices that specification leaves open are fixed here. The CSR
-encodings are those of :doc:`csr`.
+address translation; the choices that specification leaves open are fixed here. The machine
+also implements Smepmp, as the RISC-V specification "PMP Enhancements for memory access and
+execution prevention on Machine mode (Smepmp)", version 1.0, gives it (section "Smepmp" below).
+The CSR encodings are those of :doc:`csr`.
 
-Files: ``rtl/csr/ib_csr_pmp.sv`` (registers, legalization, per-entry decode at the CSR write),
+Files: ``rtl/csr/ib_csr_pmp.sv`` (registers, ``mseccfg``, legalization, per-entry decode at
+the CSR write),
 ``rtl/csr/ib_pmp_pkg.sv`` (decoded entry struct), ``rtl/csr/ib_pmp_match.sv`` (match vector of
-one address), ``rtl/csr/ib_pmp_perm.sv`` (lowest-numbered match and permission check).
+one address), ``rtl/csr/ib_pmp_perm.sv`` (per-entry grant, lowest-numbered match and
+permission check).
 
 Entries and registers
 ---------------------
@@ -53,11 +57,13 @@ WARL legalization and lock
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 * A written configuration byte stores R, X, A and L as written; W is stored only together with
-  R (R = 0, W = 1 is reserved and stores W = 0). Bits [6:5] store 0.
+  R (R = 0, W = 1 is reserved and stores W = 0) while ``mseccfg.MML`` is 0; with MML set it is
+  stored as written (a shared region, below). Bits [6:5] store 0.
 * Every A value is legal (NA4 included, G = 0).
 * An entry with L = 1 ignores writes to its configuration byte and to its ``pmpaddr``. When entry
   ``i+1`` has L = 1 and A = TOR, ``pmpaddr{i}`` also ignores writes. The other bytes of the same
-  ``pmpcfg`` register are written normally. L is cleared only by reset.
+  ``pmpcfg`` register are written normally. L is cleared only by reset, or by a write while
+  ``mseccfg.RLB`` is set (below), which lifts both lock rules.
 * ``pmpcfg`` registers and ``pmpaddr`` registers past ``Cfg.PmpRegions`` (and ``pmpcfg4`` to
   ``pmpcfg15``, ``pmpaddr16`` to ``pmpaddr63``) read 0 and ignore writes.
 * Reset: every entry OFF, unlocked, permissions and addresses zero.
@@ -88,7 +94,10 @@ For an access at address ``a`` with effective privilege ``p`` that needs permiss
 1. Find the lowest-numbered entry ``i`` that matches ``w``.
 2. If there is one: the access is allowed when ``p`` = M and ``L{i}`` = 0; otherwise it is
    allowed exactly when entry ``i`` grants ``perm`` (so a locked entry applies to M-mode too).
-3. If no entry matches: allowed in M-mode, denied in U-mode.
+   With ``mseccfg.MML`` set the entry's grant comes from the Smepmp table below instead.
+3. If no entry matches: allowed in M-mode, denied in U-mode. With ``mseccfg.MMWP`` set an
+   M-mode access is denied too; with ``mseccfg.MML`` set an M-mode fetch is denied (loads and
+   stores stay allowed unless MMWP).
 
 Permission needed per access:
 
@@ -135,6 +144,79 @@ PMP CSR writes, mstatus writes, traps and returns take effect at the end of the 
 refetch (commit redirect). Every younger instruction is flushed, so a check made in F1, EX or ME
 always uses the PMP state and privilege that hold for its instruction.
 
+Smepmp
+------
+
+``mseccfg`` (``0x747``, fields in :doc:`csr`) holds three bits, each reset to 0
+(Smepmp specification, section "Smepmp software discoverability and mseccfg" and the
+sections on each bit):
+
+* MML [0], machine mode lockdown: once set it stays set until reset (writes of 0 are
+  ignored). With MML set the L bit of an entry no longer means "locked, also for M": an entry
+  with L = 1 is an M-mode rule and one with L = 0 a U-mode rule; an access of the other mode
+  that matches it is denied. R = 0 with W = 1 is stored and, with the locked R = W = X = 1,
+  marks the shared regions. M-mode fetches need a matching rule.
+* MMWP [1], machine mode whitelist policy: once set it stays set until reset. An M-mode
+  access that matches no entry is denied (MML or not).
+* RLB [2], rule locking bypass: while set, entries with L = 1 ignore no write (their
+  ``pmpcfg`` byte and ``pmpaddr``, and the ``pmpaddr`` below a locked TOR entry, are written
+  as if unlocked), and under MML the refused encodings below are stored. A write sets or
+  clears RLB freely except when RLB is 0 and some entry (enabled or not) has L = 1: then RLB
+  keeps 0 until reset.
+
+``mseccfgh`` (``0x757``) reads 0 and ignores writes; the Zkr seed bits (USEED, SSEED) of
+``mseccfg`` read 0 (no Zkr). Both CSRs are M-mode CSRs (an access from U-mode is an illegal
+instruction). A write of ``mseccfg`` refetches, as a PMP register write does. With
+``Cfg.PmpRegions`` = 0, ``mseccfg`` reads 0 and ignores writes.
+
+Truth table with MML set (Smepmp specification, section "Truth table when mseccfg.MML is
+set"); the permission an entry grants to an access of each mode:
+
+=====  ===================  ===================  ===========================================
+LRWX   M-mode               U-mode               region
+=====  ===================  ===================  ===========================================
+0000   none                 none                 inaccessible
+0001   none                 X                    U execute-only
+0010   R, W                 R                    shared data
+0011   R, W                 R, W                 shared data
+0100   none                 R                    U read-only
+0101   none                 R, X                 U read/execute
+0110   none                 R, W                 U read/write
+0111   none                 R, W, X              U read/write/execute
+1000   none                 none                 locked inaccessible
+1001   X                    none                 M execute-only
+1010   X                    X                    locked shared code
+1011   R, X                 X                    locked shared code
+1100   R                    none                 M read-only
+1101   R, X                 none                 M read/execute
+1110   R, W                 none                 M read/write
+1111   R                    R                    locked shared data (read-only)
+=====  ===================  ===================  ===========================================
+
+The permission each access needs (R, W, R and W, R or W, X) is that of the table in "Permission
+needed per access" above.
+
+Writes refused under MML: while MML is set and RLB is 0, a configuration byte (after the R/W
+rule) with L = 1 that adds an executable M-mode rule or a locked shared-code rule (X = 1, or
+R = 0 with W = 1, except R = W = X = 1) is ignored: that byte keeps its value, the other bytes
+of the same ``pmpcfg`` write are stored (Smepmp specification, section on mseccfg.MML: "adding
+a rule with executable privileges that either is M-mode-only or a locked Shared-Region is not
+possible"). Such rules are set up while RLB is set, then RLB is cleared.
+
+Debug mode: an abstract memory command's load or store has M-mode privilege (:doc:`debug`), so
+with MML set it is checked against the M-mode rules and the shared regions of the table, and
+with MMWP set it is denied where no entry matches (ERR 3, no bus access), as an M-mode load or
+store would be. The commands fetch nothing, so the fetch rules do not apply to them.
+
+Implementation: MML and MMWP are registers in ``ib_csr_pmp`` and are copied into every decoded
+entry (``mml``, ``mmwp`` of ``ib_pmp_entry_t``) so the checkers need no further port. In
+``ib_pmp_perm`` each entry's grant for the access (its R, W, X for the privilege from L, R, W,
+X and MML, then the permission needed) is computed from those registered fields, the
+privilege and the access kind, beside ``ib_pmp_match`` and not behind it; the priority pick then
+selects one grant bit. So the fetch check in F1 (both granules), the I-cache's PMP gate on a
+line fill and its prefetch check, and the data check (match in EX, permission in ME) keep
+their stages; the path behind the match is the 16-way pick of one bit, as before.
+
 Implementation
 --------------
 
@@ -151,7 +233,7 @@ cycle of the write and loaded at the same clock edge:
 * TOR and OFF: not used.
 
 ``ib_csr_pmp`` exports one decoded entry per implemented entry (``ib_pmp_pkg::ib_pmp_entry_t``:
-mode, L, R, W, X, ``pmpaddr``, ``care``). The TOR lower bound of entry ``i`` is the exported
+MML, MMWP, mode, L, R, W, X, ``pmpaddr``, ``care``). The TOR lower bound of entry ``i`` is the exported
 ``pmpaddr{i-1}`` (zero for entry 0).
 
 Match and permission
@@ -159,9 +241,9 @@ Match and permission
 
 ``ib_pmp_match`` (combinational) gives the match vector of one address: per entry, in parallel,
 ``((w ^ pmpaddr) & care) == 0`` for NA4 and NAPOT, ``lo <= w && w < pmpaddr`` for TOR, 0 for
-OFF. ``ib_pmp_perm`` (combinational) takes the match vector, the entries' L, R, W, X, the
-effective privilege and the permission needed, picks the lowest set match bit and gives
-``allowed``.
+OFF. ``ib_pmp_perm`` (combinational) takes the match vector, the entries' MML, MMWP, L, R, W,
+X, the effective privilege and the permission needed, computes each entry's grant from the
+registered fields, picks the grant of the lowest set match bit and gives ``allowed``.
 
 Where the checks are made
 ~~~~~~~~~~~~~~~~~~~~~~~~~

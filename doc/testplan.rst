@@ -314,6 +314,20 @@ Units
      - reference model with PMP (``dv/model/ib_ref_pmp.cpp``) predicting every access fault;
        cause, mtval and trap counts in the programs
      - run
+   * - Smepmp: ``mseccfg`` (MML, MMWP, RLB; sticky bits; RLB frozen at 0 with an entry
+       locked), every L/R/W/X encoding under MML in M and U mode for fetch, load and store,
+       MML fetch without a match, MMWP without a match, locked entries rewritten under RLB,
+       executable M-mode and locked shared-code rules refused under MML; fetch through the
+       I-cache (``axi-`` layout)
+     - ``prog:smepmp`` (the truth table of the Smepmp specification as a table in the program,
+       entries 0 and 1 set to each encoding), ``prog:smepmp_mmwp`` (MMWP and RLB without
+       MML), ``axi-prog:smepmp``, ``rand_pmp`` programs 4 to 7 (MML with RLB kept, MML + MMWP,
+       MML with RLB cleared, MMWP alone; random ``mseccfg`` writes); Spike with its Smepmp ISA
+       option on ``smepmp``, ``smepmp_mmwp`` and ``axi-smepmp`` (``make test-top-spike``)
+     - reference model (``dv/model/ib_ref_pmp.cpp``: the truth table, ``ib_ref_csr.cpp``:
+       ``mseccfg`` and the write rules) predicting every fault and CSR value; the programs'
+       own checks against the specification's table; Spike's commit trace
+     - run
    * - I-cache: programs from AXI memory (hits with the ITCM's timing, critical-word-first
        WRAP fills streaming to fetch, next-line prefetch, fills under hits, up to four reads
        with reordered responses), memory model at random latency with reordering and beat gaps
