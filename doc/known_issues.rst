@@ -261,6 +261,15 @@ Debug
 
 TCMs, PMP, interrupts, fault collector
 
+* Smepmp: ``mseccfg`` has no Zkr seed bits (USEED, SSEED read 0) and no pointer-masking field
+  in ``mseccfgh`` (reads 0). RLB lifts the lock of the ``pmpaddr`` below a locked TOR entry as
+  it lifts the entry's own lock; no directed program writes that register while RLB is set
+  (only ``rand_pmp`` programs 4 and 7 may), and the Spike comparison does not cover it.
+* Smepmp: no reference-model unit vectors (``make test-model``) for ``mseccfg`` and the MML
+  table yet, and no functional cover points in ``dv/env``; the table is checked by
+  ``prog:smepmp`` (each encoding against the specification's table in the program, and against
+  Spike's Smepmp) and by the model's predictions in the programs and in ``rand_pmp``.
+
 * ITCM double read after a fetch restart: a double read whose first block is not granted reads
   the other bank for nothing; a read-ahead word with an error that is fetched again before its
   write-back is granted is reported twice (two records of one error).
