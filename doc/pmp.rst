@@ -289,7 +289,13 @@ TOR, lowest match, no match in U-mode, data boundaries, fetches of 32-bit instru
 granules and fetch blocks, AMO/LR/SC, MPRV with NMIE, locked entries with ignored writes and a
 cache-block operation), ``rand_pmp`` (random PMP entries, U-mode, MPRV and PMP rewrites in the
 random stream) and every other top-level test; the reference model predicts every fault.
-``prog:pmp`` was also compared with the ISA simulator's commit trace (ftl). A planted fault
+``prog:pmp`` was also compared with the ISA simulator's commit trace (ftl). Smepmp, both
+configurations: ``prog:smepmp``, ``prog:smepmp_mmwp``, ``axi-prog:smepmp`` (code in AXI memory
+through the I-cache) and ``rand_pmp`` with its eight programs (four of them with ``mseccfg``)
+passed, beside ``prog:pmp``, ``prog:pmp_mprv``, ``rand``, ``reset_traffic``, ``axi-ic_spec``,
+``dbg_memacc`` and ``dbg_regacc``; the commit traces of ``smepmp``, ``smepmp_mmwp``,
+``axi-smepmp`` and ``pmp`` (ftl) matched Spike run with its Smepmp ISA option (the
+``test-top-spike`` commands run by hand for these four, not the whole target). A planted fault
 that drops the fetch PMP flags in F2 was run against ``prog:pmp`` (ftl): the scoreboard reported
 the missing instruction access fault.
 
