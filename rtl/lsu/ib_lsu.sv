@@ -407,14 +407,26 @@ module ib_lsu
   // ME stage: completion and stall
   // ---------------------------------------------------------------------------------------------
   logic me_done;
+  // A device access, AMO, SC or cache-block operation that PMP or a trigger stops completes in
+  // its second ME cycle: the flag is registered, so the PMP check of the ME address (entries
+  // and address compares) is not in front of the ME stall and the EX advance.
+  logic me_fault_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      me_fault_q <= 1'b0;
+    end else begin
+      me_fault_q <= me_live && me_pmp_fault && !me_leave;
+    end
+  end
 
   always_comb begin
     unique case (me_q.kind)
       LSK_READ:                 me_done = ld_ok;
       LSK_STORE:                me_done = !sb_full;
-      LSK_DEV, LSK_AMO, LSK_SC: me_done = me_pmp_fault || (me_dc ? dq_done : seq_done);
+      LSK_DEV, LSK_AMO, LSK_SC: me_done = me_fault_q || (me_dc ? dq_done : seq_done);
       LSK_FENCE:                me_done = sb_empty && (!me_dc || dq_done);
-      LSK_DCOP:                 me_done = me_pmp_fault || dq_done;
+      LSK_DCOP:                 me_done = me_fault_q || dq_done;
       default:                  me_done = 1'b1;
     endcase
   end

@@ -155,18 +155,21 @@ module ib_lsu_dcseq
       .result_o(amo_new_o)
   );
 
-  assign done_o      = (state_q == DQ_DONE);
+  assign done_o = (state_q == DQ_DONE);
   // A granted AMO, SC or cache-block operation is performed: ME holds until its answer. An
   // orphaned FENCE.I clean also holds ME, so that no new sequence starts before its answer.
-  assign busy_o      = (state_q == DQ_WAIT) && (!clean_all_q || orphan_q);
-  assign rdata_o     = rdata_q;
-  assign err_o       = err_q;
-  assign sc_fail_o   = sc_fail_q;
+  assign busy_o = (state_q == DQ_WAIT) && (!clean_all_q || orphan_q);
+  assign rdata_o = rdata_q;
+  assign err_o = err_q;
+  assign sc_fail_o = sc_fail_q;
   assign performed_o = performed_q;
   // As the device and DTCM sequences: an interrupt may be taken before the uop in ME only while
-  // nothing has been requested (a request may be granted in the cycle it is presented).
-  assign noint_o     = !orphan_q && (req || (state_q == DQ_WAIT) || (state_q == DQ_DONE));
-  assign sc_clear_o  = start && (op == DCS_SC);
+  // nothing has been requested (a request may be granted in the cycle it is presented). The
+  // start counts whether or not an SC passes its reservation check, so that the check is not in
+  // front of the interrupt decision: an SC that fails it is done in the next cycle anyway.
+  assign noint_o     = !orphan_q && (start || ((state_q == DQ_REQ) && !flush_i)
+                                     || (state_q == DQ_WAIT) || (state_q == DQ_DONE));
+  assign sc_clear_o = start && (op == DCS_SC);
 
   // ---------------------------------------------------------------------------------------------
   // Assertions

@@ -6,8 +6,12 @@
 //   without the D-cache eviction term, which cannot hit a DTCM granule) and compares DMA
 //   writes with the granules of the LR in ME and in WB. A D-cache eviction clears a
 //   reservation on its line; one after a tag parity error (only the set known) clears a
-//   reservation in AXI memory whose line falls in that set.
-// Latency: a set or clear is visible in the next cycle; the checks are combinational.
+//   reservation in AXI memory whose line falls in that set. The eviction pulse is registered
+//   here first (it is combinational from the D-cache lookup's victim choice): the checks see an
+//   eviction one cycle after the D-cache made it, and until the clear lands they count it
+//   themselves, so an SC checked in any later cycle fails.
+// Latency: a set or DMA clear is visible in the next cycle, an eviction clear in the second;
+//   the checks are combinational from registers and the DMA write input.
 // Handshakes: none.
 module ib_lsu_resv
   import ib_pkg::*;
@@ -64,12 +68,34 @@ module ib_lsu_resv
   logic [ResvTagW-1:0] tag_q;
   logic                dma_hit_resv;
 
+  // The eviction of the last cycle. An eviction in the cycle an SC is checked is not seen by the
+  // check: the SC's own lookup comes later and finds the line gone (the D-cache fails an SC that
+  // misses), so the D-cache lookup has no path into the SC request or the interrupt decision.
+  logic                evict_valid_q;
+  logic [ResvTagW-1:0] evict_tag_q;
+  logic                evict_set_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evict_valid_q <= 1'b0;
+    end else begin
+      evict_valid_q <= evict_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (evict_valid_i) begin
+      evict_tag_q <= evict_tag_i;
+      evict_set_q <= evict_set_i;
+    end
+  end
+
   // An eviction hits a granule: the same line, or (only the set known) a line of AXI memory in
   // the same set.
   function automatic logic evict_hit(logic [ResvTagW-1:0] t);
-    if (!evict_valid_i) return 1'b0;
-    if (!evict_set_i) return evict_tag_i == t;
-    return (evict_tag_i[DcIndexW-1:0] == t[DcIndexW-1:0]) && ib_in_pow2(
+    if (!evict_valid_q) return 1'b0;
+    if (!evict_set_q) return evict_tag_q == t;
+    return (evict_tag_q[DcIndexW-1:0] == t[DcIndexW-1:0]) && ib_in_pow2(
         {t, ResvGranuleLog2'(0)}, Cfg.AxiMemBase, IbAxiMemSizeLog2
     );
   endfunction
