@@ -5,9 +5,11 @@
 // then one push or pop of the restoring instruction is redone, in the same cycle, before the
 // lookup. Entries below the top that the wrong path overwrote are not restored.
 // Lookup: ptr_o and top_o reflect the restore of the cycle (the restored top and a value pushed
-// by it are forwarded).
-// Speculative push or pop (F1 grant) applies after the restore; pointer and entries are
-// registered at the end of the cycle.
+// by it are forwarded) and the speculative push or pop of the last cycle.
+// Speculative push or pop (F1 grant): registered as the pending operation and applied in the
+// next cycle (pointer and entry written then, forwarded to that cycle's lookup), so the grant
+// and the lookup's BTB result reach only the pending register. A restore drops the pending
+// operation: it belongs to a block younger than the restoring instruction.
 module ib_ras
   import ib_pkg::*;
   import ib_fetch_pkg::*;
@@ -41,17 +43,32 @@ module ib_ras
     $error("ib_ras: Cfg.RasEntries must be a power of two from 2 to 2**IbRasPtrW");
   end
 
-  logic [FeHwPcW-1:0] ent_q                                               [Entries];
-  logic [   PtrW-1:0] ptr_q;
-  logic [   PtrW-1:0] base;  // pointer after the restore's checkpoint
-  logic [   PtrW-1:0] ptr_cur;  // pointer after the restore's push or pop
-  logic [   PtrW-1:0] ptr_d;
-  logic               rs_push;
-  logic               rs_pop;
+  logic [FeHwPcW-1:0] ent_q[Entries];
+  logic [PtrW-1:0] ptr_q;  // pointer without the pending operation
+  logic [PtrW-1:0] base;  // pointer after the restore's checkpoint or the pending operation
+  logic [PtrW-1:0] ptr_cur;  // pointer after the restore's push or pop
+  logic rs_push;
+  logic rs_pop;
+  logic pd_push_q;  // pending speculative push (of the last cycle's grant)
+  logic pd_pop_q;  // pending speculative pop
+  logic [FeHwPcW-1:0] pd_addr_q;  // address of the pending push
+  logic pd_push;  // the pending push is written in this cycle (no restore)
 
   assign rs_push = rs_valid_i && rs_push_i;
   assign rs_pop  = rs_valid_i && rs_pop_i && !rs_push_i;
-  assign base    = rs_valid_i ? rs_ptr_i[PtrW-1:0] : ptr_q;
+  assign pd_push = pd_push_q && !rs_valid_i;
+
+  always_comb begin
+    if (rs_valid_i) begin
+      base = rs_ptr_i[PtrW-1:0];
+    end else if (pd_push_q) begin
+      base = ptr_q + PtrW'(1);
+    end else if (pd_pop_q) begin
+      base = ptr_q - PtrW'(1);
+    end else begin
+      base = ptr_q;
+    end
+  end
 
   always_comb begin
     ptr_cur = base;
@@ -63,35 +80,36 @@ module ib_ras
   end
 
   // The top of a restore push is the value being written at base; without a push or pop the
-  // top is the restored entry at base - 1.
-  logic [PtrW-1:0] top_idx;
+  // top is the restored entry at base - 1. Without a restore: the pending push's address, or
+  // the entry below the pointer after the pending pop, or the entry below the pointer; each
+  // index is formed from registers only.
+  logic [PtrW-1:0] top_idx;  // ptr_cur - 1 after a restore pop
+  logic [PtrW-1:0] top_q_idx;  // ptr_q - 1
+  logic [PtrW-1:0] top_pop_idx;  // ptr_q - 2
 
-  assign top_idx = ptr_cur - PtrW'(1);
+  assign top_idx     = base - PtrW'(2);
+  assign top_q_idx   = ptr_q - PtrW'(1);
+  assign top_pop_idx = ptr_q - PtrW'(2);
 
   always_comb begin
     if (rs_push) begin
       top_o = rs_push_addr_i;
     end else if (rs_valid_i && !rs_pop) begin
       top_o = rs_top_i;
-    end else begin
+    end else if (rs_pop) begin
       top_o = ent_q[top_idx];
+    end else if (pd_push_q) begin
+      top_o = pd_addr_q;
+    end else if (pd_pop_q) begin
+      top_o = ent_q[top_pop_idx];
+    end else begin
+      top_o = ent_q[top_q_idx];
     end
   end
   assign ptr_o = IbRasPtrW'(ptr_cur);
 
-  always_comb begin
-    ptr_d = ptr_cur;
-    if (sp_push_i) begin
-      ptr_d = ptr_cur + PtrW'(1);
-    end else if (sp_pop_i) begin
-      ptr_d = ptr_cur - PtrW'(1);
-    end
-  end
-
-  // Entries: the restored top at base - 1, the restore push at base, the speculative push at
-  // ptr_cur. The push of a restore goes to base and the speculative push then to base + 1, so
-  // those two never meet (Entries >= 2); the speculative push may meet the restored top (after
-  // a restore pop, or with two entries), and it is younger, so it is written last and wins.
+  // Entries: the restored top at base - 1 and the restore push at base; without a restore the
+  // pending push at ptr_q. The speculative operation of this cycle becomes the pending one.
   logic [PtrW-1:0] rs_top_idx;
 
   assign rs_top_idx = base - PtrW'(1);
@@ -103,16 +121,26 @@ module ib_ras
     if (rs_push) begin
       ent_q[base] <= rs_push_addr_i;
     end
-    if (sp_push_i) begin
-      ent_q[ptr_cur] <= sp_push_addr_i;
+    if (pd_push) begin
+      ent_q[ptr_q] <= pd_addr_q;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ptr_q <= '0;
+      ptr_q     <= '0;
+      pd_push_q <= 1'b0;
+      pd_pop_q  <= 1'b0;
     end else begin
-      ptr_q <= ptr_d;
+      ptr_q     <= ptr_cur;
+      pd_push_q <= sp_push_i;
+      pd_pop_q  <= sp_pop_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sp_push_i) begin
+      pd_addr_q <= sp_push_addr_i;
     end
   end
 
