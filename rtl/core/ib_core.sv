@@ -340,6 +340,9 @@ module ib_core
       .wb_fwd_i           (rf_wdata),
       .me_stall_i         (me_stall),
       .ex_adv_o           (ex_adv),
+      .trig_fire_i        (trig_ex_fire),
+      .trig_halt_i        (trig_ex_halt),
+      .trig_addr_i        (trig_ex_addr),
       .me_valid_o         (ex_me_valid),
       .me_o               (ex_me),
       .ex_dst_o           (ex_dst),
@@ -357,18 +360,6 @@ module ib_core
       .perf_mispredict_o  (perf_mispredict)
   );
 
-  // A load/store trigger marks the memory uop as it enters ME (the ME register holds the flag).
-  ib_pipe_t [1:0] ex_me_trig;
-  logic           ex_lslot;
-
-  assign ex_lslot = ex_me[0].uop.fu != FU_LSU;
-
-  always_comb begin
-    ex_me_trig = ex_me;
-    ex_me_trig[ex_lslot].uop =
-        ib_trig_mark(ex_me[ex_lslot].uop, trig_ex_fire, trig_ex_halt, trig_ex_addr);
-  end
-
   // ---------------------------------------------------------------------------------------------
   // ME and WB stage registers
   // ---------------------------------------------------------------------------------------------
@@ -383,9 +374,8 @@ module ib_core
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (ex_flush),
-      .ex_adv_i    (ex_adv),
       .me_valid_i  (ex_me_valid),
-      .me_i        (ex_me_trig),
+      .me_i        (ex_me),
       .mul_result_i(mul_result),
       .me_stall_i  (me_stall),
       .me_adv_o    (me_adv),

@@ -1,16 +1,20 @@
 // ib_ex_stage: EX stage of both slots.
 // Function: EX register (two ib_issue_t slots), forwarding multiplexers with operand capture
 //   while EX holds, operand selection, two ALUs, branch resolution in both slots, multiplier
-//   stage 1 (ib_mul), divider (ib_div) control, the LSU's EX inputs, and the registered EX
-//   redirect and branch-predictor update.
+//   stage 1 (ib_mul), divider (ib_div) control, the LSU's EX inputs, the registered EX
+//   redirect and branch-predictor update, and the ME register (the slots that left EX, with
+//   the load/store trigger marks) and the multiplier's registered result for WB.
 // Latency: one cycle per pair; EX holds while ME stalls or a divide has no result. The redirect
 //   and the bp update are registered: asserted in the cycle after the branch leaves EX.
+// Combinational from inputs: ex_adv_o, ex_ready_o (from me_stall_i), the LSU's EX operands
+//   (forwarding from me_fwd_i, wb_fwd_i). me_valid_o, me_o and mul_result_o are registers.
 // Handshakes: IS -> EX takes a pair when is_valid_i and ex_ready_o (= ex_adv_o). The pair in EX
 //   is dropped in a flush cycle and in the cycle of its own stage's EX redirect; slot 1 behind a
 //   mispredicting slot 0 is not passed to ME.
 module ib_ex_stage
   import ib_pkg::*;
   import ib_core_pkg::*;
+  import ib_dbg_trig_pkg::*;
   import ib_fetch_pkg::RdExN;
   import ib_fetch_pkg::ib_rdst_ex_t;
 #(
@@ -30,7 +34,11 @@ module ib_ex_stage
     // ME stage
     input  logic                       me_stall_i,
     output logic                       ex_adv_o,
-    // Slots entering ME at the end of the cycle
+    // Load/store trigger of the memory uop in EX (marks it as it enters ME)
+    input  ib_trig_vec_t               trig_fire_i,
+    input  logic                       trig_halt_i,
+    input  logic          [31:0]       trig_addr_i,
+    // ME register: the slots that left EX (valid bits cleared by a flush, not masked by it)
     output logic          [ 1:0]       me_valid_o,
     output ib_pipe_t      [ 1:0]       me_o,
     // Destinations for the scoreboard
@@ -40,7 +48,7 @@ module ib_ex_stage
     output ib_uop_t                    lsu_uop_o,
     output logic          [31:0]       lsu_rs1_o,
     output logic          [31:0]       lsu_rs2_o,
-    // Multiplier result in ME
+    // Multiplier result of the ME slot with FU_MUL, registered for WB (loaded as ME advances)
     output logic          [31:0]       mul_result_o,
     // Registered EX redirect and branch-predictor update
     output logic                       ex_redirect_valid_o,
@@ -182,6 +190,7 @@ module ib_ex_stage
   logic        div_done;
   logic [31:0] div_result;
   logic        div_wait;
+  logic [31:0] mul_me_result;  // stage-2 result (combinational in ME)
 
   assign mul_slot  = ex_q[0].uop.fu != FU_MUL;
   assign div_slot  = ex_q[0].uop.fu != FU_DIV;
@@ -204,7 +213,7 @@ module ib_ex_stage
       .ex_a_i     (rs1[mul_slot]),
       .ex_b_i     (rs2[mul_slot]),
       .ex_adv_i   (ex_adv),
-      .me_result_o(mul_result_o)
+      .me_result_o(mul_me_result)
   );
 
   ib_div #(
@@ -247,12 +256,14 @@ module ib_ex_stage
   // ---------------------------------------------------------------------------------------------
   // Advance, results into ME
   // ---------------------------------------------------------------------------------------------
-  logic             dbl;
-  logic             mis;
-  logic             rsel;
-  logic             res_valid;
-  logic             kill_young;
-  logic [1:0][31:0] result;
+  logic                 dbl;
+  logic                 mis;
+  logic                 rsel;
+  logic                 res_valid;
+  logic                 kill_young;
+  logic     [1:0][31:0] result;
+  ib_pipe_t [1:0]       me_d;  // the slots as they leave EX
+  logic     [1:0]       me_valid_d;
 
   assign ex_adv     = !me_stall_i && !div_wait;
   assign ex_adv_o   = ex_adv;
@@ -279,9 +290,9 @@ module ib_ex_stage
       endcase
     end
 
-    assign me_o[s].uop = ex_q[s].uop;
-    assign me_o[s].result = result[s];
-    assign me_o[s].next_pc = bru_next[s];
+    assign me_d[s].uop = ex_q[s].uop;
+    assign me_d[s].result = result[s];
+    assign me_d[s].next_pc = bru_next[s];
 
     assign ex_dst_o[s].valid = ex_v[s] && ex_q[s].uop.rd_en;
     assign ex_dst_o[s].rd = ex_q[s].uop.rd;
@@ -289,8 +300,8 @@ module ib_ex_stage
                             || (ex_q[s].uop.fu == FU_CSR);
   end
 
-  assign me_valid_o[0]   = ex_v[0] && ex_adv;
-  assign me_valid_o[1]   = ex_v[1] && ex_adv && !kill_young;
+  assign me_valid_d[0]   = ex_v[0] && ex_adv;
+  assign me_valid_d[1]   = ex_v[1] && ex_adv && !kill_young;
 
   // LSU: ex_valid_i does not include kill_young (it would put the branch compare in front of
   // the TCM request); the LSU drops the uop in ME through me_valid_i.
@@ -397,7 +408,61 @@ module ib_ex_stage
     end
   end
 
-  assign ex_redirect_dst_o   = redir_dst_q;
+  assign ex_redirect_dst_o = redir_dst_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // ME register and the multiplier's WB register (the EX side of the EX to ME boundary)
+  // ---------------------------------------------------------------------------------------------
+  // ME holds while me_stall_i; a flush clears the valid bits at the end of its cycle. The
+  // payload is enabled by ex_adv alone: the same-cycle kill of slot 1 behind a mispredicting
+  // slot 0 (a late branch compare) only reaches the valid bit. A load/store trigger marks the
+  // memory uop as it enters ME.
+  logic     [ 1:0] me_valid_q;
+  ib_pipe_t [ 1:0] me_q;
+  ib_pipe_t [ 1:0] me_trig;
+  logic            me_lslot_d;
+  logic            me_adv;
+  logic            me_mul;
+  logic     [31:0] wb_mul_q;
+
+  assign me_adv     = !me_stall_i;
+  assign me_lslot_d = me_d[0].uop.fu != FU_LSU;
+
+  always_comb begin
+    me_trig = me_d;
+    me_trig[me_lslot_d].uop =
+        ib_trig_mark(me_d[me_lslot_d].uop, trig_fire_i, trig_halt_i, trig_addr_i);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      me_valid_q <= '0;
+    end else if (flush_i) begin
+      me_valid_q <= '0;
+    end else if (me_adv) begin
+      me_valid_q <= me_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ex_adv) begin
+      me_q <= me_trig;
+    end
+  end
+
+  // The multiply result of the ME slot with FU_MUL, for WB (WB never stalls).
+  assign me_mul = !flush_i && ((me_valid_q[0] && (me_q[0].uop.fu == FU_MUL))
+                               || (me_valid_q[1] && (me_q[1].uop.fu == FU_MUL)));
+
+  always_ff @(posedge clk_i) begin
+    if (me_adv && me_mul) begin
+      wb_mul_q <= mul_me_result;
+    end
+  end
+
+  assign me_valid_o          = me_valid_q;
+  assign me_o                = me_q;
+  assign mul_result_o        = wb_mul_q;
 
   // A redirect or update of a branch that a trap overtook is dropped (fetch takes the commit
   // redirect in this cycle anyway).
@@ -440,7 +505,10 @@ module ib_ex_stage
   assert property (@(posedge clk_i) disable iff (!rst_ni) flush_i |=> !ex_redir_q);
   // The per-destination copies of the redirect valid equal it.
   assert property (@(posedge clk_i) disable iff (!rst_ni) redir_dst_q == {RdExN{ex_redir_q}});
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ex_redir_q |-> !(|me_valid_o));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ex_redir_q |-> !(|me_valid_d));
+  // EX only advances when ME does.
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ex_adv |-> me_adv);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) me_valid_q[1] |-> me_valid_q[0]);
   // A counted misprediction always comes with its redirect.
   assert property (@(posedge clk_i) disable iff (!rst_ni) mispredict_q |-> ex_redir_q);
   // Divider handshake as used here.
