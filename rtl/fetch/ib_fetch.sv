@@ -3,7 +3,8 @@
 // F1: PC select (commit > EX > DE redirect > repair > boot > predicted or sequential PC) from the
 // raw registered redirect valids, predictor lookup of the 64-bit block, request on the fetch
 // port (valid/gnt; not granted: asked again next cycle). At most two requests outstanding, and
-// only with room in the realignment buffer for the response (never back-pressured).
+// only with room in the realignment buffer for the response (never back-pressured; the room
+// check is made a cycle ahead and registered).
 // F2: in-order response (one cycle after the grant from a TCM, later from the I-cache); on a
 // redirect or repair imem_flush_o tells the memory side to abandon every request not answered
 // by the end of that cycle, and the response of that cycle is dropped; the segment's halfwords
@@ -11,13 +12,12 @@
 // DE: up to two instructions extracted per cycle, shown to decode through the six-entry queue or
 // bypassing it when it is empty (fe_valid_o, fe_instr_o, de_take_i). A redirect asserted in
 // cycle t (F1) reaches decode in t+2; while one is asserted fe_valid_o is zero and the queue,
-// the buffer and F2 are dropped.
-// Double-width fetch: the first request after a restart asks for the following block too
-// (imem_dbl_o) and the predictor looks up both; granted together (imem_dbl_gnt_i), the response
-// carries it in imem_rsp_hi_i and both segments reach decode in t+2.
+// the buffer and F2 are dropped. Double-width fetch: the first request after a restart asks for
+// the following block too (imem_dbl_o), looked up too; granted together (imem_dbl_gnt_i), the
+// response carries it in imem_rsp_hi_i and both segments reach decode in t+2.
 // Combinational from inputs: imem_req_o, imem_itcm_o (targets and valids through the PC select),
-// imem_valid_o, imem_dbl_o, imem_flush_o, imem_flush_itcm_o (OR of the redirect valids) and
-// fe_valid_o, fe_instr_o (hidden by a redirect; queue bypass).
+// imem_valid_o (fetch_enable_i, redirect valids, registers), imem_dbl_o, imem_flush_o,
+// imem_flush_itcm_o (redirect valids), fe_valid_o, fe_instr_o (hidden by a redirect; bypass).
 module ib_fetch
   import ib_pkg::*;
   import ib_isa_pkg::*;
@@ -243,34 +243,63 @@ module ib_fetch
   logic [1:0] outst_d;
   logic [3:0] reserved_q;  // halfwords of live outstanding segments
   logic [3:0] reserved_d;
-  logic [2:0] buf_gross;  // halfwords extracted this cycle (before the check)
+  logic [2:0] buf_gross;  // halfwords extracted this cycle (before the check; assertion only)
   logic [3:0] buf_fill;
-  logic [2:0] max_len;  // largest segment of a request from f1_pc_q
-  logic [4:0] room_need;  // fill + reserved + max_len (registered state only)
-  logic [2:0] buf_tgt_cnt;  // taken predictions held by the realignment buffer
+  logic [2:0] buf_tgt_cnt;  // taken predictions held by the buffer (assertion only)
   logic [1:0] out_taken_q;  // live outstanding segments that end in a taken prediction
   logic [1:0] out_taken_d;
-  logic       tgt_ok;  // the target FIFO has room for one more taken segment
+  logic       room_q;  // the room check of this cycle's request, made in the last cycle
+  logic       room_d;
   logic       room_ok;
   logic       outst_ok;
   logic       rsp_live;  // response of the request FIFO head
 
-  // Room: fill - extracted + reserved + max_len <= 8 + credit, from registered state and this
-  // cycle's extraction only. The credit counts later extraction: when the queue has two free
-  // entries next cycle whatever decode takes (room2_next), the first two instructions of the
-  // buffer and of the older outstanding segments are extracted before the new response is
-  // written (older responses come first), which frees the two halfwords of the credit or leaves
-  // enough room anyway. Only a repair can stop that extraction, and it drops the response.
-  // Without a redirect or boot cur_pc is f1_pc_q; after a redirect or a repair the buffer is
-  // dropped; at boot it is empty.
-  logic       room2_next;
+  // Room: fill - extracted + reserved + max_len <= 8 + credit, where max_len is the largest
+  // segment of a request from f1_pc_q and extracted is this cycle's extraction (before the
+  // consistency check and the flush). The credit counts later extraction: when the queue has
+  // two free entries next cycle whatever decode takes, the first two instructions of the buffer
+  // and of the older outstanding segments are extracted before the new response is written
+  // (older responses come first), which frees the two halfwords of the credit or leaves enough
+  // room anyway. Only a repair can stop that extraction, and it drops the response. Without a
+  // redirect or boot cur_pc is f1_pc_q; after a redirect or a repair the buffer is dropped; at
+  // boot it is empty.
+  // The check is made one cycle ahead, on the next-cycle state (fill, reserved halfwords,
+  // f1_pc, target count, the buffer's first two instructions and the queue's room), and
+  // registered: the request valid is a few gates from registers. The credit's two free
+  // entries are counted with the instructions that would be extracted before the consistency
+  // check (more than are extracted only before a repair), so the registered check is never
+  // looser than the one on this cycle's state; the assertion a_req_room checks the bound.
+  logic [1:0] nx_room;  // the queue's room next cycle
+  logic [3:0] nx_fill;
+  logic [2:0] nx_tgt_cnt;
+  logic [2:0] nx_len0;
+  logic [2:0] nx_len01;
+  logic       nx_full0;
+  logic       nx_full1;
+  logic [1:0] nx_cand;  // instructions extracted next cycle (thermometer, before the check)
+  logic [2:0] nx_gross;
+  logic       nx_room2;  // two queue entries free in the cycle after next
+  logic [2:0] nx_max_len;
+  logic [4:0] nx_need;
+  logic       nx_tgt_ok;
 
-  assign max_len = 3'd4 - {1'b0, f1_pc_q[1:0]};
-  assign room_need = {1'b0, buf_fill} + {1'b0, reserved_q} + {2'b0, max_len};
-  assign tgt_ok = ({1'b0, buf_tgt_cnt} + {2'b0, out_taken_q}) < 4'(FeTgtEntries);
-  assign room_ok   = restart || boot_now ||
-                     (tgt_ok && (room_need <= ({1'b0, BufHw} + {2'b0, buf_gross} +
-                                               (room2_next ? {2'b0, Credit} : 5'd0))));
+  assign nx_cand[0] = nx_full0 && (nx_room != 2'd0);
+  assign nx_cand[1] = nx_cand[0] && nx_full1 && (nx_room == 2'd2);
+  assign nx_gross = nx_cand[1] ? nx_len01 : (nx_cand[0] ? nx_len0 : 3'd0);
+  assign nx_max_len = 3'd4 - {1'b0, f1_pc_d[1:0]};
+  assign nx_need = {1'b0, nx_fill} + {1'b0, reserved_d} + {2'b0, nx_max_len};
+  assign nx_tgt_ok = ({1'b0, nx_tgt_cnt} + {2'b0, out_taken_d}) < 4'(FeTgtEntries);
+  assign room_d     = nx_tgt_ok && (nx_need <= ({1'b0, BufHw} + {2'b0, nx_gross} +
+                                                (nx_room2 ? {2'b0, Credit} : 5'd0)));
+  assign room_ok = restart || boot_now || room_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      room_q <= 1'b0;
+    end else begin
+      room_q <= room_d;
+    end
+  end
 
   // From registers only: the request valid does not depend on this cycle's response.
   assign outst_ok = (outst_q != MaxOutstanding);
@@ -510,7 +539,6 @@ module ib_fetch
   logic             wr2_done;
   logic       [1:0] iq_room;
   logic       [1:0] ext_valid;
-  logic       [1:0] ext_nf;  // ext_valid as if no restart were asserted (room check only)
   ib_finstr_t [1:0] ext_instr;
 
   always_comb begin
@@ -541,8 +569,13 @@ module ib_fetch
       .ext_valid_o   (ext_valid),
       .ext_instr_o   (ext_instr),
       .gross_len_o   (buf_gross),
-      .ext_nf_o      (ext_nf),
       .tgt_cnt_o     (buf_tgt_cnt),
+      .nx_fill_o     (nx_fill),
+      .nx_tgt_cnt_o  (nx_tgt_cnt),
+      .nx_len0_o     (nx_len0),
+      .nx_len01_o    (nx_len01),
+      .nx_full0_o    (nx_full0),
+      .nx_full1_o    (nx_full1),
       .overflow_o    (buf_overflow),
       .fill_o        (buf_fill),
       .repair_valid_o(repair_valid),
@@ -561,17 +594,18 @@ module ib_fetch
   ib_iq #(
       .Cfg(Cfg)
   ) u_iq (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .flush_i     (redirect_ext),
-      .ext_valid_i (ext_valid),
-      .ext_instr_i (ext_instr),
-      .ext_nf_i    (ext_nf),
-      .room_o      (iq_room),
-      .room2_next_o(room2_next),
-      .fe_valid_o  (fe_valid_o),
-      .fe_instr_o  (fe_instr_o),
-      .de_take_i   (de_take_i)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (redirect_ext),
+      .ext_valid_i(ext_valid),
+      .ext_instr_i(ext_instr),
+      .room_o     (iq_room),
+      .nx_room_o  (nx_room),
+      .nx_ext_i   (nx_cand),
+      .nx_room2_o (nx_room2),
+      .fe_valid_o (fe_valid_o),
+      .fe_instr_o (fe_instr_o),
+      .de_take_i  (de_take_i)
   );
 
   // The I-cache is not built: fetch goes to the ITCM only.

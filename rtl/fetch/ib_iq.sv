@@ -16,11 +16,14 @@ module ib_iq
     input  logic             rst_ni,
     input  logic             flush_i,
     // From the realignment buffer
-    input  logic       [1:0] ext_valid_i,   // thermometer
+    input  logic       [1:0] ext_valid_i,  // thermometer
     input  ib_finstr_t [1:0] ext_instr_i,
-    output logic       [1:0] room_o,        // free entries, at most 2
-    input  logic       [1:0] ext_nf_i,      // ext_valid_i as if flush_i were low
-    output logic             room2_next_o,  // two entries free next cycle, whatever is taken
+    output logic       [1:0] room_o,       // free entries, at most 2
+    // Next cycle (combinational from this cycle's extraction and take): free entries, and
+    // whether two are free in the cycle after it when nx_ext_i are extracted next cycle
+    output logic       [1:0] nx_room_o,
+    input  logic       [1:0] nx_ext_i,     // thermometer
+    output logic             nx_room2_o,
     // To decode
     output logic       [1:0] fe_valid_o,
     output ib_finstr_t [1:0] fe_instr_o,
@@ -66,13 +69,22 @@ module ib_iq
     end
   end
 
-  // Two entries free in the next cycle even if decode takes nothing (registered fill and this
-  // cycle's extraction only). The extraction is counted without the flush (ext_nf_i): a flush
-  // empties the queue anyway, and the caller uses room2_next_o only outside a flush.
-  logic [1:0] n_ext_nf;
+  // Next cycle's room (from cnt_d), and two entries free in the cycle after it even if decode
+  // takes nothing then (next cycle's fill and its extraction nx_ext_i).
+  logic [1:0] n_nx_ext;
 
-  assign n_ext_nf     = {1'b0, ext_nf_i[0]} + {1'b0, ext_nf_i[1]};
-  assign room2_next_o = ({1'b0, cnt_q} + {{CntW - 1{1'b0}}, n_ext_nf}) <= {1'b0, Full - CntW'(2)};
+  always_comb begin
+    if (cnt_d <= Full - CntW'(2)) begin
+      nx_room_o = 2'd2;
+    end else if (cnt_d == Full - CntW'(1)) begin
+      nx_room_o = 2'd1;
+    end else begin
+      nx_room_o = 2'd0;
+    end
+  end
+
+  assign n_nx_ext   = {1'b0, nx_ext_i[0]} + {1'b0, nx_ext_i[1]};
+  assign nx_room2_o = ({1'b0, cnt_d} + {{CntW - 1{1'b0}}, n_nx_ext}) <= {1'b0, Full - CntW'(2)};
 
   // -----------------------------------------------------------------------------------------
   // Decode view

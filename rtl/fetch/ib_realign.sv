@@ -14,6 +14,9 @@
 // checkpoint. flush_i empties the buffer and stops extraction and repair detection.
 // A double response (wr2_valid_i) writes a second segment, of the following block, behind the
 // first one in the same cycle when both fit (wr2_done_o); otherwise the caller writes it later.
+// Next-cycle view (nx_*, combinational from this cycle's extraction and write): fill, target
+// count, and the lengths and completeness of the first two instructions the buffer will hold,
+// for the caller's registered room check of the next cycle's request.
 module ib_realign
   import ib_isa_pkg::*;
   import ib_pkg::*;
@@ -35,9 +38,16 @@ module ib_realign
     output logic          [ 1:0] ext_valid_o,     // thermometer
     output ib_finstr_t    [ 1:0] ext_instr_o,
     output logic          [ 2:0] gross_len_o,     // halfwords extracted (before the check)
-    output logic          [ 1:0] ext_nf_o,        // ext_valid_o as if flush_i were low
     output logic          [ 3:0] fill_o,          // halfwords held (registered)
     output logic          [ 2:0] tgt_cnt_o,       // taken predictions held (registered)
+    // Next cycle: fill, taken predictions held, halfwords of the first instruction and of the
+    // first two, and whether each is complete
+    output logic          [ 3:0] nx_fill_o,
+    output logic          [ 2:0] nx_tgt_cnt_o,
+    output logic          [ 2:0] nx_len0_o,
+    output logic          [ 2:0] nx_len01_o,
+    output logic                 nx_full0_o,
+    output logic                 nx_full1_o,
     output logic                 overflow_o,      // the live response does not fit
     // Repair (registered)
     output logic                 repair_valid_o,
@@ -174,8 +184,8 @@ module ib_realign
   logic [2:0] ext_len;  // halfwords removed this cycle
   logic [2:0] gross_len;  // halfwords removed without the consistency check
 
-  // The fetch request's room check (gross_len_o, ext_nf_o) uses the extraction without the
-  // flush: a flush is a restart, which makes room by itself, so the check is not behind it.
+  // The extraction without the flush (gross_len_o, for the room assertion of the caller): a
+  // flush is a restart, which makes room by itself.
   assign cand0_nf       = full0 && (room_i != 2'd0);
   assign cand1_nf       = cand0_nf && full1 && (room_i == 2'd2);
   assign cand0          = !flush_i && cand0_nf;
@@ -204,9 +214,6 @@ module ib_realign
       gross_len = len0;
     end
   end
-
-  assign ext_nf_o[0] = cand0_nf && !bad0;
-  assign ext_nf_o[1] = cand0_nf && !bad0 && cand1_nf && !bad1;
 
   assign gross_len_o = gross_len;
   assign fill_o      = cnt_q;
@@ -431,7 +438,26 @@ module ib_realign
     end
   end
 
-  assign tgt_cnt_o      = tgt_cnt_q;
+  assign tgt_cnt_o = tgt_cnt_q;
+
+  // -----------------------------------------------------------------------------------------
+  // Next-cycle view: the instruction boundaries of hw_d (the next contents) and cnt_d
+  // -----------------------------------------------------------------------------------------
+  logic       nx_rvc0;
+  logic       nx_rvc1;
+  logic [2:0] nx_len0;
+  logic [2:0] nx_len01;
+
+  assign nx_rvc0        = (hw_d[0].data[1:0] != 2'b11);
+  assign nx_rvc1        = nx_rvc0 ? (hw_d[1].data[1:0] != 2'b11) : (hw_d[2].data[1:0] != 2'b11);
+  assign nx_len0        = nx_rvc0 ? 3'd1 : 3'd2;
+  assign nx_len01       = nx_len0 + (nx_rvc1 ? 3'd1 : 3'd2);
+  assign nx_fill_o      = cnt_d;
+  assign nx_len0_o      = nx_len0;
+  assign nx_len01_o     = nx_len01;
+  assign nx_full0_o     = ({1'b0, cnt_d} >= {2'b0, nx_len0});
+  assign nx_full1_o     = ({1'b0, cnt_d} >= {2'b0, nx_len01});
+  assign nx_tgt_cnt_o   = flush_i ? 3'd0 : (tgt_cnt_q + {2'b0, tgt_push} - {1'b0, tgt_pop});
 
   assign repair_valid_o = repair_q;
   assign repair_o       = repair_data_q;
@@ -465,8 +491,21 @@ module ib_realign
   a_dbl_start0 :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    wr2_en |-> wr2_seg_i.start == 2'd0 && wr_seg_i.last == 2'd3);
-  a_ext_nf :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !flush_i |-> ext_nf_o == ext_valid_o);
+  // The next-cycle view is the next cycle's state.
+  a_nx_view :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> (fill_o == $past(
+      nx_fill_o
+  )) && (tgt_cnt_o == $past(
+      nx_tgt_cnt_o
+  )) && (len0 == $past(
+      nx_len0
+  )) && (full0 == $past(
+      nx_full0_o
+  )) && (full1 == $past(
+      nx_full1_o
+  )) && (len01 == $past(
+      nx_len01
+  )));
   a_no_ext_flush :
   assert property (@(posedge clk_i) disable iff (!rst_ni) flush_i |-> ext_valid_o == 2'b00);
   /* verilator lint_on SYNCASYNCNET */
