@@ -85,7 +85,8 @@ Two stages, one multiply per cycle, latency two (result at the end of ME).
 * ME (stage 2): the four products, weighted 2^0, 2^16, 2^16 and 2^32 and sign-extended to 64
   bits, are reduced by two carry-save (3:2) levels and one 64-bit carry-propagate adder.
   ``me_result_o`` is bits [31:0] (MUL) or [63:32] (MULH, MULHSU, MULHU), combinational from the
-  ME register.
+  ME register; ``ib_ex_stage`` registers it for WB when ME advances with the multiply, so the
+  carry-propagate adder ends in a register of the EX stage's unit.
 
 The ME register is written only on ``ex_adv_i``, so it holds while ME stalls. A dependent
 instruction sees one bubble (the IS scoreboard treats a multiply in EX as a late producer).

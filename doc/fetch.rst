@@ -148,13 +148,20 @@ back-pressured, so a request is made only when the response will fit:
   cycle the buffer and the live requests are dropped, and at boot the buffer is empty, so the
   check passes.
 
-The check depends on registered state and the extraction amount of the cycle only, not on the
-prediction, which decides the real segment length later in the cycle. ``E`` and the queue's
-next fill are taken from the extraction as it would be without a flush (``ext_nf_o`` of the
-buffer, ``ext_nf_i`` of the queue): the restart itself passes the check, so the check does not
-wait for the restart (the OR of the redirect valids), which would otherwise gate the extraction
-at its start (the buffer stops extracting in a flush cycle). Outside a restart both are the
-extraction of the cycle (asserted in ``ib_realign``), so the request decisions are the same.
+The check is made one cycle ahead and registered (``room_q``): in cycle t-1 fetch evaluates it
+on the state of cycle t, from the next-state values of the buffer (fill ``cnt_d``, and the
+lengths and completeness of the first two instructions of its next contents, ``nx_*`` of
+``ib_realign``), of the queue (its room in cycle t, ``nx_room_o`` of ``ib_iq``), of the reserved
+halfwords, the target count and ``f1_pc``. The request valid of cycle t is then
+``fetch_enable_i`` and ``pc_valid`` and the outstanding limit and (restart or boot or
+``room_q``): a few gates from registers, not behind the extraction of the cycle, the decode take
+or the restart. ``E`` is the extraction before the consistency check and without a flush; the
+credit's queue condition counts the instructions of cycle t that would be extracted before the
+consistency check (``nx_ext_i`` of the queue), which are more than the extracted ones only in a
+cycle that detects a repair (its request is dropped by the repair anyway). So the registered
+check passes only where the check on the cycle's own state passes (``ib_realign`` asserts that
+its next-cycle view equals the next cycle's state; ``ib_fetch`` asserts the bound above for
+every request); outside such a repair cycle the two decisions are the same.
 
 Why the response fits: responses come in order, so every older live segment is written before the
 new one. With ``C = 0`` the bound holds without any later extraction. With ``C = 2`` the queue
@@ -397,7 +404,13 @@ In F1, for the block of ``cur_pc`` with start halfword ``s``:
    target's block and both blocks are granted (`Double-width fetch after a restart`_).
 
 The speculative global history shifts in the predicted direction of each predicted conditional
-branch, and the speculative return-stack pointer moves, when the request is granted. The segment
+branch, and the speculative return-stack pointer moves, when the request is granted. The return
+stack registers the push or pop of the grant as its pending operation and applies it in the
+next cycle (pointer, and the entry of a push), forwarding it to that cycle's lookup (the pending
+push's address is the top; after a pending pop the entry two below the pointer is), so the
+grant and the BTB result of the lookup reach only the pending register, not the entry write
+enables. A restore drops the pending operation: it belongs to a block younger than the
+restoring instruction. The segment
 descriptor (block, start, last halfword, hit, offset, direction, target, way, history and
 pointer at the segment start) goes with the request through the request FIFO to F2.
 
@@ -446,7 +459,9 @@ return-stack top entry with the pointer (``ras_top`` in the segment, in each hal
 realignment buffer and in ``ib_bp_info_t``, as the history is), and a restore writes it back
 to the entry below the restored pointer (forwarded to that cycle's lookup), so a wrong-path
 return followed by a wrong-path call, which overwrites the top entry, leaves no trace; a
-speculative push in the restore cycle is written after it and wins. Entries further below the
+speculative push in the restore cycle is written after it (in the next cycle, as the pending
+operation) and wins; the pending operation of the cycle before a restore is dropped, so a
+wrong-path push or pop of the block granted in that cycle leaves no trace either. Entries further below the
 top that a longer wrong path overwrote are not restored.
 
 Training
@@ -501,7 +516,8 @@ output; the double grant of the ITCM comes from its arbitration inputs and core 
 arrays are flops
 (ftl: BTB 64 x 60 bits, gshare 2,048 bits; both below the 4,096-bit macro threshold of the RAM
 wrappers), read without a clock edge so that a taken prediction costs no bubble. The fetch
-request valid depends on registered state and the extraction of the cycle, not on the lookup.
+request valid depends on registered state only (the room check is registered), not on the
+lookup, the extraction or the decode take.
 
 Assertions
 ----------

@@ -145,7 +145,10 @@ store and SC: W; AMO: R and W; CBO: R or W) with the effective privilege ``data_
 (``mstatus.MPP`` under MPRV). A denied uop (``me_pmp_fault``) gets a load access fault (load,
 LR) or a store/AMO access fault, after a misaligned-address exception and in place of an ECC or
 bus error; it enters no store-buffer entry, its device, AMO or SC sequence does not start
-(``live_i`` of the sequencer is held low) and ME completes it at once; a denied load completes
+(``live_i`` of the sequencer is held low) and ME completes a denied device access, AMO, SC or
+cache-block operation in its second ME cycle (from the registered flag ``me_fault_q``, so that
+the PMP permission of the ME address is not in front of the ME stall, the EX advance and the
+D-cache read request of EX); a denied load completes
 when its (already requested) TCM data arrives and its data is dropped. The ``user`` bit of the
 ITCM, DTCM, D-cache and device requests is set when ``data_priv_i`` is U.
 
@@ -364,11 +367,24 @@ write (reported by the AXI slave in the cycle after its grant, ``dma_wr_valid_i`
 the SC fail. ``wb_noint_o`` is high in WB for a successful SC.
 
 The reservation check of a DTCM SC (``ib_lsu_resv.sc_ok_tcm_o``) leaves out the D-cache eviction
-of the same cycle, which the check of an SC on AXI memory (through the D-cache) includes: the
-D-cache holds only AXI memory lines, so an eviction never hits a DTCM granule (an assertion in
+term, which the check of an SC on AXI memory (through the D-cache) includes: the D-cache holds
+only AXI memory lines, so an eviction never hits a DTCM granule (an assertion in
 ``ib_lsu_resv`` checks that every eviction is in AXI memory), and the two checks agree for every
-DTCM SC. So no path runs from the D-cache lookup, which produces the eviction, into the DTCM
-write.
+DTCM SC.
+
+D-cache evictions. The D-cache's eviction pulse (``dc_evict_valid_i``, address, set-only flag)
+is combinational from its lookup (the victim's tag); ``ib_lsu_resv`` registers it first and
+compares the registered eviction with the reservation, with the granule of the LR in ME and in
+WB, and with the SC's granule. An eviction in cycle t therefore clears the reservation at the
+end of t+1, and an SC checked in t+1 counts the registered eviction itself; an SC that starts
+in cycle t does not see the eviction of t, but its own lookup in the D-cache comes after it
+(granted in t or later, looked up in the next cycle, with the valid state of t's update
+applied) and finds the line gone, and the D-cache fails an SC that misses outside an MSHR
+(nothing younger reads the D-cache while the SC is the oldest uop in ME and holds it, so no
+refill brings the line back before). So no path runs from the D-cache lookup into the SC
+request, the no-interrupt flag or the interrupt decision of commit. The D-cache sequencer's
+no-interrupt flag counts the start of an SC whether or not it passes the reservation check (a
+failing SC is done in the next cycle, which holds interrupts off anyway).
 
 Reservation
 ~~~~~~~~~~~
@@ -382,6 +398,10 @@ One reservation: a valid bit and the 32-byte granule ``addr[31:5]``.
 * Cleared by every SC (success or failure), by ``resv_clear_i`` (trap, MRET, MNRET) and by
   ``dma_wr_valid_i`` when ``dma_wr_i.addr[31:5]`` equals the granule. A clear in the same cycle
   as a set wins.
+* Cleared by a D-cache eviction of its line (one cycle after the eviction, see above); an
+  eviction while the LR is in ME or WB invalidates the reservation it sets. An eviction in the
+  cycle before the LR entered ME is counted as one while it is in ME (the registered eviction
+  compares with the ME granule), which can only fail an SC that could have succeeded.
 
 FENCE, FENCE.I
 ~~~~~~~~~~~~~~

@@ -27,11 +27,12 @@ Structure
    |   2 x ib_branch_unit -> registered EX redirect and bp update -> ib_fetch      |
    |   ib_mul stage 1 (slot with FU_MUL), ib_div (slot with FU_DIV)                |
    |   memory uop of the slot with FU_LSU -> ib_lsu EX inputs                      |
+   | ME register (2 x ib_pipe_t + valid, trigger marks); multiply result for WB    |
    +-------------------------------------------------------------------------------+
-          | me_valid[1:0], ib_pipe_t x 2 (uop, result, next pc)
+          | me_valid[1:0], ib_pipe_t x 2 (uop, result, next pc), registered
           v
    +-------------------------------- ib_me_stage ----------------------------------+
-   | ME register   (ib_lsu ME: data, store buffer; ib_mul stage 2; ib_csr read)    |
+   | ME view       (ib_lsu ME: data, store buffer; ib_mul stage 2; ib_csr read)    |
    | WB register   (+ multiply result; + CSR read value and check, in ib_csr)      |
    +-------------------------------------------------------------------------------+
           |
@@ -51,10 +52,11 @@ module               function
 ``ib_core``          instantiates ``ib_fetch``, ``ib_idu``, ``ib_ex_stage``, ``ib_lsu``,
                      ``ib_me_stage``, ``ib_commit``, ``ib_csr``; redirect wiring, perf events
 ``ib_ex_stage``      EX register, forwarding, operand selection, ALUs, branch units, multiplier
-                     stage 1, divider control, EX redirect and branch-predictor update registers
+                     stage 1, divider control, EX redirect and branch-predictor update
+                     registers, the ME register and the multiply result register for WB
 ``ib_fwd_mux``       one operand's forwarding multiplexer (five sources)
 ``ib_branch_unit``   compare, target, link, sequential pc and mispredict of one slot
-``ib_me_stage``      ME and WB stage registers, multiply result register
+``ib_me_stage``      ME valid masking, WB stage register, ME and WB destinations
 ``ib_commit``        WB result select, exceptions, interrupts, commit, register-file write,
                      commit redirect, architectural next pc, retirement port, acknowledges
 ``ib_csr``           CSR file (read and check in ME, registered into WB; write in WB),
@@ -250,6 +252,13 @@ memory slot, ``me_adv_i = me_adv``. ``me_oldest_i`` is high when no valid instru
 the memory uop is then the oldest uncommitted instruction, because a slot 0 paired with a
 memory operation in slot 1 is never a memory, CSR, system or excepting uop and cannot trap at
 WB. The multiplier's stage 2 runs from its own ME register (written on ``ex_adv``).
+
+The ME register (valid bits and ``ib_pipe_t`` payload of both slots) is on the EX side of the
+EX to ME unit boundary: ``ib_ex_stage`` holds it, with the load/store trigger marks of the
+memory uop, and the multiplier's WB result register (loaded when ME advances with a multiply in
+ME); ``ib_me_stage`` masks the valid bits with the flush and holds the WB register. So the
+outputs of ``ib_ex_stage`` towards ME are registers, not the ALU, branch and address results
+(same latency and behaviour as with the register in ``ib_me_stage``).
 
 CSR read in ME. A CSR instruction issues alone, so it is ME slot 0 and ME never stalls for it
 (``me_stall`` needs a memory uop in ME). ``ib_csr`` reads the CSR addressed by ME slot 0 and

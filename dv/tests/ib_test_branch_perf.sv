@@ -10,9 +10,10 @@
 //    mhpmcounter3 programmed with the mispredict event; requirement <= 4 cycles. The random run
 //    must mispredict on 25..75% of its branches (predictor defeated) and the alternating run on
 //    at most 1/8 (pattern learned), or the figure is not valid.
-// The targets are checked in the ftl configuration, where the architecture measures them; in
-// channel the figures are printed (its 64-entry gshare aliases the loop's branches, so the
-// alternating run is not learned and the difference of the two runs mixes kinds of mispredict).
+// The taken-branch and run-difference figures are checked in the ftl configuration; in channel
+// they are printed (its 64-entry gshare aliases the loop's branches, so the alternating run is
+// not learned and the difference of the two runs mixes kinds of mispredict). The per-mispredict
+// figures below need no learned pattern and are checked in both configurations.
 // The measured runs are also taken from the retirement trace (ib_branch_monitor, window from
 // bit_loop_start to bit_loop_stop): their cycles must equal the program's mcycle differences;
 // the mispredicts, counted independently as branches whose successor retires MispredictGap or
@@ -25,11 +26,13 @@
 // retirement to its successor's, less one (the architecture's cost: the target is in F1 the
 // cycle after the branch's EX and in EX four cycles later; the one cycle is the branch's own
 // redirect cycle); the worst over the mispredicts of both measured runs and their mean must each
-// be at most 4 (checked in ftl; printed in channel). The breakdown also prints, per branch,
-// direction, slot and successor offset, the cycles lost to the next conditional branch against
-// the same branch predicted right: a branch in slot 0 whose predicted-right successor shares
-// its pair loses one cycle more there (the pair), which the redirect timing cannot recover.
-// Return-stack restore (checked in ftl, printed in channel): the call loop branches at random
+// be at most 4 (both configurations: every mispredict of both runs is measured on its own, so
+// the unlearned alternating run of channel only adds mispredicts). The breakdown also prints,
+// per branch, direction, slot and successor offset, the cycles lost to the next conditional
+// branch against the same branch predicted right: a branch in slot 0 whose predicted-right
+// successor shares its pair loses one cycle more there (the pair), which the architecture's
+// measure does not count (that successor retires with the branch when predicted right).
+// Return-stack restore (checked in both configurations): the call loop branches at random
 // right before each return of rs_g, and the wrong path behind a mispredict returns and calls again
 // (overwriting the return-stack top entry) before the branch resolves. From the retirement
 // trace of its second run (call_loop_start to call_loop_stop): the mispredicted branches must
@@ -346,16 +349,13 @@ class ib_test_branch_perf extends ib_test_base;
                "mean %.3f", mean
            )
            ));
-      if (ftl) begin
-        check(n > 0, "no mispredict in the measured runs");
-        check(worst <= 4, $sformatf(
-              "the worst single mispredict costs %0d cycles, more than 4", worst));
-        check(mean <= 4.0, $sformatf("mispredicts cost %.3f cycles each (trace), more than 4", mean
-              ));
-      end
+      check(n > 0, "no mispredict in the measured runs");
+      check(worst <= 4, $sformatf("the worst single mispredict costs %0d cycles, more than 4", worst
+            ));
+      check(mean <= 4.0, $sformatf("mispredicts cost %.3f cycles each (trace), more than 4", mean));
       breakdown(ra, rb, cost > 4.0 || worst > 4);
     end
-    check_call_loop(1, ftl);
+    check_call_loop(1, 1'b1);
   endtask
 
 endclass : ib_test_branch_perf
