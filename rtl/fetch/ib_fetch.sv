@@ -243,16 +243,18 @@ module ib_fetch
   logic [1:0] outst_d;
   logic [3:0] reserved_q;  // halfwords of live outstanding segments
   logic [3:0] reserved_d;
+  logic [3:0] res_kept;  // reserved halfwords after this cycle's responses
+  logic [1:0] taken_kept;  // out_taken_q after this cycle's responses
   logic [2:0] buf_gross;  // halfwords extracted this cycle (before the check; assertion only)
   logic [3:0] buf_fill;
   logic [2:0] buf_tgt_cnt;  // taken predictions held by the buffer (assertion only)
   logic [1:0] out_taken_q;  // live outstanding segments that end in a taken prediction
   logic [1:0] out_taken_d;
-  logic       room_q;  // the room check of this cycle's request, made in the last cycle
-  logic       room_d;
-  logic       room_ok;
-  logic       outst_ok;
-  logic       rsp_live;  // response of the request FIFO head
+  logic room_q;  // the room check of this cycle's request, made in the last cycle
+  logic room_d;
+  logic room_ok;
+  logic outst_ok;
+  logic rsp_live;  // response of the request FIFO head
 
   // Room: fill - extracted + reserved + max_len <= 8 + credit, where max_len is the largest
   // segment of a request from f1_pc_q and extracted is this cycle's extraction (before the
@@ -274,24 +276,21 @@ module ib_fetch
   logic [2:0] nx_tgt_cnt;
   logic [2:0] nx_len0;
   logic [2:0] nx_len01;
-  logic       nx_full0;
-  logic       nx_full1;
+  logic nx_full0;
+  logic nx_full1;
   logic [1:0] nx_cand;  // instructions extracted next cycle (thermometer, before the check)
   logic [2:0] nx_gross;
-  logic       nx_room2;  // two queue entries free in the cycle after next
-  logic [2:0] nx_max_len;
-  logic [4:0] nx_need;
-  logic       nx_tgt_ok;
+  logic nx_room2;  // two queue entries free in the cycle after next
+  logic [4:0] nx_base;  // next fill + reserved halfwords of the older segments
+  logic [4:0] nx_limit;  // 8 + next extraction + credit
+  logic [4:0] nx_need[3];  // for no grant, a grant, a double grant of this cycle's request
+  logic [3:0] nx_tgt[3];
+  logic [2:0] room_c;
 
   assign nx_cand[0] = nx_full0 && (nx_room != 2'd0);
   assign nx_cand[1] = nx_cand[0] && nx_full1 && (nx_room == 2'd2);
-  assign nx_gross = nx_cand[1] ? nx_len01 : (nx_cand[0] ? nx_len0 : 3'd0);
-  assign nx_max_len = 3'd4 - {1'b0, f1_pc_d[1:0]};
-  assign nx_need = {1'b0, nx_fill} + {1'b0, reserved_d} + {2'b0, nx_max_len};
-  assign nx_tgt_ok = ({1'b0, nx_tgt_cnt} + {2'b0, out_taken_d}) < 4'(FeTgtEntries);
-  assign room_d     = nx_tgt_ok && (nx_need <= ({1'b0, BufHw} + {2'b0, nx_gross} +
-                                                (nx_room2 ? {2'b0, Credit} : 5'd0)));
-  assign room_ok = restart || boot_now || room_q;
+  assign nx_gross   = nx_cand[1] ? nx_len01 : (nx_cand[0] ? nx_len0 : 3'd0);
+  assign room_ok    = restart || boot_now || room_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -465,34 +464,43 @@ module ib_fetch
     end
   end
 
+  // Reserved halfwords and taken segments of the older requests after this cycle's responses.
   always_comb begin
-    reserved_d = reserved_q;
+    res_kept = reserved_q;
     if (restart) begin
-      reserved_d = 4'd0;
+      res_kept = 4'd0;
     end else if (pop2) begin
-      reserved_d = reserved_q - head_len - second_len;
+      res_kept = reserved_q - head_len - second_len;
     end else if (rsp_live) begin
-      reserved_d = reserved_q - head_len;
-    end
-    if (push2) begin
-      reserved_d = reserved_d + seg_len + seg2_len;
-    end else if (fire) begin
-      reserved_d = reserved_d + seg_len;
+      res_kept = reserved_q - head_len;
     end
   end
 
   always_comb begin
-    out_taken_d = out_taken_q;
+    reserved_d = res_kept;
+    if (push2) begin
+      reserved_d = res_kept + seg_len + seg2_len;
+    end else if (fire) begin
+      reserved_d = res_kept + seg_len;
+    end
+  end
+
+  always_comb begin
+    taken_kept = out_taken_q;
     if (restart) begin
-      out_taken_d = 2'd0;
+      taken_kept = 2'd0;
     end else begin
       if (rsp_live && head.pred_taken) begin
-        out_taken_d = out_taken_d - 2'd1;
+        taken_kept = taken_kept - 2'd1;
       end
       if (pop2 && second.pred_taken) begin
-        out_taken_d = out_taken_d - 2'd1;
+        taken_kept = taken_kept - 2'd1;
       end
     end
+  end
+
+  always_comb begin
+    out_taken_d = taken_kept;
     if (fire && lk_seg.pred_taken) begin
       out_taken_d = out_taken_d + 2'd1;
     end
@@ -500,6 +508,27 @@ module ib_fetch
       out_taken_d = out_taken_d + 2'd1;
     end
   end
+
+  // Room check of the next cycle's request (see room above). The grant of this cycle (fire,
+  // push2) arrives late: the check is formed for each outcome and the grant selects one.
+  function automatic logic [4:0] max_len_of(logic [1:0] hw);
+    return 5'd4 - {3'b0, hw};
+  endfunction
+
+  assign nx_base    = {1'b0, nx_fill} + {1'b0, res_kept};
+  assign nx_limit   = {1'b0, BufHw} + {2'b0, nx_gross} + (nx_room2 ? {2'b0, Credit} : 5'd0);
+  assign nx_need[0] = nx_base + max_len_of(cur_pc[1:0]);
+  assign nx_need[1] = nx_base + {1'b0, seg_len} + max_len_of(lk_next_pc[1:0]);
+  assign nx_need[2] = nx_need[1] + {1'b0, seg2_len};
+  assign nx_tgt[0]  = {1'b0, nx_tgt_cnt} + {2'b0, taken_kept};
+  assign nx_tgt[1]  = nx_tgt[0] + {3'b0, lk_seg.pred_taken};
+  assign nx_tgt[2]  = nx_tgt[1] + {3'b0, lk_seg2.pred_taken};
+
+  for (genvar c = 0; c < 3; c++) begin : g_room_c
+    assign room_c[c] = (nx_tgt[c] < 4'(FeTgtEntries)) && (nx_need[c] <= nx_limit);
+  end
+
+  assign room_d = push2 ? room_c[2] : (fire ? room_c[1] : room_c[0]);
 
   // The second segment's PMP result is computed in F2 (f2_pmp_deny), from its registered block.
   always_ff @(posedge clk_i) begin
