@@ -12,19 +12,28 @@ Failing tests and missed targets
   ITCM's: the I-cache grants a restart two blocks (the last block of a line and the first of
   the next in one read), and its worst single mispredicts are the ITCM's five-cycle taken
   ``bnez`` below (same benchmark, same fetch).
-* The ITCM mispredict figure has little margin (3.992 against 4). Per mispredict, from the
-  retirement trace, every mispredict of the benchmark costs four cycles by the architecture's
-  measure (its successor retires five cycles after it: the redirect cycle and the four of the
-  target from F1 to EX; ``branch_perf``, ftl: worst 4, mean 4.000 over 289 mispredicts). The
-  taken mispredicts of the inner ``bnez`` (10 per run, successor at halfword 1 of its block)
-  lose five cycles to the next branch against the same branch predicted right: analysed, the
-  cause is the pairing, not the halfword. Predicted right, that ``bnez`` sits in slot 0 with
-  its target in slot 1 of the same pair; after the mispredict the target comes five cycles
-  after the branch's retirement, so the stream loses the pair's cycle as well. The four-stage
-  restart (F1, F2, DE, IS) cannot recover it; not fixed.
+* The ITCM mispredict figure has no margin: every mispredict of the benchmark costs exactly
+  four cycles by the architecture's measure (branch retirement to the correct-path successor's
+  retirement, less one: the redirect cycle and the four of the target from F1 to EX), the worst
+  single mispredict included (``branch_perf``, checked in both configurations: ftl worst 4,
+  mean 4.000 over 289 mispredicts; channel worst 4, mean 4.000 over 507). So the measure is met
+  in every case in both configurations. The taken mispredicts of the inner ``bnez`` (successor
+  at halfword 1 of its block) lose five cycles to the next branch against the same branch
+  predicted right (channel: 232 such mispredicts): predicted right, that ``bnez`` sits in slot 0
+  with its target in slot 1 of the same pair, so the target retires with the branch; after the
+  mispredict it retires five cycles after the branch, the measure's four plus the pair's
+  cycle, which the measure does not count. The four-stage restart (F1, F2, DE, IS) cannot
+  recover that cycle; not changed.
 * The per-mispredict figure of ``branch_perf`` (successor's retirement after the branch's, less
   the redirect cycle) sees only the successor's delay, not a lag of the instructions behind it;
   the breakdown's cycles lost to the next branch show those cases; it is printed, not checked.
+* ``branch_perf`` in channel checks the per-mispredict figures from the retirement trace (worst
+  and mean, every mispredict of both measured runs measured on its own, so no learned pattern
+  is needed) and the return-stack call loop (30 of 1,024 returns mispredicted behind 347
+  mispredicted branches, bound one in eight); the run-difference figure and the taken-branch
+  bubbles are printed only there: the 64-entry gshare does not learn the benchmark's reference
+  pattern (the alternating run mispredicts 228 times against the random run's 279), so the
+  difference of the two runs is not a mispredict cost. The benchmark was not resized for channel.
 * ``trace_filter:trace_mix`` fails in both configurations: its first trace window ends at
   expected event 658, before the program's end (``make test-top-ftl-trace_filter-trace_mix``);
   the filter model of the testbench and the trace unit disagree on the window, not analysed
@@ -38,12 +47,6 @@ Failing tests and missed targets
   reset comes through the lockstep delay line, whose state before the first edge is not reset,
   and the trace unit was added after the lockstep unit. A power-up reset weakness of the
   checker complex in lock mode; not fixed. Listed in ``TB_KNOWN_FAIL``.
-* ``branch_perf`` in channel prints its figures without checking them: the 64-entry gshare does
-  not learn the benchmark's reference pattern, so the run-difference figure is not measurable
-  there. The per-mispredict cost from the retirement trace and the return-stack call loop need
-  no learned pattern, but are checked in ftl only: the channel build of this source was not
-  run, so their channel figures are not known (with its 8-entry BTB, returns and calls of the
-  call loop may also miss in the BTB).
 * Core clock with the unit hierarchy kept (``make synth-hier``, ftl, before placement): missed,
   worst setup slack -276.1 ps at the slow corner (380.4 MHz), 2868 failing endpoints
   (:doc:`implementation`), after the redirect rework (raw redirect valids, one copy per
@@ -119,12 +122,26 @@ Core and fetch
 * Return stack: a restore sets the pointer and the top entry from the checkpoint; entries below
   the top that a longer wrong path overwrote (two or more returns followed by calls before the
   redirect) are not restored. Measured: ``branch_perf``'s call loop, 0 of 1024 returns
-  mispredicted behind 256 mispredicted branches (ftl); ``prog:trap_ras`` passes (fewer than
-  one mispredict per iteration).
+  mispredicted behind 256 mispredicted branches (ftl), 30 of 1024 behind 347 (channel, two
+  entries); ``prog:trap_ras`` passes (fewer than one mispredict per iteration).
 * Faults that the top-level tests missed in an earlier planted-fault run on an older source
   (not rerun; not part of the table of :doc:`mutants`): reserved SYSTEM encodings decoded as
   legal (no test executes them); predictor training and history faults that only cost cycles.
 * ``mcycle`` and the event counters do not count while WFI gates the core clock.
+* A device access, AMO, SC or cache-block operation that PMP or a trigger stops completes in its
+  second ME cycle (the registered fault flag that keeps the PMP check out of the ME stall), one
+  cycle later than an unregistered decision would.
+* The LR/SC reservation sees a D-cache eviction one cycle after the D-cache makes it (the pulse
+  is registered in the LSU): an eviction in the cycle before an LR enters ME invalidates that
+  LR's reservation (an SC that could have succeeded fails); an SC that starts in the cycle of
+  its line's eviction is failed by the D-cache's own lookup (the line is gone and nothing
+  younger refills it while the SC holds ME). That argument is reasoned from the D-cache's
+  lookup and the LSU's port rules; no test aims an eviction at the cycle of an SC's start
+  (``dc_resv`` and ``lr_sc_dma`` pass in both configurations).
+* The fetch room check of the next cycle counts, for the queue's two-entry credit, the
+  instructions that would be extracted before the consistency check; before a repair that is
+  more than are extracted, so the request of the cycle before a repair can be held back where
+  the check on the cycle's own state would have let it go (the repair drops it anyway).
 
 Caches and AXI masters
 
@@ -291,8 +308,11 @@ TCMs, PMP, interrupts, fault collector
   scrubber waiting without bound) is argued from the old RTL, not shown by a run.
 * Modules past the guideline of about 600 lines of logic (lines that are neither blank nor
   comments): ``ib_complex`` (1102, mostly instance wiring), ``ib_dcache`` (910, mostly the wiring
-  of its submodules), ``ib_icache`` (748), ``ib_core`` (718), ``ib_dcache_ctrl`` (703) and
-  ``ib_tcm_ctrl`` (633).
+  of its submodules), ``ib_icache`` (748), ``ib_dcache_ctrl`` (703) and ``ib_tcm_ctrl`` (633).
+  ``ib_core`` is split along its function: its WB side (commit, CSR file, abstract-command
+  engine) is ``ib_core_wb``; ``ib_core`` has 620 lines of logic with its assertions (597
+  without), mostly ports and instance wiring. ``ib_commit`` (511), ``ib_fetch`` (523), ``ib_lsu`` (571) and
+  ``ib_csr`` (559) are within the guideline (counted the same way, assertions included).
 
 Split-lock
 

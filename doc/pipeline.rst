@@ -50,7 +50,10 @@ Structure
 module               function
 ===================  ==========================================================================
 ``ib_core``          instantiates ``ib_fetch``, ``ib_idu``, ``ib_ex_stage``, ``ib_lsu``,
-                     ``ib_me_stage``, ``ib_commit``, ``ib_csr``; redirect wiring, perf events
+                     ``ib_me_stage``, ``ib_core_wb``, debug mode, triggers, WFI; redirect
+                     wiring, perf events
+``ib_core_wb``       the WB side: instantiates ``ib_commit``, ``ib_csr`` and ``ib_dbg_abs``,
+                     which exchange the CSR access, trap and interrupt signals among themselves
 ``ib_ex_stage``      EX register, forwarding, operand selection, ALUs, branch units, multiplier
                      stage 1, divider control, EX redirect and branch-predictor update
                      registers, the ME register and the multiply result register for WB

@@ -15,4 +15,5 @@ rtl/core/ib_ex_stage.sv
 rtl/core/ib_me_stage.sv
 rtl/core/ib_wfi.sv
 rtl/core/ib_commit.sv
+rtl/core/ib_core_wb.sv
 rtl/core/ib_core.sv

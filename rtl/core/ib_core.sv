@@ -1,9 +1,9 @@
 // ib_core: the Ibadan-CPU pipeline (F1, F2, DE, IS, EX, ME, WB; two slots).
 // Function: instantiates fetch (ib_fetch), decode and issue (ib_idu), the EX stage
-//   (ib_ex_stage: ALUs, branch units, multiplier, divider), the load-store unit (ib_lsu), the
-//   ME and WB stage registers (ib_me_stage), commit (ib_commit) and the CSR file (ib_csr), and
-//   wires the redirects (commit > EX > DE), the branch-predictor update, the flushes and the
-//   performance events.
+//   (ib_ex_stage: ALUs, branch units, multiplier, divider, ME register), the load-store unit
+//   (ib_lsu), the ME view and WB register (ib_me_stage), the WB side (ib_core_wb: commit, CSR
+//   file, abstract commands), debug mode, triggers and WFI, and wires the redirects (commit >
+//   EX > DE), the branch-predictor update, the flushes and the performance events.
 // Latency: see the pipeline chapter of the specification; redirects are registered by their
 //   producers and asserted for one cycle.
 // Handshakes: memory ports valid/gnt (fetch, TCM, D-cache, drain) and valid/ready (device) as in
@@ -527,53 +527,28 @@ module ib_core
   // ---------------------------------------------------------------------------------------------
   // Commit and CSR file
   // ---------------------------------------------------------------------------------------------
-  ib_priv_e          priv;
-  logic              tw;
-  logic       [31:0] mtvec;
-  logic       [31:0] mepc;
-  logic       [31:0] mnepc;
-  logic              intr_valid;
-  logic       [ 7:0] intr_code;
-  logic       [ 4:0] intr_cause;
-  logic       [ 6:0] intr_ext_id;
-  logic              nmi_req;
-  logic              fence_i_commit;
-  logic              csr_valid;
-  logic       [11:0] csr_addr;
-  ib_csr_op_e        csr_op;
-  logic              csr_write;
-  logic       [31:0] csr_src;
-  logic              csr_commit;
-  logic       [31:0] csr_rdata;
-  logic              csr_illegal;
-  logic              csr_flush;
-  logic              trap_valid;
-  logic       [31:0] trap_cause;
-  logic       [31:0] trap_epc;
-  logic       [31:0] trap_tval;
-  logic              nmi_valid;
-  logic       [31:0] nmi_epc;
-  logic              mret;
-  logic              mnret;
-  logic       [ 1:0] instret;
-  logic              perf_intr;
-  logic              perf_exc;
-  ib_perf_t          perf;
-  logic              wfi_commit;
-  logic              wfi_wake;
+  ib_priv_e priv;
+  logic     intr_valid;
+  logic     nmi_req;
+  logic     perf_intr;
+  logic     perf_exc;
+  ib_perf_t perf;
+  logic     wfi_commit;
+  logic     wfi_wake;
 
   // Abstract-command engine: sequence instructions leaving WB and its debug-only CSRs
-  logic              abs_wb;
-  logic              abs_exc;
-  logic              abs_csr_hit;
-  logic       [31:0] abs_csr_rdata;
 
-  ib_commit #(
+  ib_core_wb #(
       .Cfg(Cfg)
-  ) u_commit (
+  ) u_wb (
       .clk_i                  (clk_i),
       .rst_ni                 (rst_ni),
       .boot_addr_i            (boot_addr_i),
+      .hart_id_i              (hart_id_i),
+      .mtime_i                (mtime_i),
+      .irq_i                  (irq_i),
+      .cache_sts_i            (cache_sts_i),
+      .dbg_abs_cmd_i          (dbg_abs_cmd_i),
       .wb_v_i                 (wb_v),
       .wb_i                   (wb_q),
       .wb_mul_i               (wb_mul),
@@ -592,55 +567,39 @@ module ib_core
       .lsu_wb_mem_be_i        (lsu_wb_mem_be),
       .lsu_wb_mem_wdata_i     (lsu_wb_mem_wdata),
       .lsu_wb_mem_rdata_i     (lsu_wb_mem_rdata),
-      .priv_i                 (priv),
-      .tw_i                   (tw),
-      .mtvec_i                (mtvec),
-      .mepc_i                 (mepc),
-      .mnepc_i                (mnepc),
-      .intr_valid_i           (intr_valid),
-      .intr_code_i            (intr_code),
-      .intr_cause_i           (intr_cause),
-      .intr_ext_id_i          (intr_ext_id),
-      .nmi_req_i              (nmi_req),
-      .csr_valid_o            (csr_valid),
-      .csr_addr_o             (csr_addr),
-      .csr_op_o               (csr_op),
-      .csr_write_o            (csr_write),
-      .csr_src_o              (csr_src),
-      .csr_commit_o           (csr_commit),
-      .csr_rdata_i            (csr_rdata),
-      .csr_illegal_i          (csr_illegal),
-      .csr_flush_i            (csr_flush),
-      .trap_valid_o           (trap_valid),
-      .trap_cause_o           (trap_cause),
-      .trap_epc_o             (trap_epc),
-      .trap_tval_o            (trap_tval),
-      .nmi_valid_o            (nmi_valid),
-      .nmi_epc_o              (nmi_epc),
-      .mret_o                 (mret),
-      .mnret_o                (mnret),
-      .instret_o              (instret),
+      .lsu_wb_bus_err_i       (lsu_wb_bus_err),
+      .sb_empty_i             (lsu_sb_empty),
+      .csr_rd_valid_i         (csr_rd_valid),
+      .csr_rd_addr_i          (me_q[0].uop.csr_addr),
+      .csr_rd_write_i         (ib_csr_writes(me_q[0].uop.csr_op, me_q[0].uop.rs1)),
+      .perf_i                 (perf),
+      .perf_intr_o            (perf_intr),
+      .perf_exc_o             (perf_exc),
       .rf_we_o                (rf_we),
       .rf_waddr_o             (rf_waddr),
       .rf_wdata_o             (rf_wdata),
       .commit_redirect_valid_o(commit_redirect_valid),
       .commit_redirect_o      (commit_redirect),
       .commit_redirect_dst_o  (commit_redirect_dst),
+      .commit_ckpt_valid_o    (commit_ckpt_valid),
+      .commit_ckpt_o          (commit_ckpt),
       .retire_o               (retire_o),
       .irq_ack_o              (irq_ack_o),
       .irq_ack_id_o           (irq_ack_id_o),
       .irq_ack_cause_o        (irq_ack_cause_o),
       .nmi_ack_o              (nmi_ack_o),
-      .mret_done_o            (mret_o),
-      .fence_i_o              (fence_i_commit),
-      .redirect_ckpt_valid_o  (commit_ckpt_valid),
-      .redirect_ckpt_o        (commit_ckpt),
-      .perf_intr_o            (perf_intr),
-      .perf_exc_o             (perf_exc),
-      .wfi_o                  (wfi_commit),
+      .mret_o                 (mret_o),
       .exc_ack_o              (exc_ack_o),
-      .menvcfg_cbie_i         (menvcfg_cbie),
-      .menvcfg_cbcfe_i        (menvcfg_cbcfe),
+      .priv_o                 (priv),
+      .data_priv_o            (data_priv),
+      .pmp_entry_o            (pmp_entry),
+      .menvcfg_cbie_o         (menvcfg_cbie),
+      .menvcfg_cbcfe_o        (menvcfg_cbcfe),
+      .cache_ctl_o            (cache_ctl_o),
+      .wfi_commit_o           (wfi_commit),
+      .wfi_wake_o             (wfi_wake),
+      .intr_valid_o           (intr_valid),
+      .nmi_req_o              (nmi_req),
       .dbg_halt_req_i         (dbg_halt_req),
       .dbg_halt_cause_i       (dbg_halt_cause),
       .dbg_resume_i           (dbg_resume),
@@ -648,68 +607,18 @@ module ib_core
       .dbg_step_i             (dbg_step),
       .dbg_intr_mask_i        (dbg_intr_mask),
       .dbg_ebreak_en_i        (dbg_ebreak_en),
+      .dbg_halted_i           (dbg_halted),
+      .dbg_count_stop_i       (dbg_count_stop),
       .dbg_enter_o            (dbg_enter),
       .dbg_enter_cause_o      (dbg_enter_cause),
       .dbg_enter_pc_o         (dbg_enter_pc),
-      .dbg_mode_i             (dbg_halted),
-      .dbg_abs_wb_o           (abs_wb),
-      .dbg_abs_exc_o          (abs_exc),
-      .dbg_trig_fire_o        (dbg_trig_fire_o)
+      .dbg_trig_fire_o        (dbg_trig_fire_o),
+      .dbg_abs_rsp_o          (dbg_abs_rsp_o),
+      .abs_insn_valid_o       (abs_insn_valid),
+      .abs_insn_o             (abs_insn),
+      .abs_insn_take_i        (dbg_halted && idu_take[0])
   );
 
-  ib_csr #(
-      .Cfg(Cfg)
-  ) u_csr (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .hart_id_i    (hart_id_i),
-      .mtime_i      (mtime_i),
-      .irq_i        (irq_i),
-      .rd_valid_i   (csr_rd_valid),
-      .rd_addr_i    (me_q[0].uop.csr_addr),
-      .rd_write_i   (ib_csr_writes(me_q[0].uop.csr_op, me_q[0].uop.rs1)),
-      .csr_valid_i  (csr_valid),
-      .csr_addr_i   (csr_addr),
-      .csr_op_i     (csr_op),
-      .csr_write_i  (csr_write),
-      .csr_src_i    (csr_src),
-      .csr_commit_i (csr_commit),
-      .csr_rdata_o  (csr_rdata),
-      .csr_illegal_o(csr_illegal),
-      .csr_flush_o  (csr_flush),
-      .trap_valid_i (trap_valid),
-      .trap_cause_i (trap_cause),
-      .trap_epc_i   (trap_epc),
-      .trap_tval_i  (trap_tval),
-      .nmi_valid_i  (nmi_valid),
-      .nmi_epc_i    (nmi_epc),
-      .mret_i       (mret),
-      .mnret_i      (mnret),
-      .instret_i    (instret),
-      .perf_i       (perf),
-      .priv_o       (priv),
-      .tw_o         (tw),
-      .mtvec_o      (mtvec),
-      .mepc_o       (mepc),
-      .mnepc_o      (mnepc),
-      .intr_valid_o (intr_valid),
-      .intr_code_o  (intr_code),
-      .intr_cause_o (intr_cause),
-      .intr_ext_id_o(intr_ext_id),
-      .nmi_req_o    (nmi_req),
-      .fence_i_i    (fence_i_commit),
-      .cache_ctl_o  (cache_ctl_o),
-      .cache_sts_i  (cache_sts_i),
-      .wfi_wake_o   (wfi_wake),
-      .pmp_entry_o  (pmp_entry),
-      .data_priv_o  (data_priv),
-      .cbie_o       (menvcfg_cbie),
-      .cbcfe_o      (menvcfg_cbcfe),
-      .count_stop_i (dbg_count_stop),
-      .dbg_mode_i   (dbg_halted),
-      .dbg_hit_i    (abs_csr_hit),
-      .dbg_rdata_i  (abs_csr_rdata)
-  );
 
   assign lsu_priv_user = (priv == PRIV_U);
 
@@ -745,29 +654,6 @@ module ib_core
 
   // Abstract commands: instruction sequences fed to the decoder while halted. A debug-only CSR
   // is written by a committed csrrw (the only form the sequences use to write them).
-  ib_dbg_abs #(
-      .Cfg(Cfg)
-  ) u_dbg_abs (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .cmd_i        (dbg_abs_cmd_i),
-      .rsp_o        (dbg_abs_rsp_o),
-      .halted_i     (dbg_halted),
-      .dpc_i        (dbg_dpc),
-      .insn_valid_o (abs_insn_valid),
-      .insn_o       (abs_insn),
-      .insn_take_i  (dbg_halted && idu_take[0]),
-      .wb_valid_i   (abs_wb),
-      .wb_exc_i     (abs_exc),
-      .wb_bus_err_i (lsu_wb_valid && lsu_wb_exc && lsu_wb_bus_err),
-      .csr_rd_addr_i(me_q[0].uop.csr_addr),
-      .csr_rd_hit_o (abs_csr_hit),
-      .csr_rd_data_o(abs_csr_rdata),
-      .csr_we_i     (csr_commit && csr_write && !csr_illegal && (csr_op == CSR_OP_RW)),
-      .csr_wr_addr_i(csr_addr),
-      .csr_wr_data_i(csr_src),
-      .sb_empty_i   (lsu_sb_empty)
-  );
 
   // Triggers: execute check on the PCs in DE, load/store check on the memory uop in EX (the slot
   // with FU_LSU; lsu_ex_valid qualifies it: another uop there is not a memory operation).
