@@ -141,8 +141,40 @@ slack per path group (``core_clk``: register or macro to register or macro; ``in
 input port; ``x2out``: to an output port); the ten worst setup paths of each group at WC and the
 ten worst hold paths at BC in full; every failing endpoint.
 
-Measured by make synth-hier (ftl, unit hierarchy kept)
-------------------------------------------------------
+Timing changes after the last measured runs
+-------------------------------------------
+
+The source was changed against the failing paths of the ftl run below; ``make synth-hier`` on
+ftl was started on it (with every change but the split of ``ib_core``) and stopped unfinished
+(Yosys' per-module mapping had reached 20 of about 130 modules after 56 minutes on the loaded
+machine), and ``make synth`` (flat) was started on the same source (see *What was run and what
+was not*). So the changes are not measured yet; what each is for:
+
+* D-cache eviction into the interrupt decision (2585 endpoints, -276.1 ps): the LSU registers
+  the eviction pulse before the reservation checks (``ib_lsu_resv``), and the D-cache
+  sequencer's no-interrupt flag counts an SC's start whether or not it passes the check
+  (:doc:`lsu`, *D-cache evictions*). No path from the D-cache lookup reaches the SC request,
+  the no-interrupt flag or commit.
+* Fetch restart into the ITCM arbitration and the return stack (242 endpoints, -214.3 ps): the
+  room check of the request is made a cycle ahead on the next-cycle state and registered, so
+  the request valid is a few gates from registers (``fetch_enable_i``, the redirect valids,
+  ``room_q``); the check is formed per grant outcome and the grant selects it. The return
+  stack applies the push or pop of a grant in the next cycle from a pending register
+  (:doc:`fetch`). The write-data multiplexer and encoder of the ITCM are the TCM's side.
+* PMP into the ME stall and the D-cache lookup enable (39 endpoints, -19.9 ps): a device
+  access, AMO, SC or cache-block operation that PMP or a trigger stops completes from a
+  registered flag in its second ME cycle, so the PMP permission is not in front of the ME
+  stall (:doc:`lsu`). The D-cache read of EX stays tied to the EX advance.
+* Debug halted flag into fetch's ``reserved_q`` (2 endpoints, -3.4 ps): the path ran through the
+  request valid and the grant; the request valid no longer waits for the room check.
+* EX to ME boundary (layout, -476.7 ps after global routing of ``ib_ex_stage``): the ME
+  register and the multiplier's WB register are in ``ib_ex_stage`` (:doc:`pipeline`), so its
+  outputs towards ME are registers.
+* ``ib_core``'s WB side (``ib_commit``, ``ib_csr``, ``ib_dbg_abs``) is the new ``ib_core_wb``
+  (wiring only; not in the synthesized source).
+
+Measured by make synth-hier (ftl, unit hierarchy kept), before the timing changes
+---------------------------------------------------------------------------------
 
 One run of ``make synth-hier`` on ftl with the redirect structure of the pipeline chapter
 (*Redirect distribution*): the raw registered valids of commit, EX, decode and repair, one
@@ -247,21 +279,102 @@ wire delay and clock skew; an earlier run of a source without the double-width f
 debug abstract commands and triggers measured -2.3 ps on the realignment buffer's path to the
 same macros.
 
+Measured by make synth-hier IB_CFG=channel
+------------------------------------------
+
+One run of ``make synth-hier IB_CFG=channel`` on the source before the timing changes of the
+ftl sections above (registered eviction, registered room check, pending return-stack
+operation, ME register in the EX stage, split of ``ib_core``): the source of the -276.1 ps ftl
+run with the room-check change that run's section describes (the extraction counted without
+the flush). Report: ``build/syn/reports/asap7/ib_top_channel/hier/ib_timing_1_synth.rpt``.
+Yosys took about 70 minutes on the loaded machine.
+
+======  ======  ===========  ============  ================
+corner  check   worst (ps)   TNS (ps)      failing endpoints
+======  ======  ===========  ============  ================
+WC      setup   -316.6       -106,525.5    976
+WC      hold    +67.2        0             0
+BC      setup   +996.7       0             0
+BC      hold    +30.8        0             0
+======  ======  ===========  ============  ================
+
+Size: 284,404 standard cells (36,966 um2) and 41 macros (16,152 um2). Worst setup slack at WC per
+path group: ``core_clk`` -316.6 ps (shortest period 2669.6 ps, 374.6 MHz), ``in2x`` +1109.8 ps,
+``x2out`` +1317.9 ps. Every failing endpoint starts at the D-cache arrays' read index
+(``u_dcache.u_arrays.rd_index_q``): the eviction chain of the ftl run (pseudo-LRU and tag read
+-> victim -> ``dc_evict_addr`` -> the LSU's reservation compare -> the sequencer's request and
+no-interrupt flag -> the interrupt decision of ``ib_commit``; the lookup's output reaches the LSU
+at 971 ps, the commit decision at 1611 ps) into the counters (512 ``hpm_q``, 64 ``minstret_q``,
+64 ``mcycle_q``), the EX register (60, through the flush of the interrupt) and the CSR read
+register (32). No fetch path fails in channel (the room check without the flush, its ITCM is
+one bank pair of 64 x 28 macros); the ten worst paths:
+
+=========  ==================================================================
+slack      endpoint
+=========  ==================================================================
+-316.6     ``u_core.u_csr.u_counters.minstret_q[62]``
+-280.6     ``u_core.u_csr.csr_rdata_o[5]``
+-276.5     ``u_core.u_csr.csr_rdata_o[22]``
+-276.4     ``u_core.u_csr.csr_rdata_o[15]``
+-274.0     ``u_core.u_csr.u_counters.minstret_q[60]``
+-264.3     ``u_core.u_csr.csr_rdata_o[19]``
+-259.1     ``u_core.u_csr.u_counters.minstret_q[61]``
+-256.4     ``u_core.u_csr.csr_rdata_o[9]``
+-250.7     ``u_core.u_csr.csr_rdata_o[8]``
+-249.9     ``u_core.u_csr.u_counters.minstret_q[63]``
+=========  ==================================================================
+
+Cells per unit (channel, this run; standard cells of the unit and everything below it, from the
+design hierarchy of ``synth_stat.txt``; the flow keeps a module as a unit only above its size
+threshold, so ``ib_dcache`` and ``ib_fault`` appear as their parts):
+
+==================================  =========  ====================================================
+unit                                cells      parts
+==================================  =========  ====================================================
+``ib_core``                         117,371    ``ib_fetch`` 36,690, ``ib_ex_stage`` 23,344,
+                                               ``ib_idu`` 20,291, ``ib_csr`` 11,077, ``ib_lsu``
+                                               7,174, trigger compares 6,996, ``ib_me_stage``
+                                               4,770, ``ib_commit`` 4,667, glue 2,362
+``ib_icache``                       47,331     tag arrays as flops 29,804 (two ways, two
+                                               copies), line-fill buffer 9,694
+D-cache (``ib_dcache``'s parts)     36,034     arrays 17,671, controller and lookup 5,963, AXI
+                                               data master 4,500, MSHR 4,233, write-back buffer
+                                               1,989, maintenance engine 1,678; its own glue is
+                                               in ``ib_complex``
+``ib_trace``                        23,868
+fault collector (parts)             22,640     log 20,190, registers 2,450
+``ib_tcm_ctrl`` DTCM / ITCM         7,663 /
+                                    7,643
+``ib_axi_slave``                    5,044
+``ib_axi_imaster``                  3,443
+``ib_tcm_regs``                     2,684
+``ib_irq_ctrl``                     1,700
+``ib_mtimer``                       1,237
+``ib_fault_wdt`` (shell)            1,167
+``ib_dbg_abs_regs``                 955
+``ib_dev_bridge``                   844
+``ib_complex`` glue                 3,956      with the D-cache's and fault collector's tops
+==================================  =========  ====================================================
+
 What was run and what was not
 -----------------------------
 
-Run: ``make synth-hier`` on ftl on the reworked source (the first section above), to the end;
-the constraint check of ``syn/timing.tcl`` passed (every port has a delay, every register a
-clock, no unconstrained endpoint). ``make synth`` (flat) ran on the source before the rework
-only. The later room-check change of fetch and the split of ``ib_top`` into shell and complex
-are not synthesized.
+Run to the end: ``make synth-hier IB_CFG=channel`` on the source before the timing changes
+(its section above; the constraint check of ``syn/timing.tcl`` passed). Earlier: ``make
+synth-hier`` on ftl on the source before the timing changes and before the room-check change
+(-276.1 ps), ``make synth`` on ftl on the source before the redirect rework (+9.3 ps).
 
-Not finished: ``make synth-hier IB_CFG=channel`` on the same source as the ftl run (started,
-its synthesis did not end in the time given to this work): there is no channel timing figure
-and no channel cell count per unit of this source.
+Started and not finished: ``make synth-hier`` on ftl on the source with the timing changes
+(stopped in Yosys' mapping, see *Timing changes after the last measured runs*): there is no
+hierarchical ftl figure of that source. ``make synth`` on ftl on the same source: see below.
 
-Not run: ``make synth`` on the reworked source; no timing of the asynchronous reset pins
-(recovery and removal) before placement. Timing at 425 MHz is not signed off.
+Not run: ``make synth-hier`` and ``make synth`` with ``IB_CFG=channel`` on the source with the
+timing changes, and anything on the source after the split of ``ib_core`` (``ib_core_wb``,
+wiring only); no timing of the asynchronous reset pins (recovery and removal) before
+placement. The paths of the CSR writes that no longer refetch (a term from WB registers into the
+commit redirect's refetch decision, one from the IS and EX registers into issue) are in the
+synthesized source of the channel run and in none of its failing endpoints; they are not
+measured in ftl. Timing at 425 MHz is not signed off.
 
 Layout of channel, unit by unit
 -------------------------------

@@ -47,22 +47,24 @@ Failing tests and missed targets
   reset comes through the lockstep delay line, whose state before the first edge is not reset,
   and the trace unit was added after the lockstep unit. A power-up reset weakness of the
   checker complex in lock mode; not fixed. Listed in ``TB_KNOWN_FAIL``.
-* Core clock with the unit hierarchy kept (``make synth-hier``, ftl, before placement): missed,
-  worst setup slack -276.1 ps at the slow corner (380.4 MHz), 2868 failing endpoints
-  (:doc:`implementation`), after the redirect rework (raw redirect valids, one copy per
-  destination, decoded in parallel in fetch), which removed the redirect chain into the
-  I-cache addresses (-586.4 ps before). Remaining: 2585 endpoints on the D-cache eviction
-  address (combinational from the lookup) into the LSU's reservation compare, the D-cache
-  sequencer's request and no-interrupt flag and the interrupt decision of commit (-276.1 ps);
-  242 from fetch's copy of the commit redirect through the request valid and the ITCM bank
-  arbitration into the ITCM macros' write data, and into the return-stack restore (-214.3 ps);
-  39 from the PMP entries through the ME stall and the EX advance into the D-cache lookup
-  enable (-19.9 ps); 2 from the debug halted flag into fetch (-3.4 ps). One run of the reworked
-  source (earlier attempts: -931.2, -504.7 and -586.4 ps); the best figure is this one. The
-  flat synthesis (``make synth``, +9.3 ps) was not run again on the reworked source, and the
-  channel configuration (``make synth-hier IB_CFG=channel``) was started but not finished, so
-  channel has no timing figure and no cells per unit yet. No layout has been run (``make pnr``
-  is written, not run).
+* Core clock at 425 MHz before placement: missed in the last measured runs, after two attempts
+  at the clock; the fixes of the second attempt are not measured. Best figures: ``make
+  synth-hier`` (ftl) -276.1 ps at the slow corner (380.4 MHz, 2868 failing endpoints) on the
+  source before the second attempt; ``make synth-hier IB_CFG=channel`` -316.6 ps (374.6 MHz,
+  976 failing endpoints, all on the D-cache eviction chain) on the same source with the
+  room-check change; ``make synth`` (ftl, flat) +9.3 ps on an older source (:doc:`implementation`).
+  Paths remaining in those runs: the D-cache eviction address into the LSU's reservation
+  compare, the sequencer's no-interrupt flag and the interrupt decision of commit (-276.1 ps
+  ftl, -316.6 ps channel); fetch's commit-redirect copy through the request valid and the ITCM
+  bank arbitration into the ITCM write data and into the return-stack restore (-214.3 ps, ftl
+  only); the PMP entries through the ME stall into the D-cache lookup enable (-19.9 ps); the
+  debug halted flag into fetch (-3.4 ps). The second attempt registers the eviction in the LSU,
+  makes the fetch request valid from a registered room check, delays the return stack's
+  speculative update by a cycle, completes PMP-stopped sequenced accesses from a registered
+  flag and moves the ME register into the EX stage; ``make synth-hier`` of that source was
+  stopped unfinished (Yosys' mapping on the loaded machine) and ``make synth`` of it is
+  reported in :doc:`implementation`. The ITCM's write-data multiplexer and encoder behind the
+  fetch grant are the TCM's part. No layout of the core units has been run.
 
 * Mutants stage (``make mutants``, :doc:`mutants`): of the 30 faults (27 drawn on one commit, three
   drawn again after a merge changed their lines), 25 are killed on the landed source, 1 is
@@ -227,9 +229,10 @@ Debug
 * The D-cache checker of the testbench queues every AXI device write, an abstract command's
   too: a program AXI device store after one would be compared with the debugger's write (no
   test makes one).
-* ``make synth`` and ``make synth-hier`` were not run after CSR writes stopped refetching: the
-  change adds a term from WB registers to the commit redirect's refetch decision and one from
-  IS and EX registers to the issue decision; their timing is not measured.
+* The terms that CSR writes without refetch added (WB registers into the commit redirect's
+  refetch decision, IS and EX registers into the issue decision) are in the source of the
+  channel ``make synth-hier`` run and in none of its failing endpoints; in ftl they are not
+  measured (the ftl run of that source did not finish).
 * Abstract commands other than GPR accesses take two cycles more than before CSR writes stopped
   refetching (``dbg_abs_lat``, ftl and channel: CSR 14, TCM read 16, TCM write 17, peripheral
   read 19 cycles): the issue stage

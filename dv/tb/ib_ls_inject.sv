@@ -133,9 +133,9 @@ module ib_ls_inject #(
   localparam string TargetNames[Targets] = '{
       "u_core.u_fetch.f1_pc_q",
       "u_core.u_idu.u_issue.u_regfile.regs_q",
-      "u_core.u_commit.arch_pc_q",
-      "u_core.u_csr.mepc_q",
-      "u_core.u_csr.mscratch_q",
+      "u_core.u_wb.u_commit.arch_pc_q",
+      "u_core.u_wb.u_csr.mepc_q",
+      "u_core.u_wb.u_csr.mscratch_q",
       "u_core.u_lsu.me_q",
       "u_core.u_idu.u_issue.is_uop_q",
       "u_core.wb_q",
@@ -166,9 +166,9 @@ module ib_ls_inject #(
     case (ls.inj_target) \
       0:  `LS_FLIP(c.u_core.u_fetch.f1_pc_q) \
       1:  `LS_FLIP(c.u_core.u_idu.u_issue.u_regfile.regs_q) \
-      2:  `LS_FLIP(c.u_core.u_commit.arch_pc_q) \
-      3:  `LS_FLIP(c.u_core.u_csr.mepc_q) \
-      4:  `LS_FLIP(c.u_core.u_csr.mscratch_q) \
+      2:  `LS_FLIP(c.u_core.u_wb.u_commit.arch_pc_q) \
+      3:  `LS_FLIP(c.u_core.u_wb.u_csr.mepc_q) \
+      4:  `LS_FLIP(c.u_core.u_wb.u_csr.mscratch_q) \
       5:  `LS_FLIP(c.u_core.u_lsu.me_q) \
       6:  `LS_FLIP(c.u_core.u_idu.u_issue.is_uop_q) \
       7:  `LS_FLIP(c.u_core.wb_q) \

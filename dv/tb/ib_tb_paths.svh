@@ -145,7 +145,7 @@
 // uops there and the trigger registers.
 `define IB_TB_DBG_CAUSE `IB_TB_CPLX.dbg_sts.cause
 `define IB_TB_DBG_ABS_REGS `IB_TB_CPLX.u_dbg_regs.u_abs_regs
-`define IB_TB_DBG_COMMIT `IB_TB_CORE.u_commit
+`define IB_TB_DBG_COMMIT `IB_TB_CORE.u_wb.u_commit
 `define IB_TB_DBG_TRIG_STOP(s) \
   ((s) == 0 ? (`IB_TB_DBG_COMMIT.exc0 || `IB_TB_DBG_COMMIT.trig_halt0) \
             : (`IB_TB_DBG_COMMIT.trap1 || `IB_TB_DBG_COMMIT.trig_halt1))
