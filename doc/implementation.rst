@@ -146,9 +146,9 @@ Timing changes after the last measured runs
 
 The source was changed against the failing paths of the ftl run below; ``make synth-hier`` on
 ftl was started on it (with every change but the split of ``ib_core``) and stopped unfinished
-(Yosys' per-module mapping had reached 20 of about 130 modules after 56 minutes on the loaded
-machine), and ``make synth`` (flat) was started on the same source (see *What was run and what
-was not*). So the changes are not measured yet; what each is for:
+(Yosys' per-module mapping had reached 20 of about 130 modules after an hour on the loaded
+machine), and ``make synth`` (flat) on the same source had not finished either (see *What was
+run and what was not*). So the changes are not measured yet; what each is for:
 
 * D-cache eviction into the interrupt decision (2585 endpoints, -276.1 ps): the LSU registers
   the eviction pulse before the reservation checks (``ib_lsu_resv``), and the D-cache
@@ -366,7 +366,9 @@ synth-hier`` on ftl on the source before the timing changes and before the room-
 
 Started and not finished: ``make synth-hier`` on ftl on the source with the timing changes
 (stopped in Yosys' mapping, see *Timing changes after the last measured runs*): there is no
-hierarchical ftl figure of that source. ``make synth`` on ftl on the same source: see below.
+hierarchical ftl figure of that source. ``make synth`` on ftl on the same source: started at the
+same time, still in ABC's mapping of the flat netlist (over an hour on the loaded machine) when
+this chapter was written; no figure.
 
 Not run: ``make synth-hier`` and ``make synth`` with ``IB_CFG=channel`` on the source with the
 timing changes, and anything on the source after the split of ``ib_core`` (``ib_core_wb``,

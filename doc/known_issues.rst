@@ -62,8 +62,8 @@ Failing tests and missed targets
   makes the fetch request valid from a registered room check, delays the return stack's
   speculative update by a cycle, completes PMP-stopped sequenced accesses from a registered
   flag and moves the ME register into the EX stage; ``make synth-hier`` of that source was
-  stopped unfinished (Yosys' mapping on the loaded machine) and ``make synth`` of it is
-  reported in :doc:`implementation`. The ITCM's write-data multiplexer and encoder behind the
+  stopped unfinished (Yosys' mapping on the loaded machine) and ``make synth`` of it had not
+  finished either (:doc:`implementation`). The ITCM's write-data multiplexer and encoder behind the
   fetch grant are the TCM's part. No layout of the core units has been run.
 
 * Mutants stage (``make mutants``, :doc:`mutants`): of the 30 faults (27 drawn on one commit, three
