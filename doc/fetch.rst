@@ -498,7 +498,9 @@ mispredict (EX redirect at t)     target requested at t (F1), in decode at t+2, 
                                   t+2, the next block follows in t+3.
                                   Measured: 3.992 cycles per mispredict from the ITCM (ftl;
                                   4.49 with single fetch), per mispredict from the trace
-                                  worst 4 and mean 4.000, ``make test-top-ftl-branch_perf``;
+                                  worst 4 and mean 4.000, ``make test-top-ftl-branch_perf``
+                                  (channel: worst 4, mean 4.000 over 507 mispredicts,
+                                  ``make test-top-channel-branch_perf``);
                                   from the I-cache 4.521 (single fetch),
                                   ``make test-top-ftl-axi-branch_perf``
 decode redirect (at t)            target requested at t, in decode at t+2

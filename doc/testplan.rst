@@ -48,7 +48,8 @@ Use cases and targets
        the counter's, same retired instructions and taken counts; breakdown per branch,
        direction, slot and successor offset. Run-difference target checked in ftl, printed in
        channel. Per mispredict from the trace (successor's retirement after the branch's, less
-       the redirect cycle): worst and mean at most 4, checked in ftl, printed in channel
+       the redirect cycle): worst and mean at most 4, checked in both configurations (each
+       mispredict is measured on its own, so channel's unlearned reference run does not matter)
      - run
    * - DMA into DTCM >= 0.9 beats/cycle (64-bit, core idle, >= 4096 beats)
      - ``dma_tput``
@@ -227,8 +228,9 @@ Units
        after MRET: fewer than one mispredict per iteration; 109 in 32 iterations without the
        restore, 13 with it, ftl), ``branch_perf`` (call loop: a random branch right before each
        return, whose wrong path returns and calls again over the top entry before it resolves;
-       mispredicted returns at most 1/8 of the mispredicted branches, checked in ftl; ftl:
-       0 of 1024 returns behind 256 mispredicted branches), ``rand``
+       mispredicted returns at most 1/8 of the mispredicted branches, checked in both
+       configurations; ftl: 0 of 1024 returns behind 256 mispredicted branches, channel: 30
+       behind 347), ``rand``
      - ``cg_branch`` (direction, target direction, redirect, slot)
      - run
    * - Decode: RV32IMAC, Zba, Zbb, Zbs, Zbkb, Zicond, Zicsr, Zifencei, Zicbom; illegal
