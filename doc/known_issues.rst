@@ -13,40 +13,47 @@ Failing tests and missed targets
   figures: a restart's lower block is answered at the hit latency also when its upper block
   misses or an allocation holds the RAM port, and fetch requests a restart target also with two
   requests outstanding. Both targets are met with little margin, as for the ITCM (below).
-* The ITCM mispredict figure has little margin (3.992 against 4). Per mispredict, from the
-  retirement trace, every mispredict of the benchmark costs four cycles by the architecture's
-  measure (its successor retires five cycles after it: the redirect cycle and the four of the
-  target from F1 to EX; ``branch_perf``, ftl: worst 4, mean 4.000 over 289 mispredicts). The
-  taken mispredicts of the inner ``bnez`` (10 per run, successor at halfword 1 of its block)
-  lose five cycles to the next branch against the same branch predicted right: analysed, the
-  cause is the pairing, not the halfword. Predicted right, that ``bnez`` sits in slot 0 with
-  its target in slot 1 of the same pair; after the mispredict the target comes five cycles
-  after the branch's retirement, so the stream loses the pair's cycle as well. The four-stage
-  restart (F1, F2, DE, IS) cannot recover it; not fixed.
+* The ITCM mispredict figure has no margin: every mispredict of the benchmark costs exactly
+  four cycles by the architecture's measure (branch retirement to the correct-path successor's
+  retirement, less one: the redirect cycle and the four of the target from F1 to EX), the worst
+  single mispredict included (``branch_perf``, checked in both configurations: ftl worst 4,
+  mean 4.000 over 289 mispredicts; channel worst 4, mean 4.000 over 507). So the measure is met
+  in every case in both configurations. The taken mispredicts of the inner ``bnez`` (successor
+  at halfword 1 of its block) lose five cycles to the next branch against the same branch
+  predicted right (channel: 232 such mispredicts): predicted right, that ``bnez`` sits in slot 0
+  with its target in slot 1 of the same pair, so the target retires with the branch; after the
+  mispredict it retires five cycles after the branch, the measure's four plus the pair's
+  cycle, which the measure does not count. The four-stage restart (F1, F2, DE, IS) cannot
+  recover that cycle; not changed.
 * The per-mispredict figure of ``branch_perf`` (successor's retirement after the branch's, less
   the redirect cycle) sees only the successor's delay, not a lag of the instructions behind it;
   the breakdown's cycles lost to the next branch show those cases; it is printed, not checked.
-* ``branch_perf`` in channel prints its figures without checking them: the 64-entry gshare does
-  not learn the benchmark's reference pattern, so the run-difference figure is not measurable
-  there. The per-mispredict cost from the retirement trace and the return-stack call loop need
-  no learned pattern, but are checked in ftl only: the channel build of this source was not
-  run, so their channel figures are not known (with its 8-entry BTB, returns and calls of the
-  call loop may also miss in the BTB).
-* Core clock with the unit hierarchy kept (``make synth-hier``, ftl, before placement): missed,
-  worst setup slack -276.1 ps at the slow corner (380.4 MHz), 2868 failing endpoints
-  (:doc:`implementation`), after the redirect rework (raw redirect valids, one copy per
-  destination, decoded in parallel in fetch), which removed the redirect chain into the
-  I-cache addresses (-586.4 ps before). Remaining: 2585 endpoints on the D-cache eviction
-  address (combinational from the lookup) into the LSU's reservation compare, the D-cache
-  sequencer's request and no-interrupt flag and the interrupt decision of commit (-276.1 ps);
-  242 from fetch's copy of the commit redirect through the request valid and the ITCM bank
-  arbitration into the ITCM macros' write data, and into the return-stack restore (-214.3 ps);
-  39 from the PMP entries through the ME stall and the EX advance into the D-cache lookup
-  enable (-19.9 ps); 2 from the debug halted flag into fetch (-3.4 ps). One run of the reworked
-  source (earlier attempts: -931.2, -504.7 and -586.4 ps); the best figure is this one. The
-  flat synthesis (``make synth``, +9.3 ps) was not run again on the reworked source, and the
-  channel configuration (``make synth-hier IB_CFG=channel``) was started but not finished, so
-  channel has no timing figure and no cells per unit yet. The layout is the item below.
+* ``branch_perf`` in channel checks the per-mispredict figures from the retirement trace (worst
+  and mean, every mispredict of both measured runs measured on its own, so no learned pattern
+  is needed) and the return-stack call loop (30 of 1,024 returns mispredicted behind 347
+  mispredicted branches, bound one in eight); the run-difference figure and the taken-branch
+  bubbles are printed only there: the 64-entry gshare does not learn the benchmark's reference
+  pattern (the alternating run mispredicts 228 times against the random run's 279), so the
+  difference of the two runs is not a mispredict cost. The benchmark was not resized for channel.
+* Core clock at 425 MHz before placement: missed in the last measured runs, after two attempts
+  at the clock; the fixes of the second attempt are not measured. Best figures: ``make
+  synth-hier`` (ftl) -276.1 ps at the slow corner (380.4 MHz, 2868 failing endpoints) on the
+  source before the second attempt; ``make synth-hier IB_CFG=channel`` -316.6 ps (374.6 MHz,
+  976 failing endpoints, all on the D-cache eviction chain) on the same source with the
+  room-check change; ``make synth`` (ftl, flat) +9.3 ps on an older source (:doc:`implementation`).
+  Paths remaining in those runs: the D-cache eviction address into the LSU's reservation
+  compare, the sequencer's no-interrupt flag and the interrupt decision of commit (-276.1 ps
+  ftl, -316.6 ps channel); fetch's commit-redirect copy through the request valid and the ITCM
+  bank arbitration into the ITCM write data and into the return-stack restore (-214.3 ps, ftl
+  only); the PMP entries through the ME stall into the D-cache lookup enable (-19.9 ps); the
+  debug halted flag into fetch (-3.4 ps). The second attempt registers the eviction in the LSU,
+  makes the fetch request valid from a registered room check, delays the return stack's
+  speculative update by a cycle, completes PMP-stopped sequenced accesses from a registered
+  flag and moves the ME register into the EX stage; ``make synth-hier`` of that source was
+  stopped unfinished (Yosys' mapping on the loaded machine) and ``make synth`` of it had not
+  finished either (:doc:`implementation`). The ITCM's write data, its multiplexer and encoder no
+  longer depend on the fetch request or the grant (:doc:`tcm`), not synthesized either. No
+  layout of the core units has been run.
 
 * Layout (``make pnr``, :doc:`implementation`): not signed off. Of the units of
   ``IB_PNR_UNITS``, six are routed with no DRC violation, no unrouted net and positive slack
@@ -149,12 +156,26 @@ Core and fetch
 * Return stack: a restore sets the pointer and the top entry from the checkpoint; entries below
   the top that a longer wrong path overwrote (two or more returns followed by calls before the
   redirect) are not restored. Measured: ``branch_perf``'s call loop, 0 of 1024 returns
-  mispredicted behind 256 mispredicted branches (ftl); ``prog:trap_ras`` passes (fewer than
-  one mispredict per iteration).
+  mispredicted behind 256 mispredicted branches (ftl), 30 of 1024 behind 347 (channel, two
+  entries); ``prog:trap_ras`` passes (fewer than one mispredict per iteration).
 * Faults that the top-level tests missed in an earlier planted-fault run on an older source
   (not rerun; not part of the table of :doc:`mutants`): reserved SYSTEM encodings decoded as
   legal (no test executes them); predictor training and history faults that only cost cycles.
 * ``mcycle`` and the event counters do not count while WFI gates the core clock.
+* A device access, AMO, SC or cache-block operation that PMP or a trigger stops completes in its
+  second ME cycle (the registered fault flag that keeps the PMP check out of the ME stall), one
+  cycle later than an unregistered decision would.
+* The LR/SC reservation sees a D-cache eviction one cycle after the D-cache makes it (the pulse
+  is registered in the LSU): an eviction in the cycle before an LR enters ME invalidates that
+  LR's reservation (an SC that could have succeeded fails); an SC that starts in the cycle of
+  its line's eviction is failed by the D-cache's own lookup (the line is gone and nothing
+  younger refills it while the SC holds ME). That argument is reasoned from the D-cache's
+  lookup and the LSU's port rules; no test aims an eviction at the cycle of an SC's start
+  (``dc_resv`` and ``lr_sc_dma`` pass in both configurations).
+* The fetch room check of the next cycle counts, for the queue's two-entry credit, the
+  instructions that would be extracted before the consistency check; before a repair that is
+  more than are extracted, so the request of the cycle before a repair can be held back where
+  the check on the cycle's own state would have let it go (the repair drops it anyway).
 
 Floating-point unit
 
@@ -279,9 +300,10 @@ Debug
   program device store after one); a program store whose AW would come while the core is
   halted is not possible by the debug chapter (a device store is performed before it retires,
   and the halt waits for it), and would go unchecked.
-* ``make synth`` and ``make synth-hier`` were not run after CSR writes stopped refetching: the
-  change adds a term from WB registers to the commit redirect's refetch decision and one from
-  IS and EX registers to the issue decision; their timing is not measured.
+* The terms that CSR writes without refetch added (WB registers into the commit redirect's
+  refetch decision, IS and EX registers into the issue decision) are in the source of the
+  channel ``make synth-hier`` run and in none of its failing endpoints; in ftl they are not
+  measured (the ftl run of that source did not finish).
 * Abstract commands other than GPR accesses take two cycles more than before CSR writes stopped
   refetching (``dbg_abs_lat``, ftl and channel: CSR 14, TCM read 16, TCM write 17, peripheral
   read 19 cycles): the issue stage
@@ -391,10 +413,12 @@ TCMs, PMP, interrupts, fault collector
   scrubber waiting without bound) is argued from the old RTL, not shown by a run.
 * Modules past the guideline of about 600 lines of logic (lines that are neither blank nor
   comments): ``ib_complex`` (instance wiring; its instruction side, data side and TCM subsystem
-  are now ``ib_iside``, ``ib_dside`` and ``ib_tcm_sub``) and ``ib_core`` (718).
+  are now ``ib_iside``, ``ib_dside`` and ``ib_tcm_sub``) and ``ib_core`` (620 with its
+  assertions, 597 without, mostly ports and instance wiring; its WB side is ``ib_core_wb``).
   ``ib_icache`` is at 527 (its RAM side is ``ib_icache_ram``, 371), ``ib_dcache`` at 515,
   ``ib_dcache_ctrl`` at 596 (``ib_dcache_held`` 268), ``ib_tcm_ctrl`` at 478 (``ib_tcm_arb``
-  270); ``ib_dcache_lookup`` has 603.
+  270), ``ib_commit`` 511, ``ib_fetch`` 523, ``ib_lsu`` 571, ``ib_csr`` 559;
+  ``ib_dcache_lookup`` has 603.
 
 Split-lock
 

@@ -3,7 +3,8 @@
 // F1: PC select (commit > EX > DE redirect > repair > boot > predicted or sequential PC) from the
 // raw registered redirect valids, predictor lookup of the 64-bit block, request on the fetch
 // port (valid/gnt; not granted: asked again next cycle). At most two requests outstanding, and
-// only with room in the realignment buffer for the response (never back-pressured).
+// only with room in the realignment buffer for the response (never back-pressured; the room
+// check is made a cycle ahead and registered).
 // F2: in-order response (one cycle after the grant from a TCM, later from the I-cache); on a
 // redirect or repair imem_flush_o tells the memory side to abandon every request not answered
 // by the end of that cycle, and the response of that cycle is dropped; the segment's halfwords
@@ -11,13 +12,12 @@
 // DE: up to two instructions extracted per cycle, shown to decode through the six-entry queue or
 // bypassing it when it is empty (fe_valid_o, fe_instr_o, de_take_i). A redirect asserted in
 // cycle t (F1) reaches decode in t+2; while one is asserted fe_valid_o is zero and the queue,
-// the buffer and F2 are dropped.
-// Double-width fetch: the first request after a restart asks for the following block too
-// (imem_dbl_o) and the predictor looks up both; granted together (imem_dbl_gnt_i), the response
-// carries it in imem_rsp_hi_i and both segments reach decode in t+2.
+// the buffer and F2 are dropped. Double-width fetch: the first request after a restart asks for
+// the following block too (imem_dbl_o), looked up too; granted together (imem_dbl_gnt_i), the
+// response carries it in imem_rsp_hi_i and both segments reach decode in t+2.
 // Combinational from inputs: imem_req_o, imem_itcm_o (targets and valids through the PC select),
-// imem_valid_o, imem_dbl_o, imem_flush_o, imem_flush_itcm_o (OR of the redirect valids) and
-// fe_valid_o, fe_instr_o (hidden by a redirect; queue bypass).
+// imem_valid_o (fetch_enable_i, redirect valids, registers), imem_dbl_o, imem_flush_o,
+// imem_flush_itcm_o (redirect valids), fe_valid_o, fe_instr_o (hidden by a redirect; bypass).
 module ib_fetch
   import ib_pkg::*;
   import ib_isa_pkg::*;
@@ -247,34 +247,62 @@ module ib_fetch
   logic [1:0] outst_d;
   logic [3:0] reserved_q;  // halfwords of live outstanding segments
   logic [3:0] reserved_d;
-  logic [2:0] buf_gross;  // halfwords extracted this cycle (before the check)
+  logic [3:0] res_kept;  // reserved halfwords after this cycle's responses
+  logic [1:0] taken_kept;  // out_taken_q after this cycle's responses
+  logic [2:0] buf_gross;  // halfwords extracted this cycle (before the check; assertion only)
   logic [3:0] buf_fill;
-  logic [2:0] max_len;  // largest segment of a request from f1_pc_q
-  logic [4:0] room_need;  // fill + reserved + max_len (registered state only)
-  logic [2:0] buf_tgt_cnt;  // taken predictions held by the realignment buffer
+  logic [2:0] buf_tgt_cnt;  // taken predictions held by the buffer (assertion only)
   logic [1:0] out_taken_q;  // live outstanding segments that end in a taken prediction
   logic [1:0] out_taken_d;
-  logic       tgt_ok;  // the target FIFO has room for one more taken segment
-  logic       room_ok;
-  logic       outst_ok;
-  logic       rsp_live;  // response of the request FIFO head
+  logic room_q;  // the room check of this cycle's request, made in the last cycle
+  logic room_d;
+  logic room_ok;
+  logic outst_ok;
+  logic rsp_live;  // response of the request FIFO head
 
-  // Room: fill - extracted + reserved + max_len <= 8 + credit, from registered state and this
-  // cycle's extraction only. The credit counts later extraction: when the queue has two free
-  // entries next cycle whatever decode takes (room2_next), the first two instructions of the
-  // buffer and of the older outstanding segments are extracted before the new response is
-  // written (older responses come first), which frees the two halfwords of the credit or leaves
-  // enough room anyway. Only a repair can stop that extraction, and it drops the response.
-  // Without a redirect or boot cur_pc is f1_pc_q; after a redirect or a repair the buffer is
-  // dropped; at boot it is empty.
-  logic       room2_next;
+  // Room: fill - extracted + reserved + max_len <= 8 + credit, where max_len is the largest
+  // segment of a request from f1_pc_q and extracted is this cycle's extraction (before the
+  // consistency check and the flush). The credit counts later extraction: when the queue has
+  // two free entries next cycle whatever decode takes, the first two instructions of the buffer
+  // and of the older outstanding segments are extracted before the new response is written
+  // (older responses come first), which frees the two halfwords of the credit or leaves enough
+  // room anyway. Only a repair can stop that extraction, and it drops the response. Without a
+  // redirect or boot cur_pc is f1_pc_q; after a redirect or a repair the buffer is dropped; at
+  // boot it is empty.
+  // The check is made one cycle ahead, on the next-cycle state (fill, reserved halfwords,
+  // f1_pc, target count, the buffer's first two instructions and the queue's room), and
+  // registered: the request valid is a few gates from registers. The credit's two free
+  // entries are counted with the instructions that would be extracted before the consistency
+  // check (more than are extracted only before a repair), so the registered check is never
+  // looser than the one on this cycle's state; the assertion a_req_room checks the bound.
+  logic [1:0] nx_room;  // the queue's room next cycle
+  logic [3:0] nx_fill;
+  logic [2:0] nx_tgt_cnt;
+  logic [2:0] nx_len0;
+  logic [2:0] nx_len01;
+  logic nx_full0;
+  logic nx_full1;
+  logic [1:0] nx_cand;  // instructions extracted next cycle (thermometer, before the check)
+  logic [2:0] nx_gross;
+  logic nx_room2;  // two queue entries free in the cycle after next
+  logic [4:0] nx_base;  // next fill + reserved halfwords of the older segments
+  logic [4:0] nx_limit;  // 8 + next extraction + credit
+  logic [4:0] nx_need[3];  // for no grant, a grant, a double grant of this cycle's request
+  logic [3:0] nx_tgt[3];
+  logic [2:0] room_c;
 
-  assign max_len = 3'd4 - {1'b0, f1_pc_q[1:0]};
-  assign room_need = {1'b0, buf_fill} + {1'b0, reserved_q} + {2'b0, max_len};
-  assign tgt_ok = ({1'b0, buf_tgt_cnt} + {2'b0, out_taken_q}) < 4'(FeTgtEntries);
-  assign room_ok   = restart || boot_now ||
-                     (tgt_ok && (room_need <= ({1'b0, BufHw} + {2'b0, buf_gross} +
-                                               (room2_next ? {2'b0, Credit} : 5'd0))));
+  assign nx_cand[0] = nx_full0 && (nx_room != 2'd0);
+  assign nx_cand[1] = nx_cand[0] && nx_full1 && (nx_room == 2'd2);
+  assign nx_gross   = nx_cand[1] ? nx_len01 : (nx_cand[0] ? nx_len0 : 3'd0);
+  assign room_ok    = restart || boot_now || room_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      room_q <= 1'b0;
+    end else begin
+      room_q <= room_d;
+    end
+  end
 
   // From registers only: the request valid does not depend on this cycle's response. A restart
   // abandons every outstanding request, so its target is requested with two outstanding too.
@@ -449,34 +477,43 @@ module ib_fetch
     end
   end
 
+  // Reserved halfwords and taken segments of the older requests after this cycle's responses.
   always_comb begin
-    reserved_d = reserved_q;
+    res_kept = reserved_q;
     if (restart) begin
-      reserved_d = 4'd0;
+      res_kept = 4'd0;
     end else if (pop2) begin
-      reserved_d = reserved_q - head_len - second_len;
+      res_kept = reserved_q - head_len - second_len;
     end else if (rsp_live) begin
-      reserved_d = reserved_q - head_len;
-    end
-    if (push2) begin
-      reserved_d = reserved_d + seg_len + seg2_len;
-    end else if (fire) begin
-      reserved_d = reserved_d + seg_len;
+      res_kept = reserved_q - head_len;
     end
   end
 
   always_comb begin
-    out_taken_d = out_taken_q;
+    reserved_d = res_kept;
+    if (push2) begin
+      reserved_d = res_kept + seg_len + seg2_len;
+    end else if (fire) begin
+      reserved_d = res_kept + seg_len;
+    end
+  end
+
+  always_comb begin
+    taken_kept = out_taken_q;
     if (restart) begin
-      out_taken_d = 2'd0;
+      taken_kept = 2'd0;
     end else begin
       if (rsp_live && head.pred_taken) begin
-        out_taken_d = out_taken_d - 2'd1;
+        taken_kept = taken_kept - 2'd1;
       end
       if (pop2 && second.pred_taken) begin
-        out_taken_d = out_taken_d - 2'd1;
+        taken_kept = taken_kept - 2'd1;
       end
     end
+  end
+
+  always_comb begin
+    out_taken_d = taken_kept;
     if (fire && lk_seg.pred_taken) begin
       out_taken_d = out_taken_d + 2'd1;
     end
@@ -484,6 +521,27 @@ module ib_fetch
       out_taken_d = out_taken_d + 2'd1;
     end
   end
+
+  // Room check of the next cycle's request (see room above). The grant of this cycle (fire,
+  // push2) arrives late: the check is formed for each outcome and the grant selects one.
+  function automatic logic [4:0] max_len_of(logic [1:0] hw);
+    return 5'd4 - {3'b0, hw};
+  endfunction
+
+  assign nx_base    = {1'b0, nx_fill} + {1'b0, res_kept};
+  assign nx_limit   = {1'b0, BufHw} + {2'b0, nx_gross} + (nx_room2 ? {2'b0, Credit} : 5'd0);
+  assign nx_need[0] = nx_base + max_len_of(cur_pc[1:0]);
+  assign nx_need[1] = nx_base + {1'b0, seg_len} + max_len_of(lk_next_pc[1:0]);
+  assign nx_need[2] = nx_need[1] + {1'b0, seg2_len};
+  assign nx_tgt[0]  = {1'b0, nx_tgt_cnt} + {2'b0, taken_kept};
+  assign nx_tgt[1]  = nx_tgt[0] + {3'b0, lk_seg.pred_taken};
+  assign nx_tgt[2]  = nx_tgt[1] + {3'b0, lk_seg2.pred_taken};
+
+  for (genvar c = 0; c < 3; c++) begin : g_room_c
+    assign room_c[c] = (nx_tgt[c] < 4'(FeTgtEntries)) && (nx_need[c] <= nx_limit);
+  end
+
+  assign room_d = push2 ? room_c[2] : (fire ? room_c[1] : room_c[0]);
 
   // The second segment's PMP result is computed in F2 (f2_pmp_deny), from its registered block;
   // when its block comes as a response of its own, the result is kept with the entry then.
@@ -527,7 +585,6 @@ module ib_fetch
   logic             wr2_done;
   logic       [1:0] iq_room;
   logic       [1:0] ext_valid;
-  logic       [1:0] ext_nf;  // ext_valid as if no restart were asserted (room check only)
   ib_finstr_t [1:0] ext_instr;
 
   always_comb begin
@@ -558,8 +615,13 @@ module ib_fetch
       .ext_valid_o   (ext_valid),
       .ext_instr_o   (ext_instr),
       .gross_len_o   (buf_gross),
-      .ext_nf_o      (ext_nf),
       .tgt_cnt_o     (buf_tgt_cnt),
+      .nx_fill_o     (nx_fill),
+      .nx_tgt_cnt_o  (nx_tgt_cnt),
+      .nx_len0_o     (nx_len0),
+      .nx_len01_o    (nx_len01),
+      .nx_full0_o    (nx_full0),
+      .nx_full1_o    (nx_full1),
       .overflow_o    (buf_overflow),
       .fill_o        (buf_fill),
       .repair_valid_o(repair_valid),
@@ -578,17 +640,18 @@ module ib_fetch
   ib_iq #(
       .Cfg(Cfg)
   ) u_iq (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .flush_i     (redirect_ext),
-      .ext_valid_i (ext_valid),
-      .ext_instr_i (ext_instr),
-      .ext_nf_i    (ext_nf),
-      .room_o      (iq_room),
-      .room2_next_o(room2_next),
-      .fe_valid_o  (fe_valid_o),
-      .fe_instr_o  (fe_instr_o),
-      .de_take_i   (de_take_i)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (redirect_ext),
+      .ext_valid_i(ext_valid),
+      .ext_instr_i(ext_instr),
+      .room_o     (iq_room),
+      .nx_room_o  (nx_room),
+      .nx_ext_i   (nx_cand),
+      .nx_room2_o (nx_room2),
+      .fe_valid_o (fe_valid_o),
+      .fe_instr_o (fe_instr_o),
+      .de_take_i  (de_take_i)
   );
 
   // The I-cache is not built: fetch goes to the ITCM only.
