@@ -3,7 +3,8 @@
 // their burst shapes (refill WRAP of one line from the critical beat, write-back INCR of one
 // aligned line, uncached and device single transfers with their AxCACHE), one transaction per
 // ID, W beats in AW order with WLAST on the last, the write-back's W beats without gaps, R
-// always ready, no refill of a line that another refill or a write-back in flight holds.
+// always ready, no refill of a line that another refill or a write-back in flight holds, no
+// write-back of a line that the other write-back line's ID still writes.
 class ib_dc_axi_checker;
   virtual ib_axi_if vif;
   // Previous cycle
@@ -83,8 +84,13 @@ class ib_dc_axi_checker;
                ));
         end
       end
-      if (wr_busy[DcWbId] && wr_line[DcWbId] == line_of(vif.araddr)) begin
-        fail($sformatf("refill AR of line %h while its write-back waits for B", vif.araddr));
+      for (int i = 0; i < WbN; i++) begin
+        if (wr_busy[wb_id(i)] && wr_line[wb_id(i)] == line_of(vif.araddr)) begin
+          fail(
+              $sformatf(
+              "refill AR of line %h while its write-back (id %0d) waits for B", vif.araddr, wb_id(i)
+              ));
+        end
       end
     end else if (vif.arid == DcUcReadId) begin
       if (vif.arlen !== 8'd0 || vif.arsize > 3'd2 || vif.arcache !== cache_of(
@@ -112,7 +118,7 @@ class ib_dc_axi_checker;
     if (vif.awlock !== 1'b0 || vif.awqos !== 4'd0 || vif.awprot !== 3'b001) begin
       fail($sformatf("AW lock/qos/prot %0d/%0d/%0d", vif.awlock, vif.awqos, vif.awprot));
     end
-    if (vif.awid == DcWbId) begin
+    if (is_wb_id(vif.awid)) begin
       if (vif.awburst !== 2'b01 || vif.awlen !== 8'(Beats - 1) || vif.awsize !== 3'(full)
           || vif.awcache !== AxCacheWriteBack || vif.awaddr[DcOffW-1:0] !== '0
           || vif.awaddr < MemBase) begin
@@ -141,6 +147,22 @@ class ib_dc_axi_checker;
       fail($sformatf("AW with id %0d", vif.awid));
     end
     if (wr_busy[vif.awid]) fail($sformatf("second AW on id %0d", vif.awid));
+    // Two write-back lines never hold one line.
+    for (int i = 0; i < WbN; i++) begin
+      if (is_wb_id(
+              vif.awid
+          ) && wb_id(
+              i
+          ) != vif.awid && wr_busy[wb_id(
+              i
+          )] && wr_line[wb_id(
+              i
+          )] == line_of(
+              vif.awaddr
+          )) begin
+        fail($sformatf("write-back AW of line %h that id %0d still writes", vif.awaddr, wb_id(i)));
+      end
+    end
     wr_busy[vif.awid] = 1'b1;
     wr_line[vif.awid] = line_of(vif.awaddr);
     if (w_done.size() != 0) begin
@@ -153,8 +175,9 @@ class ib_dc_axi_checker;
 
   function automatic void check_w();
     w_cnt++;
-    if (aw_id.size() != 0 && aw_id[0] == DcWbId && vif.wstrb[BusBytes-1:0] != '1
-        && vif.wstrb[BusBytes-1:0] != '0) begin
+    if (aw_id.size() != 0 && is_wb_id(
+            aw_id[0]
+        ) && vif.wstrb[BusBytes-1:0] != '1 && vif.wstrb[BusBytes-1:0] != '0) begin
       fail($sformatf("write-back W strobe %b", vif.wstrb));
     end
     if (aw_len.size() != 0 && (vif.wlast !== (w_cnt == aw_len[0]))) begin
@@ -200,8 +223,8 @@ class ib_dc_axi_checker;
     if (vif.wvalid && vif.wready) begin
       check_w();
     end
-    wb_w_run = vif.wvalid && !(vif.wready && vif.wlast) && aw_id.size() != 0
-        && aw_id[0] == DcWbId && w_cnt != 0;
+    wb_w_run = vif.wvalid && !(vif.wready && vif.wlast) && aw_id.size() != 0 &&
+        is_wb_id(aw_id[0]) && w_cnt != 0;
     if (vif.rvalid && vif.rready && vif.rlast) rd_busy[vif.rid] = 1'b0;
     if (vif.bvalid && vif.bready) begin
       if (!wr_busy[vif.bid]) fail($sformatf("B on id %0d with no write", vif.bid));

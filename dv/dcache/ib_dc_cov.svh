@@ -1,8 +1,10 @@
 // ib_dc_cov: coverage of the D-cache states as the specification names them, observed at the
 // unit's ports each cycle: per MSHR (refill ID) idle, waiting for the critical word, filling,
 // hit-under-miss (a read answered the cycle after its grant while the refill runs); the
-// write-back buffer empty, holding a dirty victim (its AW offered), draining on AW/W, waiting
-// for B; the fill buffer's beats arrived and reads served from it (answered later than a hit,
+// write-back buffer's lines (one write ID each) empty, holding a dirty victim (its AW offered),
+// draining on AW/W, waiting for B, and with two lines: both lines held, a line's AW taken while
+// the other line waits for its B, the B of the later write-back before the earlier's; the fill
+// buffer's beats arrived and reads served from it (answered later than a hit,
 // while a refill of their line runs or has just ended). Answered reads and completed bus
 // transactions arrive by mailbox from the read agent and the slave. report() prints the hits
 // and fails on a state the run should reach and did not.
@@ -16,9 +18,9 @@ class ib_dc_cov;
   logic [31:0] rf_line[2];
   int unsigned rf_beats[2];
   longint unsigned rf_end[2];  // cycle of the last RLAST
-  int unsigned wb_w;  // W beats of the write-back handshaken
-  bit wb_aw;  // write-back AW handshaken, B not yet
-  bit wb_wait_b;
+  int unsigned wb_w[2];  // W beats of write-back line i handshaken
+  bit wb_aw[2];  // write-back line i: AW handshaken, B not yet
+  longint unsigned wb_aw_cycle[2];  // cycle of that AW
   // Sampled values
   int mshr;
   int mshr_st;  // 0 idle, 1 waiting for the critical word, 2 filling, 3 hit
@@ -31,6 +33,8 @@ class ib_dc_cov;
   int unsigned hit_fb[3];
   int unsigned hit_beats[9];
   int unsigned hit_mum;
+  int wb2_ev;  // 0 both lines held, 1 AW under the other's B wait, 2 B out of order
+  int unsigned hit_wb2[3];
 
   covergroup cg_mshr;
     cp_id: coverpoint mshr {bins id[] = {[0 : 1]};}
@@ -47,6 +51,10 @@ class ib_dc_cov;
     cp_miss: coverpoint both_busy {bins b[] = {[0 : 1]};}
   endgroup
 
+  covergroup cg_wb2;
+    cp_ev: coverpoint wb2_ev {bins both_held = {0}; bins aw_under_b = {1}; bins b_reorder = {2};}
+  endgroup
+
   covergroup cg_fb;
     cp_beats: coverpoint fb_beats {bins b[] = {[1 : 7]};}
     cp_served: coverpoint fb_served {bins before_last = {1}; bins after_last = {2};}
@@ -61,13 +69,15 @@ class ib_dc_cov;
     cg_mshr      = new();
     cg_wbb       = new();
     cg_fb        = new();
+    cg_wb2       = new();
   endfunction
 
   function automatic void reset();
     foreach (rf_busy[i]) rf_busy[i] = 0;
-    wb_w      = 0;
-    wb_aw     = 0;
-    wb_wait_b = 0;
+    foreach (wb_aw[i]) begin
+      wb_w[i]  = 0;
+      wb_aw[i] = 0;
+    end
   endfunction
 
   function automatic void sample ();
@@ -115,13 +125,42 @@ class ib_dc_cov;
         cg_mshr.sample();
       end
     end
-    // Write-back buffer
-    wbb_st = 0;
-    if (avif.awvalid && avif.awid == DcWbId && !wb_aw) wbb_st = 1;
-    else if (wb_aw && wb_w < Beats) wbb_st = 2;
-    else if (wb_aw) wbb_st = 3;
-    hit_wbb[wbb_st]++;
-    cg_wbb.sample();
+    // Write-back lines
+    for (int i = 0; i < WbN; i++) begin
+      wbb_st = 0;
+      if (avif.awvalid && avif.awid == wb_id(i) && !wb_aw[i]) wbb_st = 1;
+      else if (wb_aw[i] && wb_w[i] < Beats) wbb_st = 2;
+      else if (wb_aw[i]) wbb_st = 3;
+      hit_wbb[wbb_st]++;
+      cg_wbb.sample();
+    end
+    if (WbN > 1) begin
+      if ((wb_aw[0] || (avif.awvalid && avif.awid == wb_id(
+              0
+          ))) && (wb_aw[1] || (avif.awvalid && avif.awid == wb_id(
+              1
+          )))) begin
+        wb2_ev = 0;
+        hit_wb2[0]++;
+        cg_wb2.sample();
+      end
+      for (int i = 0; i < 2; i++) begin
+        if (avif.awvalid && avif.awready && avif.awid == wb_id(
+                i
+            ) && wb_aw[1-i] && wb_w[1-i] >= Beats) begin
+          wb2_ev = 1;
+          hit_wb2[1]++;
+          cg_wb2.sample();
+        end
+        if (avif.bvalid && avif.bready && avif.bid == wb_id(
+                i
+            ) && wb_aw[i] && wb_aw[1-i] && wb_aw_cycle[1-i] < wb_aw_cycle[i]) begin
+          wb2_ev = 2;
+          hit_wb2[2]++;
+          cg_wb2.sample();
+        end
+      end
+    end
     // Handshakes of this cycle update the observed state
     if (avif.arvalid && avif.arready && int'(avif.arid) < Mshrs) begin
       rf_busy[avif.arid[0]]  = 1;
@@ -139,12 +178,23 @@ class ib_dc_cov;
         rf_end[avif.rid[0]]  = vif.cycle;
       end
     end
-    if (avif.awvalid && avif.awready && avif.awid == DcWbId) begin
-      wb_aw = 1;
-      wb_w  = 0;
+    // W beats go to the write-back whose AW is oldest with beats owed (W in AW order).
+    if (avif.wvalid && avif.wready) begin
+      int k;
+      k = -1;
+      for (int i = 0; i < WbN; i++) begin
+        if (wb_aw[i] && wb_w[i] < Beats && (k < 0 || wb_aw_cycle[i] < wb_aw_cycle[k])) k = i;
+      end
+      if (k >= 0) wb_w[k]++;
     end
-    if (avif.wvalid && avif.wready && wb_aw) wb_w++;
-    if (avif.bvalid && avif.bready && avif.bid == DcWbId) wb_aw = 0;
+    for (int i = 0; i < WbN; i++) begin
+      if (avif.awvalid && avif.awready && avif.awid == wb_id(i)) begin
+        wb_aw[i]       = 1;
+        wb_w[i]        = 0;
+        wb_aw_cycle[i] = vif.cycle;
+      end
+      if (avif.bvalid && avif.bready && avif.bid == wb_id(i)) wb_aw[i] = 0;
+    end
   endfunction
 
   // Prints the hits; fails when a state the run must reach was not reached.
@@ -161,6 +211,10 @@ class ib_dc_cov;
     $display("%s: coverage fill buffer beats arrived%s; served before last %0d after last %0d",
              Name, s, hit_fb[1], hit_fb[2]);
     if (Mshrs > 1) $display("%s: coverage miss under miss %0d cycles", Name, hit_mum);
+    if (WbN > 1) begin
+      $display("%s: coverage WBB two lines held %0d, AW under the other's B wait %0d, %s %0d",
+               Name, hit_wb2[0], hit_wb2[1], "B out of order", hit_wb2[2]);
+    end
     if (!require) return;
     for (int i = 0; i < Mshrs; i++) begin
       for (int k = 0; k < 4; k++) begin
@@ -175,5 +229,10 @@ class ib_dc_cov;
       if (hit_beats[b] == 0) tb_fail(Name, $sformatf("fill buffer never held %0d beats", b));
     end
     if (Mshrs > 1 && hit_mum == 0) tb_fail(Name, "no miss under miss");
+    for (int k = 0; k < 3; k++) begin
+      if (WbN > 1 && hit_wb2[k] == 0) begin
+        tb_fail(Name, $sformatf("two-line write-back state %0d never reached", k));
+      end
+    end
   endfunction
 endclass : ib_dc_cov

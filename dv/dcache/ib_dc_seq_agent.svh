@@ -246,7 +246,7 @@ class ib_dc_seq_agent;
       check_all($sformatf("%s walk when dc_busy fell", o.name()));
     end
     for (int unsigned k = 0; k < WalkQuiet; k++) begin
-      if (slv.in_flight(DcWbId)) begin
+      if (slv.in_flight(DcWbId) || (WbN > 1 && slv.in_flight(DcWb1Id))) begin
         fail($sformatf("write-back on the bus %0d cycles after dc_busy fell (%s walk)", k, o.name()
              ));
         break;

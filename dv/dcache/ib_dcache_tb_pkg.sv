@@ -13,6 +13,7 @@ package ib_dcache_tb_pkg;
   localparam int unsigned Sets = dc_sets(Cfg);
   localparam int unsigned Ways = Cfg.DcacheWays;
   localparam int unsigned Mshrs = Cfg.DcacheMshrs;
+  localparam int unsigned WbN = dc_wb_lines(Cfg);  // write-back lines, one write ID each
   localparam logic [31:0] MemBase = Cfg.AxiMemBase;
   localparam logic [31:0] DevBase = Cfg.AxiDevBase;
   localparam int unsigned RwTags = 6;  // tags of the lines the bench reads and writes
@@ -25,6 +26,15 @@ package ib_dcache_tb_pkg;
     logic [31:0] h;
     h = a * 32'h9e37_79b1;
     return h[31:24] ^ h[15:8];
+  endfunction
+
+  // Write ID of write-back line i, and whether an ID is a write-back's.
+  function automatic logic [3:0] wb_id(int unsigned i);
+    return (i == 0) ? DcWbId : DcWb1Id;
+  endfunction
+
+  function automatic bit is_wb_id(logic [3:0] id);
+    return (id == DcWbId) || (WbN > 1 && id == DcWb1Id);
   endfunction
 
   function automatic logic [31:0] line_of(logic [31:0] a);

@@ -10,12 +10,13 @@
 //  - after a cbo.clean or cbo.flush of AXI memory retires (post_check): the AXI memory model
 //    holds the model's bytes of the block (the operation completes after its B response);
 //  - every cycle (run): the data master's AR and AW requests by ID and region: refills (IDs 0,
-//    1) are cacheable WRAP bursts of one line starting at any beat, write-backs (ID 4) INCR bursts
-//    of one aligned line, uncached and device reads (ID 3) and writes (ID 5) single transfers of
-//    one word or less; AxCACHE 1111 (refill, write-back), 0011 (AXI memory uncached), 0000
-//    (device); AxPROT[2:1] zero; AxLOCK and AxQOS zero; at most one transaction per ID; and it
-//    counts the AXI-memory loads that retire while a refill of another line and a write-back
-//    are both in flight (n_hit_under_evict).
+//    1) are cacheable WRAP bursts of one line starting at any beat, write-backs (ID 4, and ID 6
+//    for the second write-back line where the configuration has two) INCR bursts of one aligned
+//    line, never two write-backs of one line in flight, uncached and device reads (ID 3) and
+//    writes (ID 5) single transfers of one word or less; AxCACHE 1111 (refill, write-back),
+//    0011 (AXI memory uncached), 0000 (device); AxPROT[2:1] zero; AxLOCK and AxQOS zero; at
+//    most one transaction per ID; and it counts the AXI-memory loads that retire while a
+//    refill of another line and a write-back are both in flight (n_hit_under_evict).
 class ib_dc_checker;
 
   ib_pkg::ib_cfg_t cfg;
@@ -50,6 +51,7 @@ class ib_dc_checker;
   local int unsigned rd_open[16];  // outstanding reads per ID
   local int unsigned wr_open[16];
   local bit [31:0] rd_line[16];  // line of the open read per ID
+  local bit [31:0] wr_line[16];  // line of the open write per ID
   local longint unsigned cycle;
   local bit debug;  // +DC_DEBUG: print every data-master request, W beat and B
   local longint unsigned wb_addr_cycle[bit [31:0]];  // last write-back per line: AW cycle
@@ -127,7 +129,7 @@ class ib_dc_checker;
         ib_ref_dpi_pkg::ib_ref_set_backing32(a & ~32'h3, mem.read32(a & ~32'h3));
         n_backing++;
       end
-      if (!r.mem_we && wr_open[4] != 0 && refill_other(a)) n_hit_under_evict++;
+      if (!r.mem_we && wb_open() && refill_other(a)) n_hit_under_evict++;
     end
     if (r.kind == ib_pkg::RET_INSN && r.mem_valid && r.mem_we && region(
             a
@@ -272,11 +274,17 @@ class ib_dc_checker;
           32'(len) + 1 != line_beats || size != bus_size || cache != 4'b1111 ||
           (addr & (vif.bus_bytes - 1)) != 0)
         err = "a refill is a cacheable WRAP burst of one line in AXI memory";
-    end else if (is_write && id == 4) begin
+    end else if (is_write && is_wb_id(id)) begin
       if (rg != ib_pkg::REGION_AXIMEM || burst != ib_pkg::AXI_BURST_INCR ||
           32'(len) + 1 != line_beats || size != bus_size || cache != 4'b1111 ||
           (addr & 32'h1f) != 0)
         err = "a write-back is a cacheable INCR burst of one aligned line in AXI memory";
+      for (int i = 0; i < 16; i++) begin
+        if (err == "" && i != int'(id) && is_wb_id(
+                4'(i)
+            ) && wr_open[i] != 0 && wr_line[i] == (addr & ~32'h1f))
+          err = "a write-back of a line whose other write-back waits for its B";
+      end
     end else if ((!is_write && id == 3) || (is_write && id == 5)) begin
       if (len != 0 || size > 3'd2 || (addr & ((32'h1 << size) - 1)) != 0 ||
           cache != ((rg == ib_pkg::REGION_AXIDEV) ? 4'b0000 : 4'b0011))
@@ -287,6 +295,15 @@ class ib_dc_checker;
     if (err == "" && ((is_write ? wr_open[id] : rd_open[id]) != 0))
       err = "a second transaction of one ID";
     if (err != "") fail($sformatf("data master %s: %s", what, err));
+  endfunction
+
+  // Write IDs of the write-back lines: 4, and 6 with two lines.
+  local function bit is_wb_id(bit [3:0] id);
+    return id == 4 || (id == 6 && ib_dcache_pkg::dc_wb_lines(cfg) > 1);
+  endfunction
+
+  local function bit wb_open();
+    return wr_open[4] != 0 || wr_open[6] != 0;
   endfunction
 
   task run();
@@ -312,6 +329,7 @@ class ib_dc_checker;
         check_req(1'b1, vif.awid, vif.awaddr, vif.awlen, vif.awsize, vif.awburst, vif.awlock,
                   vif.awcache, vif.awprot, vif.awqos);
         wr_open[vif.awid]++;
+        wr_line[vif.awid] = vif.awaddr & ~32'h1f;
         n_aw[vif.awid]++;
       end
       if (vif.bvalid === 1'b1 && vif.bready === 1'b1 && wr_open[vif.bid] != 0) wr_open[vif.bid]--;
@@ -326,11 +344,12 @@ class ib_dc_checker;
 
   function string summary();
     return $sformatf(
-        "AR per ID 0/1/3: %0d/%0d/%0d, AW per ID 4/5: %0d/%0d; %0d AXI-memory reads with backing, %0d device stores, %0d bus faults, %0d cleaned blocks compared, %0d cache-block operations met a write-back of their line, %0d loads retired under a refill and a write-back",
+        "AR per ID 0/1/3: %0d/%0d/%0d, AW per ID 4/6/5: %0d/%0d/%0d; %0d AXI-memory reads with backing, %0d device stores, %0d bus faults, %0d cleaned blocks compared, %0d cache-block operations met a write-back of their line, %0d loads retired under a refill and a write-back",
         n_ar[0],
         n_ar[1],
         n_ar[3],
         n_aw[4],
+        n_aw[6],
         n_aw[5],
         n_backing,
         n_dev_writes,

@@ -3,8 +3,9 @@
 // access refetches stale memory data, no dirty data is lost or written twice), with program
 // dc_wbb (iterations in its header) under the reference-model scoreboard. Before each evicting
 // miss the test stops the data master's AW and W channels, so the victim's write-back stays in
-// the buffer; it takes the victim's address from the pending AW (ID 4, a line of the iteration's
-// set), passes it to the program, and reopens the channels 300 cycles after releasing it. In
+// the buffer; it takes the victim's address from the pending AW (a write-back ID: 4, or 6 for
+// the second write-back line where the configuration has two; a line of the iteration's set),
+// passes it to the program, and reopens the channels 300 cycles after releasing it. In
 // iterations 8..15 the victim is the only dirty line of its set, so the refill that its access
 // needs may replace a clean line at once: only the write-back buffer holds that access back.
 // Checked: every access met its line in the write-back buffer (the AW was still pending 300
@@ -84,6 +85,11 @@ class ib_test_dc_wbb extends ib_test_dc_base;
     end
   endtask
 
+  // Write IDs of the write-back lines (D-cache specification, AXI4 data master).
+  function bit is_wb_id(bit [3:0] id);
+    return id == 4 || (id == 6 && ib_dcache_pkg::dc_wb_lines(env.cfg) > 1);
+  endfunction
+
   function void write_channels(bit open);
     env.axi_d.cfg.aw_ready_pct = open ? 70 : 0;
     env.axi_d.cfg.w_ready_pct  = open ? 80 : 0;
@@ -94,13 +100,17 @@ class ib_test_dc_wbb extends ib_test_dc_base;
   function void check_order(int unsigned k, bit [31:0] victim, longint unsigned t_rel,
                             longint unsigned t_acc);
     longint unsigned t_aw = 0, t_b = 0;
-    int unsigned v = k % 4;
+    int unsigned       v = k % 4;
+    bit          [3:0] wid = 0;
     foreach (bus_q[i]) begin
       if (bus_q[i].cycle < t_rel) continue;
-      if (t_aw == 0 && !bus_q[i].is_ar && !bus_q[i].is_b && bus_q[i].id == 4 &&
-          bus_q[i].addr == victim)
+      if (t_aw == 0 && !bus_q[i].is_ar && !bus_q[i].is_b && is_wb_id(
+              bus_q[i].id
+          ) && bus_q[i].addr == victim) begin
         t_aw = bus_q[i].cycle;
-      else if (t_aw != 0 && t_b == 0 && bus_q[i].is_b && bus_q[i].id == 4) t_b = bus_q[i].cycle;
+        wid  = bus_q[i].id;
+      end else if (t_aw != 0 && t_b == 0 && bus_q[i].is_b && bus_q[i].id == wid)
+        t_b = bus_q[i].cycle;
       if (bus_q[i].is_ar && bus_q[i].addr == victim && (t_b == 0 || bus_q[i].cycle <= t_b))
         fail($sformatf(
              "%0d: read of the victim %h at cycle %0d before its write-back's B",
@@ -163,11 +173,13 @@ class ib_test_dc_wbb extends ib_test_dc_base;
       if (!ok) return;
       // The victim's write-back waits on AW.
       n = 0;
-      while (!(bus.awvalid === 1'b1 && bus.awid == 4) && n < 1000) begin
+      while (!(bus.awvalid === 1'b1 && is_wb_id(
+          bus.awid
+      )) && n < 1000) begin
         clks(1);
         n++;
       end
-      if (bus.awvalid !== 1'b1 || bus.awid != 4) begin
+      if (bus.awvalid !== 1'b1 || !is_wb_id(bus.awid)) begin
         fail($sformatf("%0d: no write-back pending after the miss", k));
         return;
       end
@@ -184,7 +196,8 @@ class ib_test_dc_wbb extends ib_test_dc_base;
       ack_arg(11 + 2 * k, victims[k]);
       clks(300);
       // Still pending: the access was made while the buffer held the line.
-      if (bus.awvalid === 1'b1 && bus.awid == 4 && (bus.awaddr & ~32'h1f) == victims[k]) n_met++;
+      if (bus.awvalid === 1'b1 && is_wb_id(bus.awid) && (bus.awaddr & ~32'h1f) == victims[k])
+        n_met++;
       write_channels(1'b1);
       n = 0;
       while (acc_armed && n < 5000) begin

@@ -1,11 +1,13 @@
 // ib_axi_dmaster: AXI4 data master of the D-cache (refills, write-backs, uncached and device).
 // Function: AR from the MSHRs (ID i, WRAP bursts of one line) and the uncached path (its own ID,
 //   single transfers), fixed priority uncached first; R registered, always ready, routed by RID
-//   (responses of different IDs in any order). AW from the write-back buffer (INCR burst of one
-//   line) and the uncached path (single transfers), one write transaction at a time on W, beats
-//   in order; B routed by BID. Per-ID progress timeouts with quarantine (ib_axi_id_timeout, one
-//   for reads and one for writes): an expired transaction completes to its requester as an error,
-//   its ID is not issued again until the late response has been dropped.
+//   (responses of different IDs in any order). AW from the write-back buffer's lines (INCR burst
+//   of one line, one ID per line) and the uncached path (single transfers): W beats of one
+//   transaction at a time, in AW order; several writes await B; B routed by BID, in any order.
+//   Per-ID progress timeouts with quarantine (ib_axi_id_timeout, one for reads and one for
+//   writes; expiries of several IDs in one cycle each reach their requester): an expired
+//   transaction completes to its requester as an error, its ID is not issued again until the
+//   late response has been dropped.
 // Latency: AR, AW and W are registered (valid the cycle after the grant); an R beat and an
 //   expiry reach the requester one cycle after the handshake (the expiry); B in the cycle of
 //   its handshake.
@@ -26,7 +28,8 @@ module ib_axi_dmaster
     localparam int unsigned IdW       = Cfg.AxiIdWidth,
     localparam int unsigned Mshrs     = Cfg.DcacheMshrs,
     localparam int unsigned NRd       = Mshrs + 1,         // MSHRs, then the uncached path
-    localparam int unsigned NWr       = 2                  // write-back buffer, uncached path
+    localparam int unsigned WbN       = dc_wb_lines(Cfg),
+    localparam int unsigned NWr       = WbN + 1            // write-back lines, uncached path
 ) (
     input  logic                            clk_i,
     input  logic                            rst_ni,
@@ -90,6 +93,9 @@ module ib_axi_dmaster
   if (Mshrs < 1 || Mshrs > 2) begin : g_chk_mshrs
     $error("ib_axi_dmaster: DcacheMshrs must be 1 or 2");
   end
+  if (WbN < 1 || WbN > 2) begin : g_chk_wb
+    $error("ib_axi_dmaster: one or two write-back lines");
+  end
 
   localparam int unsigned NIds = 2 ** IdW;
 
@@ -97,8 +103,10 @@ module ib_axi_dmaster
     return (i < Mshrs) ? IdW'(i) : DcUcReadId;
   endfunction
 
+  // Write requesters 0 .. WbN-1: the write-back lines; WbN: the uncached path.
   function automatic logic [IdW-1:0] wr_id(int unsigned i);
-    return (i == 0) ? DcWbId : DcUcWriteId;
+    if (i >= WbN) return DcUcWriteId;
+    return (i == 0) ? DcWbId : DcWb1Id;
   endfunction
 
   // ---------------------------------------------------------------------------------------------
@@ -109,12 +117,12 @@ module ib_axi_dmaster
   logic [NIds-1:0] wr_expire;
   logic [NIds-1:0] wr_quar;
 
-  // IDs 0 .. DcUcWriteId are issued. Reads: start at the AR handshake, progress every R beat,
+  // IDs 0 .. DcMaxId are issued. Reads: start at the AR handshake, progress every R beat,
   // done with RLAST. Writes: start at the AW handshake, progress every W beat (of the
   // transaction the W register belongs to) and done with B. R and B are always ready, so a
   // handshake is a valid beat. An injection (timeout_force_i) is held until the next read or
   // write transaction starts and forces that one (the read when both start in one cycle).
-  localparam int unsigned IdsUsed = 32'(DcUcWriteId) + 1;
+  localparam int unsigned IdsUsed = 32'(DcMaxId) + 1;
 
   logic force_armed_q;
   logic force_now;
@@ -297,7 +305,10 @@ module ib_axi_dmaster
   assign exp_rd_any = (rd_exp_o != '0);
 
   // ---------------------------------------------------------------------------------------------
-  // AW and W: one write transaction at a time; registered outputs
+  // AW and W: the W beats of one write transaction at a time, in AW order (the next AW waits
+  // until the last beat of the previous one is loaded); its B may still be owed, so each
+  // write-back line and the uncached path keep one write outstanding on their own IDs.
+  // Registered outputs.
   // ---------------------------------------------------------------------------------------------
   logic                  aw_valid_q;
   aw_chan_t              aw_q;
@@ -405,7 +416,11 @@ module ib_axi_dmaster
       aw_q.prot  <= {2'b00, !wq_user_i[aw_pick]};
     end
     // The beat belongs to the W owner (one-hot wown_q), also when the master sends it itself.
-    if (w_load) w_id_q <= wown_q[1] ? wr_id(1) : wr_id(0);
+    if (w_load) begin
+      for (int unsigned i = 0; i < NWr; i++) begin
+        if (wown_q[i]) w_id_q <= wr_id(i);
+      end
+    end
     if (w_load && w_orphan_q) begin
       w_q.data <= '0;
       w_q.strb <= '0;
@@ -477,7 +492,8 @@ module ib_axi_dmaster
     r_valid_i |-> (32'(r_i.id) < Mshrs) || (r_i.id == DcUcReadId));
   a_b_known_id :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    b_valid_i |-> (b_i.id == DcWbId) || (b_i.id == DcUcWriteId));
+    b_valid_i |-> (b_i.id == DcWbId) || (b_i.id == DcUcWriteId)
+                  || ((WbN > 1) && (b_i.id == DcWb1Id)));
   // The requester's last beat is the transaction's last (AWLEN + 1 beats).
   a_w_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -29,6 +29,7 @@ module ib_dcache
     parameter  type         r_chan_t  = logic,
     localparam int unsigned Ways      = Cfg.DcacheWays,
     localparam int unsigned Mshrs     = Cfg.DcacheMshrs,
+    localparam int unsigned WbN       = dc_wb_lines(Cfg),
     localparam int unsigned IndexW    = dc_index_w(Cfg),
     localparam int unsigned TagW      = dc_tag_w(Cfg),
     localparam int unsigned TagEW     = TagW + 1
@@ -99,8 +100,12 @@ module ib_dcache
     input logic wb_copy_i,
     input logic [IndexW-1:0] wb_copy_index_i,
     input logic [1:0] wb_copy_way_i,
-    input logic wb_busy_i,
-    input logic [DcLineW-1:0] wb_line_i,
+    input logic [DcLineW-1:0] wb_copy_line_i,  // line being copied
+    input logic [WbN-1:0] wb_busy_i,  // per write-back line
+    input logic wb_full_i,  // no write-back line can be loaded
+    input logic [WbN-1:0][DcLineW-1:0] wb_line_i,
+    input logic [WbN-1:0][IndexW-1:0] wb_index_i,  // set and way each line was copied from
+    input logic [WbN-1:0][1:0] wb_way_i,
     input logic [1:0] wb_ecc_single_i,
     input logic [1:0] wb_ecc_double_i,
     input logic [1:0][6:0] wb_syndrome_i,
@@ -345,20 +350,20 @@ module ib_dcache
 
   // A walk is complete when the write-backs it made have their B responses, so that software
   // polling dc_busy (then, say, starting a DMA read of the buffer) finds the data in memory:
-  // walk_wb_q is set while the walk runs and held while the write-back buffer is busy. The
-  // buffer holds at most the line of the walk's last dirty step (a dirty step waits for a free
-  // buffer), or a victim loaded before the walk; a line loaded after the walk's end finds the
-  // buffer idle for a cycle first, which clears the flag.
-  logic walk_wb_q;
+  // walk_wb_q has a bit per write-back line, set while the walk runs and held while that line
+  // is busy. A line holds a dirty line of the walk (a dirty step waits for a free line) or a
+  // victim loaded before the walk; a line loaded after the walk's end finds its line idle for
+  // a cycle first, which clears its bit, so it does not extend the operation.
+  logic [WbN-1:0] walk_wb_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) walk_wb_q <= 1'b0;
-    else walk_wb_q <= walk_active || (walk_wb_q && wb_busy_i);
+    if (!rst_ni) walk_wb_q <= '0;
+    else walk_wb_q <= {WbN{walk_active}} | (walk_wb_q & wb_busy_i);
   end
 
   assign walk_start    = walk_req_go || walk_start_seq;
   assign walk_start_op = walk_req_go ? walk_req_op_q : WALK_CLEAN;
-  assign dc_busy_o     = walk_active || walk_req_q || walk_wb_q;
+  assign dc_busy_o     = walk_active || walk_req_q || (walk_wb_q != '0);
   assign core_idle_o   = ctrl_core_idle && !stores_held && !dc_busy_o;
 
   // FENCE waits for the posted stores of the data master: a store granted on the drain port is
@@ -483,7 +488,10 @@ module ib_dcache
       .wb_row_o        (wb_row_o),
       .wb_row_code_o   (wb_row_code_o),
       .wb_busy_i       (wb_busy_i),
+      .wb_full_i       (wb_full_i),
       .wb_line_i       (wb_line_i),
+      .wb_index_i      (wb_index_i),
+      .wb_way_i        (wb_way_i),
       .uc_idle_i       (uc_idle_i),
       .dev_valid_i     (dev_valid_i),
       .uc_rd_o         (uc_rd_o),
@@ -599,7 +607,7 @@ module ib_dcache
       err_o[1+h].kind      = wb_ecc_double_i[h] ? EKIND_ECC_DOUBLE : EKIND_ECC_SINGLE;
       err_o[1+h].cls       = wb_ecc_double_i[h] ? ECLS_FATAL : ECLS_CORRECTED;
       err_o[1+h].requester = EREQ_SCRUB;
-      err_o[1+h].addr      = {wb_line_i, wb_row_o, 1'(h), 2'b00};
+      err_o[1+h].addr      = {wb_copy_line_i, wb_row_o, 1'(h), 2'b00};
       err_o[1+h].syndrome  = wb_syndrome_i[h];
     end
   end

@@ -20,6 +20,7 @@ module ib_dcache_ctrl
     parameter  type         mem_rsp_t = ib_pkg::ib_mem_rsp_t,
     localparam int unsigned Ways      = Cfg.DcacheWays,
     localparam int unsigned Mshrs     = Cfg.DcacheMshrs,
+    localparam int unsigned WbN       = dc_wb_lines(Cfg),
     localparam int unsigned IndexW    = dc_index_w(Cfg),
     localparam int unsigned TagW      = dc_tag_w(Cfg),
     localparam int unsigned TagEW     = TagW + 1,
@@ -134,8 +135,11 @@ module ib_dcache_ctrl
     output logic wb_row_valid_o,
     output logic [DcRowW-1:0] wb_row_o,
     output logic [1:0][DcCodeW-1:0] wb_row_code_o,
-    input logic wb_busy_i,
-    input logic [DcLineW-1:0] wb_line_i,
+    input logic [WbN-1:0] wb_busy_i,  // per write-back line
+    input logic wb_full_i,  // no write-back line can be loaded
+    input logic [WbN-1:0][DcLineW-1:0] wb_line_i,
+    input logic [WbN-1:0][IndexW-1:0] wb_index_i,
+    input logic [WbN-1:0][1:0] wb_way_i,
     // Uncached path
     input logic uc_idle_i,
     input logic dev_valid_i,
@@ -211,16 +215,20 @@ module ib_dcache_ctrl
   // A full-word store needs no data read (nothing to merge).
   assign st_full   = (st_req_i.be == 8'h0f) || (st_req_i.be == 8'hf0);
 
-  // A waiting request is looked up again once nothing it may wait for is left: no MSHR or
-  // write-back buffer holds its line, an MSHR is free, the write-back buffer and the uncached
-  // path are idle (conservative; each frees on its own).
-  function automatic logic replay_ok(logic [DcLineW-1:0] line, logic [Mshrs-1:0] act,
-                                     logic [Mshrs-1:0][DcLineW-1:0] lines, logic wbb_busy,
-                                     logic uc_idle);
+  // A waiting request is looked up again once nothing it may wait for is left: no MSHR and no
+  // write-back line holds its line, an MSHR is free, a write-back line can be loaded (for a
+  // dirty victim) and the uncached path is idle (conservative: a request that needs no victim
+  // line still waits for one).
+  function automatic logic replay_ok(
+      logic [DcLineW-1:0] line, logic [Mshrs-1:0] act, logic [Mshrs-1:0][DcLineW-1:0] lines,
+      logic [WbN-1:0] wbb, logic [WbN-1:0][DcLineW-1:0] wbb_lines, logic wbb_full, logic uc_idle);
     logic ok;
-    ok = !wbb_busy && uc_idle && (act != '1);
+    ok = !wbb_full && uc_idle && (act != '1);
     for (int unsigned i = 0; i < Mshrs; i++) begin
       if (act[i] && lines[i] == line) ok = 1'b0;
+    end
+    for (int unsigned i = 0; i < WbN; i++) begin
+      if (wbb[i] && wbb_lines[i] == line) ok = 1'b0;
     end
     return ok;
   endfunction
@@ -234,9 +242,15 @@ module ib_dcache_ctrl
   logic sq_ok;
   logic sr_ok;
 
-  assign ld_ok = replay_ok(ld_addr_q[31:DcOffW], ms_active_i, ms_line_i, wb_busy_i, uc_idle_i);
-  assign sq_ok = replay_ok(sq_req_q.addr[31:DcOffW], ms_active_i, ms_line_i, wb_busy_i, uc_idle_i);
-  assign sr_ok = replay_ok(sr_addr_q[31:DcOffW], ms_active_i, ms_line_i, wb_busy_i, uc_idle_i);
+  assign ld_ok = replay_ok(
+      ld_addr_q[31:DcOffW], ms_active_i, ms_line_i, wb_busy_i, wb_line_i, wb_full_i, uc_idle_i
+  );
+  assign sq_ok = replay_ok(
+      sq_req_q.addr[31:DcOffW], ms_active_i, ms_line_i, wb_busy_i, wb_line_i, wb_full_i, uc_idle_i
+  );
+  assign sr_ok = replay_ok(
+      sr_addr_q[31:DcOffW], ms_active_i, ms_line_i, wb_busy_i, wb_line_i, wb_full_i, uc_idle_i
+  );
 
   // A read of AXI memory with the cache disabled is replayed once its uop is the oldest (it then
   // goes to the bus uncached), or once no live uop waits for it (it is then answered at once).
@@ -448,7 +462,10 @@ module ib_dcache_ctrl
       .ms_line_i      (ms_line_i),
       .ms_way_i       (ms_way_i),
       .wb_busy_i      (wb_busy_i),
+      .wb_full_i      (wb_full_i),
       .wb_line_i      (wb_line_i),
+      .wb_index_i     (wb_index_i),
+      .wb_way_i       (wb_way_i),
       .uc_idle_i      (uc_idle_i),
       .dev_valid_i    (dev_valid_i),
       .walk_op_i      (walk_op_i),
@@ -634,7 +651,7 @@ module ib_dcache_ctrl
       .wr_hit_i         (wr_hit),
       .fill_done_i      (fill_done_i),
       .ms_fill_err_i    (ms_fill_err_i),
-      .wb_busy_i        (wb_busy_i),
+      .wb_busy_i        (wb_busy_i != '0),
       .walk_active_i    (walk_active_i),
       .sr_pend_o        (sr_pend_q),
       .sr1_o            (sr1_q),

@@ -17,6 +17,7 @@ module ib_dcache_lookup
     localparam int unsigned Ways      = Cfg.DcacheWays,
     localparam int unsigned WayW      = (Cfg.DcacheWays > 2) ? 2 : 1,
     localparam int unsigned Mshrs     = Cfg.DcacheMshrs,
+    localparam int unsigned WbN       = dc_wb_lines(Cfg),
     localparam int unsigned IndexW    = dc_index_w(Cfg),
     localparam int unsigned TagW      = dc_tag_w(Cfg),
     localparam int unsigned TagEW     = TagW + 1,
@@ -52,8 +53,11 @@ module ib_dcache_lookup
     input logic [Mshrs-1:0] ms_active_i,
     input logic [Mshrs-1:0][DcLineW-1:0] ms_line_i,
     input logic [Mshrs-1:0][1:0] ms_way_i,
-    input logic wb_busy_i,
-    input logic [DcLineW-1:0] wb_line_i,
+    input logic [WbN-1:0] wb_busy_i,  // per write-back line
+    input logic wb_full_i,  // no write-back line can be loaded
+    input logic [WbN-1:0][DcLineW-1:0] wb_line_i,
+    input logic [WbN-1:0][IndexW-1:0] wb_index_i,  // set and way the line was copied from
+    input logic [WbN-1:0][1:0] wb_way_i,
     input logic uc_idle_i,
     input logic dev_valid_i,
     input dc_walk_op_e walk_op_i,
@@ -223,7 +227,12 @@ module ib_dcache_lookup
     end
   end
 
-  assign in_wbb = wb_busy_i && (wb_line_i == l1_line);
+  always_comb begin
+    in_wbb = 1'b0;
+    for (int unsigned i = 0; i < WbN; i++) begin
+      if (wb_busy_i[i] && (wb_line_i[i] == l1_line)) in_wbb = 1'b1;
+    end
+  end
 
   // Victim: an invalid unreserved way, else the pseudo-LRU way (the next one if reserved).
   logic [1:0] victim;
@@ -241,9 +250,30 @@ module ib_dcache_lookup
 
   assign victim_valid = valid_i[victim[WayW-1:0]];
   assign victim_dirty = valid_i[victim[WayW-1:0]] && dirty_i[victim[WayW-1:0]];
+  // A dirty line may be written back while an older write-back of it (a cbo.clean or clean walk
+  // copy, the line dirtied again since) still waits for its B on the other write-back line: the
+  // two writes would have two IDs and no order. So a line is never loaded while a write-back
+  // line holds it. The victim and the walk line are matched by the set and way a write-back
+  // line was copied from (registered terms; a later line of that way matches too and merely
+  // waits for that B), a CBO line by its address (in_wbb).
+  logic victim_held;
+  logic walk_held;
+
+  always_comb begin
+    victim_held = 1'b0;
+    walk_held   = 1'b0;
+    for (int unsigned i = 0; i < WbN; i++) begin
+      if (wb_busy_i[i] && wb_index_i[i] == l1_index) begin
+        if (wb_way_i[i] == victim) victim_held = 1'b1;
+        if (wb_way_i[i] == l1_way_i) walk_held = 1'b1;
+      end
+    end
+  end
+
   // No refill while the uncached path holds a transfer: its store (posted, taken before the
   // cache was enabled) may be to the line, and the refill must not read memory before its B.
-  assign can_alloc    = any_free && !in_ms && !in_wbb && !(victim_dirty && wb_busy_i) && uc_idle_i;
+  assign can_alloc    = any_free && !in_ms && !in_wbb && uc_idle_i
+                      && !(victim_dirty && (wb_full_i || victim_held));
 
   // ---------------------------------------------------------------------------------------------
   // L1: actions
@@ -493,7 +523,7 @@ module ib_dcache_lookup
         end
         DCS_CBO_CLEAN, DCS_CBO_FLUSH: begin
           if (hit && hit_dirty) begin
-            if (wb_busy_i) begin
+            if (wb_full_i || in_wbb) begin
               sq_to_wait = 1'b1;
             end else begin
               wb_load_act = 1'b1;
@@ -523,7 +553,7 @@ module ib_dcache_lookup
       if (walk_perr) begin
         ev_par = 1'b1;
       end else if (walk_valid && walk_dirty && (walk_op_i != WALK_INVAL)) begin
-        if (wb_busy_i) walk_adv = 1'b0;
+        if (wb_full_i || walk_held) walk_adv = 1'b0;
         else wb_load_act = 1'b1;
       end
     end

@@ -29,10 +29,20 @@ package ib_dcache_pkg;
     return 32 - DcOffW - dc_index_w(cfg);
   endfunction
 
-  // AXI IDs of the data master (one transaction outstanding per ID); MSHR i reads with ID i.
+  // Lines of the write-back buffer: two with two MSHRs (a store-miss stream with dirty victims
+  // evicts a line every refill, faster than one line's copy, AW, W and B), one with one MSHR (an
+  // eight-beat refill outlasts a write-back, so a second line never shortens a miss).
+  function automatic int unsigned dc_wb_lines(ib_cfg_t cfg);
+    return (cfg.DcacheMshrs > 1) ? 2 : 1;
+  endfunction
+
+  // AXI IDs of the data master (one transaction outstanding per ID); MSHR i reads with ID i,
+  // write-back buffer line 0 writes with DcWbId, line 1 with DcWb1Id.
   localparam logic [3:0] DcUcReadId = 4'd3;
   localparam logic [3:0] DcWbId = 4'd4;
   localparam logic [3:0] DcUcWriteId = 4'd5;
+  localparam logic [3:0] DcWb1Id = 4'd6;
+  localparam logic [3:0] DcMaxId = DcWb1Id;  // highest ID issued
 
   // AxCACHE encodings (AXI4 memory types)
   localparam logic [3:0] AxCacheWriteBack = 4'b1111;  // write-back read and write allocate

@@ -1,10 +1,13 @@
 // ib_dside: data side of the core complex: the D-cache (ib_dcache: lookup stages, engine,
-//   arrays), its MSHRs (Cfg.DcacheMshrs ib_dcache_mshr), write-back buffer (ib_dcache_wbb),
-//   uncached and device path (ib_dcache_uc) and the AXI4 data master (ib_axi_dmaster).
+//   arrays), its MSHRs (Cfg.DcacheMshrs ib_dcache_mshr), write-back buffer (dc_wb_lines(Cfg)
+//   lines, one ib_dcache_wbb each), uncached and device path (ib_dcache_uc) and the AXI4 data
+//   master (ib_axi_dmaster).
 // Function: connects the bus requesters to the master (reads: MSHR 0 .. Mshrs-1, then the
-//   uncached path; writes: the write-back buffer, then the uncached path), routes R and B back
-//   by requester, and forms the data master's error events (one port per requester).
-// Latency: as ib_dcache, the buffers and ib_axi_dmaster; no register of its own.
+//   uncached path; writes: the write-back lines, then the uncached path), routes R and B back
+//   by requester, loads a dirty line into the lowest idle write-back line, and forms the data
+//   master's error events (one port per requester; the write-back lines share one).
+// Latency: as ib_dcache, the buffers and ib_axi_dmaster; the only register of its own holds a
+//   second write-back event of a cycle for the next cycle.
 // Handshakes: LSU ports valid/gnt (read answers in order), device port valid/ready with a
 //   one-cycle answer, AXI4 valid/ready.
 module ib_dside
@@ -22,6 +25,7 @@ module ib_dside
     parameter  type         ar_chan_t = logic,
     parameter  type         r_chan_t  = logic,
     localparam int unsigned Mshrs     = Cfg.DcacheMshrs,
+    localparam int unsigned WbN       = dc_wb_lines(Cfg),
     localparam int unsigned IndexW    = dc_index_w(Cfg),
     localparam int unsigned AxiDw     = Cfg.AxiDataWidth,
     localparam int unsigned AxiSw     = AxiDw / 8
@@ -99,116 +103,126 @@ module ib_dside
   localparam int unsigned Beats = (DcLineBytes * 8) / AxiDw;
   localparam logic [2:0] FullSize = 3'($clog2(AxiSw));
   localparam int unsigned NRd = Mshrs + 1;
+  localparam int unsigned NWr = WbN + 1;
 
   // ---------------------------------------------------------------------------------------------
   // Requesters of the data master
   // ---------------------------------------------------------------------------------------------
-  logic [    NRd-1:0]              rq_valid;
-  logic [    NRd-1:0][       31:0] rq_addr;
-  logic [    NRd-1:0][        7:0] rq_len;
-  logic [    NRd-1:0][        2:0] rq_size;
-  logic [    NRd-1:0][        1:0] rq_burst;
-  logic [    NRd-1:0][        3:0] rq_cache;
-  logic [    NRd-1:0]              rq_user;
-  logic [    NRd-1:0]              rq_gnt;
-  logic [    NRd-1:0]              rd_valid;
-  logic [  AxiDw-1:0]              rd_data;
-  logic                            rd_err;
-  logic                            rd_last;
-  logic [    NRd-1:0]              rd_exp;
-  logic [        1:0]              wq_valid;
-  logic [        1:0][       31:0] wq_addr;
-  logic [        1:0][        7:0] wq_len;
-  logic [        1:0][        2:0] wq_size;
-  logic [        1:0][        3:0] wq_cache;
-  logic [        1:0]              wq_user;
-  logic [        1:0]              wq_gnt;
-  logic [        1:0]              wd_valid;
-  logic [        1:0][  AxiDw-1:0] wd_data;
-  logic [        1:0][  AxiSw-1:0] wd_strb;
-  logic [        1:0]              wd_last;
-  logic [        1:0]              wd_gnt;
-  logic [        1:0]              wr_valid;
-  logic                            wr_err;
-  logic [        1:0]              wr_exp;
-  logic                            timeout;
-  logic                            wb_aw_valid;
-  logic [       31:0]              wb_aw_addr;
-  logic                            wb_w_valid;
-  logic [  AxiDw-1:0]              wb_w_data;
-  logic                            wb_w_last;
-  logic                            uc_ar_valid;
-  logic [       31:0]              uc_ar_addr;
-  logic [        2:0]              uc_ar_size;
-  logic [        3:0]              uc_ar_cache;
-  logic                            uc_ar_user;
-  logic                            uc_aw_valid;
-  logic [       31:0]              uc_aw_addr;
-  logic [        2:0]              uc_aw_size;
-  logic [        3:0]              uc_aw_cache;
-  logic                            uc_aw_user;
-  logic                            uc_w_valid;
-  logic [  AxiDw-1:0]              uc_w_data;
-  logic [  AxiSw-1:0]              uc_w_strb;
-  logic [  Mshrs-1:0]              ms_ar_valid;
-  logic [  Mshrs-1:0][       31:0] ms_ar_addr;
-  logic [  Mshrs-1:0]              ms_ar_user;
-  logic [  Mshrs-1:0]              ms_beat_err;
-  logic                            uc_err;
-  logic                            uc_err_posted;
-  logic [       31:0]              uc_err_addr;
-  logic                            wb_b_err;
+  logic [    NRd-1:0]                   rq_valid;
+  logic [    NRd-1:0][       31:0]      rq_addr;
+  logic [    NRd-1:0][        7:0]      rq_len;
+  logic [    NRd-1:0][        2:0]      rq_size;
+  logic [    NRd-1:0][        1:0]      rq_burst;
+  logic [    NRd-1:0][        3:0]      rq_cache;
+  logic [    NRd-1:0]                   rq_user;
+  logic [    NRd-1:0]                   rq_gnt;
+  logic [    NRd-1:0]                   rd_valid;
+  logic [  AxiDw-1:0]                   rd_data;
+  logic                                 rd_err;
+  logic                                 rd_last;
+  logic [    NRd-1:0]                   rd_exp;
+  logic [    NWr-1:0]                   wq_valid;
+  logic [    NWr-1:0][       31:0]      wq_addr;
+  logic [    NWr-1:0][        7:0]      wq_len;
+  logic [    NWr-1:0][        2:0]      wq_size;
+  logic [    NWr-1:0][        3:0]      wq_cache;
+  logic [    NWr-1:0]                   wq_user;
+  logic [    NWr-1:0]                   wq_gnt;
+  logic [    NWr-1:0]                   wd_valid;
+  logic [    NWr-1:0][  AxiDw-1:0]      wd_data;
+  logic [    NWr-1:0][  AxiSw-1:0]      wd_strb;
+  logic [    NWr-1:0]                   wd_last;
+  logic [    NWr-1:0]                   wd_gnt;
+  logic [    NWr-1:0]                   wr_valid;
+  logic                                 wr_err;
+  logic [    NWr-1:0]                   wr_exp;
+  logic                                 timeout;
+  logic [    WbN-1:0]                   wb_aw_valid;
+  logic [    WbN-1:0][       31:0]      wb_aw_addr;
+  logic [    WbN-1:0]                   wb_w_valid;
+  logic [    WbN-1:0][  AxiDw-1:0]      wb_w_data;
+  logic [    WbN-1:0]                   wb_w_last;
+  logic                                 uc_ar_valid;
+  logic [       31:0]                   uc_ar_addr;
+  logic [        2:0]                   uc_ar_size;
+  logic [        3:0]                   uc_ar_cache;
+  logic                                 uc_ar_user;
+  logic                                 uc_aw_valid;
+  logic [       31:0]                   uc_aw_addr;
+  logic [        2:0]                   uc_aw_size;
+  logic [        3:0]                   uc_aw_cache;
+  logic                                 uc_aw_user;
+  logic                                 uc_w_valid;
+  logic [  AxiDw-1:0]                   uc_w_data;
+  logic [  AxiSw-1:0]                   uc_w_strb;
+  logic [  Mshrs-1:0]                   ms_ar_valid;
+  logic [  Mshrs-1:0][       31:0]      ms_ar_addr;
+  logic [  Mshrs-1:0]                   ms_ar_user;
+  logic [  Mshrs-1:0]                   ms_beat_err;
+  logic                                 uc_err;
+  logic                                 uc_err_posted;
+  logic [       31:0]                   uc_err_addr;
+  logic [    WbN-1:0]                   wb_b_err;
 
   // Between the D-cache's lookup stages and engine and its MSHRs, write-back buffer and
   // uncached path
-  logic [  Mshrs-1:0]              ms_alloc;
-  logic [DcLineW-1:0]              ms_alloc_line;
-  logic [        1:0]              ms_alloc_way;
-  logic [        2:0]              ms_alloc_word;
-  logic                            ms_alloc_user;
-  logic [  Mshrs-1:0]              ms_store;
-  logic [ DcRowW-1:0]              ms_store_row;
-  logic [        7:0]              ms_store_be;
-  logic [       63:0]              ms_store_data;
-  logic [        2:0]              ms_fb_word;
-  logic [ DcRowW-1:0]              fill_row;
-  logic [  Mshrs-1:0]              fill_done;
-  logic                            wb_load;
-  logic [DcLineW-1:0]              wb_load_line;
-  logic [ IndexW-1:0]              wb_load_index;
-  logic [        1:0]              wb_load_way;
-  logic                            wb_row_valid;
-  logic [ DcRowW-1:0]              wb_row;
-  logic [        1:0][DcCodeW-1:0] wb_row_code;
-  logic                            uc_rd;
-  logic                            uc_wr;
-  logic [       31:0]              uc_addr;
-  logic [        7:0]              uc_be;
-  logic [       63:0]              uc_data;
-  logic                            uc_user;
-  logic [  Mshrs-1:0]              ms_active;
-  logic [  Mshrs-1:0][DcLineW-1:0] ms_line;
-  logic [  Mshrs-1:0][        1:0] ms_way;
-  logic [  Mshrs-1:0]              ms_fb_valid;
-  logic [  Mshrs-1:0][       31:0] ms_fb_data;
-  logic [  Mshrs-1:0]              ms_fb_err;
-  logic [  Mshrs-1:0]              ms_fill_req;
-  logic [  Mshrs-1:0]              ms_fill_err;
-  logic [  Mshrs-1:0][       63:0] ms_fill_data;
-  logic [  Mshrs-1:0]              ms_has_store;
-  logic                            wb_copy;
-  logic [ IndexW-1:0]              wb_copy_index;
-  logic [        1:0]              wb_copy_way;
-  logic                            wb_busy;
-  logic [DcLineW-1:0]              wb_line;
-  logic [        1:0]              wb_ecc_single;
-  logic [        1:0]              wb_ecc_double;
-  logic [        1:0][        6:0] wb_syndrome;
-  logic                            uc_idle;
-  logic                            uc_wr_owed;
-  logic                            uc_rd_done;
-  logic [       31:0]              uc_rd_data;
-  logic                            uc_rd_err;
+  logic [  Mshrs-1:0]                   ms_alloc;
+  logic [DcLineW-1:0]                   ms_alloc_line;
+  logic [        1:0]                   ms_alloc_way;
+  logic [        2:0]                   ms_alloc_word;
+  logic                                 ms_alloc_user;
+  logic [  Mshrs-1:0]                   ms_store;
+  logic [ DcRowW-1:0]                   ms_store_row;
+  logic [        7:0]                   ms_store_be;
+  logic [       63:0]                   ms_store_data;
+  logic [        2:0]                   ms_fb_word;
+  logic [ DcRowW-1:0]                   fill_row;
+  logic [  Mshrs-1:0]                   fill_done;
+  logic                                 wb_load;
+  logic [DcLineW-1:0]                   wb_load_line;
+  logic [ IndexW-1:0]                   wb_load_index;
+  logic [        1:0]                   wb_load_way;
+  logic                                 wb_row_valid;
+  logic [ DcRowW-1:0]                   wb_row;
+  logic [        1:0][DcCodeW-1:0]      wb_row_code;
+  logic                                 uc_rd;
+  logic                                 uc_wr;
+  logic [       31:0]                   uc_addr;
+  logic [        7:0]                   uc_be;
+  logic [       63:0]                   uc_data;
+  logic                                 uc_user;
+  logic [  Mshrs-1:0]                   ms_active;
+  logic [  Mshrs-1:0][DcLineW-1:0]      ms_line;
+  logic [  Mshrs-1:0][        1:0]      ms_way;
+  logic [  Mshrs-1:0]                   ms_fb_valid;
+  logic [  Mshrs-1:0][       31:0]      ms_fb_data;
+  logic [  Mshrs-1:0]                   ms_fb_err;
+  logic [  Mshrs-1:0]                   ms_fill_req;
+  logic [  Mshrs-1:0]                   ms_fill_err;
+  logic [  Mshrs-1:0][       63:0]      ms_fill_data;
+  logic [  Mshrs-1:0]                   ms_has_store;
+  logic                                 wb_copy;
+  logic [ IndexW-1:0]                   wb_copy_index;
+  logic [        1:0]                   wb_copy_way;
+  logic [DcLineW-1:0]                   wb_copy_line;
+  logic [    WbN-1:0]                   wb_busy;
+  logic                                 wb_full;
+  logic [    WbN-1:0][DcLineW-1:0]      wb_line;
+  logic [        1:0]                   wb_ecc_single;
+  logic [        1:0]                   wb_ecc_double;
+  logic [        1:0][        6:0]      wb_syndrome;
+  logic [    WbN-1:0]                   wbe_load;
+  logic [    WbN-1:0]                   wbe_copy;
+  logic [    WbN-1:0][ IndexW-1:0]      wbe_copy_index;
+  logic [    WbN-1:0][        1:0]      wbe_copy_way;
+  logic [    WbN-1:0][        1:0]      wbe_ecc_single;
+  logic [    WbN-1:0][        1:0]      wbe_ecc_double;
+  logic [    WbN-1:0][        1:0][6:0] wbe_syndrome;
+  logic                                 uc_idle;
+  logic                                 uc_wr_owed;
+  logic                                 uc_rd_done;
+  logic [       31:0]                   uc_rd_data;
+  logic                                 uc_rd_err;
 
   // ---------------------------------------------------------------------------------------------
   // D-cache: lookup stages, engine, arrays
@@ -290,8 +304,12 @@ module ib_dside
       .wb_copy_i      (wb_copy),
       .wb_copy_index_i(wb_copy_index),
       .wb_copy_way_i  (wb_copy_way),
+      .wb_copy_line_i (wb_copy_line),
       .wb_busy_i      (wb_busy),
+      .wb_full_i      (wb_full),
       .wb_line_i      (wb_line),
+      .wb_index_i     (wbe_copy_index),
+      .wb_way_i       (wbe_copy_way),
       .wb_ecc_single_i(wb_ecc_single),
       .wb_ecc_double_i(wb_ecc_double),
       .wb_syndrome_i  (wb_syndrome),
@@ -345,37 +363,74 @@ module ib_dside
     );
   end
 
-  ib_dcache_wbb #(
-      .Cfg(Cfg)
-  ) u_wbb (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .load_i      (wb_load),
-      .load_line_i (wb_load_line),
-      .load_index_i(wb_load_index),
-      .load_way_i  (wb_load_way),
-      .copy_o      (wb_copy),
-      .copy_index_o(wb_copy_index),
-      .copy_way_o  (wb_copy_way),
-      .row_valid_i (wb_row_valid),
-      .row_i       (wb_row),
-      .row_code_i  (wb_row_code),
-      .aw_valid_o  (wb_aw_valid),
-      .aw_addr_o   (wb_aw_addr),
-      .aw_gnt_i    (wq_gnt[0]),
-      .w_valid_o   (wb_w_valid),
-      .w_data_o    (wb_w_data),
-      .w_last_o    (wb_w_last),
-      .w_gnt_i     (wd_gnt[0]),
-      .b_valid_i   (wr_valid[0] || wr_exp[0]),
-      .b_err_i     (wr_err || wr_exp[0]),
-      .busy_o      (wb_busy),
-      .line_o      (wb_line),
-      .ecc_single_o(wb_ecc_single),
-      .ecc_double_o(wb_ecc_double),
-      .syndrome_o  (wb_syndrome),
-      .b_err_o     (wb_b_err)
-  );
+  // Write-back lines: a dirty line loads into the lowest idle line. The engine copies one line
+  // at a time (its copy lookups and row outputs are shared): no line is loaded while another
+  // copies, so at most one line copies and takes the row outputs. wb_full: no line can be loaded.
+
+  always_comb begin
+    wbe_load = '0;
+    for (int i = WbN - 1; i >= 0; i--) begin
+      if (!wb_busy[i]) wbe_load = WbN'(1) << i;
+    end
+    if (!wb_load) wbe_load = '0;
+  end
+
+  assign wb_full = (wb_busy == '1) || (wbe_copy != '0);
+
+  always_comb begin
+    wb_copy       = 1'b0;
+    wb_copy_index = wbe_copy_index[0];
+    wb_copy_way   = wbe_copy_way[0];
+    wb_copy_line  = wb_line[0];
+    wb_ecc_single = '0;
+    wb_ecc_double = '0;
+    wb_syndrome   = wbe_syndrome[0];
+    for (int unsigned i = 0; i < WbN; i++) begin
+      if (wbe_copy[i]) begin
+        wb_copy       = 1'b1;
+        wb_copy_index = wbe_copy_index[i];
+        wb_copy_way   = wbe_copy_way[i];
+        wb_copy_line  = wb_line[i];
+        wb_ecc_single = wbe_ecc_single[i];
+        wb_ecc_double = wbe_ecc_double[i];
+        wb_syndrome   = wbe_syndrome[i];
+      end
+    end
+  end
+
+  for (genvar i = 0; i < WbN; i++) begin : g_wbb
+    ib_dcache_wbb #(
+        .Cfg(Cfg)
+    ) u_wbb (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .load_i      (wbe_load[i]),
+        .load_line_i (wb_load_line),
+        .load_index_i(wb_load_index),
+        .load_way_i  (wb_load_way),
+        .copy_o      (wbe_copy[i]),
+        .copy_index_o(wbe_copy_index[i]),
+        .copy_way_o  (wbe_copy_way[i]),
+        .row_valid_i (wb_row_valid && wbe_copy[i]),
+        .row_i       (wb_row),
+        .row_code_i  (wb_row_code),
+        .aw_valid_o  (wb_aw_valid[i]),
+        .aw_addr_o   (wb_aw_addr[i]),
+        .aw_gnt_i    (wq_gnt[i]),
+        .w_valid_o   (wb_w_valid[i]),
+        .w_data_o    (wb_w_data[i]),
+        .w_last_o    (wb_w_last[i]),
+        .w_gnt_i     (wd_gnt[i]),
+        .b_valid_i   (wr_valid[i] || wr_exp[i]),
+        .b_err_i     (wr_err || wr_exp[i]),
+        .busy_o      (wb_busy[i]),
+        .line_o      (wb_line[i]),
+        .ecc_single_o(wbe_ecc_single[i]),
+        .ecc_double_o(wbe_ecc_double[i]),
+        .syndrome_o  (wbe_syndrome[i]),
+        .b_err_o     (wb_b_err[i])
+    );
+  end
 
   ib_dcache_uc #(
       .Cfg      (Cfg),
@@ -416,13 +471,13 @@ module ib_dside
       .aw_size_o      (uc_aw_size),
       .aw_cache_o     (uc_aw_cache),
       .aw_user_o      (uc_aw_user),
-      .aw_gnt_i       (wq_gnt[1]),
+      .aw_gnt_i       (wq_gnt[WbN]),
       .w_valid_o      (uc_w_valid),
       .w_data_o       (uc_w_data),
       .w_strb_o       (uc_w_strb),
-      .w_gnt_i        (wd_gnt[1]),
-      .b_valid_i      (wr_valid[1] || wr_exp[1]),
-      .b_err_i        (wr_err || wr_exp[1]),
+      .w_gnt_i        (wd_gnt[WbN]),
+      .b_valid_i      (wr_valid[WbN] || wr_exp[WbN]),
+      .b_err_i        (wr_err || wr_exp[WbN]),
       .err_o          (uc_err),
       .err_posted_o   (uc_err_posted),
       .err_addr_o     (uc_err_addr)
@@ -452,17 +507,31 @@ module ib_dside
   assign rq_cache[Mshrs] = uc_ar_cache;
   assign rq_user[Mshrs]  = uc_ar_user;
 
-  // Write requester 0: write-back buffer (full-strobe INCR burst); 1: uncached path.
-  assign wq_valid        = {uc_aw_valid, wb_aw_valid};
-  assign wq_addr         = {uc_aw_addr, wb_aw_addr};
-  assign wq_len          = {8'd0, 8'(Beats - 1)};
-  assign wq_size         = {uc_aw_size, FullSize};
-  assign wq_cache        = {uc_aw_cache, AxCacheWriteBack};
-  assign wq_user         = {uc_aw_user, 1'b0};
-  assign wd_valid        = {uc_w_valid, wb_w_valid};
-  assign wd_data         = {uc_w_data, wb_w_data};
-  assign wd_strb         = {uc_w_strb, {AxiSw{1'b1}}};
-  assign wd_last         = {1'b1, wb_w_last};
+  // Write requesters 0 .. WbN-1: the write-back lines (full-strobe INCR burst); WbN: the
+  // uncached path.
+  for (genvar i = 0; i < WbN; i++) begin : g_wq_wb
+    assign wq_valid[i] = wb_aw_valid[i];
+    assign wq_addr[i]  = wb_aw_addr[i];
+    assign wq_len[i]   = 8'(Beats - 1);
+    assign wq_size[i]  = FullSize;
+    assign wq_cache[i] = AxCacheWriteBack;
+    assign wq_user[i]  = 1'b0;
+    assign wd_valid[i] = wb_w_valid[i];
+    assign wd_data[i]  = wb_w_data[i];
+    assign wd_strb[i]  = {AxiSw{1'b1}};
+    assign wd_last[i]  = wb_w_last[i];
+  end
+
+  assign wq_valid[WbN] = uc_aw_valid;
+  assign wq_addr[WbN]  = uc_aw_addr;
+  assign wq_len[WbN]   = 8'd0;
+  assign wq_size[WbN]  = uc_aw_size;
+  assign wq_cache[WbN] = uc_aw_cache;
+  assign wq_user[WbN]  = uc_aw_user;
+  assign wd_valid[WbN] = uc_w_valid;
+  assign wd_data[WbN]  = uc_w_data;
+  assign wd_strb[WbN]  = uc_w_strb;
+  assign wd_last[WbN]  = 1'b1;
 
   ib_axi_dmaster #(
       .Cfg      (Cfg),
@@ -529,6 +598,51 @@ module ib_dside
     $error("ib_dside: event ports: one per data-master requester (two MSHRs at most)");
   end
 
+  // Write-back lines: one event port. Each line completes at most once per write (B or expiry),
+  // but two lines may complete with an error in one cycle (a B error and the other ID's expiry,
+  // or two expiries). Line 0's event is reported at once and line 1's is held for the next
+  // cycle: neither line can complete again in that cycle (a line is loaded and copied before
+  // its next AW), so no event is lost and the held one is never overwritten.
+  logic                    wb_ev_valid;
+  ib_err_event_t           wb_ev;
+  logic                    wb_hold_q;
+  ib_err_event_t           wb_hold_ev_q;
+  ib_err_event_t [WbN-1:0] wbe_ev;
+  logic                    wb_hold_set;
+
+  always_comb begin
+    for (int unsigned i = 0; i < WbN; i++) begin
+      wbe_ev[i]           = '0;
+      wbe_ev[i].src       = ESRC_AXI_D;
+      wbe_ev[i].kind      = wr_exp[i] ? EKIND_TIMEOUT : EKIND_BUS;
+      wbe_ev[i].cls       = ECLS_FATAL;
+      wbe_ev[i].addr      = {wb_line[i], 5'b00000};
+      wbe_ev[i].requester = EREQ_DRAIN;
+    end
+  end
+
+  always_comb begin
+    wb_ev_valid = wb_hold_q;
+    wb_ev       = wb_hold_ev_q;
+    for (int i = WbN - 1; i >= 0; i--) begin
+      if (wb_b_err[i]) begin
+        wb_ev_valid = 1'b1;
+        wb_ev       = wbe_ev[i];
+      end
+    end
+  end
+
+  assign wb_hold_set = (WbN > 1) && (wb_b_err == '1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) wb_hold_q <= 1'b0;
+    else wb_hold_q <= wb_hold_set;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wb_hold_set) wb_hold_ev_q <= wbe_ev[WbN-1];
+  end
+
   // Data master: bus errors and timeouts of refills, the uncached path and write-backs. A failed
   // beat of a refill holding a committed store and any write error lose data: fatal.
   logic          [Mshrs+1:0] axi_ev;
@@ -547,16 +661,13 @@ module ib_dside
       axi_ev_d[i].addr      = {ms_line[i], 5'b00000};
       axi_ev_d[i].requester = ms_has_store[i] ? EREQ_DRAIN : EREQ_CORE_A;
     end
-    axi_ev[Mshrs]               = uc_err;
-    axi_ev_d[Mshrs].kind        = (rd_exp[Mshrs] || wr_exp[1]) ? EKIND_TIMEOUT : EKIND_BUS;
-    axi_ev_d[Mshrs].cls         = uc_err_posted ? ECLS_FATAL : ECLS_UNCORRECTED;
-    axi_ev_d[Mshrs].addr        = uc_err_addr;
-    axi_ev_d[Mshrs].requester   = uc_err_posted ? EREQ_DRAIN : EREQ_CORE_A;
-    axi_ev[Mshrs+1]             = wb_b_err;
-    axi_ev_d[Mshrs+1].kind      = wr_exp[0] ? EKIND_TIMEOUT : EKIND_BUS;
-    axi_ev_d[Mshrs+1].cls       = ECLS_FATAL;
-    axi_ev_d[Mshrs+1].addr      = {wb_line, 5'b00000};
-    axi_ev_d[Mshrs+1].requester = EREQ_DRAIN;
+    axi_ev[Mshrs]             = uc_err;
+    axi_ev_d[Mshrs].kind      = (rd_exp[Mshrs] || wr_exp[WbN]) ? EKIND_TIMEOUT : EKIND_BUS;
+    axi_ev_d[Mshrs].cls       = uc_err_posted ? ECLS_FATAL : ECLS_UNCORRECTED;
+    axi_ev_d[Mshrs].addr      = uc_err_addr;
+    axi_ev_d[Mshrs].requester = uc_err_posted ? EREQ_DRAIN : EREQ_CORE_A;
+    axi_ev[Mshrs+1]           = wb_ev_valid;
+    axi_ev_d[Mshrs+1]         = wb_ev;
   end
 
   // One port per requester: MSHR 0 .. Mshrs-1, then the uncached path and the write-back
@@ -577,5 +688,23 @@ module ib_dside
   // The timeout pulse is reported through the requesters' completions above.
   logic unused_timeout;
   assign unused_timeout = timeout;
+
+  // ---------------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // The assertions read the asynchronous reset in disable iff; no logic samples it.
+  /* verilator lint_off SYNCASYNCNET */
+  a_wb_copy_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(wbe_copy));
+  a_wb_load_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wb_load |-> !wb_full);
+  a_wb_load_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(wbe_load));
+  // A held write-back event is never overwritten and never meets a new one.
+  a_wb_hold_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wb_hold_q |-> wb_b_err == '0);
+  /* verilator lint_on SYNCASYNCNET */
+`endif
 
 endmodule : ib_dside
