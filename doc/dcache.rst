@@ -21,7 +21,8 @@ file                        content
                             pseudo-LRU flops
 ``ib_dcache_mshr.sv``       one miss status holding register with its fill buffer and store
                             overlay (instanced ``Cfg.DcacheMshrs`` times)
-``ib_dcache_wbb.sv``        write-back buffer (one line)
+``ib_dcache_wbb.sv``        one line of the write-back buffer (instanced
+                            ``dc_wb_lines(Cfg)`` times)
 ``ib_dcache_uc.sv``         uncached and device path (one single transfer at a time), the posted
                             store's owed B
 ``ib_dcache_lookup.sv``     stage L1: tag compare and parity, decode, way select, victim, the
@@ -37,9 +38,9 @@ file                        content
                             completion, FENCE flag, D-cache error-event ports
 ``ib_axi_dmaster.sv``       AXI4 data master: AR/R, AW/W/B, ID routing, per-ID timeout
 ``ib_dside.sv``             the data side as ``ib_complex`` instances it (``u_dside``):
-                            ``ib_dcache``, the MSHRs, the write-back buffer, the uncached path,
-                            the data master, their requester wiring and the data master's
-                            error-event ports
+                            ``ib_dcache``, the MSHRs, the write-back lines and their load
+                            steering, the uncached path, the data master, their requester
+                            wiring and the data master's error-event ports
 ==========================  =======================================================================
 
 Geometry and RAM organization
@@ -55,7 +56,12 @@ tag bits (+ parity)         19 (+1)               21 (+1)
 data row                    64 bits (2 words)     64 bits (2 words)
 AXI beats per line          4 x 64 bits           8 x 32 bits
 MSHRs                       2                     1
+write-back buffer lines     2                     1
 ==========================  ====================  ====================
+
+The write-back buffer has two lines where there are two MSHRs and one with one MSHR
+(``ib_dcache_pkg::dc_wb_lines``): with one MSHR an eight-beat refill outlasts a write-back, so a
+second line shortens no miss (reasoned from the figures under Performance events).
 
 Address fields: offset ``addr[4:0]``, row ``addr[4:3]`` (64-bit row of the line), half
 ``addr[2]`` (32-bit word of the row), index ``addr[4+IndexW:5]``, tag ``addr[31:5+IndexW]``.
@@ -156,15 +162,18 @@ operation          action in the cache, answered by ``dcs_done_o`` (one cycle)
                    (line dirty), a miss fails (``sc_fail``): the reservation's line left the
                    cache
 ``DCS_CBO_CLEAN``  a dirty hit is copied to the write-back buffer and becomes clean; done when
-                   the write-back buffer no longer holds the line (its B response arrived)
+                   the write-back buffer is idle (the B response of its line and of any
+                   other line the buffer held arrived)
 ``DCS_CBO_FLUSH``  as clean, and the line is invalidated
 ``DCS_CBO_INVAL``  the line is invalidated, dirty data dropped
 ``DCS_CLEAN_ALL``  FENCE.I: done at once when no line is dirty, else after a clean walk and the
                    B responses of its write-backs (the write-back buffer empty)
 =================  ===========================================================================
 
-An operation on a line that an MSHR fills, or that misses while the write-back buffer holds it,
-waits until that is finished and is then looked up again. The answer is registered (one cycle
+An operation on a line that an MSHR fills, or that misses while a line of the write-back buffer
+holds it, waits until that is finished and is then looked up again; so does a CBO clean or
+flush of a dirty hit whose line the write-back buffer still writes back from an earlier clean. The
+answer is registered (one cycle
 after the last action). An AMO hit takes two cycles: L1 decodes and keeps the old word, the
 engine computes and writes the new word in the next cycle (L0 is kept free for it). AMO, SC and
 CBO operations are performed once granted
@@ -193,14 +202,16 @@ and every write-back it made has its B response. A walk request while a walk run
 A walk of the cache control starts once the cache holds no store (no drain request, no store
 waiting for its replay, no MSHR overlay), so it covers every store drained before it.
 
-Completion of a whole-cache operation: a dirty line found by a walk step is copied into the
-write-back buffer, whose write reaches memory only with its B response, up to tens of cycles
-after the walk's last step (a dirty step waits for a free buffer, so at the walk's end the
-buffer holds at most the last dirty line it found, or a victim it held before the walk).
-``dc_busy`` therefore stays high after the last step while the write-back buffer is busy, and
-falls in the second cycle after the last B (the buffer frees the cycle after B, the flag is
-registered); a line the buffer takes after the walk's end finds it idle for a cycle first and
-does not extend the operation. Software that polls ``DC_BUSY`` and then starts a DMA read of a
+Completion of a whole-cache operation: a dirty line found by a walk step is copied into a line
+of the write-back buffer, whose write reaches memory only with its B response, up to tens of
+cycles after the walk's last step (a dirty step waits for a free buffer line, so at the walk's
+end the buffer holds at most the last dirty lines it found, or victims it held before the walk).
+``dc_busy`` therefore stays high after the last step while a buffer line that was busy during
+the walk is still busy (one flag per buffer line, set while the walk runs, held while its line
+is busy), and falls in the second cycle after the last of those B responses (a line frees the
+cycle after its B, the flags are registered); a buffer line that takes a line after the walk's
+end is idle for a cycle first, which clears its flag, so it does not extend the operation. Software
+that polls ``DC_BUSY`` and then starts a DMA read of a
 buffer reads the cleaned data. The FENCE.I clean is done under the same rule. ``make
 test-dcache`` checks after every clean and flush walk that the bus memory equals the reference
 when ``dc_busy`` falls (its slave writes memory at B) and that no write-back follows in the next
@@ -285,13 +296,21 @@ fill drops the line with its overlay: fatal, as for a store's own refill). A rea
 the fill buffer sees every store merged before its answer; a store drained between a read's
 grant and its answer is the LSU's stale-read case (the read is requested again).
 
-Write-back buffer (one line): filled by a victim copy, a CBO clean/flush copy or a walk copy;
-sends AW (INCR, one line, line-aligned, write-back ID) and its W beats in order with no gap
-beyond the W handshakes, and frees on B. While it holds a line, a lookup of that line that
-misses in the tags waits (a victim or a flushed line: no access refetches stale memory data, no
-dirty data is lost or written twice); a line cleaned by ``cbo.clean`` or a clean walk stays
-valid and clean in the cache and hits (a later store makes it dirty again and it is written back
-again later, behind the first write-back on the same ID).
+Write-back buffer (``dc_wb_lines`` lines: two in ftl, one in channel; one ``ib_dcache_wbb``
+each, with its own write ID): a dirty line goes into the lowest idle buffer line, from a victim
+copy, a CBO clean/flush copy or a walk copy. The engine copies one line at a time, so no buffer
+line is loaded while another is being copied (four cycles); "the buffer is full" (a dirty victim,
+CBO or walk step waits) means every line is busy or one is copying. Each buffer line sends AW
+(INCR, one line, line-aligned, its write-back ID) and its W beats in order with no gap beyond
+the W handshakes, and frees on its own B (the two B responses in either order). While a buffer
+line holds a line, a lookup of that line that misses in the tags waits (a victim or a flushed
+line: no access refetches stale memory data, no dirty data is lost or written twice). A line
+cleaned by ``cbo.clean`` or a clean walk stays valid and clean in the cache and hits; a later
+store makes it dirty again, and it is not loaded into the other buffer line while the first
+write-back of it waits for B (the two writes would have different IDs and no order): a dirty
+victim or walk line whose set and way a busy buffer line was copied from waits (a later line of
+that way waits as well, conservatively, until that B), and so does a CBO clean or flush of it
+(matched by address).
 
 Hazards and their rules:
 
@@ -341,19 +360,25 @@ ID         use
 =========  ============================================================================
 0, 1       MSHR 0, 1 refills (reads; channel only 0)
 3          uncached and device reads
-4          write-backs
+4          write-backs of write-back buffer line 0
 5          uncached and device writes
+6          write-backs of write-back buffer line 1 (ftl; channel has one line)
 =========  ============================================================================
 
 Each ID has at most one transaction outstanding, so at most three reads are outstanding (four
-allowed). AR: fixed priority uncached > MSHR 0 > MSHR 1, output registered and held until
-ARREADY. R: always ready, registered, routed by RID (responses of different IDs in any order).
-AW and W: one write transaction at a time (write-back or uncached), AW and W outputs registered,
-W beats follow in order; B routed by BID. AxPROT ``{1'b0, 1'b0, !user}``; AxCACHE ``1111``
+allowed) and at most three writes (two write-backs and an uncached write in ftl). AR: fixed
+priority uncached > MSHR 0 > MSHR 1, output registered and held until ARREADY. R: always ready,
+registered, routed by RID (responses of different IDs in any order). AW: fixed priority
+write-back line 0 > line 1 > uncached; the W beats of one write at a time in AW order (the
+next AW is taken once the last W beat of the previous one has been loaded), while the B
+responses of earlier writes are still owed, so both write-back lines can wait for B at once;
+AW and W outputs registered; B routed by BID, in any order. AxPROT ``{1'b0, 1'b0, !user}``; AxCACHE
+``1111``
 (write-back read/write-allocate) for refills and write-backs. AxLOCK and AxQOS zero.
 
 Timeout: one ``ib_axi_id_timeout`` cell for R (start at AR, progress every R beat, done at RLAST)
-and one for B (start at AW, progress on W beats, done at B), limit ``timeout_limit_i`` (the fault
+and one for B (start at AW, progress on W beats, done at B), each with a counter per ID (0 to 6),
+limit ``timeout_limit_i`` (the fault
 collector's ``axi_timeout_limit``). The injection pulse ``timeout_force_i``
 (``inject.axi_d_timeout``) is held until the next read or write transaction starts and forces that
 one to expire (the read when both start in one cycle). An expiry completes the transaction to its
@@ -408,7 +433,11 @@ tag parity error, dirty line                       line invalidated (its address
 
 Data master events (``axi_err_valid_o[3:0]/axi_err_o[3:0]``, source ``ESRC_AXI_D``), one
 port per requester: MSHR 0, MSHR 1 (unused with one MSHR), the uncached path, the write-back
-buffer:
+buffer. The two write-back lines share the last port: each completes at most once per write,
+but both may complete with an error in one cycle (a B error on one ID and the other's expiry,
+or two expiries). Line 0's event is then reported in that cycle and line 1's held for the next;
+neither line can complete again in that next cycle (it must be loaded and copied before its
+next AW), so no event is lost or overwritten (``ib_dside``, asserted):
 
 ================================================  =========================================
 SLVERR/DECERR or timeout on                        action, class
@@ -457,39 +486,52 @@ with its data in AXI memory and a warm D-cache reaches IPC 1.482 (``make
 test-top-ftl-dc_ftl_ipc``; 0.519 in channel, ``make test-top-channel-dc_ftl_ipc``). ``make
 synth`` has not been run with the D-cache.
 
-Write-back buffer (one line, freed at B) against miss streams, one miss per line over a cache's
-worth of lines at a fixed memory latency of 20 cycles (``make test-top-<cfg>-dc_wb_stream``,
-cycles per miss; a B latency of 20 cycles: ``make test-top-<cfg>-dc_wb_stream_b20``):
+Write-back buffer against miss streams, one miss per line over a cache's worth of lines at a
+fixed memory latency of 20 cycles (``make test-top-<cfg>-dc_wb_stream``, cycles per miss; a B
+latency of 20 cycles: ``make test-top-<cfg>-dc_wb_stream_b20``). "One line" is the buffer of one
+line with one write-back ID (a waiting request looked up again only when the buffer was idle),
+measured before the second line was built; "two lines" is the buffer as built (two lines in ftl,
+one in channel):
 
 ==========================================  ==============  ==============  ==============
 stream                                      ftl, B 1        ftl, B 20       channel, B 1/20
 ==========================================  ==============  ==============  ==============
-store misses, clean victims                 16.98           16.98           37.77 / 37.77
-store misses, dirty victims                 16.51           33.99           37.96 / 37.96
-load misses, dirty victims                  28.08           34.03           38.20 / 38.20
-load misses, clean victims                  28.08           28.08           37.98 / 37.98
+one line: store misses, clean victims       16.98           16.98           37.77 / 37.77
+one line: store misses, dirty victims       16.51           33.99           37.96 / 37.96
+one line: load misses, dirty victims        28.08           34.03           38.20 / 38.20
+one line: load misses, clean victims        28.08           28.08           37.98 / 37.98
+two lines: store misses, clean victims      16.98           16.98           37.77 / 37.77
+two lines: store misses, dirty victims      16.50           17.00           37.96 / 37.96
+two lines: load misses, dirty victims       28.09           27.10           38.20 / 38.20
+two lines: load misses, clean victims       28.08           28.08           37.98 / 37.98
 ==========================================  ==============  ==============  ==============
 
-With a slow B the ftl store stream is bound by the buffer: a dirty victim's line is held from
-its copy to its B (four copy cycles, AW, four W beats, the B latency), about 34 cycles, while
-two MSHRs take a miss every 17; a load miss waits for the buffer in the same way (a waiting read
-is looked up again only when the buffer is idle). A second line (with its own write-back ID, so
-that each line frees on its own B) would bring the dirty store stream towards the clean one's
-16.98 cycles. Channel, with one MSHR and eight-beat refills, gains nothing: its write-back ends
-within one refill. The FTL kernel (``dc_ftl_ipc``) writes back no line in ftl (0 AXI writes) and
-258 in channel, where the buffer is not the limit either. The second line is not built (see
-:doc:`known_issues`).
+With one line and a slow B the ftl store stream was bound by the buffer: a dirty victim's line
+is held from its copy to its B (four copy cycles, AW, four W beats, the B latency), about 34
+cycles, while two MSHRs take a miss every 17; a load miss waited for the buffer in the same way.
+With two lines, each freed by its own B, the dirty store stream runs at the clean one's rate
+(17.00 against 16.98 cycles) and the dirty load stream takes 27.10 cycles per load (34.03
+with one line, 28.08 with clean victims). Channel, with one MSHR and eight-beat refills, keeps
+one line: a B latency of 20 costs its streams nothing (equal figures at B 1 and B 20), so the
+write-back ends within one refill and a second line could not shorten a miss (reasoned from
+these figures; channel with two lines was not built). The FTL kernel with its data in AXI memory
+(``make test-top-ftl-dc_ftl_ipc``) writes back no line in ftl (0 AXI writes) and stays at IPC
+1.482; in channel (``make test-top-channel-dc_ftl_ipc``, 258 write-backs, one buffer line) it
+stays at 0.519.
 
 Known limits of this implementation
 -----------------------------------
 
-* A waiting read is looked up again only when no MSHR or the write-back buffer holds its line,
-  an MSHR is free and the write-back buffer and the uncached path are idle (conservative).
+* A waiting request is looked up again only when no MSHR and no write-back buffer line holds
+  its line, an MSHR is free, a write-back buffer line can be loaded and the uncached path is
+  idle (conservative: a request that needs no victim line still waits for a free buffer line).
+  A CBO clean or flush, and the FENCE.I clean, complete when the whole write-back buffer is
+  idle, not only the line they wrote.
 * After a write timeout the write-back buffer or the uncached path is free, but a new write on
   the expired ID waits until the late B arrives (quarantine); a slave that never answers stops
   the write-backs (the fault collector's NMI reports the timeout).
-* The write-back buffer holds one line; a second dirty eviction waits for its B response (the
-  cost in cycles is measured above).
+* The write-back buffer holds two lines in ftl and one in channel; a further dirty eviction
+  waits for a free line (the cost in cycles is measured above).
 * An uncached read of AXI memory (cache disabled) waits until its load is the oldest; an
   interrupt taken before the load commits makes it read again when it is executed again.
 * ``user`` (AxPROT[0]) is taken from the requests; the LSU drives it zero until the effective

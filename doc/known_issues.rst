@@ -181,14 +181,23 @@ Caches and AXI masters
   an interrupt taken before the load commits makes it read again.
 * D-cache: after a write timeout the next write on the same ID waits for the late B
   (quarantine); a slave that never answers stops the write-backs (the NMI reports it).
-* D-cache: a waiting read replays conservatively (only when the write-back buffer is idle) and
-  the write-back buffer holds one line, freed at B; the data master sends one AW/W at a time
-  and keeps one write per ID outstanding. Measured (``make test-top-ftl-dc_wb_stream_b20``, B
-  20 cycles after the last W beat): a store-miss stream with dirty victims takes 33.99 cycles
-  per store against 16.98 with clean victims, a load-miss stream 34.03 against 28.08; at a B
-  latency of 1 and in channel there is no cost (:doc:`dcache`, performance). A second line with
-  its own write-back ID (its B error and timeout on the write-back event port, whose
-  one-event-per-cycle rule then needs the two lines' expiries kept apart) is not built.
+* D-cache: the write-back buffer has two lines in ftl (write IDs 4 and 6) and one in channel,
+  where a B latency of 20 cycles costs the miss streams nothing (``make
+  test-top-channel-dc_wb_stream_b20``; :doc:`dcache`, performance). A waiting request is still
+  looked up again only when a buffer line can be loaded, also when it needs no victim line; a
+  CBO clean or flush and the FENCE.I clean complete when the whole buffer is idle, not only the
+  line they wrote; a dirty victim or walk line whose set and way a busy buffer line was copied
+  from waits for that line's B even when the way holds a newer line (conservative matches,
+  reasoned from the rules, not measured).
+* D-cache: two write-back errors in one cycle (a B error on one write-back ID and the other's
+  timeout, or two timeouts) share the write-back event port: the second line's event is held
+  for one cycle (``ib_dside``, asserted never to meet another). No test makes the two coincide
+  (``make test-dcache`` and ``fault_axi_d`` time out one write at a time); the rule is reasoned.
+* D-cache: no test reaches a line that is cleaned, dirtied again and written back again while
+  its first write-back still waits for B (the rule that makes the second copy wait for the
+  other buffer line): a probe with that rule removed still passed ``make test-dcache`` (ftl,
+  seeds 1 to 3). The unit bench's AXI checker and ``ib_dc_checker`` fail a write-back of a line
+  whose other write-back is in flight, so a run that reaches the case checks it.
 * D-cache: FENCE and FENCE.I wait for the D-cache's posted-store flag (``wr_idle_o``), which is
   low for two cycles after any store drained to the D-cache, also a cached one: such a fence
   completes two cycles later than the empty store buffer alone would allow (reasoned from the

@@ -488,8 +488,9 @@ Units
      - every read against the reference memory (stale-read window allowed), AMO old words, SC
        outcome against evict pulses (set-only pulses by set), bus memory after every
        clean/flush against the reference, AXI protocol and burst shapes per ID, event kinds per
-       detector port; MSHR, write-back-buffer and fill-buffer state coverage (every state
-       required)
+       detector port, no two write-backs of one line in flight; MSHR, write-back-buffer (per
+       line; in ftl also both lines held, a line's AW while the other waits for B, B out of
+       order) and fill-buffer state coverage (every state required)
      - run
    * - TCM controller: SECDED encoding, banking, arbitration, read-modify-write, starvation
        counter
