@@ -337,8 +337,9 @@ TCMs, PMP, interrupts, fault collector
   scrubber waiting without bound) is argued from the old RTL, not shown by a run.
 * Modules past the guideline of about 600 lines of logic (lines that are neither blank nor
   comments): ``ib_complex`` (1102, mostly instance wiring), ``ib_icache`` (748), ``ib_core``
-  (718) and ``ib_tcm_ctrl`` (633). On the data side (``ib_dside`` 515, ``ib_dcache`` 515,
-  ``ib_dcache_ctrl`` 596, ``ib_dcache_held`` 268) ``ib_dcache_lookup`` has 603.
+  (718) and ``ib_tcm_ctrl`` (633). On the data side (``ib_dcache`` 521, ``ib_dcache_held``
+  268) ``ib_dcache_lookup`` has 625, ``ib_dside`` 616 (with the write-back lines' load steering
+  and event merge) and ``ib_dcache_ctrl`` 612.
 
 Split-lock
 
