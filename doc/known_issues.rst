@@ -193,11 +193,6 @@ Caches and AXI masters
   timeout, or two timeouts) share the write-back event port: the second line's event is held
   for one cycle (``ib_dside``, asserted never to meet another). No test makes the two coincide
   (``make test-dcache`` and ``fault_axi_d`` time out one write at a time); the rule is reasoned.
-* D-cache: no test reaches a line that is cleaned, dirtied again and written back again while
-  its first write-back still waits for B (the rule that makes the second copy wait for the
-  other buffer line): a probe with that rule removed still passed ``make test-dcache`` (ftl,
-  seeds 1 to 3). The unit bench's AXI checker and ``ib_dc_checker`` fail a write-back of a line
-  whose other write-back is in flight, so a run that reaches the case checks it.
 * D-cache: FENCE and FENCE.I wait for the D-cache's posted-store flag (``wr_idle_o``), which is
   low for two cycles after any store drained to the D-cache, also a cached one: such a fence
   completes two cycles later than the empty store buffer alone would allow (reasoned from the

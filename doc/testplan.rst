@@ -483,8 +483,9 @@ Units
        not-yet-oldest uops, drains, AMO, LR/SC, CBO clean/flush/inval, FENCE.I clean, whole-cache
        walks, dc_en changes, device accesses, bus errors and timeouts, injections, resets
      - ``make test-dcache`` (``tb_dcache`` in ``dv/dcache``, ftl and channel, seeds 1 and 2):
-       directed smoke, random traffic against an AXI slave with random latency and responses
-       reordered by ID, directed bus errors and injections, resets under traffic
+       directed smoke (with a line cleaned by a walk, dirtied again and evicted while its
+       first write-back waits for a slow B), random traffic against an AXI slave with random
+       latency and responses reordered by ID, directed bus errors and injections, resets under traffic
      - every read against the reference memory (stale-read window allowed), AMO old words, SC
        outcome against evict pulses (set-only pulses by set), bus memory after every
        clean/flush against the reference, AXI protocol and burst shapes per ID, event kinds per

@@ -7,6 +7,7 @@
 // write-back of a line that the other write-back line's ID still writes.
 class ib_dc_axi_checker;
   virtual ib_axi_if vif;
+  ib_dc_axi_slave slv;  // the slave: a refill it answers after the timeout has expired
   // Previous cycle
   bit ar_wait;
   bit aw_wait;
@@ -47,6 +48,14 @@ class ib_dc_axi_checker;
     return a >= MemBase ? AxCacheNormalNc : AxCacheDevice;
   endfunction
 
+  // The read of this ID is answered after the data master's timeout: it expired, its late beats
+  // are dropped (quarantine), and its line may be refilled on another ID.
+  function automatic bit late_id(int unsigned id);
+    if (slv == null) return 0;
+    foreach (slv.rd_q[k]) if (slv.rd_q[k].id == id && slv.rd_q[k].late) return 1;
+    return 0;
+  endfunction
+
   function automatic void fail(string what);
     tb_fail(Name, $sformatf("cycle %0d AXI: %s", vif.cycle, what));
   endfunction
@@ -73,7 +82,7 @@ class ib_dc_axi_checker;
              ));
       end
       for (int i = 0; i < Mshrs; i++) begin
-        if (rd_busy[i] && rd_line[i] == line_of(vif.araddr)) begin
+        if (rd_busy[i] && rd_line[i] == line_of(vif.araddr) && !late_id(i)) begin
           fail($sformatf(
                "refill AR id %0d of line %h that id %0d still fills",
                vif.arid,

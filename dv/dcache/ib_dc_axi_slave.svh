@@ -158,7 +158,7 @@ class ib_dc_axi_slave;
     t.strb.push_back(s);
     t.beat++;
     if (t.beat == t.len + 1) begin
-      t.ready_cycle = vif.cycle + $urandom_range(cfg.lat_max);
+      t.ready_cycle = vif.cycle + cfg.b_lat_min + $urandom_range(cfg.lat_max);
       if (force_b_err || (cfg.b_err_pct != 0 && $urandom_range(99) < cfg.b_err_pct)) begin
         force_b_err = 0;
         t.failed    = 1'b1;

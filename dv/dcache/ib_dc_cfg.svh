@@ -12,6 +12,7 @@ class ib_dc_cfg;
   int unsigned rd_tmo_pct = 0;  // a read burst of a read-only line answers after the timeout
   int unsigned b_err_pct = 0;  // a B answers SLVERR or DECERR (data written)
   int unsigned lat_max = 12;  // slave latency of a transaction (cycles)
+  int unsigned b_lat_min = 0;  // cycles added to the latency of a B
   int unsigned ready_pct = 70;  // AR/AW/W ready in a cycle
   int unsigned timeout_limit = 0;  // data master timeout (0: off)
   bit rd_en = 1;

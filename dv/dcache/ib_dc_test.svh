@@ -35,6 +35,7 @@ class ib_dc_test;
     refm              = new();
     slv               = new(avif, cfg);
     axchk             = new(avif);
+    axchk.slv         = slv;
     rd                = new(vif, cfg, refm, slv);
     st                = new(vif, cfg, refm);
     seq               = new(vif, cfg, refm, slv);
@@ -154,6 +155,7 @@ class ib_dc_test;
   task automatic directed();
     logic            [31:0] a;
     logic            [31:0] b;
+    logic            [31:0] x;
     longint unsigned        c;
     cfg.rd_en = 0;
     cfg.st_en = 0;
@@ -187,6 +189,35 @@ class ib_dc_test;
     read_one(a);
     seq.cbo(DCS_CBO_INVAL, a);
     read_one(a);
+    // A line cleaned by a clean walk (its write-back waiting for a slow B; stores may drain
+    // while a walk of the cache control runs), dirtied again by a store and evicted by a miss
+    // of its set: its second write-back must wait for the first one's B (two write-back IDs
+    // have no order; the AXI checker fails a write-back of a line whose other write-back is in
+    // flight, and the clean walk below compares the bus memory). The other ways hold lines of
+    // the set that are read after the store, so the line is the least recently used.
+    x = cfg.line_addr(0, cfg.set_pool[0]);
+    st.push(x, 4, 32'hc1ea_0001);
+    for (int t = 1; t < Ways; t++) read_one(cfg.line_addr(t, cfg.set_pool[0]));
+    quiesce();
+    cfg.b_lat_min = 100;
+    @(posedge vif.clk);
+    #1ps;
+    vif.ctl.dc_op_valid = 1'b1;
+    vif.ctl.dc_op       = COP_DC_CLEAN;
+    @(posedge vif.clk);
+    #1ps;
+    vif.ctl.dc_op_valid = 1'b0;
+    vif.ctl.dc_op       = COP_NONE;
+    wait_cycles(12);
+    st.push(x + 4, 4, 32'hc1ea_0002);
+    quiesce();
+    for (int t = 1; t < Ways; t++) read_one(cfg.line_addr(t, cfg.set_pool[0]));
+    st.push(cfg.line_addr(Ways, cfg.set_pool[0]) + 8, 4, 32'hc1ea_0100);
+    quiesce();
+    while (vif.dc_busy) wait_cycles(1);
+    wait_bus_writes();
+    cfg.b_lat_min = 0;
+    read_one(x + 4);
     st.push(a + 28, 2, 32'h0000_beef);
     quiesce();
     seq.clean_all();
