@@ -228,14 +228,18 @@ Caches and AXI masters
   an interrupt taken before the load commits makes it read again.
 * D-cache: after a write timeout the next write on the same ID waits for the late B
   (quarantine); a slave that never answers stops the write-backs (the NMI reports it).
-* D-cache: a waiting read replays conservatively (only when the write-back buffer is idle) and
-  the write-back buffer holds one line, freed at B; the data master sends one AW/W at a time
-  and keeps one write per ID outstanding. Measured (``make test-top-ftl-dc_wb_stream_b20``, B
-  20 cycles after the last W beat): a store-miss stream with dirty victims takes 33.99 cycles
-  per store against 16.98 with clean victims, a load-miss stream 34.03 against 28.08; at a B
-  latency of 1 and in channel there is no cost (:doc:`dcache`, performance). A second line with
-  its own write-back ID (its B error and timeout on the write-back event port, whose
-  one-event-per-cycle rule then needs the two lines' expiries kept apart) is not built.
+* D-cache: the write-back buffer has two lines in ftl (write IDs 4 and 6) and one in channel,
+  where a B latency of 20 cycles costs the miss streams nothing (``make
+  test-top-channel-dc_wb_stream_b20``; :doc:`dcache`, performance). A waiting request is still
+  looked up again only when a buffer line can be loaded, also when it needs no victim line; a
+  CBO clean or flush and the FENCE.I clean complete when the whole buffer is idle, not only the
+  line they wrote; a dirty victim or walk line whose set and way a busy buffer line was copied
+  from waits for that line's B even when the way holds a newer line (conservative matches,
+  reasoned from the rules, not measured).
+* D-cache: two write-back errors in one cycle (a B error on one write-back ID and the other's
+  timeout, or two timeouts) share the write-back event port: the second line's event is held
+  for one cycle (``ib_dside``, asserted never to meet another). No test makes the two coincide
+  (``make test-dcache`` and ``fault_axi_d`` time out one write at a time); the rule is reasoned.
 * D-cache: FENCE and FENCE.I wait for the D-cache's posted-store flag (``wr_idle_o``), which is
   low for two cycles after any store drained to the D-cache, also a cached one: such a fence
   completes two cycles later than the empty store buffer alone would allow (reasoned from the
@@ -415,10 +419,11 @@ TCMs, PMP, interrupts, fault collector
   comments): ``ib_complex`` (instance wiring; its instruction side, data side and TCM subsystem
   are now ``ib_iside``, ``ib_dside`` and ``ib_tcm_sub``) and ``ib_core`` (620 with its
   assertions, 597 without, mostly ports and instance wiring; its WB side is ``ib_core_wb``).
-  ``ib_icache`` is at 527 (its RAM side is ``ib_icache_ram``, 371), ``ib_dcache`` at 515,
-  ``ib_dcache_ctrl`` at 596 (``ib_dcache_held`` 268), ``ib_tcm_ctrl`` at 478 (``ib_tcm_arb``
-  270), ``ib_commit`` 511, ``ib_fetch`` 523, ``ib_lsu`` 571, ``ib_csr`` 559;
-  ``ib_dcache_lookup`` has 603.
+  On the data side, with the two-line write-back buffer, ``ib_dcache_lookup`` has 625,
+  ``ib_dside`` 616 (the write-back lines' load steering and event merge) and
+  ``ib_dcache_ctrl`` 612; ``ib_dcache`` 521, ``ib_dcache_held`` 268. Within the guideline:
+  ``ib_icache`` 527 (its RAM side is ``ib_icache_ram``, 371), ``ib_tcm_ctrl`` 478
+  (``ib_tcm_arb`` 270), ``ib_commit`` 511, ``ib_fetch`` 523, ``ib_lsu`` 571, ``ib_csr`` 559.
 
 Split-lock
 
