@@ -12,5 +12,6 @@ rtl/tcm/ib_axi_burst.sv
 rtl/tcm/ib_axi_slave_beat.sv
 rtl/tcm/ib_axi_slave_wr.sv
 rtl/tcm/ib_axi_slave_rd.sv
+rtl/tcm/ib_axi_excl_mon.sv
 rtl/tcm/ib_axi_slave.sv
 rtl/tcm/ib_tcm_sub.sv

@@ -98,7 +98,10 @@ class ib_axi_master;
     t.len   = len;
     t.size  = size;
     t.burst = burst;
-    t.lock  = ($urandom_range(15) == 0);
+    // No exclusive accesses (the reference here has no exclusive monitor; top-level test axi_excl);
+    // the draw is kept so that the stimulus of each seed stays the same.
+    void'($urandom_range(15));
+    t.lock = 1'b0;
     t.compute(bus_bytes);
     t.decode(itcm_base, itcm_size, dtcm_base, dtcm_size);
     return t;

@@ -157,6 +157,8 @@ module tb_tcm;
       .dtcm_rsp_valid_i(dp_axi.rsp_valid),
       .dtcm_rsp_i      (dp_axi.rsp),
       .dtcm_wr_err_i   (dp_axi.wr_err),
+      .core_wr_valid_i (3'b000),
+      .core_wr_addr_i  ('0),
       .dma_wr_valid_o  (derr.dma_wr_valid),
       .dma_wr_o        (derr.dma_wr)
   );

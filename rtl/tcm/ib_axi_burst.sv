@@ -1,5 +1,5 @@
 // ib_axi_burst: address channel (AW or AR) of the TCM slave port: a two-entry address FIFO,
-// burst decode (target TCM, DECERR/SLVERR code, wrap mask) and the burst register that generates
+// burst decode (target TCM, DECERR/SLVERR code, wrap mask, exclusive access rules) and the burst register that generates
 // the address, byte lanes and last flag of each beat (AXI4 INCR, WRAP and FIXED, narrow and
 // unaligned transfers).
 // Handshakes: ax_valid_i/ax_ready_o (AXI, ax_ready_o = FIFO not full, registered). A burst is
@@ -16,25 +16,28 @@ module ib_axi_burst
     localparam int unsigned BusBytes  = Cfg.AxiDataWidth / 8
 ) (
     // Clock and reset
-    input  logic                    clk_i,         // clock
-    input  logic                    rst_ni,        // asynchronous reset, active low
+    input  logic                    clk_i,          // clock
+    input  logic                    rst_ni,         // asynchronous reset, active low
     // AXI4 address channel
-    input  logic                    ax_valid_i,    // address valid
-    input  ax_chan_t                ax_i,          // address payload
-    output logic                    ax_ready_o,    // address accepted
+    input  logic                    ax_valid_i,     // address valid
+    input  ax_chan_t                ax_i,           // address payload
+    output logic                    ax_ready_o,     // address accepted
     // Burst loading
-    input  logic                    load_en_i,     // a new burst may be loaded in this cycle
-    output logic                    load_o,        // a burst is loaded in this cycle
+    input  logic                    load_en_i,      // a new burst may be loaded in this cycle
+    output logic                    load_o,         // a burst is loaded in this cycle
     // Current beat
-    output logic                    beat_valid_o,  // a burst is active: the beat below is valid
-    output logic     [        31:0] beat_addr_o,   // beat address (AXI4 beat address rule)
-    output logic                    beat_last_o,   // last beat of the burst
-    output logic     [BusBytes-1:0] beat_lanes_o,  // byte lanes of the beat on the data bus
-    output logic     [         2:0] beat_size_o,   // AxSIZE of the burst
-    output logic     [     IdW-1:0] burst_id_o,    // AxID
-    output logic     [         1:0] burst_resp_o,  // OKAY: TCM burst; DECERR or SLVERR: no access
-    output logic                    burst_dtcm_o,  // target: DTCM (1) or ITCM (0)
-    input  logic                    beat_take_i    // the current beat is taken in this cycle
+    output logic                    beat_valid_o,   // a burst is active: the beat below is valid
+    output logic     [        31:0] beat_addr_o,    // beat address (AXI4 beat address rule)
+    output logic                    beat_last_o,    // last beat of the burst
+    output logic     [BusBytes-1:0] beat_lanes_o,   // byte lanes of the beat on the data bus
+    output logic     [         2:0] beat_size_o,    // AxSIZE of the burst
+    output logic     [     IdW-1:0] burst_id_o,     // AxID
+    output logic     [         1:0] burst_resp_o,   // OKAY: TCM burst; DECERR or SLVERR: no access
+    output logic                    burst_dtcm_o,   // target: DTCM (1) or ITCM (0)
+    output logic                    burst_lock_o,   // AxLOCK: exclusive access
+    output logic                    burst_excl_o,   // exclusive, legal and to a TCM
+    output logic     [         1:0] burst_xmask_o,  // exclusive over 64 (01) or 128 (11) bytes
+    input  logic                    beat_take_i     // the current beat is taken in this cycle
 );
 
   // Elaboration checks of the fields used.
@@ -135,9 +138,19 @@ module ib_axi_burst
     endcase
   end
 
+  // Exclusive access rules (AMBA AXI4, "Exclusive accesses"): at most 16 beats, a power of two
+  // beats (so total bytes a power of two), at most 128 bytes in all, the address aligned to the
+  // total. head_xspan is the total minus one when the beat count is a power of two.
+  logic [15:0] head_xspan;
+  logic        head_excl;
+  assign head_xspan = head_span | 16'(head_size_mask);
+  assign head_excl = head.lock && (head_resp == AXI_RESP_OKAY) && (head.len <= 8'd15) &&
+      ((head.len & (head.len + 8'd1)) == 8'd0) && (head_xspan < 16'd128) &&
+      ((head.addr[6:0] & head_xspan[6:0]) == 7'd0);
+
   // Attributes the TCM slave does not use.
   logic unused_ax;
-  assign unused_ax = ^{head.lock, head.cache, head.prot, head.qos};
+  assign unused_ax = ^{head.cache, head.prot, head.qos};
 
   // ---------------------------------------------------------------------------------------------
   // Burst register
@@ -150,6 +163,9 @@ module ib_axi_burst
   logic [IdW-1:0] id_q;
   logic [    1:0] resp_q;
   logic           dtcm_q;
+  logic           lock_q;
+  logic           excl_q;
+  logic [    1:0] xmask_q;
   logic           last;
   logic [    7:0] size_mask;
   logic [   31:0] addr_inc;  // aligned address plus one beat
@@ -182,6 +198,9 @@ module ib_axi_burst
       id_q        <= head.id;
       resp_q      <= head_resp;
       dtcm_q      <= !head_in_itcm;
+      lock_q      <= head.lock;
+      excl_q      <= head_excl;
+      xmask_q     <= head_xspan[6:5];
     end else if (beat_take_i) begin
       addr_q   <= addr_next;
       remain_q <= remain_q - 8'd1;
@@ -199,14 +218,17 @@ module ib_axi_burst
     end
   end
 
-  assign load_o       = load;
-  assign beat_valid_o = active_q;
-  assign beat_addr_o  = addr_q;
-  assign beat_last_o  = last;
-  assign beat_size_o  = size_q;
-  assign burst_id_o   = id_q;
-  assign burst_resp_o = resp_q;
-  assign burst_dtcm_o = dtcm_q;
+  assign load_o        = load;
+  assign beat_valid_o  = active_q;
+  assign beat_addr_o   = addr_q;
+  assign beat_last_o   = last;
+  assign beat_size_o   = size_q;
+  assign burst_id_o    = id_q;
+  assign burst_resp_o  = resp_q;
+  assign burst_dtcm_o  = dtcm_q;
+  assign burst_lock_o  = lock_q;
+  assign burst_excl_o  = excl_q;
+  assign burst_xmask_o = xmask_q;
 
 `ifndef SYNTHESIS
   // The assertions read the asynchronous reset in disable iff; no logic samples it.

@@ -4,6 +4,10 @@
 // outstanding) into one TCM access per beat; responses in order. DECERR outside both TCMs and for
 // an INCR burst leaving its TCM; SLVERR for an illegal burst, for a read beat with an
 // uncorrectable half and for a write burst whose merge hit one.
+// Exclusive accesses (AMBA AXI4, "Exclusive accesses"): an exclusive monitor per ID group
+// (ib_axi_excl_mon); a legal exclusive read sets it and answers EXOKAY, an exclusive write
+// writes and answers EXOKAY only while it holds, else writes nothing and answers OKAY; slave and
+// core writes (core_wr_*, registered in the monitor) clear the monitors covering their word.
 // Port sharing: each TCM requester port carries one beat per cycle; when both paths want the same
 // TCM, a per-port flag chooses and toggles after every granted conflict (reads and writes
 // alternate). Requests come from registers; grants are the TCMs' (valid/gnt).
@@ -22,49 +26,53 @@ module ib_axi_slave
     parameter  type         r_chan_t  = ib_axi_slave_pkg::r_chan_t,
     parameter  type         tcm_req_t = ib_tcm_req_t,
     parameter  type         mem_rsp_t = ib_mem_rsp_t,
+    parameter  int unsigned NumCwr    = 3,
     localparam int unsigned IdW       = Cfg.AxiIdWidth,
     localparam int unsigned DataW     = Cfg.AxiDataWidth
 ) (
     // Clock and reset
-    input  logic       clk_i,             // clock
-    input  logic       rst_ni,            // asynchronous reset, active low
+    input logic clk_i,  // clock
+    input logic rst_ni,  // asynchronous reset, active low
     // AXI4 write address
-    input  logic       aw_valid_i,        // write address valid
-    input  aw_chan_t   aw_i,              // write address payload
-    output logic       aw_ready_o,        // write address accepted
+    input logic aw_valid_i,  // write address valid
+    input aw_chan_t aw_i,  // write address payload
+    output logic aw_ready_o,  // write address accepted
     // AXI4 write data
-    input  logic       w_valid_i,         // write data valid
-    input  w_chan_t    w_i,               // write data payload
-    output logic       w_ready_o,         // write data accepted
+    input logic w_valid_i,  // write data valid
+    input w_chan_t w_i,  // write data payload
+    output logic w_ready_o,  // write data accepted
     // AXI4 write response
-    output logic       b_valid_o,         // write response valid
-    output b_chan_t    b_o,               // write response payload
-    input  logic       b_ready_i,         // write response accepted
+    output logic b_valid_o,  // write response valid
+    output b_chan_t b_o,  // write response payload
+    input logic b_ready_i,  // write response accepted
     // AXI4 read address
-    input  logic       ar_valid_i,        // read address valid
-    input  ar_chan_t   ar_i,              // read address payload
-    output logic       ar_ready_o,        // read address accepted
+    input logic ar_valid_i,  // read address valid
+    input ar_chan_t ar_i,  // read address payload
+    output logic ar_ready_o,  // read address accepted
     // AXI4 read data
-    output logic       r_valid_o,         // read data valid
-    output r_chan_t    r_o,               // read data payload
-    input  logic       r_ready_i,         // read data accepted
+    output logic r_valid_o,  // read data valid
+    output r_chan_t r_o,  // read data payload
+    input logic r_ready_i,  // read data accepted
     // ITCM requester port (axi_* of the ITCM controller)
-    output logic       itcm_valid_o,      // request
-    output tcm_req_t   itcm_req_o,        // request payload
-    input  logic       itcm_gnt_i,        // granted in this cycle
-    input  logic       itcm_rsp_valid_i,  // read response (cycle after the grant)
-    input  mem_rsp_t   itcm_rsp_i,        // read response payload
-    input  logic       itcm_wr_err_i,     // write merge found an uncorrectable half
+    output logic itcm_valid_o,  // request
+    output tcm_req_t itcm_req_o,  // request payload
+    input logic itcm_gnt_i,  // granted in this cycle
+    input logic itcm_rsp_valid_i,  // read response (cycle after the grant)
+    input mem_rsp_t itcm_rsp_i,  // read response payload
+    input logic itcm_wr_err_i,  // write merge found an uncorrectable half
     // DTCM requester port (axi_* of the DTCM controller)
-    output logic       dtcm_valid_o,      // request
-    output tcm_req_t   dtcm_req_o,        // request payload
-    input  logic       dtcm_gnt_i,        // granted in this cycle
-    input  logic       dtcm_rsp_valid_i,  // read response (cycle after the grant)
-    input  mem_rsp_t   dtcm_rsp_i,        // read response payload
-    input  logic       dtcm_wr_err_i,     // write merge found an uncorrectable half
+    output logic dtcm_valid_o,  // request
+    output tcm_req_t dtcm_req_o,  // request payload
+    input logic dtcm_gnt_i,  // granted in this cycle
+    input logic dtcm_rsp_valid_i,  // read response (cycle after the grant)
+    input mem_rsp_t dtcm_rsp_i,  // read response payload
+    input logic dtcm_wr_err_i,  // write merge found an uncorrectable half
+    // Core writes into either TCM, granted in this cycle (exclusive monitor clear)
+    input logic [NumCwr-1:0] core_wr_valid_i,  // a core write is granted
+    input logic [NumCwr-1:0][31:5] core_wr_addr_i,  // its 32-byte granule
     // Write notification toward the LSU (reservation clear)
-    output logic       dma_wr_valid_o,    // a write beat reached a TCM word
-    output ib_dma_wr_t dma_wr_o           // its word address
+    output logic dma_wr_valid_o,  // a write beat reached a TCM word
+    output ib_dma_wr_t dma_wr_o  // its word address
 );
 
   localparam int unsigned NumPorts = 2;  // 0: ITCM, 1: DTCM
@@ -106,14 +114,24 @@ module ib_axi_slave
   // ---------------------------------------------------------------------------------------------
   // Read and write paths
   // ---------------------------------------------------------------------------------------------
-  logic     wr_valid;
-  logic     wr_dtcm;
-  tcm_req_t wr_req;
-  logic     wr_gnt;
-  logic     rd_valid;
-  logic     rd_dtcm;
-  tcm_req_t rd_req;
-  logic     rd_gnt;
+  logic               wr_valid;
+  logic               wr_dtcm;
+  tcm_req_t           wr_req;
+  logic               wr_gnt;
+  logic               rd_valid;
+  logic               rd_dtcm;
+  tcm_req_t           rd_req;
+  logic               rd_gnt;
+  logic     [IdW-1:0] excl_id;
+  logic     [   31:5] excl_addr;
+  logic     [    1:0] excl_xmask;
+  logic               excl_ok;
+  logic               wr_clr_valid;
+  logic     [   31:5] wr_clr_addr;
+  logic               set_valid;
+  logic     [IdW-1:0] set_id;
+  logic     [   31:5] set_addr;
+  logic     [    1:0] set_xmask;
 
   ib_axi_slave_wr #(
       .Cfg      (Cfg),
@@ -139,6 +157,12 @@ module ib_axi_slave
       .gnt_i         (wr_gnt),
       .itcm_wr_err_i (itcm_wr_err_i),
       .dtcm_wr_err_i (dtcm_wr_err_i),
+      .excl_id_o     (excl_id),
+      .excl_addr_o   (excl_addr),
+      .excl_xmask_o  (excl_xmask),
+      .excl_ok_i     (excl_ok),
+      .clr_valid_o   (wr_clr_valid),
+      .clr_addr_o    (wr_clr_addr),
       .dma_wr_valid_o(dma_wr_valid_o),
       .dma_wr_o      (dma_wr_o)
   );
@@ -165,7 +189,37 @@ module ib_axi_slave
       .itcm_rsp_valid_i(itcm_rsp_valid_i),
       .itcm_rsp_i      (itcm_rsp_i),
       .dtcm_rsp_valid_i(dtcm_rsp_valid_i),
-      .dtcm_rsp_i      (dtcm_rsp_i)
+      .dtcm_rsp_i      (dtcm_rsp_i),
+      .set_valid_o     (set_valid),
+      .set_id_o        (set_id),
+      .set_addr_o      (set_addr),
+      .set_xmask_o     (set_xmask)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Exclusive monitors: slave write beats clear when taken toward a TCM (ordering against later
+  // exclusive writes of the write path) and when written (ordering against exclusive reads
+  // granted before them).
+  // ---------------------------------------------------------------------------------------------
+  ib_axi_excl_mon #(
+      .Cfg   (Cfg),
+      .NumClr(2),
+      .NumCwr(NumCwr)
+  ) u_excl_mon (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .set_valid_i    (set_valid),
+      .set_id_i       (set_id),
+      .set_addr_i     (set_addr),
+      .set_xmask_i    (set_xmask),
+      .chk_id_i       (excl_id),
+      .chk_addr_i     (excl_addr),
+      .chk_xmask_i    (excl_xmask),
+      .chk_ok_o       (excl_ok),
+      .clr_valid_i    ({dma_wr_valid_o, wr_clr_valid}),
+      .clr_addr_i     ({dma_wr_o.addr[31:5], wr_clr_addr}),
+      .core_wr_valid_i(core_wr_valid_i),
+      .core_wr_addr_i (core_wr_addr_i)
   );
 
   // ---------------------------------------------------------------------------------------------

@@ -6,6 +6,9 @@
 // its
 // R entry is formed (TCM data and SLVERR from the uncorrectable flags of the halves holding the
 // beat's bytes, or the error code with zero data) and pushed into a four-entry R FIFO.
+// A legal exclusive burst sets its ID's exclusive monitor (set_*, the cycle after the burst is
+// loaded, before its first beat can be granted) and answers EXOKAY on every beat without an
+// error; an exclusive burst breaking the rules is an ordinary read (OKAY, no monitor set).
 // Handshakes: AXI valid/ready; ar_ready_o, r_valid_o and r_o are registered. At most four beats
 // are outstanding (taken, R not yet accepted), so the R FIFO always has room for the TCM
 // response, which cannot be back-pressured.
@@ -24,25 +27,30 @@ module ib_axi_slave_rd
     localparam int unsigned BusBytes  = DataW / 8
 ) (
     // Clock and reset
-    input  logic     clk_i,             // clock
-    input  logic     rst_ni,            // asynchronous reset, active low
+    input  logic               clk_i,             // clock
+    input  logic               rst_ni,            // asynchronous reset, active low
     // AXI4 read address and data
-    input  logic     ar_valid_i,        // read address valid
-    input  ar_chan_t ar_i,              // read address payload
-    output logic     ar_ready_o,        // read address accepted
-    output logic     r_valid_o,         // read data valid
-    output r_chan_t  r_o,               // read data payload
-    input  logic     r_ready_i,         // read data accepted
+    input  logic               ar_valid_i,        // read address valid
+    input  ar_chan_t           ar_i,              // read address payload
+    output logic               ar_ready_o,        // read address accepted
+    output logic               r_valid_o,         // read data valid
+    output r_chan_t            r_o,               // read data payload
+    input  logic               r_ready_i,         // read data accepted
     // TCM read beat (to the port sharing)
-    output logic     req_valid_o,       // a TCM read beat is presented
-    output logic     req_dtcm_o,        // its target: DTCM (1) or ITCM (0)
-    output tcm_req_t req_o,             // the read
-    input  logic     gnt_i,             // the beat is granted in this cycle
+    output logic               req_valid_o,       // a TCM read beat is presented
+    output logic               req_dtcm_o,        // its target: DTCM (1) or ITCM (0)
+    output tcm_req_t           req_o,             // the read
+    input  logic               gnt_i,             // the beat is granted in this cycle
     // TCM read responses (cycle after a granted read)
-    input  logic     itcm_rsp_valid_i,  // ITCM response valid
-    input  mem_rsp_t itcm_rsp_i,        // ITCM response
-    input  logic     dtcm_rsp_valid_i,  // DTCM response valid
-    input  mem_rsp_t dtcm_rsp_i         // DTCM response
+    input  logic               itcm_rsp_valid_i,  // ITCM response valid
+    input  mem_rsp_t           itcm_rsp_i,        // ITCM response
+    input  logic               dtcm_rsp_valid_i,  // DTCM response valid
+    input  mem_rsp_t           dtcm_rsp_i,        // DTCM response
+    // Exclusive monitor set (from registers)
+    output logic               set_valid_o,       // set the monitor of set_id_o
+    output logic     [IdW-1:0] set_id_o,          // AXI ID
+    output logic     [   31:5] set_addr_o,        // first granule of the region
+    output logic     [    1:0] set_xmask_o        // size class of the region
 );
 
   // Elaboration checks of the fields used.
@@ -67,31 +75,54 @@ module ib_axi_slave_rd
   logic [     IdW-1:0] burst_id;
   logic [         1:0] burst_resp;
   logic                burst_dtcm;
+  logic                burst_excl;
+  logic [         1:0] burst_xmask;
+  logic                unused_lock;
   logic                beat_take;
   logic [    CntW-1:0] r_out_q;  // beats taken whose R was not yet accepted
-  logic                unused_load;
+  logic                burst_load;
+  logic                loaded_q;  // a burst was loaded in the last cycle
 
   ib_axi_burst #(
       .Cfg      (Cfg),
       .ax_chan_t(ar_chan_t)
   ) u_burst (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .ax_valid_i  (ar_valid_i),
-      .ax_i        (ar_i),
-      .ax_ready_o  (ar_ready_o),
-      .load_en_i   (1'b1),
-      .load_o      (unused_load),
-      .beat_valid_o(beat_active),
-      .beat_addr_o (beat_addr),
-      .beat_last_o (beat_last),
-      .beat_lanes_o(beat_lanes),
-      .beat_size_o (beat_size),
-      .burst_id_o  (burst_id),
-      .burst_resp_o(burst_resp),
-      .burst_dtcm_o(burst_dtcm),
-      .beat_take_i (beat_take)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .ax_valid_i   (ar_valid_i),
+      .ax_i         (ar_i),
+      .ax_ready_o   (ar_ready_o),
+      .load_en_i    (1'b1),
+      .load_o       (burst_load),
+      .beat_valid_o (beat_active),
+      .beat_addr_o  (beat_addr),
+      .beat_last_o  (beat_last),
+      .beat_lanes_o (beat_lanes),
+      .beat_size_o  (beat_size),
+      .burst_id_o   (burst_id),
+      .burst_resp_o (burst_resp),
+      .burst_dtcm_o (burst_dtcm),
+      .burst_lock_o (unused_lock),
+      .burst_excl_o (burst_excl),
+      .burst_xmask_o(burst_xmask),
+      .beat_take_i  (beat_take)
   );
+
+  // Exclusive monitor set: in the cycle after the load the burst register holds the start
+  // address; the first beat is granted one cycle later at the earliest, so a write granted from
+  // then on clears the monitor after this set.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loaded_q <= 1'b0;
+    end else begin
+      loaded_q <= burst_load;
+    end
+  end
+
+  assign set_valid_o = loaded_q && burst_excl;
+  assign set_id_o    = burst_id;
+  assign set_addr_o  = beat_addr[31:5];
+  assign set_xmask_o = burst_xmask;
 
   // Reads return whole words; the lanes only matter for writes.
   logic unused_lanes;
@@ -128,6 +159,7 @@ module ib_axi_slave_rd
     logic [1:0]     resp;    // burst response code
     logic [1:0]     halves;  // halves of the TCM word that hold bytes of the beat
     logic           hi;      // 32-bit bus: the beat is in the upper half
+    logic           exok;    // legal exclusive burst (EXOKAY)
   } rd_beat_t;
 
   rd_beat_t beat_in;
@@ -144,6 +176,7 @@ module ib_axi_slave_rd
     beat_in.resp   = burst_resp;
     beat_in.halves = beat_halves;
     beat_in.hi     = beat_addr[2];
+    beat_in.exok   = burst_excl;
   end
 
   ib_axi_slave_beat #(
@@ -182,6 +215,7 @@ module ib_axi_slave_rd
   logic     [      1:0] meta_resp_q;
   logic     [      1:0] meta_halves_q;
   logic                 meta_hi_q;  // 32-bit bus: the beat is in the upper half
+  logic                 meta_exok_q;  // legal exclusive burst
   mem_rsp_t             tcm_rsp;
   logic                 tcm_rsp_valid;
   logic     [DataW-1:0] r_data;
@@ -207,6 +241,7 @@ module ib_axi_slave_rd
       meta_resp_q   <= beat_q.resp;
       meta_halves_q <= beat_q.halves;
       meta_hi_q     <= beat_q.hi;
+      meta_exok_q   <= beat_q.exok;
     end
   end
 
@@ -229,7 +264,11 @@ module ib_axi_slave_rd
       r_entry.resp = meta_resp_q;
       r_entry.data = '0;
     end else begin
-      r_entry.resp = (|(tcm_rsp.uncorr & meta_halves_q)) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+      if (|(tcm_rsp.uncorr & meta_halves_q)) begin
+        r_entry.resp = AXI_RESP_SLVERR;
+      end else begin
+        r_entry.resp = meta_exok_q ? AXI_RESP_EXOKAY : AXI_RESP_OKAY;
+      end
       r_entry.data = r_data;
     end
   end

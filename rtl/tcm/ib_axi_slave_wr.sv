@@ -5,6 +5,10 @@
 // (gnt_i); beats of a DECERR/SLVERR burst are discarded at once. The TCM's write-error flag of
 // each granted beat (cycle after the grant) is accumulated; after the last beat the B response
 // is pushed into a four-entry FIFO. The grant reaches only the beat register's output side.
+// Exclusive bursts: when the first beat is taken, the exclusive monitor (excl_ok_i, from its
+// registers) decides; a burst that succeeds writes and answers EXOKAY, one that fails or breaks
+// the exclusive rules writes nothing (its beats are discarded) and answers OKAY. Every TCM write
+// beat is reported to the monitor when it is taken (clr_*) and when it is written (dma_wr_*).
 // Handshakes: AXI valid/ready; aw_ready_o, w_ready_o, b_valid_o and b_o are registered. At most
 // four bursts are outstanding (loaded, B not yet accepted), so the B FIFO never overflows.
 // Latency: one beat per cycle; a beat taken in t is presented from t+1; B from t+2 for a last
@@ -22,29 +26,36 @@ module ib_axi_slave_wr
     localparam int unsigned BusBytes  = DataW / 8
 ) (
     // Clock and reset
-    input  logic       clk_i,           // clock
-    input  logic       rst_ni,          // asynchronous reset, active low
+    input logic clk_i,  // clock
+    input logic rst_ni,  // asynchronous reset, active low
     // AXI4 write address, data and response
-    input  logic       aw_valid_i,      // write address valid
-    input  aw_chan_t   aw_i,            // write address payload
-    output logic       aw_ready_o,      // write address accepted
-    input  logic       w_valid_i,       // write data valid
-    input  w_chan_t    w_i,             // write data payload
-    output logic       w_ready_o,       // write data accepted
-    output logic       b_valid_o,       // write response valid
-    output b_chan_t    b_o,             // write response payload
-    input  logic       b_ready_i,       // write response accepted
+    input logic aw_valid_i,  // write address valid
+    input aw_chan_t aw_i,  // write address payload
+    output logic aw_ready_o,  // write address accepted
+    input logic w_valid_i,  // write data valid
+    input w_chan_t w_i,  // write data payload
+    output logic w_ready_o,  // write data accepted
+    output logic b_valid_o,  // write response valid
+    output b_chan_t b_o,  // write response payload
+    input logic b_ready_i,  // write response accepted
     // TCM write beat (to the port sharing)
-    output logic       req_valid_o,     // a TCM write beat is presented
-    output logic       req_dtcm_o,      // its target: DTCM (1) or ITCM (0)
-    output tcm_req_t   req_o,           // the write
-    input  logic       gnt_i,           // the beat is granted in this cycle
+    output logic req_valid_o,  // a TCM write beat is presented
+    output logic req_dtcm_o,  // its target: DTCM (1) or ITCM (0)
+    output tcm_req_t req_o,  // the write
+    input logic gnt_i,  // the beat is granted in this cycle
     // TCM write-error flags (cycle after a granted AXI write)
-    input  logic       itcm_wr_err_i,   // ITCM merge found an uncorrectable half
-    input  logic       dtcm_wr_err_i,   // DTCM merge found an uncorrectable half
+    input logic itcm_wr_err_i,  // ITCM merge found an uncorrectable half
+    input logic dtcm_wr_err_i,  // DTCM merge found an uncorrectable half
+    // Exclusive monitor
+    output logic [IdW-1:0] excl_id_o,  // ID of the current burst
+    output logic [31:5] excl_addr_o,  // first granule of its region
+    output logic [1:0] excl_xmask_o,  // size class of its region
+    input logic excl_ok_i,  // the ID's monitor holds the region
+    output logic clr_valid_o,  // a TCM write beat is taken
+    output logic [31:5] clr_addr_o,  // its granule
     // Write notification (reservation clear)
-    output logic       dma_wr_valid_o,  // a write beat reached a TCM word (cycle after grant)
-    output ib_dma_wr_t dma_wr_o         // its word address
+    output logic dma_wr_valid_o,  // a write beat reached a TCM word (cycle after grant)
+    output ib_dma_wr_t dma_wr_o  // its word address
 );
 
   // Elaboration checks of the fields used.
@@ -70,6 +81,9 @@ module ib_axi_slave_wr
   logic    [     IdW-1:0] burst_id;
   logic    [         1:0] burst_resp;
   logic                   burst_dtcm;
+  logic                   burst_lock;
+  logic                   burst_excl;
+  logic    [         1:0] burst_xmask;
   logic                   beat_take;
   logic    [    CntW-1:0] b_out_q;  // bursts loaded whose B was not yet accepted
   logic                   w_valid;
@@ -79,22 +93,25 @@ module ib_axi_slave_wr
       .Cfg      (Cfg),
       .ax_chan_t(aw_chan_t)
   ) u_burst (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .ax_valid_i  (aw_valid_i),
-      .ax_i        (aw_i),
-      .ax_ready_o  (aw_ready_o),
-      .load_en_i   (b_out_q < CntW'(BDepth)),
-      .load_o      (burst_load),
-      .beat_valid_o(beat_active),
-      .beat_addr_o (beat_addr),
-      .beat_last_o (beat_last),
-      .beat_lanes_o(beat_lanes),
-      .beat_size_o (beat_size),
-      .burst_id_o  (burst_id),
-      .burst_resp_o(burst_resp),
-      .burst_dtcm_o(burst_dtcm),
-      .beat_take_i (beat_take)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .ax_valid_i   (aw_valid_i),
+      .ax_i         (aw_i),
+      .ax_ready_o   (aw_ready_o),
+      .load_en_i    (b_out_q < CntW'(BDepth)),
+      .load_o       (burst_load),
+      .beat_valid_o (beat_active),
+      .beat_addr_o  (beat_addr),
+      .beat_last_o  (beat_last),
+      .beat_lanes_o (beat_lanes),
+      .beat_size_o  (beat_size),
+      .burst_id_o   (burst_id),
+      .burst_resp_o (burst_resp),
+      .burst_dtcm_o (burst_dtcm),
+      .burst_lock_o (burst_lock),
+      .burst_excl_o (burst_excl),
+      .burst_xmask_o(burst_xmask),
+      .beat_take_i  (beat_take)
   );
 
   ib_spill_reg #(
@@ -118,15 +135,46 @@ module ib_axi_slave_wr
   // ---------------------------------------------------------------------------------------------
   // Write beat
   // ---------------------------------------------------------------------------------------------
-  logic                beat_valid;  // burst and data present
-  logic                beat_in_ready;  // the beat register has room (registered)
-  logic                beat_tcm;  // the burst accesses a TCM
+  logic beat_valid;  // burst and data present
+  logic beat_in_ready;  // the beat register has room (registered)
+  logic beat_tcm;  // the burst accesses a TCM
   logic [BusBytes-1:0] strb;  // strobes within the beat's lanes
 
-  assign beat_valid = beat_active && w_valid;
-  assign beat_tcm   = (burst_resp == AXI_RESP_OKAY);
-  assign beat_take  = beat_valid && beat_in_ready;
-  assign strb       = w_beat.strb & beat_lanes;
+  // Exclusive decision: taken with the first beat of the burst, from the monitor registers, and
+  // held for the rest of the burst.
+  logic first_q;  // the current beat is the first of its burst
+  logic exok_q;  // the current exclusive burst succeeded
+  logic exok;  // the current beat belongs to a succeeding exclusive burst
+  logic nowrite;  // an exclusive burst that fails or breaks the rules: no beat is written
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_q <= 1'b1;
+    end else if (beat_take) begin
+      first_q <= beat_last;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      exok_q <= 1'b0;
+    end else if (beat_take && first_q) begin
+      exok_q <= exok;
+    end
+  end
+
+  assign excl_id_o    = burst_id;
+  assign excl_addr_o  = beat_addr[31:5];
+  assign excl_xmask_o = burst_xmask;
+  assign exok         = first_q ? (burst_excl && excl_ok_i) : exok_q;
+  assign nowrite      = burst_lock && !exok;
+
+  assign beat_valid   = beat_active && w_valid;
+  assign beat_tcm     = (burst_resp == AXI_RESP_OKAY) && !nowrite;
+  assign clr_valid_o  = beat_take && beat_tcm;
+  assign clr_addr_o   = beat_addr[31:5];
+  assign beat_take    = beat_valid && beat_in_ready;
+  assign strb         = w_beat.strb & beat_lanes;
 
   logic [IbTcmBeW-1:0] tcm_be;  // strobes placed on the 64-bit TCM word
   logic [  IbTcmW-1:0] tcm_wdata;
@@ -152,6 +200,7 @@ module ib_axi_slave_wr
     logic                dtcm;   // the TCM is the DTCM
     logic [IdW-1:0]      id;     // burst ID
     logic [1:0]          resp;   // burst response code
+    logic                exok;   // exclusive burst that succeeded (EXOKAY)
   } wr_beat_t;
 
   wr_beat_t beat_in;
@@ -168,6 +217,7 @@ module ib_axi_slave_wr
     beat_in.dtcm  = burst_dtcm;
     beat_in.id    = burst_id;
     beat_in.resp  = burst_resp;
+    beat_in.exok  = exok;
   end
 
   ib_axi_slave_beat #(
@@ -206,6 +256,7 @@ module ib_axi_slave_wr
   logic               meta_dtcm_q;
   logic    [ IdW-1:0] meta_id_q;
   logic    [     1:0] meta_resp_q;
+  logic               meta_exok_q;
   logic    [    31:3] meta_addr_q;
   logic               acc_err_q;  // a beat of the current burst found an uncorrectable half
   logic               wr_err;
@@ -230,6 +281,7 @@ module ib_axi_slave_wr
       meta_dtcm_q <= beat_q.dtcm;
       meta_id_q   <= beat_q.id;
       meta_resp_q <= beat_q.resp;
+      meta_exok_q <= beat_q.exok;
       meta_addr_q <= beat_q.addr;
     end
   end
@@ -252,8 +304,10 @@ module ib_axi_slave_wr
     b_entry.id = meta_id_q;
     if (meta_resp_q != AXI_RESP_OKAY) begin
       b_entry.resp = meta_resp_q;
+    end else if (acc_err_q || wr_err) begin
+      b_entry.resp = AXI_RESP_SLVERR;
     end else begin
-      b_entry.resp = (acc_err_q || wr_err) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+      b_entry.resp = meta_exok_q ? AXI_RESP_EXOKAY : AXI_RESP_OKAY;
     end
   end
 

@@ -131,6 +131,18 @@ module ib_tcm_sub
   assign w_ready_o  = sl_w_ready && en_q;
   assign ar_ready_o = sl_ar_ready && en_q;
 
+  // Core writes granted into either TCM, for the slave's exclusive monitors (registered there):
+  // the DTCM data port, the ITCM data port and the store-buffer drain (one TCM at a time).
+  logic [2:0]       core_wr_valid;
+  logic [2:0][31:5] core_wr_addr;
+  assign core_wr_valid[0] = dtcm_d_valid_i && dtcm_d_gnt_o && dtcm_d_req_i.we;
+  assign core_wr_addr[0] = dtcm_d_req_i.addr[31:5];
+  assign core_wr_valid[1] = itcm_d_valid_i && itcm_d_gnt_o && itcm_d_req_i.we;
+  assign core_wr_addr[1] = itcm_d_req_i.addr[31:5];
+  assign core_wr_valid[2] = (itcm_drain_valid_i && itcm_drain_gnt_o) ||
+      (dtcm_drain_valid_i && dtcm_drain_gnt_o);
+  assign core_wr_addr[2] = drain_req_i.addr[31:5];
+
   ib_axi_slave #(
       .Cfg      (Cfg),
       .aw_chan_t(ax_chan_t),
@@ -170,6 +182,8 @@ module ib_tcm_sub
       .dtcm_rsp_i      (sl_dtcm_rsp),
       .itcm_wr_err_i   (sl_itcm_wr_err),
       .dtcm_wr_err_i   (sl_dtcm_wr_err),
+      .core_wr_valid_i (core_wr_valid),
+      .core_wr_addr_i  (core_wr_addr),
       .dma_wr_valid_o  (dma_wr_valid_o),
       .dma_wr_o        (dma_wr_o)
   );
