@@ -59,7 +59,7 @@ TB_DC_TESTS := dc_rand dc_maint dc_evict dc_resv dc_perf dc_ftl_ipc dc_err dc_re
                dc_ecc dc_wbb dc_fill dc_ecc_ops dc_err_resp
 TB_DC_TESTS += dc_clean_dma dc_fence_wr dc_wb_stream dc_wb_stream_b20
 TB_TESTS ?= idle rand reset_traffic dma_tput dma_wait dma_hold branch_perf ftl_ipc pipe_perf \
-            periph_timeout lr_sc_dma axi_load:c_mix \
+            periph_timeout lr_sc_dma axi_excl axi_load:c_mix \
             rand_sys rand_pmp ecc scrub \
             irq_lat irq_rand irq_cost \
             dbg_trig_halt:c_mix dbg_trig_halt:periph \

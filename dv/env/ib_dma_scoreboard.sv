@@ -11,6 +11,7 @@ class ib_dma_scoreboard;
   ib_axi_pkg::ib_axi_monitor mon;
   ib_pkg::ib_cfg_t cfg;
   bit check_reads = 1'b1;
+  bit enable = 1'b1;  // cleared by a test that checks exclusive accesses itself
   bit expect_slverr;
   bit failed;
   string fail_msg;
@@ -70,6 +71,7 @@ class ib_dma_scoreboard;
   function void check(ib_axi_pkg::ib_axi_txn t);
     bit          [1:0] exp = expected_resp(cfg, t);
     int unsigned       bus = mon.vif.bus_bytes;
+    if (!enable) return;
     if (exp == ib_pkg::AXI_RESP_DECERR) n_decerr++;
     if (t.is_write) begin
       n_writes++;

@@ -31,6 +31,7 @@ class ib_dma_write_monitor;
   virtual ib_probe_if probe;
   ib_pkg::ib_cfg_t cfg;
   bit to_model = 1'b1;
+  bit enable = 1'b1;  // cleared by a test with exclusive writes (they may write nothing)
   bit failed;
   string fail_msg;
   longint unsigned n_beats;  // TCM beats applied
@@ -135,6 +136,7 @@ class ib_dma_write_monitor;
 
   // One core cycle (called at the rising edge, with the other monitors' view of the signals).
   function void sample ();
+    if (!enable) return;
     if (axi.awvalid === 1'b1 && axi.awready === 1'b1) begin
       ib_axi_pkg::ib_axi_txn t = new();
       burst_t                b;

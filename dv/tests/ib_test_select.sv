@@ -16,6 +16,7 @@ class ib_test_select;
     ib_test_pipe_perf      t_pipe;
     ib_test_periph_timeout t_ptmo;
     ib_test_lr_sc_dma      t_lrsc;
+    ib_test_axi_excl       t_axi_excl;
     ib_test_dc_rand        t_dc_rand;
     ib_test_dc_maint       t_dc_maint;
     ib_test_dc_evict       t_dc_evict;
@@ -137,6 +138,10 @@ class ib_test_select;
       "lr_sc_dma": begin
         t_lrsc = new(vifs);
         return t_lrsc;
+      end
+      "axi_excl": begin
+        t_axi_excl = new(vifs);
+        return t_axi_excl;
       end
       "dc_rand": begin
         t_dc_rand = new(vifs);

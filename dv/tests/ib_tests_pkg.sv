@@ -17,6 +17,7 @@ package ib_tests_pkg;
   `include "ib_test_pipe_perf.sv"
   `include "ib_test_periph_timeout.sv"
   `include "ib_test_lr_sc_dma.sv"
+  `include "ib_test_axi_excl.sv"
   `include "ib_test_dc_rand.sv"
   `include "ib_test_dc_base.sv"
   `include "ib_test_dc_maint.sv"

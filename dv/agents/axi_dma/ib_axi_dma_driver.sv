@@ -1,7 +1,8 @@
 // ib_axi_dma_driver: AXI4 master on the slave port of ib_top. Bursts queued with
 // queue_write/queue_read are presented in order on AW and AR (up to cfg.max_writes / max_reads
 // outstanding); W beats of a burst follow from the cycle its AW is presented, bursts back to back;
-// B and R are accepted with random backpressure and matched per ID in order. Completed bursts
+// B and R are accepted with random backpressure and matched per ID in order. AWLOCK / ARLOCK
+// come from an ib_axi_dma_txn's lock (exclusive access), else they are low. Completed bursts
 // (with responses and read data) are appended to done_q. All outputs change right after a
 // rising edge; a valid stays up until its handshake.
 class ib_axi_dma_driver;
@@ -32,6 +33,13 @@ class ib_axi_dma_driver;
     this.name = name;
     this.vif  = vif;
     this.cfg  = cfg;
+  endfunction
+
+  // AxLOCK of a burst.
+  local function bit lock_of(ib_axi_txn t);
+    ib_axi_dma_txn x;
+    if ($cast(x, t)) return x.lock;
+    return 1'b0;
   endfunction
 
   local function bit chance(int unsigned pct);
@@ -159,6 +167,7 @@ class ib_axi_dma_driver;
       vif.awlen   <= aw_cur.len;
       vif.awsize  <= aw_cur.size;
       vif.awburst <= aw_cur.burst;
+      vif.awlock  <= lock_of(aw_cur);
     end
     vif.awvalid <= awvalid_q;
     // Next data beat
@@ -203,6 +212,7 @@ class ib_axi_dma_driver;
       vif.arlen   <= ar_cur.len;
       vif.arsize  <= ar_cur.size;
       vif.arburst <= ar_cur.burst;
+      vif.arlock  <= lock_of(ar_cur);
     end
     vif.arvalid <= arvalid_q;
     vif.rready  <= cfg.zero_wait || chance(cfg.rready_pct);

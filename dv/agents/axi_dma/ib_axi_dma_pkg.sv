@@ -3,6 +3,7 @@ package ib_axi_dma_pkg;
 
   import ib_axi_pkg::*;
 
+  `include "ib_axi_dma_txn.sv"
   `include "ib_axi_dma_cfg.sv"
   `include "ib_axi_dma_seq.sv"
   `include "ib_axi_dma_driver.sv"
