@@ -444,11 +444,15 @@ Parameters: ``Cfg``, ``aw_chan_t``, ``w_chan_t``, ``b_chan_t``, ``ar_chan_t``, `
 ``itcm_*``, ``dtcm_*``            i/o  TCM requester ports (``axi_*`` of each controller)
 ``itcm_wr_err_i``                 in   ``axi_wr_err_o`` of the ITCM controller
 ``dtcm_wr_err_i``                 in   ``axi_wr_err_o`` of the DTCM controller
+``core_wr_*``                     in   core writes granted into a TCM (monitor clear)
 ``dma_wr_valid_o/dma_wr_o``       out  a write reached a TCM word (reservation clear)
 ================================  ===  ====================================================
 
 INCR, WRAP and FIXED bursts up to 256 beats, narrow transfers, 4-bit IDs, several outstanding
-transactions, in-order responses. Full-strobe writes stream at one beat per cycle with no dead
+transactions, in-order responses. Exclusive accesses (``AxLOCK``) with ``Cfg.ExclMonitors``
+monitors, ID ``i`` on monitor ``i mod ExclMonitors``: EXOKAY for a legal exclusive read and a
+succeeding exclusive write, OKAY and no write for a failing one (TCM chapter, "Exclusive
+accesses"). Full-strobe writes stream at one beat per cycle with no dead
 cycle between bursts. DECERR outside both TCMs or for a burst that leaves a TCM; SLVERR on a
 read beat with an uncorrectable half.
 

@@ -266,6 +266,18 @@ Debug
 
 TCMs, PMP, interrupts, fault collector
 
+* AXI slave exclusive monitor: an exclusive write is decided when its first beat is taken, from
+  the monitor registers; a core write (store drain, data-port write, SC) to its granule granted
+  in the cycle before that decision or from the decision until the write's first beat is granted
+  is not seen, so both the core's write and the exclusive write take effect and the exclusive
+  write answers EXOKAY (by reasoning; not provoked by a test). The same window lets a core SC and
+  a racing exclusive write both succeed. The clears of monitors are conservative otherwise (a
+  write granted just before an exclusive read's beats may still fail the later exclusive write).
+* AXI slave exclusive accesses are tested by ``axi_excl`` only with the core idle and one burst
+  at a time (exact order): the core-store clear, exclusive writes racing core stores, DMA writes
+  in flight and each other, and the exclusive write racing a core SC to one DTCM granule are not
+  tested. The env's DMA checkers (``ib_dma_scoreboard``, ``ib_dma_write_monitor``) do not model
+  exclusive accesses and are switched off in that test.
 * ITCM double read after a fetch restart: a double read whose first block is not granted reads
   the other bank for nothing; a read-ahead word with an error that is fetched again before its
   write-back is granted is reported twice (two records of one error).

@@ -13,6 +13,7 @@ write select, lock, starvation counters, hold and turns), ``rtl/tcm/ib_tcm_bank.
 configuration page), ``rtl/tcm/ib_axi_slave.sv`` (port sharing between the read and write paths),
 ``rtl/tcm/ib_axi_slave_wr.sv`` (AW, W, B), ``rtl/tcm/ib_axi_slave_rd.sv`` (AR, R),
 ``rtl/tcm/ib_axi_slave_beat.sv`` (beat register between a path and its TCM request),
+``rtl/tcm/ib_axi_excl_mon.sv`` (exclusive access monitors of the slave port),
 ``rtl/tcm/ib_axi_burst.sv`` (address FIFO, burst decode and beat address generation, one per
 path), ``rtl/tcm/ib_axi_slave_pkg.sv`` (default AXI channel types), ``rtl/tcm/ib_tcm_sub.sv``
 (the TCM subsystem of the complex, *ib_tcm_sub* below). File list ``rtl/tcm.f``.
@@ -565,6 +566,9 @@ port                              dir  function
 ``itcm_rsp_valid_i/itcm_rsp_i``   in   read response, one cycle after a granted read
 ``itcm_wr_err_i``                 in   ``axi_wr_err_o`` of the ITCM
 ``dtcm_*``                        i/o  the same for the DTCM
+``core_wr_valid_i[2:0]``          in   a core write into a TCM is granted in this cycle:
+                                       DTCM data port, ITCM data port, store-buffer drain
+``core_wr_addr_i[2:0]``           in   its 32-byte granule (address bits 31:5)
 ``dma_wr_valid_o/dma_wr_o``       out  ``ib_dma_wr_t``: a write beat reached a TCM word
 ================================  ===  ====================================================
 
@@ -577,9 +581,8 @@ Supported transactions
 
 INCR (1 to 256 beats), WRAP (2, 4, 8 or 16 beats), FIXED (1 to 256 beats, more than the AXI4
 limit of 16 is accepted), any ``AxSIZE`` up to
-the data width, unaligned INCR and FIXED start addresses, any strobes. ``AxLOCK``,
-``AxCACHE``, ``AxPROT`` and ``AxQOS`` are ignored: an exclusive access is a normal access and
-gets ``OKAY``, never ``EXOKAY``. W beats may arrive before their AW. IDs are carried; bursts are
+the data width, unaligned INCR and FIXED start addresses, any strobes, exclusive accesses
+(``AxLOCK``, below). ``AxCACHE``, ``AxPROT`` and ``AxQOS`` are ignored. W beats may arrive before their AW. IDs are carried; bursts are
 processed in the order of their address handshakes, and all responses of a channel come back in
 that order (in order for every ID, and across IDs). Reads and writes are independent paths;
 there is no ordering between them (AXI4 requires none).
@@ -600,6 +603,48 @@ When a burst enters its path's burst register, its response code is decided:
 A burst with ``DECERR`` or ``SLVERR`` makes no TCM access: its W beats are accepted and
 discarded, one per cycle, and B carries the code; each of its R beats carries the code with zero
 data, ``RLAST`` on beat ``len``.
+
+Exclusive accesses
+~~~~~~~~~~~~~~~~~~
+
+Exclusive accesses follow the AMBA AXI4 specification, section "Exclusive accesses", with the
+monitors in ``ib_axi_excl_mon``:
+
+* Monitors: ``Cfg.ExclMonitors`` of them (ftl 4, channel 2; a power of two, at most the 16 IDs of
+  the 4-bit ``AxID``). ID ``i`` uses monitor ``i mod ExclMonitors`` (its low ID bits); the
+  monitor holds the full ID, the 32-byte granule and a size class. IDs that share low bits
+  share a monitor: an exclusive read of one takes the monitor from the other, whose exclusive
+  write then fails (``OKAY``, nothing written).
+* Rules: an exclusive burst is legal when it is a TCM burst (``OKAY`` decode above) of 1, 2, 4, 8
+  or 16 beats, at most 128 bytes in all, with the start address aligned to the total number of
+  bytes. Its region is the 32-byte granule of the start, or the aligned 64- or 128-byte block
+  for a larger burst.
+* Exclusive read: a legal one sets its ID's monitor to its region (in the cycle after its burst
+  is loaded, before its first beat can be granted) and answers ``EXOKAY`` on every beat (or
+  ``SLVERR`` for a beat with an uncorrectable half). A read breaking the rules is an ordinary
+  read: ``OKAY``, no monitor set.
+* Exclusive write: decided when its first beat is taken into the beat register, from the monitor
+  registers. It succeeds when it is legal and its ID's monitor holds its ID and the same region
+  (start granule and size class); it then writes every beat and answers ``EXOKAY`` (``SLVERR``
+  after a merge error). Otherwise (monitor lost, other ID or region, rules broken) none of its
+  beats reaches the TCM (they are discarded like those of an error burst, no
+  ``dma_wr_valid_o``) and B is ``OKAY``.
+* Clearing: every write beat of the slave that goes to a TCM (normal or a succeeding exclusive,
+  any ID, including the writer's own monitor) clears each monitor whose region covers the beat's
+  granule, once when the beat is taken (so a later exclusive write of the write path sees it)
+  and once when it is written (``dma_wr_valid_o``; so an exclusive read whose beats were granted
+  before it loses its monitor). Every core write into either TCM (DTCM and ITCM data ports and
+  the store-buffer drain, ``core_wr_*``) is registered and clears the covering monitors one
+  cycle later. A set wins over a clear of the same cycle. Reset clears all monitors. A failed
+  exclusive write clears nothing.
+* The core's LR/SC reservation is not changed: it is cleared by ``dma_wr_valid_o`` as before,
+  so a succeeding exclusive write clears a core reservation on its granule and a failed one does
+  not.
+* Ordering: the monitor compare and the clears come from registers, so the slave keeps one beat
+  per cycle. A core write granted in the cycle before an exclusive write's decision, or from
+  the decision until its first beat is granted, is not seen by that decision (see
+  :doc:`known_issues`); a clear that arrives after the set of a monitor whose read was granted
+  before the write only fails the exclusive write (never a wrong success).
 
 Beat addresses
 ~~~~~~~~~~~~~~

@@ -280,6 +280,15 @@ Units
        fails after a write to another word of the granule and to the reserved word, succeeds
        after a write to the next granule; model, retirement port and program agree
      - run
+   * - AXI slave exclusive accesses into DTCM and ITCM: monitor per ID group, 32-byte granule,
+       rules of the AXI4 specification ("Exclusive accesses")
+     - ``axi_excl`` (core idle, one burst at a time; all 16 IDs, legal and rule-breaking
+       exclusive reads and writes, normal writes and reads)
+     - reference monitor and shadow memory in the test; cover counts (checked, more than 5
+       each): EXOKAY writes (more than 20), OKAY after a clear by a normal write, by an
+       exclusive write, by monitor replacement; violating reads and writes. Core-store clear and
+       the race with a core SC: not tested (known issues)
+     - run
    * - CSRs, M and U mode, counters, mcountinhibit, mcounteren, mtvec direct and vectored
      - ``prog:csr_priv``, ``prog:traps``, ``rand`` (CSR segments)
      - model scoreboard
