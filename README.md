@@ -38,25 +38,30 @@ controllers. Target: ASAP7, core clock 425 MHz.
   port; WFI with core clock gating.
 - Load-store unit: alignment and region checks, store buffer with byte-wise forwarding, LR/SC
   reservation cleared by DMA writes and D-cache evictions, AMOs on the DTCM and on D-cache
-  lines, fences, Zicbom with menvcfg.CBIE/CBCFE, device accesses when oldest.
+  lines, fences (FENCE and FENCE.I also wait for the B of every posted uncached store), Zicbom
+  with menvcfg.CBIE/CBCFE, device accesses when oldest; a TCM load held in EX keeps its bank
+  read instead of repeating it.
 - PMP: 16 regions (4 in channel), OFF, TOR, NA4 and NAPOT, R/W/X, lock, lowest match, U-mode
   default deny, 4-byte granularity, mstatus.MPRV/MPP; fetch checked per 4-byte granule in F1
   and applied in F2, data matched in EX and checked in ME; precise faults with mtval in either
-  slot.
+  slot; Smepmp (mseccfg/mseccfgh with MML, MMWP and RLB, the machine-mode and shared-region
+  rules of its truth table for fetch and data).
 - I-cache: 32 KiB 4-way (4 KiB 2-way in channel), 32-byte lines, pseudo-LRU, tag and data
   parity with invalidate and refetch, hits with the ITCM's timing, tag initialization walk,
   critical-word-first WRAP fill streaming to fetch, four line fill buffers, next-line prefetch,
   invalidate-all, line invalidate and enable by CSR, FENCE.I, uncached fetch from the AXI
   device region; two tag copies and data in two halves, so a restart reads the last block of a
-  line and the first of the next in one cycle (double grant); no bus read for a PMP-denied
+  line and the first of the next in one cycle (double grant), the lower block answered at hit
+  latency on its own when the upper one misses; no bus read for a PMP-denied
   fetch (prefetch included); device fetches only when nothing older is in flight, one at a
   time.
 - D-cache: 32 KiB 4-way (4 KiB 2-way in channel), 32-byte lines, write-back, write-allocate,
   pseudo-LRU, SECDED per word, tag parity, two MSHRs (one in channel) with critical-word-first
   refill, hit-under-miss and miss-under-miss, loads served from the fill buffer once their word
-  has arrived, write-back buffer, Zicbom clean, flush and invalidate by address, whole-cache
-  clean, invalidate and flush by CSR, FENCE.I clean, AMOs and LR/SC in the cache, uncached path
-  (AXI device region; AXI memory while disabled).
+  has arrived, write-back buffer of two lines with two writes outstanding (one line in
+  channel), Zicbom clean, flush and invalidate by address, whole-cache clean, invalidate and
+  flush by CSR (DC_BUSY high until every write-back of the operation has its B), FENCE.I clean,
+  AMOs and LR/SC in the cache, uncached path (AXI device region; AXI memory while disabled).
 - AXI4 instruction and data masters: 64-bit (32-bit in channel), 4-bit IDs, INCR and WRAP, up to
   four reads outstanding, responses reordered by ID, SLVERR and DECERR handling, per-ID timeout
   with quarantine of late responses.
@@ -68,7 +73,10 @@ controllers. Target: ASAP7, core clock 425 MHz.
   counter (a forward-progress bound), error injection; RAMs on ASAP7 fakeram macros through
   the RAM wrapper.
 - AXI4 slave into both TCMs: INCR, WRAP and FIXED bursts, narrow transfers, IDs, DECERR and
-  SLVERR, one beat per cycle.
+  SLVERR, one beat per cycle; exclusive accesses (ARLOCK/AWLOCK) with an exclusive monitor per
+  ID (4 in ftl, 2 in channel, IDs mapped by their low bits), 32-byte granule, the AXI4 burst
+  rules, cleared by other IDs' writes and core stores (a race window with core writes is listed
+  under Known issues).
 - Interrupt controller: 64 sources (16 in channel), level or rising edge, 8 priority levels,
   registered selection tree, running level with an 8-entry nesting stack, vectored or direct
   entry; machine timer with prescaler, mtimecmp and MSIP.
@@ -95,12 +103,25 @@ controllers. Target: ASAP7, core clock 425 MHz.
 - Core-local register block (0x2000_0000: interrupt controller, timer, fault collector, TCM
   configuration, trace), register header and drivers in `sw/`.
 - Split-lock pair `ib_top_ls` (doc/lockstep.rst): two shells, two core complexes and a lockstep
-  unit; `ls_lock_i` selects split mode (built, checked by lint and elab only: two cores, hart IDs `hart_id_i` and `hart_id_i + 1`,
+  unit; `ls_lock_i` selects split mode (two cores, hart IDs `hart_id_i` and `hart_id_i + 1`,
   the debug port's address bit 12 selects the complex) or lock mode (complex 1 runs complex 0's
   synchronized inputs delayed by `LsDelay` = 2 cycles; eight compare groups, payloads under
   their valids, registered compare; sticky `ls_err_o`, forced safe state, a fatal event to
-  complex 0's fault collector; comparator self-test at reset and on request; status on the
-  lockstep page of the core-local block).
+  complex 0's fault collector; status on the lockstep page of the core-local block). Any reset
+  of port set 0 reaches both complexes at once without a clock, only complex 1's release is
+  delayed; the comparator self-test walks a forced difference across every bit of every group
+  (611 cycles) at reset release and on request, the real compare running meanwhile.
+
+Built and tested as units, not yet part of the core (Known issues):
+
+- Floating-point unit `ib_fpu` (doc/fpu.rst, ftl only): RV32F fused multiply-add pipe (five
+  cycles, one op a cycle), radix-4 divide and square root (16 cycles), conversions, moves,
+  sign injection, min/max, compares and classification (two cycles), all rounding modes,
+  subnormals in hardware, exact flags; FP register file with three read and two write ports.
+  Not instantiated by the core yet (no F decode, `fcsr` or `mstatus.FS`).
+- Coherent L1 interface (doc/coherence.rst): channels, transactions, MESI states, ordering,
+  deadlock rules and races, with their encodings and payload structs; the caches do not speak
+  it yet and the two-core cluster is not built.
 
 What is not built yet is listed under Known issues below.
 
@@ -135,10 +156,12 @@ figures.
 | trace bandwidth of the FTL kernel (ftl / channel) | - | 0.082 / 0.064 bits per retired instruction (139 / 13 buffer words) | `make test-top` (`trace_ftl_ipc`) |
 | predicted-taken branch, ITCM (ftl / channel) | <= 1 bubble | 0.391 / 0.453 bubbles | `make test-top` (`branch_perf`) |
 | predicted-taken branch, I-cache (ftl / channel) | <= 1 bubble | 0.418 / 0.500 bubbles (channel measured 0.289 before the I-cache's double grant; from the ITCM it is 0.453; the change is not analysed) | `make test-top` (`axi-branch_perf`) |
-| mispredict, ITCM (ftl) | <= 4 cycles | 3.992 cycles (the test's figure from the random and alternating runs); per mispredict from the retirement trace (branch to successor, less the branch's redirect cycle): worst 4, mean 4.000 over 289 mispredicts | `make test-top` (`branch_perf`) |
-| return-stack restore: returns mispredicted behind mispredicted branches (call loop, ftl) | - | 0 of 1024 returns, behind 256 mispredicted branches | `make test-top` (`branch_perf`) |
-| mispredict, I-cache (ftl) | <= 4 cycles | 3.996 cycles mean, the same as from the ITCM (a restart into the last block of a line gets two blocks); worst single mispredict 5 cycles: missed, see Known issues; channel prints 3.988 | `make test-top` (`axi-branch_perf`) |
+| mispredict, ITCM (ftl / channel) | <= 4 cycles | 3.992 cycles (ftl, the test's figure from the random and alternating runs); per mispredict from the retirement trace (branch to successor, less the branch's redirect cycle): worst 4, mean 4.000 over 289 mispredicts (ftl); worst 4, mean 4.000 over 507 (channel) | `make test-top` (`branch_perf`) |
+| return-stack restore: returns mispredicted behind mispredicted branches (call loop, ftl / channel) | - | 0 of 1024 returns behind 256 mispredicted branches / 30 of 1024 behind 347 (checked: at most one in eight) | `make test-top` (`branch_perf`) |
+| mispredict, I-cache (ftl / channel) | <= 4 cycles | 3.992 cycles (ftl); per mispredict worst 4, mean 4.000 over 290 (ftl); worst 4, mean 4.000 over 507 (channel, printed) | `make test-top` (`axi-branch_perf`) |
 | DMA into DTCM, 64-bit, core idle | >= 0.9 beats/cycle | 1.000 (4096 beats in 4097 cycles) | `make test-top` (`dma_tput`) |
+| AXI slave exclusive accesses: random exclusive and normal reads and writes from 16 IDs into DTCM and ITCM, each answer against a reference monitor (ftl / channel) | - | 3,000 operations each; 281 / 217 exclusive writes EXOKAY, OKAY after clears by normal writes, exclusive writes and monitor replacement, violating bursts | `make test-top` (`axi_excl`) |
+| DMA into DTCM, 64-bit, core stalling TCM loads in EX (back-to-back divides and device accesses) | >= 0.9 beats/cycle | 0.974 beats/cycle (0.541 while a held load repeated its bank read; channel 0.974 on its 32-bit port) | `make test-top` (`dma_hold`) |
 | core DTCM wait under DMA (random program; with both scrubbers running) | <= 4 cycles | 2; 0 | `make test-top` (`dma_wait`; `scrub`) |
 | scrub read wait under a DMA stream taking its bank every cycle (`TCM_SCRUB_STARVE` 8; ftl / channel) | a bound (limit + 6 = 14) | 8 / 8 cycles (ITCM and DTCM; DMA at 0.901 beats/cycle meanwhile) | `make test-top` (`scrub_starve`) |
 | interrupt latency, pin to the handler's first instruction (ftl / channel) | <= 20 cycles | 19 / 19 (worst over 241 takes, behind AMOs, device accesses, divides, fence drains and from WFI) | `make test-top` (`irq_lat`) |
@@ -149,18 +172,29 @@ figures.
 | D-cache load hit, dependent loads (ftl / channel) | a DTCM load's latency | 2.00 / 2.00 cycles per load, the same as a DTCM load (2.00) | `make test-top` (`dc_perf`) |
 | D-cache miss at memory latency 20, dependent loads (ftl / channel) | - | 28.0 / 37.8 cycles per load | `make test-top` (`dc_perf`) |
 | D-cache hits under a miss (ftl / channel) | - | 1.12 / 1.12 cycles per hit (1.06 without the miss) | `make test-top` (`dc_perf`) |
+| D-cache miss streams with dirty victims, memory latency 20, B 20 cycles after the last W beat: store misses / load misses (ftl / channel) | - | 17.00 / 27.10 cycles per miss with two write-back lines (33.99 / 34.03 with one) / 37.96 / 38.20 (one line; the same with B after 1 cycle) | `make test-top` (`dc_wb_stream_b20`, `dc_wb_stream`) |
+| bus writes of a clean or flush walk after DC_BUSY falls (ftl / channel) | none | 0 / 0 (up to 37 / 55 cycles of them before the change) | `make test-dcache` |
 | I-cache miss to the first instruction, memory first beat 21 cycles after the address (ftl / channel) | - | 25 / 26 cycles (hit: 1) | `make test-top` (`axi-ic_lat`) |
+| I-cache restart whose lower block hits and upper block misses (mispredict into the last block of a cached line, next line absent) | the hit latency | target answered 1 cycle after the restart's grant, the hit latency (26 cycles before the change); mispredict 3 cycles (ftl), 3 or 4 (channel) | `make test-top` (`axi-ic_half`) |
 | fetch from the AXI device region (non-speculative, one read at a time), straight-line code, random memory latency (ftl / channel) | - | 9.94 / 15.88 cycles per instruction (19.88 / 31.76 per 64-bit block; channel: two 32-bit transfers a block); ftl read speculatively before: 6.09 | `make test-top-<cfg>-axi-ic_spec` |
 | debug halt: registered halt request to halted (typical / worst) | - | 1 / 5 cycles | `make test-top` (`dbg_halt`) |
 | debug resume: registered resume request to the first retirement (typical / worst) | - | 8 / 17 cycles | `make test-top` (`dbg_halt`) |
 | debug abstract command, BUSY high: GPR / CSR / TCM read / TCM write / peripheral read / AXI memory read (hit / miss, ftl) | - | 8 / 14 / 16 / 17 / 19 / 16 / 29 cycles (all but GPR 2 more than while every CSR write refetched: see Known issues) | `make test-top` (`dbg_abs_lat`) |
-| split-lock, lock mode: existing top-level tests on `ib_top_ls` (ftl / channel) | no mismatch | 11 of 11 / 10 of 11 pass with no mismatch and the self-test passing after every reset (channel `dbg_halt:c_mix` fails at the first clock edge, see Known issues) | `make test-ls` |
-| split-lock: fault injection, detection from the divergent output (ftl / channel) | <= LsDelay + 2 = 4 cycles | 4 / 6 of 30 injections reached an output, all detected, worst 4 cycles, mean 3.0; 26 / 24 reached no output in 1500 cycles | `make test-ls` (`ls_inject`) |
+| split-lock, lock mode: existing top-level tests on `ib_top_ls` (ftl / channel) | no mismatch | 12 of 12 / 12 of 12 pass (the 11 earlier ones, `dbg_halt:c_mix` in channel included, and `prog:ls_selftest`) with no mismatch and the self-test passing after every reset | `make test-ls` |
+| split-lock: fault injection, detection from the divergent output (ftl / channel) | <= LsDelay + 2 = 4 cycles | 4 / 6 of 30 injections reached an output, all detected within 4 cycles (one in each configuration during a self-test); 26 / 24 reached no output | `make test-ls` (`ls_inject`) |
+| split-lock comparator self-test (every bit of every group) | - | 611 cycles (CmpW + 1), after every reset and on request; a comparator bit stuck at equal (planted, M31) fails it | `make test-ls` |
+| split-lock, split mode: two programs, each checked by its own reference model instance, DMA and debug access to both (ftl / channel) | no mismatch | 2,737 / 2,726 instructions on complex 0, 3,131 / 2,893 records on complex 1, all matched | `make test-ls` (`ls_split`) |
+| lockstep unit alone, before placement (ftl / channel) | 425 MHz | 12,561 / 11,646 cells; setup slack +608.9 / +609.1 ps (WC), hold +30.8 ps (BC) | `make synth-unit IB_UNIT=ib_lockstep` |
+| FP unit bench: operations checked against the RV32F reference model | >= 1,000,000 a run, every rounding mode | 1,000,007, no mismatch; 1,372 of 1,372 cover bins (operation x rounding mode x operand class, x flags) | `make test-fpu` |
+| FP unit alone, before placement (ftl) | 425 MHz | 17,915 cells; setup slack +351.7 ps from inputs, +1058.2 ps register to register (WC); hold met (unit synthesis through the flow with `IB_UNIT=ib_fpu`) | `make synth-unit IB_UNIT=ib_fpu` |
 | RTL line and branch coverage, every top-level test of both configurations | >= 90% | 98.9% of line points, 96.9% of branch points, no exclusion | `make coverage` |
 | planted one-line RTL faults killed (30 drawn, doc/mutants.rst) | each killed or proved equivalent, at most two waived | 25 killed, 1 waived, 4 open (survived their tests: Known issues); the stage took 929 s of a 33-minute `.ci/run` | `make mutants` |
-| core clock (ftl, after synthesis, before placement; source before the redirect rework, not rerun) | 425 MHz (2353 ps) | met: setup slack +9.3 ps (WC, 426.7 MHz; from inputs +859.1 ps), hold +28.7 ps (BC); 249,356 cells and 92 macros; no layout run | `make synth` |
-| core clock (ftl, unit hierarchy kept, before placement) | 425 MHz (2353 ps) | missed: setup slack -276.1 ps (WC, 380.4 MHz; 2868 failing endpoints: 2585 on the D-cache eviction address to LSU reservation to commit interrupt decision chain, 242 from fetch's redirect copy into the ITCM write-data multiplexer and the return stack); from inputs +911.9 ps; hold +30.8 ps (BC); 305,601 cells and 92 macros | `make synth-hier` |
-| channel layout, unit by unit (routed, WC setup / BC hold) | every unit routed, no DRC, no negative slack | 5 of 22 units run to the end, all met (worst setup +363.5 ps, `ib_tcm_regs`; worst hold +28.4 ps, `ib_irq_ctrl`); `ib_ex_stage` routed with no DRC but -476.7 ps at its EX-to-ME outputs after global routing (final report not reached); the rest not run or stopped (doc/implementation.rst) | `make pnr-<unit>` |
+| core clock (ftl, after synthesis, before placement; source before the redirect rework, not rerun) | 425 MHz (2353 ps) | met: setup slack +9.3 ps (WC, 426.7 MHz; from inputs +859.1 ps), hold +28.7 ps (BC); 249,356 cells and 92 macros; the source of this release not synthesized (its run did not finish) | `make synth` |
+| core clock (ftl, unit hierarchy kept, before placement) | 425 MHz (2353 ps) | missed on the source before the last timing changes: setup slack -276.1 ps (WC, 380.4 MHz; 2868 failing endpoints: the D-cache eviction address to LSU reservation to commit chain, fetch's redirect copy into the ITCM write data and the return stack); hold +30.8 ps (BC); 305,601 cells; the changed source not synthesized (its run did not finish; see Known issues) | `make synth-hier` |
+| core clock (channel, unit hierarchy kept, before placement) | 425 MHz (2353 ps) | missed on the source before the last timing changes: -316.6 ps (WC, 374.6 MHz; 976 failing endpoints, all on the D-cache eviction chain the changes register); 284,404 cells and 41 macros; cells per unit in doc/implementation.rst | `make synth-hier IB_CFG=channel` |
+| core clock (channel, flat, before placement) | 425 MHz (2353 ps) | missed on the session's first source: -39.9 ps (WC, 4 failing endpoints), hold +20.5 ps (BC); 230,322 cells and 41 macros | `make synth IB_CFG=channel` |
+| channel layout, unit by unit (routed, WC setup / BC hold) | every unit routed, no DRC, no negative slack | 6 of the units run to the end, all met (worst setup +363.5 ps, `ib_tcm_regs`; worst hold +27.6 ps, `ib_dbg_apb`; 0 unrouted, 0 DRC; largest 3,263 cells); the others not run, stopped or not finished (doc/implementation.rst) | `make pnr-<unit>` |
+| channel netlist: every control output known after reset from an unknown start; a program from the ITCM on the netlist | pass | reset check passes (2,000 cycles after reset); the program test fails (unknown ITCM address bits while the AXI slave loads the program, see Known issues) | `make netlist-xcheck`, `make netlist-test` |
 
 ## Build and test
 
@@ -171,7 +205,8 @@ binary; Debian does not package it) with the device-tree compiler.
 ```
 make lint        # Verilator -Wall and slang on both configurations, Verible format check
 make elab        # Yosys: no latch, combinational loop, undriven or multiply driven net
-make test        # reference-model, common-cell, TCM and top-level tests, both configurations
+make test        # reference-model, common-cell, TCM, I-cache, D-cache and FP unit benches, the
+                 # top-level tests of both configurations and the split-lock tests
 make coverage    # RTL line and branch coverage of the last make test (>= 90%), both configurations
 make formal      # SymbiYosys proofs: FIFO, arbiters, trigger comparator, SECDED pair, AXI ID
                  # timeout, interrupt selection tree, store buffer; their SVA in a Verilator run
@@ -179,6 +214,10 @@ make mutants     # 30 planted one-line RTL faults, each built in a copy and run 
 make synth       # OpenROAD flow synthesis and timing of ftl (not part of CI)
 make synth-hier  # the same with the unit hierarchy kept (not part of CI)
 make synth-hier IB_CFG=channel  # either one for the channel configuration
+make synth-unit IB_UNIT=<module> # one unit synthesized and timed alone (not part of CI)
+make pnr         # layout of channel unit by unit (make pnr-<unit>; not part of CI)
+make netlist-xcheck  # channel netlist in Icarus: control outputs known after reset (not CI)
+make netlist-test    # channel netlist in Icarus: a program from the ITCM (not part of CI)
 ```
 
 The test command CI runs is `.ci/run`: it installs the packages above (and ccache, for the
@@ -190,21 +229,23 @@ Verilator C++ builds), then runs `make lint`, `make elab`, `make test`, `make co
 - `rtl/`: `pkg` (configuration, structs, encodings), `common` (RAM wrappers and macro models,
   SECDED, FIFO, arbiters, synchronizers, the AXI ID timeout), `fetch`, `icache`, `decode`,
   `exec`, `lsu`, `dcache`, `csr` (with PMP), `core`, `tcm`, `irq`, `fault`, `debug`, `trace`,
-  `top`;
+  `lockstep`, `fpu`, `top`;
   `top.f` is the file list.
 - `dv/`: reference model (`model`), agents, environment, generator, tests and programs
-  (`tests/cases`), the common-cell, TCM and I-cache unit benches, formal proofs, planted faults
-  (`mutants`).
+  (`tests/cases`), the common-cell, TCM, I-cache, D-cache and FP unit benches, the netlist
+  tests (`netlist`), formal proofs, planted faults (`mutants`).
 - `doc/`: specification in reStructuredText (start at `doc/index.rst`).
 - `syn/`: constraints and flow settings. `lint/`: waivers and the elaboration script.
   `sw/`: register header and small drivers (CSRs, interrupt controller, fault log).
 
 ## Known issues
 
-See `doc/known_issues.rst` for the full list. In short: 425 MHz was met by the flat synthesis
-of the source before the redirect rework and is missed with the unit hierarchy kept (-276.1 ps
-after the rework); the worst single mispredict from the I-cache is five cycles; the channel
-layout has run for 5 of its 22 units and is not part of CI; 4 of the 30 planted faults of the
-mutants stage survive their tests; `trace_filter` and one lock-mode test fail (listed); split
-mode of `ib_top_ls` is not tested beyond lint and elab; the cache unit benches do not build on
-the per-detector event ports yet; the two-line write-back buffer is not built.
+See `doc/known_issues.rst` for the full list. In short: 425 MHz is not shown with the unit
+hierarchy kept (-276.1 ps ftl and -316.6 ps channel on the source before the last timing
+changes, whose synthesis did not finish; flat ftl met it, +9.3 ps, on an older source); the
+channel layout has run for 6 of its units and the program test on the channel netlist fails;
+the FP unit is not part of the core yet; the coherent L1 interface is defined but not built,
+nor is the two-core cluster; the memory attribute regions and the AXI exclusive accesses of
+the data master are not built; the AXI slave's exclusive monitor misses a core write in a
+window of a cycle or two before an exclusive write's first beat; split mode is tested by one
+test (complex 1 by its own retirement checker); one planted fault (M05) is waived.
