@@ -192,7 +192,7 @@ figures.
 | core clock (ftl, after synthesis, before placement; source before the redirect rework, not rerun) | 425 MHz (2353 ps) | met: setup slack +9.3 ps (WC, 426.7 MHz; from inputs +859.1 ps), hold +28.7 ps (BC); 249,356 cells and 92 macros; the source of this release not synthesized (its run did not finish) | `make synth` |
 | core clock (ftl, unit hierarchy kept, before placement) | 425 MHz (2353 ps) | missed on the source before the last timing changes: setup slack -276.1 ps (WC, 380.4 MHz; 2868 failing endpoints: the D-cache eviction address to LSU reservation to commit chain, fetch's redirect copy into the ITCM write data and the return stack); hold +30.8 ps (BC); 305,601 cells; the changed source not synthesized (its run did not finish; see Known issues) | `make synth-hier` |
 | core clock (channel, unit hierarchy kept, before placement) | 425 MHz (2353 ps) | missed on the source before the last timing changes: -316.6 ps (WC, 374.6 MHz; 976 failing endpoints, all on the D-cache eviction chain the changes register); 284,404 cells and 41 macros; cells per unit in doc/implementation.rst | `make synth-hier IB_CFG=channel` |
-| core clock (channel, flat, before placement) | 425 MHz (2353 ps) | missed on the session's first source: -39.9 ps (WC, 4 failing endpoints), hold +20.5 ps (BC); 230,322 cells and 41 macros | `make synth IB_CFG=channel` |
+| core clock (channel, flat, before placement) | 425 MHz (2353 ps) | missed on an earlier source (before the subsystem splits): -39.9 ps (WC, 4 failing endpoints), hold +20.5 ps (BC); 230,322 cells and 41 macros | `make synth IB_CFG=channel` |
 | channel layout, unit by unit (routed, WC setup / BC hold) | every unit routed, no DRC, no negative slack | 6 of the units run to the end, all met (worst setup +363.5 ps, `ib_tcm_regs`; worst hold +27.6 ps, `ib_dbg_apb`; 0 unrouted, 0 DRC; largest 3,263 cells); the others not run, stopped or not finished (doc/implementation.rst) | `make pnr-<unit>` |
 | channel netlist: every control output known after reset from an unknown start; a program from the ITCM on the netlist | pass | reset check passes (2,000 cycles after reset); the program test fails (unknown ITCM address bits while the AXI slave loads the program, see Known issues) | `make netlist-xcheck`, `make netlist-test` |
 
