@@ -468,7 +468,7 @@ rule, neither of which changes these units (their margin is 1 um under the rule 
 ====================  ======  =========  ======  ==========  =========  ========  ===  =======
 unit                  cells   area um2   util %  WC setup    BC hold    unrouted  DRC  result
 ====================  ======  =========  ======  ==========  =========  ========  ===  =======
-ib_irq_ctrl           2,075   235.8      44.5    +399.9      +28.4      0         0    PASS (1)
+ib_irq_ctrl           2,022   228.9      44.2    +349.9      +32.2      0         0    PASS (3)
 ib_mtimer             1,761   201.4      46.0    +479.5      +51.3      0         0    PASS (2)
 ib_dev_bridge         1,364   155.6      51.5    +520.5      +35.0      0         0    PASS (2)
 ib_tcm_regs           3,263   368.2      44.6    +363.5      +41.0      0         0    PASS (2)
@@ -491,8 +491,9 @@ Failing, unfinished or not run, with the reason (state at the end of this work):
   work): no final report. Queued again (the flow resumes at detailed routing), not finished.
 * ``ib_fault`` (this source, 25,108 routed nets after global routing, no setup or hold
   violation after the resizer): in detailed routing at the end of this work (its pin access
-  alone took 40 minutes); then ``ib_dbg_trig`` in the same queue. ``ib_irq_ctrl`` (again, on
-  this source) is in placement, then ``ib_axi_slave`` in that queue.
+  alone took 40 minutes); then ``ib_dbg_trig`` in the same queue. ``ib_irq_ctrl`` was run
+  again on this source (the table: 2,075 cells, +399.9 ps, +28.4 ps before the shell split);
+  ``ib_axi_slave`` followed it in that queue, not finished.
 * ``ib_local_regs``: with the die size rule its floorplan and pin placement (to
   ``3_2_place_iop``) pass (34.3 um die, 715 pins in 1,368 slots); queued for the whole flow
   behind the two running queues, not run.
