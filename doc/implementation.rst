@@ -477,8 +477,8 @@ ib_dbg_apb            1,226   165.1      46.1    +1309.5     +27.6      0       
 ====================  ======  =========  ======  ==========  =========  ========  ===  =======
 
 Slacks in ps (worst setup slack at WC, worst hold slack at BC, routed design with its extracted
-parasitics and propagated clocks, ``syn/timing.tcl`` at stage ``6_final``). Sources: (1) before
-the split of ``ib_top`` into shell and complex; (2) the earlier runs of the layout as listed
+parasitics and propagated clocks, ``syn/timing.tcl`` at stage ``6_final``). Sources: (2) the
+earlier runs of the layout as listed
 before this work (their source is not recorded in more detail); (3) this source.
 ``ib_dbg_apb`` at WC by path group: ``core_clk`` +1945.2 ps, ``in2x`` +1489.4 ps, ``x2out``
 +1309.5 ps; hold +62.4 ps at WC.
