@@ -417,16 +417,14 @@ The cycle is 2.353 ns (425 MHz) at the slow corner of ASAP7, where a 32-bit adde
 multiplier, or one count-and-shift per stage. The request cycle (S1 of every datapath) starts
 after the core's EX operand selection: the request should come straight from the IS/EX register
 and the EX forwarding multiplexers, and the FP operands from the FP register file read in IS.
-The figures above are estimates for planning. Measured: ``make synth IB_UNIT=ib_fpu`` (ftl: the
-flow's synthesis of the unit alone and its timing before placement, with the unit constraints
-of the synthesis folder: the ports get 30 % of the cycle on each side), report
+The figures above are estimates for planning. Measured: ``make synth-unit IB_UNIT=ib_fpu`` (ftl:
+the flow's synthesis of the unit alone and its timing before placement, with the unit
+constraints of the synthesis folder: the ports get 30 % of the cycle on each side), report
 ``build/syn/reports/asap7/ib_fpu_ftl/base/ib_timing_1_synth.rpt``: 17,915 standard cells
 (2,213.9 um2, 1,621 flops), worst setup slack at the slow corner +351.7 ps (from the request
 inputs through the request cycle), +1,058.2 ps register to register (the divider's recurrence:
 remainder, digit selection, the 3q + 1 register), +493.3 ps to the outputs; hold met at both
-corners. The target's closing
-summary line looks for the report of ``ib_top`` and fails after the unit's report is written.
-There is room to spare in every stage at this point; the place-and-route figures are not
+corners (BC hold +30.8 ps). There is room to spare in every stage at this point; the place-and-route figures are not
 measured.
 
 Development checks

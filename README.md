@@ -186,7 +186,7 @@ figures.
 | split-lock, split mode: two programs, each checked by its own reference model instance, DMA and debug access to both (ftl / channel) | no mismatch | 2,737 / 2,726 instructions on complex 0, 3,131 / 2,893 records on complex 1, all matched | `make test-ls` (`ls_split`) |
 | lockstep unit alone, before placement (ftl / channel) | 425 MHz | 12,561 / 11,646 cells; setup slack +608.9 / +609.1 ps (WC), hold +30.8 ps (BC) | `make synth-unit IB_UNIT=ib_lockstep` |
 | FP unit bench: operations checked against the RV32F reference model | >= 1,000,000 a run, every rounding mode | 1,000,007, no mismatch; 1,372 of 1,372 cover bins (operation x rounding mode x operand class, x flags) | `make test-fpu` |
-| FP unit alone, before placement (ftl) | 425 MHz | 17,915 cells; setup slack +351.7 ps from inputs, +1058.2 ps register to register (WC); hold met (unit synthesis through the flow with `IB_UNIT=ib_fpu`) | `make synth-unit IB_UNIT=ib_fpu` |
+| FP unit alone, before placement (ftl) | 425 MHz | 17,915 cells (2,213.9 um2); setup slack +351.7 ps from inputs, +1058.2 ps register to register, +493.3 ps to outputs (WC); hold +30.8 ps (BC) | `make synth-unit IB_UNIT=ib_fpu` |
 | RTL line and branch coverage, every top-level test of both configurations | >= 90% | 98.9% of line points, 96.9% of branch points, no exclusion | `make coverage` |
 | planted one-line RTL faults killed (30 drawn, doc/mutants.rst) | each killed or proved equivalent, at most two waived | 25 killed, 1 waived, 4 open (survived their tests: Known issues); the stage took 929 s of a 33-minute `.ci/run` | `make mutants` |
 | core clock (ftl, after synthesis, before placement; source before the redirect rework, not rerun) | 425 MHz (2353 ps) | met: setup slack +9.3 ps (WC, 426.7 MHz; from inputs +859.1 ps), hold +28.7 ps (BC); 249,356 cells and 92 macros; the source of this release not synthesized (its run did not finish) | `make synth` |
