@@ -87,9 +87,10 @@ Failing tests and missed targets
   M27 by a HIGHEST read in ``irq_rand``'s handler. The other 26 rows were not run again on this
   source (their tests and limits changed: ``rand``, ``rand_pmp``, ``reset_traffic``,
   ``irq_rand``, ``dbg_regs``, ``dbg_step``, ``dbg_regacc`` have tighter cycle limits, checked
-  against their runs on the unmodified source only). The whole ``.ci/run`` took 33 minutes on
-  the landed source, the stage 15.5 of them, above the half hour the requirements aim at; two
-  fewer builds (M12, M24 are proofs) shorten the stage, not measured.
+  against their runs on the unmodified source only). All 31 rows (with the directed M31) ran on
+  this source in one ``.ci/run`` on a clean clone: 30 killed, M05 waived. That ``.ci/run`` took
+  2,503 s (42 minutes) on a machine shared with two layouts, the mutants stage 1,170 s of it and
+  ``make test`` 1,159 s: above the half hour the requirements aim at.
 
 Features not built
 ------------------

@@ -187,8 +187,8 @@ figures.
 | lockstep unit alone, before placement (ftl / channel) | 425 MHz | 12,561 / 11,646 cells; setup slack +608.9 / +609.1 ps (WC), hold +30.8 ps (BC) | `make synth-unit IB_UNIT=ib_lockstep` |
 | FP unit bench: operations checked against the RV32F reference model | >= 1,000,000 a run, every rounding mode | 1,000,007, no mismatch; 1,372 of 1,372 cover bins (operation x rounding mode x operand class, x flags) | `make test-fpu` |
 | FP unit alone, before placement (ftl) | 425 MHz | 17,915 cells (2,213.9 um2); setup slack +351.7 ps from inputs, +1058.2 ps register to register, +493.3 ps to outputs (WC); hold +30.8 ps (BC) | `make synth-unit IB_UNIT=ib_fpu` |
-| RTL line and branch coverage, every top-level test of both configurations | >= 90% | 98.9% of line points, 96.9% of branch points, no exclusion | `make coverage` |
-| planted one-line RTL faults killed (30 drawn, doc/mutants.rst) | each killed or proved equivalent, at most two waived | 25 killed, 1 waived, 4 open (survived their tests: Known issues); the stage took 929 s of a 33-minute `.ci/run` | `make mutants` |
+| RTL line and branch coverage, every top-level test of both configurations | >= 90% | 99.0% of line points, 97.5% of branch points, no exclusion | `make coverage` |
+| planted one-line RTL faults killed (30 drawn and one directed, doc/mutants.rst) | each killed or proved equivalent, at most two waived | 29 killed (M12 and M24 by unit proofs), 1 waived (M05); the directed stuck-comparator fault M31 killed too; the stage took 1,170 s of a 42-minute `.ci/run` on a loaded machine | `make mutants` |
 | core clock (ftl, after synthesis, before placement; source before the redirect rework, not rerun) | 425 MHz (2353 ps) | met: setup slack +9.3 ps (WC, 426.7 MHz; from inputs +859.1 ps), hold +28.7 ps (BC); 249,356 cells and 92 macros; the source of this release not synthesized (its run did not finish) | `make synth` |
 | core clock (ftl, unit hierarchy kept, before placement) | 425 MHz (2353 ps) | missed on the source before the last timing changes: setup slack -276.1 ps (WC, 380.4 MHz; 2868 failing endpoints: the D-cache eviction address to LSU reservation to commit chain, fetch's redirect copy into the ITCM write data and the return stack); hold +30.8 ps (BC); 305,601 cells; the changed source not synthesized (its run did not finish; see Known issues) | `make synth-hier` |
 | core clock (channel, unit hierarchy kept, before placement) | 425 MHz (2353 ps) | missed on the source before the last timing changes: -316.6 ps (WC, 374.6 MHz; 976 failing endpoints, all on the D-cache eviction chain the changes register); 284,404 cells and 41 macros; cells per unit in doc/implementation.rst | `make synth-hier IB_CFG=channel` |
