@@ -7,14 +7,11 @@
 //   error events. Instances: ib_dcache_ctrl (lookup stages, with ib_dcache_lookup and
 //   ib_dcache_held), ib_dcache_eng (engine, walk), ib_dcache_inject, ib_dcache_arrays. The
 //   MSHRs, the write-back buffer, the uncached path and the AXI4 data master are its neighbours
-//   in ib_dside, connected through the ports below; the device and AXI type parameters are
-//   taken for them and not used here.
+//   in ib_dside, connected through the ports below.
 // Latency: read hit answered the cycle after the grant; miss from the fill buffer two cycles
 //   after the critical beat's R handshake; see the specification chapter for every path.
 // Handshakes: LSU ports valid/gnt (read answers in order); MSHR, write-back buffer and
 //   uncached-path signals as those modules take them.
-`include "ib_axi_typedef.svh"
-
 module ib_dcache
   import ib_pkg::*;
   import ib_dcache_pkg::*;
@@ -22,13 +19,6 @@ module ib_dcache
     parameter  ib_cfg_t     Cfg       = IbCfgDefault,
     parameter  type         tcm_req_t = ib_pkg::ib_tcm_req_t,
     parameter  type         mem_rsp_t = ib_pkg::ib_mem_rsp_t,
-    parameter  type         dev_req_t = ib_pkg::ib_dev_req_t,
-    parameter  type         dev_rsp_t = ib_pkg::ib_dev_rsp_t,
-    parameter  type         aw_chan_t = `IB_AXI_AX_T(Cfg.AxiIdWidth),
-    parameter  type         w_chan_t  = `IB_AXI_W_T(Cfg.AxiDataWidth),
-    parameter  type         b_chan_t  = `IB_AXI_B_T(Cfg.AxiIdWidth),
-    parameter  type         ar_chan_t = `IB_AXI_AX_T(Cfg.AxiIdWidth),
-    parameter  type         r_chan_t  = `IB_AXI_R_T(Cfg.AxiIdWidth, Cfg.AxiDataWidth),
     localparam int unsigned Ways      = Cfg.DcacheWays,
     localparam int unsigned Mshrs     = Cfg.DcacheMshrs,
     localparam int unsigned WbN       = dc_wb_lines(Cfg),

@@ -232,9 +232,7 @@ module ib_dside
   ib_dcache #(
       .Cfg      (Cfg),
       .tcm_req_t(tcm_req_t),
-      .mem_rsp_t(mem_rsp_t),
-      .dev_req_t(dev_req_t),
-      .dev_rsp_t(dev_rsp_t)
+      .mem_rsp_t(mem_rsp_t)
   ) u_dcache (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
