@@ -341,7 +341,8 @@ Uncached and device paths
   after the B of an uncached store (a store in L1 or waiting for its replay counts, the
   uncached path owes the B from its request to the cycle after B); the LSU completes FENCE and
   FENCE.I only while it is high, so a posted store is in memory (its B received) before any
-  later peripheral-port, core-local or device access (``make test-top-<cfg>-dc_fence_wr``).
+  later peripheral-port, core-local or device access (``make test-top-<cfg>-dc_fence_wr``,
+  ``make test-top-<cfg>-dc_fence_local``).
   The flag does not tell a store to the cache from an uncached one: a FENCE whose last store
   drained to the D-cache (enabled) completes two cycles after the store buffer empties instead
   of at once;

@@ -249,7 +249,11 @@ STORE         the store buffer is not full (the entry is written when ME advance
 DEV           the device response arrives
 AMO, SC       the sequencer has finished (``ib_lsu_seq`` in its done state)
 FENCE         the store buffer is empty and no store posted on the D-cache's data master
-              awaits its B (``dc_wr_idle_i``; FENCE and FENCE.I)
+              awaits its B (``dc_wr_idle_i``; FENCE and FENCE.I). A TCM load right behind it
+              may read its word while the FENCE waits for the B (EX reads pause only while the
+              buffer drains); its kept data is replaced when the word is written before the
+              load leaves EX, so it returns the word as memory holds it after the B
+              (``make test-top-<cfg>-dc_fence_local``)
 ============  ==================================================================================
 
 Loads (action READ)

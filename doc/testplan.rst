@@ -503,6 +503,17 @@ Units
      - at each peripheral write: AXI memory holds the store and no write burst of the data
        master waits for its B; all four writes seen
      - run
+   * - FENCE and FENCE.I order a posted uncached store (D-cache disabled) before a later
+       core-local access: a core-local register write and read, a DTCM store and DTCM loads
+     - ``dc_fence_local`` (program ``dc_fence_local``: six stores, each with a B 60 to 80
+       cycles late, FENCE or FENCE.I, then at once MTIMECMPH written, MTIME read, a DTCM store
+       or a DTCM load whose word the test writes through the AXI slave port while the B is
+       owed)
+     - at the core-local block's access and the DTCM's grant of the drained store: AXI memory
+       holds the store and no burst of the data master waits for its B; each DTCM load
+       retires with the slave port's word (its early read while the FENCE waits is replaced),
+       after that write landed with the B still owed; all six accesses seen
+     - run
    * - Write-back buffer cost: store and load miss streams with clean and with dirty victims
      - ``dc_wb_stream``, ``dc_wb_stream_b20`` (program ``dc_wb_stream``, one miss per line over
        a cache's worth of lines, fixed memory latency 20, B latency 1 and 20)

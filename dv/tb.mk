@@ -53,6 +53,7 @@ TB_CLASS_PROGS := periph_timeout lr_sc_dma irq_lat ecc scrub fault_periph fault_
                   dbg_trig dbg_run trace_mix trace_local
 TB_CLASS_PROGS += fault_multi scrub_starve dma_hold
 TB_CLASS_PROGS += dc_clean_dma dc_fence_wr dc_wb_stream
+TB_CLASS_PROGS += dc_fence_local
 # ls_selftest reads the lockstep page: it runs in the lockstep build only (TB_LS_TESTS).
 TB_CLASS_PROGS += ls_selftest
 TB_PROG_TESTS := $(addprefix prog:,$(filter-out $(TB_CLASS_PROGS),$(TB_PROGS)))
@@ -60,6 +61,7 @@ TB_PROG_TESTS := $(addprefix prog:,$(filter-out $(TB_CLASS_PROGS),$(TB_PROGS)))
 TB_DC_TESTS := dc_rand dc_maint dc_evict dc_resv dc_perf dc_ftl_ipc dc_err dc_reset dc_envcfg \
                dc_ecc dc_wbb dc_fill dc_ecc_ops dc_err_resp
 TB_DC_TESTS += dc_clean_dma dc_fence_wr dc_wb_stream dc_wb_stream_b20
+TB_DC_TESTS += dc_fence_local
 TB_TESTS ?= idle rand reset_traffic dma_tput dma_wait dma_hold branch_perf ftl_ipc pipe_perf \
             periph_timeout lr_sc_dma axi_excl axi_load:c_mix \
             rand_sys rand_pmp ecc scrub \

@@ -30,6 +30,11 @@ interface ib_probe_if (
   // Core DTCM data port handshake (request valid, grant)
   logic                                    dtcm_valid;
   logic                                    dtcm_gnt;
+  // ... its word address (the ME register's or the EX address, as the port selects it), and the
+  // store-buffer drain granted by the DTCM with the drained store's address
+  logic                  [31:0]            dtcm_addr;
+  logic                                    dtcm_drain_gnt;
+  logic                  [31:0]            drain_addr;
   // AXI slave port: a write beat reached a TCM word (the cycle after its grant), the byte
   // address of that 64-bit word, and the uncorrectable-merge flag of the beat
   logic                                    dma_wr_valid;

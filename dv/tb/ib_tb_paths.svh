@@ -26,6 +26,10 @@
 `define IB_TB_RETIRE `IB_TB_CORE.retire_o
 `define IB_TB_DTCM_VALID `IB_TB_CORE.dtcm_valid_o
 `define IB_TB_DTCM_GNT `IB_TB_CORE.dtcm_gnt_i
+// The core's DTCM port address, and the store-buffer drain granted by the DTCM with its address.
+`define IB_TB_DTCM_ADDR `IB_TB_CORE.dtcm_req_o.addr
+`define IB_TB_DTCM_DRAIN_GNT `IB_TB_CPLX.dtcm_drain_gnt
+`define IB_TB_DRAIN_ADDR `IB_TB_CPLX.drain_req.addr
 `define IB_TB_CORE_IRQ `IB_TB_CORE.irq_i
 // Core fetch port: request, block address, grant, response valid.
 `define IB_TB_IMEM_VALID `IB_TB_CORE.imem_valid_o

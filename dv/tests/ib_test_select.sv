@@ -33,6 +33,7 @@ class ib_test_select;
     ib_test_dc_err_resp    t_dc_err_resp;
     ib_test_dc_clean_dma   t_dc_clean_dma;
     ib_test_dc_fence_wr    t_dc_fence_wr;
+    ib_test_dc_fence_local t_dc_fence_local;
     ib_test_dc_wb_stream   t_dc_wb_stream;
     ib_test_irq_lat        t_irq_lat;
     ib_test_rand_sys       t_rand_sys;
@@ -156,6 +157,10 @@ class ib_test_select;
       "dc_fence_wr": begin
         t_dc_fence_wr = new(vifs);
         return t_dc_fence_wr;
+      end
+      "dc_fence_local": begin
+        t_dc_fence_local = new(vifs);
+        return t_dc_fence_local;
       end
       "dc_wb_stream": begin
         t_dc_wb_stream = new(vifs);

@@ -23,6 +23,7 @@ package ib_tests_pkg;
   `include "ib_test_dc_maint.sv"
   `include "ib_test_dc_clean_dma.sv"
   `include "ib_test_dc_fence_wr.sv"
+  `include "ib_test_dc_fence_local.sv"
   `include "ib_test_dc_wb_stream.sv"
   `include "ib_test_dc_evict.sv"
   `include "ib_test_dc_resv.sv"
