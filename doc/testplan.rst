@@ -512,7 +512,8 @@ Units
      - at the core-local block's access and the DTCM's grant of the drained store: AXI memory
        holds the store and no burst of the data master waits for its B; each DTCM load
        retires with the slave port's word (its early read while the FENCE waits is replaced),
-       after that write landed with the B still owed; all six accesses seen
+       after that write landed with the B still owed; all six accesses seen (a copy of the
+       source whose FENCE does not wait for ``dc_wr_idle_i`` fails it at steps 0 to 3)
      - run
    * - Write-back buffer cost: store and load miss streams with clean and with dirty victims
      - ``dc_wb_stream``, ``dc_wb_stream_b20`` (program ``dc_wb_stream``, one miss per line over
