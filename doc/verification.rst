@@ -751,7 +751,15 @@ design at their ratios (core 2.36 ns, debug 10 ns, watchdog 20 ns).
   ``NL_LS_LOCK=1`` (lock mode, the default) or ``0`` (split mode).
 ``make netlist-test``
   The program ``NL_PROG`` (default ``isa_alu``, built by ``dv/sw.mk`` for channel) from the
-  ITCM with its own self-check. After the reset both TCMs are written whole through the AXI
+  ITCM with its own self-check. The registers without reset start from arbitrary known values
+  (``NL_INIT``, a seed, default 1): the D input of every flip-flop cell without a reset pin of
+  the netlist (the list ``ib_nl_init.svh`` is generated from the netlist by
+  ``dv/netlist/netlist.mk``, which fails when it finds none) is forced to a value of the seed
+  during the reset and released before ``rst_ni`` rises; the RAM words stay unknown. Reason:
+  from the unknown start (``NL_INIT=x``) the zero-delay gates pass on unknowns that the
+  netlist's logic does not depend on (:doc:`implementation`, *Netlist tests*), so the unknown
+  start is the reset check's, which starts every register unknown. After the reset both TCMs
+  are written whole through the AXI
   slave port (32-bit INCR bursts of 256 beats; the image's bytes, zero elsewhere, so that no
   read meets an unwritten word; every B answered OKAY), then ``boot_addr_i`` is ``_start`` and
   fetch is enabled. The bench reads ``tohost`` through the AXI slave port every 256 cycles
@@ -762,4 +770,16 @@ design at their ratios (core 2.36 ns, debug 10 ns, watchdog 20 ns).
 
 Each run prints ``PASS netlist-xcheck`` or ``PASS netlist-test`` last, or ``FAIL`` with the
 reasons; the target fails unless the run exits 0 and prints the PASS line. Logs in
-``build/netlist``. Results are in :doc:`implementation` (*Netlist tests*).
+``build/netlist``. Results are in :doc:`implementation` (*Netlist tests*). ``NL_NETLIST_IN``
+names a netlist of the same top and source made by another run of the flow's synthesis step;
+then the targets synthesize nothing. ``+INIT`` is refused with ``+XCHECK``.
+
+Analysis of an unknown: ``+DUMP_CYCLE=<n> +DUMP_FILE=<vcd>`` (by hand, with the plusargs of the
+run) writes the value of every net of the flat netlist at the sample point of core cycle n and
+stops; ``dv/netlist/ib_nl_xtrace.py <netlist> <vcd> <net> [<cone.v>]`` walks back from an
+unknown net through the cells with unknown outputs (functions from the platform's liberty
+files) to the unknown registers, inputs and RAM outputs it depends on, evaluates the cone on
+4,096 random assignments of those sources with every known net at its value, prints the first
+cells whose simulated output is unknown but constant in every assignment, and writes the cone as
+a module (sources as inputs, known nets as constants) for ``sat -prove`` in Yosys, which proves
+for every assignment what the sampling shows.

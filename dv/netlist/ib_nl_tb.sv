@@ -2,7 +2,12 @@
 // make netlist-test), with the platform's cell models and the RAM models of dv/netlist.
 // DUT: ib_top, or ib_top_ls with IB_NL_TOP_LS defined (ls_lock_i from +LS_LOCK=<0|1>).
 // Start: no initialization; every register and RAM word starts unknown. Every reset is low
-// from time 0 for 16 core cycles, all inputs idle and known, fetch disabled.
+// from time 0 for 16 core cycles, all inputs idle and known, fetch disabled. With +INIT=<seed>
+// (program only) the registers without reset take values of that seed instead: the D input of
+// each such flip-flop (ib_nl_init.svh, generated from the netlist) is forced during the reset
+// and released before rst_ni rises, so that the silicon's arbitrary power-up values replace the
+// simulation's unknowns, which the gates pass on pessimistically (doc/implementation.rst,
+// Netlist tests); the RAM words stay unknown. +INIT=x keeps the unknown start.
 // Reset check (+XCHECK): from the first core cycle after rst_ni rises, for +XCYCLES cycles
 // (default 2000), every control output (IB_NL_SET_CTRL, dbg_pready_o, ls_err_o) and every RAM
 // macro's controls are known at every core cycle; fetch stays disabled. +NO_RESET: no reset at
@@ -13,6 +18,9 @@
 // it is nonzero (+MAXCYCLES, default 200000). Pass: tohost = 1 (exit code 0, the program's own
 // self-check), every read and write answered OKAY, the controls known throughout, no request on
 // the AXI master or peripheral ports (the bench does not serve them).
+// Analysis (+DUMP_CYCLE=<n> +DUMP_FILE=<vcd>): a snapshot of every net of the netlist's top level
+// (the flat netlist: all its nets) at the sample point of core cycle n, then the run stops
+// (dv/netlist/ib_nl_xtrace.py reads it).
 // Timing: inputs change at the core clock's falling edge; outputs are sampled Sample ns later,
 // before the rising edge that takes a handshake. Zero-delay netlist: the periods set only the
 // ratio of the clocks (core 2.36 ns for 425 MHz, debug APB 10 ns, watchdog 20 ns).
@@ -158,6 +166,34 @@ module ib_nl_tb;
 
   `include "ib_nl_ctrl_names.svh"
 
+  // Registers without reset (+INIT): NlInitN, their forced values nl_init_v (set from the seed
+  // before the force, which takes them once), nl_init_force and nl_init_release.
+  `include "ib_nl_init.svh"
+  bit nl_init_on = 1'b0;
+
+  task automatic init_start();
+    string       arg;
+    int unsigned seed;
+    int unsigned ones = 0;
+    integer      rng;
+    if (!$value$plusargs("INIT=%s", arg) || arg == "x") return;
+    if ($test$plusargs("XCHECK")) begin
+      $fatal(1, "FAIL: +INIT with +XCHECK: the reset check starts unknown");
+    end
+    if ($sscanf(arg, "%d", seed) != 1) begin
+      $fatal(1, "FAIL: +INIT=%s: a seed or x", arg);
+    end
+    rng = seed;
+    for (int i = 0; i < NlInitN; i++) begin
+      nl_init_v[i] = $random(rng) & 1;
+      ones += nl_init_v[i];
+    end
+    nl_init_force();
+    nl_init_on = 1'b1;
+    $display("netlist: %0d registers without reset start from seed %0d (%0d ones)", NlInitN, seed,
+             ones);
+  endtask
+
   // -------------------------------------------------------------------------------------------
   // Clocks, cycle count, checks
   // -------------------------------------------------------------------------------------------
@@ -194,6 +230,24 @@ module ib_nl_tb;
     end
   end
 
+  longint unsigned dump_cycle = 0;
+  string           dump_file = "netlist.vcd";
+  initial begin
+    if (!$value$plusargs("DUMP_CYCLE=%d", dump_cycle)) dump_cycle = 0;
+    void'($value$plusargs("DUMP_FILE=%s", dump_file));
+  end
+  always @(negedge clk_i) begin
+    #(Sample);
+    if (dump_cycle != 0 && cycle == dump_cycle) begin
+      $dumpfile(dump_file);
+      $dumpvars(1, u_dut);
+      #(0.01);
+      $dumpflush;
+      $display("netlist: snapshot of cycle %0d in %s; stopped", cycle, dump_file);
+      $finish;
+    end
+  end
+
   task automatic fail(input string msg);
     n_fail++;
     $display("FAIL: %s (cycle %0d)", msg, cycle);
@@ -227,7 +281,9 @@ module ib_nl_tb;
       resets(1'b1);
       wdt_resets(1'b1);
     end
+    init_start();
     repeat (ResetCycles) drive_point();
+    if (nl_init_on) nl_init_release();
     @(negedge dbg_pclk_i);
     dbg_presetn_i = 1'b1;
     @(negedge wdt_clk);
