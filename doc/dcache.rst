@@ -181,8 +181,9 @@ CBO operations are performed once granted
 instruction is flushed (interrupt) keeps running as a walk and the FENCE.I is re-executed later.
 
 The LSU gives the address in EX for reads (the RAM samples it at the end of EX, as for a TCM).
-The LSU faults LR, SC and AMOs on AXI memory while ``dc_en`` is 0 (load access fault for LR,
-store/AMO access fault otherwise); in U-mode it does not perform a cache-block operation that
+The LSU sends LR, SC and AMOs on AXI memory to the cache whatever ``dc_en`` (an LR is a read
+with ``lock`` = 1); on non-cacheable AXI memory they are exclusive accesses (`Exclusive
+accesses`_); in U-mode it does not perform a cache-block operation that
 ``menvcfg`` forbids (commit raises illegal instruction: CBCFE for clean and flush, CBIE 01 or 11
 for inval) and performs ``cbo.inval`` as a flush when CBIE is 01. A cache-block operation clears
 a reservation on its block, and a whole D-cache operation (``mcachectl``) one in AXI memory.
@@ -352,6 +353,83 @@ Uncached and device paths
   when no uncached write is outstanding, so device accesses are strongly ordered behind earlier
   uncached stores.
 
+Memory attribute regions
+------------------------
+
+``ib_dside`` takes the attribute regions of the core-local page ``LPAGE_MEM``
+(``pma_i``, ``ib_pma_t`` from ``ib_mem_attr``: per region the enable, the base and the compare
+mask, all registers; :doc:`registers`, "Memory attributes and exclusive accesses"). The D-cache
+decides cacheability in L1, where it uses ``dc_en`` today: a read, a drained store, an AMO or an
+SC whose registered L1 address lies in AXI memory and in an enabled region is non-cacheable and
+handled as with the cache disabled:
+
+* a read neither hits nor allocates: it is an uncached read (issued for the oldest live uop,
+  above), exclusive for an LR (below);
+* a drained store is an uncached posted write (a line of the address still in the cache takes
+  the store too, as with the cache disabled);
+* an AMO or SC is an exclusive access (below).
+
+Cache-block operations (``cbo.*``), whole-cache walks, victim copies and fill writes are not
+affected by the regions: they act on the lines as always, so the clean-and-invalidate step of
+the region change (:doc:`registers`) works before or after the region is written. Timing: the
+match is a masked compare of the 32-bit L1 address register with each region's registered base
+and mask (an XOR, an AND and a 20-input reduction per region, then an OR over the regions) in
+parallel with the RAM access and the tag compare; it joins the hit at its last AND, as the
+registered ``dc_en`` does. The LSU's EX address path is unchanged.
+
+Exclusive accesses
+------------------
+
+Non-cacheable AXI memory is AXI memory while ``dc_en`` is 0, or an address in an enabled
+attribute region. LR.W, SC.W and AMOs there are AXI exclusive accesses (AMBA AXI4
+specification, "Exclusive accesses") made by the uncached path ``ib_dcache_uc``, all on ID 3
+(the exclusive write carries the ID of its exclusive read, as the AXI rules require), single
+transfers of 4 bytes (``AxSIZE`` 2, ``AxLEN`` 0, INCR), ``AxCACHE`` ``0011``, ``AxLOCK`` 1:
+
+================  =============================================================================
+operation         bus transfers and answer
+================  =============================================================================
+LR.W              read port with ``lock`` = 1: an uncached read (issued for the oldest live uop
+                  while the uncached path is idle) with ``ARLOCK`` = 1. ``RRESP`` ``EXOKAY``:
+                  the word is returned; the reservation is set at commit by the LSU as for any
+                  LR. ``OKAY`` (the slave has no exclusive monitor): load access fault and an
+                  event (below). ``SLVERR``/``DECERR`` or timeout: load access fault
+``DCS_SC``        the LSU sends it only while its reservation holds (local rules unchanged):
+                  one write with ``AWLOCK`` = 1, the word's four strobes, non-posted (the answer
+                  waits for B). ``BRESP`` ``EXOKAY``: success (rd = 0); ``OKAY``: failure (rd =
+                  1, the slave wrote nothing), ``EXCL_FAILS`` counts it; ``SLVERR``/``DECERR``
+                  or timeout: store/AMO access fault. A line of the address left in the cache is
+                  not written
+``DCS_AMO``       attempts of exclusive read, AMO ALU (``ib_amo_alu``: old word, operand) and
+                  exclusive write of the new word. ``BRESP`` ``EXOKAY``: done, rd = the old word
+                  of that attempt. ``OKAY``: ``EXCL_FAILS`` counts it; a new attempt (a new
+                  exclusive read) while fewer than ``EXCL_RETRY.LIMIT`` + 1 attempts were made,
+                  else store/AMO access fault and an event. ``RRESP`` ``OKAY``: store/AMO
+                  access fault and an event, no write. ``SLVERR``/``DECERR`` or timeout on R or
+                  B: store/AMO access fault. A line of the address is not written
+================  =============================================================================
+
+Rules kept from the device accesses: the LR's read is issued only for the oldest live uop (the
+uncached-read rule), and from its issue the read is made once; AMOs and SCs come through the
+sequenced port, so they are the oldest instruction with the store buffer empty and are performed
+to their end once granted (not flushable; interrupts wait). The uncached path holds one transfer
+at a time and takes an exclusive access only when no uncached store's B is owed, so nothing of
+this master runs on ID 3 between an AMO's exclusive read and its exclusive write. Each transfer
+has the per-ID timeout of ID 3 (R and B cells of the data master). An interrupt is not taken
+between the attempts of an AMO; with ``LIMIT`` = 255 an AMO holds interrupts for at most 256
+attempts.
+
+The AXI pairing rule (the exclusive write with the address, size, length and ID of the exclusive
+read) holds for an AMO by construction and for an LR.W/SC.W pair to the same word. The local
+reservation is a 32-byte granule: an SC.W to another word of the LR's granule is sent (its
+exclusive write then fails or succeeds as the slave's monitor decides).
+
+Events of the exclusive accesses on the uncached path's port (source ``ESRC_AXI_D``, kind
+``EKIND_BUS``, class ``ECLS_UNCORRECTED``, requester ``EREQ_CORE_A``, address of the access):
+syndrome ``0x01`` when an AMO has exhausted its attempts, ``0x02`` when an exclusive read was
+answered ``OKAY``. ``SLVERR``, ``DECERR`` and timeouts report as for any uncached access
+(syndrome 0).
+
 AXI4 data master
 ----------------
 
@@ -359,7 +437,8 @@ AXI4 data master
 ID         use
 =========  ============================================================================
 0, 1       MSHR 0, 1 refills (reads; channel only 0)
-3          uncached and device reads
+3          uncached and device reads; exclusive reads and exclusive writes (AW and B on
+           ID 3)
 4          write-backs of write-back buffer line 0
 5          uncached and device writes
 6          write-backs of write-back buffer line 1 (ftl; channel has one line)
@@ -374,7 +453,8 @@ next AW is taken once the last W beat of the previous one has been loaded), whil
 responses of earlier writes are still owed, so both write-back lines can wait for B at once;
 AW and W outputs registered; B routed by BID, in any order. AxPROT ``{1'b0, 1'b0, !user}``; AxCACHE
 ``1111``
-(write-back read/write-allocate) for refills and write-backs. AxLOCK and AxQOS zero.
+(write-back read/write-allocate) for refills and write-backs. AxLOCK 1 for the exclusive
+accesses on ID 3 (`Exclusive accesses`_), else 0; AxQOS zero.
 
 Timeout: one ``ib_axi_id_timeout`` cell for R (start at AR, progress every R beat, done at RLAST)
 and one for B (start at AW, progress on W beats, done at B), each with a counter per ID (0 to 6),

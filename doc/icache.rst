@@ -334,6 +334,21 @@ device region therefore runs one block at a time, each after the pipeline has dr
 measured rate and its make target are in the README. An interrupt taken after a device read
 was made refetches that block after the handler.
 
+Memory attribute regions. A request to AXI memory that an enabled attribute region covers
+(:doc:`registers`, "Memory attributes and exclusive accesses"; ``pma_i`` of ``ib_iside``) is
+fetched as with ``ic_en`` = 0: no hit, no line fill, no allocation, one 64-bit block per
+uncached buffer, ``AxCACHE`` ``0011``. Unlike a device fetch it is speculative: it does not wait
+for ``nonspec_i`` and several such blocks may be outstanding (one per free buffer), as for AXI
+memory with the cache disabled. The match is computed in ``L`` from the registered request
+address (a masked compare per region with the registered base and mask, beside the tag compare),
+not at the grant: the fetch request address and ``gnt_o`` do not depend on it. A request granted
+as cacheable whose address ``L`` finds in a region is handled there as uncached; a double grant
+into a region answers its first block alone (the following block comes as the next request, as
+when the upper block misses). The next-line prefetch makes no candidate in a region (its match is
+taken from the registered candidate, with the PMP check). A line of a region already in the
+cache is not hit while the region is enabled; the region change's sequence ends with ``FENCE.I``,
+which invalidates the cache.
+
 A request outside AXI memory and the AXI device region (the I-cache never sees ITCM addresses)
 is answered in ``L`` with ``err`` = 1, without a bus cycle: the instruction carries an access
 fault.

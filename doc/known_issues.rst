@@ -100,6 +100,11 @@ Features not built
   instruction and data masters (no MESI states, no snoop port, no bridges), and the two-core
   cluster with its L2 is not built.
 
+* Memory attribute regions (page ``LPAGE_MEM``) and the AXI exclusive accesses of the data
+  master: specified in :doc:`registers`, :doc:`dcache`, :doc:`lsu` and :doc:`icache`; the RTL
+  is not built yet (no unit at page 5, which answers an access fault; LR, SC and AMOs on AXI
+  memory with the D-cache disabled still raise an access fault).
+
 * Formal proofs of the I-cache's and the D-cache's control.
 * The layout (``make pnr``) is not part of CI; CI runs lint, elab, test, coverage, formal and
   mutants.

@@ -60,7 +60,8 @@ port                      used by
 ========================  =================================================================
 ``itcm_*``                loads from ITCM (read only)
 ``dtcm_*``                loads and LR from DTCM, the AMO locked read and write, the SC write
-``dc_*``                  loads from cacheable AXI memory (read only)
+``dc_*``                  loads and LR from AXI memory (read only; uncached or exclusive
+                          when non-cacheable, :doc:`dcache`)
 ``drain_*``               the store buffer's writes (ITCM, DTCM, cacheable AXI memory)
 ``dev_*``                 loads and stores to the core-local, peripheral and AXI-device regions
 ========================  =================================================================
@@ -172,7 +173,9 @@ requests the port of its base region:
 * cacheable AXI memory: ``dc_valid_o``, only in the cycle EX advances into ME (``ex_adv_i``) and
   while fewer than two D-cache reads are outstanding;
 * request: ``addr`` = the adder output (the 64-bit word is ``addr[31:3]``), ``we = 0``,
-  ``be = 0``, ``wdata = 0``, ``lock = 0``.
+  ``be = 0``, ``wdata = 0``, ``lock = 0``; on the D-cache port ``lock = 1`` for an LR (the
+  D-cache makes it an exclusive read when the address is non-cacheable; the TCM ports never see
+  it).
 
 A TCM read granted in a cycle in which EX does not advance is answered in the next cycle, and
 the answer is kept (``ib_lsu_ld``: corrected data with its ECC flags; ``ib_lsu_port``: the kept
@@ -415,6 +418,23 @@ One reservation: a valid bit and the 32-byte granule ``addr[31:5]``.
   eviction while the LR is in ME or WB invalidates the reservation it sets. An eviction in the
   cycle before the LR entered ME is counted as one while it is in ME (the registered eviction
   compares with the ME granule), which can only fail an SC that could have succeeded.
+
+Atomics on AXI memory
+~~~~~~~~~~~~~~~~~~~~~
+
+LR.W, SC.W and AMOs to AXI memory go to the D-cache whatever ``dc_en`` (there is no access fault
+for a disabled cache): LR as a read on ``dc_*`` with ``lock = 1``, SC and AMO on the sequenced
+port ``dcs_*`` (oldest instruction, store buffer empty, performed once granted). The D-cache
+decides in its L1 from the registered address whether the address is cacheable (``dc_en`` and
+the memory attribute regions): cacheable ones are performed in the line as before; non-cacheable
+ones are AXI exclusive accesses of the uncached path (:doc:`dcache`, "Exclusive accesses"). The
+LSU does not decode the attribute regions, so its EX address path is unchanged. The
+reservation rules below apply to both: an LR sets the reservation at commit, an SC is sent only
+while the reservation holds (else it fails at once, no bus access) and clears it; an SC answered
+``OKAY`` by the slave fails (rd = 1). An access fault of the exclusive accesses (an exclusive
+read answered ``OKAY``, ``SLVERR``, ``DECERR``, timeout, an AMO's exhausted retry limit) is the
+``err`` of the answer: load access fault for LR, store/AMO access fault for SC and AMO,
+``mtval`` = the address.
 
 FENCE, FENCE.I
 ~~~~~~~~~~~~~~

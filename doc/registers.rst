@@ -166,6 +166,89 @@ registers are in the APB debug map at ``0x100`` + offset. Two rules differ from 
 this block: a write changes a register only with all four byte enables set (a partial write
 changes nothing and is not refused), and a read of ``TRRDATAI`` (0x014) increments ``TRRADDR``.
 
+Memory attributes and exclusive accesses (page 5, LPAGE_MEM, ``LocalBase + 0x5000``)
+-------------------------------------------------------------------------------------
+
+Unit ``ib_mem_attr`` (``rtl/top/ib_mem_attr.sv``). The memory attribute regions (PMA) mark
+blocks of AXI memory non-cacheable, shared with other masters: loads and stores there take the
+D-cache's uncached path with the cache enabled (:doc:`dcache`, "Memory attribute regions"),
+fetches read one 64-bit block at a time without a line fill (:doc:`icache`, "Uncached fetch"),
+and LR, SC and AMOs there are AXI exclusive accesses (:doc:`dcache`, "Exclusive accesses").
+``Cfg.PmaRegions`` regions (ftl 4, channel 2). All fields read back as written (illegal values
+included, see below); reserved bits read 0 and ignore writes. Byte enables apply.
+
+======  =====================  ======  ========================================================
+offset  name                   access  fields, reset value
+======  =====================  ======  ========================================================
+0x000   MEM_INFO               RO      REGIONS [7:0]: ``Cfg.PmaRegions``; MONITORS [15:8]: the
+                                       AXI slave's exclusive monitors (``Cfg.ExclMonitors``)
+0x004   EXCL_RETRY             RW      LIMIT [7:0]: retries of an AMO to non-cacheable AXI
+                                       memory after an exclusive write answered ``OKAY``; the
+                                       AMO makes at most LIMIT + 1 attempts (0: one attempt,
+                                       no retry). Reset 15 (16 attempts)
+0x008   EXCL_FAILS             RW      [31:0]: exclusive writes of the data master answered
+                                       ``OKAY`` (failed SC.W and failed AMO attempts); wraps;
+                                       a write sets it (a count in the same cycle is lost).
+                                       Reset 0
+0x100   PMA_BASE0              RW      BASE [31:12]: base address of region 0, bits [11:0]
+                                       read 0. Reset 0
+0x104   PMA_CFG0               RW      EN [0]: region enabled; SIZE [12:8]: log2 of the
+                                       region's size in bytes. Reset 0 (disabled)
+0x108   PMA_BASE1, PMA_CFG1    RW      region 1 (0x108, 0x10C)
+0x110   PMA_BASE2, PMA_CFG2    RW      region 2 (0x110, 0x114), ftl only
+0x118   PMA_BASE3, PMA_CFG3    RW      region 3 (0x118, 0x11C), ftl only
+======  =====================  ======  ========================================================
+
+Region ``n`` is at ``0x100 + 8n`` (base) and ``0x104 + 8n`` (configuration); the words of
+regions ``n >= Cfg.PmaRegions`` (0x110 to 0x11C in channel) and every other offset are unmapped
+(access fault).
+
+Match. Let ``s = max(SIZE, 12)``. Region ``n`` covers address ``a`` when ``EN`` is 1 and
+``a[31:s] == BASE[31:s]``. An address is non-cacheable when it lies in AXI memory
+(``Cfg.AxiMemBase``, 2 GiB) and at least one region covers it; regions may overlap (the union
+applies). The attribute changes nothing outside AXI memory (the TCMs, the device regions and
+unmapped addresses keep their rules).
+
+Legal values: ``SIZE`` 12 to 31 (4 KiB to 2 GiB), ``BASE`` aligned to ``2**SIZE``, the block
+inside AXI memory. Illegal values are stored and read back as written and act as follows (no
+trap, no error event): ``SIZE`` below 12 acts as 12 (4 KiB); bits of ``BASE`` below ``2**s``
+are ignored (the region is the aligned block that holds ``BASE``); a block that lies partly or
+wholly outside AXI memory marks only its part inside AXI memory (nothing, when it lies outside).
+``SIZE`` 31 with ``BASE`` 0x8000_0000 marks the whole AXI memory.
+
+The match is computed from registers: a write of ``PMA_CFGn`` also loads the region's compare
+mask (bits ``[31:s]``), so a lookup compares its registered address with ``BASE`` under the
+mask, beside its tag compare. A written value is in effect for every D-cache and I-cache lookup
+from the second cycle after the write.
+
+Software sequence to enable, change or disable a region (machine mode):
+
+#. ``FENCE`` (the store buffer drained, the last uncached store's B received);
+#. clean and invalidate every D-cache line of the old and the new block: ``cbo.flush`` of each
+   32-byte block, or the whole-cache flush (``mcachectl``) and a poll of ``DC_BUSY`` until it
+   reads 0; a dirty line of a non-cacheable block would otherwise be written back later over
+   uncached stores, and a clean one would hide nothing but is dropped so no stale copy remains;
+#. to change an enabled region, write ``PMA_CFGn`` with ``EN`` = 0 first; then write
+   ``PMA_BASEn``, then ``PMA_CFGn`` with the new ``SIZE`` and ``EN``;
+#. ``FENCE.I``: invalidates the I-cache (no fetched line of the block stays) and refetches, so
+   every later instruction is fetched and executed under the new attribute.
+
+The hardware does not refetch on its own after a region write, and it does not flush the caches.
+An access that does not follow the sequence is not prevented: a line left in the cache of a
+block that became non-cacheable is neither hit nor allocated by loads (stores to it still write
+the line as well as memory, as with the cache disabled; SCs and AMOs do not write it), and a dirty one is still
+written back when it is evicted or cleaned.
+
+Exclusive accesses of the data master (:doc:`dcache`, "Exclusive accesses"): an AMO to
+non-cacheable AXI memory (cache disabled, or in a region) that has made ``LIMIT + 1`` attempts,
+each an exclusive read and an exclusive write answered ``OKAY``, ends with a store/AMO access
+fault (``mtval`` = the address; nothing written) and an error event: source ``ESRC_AXI_D``,
+kind ``EKIND_BUS``, class ``ECLS_UNCORRECTED``, requester ``EREQ_CORE_A``, address = the AMO's
+address, syndrome ``0x01`` (retry limit exhausted). An exclusive read answered ``OKAY`` (the
+slave has no exclusive monitor) ends an LR with a load access fault and an AMO with a
+store/AMO access fault, with the same event and syndrome ``0x02``. SLVERR, DECERR and timeouts
+keep the data master's events (syndrome 0).
+
 Lockstep (page 15, LPAGE_LS, ``LocalBase + 0xF000``)
 ----------------------------------------------------
 

@@ -636,6 +636,7 @@ package ib_pkg;
     LPAGE_FAULT = 4'd2,  // fault collector, timeouts, watchdogs, error injection
     LPAGE_TCM   = 4'd3,  // TCM arbitration and scrubber configuration
     LPAGE_TRACE = 4'd4,  // instruction trace (self-hosted trace)
+    LPAGE_MEM   = 4'd5,  // memory attribute regions, exclusive retry limit
     LPAGE_LS    = 4'd15  // lockstep status and self-test (ib_top_ls; no unit in ib_top)
   } ib_local_page_e;
 

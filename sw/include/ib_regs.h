@@ -275,6 +275,29 @@
 #define IB_EREQ_AXI         3u
 #define IB_EREQ_SCRUB       4u
 
+/* Memory attributes and exclusive accesses (page 5), register map chapter, "Memory attributes
+ * and exclusive accesses". Regions: 4 in ftl, 2 in channel (MEM_INFO.REGIONS). */
+#define IB_LPAGE_MEM_BASE      (IB_LOCAL_BASE + 5u * IB_LPAGE_BYTES)
+#define IB_MEM_INFO            (IB_LPAGE_MEM_BASE + 0x000u) /* RO */
+#define IB_MEM_INFO_REGIONS(v) ((v) & 0xFFu)
+#define IB_MEM_INFO_MONITORS(v) (((v) >> 8) & 0xFFu)
+#define IB_EXCL_RETRY          (IB_LPAGE_MEM_BASE + 0x004u) /* LIMIT [7:0], reset 15 */
+#define IB_EXCL_RETRY_LIMIT_MASK 0xFFu
+#define IB_EXCL_RETRY_RESET    15u
+#define IB_EXCL_FAILS          (IB_LPAGE_MEM_BASE + 0x008u) /* exclusive writes answered OKAY */
+#define IB_PMA_BASE(n)         (IB_LPAGE_MEM_BASE + 0x100u + 8u * (n)) /* BASE [31:12] */
+#define IB_PMA_CFG(n)          (IB_LPAGE_MEM_BASE + 0x104u + 8u * (n)) /* EN [0], SIZE [12:8] */
+#define IB_PMA_BASE_MASK       0xFFFFF000u
+#define IB_PMA_CFG_EN          0x1u
+#define IB_PMA_CFG_SIZE(log2)  (((log2) & 0x1Fu) << 8) /* log2 bytes, 12 .. 31 */
+#define IB_PMA_CFG_MASK        0x00001F01u
+#define IB_PMA_MIN_LOG2        12u
+#define IB_FTL_PMA_REGIONS     4u
+#define IB_CHANNEL_PMA_REGIONS 2u
+/* Error event syndromes of the data master's exclusive accesses (source AXI_D, kind BUS) */
+#define IB_EXCL_SYND_RETRY     0x01u /* AMO retry limit exhausted */
+#define IB_EXCL_SYND_NOMON     0x02u /* exclusive read answered OKAY: no monitor at the slave */
+
 /* Lockstep page (ib_top_ls only; in ib_top the page answers an access fault), doc lockstep */
 #define IB_LPAGE_LS_BASE    (IB_LOCAL_BASE + 15u * IB_LPAGE_BYTES)
 #define IB_LS_STATUS        (IB_LPAGE_LS_BASE + 0x000u) /* RO */
