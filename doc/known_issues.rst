@@ -333,13 +333,15 @@ TCMs, PMP, interrupts, fault collector
   table yet, and no functional cover points in ``dv/env``; the table is checked by
   ``prog:smepmp`` (each encoding against the specification's table in the program, and against
   Spike's Smepmp) and by the model's predictions in the programs and in ``rand_pmp``.
-* AXI slave exclusive monitor: an exclusive write is decided when its first beat is taken, from
-  the monitor registers; a core write (store drain, data-port write, SC) to its granule granted
-  in the cycle before that decision or from the decision until the write's first beat is granted
-  is not seen, so both the core's write and the exclusive write take effect and the exclusive
-  write answers EXOKAY (by reasoning; not provoked by a test). The same window lets a core SC and
-  a racing exclusive write both succeed. The clears of monitors are conservative otherwise (a
-  write granted just before an exclusive read's beats may still fail the later exclusive write).
+* AXI slave exclusive monitor: the race of a core write granted just before or during an
+  exclusive write's decision is closed (the decision is made with the first beat's grant, the
+  first beat waits while a core write into its region may be granted on the other bank); the
+  rule is checked by the assertion ``a_excl_atomic`` in every test that runs the slave. A
+  multi-beat exclusive burst is atomic only up to its first beat's grant: a core write into its
+  region granted between its beats lands between them (AXI exclusive bursts of more than one
+  beat are rare; the data master's own exclusives are single transfers). The clears are
+  conservative (a write granted after an exclusive read's monitor set but before its beats may
+  fail the later exclusive write).
 * AXI slave exclusive accesses are tested by ``axi_excl`` only with the core idle and one burst
   at a time (exact order): the core-store clear, exclusive writes racing core stores, DMA writes
   in flight and each other, and the exclusive write racing a core SC to one DTCM granule are not

@@ -623,28 +623,44 @@ monitors in ``ib_axi_excl_mon``:
   is loaded, before its first beat can be granted) and answers ``EXOKAY`` on every beat (or
   ``SLVERR`` for a beat with an uncorrectable half). A read breaking the rules is an ordinary
   read: ``OKAY``, no monitor set.
-* Exclusive write: decided when its first beat is taken into the beat register, from the monitor
-  registers. It succeeds when it is legal and its ID's monitor holds its ID and the same region
-  (start granule and size class); it then writes every beat and answers ``EXOKAY`` (``SLVERR``
-  after a merge error). Otherwise (monitor lost, other ID or region, rules broken) none of its
-  beats reaches the TCM (they are discarded like those of an error burst, no
-  ``dma_wr_valid_o``) and B is ``OKAY``.
-* Clearing: every write beat of the slave that goes to a TCM (normal or a succeeding exclusive,
-  any ID, including the writer's own monitor) clears each monitor whose region covers the beat's
-  granule, once when the beat is taken (so a later exclusive write of the write path sees it)
-  and once when it is written (``dma_wr_valid_o``; so an exclusive read whose beats were granted
-  before it loses its monitor). Every core write into either TCM (DTCM and ITCM data ports and
-  the store-buffer drain, ``core_wr_*``) is registered and clears the covering monitors one
-  cycle later. A set wins over a clear of the same cycle. Reset clears all monitors. A failed
-  exclusive write clears nothing.
+* Exclusive write: decided atomically with the TCM grant of its first beat. While that beat
+  waits in the beat register it is checked in every cycle against the monitor registers and
+  the core writes granted in the cycle before (registered in the monitor): it is presented to
+  the TCM only while its ID's monitor holds its ID and the same region (start granule and size
+  class), and it is dropped (the burst fails) as soon as the check fails. It is not presented in
+  a cycle in which the core could be granted a write into its region on the other bank: while
+  the data port's request of its TCM has its write flag set (an SC or AMO write; the address of
+  that port comes late from the LSU's adder, so only the registered write flag is used) or the
+  store-buffer drain requests a write into its region. So every write to the region granted
+  before the first beat's grant fails the burst, and none is granted in the same cycle. A burst
+  that wins the grant writes every beat and answers ``EXOKAY`` (``SLVERR`` after a merge error);
+  otherwise (monitor lost, other ID or region, a write in between, rules broken) none of its
+  beats reaches the TCM (discarded like those of an error burst, no ``dma_wr_valid_o``) and B is
+  ``OKAY``. The later beats of a multi-beat exclusive burst follow the first beat's result.
+* Clearing: every write beat of the slave granted to a TCM (normal or a succeeding exclusive, any
+  ID, including the writer's own monitor) clears each monitor whose region covers the beat's
+  granule at the end of its grant cycle (the write path grants its beats in order, so a later
+  exclusive write's check sees it; an exclusive read whose beats were granted before it loses
+  its monitor). Every core write into either TCM (DTCM and ITCM data ports and the store-buffer
+  drain, ``core_wr_*``) is registered and clears the covering monitors one cycle later; the
+  exclusive write's check sees the registered writes at once. A set wins over a clear of the
+  same cycle. Reset clears all monitors. A failed exclusive write clears nothing. Scrubber and
+  ECC write-backs change no data and clear nothing.
 * The core's LR/SC reservation is not changed: it is cleared by ``dma_wr_valid_o`` as before,
   so a succeeding exclusive write clears a core reservation on its granule and a failed one does
   not.
-* Ordering: the monitor compare and the clears come from registers, so the slave keeps one beat
-  per cycle. A core write granted in the cycle before an exclusive write's decision, or from
-  the decision until its first beat is granted, is not seen by that decision (see
-  :doc:`known_issues`); a clear that arrives after the set of a monitor whose read was granted
-  before the write only fails the exclusive write (never a wrong success).
+* Ordering: the check and the wait come from registers (the monitors, the registered core
+  writes, the beat register, the LSU's registered write flag and drain request), so the slave
+  keeps one beat per cycle and no core address reaches the slave's request. The assertion
+  ``a_excl_atomic`` of ``ib_axi_slave`` checks the rule with a model of its own: a winning
+  first beat finds its ID's slot set by its ID for its region, no slave or core write to the
+  region granted since that set, and no core write to it granted in the same cycle. A core SC
+  to the granule and an exclusive write are never granted in one cycle; the later one fails
+  (the SC sees ``dma_wr_valid_o`` of the exclusive write, the exclusive write the SC's core
+  write). A clear that comes after the set of a monitor whose read was granted before the write
+  only fails the exclusive write (never a wrong success). The first beat may wait for the core
+  while the data port keeps its write flag or the drain keeps writing the region; each such
+  write is granted within the TCM's arbitration bounds.
 
 Beat addresses
 ~~~~~~~~~~~~~~

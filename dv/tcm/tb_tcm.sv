@@ -159,6 +159,9 @@ module tb_tcm;
       .dtcm_wr_err_i   (dp_axi.wr_err),
       .core_wr_valid_i (3'b000),
       .core_wr_addr_i  ('0),
+      .core_wr_req_i   (2'b00),
+      .drain_req_i     (2'b00),
+      .drain_gran_i    ('0),
       .dma_wr_valid_o  (derr.dma_wr_valid),
       .dma_wr_o        (derr.dma_wr)
   );

@@ -3,13 +3,14 @@
 //   bits), which holds the full ID, the 32-byte granule and a size class (64- or 128-byte
 //   region for a larger exclusive). A legal exclusive read sets its ID's monitor (set_*), taking
 //   it from any other ID mapped onto it; chk_ok_o tells whether an exclusive write of chk_id_i
-//   to the region finds its monitor holding. Every write beat of the slave (clr_*: when a beat
-//   is taken toward a TCM and when it reaches it) and every core write into either TCM
-//   (core_wr_*) clears the monitors whose region covers its 64-bit word; a set wins over a clear
-//   in the same cycle. Reset clears all monitors.
+//   to the region finds its monitor holding and no core write to the region was granted in the
+//   last cycle. Every write beat of the slave granted to a TCM (clr_*) and every core write into
+//   either TCM (core_wr_*) clears the monitors whose region covers its 64-bit word; a set wins
+//   over a clear in the same cycle. Reset clears all monitors.
 // Latency: set and clear take effect in the next cycle; core writes are registered first and
-//   clear one cycle later (two cycles after their grant).
-// Combinational: chk_ok_o from chk_* and the monitor registers (no other input).
+//   clear one cycle later, and chk_ok_o sees the registered ones at once, so a check in cycle t
+//   sees every write granted before t.
+// Combinational: chk_ok_o from chk_* and registers (no other input).
 module ib_axi_excl_mon
   import ib_pkg::*;
 #(
@@ -137,8 +138,17 @@ module ib_axi_excl_mon
   // ---------------------------------------------------------------------------------------------
   logic [IdxW-1:0] chk_idx;
   assign chk_idx = mon_idx(chk_id_i);
+  logic chk_cwr;  // a core write granted in the last cycle covers the checked region
+
+  always_comb begin
+    chk_cwr = 1'b0;
+    for (int unsigned k = 0; k < NumCwr; k++) begin
+      chk_cwr = chk_cwr || (cwr_valid_q[k] && covers(chk_addr_i, chk_xmask_i, cwr_addr_q[k]));
+    end
+  end
+
   assign chk_ok_o = valid_q[chk_idx] && (id_q[chk_idx] == chk_id_i) &&
-      (gran_q[chk_idx] == chk_addr_i) && (xmask_q[chk_idx] == chk_xmask_i);
+      (gran_q[chk_idx] == chk_addr_i) && (xmask_q[chk_idx] == chk_xmask_i) && !chk_cwr;
 
   // ---------------------------------------------------------------------------------------------
   // Assertions

@@ -6,8 +6,8 @@
 // uncorrectable half and for a write burst whose merge hit one.
 // Exclusive accesses (AMBA AXI4, "Exclusive accesses"): an exclusive monitor per ID group
 // (ib_axi_excl_mon); a legal exclusive read sets it and answers EXOKAY, an exclusive write
-// writes and answers EXOKAY only while it holds, else writes nothing and answers OKAY; slave and
-// core writes (core_wr_*, registered in the monitor) clear the monitors covering their word.
+// writes and answers EXOKAY only while it holds at its first beat's grant, else writes nothing
+// and answers OKAY; slave and core writes (core_wr_*) clear the monitors covering their word.
 // Port sharing: each TCM requester port carries one beat per cycle; when both paths want the same
 // TCM, a per-port flag chooses and toggles after every granted conflict (reads and writes
 // alternate). Requests come from registers; grants are the TCMs' (valid/gnt).
@@ -70,6 +70,12 @@ module ib_axi_slave
     // Core writes into either TCM, granted in this cycle (exclusive monitor clear)
     input logic [NumCwr-1:0] core_wr_valid_i,  // a core write is granted
     input logic [NumCwr-1:0][31:5] core_wr_addr_i,  // its 32-byte granule
+    // Core writes requested in this cycle, per TCM (index 0 ITCM, 1 DTCM), from the LSU's
+    // registers: the data port's write flag, the drain's request and its granule. An exclusive
+    // write's first beat is not presented while one of them may write its region.
+    input logic [1:0] core_wr_req_i,
+    input logic [1:0] drain_req_i,
+    input logic [31:5] drain_gran_i,
     // Write notification toward the LSU (reservation clear)
     output logic dma_wr_valid_o,  // a write beat reached a TCM word
     output ib_dma_wr_t dma_wr_o  // its word address
@@ -126,6 +132,7 @@ module ib_axi_slave
   logic     [   31:5] excl_addr;
   logic     [    1:0] excl_xmask;
   logic               excl_ok;
+  logic               excl_win;
   logic               wr_clr_valid;
   logic     [   31:5] wr_clr_addr;
   logic               set_valid;
@@ -161,8 +168,12 @@ module ib_axi_slave
       .excl_addr_o   (excl_addr),
       .excl_xmask_o  (excl_xmask),
       .excl_ok_i     (excl_ok),
+      .excl_win_o    (excl_win),
       .clr_valid_o   (wr_clr_valid),
       .clr_addr_o    (wr_clr_addr),
+      .core_wr_req_i (core_wr_req_i),
+      .drain_req_i   (drain_req_i),
+      .drain_gran_i  (drain_gran_i),
       .dma_wr_valid_o(dma_wr_valid_o),
       .dma_wr_o      (dma_wr_o)
   );
@@ -197,13 +208,13 @@ module ib_axi_slave
   );
 
   // ---------------------------------------------------------------------------------------------
-  // Exclusive monitors: slave write beats clear when taken toward a TCM (ordering against later
-  // exclusive writes of the write path) and when written (ordering against exclusive reads
-  // granted before them).
+  // Exclusive monitors: slave write beats clear in their grant cycle (the beats of the write path
+  // are granted in order, so a later exclusive write's check sees them; an exclusive read set
+  // after the grant reads the written data).
   // ---------------------------------------------------------------------------------------------
   ib_axi_excl_mon #(
       .Cfg   (Cfg),
-      .NumClr(2),
+      .NumClr(1),
       .NumCwr(NumCwr)
   ) u_excl_mon (
       .clk_i          (clk_i),
@@ -216,8 +227,8 @@ module ib_axi_slave
       .chk_addr_i     (excl_addr),
       .chk_xmask_i    (excl_xmask),
       .chk_ok_o       (excl_ok),
-      .clr_valid_i    ({dma_wr_valid_o, wr_clr_valid}),
-      .clr_addr_i     ({dma_wr_o.addr[31:5], wr_clr_addr}),
+      .clr_valid_i    (wr_clr_valid),
+      .clr_addr_i     (wr_clr_addr),
       .core_wr_valid_i(core_wr_valid_i),
       .core_wr_addr_i (core_wr_addr_i)
   );
@@ -313,6 +324,69 @@ module ib_axi_slave
   a_b_has_aw :
   assert property (@(posedge clk_i) disable iff (!rst_ni) b_valid_o |-> (sva_aw_open != 0))
   else $error("ib_axi_slave: B without an outstanding write burst");
+
+  // Exclusive atomicity, by a model of its own: per monitor slot, the region an exclusive read
+  // set and whether any write (a granted slave write beat, a granted core write) covered it
+  // since that set. An exclusive write that wins its first beat's grant must find its ID's slot
+  // set by its own ID for its region and no write since; and no core write to the region is
+  // granted in the same cycle (it would be between the read and the write).
+  localparam int unsigned SvaMon = Cfg.ExclMonitors;
+  logic [SvaMon-1:0]          sva_set;
+  logic [SvaMon-1:0]          sva_dirty;
+  logic [SvaMon-1:0][IdW-1:0] sva_id;
+  logic [SvaMon-1:0][   31:5] sva_gran;
+  logic [SvaMon-1:0][    1:0] sva_xmask;
+  logic                       sva_win_ok;
+
+  function automatic logic sva_covers(logic [31:5] gran, logic [1:0] xmask, logic [31:5] a);
+    return (gran[31:7] == a[31:7]) && (((gran[6:5] ^ a[6:5]) & ~xmask) == 2'b00);
+  endfunction
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sva_set   <= '0;
+      sva_dirty <= '0;
+    end else begin
+      for (int unsigned m = 0; m < SvaMon; m++) begin
+        logic hit;
+        hit = wr_clr_valid && sva_covers(sva_gran[m], sva_xmask[m], wr_clr_addr);
+        for (int unsigned k = 0; k < NumCwr; k++) begin
+          hit = hit ||
+              (core_wr_valid_i[k] && sva_covers(sva_gran[m], sva_xmask[m], core_wr_addr_i[k]));
+        end
+        if (set_valid && (int'(set_id) % SvaMon == int'(m))) begin
+          sva_set[m]   <= 1'b1;
+          sva_dirty[m] <= 1'b0;
+          sva_id[m]    <= set_id;
+          sva_gran[m]  <= set_addr;
+          sva_xmask[m] <= set_xmask;
+        end else if (hit) begin
+          sva_dirty[m] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  logic sva_cwr_now;  // a core write to the checked region is granted in this cycle
+  always_comb begin
+    sva_cwr_now = 1'b0;
+    for (int unsigned k = 0; k < NumCwr; k++) begin
+      sva_cwr_now = sva_cwr_now ||
+          (core_wr_valid_i[k] && sva_covers(excl_addr, excl_xmask, core_wr_addr_i[k]));
+    end
+  end
+
+  always_comb begin
+    int unsigned m;
+    m = int'(excl_id) % SvaMon;
+    sva_win_ok = sva_set[m] && !sva_dirty[m] && (sva_id[m] == excl_id) &&
+                 (sva_gran[m] == excl_addr) && (sva_xmask[m] == excl_xmask) &&
+                 !sva_cwr_now;
+  end
+
+  a_excl_atomic :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) excl_win |-> sva_win_ok)
+  else $error("ib_axi_slave: exclusive write succeeded after a write to its region");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

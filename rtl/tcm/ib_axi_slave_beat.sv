@@ -4,9 +4,11 @@
 //   of an error burst leaves at once. The TCM grant follows the core's requests of the same cycle
 //   through the bank arbitration, so it reaches only this register's output side: the burst
 //   state behind in_ready_o advances on a registered ready.
+//   The write path may hold a TCM beat back for a cycle (out_wait_i) or drop it without a request
+//   (out_skip_i: a failed exclusive write), both decided from the held beat and registers.
 // Latency: a beat taken in t is presented from t+1; one beat per cycle while granted.
 // Handshakes: in_valid_i/in_ready_o (registered ready); req_valid_o/gnt_i; issue_o is high in
-//   the cycle the held beat leaves (granted, or discarded for an error burst).
+//   the cycle the held beat leaves (granted, or discarded for an error burst or by out_skip_i).
 module ib_axi_slave_beat #(
     parameter type T = logic [31:0]
 ) (
@@ -20,8 +22,11 @@ module ib_axi_slave_beat #(
     output logic in_ready_o,   // the beat is taken (registered)
     // Beat out (to the TCM request)
     output logic req_valid_o,  // a TCM beat is presented
+    input  logic out_wait_i,   // do not present the held TCM beat in this cycle
+    input  logic out_skip_i,   // the held TCM beat leaves without a request (wins over wait)
     input  logic gnt_i,        // it is granted in this cycle
     output logic issue_o,      // the held beat leaves in this cycle
+    output logic out_valid_o,  // a beat is held
     output logic out_tcm_o,    // the held beat's burst accesses a TCM
     output T     out_data_o    // the held beat
 );
@@ -52,8 +57,9 @@ module ib_axi_slave_beat #(
       .out_data_o (out_beat)
   );
 
-  assign req_valid_o = out_valid && out_beat.tcm;
-  assign issue_o     = out_valid && (!out_beat.tcm || gnt_i);
+  assign req_valid_o = out_valid && out_beat.tcm && !out_skip_i && !out_wait_i;
+  assign issue_o     = out_valid && (!out_beat.tcm || out_skip_i || gnt_i);
+  assign out_valid_o = out_valid;
   assign out_tcm_o   = out_beat.tcm;
   assign out_data_o  = out_beat.data;
 
@@ -68,10 +74,14 @@ module ib_axi_slave_beat #(
   else $error("ib_axi_slave_beat: grant without a request");
   a_req_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   req_valid_o && !gnt_i |=> req_valid_o && $stable(
+                   req_valid_o && !gnt_i |=> out_valid && $stable(
       out_beat
   ))
   else $error("ib_axi_slave_beat: request changed before its grant");
+  a_req_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   req_valid_o && !gnt_i |=> req_valid_o || out_wait_i || out_skip_i)
+  else $error("ib_axi_slave_beat: request withdrawn without a wait or skip");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -179,6 +179,8 @@ module ib_axi_slave_rd
     beat_in.exok   = burst_excl;
   end
 
+  logic unused_beat_held;  // the read path's held beat needs no check
+
   ib_axi_slave_beat #(
       .T(rd_beat_t)
   ) u_beat_reg (
@@ -189,8 +191,11 @@ module ib_axi_slave_rd
       .in_data_i  (beat_in),
       .in_ready_o (beat_in_ready),
       .req_valid_o(req_valid_o),
+      .out_wait_i (1'b0),
+      .out_skip_i (1'b0),
       .gnt_i      (gnt_i),
       .issue_o    (beat_issue),
+      .out_valid_o(unused_beat_held),
       .out_tcm_o  (beat_q_tcm),
       .out_data_o (beat_q)
   );

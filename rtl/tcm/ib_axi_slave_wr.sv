@@ -5,10 +5,12 @@
 // (gnt_i); beats of a DECERR/SLVERR burst are discarded at once. The TCM's write-error flag of
 // each granted beat (cycle after the grant) is accumulated; after the last beat the B response
 // is pushed into a four-entry FIFO. The grant reaches only the beat register's output side.
-// Exclusive bursts: when the first beat is taken, the exclusive monitor (excl_ok_i, from its
-// registers) decides; a burst that succeeds writes and answers EXOKAY, one that fails or breaks
-// the exclusive rules writes nothing (its beats are discarded) and answers OKAY. Every TCM write
-// beat is reported to the monitor when it is taken (clr_*) and when it is written (dma_wr_*).
+// Exclusive bursts: decided with the grant of the first beat, from the monitor (excl_ok_i, from
+// registers) for the held beat; a burst that succeeds writes and answers EXOKAY, one that fails
+// or breaks the exclusive rules writes nothing (its beats are discarded) and answers OKAY. The
+// first beat waits while the core's data port requests a write into its TCM, or the drain one
+// into its region, so no core write to it is granted in the exclusive write's grant cycle. Every granted write beat is
+// reported to the monitor in its grant cycle (clr_*) and to the LSU one cycle later (dma_wr_*).
 // Handshakes: AXI valid/ready; aw_ready_o, w_ready_o, b_valid_o and b_o are registered. At most
 // four bursts are outstanding (loaded, B not yet accepted), so the B FIFO never overflows.
 // Latency: one beat per cycle; a beat taken in t is presented from t+1; B from t+2 for a last
@@ -47,12 +49,18 @@ module ib_axi_slave_wr
     input logic itcm_wr_err_i,  // ITCM merge found an uncorrectable half
     input logic dtcm_wr_err_i,  // DTCM merge found an uncorrectable half
     // Exclusive monitor
-    output logic [IdW-1:0] excl_id_o,  // ID of the current burst
-    output logic [31:5] excl_addr_o,  // first granule of its region
+    output logic [IdW-1:0] excl_id_o,  // ID of the held beat's burst
+    output logic [31:5] excl_addr_o,  // first granule of its region (held first beat)
     output logic [1:0] excl_xmask_o,  // size class of its region
     input logic excl_ok_i,  // the ID's monitor holds the region
-    output logic clr_valid_o,  // a TCM write beat is taken
+    output logic excl_win_o,  // the first beat of an exclusive write is granted (EXOKAY)
+    output logic clr_valid_o,  // a TCM write beat is granted
     output logic [31:5] clr_addr_o,  // its granule
+    // Core writes requested in this cycle (index 0 ITCM, 1 DTCM): the data port's write flag and
+    // the store-buffer drain's request with its granule (all from the LSU's registers)
+    input logic [1:0] core_wr_req_i,
+    input logic [1:0] drain_req_i,
+    input logic [31:5] drain_gran_i,
     // Write notification (reservation clear)
     output logic dma_wr_valid_o,  // a write beat reached a TCM word (cycle after grant)
     output ib_dma_wr_t dma_wr_o  // its word address
@@ -135,17 +143,15 @@ module ib_axi_slave_wr
   // ---------------------------------------------------------------------------------------------
   // Write beat
   // ---------------------------------------------------------------------------------------------
-  logic beat_valid;  // burst and data present
-  logic beat_in_ready;  // the beat register has room (registered)
-  logic beat_tcm;  // the burst accesses a TCM
+  logic                beat_valid;  // burst and data present
+  logic                beat_in_ready;  // the beat register has room (registered)
+  logic                beat_tcm;  // the burst accesses a TCM
   logic [BusBytes-1:0] strb;  // strobes within the beat's lanes
 
-  // Exclusive decision: taken with the first beat of the burst, from the monitor registers, and
-  // held for the rest of the burst.
-  logic first_q;  // the current beat is the first of its burst
-  logic exok_q;  // the current exclusive burst succeeded
-  logic exok;  // the current beat belongs to a succeeding exclusive burst
-  logic nowrite;  // an exclusive burst that fails or breaks the rules: no beat is written
+  // Exclusive bursts: one breaking the rules writes nothing (its beats are discarded at once);
+  // a legal one is decided at the output of the beat register (below).
+  logic                first_q;  // the beat taken next is the first of its burst
+  logic                nowrite;  // an exclusive burst that breaks the rules
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -155,26 +161,11 @@ module ib_axi_slave_wr
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      exok_q <= 1'b0;
-    end else if (beat_take && first_q) begin
-      exok_q <= exok;
-    end
-  end
-
-  assign excl_id_o    = burst_id;
-  assign excl_addr_o  = beat_addr[31:5];
-  assign excl_xmask_o = burst_xmask;
-  assign exok         = first_q ? (burst_excl && excl_ok_i) : exok_q;
-  assign nowrite      = burst_lock && !exok;
-
-  assign beat_valid   = beat_active && w_valid;
-  assign beat_tcm     = (burst_resp == AXI_RESP_OKAY) && !nowrite;
-  assign clr_valid_o  = beat_take && beat_tcm;
-  assign clr_addr_o   = beat_addr[31:5];
-  assign beat_take    = beat_valid && beat_in_ready;
-  assign strb         = w_beat.strb & beat_lanes;
+  assign nowrite    = burst_lock && !burst_excl;
+  assign beat_valid = beat_active && w_valid;
+  assign beat_tcm   = (burst_resp == AXI_RESP_OKAY) && !nowrite;
+  assign beat_take  = beat_valid && beat_in_ready;
+  assign strb       = w_beat.strb & beat_lanes;
 
   logic [IbTcmBeW-1:0] tcm_be;  // strobes placed on the 64-bit TCM word
   logic [  IbTcmW-1:0] tcm_wdata;
@@ -200,7 +191,9 @@ module ib_axi_slave_wr
     logic                dtcm;   // the TCM is the DTCM
     logic [IdW-1:0]      id;     // burst ID
     logic [1:0]          resp;   // burst response code
-    logic                exok;   // exclusive burst that succeeded (EXOKAY)
+    logic                excl;   // beat of a legal exclusive burst
+    logic                first;  // first beat of its burst
+    logic [1:0]          xmask;  // size class of the exclusive region
   } wr_beat_t;
 
   wr_beat_t beat_in;
@@ -217,7 +210,46 @@ module ib_axi_slave_wr
     beat_in.dtcm  = burst_dtcm;
     beat_in.id    = burst_id;
     beat_in.resp  = burst_resp;
-    beat_in.exok  = exok;
+    beat_in.excl  = burst_excl && beat_tcm;
+    beat_in.first = first_q;
+    beat_in.xmask = burst_xmask;
+  end
+
+  // Exclusive decision at the output of the beat register, with the first beat's grant: the
+  // monitor check (registers: the monitors and the core writes granted in the last cycle) is
+  // made for the held beat in every cycle it waits, so a write granted to the region before
+  // the grant cycle fails the burst. The first beat is not presented while the core's data port
+  // requests a write into its TCM (its address comes late from the LSU's address adder, so only
+  // its registered write flag is used), or while the drain requests a write into its region
+  // (the check cannot see a core write granted in the same cycle on the other bank): that core
+  // write is then granted first and seen in the next cycles. The later beats follow the first
+  // beat's result (exok_q).
+  logic beat_q_valid;  // a beat is held
+  logic ex_first;  // the held beat is the first of a legal exclusive burst
+  logic ex_wait;  // ... and waits for a core write request of its TCM
+  logic ex_skip;  // the held beat of an exclusive burst is discarded (the burst fails)
+  logic exok_q;  // the current exclusive burst succeeded (after its first beat's issue)
+  logic ex_issue_ok;  // the held beat belongs to a succeeding exclusive burst (at its issue)
+
+  assign ex_first = beat_q_valid && beat_q.excl && beat_q.first;
+  logic ex_drain;  // the drain requests a write into the held beat's region and TCM
+
+  assign ex_drain = drain_req_i[beat_q.dtcm] && (beat_q.addr[31:7] == drain_gran_i[31:7]) &&
+                    (((beat_q.addr[6:5] ^ drain_gran_i[6:5]) & ~beat_q.xmask) == 2'b00);
+  assign ex_wait = ex_first && (core_wr_req_i[beat_q.dtcm] || ex_drain);
+  assign ex_skip = beat_q_valid && beat_q.excl && (beat_q.first ? !excl_ok_i : !exok_q);
+  assign ex_issue_ok = beat_q.excl && (beat_q.first ? gnt_i : exok_q);
+  assign excl_id_o = beat_q.id;
+  assign excl_addr_o = beat_q.addr[31:5];
+  assign excl_xmask_o = beat_q.xmask;
+  assign excl_win_o = ex_first && gnt_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      exok_q <= 1'b0;
+    end else if (beat_issue && beat_q.excl && beat_q.first) begin
+      exok_q <= gnt_i;
+    end
   end
 
   ib_axi_slave_beat #(
@@ -230,8 +262,11 @@ module ib_axi_slave_wr
       .in_data_i  (beat_in),
       .in_ready_o (beat_in_ready),
       .req_valid_o(req_valid_o),
+      .out_wait_i (ex_wait),
+      .out_skip_i (ex_skip),
       .gnt_i      (gnt_i),
       .issue_o    (beat_issue),
+      .out_valid_o(beat_q_valid),
       .out_tcm_o  (beat_q_tcm),
       .out_data_o (beat_q)
   );
@@ -245,7 +280,9 @@ module ib_axi_slave_wr
     req_o.lock  = 1'b0;
   end
 
-  assign req_dtcm_o = beat_q.dtcm;
+  assign req_dtcm_o  = beat_q.dtcm;
+  assign clr_valid_o = gnt_i;
+  assign clr_addr_o  = beat_q.addr[31:5];
 
   // ---------------------------------------------------------------------------------------------
   // Beat information for the cycle after it was issued
@@ -277,11 +314,11 @@ module ib_axi_slave_wr
   always_ff @(posedge clk_i) begin
     if (beat_issue) begin
       meta_last_q <= beat_q.last;
-      meta_tcm_q  <= beat_q_tcm;
+      meta_tcm_q  <= beat_q_tcm && !ex_skip;
       meta_dtcm_q <= beat_q.dtcm;
       meta_id_q   <= beat_q.id;
       meta_resp_q <= beat_q.resp;
-      meta_exok_q <= beat_q.exok;
+      meta_exok_q <= ex_issue_ok;
       meta_addr_q <= beat_q.addr;
     end
   end

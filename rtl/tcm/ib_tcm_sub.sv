@@ -184,6 +184,9 @@ module ib_tcm_sub
       .dtcm_wr_err_i   (sl_dtcm_wr_err),
       .core_wr_valid_i (core_wr_valid),
       .core_wr_addr_i  (core_wr_addr),
+      .core_wr_req_i   ({dtcm_d_req_i.we, itcm_d_req_i.we}),
+      .drain_req_i     ({dtcm_drain_valid_i, itcm_drain_valid_i}),
+      .drain_gran_i    (drain_req_i.addr[31:5]),
       .dma_wr_valid_o  (dma_wr_valid_o),
       .dma_wr_o        (dma_wr_o)
   );
