@@ -329,14 +329,15 @@ Uncached and device paths
 
 ``ib_dcache_uc`` performs one single transfer at a time (ID ``UcReadId`` or ``UcWriteId``):
 
-* reads of AXI memory while ``dc_en`` is 0 (the pending read is bound to the uncached path),
+* reads of non-cacheable AXI memory (``dc_en`` 0, or an attribute region: `Memory attribute
+  regions`_; the pending read is bound to the uncached path; exclusive for an LR),
   size 4 bytes at the word address, AxCACHE ``0011`` (normal non-cacheable bufferable); issued
   only for the oldest uop (``rd_oldest_i`` in L1), so that no branch can kill the load after its
   bus read and each such load reads memory once (unless an interrupt is taken before it
   commits: it is then executed again and reads again, normal memory having no read side
   effects). A read that is not yet oldest waits and is looked up again once it is (or once it is
   no longer live);
-* drained stores to AXI memory while ``dc_en`` is 0: write with the store's byte enables; posted
+* drained stores to non-cacheable AXI memory: write with the store's byte enables; posted
   (the drain is released at the AW/W handshake), a bus error on B is imprecise (fatal event).
   ``wr_idle_o`` (registered) is low from the cycle after a drain grant until the second cycle
   after the B of an uncached store (a store in L1 or waiting for its replay counts, the
@@ -412,9 +413,15 @@ LR.W              read port with ``lock`` = 1: an uncached read (issued for the 
 Rules kept from the device accesses: the LR's read is issued only for the oldest live uop (the
 uncached-read rule), and from its issue the read is made once; AMOs and SCs come through the
 sequenced port, so they are the oldest instruction with the store buffer empty and are performed
-to their end once granted (not flushable; interrupts wait). The uncached path holds one transfer
-at a time and takes an exclusive access only when no uncached store's B is owed, so nothing of
-this master runs on ID 3 between an AMO's exclusive read and its exclusive write. Each transfer
+to their end once granted (not flushable; interrupts wait). ``ib_dside`` routes an SC or AMO
+whose address is non-cacheable (``dc_en`` 0 or a region, decided from the held request) to the
+uncached path instead of the cache, and grants it only while the cache holds no store
+(``wr_idle_o``: every drained store written, every uncached store's B received); the cache sees
+the request as a pending device access and issues no uncached transfer meanwhile. The uncached
+path holds one transfer at a time, so nothing of this master runs on ID 3 between an AMO's
+exclusive read and its exclusive write. The LR flag reaches the uncached path through a queue
+of the granted reads' ``lock`` bits in ``ib_dside`` (reads are answered in order, and the
+uncached path reads only for the read answered next). Each transfer
 has the per-ID timeout of ID 3 (R and B cells of the data master). An interrupt is not taken
 between the attempts of an AMO; with ``LIMIT`` = 255 an AMO holds interrupts for at most 256
 attempts.

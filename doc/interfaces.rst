@@ -534,6 +534,16 @@ its data master takes ``axi_timeout_limit`` and ``inject.axi_d_timeout``; ``dc_c
 holds CBIE and CBCFE (``ib_csr`` outputs ``cbie_o``, ``cbcfe_o``); commit raises an illegal
 instruction for a cache-block operation that U-mode may not execute.
 
+Memory attributes
+-----------------
+
+``ib_mem_attr`` (page ``LPAGE_MEM`` of the core-local block, :doc:`registers`) drives
+``ib_pma_t`` (per region: enable, base bits [31:12], compare mask; all registers) to the I-cache
+(``ib_iside.pma_i``) and the D-cache side (``ib_dside.pma_i``), and ``excl_retry`` (the AMO
+retry limit) to ``ib_dside.excl_retry_i``; ``ib_dside.excl_fail_o`` pulses for every exclusive
+write answered ``OKAY`` and counts in ``EXCL_FAILS``. Both caches match a registered address
+with ``ib_pkg::ib_pma_hit``.
+
 Error injection
 ---------------
 

@@ -100,10 +100,23 @@ Features not built
   instruction and data masters (no MESI states, no snoop port, no bridges), and the two-core
   cluster with its L2 is not built.
 
-* Memory attribute regions (page ``LPAGE_MEM``) and the AXI exclusive accesses of the data
-  master: specified in :doc:`registers`, :doc:`dcache`, :doc:`lsu` and :doc:`icache`; the RTL
-  is not built yet (no unit at page 5, which answers an access fault; LR, SC and AMOs on AXI
-  memory with the D-cache disabled still raise an access fault).
+* Memory attribute regions and the AXI exclusive accesses of the data master are built
+  (:doc:`registers`, :doc:`dcache`, :doc:`icache`) but tested here only by the existing tests,
+  which never enable a region and whose AXI memory agent answers ``OKAY`` to every exclusive
+  access: a region's uncached loads, stores and fetches, an LR/SC pair and an AMO answered
+  ``EXOKAY``, their retries, the retry-limit fault and the ``EXCL_FAILS`` count are not run at
+  the top level in this source (the exclusive path of ``ib_dcache_uc`` was run against a
+  throwaway responder of its own: AMO success, two retries, exhaustion with LIMIT 3 and 0, SC
+  success and failure). The reference model in this source still raises an access fault for
+  LR, SC and AMOs on AXI memory with the D-cache disabled, which the hardware now performs as
+  exclusive accesses (the test programs do not use them there).
+* An LR's exclusive read follows the uncached-read rule (the oldest instruction), not the device
+  rule: older stores may still wait in the store buffer; the LR forwards their bytes as any load
+  and the exclusive pair still brackets the later SC. An AMO's attempts hold interrupts until it
+  ends (up to 256 attempts with ``LIMIT`` = 255).
+* A region write takes effect without a refetch; the software sequence of :doc:`registers` ends
+  with ``FENCE.I``. A line left in a cache after a region change without the sequence is neither
+  hit nor allocated, but a dirty one is still written back (stated there).
 
 * Formal proofs of the I-cache's and the D-cache's control.
 * The layout (``make pnr``) is not part of CI; CI runs lint, elab, test, coverage, formal and

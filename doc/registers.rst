@@ -219,7 +219,7 @@ wholly outside AXI memory marks only its part inside AXI memory (nothing, when i
 The match is computed from registers: a write of ``PMA_CFGn`` also loads the region's compare
 mask (bits ``[31:s]``), so a lookup compares its registered address with ``BASE`` under the
 mask, beside its tag compare. A written value is in effect for every D-cache and I-cache lookup
-from the second cycle after the write.
+from the cycle after the write (the page's registers drive the caches directly).
 
 Software sequence to enable, change or disable a region (machine mode):
 

@@ -82,6 +82,7 @@ module tb_icache;
       .nonspec_i       (fif.nonspec),
       .pmp_entry_i     (fif.pmp_entry[PmpW-1:0]),
       .ctl_i           (fif.ctl),
+      .pma_i           ('0),
       .busy_o          (fif.busy),
       .fill_valid_o    (fill_valid),
       .fill_req_o      (fill_req),

@@ -7,7 +7,9 @@
 //   Per-ID progress timeouts with quarantine (ib_axi_id_timeout, one for reads and one for
 //   writes; expiries of several IDs in one cycle each reach their requester): an expired
 //   transaction completes to its requester as an error, its ID is not issued again until the
-//   late response has been dropped.
+//   late response has been dropped. Exclusive transfers (rq_lock_i, wq_lock_i: the uncached
+//   path only) set AxLOCK; an exclusive write carries the uncached read ID, as AXI pairs an
+//   exclusive write with its read by ID. EXOKAY is reported with R and B (rd_exok_o, wr_exok_o).
 // Latency: AR, AW and W are registered (valid the cycle after the grant); an R beat and an
 //   expiry reach the requester one cycle after the handshake (the expiry); B in the cycle of
 //   its handshake.
@@ -57,11 +59,13 @@ module ib_axi_dmaster
     input  logic     [  NRd-1:0][      1:0] rq_burst_i,
     input  logic     [  NRd-1:0][      3:0] rq_cache_i,
     input  logic     [  NRd-1:0]            rq_user_i,
+    input  logic     [  NRd-1:0]            rq_lock_i,        // exclusive read (ARLOCK)
     output logic     [  NRd-1:0]            rq_gnt_o,
     // Read data, routed (data fields shared)
     output logic     [  NRd-1:0]            rd_valid_o,
     output logic     [AxiDw-1:0]            rd_data_o,
     output logic                            rd_err_o,         // SLVERR, DECERR or timeout
+    output logic                            rd_exok_o,        // RRESP EXOKAY
     output logic                            rd_last_o,
     output logic     [  NRd-1:0]            rd_exp_o,         // timeout: complete with an error
     // Write requesters
@@ -71,6 +75,7 @@ module ib_axi_dmaster
     input  logic     [  NWr-1:0][      2:0] wq_size_i,
     input  logic     [  NWr-1:0][      3:0] wq_cache_i,
     input  logic     [  NWr-1:0]            wq_user_i,
+    input  logic     [  NWr-1:0]            wq_lock_i,        // exclusive write (uncached path)
     output logic     [  NWr-1:0]            wq_gnt_o,
     input  logic     [  NWr-1:0]            wd_valid_i,
     input  logic     [  NWr-1:0][AxiDw-1:0] wd_data_i,
@@ -80,6 +85,7 @@ module ib_axi_dmaster
     // Write responses, routed
     output logic     [  NWr-1:0]            wr_valid_o,
     output logic                            wr_err_o,
+    output logic                            wr_exok_o,        // BRESP EXOKAY
     output logic     [  NWr-1:0]            wr_exp_o,         // timeout: complete with an error
     // Timeout
     input  logic     [     31:0]            timeout_limit_i,
@@ -103,11 +109,19 @@ module ib_axi_dmaster
     return (i < Mshrs) ? IdW'(i) : DcUcReadId;
   endfunction
 
-  // Write requesters 0 .. WbN-1: the write-back lines; WbN: the uncached path.
+  // Write requesters 0 .. WbN-1: the write-back lines; WbN: the uncached path, whose exclusive
+  // writes use the uncached read ID (wq_id).
   function automatic logic [IdW-1:0] wr_id(int unsigned i);
     if (i >= WbN) return DcUcWriteId;
     return (i == 0) ? DcWbId : DcWb1Id;
   endfunction
+
+  logic [NWr-1:0][IdW-1:0] wq_id;  // ID of each write request
+  always_comb begin
+    for (int unsigned i = 0; i < NWr; i++) begin
+      wq_id[i] = (i == WbN && wq_lock_i[i]) ? DcUcReadId : wr_id(i);
+    end
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Timeouts (per ID, read and write) and quarantine
@@ -243,6 +257,7 @@ module ib_axi_dmaster
       ar_q.burst <= rq_burst_i[ar_pick];
       ar_q.cache <= rq_cache_i[ar_pick];
       ar_q.prot  <= {2'b00, !rq_user_i[ar_pick]};
+      ar_q.lock  <= rq_lock_i[ar_pick];
     end
   end
 
@@ -288,6 +303,8 @@ module ib_axi_dmaster
     end else begin
       for (int unsigned i = 0; i < NRd; i++) rd_exp_q[i] <= rd_expire[rd_id(i)];
       for (int unsigned i = 0; i < NWr; i++) wr_exp_q[i] <= wr_expire[wr_id(i)];
+      // The uncached path's exclusive write runs on the read ID.
+      wr_exp_q[WbN] <= wr_expire[DcUcWriteId] || wr_expire[DcUcReadId];
     end
   end
 
@@ -299,6 +316,7 @@ module ib_axi_dmaster
     end
     rd_data_o = r_q.data;
     rd_err_o  = (r_q.resp == AXI_RESP_SLVERR) || (r_q.resp == AXI_RESP_DECERR);
+    rd_exok_o = (r_q.resp == AXI_RESP_EXOKAY);
     rd_last_o = r_q.last;
   end
 
@@ -327,7 +345,7 @@ module ib_axi_dmaster
     aw_pick_valid = 1'b0;
     aw_pick       = 0;
     for (int i = NWr - 1; i >= 0; i--) begin
-      if (wq_valid_i[i] && !wr_quar[wr_id(i)]) begin
+      if (wq_valid_i[i] && !wr_quar[wq_id[i]]) begin
         aw_pick_valid = 1'b1;
         aw_pick       = i;
       end
@@ -367,7 +385,9 @@ module ib_axi_dmaster
   always_comb begin
     w_orphan_set = 1'b0;
     for (int unsigned i = 0; i < NWr; i++) begin
-      if (wown_q[i] && wr_expire[wr_id(i)]) w_orphan_set = 1'b1;
+      if (wown_q[i] && (wr_expire[wr_id(i)] || ((i == WbN) && wr_expire[DcUcReadId]))) begin
+        w_orphan_set = 1'b1;
+      end
     end
     w_orphan_set = w_orphan_set && wown_valid_q && !w_last_load;
   end
@@ -407,7 +427,8 @@ module ib_axi_dmaster
   always_ff @(posedge clk_i) begin
     if (aw_load) begin
       aw_q       <= '0;
-      aw_q.id    <= wr_id(aw_pick);
+      aw_q.id    <= wq_id[aw_pick];
+      aw_q.lock  <= wq_lock_i[aw_pick];
       aw_q.addr  <= wq_addr_i[aw_pick];
       aw_q.len   <= wq_len_i[aw_pick];
       aw_q.size  <= wq_size_i[aw_pick];
@@ -415,12 +436,9 @@ module ib_axi_dmaster
       aw_q.cache <= wq_cache_i[aw_pick];
       aw_q.prot  <= {2'b00, !wq_user_i[aw_pick]};
     end
-    // The beat belongs to the W owner (one-hot wown_q), also when the master sends it itself.
-    if (w_load) begin
-      for (int unsigned i = 0; i < NWr; i++) begin
-        if (wown_q[i]) w_id_q <= wr_id(i);
-      end
-    end
+    // The beat belongs to the W owner, whose AW is the last one loaded (the next AW waits for
+    // its WLAST), also when the master sends the beat itself.
+    if (w_load) w_id_q <= aw_q.id;
     if (w_load && w_orphan_q) begin
       w_q.data <= '0;
       w_q.strb <= '0;
@@ -452,9 +470,10 @@ module ib_axi_dmaster
     wr_valid_o = '0;
     wr_exp_o   = wr_exp_q;
     for (int unsigned i = 0; i < NWr; i++) begin
-      wr_valid_o[i] = b_take && (b_i.id == wr_id(i));
+      wr_valid_o[i] = b_take && ((b_i.id == wr_id(i)) || ((i == WbN) && (b_i.id == DcUcReadId)));
     end
-    wr_err_o = (b_i.resp == AXI_RESP_SLVERR) || (b_i.resp == AXI_RESP_DECERR);
+    wr_err_o  = (b_i.resp == AXI_RESP_SLVERR) || (b_i.resp == AXI_RESP_DECERR);
+    wr_exok_o = (b_i.resp == AXI_RESP_EXOKAY);
   end
 
   assign exp_wr_any = (wr_exp_o != '0);
@@ -492,8 +511,13 @@ module ib_axi_dmaster
     r_valid_i |-> (32'(r_i.id) < Mshrs) || (r_i.id == DcUcReadId));
   a_b_known_id :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    b_valid_i |-> (b_i.id == DcWbId) || (b_i.id == DcUcWriteId)
+    b_valid_i |-> (b_i.id == DcWbId) || (b_i.id == DcUcWriteId) || (b_i.id == DcUcReadId)
                   || ((WbN > 1) && (b_i.id == DcWb1Id)));
+  // Only the uncached path makes exclusive transfers.
+  a_lock_uc_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ((rq_valid_i[NRd-2:0] & rq_lock_i[NRd-2:0]) == '0) &&
+    ((wq_valid_i[NWr-2:0] & wq_lock_i[NWr-2:0]) == '0));
   // The requester's last beat is the transaction's last (AWLEN + 1 beats).
   a_w_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -30,6 +30,7 @@ module ib_dcache
     input logic rst_ni,
     // Cache control
     input ib_cache_ctl_t cache_ctl_i,
+    input ib_pma_t pma_i,  // memory attribute regions (non-cacheable AXI memory)
     output logic dc_busy_o,
     output logic core_idle_o,  // no core request or answer outstanding
     output logic wr_idle_o,  // no posted store awaits its B (registered)
@@ -383,6 +384,7 @@ module ib_dcache
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .dc_en_i         (cache_ctl_i.dc_en),
+      .pma_i           (pma_i),
       .rd_valid_i      (rd_valid_i),
       .rd_req_i        (rd_req_i),
       .rd_gnt_o        (rd_gnt_o),

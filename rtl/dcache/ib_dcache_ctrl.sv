@@ -29,6 +29,7 @@ module ib_dcache_ctrl
     input logic clk_i,
     input logic rst_ni,
     input logic dc_en_i,
+    input ib_pma_t pma_i,  // memory attribute regions: non-cacheable AXI memory
     // Read port (loads, LR)
     input logic rd_valid_i,
     input tcm_req_t rd_req_i,
@@ -255,7 +256,9 @@ module ib_dcache_ctrl
   // A read of AXI memory with the cache disabled is replayed once its uop is the oldest (it then
   // goes to the bus uncached), or once no live uop waits for it (it is then answered at once).
   assign ld_replay = !eng_busy_i && !l1_writes && ld_pend_q && ld_wait_q && ld_ok
-                  && (dc_en_i || rd_oldest_i || !rd_live_i);
+                  && ((dc_en_i && !ib_pma_hit(
+      pma_i, ld_addr_q
+  )) || rd_oldest_i || !rd_live_i);
   assign sq_replay = !eng_busy_i && !l1_writes && !ld_replay && sq_pend_q && sq_wait_q && sq_ok;
   assign sr_replay = !eng_busy_i && !l1_writes && !ld_replay && !sq_replay && sr_pend_q
                   && !(l1_valid_q && l1_kind_q == LK_STORE) && sr_ok;
@@ -430,13 +433,25 @@ module ib_dcache_ctrl
 
   assign l1_row = l1_addr_q[4:3];
 
+  // Cacheability of the lookup in L1: the cache enable and, for reads, stores, AMOs and SCs,
+  // the memory attribute regions, matched on the registered L1 address (registers only, beside
+  // the tag compare). Cache-block operations, walks and copies act on the lines whatever the
+  // regions say.
+  logic l1_pma_kind;
+  logic l1_dc_en;
+
+  assign l1_pma_kind = (l1_kind_q == LK_READ) || (l1_kind_q == LK_STORE)
+                    || ((l1_kind_q == LK_SEQ) && ((l1_seq_q.op == DCS_AMO)
+                                                  || (l1_seq_q.op == DCS_SC)));
+  assign l1_dc_en = dc_en_i && !(l1_pma_kind && ib_pma_hit(pma_i, l1_addr_q));
+
   ib_dcache_lookup #(
       .Cfg      (Cfg),
       .mem_rsp_t(mem_rsp_t)
   ) u_lookup (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .dc_en_i        (dc_en_i),
+      .dc_en_i        (l1_dc_en),
       .rd_deny_i      (rd_deny_i),
       .rd_live_i      (rd_live_i),
       .rd_oldest_i    (rd_oldest_i),

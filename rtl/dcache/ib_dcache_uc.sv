@@ -1,15 +1,18 @@
-// ib_dcache_uc: uncached and device path of the D-cache (one single transfer at a time).
-// Function: reads of AXI memory while the cache is disabled (4 bytes at the word address),
-//   drained stores to AXI memory while the cache is disabled (posted: taken at once, the B
-//   response only reported), and AXI device accesses from the device bridge (non-posted:
-//   answered after R or B). Size and address from the byte enables; data on the lanes of the
-//   address. Normal non-cacheable memory type for AXI memory, device non-bufferable for the
-//   device region. The path stays busy until the response, so a later access (a device access
-//   in particular) is ordered behind an earlier uncached store.
-// Latency: AR or AW/W requested the cycle after the request; done in the cycle after R or B.
+// ib_dcache_uc: uncached, device and exclusive path of the D-cache (one transfer at a time).
+// Function: reads of non-cacheable AXI memory (4 bytes at the word address; exclusive for an
+//   LR), drained stores to it (posted: taken at once, the B response only reported), AXI device
+//   accesses from the device bridge (non-posted: answered after R or B), and the exclusive SC
+//   (one exclusive write) and AMO (exclusive read, AMO ALU, exclusive write, repeated while the
+//   write answers OKAY, up to retry_limit_i retries) of the sequenced port. Size and address
+//   from the byte enables; data on the lanes of the address. Normal non-cacheable memory type
+//   for AXI memory, device non-bufferable for the device region; exclusive transfers with
+//   AxLOCK set. The path stays busy until the response, so a later access (a device access in
+//   particular) is ordered behind an earlier uncached store.
+// Latency: AR or AW/W requested the cycle after the request; done in the cycle after R or B; an
+//   AMO attempt is AR, R, one ALU cycle, AW/W, B.
 // Handshakes: rd_i/wr_i only while idle_o and dev_valid_i is low (the caller checks);
-//   dev_valid_i/dev_ready_o valid/ready; dev_rsp_valid_o one cycle; AXI requests
-//   *_valid_o/*_gnt_i (taken into the master's registers).
+//   dev_valid_i/dev_ready_o and ex_valid_i/ex_gnt_o valid/ready (device first); dev_rsp_valid_o
+//   and ex_done_o one cycle; AXI requests *_valid_o/*_gnt_i (taken into the master's registers).
 module ib_dcache_uc
   import ib_pkg::*;
   import ib_dcache_pkg::*;
@@ -20,55 +23,78 @@ module ib_dcache_uc
     localparam int unsigned AxiDw     = Cfg.AxiDataWidth,
     localparam int unsigned AxiSw     = AxiDw / 8
 ) (
-    input  logic                 clk_i,
-    input  logic                 rst_ni,
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
     // Uncached read and store from the lookup stage
-    input  logic                 rd_i,
-    input  logic     [     31:0] rd_addr_i,
-    input  logic                 rd_user_i,
-    input  logic                 wr_i,
-    input  logic     [     31:0] wr_addr_i,        // 64-bit word address
-    input  logic     [      7:0] wr_be_i,          // lanes within one 32-bit half
-    input  logic     [     63:0] wr_data_i,
-    input  logic                 wr_user_i,
-    output logic                 idle_o,
-    output logic                 wr_owed_o,        // a posted store waits for its B
-    output logic                 rd_done_o,        // answer of rd_i
-    output logic     [     31:0] rd_data_o,
-    output logic                 rd_err_o,
+    input  logic                   rd_i,
+    input  logic       [     31:0] rd_addr_i,
+    input  logic                   rd_user_i,
+    input  logic                   rd_excl_i,        // with rd_i: an LR (exclusive read)
+    input  logic                   wr_i,
+    input  logic       [     31:0] wr_addr_i,        // 64-bit word address
+    input  logic       [      7:0] wr_be_i,          // lanes within one 32-bit half
+    input  logic       [     63:0] wr_data_i,
+    input  logic                   wr_user_i,
+    output logic                   idle_o,
+    output logic                   wr_owed_o,        // a posted store waits for its B
+    output logic                   rd_done_o,        // answer of rd_i
+    output logic       [     31:0] rd_data_o,
+    output logic                   rd_err_o,
     // AXI device accesses from the device bridge
-    input  logic                 dev_valid_i,
-    input  dev_req_t             dev_req_i,
-    output logic                 dev_ready_o,
-    output logic                 dev_rsp_valid_o,
-    output dev_rsp_t             dev_rsp_o,
+    input  logic                   dev_valid_i,
+    input  dev_req_t               dev_req_i,
+    output logic                   dev_ready_o,
+    output logic                   dev_rsp_valid_o,
+    output dev_rsp_t               dev_rsp_o,
+    // Exclusive SC and AMO of the sequenced port (payload held until ex_gnt_o)
+    input  logic                   ex_valid_i,
+    input  logic                   ex_amo_i,         // AMO (else SC)
+    input  ib_amo_op_e             ex_amo_op_i,
+    input  logic       [     31:0] ex_addr_i,        // word address
+    input  logic       [     31:0] ex_data_i,        // AMO operand, SC data
+    input  logic                   ex_user_i,
+    input  logic       [      7:0] retry_limit_i,    // AMO retries after a failed write (at start)
+    output logic                   ex_gnt_o,
+    output logic                   ex_done_o,        // answer (one cycle)
+    output logic       [     31:0] ex_rdata_o,       // AMO: old word of the successful attempt
+    output logic                   ex_err_o,         // access fault
+    output logic                   ex_sc_fail_o,     // SC answered OKAY: nothing written
     // AXI read
-    output logic                 ar_valid_o,
-    output logic     [     31:0] ar_addr_o,
-    output logic     [      2:0] ar_size_o,
-    output logic     [      3:0] ar_cache_o,
-    output logic                 ar_user_o,
-    input  logic                 ar_gnt_i,
-    input  logic                 r_valid_i,
-    input  logic     [AxiDw-1:0] r_data_i,
-    input  logic                 r_err_i,
+    output logic                   ar_valid_o,
+    output logic       [     31:0] ar_addr_o,
+    output logic       [      2:0] ar_size_o,
+    output logic       [      3:0] ar_cache_o,
+    output logic                   ar_user_o,
+    output logic                   ar_lock_o,
+    input  logic                   ar_gnt_i,
+    input  logic                   r_valid_i,
+    input  logic       [AxiDw-1:0] r_data_i,
+    input  logic                   r_err_i,
+    input  logic                   r_exok_i,         // RRESP EXOKAY
     // AXI write
-    output logic                 aw_valid_o,
-    output logic     [     31:0] aw_addr_o,
-    output logic     [      2:0] aw_size_o,
-    output logic     [      3:0] aw_cache_o,
-    output logic                 aw_user_o,
-    input  logic                 aw_gnt_i,
-    output logic                 w_valid_o,
-    output logic     [AxiDw-1:0] w_data_o,
-    output logic     [AxiSw-1:0] w_strb_o,
-    input  logic                 w_gnt_i,
-    input  logic                 b_valid_i,
-    input  logic                 b_err_i,
-    // Error reports (one cycle): bus error of a read, a device access or a posted store
-    output logic                 err_o,
-    output logic                 err_posted_o,
-    output logic     [     31:0] err_addr_o
+    output logic                   aw_valid_o,
+    output logic       [     31:0] aw_addr_o,
+    output logic       [      2:0] aw_size_o,
+    output logic       [      3:0] aw_cache_o,
+    output logic                   aw_user_o,
+    output logic                   aw_lock_o,        // exclusive write (on the read ID)
+    input  logic                   aw_gnt_i,
+    output logic                   w_valid_o,
+    output logic       [AxiDw-1:0] w_data_o,
+    output logic       [AxiSw-1:0] w_strb_o,
+    input  logic                   w_gnt_i,
+    input  logic                   b_valid_i,
+    input  logic                   b_err_i,
+    input  logic                   b_exok_i,         // BRESP EXOKAY
+    // Error reports (one cycle): bus error of a read, a device access or a posted store; an
+    // exclusive access ended without EXOKAY (xerr_o, syndrome: 1 retries exhausted, 2 an
+    // exclusive read answered OKAY); an exclusive write answered OKAY (excl_fail_o)
+    output logic                   err_o,
+    output logic                   err_posted_o,
+    output logic       [     31:0] err_addr_o,
+    output logic                   xerr_o,
+    output logic       [      1:0] xerr_synd_o,
+    output logic                   excl_fail_o
 );
 
   typedef enum logic [2:0] {
@@ -76,37 +102,58 @@ module ib_dcache_uc
     UC_AR,    // AR requested
     UC_R,     // waiting for R
     UC_AW,    // AW and W requested (either may be taken first)
-    UC_B      // waiting for B
+    UC_B,     // waiting for B
+    UC_ALU    // AMO: new word from the old one
   } uc_state_e;
 
-  uc_state_e        state_q;
-  uc_state_e        state_d;
-  logic             dev_q;  // the transfer is a device access
-  logic             posted_q;  // a posted store: no answer
-  logic             aw_done_q;
-  logic             w_done_q;
-  logic      [31:0] addr_q;
-  logic      [ 2:0] size_q;
-  logic      [ 3:0] be_q;
-  logic      [31:0] data_q;
-  logic             user_q;
-  logic             dev_take;
-  logic             start;
-  logic             start_wr;
-  logic      [31:0] st_addr;
-  logic      [ 3:0] st_be;
-  logic      [31:0] st_data;
-  logic             st_user;
-  logic      [31:0] r_word;
+  localparam logic [1:0] XSyndRetry = 2'd1;  // the AMO's attempts were all answered OKAY
+  localparam logic [1:0] XSyndNoMon = 2'd2;  // an exclusive read was answered OKAY
+
+  uc_state_e         state_q;
+  uc_state_e         state_d;
+  logic              dev_q;  // the transfer is a device access
+  logic              posted_q;  // a posted store: no answer
+  logic              aw_done_q;
+  logic              w_done_q;
+  logic       [31:0] addr_q;
+  logic       [ 2:0] size_q;
+  logic       [ 3:0] be_q;
+  logic       [31:0] data_q;
+  logic              user_q;
+  logic              excl_q;  // the transfer is exclusive (LR read, SC, AMO)
+  logic              xseq_q;  // an SC or AMO of the sequenced port (answered by ex_done_o)
+  logic              xamo_q;  // ... an AMO
+  ib_amo_op_e        amo_op_q;
+  logic       [31:0] operand_q;  // AMO operand
+  logic       [31:0] old_q;  // AMO: old word of the current attempt
+  logic       [ 7:0] tries_q;  // AMO: failed attempts so far
+  logic       [ 7:0] limit_q;  // AMO: retry limit sampled at its start
+  logic              dev_take;
+  logic              ex_take;
+  logic              start;
+  logic              start_wr;
+  logic       [31:0] st_addr;
+  logic       [ 3:0] st_be;
+  logic       [31:0] st_data;
+  logic              st_user;
+  logic       [31:0] r_word;
 
   assign dev_ready_o = (state_q == UC_IDLE);
   assign dev_take    = dev_valid_i && dev_ready_o;
-  assign start       = dev_take || rd_i || wr_i;
-  assign start_wr    = (dev_take && dev_req_i.we) || (!dev_take && wr_i);
+  assign ex_gnt_o    = (state_q == UC_IDLE) && !dev_valid_i && !rd_i && !wr_i;
+  assign ex_take     = ex_valid_i && ex_gnt_o;
+  assign start       = dev_take || rd_i || wr_i || ex_take;
+  assign start_wr    = (dev_take && dev_req_i.we) || (!dev_take && wr_i) || (ex_take && !ex_amo_i);
 
-  // Request of this cycle: a device access, an uncached read or a drained store.
+  // Request of this cycle: a device access, an uncached read, a drained store or an exclusive
+  // SC or AMO (word accesses).
   always_comb begin
-    if (dev_take) begin
+    if (ex_take) begin
+      st_addr = {ex_addr_i[31:2], 2'b00};
+      st_be   = 4'hf;
+      st_data = ex_data_i;
+      st_user = ex_user_i;
+    end else if (dev_take) begin
       st_addr = dev_req_i.addr;
       st_be   = dev_req_i.be;
       st_data = dev_req_i.wdata;
@@ -124,18 +171,35 @@ module ib_dcache_uc
     end
   end
 
+  // Outcomes of an exclusive transfer in this cycle. An AMO whose exclusive write was answered
+  // OKAY tries again (a new exclusive read) while it has retries left.
+  logic b_end;  // a write ends with B, or with a timeout while its W beat is still owed
+  logic r_end;  // a read ends with R or its timeout
+  logic x_rd_fail;  // an exclusive read answered OKAY (no monitor at the slave)
+  logic x_wr_fail;  // an exclusive write answered OKAY (nothing written)
+  logic amo_retry;  // the AMO makes another attempt
+  logic amo_go;  // the AMO's exclusive read succeeded: compute and write
+
+  assign b_end     = ((state_q == UC_B) || (state_q == UC_AW)) && b_valid_i;
+  assign r_end     = (state_q == UC_R) && r_valid_i;
+  assign x_rd_fail = r_end && excl_q && !r_err_i && !r_exok_i;
+  assign x_wr_fail = b_end && excl_q && !b_err_i && !b_exok_i;
+  assign amo_retry = x_wr_fail && xamo_q && (tries_q < limit_q);
+  assign amo_go    = r_end && xamo_q && !r_err_i && r_exok_i;
+
   always_comb begin
     state_d = state_q;
     unique case (state_q)
       UC_IDLE: if (start) state_d = start_wr ? UC_AW : UC_AR;
       UC_AR:   if (ar_gnt_i) state_d = UC_R;
-      UC_R:    if (r_valid_i) state_d = UC_IDLE;
+      UC_R:    if (r_valid_i) state_d = amo_go ? UC_ALU : UC_IDLE;
+      UC_ALU:  state_d = UC_AW;
       // A timeout completes the write even while its W beat is still owed (the master sends it).
       UC_AW: begin
-        if (b_valid_i) state_d = UC_IDLE;
+        if (b_valid_i) state_d = amo_retry ? UC_AR : UC_IDLE;
         else if ((aw_done_q || aw_gnt_i) && (w_done_q || w_gnt_i)) state_d = UC_B;
       end
-      UC_B:    if (b_valid_i) state_d = UC_IDLE;
+      UC_B:    if (b_valid_i) state_d = amo_retry ? UC_AR : UC_IDLE;
       default: state_d = UC_IDLE;
     endcase
   end
@@ -154,6 +218,9 @@ module ib_dcache_uc
         posted_q  <= !dev_take && wr_i;
         aw_done_q <= 1'b0;
         w_done_q  <= 1'b0;
+      end else if (state_q == UC_ALU) begin
+        aw_done_q <= 1'b0;
+        w_done_q  <= 1'b0;
       end else begin
         if (aw_gnt_i) aw_done_q <= 1'b1;
         if (w_gnt_i) w_done_q <= 1'b1;
@@ -161,8 +228,48 @@ module ib_dcache_uc
     end
   end
 
+  // Exclusive state: kind, AMO operation and operand, attempts (control reset, datapath enabled).
+  logic [31:0] amo_new;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      excl_q  <= 1'b0;
+      xseq_q  <= 1'b0;
+      xamo_q  <= 1'b0;
+      tries_q <= '0;
+    end else if (state_q == UC_IDLE && start) begin
+      excl_q  <= ex_take || (!dev_take && rd_i && rd_excl_i);
+      xseq_q  <= ex_take;
+      xamo_q  <= ex_take && ex_amo_i;
+      tries_q <= '0;
+    end else if (amo_retry) begin
+      tries_q <= tries_q + 8'd1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ex_take) begin
+      amo_op_q  <= ex_amo_op_i;
+      operand_q <= ex_data_i;
+      limit_q   <= retry_limit_i;
+    end
+    if (amo_go) begin
+      old_q <= r_word;
+    end
+  end
+
+  ib_amo_alu u_amo_alu (
+      .op_i    (amo_op_q),
+      .old_i   (old_q),
+      .src_i   (operand_q),
+      .result_o(amo_new)
+  );
+
   // Size and lowest byte from the byte enables (naturally aligned accesses).
   always_ff @(posedge clk_i) begin
+    if (state_q == UC_ALU) begin
+      data_q <= amo_new;
+    end
     if (state_q == UC_IDLE && start) begin
       user_q <= st_user;
       be_q   <= st_be;
@@ -206,11 +313,13 @@ module ib_dcache_uc
   assign ar_size_o  = size_q;
   assign ar_cache_o = dev_q ? AxCacheDevice : AxCacheNormalNc;
   assign ar_user_o  = user_q;
+  assign ar_lock_o  = excl_q;
   assign aw_valid_o = (state_q == UC_AW) && !aw_done_q;
   assign aw_addr_o  = addr_q;
   assign aw_size_o  = size_q;
   assign aw_cache_o = dev_q ? AxCacheDevice : AxCacheNormalNc;
   assign aw_user_o  = user_q;
+  assign aw_lock_o  = excl_q;
   assign w_valid_o  = (state_q == UC_AW) && !w_done_q;
 
   if (AxiDw == 64) begin : g_lanes64
@@ -223,15 +332,22 @@ module ib_dcache_uc
     assign r_word   = r_data_i[31:0];
   end
 
-  // Answers. A write ends with B, or with a timeout while its W beat is still owed.
-  logic b_end;
-  assign b_end           = (state_q == UC_B) || (state_q == UC_AW);
+  // Answers. An exclusive read answered OKAY is an error (the slave cannot pair it with a write).
   assign idle_o          = (state_q == UC_IDLE);
   assign wr_owed_o       = posted_q && (state_q != UC_IDLE);
-  assign rd_done_o       = (state_q == UC_R) && r_valid_i && !dev_q;
+  assign rd_done_o       = r_end && !dev_q && !xseq_q;
   assign rd_data_o       = r_word;
-  assign rd_err_o        = r_err_i;
-  assign dev_rsp_valid_o = dev_q && (((state_q == UC_R) && r_valid_i) || (b_end && b_valid_i));
+  assign rd_err_o        = r_err_i || (excl_q && !r_exok_i);
+  assign dev_rsp_valid_o = dev_q && (r_end || b_end);
+
+  // SC and AMO: done at the exclusive read's failure, or at the last B.
+  assign ex_done_o       = xseq_q && ((r_end && !amo_go) || (b_end && !amo_retry));
+  assign ex_rdata_o      = old_q;
+  assign ex_err_o        = r_end ? 1'b1 : (b_err_i || (xamo_q && !b_exok_i));
+  assign ex_sc_fail_o    = !xamo_q && !r_end && !b_err_i && !b_exok_i;
+  assign excl_fail_o     = x_wr_fail;
+  assign xerr_o          = x_rd_fail || (x_wr_fail && xamo_q && !amo_retry);
+  assign xerr_synd_o     = x_rd_fail ? XSyndNoMon : XSyndRetry;
 
   always_comb begin
     dev_rsp_o       = '0;
@@ -239,9 +355,9 @@ module ib_dcache_uc
     dev_rsp_o.err   = (state_q == UC_R) ? r_err_i : b_err_i;
   end
 
-  assign err_o = ((state_q == UC_R) && r_valid_i && r_err_i) || (b_end && b_valid_i && b_err_i);
-  assign err_posted_o = b_end && posted_q;
-  assign err_addr_o = addr_q;
+  assign err_o        = (r_end && r_err_i) || (b_end && b_err_i);
+  assign err_posted_o = posted_q;
+  assign err_addr_o   = addr_q;
 
   // Lanes come from the byte enables: the low address bits of the requests are not needed.
   logic unused_addr;
@@ -256,6 +372,19 @@ module ib_dcache_uc
   a_start_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (rd_i || wr_i) |-> idle_o && !dev_valid_i && !(rd_i && wr_i));
+  // An exclusive transfer is a word; its write follows its read on one ID (the master's).
+  a_excl_word :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (ar_valid_o || aw_valid_o) && excl_q |-> (size_q == 3'd2) && !dev_q && !posted_q);
+  a_ex_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ex_valid_i && !ex_gnt_o |=> ex_valid_i && $stable(
+      {ex_amo_i, ex_amo_op_i, ex_addr_i, ex_data_i, ex_user_i}
+  ));
+  // An AMO makes at most retry_limit_i + 1 attempts.
+  a_tries_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    xamo_q && (state_q != UC_IDLE) |-> tries_q <= limit_q);
   a_r_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) r_valid_i |-> state_q == UC_R);
   a_b_expected :

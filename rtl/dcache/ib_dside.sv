@@ -6,8 +6,11 @@
 //   uncached path; writes: the write-back lines, then the uncached path), routes R and B back
 //   by requester, loads a dirty line into the lowest idle write-back line, and forms the data
 //   master's error events (one port per requester; the write-back lines share one).
-// Latency: as ib_dcache, the buffers and ib_axi_dmaster; the only register of its own holds a
-//   second write-back event of a cycle for the next cycle.
+//   Non-cacheable AXI memory (cache disabled, or a memory attribute region): SCs and AMOs of the
+//   sequenced port go to the uncached path as exclusive accesses instead of the cache, and an
+//   uncached read of an LR is exclusive (a queue of the granted reads' LR flags, in answer order).
+// Latency: as ib_dcache, the buffers and ib_axi_dmaster; its own registers hold a second
+//   write-back event of a cycle for the next cycle and the LR flags of the reads in flight.
 // Handshakes: LSU ports valid/gnt (read answers in order), device port valid/ready with a
 //   one-cycle answer, AXI4 valid/ready.
 `include "ib_axi_typedef.svh"
@@ -36,6 +39,9 @@ module ib_dside
     input  logic                 rst_ni,
     // Cache control
     input  ib_cache_ctl_t        cache_ctl_i,
+    input  ib_pma_t              pma_i,            // memory attribute regions (non-cacheable)
+    input  logic          [ 7:0] excl_retry_i,     // retries of an exclusive AMO
+    output logic                 excl_fail_o,      // an exclusive write was answered OKAY
     output logic                 dc_busy_o,
     output logic                 core_idle_o,      // no core request or answer outstanding
     output logic                 wr_idle_o,        // no posted store awaits its B (registered)
@@ -106,6 +112,7 @@ module ib_dside
   localparam logic [2:0] FullSize = 3'($clog2(AxiSw));
   localparam int unsigned NRd = Mshrs + 1;
   localparam int unsigned NWr = WbN + 1;
+  localparam int unsigned DcsRspW = $bits(dcs_rsp_t);
 
   // ---------------------------------------------------------------------------------------------
   // Requesters of the data master
@@ -225,6 +232,32 @@ module ib_dside
   logic                                 uc_rd_done;
   logic [       31:0]                   uc_rd_data;
   logic                                 uc_rd_err;
+  logic                                 uc_rd_excl;
+  logic                                 uc_ar_lock;
+  logic                                 uc_aw_lock;
+  logic                                 uc_xerr;
+  logic [        1:0]                   uc_xerr_synd;
+  logic                                 rd_exok;
+  logic                                 wr_exok;
+  logic [    NRd-1:0]                   rq_lock;
+  logic [    NWr-1:0]                   wq_lock;
+  // Exclusive SC and AMO of the sequenced port, LR flags of the reads in flight
+  logic                                 dcs_nc;
+  logic                                 dcs_nc_addr;
+  logic                                 ex_valid;
+  logic                                 ex_gnt;
+  logic                                 ex_done;
+  logic                                 c_dcs_gnt;
+  logic                                 c_dcs_done;
+  logic [DcsRspW-1:0]                   c_dcs_rsp;  // dcs_rsp_t of the cache
+  logic [       31:0]                   ex_rdata;
+  logic                                 ex_err;
+  logic                                 ex_sc_fail;
+  logic                                 lr_head;
+  logic                                 lr_valid;
+  logic                                 lr_push_ready;
+  logic [        2:0]                   lr_count;
+  logic                                 unused_lr_count;
 
   // ---------------------------------------------------------------------------------------------
   // D-cache: lookup stages, engine, arrays
@@ -251,15 +284,16 @@ module ib_dside
       .st_valid_i     (st_valid_i),
       .st_req_i       (st_req_i),
       .st_gnt_o       (st_gnt_o),
-      .dcs_valid_i    (dcs_valid_i),
+      .dcs_valid_i    (dcs_valid_i && !dcs_nc),
       .dcs_req_i      (dcs_req_i),
-      .dcs_gnt_o      (dcs_gnt_o),
-      .dcs_done_o     (dcs_done_o),
-      .dcs_rsp_o      (dcs_rsp_o),
+      .dcs_gnt_o      (c_dcs_gnt),
+      .dcs_done_o     (c_dcs_done),
+      .dcs_rsp_o      (c_dcs_rsp),
       .evict_valid_o  (evict_valid_o),
       .evict_addr_o   (evict_addr_o),
       .evict_set_o    (evict_set_o),
-      .dev_valid_i    (dev_valid_i),
+      .dev_valid_i    (dev_valid_i || ex_valid),
+      .pma_i          (pma_i),
       .err_valid_o    (err_valid_o),
       .err_o          (err_o),
       .perf_miss_o    (perf_miss_o),
@@ -319,6 +353,50 @@ module ib_dside
       .uc_rd_data_i   (uc_rd_data),
       .uc_rd_err_i    (uc_rd_err)
   );
+
+  // ---------------------------------------------------------------------------------------------
+  // Routing of the sequenced port: an SC or AMO to non-cacheable AXI memory is an exclusive
+  // access of the uncached path, taken once the cache holds no store (wr_idle_o: the last drained
+  // store was written, or its uncached write answered); the rest go to the cache. The request
+  // is held by the LSU until its grant, so the decision is stable.
+  // ---------------------------------------------------------------------------------------------
+  dcs_rsp_t ex_rsp;
+
+  always_comb begin
+    ex_rsp         = '0;
+    ex_rsp.rdata   = ex_rdata;
+    ex_rsp.err     = ex_err;
+    ex_rsp.sc_fail = ex_sc_fail;
+  end
+
+  assign dcs_nc_addr = !cache_ctl_i.dc_en || ib_pma_hit(pma_i, dcs_req_i.addr);
+  assign dcs_nc      = ((dcs_req_i.op == DCS_AMO) || (dcs_req_i.op == DCS_SC)) && dcs_nc_addr;
+  assign ex_valid    = dcs_valid_i && dcs_nc && wr_idle_o;
+  assign dcs_gnt_o   = dcs_nc ? (ex_gnt && wr_idle_o) : c_dcs_gnt;
+  assign dcs_done_o  = c_dcs_done || ex_done;
+  assign dcs_rsp_o   = ex_done ? ex_rsp : dcs_rsp_t'(c_dcs_rsp);
+
+  // LR flags of the granted reads, in order: every granted read is answered once, in order, and
+  // the uncached path reads only for the read answered next, which is the oldest one here.
+  ib_fifo #(
+      .Depth      (4),
+      .T          (logic),
+      .FallThrough(1'b0)
+  ) u_lr_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(rd_valid_i && rd_gnt_o),
+      .push_ready_o(lr_push_ready),
+      .push_data_i (rd_req_i.lock),
+      .pop_valid_o (lr_valid),
+      .pop_ready_i (rd_rsp_valid_o),
+      .pop_data_o  (lr_head),
+      .count_o     (lr_count)
+  );
+
+  assign uc_rd_excl      = lr_valid && lr_head;
+  assign unused_lr_count = ^lr_count;
 
   // ---------------------------------------------------------------------------------------------
   // MSHRs, write-back buffer, uncached and device path
@@ -442,6 +520,7 @@ module ib_dside
       .rd_i           (uc_rd),
       .rd_addr_i      (uc_addr),
       .rd_user_i      (uc_user),
+      .rd_excl_i      (uc_rd_excl),
       .wr_i           (uc_wr),
       .wr_addr_i      (uc_addr),
       .wr_be_i        (uc_be),
@@ -457,20 +536,35 @@ module ib_dside
       .dev_ready_o    (dev_ready_o),
       .dev_rsp_valid_o(dev_rsp_valid_o),
       .dev_rsp_o      (dev_rsp_o),
+      .ex_valid_i     (ex_valid),
+      .ex_amo_i       (dcs_req_i.op == DCS_AMO),
+      .ex_amo_op_i    (dcs_req_i.amo_op),
+      .ex_addr_i      (dcs_req_i.addr),
+      .ex_data_i      (dcs_req_i.wdata),
+      .ex_user_i      (dcs_req_i.user),
+      .retry_limit_i  (excl_retry_i),
+      .ex_gnt_o       (ex_gnt),
+      .ex_done_o      (ex_done),
+      .ex_rdata_o     (ex_rdata),
+      .ex_err_o       (ex_err),
+      .ex_sc_fail_o   (ex_sc_fail),
       .ar_valid_o     (uc_ar_valid),
       .ar_addr_o      (uc_ar_addr),
       .ar_size_o      (uc_ar_size),
       .ar_cache_o     (uc_ar_cache),
       .ar_user_o      (uc_ar_user),
+      .ar_lock_o      (uc_ar_lock),
       .ar_gnt_i       (rq_gnt[Mshrs]),
       .r_valid_i      (rd_valid[Mshrs] || rd_exp[Mshrs]),
       .r_data_i       (rd_data),
       .r_err_i        (rd_err || rd_exp[Mshrs]),
+      .r_exok_i       (rd_exok && !rd_exp[Mshrs]),
       .aw_valid_o     (uc_aw_valid),
       .aw_addr_o      (uc_aw_addr),
       .aw_size_o      (uc_aw_size),
       .aw_cache_o     (uc_aw_cache),
       .aw_user_o      (uc_aw_user),
+      .aw_lock_o      (uc_aw_lock),
       .aw_gnt_i       (wq_gnt[WbN]),
       .w_valid_o      (uc_w_valid),
       .w_data_o       (uc_w_data),
@@ -478,9 +572,13 @@ module ib_dside
       .w_gnt_i        (wd_gnt[WbN]),
       .b_valid_i      (wr_valid[WbN] || wr_exp[WbN]),
       .b_err_i        (wr_err || wr_exp[WbN]),
+      .b_exok_i       (wr_exok && !wr_exp[WbN]),
       .err_o          (uc_err),
       .err_posted_o   (uc_err_posted),
-      .err_addr_o     (uc_err_addr)
+      .err_addr_o     (uc_err_addr),
+      .xerr_o         (uc_xerr),
+      .xerr_synd_o    (uc_xerr_synd),
+      .excl_fail_o    (excl_fail_o)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -496,6 +594,7 @@ module ib_dside
     assign rq_burst[i] = AXI_BURST_WRAP;
     assign rq_cache[i] = AxCacheWriteBack;
     assign rq_user[i]  = ms_ar_user[i];
+    assign rq_lock[i]  = 1'b0;
   end
 
 
@@ -506,6 +605,7 @@ module ib_dside
   assign rq_burst[Mshrs] = AXI_BURST_INCR;
   assign rq_cache[Mshrs] = uc_ar_cache;
   assign rq_user[Mshrs]  = uc_ar_user;
+  assign rq_lock[Mshrs]  = uc_ar_lock;
 
   // Write requesters 0 .. WbN-1: the write-back lines (full-strobe INCR burst); WbN: the
   // uncached path.
@@ -516,6 +616,7 @@ module ib_dside
     assign wq_size[i]  = FullSize;
     assign wq_cache[i] = AxCacheWriteBack;
     assign wq_user[i]  = 1'b0;
+    assign wq_lock[i]  = 1'b0;
     assign wd_valid[i] = wb_w_valid[i];
     assign wd_data[i]  = wb_w_data[i];
     assign wd_strb[i]  = {AxiSw{1'b1}};
@@ -528,6 +629,7 @@ module ib_dside
   assign wq_size[WbN]  = uc_aw_size;
   assign wq_cache[WbN] = uc_aw_cache;
   assign wq_user[WbN]  = uc_aw_user;
+  assign wq_lock[WbN]  = uc_aw_lock;
   assign wd_valid[WbN] = uc_w_valid;
   assign wd_data[WbN]  = uc_w_data;
   assign wd_strb[WbN]  = uc_w_strb;
@@ -565,10 +667,12 @@ module ib_dside
       .rq_burst_i     (rq_burst),
       .rq_cache_i     (rq_cache),
       .rq_user_i      (rq_user),
+      .rq_lock_i      (rq_lock),
       .rq_gnt_o       (rq_gnt),
       .rd_valid_o     (rd_valid),
       .rd_data_o      (rd_data),
       .rd_err_o       (rd_err),
+      .rd_exok_o      (rd_exok),
       .rd_last_o      (rd_last),
       .rd_exp_o       (rd_exp),
       .wq_valid_i     (wq_valid),
@@ -577,6 +681,7 @@ module ib_dside
       .wq_size_i      (wq_size),
       .wq_cache_i     (wq_cache),
       .wq_user_i      (wq_user),
+      .wq_lock_i      (wq_lock),
       .wq_gnt_o       (wq_gnt),
       .wd_valid_i     (wd_valid),
       .wd_data_i      (wd_data),
@@ -585,6 +690,7 @@ module ib_dside
       .wd_gnt_o       (wd_gnt),
       .wr_valid_o     (wr_valid),
       .wr_err_o       (wr_err),
+      .wr_exok_o      (wr_exok),
       .wr_exp_o       (wr_exp),
       .timeout_limit_i(timeout_limit_i),
       .timeout_force_i(timeout_force_i),
@@ -661,11 +767,14 @@ module ib_dside
       axi_ev_d[i].addr      = {ms_line[i], 5'b00000};
       axi_ev_d[i].requester = ms_has_store[i] ? EREQ_DRAIN : EREQ_CORE_A;
     end
-    axi_ev[Mshrs]             = uc_err;
+    // The uncached path: a bus error or timeout, or an exclusive access that ended without
+    // EXOKAY (never in the same cycle: the latter needs an OKAY response).
+    axi_ev[Mshrs]             = uc_err || uc_xerr;
     axi_ev_d[Mshrs].kind      = (rd_exp[Mshrs] || wr_exp[WbN]) ? EKIND_TIMEOUT : EKIND_BUS;
     axi_ev_d[Mshrs].cls       = uc_err_posted ? ECLS_FATAL : ECLS_UNCORRECTED;
     axi_ev_d[Mshrs].addr      = uc_err_addr;
     axi_ev_d[Mshrs].requester = uc_err_posted ? EREQ_DRAIN : EREQ_CORE_A;
+    axi_ev_d[Mshrs].syndrome  = uc_xerr ? IbSyndW'(uc_xerr_synd) : '0;
     axi_ev[Mshrs+1]           = wb_ev_valid;
     axi_ev_d[Mshrs+1]         = wb_ev;
   end
@@ -704,6 +813,17 @@ module ib_dside
   // A held write-back event is never overwritten and never meets a new one.
   a_wb_hold_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wb_hold_q |-> wb_b_err == '0);
+  // The LR flag queue never overflows (the cache holds at most three reads) and answers only
+  // granted reads.
+  a_lr_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_i && rd_gnt_o |-> lr_push_ready);
+  a_lr_answer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_rsp_valid_o |-> lr_valid);
+  a_uc_xerr_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(uc_err && uc_xerr));
+  // An exclusive SC or AMO and the cache's sequenced operation never answer together.
+  a_dcs_done_one :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(c_dcs_done && ex_done));
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -53,6 +53,7 @@ module ib_icache
     input  ib_pmp_entry_t [  PmpW-1:0] pmp_entry_i,       // decoded PMP entries
     // Cache control and status
     input  ib_cache_ctl_t              ctl_i,             // enable and maintenance pulses
+    input  ib_pma_t                    pma_i,             // memory attribute regions
     output logic                       busy_o,            // walk or line invalidate running
     // Instruction master
     output logic                       fill_valid_o,      // read request of a fill buffer
@@ -201,6 +202,7 @@ module ib_icache
   logic [IcLineAddrW-1:0] pf_line;
   logic pf_user;
   logic pf_create;
+  logic pf_create_raw;  // the prefetch unit's candidate, before the attribute regions
 
   // ---------------------------------------------------------------------------------------------
   // New request: grant and kind
@@ -229,8 +231,15 @@ module ib_icache
   // Lookup stage L
   // ---------------------------------------------------------------------------------------------
   assign l_line = l_addr_q[IcBlkAddrW-1:2];
-  assign l_cached = (l_kind_q == IC_REQ_CACHED);
-  assign l_unc = (l_kind_q == IC_REQ_UNC_MEM) || (l_kind_q == IC_REQ_UNC_DEV);
+  // A request granted as cacheable whose block lies in a memory attribute region is fetched
+  // uncached: the region is matched here, on the registered block address (registers only,
+  // beside the tag compare), not at the grant, so gnt_o and the fetch address path do not
+  // depend on it.
+  logic l_pma;
+
+  assign l_pma = (l_kind_q == IC_REQ_CACHED) && ib_pma_hit(pma_i, {l_addr_q, 3'b000});
+  assign l_cached = (l_kind_q == IC_REQ_CACHED) && !l_pma;
+  assign l_unc = (l_kind_q == IC_REQ_UNC_MEM) || (l_kind_q == IC_REQ_UNC_DEV) || l_pma;
 
   // A fill buffer that holds the line answers before the RAMs (a line is never in both).
   assign use_lfb = l_wait_q || (l_cached && lfb_match);
@@ -249,7 +258,7 @@ module ib_icache
   // Upper block of a double grant from the read of the grant cycle: the hit way's next block, or
   // the next line's block 0 (second tag copy and lower data half read at the next set).
   assign ram2_eval = l_valid_q && l_dbl_q && l_rd_q && !inv_pend;
-  assign hi_fast = ram2_eval && lk2_hit && !lk2_perr;
+  assign hi_fast = ram2_eval && lk2_hit && !lk2_perr && !l_pma;
   assign hi_next = l_done && l_dbl_q && !hi_fast;
   assign respond = l_done;
   assign adv = !l_valid_q || (respond && !hi_next);
@@ -547,8 +556,11 @@ module ib_icache
       .pmp_entry_i(pmp_entry_i),
       .line_o     (pf_line),
       .user_o     (pf_user),
-      .create_o   (pf_create)
+      .create_o   (pf_create_raw)
   );
+
+  // No prefetch into a memory attribute region (its candidate line is registered there).
+  assign pf_create = pf_create_raw && !ib_pma_hit(pma_i, {pf_line, 5'b00000});
 
   // ---------------------------------------------------------------------------------------------
   // Fill buffers

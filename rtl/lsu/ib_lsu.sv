@@ -155,6 +155,7 @@ module ib_lsu
   logic       [31:0] ex_addr;
   ib_region_e        ex_base_region;
   logic              ex_read;  // a load or LR without an earlier exception in EX
+  logic              ex_lr;  // ... an LR
   logic              ex_rd_usable;
   logic              ex_load;
   logic              me_vld_q;
@@ -184,6 +185,7 @@ module ib_lsu
       .ex_addr_o       (ex_addr),
       .ex_base_region_o(ex_base_region),
       .ex_read_o       (ex_read),
+      .ex_lr_o         (ex_lr),
       .ex_rd_usable_o  (ex_rd_usable),
       .ex_load_o       (ex_load),
       .me_vld_o        (me_vld_q),
@@ -460,6 +462,7 @@ module ib_lsu
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .ex_read_i       (ex_read),
+      .ex_lr_i         (ex_lr),
       .ex_addr_i       (ex_addr),
       .ex_base_region_i(ex_base_region),
       .ex_rd_usable_i  (ex_rd_usable),

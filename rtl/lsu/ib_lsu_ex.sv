@@ -40,6 +40,7 @@ module ib_lsu_ex
     output logic          [    31:0] ex_addr_o,
     output ib_region_e               ex_base_region_o,
     output logic                     ex_read_o,
+    output logic                     ex_lr_o,           // ... an LR
     output logic                     ex_rd_usable_o,
     output logic                     ex_load_o,
     // ME register
@@ -82,31 +83,31 @@ module ib_lsu_ex
   );
 
   // A uop that carries an exception from fetch or decode does nothing here. LR, SC and AMOs on
-  // AXI memory are performed in the D-cache: an access fault while it is disabled. A cache-block
-  // operation that U-mode may not execute is not performed (commit raises illegal instruction);
-  // in U-mode with menvcfg.CBIE = 01 a cbo.inval is performed as a flush.
-  logic ex_atomic_off;
+  // AXI memory are performed in the D-cache whether it is enabled or not (on non-cacheable AXI
+  // memory as exclusive accesses). A cache-block operation that U-mode may not execute is not
+  // performed (commit raises illegal instruction); in U-mode with menvcfg.CBIE = 01 a cbo.inval
+  // is performed as a flush.
   logic ex_cbo_denied;
   logic ex_cbo_as_flush;
+  logic unused_dc_en;
 
-  assign ex_atomic_off = ((ex_agu_kind == LSK_AMO) || (ex_agu_kind == LSK_SC)
-                          || ((ex_agu_kind == LSK_READ) && (ex_uop_i.mem_op == MEM_LR)))
-                      && (ex_region == REGION_AXIMEM) && !dc_en_i;
+  assign unused_dc_en = dc_en_i;
   assign ex_cbo_denied = priv_user_i && ((ex_uop_i.mem_op == MEM_CBO_INVAL) ? !menvcfg_cbie_i[0]
                                                                             : !menvcfg_cbcfe_i);
   assign ex_cbo_as_flush = priv_user_i && (ex_uop_i.mem_op == MEM_CBO_INVAL)
                         && (menvcfg_cbie_i == 2'b01);
 
-  assign ex_exc = (ex_agu_exc || ex_atomic_off) && !ex_uop_i.exc;
+  assign ex_exc = ex_agu_exc && !ex_uop_i.exc;
   always_comb begin
     ex_kind = ex_uop_i.exc ? LSK_NONE : ex_agu_kind;
-    if (ex_atomic_off || ((ex_agu_kind == LSK_DCOP) && ex_cbo_denied)) ex_kind = LSK_NONE;
+    if ((ex_agu_kind == LSK_DCOP) && ex_cbo_denied) ex_kind = LSK_NONE;
   end
 
   assign ex_addr_o = ex_addr;
   assign ex_base_region_o = ex_base_region;
   assign ex_read_o = ex_valid_i && !ex_uop_i.exc
                   && ((ex_uop_i.mem_op == MEM_LOAD) || (ex_uop_i.mem_op == MEM_LR));
+  assign ex_lr_o = (ex_uop_i.mem_op == MEM_LR);
   // The read is usable in ME when the address stayed in the base region and has no exception.
   assign ex_rd_usable_o = (ex_region == ex_base_region) && !ex_exc;
 
@@ -153,21 +154,20 @@ module ib_lsu_ex
 
   always_ff @(posedge clk_i) begin
     if (ex_load) begin
-      me_q.kind <= ex_kind;
-      me_q.op <= ex_uop_i.mem_op;
-      me_q.size <= ex_size;
+      me_q.kind         <= ex_kind;
+      me_q.op           <= ex_uop_i.mem_op;
+      me_q.size         <= ex_size;
       me_q.mem_unsigned <= ex_uop_i.mem_unsigned;
-      me_q.amo_op <= ex_uop_i.amo_op;
-      me_q.addr <= ex_addr;
-      me_q.lanes <= ex_lanes;
-      me_q.wdata <= ib_lsu_replicate(ex_size, ex_rs2_i);
-      me_q.region <= ex_region;
-      me_q.exc <= ex_exc;
-      me_q.cause     <= ex_agu_exc ? ex_agu_cause
-                      : ((ex_uop_i.mem_op == MEM_LR) ? EXC_LOAD_ACCESS : EXC_STORE_ACCESS);
-      me_q.cbo_flush <= ex_cbo_as_flush;
-      me_pmp_match_q <= ex_pmp_match;
-      me_pmp_chk_q <= !ex_uop_i.exc && !ex_exc;
+      me_q.amo_op       <= ex_uop_i.amo_op;
+      me_q.addr         <= ex_addr;
+      me_q.lanes        <= ex_lanes;
+      me_q.wdata        <= ib_lsu_replicate(ex_size, ex_rs2_i);
+      me_q.region       <= ex_region;
+      me_q.exc          <= ex_exc;
+      me_q.cause        <= ex_agu_cause;
+      me_q.cbo_flush    <= ex_cbo_as_flush;
+      me_pmp_match_q    <= ex_pmp_match;
+      me_pmp_chk_q      <= !ex_uop_i.exc && !ex_exc;
     end
   end
 

@@ -23,6 +23,7 @@ module ib_lsu_port
     input  logic                       rst_ni,
     // EX: a load or LR without an earlier exception, its address, base region, usability
     input  logic                       ex_read_i,
+    input  logic                       ex_lr_i,           // the EX read is an LR
     input  logic       [         31:0] ex_addr_i,
     input  ib_region_e                 ex_base_region_i,
     input  logic                       ex_rd_usable_i,
@@ -181,6 +182,8 @@ module ib_lsu_port
     dc_req_o      = '0;
     dc_req_o.addr = me_own_dc ? me_i.addr : ex_addr_i;
     dc_req_o.user = data_priv_user_i;
+    // An LR: the D-cache makes its read exclusive when the address is not cacheable.
+    dc_req_o.lock = me_own_dc ? (me_i.op == MEM_LR) : ex_lr_i;
   end
 
   always_comb begin

@@ -654,6 +654,33 @@ package ib_pkg;
   } ib_reg_rsp_t;
 
   // ---------------------------------------------------------------------------------------------
+  // Memory attribute regions (core-local page LPAGE_MEM, ib_mem_attr): non-cacheable blocks of
+  // AXI memory, 4 KiB to 2 GiB, naturally aligned
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned IbPmaMax = 4;  // regions of the largest configuration
+  localparam int unsigned IbPmaLsb = 12;  // smallest region: 4 KiB
+  localparam int unsigned IbPmaW = 32 - IbPmaLsb;  // compared address bits [31:12]
+
+  typedef struct packed {
+    logic [IbPmaMax-1:0]             en;    // region enabled (0 for regions not configured)
+    logic [IbPmaMax-1:0][IbPmaW-1:0] base;  // address bits [31:12] of the base
+    logic [IbPmaMax-1:0][IbPmaW-1:0] mask;  // bits compared: 1 from bit max(SIZE, 12) up
+  } ib_pma_t;
+
+  // The address lies in an enabled region (callers ask for AXI memory addresses only); bits
+  // [11:0] are below the smallest region.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic ib_pma_hit(ib_pma_t pma, logic [31:0] addr);
+    logic hit;
+    hit = 1'b0;
+    for (int unsigned n = 0; n < IbPmaMax; n++) begin
+      hit = hit || (pma.en[n] && (((addr[31:IbPmaLsb] ^ pma.base[n]) & pma.mask[n]) == '0));
+    end
+    return hit;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ---------------------------------------------------------------------------------------------
   // Cache control (CSR mcachectl and micinval, and FENCE.I) from the core to the caches
   // ---------------------------------------------------------------------------------------------
   typedef enum logic [2:0] {

@@ -658,6 +658,7 @@ module ib_complex
   ib_reg_rsp_t                    tmr_page_rsp;  // machine timer page
   ib_reg_rsp_t                    fault_page_rsp;
   ib_reg_rsp_t                    trace_page_rsp;  // instruction trace page
+  ib_reg_rsp_t                    mem_page_rsp;  // memory attributes, exclusive retry limit
 
   ib_local_regs #(
       .Cfg(Cfg)
@@ -687,9 +688,29 @@ module ib_complex
     lpage_rsp[LPAGE_FAULT]     = fault_page_rsp;
     lpage_present[LPAGE_TRACE] = 1'b1;
     lpage_rsp[LPAGE_TRACE]     = trace_page_rsp;
+    lpage_present[LPAGE_MEM]   = 1'b1;
+    lpage_rsp[LPAGE_MEM]       = mem_page_rsp;
     lpage_present[LPAGE_LS]    = ls_page_present_i;
     lpage_rsp[LPAGE_LS]        = ls_page_rsp_i;
   end
+
+  // Memory attribute regions and the exclusive retry limit (page LPAGE_MEM).
+  ib_pma_t       pma;
+  logic    [7:0] excl_retry;
+  logic          excl_fail;
+
+  ib_mem_attr #(
+      .Cfg(Cfg)
+  ) u_mem_attr (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_core_n),
+      .reg_valid_i (lpage_valid[LPAGE_MEM]),
+      .reg_req_i   (lpage_req),
+      .reg_rsp_o   (mem_page_rsp),
+      .pma_o       (pma),
+      .excl_retry_o(excl_retry),
+      .excl_fail_i (excl_fail)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // D-cache, uncached and AXI device paths, AXI4 data master
@@ -938,6 +959,9 @@ module ib_complex
       .clk_i          (clk_i),
       .rst_ni         (rst_core_n),
       .cache_ctl_i    (cache_ctl),
+      .pma_i          (pma),
+      .excl_retry_i   (excl_retry),
+      .excl_fail_o    (excl_fail),
       .dc_busy_o      (dc_busy),
       .core_idle_o    (dc_core_idle),
       .wr_idle_o      (dc_wr_idle),
@@ -1044,6 +1068,7 @@ module ib_complex
       .nonspec_i        (fetch_nonspec),
       .pmp_entry_i      (core_pmp_entry),
       .ctl_i            (cache_ctl),
+      .pma_i            (pma),
       .busy_o           (ic_busy),
       .m_axi_i_arid_o   (m_axi_i_arid_o),
       .m_axi_i_araddr_o (m_axi_i_araddr_o),

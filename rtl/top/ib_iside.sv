@@ -47,6 +47,7 @@ module ib_iside
     input  ib_pmp_entry_t [  PmpW-1:0] pmp_entry_i,        // PMP entries
     // Cache control and status
     input  ib_cache_ctl_t              ctl_i,              // enable, maintenance
+    input  ib_pma_t                    pma_i,              // memory attribute regions
     output logic                       busy_o,             // walk or invalidate
     // AXI4 instruction master: read address and read data channels
     output logic          [ AxiIw-1:0] m_axi_i_arid_o,
@@ -116,6 +117,7 @@ module ib_iside
       .nonspec_i       (nonspec_i),
       .pmp_entry_i     (pmp_entry_i),
       .ctl_i           (ctl_i),
+      .pma_i           (pma_i),
       .busy_o          (busy_o),
       .fill_valid_o    (fill_valid),
       .fill_req_o      (fill_req),
