@@ -427,9 +427,11 @@ between the attempts of an AMO; with ``LIMIT`` = 255 an AMO holds interrupts for
 attempts.
 
 The AXI pairing rule (the exclusive write with the address, size, length and ID of the exclusive
-read) holds for an AMO by construction and for an LR.W/SC.W pair to the same word. The local
-reservation is a 32-byte granule: an SC.W to another word of the LR's granule is sent (its
-exclusive write then fails or succeeds as the slave's monitor decides).
+read, no other exclusive access between) holds for an AMO by construction. For an SC the
+uncached path keeps the word of the last LR's exclusive read answered ``EXOKAY``; any other
+exclusive access clears it. An SC whose word is not that one (another word of the LR's 32-byte
+granule, which the local reservation allows, or an LR answered otherwise) fails at once (rd =
+1) without a bus transfer, answered in the cycle after its grant.
 
 Events of the exclusive accesses on the uncached path's port (source ``ESRC_AXI_D``, kind
 ``EKIND_BUS``, class ``ECLS_UNCORRECTED``, requester ``EREQ_CORE_A``, address of the access):

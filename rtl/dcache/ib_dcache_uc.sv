@@ -140,10 +140,19 @@ module ib_dcache_uc
 
   assign dev_ready_o = (state_q == UC_IDLE);
   assign dev_take    = dev_valid_i && dev_ready_o;
-  assign ex_gnt_o    = (state_q == UC_IDLE) && !dev_valid_i && !rd_i && !wr_i;
-  assign ex_take     = ex_valid_i && ex_gnt_o;
-  assign start       = dev_take || rd_i || wr_i || ex_take;
-  assign start_wr    = (dev_take && dev_req_i.we) || (!dev_take && wr_i) || (ex_take && !ex_amo_i);
+  // AXI pairs an exclusive write with the exclusive read of its address: an SC is sent only for
+  // the word of the last LR's exclusive read answered EXOKAY, with no exclusive access since;
+  // otherwise it fails at once without a bus access (sc_nop, answered in the next cycle).
+  logic        lr_ok_q;  // the last exclusive access was an LR read answered EXOKAY
+  logic [31:2] lr_word_q;  // its word
+  logic        sc_nop;  // an SC taken without a matching LR read: fails without a transfer
+  logic        sc_nop_q;  // its answer is due
+
+  assign ex_gnt_o = (state_q == UC_IDLE) && !dev_valid_i && !rd_i && !wr_i && !sc_nop_q;
+  assign ex_take  = ex_valid_i && ex_gnt_o;
+  assign sc_nop   = ex_take && !ex_amo_i && !(lr_ok_q && (lr_word_q == ex_addr_i[31:2]));
+  assign start    = dev_take || rd_i || wr_i || (ex_take && !sc_nop);
+  assign start_wr = (dev_take && dev_req_i.we) || (!dev_take && wr_i) || (ex_take && !ex_amo_i);
 
   // Request of this cycle: a device access, an uncached read, a drained store or an exclusive
   // SC or AMO (word accesses).
@@ -238,7 +247,7 @@ module ib_dcache_uc
       xamo_q  <= 1'b0;
       tries_q <= '0;
     end else if (state_q == UC_IDLE && start) begin
-      excl_q  <= ex_take || (!dev_take && rd_i && rd_excl_i);
+      excl_q  <= (ex_take && !sc_nop) || (!dev_take && rd_i && rd_excl_i);
       xseq_q  <= ex_take;
       xamo_q  <= ex_take && ex_amo_i;
       tries_q <= '0;
@@ -255,6 +264,28 @@ module ib_dcache_uc
     end
     if (amo_go) begin
       old_q <= r_word;
+    end
+  end
+
+  // The LR read of the next SC: set by an LR's exclusive read answered EXOKAY, cleared by the
+  // start of any other exclusive access (an SC uses it up, an AMO makes its own read).
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lr_ok_q  <= 1'b0;
+      sc_nop_q <= 1'b0;
+    end else begin
+      sc_nop_q <= sc_nop;
+      if (ex_take) begin
+        lr_ok_q <= 1'b0;
+      end else if (r_end && excl_q && !xseq_q) begin
+        lr_ok_q <= !r_err_i && r_exok_i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (r_end && excl_q && !xseq_q) begin
+      lr_word_q <= addr_q[31:2];
     end
   end
 
@@ -341,10 +372,10 @@ module ib_dcache_uc
   assign dev_rsp_valid_o = dev_q && (r_end || b_end);
 
   // SC and AMO: done at the exclusive read's failure, or at the last B.
-  assign ex_done_o       = xseq_q && ((r_end && !amo_go) || (b_end && !amo_retry));
+  assign ex_done_o       = sc_nop_q || (xseq_q && ((r_end && !amo_go) || (b_end && !amo_retry)));
   assign ex_rdata_o      = old_q;
-  assign ex_err_o        = r_end ? 1'b1 : (b_err_i || (xamo_q && !b_exok_i));
-  assign ex_sc_fail_o    = !xamo_q && !r_end && !b_err_i && !b_exok_i;
+  assign ex_err_o        = !sc_nop_q && (r_end || b_err_i || (xamo_q && !b_exok_i));
+  assign ex_sc_fail_o    = sc_nop_q || (!xamo_q && !r_end && !b_err_i && !b_exok_i);
   assign excl_fail_o     = x_wr_fail;
   assign xerr_o          = x_rd_fail || (x_wr_fail && xamo_q && !amo_retry);
   assign xerr_synd_o     = x_rd_fail ? XSyndNoMon : XSyndRetry;

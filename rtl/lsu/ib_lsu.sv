@@ -618,6 +618,8 @@ module ib_lsu
     unique case (me_q.kind)
       LSK_READ:         me_err = ld_err;
       LSK_DEV, LSK_AMO: me_err = me_dc ? dq_err : seq_err;
+      // An SC on non-cacheable AXI memory is an exclusive write: its bus error is a fault.
+      LSK_SC:           me_err = me_dc && dq_err;
       default:          me_err = 1'b0;
     endcase
     me_err_cause = ((me_q.kind == LSK_READ) || me_is_dev_load) ? EXC_LOAD_ACCESS : EXC_STORE_ACCESS;

@@ -61,7 +61,17 @@ controllers. Target: ASAP7, core clock 425 MHz.
   has arrived, write-back buffer of two lines with two writes outstanding (one line in
   channel), Zicbom clean, flush and invalidate by address, whole-cache clean, invalidate and
   flush by CSR (DC_BUSY high until every write-back of the operation has its B), FENCE.I clean,
-  AMOs and LR/SC in the cache, uncached path (AXI device region; AXI memory while disabled).
+  AMOs and LR/SC in the cache, uncached path (AXI device region; AXI memory while disabled or
+  in a memory attribute region).
+- Memory attribute regions (doc/registers.rst, page 5; 4 in ftl, 2 in channel): base, size and
+  enable marking blocks of AXI memory non-cacheable; loads and stores there take the uncached
+  path with the D-cache on, fetches read one block at a time without a line fill or prefetch;
+  matched on registered addresses in the D-cache's L1 and the I-cache's L stage.
+- AXI exclusive accesses on the data master (doc/dcache.rst): LR.W to non-cacheable AXI memory
+  is an exclusive read, SC.W an exclusive write (EXOKAY success, OKAY failure), an AMO an
+  exclusive read, the AMO ALU and an exclusive write repeated up to the retry limit
+  (EXCL_RETRY), then a store/AMO access fault and an error event; failed exclusive writes
+  counted in EXCL_FAILS.
 - AXI4 instruction and data masters: 64-bit (32-bit in channel), 4-bit IDs, INCR and WRAP, up to
   four reads outstanding, responses reordered by ID, SLVERR and DECERR handling, per-ID timeout
   with quarantine of late responses.
@@ -75,8 +85,9 @@ controllers. Target: ASAP7, core clock 425 MHz.
 - AXI4 slave into both TCMs: INCR, WRAP and FIXED bursts, narrow transfers, IDs, DECERR and
   SLVERR, one beat per cycle; exclusive accesses (ARLOCK/AWLOCK) with an exclusive monitor per
   ID (4 in ftl, 2 in channel, IDs mapped by their low bits), 32-byte granule, the AXI4 burst
-  rules, cleared by other IDs' writes and core stores (a race window with core writes is listed
-  under Known issues).
+  rules, cleared by other IDs' writes and core stores; an exclusive write is decided with its
+  first beat's TCM grant, with no core write to its region granted in between or in the same
+  cycle (assertion `a_excl_atomic`).
 - Interrupt controller: 64 sources (16 in channel), level or rising edge, 8 priority levels,
   registered selection tree, running level with an 8-entry nesting stack, vectored or direct
   entry; machine timer with prescaler, mtimecmp and MSIP.
@@ -101,7 +112,8 @@ controllers. Target: ASAP7, core clock 425 MHz.
   triggers; an 8 KiB trace buffer (1 KiB in channel), circular or stop-when-full, read through
   the APB debug port and the core-local page 0x2000_4000.
 - Core-local register block (0x2000_0000: interrupt controller, timer, fault collector, TCM
-  configuration, trace), register header and drivers in `sw/`.
+  configuration, trace, memory attributes and the exclusive retry limit), register header and
+  drivers in `sw/`.
 - Split-lock pair `ib_top_ls` (doc/lockstep.rst): two shells, two core complexes and a lockstep
   unit; `ls_lock_i` selects split mode (two cores, hart IDs `hart_id_i` and `hart_id_i + 1`,
   the debug port's address bit 12 selects the complex) or lock mode (complex 1 runs complex 0's
@@ -246,6 +258,6 @@ changes, whose synthesis did not finish; flat ftl met it, +9.3 ps, on an older s
 channel layout has run for 6 of its units and the program test on the channel netlist fails;
 the FP unit is not part of the core yet; the coherent L1 interface is defined but not built,
 nor is the two-core cluster; the memory attribute regions and the AXI exclusive accesses of
-the data master are not built; the AXI slave's exclusive monitor misses a core write in a
-window of a cycle or two before an exclusive write's first beat; split mode is tested by one
+the data master are not run with a region enabled or an EXOKAY answer by the tests of this
+source; split mode is tested by one
 test (complex 1 by its own retirement checker); one planted fault (M05) is waived.
