@@ -100,6 +100,24 @@ Features not built
   instruction and data masters (no MESI states, no snoop port, no bridges), and the two-core
   cluster with its L2 is not built.
 
+* Memory attribute regions and the AXI exclusive accesses of the data master are built
+  (:doc:`registers`, :doc:`dcache`, :doc:`icache`) but tested here only by the existing tests,
+  which never enable a region and whose AXI memory agent answers ``OKAY`` to every exclusive
+  access: a region's uncached loads, stores and fetches, an LR/SC pair and an AMO answered
+  ``EXOKAY``, their retries, the retry-limit fault and the ``EXCL_FAILS`` count are not run at
+  the top level in this source (the exclusive path of ``ib_dcache_uc`` was run against a
+  throwaway responder of its own: AMO success, two retries, exhaustion with LIMIT 3 and 0, SC
+  success and failure). The reference model in this source still raises an access fault for
+  LR, SC and AMOs on AXI memory with the D-cache disabled, which the hardware now performs as
+  exclusive accesses (the test programs do not use them there).
+* An LR's exclusive read follows the uncached-read rule (the oldest instruction), not the device
+  rule: older stores may still wait in the store buffer; the LR forwards their bytes as any load
+  and the exclusive pair still brackets the later SC. An AMO's attempts hold interrupts until it
+  ends (up to 256 attempts with ``LIMIT`` = 255).
+* A region write takes effect without a refetch; the software sequence of :doc:`registers` ends
+  with ``FENCE.I``. A line left in a cache after a region change without the sequence is neither
+  hit nor allocated, but a dirty one is still written back (stated there).
+
 * Formal proofs of the I-cache's and the D-cache's control.
 * The layout (``make pnr``) is not part of CI; CI runs lint, elab, test, coverage, formal and
   mutants.
@@ -328,13 +346,15 @@ TCMs, PMP, interrupts, fault collector
   table yet, and no functional cover points in ``dv/env``; the table is checked by
   ``prog:smepmp`` (each encoding against the specification's table in the program, and against
   Spike's Smepmp) and by the model's predictions in the programs and in ``rand_pmp``.
-* AXI slave exclusive monitor: an exclusive write is decided when its first beat is taken, from
-  the monitor registers; a core write (store drain, data-port write, SC) to its granule granted
-  in the cycle before that decision or from the decision until the write's first beat is granted
-  is not seen, so both the core's write and the exclusive write take effect and the exclusive
-  write answers EXOKAY (by reasoning; not provoked by a test). The same window lets a core SC and
-  a racing exclusive write both succeed. The clears of monitors are conservative otherwise (a
-  write granted just before an exclusive read's beats may still fail the later exclusive write).
+* AXI slave exclusive monitor: the race of a core write granted just before or during an
+  exclusive write's decision is closed (the decision is made with the first beat's grant, the
+  first beat waits while a core write into its region may be granted on the other bank); the
+  rule is checked by the assertion ``a_excl_atomic`` in every test that runs the slave. A
+  multi-beat exclusive burst is atomic only up to its first beat's grant: a core write into its
+  region granted between its beats lands between them (AXI exclusive bursts of more than one
+  beat are rare; the data master's own exclusives are single transfers). The clears are
+  conservative (a write granted after an exclusive read's monitor set but before its beats may
+  fail the later exclusive write).
 * AXI slave exclusive accesses are tested by ``axi_excl`` only with the core idle and one burst
   at a time (exact order): the core-store clear, exclusive writes racing core stores, DMA writes
   in flight and each other, and the exclusive write racing a core SC to one DTCM granule are not
