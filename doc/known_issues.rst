@@ -324,22 +324,40 @@ TCMs, PMP, interrupts, fault collector
   in ``mseccfgh`` (reads 0). RLB lifts the lock of the ``pmpaddr`` below a locked TOR entry as
   it lifts the entry's own lock; no directed program writes that register while RLB is set
   (only ``rand_pmp`` programs 4 and 7 may), and the Spike comparison does not cover it.
-* Smepmp: no reference-model unit vectors (``make test-model``) for ``mseccfg`` and the MML
-  table yet, and no functional cover points in ``dv/env``; the table is checked by
+* Smepmp: no functional cover points in ``dv/env`` (encodings hit per privilege and access
+  kind); the table is checked by the model's unit vectors (``test_smepmp.cpp``), by
   ``prog:smepmp`` (each encoding against the specification's table in the program, and against
   Spike's Smepmp) and by the model's predictions in the programs and in ``rand_pmp``.
 * AXI slave exclusive monitor: an exclusive write is decided when its first beat is taken, from
   the monitor registers; a core write (store drain, data-port write, SC) to its granule granted
   in the cycle before that decision or from the decision until the write's first beat is granted
   is not seen, so both the core's write and the exclusive write take effect and the exclusive
-  write answers EXOKAY (by reasoning; not provoked by a test). The same window lets a core SC and
-  a racing exclusive write both succeed. The clears of monitors are conservative otherwise (a
-  write granted just before an exclusive read's beats may still fail the later exclusive write).
-* AXI slave exclusive accesses are tested by ``axi_excl`` only with the core idle and one burst
-  at a time (exact order): the core-store clear, exclusive writes racing core stores, DMA writes
-  in flight and each other, and the exclusive write racing a core SC to one DTCM granule are not
-  tested. The env's DMA checkers (``ib_dma_scoreboard``, ``ib_dma_write_monitor``) do not model
-  exclusive accesses and are switched off in that test.
+  write answers EXOKAY. The same window lets a core SC and a racing exclusive write both
+  succeed. The clears of monitors are conservative otherwise (a write granted just before an
+  exclusive read's beats may still fail the later exclusive write).
+* ``axi_excl_race`` and ``axi_excl_sc`` fail in both configurations (``TB_KNOWN_FAIL``): the
+  reference exclusive monitor reports the race above as a wrong success (``make
+  test-top-ftl-axi_excl_race``: an EXOKAY at cycle 2391 with a core write granted at 2384,
+  between the exclusive read's last beat at 2353 and the write's first beat granted at 2386;
+  ``axi_excl_sc``: cycle 746, core write at 742, read at 738, first beat at 744). The tests
+  stop at the first failure, so the rest of their checks ran only up to it on this RTL.
+* ``axi_excl_mem`` and ``axi_excl_err`` fail in both configurations (``TB_KNOWN_FAIL``): the
+  memory attribute regions (page 5) and the data master's exclusive accesses are not in this
+  RTL (an atomic on AXI memory with the D-cache disabled takes an access fault, page 5 has no
+  unit), while the reference model follows the architecture's next-release rules.
+* ``ib_excl_ref_monitor`` leaves an exclusive write unjudged (either answer allowed) when a
+  core write, another write burst in the region or another ID's exclusive read of the group
+  falls between the read's AR and the write's B without being definitely before the write's
+  AW; only the atomicity of an EXOKAY is checked then. ``ib_dma_write_monitor`` attributes a
+  TCM write to an undecided exclusive burst by its word: a failed exclusive write followed in
+  the write path by another burst to the same word is taken as written and reported at its B,
+  so ``axi_excl_race`` runs with that monitor off (its windows' contents are not checked, the
+  program does not read them) and ``axi_excl_sc`` keeps one burst per word in flight.
+* ``ib_dc_checker`` counts an AMO's attempts as OKAY exclusive writes of one word in a row;
+  failed SC.W of a loop on the word count as well, which can only make it accept a retry-limit
+  fault where none is due (a fault the DUT does not take is never expected). An SC.W to another
+  word of its LR's granule, which the D-cache chapter sends, breaks the AXI4 pairing rule that
+  the checker enforces (address of the exclusive read); no test issues one.
 * ITCM double read after a fetch restart: a double read whose first block is not granted reads
   the other bank for nothing; a read-ahead word with an error that is fetched again before its
   write-back is granted is reported twice (two records of one error).

@@ -308,9 +308,69 @@ Units
        exclusive reads and writes, normal writes and reads)
      - reference monitor and shadow memory in the test; cover counts (checked, more than 5
        each): EXOKAY writes (more than 20), OKAY after a clear by a normal write, by an
-       exclusive write, by monitor replacement; violating reads and writes. Core-store clear and
-       the race with a core SC: not tested (known issues)
+       exclusive write, by monitor replacement; violating reads and writes. Racing traffic:
+       the next two rows
      - run
+   * - AXI slave exclusive pairs from several IDs into DTCM and ITCM racing core stores, normal
+       slave writes and each other; every answer checked against a reference monitor
+     - ``axi_excl_race`` (program ``excl_race``: word, halfword and byte stores into a 128-byte
+       window of each TCM; five pair lanes with IDs 1, 5, 13 and 2, 6 (two monitor groups in
+       both configurations), one in ten breaking a rule, one in eight written to the next
+       granule, one in sixteen written twice; a lane of exclusive writes without a read; a
+       normal write and a normal read lane)
+     - ``ib_excl_ref_monitor`` (written from the AXI4 rules and the TCM chapter; cycle stamps of
+       the slave's handshakes, of its TCM write notifications and of the core's TCM write
+       grants, ``ib_tcm_wr_if``): RRESP of every beat; OKAY required after a rule break, without
+       the ID's read of that region, after a core write or another burst's beat in the region
+       or another ID's exclusive read of the group between the read and the write; EXOKAY
+       required when nothing touched the region or the group from the read's AR to the B;
+       atomicity of every EXOKAY (no core write granted and no other beat in the region from the
+       read's last beat to the write's first beat). Cover counts checked: more than 50 EXOKAY,
+       more than 10 EXOKAY required, more than 3 each of OKAY required by a core write, a slave
+       write, a monitor taken, a rule break, a write without its read, rule-breaking reads, races
+       allowed either way
+     - run
+   * - Corner case: an exclusive write of the AXI slave racing a core SC to the same DTCM
+       granule
+     - ``axi_excl_sc`` (program ``excl_sc``: 200 LR/SC increments of word 0 of a granule, 0 to
+       7 loop turns between LR and SC, plain stores to word 7; slave lanes incrementing word 0
+       (ID 1), the word at byte 8 (ID 2) and the bus-wide word at byte 16 (ID 3) by exclusive
+       pairs retried until EXOKAY)
+     - ``ib_excl_ref_monitor`` on every answer; model scoreboard with the slave's writes applied
+       when they reach the TCM (``ib_dma_write_monitor``, exclusive-aware: a failed exclusive
+       write writes nothing), so each SC is predicted from the reservation; final counters read
+       through the slave: word 0 = 200 + ID 1's EXOKAY writes, the others = their lanes' EXOKAY
+       writes; more than 10 increments per lane, more than 2 failed slave writes on word 0,
+       more than 2 SC failures, more than 2 OKAY required by a core write
+     - run
+   * - AXI exclusive accesses of the data master on non-cacheable AXI memory (D-cache disabled,
+       and in a memory attribute region with the D-cache enabled): LR/SC and AMO counters with
+       another master writing the same words and random exclusive failures; memory attribute
+       regions (uncached loads and stores, no line fill, uncached fetch of one block at a time,
+       the region-change software sequence)
+     - ``axi_excl_mem`` (program ``excl_mem``: 40 LR/SC and 40 AMO increments per phase; the
+       data master's memory model with a monitor per ID (``ib_axi_mem``), one exclusive write in
+       ten failed at random, ``ib_axi_peer_ref`` incrementing a counter on one exclusive read
+       in four)
+     - model scoreboard (atomics on non-cacheable AXI memory; SC result from the bus; the other
+       master's writes applied to the model); ``ib_dc_checker``: exclusive accesses on ID 3,
+       one aligned word, INCR, AxCACHE 0011, every exclusive write after the EXOKAY exclusive
+       read of its address (AXI4 pairing rule); counters = initial word + 40 + the other
+       master's increments; no refill of a region line; instruction-master reads of the fetch
+       region one 64-bit block each; data-region loads and stores uncached single transfers;
+       random failures, other-master writes and SC failures in both phases happened
+     - run (fails without the data master's exclusive accesses: known issues)
+   * - Exclusive retry limit (EXCL_RETRY), EXCL_FAILS, access faults and error events of the
+       exclusive accesses: SLVERR, DECERR, an exclusive read answered OKAY (no monitor)
+     - ``axi_excl_err`` (program ``excl_err``: every exclusive write failed with LIMIT 3 and 0;
+       error rules on an exclusive read, an exclusive write, an AMO's read and an AMO's write;
+       a word without a monitor)
+     - exclusive attempts on the bus per phase (4, then 1); the program's mcause, mtval and
+       EXCL_FAILS deltas (4 + 1, then 1); the model accepts each fault only where the bus
+       answered it (``ib_dc_checker``); error events of the data master at every faulting word,
+       syndrome 0x01 twice (retry limit) and 0x02 twice (no monitor), none at the other words;
+       the AMO's word unchanged
+     - run (fails without the data master's exclusive accesses: known issues)
    * - CSRs, M and U mode, counters, mcountinhibit, mcounteren, mtvec direct and vectored
      - ``prog:csr_priv``, ``prog:traps``, ``rand`` (CSR segments)
      - model scoreboard
@@ -358,6 +418,23 @@ Units
      - reference model (``dv/model/ib_ref_pmp.cpp``: the truth table, ``ib_ref_csr.cpp``:
        ``mseccfg`` and the write rules) predicting every fault and CSR value; the programs'
        own checks against the specification's table; Spike's commit trace
+     - run
+   * - Smepmp in the reference model: the MML truth table (16 encodings, M and U mode, load,
+       store and fetch), MML and MMWP without a match, MML and MMWP sticky, RLB set, cleared
+       and refused with a locked entry (also a locked entry with A = OFF), locked entries
+       rewritten under RLB, the ``pmpcfg`` writes ignored under MML without RLB, R = 0 / W = 1
+       kept under MML only
+     - model unit vectors ``dv/model/tests/test_smepmp.cpp`` (``make test-model``, group
+       ``smepmp``: 75 vectors)
+     - expected values typed from the Smepmp specification's truth table and rules
+     - run
+   * - Memory attributes and exclusive semantics in the reference model: atomics on AXI memory
+       with the D-cache disabled, SC result from the bus, another master's write keeps the
+       reservation (a DTCM write clears it), the memory-attribute page's map (ftl, channel),
+       the region match rules
+     - model unit vectors ``dv/model/tests/test_excl.cpp`` (``make test-model``, group
+       ``excl``: 16 vectors)
+     - expected values from the registers chapter and the architecture
      - run
    * - I-cache: programs from AXI memory (hits with the ITCM's timing, critical-word-first
        WRAP fills streaming to fetch, next-line prefetch, fills under hits, up to four reads

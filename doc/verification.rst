@@ -117,13 +117,26 @@ second.
   every channel for up to ``stall_max`` cycles; a fixed-latency mode serves the latency
   measurements. It logs error and dropped bursts (``err_log``), write bursts per 32-byte line
   (``line_writes``) and, on request, every burst with its write data (``keep_log``); its memory
-  is the tests' backdoor.
+  is the tests' backdoor. Exclusive accesses (``excl_en``; AMBA AXI4, "Exclusive accesses"):
+  a monitor per ID in the memory (``ib_axi_mem``: the byte range, size and length of the ID's
+  last legal exclusive read; every byte written by either port or the backdoor clears the
+  monitors holding it); a legal exclusive read answered without error sets it and answers
+  EXOKAY, an exclusive write is decided at its first W beat (EXOKAY and written while the
+  monitor holds, else OKAY and nothing written); ``excl_fail_pct`` fails that share of the
+  exclusive writes whose monitor holds; ``excl_none_base`` / ``excl_none_size`` is a window
+  without exclusive support (OKAY, no monitor). Without ``excl_en`` an exclusive access is a
+  normal one (OKAY). ``ib_axi_mem_peer`` is another master on the memory: when an exclusive read
+  of one of its words is accepted it increments the word (with ``pct`` percent) before the read
+  data is sent, so that pair's exclusive write fails; ``ib_axi_peer_ref`` passes its writes to
+  the reference model.
 * **DMA master** (``axi_dma``, on the slave port): queues of write and read bursts presented in
   order with up to eight outstanding per direction; W beats follow from the cycle their AW is
   presented, back to back; random valid gaps and B/R backpressure, or the zero-wait mode (valid as
   soon as queued, ready always high) for throughput. ``ib_axi_dma_seq`` makes random INCR, WRAP
   and FIXED bursts, full or narrow beats, full or random strobes, inside a window and a 4 KiB
-  page.
+  page, and exclusive bursts (``excl_burst``; ``rand_excl_read``: legal by the AXI4 rules or,
+  with a given share, breaking one); ``wait_done`` waits for one burst, so that several lanes
+  (one ID each) can run exclusive read/write pairs at once.
 * **Peripheral-port slave** (``periph``): a 256-word register file; responses after the nominal
   one cycle or, for a configurable share, 2 to 20 cycles later, or after latencies listed per
   request (``lat_q``, which can withhold a response past the port's timeout); errors at random
@@ -382,6 +395,38 @@ before), that the peripheral timeout events equal the timeouts the bus monitor s
 in the expiry cycle gives no event, so no record and no NMI), and measures the peripheral
 timeout to NMI, from the request cycle to the NMI on the retirement port, against the programmed
 limit + 16 cycles.
+
+Exclusive accesses
+------------------
+
+Written from the AMBA AXI4 specification ("Exclusive accesses"), the TCM chapter (slave port)
+and the D-cache chapter (data master), not from the RTL:
+
+* ``ib_excl_ref_monitor`` (``env.excl_ref``, run by the slave-port exclusive tests) judges
+  every answer of the slave port from cycle stamps of the port's handshakes, of the slave's TCM
+  write notifications and of the core's TCM write grants (``ib_tcm_wr_if``: the DTCM and ITCM
+  data ports and the store-buffer drain at the TCM subsystem's ports). Per exclusive write: OKAY
+  is required after a rule break, without the ID's exclusive read of that region, or when
+  between that read's last R beat and the write's AW the region was written (core write grant,
+  another burst's beat) or another ID of the monitor group completed an exclusive read; EXOKAY
+  is required when nothing touched the region or the group from the read's AR to the B; in
+  between either answer is allowed (the decision's exact cycle is the design's), but an EXOKAY
+  must be atomic: no core write granted and no other beat in the region from the read's last
+  beat to the cycle the write's first beat was granted.
+* ``ib_dma_write_monitor`` follows exclusive writes: a notification at the first beat's word
+  decides an exclusive burst written, one at another word decides it failed (its beats are
+  dropped); the B must agree (EXOKAY written, OKAY not).
+* ``ib_dc_checker`` on the data master: AxLOCK only on single INCR transfers of an aligned word
+  in AXI memory on ID 3 with AxCACHE 0011, each exclusive write after the EXOKAY exclusive read
+  of its address with no other exclusive read between (the AXI pairing rule); it accepts an
+  access fault at the word of an exclusive read answered OKAY or with an error, of an
+  exclusive write answered with an error, or after ``excl_limit`` + 1 exclusive writes of the
+  word answered OKAY in a row (the test sets ``excl_limit`` as its program sets EXCL_RETRY).
+* The reference model: atomics on AXI memory also with the D-cache disabled; in AXI memory an
+  SC failure reported by the DUT is accepted (the bus answer), a success needs the
+  reservation; another master's write into AXI memory (``ib_ref_dma_write8``) does not clear
+  the reservation; the memory attribute regions follow the stores into page 5
+  (``noncacheable``), so non-cacheable stores do not mark a block dirty.
 
 Directed tests with their own stimulus
 --------------------------------------

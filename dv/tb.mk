@@ -53,6 +53,8 @@ TB_CLASS_PROGS := periph_timeout lr_sc_dma irq_lat ecc scrub fault_periph fault_
                   dbg_trig dbg_run trace_mix trace_local
 TB_CLASS_PROGS += fault_multi scrub_starve dma_hold
 TB_CLASS_PROGS += dc_clean_dma dc_fence_wr dc_wb_stream
+# Exclusive accesses of the AXI slave port racing core stores and SC (slave traffic set per test).
+TB_CLASS_PROGS += excl_race excl_sc excl_mem excl_err
 # ls_selftest reads the lockstep page: it runs in the lockstep build only (TB_LS_TESTS).
 TB_CLASS_PROGS += ls_selftest
 TB_PROG_TESTS := $(addprefix prog:,$(filter-out $(TB_CLASS_PROGS),$(TB_PROGS)))
@@ -74,6 +76,11 @@ TB_TESTS ?= idle rand reset_traffic dma_tput dma_wait dma_hold branch_perf ftl_i
             dbg_timeout_c200:calls dbg_timeout_dfast:calls \
             dbg_abs_lat:c_mix \
             $(TB_PROG_TESTS) $(TB_AXI_TESTS) $(TB_DC_TESTS) $(TB_TRACE_TESTS)
+# Exclusive accesses of the AXI slave port against the reference exclusive monitor, racing the
+# core (ib_excl_ref_monitor; doc/testplan.rst).
+TB_TESTS += axi_excl_race axi_excl_sc
+# Exclusive accesses of the data master on non-cacheable AXI memory, memory attribute regions.
+TB_TESTS += axi_excl_mem axi_excl_err
 # Instruction trace (decoder and checks of dv/model/ib_trace_*, doc/trace.rst).
 TB_TRACE_TESTS := trace_prog:ftl_kernel trace_prog:c_mix trace_prog:traps trace_prog:irq_nest \
                   trace_prog:rvc trace_prog:trace_mix axi-trace_prog:trace_mix trace_rand \
@@ -234,9 +241,12 @@ TB_RESULTS := $(foreach c,$(TB_CONFIGS),$(foreach t,$(TB_TESTS),\
 # Tests whose failure is a listed known issue (doc/known_issues.rst, a line and a reason each):
 # they run and their result is printed as KNOWN-FAIL; they do not fail the suite. A known
 # failing test that passes is reported so that the list is brought up to date.
-# No test is known to fail at present; a new failing test is listed here with its line in
-# doc/known_issues.rst.
+# A new failing test is listed here with its line in doc/known_issues.rst (pairs: config test).
 TB_KNOWN_FAIL ?=
+# The slave port's exclusive-write race (ib_excl_ref_monitor reports the wrong success).
+TB_KNOWN_FAIL += ftl axi_excl_race channel axi_excl_race ftl axi_excl_sc channel axi_excl_sc
+# Memory attribute regions and the data master's exclusive accesses not in the RTL.
+TB_KNOWN_FAIL += ftl axi_excl_mem channel axi_excl_mem ftl axi_excl_err channel axi_excl_err
 
 .PHONY: test-top
 test-top: $(foreach c,$(TB_CONFIGS),test-top-cov-$(c)) test-top-spike test-top-agents

@@ -14,9 +14,17 @@
 //    for the second write-back line where the configuration has two) INCR bursts of one aligned
 //    line, never two write-backs of one line in flight, uncached and device reads (ID 3) and
 //    writes (ID 5) single transfers of one word or less; AxCACHE 1111 (refill, write-back),
-//    0011 (AXI memory uncached), 0000 (device); AxPROT[2:1] zero; AxLOCK and AxQOS zero; at
-//    most one transaction per ID; and it counts the AXI-memory loads that retire while a
-//    refill of another line and a write-back are both in flight (n_hit_under_evict).
+//    0011 (AXI memory uncached), 0000 (device); AxPROT[2:1] zero; AxQOS zero; AxLOCK only on
+//    the exclusive accesses (D-cache specification, "Exclusive accesses"): single INCR
+//    transfers of an aligned word in AXI memory on ID 3 (reads and writes), AxCACHE 0011, an
+//    exclusive write only after the exclusive read of its address answered EXOKAY and with no
+//    other exclusive read between (AMBA AXI4 pairing rule); at most one transaction per ID; and
+//    it counts the AXI-memory loads that retire while a refill of another line and a write-back
+//    are both in flight (n_hit_under_evict).
+//  - access faults of the exclusive accesses are accepted at the word of an exclusive read
+//    answered OKAY (no monitor) or with an error, of an exclusive write answered with an error,
+//    or after excl_limit + 1 exclusive writes of the word in a row answered OKAY (an AMO's
+//    exhausted retry limit; failed SC.W of a loop count as well, which can only accept more).
 class ib_dc_checker;
 
   ib_pkg::ib_cfg_t cfg;
@@ -39,6 +47,17 @@ class ib_dc_checker;
   longint unsigned n_hit_under_evict;
   longint unsigned n_ar[16];  // read requests per ID
   longint unsigned n_aw[16];
+  longint unsigned n_excl_rd;  // exclusive reads (ARLOCK)
+  longint unsigned n_excl_rd_exokay;
+  longint unsigned n_excl_wr;  // exclusive writes (AWLOCK)
+  longint unsigned n_excl_wr_exokay;
+  int unsigned excl_limit = 15;  // EXCL_RETRY.LIMIT as the test programmed it (reset 15)
+  int unsigned excl_fault_ok[bit [31:0]];  // access faults acceptable per word (exclusives)
+  int unsigned excl_fail_run[bit [31:0]];  // exclusive writes answered OKAY in a row per word
+  local bit [31:0] excl_rd_addr;  // last exclusive read (pairing rule)
+  local bit excl_rd_open;  // its R not yet received
+  local bit excl_rd_held;  // answered EXOKAY, no other exclusive read since
+  local bit [31:0] excl_wr_addr;
 
   // Access faults a test expects (ECC), by 32-byte block.
   int unsigned expected_faults[bit [31:0]];
@@ -154,6 +173,13 @@ class ib_dc_checker;
                                        (r.insn & CboMask) == CboFlush)) begin
       cbo_block   = ib_ref_dpi_pkg::ib_ref_get_reg(32'(r.insn[19:15])) & ~32'h1f;
       cbo_pending = region(cbo_block) == ib_pkg::REGION_AXIMEM;
+    end
+    if (r.kind == ib_pkg::RET_EXC && (r.cause == 32'd5 || r.cause == 32'd7) && excl_fault_due(
+            r.tval
+        )) begin
+      excl_fault_ok[r.tval&~32'h3]--;
+      n_bus_faults++;
+      return 1'b1;
     end
     if (r.kind == ib_pkg::RET_EXC && (r.cause == 32'd5 || r.cause == 32'd7)) begin
       bit [31:0] blk = r.tval & ~32'h1f;
@@ -274,7 +300,19 @@ class ib_dc_checker;
     );
     string err = "";
     if (debug) $display("[%0d] dc checker: %s", cycle, what);
-    if (lock || qos != 0 || prot[2:1] != 2'b00) err = "AxLOCK, AxQOS or AxPROT[2:1] not zero";
+    if (lock) begin
+      if (id != 3 || rg != ib_pkg::REGION_AXIMEM || len != 0 || size != 3'd2 ||
+          burst != ib_pkg::AXI_BURST_INCR || (addr & 32'h3) != 0 || cache != 4'b0011 ||
+          qos != 0 || prot[2:1] != 2'b00)
+        err = "an exclusive access is an aligned word in AXI memory, ID 3, INCR, AxCACHE 0011";
+      else if (is_write && !(excl_rd_held && !excl_rd_open && excl_rd_addr == addr))
+        err = "an exclusive write without the EXOKAY exclusive read of its address before it";
+      if (err == "" && ((is_write ? wr_open[id] : rd_open[id]) != 0))
+        err = "a second transaction of one ID";
+      if (err != "") fail($sformatf("data master %s: %s", what, err));
+      return;
+    end
+    if (qos != 0 || prot[2:1] != 2'b00) err = "AxQOS or AxPROT[2:1] not zero";
     else if (!(rg inside {ib_pkg::REGION_AXIMEM, ib_pkg::REGION_AXIDEV}))
       err = "address outside the AXI regions";
     else if (!is_write && (id == 0 || (id == 1 && cfg.DcacheMshrs > 1))) begin
@@ -305,6 +343,17 @@ class ib_dc_checker;
     if (err != "") fail($sformatf("data master %s: %s", what, err));
   endfunction
 
+  local function bit excl_fault_due(bit [31:0] addr);
+    bit [31:0] w = addr & ~32'h3;
+    return excl_fault_ok.exists(w) && excl_fault_ok[w] != 0;
+  endfunction
+
+  local function void excl_fault(bit [31:0] addr);
+    bit [31:0] w = addr & ~32'h3;
+    if (!excl_fault_ok.exists(w)) excl_fault_ok[w] = 0;
+    excl_fault_ok[w]++;
+  endfunction
+
   // Write IDs of the write-back lines: 4, and 6 with two lines.
   local function bit is_wb_id(bit [3:0] id);
     return id == 4 || (id == 6 && ib_dcache_pkg::dc_wb_lines(cfg) > 1);
@@ -332,11 +381,45 @@ class ib_dc_checker;
         rd_line[vif.arid] = vif.araddr & ~32'h1f;
         n_ar[vif.arid]++;
       end
+      if (vif.arvalid === 1'b1 && vif.arready === 1'b1 && vif.arlock === 1'b1) begin
+        excl_rd_addr = vif.araddr;
+        excl_rd_open = 1'b1;
+        excl_rd_held = 1'b0;
+        n_excl_rd++;
+      end
+      if (vif.rvalid === 1'b1 && vif.rready === 1'b1 && vif.rlast === 1'b1 && vif.rid == 3 &&
+          excl_rd_open) begin
+        excl_rd_open = 1'b0;
+        excl_rd_held = vif.rresp == ib_pkg::AXI_RESP_EXOKAY;
+        if (excl_rd_held) n_excl_rd_exokay++;
+        else excl_fault(excl_rd_addr);  // no monitor (OKAY) or an error
+      end
+      if (vif.awvalid === 1'b1 && vif.awready === 1'b1 && vif.awlock === 1'b1) begin
+        excl_wr_addr = vif.awaddr;
+        n_excl_wr++;
+      end
+      if (vif.bvalid === 1'b1 && vif.bready === 1'b1 && vif.bid == 3 && wr_open[3] != 0) begin
+        bit [31:0] w = excl_wr_addr & ~32'h3;
+        if (vif.bresp == ib_pkg::AXI_RESP_EXOKAY) begin
+          n_excl_wr_exokay++;
+          excl_fail_run[w] = 0;
+        end else if (vif.bresp == ib_pkg::AXI_RESP_OKAY) begin
+          if (!excl_fail_run.exists(w)) excl_fail_run[w] = 0;
+          excl_fail_run[w]++;
+          if (excl_fail_run[w] >= excl_limit + 1) begin
+            excl_fail_run[w] = 0;
+            excl_fault(w);
+          end
+        end else begin
+          excl_fault(w);
+        end
+      end
       if (vif.rvalid === 1'b1 && vif.rready === 1'b1 && vif.rlast === 1'b1 && rd_open[vif.rid] != 0)
         rd_open[vif.rid]--;
       if (vif.awvalid === 1'b1 && vif.awready === 1'b1) begin
         check_req(1'b1, vif.awid, vif.awaddr, vif.awlen, vif.awsize, vif.awburst, vif.awlock,
                   vif.awcache, vif.awprot, vif.awqos);
+        if (vif.awlock === 1'b1) excl_rd_held = 1'b0;  // the next one needs its own read
         wr_open[vif.awid]++;
         wr_line[vif.awid] = vif.awaddr & ~32'h1f;
         n_aw[vif.awid]++;

@@ -7,8 +7,15 @@
 // data; the addresses must agree, and the strobed bytes go to the model (ib_ref_dma_write8, which
 // also clears a reservation on the granule). A beat whose merge found an uncorrectable word
 // (probe dma_wr_err) leaves memory unchanged. When a B response arrives, every TCM beat of the
-// oldest burst of its ID must have been notified. sample() is called once per core cycle by the
-// reference-model scoreboard, before that cycle's retirement checks.
+// oldest burst of its ID must have been notified. An exclusive write (AWLOCK) writes every beat
+// or none (TCM chapter, exclusive accesses): while the oldest TCM beat is the first beat of an
+// undecided exclusive burst, a notification at its word decides it written, one at another word
+// decides it failed (its beats are dropped); its B must then be EXOKAY or OKAY accordingly (a
+// burst still undecided at its B is decided by it: OKAY drops its beats, EXOKAY is an error).
+// A failed exclusive write followed in the write path by another burst to the same word is
+// taken as written and reported at its B: the tests with exclusive writes and this monitor keep
+// one burst per word in flight. sample() is called once per core cycle by the reference-model
+// scoreboard, before that cycle's retirement checks.
 class ib_dma_write_monitor;
 
   typedef struct {
@@ -25,13 +32,15 @@ class ib_dma_write_monitor;
     int unsigned beats;
     int unsigned n_data;  // W beats attached
     int unsigned n_done;  // TCM beats notified
+    bit          excl;    // exclusive write (AWLOCK)
+    int unsigned state;   // exclusive: 0 undecided, 1 written, 2 failed (beats dropped)
   } burst_t;
 
   ib_axi_pkg::ib_axi_vif axi;
   virtual ib_probe_if probe;
   ib_pkg::ib_cfg_t cfg;
   bit to_model = 1'b1;
-  bit enable = 1'b1;  // cleared by a test with exclusive writes (they may write nothing)
+  bit enable = 1'b1;  // cleared by a test whose exclusive writes race on one word
   bit failed;
   string fail_msg;
   longint unsigned n_beats;  // TCM beats applied
@@ -81,7 +90,7 @@ class ib_dma_write_monitor;
       bt.data  = w_data_q.pop_front();
       bt.strb  = w_strb_q.pop_front();
       bt.burst = data_burst;
-      if (b.tcm) tcm_q.push_back(bt);
+      if (b.tcm && !(b.excl && b.state == 2)) tcm_q.push_back(bt);
       b.n_data++;
       bursts[data_burst] = b;
       if (b.n_data == b.beats) begin
@@ -95,6 +104,17 @@ class ib_dma_write_monitor;
     beat_t              bt;
     int unsigned        bus = axi.bus_bytes;
     bit          [31:0] base;
+    // An undecided exclusive burst at the head: written if this is its first beat's word.
+    while (tcm_q.size() != 0 && bursts[tcm_q[0].burst].excl &&
+           bursts[tcm_q[0].burst].state == 0) begin
+      burst_t b = bursts[tcm_q[0].burst];
+      if ((tcm_q[0].addr & ~32'h7) == (word_addr & ~32'h7)) begin
+        b.state                = 1;
+        bursts[tcm_q[0].burst] = b;
+      end else begin
+        drop(tcm_q[0].burst);
+      end
+    end
     if (tcm_q.size() == 0) begin
       fail($sformatf("TCM write of word %h without a W beat of a TCM burst", word_addr));
       return;
@@ -121,12 +141,41 @@ class ib_dma_write_monitor;
     end
   endfunction
 
-  local function void response(bit [3:0] id);
+  // A failed exclusive burst: its beats leave the TCM queue (and are not queued later).
+  local function void drop(int k);
+    burst_t b = bursts[k];
+    b.state   = 2;
+    bursts[k] = b;
+    for (int i = tcm_q.size() - 1; i >= 0; i--) begin
+      if (tcm_q[i].burst == k) tcm_q.delete(i);
+    end
+  endfunction
+
+  local function void response(bit [3:0] id, bit [1:0] resp);
     int     k;
     burst_t b;
     if (b_wait[id].size() == 0) return;  // the DMA scoreboard reports a B without a burst
     k = b_wait[id].pop_front();
     b = bursts[k];
+    if (b.tcm && b.excl) begin
+      if (b.state == 0 && resp == ib_pkg::AXI_RESP_OKAY) begin
+        drop(k);
+        b = bursts[k];
+      end
+      if ((resp == ib_pkg::AXI_RESP_EXOKAY) != (b.state == 1)) begin
+        fail($sformatf(
+             "exclusive write of ID %0d: B %0d, but %0d of its %0d beats reached the TCM",
+             id,
+             resp,
+             b.n_done,
+             b.beats
+             ));
+      end
+      if (b.state == 2) begin
+        bursts.delete(k);
+        return;
+      end
+    end
     if (b.tcm && b.n_done != b.beats) begin
       fail($sformatf(
            "B of ID %0d: %0d of the burst's %0d beats reached the TCM", id, b.n_done, b.beats));
@@ -151,6 +200,8 @@ class ib_dma_write_monitor;
       b.beats          = t.beats();
       b.n_data         = 0;
       b.n_done         = 0;
+      b.excl           = axi.awlock === 1'b1;
+      b.state          = 0;
       aw_txn[n_bursts] = t;
       bursts[n_bursts] = b;
       b_wait[t.id].push_back(n_bursts);
@@ -162,7 +213,7 @@ class ib_dma_write_monitor;
     end
     attach_w();
     if (probe.dma_wr_valid === 1'b1) apply(probe.dma_wr_addr, probe.dma_wr_err === 1'b1);
-    if (axi.bvalid === 1'b1 && axi.bready === 1'b1) response(axi.bid);
+    if (axi.bvalid === 1'b1 && axi.bready === 1'b1) response(axi.bid, axi.bresp);
   endfunction
 
 endclass : ib_dma_write_monitor

@@ -31,6 +31,7 @@ class ib_env;
   ib_err_event_monitor             err_mon;  // error events of the I-cache and its master
   ib_trace_monitor                 trace_mon;  // retirement stream of the trace checks
   ib_trace_cov                     trace_cov;  // cg_trace
+  ib_excl_ref_monitor              excl_ref;  // slave-port exclusive accesses (run by its tests)
 
   function new(ib_tb_vifs vifs);
     this.vifs          = vifs;
@@ -67,6 +68,7 @@ class ib_env;
     err_mon            = new(vifs.probe);
     trace_mon          = new(vifs.probe);
     trace_cov          = new();
+    excl_ref           = new(vifs.axi_s, vifs.probe, vifs.tcm_wr, cfg);
     // The monitors of the master ports keep only what the scoreboard asks for (device reads).
     axi_i.mon.keep     = 1'b0;
     // ib_top completes a peripheral access with an error when no response comes in time.
@@ -104,6 +106,7 @@ class ib_env;
     if (fault_model.failed) return fault_model.fail_msg;
     if (fault_chk.failed) return fault_chk.fail_msg;
     if (ifetch_mon.failed) return ifetch_mon.fail_msg;
+    if (excl_ref.failed) return excl_ref.fail_msg;
     return "";
   endfunction
 

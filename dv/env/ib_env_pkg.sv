@@ -12,6 +12,8 @@ package ib_env_pkg;
   `include "ib_dbg_cov.sv"
   `include "ib_dma_scoreboard.sv"
   `include "ib_dma_write_monitor.sv"
+  `include "ib_excl_ref_monitor.sv"
+  `include "ib_axi_peer_ref.sv"
   `include "ib_dc_checker.sv"
   `include "ib_local_monitor.sv"
   `include "ib_fault_model.sv"

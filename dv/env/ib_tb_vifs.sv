@@ -18,5 +18,6 @@ class ib_tb_vifs;
   virtual ib_ic_bd_if    ic_bd;  // I-cache RAM backdoor
   virtual ib_ls_if       ls;  // split-lock pair (IB_TB_LS build): injection and observation
   virtual ib_axi_if      axi_s1;  // AXI slave port of port set 1 (IB_TB_LS build, split mode)
+  virtual ib_tcm_wr_if   tcm_wr;  // core writes granted into the TCMs
 
 endclass : ib_tb_vifs

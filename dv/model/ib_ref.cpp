@@ -68,6 +68,7 @@ void IbRef::reset(uint32_t boot_pc, uint32_t hart_id) {
   s_.mhartid = hart_id;
   retired_ = 0;
   dev_stores_.clear();
+  for (unsigned n = 0; n < 4; ++n) pma_base_[n] = pma_cfg_[n] = 0;
   dc_reset();
   if (cfg_ok_) last_error_.clear();
 }
@@ -115,7 +116,46 @@ void IbRef::dma_write8(uint32_t addr, uint8_t data) {
   dma_log_.push_back(DmaByte{addr, mem_read8(addr), cycle_});
   if (dma_log_.size() > kDmaLogMax) dma_log_.pop_front();
   mem_write8(addr, data);
-  if (s_.resv_valid && (addr & ~(cfg_->line_bytes - 1u)) == s_.resv_addr) s_.resv_valid = false;
+  // The core sees the slave port's writes into its TCMs; another master's write into AXI memory
+  // (passed the same way) reaches the hart only through the AXI slave's exclusive monitor.
+  const Region r = region_of(*cfg_, addr);
+  if ((r == kRegionDtcm || r == kRegionItcm) && s_.resv_valid &&
+      (addr & ~(cfg_->line_bytes - 1u)) == s_.resv_addr)
+    s_.resv_valid = false;
+}
+
+// Memory attribute regions (registers chapter, "Memory attributes and exclusive accesses"):
+// a committed store into the core-local page 5 updates PMA_BASEn / PMA_CFGn (byte enables
+// apply; BASE [31:12], EN [0], SIZE [12:8]).
+void IbRef::pma_store(const DevStore& d) {
+  const uint32_t page_base = cfg_->local_base + 5u * 0x1000u;
+  if ((d.addr & ~0xfffu) != page_base) return;
+  const uint32_t off = d.addr & 0xffcu;
+  if (off < 0x100u || off >= 0x100u + 8u * cfg_->pma_regions) return;
+  const unsigned n = (off - 0x100u) / 8u;
+  uint32_t mask = 0;
+  for (unsigned b = 0; b < 4; ++b) {
+    if ((d.be >> b) & 1u) mask |= 0xffu << (8 * b);
+  }
+  uint32_t& reg = (off & 4u) ? pma_cfg_[n] : pma_base_[n];
+  const uint32_t fields = (off & 4u) ? 0x00001f01u : 0xfffff000u;
+  reg = (reg & ~mask) | (d.wdata & mask & fields);
+}
+
+bool IbRef::pma_covers(uint32_t addr) const {
+  for (unsigned n = 0; n < cfg_->pma_regions; ++n) {
+    if (!(pma_cfg_[n] & 1u)) continue;
+    unsigned size = (pma_cfg_[n] >> 8) & 0x1fu;
+    if (size < 12) size = 12;
+    const uint32_t mask = ~((1u << size) - 1u);
+    if (((addr ^ pma_base_[n]) & mask) == 0) return true;
+  }
+  return false;
+}
+
+bool IbRef::noncacheable(uint32_t addr) const {
+  if (region_of(*cfg_, addr) != kRegionAxiMem) return false;
+  return (s_.mcachectl & 2u) == 0 || pma_covers(addr);
 }
 
 void IbRef::commit_write(const StepOut& o) {
@@ -127,7 +167,10 @@ void IbRef::commit_write(const StepOut& o) {
       }
     }
   }
-  if (o.dev_store) dev_stores_.push_back(o.dev);
+  if (o.dev_store) {
+    dev_stores_.push_back(o.dev);
+    pma_store(o.dev);
+  }
 }
 
 // ------------------------------------------------------------------------------------------

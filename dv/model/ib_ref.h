@@ -243,7 +243,14 @@ class IbRef {
   uint8_t mem_read8(uint32_t addr) const;
   void mem_write32(uint32_t addr, uint32_t data);  // little-endian word
   uint32_t mem_read32(uint32_t addr) const;
-  // Write by the AXI slave port (DMA): memory plus LR/SC reservation clear on its granule.
+  // Memory attribute regions: true when addr is non-cacheable AXI memory (the D-cache disabled,
+  // or an enabled region covers it; its loads and stores take the uncached path, its LR, SC and
+  // AMOs are AXI exclusive accesses); pma_covers: an enabled region covers addr (a region's
+  // SIZE below 12 acts as 12, BASE bits below the size are ignored).
+  bool noncacheable(uint32_t addr) const;
+  bool pma_covers(uint32_t addr) const;
+  // Write by the AXI slave port (DMA) into a TCM: memory plus LR/SC reservation clear on its
+  // granule; into AXI memory (another master): memory only.
   // A load may still return the byte's value from before a DMA write reported within the last
   // kDmaWindow cycles (set_irq calls), and an SC may fail after an LR that raced such a write.
   void dma_write8(uint32_t addr, uint8_t data);
@@ -254,7 +261,7 @@ class IbRef {
   // Regions an instruction may be fetched from, and AMO / LR / SC target regions (masks of
   // region_bit()). Defaults: fetch from ITCM, the AXI device region (uncached) and AXI memory
   // (through the I-cache), as the architecture's memory map gives; atomics in DTCM and AXI memory
-  // (the latter only while the D-cache is enabled: the atomic is performed on a D-cache line).
+  // (on a D-cache line when cacheable, else as AXI exclusive accesses).
   void set_regions(uint32_t fetch_mask, uint32_t atomic_mask);
   // While error injection runs (ECC double-bit errors, bus errors, timeouts), an access fault
   // the DUT reports exactly where the instruction accesses memory is accepted: instruction access
@@ -400,6 +407,7 @@ class IbRef {
   // Cacheable AXI memory as the D-cache makes it visible (ib_ref_dcache.cpp)
   uint32_t axi_view(const ArchState& s, uint32_t addr, uint32_t word, const StepIn& in) const;
   void dc_store(uint32_t addr);
+  void pma_store(const DevStore& d);
   void dc_commit(const StepOut& o);
   void dc_adopt(const Retire& dut, const StepOut& o);
   void dc_reset();
@@ -432,6 +440,8 @@ class IbRef {
     uint64_t cycle;
   };
   std::deque<DmaByte> dma_log_;  // DMA writes of the last kDmaWindow cycles
+  uint32_t pma_base_[4] = {};  // PMA_BASEn, PMA_CFGn as written (fields only)
+  uint32_t pma_cfg_[4] = {};
   std::unordered_map<uint32_t, std::unique_ptr<uint8_t[]>> mem_;
   std::vector<DevStore> dev_stores_;
   std::string last_error_;

@@ -38,7 +38,9 @@ uint32_t IbRef::axi_view(const ArchState& s, uint32_t addr, uint32_t word,
 // A byte written into AXI memory by the hart (commit of a store, AMO or SC).
 void IbRef::dc_store(uint32_t addr) {
   if (region_of(*cfg_, addr) != kRegionAxiMem) return;
-  if (s_.mcachectl & 2u) dc_dirty_.insert(addr & ~(cfg_->line_bytes - 1u));
+  // A non-cacheable store goes to memory (a line of the block still cached, left by a region
+  // change without the software sequence, is not followed by the model).
+  if (!noncacheable(addr)) dc_dirty_.insert(addr & ~(cfg_->line_bytes - 1u));
   // An invalidate-all that may still run can drop the line after this write.
   if (s_.dc_walk_inval) {
     dc_unknown_.insert(addr);

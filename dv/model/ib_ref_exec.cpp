@@ -28,9 +28,11 @@ inline uint32_t data_priv(const ArchState& s) {
 }
 
 // The core-local register block (registers chapter) refuses with an access fault an access
-// from U-mode, one whose address is not word aligned, one to a page without a unit (pages 5 to
-// 14) and one to an offset that the interrupt-controller or timer page's table does not list
-// (the interrupt controller's bitmap words and priority words past Cfg.IrqSources included).
+// from U-mode, one whose address is not word aligned, one to a page without a unit (pages 6 to
+// 14) and one to an offset that the interrupt-controller, timer or memory-attribute page's
+// table does not list (the interrupt controller's bitmap words and priority words past
+// Cfg.IrqSources included; the memory-attribute page: MEM_INFO, EXCL_RETRY, EXCL_FAILS and the
+// base and configuration words of Cfg.PmaRegions regions).
 // The offsets of the fault-collector, TCM and trace pages and page 15 (the lockstep page, a unit
 // of ib_top_ls only) are not predicted: an access there is taken as mapped.
 inline bool local_refused(const Config& c, uint32_t addr, uint32_t priv) {
@@ -47,6 +49,9 @@ inline bool local_refused(const Config& c, uint32_t addr, uint32_t priv) {
     }
     case 1:
       return off > 0x014u;
+    case 5:
+      if (off <= 0x008u) return false;
+      return !(off >= 0x100u && off < 0x100u + 8u * c.pma_regions);
     case 2:
     case 3:
     case 4:
@@ -536,9 +541,9 @@ void IbRef::exec_amo(ArchState& s, uint32_t insn, const StepIn& in, StepOut& o) 
     return;
   }
   const Region r = region_of(*cfg_, addr);
-  // AXI memory takes atomics on a D-cache line: not while the D-cache is disabled.
-  const bool region_ok = (atomic_mask_ & region_bit(r)) != 0 &&
-                         (r != kRegionAxiMem || (s.mcachectl & 2u) != 0);
+  // AXI memory takes atomics on a D-cache line when cacheable, else as AXI exclusive accesses
+  // (architecture, memory attributes and AXI exclusive accesses): with the D-cache disabled too.
+  const bool region_ok = (atomic_mask_ & region_bit(r)) != 0;
   const bool pmp_ok = pmp_allows(s, addr, 4, Access::kLoad, data_priv(s)) &&
                       (is_lr || pmp_allows(s, addr, 4, Access::kStore, data_priv(s)));
   if (!region_ok || !pmp_ok) {

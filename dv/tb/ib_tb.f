@@ -20,6 +20,7 @@ dv/tb/ib_dc_probe_if.sv
 dv/tb/ib_dc_bd_if.sv
 dv/tb/ib_fault_if.sv
 dv/tb/ib_ic_bd_if.sv
+dv/tb/ib_tcm_wr_if.sv
 dv/tb/ib_ls_if.sv
 dv/tb/ib_axi_sva.sv
 dv/tb/ib_apb_sva.sv

@@ -108,6 +108,10 @@ module ib_tb;
       .wdt_clk(wdt_clk)
   );
   ib_ic_bd_if ic_bd_if ();
+  ib_tcm_wr_if tcm_wr_if (
+      .clk  (clk),
+      .rst_n(core_cr.rst_n)
+  );
   ib_ls_if ls_if (.clk(clk));
   ib_axi_if axi_s1_if (
       .clk  (clk),
@@ -491,6 +495,7 @@ module ib_tb;
     vifs.ic_bd   = ic_bd_if;
     vifs.ls      = ls_if;
     vifs.axi_s1  = axi_s1_if;
+    vifs.tcm_wr  = tcm_wr_if;
     if (!$value$plusargs("TEST=%s", name)) name = "idle";
     test = ib_tests_pkg::ib_test_select::create(name, vifs);
     if (test == null) begin

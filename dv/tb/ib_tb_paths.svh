@@ -154,4 +154,19 @@
 `define IB_TB_DBG_WB_UOP(s) `IB_TB_DBG_COMMIT.wb_i[s].uop
 `define IB_TB_DBG_TRIG_CFG `IB_TB_CPLX.dbg_trig_cfg
 
+// Core writes granted into the TCMs, at the ports of the TCM subsystem (TCM chapter, ports):
+// the DTCM and ITCM data ports (request, grant, payload) and the store-buffer drain into either
+// TCM (reference exclusive monitor of the AXI slave port).
+`define IB_TB_TCM_SUB `IB_TB_CPLX.u_tcm_sub
+`define IB_TB_CWR_DTCM_VALID `IB_TB_TCM_SUB.dtcm_d_valid_i
+`define IB_TB_CWR_DTCM_GNT `IB_TB_TCM_SUB.dtcm_d_gnt_o
+`define IB_TB_CWR_DTCM_REQ `IB_TB_TCM_SUB.dtcm_d_req_i
+`define IB_TB_CWR_ITCM_VALID `IB_TB_TCM_SUB.itcm_d_valid_i
+`define IB_TB_CWR_ITCM_GNT `IB_TB_TCM_SUB.itcm_d_gnt_o
+`define IB_TB_CWR_ITCM_REQ `IB_TB_TCM_SUB.itcm_d_req_i
+`define IB_TB_CWR_DRAIN_VALID \
+  ((`IB_TB_TCM_SUB.itcm_drain_valid_i && `IB_TB_TCM_SUB.itcm_drain_gnt_o) || \
+   (`IB_TB_TCM_SUB.dtcm_drain_valid_i && `IB_TB_TCM_SUB.dtcm_drain_gnt_o))
+`define IB_TB_CWR_DRAIN_REQ `IB_TB_TCM_SUB.drain_req_i
+
 `endif

@@ -17,6 +17,10 @@ class ib_test_select;
     ib_test_periph_timeout t_ptmo;
     ib_test_lr_sc_dma      t_lrsc;
     ib_test_axi_excl       t_axi_excl;
+    ib_test_axi_excl_race  t_axi_excl_race;
+    ib_test_axi_excl_sc    t_axi_excl_sc;
+    ib_test_axi_excl_mem   t_axi_excl_mem;
+    ib_test_axi_excl_err   t_axi_excl_err;
     ib_test_dc_rand        t_dc_rand;
     ib_test_dc_maint       t_dc_maint;
     ib_test_dc_evict       t_dc_evict;
@@ -144,6 +148,22 @@ class ib_test_select;
       "axi_excl": begin
         t_axi_excl = new(vifs);
         return t_axi_excl;
+      end
+      "axi_excl_race": begin
+        t_axi_excl_race = new(vifs);
+        return t_axi_excl_race;
+      end
+      "axi_excl_sc": begin
+        t_axi_excl_sc = new(vifs);
+        return t_axi_excl_sc;
+      end
+      "axi_excl_mem": begin
+        t_axi_excl_mem = new(vifs);
+        return t_axi_excl_mem;
+      end
+      "axi_excl_err": begin
+        t_axi_excl_err = new(vifs);
+        return t_axi_excl_err;
       end
       "dc_rand": begin
         t_dc_rand = new(vifs);

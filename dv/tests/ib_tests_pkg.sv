@@ -96,6 +96,10 @@ package ib_tests_pkg;
   `include "ib_test_trace_irq.sv"
   `include "ib_test_trace_ctrl.sv"
   `include "ib_test_trace_ftl_ipc.sv"
+  `include "ib_test_axi_excl_race.sv"
+  `include "ib_test_axi_excl_sc.sv"
+  `include "ib_test_axi_excl_mem.sv"
+  `include "ib_test_axi_excl_err.sv"
   `include "ib_test_select.sv"
 
 endpackage : ib_tests_pkg

@@ -79,6 +79,20 @@ class ib_axi_dma_driver;
     end
   endtask
 
+  // Waits until burst t (queued here) has completed, at most max_cycles; returns 0 on time-out.
+  task wait_done(ib_axi_txn t, longint unsigned max_cycles, output bit ok);
+    longint unsigned n = 0;
+    ok = 1'b1;
+    while (t.t_done == 0) begin
+      @(posedge vif.clk);
+      n++;
+      if (n > max_cycles) begin
+        ok = 1'b0;
+        return;
+      end
+    end
+  endtask
+
   function void reset_state();
     // Bursts in flight are lost with a reset; queued ones are kept.
     w_q.delete();

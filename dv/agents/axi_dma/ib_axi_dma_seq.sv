@@ -100,4 +100,54 @@ class ib_axi_dma_seq;
     return t;
   endfunction
 
+  // An exclusive INCR burst (AxLOCK) of id at addr, 2**size bytes per beat, len + 1 beats; a
+  // write gets random data with the beats' full lanes.
+  function ib_axi_dma_txn excl_burst(bit is_write, bit [3:0] id, bit [31:0] addr, bit [2:0] size,
+                                     bit [7:0] len);
+    ib_axi_dma_txn t = new();
+    t.is_write = is_write;
+    t.lock     = 1'b1;
+    t.id       = id;
+    t.addr     = addr;
+    t.size     = size;
+    t.len      = len;
+    t.burst    = ib_pkg::AXI_BURST_INCR;
+    if (is_write) begin
+      for (int unsigned i = 0; i < t.beats(); i++) begin
+        t.data.push_back({$urandom, $urandom});
+        t.strb.push_back(t.beat_lanes(i, bus_bytes));
+      end
+    end
+    return t;
+  endfunction
+
+  // A random exclusive read inside the aligned 128-byte window at base: by the AMBA AXI4 rules
+  // (1 to 16 beats, a power of two; at most 128 bytes; aligned to the total) except, with
+  // viol_pct percent, one rule broken (a beat count that is not a power of two, more than 16
+  // beats, or a start not aligned to the total).
+  function ib_axi_dma_txn rand_excl_read(bit [3:0] id, bit [31:0] base, int unsigned viol_pct);
+    int unsigned        lens                           [5] = '{0, 1, 3, 7, 15};
+    int unsigned        bl = $clog2(bus_bytes);
+    bit          [ 2:0] size = 3'($urandom % (bl + 1));
+    bit          [ 7:0] len = 8'(lens[$urandom%5]);
+    int unsigned        total;
+    bit          [31:0] addr;
+    while (((32'(len) + 1) << size) > 128) len = 8'(((32'(len) + 1) >> 1) - 1);
+    total = (32'(len) + 1) << size;
+    addr  = base + (($urandom % 128) & ~(total - 1));
+    if ($urandom % 100 < viol_pct) begin
+      case ($urandom % 3)
+        0:       if (len > 1) len = len - 1;  // 3, 7 or 15 beats minus one: not a power of two
+        1: begin
+          size = 3'(0);
+          len  = 8'(16 + $urandom % 8);  // 17 to 24 single bytes
+          addr = base + 32;
+        end
+        default: if (total > 1) addr = addr + (32'(1) << size);  // not aligned to the total
+      endcase
+      if (addr + ((32'(len) + 1) << size) > base + 128) addr = base;
+    end
+    return excl_burst(1'b0, id, addr, size, len);
+  endfunction
+
 endclass : ib_axi_dma_seq

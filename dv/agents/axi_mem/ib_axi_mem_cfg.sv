@@ -40,22 +40,38 @@ class ib_axi_mem_cfg;
     bit          drop;      // drop rule
     int unsigned late;      // drop rules: 0 never answered, else answered this many cycles late
   } rule_t;
-  rule_t              rules       [$];
+  rule_t              rules         [$];
 
   // Error windows per beat: a window answers its response only on the beats whose address lies
   // in it (the other beats of the burst answer OKAY), decided when the beat is sent.
-  bit                 err_per_beat     = 1'b0;
+  bit                 err_per_beat       = 1'b0;
   // Beats answered with an error carry random data instead of the memory's bytes.
-  bit                 err_junk         = 1'b0;
+  bit                 err_junk           = 1'b0;
   // Read latencies by address: the next read burst whose start address lies in
   // [lat_base[i], lat_base[i] + 32) takes lat_cycles[i] as its latency instead of
   // a random one (the entry is used once). With a free R channel its first beat handshakes
   // latency + 1 cycles after the address (rready high).
-  bit          [31:0] lat_base    [$];
-  int unsigned        lat_cycles  [$];
+  bit          [31:0] lat_base      [$];
+  int unsigned        lat_cycles    [$];
   // Read data taken from the memory at the address handshake (a write to the memory while the
   // read is outstanding is not seen by it), instead of when each beat is sent.
-  bit                 data_at_ar       = 1'b0;
+  bit                 data_at_ar         = 1'b0;
+
+  // Exclusive accesses (AxLOCK, AMBA AXI4 "Exclusive accesses"): with excl_en the slave has a
+  // monitor per ID in its memory (ib_axi_mem); a legal exclusive read (1 to 16 beats, a power of
+  // two; a power-of-two number of bytes up to 128, aligned to it) answered without error sets
+  // it and answers EXOKAY; an exclusive write succeeds (EXOKAY, written) only while its ID's
+  // monitor holds its address, size and length, else OKAY and nothing written. excl_fail_pct:
+  // exclusive writes that fail at random although the monitor holds (another master's write
+  // the model does not show). Without excl_en an exclusive access is a normal one answered OKAY
+  // (a slave without exclusive support). peer: another master that may write the word of an
+  // exclusive read when it is accepted (ib_axi_mem_peer).
+  bit                 excl_en            = 1'b0;
+  int unsigned        excl_fail_pct      = 0;
+  // A window without exclusive support (as a slave without a monitor): an exclusive read there
+  // is answered OKAY and sets nothing (size 0: none).
+  bit          [31:0] excl_none_base     = '0;
+  bit          [31:0] excl_none_size     = '0;
 
   // Full-speed slave: always ready, no latency beyond one cycle, no gaps, no errors.
   function void set_zero_wait();

@@ -7,19 +7,29 @@
 // beat); latencies given per address; a dropped burst is never answered (it keeps its ID blocked
 // until reset) or, by a drop rule, answered late. Writes apply their strobed bytes when not in
 // error. Logs: error and dropped bursts (err_log), write bursts per 32-byte line (line_writes),
-// every accepted burst (keep_log). All outputs change right after a rising edge; a valid stays
-// up until its handshake.
+// every accepted burst (keep_log). Exclusive accesses (cfg.excl_en): the monitors of the memory
+// (ib_axi_mem); a legal exclusive read answered without error sets its ID's monitor when its
+// address is accepted and answers EXOKAY on every beat; an exclusive write is decided at its
+// first W beat: EXOKAY and written while the monitor holds (unless failed at random by
+// cfg.excl_fail_pct), else OKAY and nothing written; errors are answered as for any burst.
+// All outputs change right after a rising edge; a valid stays up until its handshake.
 class ib_axi_mem_driver;
 
-  ib_axi_vif     vif;
-  ib_axi_mem_cfg cfg;
-  ib_axi_mem     mem;
-  string         name;
-  int unsigned   n_dropped;
-  int unsigned   n_err_injected;
-  int unsigned   n_late;  // bursts answered late by a drop rule
-  int unsigned   n_reads;  // read bursts accepted
-  int unsigned   n_writes;  // write bursts accepted
+  ib_axi_vif      vif;
+  ib_axi_mem_cfg  cfg;
+  ib_axi_mem      mem;
+  string          name;
+  int unsigned    n_dropped;
+  int unsigned    n_err_injected;
+  int unsigned    n_late;  // bursts answered late by a drop rule
+  int unsigned    n_excl_rd;  // exclusive reads that set a monitor (EXOKAY)
+  int unsigned    n_excl_rd_okay;  // exclusive reads answered OKAY (no monitor, rules broken)
+  int unsigned    n_excl_wr_ok;  // exclusive writes answered EXOKAY
+  int unsigned    n_excl_wr_fail;  // exclusive writes answered OKAY
+  int unsigned    n_excl_rand_fail;  // of them, failed at random with the monitor holding
+  ib_axi_mem_peer peer;  // another master on the memory (optional)
+  int unsigned    n_reads;  // read bursts accepted
+  int unsigned    n_writes;  // write bursts accepted
   // Error and dropped bursts, in the order their address was accepted; resp is the response
   // (OKAY for a dropped or late burst).
   typedef struct {
@@ -42,6 +52,8 @@ class ib_axi_mem_driver;
     bit [1:0]        resp;
     int              err_beat;  // -1: resp on every beat, else only on this read beat
     bit              drop;
+    bit              excl;      // exclusive access answered EXOKAY if it succeeds
+    bit              excl_ok;   // exclusive write: decided to succeed
   } job_t;
 
   local job_t rd_jobs[$];  // accepted reads, oldest first
@@ -182,6 +194,14 @@ class ib_axi_mem_driver;
     return j;
   endfunction
 
+  // AMBA AXI4 exclusive access rules: 1 to 16 beats, a power of two; at most 128 bytes; the
+  // address aligned to the total.
+  local function bit excl_legal(ib_axi_txn t);
+    int unsigned beats = t.beats();
+    int unsigned total = beats * t.bytes_per_beat();
+    return beats <= 16 && (beats & (beats - 1)) == 0 && total <= 128 && (t.addr & (total - 1)) == 0;
+  endfunction
+
   // Read and write bursts accepted and not yet answered.
   function int unsigned outstanding();
     return rd_jobs.size() + (r_active ? 1 : 0) + aw_jobs.size() + b_jobs.size() +
@@ -245,7 +265,7 @@ class ib_axi_mem_driver;
       j.t.data.push_back(d);
       j.t.strb.push_back(strb);
     end
-    if (j.resp != ib_pkg::AXI_RESP_OKAY) return;
+    if (j.resp != ib_pkg::AXI_RESP_OKAY || (j.excl && !j.excl_ok)) return;
     for (int unsigned b = 0; b < vif.bus_bytes; b++) begin
       if (strb[b]) mem.write8(base + b, d[8*b+:8]);
     end
@@ -289,7 +309,27 @@ class ib_axi_mem_driver;
       t.len   = vif.arlen;
       t.size  = vif.arsize;
       t.burst = vif.arburst;
-      rd_jobs.push_back(new_job(t, cfg.lat_min, cfg.lat_max));
+      begin
+        job_t j = new_job(t, cfg.lat_min, cfg.lat_max);
+        if (vif.arlock === 1'b1) begin
+          if (cfg.excl_en && excl_legal(
+                  t
+              ) && j.resp == ib_pkg::AXI_RESP_OKAY && j.err_beat < 0 && !j.drop &&
+                  !(t.addr >= cfg.excl_none_base &&
+                    t.addr - cfg.excl_none_base < cfg.excl_none_size)) begin
+            bit [31:0] lo;
+            bit [31:0] hi;
+            t.byte_range(vif.bus_bytes, lo, hi);
+            mem.excl_set(t.id, t.addr, lo, hi, t.size, t.len);
+            j.excl = 1'b1;
+            n_excl_rd++;
+            if (peer != null) peer.on_excl_read(t.addr);
+          end else begin
+            n_excl_rd_okay++;
+          end
+        end
+        rd_jobs.push_back(j);
+      end
     end
     if (rvalid_q && vif.rready === 1'b1) begin
       rvalid_q = 1'b0;
@@ -314,6 +354,7 @@ class ib_axi_mem_driver;
             r_cur.t, r_beat
         );
         if (resp != ib_pkg::AXI_RESP_OKAY && cfg.err_junk) d = {$urandom, $urandom};
+        if (resp == ib_pkg::AXI_RESP_OKAY && r_cur.excl) resp = ib_pkg::AXI_RESP_EXOKAY;
         rvalid_q = 1'b1;
         vif.rid   <= r_cur.t.id;
         vif.rdata <= d;
@@ -336,12 +377,26 @@ class ib_axi_mem_driver;
       t.len      = vif.awlen;
       t.size     = vif.awsize;
       t.burst    = vif.awburst;
-      aw_jobs.push_back(new_job(t, 0, 0));
+      begin
+        job_t j = new_job(t, 0, 0);
+        j.excl = cfg.excl_en && vif.awlock === 1'b1;
+        aw_jobs.push_back(j);
+      end
     end
     if (vif.wvalid === 1'b1 && vif.wready === 1'b1) begin
       if (aw_jobs.size() == 0) begin
         $error("%s: W beat accepted without a write burst", name);
       end else begin
+        // An exclusive write is decided when its first beat arrives.
+        if (w_beat == 0 && aw_jobs[0].excl && aw_jobs[0].resp == ib_pkg::AXI_RESP_OKAY) begin
+          ib_axi_txn t = aw_jobs[0].t;
+          bit        holds = excl_legal(t) && mem.excl_holds(t.id, t.addr, t.size, t.len);
+          bit        rand_fail = holds && chance(cfg.excl_fail_pct);
+          aw_jobs[0].excl_ok = holds && !rand_fail;
+          if (aw_jobs[0].excl_ok) n_excl_wr_ok++;
+          else n_excl_wr_fail++;
+          if (rand_fail) n_excl_rand_fail++;
+        end
         write_beat(aw_jobs[0], w_beat, vif.wdata, vif.wstrb);
         w_beat++;
         if (w_beat == aw_jobs[0].t.beats()) begin
@@ -365,8 +420,9 @@ class ib_axi_mem_driver;
         b_cur = b_jobs[k];
         b_jobs.delete(k);
         bvalid_q = 1'b1;
-        vif.bid   <= b_cur.t.id;
-        vif.bresp <= b_cur.resp;
+        vif.bid <= b_cur.t.id;
+        vif.bresp <= (b_cur.excl && b_cur.excl_ok && b_cur.resp == ib_pkg::AXI_RESP_OKAY) ?
+            ib_pkg::AXI_RESP_EXOKAY : b_cur.resp;
       end
     end
     vif.bvalid <= bvalid_q;

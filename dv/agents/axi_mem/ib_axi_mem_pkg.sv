@@ -5,6 +5,7 @@ package ib_axi_mem_pkg;
 
   `include "ib_axi_mem_cfg.sv"
   `include "ib_axi_mem.sv"
+  `include "ib_axi_mem_peer.sv"
   `include "ib_axi_mem_driver.sv"
   `include "ib_axi_mem_agent.sv"
 

@@ -181,6 +181,8 @@ void test_mem();
 void test_check();
 void test_dcache();
 void test_pmp();
+void test_smepmp();
+void test_excl();
 void test_debug();
 void test_trace();
 void test_fp();

@@ -1,5 +1,5 @@
 // test_dcache.cpp: cacheable AXI memory (architecture sections 5 and 6) and Zicbom with menvcfg
-// (RISC-V CMO specification): atomics on AXI memory only with the D-cache enabled, cbo.* below
+// (RISC-V CMO specification): atomics on AXI memory (disabled D-cache: test_excl.cpp), cbo.* below
 // M-mode under menvcfg.CBIE and CBCFE, the data a cbo.inval, an invalidate-all or a reset may
 // drop, loads past a disabled D-cache, the DC_BUSY flag of a whole-cache operation and the
 // reservation. The DUT records are written by hand.
@@ -87,20 +87,6 @@ void atomics() {
     c.exec32(AMO(0x03, SP, RA, X3));
     v.eq("sc result", c.m.reg(3), 0);
     v.eq("mem", c.m.mem_read32(kBlk + 4), 9);
-  }
-  {
-    Vec v("amoswap.w on AXI memory with the D-cache disabled: store/AMO access fault");
-    Cpu c;
-    csrw(c, 0x7c0, 0x1);  // DC_EN = 0
-    c.m.set_reg(1, kBlk);
-    exc_vec(v, c.exec32(AMO(0x01, SP, RA, X3)), ibref::kExcStoreAccess, kBlk);
-  }
-  {
-    Vec v("lr.w on AXI memory with the D-cache disabled: load access fault");
-    Cpu c;
-    csrw(c, 0x7c0, 0x1);
-    c.m.set_reg(1, kBlk);
-    exc_vec(v, c.exec32(AMO(0x02, 0, RA, X3)), ibref::kExcLoadAccess, kBlk);
   }
 }
 

@@ -20,6 +20,8 @@ int main() {
   test_check();
   test_dcache();
   test_pmp();
+  test_smepmp();
+  test_excl();
   test_debug();
   test_trace();
   test_fp();

@@ -187,8 +187,8 @@ void devices() {
   }
   {
     Cpu c;
-    fault_vec("core-local lw in a page without a unit", load(c, kLw, kLocal + 0x5000, 0),
-              ibref::kExcLoadAccess, kLocal + 0x5000);
+    fault_vec("core-local lw in a page without a unit", load(c, kLw, kLocal + 0x6000, 0),
+              ibref::kExcLoadAccess, kLocal + 0x6000);
   }
   {
     Cpu c;

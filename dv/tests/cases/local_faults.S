@@ -5,7 +5,7 @@
  * at offsets that are not word aligned, and a byte store at offset 1 (timer page); a word load
  * past the timer page's last register (offset 0x018); a word load of the interrupt controller's
  * bitmap word of sources 32 to 63 in channel (16 sources; ftl has it, so the load is answered
- * there); a word load and a word store in pages without a unit (pages 5 and 14). In U-mode
+ * there); a word load and a word store in pages without a unit (pages 6 and 14). In U-mode
  * (PMP entry 0 over everything, RWX): a word load and a word store of the timer page. A load
  * of PRESCALE in M-mode is answered. An ECALL from U-mode returns to M-mode after it. Not
  * compared with Spike (no core-local block there). */
@@ -16,7 +16,7 @@
 
 #define TMR_BASE 0x20001000
 #define IRQ_BASE 0x20000000
-#define PAGE5 0x20005000
+#define PAGE6 0x20006000
 #define PAGE14 0x2000e000
 
   .text
@@ -75,7 +75,7 @@ main:
 #else
   EXPECT_NONE(5)
 #endif
-  li s1, PAGE5
+  li s1, PAGE6
   lw a1, 0(s1)
   EXPECT(6, 5, s1)
   li s1, PAGE14 + 0x10
