@@ -12,7 +12,8 @@ fail), **not built** (the RTL of the feature is not built yet; the test is plann
 (the RTL exists, the test is not written yet).
 
 Cover points are the covergroups of ``ib_coverage`` (``cg_pair``, ``cg_hazard``, ``cg_fwd``,
-``cg_branch``, ``cg_trap``, ``cg_rvc``, ``cg_sys``, ``cg_ifetch``), ``cg_dbg`` of
+``cg_branch``, ``cg_trap``, ``cg_rvc``, ``cg_sys``, ``cg_ifetch``, ``cg_smepmp``,
+``cg_smepmp_nomatch``), ``cg_dbg`` of
 ``ib_dbg_cov`` and ``cg_trace`` of ``ib_trace_cov`` (their bins are listed under Cover points
 below), the
 protocol checkers of ``ib_top_bind`` and the checks of the scoreboards.
@@ -425,7 +426,7 @@ Units
        rewritten under RLB, the ``pmpcfg`` writes ignored under MML without RLB, R = 0 / W = 1
        kept under MML only
      - model unit vectors ``dv/model/tests/test_smepmp.cpp`` (``make test-model``, group
-       ``smepmp``: 75 vectors)
+       ``smepmp``: 76 vectors)
      - expected values typed from the Smepmp specification's truth table and rules
      - run
    * - Memory attributes and exclusive semantics in the reference model: atomics on AXI memory
@@ -1083,6 +1084,14 @@ halts and steps, halts per program) and fail when a count is not reached.
        an AMO (it waited for the performed access), elsewhere. Ignored bins until the interrupt
        controller and the PMP checks are in the RTL: external interrupt, nested external
        interrupt, interrupt ending WFI, U-mode fetch, load and store access faults, MPRV
+   * - ``cg_smepmp``
+     - under mseccfg.MML, the L/R/W/X encoding of the entry deciding an access (16) x privilege
+       (M, U) x access kind (load, store or AMO, fetch), allowed or denied: 96 bins, index
+       6 * LRWX + 3 * U + kind (``ib_smepmp_cov``, from the reference model's state before the
+       record)
+   * - ``cg_smepmp_nomatch``
+     - an access no entry matches, M-mode: under MML a load and a store retired and a fetch
+       denied; under MMWP a load and a store denied
    * - ``cg_ifetch``
      - events of the AXI instruction master seen by ``ib_ifetch_monitor``: line fill, uncached
        transfer from the AXI device region, uncached transfer from AXI memory (I-cache

@@ -22,6 +22,8 @@
 //               interrupts, nested external interrupts, an interrupt ending WFI, PMP access
 //               faults in U-mode (fetch, load, store) and with MPRV; the bins of features whose
 //               RTL is not in this tree yet are ignore_bins (see the test plan)
+//  - cg_smepmp, cg_smepmp_nomatch: Smepmp encodings under MML per privilege and access kind,
+//               accesses without a matching entry under MML and MMWP (ib_smepmp_cov)
 //  - cg_ifetch: events of the AXI instruction master (ib_ifetch_monitor): line fill, uncached
 //               transfer from the device region and from AXI memory (I-cache disabled), error
 //               on the critical and on a later beat, a response overtaking an older read, two
@@ -50,6 +52,8 @@ class ib_coverage;
   // Pair code: 16 * class of slot 0 + class of slot 1 (ib_insn_info classes: 1 ALU, 2 branch,
   // 3 jump, 4 load, 5 store, 6 multiply, 7 divide).
   int pair_code;
+
+  ib_smepmp_cov smepmp;  // cg_smepmp, cg_smepmp_nomatch
 
   covergroup cg_pair;
     cp_pair: coverpoint pair_code {
@@ -322,6 +326,7 @@ class ib_coverage;
     cg_rvc    = new();
     cg_dc     = new();
     cg_sys    = new();
+    smepmp    = new();
     cg_ifetch = new();
   endfunction
 
@@ -391,6 +396,7 @@ class ib_coverage;
   // One retirement record of slot s in cycle cyc.
   function void sample (int s, ib_pkg::ib_retire_t r, longint unsigned cyc);
     ib_insn_info d;
+    smepmp.sample(r);
     sample_sys(r);
     if (br_pending && cyc != br_cycle) begin
       redirect = (cyc - br_cycle >= 3);

@@ -8,6 +8,7 @@ package ib_env_pkg;
   `include "ib_mem_image.sv"
   `include "ib_insn_info.sv"
   `include "ib_tcm_loader.sv"
+  `include "ib_smepmp_cov.sv"
   `include "ib_coverage.sv"
   `include "ib_dbg_cov.sv"
   `include "ib_dma_scoreboard.sv"

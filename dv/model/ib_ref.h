@@ -248,6 +248,9 @@ class IbRef {
   // AMOs are AXI exclusive accesses); pma_covers: an enabled region covers addr (a region's
   // SIZE below 12 acts as 12, BASE bits below the size are ignored).
   bool noncacheable(uint32_t addr) const;
+  // PMP entry that decides an access of `bytes` bytes at addr (the lowest-numbered entry that
+  // matches any byte): its index, -1 when no entry matches, -2 when it matches only some bytes.
+  int pmp_match_entry(uint32_t addr, unsigned bytes) const;
   bool pma_covers(uint32_t addr) const;
   // Write by the AXI slave port (DMA) into a TCM: memory plus LR/SC reservation clear on its
   // granule; into AXI memory (another master): memory only.

@@ -96,6 +96,9 @@ unsigned int ib_ref_csr_peek(unsigned int addr) {
 }
 
 unsigned int ib_ref_get_priv() { return ref().priv(); }
+int ib_ref_pmp_entry(unsigned int addr, unsigned int bytes) {
+  return ref().pmp_match_entry(addr, bytes);
+}
 
 // Debug mode (doc/refmodel.rst, Debug mode)
 void ib_ref_dbg_set_pc(unsigned int pc) { ref().dbg_set_pc(pc); }

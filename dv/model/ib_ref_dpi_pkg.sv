@@ -84,6 +84,8 @@ package ib_ref_dpi_pkg;
   // and the model's privilege (0 U, 3 M): the state after the last checked record.
   import "DPI-C" function int unsigned ib_ref_csr_peek(input int unsigned addr);
   import "DPI-C" function int unsigned ib_ref_get_priv();
+  // PMP entry deciding an access (index; -1 no match; -2 partial match), the model's state.
+  import "DPI-C" function int ib_ref_pmp_entry(input int unsigned addr, input int unsigned bytes);
   // Instructions retired by the model since reset.
   import "DPI-C" function longint unsigned ib_ref_retired();
 

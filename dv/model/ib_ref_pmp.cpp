@@ -159,4 +159,17 @@ bool IbRef::pmp_allows(const ArchState& s, uint32_t addr, unsigned bytes, Access
   return !((s.mseccfg & kMseccfgMml) && acc == Access::kFetch);
 }
 
+int IbRef::pmp_match_entry(uint32_t addr, unsigned bytes) const {
+  const uint64_t a0 = addr;
+  const uint64_t a1 = a0 + bytes;
+  for (unsigned e = 0; e < cfg_->pmp_regions; ++e) {
+    uint64_t lo = 0;
+    uint64_t hi = 0;
+    if (!pmp_range(s_, e, &lo, &hi)) continue;
+    if (!(a0 < hi && lo < a1)) continue;
+    return (lo <= a0 && a1 <= hi) ? static_cast<int>(e) : -2;
+  }
+  return -1;
+}
+
 }  // namespace ibref

@@ -274,6 +274,20 @@ void mml_writes() {
   }
 }
 
+void deciding_entry() {
+  Vec v("deciding entry (cover points): lowest-numbered match, -1 without, -2 partial");
+  Cpu c;
+  entry(c, 2, napot(kDtcm, 12), kNapot | R);
+  entry(c, 5, napot(kDtcm, 13), kNapot | R | W);
+  v.eq("entry 2 first", static_cast<uint32_t>(c.m.pmp_match_entry(kDtcm + 0x10, 4)), 2);
+  v.eq("entry 5 above entry 2", static_cast<uint32_t>(c.m.pmp_match_entry(kDtcm + 0x1010, 4)),
+       5);
+  v.eq("no match", static_cast<uint32_t>(c.m.pmp_match_entry(kDtcm + 0x4000, 4)),
+       static_cast<uint32_t>(-1));
+  v.eq("partial", static_cast<uint32_t>(c.m.pmp_match_entry(kDtcm + 0x1ffe, 4)),
+       static_cast<uint32_t>(-2));
+}
+
 }  // namespace
 
 void test_smepmp() {
@@ -282,6 +296,7 @@ void test_smepmp() {
   no_match();
   sticky_and_rlb();
   mml_writes();
+  deciding_entry();
 }
 
 }  // namespace ibtest
