@@ -85,7 +85,10 @@ package ib_ref_dpi_pkg;
   import "DPI-C" function int unsigned ib_ref_csr_peek(input int unsigned addr);
   import "DPI-C" function int unsigned ib_ref_get_priv();
   // PMP entry deciding an access (index; -1 no match; -2 partial match), the model's state.
-  import "DPI-C" function int ib_ref_pmp_entry(input int unsigned addr, input int unsigned bytes);
+  import "DPI-C" function int ib_ref_pmp_entry(
+    input int unsigned addr,
+    input int unsigned bytes
+  );
   // Instructions retired by the model since reset.
   import "DPI-C" function longint unsigned ib_ref_retired();
 
