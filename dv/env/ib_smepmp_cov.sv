@@ -51,7 +51,7 @@ class ib_smepmp_cov;
   endfunction
 
   // One record (before the model's check of it).
-  function void sample(ib_pkg::ib_retire_t r);
+  function void sample (ib_pkg::ib_retire_t r);
     bit [31:0] msec;
     bit        user;
     if (r.kind != ib_pkg::RET_INSN && r.kind != ib_pkg::RET_EXC) return;
@@ -60,9 +60,9 @@ class ib_smepmp_cov;
     user = (r.priv == ib_isa_pkg::PRIV_U);
     if (r.kind == ib_pkg::RET_EXC) begin
       case (r.cause)
-        32'd1: one(r.tval, 2, 2, user, 1'b1, msec);
-        32'd5: one(r.tval, 1, 0, user, 1'b1, msec);
-        32'd7: one(r.tval, 1, 1, user, 1'b1, msec);
+        32'd1:   one(r.tval, 2, 2, user, 1'b1, msec);
+        32'd5:   one(r.tval, 1, 0, user, 1'b1, msec);
+        32'd7:   one(r.tval, 1, 1, user, 1'b1, msec);
         default: ;
       endcase
       return;
