@@ -324,10 +324,10 @@ TCMs, PMP, interrupts, fault collector
   in ``mseccfgh`` (reads 0). RLB lifts the lock of the ``pmpaddr`` below a locked TOR entry as
   it lifts the entry's own lock; no directed program writes that register while RLB is set
   (only ``rand_pmp`` programs 4 and 7 may), and the Spike comparison does not cover it.
-* Smepmp: no functional cover points in ``dv/env`` (encodings hit per privilege and access
-  kind); the table is checked by the model's unit vectors (``test_smepmp.cpp``), by
-  ``prog:smepmp`` (each encoding against the specification's table in the program, and against
-  Spike's Smepmp) and by the model's predictions in the programs and in ``rand_pmp``.
+* Smepmp cover points (``cg_smepmp``, ``cg_smepmp_nomatch``) take the deciding entry from
+  the reference model's state, not from the RTL's PMP; an entry the model and the RTL disagree
+  on would show as a model mismatch first. Mode changes by MPRV are not sampled (the record's
+  privilege is used).
 * AXI slave exclusive monitor: an exclusive write is decided when its first beat is taken, from
   the monitor registers; a core write (store drain, data-port write, SC) to its granule granted
   in the cycle before that decision or from the decision until the write's first beat is granted
@@ -341,10 +341,11 @@ TCMs, PMP, interrupts, fault collector
   between the exclusive read's last beat at 2353 and the write's first beat granted at 2386;
   ``axi_excl_sc``: cycle 746, core write at 742, read at 738, first beat at 744). The tests
   stop at the first failure, so the rest of their checks ran only up to it on this RTL.
-* ``axi_excl_mem`` and ``axi_excl_err`` fail in both configurations (``TB_KNOWN_FAIL``): the
-  memory attribute regions (page 5) and the data master's exclusive accesses are not in this
-  RTL (an atomic on AXI memory with the D-cache disabled takes an access fault, page 5 has no
-  unit), while the reference model follows the architecture's next-release rules.
+* ``axi_excl_mem``, ``axi_excl_err`` and ``pma`` fail in both configurations
+  (``TB_KNOWN_FAIL``): the memory attribute regions (page 5) and the data master's exclusive
+  accesses are not in this RTL (an atomic on AXI memory with the D-cache disabled takes an
+  access fault, page 5 has no unit), while the reference model follows the architecture's
+  next-release rules.
 * ``ib_excl_ref_monitor`` leaves an exclusive write unjudged (either answer allowed) when a
   core write, another write burst in the region or another ID's exclusive read of the group
   falls between the read's AR and the write's B without being definitely before the write's

@@ -361,6 +361,16 @@ Units
        region one 64-bit block each; data-region loads and stores uncached single transfers;
        random failures, other-master writes and SC failures in both phases happened
      - run (fails without the data master's exclusive accesses: known issues)
+   * - Memory attribute regions with both caches enabled: the region-change sequence (a dirty
+       line written back by it and read uncached), uncached word, halfword and byte loads and
+       stores, a load of an initial word, an uncached fetch of code copied into a region, the
+       regions disabled again (cacheable, line fill)
+     - ``pma`` (program ``pma``)
+     - model scoreboard and ``ib_dc_checker``; between the program's SYNC(1) and SYNC(2): no
+       refill (ID 0, 1) of a region line, every data-region transfer a single uncached one
+       (ID 3 read, ID 5 write), at least the program's 13 loads and 10 stores, every
+       instruction-master read of the fetch region one 64-bit block; the program's checks
+     - run (fails without the memory attribute regions: known issues)
    * - Exclusive retry limit (EXCL_RETRY), EXCL_FAILS, access faults and error events of the
        exclusive accesses: SLVERR, DECERR, an exclusive read answered OKAY (no monitor)
      - ``axi_excl_err`` (program ``excl_err``: every exclusive write failed with LIMIT 3 and 0;

@@ -54,7 +54,7 @@ TB_CLASS_PROGS := periph_timeout lr_sc_dma irq_lat ecc scrub fault_periph fault_
 TB_CLASS_PROGS += fault_multi scrub_starve dma_hold
 TB_CLASS_PROGS += dc_clean_dma dc_fence_wr dc_wb_stream
 # Exclusive accesses of the AXI slave port racing core stores and SC (slave traffic set per test).
-TB_CLASS_PROGS += excl_race excl_sc excl_mem excl_err
+TB_CLASS_PROGS += excl_race excl_sc excl_mem excl_err pma
 # ls_selftest reads the lockstep page: it runs in the lockstep build only (TB_LS_TESTS).
 TB_CLASS_PROGS += ls_selftest
 TB_PROG_TESTS := $(addprefix prog:,$(filter-out $(TB_CLASS_PROGS),$(TB_PROGS)))
@@ -80,7 +80,7 @@ TB_TESTS ?= idle rand reset_traffic dma_tput dma_wait dma_hold branch_perf ftl_i
 # core (ib_excl_ref_monitor; doc/testplan.rst).
 TB_TESTS += axi_excl_race axi_excl_sc
 # Exclusive accesses of the data master on non-cacheable AXI memory, memory attribute regions.
-TB_TESTS += axi_excl_mem axi_excl_err
+TB_TESTS += axi_excl_mem axi_excl_err pma
 # Instruction trace (decoder and checks of dv/model/ib_trace_*, doc/trace.rst).
 TB_TRACE_TESTS := trace_prog:ftl_kernel trace_prog:c_mix trace_prog:traps trace_prog:irq_nest \
                   trace_prog:rvc trace_prog:trace_mix axi-trace_prog:trace_mix trace_rand \
@@ -247,6 +247,7 @@ TB_KNOWN_FAIL ?=
 TB_KNOWN_FAIL += ftl axi_excl_race channel axi_excl_race ftl axi_excl_sc channel axi_excl_sc
 # Memory attribute regions and the data master's exclusive accesses not in the RTL.
 TB_KNOWN_FAIL += ftl axi_excl_mem channel axi_excl_mem ftl axi_excl_err channel axi_excl_err
+TB_KNOWN_FAIL += ftl pma channel pma
 
 .PHONY: test-top
 test-top: $(foreach c,$(TB_CONFIGS),test-top-cov-$(c)) test-top-spike test-top-agents

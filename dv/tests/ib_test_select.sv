@@ -21,6 +21,7 @@ class ib_test_select;
     ib_test_axi_excl_sc    t_axi_excl_sc;
     ib_test_axi_excl_mem   t_axi_excl_mem;
     ib_test_axi_excl_err   t_axi_excl_err;
+    ib_test_pma            t_pma;
     ib_test_dc_rand        t_dc_rand;
     ib_test_dc_maint       t_dc_maint;
     ib_test_dc_evict       t_dc_evict;
@@ -164,6 +165,10 @@ class ib_test_select;
       "axi_excl_err": begin
         t_axi_excl_err = new(vifs);
         return t_axi_excl_err;
+      end
+      "pma": begin
+        t_pma = new(vifs);
+        return t_pma;
       end
       "dc_rand": begin
         t_dc_rand = new(vifs);

@@ -100,6 +100,7 @@ package ib_tests_pkg;
   `include "ib_test_axi_excl_sc.sv"
   `include "ib_test_axi_excl_mem.sv"
   `include "ib_test_axi_excl_err.sv"
+  `include "ib_test_pma.sv"
   `include "ib_test_select.sv"
 
 endpackage : ib_tests_pkg
