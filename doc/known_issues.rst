@@ -356,9 +356,8 @@ TCMs, PMP, interrupts, fault collector
   program does not read them) and ``axi_excl_sc`` keeps one burst per word in flight.
 * ``ib_dc_checker`` counts an AMO's attempts as OKAY exclusive writes of one word in a row;
   failed SC.W of a loop on the word count as well, which can only make it accept a retry-limit
-  fault where none is due (a fault the DUT does not take is never expected). An SC.W to another
-  word of its LR's granule, which the D-cache chapter sends, breaks the AXI4 pairing rule that
-  the checker enforces (address of the exclusive read); no test issues one.
+  fault where none is due (a fault the DUT does not take is never expected). No test issues
+  an SC.W to another word of its LR's granule (the pairing rule the checker enforces).
 * ITCM double read after a fetch restart: a double read whose first block is not granted reads
   the other bank for nothing; a read-ahead word with an error that is fetched again before its
   write-back is granted is reported twice (two records of one error).

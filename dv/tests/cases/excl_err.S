@@ -11,7 +11,8 @@
  *           on B): store/AMO access fault; amoadd.w to W4 (DECERR on R) and to W5 (SLVERR on B):
  *           store/AMO access faults; W6 in the window without a monitor: lr.w load access fault,
  *           amoadd.w store/AMO access fault; then amoadd.w to W7 succeeds (old word returned).
- * Each fault is checked for mcause and mtval (the handler skips the instruction). */
+ * Each fault is checked for mcause and mtval (the handler skips the instruction; it uses t0 to
+ * t3, so each AMO sets its operand t1 again). */
 #include "ib_tb_asm.h"
 #include "ib_dc_asm.h"
 
@@ -79,14 +80,17 @@ main:
   amoadd.w t0, t1, (a1)
   EXPECT_TRAP(12, 7, a1)
   li a1, W(5)
+  li t1, 1
   amoadd.w t0, t1, (a1)
   EXPECT_TRAP(13, 7, a1)
   li a1, W(6)
   lr.w t0, (a1)
   EXPECT_TRAP(14, 5, a1)
+  li t1, 1
   amoadd.w t0, t1, (a1)
   EXPECT_TRAP(15, 7, a1)
   li a1, W(7)
+  li t1, 1
   amoadd.w t0, t1, (a1)
   EXPECT_NO_TRAP(16)
   CHECK(17, t0, 0x500011c0)
