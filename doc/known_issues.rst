@@ -339,13 +339,20 @@ TCMs, PMP, interrupts, fault collector
   reference exclusive monitor reports the race above as a wrong success (``make
   test-top-ftl-axi_excl_race``: an EXOKAY at cycle 2391 with a core write granted at 2384,
   between the exclusive read's last beat at 2353 and the write's first beat granted at 2386;
-  ``axi_excl_sc``: cycle 746, core write at 742, read at 738, first beat at 744). The tests
-  stop at the first failure, so the rest of their checks ran only up to it on this RTL.
+  ``axi_excl_sc``: cycle 746, core write at 742, read at 738, first beat at 744; channel:
+  ``axi_excl_race`` at cycle 301, ``axi_excl_sc`` a model mismatch at cycle 467, the core's SC
+  succeeding with the reservation cleared by the racing exclusive write, which also answered
+  EXOKAY). The tests stop at the first failure, so the rest of their checks ran only up to it
+  on this RTL. With an exclusive write decided at its first beat's TCM grant (and held while a
+  core write into its region may be granted on the other bank) both passed in ftl and channel.
 * ``axi_excl_mem``, ``axi_excl_err`` and ``pma`` fail in both configurations
   (``TB_KNOWN_FAIL``): the memory attribute regions (page 5) and the data master's exclusive
   accesses are not in this RTL (an atomic on AXI memory with the D-cache disabled takes an
   access fault, page 5 has no unit), while the reference model follows the architecture's
-  next-release rules.
+  next-release rules. With that RTL (and the slave's race fixed) all three passed in ftl and
+  channel (``axi_excl_mem`` ftl: 232 exclusive reads, 160 EXOKAY and 72 OKAY writes, 23 of them
+  failed at random, 49 increments by the other master; ``axi_excl_err``: 4 and 1 attempts at the
+  retry limits 3 and 0, 8 error events).
 * ``ib_excl_ref_monitor`` leaves an exclusive write unjudged (either answer allowed) when a
   core write, another write burst in the region or another ID's exclusive read of the group
   falls between the read's AR and the write's B without being definitely before the write's
@@ -354,6 +361,11 @@ TCMs, PMP, interrupts, fault collector
   the write path by another burst to the same word is taken as written and reported at its B,
   so ``axi_excl_race`` runs with that monitor off (its windows' contents are not checked, the
   program does not read them) and ``axi_excl_sc`` keeps one burst per word in flight.
+* The other master of ``axi_excl_mem`` (``ib_axi_mem_peer``) writes a shared word only when
+  the core's exclusive read of it is accepted (so that pair must fail); writes at other times
+  (between a successful exclusive write and the instruction's retirement, or to other words of
+  the monitored range) are not exercised. The AXI memory model's monitor covers the bytes of
+  the exclusive read, not a larger granule.
 * ``ib_dc_checker`` counts an AMO's attempts as OKAY exclusive writes of one word in a row;
   failed SC.W of a loop on the word count as well, which can only make it accept a retry-limit
   fault where none is due (a fault the DUT does not take is never expected). No test issues

@@ -330,7 +330,7 @@ Units
        more than 10 EXOKAY required, more than 3 each of OKAY required by a core write, a slave
        write, a monitor taken, a rule break, a write without its read, rule-breaking reads, races
        allowed either way
-     - run
+     - run (fails on the slave's exclusive-write race: known issues)
    * - Corner case: an exclusive write of the AXI slave racing a core SC to the same DTCM
        granule
      - ``axi_excl_sc`` (program ``excl_sc``: 200 LR/SC increments of word 0 of a granule, 0 to
@@ -343,7 +343,7 @@ Units
        through the slave: word 0 = 200 + ID 1's EXOKAY writes, the others = their lanes' EXOKAY
        writes; more than 10 increments per lane, more than 2 failed slave writes on word 0,
        more than 2 SC failures, more than 2 OKAY required by a core write
-     - run
+     - run (fails on the slave's exclusive-write race: known issues)
    * - AXI exclusive accesses of the data master on non-cacheable AXI memory (D-cache disabled,
        and in a memory attribute region with the D-cache enabled): LR/SC and AMO counters with
        another master writing the same words and random exclusive failures; memory attribute
