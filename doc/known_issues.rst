@@ -342,10 +342,6 @@ TCMs, PMP, interrupts, fault collector
   in ``mseccfgh`` (reads 0). RLB lifts the lock of the ``pmpaddr`` below a locked TOR entry as
   it lifts the entry's own lock; no directed program writes that register while RLB is set
   (only ``rand_pmp`` programs 4 and 7 may), and the Spike comparison does not cover it.
-* Smepmp: no reference-model unit vectors (``make test-model``) for ``mseccfg`` and the MML
-  table yet, and no functional cover points in ``dv/env``; the table is checked by
-  ``prog:smepmp`` (each encoding against the specification's table in the program, and against
-  Spike's Smepmp) and by the model's predictions in the programs and in ``rand_pmp``.
 * AXI slave exclusive monitor: the race of a core write granted just before or during an
   exclusive write's decision is closed (the decision is made with the first beat's grant, the
   first beat waits while a core write into its region may be granted on the other bank); the
@@ -355,11 +351,27 @@ TCMs, PMP, interrupts, fault collector
   beat are rare; the data master's own exclusives are single transfers). The clears are
   conservative (a write granted after an exclusive read's monitor set but before its beats may
   fail the later exclusive write).
-* AXI slave exclusive accesses are tested by ``axi_excl`` only with the core idle and one burst
-  at a time (exact order): the core-store clear, exclusive writes racing core stores, DMA writes
-  in flight and each other, and the exclusive write racing a core SC to one DTCM granule are not
-  tested. The env's DMA checkers (``ib_dma_scoreboard``, ``ib_dma_write_monitor``) do not model
-  exclusive accesses and are switched off in that test.
+* Smepmp cover points (``cg_smepmp``, ``cg_smepmp_nomatch``) take the deciding entry from
+  the reference model's state, not from the RTL's PMP; an entry the model and the RTL disagree
+  on would show as a model mismatch first. Mode changes by MPRV are not sampled (the record's
+  privilege is used).
+* ``ib_excl_ref_monitor`` leaves an exclusive write unjudged (either answer allowed) when a
+  core write, another write burst in the region or another ID's exclusive read of the group
+  falls between the read's AR and the write's B without being definitely before the write's
+  AW; only the atomicity of an EXOKAY is checked then. ``ib_dma_write_monitor`` attributes a
+  TCM write to an undecided exclusive burst by its word: a failed exclusive write followed in
+  the write path by another burst to the same word is taken as written and reported at its B,
+  so ``axi_excl_race`` runs with that monitor off (its windows' contents are not checked, the
+  program does not read them) and ``axi_excl_sc`` keeps one burst per word in flight.
+* The other master of ``axi_excl_mem`` (``ib_axi_mem_peer``) writes a shared word only when
+  the core's exclusive read of it is accepted (so that pair must fail); writes at other times
+  (between a successful exclusive write and the instruction's retirement, or to other words of
+  the monitored range) are not exercised. The AXI memory model's monitor covers the bytes of
+  the exclusive read, not a larger granule.
+* ``ib_dc_checker`` counts an AMO's attempts as OKAY exclusive writes of one word in a row;
+  failed SC.W of a loop on the word count as well, which can only make it accept a retry-limit
+  fault where none is due (a fault the DUT does not take is never expected). No test issues
+  an SC.W to another word of its LR's granule (the pairing rule the checker enforces).
 * ITCM double read after a fetch restart: a double read whose first block is not granted reads
   the other bank for nothing; a read-ahead word with an error that is fetched again before its
   write-back is granted is reported twice (two records of one error).
