@@ -9,13 +9,18 @@ ordering and deadlock rules and the races each side handles. Encodings are in
 ``rtl/pkg/ib_coh_pkg.sv``, payload structs in the macros of ``rtl/pkg/ib_coh_typedef.svh``
 (type parameters of the units, as the AXI channels).
 
-Status: the interface is defined; the caches still speak AXI through the instruction and data
-masters, and ``ib_l2`` is not built (:doc:`known_issues`).
+Status: the D-cache side speaks the interface: ``ib_dcache_l1`` (the D-cache, its MSHRs,
+write-back buffer and uncached and device path) has the six channels of the port list below, and
+``ib_dcoh_axi_bridge`` turns them into the AXI4 data master. Both sit in ``ib_dside``, which
+``ib_complex`` instances where the data master was, so ``ib_top``, ``ib_top_ls`` and their
+lockstep comparison keep their ports. ``ib_cluster`` will instance ``ib_dcache_l1`` without the
+bridge and connect its coherent side to the L2. The I-cache still speaks AXI through the
+instruction master, and ``ib_l2`` is not built (:doc:`known_issues`).
 
 Channels
 --------
 
-Five channels, each with ``valid`` and ``ready``; a payload is held until ``ready``.
+Six channels, each with ``valid`` and ``ready``; a payload is held until ``ready``.
 
 ==============  ==========  ===============================================================
 channel         direction   payload
@@ -137,3 +142,107 @@ Assertions at the interface (in the caches and the L2): one transaction per line
 flight; no snoop answered with data for a line in a state that cannot be dirty; an acknowledge
 after every fill of ReadShared, ReadUnique and CleanUnique; the number of data beats per
 transaction equals its ``len`` + 1.
+
+D-side ports
+------------
+
+``ib_dcache_l1`` (``rtl/dcache/ib_dcache_l1.sv``) is the D-side unit with the coherent memory
+side; ``ib_dside`` is ``ib_dcache_l1`` with ``ib_dcoh_axi_bridge`` behind it. Parameters:
+
+=================  ==============================================================================
+parameter          meaning
+=================  ==============================================================================
+``Cfg``            ``ib_pkg::ib_cfg_t`` configuration (ID width ``Cfg.AxiIdWidth``, data width
+                   ``Cfg.AxiDataWidth``)
+``tcm_req_t``      core request (``ib_pkg::ib_tcm_req_t``)
+``mem_rsp_t``      read answer (``ib_pkg::ib_mem_rsp_t``)
+``dev_req_t``      device access (``ib_pkg::ib_dev_req_t``)
+``dev_rsp_t``      device answer (``ib_pkg::ib_dev_rsp_t``)
+``coh_req_t``      ```IB_COH_TYPEDEF_REQ(coh_req_t, Cfg.AxiIdWidth)``
+``coh_wdat_t``     ```IB_COH_TYPEDEF_WDAT(coh_wdat_t, Cfg.AxiDataWidth)``
+``coh_rsp_t``      ```IB_COH_TYPEDEF_RSP(coh_rsp_t, Cfg.AxiIdWidth, Cfg.AxiDataWidth)``
+``coh_snp_t``      ```IB_COH_TYPEDEF_SNP(coh_snp_t, SnpIdW)``, any snoop ID width (the unit
+                   copies the ID into its answer)
+``coh_srsp_t``     ```IB_COH_TYPEDEF_SRSP(coh_srsp_t, SnpIdW, Cfg.AxiDataWidth)``
+``coh_ack_t``      ```IB_COH_TYPEDEF_ACK(coh_ack_t, Cfg.AxiIdWidth)``
+=================  ==============================================================================
+
+Ports, in order (the core-side ports are those of ``ib_dside`` in :doc:`dcache`):
+
+=====================  =====  ==========================  =========================================
+port                   dir    type                        meaning
+=====================  =====  ==========================  =========================================
+``clk_i``              in     ``logic``                   core clock
+``rst_ni``             in     ``logic``                   asynchronous reset, active low
+``cache_ctl_i``        in     ``ib_cache_ctl_t``          cache control of the CSRs
+``dc_busy_o``          out    ``logic``                   a whole-cache walk runs
+``core_idle_o``        out    ``logic``                   no core request or answer outstanding
+``wr_idle_o``          out    ``logic``                   no posted store awaits its completion
+``rd_valid_i``         in     ``logic``                   read port: loads and LR
+``rd_req_i``           in     ``tcm_req_t``
+``rd_gnt_o``           out    ``logic``
+``rd_rsp_valid_o``     out    ``logic``
+``rd_rsp_o``           out    ``mem_rsp_t``
+``rd_deny_i``          in     ``logic``                   the read in lookup is PMP-denied
+``rd_live_i``          in     ``logic``                   the next read answered has a live uop
+``rd_oldest_i``        in     ``logic``                   ... which is the oldest
+``st_valid_i``         in     ``logic``                   drain port: committed stores
+``st_req_i``           in     ``tcm_req_t``
+``st_gnt_o``           out    ``logic``
+``dcs_valid_i``        in     ``logic``                   sequenced port: AMO, SC, CMO, clean
+``dcs_req_i``          in     ``dcs_req_t``
+``dcs_gnt_o``          out    ``logic``
+``dcs_done_o``         out    ``logic``
+``dcs_rsp_o``          out    ``dcs_rsp_t``
+``evict_valid_o``      out    ``logic``                   a line leaves the cache
+``evict_addr_o``       out    ``logic [31:0]``
+``evict_set_o``        out    ``logic``                   only the set is known
+``dev_valid_i``        in     ``logic``                   device access of the device bridge
+``dev_req_i``          in     ``dev_req_t``
+``dev_ready_o``        out    ``logic``
+``dev_rsp_valid_o``    out    ``logic``
+``dev_rsp_o``          out    ``dev_rsp_t``
+``req_valid_o``        out    ``logic``                   request channel (L1 to L2)
+``req_o``              out    ``coh_req_t``
+``req_ready_i``        in     ``logic``
+``wdat_valid_o``       out    ``logic``                   request-data channel (L1 to L2)
+``wdat_o``             out    ``coh_wdat_t``
+``wdat_ready_i``       in     ``logic``
+``rsp_valid_i``        in     ``logic``                   response channel (L2 to L1)
+``rsp_i``              in     ``coh_rsp_t``
+``rsp_ready_o``        out    ``logic``                   high (the L1 takes every beat)
+``rsp_timeout_i``      in     ``logic``                   with an error response: the error is a
+                                                          progress timeout (kind of the error
+                                                          event); low where none is detected
+``snp_valid_i``        in     ``logic``                   snoop channel (L2 to L1)
+``snp_i``              in     ``coh_snp_t``
+``snp_ready_o``        out    ``logic``
+``srsp_valid_o``       out    ``logic``                   snoop-response channel (L1 to L2)
+``srsp_o``             out    ``coh_srsp_t``
+``srsp_ready_i``       in     ``logic``
+``ack_valid_o``        out    ``logic``                   completion-acknowledge channel (L1 to L2)
+``ack_o``              out    ``coh_ack_t``
+``ack_ready_i``        in     ``logic``
+``err_valid_o``        out    ``logic [2:0]``             D-cache error events (ESRC_DCACHE)
+``err_o``              out    ``ib_err_event_t [2:0]``
+``mem_err_valid_o``    out    ``logic [3:0]``             memory-side error events (ESRC_AXI_D):
+``mem_err_o``          out    ``ib_err_event_t [3:0]``    MSHR 0, MSHR 1, uncached, write-back
+``perf_miss_o``        out    ``logic``                   a miss allocated an MSHR
+``inj_i``              in     ``ib_inject_t``             error injection
+``inj_done_o``         out    ``logic``
+``inj_tag_done_o``     out    ``logic``
+=====================  =====  ==========================  =========================================
+
+Requester IDs (``ib_dcache_pkg``): MSHR *i* uses ID *i*, the uncached read ``DcUcReadId`` (3),
+write-back line 0 ``DcWbId`` (4), the uncached write ``DcUcWriteId`` (5), write-back line 1
+``DcWb1Id`` (6). A response is routed by its ID alone. The unit keeps at most one write request
+whose data beats are not all sent, so the request-data channel carries one write at a time in
+request order. An error completion of a write whose beats are still owed (a timeout of the
+bridge) ends that write: the unit sends no further beats of it.
+
+``ib_dcoh_axi_bridge`` (``rtl/dcache/ib_dcoh_axi_bridge.sv``) has the mirror image of these six
+channels (``req_valid_i``, ``req_i``, ``req_ready_o``, ``wdat_valid_i``, ``wdat_i``,
+``wdat_ready_o``, ``rsp_valid_o``, ``rsp_o``, ``rsp_ready_i``, ``rsp_timeout_o``, ``snp_valid_o``,
+``snp_o``, ``snp_ready_i``, ``srsp_valid_i``, ``srsp_i``, ``srsp_ready_o``, ``ack_valid_i``,
+``ack_i``, ``ack_ready_o``), the AXI4 data master of ``ib_dside`` (``aw_*``, ``w_*``, ``b_*``,
+``ar_*``, ``r_*``), ``timeout_limit_i`` and ``timeout_force_i``.
