@@ -17,6 +17,13 @@ lockstep comparison keep their ports. ``ib_cluster`` will instance ``ib_dcache_l
 bridge and connect its coherent side to the L2. The I-cache still speaks AXI through the
 instruction master, and ``ib_l2`` is not built (:doc:`known_issues`).
 
+What the D-side L1 does today: every refill asks ReadUnique (its lines carry no Shared state
+yet, so each is held writable), a completion acknowledge follows every refill once the engine
+has installed it (or dropped it on an error), dirty victims and cleaned lines leave by
+WriteBack, uncached and device accesses by ReadNoSnoop and WriteNoSnoop. Not yet: the MESI bits
+per line, ReadShared, CleanUnique, Evict, and the snoop port (``snp_ready_o`` is low and an
+assertion fails on any snoop), so the unit is not yet fit for a shared L2.
+
 Channels
 --------
 

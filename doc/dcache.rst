@@ -1,9 +1,11 @@
 D-cache and AXI4 data master
 ============================
 
-``ib_dside`` is the data side of Ibadan-CPU: the data cache ``ib_dcache`` (lookup stages, engine,
-arrays) with its MSHRs, write-back buffer and uncached and device data paths, and the AXI4 data
-master (``ib_axi_dmaster``). It sits behind three ports of the load-store unit
+``ib_dside`` is the data side of Ibadan-CPU: the D-side L1 ``ib_dcache_l1`` (the data cache
+``ib_dcache`` with its lookup stages, engine and arrays, its MSHRs, write-back buffer and uncached
+and device data paths) whose memory side is the coherent L1 interface of :doc:`coherence`, and
+the bridge of that interface to the AXI4 data master (``ib_dcoh_axi_bridge`` around
+``ib_axi_dmaster``). It sits behind three ports of the load-store unit
 (the cacheable read port ``dc_*``, the store-buffer drain ``drain_*`` for addresses in AXI
 memory and the sequenced port ``dcs_*`` for AMO, SC, cache-block operations and the FENCE.I
 clean), behind the AXI device port of ``ib_dev_bridge`` (``axidev_*``) and behind the cache
@@ -36,11 +38,19 @@ file                        content
 ``ib_dcache_inject.sv``     error injection into the data and tag RAM writes
 ``ib_dcache.sv``            the cache: lookup stages, engine, injection and arrays, walk
                             completion, FENCE flag, D-cache error-event ports
+``ib_dcache_memport.sv``    the coherent memory side: requests of the MSHRs, write-back lines
+                            and uncached path on the request channel, request data, response
+                            routing by ID, completion acknowledges, memory-side error events
+``ib_dcache_l1.sv``         the D-side L1 with the coherent ports (port list in
+                            :doc:`coherence`): ``ib_dcache``, the MSHRs, the write-back lines
+                            and their load steering, the uncached path, ``ib_dcache_memport``
 ``ib_axi_dmaster.sv``       AXI4 data master: AR/R, AW/W/B, ID routing, per-ID timeout
+``ib_dcoh_axi_bridge.sv``   the coherent interface to ``ib_axi_dmaster`` for a single core:
+                            requests parked per ID, every refill granted Exclusive, CleanUnique
+                            and Evict completed at once, R, B, expiries and completions merged
+                            on the response channel, no snoop
 ``ib_dside.sv``             the data side as ``ib_complex`` instances it (``u_dside``):
-                            ``ib_dcache``, the MSHRs, the write-back lines and their load
-                            steering, the uncached path, the data master, their requester
-                            wiring and the data master's error-event ports
+                            ``ib_dcache_l1`` and ``ib_dcoh_axi_bridge``
 ==========================  =======================================================================
 
 Geometry and RAM organization
@@ -355,6 +365,20 @@ Uncached and device paths
 AXI4 data master
 ----------------
 
+The D-side L1 reaches the data master through the coherent L1 interface (:doc:`coherence`):
+``ib_dcache_memport`` puts one request per cycle on the request channel (fixed priority: the
+uncached read, MSHR 0, MSHR 1, then the write-back lines and the uncached write, a write only
+while no earlier write owes data beats; the pick is held until ready), and ``ib_dcoh_axi_bridge``
+hands each request to the data master as the requester of its ID, parking it in that
+requester's slot while the master's AR or AW register is busy or the ID is quarantined. A
+refill asks ReadUnique (the lines carry no Shared state yet) and is granted Exclusive. R beats,
+B responses and expiries share the one response channel: an R beat goes out in the cycle the
+master's R register holds it, a B or an expiry in its own cycle when no R beat competes, else
+one cycle or more later (held per ID, lowest ID first). So a read and a write requested in
+one cycle reach AR and AW one cycle apart, and a B meeting an R beat reaches its write-back
+line or the uncached path a cycle late; the latency of a lone refill, write-back or uncached
+access is that of the master alone. A completion acknowledge follows every refill's end.
+
 =========  ============================================================================
 ID         use
 =========  ============================================================================
@@ -433,11 +457,10 @@ tag parity error, dirty line                       line invalidated (its address
 
 Data master events (``axi_err_valid_o[3:0]/axi_err_o[3:0]``, source ``ESRC_AXI_D``), one
 port per requester: MSHR 0, MSHR 1 (unused with one MSHR), the uncached path, the write-back
-buffer. The two write-back lines share the last port: each completes at most once per write,
-but both may complete with an error in one cycle (a B error on one ID and the other's expiry,
-or two expiries). Line 0's event is then reported in that cycle and line 1's held for the next;
-neither line can complete again in that next cycle (it must be loaded and copied before its
-next AW), so no event is lost or overwritten (``ib_dside``, asserted):
+buffer. The two write-back lines share the last port: the response channel completes one write
+per cycle, so at most one line reports an error in a cycle (``ib_dcache_memport``, asserted).
+An error's kind is ``EKIND_TIMEOUT`` when the bridge flags its response as a timeout
+(``rsp_timeout``), else ``EKIND_BUS``:
 
 ================================================  =========================================
 SLVERR/DECERR or timeout on                        action, class

@@ -95,10 +95,16 @@ Failing tests and missed targets
 Features not built
 ------------------
 
-* Coherent L1 interface (:doc:`coherence`): the channels, transactions, states and rules are
-  defined with their encodings and payload structs; the caches still speak AXI through the
-  instruction and data masters (no MESI states, no snoop port, no bridges), and the two-core
-  cluster with its L2 is not built.
+* Coherent L1 interface (:doc:`coherence`): the D-side L1 (``ib_dcache_l1``) speaks it and
+  ``ib_dside`` bridges it to the data master (``ib_dcoh_axi_bridge``), but its lines carry no
+  MESI state yet: every refill asks ReadUnique, no ReadShared, CleanUnique or Evict is issued,
+  and the snoop port serves no snoop (ready low, asserted never to see one). The I-cache still
+  speaks AXI through the instruction master (no ReadOnce, no instruction bridge), and the
+  two-core cluster with its L2 is not built.
+* D-side bridge: the data master takes no AxLOCK yet, so the exclusive variants
+  (ReadNoSnoopExcl, WriteNoSnoopExcl) are decoded (``rq_lock``, ``wq_lock``) but not issued
+  (asserted never to be requested); R errors reach the L1 as SLVERR (the master reports
+  SLVERR and DECERR alike), EXOKAY is not passed on.
 
 * Formal proofs of the I-cache's and the D-cache's control.
 * The layout (``make pnr``) is not part of CI; CI runs lint, elab, test, coverage, formal and
@@ -237,10 +243,10 @@ Caches and AXI masters
   line they wrote; a dirty victim or walk line whose set and way a busy buffer line was copied
   from waits for that line's B even when the way holds a newer line (conservative matches,
   reasoned from the rules, not measured).
-* D-cache: two write-back errors in one cycle (a B error on one write-back ID and the other's
-  timeout, or two timeouts) share the write-back event port: the second line's event is held
-  for one cycle (``ib_dside``, asserted never to meet another). No test makes the two coincide
-  (``make test-dcache`` and ``fault_axi_d`` time out one write at a time); the rule is reasoned.
+* D-cache: two write-back completions in one cycle (a B on one write-back ID and the other's
+  timeout, or two timeouts) are serialized by the bridge's response channel, the second one
+  cycle or more later (held per ID); no test makes the two coincide (``make test-dcache`` and
+  ``fault_axi_d`` time out one write at a time); the rule is reasoned.
 * D-cache: FENCE and FENCE.I wait for the D-cache's posted-store flag (``wr_idle_o``), which is
   low for two cycles after any store drained to the D-cache, also a cached one: such a fence
   completes two cycles later than the empty store buffer alone would allow (reasoned from the
@@ -431,9 +437,10 @@ TCMs, PMP, interrupts, fault collector
   comments): ``ib_complex`` (instance wiring; its instruction side, data side and TCM subsystem
   are now ``ib_iside``, ``ib_dside`` and ``ib_tcm_sub``) and ``ib_core`` (620 with its
   assertions, 597 without, mostly ports and instance wiring; its WB side is ``ib_core_wb``).
-  On the data side, with the two-line write-back buffer, ``ib_dcache_lookup`` has 625,
-  ``ib_dside`` 616 (the write-back lines' load steering and event merge) and
-  ``ib_dcache_ctrl`` 612; ``ib_dcache`` 521, ``ib_dcache_held`` 268. Within the guideline:
+  On the data side, with the two-line write-back buffer, ``ib_dcache_lookup`` has 625 and
+  ``ib_dcache_ctrl`` 612; ``ib_dcache`` 514, ``ib_dcache_l1`` 497 (the D-side L1 that was
+  ``ib_dside``; ``ib_dside`` itself is now the L1 and its AXI bridge, 224),
+  ``ib_dcache_memport`` 362, ``ib_dcache_held`` 268. Within the guideline:
   ``ib_icache`` 527 (its RAM side is ``ib_icache_ram``, 371), ``ib_tcm_ctrl`` 478
   (``ib_tcm_arb`` 270), ``ib_commit`` 511, ``ib_fetch`` 523, ``ib_lsu`` 571, ``ib_csr`` 559.
 

@@ -11,5 +11,8 @@ rtl/dcache/ib_dcache_ctrl.sv
 rtl/dcache/ib_dcache_eng.sv
 rtl/dcache/ib_dcache_inject.sv
 rtl/dcache/ib_axi_dmaster.sv
+rtl/dcache/ib_dcoh_axi_bridge.sv
+rtl/dcache/ib_dcache_memport.sv
+rtl/dcache/ib_dcache_l1.sv
 rtl/dcache/ib_dcache.sv
 rtl/dcache/ib_dside.sv

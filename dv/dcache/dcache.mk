@@ -28,11 +28,11 @@ DCACHE_TB_FILES := dv/common/ib_common_tb_pkg.sv dv/tb/ib_axi_if.sv dv/dcache/ib
 .PHONY: test-dcache
 
 define DCACHE_BUILD_RULE
-$(DCACHE_BUILD_DIR)/$(1)/tb_dcache: rtl/pkg/ib_pkg.sv rtl/common.f rtl/dcache.f \
+$(DCACHE_BUILD_DIR)/$(1)/tb_dcache: rtl/pkg/ib_pkg.sv rtl/pkg/ib_coh_pkg.sv rtl/common.f rtl/dcache.f \
                                     $(DCACHE_RTL_FILES) $(DCACHE_TB_FILES)
 	@mkdir -p $(DCACHE_BUILD_DIR)/$(1)
 	$(VERILATOR) $(DCACHE_VFLAGS) $(dcache_$(1)_DEFINES) -Mdir $(DCACHE_BUILD_DIR)/$(1) \
-	  -o tb_dcache rtl/pkg/ib_isa_pkg.sv rtl/pkg/ib_pkg.sv -f rtl/common.f \
+	  -o tb_dcache rtl/pkg/ib_isa_pkg.sv rtl/pkg/ib_pkg.sv rtl/pkg/ib_coh_pkg.sv -f rtl/common.f \
 	  rtl/lsu/ib_amo_alu.sv -f rtl/dcache.f dv/common/ib_common_tb_pkg.sv dv/tb/ib_axi_if.sv \
 	  dv/dcache/ib_dc_lsu_if.sv dv/dcache/ib_dcache_tb_pkg.sv dv/dcache/tb_dcache.sv \
 	  --top-module tb_dcache \

@@ -89,7 +89,7 @@
 // set * 4 + row of way w, 32-bit half h, in macro row r of the ib_ram_sp tiling; tag entry set of
 // way w (tag, parity in the top bit). The tag RAMs are one macro in ftl and flops in channel
 // (ib_dc_bd_if checks the tiling at elaboration).
-`define IB_TB_DC_ARRAYS `IB_TB_CPLX.u_dside.u_dcache.u_arrays
+`define IB_TB_DC_ARRAYS `IB_TB_CPLX.u_dside.u_l1.u_dcache.u_arrays
 `define IB_TB_DC_DATA_MEM(
     w, h, r) `IB_TB_DC_ARRAYS.g_way[w].g_half[h].u_data.g_macro.g_row[r].g_col[0].g_m.u_macro.mem
 `ifdef IB_CFG_CHANNEL

@@ -1,36 +1,29 @@
-// ib_dside: data side of the core complex: the D-cache (ib_dcache: lookup stages, engine,
-//   arrays), its MSHRs (Cfg.DcacheMshrs ib_dcache_mshr), write-back buffer (dc_wb_lines(Cfg)
-//   lines, one ib_dcache_wbb each), uncached and device path (ib_dcache_uc) and the AXI4 data
-//   master (ib_axi_dmaster).
-// Function: connects the bus requesters to the master (reads: MSHR 0 .. Mshrs-1, then the
-//   uncached path; writes: the write-back lines, then the uncached path), routes R and B back
-//   by requester, loads a dirty line into the lowest idle write-back line, and forms the data
-//   master's error events (one port per requester; the write-back lines share one).
-// Latency: as ib_dcache, the buffers and ib_axi_dmaster; the only register of its own holds a
-//   second write-back event of a cycle for the next cycle.
+// ib_dside: data side of the core complex: the D-side L1 (ib_dcache_l1: the D-cache, its MSHRs,
+//   write-back buffer and uncached and device path, with the coherent L1 interface of
+//   doc/coherence.rst as its memory side) and the bridge of that interface to the AXI4 data
+//   master of a single core (ib_dcoh_axi_bridge).
+// Function: declares the coherent channel structs of the configuration and connects the two;
+//   the bridge grants every refill Exclusive and never snoops.
+// Latency: as ib_dcache_l1 and ib_dcoh_axi_bridge (no register of its own).
 // Handshakes: LSU ports valid/gnt (read answers in order), device port valid/ready with a
 //   one-cycle answer, AXI4 valid/ready.
 `include "ib_axi_typedef.svh"
+`include "ib_coh_typedef.svh"
 
 module ib_dside
   import ib_pkg::*;
   import ib_dcache_pkg::*;
 #(
-    parameter  ib_cfg_t     Cfg       = IbCfgDefault,
-    parameter  type         tcm_req_t = ib_pkg::ib_tcm_req_t,
-    parameter  type         mem_rsp_t = ib_pkg::ib_mem_rsp_t,
-    parameter  type         dev_req_t = ib_pkg::ib_dev_req_t,
-    parameter  type         dev_rsp_t = ib_pkg::ib_dev_rsp_t,
-    parameter  type         aw_chan_t = `IB_AXI_AX_T(Cfg.AxiIdWidth),
-    parameter  type         w_chan_t  = `IB_AXI_W_T(Cfg.AxiDataWidth),
-    parameter  type         b_chan_t  = `IB_AXI_B_T(Cfg.AxiIdWidth),
-    parameter  type         ar_chan_t = `IB_AXI_AX_T(Cfg.AxiIdWidth),
-    parameter  type         r_chan_t  = `IB_AXI_R_T(Cfg.AxiIdWidth, Cfg.AxiDataWidth),
-    localparam int unsigned Mshrs     = Cfg.DcacheMshrs,
-    localparam int unsigned WbN       = dc_wb_lines(Cfg),
-    localparam int unsigned IndexW    = dc_index_w(Cfg),
-    localparam int unsigned AxiDw     = Cfg.AxiDataWidth,
-    localparam int unsigned AxiSw     = AxiDw / 8
+    parameter ib_cfg_t Cfg       = IbCfgDefault,
+    parameter type     tcm_req_t = ib_pkg::ib_tcm_req_t,
+    parameter type     mem_rsp_t = ib_pkg::ib_mem_rsp_t,
+    parameter type     dev_req_t = ib_pkg::ib_dev_req_t,
+    parameter type     dev_rsp_t = ib_pkg::ib_dev_rsp_t,
+    parameter type     aw_chan_t = `IB_AXI_AX_T(Cfg.AxiIdWidth),
+    parameter type     w_chan_t  = `IB_AXI_W_T(Cfg.AxiDataWidth),
+    parameter type     b_chan_t  = `IB_AXI_B_T(Cfg.AxiIdWidth),
+    parameter type     ar_chan_t = `IB_AXI_AX_T(Cfg.AxiIdWidth),
+    parameter type     r_chan_t  = `IB_AXI_R_T(Cfg.AxiIdWidth, Cfg.AxiDataWidth)
 ) (
     input  logic                 clk_i,
     input  logic                 rst_ni,
@@ -102,138 +95,49 @@ module ib_dside
     output logic                 inj_tag_done_o
 );
 
-  localparam int unsigned Beats = (DcLineBytes * 8) / AxiDw;
-  localparam logic [2:0] FullSize = 3'($clog2(AxiSw));
-  localparam int unsigned NRd = Mshrs + 1;
-  localparam int unsigned NWr = WbN + 1;
+  localparam int unsigned SnpIdW = 4;  // no snoop is sent: any width
 
-  // ---------------------------------------------------------------------------------------------
-  // Requesters of the data master
-  // ---------------------------------------------------------------------------------------------
-  logic [    NRd-1:0]                   rq_valid;
-  logic [    NRd-1:0][       31:0]      rq_addr;
-  logic [    NRd-1:0][        7:0]      rq_len;
-  logic [    NRd-1:0][        2:0]      rq_size;
-  logic [    NRd-1:0][        1:0]      rq_burst;
-  logic [    NRd-1:0][        3:0]      rq_cache;
-  logic [    NRd-1:0]                   rq_user;
-  logic [    NRd-1:0]                   rq_gnt;
-  logic [    NRd-1:0]                   rd_valid;
-  logic [  AxiDw-1:0]                   rd_data;
-  logic                                 rd_err;
-  logic                                 rd_last;
-  logic [    NRd-1:0]                   rd_exp;
-  logic [    NWr-1:0]                   wq_valid;
-  logic [    NWr-1:0][       31:0]      wq_addr;
-  logic [    NWr-1:0][        7:0]      wq_len;
-  logic [    NWr-1:0][        2:0]      wq_size;
-  logic [    NWr-1:0][        3:0]      wq_cache;
-  logic [    NWr-1:0]                   wq_user;
-  logic [    NWr-1:0]                   wq_gnt;
-  logic [    NWr-1:0]                   wd_valid;
-  logic [    NWr-1:0][  AxiDw-1:0]      wd_data;
-  logic [    NWr-1:0][  AxiSw-1:0]      wd_strb;
-  logic [    NWr-1:0]                   wd_last;
-  logic [    NWr-1:0]                   wd_gnt;
-  logic [    NWr-1:0]                   wr_valid;
-  logic                                 wr_err;
-  logic [    NWr-1:0]                   wr_exp;
-  logic                                 timeout;
-  logic [    WbN-1:0]                   wb_aw_valid;
-  logic [    WbN-1:0][       31:0]      wb_aw_addr;
-  logic [    WbN-1:0]                   wb_w_valid;
-  logic [    WbN-1:0][  AxiDw-1:0]      wb_w_data;
-  logic [    WbN-1:0]                   wb_w_last;
-  logic                                 uc_ar_valid;
-  logic [       31:0]                   uc_ar_addr;
-  logic [        2:0]                   uc_ar_size;
-  logic [        3:0]                   uc_ar_cache;
-  logic                                 uc_ar_user;
-  logic                                 uc_aw_valid;
-  logic [       31:0]                   uc_aw_addr;
-  logic [        2:0]                   uc_aw_size;
-  logic [        3:0]                   uc_aw_cache;
-  logic                                 uc_aw_user;
-  logic                                 uc_w_valid;
-  logic [  AxiDw-1:0]                   uc_w_data;
-  logic [  AxiSw-1:0]                   uc_w_strb;
-  logic [  Mshrs-1:0]                   ms_ar_valid;
-  logic [  Mshrs-1:0][       31:0]      ms_ar_addr;
-  logic [  Mshrs-1:0]                   ms_ar_user;
-  logic [  Mshrs-1:0]                   ms_beat_err;
-  logic                                 uc_err;
-  logic                                 uc_err_posted;
-  logic [       31:0]                   uc_err_addr;
-  logic [    WbN-1:0]                   wb_b_err;
+  `IB_COH_TYPEDEF_REQ(coh_req_t, Cfg.AxiIdWidth)
+  `IB_COH_TYPEDEF_WDAT(coh_wdat_t, Cfg.AxiDataWidth)
+  `IB_COH_TYPEDEF_RSP(coh_rsp_t, Cfg.AxiIdWidth, Cfg.AxiDataWidth)
+  `IB_COH_TYPEDEF_SNP(coh_snp_t, SnpIdW)
+  `IB_COH_TYPEDEF_SRSP(coh_srsp_t, SnpIdW, Cfg.AxiDataWidth)
+  `IB_COH_TYPEDEF_ACK(coh_ack_t, Cfg.AxiIdWidth)
 
-  // Between the D-cache's lookup stages and engine and its MSHRs, write-back buffer and
-  // uncached path
-  logic [  Mshrs-1:0]                   ms_alloc;
-  logic [DcLineW-1:0]                   ms_alloc_line;
-  logic [        1:0]                   ms_alloc_way;
-  logic [        2:0]                   ms_alloc_word;
-  logic                                 ms_alloc_user;
-  logic [  Mshrs-1:0]                   ms_store;
-  logic [ DcRowW-1:0]                   ms_store_row;
-  logic [        7:0]                   ms_store_be;
-  logic [       63:0]                   ms_store_data;
-  logic [        2:0]                   ms_fb_word;
-  logic [ DcRowW-1:0]                   fill_row;
-  logic [  Mshrs-1:0]                   fill_done;
-  logic                                 wb_load;
-  logic [DcLineW-1:0]                   wb_load_line;
-  logic [ IndexW-1:0]                   wb_load_index;
-  logic [        1:0]                   wb_load_way;
-  logic                                 wb_row_valid;
-  logic [ DcRowW-1:0]                   wb_row;
-  logic [        1:0][DcCodeW-1:0]      wb_row_code;
-  logic                                 uc_rd;
-  logic                                 uc_wr;
-  logic [       31:0]                   uc_addr;
-  logic [        7:0]                   uc_be;
-  logic [       63:0]                   uc_data;
-  logic                                 uc_user;
-  logic [  Mshrs-1:0]                   ms_active;
-  logic [  Mshrs-1:0][DcLineW-1:0]      ms_line;
-  logic [  Mshrs-1:0][        1:0]      ms_way;
-  logic [  Mshrs-1:0]                   ms_fb_valid;
-  logic [  Mshrs-1:0][       31:0]      ms_fb_data;
-  logic [  Mshrs-1:0]                   ms_fb_err;
-  logic [  Mshrs-1:0]                   ms_fill_req;
-  logic [  Mshrs-1:0]                   ms_fill_err;
-  logic [  Mshrs-1:0][       63:0]      ms_fill_data;
-  logic [  Mshrs-1:0]                   ms_has_store;
-  logic                                 wb_copy;
-  logic [ IndexW-1:0]                   wb_copy_index;
-  logic [        1:0]                   wb_copy_way;
-  logic [DcLineW-1:0]                   wb_copy_line;
-  logic [    WbN-1:0]                   wb_busy;
-  logic                                 wb_full;
-  logic [    WbN-1:0][DcLineW-1:0]      wb_line;
-  logic [        1:0]                   wb_ecc_single;
-  logic [        1:0]                   wb_ecc_double;
-  logic [        1:0][        6:0]      wb_syndrome;
-  logic [    WbN-1:0]                   wbe_load;
-  logic [    WbN-1:0]                   wbe_copy;
-  logic [    WbN-1:0][ IndexW-1:0]      wbe_copy_index;
-  logic [    WbN-1:0][        1:0]      wbe_copy_way;
-  logic [    WbN-1:0][        1:0]      wbe_ecc_single;
-  logic [    WbN-1:0][        1:0]      wbe_ecc_double;
-  logic [    WbN-1:0][        1:0][6:0] wbe_syndrome;
-  logic                                 uc_idle;
-  logic                                 uc_wr_owed;
-  logic                                 uc_rd_done;
-  logic [       31:0]                   uc_rd_data;
-  logic                                 uc_rd_err;
+  // Coherent L1 interface between the L1 and the bridge
+  logic      req_valid;
+  coh_req_t  req;
+  logic      req_ready;
+  logic      wdat_valid;
+  coh_wdat_t wdat;
+  logic      wdat_ready;
+  logic      rsp_valid;
+  coh_rsp_t  rsp;
+  logic      rsp_ready;
+  logic      rsp_timeout;
+  logic      snp_valid;
+  coh_snp_t  snp;
+  logic      snp_ready;
+  logic      srsp_valid;
+  coh_srsp_t srsp;
+  logic      srsp_ready;
+  logic      ack_valid;
+  coh_ack_t  ack;
+  logic      ack_ready;
 
-  // ---------------------------------------------------------------------------------------------
-  // D-cache: lookup stages, engine, arrays
-  // ---------------------------------------------------------------------------------------------
-  ib_dcache #(
-      .Cfg      (Cfg),
-      .tcm_req_t(tcm_req_t),
-      .mem_rsp_t(mem_rsp_t)
-  ) u_dcache (
+  ib_dcache_l1 #(
+      .Cfg       (Cfg),
+      .tcm_req_t (tcm_req_t),
+      .mem_rsp_t (mem_rsp_t),
+      .dev_req_t (dev_req_t),
+      .dev_rsp_t (dev_rsp_t),
+      .coh_req_t (coh_req_t),
+      .coh_wdat_t(coh_wdat_t),
+      .coh_rsp_t (coh_rsp_t),
+      .coh_snp_t (coh_snp_t),
+      .coh_srsp_t(coh_srsp_t),
+      .coh_ack_t (coh_ack_t)
+  ) u_l1 (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .cache_ctl_i    (cache_ctl_i),
@@ -260,289 +164,74 @@ module ib_dside
       .evict_addr_o   (evict_addr_o),
       .evict_set_o    (evict_set_o),
       .dev_valid_i    (dev_valid_i),
-      .err_valid_o    (err_valid_o),
-      .err_o          (err_o),
-      .perf_miss_o    (perf_miss_o),
-      .inj_i          (inj_i),
-      .inj_done_o     (inj_done_o),
-      .inj_tag_done_o (inj_tag_done_o),
-      .ms_alloc_o     (ms_alloc),
-      .ms_alloc_line_o(ms_alloc_line),
-      .ms_alloc_way_o (ms_alloc_way),
-      .ms_alloc_word_o(ms_alloc_word),
-      .ms_alloc_user_o(ms_alloc_user),
-      .ms_store_o     (ms_store),
-      .ms_store_row_o (ms_store_row),
-      .ms_store_be_o  (ms_store_be),
-      .ms_store_data_o(ms_store_data),
-      .ms_fb_word_o   (ms_fb_word),
-      .fill_row_o     (fill_row),
-      .fill_done_o    (fill_done),
-      .wb_load_o      (wb_load),
-      .wb_load_line_o (wb_load_line),
-      .wb_load_index_o(wb_load_index),
-      .wb_load_way_o  (wb_load_way),
-      .wb_row_valid_o (wb_row_valid),
-      .wb_row_o       (wb_row),
-      .wb_row_code_o  (wb_row_code),
-      .uc_rd_o        (uc_rd),
-      .uc_wr_o        (uc_wr),
-      .uc_addr_o      (uc_addr),
-      .uc_be_o        (uc_be),
-      .uc_data_o      (uc_data),
-      .uc_user_o      (uc_user),
-      .ms_active_i    (ms_active),
-      .ms_line_i      (ms_line),
-      .ms_way_i       (ms_way),
-      .ms_fb_valid_i  (ms_fb_valid),
-      .ms_fb_data_i   (ms_fb_data),
-      .ms_fb_err_i    (ms_fb_err),
-      .ms_fill_req_i  (ms_fill_req),
-      .ms_fill_err_i  (ms_fill_err),
-      .ms_fill_data_i (ms_fill_data),
-      .ms_has_store_i (ms_has_store),
-      .wb_copy_i      (wb_copy),
-      .wb_copy_index_i(wb_copy_index),
-      .wb_copy_way_i  (wb_copy_way),
-      .wb_copy_line_i (wb_copy_line),
-      .wb_busy_i      (wb_busy),
-      .wb_full_i      (wb_full),
-      .wb_line_i      (wb_line),
-      .wb_index_i     (wbe_copy_index),
-      .wb_way_i       (wbe_copy_way),
-      .wb_ecc_single_i(wb_ecc_single),
-      .wb_ecc_double_i(wb_ecc_double),
-      .wb_syndrome_i  (wb_syndrome),
-      .uc_idle_i      (uc_idle),
-      .uc_wr_owed_i   (uc_wr_owed),
-      .uc_rd_done_i   (uc_rd_done),
-      .uc_rd_data_i   (uc_rd_data),
-      .uc_rd_err_i    (uc_rd_err)
-  );
-
-  // ---------------------------------------------------------------------------------------------
-  // MSHRs, write-back buffer, uncached and device path
-  // ---------------------------------------------------------------------------------------------
-  for (genvar i = 0; i < Mshrs; i++) begin : g_mshr
-    ib_dcache_mshr #(
-        .Cfg(Cfg)
-    ) u_mshr (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .alloc_i     (ms_alloc[i]),
-        .alloc_line_i(ms_alloc_line),
-        .alloc_way_i (ms_alloc_way),
-        .alloc_word_i(ms_alloc_word),
-        .alloc_user_i(ms_alloc_user),
-        .store_i     (ms_store[i]),
-        .store_row_i (ms_store_row),
-        .store_be_i  (ms_store_be),
-        .store_data_i(ms_store_data),
-        .ar_valid_o  (ms_ar_valid[i]),
-        .ar_addr_o   (ms_ar_addr[i]),
-        .ar_user_o   (ms_ar_user[i]),
-        .ar_gnt_i    (rq_gnt[i]),
-        .r_valid_i   (rd_valid[i] || rd_exp[i]),
-        .r_data_i    (rd_data),
-        .r_err_i     (rd_err || rd_exp[i]),
-        .r_last_i    (rd_last || rd_exp[i]),
-        .fb_word_i   (ms_fb_word),
-        .fb_valid_o  (ms_fb_valid[i]),
-        .fb_data_o   (ms_fb_data[i]),
-        .fb_err_o    (ms_fb_err[i]),
-        .fill_req_o  (ms_fill_req[i]),
-        .fill_err_o  (ms_fill_err[i]),
-        .fill_row_i  (fill_row),
-        .fill_data_o (ms_fill_data[i]),
-        .fill_done_i (fill_done[i]),
-        .active_o    (ms_active[i]),
-        .line_o      (ms_line[i]),
-        .way_o       (ms_way[i]),
-        .has_store_o (ms_has_store[i]),
-        .beat_err_o  (ms_beat_err[i])
-    );
-  end
-
-  // Write-back lines: a dirty line loads into the lowest idle line. The engine copies one line
-  // at a time (its copy lookups and row outputs are shared): no line is loaded while another
-  // copies, so at most one line copies and takes the row outputs. wb_full: no line can be loaded.
-
-  always_comb begin
-    wbe_load = '0;
-    for (int i = WbN - 1; i >= 0; i--) begin
-      if (!wb_busy[i]) wbe_load = WbN'(1) << i;
-    end
-    if (!wb_load) wbe_load = '0;
-  end
-
-  assign wb_full = (wb_busy == '1) || (wbe_copy != '0);
-
-  always_comb begin
-    wb_copy       = 1'b0;
-    wb_copy_index = wbe_copy_index[0];
-    wb_copy_way   = wbe_copy_way[0];
-    wb_copy_line  = wb_line[0];
-    wb_ecc_single = '0;
-    wb_ecc_double = '0;
-    wb_syndrome   = wbe_syndrome[0];
-    for (int unsigned i = 0; i < WbN; i++) begin
-      if (wbe_copy[i]) begin
-        wb_copy       = 1'b1;
-        wb_copy_index = wbe_copy_index[i];
-        wb_copy_way   = wbe_copy_way[i];
-        wb_copy_line  = wb_line[i];
-        wb_ecc_single = wbe_ecc_single[i];
-        wb_ecc_double = wbe_ecc_double[i];
-        wb_syndrome   = wbe_syndrome[i];
-      end
-    end
-  end
-
-  for (genvar i = 0; i < WbN; i++) begin : g_wbb
-    ib_dcache_wbb #(
-        .Cfg(Cfg)
-    ) u_wbb (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .load_i      (wbe_load[i]),
-        .load_line_i (wb_load_line),
-        .load_index_i(wb_load_index),
-        .load_way_i  (wb_load_way),
-        .copy_o      (wbe_copy[i]),
-        .copy_index_o(wbe_copy_index[i]),
-        .copy_way_o  (wbe_copy_way[i]),
-        .row_valid_i (wb_row_valid && wbe_copy[i]),
-        .row_i       (wb_row),
-        .row_code_i  (wb_row_code),
-        .aw_valid_o  (wb_aw_valid[i]),
-        .aw_addr_o   (wb_aw_addr[i]),
-        .aw_gnt_i    (wq_gnt[i]),
-        .w_valid_o   (wb_w_valid[i]),
-        .w_data_o    (wb_w_data[i]),
-        .w_last_o    (wb_w_last[i]),
-        .w_gnt_i     (wd_gnt[i]),
-        .b_valid_i   (wr_valid[i] || wr_exp[i]),
-        .b_err_i     (wr_err || wr_exp[i]),
-        .busy_o      (wb_busy[i]),
-        .line_o      (wb_line[i]),
-        .ecc_single_o(wbe_ecc_single[i]),
-        .ecc_double_o(wbe_ecc_double[i]),
-        .syndrome_o  (wbe_syndrome[i]),
-        .b_err_o     (wb_b_err[i])
-    );
-  end
-
-  ib_dcache_uc #(
-      .Cfg      (Cfg),
-      .dev_req_t(dev_req_t),
-      .dev_rsp_t(dev_rsp_t)
-  ) u_uc (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .rd_i           (uc_rd),
-      .rd_addr_i      (uc_addr),
-      .rd_user_i      (uc_user),
-      .wr_i           (uc_wr),
-      .wr_addr_i      (uc_addr),
-      .wr_be_i        (uc_be),
-      .wr_data_i      (uc_data),
-      .wr_user_i      (uc_user),
-      .idle_o         (uc_idle),
-      .wr_owed_o      (uc_wr_owed),
-      .rd_done_o      (uc_rd_done),
-      .rd_data_o      (uc_rd_data),
-      .rd_err_o       (uc_rd_err),
-      .dev_valid_i    (dev_valid_i),
       .dev_req_i      (dev_req_i),
       .dev_ready_o    (dev_ready_o),
       .dev_rsp_valid_o(dev_rsp_valid_o),
       .dev_rsp_o      (dev_rsp_o),
-      .ar_valid_o     (uc_ar_valid),
-      .ar_addr_o      (uc_ar_addr),
-      .ar_size_o      (uc_ar_size),
-      .ar_cache_o     (uc_ar_cache),
-      .ar_user_o      (uc_ar_user),
-      .ar_gnt_i       (rq_gnt[Mshrs]),
-      .r_valid_i      (rd_valid[Mshrs] || rd_exp[Mshrs]),
-      .r_data_i       (rd_data),
-      .r_err_i        (rd_err || rd_exp[Mshrs]),
-      .aw_valid_o     (uc_aw_valid),
-      .aw_addr_o      (uc_aw_addr),
-      .aw_size_o      (uc_aw_size),
-      .aw_cache_o     (uc_aw_cache),
-      .aw_user_o      (uc_aw_user),
-      .aw_gnt_i       (wq_gnt[WbN]),
-      .w_valid_o      (uc_w_valid),
-      .w_data_o       (uc_w_data),
-      .w_strb_o       (uc_w_strb),
-      .w_gnt_i        (wd_gnt[WbN]),
-      .b_valid_i      (wr_valid[WbN] || wr_exp[WbN]),
-      .b_err_i        (wr_err || wr_exp[WbN]),
-      .err_o          (uc_err),
-      .err_posted_o   (uc_err_posted),
-      .err_addr_o     (uc_err_addr)
+      .req_valid_o    (req_valid),
+      .req_o          (req),
+      .req_ready_i    (req_ready),
+      .wdat_valid_o   (wdat_valid),
+      .wdat_o         (wdat),
+      .wdat_ready_i   (wdat_ready),
+      .rsp_valid_i    (rsp_valid),
+      .rsp_i          (rsp),
+      .rsp_ready_o    (rsp_ready),
+      .rsp_timeout_i  (rsp_timeout),
+      .snp_valid_i    (snp_valid),
+      .snp_i          (snp),
+      .snp_ready_o    (snp_ready),
+      .srsp_valid_o   (srsp_valid),
+      .srsp_o         (srsp),
+      .srsp_ready_i   (srsp_ready),
+      .ack_valid_o    (ack_valid),
+      .ack_o          (ack),
+      .ack_ready_i    (ack_ready),
+      .err_valid_o    (err_valid_o),
+      .err_o          (err_o),
+      .mem_err_valid_o(axi_err_valid_o),
+      .mem_err_o      (axi_err_o),
+      .perf_miss_o    (perf_miss_o),
+      .inj_i          (inj_i),
+      .inj_done_o     (inj_done_o),
+      .inj_tag_done_o (inj_tag_done_o)
   );
 
-  // ---------------------------------------------------------------------------------------------
-  // AXI data master and its requesters
-  // ---------------------------------------------------------------------------------------------
-  // Read requesters 0 .. Mshrs-1: the MSHRs' refills (WRAP burst of one line, critical beat
-  // first); Mshrs: the uncached path (single transfer).
-  for (genvar i = 0; i < Mshrs; i++) begin : g_rq_mshr
-    assign rq_valid[i] = ms_ar_valid[i];
-    assign rq_addr[i]  = ms_ar_addr[i];
-    assign rq_len[i]   = 8'(Beats - 1);
-    assign rq_size[i]  = FullSize;
-    assign rq_burst[i] = AXI_BURST_WRAP;
-    assign rq_cache[i] = AxCacheWriteBack;
-    assign rq_user[i]  = ms_ar_user[i];
-  end
-
-
-  assign rq_valid[Mshrs] = uc_ar_valid;
-  assign rq_addr[Mshrs]  = uc_ar_addr;
-  assign rq_len[Mshrs]   = 8'd0;
-  assign rq_size[Mshrs]  = uc_ar_size;
-  assign rq_burst[Mshrs] = AXI_BURST_INCR;
-  assign rq_cache[Mshrs] = uc_ar_cache;
-  assign rq_user[Mshrs]  = uc_ar_user;
-
-  // Write requesters 0 .. WbN-1: the write-back lines (full-strobe INCR burst); WbN: the
-  // uncached path.
-  for (genvar i = 0; i < WbN; i++) begin : g_wq_wb
-    assign wq_valid[i] = wb_aw_valid[i];
-    assign wq_addr[i]  = wb_aw_addr[i];
-    assign wq_len[i]   = 8'(Beats - 1);
-    assign wq_size[i]  = FullSize;
-    assign wq_cache[i] = AxCacheWriteBack;
-    assign wq_user[i]  = 1'b0;
-    assign wd_valid[i] = wb_w_valid[i];
-    assign wd_data[i]  = wb_w_data[i];
-    assign wd_strb[i]  = {AxiSw{1'b1}};
-    assign wd_last[i]  = wb_w_last[i];
-  end
-
-  assign wq_valid[WbN] = uc_aw_valid;
-  assign wq_addr[WbN]  = uc_aw_addr;
-  assign wq_len[WbN]   = 8'd0;
-  assign wq_size[WbN]  = uc_aw_size;
-  assign wq_cache[WbN] = uc_aw_cache;
-  assign wq_user[WbN]  = uc_aw_user;
-  assign wd_valid[WbN] = uc_w_valid;
-  assign wd_data[WbN]  = uc_w_data;
-  assign wd_strb[WbN]  = uc_w_strb;
-  assign wd_last[WbN]  = 1'b1;
-
-  ib_axi_dmaster #(
-      .Cfg      (Cfg),
-      .aw_chan_t(aw_chan_t),
-      .w_chan_t (w_chan_t),
-      .b_chan_t (b_chan_t),
-      .ar_chan_t(ar_chan_t),
-      .r_chan_t (r_chan_t)
-  ) u_master (
+  ib_dcoh_axi_bridge #(
+      .Cfg       (Cfg),
+      .coh_req_t (coh_req_t),
+      .coh_wdat_t(coh_wdat_t),
+      .coh_rsp_t (coh_rsp_t),
+      .coh_snp_t (coh_snp_t),
+      .coh_srsp_t(coh_srsp_t),
+      .coh_ack_t (coh_ack_t),
+      .aw_chan_t (aw_chan_t),
+      .w_chan_t  (w_chan_t),
+      .b_chan_t  (b_chan_t),
+      .ar_chan_t (ar_chan_t),
+      .r_chan_t  (r_chan_t)
+  ) u_bridge (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .req_valid_i    (req_valid),
+      .req_i          (req),
+      .req_ready_o    (req_ready),
+      .wdat_valid_i   (wdat_valid),
+      .wdat_i         (wdat),
+      .wdat_ready_o   (wdat_ready),
+      .rsp_valid_o    (rsp_valid),
+      .rsp_o          (rsp),
+      .rsp_ready_i    (rsp_ready),
+      .rsp_timeout_o  (rsp_timeout),
+      .snp_valid_o    (snp_valid),
+      .snp_o          (snp),
+      .snp_ready_i    (snp_ready),
+      .srsp_valid_i   (srsp_valid),
+      .srsp_i         (srsp),
+      .srsp_ready_o   (srsp_ready),
+      .ack_valid_i    (ack_valid),
+      .ack_i          (ack),
+      .ack_ready_o    (ack_ready),
       .aw_valid_o     (aw_valid_o),
       .aw_o           (aw_o),
       .aw_ready_i     (aw_ready_i),
@@ -558,153 +247,8 @@ module ib_dside
       .r_valid_i      (r_valid_i),
       .r_i            (r_i),
       .r_ready_o      (r_ready_o),
-      .rq_valid_i     (rq_valid),
-      .rq_addr_i      (rq_addr),
-      .rq_len_i       (rq_len),
-      .rq_size_i      (rq_size),
-      .rq_burst_i     (rq_burst),
-      .rq_cache_i     (rq_cache),
-      .rq_user_i      (rq_user),
-      .rq_gnt_o       (rq_gnt),
-      .rd_valid_o     (rd_valid),
-      .rd_data_o      (rd_data),
-      .rd_err_o       (rd_err),
-      .rd_last_o      (rd_last),
-      .rd_exp_o       (rd_exp),
-      .wq_valid_i     (wq_valid),
-      .wq_addr_i      (wq_addr),
-      .wq_len_i       (wq_len),
-      .wq_size_i      (wq_size),
-      .wq_cache_i     (wq_cache),
-      .wq_user_i      (wq_user),
-      .wq_gnt_o       (wq_gnt),
-      .wd_valid_i     (wd_valid),
-      .wd_data_i      (wd_data),
-      .wd_strb_i      (wd_strb),
-      .wd_last_i      (wd_last),
-      .wd_gnt_o       (wd_gnt),
-      .wr_valid_o     (wr_valid),
-      .wr_err_o       (wr_err),
-      .wr_exp_o       (wr_exp),
       .timeout_limit_i(timeout_limit_i),
-      .timeout_force_i(timeout_force_i),
-      .timeout_o      (timeout)
+      .timeout_force_i(timeout_force_i)
   );
-
-  // ---------------------------------------------------------------------------------------------
-  // Error events of the data master
-  // ---------------------------------------------------------------------------------------------
-  if (IbErrAxiDDets != 4 || Mshrs > 2) begin : g_det_err
-    $error("ib_dside: event ports: one per data-master requester (two MSHRs at most)");
-  end
-
-  // Write-back lines: one event port. Each line completes at most once per write (B or expiry),
-  // but two lines may complete with an error in one cycle (a B error and the other ID's expiry,
-  // or two expiries). Line 0's event is reported at once and line 1's is held for the next
-  // cycle: neither line can complete again in that cycle (a line is loaded and copied before
-  // its next AW), so no event is lost and the held one is never overwritten.
-  logic                    wb_ev_valid;
-  ib_err_event_t           wb_ev;
-  logic                    wb_hold_q;
-  ib_err_event_t           wb_hold_ev_q;
-  ib_err_event_t [WbN-1:0] wbe_ev;
-  logic                    wb_hold_set;
-
-  always_comb begin
-    for (int unsigned i = 0; i < WbN; i++) begin
-      wbe_ev[i]           = '0;
-      wbe_ev[i].src       = ESRC_AXI_D;
-      wbe_ev[i].kind      = wr_exp[i] ? EKIND_TIMEOUT : EKIND_BUS;
-      wbe_ev[i].cls       = ECLS_FATAL;
-      wbe_ev[i].addr      = {wb_line[i], 5'b00000};
-      wbe_ev[i].requester = EREQ_DRAIN;
-    end
-  end
-
-  always_comb begin
-    wb_ev_valid = wb_hold_q;
-    wb_ev       = wb_hold_ev_q;
-    for (int i = WbN - 1; i >= 0; i--) begin
-      if (wb_b_err[i]) begin
-        wb_ev_valid = 1'b1;
-        wb_ev       = wbe_ev[i];
-      end
-    end
-  end
-
-  assign wb_hold_set = (WbN > 1) && (wb_b_err == '1);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) wb_hold_q <= 1'b0;
-    else wb_hold_q <= wb_hold_set;
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (wb_hold_set) wb_hold_ev_q <= wbe_ev[WbN-1];
-  end
-
-  // Data master: bus errors and timeouts of refills, the uncached path and write-backs. A failed
-  // beat of a refill holding a committed store and any write error lose data: fatal.
-  logic          [Mshrs+1:0] axi_ev;
-  ib_err_event_t [Mshrs+1:0] axi_ev_d;
-
-  always_comb begin
-    for (int unsigned i = 0; i < Mshrs + 2; i++) begin
-      axi_ev_d[i]      = '0;
-      axi_ev_d[i].src  = ESRC_AXI_D;
-      axi_ev_d[i].kind = EKIND_BUS;
-    end
-    for (int unsigned i = 0; i < Mshrs; i++) begin
-      axi_ev[i]             = ms_beat_err[i];
-      axi_ev_d[i].kind      = rd_exp[i] ? EKIND_TIMEOUT : EKIND_BUS;
-      axi_ev_d[i].cls       = ms_has_store[i] ? ECLS_FATAL : ECLS_UNCORRECTED;
-      axi_ev_d[i].addr      = {ms_line[i], 5'b00000};
-      axi_ev_d[i].requester = ms_has_store[i] ? EREQ_DRAIN : EREQ_CORE_A;
-    end
-    axi_ev[Mshrs]             = uc_err;
-    axi_ev_d[Mshrs].kind      = (rd_exp[Mshrs] || wr_exp[WbN]) ? EKIND_TIMEOUT : EKIND_BUS;
-    axi_ev_d[Mshrs].cls       = uc_err_posted ? ECLS_FATAL : ECLS_UNCORRECTED;
-    axi_ev_d[Mshrs].addr      = uc_err_addr;
-    axi_ev_d[Mshrs].requester = uc_err_posted ? EREQ_DRAIN : EREQ_CORE_A;
-    axi_ev[Mshrs+1]           = wb_ev_valid;
-    axi_ev_d[Mshrs+1]         = wb_ev;
-  end
-
-  // One port per requester: MSHR 0 .. Mshrs-1, then the uncached path and the write-back
-  // buffer on the last two ports (a configuration with one MSHR leaves port 1 unused).
-  always_comb begin
-    axi_err_valid_o = '0;
-    axi_err_o       = '0;
-    for (int unsigned i = 0; i < Mshrs; i++) begin
-      axi_err_valid_o[i] = axi_ev[i];
-      axi_err_o[i]       = axi_ev_d[i];
-    end
-    for (int unsigned i = 0; i < 2; i++) begin
-      axi_err_valid_o[IbErrAxiDDets-2+i] = axi_ev[Mshrs+i];
-      axi_err_o[IbErrAxiDDets-2+i]       = axi_ev_d[Mshrs+i];
-    end
-  end
-
-  // The timeout pulse is reported through the requesters' completions above.
-  logic unused_timeout;
-  assign unused_timeout = timeout;
-
-  // ---------------------------------------------------------------------------------------------
-  // Assertions
-  // ---------------------------------------------------------------------------------------------
-`ifndef SYNTHESIS
-  // The assertions read the asynchronous reset in disable iff; no logic samples it.
-  /* verilator lint_off SYNCASYNCNET */
-  a_wb_copy_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(wbe_copy));
-  a_wb_load_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wb_load |-> !wb_full);
-  a_wb_load_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(wbe_load));
-  // A held write-back event is never overwritten and never meets a new one.
-  a_wb_hold_alone :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wb_hold_q |-> wb_b_err == '0);
-  /* verilator lint_on SYNCASYNCNET */
-`endif
 
 endmodule : ib_dside

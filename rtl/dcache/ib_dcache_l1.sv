@@ -1,0 +1,559 @@
+// ib_dcache_l1: the D-side L1 with the coherent memory side (doc/coherence.rst): the D-cache
+//   (ib_dcache), its MSHRs (Cfg.DcacheMshrs ib_dcache_mshr), write-back buffer (dc_wb_lines(Cfg)
+//   lines, one ib_dcache_wbb each) and uncached and device path (ib_dcache_uc).
+//   Its memory side (ib_dcache_memport) is the coherent L1 interface.
+// Function: connects the D-cache to its buffers, loads a dirty line into the lowest idle
+//   write-back line, and connects the buffers to the memory side, which puts their requests on
+//   the coherent channels, routes the responses back and forms the memory-side error events.
+// Latency: as ib_dcache, the buffers and ib_dcache_memport (no register of its own).
+// Handshakes: LSU ports valid/gnt (read answers in order), device port valid/ready with a
+//   one-cycle answer, coherent channels valid/ready (rsp_ready_o high).
+`include "ib_coh_typedef.svh"
+
+module ib_dcache_l1
+  import ib_pkg::*;
+  import ib_dcache_pkg::*;
+#(
+    parameter  ib_cfg_t     Cfg        = IbCfgDefault,
+    parameter  type         tcm_req_t  = ib_pkg::ib_tcm_req_t,
+    parameter  type         mem_rsp_t  = ib_pkg::ib_mem_rsp_t,
+    parameter  type         dev_req_t  = ib_pkg::ib_dev_req_t,
+    parameter  type         dev_rsp_t  = ib_pkg::ib_dev_rsp_t,
+    parameter  type         coh_req_t  = `IB_COH_REQ_T(Cfg.AxiIdWidth),
+    parameter  type         coh_wdat_t = `IB_COH_WDAT_T(Cfg.AxiDataWidth),
+    parameter  type         coh_rsp_t  = `IB_COH_RSP_T(Cfg.AxiIdWidth, Cfg.AxiDataWidth),
+    parameter  type         coh_snp_t  = `IB_COH_SNP_T(4),
+    parameter  type         coh_srsp_t = `IB_COH_SRSP_T(4, Cfg.AxiDataWidth),
+    parameter  type         coh_ack_t  = `IB_COH_ACK_T(Cfg.AxiIdWidth),
+    localparam int unsigned Mshrs      = Cfg.DcacheMshrs,
+    localparam int unsigned WbN        = dc_wb_lines(Cfg),
+    localparam int unsigned IndexW     = dc_index_w(Cfg),
+    localparam int unsigned AxiDw      = Cfg.AxiDataWidth,
+    localparam int unsigned AxiSw      = AxiDw / 8
+) (
+    input  logic                 clk_i,
+    input  logic                 rst_ni,
+    // Cache control
+    input  ib_cache_ctl_t        cache_ctl_i,
+    output logic                 dc_busy_o,
+    output logic                 core_idle_o,      // no core request or answer outstanding
+    output logic                 wr_idle_o,        // no posted store awaits its completion
+    // Read port (loads and LR to AXI memory)
+    input  logic                 rd_valid_i,
+    input  tcm_req_t             rd_req_i,
+    output logic                 rd_gnt_o,
+    output logic                 rd_rsp_valid_o,
+    output mem_rsp_t             rd_rsp_o,
+    input  logic                 rd_deny_i,        // the read in lookup is PMP-denied
+    input  logic                 rd_live_i,        // the next read answered has a live uop
+    input  logic                 rd_oldest_i,      // ... which is the oldest (uncached read)
+    // Drain port (committed stores to AXI memory)
+    input  logic                 st_valid_i,
+    input  tcm_req_t             st_req_i,
+    output logic                 st_gnt_o,
+    // Sequenced port
+    input  logic                 dcs_valid_i,
+    input  dcs_req_t             dcs_req_i,
+    output logic                 dcs_gnt_o,
+    output logic                 dcs_done_o,
+    output dcs_rsp_t             dcs_rsp_o,
+    // Lines leaving the cache
+    output logic                 evict_valid_o,
+    output logic          [31:0] evict_addr_o,
+    output logic                 evict_set_o,      // only the set is known (tag parity error)
+    // AXI device accesses from the device bridge
+    input  logic                 dev_valid_i,
+    input  dev_req_t             dev_req_i,
+    output logic                 dev_ready_o,
+    output logic                 dev_rsp_valid_o,
+    output dev_rsp_t             dev_rsp_o,
+    // Coherent request and request data (L1 to L2)
+    output logic                 req_valid_o,
+    output coh_req_t             req_o,
+    input  logic                 req_ready_i,
+    output logic                 wdat_valid_o,
+    output coh_wdat_t            wdat_o,
+    input  logic                 wdat_ready_i,
+    // Coherent response (L2 to L1); rsp_timeout_i qualifies an error as a progress timeout
+    input  logic                 rsp_valid_i,
+    input  coh_rsp_t             rsp_i,
+    output logic                 rsp_ready_o,
+    input  logic                 rsp_timeout_i,
+    // Snoop and snoop response
+    input  logic                 snp_valid_i,
+    input  coh_snp_t             snp_i,
+    output logic                 snp_ready_o,
+    output logic                 srsp_valid_o,
+    output coh_srsp_t            srsp_o,
+    input  logic                 srsp_ready_i,
+    // Completion acknowledge (L1 to L2)
+    output logic                 ack_valid_o,
+    output coh_ack_t             ack_o,
+    input  logic                 ack_ready_i,
+    // Error events, one port per detector: D-cache (ESRC_DCACHE: lookup, write-back copy half 0
+    // and 1) and memory side (ESRC_AXI_D: MSHR 0, MSHR 1, uncached path, write-back); widths
+    // IbErrDcDets and IbErrAxiDDets (checked)
+    output logic          [ 2:0] err_valid_o,
+    output ib_err_event_t [ 2:0] err_o,
+    output logic          [ 3:0] mem_err_valid_o,
+    output ib_err_event_t [ 3:0] mem_err_o,
+    // Performance event: a miss allocated an MSHR
+    output logic                 perf_miss_o,
+    // Error injection (fault collector): dc_arm flips flip_mask over the next data word written,
+    // dc_tag_arm forces a parity error on the next tag written; one-cycle done pulses
+    input  ib_inject_t           inj_i,
+    output logic                 inj_done_o,
+    output logic                 inj_tag_done_o
+);
+
+  localparam int unsigned NRd = Mshrs + 1;
+  localparam int unsigned NWr = WbN + 1;
+
+  // ---------------------------------------------------------------------------------------------
+  // Requesters of the memory side
+  // ---------------------------------------------------------------------------------------------
+  logic [    NRd-1:0]                   rq_gnt;
+  logic [    NRd-1:0]                   rd_valid;
+  logic [  AxiDw-1:0]                   rd_data;
+  logic                                 rd_err;
+  logic                                 rd_last;
+  logic [    NWr-1:0]                   wq_gnt;
+  logic [    NWr-1:0]                   wd_gnt;
+  logic [    NWr-1:0]                   wr_valid;
+  logic                                 wr_err;
+  logic [    WbN-1:0]                   wb_aw_valid;
+  logic [    WbN-1:0][       31:0]      wb_aw_addr;
+  logic [    WbN-1:0]                   wb_w_valid;
+  logic [    WbN-1:0][  AxiDw-1:0]      wb_w_data;
+  logic [    WbN-1:0]                   wb_w_last;
+  logic                                 uc_ar_valid;
+  logic [       31:0]                   uc_ar_addr;
+  logic [        2:0]                   uc_ar_size;
+  logic [        3:0]                   uc_ar_cache;
+  logic                                 uc_ar_user;
+  logic                                 uc_aw_valid;
+  logic [       31:0]                   uc_aw_addr;
+  logic [        2:0]                   uc_aw_size;
+  logic [        3:0]                   uc_aw_cache;
+  logic                                 uc_aw_user;
+  logic                                 uc_w_valid;
+  logic [  AxiDw-1:0]                   uc_w_data;
+  logic [  AxiSw-1:0]                   uc_w_strb;
+  logic [  Mshrs-1:0]                   ms_ar_valid;
+  logic [  Mshrs-1:0][       31:0]      ms_ar_addr;
+  logic [  Mshrs-1:0]                   ms_ar_user;
+  logic [  Mshrs-1:0]                   ms_beat_err;
+  logic                                 uc_err;
+  logic                                 uc_err_posted;
+  logic [       31:0]                   uc_err_addr;
+  logic [    WbN-1:0]                   wb_b_err;
+
+  // Between the D-cache's lookup stages and engine and its MSHRs, write-back buffer and
+  // uncached path
+  logic [  Mshrs-1:0]                   ms_alloc;
+  logic [DcLineW-1:0]                   ms_alloc_line;
+  logic [        1:0]                   ms_alloc_way;
+  logic [        2:0]                   ms_alloc_word;
+  logic                                 ms_alloc_user;
+  logic [  Mshrs-1:0]                   ms_store;
+  logic [ DcRowW-1:0]                   ms_store_row;
+  logic [        7:0]                   ms_store_be;
+  logic [       63:0]                   ms_store_data;
+  logic [        2:0]                   ms_fb_word;
+  logic [ DcRowW-1:0]                   fill_row;
+  logic [  Mshrs-1:0]                   fill_done;
+  logic                                 wb_load;
+  logic [DcLineW-1:0]                   wb_load_line;
+  logic [ IndexW-1:0]                   wb_load_index;
+  logic [        1:0]                   wb_load_way;
+  logic                                 wb_row_valid;
+  logic [ DcRowW-1:0]                   wb_row;
+  logic [        1:0][DcCodeW-1:0]      wb_row_code;
+  logic                                 uc_rd;
+  logic                                 uc_wr;
+  logic [       31:0]                   uc_addr;
+  logic [        7:0]                   uc_be;
+  logic [       63:0]                   uc_data;
+  logic                                 uc_user;
+  logic [  Mshrs-1:0]                   ms_active;
+  logic [  Mshrs-1:0][DcLineW-1:0]      ms_line;
+  logic [  Mshrs-1:0][        1:0]      ms_way;
+  logic [  Mshrs-1:0]                   ms_fb_valid;
+  logic [  Mshrs-1:0][       31:0]      ms_fb_data;
+  logic [  Mshrs-1:0]                   ms_fb_err;
+  logic [  Mshrs-1:0]                   ms_fill_req;
+  logic [  Mshrs-1:0]                   ms_fill_err;
+  logic [  Mshrs-1:0][       63:0]      ms_fill_data;
+  logic [  Mshrs-1:0]                   ms_has_store;
+  logic                                 wb_copy;
+  logic [ IndexW-1:0]                   wb_copy_index;
+  logic [        1:0]                   wb_copy_way;
+  logic [DcLineW-1:0]                   wb_copy_line;
+  logic [    WbN-1:0]                   wb_busy;
+  logic                                 wb_full;
+  logic [    WbN-1:0][DcLineW-1:0]      wb_line;
+  logic [        1:0]                   wb_ecc_single;
+  logic [        1:0]                   wb_ecc_double;
+  logic [        1:0][        6:0]      wb_syndrome;
+  logic [    WbN-1:0]                   wbe_load;
+  logic [    WbN-1:0]                   wbe_copy;
+  logic [    WbN-1:0][ IndexW-1:0]      wbe_copy_index;
+  logic [    WbN-1:0][        1:0]      wbe_copy_way;
+  logic [    WbN-1:0][        1:0]      wbe_ecc_single;
+  logic [    WbN-1:0][        1:0]      wbe_ecc_double;
+  logic [    WbN-1:0][        1:0][6:0] wbe_syndrome;
+  logic                                 uc_idle;
+  logic                                 uc_wr_owed;
+  logic                                 uc_rd_done;
+  logic [       31:0]                   uc_rd_data;
+  logic                                 uc_rd_err;
+
+  // ---------------------------------------------------------------------------------------------
+  // D-cache: lookup stages, engine, arrays
+  // ---------------------------------------------------------------------------------------------
+  ib_dcache #(
+      .Cfg      (Cfg),
+      .tcm_req_t(tcm_req_t),
+      .mem_rsp_t(mem_rsp_t)
+  ) u_dcache (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cache_ctl_i    (cache_ctl_i),
+      .dc_busy_o      (dc_busy_o),
+      .core_idle_o    (core_idle_o),
+      .wr_idle_o      (wr_idle_o),
+      .rd_valid_i     (rd_valid_i),
+      .rd_req_i       (rd_req_i),
+      .rd_gnt_o       (rd_gnt_o),
+      .rd_rsp_valid_o (rd_rsp_valid_o),
+      .rd_rsp_o       (rd_rsp_o),
+      .rd_deny_i      (rd_deny_i),
+      .rd_live_i      (rd_live_i),
+      .rd_oldest_i    (rd_oldest_i),
+      .st_valid_i     (st_valid_i),
+      .st_req_i       (st_req_i),
+      .st_gnt_o       (st_gnt_o),
+      .dcs_valid_i    (dcs_valid_i),
+      .dcs_req_i      (dcs_req_i),
+      .dcs_gnt_o      (dcs_gnt_o),
+      .dcs_done_o     (dcs_done_o),
+      .dcs_rsp_o      (dcs_rsp_o),
+      .evict_valid_o  (evict_valid_o),
+      .evict_addr_o   (evict_addr_o),
+      .evict_set_o    (evict_set_o),
+      .dev_valid_i    (dev_valid_i),
+      .err_valid_o    (err_valid_o),
+      .err_o          (err_o),
+      .perf_miss_o    (perf_miss_o),
+      .inj_i          (inj_i),
+      .inj_done_o     (inj_done_o),
+      .inj_tag_done_o (inj_tag_done_o),
+      .ms_alloc_o     (ms_alloc),
+      .ms_alloc_line_o(ms_alloc_line),
+      .ms_alloc_way_o (ms_alloc_way),
+      .ms_alloc_word_o(ms_alloc_word),
+      .ms_alloc_user_o(ms_alloc_user),
+      .ms_store_o     (ms_store),
+      .ms_store_row_o (ms_store_row),
+      .ms_store_be_o  (ms_store_be),
+      .ms_store_data_o(ms_store_data),
+      .ms_fb_word_o   (ms_fb_word),
+      .fill_row_o     (fill_row),
+      .fill_done_o    (fill_done),
+      .wb_load_o      (wb_load),
+      .wb_load_line_o (wb_load_line),
+      .wb_load_index_o(wb_load_index),
+      .wb_load_way_o  (wb_load_way),
+      .wb_row_valid_o (wb_row_valid),
+      .wb_row_o       (wb_row),
+      .wb_row_code_o  (wb_row_code),
+      .uc_rd_o        (uc_rd),
+      .uc_wr_o        (uc_wr),
+      .uc_addr_o      (uc_addr),
+      .uc_be_o        (uc_be),
+      .uc_data_o      (uc_data),
+      .uc_user_o      (uc_user),
+      .ms_active_i    (ms_active),
+      .ms_line_i      (ms_line),
+      .ms_way_i       (ms_way),
+      .ms_fb_valid_i  (ms_fb_valid),
+      .ms_fb_data_i   (ms_fb_data),
+      .ms_fb_err_i    (ms_fb_err),
+      .ms_fill_req_i  (ms_fill_req),
+      .ms_fill_err_i  (ms_fill_err),
+      .ms_fill_data_i (ms_fill_data),
+      .ms_has_store_i (ms_has_store),
+      .wb_copy_i      (wb_copy),
+      .wb_copy_index_i(wb_copy_index),
+      .wb_copy_way_i  (wb_copy_way),
+      .wb_copy_line_i (wb_copy_line),
+      .wb_busy_i      (wb_busy),
+      .wb_full_i      (wb_full),
+      .wb_line_i      (wb_line),
+      .wb_index_i     (wbe_copy_index),
+      .wb_way_i       (wbe_copy_way),
+      .wb_ecc_single_i(wb_ecc_single),
+      .wb_ecc_double_i(wb_ecc_double),
+      .wb_syndrome_i  (wb_syndrome),
+      .uc_idle_i      (uc_idle),
+      .uc_wr_owed_i   (uc_wr_owed),
+      .uc_rd_done_i   (uc_rd_done),
+      .uc_rd_data_i   (uc_rd_data),
+      .uc_rd_err_i    (uc_rd_err)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // MSHRs, write-back buffer, uncached and device path
+  // ---------------------------------------------------------------------------------------------
+  for (genvar i = 0; i < Mshrs; i++) begin : g_mshr
+    ib_dcache_mshr #(
+        .Cfg(Cfg)
+    ) u_mshr (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .alloc_i     (ms_alloc[i]),
+        .alloc_line_i(ms_alloc_line),
+        .alloc_way_i (ms_alloc_way),
+        .alloc_word_i(ms_alloc_word),
+        .alloc_user_i(ms_alloc_user),
+        .store_i     (ms_store[i]),
+        .store_row_i (ms_store_row),
+        .store_be_i  (ms_store_be),
+        .store_data_i(ms_store_data),
+        .ar_valid_o  (ms_ar_valid[i]),
+        .ar_addr_o   (ms_ar_addr[i]),
+        .ar_user_o   (ms_ar_user[i]),
+        .ar_gnt_i    (rq_gnt[i]),
+        .r_valid_i   (rd_valid[i]),
+        .r_data_i    (rd_data),
+        .r_err_i     (rd_err),
+        .r_last_i    (rd_last),
+        .fb_word_i   (ms_fb_word),
+        .fb_valid_o  (ms_fb_valid[i]),
+        .fb_data_o   (ms_fb_data[i]),
+        .fb_err_o    (ms_fb_err[i]),
+        .fill_req_o  (ms_fill_req[i]),
+        .fill_err_o  (ms_fill_err[i]),
+        .fill_row_i  (fill_row),
+        .fill_data_o (ms_fill_data[i]),
+        .fill_done_i (fill_done[i]),
+        .active_o    (ms_active[i]),
+        .line_o      (ms_line[i]),
+        .way_o       (ms_way[i]),
+        .has_store_o (ms_has_store[i]),
+        .beat_err_o  (ms_beat_err[i])
+    );
+  end
+
+  // Write-back lines: a dirty line loads into the lowest idle line. The engine copies one line
+  // at a time (its copy lookups and row outputs are shared): no line is loaded while another
+  // copies, so at most one line copies and takes the row outputs. wb_full: no line can be loaded.
+
+  always_comb begin
+    wbe_load = '0;
+    for (int i = WbN - 1; i >= 0; i--) begin
+      if (!wb_busy[i]) wbe_load = WbN'(1) << i;
+    end
+    if (!wb_load) wbe_load = '0;
+  end
+
+  assign wb_full = (wb_busy == '1) || (wbe_copy != '0);
+
+  always_comb begin
+    wb_copy       = 1'b0;
+    wb_copy_index = wbe_copy_index[0];
+    wb_copy_way   = wbe_copy_way[0];
+    wb_copy_line  = wb_line[0];
+    wb_ecc_single = '0;
+    wb_ecc_double = '0;
+    wb_syndrome   = wbe_syndrome[0];
+    for (int unsigned i = 0; i < WbN; i++) begin
+      if (wbe_copy[i]) begin
+        wb_copy       = 1'b1;
+        wb_copy_index = wbe_copy_index[i];
+        wb_copy_way   = wbe_copy_way[i];
+        wb_copy_line  = wb_line[i];
+        wb_ecc_single = wbe_ecc_single[i];
+        wb_ecc_double = wbe_ecc_double[i];
+        wb_syndrome   = wbe_syndrome[i];
+      end
+    end
+  end
+
+  for (genvar i = 0; i < WbN; i++) begin : g_wbb
+    ib_dcache_wbb #(
+        .Cfg(Cfg)
+    ) u_wbb (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .load_i      (wbe_load[i]),
+        .load_line_i (wb_load_line),
+        .load_index_i(wb_load_index),
+        .load_way_i  (wb_load_way),
+        .copy_o      (wbe_copy[i]),
+        .copy_index_o(wbe_copy_index[i]),
+        .copy_way_o  (wbe_copy_way[i]),
+        .row_valid_i (wb_row_valid && wbe_copy[i]),
+        .row_i       (wb_row),
+        .row_code_i  (wb_row_code),
+        .aw_valid_o  (wb_aw_valid[i]),
+        .aw_addr_o   (wb_aw_addr[i]),
+        .aw_gnt_i    (wq_gnt[i]),
+        .w_valid_o   (wb_w_valid[i]),
+        .w_data_o    (wb_w_data[i]),
+        .w_last_o    (wb_w_last[i]),
+        .w_gnt_i     (wd_gnt[i]),
+        .b_valid_i   (wr_valid[i]),
+        .b_err_i     (wr_err),
+        .busy_o      (wb_busy[i]),
+        .line_o      (wb_line[i]),
+        .ecc_single_o(wbe_ecc_single[i]),
+        .ecc_double_o(wbe_ecc_double[i]),
+        .syndrome_o  (wbe_syndrome[i]),
+        .b_err_o     (wb_b_err[i])
+    );
+  end
+
+  ib_dcache_uc #(
+      .Cfg      (Cfg),
+      .dev_req_t(dev_req_t),
+      .dev_rsp_t(dev_rsp_t)
+  ) u_uc (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .rd_i           (uc_rd),
+      .rd_addr_i      (uc_addr),
+      .rd_user_i      (uc_user),
+      .wr_i           (uc_wr),
+      .wr_addr_i      (uc_addr),
+      .wr_be_i        (uc_be),
+      .wr_data_i      (uc_data),
+      .wr_user_i      (uc_user),
+      .idle_o         (uc_idle),
+      .wr_owed_o      (uc_wr_owed),
+      .rd_done_o      (uc_rd_done),
+      .rd_data_o      (uc_rd_data),
+      .rd_err_o       (uc_rd_err),
+      .dev_valid_i    (dev_valid_i),
+      .dev_req_i      (dev_req_i),
+      .dev_ready_o    (dev_ready_o),
+      .dev_rsp_valid_o(dev_rsp_valid_o),
+      .dev_rsp_o      (dev_rsp_o),
+      .ar_valid_o     (uc_ar_valid),
+      .ar_addr_o      (uc_ar_addr),
+      .ar_size_o      (uc_ar_size),
+      .ar_cache_o     (uc_ar_cache),
+      .ar_user_o      (uc_ar_user),
+      .ar_gnt_i       (rq_gnt[Mshrs]),
+      .r_valid_i      (rd_valid[Mshrs]),
+      .r_data_i       (rd_data),
+      .r_err_i        (rd_err),
+      .aw_valid_o     (uc_aw_valid),
+      .aw_addr_o      (uc_aw_addr),
+      .aw_size_o      (uc_aw_size),
+      .aw_cache_o     (uc_aw_cache),
+      .aw_user_o      (uc_aw_user),
+      .aw_gnt_i       (wq_gnt[WbN]),
+      .w_valid_o      (uc_w_valid),
+      .w_data_o       (uc_w_data),
+      .w_strb_o       (uc_w_strb),
+      .w_gnt_i        (wd_gnt[WbN]),
+      .b_valid_i      (wr_valid[WbN]),
+      .b_err_i        (wr_err),
+      .err_o          (uc_err),
+      .err_posted_o   (uc_err_posted),
+      .err_addr_o     (uc_err_addr)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Coherent memory side
+  // ---------------------------------------------------------------------------------------------
+  ib_dcache_memport #(
+      .Cfg       (Cfg),
+      .coh_req_t (coh_req_t),
+      .coh_wdat_t(coh_wdat_t),
+      .coh_rsp_t (coh_rsp_t),
+      .coh_snp_t (coh_snp_t),
+      .coh_srsp_t(coh_srsp_t),
+      .coh_ack_t (coh_ack_t)
+  ) u_memport (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .ms_ar_valid_i  (ms_ar_valid),
+      .ms_ar_addr_i   (ms_ar_addr),
+      .ms_ar_user_i   (ms_ar_user),
+      .fill_done_i    (fill_done),
+      .ms_beat_err_i  (ms_beat_err),
+      .ms_has_store_i (ms_has_store),
+      .ms_line_i      (ms_line),
+      .wb_aw_valid_i  (wb_aw_valid),
+      .wb_aw_addr_i   (wb_aw_addr),
+      .wb_w_valid_i   (wb_w_valid),
+      .wb_w_data_i    (wb_w_data),
+      .wb_w_last_i    (wb_w_last),
+      .wb_b_err_i     (wb_b_err),
+      .wb_line_i      (wb_line),
+      .uc_ar_valid_i  (uc_ar_valid),
+      .uc_ar_addr_i   (uc_ar_addr),
+      .uc_ar_size_i   (uc_ar_size),
+      .uc_ar_cache_i  (uc_ar_cache),
+      .uc_ar_user_i   (uc_ar_user),
+      .uc_aw_valid_i  (uc_aw_valid),
+      .uc_aw_addr_i   (uc_aw_addr),
+      .uc_aw_size_i   (uc_aw_size),
+      .uc_aw_cache_i  (uc_aw_cache),
+      .uc_aw_user_i   (uc_aw_user),
+      .uc_w_valid_i   (uc_w_valid),
+      .uc_w_data_i    (uc_w_data),
+      .uc_w_strb_i    (uc_w_strb),
+      .uc_err_i       (uc_err),
+      .uc_err_posted_i(uc_err_posted),
+      .uc_err_addr_i  (uc_err_addr),
+      .rq_gnt_o       (rq_gnt),
+      .wq_gnt_o       (wq_gnt),
+      .wd_gnt_o       (wd_gnt),
+      .rd_valid_o     (rd_valid),
+      .rd_data_o      (rd_data),
+      .rd_err_o       (rd_err),
+      .rd_last_o      (rd_last),
+      .wr_valid_o     (wr_valid),
+      .wr_err_o       (wr_err),
+      .req_valid_o    (req_valid_o),
+      .req_o          (req_o),
+      .req_ready_i    (req_ready_i),
+      .wdat_valid_o   (wdat_valid_o),
+      .wdat_o         (wdat_o),
+      .wdat_ready_i   (wdat_ready_i),
+      .rsp_valid_i    (rsp_valid_i),
+      .rsp_i          (rsp_i),
+      .rsp_ready_o    (rsp_ready_o),
+      .rsp_timeout_i  (rsp_timeout_i),
+      .snp_valid_i    (snp_valid_i),
+      .snp_i          (snp_i),
+      .snp_ready_o    (snp_ready_o),
+      .srsp_valid_o   (srsp_valid_o),
+      .srsp_o         (srsp_o),
+      .srsp_ready_i   (srsp_ready_i),
+      .ack_valid_o    (ack_valid_o),
+      .ack_o          (ack_o),
+      .ack_ready_i    (ack_ready_i),
+      .mem_err_valid_o(mem_err_valid_o),
+      .mem_err_o      (mem_err_o)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // The assertions read the asynchronous reset in disable iff; no logic samples it.
+  /* verilator lint_off SYNCASYNCNET */
+  a_wb_copy_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(wbe_copy));
+  a_wb_load_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wb_load |-> !wb_full);
+  a_wb_load_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(wbe_load));
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule : ib_dcache_l1
