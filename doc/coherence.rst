@@ -17,12 +17,22 @@ lockstep comparison keep their ports. ``ib_cluster`` will instance ``ib_dcache_l
 bridge and connect its coherent side to the L2. The I-cache still speaks AXI through the
 instruction master, and ``ib_l2`` is not built (:doc:`known_issues`).
 
-What the D-side L1 does today: every refill asks ReadUnique (its lines carry no Shared state
-yet, so each is held writable), a completion acknowledge follows every refill once the engine
-has installed it (or dropped it on an error), dirty victims and cleaned lines leave by
-WriteBack, uncached and device accesses by ReadNoSnoop and WriteNoSnoop. Not yet: the MESI bits
-per line, ReadShared, CleanUnique, Evict, and the snoop port (``snp_ready_o`` is low and an
-assertion fails on any snoop), so the unit is not yet fit for a shared L2.
+What the D-side L1 does today (``ib_dcache_l1``): its lines hold Invalid, Exclusive or Modified
+(no Shared state yet), so every refill asks ReadUnique; a fill granted Modified is installed
+dirty. A completion acknowledge follows every refill once the engine has installed it (or
+dropped it on an error). Dirty victims and cleaned or flushed dirty lines leave by WriteBack;
+every other line that leaves the cache with its address known (a clean victim, a flushed clean
+line, an invalidated line, dirty or clean) sends an Evict from the evict line of the buffer.
+Uncached and device accesses are ReadNoSnoop and WriteNoSnoop. The snoop port
+(``ib_dcache_snoop``) takes one snoop at a time into the lookup pipeline, ahead of the core's
+requests; to Shared and to Invalid both give the line up (no Shared copy is kept): a dirty line
+is copied into the snoop line and returned with data, a clean one answers was-present without
+data, a line in a write-back line is answered from that line, a line whose Evict is on its way
+or that is only an outstanding miss answers was-present clear. After a to-Shared that found the
+line, an Evict of it follows from the evict line (the L2 recorded a Shared copy that the L1 no
+longer holds), after the snoop's answer; when the evict line is busy the snoop does not wait
+for it (rule 3) and the line leaves without that Evict. Not yet: the Shared state with
+ReadShared and CleanUnique (:doc:`known_issues`).
 
 Channels
 --------
@@ -92,7 +102,10 @@ transaction.
 Line states
 -----------
 
-The D-cache keeps MESI per line in three bits under the tag parity: valid, unique, dirty.
+The D-cache is to keep MESI per line in three bits (valid, unique, dirty). Today it keeps
+valid and dirty (flops beside the tag RAMs, as before) and holds every valid line unique:
+Exclusive when clean, Modified when dirty; the Shared state and its transactions below are the
+interface's, not yet the D-cache's (:doc:`known_issues`).
 
 * Invalid: no copy. Shared: a clean copy, others may hold copies. Exclusive: the only copy,
   clean. Modified: the only copy, dirty.
@@ -148,7 +161,15 @@ a miss outstanding (no copy yet)       was present clear, no data
 Assertions at the interface (in the caches and the L2): one transaction per line per cache in
 flight; no snoop answered with data for a line in a state that cannot be dirty; an acknowledge
 after every fill of ReadShared, ReadUnique and CleanUnique; the number of data beats per
-transaction equals its ``len`` + 1.
+transaction equals its ``len`` + 1. In the D-side L1: ``ib_dcache_memport`` checks, per
+requester ID, that a request names no line another transaction of the L1 has in flight
+(``a_one_txn_per_line``), that an ID has one transaction (``a_one_txn_per_id``), that a write
+sends ``len`` + 1 beats with ``last`` on the final one (``a_wdat_beats``) and a read is
+answered by ``len`` + 1 data beats (``a_rsp_beats``; an error beat that ends it aside), and
+that an MSHR requests again only after its fill's acknowledge (``a_ack_before_next``);
+``ib_dcache_snoop`` answers with data only from a buffer line that holds the whole line
+(``a_data_from_buf``) and ``ib_dcache_lookup`` takes a dirty line into the snoop line only when
+that line is free. They run in every simulation of the D-cache (unit benches and ``ib_top``).
 
 D-side ports
 ------------
@@ -242,10 +263,11 @@ port                   dir    type                        meaning
 
 Requester IDs (``ib_dcache_pkg``): MSHR *i* uses ID *i*, the uncached read ``DcUcReadId`` (3),
 write-back line 0 ``DcWbId`` (4), the uncached write ``DcUcWriteId`` (5), write-back line 1
-``DcWb1Id`` (6). A response is routed by its ID alone. The unit keeps at most one write request
-whose data beats are not all sent, so the request-data channel carries one write at a time in
-request order. An error completion of a write whose beats are still owed (a timeout of the
-bridge) ends that write: the unit sends no further beats of it.
+``DcWb1Id`` (6), the evict line ``DcEvictId`` (7; the bridge completes its Evict itself, so
+the ID never reaches the AXI master). A response is routed by its ID alone. The unit keeps at
+most one write request whose data beats are not all sent, so the request-data channel carries
+one write at a time in request order. An error completion of a write whose beats are still
+owed (a timeout of the bridge) ends that write: the unit sends no further beats of it.
 
 ``ib_dcoh_axi_bridge`` (``rtl/dcache/ib_dcoh_axi_bridge.sv``) has the mirror image of these six
 channels (``req_valid_i``, ``req_i``, ``req_ready_o``, ``wdat_valid_i``, ``wdat_i``,
@@ -253,3 +275,19 @@ channels (``req_valid_i``, ``req_i``, ``req_ready_o``, ``wdat_valid_i``, ``wdat_
 ``snp_o``, ``snp_ready_i``, ``srsp_valid_i``, ``srsp_i``, ``srsp_ready_o``, ``ack_valid_i``,
 ``ack_i``, ``ack_ready_o``), the AXI4 data master of ``ib_dside`` (``aw_*``, ``w_*``, ``b_*``,
 ``ar_*``, ``r_*``), ``timeout_limit_i`` and ``timeout_force_i``.
+
+Verification
+------------
+
+What was run on the D-side L1 and its bridge: ``make lint`` (both configurations);
+``make test-dcache`` (the AXI-facing ``ib_dside`` with the unit bench's AXI slave, both
+configurations, seeds 1 and 2); the top-level tests of :doc:`dcache` and the AXI tests in ftl
+and channel (``make test-top-<cfg>-<test>`` for dc_rand, dc_maint, dc_evict, dc_resv,
+dc_ftl_ipc, dc_fence_wr, dc_clean_dma, dc_err, dc_err_resp, dc_wbb, dc_wb_stream, dc_ecc,
+dc_ecc_ops, dc_envcfg, dc_fill, dc_perf, dc_reset, fault_axi_d, fault_inj_dc, lr_sc_dma,
+axi_excl, rand, ftl_ipc, reset_traffic, axi-prog:c_mix), with the figures of :doc:`dcache`
+unchanged. The coherent unit bench of ``ib_dcache_l1`` (``make test-dcache-coh``: an L2 agent
+with a directory and memory, a snoop agent, a reference of the line data) passes its ``excl``
+mode (Exclusive grants, no snoops) in both configurations; its ``shared`` and ``snoop`` modes
+fail on the missing Shared state (:doc:`known_issues`).
+

@@ -49,6 +49,14 @@ file                        content
                             requests parked per ID, every refill granted Exclusive, CleanUnique
                             and Evict completed at once, R, B, expiries and completions merged
                             on the response channel, no snoop
+``ib_dcache_snoop.sv``      the snoop port: one snoop at a time, its lookup, the answer (one
+                            beat, or the line's beats from a buffer line)
+``ib_dcache_lk_tag.sv``     stage L1: tag compare with parity, SECDED decode, way select
+``ib_dcache_lk_victim.sv``  stage L1's view beyond the arrays: the MSHR and buffer line
+                            holding the line, reserved ways, victim, whether to allocate
+``ib_dcache_lk_state.sv``   stage L1: state update port A, the evict pulse, the lookup's error
+                            event
+``ib_dcache_ldq.sv``        the pending read (and one behind it) and the read answer
 ``ib_dside.sv``             the data side as ``ib_complex`` instances it (``u_dside``):
                             ``ib_dcache_l1`` and ``ib_dcoh_axi_bridge``
 ==========================  =======================================================================
@@ -364,6 +372,30 @@ Uncached and device paths
 
 AXI4 data master
 ----------------
+
+Buffer lines: beside the write-back lines (one or two) the buffer has an evict line and a snoop
+line, both ``ib_dcache_wbb``. The evict line sends the Evict of a line that leaves the cache
+without a WriteBack (a clean victim, a flushed clean line, an invalidated line); an
+allocation with a clean victim, a CBO flush of a clean line, a CBO inval and an invalidating
+walk step wait while it is busy (with the AXI bridge, which completes an Evict at once, for
+two cycles). The snoop line takes a dirty line a snoop gives up: the engine copies it as for a
+write-back, and the snoop port sends its beats on the snoop-response channel; it is never
+written back. Every buffer line counts in the lookup's checks of a line held elsewhere (a miss
+to a line in any buffer line waits for it).
+
+Snoops (``ib_dcache_snoop``): a snoop takes stage L0 before every request of the core, but
+never while the engine owns L0 or L1 writes a data RAM (a store, AMO or SC in L1), so the
+line's state is settled when the snoop reaches L1; it reads the tags only. In L1: a parity
+error on the set invalidates that way (the parity event) and the snoop is looked up again; a
+dirty line is invalidated and loaded into the snoop line (looked up again while the snoop line
+or a copy is busy); a line in a write-back line is answered from that line (a clean copy in the
+cache is invalidated); a line whose Evict is on its way, or no copy, answers was-present
+clear; a clean line is invalidated and answers was-present. A to-Shared that finds the line
+also loads the evict line when it is free (both buffer lines take the line in one cycle when it
+is dirty), so an Evict, sent once the snoop's answer is out, tells the L2 that the Shared copy
+it recorded is gone; when the evict line is busy the snoop does not wait and no Evict follows.
+An invalidation raises the evict pulse, so a reservation on the line is cleared. A snoop waits
+for no miss of the core.
 
 The D-side L1 reaches the data master through the coherent L1 interface (:doc:`coherence`):
 ``ib_dcache_memport`` puts one request per cycle on the request channel (fixed priority: the

@@ -95,12 +95,30 @@ Failing tests and missed targets
 Features not built
 ------------------
 
-* Coherent L1 interface (:doc:`coherence`): the D-side L1 (``ib_dcache_l1``) speaks it and
-  ``ib_dside`` bridges it to the data master (``ib_dcoh_axi_bridge``), but its lines carry no
-  MESI state yet: every refill asks ReadUnique, no ReadShared, CleanUnique or Evict is issued,
-  and the snoop port serves no snoop (ready low, asserted never to see one). The I-cache still
-  speaks AXI through the instruction master (no ReadOnce, no instruction bridge), and the
-  two-core cluster with its L2 is not built.
+* Coherent L1 interface (:doc:`coherence`): the D-side L1 (``ib_dcache_l1``) speaks it, with
+  its snoop port, and ``ib_dside`` bridges it to the data master (``ib_dcoh_axi_bridge``), but
+  its lines carry no Shared state: valid and dirty only (flops, not under the tag parity),
+  every refill asks ReadUnique (a load miss too), no ReadShared or CleanUnique is issued, and
+  a snoop to Shared gives the line up as to Invalid does. So the cluster would work with MEI
+  (no shared read-only copies). The dirty data a snoop takes leave through the snoop line, not
+  as the L2's WriteBack. The I-cache still speaks AXI through the instruction master (no
+  ReadOnce, no instruction bridge), and the two-core cluster with its L2 is not built.
+* D-side L1: a line invalidated for a double-bit error while the evict line is busy, a line a
+  to-Shared snoop gives up while the evict line is busy (the snoop may not wait for it), and a
+  line invalidated for a tag parity error (its address is lost) leave without an Evict; the
+  L2's directory then still counts the core (a later snoop answers was-present clear), and a
+  directory that checks presence strictly (the coherent unit bench) flags the core's next
+  request of the line. Keeping the line Shared (the missing state) removes the to-Shared case.
+* D-side L1: CBO.INVAL of a line that a fill granted Modified drops the dirty data the L2
+  passed on (the cache cannot tell it from the core's own stores: no per-line record of the
+  grant); the coherent unit bench flags the Evict that follows.
+* D-side L1: the snoop path, the evict line and a Modified grant are exercised only by the
+  coherent unit bench; the AXI bridge of ``ib_top`` never snoops and grants Exclusive only.
+  That bench's ``shared`` and ``snoop`` modes fail against this L1: a load miss asks
+  ReadUnique where ReadShared is expected, no Shared grant is ever seen, and in ``snoop`` mode
+  a line a to-Shared gave up without its Evict (evict line busy) is requested again while the
+  directory still counts it (first failure within about 2 000 to 8 000 cycles); its ``excl``
+  mode passes in both configurations (seeds 1 and 2).
 * D-side bridge: the data master takes no AxLOCK yet, so the exclusive variants
   (ReadNoSnoopExcl, WriteNoSnoopExcl) are decoded (``rq_lock``, ``wq_lock``) but not issued
   (asserted never to be requested); R errors reach the L1 as SLVERR (the master reports
@@ -437,10 +455,12 @@ TCMs, PMP, interrupts, fault collector
   comments): ``ib_complex`` (instance wiring; its instruction side, data side and TCM subsystem
   are now ``ib_iside``, ``ib_dside`` and ``ib_tcm_sub``) and ``ib_core`` (620 with its
   assertions, 597 without, mostly ports and instance wiring; its WB side is ``ib_core_wb``).
-  On the data side, with the two-line write-back buffer, ``ib_dcache_lookup`` has 625 and
-  ``ib_dcache_ctrl`` 612; ``ib_dcache`` 514, ``ib_dcache_l1`` 497 (the D-side L1 that was
-  ``ib_dside``; ``ib_dside`` itself is now the L1 and its AXI bridge, 224),
-  ``ib_dcache_memport`` 362, ``ib_dcache_held`` 268. Within the guideline:
+  On the data side, with the snoop port, ``ib_dcache_lookup`` has 628 (its tag compare, victim
+  and state updates are now ``ib_dcache_lk_tag``, ``ib_dcache_lk_victim`` and
+  ``ib_dcache_lk_state``; what is left is the action of each kind of lookup) and
+  ``ib_dcache_ctrl`` 608 (its pending read is ``ib_dcache_ldq``); ``ib_dcache`` 535,
+  ``ib_dcache_l1`` 582, ``ib_dcache_memport`` 413 with its interface checks, ``ib_dside`` 224,
+  ``ib_dcache_held`` 268. Within the guideline:
   ``ib_icache`` 527 (its RAM side is ``ib_icache_ram``, 371), ``ib_tcm_ctrl`` 478
   (``ib_tcm_arb`` 270), ``ib_commit`` 511, ``ib_fetch`` 523, ``ib_lsu`` 571, ``ib_csr`` 559.
 

@@ -6,8 +6,8 @@
 //   until the walk's write-backs have their B); the FENCE flag of posted stores; the cache's
 //   error events. Instances: ib_dcache_ctrl (lookup stages, with ib_dcache_lookup and
 //   ib_dcache_held), ib_dcache_eng (engine, walk), ib_dcache_inject, ib_dcache_arrays. The
-//   MSHRs, the write-back buffer, the uncached path and the AXI4 data master are its neighbours
-//   in ib_dside, connected through the ports below.
+//   MSHRs, the write-back buffer with its snoop line, the uncached path, the snoop port and the
+//   coherent memory side are its neighbours in ib_dcache_l1, connected through the ports below.
 // Latency: read hit answered the cycle after the grant; miss from the fill buffer two cycles
 //   after the critical beat's R handshake; see the specification chapter for every path.
 // Handshakes: LSU ports valid/gnt (read answers in order); MSHR, write-back buffer and
@@ -21,7 +21,8 @@ module ib_dcache
     parameter  type         mem_rsp_t = ib_pkg::ib_mem_rsp_t,
     localparam int unsigned Ways      = Cfg.DcacheWays,
     localparam int unsigned Mshrs     = Cfg.DcacheMshrs,
-    localparam int unsigned WbN       = dc_wb_lines(Cfg),
+    localparam int unsigned NB        = dc_wb_slots(Cfg),      // write-back lines, snoop line
+    localparam int unsigned NbW       = $clog2(NB),
     localparam int unsigned IndexW    = dc_index_w(Cfg),
     localparam int unsigned TagW      = dc_tag_w(Cfg),
     localparam int unsigned TagEW     = TagW + 1
@@ -86,6 +87,8 @@ module ib_dcache
     output logic [DcLineW-1:0] wb_load_line_o,
     output logic [IndexW-1:0] wb_load_index_o,
     output logic [1:0] wb_load_way_o,
+    output logic wb_load_snp_o,  // the load is the snoop line's
+    output logic wb_load_ev_o,  // the load is the evict line's (an Evict)
     output logic wb_row_valid_o,
     output logic [DcRowW-1:0] wb_row_o,
     output logic [1:0][DcCodeW-1:0] wb_row_code_o,
@@ -93,14 +96,24 @@ module ib_dcache
     input logic [IndexW-1:0] wb_copy_index_i,
     input logic [1:0] wb_copy_way_i,
     input logic [DcLineW-1:0] wb_copy_line_i,  // line being copied
-    input logic [WbN-1:0] wb_busy_i,  // per write-back line
+    input logic [NB-1:0] wb_busy_i,  // per buffer line (write-back lines, snoop line)
     input logic wb_full_i,  // no write-back line can be loaded
-    input logic [WbN-1:0][DcLineW-1:0] wb_line_i,
-    input logic [WbN-1:0][IndexW-1:0] wb_index_i,  // set and way each line was copied from
-    input logic [WbN-1:0][1:0] wb_way_i,
+    input logic sl_free_i,  // the snoop line can be loaded
+    input logic el_free_i,  // the evict line can be loaded
+    input logic [NB-1:0][DcLineW-1:0] wb_line_i,
+    input logic [NB-1:0][IndexW-1:0] wb_index_i,  // set and way each line was copied from
+    input logic [NB-1:0][1:0] wb_way_i,
     input logic [1:0] wb_ecc_single_i,
     input logic [1:0] wb_ecc_double_i,
     input logic [1:0][6:0] wb_syndrome_i,
+    // Snoop lookup (ib_dcache_snoop) and its decision in L1
+    input logic snp_req_i,
+    input logic [DcLineW-1:0] snp_line_i,
+    input logic snp_keep_i,  // to Shared (stable while its lookup runs)
+    output logic snp_gnt_o,
+    output logic snp_res_valid_o,
+    output dc_snp_res_e snp_res_o,
+    output logic [NbW-1:0] snp_buf_o,
     // Uncached path (in ib_dside): uncached read and store of the lookup stage
     output logic uc_rd_o,
     output logic uc_wr_o,
@@ -346,11 +359,11 @@ module ib_dcache
   // is busy. A line holds a dirty line of the walk (a dirty step waits for a free line) or a
   // victim loaded before the walk; a line loaded after the walk's end finds its line idle for
   // a cycle first, which clears its bit, so it does not extend the operation.
-  logic [WbN-1:0] walk_wb_q;
+  logic [NB-1:0] walk_wb_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) walk_wb_q <= '0;
-    else walk_wb_q <= {WbN{walk_active}} | (walk_wb_q & wb_busy_i);
+    else walk_wb_q <= {NB{walk_active}} | (walk_wb_q & wb_busy_i);
   end
 
   assign walk_start    = walk_req_go || walk_start_seq;
@@ -476,14 +489,25 @@ module ib_dcache
       .wb_load_line_o  (wb_load_line_o),
       .wb_load_index_o (wb_load_index_o),
       .wb_load_way_o   (wb_load_way_o),
+      .wb_load_snp_o   (wb_load_snp_o),
+      .wb_load_ev_o    (wb_load_ev_o),
       .wb_row_valid_o  (wb_row_valid_o),
       .wb_row_o        (wb_row_o),
       .wb_row_code_o   (wb_row_code_o),
       .wb_busy_i       (wb_busy_i),
       .wb_full_i       (wb_full_i),
+      .sl_free_i       (sl_free_i),
+      .el_free_i       (el_free_i),
       .wb_line_i       (wb_line_i),
       .wb_index_i      (wb_index_i),
       .wb_way_i        (wb_way_i),
+      .snp_req_i       (snp_req_i),
+      .snp_line_i      (snp_line_i),
+      .snp_keep_i      (snp_keep_i),
+      .snp_gnt_o       (snp_gnt_o),
+      .snp_res_valid_o (snp_res_valid_o),
+      .snp_res_o       (snp_res_o),
+      .snp_buf_o       (snp_buf_o),
       .uc_idle_i       (uc_idle_i),
       .dev_valid_i     (dev_valid_i),
       .uc_rd_o         (uc_rd_o),

@@ -1,11 +1,11 @@
 // ib_dcache_ctrl: lookup pipeline control of the D-cache.
-// Function: stage L0 arbitrates one lookup per cycle (engine > replays > read port > walk step >
-//   sequenced port > drain) and reads the arrays; the L1 registers hold it for stage L1
-//   (ib_dcache_lookup: tag compare, decode, way select and the action). This module keeps the
-//   pending read (and one read behind it) and drives the read answer (L1 hit, fill buffer,
-//   uncached read) and the replays; ib_dcache_held keeps the pending sequenced operation and
-//   its registered answer, the waiting stores (two, in order), the AMO word for the engine's
-//   write and the scrub word.
+// Function: stage L0 arbitrates one lookup per cycle (engine > snoop > replays > read port >
+//   walk step > sequenced port > drain) and reads the arrays; the L1 registers hold it for
+//   stage L1 (ib_dcache_lookup: tag compare, decode, way select and the action). This module
+//   keeps the pending read (ib_dcache_ldq: and one read behind it, the read answer) and the
+//   replays; ib_dcache_held keeps the pending sequenced operation and its registered answer,
+//   the waiting stores (two, in order), the AMO word for the engine's write and the scrub
+//   word.
 // Latency: read hit answered in L1 (the cycle after the grant); a read bound to an MSHR the
 //   cycle after its word's beat reached the MSHR; store hit written at the end of L1;
 //   sequenced operations answered one cycle after their last action (registered).
@@ -15,16 +15,17 @@ module ib_dcache_ctrl
   import ib_pkg::*;
   import ib_dcache_pkg::*;
 #(
-    parameter  ib_cfg_t     Cfg       = IbCfgDefault,
-    parameter  type         tcm_req_t = ib_pkg::ib_tcm_req_t,
-    parameter  type         mem_rsp_t = ib_pkg::ib_mem_rsp_t,
-    localparam int unsigned Ways      = Cfg.DcacheWays,
-    localparam int unsigned Mshrs     = Cfg.DcacheMshrs,
-    localparam int unsigned WbN       = dc_wb_lines(Cfg),
-    localparam int unsigned IndexW    = dc_index_w(Cfg),
-    localparam int unsigned TagW      = dc_tag_w(Cfg),
-    localparam int unsigned TagEW     = TagW + 1,
-    localparam int unsigned MsW       = (Mshrs > 1) ? $clog2(Mshrs) : 1
+    parameter ib_cfg_t Cfg = IbCfgDefault,
+    parameter type tcm_req_t = ib_pkg::ib_tcm_req_t,
+    parameter type mem_rsp_t = ib_pkg::ib_mem_rsp_t,
+    localparam int unsigned Ways = Cfg.DcacheWays,
+    localparam int unsigned Mshrs = Cfg.DcacheMshrs,
+    localparam int unsigned NB = dc_wb_slots(Cfg),  // write-back lines, snoop line
+    localparam int unsigned NbW = $clog2(NB),
+    localparam int unsigned IndexW = dc_index_w(Cfg),
+    localparam int unsigned TagW = dc_tag_w(Cfg),
+    localparam int unsigned TagEW = TagW + 1,
+    localparam int unsigned MsW = (Mshrs > 1) ? $clog2(Mshrs) : 1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -135,11 +136,23 @@ module ib_dcache_ctrl
     output logic wb_row_valid_o,
     output logic [DcRowW-1:0] wb_row_o,
     output logic [1:0][DcCodeW-1:0] wb_row_code_o,
-    input logic [WbN-1:0] wb_busy_i,  // per write-back line
+    output logic wb_load_snp_o,  // the load is the snoop line's
+    output logic wb_load_ev_o,  // the load is the evict line's (an Evict)
+    input logic [NB-1:0] wb_busy_i,  // per buffer line (write-back lines, snoop line)
     input logic wb_full_i,  // no write-back line can be loaded
-    input logic [WbN-1:0][DcLineW-1:0] wb_line_i,
-    input logic [WbN-1:0][IndexW-1:0] wb_index_i,
-    input logic [WbN-1:0][1:0] wb_way_i,
+    input logic sl_free_i,  // the snoop line can be loaded
+    input logic el_free_i,  // the evict line can be loaded
+    input logic [NB-1:0][DcLineW-1:0] wb_line_i,
+    input logic [NB-1:0][IndexW-1:0] wb_index_i,
+    input logic [NB-1:0][1:0] wb_way_i,
+    // Snoop lookup (ib_dcache_snoop) and its decision in L1
+    input logic snp_req_i,
+    input logic [DcLineW-1:0] snp_line_i,
+    input logic snp_keep_i,  // to Shared (stable while its lookup runs)
+    output logic snp_gnt_o,
+    output logic snp_res_valid_o,
+    output dc_snp_res_e snp_res_o,
+    output logic [NbW-1:0] snp_buf_o,
     // Uncached path
     input logic uc_idle_i,
     input logic dev_valid_i,
@@ -165,50 +178,47 @@ module ib_dcache_ctrl
   // Registers
   // ---------------------------------------------------------------------------------------------
   // L1: the lookup of the previous cycle.
-  logic                  l1_valid_q;
-  dc_lk_kind_e           l1_kind_q;
-  logic                  l1_replay_q;  // the read in L1 is the pending read's replay
-  // A second read granted while the first one was in L1 and then became pending: it waits here
-  // and is looked up again after the first one's answer (answers in order).
-  logic                  ld2_q;
-  logic        [   31:0] ld2_addr_q;
-  logic                  ld2_user_q;
-  logic        [   31:0] l1_addr_q;
-  logic        [    7:0] l1_be_q;
-  logic        [   63:0] l1_wdata_q;
-  logic                  l1_user_q;
-  dcs_req_t              l1_seq_q;
-  logic        [    1:0] l1_way_q;  // copy and walk: the way
+  logic               l1_valid_q;
+  dc_lk_kind_e        l1_kind_q;
+  logic               l1_replay_q;  // the read in L1 is the pending read's replay
+  // A second read granted while the first one was in L1 and then became pending: it waits in
+  // ib_dcache_ldq and is looked up again after the first one's answer (answers in order).
+  logic               ld2_q;
+  logic        [31:0] l1_addr_q;
+  logic        [ 7:0] l1_be_q;
+  logic        [63:0] l1_wdata_q;
+  logic               l1_user_q;
+  dcs_req_t           l1_seq_q;
+  logic        [ 1:0] l1_way_q;  // copy and walk: the way
   // Pending read (granted, not answered): waiting for a replay, an MSHR or the uncached path.
-  logic                  ld_pend_q;
-  logic                  ld_wait_q;
-  logic                  ld_ms_q;
-  logic        [MsW-1:0] ld_ms_idx_q;
-  logic                  ld_uc_q;
-  logic        [   31:0] ld_addr_q;
-  logic                  ld_user_q;
-  logic                  l1_st_rep_q;  // the store in L1 is the waiting store's replay
+  logic               ld_pend_q;
+  logic               ld_wait_q;
+  logic               ld_ms_q;
+  logic               ld_uc_q;
+  logic        [31:0] ld_addr_q;
+  logic               ld_user_q;
+  logic               l1_st_rep_q;  // the store in L1 is the waiting store's replay
   // Held requests (ib_dcache_held): pending sequenced operation, its answer, waiting stores,
   // AMO word and scrub word.
-  logic                  sq_pend_q;
-  logic                  sq_wait_q;
-  dcs_req_t              sq_req_q;
-  logic                  done_q;
-  logic                  sr_pend_q;
-  logic                  sr1_q;
-  logic        [   31:0] sr_addr_q;
-  logic        [    7:0] sr_be_q;
-  logic        [   63:0] sr_data_q;
-  logic                  sr_user_q;
-  logic                  amo_q;
-  logic                  scrub_q;
+  logic               sq_pend_q;
+  logic               sq_wait_q;
+  dcs_req_t           sq_req_q;
+  logic               done_q;
+  logic               sr_pend_q;
+  logic               sr1_q;
+  logic        [31:0] sr_addr_q;
+  logic        [ 7:0] sr_be_q;
+  logic        [63:0] sr_data_q;
+  logic               sr_user_q;
+  logic               amo_q;
+  logic               scrub_q;
 
   // ---------------------------------------------------------------------------------------------
   // Common conditions
   // ---------------------------------------------------------------------------------------------
-  logic                  l1_writes;
-  logic                  l1_seq;
-  logic                  st_full;
+  logic               l1_writes;
+  logic               l1_seq;
+  logic               st_full;
 
   assign l1_writes = l1_valid_q && (l1_kind_q == LK_STORE || l1_kind_q == LK_SEQ);
   assign l1_seq    = l1_valid_q && (l1_kind_q == LK_SEQ);
@@ -221,13 +231,13 @@ module ib_dcache_ctrl
   // line still waits for one).
   function automatic logic replay_ok(
       logic [DcLineW-1:0] line, logic [Mshrs-1:0] act, logic [Mshrs-1:0][DcLineW-1:0] lines,
-      logic [WbN-1:0] wbb, logic [WbN-1:0][DcLineW-1:0] wbb_lines, logic wbb_full, logic uc_idle);
+      logic [NB-1:0] wbb, logic [NB-1:0][DcLineW-1:0] wbb_lines, logic wbb_full, logic uc_idle);
     logic ok;
     ok = !wbb_full && uc_idle && (act != '1);
     for (int unsigned i = 0; i < Mshrs; i++) begin
       if (act[i] && lines[i] == line) ok = 1'b0;
     end
-    for (int unsigned i = 0; i < WbN; i++) begin
+    for (int unsigned i = 0; i < NB; i++) begin
       if (wbb[i] && wbb_lines[i] == line) ok = 1'b0;
     end
     return ok;
@@ -252,12 +262,21 @@ module ib_dcache_ctrl
       sr_addr_q[31:DcOffW], ms_active_i, ms_line_i, wb_busy_i, wb_line_i, wb_full_i, uc_idle_i
   );
 
+  // A snoop takes L0 before every request of the core (never while L1 writes a data RAM or the
+  // engine owns L0: the line's state is then settled when the snoop reaches L1).
+  logic snp_take;
+  logic l0_busy;
+
+  assign snp_take = snp_req_i && !eng_busy_i && !l1_writes;
+  assign snp_gnt_o = snp_take;
+  assign l0_busy = eng_busy_i || snp_take;
+
   // A read of AXI memory with the cache disabled is replayed once its uop is the oldest (it then
   // goes to the bus uncached), or once no live uop waits for it (it is then answered at once).
-  assign ld_replay = !eng_busy_i && !l1_writes && ld_pend_q && ld_wait_q && ld_ok
+  assign ld_replay = !l0_busy && !l1_writes && ld_pend_q && ld_wait_q && ld_ok
                   && (dc_en_i || rd_oldest_i || !rd_live_i);
-  assign sq_replay = !eng_busy_i && !l1_writes && !ld_replay && sq_pend_q && sq_wait_q && sq_ok;
-  assign sr_replay = !eng_busy_i && !l1_writes && !ld_replay && !sq_replay && sr_pend_q
+  assign sq_replay = !l0_busy && !l1_writes && !ld_replay && sq_pend_q && sq_wait_q && sq_ok;
+  assign sr_replay = !l0_busy && !l1_writes && !ld_replay && !sq_replay && sr_pend_q
                   && !(l1_valid_q && l1_kind_q == LK_STORE) && sr_ok;
   assign rep_any = ld_replay || sq_replay || sr_replay;
 
@@ -286,9 +305,9 @@ module ib_dcache_ctrl
   logic               l1_read_waits;
 
   assign l1_read_waits = l1_valid_q && (l1_kind_q == LK_READ) && !l1_replay_q && ld_pend_q;
-  assign rd_gnt_o = !eng_busy_i && !l1_writes && !rep_any && !l1_read_waits && !ld2_q && !sr_pend_q;
+  assign rd_gnt_o = !l0_busy && !l1_writes && !rep_any && !l1_read_waits && !ld2_q && !sr_pend_q;
   assign rd_take = rd_valid_i && rd_gnt_o;
-  assign l0_free = !eng_busy_i && !rep_any && !rd_take;
+  assign l0_free = !l0_busy && !rep_any && !rd_take;
 
   assign walk_go_o = l0_free && !l1_writes && walk_step_i && !(l1_valid_q && l1_kind_q == LK_WALK);
 
@@ -328,6 +347,9 @@ module ib_dcache_ctrl
       l0_addr = {{(32 - DcOffW - IndexW) {1'b0}}, eng_copy_index_i, eng_copy_row_i, 3'b000};
     end else if (eng_busy_i) begin
       l0_valid = 1'b0;
+    end else if (snp_take) begin
+      l0_kind = LK_SNOOP;
+      l0_addr = {snp_line_i, 5'b00000};
     end else if (ld_replay) begin
       l0_kind = LK_READ;
       l0_addr = ld_addr_q;
@@ -463,6 +485,9 @@ module ib_dcache_ctrl
       .ms_way_i       (ms_way_i),
       .wb_busy_i      (wb_busy_i),
       .wb_full_i      (wb_full_i),
+      .sl_free_i      (sl_free_i),
+      .snp_keep_i     (snp_keep_i),
+      .el_free_i      (el_free_i),
       .wb_line_i      (wb_line_i),
       .wb_index_i     (wb_index_i),
       .wb_way_i       (wb_way_i),
@@ -489,6 +514,11 @@ module ib_dcache_ctrl
       .wb_load_line_o (wb_load_line_o),
       .wb_load_index_o(wb_load_index_o),
       .wb_load_way_o  (wb_load_way_o),
+      .wb_load_snp_o  (wb_load_snp_o),
+      .wb_load_ev_o   (wb_load_ev_o),
+      .snp_res_valid_o(snp_res_valid_o),
+      .snp_res_o      (snp_res_o),
+      .snp_buf_o      (snp_buf_o),
       .ms_alloc_o     (ms_alloc_o),
       .ms_line_o      (ms_line_o),
       .ms_way_o       (ms_way_o),
@@ -535,81 +565,48 @@ module ib_dcache_ctrl
   );
 
   // ---------------------------------------------------------------------------------------------
-  // Pending read: answers (L1 hit, fill buffer, uncached read) and next state
+  // Pending read (ib_dcache_ldq): answers (L1 hit, fill buffer, uncached read) and next state
   // ---------------------------------------------------------------------------------------------
-  // A read bound to an MSHR (its miss, or a fill of its line) is answered from the fill buffer
-  // once its word's beat has arrived: registered terms only, no path from the R channel.
   logic ms_cw;
+  logic uc_cw;
 
-  assign ms_cw        = ld_pend_q && ld_ms_q && ms_fb_valid_i[ld_ms_idx_q];
-  assign ms_fb_word_o = ld_addr_q[4:2];
-
-  always_comb begin
-    rd_rsp_valid_o = l1_rsp_valid;
-    rd_rsp_o       = l1_rsp;
-    if (ms_cw) begin
-      rd_rsp_valid_o = 1'b1;
-      rd_rsp_o       = '0;
-      rd_rsp_o.rdata = {2{ms_fb_data_i[ld_ms_idx_q]}};
-      rd_rsp_o.err   = ms_fb_err_i[ld_ms_idx_q];
-    end else if (ld_pend_q && ld_uc_q && uc_rd_done_i) begin
-      rd_rsp_valid_o = 1'b1;
-      rd_rsp_o       = '0;
-      rd_rsp_o.rdata = {2{uc_rd_data_i}};
-      rd_rsp_o.err   = uc_rd_err_i;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ld_pend_q <= 1'b0;
-      ld_wait_q <= 1'b0;
-      ld_ms_q   <= 1'b0;
-      ld_uc_q   <= 1'b0;
-    end else begin
-      if (ld_replay) ld_wait_q <= 1'b0;
-      if (ms_cw || (ld_pend_q && ld_uc_q && uc_rd_done_i)) begin
-        ld_pend_q <= 1'b0;
-        ld_ms_q   <= 1'b0;
-        ld_uc_q   <= 1'b0;
-      end
-      if (l1_read && !l1_read_behind) begin
-        ld_pend_q <= !ld_resolve;
-        ld_wait_q <= ld_to_wait;
-        ld_ms_q   <= ld_to_ms;
-        ld_uc_q   <= ld_to_uc;
-      end
-      // The read behind takes the pending register once the first one is answered.
-      if (!ld_pend_q && ld2_q) begin
-        ld_pend_q <= 1'b1;
-        ld_wait_q <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ld2_q <= 1'b0;
-    end else begin
-      if (l1_read_behind) ld2_q <= 1'b1;
-      else if (!ld_pend_q) ld2_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (l1_read && !l1_read_behind) begin
-      ld_addr_q   <= l1_addr_q;
-      ld_user_q   <= l1_user_q;
-      ld_ms_idx_q <= rd_ms_idx;
-    end else if (!ld_pend_q && ld2_q) begin
-      ld_addr_q <= ld2_addr_q;
-      ld_user_q <= ld2_user_q;
-    end
-    if (l1_read_behind) begin
-      ld2_addr_q <= l1_addr_q;
-      ld2_user_q <= l1_user_q;
-    end
-  end
+  ib_dcache_ldq #(
+      .Cfg      (Cfg),
+      .mem_rsp_t(mem_rsp_t)
+  ) u_ldq (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .l1_read_i       (l1_read),
+      .l1_read_behind_i(l1_read_behind),
+      .l1_addr_i       (l1_addr_q),
+      .l1_user_i       (l1_user_q),
+      .ld_resolve_i    (ld_resolve),
+      .ld_to_wait_i    (ld_to_wait),
+      .ld_to_ms_i      (ld_to_ms),
+      .ld_to_uc_i      (ld_to_uc),
+      .rd_ms_idx_i     (rd_ms_idx),
+      .ld_replay_i     (ld_replay),
+      .l1_rsp_valid_i  (l1_rsp_valid),
+      .l1_rsp_i        (l1_rsp),
+      .ms_fb_word_o    (ms_fb_word_o),
+      .ms_fb_valid_i   (ms_fb_valid_i),
+      .ms_fb_data_i    (ms_fb_data_i),
+      .ms_fb_err_i     (ms_fb_err_i),
+      .uc_rd_done_i    (uc_rd_done_i),
+      .uc_rd_data_i    (uc_rd_data_i),
+      .uc_rd_err_i     (uc_rd_err_i),
+      .rd_rsp_valid_o  (rd_rsp_valid_o),
+      .rd_rsp_o        (rd_rsp_o),
+      .ld_pend_o       (ld_pend_q),
+      .ld_wait_o       (ld_wait_q),
+      .ld_ms_o         (ld_ms_q),
+      .ld_uc_o         (ld_uc_q),
+      .ld_addr_o       (ld_addr_q),
+      .ld_user_o       (ld_user_q),
+      .ld2_o           (ld2_q),
+      .ms_cw_o         (ms_cw),
+      .uc_cw_o         (uc_cw)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Held requests: pending sequenced operation and its answer, AMO word, waiting stores, scrub
@@ -716,10 +713,11 @@ module ib_dcache_ctrl
   assert property (@(posedge clk_i) disable iff (!rst_ni) l1_read_behind |-> !ld2_q);
   // Answers never collide.
   a_rsp_excl :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {l1_rsp_valid, ms_cw, ld_pend_q && ld_uc_q && uc_rd_done_i}
-  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({l1_rsp_valid, ms_cw, uc_cw}));
   // The AMO write comes in the cycle after its L1, with L0 free for it.
+  // A snoop's lookup never meets a data write in L1 or the engine.
+  a_snp_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) snp_take |-> !eng_copy_i && !amo_q);
   a_amo_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) amo_q |-> !l1_valid_q);
   /* verilator lint_on SYNCASYNCNET */

@@ -1,9 +1,13 @@
 // ib_dcache_l1: the D-side L1 with the coherent memory side (doc/coherence.rst): the D-cache
 //   (ib_dcache), its MSHRs (Cfg.DcacheMshrs ib_dcache_mshr), write-back buffer (dc_wb_lines(Cfg)
 //   lines, one ib_dcache_wbb each) and uncached and device path (ib_dcache_uc).
-//   Its memory side (ib_dcache_memport) is the coherent L1 interface.
+//   Its memory side (ib_dcache_memport) and snoop port (ib_dcache_snoop) are the coherent L1
+//   interface. Beside the write-back lines the buffer has an evict line (the Evict of a clean
+//   line leaving the cache) and a snoop line (a dirty line a snoop takes, copied for the
+//   answer and never written back).
 // Function: connects the D-cache to its buffers, loads a dirty line into the lowest idle
-//   write-back line, and connects the buffers to the memory side, which puts their requests on
+//   write-back line (a snoop's into the snoop line), and connects the buffers to the memory
+//   side, which puts their requests on
 //   the coherent channels, routes the responses back and forms the memory-side error events.
 // Latency: as ib_dcache, the buffers and ib_dcache_memport (no register of its own).
 // Handshakes: LSU ports valid/gnt (read answers in order), device port valid/ready with a
@@ -14,22 +18,26 @@ module ib_dcache_l1
   import ib_pkg::*;
   import ib_dcache_pkg::*;
 #(
-    parameter  ib_cfg_t     Cfg        = IbCfgDefault,
-    parameter  type         tcm_req_t  = ib_pkg::ib_tcm_req_t,
-    parameter  type         mem_rsp_t  = ib_pkg::ib_mem_rsp_t,
-    parameter  type         dev_req_t  = ib_pkg::ib_dev_req_t,
-    parameter  type         dev_rsp_t  = ib_pkg::ib_dev_rsp_t,
-    parameter  type         coh_req_t  = `IB_COH_REQ_T(Cfg.AxiIdWidth),
-    parameter  type         coh_wdat_t = `IB_COH_WDAT_T(Cfg.AxiDataWidth),
-    parameter  type         coh_rsp_t  = `IB_COH_RSP_T(Cfg.AxiIdWidth, Cfg.AxiDataWidth),
-    parameter  type         coh_snp_t  = `IB_COH_SNP_T(4),
-    parameter  type         coh_srsp_t = `IB_COH_SRSP_T(4, Cfg.AxiDataWidth),
-    parameter  type         coh_ack_t  = `IB_COH_ACK_T(Cfg.AxiIdWidth),
-    localparam int unsigned Mshrs      = Cfg.DcacheMshrs,
-    localparam int unsigned WbN        = dc_wb_lines(Cfg),
-    localparam int unsigned IndexW     = dc_index_w(Cfg),
-    localparam int unsigned AxiDw      = Cfg.AxiDataWidth,
-    localparam int unsigned AxiSw      = AxiDw / 8
+    parameter ib_cfg_t Cfg = IbCfgDefault,
+    parameter type tcm_req_t = ib_pkg::ib_tcm_req_t,
+    parameter type mem_rsp_t = ib_pkg::ib_mem_rsp_t,
+    parameter type dev_req_t = ib_pkg::ib_dev_req_t,
+    parameter type dev_rsp_t = ib_pkg::ib_dev_rsp_t,
+    parameter type coh_req_t = `IB_COH_REQ_T(Cfg.AxiIdWidth),
+    parameter type coh_wdat_t = `IB_COH_WDAT_T(Cfg.AxiDataWidth),
+    parameter type coh_rsp_t = `IB_COH_RSP_T(Cfg.AxiIdWidth, Cfg.AxiDataWidth),
+    parameter type coh_snp_t = `IB_COH_SNP_T(4),
+    parameter type coh_srsp_t = `IB_COH_SRSP_T(4, Cfg.AxiDataWidth),
+    parameter type coh_ack_t = `IB_COH_ACK_T(Cfg.AxiIdWidth),
+    localparam int unsigned Mshrs = Cfg.DcacheMshrs,
+    localparam int unsigned WbN = dc_wb_lines(Cfg),
+    localparam int unsigned NB = dc_wb_slots(Cfg),  // write-back, evict, snoop line
+    localparam int unsigned NbW = $clog2(NB),
+    localparam int unsigned EvL = WbN,  // the evict line
+    localparam int unsigned SnL = NB - 1,  // the snoop line
+    localparam int unsigned IndexW = dc_index_w(Cfg),
+    localparam int unsigned AxiDw = Cfg.AxiDataWidth,
+    localparam int unsigned AxiSw = AxiDw / 8
 ) (
     input  logic                 clk_i,
     input  logic                 rst_ni,
@@ -112,101 +120,121 @@ module ib_dcache_l1
   // ---------------------------------------------------------------------------------------------
   // Requesters of the memory side
   // ---------------------------------------------------------------------------------------------
-  logic [    NRd-1:0]                   rq_gnt;
-  logic [    NRd-1:0]                   rd_valid;
-  logic [  AxiDw-1:0]                   rd_data;
-  logic                                 rd_err;
-  logic                                 rd_last;
-  logic [    NWr-1:0]                   wq_gnt;
-  logic [    NWr-1:0]                   wd_gnt;
-  logic [    NWr-1:0]                   wr_valid;
-  logic                                 wr_err;
-  logic [    WbN-1:0]                   wb_aw_valid;
-  logic [    WbN-1:0][       31:0]      wb_aw_addr;
-  logic [    WbN-1:0]                   wb_w_valid;
-  logic [    WbN-1:0][  AxiDw-1:0]      wb_w_data;
-  logic [    WbN-1:0]                   wb_w_last;
-  logic                                 uc_ar_valid;
-  logic [       31:0]                   uc_ar_addr;
-  logic [        2:0]                   uc_ar_size;
-  logic [        3:0]                   uc_ar_cache;
-  logic                                 uc_ar_user;
-  logic                                 uc_aw_valid;
-  logic [       31:0]                   uc_aw_addr;
-  logic [        2:0]                   uc_aw_size;
-  logic [        3:0]                   uc_aw_cache;
-  logic                                 uc_aw_user;
-  logic                                 uc_w_valid;
-  logic [  AxiDw-1:0]                   uc_w_data;
-  logic [  AxiSw-1:0]                   uc_w_strb;
-  logic [  Mshrs-1:0]                   ms_ar_valid;
-  logic [  Mshrs-1:0][       31:0]      ms_ar_addr;
-  logic [  Mshrs-1:0]                   ms_ar_user;
-  logic [  Mshrs-1:0]                   ms_beat_err;
-  logic                                 uc_err;
-  logic                                 uc_err_posted;
-  logic [       31:0]                   uc_err_addr;
-  logic [    WbN-1:0]                   wb_b_err;
+  logic        [                          NRd-1:0]                   rq_gnt;
+  logic        [                          NRd-1:0]                   rd_valid;
+  logic        [                        AxiDw-1:0]                   rd_data;
+  logic                                                              rd_err;
+  logic                                                              rd_last;
+  logic        [                          NWr-1:0]                   wq_gnt;
+  logic        [                          NWr-1:0]                   wd_gnt;
+  logic        [                          NWr-1:0]                   wr_valid;
+  logic                                                              wr_err;
+  logic        [                           NB-1:0]                   wb_aw_valid;
+  logic        [                           NB-1:0][       31:0]      wb_aw_addr;
+  logic        [                           NB-1:0]                   wb_w_valid;
+  logic        [                           NB-1:0][  AxiDw-1:0]      wb_w_data;
+  logic        [                           NB-1:0]                   wb_w_last;
+  logic                                                              uc_ar_valid;
+  logic        [                             31:0]                   uc_ar_addr;
+  logic        [                              2:0]                   uc_ar_size;
+  logic        [                              3:0]                   uc_ar_cache;
+  logic                                                              uc_ar_user;
+  logic                                                              uc_aw_valid;
+  logic        [                             31:0]                   uc_aw_addr;
+  logic        [                              2:0]                   uc_aw_size;
+  logic        [                              3:0]                   uc_aw_cache;
+  logic                                                              uc_aw_user;
+  logic                                                              uc_w_valid;
+  logic        [                        AxiDw-1:0]                   uc_w_data;
+  logic        [                        AxiSw-1:0]                   uc_w_strb;
+  logic        [                        Mshrs-1:0]                   ms_ar_valid;
+  logic        [                        Mshrs-1:0][       31:0]      ms_ar_addr;
+  logic        [                        Mshrs-1:0]                   ms_ar_user;
+  logic        [                        Mshrs-1:0]                   ms_beat_err;
+  logic                                                              uc_err;
+  logic                                                              uc_err_posted;
+  logic        [                             31:0]                   uc_err_addr;
+  logic        [                           NB-1:0]                   wb_b_err;
 
   // Between the D-cache's lookup stages and engine and its MSHRs, write-back buffer and
   // uncached path
-  logic [  Mshrs-1:0]                   ms_alloc;
-  logic [DcLineW-1:0]                   ms_alloc_line;
-  logic [        1:0]                   ms_alloc_way;
-  logic [        2:0]                   ms_alloc_word;
-  logic                                 ms_alloc_user;
-  logic [  Mshrs-1:0]                   ms_store;
-  logic [ DcRowW-1:0]                   ms_store_row;
-  logic [        7:0]                   ms_store_be;
-  logic [       63:0]                   ms_store_data;
-  logic [        2:0]                   ms_fb_word;
-  logic [ DcRowW-1:0]                   fill_row;
-  logic [  Mshrs-1:0]                   fill_done;
-  logic                                 wb_load;
-  logic [DcLineW-1:0]                   wb_load_line;
-  logic [ IndexW-1:0]                   wb_load_index;
-  logic [        1:0]                   wb_load_way;
-  logic                                 wb_row_valid;
-  logic [ DcRowW-1:0]                   wb_row;
-  logic [        1:0][DcCodeW-1:0]      wb_row_code;
-  logic                                 uc_rd;
-  logic                                 uc_wr;
-  logic [       31:0]                   uc_addr;
-  logic [        7:0]                   uc_be;
-  logic [       63:0]                   uc_data;
-  logic                                 uc_user;
-  logic [  Mshrs-1:0]                   ms_active;
-  logic [  Mshrs-1:0][DcLineW-1:0]      ms_line;
-  logic [  Mshrs-1:0][        1:0]      ms_way;
-  logic [  Mshrs-1:0]                   ms_fb_valid;
-  logic [  Mshrs-1:0][       31:0]      ms_fb_data;
-  logic [  Mshrs-1:0]                   ms_fb_err;
-  logic [  Mshrs-1:0]                   ms_fill_req;
-  logic [  Mshrs-1:0]                   ms_fill_err;
-  logic [  Mshrs-1:0][       63:0]      ms_fill_data;
-  logic [  Mshrs-1:0]                   ms_has_store;
-  logic                                 wb_copy;
-  logic [ IndexW-1:0]                   wb_copy_index;
-  logic [        1:0]                   wb_copy_way;
-  logic [DcLineW-1:0]                   wb_copy_line;
-  logic [    WbN-1:0]                   wb_busy;
-  logic                                 wb_full;
-  logic [    WbN-1:0][DcLineW-1:0]      wb_line;
-  logic [        1:0]                   wb_ecc_single;
-  logic [        1:0]                   wb_ecc_double;
-  logic [        1:0][        6:0]      wb_syndrome;
-  logic [    WbN-1:0]                   wbe_load;
-  logic [    WbN-1:0]                   wbe_copy;
-  logic [    WbN-1:0][ IndexW-1:0]      wbe_copy_index;
-  logic [    WbN-1:0][        1:0]      wbe_copy_way;
-  logic [    WbN-1:0][        1:0]      wbe_ecc_single;
-  logic [    WbN-1:0][        1:0]      wbe_ecc_double;
-  logic [    WbN-1:0][        1:0][6:0] wbe_syndrome;
-  logic                                 uc_idle;
-  logic                                 uc_wr_owed;
-  logic                                 uc_rd_done;
-  logic [       31:0]                   uc_rd_data;
-  logic                                 uc_rd_err;
+  logic        [                        Mshrs-1:0]                   ms_alloc;
+  logic        [                      DcLineW-1:0]                   ms_alloc_line;
+  logic        [                              1:0]                   ms_alloc_way;
+  logic        [                              2:0]                   ms_alloc_word;
+  logic                                                              ms_alloc_user;
+  logic        [                        Mshrs-1:0]                   ms_store;
+  logic        [                       DcRowW-1:0]                   ms_store_row;
+  logic        [                              7:0]                   ms_store_be;
+  logic        [                             63:0]                   ms_store_data;
+  logic        [                              2:0]                   ms_fb_word;
+  logic        [                       DcRowW-1:0]                   fill_row;
+  logic        [                        Mshrs-1:0]                   fill_done;
+  logic                                                              wb_load;
+  logic        [                      DcLineW-1:0]                   wb_load_line;
+  logic        [                       IndexW-1:0]                   wb_load_index;
+  logic        [                              1:0]                   wb_load_way;
+  logic                                                              wb_row_valid;
+  logic        [                       DcRowW-1:0]                   wb_row;
+  logic        [                              1:0][DcCodeW-1:0]      wb_row_code;
+  logic                                                              uc_rd;
+  logic                                                              uc_wr;
+  logic        [                             31:0]                   uc_addr;
+  logic        [                              7:0]                   uc_be;
+  logic        [                             63:0]                   uc_data;
+  logic                                                              uc_user;
+  logic        [                        Mshrs-1:0]                   ms_active;
+  logic        [                        Mshrs-1:0][DcLineW-1:0]      ms_line;
+  logic        [                        Mshrs-1:0][        1:0]      ms_way;
+  logic        [                        Mshrs-1:0]                   ms_fb_valid;
+  logic        [                        Mshrs-1:0][       31:0]      ms_fb_data;
+  logic        [                        Mshrs-1:0]                   ms_fb_err;
+  logic        [                        Mshrs-1:0]                   ms_fill_req;
+  logic        [                        Mshrs-1:0]                   ms_fill_err;
+  logic        [                        Mshrs-1:0][       63:0]      ms_fill_data;
+  logic        [                        Mshrs-1:0]                   ms_has_store;
+  logic                                                              wb_copy;
+  logic        [                       IndexW-1:0]                   wb_copy_index;
+  logic        [                              1:0]                   wb_copy_way;
+  logic        [                      DcLineW-1:0]                   wb_copy_line;
+  logic        [                           NB-1:0]                   wb_busy;
+  logic                                                              wb_full;
+  logic        [                           NB-1:0][DcLineW-1:0]      wb_line;
+  logic        [                              1:0]                   wb_ecc_single;
+  logic        [                              1:0]                   wb_ecc_double;
+  logic        [                              1:0][        6:0]      wb_syndrome;
+  logic        [                           NB-1:0]                   wbe_load;
+  logic        [                           NB-1:0]                   wbe_copy;
+  logic        [                           NB-1:0][ IndexW-1:0]      wbe_copy_index;
+  logic        [                           NB-1:0][        1:0]      wbe_copy_way;
+  logic        [                           NB-1:0][        1:0]      wbe_ecc_single;
+  logic        [                           NB-1:0][        1:0]      wbe_ecc_double;
+  logic        [                           NB-1:0][        1:0][6:0] wbe_syndrome;
+  logic                                                              uc_idle;
+  logic                                                              uc_wr_owed;
+  logic                                                              uc_rd_done;
+  logic        [                             31:0]                   uc_rd_data;
+  logic                                                              uc_rd_err;
+  // Snoop port, snoop line
+  logic                                                              wb_load_snp;
+  logic                                                              sl_free;
+  logic                                                              wb_load_ev;
+  logic                                                              el_free;
+  logic                                                              ev_gnt;
+  logic                                                              ev_done;
+  logic                                                              rd_mod;
+  logic                                                              snp_lk_req;
+  logic        [                      DcLineW-1:0]                   snp_lk_line;
+  logic                                                              snp_lk_keep;
+  logic                                                              snp_lk_gnt;
+  logic                                                              snp_res_valid;
+  dc_snp_res_e                                                       snp_res;
+  logic        [                          NbW-1:0]                   snp_buf;
+  logic        [                           NB-1:0]                   wbe_copied;
+  logic        [$clog2((DcLineBytes*8)/AxiDw)-1:0]                   snp_beat;
+  logic        [                           NB-1:0][  AxiDw-1:0]      wbe_snp_data;
+  logic                                                              sl_release;
+  logic                                                              snp_answering;
 
   // ---------------------------------------------------------------------------------------------
   // D-cache: lookup stages, engine, arrays
@@ -264,6 +292,8 @@ module ib_dcache_l1
       .wb_load_line_o (wb_load_line),
       .wb_load_index_o(wb_load_index),
       .wb_load_way_o  (wb_load_way),
+      .wb_load_snp_o  (wb_load_snp),
+      .wb_load_ev_o   (wb_load_ev),
       .wb_row_valid_o (wb_row_valid),
       .wb_row_o       (wb_row),
       .wb_row_code_o  (wb_row_code),
@@ -289,12 +319,21 @@ module ib_dcache_l1
       .wb_copy_line_i (wb_copy_line),
       .wb_busy_i      (wb_busy),
       .wb_full_i      (wb_full),
+      .sl_free_i      (sl_free),
+      .el_free_i      (el_free),
       .wb_line_i      (wb_line),
       .wb_index_i     (wbe_copy_index),
       .wb_way_i       (wbe_copy_way),
       .wb_ecc_single_i(wb_ecc_single),
       .wb_ecc_double_i(wb_ecc_double),
       .wb_syndrome_i  (wb_syndrome),
+      .snp_req_i      (snp_lk_req),
+      .snp_line_i     (snp_lk_line),
+      .snp_keep_i     (snp_lk_keep),
+      .snp_gnt_o      (snp_lk_gnt),
+      .snp_res_valid_o(snp_res_valid),
+      .snp_res_o      (snp_res),
+      .snp_buf_o      (snp_buf),
       .uc_idle_i      (uc_idle),
       .uc_wr_owed_i   (uc_wr_owed),
       .uc_rd_done_i   (uc_rd_done),
@@ -328,6 +367,7 @@ module ib_dcache_l1
         .r_data_i    (rd_data),
         .r_err_i     (rd_err),
         .r_last_i    (rd_last),
+        .r_mod_i     (rd_mod),
         .fb_word_i   (ms_fb_word),
         .fb_valid_o  (ms_fb_valid[i]),
         .fb_data_o   (ms_fb_data[i]),
@@ -345,19 +385,27 @@ module ib_dcache_l1
     );
   end
 
-  // Write-back lines: a dirty line loads into the lowest idle line. The engine copies one line
-  // at a time (its copy lookups and row outputs are shared): no line is loaded while another
-  // copies, so at most one line copies and takes the row outputs. wb_full: no line can be loaded.
+  // Write-back lines: a dirty line loads into the lowest idle line; a clean line leaving the
+  // cache into the evict line; a snoop's dirty line into the snoop line. The engine copies one
+  // line at a time (its copy lookups and row outputs are shared): no line is loaded while
+  // another copies, so at most one line copies and takes the row outputs. wb_full: no
+  // write-back line can be loaded; sl_free and el_free: the snoop line and the evict line can.
 
   always_comb begin
     wbe_load = '0;
     for (int i = WbN - 1; i >= 0; i--) begin
-      if (!wb_busy[i]) wbe_load = WbN'(1) << i;
+      if (!wb_busy[i]) wbe_load = NB'(1) << i;
     end
+    // A snoop to Shared may load both the snoop line and the evict line (one line).
+    if (wb_load_ev || wb_load_snp) wbe_load = '0;
+    if (wb_load_ev) wbe_load[EvL] = 1'b1;
+    if (wb_load_snp) wbe_load[SnL] = 1'b1;
     if (!wb_load) wbe_load = '0;
   end
 
-  assign wb_full = (wb_busy == '1) || (wbe_copy != '0);
+  assign wb_full = (wb_busy[WbN-1:0] == '1) || (wbe_copy != '0);
+  assign sl_free = !wb_busy[SnL] && (wbe_copy == '0);
+  assign el_free = !wb_busy[EvL];
 
   always_comb begin
     wb_copy       = 1'b0;
@@ -367,7 +415,7 @@ module ib_dcache_l1
     wb_ecc_single = '0;
     wb_ecc_double = '0;
     wb_syndrome   = wbe_syndrome[0];
-    for (int unsigned i = 0; i < WbN; i++) begin
+    for (int unsigned i = 0; i < NB; i++) begin
       if (wbe_copy[i]) begin
         wb_copy       = 1'b1;
         wb_copy_index = wbe_copy_index[i];
@@ -380,7 +428,27 @@ module ib_dcache_l1
     end
   end
 
-  for (genvar i = 0; i < WbN; i++) begin : g_wbb
+  // Buffer lines 0 .. WbN-1 write back; line WbN (the evict line) sends Evicts; the last (the
+  // snoop line) holds a snoop's copy and never requests.
+  for (genvar i = 0; i < NB; i++) begin : g_wbb
+    logic wr_grant;
+    logic wr_done;
+    logic dat_grant;
+
+    if (i < WbN) begin : g_wr
+      assign wr_grant  = wq_gnt[i];
+      assign dat_grant = wd_gnt[i];
+      assign wr_done   = wr_valid[i];
+    end else if (i == EvL) begin : g_ev
+      assign wr_grant  = ev_gnt;
+      assign dat_grant = 1'b0;
+      assign wr_done   = ev_done;
+    end else begin : g_snp
+      assign wr_grant  = 1'b0;
+      assign dat_grant = 1'b0;
+      assign wr_done   = 1'b0;
+    end
+
     ib_dcache_wbb #(
         .Cfg(Cfg)
     ) u_wbb (
@@ -390,6 +458,8 @@ module ib_dcache_l1
         .load_line_i (wb_load_line),
         .load_index_i(wb_load_index),
         .load_way_i  (wb_load_way),
+        .load_snp_i  (i == SnL),
+        .load_ev_i   (i == EvL),
         .copy_o      (wbe_copy[i]),
         .copy_index_o(wbe_copy_index[i]),
         .copy_way_o  (wbe_copy_way[i]),
@@ -398,13 +468,17 @@ module ib_dcache_l1
         .row_code_i  (wb_row_code),
         .aw_valid_o  (wb_aw_valid[i]),
         .aw_addr_o   (wb_aw_addr[i]),
-        .aw_gnt_i    (wq_gnt[i]),
+        .aw_gnt_i    (wr_grant),
         .w_valid_o   (wb_w_valid[i]),
         .w_data_o    (wb_w_data[i]),
         .w_last_o    (wb_w_last[i]),
-        .w_gnt_i     (wd_gnt[i]),
-        .b_valid_i   (wr_valid[i]),
+        .w_gnt_i     (dat_grant),
+        .b_valid_i   (wr_done),
         .b_err_i     (wr_err),
+        .snp_beat_i  (snp_beat),
+        .snp_data_o  (wbe_snp_data[i]),
+        .copied_o    (wbe_copied[i]),
+        .release_i   (sl_release && (i == SnL)),
         .busy_o      (wb_busy[i]),
         .line_o      (wb_line[i]),
         .ecc_single_o(wbe_ecc_single[i]),
@@ -473,8 +547,6 @@ module ib_dcache_l1
       .coh_req_t (coh_req_t),
       .coh_wdat_t(coh_wdat_t),
       .coh_rsp_t (coh_rsp_t),
-      .coh_snp_t (coh_snp_t),
-      .coh_srsp_t(coh_srsp_t),
       .coh_ack_t (coh_ack_t)
   ) u_memport (
       .clk_i          (clk_i),
@@ -486,13 +558,17 @@ module ib_dcache_l1
       .ms_beat_err_i  (ms_beat_err),
       .ms_has_store_i (ms_has_store),
       .ms_line_i      (ms_line),
-      .wb_aw_valid_i  (wb_aw_valid),
-      .wb_aw_addr_i   (wb_aw_addr),
-      .wb_w_valid_i   (wb_w_valid),
-      .wb_w_data_i    (wb_w_data),
-      .wb_w_last_i    (wb_w_last),
-      .wb_b_err_i     (wb_b_err),
-      .wb_line_i      (wb_line),
+      .wb_aw_valid_i  (wb_aw_valid[WbN-1:0]),
+      .wb_aw_addr_i   (wb_aw_addr[WbN-1:0]),
+      .wb_w_valid_i   (wb_w_valid[WbN-1:0]),
+      .wb_w_data_i    (wb_w_data[WbN-1:0]),
+      .wb_w_last_i    (wb_w_last[WbN-1:0]),
+      .wb_b_err_i     (wb_b_err[WbN-1:0]),
+      .wb_line_i      (wb_line[WbN-1:0]),
+      .ev_valid_i     (wb_aw_valid[EvL] && !snp_answering),
+      .ev_addr_i      (wb_aw_addr[EvL]),
+      .ev_gnt_o       (ev_gnt),
+      .ev_done_o      (ev_done),
       .uc_ar_valid_i  (uc_ar_valid),
       .uc_ar_addr_i   (uc_ar_addr),
       .uc_ar_size_i   (uc_ar_size),
@@ -516,6 +592,7 @@ module ib_dcache_l1
       .rd_data_o      (rd_data),
       .rd_err_o       (rd_err),
       .rd_last_o      (rd_last),
+      .rd_mod_o       (rd_mod),
       .wr_valid_o     (wr_valid),
       .wr_err_o       (wr_err),
       .req_valid_o    (req_valid_o),
@@ -528,18 +605,49 @@ module ib_dcache_l1
       .rsp_i          (rsp_i),
       .rsp_ready_o    (rsp_ready_o),
       .rsp_timeout_i  (rsp_timeout_i),
-      .snp_valid_i    (snp_valid_i),
-      .snp_i          (snp_i),
-      .snp_ready_o    (snp_ready_o),
-      .srsp_valid_o   (srsp_valid_o),
-      .srsp_o         (srsp_o),
-      .srsp_ready_i   (srsp_ready_i),
       .ack_valid_o    (ack_valid_o),
       .ack_o          (ack_o),
       .ack_ready_i    (ack_ready_i),
       .mem_err_valid_o(mem_err_valid_o),
       .mem_err_o      (mem_err_o)
   );
+
+  // ---------------------------------------------------------------------------------------------
+  // Snoop port
+  // ---------------------------------------------------------------------------------------------
+  ib_dcache_snoop #(
+      .Cfg       (Cfg),
+      .coh_snp_t (coh_snp_t),
+      .coh_srsp_t(coh_srsp_t)
+  ) u_snoop (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .snp_valid_i (snp_valid_i),
+      .snp_i       (snp_i),
+      .snp_ready_o (snp_ready_o),
+      .srsp_valid_o(srsp_valid_o),
+      .srsp_o      (srsp_o),
+      .srsp_ready_i(srsp_ready_i),
+      .lk_req_o    (snp_lk_req),
+      .lk_line_o   (snp_lk_line),
+      .lk_keep_o   (snp_lk_keep),
+      .lk_gnt_i    (snp_lk_gnt),
+      .res_valid_i (snp_res_valid),
+      .res_i       (snp_res),
+      .res_buf_i   (snp_buf),
+      .buf_copied_i(wbe_copied),
+      .beat_o      (snp_beat),
+      .buf_data_i  (wbe_snp_data),
+      .release_o   (sl_release),
+      .answering_o (snp_answering)
+  );
+
+  // The snoop line requests nothing; the evict line sends no data and reports no error (its
+  // completion carries none: an Evict needs no bus transaction).
+  logic unused_sl;
+  assign unused_sl = ^{wb_aw_valid[SnL], wb_aw_addr[SnL], wb_w_valid[SnL], wb_w_data[SnL],
+                       wb_w_last[SnL], wb_b_err[SnL], wb_w_valid[EvL], wb_w_data[EvL],
+                       wb_w_last[EvL], wb_b_err[EvL]};
 
   // ---------------------------------------------------------------------------------------------
   // Assertions
@@ -550,9 +658,14 @@ module ib_dcache_l1
   a_wb_copy_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(wbe_copy));
   a_wb_load_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wb_load |-> !wb_full);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wb_load && !wb_load_ev && !wb_load_snp |-> !wb_full);
   a_wb_load_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(wbe_load));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      wbe_load
+  ) || (wbe_load == ((NB'(1) << EvL) | (NB'(1) << SnL))));
+  a_sl_load_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wb_load && wb_load_snp |-> sl_free);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -4,7 +4,8 @@
 //   and the action of the lookup in L1: read answer or wait, store or SC write (partial stores
 //   merged with the decoded word and re-encoded), AMO old word, cache-block operation, MSHR
 //   allocation (victim invalidated, dirty victim to the write-back buffer), store merge into an
-//   MSHR's overlay, uncached request, walk step, state update port A, evict pulse, error event.
+//   MSHR's overlay, uncached request, walk step, snoop answer (ib_dcache_snoop), state update
+//   port A, evict pulse, error event.
 // Latency: combinational from the L1 registers of ib_dcache_ctrl and the RAM outputs; the
 //   controller registers every decision.
 // Handshakes: none (decisions for ib_dcache_ctrl, which owns the registers and the ports).
@@ -12,16 +13,18 @@ module ib_dcache_lookup
   import ib_pkg::*;
   import ib_dcache_pkg::*;
 #(
-    parameter  ib_cfg_t     Cfg       = IbCfgDefault,
-    parameter  type         mem_rsp_t = ib_pkg::ib_mem_rsp_t,
-    localparam int unsigned Ways      = Cfg.DcacheWays,
-    localparam int unsigned WayW      = (Cfg.DcacheWays > 2) ? 2 : 1,
-    localparam int unsigned Mshrs     = Cfg.DcacheMshrs,
-    localparam int unsigned WbN       = dc_wb_lines(Cfg),
-    localparam int unsigned IndexW    = dc_index_w(Cfg),
-    localparam int unsigned TagW      = dc_tag_w(Cfg),
-    localparam int unsigned TagEW     = TagW + 1,
-    localparam int unsigned MsW       = (Mshrs > 1) ? $clog2(Mshrs) : 1
+    parameter ib_cfg_t Cfg = IbCfgDefault,
+    parameter type mem_rsp_t = ib_pkg::ib_mem_rsp_t,
+    localparam int unsigned Ways = Cfg.DcacheWays,
+    localparam int unsigned WayW = (Cfg.DcacheWays > 2) ? 2 : 1,
+    localparam int unsigned Mshrs = Cfg.DcacheMshrs,
+    localparam int unsigned NB = dc_wb_slots(Cfg),  // write-back lines, snoop line
+    localparam int unsigned NbW = $clog2(NB),
+    localparam int unsigned EvL = dc_wb_lines(Cfg),  // the evict line
+    localparam int unsigned IndexW = dc_index_w(Cfg),
+    localparam int unsigned TagW = dc_tag_w(Cfg),
+    localparam int unsigned TagEW = TagW + 1,
+    localparam int unsigned MsW = (Mshrs > 1) ? $clog2(Mshrs) : 1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -53,11 +56,14 @@ module ib_dcache_lookup
     input logic [Mshrs-1:0] ms_active_i,
     input logic [Mshrs-1:0][DcLineW-1:0] ms_line_i,
     input logic [Mshrs-1:0][1:0] ms_way_i,
-    input logic [WbN-1:0] wb_busy_i,  // per write-back line
+    input logic [NB-1:0] wb_busy_i,  // per buffer line (write-back lines, snoop line)
     input logic wb_full_i,  // no write-back line can be loaded
-    input logic [WbN-1:0][DcLineW-1:0] wb_line_i,
-    input logic [WbN-1:0][IndexW-1:0] wb_index_i,  // set and way the line was copied from
-    input logic [WbN-1:0][1:0] wb_way_i,
+    input logic sl_free_i,  // the snoop line can be loaded
+    input logic el_free_i,  // the evict line can be loaded
+    input logic snp_keep_i,  // the snoop in L1 is to Shared: its line leaves by an Evict too
+    input logic [NB-1:0][DcLineW-1:0] wb_line_i,
+    input logic [NB-1:0][IndexW-1:0] wb_index_i,  // set and way the line was copied from
+    input logic [NB-1:0][1:0] wb_way_i,
     input logic uc_idle_i,
     input logic dev_valid_i,
     input dc_walk_op_e walk_op_i,
@@ -84,6 +90,12 @@ module ib_dcache_lookup
     output logic [DcLineW-1:0] wb_load_line_o,
     output logic [IndexW-1:0] wb_load_index_o,
     output logic [1:0] wb_load_way_o,
+    output logic wb_load_snp_o,  // the load is the snoop line's
+    output logic wb_load_ev_o,  // the load is the evict line's (an Evict)
+    // Snoop decision
+    output logic snp_res_valid_o,
+    output dc_snp_res_e snp_res_o,
+    output logic [NbW-1:0] snp_buf_o,  // buffer line holding the data
     // MSHR allocation and store merge
     output logic [Mshrs-1:0] ms_alloc_o,
     output logic [DcLineW-1:0] ms_line_o,
@@ -136,27 +148,22 @@ module ib_dcache_lookup
   // ---------------------------------------------------------------------------------------------
   // L1: tag compare, parity, decode, way select
   // ---------------------------------------------------------------------------------------------
-  logic [ IndexW-1:0]       l1_index;
-  logic [ DcRowW-1:0]       l1_row;
-  logic                     l1_half;
-  logic [   TagW-1:0]       l1_tag;
-  logic [DcLineW-1:0]       l1_line;
-  logic [   Ways-1:0]       way_match;
-  logic [   Ways-1:0]       way_perr;
-  logic [   Ways-1:0]       way_hit;
-  logic [   Ways-1:0][31:0] dec_data;
-  logic [   Ways-1:0][ 6:0] dec_synd;
-  logic [   Ways-1:0]       dec_single;
-  logic [   Ways-1:0]       dec_double;
-  logic                     hit;
-  logic [        1:0]       hw;  // hit way
-  logic                     perr;
-  logic [        1:0]       pw;  // first way with a parity error
-  logic [       31:0]       hit_word;
-  logic                     hit_single;
-  logic                     hit_double;
-  logic [        6:0]       hit_synd;
-  logic                     hit_dirty;
+  logic [ IndexW-1:0] l1_index;
+  logic [ DcRowW-1:0] l1_row;
+  logic               l1_half;
+  logic [   TagW-1:0] l1_tag;
+  logic [DcLineW-1:0] l1_line;
+  logic [   Ways-1:0] way_perr;
+  logic [   Ways-1:0] way_hit;
+  logic               hit;
+  logic [        1:0] hw;  // hit way
+  logic               perr;
+  logic [        1:0] pw;  // first way with a parity error
+  logic [       31:0] hit_word;
+  logic               hit_single;
+  logic               hit_double;
+  logic [        6:0] hit_synd;
+  logic               hit_dirty;
 
   assign l1_index = l1_addr_i[DcOffW+:IndexW];
   assign l1_row   = l1_addr_i[4:3];
@@ -164,116 +171,72 @@ module ib_dcache_lookup
   assign l1_tag   = l1_addr_i[31-:TagW];
   assign l1_line  = l1_addr_i[31:DcOffW];
 
-  for (genvar w = 0; w < Ways; w++) begin : g_way
-    assign way_match[w] = (tag_i[w][TagW-1:0] == l1_tag);
-    assign way_perr[w]  = valid_i[w] && (^tag_i[w]);
-    assign way_hit[w]   = valid_i[w] && way_match[w] && !(^tag_i[w]);
+  ib_dcache_lk_tag #(
+      .Cfg(Cfg)
+  ) u_tag (
+      .dc_en_i     (dc_en_i),
+      .tag_cmp_i   (l1_tag),
+      .half_i      (l1_half),
+      .tag_i       (tag_i),
+      .data_i      (data_i),
+      .valid_i     (valid_i),
+      .dirty_i     (dirty_i),
+      .way_hit_o   (way_hit),
+      .way_perr_o  (way_perr),
+      .hit_o       (hit),
+      .hit_way_o   (hw),
+      .perr_o      (perr),
+      .par_way_o   (pw),
+      .hit_word_o  (hit_word),
+      .hit_single_o(hit_single),
+      .hit_double_o(hit_double),
+      .hit_synd_o  (hit_synd),
+      .hit_dirty_o (hit_dirty)
+  );
 
-    // Decode in parallel with the compare: the way select picks a decoded word.
-    ib_secded_dec u_dec (
-        .code_i      (data_i[w][l1_half]),
-        .data_o      (dec_data[w]),
-        .syndrome_o  (dec_synd[w]),
-        .single_err_o(dec_single[w]),
-        .double_err_o(dec_double[w])
-    );
-  end
+  // Line held elsewhere, victim.
+  logic           in_ms;
+  logic [MsW-1:0] in_ms_idx;
+  logic [MsW-1:0] free_idx;
+  logic           in_wbb;
+  logic [NbW-1:0] in_wbb_idx;
+  logic [    1:0] victim;
+  logic           victim_valid;
+  logic           victim_dirty;
+  logic           walk_held;
+  logic           can_alloc;
 
-  always_comb begin
-    hw = '0;
-    pw = '0;
-    for (int w = Ways - 1; w >= 0; w--) begin
-      if (way_hit[w]) hw = 2'(w);
-      if (way_perr[w]) pw = 2'(w);
-    end
-  end
-
-  assign hit        = (way_hit != '0) && dc_en_i;
-  assign perr       = (way_perr != '0) && dc_en_i;
-  assign hit_word   = dec_data[hw];
-  assign hit_single = dec_single[hw[WayW-1:0]];
-  assign hit_double = dec_double[hw[WayW-1:0]];
-  assign hit_synd   = dec_synd[hw];
-  assign hit_dirty  = dirty_i[hw[WayW-1:0]];
-
-  // Line held elsewhere.
-  logic [Mshrs-1:0] line_ms;
-  logic             in_ms;
-  logic [  MsW-1:0] in_ms_idx;
-  logic             in_wbb;
-  logic             any_free;
-  logic [  MsW-1:0] free_idx;
-  logic [ Ways-1:0] reserved;
-
-  always_comb begin
-    in_ms     = 1'b0;
-    in_ms_idx = '0;
-    any_free  = 1'b0;
-    free_idx  = '0;
-    reserved  = '0;
-    for (int i = Mshrs - 1; i >= 0; i--) begin
-      line_ms[i] = ms_active_i[i] && (ms_line_i[i] == l1_line);
-      if (line_ms[i]) begin
-        in_ms     = 1'b1;
-        in_ms_idx = MsW'(i);
-      end
-      if (!ms_active_i[i]) begin
-        any_free = 1'b1;
-        free_idx = MsW'(i);
-      end
-      if (ms_active_i[i] && (ms_line_i[i][IndexW-1:0] == l1_index)) begin
-        reserved[ms_way_i[i][WayW-1:0]] = 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
-    in_wbb = 1'b0;
-    for (int unsigned i = 0; i < WbN; i++) begin
-      if (wb_busy_i[i] && (wb_line_i[i] == l1_line)) in_wbb = 1'b1;
-    end
-  end
-
-  // Victim: an invalid unreserved way, else the pseudo-LRU way (the next one if reserved).
-  logic [1:0] victim;
-  logic       victim_valid;
-  logic       victim_dirty;
-  logic       can_alloc;
-
-  always_comb begin
-    victim = plru_victim_i;
-    if (reserved[victim[WayW-1:0]]) victim = victim ^ 2'b01;
-    for (int w = Ways - 1; w >= 0; w--) begin
-      if (!valid_i[w] && !reserved[w]) victim = 2'(w);
-    end
-  end
-
-  assign victim_valid = valid_i[victim[WayW-1:0]];
-  assign victim_dirty = valid_i[victim[WayW-1:0]] && dirty_i[victim[WayW-1:0]];
-  // A dirty line may be written back while an older write-back of it (a cbo.clean or clean walk
-  // copy, the line dirtied again since) still waits for its B on the other write-back line: the
-  // two writes would have two IDs and no order. So a line is never loaded while a write-back
-  // line holds it. The victim and the walk line are matched by the set and way a write-back
-  // line was copied from (registered terms; a later line of that way matches too and merely
-  // waits for that B), a CBO line by its address (in_wbb).
-  logic victim_held;
-  logic walk_held;
-
-  always_comb begin
-    victim_held = 1'b0;
-    walk_held   = 1'b0;
-    for (int unsigned i = 0; i < WbN; i++) begin
-      if (wb_busy_i[i] && wb_index_i[i] == l1_index) begin
-        if (wb_way_i[i] == victim) victim_held = 1'b1;
-        if (wb_way_i[i] == l1_way_i) walk_held = 1'b1;
-      end
-    end
-  end
-
-  // No refill while the uncached path holds a transfer: its store (posted, taken before the
-  // cache was enabled) may be to the line, and the refill must not read memory before its B.
-  assign can_alloc    = any_free && !in_ms && !in_wbb && uc_idle_i
-                      && !(victim_dirty && (wb_full_i || victim_held));
+  ib_dcache_lk_victim #(
+      .Cfg(Cfg)
+  ) u_victim (
+      .line_i        (l1_line),
+      .index_i       (l1_index),
+      .walk_way_i    (l1_way_i),
+      .valid_i       (valid_i),
+      .dirty_i       (dirty_i),
+      .plru_victim_i (plru_victim_i),
+      .tag_i         (tag_i),
+      .ms_active_i   (ms_active_i),
+      .ms_line_i     (ms_line_i),
+      .ms_way_i      (ms_way_i),
+      .wb_busy_i     (wb_busy_i),
+      .wb_full_i     (wb_full_i),
+      .wb_line_i     (wb_line_i),
+      .wb_index_i    (wb_index_i),
+      .wb_way_i      (wb_way_i),
+      .uc_idle_i     (uc_idle_i),
+      .el_free_i     (el_free_i),
+      .in_ms_o       (in_ms),
+      .in_ms_idx_o   (in_ms_idx),
+      .free_idx_o    (free_idx),
+      .in_wbb_o      (in_wbb),
+      .in_wbb_idx_o  (in_wbb_idx),
+      .victim_o      (victim),
+      .victim_valid_o(victim_valid),
+      .victim_dirty_o(victim_dirty),
+      .walk_held_o   (walk_held),
+      .can_alloc_o   (can_alloc)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // L1: actions
@@ -307,42 +270,47 @@ module ib_dcache_lookup
   assign st_wcode_o  = wr_code;
 
   // Decisions of this cycle.
-  logic                 l1_rsp_valid;
-  mem_rsp_t             l1_rsp;
-  logic                 ld_resolve;  // the read in L1 is answered
-  logic                 ld_to_wait;
-  logic                 ld_to_ms;
-  logic                 ld_to_uc;
-  logic                 sq_resolve;  // the sequenced operation is done now
-  dcs_rsp_t             sq_rsp;
-  logic                 sq_to_wait;
-  logic                 sq_to_ms;
-  logic                 sq_to_wbb;
-  logic                 sq_to_amo;
-  logic                 sr_to_wait;
-  logic                 sr_resolve;
-  logic                 scrub_set;
-  logic                 alloc;
-  logic                 alloc_store;
-  logic                 merge;
-  logic                 ev_par;
-  logic                 ev_ecc;
-  ib_err_class_e        ecc_cls;
-  logic                 inval_hit;  // invalidate the hit way
-  logic                 evict;
-  logic          [31:0] evict_addr;
-  logic                 walk_adv;
-  logic                 wr_hit;  // write the hit way's word
-  logic                 wb_load_act;  // a CBO or walk step loads the write-back buffer
+  logic                    l1_rsp_valid;
+  mem_rsp_t                l1_rsp;
+  logic                    ld_resolve;  // the read in L1 is answered
+  logic                    ld_to_wait;
+  logic                    ld_to_ms;
+  logic                    ld_to_uc;
+  logic                    sq_resolve;  // the sequenced operation is done now
+  dcs_rsp_t                sq_rsp;
+  logic                    sq_to_wait;
+  logic                    sq_to_ms;
+  logic                    sq_to_wbb;
+  logic                    sq_to_amo;
+  logic                    sr_to_wait;
+  logic                    sr_resolve;
+  logic                    scrub_set;
+  logic                    alloc;
+  logic                    alloc_store;
+  logic                    merge;
+  logic                    ev_par;
+  logic                    ev_ecc;
+  ib_err_class_e           ecc_cls;
+  logic                    inval_hit;  // invalidate the hit way
+  logic                    evict;
+  logic          [   31:0] evict_addr;
+  logic                    walk_adv;
+  logic                    wr_hit;  // write the hit way's word
+  logic                    wb_load_act;  // a CBO or walk step loads the write-back buffer
+  logic                    ev_load;  // a line leaving the cache loads the evict line
+  logic                    snp_load;  // a snoop loads the snoop line
+  dc_snp_res_e             snp_res;
+  logic          [NbW-1:0] snp_buf;
 
-  logic                 l1_read;
-  logic                 l1_aximem;  // the address lies in AXI memory
-  logic                 l1_read_behind;
-  logic                 l1_store_behind;
-  logic                 l1_store;
-  logic                 l1_sq;
-  logic                 l1_walk;
-  logic                 l1_copy;
+  logic                    l1_read;
+  logic                    l1_aximem;  // the address lies in AXI memory
+  logic                    l1_read_behind;
+  logic                    l1_store_behind;
+  logic                    l1_store;
+  logic                    l1_sq;
+  logic                    l1_walk;
+  logic                    l1_copy;
+  logic                    l1_snp;
 
   assign l1_read         = l1_valid_i && (l1_kind_i == LK_READ);
   assign l1_aximem       = ib_in_pow2(l1_addr_i, Cfg.AxiMemBase, IbAxiMemSizeLog2);
@@ -352,6 +320,7 @@ module ib_dcache_lookup
   assign l1_sq           = l1_valid_i && (l1_kind_i == LK_SEQ);
   assign l1_walk         = l1_valid_i && (l1_kind_i == LK_WALK);
   assign l1_copy         = l1_valid_i && (l1_kind_i == LK_COPY);
+  assign l1_snp          = l1_valid_i && (l1_kind_i == LK_SNOOP);
 
   // Walk step: the way of the step.
   logic [TagW-1:0] walk_tag;
@@ -394,6 +363,9 @@ module ib_dcache_lookup
     wb_load_act  = 1'b0;
     uc_rd_o      = 1'b0;
     uc_wr_o      = 1'b0;
+    snp_load     = 1'b0;
+    snp_res      = SNP_RES_MISS;
+    snp_buf      = in_wbb_idx;
 
     // A parity error on a valid way of the set: that way is invalidated and the lookup repeated.
     if (l1_read_behind || l1_store_behind) begin
@@ -532,6 +504,9 @@ module ib_dcache_lookup
             end
           end else if (in_ms && dc_en_i) begin
             sq_to_wait = 1'b1;
+          end else if (hit && (l1_seq_i.op == DCS_CBO_FLUSH) && (!el_free_i || in_wbb)) begin
+            // Its Evict needs the evict line, and follows the line's write-back in flight.
+            sq_to_wait = 1'b1;
           end else begin
             inval_hit  = hit && (l1_seq_i.op == DCS_CBO_FLUSH);
             sq_to_wbb  = in_wbb;
@@ -539,7 +514,7 @@ module ib_dcache_lookup
           end
         end
         default: begin  // DCS_CBO_INVAL
-          if (in_ms && dc_en_i) begin
+          if ((in_ms && dc_en_i) || (hit && (!el_free_i || in_wbb))) begin
             sq_to_wait = 1'b1;
           end else begin
             inval_hit  = hit;
@@ -547,6 +522,33 @@ module ib_dcache_lookup
           end
         end
       endcase
+    end else if (l1_snp) begin
+      // Snoop: whatever the cache enable (a disabled cache may still hold lines). The line is
+      // given up: a dirty one is copied into the snoop line for the answer, a line a buffer
+      // line holds is answered from there (a copy of it in the cache is then clean). A
+      // to-Shared also loads the evict line when it is free (ev_load); it never waits for it,
+      // since the evict line waits for a completion (a snoop waits for no response).
+      if (way_perr != '0) begin
+        ev_par  = 1'b1;
+        snp_res = SNP_RES_RETRY;
+      end else if ((way_hit != '0) && hit_dirty) begin
+        if (sl_free_i) begin
+          snp_load  = 1'b1;
+          inval_hit = 1'b1;
+          snp_res   = SNP_RES_DATA;
+          snp_buf   = NbW'(NB - 1);
+        end else begin
+          snp_res = SNP_RES_RETRY;
+        end
+      end else if (in_wbb && (32'(in_wbb_idx) == EvL)) begin
+        snp_res = SNP_RES_MISS;  // its Evict is on its way
+      end else if (in_wbb) begin
+        inval_hit = (way_hit != '0);
+        snp_res   = SNP_RES_DATA;
+      end else if (way_hit != '0) begin
+        inval_hit = 1'b1;
+        snp_res   = SNP_RES_CLEAN;
+      end
     end else if (l1_walk) begin
       // One way of one set: write back a dirty line (clean, flush), invalidate (inval, flush).
       walk_adv = 1'b1;
@@ -555,16 +557,28 @@ module ib_dcache_lookup
       end else if (walk_valid && walk_dirty && (walk_op_i != WALK_INVAL)) begin
         if (wb_full_i || walk_held) walk_adv = 1'b0;
         else wb_load_act = 1'b1;
+      end else if (walk_valid && (walk_op_i != WALK_CLEAN) && (!el_free_i || walk_held)) begin
+        walk_adv = 1'b0;  // the line's Evict needs the evict line, after its write-back
       end
     end
   end
 
-  // Write-back buffer load: victim of an allocation, dirty CBO hit, dirty walk line.
+  // Write-back buffer load: victim of an allocation, dirty CBO hit, dirty walk line; the snoop
+  // line: a dirty line a snoop takes; the evict line: a line leaving the cache otherwise (a
+  // clean victim, a flushed clean line, an invalidated line; with its address known, and not
+  // a snoop's, which the L2 knows of). The actions that need the evict line wait for it; only
+  // a line invalidated for a double-bit error leaves without its Evict while the line is busy.
   always_comb begin
     wb_load_line_o  = {tag_i[victim][TagW-1:0], l1_index};
     wb_load_index_o = l1_index;
     wb_load_way_o   = victim;
-    if (l1_sq && !alloc) begin
+    if (ev_load) begin
+      wb_load_line_o = evict_addr[31:DcOffW];
+      wb_load_way_o  = a_way_o;
+    end else if (l1_snp) begin
+      wb_load_line_o = l1_line;
+      wb_load_way_o  = hw;
+    end else if (l1_sq && !alloc) begin
       // A CBO clean or flush of the hit line (an AMO's allocation takes the victim above).
       wb_load_line_o = l1_line;
       wb_load_way_o  = hw;
@@ -577,68 +591,66 @@ module ib_dcache_lookup
   // The victim goes to the write-back buffer when dirty.
   logic victim_wb;
   assign victim_wb = alloc && victim_dirty;
-  assign wb_load_o = wb_load_act || victim_wb;
+  // A to-Shared snoop of a line whose write-back is in flight sends no Evict: the snoop may not
+  // wait for that write's completion (the L2 learns from the write-back that the line left).
+  assign ev_load         = evict && !ev_par && (!l1_snp || (snp_keep_i && !in_wbb)) && !victim_wb
+                         && !wb_load_act && el_free_i;
+  assign wb_load_o = wb_load_act || victim_wb || snp_load || ev_load;
+  assign wb_load_snp_o = snp_load;
+  assign wb_load_ev_o = ev_load;
+  assign snp_res_valid_o = l1_snp;
+  assign snp_res_o = snp_res;
+  assign snp_buf_o = snp_buf;
 
-  // State update port A and the evict pulse (at most one line per cycle).
-  always_comb begin
-    a_en_o       = 1'b0;
-    a_index_o    = l1_index;
-    a_way_o      = hw;
-    a_valid_we_o = 1'b0;
-    a_valid_o    = 1'b0;
-    a_dirty_we_o = 1'b0;
-    a_dirty_o    = 1'b0;
-    a_touch_o    = 1'b0;
-    evict        = 1'b0;
-    evict_addr   = {l1_tag, l1_index, 5'b00000};
-    if (ev_par) begin
-      a_en_o       = 1'b1;
-      a_way_o      = l1_walk ? l1_way_i : pw;
-      a_valid_we_o = 1'b1;
-      a_dirty_we_o = 1'b1;
-      evict        = 1'b1;
-      evict_addr   = {(l1_walk ? walk_tag : tag_i[pw][TagW-1:0]), l1_index, 5'b00000};
-    end else if (alloc) begin
-      // The victim way is invalidated and becomes the most recently used of its set (the
-      // replacement order follows the order of the misses).
-      a_en_o       = 1'b1;
-      a_way_o      = victim;
-      a_valid_we_o = 1'b1;
-      a_dirty_we_o = 1'b1;
-      a_touch_o    = 1'b1;
-      evict        = victim_valid;
-      evict_addr   = {tag_i[victim][TagW-1:0], l1_index, 5'b00000};
-    end else if (l1_walk) begin
-      a_way_o    = l1_way_i;
-      evict_addr = {walk_tag, l1_index, 5'b00000};
-      if (walk_adv && walk_valid && (walk_op_i != WALK_CLEAN)) begin
-        a_en_o       = 1'b1;
-        a_valid_we_o = 1'b1;
-        a_dirty_we_o = 1'b1;
-        evict        = 1'b1;
-      end else if (wb_load_act) begin
-        a_en_o       = 1'b1;
-        a_dirty_we_o = 1'b1;
-      end
-    end else if (inval_hit) begin
-      a_en_o       = 1'b1;
-      a_valid_we_o = 1'b1;
-      a_dirty_we_o = 1'b1;
-      evict        = 1'b1;
-    end else if (l1_sq && wb_load_act) begin
-      // CBO clean of a dirty line: clean from now on, the buffer holds its data.
-      a_en_o       = 1'b1;
-      a_dirty_we_o = 1'b1;
-    end else if (wr_hit) begin
-      a_en_o       = 1'b1;
-      a_dirty_we_o = 1'b1;
-      a_dirty_o    = 1'b1;
-      a_touch_o    = 1'b1;
-    end else if (((l1_read && rd_live_i && !l1_read_behind) || sq_to_amo) && hit) begin
-      a_en_o    = 1'b1;
-      a_touch_o = 1'b1;
-    end
-  end
+  // State update port A, evict pulse, error event.
+  ib_dcache_lk_state #(
+      .Cfg(Cfg)
+  ) u_state (
+      .read_i        (l1_read),
+      .read_behind_i (l1_read_behind),
+      .rd_live_i     (rd_live_i),
+      .store_i       (l1_store),
+      .seq_i         (l1_sq),
+      .walk_i        (l1_walk),
+      .addr_i        (l1_addr_i[31:2]),
+      .index_i       (l1_index),
+      .tag_cmp_i     (l1_tag),
+      .walk_way_i    (l1_way_i),
+      .tag_i         (tag_i),
+      .dirty_i       (dirty_i),
+      .walk_op_i     (walk_op_i),
+      .hit_i         (hit),
+      .hit_way_i     (hw),
+      .par_way_i     (pw),
+      .hit_double_i  (hit_double),
+      .hit_synd_i    (hit_synd),
+      .victim_i      (victim),
+      .victim_valid_i(victim_valid),
+      .walk_tag_i    (walk_tag),
+      .walk_valid_i  (walk_valid),
+      .walk_dirty_i  (walk_dirty),
+      .ev_par_i      (ev_par),
+      .ev_ecc_i      (ev_ecc),
+      .ecc_cls_i     (ecc_cls),
+      .alloc_i       (alloc),
+      .walk_adv_i    (walk_adv),
+      .wb_load_act_i (wb_load_act),
+      .inval_hit_i   (inval_hit),
+      .wr_hit_i      (wr_hit),
+      .amo_i         (sq_to_amo),
+      .a_en_o        (a_en_o),
+      .a_index_o     (a_index_o),
+      .a_way_o       (a_way_o),
+      .a_valid_we_o  (a_valid_we_o),
+      .a_valid_o     (a_valid_o),
+      .a_dirty_we_o  (a_dirty_we_o),
+      .a_dirty_o     (a_dirty_o),
+      .a_touch_o     (a_touch_o),
+      .evict_o       (evict),
+      .evict_addr_o  (evict_addr),
+      .ev_valid_o    (ev_valid_o),
+      .ev_o          (ev_o)
+  );
 
   assign evict_valid_o = evict;
   assign evict_addr_o  = evict_addr;
@@ -674,57 +686,33 @@ module ib_dcache_lookup
   assign uc_data_o       = l1_wdata_i;
   assign uc_user_o       = l1_user_i;
 
-  // ---------------------------------------------------------------------------------------------
-  // Error event and performance events
-  // ---------------------------------------------------------------------------------------------
-  always_comb begin
-    ev_valid_o     = ev_par || ev_ecc;
-    ev_o           = '0;
-    ev_o.src       = ESRC_DCACHE;
-    ev_o.requester = l1_store ? EREQ_DRAIN : (l1_walk ? EREQ_SCRUB : EREQ_CORE_A);
-    if (ev_par) begin
-      // The tag is unknown: the address holds the set in its index bits (other bits zero), the
-      // syndrome the way (bits 2:0) and the tag flag (bit 3).
-      ev_o.kind = EKIND_PARITY;
-      ev_o.cls = (l1_walk ? walk_dirty : dirty_i[pw[WayW-1:0]]) ? ECLS_FATAL : ECLS_CORRECTED;
-      ev_o.addr[DcOffW+:IndexW] = l1_index;
-      ev_o.syndrome[2:0] = {1'b0, (l1_walk ? l1_way_i : pw)};
-      ev_o.syndrome[DcSyndTagBit] = 1'b1;
-    end else begin
-      ev_o.kind     = hit_double ? EKIND_ECC_DOUBLE : EKIND_ECC_SINGLE;
-      ev_o.cls      = ecc_cls;
-      ev_o.addr     = {l1_addr_i[31:2], 2'b00};
-      ev_o.syndrome = hit_synd;
-    end
-  end
-
   // Decisions for the controller.
-  assign read_o         = l1_read;
-  assign read_behind_o  = l1_read_behind;
-  assign store_o        = l1_store;
-  assign store_behind_o = l1_store_behind;
-  assign seq_o          = l1_sq;
-  assign copy_o         = l1_copy;
-  assign rsp_valid_o    = l1_rsp_valid;
-  assign rsp_o          = l1_rsp;
-  assign ld_resolve_o   = ld_resolve;
-  assign ld_to_wait_o   = ld_to_wait;
-  assign ld_to_ms_o     = ld_to_ms;
-  assign ld_to_uc_o     = ld_to_uc;
-  assign free_idx_o     = free_idx;
-  assign rd_ms_idx_o    = in_ms ? in_ms_idx : free_idx;
-  assign sq_resolve_o   = sq_resolve;
-  assign sq_rsp_o       = sq_rsp;
-  assign sq_to_wait_o   = sq_to_wait;
-  assign sq_to_ms_o     = sq_to_ms;
-  assign sq_to_wbb_o    = sq_to_wbb;
-  assign sq_to_amo_o    = sq_to_amo;
-  assign sr_to_wait_o   = sr_to_wait;
-  assign scrub_set_o    = scrub_set;
-  assign wr_hit_o       = wr_hit;
-  assign hit_word_o     = hit_word;
-  assign hit_way_o      = hw;
-  assign alloc_o        = alloc;
+  assign read_o          = l1_read;
+  assign read_behind_o   = l1_read_behind;
+  assign store_o         = l1_store;
+  assign store_behind_o  = l1_store_behind;
+  assign seq_o           = l1_sq;
+  assign copy_o          = l1_copy;
+  assign rsp_valid_o     = l1_rsp_valid;
+  assign rsp_o           = l1_rsp;
+  assign ld_resolve_o    = ld_resolve;
+  assign ld_to_wait_o    = ld_to_wait;
+  assign ld_to_ms_o      = ld_to_ms;
+  assign ld_to_uc_o      = ld_to_uc;
+  assign free_idx_o      = free_idx;
+  assign rd_ms_idx_o     = in_ms ? in_ms_idx : free_idx;
+  assign sq_resolve_o    = sq_resolve;
+  assign sq_rsp_o        = sq_rsp;
+  assign sq_to_wait_o    = sq_to_wait;
+  assign sq_to_ms_o      = sq_to_ms;
+  assign sq_to_wbb_o     = sq_to_wbb;
+  assign sq_to_amo_o     = sq_to_amo;
+  assign sr_to_wait_o    = sr_to_wait;
+  assign scrub_set_o     = scrub_set;
+  assign wr_hit_o        = wr_hit;
+  assign hit_word_o      = hit_word;
+  assign hit_way_o       = hw;
+  assign alloc_o         = alloc;
 
   // Request fields the engine or the controller's pending registers use.
   logic unused_seq;
@@ -743,6 +731,11 @@ module ib_dcache_lookup
       way_hit
   ));
   // Two MSHRs never hold the same line.
+  // A snoop takes a dirty line only into the idle snoop line.
+  a_ev_load_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ev_load |-> el_free_i);
+  a_snp_load_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) snp_load |-> sl_free_i);
   a_alloc_unique :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc |-> !in_ms);
   /* verilator lint_on SYNCASYNCNET */

@@ -11,7 +11,7 @@
 //   the response channel to the requester; the acknowledge leaves in the cycle of the fill's
 //   end (held while ack_ready_i is low, and the MSHR's next request with it).
 // Handshakes: requesters *_valid_i with *_gnt_o (held until granted); coherent channels
-//   valid/ready, rsp_ready_o high.
+//   valid/ready, rsp_ready_o high. The snoop channels are ib_dcache_snoop's.
 `include "ib_coh_typedef.svh"
 
 module ib_dcache_memport
@@ -22,8 +22,6 @@ module ib_dcache_memport
     parameter type coh_req_t = `IB_COH_REQ_T(Cfg.AxiIdWidth),
     parameter type coh_wdat_t = `IB_COH_WDAT_T(Cfg.AxiDataWidth),
     parameter type coh_rsp_t = `IB_COH_RSP_T(Cfg.AxiIdWidth, Cfg.AxiDataWidth),
-    parameter type coh_snp_t = `IB_COH_SNP_T(4),
-    parameter type coh_srsp_t = `IB_COH_SRSP_T(4, Cfg.AxiDataWidth),
     parameter type coh_ack_t = `IB_COH_ACK_T(Cfg.AxiIdWidth),
     localparam int unsigned Mshrs = Cfg.DcacheMshrs,
     localparam int unsigned WbN = dc_wb_lines(Cfg),
@@ -50,6 +48,11 @@ module ib_dcache_memport
     input logic [WbN-1:0] wb_w_last_i,
     input logic [WbN-1:0] wb_b_err_i,
     input logic [WbN-1:0][DcLineW-1:0] wb_line_i,
+    // Evict line: the Evict of a clean line leaving the cache
+    input logic ev_valid_i,
+    input logic [31:0] ev_addr_i,
+    output logic ev_gnt_o,
+    output logic ev_done_o,  // its completion
     // Uncached path
     input logic uc_ar_valid_i,
     input logic [31:0] uc_ar_addr_i,
@@ -76,6 +79,7 @@ module ib_dcache_memport
     output logic [AxiDw-1:0] rd_data_o,
     output logic rd_err_o,
     output logic rd_last_o,
+    output logic rd_mod_o,  // the read is granted Modified
     output logic [NWr-1:0] wr_valid_o,
     output logic wr_err_o,
     // Coherent request and request data (L1 to L2)
@@ -90,13 +94,6 @@ module ib_dcache_memport
     input coh_rsp_t rsp_i,
     output logic rsp_ready_o,
     input logic rsp_timeout_i,
-    // Snoop and snoop response
-    input logic snp_valid_i,
-    input coh_snp_t snp_i,
-    output logic snp_ready_o,
-    output logic srsp_valid_o,
-    output coh_srsp_t srsp_o,
-    input logic srsp_ready_i,
     // Completion acknowledge (L1 to L2)
     output logic ack_valid_o,
     output coh_ack_t ack_o,
@@ -108,7 +105,7 @@ module ib_dcache_memport
 
   localparam int unsigned Beats = (DcLineBytes * 8) / AxiDw;
   localparam logic [2:0] FullSize = 3'($clog2(AxiSw));
-  localparam int unsigned NReq = NRd + NWr;
+  localparam int unsigned NReq = NRd + NWr + 1;  // reads, writes, the Evict
   localparam int unsigned IdW = Cfg.AxiIdWidth;
 
   if (IdW != 4) begin : g_chk_id
@@ -145,6 +142,7 @@ module ib_dcache_memport
   localparam int unsigned CMs0 = 1;
   localparam int unsigned CWb0 = NRd;
   localparam int unsigned CUcWr = NRd + WbN;
+  localparam int unsigned CEv = NRd + NWr;
   localparam int unsigned PickW = $clog2(NReq);
 
   logic     [ NReq-1:0] cand_valid;
@@ -199,6 +197,13 @@ module ib_dcache_memport
     cand[CUcWr].size  = uc_aw_size_i;
     cand[CUcWr].cache = uc_aw_cache_i;
     cand[CUcWr].user  = uc_aw_user_i;
+    // Evict (no data: not behind the write that owes beats)
+    cand_valid[CEv]   = ev_valid_i;
+    cand[CEv].op      = ib_coh_pkg::COH_EVICT;
+    cand[CEv].id      = DcEvictId;
+    cand[CEv].addr    = ev_addr_i;
+    cand[CEv].size    = FullSize;
+    cand[CEv].cache   = AxCacheWriteBack;
   end
 
   always_comb begin
@@ -235,6 +240,7 @@ module ib_dcache_memport
     for (int unsigned i = 0; i < Mshrs; i++) begin
       rq_gnt_o[i] = req_hs && (pick == PickW'(CMs0 + i));
     end
+    ev_gnt_o        = req_hs && (pick == PickW'(CEv));
     rq_gnt_o[Mshrs] = req_hs && (pick == PickW'(CUcRd));
     for (int unsigned i = 0; i < NWr; i++) begin
       wq_gnt_o[i] = req_hs && (pick == PickW'(CWb0 + i));
@@ -323,12 +329,10 @@ module ib_dcache_memport
   assign rd_data_o = rsp_i.data;
   assign rd_err_o  = rsp_err;
   assign rd_last_o = rsp_i.last;
+  assign rd_mod_o  = (rsp_i.grant == ib_coh_pkg::COH_GRANT_MODIFIED);
+  assign ev_done_o = rsp_comp && (rsp_i.id == DcEvictId);
   assign wr_err_o  = rsp_err;
 
-  // Every line is held unique until the line states carry Shared: the granted state is not
-  // used yet.
-  ib_coh_pkg::coh_grant_e unused_grant;
-  assign unused_grant = rsp_i.grant;
 
   // ---------------------------------------------------------------------------------------------
   // Completion acknowledge: after every refill's end (installed, or dropped on an error)
@@ -357,15 +361,6 @@ module ib_dcache_memport
     else ack_pend_q <= ack_want & ~ack_sent;
   end
 
-  // ---------------------------------------------------------------------------------------------
-  // Snoops: not served yet (the AXI bridge never snoops); see the assertion below
-  // ---------------------------------------------------------------------------------------------
-  assign snp_ready_o  = 1'b0;
-  assign srsp_valid_o = 1'b0;
-  assign srsp_o       = '0;
-
-  logic unused_snp;
-  assign unused_snp = ^{snp_i, srsp_ready_i};
 
   // ---------------------------------------------------------------------------------------------
   // Memory-side error events (ESRC_AXI_D)
@@ -465,12 +460,69 @@ module ib_dcache_memport
   // A response names a requester; one write completes per cycle.
   a_rsp_known_id :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    rsp_valid_i |-> (rd_valid_o != '0) || (wr_valid_o != '0));
+    rsp_valid_i |-> (rd_valid_o != '0) || (wr_valid_o != '0) || ev_done_o);
   a_wb_err_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(wb_b_err_i));
-  // No snoop arrives before the snoop port serves it.
-  a_no_snoop :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !snp_valid_i);
+  // An MSHR's next request waits for the acknowledge of its last fill.
+  a_ack_before_next :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (rq_gnt_o[Mshrs-1:0] & ack_pend_q) == '0);
+  /* verilator lint_on SYNCASYNCNET */
+
+  // Interface checks kept beside the assertions (simulation only): per requester ID, the line
+  // of the transaction in flight and the data beats still owed. One transaction per line is in
+  // flight; a write sends len + 1 data beats (fewer only when an error completion ends it), a
+  // read is answered with len + 1 data beats (or one error beat that ends it).
+  localparam int unsigned NIds = 2 ** IdW;
+
+  logic [NIds-1:0]       fl_valid_q;
+  logic [NIds-1:0][31:5] fl_line_q;
+  logic [NIds-1:0][ 8:0] fl_beats_q;  // data beats still owed (request data or response)
+  logic [ IdW-1:0]       fl_wid_q;  // ID of the write that owns the request-data channel
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fl_valid_q <= '0;
+      fl_beats_q <= '0;
+      fl_wid_q   <= '0;
+    end else begin
+      if (rsp_valid_i && rsp_i.kind == ib_coh_pkg::COH_RSP_DATA) begin
+        fl_beats_q[rsp_i.id] <= fl_beats_q[rsp_i.id] - 9'd1;
+      end
+      if (wdat_hs) fl_beats_q[fl_wid_q] <= fl_beats_q[fl_wid_q] - 9'd1;
+      if (req_hs) begin
+        fl_valid_q[req_o.id] <= 1'b1;
+        fl_line_q[req_o.id]  <= req_o.addr[31:5];
+        fl_beats_q[req_o.id] <= 9'(req_o.len) + 9'd1;
+        if (ib_coh_pkg::coh_req_has_data(req_o.op)) fl_wid_q <= req_o.id;
+      end
+      // After the request: an Evict may complete in the cycle of its request.
+      if (rsp_valid_i && (rsp_i.kind == ib_coh_pkg::COH_RSP_COMP || rsp_i.last)) begin
+        fl_valid_q[rsp_i.id] <= 1'b0;
+      end
+    end
+  end
+
+  logic fl_line_busy;
+
+  always_comb begin
+    fl_line_busy = 1'b0;
+    for (int unsigned i = 0; i < NIds; i++) begin
+      if (fl_valid_q[i] && fl_line_q[i] == req_o.addr[31:5]) fl_line_busy = 1'b1;
+    end
+  end
+
+  /* verilator lint_off SYNCASYNCNET */
+  a_one_txn_per_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_hs |-> !fl_line_busy);
+  a_one_txn_per_id :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_hs |-> !fl_valid_q[req_o.id]);
+  a_wdat_beats :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wdat_hs |-> fl_beats_q[fl_wid_q] != '0 && (wdat_o.last == (fl_beats_q[fl_wid_q] == 9'd1)));
+  a_rsp_beats :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rsp_valid_i && rsp_i.kind == ib_coh_pkg::COH_RSP_DATA && !rsp_err |->
+      fl_valid_q[rsp_i.id] && (rsp_i.last == (fl_beats_q[rsp_i.id] == 9'd1)));
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

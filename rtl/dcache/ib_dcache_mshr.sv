@@ -8,7 +8,8 @@
 //   line); when every beat has arrived, asks the maintenance engine to write the line
 //   (fill_req_o) and gives it row by row with the overlay merged; freed by fill_done_i. A bus
 //   error or timeout on any beat marks the fill as failed (the line is not written); a timeout
-//   marks every beat still owed as arrived with an error.
+//   marks every beat still owed as arrived with an error. A good beat granted Modified makes
+//   the line dirty as a store does (has_store_o: the engine writes it dirty).
 // Latency: AR requested the cycle after allocation; fb_valid_o from registers, the cycle after
 //   the word's beat is presented (two cycles after its R handshake); fill_req_o the cycle after
 //   the last beat.
@@ -44,6 +45,7 @@ module ib_dcache_mshr
     input  logic [  AxiDw-1:0] r_data_i,
     input  logic               r_err_i,       // SLVERR, DECERR or timeout
     input  logic               r_last_i,
+    input  logic               r_mod_i,       // granted Modified: the line arrives dirty
     // Fill-buffer read: the word of the pending read bound to this MSHR
     input  logic [        2:0] fb_word_i,     // 32-bit word in the line
     output logic               fb_valid_o,    // its beat has arrived (registered terms)
@@ -59,7 +61,7 @@ module ib_dcache_mshr
     output logic               active_o,
     output logic [DcLineW-1:0] line_o,
     output logic [        1:0] way_o,
-    output logic               has_store_o,
+    output logic               has_store_o,   // the line is dirty: a store, or granted Modified
     output logic               beat_err_o     // a beat failed in this cycle
 );
 
@@ -139,6 +141,7 @@ module ib_dcache_mshr
           berr_q <= berr_q | (~arr_q & ~(Beats'(1) << beat_q)) | (Beats'(r_err_i) << beat_q);
         end
         if (r_err_i) err_q <= 1'b1;
+        if (r_mod_i && !r_err_i) has_store_q <= 1'b1;
       end
       if (store_i) begin
         has_store_q               <= 1'b1;

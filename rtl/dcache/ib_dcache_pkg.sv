@@ -36,13 +36,21 @@ package ib_dcache_pkg;
     return (cfg.DcacheMshrs > 1) ? 2 : 1;
   endfunction
 
+  // Buffer lines: the write-back lines, then the evict line (a clean line leaving the cache is
+  // announced by an Evict from there), last the snoop line (a dirty line a snoop takes is
+  // copied there for the snoop's answer; it is never written back).
+  function automatic int unsigned dc_wb_slots(ib_cfg_t cfg);
+    return dc_wb_lines(cfg) + 2;
+  endfunction
+
   // AXI IDs of the data master (one transaction outstanding per ID); MSHR i reads with ID i,
   // write-back buffer line 0 writes with DcWbId, line 1 with DcWb1Id.
   localparam logic [3:0] DcUcReadId = 4'd3;
   localparam logic [3:0] DcWbId = 4'd4;
   localparam logic [3:0] DcUcWriteId = 4'd5;
   localparam logic [3:0] DcWb1Id = 4'd6;
-  localparam logic [3:0] DcMaxId = DcWb1Id;  // highest ID issued
+  localparam logic [3:0] DcMaxId = DcWb1Id;  // highest ID issued to the data master
+  localparam logic [3:0] DcEvictId = 4'd7;  // the Evict of the evict line (no bus transaction)
 
   // AxCACHE encodings (AXI4 memory types)
   localparam logic [3:0] AxCacheWriteBack = 4'b1111;  // write-back read and write allocate
@@ -80,8 +88,17 @@ package ib_dcache_pkg;
     LK_STORE = 4'd2,  // drained store, or its replay
     LK_SEQ   = 4'd3,  // sequenced operation (AMO, SC, CBO), or its replay
     LK_COPY  = 4'd4,  // engine: read a row of a line into the write-back buffer
-    LK_WALK  = 4'd5   // engine: one way of one set in a whole-cache walk (tags only)
+    LK_WALK  = 4'd5,  // engine: one way of one set in a whole-cache walk (tags only)
+    LK_SNOOP = 4'd6   // snoop of the coherent interface (tags only)
   } dc_lk_kind_e;
+
+  // A snoop's lookup decision (stage L1).
+  typedef enum logic [1:0] {
+    SNP_RES_RETRY = 2'd0,  // looked up again (a parity error on the set, a copy in progress)
+    SNP_RES_MISS  = 2'd1,  // no copy: was-present clear
+    SNP_RES_CLEAN = 2'd2,  // a clean line, now invalid: was-present, no data
+    SNP_RES_DATA  = 2'd3   // the line's data from a buffer line
+  } dc_snp_res_e;
 
   // Whole-cache walk operations.
   typedef enum logic [1:0] {

@@ -6,8 +6,12 @@
 //   beats still owed). A bus error on B, or a double-bit error in a copied
 //   word (written as read), is reported for a fatal event; each half of a copied row reports
 //   its own single- or double-bit error (two detectors).
+//   A line loaded for a snoop (load_snp_i) is never written: it holds the copied line for the
+//   snoop's answer (snp_beat_i reads any beat once copied_o) until release_i. A line loaded
+//   for an Evict (load_ev_i) copies nothing and sends no W beats: its request, then the
+//   completion (b_valid_i).
 // Latency: AW requested the cycle after the last row; W beats one per W handshake; free the
-//   cycle after B.
+//   cycle after B (a snoop's line: the cycle after release_i).
 // Handshakes: aw_valid_o/aw_gnt_i and w_valid_o/w_gnt_i (taken into the master's registers;
 //   payload held until then); B routed by ID, never back-pressured.
 module ib_dcache_wbb
@@ -16,7 +20,9 @@ module ib_dcache_wbb
 #(
     parameter  ib_cfg_t     Cfg    = IbCfgDefault,
     localparam int unsigned AxiDw  = Cfg.AxiDataWidth,
-    localparam int unsigned IndexW = dc_index_w(Cfg)
+    localparam int unsigned IndexW = dc_index_w(Cfg),
+    localparam int unsigned Beats  = (DcLineBytes * 8) / AxiDw,
+    localparam int unsigned BeatW  = $clog2(Beats)
 ) (
     input  logic                            clk_i,
     input  logic                            rst_ni,
@@ -25,6 +31,8 @@ module ib_dcache_wbb
     input  logic [DcLineW-1:0]              load_line_i,
     input  logic [ IndexW-1:0]              load_index_i,
     input  logic [        1:0]              load_way_i,
+    input  logic                            load_snp_i,    // for a snoop's answer: no write
+    input  logic                            load_ev_i,     // an Evict: request only, no data
     // Rows read by the engine (data RAM outputs of the copied way)
     output logic                            copy_o,        // rows still to be read
     output logic [ IndexW-1:0]              copy_index_o,
@@ -43,6 +51,11 @@ module ib_dcache_wbb
     // AXI write response of the write-back ID
     input  logic                            b_valid_i,
     input  logic                            b_err_i,       // SLVERR, DECERR or timeout
+    // Snoop answer: any beat of the copied line; release of a snoop's line
+    input  logic [  BeatW-1:0]              snp_beat_i,
+    output logic [  AxiDw-1:0]              snp_data_o,
+    output logic                            copied_o,      // every row is in
+    input  logic                            release_i,
     // Status
     output logic                            busy_o,
     output logic [DcLineW-1:0]              line_o,
@@ -53,15 +66,13 @@ module ib_dcache_wbb
     output logic                            b_err_o
 );
 
-  localparam int unsigned Beats = (DcLineBytes * 8) / AxiDw;
-  localparam int unsigned BeatW = $clog2(Beats);
-
   typedef enum logic [2:0] {
     WB_IDLE,
     WB_COPY,  // rows being read from the data RAMs
     WB_AW,    // AW requested
     WB_W,     // W beats
-    WB_B      // waiting for B
+    WB_B,     // waiting for B
+    WB_HOLD   // a snoop's line: held until released
   } wb_state_e;
 
   wb_state_e                           state_q;
@@ -78,6 +89,8 @@ module ib_dcache_wbb
   logic      [              1:0]       dec_double;
   logic                                last_row;
   logic                                w_take_last;
+  logic                                snp_q;  // loaded for a snoop
+  logic                                ev_q;  // loaded for an Evict
 
   for (genvar h = 0; h < 2; h++) begin : g_dec
     ib_secded_dec u_dec (
@@ -95,9 +108,14 @@ module ib_dcache_wbb
   always_comb begin
     state_d = state_q;
     unique case (state_q)
-      WB_IDLE: if (load_i) state_d = WB_COPY;
-      WB_COPY: if (last_row) state_d = WB_AW;
-      WB_AW:   if (aw_gnt_i) state_d = WB_W;
+      WB_IDLE: if (load_i) state_d = load_ev_i ? WB_AW : WB_COPY;
+      WB_COPY: if (last_row) state_d = snp_q ? WB_HOLD : WB_AW;
+      WB_HOLD: if (release_i) state_d = WB_IDLE;
+      // An Evict may complete in the cycle of its request (the AXI bridge answers at once).
+      WB_AW: begin
+        if (aw_gnt_i && ev_q) state_d = b_valid_i ? WB_IDLE : WB_B;
+        else if (aw_gnt_i) state_d = WB_W;
+      end
       // A timeout may complete the write while beats are still owed: the master sends them.
       WB_W: begin
         if (b_valid_i) state_d = WB_IDLE;
@@ -111,10 +129,14 @@ module ib_dcache_wbb
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= WB_IDLE;
+      snp_q   <= 1'b0;
+      ev_q    <= 1'b0;
       rows_q  <= '0;
       beat_q  <= '0;
     end else begin
       state_q <= state_d;
+      if (load_i) snp_q <= load_snp_i;
+      if (load_i) ev_q <= load_ev_i;
       if (load_i) rows_q <= '0;
       else if (row_valid_i) rows_q <= rows_q | (DcRows'(1) << row_i);
       if (load_i) beat_q <= '0;
@@ -140,6 +162,8 @@ module ib_dcache_wbb
   assign w_data_o     = data_q[beat_q*AxiDw+:AxiDw];
   assign w_last_o     = (beat_q == BeatW'(Beats - 1));
   assign busy_o       = (state_q != WB_IDLE);
+  assign copied_o     = (state_q != WB_IDLE) && (state_q != WB_COPY);
+  assign snp_data_o   = data_q[snp_beat_i*AxiDw+:AxiDw];
   assign line_o       = line_q;
 
   // Each half reports its own error with its syndrome.
@@ -160,7 +184,12 @@ module ib_dcache_wbb
   assert property (@(posedge clk_i) disable iff (!rst_ni) row_valid_i |-> state_q == WB_COPY);
   a_b_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    b_valid_i |-> (state_q == WB_B) || (state_q == WB_W));
+    b_valid_i |-> (state_q == WB_B) || (state_q == WB_W)
+                  || ((state_q == WB_AW) && ev_q && aw_gnt_i));
+  a_load_mode :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load_i |-> !(load_snp_i && load_ev_i));
+  a_release_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) release_i |-> state_q == WB_HOLD);
   a_w_in_w :
   assert property (@(posedge clk_i) disable iff (!rst_ni) w_gnt_i |-> state_q == WB_W);
   /* verilator lint_on SYNCASYNCNET */
