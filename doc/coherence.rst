@@ -286,7 +286,8 @@ and channel (``make test-top-<cfg>-<test>`` for dc_rand, dc_maint, dc_evict, dc_
 dc_ftl_ipc, dc_fence_wr, dc_clean_dma, dc_err, dc_err_resp, dc_wbb, dc_wb_stream, dc_ecc,
 dc_ecc_ops, dc_envcfg, dc_fill, dc_perf, dc_reset, fault_axi_d, fault_inj_dc, lr_sc_dma,
 axi_excl, rand, ftl_ipc, reset_traffic, axi-prog:c_mix), with the figures of :doc:`dcache`
-unchanged. The coherent unit bench of ``ib_dcache_l1`` (``make test-dcache-coh``: an L2 agent
+unchanged; the lockstep pair ``ib_top_ls`` in ftl (``make test-ls-ftl-<test>`` for dc_rand,
+rand, reset_traffic, axi-prog:c_mix); ``make elab`` in both configurations. The coherent unit bench of ``ib_dcache_l1`` (``make test-dcache-coh``: an L2 agent
 with a directory and memory, a snoop agent, a reference of the line data) passes its ``excl``
 mode (Exclusive grants, no snoops) in both configurations; its ``shared`` and ``snoop`` modes
 fail on the missing Shared state (:doc:`known_issues`).

@@ -120,8 +120,11 @@ Built and tested as units, not yet part of the core (Known issues):
   subnormals in hardware, exact flags; FP register file with three read and two write ports.
   Not instantiated by the core yet (no F decode, `fcsr` or `mstatus.FS`).
 - Coherent L1 interface (doc/coherence.rst): channels, transactions, MESI states, ordering,
-  deadlock rules and races, with their encodings and payload structs; the caches do not speak
-  it yet and the two-core cluster is not built.
+  deadlock rules and races, with their encodings and payload structs. The D-cache speaks it
+  (`ib_dcache_l1`: requests, request data, responses, completion acknowledges, a snoop port,
+  Evicts of clean lines) with Exclusive and Modified lines only (no Shared state yet);
+  `ib_dside` bridges it to the AXI4 data master. The I-cache does not speak it yet and the
+  two-core cluster is not built.
 
 What is not built yet is listed under Known issues below.
 
@@ -244,8 +247,8 @@ See `doc/known_issues.rst` for the full list. In short: 425 MHz is not shown wit
 hierarchy kept (-276.1 ps ftl and -316.6 ps channel on the source before the last timing
 changes, whose synthesis did not finish; flat ftl met it, +9.3 ps, on an older source); the
 channel layout has run for 6 of its units and the program test on the channel netlist fails;
-the FP unit is not part of the core yet; the coherent L1 interface is defined but not built,
-nor is the two-core cluster; the memory attribute regions and the AXI exclusive accesses of
+the FP unit is not part of the core yet; the D-cache speaks the coherent L1 interface without
+a Shared state and the I-cache not at all, and the two-core cluster is not built; the memory attribute regions and the AXI exclusive accesses of
 the data master are not built; the AXI slave's exclusive monitor misses a core write in a
 window of a cycle or two before an exclusive write's first beat; split mode is tested by one
 test (complex 1 by its own retirement checker); one planted fault (M05) is waived.
