@@ -1,9 +1,11 @@
 D-cache and AXI4 data master
 ============================
 
-``ib_dside`` is the data side of Ibadan-CPU: the data cache ``ib_dcache`` (lookup stages, engine,
-arrays) with its MSHRs, write-back buffer and uncached and device data paths, and the AXI4 data
-master (``ib_axi_dmaster``). It sits behind three ports of the load-store unit
+``ib_dside`` is the data side of Ibadan-CPU: the D-side L1 ``ib_dcache_l1`` (the data cache
+``ib_dcache`` with its lookup stages, engine and arrays, its MSHRs, write-back buffer and uncached
+and device data paths) whose memory side is the coherent L1 interface of :doc:`coherence`, and
+the bridge of that interface to the AXI4 data master (``ib_dcoh_axi_bridge`` around
+``ib_axi_dmaster``). It sits behind three ports of the load-store unit
 (the cacheable read port ``dc_*``, the store-buffer drain ``drain_*`` for addresses in AXI
 memory and the sequenced port ``dcs_*`` for AMO, SC, cache-block operations and the FENCE.I
 clean), behind the AXI device port of ``ib_dev_bridge`` (``axidev_*``) and behind the cache
@@ -36,11 +38,27 @@ file                        content
 ``ib_dcache_inject.sv``     error injection into the data and tag RAM writes
 ``ib_dcache.sv``            the cache: lookup stages, engine, injection and arrays, walk
                             completion, FENCE flag, D-cache error-event ports
+``ib_dcache_memport.sv``    the coherent memory side: requests of the MSHRs, write-back lines
+                            and uncached path on the request channel, request data, response
+                            routing by ID, completion acknowledges, memory-side error events
+``ib_dcache_l1.sv``         the D-side L1 with the coherent ports (port list in
+                            :doc:`coherence`): ``ib_dcache``, the MSHRs, the write-back lines
+                            and their load steering, the uncached path, ``ib_dcache_memport``
 ``ib_axi_dmaster.sv``       AXI4 data master: AR/R, AW/W/B, ID routing, per-ID timeout
+``ib_dcoh_axi_bridge.sv``   the coherent interface to ``ib_axi_dmaster`` for a single core:
+                            requests parked per ID, every refill granted Exclusive, CleanUnique
+                            and Evict completed at once, R, B, expiries and completions merged
+                            on the response channel, no snoop
+``ib_dcache_snoop.sv``      the snoop port: one snoop at a time, its lookup, the answer (one
+                            beat, or the line's beats from a buffer line)
+``ib_dcache_lk_tag.sv``     stage L1: tag compare with parity, SECDED decode, way select
+``ib_dcache_lk_victim.sv``  stage L1's view beyond the arrays: the MSHR and buffer line
+                            holding the line, reserved ways, victim, whether to allocate
+``ib_dcache_lk_state.sv``   stage L1: state update port A, the evict pulse, the lookup's error
+                            event
+``ib_dcache_ldq.sv``        the pending read (and one behind it) and the read answer
 ``ib_dside.sv``             the data side as ``ib_complex`` instances it (``u_dside``):
-                            ``ib_dcache``, the MSHRs, the write-back lines and their load
-                            steering, the uncached path, the data master, their requester
-                            wiring and the data master's error-event ports
+                            ``ib_dcache_l1`` and ``ib_dcoh_axi_bridge``
 ==========================  =======================================================================
 
 Geometry and RAM organization
@@ -443,6 +461,44 @@ answered ``OKAY``. ``SLVERR``, ``DECERR`` and timeouts report as for any uncache
 AXI4 data master
 ----------------
 
+Buffer lines: beside the write-back lines (one or two) the buffer has an evict line and a snoop
+line, both ``ib_dcache_wbb``. The evict line sends the Evict of a line that leaves the cache
+without a WriteBack (a clean victim, a flushed clean line, an invalidated line); an
+allocation with a clean victim, a CBO flush of a clean line, a CBO inval and an invalidating
+walk step wait while it is busy (with the AXI bridge, which completes an Evict at once, for
+two cycles). The snoop line takes a dirty line a snoop gives up: the engine copies it as for a
+write-back, and the snoop port sends its beats on the snoop-response channel; it is never
+written back. Every buffer line counts in the lookup's checks of a line held elsewhere (a miss
+to a line in any buffer line waits for it).
+
+Snoops (``ib_dcache_snoop``): a snoop takes stage L0 before every request of the core, but
+never while the engine owns L0 or L1 writes a data RAM (a store, AMO or SC in L1), so the
+line's state is settled when the snoop reaches L1; it reads the tags only. In L1: a parity
+error on the set invalidates that way (the parity event) and the snoop is looked up again; a
+dirty line is invalidated and loaded into the snoop line (looked up again while the snoop line
+or a copy is busy); a line in a write-back line is answered from that line (a clean copy in the
+cache is invalidated); a line whose Evict is on its way, or no copy, answers was-present
+clear; a clean line is invalidated and answers was-present. A to-Shared that finds the line
+also loads the evict line when it is free (both buffer lines take the line in one cycle when it
+is dirty), so an Evict, sent once the snoop's answer is out, tells the L2 that the Shared copy
+it recorded is gone; when the evict line is busy the snoop does not wait and no Evict follows.
+An invalidation raises the evict pulse, so a reservation on the line is cleared. A snoop waits
+for no miss of the core.
+
+The D-side L1 reaches the data master through the coherent L1 interface (:doc:`coherence`):
+``ib_dcache_memport`` puts one request per cycle on the request channel (fixed priority: the
+uncached read, MSHR 0, MSHR 1, then the write-back lines and the uncached write, a write only
+while no earlier write owes data beats; the pick is held until ready), and ``ib_dcoh_axi_bridge``
+hands each request to the data master as the requester of its ID, parking it in that
+requester's slot while the master's AR or AW register is busy or the ID is quarantined. A
+refill asks ReadUnique (the lines carry no Shared state yet) and is granted Exclusive. R beats,
+B responses and expiries share the one response channel: an R beat goes out in the cycle the
+master's R register holds it, a B or an expiry in its own cycle when no R beat competes, else
+one cycle or more later (held per ID, lowest ID first). So a read and a write requested in
+one cycle reach AR and AW one cycle apart, and a B meeting an R beat reaches its write-back
+line or the uncached path a cycle late; the latency of a lone refill, write-back or uncached
+access is that of the master alone. A completion acknowledge follows every refill's end.
+
 =========  ============================================================================
 ID         use
 =========  ============================================================================
@@ -523,11 +579,10 @@ tag parity error, dirty line                       line invalidated (its address
 
 Data master events (``axi_err_valid_o[3:0]/axi_err_o[3:0]``, source ``ESRC_AXI_D``), one
 port per requester: MSHR 0, MSHR 1 (unused with one MSHR), the uncached path, the write-back
-buffer. The two write-back lines share the last port: each completes at most once per write,
-but both may complete with an error in one cycle (a B error on one ID and the other's expiry,
-or two expiries). Line 0's event is then reported in that cycle and line 1's held for the next;
-neither line can complete again in that next cycle (it must be loaded and copied before its
-next AW), so no event is lost or overwritten (``ib_dside``, asserted):
+buffer. The two write-back lines share the last port: the response channel completes one write
+per cycle, so at most one line reports an error in a cycle (``ib_dcache_memport``, asserted).
+An error's kind is ``EKIND_TIMEOUT`` when the bridge flags its response as a timeout
+(``rsp_timeout``), else ``EKIND_BUS``:
 
 ================================================  =========================================
 SLVERR/DECERR or timeout on                        action, class
