@@ -19,8 +19,8 @@ class ib_dc_ref;
     return w;
   endfunction
 
-  // A write of the bytes be of the 32-bit word at a.
-  function automatic void write_word(logic [31:0] a, logic [3:0] be, logic [31:0] wdata);
+  // A write of the bytes be of the 32-bit word at a (virtual: the coherent bench records history).
+  virtual function automatic void write_word(logic [31:0] a, logic [3:0] be, logic [31:0] wdata);
     logic [31:0] wa;
     wa = {a[31:2], 2'b00};
     if (be == '0) return;
@@ -50,7 +50,7 @@ class ib_dc_ref;
   endfunction
 
   // After a reset the cache holds nothing: the program's memory is the bus memory.
-  function automatic void load(const ref byte unsigned bus[int unsigned]);
+  virtual function automatic void load(const ref byte unsigned bus[int unsigned]);
     mem = bus;
     open.delete();
   endfunction

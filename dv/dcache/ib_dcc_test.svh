@@ -1,0 +1,373 @@
+// ib_dcc_test: the phases of the coherent D-cache bench (tb_dcache_coh), in one of three modes
+// (+dcc_mode=): excl (the L2 grants every read Exclusive and sends no snoop, as the AXI bridge),
+// shared (ReadShared granted Shared, Exclusive or Modified, CleanUnique upgrades; no snoop) and
+// snoop (as shared, with random snoops and writes of the other core). Phases:
+//   1. directed smoke: miss, hit, store and read back, AMOs, LR/SC, CBO clean/flush/inval,
+//      FENCE.I clean, device write and read, a flush walk with the L2 memory compared;
+//   2. random loads and stores with a random sequenced operation, device access or walk
+//      between traffic bursts (read port and drain idle, as the LSU issues them), the L2's
+//      latencies and readiness random;
+//   3. as 2 with error beats on fills of read-only lines and on uncached device reads;
+//   4. resets in the middle of traffic (the L2 side drops its transactions; the reference takes
+//      the L2's memory, since reset empties the cache);
+//   5. a final flush walk, the L2 memory compared to the reference, nothing left outstanding.
+// The core-side agents, the reference memory's read checks and the event checker are those of
+// the D-cache bench (ib_dcache_tb_pkg); the L2 agent stands in for their AXI slave.
+class ib_dcc_test;
+  virtual ib_dc_lsu_if vif;
+  virtual ib_dc_coh_if cvif;
+  ib_dc_cfg            cfg;
+  ib_dcc_cfg           ccfg;
+  ib_dcc_ref           refm;
+  ib_dcc_l2_agent      l2;
+  ib_dc_rd_agent       rd;
+  ib_dc_st_agent       st;
+  ib_dc_seq_agent      seq;
+  ib_dc_event_checker  ev;
+  ib_dcc_snp_agent     snp;
+  string               mode;
+  int unsigned         n_resets;
+
+  function new(virtual ib_dc_lsu_if vif, virtual ib_dc_coh_if cvif, virtual ib_axi_if avif);
+    this.vif          = vif;
+    this.cvif         = cvif;
+    cfg               = new();
+    ccfg              = new();
+    refm              = new();
+    l2                = new(cvif, vif, avif, cfg, ccfg, refm);
+    rd                = new(vif, cfg, refm, l2);
+    st                = new(vif, cfg, refm);
+    seq               = new(vif, cfg, refm, l2);
+    l2.seq            = seq;
+    ev                = new(vif, l2);
+    snp               = new(cvif, vif, cfg, ccfg, refm, l2, seq, rd, st);
+    vif.ctl           = '0;
+    vif.ctl.dc_en     = 1'b1;
+    vif.ctl.ic_en     = 1'b1;
+    vif.timeout_limit = '0;
+    vif.timeout_force = 1'b0;
+    vif.inj           = '0;
+    vif.rd_valid      = 1'b0;
+    vif.st_valid      = 1'b0;
+    vif.dcs_valid     = 1'b0;
+    vif.dev_valid     = 1'b0;
+    vif.rd_live       = 1'b1;
+    vif.rd_oldest     = 1'b1;
+    vif.rd_deny       = 1'b0;
+    if (!$value$plusargs("dcc_mode=%s", mode)) mode = "snoop";
+    case (mode)
+      "excl":  ccfg.evict_strict = 0;
+      "shared": begin
+        ccfg.grant_shared = 1;
+        ccfg.grant_mod    = 1;
+      end
+      "snoop": begin
+        ccfg.grant_shared = 1;
+        ccfg.grant_mod    = 1;
+        ccfg.snoop_en     = 1;
+      end
+      default: tb_fail(Name, $sformatf("unknown +dcc_mode=%s", mode));
+    endcase
+  endfunction
+
+  function automatic void fail(string what);
+    tb_fail(Name, $sformatf("cycle %0d %s", vif.cycle, what));
+  endfunction
+
+  // Every class samples at the falling edge and drives after the rising edge, in this order
+  // (the snoop agent after the core side, so that a load granted in the cycle of a snoop's
+  // answer may see the other core's write).
+  task automatic cycle_loop();
+    forever begin
+      @(negedge vif.clk);
+      l2.sample();
+      if (vif.rst_n && vif.rd_valid && vif.rd_gnt && vif.st_valid && vif.st_gnt) begin
+        fail("read and drain granted in one cycle");
+      end
+      rd.sample();
+      st.sample();
+      seq.sample();
+      ev.sample();
+      snp.sample();
+      @(posedge vif.clk);
+      #1ps;
+      l2.drive();
+      snp.drive();
+      rd.drive();
+      st.drive();
+    end
+  endtask
+
+  task automatic wait_cycles(int unsigned n);
+    repeat (n) @(posedge vif.clk);
+    #1ps;
+  endtask
+
+  task automatic reset_dut(int unsigned n);
+    @(posedge vif.clk);
+    #1ps;
+    vif.rst_n = 1'b0;
+    seq.reset();
+    vif.inj = '0;
+    repeat (n) @(posedge vif.clk);
+    #2ps;
+    refm.load(l2.mem);
+    rd.reset();
+    st.reset();
+    snp.reset();
+    vif.rst_n = 1'b1;
+  endtask
+
+  task automatic quiesce();
+    int unsigned n;
+    cfg.rd_en = 0;
+    cfg.st_en = 0;
+    n         = 0;
+    while (!(rd.idle() && st.idle())) begin
+      if (++n > 50000) fail("read port or drain never idle");
+      wait_cycles(1);
+    end
+  endtask
+
+  // Snoops off until every one is answered, and the L2 side idle (for whole-memory checks).
+  task automatic settle();
+    bit          en;
+    int unsigned n;
+    en            = ccfg.snoop_en;
+    ccfg.snoop_en = 0;
+    n             = 0;
+    while (!(snp.idle() && l2.idle())) begin
+      if (++n > 50000) fail("snoops or L2 transactions never end");
+      wait_cycles(1);
+    end
+    wait_cycles(4);
+    ccfg.snoop_en = en;
+  endtask
+
+  task automatic traffic(int unsigned n);
+    cfg.rd_en = 1;
+    cfg.st_en = 1;
+    wait_cycles(n);
+    quiesce();
+  endtask
+
+  task automatic read_one(logic [31:0] a);
+    rd.force_addr.push_back(a);
+    quiesce();
+  endtask
+
+  function automatic void core_mark(int unsigned op, logic [31:0] a);
+    snp.core_op         = op;
+    snp.core_line       = line_of(a);
+    snp.core_line_valid = op != 0;
+  endfunction
+
+  task automatic amo(logic [31:0] a, ib_amo_op_e o, logic [31:0] b);
+    core_mark(ib_dcc_snp_agent::CoreAmo, a);
+    refm.speculate(a, seq.amo_calc(o, refm.word(a), b));
+    seq.amo(a, o, b);
+    refm.spec.delete();
+    core_mark(0, '0);
+  endtask
+
+  task automatic lr_sc(logic [31:0] a, logic [31:0] d);
+    longint unsigned c;
+    core_mark(ib_dcc_snp_agent::CoreLrsc, a);
+    c = vif.cycle;
+    read_one(a);
+    refm.speculate(a, d);
+    seq.sc(a, d, c);
+    refm.spec.delete();
+    core_mark(0, '0);
+  endtask
+
+  task automatic cbo(dcs_op_e o, logic [31:0] a);
+    core_mark(ib_dcc_snp_agent::CoreCbo, a);
+    seq.cbo(o, a);
+    core_mark(0, '0);
+  endtask
+
+  // FENCE.I clean and whole-cache walks compare the whole L2 memory when they end: snoops run
+  // on (a snoop that takes a line from the write-back buffer completes before the L2 starts the
+  // line's WriteBack, so the L2 holds the data when the walk ends).
+  task automatic clean_all();
+    core_mark(ib_dcc_snp_agent::CoreCbo, '0);
+    snp.core_line_valid = 0;
+    seq.clean_all();
+    core_mark(0, '0);
+  endtask
+
+  task automatic walk(ib_cache_op_e o);
+    seq.walk(o);
+  endtask
+
+  task automatic directed();
+    logic [31:0] a;
+    cfg.rd_en = 0;
+    cfg.st_en = 0;
+    a         = cfg.line_addr(1, cfg.set_pool[1]);
+    read_one(a + 4);
+    wait_cycles(40);
+    read_one(a + 8);
+    st.push(a + 12, 4, 32'hcafe_f00d);
+    st.push(a + 13, 1, 32'h0000_0055);
+    quiesce();
+    read_one(a + 12);
+    if (rd.last_rsp.rdata[31:0] !== 32'hcafe_55_0d) begin
+      fail($sformatf("store read back %h", rd.last_rsp.rdata[31:0]));
+    end
+    amo(a + 16, AMO_ADD, 32'd5);
+    amo(a + 16, AMO_MAXU, 32'hffff_0000);
+    read_one(a + 16);
+    lr_sc(a + 20, 32'h1234_5678);
+    read_one(a + 20);
+    cbo(DCS_CBO_CLEAN, a);
+    cbo(DCS_CBO_FLUSH, a);
+    read_one(a);
+    cbo(DCS_CBO_INVAL, a);
+    read_one(a);
+    // A load miss granted Shared (shared and snoop modes) and a store to it: a CleanUnique
+    a = cfg.line_addr(2, cfg.set_pool[0]);
+    read_one(a);
+    st.push(a + 4, 4, 32'h5eed_0001);
+    quiesce();
+    read_one(a + 4);
+    clean_all();
+    seq.dev(1'b1, DevBase + 'h10, 4'hf, 32'h0bad_cafe);
+    seq.dev(1'b0, DevBase + 'h10, 4'hf, '0);
+    walk(COP_DC_FLUSH);
+    settle();
+    seq.check_all("flush walk");
+    $display("%s: directed smoke done at cycle %0d", Name, vif.cycle);
+  endtask
+
+  task automatic random_op();
+    logic        [31:0] a;
+    int unsigned        k;
+    a = cfg.rw_line() + 4 * $urandom_range(7);
+    k = $urandom_range(99);
+    if (!cfg.dc_en) begin
+      if (k < 40) begin
+        vif.ctl.dc_en = 1'b1;
+        cfg.dc_en     = 1;
+      end else if (k < 70) begin
+        seq.dev(1'($urandom_range(1)), DevBase + 4 * $urandom_range('h7f), 4'hf, $urandom());
+      end
+      return;
+    end
+    if (k < 20) amo(a, ib_amo_op_e'($urandom_range(8)), $urandom());
+    else if (k < 35) lr_sc(a, $urandom());
+    else if (k < 45) cbo(DCS_CBO_CLEAN, a);
+    else if (k < 55) cbo(DCS_CBO_FLUSH, a);
+    else if (k < 62) begin
+      cbo(DCS_CBO_CLEAN, a);
+      cbo(DCS_CBO_INVAL, a);
+    end else if (k < 66) clean_all();
+    else if (k < 70) begin
+      walk($urandom_range(1) != 0 ? COP_DC_CLEAN : COP_DC_FLUSH);
+      settle();
+      seq.check_all("walk");
+    end else if (k < 72) begin
+      walk(COP_DC_CLEAN);
+      walk(COP_DC_INVAL);
+    end else if (k < 82) begin
+      seq.dev(1'($urandom_range(1)), DevBase + 4 * $urandom_range('h7f), 4'($urandom_range(1
+              ) != 0 ? 4'hf : (4'h1 << $urandom_range(3))), $urandom());
+    end else if (k < 85) begin
+      // Disabled once the cache holds nothing (flush walk): uncached loads and stores
+      walk(COP_DC_FLUSH);
+      vif.ctl.dc_en = 1'b0;
+      cfg.dc_en     = 0;
+    end
+  endtask
+
+  task automatic random_phase(string what, int unsigned bursts);
+    for (int i = 0; i < bursts; i++) begin
+      traffic(20 + $urandom_range(300));
+      random_op();
+    end
+    if (!cfg.dc_en) begin
+      vif.ctl.dc_en = 1'b1;
+      cfg.dc_en     = 1;
+    end
+    $display("%s: %s done at cycle %0d (reads %0d, stores %0d, snoops %0d)", Name, what, vif.cycle,
+             rd.n_rd, st.n_st, snp.n_snp);
+  endtask
+
+  task automatic reset_phase(int unsigned n);
+    for (int i = 0; i < n; i++) begin
+      cfg.rd_en = 1;
+      cfg.st_en = 1;
+      wait_cycles(50 + $urandom_range(400));
+      reset_dut(1 + $urandom_range(3));
+      n_resets++;
+      traffic(100);
+    end
+  endtask
+
+  function automatic void report();
+    $display("%s: mode %s: requests ReadShared %0d ReadUnique %0d CleanUnique %0d (with data %0d)",
+             Name, mode, l2.n_req[ib_coh_pkg::COH_READ_SHARED],
+             l2.n_req[ib_coh_pkg::COH_READ_UNIQUE], l2.n_req[ib_coh_pkg::COH_CLEAN_UNIQUE],
+             l2.n_cu_data);
+    $display("%s: requests WriteBack %0d (data dropped %0d) Evict %0d (silent %0d) %s %0d %s %0d",
+             Name, l2.n_req[ib_coh_pkg::COH_WRITE_BACK], l2.n_wb_dropped,
+             l2.n_req[ib_coh_pkg::COH_EVICT], l2.n_silent, "ReadNoSnoop",
+             l2.n_req[ib_coh_pkg::COH_READ_NO_SNOOP], "WriteNoSnoop",
+             l2.n_req[ib_coh_pkg::COH_WRITE_NO_SNOOP]);
+    $display("%s: grants Shared %0d Exclusive %0d Modified %0d; acknowledges %0d", Name,
+             l2.n_grant[ib_coh_pkg::COH_GRANT_SHARED], l2.n_grant[ib_coh_pkg::COH_GRANT_EXCLUSIVE],
+             l2.n_grant[ib_coh_pkg::COH_GRANT_MODIFIED], l2.n_ack);
+    snp.report();
+    $display("%s: reads %0d (killed %0d, err %0d), stores %0d, evictions %0d, walks %0d", Name,
+             rd.n_rd, rd.n_killed, rd.n_err, st.n_st, seq.n_evict, seq.n_walk);
+    $display("%s: AMO %0d SC %0d (failed %0d) clean %0d flush %0d inval %0d fence.i %0d dev %0d",
+             Name, seq.n_op[DCS_AMO], seq.n_op[DCS_SC], seq.n_sc_fail, seq.n_op[DCS_CBO_CLEAN],
+             seq.n_op[DCS_CBO_FLUSH], seq.n_op[DCS_CBO_INVAL], seq.n_op[DCS_CLEAN_ALL], seq.n_dev);
+    $display("%s: data bytes checked %0d, error answers %0d, resets %0d, cycles %0d", Name,
+             refm.n_data_checks, l2.n_err, n_resets, vif.cycle);
+  endfunction
+
+  // The states each mode must reach.
+  function automatic void check_cov();
+    if (l2.n_grant[ib_coh_pkg::COH_GRANT_EXCLUSIVE] == 0) fail("coverage: no Exclusive grant");
+    if (l2.n_req[ib_coh_pkg::COH_WRITE_BACK] == 0) fail("coverage: no WriteBack");
+    if (mode == "excl") return;
+    if (l2.n_req[ib_coh_pkg::COH_EVICT] == 0) fail("coverage: no Evict");
+    if (l2.n_grant[ib_coh_pkg::COH_GRANT_SHARED] == 0) fail("coverage: no Shared grant");
+    if (l2.n_grant[ib_coh_pkg::COH_GRANT_MODIFIED] == 0) fail("coverage: no Modified grant");
+    if (l2.n_req[ib_coh_pkg::COH_CLEAN_UNIQUE] == 0) fail("coverage: no CleanUnique");
+    if (mode == "shared") return;
+    snp.check_cov();
+  endfunction
+
+  task automatic run();
+    trace_on = $value$plusargs("dc_trace_line=%h", trace_line);
+    $display("%s: coherent D-cache bench, mode %s", Name, mode);
+    reset_dut(5);
+    directed();
+    random_phase("random traffic", 50);
+    ccfg.lat_max       = 40;
+    ccfg.beat_pct      = 40;
+    ccfg.req_ready_pct = 40;
+    random_phase("random traffic, slow L2", 15);
+    ccfg.lat_max       = 12;
+    ccfg.beat_pct      = 80;
+    ccfg.req_ready_pct = 70;
+    ccfg.rd_err_pct    = 15;
+    random_phase("random traffic with error answers", 20);
+    quiesce();
+    settle();
+    wait_cycles(100);
+    ccfg.rd_err_pct = 0;
+    reset_phase(4);
+    quiesce();
+    walk(COP_DC_FLUSH);
+    settle();
+    seq.check_all("final flush walk");
+    l2.check_end();
+    report();
+    check_cov();
+    tb_pass(Name);
+  endtask
+endclass : ib_dcc_test
