@@ -34,6 +34,7 @@ interface ib_dc_coh_if (
   logic                             rsp_last;
   ib_coh_pkg::coh_resp_e            rsp_resp;
   ib_coh_pkg::coh_grant_e           rsp_grant;
+  logic                             rsp_timeout;  // an error answer is a progress timeout
   // Snoop (L2 to L1)
   logic                             snp_valid;
   logic                             snp_ready;

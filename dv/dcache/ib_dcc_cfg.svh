@@ -15,6 +15,9 @@ class ib_dcc_cfg;
   int unsigned wd_ready_pct  = 70;  // request-data channel ready in a cycle
   int unsigned sr_ready_pct  = 80;  // snoop-response channel ready in a cycle
   int unsigned rd_err_pct    = 0;  // a fill of a read-only line carries an error beat
+  int unsigned comp_err_pct  = 0;  // a WriteBack or WriteNoSnoop completes with an error (the
+                                   // data is written all the same)
+  int unsigned tmo_pct       = 0;  // an error answer is flagged a progress timeout
   int unsigned snp_pct       = 6;  // a snoop is offered in a cycle
   int unsigned snp_hot_pct   = 70;  // the snoop targets a line the L1 holds or asks for
   int unsigned snp_max       = 2;  // snoops outstanding at once (different lines)

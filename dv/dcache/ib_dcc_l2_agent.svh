@@ -35,6 +35,32 @@ class ib_dcc_l2_agent extends ib_dc_axi_slave;
   int unsigned n_wb_dropped;  // WriteBack data not taken (the line was snooped)
   int unsigned n_silent;  // clean lines left without Evict (excl mode only)
   int unsigned n_checks;
+  bit force_tmo;  // the next error answer is a timeout
+  int unsigned force_grant;  // the next line read is granted force_grant - 1 (0: random)
+  ib_coh_pkg::coh_req_op_e last_op[int unsigned];  // last request of each line
+  int cv_op;
+  int cv_grant;
+  int cv_resp;
+
+  covergroup cg_req;
+    cp_op: coverpoint cv_op {
+      bins read_shared = {ib_coh_pkg::COH_READ_SHARED};
+      bins read_unique = {ib_coh_pkg::COH_READ_UNIQUE};
+      bins clean_unique = {ib_coh_pkg::COH_CLEAN_UNIQUE};
+      bins write_back = {ib_coh_pkg::COH_WRITE_BACK};
+      bins evict = {ib_coh_pkg::COH_EVICT};
+      bins read_no_snoop = {ib_coh_pkg::COH_READ_NO_SNOOP};
+      bins write_no_snoop = {ib_coh_pkg::COH_WRITE_NO_SNOOP};
+    }
+    cp_grant: coverpoint cv_grant {
+      bins shared = {ib_coh_pkg::COH_GRANT_SHARED};
+      bins exclusive = {ib_coh_pkg::COH_GRANT_EXCLUSIVE};
+      bins modified = {ib_coh_pkg::COH_GRANT_MODIFIED};
+    }
+    cp_resp: coverpoint cv_resp {bins okay = {0}; bins error = {1}; bins timeout = {2};}
+    x_op_grant: cross cp_op, cp_grant;
+    x_op_resp: cross cp_op, cp_resp;
+  endgroup
   // Sampled handshakes of the cycle
   bit req_hs;
   bit wd_hs;
@@ -48,6 +74,7 @@ class ib_dcc_l2_agent extends ib_dc_axi_slave;
     this.lvif = lvif;
     this.ccfg = ccfg;
     this.refm = refm;
+    cg_req    = new();
   endfunction
 
   function automatic void fail(string what);
@@ -259,7 +286,8 @@ class ib_dcc_l2_agent extends ib_dc_axi_slave;
       if (ln.req != null)
         fail($sformatf("%s while %s of the line is in flight", r.name(), ln.req.name()));
       check_dir(r, ln);
-      ln.req = r;
+      ln.req           = r;
+      last_op[ln.addr] = r.op;
       if (r.op inside {ib_coh_pkg::COH_WRITE_BACK, ib_coh_pkg::COH_EVICT}) ln.evict_owed = 0;
     end
     if (ib_coh_pkg::coh_req_has_data(r.op)) begin
@@ -416,21 +444,30 @@ class ib_dcc_l2_agent extends ib_dc_axi_slave;
     endcase
   endfunction
 
-  // Data beats of a line read: wrap order from the critical beat of the request.
+  // An error status (SLVERR or DECERR).
+  function automatic ib_coh_pkg::coh_resp_e err_resp();
+    return ($urandom_range(1) != 0) ? ib_coh_pkg::COH_SLVERR : ib_coh_pkg::COH_DECERR;
+  endfunction
+
+  // Data beats of a line read: wrap order from the critical beat of the request. A forced error
+  // fails every beat, a random one some beats (read-only lines only).
   function automatic void fill_line(ib_dcc_req r);
     logic        [31:0] ba;
     logic        [63:0] d;
     int unsigned        b0;
     bit                 err;
+    bit                 all;
     b0  = (r.addr - r.line()) / BusBytes;
-    err = cfg.is_ro(r.addr) && $urandom_range(99) < ccfg.rd_err_pct;
+    all = force_rd_err != 0;
+    err = all || (cfg.is_ro(r.addr) && $urandom_range(99) < ccfg.rd_err_pct);
+    if (all) force_rd_err--;
     for (int k = 0; k < Beats; k++) begin
       ba = r.line() + ((b0 + k) % Beats) * BusBytes;
       d  = '0;
       for (int i = 0; i < BusBytes; i++) d[8*i+:8] = rd_byte(ba + i);
       r.rdata.push_back(d);
-      if (err && ($urandom_range(Beats - 1) == k || $urandom_range(3) == 0)) begin
-        r.resp.push_back($urandom_range(1) ? ib_coh_pkg::COH_SLVERR : ib_coh_pkg::COH_DECERR);
+      if (err && (all || $urandom_range(Beats - 1) == k || $urandom_range(3) == 0)) begin
+        r.resp.push_back(err_resp());
         r.failed = 1;
       end else begin
         r.resp.push_back(ib_coh_pkg::COH_OKAY);
@@ -460,6 +497,12 @@ class ib_dcc_l2_agent extends ib_dc_axi_slave;
     return ib_coh_pkg::COH_GRANT_EXCLUSIVE;
   endfunction
 
+  function automatic ib_coh_pkg::coh_grant_e shared_grant();
+    if (ccfg.grant_shared && $urandom_range(99) < ccfg.shared_pct)
+      return ib_coh_pkg::COH_GRANT_SHARED;
+    return unique_grant();
+  endfunction
+
   function automatic void start(ib_dcc_req r);
     ib_dcc_line        ln;
     logic       [31:0] ba;
@@ -467,6 +510,7 @@ class ib_dcc_l2_agent extends ib_dc_axi_slave;
     r.started     = 1;
     r.ready_cycle = lvif.cycle + $urandom_range(ccfg.lat_max);
     r.grant       = ib_coh_pkg::COH_GRANT_EXCLUSIVE;
+    r.comp_resp   = ib_coh_pkg::COH_OKAY;
     if (is_line_op(r.op)) begin
       ln      = line(r.addr);
       ln.busy = 1;
@@ -474,11 +518,7 @@ class ib_dcc_l2_agent extends ib_dc_axi_slave;
     case (r.op)
       ib_coh_pkg::COH_READ_SHARED: begin
         fill_line(r);
-        if (ccfg.grant_shared && $urandom_range(99) < ccfg.shared_pct) begin
-          r.grant = ib_coh_pkg::COH_GRANT_SHARED;
-        end else begin
-          r.grant = unique_grant();
-        end
+        r.grant = shared_grant();
       end
       ib_coh_pkg::COH_READ_UNIQUE: begin
         fill_line(r);
@@ -505,15 +545,31 @@ class ib_dcc_l2_agent extends ib_dc_axi_slave;
             ) && (force_rd_err != 0 || $urandom_range(
                 99
             ) < ccfg.rd_err_pct)) begin
-          r.resp[0] = $urandom_range(1) ? ib_coh_pkg::COH_SLVERR : ib_coh_pkg::COH_DECERR;
+          r.resp[0] = err_resp();
           r.failed  = 1;
           if (force_rd_err != 0) force_rd_err--;
         end
         r.as_data = 1;
       end
-      default: ;  // completions
+      ib_coh_pkg::COH_WRITE_BACK, ib_coh_pkg::COH_WRITE_NO_SNOOP: begin
+        if (force_b_err || $urandom_range(99) < ccfg.comp_err_pct) begin
+          force_b_err = 0;
+          r.comp_resp = err_resp();
+          r.failed    = 1;
+          n_err++;
+        end
+      end
+      default: ;  // completions of CleanUnique and Evict
     endcase
-    if (r.failed) log_failed(r);
+    if (force_grant != 0 && r.as_data && is_line_op(r.op)) begin
+      r.grant     = ib_coh_pkg::coh_grant_e'(force_grant - 1);
+      force_grant = 0;
+    end
+    if (r.failed && (force_tmo || $urandom_range(99) < ccfg.tmo_pct)) begin
+      r.timeout = 1;
+      force_tmo = 0;
+    end
+    if (r.failed && r.as_data) log_failed(r);
     trace(r.addr, lvif.cycle, $sformatf("start %s grant %s", r.name(), r.grant.name()));
     act.push_back(r);
   endfunction
@@ -578,12 +634,14 @@ class ib_dcc_l2_agent extends ib_dc_axi_slave;
       end else begin
         cvif.rsp_kind = ib_coh_pkg::COH_RSP_COMP;
         cvif.rsp_data = 'x;
-        cvif.rsp_resp = ib_coh_pkg::COH_OKAY;
+        cvif.rsp_resp = r.comp_resp;
         cvif.rsp_last = 1'b1;
       end
+      cvif.rsp_timeout = r.timeout && cvif.rsp_resp != ib_coh_pkg::COH_OKAY;
     end else begin
-      cvif.rsp_valid = 1'b0;
-      cvif.rsp_data  = 'x;
+      cvif.rsp_valid   = 1'b0;
+      cvif.rsp_data    = 'x;
+      cvif.rsp_timeout = 1'b0;
     end
   endfunction
 

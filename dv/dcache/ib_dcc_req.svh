@@ -20,6 +20,8 @@ class ib_dcc_req;
   logic [63:0] rdata[$];
   ib_coh_pkg::coh_resp_e resp[$];
   bit failed;  // some beat or the completion carries an error
+  bit timeout;  // its errors are progress timeouts (rsp_timeout)
+  ib_coh_pkg::coh_resp_e comp_resp;  // status of a completion
   int unsigned beat;  // response beats sent
   longint unsigned req_cycle;  // request handshake
   longint unsigned start_cycle;  // earliest start in the L2

@@ -241,6 +241,131 @@ class ib_dcc_test;
     $display("%s: directed smoke done at cycle %0d", Name, vif.cycle);
   endtask
 
+  // The operation of the last request of the line at a.
+  function automatic void expect_op(logic [31:0] a, ib_coh_pkg::coh_req_op_e op, string what);
+    if (!l2.last_op.exists(line_of(a))) begin
+      fail($sformatf("%s: no request of %h, expected %s", what, line_of(a), op.name()));
+    end else if (l2.last_op[line_of(a)] != op) begin
+      fail($sformatf(
+           "%s: request %s of %h, expected %s",
+           what,
+           l2.last_op[line_of(
+               a
+           )].name(),
+           line_of(
+               a
+           ),
+           op.name()
+           ));
+    end
+  endfunction
+
+  // Directed requests (shared and snoop modes): a load miss asks ReadShared, a store miss
+  // ReadUnique, a store to a line granted Shared CleanUnique, a clean victim sends Evict.
+  task automatic directed_ops();
+    logic [31:0] a;
+    a = cfg.line_addr(3, cfg.set_pool[1]);
+    cbo(DCS_CBO_INVAL, a);
+    read_one(a + 8);
+    expect_op(a, ib_coh_pkg::COH_READ_SHARED, "load miss");
+    cbo(DCS_CBO_FLUSH, a);
+    expect_op(a, ib_coh_pkg::COH_EVICT, "flush of a clean line");
+    st.push(a + 4, 4, 32'h57_0001);
+    quiesce();
+    wait_cycles(60);
+    expect_op(a, ib_coh_pkg::COH_READ_UNIQUE, "store miss");
+    cbo(DCS_CBO_FLUSH, a);
+    expect_op(a, ib_coh_pkg::COH_WRITE_BACK, "flush of a dirty line");
+    l2.force_grant = 1 + ib_coh_pkg::COH_GRANT_SHARED;
+    read_one(a + 12);
+    st.push(a + 16, 4, 32'h57_0002);
+    quiesce();
+    wait_cycles(60);
+    expect_op(a, ib_coh_pkg::COH_CLEAN_UNIQUE, "store to a Shared line");
+    read_one(a + 16);
+    l2.force_grant = 1 + ib_coh_pkg::COH_GRANT_SHARED;
+    a              = cfg.line_addr(4, cfg.set_pool[1]);
+    cbo(DCS_CBO_INVAL, a);
+    read_one(a);
+    amo(a + 4, AMO_ADD, 32'd1);
+    expect_op(a, ib_coh_pkg::COH_CLEAN_UNIQUE, "AMO to a Shared line");
+    $display("%s: directed requests done at cycle %0d", Name, vif.cycle);
+  endtask
+
+  task automatic expect_event(ib_err_kind_e kind, ib_err_class_e cls, string what);
+    ib_err_event_t e;
+    int unsigned   n;
+    n = 0;
+    while (ev.axi_ev.size() == 0) begin
+      if (++n > 400) fail($sformatf("%s: no %s event", what, kind.name()));
+      wait_cycles(1);
+    end
+    e = ev.axi_ev.pop_front();
+    if (e.kind != kind || e.cls != cls) begin
+      fail($sformatf(
+           "%s: event %s class %s, expected %s class %s",
+           what,
+           e.kind.name(),
+           e.cls.name(),
+           kind.name(),
+           cls.name()
+           ));
+    end
+    wait_cycles(20);
+    while (ev.axi_ev.size() != 0) begin
+      e = ev.axi_ev.pop_front();
+      if (e.kind != kind || e.cls != cls) begin
+        fail($sformatf("%s: further event %s class %s", what, e.kind.name(), e.cls.name()));
+      end
+    end
+  endtask
+
+  // Directed errors: an error answer of every beat of a fill (the read answers err, a memory-side
+  // event of the MSHR, the line not allocated: the next read refetches); the same flagged a
+  // timeout; an error answer of a device read; an error completion of an uncached store
+  // (imprecise, fatal).
+  task automatic directed_errors();
+    logic        [31:0] a;
+    int unsigned        n;
+    quiesce();
+    settle();
+    ev.axi_ev.delete();
+    a = cfg.line_addr(RoTag0, cfg.set_pool[3]) + 8;
+    cbo(DCS_CBO_INVAL, a);
+    l2.force_rd_err = 1;
+    read_one(a);
+    if (!rd.last_rsp.err) fail($sformatf("read of %h with an error fill: no err", a));
+    expect_event(EKIND_BUS, ECLS_UNCORRECTED, "error answer of a fill");
+    n = l2.n_req[ib_coh_pkg::COH_READ_SHARED] + l2.n_req[ib_coh_pkg::COH_READ_UNIQUE];
+    read_one(a);
+    if (rd.last_rsp.err) fail($sformatf("read of %h after a failed fill: err", a));
+    if (l2.n_req[ib_coh_pkg::COH_READ_SHARED] + l2.n_req[ib_coh_pkg::COH_READ_UNIQUE] != n + 1)
+    begin
+      fail("the line of a failed fill was allocated");
+    end
+    a = cfg.line_addr(RoTag0 + 1, cfg.set_pool[3]) + 4;
+    cbo(DCS_CBO_INVAL, a);
+    l2.force_rd_err = 1;
+    l2.force_tmo    = 1;
+    read_one(a);
+    if (!rd.last_rsp.err) fail($sformatf("read of %h with a timed-out fill: no err", a));
+    expect_event(EKIND_TIMEOUT, ECLS_UNCORRECTED, "timeout answer of a fill");
+    l2.force_rd_err = 1;
+    seq.dev(1'b0, DevBase + DevErrOff + 'h20, 4'hf, '0);
+    if (!seq.dev_rsp.err) fail("device read with an error answer: no err");
+    expect_event(EKIND_BUS, ECLS_UNCORRECTED, "error answer of a device read");
+    walk(COP_DC_FLUSH);
+    vif.ctl.dc_en  = 1'b0;
+    l2.force_b_err = 1;
+    st.push(cfg.line_addr(RoTag0 + 2, cfg.set_pool[0]) + 4, 4, 32'h1);
+    quiesce();
+    expect_event(EKIND_BUS, ECLS_FATAL, "error completion of an uncached store");
+    vif.ctl.dc_en = 1'b1;
+    wait_cycles(50);
+    if (ev.axi_ev.size() != 0) fail("more memory-side events than errors");
+    $display("%s: directed errors done at cycle %0d", Name, vif.cycle);
+  endtask
+
   task automatic random_op();
     logic        [31:0] a;
     int unsigned        k;
@@ -346,6 +471,8 @@ class ib_dcc_test;
     $display("%s: coherent D-cache bench, mode %s", Name, mode);
     reset_dut(5);
     directed();
+    if (mode != "excl") directed_ops();
+    directed_errors();
     random_phase("random traffic", 50);
     ccfg.lat_max       = 40;
     ccfg.beat_pct      = 40;
@@ -355,11 +482,15 @@ class ib_dcc_test;
     ccfg.beat_pct      = 80;
     ccfg.req_ready_pct = 70;
     ccfg.rd_err_pct    = 15;
+    ccfg.comp_err_pct  = 3;
+    ccfg.tmo_pct       = 30;
     random_phase("random traffic with error answers", 20);
     quiesce();
     settle();
     wait_cycles(100);
-    ccfg.rd_err_pct = 0;
+    ccfg.rd_err_pct   = 0;
+    ccfg.comp_err_pct = 0;
+    ccfg.tmo_pct      = 0;
     reset_phase(4);
     quiesce();
     walk(COP_DC_FLUSH);

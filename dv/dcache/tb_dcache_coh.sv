@@ -135,7 +135,7 @@ module tb_dcache_coh;
       .rsp_valid_i    (coh.rsp_valid),
       .rsp_i          (rsp),
       .rsp_ready_o    (coh.rsp_ready),
-      .rsp_timeout_i  (1'b0),
+      .rsp_timeout_i  (coh.rsp_timeout),
       .snp_valid_i    (coh.snp_valid),
       .snp_i          (snp),
       .snp_ready_o    (coh.snp_ready),
