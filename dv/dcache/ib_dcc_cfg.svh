@@ -23,4 +23,5 @@ class ib_dcc_cfg;
   int unsigned snp_max       = 2;  // snoops outstanding at once (different lines)
   int unsigned inval_pct     = 55;  // a snoop is to Invalid
   int unsigned foreign_pct   = 60;  // a to-Invalid snoop of a read-only line writes a word of it
+  int unsigned snp_limit     = 200;  // cycles a snoop may wait for its handshake, and its answer
 endclass : ib_dcc_cfg

@@ -313,6 +313,15 @@ class ib_dcc_snp_agent;
       cur = null;
     end
     if (cvif.sr_valid && cvif.sr_ready) take_beat();
+    // Snoops never wait for the L1's own requests (rule 3): accepted and answered in time
+    if (cur != null && lvif.cycle > cur.offer_cycle + ccfg.snp_limit) begin
+      fail($sformatf("%s offered %0d cycles ago, not accepted", cur.name(), ccfg.snp_limit));
+    end
+    foreach (open[k]) begin
+      if (lvif.cycle > open[k].hs_cycle + ccfg.snp_limit) begin
+        fail($sformatf("%s accepted %0d cycles ago, not answered", open[k].name(), ccfg.snp_limit));
+      end
+    end
     // Evict pulses owed by to-Invalid snoops
     for (int k = 0; k < pulse_line.size(); k++) begin
       if (seq.evicted_since(pulse_line[k], pulse_since[k])) begin

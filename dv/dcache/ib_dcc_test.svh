@@ -366,6 +366,31 @@ class ib_dcc_test;
     $display("%s: directed errors done at cycle %0d", Name, vif.cycle);
   endtask
 
+  // Snoops while the L2 takes no request and answers none (rule 3: the snoop channels never wait
+  // for the request and response channels, a snoop never waits for the L1's own misses); the
+  // snoop agent's time limit fails a snoop that waits.
+  task automatic stall_phase(int unsigned n);
+    int unsigned rp;
+    int unsigned bp;
+    rp = ccfg.req_ready_pct;
+    bp = ccfg.beat_pct;
+    for (int i = 0; i < n; i++) begin
+      cfg.rd_en    = 1;
+      cfg.st_en    = 1;
+      ccfg.snp_pct = 20;
+      wait_cycles(100 + $urandom_range(200));
+      ccfg.req_ready_pct = $urandom_range(1) != 0 ? 0 : rp;
+      ccfg.beat_pct      = ccfg.req_ready_pct != 0 ? 0 : bp;
+      wait_cycles(ccfg.snp_limit + $urandom_range(100));
+      ccfg.req_ready_pct = rp;
+      ccfg.beat_pct      = bp;
+      ccfg.snp_pct       = 6;
+      quiesce();
+    end
+    $display("%s: snoops under stalled requests done at cycle %0d (snoops %0d)", Name, vif.cycle,
+             snp.n_snp);
+  endtask
+
   task automatic random_op();
     logic        [31:0] a;
     int unsigned        k;
@@ -491,6 +516,7 @@ class ib_dcc_test;
     ccfg.rd_err_pct   = 0;
     ccfg.comp_err_pct = 0;
     ccfg.tmo_pct      = 0;
+    if (mode == "snoop") stall_phase(8);
     reset_phase(4);
     quiesce();
     walk(COP_DC_FLUSH);
