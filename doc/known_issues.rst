@@ -91,6 +91,12 @@ Failing tests and missed targets
   this source in one ``.ci/run`` on a clean clone: 30 killed, M05 waived. That ``.ci/run`` took
   2,503 s (42 minutes) on a machine shared with two layouts, the mutants stage 1,170 s of it and
   ``make test`` 1,159 s: above the half hour the requirements aim at.
+* Coherent D-cache bench (``make test-dcache-coh``): modes ``shared`` and ``snoop`` fail in
+  both configurations and are listed in ``DCC_KNOWN_FAIL``: the D-cache asks ReadUnique for a
+  load miss, keeps every line unique and sends no Evict (no MESI states yet: ``shared`` fails
+  at the first load miss after a clean line left, a ReadUnique of a line the L2 still records
+  as held), and it has no snoop port (``snoop`` stops at the D-cache's own assertion that no
+  snoop arrives).
 
 Features not built
 ------------------
@@ -278,6 +284,19 @@ Caches and AXI masters
   runs; ``ib_icache_maint`` asserts it (``a_linv_single``) and the unit bench keeps to it.
   Whether the core can commit a second ``micinval`` write before a line invalidate delayed by
   allocation writes ends was not analysed.
+* Coherent D-cache bench (``tb_dcache_coh``): a load miss asking ReadShared, a store miss
+  ReadUnique and a store or AMO to a Shared line CleanUnique are checked by directed requests
+  only; in random traffic the bench cannot tell which access made a request. The other core's
+  writes go only to words no store of the core waits for, so the order of two cores' writes
+  to one byte is never decided by the bench. The history check accepts any earlier value of a
+  byte back to the last one shown: a lost store is found by a later load or the final memory
+  comparison, not when the data leaves. An SC whose line a snoop takes after the SC's grant is
+  checked through evict pulses and its data only (no other core's write races it). The L2's
+  record of whether a WriteBack left the line (victim, flush) or kept it (clean) comes from the
+  evict pulses. Mode ``excl`` accepts a clean line that leaves without Evict (the AXI bridge's
+  contract). No injection phase (``tb_dcache`` covers the error injections) and no bridge
+  timeouts (only error answers flagged as timeouts). Snoop IDs are 4 bits, two snoops
+  outstanding at most.
 
 Debug
 

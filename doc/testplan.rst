@@ -560,6 +560,28 @@ Units
        line; in ftl also both lines held, a line's AW while the other waits for B, B out of
        order) and fill-buffer state coverage (every state required)
      - run
+   * - Coherent D-cache alone (``ib_dcache_l1``, its memory side the coherent L1 interface of
+       :doc:`coherence`): load and store misses, upgrades, clean and dirty victims, grants
+       Shared, Exclusive and Modified, snoops to Shared and to Invalid racing fills, upgrades,
+       evictions, write-back-buffer lines, clean and flush walks, AMOs and LR/SC; error and
+       timeout answers; snoops while the request or response channel stalls; resets
+     - ``make test-dcache-coh`` (part of ``make test-dcache``; ``tb_dcache_coh`` in
+       ``dv/dcache``, ftl and channel, seeds 1 and 2, modes ``excl`` (the AXI bridge's
+       grants, no snoop), ``shared`` and ``snoop``): directed smoke, directed requests and
+       errors, random core traffic (the agents of ``tb_dcache``) against an L2 agent with
+       random latency, readiness, interleaved answers and grants, random snoops standing for
+       another core (with its writes to words no store waits for)
+     - every load against the reference memory; every datum leaving the L1 (snoop data,
+       WriteBack beats) and every clean hand-over (Evict, clean snoop answer of a unique line)
+       against the per-byte store history; L2 memory after every clean/flush/walk; request
+       fields per operation, one transaction per ID and per line, the directory state a
+       request may come in, request data in order with len + 1 beats, one acknowledge per
+       fill after its last beat, the snoop answer rules of the race table, an evict pulse for
+       a line a snoop took, snoops accepted and answered within 200 cycles; handshake
+       assertions (``ib_dc_coh_checker``); ``cg_snp`` (operation x state x race case),
+       ``cg_core`` (operation x core activity), ``cg_req`` (operation x grant, operation x
+       status), the snoop cases of ``check_cov`` required in mode ``snoop``
+     - run (modes ``shared`` and ``snoop`` known failing, :doc:`known_issues`)
    * - FP unit (``ib_fpu``, RV32F arithmetic): every operation, the five rounding modes,
        subnormal inputs and outputs, tininess after rounding, canonical NaN, the flags; the
        chapter's latencies, acceptance, commit, kill and completion-order rules

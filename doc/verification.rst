@@ -646,6 +646,83 @@ rising edge from one loop:
 
 Its limits are listed in :doc:`known_issues`.
 
+Coherent D-cache bench
+----------------------
+
+``tb_dcache_coh`` (``dv/dcache``, ``make test-dcache-coh``, run by ``make test-dcache``) tests
+``ib_dcache_l1`` alone: the D-cache with its MSHRs, write-back buffer and uncached and device
+path, whose memory side is the coherent L1 interface, without the AXI bridge. It is written from
+:doc:`coherence` (channels, transactions, states, ordering rules, race table), :doc:`dcache` and
+the architecture's chapter on the two-core cluster; of the RTL it reads the port list only. Both
+configurations run with seeds 1 and 2, a random initial state and a cycle watchdog (2,000,000
+cycles), in three modes (``+dcc_mode=``): ``excl`` (the L2 grants every read Exclusive and sends
+no snoop, as the AXI bridge; a clean line may leave without Evict, which the bridge answers at
+once), ``shared`` (ReadShared granted Shared, Exclusive or Modified, ReadUnique Exclusive or
+Modified, CleanUnique upgrades; no snoop) and ``snoop`` (as ``shared``, with snoops). A run
+prints ``PASS dcache`` or ``FAIL dcache: <reason>``; runs listed in ``DCC_KNOWN_FAIL``
+(``dv/dcache/dcache.mk``) print KNOWN-FAIL. The core side is driven by the agents of
+``tb_dcache`` unchanged (read port with flushed, denied and not-yet-oldest uops, drain, sequenced
+port, device port, cache control, the memory-side event checker); the classes of package
+``ib_dcache_coh_tb_pkg`` (one per file) are:
+
+* ``ib_dcc_ref``: the reference memory of ``tb_dcache`` (every load checked against it) with,
+  per byte the core wrote, its earlier values back to the last one that data leaving the L1
+  showed. A datum leaving the L1 (a snoop's dirty beat, a WriteBack beat) and the L2's copy
+  where the L1 hands a unique line over clean (Evict, a clean snoop answer) must hold, per byte,
+  the current value or an earlier one (a store the cache accepted may still wait for its line),
+  never one older than the last shown: the stores of the core reach the L2 in their order. An
+  AMO's or SC's new word is allowed from its grant;
+* ``ib_dcc_l2_agent`` (extends the AXI slave of ``tb_dcache``, whose memory it keeps, so the
+  core-side memory checks apply unchanged): the L2. Requests start after a random latency,
+  never while a snoop of their line is outstanding (rule 1); line reads are answered in wrap
+  order from the critical beat, answers of different transactions interleave beat by beat;
+  grants per mode; CleanUnique answered by a completion, or by data as a ReadUnique when a
+  snoop took the line while it waited; error beats on fills of the lines the bench never
+  stores to and on device reads, error completions of WriteBack and WriteNoSnoop, error
+  answers flagged as timeouts (``rsp_timeout_i``). It keeps per line the L2's directory: the
+  state the L1 may hold (I, S, unique), whether the line was granted Modified and not snooped
+  or written back since, the L1's transaction of the line. Checks: the request fields per
+  operation (wrapping line reads of ``len`` + 1 beats, WriteBack of the line's beats,
+  ReadNoSnoop and WriteNoSnoop single aligned accesses with the AxCACHE of their region); no
+  ReadOnce or exclusive operation; one transaction per requester ID and per line in flight; a
+  ReadShared or ReadUnique only for a line the L1 no longer holds (its Evict or WriteBack
+  first), a CleanUnique only for a line held Shared (or taken by a snoop meanwhile), a
+  WriteBack only of a line held unique (or whose data a snoop took), no Evict of a line
+  granted Modified; request data in request order, ``last`` on beat ``len`` + 1, full strobes
+  for WriteBack; an acknowledge after every ReadShared, ReadUnique and CleanUnique fill, exactly
+  once and after its last beat (optional after an error fill), none for anything else; the
+  response channel always ready; nothing left owed at the end;
+* ``ib_dcc_snp_agent``: random snoops (to Shared, to Invalid), mostly to lines the L1 holds or
+  has a request of, else to any line of the bench; none to a line whose transaction the L2
+  serves (a fill until its acknowledge: rule 2), one per line at a time, up to two outstanding.
+  A to-Invalid snoop may stand for a write of the other core to a word no store, AMO or SC of
+  the core waits for (the L2's memory and the reference change; later loads must see it).
+  Checks of every answer: by ID; ``data_valid`` only with ``was_present`` and only for a line
+  held unique; ``was_present`` never for a line the L1 cannot hold; a dirty answer has the
+  line's beats, a clean one one beat, ``last`` on the final beat; the data against the
+  reference; a clean answer of a line granted Modified fails, one of a unique line leaves the
+  L2's copy current; a line answered not present has left the array (evict pulse) and its Evict
+  follows; a WriteBack queued in the L2 is answered with data; a to-Invalid snoop that took the
+  line from the array pulses its eviction within two cycles (the LSU clears a reservation
+  there); each snoop accepted and answered within 200 cycles, also while the L2 takes no
+  request or sends no response (rule 3);
+* ``ib_dcc_test``: the phases (directed smoke, directed requests, directed errors with their
+  events, random traffic with random sequenced operations, device accesses, walks and dc_en
+  changes between bursts, a slow L2, error answers, snoops under stalled channels, resets under
+  traffic, a final flush walk and the whole L2 memory compared); coverage: ``cg_snp``
+  (operation x line state x race case: stable, miss queued, upgrade queued, write-back-buffer
+  line, Evict on its way), ``cg_core`` (operation x core activity: traffic, AMO, LR/SC,
+  cache-block operation, walk), ``cg_req`` (operation x grant, operation x status); in mode
+  ``snoop`` the run fails unless each operation met every state with a stable line, a miss
+  queued, an upgrade queued, a write-back-buffer line with data and an Evict on its way, and
+  every core activity;
+* ``ib_dc_coh_checker``: handshake assertions on the coherent channels (valid and payload held
+  until ready, response channel ready, no unknown valid).
+
+What ran (``make test-dcache-coh`` on this source with the D-cache's coherent memory side):
+mode ``excl`` passes in ftl and channel with seeds 1 and 2; modes ``shared`` and ``snoop`` fail
+(:doc:`known_issues`). Its limits are listed in :doc:`known_issues`.
+
 FP unit bench
 -------------
 
