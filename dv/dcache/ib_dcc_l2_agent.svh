@@ -36,6 +36,8 @@ class ib_dcc_l2_agent extends ib_dc_axi_slave;
   int unsigned n_silent;  // clean lines left without Evict (excl mode only)
   int unsigned n_checks;
   bit force_tmo;  // the next error answer is a timeout
+  bit inval_valid;  // a CBO inval of inval_line runs
+  logic [31:0] inval_line;
   int unsigned force_grant;  // the next line read is granted force_grant - 1 (0: random)
   ib_coh_pkg::coh_req_op_e last_op[int unsigned];  // last request of each line
   int cv_op;
@@ -150,6 +152,7 @@ class ib_dcc_l2_agent extends ib_dc_axi_slave;
   // reference, byte by byte.
   function automatic void check_l1_beat(logic [31:0] ba, logic [63:0] d, logic [7:0] s,
                                         string what);
+    string more = " or an earlier store's";
     for (int i = 0; i < BusBytes; i++) begin
       if (s[i] && !refm.take_byte(ba + i, d[8*i+:8])) begin
         fail($sformatf(
@@ -162,7 +165,7 @@ class ib_dcc_l2_agent extends ib_dc_axi_slave;
              ),
              refm.pending(
                  ba + i
-             ) ? " or an earlier store's" : ""
+             ) ? more : ""
              ));
       end
     end
@@ -252,7 +255,10 @@ class ib_dcc_l2_agent extends ib_dc_axi_slave;
       end
       ib_coh_pkg::COH_EVICT: begin
         if (!ln.held) fail($sformatf("%s of a line never granted", r.name()));
-        if (ln.dir == ib_coh_pkg::COH_E && ln.granted_m) begin
+        // A CBO inval drops the line's dirty data with it (the bench invalidates only lines
+        // whose data the L2 holds, so the reference stays right).
+        if (ln.dir == ib_coh_pkg::COH_E && ln.granted_m && !(inval_valid && inval_line == ln.addr))
+        begin
           fail($sformatf("%s of a line granted Modified (its dirty data is lost)", r.name()));
         end
         if (ln.dir == ib_coh_pkg::COH_E) check_l2_copy(ln, r.name());

@@ -183,7 +183,10 @@ class ib_dcc_test;
 
   task automatic cbo(dcs_op_e o, logic [31:0] a);
     core_mark(ib_dcc_snp_agent::CoreCbo, a);
+    l2.inval_valid = o == DCS_CBO_INVAL;
+    l2.inval_line  = line_of(a);
     seq.cbo(o, a);
+    l2.inval_valid = 0;
     core_mark(0, '0);
   endtask
 

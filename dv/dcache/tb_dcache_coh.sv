@@ -155,7 +155,9 @@ module tb_dcache_coh;
       .inj_tag_done_o (lsu.inj_tag_done)
   );
 
-  ib_dc_coh_checker u_coh_chk (
+  ib_dc_coh_checker #(
+      .Beats(Beats)
+  ) u_coh_chk (
       .clk_i (clk),
       .rst_ni(rst_n),
       .cif   (coh)
