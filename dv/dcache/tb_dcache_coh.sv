@@ -4,8 +4,9 @@
 // ib_dcache_tb_pkg drive the core ports as in tb_dcache; ib_dcache_coh_tb_pkg's L2 agent answers
 // the coherent requests from its memory and directory, its snoop agent sends snoops, and the
 // reference checks every load, snoop answer and datum leaving the L1. ib_dc_coh_checker holds
-// the handshake assertions of the coherent channels. The mode (+dcc_mode=excl, shared, snoop)
-// selects the grants and whether snoops run. A cycle watchdog ends the run with FAIL.
+// the assertions of the coherent channels (handshakes, transaction rules). The mode
+// (+dcc_mode=excl, shared, snoop) selects the grants and whether snoops run. A cycle watchdog
+// ends the run with FAIL.
 // Configuration: ib_pkg::IbCfgDefault (define IB_CFG_CHANNEL for the channel configuration).
 `include "ib_coh_typedef.svh"
 
