@@ -149,6 +149,8 @@ class ib_dcc_snp_agent;
   // A line to snoop: one the L1 holds, has a request of, or had lately; else any line.
   function automatic logic [31:0] pick_line();
     logic [31:0] hot[$];
+    // Half the snoops during an AMO, LR/SC or cache-block operation go to its line
+    if (core_line_valid && $urandom_range(1) != 0) return line_of(core_line);
     if ($urandom_range(99) < ccfg.snp_hot_pct) begin
       foreach (l2.lines[l]) begin
         if (l2.lines[l].dir != ib_coh_pkg::COH_I || l2.lines[l].req != null) hot.push_back(l);
