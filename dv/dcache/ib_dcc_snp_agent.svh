@@ -44,6 +44,10 @@ class ib_dcc_snp_agent;
   int unsigned core_op;
   logic [31:0] core_line;
   bit core_line_valid;
+  logic [31:0] sc_addr;  // the SC of an LR/SC (granted, not done) and its data
+  logic [31:0] sc_data;
+  bit sc_lost;  // a to-Invalid snoop took its line while the SC ran
+  bit sc_lost_done;  // ... with the SC's word in its data
   // Evict pulses owed by to-Invalid snoops that took the line from the array
   logic [31:0] pulse_line[$];
   longint unsigned pulse_since[$];
@@ -257,6 +261,16 @@ class ib_dcc_snp_agent;
     hit_core[cv_op][cv_core]++;
     cg_snp.sample();
     cg_core.sample();
+    // LR/SC: a snoop that takes the line while the SC runs lets the SC succeed only if the SC
+    // wrote before (its word in the data)
+    if (core_op == CoreLrsc && seq.op_open && s.line == line_of(
+            sc_addr
+        ) && s.present && s.op == ib_coh_pkg::COH_SNP_TO_INVALID) begin
+      logic [63:0] b;
+      b       = s.data_valid ? s.data[(sc_addr-s.line)/BusBytes] : '0;
+      sc_lost = 1;
+      if (s.data_valid && b[8*(sc_addr%BusBytes)+:32] == sc_data) sc_lost_done = 1;
+    end
     // The state follows the snoop
     if (s.op == ib_coh_pkg::COH_SNP_TO_INVALID || !s.present) begin
       if (s.op == ib_coh_pkg::COH_SNP_TO_INVALID && s.present && s.in_array) begin

@@ -172,11 +172,20 @@ class ib_dcc_test;
 
   task automatic lr_sc(logic [31:0] a, logic [31:0] d);
     longint unsigned c;
+    int unsigned     n;
     core_mark(ib_dcc_snp_agent::CoreLrsc, a);
     c = vif.cycle;
     read_one(a);
     refm.speculate(a, d);
+    n                = seq.n_op[DCS_SC];
+    snp.sc_addr      = {a[31:2], 2'b00};
+    snp.sc_data      = d;
+    snp.sc_lost      = 0;
+    snp.sc_lost_done = 0;
     seq.sc(a, d, c);
+    if (seq.n_op[DCS_SC] != n && !seq.last_rsp.sc_fail && snp.sc_lost && !snp.sc_lost_done) begin
+      fail($sformatf("SC at %h succeeded though a snoop took its line before the SC wrote", a));
+    end
     refm.spec.delete();
     core_mark(0, '0);
   endtask
