@@ -219,27 +219,30 @@ class ib_dcc_l2_agent extends ib_dc_axi_slave;
     end
   endfunction
 
-  // The directory state a request of the line may come in.
+  // A ReadShared or ReadUnique when the L2 starts it (snoops of its line answered): only for a
+  // line the L1 no longer holds, its Evict or WriteBack first.
+  function automatic void check_fill_dir(ib_dcc_req r, ib_dcc_line ln);
+    if (ln.dir != ib_coh_pkg::COH_I && !ccfg.evict_strict && dropped(ln) && !ln.granted_m) begin
+      // The AXI bridge's contract: a clean line left without its Evict
+      check_l2_copy(ln, "clean line left without Evict");
+      ln.dir = ib_coh_pkg::COH_I;
+      n_silent++;
+    end
+    if (ln.dir != ib_coh_pkg::COH_I) begin
+      fail($sformatf(
+           "%s while the L1 holds the line %s (its Evict or WriteBack first)",
+           r.name(),
+           ln.dir.name()
+           ));
+    end
+    if (ln.evict_owed) begin
+      fail($sformatf("%s before the Evict of the copy a snoop found dropped", r.name()));
+    end
+  endfunction
+
+  // The directory state a request of the line may come in (fills: check_fill_dir).
   function automatic void check_dir(ib_dcc_req r, ib_dcc_line ln);
     case (r.op)
-      ib_coh_pkg::COH_READ_SHARED, ib_coh_pkg::COH_READ_UNIQUE: begin
-        if (ln.dir != ib_coh_pkg::COH_I && !ccfg.evict_strict && dropped(ln) && !ln.granted_m) begin
-          // The AXI bridge's contract: a clean line left without its Evict
-          check_l2_copy(ln, "clean line left without Evict");
-          ln.dir = ib_coh_pkg::COH_I;
-          n_silent++;
-        end
-        if (ln.dir != ib_coh_pkg::COH_I) begin
-          fail($sformatf(
-               "%s while the L1 holds the line %s (its Evict or WriteBack first)",
-               r.name(),
-               ln.dir.name()
-               ));
-        end
-        if (ln.evict_owed) begin
-          fail($sformatf("%s before the Evict of the copy a snoop found dropped", r.name()));
-        end
-      end
       ib_coh_pkg::COH_CLEAN_UNIQUE: begin
         if (ln.dir == ib_coh_pkg::COH_E) fail($sformatf("%s of a line held unique", r.name()));
         if (ln.dir == ib_coh_pkg::COH_I && !(ln.held && ln.last_snp_valid)) begin
@@ -520,6 +523,9 @@ class ib_dcc_l2_agent extends ib_dc_axi_slave;
     if (is_line_op(r.op)) begin
       ln      = line(r.addr);
       ln.busy = 1;
+    end
+    if (r.op inside {ib_coh_pkg::COH_READ_SHARED, ib_coh_pkg::COH_READ_UNIQUE}) begin
+      check_fill_dir(r, ln);
     end
     case (r.op)
       ib_coh_pkg::COH_READ_SHARED: begin

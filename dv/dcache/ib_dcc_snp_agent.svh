@@ -129,6 +129,10 @@ class ib_dcc_snp_agent;
     return cur == null && open.size() == 0;
   endfunction
 
+  function automatic bit wb_queued(ib_dcc_line ln);
+    return ln.req != null && !ln.req.started && ln.req.op == ib_coh_pkg::COH_WRITE_BACK;
+  endfunction
+
   function automatic int unsigned race_of(ib_dcc_snp s, ib_dcc_line ln);
     if (ln.req != null && !ln.req.started) begin
       case (ln.req.op)
@@ -218,7 +222,14 @@ class ib_dcc_snp_agent;
     if (s.present && ln.dir == ib_coh_pkg::COH_I) begin
       fail($sformatf("%s: was_present for a line the L1 cannot hold", s.name()));
     end
-    if (s.data_valid && ln.dir != ib_coh_pkg::COH_E) begin
+    // Data only for a line held unique, or from the write-back buffer (race table) for a victim
+    // whose data a to-Shared snoop took before
+    if (s.data_valid && ln.dir != ib_coh_pkg::COH_E
+        && !(ln.dir == ib_coh_pkg::COH_S && ln.last_snp_data && (wb_queued(
+            ln
+        ) || l2.dropped(
+            ln
+        )))) begin
       fail($sformatf("%s: data for a line held %s (cannot be dirty)", s.name(), ln.dir.name()));
     end
     if (s.beats != (s.data_valid ? Beats : 1)) begin
@@ -234,7 +245,7 @@ class ib_dcc_snp_agent;
       end
       ln.granted_m = 0;
     end else if (ln.dir == ib_coh_pkg::COH_E) begin
-      if (ln.req != null && !ln.req.started && ln.req.op == ib_coh_pkg::COH_WRITE_BACK) begin
+      if (wb_queued(ln)) begin
         fail($sformatf("%s: no data while the line's WriteBack is queued", s.name()));
       end
       if (ln.granted_m && s.present) begin
@@ -248,7 +259,10 @@ class ib_dcc_snp_agent;
       if (!l2.dropped(ln))
         fail($sformatf("%s: not present, but no evict pulse since its fill", s.name()));
       if (ln.granted_m) fail($sformatf("%s: not present for a line granted Modified", s.name()));
-      if (ln.req == null || ln.req.started) ln.evict_owed = 1;
+      if (!(ln.req != null && ln.req.op inside {ib_coh_pkg::COH_EVICT, ib_coh_pkg::COH_WRITE_BACK}))
+      begin
+        ln.evict_owed = 1;
+      end
     end
     // Coverage
     st_bin = ln.dir == ib_coh_pkg::COH_I ? 0 : ln.dir == ib_coh_pkg::COH_S ? 1
