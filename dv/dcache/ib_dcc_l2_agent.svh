@@ -229,14 +229,17 @@ class ib_dcc_l2_agent extends ib_dc_axi_slave;
       n_silent++;
     end
     if (ln.dir != ib_coh_pkg::COH_I) begin
-      fail($sformatf(
-           "%s while the L1 holds the line %s (its Evict or WriteBack first)",
-           r.name(),
-           ln.dir.name()
-           ));
+      string why;
+      why = dropped(ln) ? ": it left the array (evict pulse) with no Evict or WriteBack" :
+          " (its Evict or WriteBack first)";
+      fail($sformatf("%s while the L2 records the line %s%s", r.name(), ln.dir.name(), why));
     end
     if (ln.evict_owed) begin
-      fail($sformatf("%s before the Evict of the copy a snoop found dropped", r.name()));
+      fail($sformatf(
+           "%s: a snoop found the line gone, its Evict never came (%s)",
+           r.name(),
+           "a to-Shared snoop keeps a Shared copy"
+           ));
     end
   endfunction
 
