@@ -685,8 +685,8 @@ port, device port, cache control, the memory-side event checker); the classes of
   operation (wrapping line reads of ``len`` + 1 beats, WriteBack of the line's beats,
   ReadNoSnoop and WriteNoSnoop single aligned accesses with the AxCACHE of their region); no
   ReadOnce or exclusive operation; one transaction per requester ID and per line in flight; a
-  ReadShared or ReadUnique only for a line the L1 no longer holds (its Evict or WriteBack
-  first), a CleanUnique only for a line held Shared (or taken by a snoop meanwhile), a
+  ReadShared or ReadUnique only for a line the L1 no longer holds when the L2 starts it (after
+  the snoops of its line; its Evict or WriteBack first), a CleanUnique only for a line held Shared (or taken by a snoop meanwhile), a
   WriteBack only of a line held unique (or whose data a snoop took), no Evict of a line
   granted Modified; request data in request order, ``last`` on beat ``len`` + 1, full strobes
   for WriteBack; an acknowledge after every ReadShared, ReadUnique and CleanUnique fill, exactly
@@ -697,14 +697,17 @@ port, device port, cache control, the memory-side event checker); the classes of
   serves (a fill until its acknowledge: rule 2), one per line at a time, up to two outstanding.
   A to-Invalid snoop may stand for a write of the other core to a word no store, AMO or SC of
   the core waits for (the L2's memory and the reference change; later loads must see it).
-  Checks of every answer: by ID; ``data_valid`` only with ``was_present`` and only for a line
-  held unique; ``was_present`` never for a line the L1 cannot hold; a dirty answer has the
+  Half the snoops during an AMO, LR/SC or cache-block operation go to its line. Checks of every
+  answer: by ID; ``data_valid`` only with ``was_present`` and only for a line held unique (or,
+  from the write-back buffer, for a victim whose data a to-Shared snoop took before: the race
+  table's "data from the buffer"); ``was_present`` never for a line the L1 cannot hold; a dirty answer has the
   line's beats, a clean one one beat, ``last`` on the final beat; the data against the
   reference; a clean answer of a line granted Modified fails, one of a unique line leaves the
   L2's copy current; a line answered not present has left the array (evict pulse) and its Evict
   follows; a WriteBack queued in the L2 is answered with data; a to-Invalid snoop that took the
   line from the array pulses its eviction within two cycles (the LSU clears a reservation
-  there); each snoop accepted and answered within 200 cycles, also while the L2 takes no
+  there); an SC whose line a to-Invalid snoop took while the SC ran succeeds only if the
+  snoop's data holds the SC's word; each snoop accepted and answered within 200 cycles, also while the L2 takes no
   request or sends no response (rule 3);
 * ``ib_dcc_test``: the phases (directed smoke, directed requests, directed errors with their
   events, random traffic with random sequenced operations, device accesses, walks and dc_en
@@ -716,8 +719,14 @@ port, device port, cache control, the memory-side event checker); the classes of
   ``snoop`` the run fails unless each operation met every state with a stable line, a miss
   queued, an upgrade queued, a write-back-buffer line with data and an Evict on its way, and
   every core activity;
-* ``ib_dc_coh_checker``: handshake assertions on the coherent channels (valid and payload held
-  until ready, response channel ready, no unknown valid).
+* ``ib_dc_coh_checker`` (a module on the coherent ports, independent of the classes):
+  handshake assertions (valid and payload held until ready, response channel ready, no unknown
+  valid) and transaction assertions from its own model per requester ID: one transaction per
+  ID and per line in flight (a fill until its acknowledge), request data only for the writes,
+  in request order, ``last`` on beat ``len`` + 1, one acknowledge per ReadShared, ReadUnique or
+  CleanUnique after its last answer (optional after an error answer), responses only for
+  outstanding IDs, snoop answers of one beat without data or the line's beats with data, data
+  only with ``was_present``.
 
 What ran (``make test-dcache-coh`` on this source with the D-cache's coherent memory side):
 mode ``excl`` passes in ftl and channel with seeds 1 and 2; modes ``shared`` and ``snoop`` fail
