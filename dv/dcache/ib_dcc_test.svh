@@ -276,8 +276,13 @@ class ib_dcc_test;
   // ReadUnique, a store to a line granted Shared CleanUnique, a clean victim sends Evict.
   task automatic directed_ops();
     logic [31:0] a;
+    bit          en;
+    en            = ccfg.snoop_en;  // no snoop changes the states these requests follow from
+    ccfg.snoop_en = 0;
+    settle();
     a = cfg.line_addr(3, cfg.set_pool[1]);
     cbo(DCS_CBO_INVAL, a);
+    l2.force_grant = 1 + ib_coh_pkg::COH_GRANT_EXCLUSIVE;
     read_one(a + 8);
     expect_op(a, ib_coh_pkg::COH_READ_SHARED, "load miss");
     cbo(DCS_CBO_FLUSH, a);
@@ -301,6 +306,7 @@ class ib_dcc_test;
     read_one(a);
     amo(a + 4, AMO_ADD, 32'd1);
     expect_op(a, ib_coh_pkg::COH_CLEAN_UNIQUE, "AMO to a Shared line");
+    ccfg.snoop_en = en;
     $display("%s: directed requests done at cycle %0d", Name, vif.cycle);
   endtask
 
