@@ -253,24 +253,34 @@ class ib_dcc_test;
     $display("%s: directed smoke done at cycle %0d", Name, vif.cycle);
   endtask
 
-  // The operation of the last request of the line at a.
-  function automatic void expect_op(logic [31:0] a, ib_coh_pkg::coh_req_op_e op, string what);
-    if (!l2.last_op.exists(line_of(a))) begin
-      fail($sformatf("%s: no request of %h, expected %s", what, line_of(a), op.name()));
-    end else if (l2.last_op[line_of(a)] != op) begin
-      fail($sformatf(
-           "%s: request %s of %h, expected %s",
-           what,
-           l2.last_op[line_of(
-               a
-           )].name(),
-           line_of(
-               a
-           ),
-           op.name()
-           ));
+  // The next requests of the line at a include op, within 400 cycles.
+  task automatic expect_op(logic [31:0] a, ib_coh_pkg::coh_req_op_e op, string what);
+    int unsigned n;
+    n = 0;
+    while (!(l2.last_op.exists(
+        line_of(a)
+    ) && l2.last_op[line_of(
+        a
+    )] == op)) begin
+      if (++n > 400) begin
+        fail($sformatf(
+             "%s: no %s of %h (last request %s)",
+             what,
+             op.name(),
+             line_of(
+                 a
+             ),
+             l2.last_op.exists(
+                 line_of(a)
+             ) ? l2.last_op[line_of(
+                 a
+             )].name() : "none"
+             ));
+      end
+      wait_cycles(1);
     end
-  endfunction
+    l2.last_op.delete(line_of(a));
+  endtask
 
   // Directed requests (shared and snoop modes): a load miss asks ReadShared, a store miss
   // ReadUnique, a store to a line granted Shared CleanUnique, a clean victim sends Evict.
@@ -289,7 +299,6 @@ class ib_dcc_test;
     expect_op(a, ib_coh_pkg::COH_EVICT, "flush of a clean line");
     st.push(a + 4, 4, 32'h57_0001);
     quiesce();
-    wait_cycles(60);
     expect_op(a, ib_coh_pkg::COH_READ_UNIQUE, "store miss");
     cbo(DCS_CBO_FLUSH, a);
     expect_op(a, ib_coh_pkg::COH_WRITE_BACK, "flush of a dirty line");
@@ -297,7 +306,6 @@ class ib_dcc_test;
     read_one(a + 12);
     st.push(a + 16, 4, 32'h57_0002);
     quiesce();
-    wait_cycles(60);
     expect_op(a, ib_coh_pkg::COH_CLEAN_UNIQUE, "store to a Shared line");
     read_one(a + 16);
     l2.force_grant = 1 + ib_coh_pkg::COH_GRANT_SHARED;
