@@ -143,7 +143,8 @@ class ib_dcc_snp_agent;
         default:                                                  ;
       endcase
     end
-    if (ln.dir != ib_coh_pkg::COH_I && l2.dropped(ln)) return s.data_valid ? RaceWbb : RaceEvict;
+    // The line had left the array when the snoop was sent (its own invalidation pulses too)
+    if (ln.dir != ib_coh_pkg::COH_I && !s.in_array) return s.data_valid ? RaceWbb : RaceEvict;
     return RaceStable;
   endfunction
 
