@@ -92,11 +92,17 @@ Failing tests and missed targets
   2,503 s (42 minutes) on a machine shared with two layouts, the mutants stage 1,170 s of it and
   ``make test`` 1,159 s: above the half hour the requirements aim at.
 * Coherent D-cache bench (``make test-dcache-coh``): modes ``shared`` and ``snoop`` fail in
-  both configurations and are listed in ``DCC_KNOWN_FAIL``: the D-cache asks ReadUnique for a
-  load miss, keeps every line unique and sends no Evict (no MESI states yet: ``shared`` fails
-  at the first load miss after a clean line left, a ReadUnique of a line the L2 still records
-  as held), and it has no snoop port (``snoop`` stops at the D-cache's own assertion that no
-  snoop arrives).
+  both configurations (seeds 1 and 2) and are listed in ``DCC_KNOWN_FAIL``; mode ``excl``
+  passes. Against the D-side L1 with its snoop port and Evicts (no Shared state), both stop at
+  the directed request checks: a load miss asks ReadUnique where ReadShared is expected (no
+  ReadShared, no CleanUnique, no Shared grant). A run of mode ``snoop`` with those checks left
+  out (a copy of the bench, not committed) stops within about 2,000 to 8,000 cycles at a line
+  that a to-Shared snoop gave up (evict pulse, was-present set) and that was requested again
+  with no Evict while the L2 records it Shared; with that drop also accepted, ftl runs to the
+  end of the random phases (3,372 snoops, no other failure than the missing Shared grant), and
+  channel (seed 4) finds the write-back buffer answering a second snoop with data and
+  was-present set after an earlier to-Invalid snoop took the victim's data (the core no longer
+  holds the line, and the other core may have written it since).
 
 Features not built
 ------------------

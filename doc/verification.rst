@@ -728,9 +728,14 @@ port, device port, cache control, the memory-side event checker); the classes of
   outstanding IDs, snoop answers of one beat without data or the line's beats with data, data
   only with ``was_present``.
 
-What ran (``make test-dcache-coh`` on this source with the D-cache's coherent memory side):
-mode ``excl`` passes in ftl and channel with seeds 1 and 2; modes ``shared`` and ``snoop`` fail
-(:doc:`known_issues`). Its limits are listed in :doc:`known_issues`.
+What ran (``make test-dcache-coh`` against the D-side L1 with its snoop port, Evicts and
+Modified grants, without a Shared state): mode ``excl`` passes in ftl and channel with seeds 1
+and 2 (about 45,000 to 66,000 cycles a run, 900 to 1,250 fills, 700 to 1,000 WriteBacks); modes
+``shared`` and ``snoop`` fail (:doc:`known_issues`, with what a run without the failing checks
+found). Planted faults in a copy of the L1 (not committed): a flipped bit in the last
+request-data beat (caught by the WriteBack data check at the first clean), the acknowledge sent
+with the other MSHR's ID (caught by the L2 agent and, with that check off, by
+``ib_dc_coh_checker``'s ``a_ack_once``). Its limits are listed in :doc:`known_issues`.
 
 FP unit bench
 -------------
