@@ -98,9 +98,9 @@ Failing tests and missed targets
   ReadShared, no CleanUnique, no Shared grant). A run of mode ``snoop`` with those checks left
   out (a copy of the bench, not committed) stops within about 2,000 to 8,000 cycles at a line
   that a to-Shared snoop gave up (evict pulse, was-present set) and that was requested again
-  with no Evict while the L2 records it Shared; with that drop also accepted, ftl runs to the
-  end of the random phases (3,372 snoops, no other failure than the missing Shared grant), and
-  channel (seed 4) finds the write-back buffer answering a second snoop with data and
+  with no Evict while the L2 records it Shared; with that drop also accepted, ftl (seeds 1 to
+  4) and channel (seeds 1 and 2) run to the end (ftl seed 1: 3,372 snoops; no other failure
+  than the missing Shared grant), and channel seed 4 finds the write-back buffer answering a second snoop with data and
   was-present set after an earlier to-Invalid snoop took the victim's data (the core no longer
   holds the line, and the other core may have written it since).
 
