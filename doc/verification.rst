@@ -735,7 +735,13 @@ and 2 (about 45,000 to 66,000 cycles a run, 900 to 1,250 fills, 700 to 1,000 Wri
 found). Planted faults in a copy of the L1 (not committed): a flipped bit in the last
 request-data beat (caught by the WriteBack data check at the first clean), the acknowledge sent
 with the other MSHR's ID (caught by the L2 agent and, with that check off, by
-``ib_dc_coh_checker``'s ``a_ack_once``). Its limits are listed in :doc:`known_issues`.
+``ib_dc_coh_checker``'s ``a_ack_once``); in the snoop path, with the diagnostic run's checks
+(:doc:`known_issues`), a flipped bit in the snoop data (caught by the data check of the first
+dirty answer), ``was_present`` forced set (caught at the first snoop of an absent line), the
+answer with another snoop ID (caught at once) and a dirty line answered without data (caught
+within 100 cycles, by the next answer of the line or as a clean answer of a line granted
+Modified, not by the data check of that answer: the stores were not yet shown, so the L2's copy
+passes the history check). Its limits are listed in :doc:`known_issues`.
 
 FP unit bench
 -------------
