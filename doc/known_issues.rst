@@ -91,6 +91,18 @@ Failing tests and missed targets
   this source in one ``.ci/run`` on a clean clone: 30 killed, M05 waived. That ``.ci/run`` took
   2,503 s (42 minutes) on a machine shared with two layouts, the mutants stage 1,170 s of it and
   ``make test`` 1,159 s: above the half hour the requirements aim at.
+* Coherent D-cache bench (``make test-dcache-coh``): modes ``shared`` and ``snoop`` fail in
+  both configurations (seeds 1 and 2) and are listed in ``DCC_KNOWN_FAIL``; mode ``excl``
+  passes. Against the D-side L1 with its snoop port and Evicts (no Shared state), both stop at
+  the directed request checks: a load miss asks ReadUnique where ReadShared is expected (no
+  ReadShared, no CleanUnique, no Shared grant). A run of mode ``snoop`` with those checks left
+  out (a copy of the bench, not committed) stops within about 2,000 to 8,000 cycles at a line
+  that a to-Shared snoop gave up (evict pulse, was-present set) and that was requested again
+  with no Evict while the L2 records it Shared; with that drop also accepted, ftl (seeds 1 to
+  4) and channel (seeds 1 and 2) run to the end (ftl seed 1: 3,372 snoops; no other failure
+  than the missing Shared grant), and channel seed 4 finds the write-back buffer answering a second snoop with data and
+  was-present set after an earlier to-Invalid snoop took the victim's data (the core no longer
+  holds the line, and the other core may have written it since).
 
 Features not built
 ------------------
@@ -320,6 +332,19 @@ Caches and AXI masters
   runs; ``ib_icache_maint`` asserts it (``a_linv_single``) and the unit bench keeps to it.
   Whether the core can commit a second ``micinval`` write before a line invalidate delayed by
   allocation writes ends was not analysed.
+* Coherent D-cache bench (``tb_dcache_coh``): a load miss asking ReadShared, a store miss
+  ReadUnique and a store or AMO to a Shared line CleanUnique are checked by directed requests
+  only; in random traffic the bench cannot tell which access made a request. The other core's
+  writes go only to words no store of the core waits for, so the order of two cores' writes
+  to one byte is never decided by the bench. The history check accepts any earlier value of a
+  byte back to the last one shown: a lost store is found by a later load or the final memory
+  comparison, not when the data leaves. An SC whose line a snoop takes after the SC's grant is
+  checked through evict pulses and its data only (no other core's write races it). The L2's
+  record of whether a WriteBack left the line (victim, flush) or kept it (clean) comes from the
+  evict pulses. Mode ``excl`` accepts a clean line that leaves without Evict (the AXI bridge's
+  contract). No injection phase (``tb_dcache`` covers the error injections) and no bridge
+  timeouts (only error answers flagged as timeouts). Snoop IDs are 4 bits, two snoops
+  outstanding at most.
 
 Debug
 
