@@ -24,6 +24,10 @@ TOPS       := ib_top ib_top_ls
 UNIT_TOPS_ftl     := ib_fpu ib_fpu_regfile
 UNIT_TOPS_channel :=
 UNIT_F            := rtl/fpu_unit.f
+# The shared L2 of the two-core cluster, a top of its own in both configurations (file list
+# rtl/l2_unit.f); empty while ib_l2 has its port list only (doc/known_issues.rst).
+L2_TOPS           :=
+L2_F              := rtl/l2_unit.f
 TOP_F      := rtl/top.f
 SV_SOURCES := $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
 # RAM macros: behavioral models in simulation, black boxes in elaboration and synthesis.
@@ -51,6 +55,11 @@ lint-verilator-%:
 	  verilator --lint-only -Wall --top-module $$t $(call cfg_define,$*) \
 	    lint/verilator.vlt -f $(UNIT_F); \
 	done
+	@set -e; for t in $(L2_TOPS); do \
+	  echo "verilator --lint-only -Wall --top-module $$t $(call cfg_define,$*) ($(L2_F))"; \
+	  verilator --lint-only -Wall --top-module $$t $(call cfg_define,$*) \
+	    lint/verilator.vlt -f $(L2_F); \
+	done
 
 lint-slang: $(addprefix lint-slang-,$(CONFIGS))
 lint-slang-%:
@@ -61,6 +70,10 @@ lint-slang-%:
 	@set -e; for t in $(UNIT_TOPS_$*); do \
 	  echo "slang --top $$t $(call cfg_slang,$*) ($(UNIT_F))"; \
 	  slang --top $$t $(call cfg_slang,$*) --error-limit=50 -f $(UNIT_F); \
+	done
+	@set -e; for t in $(L2_TOPS); do \
+	  echo "slang --top $$t $(call cfg_slang,$*) ($(L2_F))"; \
+	  slang --top $$t $(call cfg_slang,$*) --error-limit=50 -f $(L2_F); \
 	done
 
 lint-format:
@@ -87,6 +100,15 @@ elab-%:
 	    IB_ELAB_TOP=$$t IB_ELAB_BLACKBOXES="$(MACROS)" \
 	    IB_ELAB_REPORT=$(BUILD_DIR)/elab/$*-$$t.stat \
 	    yosys -q -l $(BUILD_DIR)/elab/$*-$$t.log -c lint/elab.tcl; \
+	done
+	@set -e; for t in $(L2_TOPS); do \
+	  echo "elab $$t $* ($(L2_F))"; \
+	  TMPDIR=/tmp IB_ELAB_DEFINES="$(call cfg_slang,$*)" IB_ELAB_FILELIST=$(L2_F) \
+	    IB_ELAB_TOP=$$t IB_ELAB_BLACKBOXES="$(MACROS)" \
+	    IB_ELAB_REPORT=$(BUILD_DIR)/elab/$*-$$t.stat \
+	    yosys -q -l $(BUILD_DIR)/elab/$*-$$t.log -c lint/elab.tcl; \
+	  echo "elab $$t $*: RAM macros instanced:"; \
+	  grep -E 'fakeram|fakeregfile' $(BUILD_DIR)/elab/$*-$$t.stat || true; \
 	done
 
 include dv/model/model.mk

@@ -29,6 +29,7 @@ SECDED, and AXI4 ports, for the firmware of SSD controllers.
    fault
    lockstep
    coherence
+   l2
    common_cells
    refmodel
    verification

@@ -99,6 +99,9 @@ Features not built
   defined with their encodings and payload structs; the caches still speak AXI through the
   instruction and data masters (no MESI states, no snoop port, no bridges), and the two-core
   cluster with its L2 is not built.
+* Shared L2 (:doc:`l2`): ``ib_l2`` has its port list and package only; its body is not built,
+  it is not yet a unit top of ``make lint`` and ``make elab``, and its unit bench
+  (``make test-l2``) is not built: no test has run on the L2.
 
 * Formal proofs of the I-cache's and the D-cache's control.
 * The layout (``make pnr``) is not part of CI; CI runs lint, elab, test, coverage, formal and

@@ -63,4 +63,56 @@
     logic [(id_w)-1:0] id; \
   } name;
 
+// Channel structs without a name, of the same layout as the typedefs above: the defaults of the
+// type parameters of a unit, so that it elaborates as a top of its own (as IB_AXI_AX_T).
+`define IB_COH_REQ_T(id_w) \
+  struct packed { \
+    ib_coh_pkg::coh_req_op_e op; \
+    logic [(id_w)-1:0]       id; \
+    logic [31:0]             addr; \
+    logic [7:0]              len; \
+    logic [2:0]              size; \
+    logic                    wrap; \
+    logic [3:0]              cache; \
+    logic                    user; \
+  }
+
+`define IB_COH_WDAT_T(data_w) \
+  struct packed { \
+    logic [(data_w)-1:0]   data; \
+    logic [(data_w)/8-1:0] strb; \
+    logic                  last; \
+  }
+
+`define IB_COH_RSP_T(id_w, data_w) \
+  struct packed { \
+    ib_coh_pkg::coh_rsp_kind_e kind; \
+    logic [(id_w)-1:0]         id; \
+    logic [(data_w)-1:0]       data; \
+    logic                      last; \
+    ib_coh_pkg::coh_resp_e     resp; \
+    ib_coh_pkg::coh_grant_e    grant; \
+  }
+
+`define IB_COH_SNP_T(sid_w) \
+  struct packed { \
+    ib_coh_pkg::coh_snp_op_e op; \
+    logic [(sid_w)-1:0]      id; \
+    logic [31:5]             line; \
+  }
+
+`define IB_COH_SRSP_T(sid_w, data_w) \
+  struct packed { \
+    logic [(sid_w)-1:0]  id; \
+    logic                was_present; \
+    logic                data_valid; \
+    logic [(data_w)-1:0] data; \
+    logic                last; \
+  }
+
+`define IB_COH_ACK_T(id_w) \
+  struct packed { \
+    logic [(id_w)-1:0] id; \
+  }
+
 `endif
