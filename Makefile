@@ -25,8 +25,8 @@ UNIT_TOPS_ftl     := ib_fpu ib_fpu_regfile
 UNIT_TOPS_channel :=
 UNIT_F            := rtl/fpu_unit.f
 # The shared L2 of the two-core cluster, a top of its own in both configurations (file list
-# rtl/l2_unit.f); empty while ib_l2 has its port list only (doc/known_issues.rst).
-L2_TOPS           :=
+# rtl/l2_unit.f) until the cluster instantiates it.
+L2_TOPS           := ib_l2
 L2_F              := rtl/l2_unit.f
 TOP_F      := rtl/top.f
 SV_SOURCES := $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
@@ -108,7 +108,7 @@ elab-%:
 	    IB_ELAB_REPORT=$(BUILD_DIR)/elab/$*-$$t.stat \
 	    yosys -q -l $(BUILD_DIR)/elab/$*-$$t.log -c lint/elab.tcl; \
 	  echo "elab $$t $*: RAM macros instanced:"; \
-	  grep -E 'fakeram|fakeregfile' $(BUILD_DIR)/elab/$*-$$t.stat || true; \
+	  grep -E 'fakeram|fakeregfile' $(BUILD_DIR)/elab/$*-$$t.stat; \
 	done
 
 include dv/model/model.mk

@@ -95,3 +95,205 @@ one cycle are reported one per cycle.
 Event-counter pulses (``l2_perf_t``, a bit per bank where both banks can count in one cycle):
 lookups of core requests, hits, misses, snoops sent, back-invalidations, dirty victims written
 back, corrected single-bit errors, AR and AW handshakes.
+
+Structure
+---------
+
+======================  ====================================================================
+module                  function
+======================  ====================================================================
+``ib_l2``               top: the two core ports, two banks, the shared MSHRs, write-back
+                        buffer, snoop unit, AXI master and control walker; error and counter
+                        outputs
+``ib_l2_port``          per core: takes requests in order, steers coherent ones to their bank
+                        (with the data of a WriteBack gathered into a line), NoSnoop ones (and
+                        ReadOnce while the L2 is disabled) to the AXI master's queue of the core
+``ib_l2_bank``          per bank: the pipeline (arbitration, tag read, tag check, decision and
+                        data access, data check), the response queues per core
+``ib_l2_ttab``          per bank: the transaction table, its per-line queue, snoop, response,
+                        acknowledge and retry state
+``ib_l2_tag_dir``       per bank: tag, line state and directory array (SECDED per way)
+``ib_l2_data``          per bank: data array, one line of eight SECDED words per access
+``ib_l2_mshr``          line reads toward the AXI master, reordered by ID, delivered to a bank
+``ib_l2_wbb``           dirty victims and maintenance write-backs toward the AXI master
+``ib_l2_snoop``         per core: snoop channel arbitration over both banks, snoop-response
+                        collection
+``ib_l2_axi``           AXI4 master: AR, AW, W, R, B; per-ID timeouts and quarantine; the
+                        NoSnoop queues of both cores; error events
+``ib_l2_ctrl``          maintenance operations: by address and whole-L2 walk
+======================  ====================================================================
+
+Pipeline
+--------
+
+Each bank accepts one pass per cycle into a four-stage pipeline; a transaction takes one or more
+passes (its first lookup, a retry, the installation of a fill, of snoop data, an eviction):
+
+* **P0, arbitration.** Sources by priority: a fill from an MSHR, a transaction-table entry ready
+  for another pass (snoop answers collected, retry, victim eviction), a data scrub, a control
+  request, then a core request (round-robin between the cores). A new request is looked up in
+  the transaction table (same line): it takes a free entry, as the next in its line's queue when
+  the line is busy. A request for a line that an entry is evicting, or with no free entry or no
+  response-queue slot for its core, waits at its port. The tag read is issued. A pass whose set
+  equals that of a pass in P1 to P3 waits (the set interlock: a later pass always reads the tag
+  row written by an earlier one, with no forwarding path).
+* **P1, tag read.** The row of the set (every way's tag, state and directory) arrives.
+* **P2, tag check.** SECDED decode of each way, tag compare, the way's state; the ways of the set
+  held by transaction-table entries; the victim candidates.
+* **P3, decision.** The transaction's next step from its operation, the line's state and its
+  directory (below); the row is written when the state changes or a way had a single-bit error
+  (scrub). The data access of the pass is issued: a read for a response, an eviction or a
+  write-back, a write for a fill, WriteBack data or snoop data. MSHR and write-back entries are
+  taken here.
+* **P4, data check.** The line arrives, eight SECDED decodes; the line enters the core's response
+  queue (or the write-back buffer); a single-bit error schedules a scrub pass that writes the
+  corrected line back.
+
+Response queues: two lines per core and bank, reserved at P0 by a core's lookup pass and
+released at P3 when the pass ends without a response; a queue sends its line one beat per cycle
+(critical word first, in wrap order) when the core's response channel is granted to it. A
+transaction's beats are never interleaved with another's on one core's channel.
+
+Latency of an L1 miss that hits in the L2, from the request handshake at the port: port register
+1 cycle, P0 to P4 4 cycles, response queue and output register 2 cycles: the critical word is on
+``rsp_o`` 7 cycles after the request (target, with the L1's own cycles: 14 from the miss; not
+measured yet). Streaming: each bank delivers a line per cycle into the response queues, each core's
+channel takes a beat per cycle, so both cores receive a line per four cycles at once (ftl; eight
+cycles with the 32-bit channel of channel complexes) from lines of either bank.
+
+Directory and line states
+-------------------------
+
+Each way holds valid, fill pending (allocated to an MSHR, never a victim), dirty (newer than
+memory), unique and the presence bit of each core. The D-cache copies follow from it:
+
+===================  =====================================================================
+directory            L1 copies
+===================  =====================================================================
+no presence          none
+presence, not        Shared copies in the present cores (clean)
+unique
+presence of one      that core may hold it Exclusive or Modified (E becomes M silently)
+core, unique
+===================  =====================================================================
+
+Presence is conservative: a core whose presence bit is set may have dropped the line (a
+WriteBack keeps the bit, as the interface does not tell whether the line stays in the L1, see
+:doc:`known_issues`); a snoop answered "was present" clear clears the bit.
+
+Transactions
+------------
+
+``c`` is the requesting core, ``o`` the other. A snoop step sends the snoops, collects the
+answers, installs their data (dirty) and updates the directory in a pass, then the transaction
+looks up again.
+
+=================  ====================================================================
+operation          L2 action at its lookup
+=================  ====================================================================
+ReadShared         hit, ``o`` unique: snoop ``o`` to Shared. Hit otherwise: the line, grant
+                   Exclusive when ``o`` is not present (then unique), else Shared;
+                   presence of ``c`` set; wait for the acknowledge. Miss: allocate (below)
+ReadUnique         hit, ``o`` present: snoop ``o`` to Invalid. Hit otherwise: the line, grant
+                   Exclusive, presence ``c`` only, unique; wait for the acknowledge. Miss:
+                   allocate
+CleanUnique        ``c`` present: snoop ``o`` to Invalid when present, then a completion
+                   granting Exclusive; wait for the acknowledge. ``c`` not present (a snoop
+                   took the line): as ReadUnique
+WriteBack          ``c`` present and unique: the data written, dirty; a completion. Otherwise
+                   a completion without taking the data (race of a snoop with the L1's
+                   write-back buffer)
+Evict              presence of ``c`` cleared (unique cleared with it); a completion
+ReadOnce           hit, a core unique: snoop it to Shared (the fetch sees the newest data).
+                   Hit otherwise: the line, no presence, no acknowledge. Miss: allocate
+ReadNoSnoop,       not looked up: passed to the AXI master in the core's order (queue per
+WriteNoSnoop,      core, one read and one write outstanding per core), ``ARLOCK``/``AWLOCK``
+exclusive ones     for the exclusive ones, the response (EXOKAY, OKAY, errors) passed back
+=================  ====================================================================
+
+Allocation of a miss: the victim way is an invalid way, else a valid way without presence,
+else a valid way (round-robin among candidates), never a way with a fill pending or held by a
+transaction-table entry. A victim with presence is back-invalidated first (snoop to Invalid to
+its holders; the entry locks the victim line, requests for it wait at their port); its dirty
+data, from the L2 or from the snoop answer, go to the write-back buffer. The way is then marked
+fill pending with the new tag, an MSHR reads the line (WRAP burst, critical word first); the fill
+writes the line and the tag (valid, clean, no presence), and the transaction looks up again and
+hits. An MSHR's read waits while the write-back buffer holds the same line (memory would be
+stale). With no free MSHR or write-back entry the transaction retries.
+
+Transaction table
+-----------------
+
+Eight entries per bank. An entry holds the request (core, ID, operation, address, wrap, length),
+its line buffer (WriteBack data or snoop data), its set and way, the victim line and way, the
+snoops to send and awaited per core, the snoop answers, and its state: waiting in its line's
+queue, ready for a pass, in the pipeline, snooping, in a miss, waiting for the acknowledge. The
+per-line queue is a chain: a new entry for a busy line waits for the youngest entry of that line
+(its tail), so the line's requests are served in arrival order. An entry that had its response
+sent waits for the acknowledge of its core (ReadShared, ReadUnique, CleanUnique with status OKAY);
+only then does the line's next transaction start, so no snoop reaches a core before it has
+acknowledged its own fill (rule 2 of :doc:`coherence`). A response with an error status is not
+acknowledged: the L1 installs nothing.
+
+Races from the L2's side
+------------------------
+
+=============================================  ============================================
+race                                            L2 behaviour
+=============================================  ============================================
+snoop to a core whose WriteBack is on its way  the answer carries the data; the WriteBack,
+                                               queued behind, finds ``c`` not present and is
+                                               completed without its data
+snoop to a core whose Evict is on its way      answer "was present" clear: presence cleared;
+                                               the Evict completes
+CleanUnique after a snoop took the line        served as ReadUnique (data)
+request for a victim line being evicted        waits at its port until the eviction pass
+ack for a fill                                 frees the entry, the line's next entry starts
+two snoop answers for one entry in a cycle     both recorded (at most one carries data)
+=============================================  ============================================
+
+Ordering and deadlock rules
+---------------------------
+
+* Per line: one transaction in progress, later ones in arrival order (the chain).
+* Snoop answers are always accepted (``srsp_ready_o`` high): they are written into the entry,
+  never through the pipeline; snoops leave from the entries without waiting for any request.
+* Acknowledges are always accepted; responses are never back-pressured by the L1.
+* A request waits at its port only for resources freed without that core's request channel
+  (entries, response-queue slots, an eviction in progress), so no cycle forms through it.
+* NoSnoop requests of one core reach the AXI master in that core's order; a ReadNoSnoop and a
+  WriteNoSnoop may be outstanding together, on different IDs.
+* The fills and write-backs of the MSHRs and the buffer use their own IDs; R is accepted every
+  cycle for the MSHRs; a NoSnoop read beat waits for its core's response channel.
+
+ECC
+---
+
+Data: eight SECDED (39,32) words per line (``ib_secded_enc`` on every write, ``ib_secded_dec``
+at P4). A single-bit error is corrected in the response and the corrected line written back by a
+scrub pass (event class corrected); a double error answers the requester with SLVERR (class
+uncorrected for a clean line, fatal for a dirty one) and a victim line with a double error is
+not written to memory (fatal). Tags, state and directory: one SECDED (39,32) word per way; a
+single-bit error is corrected and the row rewritten (corrected); a double error makes the way
+invalid in the decision and the row is rewritten with it invalid (fatal: the line's copies and
+dirty data are unknown). Events carry the line address and the syndrome (tag events: the way).
+
+Control, injection and counters
+-------------------------------
+
+* ``ctl_en_i`` low: coherent requests wait at the ports (the D-caches are off then), ReadOnce
+  goes to the AXI master as a NoSnoop read (not allocated); NoSnoop requests pass as always.
+  Software flushes the L2 before clearing it.
+* Maintenance by address takes a transaction-table entry like a request (serialized with the
+  line): invalidate snoops the holders to Invalid and drops the line (dirty data lost); clean
+  snoops a unique holder to Shared, writes dirty data to memory and keeps the line clean; flush
+  does both and drops the line. Whole: a walk reads each set's row in a pass and issues the by
+  address operation for each valid way. ``ctl_busy_o`` is high until the last operation ends.
+* Injection: ``data_arm`` flips ``flip_mask`` over the first word of the next line written to
+  the data array, ``tag_arm`` over the first way's word of the next tag row written, each
+  answered by its done pulse; ``axi_timeout`` makes the next AXI transaction expire in its first
+  cycle without progress (``ib_axi_id_timeout``).
+* AXI timeouts: per ID, limit ``timeout_limit_i``; an expired line read completes its
+  transaction with SLVERR, an expired write-back loses its line (fatal), an expired NoSnoop
+  access completes to its core with SLVERR; the ID is quarantined until its late response has
+  been dropped.

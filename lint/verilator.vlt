@@ -37,3 +37,10 @@ lint_off -rule UNUSEDPARAM -file "*rtl/lockstep/ib_ls_pkg.sv"
 // shell's synchronized resets, or in lock mode the lockstep unit's delayed ones, by design.
 lint_off -rule SYNCASYNCNET -file "*rtl/top/ib_complex.sv" -match "*g_core*u_core.u_complex.rst_*"
 lint_off -rule SYNCASYNCNET -file "*rtl/lockstep/ib_ls_core.sv" -match "*u_core.cplx_in_i*"
+// The L2's helper functions take whole line addresses, entries and the configuration struct and
+// read some of their fields; its package holds constants for both configurations.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/l2/*.sv" -match "*function variable*"
+lint_off -rule UNUSEDPARAM -file "*rtl/l2/ib_l2_pkg.sv"
+// The L2's transaction table takes the configuration struct like every unit module but depends
+// on none of its fields.
+lint_off -rule UNUSEDPARAM -file "*rtl/l2/ib_l2_ttab.sv" -match "*'Cfg'*"

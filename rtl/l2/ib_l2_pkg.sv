@@ -92,9 +92,9 @@ package ib_l2_pkg;
   // Event-counter pulses (the cluster register block counts them). Per bank fields count one
   // event per bank and cycle, so both bits of a field can be set in one cycle.
   typedef struct packed {
-    logic [L2Banks-1:0] lookup;      // a core request looked up the tags (first pass)
-    logic [L2Banks-1:0] hit;         // ... and found the line
-    logic [L2Banks-1:0] miss;        // ... and allocated an MSHR
+    logic [L2Banks-1:0] lookup;      // a lookup pass of a core's transaction
+    logic [L2Banks-1:0] hit;         // ... answered from the L2
+    logic [L2Banks-1:0] miss;        // ... that allocated an MSHR
     logic [L2Banks-1:0] snoop;       // a snoop was sent (to either core)
     logic [L2Banks-1:0] back_inval;  // a victim held by an L1 was back-invalidated
     logic [L2Banks-1:0] victim_wb;   // a dirty victim entered the write-back buffer
@@ -112,5 +112,142 @@ package ib_l2_pkg;
     logic               uniq;   // one core may hold the line Exclusive or Modified
     logic [L2Cores-1:0] pres;   // cores whose D-cache may hold the line
   } l2_state_t;
+
+  // Requesters of a bank: the two cores and the control walker.
+  localparam int unsigned L2SrcW = 2;
+  localparam logic [L2SrcW-1:0] L2SrcCtl = 2'd2;
+
+  // Request into a bank (port or control): a coherent operation, or a maintenance operation of
+  // the control walker (src L2SrcCtl, mop); data: the line of a WriteBack, word i at [32i+:32].
+  typedef struct packed {
+    logic [L2SrcW-1:0]       src;
+    ib_coh_pkg::coh_req_op_e op;
+    l2_op_e                  mop;
+    logic [L2ReqIdW-1:0]     id;
+    logic [31:0]             addr;
+    logic [L2LineW-1:0]      data;
+  } l2_breq_t;
+
+  // A response of a bank to a core: a line (beats from crit on, in wrap order) or a completion.
+  typedef struct packed {
+    ib_coh_pkg::coh_rsp_kind_e kind;
+    logic [L2ReqIdW-1:0]       id;
+    ib_coh_pkg::coh_resp_e     resp;
+    ib_coh_pkg::coh_grant_e    grant;
+    logic [2:0]                crit;   // first beat
+    logic [L2LineW-1:0]        data;
+  } l2_rsp_t;
+
+  // One response beat toward a core (data in the low AxiDataWidth bits).
+  typedef struct packed {
+    ib_coh_pkg::coh_rsp_kind_e kind;
+    logic [L2ReqIdW-1:0]       id;
+    logic [63:0]               data;
+    logic                      last;
+    ib_coh_pkg::coh_resp_e     resp;
+    ib_coh_pkg::coh_grant_e    grant;
+  } l2_beat_t;
+
+  // Snoop to send (transaction table to snoop unit) and a collected snoop answer.
+  typedef struct packed {
+    ib_coh_pkg::coh_snp_op_e op;
+    logic [31:5]             line;
+    logic [L2TtabW-1:0]      idx;
+  } l2_snpq_t;
+
+  typedef struct packed {
+    logic [L2TtabW-1:0] idx;
+    logic               was_present;
+    logic               data_valid;
+    logic [L2LineW-1:0] data;
+  } l2_sans_t;
+
+  // NoSnoop access of a core toward the AXI master, and a write beat of one.
+  typedef struct packed {
+    logic                write;
+    logic                excl;
+    logic [L2ReqIdW-1:0] id;
+    logic [31:0]         addr;
+    logic [7:0]          len;
+    logic [2:0]          size;
+    logic                wrap;
+    logic [3:0]          cache;
+    logic                user;
+  } l2_nsreq_t;
+
+  typedef struct packed {
+    logic [63:0] data;
+    logic [7:0]  strb;
+    logic        last;
+  } l2_nsw_t;
+
+  // Fill of an MSHR delivered to its bank.
+  typedef struct packed {
+    logic [L2TtabW-1:0] idx;
+    logic               err;
+    logic [L2LineW-1:0] data;
+  } l2_fill_t;
+
+  // Transaction-table entry (doc/l2.rst, transaction table). States: free; waiting in its
+  // line's queue; ready for a lookup pass; in the pipeline; snooping (snoops to send and
+  // answers awaited); snoop answers complete (ready for their installation pass); waiting for
+  // its MSHR's fill; waiting for the core's acknowledge.
+  typedef enum logic [2:0] {
+    TT_FREE  = 3'd0,
+    TT_WAIT  = 3'd1,
+    TT_READY = 3'd2,
+    TT_PIPE  = 3'd3,
+    TT_SNOOP = 3'd4,
+    TT_SDONE = 3'd5,
+    TT_MISS  = 3'd6,
+    TT_ACK   = 3'd7
+  } l2_tt_state_e;
+
+  typedef struct packed {
+    l2_tt_state_e            st;
+    logic [L2SrcW-1:0]       src;
+    ib_coh_pkg::coh_req_op_e op;
+    l2_op_e                  mop;
+    logic [L2ReqIdW-1:0]     id;
+    logic [31:0]             addr;
+    logic                    err;         // the fill failed: answer SLVERR
+    logic [2:0]              way;         // way of the line (fill pending or hit)
+    logic                    way_valid;
+    logic                    vict_valid;  // evicting vict_line (locked) from vict_way
+    logic [31:5]             vict_line;
+    logic [2:0]              vict_way;
+    ib_coh_pkg::coh_snp_op_e snp_op;
+    logic [L2Cores-1:0]      snp_mask;    // cores snooped
+    logic [L2Cores-1:0]      snp_send;    // snoops to send
+    logic [L2Cores-1:0]      snp_wait;    // snoops sent, answer awaited
+    logic [L2Cores-1:0]      snp_pres;    // answers: was present
+    logic                    snp_data;    // an answer carried the line (in the line buffer)
+    logic [2:0]              retry;       // cycles before a retried lookup
+  } l2_tt_t;
+
+  // Passes of the bank pipeline.
+  typedef enum logic [2:0] {
+    PK_LOOKUP  = 3'd0,  // a transaction's lookup (first, retried, after a fill or snoops)
+    PK_SNPINST = 3'd1,  // install the snoop answers of an entry
+    PK_FILL    = 3'd2,  // install an MSHR's fill
+    PK_SCRUB   = 3'd3,  // write a corrected line back
+    PK_TAGRD   = 3'd4   // read a set's row for the control walker
+  } l2_pass_e;
+
+  // Beats of a line and the beat index of a byte address.
+  function automatic int unsigned l2_beats(ib_cfg_t cfg);
+    return L2LineBytes / (cfg.AxiDataWidth / 8);
+  endfunction
+
+  function automatic logic [2:0] l2_beat_of(ib_cfg_t cfg, logic [4:0] off);
+    return (cfg.AxiDataWidth == 64) ? {1'b0, off[4:3]} : off[4:2];
+  endfunction
+
+  // Beat b of a line (data in the low AxiDataWidth bits).
+  function automatic logic [63:0] l2_line_beat(ib_cfg_t cfg, logic [L2LineW-1:0] line,
+                                               logic [2:0] b);
+    if (cfg.AxiDataWidth == 64) return line[64*b[1:0]+:64];
+    return {32'b0, line[32*b+:32]};
+  endfunction
 
 endpackage : ib_l2_pkg
