@@ -474,15 +474,23 @@ module ib_l2_bank
   logic [     2:0] vc_way;
   logic [     2:0] rr_q;  // round-robin start among the candidates
 
+  // Ways of the set held by entries: their line's way, and a way being evicted by another
+  // entry (its back-invalidation under way).
+  logic [IdxW-1:0] p2_set;
+  assign p2_set = set_of(p2_line_q);
+
   always_comb begin
     busy = '0;
     for (int unsigned j = 0; j < N; j++) begin
-      if ((ent[j].st != TT_FREE) && ent[j].way_valid && (set_of(
-              ent[j].addr[31:5]
-          ) == set_of(
-              p2_line_q
-          ))) begin
+      logic [IdxW-1:0] eset;
+      logic [IdxW-1:0] vset;
+      eset = set_of(ent[j].addr[31:5]);
+      vset = set_of(ent[j].vict_line);
+      if ((ent[j].st != TT_FREE) && ent[j].way_valid && (eset == p2_set)) begin
         busy[ent[j].way[WayW-1:0]] = 1'b1;
+      end
+      if ((ent[j].st != TT_FREE) && ent[j].vict_valid && (vset == p2_set)) begin
+        busy[ent[j].vict_way[WayW-1:0]] = 1'b1;
       end
     end
     for (int unsigned w = 0; w < Ways; w++) begin
@@ -580,7 +588,8 @@ module ib_l2_bank
     vict_conf = 1'b0;
     for (int unsigned j = 0; j < N; j++) begin
       if ((L2TtabW'(j) != p3_idx_q) && (ent[j].st != TT_FREE) &&
-          (ent[j].addr[31:5] == vline3)) begin
+          ((ent[j].addr[31:5] == vline3) || (ent[j].vict_valid && (ent[j].vict_line == vline3))))
+      begin
         vict_conf = 1'b1;
       end
     end
