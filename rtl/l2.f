@@ -4,8 +4,10 @@ rtl/l2/ib_l2_pkg.sv
 rtl/l2/ib_l2_tag_dir.sv
 rtl/l2/ib_l2_data.sv
 rtl/l2/ib_l2_ttab.sv
+rtl/l2/ib_l2_waysel.sv
 rtl/l2/ib_l2_dec.sv
 rtl/l2/ib_l2_rspq.sv
+rtl/l2/ib_l2_dchk.sv
 rtl/l2/ib_l2_bank.sv
 rtl/l2/ib_l2_mshr.sv
 rtl/l2/ib_l2_wbb.sv

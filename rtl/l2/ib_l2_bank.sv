@@ -181,7 +181,7 @@ module ib_l2_bank
   logic [     NC-1:0]      credit_give;
   logic [     NC-1:0]      rq_free;  // a queue slot was freed by its last beat
   logic                    init_busy;
-  logic                    scrub_v_q;
+  logic                    scrub_v_q;  // a corrected line waits for its scrub pass (ib_l2_dchk)
   logic [   IdxW-1:0]      scrub_set_q;
   logic [        2:0]      scrub_way_q;
   logic [L2LineW-1:0]      scrub_line_q;
@@ -466,66 +466,24 @@ module ib_l2_bank
   // P2: tag compare, busy ways, victim choice (registered into P3)
   // ---------------------------------------------------------------------------------------------
   logic [Ways-1:0] hitv;
-  logic [Ways-1:0] busy;
-  logic [Ways-1:0] c_inv;
-  logic [Ways-1:0] c_clean;
-  logic [Ways-1:0] c_any;
   logic            vc_v;
   logic [     2:0] vc_way;
-  logic [     2:0] rr_q;  // round-robin start among the candidates
 
-  // Ways of the set held by entries: their line's way, and a way being evicted by another
-  // entry (its back-invalidation under way).
-  logic [IdxW-1:0] p2_set;
-  assign p2_set = set_of(p2_line_q);
-
-  always_comb begin
-    busy = '0;
-    for (int unsigned j = 0; j < N; j++) begin
-      logic [IdxW-1:0] eset;
-      logic [IdxW-1:0] vset;
-      eset = set_of(ent[j].addr[31:5]);
-      vset = set_of(ent[j].vict_line);
-      if ((ent[j].st != TT_FREE) && ent[j].way_valid && (eset == p2_set)) begin
-        busy[ent[j].way[WayW-1:0]] = 1'b1;
-      end
-      if ((ent[j].st != TT_FREE) && ent[j].vict_valid && (vset == p2_set)) begin
-        busy[ent[j].vict_way[WayW-1:0]] = 1'b1;
-      end
-    end
-    for (int unsigned w = 0; w < Ways; w++) begin
-      hitv[w]    = p2_st_q[w].valid && !p2_dbl_q[w] && (p2_tag_q[w] == tag_of(p2_line_q));
-      c_inv[w]   = (!p2_st_q[w].valid || p2_dbl_q[w]) && !p2_st_q[w].pend && !busy[w];
-      c_clean[w] = p2_st_q[w].valid && !p2_dbl_q[w] && !busy[w] && (p2_st_q[w].pres == '0);
-      c_any[w]   = p2_st_q[w].valid && !p2_dbl_q[w] && !busy[w];
-    end
-  end
-
-  // First candidate at or after the round-robin start, in the best class.
-  function automatic logic [3:0] pick_from(logic [Ways-1:0] cand, logic [2:0] start);
-    logic [3:0] r;
-    r = '0;
-    for (int unsigned i = 0; i < Ways; i++) begin
-      logic [2:0] w;
-      w = 3'((32'(start) + i) % Ways);
-      if (!r[3] && cand[w[WayW-1:0]]) r = {1'b1, w};
-    end
-    return r;
-  endfunction
-
-  always_comb begin
-    logic [3:0] r;
-    if (c_inv != '0) r = pick_from(c_inv, 3'd0);
-    else if (c_clean != '0) r = pick_from(c_clean, rr_q);
-    else r = pick_from(c_any, rr_q);
-    vc_v   = r[3];
-    vc_way = r[2:0];
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) rr_q <= '0;
-    else if (mshr_alloc_o) rr_q <= (rr_q == 3'(Ways - 1)) ? 3'd0 : rr_q + 3'd1;
-  end
+  ib_l2_waysel #(
+      .Cfg(Cfg)
+  ) u_waysel (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .line_i    (p2_line_q),
+      .tag_i     (p2_tag_q),
+      .st_i      (p2_st_q),
+      .dbl_i     (p2_dbl_q),
+      .ent_i     (ent),
+      .advance_i (mshr_alloc_o),
+      .hitv_o    (hitv),
+      .vc_valid_o(vc_v),
+      .vc_way_o  (vc_way)
+  );
 
   logic      [Ways-1:0][TagW-1:0] p3_tag_q;
   l2_state_t [Ways-1:0]           p3_st_q;
@@ -707,136 +665,67 @@ module ib_l2_bank
   );
 
   // ---------------------------------------------------------------------------------------------
-  // P4: data check, responses, write-back data, scrub
+  // P4: data check, responses, write-back data, scrub (ib_l2_dchk)
   // ---------------------------------------------------------------------------------------------
-  logic                  p4_rsp_q;
-  logic                  p4_core_q;
-  l2_rsp_t               p4_rsp_info_q;
-  logic                  p4_dread_q;
-  logic                  p4_to_wbb_q;
-  logic    [    WbW-1:0] p4_slot_q;
-  logic    [   IdxW-1:0] p4_set_q;
-  logic    [        2:0] p4_way_q;
-  logic                  p4_keep_q;
-  logic                  p4_dirty_q;
-  logic                  p4_ack_q;
-  logic    [L2TtabW-1:0] p4_idx_q;
-  logic    [       31:5] p4_line_q;
-  logic    [ L2SrcW-1:0] p4_src_q;
-  logic                  p4_sgl;
-  logic                  p4_dbl;
+  l2_rsp_t       p3_rsp_info;
+  ib_err_event_t data_ev;
+  logic          data_ev_v;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      p4_rsp_q    <= 1'b0;
-      p4_dread_q  <= 1'b0;
-      p4_to_wbb_q <= 1'b0;
-    end else begin
-      p4_rsp_q    <= p3_v_q && (p3_kind_q == PK_LOOKUP) && rsp;
-      p4_dread_q  <= da_req && !da_we;
-      p4_to_wbb_q <= p3_v_q && (p3_kind_q == PK_LOOKUP) && to_wbb;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (p3_v_q) begin
-      p4_core_q <= e3.src[0];
-      p4_src_q <= e3.src;
-      p4_rsp_info_q.kind <= rsp_kind;
-      p4_rsp_info_q.id <= e3.id;
-      p4_rsp_info_q.resp <= rsp_resp;
-      p4_rsp_info_q.grant <= rsp_grant;
-      p4_rsp_info_q.crit <= l2_beat_of(Cfg, e3.addr[4:0]);
-      p4_rsp_info_q.data <= '0;
-      p4_slot_q <= wbb_slot_i;
-      p4_set_q <= s3;
-      p4_way_q <= da_way;
-      p4_keep_q <= row_st[da_way].valid;
-      p4_dirty_q <= d_dirty;
-      p4_ack_q <= (upd_ent.st == TT_ACK);
-      p4_idx_q <= p3_idx_q;
-      p4_line_q <= (p3_kind_q == PK_LOOKUP) && to_wbb && (e3.src != L2SrcCtl) ? vline3 : p3_line_q;
-    end
-  end
-
-  assign p4_sgl      = p4_dread_q && (rsgl != '0);
-  assign p4_dbl      = p4_dread_q && (rdbl != '0);
-
-  // A read answered from a line with an uncorrectable error carries SLVERR and is not
-  // acknowledged: its entry is freed here.
-  assign p4_free     = p4_rsp_q && p4_ack_q && p4_dbl;
-  assign p4_free_idx = p4_idx_q;
-
-  l2_rsp_t rsp_push;
   always_comb begin
-    rsp_push = p4_rsp_info_q;
-    if (p4_dread_q) rsp_push.data = rline;
-    if (p4_dbl) rsp_push.resp = COH_SLVERR;
+    p3_rsp_info       = '0;
+    p3_rsp_info.kind  = rsp_kind;
+    p3_rsp_info.id    = e3.id;
+    p3_rsp_info.resp  = rsp_resp;
+    p3_rsp_info.grant = rsp_grant;
+    p3_rsp_info.crit  = l2_beat_of(Cfg, e3.addr[4:0]);
   end
 
-  for (genvar k = 0; k < NC; k++) begin : g_rspq
-    ib_l2_rspq #(
-        .Cfg(Cfg)
-    ) u_rspq (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .push_i      (p4_rsp_q && (p4_core_q == 1'(k))),
-        .push_data_i (rsp_push),
-        .beat_valid_o(rb_valid_o[k]),
-        .beat_o      (rb_o[k]),
-        .beat_ready_i(rb_ready_i[k]),
-        .free_o      (rq_free[k])
-    );
-  end
+  ib_l2_dchk #(
+      .Cfg   (Cfg),
+      .ErrSrc(ErrSrc)
+  ) u_dchk (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .p3_v_i(p3_v_q),
+      .rsp_i(p3_v_q && (p3_kind_q == PK_LOOKUP) && rsp),
+      .dread_i(da_req && !da_we),
+      .to_wbb_i(p3_v_q && (p3_kind_q == PK_LOOKUP) && to_wbb),
+      .src_i(e3.src),
+      .rsp_info_i(p3_rsp_info),
+      .slot_i(wbb_slot_i),
+      .set_i(s3),
+      .way_i(da_way),
+      .keep_i(row_st[da_way[WayW-1:0]].valid),
+      .dirty_i(d_dirty),
+      .ack_i(upd_ent.st == TT_ACK),
+      .idx_i(p3_idx_q),
+      .line_i(((p3_kind_q == PK_LOOKUP) && to_wbb && (e3.src != L2SrcCtl)) ? vline3 : p3_line_q),
+      .rline_i(rline),
+      .rsgl_i(rsgl),
+      .rdbl_i(rdbl),
+      .rsyn_i(rsyn),
+      .free_o(p4_free),
+      .free_idx_o(p4_free_idx),
+      .rb_valid_o(rb_valid_o),
+      .rb_o(rb_o),
+      .rb_ready_i(rb_ready_i),
+      .rq_free_o(rq_free),
+      .wbb_dvalid_o(wbb_dvalid_o),
+      .wbb_dslot_o(wbb_dslot_o),
+      .wbb_dline_o(wbb_dline_o),
+      .wbb_dbad_o(wbb_dbad_o),
+      .scrub_done_i(p3_v_q && (p3_kind_q == PK_SCRUB)),
+      .scrub_wr_i(da_req && da_we && !scrub_pass),
+      .scrub_v_o(scrub_v_q),
+      .scrub_set_o(scrub_set_q),
+      .scrub_way_o(scrub_way_q),
+      .scrub_line_o(scrub_line_q),
+      .ev_valid_o(data_ev_v),
+      .ev_o(data_ev)
+  );
 
-  assign wbb_dvalid_o = p4_to_wbb_q;
-  assign wbb_dslot_o  = p4_slot_q;
-  assign wbb_dline_o  = rline;
-  assign wbb_dbad_o   = p4_dbl;
-
-  // Scrub: a corrected line that stays in the L2 is written back by a scrub pass, unless a
-  // write of the same line comes first.
-  logic scrub_set;
-  logic scrub_cancel;
-  assign scrub_set = p4_sgl && !p4_dbl && p4_keep_q && !scrub_v_q;
-  assign scrub_cancel = da_req && da_we && !scrub_pass && (s3 == scrub_set_q) &&
-                        (da_way == scrub_way_q);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) scrub_v_q <= 1'b0;
-    else if (scrub_set) scrub_v_q <= 1'b1;
-    else if (scrub_pass || (p3_v_q && (p3_kind_q == PK_SCRUB)) || scrub_cancel) scrub_v_q <= 1'b0;
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (scrub_set) begin
-      scrub_set_q  <= p4_set_q;
-      scrub_way_q  <= p4_way_q;
-      scrub_line_q <= rline;
-    end
-  end
-
-  // Data error event (P4, registered).
-  ib_err_event_t data_ev_q;
-  logic          data_ev_v_q;
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) data_ev_v_q <= 1'b0;
-    else data_ev_v_q <= p4_sgl || p4_dbl;
-  end
-  always_ff @(posedge clk_i) begin
-    if (p4_sgl || p4_dbl) begin
-      data_ev_q.src <= ErrSrc;
-      data_ev_q.kind <= p4_dbl ? EKIND_ECC_DOUBLE : EKIND_ECC_SINGLE;
-      data_ev_q.cls <= !p4_dbl ? ECLS_CORRECTED : (p4_dirty_q ? ECLS_FATAL : ECLS_UNCORRECTED);
-      data_ev_q.requester <= (p4_src_q == L2SrcCtl) ? EREQ_SCRUB :
-                             (p4_core_q ? EREQ_CORE_B : EREQ_CORE_A);
-      data_ev_q.addr <= {p4_line_q, 5'b0};
-      data_ev_q.syndrome <= rsyn;
-    end
-  end
-
-  assign err_valid_o = {data_ev_v_q, tag_ev_v_q};
-  assign err_o = {data_ev_q, tag_ev_q};
+  assign err_valid_o = {data_ev_v, tag_ev_v_q};
+  assign err_o = {data_ev, tag_ev_q};
 
   assign perf_lookup_o = p3_v_q && (p3_kind_q == PK_LOOKUP) && (e3.src != L2SrcCtl);
   assign perf_hit_o = p3_v_q && (p3_kind_q == PK_LOOKUP) && hit3;
@@ -845,7 +734,7 @@ module ib_l2_bank
   assign perf_back_inval_o = p3_v_q && (p3_kind_q == PK_LOOKUP) && binv3;
   assign perf_victim_wb_o = p3_v_q && (p3_kind_q == PK_LOOKUP) && vwb3;
   assign perf_ecc_fix_o    = (tag_ev_v_q && (tag_ev_q.kind == EKIND_ECC_SINGLE)) ||
-                             (data_ev_v_q && (data_ev_q.kind == EKIND_ECC_SINGLE));
+                             (data_ev_v && (data_ev.kind == EKIND_ECC_SINGLE));
 
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */
