@@ -99,9 +99,11 @@ Features not built
   defined with their encodings and payload structs; the caches still speak AXI through the
   instruction and data masters (no MESI states, no snoop port, no bridges), and the two-core
   cluster with its L2 is not built.
-* Shared L2 (:doc:`l2`): ``ib_l2`` has its port list and package only; its body is not built,
-  it is not yet a unit top of ``make lint`` and ``make elab``, and its unit bench
-  (``make test-l2``) is not built: no test has run on the L2.
+* Shared L2 (:doc:`l2`): ``ib_l2`` is built in RTL (both configurations) and checked by
+  ``make lint`` and ``make elab`` as a top of its own; nothing instantiates it yet (no
+  ``ib_cluster``, no cluster register block). Its unit bench (``make test-l2``) is not built:
+  no test in the repository has run on the L2, and its figures (hit latency, streaming rate)
+  are not measured.
 
 * Formal proofs of the I-cache's and the D-cache's control.
 * The layout (``make pnr``) is not part of CI; CI runs lint, elab, test, coverage, formal and
@@ -480,3 +482,30 @@ Instruction trace
   for the worst cycle (two records with PC and next PC, a trap, events), not for the common one.
 * ``TRSTATUS.BUSY`` stays set while tracing is enabled and the core retires instructions; a
   program that polls it after a FLUSH without clearing ``EN`` may wait without end.
+
+Shared L2
+
+* The interface does not tell whether a WriteBack's line stays in the L1 (a Zicbom clean keeps
+  it Exclusive): the L2 keeps the core's presence after every WriteBack, so later requests of
+  the other core snoop a core that may have dropped the line (answered "was present" clear).
+* A read answered with SLVERR or DECERR (failed fill, uncorrectable data) is not acknowledged:
+  the L2 expects no acknowledge for it, while :doc:`coherence` asks for one after every fill.
+* Requester IDs are 5 bits (the L1's AXI ID and a bit for the I-cache): :doc:`coherence` names
+  the AXI IDs alone; the cluster has to set the bit where it joins a core's two caches.
+* The error events carry the source codes of the ``ErrSrcArray`` and ``ErrSrcAxi`` parameters
+  (D-cache and data master by default): ``ib_err_src_e`` has no L2 sources yet.
+* NoSnoop accesses: one read and one write outstanding per core (AXI IDs 12 to 15); a core's
+  NoSnoop write holds its later requests while its beats wait for the W channel.
+* A retried transaction (no victim, MSHR or write-back entry free) waits a fixed 7 cycles and
+  retries; no argument of forward progress under a full table is written down.
+* Replacement is round-robin among the candidates (no LRU state). One scrub register per bank:
+  a second corrected line while one waits is corrected again on its next read, not written
+  back. A clean line with an uncorrectable data error answers SLVERR and stays in the L2 (no
+  refetch from memory).
+* The whole-L2 walk reads one set per row read and requests each valid line; it is not
+  pipelined across sets.
+* Timing at 425 MHz is not synthesized: the decision stage (SECDED encode of the row after the
+  decision), the transaction-table compares at P0 and the response arbiter's path from the
+  NoSnoop R beat to ``r_ready_o`` are the likely long paths.
+* The transaction-table line buffers (eight lines per bank), the MSHR line buffers and the
+  response queues (two lines per core and bank) are flops.

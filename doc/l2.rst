@@ -7,8 +7,11 @@ per line so that snoops go only to holders, and reaches memory through one AXI4 
 inclusive of both D-caches and not of the I-caches. Geometry, IDs and encodings are in
 ``rtl/l2/ib_l2_pkg.sv``.
 
-Status: see :doc:`known_issues` (L2) for what is built and what is not; the unit bench
-(``make test-l2``) is not built, and no test has run on the L2.
+Status: built in RTL in both configurations and checked by ``make lint`` and ``make elab`` as a
+top of its own; nothing instantiates it yet. The unit bench (``make test-l2``) is not built: no
+test in the repository has run on the L2, and the latency and rate figures below are targets and
+counts of pipeline stages, not measurements. Limits and simplifications: :doc:`known_issues`
+(Shared L2).
 
 Configuration
 -------------
@@ -108,8 +111,13 @@ module                  function
 ``ib_l2_port``          per core: takes requests in order, steers coherent ones to their bank
                         (with the data of a WriteBack gathered into a line), NoSnoop ones (and
                         ReadOnce while the L2 is disabled) to the AXI master's queue of the core
-``ib_l2_bank``          per bank: the pipeline (arbitration, tag read, tag check, decision and
-                        data access, data check), the response queues per core
+``ib_l2_bank``          per bank: the pipeline (arbitration and tag read, row decode, tag
+                        check, decision and data access), the response credits per core
+``ib_l2_waysel``        per bank, P2: the way holding the line, the victim candidate
+``ib_l2_dec``           per bank, P3: the decision of a pass (combinational)
+``ib_l2_dchk``          per bank, P4: data check, responses into the queues, write-back data,
+                        scrub register, data error events
+``ib_l2_rspq``          per bank and core: two-line response queue sending beats
 ``ib_l2_ttab``          per bank: the transaction table, its per-line queue, snoop, response,
                         acknowledge and retry state
 ``ib_l2_tag_dir``       per bank: tag, line state and directory array (SECDED per way)
@@ -137,9 +145,10 @@ passes (its first lookup, a retry, the installation of a fill, of snoop data, an
   response-queue slot for its core, waits at its port. The tag read is issued. A pass whose set
   equals that of a pass in P1 to P3 waits (the set interlock: a later pass always reads the tag
   row written by an earlier one, with no forwarding path).
-* **P1, tag read.** The row of the set (every way's tag, state and directory) arrives.
-* **P2, tag check.** SECDED decode of each way, tag compare, the way's state; the ways of the set
-  held by transaction-table entries; the victim candidates.
+* **P1, tag read.** The row of the set (every way's tag, state and directory) arrives and each
+  way's word is SECDED-decoded; a tag or directory error event is reported from here.
+* **P2, tag check.** Tag compare, the ways of the set held by transaction-table entries (their
+  line's way, a victim way under eviction), the victim candidate.
 * **P3, decision.** The transaction's next step from its operation, the line's state and its
   directory (below); the row is written when the state changes or a way had a single-bit error
   (scrub). The data access of the pass is issued: a read for a response, an eviction or a
@@ -149,17 +158,22 @@ passes (its first lookup, a retry, the installation of a fill, of snoop data, an
   queue (or the write-back buffer); a single-bit error schedules a scrub pass that writes the
   corrected line back.
 
+After reset each bank writes every row of its tag array invalid, one set per cycle (512 cycles in
+ftl, 128 in channel), before it takes a pass; ``ctl_busy_o`` is high meanwhile.
+
 Response queues: two lines per core and bank, reserved at P0 by a core's lookup pass and
 released at P3 when the pass ends without a response; a queue sends its line one beat per cycle
 (critical word first, in wrap order) when the core's response channel is granted to it. A
 transaction's beats are never interleaved with another's on one core's channel.
 
-Latency of an L1 miss that hits in the L2, from the request handshake at the port: port register
-1 cycle, P0 to P4 4 cycles, response queue and output register 2 cycles: the critical word is on
-``rsp_o`` 7 cycles after the request (target, with the L1's own cycles: 14 from the miss; not
-measured yet). Streaming: each bank delivers a line per cycle into the response queues, each core's
-channel takes a beat per cycle, so both cores receive a line per four cycles at once (ftl; eight
-cycles with the 32-bit channel of channel complexes) from lines of either bank.
+Latency of an L1 miss that hits in the L2, counted from the stages (not measured by a make
+target): the request handshake at the port, its queue 1 cycle, P0 to P4 4 cycles, the response
+queue and the registered response channel 2 cycles: the critical word is on ``rsp_o`` 7 cycles
+after the request handshake. The target, with the L1's own cycles, is 14 cycles from the L1's
+miss to its critical word. Streaming: each bank can start a pass per cycle and each core's
+response channel takes a beat per cycle from either bank's queue, so the design gives each core
+a line per four cycles at once in ftl (eight 32-bit beats per line in channel) when the lines
+hit; not measured.
 
 Directory and line states
 -------------------------
