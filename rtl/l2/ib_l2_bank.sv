@@ -237,7 +237,9 @@ module ib_l2_bank
       tagrd_set_i, p1_v_q, s1, p2_v_q, s2, p3_v_q, s3
   );
 
-  // New requests: round-robin over the requesters; allocation whenever an entry is free.
+  // New requests: round-robin over the requesters, moving on every cycle with a request (a
+  // request held back by a victim lock does not hold the others); allocation whenever an entry
+  // is free.
   logic [NS-1:0] rq_gnt;
   logic [ N-1:0] free;
   logic          any_free;
@@ -261,7 +263,7 @@ module ib_l2_bank
       .rst_ni   (rst_ni),
       .req_i    (rq_valid_i),
       .gnt_o    (rq_gnt),
-      .advance_i(rq_take)
+      .advance_i(rq_any)
   );
 
   always_comb begin
@@ -479,7 +481,7 @@ module ib_l2_bank
       .st_i      (p2_st_q),
       .dbl_i     (p2_dbl_q),
       .ent_i     (ent),
-      .advance_i (mshr_alloc_o),
+      .advance_i (p3_v_q && (p3_kind_q == PK_LOOKUP) && (p3_hitv_q == '0)),
       .hitv_o    (hitv),
       .vc_valid_o(vc_v),
       .vc_way_o  (vc_way)

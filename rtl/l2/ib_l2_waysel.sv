@@ -2,7 +2,8 @@
 // Function: from the checked row of the pass's set: the ways holding the pass's line (valid,
 //   no double error, tag equal); the victim candidate: an invalid way (or one with a double
 //   error) without a fill pending, else a valid way without presence, else a valid way, each
-//   class searched from a round-robin start that advances with every MSHR taken; never a way
+//   class searched from a round-robin start that advances with every missing lookup (taken
+//   or retried, so a retry tries another way); never a way
 //   held by a transaction-table entry (its line's way, or a victim way under eviction).
 // Combinational outputs; the round-robin start is the only state.
 module ib_l2_waysel
@@ -25,7 +26,7 @@ module ib_l2_waysel
     input  l2_state_t [Ways-1:0]           st_i,        // corrected states
     input  logic      [Ways-1:0]           dbl_i,       // ways with a double error
     input  l2_tt_t    [   N-1:0]           ent_i,       // transaction-table entries
-    input  logic                           advance_i,   // an MSHR was taken
+    input  logic                           advance_i,   // a lookup missed
     // Result
     output logic      [Ways-1:0]           hitv_o,      // ways holding the line
     output logic                           vc_valid_o,  // a victim candidate exists
