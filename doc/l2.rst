@@ -138,13 +138,15 @@ Each bank accepts one pass per cycle into a four-stage pipeline; a transaction t
 passes (its first lookup, a retry, the installation of a fill, of snoop data, an eviction):
 
 * **P0, arbitration.** Sources by priority: a fill from an MSHR, a transaction-table entry ready
-  for another pass (snoop answers collected, retry, victim eviction), a data scrub, a control
-  request, then a core request (round-robin between the cores). A new request is looked up in
-  the transaction table (same line): it takes a free entry, as the next in its line's queue when
-  the line is busy. A request for a line that an entry is evicting, or with no free entry or no
-  response-queue slot for its core, waits at its port. The tag read is issued. A pass whose set
-  equals that of a pass in P1 to P3 waits (the set interlock: a later pass always reads the tag
-  row written by an earlier one, with no forwarding path).
+  for another pass (round-robin among them: snoop answers collected, a retry, a lookup after a
+  fill or a snoop step), a scrub, a row read of the control walker, then a new request straight
+  into its lookup. New requests (either core's, or a by-address operation of the control
+  walker; round-robin) take a free entry in the cycle they are accepted, whether or not their
+  lookup starts then: as the next in their line's queue when the line is busy. A request waits
+  at its port when no entry is free or when its line is being evicted (victim lock); a lookup
+  of a core's transaction starts only with a free response slot of that core. The tag read is
+  issued. A pass whose set equals that of a pass in P1 to P3 waits (the set interlock: a later
+  pass always reads the row written by an earlier one, with no forwarding path).
 * **P1, tag read.** The row of the set (every way's tag, state and directory) arrives and each
   way's word is SECDED-decoded; a tag or directory error event is reported from here.
 * **P2, tag check.** Tag compare, the ways of the set held by transaction-table entries (their
