@@ -467,9 +467,17 @@ module ib_l2_bank
   // ---------------------------------------------------------------------------------------------
   // P2: tag compare, busy ways, victim choice (registered into P3)
   // ---------------------------------------------------------------------------------------------
-  logic [Ways-1:0] hitv;
-  logic            vc_v;
-  logic [     2:0] vc_way;
+  logic      [Ways-1:0][TagW-1:0] p3_tag_q;
+  l2_state_t [Ways-1:0]           p3_st_q;
+  logic      [Ways-1:0]           p3_dbl_q;
+  logic                           p3_sgl_q;
+  logic      [Ways-1:0]           p3_hitv_q;
+  logic                           p3_vc_v_q;
+  logic      [     2:0]           p3_vc_way_q;
+
+  logic      [Ways-1:0]           hitv;
+  logic                           vc_v;
+  logic      [     2:0]           vc_way;
 
   ib_l2_waysel #(
       .Cfg(Cfg)
@@ -486,14 +494,6 @@ module ib_l2_bank
       .vc_valid_o(vc_v),
       .vc_way_o  (vc_way)
   );
-
-  logic      [Ways-1:0][TagW-1:0] p3_tag_q;
-  l2_state_t [Ways-1:0]           p3_st_q;
-  logic      [Ways-1:0]           p3_dbl_q;
-  logic                           p3_sgl_q;
-  logic      [Ways-1:0]           p3_hitv_q;
-  logic                           p3_vc_v_q;
-  logic      [     2:0]           p3_vc_way_q;
 
   always_ff @(posedge clk_i) begin
     if (p2_v_q) begin
