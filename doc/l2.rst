@@ -145,17 +145,18 @@ passes (its first lookup, a retry, the installation of a fill, of snoop data, an
   lookup starts then: as the next in their line's queue when the line is busy. A request waits
   at its port when no entry is free or when its line is being evicted (victim lock); a lookup
   of a core's transaction starts only with a free response slot of that core. The tag read is
-  issued. A pass whose set equals that of a pass in P1 to P3 waits (the set interlock: a later
-  pass always reads the row written by an earlier one, with no forwarding path).
+  issued. A pass whose set equals that of a pass in P1 to P3, or of a row write still in its
+  register, waits (the set interlock: a later pass always reads the row written by an earlier
+  one, with no forwarding path).
 * **P1, tag read.** The row of the set (every way's tag, state and directory) arrives and each
   way's word is SECDED-decoded; a tag or directory error event is reported from here.
 * **P2, tag check.** Tag compare, the ways of the set held by transaction-table entries (their
   line's way, a victim way under eviction), the victim candidate.
 * **P3, decision.** The transaction's next step from its operation, the line's state and its
-  directory (below); the row is written when the state changes or a way had a single-bit error
-  (scrub). The data access of the pass is issued: a read for a response, an eviction or a
-  write-back, a write for a fill, WriteBack data or snoop data. MSHR and write-back entries are
-  taken here.
+  directory (below); the row is registered when the state changes or a way had a single-bit
+  error (scrub), and encoded and written in the next cycle. The data access of the pass is
+  issued: a read for a response, an eviction or a write-back, a write for a fill, WriteBack
+  data or snoop data. MSHR and write-back entries are taken here.
 * **P4, data check.** The line arrives, eight SECDED decodes; the line enters the core's response
   queue (or the write-back buffer); a single-bit error schedules a scrub pass that writes the
   corrected line back.

@@ -6,9 +6,10 @@
 //   write-back entries; P4 data decode into the response queues of the cores (ib_l2_rspq) or
 //   the write-back buffer, scrub of a corrected line. A new request takes a transaction-table
 //   entry in the cycle it is accepted, whether or not its lookup starts in that cycle.
-// Hazards: a pass waits at P0 while a pass of the same set is in P1 to P3 (set interlock), so
-//   each row is read after the previous write of it; data reads and writes are all issued at
-//   P3, in pass order. A response slot of the core is reserved at P0 by a core's lookup.
+// Hazards: a pass waits at P0 while a pass of the same set is in P1 to P3 or its row write is
+//   still registered (set interlock; the row is written the cycle after P3), so each row is
+//   read after the previous write of it; data reads and writes are all issued at P3, in pass
+//   order. A response slot of the core is reserved at P0 by a core's lookup.
 // Latency: request to its decision 3 cycles, to its first response beat 5 cycles (hit).
 module ib_l2_bank
   import ib_pkg::*;
@@ -176,20 +177,22 @@ module ib_l2_bank
   // ---------------------------------------------------------------------------------------------
   // P0: interlock, credits, arbitration
   // ---------------------------------------------------------------------------------------------
-  logic [     NC-1:0][1:0] credit_q;  // free response slots per core
-  logic [     NC-1:0]      credit_take;
-  logic [     NC-1:0]      credit_give;
-  logic [     NC-1:0]      rq_free;  // a queue slot was freed by its last beat
-  logic                    init_busy;
-  logic                    scrub_v_q;  // a corrected line waits for its scrub pass (ib_l2_dchk)
-  logic [   IdxW-1:0]      scrub_set_q;
-  logic [        2:0]      scrub_way_q;
-  logic [L2LineW-1:0]      scrub_line_q;
+  logic [NC-1:0][1:0] credit_q;  // free response slots per core
+  logic [NC-1:0] credit_take;
+  logic [NC-1:0] credit_give;
+  logic [NC-1:0] rq_free;  // a queue slot was freed by its last beat
+  logic init_busy;
+  logic scrub_v_q;  // a corrected line waits for its scrub pass (ib_l2_dchk)
+  logic [IdxW-1:0] scrub_set_q;
+  logic [2:0] scrub_way_q;
+  logic [L2LineW-1:0] scrub_line_q;
 
-  function automatic logic locked(logic [IdxW-1:0] s, logic v1, logic [IdxW-1:0] s1, logic v2,
-                                  logic [IdxW-1:0] s2, logic v3, logic [IdxW-1:0] s3);
-    return (v1 && (s == s1)) || (v2 && (s == s2)) || (v3 && (s == s3));
-  endfunction
+  // Set interlock: a set with a pass in P1 to P3, or with its row write registered for the next
+  // cycle (the decision's row is written from a register, one cycle after P3).
+  logic roww_q;  // a row write is registered
+  logic [IdxW-1:0] roww_set_q;
+  logic [Ways-1:0][TagW-1:0] roww_tag_q;
+  l2_state_t [Ways-1:0] roww_st_q;
 
   logic [IdxW-1:0] s1;
   logic [IdxW-1:0] s2;
@@ -198,6 +201,11 @@ module ib_l2_bank
   assign s2 = set_of(p2_line_q);
   assign s3 = set_of(p3_line_q);
 
+  function automatic logic set_busy(logic [IdxW-1:0] s);
+    return (p1_v_q && (s == s1)) || (p2_v_q && (s == s2)) || (p3_v_q && (s == s3)) ||
+           (roww_q && (s == roww_set_q));
+  endfunction
+
   function automatic logic credit_ok(logic [L2SrcW-1:0] src, logic [NC-1:0][1:0] cr);
     if (src == L2SrcCtl) return 1'b1;
     return cr[src[0]] != 2'd0;
@@ -205,9 +213,7 @@ module ib_l2_bank
 
   // Fill
   logic fill_ok;
-  assign fill_ok = fill_valid_i && !init_busy && !locked(
-      set_of(ent[fill_i.idx].addr[31:5]), p1_v_q, s1, p2_v_q, s2, p3_v_q, s3
-  );
+  assign fill_ok = fill_valid_i && !init_busy && !set_busy(set_of(ent[fill_i.idx].addr[31:5]));
 
   // Entries
   logic [N-1:0] ent_req;
@@ -216,7 +222,7 @@ module ib_l2_bank
     for (int unsigned j = 0; j < N; j++) begin
       ent_req[j] = (((ent[j].st == TT_READY) && (ent[j].retry == '0) &&
                      credit_ok(ent[j].src, credit_q)) || (ent[j].st == TT_SDONE)) &&
-          !locked(set_of(ent[j].addr[31:5]), p1_v_q, s1, p2_v_q, s2, p3_v_q, s3);
+          !set_busy(set_of(ent[j].addr[31:5]));
     end
   end
 
@@ -232,10 +238,8 @@ module ib_l2_bank
 
   logic scrub_ok;
   logic tagrd_ok;
-  assign scrub_ok = scrub_v_q && !locked(scrub_set_q, p1_v_q, s1, p2_v_q, s2, p3_v_q, s3);
-  assign tagrd_ok = tagrd_valid_i && !init_busy && !locked(
-      tagrd_set_i, p1_v_q, s1, p2_v_q, s2, p3_v_q, s3
-  );
+  assign scrub_ok = scrub_v_q && !set_busy(scrub_set_q);
+  assign tagrd_ok = tagrd_valid_i && !init_busy && !set_busy(tagrd_set_i);
 
   // New requests: round-robin over the requesters, moving on every cycle with a request (a
   // request held back by a victim lock does not hold the others); allocation whenever an entry
@@ -320,8 +324,8 @@ module ib_l2_bank
       p0_line = {{TagW{1'b0}}, tagrd_set_i, 1'(Bank)};
     end else if (rq_take && !alloc_wait && credit_ok(
             alloc_req.src, credit_q
-        ) && !locked(
-            set_of(alloc_req.addr[31:5]), p1_v_q, s1, p2_v_q, s2, p3_v_q, s3
+        ) && !set_busy(
+            set_of(alloc_req.addr[31:5])
         )) begin
       p0_v     = 1'b1;
       p0_kind  = PK_LOOKUP;
@@ -380,16 +384,31 @@ module ib_l2_bank
       .rsingle_o  (rd_sgl),
       .rdouble_o  (rd_dbl),
       .rsyn_o     (rd_syn),
-      .we_i       (row_we),
-      .waddr_i    (s3),
-      .wtag_i     (row_tag),
-      .wstate_i   (row_st),
+      .we_i       (roww_q),
+      .waddr_i    (roww_set_q),
+      .wtag_i     (roww_tag_q),
+      .wstate_i   (roww_st_q),
       .inj_arm_i  (inj_tag_arm_i),
       .inj_mask_i (inj_mask_i),
       .inj_done_o (inj_tag_done_o)
   );
 
   assign init_busy_o = init_busy;
+
+  // Row write register: the decision's row is encoded and written in the cycle after P3.
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) roww_q <= 1'b0;
+    else roww_q <= row_we;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (row_we) begin
+      roww_set_q <= s3;
+      roww_tag_q <= row_tag;
+      roww_st_q  <= row_st;
+    end
+  end
 
   // Tag events name the way (the syndromes of the row are not reported).
   logic unused_syn;
@@ -750,9 +769,7 @@ module ib_l2_bank
                    (credit_take[1] -> credit_q[1] != 2'd0))
   else $error("ib_l2_bank: response slot taken without credit");
   a_set_interlock :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) p0_v |-> !locked(
-      p0_set, p1_v_q, s1, p2_v_q, s2, p3_v_q, s3
-  ))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) p0_v |-> !set_busy(p0_set))
   else $error("ib_l2_bank: pass of a set already in the pipeline");
   a_one_pass :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({fill_take, pick, alloc_go}))
