@@ -504,8 +504,10 @@ Shared L2
   refetch from memory).
 * The whole-L2 walk reads one set per row read and requests each valid line; it is not
   pipelined across sets.
-* Timing at 425 MHz is not synthesized: the decision stage (SECDED encode of the row after the
-  decision), the transaction-table compares at P0 and the response arbiter's path from the
-  NoSnoop R beat to ``r_ready_o`` are the likely long paths.
+* Timing at 425 MHz is not synthesized: the decision stage (ib_l2_dec with the victim and
+  write-back conflict compares), the transaction-table compares at P0 (line, tail and victim
+  lock of a new request, feeding ``req_ready_o`` of the port's queue) and the path from a
+  NoSnoop R beat through the core's response arbiter to ``r_ready_o`` are the likely long
+  paths.
 * The transaction-table line buffers (eight lines per bank), the MSHR line buffers and the
   response queues (two lines per core and bank) are flops.
