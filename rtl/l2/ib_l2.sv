@@ -4,8 +4,8 @@
 //   entry per line sends snoops only to holders; per-bank transaction tables serialize each
 //   line; MSHRs read missing lines over the AXI4 master, a write-back buffer writes dirty
 //   victims; ReadNoSnoop and WriteNoSnoop pass to the AXI master in each core's order.
-// Latency: see doc/l2.rst (an L1 miss hitting in the L2: critical word within 14 cycles of the
-//   L1's miss at the cluster).
+// Latency: a line read that hits: its critical word on rsp_o 7 cycles after the request
+//   handshake (port queue, P0 to P4, response queue, response register; doc/l2.rst).
 // Handshakes: every coherent channel and every AXI channel valid/ready, payload held until
 //   ready; rsp_ready_i and the L2's ack_ready_o are high in every cycle (coherence rule 4);
 //   a maintenance operation is taken when ctl_op_valid_i and ctl_op_ready_o are both high.
