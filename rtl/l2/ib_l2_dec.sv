@@ -335,4 +335,27 @@ module ib_l2_dec
     endcase
   end
 
+`ifndef SYNTHESIS
+  // Combinational unit: deferred immediate assertions on its outputs.
+  always_comb begin
+    if (!$isunknown({kind_i, ent_i.st, hitv_i})) begin
+      a_snoop_has_target :
+      assert final (ent_o.st != TT_SNOOP || kind_i != PK_LOOKUP || ent_o.snp_send != '0)
+      else $error("ib_l2_dec: snoop step without a core to snoop");
+      a_miss_no_response :
+      assert final (!mshr_alloc_o || !rsp_o)
+      else $error("ib_l2_dec: a response queued by a lookup that allocates an MSHR");
+      a_ctl_no_response :
+      assert final (!(kind_i == PK_LOOKUP && is_ctl && rsp_o))
+      else $error("ib_l2_dec: a response for the control requester");
+      a_ack_only_fills :
+      assert final (ent_o.st != TT_ACK || kind_i != PK_LOOKUP || coh_req_acked(ent_i.op))
+      else $error("ib_l2_dec: an acknowledge awaited for an operation without one");
+      a_one_hit :
+      assert final ($onehot0(hitv_i))
+      else $error("ib_l2_dec: the line in two ways");
+    end
+  end
+`endif
+
 endmodule : ib_l2_dec
