@@ -131,21 +131,6 @@ Features not built
   a line a to-Shared gave up without its Evict (evict line busy) is requested again while the
   directory still counts it (first failure within about 2 000 to 8 000 cycles); its ``excl``
   mode passes in both configurations (seeds 1 and 2).
-* D-side bridge: the data master takes no AxLOCK yet, so the exclusive variants
-  (ReadNoSnoopExcl, WriteNoSnoopExcl) are decoded (``rq_lock``, ``wq_lock``) but not issued
-  (asserted never to be requested); R errors reach the L1 as SLVERR (the master reports
-  SLVERR and DECERR alike), EXOKAY is not passed on.
-
-* Memory attribute regions and the AXI exclusive accesses of the data master are built
-  (:doc:`registers`, :doc:`dcache`, :doc:`icache`) but tested here only by the existing tests,
-  which never enable a region and whose AXI memory agent answers ``OKAY`` to every exclusive
-  access: a region's uncached loads, stores and fetches, an LR/SC pair and an AMO answered
-  ``EXOKAY``, their retries, the retry-limit fault and the ``EXCL_FAILS`` count are not run at
-  the top level in this source (the exclusive path of ``ib_dcache_uc`` was run against a
-  throwaway responder of its own: AMO success, two retries, exhaustion with LIMIT 3 and 0, SC
-  success and failure). The reference model in this source still raises an access fault for
-  LR, SC and AMOs on AXI memory with the D-cache disabled, which the hardware now performs as
-  exclusive accesses (the test programs do not use them there).
 * An LR's exclusive read follows the uncached-read rule (the oldest instruction), not the device
   rule: older stores may still wait in the store buffer; the LR forwards their bytes as any load
   and the exclusive pair still brackets the later SC. An AMO's attempts hold interrupts until it
@@ -153,6 +138,11 @@ Features not built
 * A region write takes effect without a refetch; the software sequence of :doc:`registers` ends
   with ``FENCE.I``. A line left in a cache after a region change without the sequence is neither
   hit nor allocated, but a dirty one is still written back (stated there).
+* Shared L2 (:doc:`l2`): ``ib_l2`` is built in RTL (both configurations) and checked by
+  ``make lint`` and ``make elab`` as a top of its own; nothing instantiates it yet (no
+  ``ib_cluster``, no cluster register block). Its unit bench (``make test-l2``) is not built:
+  no test in the repository has run on the L2, and its figures (hit latency, streaming rate)
+  are not measured.
 
 * Formal proofs of the I-cache's and the D-cache's control.
 * The layout (``make pnr``) is not part of CI; CI runs lint, elab, test, coverage, formal and
@@ -561,3 +551,32 @@ Instruction trace
   for the worst cycle (two records with PC and next PC, a trap, events), not for the common one.
 * ``TRSTATUS.BUSY`` stays set while tracing is enabled and the core retires instructions; a
   program that polls it after a FLUSH without clearing ``EN`` may wait without end.
+
+Shared L2
+
+* The interface does not tell whether a WriteBack's line stays in the L1 (a Zicbom clean keeps
+  it Exclusive): the L2 keeps the core's presence after every WriteBack, so later requests of
+  the other core snoop a core that may have dropped the line (answered "was present" clear).
+* A read answered with SLVERR or DECERR (failed fill, uncorrectable data) is not acknowledged:
+  the L2 expects no acknowledge for it, while :doc:`coherence` asks for one after every fill.
+* Requester IDs are 5 bits (the L1's AXI ID and a bit for the I-cache): :doc:`coherence` names
+  the AXI IDs alone; the cluster has to set the bit where it joins a core's two caches.
+* The error events carry the source codes of the ``ErrSrcArray`` and ``ErrSrcAxi`` parameters
+  (D-cache and data master by default): ``ib_err_src_e`` has no L2 sources yet.
+* NoSnoop accesses: one read and one write outstanding per core (AXI IDs 12 to 15); a core's
+  NoSnoop write holds its later requests while its beats wait for the W channel.
+* A retried transaction (no victim, MSHR or write-back entry free) waits a fixed 7 cycles and
+  retries; no argument of forward progress under a full table is written down.
+* Replacement is round-robin among the candidates (no LRU state). One scrub register per bank:
+  a second corrected line while one waits is corrected again on its next read, not written
+  back. A clean line with an uncorrectable data error answers SLVERR and stays in the L2 (no
+  refetch from memory).
+* The whole-L2 walk reads one set per row read and requests each valid line; it is not
+  pipelined across sets.
+* Timing at 425 MHz is not synthesized: the decision stage (ib_l2_dec with the victim and
+  write-back conflict compares), the transaction-table compares at P0 (line, tail and victim
+  lock of a new request, feeding ``req_ready_o`` of the port's queue) and the path from a
+  NoSnoop R beat through the core's response arbiter to ``r_ready_o`` are the likely long
+  paths.
+* The transaction-table line buffers (eight lines per bank), the MSHR line buffers and the
+  response queues (two lines per core and bank) are flops.
