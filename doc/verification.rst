@@ -730,7 +730,8 @@ port, device port, cache control, the memory-side event checker); the classes of
 
 What ran (``make test-dcache-coh`` against the D-side L1 with its snoop port, Evicts and
 Modified grants, without a Shared state): mode ``excl`` passes in ftl and channel with seeds 1
-and 2 (about 45,000 to 66,000 cycles a run, 900 to 1,250 fills, 700 to 1,000 WriteBacks); modes
+and 2 (46,432 to 72,147 cycles a run; 1,016 to 1,285 ReadUniques, 817 to 1,054 WriteBacks,
+201 to 319 Evicts, 32,512 to 43,872 data bytes checked against the history); modes
 ``shared`` and ``snoop`` fail (:doc:`known_issues`, with what a run without the failing checks
 found). Planted faults in a copy of the L1 (not committed): a flipped bit in the last
 request-data beat (caught by the WriteBack data check at the first clean), the acknowledge sent
