@@ -66,7 +66,7 @@ test-dcache: $(foreach c,$(DCACHE_CONFIGS),$(DCACHE_BUILD_DIR)/$(c)/tb_dcache)
 # fails unless each run exits 0 and prints "PASS dcache", except a run listed in DCC_KNOWN_FAIL
 # (config:mode), which reports KNOWN-FAIL (each with its line in doc/known_issues.rst); a listed
 # run that passes is reported so that the list is brought up to date. test-dcache runs it.
-DCC_MODES := excl shared snoop
+DCC_MODES := excl mei shared snoop
 DCC_SEEDS ?= 1 2
 # shared and snoop need the D-cache's Shared state (ReadShared, CleanUnique, Shared grants, a
 # to-Shared snoop keeping the line); doc/known_issues.rst.

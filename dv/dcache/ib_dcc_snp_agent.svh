@@ -297,6 +297,12 @@ class ib_dcc_snp_agent;
       if (s.op == ib_coh_pkg::COH_SNP_TO_INVALID && $urandom_range(99) < ccfg.foreign_pct) begin
         foreign_write(s.line);
       end
+    end else if (ln.dir == ib_coh_pkg::COH_E && ccfg.shared_drop_ok && l2.dropped(
+            ln
+        ) && !wb_queued(
+            ln
+        )) begin
+      ln.dir = ib_coh_pkg::COH_I;  // MEI: the line given up, the L2 records the core absent
     end else if (ln.dir == ib_coh_pkg::COH_E) begin
       ln.dir = ib_coh_pkg::COH_S;
     end
@@ -392,15 +398,18 @@ class ib_dcc_snp_agent;
   // The cases the snoop mode must reach: per operation, each state with a stable line, a miss
   // queued, an upgrade queued, a victim in the write-back buffer answered with data, an Evict on
   // its way; each core activity.
-  function automatic void check_cov();
+  // Without Shared grants (MEI) the Shared state and the upgrade race are not required.
+  function automatic void check_cov(bit mei);
     string names[6] = '{"idle", "traffic", "AMO", "LR/SC", "CBO", "walk"};
     for (int o = 0; o < 2; o++) begin
       int unsigned ev;
       for (int s = 0; s < 4; s++) begin
-        if (hit[o][s][RaceStable] == 0) fail($sformatf("coverage: op %0d state %0d stable", o, s));
+        if (hit[o][s][RaceStable] == 0 && !(mei && s == 1)) begin
+          fail($sformatf("coverage: op %0d state %0d stable", o, s));
+        end
       end
       if (hit[o][0][RaceMiss] == 0) fail($sformatf("coverage: op %0d with a miss queued", o));
-      if (hit[o][1][RaceUpgrade] == 0)
+      if (hit[o][1][RaceUpgrade] == 0 && !mei)
         fail($sformatf("coverage: op %0d with an upgrade queued", o));
       if (hit[o][3][RaceWbb] == 0)
         fail($sformatf("coverage: op %0d of a write-back buffer line", o));

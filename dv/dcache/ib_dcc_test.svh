@@ -1,7 +1,9 @@
-// ib_dcc_test: the phases of the coherent D-cache bench (tb_dcache_coh), in one of three modes
+// ib_dcc_test: the phases of the coherent D-cache bench (tb_dcache_coh), in one of four modes
 // (+dcc_mode=): excl (the L2 grants every read Exclusive and sends no snoop, as the AXI bridge),
-// shared (ReadShared granted Shared, Exclusive or Modified, CleanUnique upgrades; no snoop) and
-// snoop (as shared, with random snoops and writes of the other core). Phases:
+// shared (ReadShared granted Shared, Exclusive or Modified, CleanUnique upgrades; no snoop),
+// snoop (as shared, with random snoops and writes of the other core) and mei (snoops with
+// Exclusive and Modified grants only, a to-Shared snoop allowed to take the line: the L1
+// without a Shared state; not the interface chapter's rule, which snoop checks). Phases:
 //   1. directed smoke: miss, hit, store and read back, AMOs, LR/SC, CBO clean/flush/inval,
 //      FENCE.I clean, device write and read, a flush walk with the L2 memory compared;
 //   2. random loads and stores with a random sequenced operation, device access or walk
@@ -65,6 +67,11 @@ class ib_dcc_test;
         ccfg.grant_shared = 1;
         ccfg.grant_mod    = 1;
         ccfg.snoop_en     = 1;
+      end
+      "mei": begin
+        ccfg.grant_mod      = 1;
+        ccfg.snoop_en       = 1;
+        ccfg.shared_drop_ok = 1;
       end
       default: tb_fail(Name, $sformatf("unknown +dcc_mode=%s", mode));
     endcase
@@ -510,11 +517,15 @@ class ib_dcc_test;
     if (l2.n_req[ib_coh_pkg::COH_WRITE_BACK] == 0) fail("coverage: no WriteBack");
     if (mode == "excl") return;
     if (l2.n_req[ib_coh_pkg::COH_EVICT] == 0) fail("coverage: no Evict");
-    if (l2.n_grant[ib_coh_pkg::COH_GRANT_SHARED] == 0) fail("coverage: no Shared grant");
     if (l2.n_grant[ib_coh_pkg::COH_GRANT_MODIFIED] == 0) fail("coverage: no Modified grant");
+    if (mode == "mei") begin
+      snp.check_cov(1);
+      return;
+    end
+    if (l2.n_grant[ib_coh_pkg::COH_GRANT_SHARED] == 0) fail("coverage: no Shared grant");
     if (l2.n_req[ib_coh_pkg::COH_CLEAN_UNIQUE] == 0) fail("coverage: no CleanUnique");
     if (mode == "shared") return;
-    snp.check_cov();
+    snp.check_cov(0);
   endfunction
 
   task automatic run();
@@ -522,7 +533,7 @@ class ib_dcc_test;
     $display("%s: coherent D-cache bench, mode %s", Name, mode);
     reset_dut(5);
     directed();
-    if (mode != "excl") directed_ops();
+    if (mode inside {"shared", "snoop"}) directed_ops();
     directed_errors();
     random_phase("random traffic", 50);
     ccfg.lat_max       = 40;
@@ -542,7 +553,7 @@ class ib_dcc_test;
     ccfg.rd_err_pct   = 0;
     ccfg.comp_err_pct = 0;
     ccfg.tmo_pct      = 0;
-    if (mode == "snoop") stall_phase(8);
+    if (mode inside {"snoop", "mei"}) stall_phase(8);
     reset_phase(4);
     quiesce();
     walk(COP_DC_FLUSH);
