@@ -567,7 +567,8 @@ Units
        timeout answers; snoops while the request or response channel stalls; resets
      - ``make test-dcache-coh`` (part of ``make test-dcache``; ``tb_dcache_coh`` in
        ``dv/dcache``, ftl and channel, seeds 1 and 2, modes ``excl`` (the AXI bridge's
-       grants, no snoop), ``shared`` and ``snoop``): directed smoke, directed requests and
+       grants, no snoop), ``mei`` (snoops, no Shared grant, a to-Shared snoop may take the
+       line), ``shared`` and ``snoop``): directed smoke, directed requests and
        errors, random core traffic (the agents of ``tb_dcache``) against an L2 agent with
        random latency, readiness, interleaved answers and grants, random snoops standing for
        another core (with its writes to words no store waits for)
@@ -581,7 +582,8 @@ Units
        assertions (``ib_dc_coh_checker``); ``cg_snp`` (operation x state x race case),
        ``cg_core`` (operation x core activity), ``cg_req`` (operation x grant, operation x
        status), the snoop cases of ``check_cov`` required in mode ``snoop``
-     - run (modes ``shared`` and ``snoop`` known failing, :doc:`known_issues`)
+     - run (modes ``excl`` and ``mei`` pass; ``shared`` and ``snoop`` known failing,
+       :doc:`known_issues`)
    * - FP unit (``ib_fpu``, RV32F arithmetic): every operation, the five rounding modes,
        subnormal inputs and outputs, tininess after rounding, canonical NaN, the flags; the
        chapter's latencies, acceptance, commit, kill and completion-order rules

@@ -655,10 +655,13 @@ path, whose memory side is the coherent L1 interface, without the AXI bridge. It
 :doc:`coherence` (channels, transactions, states, ordering rules, race table), :doc:`dcache` and
 the architecture's chapter on the two-core cluster; of the RTL it reads the port list only. Both
 configurations run with seeds 1 and 2, a random initial state and a cycle watchdog (2,000,000
-cycles), in three modes (``+dcc_mode=``): ``excl`` (the L2 grants every read Exclusive and sends
+cycles), in four modes (``+dcc_mode=``): ``excl`` (the L2 grants every read Exclusive and sends
 no snoop, as the AXI bridge; a clean line may leave without Evict, which the bridge answers at
 once), ``shared`` (ReadShared granted Shared, Exclusive or Modified, ReadUnique Exclusive or
-Modified, CleanUnique upgrades; no snoop) and ``snoop`` (as ``shared``, with snoops). A run
+Modified, CleanUnique upgrades; no snoop), ``snoop`` (as ``shared``, with snoops) and ``mei``
+(snoops with Exclusive and Modified grants only; a to-Shared snoop may take the line, the L2
+then recording the core absent: the contract of an L1 without a Shared state, which the
+interface chapter does not allow and mode ``snoop`` checks; no directed request checks). A run
 prints ``PASS dcache`` or ``FAIL dcache: <reason>``; runs listed in ``DCC_KNOWN_FAIL``
 (``dv/dcache/dcache.mk``) print KNOWN-FAIL. The core side is driven by the agents of
 ``tb_dcache`` unchanged (read port with flushed, denied and not-yet-oldest uops, drain, sequenced
@@ -731,7 +734,11 @@ port, device port, cache control, the memory-side event checker); the classes of
 What ran (``make test-dcache-coh`` against the D-side L1 with its snoop port, Evicts and
 Modified grants, without a Shared state): mode ``excl`` passes in ftl and channel with seeds 1
 and 2 (46,432 to 72,147 cycles a run; 1,016 to 1,285 ReadUniques, 817 to 1,054 WriteBacks,
-201 to 319 Evicts, 32,512 to 43,872 data bytes checked against the history); modes
+201 to 319 Evicts, 32,512 to 43,872 data bytes checked against the history); mode ``mei``
+passes in both with seeds 1 and 2 (54,324 to 78,170 cycles; 2,434 to 4,212 snoops, 1,015 to
+1,108 found the line, 847 to 933 with data; 669 to 1,216 writes of the other core; 1,196 to
+1,584 ReadUniques, 164 to 411 WriteBacks, 380 to 426 Evicts; every required snoop case
+reached); modes
 ``shared`` and ``snoop`` fail (:doc:`known_issues`, with what a run without the failing checks
 found). Planted faults in a copy of the L1 (not committed): a flipped bit in the last
 request-data beat (caught by the WriteBack data check at the first clean), the acknowledge sent
