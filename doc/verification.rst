@@ -676,42 +676,40 @@ port, device port, cache control, the memory-side event checker); the classes of
   never one older than the last shown: the stores of the core reach the L2 in their order. An
   AMO's or SC's new word is allowed from its grant;
 * ``ib_dcc_l2_agent`` (extends the AXI slave of ``tb_dcache``, whose memory it keeps, so the
-  core-side memory checks apply unchanged): the L2. Requests start after a random latency,
-  never while a snoop of their line is outstanding (rule 1); line reads are answered in wrap
-  order from the critical beat, answers of different transactions interleave beat by beat;
-  grants per mode; CleanUnique answered by a completion, or by data as a ReadUnique when a
-  snoop took the line while it waited; error beats on fills of the lines the bench never
-  stores to and on device reads, error completions of WriteBack and WriteNoSnoop, error
-  answers flagged as timeouts (``rsp_timeout_i``). It keeps per line the L2's directory: the
-  state the L1 may hold (I, S, unique), whether the line was granted Modified and not snooped
-  or written back since, the L1's transaction of the line. Checks: the request fields per
-  operation (wrapping line reads of ``len`` + 1 beats, WriteBack of the line's beats,
-  ReadNoSnoop and WriteNoSnoop single aligned accesses with the AxCACHE of their region); no
-  ReadOnce or exclusive operation; one transaction per requester ID and per line in flight; a
-  ReadShared or ReadUnique only for a line the L1 no longer holds when the L2 starts it (after
-  the snoops of its line; its Evict or WriteBack first), a CleanUnique only for a line held Shared (or taken by a snoop meanwhile), a
-  WriteBack only of a line held unique (or whose data a snoop took), no Evict of a line
-  granted Modified; request data in request order, ``last`` on beat ``len`` + 1, full strobes
-  for WriteBack; an acknowledge after every ReadShared, ReadUnique and CleanUnique fill, exactly
-  once and after its last beat (optional after an error fill), none for anything else; the
-  response channel always ready; nothing left owed at the end;
-* ``ib_dcc_snp_agent``: random snoops (to Shared, to Invalid), mostly to lines the L1 holds or
-  has a request of, else to any line of the bench; none to a line whose transaction the L2
-  serves (a fill until its acknowledge: rule 2), one per line at a time, up to two outstanding.
-  A to-Invalid snoop may stand for a write of the other core to a word no store, AMO or SC of
-  the core waits for (the L2's memory and the reference change; later loads must see it).
-  Half the snoops during an AMO, LR/SC or cache-block operation go to its line. Checks of every
-  answer: by ID; ``data_valid`` only with ``was_present`` and only for a line held unique (or,
-  from the write-back buffer, for a victim whose data a to-Shared snoop took before: the race
-  table's "data from the buffer"); ``was_present`` never for a line the L1 cannot hold; a dirty answer has the
-  line's beats, a clean one one beat, ``last`` on the final beat; the data against the
-  reference; a clean answer of a line granted Modified fails, one of a unique line leaves the
-  L2's copy current; a line answered not present has left the array (evict pulse) and its Evict
-  follows; a WriteBack queued in the L2 is answered with data; a to-Invalid snoop that took the
-  line from the array pulses its eviction within two cycles (the LSU clears a reservation
-  there); an SC whose line a to-Invalid snoop took while the SC ran succeeds only if the
-  snoop's data holds the SC's word; each snoop accepted and answered within 200 cycles, also while the L2 takes no
-  request or sends no response (rule 3);
+  core-side memory checks apply unchanged): the L2. Requests start after a random latency, never
+  while a snoop of their line is outstanding (rule 1); line reads are answered in wrap order from
+  the critical beat, answers of different transactions interleave beat by beat; grants per mode;
+  CleanUnique answered by a completion, or by data as a ReadUnique when a snoop took the line while
+  it waited; error beats on fills of the lines the bench never stores to and on device reads, error
+  completions of WriteBack and WriteNoSnoop, error answers flagged as timeouts (``rsp_timeout_i``).
+  It keeps per line the L2's directory: the state the L1 may hold (I, S, unique), whether the line
+  was granted Modified and not snooped or written back since, the L1's transaction of the line.
+  Checks: the request fields per operation (wrapping line reads of ``len`` + 1 beats, WriteBack of
+  the line's beats, ReadNoSnoop and WriteNoSnoop single aligned accesses with the AxCACHE of their
+  region); no ReadOnce or exclusive operation; one transaction per requester ID and per line in
+  flight; a ReadShared or ReadUnique only for a line the L1 no longer holds when the L2 starts it
+  (after the snoops of its line; its Evict or WriteBack first), a CleanUnique only for a line held
+  Shared (or taken by a snoop meanwhile), a WriteBack only of a line held unique (or whose data a
+  snoop took), no Evict of a line granted Modified; request data in request order, ``last`` on beat
+  ``len`` + 1, full strobes for WriteBack; an acknowledge after every ReadShared, ReadUnique and
+  CleanUnique fill, exactly once and after its last beat (optional after an error fill), none for
+  anything else; the response channel always ready; nothing left owed at the end;
+* ``ib_dcc_snp_agent``: random snoops (to Shared, to Invalid), mostly to lines the L1 holds or has a
+  request of, else to any line of the bench; none to a line whose transaction the L2 serves (a fill
+  until its acknowledge: rule 2), one per line at a time, up to two outstanding. A to-Invalid snoop
+  may stand for a write of the other core to a word no store, AMO or SC of the core waits for (the
+  L2's memory and the reference change; later loads must see it). Half the snoops during an AMO,
+  LR/SC or cache-block operation go to its line. Checks of every answer: by ID; ``data_valid`` only
+  with ``was_present`` and only for a line held unique (or, from the write-back buffer, for a victim
+  whose data a to-Shared snoop took before: the race table's "data from the buffer");
+  ``was_present`` never for a line the L1 cannot hold; a dirty answer has the line's beats, a clean
+  one one beat, ``last`` on the final beat; the data against the reference; a clean answer of a line
+  granted Modified fails, one of a unique line leaves the L2's copy current; a line answered not
+  present has left the array (evict pulse) and its Evict follows; a WriteBack queued in the L2 is
+  answered with data; a to-Invalid snoop that took the line from the array pulses its eviction
+  within two cycles (the LSU clears a reservation there); an SC whose line a to-Invalid snoop took
+  while the SC ran succeeds only if the snoop's data holds the SC's word; each snoop accepted and
+  answered within 200 cycles, also while the L2 takes no request or sends no response (rule 3);
 * ``ib_dcc_test``: the phases (directed smoke, directed requests, directed errors with their
   events, random traffic with random sequenced operations, device accesses, walks and dc_en
   changes between bursts, a slow L2, error answers, snoops under stalled channels, resets under
@@ -721,7 +719,7 @@ port, device port, cache control, the memory-side event checker); the classes of
   cache-block operation, walk), ``cg_req`` (operation x grant, operation x status); in mode
   ``snoop`` the run fails unless each operation met every state with a stable line, a miss
   queued, an upgrade queued, a write-back-buffer line with data and an Evict on its way, and
-  every core activity;
+  every core activity (mode ``mei`` the same without the Shared state and the upgrade case);
 * ``ib_dc_coh_checker`` (a module on the coherent ports, independent of the classes):
   handshake assertions (valid and payload held until ready, response channel ready, no unknown
   valid) and transaction assertions from its own model per requester ID: one transaction per
@@ -738,13 +736,11 @@ and 2 (46,432 to 72,147 cycles a run; 1,016 to 1,285 ReadUniques, 817 to 1,054 W
 passes in both with seeds 1 and 2 (54,324 to 78,170 cycles; 2,434 to 4,212 snoops, 1,015 to
 1,108 found the line, 847 to 933 with data; 669 to 1,216 writes of the other core; 1,196 to
 1,584 ReadUniques, 164 to 411 WriteBacks, 380 to 426 Evicts; every required snoop case
-reached); modes
-``shared`` and ``snoop`` fail (:doc:`known_issues`, with what a run without the failing checks
-found). Planted faults in a copy of the L1 (not committed): a flipped bit in the last
+reached); modes ``shared`` and ``snoop`` fail (:doc:`known_issues`, with what a run without
+the failing checks found). Planted faults in a copy of the L1 (not committed): a flipped bit in the last
 request-data beat (caught by the WriteBack data check at the first clean), the acknowledge sent
 with the other MSHR's ID (caught by the L2 agent and, with that check off, by
-``ib_dc_coh_checker``'s ``a_ack_once``); in the snoop path, with the diagnostic run's checks
-(:doc:`known_issues`), a flipped bit in the snoop data (caught by the data check of the first
+``ib_dc_coh_checker``'s ``a_ack_once``); in the snoop path, in mode ``mei``, a flipped bit in the snoop data (caught by the data check of the first
 dirty answer), ``was_present`` forced set (caught at the first snoop of an absent line), the
 answer with another snoop ID (caught at once) and a dirty line answered without data (caught
 within 100 cycles, by the next answer of the line or as a clean answer of a line granted
