@@ -222,6 +222,11 @@ class ib_dcc_l2_agent extends ib_dc_axi_slave;
   // A ReadShared or ReadUnique when the L2 starts it (snoops of its line answered): only for a
   // line the L1 no longer holds, its Evict or WriteBack first.
   function automatic void check_fill_dir(ib_dcc_req r, ib_dcc_line ln);
+    if (ln.dir == ib_coh_pkg::COH_S && ccfg.shared_drop_ok && dropped(ln)) begin
+      // MEI: a to-Shared snoop took the line (clean: the L2 holds its data)
+      ln.dir = ib_coh_pkg::COH_I;
+      n_silent++;
+    end
     if (ln.dir != ib_coh_pkg::COH_I && !ccfg.evict_strict && dropped(ln) && !ln.granted_m) begin
       // The AXI bridge's contract: a clean line left without its Evict
       check_l2_copy(ln, "clean line left without Evict");

@@ -260,8 +260,9 @@ class ib_dcc_snp_agent;
       if (!l2.dropped(ln))
         fail($sformatf("%s: not present, but no evict pulse since its fill", s.name()));
       if (ln.granted_m) fail($sformatf("%s: not present for a line granted Modified", s.name()));
-      if (!(ln.req != null && ln.req.op inside {ib_coh_pkg::COH_EVICT, ib_coh_pkg::COH_WRITE_BACK}))
-      begin
+      // (MEI: a line a to-Shared snoop gave up owes no Evict)
+      if (!(ln.req != null && ln.req.op inside {ib_coh_pkg::COH_EVICT, ib_coh_pkg::COH_WRITE_BACK})
+          && !(ccfg.shared_drop_ok && ln.dir == ib_coh_pkg::COH_S)) begin
         ln.evict_owed = 1;
       end
     end
@@ -297,12 +298,6 @@ class ib_dcc_snp_agent;
       if (s.op == ib_coh_pkg::COH_SNP_TO_INVALID && $urandom_range(99) < ccfg.foreign_pct) begin
         foreign_write(s.line);
       end
-    end else if (ln.dir == ib_coh_pkg::COH_E && ccfg.shared_drop_ok && l2.dropped(
-            ln
-        ) && !wb_queued(
-            ln
-        )) begin
-      ln.dir = ib_coh_pkg::COH_I;  // MEI: the line given up, the L2 records the core absent
     end else if (ln.dir == ib_coh_pkg::COH_E) begin
       ln.dir = ib_coh_pkg::COH_S;
     end
