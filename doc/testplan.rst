@@ -582,8 +582,8 @@ Units
        assertions (``ib_dc_coh_checker``); ``cg_snp`` (operation x state x race case),
        ``cg_core`` (operation x core activity), ``cg_req`` (operation x grant, operation x
        status), the snoop cases of ``check_cov`` required in mode ``snoop``
-     - run (modes ``excl`` and ``mei`` pass; ``shared`` and ``snoop`` known failing,
-       :doc:`known_issues`)
+     - run (``excl`` passes, ``mei`` in ftl; ``shared``, ``snoop`` and ``mei`` in channel
+       known failing, :doc:`known_issues`)
    * - FP unit (``ib_fpu``, RV32F arithmetic): every operation, the five rounding modes,
        subnormal inputs and outputs, tininess after rounding, canonical NaN, the flags; the
        chapter's latencies, acceptance, commit, kill and completion-order rules

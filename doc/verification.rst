@@ -732,20 +732,20 @@ port, device port, cache control, the memory-side event checker); the classes of
 What ran (``make test-dcache-coh`` against the D-side L1 with its snoop port, Evicts and Modified
 grants, without a Shared state): mode ``excl`` passes in ftl and channel with seeds 1 and 2 (46,432
 to 72,147 cycles a run; 1,016 to 1,285 ReadUniques, 817 to 1,054 WriteBacks, 201 to 319 Evicts,
-32,512 to 43,872 data bytes checked against the history); mode ``mei`` passes in both with seeds 1
-and 2 (54,324 to 78,170 cycles; 2,434 to 4,212 snoops, 1,015 to 1,108 found the line, 847 to 933
-with data; 669 to 1,216 writes of the other core; 1,196 to 1,584 ReadUniques, 164 to 411 WriteBacks,
-380 to 426 Evicts; every required snoop case reached); modes ``shared`` and ``snoop`` fail
-(:doc:`known_issues`, with what a run without the failing checks found). Planted faults in a copy of
-the L1 (not committed): a flipped bit in the last request-data beat (caught by the WriteBack data
-check at the first clean), the acknowledge sent with the other MSHR's ID (caught by the L2 agent
-and, with that check off, by ``ib_dc_coh_checker``'s ``a_ack_once``); in the snoop path, in mode
-``mei``, a flipped bit in the snoop data (caught by the data check of the first dirty answer),
-``was_present`` forced set (caught at the first snoop of an absent line), the answer with another
-snoop ID (caught at once) and a dirty line answered without data (caught within 100 cycles, by the
-next answer of the line or as a clean answer of a line granted Modified, not by the data check of
-that answer: the stores were not yet shown, so the L2's copy passes the history check). Its limits
-are listed in :doc:`known_issues`.
+32,512 to 43,872 data bytes checked against the history); mode ``mei`` passes in ftl with seeds 1
+and 2 and in channel with seed 1 (55,165 to 70,466 cycles; 2,560 to 3,781 snoops, 904 to 1,032 found
+the line, 764 to 839 with data; 700 to 1,126 writes of the other core; 1,198 to 1,525 ReadUniques,
+191 to 432 WriteBacks, 345 to 392 Evicts; every required snoop case reached) and fails in channel
+with seed 2; modes ``shared`` and ``snoop`` fail (:doc:`known_issues`, with what a run without the
+failing checks found). Planted faults in a copy of the L1 (not committed): a flipped bit in the last
+request-data beat (caught by the WriteBack data check at the first clean), the acknowledge sent with
+the other MSHR's ID (caught by the L2 agent and, with that check off, by ``ib_dc_coh_checker``'s
+``a_ack_once``); in the snoop path, in mode ``mei``, a flipped bit in the snoop data (caught by the
+data check of the first dirty answer), ``was_present`` forced set (caught at the first snoop of an
+absent line), the answer with another snoop ID (caught at once) and a dirty line answered without
+data (caught within 100 cycles, by the next answer of the line or as a clean answer of a line
+granted Modified, not by the data check of that answer: the stores were not yet shown, so the L2's
+copy passes the history check). Its limits are listed in :doc:`known_issues`.
 
 FP unit bench
 -------------
