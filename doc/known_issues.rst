@@ -301,7 +301,8 @@ Caches and AXI masters
   checked through evict pulses and its data only (no other core's write races it). The L2's
   record of whether a WriteBack left the line (victim, flush) or kept it (clean) comes from the
   evict pulses. Mode ``excl`` accepts a clean line that leaves without Evict (the AXI bridge's
-  contract). No injection phase (``tb_dcache`` covers the error injections) and no bridge
+  contract); mode ``mei`` a line given up at a to-Shared snoop, and a line the L2 records
+  Shared leaving without Evict (an L1 without a Shared state). No injection phase (``tb_dcache`` covers the error injections) and no bridge
   timeouts (only error answers flagged as timeouts). Snoop IDs are 4 bits, two snoops
   outstanding at most.
 
