@@ -107,7 +107,8 @@ test-dcache-coh: $(foreach c,$(DCACHE_CONFIGS),$(DCACHE_BUILD_DIR)/coh-$(c)/tb_d
 	        grep -E '^dcache: (mode|requests|grants|snoops|data bytes)' $$log \
 	          | sed -e "s/^/[coh $$c $$m seed $$s] /"; \
 	        echo "PASS dcache-coh $$c $$m (seed $$s)"; \
-	        if [ $$known -eq 1 ]; then echo "NOTE: $$c:$$m (seed $$s) is listed as known failing but passed"; fi; \
+	        if [ $$known -eq 1 ]; then \
+	          echo "NOTE: $$c:$$m (seed $$s) is listed as known failing but passed"; fi; \
 	      elif [ $$known -eq 1 ]; then \
 	        echo "KNOWN-FAIL dcache-coh $$c $$m seed $$s (exit $$rc): see $$log"; \
 	        grep -m1 -E '^FAIL|%Error' $$log; \
