@@ -66,11 +66,12 @@ test-dcache: $(foreach c,$(DCACHE_CONFIGS),$(DCACHE_BUILD_DIR)/$(c)/tb_dcache)
 # fails unless each run exits 0 and prints "PASS dcache", except a run listed in DCC_KNOWN_FAIL
 # (config:mode), which reports KNOWN-FAIL (each with its line in doc/known_issues.rst); a listed
 # run that passes is reported so that the list is brought up to date. test-dcache runs it.
-DCC_MODES := excl shared snoop
+DCC_MODES := excl mei shared snoop
 DCC_SEEDS ?= 1 2
 # shared and snoop need the D-cache's Shared state (ReadShared, CleanUnique, Shared grants, a
-# to-Shared snoop keeping the line); doc/known_issues.rst.
-DCC_KNOWN_FAIL ?= ftl:shared channel:shared ftl:snoop channel:snoop
+# to-Shared snoop keeping the line); channel:mei (seed 2) finds a write-back-buffer line that
+# answers a snoop after a to-Invalid snoop took its data; doc/known_issues.rst.
+DCC_KNOWN_FAIL ?= ftl:shared channel:shared ftl:snoop channel:snoop channel:mei
 DCC_TB_FILES := dv/common/ib_common_tb_pkg.sv dv/tb/ib_axi_if.sv dv/dcache/ib_dc_lsu_if.sv \
                 dv/dcache/ib_dc_coh_if.sv dv/dcache/ib_dcache_tb_pkg.sv \
                 dv/dcache/ib_dcache_coh_tb_pkg.sv dv/dcache/ib_dc_coh_checker.sv \
@@ -106,7 +107,8 @@ test-dcache-coh: $(foreach c,$(DCACHE_CONFIGS),$(DCACHE_BUILD_DIR)/coh-$(c)/tb_d
 	        grep -E '^dcache: (mode|requests|grants|snoops|data bytes)' $$log \
 	          | sed -e "s/^/[coh $$c $$m seed $$s] /"; \
 	        echo "PASS dcache-coh $$c $$m (seed $$s)"; \
-	        if [ $$known -eq 1 ]; then echo "NOTE: $$c:$$m is listed as known failing but passed"; fi; \
+	        if [ $$known -eq 1 ]; then \
+	          echo "NOTE: $$c:$$m (seed $$s) is listed as known failing but passed"; fi; \
 	      elif [ $$known -eq 1 ]; then \
 	        echo "KNOWN-FAIL dcache-coh $$c $$m seed $$s (exit $$rc): see $$log"; \
 	        grep -m1 -E '^FAIL|%Error' $$log; \

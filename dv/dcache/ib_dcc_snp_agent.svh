@@ -260,8 +260,9 @@ class ib_dcc_snp_agent;
       if (!l2.dropped(ln))
         fail($sformatf("%s: not present, but no evict pulse since its fill", s.name()));
       if (ln.granted_m) fail($sformatf("%s: not present for a line granted Modified", s.name()));
-      if (!(ln.req != null && ln.req.op inside {ib_coh_pkg::COH_EVICT, ib_coh_pkg::COH_WRITE_BACK}))
-      begin
+      // (MEI: a line a to-Shared snoop gave up owes no Evict)
+      if (!(ln.req != null && ln.req.op inside {ib_coh_pkg::COH_EVICT, ib_coh_pkg::COH_WRITE_BACK})
+          && !(ccfg.shared_drop_ok && ln.dir == ib_coh_pkg::COH_S)) begin
         ln.evict_owed = 1;
       end
     end
@@ -392,15 +393,18 @@ class ib_dcc_snp_agent;
   // The cases the snoop mode must reach: per operation, each state with a stable line, a miss
   // queued, an upgrade queued, a victim in the write-back buffer answered with data, an Evict on
   // its way; each core activity.
-  function automatic void check_cov();
+  // Without Shared grants (MEI) the Shared state and the upgrade race are not required.
+  function automatic void check_cov(bit mei);
     string names[6] = '{"idle", "traffic", "AMO", "LR/SC", "CBO", "walk"};
     for (int o = 0; o < 2; o++) begin
       int unsigned ev;
       for (int s = 0; s < 4; s++) begin
-        if (hit[o][s][RaceStable] == 0) fail($sformatf("coverage: op %0d state %0d stable", o, s));
+        if (hit[o][s][RaceStable] == 0 && !(mei && s == 1)) begin
+          fail($sformatf("coverage: op %0d state %0d stable", o, s));
+        end
       end
       if (hit[o][0][RaceMiss] == 0) fail($sformatf("coverage: op %0d with a miss queued", o));
-      if (hit[o][1][RaceUpgrade] == 0)
+      if (hit[o][1][RaceUpgrade] == 0 && !mei)
         fail($sformatf("coverage: op %0d with an upgrade queued", o));
       if (hit[o][3][RaceWbb] == 0)
         fail($sformatf("coverage: op %0d of a write-back buffer line", o));
