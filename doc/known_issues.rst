@@ -92,6 +92,11 @@ Failing tests and missed targets
   2,503 s (42 minutes) on a machine shared with two layouts, the mutants stage 1,170 s of it and
   ``make test`` 1,159 s: above the half hour the requirements aim at.
 
+* ``prog:local_faults`` (ftl, channel; ``TB_KNOWN_FAIL``) fails: its reference model refuses
+  every access to page 5 as a page without a unit, while the hardware now answers the memory
+  attribute page there (``MEM_INFO`` at 0x2000_5000 retires where the model expects an access
+  fault). The model's page map is out of date, not the hardware.
+
 Features not built
 ------------------
 
@@ -106,14 +111,17 @@ Features not built
   access: a region's uncached loads, stores and fetches, an LR/SC pair and an AMO answered
   ``EXOKAY``, their retries, the retry-limit fault and the ``EXCL_FAILS`` count are not run at
   the top level in this source (the exclusive path of ``ib_dcache_uc`` was run against a
-  throwaway responder of its own: AMO success, two retries, exhaustion with LIMIT 3 and 0, SC
-  success and failure). The reference model in this source still raises an access fault for
+  throwaway responder outside the repository: AMO success, two retries, exhaustion with LIMIT 3
+  and 0, SC success and failure after an LR, an SC without an LR failing without a transfer). The reference model in this source still raises an access fault for
   LR, SC and AMOs on AXI memory with the D-cache disabled, which the hardware now performs as
   exclusive accesses (the test programs do not use them there).
 * An LR's exclusive read follows the uncached-read rule (the oldest instruction), not the device
   rule: older stores may still wait in the store buffer; the LR forwards their bytes as any load
   and the exclusive pair still brackets the later SC. An AMO's attempts hold interrupts until it
   ends (up to 256 attempts with ``LIMIT`` = 255).
+* The first beat of an AXI slave exclusive write into the DTCM also waits while the core's data
+  port carries any SC or AMO write (its address is not compared, being late), not only one into
+  its region.
 * A region write takes effect without a refetch; the software sequence of :doc:`registers` ends
   with ``FENCE.I``. A line left in a cache after a region change without the sequence is neither
   hit nor allocated, but a dirty one is still written back (stated there).

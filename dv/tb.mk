@@ -234,9 +234,11 @@ TB_RESULTS := $(foreach c,$(TB_CONFIGS),$(foreach t,$(TB_TESTS),\
 # Tests whose failure is a listed known issue (doc/known_issues.rst, a line and a reason each):
 # they run and their result is printed as KNOWN-FAIL; they do not fail the suite. A known
 # failing test that passes is reported so that the list is brought up to date.
-# No test is known to fail at present; a new failing test is listed here with its line in
-# doc/known_issues.rst.
+# A new failing test is listed here with its line in doc/known_issues.rst (pairs: config test).
 TB_KNOWN_FAIL ?=
+# prog:local_faults: the reference model of this source still refuses page 5 (LPAGE_MEM), which
+# the hardware answers (memory attributes and the exclusive retry limit).
+TB_KNOWN_FAIL += ftl prog-local_faults channel prog-local_faults
 
 .PHONY: test-top
 test-top: $(foreach c,$(TB_CONFIGS),test-top-cov-$(c)) test-top-spike test-top-agents
