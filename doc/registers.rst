@@ -187,7 +187,8 @@ offset  name                   access  fields, reset value
                                        AMO makes at most LIMIT + 1 attempts (0: one attempt,
                                        no retry). Reset 15 (16 attempts)
 0x008   EXCL_FAILS             RW      [31:0]: exclusive writes of the data master answered
-                                       ``OKAY`` (failed SC.W and failed AMO attempts); wraps;
+                                       ``OKAY`` (failed SC.W and failed AMO attempts; an SC
+                                       that fails without a bus write is not counted); wraps;
                                        a write sets it (a count in the same cycle is lost).
                                        Reset 0
 0x100   PMA_BASE0              RW      BASE [31:12]: base address of region 0, bits [11:0]

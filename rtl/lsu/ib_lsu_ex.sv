@@ -154,20 +154,21 @@ module ib_lsu_ex
 
   always_ff @(posedge clk_i) begin
     if (ex_load) begin
-      me_q.kind         <= ex_kind;
-      me_q.op           <= ex_uop_i.mem_op;
-      me_q.size         <= ex_size;
+      me_q.kind <= ex_kind;
+      me_q.op <= ex_uop_i.mem_op;
+      me_q.size <= ex_size;
       me_q.mem_unsigned <= ex_uop_i.mem_unsigned;
-      me_q.amo_op       <= ex_uop_i.amo_op;
-      me_q.addr         <= ex_addr;
-      me_q.lanes        <= ex_lanes;
-      me_q.wdata        <= ib_lsu_replicate(ex_size, ex_rs2_i);
-      me_q.region       <= ex_region;
-      me_q.exc          <= ex_exc;
-      me_q.cause        <= ex_agu_cause;
-      me_q.cbo_flush    <= ex_cbo_as_flush;
-      me_pmp_match_q    <= ex_pmp_match;
-      me_pmp_chk_q      <= !ex_uop_i.exc && !ex_exc;
+      me_q.amo_op <= ex_uop_i.amo_op;
+      me_q.addr <= ex_addr;
+      me_q.lanes <= ex_lanes;
+      me_q.wdata <= ib_lsu_replicate(ex_size, ex_rs2_i);
+      me_q.region <= ex_region;
+      me_q.exc <= ex_exc;
+      me_q.cause     <= ex_agu_exc ? ex_agu_cause
+                      : ((ex_uop_i.mem_op == MEM_LR) ? EXC_LOAD_ACCESS : EXC_STORE_ACCESS);
+      me_q.cbo_flush <= ex_cbo_as_flush;
+      me_pmp_match_q <= ex_pmp_match;
+      me_pmp_chk_q <= !ex_uop_i.exc && !ex_exc;
     end
   end
 
