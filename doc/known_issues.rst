@@ -136,6 +136,9 @@ Features not built
   rule: older stores may still wait in the store buffer; the LR forwards their bytes as any load
   and the exclusive pair still brackets the later SC. An AMO's attempts hold interrupts until it
   ends (up to 256 attempts with ``LIMIT`` = 255).
+* The first beat of an AXI slave exclusive write into the DTCM also waits while the core's data
+  port carries any SC or AMO write (its address is not compared, being late), not only one into
+  its region.
 * A region write takes effect without a refetch; the software sequence of :doc:`registers` ends
   with ``FENCE.I``. A line left in a cache after a region change without the sequence is neither
   hit nor allocated, but a dirty one is still written back (stated there).
