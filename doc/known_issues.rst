@@ -348,7 +348,8 @@ TCMs, PMP, interrupts, fault collector
 * ``axi_excl_mem``, ``axi_excl_err`` and ``pma`` fail in both configurations
   (``TB_KNOWN_FAIL``): the memory attribute regions (page 5) and the data master's exclusive
   accesses are not in this RTL (an atomic on AXI memory with the D-cache disabled takes an
-  access fault, page 5 has no unit), while the reference model follows the architecture's
+  access fault, page 5 has no unit: ``pma`` ends at its first store to ``PMA_CFG0`` in the
+  default trap handler, exit code 263), while the reference model follows the architecture's
   next-release rules. With that RTL (and the slave's race fixed) all three passed in ftl and
   channel (``axi_excl_mem`` ftl: 232 exclusive reads, 160 EXOKAY and 72 OKAY writes, 23 of them
   failed at random, 49 increments by the other master; ``axi_excl_err``: 4 and 1 attempts at the
@@ -361,6 +362,10 @@ TCMs, PMP, interrupts, fault collector
   the write path by another burst to the same word is taken as written and reported at its B,
   so ``axi_excl_race`` runs with that monitor off (its windows' contents are not checked, the
   program does not read them) and ``axi_excl_sc`` keeps one burst per word in flight.
+* The scoreboard accepts an access fault of a core-local access whenever the core-local block
+  answered it with an error (``ib_scoreboard``, core-local faults), also where the reference
+  model predicts a mapped register: a register the block refuses wrongly (page 5 included) is
+  not caught by the scoreboard, only by the programs' own checks and the model's unit vectors.
 * The other master of ``axi_excl_mem`` (``ib_axi_mem_peer``) writes a shared word only when
   the core's exclusive read of it is accepted (so that pair must fail); writes at other times
   (between a successful exclusive write and the instruction's retirement, or to other words of
