@@ -407,6 +407,10 @@ TCMs, PMP, interrupts, fault collector
   the write path by another burst to the same word is taken as written and reported at its B,
   so ``axi_excl_race`` runs with that monitor off (its windows' contents are not checked, the
   program does not read them) and ``axi_excl_sc`` keeps one burst per word in flight.
+* The scoreboard accepts an access fault of a core-local access whenever the core-local block
+  answered it with an error (``ib_scoreboard``, core-local faults), also where the reference
+  model predicts a mapped register: a register the block refuses wrongly (page 5 included) is
+  not caught by the scoreboard, only by the programs' own checks and the model's unit vectors.
 * The other master of ``axi_excl_mem`` (``ib_axi_mem_peer``) writes a shared word only when
   the core's exclusive read of it is accepted (so that pair must fail); writes at other times
   (between a successful exclusive write and the instruction's retirement, or to other words of
