@@ -36,7 +36,10 @@ checked or run with:
 * ``menvcfg`` (the cache-block operations allowed in U-mode);
 * the PMP registers ``0x3A0``-``0x3EF`` and ``mseccfg`` (fetch is checked in F1, data in EX
   and ME);
-* ``mcachectl`` and ``micinval`` (cache enables and operations).
+* ``mcachectl`` and ``micinval`` (cache enables and operations);
+* with ``HasFpu``: ``frm`` and ``fcsr`` (the DYN rounding mode is resolved at decode), and
+  ``mstatus`` when the written FS differs from the current one (FS Off makes F instructions
+  illegal at decode).
 
 Every other write takes effect in order without a flush: ``mscratch``, ``mepc``, ``mcause``,
 ``mtval``, ``mtvec``, ``mie``, ``mip`` (writes ignored), ``mcounteren``, ``mcountinhibit``, the
@@ -58,6 +61,11 @@ are ignored. Their readers see the write in order:
 
 The directed test ``prog:csr_b2b`` (both configurations) runs these sequences back to back, with
 every retirement checked by the reference model.
+
+FP state (``HasFpu``): a CSR instruction on ``fflags``, ``frm``, ``fcsr`` or ``mstatus`` waits in
+IS until no FP-unit operation or FLW is in flight and the FP unit is idle (:doc:`fpu`, *Core
+integration*), so its read sees every older FP result, accrued flag and Dirty update, and its
+write never meets one.
 
 An access raises an illegal-instruction exception (cause 2, ``mtval`` = the instruction
 encoding) and changes nothing when:
@@ -85,9 +93,20 @@ address        name              access  fields, reset value
 0xF13          mimpid            RO      ``Cfg.MimpId``
 0xF14          mhartid           RO      ``hart_id_i``
 0xF15          mconfigptr        RO      0
-0x300          mstatus           RW      MIE [3], MPIE [7], MPP [12:11], MPRV [17], TW [21]; all
-                                         others 0. Reset 0 (MPP = U)
-0x301          misa              RWI     ``ib_isa_pkg::MISA_VALUE`` (RV32, A C I M U)
+0x300          mstatus           RW      MIE [3], MPIE [7], MPP [12:11], MPRV [17], TW [21]; with
+                                         ``HasFpu`` FS [14:13] (all four values; Off at reset;
+                                         Dirty when an FP register or fcsr is written) and SD
+                                         [31] (read-only: FS = Dirty); all others 0. Reset 0
+                                         (MPP = U)
+0x301          misa              RWI     ``ib_isa_pkg::MISA_VALUE`` (RV32, A C I M U), with F [5]
+                                         when ``HasFpu``
+0x001          fflags            RW      ``HasFpu`` only: NV [4], DZ [3], OF [2], UF [1], NX [0];
+                                         FP-unit flags accrue into it. Reset 0
+0x002          frm               RW      ``HasFpu`` only: rounding mode [2:0] (any value; a
+                                         reserved one makes DYN instructions illegal). Reset 0
+0x003          fcsr              RW      ``HasFpu`` only: frm [7:5], fflags [4:0]. Reset 0.
+                                         ``fflags``, ``frm`` and ``fcsr`` are illegal while FS is
+                                         Off
 0x304          mie               RW      MSIE [3], MTIE [7], MEIE [11]; others 0. Reset 0
 0x305          mtvec             RW      MODE [0] (bit 1 reads 0), BASE [31:2]. Reset
                                          ``Cfg.MtvecReset``

@@ -205,7 +205,9 @@ bits     field     meaning
 16       WRITE     1: write (ABSDATA0 into the register or memory); 0: read (into ABSDATA0)
 15:0     REGNO     register access: ``0x0000``-``0x0FFF`` the CSR of that number,
                    ``0x1000``-``0x101F`` GPR x0 to x31 (x0 reads 0, a write to it is ignored);
-                   other values ERR 5. Memory access: ignored.
+                   with ``HasFpu`` (ftl) ``0x1020``-``0x103F`` FP register f0 to f31 (needs
+                   ``mstatus.FS`` not Off, else ERR 3); other values ERR 5. Memory access:
+                   ignored.
 =======  ========  =========================================================================
 
 Other ABSCMD bits (27:20) are written as 0; a command with any of them set is ERR 5, and so is
@@ -301,6 +303,8 @@ GPR read          ``csrrw x0, 0x7B2, xn``                                       
 GPR write         ``csrrs xn, 0x7B2, x0``                                              1
 CSR read          save x1; ``csrrs x1, csr, x0``; ``csrrw x0, 0x7B2, x1``; restore x1  4
 CSR write         save x1; ``csrrs x1, 0x7B2, x0``; ``csrrw x0, csr, x1``; restore x1  4
+FPR read          save x1; ``fmv.x.w x1, fn``; ``csrrw x0, 0x7B2, x1``; restore x1    4
+FPR write         save x1; ``csrrs x1, 0x7B2, x0``; ``fmv.w.x fn, x1``; restore x1    4
 memory read       save x1; x1 = ABSADDR; ``lbu``, ``lhu`` or ``lw x1, 0(x1)``;         5
                   data = x1; restore x1
 memory write      save x1 and x2; x1 = ABSADDR; x2 = ABSDATA0; ``sb``, ``sh`` or       7
@@ -309,6 +313,13 @@ memory write      save x1 and x2; x1 = ABSADDR; x2 = ABSDATA0; ``sb``, ``sh`` or
 
 (save x1 is ``csrrw x0, 0x7B3, x1``, restore x1 ``csrrs x1, 0x7B3, x0``; x2 likewise with
 ``0x7B5``.)
+
+The FPR kinds (FP registers) exist with ``HasFpu`` only (REGNO ``0x1020``-``0x103F``). ``fmv.w.x``
+writes its FP register after its commit (:doc:`fpu`, *Core integration*), possibly after the
+command is done; every later reader of that register (an FP instruction, another abstract
+command) waits for the write in the FP scoreboard. ``fcsr``, ``frm`` and ``fflags`` are CSRs
+(REGNO ``0x001``-``0x003``). With ``mstatus.FS`` Off the FP instruction or CSR access of the
+sequence is illegal: ERR 3.
 
 Commit in debug mode retires these instructions without a retirement record, without counting
 ``minstret``, without a commit redirect and without moving the architectural next PC. A CSR

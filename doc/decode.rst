@@ -26,6 +26,7 @@ module              function
 ``ib_idu``          DE stage: two decoders, direct-JAL detection and registered redirect;
                     instantiates ``ib_issue``
 ``ib_decoder``      one instruction: RVC expansion, decode into ``ib_uop_t``, exceptions
+``ib_decoder_fp``   RV32F computational instructions (FMA group, OP-FP) for ``ib_decoder``
 ``ib_rvc_expand``   RV32C instruction to its 32-bit equivalent, reserved encodings flagged
 ``ib_issue``        IS stage: IS register, take count, pairing, scoreboard, forwarding selects
 ``ib_regfile``      32 x 32 flops, x0 hard zero, 4 read ports with write-through, 2 write ports
@@ -138,7 +139,30 @@ MISC-MEM    010     rd = x0 and imm 0x000 CBO.INVAL, 0x001 CBO.CLEAN, 0x002 CBO.
 SYSTEM      000     exact: 0x00000073 ECALL, 0x00100073 EBREAK, 0x30200073 MRET,
                     0x70200073 MNRET, 0x10500073 WFI
 SYSTEM      001     CSRRW; 010 CSRRS; 011 CSRRC; 101 CSRRWI; 110 CSRRSI; 111 CSRRCI
+LOAD-FP     010     FLW (``HasFpu``; others illegal)
+STORE-FP    010     FSW (``HasFpu``; others illegal)
+MADD        rm      FMADD.S (fmt = insn[26:25] = 00; ``HasFpu``); MSUB, NMSUB, NMADD: FMSUB.S,
+                    FNMSUB.S, FNMADD.S
+OP-FP       rm      funct7 0000000 FADD.S, 0000100 FSUB.S, 0001000 FMUL.S, 0001100 FDIV.S,
+                    0101100 FSQRT.S (rs2 = 0), 1100000 FCVT.W.S / FCVT.WU.S (rs2 0 / 1),
+                    1101000 FCVT.S.W / FCVT.S.WU (rs2 0 / 1) (``HasFpu``)
+OP-FP       -       funct7 0010000: 000 FSGNJ.S, 001 FSGNJN.S, 010 FSGNJX.S; 0010100: 000
+                    FMIN.S, 001 FMAX.S; 1010000: 010 FEQ.S, 001 FLT.S, 000 FLE.S; 1110000 (rs2
+                    = 0): 000 FMV.X.W, 001 FCLASS.S; 1111000 (rs2 = 0): 000 FMV.W.X
+                    (``HasFpu``)
 ==========  ======  ===========================================================================
+
+RV32F (``HasFpu``, ftl): every F instruction above, and C.FLW, C.FSW, C.FLWSP, C.FSWSP, is
+illegal while ``mstatus.FS`` is Off (``fs_off_i``); one whose funct3 is a rounding mode (rm) is
+illegal when rm is 101 or 110, or 111 (DYN) while ``frm`` (``frm_i``) holds 101 to 111; DYN is
+resolved from ``frm`` into ``fpu_rm``. ``frm_i`` and ``fs_off_i`` come from CSR registers whose
+writes refetch, so the instructions behind such a write are decoded again. Without ``HasFpu``
+all of them are illegal. FLW and FSW decode to ``FU_LSU`` word loads and stores with
+``frd_en`` (FLW) or ``frs2_en`` (FSW data); the others to ``FU_FPU`` with ``fpu_op``,
+``fpu_rm``, ``frs1_en``, ``frs2_en``, ``frs3_en`` (``rs3`` = insn[31:27]) and ``frd_en``, or
+``rs1_en`` for the integer source of FMV.W.X and FCVT.S.W[U] and ``rd_en`` for the integer
+destination of FEQ, FLT, FLE, FCLASS, FMV.X.W and FCVT.W[U].S. A CSR instruction on
+``fflags``, ``frm``, ``fcsr`` or ``mstatus`` has ``fp_csr`` set.
 
 The shift-immediate forms require the exact funct7 shown, so an RV32 shift amount with bit 5
 set is illegal. Whether a CSR address exists, is writable or is accessible in the current
@@ -173,11 +197,11 @@ quadrant   funct3  instruction and expansion                    illegal (reserve
 C0         000     C.ADDI4SPN: addi rd', x2, nzuimm             nzuimm = 0 (includes 0x0000)
 C0         001     C.FLD                                        always (no D)
 C0         010     C.LW: lw rd', uimm(rs1')
-C0         011     C.FLW                                        always (no F)
+C0         011     C.FLW: flw rd', uimm(rs1')                   without ``HasFpu``
 C0         100     reserved                                     always
 C0         101     C.FSD                                        always
 C0         110     C.SW: sw rs2', uimm(rs1')
-C0         111     C.FSW                                        always
+C0         111     C.FSW: fsw rs2', uimm(rs1')                  without ``HasFpu``
 C1         000     C.NOP / C.ADDI: addi rd, rd, imm
 C1         001     C.JAL: jal x1, offset
 C1         010     C.LI: addi rd, x0, imm
@@ -193,7 +217,7 @@ C1         111     C.BNEZ: bne rs1', x0, offset
 C2         000     C.SLLI: slli rd, rd, shamt                   shamt[5] = 1
 C2         001     C.FLDSP                                      always
 C2         010     C.LWSP: lw rd, uimm(x2)                      rd = x0
-C2         011     C.FLWSP                                      always
+C2         011     C.FLWSP: flw rd, uimm(x2) (rd = f0 legal)    without ``HasFpu``
 C2         100     C.JR: jalr x0, 0(rs1)                        rs1 = x0
 C2         100     C.MV: add rd, x0, rs2
 C2         100     C.EBREAK (bit 12, rs1 = rs2 = x0): ebreak
@@ -201,7 +225,7 @@ C2         100     C.JALR: jalr x1, 0(rs1)
 C2         100     C.ADD: add rd, rd, rs2
 C2         101     C.FSDSP                                      always
 C2         110     C.SWSP: sw rs2, uimm(x2)
-C2         111     C.FSWSP                                      always
+C2         111     C.FSWSP: fsw rs2, uimm(x2)                   without ``HasFpu``
 =========  ======  ===========================================  ===================================
 
 Direct-JAL redirect
@@ -269,7 +293,15 @@ Slot 0 of IS is offered when it is valid and no source operand depends on a late
 * slot 0 or slot 1 has ``serialize`` set (CSR, FENCE, FENCE.I, ECALL, EBREAK, MRET, MNRET, WFI,
   AMO, LR, SC), or slot 0 has ``exc`` set;
 * ``single_issue_i``;
-* slot 1 itself depends on a late producer in EX.
+* slot 1 itself depends on a late producer in EX;
+* ``fp_hold_i[1]`` (``ib_core_fp``, with ``HasFpu``): both are FP-unit operations, both read an
+  FP rs2, slot 1 is an FP-unit operation behind a control transfer or predicted-taken slot 0,
+  slot 1 reads or writes an FP register slot 0 writes, or slot 1's FP source or destination is
+  pending in the FP scoreboard.
+
+Slot 0 is also held by ``fp_hold_i[0]``: its FP source or destination is pending, or it is a CSR
+instruction with ``fp_csr`` while an FP operation is in flight (:doc:`fpu`, *Core integration*).
+The FP holds come from the IS register and registered state only.
 
 A held slot 1 issues as slot 0 of a later pair. In-order issue follows from the structure: slot 1
 never issues without slot 0.
@@ -294,7 +326,8 @@ ME slot 1 / slot 0      FWD_WB1/0    it will be in WB when the consumer is in EX
 WB, or none             FWD_RF       register file read with write-through
 ======================  ===========  ==================================================
 
-If the youngest producer in EX has ``late`` set (load, LR, SC, AMO, multiply, CSR read: its
+If the youngest producer in EX has ``late`` set (load, LR, SC, AMO, multiply, CSR read, FP-unit
+operation with an integer destination: its
 result is not ready in ME) the consumer is held in IS for that cycle: one bubble for a
 load-use or multiply-use pair. A producer in ME or WB is always forwardable. The selects assume
 that EX, ME and WB advance together with the issued pair, which holds whenever EX takes it.

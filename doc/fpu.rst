@@ -16,10 +16,10 @@ The configuration field ``HasFpu`` is on in ftl and off in channel. ``ib_fpu`` a
 without F instantiates neither (the core wraps both in a generate condition on ``HasFpu``), so
 channel builds no FP logic.
 
-Status: the unit and the register file are built and checked by ``make lint`` and ``make elab``
-as tops of their own and by their unit benches (``make test-fpu``). The core does not instantiate them yet (no decode of F instructions, no
-``mstatus.FS``, no ``fcsr``); :doc:`known_issues` lists this under features not built. The
-interface below is the one the core integration uses.
+The unit and the register file are checked by ``make lint`` and ``make elab`` as tops of their
+own and by their unit benches (``make test-fpu``). In ftl the core instantiates both through
+``ib_core_fp`` (section *Core integration* below): F instructions are decoded, issued, executed,
+committed and completed by the pipeline.
 
 Structure
 ---------
@@ -426,6 +426,128 @@ inputs through the request cycle), +1,058.2 ps register to register (the divider
 remainder, digit selection, the 3q + 1 register), +493.3 ps to the outputs; hold met at both
 corners (BC hold +30.8 ps). There is room to spare in every stage at this point; the place-and-route figures are not
 measured.
+
+Core integration
+----------------
+
+``rtl/core/ib_core_fp.sv`` holds the FP register file, the FP scoreboard and pairing rules, the
+unit, its commit and flush, and the FP fields of the retirement port; ``ib_core`` instantiates
+it in a generate block on ``HasFpu`` (channel has tie-offs in its place). The CSR state is in
+``rtl/csr/ib_csr_fp.sv`` (also generated only with ``HasFpu``). Figures below are by design;
+the measurements a test makes are named where it makes them.
+
+Decode (DE)
+~~~~~~~~~~~
+
+Both decoders decode RV32F: FLW, FSW, the FMA group (fmt S), OP-FP, and with ``ib_rvc_expand``
+C.FLW, C.FSW, C.FLWSP (any FP destination, f0 included) and C.FSWSP. An F instruction is an
+illegal instruction (mtval = its encoding) while ``mstatus.FS`` is Off, and so is one that
+rounds with a reserved rm (101, 110) or with DYN (111) while ``frm`` holds 101 to 111. The
+rounding mode is resolved in DE from ``frm``: a CSR write of ``frm`` or ``fcsr``, and a write of
+``mstatus`` that changes FS, refetch the instructions behind them. Without ``HasFpu`` every F
+encoding, compressed or not, is illegal, as before. The uop carries ``frs1_en``, ``frs2_en``,
+``frs3_en``, ``rs3``, ``frd_en`` (FP operands and destination), ``fpu_op``, ``fpu_rm`` and
+``fp_csr``; integer operands and destinations keep ``rs1_en`` and ``rd_en`` (FMV.W.X and
+FCVT.S.W[U] read integer rs1; FEQ, FLT, FLE, FCLASS, FMV.X.W and FCVT.W[U].S write integer rd).
+FLW and FSW are memory operations (``FU_LSU``, word loads and stores); FP-unit operations have
+``FU_FPU``.
+
+Issue (IS) and pairing
+~~~~~~~~~~~~~~~~~~~~~~~
+
+* At most one FP-unit operation per pair, in either slot. FLW and FSW are the pair's memory
+  operation (the rule of one memory operation per pair).
+* One FP rs2 read per pair: an FSW and an FP-unit operation that reads rs2 do not pair.
+* No FP-unit operation in slot 1 behind a control transfer or a predicted-taken slot 0 (the
+  rule the divider has): a slot 1 dropped by slot 0's mispredict in EX has not reached the unit.
+* Slot 1 does not pair when it reads or writes an FP register that slot 0 writes.
+* FP scoreboard: a register is pending while an FP-unit operation that writes it is in EX, ME
+  or WB or is committed without its response (``busy_q``), or an FLW that writes it is in EX or
+  ME (an FLW in WB is seen through the register file's write-through). An IS slot whose FP
+  source or FP destination is pending waits; so a register has one write outstanding at most
+  and the two write ports never meet. The integer scoreboard treats an FP-unit operation with
+  an integer destination as a late producer (like a multiply): its reader waits while it is in
+  EX and takes its result from WB.
+* The FP register file is read in IS for the pair (port 0 rs1, port 2 rs3 of the FP-unit
+  operation, port 1 rs2 of the FP-unit operation or the FSW data, slot 0 first) and the values
+  are registered with the pair into EX. Integer sources (FMV.W.X, FCVT.S.W[U]) come through the
+  EX forwarding network. The FSW data replaces the store's rs2 at the load-store unit's EX input.
+* A CSR instruction on ``fflags``, ``frm``, ``fcsr`` or ``mstatus`` (``fp_csr``) waits in IS
+  until no FP-unit operation or FLW is in EX, ME or WB, the unit is idle (``idle_o``) and the
+  last commit and Dirty pulse have been applied; its read in ME and its write in WB then see
+  every older FP result and flag.
+
+Dispatch, commit and completion
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* EX: the FP-unit operation's request (operands from the EX register and, for an integer
+  source, the forwarding multiplexer; rounding mode from decode; tag = sequence number below)
+  is valid when the uop would leave EX (no ME stall, no divide waiting); EX holds while the
+  unit refuses it (``req_ready_o`` low). So the unit takes an operation exactly in the cycle its
+  uop leaves EX, and an accepted operation always enters ME.
+* WB: an FP-unit operation commits with its pair (it cannot trap at WB). The unit's
+  ``commit_i`` is that commit registered (one cycle later) and ``flush_i`` is the commit
+  redirect, which follows a trap, interrupt or halt at WB by one cycle: in that cycle the
+  registered commit of the last committed operation and the flush of the younger ones come
+  together, as the unit's rule for a commit and a flush in one cycle requires. Committed
+  operations always complete, also across traps, interrupts and debug halts; interrupt entry
+  does not wait for them.
+* FP destinations: the unit's response writes the FP register file (port 0, write-through to
+  IS) and clears ``busy_q``; FLW writes port 1 at its commit. Integer destinations: every such
+  operation is a misc operation (latency 2), so it completes in its WB cycle at the latest;
+  ``ib_core_fp`` captures the result and flags from the unit's completion output
+  (``cpl_valid_o``/``cpl_o``) and WB writes the integer register file like a multiply result.
+  The later response of that operation only accrues its flags.
+* Flags accrue into ``fflags`` when a response is taken (both destination kinds). ``mstatus.FS``
+  becomes Dirty one cycle after the commit of an FLW or of an FP-unit operation with an FP
+  destination, on a nonzero flag accrual, and on a CSR write of ``fflags``, ``frm`` or ``fcsr``.
+* Sequence numbers (``fp_tag``): the uncommitted operations hold consecutive numbers from the
+  count of committed FP-unit operations (modulo 16); after a flush numbering restarts there.
+  This is the unit's own sequence number: the n-th FP-unit operation committed since reset
+  (every destination kind, counted from 0) has tag n mod 16.
+
+Latencies seen by a dependent instruction (by design; not yet measured by a test): FP-unit
+operation with an FP destination to an FP reader: the reader issues in the response cycle
+(write-through), so a dependent FMA issues 6 cycles after its producer's issue (latency 5 plus
+the register-file read in IS; one cycle more than the unit's own figure). Misc operations with
+an FP destination respond one cycle after their WB (the registered commit), so a dependent
+reader issues 4 cycles after the producer. FLW to an FP reader: 2 bubbles (the reader issues
+with the FLW in WB). FP-unit operation with an integer destination to an integer reader: 1
+bubble (as a multiply).
+
+Retirement port
+~~~~~~~~~~~~~~~
+
+``ib_retire_t`` gains ``frd_we``, ``frd``, ``frd_wdata`` (FLW, C.FLW, C.FLWSP: the loaded word),
+``fp_late`` and ``fp_tag`` (an FP-unit operation with an FP destination: nothing else of its
+result is in the record), and ``fflags`` (an FP-unit operation with an integer destination,
+which retires like a multiply: ``rd_we``, ``rd``, ``rd_wdata`` and its flags). FSW retires as a
+store (``mem_wdata`` the FP register's value). The FP fields are registered with the record and
+are zero in channel and in records that are not retired instructions. ``fp_done_o``
+(``ib_fp_done_t``: ``valid``, ``tag``, ``frd``, ``frd_wdata``, ``fflags``), an output of
+``ib_core`` and ``ib_complex``, reports each response with an FP destination one cycle after
+it is taken: at most one per cycle, in the unit's completion order, always after the
+retirement record of its instruction (the response comes after the registered commit). Killed
+operations give neither record. The trace unit does not see ``fp_done_o``; the lockstep unit
+compares the FP fields of the retirement records, not ``fp_done_o``.
+
+CSRs
+~~~~
+
+``misa.F`` (bit 5) is set with ``HasFpu``. ``fflags`` (0x001), ``frm`` (0x002) and ``fcsr``
+(0x003: ``frm`` in bits 7:5, ``fflags`` in bits 4:0) are read and written by CSR instructions
+while FS is not Off (illegal while it is Off, and in channel, where they do not exist).
+``mstatus.FS`` (bits 14:13) is written with any of its four values and resets to Off;
+``mstatus.SD`` (bit 31, read-only) reads FS = Dirty. See :doc:`csr`.
+
+Debug
+~~~~~
+
+Abstract register commands with REGNO 0x1020 to 0x103F read and write f0 to f31 (ftl only; in
+channel they are unsupported, ERR 5). The sequences move the value through x1 (saved and
+restored) with FMV.X.W and FMV.W.X, so they need ``mstatus.FS`` not Off (else ERR 3, as for
+any exception); ``fcsr``, ``frm`` and ``fflags`` are CSRs (REGNO 0x001 to 0x003). See
+:doc:`debug`.
 
 Development checks
 ------------------

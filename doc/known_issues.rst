@@ -112,14 +112,19 @@ Features not built
 * Instruction trace: no unit bench of ``ib_trace`` in the repository (a bench outside it was
   run on an earlier source); the unit is tested at the top level by the trace tests of
   ``make test`` (``TB_TRACE_TESTS``, both configurations, all passing).
-* Floating point (RV32F): the unit ``ib_fpu`` and its register file ``ib_fpu_regfile``
-  (:doc:`fpu`) are built and checked by ``make lint`` and ``make elab`` as tops of their own
-  (ftl); ``ib_complex`` does not instantiate them yet. Not built: decode of the F instructions
-  and their compressed loads and stores, ``misa.F``, ``mstatus.FS`` and ``SD``, ``fcsr``
-  (``frm``, ``fflags``), the FP scoreboard and forwarding, the retirement records of FP writes
-  that complete after commit, debug access to the FP registers and the execution of F
-  instructions in the reference model (its RV32F arithmetic is built and serves the unit
-  bench, ``make test-fpu``).
+* Floating point (RV32F), ftl (:doc:`fpu`, *Core integration*): decode, issue, execution,
+  commit and completion, ``fcsr``, ``mstatus.FS``/``SD``, ``misa.F``, the retirement fields and
+  completion records and debug access to the FP registers are built. Not built: forwarding of
+  an FP-unit response into EX (a dependent FP-unit operation issues in its producer's response
+  cycle, through the register file's write-through: an FMA chain runs one FMA per 6 cycles, the
+  target is one per FMA latency, 5); an FLW to FP-reader pair loses 2 cycles (integer loads 1).
+  The FP register file has no reset (RV32F leaves its values undefined): a program that reads
+  an FP register before writing it sees the flops' power-up values.
+* The existing testbench's reference model (integer-only) mismatches in ftl on ``misa`` (F is
+  set) and on ``mstatus`` writes that set FS: the model's RV32F support comes with the FP tests
+  (``dv/model``), not with this source.
+* ``dbg_regacc`` (ftl) expects abstract register number ``0x1020`` to be unsupported (ERR 5); it
+  is f0 in ftl now. The check has to move to a number outside the GPR and FPR ranges.
 
 Weaknesses
 ----------

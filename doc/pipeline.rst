@@ -413,6 +413,18 @@ RET_INTR     slot 0 only: ``pc`` = mepc (mnepc), ``insn`` = 0, ``cause``, ``nmi`
 Slot 1 is never used without slot 0; ``retire_o[1].pc`` equals ``retire_o[0].next_pc`` when both
 are used, and the first pc of a cycle equals the last ``next_pc`` retired before.
 
+With ``HasFpu`` (ftl) a ``RET_INSN`` record also carries the FP fields ``frd_we``, ``frd``,
+``frd_wdata`` (FLW), ``fp_late``, ``fp_tag`` (an FP-unit operation with an FP destination: its
+register write and flags come later on ``fp_done_o``) and ``fflags`` (an FP-unit operation with
+an integer destination, which retires like a multiply); they are zero otherwise and in channel.
+:doc:`fpu` (*Core integration*) gives the rules and the completion records.
+
+FP-unit operations (``FU_FPU``) pass EX, ME and WB like the other uops: the unit takes the
+request when the uop leaves EX (EX holds while the unit refuses it), the uop commits at WB with
+its pair, and an integer result is written at WB like a multiply result. The scoreboard treats
+such an operation as a late producer in EX and ME. A slot 0 FP-unit operation cannot trap at WB,
+so a memory uop in slot 1 behind it is the oldest uncommitted one in ME as before.
+
 Interrupt-controller acknowledges
 ---------------------------------
 

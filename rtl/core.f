@@ -14,6 +14,7 @@ rtl/core/ib_branch_unit.sv
 rtl/core/ib_ex_stage.sv
 rtl/core/ib_me_stage.sv
 rtl/core/ib_wfi.sv
+rtl/core/ib_core_fp.sv
 rtl/core/ib_commit.sv
 rtl/core/ib_core_wb.sv
 rtl/core/ib_core.sv

@@ -6,4 +6,5 @@ rtl/csr/ib_pmp_perm.sv
 rtl/csr/ib_counters.sv
 rtl/csr/ib_csr_pmp.sv
 rtl/csr/ib_csr_cache.sv
+rtl/csr/ib_csr_fp.sv
 rtl/csr/ib_csr.sv

@@ -6,11 +6,11 @@ rtl/pkg/ib_coh_pkg.sv
 -f rtl/dcache.f
 -f rtl/tcm.f
 -f rtl/debug.f
+-f rtl/fpu.f
 -f rtl/core.f
 -f rtl/irq.f
 -f rtl/fault.f
 -f rtl/trace.f
--f rtl/fpu.f
 rtl/top/ib_core_clk_ctl.sv
 -f rtl/icache.f
 rtl/top/ib_iside.sv

@@ -5,13 +5,16 @@
 // instruction word is the original encoding (a compressed instruction's 16 bits zero-extended,
 // as the retirement record and mtval carry it); a fetch error gives an instruction access fault
 // with tval = pc (+ 2 for a fault of the second halfword); any other exception is an illegal
-// instruction with tval = the original encoding. Combinational: one step covers every case.
+// instruction with tval = the original encoding. The FP state (mstatus.FS Off, frm) is free
+// too. Combinational: one step covers every case.
 module ib_decoder_formal
   import ib_pkg::*;
   import ib_isa_pkg::*;
 (
-    input logic       clk_i,      // clock of the properties only
-    input ib_finstr_t fe_instr_i  // free
+    input logic             clk_i,       // clock of the properties only
+    input ib_finstr_t       fe_instr_i,  // free
+    input logic             fs_off_i,    // free
+    input logic       [2:0] frm_i        // free
 );
 
   ib_uop_t        uop;
@@ -21,6 +24,8 @@ module ib_decoder_formal
       .Cfg(IbCfgFtl)
   ) u_dut (
       .fe_instr_i(fe_instr_i),
+      .fs_off_i  (fs_off_i),
+      .frm_i     (frm_i),
       .uop_o     (uop)
   );
 

@@ -28,6 +28,7 @@ module ib_commit
     input  logic          [ 1:0]       wb_v_i,
     input  ib_pipe_t      [ 1:0]       wb_i,
     input  logic          [31:0]       wb_mul_i,
+    input  logic          [31:0]       wb_fpu_i,                 // integer result, FU_FPU slot
     input  logic                       me_mem_valid_i,           // ME memory uop under way
     // LSU, WB side
     output logic                       lsu_wb_valid_o,
@@ -73,6 +74,8 @@ module ib_commit
     output logic                       mret_o,
     output logic                       mnret_o,
     output logic          [ 1:0]       instret_o,
+    // The WB slots commit (combinational; FP-unit commit, FLW write, FP retirement fields)
+    output logic          [ 1:0]       commit_o,
     // Register-file write (also the WB forwarding values)
     output logic          [ 1:0]       rf_we_o,
     output logic          [ 1:0][ 4:0] rf_waddr_o,
@@ -161,6 +164,7 @@ module ib_commit
       unique case (wb_i[s].uop.fu)
         FU_LSU:  rd_val[s] = lsu_wb_result_i;
         FU_MUL:  rd_val[s] = wb_mul_i;
+        FU_FPU:  rd_val[s] = wb_fpu_i;
         FU_CSR:  rd_val[s] = csr_rdata_i;
         default: rd_val[s] = wb_i[s].result;
       endcase
@@ -322,6 +326,7 @@ module ib_commit
   assign mnret_o = commit0 && is_mnret;
   assign csr_commit_o = commit0 && (wb_i[0].uop.fu == FU_CSR);
   assign instret_o = dbg_mode_i ? 2'd0 : {1'b0, commit0} + {1'b0, commit1};
+  assign commit_o = {commit1, commit0};
 
   // Register file and LSU commit.
   assign rf_we_o[0] = commit0 && wb_i[0].uop.rd_en;

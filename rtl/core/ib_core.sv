@@ -2,13 +2,15 @@
 // Function: instantiates fetch (ib_fetch), decode and issue (ib_idu), the EX stage
 //   (ib_ex_stage: ALUs, branch units, multiplier, divider, ME register), the load-store unit
 //   (ib_lsu), the ME view and WB register (ib_me_stage), the WB side (ib_core_wb: commit, CSR
-//   file, abstract commands), debug mode, triggers and WFI, and wires the redirects (commit >
-//   EX > DE), the branch-predictor update, the flushes and the performance events.
+//   file, abstract commands), with HasFpu the FP issue, unit and completion (ib_core_fp), debug
+//   mode, triggers and WFI, and wires the redirects (commit > EX > DE), the branch-predictor
+//   update, the flushes and the performance events.
 // Latency: see the pipeline chapter of the specification; redirects are registered by their
 //   producers and asserted for one cycle.
 // Handshakes: memory ports valid/gnt (fetch, TCM, D-cache, drain) and valid/ready (device) as in
-//   the interface contract; retire_o is valid every cycle (RET_NONE when nothing retired); the
-//   interrupt-controller acknowledges are registered one-cycle pulses.
+//   the interface contract; retire_o is valid every cycle (RET_NONE when nothing retired);
+//   fp_done_o is valid when its valid bit is set (never without HasFpu); the interrupt-
+//   controller acknowledges are registered one-cycle pulses.
 module ib_core
   import ib_pkg::*;
   import ib_isa_pkg::*;
@@ -76,6 +78,8 @@ module ib_core
     input  logic          [63:0] mtime_i,
     // Retirement port (per slot, every cycle)
     output ib_retire_t    [ 1:0] retire_o,
+    // FP completion records (FP-unit ops with an FP destination, after their retirement)
+    output ib_fp_done_t          fp_done_o,
     // Interrupt controller acknowledges (registered, one cycle per event)
     output logic                 irq_ack_o,         // a maskable interrupt was taken
     output logic          [ 6:0] irq_ack_id_o,      // its ext_id when external, else 0
@@ -276,19 +280,33 @@ module ib_core
   // ---------------------------------------------------------------------------------------------
   // Decode and issue (DE, IS)
   // ---------------------------------------------------------------------------------------------
-  logic      [1:0]       is_valid;
-  ib_issue_t [1:0]       is_pair;
-  logic                  ex_ready;
-  ib_dst_t   [1:0]       ex_dst;
-  ib_dst_t   [1:0]       me_dst;
-  ib_dst_t   [1:0]       wb_dst;
-  logic      [1:0]       rf_we;
-  logic      [1:0][ 4:0] rf_waddr;
-  logic      [1:0][31:0] rf_wdata;
-  logic                  perf_dual_issue;
-  logic                  perf_issue_stall;
-  logic                  perf_issue_empty;
-  logic                  perf_load_use;
+  logic       [ 1:0]       is_valid;
+  ib_issue_t  [ 1:0]       is_pair;
+  logic                    ex_ready;
+  ib_dst_t    [ 1:0]       ex_dst;
+  ib_dst_t    [ 1:0]       me_dst;
+  ib_dst_t    [ 1:0]       wb_dst;
+  logic       [ 1:0]       rf_we;
+  logic       [ 1:0][ 4:0] rf_waddr;
+  logic       [ 1:0][31:0] rf_wdata;
+  logic                    perf_dual_issue;
+  logic                    perf_issue_stall;
+  logic                    perf_issue_empty;
+  logic                    perf_load_use;
+  // RV32F (ib_core_fp; constant without HasFpu)
+  logic                    fs_off;
+  logic       [ 2:0]       frm;
+  logic       [ 1:0]       fp_hold;
+  logic                    fpu_req;
+  ib_uop_t                 fpu_uop;
+  logic       [31:0]       fpu_rs1;
+  logic                    fpu_ready;
+  logic       [31:0]       wb_fpu;
+  logic       [ 4:0]       fp_fflags;
+  logic                    fp_dirty;
+  logic       [ 1:0]       wb_commit;
+  logic                    fp_idle;  // FP unit idle, no FP output pending (WFI clock stop)
+  ib_retire_t [ 1:0]       wb_retire;
 
   ib_idu #(
       .Cfg(Cfg)
@@ -317,7 +335,10 @@ module ib_core
       .perf_issue_empty_o (perf_issue_empty),
       .perf_load_use_o    (perf_load_use),
       .trig_fire_i        (trig_de_fire),
-      .trig_halt_i        (trig_de_halt)
+      .trig_halt_i        (trig_de_halt),
+      .fs_off_i           (fs_off),
+      .frm_i              (frm),
+      .fp_hold_i          (fp_hold)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -331,6 +352,7 @@ module ib_core
   ib_uop_t               lsu_ex_uop;
   logic     [31:0]       lsu_ex_rs1;
   logic     [31:0]       lsu_ex_rs2;
+  logic     [31:0]       lsu_ex_rs2_d;  // store data: lsu_ex_rs2, or the FP register of an FSW
   logic     [31:0]       mul_result;
   logic                  perf_div_busy;
   logic                  perf_mispredict;
@@ -366,7 +388,11 @@ module ib_core
       .bp_update_valid_o  (bp_update_valid),
       .bp_update_o        (bp_update),
       .perf_div_busy_o    (perf_div_busy),
-      .perf_mispredict_o  (perf_mispredict)
+      .perf_mispredict_o  (perf_mispredict),
+      .fpu_req_o          (fpu_req),
+      .fpu_uop_o          (fpu_uop),
+      .fpu_rs1_o          (fpu_rs1),
+      .fpu_ready_i        (fpu_ready)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -459,7 +485,7 @@ module ib_core
       .ex_valid_i      (lsu_ex_valid),
       .ex_uop_i        (lsu_ex_uop),
       .ex_rs1_i        (lsu_ex_rs1),
-      .ex_rs2_i        (lsu_ex_rs2),
+      .ex_rs2_i        (lsu_ex_rs2_d),
       .ex_adv_i        (ex_adv),
       .me_valid_i      (lsu_me_valid),
       .me_oldest_i     (lsu_me_oldest),
@@ -564,6 +590,7 @@ module ib_core
       .wb_v_i                 (wb_v),
       .wb_i                   (wb_q),
       .wb_mul_i               (wb_mul),
+      .wb_fpu_i               (wb_fpu),
       .me_mem_valid_i         (lsu_me_valid && lsu_me_noint),
       .lsu_wb_valid_o         (lsu_wb_valid),
       .lsu_wb_commit_o        (lsu_wb_commit),
@@ -587,6 +614,7 @@ module ib_core
       .perf_i                 (perf),
       .perf_intr_o            (perf_intr),
       .perf_exc_o             (perf_exc),
+      .commit_o               (wb_commit),
       .rf_we_o                (rf_we),
       .rf_waddr_o             (rf_waddr),
       .rf_wdata_o             (rf_wdata),
@@ -595,7 +623,7 @@ module ib_core
       .commit_redirect_dst_o  (commit_redirect_dst),
       .commit_ckpt_valid_o    (commit_ckpt_valid),
       .commit_ckpt_o          (commit_ckpt),
-      .retire_o               (retire_o),
+      .retire_o               (wb_retire),
       .irq_ack_o              (irq_ack_o),
       .irq_ack_id_o           (irq_ack_id_o),
       .irq_ack_cause_o        (irq_ack_cause_o),
@@ -628,8 +656,67 @@ module ib_core
       .dbg_abs_rsp_o          (dbg_abs_rsp_o),
       .abs_insn_valid_o       (abs_insn_valid),
       .abs_insn_o             (abs_insn),
-      .abs_insn_take_i        (dbg_halted && idu_take[0])
+      .abs_insn_take_i        (dbg_halted && idu_take[0]),
+      .fp_fflags_i            (fp_fflags),
+      .fp_dirty_i             (fp_dirty),
+      .fs_off_o               (fs_off),
+      .frm_o                  (frm)
   );
+
+  // ---------------------------------------------------------------------------------------------
+  // RV32F: FP register file, scoreboard, unit, completion (only with HasFpu)
+  // ---------------------------------------------------------------------------------------------
+  // The FSW data is the FP register read in IS (no forwarding: the FP scoreboard holds the store
+  // until its source is written); the retirement records get the FP fields of ib_core_fp.
+  if (Cfg.HasFpu) begin : g_fp
+    ib_core_fp #(
+        .Cfg(Cfg)
+    ) u_core_fp (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .is_i           (is_pair),
+        .is_valid_i     (is_valid),
+        .ex_ready_i     (ex_ready),
+        .fp_hold_o      (fp_hold),
+        .flush_i        (ex_flush),
+        .ex_redirect_i  (ex_redirect_valid),
+        .fpu_req_i      (fpu_req),
+        .fpu_uop_i      (fpu_uop),
+        .fpu_rs1_i      (fpu_rs1),
+        .fpu_ready_o    (fpu_ready),
+        .lsu_uop_i      (lsu_ex_uop),
+        .lsu_rs2_i      (lsu_ex_rs2),
+        .lsu_rs2_o      (lsu_ex_rs2_d),
+        .me_v_i         (me_v),
+        .me_i           (me_q),
+        .wb_v_i         (wb_v),
+        .wb_i           (wb_q),
+        .commit_i       (wb_commit),
+        .lsu_wb_result_i(lsu_wb_result),
+        .wb_fpu_o       (wb_fpu),
+        .fflags_o       (fp_fflags),
+        .dirty_o        (fp_dirty),
+        .retire_i       (wb_retire),
+        .retire_o       (retire_o),
+        .fp_done_o      (fp_done_o),
+        .idle_o         (fp_idle)
+    );
+  end else begin : g_no_fp
+    // No FP logic: no uop has FU_FPU or an FP register, so these are never used.
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_fp;
+    assign unused_fp    = ^{fpu_req, fpu_uop, fpu_rs1, wb_commit};
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign fp_hold      = '0;
+    assign fpu_ready    = 1'b1;
+    assign lsu_ex_rs2_d = lsu_ex_rs2;
+    assign wb_fpu       = '0;
+    assign fp_fflags    = '0;
+    assign fp_dirty     = 1'b0;
+    assign retire_o     = wb_retire;
+    assign fp_done_o    = '0;
+    assign fp_idle      = 1'b1;
+  end
 
 
   assign lsu_priv_user = (priv == PRIV_U);
@@ -696,7 +783,7 @@ module ib_core
       .wfi_i         (wfi_commit),
       .wake_i        (wfi_wake),
       .dbg_halt_req_i(dbg_halt_req_i),
-      .sb_empty_i    (lsu_sb_empty),
+      .sb_empty_i    (lsu_sb_empty && fp_idle),
       .wait_o        (wfi_wait),
       .gate_ok_o     (sleep_o)
   );
@@ -778,7 +865,8 @@ module ib_core
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (me_v[1] && (me_q[1].uop.fu == FU_LSU)) |-> !me_q[0].uop.exc
                                                   && (me_q[0].uop.fu inside {FU_ALU, FU_BR,
-                                                                             FU_MUL, FU_DIV}));
+                                                                             FU_MUL, FU_DIV,
+                                                                             FU_FPU}));
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
       {commit_redirect_valid, ex_redirect_valid, de_redirect_valid, me_stall}
   ));

@@ -1,5 +1,5 @@
 // ib_core_pkg: the payload that the EX, ME and WB stage registers of ib_core carry per slot, the
-// forwarding-select encoding and the CSR write rule. Types and pure functions only: no logic, no
+// forwarding-select encoding, the CSR write rule and the FP fields of a retirement record. Types and pure functions only: no logic, no
 // latency.
 package ib_core_pkg;
 
@@ -11,6 +11,16 @@ package ib_core_pkg;
     logic [31:0] result;   // ALU result, link (FU_BR), divider result, CSR source (FU_CSR)
     logic [31:0] next_pc;  // pc of the next instruction in program order, as resolved in EX
   } ib_pipe_t;
+
+  // The RV32F fields of a retirement record (ib_retire_t), made by ib_core_fp.
+  typedef struct packed {
+    logic        frd_we;
+    logic [4:0]  frd;
+    logic [31:0] frd_wdata;
+    logic        fp_late;
+    logic [3:0]  fp_tag;
+    logic [4:0]  fflags;
+  } ib_ret_fp_t;
 
   // A CSR instruction writes unless it is CSRRS or CSRRC (or an immediate form) whose rs1 field
   // (the immediate) is zero.

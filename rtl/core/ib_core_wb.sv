@@ -34,6 +34,7 @@ module ib_core_wb
     input  logic                      [     1:0]       wb_v_i,
     input  ib_pipe_t                  [     1:0]       wb_i,
     input  logic                      [    31:0]       wb_mul_i,
+    input  logic                      [    31:0]       wb_fpu_i,
     input  logic                                       me_mem_valid_i,
     // LSU, WB side
     output logic                                       lsu_wb_valid_o,
@@ -61,6 +62,7 @@ module ib_core_wb
     output logic                                       perf_intr_o,
     output logic                                       perf_exc_o,
     // Register-file write, commit redirect with its checkpoint, retirement port
+    output logic                      [     1:0]       commit_o,
     output logic                      [     1:0]       rf_we_o,
     output logic                      [     1:0][ 4:0] rf_waddr_o,
     output logic                      [     1:0][31:0] rf_wdata_o,
@@ -105,7 +107,12 @@ module ib_core_wb
     output ib_abs_rsp_t                                dbg_abs_rsp_o,
     output logic                                       abs_insn_valid_o,
     output ib_finstr_t                                 abs_insn_o,
-    input  logic                                       abs_insn_take_i
+    input  logic                                       abs_insn_take_i,
+    // RV32F state (ib_csr): FP-unit flags and the Dirty pulse in, FS Off and frm out
+    input  logic                      [     4:0]       fp_fflags_i,
+    input  logic                                       fp_dirty_i,
+    output logic                                       fs_off_o,
+    output logic                      [     2:0]       frm_o
 );
 
   // Signals among the three units: CSR access of the WB slot, trap entry and return, CSR state
@@ -150,6 +157,7 @@ module ib_core_wb
       .wb_v_i                 (wb_v_i),
       .wb_i                   (wb_i),
       .wb_mul_i               (wb_mul_i),
+      .wb_fpu_i               (wb_fpu_i),
       .me_mem_valid_i         (me_mem_valid_i),
       .lsu_wb_valid_o         (lsu_wb_valid_o),
       .lsu_wb_commit_o        (lsu_wb_commit_o),
@@ -193,6 +201,7 @@ module ib_core_wb
       .mret_o                 (mret),
       .mnret_o                (mnret),
       .instret_o              (instret),
+      .commit_o               (commit_o),
       .rf_we_o                (rf_we_o),
       .rf_waddr_o             (rf_waddr_o),
       .rf_wdata_o             (rf_wdata_o),
@@ -280,7 +289,11 @@ module ib_core_wb
       .count_stop_i (dbg_count_stop_i),
       .dbg_mode_i   (dbg_halted_i),
       .dbg_hit_i    (abs_csr_hit),
-      .dbg_rdata_i  (abs_csr_rdata)
+      .dbg_rdata_i  (abs_csr_rdata),
+      .fp_fflags_i  (fp_fflags_i),
+      .fp_dirty_i   (fp_dirty_i),
+      .fs_off_o     (fs_off_o),
+      .frm_o        (frm_o)
   );
   ib_dbg_abs #(
       .Cfg(Cfg)

@@ -60,7 +60,13 @@ module ib_ex_stage
     output ib_bp_update_t              bp_update_o,
     // Performance events
     output logic                       perf_div_busy_o,
-    output logic                       perf_mispredict_o     // registered, with the redirect
+    output logic                       perf_mispredict_o,    // registered, with the redirect
+    // FP-unit request of the slot with FU_FPU (at most one per pair): valid when EX advances
+    // (the request is taken exactly when the uop leaves EX); EX holds while the unit refuses
+    output logic                       fpu_req_o,
+    output ib_uop_t                    fpu_uop_o,
+    output logic          [31:0]       fpu_rs1_o,            // forwarded integer rs1
+    input  logic                       fpu_ready_i
 );
 
   typedef enum logic [1:0] {
@@ -265,7 +271,17 @@ module ib_ex_stage
   ib_pipe_t [1:0]       me_d;  // the slots as they leave EX
   logic     [1:0]       me_valid_d;
 
-  assign ex_adv     = !me_stall_i && !div_wait;
+  // The FP unit's refusal is combinational from the uop's operation and the unit's registered
+  // state (ib_fpu: req_ready_o); without HasFpu no uop has FU_FPU.
+  logic                 fpu_slot;
+  logic                 fpu_v;
+  assign fpu_slot   = ex_q[0].uop.fu != FU_FPU;
+  assign fpu_v      = ex_v[fpu_slot] && (ex_q[fpu_slot].uop.fu == FU_FPU);
+  assign fpu_req_o  = fpu_v && !me_stall_i && !div_wait;
+  assign fpu_uop_o  = ex_q[fpu_slot].uop;
+  assign fpu_rs1_o  = rs1[fpu_slot];
+
+  assign ex_adv     = !me_stall_i && !div_wait && !(fpu_v && !fpu_ready_i);
   assign ex_adv_o   = ex_adv;
   assign ex_ready_o = ex_adv;
 
@@ -297,7 +313,7 @@ module ib_ex_stage
     assign ex_dst_o[s].valid = ex_v[s] && ex_q[s].uop.rd_en;
     assign ex_dst_o[s].rd = ex_q[s].uop.rd;
     assign ex_dst_o[s].late  = (ex_q[s].uop.fu == FU_LSU) || (ex_q[s].uop.fu == FU_MUL)
-                            || (ex_q[s].uop.fu == FU_CSR);
+                            || (ex_q[s].uop.fu == FU_CSR) || (ex_q[s].uop.fu == FU_FPU);
   end
 
   assign me_valid_d[0]   = ex_v[0] && ex_adv;
@@ -484,6 +500,12 @@ module ib_ex_stage
     return (fu == FU_MUL) || (fu == FU_DIV);
   endfunction
 
+  // At most one FP-unit uop per pair, never behind a control transfer or predicted-taken slot 0
+  // (a slot 1 dropped by the mispredict of slot 0 must not have reached the unit).
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      &ex_valid_q |-> !((ex_q[0].uop.fu == FU_FPU) && (ex_q[1].uop.fu == FU_FPU)));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      &ex_valid_q && (ex_q[1].uop.fu == FU_FPU) |-> !cand[0]);
   // Thermometer valid bits at the IS output and in the EX register.
   assert property (@(posedge clk_i) disable iff (!rst_ni) is_valid_i[1] |-> is_valid_i[0]);
   assert property (@(posedge clk_i) disable iff (!rst_ni) ex_valid_q[1] |-> ex_valid_q[0]);

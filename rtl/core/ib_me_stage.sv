@@ -82,11 +82,11 @@ module ib_me_stage
     assign me_dst_o[s].valid = me_v[s] && me_q[s].uop.rd_en;
     assign me_dst_o[s].rd = me_q[s].uop.rd;
     assign me_dst_o[s].late  = (me_q[s].uop.fu == FU_LSU) || (me_q[s].uop.fu == FU_MUL)
-                            || (me_q[s].uop.fu == FU_CSR);
+                            || (me_q[s].uop.fu == FU_CSR) || (me_q[s].uop.fu == FU_FPU);
     assign wb_dst_o[s].valid = wb_v_o[s] && wb_q[s].uop.rd_en;
     assign wb_dst_o[s].rd = wb_q[s].uop.rd;
     assign wb_dst_o[s].late  = (wb_q[s].uop.fu == FU_LSU) || (wb_q[s].uop.fu == FU_MUL)
-                            || (wb_q[s].uop.fu == FU_CSR);
+                            || (wb_q[s].uop.fu == FU_CSR) || (wb_q[s].uop.fu == FU_FPU);
   end
 
   // ---------------------------------------------------------------------------------------------

@@ -2,7 +2,8 @@
 //   request.
 // Function: the CSR map of the CSR chapter of the specification (machine information, mstatus,
 //   misa, mie, mip, mtvec, mscratch, mepc, mcause, mtval, mcounteren, menvcfg, counters in
-//   ib_counters, PMP registers in ib_csr_pmp, Smrnmi CSRs). The CSR instruction (issued
+//   ib_counters, PMP registers in ib_csr_pmp, Smrnmi CSRs; with HasFpu fcsr, frm, fflags and
+//   mstatus.FS/SD in ib_csr_fp). The CSR instruction (issued
 //   alone) is read and checked in ME slot 0 and both results are registered into WB; write,
 //   trap entry (exception, interrupt, NMI), MRET and MNRET at the end of the WB cycle. A CSR
 //   changes between ME and WB through a trap or return (they refetch and flush the reader), a
@@ -87,7 +88,13 @@ module ib_csr
     // data accesses, MPRV not applied) and read the debug-only CSRs of the command engine
     input logic dbg_mode_i,
     input logic dbg_hit_i,  // rd_addr_i is a debug-only CSR (debug mode only)
-    input logic [31:0] dbg_rdata_i
+    input logic [31:0] dbg_rdata_i,
+    // RV32F (HasFpu): flags of an FP-unit response, FP state written (pulse); FS Off and frm
+    // for decode
+    input logic [4:0] fp_fflags_i,
+    input logic fp_dirty_i,
+    output logic fs_off_o,
+    output logic [2:0] frm_o
 );
 
   localparam int unsigned NumHpm = Cfg.HpmCounters;
@@ -150,6 +157,11 @@ module ib_csr
   logic     [31:0] pmp_rdata;
   logic            cache_hit;
   logic     [31:0] cache_rdata;
+  logic            fp_hit;
+  logic     [31:0] fp_rdata;
+  logic            fp_off;  // an FP CSR while mstatus.FS is Off
+  logic            fp_flush;
+  logic     [ 1:0] fs;
   logic            own_hit;
   logic     [31:0] own_rdata;
   logic     [31:0] rdata;
@@ -169,8 +181,10 @@ module ib_csr
         own_rdata[MSTATUS_MPP_LSB+:2] = mpp_q;
         own_rdata[MSTATUS_MPRV_BIT]   = mprv_q;
         own_rdata[MSTATUS_TW_BIT]     = tw_q;
+        own_rdata[MSTATUS_FS_LSB+:2]  = fs;
+        own_rdata[MSTATUS_SD_BIT]     = (fs == FS_DIRTY);
       end
-      CSR_MISA:       own_rdata = MISA_VALUE;
+      CSR_MISA:       own_rdata = MISA_VALUE | (32'(Cfg.HasFpu) << MISA_F_BIT);
       CSR_MIE: begin
         own_rdata[MIP_MSIP_BIT] = msie_q;
         own_rdata[MIP_MTIP_BIT] = mtie_q;
@@ -207,7 +221,7 @@ module ib_csr
   end
 
   assign rdata = dbg_hit_i ? dbg_rdata_i : own_hit ? own_rdata : cnt_hit ? cnt_rdata
-               : cache_hit ? cache_rdata : pmp_rdata;
+               : cache_hit ? cache_rdata : fp_hit ? fp_rdata : pmp_rdata;
 
   // ---------------------------------------------------------------------------------------------
   // Illegal access (ME)
@@ -221,12 +235,12 @@ module ib_csr
   logic check_m;  // checked as M-mode: M-mode or debug mode
 
   assign check_m   = (priv_q == PRIV_M) || dbg_mode_i;
-  assign exists    = own_hit || cnt_hit || pmp_hit || cache_hit || dbg_hit_i;
+  assign exists    = own_hit || cnt_hit || pmp_hit || cache_hit || fp_hit || dbg_hit_i;
   assign read_only = rd_addr_i[11:10] == AddrReadOnly;
   assign priv_ok   = check_m || (rd_addr_i[9:8] == AddrUserLevel);
   assign user_cnt  = (rd_addr_i[11:5] == AddrUserCnt) || (rd_addr_i[11:5] == AddrUserCntH);
   assign cnt_ok    = check_m || !user_cnt || mcounteren_q[rd_addr_i[4:0]];
-  assign illegal   = !exists || (rd_write_i && read_only) || !priv_ok || !cnt_ok;
+  assign illegal   = !exists || (rd_write_i && read_only) || !priv_ok || !cnt_ok || fp_off;
 
   // ---------------------------------------------------------------------------------------------
   // ME -> WB register of the read value and the check (datapath: loaded for every CSR uop that
@@ -292,7 +306,7 @@ module ib_csr
                       && ((wr_mpp != mpp_q) || (wdata[MSTATUS_MPRV_BIT] != mprv_q));
   assign csr_flush_o = flush_pmp || flush_mstatus || (csr_addr_i == CSR_MNSTATUS)
                     || (csr_addr_i == CSR_MENVCFG) || (csr_addr_i == CSR_MCACHECTL)
-                    || (csr_addr_i == CSR_MICINVAL);
+                    || (csr_addr_i == CSR_MICINVAL) || fp_flush;
 
   ib_counters #(
       .Cfg(Cfg)
@@ -325,6 +339,43 @@ module ib_csr
       .ctl_o    (cache_ctl_o),
       .sts_i    (cache_sts_i)
   );
+
+  // RV32F state: only with HasFpu (channel builds none of it: no FP CSR, FS reads Off).
+  if (Cfg.HasFpu) begin : g_fp
+    logic [2:0] frm;
+    ib_csr_fp #(
+        .Cfg(Cfg)
+    ) u_fp (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .rd_addr_i   (rd_addr_i),
+        .rd_hit_o    (fp_hit),
+        .rd_data_o   (fp_rdata),
+        .rd_off_o    (fp_off),
+        .wr_addr_i   (csr_addr_i),
+        .we_i        (csr_we),
+        .wdata_i     (wdata),
+        .flush_o     (fp_flush),
+        .fflags_set_i(fp_fflags_i),
+        .dirty_i     (fp_dirty_i),
+        .fs_o        (fs),
+        .frm_o       (frm)
+    );
+    assign frm_o = frm;
+  end else begin : g_no_fp
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_fp;
+    assign unused_fp = ^{fp_fflags_i, fp_dirty_i};
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign fp_hit    = 1'b0;
+    assign fp_rdata  = '0;
+    assign fp_off    = 1'b0;
+    assign fp_flush  = 1'b0;
+    assign fs        = FS_OFF;
+    assign frm_o     = '0;
+  end
+
+  assign fs_off_o = (fs == FS_OFF);
 
   /* verilator lint_off PINCONNECTEMPTY */
   // The checkers use the decoded entries; the raw register outputs are left open.

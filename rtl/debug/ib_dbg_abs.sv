@@ -59,6 +59,9 @@ module ib_dbg_abs
   localparam logic [6:0] OpcSystem = 7'b1110011;
   localparam logic [6:0] OpcLoad = 7'b0000011;
   localparam logic [6:0] OpcStore = 7'b0100011;
+  localparam logic [6:0] OpcOpFp = 7'b1010011;
+  localparam logic [6:0] F7FmvXW = 7'b1110000;
+  localparam logic [6:0] F7FmvWX = 7'b1111000;
   localparam logic [2:0] F3Csrrw = 3'b001;
   localparam logic [2:0] F3Csrrs = 3'b010;
   localparam logic [4:0] RegZero = 5'd0;
@@ -82,6 +85,15 @@ module ib_dbg_abs
     return {12'd0, RegX1, f3, RegX1, OpcLoad};
   endfunction
 
+  // fmv.x.w x1, fn and fmv.w.x fn, x1 (FP register access, HasFpu)
+  function automatic logic [31:0] fmv_x1_from(logic [4:0] fn);
+    return {F7FmvXW, RegZero, fn, 3'b000, RegX1, OpcOpFp};
+  endfunction
+
+  function automatic logic [31:0] fmv_x1_to(logic [4:0] fn);
+    return {F7FmvWX, RegZero, RegX1, 3'b000, fn, OpcOpFp};
+  endfunction
+
   // sb/sh/sw x2, 0(x1)
   function automatic logic [31:0] store_x2(logic [1:0] size);
     return {7'd0, RegX2, RegX1, {1'b0, size}, 5'd0, OpcStore};
@@ -89,6 +101,9 @@ module ib_dbg_abs
 
   // The sequences. GPR read: csrw data, xn. GPR write: csrr xn, data. CSR read: save x1,
   // x1 = csr, data = x1, restore x1. CSR write: save x1, x1 = data, csr = x1, restore x1.
+  // FP register read: save x1, x1 = fn, data = x1, restore x1. FP register write: save x1,
+  // x1 = data, fn = x1, restore x1 (the FP write completes after the commit of fmv.w.x; the FP
+  // scoreboard orders every later reader behind it).
   // Memory read: save x1, x1 = addr, load x1, data = x1, restore x1. Memory write: save x1 and
   // x2, x1 = addr, x2 = data, store, restore x1 and x2. A CSR written by the sequence is read
   // back at least three instructions later, so no read in ME sees a write still in WB.
@@ -108,6 +123,22 @@ module ib_dbg_abs
         unique case (idx)
           3'd1:    i = csr_read(RegX1, src);
           3'd2:    i = csr_write(dst, RegX1);
+          3'd3:    i = csr_read(RegX1, CsrDbgSave1);
+          default: i = csr_write(CsrDbgSave1, RegX1);
+        endcase
+      end
+      ABS_FPR_RD: begin
+        unique case (idx)
+          3'd1:    i = fmv_x1_from(regno[4:0]);
+          3'd2:    i = csr_write(CsrDbgData, RegX1);
+          3'd3:    i = csr_read(RegX1, CsrDbgSave1);
+          default: i = csr_write(CsrDbgSave1, RegX1);
+        endcase
+      end
+      ABS_FPR_WR: begin
+        unique case (idx)
+          3'd1:    i = csr_read(RegX1, CsrDbgData);
+          3'd2:    i = fmv_x1_to(regno[4:0]);
           3'd3:    i = csr_read(RegX1, CsrDbgSave1);
           default: i = csr_write(CsrDbgSave1, RegX1);
         endcase
@@ -141,6 +172,7 @@ module ib_dbg_abs
     unique case (kind)
       ABS_GPR_RD, ABS_GPR_WR: n = 3'd0;
       ABS_CSR_RD, ABS_CSR_WR: n = 3'd3;
+      ABS_FPR_RD, ABS_FPR_WR: n = 3'd3;
       ABS_MEM_RD:             n = 3'd4;
       default:                n = 3'd6;
     endcase

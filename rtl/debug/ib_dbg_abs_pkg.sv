@@ -28,8 +28,10 @@ package ib_dbg_abs_pkg;
   // ABSCMD.SIZE: 0 byte, 1 halfword, 2 word (the load and store funct3 size field)
   localparam logic [1:0] AbsSizeWord = 2'd2;
 
-  // ABSCMD.REGNO ranges: CSRs 0x0000-0x0FFF, GPRs 0x1000-0x101F
+  // ABSCMD.REGNO ranges: CSRs 0x0000-0x0FFF, GPRs 0x1000-0x101F, FP registers 0x1020-0x103F
+  // (with HasFpu)
   localparam logic [15:0] AbsRegnoGprBase = 16'h1000;
+  localparam logic [15:0] AbsRegnoFprBase = 16'h1020;
   localparam logic [11:0] CsrDpc = 12'h7B1;
 
   // ABSSTATUS fields
@@ -53,7 +55,9 @@ package ib_dbg_abs_pkg;
     ABS_CSR_RD,
     ABS_CSR_WR,
     ABS_MEM_RD,
-    ABS_MEM_WR
+    ABS_MEM_WR,
+    ABS_FPR_RD,
+    ABS_FPR_WR
   } ib_abs_kind_e;
 
   // Debug-only CSRs, legal in debug mode only (the command sequences use them; an abstract
@@ -69,7 +73,7 @@ package ib_dbg_abs_pkg;
   typedef struct packed {
     logic         start;
     ib_abs_kind_e kind;
-    logic [11:0]  regno;  // CSR number, or the GPR number in bits 4:0
+    logic [11:0]  regno;  // CSR number, or the GPR or FP register number in bits 4:0
     logic [1:0]   size;   // memory access size (ABSCMD.SIZE)
     logic [31:0]  data;   // ABSDATA0
     logic [31:0]  addr;   // ABSADDR

@@ -64,6 +64,7 @@ module ib_dbg_abs_regs
   logic [15:0] w_regno;
   logic        w_rsvd;
   logic        w_gpr;
+  logic        w_fpr;  // an FP register (only with HasFpu)
   logic        w_csr;
   logic        w_dpc;
   logic        w_dbg_csr;
@@ -76,6 +77,7 @@ module ib_dbg_abs_regs
   assign w_regno   = wdata_i[AbsCmdRegnoLsb+:AbsCmdRegnoW];
   assign w_rsvd    = |wdata_i[AbsCmdRsvdLsb+:AbsCmdRsvdW];
   assign w_gpr     = w_regno[15:5] == AbsRegnoGprBase[15:5];
+  assign w_fpr     = Cfg.HasFpu && (w_regno[15:5] == AbsRegnoFprBase[15:5]);
   assign w_csr     = w_regno[15:12] == 4'h0;
   assign w_dpc     = w_csr && (w_regno[11:0] == CsrDpc);
   assign w_dbg_csr = w_csr && (w_regno[11:4] == CsrDbgPage) && !w_dpc;
@@ -83,9 +85,10 @@ module ib_dbg_abs_regs
   always_comb begin
     w_unsupp = w_rsvd;
     unique case (w_type)
-      AbsTypeReg: w_unsupp = w_unsupp || !(w_gpr || w_csr) || (w_size != 2'd0) || w_postinc;
+      AbsTypeReg:
+      w_unsupp = w_unsupp || !(w_gpr || w_fpr || w_csr) || (w_size != 2'd0) || w_postinc;
       AbsTypeMem: w_unsupp = w_unsupp || (w_size == 2'd3);
-      default:    w_unsupp = 1'b1;
+      default: w_unsupp = 1'b1;
     endcase
   end
 
@@ -132,6 +135,8 @@ module ib_dbg_abs_regs
       kind_d = w_write ? ABS_MEM_WR : ABS_MEM_RD;
     end else if (w_gpr) begin
       kind_d = w_write ? ABS_GPR_WR : ABS_GPR_RD;
+    end else if (w_fpr) begin
+      kind_d = w_write ? ABS_FPR_WR : ABS_FPR_RD;
     end else begin
       kind_d = w_write ? ABS_CSR_WR : ABS_CSR_RD;
     end

@@ -1,21 +1,27 @@
 // ib_decoder: decoder of one instruction (DE stage, instanced once per slot).
 // Function: expands a compressed instruction (ib_rvc_expand), decodes RV32IMA, Zba, Zbb, Zbs,
-//   Zbkb, Zicond, Zicsr, Zifencei, Zicbom and the machine-mode system instructions into an
-//   ib_uop_t with every field driven. Every other encoding raises an illegal-instruction
-//   exception (tval = instruction bits); a fetch error raises an instruction access fault
-//   (tval = pc, or pc + 2 for a fault in the second halfword), with priority over illegal.
+//   Zbkb, Zicond, Zicsr, Zifencei, Zicbom, the machine-mode system instructions and, with
+//   Cfg.HasFpu, RV32F (with C.FLW, C.FSW, C.FLWSP, C.FSWSP) into an ib_uop_t with every field
+//   driven. Every other encoding raises an illegal-instruction exception (tval = instruction
+//   bits), and so does an F instruction while mstatus.FS is Off or with a reserved rounding mode
+//   (the rm field, or frm for DYN); a fetch error raises an instruction access fault (tval =
+//   pc, or pc + 2 for a fault in the second halfword), with priority over illegal.
 // Latency: combinational.
 // Handshakes: none (combinational).
 module ib_decoder
   import ib_pkg::*;
   import ib_isa_pkg::*;
+  import ib_fpu_pkg::*;
 #(
     parameter ib_cfg_t Cfg = IbCfgDefault
 ) (
     // Instruction from fetch
-    input  ib_finstr_t fe_instr_i,  // pc, raw encoding, fetch error flags, prediction
+    input  ib_finstr_t       fe_instr_i,  // pc, raw encoding, fetch error flags, prediction
+    // FP state (registered CSRs; a write of either refetches): mstatus.FS is Off, fcsr.frm
+    input  logic             fs_off_i,
+    input  logic       [2:0] frm_i,
     // Decoded micro-operation
-    output ib_uop_t    uop_o        // decoded uop (exc set for illegal or faulting ones)
+    output ib_uop_t          uop_o        // decoded uop (exc set for illegal or faulting ones)
 );
 
   // Function fields
@@ -66,11 +72,6 @@ module ib_decoder
   localparam logic [4:0] RegRa = 5'd1;  // link registers of the return-address-stack hints
   localparam logic [4:0] RegT0 = 5'd5;
 
-  // The decoder has no configurable field (every configuration implements the same ISA): Cfg is
-  // taken for the uniform unit interface.
-  /* verilator lint_off UNUSEDPARAM */
-  localparam ib_cfg_t UnusedCfg = Cfg;
-  /* verilator lint_on UNUSEDPARAM */
 
   // ---------------------------------------------------------------------------------------------
   // RVC expansion and instruction fields
@@ -79,7 +80,9 @@ module ib_decoder
   logic        rvc_illegal;
   logic [31:0] insn;
 
-  ib_rvc_expand u_rvc_expand (
+  ib_rvc_expand #(
+      .Cfg(Cfg)
+  ) u_rvc_expand (
       .insn_i   (fe_instr_i.insn[15:0]),
       .insn_o   (rvc_insn),
       .illegal_o(rvc_illegal)
@@ -298,11 +301,44 @@ module ib_decoder
   end
 
   // ---------------------------------------------------------------------------------------------
+  // RV32F: the FMA group and OP-FP (ib_decoder_fp; legal only with HasFpu)
+  // ---------------------------------------------------------------------------------------------
+  logic             f_ok;  // a legal FP-unit encoding
+  ib_fpu_op_e       f_op;
+  logic       [2:0] f_rm;  // rounding mode, DYN resolved
+  logic             f_rm_bad;  // reserved rounding mode of an operation that rounds
+  logic             f_frs1;  // FP sources and destination
+  logic             f_frs2;
+  logic             f_frs3;
+  logic             f_frd;
+  logic             f_rs1;  // integer source (FMV.W.X, FCVT.S.W[U]) and destination
+  logic             f_rd;
+
+  ib_decoder_fp #(
+      .Cfg(Cfg)
+  ) u_decoder_fp (
+      .insn_i  (insn),
+      .frm_i   (frm_i),
+      .ok_o    (f_ok),
+      .op_o    (f_op),
+      .rm_o    (f_rm),
+      .rm_bad_o(f_rm_bad),
+      .frs1_o  (f_frs1),
+      .frs2_o  (f_frs2),
+      .frs3_o  (f_frs3),
+      .frd_o   (f_frd),
+      .rs1_o   (f_rs1),
+      .rd_o    (f_rd)
+  );
+
+  // ---------------------------------------------------------------------------------------------
   // Main decode
   // ---------------------------------------------------------------------------------------------
   ib_uop_t dec;
   logic    legal;
   logic    uses_rd;
+  logic    is_fp;  // an F instruction: illegal while FS is Off
+  logic    fp_bad;  // an F instruction with a reserved rounding mode
 
   always_comb begin
     dec           = '0;
@@ -325,6 +361,8 @@ module ib_decoder
     dec.csr_addr  = imm12;
     legal         = 1'b0;
     uses_rd       = 1'b0;
+    is_fp         = 1'b0;
+    fp_bad        = 1'b0;
 
     unique case (opcode)
       OPC_LUI: begin
@@ -484,10 +522,51 @@ module ib_decoder
           endcase
         end
       end
+      OPC_LOAD_FP: begin  // FLW
+        legal        = Cfg.HasFpu && (funct3 == 3'b010);
+        is_fp        = 1'b1;
+        dec.rs1_en   = 1'b1;
+        dec.frd_en   = 1'b1;
+        dec.fu       = FU_LSU;
+        dec.mem_op   = MEM_LOAD;
+        dec.mem_size = SIZE_W;
+        dec.opb_sel  = OPB_IMM;
+        dec.imm      = imm_i;
+      end
+      OPC_STORE_FP: begin  // FSW: the data is FP register rs2
+        legal        = Cfg.HasFpu && (funct3 == 3'b010);
+        is_fp        = 1'b1;
+        dec.rs1_en   = 1'b1;
+        dec.frs2_en  = 1'b1;
+        dec.fu       = FU_LSU;
+        dec.mem_op   = MEM_STORE;
+        dec.mem_size = SIZE_W;
+        dec.opb_sel  = OPB_IMM;
+        dec.imm      = imm_s;
+      end
+      OPC_MADD, OPC_MSUB, OPC_NMSUB, OPC_NMADD, OPC_OP_FP: begin
+        legal       = f_ok;
+        is_fp       = 1'b1;
+        fp_bad      = f_rm_bad;
+        uses_rd     = f_rd;
+        dec.fu      = FU_FPU;
+        dec.fpu_op  = f_op;
+        dec.fpu_rm  = f_rm;
+        dec.rs1_en  = f_rs1;
+        dec.frs1_en = f_frs1;
+        dec.frs2_en = f_frs2;
+        dec.frs3_en = f_frs3;
+        dec.frd_en  = f_frd;
+        dec.rs3     = f_frs3 ? insn[31:27] : RegZero;
+      end
       default: legal = 1'b0;
     endcase
 
     dec.rd_en = uses_rd && (rd != RegZero);
+    // CSR instructions on the FP CSRs and mstatus (FS) wait for the FP unit to drain.
+    dec.fp_csr = Cfg.HasFpu && (dec.fu == FU_CSR)
+              && ((imm12 == CSR_FFLAGS) || (imm12 == CSR_FRM) || (imm12 == CSR_FCSR)
+                  || (imm12 == CSR_MSTATUS));
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -496,7 +575,7 @@ module ib_decoder
   logic illegal;
   // A legal RVC expansion is always a legal 32-bit instruction (asserted below); the 32-bit
   // check is applied to it as well, so an expansion fault cannot escape as a legal uop.
-  assign illegal = !legal || (fe_instr_i.is_rvc && rvc_illegal);
+  assign illegal = !legal || (fe_instr_i.is_rvc && rvc_illegal) || (is_fp && (fs_off_i || fp_bad));
 
   logic [31:0] orig_insn;  // compressed instructions: the 16-bit original, zero-extended
   assign orig_insn = fe_instr_i.is_rvc ? {16'h0000, fe_instr_i.insn[15:0]} : fe_instr_i.insn;
@@ -518,6 +597,14 @@ module ib_decoder
       uop_o.csr_op    = CSR_OP_NONE;
       uop_o.sys_op    = SYS_NONE;
       uop_o.serialize = 1'b0;
+      uop_o.frs1_en   = 1'b0;
+      uop_o.frs2_en   = 1'b0;
+      uop_o.frs3_en   = 1'b0;
+      uop_o.frd_en    = 1'b0;
+      uop_o.fp_csr    = 1'b0;
+      uop_o.fpu_op    = '0;
+      uop_o.fpu_rm    = '0;
+      uop_o.rs3       = RegZero;
       if (fe_instr_i.fetch_err) begin
         uop_o.exc_cause = EXC_INSN_ACCESS;
         uop_o.exc_tval  = fe_instr_i.pc + (fe_instr_i.fetch_err_hi ? 32'd2 : 32'd0);

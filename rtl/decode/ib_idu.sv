@@ -52,7 +52,12 @@ module ib_idu
     output logic                        perf_load_use_o,
     // Execute triggers fired on the DE slots (ib_dbg_trig): the instruction does not execute
     input  ib_trig_vec_t    [1:0]       trig_fire_i,
-    input  logic            [1:0]       trig_halt_i           // their action is a halt
+    input  logic            [1:0]       trig_halt_i,          // their action is a halt
+    // RV32F: mstatus.FS is Off, fcsr.frm (decode); IS slots held by the FP scoreboard and
+    // pairing rules (ib_core_fp, from the IS register and registered state)
+    input  logic                        fs_off_i,
+    input  logic            [2:0]       frm_i,
+    input  logic            [1:0]       fp_hold_i
 );
 
   // The IS stage holds two instructions: the two-wide pipeline of every shipped configuration.
@@ -81,6 +86,8 @@ module ib_idu
         .Cfg(Cfg)
     ) u_decoder (
         .fe_instr_i(dec_in[s]),
+        .fs_off_i  (fs_off_i),
+        .frm_i     (frm_i),
         .uop_o     (dec_uop[s])
     );
   end
@@ -174,7 +181,8 @@ module ib_idu
       .perf_dual_issue_o (perf_dual_issue_o),
       .perf_issue_stall_o(perf_issue_stall_o),
       .perf_issue_empty_o(perf_issue_empty_o),
-      .perf_load_use_o   (perf_load_use_o)
+      .perf_load_use_o   (perf_load_use_o),
+      .fp_hold_i         (fp_hold_i)
   );
 
   // ---------------------------------------------------------------------------------------------

@@ -41,7 +41,10 @@ module ib_issue
     output logic                  perf_dual_issue_o,   // two instructions issued
     output logic                  perf_issue_stall_o,  // IS slot 0 valid but not issued
     output logic                  perf_issue_empty_o,  // IS slot 0 empty
-    output logic                  perf_load_use_o      // IS slot 0 held for a late producer
+    output logic                  perf_load_use_o,     // IS slot 0 held for a late producer
+    // RV32F: slot held by the FP scoreboard, the FP pairing rules or an FP CSR access waiting
+    // for the FP unit (ib_core_fp; from registered state only)
+    input  logic      [1:0]       fp_hold_i
 );
 
   // IS has no configurable field of its own (two slots in every configuration): Cfg is passed
@@ -149,9 +152,9 @@ module ib_issue
   logic offer1;
   logic issue0;
   logic issue1;
-  assign offer0 = is_valid_q[0] && !sb_hold[0] && !csr_hold && !flush_i;
+  assign offer0 = is_valid_q[0] && !sb_hold[0] && !csr_hold && !fp_hold_i[0] && !flush_i;
   assign offer1 = offer0 && is_valid_q[1] && !sb_hold[1] && !raw_01 && !pair_conflict
-                && !single_issue_i;
+                && !fp_hold_i[1] && !single_issue_i;
   assign issue0 = offer0 && ex_ready_i;
   assign issue1 = offer1 && ex_ready_i;
   assign is_valid_o = {offer1, offer0};

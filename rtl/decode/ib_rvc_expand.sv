@@ -1,14 +1,16 @@
 // ib_rvc_expand: expansion of one RV32C instruction into its 32-bit equivalent.
 // Function: insn_o is the 32-bit instruction that performs the same operation as the
 //   compressed instruction insn_i; illegal_o flags every reserved encoding, every encoding of
-//   an extension that is not implemented (F, D, RV64-only, Zcb) and the all-zero instruction.
-//   HINT encodings are legal and expand like the instruction they resemble.
+//   an extension that is not implemented (D, RV64-only, Zcb; F without Cfg.HasFpu) and the
+//   all-zero instruction. HINT encodings are legal and expand like the instruction they
+//   resemble. With HasFpu, C.FLW, C.FSW, C.FLWSP and C.FSWSP expand to FLW and FSW.
 // Latency: combinational.
-// Handshakes: none (combinational). A leaf function of ib_decoder: no Cfg parameter (it uses no
-//   configuration field).
+// Handshakes: none (combinational). A leaf function of ib_decoder.
 module ib_rvc_expand
   import ib_isa_pkg::*;
-(
+#(
+    parameter ib_pkg::ib_cfg_t Cfg = ib_pkg::IbCfgDefault
+) (
     // Compressed instruction in
     input  logic [15:0] insn_i,    // instruction bits [15:0] (bits [1:0] != 2'b11)
     // Expanded instruction out
@@ -122,7 +124,15 @@ module ib_rvc_expand
       end
       3'b010:  c0_insn = enc_i(uimm_lw, rs1_p, F3Word, rd_p, OPC_LOAD);  // C.LW
       3'b110:  c0_insn = enc_s(uimm_lw, rd_p, rs1_p, F3Word, OPC_STORE);  // C.SW
-      default: c0_illegal = 1'b1;  // C.FLD, C.FLW, reserved, C.FSD, C.FSW
+      3'b011: begin  // C.FLW
+        c0_insn    = enc_i(uimm_lw, rs1_p, F3Word, rd_p, OPC_LOAD_FP);
+        c0_illegal = !Cfg.HasFpu;
+      end
+      3'b111: begin  // C.FSW
+        c0_insn    = enc_s(uimm_lw, rd_p, rs1_p, F3Word, OPC_STORE_FP);
+        c0_illegal = !Cfg.HasFpu;
+      end
+      default: c0_illegal = 1'b1;  // C.FLD, reserved, C.FSD
     endcase
   end
 
@@ -226,7 +236,15 @@ module ib_rvc_expand
         c2_illegal = c2_jr_illegal;
       end
       3'b110:  c2_insn = enc_s(uimm_swsp, rs2_full, RegSp, F3Word, OPC_STORE);  // C.SWSP
-      default: c2_illegal = 1'b1;  // C.FLDSP, C.FLWSP, C.FSDSP, C.FSWSP
+      3'b011: begin  // C.FLWSP (any FP destination, f0 included)
+        c2_insn    = enc_i(uimm_lwsp, RegSp, F3Word, rd_full, OPC_LOAD_FP);
+        c2_illegal = !Cfg.HasFpu;
+      end
+      3'b111: begin  // C.FSWSP
+        c2_insn    = enc_s(uimm_swsp, rs2_full, RegSp, F3Word, OPC_STORE_FP);
+        c2_illegal = !Cfg.HasFpu;
+      end
+      default: c2_illegal = 1'b1;  // C.FLDSP, C.FSDSP
     endcase
   end
 

@@ -31,7 +31,12 @@ module ib_fpu
     input  logic commit_i,     // the oldest uncommitted operation commits
     input  logic flush_i,      // kill every uncommitted operation
     // Status
-    output logic idle_o        // no operation outstanding
+    output logic idle_o,       // no operation outstanding
+    // Completion of this cycle (the datapath's completion register, before the completion
+    // queue and committed or not): the core takes integer results from here, as its WB stage
+    // needs them in the commit cycle (see the FP unit chapter, core integration)
+    output logic cpl_valid_o,
+    output rsp_t cpl_o
 );
 
   if (!Cfg.HasFpu) begin : g_cfg_err
@@ -236,7 +241,9 @@ module ib_fpu
       .count_o     (cq_count)
   );
 
-  assign idle_o = (outstanding == '0);
+  assign idle_o      = (outstanding == '0);
+  assign cpl_valid_o = push_valid;
+  assign cpl_o       = rsp_t'(push.rsp);
 
   // ---------------------------------------------------------------------------------------------
   // Assertions

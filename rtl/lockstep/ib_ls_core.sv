@@ -251,6 +251,10 @@ module ib_ls_core
       .ls_err_valid_i     (cplx_in_i.ls_err_valid),
       .ls_err_i           (cplx_in_i.ls_err),
       .retire_o           (cplx_out_o.retire),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // The FP completion records are not compared (their retirement records are).
+      .fp_done_o          (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .irq_ack_o          (cplx_out_o.irq_ack),
       .irq_ack_id_o       (cplx_out_o.irq_ack_id),
       .irq_ack_cause_o    (cplx_out_o.irq_ack_cause),

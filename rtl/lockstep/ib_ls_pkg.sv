@@ -168,7 +168,7 @@ package ib_ls_pkg;
   typedef logic [LsGroups-1:0][LsCmpW-1:0] ib_ls_cmp_t;
 
   // A retirement slot under its kind, each field under its own qualifier: the destination and
-  // its value under rd_we, the data access under mem_valid (write data under mem_we, read data
+  // its value under rd_we (the FP one under frd_we), the data access under mem_valid (write data under mem_we, read data
   // without it), cause under an exception or interrupt, tval under an exception, nmi under an
   // interrupt.
   function automatic ib_retire_t ls_ret_masked(ib_retire_t r);
@@ -204,6 +204,15 @@ package ib_ls_pkg;
       end
       if (r.kind == RET_INTR) begin
         m.nmi = r.nmi;
+      end
+      // RV32F fields (zero without HasFpu): the FP destination under frd_we
+      m.frd_we  = r.frd_we;
+      m.fp_late = r.fp_late;
+      m.fp_tag  = r.fp_tag;
+      m.fflags  = r.fflags;
+      if (r.frd_we) begin
+        m.frd       = r.frd;
+        m.frd_wdata = r.frd_wdata;
       end
     end
     return m;

@@ -21,7 +21,15 @@ package ib_isa_pkg;
     OPC_BRANCH   = 7'b1100011,
     OPC_JALR     = 7'b1100111,
     OPC_JAL      = 7'b1101111,
-    OPC_SYSTEM   = 7'b1110011
+    OPC_SYSTEM   = 7'b1110011,
+    // RV32F
+    OPC_LOAD_FP  = 7'b0000111,
+    OPC_STORE_FP = 7'b0100111,
+    OPC_MADD     = 7'b1000011,
+    OPC_MSUB     = 7'b1000111,
+    OPC_NMSUB    = 7'b1001011,
+    OPC_NMADD    = 7'b1001111,
+    OPC_OP_FP    = 7'b1010011
   } ib_opcode_e;
 
   // ---------------------------------------------------------------------------------------------
@@ -106,7 +114,11 @@ package ib_isa_pkg;
     CSR_MHPMCOUNTER10H = 12'hB8A,
     // Custom machine-mode CSRs (0x7C0-0x7FF: custom read/write, machine level)
     CSR_MCACHECTL      = 12'h7C0,  // cache enables and whole-cache operations
-    CSR_MICINVAL       = 12'h7C1   // I-cache line invalidate by address
+    CSR_MICINVAL       = 12'h7C1,  // I-cache line invalidate by address
+    // RV32F floating-point CSRs (user level)
+    CSR_FFLAGS         = 12'h001,
+    CSR_FRM            = 12'h002,
+    CSR_FCSR           = 12'h003
   } ib_csr_addr_e;
 
   // mstatus fields used by the core (RV32, M and U mode only)
@@ -115,6 +127,17 @@ package ib_isa_pkg;
   localparam int unsigned MSTATUS_MPP_LSB = 11;
   localparam int unsigned MSTATUS_MPRV_BIT = 17;
   localparam int unsigned MSTATUS_TW_BIT = 21;
+  localparam int unsigned MSTATUS_FS_LSB = 13;  // FP state: Off, Initial, Clean, Dirty
+  localparam int unsigned MSTATUS_SD_BIT = 31;  // FS is Dirty (read-only)
+
+  // mstatus.FS values
+  localparam logic [1:0] FS_OFF = 2'b00;
+  localparam logic [1:0] FS_INITIAL = 2'b01;
+  localparam logic [1:0] FS_CLEAN = 2'b10;
+  localparam logic [1:0] FS_DIRTY = 2'b11;
+
+  // fcsr fields: fflags in bits 4:0, frm in bits 7:5
+  localparam int unsigned FCSR_FRM_LSB = 5;
 
   // mip / mie bit positions
   localparam int unsigned MIP_MSIP_BIT = 3;
@@ -125,8 +148,9 @@ package ib_isa_pkg;
   localparam logic [1:0] MTVEC_DIRECT = 2'b00;
   localparam logic [1:0] MTVEC_VECTORED = 2'b01;
 
-  // misa: MXL = 1 (32-bit), extensions A, C, I, M, U
+  // misa: MXL = 1 (32-bit), extensions A, C, I, M, U; F (bit MISA_F_BIT) with HasFpu
   localparam logic [31:0] MISA_VALUE = (32'd1 << 30) | (32'd1 << 0) | (32'd1 << 2)
                                      | (32'd1 << 8) | (32'd1 << 12) | (32'd1 << 20);
+  localparam int unsigned MISA_F_BIT = 5;
 
 endpackage : ib_isa_pkg

@@ -218,15 +218,16 @@ package ib_pkg;
   // ---------------------------------------------------------------------------------------------
   // Micro-operation encodings (decode -> issue -> execute)
   // ---------------------------------------------------------------------------------------------
-  typedef enum logic [2:0] {
-    FU_NONE = 3'd0,  // no execution (illegal instruction or fetch fault: exception at commit)
-    FU_ALU  = 3'd1,
-    FU_BR   = 3'd2,  // conditional branch, JAL, JALR (link result pc + length)
-    FU_LSU  = 3'd3,  // load, store, LR/SC, AMO, FENCE, FENCE.I, CBO
-    FU_MUL  = 3'd4,
-    FU_DIV  = 3'd5,
-    FU_CSR  = 3'd6,
-    FU_SYS  = 3'd7   // ECALL, EBREAK, MRET, MNRET, WFI
+  typedef enum logic [3:0] {
+    FU_NONE = 4'd0,  // no execution (illegal instruction or fetch fault: exception at commit)
+    FU_ALU  = 4'd1,
+    FU_BR   = 4'd2,  // conditional branch, JAL, JALR (link result pc + length)
+    FU_LSU  = 4'd3,  // load, store, LR/SC, AMO, FENCE, FENCE.I, CBO (FLW and FSW included)
+    FU_MUL  = 4'd4,
+    FU_DIV  = 4'd5,
+    FU_CSR  = 4'd6,
+    FU_SYS  = 4'd7,  // ECALL, EBREAK, MRET, MNRET, WFI
+    FU_FPU  = 4'd8   // FP-unit operation (RV32F arithmetic, conversions, moves, compares)
   } ib_fu_e;
 
   typedef enum logic [5:0] {
@@ -450,6 +451,17 @@ package ib_pkg;
     ib_bp_info_t bp;
     ib_trig_vec_t trig_hit;  // debug triggers that fired on it (exc is set with them)
     logic trig_halt;  // their action is a debug halt, not the breakpoint exception
+    // RV32F (all zero without HasFpu). The integer operands and destination keep rs1_en,
+    // rs2_en and rd_en; the FP ones are marked here, with the same register fields and rs3.
+    logic frs1_en;  // rs1 is an FP register (FP-unit operation)
+    logic frs2_en;  // rs2 is an FP register (FP-unit operation, FSW data)
+    logic frs3_en;  // rs3 is an FP register (FMADD, FMSUB, FNMSUB, FNMADD)
+    logic [4:0] rs3;
+    logic frd_en;  // writes FP register rd (FLW, FP-unit operation with an FP destination)
+    logic [4:0] fpu_op;  // ib_fpu_pkg::ib_fpu_op_e of an FU_FPU uop
+    logic [2:0] fpu_rm;  // its rounding mode, DYN resolved from frm at decode
+    logic fp_csr;  // CSR instruction on fflags, frm, fcsr or mstatus: issues with no FP op
+                   // in flight
   } ib_uop_t;
 
   // Forwarding source of an operand, chosen in IS and applied at the EX input.
@@ -725,7 +737,25 @@ package ib_pkg;
     logic [31:0]  mem_wdata;  // lane-aligned
     logic [31:0]  mem_rdata;  // lane-aligned, as read
     logic [31:0]  next_pc;    // pc of the next instruction (trap vector on RET_EXC/RET_INTR)
+    logic         frd_we;     // an FP register is written at retirement (FLW, C.FLW, C.FLWSP)
+    logic [4:0]   frd;        // that FP register
+    logic [31:0]  frd_wdata;  // its value
+    logic         fp_late;    // an FP-unit op: its FP register write and flags come later in
+                              // an ib_fp_done_t record with tag fp_tag
+    logic [3:0]   fp_tag;     // the FP unit's sequence number of the op (zero-extended)
+    logic [4:0]   fflags;     // flags accrued at retirement (FP-unit ops with an integer
+                              // destination: FEQ/FLT/FLE, FCLASS, FMV.X.W, FCVT.W[U].S)
   } ib_retire_t;
+
+  // Completion of an FP-unit op with an FP destination after its retirement (one per cycle at
+  // most, in the FP unit's completion order; all zero without HasFpu).
+  typedef struct packed {
+    logic        valid;      // an FP-unit op with an FP destination completed this cycle
+    logic [3:0]  tag;        // its fp_tag
+    logic [4:0]  frd;        // the FP register written
+    logic [31:0] frd_wdata;  // the value written
+    logic [4:0]  fflags;     // the flags it accrued into fcsr.fflags
+  } ib_fp_done_t;
 
   // ---------------------------------------------------------------------------------------------
   // Performance events (mhpmevent selector n counts event bit n-1)

@@ -176,6 +176,8 @@ module ib_complex
     input  logic                      ls_err_valid_i,
     input  ib_err_event_t             ls_err_i,
     output ib_retire_t    [      1:0] retire_o,
+    // FP completion records of the core (zero without HasFpu; the trace unit ignores them)
+    output ib_fp_done_t               fp_done_o,
     output logic                      irq_ack_o,
     output logic          [      6:0] irq_ack_id_o,
     output logic          [      4:0] irq_ack_cause_o,
@@ -270,6 +272,7 @@ module ib_complex
   ib_irq_t              core_irq;
   logic          [63:0] mtime;
   ib_retire_t    [ 1:0] retire;
+  ib_fp_done_t          fp_done;
   // Trap entries and MRET, for the interrupt controller's running-level stack
   logic                 irq_ack;
   logic          [ 6:0] irq_ack_id;
@@ -385,6 +388,7 @@ module ib_complex
       .irq_i           (core_irq),
       .mtime_i         (mtime),
       .retire_o        (retire),
+      .fp_done_o       (fp_done),
       .irq_ack_o       (irq_ack),
       .irq_ack_id_o    (irq_ack_id),
       .irq_ack_cause_o (irq_ack_cause),
@@ -1087,6 +1091,7 @@ module ib_complex
   assign ls_page_valid_o = lpage_valid[LPAGE_LS];
   assign ls_page_req_o   = lpage_req;
   assign retire_o        = retire;
+  assign fp_done_o       = fp_done;
   assign irq_ack_o       = irq_ack;
   assign irq_ack_id_o    = irq_ack_id;
   assign irq_ack_cause_o = irq_ack_cause;

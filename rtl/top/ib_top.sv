@@ -364,6 +364,7 @@ module ib_top
       .ls_err_valid_i     (1'b0),
       .ls_err_i           ('0),
       .retire_o           (),
+      .fp_done_o          (),
       .irq_ack_o          (),
       .irq_ack_id_o       (),
       .irq_ack_cause_o    (),
