@@ -504,16 +504,26 @@ Dispatch, commit and completion
 * Sequence numbers (``fp_tag``): the uncommitted operations hold consecutive numbers from the
   count of committed FP-unit operations (modulo 16); after a flush numbering restarts there.
   This is the unit's own sequence number: the n-th FP-unit operation committed since reset
-  (every destination kind, counted from 0) has tag n mod 16.
+  (every destination kind, counted from 0) has tag n mod 16. The FP-unit operations of abstract
+  commands (debug mode) take numbers too but have neither kind of record (the request tag's
+  bit 4 marks them), so the numbers of the records can skip.
 
-Latencies seen by a dependent instruction (by design; not yet measured by a test): FP-unit
-operation with an FP destination to an FP reader: the reader issues in the response cycle
-(write-through), so a dependent FMA issues 6 cycles after its producer's issue (latency 5 plus
-the register-file read in IS; one cycle more than the unit's own figure). Misc operations with
-an FP destination respond one cycle after their WB (the registered commit), so a dependent
-reader issues 4 cycles after the producer. FLW to an FP reader: 2 bubbles (the reader issues
-with the FLW in WB). FP-unit operation with an integer destination to an integer reader: 1
-bubble (as a multiply).
+* Response forwarding: ``ib_fpu`` announces the response of the next cycle (``nxt_valid_o``,
+  ``nxt_rd_o``, from registered state: a committed operation in the stage before a completion
+  register while the completion queue is empty and keeps nothing). A register so announced is
+  not pending for IS: its reader issues in that cycle, and in its first EX cycle the port takes
+  the response (``rsp_o.result``) instead of the value read in IS, captured if EX holds.
+
+Latencies seen by a dependent instruction (by design; the measurements are the FP throughput
+tests'): FMA, FDIV or FSQRT to a dependent FP-unit operation (or FSW, FMV.X.W): the consumer's
+request is taken in the producer's response cycle, 5 (16) cycles after the producer's, when the
+producer has committed by then and the queue is empty; a reader that misses the announcement
+issues in the cycle after the response (the register file's write then holds the value), two
+cycles later. A misc operation with an FP destination completes before its registered commit, so
+it responds from the queue one cycle after its WB and its reader issues in the cycle after:
+4 cycles after the producer's request. FLW to an FP reader: 2 bubbles (the reader issues with
+the FLW in WB, through the write-through). FP-unit operation with an integer destination to an
+integer reader: 1 bubble (as a multiply).
 
 Retirement port
 ~~~~~~~~~~~~~~~

@@ -114,10 +114,11 @@ Features not built
   ``make test`` (``TB_TRACE_TESTS``, both configurations, all passing).
 * Floating point (RV32F), ftl (:doc:`fpu`, *Core integration*): decode, issue, execution,
   commit and completion, ``fcsr``, ``mstatus.FS``/``SD``, ``misa.F``, the retirement fields and
-  completion records and debug access to the FP registers are built. Not built: forwarding of
-  an FP-unit response into EX (a dependent FP-unit operation issues in its producer's response
-  cycle, through the register file's write-through: an FMA chain runs one FMA per 6 cycles, the
-  target is one per FMA latency, 5); an FLW to FP-reader pair loses 2 cycles (integer loads 1).
+  completion records and debug access to the FP registers are built. An FLW to FP-reader pair
+  loses 2 cycles (integer loads 1); a misc operation with an FP destination (FSGNJ, FMIN, FMAX,
+  FMV.W.X, FCVT.S.W[U]) reaches its FP reader 4 cycles after its request (the unit's latency is
+  2: the commit that releases its result is registered). The FP figures (FMA stream, chain, dot
+  product) are measured by the FP tests, not by this source's tests.
   The FP register file has no reset (RV32F leaves its values undefined): a program that reads
   an FP register before writing it sees the flops' power-up values.
 * The existing testbench's reference model (integer-only) mismatches in ftl on ``misa`` (F is

@@ -680,6 +680,7 @@ module ib_core
         .fp_hold_o      (fp_hold),
         .flush_i        (ex_flush),
         .ex_redirect_i  (ex_redirect_valid),
+        .dbg_mode_i     (dbg_halted),
         .fpu_req_i      (fpu_req),
         .fpu_uop_i      (fpu_uop),
         .fpu_rs1_i      (fpu_rs1),

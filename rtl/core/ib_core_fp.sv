@@ -35,6 +35,8 @@ module ib_core_fp
     // Kills: commit redirect (EX, ME, WB and the unit's uncommitted ops), EX redirect (EX)
     input  logic               flush_i,
     input  logic               ex_redirect_i,
+    // Debug mode: the FP-unit ops are abstract-command instructions (no records)
+    input  logic               dbg_mode_i,
     // EX: the FP-unit uop (request valid when it leaves EX), its integer rs1, the FSW data
     input  logic               fpu_req_i,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -80,6 +82,9 @@ module ib_core_fp
   assign ibu[1] = is_i[1].uop;
 
   localparam int unsigned TagW = 4;  // fp_tag: the unit's sequence number
+  // Request tag bit that marks an op of an abstract command: it retires without a record, so its
+  // response gives no completion record either.
+  localparam int unsigned TagDbgBit = TagW;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // The classifications read only the function unit and frd_en of the uop.
@@ -140,6 +145,9 @@ module ib_core_fp
   logic        [NumFpr-1:0] busy_set;
   logic        [NumFpr-1:0] busy_clr;
   logic        [NumFpr-1:0] pend;
+  logic        [NumFpr-1:0] pend_is;  // pending for the IS slots: not the announced response
+  logic                     nxt_valid;  // the unit's response in the next cycle, for nxt_rd
+  logic        [       4:0] nxt_rd;
 
   logic                     rsp_valid;
   ib_fpu_rsp_t              rsp;
@@ -154,6 +162,14 @@ module ib_core_fp
       if (me_v_i[s] && me_i[s].uop.frd_en) pend[me_i[s].uop.rd] = 1'b1;
       if (wb_v_i[s] && wb_i[s].uop.frd_en && is_fpu(wb_i[s].uop)) pend[wb_i[s].uop.rd] = 1'b1;
     end
+  end
+
+  // A register whose write is the unit's response of the next cycle is not pending for IS: its
+  // reader issues now and takes the response in EX (forwarded below). Its only outstanding
+  // write is that committed operation, so no stage holds another writer of it.
+  always_comb begin
+    pend_is = pend;
+    if (nxt_valid) pend_is[nxt_rd] = 1'b0;
   end
 
   always_comb begin
@@ -183,10 +199,10 @@ module ib_core_fp
 
   always_comb begin
     for (int unsigned s = 0; s < 2; s++) begin
-      sb_hold[s] = (ibu[s].frs1_en && pend[ibu[s].rs1])
-                || (ibu[s].frs2_en && pend[ibu[s].rs2])
-                || (ibu[s].frs3_en && pend[ibu[s].rs3])
-                || (ibu[s].frd_en && pend[ibu[s].rd]);
+      sb_hold[s] = (ibu[s].frs1_en && pend_is[ibu[s].rs1])
+                || (ibu[s].frs2_en && pend_is[ibu[s].rs2])
+                || (ibu[s].frs3_en && pend_is[ibu[s].rs3])
+                || (ibu[s].frd_en && pend_is[ibu[s].rd]);
     end
   end
 
@@ -229,6 +245,9 @@ module ib_core_fp
   logic [2:0][ 4:0] rf_raddr;
   logic [2:0][31:0] rf_rdata;
   logic [2:0][31:0] fop_q;
+  logic [2:0]       fwd_d;  // the port's register is the next cycle's response
+  logic [2:0]       fwd_q;  // ... for the pair in its first EX cycle
+  logic [2:0][31:0] fop;  // operands of the pair in EX
   logic [1:0]       rf_we;
   logic [1:0][ 4:0] rf_waddr;
   logic [1:0][31:0] rf_wdata;
@@ -250,14 +269,37 @@ module ib_core_fp
   );
 
   // Datapath: loaded with every pair EX takes (the value of a slot that does not use it is not
-  // read); held while EX holds.
-  always_ff @(posedge clk_i) begin
-    if (ex_ready_i) begin
-      fop_q <= rf_rdata;
+  // read); held while EX holds. A port whose register is written by the unit's response in the
+  // pair's first EX cycle takes that response (fwd_q): forwarded in that cycle and captured if
+  // EX holds.
+  always_comb begin
+    for (int unsigned k = 0; k < 3; k++) begin
+      fwd_d[k] = nxt_valid && (rf_raddr[k] == nxt_rd);
+      fop[k]   = fwd_q[k] ? rsp.result : fop_q[k];
     end
   end
 
-  assign lsu_rs2_o = lsu_uop_i.frs2_en ? fop_q[1] : lsu_rs2_i;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fwd_q <= '0;
+    end else if (ex_ready_i) begin
+      fwd_q <= fwd_d;
+    end else begin
+      fwd_q <= '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned k = 0; k < 3; k++) begin
+      if (ex_ready_i) begin
+        fop_q[k] <= rf_rdata[k];
+      end else if (fwd_q[k]) begin
+        fop_q[k] <= rsp.result;
+      end
+    end
+  end
+
+  assign lsu_rs2_o = lsu_uop_i.frs2_en ? fop[1] : lsu_rs2_i;
 
   // ---------------------------------------------------------------------------------------------
   // Request, sequence numbers, commit and flush
@@ -276,14 +318,15 @@ module ib_core_fp
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
-    req     = '0;
-    req.op  = ib_fpu_op_e'(fpu_uop_i.fpu_op);
-    req.rm  = ib_fpu_rm_e'(fpu_uop_i.fpu_rm);
-    req.a   = fpu_uop_i.frs1_en ? fop_q[0] : fpu_rs1_i;
-    req.b   = fop_q[1];
-    req.c   = fop_q[2];
-    req.rd  = fpu_uop_i.rd;
-    req.tag = FpuTagW'(dsp_cnt_q);
+    req                = '0;
+    req.op             = ib_fpu_op_e'(fpu_uop_i.fpu_op);
+    req.rm             = ib_fpu_rm_e'(fpu_uop_i.fpu_rm);
+    req.a              = fpu_uop_i.frs1_en ? fop[0] : fpu_rs1_i;
+    req.b              = fop[1];
+    req.c              = fop[2];
+    req.rd             = fpu_uop_i.rd;
+    req.tag            = FpuTagW'(dsp_cnt_q);
+    req.tag[TagDbgBit] = dbg_mode_i;
   end
 
   assign wb_fslot      = !(wb_v_i[0] && is_fpu(wb_i[0].uop));
@@ -320,7 +363,9 @@ module ib_core_fp
       .flush_i    (flush_i),
       .idle_o     (fpu_idle),
       .cpl_valid_o(cpl_valid),
-      .cpl_o      (cpl)
+      .cpl_o      (cpl),
+      .nxt_valid_o(nxt_valid),
+      .nxt_rd_o   (nxt_rd)
   );
 
   assign fpu_ready_o = req_ready;
@@ -414,7 +459,7 @@ module ib_core_fp
       done_valid_q <= 1'b0;
     end else begin
       ret_q        <= ret_d;
-      done_valid_q <= rsp_fp;
+      done_valid_q <= rsp_fp && !rsp.tag[TagDbgBit];
     end
   end
 
@@ -458,7 +503,7 @@ module ib_core_fp
   // Bits of the response the core does not read: the upper tag bits (always zero).
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_tag;
-  assign unused_tag = ^rsp.tag[FpuTagW-1:TagW];
+  assign unused_tag = ^rsp.tag[FpuTagW-1:TagDbgBit+1];
   /* verilator lint_on UNUSEDSIGNAL */
   a_one_fpu_commit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(commit_i[0] && is_fpu(
@@ -467,6 +512,9 @@ module ib_core_fp
       wb_i[1].uop
   )))
   else $error("ib_core_fp: two FP-unit ops commit in one cycle");
+  a_fwd_response :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (|fwd_q) |-> rsp_fp)
+  else $error("ib_core_fp: forwarded FP operand without the announced response");
   a_rsp_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_fp |-> busy_q[rsp.rd])
   else $error("ib_core_fp: response for FP register %0d with no write outstanding", rsp.rd);

@@ -65,6 +65,7 @@ module ib_dbg_abs_regs
   logic        w_rsvd;
   logic        w_gpr;
   logic        w_fpr;  // an FP register (only with HasFpu)
+  logic        w_reg;  // a register the register access supports
   logic        w_csr;
   logic        w_dpc;
   logic        w_dbg_csr;
@@ -78,6 +79,7 @@ module ib_dbg_abs_regs
   assign w_rsvd    = |wdata_i[AbsCmdRsvdLsb+:AbsCmdRsvdW];
   assign w_gpr     = w_regno[15:5] == AbsRegnoGprBase[15:5];
   assign w_fpr     = Cfg.HasFpu && (w_regno[15:5] == AbsRegnoFprBase[15:5]);
+  assign w_reg     = w_gpr || w_fpr || w_csr;
   assign w_csr     = w_regno[15:12] == 4'h0;
   assign w_dpc     = w_csr && (w_regno[11:0] == CsrDpc);
   assign w_dbg_csr = w_csr && (w_regno[11:4] == CsrDbgPage) && !w_dpc;
@@ -85,10 +87,9 @@ module ib_dbg_abs_regs
   always_comb begin
     w_unsupp = w_rsvd;
     unique case (w_type)
-      AbsTypeReg:
-      w_unsupp = w_unsupp || !(w_gpr || w_fpr || w_csr) || (w_size != 2'd0) || w_postinc;
+      AbsTypeReg: w_unsupp = w_unsupp || !w_reg || (w_size != 2'd0) || w_postinc;
       AbsTypeMem: w_unsupp = w_unsupp || (w_size == 2'd3);
-      default: w_unsupp = 1'b1;
+      default:    w_unsupp = 1'b1;
     endcase
   end
 
@@ -177,10 +178,11 @@ module ib_dbg_abs_regs
   logic        rd_kind;
   logic [31:0] addr_inc;
 
-  assign wr_data  = wr_i && sel_data && !busy_q;
-  assign wr_addr  = wr_i && sel_addr && !busy_q;
-  assign done_ok  = busy_q && rsp_i.done && (rsp_i.err == ABS_ERR_NONE);
-  assign rd_kind  = (kind_q == ABS_GPR_RD) || (kind_q == ABS_CSR_RD) || (kind_q == ABS_MEM_RD);
+  assign wr_data = wr_i && sel_data && !busy_q;
+  assign wr_addr = wr_i && sel_addr && !busy_q;
+  assign done_ok = busy_q && rsp_i.done && (rsp_i.err == ABS_ERR_NONE);
+  assign rd_kind  = (kind_q == ABS_GPR_RD) || (kind_q == ABS_CSR_RD) || (kind_q == ABS_MEM_RD)
+                 || (kind_q == ABS_FPR_RD);
 
   // ABSADDR += 1, 2 or 4 (SIZE is 0, 1 or 2)
   assign addr_inc = addr_q + (32'd1 << size_q);

@@ -17,26 +17,31 @@ module ib_fpu
     parameter type     rsp_t = ib_fpu_rsp_t
 ) (
     // Clock and reset
-    input  logic clk_i,
-    input  logic rst_ni,
+    input  logic       clk_i,
+    input  logic       rst_ni,
     // Request (EX)
-    input  logic req_valid_i,  // a request is presented
-    output logic req_ready_o,  // the request's operation can be taken in this cycle
-    input  req_t req_i,        // the request: operation, rounding mode, operands, rd, tag
+    input  logic       req_valid_i,  // a request is presented
+    output logic       req_ready_o,  // the request's operation can be taken in this cycle
+    input  req_t       req_i,        // the request: operation, rounding mode, operands, rd, tag
     // Response
-    output logic rsp_valid_o,  // a committed operation's result
-    input  logic rsp_ready_i,  // the consumer takes the response
-    output rsp_t rsp_o,        // the response: result, flags, destination kind, rd, tag
+    output logic       rsp_valid_o,  // a committed operation's result
+    input  logic       rsp_ready_i,  // the consumer takes the response
+    output rsp_t       rsp_o,        // the response: result, flags, destination kind, rd, tag
     // Commit and flush (WB)
-    input  logic commit_i,     // the oldest uncommitted operation commits
-    input  logic flush_i,      // kill every uncommitted operation
+    input  logic       commit_i,     // the oldest uncommitted operation commits
+    input  logic       flush_i,      // kill every uncommitted operation
     // Status
-    output logic idle_o,       // no operation outstanding
+    output logic       idle_o,       // no operation outstanding
     // Completion of this cycle (the datapath's completion register, before the completion
     // queue and committed or not): the core takes integer results from here, as its WB stage
     // needs them in the commit cycle (see the FP unit chapter, core integration)
-    output logic cpl_valid_o,
-    output rsp_t cpl_o
+    output logic       cpl_valid_o,
+    output rsp_t       cpl_o,
+    // Next response (from registered state, commit_i and flush_i): a response with an FP
+    // destination comes in the next cycle for FP register nxt_rd_o (a committed operation
+    // completes then and the completion queue is empty; rsp_ready_i is assumed high)
+    output logic       nxt_valid_o,
+    output logic [4:0] nxt_rd_o
 );
 
   if (!Cfg.HasFpu) begin : g_cfg_err
@@ -149,12 +154,14 @@ module ib_fpu
   // ---------------------------------------------------------------------------------------------
   // Datapaths
   // ---------------------------------------------------------------------------------------------
-  logic         fma_done_valid;
-  ib_fpu_done_t fma_done;
-  logic         div_done_valid;
-  ib_fpu_done_t div_done;
-  logic         misc_done_valid;
-  ib_fpu_done_t misc_done;
+  logic                    fma_done_valid;
+  ib_fpu_done_t            fma_done;
+  logic                    div_done_valid;
+  ib_fpu_done_t            div_done;
+  logic                    misc_done_valid;
+  ib_fpu_done_t            misc_done;
+  logic         [2:0]      dp_next_valid;  // per datapath: FMA, div/sqrt, misc
+  logic         [2:0][4:0] dp_next_rd;
 
   ib_fpu_fma #(
       .Cfg(Cfg)
@@ -171,7 +178,9 @@ module ib_fpu
       .id_i        (id),
       .done_valid_o(fma_done_valid),
       .done_o      (fma_done),
-      .busy_o      (fma_busy)
+      .busy_o      (fma_busy),
+      .next_valid_o(dp_next_valid[0]),
+      .next_rd_o   (dp_next_rd[0])
   );
 
   ib_fpu_divsqrt #(
@@ -189,7 +198,9 @@ module ib_fpu
       .ready_o     (div_ready),
       .done_valid_o(div_done_valid),
       .done_o      (div_done),
-      .busy_o      (div_busy)
+      .busy_o      (div_busy),
+      .next_valid_o(dp_next_valid[1]),
+      .next_rd_o   (dp_next_rd[1])
   );
 
   ib_fpu_misc #(
@@ -206,7 +217,9 @@ module ib_fpu
       .id_i        (id),
       .done_valid_o(misc_done_valid),
       .done_o      (misc_done),
-      .busy_o      (misc_busy)
+      .busy_o      (misc_busy),
+      .next_valid_o(dp_next_valid[2]),
+      .next_rd_o   (dp_next_rd[2])
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -245,6 +258,17 @@ module ib_fpu
   assign cpl_valid_o = push_valid;
   assign cpl_o       = rsp_t'(push.rsp);
 
+  // The next cycle's response is the fall-through of the next completion when the queue is
+  // empty now and keeps nothing of this cycle's completion (a completing operation that is not
+  // committed stays in it). At most one datapath completes per cycle (reservation).
+  logic cq_stays_empty;
+  assign cq_stays_empty = (cq_count == '0) && !(push_valid && !fpu_cmt_next(
+      kill, push.cmt, push.seq
+  ));
+  assign nxt_valid_o = cq_stays_empty && (|dp_next_valid);
+  assign nxt_rd_o       = dp_next_valid[0] ? dp_next_rd[0]
+                        : dp_next_valid[1] ? dp_next_rd[1] : dp_next_rd[2];
+
   // ---------------------------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------------------------
@@ -268,6 +292,15 @@ module ib_fpu
   a_commit_outstanding :
   assert property (@(posedge clk_i) disable iff (!rst_ni) commit_i |-> (ucount != '0))
   else $error("ib_fpu: commit without an uncommitted operation");
+  a_one_next :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(dp_next_valid))
+  else $error("ib_fpu: two datapaths complete in the next cycle");
+  a_next_response :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      nxt_valid_o && rsp_ready_i |=> rsp_valid_o && !rsp_o.dst_int && (rsp_o.rd == $past(
+      nxt_rd_o
+  )))
+  else $error("ib_fpu: the announced next response did not come");
   a_outstanding_limit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) outstanding <= 5'(FpuMaxOut))
   else $error("ib_fpu: %0d operations outstanding", outstanding);

@@ -33,7 +33,11 @@ module ib_fpu_divsqrt
     output logic                done_valid_o,  // the completion register holds an operation
     output ib_fpu_done_t        done_o,        // its result, commit state and sequence number
     // Status
-    output logic         [ 2:0] busy_o         // iterating, post1 register and completion valid
+    output logic         [ 2:0] busy_o,        // iterating, post1 register and completion valid
+    // Next completion: the post1 register holds an operation committed after this cycle's
+    // commit (it is in the completion register in the next cycle), and its destination
+    output logic                next_valid_o,
+    output logic         [ 4:0] next_rd_o
 );
 
   if (!Cfg.HasFpu) begin : g_cfg_err
@@ -458,7 +462,10 @@ module ib_fpu_divsqrt
   end
 
   logic done_load;
-  assign done_load = p1_valid_q && !fpu_killed(kill_i, p1_q.ctl.id.cmt, p1_q.ctl.id.seq);
+  assign done_load    = p1_valid_q && !fpu_killed(kill_i, p1_q.ctl.id.cmt, p1_q.ctl.id.seq);
+
+  assign next_valid_o = p1_valid_q && fpu_cmt_next(kill_i, p1_q.ctl.id.cmt, p1_q.ctl.id.seq);
+  assign next_rd_o    = p1_q.ctl.id.rd;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -29,7 +29,11 @@ module ib_fpu_fma
     output logic                done_valid_o,  // completion register holds an operation
     output ib_fpu_done_t        done_o,        // its result, commit state and sequence number
     // Status
-    output logic         [ 4:0] busy_o         // valid bit of each stage register (S1..S5)
+    output logic         [ 4:0] busy_o,        // valid bit of each stage register (S1..S5)
+    // Next completion: S4 holds an operation committed after this cycle's commit (it is in the
+    // completion register in the next cycle), and its destination
+    output logic                next_valid_o,
+    output logic         [ 4:0] next_rd_o
 );
 
   if (!Cfg.HasFpu) begin : g_cfg_err
@@ -109,7 +113,9 @@ module ib_fpu_fma
       .out_o      (done_o)
   );
 
-  assign busy_o = {done_valid_o, s4_valid, s3_valid, s2_valid, s1_valid};
+  assign busy_o       = {done_valid_o, s4_valid, s3_valid, s2_valid, s1_valid};
+  assign next_valid_o = s4_valid && fpu_cmt_next(kill_i, s4.ctl.id.cmt, s4.ctl.id.seq);
+  assign next_rd_o    = s4.ctl.id.rd;
 
   // ---------------------------------------------------------------------------------------------
   // Assertions

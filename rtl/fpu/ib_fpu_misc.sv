@@ -30,7 +30,11 @@ module ib_fpu_misc
     output logic                done_valid_o,  // the completion register holds an operation
     output ib_fpu_done_t        done_o,        // its result, commit state and sequence number
     // Status
-    output logic         [ 1:0] busy_o         // valid bit of the stage A and completion registers
+    output logic         [ 1:0] busy_o,        // valid bit of the stage A and completion registers
+    // Next completion: stage A holds an operation with an FP destination, committed after this
+    // cycle's commit (it is in the completion register in the next cycle), and its destination
+    output logic                next_valid_o,
+    output logic         [ 4:0] next_rd_o
 );
 
   if (!Cfg.HasFpu) begin : g_cfg_err
@@ -327,6 +331,13 @@ module ib_fpu_misc
   // ---------------------------------------------------------------------------------------------
   logic load;
   assign load = a_valid_q && !fpu_killed(kill_i, a_q.id.cmt, a_q.id.seq);
+
+  assign next_valid_o = a_valid_q && !fpu_dst_int(
+      a_q.op
+  ) && fpu_cmt_next(
+      kill_i, a_q.id.cmt, a_q.id.seq
+  );
+  assign next_rd_o = a_q.id.rd;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -1,5 +1,6 @@
 /*
- * ib_csr.h: a small driver for the core's CSRs: counter reads and performance-event setup.
+ * ib_csr.h: a small driver for the core's CSRs: counter reads, performance-event setup and, with
+ * the FP unit (ftl), the FP state (mstatus.FS, fcsr).
  */
 #ifndef IB_CSR_H
 #define IB_CSR_H
@@ -41,6 +42,35 @@ static inline void ib_hpm3_setup(uint32_t event)
   IB_CSR_WRITE(mhpmevent3, event);
   IB_CSR_WRITE(mhpmcounter3, 0);
   IB_CSR_WRITE(mhpmcounter3h, 0);
+}
+
+/* FP unit present (misa.F). */
+static inline int ib_fp_present(void)
+{
+  return (IB_CSR_READ(misa) & IB_MISA_F) != 0u;
+}
+
+/* Enable the FP state (mstatus.FS = Initial when it is Off; no effect without the FP unit, where
+ * FS is not writable). The write waits until no FP operation is in flight. */
+static inline void ib_fp_enable(void)
+{
+  if ((IB_CSR_READ(mstatus) & IB_MSTATUS_FS_MASK) == IB_MSTATUS_FS_OFF) {
+    IB_CSR_SET(mstatus, IB_MSTATUS_FS_INITIAL);
+  }
+}
+
+/* Read and clear the accrued FP flags (IB_FFLAG_*); waits for the FP operations in flight. */
+static inline uint32_t ib_fp_flags_take(void)
+{
+  uint32_t v_;
+  __asm__ volatile("csrrw %0, %1, zero" : "=r"(v_) : "i"(IB_CSR_FFLAGS));
+  return v_;
+}
+
+/* Set the dynamic rounding mode (IB_FRM_*). */
+static inline void ib_fp_set_rm(uint32_t rm)
+{
+  __asm__ volatile("csrw %0, %1" :: "i"(IB_CSR_FRM), "r"(rm));
 }
 
 #endif /* IB_CSR_H */

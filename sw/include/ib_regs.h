@@ -28,6 +28,35 @@
 #define IB_MSECCFG_MMWP     (1u << 1) /* machine mode whitelist policy (set only) */
 #define IB_MSECCFG_RLB      (1u << 2) /* rule locking bypass (stays 0 once 0 with a rule locked) */
 
+/* Floating point (RV32F, ftl only: the configuration field HasFpu). misa.F is set with the FP
+ * unit; mstatus.FS resets to Off, which makes every F instruction and fcsr access illegal:
+ * software sets FS (Initial) before the first one. FS becomes Dirty when an FP register or fcsr
+ * is written; SD reads FS == Dirty. */
+#define IB_MISA_F           (1u << 5)
+#define IB_MSTATUS_FS_SHIFT 13
+#define IB_MSTATUS_FS_MASK  (3u << IB_MSTATUS_FS_SHIFT)
+#define IB_MSTATUS_FS_OFF     (0u << IB_MSTATUS_FS_SHIFT)
+#define IB_MSTATUS_FS_INITIAL (1u << IB_MSTATUS_FS_SHIFT)
+#define IB_MSTATUS_FS_CLEAN   (2u << IB_MSTATUS_FS_SHIFT)
+#define IB_MSTATUS_FS_DIRTY   (3u << IB_MSTATUS_FS_SHIFT)
+#define IB_MSTATUS_SD       (1u << 31)
+#define IB_CSR_FFLAGS       0x001
+#define IB_CSR_FRM          0x002
+#define IB_CSR_FCSR         0x003 /* frm [7:5], fflags [4:0] */
+#define IB_FCSR_FRM_SHIFT   5
+/* fflags bits */
+#define IB_FFLAG_NX         (1u << 0) /* inexact */
+#define IB_FFLAG_UF         (1u << 1) /* underflow */
+#define IB_FFLAG_OF         (1u << 2) /* overflow */
+#define IB_FFLAG_DZ         (1u << 3) /* division by zero */
+#define IB_FFLAG_NV         (1u << 4) /* invalid operation */
+/* frm rounding modes (101 and 110 reserved; 111 in an instruction means frm) */
+#define IB_FRM_RNE          0u
+#define IB_FRM_RTZ          1u
+#define IB_FRM_RDN          2u
+#define IB_FRM_RUP          3u
+#define IB_FRM_RMM          4u
+
 /* Custom machine-mode CSRs */
 #define IB_CSR_MCACHECTL    0x7C0 /* cache enables and whole-cache operations (reads zero) */
 #define IB_CSR_MICINVAL     0x7C1 /* I-cache line invalidate by address (reads zero) */

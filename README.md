@@ -1,8 +1,8 @@
 # Ibadan-CPU
 
 A dual-issue, in-order, seven-stage RV32IMAC real-time core complex with Zba, Zbb, Zbs, Zbkb,
-Zicond, Zicsr, Zifencei and Zicbom, in hand-written SystemVerilog, for the firmware of SSD
-controllers. Target: ASAP7, core clock 425 MHz.
+Zicond, Zicsr, Zifencei and Zicbom (and F in the ftl configuration), in hand-written
+SystemVerilog, for the firmware of SSD controllers. Target: ASAP7, core clock 425 MHz.
 
 ```
                  +-------------------------------------------------------------+
@@ -111,14 +111,17 @@ controllers. Target: ASAP7, core clock 425 MHz.
   of port set 0 reaches both complexes at once without a clock, only complex 1's release is
   delayed; the comparator self-test walks a forced difference across every bit of every group
   (611 cycles) at reset release and on request, the real compare running meanwhile.
+- Single-precision floating point RV32F in ftl (doc/fpu.rst; channel has none): the FP unit
+  `ib_fpu` (fused multiply-add pipe, five cycles, one op a cycle; radix-4 divide and square
+  root, 16 cycles; conversions, moves, sign injection, min/max, compares and classification,
+  two cycles; all rounding modes, subnormals in hardware, exact flags) beside the two integer
+  pipes; F and the compressed FP loads and stores decoded in both slots, at most one FP-unit
+  operation per pair, FP scoreboard with results that complete after commit, `fcsr`,
+  `mstatus.FS`/`SD`, `misa.F`, FP fields on the retirement port and FP completion records,
+  abstract debug access to f0-f31; `sw/include` has the FP CSR fields and a small FP driver.
+  FP figures (FMA throughput, dot product) are not measured yet (Known issues).
 
 Built and tested as units, not yet part of the core (Known issues):
-
-- Floating-point unit `ib_fpu` (doc/fpu.rst, ftl only): RV32F fused multiply-add pipe (five
-  cycles, one op a cycle), radix-4 divide and square root (16 cycles), conversions, moves,
-  sign injection, min/max, compares and classification (two cycles), all rounding modes,
-  subnormals in hardware, exact flags; FP register file with three read and two write ports.
-  Not instantiated by the core yet (no F decode, `fcsr` or `mstatus.FS`).
 - Coherent L1 interface (doc/coherence.rst): channels, transactions, MESI states, ordering,
   deadlock rules and races, with their encodings and payload structs; the caches do not speak
   it yet and the two-core cluster is not built.
@@ -244,8 +247,8 @@ See `doc/known_issues.rst` for the full list. In short: 425 MHz is not shown wit
 hierarchy kept (-276.1 ps ftl and -316.6 ps channel on the source before the last timing
 changes, whose synthesis did not finish; flat ftl met it, +9.3 ps, on an older source); the
 channel layout has run for 6 of its units and the program test on the channel netlist fails;
-the FP unit is not part of the core yet; the coherent L1 interface is defined but not built,
-nor is the two-core cluster; the memory attribute regions and the AXI exclusive accesses of
-the data master are not built; the AXI slave's exclusive monitor misses a core write in a
-window of a cycle or two before an exclusive write's first beat; split mode is tested by one
-test (complex 1 by its own retirement checker); one planted fault (M05) is waived.
+the FP figures (FMA throughput, dot product) are not measured yet; the coherent L1 interface
+is defined but not built, nor is the two-core cluster; the memory attribute regions and the AXI
+exclusive accesses of the data master are not built; the AXI slave's exclusive monitor misses a
+core write in a window of a cycle or two before an exclusive write's first beat; split mode is
+tested by one test (complex 1 by its own retirement checker); one planted fault (M05) is waived.
