@@ -559,6 +559,32 @@ restored) with FMV.X.W and FMV.W.X, so they need ``mstatus.FS`` not Off (else ER
 any exception); ``fcsr``, ``frm`` and ``fflags`` are CSRs (REGNO 0x001 to 0x003). See
 :doc:`debug`.
 
+Checks of the integration
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Run on the integrated source: ``make lint`` and ``make elab`` (ftl and channel), ``make
+test-fpu`` (the unit bench: 1,000,007 operations, 1,372 of 1,372 bins; the new outputs
+``cpl_o`` and ``nxt_rd_o`` are not observed by the bench, the assertion on the announced
+response held throughout), ``make formal-ib_decoder`` (the decoder's interface proof with the FP
+state free: passed). Top level, with the environment's RV32F reference model and FP programs
+(each test's default seed): ftl ``rand``, ``ftl_ipc`` (IPC 1.508), ``branch_perf`` (0.391
+bubbles per predicted-taken branch, mispredict worst 4, mean 4.000 over 289), ``irq_lat`` (worst
+19 cycles), ``dbg_regacc``, ``dbg_fpreg``, ``prog:c_mix``, ``prog:fp_arith``, ``prog:fp_c``,
+``prog:fp_off``, ``fp_irq`` passed; channel ``rand``, ``ftl_ipc`` (IPC 1.373), ``branch_perf``
+(0.453 bubbles; mispredict worst 4, mean 4.000 over 507), ``irq_lat`` (19), ``dbg_regacc``,
+``prog:c_mix``, ``prog:fp_off`` passed: the integer figures are those of the source before the
+integration. ``fp_tput`` (ftl): independent FMADD stream 0.984 cycles per FMADD, dot product
+0.508 FMADD per cycle, dependent chain 5.016 cycles per FMADD against its bound of 5.0 (failed):
+every FMADD of both measured chains retired 5 cycles after the one before it; the excess cycle
+is the second chain's first FMADD waiting for the first chain's last result, inside the second
+measurement. ``fp_rand`` ran without a mismatch (1,354 completion records matched) and failed
+its own minimum of 2,000 FP-unit operations retired (1,439).
+
+Channel elaboration (``make elab``): 30,254 cells before optimization against 29,672 for the
+source before the integration: no FP unit, register file or FP CSR is instantiated; the
+difference is the constant-zero FP fields of the wider uop and retirement structs and their
+compares, which the elaboration check does not optimize away (channel was not synthesized).
+
 Development checks
 ------------------
 

@@ -117,15 +117,17 @@ Features not built
   completion records and debug access to the FP registers are built. An FLW to FP-reader pair
   loses 2 cycles (integer loads 1); a misc operation with an FP destination (FSGNJ, FMIN, FMAX,
   FMV.W.X, FCVT.S.W[U]) reaches its FP reader 4 cycles after its request (the unit's latency is
-  2: the commit that releases its result is registered). The FP figures (FMA stream, chain, dot
-  product) are measured by the FP tests, not by this source's tests.
-  The FP register file has no reset (RV32F leaves its values undefined): a program that reads
-  an FP register before writing it sees the flops' power-up values.
-* The existing testbench's reference model (integer-only) mismatches in ftl on ``misa`` (F is
-  set) and on ``mstatus`` writes that set FS: the model's RV32F support comes with the FP tests
-  (``dv/model``), not with this source.
-* ``dbg_regacc`` (ftl) expects abstract register number ``0x1020`` to be unsupported (ERR 5); it
-  is f0 in ftl now. The check has to move to a number outside the GPR and FPR ranges.
+  2: the commit that releases its result is registered). A reader that misses the unit's
+  announcement of a response issues two cycles after it (the scoreboard bit falls at the end of
+  the response cycle). Every CSR instruction on ``mstatus`` (not only on FS) waits until no FP
+  operation is in flight, up to the 16 cycles of an FDIV; a trap handler's first ``mstatus``
+  access can wait that long (interrupt entry itself does not). The FP register file has no
+  reset (RV32F leaves its values undefined): a program that reads an FP register before writing
+  it sees the flops' power-up values.
+* The RV32F integration is not synthesized: ``make synth-hier`` was not run on it, so its timing
+  at 425 MHz is not reported. Paths to watch: the FP unit's refusal (``req_ready_o``, from the
+  uop's operation and the unit's registered state) in EX's advance, the unit's response into the
+  EX FP operands (forwarding), the announced next response into the IS holds.
 
 Weaknesses
 ----------
@@ -447,7 +449,7 @@ Split-lock
 
 * Comparator self-test: in a group's forced cycle its real comparison runs on a second OR tree
   (every bit but the forced one), which the self-test does not exercise (a stuck second tree is
-  latent, and matters only in the 611 cycles of a self-test). A divergence on the forced bit
+  latent, and matters only in the 707 cycles of a self-test). A divergence on the forced bit
   itself in its forced cycle fails the self-test (ERR raised, ``ST_FAIL``) instead of naming
   its group in ``ERR_GROUPS``.
 * Lock mode needs both complexes' RAMs to start alike: the testbench writes both TCMs by

@@ -106,13 +106,16 @@ bit    group           compared
                        its fields under their qualifiers: rd and value under ``rd_we``, the
                        data access under ``mem_valid`` (write data under ``mem_we``, read data
                        without), cause under an exception or interrupt, tval under an
-                       exception, nmi under an interrupt
+                       exception, nmi under an interrupt; the RV32F fields (zero without
+                       ``HasFpu``), the FP destination and value under ``frd_we``; the FP
+                       completion records (``fp_done_o``) are not compared
 =====  ==============  ==========================================================================
 
 A group's width is the number of bits of its fields (``ib_ls_pkg``, ``LsGroupW``); the widest,
 ``CmpW``, is RETIRE's (two retirement slots). Widths in bits, group 0 to 7 (elaboration of
-``ib_ls_pkg`` with slang): ftl 63, 200, 82, 120, 36, 16, 70, 610; channel 63, 164, 50, 120, 36,
-16, 70, 610. ``CmpW`` is 610 in both.
+``ib_ls_pkg``): ftl 63, 200, 82, 120, 36, 16, 70, 706; channel 63, 164, 50, 120, 36, 16, 70,
+706. ``CmpW`` is 706 in both (the retirement record has the RV32F fields in both
+configurations, :doc:`fpu`).
 
 The IRQ and RETIRE groups are taps inside the complex (``irq_ack_o`` .. ``mret_o``,
 ``retire_o``): they leave the complex only for the lockstep unit. Every other group is an
@@ -154,7 +157,7 @@ a forced group in the following cycle does not count as a mismatch; a group that
 one of its forced cycles is recorded in ``SEEN_GROUPS``; a forced cycle that a group does not
 flag fails the self-test: ``ST_FAIL`` and ERR, with the event's address bit 8. The self-test is
 busy (``ST_BUSY``) for ``CmpW`` + 1 cycles (``CmpW`` forced cycles and the check of the last
-one): 611 cycles in both configurations (``LS_INFO`` bits 31:16 read it); ``ST_DONE`` is set at
+one): 707 cycles in both configurations (``LS_INFO`` bits 31:16 read it); ``ST_DONE`` is set at
 its end. A comparator bit stuck at "equal" in any position of any group fails it.
 
 The real comparison goes on during the self-test: each group has a second OR tree over its
@@ -249,10 +252,13 @@ turn over the one APB port, reads ``DID``, ``mhartid`` (``hart_id_i + 1`` and ``
 meanwhile, and resumes it. ``ib_ls_checker`` checks in split mode that ``LS_STATUS.LOCK`` is 0,
 no self-test runs and ``ls_err_o`` stays low.
 
-Measured (``make test-ls``, both configurations, this source): the 14 tests of ``TB_LS_TESTS``
-pass in ftl and channel; every self-test (after each reset, and the two requested by
-``prog:ls_selftest``) was busy 611 cycles (``CmpW`` + 1, ``CmpW`` = 610) with every group seen
-and no failure. ``ls_inject``, ftl: of 30 injections 4 reached an output and all 4 were
+Measured (``make test-ls``, both configurations, on the source before the RV32F retirement
+fields): the 14 tests of ``TB_LS_TESTS`` pass in ftl and channel; every self-test (after each
+reset, and the two requested by ``prog:ls_selftest``) was busy 611 cycles (``CmpW`` + 1,
+``CmpW`` = 610 then) with every group seen and no failure. On this source (ftl only,
+``test-ls-ftl-prog-ls_selftest`` and ``test-ls-ftl-rand``): passed, every self-test busy 707
+cycles (``CmpW`` = 706) with every group seen and no failure; the other lockstep tests and
+channel were not run on it. ``ls_inject``, ftl: of 30 injections 4 reached an output and all 4 were
 detected within the bound: 4 cycles (``LsDelay`` + 2) from a divergent output of complex 0, 2
 from one of complex 1; 26 reached no output within the window and left ``ls_err_o`` low.
 Channel: 6 of 30 reached an output, all 6 detected (3 from complex 0 in 4 cycles, 3 from

@@ -8,7 +8,8 @@
 //   retirement records and the completion records (fp_done_o).
 // Latency: FP operands registered with the pair (IS -> EX); the request is taken in the cycle
 //   its uop leaves EX; commit_i one cycle after the WB commit; FP destinations written in the
-//   response cycle (write-through to IS); integer results and flags of compares, FCLASS,
+//   response cycle, whose value a reader issued in the cycle before (on the unit's announcement)
+//   takes in its first EX cycle; integer results and flags of compares, FCLASS,
 //   FMV.X.W and FCVT.W[U].S captured at their completion (two cycles after the request, never
 //   later than their WB cycle); retirement fields registered with the retirement port;
 //   fp_done_o registered (one cycle after the response).

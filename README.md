@@ -110,7 +110,7 @@ SystemVerilog, for the firmware of SSD controllers. Target: ASAP7, core clock 42
   complex 0's fault collector; status on the lockstep page of the core-local block). Any reset
   of port set 0 reaches both complexes at once without a clock, only complex 1's release is
   delayed; the comparator self-test walks a forced difference across every bit of every group
-  (611 cycles) at reset release and on request, the real compare running meanwhile.
+  (707 cycles) at reset release and on request, the real compare running meanwhile.
 - Single-precision floating point RV32F in ftl (doc/fpu.rst; channel has none): the FP unit
   `ib_fpu` (fused multiply-add pipe, five cycles, one op a cycle; radix-4 divide and square
   root, 16 cycles; conversions, moves, sign injection, min/max, compares and classification,
@@ -185,7 +185,7 @@ figures.
 | debug abstract command, BUSY high: GPR / CSR / TCM read / TCM write / peripheral read / AXI memory read (hit / miss, ftl) | - | 8 / 14 / 16 / 17 / 19 / 16 / 29 cycles (all but GPR 2 more than while every CSR write refetched: see Known issues) | `make test-top` (`dbg_abs_lat`) |
 | split-lock, lock mode: existing top-level tests on `ib_top_ls` (ftl / channel) | no mismatch | 12 of 12 / 12 of 12 pass (the 11 earlier ones, `dbg_halt:c_mix` in channel included, and `prog:ls_selftest`) with no mismatch and the self-test passing after every reset | `make test-ls` |
 | split-lock: fault injection, detection from the divergent output (ftl / channel) | <= LsDelay + 2 = 4 cycles | 4 / 6 of 30 injections reached an output, all detected within 4 cycles (one in each configuration during a self-test); 26 / 24 reached no output | `make test-ls` (`ls_inject`) |
-| split-lock comparator self-test (every bit of every group) | - | 611 cycles (CmpW + 1), after every reset and on request; a comparator bit stuck at equal (planted, M31) fails it | `make test-ls` |
+| split-lock comparator self-test (every bit of every group) | - | 707 cycles (CmpW + 1; ftl, `prog:ls_selftest`; 611 before the RV32F retirement fields), after every reset and on request; a comparator bit stuck at equal (planted, M31) fails it | `make test-ls` |
 | split-lock, split mode: two programs, each checked by its own reference model instance, DMA and debug access to both (ftl / channel) | no mismatch | 2,737 / 2,726 instructions on complex 0, 3,131 / 2,893 records on complex 1, all matched | `make test-ls` (`ls_split`) |
 | lockstep unit alone, before placement (ftl / channel) | 425 MHz | 12,561 / 11,646 cells; setup slack +608.9 / +609.1 ps (WC), hold +30.8 ps (BC) | `make synth-unit IB_UNIT=ib_lockstep` |
 | FP unit bench: operations checked against the RV32F reference model | >= 1,000,000 a run, every rounding mode | 1,000,007, no mismatch; 1,372 of 1,372 cover bins (operation x rounding mode x operand class, x flags) | `make test-fpu` |
