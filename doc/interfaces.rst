@@ -148,6 +148,9 @@ port                              dir  function
 ``irq_i``                         in   ``ib_irq_t`` (level; NMI is a level held until taken)
 ``mtime_i[63:0]``                 in   machine timer for the ``time`` CSR
 ``retire_o[1:0]``                 out  ``ib_retire_t`` per slot, every cycle
+``fp_done_o``                     out  ``ib_fp_done_t``: completion of an FP-unit op with an FP
+                                       destination after its retirement (zero without HasFpu;
+                                       :doc:`fpu`)
 ``irq_ack_o``                     out  registered pulse: a maskable interrupt was taken
 ``irq_ack_id_o[6:0]``             out  with ``irq_ack_o``: its ``irq_i.ext_id`` when it was
                                        the external one, else 0

@@ -1,6 +1,6 @@
 // ib_core_pkg: the payload that the EX, ME and WB stage registers of ib_core carry per slot, the
-// forwarding-select encoding, the CSR write rule and the FP fields of a retirement record. Types and pure functions only: no logic, no
-// latency.
+// forwarding-select encoding, the CSR write rule and the FP fields of a retirement record. Types
+// and pure functions only: no logic, no latency.
 package ib_core_pkg;
 
   import ib_pkg::*;
