@@ -462,7 +462,8 @@ Issue (IS) and pairing
   rule the divider has): a slot 1 dropped by slot 0's mispredict in EX has not reached the unit.
 * Slot 1 does not pair when it reads or writes an FP register that slot 0 writes.
 * FP scoreboard: a register is pending while an FP-unit operation that writes it is in EX, ME
-  or WB or is committed without its response (``busy_q``), or an FLW that writes it is in EX or
+  or WB or is committed without its response (``busy_q``; not in the response cycle, whose
+  write the register file passes through to the IS read), or an FLW that writes it is in EX or
   ME (an FLW in WB is seen through the register file's write-through). An IS slot whose FP
   source or FP destination is pending waits; so a register has one write outstanding at most
   and the two write ports never meet. The integer scoreboard treats an FP-unit operation with
@@ -518,10 +519,10 @@ Latencies seen by a dependent instruction (by design; the measurements are the F
 tests'): FMA, FDIV or FSQRT to a dependent FP-unit operation (or FSW, FMV.X.W): the consumer's
 request is taken in the producer's response cycle, 5 (16) cycles after the producer's, when the
 producer has committed by then and the queue is empty; a reader that misses the announcement
-issues in the cycle after the response (the register file's write then holds the value), two
-cycles later. A misc operation with an FP destination completes before its registered commit, so
-it responds from the queue one cycle after its WB and its reader issues in the cycle after:
-4 cycles after the producer's request. FLW to an FP reader: 2 bubbles (the reader issues with
+issues in the response cycle (the register file passes the written value through to the IS
+read), one cycle later. A misc operation with an FP destination completes before its
+registered commit, so it responds from the queue one cycle after its WB and its reader issues
+in that cycle: its request is taken 4 cycles after the producer's. FLW to an FP reader: 2 bubbles (the reader issues with
 the FLW in WB, through the write-through). FP-unit operation with an integer destination to an
 integer reader: 1 bubble (as a multiply).
 
@@ -562,8 +563,11 @@ any exception); ``fcsr``, ``frm`` and ``fflags`` are CSRs (REGNO 0x001 to 0x003)
 Checks of the integration
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Run on the integrated source: ``make lint`` and ``make elab`` (ftl and channel), ``make
-test-fpu`` (the unit bench: 1,000,007 operations, 1,372 of 1,372 bins; the new outputs
+Run on the integrated source (the final RTL change, the IS read of a register in its response
+cycle, was followed by the ftl FP tests, ``rand``, ``ftl_ipc`` and ``prog:fp_off`` only; the
+other top-level runs below are of the source just before it): ``make lint`` and ``make elab``
+(ftl and channel), ``make test-fpu`` (the unit bench: 1,000,007 operations, 1,372 of 1,372
+bins; the new outputs
 ``cpl_o`` and ``nxt_rd_o`` are not observed by the bench, the assertion on the announced
 response held throughout), ``make formal-ib_decoder`` (the decoder's interface proof with the FP
 state free: passed). Top level, with the environment's RV32F reference model and FP programs
@@ -573,11 +577,9 @@ bubbles per predicted-taken branch, mispredict worst 4, mean 4.000 over 289), ``
 ``prog:fp_off``, ``fp_irq`` passed; channel ``rand``, ``ftl_ipc`` (IPC 1.373), ``branch_perf``
 (0.453 bubbles; mispredict worst 4, mean 4.000 over 507), ``irq_lat`` (19), ``dbg_regacc``,
 ``prog:c_mix``, ``prog:fp_off`` passed: the integer figures are those of the source before the
-integration. ``fp_tput`` (ftl): independent FMADD stream 0.984 cycles per FMADD, dot product
-0.508 FMADD per cycle, dependent chain 5.016 cycles per FMADD against its bound of 5.0 (failed):
-every FMADD of both measured chains retired 5 cycles after the one before it; the excess cycle
-is the second chain's first FMADD waiting for the first chain's last result, inside the second
-measurement. ``fp_rand`` ran without a mismatch (1,354 completion records matched) and failed
+integration. ``fp_tput`` (ftl, on the final source): independent FMADD stream 0.992 cycles per
+FMADD, dependent chain 5.000 cycles per FMADD, dot product from DTCM 0.508 FMADD per cycle:
+passed. ``fp_rand`` ran without a mismatch (1,354 completion records matched) and failed
 its own minimum of 2,000 FP-unit operations retired (1,439).
 
 Channel elaboration (``make elab``): 30,254 cells before optimization against 29,672 for the

@@ -117,9 +117,7 @@ Features not built
   completion records and debug access to the FP registers are built. An FLW to FP-reader pair
   loses 2 cycles (integer loads 1); a misc operation with an FP destination (FSGNJ, FMIN, FMAX,
   FMV.W.X, FCVT.S.W[U]) reaches its FP reader 4 cycles after its request (the unit's latency is
-  2: the commit that releases its result is registered). A reader that misses the unit's
-  announcement of a response issues two cycles after it (the scoreboard bit falls at the end of
-  the response cycle). Every CSR instruction on ``mstatus`` (not only on FS) waits until no FP
+  2: the commit that releases its result is registered). Every CSR instruction on ``mstatus`` (not only on FS) waits until no FP
   operation is in flight, up to the 16 cycles of an FDIV; a trap handler's first ``mstatus``
   access can wait that long (interrupt entry itself does not). The FP register file has no
   reset (RV32F leaves its values undefined): a program that reads an FP register before writing

@@ -145,7 +145,6 @@ module ib_core_fp
   logic        [NumFpr-1:0] busy_q;
   logic        [NumFpr-1:0] busy_set;
   logic        [NumFpr-1:0] busy_clr;
-  logic        [NumFpr-1:0] pend;
   logic        [NumFpr-1:0] pend_is;  // pending for the IS slots: not the announced response
   logic                     nxt_valid;  // the unit's response in the next cycle, for nxt_rd
   logic        [       4:0] nxt_rd;
@@ -156,21 +155,30 @@ module ib_core_fp
   logic                     wb_fpu_commit;  // an FP-unit op commits in WB
   logic                     wb_fslot;  // its slot
 
+  // A committed write is not pending for IS when it is the unit's response of the next cycle
+  // (its reader issues now and takes the response in EX, forwarded below) or of this cycle (the
+  // register file passes the value through to the IS read). A writer that issued in the cycle of
+  // such an announcement is in the stages and stays pending.
+  logic        [NumFpr-1:0] busy_is;
   always_comb begin
-    pend = busy_q;
-    for (int unsigned s = 0; s < 2; s++) begin
-      if (ex_fdst_q[s]) pend[ex_rd_q[s]] = 1'b1;
-      if (me_v_i[s] && me_i[s].uop.frd_en) pend[me_i[s].uop.rd] = 1'b1;
-      if (wb_v_i[s] && wb_i[s].uop.frd_en && is_fpu(wb_i[s].uop)) pend[wb_i[s].uop.rd] = 1'b1;
-    end
+    busy_is = busy_q;
+    if (nxt_valid) busy_is[nxt_rd] = 1'b0;
+    if (rsp_fp) busy_is[rsp.rd] = 1'b0;
   end
 
-  // A register whose write is the unit's response of the next cycle is not pending for IS: its
-  // reader issues now and takes the response in EX (forwarded below). Its only outstanding
-  // write is that committed operation, so no stage holds another writer of it.
   always_comb begin
-    pend_is = pend;
-    if (nxt_valid) pend_is[nxt_rd] = 1'b0;
+    pend_is = busy_is;
+    for (int unsigned s = 0; s < 2; s++) begin
+      if (ex_fdst_q[s]) begin
+        pend_is[ex_rd_q[s]] = 1'b1;
+      end
+      if (me_v_i[s] && me_i[s].uop.frd_en) begin
+        pend_is[me_i[s].uop.rd] = 1'b1;
+      end
+      if (wb_v_i[s] && wb_i[s].uop.frd_en && is_fpu(wb_i[s].uop)) begin
+        pend_is[wb_i[s].uop.rd] = 1'b1;
+      end
+    end
   end
 
   always_comb begin
