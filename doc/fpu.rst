@@ -563,9 +563,10 @@ any exception); ``fcsr``, ``frm`` and ``fflags`` are CSRs (REGNO 0x001 to 0x003)
 Checks of the integration
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Run on the integrated source (the final RTL change, the IS read of a register in its response
-cycle, was followed by the ftl FP tests, ``rand``, ``ftl_ipc`` and ``prog:fp_off`` only; the
-other top-level runs below are of the source just before it): ``make lint`` and ``make elab``
+Run on the integrated source (after the final RTL change, the IS read of a register in its
+response cycle, the ftl runs below were repeated; the channel runs are of the source just
+before it, which differs only in FP logic that channel does not build): ``make lint`` and
+``make elab``
 (ftl and channel), ``make test-fpu`` (the unit bench: 1,000,007 operations, 1,372 of 1,372
 bins; the new outputs
 ``cpl_o`` and ``nxt_rd_o`` are not observed by the bench, the assertion on the announced
