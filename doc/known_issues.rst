@@ -160,14 +160,20 @@ Features not built
 * Instruction trace: no unit bench of ``ib_trace`` in the repository (a bench outside it was
   run on an earlier source); the unit is tested at the top level by the trace tests of
   ``make test`` (``TB_TRACE_TESTS``, both configurations, all passing).
-* Floating point (RV32F): the unit ``ib_fpu`` and its register file ``ib_fpu_regfile``
-  (:doc:`fpu`) are built and checked by ``make lint`` and ``make elab`` as tops of their own
-  (ftl); ``ib_complex`` does not instantiate them yet. Not built: decode of the F instructions
-  and their compressed loads and stores, ``misa.F``, ``mstatus.FS`` and ``SD``, ``fcsr``
-  (``frm``, ``fflags``), the FP scoreboard and forwarding, the retirement records of FP writes
-  that complete after commit, debug access to the FP registers and the execution of F
-  instructions in the reference model (its RV32F arithmetic is built and serves the unit
-  bench, ``make test-fpu``).
+* Floating point (RV32F), ftl (:doc:`fpu`, *Core integration*): decode, issue, execution,
+  commit and completion, ``fcsr``, ``mstatus.FS``/``SD``, ``misa.F``, the retirement fields and
+  completion records and debug access to the FP registers are built. An FLW to FP-reader pair
+  loses 2 cycles (integer loads 1); a misc operation with an FP destination (FSGNJ, FMIN, FMAX,
+  FMV.W.X, FCVT.S.W[U]) reaches its FP reader 4 cycles after its request (the unit's latency is
+  2: the commit that releases its result is registered). Every CSR instruction on ``mstatus`` (not only on FS) waits until no FP
+  operation is in flight, up to the 16 cycles of an FDIV; a trap handler's first ``mstatus``
+  access can wait that long (interrupt entry itself does not). The FP register file has no
+  reset (RV32F leaves its values undefined): a program that reads an FP register before writing
+  it sees the flops' power-up values.
+* The RV32F integration is not synthesized: ``make synth-hier`` was not run on it, so its timing
+  at 425 MHz is not reported. Paths to watch: the FP unit's refusal (``req_ready_o``, from the
+  uop's operation and the unit's registered state) in EX's advance, the unit's response into the
+  EX FP operands (forwarding), the announced next response into the IS holds.
 
 Weaknesses
 ----------
@@ -524,7 +530,7 @@ Split-lock
 
 * Comparator self-test: in a group's forced cycle its real comparison runs on a second OR tree
   (every bit but the forced one), which the self-test does not exercise (a stuck second tree is
-  latent, and matters only in the 611 cycles of a self-test). A divergence on the forced bit
+  latent, and matters only in the 707 cycles of a self-test). A divergence on the forced bit
   itself in its forced cycle fails the self-test (ERR raised, ``ST_FAIL``) instead of naming
   its group in ``ERR_GROUPS``.
 * Lock mode needs both complexes' RAMs to start alike: the testbench writes both TCMs by
