@@ -17,6 +17,10 @@ RV_CC       := $(RV_PREFIX)gcc
 RV_MARCH    := rv32imac_zba_zbb_zbs_zbkb_zicond_zicsr_zifencei_zicbom
 RV_CFLAGS   := -march=$(RV_MARCH) -mabi=ilp32 -mcmodel=medlow -nostdlib -nostartfiles -ffreestanding \
                -O2 -g -Wall -Werror -fno-builtin -I$(TB_CASES)
+# The FP programs (fp_*) are built with F in the ISA string in both configurations: they run on
+# the FP unit in ftl; fp_off also runs in channel, where every F instruction is illegal.
+RV_MARCH_F  := rv32imafc_zba_zbb_zbs_zbkb_zicond_zicsr_zifencei_zicbom
+rv_cflags    = $(if $(filter fp_%,$(1)),$(subst -march=$(RV_MARCH),-march=$(RV_MARCH_F),$(RV_CFLAGS)),$(RV_CFLAGS))
 RV_LDFLAGS  := -Wl,--no-relax -Wl,--gc-sections
 TB_SW_LAYOUT_ftl     := -T $(TB_CASES)/ib_link.ld -Wl,--defsym=ITCM_ORG=0x2000 -Wl,--defsym=ITCM_LEN=0x1e000 \
                         -Wl,--defsym=DTCM_ORG=0x10001000 -Wl,--defsym=DTCM_LEN=0x1f000
@@ -52,7 +56,7 @@ TB_SW_DEPS   := $(TB_CASES)/crt0.S $(TB_CASES)/ib_link.ld $(TB_CASES)/ib_link_ax
 define tb_sw_rules
 $(TB_SW_DIR)/$(1)/$(2).elf: $(wildcard $(TB_CASES)/$(2).S $(TB_CASES)/$(2).c) $(TB_SW_DEPS)
 	@mkdir -p $$(@D)
-	$(RV_CC) $(RV_CFLAGS) $(RV_LDFLAGS) $(or $(TB_SW_LAYOUT_$(1)_$(2)),$(TB_SW_LAYOUT_$(1))) $(TB_CASES)/crt0.S \
+	$(RV_CC) $(call rv_cflags,$(2)) $(RV_LDFLAGS) $(or $(TB_SW_LAYOUT_$(1)_$(2)),$(TB_SW_LAYOUT_$(1))) $(TB_CASES)/crt0.S \
 	  $$(filter %.S %.c,$$(filter-out $(TB_CASES)/crt0.S,$$^)) -o $$@
 $(TB_SW_DIR)/$(1)/$(2).vmem: $(TB_SW_DIR)/$(1)/$(2).elf
 	$(RV_PREFIX)objcopy -O verilog $$< $$@

@@ -41,7 +41,11 @@ TB_VFLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
              --build-jobs $(TB_JOBS) -O2 -MAKEFLAGS OPT_FAST=$(TB_COPT) -MAKEFLAGS OPT_SLOW=-O0 \
              -CFLAGS "-std=c++17 -I$(abspath $(MODEL_INC))"
 
-tb_cfg_define = $(if $(filter channel,$(1)),+define+IB_CFG_CHANNEL,)
+# The FP retirement fields and completion records (ib_retire_t frd_we .. fflags, ib_fp_done_t)
+# are observed where ib_pkg defines them; without them the testbench gives the reference model no
+# FP unit.
+TB_FP_IFACE := $(shell grep -q 'ib_fp_done_t' rtl/pkg/ib_pkg.sv 2>/dev/null && echo +define+IB_TB_FP_IFACE)
+tb_cfg_define = $(if $(filter channel,$(1)),+define+IB_CFG_CHANNEL,) $(TB_FP_IFACE)
 
 # Tests: name[:program]. "prog:<p>" runs program p; "axi_load:<p>" loads p through the slave
 # port first. The Spike comparison uses the traces of the prog runs (ftl). Programs that need
@@ -55,7 +59,10 @@ TB_CLASS_PROGS += fault_multi scrub_starve dma_hold
 TB_CLASS_PROGS += dc_clean_dma dc_fence_wr dc_wb_stream
 # ls_selftest reads the lockstep page: it runs in the lockstep build only (TB_LS_TESTS).
 TB_CLASS_PROGS += ls_selftest
-TB_PROG_TESTS := $(addprefix prog:,$(filter-out $(TB_CLASS_PROGS),$(TB_PROGS)))
+# FP programs that need the FP unit run in ftl only (TB_FTL_TESTS); fp_off runs in both.
+TB_CLASS_PROGS += fp_tput
+TB_FP_PROGS := $(filter-out fp_off $(TB_CLASS_PROGS),$(filter fp_%,$(TB_PROGS)))
+TB_PROG_TESTS := $(addprefix prog:,$(filter-out $(TB_CLASS_PROGS) $(TB_FP_PROGS),$(TB_PROGS)))
 # D-cache, uncached and device paths, AXI4 data master (programs dc_* run under their classes).
 TB_DC_TESTS := dc_rand dc_maint dc_evict dc_resv dc_perf dc_ftl_ipc dc_err dc_reset dc_envcfg \
                dc_ecc dc_wbb dc_fill dc_ecc_ops dc_err_resp
@@ -93,7 +100,9 @@ TB_AXI_TESTS ?= axi-prog:c_mix axi-prog:ftl_kernel axi-prog:fetch_dbl axi-ftl_ip
 # (the core-local register block's access faults) and the programs of TB_CLASS_PROGS (DMA and
 # bus timing).
 TB_SPIKE_PROGS ?= $(filter-out impl_faults periph irq_nest irq_fault pmp_mprv csr_b2b local_faults \
-                    $(TB_CLASS_PROGS),$(TB_PROGS))
+                    $(TB_CLASS_PROGS) fp_%,$(TB_PROGS))
+# FP programs compared with Spike with F in its ISA string (ftl traces; fp_tput measures time).
+TB_SPIKE_FP_PROGS ?= $(filter-out fp_tput,$(filter fp_%,$(TB_PROGS)))
 # Programs compared with Spike with their code in AXI memory (traces of the axi-prog runs).
 TB_SPIKE_AXI_PROGS ?= c_mix ftl_kernel fetch_dbl smepmp
 
@@ -117,14 +126,14 @@ $$(TB_SIM_$(1)): $(TB_SRCS) $(MODEL_DPI_SRCS) $(MODEL_DPI_PKG) $(shell find rtl 
 .PHONY: tb-$(1) test-top-$(1)
 tb-$(1): $$(TB_SIM_$(1))
 
-test-top-$(1): $(foreach t,$(TB_TESTS),test-top-$(1)-$(call tb_test_id,$(t)))
+test-top-$(1): $(foreach t,$(TB_TESTS_$(1)),test-top-$(1)-$(call tb_test_id,$(t)))
 
 # Cover points: every bin of the test plan's covergroups hit over this configuration's run.
 .PHONY: test-top-cov-$(1)
 test-top-cov-$(1): test-top-$(1)
 	@rm -f $(TB_BUILD)/$(1)/cov.result
 	@if $(PYTHON) dv/scripts/ib_cov_report.py --check $(1) \
-	     $(foreach t,$(TB_TESTS),$(TB_BUILD)/$(1)/cov/$(call tb_test_id,$(t)).dat) \
+	     $(foreach t,$(TB_TESTS_$(1)),$(TB_BUILD)/$(1)/cov/$(call tb_test_id,$(t)).dat) \
 	     > $(TB_BUILD)/$(1)/cov.txt 2>&1; then \
 	  echo "PASS $(1) coverage" | tee $(TB_BUILD)/$(1)/cov.result; \
 	else \
@@ -155,8 +164,14 @@ test-top-$(1)-$(call tb_test_id,$(2)): $$(TB_SIM_$(1)) sw-$(call tb_test_sw,$(1)
 	  fi
 endef
 
+# Tests of one configuration only: the FP tests need the FP unit (ftl; channel has none).
+TB_FTL_TESTS ?= $(addprefix prog:,$(TB_FP_PROGS)) fp_rand fp_irq fp_tput:fp_tput
+TB_CHANNEL_TESTS ?=
+TB_TESTS_ftl := $(TB_TESTS) $(TB_FTL_TESTS)
+TB_TESTS_channel := $(TB_TESTS) $(TB_CHANNEL_TESTS)
+
 $(foreach c,$(TB_CONFIGS),$(eval $(call tb_cfg_rules,$(c))))
-$(foreach c,$(TB_CONFIGS),$(foreach t,$(TB_TESTS),$(eval $(call tb_test_rules,$(c),$(t)))))
+$(foreach c,$(TB_CONFIGS),$(foreach t,$(TB_TESTS_$(c)),$(eval $(call tb_test_rules,$(c),$(t)))))
 
 # Agent self-test: the DMA master against the AXI memory-model slave, 64- and 32-bit buses.
 TB_AGENT_SRCS := rtl/pkg/ib_isa_pkg.sv rtl/pkg/ib_pkg.sv dv/tb/ib_clk_rst_if.sv dv/tb/ib_axi_if.sv \
@@ -189,6 +204,8 @@ test-top-agents: $(TB_AGENT_SIM)
 # Spike comparison (ftl images, the same ELF files the core ran; the axi-layout programs with
 # AXI memory in Spike's memory map). Smepmp gives Spike mseccfg and the MML, MMWP and RLB rules.
 TB_SPIKE_ISA := rv32imac_zicntr_zihpm_zba_zbb_zbs_zbkb_zicond_zicsr_zifencei_zicbom_smepmp
+# The FP programs (ftl, HasFpu): the same with F.
+TB_SPIKE_FP_ISA := rv32imafc_zicntr_zihpm_zba_zbb_zbs_zbkb_zicond_zicsr_zifencei_zicbom_smepmp
 .PHONY: test-top-spike
 test-top-spike: test-top-ftl
 	@mkdir -p $(TB_BUILD)/spike
@@ -197,6 +214,20 @@ test-top-spike: test-top-ftl
 	  if ! command -v $(SPIKE) >/dev/null; then \
 	    echo "FAIL spike $$p: $(SPIKE) not found" | tee $(TB_BUILD)/spike/$$p.result; continue; fi; \
 	  timeout 300 $(SPIKE) --isa=$(TB_SPIKE_ISA) --priv=mu -m0x2000:0x1e000,0x10001000:0x1f000 \
+	    --log-commits --log=$(TB_BUILD)/spike/$$p.log $(TB_SW_DIR)/ftl/$$p.elf \
+	    > $(TB_BUILD)/spike/$$p.out 2>&1; \
+	  if $(PYTHON) dv/scripts/ib_spike_cmp.py $(TB_BUILD)/spike/$$p.log \
+	       $(TB_BUILD)/ftl/trace/$$p.trace $(TB_SW_DIR)/ftl/$$p.sym \
+	       > $(TB_BUILD)/spike/$$p.cmp 2>&1; then \
+	    echo "PASS spike $$p" | tee $(TB_BUILD)/spike/$$p.result; \
+	  else \
+	    echo "FAIL spike $$p: $$(tail -1 $(TB_BUILD)/spike/$$p.cmp)" | tee $(TB_BUILD)/spike/$$p.result; \
+	  fi; \
+	done
+	@for p in $(TB_SPIKE_FP_PROGS); do \
+	  if ! command -v $(SPIKE) >/dev/null; then \
+	    echo "FAIL spike $$p: $(SPIKE) not found" | tee $(TB_BUILD)/spike/$$p.result; continue; fi; \
+	  timeout 300 $(SPIKE) --isa=$(TB_SPIKE_FP_ISA) --priv=mu -m0x2000:0x1e000,0x10001000:0x1f000 \
 	    --log-commits --log=$(TB_BUILD)/spike/$$p.log $(TB_SW_DIR)/ftl/$$p.elf \
 	    > $(TB_BUILD)/spike/$$p.out 2>&1; \
 	  if $(PYTHON) dv/scripts/ib_spike_cmp.py $(TB_BUILD)/spike/$$p.log \
@@ -224,11 +255,12 @@ test-top-spike: test-top-ftl
 
 # The summary lists every expected result; a test whose result file is missing did not run and
 # counts as failed.
-TB_RESULTS := $(foreach c,$(TB_CONFIGS),$(foreach t,$(TB_TESTS),\
+TB_RESULTS := $(foreach c,$(TB_CONFIGS),$(foreach t,$(TB_TESTS_$(c)),\
                 $(TB_BUILD)/$(c)/logs/$(call tb_test_id,$(t)).result)) \
               $(foreach c,$(TB_CONFIGS),$(TB_BUILD)/$(c)/cov.result) \
               $(foreach p,$(TB_SPIKE_PROGS),$(TB_BUILD)/spike/$(p).result) \
               $(foreach p,$(TB_SPIKE_AXI_PROGS),$(TB_BUILD)/spike/axi-$(p).result) \
+              $(foreach p,$(TB_SPIKE_FP_PROGS),$(TB_BUILD)/spike/$(p).result) \
               $(TB_BUILD)/agents/bus8.result $(TB_BUILD)/agents/bus4.result
 
 # Tests whose failure is a listed known issue (doc/known_issues.rst, a line and a reason each):
@@ -268,7 +300,7 @@ coverage:
 	@rm -f $(TB_BUILD)/linecov/coverage.result
 	@dats=""; fail=0; set -- $(TB_KNOWN_FAIL); known=" "; \
 	  while [ $$# -ge 2 ]; do known="$${known}$(TB_BUILD)/$$1/cov/$$2.dat "; shift 2; done; \
-	  for f in $(foreach c,$(TB_CONFIGS),$(foreach t,$(TB_TESTS),\
+	  for f in $(foreach c,$(TB_CONFIGS),$(foreach t,$(TB_TESTS_$(c)),\
 	           $(TB_BUILD)/$(c)/cov/$(call tb_test_id,$(t)).dat)); do \
 	    if [ -f $$f ]; then dats="$$dats $$f"; \
 	    elif [ "$${known#* $$f }" != "$$known" ]; then \
@@ -287,7 +319,7 @@ coverage:
 
 cov-top:
 	@$(foreach c,$(TB_CONFIGS),$(PYTHON) dv/scripts/ib_cov_report.py $(c) \
-	  $(foreach t,$(TB_TESTS),$(TB_BUILD)/$(c)/cov/$(call tb_test_id,$(t)).dat);)
+	  $(foreach t,$(TB_TESTS_$(c)),$(TB_BUILD)/$(c)/cov/$(call tb_test_id,$(t)).dat);)
 
 # Split-lock pair: the testbench top ib_tb built with IB_TB_LS runs ib_top_ls in lock mode behind
 # ib_tb_ls_wrap (port set 0 on the agents). Each test of TB_LS_TESTS runs with the checks it has

@@ -31,6 +31,8 @@ class ib_env;
   ib_err_event_monitor             err_mon;  // error events of the I-cache and its master
   ib_trace_monitor                 trace_mon;  // retirement stream of the trace checks
   ib_trace_cov                     trace_cov;  // cg_trace
+  ib_fp_cov                        fp_cov;  // cg_fp_* (FP unit and its retirement interface)
+  bit                              fp_iface;  // the core reports FP retirements and completions
 
   function new(ib_tb_vifs vifs);
     this.vifs          = vifs;
@@ -72,6 +74,17 @@ class ib_env;
     // ib_top completes a peripheral access with an error when no response comes in time.
     periph.mon.timeout = cfg.PeriphTimeoutReset;
     ib_ref_dpi_pkg::ib_ref_init(cfg_id);
+`ifdef IB_TB_FP_IFACE
+    fp_iface = 1'b1;
+`else
+    fp_iface = 1'b0;
+`endif
+    // Without the core's FP retirement interface the model has no FP unit either (F illegal).
+    if (!fp_iface) ib_ref_dpi_pkg::ib_ref_set_fpu(0);
+    if (fp_iface && cfg.HasFpu) begin
+      fp_cov    = new();
+      sb.fp_cov = fp_cov;
+    end
   endfunction
 
   task start();

@@ -9,6 +9,7 @@ package ib_env_pkg;
   `include "ib_insn_info.sv"
   `include "ib_tcm_loader.sv"
   `include "ib_coverage.sv"
+  `include "ib_fp_cov.sv"
   `include "ib_dbg_cov.sv"
   `include "ib_dma_scoreboard.sv"
   `include "ib_dma_write_monitor.sv"

@@ -1,21 +1,24 @@
 // ib_insn_info: the testbench's decode of a retired instruction for coverage: functional-unit
 // class, register operands and control-transfer kind, from the RISC-V Unprivileged
-// specification (RV32IMAC, Zba, Zbb, Zbs, Zbkb, Zicond, Zicsr, Zifencei, Zicbom). Unknown
-// encodings are FU_NONE.
+// specification (RV32IMAC, Zba, Zbb, Zbs, Zbkb, Zicond, Zicsr, Zifencei, Zicbom, RV32F with
+// C.FLW, C.FSW, C.FLWSP, C.FSWSP). Unknown encodings are CL_NONE. FLW and FSW are loads and
+// stores; the other F instructions are CL_FP (the FP unit). FP register operands are apart from
+// the integer ones (frs*_used, frd_used).
 class ib_insn_info;
 
   typedef enum int {
     CL_NONE  = 0,
     CL_ALU   = 1,
-    CL_BR    = 2,  // conditional branch
-    CL_JMP   = 3,  // JAL, JALR
+    CL_BR    = 2,   // conditional branch
+    CL_JMP   = 3,   // JAL, JALR
     CL_LOAD  = 4,
     CL_STORE = 5,
     CL_MUL   = 6,
     CL_DIV   = 7,
     CL_CSR   = 8,
-    CL_SYS   = 9,  // ECALL, EBREAK, MRET, WFI, FENCE, FENCE.I, CBO, AMO, LR, SC
-    CL_NUM   = 10
+    CL_SYS   = 9,   // ECALL, EBREAK, MRET, WFI, FENCE, FENCE.I, CBO, AMO, LR, SC
+    CL_FP    = 10,  // FP-unit operation (every F instruction but FLW and FSW)
+    CL_NUM   = 11
   } cls_e;
 
   cls_e       cls;
@@ -28,6 +31,16 @@ class ib_insn_info;
   bit   [4:0] rs2;
   bit         rd_used;
   bit   [4:0] rd;
+  // FP register file operands
+  bit         frs1_used;
+  bit   [4:0] frs1;
+  bit         frs2_used;
+  bit   [4:0] frs2;
+  bit         frs3_used;
+  bit   [4:0] frs3;
+  bit         frd_used;
+  bit   [4:0] frd;
+  bit         fp_int_dst;  // CL_FP with an integer destination (compare, FCLASS, FMV.X.W, FCVT.W)
 
   static function ib_insn_info decode(bit [31:0] insn);
     ib_insn_info d = new();
@@ -47,6 +60,49 @@ class ib_insn_info;
   local function void dst(bit [4:0] r);
     rd      = r;
     rd_used = r != 0;
+  endfunction
+
+  local function void fsrc(bit [4:0] r1, bit u1, bit [4:0] r2, bit u2, bit [4:0] r3, bit u3);
+    frs1      = r1;
+    frs1_used = u1;
+    frs2      = r2;
+    frs2_used = u2;
+    frs3      = r3;
+    frs3_used = u3;
+  endfunction
+
+  local function void fdst(bit [4:0] r);
+    frd      = r;
+    frd_used = 1'b1;
+  endfunction
+
+  // OP-FP (opcode 1010011): operand files by funct7.
+  local function void decode_opfp(bit [31:0] i);
+    cls = CL_FP;
+    case (i[31:25])
+      7'h78, 7'h68: begin  // FMV.W.X, FCVT.S.W[U]: integer source
+        src(i[19:15], 1, 0, 0);
+        fdst(i[11:7]);
+      end
+      7'h60, 7'h70: begin  // FCVT.W[U].S, FMV.X.W, FCLASS: integer destination
+        fsrc(i[19:15], 1, 0, 0, 0, 0);
+        dst(i[11:7]);
+        fp_int_dst = 1'b1;
+      end
+      7'h50: begin  // FEQ, FLT, FLE
+        fsrc(i[19:15], 1, i[24:20], 1, 0, 0);
+        dst(i[11:7]);
+        fp_int_dst = 1'b1;
+      end
+      7'h2c: begin  // FSQRT
+        fsrc(i[19:15], 1, 0, 0, 0, 0);
+        fdst(i[11:7]);
+      end
+      default: begin
+        fsrc(i[19:15], 1, i[24:20], 1, 0, 0);
+        fdst(i[11:7]);
+      end
+    endcase
   endfunction
 
   function void decode32(bit [31:0] i);
@@ -82,6 +138,22 @@ class ib_insn_info;
         cls = CL_STORE;
         src(i[19:15], 1, i[24:20], 1);
       end
+      7'b0000111: begin  // FLW
+        cls = CL_LOAD;
+        src(i[19:15], 1, 0, 0);
+        fdst(i[11:7]);
+      end
+      7'b0100111: begin  // FSW
+        cls = CL_STORE;
+        src(i[19:15], 1, 0, 0);
+        fsrc(0, 0, i[24:20], 1, 0, 0);
+      end
+      7'b1000011, 7'b1000111, 7'b1001011, 7'b1001111: begin  // FMADD, FMSUB, FNMSUB, FNMADD
+        cls = CL_FP;
+        fsrc(i[19:15], 1, i[24:20], 1, i[31:27], 1);
+        fdst(i[11:7]);
+      end
+      7'b1010011: decode_opfp(i);
       7'b0010011: begin
         cls = CL_ALU;
         dst(i[11:7]);
@@ -119,7 +191,7 @@ class ib_insn_info;
           src(i[19:15], !f3[2], 0, 0);
         end
       end
-      default: cls = CL_NONE;
+      default:    cls = CL_NONE;
     endcase
   endfunction
 
@@ -145,6 +217,16 @@ class ib_insn_info;
           3'b110: begin  // c.sw
             cls = CL_STORE;
             src(r1p, 1, r2p, 1);
+          end
+          3'b011: begin  // c.flw
+            cls = CL_LOAD;
+            src(r1p, 1, 0, 0);
+            fdst(r2p);
+          end
+          3'b111: begin  // c.fsw
+            cls = CL_STORE;
+            src(r1p, 1, 0, 0);
+            fsrc(0, 0, r2p, 1, 0, 0);
           end
           default: cls = CL_NONE;
         endcase
@@ -188,6 +270,16 @@ class ib_insn_info;
           3'b110: begin  // c.swsp
             cls = CL_STORE;
             src(5'd2, 1, c[6:2], 1);
+          end
+          3'b011: begin  // c.flwsp
+            cls = CL_LOAD;
+            src(5'd2, 1, 0, 0);
+            fdst(c[11:7]);
+          end
+          3'b111: begin  // c.fswsp
+            cls = CL_STORE;
+            src(5'd2, 1, 0, 0);
+            fsrc(0, 0, c[6:2], 1, 0, 0);
           end
           3'b100: begin
             if (c[6:2] == 0) begin

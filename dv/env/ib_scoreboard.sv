@@ -12,6 +12,12 @@
 // checks the pairing rules on every pair retired together, watches stores to the tohost word
 // (program end), keeps the words stored to the result area, writes an optional retirement trace
 // and feeds coverage.
+// FP ops with an FP destination retire with fp_late: the model's expected completion record
+// (register, value, flags) is queued under the record's fp_tag, and each ib_fp_done_t record of
+// the core (checked in the cycle's order after that cycle's retirement records) must match one
+// queued record of its tag (the oldest that matches when a tag is shared after a flush). A
+// completion record without an owner, a mismatch, an owed record older than FpDoneMaxAge cycles
+// and, at the end of the test (drain_fp), an owed record left over fail the test.
 class ib_scoreboard;
 
   virtual ib_probe_if vif;
@@ -23,6 +29,7 @@ class ib_scoreboard;
   bit [31:0] ecc_fault_words[$];
   ib_axi_pkg::ib_axi_monitor axi_d_mon;
   ib_coverage cov;
+  ib_fp_cov fp_cov;  // FP cover points (null without the FP unit)
   ib_dma_write_monitor dma_wr;  // applies DMA writes to the model, sampled before the checks
   ib_dc_checker dc;  // D-cache and data-master checks around each record
   ib_ifetch_monitor ifetch_mon;  // bus errors and timeouts of the AXI instruction master
@@ -55,12 +62,32 @@ class ib_scoreboard;
   bit [31:0] results[int unsigned];
   // Trace
   int trace_fd;
+  // FP completion records owed (fp_late retirements), oldest first
+  typedef struct {
+    bit [3:0]        tag;
+    bit [31:0]       pc;
+    bit [31:0]       insn;
+    bit [4:0]        frd;
+    bit [31:0]       value;
+    bit [4:0]        flags;
+    int unsigned     op;
+    longint unsigned cycle;
+    longint unsigned seq;    // retirement number of the owner
+  } fp_owed_t;
+  fp_owed_t fp_owed[$];
+  longint unsigned n_fp_late;  // fp_late retirements
+  longint unsigned n_fp_done;  // completion records matched
+  longint unsigned n_fp_ops;  // FP-unit ops retired (both kinds of destination)
+  local longint unsigned ret_seq;  // retirement records matched since time zero
 
   local bit in_reset = 1'b1;
 
   // Cycles after the end of a peripheral-port quarantine in which a device access fault without
   // a bus cycle is still accepted (the access was answered while the port was quarantined).
   localparam int unsigned QuarantineSlack = 16;
+  // Cycles within which an owed FP completion record must arrive (the divider's 16-cycle latency
+  // and the completion queue's eight entries, with a wide margin for a gated core clock).
+  localparam longint unsigned FpDoneMaxAge = 2000;
 
   function new(virtual ib_probe_if vif, ib_pkg::ib_cfg_t cfg);
     this.vif = vif;
@@ -121,7 +148,7 @@ class ib_scoreboard;
         ) || $isunknown(
             r.next_pc
         ) || (r.kind == ib_pkg::RET_INSN && $isunknown(
-            {r.insn, r.rd_we, r.mem_valid}
+            {r.insn, r.rd_we, r.mem_valid, vif.ret_frd_we[s], vif.ret_fp_late[s], vif.ret_fflags[s]}
         ))) begin
       fail($sformatf("slot %0d: X in the retirement record %p", s, r));
       return;
@@ -249,9 +276,13 @@ class ib_scoreboard;
       bus_fault = 1'b1;
     end
     if (trace_fd != 0) begin
-      $fdisplay(trace_fd, "%0d %0d %0d %08x %08x %0d %0d %08x %0d %0d %08x %x %08x %08x %08x %08x",
-                cycle, s, r.kind, r.pc, r.insn, r.rd_we, r.rd, r.rd_wdata, r.mem_valid, r.mem_we,
-                r.mem_addr, r.mem_be, r.mem_wdata, r.mem_rdata, r.cause, r.next_pc);
+      $fdisplay(
+          trace_fd,
+          "%0d %0d %0d %08x %08x %0d %0d %08x %0d %0d %08x %x %08x %08x %08x %08x %0d %0d %08x %0d %0d %02x",
+          cycle, s, r.kind, r.pc, r.insn, r.rd_we, r.rd, r.rd_wdata, r.mem_valid, r.mem_we,
+          r.mem_addr, r.mem_be, r.mem_wdata, r.mem_rdata, r.cause, r.next_pc, vif.ret_frd_we[s],
+          vif.ret_frd[s], vif.ret_frd_wdata[s], vif.ret_fp_late[s], vif.ret_fp_tag[s],
+          vif.ret_fflags[s]);
     end
     if (cov != null) cov.sample(s, r, cycle);
     case (r.kind)
@@ -275,6 +306,9 @@ class ib_scoreboard;
     if (check_en && !failed) begin
       // The model takes an access fault only where the bus answered with an error.
       if (bus_fault) ib_ref_dpi_pkg::ib_ref_set_fault_injection(1);
+      ib_ref_dpi_pkg::ib_ref_set_fp_record(32'(vif.ret_frd_we[s]), 32'(vif.ret_frd[s]),
+                                           vif.ret_frd_wdata[s], 32'(vif.ret_fp_late[s]),
+                                           32'(vif.ret_fp_tag[s]), 32'(vif.ret_fflags[s]));
       res = ib_ref_dpi_pkg::ib_ref_check(
           32'(r.kind),
           r.pc,
@@ -299,6 +333,7 @@ class ib_scoreboard;
       if (bus_fault) ib_ref_dpi_pkg::ib_ref_set_fault_injection(0);
       if (dc != null && res == 0) dc.post_check();
       n_checked++;
+      if (res == 0) fp_retired(s, r);
       if (res != 0) begin
         fail($sformatf(
              "model mismatch, slot %0d pc %h insn %h: %s",
@@ -322,6 +357,107 @@ class ib_scoreboard;
       end
     end
   endfunction
+
+  // After a matched record: the FP-unit op's coverage and, for fp_late, the completion record the
+  // model expects.
+  local function void fp_retired(int s, ib_pkg::ib_retire_t r);
+    int unsigned op, rm, a, b, c, frd, value, flags;
+    ret_seq++;
+    op = 0;
+    if (ib_ref_dpi_pkg::ib_ref_last_fp_op(op, rm, a, b, c) != 0) begin
+      n_fp_ops++;
+      if (fp_cov != null) begin
+        fp_cov.sample_op(op, rm, a);
+        if (!vif.ret_fp_late[s]) fp_cov.sample_flags(op, vif.ret_fflags[s]);
+      end
+    end
+    if (r.kind == ib_pkg::RET_INSN && vif.ret_fp_late[s]) begin
+      fp_owed_t w;
+      n_fp_late++;
+      if (ib_ref_dpi_pkg::ib_ref_fp_done(frd, value, flags) == 0) begin
+        fail($sformatf("pc %h: fp_late record for which the model owes no completion", r.pc));
+        return;
+      end
+      w.tag   = vif.ret_fp_tag[s];
+      w.pc    = r.pc;
+      w.insn  = r.insn;
+      w.frd   = 5'(frd);
+      w.value = value;
+      w.flags = 5'(flags);
+      w.op    = op;
+      w.cycle = cycle;
+      w.seq   = ret_seq;
+      fp_owed.push_back(w);
+    end
+  endfunction
+
+  // One completion record of the core (ib_fp_done_t), checked against the owed records.
+  local function void check_fp_done();
+    int first = -1;
+    int k = -1;
+    if ($isunknown({vif.fp_done_tag, vif.fp_done_frd, vif.fp_done_wdata, vif.fp_done_fflags})) begin
+      fail("X in an FP completion record");
+      return;
+    end
+    foreach (fp_owed[i]) begin
+      if (fp_owed[i].tag == vif.fp_done_tag) begin
+        if (first < 0) first = i;
+        if (k < 0 && fp_owed[i].frd == vif.fp_done_frd && fp_owed[i].value == vif.fp_done_wdata &&
+            fp_owed[i].flags == vif.fp_done_fflags)
+          k = i;
+      end
+    end
+    if (first < 0) begin
+      fail($sformatf(
+           "FP completion record tag %0d f%0d = %h flags %b without a retired owner",
+           vif.fp_done_tag,
+           vif.fp_done_frd,
+           vif.fp_done_wdata,
+           vif.fp_done_fflags
+           ));
+      return;
+    end
+    if (k < 0) begin
+      fail($sformatf(
+           "FP completion of pc %h insn %h (tag %0d): f%0d = %h flags %b, expected f%0d = %h flags %b",
+           fp_owed[first].pc,
+           fp_owed[first].insn,
+           vif.fp_done_tag,
+           vif.fp_done_frd,
+           vif.fp_done_wdata,
+           vif.fp_done_fflags,
+           fp_owed[first].frd,
+           fp_owed[first].value,
+           fp_owed[first].flags
+           ));
+      return;
+    end
+    n_fp_done++;
+    if (fp_cov != null) begin
+      fp_cov.sample_flags(fp_owed[k].op, fp_owed[k].flags);
+      fp_cov.sample_done(fp_owed[k].cycle == cycle, ret_seq > fp_owed[k].seq);
+    end
+    fp_owed.delete(k);
+  endfunction
+
+  // Waits up to max_cycles for every owed FP completion record; fails for those left (call at the
+  // end of a test, after the program's last retirement).
+  task drain_fp(int unsigned max_cycles);
+    int unsigned n = 0;
+    while (fp_owed.size() != 0 && n < max_cycles && !failed) begin
+      @(posedge vif.clk);
+      n++;
+    end
+    if (fp_owed.size() != 0 && check_en && !failed) begin
+      fail($sformatf(
+           "%0d FP completion record(s) owed at the end, first: pc %h insn %h tag %0d",
+           fp_owed.size(),
+           fp_owed[0].pc,
+           fp_owed[0].insn,
+           fp_owed[0].tag
+           ));
+    end
+  endtask
 
   // Every peripheral-port access seen on the bus belongs to a retired instruction (or to an
   // access fault): none is left over. An access performed twice (for example replayed after an
@@ -354,7 +490,13 @@ class ib_scoreboard;
     else if (x0 && x1) rule = "two multiply/divide operations";
     else if (c0 && c1) rule = "two control transfers";
     else if (c0 && d1.cls == ib_insn_info::CL_DIV) rule = "a divide behind a control transfer";
+    else if (d0.cls == ib_insn_info::CL_FP && d1.cls == ib_insn_info::CL_FP)
+      rule = "two FP-unit operations";
     else if (d0.serial || d1.serial) rule = "a serializing instruction in a pair";
+    else if (d0.frd_used && ((d1.frs1_used && d1.frs1 == d0.frd) ||
+                             (d1.frs2_used && d1.frs2 == d0.frd) ||
+                             (d1.frs3_used && d1.frs3 == d0.frd)))
+      rule = $sformatf("slot 1 reads f%0d written by slot 0", d0.frd);
     else if (r0.rd_we && r0.rd != 0 &&
              ((d1.rs1_used && d1.rs1 == r0.rd) || (d1.rs2_used && d1.rs2 == r0.rd))) begin
       rule = $sformatf("slot 1 reads x%0d written by slot 0", r0.rd);
@@ -367,12 +509,23 @@ class ib_scoreboard;
     end
   endfunction
 
+  // FP pipeline cover points of this cycle's retirement records.
+  local function void fp_cov_retire();
+    bit dual = vif.retire[0].kind == ib_pkg::RET_INSN && vif.retire[1].kind == ib_pkg::RET_INSN;
+    ib_insn_info d0 = dual ? ib_insn_info::decode(vif.retire[0].insn) : null;
+    ib_insn_info d1 = dual ? ib_insn_info::decode(vif.retire[1].insn) : null;
+    int unsigned owed = fp_owed.size();
+    if (vif.retire[0].kind != ib_pkg::RET_NONE) fp_cov.sample_retire(0, vif.retire[0], owed, d1);
+    if (vif.retire[1].kind != ib_pkg::RET_NONE) fp_cov.sample_retire(1, vif.retire[1], owed, d0);
+  endfunction
+
   task run();
     forever begin
       @(posedge vif.clk);
       cycle = vif.cycle;
       if (vif.rst_n !== 1'b1) begin
         in_reset = 1'b1;
+        fp_owed.delete();  // a reset kills the ops in flight: nothing is owed any more
         if (dma_wr != null) dma_wr.reset_state();
         continue;
       end
@@ -382,6 +535,7 @@ class ib_scoreboard;
         in_reset = 1'b0;
         ib_ref_dpi_pkg::ib_ref_reset(vif.boot_addr, vif.hart_id);
         if (cov != null) cov.reset();
+        if (fp_cov != null) fp_cov.reset();
       end
       ib_ref_dpi_pkg::ib_ref_set_irq(
           {20'h0, vif.core_irq.meip, 3'b000, vif.core_irq.mtip, 3'b000, vif.core_irq.msip, 3'b000},
@@ -396,6 +550,28 @@ class ib_scoreboard;
       if (vif.retire[0].kind == ib_pkg::RET_INSN && vif.retire[1].kind == ib_pkg::RET_INSN) begin
         n_dual++;
         check_pair(vif.retire[0], vif.retire[1]);
+      end
+      if (fp_cov != null && check_en && !failed) fp_cov_retire();
+      // Completion records after this cycle's retirement records (one may complete the op that
+      // retired in this cycle)
+      if (vif.fp_done_valid === 1'b1 && trace_fd != 0) begin
+        // Completion record: "cycle D tag frd value flags" (the trace's other lines have a slot)
+        $fdisplay(trace_fd, "%0d D %0d %0d %08x %02x", cycle, vif.fp_done_tag, vif.fp_done_frd,
+                  vif.fp_done_wdata, vif.fp_done_fflags);
+      end
+      if (vif.fp_done_valid === 1'b1 && check_en && !failed) check_fp_done();
+      else if (vif.fp_done_valid !== 1'b0 && vif.fp_done_valid !== 1'b1) begin
+        fail("X on the FP completion record's valid");
+      end
+      if (fp_owed.size() != 0 && check_en && !failed && cycle - fp_owed[0].cycle > FpDoneMaxAge)
+          begin
+        fail($sformatf(
+             "FP completion of pc %h insn %h (tag %0d) not seen %0d cycles after its retirement",
+             fp_owed[0].pc,
+             fp_owed[0].insn,
+             fp_owed[0].tag,
+             FpDoneMaxAge
+             ));
       end
       if (vif.retire[0].kind != ib_pkg::RET_NONE) last_retire_cycle = cycle;
     end

@@ -1,6 +1,6 @@
 // ib_insn_enc: RISC-V machine-code encoder (RV32IMAC, Zba, Zbb, Zbs, Zbkb, Zicond, Zicsr,
-// Zifencei) written from the RISC-V Unprivileged specification's base formats (R, I, S, B, U, J)
-// and the RVC formats. Immediates are taken as signed byte offsets or values; the caller keeps
+// Zifencei, RV32F) written from the RISC-V Unprivileged specification's base formats (R, R4, I,
+// S, B, U, J) and the RVC formats. Immediates are taken as signed byte offsets or values; the caller keeps
 // them in range (checked here).
 class ib_insn_enc;
 
@@ -16,6 +16,10 @@ class ib_insn_enc;
   localparam bit [6:0] OpJalr = 7'b1100111;
   localparam bit [6:0] OpJal = 7'b1101111;
   localparam bit [6:0] OpSystem = 7'b1110011;
+  localparam bit [6:0] OpLoadFp = 7'b0000111;
+  localparam bit [6:0] OpStoreFp = 7'b0100111;
+  localparam bit [6:0] OpFp = 7'b1010011;
+  localparam bit [6:0] OpMadd = 7'b1000011;  // FMSUB, FNMSUB, FNMADD: + 4, + 8, + 12
 
   static function void range_check(int value, int lo, int hi, string what);
     if (value < lo || value > hi)
@@ -223,6 +227,37 @@ class ib_insn_enc;
 
   static function bit [15:0] c_nop();
     return 16'h0001;
+  endfunction
+
+  // RV32F: OP-FP with funct7 and rm (or funct3), the R4 fused ops (k 0 FMADD .. 3 FNMADD, fmt
+  // S), FLW and FSW, C.FLW and C.FSW (x8..x15, f8..f15).
+  static function bit [31:0] fp_op(bit [6:0] f7, bit [2:0] rm, bit [4:0] rd, bit [4:0] rs1,
+                                   bit [4:0] rs2);
+    return r_type(f7, rs2, rs1, rm, rd, OpFp);
+  endfunction
+
+  static function bit [31:0] fp_r4(int unsigned k, bit [2:0] rm, bit [4:0] rd, bit [4:0] rs1,
+                                   bit [4:0] rs2, bit [4:0] rs3);
+    return {rs3, 2'b00, rs2, rs1, rm, rd, 7'(OpMadd + 4 * k)};
+  endfunction
+
+  static function bit [31:0] flw(bit [4:0] rd, bit [4:0] rs1, int imm);
+    return i_type(imm, rs1, 3'b010, rd, OpLoadFp);
+  endfunction
+
+  static function bit [31:0] fsw(bit [4:0] rs2, bit [4:0] rs1, int imm);
+    bit [31:0] w = s_type(imm, rs2, rs1, 3'b010);
+    return {w[31:7], OpStoreFp};
+  endfunction
+
+  static function bit [15:0] c_flw(bit [4:0] rdp, bit [4:0] rs1p, int uimm);
+    bit [15:0] h = c_lw(rdp, rs1p, uimm);
+    return {3'b011, h[12:0]};
+  endfunction
+
+  static function bit [15:0] c_fsw(bit [4:0] rs2p, bit [4:0] rs1p, int uimm);
+    bit [15:0] h = c_sw(rs2p, rs1p, uimm);
+    return {3'b111, h[12:0]};
   endfunction
 
 endclass : ib_insn_enc

@@ -16,6 +16,7 @@
 // divide, a compressed move that reads its result (so it waits in IS slot 0) and the first half of
 // a 32-bit instruction whose second half lies past the end; the instruction access fault (mtval =
 // its pc + 2) pairs behind the move. The handler resumes a fetch fault at x28.
+// FP (fp_en): FP-unit ops of every kind mixed into the stream (see the knobs).
 // AXI memory (axi_base != 0): segments of loads, stores, AMOs, LR/SC, cache-block operations,
 // fences and AXI device accesses on a working set larger than the D-cache: axi_aliases windows
 // of axi_window bytes at a stride of one cache way (every window maps to the same sets, so the
@@ -111,6 +112,19 @@ class ib_rand_prog;
   int unsigned w_irqread = 0;
   int unsigned w_mie = 0;
   int unsigned w_wfi = 0;
+  // RV32F (fp_en, a configuration with the FP unit): mstatus.FS set to Initial, frm and every FP
+  // register loaded with special or random values at the start; segment weights for FP-to-FP
+  // chains beside integer work and around FDIV/FSQRT (w_fp), FP-to-integer and integer-to-FP
+  // (w_fp_int), FLW into FP ops, FP results into FSW, C.FLW/C.FSW (w_fp_mem), fflags/frm/fcsr
+  // accesses behind FP ops (w_fp_csr), FP registers reloaded with special values (w_fp_special),
+  // FS Off, reserved-rm and reserved-frm traps (w_fp_exc, with allow_exc).
+  bit fp_en = 1'b0;
+  int unsigned w_fp = 0;
+  int unsigned w_fp_int = 0;
+  int unsigned w_fp_mem = 0;
+  int unsigned w_fp_csr = 0;
+  int unsigned w_fp_special = 0;
+  int unsigned w_fp_exc = 0;
 
   ib_mem_image img;
   bit [31:0] pc;
@@ -974,6 +988,7 @@ class ib_rand_prog;
                        + w_csr + (allow_exc ? w_exc : 0) + w_pair + w_lineup + w_dc;
     int unsigned k;
     if (sys_segment(tot)) return;
+    if (fp_segment(tot)) return;
     k = $urandom % tot;
     if (k < w_dc) begin
       if (k < w_axi) seg_axi();
@@ -1469,6 +1484,286 @@ class ib_rand_prog;
   endfunction
 
   // ---------------------------------------------------------------------------------------------
+  // RV32F segments (fp_en): FP register recency, operand values, rounding modes
+  // ---------------------------------------------------------------------------------------------
+  local bit [4:0] frecent[$];
+
+  // Single-precision values biased to the classes and corners: zeros, subnormals, the smallest
+  // and largest normals, infinities, quiet and signalling NaNs, values next to 1, ties for the
+  // conversions, powers of two at the integer range limits; else random bits.
+  local function bit [31:0] fp_value();
+    bit [31:0] v[30] = '{
+        32'h0000_0000,
+        32'h8000_0000,
+        32'h3f80_0000,
+        32'hbf80_0000,
+        32'h3f00_0000,
+        32'h4000_0000,
+        32'h4040_0000,
+        32'h3eaa_aaab,
+        32'h7f7f_ffff,
+        32'hff7f_ffff,
+        32'h0080_0000,
+        32'h8080_0000,
+        32'h0000_0001,
+        32'h007f_ffff,
+        32'h8040_0000,
+        32'h7f80_0000,
+        32'hff80_0000,
+        32'h7fc0_0000,
+        32'h7fc1_2345,
+        32'h7f80_0001,
+        32'hff81_2345,
+        32'h3f80_0001,
+        32'h4b80_0000,
+        32'h4f00_0000,
+        32'hcf00_0000,
+        32'h4eff_ffff,
+        32'h4020_0000,
+        32'hc020_0000,
+        32'h3f7f_ffff,
+        32'h0080_0001
+    };
+    if ($urandom % 4 == 0) return $urandom;
+    if ($urandom % 4 == 0) return {1'($urandom), 8'(urange(100, 154)), 23'($urandom)};
+    return v[$urandom%30];
+  endfunction
+
+  local function bit [4:0] fsrc();
+    if (frecent.size() != 0 && $urandom % 100 < 60) begin
+      int unsigned d = $urandom % ((frecent.size() < 4) ? frecent.size() : 4);
+      return frecent[frecent.size()-1-d];
+    end
+    return 5'($urandom);
+  endfunction
+
+  local function void fwrote(bit [4:0] r);
+    frecent.push_back(r);
+    if (frecent.size() > 8) void'(frecent.pop_front());
+  endfunction
+
+  // A static rounding mode, or DYN (frm holds a legal mode outside seg_fp_exc)
+  local function bit [2:0] fp_rm();
+    return ($urandom % 10 < 3) ? 3'b111 : 3'($urandom % 5);
+  endfunction
+
+  // f[rd] = a special or random value (through an integer register)
+  local function void fp_load_value(bit [4:0] rd);
+    bit [4:0] t = dst();
+    li(t, fp_value());
+    e32(E::fp_op(7'h78, 3'b000, rd, t, 5'd0));  // fmv.w.x
+    wrote(t);
+    fwrote(rd);
+  endfunction
+
+  // An FP-unit op with an FP destination: k selects the class (0..2 FMA pipe, 3 FMA fused,
+  // 4 divide / square root, 5 sign injection / min / max, 6 from an integer register)
+  local function void fp_to_fp(bit [4:0] rd, int unsigned k);
+    bit [4:0] a = fsrc();
+    bit [4:0] b = fsrc();
+    case (k)
+      0, 1, 2: begin
+        bit [6:0] f7s[3] = '{7'h00, 7'h04, 7'h08};  // fadd, fsub, fmul
+        e32(E::fp_op(f7s[$urandom%3], fp_rm(), rd, a, b));
+      end
+      3: e32(E::fp_r4($urandom % 4, fp_rm(), rd, a, b, fsrc()));
+      4: begin
+        if ($urandom % 2) e32(E::fp_op(7'h0c, fp_rm(), rd, a, b));  // fdiv
+        else e32(E::fp_op(7'h2c, fp_rm(), rd, a, 5'd0));  // fsqrt
+      end
+      5: begin
+        if ($urandom % 2) e32(E::fp_op(7'h10, 3'($urandom % 3), rd, a, b));  // fsgnj[n,x]
+        else e32(E::fp_op(7'h14, 3'($urandom % 2), rd, a, b));  // fmin, fmax
+      end
+      default: begin
+        bit [4:0] x = src();
+        case ($urandom % 3)
+          0:       e32(E::fp_op(7'h78, 3'b000, rd, x, 5'd0));  // fmv.w.x
+          1:       e32(E::fp_op(7'h68, fp_rm(), rd, x, 5'd0));  // fcvt.s.w
+          default: e32(E::fp_op(7'h68, fp_rm(), rd, x, 5'd1));  // fcvt.s.wu
+        endcase
+      end
+    endcase
+    fwrote(rd);
+  endfunction
+
+  // An FP-unit op with an integer destination: compare, classify, move, convert
+  local function void fp_to_int(bit [4:0] rd);
+    bit [4:0] a = fsrc();
+    case ($urandom % 6)
+      0:       e32(E::fp_op(7'h50, 3'($urandom % 3), rd, a, fsrc()));  // fle, flt, feq
+      1:       e32(E::fp_op(7'h70, 3'b001, rd, a, 5'd0));  // fclass
+      2:       e32(E::fp_op(7'h70, 3'b000, rd, a, 5'd0));  // fmv.x.w
+      3:       e32(E::fp_op(7'h60, fp_rm(), rd, a, 5'd1));  // fcvt.wu.s
+      default: e32(E::fp_op(7'h60, fp_rm(), rd, a, 5'd0));  // fcvt.w.s
+    endcase
+    wrote(rd);
+  endfunction
+
+  // FP-to-FP chains (RAW distance 0..3 through frecent), integer work beside (pairs), a long
+  // divide or square root with independent and dependent FMA-pipe ops behind it
+  local function void seg_fp();
+    if ($urandom % 5 == 0) begin
+      bit [4:0] q = 5'($urandom);
+      fp_to_fp(q, 4);
+      repeat (urange(
+          1, 4
+      )) begin
+        fp_to_fp(5'($urandom), urange(0, 3));
+        if ($urandom % 2) filler();
+      end
+      if ($urandom % 2) begin
+        bit [4:0] d = 5'($urandom);
+        e32(E::fp_op(7'h00, fp_rm(), d, q, fsrc()));  // reads the quotient
+        fwrote(d);
+      end
+      return;
+    end
+    repeat (urange(
+        1, 5
+    )) begin
+      fp_to_fp(5'($urandom), urange(0, 6));
+      if ($urandom % 3 == 0) filler();
+    end
+  endfunction
+
+  // FP-to-integer (an integer consumer right behind) and integer-to-FP (forwarded sources)
+  local function void seg_fp_int();
+    bit [4:0] rd = dst();
+    if ($urandom % 2) begin
+      fp_to_int(rd);
+      if ($urandom % 3 != 0) begin
+        bit [4:0] d = dst();
+        e32(E::op(7'b0000000, 3'b000, d, rd, src()));
+        wrote(d);
+      end
+    end else begin
+      bit [4:0] f = 5'($urandom);
+      alu_into(rd);
+      wrote(rd);
+      fp_to_fp(f, 6);
+      if ($urandom % 2) fp_to_int(dst());
+    end
+  endfunction
+
+  // FLW into an FP op (load-to-FP), an FP result into FSW (FP-to-store) and a load of it, the
+  // compressed forms on the base x8
+  local function void seg_fp_mem();
+    case ($urandom % 3)
+      0: begin
+        bit [4:0] f = 5'($urandom);
+        bit [4:0] d = 5'($urandom);
+        e32(E::flw(f, 5'd31, data_off(4)));
+        fwrote(f);
+        e32(E::fp_op(7'h08, fp_rm(), d, f, fsrc()));
+        fwrote(d);
+      end
+      1: begin
+        bit [4:0] f = 5'($urandom);
+        int       off = data_off(4);
+        fp_to_fp(f, urange(0, 5));
+        e32(E::fsw(f, 5'd31, off));
+        if ($urandom % 2) begin
+          bit [4:0] rd = dst();
+          e32(E::load(3'b010, rd, 5'd31, off));
+          wrote(rd);
+        end
+      end
+      default: begin
+        int       uoff = int'(urange(0, 31)) * 4;
+        bit [4:0] fs = 5'(8 + $urandom % 8);
+        bit [4:0] fl = 5'(8 + $urandom % 8);
+        if (allow_rvc) begin
+          e16(E::c_fsw(fs, 5'd8, uoff));
+          e16(E::c_flw(fl, 5'd8, uoff));
+        end else begin
+          e32(E::fsw(fs, 5'd8, uoff));
+          e32(E::flw(fl, 5'd8, uoff));
+        end
+        fwrote(fl);
+      end
+    endcase
+  endfunction
+
+  // fflags, frm and fcsr accesses right behind FP ops (they wait for the FP unit to drain)
+  local function void seg_fp_csr();
+    bit [4:0] rd = dst();
+    repeat (urange(1, 3)) fp_to_fp(5'($urandom), urange(0, 5));
+    case ($urandom % 6)
+      0: e32(E::csr(3'b010, rd, 12'h001, 5'd0));  // csrr fflags
+      1: e32(E::csr(3'b010, rd, 12'h003, 5'd0));  // csrr fcsr
+      2: e32(E::csr(3'b001, rd, 12'h001, 5'd0));  // csrrw rd, fflags, x0: read and clear
+      3: e32(E::csr(3'b101, rd, 12'h002, 5'($urandom % 5)));  // csrrwi rd, frm, 0..4
+      4: e32(E::csr(3'b010, rd, 12'h002, 5'd0));  // csrr frm
+      default: begin  // fcsr written with a legal frm and random flags
+        li(rd, {24'h0, 3'($urandom % 5), 5'($urandom)});
+        e32(E::csr(3'b001, 5'd0, 12'h003, rd));
+      end
+    endcase
+    wrote(rd);
+  endfunction
+
+  // Illegal F instructions: with mstatus.FS = Off (then set to Initial again), a reserved rm, DYN
+  // with a reserved frm (then a legal frm again)
+  local function void seg_fp_exc();
+    bit [4:0] t = dst();
+    case ($urandom % 3)
+      0: begin
+        li(t, 32'h6000);
+        e32(E::csr(3'b011, 5'd0, 12'h300, t));  // csrc mstatus, FS
+        case ($urandom % 4)
+          0:       fp_to_fp(5'($urandom), urange(0, 6));
+          1:       fp_to_int(dst());
+          2:       e32(E::flw(5'($urandom), 5'd31, data_off(4)));
+          default: e32(E::csr(3'b010, dst(), 12'h001, 5'd0));  // csrr fflags
+        endcase
+        li(t, 32'h2000);
+        e32(E::csr(3'b010, 5'd0, 12'h300, t));  // csrs mstatus, FS = Initial
+      end
+      1: e32(E::fp_op(7'h00, 3'(5 + $urandom % 2), 5'($urandom), fsrc(), fsrc()));
+      default: begin
+        e32(E::csr(3'b101, 5'd0, 12'h002, 5'(5 + $urandom % 3)));  // csrwi frm, 5..7
+        e32(E::fp_op(7'h08, 3'b111, 5'($urandom), fsrc(), fsrc()));  // fmul, DYN: illegal
+        e32(E::csr(3'b101, 5'd0, 12'h002, 5'($urandom % 5)));  // csrwi frm, 0..4
+      end
+    endcase
+    wrote(t);
+  endfunction
+
+  // Picks an FP segment with the share of its weights; 0 when none was emitted. Without FP
+  // weights it draws no random number (the other profiles' programs stay the same).
+  local function bit fp_segment(int unsigned base_tot);
+    int unsigned wf = fp_en ? w_fp + w_fp_int + w_fp_mem + w_fp_csr + w_fp_special +
+        (allow_exc ? w_fp_exc : 0) : 0;
+    int unsigned k;
+    if (wf == 0) return 1'b0;
+    k = $urandom % (wf + base_tot);
+    if (k >= wf) return 1'b0;
+    if (k < w_fp) seg_fp();
+    else if (k < w_fp + w_fp_int) seg_fp_int();
+    else if (k < w_fp + w_fp_int + w_fp_mem) seg_fp_mem();
+    else if (k < w_fp + w_fp_int + w_fp_mem + w_fp_csr) seg_fp_csr();
+    else if (k < w_fp + w_fp_int + w_fp_mem + w_fp_csr + w_fp_special)
+      repeat (urange(1, 4)) fp_load_value(5'($urandom));
+    else seg_fp_exc();
+    return 1'b1;
+  endfunction
+
+  // Start of a program with fp_en: FS = Initial, frm and every FP register set
+  local function void fp_init();
+    bit [4:0] t = 5'd27;
+    frecent.delete();
+    li(t, 32'h2000);
+    e32(E::csr(3'b010, 5'd0, 12'h300, t));  // csrs mstatus, FS = Initial
+    e32(E::csr(3'b101, 5'd0, 12'h002, 5'($urandom % 5)));  // csrwi frm
+    for (int r = 0; r < 32; r++) begin
+      li(t, fp_value());
+      e32(E::fp_op(7'h78, 3'b000, 5'(r), t, 5'd0));  // fmv.w.x
+    end
+    frecent.delete();
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
   // Whole program
   // ---------------------------------------------------------------------------------------------
   function ib_mem_image generate_program();
@@ -1532,6 +1827,7 @@ class ib_rand_prog;
     if (pmp_en) pmp_init();
     foreach (pool[i]) li(pool[i], rand_value());
     if (axi_base != 0) axi_init();
+    if (fp_en) fp_init();
     if (irq_en) irq_start();
     for (int s = 0; s < n_segments && pc < base + limit_bytes - 256; s++) segment();
     // End (from U-mode an ECALL returns in M-mode): every dirty line written back, then

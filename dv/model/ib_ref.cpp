@@ -45,6 +45,7 @@ bool IbRef::init(int cfg_id) {
   const Config* c = config_by_id(cfg_id);
   cfg_ok_ = c != nullptr;
   cfg_ = c != nullptr ? c : &kCfgFtl;
+  fpu_ = cfg_->has_fpu;
   mem_.clear();
   dma_log_.clear();
   dc_dirty_.clear();
@@ -67,6 +68,8 @@ void IbRef::reset(uint32_t boot_pc, uint32_t hart_id) {
   s_.mtvec = cfg_->mtvec_reset & ~2u;
   s_.mhartid = hart_id;
   retired_ = 0;
+  last_done_valid_ = false;
+  last_fp_valid_ = false;
   dev_stores_.clear();
   dc_reset();
   if (cfg_ok_) last_error_.clear();
@@ -245,6 +248,8 @@ StepOut IbRef::step(const StepIn& in) {
   exec(next, in, o);
   if (o.trig_halt) return o;  // the core halts before the instruction: nothing changes
   s_ = next;
+  last_done_valid_ = o.fp_done;
+  last_done_ = o.done;
   for (unsigned n = 0; n < kTriggers; ++n) {
     if ((o.trig_fired >> n) & 1u) trig_ctrl_[n] |= kTctrlHit;
   }
@@ -336,6 +341,8 @@ int IbRef::check(const Retire& dut, bool dev_rdata_valid, uint32_t dev_rdata) {
     last_error_ = "model has no valid configuration (ib_ref_init with an unknown id)";
     return 1;
   }
+  last_done_valid_ = false;
+  last_fp_valid_ = false;
   if (dut.kind == kRetIntr) return check_interrupt(dut);
   Errors e;
   const uint32_t pc_in = s_.pc;
@@ -404,6 +411,7 @@ int IbRef::check(const Retire& dut, bool dev_rdata_valid, uint32_t dev_rdata) {
       next = s_;
       age_counters(next);
       if (dut.rd_we && dut.rd != 0) next.x[dut.rd & 31] = dut.rd_wdata;
+      if (dut.frd_we) next.f[dut.frd & 31] = dut.frd_wdata;
       if (!(next.mcountinhibit & 4u)) ++next.minstret;
       next.pc = dut.next_pc;
       s_ = next;
@@ -437,6 +445,9 @@ int IbRef::check(const Retire& dut, bool dev_rdata_valid, uint32_t dev_rdata) {
       resync = true;
     }
     if (dut.rd_we) e.text("rd_we set on an exception record");
+    if (dut.frd_we || dut.fp_late || dut.fflags) {
+      e.text("frd_we, fp_late or fflags set on an exception record");
+    }
     if (resync) {
       next.mcause = dut.cause;
       next.mtval = dut.tval;
@@ -469,6 +480,34 @@ int IbRef::check(const Retire& dut, bool dev_rdata_valid, uint32_t dev_rdata) {
     if (rd_bad) {
       if (o.rec.rd_we) next.x[o.rec.rd] = s_.x[o.rec.rd];
       if (dut.rd_we && (dut.rd & 31) != 0) next.x[dut.rd & 31] = dut.rd_wdata;
+    }
+    // FP register written at retirement (FLW), late completion, flags of integer results
+    bool frd_bad = false;
+    if (dut.frd_we != o.rec.frd_we) {
+      e.field("frd_we", o.rec.frd_we, dut.frd_we);
+      frd_bad = true;
+    } else if (o.rec.frd_we) {
+      if (dut.frd != o.rec.frd) {
+        e.field("frd", o.rec.frd, dut.frd);
+        frd_bad = true;
+      }
+      if (dut.frd_wdata != o.rec.frd_wdata) {
+        e.field("frd_wdata", o.rec.frd_wdata, dut.frd_wdata);
+        frd_bad = true;
+      }
+    }
+    if (frd_bad) {
+      if (o.rec.frd_we) next.f[o.rec.frd] = s_.f[o.rec.frd];
+      if (dut.frd_we) next.f[dut.frd & 31] = dut.frd_wdata;
+    }
+    if (dut.fp_late != o.rec.fp_late) e.field("fp_late", o.rec.fp_late, dut.fp_late);
+    if (dut.fflags != o.rec.fflags) {
+      e.field("fflags", o.rec.fflags, dut.fflags);
+      next.fflags = s_.fflags | (dut.fflags & 0x1fu);
+    }
+    if (o.rec.fp_late && dut.fp_late) {
+      last_done_valid_ = true;
+      last_done_ = o.done;
     }
     // Memory access
     bool mem_bad = false;
@@ -526,6 +565,14 @@ int IbRef::check(const Retire& dut, bool dev_rdata_valid, uint32_t dev_rdata) {
     commit_write(o);
     dc_commit(o);
     ++retired_;
+  }
+  if (o.fp_exec) {
+    last_fp_valid_ = true;
+    last_fp_op_ = o.fp_op;
+    last_fp_rm_ = o.fp_rm;
+    last_fp_a_ = o.fp_a;
+    last_fp_b_ = o.fp_b;
+    last_fp_c_ = o.fp_c;
   }
   if (o.rec.kind == dut.kind) {
     for (unsigned n = 0; n < kTriggers; ++n) {

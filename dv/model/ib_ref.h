@@ -2,7 +2,8 @@
 //
 // One hart: RV32IMAC, Zba, Zbb, Zbs, Zbkb (pack, packh, brev8, rev8, zip, unzip, rol, ror, rori,
 // andn, orn, xnor), Zicond, Zicsr, Zifencei, Zicbom, M and U mode, Smrnmi, the CSRs of the
-// architecture (section 7). It is stepped by retirement records of the DUT (check()) or on its
+// architecture (section 7), and RV32F with its compressed loads and stores where the
+// configuration has the FP unit (fcsr, mstatus.FS/SD, misa.F; arithmetic in ib_ref_fp). It is stepped by retirement records of the DUT (check()) or on its
 // own (step()), one instruction, exception or interrupt per call. It is written from the RISC-V
 // Unprivileged and Privileged specifications and the Ibadan-CPU architecture, not from the RTL.
 //
@@ -68,9 +69,11 @@ constexpr uint32_t kIrqMTimer = 7;
 constexpr uint32_t kIrqMExt = 11;
 constexpr uint32_t kIrqLocalBase = 16;  // cause of an interrupt-controller source: 16 + number
 
-// misa: MXL = 1, extensions A, C, I, M, U (ib_isa_pkg::MISA_VALUE).
+// misa: MXL = 1, extensions A, C, I, M, U (ib_isa_pkg::MISA_VALUE); F (bit 5) is added where
+// the configuration has the FP unit.
 constexpr uint32_t kMisaValue = (1u << 30) | (1u << 0) | (1u << 2) | (1u << 8) | (1u << 12) |
                                 (1u << 20);
+constexpr uint32_t kMisaF = 1u << 5;
 
 // mstatus / mnstatus fields.
 constexpr uint32_t kMstatusMie = 1u << 3;
@@ -79,6 +82,9 @@ constexpr uint32_t kMstatusMppShift = 11;
 constexpr uint32_t kMstatusMpp = 3u << kMstatusMppShift;
 constexpr uint32_t kMstatusMprv = 1u << 17;
 constexpr uint32_t kMstatusTw = 1u << 21;
+constexpr uint32_t kMstatusFsShift = 13;  // FS [14:13]: 0 Off, 1 Initial, 2 Clean, 3 Dirty
+constexpr uint32_t kMstatusFs = 3u << kMstatusFsShift;
+constexpr uint32_t kMstatusSd = 1u << 31;  // read-only: FS == Dirty
 constexpr uint32_t kMnstatusNmie = 1u << 3;
 constexpr uint32_t kMnstatusMnppShift = 11;
 constexpr uint32_t kMnstatusMnpp = 3u << kMnstatusMnppShift;
@@ -113,6 +119,23 @@ struct Retire {
   uint32_t mem_wdata = 0;  // lane-aligned
   uint32_t mem_rdata = 0;  // lane-aligned
   uint32_t next_pc = 0;
+  // FP fields (all zero without the FP unit): FLW's FP register write; an FP-unit op whose FP
+  // register write and flags come in a later completion record (fp_late, with the unit's
+  // sequence number fp_tag); the flags of an FP-unit op with an integer destination.
+  uint32_t frd_we = 0;
+  uint32_t frd = 0;
+  uint32_t frd_wdata = 0;
+  uint32_t fp_late = 0;
+  uint32_t fp_tag = 0;
+  uint32_t fflags = 0;
+};
+
+// Completion record of an FP-unit op with an FP destination (ib_pkg::ib_fp_done_t) as the model
+// predicts it at the op's retirement.
+struct FpDone {
+  uint32_t frd = 0;
+  uint32_t value = 0;
+  uint32_t flags = 0;
 };
 
 // A store into a device region: recorded, never stored.
@@ -137,10 +160,13 @@ struct CounterView {
 // Architectural state of the hart (everything except memory).
 struct ArchState {
   uint32_t x[32] = {};
+  uint32_t f[32] = {};  // FP registers (undefined after reset in the ISA; zero in the model)
+  uint32_t fflags = 0;  // fcsr.fflags {NV, DZ, OF, UF, NX}
+  uint32_t frm = 0;     // fcsr.frm, all three bits held (5..7 make dynamic rounding illegal)
   uint32_t pc = 0;
   uint32_t priv = kPrivM;
   // CSRs (only implemented fields are held; reads add the constant ones)
-  uint32_t mstatus = 0;  // MIE, MPIE, MPP, MPRV, TW
+  uint32_t mstatus = 0;  // MIE, MPIE, MPP, MPRV, TW, FS (SD is computed on reads)
   uint32_t mie = 0;
   uint32_t mtvec = 0;
   uint32_t mscratch = 0;
@@ -205,6 +231,12 @@ struct StepOut {
   bool trig_off = false;          // copy of StepIn::no_triggers for the execution units
   uint32_t trig_fired = 0;        // triggers that fired on this instruction (mask, bit n)
   bool trig_halt = false;         // a fired trigger halts: no record (debug mode, cause 2)
+  bool fp_done = false;           // rec.fp_late: the completion record the op owes
+  FpDone done;
+  unsigned fp_op = 0;             // FP-unit op executed (ibfp::Op), valid with fp_exec
+  bool fp_exec = false;
+  unsigned fp_rm = 0;             // its resolved rounding mode
+  uint32_t fp_a = 0, fp_b = 0, fp_c = 0;  // its operands (coverage)
 };
 
 // Debug triggers (run-control debug chapter, Triggers): TCTRLn fields.
@@ -277,6 +309,21 @@ class IbRef {
   int check(const Retire& dut, bool dev_rdata_valid, uint32_t dev_rdata);
   const std::string& last_error() const { return last_error_; }
 
+  // The completion record the last checked record owes (rec.fp_late of the model's prediction):
+  // false when it owes none.
+  bool last_fp_done(FpDone* d) const {
+    *d = last_done_;
+    return last_done_valid_;
+  }
+  // The FP unit of the configuration is present (default) or absent: without it F instructions,
+  // their compressed forms and fcsr are illegal, misa.F and mstatus.FS read 0. init() sets it
+  // from the configuration (Config::has_fpu).
+  void set_fpu(bool present);
+  bool has_fpu() const { return fpu_; }
+  // Operands and result class of the last FP-unit op checked or stepped (coverage): false when
+  // the last instruction was not one.
+  bool last_fp_op(unsigned* op, unsigned* rm, uint32_t* a, uint32_t* b, uint32_t* c) const;
+
   // Stand-alone stepping (unit tests): executes the next instruction and commits it.
   StepOut step(const StepIn& in = StepIn());
   // Takes an interrupt (cause without the interrupt bit) or an NMI (cause as mncause) before
@@ -290,6 +337,8 @@ class IbRef {
   void set_reg(unsigned idx, uint32_t v) {
     if ((idx & 31) != 0) s_.x[idx & 31] = v;
   }
+  uint32_t freg(unsigned idx) const { return s_.f[idx & 31]; }
+  void set_freg(unsigned idx, uint32_t v) { s_.f[idx & 31] = v; }
   uint32_t priv() const { return s_.priv; }
   uint64_t retired() const { return retired_; }
   const ArchState& state() const { return s_; }
@@ -310,6 +359,9 @@ class IbRef {
   void dbg_set_pc(uint32_t pc) { s_.pc = pc & ~1u; }
   // Register access to a GPR (x0: reads 0, a write is ignored).
   void dbg_write_gpr(unsigned idx, uint32_t v) { set_reg(idx, v); }
+  // Register access to an FP register (the configuration has the FP unit; mstatus.FS becomes
+  // Dirty on a write, as for an instruction that writes the register).
+  void dbg_write_fpr(unsigned idx, uint32_t v);
   // Register access to a CSR with M-mode privilege and the effects of csrrw; 0x7b1 is DPC.
   // Returns kAbsErrException (nothing changes) for a CSR that does not exist or a write to a
   // read-only one, else kAbsErrNone.
@@ -355,8 +407,15 @@ class IbRef {
   // Execution (ib_ref_exec.cpp)
   void exec(ArchState& s, const StepIn& in, StepOut& o) const;
   void exec_insn(ArchState& s, uint32_t insn, unsigned ilen, const StepIn& in, StepOut& o) const;
-  void exec_load(ArchState& s, uint32_t insn, const StepIn& in, StepOut& o) const;
-  void exec_store(ArchState& s, uint32_t insn, StepOut& o) const;
+  // fp: FLW / FSW (the FP register file, word size only)
+  void exec_load(ArchState& s, uint32_t insn, const StepIn& in, StepOut& o,
+                 bool fp = false) const;
+  void exec_store(ArchState& s, uint32_t insn, StepOut& o, bool fp = false) const;
+  // FP (ib_ref_fexec.cpp): the FP state is accessible (FP unit present and mstatus.FS not Off);
+  // FMADD..FNMADD and OP-FP; false when the encoding is illegal (nothing changed).
+  bool fp_on(const ArchState& s) const;
+  bool exec_fp(ArchState& s, uint32_t insn, StepOut& o) const;
+  void fp_dirty(ArchState& s) const;
   void exec_amo(ArchState& s, uint32_t insn, const StepIn& in, StepOut& o) const;
   void exec_misc_mem(ArchState& s, uint32_t insn, StepOut& o) const;
   void exec_system(ArchState& s, uint32_t insn, unsigned ilen, const StepIn& in,
@@ -442,6 +501,13 @@ class IbRef {
   bool backing_valid_ = false;
   uint32_t backing_addr_ = 0;
   uint32_t backing_word_ = 0;
+  bool fpu_ = true;  // the FP unit (Config::has_fpu unless set_fpu says otherwise)
+  bool last_done_valid_ = false;
+  FpDone last_done_;
+  bool last_fp_valid_ = false;
+  unsigned last_fp_op_ = 0;
+  unsigned last_fp_rm_ = 0;
+  uint32_t last_fp_a_ = 0, last_fp_b_ = 0, last_fp_c_ = 0;
 };
 
 }  // namespace ibref

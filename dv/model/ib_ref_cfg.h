@@ -59,6 +59,7 @@ struct Config {
   unsigned irq_sources;
   unsigned hpm_counters;  // mhpmcounter3 .. mhpmcounter(3 + hpm_counters - 1)
   unsigned line_bytes;    // cache line and LR/SC reservation granule
+  bool has_fpu;           // HasFpu: RV32F with its compressed loads and stores
 };
 
 constexpr Config kCfgFtl = {
@@ -77,7 +78,8 @@ constexpr Config kCfgFtl = {
     16,                         // PmpRegions
     64,                         // IrqSources
     8,                          // HpmCounters
-    32                          // CacheLineBytes
+    32,                         // CacheLineBytes
+    true                        // HasFpu
 };
 
 constexpr Config kCfgChannel = {
@@ -96,7 +98,8 @@ constexpr Config kCfgChannel = {
     4,                          // PmpRegions
     16,                         // IrqSources
     8,                          // HpmCounters
-    32                          // CacheLineBytes
+    32,                         // CacheLineBytes
+    false                       // HasFpu
 };
 
 // Configuration by id (0 = ftl, 1 = channel); nullptr for any other id.

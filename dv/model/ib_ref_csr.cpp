@@ -3,6 +3,10 @@
 // storage, Smrnmi, menvcfg's cache-block fields, and the two custom cache CSRs (mcachectl: enables,
 // whole D-cache operations, busy flags from the DUT; micinval: no architectural effect).
 //
+// fflags, frm and fcsr (F extension) exist with the FP unit and are accessible only while
+// mstatus.FS is not Off; a write of one of them makes FS Dirty. mstatus.FS is writable with the FP
+// unit (all four values), SD reads as FS == Dirty; misa.F is set with the FP unit.
+//
 // Access rules: an address that does not exist, bits [9:8] above the current privilege, a write
 // to a read-only address (bits [11:10] = 3), or a U-mode counter read with its mcounteren bit
 // clear are illegal instructions. Fields that are not implemented read as zero and ignore writes.
@@ -13,6 +17,9 @@ namespace ibref {
 
 namespace {
 
+constexpr uint32_t kCsrFflags = 0x001;
+constexpr uint32_t kCsrFrm = 0x002;
+constexpr uint32_t kCsrFcsr = 0x003;
 constexpr uint32_t kCsrMstatus = 0x300;
 constexpr uint32_t kCsrMisa = 0x301;
 constexpr uint32_t kCsrMie = 0x304;
@@ -67,6 +74,7 @@ inline bool not_behind(uint32_t now, uint32_t before) { return (now - before) < 
 
 bool IbRef::csr_exists(uint32_t a) const {
   if (classify_counter(a).is_counter) return true;
+  if (a >= kCsrFflags && a <= kCsrFcsr) return fpu_;
   if (a >= kCsrMvendorid && a <= kCsrMconfigptr) return true;
   switch (a) {
     case kCsrMstatus: case kCsrMisa: case kCsrMie: case kCsrMtvec: case kCsrMcounteren:
@@ -86,6 +94,7 @@ bool IbRef::csr_exists(uint32_t a) const {
 
 bool IbRef::csr_access_ok(const ArchState& s, uint32_t a, bool write) const {
   if (!csr_exists(a)) return false;
+  if (a >= kCsrFflags && a <= kCsrFcsr && !fp_on(s)) return false;
   if (bits(a, 9, 8) > s.priv) return false;
   if (write && bits(a, 11, 10) == 3) return false;
   const CounterCsr c = classify_counter(a);
@@ -129,8 +138,12 @@ uint32_t IbRef::csr_value(const ArchState& s, uint32_t a) const {
     return pmp_addr_read(s, e);
   }
   switch (a) {
-    case kCsrMstatus: return s.mstatus;
-    case kCsrMisa: return kMisaValue;
+    case kCsrMstatus:
+      return s.mstatus | ((s.mstatus & kMstatusFs) == kMstatusFs ? kMstatusSd : 0u);
+    case kCsrMisa: return kMisaValue | (fpu_ ? kMisaF : 0u);
+    case kCsrFflags: return s.fflags;
+    case kCsrFrm: return s.frm;
+    case kCsrFcsr: return (s.frm << 5) | s.fflags;
     case kCsrMie: return s.mie;
     case kCsrMtvec: return s.mtvec;
     case kCsrMcounteren: return s.mcounteren;
@@ -286,8 +299,21 @@ void IbRef::csr_write(ArchState& s, uint32_t a, uint32_t val, StepOut& o) const 
   if (a == kCsrMseccfgh) return;
   const uint32_t hpm_mask = ((1u << cfg_->hpm_counters) - 1u) << 3;
   switch (a) {
+    case kCsrFflags:
+      s.fflags = val & 0x1fu;
+      fp_dirty(s);
+      break;
+    case kCsrFrm:
+      s.frm = val & 7u;
+      fp_dirty(s);
+      break;
+    case kCsrFcsr:
+      s.fflags = val & 0x1fu;
+      s.frm = (val >> 5) & 7u;
+      fp_dirty(s);
+      break;
     case kCsrMstatus: {
-      uint32_t v = val & kMstatusWritable;
+      uint32_t v = val & (kMstatusWritable | (fpu_ ? kMstatusFs : 0u));
       if (((v & kMstatusMpp) >> kMstatusMppShift) != kPrivM) v &= ~kMstatusMpp;  // MPP: M or U
       s.mstatus = v;
       break;

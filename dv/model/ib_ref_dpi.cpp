@@ -14,6 +14,8 @@ namespace {
 constexpr unsigned kInstances = 2;
 std::unique_ptr<ibref::IbRef> g_ref[kInstances];
 unsigned g_cur = 0;
+// FP fields of the next record passed to ib_ref_check (ib_ref_set_fp_record), zero otherwise.
+ibref::Retire g_fp_fields;
 
 ibref::IbRef& ref() {
   if (!g_ref[g_cur]) g_ref[g_cur].reset(new ibref::IbRef(0));
@@ -79,8 +81,55 @@ int ib_ref_check(unsigned int kind, unsigned int pc, unsigned int insn, unsigned
   r.mem_wdata = mem_wdata;
   r.mem_rdata = mem_rdata;
   r.next_pc = next_pc;
+  r.frd_we = g_fp_fields.frd_we;
+  r.frd = g_fp_fields.frd;
+  r.frd_wdata = g_fp_fields.frd_wdata;
+  r.fp_late = g_fp_fields.fp_late;
+  r.fp_tag = g_fp_fields.fp_tag;
+  r.fflags = g_fp_fields.fflags;
+  g_fp_fields = ibref::Retire();
   return ref().check(r, dev_rdata_valid != 0, dev_rdata);
 }
+
+void ib_ref_set_fp_record(unsigned int frd_we, unsigned int frd, unsigned int frd_wdata,
+                          unsigned int fp_late, unsigned int fp_tag, unsigned int fflags) {
+  g_fp_fields.frd_we = frd_we;
+  g_fp_fields.frd = frd;
+  g_fp_fields.frd_wdata = frd_wdata;
+  g_fp_fields.fp_late = fp_late;
+  g_fp_fields.fp_tag = fp_tag;
+  g_fp_fields.fflags = fflags;
+}
+
+int ib_ref_fp_done(unsigned int* frd, unsigned int* value, unsigned int* flags) {
+  ibref::FpDone d;
+  const bool v = ref().last_fp_done(&d);
+  *frd = d.frd;
+  *value = d.value;
+  *flags = d.flags;
+  return v ? 1 : 0;
+}
+
+int ib_ref_last_fp_op(unsigned int* op, unsigned int* rm, unsigned int* a, unsigned int* b,
+                      unsigned int* c) {
+  unsigned o = 0, m = 0;
+  uint32_t x = 0, y = 0, z = 0;
+  const bool v = ref().last_fp_op(&o, &m, &x, &y, &z);
+  *op = o;
+  *rm = m;
+  *a = x;
+  *b = y;
+  *c = z;
+  return v ? 1 : 0;
+}
+
+void ib_ref_set_fpu(unsigned int present) { ref().set_fpu(present != 0); }
+
+int ib_ref_has_fpu() { return ref().has_fpu() ? 1 : 0; }
+
+unsigned int ib_ref_get_freg(unsigned int idx) { return ref().freg(idx); }
+
+void ib_ref_dbg_write_fpr(unsigned int idx, unsigned int val) { ref().dbg_write_fpr(idx, val); }
 
 const char* ib_ref_last_error() { return ref().last_error().c_str(); }
 

@@ -73,6 +73,42 @@ package ib_ref_dpi_pkg;
     input int unsigned dev_rdata_valid,
     input int unsigned dev_rdata
   );
+  // FP fields of the next record passed to ib_ref_check (ib_pkg::ib_retire_t frd_we .. fflags);
+  // without this call they are zero. Valid for the next ib_ref_check only.
+  import "DPI-C" function void ib_ref_set_fp_record(
+    input int unsigned frd_we,
+    input int unsigned frd,
+    input int unsigned frd_wdata,
+    input int unsigned fp_late,
+    input int unsigned fp_tag,
+    input int unsigned fflags
+  );
+  // After ib_ref_check of a record with fp_late: 1 and the completion record the model expects
+  // for it (FP register, value, flags); 0 when the record owes none.
+  import "DPI-C" function int ib_ref_fp_done(
+    output int unsigned frd,
+    output int unsigned value,
+    output int unsigned flags
+  );
+  // After ib_ref_check: 1 when the record was an FP-unit op, with its operation (ib_ref_fp's
+  // operation codes, those of ib_fpu_pkg::ib_fpu_op_e), resolved rounding mode and operands.
+  import "DPI-C" function int ib_ref_last_fp_op(
+    output int unsigned op,
+    output int unsigned rm,
+    output int unsigned a,
+    output int unsigned b,
+    output int unsigned c
+  );
+  // The FP unit present (default: the configuration's HasFpu) or absent (F illegal, misa.F and
+  // mstatus.FS zero); call after ib_ref_init.
+  import "DPI-C" function void ib_ref_set_fpu(input int unsigned present);
+  import "DPI-C" function int ib_ref_has_fpu();
+  // FP register idx of the model; a debugger's abstract write of it (mstatus.FS becomes Dirty).
+  import "DPI-C" function int unsigned ib_ref_get_freg(input int unsigned idx);
+  import "DPI-C" function void ib_ref_dbg_write_fpr(
+    input int unsigned idx,
+    input int unsigned val
+  );
   // Non-zero when a read of the AXI-memory byte may return the model's or the AXI memory model's
   // value (dirty data possibly dropped); the model's byte is then not known to be in memory.
   import "DPI-C" function int ib_ref_axi_unknown(input int unsigned addr);

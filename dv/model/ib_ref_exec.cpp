@@ -1,5 +1,6 @@
 // ib_ref_exec.cpp: fetch, decode and execution of one instruction (RV32IMAC, Zba, Zbb, Zbs,
-// Zbkb, Zicond, Zicsr, Zifencei, Zicbom, Smrnmi), from the RISC-V Unprivileged and Privileged
+// Zbkb, Zicond, Zicsr, Zifencei, Zicbom, Smrnmi; FLW and FSW here, the other F instructions in
+// ib_ref_fexec.cpp), from the RISC-V Unprivileged and Privileged
 // specifications. Executes on a copy of the architectural state; memory writes are returned in
 // StepOut and applied by the caller after the comparison with the DUT.
 #include "ib_ref.h"
@@ -162,7 +163,7 @@ void IbRef::exec(ArchState& s, const StepIn& in, StepOut& o) const {
   }
   if (ilen == 2) {
     uint32_t x = 0;
-    if (!rvc_expand(insn, &x)) {
+    if (!rvc_expand(insn, &x, fpu_)) {
       raise(s, o, kExcIllegal, insn);
       return;
     }
@@ -235,6 +236,27 @@ void IbRef::exec_insn(ArchState& s, uint32_t insn, unsigned ilen, const StepIn& 
       break;
     case kOpStore:
       exec_store(s, insn, o);
+      break;
+    case kOpLoadFp:
+      if (!fp_on(s)) {
+        illegal = true;
+        break;
+      }
+      exec_load(s, insn, in, o, true);
+      break;
+    case kOpStoreFp:
+      if (!fp_on(s)) {
+        illegal = true;
+        break;
+      }
+      exec_store(s, insn, o, true);
+      break;
+    case kOpMadd:
+    case kOpMsub:
+    case kOpNmsub:
+    case kOpNmadd:
+    case kOpFp:
+      illegal = !exec_fp(s, insn, o);
       break;
     case kOpAmo:
       exec_amo(s, insn, in, o);
@@ -404,11 +426,16 @@ void IbRef::exec_insn(ArchState& s, uint32_t insn, unsigned ilen, const StepIn& 
   if (!system_pc) s.pc = next;
 }
 
-void IbRef::exec_load(ArchState& s, uint32_t insn, const StepIn& in, StepOut& o) const {
+void IbRef::exec_load(ArchState& s, uint32_t insn, const StepIn& in, StepOut& o,
+                      bool fp) const {
   const uint32_t f3 = bits(insn, 14, 12);
   const uint32_t rd = bits(insn, 11, 7);
   const uint32_t addr = s.x[bits(insn, 19, 15)] + imm_i(insn);
   unsigned size = 0;
+  if (fp && f3 != 2) {  // FLW only (FLD, FLH, FLQ are not implemented)
+    raise(s, o, kExcIllegal, o.rec.insn);
+    return;
+  }
   switch (f3) {
     case 0: case 4: size = 1; break;
     case 1: case 5: size = 2; break;
@@ -456,6 +483,15 @@ void IbRef::exec_load(ArchState& s, uint32_t insn, const StepIn& in, StepOut& o)
     case 4: v = raw & 0xffu; break;
     default: v = raw & 0xffffu; break;
   }
+  if (fp) {
+    if (is_device(r) && !in.dev_valid) o.dev_data_missing = true;  // f0 is a register
+    s.f[rd] = v;
+    o.rec.frd_we = 1;
+    o.rec.frd = rd;
+    o.rec.frd_wdata = v;
+    fp_dirty(s);
+    return;
+  }
   if (rd != 0) {
     s.x[rd] = v;
     o.rec.rd_we = 1;
@@ -464,11 +500,11 @@ void IbRef::exec_load(ArchState& s, uint32_t insn, const StepIn& in, StepOut& o)
   }
 }
 
-void IbRef::exec_store(ArchState& s, uint32_t insn, StepOut& o) const {
+void IbRef::exec_store(ArchState& s, uint32_t insn, StepOut& o, bool fp) const {
   const uint32_t f3 = bits(insn, 14, 12);
   const uint32_t addr = s.x[bits(insn, 19, 15)] + imm_s(insn);
-  const uint32_t data = s.x[bits(insn, 24, 20)];
-  if (f3 > 2) {
+  const uint32_t data = fp ? s.f[bits(insn, 24, 20)] : s.x[bits(insn, 24, 20)];
+  if (f3 > 2 || (fp && f3 != 2)) {
     raise(s, o, kExcIllegal, o.rec.insn);
     return;
   }

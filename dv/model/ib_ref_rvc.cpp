@@ -32,7 +32,7 @@ inline uint32_t clw_imm(uint32_t c) {
   return (bits(c, 12, 10) << 3) | (bit(c, 6) << 2) | (bit(c, 5) << 6);
 }
 
-bool quadrant0(uint32_t c, uint32_t* out) {
+bool quadrant0(uint32_t c, uint32_t* out, bool f_ext) {
   const uint32_t f3 = bits(c, 15, 13);
   const uint32_t rdp = creg(bits(c, 4, 2));
   const uint32_t rs1p = creg(bits(c, 9, 7));
@@ -50,7 +50,15 @@ bool quadrant0(uint32_t c, uint32_t* out) {
     case 6:  // C.SW
       *out = enc_s(clw_imm(c), rdp, rs1p, 2, kOpStore);
       return true;
-    default:  // C.FLD, C.FLW, reserved (100), C.FSD, C.FSW
+    case 3:  // C.FLW (RV32): FLW rd', offset(rs1')
+      if (!f_ext) return false;
+      *out = enc_i(clw_imm(c), rs1p, 2, rdp, kOpLoadFp);
+      return true;
+    case 7:  // C.FSW (RV32): FSW rs2', offset(rs1')
+      if (!f_ext) return false;
+      *out = enc_s(clw_imm(c), rdp, rs1p, 2, kOpStoreFp);
+      return true;
+    default:  // C.FLD, reserved (100), C.FSD
       return false;
   }
 }
@@ -124,7 +132,7 @@ bool quadrant1(uint32_t c, uint32_t* out) {
   }
 }
 
-bool quadrant2(uint32_t c, uint32_t* out) {
+bool quadrant2(uint32_t c, uint32_t* out, bool f_ext) {
   const uint32_t f3 = bits(c, 15, 13);
   const uint32_t rd = bits(c, 11, 7);
   const uint32_t rs2 = bits(c, 6, 2);
@@ -164,22 +172,34 @@ bool quadrant2(uint32_t c, uint32_t* out) {
       *out = enc_s(imm, rs2, 2, 2, kOpStore);
       return true;
     }
-    default:  // C.FLDSP, C.FLWSP, C.FSDSP, C.FSWSP
+    case 3: {  // C.FLWSP (RV32): the C.LWSP offset; any rd (f0 included)
+      if (!f_ext) return false;
+      const uint32_t imm = (bit(c, 12) << 5) | (bits(c, 6, 4) << 2) | (bits(c, 3, 2) << 6);
+      *out = enc_i(imm, 2, 2, rd, kOpLoadFp);
+      return true;
+    }
+    case 7: {  // C.FSWSP (RV32): the C.SWSP offset
+      if (!f_ext) return false;
+      const uint32_t imm = (bits(c, 12, 9) << 2) | (bits(c, 8, 7) << 6);
+      *out = enc_s(imm, rs2, 2, 2, kOpStoreFp);
+      return true;
+    }
+    default:  // C.FLDSP, C.FSDSP
       return false;
   }
 }
 
 }  // namespace
 
-bool rvc_expand(uint32_t c, uint32_t* out) {
+bool rvc_expand(uint32_t c, uint32_t* out, bool f_ext) {
   c &= 0xffffu;
   switch (c & 3u) {
     case 0:
-      return quadrant0(c, out);
+      return quadrant0(c, out, f_ext);
     case 1:
       return quadrant1(c, out);
     case 2:
-      return quadrant2(c, out);
+      return quadrant2(c, out, f_ext);
     default:
       return false;  // not a compressed instruction
   }

@@ -103,9 +103,10 @@ inline uint32_t unzip32(uint32_t v) {
 }
 
 // Expands a 16-bit RV32C instruction into its 32-bit equivalent. Returns false for reserved
-// encodings and for encodings of extensions the core does not implement (F, D, Zcb, custom).
+// encodings and for encodings of extensions the core does not implement (D, Zcb, custom; F
+// unless f_ext: C.FLW, C.FSW, C.FLWSP, C.FSWSP expand to FLW and FSW).
 // HINT encodings are valid and expand to their base instruction (rd = x0 or a zero shift).
-bool rvc_expand(uint32_t c, uint32_t* out);
+bool rvc_expand(uint32_t c, uint32_t* out, bool f_ext = false);
 
 // 32-bit encoders of the base formats (used by the expander and the unit tests).
 inline uint32_t enc_r(uint32_t f7, uint32_t rs2, uint32_t rs1, uint32_t f3, uint32_t rd,
@@ -144,6 +145,13 @@ constexpr uint32_t kOpBranch = 0x63;
 constexpr uint32_t kOpJalr = 0x67;
 constexpr uint32_t kOpJal = 0x6f;
 constexpr uint32_t kOpSystem = 0x73;
+constexpr uint32_t kOpLoadFp = 0x07;
+constexpr uint32_t kOpStoreFp = 0x27;
+constexpr uint32_t kOpMadd = 0x43;
+constexpr uint32_t kOpMsub = 0x47;
+constexpr uint32_t kOpNmsub = 0x4b;
+constexpr uint32_t kOpNmadd = 0x4f;
+constexpr uint32_t kOpFp = 0x53;
 
 }  // namespace ibref
 

@@ -15,6 +15,8 @@
 MODEL_DIR := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
 MODEL_INC := $(MODEL_DIR)
 MODEL_SRCS := $(MODEL_DIR)/ib_ref.cpp \
+              $(MODEL_DIR)/ib_ref_fexec.cpp \
+              $(MODEL_DIR)/ib_ref_fp.cpp \
               $(MODEL_DIR)/ib_ref_exec.cpp \
               $(MODEL_DIR)/ib_ref_csr.cpp \
               $(MODEL_DIR)/ib_ref_dcache.cpp \
@@ -26,8 +28,8 @@ MODEL_TRACE_SRCS := $(MODEL_DIR)/ib_trace_cmp.cpp $(MODEL_DIR)/ib_trace_dec.cpp
 MODEL_DPI_SRCS := $(MODEL_SRCS) $(MODEL_TRACE_SRCS) $(MODEL_DIR)/ib_ref_dpi.cpp \
                   $(MODEL_DIR)/ib_trace_dpi.cpp
 MODEL_DPI_PKG := $(MODEL_DIR)/ib_ref_dpi_pkg.sv $(MODEL_DIR)/ib_trace_dpi_pkg.sv
-# RV32F arithmetic (ib_ref_fp.cpp with its DPI-C entry): the FP unit bench and the unit tests;
-# not in MODEL_DPI_SRCS while the instruction-level model does not execute F instructions.
+# RV32F arithmetic (ib_ref_fp.cpp, part of MODEL_SRCS since the instruction-level model executes
+# F instructions) with its DPI-C entry for the FP unit bench.
 MODEL_FP_SRCS := $(MODEL_DIR)/ib_ref_fp.cpp
 MODEL_FP_PKG := $(MODEL_DIR)/ib_ref_fp_dpi_pkg.sv
 MODEL_HDRS := $(wildcard $(MODEL_DIR)/*.h) $(wildcard $(MODEL_DIR)/tests/*.h)
@@ -42,7 +44,7 @@ MODEL_TEST_BIN := $(MODEL_BUILD)/ib_ref_test
 test-model: $(MODEL_TEST_BIN)
 	$(MODEL_TEST_BIN)
 
-$(MODEL_TEST_BIN): $(MODEL_DPI_SRCS) $(MODEL_FP_SRCS) $(MODEL_TEST_SRCS) $(MODEL_HDRS)
+$(MODEL_TEST_BIN): $(MODEL_DPI_SRCS) $(MODEL_TEST_SRCS) $(MODEL_HDRS)
 	@mkdir -p $(MODEL_BUILD)
 	$(MODEL_CXX) $(MODEL_CXXFLAGS) -I$(MODEL_INC) -I$(MODEL_DIR)/tests \
-	  $(MODEL_DPI_SRCS) $(MODEL_FP_SRCS) $(MODEL_TEST_SRCS) -o $@
+	  $(MODEL_DPI_SRCS) $(MODEL_TEST_SRCS) -o $@

@@ -5,7 +5,9 @@ Usage: ib_spike_cmp.py SPIKE_LOG CORE_TRACE SYMBOLS
 
 Both streams start at the program entry (_start; Spike's boot ROM is skipped) and end with the
 store to tohost. Retired instructions are compared one by one: pc, encoding, the destination
-register value, and the address and data of stores. Values that legitimately differ between two
+register value (integer, or FP: FLW's from its record, an FP-unit op's from its completion record,
+the trace's "D" lines matched by tag to the oldest op owing one), and the address and data of
+stores. The accrued flags are compared where software reads them (fflags, fcsr). Values that legitimately differ between two
 implementations (counters, identification and misa) are not compared; a register that holds one,
 or a value computed from one, is tainted until overwritten by an untainted result, and tainted
 store data and register values are not compared. Taint also passes through memory: the bytes a
@@ -24,14 +26,15 @@ SPIKE_RE = re.compile(r"core\s+\d+:\s+(\d+)\s+0x([0-9a-f]+)\s+\(0x([0-9a-f]+)\)(
 
 
 def sources(insn):
-    """Source registers read by an instruction (RV32IMAC, Zb*, Zicond, Zicsr)."""
+    """Source registers read by an instruction (RV32IMAC, Zb*, Zicond, Zicsr, F): integer
+    registers as 0..31, FP registers as 32..63."""
     if insn & 3 != 3:
         c = insn & 0xFFFF
         q, f3 = c & 3, c >> 13
         r1p, r2p = 8 + ((c >> 7) & 7), 8 + ((c >> 2) & 7)
         rd, rs2 = (c >> 7) & 31, (c >> 2) & 31
         if q == 0:
-            return {0: [2], 2: [r1p], 6: [r1p, r2p]}.get(f3, [])
+            return {0: [2], 2: [r1p], 3: [r1p], 6: [r1p, r2p], 7: [r1p, 32 + r2p]}.get(f3, [])
         if q == 1:
             if f3 in (0, 3) and rd:
                 return [rd]
@@ -42,10 +45,12 @@ def sources(insn):
             return []
         if f3 == 0:
             return [rd]
-        if f3 in (2,):
+        if f3 in (2, 3):
             return [2]
         if f3 == 6:
             return [2, rs2]
+        if f3 == 7:
+            return [2, 32 + rs2]
         if f3 == 4:
             if rs2 == 0:
                 return [rd]
@@ -59,7 +64,38 @@ def sources(insn):
         return [rs1]
     if opc == 0x73 and (insn >> 12) & 7 in (1, 2, 3):
         return [rs1]
+    if opc == 0x07:
+        return [rs1]
+    if opc == 0x27:
+        return [rs1, 32 + rs2]
+    if opc in (0x43, 0x47, 0x4B, 0x4F):
+        return [32 + rs1, 32 + rs2, 32 + (insn >> 27)]
+    if opc == 0x53:
+        f7 = insn >> 25
+        if f7 in (0x68, 0x78):
+            return [rs1]
+        if f7 in (0x2C, 0x60, 0x70):
+            return [32 + rs1]
+        return [32 + rs1, 32 + rs2]
     return []
+
+
+def fp_dest(insn):
+    """The FP register an instruction writes (FLW, C.FLW, C.FLWSP, FP-unit ops with an FP
+    destination), or None."""
+    if insn & 3 != 3:
+        c = insn & 0xFFFF
+        if c & 3 == 0 and c >> 13 == 3:
+            return 8 + ((c >> 2) & 7)
+        if c & 3 == 2 and c >> 13 == 3:
+            return (c >> 7) & 31
+        return None
+    opc, rd = insn & 0x7F, (insn >> 7) & 31
+    if opc in (0x07, 0x43, 0x47, 0x4B, 0x4F):
+        return rd
+    if opc == 0x53 and (insn >> 25) not in (0x50, 0x60, 0x70):
+        return rd
+    return None
 
 
 def parse_spike(path, start, tohost):
@@ -75,13 +111,16 @@ def parse_spike(path, start, tohost):
                 if pc != start:
                     continue
                 started = True
-            rec = {"pc": pc, "insn": insn, "rd": None, "csr": None, "store": None}
+            rec = {"pc": pc, "insn": insn, "rd": None, "frd": None, "csr": None, "store": None}
             toks = rest.split()
             i = 0
             while i < len(toks):
                 t = toks[i]
                 if re.fullmatch(r"x\d+", t):
                     rec["rd"] = (int(t[1:]), int(toks[i + 1], 16))
+                    i += 2
+                elif re.fullmatch(r"f\d+", t):
+                    rec["frd"] = (int(t[1:]), int(toks[i + 1], 16) & 0xFFFFFFFF)
                     i += 2
                 elif re.fullmatch(r"c[0-9a-f]+_\w+", t):
                     i += 2
@@ -101,10 +140,20 @@ def parse_spike(path, start, tohost):
 
 def parse_core(path, tohost):
     out = []
+    owed = []  # records of FP-unit ops waiting for their completion line, oldest first
+    ended = False
     with open(path) as f:
         for line in f:
             v = line.split()
-            if len(v) < 16 or int(v[2]) != 1:
+            if len(v) == 6 and v[1] == "D":
+                tag, frd, val = int(v[2]), int(v[3]), int(v[4], 16)
+                for k, rec in enumerate(owed):
+                    if rec["tag"] == tag:
+                        rec["frd"] = (frd, val)
+                        del owed[k]
+                        break
+                continue
+            if ended or len(v) < 16 or int(v[2]) != 1:
                 continue
             pc, insn = int(v[3], 16), int(v[4], 16)
             rd_we, rd, rd_val = int(v[5]), int(v[6]), int(v[7], 16)
@@ -112,10 +161,18 @@ def parse_core(path, tohost):
                 int(v[11], 16), int(v[12], 16)
             rec = {"pc": pc, "insn": insn, "rd": (rd, rd_val) if rd_we and rd else None,
                    "store": (addr, wdata, be) if mem_valid and mem_we else None,
-                   "load": (addr, be) if mem_valid and not mem_we else None}
+                   "load": (addr, be) if mem_valid and not mem_we else None, "frd": None,
+                   "fp_late": False}
+            if len(v) >= 22:
+                if int(v[16]):
+                    rec["frd"] = (int(v[17]), int(v[18], 16))
+                if int(v[19]):
+                    rec["fp_late"] = True
+                    rec["tag"] = int(v[20])
+                    owed.append(rec)
             out.append(rec)
             if rec["store"] and addr & ~3 == tohost:
-                break
+                ended = True  # completion lines that follow still count
     return out
 
 
@@ -157,7 +214,7 @@ def main():
                 return 1
             mask = sum(0xFF << (8 * i) for i in range(4) if (be >> i) & 1)
             shift = 8 * ((be & -be).bit_length() - 1)
-            data_tainted = insn & 3 == 3 and ((insn >> 20) & 31) in tainted \
+            data_tainted = insn & 3 == 3 and srcs[1:2] and srcs[1] in tainted \
                 or insn & 3 != 3 and any(r in tainted for r in srcs[1:])
             for i in range(4):
                 if (be >> i) & 1:
@@ -180,6 +237,20 @@ def main():
                 tainted.discard(rd)
                 if not s["rd"] or s["rd"][0] != rd or s["rd"][1] & 0xFFFFFFFF != val:
                     print(f"FAIL: {where}: x{rd} core {val:08x} spike {s['rd']}")
+                    return 1
+        fd = fp_dest(insn)
+        if fd is not None:
+            if taint:
+                tainted.add(32 + fd)
+            elif c["frd"] is None:
+                print(f"FAIL: {where}: f{fd} written, but the core reported no value "
+                      f"(completion record missing)")
+                return 1
+            else:
+                tainted.discard(32 + fd)
+                frd, val = c["frd"]
+                if not s["frd"] or s["frd"][0] != frd or s["frd"][1] != val:
+                    print(f"FAIL: {where}: f{frd} core {val:08x} spike {s['frd']}")
                     return 1
     if len(sp) != len(co):
         print(f"FAIL: streams differ in length: spike {len(sp)}, core {len(co)}")

@@ -362,13 +362,40 @@ module ib_tb;
 
   // Write channels of the read-only instruction master stay idle.
   assign axi_i_if.awvalid = 1'b0;
-  assign axi_i_if.wvalid = 1'b0;
-  assign axi_i_if.bready = 1'b0;
+  assign axi_i_if.wvalid  = 1'b0;
+  assign axi_i_if.bready  = 1'b0;
 
   // ---------------------------------------------------------------------------------------------
   // Probes into the core
   // ---------------------------------------------------------------------------------------------
-  assign probe_if.retire = `IB_TB_RETIRE;
+  assign probe_if.retire  = `IB_TB_RETIRE;
+`ifdef IB_TB_FP_IFACE
+  for (genvar s = 0; s < 2; s++) begin : g_fp_ret
+    assign probe_if.ret_frd_we[s]    = `IB_TB_RETIRE[s].frd_we;
+    assign probe_if.ret_frd[s]       = `IB_TB_RETIRE[s].frd;
+    assign probe_if.ret_frd_wdata[s] = `IB_TB_RETIRE[s].frd_wdata;
+    assign probe_if.ret_fp_late[s]   = `IB_TB_RETIRE[s].fp_late;
+    assign probe_if.ret_fp_tag[s]    = `IB_TB_RETIRE[s].fp_tag;
+    assign probe_if.ret_fflags[s]    = `IB_TB_RETIRE[s].fflags;
+  end
+  assign probe_if.fp_done_valid  = `IB_TB_FP_DONE.valid;
+  assign probe_if.fp_done_tag    = `IB_TB_FP_DONE.tag;
+  assign probe_if.fp_done_frd    = `IB_TB_FP_DONE.frd;
+  assign probe_if.fp_done_wdata  = `IB_TB_FP_DONE.frd_wdata;
+  assign probe_if.fp_done_fflags = `IB_TB_FP_DONE.fflags;
+`else
+  assign probe_if.ret_frd_we     = '0;
+  assign probe_if.ret_frd        = '0;
+  assign probe_if.ret_frd_wdata  = '0;
+  assign probe_if.ret_fp_late    = '0;
+  assign probe_if.ret_fp_tag     = '0;
+  assign probe_if.ret_fflags     = '0;
+  assign probe_if.fp_done_valid  = 1'b0;
+  assign probe_if.fp_done_tag    = '0;
+  assign probe_if.fp_done_frd    = '0;
+  assign probe_if.fp_done_wdata  = '0;
+  assign probe_if.fp_done_fflags = '0;
+`endif
   assign probe_if.dtcm_valid = `IB_TB_DTCM_VALID;
   assign probe_if.dtcm_gnt = `IB_TB_DTCM_GNT;
   assign probe_if.core_irq = `IB_TB_CORE_IRQ;

@@ -24,6 +24,9 @@
 
 // Core ports observed by the scoreboard and the performance monitors.
 `define IB_TB_RETIRE `IB_TB_CORE.retire_o
+// The FP unit's completion records (ib_pkg::ib_fp_done_t), with IB_TB_FP_IFACE (dv/tb.mk defines
+// it when ib_pkg has that struct).
+`define IB_TB_FP_DONE `IB_TB_CORE.fp_done_o
 `define IB_TB_DTCM_VALID `IB_TB_CORE.dtcm_valid_o
 `define IB_TB_DTCM_GNT `IB_TB_CORE.dtcm_gnt_i
 `define IB_TB_CORE_IRQ `IB_TB_CORE.irq_i

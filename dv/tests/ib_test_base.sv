@@ -166,6 +166,8 @@ virtual class ib_test_base;
     join_none
     note($sformatf("configuration %s", env.cfg_id == 1 ? "channel" : "ftl"));
     body();
+    // Every FP op that retired with a late completion completes (committed ops always do)
+    env.sb.drain_fp(200);
     // Peripheral timeouts at the fault collector against the ones the bus monitor saw
     env.fault_chk.check_periph_events(env.periph.mon);
     if (env.fault_chk.model.n_events != 0) note(env.fault_chk.report());

@@ -40,7 +40,7 @@ class ib_test_irq_rand extends ib_test_base;
     nmi                     = new(vifs.probe, vifs.irq, vifs.periph);
   endfunction
 
-  function ib_gen_pkg::ib_rand_prog make(int unsigned profile);
+  virtual function ib_gen_pkg::ib_rand_prog make(int unsigned profile);
     ib_gen_pkg::ib_rand_prog g = tcm_prog(32'h8000);
     int unsigned n = env.cfg.IrqSources;
     bit [31:0] page = env.cfg.LocalBase + (ib_pkg::LPAGE_IRQ << ib_pkg::IbLocalPageLog2);

@@ -113,6 +113,7 @@ class ib_test_ls_split extends ib_test_base;
   function void model1_load();
     void'(ib_ref_dpi_pkg::ib_ref_select(1));
     ib_ref_dpi_pkg::ib_ref_init(env.cfg_id);
+    if (!env.fp_iface) ib_ref_dpi_pkg::ib_ref_set_fpu(0);
     ib_ref_dpi_pkg::ib_ref_reset(env.cfg.ItcmBase, vifs.probe.hart_id + 1);
     ib_ref_dpi_pkg::ib_ref_set_irq(0, 0, 0);
     for (int unsigned i = 0; i < prog1.size(); i++) begin

@@ -30,6 +30,7 @@ class ib_test_prog extends ib_test_base;
     void'(load_program(prog));
     if (errors.size() != 0) return;
     run_program(max_cycles - 1000, code);
+    env.sb.drain_fp(200);  // the completion records of the last FP ops into the trace
     env.sb.close_trace();
     if (code > 0) fail($sformatf("exit code %0d", code));
     note($sformatf(

@@ -14,7 +14,7 @@ class ib_test_rand extends ib_test_base;
     max_cycles = 200_000;
   endfunction
 
-  function ib_gen_pkg::ib_rand_prog make(int unsigned profile);
+  virtual function ib_gen_pkg::ib_rand_prog make(int unsigned profile);
     ib_gen_pkg::ib_rand_prog g = tcm_prog(32'h8000);
     g.n_segments = 400;
     case (profile % 4)

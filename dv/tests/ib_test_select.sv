@@ -88,6 +88,9 @@ class ib_test_select;
     ib_test_trace_irq      t_tr_irq;
     ib_test_trace_ctrl     t_tr_ctrl;
     ib_test_trace_ftl_ipc  t_tr_ftl;
+    ib_test_fp_rand        t_fp_rand;
+    ib_test_fp_irq         t_fp_irq;
+    ib_test_fp_tput        t_fp_tput;
     case (name)
       "idle": begin
         t_idle = new(vifs);
@@ -460,6 +463,18 @@ class ib_test_select;
       "trace_ftl_ipc": begin
         t_tr_ftl = new(vifs);
         return t_tr_ftl;
+      end
+      "fp_rand": begin
+        t_fp_rand = new(vifs);
+        return t_fp_rand;
+      end
+      "fp_irq": begin
+        t_fp_irq = new(vifs);
+        return t_fp_irq;
+      end
+      "fp_tput": begin
+        t_fp_tput = new(vifs);
+        return t_fp_tput;
       end
       default: return null;
     endcase

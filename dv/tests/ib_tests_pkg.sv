@@ -96,6 +96,9 @@ package ib_tests_pkg;
   `include "ib_test_trace_irq.sv"
   `include "ib_test_trace_ctrl.sv"
   `include "ib_test_trace_ftl_ipc.sv"
+  `include "ib_test_fp_rand.sv"
+  `include "ib_test_fp_irq.sv"
+  `include "ib_test_fp_tput.sv"
   `include "ib_test_select.sv"
 
 endpackage : ib_tests_pkg

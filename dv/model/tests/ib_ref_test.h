@@ -184,6 +184,7 @@ void test_pmp();
 void test_debug();
 void test_trace();
 void test_fp();
+void test_fexec();
 
 }  // namespace ibtest
 

@@ -53,12 +53,16 @@ void to_user(Cpu& c, uint32_t en) {
 
 void machine_info() {
   {
-    Vec v("misa reads MXL=1, A C I M U");
+    Vec v("misa reads MXL=1, A C I M U (channel) and F (ftl)");
     Cpu c;
     csrr(c, 0x301);
-    v.eq("misa", c.m.reg(3), 0x40101105u);
+    v.eq("misa ftl", c.m.reg(3), 0x40101125u);
+    Cpu ch(1);
+    csrr(ch, 0x301);
+    v.eq("misa channel", ch.m.reg(3), 0x40101105u);
   }
-  wr_vec("misa writes are ignored", 0x301, 0, 0x40101105u);
+  wr_vec("misa writes are ignored", 0x301, 0, 0x40101125u);
+  wr_vec("misa writes are ignored (channel)", 0x301, 0, 0x40101105u, 1);
   {
     Vec v("mvendorid, marchid, mimpid, mhartid, mconfigptr");
     Cpu c;
@@ -87,7 +91,10 @@ void machine_info() {
 }
 
 void trap_csrs() {
-  wr_vec("mstatus implements MIE MPIE MPP MPRV TW", 0x300, 0xffffffffu, 0x00221888u);
+  wr_vec("mstatus implements MIE MPIE MPP MPRV TW (channel)", 0x300, 0xffffffffu, 0x00221888u,
+         1);
+  wr_vec("mstatus implements MIE MPIE MPP MPRV TW FS, SD (ftl)", 0x300, 0xffffffffu,
+         0x80227888u);
   wr_vec("mstatus.MPP = 1 is legalized to U", 0x300, 0x00000800u, 0);
   wr_vec("mstatus.MPP = 2 is legalized to U", 0x300, 0x00001000u, 0);
   wr_vec("mstatush reads zero", 0x310, 0xffffffffu, 0);

@@ -43,8 +43,8 @@ void registers() {
     v.eq("mscratch err", c.m.dbg_csr_write(0x340, 0xcafef00du), 0);
     v.eq("mscratch", c.csr(0x340), 0xcafef00du);
     v.eq("mstatus err", c.m.dbg_csr_write(0x300, 0xffffffffu), 0);
-    // MIE, MPIE, MPP = M, MPRV, TW: the implemented fields
-    v.eq("mstatus", c.csr(0x300), 0x00221888u);
+    // MIE, MPIE, MPP = M, MPRV, TW, FS = Dirty with SD (ftl): the implemented fields
+    v.eq("mstatus", c.csr(0x300), 0x80227888u);
     c.m.dbg_csr_write(0x305, 0x1003u);
     v.eq("mtvec (bit 1 reads 0)", c.csr(0x305), 0x1001u);
     c.m.dbg_csr_write(0x341, 0x203u);
@@ -73,7 +73,7 @@ void registers() {
     v.eq("read mhartid", c.m.dbg_csr_read(0xf14, 0, &e, &ok), 0);
     v.eq("mhartid", e, 0);
     v.eq("read misa", c.m.dbg_csr_read(0x301, 0, &e, &ok), 0);
-    v.eq("misa", e, ibref::kMisaValue);
+    v.eq("misa", e, ibref::kMisaValue | ibref::kMisaF);
   }
   {
     Vec v("DPC write: resume at the written PC, bit 0 written as 0");

@@ -23,6 +23,7 @@ int main() {
   test_debug();
   test_trace();
   test_fp();
+  test_fexec();
   std::printf("%d passed, %d failed\n", g_suite.passed, g_suite.failed);
   return (g_suite.failed == 0 && g_suite.passed > 0) ? 0 : 1;
 }

@@ -252,14 +252,14 @@ void test_rvc() {
   rvc_illegal("c.slli shamt[5] = 1", 0x1286);
   rvc_illegal("quadrant 0 funct3 100", 0x8000);
   rvc_illegal("c.fld", 0x2000);
-  rvc_illegal("c.flw", 0x6000);
+  rvc_illegal("c.flw (mstatus.FS Off)", 0x6000);
   rvc_illegal("c.fsd", 0xa000);
-  rvc_illegal("c.fsw", 0xe000);
+  rvc_illegal("c.fsw (mstatus.FS Off)", 0xe000);
   rvc_illegal("c.subw (RV64 only)", 0x9c05);
   rvc_illegal("c.fldsp", 0x2002);
-  rvc_illegal("c.flwsp", 0x6002);
+  rvc_illegal("c.flwsp (mstatus.FS Off)", 0x6002);
   rvc_illegal("c.fsdsp", 0xa002);
-  rvc_illegal("c.fswsp", 0xe002);
+  rvc_illegal("c.fswsp (mstatus.FS Off)", 0xe002);
 }
 
 }  // namespace ibtest
