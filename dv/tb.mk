@@ -60,7 +60,7 @@ TB_CLASS_PROGS += dc_clean_dma dc_fence_wr dc_wb_stream
 # ls_selftest reads the lockstep page: it runs in the lockstep build only (TB_LS_TESTS).
 TB_CLASS_PROGS += ls_selftest
 # FP programs that need the FP unit run in ftl only (TB_FTL_TESTS); fp_off runs in both.
-TB_CLASS_PROGS += fp_tput
+TB_CLASS_PROGS += fp_tput fp_dbgreg
 TB_FP_PROGS := $(filter-out fp_off $(TB_CLASS_PROGS),$(filter fp_%,$(TB_PROGS)))
 TB_PROG_TESTS := $(addprefix prog:,$(filter-out $(TB_CLASS_PROGS) $(TB_FP_PROGS),$(TB_PROGS)))
 # D-cache, uncached and device paths, AXI4 data master (programs dc_* run under their classes).
@@ -101,8 +101,9 @@ TB_AXI_TESTS ?= axi-prog:c_mix axi-prog:ftl_kernel axi-prog:fetch_dbl axi-ftl_ip
 # bus timing).
 TB_SPIKE_PROGS ?= $(filter-out impl_faults periph irq_nest irq_fault pmp_mprv csr_b2b local_faults \
                     $(TB_CLASS_PROGS) fp_%,$(TB_PROGS))
-# FP programs compared with Spike with F in its ISA string (ftl traces; fp_tput measures time).
-TB_SPIKE_FP_PROGS ?= $(filter-out fp_tput,$(filter fp_%,$(TB_PROGS)))
+# FP programs compared with Spike with F in its ISA string (ftl traces; fp_tput measures time,
+# fp_dbgreg needs the debugger).
+TB_SPIKE_FP_PROGS ?= $(filter-out fp_tput fp_dbgreg,$(filter fp_%,$(TB_PROGS)))
 # Programs compared with Spike with their code in AXI memory (traces of the axi-prog runs).
 TB_SPIKE_AXI_PROGS ?= c_mix ftl_kernel fetch_dbl smepmp
 
@@ -165,7 +166,7 @@ test-top-$(1)-$(call tb_test_id,$(2)): $$(TB_SIM_$(1)) sw-$(call tb_test_sw,$(1)
 endef
 
 # Tests of one configuration only: the FP tests need the FP unit (ftl; channel has none).
-TB_FTL_TESTS ?= $(addprefix prog:,$(TB_FP_PROGS)) fp_rand fp_irq fp_tput:fp_tput
+TB_FTL_TESTS ?= $(addprefix prog:,$(TB_FP_PROGS)) fp_rand fp_irq fp_tput:fp_tput dbg_fpreg:fp_dbgreg
 TB_CHANNEL_TESTS ?=
 TB_TESTS_ftl := $(TB_TESTS) $(TB_FTL_TESTS)
 TB_TESTS_channel := $(TB_TESTS) $(TB_CHANNEL_TESTS)

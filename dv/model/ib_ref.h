@@ -359,9 +359,11 @@ class IbRef {
   void dbg_set_pc(uint32_t pc) { s_.pc = pc & ~1u; }
   // Register access to a GPR (x0: reads 0, a write is ignored).
   void dbg_write_gpr(unsigned idx, uint32_t v) { set_reg(idx, v); }
-  // Register access to an FP register (the configuration has the FP unit; mstatus.FS becomes
-  // Dirty on a write, as for an instruction that writes the register).
-  void dbg_write_fpr(unsigned idx, uint32_t v);
+  // Register access to an FP register: kAbsErrException (nothing changes) without the FP unit
+  // or with mstatus.FS = Off (the access moves the value with FMV.W.X / FMV.X.W), else
+  // kAbsErrNone; a write makes FS Dirty, as the instruction does.
+  uint32_t dbg_write_fpr(unsigned idx, uint32_t v);
+  uint32_t dbg_read_fpr(unsigned idx, uint32_t* v) const;
   // Register access to a CSR with M-mode privilege and the effects of csrrw; 0x7b1 is DPC.
   // Returns kAbsErrException (nothing changes) for a CSR that does not exist or a write to a
   // read-only one, else kAbsErrNone.

@@ -139,6 +139,7 @@ uint32_t IbRef::dbg_csr_write(uint32_t addr, uint32_t val) {
     return kAbsErrNone;
   }
   if (!csr_exists(addr) || bits(addr, 11, 10) == 3) return kAbsErrException;
+  if (addr <= 0x003 && !fp_on(s_)) return kAbsErrException;  // fcsr with FS Off: illegal
   StepOut o;
   csr_write(s_, addr, val, o);
   dc_commit(o);
@@ -152,6 +153,7 @@ uint32_t IbRef::dbg_csr_read(uint32_t addr, uint32_t dut_val, uint32_t* exp, boo
     return kAbsErrNone;
   }
   if (!csr_exists(addr)) return kAbsErrException;
+  if (addr <= 0x003 && !fp_on(s_)) return kAbsErrException;  // fcsr with FS Off: illegal
   StepIn in;
   in.dut_rd_valid = true;
   in.dut_rd = dut_val;

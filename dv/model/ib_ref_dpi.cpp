@@ -129,7 +129,16 @@ int ib_ref_has_fpu() { return ref().has_fpu() ? 1 : 0; }
 
 unsigned int ib_ref_get_freg(unsigned int idx) { return ref().freg(idx); }
 
-void ib_ref_dbg_write_fpr(unsigned int idx, unsigned int val) { ref().dbg_write_fpr(idx, val); }
+int ib_ref_dbg_write_fpr(unsigned int idx, unsigned int val) {
+  return static_cast<int>(ref().dbg_write_fpr(idx, val));
+}
+
+int ib_ref_dbg_read_fpr(unsigned int idx, unsigned int* val) {
+  uint32_t v = 0;
+  const uint32_t err = ref().dbg_read_fpr(idx, &v);
+  *val = v;
+  return static_cast<int>(err);
+}
 
 const char* ib_ref_last_error() { return ref().last_error().c_str(); }
 

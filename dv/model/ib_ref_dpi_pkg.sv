@@ -103,11 +103,16 @@ package ib_ref_dpi_pkg;
   // mstatus.FS zero); call after ib_ref_init.
   import "DPI-C" function void ib_ref_set_fpu(input int unsigned present);
   import "DPI-C" function int ib_ref_has_fpu();
-  // FP register idx of the model; a debugger's abstract write of it (mstatus.FS becomes Dirty).
+  // FP register idx of the model; a debugger's abstract write and read of it: the ERR expected
+  // (0, or 3 without the FP unit or with mstatus.FS = Off); a write makes FS Dirty.
   import "DPI-C" function int unsigned ib_ref_get_freg(input int unsigned idx);
-  import "DPI-C" function void ib_ref_dbg_write_fpr(
+  import "DPI-C" function int ib_ref_dbg_write_fpr(
     input int unsigned idx,
     input int unsigned val
+  );
+  import "DPI-C" function int ib_ref_dbg_read_fpr(
+    input  int unsigned idx,
+    output int unsigned val
   );
   // Non-zero when a read of the AXI-memory byte may return the model's or the AXI memory model's
   // value (dirty data possibly dropped); the model's byte is then not known to be in memory.

@@ -139,10 +139,18 @@ bool IbRef::last_fp_op(unsigned* op, unsigned* rm, uint32_t* a, uint32_t* b, uin
   return last_fp_valid_;
 }
 
-void IbRef::dbg_write_fpr(unsigned idx, uint32_t v) {
-  if (!fpu_) return;
+uint32_t IbRef::dbg_write_fpr(unsigned idx, uint32_t v) {
+  if (!fp_on(s_)) return kAbsErrException;
   s_.f[idx & 31] = v;
   fp_dirty(s_);
+  return kAbsErrNone;
+}
+
+uint32_t IbRef::dbg_read_fpr(unsigned idx, uint32_t* v) const {
+  *v = 0;
+  if (!fp_on(s_)) return kAbsErrException;
+  *v = s_.f[idx & 31];
+  return kAbsErrNone;
 }
 
 }  // namespace ibref

@@ -42,6 +42,7 @@ class ib_dbg_ops;
   localparam int unsigned AbsSizeLsb = 17;
   localparam bit [31:0] AbsWrite = 32'h1 << 16;
   localparam bit [15:0] RegGpr0 = 16'h1000;  // REGNO of x0; CSRs at their numbers
+  localparam bit [15:0] RegFpr0 = 16'h1020;  // REGNO of f0 (with the FP unit; floating-point chapter)
   localparam bit [15:0] RegDpc = 16'h07B1;
   localparam int unsigned AbsBusy = 0;
   localparam int unsigned AbsErrLsb = 8;
@@ -214,6 +215,9 @@ class ib_dbg_ops;
     bit [2:0] exp;
     if (regno >= RegGpr0 && regno < RegGpr0 + 16'd32) begin
       exp = ErrNone;
+    end else if (regno >= RegFpr0 && regno < RegFpr0 + 16'd32 &&
+                 ib_ref_dpi_pkg::ib_ref_has_fpu() != 0) begin
+      exp = 3'(ib_ref_dpi_pkg::ib_ref_dbg_write_fpr(32'(regno - RegFpr0), v));
     end else if (regno >= 16'h1000) begin
       exp = ErrUnsupported;
     end else begin
@@ -236,6 +240,9 @@ class ib_dbg_ops;
     if (regno >= RegGpr0 && regno < RegGpr0 + 16'd32) begin
       exp_err = ErrNone;
       exp     = ib_ref_dpi_pkg::ib_ref_get_reg(32'(regno - RegGpr0));
+    end else if (regno >= RegFpr0 && regno < RegFpr0 + 16'd32 &&
+                 ib_ref_dpi_pkg::ib_ref_has_fpu() != 0) begin
+      exp_err = 3'(ib_ref_dpi_pkg::ib_ref_dbg_read_fpr(32'(regno - RegFpr0), exp));
     end else if (regno >= 16'h1000) begin
       exp_err = ErrUnsupported;
       exp     = 0;

@@ -6,8 +6,9 @@
 //  * before the first halt: a command while the core runs is ERR 1 and runs nothing;
 //  * sync1: every GPR read (model values), x0 written and read as 0, x1 .. x31 written with
 //    random values (x31 the program's store buffer) and read back; unsupported commands (REGNO
-//    past x31, TYPE 2, SIZE or POSTINC in a register access, reserved bits) are ERR 5; ERR is
-//    sticky, a command while ERR != 0 is ignored (the register keeps its value), W1C clears;
+//    past f31, 0x1040; TYPE 2, SIZE or POSTINC in a register access, reserved bits) are ERR 5;
+//    ERR is sticky, a command while ERR != 0 is ignored (the register keeps its value), W1C
+//    clears;
 //  * sync2: every GPR read (the program's stores are checked by the model), the saved GPRs
 //    restored; mscratch and mtvec written (the program reads them and takes an ECALL to the
 //    written mtvec); CSRs that do not exist and writes to read-only CSRs are ERR 3 and change
@@ -97,7 +98,7 @@ class ib_test_dbg_regacc extends ib_test_base;
                         $sformatf("x%0d", i));
     end
     read_all_gprs(dbg, "sync1 written", now);
-    unsupported(dbg, ib_dbg_ops::cmd_reg(1'b0, 16'h1020));
+    unsupported(dbg, ib_dbg_ops::cmd_reg(1'b0, 16'h1040));  // past f31
     unsupported(dbg, ib_dbg_ops::cmd_reg(1'b0, 16'hFFFF));
     unsupported(dbg, (32'h2 << ib_dbg_ops::AbsTypeLsb) | 32'h1005);
     unsupported(dbg, (32'h2 << ib_dbg_ops::AbsSizeLsb) | 32'h1005);
@@ -105,7 +106,7 @@ class ib_test_dbg_regacc extends ib_test_base;
     unsupported(dbg, (32'h1 << 20) | 32'h1005);
     // Sticky ERR: a command while ERR != 0 is ignored.
     dbg.wr_ok(ib_dbg_ops::AbsData0, ~now[5]);
-    dbg.abs_run(ib_dbg_ops::cmd_reg(1'b0, 16'h1020), err);
+    dbg.abs_run(ib_dbg_ops::cmd_reg(1'b0, 16'h1040), err);
     check(err == ib_dbg_ops::ErrUnsupported, $sformatf("ERR %0d, 5 expected", err));
     dbg.abs_run(ib_dbg_ops::cmd_reg(1'b1, ib_dbg_ops::RegGpr0 + 16'd5), err);
     check(err == ib_dbg_ops::ErrUnsupported, $sformatf("ERR %0d after an ignored command", err));

@@ -91,6 +91,7 @@ class ib_test_select;
     ib_test_fp_rand        t_fp_rand;
     ib_test_fp_irq         t_fp_irq;
     ib_test_fp_tput        t_fp_tput;
+    ib_test_dbg_fpreg      t_dbg_fpreg;
     case (name)
       "idle": begin
         t_idle = new(vifs);
@@ -475,6 +476,10 @@ class ib_test_select;
       "fp_tput": begin
         t_fp_tput = new(vifs);
         return t_fp_tput;
+      end
+      "dbg_fpreg": begin
+        t_dbg_fpreg = new(vifs);
+        return t_dbg_fpreg;
       end
       default: return null;
     endcase

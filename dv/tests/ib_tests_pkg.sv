@@ -99,6 +99,7 @@ package ib_tests_pkg;
   `include "ib_test_fp_rand.sv"
   `include "ib_test_fp_irq.sv"
   `include "ib_test_fp_tput.sv"
+  `include "ib_test_dbg_fpreg.sv"
   `include "ib_test_select.sv"
 
 endpackage : ib_tests_pkg

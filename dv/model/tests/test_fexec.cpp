@@ -380,6 +380,35 @@ void checking() {
   }
 }
 
+void debug_access() {
+  {
+    Vec v("abstract FP register and fcsr access: ERR 3 with FS Off; a write makes FS Dirty");
+    Cpu c;
+    uint32_t val = 0;
+    v.eq("write with FS Off", c.m.dbg_write_fpr(3, 0x1234u), ibref::kAbsErrException);
+    v.eq("read with FS Off", c.m.dbg_read_fpr(3, &val), ibref::kAbsErrException);
+    v.eq("fcsr write with FS Off", c.m.dbg_csr_write(0x003, 0x21u), ibref::kAbsErrException);
+    v.eq("f3 unchanged", c.m.freg(3), 0);
+    c.m.csr_poke(0x300, kFsInitial);
+    v.eq("write", c.m.dbg_write_fpr(3, 0x1234u), ibref::kAbsErrNone);
+    v.eq("read", c.m.dbg_read_fpr(3, &val), ibref::kAbsErrNone);
+    v.eq("value", val, 0x1234u);
+    v.eq("FS Dirty", c.csr(0x300), kSd | kFsDirty);
+    v.eq("fcsr write", c.m.dbg_csr_write(0x003, 0x21u), ibref::kAbsErrNone);
+    v.eq("frm", c.csr(0x002), 1);
+    // the next instruction sees the debugger's value
+    StepOut o = c.exec32(fop(0x70, 0, 3, 0, 5));  // fmv.x.w x5, f3
+    v.eq("fmv.x.w", o.rec.rd_wdata, 0x1234u);
+  }
+  {
+    Vec v("channel: abstract FP register access is an error");
+    Cpu c(1);
+    uint32_t val = 0;
+    v.eq("write", c.m.dbg_write_fpr(1, 5), ibref::kAbsErrException);
+    v.eq("read", c.m.dbg_read_fpr(1, &val), ibref::kAbsErrException);
+  }
+}
+
 }  // namespace
 
 void test_fexec() {
@@ -389,6 +418,7 @@ void test_fexec() {
   legality();
   loads_stores_csrs();
   checking();
+  debug_access();
 }
 
 }  // namespace ibtest
