@@ -19,6 +19,9 @@ One hart with:
 * RV32I, M, A (LR/SC and all AMOs, word size), C (RV32C), Zba, Zbb, Zbs, Zbkb (``pack``,
   ``packh``, ``brev8``, ``rev8``, ``zip``, ``unzip``, ``rol``, ``ror``, ``rori``, ``andn``,
   ``orn``, ``xnor``), Zicond, Zicsr, Zifencei, Zicbom, Smrnmi (``MNRET``).
+* RV32F with C.FLW, C.FSW, C.FLWSP and C.FSWSP where the configuration has the FP unit
+  (``HasFpu``: ftl): 32 FP registers, ``fcsr`` with ``frm`` and ``fflags``, ``mstatus.FS`` and
+  ``SD``, ``misa.F`` (see *RV32F instructions*).
 * Machine and user mode.
 * The CSRs of architecture section 7 (table below).
 * The memory map of ``ib_pkg::ib_region()`` for the two shipped configurations, ftl (id 0) and
@@ -35,7 +38,8 @@ Every encoding not listed above is an illegal instruction with ``mtval`` = the i
 (the 16-bit encoding, zero-extended, for a compressed one). This includes: the all-zero halfword,
 ``c.addi4spn`` and ``c.addi16sp`` with a zero immediate, ``c.lui`` with a zero immediate,
 ``c.lwsp`` with ``rd = x0``, ``c.jr`` with ``rs1 = x0``, RV32C shifts with ``shamt[5] = 1``,
-the floating-point compressed loads and stores, the RV64-only and Zcb compressed encodings, 32-bit
+the D compressed loads and stores (and the F ones without the FP unit or with ``mstatus.FS``
+Off), the RV64-only and Zcb compressed encodings, 32-bit
 shifts with ``imm[5] = 1``, Zbc, Zbkx, ``cbo.zero``, ``SRET``, ``SFENCE.VMA``, ``LR.W`` with
 ``rs2 != 0``, AMOs of another width, ``JALR`` and branches with reserved ``funct3``.
 HINT encodings (``c.nop`` with an immediate, ``c.li``/``c.lui``/``c.mv``/``c.add``/``c.slli``
@@ -60,14 +64,21 @@ Fields not listed read as zero and ignore writes.
    * - ``mvendorid``, ``marchid``, ``mimpid``, ``mhartid``, ``mconfigptr``
      - Read-only: configuration values, the hart id given at reset, 0.
    * - ``mstatus``
-     - MIE, MPIE, MPP, MPRV, TW. MPP holds M (3) or U (0); any other value written gives U.
+     - MIE, MPIE, MPP, MPRV, TW; with the FP unit also FS (14:13, any of its four values, reset
+       Off) and SD (31, read-only: FS = Dirty). MPP holds M (3) or U (0); any other value
+       written gives U.
    * - ``mstatush``, ``menvcfgh``
      - Zero.
    * - ``menvcfg``
      - CBIE (5:4) and CBCFE (6); the reserved CBIE value 10 is written as 00; FIOM and CBZE
        read zero. Reset 0: every ``cbo.*`` is illegal in U-mode.
    * - ``misa``
-     - ``ib_isa_pkg::MISA_VALUE`` (0x40101105: MXL = 1, A, C, I, M, U); writes ignored.
+     - ``ib_isa_pkg::MISA_VALUE`` (0x40101105: MXL = 1, A, C, I, M, U), with F (bit 5:
+       0x40101125) where the configuration has the FP unit; writes ignored.
+   * - ``fflags`` (0x001), ``frm`` (0x002), ``fcsr`` (0x003)
+     - With the FP unit only (else they do not exist); illegal while ``mstatus.FS`` is Off.
+       ``fcsr`` = ``frm`` << 5 | ``fflags``, bits 31:8 zero; ``frm`` holds all three bits (101
+       to 111 make dynamic rounding illegal). A write makes FS Dirty.
    * - ``mie``
      - MSIE (3), MTIE (7), MEIE (11).
    * - ``mip``
@@ -254,6 +265,10 @@ core tells the model what the debugger changed while it was halted (``dv/model/i
 written from :doc:`debug`):
 
 * DPC: ``dbg_set_pc`` (a resume continues at the written PC, bit 0 written as 0).
+* Abstract register access to the FP registers: ``dbg_write_fpr`` and ``dbg_read_fpr`` (REGNO
+  0x1020 + n, :doc:`fpu`): ERR 3 without the FP unit or with ``mstatus.FS`` Off (the command
+  moves the value with FMV.W.X / FMV.X.W), and a write makes FS Dirty; ``fflags``, ``frm`` and
+  ``fcsr`` through ``dbg_csr_write``/``dbg_csr_read`` are ERR 3 with FS Off too.
 * Abstract register access: ``dbg_write_gpr`` (x0 ignored); ``dbg_csr_write`` with M-mode
   privilege and the effects of ``csrrw`` (``mstatus`` WARL fields, ``mtvec`` mode, ``minstret``
   read back by the next instruction, a counter write known exactly while the counter is
@@ -336,11 +351,15 @@ The check compares the fields of ``ib_retire_t`` as follows.
      - pc, insn (compressed: low 16 bits, upper zero), priv, ``rd_we`` (set only for
        ``rd != x0``), ``rd`` and ``rd_wdata`` when written, ``mem_valid``, and when valid
        ``mem_we``, ``mem_addr``, ``mem_be``, ``mem_wdata`` (enabled lanes, stores and AMOs) and
-       ``mem_rdata`` (enabled lanes, loads, LR and AMOs outside device regions), ``next_pc``.
-       ``cause``, ``tval`` and ``nmi`` are not compared.
+       ``mem_rdata`` (enabled lanes, loads, LR and AMOs outside device regions), ``next_pc``;
+       the FP fields: ``frd_we`` and, when set, ``frd`` and ``frd_wdata`` (FLW), ``fp_late``
+       (an FP-unit op with an FP destination: nothing else of its result is in the record) and
+       ``fflags`` (an FP-unit op with an integer destination; zero otherwise). ``fp_tag`` is the
+       DUT's number, not compared. ``cause``, ``tval`` and ``nmi`` are not compared.
    * - ``RET_EXC`` (2)
-     - pc, insn (not for an instruction access fault), priv, cause, tval, ``rd_we`` must be 0,
-       ``next_pc`` (the ``mtvec`` base). Memory fields are not compared.
+     - pc, insn (not for an instruction access fault), priv, cause, tval, ``rd_we``,
+       ``frd_we``, ``fp_late`` and ``fflags`` must be 0, ``next_pc`` (the ``mtvec`` base).
+       Memory fields are not compared.
    * - ``RET_INTR`` (3)
      - pc, priv, nmi, cause (validity, above), ``rd_we`` must be 0, ``next_pc``. insn is not
        compared.
@@ -363,7 +382,8 @@ follows the DUT where it can, so that later reports are still meaningful:
 * The DUT retired what the model traps: the DUT's register write, store and next pc are
   adopted. The DUT trapped what the model retires: the DUT's trap (cause, tval) is taken.
 * Exception cause or tval differ: ``mcause``/``mtval`` take the DUT's values.
-* A register write differs: the register takes the DUT's value.
+* A register write differs: the register takes the DUT's value (an FP register too); differing
+  flags of an integer-destination FP op: ``fflags`` takes the DUT's.
 * A store differs: the model's memory takes the DUT's write instead of its own.
 * ``next_pc`` differs: the model continues at the DUT's ``next_pc``.
 
@@ -417,8 +437,26 @@ side is ``dv/model/ib_ref_dpi.cpp``, with one model instance per simulation.
      - The triggers: configuration, TCTRL as expected on a read (HIT), the prediction for the
        next instruction, the check of a trigger halt.
 
-``ib_ref_set_regions``, ``ib_ref_set_fault_injection`` and the ``ib_ref_dbg_*`` functions were
-added to the interface first agreed; the others are unchanged.
+   * - ``ib_ref_set_fp_record(frd_we, frd, frd_wdata, fp_late, fp_tag, fflags)``
+     - The FP fields of the next record passed to ``ib_ref_check`` (zero without this call);
+       valid for that check only.
+   * - ``ib_ref_fp_done(frd, value, flags)``
+     - After the check of a record with ``fp_late``: 1 and the completion record
+       (``ib_fp_done_t``) the model expects for it, computed at retirement (the architecture
+       orders every access to the FP state behind the ops in flight, so the values are those
+       software sees); 0 when the record owes none.
+   * - ``ib_ref_last_fp_op(op, rm, a, b, c)``
+     - After a check: 1 when the record was an FP-unit op, with its operation code, resolved
+       rounding mode and operands (coverage).
+   * - ``ib_ref_set_fpu(present)``, ``ib_ref_has_fpu()``
+     - The FP unit of the configuration present (``init`` sets it from ``HasFpu``) or absent
+       (F illegal, ``misa.F`` and ``mstatus.FS`` zero); the testbench calls it with 0 when the
+       RTL has no FP retirement interface.
+   * - ``ib_ref_get_freg(idx)``, ``ib_ref_dbg_write_fpr``, ``ib_ref_dbg_read_fpr``
+     - FP register of the model; a debugger's abstract access to one (expected ERR).
+
+``ib_ref_set_regions``, ``ib_ref_set_fault_injection``, the ``ib_ref_dbg_*`` functions and the
+FP functions were added to the interface first agreed; the others are unchanged.
 
 For the testbench build, ``dv/model/model.mk`` gives ``MODEL_DPI_SRCS`` (the C++ sources),
 ``MODEL_INC`` (include directory) and ``MODEL_DPI_PKG`` (the package). The sources compile with
@@ -458,7 +496,7 @@ Also: the canonical NaN 0x7fc00000 for every NaN result, NV for a signalling NaN
 +0, FEQ quiet and FLT/FLE signalling, FCLASS, the conversions' saturation and NV per the
 chapter's table (NX only when in range), FSGNJ*/FMV bit patterns. The DPI-C entry
 ``ib_ref_fp_exec`` (``ib_ref_fp_dpi_pkg``) serves the FP unit bench; the instruction-level
-model does not execute F instructions yet. The unit tests (group ``fp``) have the vectors worked
+model calls ``fp_exec`` for every FP-unit instruction (below). The unit tests (group ``fp``) have the vectors worked
 out by hand (rounding of ties in every mode, exact zero sums, overflow per mode and sign,
 tininess after rounding on both sides of 2^-126, subnormal results, NaNs and invalid cases,
 division, square root, minimum/maximum, compares, classes, conversions at their limits) and a
@@ -466,6 +504,32 @@ cross-check of 1,440,000 operations (FADD, FSUB, FMUL, FDIV, FSQRT, FMADD, FCVT.
 flags of all but FMADD, whose host routine is a library function; FCVT.W.S and FCVT.WU.S
 against the host's rounding to an integral value and the chapter's range rules) against the
 host's IEEE 754 arithmetic in RNE, RTZ, RDN and RUP (the host has no RMM).
+
+RV32F instructions
+------------------
+
+``dv/model/ib_ref_fexec.cpp`` decodes and executes FMADD, FMSUB, FNMSUB, FNMADD and OP-FP;
+FLW and FSW (and their compressed forms, expanded by ``rvc_expand`` with the F extension) are
+loads and stores of ``ib_ref_exec.cpp`` with the FP register file as destination or source:
+word size only, the same misalignment, access-fault, PMP and trigger rules as LW and SW. Written
+from the unprivileged specification's "F" chapter (version 2.2), the privileged specification's
+``mstatus.FS`` and the architecture's floating-point section; the rules of this implementation:
+
+* Without the FP unit, or with ``mstatus.FS`` Off, every F instruction, the compressed FP loads
+  and stores and every access to ``fflags``, ``frm`` and ``fcsr`` is an illegal instruction
+  (``mtval`` = the encoding).
+* A reserved rm (101, 110), or DYN (111) while ``frm`` holds 101 to 111, is illegal for the
+  instructions that round (the FMA group, FDIV, FSQRT, the four conversions); ``funct3`` of
+  the others selects the operation and any value not defined is illegal (``frm`` is not looked
+  at). Only fmt S (00) exists; ``rs2`` of FSQRT, FCLASS, FMV.X.W and FMV.W.X must be 0, that of
+  the conversions 0 or 1.
+* ``mstatus.FS`` becomes Dirty when an FP register is written (FLW, every FP-unit op with an FP
+  destination, a debugger's FP register write) or ``fcsr`` changes (an op that raises a flag, a
+  CSR write of ``fflags``, ``frm`` or ``fcsr``); FSW, a compare without a flag, FCLASS and
+  FMV.X.W leave it as it is.
+* Flags accrue into ``fflags`` at retirement. An FP-unit op with an FP destination retires with
+  ``fp_late`` and owes the completion record that ``ib_ref_fp_done`` returns; one with an
+  integer destination writes ``rd`` (not x0) and reports its flags in the record.
 
 Limits
 ------
@@ -504,6 +568,13 @@ kind, match kind, chains and their action, priority over misalignment, access an
 and illegal instructions, M and U enables, AMO/LR/SC kinds, HIT, a record where a halt was due).
 The RVC encodings were checked against the GNU assembler. The same binary runs the unit tests
 of the instruction-trace decoder, its filter model and the stream comparison on hand-made packet
-sequences (``test_trace.cpp``, written from :doc:`trace`). The binary prints
-``N passed, N failed`` last and exits non-zero on a failure; at the time of writing it reports
-724 passed, 0 failed.
+sequences (``test_trace.cpp``, written from :doc:`trace`). The group ``fexec``
+(``test_fexec.cpp``) has the RV32F instruction level: every computational instruction with
+results worked out by hand, the completion record each FP-destination op owes and the flags in
+the record of each integer-destination op, static and dynamic rounding, the illegal cases
+(FS Off for F instructions, C.FLW and fcsr; reserved rm; DYN with frm 5 to 7; fmt D; FLD and
+FSD; unused funct3 and rs2 values; channel), FLW, FSW and the four compressed forms, fcsr,
+frm and fflags, the FS Clean/Dirty rules and SD, the debug hooks, and the checks of a DUT's
+record (a missing ``fp_late``, ``rd_we`` on an ``fp_late`` record, a wrong FLW value, wrong
+flags). The binary prints ``N passed, N failed`` last and exits non-zero on a failure; at the
+time of writing it reports 808 passed, 0 failed (``make test-model``).

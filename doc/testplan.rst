@@ -13,7 +13,8 @@ fail), **not built** (the RTL of the feature is not built yet; the test is plann
 
 Cover points are the covergroups of ``ib_coverage`` (``cg_pair``, ``cg_hazard``, ``cg_fwd``,
 ``cg_branch``, ``cg_trap``, ``cg_rvc``, ``cg_sys``, ``cg_ifetch``), ``cg_dbg`` of
-``ib_dbg_cov`` and ``cg_trace`` of ``ib_trace_cov`` (their bins are listed under Cover points
+``ib_dbg_cov``, ``cg_trace`` of ``ib_trace_cov`` and the ``cg_fp_*`` groups of ``ib_fp_cov``
+(ftl) (their bins are listed under Cover points
 below), the
 protocol checkers of ``ib_top_bind`` and the checks of the scoreboards.
 
@@ -961,6 +962,76 @@ port set 0 on the agents; ``ls_split`` in split mode): ``make test-ls``, part of
        APB port; ``ib_ls_checker``: LOCK 0, no self-test, ``ls_err_o`` low
      - run (ftl, channel)
 
+Single-precision floating point
+-------------------------------
+
+RV32F in ftl (``HasFpu``; architecture, floating-point section; :doc:`fpu`). The FP unit
+alone is tested by ``make test-fpu`` (:doc:`verification`, *FP unit bench*); the tests below
+run at the top level, in ftl unless noted (``TB_FTL_TESTS`` of ``dv/tb.mk``), under the
+reference-model scoreboard, which checks every FP retirement field and every completion record
+(``ib_fp_done_t``) against the model (:doc:`refmodel`, *RV32F instructions*). They need the
+core's FP retirement interface: on an RTL without it (``IB_TB_FP_IFACE`` undefined) the FP
+tests fail by design, and the other tests run with a model without F.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 30 30 12
+
+   * - Requirement
+     - Tests
+     - Checks and cover points
+     - Status
+   * - Reference model: RV32F bit-exactly at the instruction level (rounding modes, dynamic
+       rounding, flags, subnormals, NaNs, FS, fcsr, illegal cases, compressed FP loads and
+       stores)
+     - ``make test-model`` groups ``fp`` (arithmetic) and ``fexec`` (instructions)
+     - vectors worked out by hand; the arithmetic also against the host's IEEE arithmetic
+     - run
+   * - Every RV32F instruction, rounding mode and flag with hand-computed results; FLW, FSW,
+       C.FLW, C.FSW, C.FLWSP, C.FSWSP; fcsr, frm, fflags; FS Clean and Dirty, SD; reserved rm,
+       DYN with a reserved frm, fmt D and FS Off illegal
+     - ``prog:fp_arith``, ``prog:fp_c`` (compiled C)
+     - the programs' self-checks (also run on Spike to their pass code); model scoreboard;
+       ``cg_fp_op``, ``cg_fp_rm``, ``cg_fp_cls``, ``cg_fp_flag``
+     - run
+   * - F illegal with FS Off (ftl) and always in channel; misa.F; FS not writable in channel
+     - ``prog:fp_off`` (ftl and channel)
+     - each instruction form traps with mtval = its encoding; with the FP unit the same forms
+       retire with FS Initial; ``cg_fp_pipe`` FS-Off trap
+     - run (ftl, channel)
+   * - FP ops in the pairings and hazards: FP-to-FP, FP-to-integer, integer-to-FP, load-to-FP,
+       FP-to-store, fflags reads behind FP ops, FDIV/FSQRT with FMA ops behind, FS Off and
+       reserved-rm traps; at most one FP-unit op per pair, no intra-pair FP RAW
+     - ``fp_rand`` (four profiles)
+     - model scoreboard and completion records; pairing check; more than 2,000 FP-unit ops and
+       1,000 completion records; ``cg_fp_*``
+     - run
+   * - Interrupts and NMIs with FP ops in flight: committed ops complete, interrupt latency
+       unchanged
+     - ``fp_irq``
+     - completion records after the interrupt record; the interrupt checker's 20-cycle bound;
+       ``cg_fp_pipe`` interrupt with records owed
+     - run
+   * - FMA throughput: independent FMADD stream one per cycle beside integer work; dependent
+       chain one per FMA latency (5); dot product from DTCM, unrolled four ways, 0.5 FMADD per
+       cycle
+     - ``fp_tput:fp_tput``
+     - slopes of ``mcycle`` over two lengths against the three targets; figures printed
+     - run
+   * - Debug: abstract access to f0 .. f31 (REGNO 0x1020 + n) and fcsr; ERR 3 with FS Off
+     - ``dbg_fpreg:fp_dbgreg``
+     - every ERR and read against the model; the program uses the written values
+     - run
+   * - Spike comparison with F on the commit log
+     - ``make test-top-spike`` (``fp_arith``, ``fp_c``, ``fp_off``)
+     - pc, encoding, integer and FP destination values, stores
+     - run
+   * - FTL IPC, branch costs, interrupt latency, DMA figures unchanged with the FP unit
+     - the existing target tests in ftl (``ftl_ipc``, ``branch_perf``, ``irq_lat``,
+       ``dma_tput``, ``dma_wait``)
+     - their targets
+     - run
+
 Cover points
 ------------
 
@@ -1012,6 +1083,15 @@ halts and steps, halts per program) and fail when a count is not reached.
        disabled), error on the critical beat, error on a later beat, a response before that of
        an older read of another ID (reordering), two or more reads outstanding, expiry, first
        beat in the cycle the counter expires, late response ended
+   * - ``cg_fp_op``, ``cg_fp_rm``, ``cg_fp_cls``, ``cg_fp_flag``, ``cg_fp_pipe`` (ftl only)
+     - the 24 FP-unit operations; operation x rounding mode for the 13 that round (65);
+       operation x class of the first FP operand (zero, subnormal, normal, infinity, quiet NaN,
+       signalling NaN) for the 21 with an FP first operand (126); operation x each flag it can
+       raise (46); pipeline events: FP op in slot 0 and in slot 1 of a pair, paired with FLW or
+       FSW, FP-to-FP, FP-to-integer, load-to-FP and FP-to-store dependences within 3, an
+       fflags/frm/fcsr access within 3 of an FP op, an F instruction trapped illegal, an
+       interrupt with completion records owed, a completion record in its retirement cycle and
+       behind a younger retirement (12). Sampled by ``ib_fp_cov`` (:doc:`verification`)
    * - ``cg_dbg``
      - halt cause EBREAK, trigger, halt request, step, halt on reset (5); abstract command kind
        at the engine's start: GPR read, GPR write, CSR read, CSR write, memory read and memory

@@ -177,6 +177,25 @@ serializing instruction, and slot 1 not reading slot 0's destination. It watches
 ``tohost`` (program end) and the result area (``tb_result``), counts dual issue, and optionally
 writes the retirement trace (``+TRACE=``).
 
+FP records (the retirement interface of :doc:`fpu`): the FP fields of each record
+(``frd_we``, ``frd``, ``frd_wdata``, ``fp_late``, ``fp_tag``, ``fflags``) go to the model with
+the record (``ib_ref_set_fp_record``). For a record with ``fp_late`` the scoreboard queues the
+completion record the model expects (``ib_ref_fp_done``: FP register, value, flags) under the
+record's ``fp_tag``. Every cycle, after that cycle's retirement records, an ``ib_fp_done_t``
+record of the core (probe ``fp_done_*``, path ``IB_TB_FP_DONE``) must match a queued record of
+its tag: the oldest with the same register, value and flags (a tag can be shared by an op
+committed long ago and a younger one after a flush renumbered the unit's operations); it is then
+removed. A completion record with no queued record of its tag, one that matches none of them, a
+queued record older than 2,000 cycles (``FpDoneMaxAge``), X on the record, and at the end of
+the test (``drain_fp``, up to 200 cycles after the program's end) a queued record left over
+fail the test; a reset drops the queue (the ops in flight are killed). The pairing check adds:
+at most one FP-unit operation per pair, and slot 1 not reading an FP register slot 0 writes.
+The trace has the FP fields as six more columns and a line ``<cycle> D <tag> <frd> <value>
+<flags>`` per completion record. The probe's FP fields are connected where ``ib_pkg`` defines
+``ib_fp_done_t`` (``dv/tb.mk`` then defines ``IB_TB_FP_IFACE``); without it they are zero and
+the testbench gives the model no FP unit (``ib_ref_set_fpu(0)``: F instructions are illegal
+there as in that RTL), so the other tests run unchanged on such an RTL.
+
 ``ib_dma_write_monitor`` applies the slave port's writes to the model in the cycle they reach
 the TCM. From the AW and W handshakes it builds every beat's address, lanes, data and strobes in
 AW order (W may lead AW); a burst that does not lie in one TCM has no TCM beats. Each TCM write
@@ -266,6 +285,19 @@ read from the coverage data file by ``dv/scripts/ib_cov_report.py``):
 * ``cg_sys``: AMO, LR, SC success and failure, NMI taken right after a device access or an AMO
   (it waited for the performed access) or elsewhere; external, nested external and WFI-ending
   interrupts and U-mode PMP faults as ignored bins while their RTL is not in this tree.
+* ``ib_fp_cov`` (built only with the FP unit and its retirement interface, so channel has no
+  bins of it), sampled by the scoreboard from the model's view of every FP-unit op that retired
+  and matched: ``cg_fp_op`` the 24 operations; ``cg_fp_rm`` operation x resolved rounding
+  mode for the 13 operations that round (65); ``cg_fp_cls`` operation x class of the first FP
+  operand (zero, subnormal, normal, infinity, quiet and signalling NaN) for the 21 operations
+  with an FP first operand (126); ``cg_fp_flag`` operation x each flag raised, over the flags
+  each operation can raise (NV, OF, UF, NX of the FMA group without UF for FADD and FSUB, whose
+  tiny sums are exact; the five of FDIV; NV and NX of FSQRT and FCVT.W[U].S; NX of FCVT.S.W[U];
+  NV of FMIN, FMAX and the compares: 46); ``cg_fp_pipe`` events: an FP-unit op in slot 0 and in
+  slot 1 of a pair, paired with FLW or FSW, FP-to-FP, FP-to-integer, load-to-FP and FP-to-store
+  dependences at distance 3 or less, an fflags/frm/fcsr access within 3 instructions of an FP
+  op, an F instruction trapped as illegal, an interrupt taken with completion records owed, a
+  completion record in its op's retirement cycle and one behind a younger retirement (12).
 * ``cg_dbg`` (``ib_dbg_cov``, sampled every core cycle from the probe interface, since the
   retired stream does not show the debug unit): halt cause at each entry into debug mode
   (EBREAK, trigger, halt request, step, halt on reset); abstract command kind at the command
@@ -325,6 +357,19 @@ fences and AXI device accesses on a working set of windows that alias onto the s
 sets plus a linear region larger than the cache, whole-cache operations with the DC_BUSY poll
 and stretches with the D-cache disabled; the working set is initialized in the image, and the
 program ends with a whole-cache flush.
+
+FP in the random stream (``fp_en``, tests ``fp_rand`` and ``fp_irq``, ftl): ``mstatus.FS``
+set to Initial, ``frm`` and all 32 FP registers loaded at the start with values biased to the
+classes and corners (zeros, subnormals, the smallest and largest normals, infinities, quiet and
+signalling NaNs with payloads, values next to 1, ties for the conversions, 2^31 and 2^24),
+random bits or random exponents near 1; segments: FP-to-FP chains (sources from the last four
+FP destinations) of every FP-destination op with static or dynamic rounding beside integer work
+(pairs), FDIV or FSQRT with FMA-pipe ops behind it and an optional reader of its result,
+FP-to-integer results with an integer consumer behind and integer-to-FP sources forwarded from
+an ALU result, FLW into an FMUL, FP results into FSW and a load of the word, C.FSW/C.FLW on x8,
+fflags/frm/fcsr reads and writes right behind FP ops, FP registers reloaded with special values,
+and (with exceptions allowed) an F instruction or fflags access with FS Off, a reserved rm, and
+DYN with ``frm`` 5 to 7. Without ``fp_en`` no random number is drawn for them.
 
 System features in the random stream
 ------------------------------------
@@ -423,6 +468,16 @@ also drive the ports in step with the program (the features and checks are in :d
   invalidate; ``ic_mlp`` slows two prefetches so that misses after redirects overlap them.
   ``ic_rand`` runs generated programs from AXI memory (base ``AxiMemBase``, no exceptions, no
   loads of the code) at memory latencies of 1 to 40 cycles.
+
+* ``fp_tput`` (program ``fp_tput``, ftl): the FMA throughput kernels, each timed with
+  ``mcycle`` at two lengths, the slope taken (the measurement's fixed cost cancels): an
+  independent FMADD stream beside ADDIs (target at most 1 cycle per FMADD), a dependent FMADD
+  chain (at most 5, the FMA latency), the four-way unrolled dot product from DTCM (at least 0.5
+  FMADD per cycle); the dot products are checked against integer sums by the program.
+* ``fp_rand``: the four profiles of ``rand`` with FP segments (above); requires more than 2,000
+  FP-unit ops and 1,000 completion records. ``fp_irq``: the programs of ``irq_rand`` (nesting,
+  vectored, NMIs, WFI) with FP segments, so that interrupts arrive with FP ops in flight; the
+  interrupt checker's latency bound holds as in ``irq_rand``.
 
 Debug tests
 -----------
@@ -530,7 +585,17 @@ the testbench stops on the retirement of that store; code 0 is a pass. Results f
 performance tests are stored to ``tb_result`` with word stores. The ftl images leave the low
 8 KiB of ITCM and 4 KiB of DTCM unused (code from ``0x2000``, data from ``0x1000_1000``) because
 Spike places its debug module, boot ROM and UART there; the channel images (8 KiB TCMs) start at
-the TCM bases.
+the TCM bases. The FP programs (``fp_*``) are built with ``rv32imafc`` in place of ``rv32imac``
+in both configurations: ``fp_arith`` (every RV32F computational instruction with results
+worked out by hand, every rounding mode static and dynamic, flags through ``fflags`` and
+``fcsr``, subnormals, overflow, underflow after rounding, fused against separate multiply-add,
+conversions at their limits, FLW/FSW and the compressed forms, the FS Clean and Dirty rules,
+illegal reserved rm, DYN with a reserved ``frm``, fmt D and FS Off), ``fp_c`` (C in single
+precision with exact results checked against integer arithmetic), ``fp_tput`` and
+``fp_dbgreg`` (their test classes) run in ftl only; ``fp_off`` (every F instruction form,
+the compressed FP loads and stores and the fcsr accesses illegal with FS Off, then, with the FP
+unit, retiring with FS Initial and illegal again after FS Off; without it, FS not writable)
+runs in both configurations.
 
 ISA simulator comparison
 ------------------------
@@ -550,7 +615,15 @@ model), ``impl_faults`` (AMO, LR and SC outside the DTCM fault by this architect
 Spike allows them), ``local_faults`` (the core-local register block, which Spike does not
 have), and ``periph_timeout`` and
 ``lr_sc_dma``, which depend on bus timing and DMA writes from their test classes (they run only
-under those). The compared programs must not branch on counter values.
+under those). The compared programs must not branch on counter values. The FP programs
+(``TB_SPIKE_FP_PROGS``: ``fp_arith``, ``fp_c``, ``fp_off``) run on Spike with
+``--isa=rv32imafc_zicntr_zihpm_zba_zbb_zbs_zbkb_zicond_zicsr_zifencei_zicbom_smepmp`` and
+are compared the same way, with the FP destination values too: FLW's from its record, an FP-unit
+op's from its completion line in the trace (matched by tag to the oldest op owing one) against
+Spike's ``fN`` write; the flags are compared where software reads them. Spike also runs the
+hand-computed self-checks of ``fp_arith``, ``fp_c``, ``fp_off`` (both ISA strings) and
+``fp_tput`` to their pass code: a second implementation agreeing with the expected values
+written into the programs.
 
 Formal proofs
 -------------

@@ -62,9 +62,15 @@ main:
   call try_all
   beqz s2, no_fpu
 
-  /* FP unit present: FS = Initial, the same instructions retire */
+  /* FP unit present: FS = Initial, the same instructions retire (on FP registers written
+   * first: their values after reset are undefined) */
   li t0, 0x2000
   csrs mstatus, t0
+  li t0, 0x3fc00000
+  fmv.w.x f2, t0
+  fmv.w.x f3, t0
+  fmv.w.x f4, t0
+  fmv.w.x f9, t0
   li s1, 0
   call try_all
   csrr t1, mstatus

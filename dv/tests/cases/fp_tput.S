@@ -6,7 +6,8 @@
  *   2. a dependent chain: each FMADD adds into the previous one's result, 32 and 96 FMADDs
  *      (target: one per FMA latency, 5 cycles);
  *   3. a dot product of two arrays in DTCM, unrolled four ways with four partial sums, 16 and 48
- *      iterations of eight FLW and four FMADD (target: 0.5 FMADD per cycle).
+ *      iterations of eight FLW and four FMADD, software-pipelined, run once before the
+ *      measurements so that the loop branch is predicted (target: 0.5 FMADD per cycle).
  * Results (tb_result): 0, 1 the stream's cycles at 64 and 192; 2, 3 the chain's at 32 and 96;
  * 4, 5 the dot product's at 16 and 48 iterations. The dot products of small integers are exact and
  * checked against an integer sum (exit codes 1, 2). Only with the FP unit (ftl). */
@@ -125,6 +126,8 @@ main:
 4:
   bne t0, t6, 1b
 
+  li a4, N_DOT          /* once unmeasured: the branch predictor learns the loop */
+  call dot
   li a4, 16
   call dot
   sw t1, 16(s0)
@@ -140,7 +143,10 @@ main:
 9:
   j tb_exit
 
-/* dot: a4 iterations over dot_x, dot_y; t1 = cycles of the loop, a5 = (int) of the sum */
+/* dot: a4 iterations over dot_x, dot_y; t1 = cycles of the kernel, a5 = (int) of the sum.
+ * Software-pipelined: the loop multiplies the elements the previous iteration loaded while it
+ * loads the next ones, so no FMADD waits for a load; each FMADD pairs with an FLW, the two
+ * ADDIs and the branch with the others (eight FLW, one memory operation per cycle). */
 dot:
   la a0, dot_x
   la a1, dot_y
@@ -152,22 +158,37 @@ dot:
   fmv.w.x f11, zero
   .balign 8
   csrr t0, mcycle
-5:
   flw f0, 0(a0)
   flw f1, 0(a1)
   flw f2, 4(a0)
   flw f3, 4(a1)
-  fmadd.s f8, f0, f1, f8
   flw f4, 8(a0)
   flw f5, 8(a1)
-  fmadd.s f9, f2, f3, f9
   flw f6, 12(a0)
   flw f7, 12(a1)
-  fmadd.s f10, f4, f5, f10
   addi a0, a0, 16
   addi a1, a1, 16
+  .balign 8
+5:
+  fmadd.s f8, f0, f1, f8
+  flw f0, 0(a0)
+  flw f1, 0(a1)
+  fmadd.s f9, f2, f3, f9
+  flw f2, 4(a0)
+  addi a0, a0, 16
+  flw f3, 4(a1)
+  fmadd.s f10, f4, f5, f10
+  flw f4, -8(a0)
+  addi a1, a1, 16
+  flw f5, -8(a1)
   fmadd.s f11, f6, f7, f11
+  flw f6, -4(a0)
+  flw f7, -4(a1)
   bne a0, a2, 5b
+  fmadd.s f8, f0, f1, f8
+  fmadd.s f9, f2, f3, f9
+  fmadd.s f10, f4, f5, f10
+  fmadd.s f11, f6, f7, f11
   csrr t1, mcycle
   sub t1, t1, t0
   fadd.s f8, f8, f9
