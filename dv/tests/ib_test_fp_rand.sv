@@ -16,22 +16,22 @@ class ib_test_fp_rand extends ib_test_rand;
   function ib_gen_pkg::ib_rand_prog make(int unsigned profile);
     ib_gen_pkg::ib_rand_prog g = super.make(profile);
     g.fp_en        = 1'b1;
-    g.n_segments   = 500;
-    g.w_fp         = 24;
-    g.w_fp_int     = 10;
-    g.w_fp_mem     = 10;
-    g.w_fp_csr     = 5;
-    g.w_fp_special = 6;
-    g.w_fp_exc     = 3;
+    g.n_segments   = 700;
+    g.w_fp         = 50;
+    g.w_fp_int     = 20;
+    g.w_fp_mem     = 20;
+    g.w_fp_csr     = 8;
+    g.w_fp_special = 12;
+    g.w_fp_exc     = 4;
     case (profile % 4)
       1: begin  // FP pairs and hazards
-        g.w_fp     = 40;
-        g.w_fp_int = 16;
-        g.w_fp_mem = 16;
+        g.w_fp     = 80;
+        g.w_fp_int = 30;
+        g.w_fp_mem = 30;
       end
       3: begin  // FP traps and CSRs
-        g.w_fp_exc = 10;
-        g.w_fp_csr = 12;
+        g.w_fp_exc = 16;
+        g.w_fp_csr = 20;
       end
       default: ;
     endcase
