@@ -1087,11 +1087,12 @@ halts and steps, halts per program) and fail when a count is not reached.
      - the 24 FP-unit operations; operation x rounding mode for the 13 that round (65);
        operation x class of the first FP operand (zero, subnormal, normal, infinity, quiet NaN,
        signalling NaN) for the 21 with an FP first operand (126); operation x each flag it can
-       raise (46); pipeline events: FP op in slot 0 and in slot 1 of a pair, paired with FLW or
+       raise (44); pipeline events: FP op in slot 0 and in slot 1 of a pair, paired with FLW or
        FSW, FP-to-FP, FP-to-integer, load-to-FP and FP-to-store dependences within 3, an
        fflags/frm/fcsr access within 3 of an FP op, an F instruction trapped illegal, an
-       interrupt with completion records owed, a completion record in its retirement cycle and
-       behind a younger retirement (12). Sampled by ``ib_fp_cov`` (:doc:`verification`)
+       interrupt with completion records owed, a completion record behind a younger retirement
+       (11; a record in its retirement cycle is an ignored bin: the core never reports one
+       then). Sampled by ``ib_fp_cov`` (:doc:`verification`)
    * - ``cg_dbg``
      - halt cause EBREAK, trigger, halt request, step, halt on reset (5); abstract command kind
        at the engine's start: GPR read, GPR write, CSR read, CSR write, memory read and memory

@@ -293,11 +293,12 @@ read from the coverage data file by ``dv/scripts/ib_cov_report.py``):
   with an FP first operand (126); ``cg_fp_flag`` operation x each flag raised, over the flags
   each operation can raise (NV, OF, UF, NX of the FMA group without UF for FADD and FSUB, whose
   tiny sums are exact; the five of FDIV; NV and NX of FSQRT and FCVT.W[U].S; NX of FCVT.S.W[U];
-  NV of FMIN, FMAX and the compares: 46); ``cg_fp_pipe`` events: an FP-unit op in slot 0 and in
+  NV of FMIN, FMAX and the compares: 44); ``cg_fp_pipe`` events: an FP-unit op in slot 0 and in
   slot 1 of a pair, paired with FLW or FSW, FP-to-FP, FP-to-integer, load-to-FP and FP-to-store
   dependences at distance 3 or less, an fflags/frm/fcsr access within 3 instructions of an FP
   op, an F instruction trapped as illegal, an interrupt taken with completion records owed, a
-  completion record in its op's retirement cycle and one behind a younger retirement (12).
+  completion record behind a younger retirement (11), and as an ignored bin a completion record
+  in its op's retirement cycle (the interface allows it; this core reports every one later).
 * ``cg_dbg`` (``ib_dbg_cov``, sampled every core cycle from the probe interface, since the
   retired stream does not show the debug unit): halt cause at each entry into debug mode
   (EBREAK, trigger, halt request, step, halt on reset); abstract command kind at the command
@@ -359,10 +360,11 @@ and stretches with the D-cache disabled; the working set is initialized in the i
 program ends with a whole-cache flush.
 
 FP in the random stream (``fp_en``, tests ``fp_rand`` and ``fp_irq``, ftl): ``mstatus.FS``
-set to Initial, ``frm`` and all 32 FP registers loaded at the start with values biased to the
-classes and corners (zeros, subnormals, the smallest and largest normals, infinities, quiet and
-signalling NaNs with payloads, values next to 1, ties for the conversions, 2^31 and 2^24),
-random bits or random exponents near 1; segments: FP-to-FP chains (sources from the last four
+set to Initial, ``frm`` and all 32 FP registers loaded at the start with values drawn by class
+(signed zeros, subnormals, infinities, quiet and signalling NaNs with random payloads, tiny
+and huge normals whose products underflow and overflow, random exponents near 1, random bits,
+and a table of corners: the smallest and largest normals, values next to 1, ties for the
+conversions, 2^31 and 2^24); segments: FP-to-FP chains (sources from the last four
 FP destinations) of every FP-destination op with static or dynamic rounding beside integer work
 (pairs), FDIV or FSQRT with FMA-pipe ops behind it and an optional reader of its result,
 FP-to-integer results with an integer consumer behind and integer-to-FP sources forwarded from

@@ -67,7 +67,13 @@ class ib_fp_cov;
   endgroup
 
   covergroup cg_fp_pipe;
-    cp_ev: coverpoint ev {bins e[] = {[0 : 11]};}
+    cp_ev: coverpoint ev {
+      bins e[] = {[0 : 9], 11};
+      // The interface allows a completion record in its op's retirement cycle; the core reports
+      // each one a cycle after the unit's response at the earliest, which follows the
+      // registered commit (floating-point chapter, retirement port): never in that cycle.
+      ignore_bins done_same = {10};
+    }
   endgroup
 
   // Producers: retirement index of the last write of each FP register (by an FP-unit op or FLW)

@@ -1488,13 +1488,12 @@ class ib_rand_prog;
   // ---------------------------------------------------------------------------------------------
   local bit [4:0] frecent[$];
 
-  // Single-precision values biased to the classes and corners: zeros, subnormals, the smallest
-  // and largest normals, infinities, quiet and signalling NaNs, values next to 1, ties for the
-  // conversions, powers of two at the integer range limits; else random bits.
+  // Single-precision values biased to the classes and corners: a class drawn first (signed
+  // zeros, subnormals, the corner normals of the table, infinities, quiet and signalling NaNs with
+  // random payloads, tiny and huge normals for underflow and overflow, random exponents near 1,
+  // random bits), then a value of it.
   local function bit [31:0] fp_value();
-    bit [31:0] v[30] = '{
-        32'h0000_0000,
-        32'h8000_0000,
+    bit [31:0] v[16] = '{
         32'h3f80_0000,
         32'hbf80_0000,
         32'h3f00_0000,
@@ -1502,35 +1501,33 @@ class ib_rand_prog;
         32'h4040_0000,
         32'h3eaa_aaab,
         32'h7f7f_ffff,
-        32'hff7f_ffff,
         32'h0080_0000,
-        32'h8080_0000,
-        32'h0000_0001,
-        32'h007f_ffff,
-        32'h8040_0000,
-        32'h7f80_0000,
-        32'hff80_0000,
-        32'h7fc0_0000,
-        32'h7fc1_2345,
-        32'h7f80_0001,
-        32'hff81_2345,
         32'h3f80_0001,
         32'h4b80_0000,
         32'h4f00_0000,
         32'hcf00_0000,
         32'h4eff_ffff,
         32'h4020_0000,
-        32'hc020_0000,
         32'h3f7f_ffff,
         32'h0080_0001
     };
-    if ($urandom % 4 == 0) return $urandom;
-    if ($urandom % 4 == 0) return {1'($urandom), 8'(urange(100, 154)), 23'($urandom)};
-    return v[$urandom%30];
+    bit s = 1'($urandom);
+    case ($urandom % 10)
+      0:       return {s, 31'h0};
+      1:       return {s, 8'h00, 23'(($urandom % 2) ? 1 : $urandom)};  // subnormal (never zero)
+      2:       return {s, 8'hff, 23'h0};
+      3:       return {s, 8'hff, 1'b1, 22'($urandom)};  // quiet NaN
+      4:       return {s, 8'hff, 1'b0, 22'($urandom | 1)};  // signalling NaN (payload not zero)
+      5:       return {s, 8'(urange(1, 40)), 23'($urandom)};  // tiny normal: products underflow
+      6:       return {s, 8'(urange(200, 254)), 23'($urandom)};  // huge normal: products overflow
+      7:       return {s, 8'(urange(100, 154)), 23'($urandom)};
+      8:       return $urandom;
+      default: return v[$urandom%16] ^ {s, 31'h0};
+    endcase
   endfunction
 
   local function bit [4:0] fsrc();
-    if (frecent.size() != 0 && $urandom % 100 < 60) begin
+    if (frecent.size() != 0 && $urandom % 100 < 45) begin
       int unsigned d = $urandom % ((frecent.size() < 4) ? frecent.size() : 4);
       return frecent[frecent.size()-1-d];
     end
