@@ -364,8 +364,9 @@ set to Initial, ``frm`` and all 32 FP registers loaded at the start with values 
 (signed zeros, subnormals, infinities, quiet and signalling NaNs with random payloads, tiny
 and huge normals whose products underflow and overflow, random exponents near 1, random bits,
 and a table of corners: the smallest and largest normals, values next to 1, ties for the
-conversions, 2^31 and 2^24); segments: FP-to-FP chains (sources from the last four
-FP destinations) of every FP-destination op with static or dynamic rounding beside integer work
+conversions, 2^31 and 2^24); f24 to f31 hold such values and are sources only (reloaded by
+their own segments); a source is one of the last four FP destinations, one of f24 to f31 or any
+other register; segments: FP-to-FP chains of every FP-destination op with static or dynamic rounding beside integer work
 (pairs), FDIV or FSQRT with FMA-pipe ops behind it and an optional reader of its result,
 FP-to-integer results with an integer consumer behind and integer-to-FP sources forwarded from
 an ALU result, FLW into an FMUL, FP results into FSW and a load of the word, C.FSW/C.FLW on x8,

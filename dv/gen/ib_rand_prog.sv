@@ -1526,12 +1526,21 @@ class ib_rand_prog;
     endcase
   endfunction
 
+  // FP sources: one of the last four FP destinations (RAW distance 0..3), one of f24 .. f31
+  // (special and random values, reloaded by w_fp_special segments; never a destination
+  // otherwise), or any of f0 .. f23.
   local function bit [4:0] fsrc();
-    if (frecent.size() != 0 && $urandom % 100 < 45) begin
+    int unsigned k = $urandom % 100;
+    if (frecent.size() != 0 && k < 35) begin
       int unsigned d = $urandom % ((frecent.size() < 4) ? frecent.size() : 4);
       return frecent[frecent.size()-1-d];
     end
-    return 5'($urandom);
+    if (k < 70) return 5'(24 + $urandom % 8);
+    return fdst();
+  endfunction
+
+  local function bit [4:0] fdst();
+    return 5'(urange(0, 23));
   endfunction
 
   local function void fwrote(bit [4:0] r);
@@ -1601,16 +1610,16 @@ class ib_rand_prog;
   // divide or square root with independent and dependent FMA-pipe ops behind it
   local function void seg_fp();
     if ($urandom % 5 == 0) begin
-      bit [4:0] q = 5'($urandom);
+      bit [4:0] q = fdst();
       fp_to_fp(q, 4);
       repeat (urange(
           1, 4
       )) begin
-        fp_to_fp(5'($urandom), urange(0, 3));
+        fp_to_fp(fdst(), urange(0, 3));
         if ($urandom % 2) filler();
       end
       if ($urandom % 2) begin
-        bit [4:0] d = 5'($urandom);
+        bit [4:0] d = fdst();
         e32(E::fp_op(7'h00, fp_rm(), d, q, fsrc()));  // reads the quotient
         fwrote(d);
       end
@@ -1619,7 +1628,7 @@ class ib_rand_prog;
     repeat (urange(
         1, 5
     )) begin
-      fp_to_fp(5'($urandom), urange(0, 6));
+      fp_to_fp(fdst(), urange(0, 6));
       if ($urandom % 3 == 0) filler();
     end
   endfunction
@@ -1635,7 +1644,7 @@ class ib_rand_prog;
         wrote(d);
       end
     end else begin
-      bit [4:0] f = 5'($urandom);
+      bit [4:0] f = fdst();
       alu_into(rd);
       wrote(rd);
       fp_to_fp(f, 6);
@@ -1648,15 +1657,15 @@ class ib_rand_prog;
   local function void seg_fp_mem();
     case ($urandom % 3)
       0: begin
-        bit [4:0] f = 5'($urandom);
-        bit [4:0] d = 5'($urandom);
+        bit [4:0] f = fdst();
+        bit [4:0] d = fdst();
         e32(E::flw(f, 5'd31, data_off(4)));
         fwrote(f);
         e32(E::fp_op(7'h08, fp_rm(), d, f, fsrc()));
         fwrote(d);
       end
       1: begin
-        bit [4:0] f = 5'($urandom);
+        bit [4:0] f = fdst();
         int       off = data_off(4);
         fp_to_fp(f, urange(0, 5));
         e32(E::fsw(f, 5'd31, off));
@@ -1685,7 +1694,7 @@ class ib_rand_prog;
   // fflags, frm and fcsr accesses right behind FP ops (they wait for the FP unit to drain)
   local function void seg_fp_csr();
     bit [4:0] rd = dst();
-    repeat (urange(1, 3)) fp_to_fp(5'($urandom), urange(0, 5));
+    repeat (urange(1, 3)) fp_to_fp(fdst(), urange(0, 5));
     case ($urandom % 6)
       0: e32(E::csr(3'b010, rd, 12'h001, 5'd0));  // csrr fflags
       1: e32(E::csr(3'b010, rd, 12'h003, 5'd0));  // csrr fcsr
@@ -1693,7 +1702,7 @@ class ib_rand_prog;
       3: e32(E::csr(3'b101, rd, 12'h002, 5'($urandom % 5)));  // csrrwi rd, frm, 0..4
       4: e32(E::csr(3'b010, rd, 12'h002, 5'd0));  // csrr frm
       default: begin  // fcsr written with a legal frm and random flags
-        li(rd, {24'h0, 3'($urandom % 5), 5'($urandom)});
+        li(rd, {24'h0, 3'($urandom % 5), fdst()});
         e32(E::csr(3'b001, 5'd0, 12'h003, rd));
       end
     endcase
@@ -1709,18 +1718,18 @@ class ib_rand_prog;
         li(t, 32'h6000);
         e32(E::csr(3'b011, 5'd0, 12'h300, t));  // csrc mstatus, FS
         case ($urandom % 4)
-          0:       fp_to_fp(5'($urandom), urange(0, 6));
+          0:       fp_to_fp(fdst(), urange(0, 6));
           1:       fp_to_int(dst());
-          2:       e32(E::flw(5'($urandom), 5'd31, data_off(4)));
+          2:       e32(E::flw(fdst(), 5'd31, data_off(4)));
           default: e32(E::csr(3'b010, dst(), 12'h001, 5'd0));  // csrr fflags
         endcase
         li(t, 32'h2000);
         e32(E::csr(3'b010, 5'd0, 12'h300, t));  // csrs mstatus, FS = Initial
       end
-      1: e32(E::fp_op(7'h00, 3'(5 + $urandom % 2), 5'($urandom), fsrc(), fsrc()));
+      1: e32(E::fp_op(7'h00, 3'(5 + $urandom % 2), fdst(), fsrc(), fsrc()));
       default: begin
         e32(E::csr(3'b101, 5'd0, 12'h002, 5'(5 + $urandom % 3)));  // csrwi frm, 5..7
-        e32(E::fp_op(7'h08, 3'b111, 5'($urandom), fsrc(), fsrc()));  // fmul, DYN: illegal
+        e32(E::fp_op(7'h08, 3'b111, fdst(), fsrc(), fsrc()));  // fmul, DYN: illegal
         e32(E::csr(3'b101, 5'd0, 12'h002, 5'($urandom % 5)));  // csrwi frm, 0..4
       end
     endcase
@@ -1741,7 +1750,7 @@ class ib_rand_prog;
     else if (k < w_fp + w_fp_int + w_fp_mem) seg_fp_mem();
     else if (k < w_fp + w_fp_int + w_fp_mem + w_fp_csr) seg_fp_csr();
     else if (k < w_fp + w_fp_int + w_fp_mem + w_fp_csr + w_fp_special)
-      repeat (urange(1, 4)) fp_load_value(5'($urandom));
+      repeat (urange(1, 4)) fp_load_value(5'(24 + $urandom % 8));
     else seg_fp_exc();
     return 1'b1;
   endfunction
