@@ -990,7 +990,9 @@ tests fail by design, and the other tests run with a model without F.
    * - Every RV32F instruction, rounding mode and flag with hand-computed results; FLW, FSW,
        C.FLW, C.FSW, C.FLWSP, C.FSWSP; fcsr, frm, fflags; FS Clean and Dirty, SD; reserved rm,
        DYN with a reserved frm, fmt D and FS Off illegal
-     - ``prog:fp_arith``, ``prog:fp_c`` (compiled C)
+     - ``prog:fp_arith``, ``prog:fp_c`` (compiled C), ``prog:fp_class`` (every operation with
+       a first operand of each class; overflow, underflow and invalid through each FMA-pipe
+       operation)
      - the programs' self-checks (also run on Spike to their pass code); model scoreboard;
        ``cg_fp_op``, ``cg_fp_rm``, ``cg_fp_cls``, ``cg_fp_flag``
      - run
@@ -1017,19 +1019,22 @@ tests fail by design, and the other tests run with a model without F.
        cycle
      - ``fp_tput:fp_tput``
      - slopes of ``mcycle`` over two lengths against the three targets; figures printed
-     - run
+     - run: fails on the dependent chain, 7.016 cycles (:doc:`known_issues`); stream 0.984
+       cycles per FMADD, dot product 0.508 FMADD per cycle
    * - Debug: abstract access to f0 .. f31 (REGNO 0x1020 + n) and fcsr; ERR 3 with FS Off
      - ``dbg_fpreg:fp_dbgreg``
      - every ERR and read against the model; the program uses the written values
-     - run
+     - run: fails (:doc:`known_issues`: completion records of abstract writes, stale reads)
    * - Spike comparison with F on the commit log
-     - ``make test-top-spike`` (``fp_arith``, ``fp_c``, ``fp_off``)
+     - ``make test-top-spike`` (``fp_arith``, ``fp_c``, ``fp_class``, ``fp_off``)
      - pc, encoding, integer and FP destination values, stores
      - run
    * - FTL IPC, branch costs, interrupt latency, DMA figures unchanged with the FP unit
      - the existing target tests in ftl (``ftl_ipc``, ``branch_perf``, ``irq_lat``,
        ``dma_tput``, ``dma_wait``)
-     - their targets
+     - their targets; run with the FP unit in: IPC 1.508, taken branch 0.391 bubbles,
+       mispredict 3.992 cycles, interrupt latency 19 cycles, DMA 1.000 beats per cycle, the
+       figures without it
      - run
 
 Cover points

@@ -594,7 +594,9 @@ worked out by hand, every rounding mode static and dynamic, flags through ``ffla
 ``fcsr``, subnormals, overflow, underflow after rounding, fused against separate multiply-add,
 conversions at their limits, FLW/FSW and the compressed forms, the FS Clean and Dirty rules,
 illegal reserved rm, DYN with a reserved ``frm``, fmt D and FS Off), ``fp_c`` (C in single
-precision with exact results checked against integer arithmetic), ``fp_tput`` and
+precision with exact results checked against integer arithmetic), ``fp_class`` (every
+operation with a first operand of each class, overflow, underflow and invalid through each
+FMA-pipe operation; checked by the model and Spike), ``fp_tput`` and
 ``fp_dbgreg`` (their test classes) run in ftl only; ``fp_off`` (every F instruction form,
 the compressed FP loads and stores and the fcsr accesses illegal with FS Off, then, with the FP
 unit, retiring with FS Initial and illegal again after FS Off; without it, FS not writable)
@@ -619,12 +621,12 @@ Spike allows them), ``local_faults`` (the core-local register block, which Spike
 have), and ``periph_timeout`` and
 ``lr_sc_dma``, which depend on bus timing and DMA writes from their test classes (they run only
 under those). The compared programs must not branch on counter values. The FP programs
-(``TB_SPIKE_FP_PROGS``: ``fp_arith``, ``fp_c``, ``fp_off``) run on Spike with
+(``TB_SPIKE_FP_PROGS``: ``fp_arith``, ``fp_c``, ``fp_class``, ``fp_off``) run on Spike with
 ``--isa=rv32imafc_zicntr_zihpm_zba_zbb_zbs_zbkb_zicond_zicsr_zifencei_zicbom_smepmp`` and
 are compared the same way, with the FP destination values too: FLW's from its record, an FP-unit
 op's from its completion line in the trace (matched by tag to the oldest op owing one) against
 Spike's ``fN`` write; the flags are compared where software reads them. Spike also runs the
-hand-computed self-checks of ``fp_arith``, ``fp_c``, ``fp_off`` (both ISA strings) and
+hand-computed self-checks of ``fp_arith``, ``fp_c``, ``fp_class``, ``fp_off`` (both ISA strings) and
 ``fp_tput`` to their pass code: a second implementation agreeing with the expected values
 written into the programs.
 
