@@ -540,6 +540,10 @@ Not modeled yet, or not predictable at this level:
   the debugger wrote (see *Debug mode*). A halt request is checked by the test (DPC = the
   model's next PC).
 * Interrupt priority and latency, and missed interrupts (the model has no deadline).
+* The FP registers' values after reset (undefined in RV32F; zero in the model): a read of an FP
+  register before its first write is a mismatch, so the programs write them first.
+* When an FP completion record arrives: the model applies every FP result and flag at
+  retirement and expects the record's contents, not its cycle (the scoreboard bounds its delay).
 * Which dirty data a ``cbo.inval`` or an invalidate-all actually dropped (either value is
   accepted, above); a store to AXI memory with the D-cache disabled while the line is dirty in
   the cache (software must flush before disabling); code modified without ``FENCE.I``; a DMA

@@ -625,10 +625,10 @@ under those). The compared programs must not branch on counter values. The FP pr
 ``--isa=rv32imafc_zicntr_zihpm_zba_zbb_zbs_zbkb_zicond_zicsr_zifencei_zicbom_smepmp`` and
 are compared the same way, with the FP destination values too: FLW's from its record, an FP-unit
 op's from its completion line in the trace (matched by tag to the oldest op owing one) against
-Spike's ``fN`` write; the flags are compared where software reads them. Spike also runs the
-hand-computed self-checks of ``fp_arith``, ``fp_c``, ``fp_class``, ``fp_off`` (both ISA strings) and
-``fp_tput`` to their pass code: a second implementation agreeing with the expected values
-written into the programs.
+Spike's ``fN`` write; the flags are compared where software reads them. Spike also ran the
+self-checks of ``fp_arith``, ``fp_c``, ``fp_class``, ``fp_off`` (with both ISA strings) and
+``fp_tput`` to their pass code once by hand: a second implementation agreeing with the
+expected values written into the programs.
 
 Formal proofs
 -------------
