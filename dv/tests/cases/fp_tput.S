@@ -37,10 +37,10 @@
   .endr
 .endm
 
-/* n FMADDs, each reading the previous one's result */
-.macro FMA_CHAIN n
+/* n FMADDs into fd, each reading the previous one's result */
+.macro FMA_CHAIN n, fd
   .rept \n
-  fmadd.s f16, f1, f2, f16
+  fmadd.s \fd, f1, f2, \fd
   .endr
 .endm
 
@@ -59,6 +59,7 @@ main:
   li t0, 0x40000000
   fmv.w.x f3, t0        /* 2.0 */
   fmv.w.x f16, zero
+  fmv.w.x f17, zero
 
   /* 1: independent stream */
   .balign 8
@@ -74,16 +75,17 @@ main:
   sub t1, t1, t0
   sw t1, 4(s0)
 
-  /* 2: dependent chain */
+  /* 2: dependent chain; the two lengths on two registers, so that the second chain does not
+   * wait for the first one's last result */
   .balign 8
   csrr t0, mcycle
-  FMA_CHAIN 32
+  FMA_CHAIN 32, f16
   csrr t1, mcycle
   sub t1, t1, t0
   sw t1, 8(s0)
   .balign 8
   csrr t0, mcycle
-  FMA_CHAIN 96
+  FMA_CHAIN 96, f17
   csrr t1, mcycle
   sub t1, t1, t0
   sw t1, 12(s0)
