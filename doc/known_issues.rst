@@ -92,23 +92,6 @@ Failing tests and missed targets
   2,503 s (42 minutes) on a machine shared with two layouts, the mutants stage 1,170 s of it and
   ``make test`` 1,159 s: above the half hour the requirements aim at.
 
-* Floating point, dependent FMA chain (``make test-top-ftl-fp_tput-fp_tput``, listed in
-  ``TB_KNOWN_FAIL``): 7.016 cycles per dependent FMADD, target one per FMA latency (5): the
-  dependent op issues only after its producer's response has passed the register file (no
-  forwarding of an FP-unit response into EX). The other two figures of the test meet their
-  targets: 0.984 cycles per independent FMADD beside ADDIs (at most 1), 0.508 FMADD per cycle
-  in the four-way unrolled dot product from DTCM (at least 0.5).
-* Floating point, ``dbg_fpreg`` (``make test-top-ftl-dbg_fpreg-fp_dbgreg``, listed in
-  ``TB_KNOWN_FAIL``): an abstract register write of an FP register (REGNO 0x1020 + n) puts an
-  ``ib_fp_done_t`` completion record on ``fp_done_o`` for the FMV.W.X of the command, which
-  has no retirement record (the retirement interface gives completion records only to retired
-  FP-unit ops); the scoreboard stops at the first one. With that record ignored while the core
-  is halted (a probe run in a copy, not kept), the test found a second fault: an abstract read
-  of an FP register returns the previous ABSDATA0 value (the last value written there) instead
-  of the register, for f0 to f31; the writes themselves take effect (the program stores the
-  written values and the model checks them), and fcsr reads and writes and the FS Off errors
-  (ERR 3) are right.
-
 Features not built
 ------------------
 
@@ -232,12 +215,15 @@ Floating point at the top level (tests)
 * Flags are compared per instruction with the model (completion records, integer-destination
   records) but with Spike only where software reads them (``fflags``, ``fcsr``).
 * ``fp_tput``'s slopes carry the ``mcycle`` read's uncertainty of a few cycles at each end
-  (0.984 cycles per independent FMADD is below the pipeline's one per cycle).
+  (0.992 cycles per independent FMADD is below the pipeline's one per cycle; the dot product's
+  0.508 FMADD per cycle is above the 0.5 that one FLW per cycle allows).
 * Not in the random stream: FLW and FSW to AXI memory through the D-cache and to device
   regions, C.FLWSP and C.FSWSP (the stack pointer is a random register there; they run in
   ``fp_arith``), FP ops under trigger halts and single-step, FP instructions in U mode.
-* ``cg_fp_cls`` and ``cg_fp_flag`` are hit by the random stream's operand classes; which bins
-  a run misses depends on the seed (see the test plan's status).
+* ``cg_fp_cls`` and ``cg_fp_flag`` are filled by ``prog:fp_class`` whatever the random
+  stream hits; the other FP bins by the random tests and programs (all 270 bins hit in the run
+  against the FP integration). The full per-configuration coverage check of ``make test-top``
+  was not run here (it needs every test of the configuration).
 
 Caches and AXI masters
 

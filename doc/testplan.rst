@@ -1019,12 +1019,11 @@ tests fail by design, and the other tests run with a model without F.
        cycle
      - ``fp_tput:fp_tput``
      - slopes of ``mcycle`` over two lengths against the three targets; figures printed
-     - run: fails on the dependent chain, 7.016 cycles (:doc:`known_issues`); stream 0.984
-       cycles per FMADD, dot product 0.508 FMADD per cycle
+     - run: stream 0.992 cycles per FMADD, chain 5.000, dot product 0.508 FMADD per cycle
    * - Debug: abstract access to f0 .. f31 (REGNO 0x1020 + n) and fcsr; ERR 3 with FS Off
      - ``dbg_fpreg:fp_dbgreg``
      - every ERR and read against the model; the program uses the written values
-     - run: fails (:doc:`known_issues`: completion records of abstract writes, stale reads)
+     - run
    * - Spike comparison with F on the commit log
      - ``make test-top-spike`` (``fp_arith``, ``fp_c``, ``fp_class``, ``fp_off``)
      - pc, encoding, integer and FP destination values, stores

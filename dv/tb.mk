@@ -267,9 +267,9 @@ TB_RESULTS := $(foreach c,$(TB_CONFIGS),$(foreach t,$(TB_TESTS_$(c)),\
 # Tests whose failure is a listed known issue (doc/known_issues.rst, a line and a reason each):
 # they run and their result is printed as KNOWN-FAIL; they do not fail the suite. A known
 # failing test that passes is reported so that the list is brought up to date.
-# Listed (doc/known_issues.rst, floating point): fp_tput (the dependent FMA chain misses its
-# target) and dbg_fpreg (abstract FP register reads, completion records of abstract writes).
-TB_KNOWN_FAIL ?= ftl fp_tput-fp_tput ftl dbg_fpreg-fp_dbgreg
+# No test is known to fail at present; a new failing test is listed here with its line in
+# doc/known_issues.rst.
+TB_KNOWN_FAIL ?=
 
 .PHONY: test-top
 test-top: $(foreach c,$(TB_CONFIGS),test-top-cov-$(c)) test-top-spike test-top-agents
