@@ -20,7 +20,8 @@ RV_CFLAGS   := -march=$(RV_MARCH) -mabi=ilp32 -mcmodel=medlow -nostdlib -nostart
 # The FP programs (fp_*) are built with F in the ISA string in both configurations: they run on
 # the FP unit in ftl; fp_off also runs in channel, where every F instruction is illegal.
 RV_MARCH_F  := rv32imafc_zba_zbb_zbs_zbkb_zicond_zicsr_zifencei_zicbom
-rv_cflags    = $(if $(filter fp_%,$(1)),$(subst -march=$(RV_MARCH),-march=$(RV_MARCH_F),$(RV_CFLAGS)),$(RV_CFLAGS))
+rv_cflags    = $(if $(filter fp_%,$(1)),$(subst -march=$(RV_MARCH),-march=$(RV_MARCH_F),\
+                 $(RV_CFLAGS)),$(RV_CFLAGS))
 RV_LDFLAGS  := -Wl,--no-relax -Wl,--gc-sections
 TB_SW_LAYOUT_ftl     := -T $(TB_CASES)/ib_link.ld -Wl,--defsym=ITCM_ORG=0x2000 -Wl,--defsym=ITCM_LEN=0x1e000 \
                         -Wl,--defsym=DTCM_ORG=0x10001000 -Wl,--defsym=DTCM_LEN=0x1f000

@@ -276,13 +276,11 @@ class ib_scoreboard;
       bus_fault = 1'b1;
     end
     if (trace_fd != 0) begin
-      $fdisplay(
-          trace_fd,
-          "%0d %0d %0d %08x %08x %0d %0d %08x %0d %0d %08x %x %08x %08x %08x %08x %0d %0d %08x %0d %0d %02x",
-          cycle, s, r.kind, r.pc, r.insn, r.rd_we, r.rd, r.rd_wdata, r.mem_valid, r.mem_we,
-          r.mem_addr, r.mem_be, r.mem_wdata, r.mem_rdata, r.cause, r.next_pc, vif.ret_frd_we[s],
-          vif.ret_frd[s], vif.ret_frd_wdata[s], vif.ret_fp_late[s], vif.ret_fp_tag[s],
-          vif.ret_fflags[s]);
+      $fwrite(trace_fd, "%0d %0d %0d %08x %08x %0d %0d %08x %0d %0d %08x %x %08x %08x %08x %08x",
+              cycle, s, r.kind, r.pc, r.insn, r.rd_we, r.rd, r.rd_wdata, r.mem_valid, r.mem_we,
+              r.mem_addr, r.mem_be, r.mem_wdata, r.mem_rdata, r.cause, r.next_pc);
+      $fdisplay(trace_fd, " %0d %0d %08x %0d %0d %02x", vif.ret_frd_we[s], vif.ret_frd[s],
+                vif.ret_frd_wdata[s], vif.ret_fp_late[s], vif.ret_fp_tag[s], vif.ret_fflags[s]);
     end
     if (cov != null) cov.sample(s, r, cycle);
     case (r.kind)
@@ -418,18 +416,23 @@ class ib_scoreboard;
       return;
     end
     if (k < 0) begin
-      fail($sformatf(
-           "FP completion of pc %h insn %h (tag %0d): f%0d = %h flags %b, expected f%0d = %h flags %b",
-           fp_owed[first].pc,
-           fp_owed[first].insn,
-           vif.fp_done_tag,
-           vif.fp_done_frd,
-           vif.fp_done_wdata,
-           vif.fp_done_fflags,
-           fp_owed[first].frd,
-           fp_owed[first].value,
-           fp_owed[first].flags
-           ));
+      fail({
+           $sformatf(
+               "FP completion of pc %h insn %h (tag %0d): f%0d = %h flags %b, ",
+               fp_owed[first].pc,
+               fp_owed[first].insn,
+               vif.fp_done_tag,
+               vif.fp_done_frd,
+               vif.fp_done_wdata,
+               vif.fp_done_fflags
+           ),
+           $sformatf(
+               "expected f%0d = %h flags %b",
+               fp_owed[first].frd,
+               fp_owed[first].value,
+               fp_owed[first].flags
+           )
+           });
       return;
     end
     n_fp_done++;

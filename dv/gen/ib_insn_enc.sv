@@ -1,7 +1,7 @@
 // ib_insn_enc: RISC-V machine-code encoder (RV32IMAC, Zba, Zbb, Zbs, Zbkb, Zicond, Zicsr,
 // Zifencei, RV32F) written from the RISC-V Unprivileged specification's base formats (R, R4, I,
-// S, B, U, J) and the RVC formats. Immediates are taken as signed byte offsets or values; the caller keeps
-// them in range (checked here).
+// S, B, U, J) and the RVC formats. Immediates are taken as signed byte offsets or values; the
+// caller keeps them in range (checked here).
 class ib_insn_enc;
 
   // Major opcodes

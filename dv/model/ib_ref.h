@@ -3,8 +3,9 @@
 // One hart: RV32IMAC, Zba, Zbb, Zbs, Zbkb (pack, packh, brev8, rev8, zip, unzip, rol, ror, rori,
 // andn, orn, xnor), Zicond, Zicsr, Zifencei, Zicbom, M and U mode, Smrnmi, the CSRs of the
 // architecture (section 7), and RV32F with its compressed loads and stores where the
-// configuration has the FP unit (fcsr, mstatus.FS/SD, misa.F; arithmetic in ib_ref_fp). It is stepped by retirement records of the DUT (check()) or on its
-// own (step()), one instruction, exception or interrupt per call. It is written from the RISC-V
+// configuration has the FP unit (fcsr, mstatus.FS/SD, misa.F; arithmetic in ib_ref_fp). It is
+// stepped by retirement records of the DUT (check()) or on its own (step()), one instruction,
+// exception or interrupt per call. It is written from the RISC-V
 // Unprivileged and Privileged specifications and the Ibadan-CPU architecture, not from the RTL.
 //
 // Implementation choices (the RTL follows these; doc/refmodel.rst lists them all):

@@ -7,8 +7,8 @@ Both streams start at the program entry (_start; Spike's boot ROM is skipped) an
 store to tohost. Retired instructions are compared one by one: pc, encoding, the destination
 register value (integer, or FP: FLW's from its record, an FP-unit op's from its completion record,
 the trace's "D" lines matched by tag to the oldest op owing one), and the address and data of
-stores. The accrued flags are compared where software reads them (fflags, fcsr). Values that legitimately differ between two
-implementations (counters, identification and misa) are not compared; a register that holds one,
+stores. The accrued flags are compared where software reads them (fflags, fcsr). Values that
+legitimately differ between two implementations (counters, identification and misa) are not compared; a register that holds one,
 or a value computed from one, is tainted until overwritten by an untainted result, and tainted
 store data and register values are not compared. Taint also passes through memory: the bytes a
 store writes with tainted data are tainted until stored again with untainted data, and a load

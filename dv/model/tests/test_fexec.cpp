@@ -34,7 +34,9 @@ inline uint32_t r4(uint32_t op, uint32_t rs3, uint32_t fmt, uint32_t rs2, uint32
                    uint32_t rm, uint32_t rd) {
   return (rs3 << 27) | (fmt << 25) | (rs2 << 20) | (rs1 << 15) | (rm << 12) | (rd << 7) | op;
 }
-inline uint32_t flw(uint32_t frd, int32_t imm, uint32_t rs1) { return I(imm, rs1, 2, frd, kLoadFp); }
+inline uint32_t flw(uint32_t frd, int32_t imm, uint32_t rs1) {
+  return I(imm, rs1, 2, frd, kLoadFp);
+}
 inline uint32_t fsw(uint32_t frs2, int32_t imm, uint32_t rs1) {
   return (S(imm, frs2, rs1, 2) & ~0x7fu) | kStoreFp;
 }
