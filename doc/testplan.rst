@@ -973,6 +973,16 @@ reference-model scoreboard, which checks every FP retirement field and every com
 core's FP retirement interface: on an RTL without it (``IB_TB_FP_IFACE`` undefined) the FP
 tests fail by design, and the other tests run with a model without F.
 
+Run against the core with the FP integration (ftl; the two lines of development merged for the
+run): every test of the table passed, with ``rand``, ``prog:c_mix``, ``dbg_regacc``,
+``irq_rand``, ``irq_lat``, ``ftl_ipc``, ``branch_perf``, ``dma_tput`` and ``dma_wait`` beside
+them; ``fp_rand`` retired 3,145 FP-unit ops (2,970 completion records matched), ``fp_irq``
+1,074 (1,029) with 1,767 interrupts taken, worst latency 18 cycles; the FP cover points 270 of
+270 bins over ``fp_rand``, ``fp_irq`` and the FP programs; Spike matched ``fp_arith`` (810
+instructions), ``fp_c`` (15,423), ``fp_class`` (390) and ``fp_off`` (1,235) on their traces.
+In channel ``rand``, ``prog:fp_off``, ``dbg_regacc`` and ``prog:c_mix`` passed on an earlier
+merge. ``make test-top`` as a whole was not run (its coverage check needs every test).
+
 .. list-table::
    :header-rows: 1
    :widths: 28 30 30 12
