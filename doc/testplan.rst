@@ -980,8 +980,8 @@ them; ``fp_rand`` retired 3,145 FP-unit ops (2,970 completion records matched), 
 1,074 (1,029) with 1,767 interrupts taken, worst latency 18 cycles; the FP cover points 270 of
 270 bins over ``fp_rand``, ``fp_irq`` and the FP programs; Spike matched ``fp_arith`` (810
 instructions), ``fp_c`` (15,423), ``fp_class`` (390) and ``fp_off`` (1,235) on their traces.
-In channel ``rand``, ``prog:fp_off``, ``dbg_regacc`` and ``prog:c_mix`` passed on an earlier
-merge. ``make test-top`` as a whole was not run (its coverage check needs every test).
+In channel ``rand``, ``prog:fp_off``, ``dbg_regacc`` and ``prog:c_mix`` passed. ``make
+test-top`` as a whole was not run (its coverage check needs every test).
 
 .. list-table::
    :header-rows: 1
