@@ -258,6 +258,27 @@ Floating-point unit
 * ``make synth IB_UNIT=<unit>`` writes the unit's timing report, then fails on the closing
   summary, which reads the report of ``ib_top``.
 
+Floating point at the top level (tests)
+
+* The FP tests need the core's FP retirement interface (``ib_fp_done_t`` in ``ib_pkg``): on an
+  RTL without it the testbench runs the model without F (``IB_TB_FP_IFACE`` undefined) and the
+  FP tests of ``TB_FTL_TESTS`` fail, as they must there.
+* The model's FP registers are zero after reset, the core's are undefined (RV32F): the programs
+  and the generator write every FP register before reading it; a read of an unwritten FP
+  register is not checked (it would be a mismatch).
+* Flags are compared per instruction with the model (completion records, integer-destination
+  records) but with Spike only where software reads them (``fflags``, ``fcsr``).
+* ``fp_tput``'s slopes carry the ``mcycle`` read's uncertainty of a few cycles at each end
+  (0.992 cycles per independent FMADD is below the pipeline's one per cycle; the dot product's
+  0.508 FMADD per cycle is above the 0.5 that one FLW per cycle allows).
+* Not in the random stream: FLW and FSW to AXI memory through the D-cache and to device
+  regions, C.FLWSP and C.FSWSP (the stack pointer is a random register there; they run in
+  ``fp_arith``), FP ops under trigger halts and single-step, FP instructions in U mode.
+* ``cg_fp_cls`` and ``cg_fp_flag`` are filled by ``prog:fp_class`` whatever the random
+  stream hits; the other FP bins by the random tests and programs (all 270 bins hit in the run
+  against the FP integration). The full per-configuration coverage check of ``make test-top``
+  was not run here (it needs every test of the configuration).
+
 Caches and AXI masters
 
 * PMP and fetch: the I-cache's PMP gate is per fetch block and its reads are lines: a block

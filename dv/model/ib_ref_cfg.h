@@ -60,6 +60,7 @@ struct Config {
   unsigned hpm_counters;  // mhpmcounter3 .. mhpmcounter(3 + hpm_counters - 1)
   unsigned line_bytes;    // cache line and LR/SC reservation granule
   unsigned pma_regions;   // memory attribute regions of the core-local page 5
+  bool has_fpu;           // HasFpu: RV32F with its compressed loads and stores
 };
 
 constexpr Config kCfgFtl = {
@@ -79,7 +80,8 @@ constexpr Config kCfgFtl = {
     64,                         // IrqSources
     8,                          // HpmCounters
     32,                         // CacheLineBytes
-    4                           // PmaRegions
+    4,                          // PmaRegions
+    true                        // HasFpu
 };
 
 constexpr Config kCfgChannel = {
@@ -99,7 +101,8 @@ constexpr Config kCfgChannel = {
     16,                         // IrqSources
     8,                          // HpmCounters
     32,                         // CacheLineBytes
-    2                           // PmaRegions
+    2,                          // PmaRegions
+    false                       // HasFpu
 };
 
 // Configuration by id (0 = ftl, 1 = channel); nullptr for any other id.

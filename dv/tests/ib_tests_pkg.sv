@@ -102,6 +102,10 @@ package ib_tests_pkg;
   `include "ib_test_axi_excl_mem.sv"
   `include "ib_test_axi_excl_err.sv"
   `include "ib_test_pma.sv"
+  `include "ib_test_fp_rand.sv"
+  `include "ib_test_fp_irq.sv"
+  `include "ib_test_fp_tput.sv"
+  `include "ib_test_dbg_fpreg.sv"
   `include "ib_test_select.sv"
 
 endpackage : ib_tests_pkg

@@ -186,6 +186,7 @@ void test_excl();
 void test_debug();
 void test_trace();
 void test_fp();
+void test_fexec();
 
 }  // namespace ibtest
 
