@@ -18,7 +18,8 @@ IC_RUNFLAGS := +verilator+rand+reset+2
 ic_ftl_DEFINES :=
 ic_channel_DEFINES := +define+IB_CFG_CHANNEL
 
-IC_PMP_FILES := rtl/csr/ib_pmp_pkg.sv rtl/csr/ib_pmp_match.sv rtl/csr/ib_pmp_perm.sv
+IC_PMP_FILES := rtl/csr/ib_pmp_pkg.sv rtl/csr/ib_pmp_match.sv rtl/csr/ib_pmp_grant.sv \
+                rtl/csr/ib_pmp_sel.sv rtl/csr/ib_pmp_perm.sv
 IC_RTL_FILES := $(shell sed -e '/^\/\//d' -e '/^+/d' -e '/^-f/d' rtl/common.f rtl/icache.f) \
                 $(IC_PMP_FILES)
 IC_TB_FILES := dv/common/ib_common_tb_pkg.sv dv/tb/ib_axi_if.sv dv/icache/ib_ic_fetch_if.sv \
@@ -32,8 +33,7 @@ $(IC_BUILD_DIR)/$(1)/tb_icache: rtl/pkg/ib_pkg.sv rtl/common.f rtl/icache.f $(IC
                                 $(IC_TB_FILES)
 	@mkdir -p $(IC_BUILD_DIR)/$(1)
 	$(VERILATOR) $(IC_VFLAGS) $(ic_$(1)_DEFINES) -Mdir $(IC_BUILD_DIR)/$(1) -o tb_icache \
-	  rtl/pkg/ib_isa_pkg.sv rtl/pkg/ib_pkg.sv -f rtl/common.f rtl/csr/ib_pmp_pkg.sv \
-	  rtl/csr/ib_pmp_match.sv rtl/csr/ib_pmp_perm.sv -f rtl/icache.f \
+	  rtl/pkg/ib_isa_pkg.sv rtl/pkg/ib_pkg.sv -f rtl/common.f $(IC_PMP_FILES) -f rtl/icache.f \
 	  dv/common/ib_common_tb_pkg.sv dv/tb/ib_axi_if.sv dv/icache/ib_ic_fetch_if.sv \
 	  dv/icache/ib_ic_fill_if.sv dv/icache/ib_icache_tb_pkg.sv dv/icache/tb_icache.sv \
 	  --top-module tb_icache > $(IC_BUILD_DIR)/$(1)/build.log 2>&1 \

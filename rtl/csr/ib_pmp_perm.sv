@@ -1,12 +1,9 @@
 // ib_pmp_perm: PMP permission check from a match vector (Privileged specification PMP rules, and
 //   the Smepmp rules when the entries carry mseccfg.MML / MMWP).
 // Function: per entry, in parallel with the match and from registered state only (entry fields,
-//   privilege, permission needed), the grant of the access; then the lowest-numbered matching
-//   entry's grant is picked. MML = 0: M-mode with L = 0 is allowed, otherwise the entry's R/W/X.
-//   MML = 1: L marks M-mode rules, L = 0 U-mode rules, and the shared-region encodings (R = 0
-//   with W = 1, and L with R, W, X all set) follow the Smepmp truth table. No match: M-mode
-//   allowed unless MMWP (and, with MML, never for a fetch); U-mode denied. PMP_ACC_NONE is
-//   always allowed.
+//   privilege, permission needed), the grant of the access (ib_pmp_grant); then the
+//   lowest-numbered matching entry's grant is picked (ib_pmp_sel). The rules (MML, MMWP, the
+//   shared-region encodings, no match, PMP_ACC_NONE) are in ib_pmp_grant.
 // Latency: combinational. Handshakes: none.
 module ib_pmp_perm
   import ib_pkg::*;
@@ -17,102 +14,37 @@ module ib_pmp_perm
     localparam int unsigned NumPmp = Cfg.PmpRegions,
     localparam int unsigned PmpW   = (NumPmp > 0) ? NumPmp : 1
 ) (
-    /* verilator lint_off UNUSEDSIGNAL */
-    // The address fields of the entries are used by ib_pmp_match only.
     input  ib_pmp_entry_t [PmpW-1:0] entry_i,  // decoded entries (MML, MMWP, L, R, W, X)
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic          [PmpW-1:0] match_i,  // from ib_pmp_match
     input  ib_priv_e                 priv_i,   // effective privilege
     input  ib_pmp_acc_e              acc_i,    // permission needed
     output logic                     allow_o
 );
 
-  if (NumPmp > PmpMaxEntries) begin : g_chk_pmp
-    $error("ib_pmp_perm: PmpRegions must be 0..%0d", PmpMaxEntries);
-  end
-
-  logic            is_m;  // the access is an M-mode access
   logic [PmpW-1:0] grant;  // entry i, if it decides, allows the access
-  logic            hit;  // some entry matches
-  logic            sel_grant;  // grant of the lowest-numbered matching entry
   logic            nomatch_ok;  // allowed when no entry matches
+  logic            bypass;  // no permission needed
 
-  assign is_m = priv_i == PRIV_M;
+  // Per-entry grants from registered state only: they run beside ib_pmp_match, not behind it.
+  ib_pmp_grant #(
+      .Cfg(Cfg)
+  ) u_grant (
+      .entry_i     (entry_i),
+      .priv_i      (priv_i),
+      .acc_i       (acc_i),
+      .grant_o     (grant),
+      .nomatch_ok_o(nomatch_ok),
+      .bypass_o    (bypass)
+  );
 
-  // Per-entry grant: the R, W and X the entry gives to this privilege, then the permission the
-  // access needs. Only registered inputs: this runs beside ib_pmp_match, not behind it.
-  for (genvar i = 0; i < PmpW; i++) begin : g_grant
-    logic pr;
-    logic pw;
-    logic px;
-    logic shared;  // R = 0, W = 1 under MML: shared data (L = 0) or shared code (L = 1)
-
-    assign shared = entry_i[i].mml && !entry_i[i].r && entry_i[i].w;
-
-    always_comb begin
-      if (!entry_i[i].mml) begin
-        // Privileged specification: M-mode bypasses unlocked entries.
-        pr = (is_m && !entry_i[i].lock) || entry_i[i].r;
-        pw = (is_m && !entry_i[i].lock) || entry_i[i].w;
-        px = (is_m && !entry_i[i].lock) || entry_i[i].x;
-      end else if (entry_i[i].lock && entry_i[i].r && entry_i[i].w && entry_i[i].x) begin
-        // Locked shared data region: read-only for both modes.
-        pr = 1'b1;
-        pw = 1'b0;
-        px = 1'b0;
-      end else if (shared && !entry_i[i].lock) begin
-        // Shared data region: M read/write; U read-only (X = 0) or read/write (X = 1).
-        pr = 1'b1;
-        pw = is_m || entry_i[i].x;
-        px = 1'b0;
-      end else if (shared) begin
-        // Locked shared code region: execute for both; M also reads when X = 1.
-        pr = is_m && entry_i[i].x;
-        pw = 1'b0;
-        px = 1'b1;
-      end else begin
-        // M-mode rule (L = 1) or U-mode rule (L = 0): the other mode is denied.
-        pr = (is_m == entry_i[i].lock) && entry_i[i].r;
-        pw = (is_m == entry_i[i].lock) && entry_i[i].w;
-        px = (is_m == entry_i[i].lock) && entry_i[i].x;
-      end
-    end
-
-    always_comb begin
-      unique case (acc_i)
-        PMP_ACC_X:   grant[i] = px;
-        PMP_ACC_R:   grant[i] = pr;
-        PMP_ACC_W:   grant[i] = pw;
-        PMP_ACC_RW:  grant[i] = pr && pw;
-        PMP_ACC_ANY: grant[i] = pr || pw;
-        default:     grant[i] = 1'b1;
-      endcase
-    end
-  end
-
-  // Priority pick from the highest index down, so the lowest matching index is left.
-  always_comb begin
-    hit       = 1'b0;
-    sel_grant = 1'b0;
-    for (int i = int'(NumPmp) - 1; i >= 0; i--) begin
-      if (match_i[i]) begin
-        hit       = 1'b1;
-        sel_grant = grant[i];
-      end
-    end
-  end
-
-  // No match: M-mode unless MMWP; under MML an M-mode fetch needs a matching rule.
-  assign nomatch_ok = is_m && !entry_i[0].mmwp && !(entry_i[0].mml && (acc_i == PMP_ACC_X));
-
-  always_comb begin
-    if (acc_i == PMP_ACC_NONE) begin
-      allow_o = 1'b1;
-    end else if (!hit) begin
-      allow_o = nomatch_ok;
-    end else begin
-      allow_o = sel_grant;
-    end
-  end
+  ib_pmp_sel #(
+      .Cfg(Cfg)
+  ) u_sel (
+      .match_i     (match_i),
+      .grant_i     (grant),
+      .nomatch_ok_i(nomatch_ok),
+      .bypass_i    (bypass),
+      .allow_o     (allow_o)
+  );
 
 endmodule : ib_pmp_perm

@@ -275,26 +275,33 @@ module ib_fetch
   // entries are counted with the instructions that would be extracted before the consistency
   // check (more than are extracted only before a repair), so the registered check is never
   // looser than the one on this cycle's state; the assertion a_req_room checks the bound.
-  logic [1:0] nx_room;  // the queue's room next cycle
+  // Decode's take of this cycle (de_take_i) arrives late, behind the back end's stall: the
+  // queue's next-cycle room and everything behind it are formed for each take count t
+  // (FeTakeCases) and the take selects one at the end, as the grant does.
+  logic [1:0] nx_room[FeTakeCases];  // the queue's room next cycle
   logic [3:0] nx_fill;
   logic [2:0] nx_tgt_cnt;
   logic [2:0] nx_len0;
   logic [2:0] nx_len01;
   logic nx_full0;
   logic nx_full1;
-  logic [1:0] nx_cand;  // instructions extracted next cycle (thermometer, before the check)
-  logic [2:0] nx_gross;
-  logic nx_room2;  // two queue entries free in the cycle after next
+  // instructions extracted next cycle (thermometer, before the check)
+  logic [1:0] nx_cand[FeTakeCases];
+  logic [2:0] nx_gross[FeTakeCases];
+  logic [FeTakeCases-1:0] nx_room2;  // two queue entries free in the cycle after next
   logic [4:0] nx_base;  // next fill + reserved halfwords of the older segments
-  logic [4:0] nx_limit;  // 8 + next extraction + credit
+  logic [4:0] nx_limit[FeTakeCases];  // 8 + next extraction + credit
   logic [4:0] nx_need[3];  // for no grant, a grant, a double grant of this cycle's request
   logic [3:0] nx_tgt[3];
-  logic [2:0] room_c;
+  logic [2:0] room_c[FeTakeCases];
+  logic [FeTakeCases-1:0] room_t;  // the check for each take count
 
-  assign nx_cand[0] = nx_full0 && (nx_room != 2'd0);
-  assign nx_cand[1] = nx_cand[0] && nx_full1 && (nx_room == 2'd2);
-  assign nx_gross   = nx_cand[1] ? nx_len01 : (nx_cand[0] ? nx_len0 : 3'd0);
-  assign room_ok    = restart || boot_now || room_q;
+  for (genvar t = 0; t < FeTakeCases; t++) begin : g_nx_cand
+    assign nx_cand[t][0] = nx_full0 && (nx_room[t] != 2'd0);
+    assign nx_cand[t][1] = nx_cand[t][0] && nx_full1 && (nx_room[t] == 2'd2);
+    assign nx_gross[t]   = nx_cand[t][1] ? nx_len01 : (nx_cand[t][0] ? nx_len0 : 3'd0);
+  end
+  assign room_ok = restart || boot_now || room_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -529,7 +536,6 @@ module ib_fetch
   endfunction
 
   assign nx_base    = {1'b0, nx_fill} + {1'b0, res_kept};
-  assign nx_limit   = {1'b0, BufHw} + {2'b0, nx_gross} + (nx_room2 ? {2'b0, Credit} : 5'd0);
   assign nx_need[0] = nx_base + max_len_of(cur_pc[1:0]);
   assign nx_need[1] = nx_base + {1'b0, seg_len} + max_len_of(lk_next_pc[1:0]);
   assign nx_need[2] = nx_need[1] + {1'b0, seg2_len};
@@ -537,11 +543,17 @@ module ib_fetch
   assign nx_tgt[1]  = nx_tgt[0] + {3'b0, lk_seg.pred_taken};
   assign nx_tgt[2]  = nx_tgt[1] + {3'b0, lk_seg2.pred_taken};
 
-  for (genvar c = 0; c < 3; c++) begin : g_room_c
-    assign room_c[c] = (nx_tgt[c] < 4'(FeTgtEntries)) && (nx_need[c] <= nx_limit);
+  for (genvar t = 0; t < FeTakeCases; t++) begin : g_room_t
+    assign nx_limit[t] = {1'b0, BufHw} + {2'b0, nx_gross[t]}
+                       + (nx_room2[t] ? {2'b0, Credit} : 5'd0);
+    for (genvar c = 0; c < 3; c++) begin : g_room_c
+      assign room_c[t][c] = (nx_tgt[c] < 4'(FeTgtEntries)) && (nx_need[c] <= nx_limit[t]);
+    end
+    assign room_t[t] = push2 ? room_c[t][2] : (fire ? room_c[t][1] : room_c[t][0]);
   end
 
-  assign room_d = push2 ? room_c[2] : (fire ? room_c[1] : room_c[0]);
+  // de_take_i is a thermometer: bit 1 means two taken.
+  assign room_d = de_take_i[1] ? room_t[2] : (de_take_i[0] ? room_t[1] : room_t[0]);
 
   // The second segment's PMP result is computed in F2 (f2_pmp_deny), from its registered block;
   // when its block comes as a response of its own, the result is kept with the entry then.

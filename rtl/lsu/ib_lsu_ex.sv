@@ -1,10 +1,11 @@
 // ib_lsu_ex: EX stage and ME register of the load-store unit.
 // Function: EX: address generation and region decode (ib_lsu_agu), the ME action of the uop
 //   (exceptions, atomics on AXI memory with the D-cache off, cache-block operations U-mode may not
-//   perform), the PMP match vector of the address (ib_pmp_match). ME register: the memory uop as
-//   ME uses it, loaded when EX advances; the PMP permission in ME (ib_pmp_perm).
+//   perform), the PMP match vector of the address (ib_pmp_match) and the per-entry PMP grants
+//   (ib_pmp_grant). ME register: the memory uop as ME uses it, loaded when EX advances; the PMP
+//   decision in ME from the registered match and grants (ib_pmp_sel).
 // Latency: the EX outputs are combinational from the forwarded operands and the uop; the ME
-//   outputs come from the ME register, except me_pmp_fault_o (the permission behind it).
+//   outputs come from the ME register, except me_pmp_fault_o (the pick behind it).
 // Handshakes: none; the ME register follows the core's advance and flush.
 module ib_lsu_ex
   import ib_pkg::*;
@@ -114,9 +115,17 @@ module ib_lsu_ex
   assign ex_load = ex_valid_i && ex_adv_i && !flush_i;
   assign ex_load_o = ex_load;
 
-  // PMP match vector of the address (one comparator level behind the adder), registered into
-  // ME; the priority pick and the permission are in ME (ib_pmp_perm below).
-  logic [PmpW-1:0] ex_pmp_match;
+  // PMP match vector of the address (one comparator level behind the adder) and the per-entry
+  // grants (from the entries, the effective privilege and the access type: registered state
+  // and the uop only), both registered into ME; the priority pick is in ME (ib_pmp_sel below).
+  // The grants may be taken in EX because every change of what they read refetches: writes of
+  // the PMP registers, mseccfg, mstatus.MPP/MPRV and mnstatus, traps, returns and debug entry
+  // and exit flush EX and ME (the CSR chapter), so a uop sees in EX the values it would see in ME.
+  logic        [PmpW-1:0] ex_pmp_match;
+  ib_pmp_acc_e            ex_pmp_acc;
+  logic        [PmpW-1:0] ex_pmp_grant;
+  logic                   ex_pmp_nomatch_ok;
+  logic                   ex_pmp_bypass;
 
   ib_pmp_match #(
       .Cfg(Cfg)
@@ -126,12 +135,36 @@ module ib_lsu_ex
       .match_o(ex_pmp_match)
   );
 
+  always_comb begin
+    unique case (ex_uop_i.mem_op)
+      MEM_LOAD, MEM_LR:                            ex_pmp_acc = PMP_ACC_R;
+      MEM_STORE, MEM_SC:                           ex_pmp_acc = PMP_ACC_W;
+      MEM_AMO:                                     ex_pmp_acc = PMP_ACC_RW;
+      MEM_CBO_CLEAN, MEM_CBO_FLUSH, MEM_CBO_INVAL: ex_pmp_acc = PMP_ACC_ANY;
+      default:                                     ex_pmp_acc = PMP_ACC_NONE;
+    endcase
+  end
+
+  ib_pmp_grant #(
+      .Cfg(Cfg)
+  ) u_pmp_grant (
+      .entry_i     (pmp_entry_i),
+      .priv_i      (data_priv_i),
+      .acc_i       (ex_pmp_acc),
+      .grant_o     (ex_pmp_grant),
+      .nomatch_ok_o(ex_pmp_nomatch_ok),
+      .bypass_o    (ex_pmp_bypass)
+  );
+
   // ---------------------------------------------------------------------------------------------
   // ME register
   // ---------------------------------------------------------------------------------------------
   logic                  me_vld_q;
   ib_lsu_me_t            me_q;
   logic       [PmpW-1:0] me_pmp_match_q;  // PMP match vector of the address
+  logic       [PmpW-1:0] me_pmp_grant_q;  // PMP per-entry grants of the access
+  logic                  me_pmp_nomatch_ok_q;  // allowed when no PMP entry matches
+  logic                  me_pmp_bypass_q;  // no PMP permission needed
   logic                  me_pmp_chk_q;  // the uop is PMP-checked (no earlier exception)
 
   logic                  me_vld_d;
@@ -167,6 +200,9 @@ module ib_lsu_ex
                       : ((ex_uop_i.mem_op == MEM_LR) ? EXC_LOAD_ACCESS : EXC_STORE_ACCESS);
       me_q.cbo_flush <= ex_cbo_as_flush;
       me_pmp_match_q <= ex_pmp_match;
+      me_pmp_grant_q <= ex_pmp_grant;
+      me_pmp_nomatch_ok_q <= ex_pmp_nomatch_ok;
+      me_pmp_bypass_q <= ex_pmp_bypass;
       me_pmp_chk_q <= !ex_uop_i.exc && !ex_exc;
     end
   end
@@ -175,29 +211,18 @@ module ib_lsu_ex
   assign me_o     = me_q;
 
   // ---------------------------------------------------------------------------------------------
-  // ME stage: PMP permission (registered match vector, effective privilege, access type)
+  // ME stage: PMP decision (registered match vector and grants)
   // ---------------------------------------------------------------------------------------------
-  ib_pmp_acc_e me_pmp_acc;
-  logic        me_pmp_allow;
+  logic me_pmp_allow;
 
-  always_comb begin
-    unique case (me_q.op)
-      MEM_LOAD, MEM_LR:                            me_pmp_acc = PMP_ACC_R;
-      MEM_STORE, MEM_SC:                           me_pmp_acc = PMP_ACC_W;
-      MEM_AMO:                                     me_pmp_acc = PMP_ACC_RW;
-      MEM_CBO_CLEAN, MEM_CBO_FLUSH, MEM_CBO_INVAL: me_pmp_acc = PMP_ACC_ANY;
-      default:                                     me_pmp_acc = PMP_ACC_NONE;
-    endcase
-  end
-
-  ib_pmp_perm #(
+  ib_pmp_sel #(
       .Cfg(Cfg)
-  ) u_pmp_perm (
-      .entry_i(pmp_entry_i),
-      .match_i(me_pmp_match_q),
-      .priv_i (data_priv_i),
-      .acc_i  (me_pmp_acc),
-      .allow_o(me_pmp_allow)
+  ) u_pmp_sel (
+      .match_i     (me_pmp_match_q),
+      .grant_i     (me_pmp_grant_q),
+      .nomatch_ok_i(me_pmp_nomatch_ok_q),
+      .bypass_i    (me_pmp_bypass_q),
+      .allow_o     (me_pmp_allow)
   );
 
   assign me_pmp_fault_o = me_pmp_chk_q && !me_pmp_allow;

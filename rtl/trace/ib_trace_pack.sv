@@ -68,6 +68,9 @@ module ib_trace_pack
   ib_item_e                 item_d;
   logic                     sub_d;
   logic                     emit;  // a packet is due this cycle
+  logic     [         15:0] npkt_inc;  // npkt_q counted once (saturating)
+  logic                     sync_now;  // periodic sync due before this cycle's packet counts
+  logic                     sync_next;  // due after this cycle's packet counted (not a SYNC)
   pkt_t                     pkt;
   logic                     ovf_pkt;
   logic                     commit;
@@ -95,6 +98,13 @@ module ib_trace_pack
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // The periodic-sync condition of every item of the walk is one of three values, known before
+  // the walk: npkt changes at most once per cycle (the one packet counted, or a SYNC that
+  // restarts it), so the walk selects them instead of comparing its running count.
+  assign npkt_inc  = (npkt_q == '1) ? npkt_q : npkt_q + 16'd1;
+  assign sync_now  = (sync_period_i != '0) && (npkt_q >= sync_period_i);
+  assign sync_next = (sync_period_i != '0) && (npkt_inc >= sync_period_i);
+
   // Walk the items from item_q on. The first item that needs a packet makes it (a BMAP flush
   // first when bits are pending and the packet is not a BMAP); the walk then goes on over the
   // items that need none and stops before the next one that does.
@@ -105,6 +115,7 @@ module ib_trace_pack
     logic          flush;  // this item's packet waits for a BMAP of the pending bits
     logic          done;  // the item is finished in this cycle
     logic          counted;  // the packet of this cycle is counted in npkt
+    logic          synced;  // a SYNC of this cycle restarted npkt
     ib_trace_rec_t r;
     open_d     = open_q;
     map_d      = map_q;
@@ -120,10 +131,13 @@ module ib_trace_pack
     ovf_pkt    = 1'b0;
     stop       = 1'b0;
     counted    = 1'b0;
+    synced     = 1'b0;
     for (int unsigned i = 0; i < 7; i++) begin
       s       = (i == int'(item_q)) ? sub_q : 1'b0;
       r       = (i == int'(IT_REC1)) ? pop_data_i.rec[1] : pop_data_i.rec[0];
-      syncreq = (sync_period_i != '0) && (npkt_d >= sync_period_i);
+      // npkt_d is npkt_q, npkt_inc after a counted packet, or zero after a SYNC (below the
+      // nonzero period).
+      syncreq = synced ? 1'b0 : (counted ? sync_next : sync_now);
       flush   = cnt_d != '0;
       done    = 1'b1;
       if (stop || (i < int'(item_q))) begin
@@ -201,6 +215,7 @@ module ib_trace_pack
                   if (!open_d || syncreq) begin
                     pkt    = ib_trace_pkt_sync(open_d, r.priv, r.pc);
                     npkt_d = '0;
+                    synced = 1'b1;
                     open_d = 1'b1;
                     last_d = r.pc;
                   end else begin
