@@ -100,10 +100,9 @@ Features not built
   instruction and data masters (no MESI states, no snoop port, no bridges), and the two-core
   cluster with its L2 is not built.
 * Shared L2 (:doc:`l2`): ``ib_l2`` is built in RTL (both configurations) and checked by
-  ``make lint`` and ``make elab`` as a top of its own; nothing instantiates it yet (no
-  ``ib_cluster``, no cluster register block). Its unit bench (``make test-l2``) is not built:
-  no test in the repository has run on the L2, and its figures (hit latency, streaming rate)
-  are not measured.
+  ``make lint`` and ``make elab`` as a top of its own and by its unit bench (``make test-l2``,
+  :doc:`verification`); nothing instantiates it yet (no ``ib_cluster``, no cluster register
+  block), and its figures (hit latency, streaming rate) are not measured.
 
 * Formal proofs of the I-cache's and the D-cache's control.
 * The layout (``make pnr``) is not part of CI; CI runs lint, elab, test, coverage, formal and
@@ -485,6 +484,16 @@ Instruction trace
 
 Shared L2
 
+* Known failing: ``make test-l2`` run ``ftl:init:1`` (mode init, random initial values). The
+  decision stage's assertions (``ib_l2_dec``, e.g. ``a_one_hit``) are evaluated in every cycle,
+  not only for a pass in P3, on the P3 registers (hit vector, entry) that hold their random
+  initial values until the bank's first pass: the run stops at the release of reset ("the line
+  in two ways"). The other runs use zero initial values for that reason; in channel the same
+  run passes.
+* The unit bench (``make test-l2``) does not exercise the L2 disabled, maintenance by address,
+  the whole-L2 clean and invalidate, injection and ECC errors, AXI timeouts, SLVERR on
+  write-backs, DECERR, the exclusive NoSnoop operations or a WriteBack of a line the L1 keeps;
+  it collects no functional coverage.
 * The interface does not tell whether a WriteBack's line stays in the L1 (a Zicbom clean keeps
   it Exclusive): the L2 keeps the core's presence after every WriteBack, so later requests of
   the other core snoop a core that may have dropped the line (answered "was present" clear).

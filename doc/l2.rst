@@ -8,9 +8,9 @@ inclusive of both D-caches and not of the I-caches. Geometry, IDs and encodings 
 ``rtl/l2/ib_l2_pkg.sv``.
 
 Status: built in RTL in both configurations and checked by ``make lint`` and ``make elab`` as a
-top of its own; nothing instantiates it yet. The unit bench (``make test-l2``) is not built: no
-test in the repository has run on the L2, and the latency and rate figures below are targets and
-counts of pipeline stages, not measurements. Limits and simplifications: :doc:`known_issues`
+top of its own, and by its unit bench (``make test-l2``, :doc:`verification`) in both; nothing
+instantiates it yet. The latency and rate figures below are targets and counts of pipeline
+stages, not measurements. Limits and simplifications: :doc:`known_issues`
 (Shared L2).
 
 Configuration

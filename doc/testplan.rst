@@ -560,6 +560,23 @@ Units
        line; in ftl also both lines held, a line's AW while the other waits for B, B out of
        order) and fill-buffer state coverage (every state required)
      - run
+   * - Shared L2 alone (``ib_l2``): ReadShared, ReadUnique, CleanUnique, WriteBack, Evict,
+       ReadOnce, ReadNoSnoop, WriteNoSnoop of two cores; snoops, upgrades losing their line,
+       back-invalidations, dirty victims, AXI reads reordered by ID, SLVERR answers, whole-L2
+       flush
+     - ``make test-l2`` (``tb_l2`` in ``dv/l2``, ftl and channel; modes few and many with seeds 1,
+       2 and 3, mode init with seed 1; 3,000 operations per core and run): two L1 agents with
+       MESI reference caches, random snoop and acknowledge delays, AXI slave with random
+       latency, reordering and SLVERR
+     - every fill and ReadOnce against the reference line, uncached data and status, grants
+       against the other core's state, error status only after a bus error, each request
+       answered once with its beat count and no interleaving, a 20,000-cycle watchdog per
+       transaction, no snoop before the acknowledge of the line's fill, burst shapes and IDs at
+       the AXI master, each core's NoSnoop order, no array error or timeout event; after the
+       flush no L1 copy left and memory equal to the reference
+     - run: 13 runs passed, ``ftl:init:1`` known failing (:doc:`known_issues`); per run 1,660
+       to 2,350 checked fills, 780 to 990 ReadOnce snapshots, 1,530 to 2,170 snoops, 110 to
+       1,220 back-invalidations, 20,000 to 31,000 cycles
    * - FP unit (``ib_fpu``, RV32F arithmetic): every operation, the five rounding modes,
        subnormal inputs and outputs, tininess after rounding, canonical NaN, the flags; the
        chapter's latencies, acceptance, commit, kill and completion-order rules

@@ -646,6 +646,114 @@ rising edge from one loop:
 
 Its limits are listed in :doc:`known_issues`.
 
+L2 unit bench
+-------------
+
+``tb_l2`` (``dv/l2``, ``make test-l2``, part of ``make test``) tests ``ib_l2`` alone in both
+configurations (ftl: 256 KiB 8-way, 64-bit data; channel: 32 KiB 4-way, 32-bit data), with fixed
+seeds and a cycle watchdog; each run prints ``PASS l2`` or ``FAIL l2`` with its first errors. It
+is written from :doc:`l2`, :doc:`coherence` and the two-core cluster section of the architecture:
+of the RTL it reads the port list of ``ib_l2`` and the encodings and structs of ``ib_coh_pkg``,
+``ib_coh_typedef.svh`` and ``ib_l2_pkg`` only. Classes (one per file, package ``ib_l2_tb_pkg``),
+all sampling at the falling edge and driving 1 ps after the rising edge, in a fixed order, from
+the test's loop:
+
+* ``ib_l2_line``, ``ib_l2_ref``: the reference: each line's newest value (the memory's, or the
+  unique holder's copy after its stores) and every value it has had; the cycles at which the
+  memory slave answered a line read with SLVERR; the error count;
+* ``ib_l2_agent`` (two, one per core port), with ``ib_l2_txn`` and ``ib_l2_snp_ans``: an L1 with
+  its own reference cache (a MESI state and a copy per line, a write-back buffer of lines on
+  their way out) issuing random transactions: ReadShared and ReadUnique of Invalid lines,
+  CleanUnique of Shared lines, WriteBack of Modified lines (the line leaves the cache), Evict of
+  Shared and Exclusive lines, stores to Exclusive and Modified lines, ReadOnce (the I-cache, IDs
+  with bit 4 set), ReadNoSnoop and WriteNoSnoop (one word, random strobes) to its own uncached
+  region; four MSHR IDs, two write-back IDs, one uncached read and one uncached write ID, two
+  ReadOnce IDs, one transaction per ID and per line (D-cache) at a time. Snoops are taken with a
+  random ready and answered after a random delay (0 to 8 cycles): "was present" and data as the
+  line's state says (data when Modified or dirty in the write-back buffer; a snooped Shared line
+  with its CleanUnique out is dropped by a snoop to Invalid and the upgrade then expects data).
+  Fills are acknowledged after a random delay (0 to 6 cycles); the ID and the line stay busy
+  until then. Request data follow their requests in order, with random gaps;
+* ``ib_l2_axi_mem`` with ``ib_l2_axi_burst``: the AXI4 memory slave: random ready on AR, AW and
+  W (70 %), a latency of 1 to 31 cycles per burst (one in ten 90 more), bursts of different IDs
+  answered in any order (one ID's in order, beats not interleaved), random gaps between R
+  beats, read data taken when AR is accepted, writes landing when their AW and W beats are in;
+  SLVERR on 2 % of the reads (random data) and on 5 % of the uncached writes (the data are
+  written);
+* ``ib_l2_test``: the phases: reset (the L2's assertions off until its release), the tag
+  initialization (``ctl_busy_o``), random traffic of both agents until each has issued its
+  operations (``+ops``, 3,000 per core in ``make test-l2``) and everything is answered, then a
+  whole-L2 flush through the control port (``L2OP_FLUSH``, all), then the final checks.
+
+Line pools: mode ``few`` uses ``L2Ways`` + 1 lines in one set of each bank (18 lines in ftl, 10
+in channel), shared by both agents, so that requests of the two cores meet on the same lines,
+snoops, upgrades that lose their line, back-invalidations and dirty L2 victims happen all the
+time; mode ``many`` uses three times ``L2Ways`` lines in each of 16 sets of each bank (768
+lines in ftl, 384 in channel): victims in every set, fewer meetings of the two cores on a line. Mode ``init`` is ``few`` run with random initial values
+(``+verilator+rand+reset+2``); ``few`` and ``many`` run with zero initial values (see
+:doc:`known_issues`, Shared L2).
+
+Checks: every ReadShared, ReadUnique and CleanUnique fill (all its beats, wrap order from the
+critical word) against the line's newest value; every ReadOnce against the values the line held
+from its request on; ReadNoSnoop data against the core's own uncached words and its status
+against the slave's; grants (Exclusive or Modified only when the other agent holds no copy,
+Shared only when it holds no unique copy, ReadUnique and CleanUnique never Shared, a
+CleanUnique completion without data only while the requester still holds the line Shared, its
+copy then equal to the newest value); an error status only after an SLVERR of a read of the
+line since the request (line reads) or exactly as the slave answered (uncached), never on
+WriteBack or Evict; every request answered exactly once, after its request handshake, with
+``len`` + 1 beats and ``last`` on the final one or a single completion, beats of two
+transactions never interleaved on a core's channel, no answer for an ID without a transaction,
+no transaction older than 20,000 cycles; no snoop of a line whose fill is installed and not yet
+acknowledged (rule 2 of :doc:`coherence`); at the AXI master: burst shapes of the line reads
+(WRAP) and write-backs (INCR, one line each), one transaction per ID, the IDs of the chapter,
+each core's NoSnoop requests in the core's order (taken where each address first shows valid);
+no error event of the arrays and no timeout (nothing is injected; the timeout limit is 100,000
+cycles); after the flush no agent holds a line, nothing is outstanding, every line the run used
+is equal in memory to the reference and every uncached word to its core's reference. A store
+checks that the unique copy it writes equals the line's newest value. The order in which the L2
+serializes the two cores' requests for one line is not compared with their arrival order; it
+is checked through the data only (each fill carries the newest value, each unique copy is the
+newest when written).
+
+Runs of ``make test-l2`` (3,000 operations per core; counts per run, cycles of traffic and of
+the final flush):
+
+=============  ==============  ==========  ========  ==========  ============  ===============
+configuration  mode, seeds     fills       ReadOnce  snoops      back-inval.   cycles
+=============  ==============  ==========  ========  ==========  ============  ===============
+ftl            few, 1 to 3     1663-1716   782-817   1532-1577   112-139       20044-20360
+                                                                               + 5341
+ftl            many, 1 to 3    2296-2351   966-988   2147-2173   1190-1224     20985-21414
+                                                                               + 6760-6790
+channel        few, 1 to 3     1750-1771   858-880   1769-1843   348-366       25382-25530
+                                                                               + 1491-1492
+channel        many, 1 to 3    1905-1927   890-897   1617-1690   979-1045      28083-28881
+                                                                               + 1909-1919
+channel        init, 1         1756        880       1843        366           25441 + 1491
+ftl            init, 1         known failing (:doc:`known_issues`): stops at cycle 4
+=============  ==============  ==========  ========  ==========  ============  ===============
+
+Every run also saw SLVERR answers (39 to 97 error answers to the cores per run) and dirty L2
+victims (206 to 541 per run). The L2 granted no line Modified in any run (it keeps dirty data
+itself), so the agents' Modified-grant path is not exercised.
+
+Bench probes (mutants of ``ib_l2_dec`` applied to a copy of the sources, ftl, modes ``few`` and
+``many`` with seed 1; not part of ``make test-l2``): ReadShared granted Exclusive while the other
+core holds a copy (the grant check fails, in both modes); a ReadShared served without snooping
+the other core's unique copy (grant check); a WriteBack completed without writing its data
+(fill data check); a ReadOnce served without snooping a unique holder (ReadOnce data check);
+every entry freed at its response without waiting for the acknowledge (stopped by the L2's own
+assertion ``a_ack_expected`` when the late acknowledge arrives, before the bench's check of
+snoops before acknowledges saw a case). The probes ran on the bench as of its first version
+(pool of mode ``many`` then random lines over four times the L2's capacity).
+
+Not exercised: L2 disabled (``ctl_en_i`` low), maintenance by address and the whole-L2 clean and
+invalidate, injection and ECC errors, AXI timeouts, SLVERR on write-backs, the exclusive NoSnoop
+operations, WriteBack of a line the L1 keeps (Zicbom clean), DECERR. No functional coverage is
+collected; the L2's event pulses (hits, misses, back-invalidations, dirty victims) are counted
+and printed per run, not checked.
+
 FP unit bench
 -------------
 

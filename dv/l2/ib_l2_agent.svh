@@ -88,11 +88,11 @@ class ib_l2_agent;
 
   function ib_l2_txn mk(coh_req_op_e op, int unsigned id, logic [31:0] addr, int unsigned len);
     ib_l2_txn t = new();
-    t.op = op;
-    t.id = id;
-    t.addr = addr;
-    t.ln = addr >> 5;
-    t.len = len;
+    t.op    = op;
+    t.id    = id;
+    t.addr  = addr;
+    t.ln    = addr >> 5;
+    t.len   = len;
     t.issue = ref_m.cycle;
     out[id] = t;
     reqq.push_back(t);
@@ -104,42 +104,49 @@ class ib_l2_agent;
   // Operation generation
   // ---------------------------------------------------------------------------------------------
   function void store(int unsigned ln);
-    logic [L2LineW-1:0] d = cdata[ln];
-    int unsigned nb = 1 + $urandom_range(0, 7);
+    logic        [L2LineW-1:0] d = cdata[ln];
+    int unsigned               nb = 1 + $urandom_range(0, 7);
     if (d != ref_m.get(ln).cur())
       ref_m.err($sformatf("core %0d store: copy of line %h stale", core, ln << 5));
-    for (int unsigned i = 0; i < nb; i++)
-      d[$urandom_range(0, L2LineBytes - 1)*8+:8] = 8'($urandom);
+    for (int unsigned i = 0; i < nb; i++) d[$urandom_range(0, L2LineBytes-1)*8+:8] = 8'($urandom);
     cdata[ln] = d;
-    st[ln] = COH_M;
+    st[ln]    = COH_M;
     ref_m.store(ln, d);
   endfunction
 
   function void gen_line_op();
-    int unsigned ln = lines[$urandom_range(0, lines.size() - 1)];
-    int id;
+    int unsigned ln = lines[$urandom_range(0, lines.size()-1)];
+    int          id;
     int unsigned r = $urandom_range(0, 99);
-    ib_l2_txn t;
+    ib_l2_txn    t;
     if (line_busy(ln)) return;
-    case (get_st(ln))
+    case (get_st(
+        ln
+    ))
       COH_I: begin
         id = free_id(IdMshr0, IdMshrs);
         if (id < 0) return;
-        t = mk(r < 55 ? COH_READ_SHARED : COH_READ_UNIQUE, id,
-               {ln[26:0], 5'(BusBytes * $urandom_range(0, Beats - 1))}, Beats - 1);
+        t = mk(
+            r < 55 ? COH_READ_SHARED : COH_READ_UNIQUE,
+            id,
+            {
+              ln[26:0], 5'(BusBytes * $urandom_range(0, Beats - 1))
+            },
+            Beats - 1
+        );
         busy[ln] = 1;
       end
       COH_S: begin
         if (r < 45) begin
           id = free_id(IdMshr0, IdMshrs);
           if (id < 0) return;
-          t = mk(COH_CLEAN_UNIQUE, id, {ln[26:0], 5'd0}, Beats - 1);
+          t        = mk(COH_CLEAN_UNIQUE, id, {ln[26:0], 5'd0}, Beats - 1);
           busy[ln] = 1;
         end else if (r < 80) begin
           id = free_id(IdWb0, IdWbs);
           if (id < 0) return;
-          t = mk(COH_EVICT, id, {ln[26:0], 5'd0}, 0);
-          st[ln] = COH_I;
+          t        = mk(COH_EVICT, id, {ln[26:0], 5'd0}, 0);
+          st[ln]   = COH_I;
           busy[ln] = 1;
         end
       end
@@ -148,8 +155,8 @@ class ib_l2_agent;
         else begin
           id = free_id(IdWb0, IdWbs);
           if (id < 0) return;
-          t = mk(COH_EVICT, id, {ln[26:0], 5'd0}, 0);
-          st[ln] = COH_I;
+          t        = mk(COH_EVICT, id, {ln[26:0], 5'd0}, 0);
+          st[ln]   = COH_I;
           busy[ln] = 1;
         end
       end
@@ -158,12 +165,12 @@ class ib_l2_agent;
         else begin
           id = free_id(IdWb0, IdWbs);
           if (id < 0) return;
-          t = mk(COH_WRITE_BACK, id, {ln[26:0], 5'd0}, Beats - 1);
-          t.line = cdata[ln];
-          wb_st[ln] = 2;
+          t           = mk(COH_WRITE_BACK, id, {ln[26:0], 5'd0}, Beats - 1);
+          t.line      = cdata[ln];
+          wb_st[ln]   = 2;
           wb_data[ln] = cdata[ln];
-          st[ln] = COH_I;
-          busy[ln] = 1;
+          st[ln]      = COH_I;
+          busy[ln]    = 1;
         end
       end
       default: ;
@@ -172,9 +179,9 @@ class ib_l2_agent;
   endfunction
 
   function void gen_ro();
-    int unsigned ln = lines[$urandom_range(0, lines.size() - 1)];
-    int id = free_id(IdRo0, IdRos);
-    ib_l2_txn t;
+    int unsigned ln = lines[$urandom_range(0, lines.size()-1)];
+    int          id = free_id(IdRo0, IdRos);
+    ib_l2_txn    t;
     if (id < 0) return;
     t = mk(COH_READ_ONCE, id, {ln[26:0], 5'(BusBytes * $urandom_range(0, Beats - 1))}, Beats - 1);
     t.ver0 = ref_m.get(ln).ver();
@@ -182,24 +189,24 @@ class ib_l2_agent;
   endfunction
 
   function void gen_ns();
-    int unsigned w = $urandom_range(0, NsWords - 1);
-    logic [31:0] a = ns_addr(w);
-    ib_l2_txn t;
+    int unsigned        w = $urandom_range(0, NsWords - 1);
+    logic        [31:0] a = ns_addr(w);
+    ib_l2_txn           t;
     if ($urandom_range(0, 1) == 0) begin
       if (out.exists(IdNsRd) || (ns_wr_busy.exists(w) && ns_wr_busy[w])) return;
-      t = mk(COH_READ_NO_SNOOP, IdNsRd, a, 0);
+      t        = mk(COH_READ_NO_SNOOP, IdNsRd, a, 0);
       t.ns_exp = ns_word(w);
     end else begin
       logic [31:0] v = $urandom;
-      logic [3:0] s = 4'($urandom_range(1, 15));
+      logic [ 3:0] s = 4'($urandom_range(1, 15));
       logic [31:0] o = ns_word(w);
       if (out.exists(IdNsWr)) return;
       t = mk(COH_WRITE_NO_SNOOP, IdNsWr, a, 0);
       for (int b = 0; b < 4; b++) if (s[b]) o[b*8+:8] = v[b*8+:8];
-      nsref[w] = o;
+      nsref[w]      = o;
       ns_wr_busy[w] = 1;
-      t.wdata = 64'(v) << (8 * (a % BusBytes));
-      t.wstrb = 8'(s) << (a % BusBytes);
+      t.wdata       = 64'(v) << (8 * (a % BusBytes));
+      t.wstrb       = 8'(s) << (a % BusBytes);
     end
     ops_left--;
   endfunction
@@ -221,20 +228,33 @@ class ib_l2_agent;
     if (!(g inside {COH_GRANT_SHARED, COH_GRANT_EXCLUSIVE, COH_GRANT_MODIFIED}))
       ref_m.err($sformatf("core %0d id %0d: grant code %0d", core, t.id, g));
     if (t.op != COH_READ_SHARED && g == COH_GRANT_SHARED)
-      ref_m.err($sformatf("core %0d id %0d %s line %h: granted Shared", core, t.id, t.op.name(),
-                          t.ln << 5));
+      ref_m.err($sformatf(
+                "core %0d id %0d %s line %h: granted Shared", core, t.id, t.op.name(), t.ln << 5));
     if (g != COH_GRANT_SHARED && o != COH_I)
-      ref_m.err($sformatf("core %0d id %0d %s line %h: granted unique while core %0d holds %s",
-                          core, t.id, t.op.name(), t.ln << 5, other.core, o.name()));
+      ref_m.err($sformatf(
+                "core %0d id %0d %s line %h: granted unique while core %0d holds %s",
+                core,
+                t.id,
+                t.op.name(),
+                t.ln << 5,
+                other.core,
+                o.name()
+                ));
     if (g == COH_GRANT_SHARED && o inside {COH_E, COH_M})
-      ref_m.err($sformatf("core %0d id %0d line %h: granted Shared while core %0d holds %s",
-                          core, t.id, t.ln << 5, other.core, o.name()));
+      ref_m.err($sformatf(
+                "core %0d id %0d line %h: granted Shared while core %0d holds %s",
+                core,
+                t.id,
+                t.ln << 5,
+                other.core,
+                o.name()
+                ));
   endfunction
 
   function void install(ib_l2_txn t, coh_grant_e g);
     check_grant(t, g);
-    st[t.ln] = (g == COH_GRANT_SHARED) ? COH_S : (g == COH_GRANT_MODIFIED) ? COH_M : COH_E;
-    cdata[t.ln] = t.line;
+    st[t.ln]      = (g == COH_GRANT_SHARED) ? COH_S : (g == COH_GRANT_MODIFIED) ? COH_M : COH_E;
+    cdata[t.ln]   = t.line;
     unacked[t.ln] = 1;
     ackq_id.push_back(t.id);
     ackq_ln.push_back(t.ln);
@@ -244,7 +264,7 @@ class ib_l2_agent;
 
   function void complete(ib_l2_txn t, bit data);
     ib_l2_line l;
-    bit acked = 0;
+    bit        acked = 0;
     if (!(t.op inside {COH_READ_NO_SNOOP, COH_WRITE_NO_SNOOP})) l = ref_m.get(t.ln);
     n_done++;
     if (t.bad) ref_m.n_err_rsp++;
@@ -252,30 +272,47 @@ class ib_l2_agent;
       COH_READ_SHARED, COH_READ_UNIQUE, COH_CLEAN_UNIQUE: begin
         if (t.bad) begin
           if (!ref_m.err_allowed(t.ln, t.issue))
-            ref_m.err($sformatf("core %0d id %0d %s line %h: error status without a bus error",
-                                core, t.id, t.op.name(), t.ln << 5));
+            ref_m.err($sformatf(
+                      "core %0d id %0d %s line %h: error status without a bus error",
+                      core,
+                      t.id,
+                      t.op.name(),
+                      t.ln << 5
+                      ));
           if (t.op == COH_CLEAN_UNIQUE && data) st[t.ln] = COH_I;
         end else if (data) begin
           ref_m.n_fill_checked++;
           if (t.line != l.cur())
-            ref_m.err($sformatf("core %0d id %0d %s line %h: data %h, expected %h", core, t.id,
-                                t.op.name(), t.ln << 5, t.line, l.cur()));
+            ref_m.err($sformatf(
+                      "core %0d id %0d %s line %h: data %h, expected %h",
+                      core,
+                      t.id,
+                      t.op.name(),
+                      t.ln << 5,
+                      t.line,
+                      l.cur()
+                      ));
           install(t, t.grant);
           acked = 1;
         end else begin
           // CleanUnique granted without data: the line must still be Shared here.
           if (t.op != COH_CLEAN_UNIQUE)
-            ref_m.err($sformatf("core %0d id %0d %s: completion without data", core, t.id,
-                                t.op.name()));
+            ref_m.err($sformatf(
+                      "core %0d id %0d %s: completion without data", core, t.id, t.op.name()));
           else if (get_st(t.ln) != COH_S)
-            ref_m.err($sformatf("core %0d id %0d CleanUnique line %h: completion without data %s",
-                                core, t.id, t.ln << 5, "after a snoop took the line"));
+            ref_m.err($sformatf(
+                      "core %0d id %0d CleanUnique line %h: completion without data %s",
+                      core,
+                      t.id,
+                      t.ln << 5,
+                      "after a snoop took the line"
+                      ));
           else if (t.grant != COH_GRANT_EXCLUSIVE)
             ref_m.err($sformatf("core %0d id %0d CleanUnique: grant %0d", core, t.id, t.grant));
           else begin
             if (cdata[t.ln] != l.cur())
-              ref_m.err($sformatf("core %0d CleanUnique line %h: Shared copy stale", core,
-                                  t.ln << 5));
+              ref_m.err($sformatf("core %0d CleanUnique line %h: Shared copy stale", core, t.ln << 5
+                        ));
             t.line = cdata[t.ln];
             install(t, t.grant);
             acked = 1;
@@ -291,17 +328,25 @@ class ib_l2_agent;
         busy[t.ln] = 0;
       end
       COH_READ_ONCE: begin
-        if (!data) ref_m.err($sformatf("core %0d id %0d ReadOnce: completion without data", core,
-                                       t.id));
+        if (!data)
+          ref_m.err($sformatf("core %0d id %0d ReadOnce: completion without data", core, t.id));
         else if (t.bad) begin
           if (!ref_m.err_allowed(t.ln, t.issue))
-            ref_m.err($sformatf("core %0d id %0d ReadOnce line %h: error without a bus error",
-                                core, t.id, t.ln << 5));
+            ref_m.err(
+                $sformatf(
+                "core %0d id %0d ReadOnce line %h: error without a bus error", core, t.id, t.ln << 5
+                ));
         end else begin
           ref_m.n_ro_checked++;
           if (!l.seen_since(t.ver0, t.line))
-            ref_m.err($sformatf("core %0d id %0d ReadOnce line %h: data %h, newest %h", core,
-                                t.id, t.ln << 5, t.line, l.cur()));
+            ref_m.err($sformatf(
+                      "core %0d id %0d ReadOnce line %h: data %h, newest %h",
+                      core,
+                      t.id,
+                      t.ln << 5,
+                      t.line,
+                      l.cur()
+                      ));
         end
       end
       COH_READ_NO_SNOOP: begin
@@ -312,11 +357,12 @@ class ib_l2_agent;
         end else e = ns_rd_resp.pop_front();
         if (!data) ref_m.err($sformatf("core %0d ReadNoSnoop: no data", core));
         if (t.bad != e[1])
-          ref_m.err($sformatf("core %0d ReadNoSnoop %h: status error %0d, bus %0d", core, t.addr,
-                              t.bad, e));
+          ref_m.err($sformatf(
+                    "core %0d ReadNoSnoop %h: status error %0d, bus %0d", core, t.addr, t.bad, e));
         if (!t.bad && t.line[31:0] != t.ns_exp)
-          ref_m.err($sformatf("core %0d ReadNoSnoop %h: %h, expected %h", core, t.addr,
-                              t.line[31:0], t.ns_exp));
+          ref_m.err($sformatf(
+                    "core %0d ReadNoSnoop %h: %h, expected %h", core, t.addr, t.line[31:0], t.ns_exp
+                    ));
       end
       COH_WRITE_NO_SNOOP: begin
         logic [1:0] e;
@@ -326,9 +372,9 @@ class ib_l2_agent;
         end else e = ns_wr_resp.pop_front();
         if (data) ref_m.err($sformatf("core %0d WriteNoSnoop: data beats", core));
         if (t.bad != e[1])
-          ref_m.err($sformatf("core %0d WriteNoSnoop %h: status error %0d, bus %0d", core,
-                              t.addr, t.bad, e));
-        ns_wr_busy[(t.addr - ns_addr(0)) / 4] = 0;
+          ref_m.err($sformatf(
+                    "core %0d WriteNoSnoop %h: status error %0d, bus %0d", core, t.addr, t.bad, e));
+        ns_wr_busy[(t.addr-ns_addr(0))/4] = 0;
       end
       default: ;
     endcase
@@ -338,7 +384,7 @@ class ib_l2_agent;
 
   function void on_rsp();
     int unsigned id = vif.rsp_id;
-    ib_l2_txn t;
+    ib_l2_txn    t;
     if (!out.exists(id)) begin
       ref_m.err($sformatf("core %0d: response for id %0d with no transaction", core, id));
       return;
@@ -374,36 +420,38 @@ class ib_l2_agent;
       ref_m.err($sformatf("core %0d id %0d: %0d beats, len %0d", core, id, t.beats, t.len));
     if (vif.rsp_last) begin
       if (t.beats != t.len + 1)
-        ref_m.err($sformatf("core %0d id %0d %s: last at beat %0d, len %0d", core, id,
-                            t.op.name(), t.beats, t.len));
+        ref_m.err(
+            $sformatf(
+            "core %0d id %0d %s: last at beat %0d, len %0d", core, id, t.op.name(), t.beats, t.len
+            ));
       rsp_cur = -1;
       complete(t, 1);
     end else rsp_cur = int'(id);
   endfunction
 
   function void on_snoop();
-    int unsigned ln = vif.snp_line;
+    int unsigned  ln = vif.snp_line;
     ib_l2_snp_ans a = new();
-    bit inval = coh_snp_op_e'(vif.snp_op) == COH_SNP_TO_INVALID;
-    coh_state_e s = get_st(ln);
+    bit           inval = coh_snp_op_e'(vif.snp_op) == COH_SNP_TO_INVALID;
+    coh_state_e   s = get_st(ln);
     n_snp++;
     ref_m.n_snoops++;
     if (unacked.exists(ln) && unacked[ln])
-      ref_m.err($sformatf("core %0d: snoop of line %h before the acknowledge of its fill", core,
-                          ln << 5));
-    a.id = vif.snp_id;
+      ref_m.err($sformatf(
+                "core %0d: snoop of line %h before the acknowledge of its fill", core, ln << 5));
+    a.id  = vif.snp_id;
     a.due = ref_m.cycle + $urandom_range(0, snp_delay_max);
     if (s != COH_I) begin
       a.present = 1;
       if (s == COH_M) begin
-        a.dv = 1;
+        a.dv   = 1;
         a.data = cdata[ln];
       end
       st[ln] = inval ? COH_I : COH_S;
     end else if (wb_st.exists(ln) && wb_st[ln] != 0) begin
       a.present = 1;
       if (wb_st[ln] == 2) begin
-        a.dv = 1;
+        a.dv   = 1;
         a.data = wb_data[ln];
       end
       wb_st[ln] = inval ? 0 : 1;
@@ -415,7 +463,7 @@ class ib_l2_agent;
   // ---------------------------------------------------------------------------------------------
   // Cycle
   // ---------------------------------------------------------------------------------------------
-  function void sample(bit gen);
+  function void sample (bit gen);
     if (vif.req_valid && vif.req_ready) begin
       ib_l2_txn t = reqq.pop_front();
       if (t.op inside {COH_READ_NO_SNOOP, COH_WRITE_NO_SNOOP}) begin
@@ -453,15 +501,21 @@ class ib_l2_agent;
       void'(ackq_due.pop_front());
       out.delete(id);
       unacked[ln] = 0;
-      busy[ln] = 0;
+      busy[ln]    = 0;
     end
     if (gen) generate_ops();
     foreach (out[i])
-      if (!out[i].done && ref_m.cycle - out[i].issue > watchdog) begin
-        ref_m.err($sformatf("core %0d id %0d %s line %h: no answer within %0d cycles", core, i,
-                            out[i].op.name(), out[i].addr, watchdog));
-        out[i].issue = ref_m.cycle;
-      end
+    if (!out[i].done && ref_m.cycle - out[i].issue > watchdog) begin
+      ref_m.err($sformatf(
+                "core %0d id %0d %s line %h: no answer within %0d cycles",
+                core,
+                i,
+                out[i].op.name(),
+                out[i].addr,
+                watchdog
+                ));
+      out[i].issue = ref_m.cycle;
+    end
   endfunction
 
   function void drive();
@@ -485,16 +539,16 @@ class ib_l2_agent;
       vif.wdat_strb = wq_strb[0];
       vif.wdat_last = wq_last[0];
     end
-    vif.rsp_ready = 1;
-    vif.snp_ready = $urandom_range(0, 99) < snp_ready_pct;
+    vif.rsp_ready  = 1;
+    vif.snp_ready  = $urandom_range(0, 99) < snp_ready_pct;
     vif.srsp_valid = ansq.size() > 0 && ansq[0].due <= ref_m.cycle;
     if (ansq.size() > 0) begin
       ib_l2_snp_ans a = ansq[0];
-      vif.srsp_id = 4'(a.id);
+      vif.srsp_id          = 4'(a.id);
       vif.srsp_was_present = a.present;
-      vif.srsp_data_valid = a.dv;
-      vif.srsp_data = a.dv ? line_beat(a.data, a.beat * BusBytes) : 64'd0;
-      vif.srsp_last = !a.dv || a.beat == Beats - 1;
+      vif.srsp_data_valid  = a.dv;
+      vif.srsp_data        = a.dv ? line_beat(a.data, a.beat * BusBytes) : 64'd0;
+      vif.srsp_last        = !a.dv || a.beat == Beats - 1;
     end
     vif.ack_valid = ackq_id.size() > 0 && ackq_due[0] <= ref_m.cycle;
     if (ackq_id.size() > 0) vif.ack_id = 5'(ackq_id[0]);

@@ -33,18 +33,26 @@ class ib_l2_axi_mem;
     ib_l2_agent ag = agents[c];
     if (ag.nsq_w.size() == 0 || ag.nsq_w[0] != w || ag.nsq_a[0] != a) begin
       if (ag.nsq_w.size() == 0)
-        ref_m.err($sformatf("core %0d NoSnoop %s %h at the AXI master without a request", c,
-                            w ? "write" : "read", a));
+        ref_m.err(
+            $sformatf(
+            "core %0d NoSnoop %s %h at the AXI master without a request", c, w ? "write" : "read", a
+            ));
       else
-        ref_m.err($sformatf("core %0d NoSnoop %s %h at the AXI master; next in order: %s %h", c,
-                            w ? "write" : "read", a, ag.nsq_w[0] ? "write" : "read", ag.nsq_a[0]));
+        ref_m.err($sformatf(
+                  "core %0d NoSnoop %s %h at the AXI master; next in order: %s %h",
+                  c,
+                  w ? "write" : "read",
+                  a,
+                  ag.nsq_w[0] ? "write" : "read",
+                  ag.nsq_a[0]
+                  ));
       // Resynchronize on the request seen, so that one reordering is reported once.
       foreach (ag.nsq_a[i])
-        if (ag.nsq_w[i] == w && ag.nsq_a[i] == a) begin
-          ag.nsq_w.delete(i);
-          ag.nsq_a.delete(i);
-          break;
-        end
+      if (ag.nsq_w[i] == w && ag.nsq_a[i] == a) begin
+        ag.nsq_w.delete(i);
+        ag.nsq_a.delete(i);
+        break;
+      end
       return;
     end
     void'(ag.nsq_w.pop_front());
@@ -56,19 +64,19 @@ class ib_l2_axi_mem;
     bit wrap_ok = (id < L2AxiIdWbb && ch == "AR") ? burst == 2'b10 : burst == 2'b01;
     if (id >= L2AxiIdsUsed) ref_m.err($sformatf("%s id %0d not an ID of the L2", ch, id));
     else if (id < L2AxiIdNsRd && (len != Beats - 1 || size != SizeBus || !wrap_ok))
-      ref_m.err($sformatf("%s id %0d: len %0d size %0d burst %0d is not a line", ch, id, len,
-                          size, burst));
+      ref_m.err($sformatf(
+                "%s id %0d: len %0d size %0d burst %0d is not a line", ch, id, len, size, burst));
   endfunction
 
-  function ib_l2_axi_burst mk(logic [7:0] id, logic [31:0] addr, logic [7:0] len,
-                              logic [2:0] size, logic [1:0] burst);
+  function ib_l2_axi_burst mk(logic [7:0] id, logic [31:0] addr, logic [7:0] len, logic [2:0] size,
+                              logic [1:0] burst);
     ib_l2_axi_burst b = new();
-    b.id = id;
-    b.addr = addr;
-    b.len = len;
-    b.size = size;
+    b.id    = id;
+    b.addr  = addr;
+    b.len   = len;
+    b.size  = size;
     b.burst = burst;
-    b.due = ref_m.cycle + 1 + $urandom_range(0, lat_max);
+    b.due   = ref_m.cycle + 1 + $urandom_range(0, lat_max);
     if ($urandom_range(0, 9) == 0) b.due += 3 * lat_max;
     return b;
   endfunction
@@ -78,8 +86,7 @@ class ib_l2_axi_mem;
       ref_m.err($sformatf("AW id %0d len %0d: %0d W beats", a.id, a.len, w.wdata.size()));
     for (int unsigned k = 0; k < w.wdata.size(); k++) begin
       logic [31:0] ba = a.beat_addr(k) & ~32'(BusBytes - 1);
-      for (int unsigned b = 0; b < BusBytes; b++)
-        if (w.wstrb[k][b]) mem[ba+b] = w.wdata[k][b*8+:8];
+      for (int unsigned b = 0; b < BusBytes; b++) if (w.wstrb[k][b]) mem[ba+b] = w.wdata[k][b*8+:8];
     end
     a.err = a.id >= L2AxiIdNsWr && $urandom_range(0, 999) < wr_err_pm;
     if (a.err) n_berr++;
@@ -98,7 +105,7 @@ class ib_l2_axi_mem;
     end
     if (cand.size() == 0) return null;
     begin
-      int i = cand[$urandom_range(0, cand.size() - 1)];
+      int             i = cand[$urandom_range(0, cand.size()-1)];
       ib_l2_axi_burst b = q[i];
       q.delete(i);
       return b;
@@ -124,7 +131,7 @@ class ib_l2_axi_mem;
     aw_seen = vif.awvalid && !vif.awready;
   endfunction
 
-  function void sample();
+  function void sample ();
     order_checks();
     if (vif.arvalid && vif.arready) begin
       ib_l2_axi_burst b = mk(vif.arid, vif.araddr, vif.arlen, vif.arsize, vif.arburst);
@@ -133,7 +140,7 @@ class ib_l2_axi_mem;
       if (rd_busy.exists(b.id) && rd_busy[b.id])
         ref_m.err($sformatf("AR id %0d: a read of this ID is outstanding", b.id));
       rd_busy[b.id] = 1;
-      b.err = $urandom_range(0, 999) < rd_err_pm;
+      b.err         = $urandom_range(0, 999) < rd_err_pm;
       if (b.err) n_rerr++;
       if (b.id < L2AxiIdWbb) n_line_rd++;
       // The read's data are taken when it is accepted: writes accepted later do not reach it.
@@ -173,23 +180,23 @@ class ib_l2_axi_mem;
       if (cur_r.beat == cur_r.len + 1) begin
         if (cur_r.err && cur_r.id < L2AxiIdWbb) ref_m.err_cyc[cur_r.addr>>5] = ref_m.cycle;
         rd_busy[cur_r.id] = 0;
-        cur_r = null;
+        cur_r             = null;
       end
     end
     if (vif.bvalid && vif.bready) begin
       wr_busy[cur_b.id] = 0;
-      cur_b = null;
+      cur_b             = null;
     end
   endfunction
 
   function void drive();
     vif.arready = $urandom_range(0, 99) < ready_pct;
     vif.awready = $urandom_range(0, 99) < ready_pct;
-    vif.wready = $urandom_range(0, 99) < ready_pct;
+    vif.wready  = $urandom_range(0, 99) < ready_pct;
     if (cur_r == null) cur_r = pick(rq);
     vif.rvalid = cur_r != null && (r_hold || $urandom_range(0, 3) != 0);
     if (cur_r != null) begin
-      vif.rid = 8'(cur_r.id);
+      vif.rid   = 8'(cur_r.id);
       vif.rdata = cur_r.wdata[cur_r.beat];
       vif.rresp = cur_r.err ? 2'b10 : 2'b00;
       vif.rlast = cur_r.beat == cur_r.len;
@@ -197,7 +204,7 @@ class ib_l2_axi_mem;
     if (cur_b == null) cur_b = pick(bq);
     vif.bvalid = cur_b != null;
     if (cur_b != null) begin
-      vif.bid = 8'(cur_b.id);
+      vif.bid   = 8'(cur_b.id);
       vif.bresp = cur_b.err ? 2'b10 : 2'b00;
     end
   endfunction

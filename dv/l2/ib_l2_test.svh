@@ -1,7 +1,7 @@
 // ib_l2_test: runs the L2 unit bench: reset, the tag initialization, random traffic of both
 // agents on the line pool of the mode (few: L2Ways + 1 lines in one set of each bank, so that
-// the agents conflict, snoop each other and the L2 evicts and back-invalidates; many: 768 lines
-// over four times the L2's capacity), then a whole-L2 flush through the control port, then the
+// the agents conflict, snoop each other and the L2 evicts and back-invalidates; many: 3 *
+// L2Ways lines in each of 16 sets of each bank, 768 in ftl, 384 in channel), then a whole-L2 flush through the control port, then the
 // final checks: no L1 copy left, nothing outstanding, every line's memory equal to the
 // reference, every uncached word equal to its core's reference. Every class samples at the
 // falling edge and drives 1 ps after the rising edge, in a fixed order. Error events of the
@@ -18,40 +18,38 @@ class ib_l2_test;
   int unsigned n_hit, n_miss, n_binv, n_vwb;  // the L2's event pulses
 
   function new(virtual ib_l2_axi_if v, virtual ib_l2_core_if c0, virtual ib_l2_core_if c1);
-    vif = v;
-    ref_m = new();
-    mem = new();
-    mem.vif = v;
+    vif       = v;
+    ref_m     = new();
+    mem       = new();
+    mem.vif   = v;
     mem.ref_m = ref_m;
     for (int c = 0; c < 2; c++) begin
-      ag[c] = new(c);
-      ag[c].ref_m = ref_m;
+      ag[c]         = new(c);
+      ag[c].ref_m   = ref_m;
       mem.agents[c] = ag[c];
     end
-    ag[0].vif = c0;
-    ag[1].vif = c1;
+    ag[0].vif   = c0;
+    ag[1].vif   = c1;
     ag[0].other = ag[1];
     ag[1].other = ag[0];
   endfunction
 
   function void make_pool();
     int unsigned base = 32'h0010_0000 >> 5;
-    int unsigned pool[$];
+    int unsigned pool                      [$];
     if (mode == "few") begin
       for (int unsigned b = 0; b < L2Banks; b++)
-        for (int unsigned t = 0; t <= Ways; t++)
-          pool.push_back(base + b + 2 * 3 + t * (SetStride / L2LineBytes));
+      for (int unsigned t = 0; t <= Ways; t++)
+      pool.push_back(base + b + 2 * 3 + t * (SetStride / L2LineBytes));
     end else begin
-      bit used[int unsigned];
-      int unsigned span = 4 * Cfg.L2Bytes / L2LineBytes;
-      while (pool.size() < 768) begin
-        int unsigned l = base + $urandom_range(0, span - 1);
-        if (!used.exists(l)) pool.push_back(l);
-        used[l] = 1;
-      end
+      // Three times L2Ways lines in each of 16 sets of each bank.
+      for (int unsigned b = 0; b < L2Banks; b++)
+      for (int unsigned x = 0; x < 16; x++)
+      for (int unsigned t = 0; t < 3 * Ways; t++)
+      pool.push_back(base + b + 2 * x + t * (SetStride / L2LineBytes));
     end
     for (int c = 0; c < 2; c++) begin
-      ag[c].lines = pool;
+      ag[c].lines    = pool;
       ag[c].ops_left = ops;
     end
   endfunction
@@ -62,11 +60,11 @@ class ib_l2_test;
     n_binv += $countones(vif.perf_back_inval);
     n_vwb += $countones(vif.perf_victim_wb);
     for (int unsigned d = 0; d < L2ErrDets; d++)
-      if (vif.err_valid[d]) begin
-        if (d == L2ErrAxiRd) n_axi_rd_err_ev++;
-        else if (d == L2ErrAxiWr) n_axi_wr_err_ev++;
-        else ref_m.err($sformatf("error event on detector %0d (nothing injected)", d));
-      end
+    if (vif.err_valid[d]) begin
+      if (d == L2ErrAxiRd) n_axi_rd_err_ev++;
+      else if (d == L2ErrAxiWr) n_axi_wr_err_ev++;
+      else ref_m.err($sformatf("error event on detector %0d (nothing injected)", d));
+    end
   endfunction
 
   function void final_checks();
@@ -76,13 +74,15 @@ class ib_l2_test;
       if (ag[c].nsq_w.size() != 0)
         ref_m.err($sformatf("core %0d: NoSnoop requests never seen at the AXI master", c));
       foreach (ag[c].st[ln])
-        if (ag[c].st[ln] != COH_I)
-          ref_m.err($sformatf("core %0d holds line %h %s after the whole-L2 flush", c, ln << 5,
-                              ag[c].st[ln].name()));
+      if (ag[c].st[ln] != COH_I)
+        ref_m.err(
+            $sformatf(
+            "core %0d holds line %h %s after the whole-L2 flush", c, ln << 5, ag[c].st[ln].name()));
       foreach (ag[c].nsref[w]) begin
         logic [31:0] a = ag[c].ns_addr(w);
-        logic [31:0] m = {mem.rd_byte(a + 3), mem.rd_byte(a + 2), mem.rd_byte(a + 1),
-                          mem.rd_byte(a)};
+        logic [31:0] m = {
+          mem.rd_byte(a + 3), mem.rd_byte(a + 2), mem.rd_byte(a + 1), mem.rd_byte(a)
+        };
         n_words++;
         if (m != ag[c].nsref[w])
           ref_m.err($sformatf("uncached word %h: memory %h, expected %h", a, m, ag[c].nsref[w]));
@@ -93,8 +93,8 @@ class ib_l2_test;
       logic [L2LineW-1:0] m;
       for (int unsigned b = 0; b < L2LineBytes; b++) m[b*8+:8] = mem.rd_byte({ln[26:0], 5'(b)});
       n_lines++;
-      if (m != d) ref_m.err($sformatf("line %h after the flush: memory %h, expected %h", ln << 5,
-                                      m, d));
+      if (m != d)
+        ref_m.err($sformatf("line %h after the flush: memory %h, expected %h", ln << 5, m, d));
     end
     if (mem.rq.size() != 0 || mem.bq.size() != 0 || mem.awq.size() != 0 || mem.cur_r != null ||
         mem.cur_b != null)
@@ -112,11 +112,11 @@ class ib_l2_test;
     make_pool();
     $display("l2: mode %s, %0d lines, %0d operations per core, %0d-bit bus", mode,
              ag[0].lines.size(), ops, 8 * BusBytes);
-    vif.rst_n = 0;
+    vif.rst_n        = 0;
     vif.ctl_op_valid = 0;
-    vif.ctl_op = 2'(L2OP_FLUSH);
-    vif.ctl_op_all = 1;
-    vif.ctl_op_addr = '0;
+    vif.ctl_op       = 2'(L2OP_FLUSH);
+    vif.ctl_op_all   = 1;
+    vif.ctl_op_addr  = '0;
     for (int c = 0; c < 2; c++) ag[c].drive();
     mem.drive();
     repeat (4) @(posedge vif.clk);
@@ -134,14 +134,13 @@ class ib_l2_test;
       for (int c = 0; c < 2; c++) ag[c].sample(gen);
       mem.sample();
       case (phase)
-        0:
-        if (!vif.ctl_busy) phase = 1;  // tag initialization done
+        0:       if (!vif.ctl_busy) phase = 1;  // tag initialization done
         1:
         if (ag[0].ops_left == 0 && ag[1].ops_left == 0 && ag[0].idle() && ag[1].idle()) begin
-          phase = 2;
+          phase   = 2;
           t_flush = vif.cycle;
         end
-        2: if (vif.ctl_op_valid && vif.ctl_op_ready) phase = 3;
+        2:       if (vif.ctl_op_valid && vif.ctl_op_ready) phase = 3;
         3: begin
           quiet = (!vif.ctl_busy && ag[0].idle() && ag[1].idle()) ? quiet + 1 : 0;
           if (quiet > 200) begin
@@ -159,12 +158,29 @@ class ib_l2_test;
     end
     final_checks();
     for (int c = 0; c < 2; c++)
-      $display("l2: core %0d: %s %0d %s %0d %s %0d %s %0d %s %0d %s %0d %s %0d %s %0d, %s",
-               c, "ReadShared", ag[c].n_issued[0], "ReadUnique", ag[c].n_issued[1],
-               "CleanUnique", ag[c].n_issued[2], "WriteBack", ag[c].n_issued[3], "Evict",
-               ag[c].n_issued[4], "ReadOnce", ag[c].n_issued[5], "ReadNoSnoop",
-               ag[c].n_issued[6], "WriteNoSnoop", ag[c].n_issued[7],
-               $sformatf("%0d completed, %0d snoops", ag[c].n_done, ag[c].n_snp));
+      $display(
+          "l2: core %0d: %s %0d %s %0d %s %0d %s %0d %s %0d %s %0d %s %0d %s %0d, %s",
+          c,
+          "ReadShared",
+          ag[c].n_issued[0],
+          "ReadUnique",
+          ag[c].n_issued[1],
+          "CleanUnique",
+          ag[c].n_issued[2],
+          "WriteBack",
+          ag[c].n_issued[3],
+          "Evict",
+          ag[c].n_issued[4],
+          "ReadOnce",
+          ag[c].n_issued[5],
+          "ReadNoSnoop",
+          ag[c].n_issued[6],
+          "WriteNoSnoop",
+          ag[c].n_issued[7],
+          $sformatf(
+              "%0d completed, %0d snoops", ag[c].n_done, ag[c].n_snp
+          )
+      );
     $display("l2: checks: %0d fills, %0d ReadOnce snapshots, %0d stores, %0d snoops %s",
              ref_m.n_fill_checked, ref_m.n_ro_checked, ref_m.n_stores, ref_m.n_snoops,
              $sformatf("(%0d with data), %0d error answers", ref_m.n_snoop_data, ref_m.n_err_rsp));

@@ -39,35 +39,35 @@ module tb_l2;
   ib_l2_core_if cif1 (.clk(clk));
   ib_l2_axi_if axi (.clk(clk));
 
-  logic           [1:0] req_valid;
-  coh_req_t       [1:0] req;
-  logic           [1:0] req_ready;
-  logic           [1:0] wdat_valid;
-  coh_wdat_t      [1:0] wdat;
-  logic           [1:0] wdat_ready;
-  logic           [1:0] rsp_valid;
-  coh_rsp_t       [1:0] rsp;
-  logic           [1:0] rsp_ready;
-  logic           [1:0] snp_valid;
-  coh_snp_t       [1:0] snp;
-  logic           [1:0] snp_ready;
-  logic           [1:0] srsp_valid;
-  coh_srsp_t      [1:0] srsp;
-  logic           [1:0] srsp_ready;
-  logic           [1:0] ack_valid;
-  coh_ack_t       [1:0] ack;
-  logic           [1:0] ack_ready;
-  ax_chan_t             aw;
-  w_chan_t              w;
-  b_chan_t              b;
-  ax_chan_t             ar;
-  r_chan_t              r;
-  l2_inject_ack_t       inj_ack;
+  logic           [          1:0] req_valid;
+  coh_req_t       [          1:0] req;
+  logic           [          1:0] req_ready;
+  logic           [          1:0] wdat_valid;
+  coh_wdat_t      [          1:0] wdat;
+  logic           [          1:0] wdat_ready;
+  logic           [          1:0] rsp_valid;
+  coh_rsp_t       [          1:0] rsp;
+  logic           [          1:0] rsp_ready;
+  logic           [          1:0] snp_valid;
+  coh_snp_t       [          1:0] snp;
+  logic           [          1:0] snp_ready;
+  logic           [          1:0] srsp_valid;
+  coh_srsp_t      [          1:0] srsp;
+  logic           [          1:0] srsp_ready;
+  logic           [          1:0] ack_valid;
+  coh_ack_t       [          1:0] ack;
+  logic           [          1:0] ack_ready;
+  ax_chan_t                       aw;
+  w_chan_t                        w;
+  b_chan_t                        b;
+  ax_chan_t                       ar;
+  r_chan_t                        r;
+  l2_inject_ack_t                 inj_ack;
   ib_err_event_t  [L2ErrDets-1:0] err;
-  l2_perf_t             perf;
+  l2_perf_t                       perf;
 
   // Core ports: one block per core, the interface's fields to the structs.
-`define TB_L2_CORE(c, cif) \
+  `define TB_L2_CORE(c, cif) \
   assign req_valid[c]      = cif.req_valid; \
   assign req[c].op         = coh_req_op_e'(cif.req_op); \
   assign req[c].id         = cif.req_id; \
@@ -110,33 +110,33 @@ module tb_l2;
   `TB_L2_CORE(0, cif0)
   `TB_L2_CORE(1, cif1)
 
-  assign axi.awid    = aw.id;
-  assign axi.awaddr  = aw.addr;
-  assign axi.awlen   = aw.len;
-  assign axi.awsize  = aw.size;
-  assign axi.awburst = aw.burst;
-  assign axi.awlock  = aw.lock;
-  assign axi.awcache = aw.cache;
-  assign axi.wdata   = 64'(w.data);
-  assign axi.wstrb   = 8'(w.strb);
-  assign axi.wlast   = w.last;
-  assign axi.arid    = ar.id;
-  assign axi.araddr  = ar.addr;
-  assign axi.arlen   = ar.len;
-  assign axi.arsize  = ar.size;
-  assign axi.arburst = ar.burst;
-  assign axi.arlock  = ar.lock;
-  assign axi.arcache = ar.cache;
+  assign axi.awid            = aw.id;
+  assign axi.awaddr          = aw.addr;
+  assign axi.awlen           = aw.len;
+  assign axi.awsize          = aw.size;
+  assign axi.awburst         = aw.burst;
+  assign axi.awlock          = aw.lock;
+  assign axi.awcache         = aw.cache;
+  assign axi.wdata           = 64'(w.data);
+  assign axi.wstrb           = 8'(w.strb);
+  assign axi.wlast           = w.last;
+  assign axi.arid            = ar.id;
+  assign axi.araddr          = ar.addr;
+  assign axi.arlen           = ar.len;
+  assign axi.arsize          = ar.size;
+  assign axi.arburst         = ar.burst;
+  assign axi.arlock          = ar.lock;
+  assign axi.arcache         = ar.cache;
   assign axi.perf_hit        = perf.hit;
   assign axi.perf_miss       = perf.miss;
   assign axi.perf_back_inval = perf.back_inval;
   assign axi.perf_victim_wb  = perf.victim_wb;
-  assign b.id        = axi.bid;
-  assign b.resp      = axi.bresp;
-  assign r.id        = axi.rid;
-  assign r.data      = axi.rdata[Dw-1:0];
-  assign r.resp      = axi.rresp;
-  assign r.last      = axi.rlast;
+  assign b.id                = axi.bid;
+  assign b.resp              = axi.bresp;
+  assign r.id                = axi.rid;
+  assign r.data              = axi.rdata[Dw-1:0];
+  assign r.resp              = axi.rresp;
+  assign r.last              = axi.rlast;
 
   ib_l2 #(
       .Cfg       (Cfg),
