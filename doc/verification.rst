@@ -735,8 +735,9 @@ ftl            init, 1         known failing (:doc:`known_issues`): stops at cyc
 =============  ==============  ==========  ========  ==========  ============  ===============
 
 Every run also saw SLVERR answers (39 to 97 error answers to the cores per run) and dirty L2
-victims (206 to 541 per run). The L2 granted no line Modified in any run (it keeps dirty data
-itself), so the agents' Modified-grant path is not exercised.
+victims (206 to 541 per run). Grants per core and run: Shared 53 to 260, Exclusive 710 to
+1,123, Modified none (the L2 keeps dirty data itself), so the agents' Modified-grant path is
+not exercised.
 
 Bench probes (mutants of ``ib_l2_dec`` applied to a copy of the sources, ftl, modes ``few`` and
 ``many`` with seed 1; not part of ``make test-l2``): ReadShared granted Exclusive while the other

@@ -52,6 +52,7 @@ class ib_l2_agent;
   int unsigned n_issued[10];
   int unsigned n_done;
   int unsigned n_snp;
+  int unsigned n_grant[4];  // fills installed per grant code (Shared, Exclusive, -, Modified)
 
   function new(int unsigned c);
     core = c;
@@ -253,6 +254,7 @@ class ib_l2_agent;
 
   function void install(ib_l2_txn t, coh_grant_e g);
     check_grant(t, g);
+    n_grant[int'(g)]++;
     st[t.ln]      = (g == COH_GRANT_SHARED) ? COH_S : (g == COH_GRANT_MODIFIED) ? COH_M : COH_E;
     cdata[t.ln]   = t.line;
     unacked[t.ln] = 1;

@@ -1,9 +1,10 @@
 // ib_l2_test: runs the L2 unit bench: reset, the tag initialization, random traffic of both
 // agents on the line pool of the mode (few: L2Ways + 1 lines in one set of each bank, so that
 // the agents conflict, snoop each other and the L2 evicts and back-invalidates; many: 3 *
-// L2Ways lines in each of 16 sets of each bank, 768 in ftl, 384 in channel), then a whole-L2 flush through the control port, then the
-// final checks: no L1 copy left, nothing outstanding, every line's memory equal to the
-// reference, every uncached word equal to its core's reference. Every class samples at the
+// L2Ways lines in each of 16 sets of each bank, 768 in ftl, 384 in channel), then a whole-L2
+// flush through the control port, then the final checks: no L1 copy left, nothing outstanding,
+// every line's memory equal to the reference, every uncached word equal to its core's
+// reference. Every class samples at the
 // falling edge and drives 1 ps after the rising edge, in a fixed order. Error events of the
 // arrays and timeouts fail the run (nothing injects them); a cycle watchdog ends it with FAIL.
 class ib_l2_test;
@@ -178,7 +179,12 @@ class ib_l2_test;
           "WriteNoSnoop",
           ag[c].n_issued[7],
           $sformatf(
-              "%0d completed, %0d snoops", ag[c].n_done, ag[c].n_snp
+              "%0d completed, %0d snoops; granted S %0d E %0d M %0d",
+              ag[c].n_done,
+              ag[c].n_snp,
+              ag[c].n_grant[0],
+              ag[c].n_grant[1],
+              ag[c].n_grant[3]
           )
       );
     $display("l2: checks: %0d fills, %0d ReadOnce snapshots, %0d stores, %0d snoops %s",
