@@ -565,6 +565,7 @@ expiries, late responses, requests, full buffers, drains, forwards and flushes).
 limits (:doc:`common_cells`): immediate assertions or a clocked assertion of one expression.
 
 
+=========================  =========================================================================
 proof                      what is proved (engine)
 =========================  =========================================================================
 ``ib_fifo``, ``ib_arb``,   the common cells and the debug trigger comparator (:doc:`common_cells`,
@@ -731,10 +732,10 @@ channel        few, 1 to 3     1750-1771   858-880   1769-1843   348-366       2
 channel        many, 1 to 3    1905-1927   890-897   1617-1690   979-1045      28083-28881
                                                                                + 1909-1919
 channel        init, 1         1756        880       1843        366           25441 + 1491
-ftl            init, 1         known failing (:doc:`known_issues`): stops at cycle 4
+ftl            init, 1         failing     -         -           -             stops at cycle 4
 =============  ==============  ==========  ========  ==========  ============  ===============
 
-Every run also saw SLVERR answers (39 to 97 error answers to the cores per run) and dirty L2
+The ftl init run is known failing (:doc:`known_issues`). Every run also saw SLVERR answers (39 to 97 error answers to the cores per run) and dirty L2
 victims (206 to 541 per run). Grants per core and run: Shared 53 to 260, Exclusive 710 to
 1,123, Modified none (the L2 keeps dirty data itself), so the agents' Modified-grant path is
 not exercised.
