@@ -583,6 +583,7 @@ module ib_l2_bank
   ib_l2_dec #(
       .Cfg(Cfg)
   ) u_dec (
+      .valid_i     (p3_v_q),
       .kind_i      (p3_kind_q),
       .ent_i       (e3),
       .fill_err_i  (p3_ferr_q),

@@ -14,6 +14,7 @@ module ib_l2_dec
     localparam int unsigned TagW = l2_tag_w(Cfg)
 ) (
     // The pass
+    input  logic                               valid_i,       // a pass is in P3 (assertions)
     input  l2_pass_e                           kind_i,
     input  l2_tt_t                             ent_i,         // its entry (entry passes)
     input  logic                               fill_err_i,    // PK_FILL: the read failed
@@ -338,7 +339,8 @@ module ib_l2_dec
 `ifndef SYNTHESIS
   // Combinational unit: deferred immediate assertions on its outputs.
   always_comb begin
-    if (!$isunknown({kind_i, ent_i.st, hitv_i})) begin
+    // Only a pass in P3 is checked: the P3 registers have no reset and hold no pass otherwise.
+    if (valid_i && !$isunknown({kind_i, ent_i.st, hitv_i})) begin
       a_snoop_has_target :
       assert final (ent_o.st != TT_SNOOP || kind_i != PK_LOOKUP || ent_o.snp_send != '0)
       else $error("ib_l2_dec: snoop step without a core to snoop");
