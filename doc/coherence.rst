@@ -27,7 +27,8 @@ Uncached and device accesses are ReadNoSnoop and WriteNoSnoop. The snoop port
 (``ib_dcache_snoop``) takes one snoop at a time into the lookup pipeline, ahead of the core's
 requests; to Shared and to Invalid both give the line up (no Shared copy is kept): a dirty line
 is copied into the snoop line and returned with data, a clean one answers was-present without
-data, a line in a write-back line is answered from that line, a line whose Evict is on its way
+data, a line in a write-back line is answered from that line (once a to-Invalid has taken its
+data there, a later snoop of it answers was-present clear), a line whose Evict is on its way
 or that is only an outstanding miss answers was-present clear. After a to-Shared that found the
 line, an Evict of it follows from the evict line (the L2 recorded a Shared copy that the L1 no
 longer holds), after the snoop's answer; when the evict line is busy the snoop does not wait
@@ -153,7 +154,11 @@ a Shared line with a CleanUnique out   to Invalid: the line is dropped and the u
                                        ReadUnique); to Shared: no change
 a victim in the write-back buffer      data from the buffer; the WriteBack still goes out
                                        and the L2 completes it without taking its data
-                                       when the core no longer owns the line
+                                       when the core no longer owns the line; once a to
+                                       Invalid has taken the data, later snoops of the
+                                       line answer was present clear, no data (a to
+                                       Shared keeps the buffer's copy: the L2 records
+                                       the core Shared, so no other core writes the line)
 an Evict on its way                    was present clear, no data
 a miss outstanding (no copy yet)       was present clear, no data
 =====================================  ================================================
@@ -168,8 +173,11 @@ sends ``len`` + 1 beats with ``last`` on the final one (``a_wdat_beats``) and a 
 answered by ``len`` + 1 data beats (``a_rsp_beats``; an error beat that ends it aside), and
 that an MSHR requests again only after its fill's acknowledge (``a_ack_before_next``);
 ``ib_dcache_snoop`` answers with data only from a buffer line that holds the whole line
-(``a_data_from_buf``) and ``ib_dcache_lookup`` takes a dirty line into the snoop line only when
-that line is free. They run in every simulation of the D-cache (unit benches and ``ib_top``).
+(``a_data_from_buf``) and that no to-Invalid has given up (``a_no_data_given_up``; the flag
+stays stable while an answer is sent, ``a_owned_stable``), ``ib_dcache_wbb`` is given up only
+while it holds a copied, owned line (``a_give_up_held``), and ``ib_dcache_lookup`` takes a
+dirty line into the snoop line only when that line is free. They run in every simulation of
+the D-cache (unit benches and ``ib_top``).
 
 D-side ports
 ------------

@@ -478,7 +478,15 @@ error on the set invalidates that way (the parity event) and the snoop is looked
 dirty line is invalidated and loaded into the snoop line (looked up again while the snoop line
 or a copy is busy); a line in a write-back line is answered from that line (a clean copy in the
 cache is invalidated); a line whose Evict is on its way, or no copy, answers was-present
-clear; a clean line is invalidated and answers was-present. A to-Shared that finds the line
+clear; a clean line is invalidated and answers was-present. Each buffer line has an owned flag
+(a register, set when the line is loaded): the last data beat of a to-Invalid answered from a
+write-back line clears it, and a later snoop of that line is answered with one beat,
+was-present clear and no data, as for a line whose Evict is on its way (the other core may
+have written it since); the line still sends its WriteBack, which the L2 completes without its
+data. A to-Shared keeps the flag: the L2 then records a Shared copy, no other core may write
+the line until the WriteBack tells the L2 it left, and a later snoop is answered from the
+buffer again. The snoop port reads the flag of the buffer line its lookup named, from
+registers, only once the answer starts (no path into the lookup). A to-Shared that finds the line
 also loads the evict line when it is free (both buffer lines take the line in one cycle when it
 is dirty), so an Evict, sent once the snoop's answer is out, tells the L2 that the Shared copy
 it recorded is gone; when the evict line is busy the snoop does not wait and no Evict follows.

@@ -92,18 +92,15 @@ Failing tests and missed targets
   2,503 s (42 minutes) on a machine shared with two layouts, the mutants stage 1,170 s of it and
   ``make test`` 1,159 s: above the half hour the requirements aim at.
 * Coherent D-cache bench (``make test-dcache-coh``): modes ``shared`` and ``snoop`` fail in
-  both configurations (seeds 1 and 2), mode ``mei`` in channel (seed 2); these are listed in
-  ``DCC_KNOWN_FAIL``. Mode ``excl`` passes in both, ``mei`` in ftl. Against the D-side L1 with
-  its snoop port and Evicts (no Shared state), ``shared`` and ``snoop`` stop at the directed
+  both configurations (seeds 1 and 2); these are listed in ``DCC_KNOWN_FAIL``. Modes ``excl``
+  and ``mei`` pass in both. Against the D-side L1 with its snoop port and Evicts (no Shared
+  state), ``shared`` and ``snoop`` stop at the directed
   request checks: a load miss asks ReadUnique where ReadShared is expected (no ReadShared, no
   CleanUnique, no Shared grant). Run without those checks (a copy of the bench, not committed),
   ``snoop`` stops within about 2,000 to 8,000 cycles at a line that a to-Shared snoop gave up
   (evict pulse, was-present set) and that was requested again with no Evict while the L2
   records it Shared. Mode ``mei`` accepts that (the L2 lets a line it records Shared leave
-  without Evict); in channel with seed 2 (cycle 50,268) and in ftl with seed 4 (outside the
-  make target) it finds the write-back buffer answering a snoop with data and was-present set
-  after an earlier to-Invalid snoop took the victim's data: the core no longer holds the line
-  (its WriteBack still queued), and the other core may have written the line since.
+  without Evict).
 
 Features not built
 ------------------

@@ -124,145 +124,147 @@ module ib_dcache_l1
   // ---------------------------------------------------------------------------------------------
   // Requesters of the memory side
   // ---------------------------------------------------------------------------------------------
-  logic        [                          NRd-1:0]                   rq_gnt;
-  logic        [                          NRd-1:0]                   rd_valid;
-  logic        [                        AxiDw-1:0]                   rd_data;
-  logic                                                              rd_err;
-  logic                                                              rd_last;
-  logic        [                          NWr-1:0]                   wq_gnt;
-  logic        [                          NWr-1:0]                   wd_gnt;
-  logic        [                          NWr-1:0]                   wr_valid;
-  logic                                                              wr_err;
-  logic        [                           NB-1:0]                   wb_aw_valid;
-  logic        [                           NB-1:0][       31:0]      wb_aw_addr;
-  logic        [                           NB-1:0]                   wb_w_valid;
-  logic        [                           NB-1:0][  AxiDw-1:0]      wb_w_data;
-  logic        [                           NB-1:0]                   wb_w_last;
-  logic                                                              uc_ar_valid;
-  logic        [                             31:0]                   uc_ar_addr;
-  logic        [                              2:0]                   uc_ar_size;
-  logic        [                              3:0]                   uc_ar_cache;
-  logic                                                              uc_ar_user;
-  logic                                                              uc_aw_valid;
-  logic        [                             31:0]                   uc_aw_addr;
-  logic        [                              2:0]                   uc_aw_size;
-  logic        [                              3:0]                   uc_aw_cache;
-  logic                                                              uc_aw_user;
-  logic                                                              uc_w_valid;
-  logic        [                        AxiDw-1:0]                   uc_w_data;
-  logic        [                        AxiSw-1:0]                   uc_w_strb;
-  logic        [                        Mshrs-1:0]                   ms_ar_valid;
-  logic        [                        Mshrs-1:0][       31:0]      ms_ar_addr;
-  logic        [                        Mshrs-1:0]                   ms_ar_user;
-  logic        [                        Mshrs-1:0]                   ms_beat_err;
-  logic                                                              uc_err;
-  logic                                                              uc_err_posted;
-  logic        [                             31:0]                   uc_err_addr;
-  logic        [                           NB-1:0]                   wb_b_err;
+  logic [NRd-1:0] rq_gnt;
+  logic [NRd-1:0] rd_valid;
+  logic [AxiDw-1:0] rd_data;
+  logic rd_err;
+  logic rd_last;
+  logic [NWr-1:0] wq_gnt;
+  logic [NWr-1:0] wd_gnt;
+  logic [NWr-1:0] wr_valid;
+  logic wr_err;
+  logic [NB-1:0] wb_aw_valid;
+  logic [NB-1:0][31:0] wb_aw_addr;
+  logic [NB-1:0] wb_w_valid;
+  logic [NB-1:0][AxiDw-1:0] wb_w_data;
+  logic [NB-1:0] wb_w_last;
+  logic uc_ar_valid;
+  logic [31:0] uc_ar_addr;
+  logic [2:0] uc_ar_size;
+  logic [3:0] uc_ar_cache;
+  logic uc_ar_user;
+  logic uc_aw_valid;
+  logic [31:0] uc_aw_addr;
+  logic [2:0] uc_aw_size;
+  logic [3:0] uc_aw_cache;
+  logic uc_aw_user;
+  logic uc_w_valid;
+  logic [AxiDw-1:0] uc_w_data;
+  logic [AxiSw-1:0] uc_w_strb;
+  logic [Mshrs-1:0] ms_ar_valid;
+  logic [Mshrs-1:0][31:0] ms_ar_addr;
+  logic [Mshrs-1:0] ms_ar_user;
+  logic [Mshrs-1:0] ms_beat_err;
+  logic uc_err;
+  logic uc_err_posted;
+  logic [31:0] uc_err_addr;
+  logic [NB-1:0] wb_b_err;
 
   // Between the D-cache's lookup stages and engine and its MSHRs, write-back buffer and
   // uncached path
-  logic        [                        Mshrs-1:0]                   ms_alloc;
-  logic        [                      DcLineW-1:0]                   ms_alloc_line;
-  logic        [                              1:0]                   ms_alloc_way;
-  logic        [                              2:0]                   ms_alloc_word;
-  logic                                                              ms_alloc_user;
-  logic        [                        Mshrs-1:0]                   ms_store;
-  logic        [                       DcRowW-1:0]                   ms_store_row;
-  logic        [                              7:0]                   ms_store_be;
-  logic        [                             63:0]                   ms_store_data;
-  logic        [                              2:0]                   ms_fb_word;
-  logic        [                       DcRowW-1:0]                   fill_row;
-  logic        [                        Mshrs-1:0]                   fill_done;
-  logic                                                              wb_load;
-  logic        [                      DcLineW-1:0]                   wb_load_line;
-  logic        [                       IndexW-1:0]                   wb_load_index;
-  logic        [                              1:0]                   wb_load_way;
-  logic                                                              wb_row_valid;
-  logic        [                       DcRowW-1:0]                   wb_row;
-  logic        [                              1:0][DcCodeW-1:0]      wb_row_code;
-  logic                                                              uc_rd;
-  logic                                                              uc_wr;
-  logic        [                             31:0]                   uc_addr;
-  logic        [                              7:0]                   uc_be;
-  logic        [                             63:0]                   uc_data;
-  logic                                                              uc_user;
-  logic        [                        Mshrs-1:0]                   ms_active;
-  logic        [                        Mshrs-1:0][DcLineW-1:0]      ms_line;
-  logic        [                        Mshrs-1:0][        1:0]      ms_way;
-  logic        [                        Mshrs-1:0]                   ms_fb_valid;
-  logic        [                        Mshrs-1:0][       31:0]      ms_fb_data;
-  logic        [                        Mshrs-1:0]                   ms_fb_err;
-  logic        [                        Mshrs-1:0]                   ms_fill_req;
-  logic        [                        Mshrs-1:0]                   ms_fill_err;
-  logic        [                        Mshrs-1:0][       63:0]      ms_fill_data;
-  logic        [                        Mshrs-1:0]                   ms_has_store;
-  logic                                                              wb_copy;
-  logic        [                       IndexW-1:0]                   wb_copy_index;
-  logic        [                              1:0]                   wb_copy_way;
-  logic        [                      DcLineW-1:0]                   wb_copy_line;
-  logic        [                           NB-1:0]                   wb_busy;
-  logic                                                              wb_full;
-  logic        [                           NB-1:0][DcLineW-1:0]      wb_line;
-  logic        [                              1:0]                   wb_ecc_single;
-  logic        [                              1:0]                   wb_ecc_double;
-  logic        [                              1:0][        6:0]      wb_syndrome;
-  logic        [                           NB-1:0]                   wbe_load;
-  logic        [                           NB-1:0]                   wbe_copy;
-  logic        [                           NB-1:0][ IndexW-1:0]      wbe_copy_index;
-  logic        [                           NB-1:0][        1:0]      wbe_copy_way;
-  logic        [                           NB-1:0][        1:0]      wbe_ecc_single;
-  logic        [                           NB-1:0][        1:0]      wbe_ecc_double;
-  logic        [                           NB-1:0][        1:0][6:0] wbe_syndrome;
-  logic                                                              uc_idle;
-  logic                                                              uc_wr_owed;
-  logic                                                              uc_rd_done;
-  logic        [                             31:0]                   uc_rd_data;
-  logic                                                              uc_rd_err;
-  logic                                                              uc_rd_excl;
-  logic                                                              uc_ar_lock;
-  logic                                                              uc_aw_lock;
-  logic                                                              uc_xerr;
-  logic [        1:0]                                                uc_xerr_synd;
-  logic                                                              rd_exok;
-  logic                                                              wr_exok;
+  logic [Mshrs-1:0] ms_alloc;
+  logic [DcLineW-1:0] ms_alloc_line;
+  logic [1:0] ms_alloc_way;
+  logic [2:0] ms_alloc_word;
+  logic ms_alloc_user;
+  logic [Mshrs-1:0] ms_store;
+  logic [DcRowW-1:0] ms_store_row;
+  logic [7:0] ms_store_be;
+  logic [63:0] ms_store_data;
+  logic [2:0] ms_fb_word;
+  logic [DcRowW-1:0] fill_row;
+  logic [Mshrs-1:0] fill_done;
+  logic wb_load;
+  logic [DcLineW-1:0] wb_load_line;
+  logic [IndexW-1:0] wb_load_index;
+  logic [1:0] wb_load_way;
+  logic wb_row_valid;
+  logic [DcRowW-1:0] wb_row;
+  logic [1:0][DcCodeW-1:0] wb_row_code;
+  logic uc_rd;
+  logic uc_wr;
+  logic [31:0] uc_addr;
+  logic [7:0] uc_be;
+  logic [63:0] uc_data;
+  logic uc_user;
+  logic [Mshrs-1:0] ms_active;
+  logic [Mshrs-1:0][DcLineW-1:0] ms_line;
+  logic [Mshrs-1:0][1:0] ms_way;
+  logic [Mshrs-1:0] ms_fb_valid;
+  logic [Mshrs-1:0][31:0] ms_fb_data;
+  logic [Mshrs-1:0] ms_fb_err;
+  logic [Mshrs-1:0] ms_fill_req;
+  logic [Mshrs-1:0] ms_fill_err;
+  logic [Mshrs-1:0][63:0] ms_fill_data;
+  logic [Mshrs-1:0] ms_has_store;
+  logic wb_copy;
+  logic [IndexW-1:0] wb_copy_index;
+  logic [1:0] wb_copy_way;
+  logic [DcLineW-1:0] wb_copy_line;
+  logic [NB-1:0] wb_busy;
+  logic wb_full;
+  logic [NB-1:0][DcLineW-1:0] wb_line;
+  logic [1:0] wb_ecc_single;
+  logic [1:0] wb_ecc_double;
+  logic [1:0][6:0] wb_syndrome;
+  logic [NB-1:0] wbe_load;
+  logic [NB-1:0] wbe_copy;
+  logic [NB-1:0][IndexW-1:0] wbe_copy_index;
+  logic [NB-1:0][1:0] wbe_copy_way;
+  logic [NB-1:0][1:0] wbe_ecc_single;
+  logic [NB-1:0][1:0] wbe_ecc_double;
+  logic [NB-1:0][1:0][6:0] wbe_syndrome;
+  logic uc_idle;
+  logic uc_wr_owed;
+  logic uc_rd_done;
+  logic [31:0] uc_rd_data;
+  logic uc_rd_err;
+  logic uc_rd_excl;
+  logic uc_ar_lock;
+  logic uc_aw_lock;
+  logic uc_xerr;
+  logic [1:0] uc_xerr_synd;
+  logic rd_exok;
+  logic wr_exok;
   // Exclusive SC and AMO of the sequenced port, LR flags of the reads in flight
-  logic                                                              dcs_nc;
-  logic                                                              dcs_nc_addr;
-  logic                                                              ex_valid;
-  logic                                                              ex_gnt;
-  logic                                                              ex_done;
-  logic                                                              c_dcs_gnt;
-  logic                                                              c_dcs_done;
-  logic [DcsRspW-1:0]                                                c_dcs_rsp;  // dcs_rsp_t of the cache
-  logic [       31:0]                                                ex_rdata;
-  logic                                                              ex_err;
-  logic                                                              ex_sc_fail;
-  logic                                                              lr_head;
-  logic                                                              lr_valid;
-  logic                                                              lr_push_ready;
-  logic [        2:0]                                                lr_count;
-  logic                                                              unused_lr_count;
+  logic dcs_nc;
+  logic dcs_nc_addr;
+  logic ex_valid;
+  logic ex_gnt;
+  logic ex_done;
+  logic c_dcs_gnt;
+  logic c_dcs_done;
+  logic [DcsRspW-1:0] c_dcs_rsp;  // dcs_rsp_t of the cache
+  logic [31:0] ex_rdata;
+  logic ex_err;
+  logic ex_sc_fail;
+  logic lr_head;
+  logic lr_valid;
+  logic lr_push_ready;
+  logic [2:0] lr_count;
+  logic unused_lr_count;
   // Snoop port, snoop line
-  logic                                                              wb_load_snp;
-  logic                                                              sl_free;
-  logic                                                              wb_load_ev;
-  logic                                                              el_free;
-  logic                                                              ev_gnt;
-  logic                                                              ev_done;
-  logic                                                              rd_mod;
-  logic                                                              snp_lk_req;
-  logic        [                      DcLineW-1:0]                   snp_lk_line;
-  logic                                                              snp_lk_keep;
-  logic                                                              snp_lk_gnt;
-  logic                                                              snp_res_valid;
-  dc_snp_res_e                                                       snp_res;
-  logic        [                          NbW-1:0]                   snp_buf;
-  logic        [                           NB-1:0]                   wbe_copied;
-  logic        [$clog2((DcLineBytes*8)/AxiDw)-1:0]                   snp_beat;
-  logic        [                           NB-1:0][  AxiDw-1:0]      wbe_snp_data;
-  logic                                                              sl_release;
-  logic                                                              snp_answering;
+  logic wb_load_snp;
+  logic sl_free;
+  logic wb_load_ev;
+  logic el_free;
+  logic ev_gnt;
+  logic ev_done;
+  logic rd_mod;
+  logic snp_lk_req;
+  logic [DcLineW-1:0] snp_lk_line;
+  logic snp_lk_keep;
+  logic snp_lk_gnt;
+  logic snp_res_valid;
+  dc_snp_res_e snp_res;
+  logic [NbW-1:0] snp_buf;
+  logic [NB-1:0] wbe_copied;
+  logic [$clog2((DcLineBytes*8)/AxiDw)-1:0] snp_beat;
+  logic [NB-1:0][AxiDw-1:0] wbe_snp_data;
+  logic [NB-1:0] wbe_owned;
+  logic [NB-1:0] snp_give_up;
+  logic sl_release;
+  logic snp_answering;
 
   // ---------------------------------------------------------------------------------------------
   // D-cache: lookup stages, engine, arrays
@@ -508,6 +510,8 @@ module ib_dcache_l1
         .snp_data_o  (wbe_snp_data[i]),
         .copied_o    (wbe_copied[i]),
         .release_i   (sl_release && (i == SnL)),
+        .give_up_i   (snp_give_up[i]),
+        .owned_o     (wbe_owned[i]),
         .busy_o      (wb_busy[i]),
         .line_o      (wb_line[i]),
         .ecc_single_o(wbe_ecc_single[i]),
@@ -737,6 +741,8 @@ module ib_dcache_l1
       .buf_copied_i(wbe_copied),
       .beat_o      (snp_beat),
       .buf_data_i  (wbe_snp_data),
+      .buf_owned_i (wbe_owned),
+      .give_up_o   (snp_give_up),
       .release_o   (sl_release),
       .answering_o (snp_answering)
   );

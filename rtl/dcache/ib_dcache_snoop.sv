@@ -8,7 +8,8 @@
 //   order with data valid, once every row is copied; the snoop line is then released. A lookup
 //   that cannot decide yet (a parity error on the set, a copy in progress) is looked up again.
 //   The lines hold no Shared state: to Shared gives the line up too, and the lookup then
-//   announces it by an Evict (the L2 recorded a Shared copy).
+//   announces it by an Evict (the L2 recorded a Shared copy). A write-back line whose data a
+//   to-Invalid took is given up (give_up_o): a later snoop of it answers was-present clear.
 // Latency: lookup requested the cycle after the snoop is taken; answer the cycle after the
 //   lookup's stage L1 (a single beat) or from the cycle after the copy's last row (data).
 // Handshakes: snoop and snoop response valid/ready; lookup lk_req_o/lk_gnt_i (held until
@@ -49,6 +50,8 @@ module ib_dcache_snoop
     input  logic        [     NB-1:0]            buf_copied_i,  // every row of the line is in
     output logic        [  BeatW-1:0]            beat_o,
     input  logic        [     NB-1:0][AxiDw-1:0] buf_data_i,
+    input  logic        [     NB-1:0]            buf_owned_i,   // no snoop took the line yet
+    output logic        [     NB-1:0]            give_up_o,     // this answer took the line
     output logic                                 release_o,     // the snoop line's answer is sent
     output logic                                 answering_o    // an answer is being sent
 );
@@ -69,9 +72,16 @@ module ib_dcache_snoop
   logic      [BeatW-1:0] beat_q;
   logic                  srsp_hs;
   logic                  last_beat;
+  logic                  buf_owned;  // the answering buffer line is still the core's
+  logic                  data_end;  // the answer's last response beat in SN_DATA
 
   assign srsp_hs   = srsp_valid_o && srsp_ready_i;
   assign last_beat = (beat_q == BeatW'(Beats - 1));
+  // Read from registers only (buf_q and the buffer line's flag), never from the lookup: a line
+  // given up by an earlier snoop answers one beat, was-present clear and no data, as a line
+  // whose Evict is on its way.
+  assign buf_owned = buf_owned_i[buf_q];
+  assign data_end  = srsp_hs && (last_beat || !buf_owned);
 
   always_comb begin
     state_d = state_q;
@@ -86,7 +96,7 @@ module ib_dcache_snoop
         endcase
       end
       SN_ANSWER: if (srsp_hs) state_d = SN_IDLE;
-      SN_DATA:   if (srsp_hs && last_beat) state_d = SN_IDLE;
+      SN_DATA:   if (data_end) state_d = SN_IDLE;
       default:   state_d = SN_IDLE;
     endcase
   end
@@ -124,6 +134,9 @@ module ib_dcache_snoop
     srsp_o.last        = 1'b1;
     if (state_q == SN_ANSWER) begin
       srsp_valid_o = 1'b1;
+    end else if (state_q == SN_DATA && !buf_owned) begin
+      srsp_valid_o       = 1'b1;
+      srsp_o.was_present = 1'b0;
     end else if (state_q == SN_DATA) begin
       srsp_valid_o       = buf_copied_i[buf_q];
       srsp_o.was_present = 1'b1;
@@ -138,7 +151,19 @@ module ib_dcache_snoop
   assign answering_o = (state_q == SN_ANSWER) || (state_q == SN_DATA);
 
   // The snoop line (the last buffer line) frees once its answer is sent.
-  assign release_o   = (state_q == SN_DATA) && srsp_hs && last_beat && (32'(buf_q) == NB - 1);
+  assign release_o   = (state_q == SN_DATA) && data_end && (32'(buf_q) == NB - 1);
+
+  // The last data beat of a to-Invalid gives the line up; the buffer line still sends its
+  // WriteBack, which the L2 completes without its data. A to-Shared keeps it: the L2 records a
+  // Shared copy that no other core may write until the WriteBack tells the L2 it left, so the
+  // buffer's data stay current and a later snoop is answered from them again.
+  always_comb begin
+    give_up_o = '0;
+    if ((state_q == SN_DATA) && srsp_hs && last_beat && buf_owned
+        && (snp_q.op == ib_coh_pkg::COH_SNP_TO_INVALID)) begin
+      give_up_o[buf_q] = 1'b1;
+    end
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Assertions
@@ -158,6 +183,17 @@ module ib_dcache_snoop
   a_data_from_buf :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     srsp_valid_o && srsp_o.data_valid |-> buf_copied_i[buf_q]);
+  // No data from a line a snoop has given up, and no give-up while its answer is sent.
+  a_no_data_given_up :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    srsp_valid_o && srsp_o.data_valid |-> buf_owned);
+  a_owned_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (state_q == SN_DATA) && !data_end |=> $stable(
+      buf_owned
+  ));
+  a_give_up_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(give_up_o));
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

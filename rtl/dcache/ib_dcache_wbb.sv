@@ -9,7 +9,8 @@
 //   A line loaded for a snoop (load_snp_i) is never written: it holds the copied line for the
 //   snoop's answer (snp_beat_i reads any beat once copied_o) until release_i. A line loaded
 //   for an Evict (load_ev_i) copies nothing and sends no W beats: its request, then the
-//   completion (b_valid_i).
+//   completion (b_valid_i). The line is owned from its load until a snoop takes its data
+//   (give_up_i): owned_o clear, the write still completes (the L2 takes none of its data).
 // Latency: AW requested the cycle after the last row; W beats one per W handshake; free the
 //   cycle after B (a snoop's line: the cycle after release_i).
 // Handshakes: aw_valid_o/aw_gnt_i and w_valid_o/w_gnt_i (taken into the master's registers;
@@ -56,6 +57,8 @@ module ib_dcache_wbb
     output logic [  AxiDw-1:0]              snp_data_o,
     output logic                            copied_o,      // every row is in
     input  logic                            release_i,
+    input  logic                            give_up_i,     // a snoop took the line's data
+    output logic                            owned_o,       // no snoop has taken the line
     // Status
     output logic                            busy_o,
     output logic [DcLineW-1:0]              line_o,
@@ -91,6 +94,7 @@ module ib_dcache_wbb
   logic                                w_take_last;
   logic                                snp_q;  // loaded for a snoop
   logic                                ev_q;  // loaded for an Evict
+  logic                                owned_q;  // the core still owns the line
 
   for (genvar h = 0; h < 2; h++) begin : g_dec
     ib_secded_dec u_dec (
@@ -131,12 +135,15 @@ module ib_dcache_wbb
       state_q <= WB_IDLE;
       snp_q   <= 1'b0;
       ev_q    <= 1'b0;
+      owned_q <= 1'b0;
       rows_q  <= '0;
       beat_q  <= '0;
     end else begin
       state_q <= state_d;
       if (load_i) snp_q <= load_snp_i;
       if (load_i) ev_q <= load_ev_i;
+      if (load_i) owned_q <= 1'b1;
+      else if (give_up_i) owned_q <= 1'b0;
       if (load_i) rows_q <= '0;
       else if (row_valid_i) rows_q <= rows_q | (DcRows'(1) << row_i);
       if (load_i) beat_q <= '0;
@@ -165,6 +172,7 @@ module ib_dcache_wbb
   assign copied_o     = (state_q != WB_IDLE) && (state_q != WB_COPY);
   assign snp_data_o   = data_q[snp_beat_i*AxiDw+:AxiDw];
   assign line_o       = line_q;
+  assign owned_o      = owned_q;
 
   // Each half reports its own error with its syndrome.
   assign ecc_double_o = row_valid_i ? dec_double : 2'b00;
@@ -192,6 +200,10 @@ module ib_dcache_wbb
   assert property (@(posedge clk_i) disable iff (!rst_ni) release_i |-> state_q == WB_HOLD);
   a_w_in_w :
   assert property (@(posedge clk_i) disable iff (!rst_ni) w_gnt_i |-> state_q == WB_W);
+  // Only a snoop's answer from a held line gives it up, once.
+  a_give_up_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    give_up_i |-> copied_o && owned_q && !load_i);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
