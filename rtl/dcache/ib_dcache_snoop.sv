@@ -50,8 +50,8 @@ module ib_dcache_snoop
     input  logic        [     NB-1:0]            buf_copied_i,  // every row of the line is in
     output logic        [  BeatW-1:0]            beat_o,
     input  logic        [     NB-1:0][AxiDw-1:0] buf_data_i,
-    input  logic        [     NB-1:0]            buf_owned_i,   // no snoop took the line yet
-    output logic        [     NB-1:0]            give_up_o,     // this answer took the line
+    input  logic        [     NB-1:0]            buf_owned_i,   // no to-Invalid took the line yet
+    output logic        [     NB-1:0]            give_up_o,     // this to-Invalid took the line
     output logic                                 release_o,     // the snoop line's answer is sent
     output logic                                 answering_o    // an answer is being sent
 );
@@ -183,7 +183,7 @@ module ib_dcache_snoop
   a_data_from_buf :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     srsp_valid_o && srsp_o.data_valid |-> buf_copied_i[buf_q]);
-  // No data from a line a snoop has given up, and no give-up while its answer is sent.
+  // No data from a given-up line; the flag holds while an answer is sent; one line at a time.
   a_no_data_given_up :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     srsp_valid_o && srsp_o.data_valid |-> buf_owned);

@@ -9,7 +9,7 @@
 //   A line loaded for a snoop (load_snp_i) is never written: it holds the copied line for the
 //   snoop's answer (snp_beat_i reads any beat once copied_o) until release_i. A line loaded
 //   for an Evict (load_ev_i) copies nothing and sends no W beats: its request, then the
-//   completion (b_valid_i). The line is owned from its load until a snoop takes its data
+//   completion (b_valid_i). The line is owned from its load until a to-Invalid takes its data
 //   (give_up_i): owned_o clear, the write still completes (the L2 takes none of its data).
 // Latency: AW requested the cycle after the last row; W beats one per W handshake; free the
 //   cycle after B (a snoop's line: the cycle after release_i).
