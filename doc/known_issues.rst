@@ -586,12 +586,6 @@ Instruction trace
 
 Shared L2
 
-* Known failing: ``make test-l2`` run ``ftl:init:1`` (mode init, random initial values). The
-  decision stage's assertions (``ib_l2_dec``, e.g. ``a_one_hit``) are evaluated in every cycle,
-  not only for a pass in P3, on the P3 registers (hit vector, entry) that hold their random
-  initial values until the bank's first pass: the run stops at the release of reset ("the line
-  in two ways"). The other runs use zero initial values for that reason; in channel the same
-  run passes.
 * The unit bench (``make test-l2``) does not exercise the L2 disabled, maintenance by address,
   the whole-L2 clean and invalidate, injection and ECC errors, AXI timeouts, SLVERR on
   write-backs, DECERR, the exclusive NoSnoop operations or a WriteBack of a line the L1 keeps;

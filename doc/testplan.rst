@@ -682,8 +682,8 @@ Units
        assertions (``ib_dc_coh_checker``); ``cg_snp`` (operation x state x race case),
        ``cg_core`` (operation x core activity), ``cg_req`` (operation x grant, operation x
        status), the snoop cases of ``check_cov`` required in mode ``snoop``
-     - run (``excl`` passes, ``mei`` in ftl; ``shared``, ``snoop`` and ``mei`` in channel
-       known failing, :doc:`known_issues`)
+     - run (``excl`` and ``mei`` pass; ``shared`` and ``snoop`` known failing,
+       :doc:`known_issues`)
    * - Shared L2 alone (``ib_l2``): ReadShared, ReadUnique, CleanUnique, WriteBack, Evict,
        ReadOnce, ReadNoSnoop, WriteNoSnoop of two cores; snoops, upgrades losing their line,
        back-invalidations, dirty victims, AXI reads reordered by ID, SLVERR answers, whole-L2
@@ -698,7 +698,7 @@ Units
        transaction, no snoop before the acknowledge of the line's fill, burst shapes and IDs at
        the AXI master, each core's NoSnoop order, no array error or timeout event; after the
        flush no L1 copy left and memory equal to the reference
-     - run: 13 runs passed, ``ftl:init:1`` known failing (:doc:`known_issues`); per run 1,660
+     - run: 14 runs passed; per run 1,660
        to 2,350 checked fills, 780 to 990 ReadOnce snapshots, 1,530 to 2,170 snoops, 110 to
        1,220 back-invalidations, 20,000 to 31,000 cycles
    * - FP unit (``ib_fpu``, RV32F arithmetic): every operation, the five rounding modes,

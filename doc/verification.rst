@@ -856,11 +856,13 @@ port, device port, cache control, the memory-side event checker); the classes of
 What ran (``make test-dcache-coh`` against the D-side L1 with its snoop port, Evicts and Modified
 grants, without a Shared state): mode ``excl`` passes in ftl and channel with seeds 1 and 2 (46,432
 to 72,147 cycles a run; 1,016 to 1,285 ReadUniques, 817 to 1,054 WriteBacks, 201 to 319 Evicts,
-32,512 to 43,872 data bytes checked against the history); mode ``mei`` passes in ftl with seeds 1
-and 2 and in channel with seed 1 (55,165 to 70,466 cycles; 2,560 to 3,781 snoops, 904 to 1,032 found
-the line, 764 to 839 with data; 700 to 1,126 writes of the other core; 1,198 to 1,525 ReadUniques,
-191 to 432 WriteBacks, 345 to 392 Evicts; every required snoop case reached) and fails in channel
-with seed 2; modes ``shared`` and ``snoop`` fail (:doc:`known_issues`, with what a run without the
+32,512 to 43,872 data bytes checked against the history); mode ``mei`` passes in both
+configurations with seeds 1 and 2 (53,459 to 70,466 cycles; 2,560 to 3,781 snoops, 904 to 1,032
+found the line, 764 to 839 with data; 700 to 1,126 writes of the other core; 1,198 to 1,525
+ReadUniques, 191 to 432 WriteBacks, 345 to 392 Evicts; every required snoop case reached; run by
+hand also with seeds 3 to 6 in both, passing; it failed in channel with seed 2 until the
+write-back buffer answered a snoop of a line an earlier snoop had taken with was-present clear);
+modes ``shared`` and ``snoop`` fail (:doc:`known_issues`, with what a run without the
 failing checks found). Planted faults in a copy of the L1 (not committed): a flipped bit in the last
 request-data beat (caught by the WriteBack data check at the first clean), the acknowledge sent with
 the other MSHR's ID (caught by the L2 agent and, with that check off, by ``ib_dc_coh_checker``'s
@@ -955,10 +957,11 @@ channel        few, 1 to 3     1750-1771   858-880   1769-1843   348-366       2
 channel        many, 1 to 3    1905-1927   890-897   1617-1690   979-1045      28083-28881
                                                                                + 1909-1919
 channel        init, 1         1756        880       1843        366           25441 + 1491
-ftl            init, 1         failing     -         -           -             stops at cycle 4
+ftl            init, 1         1705        805       1577        139           20350 + 5341
 =============  ==============  ==========  ========  ==========  ============  ===============
 
-The ftl init run is known failing (:doc:`known_issues`). Every run also saw SLVERR answers (39 to 97 error answers to the cores per run) and dirty L2
+All 14 runs pass (the ftl init run since the decision stage's assertions check only a pass in
+P3). Every run also saw SLVERR answers (39 to 97 error answers to the cores per run) and dirty L2
 victims (206 to 541 per run). Grants per core and run: Shared 53 to 260, Exclusive 710 to
 1,123, Modified none (the L2 keeps dirty data itself), so the agents' Modified-grant path is
 not exercised.

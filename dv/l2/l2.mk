@@ -19,10 +19,9 @@ L2_CONFIGS := ftl channel
 # Runs config:mode:seed.
 L2_RUNS := $(foreach c,$(L2_CONFIGS),$(foreach m,$(L2_MODES),\
              $(foreach s,$(L2_SEEDS),$(c):$(m):$(s)))) $(foreach c,$(L2_CONFIGS),$(c):init:1)
-# Runs known to fail on an L2 bug: config:mode:seed (doc/known_issues.rst, Shared L2). The ftl
-# init run: the decision stage's assertions are evaluated in cycles without a pass, on datapath
-# registers that hold their random initial values until the bank's first pass.
-L2_KNOWN_FAIL ?= ftl:init:1
+# Runs known to fail on an L2 bug: config:mode:seed (each with its line in doc/known_issues.rst,
+# Shared L2).
+L2_KNOWN_FAIL ?=
 
 L2_VFLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
              -Wno-fatal -Wno-lint -Wno-style -Wno-ZERODLY -j $(L2_JOBS) +incdir+rtl/pkg -Idv/l2

@@ -275,7 +275,9 @@ module ib_dcache_ctrl
   // A read of AXI memory with the cache disabled is replayed once its uop is the oldest (it then
   // goes to the bus uncached), or once no live uop waits for it (it is then answered at once).
   assign ld_replay = !l0_busy && !l1_writes && ld_pend_q && ld_wait_q && ld_ok
-                  && ((dc_en_i && !ib_pma_hit(pma_i, ld_addr_q)) || rd_oldest_i || !rd_live_i);
+                  && ((dc_en_i && !ib_pma_hit(
+      pma_i, ld_addr_q
+  )) || rd_oldest_i || !rd_live_i);
   assign sq_replay = !l0_busy && !l1_writes && !ld_replay && sq_pend_q && sq_wait_q && sq_ok;
   assign sr_replay = !l0_busy && !l1_writes && !ld_replay && !sq_replay && sr_pend_q
                   && !(l1_valid_q && l1_kind_q == LK_STORE) && sr_ok;

@@ -163,17 +163,17 @@ module ib_dcache_memport
   logic     [Mshrs-1:0] ack_pend_q;
 
   always_comb begin
-    cand_valid        = '0;
-    cand              = '0;
+    cand_valid = '0;
+    cand = '0;
     // Uncached read
     cand_valid[CUcRd] = uc_ar_valid_i;
     cand[CUcRd].op    = uc_ar_lock_i ? ib_coh_pkg::COH_READ_NO_SNOOP_EXCL
                                      : ib_coh_pkg::COH_READ_NO_SNOOP;
-    cand[CUcRd].id    = rd_id(Mshrs);
-    cand[CUcRd].addr  = uc_ar_addr_i;
-    cand[CUcRd].size  = uc_ar_size_i;
+    cand[CUcRd].id = rd_id(Mshrs);
+    cand[CUcRd].addr = uc_ar_addr_i;
+    cand[CUcRd].size = uc_ar_size_i;
     cand[CUcRd].cache = uc_ar_cache_i;
-    cand[CUcRd].user  = uc_ar_user_i;
+    cand[CUcRd].user = uc_ar_user_i;
     // Refills (an MSHR whose last fill is not yet acknowledged waits)
     for (int unsigned i = 0; i < Mshrs; i++) begin
       cand_valid[CMs0+i] = ms_ar_valid_i[i] && !ack_pend_q[i];
@@ -200,18 +200,18 @@ module ib_dcache_memport
     cand_valid[CUcWr] = uc_aw_valid_i && !wown_valid_q;
     cand[CUcWr].op    = uc_aw_lock_i ? ib_coh_pkg::COH_WRITE_NO_SNOOP_EXCL
                                      : ib_coh_pkg::COH_WRITE_NO_SNOOP;
-    cand[CUcWr].id    = wr_id(WbN);
-    cand[CUcWr].addr  = uc_aw_addr_i;
-    cand[CUcWr].size  = uc_aw_size_i;
+    cand[CUcWr].id = wr_id(WbN);
+    cand[CUcWr].addr = uc_aw_addr_i;
+    cand[CUcWr].size = uc_aw_size_i;
     cand[CUcWr].cache = uc_aw_cache_i;
-    cand[CUcWr].user  = uc_aw_user_i;
+    cand[CUcWr].user = uc_aw_user_i;
     // Evict (no data: not behind the write that owes beats)
-    cand_valid[CEv]   = ev_valid_i;
-    cand[CEv].op      = ib_coh_pkg::COH_EVICT;
-    cand[CEv].id      = DcEvictId;
-    cand[CEv].addr    = ev_addr_i;
-    cand[CEv].size    = FullSize;
-    cand[CEv].cache   = AxCacheWriteBack;
+    cand_valid[CEv] = ev_valid_i;
+    cand[CEv].op = ib_coh_pkg::COH_EVICT;
+    cand[CEv].id = DcEvictId;
+    cand[CEv].addr = ev_addr_i;
+    cand[CEv].size = FullSize;
+    cand[CEv].cache = AxCacheWriteBack;
   end
 
   always_comb begin

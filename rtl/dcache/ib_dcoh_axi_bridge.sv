@@ -315,9 +315,9 @@ module ib_dcoh_axi_bridge
     end
     for (int unsigned i = 0; i < NWr; i++) begin
       if (wr_valid[i] || wr_exp[i]) begin
-        ev[IdLoW'(wr_id(i))]     = 1'b1;
-        ev_err[IdLoW'(wr_id(i))] = wr_exp[i] || wr_err;
-        ev_to[IdLoW'(wr_id(i))]  = wr_exp[i];
+        ev[IdLoW'(wr_id(i))]      = 1'b1;
+        ev_err[IdLoW'(wr_id(i))]  = wr_exp[i] || wr_err;
+        ev_to[IdLoW'(wr_id(i))]   = wr_exp[i];
         ev_exok[IdLoW'(wr_id(i))] = wr_valid[i] && wr_exok && !wr_exp[i];
       end
     end
@@ -350,15 +350,15 @@ module ib_dcoh_axi_bridge
     end else begin
       for (int i = NIds - 1; i >= 0; i--) begin
         if (want[i]) begin
-          rsp_valid_o   = 1'b1;
-          rsp_o.kind    = want_data[i] ? ib_coh_pkg::COH_RSP_DATA : ib_coh_pkg::COH_RSP_COMP;
-          rsp_o.id      = IdW'(i);
-          rsp_o.data    = '0;
-          rsp_o.last    = 1'b1;
+          rsp_valid_o = 1'b1;
+          rsp_o.kind = want_data[i] ? ib_coh_pkg::COH_RSP_DATA : ib_coh_pkg::COH_RSP_COMP;
+          rsp_o.id = IdW'(i);
+          rsp_o.data = '0;
+          rsp_o.last = 1'b1;
           rsp_o.resp    = want_err[i] ? ib_coh_pkg::COH_SLVERR
                         : (want_exok[i] ? ib_coh_pkg::COH_EXOKAY : ib_coh_pkg::COH_OKAY);
           rsp_timeout_o = want_to[i];
-          sent          = NIds'(1) << i;
+          sent = NIds'(1) << i;
         end
       end
     end
