@@ -154,7 +154,10 @@ The check is made one cycle ahead and registered (``room_q``): in cycle t-1 fetc
 on the state of cycle t, from the next-state values of the buffer (fill ``cnt_d``, and the
 lengths and completeness of the first two instructions of its next contents, ``nx_*`` of
 ``ib_realign``), of the queue (its room in cycle t, ``nx_room_o`` of ``ib_iq``), of the reserved
-halfwords, the target count and ``f1_pc``. The request valid of cycle t is then
+halfwords, the target count and ``f1_pc``. The queue's room in cycle t depends on decode's take
+in cycle t-1, which comes late (behind the back end's stall): the queue gives it for each take
+count (0, 1, 2; ``FeTakeCases``), the check is formed for each and for each grant outcome, and
+the take and the grant select one at the end. The request valid of cycle t is then
 ``fetch_enable_i`` and ``pc_valid`` and the outstanding limit and (restart or boot or
 ``room_q``): a few gates from registers, not behind the extraction of the cycle, the decode take
 or the restart. ``E`` is the extraction before the consistency check and without a flush; the

@@ -150,14 +150,66 @@ slack per path group (``core_clk``: register or macro to register or macro; ``in
 input port; ``x2out``: to an output port); the ten worst setup paths of each group at WC and the
 ten worst hold paths at BC in full; every failing endpoint.
 
-Timing changes after the last measured runs
--------------------------------------------
+Measured on the source of the second attempt, and a third set of changes
+-------------------------------------------------------------------------
 
-The source was changed against the failing paths of the ftl run below; ``make synth-hier`` on
-ftl was started on it (with every change but the split of ``ib_core``) and stopped unfinished
-(Yosys' per-module mapping had reached 20 of about 130 modules after an hour on the loaded
-machine), and ``make synth`` (flat) on the same source had not finished either (see *What was
-run and what was not*). So the changes are not measured yet; what each is for:
+``make synth-hier`` (ftl) and ``make synth-hier IB_CFG=channel`` ran to the end on the source
+with the second attempt's changes (described in the next section; the RTL of the core without
+the FP unit, the memory attribute regions and the coherent D-side). Reports:
+``build/syn/reports/asap7/ib_top_<cfg>/hier/ib_timing_1_synth.rpt``; Yosys took 84 minutes for
+ftl and 40 for channel on the loaded machine.
+
+========  ======  ===========  ============  ================  ==============
+config    check   worst (ps)   TNS (ps)      failing endpoints  cells
+========  ======  ===========  ============  ================  ==============
+ftl       setup   -568.4       -113,230.3    1044              363,699
+channel   setup   -616.9       -821,489.3    3254              285,467
+========  ======  ===========  ============  ================  ==============
+
+Hold met at both corners (+67.2 ps WC, +27.4 / +30.8 ps BC). The failing endpoints by start
+and end unit (from the report's list of every failing endpoint): ftl 659 and channel 2,874 from
+the debug halted flag (``u_dbg_core.halted_o``) into the D-cache, the LSU, the DTCM and fetch,
+and 385 (ftl) and 380 (channel) inside the instruction trace. The worst path in both: the
+halted flag through the effective data privilege and the ME-stage PMP permission (ten levels
+after a 300 ps buffer tree) into the D-cache's PMP-deny input, the lookup's answer, the LSU's ME
+stall, the EX advance, issue's take and the instruction queue into fetch's registered room check
+(``room_q``, a register of the second attempt): the chain from the ME stall to ``room_q`` alone
+is about 1,650 ps. The trace paths run from the input FIFO's read pointer through the packet
+encoder's item walk (a 16-bit periodic-sync compare on the running packet count in each of
+its seven items) into the FIFO count and the packet queue (-296.2 ps ftl).
+
+The third set of changes (this source):
+
+* ME-stage PMP check: the per-entry grants (entry fields, effective privilege, access type:
+  registered state and the uop only) are formed in EX and registered with the match vector
+  (``ib_pmp_grant`` in EX, ``ib_pmp_sel`` in ME; :doc:`lsu`); ME only picks the lowest matching
+  entry. Every change of what the grants read refetches (PMP registers, ``mseccfg``,
+  ``mstatus.MPP``/``MPRV``, ``mnstatus``, traps, returns, debug entry and exit), so a uop sees
+  in EX the values it would see in ME. The fetch and I-cache checks keep the combined
+  ``ib_pmp_perm`` (now ``ib_pmp_grant`` and ``ib_pmp_sel`` in one stage).
+* Fetch's room check: the instruction queue gives its next-cycle room for each number of
+  instructions decode takes in this cycle (0, 1, 2), the check is formed for each, and decode's
+  late take selects one at the end (as the grant already did) (:doc:`fetch`).
+* Trace encoder: the periodic-sync condition of every item is one of three values known before
+  the walk (the count unchanged, counted once, or restarted by a SYNC), selected in the walk
+  instead of compared on the running count (:doc:`trace`).
+
+``make synth-hier IB_CFG=channel`` on this source with those changes (before the merge of the
+FP unit, the attribute regions and the coherent D-side): worst setup slack -472.9 ps at WC with
+one failing endpoint (TNS -472.9 ps, 287,315 cells), every other endpoint met (the next worst
++1.7 ps). The one path: the I-cache enable (``u_csr.u_cache.ic_en_q``) through the I-cache's
+line-fill buffer and lookup into its response valid (1,457 ps), the realignment buffer's
+next-cycle fill and instruction lengths, and the queue into ``room_q``: the room check depends
+on this cycle's I-cache response through the realignment buffer. Not fixed in this work (a late
+select on the response valid, as for the take, would cut it); not synthesized again after the
+merge.
+
+Timing changes of the second attempt
+------------------------------------
+
+The source was changed against the failing paths of the ftl run below; their first measurement
+is the previous section's (the changes removed those paths; the registered room check made the
+stall chain into ``room_q``). What each is for:
 
 * D-cache eviction into the interrupt decision (2585 endpoints, -276.1 ps): the LSU registers
   the eviction pulse before the reservation checks (``ib_lsu_resv``), and the D-cache

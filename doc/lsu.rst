@@ -140,10 +140,14 @@ immediate is zero). A uop that already carries an exception from fetch or decode
 
 PMP (:doc:`pmp`): in EX ``ib_pmp_match`` compares the AGU address with every entry in parallel
 and the match vector is registered into ME with the uop (``me_pmp_match_q``, and
-``me_pmp_chk_q`` when the uop has no exception from fetch, decode or EX). In ME ``ib_pmp_perm``
-picks the lowest matching entry and checks the permission of the operation (load and LR: R;
-store and SC: W; AMO: R and W; CBO: R or W) with the effective privilege ``data_priv_i``
-(``mstatus.MPP`` under MPRV). A denied uop (``me_pmp_fault``) gets a load access fault (load,
+``me_pmp_chk_q`` when the uop has no exception from fetch, decode or EX). Also in EX
+``ib_pmp_grant`` forms each entry's grant of the operation's permission (load and LR: R; store
+and SC: W; AMO: R and W; CBO: R or W) with the effective privilege ``data_priv_i``
+(``mstatus.MPP`` under MPRV), and the answer when no entry matches, from registered state and
+the uop only; they are registered with the match vector (``me_pmp_grant_q``). In ME
+``ib_pmp_sel`` picks the lowest matching entry's grant. Taking the grants in EX is exact: every
+change of what they read (PMP registers, ``mseccfg``, ``mstatus.MPP``/``MPRV``, ``mnstatus``,
+privilege, debug mode) refetches and so flushes EX and ME. A denied uop (``me_pmp_fault``) gets a load access fault (load,
 LR) or a store/AMO access fault, after a misaligned-address exception and in place of an ECC or
 bus error; it enters no store-buffer entry, its device, AMO or SC sequence does not start
 (``live_i`` of the sequencer is held low) and ME completes a denied device access, AMO, SC or

@@ -13,8 +13,9 @@ The CSR encodings are those of :doc:`csr`.
 Files: ``rtl/csr/ib_csr_pmp.sv`` (registers, ``mseccfg``, legalization, per-entry decode at
 the CSR write),
 ``rtl/csr/ib_pmp_pkg.sv`` (decoded entry struct), ``rtl/csr/ib_pmp_match.sv`` (match vector of
-one address), ``rtl/csr/ib_pmp_perm.sv`` (per-entry grant, lowest-numbered match and
-permission check).
+one address), ``rtl/csr/ib_pmp_grant.sv`` (per-entry grant from registered state),
+``rtl/csr/ib_pmp_sel.sv`` (lowest-numbered matching entry's grant), ``rtl/csr/ib_pmp_perm.sv``
+(both in one stage).
 
 Entries and registers
 ---------------------
@@ -259,8 +260,9 @@ Where the checks are made
   the registered block address, no load on ``cur_pc``) failed on the same endpoints (-134.5
   ps), so that failure does not come from the PMP check (see the notes of this work).
 * Data: in EX ``ib_pmp_match`` on the AGU output (one comparator level behind the 32-bit
-  adder); the match vector is registered into ME with the uop. In ME ``ib_pmp_perm`` with the
-  registered vector, the effective privilege and the permission needed gives the fault; a denied
+  adder) and each entry's grant (``ib_pmp_grant``: the effective privilege and the permission
+  needed, registered state only); both are registered into ME with the uop. In ME
+  ``ib_pmp_sel`` picks the lowest matching entry's grant and gives the fault; a denied
   uop enters no store-buffer entry, starts no device, AMO or SC sequence and completes in ME at
   once, carrying the access fault to WB. No path runs from the AGU through the 16-way priority
   pick in one cycle.

@@ -231,7 +231,10 @@ The encoder keeps this state: ``OPEN`` (the stream is synchronized: a SYNC has b
 and no HALT, OVERFLOW or GAP since), ``MAP`` (pending branch bits, 0 to 21 of them),
 ``LAST`` (last reported address), ``CURPRIV`` (privilege of the last traced record),
 ``LASTNEXT`` (``next_pc`` of the last traced record), ``NPKT`` (packets written since the last
-SYNC) and ``SYNCREQ`` (a periodic SYNC is due).
+SYNC) and ``SYNCREQ`` (a periodic SYNC is due). ``NPKT`` changes at most once a cycle (the one
+packet of the cycle counts, or a SYNC restarts it), so ``ib_trace_pack`` compares it with the
+period before the cycle's item walk, for the count unchanged and counted once, and the walk
+selects the comparison (or none after a SYNC).
 
 *Flushing the branch map*: if ``MAP`` holds at least one bit, write BMAP with those bits and
 clear ``MAP``. The branch map is flushed before every packet other than BMAP, so a packet
