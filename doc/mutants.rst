@@ -121,6 +121,26 @@ counting against the unit limit and the halves: one control row (for M09) and tw
 
 Their rows name the draw ``7eb6dfa:<position>`` and the lines of that commit.
 
+One row drawn again
+~~~~~~~~~~~~~~~~~~~
+
+After the merge of the coherent D-side, the memory attribute regions, the RV32F integration and
+the shared L2, ``make mutants-check`` found the line of one row gone: M03,
+``rtl/dcache/ib_dcache_lookup.sv`` line 211 of ``fd8690f`` (the lookup's MSHR line match), moved
+to ``ib_dcache_lk_victim.sv`` by the split of the lookup with its signal renamed. That row only
+was drawn again, on commit ``1a8d53b``, with the same two commands (the same pass phrase;
+9750 candidates) and the same rules, the 30 kept rows counting against the unit limit; one
+control row was open. In the order of that draw:
+
+* Skipped as datapath (only a control row was open): 1 (``rtl/top/ib_complex.sv:1190``, the
+  default of a request struct), 2 (``rtl/top/ib_complex.sv:886``, an error event's payload).
+* Skipped because the unit folder already had three faults: 3 (``rtl/decode/ib_issue.sv:80``).
+* Accepted: 4 (``rtl/l2/ib_l2_dec.sv:320``, the data read of a dirty victim's write-back in the
+  L2's decision stage: control, M03), run by the L2 unit bench (``test-l2``, both
+  configurations; the stage's runner takes that target since this draw).
+
+Its row names the draw ``1a8d53b:4`` and the line of that commit.
+
 The table
 ---------
 
@@ -192,7 +212,10 @@ options, the one test) two faults at a time, ``TB_JOBS=2``, load average 11 to 1
   instructions retired (333 s), M16 killed by the scoreboard at cycle 2,981 (183 s);
 * on the merge of the integration branch (``7eb6dfa``), base copy built and the references of
   the three rows drawn again run first (``rand``, ``dc_envcfg``, ``fault_log``: each passes;
-  258 s with the build): M14 killed (227 s), M09 killed (96 s), M19 killed (174 s).
+  258 s with the build): M14 killed (227 s), M09 killed (96 s), M19 killed (174 s);
+* the row drawn again on ``1a8d53b`` (M03, in the L2): the reference ``test-l2`` passed on the
+  unmodified copy; M03 killed by the L2's assertion ``a_wbb_has_data`` (a write-back line
+  without its data read) in the first run (104 s for the reference, build and test).
 
 Third round, the stage in ``.ci/run`` on a clean clone of the landed source (every row, four
 faults at a time, ``TB_JOBS=2``, the shared machine): 30 faults in 929 s; the whole ``.ci/run``

@@ -207,6 +207,9 @@ def targets(test, build):
     if unit:
         kind, name = unit.groups()
         return f"build-{kind}-{name}", f"{build}/{kind}/{name}/run.log", None
+    if test == "test-l2":
+        # The L2 unit bench: built and run by its own target, its runs' messages in make's log.
+        return None, "test.log", None
     proof = re.match(r"formal-(\w+)$", test)
     if proof:
         return None, f"{build}/formal/{proof.group(1)}.log", None
