@@ -194,10 +194,22 @@ The third set of changes (this source):
   the walk (the count unchanged, counted once, or restarted by a SYNC), selected in the walk
   instead of compared on the running count (:doc:`trace`).
 
-``make synth-hier IB_CFG=channel`` on this source with those changes (before the merge of the
-FP unit, the attribute regions and the coherent D-side): worst setup slack -472.9 ps at WC with
-one failing endpoint (TNS -472.9 ps, 287,315 cells), every other endpoint met (the next worst
-+1.7 ps). The one path: the I-cache enable (``u_csr.u_cache.ic_en_q``) through the I-cache's
+``make synth-hier`` and ``make synth-hier IB_CFG=channel`` on this source with those changes
+(before the merge of the FP unit, the attribute regions and the coherent D-side; reports as
+above, of the work tree of the changes):
+
+========  ======  ===========  ============  ================  ==============
+config    check   worst (ps)   TNS (ps)      failing endpoints  cells
+========  ======  ===========  ============  ================  ==============
+ftl       setup   -397.6       -1,166.3      32                364,025
+channel   setup   -472.9       -472.9        1                 287,315
+========  ======  ===========  ============  ================  ==============
+
+Hold met (+67.2 ps WC, +27.4 / +30.8 ps BC). Channel: every endpoint but one met (the next
+worst +1.7 ps). Ftl: the same endpoint (-397.6 ps, from the I-cache's allocation register),
+eleven read registers of the D-cache's valid, dirty and pseudo-LRU arrays from the registered
+read index (-55.7 to -24.3 ps, inside ``ib_dcache_arrays``) and twenty I-cache RAM address pins
+from commit's redirect register (-22.2 ps). The one channel path: the I-cache enable (``u_csr.u_cache.ic_en_q``) through the I-cache's
 line-fill buffer and lookup into its response valid (1,457 ps), the realignment buffer's
 next-cycle fill and instruction lengths, and the queue into ``room_q``: the room check depends
 on this cycle's I-cache response through the realignment buffer. Not fixed in this work (a late
