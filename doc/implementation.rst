@@ -549,6 +549,15 @@ fetch disabled, more with traffic.
   Two runs (``make netlist-test``, and the same netlist and plusargs by hand) gave the same
   unknowns to cycle 4466 and were stopped there: the hand run waited for an R beat whose valid
   stayed unknown (the response waits have a time-out since), the other for lack of memory.
-* ``ib_top_ls`` (``NL_TOP=ib_top_ls``): the check takes the split-lock top; not run (its
-  synthesis, twice ``ib_top``, did not fit in the time left).
+* ``make netlist-xcheck NL_TOP=ib_top_ls`` (``make netlist-synth NL_TOP=ib_top_ls`` of this
+  source, the flow's synthesis with ``IB_UNIT=ib_top_ls``: 479,143 standard cells and 82 macros
+  (40 ``fakeram_256x64``, 40 ``fakeram7_64x28``, two ``fakeram7_256x32``), 9,980 flip-flops with
+  reset and 58,440 without; Yosys 1 h 13 min, 2.8 GB, ABC's mapping 52 minutes of it, on the
+  loaded machine). Lock mode (``NL_LS_LOCK=1``): PASS; split mode (``NL_LS_LOCK=0``): PASS.
+  In each, from the unknown start every control output of both port sets, ``dbg_pready_o``,
+  ``ls_err_o`` and every RAM macro's controls are known in each of the 2,000 core cycles after
+  the resets rise (both port sets' resets together, the strap fixed from time 0). The check's
+  own test (``+NO_RESET``, lock mode) fails as it must: 31 of the 34 control outputs unknown
+  from the first checked cycle. Icarus builds the netlist in about 2 minutes; a run takes
+  about 11 minutes.
 

@@ -127,8 +127,9 @@ Weaknesses
 * Netlist tests: zero-delay simulation (no cell or wire delay, no timing check); one program
   (``isa_alu``); the reset check runs with fetch disabled and no traffic, 2,000 cycles; the
   RAM models are the project's own, written from the macros' pin lists and the one-port,
-  no-mask behavior, not from a vendor model. The check on ``ib_top_ls`` (``NL_TOP=ib_top_ls``)
-  was built but not run.
+  no-mask behavior, not from a vendor model. The check on ``ib_top_ls`` (``make netlist-xcheck
+  NL_TOP=ib_top_ls``, lock and split mode, :doc:`implementation`) has the same limits, with
+  both port sets idle.
 * Layout: the unit budget of ``syn/ib_unit.sdc`` was checked only on the paths that ``make
   synth-hier`` reports (ten per path group in full, and every failing endpoint); the die size
   rule assumes a square core and the 96 nm pin pitch of M4 and M5.
@@ -453,8 +454,10 @@ Split-lock
   ``reset_traffic``; not analysed further.
 * ``ls_lock_i`` is registered in the cycles of the core reset of port set 0, and is the mode
   itself while that reset is asserted: a change of the strap outside that reset is flagged by an
-  assertion only. The X-start check of ``ib_top_ls`` (every control output known after reset)
-  was not run here: the argument is by construction (doc: split-lock, reset path).
+  assertion only. The X-start check of ``ib_top_ls`` (every control output of both port sets,
+  ``dbg_pready_o`` and ``ls_err_o`` known after reset, ``make netlist-xcheck NL_TOP=ib_top_ls``)
+  passes in lock and in split mode with the strap fixed from time 0; a strap that changes
+  during the reset was not simulated on the netlist.
 * ``ls_inject`` (``make test-ls``) ends with a note that the fault checker's NMI prediction
   disagrees after the faults (``nmi_o`` 1, the model 0): the model does not take the lockstep
   event of the fault collector's lockstep port; the test checks the NMI request of each detected

@@ -34,8 +34,8 @@ always @(posedge clk) begin
                              ce_in === 1'b1 && ^{we_in, addr_in} === 1'bx)) begin
     ib_nl_tb.n_ram_x = ib_nl_tb.n_ram_x + 1;
     if (ib_nl_tb.n_ram_x <= 10) begin
-      $display("XCHECK %m: unknown control at %0t: ce_in %b we_in %b addr_in %h", $time, ce_in,
-               we_in, addr_in);
+      $display("XCHECK %m: unknown control at %0t (cycle %0d): ce_in %b we_in %b addr_in %h",
+               $time, ib_nl_tb.cycle, ce_in, we_in, addr_in);
     end
   end
 end
