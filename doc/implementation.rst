@@ -529,7 +529,7 @@ fetch disabled, more with traffic.
   Its own test, the same run with ``+NO_RESET`` (no reset ever asserted), fails as it must: 14 of
   the 17 control outputs unknown from the first checked cycle (``m_axi_i_rready_o``,
   ``m_axi_d_bready_o`` and ``m_axi_d_rready_o`` are constant), and the RAM controls unknown.
-* ``make netlist-test`` (``isa_alu``): FAIL. While the AXI slave port writes the ITCM, the chip
+* ``make netlist-test`` (``isa_alu``), from the unknown start (now ``NL_INIT=x``): FAIL. While the AXI slave port writes the ITCM, the chip
   enable and write enable of the ITCM macros are known but one bit of their address is unknown
   (``addr_in`` bit 2 of bank 0, both halves, from the first burst's first beats on), so the RAM
   model makes the macro's words unknown; after fetch is enabled the core fetches unknown words
@@ -549,6 +549,39 @@ fetch disabled, more with traffic.
   Two runs (``make netlist-test``, and the same netlist and plusargs by hand) gave the same
   unknowns to cycle 4466 and were stopped there: the hand run waited for an R beat whose valid
   stayed unknown (the response waits have a time-out since), the other for lack of memory.
+* Design or simulation? Read from the RTL: a bank's address (``acc_addr`` in ``ib_tcm_ctrl``)
+  is an AND-OR of the requesters' addresses under the one-hot grant (``bank_gnt``) and the
+  double-read enable (``a2_on``). While fetch is disabled ``ib_fetch``'s request valid
+  (``fetch_enable_i && ...``, the enable from the reset synchronizer) is 0, so the ITCM's core
+  port A valid (``imem_valid && fetch_itcm && itcm_f_ok`` in ``ib_complex``) is 0: core A has
+  no bank request (``ib_tcm_arb``: ``req_valid_i && ...``), is never granted, and the
+  double read needs ``core_a_valid_i``. The fetch address (``cur_pc`` from ``f1_pc_q`` and the
+  redirect registers, none of them reset) and its next row therefore cannot reach the address
+  of the slave's write, whatever their values: no design fault, and no register needs a reset
+  for it. The same scenario on the RTL from random initial values (Verilator
+  ``--x-initial unique``, ``+TEST=axi_load +PROG=isa_alu`` in channel, seeds 1, 2 and 3):
+  passed (3,717, 3,730 and 3,738 cycles).
+* Shown on a netlist: the netlist of ``ib_top_ls`` (below), complex 0 in lock mode, with the
+  program test's load through port set 0 (a copy of ``ib_nl_tb`` with port set 0's names, run
+  by hand for this analysis; not a make target) and the unknown start: the same failure,
+  complex 0's ITCM bank 0 macros written with chip and write enable known and address bits
+  unknown from cycle 32. Snapshot at cycle 40 (``+DUMP_CYCLE=40``; bank 0, half 0 writing,
+  ``ram_addr`` = ``xxxxxx10``), ``ib_nl_xtrace.py`` from ``ram_addr[2]``: 30 unknown nets in its
+  cone and 6 unknown sources, ``u_fetch.f1_pc_q[5:2]`` (fetch's next pc, no reset, fetch
+  disabled), the bank's ``rmw_row_q[2]`` and the controller's ``fix_row_q[2]``; the bit is 0 in
+  all 4,096 random assignments of the sources, and Yosys' ``sat -prove`` on the cone proves it
+  0 for every assignment (the AXI write's row bit). The first cell whose simulated output is
+  unknown while its function is constant is an ``AO21x1`` (``A1``, ``A2`` unknown, ``B`` = 0):
+  its ``A1`` and ``A2`` are reconvergent functions of ``f1_pc_q`` whose product is 0 for every
+  value, a reconvergence that the RTL's AND-OR under a known grant does not have. So the unknown
+  is the zero-delay gate simulation's pessimism.
+* The fix of the check: ``make netlist-test`` starts the registers without reset from the
+  values of a seed (``NL_INIT``, default 1; :doc:`verification`, *Netlist tests*), as silicon
+  powers up with some value in each, while the reset check ``make netlist-xcheck`` keeps the
+  unknown start of every register. Resetting ``f1_pc_q`` and the redirect registers was not
+  chosen: it puts the platform's reset flip-flop (``DFFASRHQNx1``, drive x1, in place of the
+  ``DFFHQx4`` that synthesis uses there) on fetch's next-pc path, one of the 425 MHz paths
+  (not measured), and would remove the unknown from this cone only.
 * ``make netlist-xcheck NL_TOP=ib_top_ls`` (``make netlist-synth NL_TOP=ib_top_ls`` of this
   source, the flow's synthesis with ``IB_UNIT=ib_top_ls``: 479,143 standard cells and 82 macros
   (40 ``fakeram_256x64``, 40 ``fakeram7_64x28``, two ``fakeram7_256x32``), 9,980 flip-flops with

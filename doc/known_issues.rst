@@ -70,14 +70,17 @@ Failing tests and missed targets
   runs combinationally through ``ib_lsu`` and ``ib_commit`` into ``ib_csr``. The RTL fix
   (eviction registered in the LSU) came after the source of the run and was not synthesized
   or laid out in that work.
-* ``make netlist-test`` (``isa_alu`` on channel's synthesized netlist) fails: while the AXI
-  slave port writes the ITCM, some low bits of the ITCM macros' address are unknown in the
-  netlist simulation (chip and write enables known), the words become unknown, and after fetch
-  is enabled ``fault_o`` and the request outputs go unknown. Traced part of the way: bit 2 of
-  the bank row takes the unknown of the core's commit-redirect address (no reset, fetch
-  disabled) through gates of the request multiplexer; whether a real value of that register
-  could change the address (a design fault) or only the simulation's pessimism does is not
-  settled. ``make netlist-xcheck`` (reset from the unknown start, fetch disabled) passes.
+* ``make netlist-test`` (``isa_alu`` on channel's synthesized netlist) has not been shown to
+  pass. Its failure from the unknown start (unknown low address bits of the ITCM macros while
+  the AXI slave port writes, then unknown words, ``fault_o`` and requests) is the zero-delay
+  gate simulation's pessimism, not a design fault: by the RTL the fetch address cannot reach
+  the slave's write address while fetch is disabled, and on the netlist of ``ib_top_ls``
+  (complex 0, same load) the unknown address bit traced to ``f1_pc_q`` and two row registers,
+  and was proved constant for every value of them (:doc:`implementation`, *Netlist tests*).
+  The check now starts the registers without reset from a seed (``NL_INIT``); the reset check
+  keeps the unknown start and passes. The program test with ``NL_INIT`` had not been run on
+  channel's ``ib_top`` netlist of this source by the end of this work (its synthesis was not
+  finished).
 * Mutants stage (``make mutants``, :doc:`mutants`): of the 30 faults (27 drawn on one commit, three
   drawn again after a merge changed their lines), 29 are marked killed and 1 is waived (M05).
   The four survivors of the landed source's run got stronger checks, each run with the stage on
