@@ -570,7 +570,11 @@ fetch disabled, more with traffic.
   cone and 6 unknown sources, ``u_fetch.f1_pc_q[5:2]`` (fetch's next pc, no reset, fetch
   disabled), the bank's ``rmw_row_q[2]`` and the controller's ``fix_row_q[2]``; the bit is 0 in
   all 4,096 random assignments of the sources, and Yosys' ``sat -prove`` on the cone proves it
-  0 for every assignment (the AXI write's row bit). The first cell whose simulated output is
+  0 for every assignment (the AXI write's row bit). The same for ``ram_addr[7:3]`` (7 to 10
+  unknown sources each, ``f1_pc_q[10:2]`` and the two row registers): each proved 0, so the
+  written row is ``00000010`` whatever those registers hold. The sources match the bits of
+  fetch's double-read address (the row of ``f1_pc_q`` plus its bank bit, ``a2_addr``), whose
+  term is deselected by ``a2_on`` = 0 in the RTL. The first cell whose simulated output is
   unknown while its function is constant is an ``AO21x1`` (``A1``, ``A2`` unknown, ``B`` = 0):
   its ``A1`` and ``A2`` are reconvergent functions of ``f1_pc_q`` whose product is 0 for every
   value, a reconvergence that the RTL's AND-OR under a known grant does not have. So the unknown
