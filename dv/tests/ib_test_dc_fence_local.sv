@@ -47,9 +47,13 @@ class ib_test_dc_fence_local extends ib_test_dc_base;
           "step %0d, %s: AXI memory word %h holds %h, expected %h",
           k,
           what,
-          store_addr(k),
+          store_addr(
+              k
+          ),
           got,
-          store_word(k)
+          store_word(
+              k
+          )
           ));
     check(env.axi_d.drv.outstanding() == 0, $sformatf(
           "step %0d, %s after the fence with %0d bursts of the data master unanswered",
@@ -130,8 +134,11 @@ class ib_test_dc_fence_local extends ib_test_dc_base;
             check(dma_landed[k], $sformatf(
                   "step %0d: the DTCM load retired before the slave-port write landed", k));
             check(r.mem_rdata == 32'hd000_0000 + k, $sformatf(
-                  "step %0d: the DTCM load returned %h, expected %h", k, r.mem_rdata,
-                  32'hd000_0000 + k));
+                  "step %0d: the DTCM load returned %h, expected %h",
+                  k,
+                  r.mem_rdata,
+                  32'hd000_0000 + k
+                  ));
             check_step(k, "DTCM load retired");
           end
         end
@@ -155,8 +162,13 @@ class ib_test_dc_fence_local extends ib_test_dc_base;
     for (int unsigned k = 0; k < Steps; k++) begin
       check(seen[k], $sformatf("step %0d: its access was not seen", k));
     end
-    note($sformatf("%0d steps checked; DTCM reads before the slave-port write: step 3 %0d, step 5 %0d; %s",
-                   Steps, early_reads[3], early_reads[5], env.dc_chk.summary()));
+    note($sformatf(
+         "%0d steps checked; DTCM reads before the slave-port write: step 3 %0d, step 5 %0d; %s",
+         Steps,
+         early_reads[3],
+         early_reads[5],
+         env.dc_chk.summary()
+         ));
   endtask
 
 endclass : ib_test_dc_fence_local
