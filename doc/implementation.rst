@@ -579,6 +579,14 @@ fetch disabled, more with traffic.
   its ``A1`` and ``A2`` are reconvergent functions of ``f1_pc_q`` whose product is 0 for every
   value, a reconvergence that the RTL's AND-OR under a known grant does not have. So the unknown
   is the zero-delay gate simulation's pessimism.
+* The same on channel's netlist of ``ib_top`` (``make synth IB_CFG=channel`` of this source:
+  231,837 cells, 41 macros, 4,951 flip-flops with reset and 27,489 without; Yosys 1 h 45 min on
+  the loaded machine), ``NL_INIT=x``: bank 0's macros written with unknown address bits from
+  cycle 32; snapshot at cycle 40 (bank 0, half 0 writing, ``ram_addr`` = ``0000001x``): the
+  unknown ``ram_addr[0]`` has 31 unknown nets in its cone and 2 unknown sources,
+  ``u_fetch.f1_pc_q[3]`` and ``rmw_row_q[0]``; 0 in all 4,096 assignments, proved 0 for every
+  assignment by ``sat -prove``; the first cell that loses the known value is an ``AO221x1``
+  (``B1``, ``B2`` unknown, their product 0 for every value, the other terms 0).
 * The fix of the check: ``make netlist-test`` starts the registers without reset from the
   values of a seed (``NL_INIT``, default 1; :doc:`verification`, *Netlist tests*), as silicon
   powers up with some value in each, while the reset check ``make netlist-xcheck`` keeps the

@@ -74,13 +74,15 @@ Failing tests and missed targets
   pass. Its failure from the unknown start (unknown low address bits of the ITCM macros while
   the AXI slave port writes, then unknown words, ``fault_o`` and requests) is the zero-delay
   gate simulation's pessimism, not a design fault: by the RTL the fetch address cannot reach
-  the slave's write address while fetch is disabled, and on the netlist of ``ib_top_ls``
-  (complex 0, same load) the unknown address bit traced to ``f1_pc_q`` and two row registers,
-  and was proved constant for every value of them (:doc:`implementation`, *Netlist tests*).
+  the slave's write address while fetch is disabled, and on channel's netlist and on that of
+  ``ib_top_ls`` (complex 0, same load) the unknown address bits traced to ``f1_pc_q`` and the
+  row registers without reset, and were proved constant for every value of them
+  (:doc:`implementation`, *Netlist tests*).
   The check now starts the registers without reset from a seed (``NL_INIT``); the reset check
-  keeps the unknown start and passes. The program test with ``NL_INIT`` had not been run on
-  channel's ``ib_top`` netlist of this source by the end of this work (its synthesis was not
-  finished).
+  keeps the unknown start and passes. The program test with ``NL_INIT=1`` on channel's
+  netlist of this source was started at the end of this work and had not finished; on the
+  netlist of ``ib_top_ls`` (lock mode, the same load through port set 0, by hand) the ITCM was
+  written by cycle 2,117 with every RAM control known, and that run had not finished either.
 * Mutants stage (``make mutants``, :doc:`mutants`): of the 30 faults (27 drawn on one commit, three
   drawn again after a merge changed their lines), 29 are marked killed and 1 is waived (M05).
   The four survivors of the landed source's run got stronger checks, each run with the stage on
