@@ -587,6 +587,10 @@ fetch disabled, more with traffic.
   ``u_fetch.f1_pc_q[3]`` and ``rmw_row_q[0]``; 0 in all 4,096 assignments, proved 0 for every
   assignment by ``sat -prove``; the first cell that loses the known value is an ``AO221x1``
   (``B1``, ``B2`` unknown, their product 0 for every value, the other terms 0).
+* ``make netlist-test NL_INIT=1`` (``isa_alu``) on channel's netlist: PASS. 27,489
+  registers without reset started from seed 1; both TCMs written by cycle 4205 with every RAM
+  control known, ``tohost`` = 1 (exit code 0) within 786 cycles of fetch enable, every control
+  output known throughout, no request on the masters or the peripheral port.
 * The fix of the check: ``make netlist-test`` starts the registers without reset from the
   values of a seed (``NL_INIT``, default 1; :doc:`verification`, *Netlist tests*), as silicon
   powers up with some value in each, while the reset check ``make netlist-xcheck`` keeps the

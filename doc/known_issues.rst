@@ -70,19 +70,11 @@ Failing tests and missed targets
   runs combinationally through ``ib_lsu`` and ``ib_commit`` into ``ib_csr``. The RTL fix
   (eviction registered in the LSU) came after the source of the run and was not synthesized
   or laid out in that work.
-* ``make netlist-test`` (``isa_alu`` on channel's synthesized netlist) has not been shown to
-  pass. Its failure from the unknown start (unknown low address bits of the ITCM macros while
-  the AXI slave port writes, then unknown words, ``fault_o`` and requests) is the zero-delay
-  gate simulation's pessimism, not a design fault: by the RTL the fetch address cannot reach
-  the slave's write address while fetch is disabled, and on channel's netlist and on that of
-  ``ib_top_ls`` (complex 0, same load) the unknown address bits traced to ``f1_pc_q`` and the
-  row registers without reset, and were proved constant for every value of them
-  (:doc:`implementation`, *Netlist tests*).
-  The check now starts the registers without reset from a seed (``NL_INIT``); the reset check
-  keeps the unknown start and passes. The program test with ``NL_INIT=1`` on channel's
-  netlist of this source was started at the end of this work and had not finished; on the
-  netlist of ``ib_top_ls`` (lock mode, the same load through port set 0, by hand) the ITCM was
-  written by cycle 2,117 with every RAM control known, and that run had not finished either.
+* ``make netlist-test`` from the unknown start (``NL_INIT=x``) fails on the zero-delay gate
+  simulation's pessimism, not on a design fault (:doc:`implementation`, *Netlist tests*: RTL
+  argument, and the unknown address bits proved constant on channel's netlist and on that of
+  ``ib_top_ls``); the target starts the registers without reset from a seed (``NL_INIT=1``)
+  and passes; only seed 1 was run. The reset check keeps the unknown start and passes.
 * Mutants stage (``make mutants``, :doc:`mutants`): of the 30 faults (27 drawn on one commit, three
   drawn again after a merge changed their lines), 29 are marked killed and 1 is waived (M05).
   The four survivors of the landed source's run got stronger checks, each run with the stage on

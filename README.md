@@ -194,7 +194,7 @@ figures.
 | core clock (channel, unit hierarchy kept, before placement) | 425 MHz (2353 ps) | missed on the source before the last timing changes: -316.6 ps (WC, 374.6 MHz; 976 failing endpoints, all on the D-cache eviction chain the changes register); 284,404 cells and 41 macros; cells per unit in doc/implementation.rst | `make synth-hier IB_CFG=channel` |
 | core clock (channel, flat, before placement) | 425 MHz (2353 ps) | missed on an earlier source (before the subsystem splits): -39.9 ps (WC, 4 failing endpoints), hold +20.5 ps (BC); 230,322 cells and 41 macros | `make synth IB_CFG=channel` |
 | channel layout, unit by unit (routed, WC setup / BC hold) | every unit routed, no DRC, no negative slack | 6 of the units run to the end, all met (worst setup +363.5 ps, `ib_tcm_regs`; worst hold +27.6 ps, `ib_dbg_apb`; 0 unrouted, 0 DRC; largest 3,263 cells); the others not run, stopped or not finished (doc/implementation.rst) | `make pnr-<unit>` |
-| channel netlist: every control output known after reset from an unknown start; a program from the ITCM on the netlist | pass | reset check passes (2,000 cycles after reset; also on `ib_top_ls`, lock and split mode); the program test's failure from an unknown start is the gate simulation's pessimism (proved on a netlist, see Known issues); with its registers without reset started from a seed it has not yet been run on channel's netlist | `make netlist-xcheck`, `make netlist-test` |
+| channel netlist: every control output known after reset from an unknown start; a program from the ITCM on the netlist | pass | reset check passes (2,000 cycles after reset; also on `ib_top_ls`, lock and split mode); the program test's failure from an unknown start is the gate simulation's pessimism (proved on a netlist, see Known issues); with its registers without reset started from a seed (`NL_INIT=1`) the program test passes | `make netlist-xcheck`, `make netlist-test` |
 
 ## Build and test
 
@@ -243,8 +243,7 @@ Verilator C++ builds), then runs `make lint`, `make elab`, `make test`, `make co
 See `doc/known_issues.rst` for the full list. In short: 425 MHz is not shown with the unit
 hierarchy kept (-276.1 ps ftl and -316.6 ps channel on the source before the last timing
 changes, whose synthesis did not finish; flat ftl met it, +9.3 ps, on an older source); the
-channel layout has run for 6 of its units and the program test on the channel netlist has not
-been shown to pass;
+channel layout has run for 6 of its units;
 the FP unit is not part of the core yet; the coherent L1 interface is defined but not built,
 nor is the two-core cluster; the memory attribute regions and the AXI exclusive accesses of
 the data master are not built; the AXI slave's exclusive monitor misses a core write in a
