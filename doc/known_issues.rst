@@ -70,14 +70,11 @@ Failing tests and missed targets
   runs combinationally through ``ib_lsu`` and ``ib_commit`` into ``ib_csr``. The RTL fix
   (eviction registered in the LSU) came after the source of the run and was not synthesized
   or laid out in that work.
-* ``make netlist-test`` (``isa_alu`` on channel's synthesized netlist) fails: while the AXI
-  slave port writes the ITCM, some low bits of the ITCM macros' address are unknown in the
-  netlist simulation (chip and write enables known), the words become unknown, and after fetch
-  is enabled ``fault_o`` and the request outputs go unknown. Traced part of the way: bit 2 of
-  the bank row takes the unknown of the core's commit-redirect address (no reset, fetch
-  disabled) through gates of the request multiplexer; whether a real value of that register
-  could change the address (a design fault) or only the simulation's pessimism does is not
-  settled. ``make netlist-xcheck`` (reset from the unknown start, fetch disabled) passes.
+* ``make netlist-test`` from the unknown start (``NL_INIT=x``) fails on the zero-delay gate
+  simulation's pessimism, not on a design fault (:doc:`implementation`, *Netlist tests*: RTL
+  argument, and the unknown address bits proved constant on channel's netlist and on that of
+  ``ib_top_ls``); the target starts the registers without reset from a seed (``NL_INIT=1``)
+  and passes; only seed 1 was run. The reset check keeps the unknown start and passes.
 * Mutants stage (``make mutants``, :doc:`mutants`): of the 30 faults (27 drawn on one commit, three
   drawn again after a merge changed their lines), 29 are marked killed and 1 is waived (M05).
   The four survivors of the landed source's run got stronger checks, each run with the stage on
@@ -177,8 +174,9 @@ Weaknesses
 * Netlist tests: zero-delay simulation (no cell or wire delay, no timing check); one program
   (``isa_alu``); the reset check runs with fetch disabled and no traffic, 2,000 cycles; the
   RAM models are the project's own, written from the macros' pin lists and the one-port,
-  no-mask behavior, not from a vendor model. The check on ``ib_top_ls`` (``NL_TOP=ib_top_ls``)
-  was built but not run.
+  no-mask behavior, not from a vendor model. The check on ``ib_top_ls`` (``make netlist-xcheck
+  NL_TOP=ib_top_ls``, lock and split mode, :doc:`implementation`) has the same limits, with
+  both port sets idle.
 * Layout: the unit budget of ``syn/ib_unit.sdc`` was checked only on the paths that ``make
   synth-hier`` reports (ten per path group in full, and every failing endpoint); the die size
   rule assumes a square core and the 96 nm pin pitch of M4 and M5.
@@ -559,8 +557,10 @@ Split-lock
   ``reset_traffic``; not analysed further.
 * ``ls_lock_i`` is registered in the cycles of the core reset of port set 0, and is the mode
   itself while that reset is asserted: a change of the strap outside that reset is flagged by an
-  assertion only. The X-start check of ``ib_top_ls`` (every control output known after reset)
-  was not run here: the argument is by construction (doc: split-lock, reset path).
+  assertion only. The X-start check of ``ib_top_ls`` (every control output of both port sets,
+  ``dbg_pready_o`` and ``ls_err_o`` known after reset, ``make netlist-xcheck NL_TOP=ib_top_ls``)
+  passes in lock and in split mode with the strap fixed from time 0; a strap that changes
+  during the reset was not simulated on the netlist.
 * ``ls_inject`` (``make test-ls``) ends with a note that the fault checker's NMI prediction
   disagrees after the faults (``nmi_o`` 1, the model 0): the model does not take the lockstep
   event of the fault collector's lockstep port; the test checks the NMI request of each detected

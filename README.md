@@ -216,7 +216,7 @@ figures.
 | core clock (channel, unit hierarchy kept, before placement) | 425 MHz (2353 ps) | missed on the source before the last timing changes: -316.6 ps (WC, 374.6 MHz; 976 failing endpoints, all on the D-cache eviction chain the changes register); 284,404 cells and 41 macros; cells per unit in doc/implementation.rst | `make synth-hier IB_CFG=channel` |
 | core clock (channel, flat, before placement) | 425 MHz (2353 ps) | missed on an earlier source (before the subsystem splits): -39.9 ps (WC, 4 failing endpoints), hold +20.5 ps (BC); 230,322 cells and 41 macros | `make synth IB_CFG=channel` |
 | channel layout, unit by unit (routed, WC setup / BC hold) | every unit routed, no DRC, no negative slack | 6 of the units run to the end, all met (worst setup +363.5 ps, `ib_tcm_regs`; worst hold +27.6 ps, `ib_dbg_apb`; 0 unrouted, 0 DRC; largest 3,263 cells); the others not run, stopped or not finished (doc/implementation.rst) | `make pnr-<unit>` |
-| channel netlist: every control output known after reset from an unknown start; a program from the ITCM on the netlist | pass | reset check passes (2,000 cycles after reset); the program test fails (unknown ITCM address bits while the AXI slave loads the program, see Known issues) | `make netlist-xcheck`, `make netlist-test` |
+| channel netlist: every control output known after reset from an unknown start; a program from the ITCM on the netlist | pass | reset check passes (2,000 cycles after reset; also on `ib_top_ls`, lock and split mode); the program test's failure from an unknown start is the gate simulation's pessimism (proved on a netlist, see Known issues); with its registers without reset started from a seed (`NL_INIT=1`) the program test passes | `make netlist-xcheck`, `make netlist-test` |
 
 ## Build and test
 
@@ -262,10 +262,11 @@ Verilator C++ builds), then runs `make lint`, `make elab`, `make test`, `make co
 
 ## Known issues
 
-See `doc/known_issues.rst` for the full list. In short: 425 MHz is not shown with the unit
-hierarchy kept (-276.1 ps ftl and -316.6 ps channel on the source before the last timing
-changes, whose synthesis did not finish; flat ftl met it, +9.3 ps, on an older source); the
-channel layout has run for 6 of its units and the program test on the channel netlist fails;
-the D-cache speaks the coherent L1 interface without a Shared state and the I-cache not at
-all, and the two-core cluster is not built; split mode is tested by one test (complex 1 by its
-own retirement checker); one planted fault (M05) is waived.
+See `doc/known_issues.rst` for the full list. In short: 425 MHz is not met before placement:
+with the unit hierarchy kept -397.6 ps in ftl (32 failing endpoints) and -472.9 ps in channel
+(one endpoint: fetch's room check behind the I-cache's response), measured on the core before
+the merge of the FP integration, the memory attribute regions and the coherent D-side, which
+were not synthesized together; the channel layout has run for 12 of its units (all met), not
+for the core's; the D-cache speaks the coherent L1 interface without a Shared state, the I-cache
+not at all, and the two-core cluster is not built (its L2 is, tested alone); split mode is
+tested by one test (complex 1 by its own retirement checker); one planted fault (M05) is waived.
