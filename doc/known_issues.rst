@@ -35,41 +35,35 @@ Failing tests and missed targets
   bubbles are printed only there: the 64-entry gshare does not learn the benchmark's reference
   pattern (the alternating run mispredicts 228 times against the random run's 279), so the
   difference of the two runs is not a mispredict cost. The benchmark was not resized for channel.
-* Core clock at 425 MHz before placement: missed in the last measured runs, after two attempts
-  at the clock; the fixes of the second attempt are not measured. Best figures: ``make
-  synth-hier`` (ftl) -276.1 ps at the slow corner (380.4 MHz, 2868 failing endpoints) on the
-  source before the second attempt; ``make synth-hier IB_CFG=channel`` -316.6 ps (374.6 MHz,
-  976 failing endpoints, all on the D-cache eviction chain) on the same source with the
-  room-check change; ``make synth`` (ftl, flat) +9.3 ps on an older source (:doc:`implementation`).
-  Paths remaining in those runs: the D-cache eviction address into the LSU's reservation
-  compare, the sequencer's no-interrupt flag and the interrupt decision of commit (-276.1 ps
-  ftl, -316.6 ps channel); fetch's commit-redirect copy through the request valid and the ITCM
-  bank arbitration into the ITCM write data and into the return-stack restore (-214.3 ps, ftl
-  only); the PMP entries through the ME stall into the D-cache lookup enable (-19.9 ps); the
-  debug halted flag into fetch (-3.4 ps). The second attempt registers the eviction in the LSU,
-  makes the fetch request valid from a registered room check, delays the return stack's
-  speculative update by a cycle, completes PMP-stopped sequenced accesses from a registered
-  flag and moves the ME register into the EX stage; ``make synth-hier`` of that source was
-  stopped unfinished (Yosys' mapping on the loaded machine) and ``make synth`` of it had not
-  finished either (:doc:`implementation`). The ITCM's write data, its multiplexer and encoder no
-  longer depend on the fetch request or the grant (:doc:`tcm`), not synthesized either. No
-  layout of the core units has been run.
-
-* Layout (``make pnr``, :doc:`implementation`): not signed off. Of the units of
-  ``IB_PNR_UNITS``, six are routed with no DRC violation, no unrouted net and positive slack
-  at both corners (``ib_irq_ctrl``, ``ib_mtimer``, ``ib_dev_bridge``, ``ib_tcm_regs``,
-  ``ib_fault_wdt`` on earlier sources, ``ib_dbg_apb`` on this one); ``ib_dbg_regs`` was routed
-  but its final step killed by the out-of-memory killer; ``ib_fault``, ``ib_irq_ctrl`` (again)
-  and the queued ``ib_dbg_trig``, ``ib_axi_slave``, ``ib_local_regs``, ``ib_axi_imaster``,
-  ``ib_trace`` were not finished; the others were not run. ``ib_ex_stage`` missed its EX to ME
-  budget on an earlier source (-476.7 ps after global routing); the RTL fix (the ME register on
-  the EX side) is not laid out. ``ib_icache`` (47,331 cells) is split into its units, which
-  were not run.
-* Unit budget exceeded (``make synth-hier IB_CFG=channel``, all 976 failing endpoints, worst
-  -316.6 ps): the D-cache's eviction address leaves ``ib_dcache`` at 39 % of the cycle and
-  runs combinationally through ``ib_lsu`` and ``ib_commit`` into ``ib_csr``. The RTL fix
-  (eviction registered in the LSU) came after the source of the run and was not synthesized
-  or laid out in that work.
+* Core clock at 425 MHz before placement: missed, after two attempts at the clock and a third
+  set of changes (:doc:`implementation`). Best figures, on the core before the merge of the FP
+  integration, the memory attribute regions and the coherent D-side (that merged source was
+  not synthesized): ``make synth-hier`` (ftl) -397.6 ps at the slow corner (363.6 MHz, 32
+  failing endpoints); ``make synth-hier IB_CFG=channel`` -472.9 ps (353.9 MHz, one failing
+  endpoint). The remaining paths: fetch's registered room check (``room_q``) behind this
+  cycle's I-cache response through the realignment buffer's next-cycle fill (both
+  configurations; a late select on the response valid, as done for decode's take, would cut
+  it); in ftl eleven read registers of the D-cache's valid, dirty and pseudo-LRU arrays behind
+  the registered read index (-55.7 ps) and twenty I-cache RAM address pins behind commit's
+  redirect register (-22.2 ps). The FP unit's paths in the core, the attribute-region matches
+  and the coherent D-side's memory port are in no synthesized source. ``make synth`` (flat)
+  was not run on this source (last: +9.3 ps on an older one).
+* Layout (``make pnr``, :doc:`implementation`): not signed off, after its third attempt.
+  Twelve units of ``IB_PNR_UNITS`` are routed with no DRC violation, no unrouted net and
+  positive slack at both corners (worst setup +305.4 ps, ``ib_dbg_regs``; worst hold
+  +27.6 ps, ``ib_dbg_apb``; largest 4,050 cells, ``ib_axi_imaster``), each on the source named
+  in the chapter. Not laid out: the core's stage units (``ib_commit`` and ``ib_ex_stage`` were
+  in the queues at the end of this work), ``ib_lsu``, ``ib_csr``, ``ib_idu``, ``ib_fetch``,
+  ``ib_tcm_ctrl``, ``ib_axi_slave``, ``ib_dbg_trig``, ``ib_fault``, ``ib_trace``, ``ib_dcache``
+  (now the coherent D-side's parts) and the I-cache's arrays and line-fill buffer: a unit of
+  5,000 to 37,000 cells takes one to several hours on the shared machine, one or two at a time
+  for memory. ``ib_icache_lookup`` has no clock port (combinational) and is refused by the unit
+  constraints' clock check: it is timed only inside its parent. The units laid out before the
+  merge of this work's RTL changes are not laid out again on it.
+* Unit budget exceeded (``make synth-hier IB_CFG=channel`` with the third set of changes, the
+  one failing endpoint): the I-cache's response leaves ``ib_icache`` at 62 % of the cycle and
+  runs through fetch's realignment buffer and queue into ``room_q`` (inputs are due at 30 %).
+  Not fixed in the RTL in this work.
 * ``make netlist-test`` from the unknown start (``NL_INIT=x``) fails on the zero-delay gate
   simulation's pessimism, not on a design fault (:doc:`implementation`, *Netlist tests*: RTL
   argument, and the unknown address bits proved constant on channel's netlist and on that of

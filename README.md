@@ -212,10 +212,10 @@ figures.
 | RTL line and branch coverage, every top-level test of both configurations | >= 90% | 99.0% of line points, 97.5% of branch points, no exclusion | `make coverage` |
 | planted one-line RTL faults killed (30 drawn and one directed, doc/mutants.rst) | each killed or proved equivalent, at most two waived | 29 killed (M12 and M24 by unit proofs), 1 waived (M05); the directed stuck-comparator fault M31 killed too; the stage took 1,170 s of a 42-minute `.ci/run` on a loaded machine | `make mutants` |
 | core clock (ftl, after synthesis, before placement; source before the redirect rework, not rerun) | 425 MHz (2353 ps) | met: setup slack +9.3 ps (WC, 426.7 MHz; from inputs +859.1 ps), hold +28.7 ps (BC); 249,356 cells and 92 macros; the source of this release not synthesized (its run did not finish) | `make synth` |
-| core clock (ftl, unit hierarchy kept, before placement) | 425 MHz (2353 ps) | missed on the source before the last timing changes: setup slack -276.1 ps (WC, 380.4 MHz; 2868 failing endpoints: the D-cache eviction address to LSU reservation to commit chain, fetch's redirect copy into the ITCM write data and the return stack); hold +30.8 ps (BC); 305,601 cells; the changed source not synthesized (its run did not finish; see Known issues) | `make synth-hier` |
-| core clock (channel, unit hierarchy kept, before placement) | 425 MHz (2353 ps) | missed on the source before the last timing changes: -316.6 ps (WC, 374.6 MHz; 976 failing endpoints, all on the D-cache eviction chain the changes register); 284,404 cells and 41 macros; cells per unit in doc/implementation.rst | `make synth-hier IB_CFG=channel` |
+| core clock (ftl, unit hierarchy kept, before placement) | 425 MHz (2353 ps) | missed: setup slack -397.6 ps (WC, 363.6 MHz; 32 failing endpoints: fetch's room check behind the I-cache response, D-cache array read registers -55.7 ps, I-cache RAM address from the commit redirect -22.2 ps), hold +27.4 ps (BC), 364,025 cells, on the core before the merge of the FP integration, attribute regions and coherent D-side (not synthesized together); -568.4 ps and 1044 failing endpoints before the third set of changes (doc/implementation.rst) | `make synth-hier` |
+| core clock (channel, unit hierarchy kept, before placement) | 425 MHz (2353 ps) | missed: -472.9 ps (WC, 353.9 MHz; one failing endpoint, fetch's room check behind the I-cache response; every other endpoint +1.7 ps or more), 287,315 cells and 41 macros, on the same source as the ftl row; -616.9 ps and 3254 failing endpoints before the third set of changes | `make synth-hier IB_CFG=channel` |
 | core clock (channel, flat, before placement) | 425 MHz (2353 ps) | missed on an earlier source (before the subsystem splits): -39.9 ps (WC, 4 failing endpoints), hold +20.5 ps (BC); 230,322 cells and 41 macros | `make synth IB_CFG=channel` |
-| channel layout, unit by unit (routed, WC setup / BC hold) | every unit routed, no DRC, no negative slack | 6 of the units run to the end, all met (worst setup +363.5 ps, `ib_tcm_regs`; worst hold +27.6 ps, `ib_dbg_apb`; 0 unrouted, 0 DRC; largest 3,263 cells); the others not run, stopped or not finished (doc/implementation.rst) | `make pnr-<unit>` |
+| channel layout, unit by unit (routed, WC setup / BC hold) | every unit routed, no DRC, no negative slack | 12 of the units run to the end, all met (worst setup +305.4 ps, `ib_dbg_regs`; worst hold +27.6 ps, `ib_dbg_apb`; 0 unrouted, 0 DRC; largest 4,050 cells, `ib_axi_imaster`); the core's, caches' and larger units not run or not finished (doc/implementation.rst) | `make pnr-<unit>` |
 | channel netlist: every control output known after reset from an unknown start; a program from the ITCM on the netlist | pass | reset check passes (2,000 cycles after reset; also on `ib_top_ls`, lock and split mode); the program test's failure from an unknown start is the gate simulation's pessimism (proved on a netlist, see Known issues); with its registers without reset started from a seed (`NL_INIT=1`) the program test passes | `make netlist-xcheck`, `make netlist-test` |
 
 ## Build and test
