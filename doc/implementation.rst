@@ -538,40 +538,46 @@ ib_dev_bridge         1,364   155.6      51.5    +520.5      +35.0      0       
 ib_tcm_regs           3,263   368.2      44.6    +363.5      +41.0      0         0    PASS (2)
 ib_fault_wdt          1,533   203.4      45.4    +1302.6     +30.4      0         0    PASS (2)
 ib_dbg_apb            1,226   165.1      46.1    +1309.5     +27.6      0         0    PASS (3)
+ib_dbg_regs           3,315   353.3      47.4    +305.4      +37.6      0         0    PASS (4)
+ib_local_regs         1,733   138.3      57.0    +350.7      +1411.8    0         0    PASS (4)
+ib_axi_imaster        4,050   519.9      44.1    +890.8      +35.8      0         0    PASS (4)
+ib_icache_prefetch    1,394   146.0      50.1    +733.8      +46.5      0         0    PASS (4)
+ib_icache_plru        578     65.4       42.2    +514.8      +51.5      0         0    PASS (4)
+ib_icache_maint       292     31.5       53.6    +1303.9     +51.1      0         0    PASS (4)
 ====================  ======  =========  ======  ==========  =========  ========  ===  =======
 
 Slacks in ps (worst setup slack at WC, worst hold slack at BC, routed design with its extracted
 parasitics and propagated clocks, ``syn/timing.tcl`` at stage ``6_final``). Sources: (2) the
 earlier runs of the layout as listed
-before this work (their source is not recorded in more detail); (3) this source.
+before this work (their source is not recorded in more detail); (3) the source of the work
+before; (4) the source at the start of this work, before its RTL changes (the unit files of
+these six are unchanged since; the shared packages changed), run one unit at a time with four
+cores (``ib_dbg_regs`` 13 minutes, ``ib_local_regs`` 20, ``ib_axi_imaster`` 59, the I-cache's
+three units 9 to 33 each, beside the other work of the machine). ``ib_icache_lookup`` stopped
+at synthesis: it has no clock port, which the unit constraints refuse.
 ``ib_dbg_apb`` at WC by path group: ``core_clk`` +1945.2 ps, ``in2x`` +1489.4 ps, ``x2out``
 +1309.5 ps; hold +62.4 ps at WC.
 
 Failing, unfinished or not run, with the reason (state at the end of this work):
 
-* ``ib_dbg_regs`` (this source, 2,371 cells synthesized alone): detailed routing ended with 0
-  violations (its route log), then the process was killed by the machine's out-of-memory killer
-  while it wrote the routed database (peak 3.8 GB, with the machine's memory exhausted by other
-  work): no final report. Queued again (the flow resumes at detailed routing), not finished.
 * ``ib_fault`` (this source, 25,108 routed nets after global routing, no setup or hold
   violation after the resizer): in detailed routing at the end of this work (its pin access
   alone took 40 minutes); then ``ib_dbg_trig`` in the same queue. ``ib_irq_ctrl`` was run
   again on this source (the table: 2,075 cells, +399.9 ps, +28.4 ps before the shell split);
   ``ib_axi_slave`` followed it in that queue, not finished.
-* ``ib_local_regs``: with the die size rule its floorplan and pin placement (to
-  ``3_2_place_iop``) pass (34.3 um die, 715 pins in 1,368 slots); queued for the whole flow
-  behind the two running queues, not run.
 * ``ib_axi_imaster`` and ``ib_dcache``: with their AXI channel type parameters now defaulting to
   the AXI4 structs at the configuration's widths, both elaborate and synthesize as the flow's
-  top (3,272 cells; 31,251 cells and 4 ``fakeram_256x64``); ``ib_axi_imaster`` is queued
-  behind ``ib_local_regs``, ``ib_dcache`` not run.
+  top (3,272 cells; 31,251 cells and 4 ``fakeram_256x64``); ``ib_axi_imaster`` is laid out
+  (the table), ``ib_dcache`` not run.
 * ``ib_trace``: synthesizes as the flow's top (17,479 cells, one ``fakeram7_256x32``); queued,
   not run.
 * ``ib_ex_stage``: its layout on the source before this one failed the EX to ME budget
   (-476.7 ps after global routing, see above); not run again on the source with the ME register
   on the EX side.
-* Not run (time): ``ib_tcm_ctrl``, ``ib_me_stage``, ``ib_commit``, ``ib_lsu``, ``ib_csr``,
-  ``ib_idu``, ``ib_fetch``, ``ib_dcache`` and the I-cache units; ``ib_mtimer``,
+* Started and not finished at the end of this work: ``ib_commit`` and ``ib_ex_stage`` (the
+  latter now with the ME register on the EX side), in two queues. Not run (time):
+  ``ib_tcm_ctrl``, ``ib_me_stage``, ``ib_lsu``, ``ib_csr``, ``ib_idu``, ``ib_fetch``,
+  ``ib_dcache`` and the I-cache's arrays and line-fill buffer; ``ib_mtimer``,
   ``ib_dev_bridge``, ``ib_tcm_regs`` and ``ib_fault_wdt`` not again on this source.
 * ``make pnr`` as a whole (every unit to the end) has not been run: channel's layout is not
   signed off. No unit has needed a second attempt at its timing or routing in this work, so no
