@@ -14,8 +14,11 @@ write-back buffer and uncached and device path) has the six channels of the port
 ``ib_dcoh_axi_bridge`` turns them into the AXI4 data master. Both sit in ``ib_dside``, which
 ``ib_complex`` instances where the data master was, so ``ib_top``, ``ib_top_ls`` and their
 lockstep comparison keep their ports. ``ib_cluster`` will instance ``ib_dcache_l1`` without the
-bridge and connect its coherent side to the L2. The I-cache still speaks AXI through the
-instruction master, and ``ib_l2`` is not built (:doc:`known_issues`).
+bridge and connect its coherent side to the L2. The I-side speaks it too: ``ib_icache_l1``
+(the I-cache) has the request and response channels (no snoop, no acknowledge: it issues only
+ReadOnce and ReadNoSnoop), and ``ib_icoh_axi_bridge`` turns them into the AXI4 instruction
+master; both sit in ``ib_iside``, whose ports are unchanged (I-side ports below). ``ib_l2`` is
+not built (:doc:`known_issues`).
 
 What the D-side L1 does today (``ib_dcache_l1``): its lines hold Invalid, Exclusive or Modified
 (no Shared state yet), so every refill asks ReadUnique; a fill granted Modified is installed
@@ -170,6 +173,14 @@ that an MSHR requests again only after its fill's acknowledge (``a_ack_before_ne
 ``ib_dcache_snoop`` answers with data only from a buffer line that holds the whole line
 (``a_data_from_buf``) and ``ib_dcache_lookup`` takes a dirty line into the snoop line only when
 that line is free. They run in every simulation of the D-cache (unit benches and ``ib_top``).
+In the I-side L1, ``ib_icache_l1`` checks that an ID has one transaction and none while it is
+quarantined (``a_one_per_id``), that a ReadOnce is a whole-line wrap burst and a ReadNoSnoop
+one transfer (``a_req_shape``), that every response is a data beat of a transaction in flight
+(``a_rsp_data``) and that ``last`` marks beat ``len`` + 1 (``a_rsp_beats``); an expired
+transaction is over for these checks. ``ib_icoh_axi_bridge`` checks that only ReadOnce and
+ReadNoSnoop of the bus width arrive (``a_req_op``) and that the status agrees with the
+master's error bit (``a_rsp_status``). They run in every ``ib_top`` simulation (the I-cache
+unit bench instances ``ib_icache`` and ``ib_axi_imaster`` without them).
 
 D-side ports
 ------------
@@ -276,6 +287,94 @@ channels (``req_valid_i``, ``req_i``, ``req_ready_o``, ``wdat_valid_i``, ``wdat_
 ``ack_i``, ``ack_ready_o``), the AXI4 data master of ``ib_dside`` (``aw_*``, ``w_*``, ``b_*``,
 ``ar_*``, ``r_*``), ``timeout_limit_i`` and ``timeout_force_i``.
 
+I-side ports
+------------
+
+``ib_icache_l1`` (``rtl/icache/ib_icache_l1.sv``) is the I-side unit with the coherent memory
+side: ``ib_icache`` whose fill buffers' reads are requests and whose fill beats are the
+response channel's data beats, without a register of its own; ``ib_iside`` is ``ib_icache_l1``
+with ``ib_icoh_axi_bridge`` behind it. Parameters:
+
+=================  ==============================================================================
+parameter          meaning
+=================  ==============================================================================
+``Cfg``            ``ib_pkg::ib_cfg_t`` configuration (ID width ``Cfg.AxiIdWidth``, which must
+                   be 4, data width ``Cfg.AxiDataWidth``)
+``imem_req_t``     fetch request (``ib_pkg::ib_imem_req_t``)
+``mem_rsp_t``      fetch answer (``ib_pkg::ib_mem_rsp_t``)
+``coh_req_t``      ```IB_COH_TYPEDEF_REQ(coh_req_t, Cfg.AxiIdWidth)``
+``coh_rsp_t``      ```IB_COH_TYPEDEF_RSP(coh_rsp_t, Cfg.AxiIdWidth, Cfg.AxiDataWidth)``
+=================  ==============================================================================
+
+Ports, in order (the fetch-side ports are those of ``ib_icache`` in :doc:`icache`):
+
+==========================  =====  ==========================  ===================================
+port                        dir    type                        meaning
+==========================  =====  ==========================  ===================================
+``clk_i``                   in     ``logic``                   core clock
+``rst_ni``                  in     ``logic``                   asynchronous reset, active low
+``req_valid_i``             in     ``logic``                   fetch request of a 64-bit block
+``req_i``                   in     ``imem_req_t``
+``req_dbl_i``               in     ``logic``                   the following block is asked too
+``req_dbl_use_i``           in     ``logic``                   and used
+``req_deny_i``              in     ``logic``                   PMP: not executable
+``gnt_o``                   out    ``logic``                   request taken
+``dbl_gnt_o``               out    ``logic``                   both blocks taken
+``flush_i``                 in     ``logic``                   drop the requests not answered
+``rsp_valid_o``             out    ``logic``                   answer of the oldest request
+``rsp_o``                   out    ``mem_rsp_t``
+``rsp_hi_o``                out    ``mem_rsp_t``               following block
+``rsp_hi_valid_o``          out    ``logic``                   ``rsp_hi_o`` holds it
+``idle_o``                  out    ``logic``                   no request held (registered)
+``nonspec_i``               in     ``logic``                   no older instruction in flight
+``pmp_entry_i``             in     ``ib_pmp_entry_t [PmpW]``   decoded PMP entries
+``ctl_i``                   in     ``ib_cache_ctl_t``          enable and maintenance pulses
+``pma_i``                   in     ``ib_pma_t``                memory attribute regions
+``busy_o``                  out    ``logic``                   walk or line invalidate running
+``coh_req_valid_o``         out    ``logic``                   request channel (L1 to L2)
+``coh_req_o``               out    ``coh_req_t``
+``coh_req_ready_i``         in     ``logic``
+``coh_rsp_valid_i``         in     ``logic``                   response channel (L2 to L1)
+``coh_rsp_i``               in     ``coh_rsp_t``
+``coh_rsp_ready_o``         out    ``logic``                   high (the L1 takes every beat)
+``coh_rsp_expire_i``        in     ``logic [16]``              per ID: its transaction expired
+                                                               (the missing beats are errors);
+                                                               low where no timeout is detected
+``coh_rsp_quarantine_i``    in     ``logic [16]``              per ID: not to be requested
+                                                               (late beats owed); low where none
+``err_valid_o``             out    ``logic [IbErrIcDets]``     I-cache parity events, per way
+``err_o``                   out    ``ib_err_event_t [..]``
+``perf_miss_o``             out    ``logic``                   a demand miss took a fill buffer
+``perf_fill_wait_o``        out    ``logic``                   the lookup waits for a fill
+``inject_arm_i``            in     ``logic``                   tag parity flip on the next fill
+``inject_done_o``           out    ``logic``
+==========================  =====  ==========================  ===================================
+
+Requests: fill buffer *i* uses requester ID *i* (``Cfg.AxiMaxReads`` buffers, four in both
+configurations). A demand fill is a ReadOnce with ``wrap`` set from the critical block, a
+next-line prefetch a ReadOnce with ``wrap`` from the line start (``len`` = beats per line - 1,
+``cache`` write-back); an uncached fetch (cache disabled, a device or non-cacheable memory
+attribute region) is a ReadNoSnoop of one transfer per request (``len`` 0, ``cache``
+normal non-cacheable or device), one fetch block at a time. ``size`` is the bus width, ``user``
+a U-mode fetch. The request is combinational from the fill buffer's registers (a new buffer's
+read can go out in the cycle it is taken, as the fill request did before). Responses: data
+beats only, status OKAY, SLVERR or DECERR (an error beat is an erring fill beat); ``grant`` is
+not read. Several IDs can expire in one cycle, so the expiries travel beside the response
+channel as per-ID vectors (the memory side's per-ID timeouts); an agent without timeouts ties
+them low.
+
+``ib_icoh_axi_bridge`` (``rtl/icache/ib_icoh_axi_bridge.sv``) has the mirror image of the two
+channels (``req_valid_i``, ``req_i``, ``req_ready_o``, ``rsp_valid_o``, ``rsp_o``,
+``rsp_ready_i``, ``rsp_expire_o``, ``rsp_quarantine_o``), the AXI4 read channels of
+``ib_iside`` (``ar_*``, ``r_*``), ``timeout_limit_i``, ``timeout_force_i`` and the master's
+error events (``err_valid_o``, ``err_o``). It is ``ib_axi_imaster`` unchanged (IDs, INCR and
+WRAP, four reads outstanding, R beats routed by ID in any order, per-ID timeouts and
+quarantine, SLVERR and DECERR events) plus a register of RRESP beside the master's R beat
+register, so a response beat carries the beat's status: ``req_ready_o`` is the master's AR
+FIFO not full (a register) and a response beat is the master's R register, so the bridge adds
+no cycle; between the fill buffer and the master's AR FIFO the field conversions are a compare
+and an inverter (the burst type), and the bridge does not read the operation.
+
 Verification
 ------------
 
@@ -291,4 +390,20 @@ rand, reset_traffic, axi-prog:c_mix); ``make elab`` in both configurations. The 
 with a directory and memory, a snoop agent, a reference of the line data) passes its ``excl``
 mode (Exclusive grants, no snoops) in both configurations; its ``shared`` and ``snoop`` modes
 fail on the missing Shared state (:doc:`known_issues`).
+
+What was run on the I-side L1 and its bridge: ``make lint`` (Verilator and slang in both
+configurations; the format check passes on the I-side files and fails on five D-side and
+test files that fail it without this change too) and Verilator lint of
+``ib_icache_l1`` and ``ib_icoh_axi_bridge`` as tops of their own (ftl); ``make elab`` in both
+configurations; ``make test-icache`` (``ib_icache`` with ``ib_axi_imaster``, both
+configurations, seeds 1 to 3); in ftl and channel ``make test-top-<cfg>-<test>`` for
+axi-branch_perf, axi-ic_half, axi-ftl_ipc, ic_rand, axi-ic_uncached, axi-prog-c_mix, pma,
+axi-ic_err and axi-ic_timeout, with the interface assertions on. The figures of
+:doc:`icache` are unchanged: taken branch through the I-cache 0.422 / 0.500 bubbles,
+mispredict 3.992 cycles (ftl; worst 4, mean 4.000 over 290 / 507 in the trace), FTL kernel IPC
+from AXI memory 1.531 / 1.454, restart with a hitting lower block answered 1 cycle after its
+grant. The logs of ``make test-top-ftl-axi-branch_perf`` and
+``make test-top-channel-axi-ic_err`` are identical, cycle for cycle, to those of the same
+source without the I-side interface. channel axi-ic_err fails in both (:doc:`known_issues`);
+the other 17 runs pass. Not run: ``ib_top_ls``, the rest of ``make test-top``.
 

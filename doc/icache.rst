@@ -15,11 +15,30 @@ parity check), ``rtl/icache/ib_icache_lfb.sv`` (line fill buffers: miss, prefetc
 transactions), ``rtl/icache/ib_icache_prefetch.sv`` (next-line prefetch candidate),
 ``rtl/icache/ib_icache_maint.sv`` (tag initialization, invalidate-all, line invalidate),
 ``rtl/icache/ib_icache_plru.sv`` (pseudo-LRU bits), ``rtl/icache/ib_axi_imaster.sv`` (AR and R
-channels, per-ID timeout).
+channels, per-ID timeout), ``rtl/icache/ib_icache_l1.sv`` (the I-side L1: ``ib_icache`` with
+the coherent request and response channels of :doc:`coherence` as its memory side) and
+``rtl/icache/ib_icoh_axi_bridge.sv`` (the bridge of those channels to ``ib_axi_imaster``).
 File list ``rtl/icache.f``. The per-ID timeout is the common cell ``ib_axi_id_timeout``
-(:doc:`common_cells`). ``ib_complex`` instances both in the instruction-side subsystem
-``rtl/top/ib_iside.sv`` (``u_iside``: ``u_icache`` and ``u_axi_imaster`` with their fill, beat
-and expiry wiring and the ``m_axi_i`` pins).
+(:doc:`common_cells`). ``ib_complex`` instances them in the instruction-side subsystem
+``rtl/top/ib_iside.sv`` (``u_iside``: ``u_l1``, the ``ib_icache_l1`` with ``u_icache`` inside,
+and ``u_bridge``, the ``ib_icoh_axi_bridge`` with ``u_master`` inside, and the ``m_axi_i``
+pins).
+
+Coherent memory side
+--------------------
+
+The fill buffers' reads leave ``ib_icache_l1`` as requests of the coherent L1 interface: a
+demand or prefetch line fill is a ReadOnce (a snapshot no directory tracks: no snoop, no
+acknowledge) with ``wrap`` set (WRAP from the critical block, or from the line start for a
+prefetch), an uncached fetch (cache disabled, a device or non-cacheable memory attribute
+region) a ReadNoSnoop of one transfer, one fetch block at a time. The response channel's data
+beats are the fill beats (status SLVERR or DECERR: an erring beat); the per-ID expire and
+quarantine vectors beside it carry the memory side's timeouts. The unit's parameters and ports
+are listed in :doc:`coherence` (I-side ports). In ``ib_top`` the bridge ``ib_icoh_axi_bridge``
+is ``ib_axi_imaster`` (below) unchanged with a register of RRESP beside its R register; it adds
+no cycle, so the figures of this chapter are those of the AXI instruction master as before.
+The I-cache unit bench (``make test-icache``) instances ``ib_icache`` and ``ib_axi_imaster``
+directly; the coherent channels run in every ``ib_top`` simulation.
 
 Configuration
 -------------
@@ -553,7 +572,7 @@ total                     8 x fakeram7_256x32,    20 x fakeram7_64x28
 ========================  ======================  ==============================================
 
 Hierarchical paths for bit flips by a testbench (``<ic>`` =
-``ib_top.u_complex.u_iside.u_icache.u_ram``, way ``w``, set ``s``, ``<h>`` = ``u_data_lo`` or
+``ib_top.u_complex.u_iside.u_l1.u_icache.u_ram``, way ``w``, set ``s``, ``<h>`` = ``u_data_lo`` or
 ``u_data_hi``):
 
 * ftl tag, first copy:

@@ -114,8 +114,17 @@ Features not built
   every refill asks ReadUnique (a load miss too), no ReadShared or CleanUnique is issued, and
   a snoop to Shared gives the line up as to Invalid does. So the cluster would work with MEI
   (no shared read-only copies). The dirty data a snoop takes leave through the snoop line, not
-  as the L2's WriteBack. The I-cache still speaks AXI through the instruction master (no
-  ReadOnce, no instruction bridge), and the two-core cluster with its L2 is not built.
+  as the L2's WriteBack. The two-core cluster with its L2 is not built.
+* I-side L1 (``ib_icache_l1``): the memory side's timeouts reach it as per-ID expire and
+  quarantine vectors beside the response channel, not as response beats (several IDs can
+  expire in one cycle); an L2 without timeouts ties them low. No unit bench drives
+  ``ib_icache_l1`` alone: its coherent channels and their assertions run only inside
+  ``ib_top`` behind ``ib_icoh_axi_bridge``, and the I-cache unit bench tests ``ib_icache`` with
+  ``ib_axi_imaster``.
+* ``make test-top-channel-axi-ic_err`` fails ("no error beat in the window of pf_next:
+  scenario not reached": the DECERR window on the line after ``pf_fn`` answers no beat in
+  channel); its log is the same, cycle for cycle, with and without the I-side coherent
+  interface, so the cause lies elsewhere; it is not analysed. ftl passes.
 * D-side L1: a line invalidated for a double-bit error while the evict line is busy, a line a
   to-Shared snoop gives up while the evict line is busy (the snoop may not wait for it), and a
   line invalidated for a tag parity error (its address is lost) leave without an Evict; the

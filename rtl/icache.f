@@ -10,3 +10,5 @@ rtl/icache/ib_icache_prefetch.sv
 rtl/icache/ib_icache_ram.sv
 rtl/icache/ib_icache.sv
 rtl/icache/ib_axi_imaster.sv
+rtl/icache/ib_icache_l1.sv
+rtl/icache/ib_icoh_axi_bridge.sv

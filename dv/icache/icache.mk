@@ -28,12 +28,12 @@ IC_TB_FILES := dv/common/ib_common_tb_pkg.sv dv/tb/ib_axi_if.sv dv/icache/ib_ic_
 .PHONY: test-icache
 
 define IC_BUILD_RULE
-$(IC_BUILD_DIR)/$(1)/tb_icache: rtl/pkg/ib_pkg.sv rtl/common.f rtl/icache.f $(IC_RTL_FILES) \
-                                $(IC_TB_FILES)
+$(IC_BUILD_DIR)/$(1)/tb_icache: rtl/pkg/ib_pkg.sv rtl/pkg/ib_coh_pkg.sv rtl/common.f rtl/icache.f \
+                                $(IC_RTL_FILES) $(IC_TB_FILES)
 	@mkdir -p $(IC_BUILD_DIR)/$(1)
 	$(VERILATOR) $(IC_VFLAGS) $(ic_$(1)_DEFINES) -Mdir $(IC_BUILD_DIR)/$(1) -o tb_icache \
-	  rtl/pkg/ib_isa_pkg.sv rtl/pkg/ib_pkg.sv -f rtl/common.f rtl/csr/ib_pmp_pkg.sv \
-	  rtl/csr/ib_pmp_match.sv rtl/csr/ib_pmp_perm.sv -f rtl/icache.f \
+	  rtl/pkg/ib_isa_pkg.sv rtl/pkg/ib_pkg.sv rtl/pkg/ib_coh_pkg.sv -f rtl/common.f \
+	  rtl/csr/ib_pmp_pkg.sv rtl/csr/ib_pmp_match.sv rtl/csr/ib_pmp_perm.sv -f rtl/icache.f \
 	  dv/common/ib_common_tb_pkg.sv dv/tb/ib_axi_if.sv dv/icache/ib_ic_fetch_if.sv \
 	  dv/icache/ib_ic_fill_if.sv dv/icache/ib_icache_tb_pkg.sv dv/icache/tb_icache.sv \
 	  --top-module tb_icache > $(IC_BUILD_DIR)/$(1)/build.log 2>&1 \

@@ -123,7 +123,7 @@
 
 // I-cache RAM models (the I-cache chapter of the specification): tag entry array of way w (first
 // copy) and data column c of the lower and upper half of way w.
-`define IB_TB_IC `IB_TB_CPLX.u_iside.u_icache
+`define IB_TB_IC `IB_TB_CPLX.u_iside.u_l1.u_icache
 `define IB_TB_IC_WAY(w) `IB_TB_IC.u_ram.u_arrays.g_way[w]
 `ifdef IB_CFG_CHANNEL
 `define IB_TB_IC_TAG_MEM(w) `IB_TB_IC_WAY(w).u_tag.g_flop.mem
@@ -137,8 +137,8 @@
 // Error-event ports of the I-cache and of the AXI instruction master
 `define IB_TB_IC_ERR_VALID `IB_TB_IC.err_valid_o
 `define IB_TB_IC_ERR `IB_TB_IC.err_o
-`define IB_TB_IM_ERR_VALID `IB_TB_CPLX.u_iside.u_axi_imaster.err_valid_o
-`define IB_TB_IM_ERR `IB_TB_CPLX.u_iside.u_axi_imaster.err_o
+`define IB_TB_IM_ERR_VALID `IB_TB_CPLX.u_iside.u_bridge.u_master.err_valid_o
+`define IB_TB_IM_ERR `IB_TB_CPLX.u_iside.u_bridge.u_master.err_o
 // Run-control debug: halt and resume requests of the debug registers, the core halted (latency
 // measurements of the debug tests).
 `define IB_TB_DBG_HALT_REQ `IB_TB_CPLX.dbg_ctrl.halt_req

@@ -1,6 +1,7 @@
-// ib_iside: instruction-side subsystem of the complex: the I-cache (ib_icache) and the AXI4
-// instruction master (ib_axi_imaster) that fills it, with the fill, beat and expiry wiring
-// between them and the m_axi_i pins.
+// ib_iside: instruction-side subsystem of the complex: the I-side L1 (ib_icache_l1: the I-cache
+// with the coherent L1 interface of doc/coherence.rst as its memory side, ReadOnce fills and
+// ReadNoSnoop uncached fetches) and the bridge of that interface to the AXI4 instruction master
+// (ib_icoh_axi_bridge around ib_axi_imaster), with the m_axi_i pins.
 // Fetch port: that of ib_icache (req_valid_i/gnt_o in one cycle, responses in grant order at
 // least one cycle after the grant, flush_i abandons the requests not answered; the following
 // block of a used double grant with the response or as the next one); dbl_gnt_o comes
@@ -9,6 +10,7 @@
 // head), RREADY is always high.
 // Error events: the I-cache's per way, the master's per detector (bus error, timeout per ID).
 `include "ib_axi_typedef.svh"
+`include "ib_coh_typedef.svh"
 
 module ib_iside
   import ib_pkg::*;
@@ -83,55 +85,64 @@ module ib_iside
     output logic                       inject_done_o
 );
 
-  // Fill buffers <-> instruction master
-  logic                                        fill_valid;
-  ib_icache_pkg::ic_fill_req_t                 fill_req;
-  logic                                        fill_ready;
-  logic                                        beat_valid;
-  ib_icache_pkg::ic_fill_beat_t                beat;
-  logic                         [2**AxiIw-1:0] expire;
-  logic                         [2**AxiIw-1:0] quarantine;
-  ar_chan_t                                    ar;
-  r_chan_t                                     r;
+  `IB_COH_TYPEDEF_REQ(coh_req_t, Cfg.AxiIdWidth)
+  `IB_COH_TYPEDEF_RSP(coh_rsp_t, Cfg.AxiIdWidth, Cfg.AxiDataWidth)
 
-  ib_icache #(
+  localparam int unsigned NumIds = 2 ** ib_icache_pkg::IcAxiIdW;
+
+  // Coherent L1 interface between the L1 and the bridge
+  logic                  coh_req_valid;
+  coh_req_t              coh_req;
+  logic                  coh_req_ready;
+  logic                  coh_rsp_valid;
+  coh_rsp_t              coh_rsp;
+  logic                  coh_rsp_ready;
+  logic     [NumIds-1:0] expire;
+  logic     [NumIds-1:0] quarantine;
+  ar_chan_t              ar;
+  r_chan_t               r;
+
+  ib_icache_l1 #(
       .Cfg       (Cfg),
       .imem_req_t(imem_req_t),
-      .mem_rsp_t (mem_rsp_t)
-  ) u_icache (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .req_valid_i     (req_valid_i),
-      .req_i           (req_i),
-      .req_dbl_i       (req_dbl_i),
-      .req_dbl_use_i   (req_dbl_use_i),
-      .req_deny_i      (req_deny_i),
-      .gnt_o           (gnt_o),
-      .dbl_gnt_o       (dbl_gnt_o),
-      .flush_i         (flush_i),
-      .rsp_valid_o     (rsp_valid_o),
-      .rsp_o           (rsp_o),
-      .rsp_hi_o        (rsp_hi_o),
-      .rsp_hi_valid_o  (rsp_hi_valid_o),
-      .idle_o          (idle_o),
-      .nonspec_i       (nonspec_i),
-      .pmp_entry_i     (pmp_entry_i),
-      .ctl_i           (ctl_i),
-      .pma_i           (pma_i),
-      .busy_o          (busy_o),
-      .fill_valid_o    (fill_valid),
-      .fill_req_o      (fill_req),
-      .fill_ready_i    (fill_ready),
-      .beat_valid_i    (beat_valid),
-      .beat_i          (beat),
-      .expire_i        (expire),
-      .quarantine_i    (quarantine),
-      .err_valid_o     (ic_err_valid_o),
-      .err_o           (ic_err_o),
-      .perf_miss_o     (perf_miss_o),
-      .perf_fill_wait_o(perf_fill_wait_o),
-      .inject_arm_i    (inject_arm_i),
-      .inject_done_o   (inject_done_o)
+      .mem_rsp_t (mem_rsp_t),
+      .coh_req_t (coh_req_t),
+      .coh_rsp_t (coh_rsp_t)
+  ) u_l1 (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .req_valid_i         (req_valid_i),
+      .req_i               (req_i),
+      .req_dbl_i           (req_dbl_i),
+      .req_dbl_use_i       (req_dbl_use_i),
+      .req_deny_i          (req_deny_i),
+      .gnt_o               (gnt_o),
+      .dbl_gnt_o           (dbl_gnt_o),
+      .flush_i             (flush_i),
+      .rsp_valid_o         (rsp_valid_o),
+      .rsp_o               (rsp_o),
+      .rsp_hi_o            (rsp_hi_o),
+      .rsp_hi_valid_o      (rsp_hi_valid_o),
+      .idle_o              (idle_o),
+      .nonspec_i           (nonspec_i),
+      .pmp_entry_i         (pmp_entry_i),
+      .ctl_i               (ctl_i),
+      .pma_i               (pma_i),
+      .busy_o              (busy_o),
+      .coh_req_valid_o     (coh_req_valid),
+      .coh_req_o           (coh_req),
+      .coh_req_ready_i     (coh_req_ready),
+      .coh_rsp_valid_i     (coh_rsp_valid),
+      .coh_rsp_i           (coh_rsp),
+      .coh_rsp_ready_o     (coh_rsp_ready),
+      .coh_rsp_expire_i    (expire),
+      .coh_rsp_quarantine_i(quarantine),
+      .err_valid_o         (ic_err_valid_o),
+      .err_o               (ic_err_o),
+      .perf_miss_o         (perf_miss_o),
+      .perf_fill_wait_o    (perf_fill_wait_o),
+      .inject_arm_i        (inject_arm_i),
+      .inject_done_o       (inject_done_o)
   );
 
   always_comb begin
@@ -142,30 +153,33 @@ module ib_iside
     r.last = m_axi_i_rlast_i;
   end
 
-  ib_axi_imaster #(
+  ib_icoh_axi_bridge #(
       .Cfg      (Cfg),
+      .coh_req_t(coh_req_t),
+      .coh_rsp_t(coh_rsp_t),
       .ar_chan_t(ar_chan_t),
       .r_chan_t (r_chan_t)
-  ) u_axi_imaster (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .fill_valid_i(fill_valid),
-      .fill_req_i  (fill_req),
-      .fill_ready_o(fill_ready),
-      .beat_valid_o(beat_valid),
-      .beat_o      (beat),
-      .expire_o    (expire),
-      .quarantine_o(quarantine),
-      .ar_valid_o  (m_axi_i_arvalid_o),
-      .ar_o        (ar),
-      .ar_ready_i  (m_axi_i_arready_i),
-      .r_valid_i   (m_axi_i_rvalid_i),
-      .r_i         (r),
-      .r_ready_o   (m_axi_i_rready_o),
-      .limit_i     (timeout_limit_i),
-      .force_i     (timeout_force_i),
-      .err_valid_o (axi_err_valid_o),
-      .err_o       (axi_err_o)
+  ) u_bridge (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .req_valid_i     (coh_req_valid),
+      .req_i           (coh_req),
+      .req_ready_o     (coh_req_ready),
+      .rsp_valid_o     (coh_rsp_valid),
+      .rsp_o           (coh_rsp),
+      .rsp_ready_i     (coh_rsp_ready),
+      .rsp_expire_o    (expire),
+      .rsp_quarantine_o(quarantine),
+      .ar_valid_o      (m_axi_i_arvalid_o),
+      .ar_o            (ar),
+      .ar_ready_i      (m_axi_i_arready_i),
+      .r_valid_i       (m_axi_i_rvalid_i),
+      .r_i             (r),
+      .r_ready_o       (m_axi_i_rready_o),
+      .timeout_limit_i (timeout_limit_i),
+      .timeout_force_i (timeout_force_i),
+      .err_valid_o     (axi_err_valid_o),
+      .err_o           (axi_err_o)
   );
 
   assign m_axi_i_arid_o    = ar.id;

@@ -135,8 +135,9 @@ Built and tested as units, not yet part of the core (Known issues):
   deadlock rules and races, with their encodings and payload structs. The D-cache speaks it
   (`ib_dcache_l1`: requests, request data, responses, completion acknowledges, a snoop port,
   Evicts of clean lines) with Exclusive and Modified lines only (no Shared state yet);
-  `ib_dside` bridges it to the AXI4 data master. The I-cache does not speak it yet and the
-  two-core cluster is not built.
+  `ib_dside` bridges it to the AXI4 data master. The I-cache speaks it too (`ib_icache_l1`:
+  ReadOnce line fills, ReadNoSnoop uncached fetches) and `ib_iside` bridges it to the AXI4
+  instruction master; the two-core cluster is not built.
 
 What is not built yet is listed under Known issues below.
 
@@ -260,6 +261,6 @@ hierarchy kept (-276.1 ps ftl and -316.6 ps channel on the source before the las
 changes, whose synthesis did not finish; flat ftl met it, +9.3 ps, on an older source); the
 channel layout has run for 6 of its units and the program test on the channel netlist fails;
 the FP unit is not part of the core yet; the D-cache speaks the coherent L1 interface without
-a Shared state and the I-cache not at all, and the two-core cluster is not built; split mode is
+a Shared state, and the two-core cluster is not built; split mode is
 tested by one
 test (complex 1 by its own retirement checker); one planted fault (M05) is waived.
