@@ -405,5 +405,6 @@ from AXI memory 1.531 / 1.454, restart with a hitting lower block answered 1 cyc
 grant. The logs of ``make test-top-ftl-axi-branch_perf`` and
 ``make test-top-channel-axi-ic_err`` are identical, cycle for cycle, to those of the same
 source without the I-side interface. channel axi-ic_err fails in both (:doc:`known_issues`);
-the other 17 runs pass. Not run: ``ib_top_ls``, the rest of ``make test-top``.
+the other 17 runs pass. The lockstep pair in ftl: ``make test-ls-ftl-axi-prog-c_mix`` and
+``make test-ls-ftl-rand`` pass. Not run: the rest of ``make test-top`` and ``make test-ls``.
 
