@@ -138,8 +138,9 @@ Built and tested as units, not yet part of the core (Known issues):
   deadlock rules and races, with their encodings and payload structs. The D-cache speaks it
   (`ib_dcache_l1`: requests, request data, responses, completion acknowledges, a snoop port,
   Evicts of clean lines) with Exclusive and Modified lines only (no Shared state yet);
-  `ib_dside` bridges it to the AXI4 data master. The I-cache does not speak it yet and the
-  two-core cluster is not built.
+  `ib_dside` bridges it to the AXI4 data master. The I-cache speaks it too (`ib_icache_l1`:
+  ReadOnce line fills, ReadNoSnoop uncached fetches) and `ib_iside` bridges it to the AXI4
+  instruction master; the two-core cluster is not built.
 
 What is not built yet is listed under Known issues below.
 
@@ -173,7 +174,7 @@ figures.
 | FTL kernel IPC with the instruction trace on (ftl / channel) | the same as with it off | 1.508 / 1.373, the same as off (54,503 / 6,523 instructions in 36,144 / 4,752 cycles either way) | `make test-top` (`trace_ftl_ipc`) |
 | trace bandwidth of the FTL kernel (ftl / channel) | - | 0.082 / 0.064 bits per retired instruction (139 / 13 buffer words) | `make test-top` (`trace_ftl_ipc`) |
 | predicted-taken branch, ITCM (ftl / channel) | <= 1 bubble | 0.391 / 0.453 bubbles | `make test-top` (`branch_perf`) |
-| predicted-taken branch, I-cache (ftl / channel) | <= 1 bubble | 0.418 / 0.500 bubbles (channel measured 0.289 before the I-cache's double grant; from the ITCM it is 0.453; the change is not analysed) | `make test-top` (`axi-branch_perf`) |
+| predicted-taken branch, I-cache (ftl / channel) | <= 1 bubble | 0.422 / 0.500 bubbles (ftl 0.418 before the coherent D-side) (channel measured 0.289 before the I-cache's double grant; from the ITCM it is 0.453; the change is not analysed) | `make test-top` (`axi-branch_perf`) |
 | mispredict, ITCM (ftl / channel) | <= 4 cycles | 3.992 cycles (ftl, the test's figure from the random and alternating runs); per mispredict from the retirement trace (branch to successor, less the branch's redirect cycle): worst 4, mean 4.000 over 289 mispredicts (ftl); worst 4, mean 4.000 over 507 (channel) | `make test-top` (`branch_perf`) |
 | return-stack restore: returns mispredicted behind mispredicted branches (call loop, ftl / channel) | - | 0 of 1024 returns behind 256 mispredicted branches / 30 of 1024 behind 347 (checked: at most one in eight) | `make test-top` (`branch_perf`) |
 | mispredict, I-cache (ftl / channel) | <= 4 cycles | 3.992 cycles (ftl); per mispredict worst 4, mean 4.000 over 290 (ftl); worst 4, mean 4.000 over 507 (channel, printed) | `make test-top` (`axi-branch_perf`) |
@@ -267,6 +268,7 @@ with the unit hierarchy kept -397.6 ps in ftl (32 failing endpoints) and -472.9 
 (one endpoint: fetch's room check behind the I-cache's response), measured on the core before
 the merge of the FP integration, the memory attribute regions and the coherent D-side, which
 were not synthesized together; the channel layout has run for 12 of its units (all met), not
-for the core's; the D-cache speaks the coherent L1 interface without a Shared state, the I-cache
-not at all, and the two-core cluster is not built (its L2 is, tested alone); split mode is
-tested by one test (complex 1 by its own retirement checker); one planted fault (M05) is waived.
+for the core's; both caches speak the coherent L1 interface, the D-cache without a Shared state,
+and the two-core cluster is not built (its L2 is, tested alone); `axi-ic_err` in channel no
+longer reaches its prefetch scenario; split mode is tested by one test (complex 1 by its own
+retirement checker); one planted fault (M05) is waived.
