@@ -174,7 +174,7 @@ figures.
 | FTL kernel IPC with the instruction trace on (ftl / channel) | the same as with it off | 1.508 / 1.373, the same as off (54,503 / 6,523 instructions in 36,144 / 4,752 cycles either way) | `make test-top` (`trace_ftl_ipc`) |
 | trace bandwidth of the FTL kernel (ftl / channel) | - | 0.082 / 0.064 bits per retired instruction (139 / 13 buffer words) | `make test-top` (`trace_ftl_ipc`) |
 | predicted-taken branch, ITCM (ftl / channel) | <= 1 bubble | 0.391 / 0.453 bubbles | `make test-top` (`branch_perf`) |
-| predicted-taken branch, I-cache (ftl / channel) | <= 1 bubble | 0.422 / 0.500 bubbles (ftl 0.418 before the coherent D-side) (channel measured 0.289 before the I-cache's double grant; from the ITCM it is 0.453; the change is not analysed) | `make test-top` (`axi-branch_perf`) |
+| predicted-taken branch, I-cache (ftl / channel) | <= 1 bubble | 0.422 / 0.500 bubbles (ftl 0.418 before this work's merges) (channel measured 0.289 before the I-cache's double grant; from the ITCM it is 0.453; the change is not analysed) | `make test-top` (`axi-branch_perf`) |
 | mispredict, ITCM (ftl / channel) | <= 4 cycles | 3.992 cycles (ftl, the test's figure from the random and alternating runs); per mispredict from the retirement trace (branch to successor, less the branch's redirect cycle): worst 4, mean 4.000 over 289 mispredicts (ftl); worst 4, mean 4.000 over 507 (channel) | `make test-top` (`branch_perf`) |
 | return-stack restore: returns mispredicted behind mispredicted branches (call loop, ftl / channel) | - | 0 of 1024 returns behind 256 mispredicted branches / 30 of 1024 behind 347 (checked: at most one in eight) | `make test-top` (`branch_perf`) |
 | mispredict, I-cache (ftl / channel) | <= 4 cycles | 3.992 cycles (ftl); per mispredict worst 4, mean 4.000 over 290 (ftl); worst 4, mean 4.000 over 507 (channel, printed) | `make test-top` (`axi-branch_perf`) |
