@@ -131,16 +131,21 @@ SystemVerilog, for the firmware of SSD controllers. Target: ASAP7, core clock 42
   operation per pair, FP scoreboard with results that complete after commit, `fcsr`,
   `mstatus.FS`/`SD`, `misa.F`, FP fields on the retirement port and FP completion records,
   abstract debug access to f0-f31; `sw/include` has the FP CSR fields and a small FP driver.
-  FP figures (FMA throughput, dot product) are not measured yet (Known issues).
 
-Built and tested as units, not yet part of the core (Known issues):
 - Coherent L1 interface (doc/coherence.rst): channels, transactions, MESI states, ordering,
   deadlock rules and races, with their encodings and payload structs. The D-cache speaks it
   (`ib_dcache_l1`: requests, request data, responses, completion acknowledges, a snoop port,
   Evicts of clean lines) with Exclusive and Modified lines only (no Shared state yet);
-  `ib_dside` bridges it to the AXI4 data master. The I-cache speaks it too (`ib_icache_l1`:
-  ReadOnce line fills, ReadNoSnoop uncached fetches) and `ib_iside` bridges it to the AXI4
-  instruction master; the two-core cluster is not built.
+  `ib_dside` bridges it to the AXI4 data master, exclusive variants included. The I-cache
+  speaks it too (`ib_icache_l1`: ReadOnce line fills, ReadNoSnoop uncached fetches) and
+  `ib_iside` bridges it to the AXI4 instruction master.
+
+Built and tested as a unit, not yet in a top (Known issues):
+- Shared L2 `ib_l2` (doc/l2.rst): inclusive of both D-caches, two banks by line address, a
+  directory per line, a transaction table per bank, MSHRs toward one AXI4 master, a write-back
+  buffer, back-invalidation, SECDED data, tags and directory, control by address and whole; 256 KiB
+  8-way with ftl complexes, 32 KiB 4-way with channel ones; tested alone by `make test-l2`. The
+  two-core cluster `ib_cluster` that connects it is not built.
 
 What is not built yet is listed under Known issues below.
 
