@@ -536,17 +536,16 @@ TCMs, PMP, interrupts, fault collector
   and scrub starvation counter: that they would fail there (events lost, the SC succeeding, the
   scrubber waiting without bound) is argued from the old RTL, not shown by a run.
 * Modules past the guideline of about 600 lines of logic (lines that are neither blank nor
-  comments): ``ib_complex`` (instance wiring; its instruction side, data side and TCM subsystem
-  are now ``ib_iside``, ``ib_dside`` and ``ib_tcm_sub``) and ``ib_core`` (620 with its
-  assertions, 597 without, mostly ports and instance wiring; its WB side is ``ib_core_wb``).
-  On the data side, with the snoop port, ``ib_dcache_lookup`` has 628 (its tag compare, victim
-  and state updates are now ``ib_dcache_lk_tag``, ``ib_dcache_lk_victim`` and
-  ``ib_dcache_lk_state``; what is left is the action of each kind of lookup) and
-  ``ib_dcache_ctrl`` 608 (its pending read is ``ib_dcache_ldq``); ``ib_dcache`` 535,
-  ``ib_dcache_l1`` 582, ``ib_dcache_memport`` 413 with its interface checks, ``ib_dside`` 224,
-  ``ib_dcache_held`` 268. Within the guideline:
-  ``ib_icache`` 527 (its RAM side is ``ib_icache_ram``, 371), ``ib_tcm_ctrl`` 478
-  (``ib_tcm_arb`` 270), ``ib_commit`` 511, ``ib_fetch`` 523, ``ib_lsu`` 571, ``ib_csr`` 559.
+  comments, ports, declarations, instance connections and assertions included): ``ib_complex``
+  1,000 (instance wiring; its instruction side, data side and TCM subsystem are ``ib_iside``,
+  ``ib_dside`` and ``ib_tcm_sub``), ``ib_core`` 708 (with the FP integration's wiring; the FP
+  issue and completion are ``ib_core_fp``, 410), ``ib_dcache_l1`` 682 (with the exclusive
+  routing of the sequenced port and the LR flag queue), ``ib_l2_bank`` 681, ``ib_dcache_lookup``
+  631, ``ib_dcache_ctrl`` 618, ``ib_csr`` 606, ``ib_l2_axi`` 602. Without ports, declarations,
+  instance connections and assertions every module has fewer than 410 lines (``ib_l2_axi``
+  404, ``ib_csr`` 386). Within the guideline: ``ib_dcache`` 539, ``ib_dcache_memport`` 426,
+  ``ib_dside`` 230, ``ib_icache`` 534, ``ib_icache_l1`` 176, ``ib_tcm_ctrl`` 479,
+  ``ib_commit`` 515, ``ib_fetch`` 560, ``ib_lsu`` 592.
 
 Split-lock
 
