@@ -92,6 +92,14 @@ Failing tests and missed targets
   (evict pulse, was-present set) and that was requested again with no Evict while the L2
   records it Shared. Mode ``mei`` accepts that (the L2 lets a line it records Shared leave
   without Evict).
+* ``make test-top-channel-axi-ic_err`` fails (``TB_KNOWN_FAIL``; "no error beat in the window of
+  pf_next: scenario not reached": the DECERR window on the line after ``pf_fn`` answers no
+  beat, so the prefetch of that line is not reached in channel). It passed before the coherent
+  D-side: it passes on the source without it (with the memory attribute regions and the timing
+  changes) and fails on the D-side's own branch, so the bridge's change of the data master's
+  response timing moves the program's fetch timing off the scenario; its log is the same, cycle
+  for cycle, with and without the I-side coherent interface. The test is scenario-timed (it
+  checks the window was reached); not analysed further. ftl passes.
 
 Features not built
 ------------------
@@ -109,14 +117,6 @@ Features not built
   ``ib_icache_l1`` alone: its coherent channels and their assertions run only inside
   ``ib_top`` behind ``ib_icoh_axi_bridge``, and the I-cache unit bench tests ``ib_icache`` with
   ``ib_axi_imaster``.
-* ``make test-top-channel-axi-ic_err`` fails (``TB_KNOWN_FAIL``; "no error beat in the window of
-  pf_next: scenario not reached": the DECERR window on the line after ``pf_fn`` answers no
-  beat, so the prefetch of that line is not reached in channel). It passed before the coherent
-  D-side: it passes on the source without it (with the memory attribute regions and the timing
-  changes) and fails on the D-side's own branch, so the bridge's change of the data master's
-  response timing moves the program's fetch timing off the scenario; its log is the same, cycle
-  for cycle, with and without the I-side coherent interface. The test is scenario-timed (it
-  checks the window was reached); not analysed further. ftl passes.
 * D-side L1: a line invalidated for a double-bit error while the evict line is busy, a line a
   to-Shared snoop gives up while the evict line is busy (the snoop may not wait for it), and a
   line invalidated for a tag parity error (its address is lost) leave without an Evict; the
@@ -125,14 +125,14 @@ Features not built
   request of the line. Keeping the line Shared (the missing state) removes the to-Shared case.
 * D-side L1: CBO.INVAL of a line that a fill granted Modified drops the dirty data the L2
   passed on (the cache cannot tell it from the core's own stores: no per-line record of the
-  grant); the coherent unit bench flags the Evict that follows.
+  grant); the interface chapter lets inval drop dirty data, so the coherent bench accepts it.
 * D-side L1: the snoop path, the evict line and a Modified grant are exercised only by the
   coherent unit bench; the AXI bridge of ``ib_top`` never snoops and grants Exclusive only.
   That bench's ``shared`` and ``snoop`` modes fail against this L1: a load miss asks
   ReadUnique where ReadShared is expected, no Shared grant is ever seen, and in ``snoop`` mode
   a line a to-Shared gave up without its Evict (evict line busy) is requested again while the
   directory still counts it (first failure within about 2 000 to 8 000 cycles); its ``excl``
-  mode passes in both configurations (seeds 1 and 2).
+  and ``mei`` modes pass in both configurations (seeds 1 and 2).
 * An LR's exclusive read follows the uncached-read rule (the oldest instruction), not the device
   rule: older stores may still wait in the store buffer; the LR forwards their bytes as any load
   and the exclusive pair still brackets the later SC. An AMO's attempts hold interrupts until it
