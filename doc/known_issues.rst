@@ -100,6 +100,13 @@ Failing tests and missed targets
   response timing moves the program's fetch timing off the scenario; its log is the same, cycle
   for cycle, with and without the I-side coherent interface. The test is scenario-timed (it
   checks the window was reached); not analysed further. ftl passes.
+* ``make test-top-channel-axi-ic_mlp`` fails (``TB_KNOWN_FAIL``; "at most 2 reads outstanding,
+  3 or more expected": the demand misses after the redirects are not issued while both slow
+  prefetches are outstanding). It passes on the source without the coherent D-side and fails on
+  the D-side's own branch (its scoreboard also counts 950 retired instructions there against
+  908 in the same 907 cycles); so it came with the coherent D-side, in channel only (ftl
+  passes). Not analysed: whether the I-cache's fill overlap in channel changed or only the
+  test's scenario timing is open.
 
 Features not built
 ------------------
