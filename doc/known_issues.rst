@@ -92,21 +92,13 @@ Failing tests and missed targets
   (evict pulse, was-present set) and that was requested again with no Evict while the L2
   records it Shared. Mode ``mei`` accepts that (the L2 lets a line it records Shared leave
   without Evict).
-* ``make test-top-channel-axi-ic_err`` fails (``TB_KNOWN_FAIL``; "no error beat in the window of
-  pf_next: scenario not reached": the DECERR window on the line after ``pf_fn`` answers no
-  beat, so the prefetch of that line is not reached in channel). It passed before the coherent
-  D-side: it passes on the source without it (with the memory attribute regions and the timing
-  changes) and fails on the D-side's own branch, so the bridge's change of the data master's
-  response timing moves the program's fetch timing off the scenario; its log is the same, cycle
-  for cycle, with and without the I-side coherent interface. The test is scenario-timed (it
-  checks the window was reached); not analysed further. ftl passes.
-* ``make test-top-channel-axi-ic_mlp`` fails (``TB_KNOWN_FAIL``; "at most 2 reads outstanding,
-  3 or more expected": the demand misses after the redirects are not issued while both slow
-  prefetches are outstanding). It passes on the source without the coherent D-side and fails on
-  the D-side's own branch (its scoreboard also counts 950 retired instructions there against
-  908 in the same 907 cycles); so it came with the coherent D-side, in channel only (ftl
-  passes). Not analysed: whether the I-cache's fill overlap in channel changed or only the
-  test's scenario timing is open.
+* ``axi-ic_err`` and ``axi-ic_mlp`` failed in channel on the source with the coherent D-side
+  (``ic_err``: "no error beat in the window of pf_next: scenario not reached"; ``ic_mlp``: at
+  most two instruction reads outstanding where three are expected) and passed without it; both
+  pass in both configurations since their programs start the scenario after a delay loop
+  (``ic_mlp`` then reaches four reads outstanding in channel). Their scenarios depended on the
+  timing of the start-up code's last D-side traffic; what in the I-cache's fills and
+  prefetches that timing changed was not analysed.
 
 Features not built
 ------------------

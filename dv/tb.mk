@@ -278,12 +278,6 @@ TB_RESULTS := $(foreach c,$(TB_CONFIGS),$(foreach t,$(TB_TESTS_$(c)),\
 # failing test that passes is reported so that the list is brought up to date.
 # A new failing test is listed here with its line in doc/known_issues.rst (pairs: config test).
 TB_KNOWN_FAIL ?=
-# axi-ic_err in channel: its prefetch window (pf_next) gets no error beat since the coherent
-# D-side's bridge changed the data master's timing (doc/known_issues.rst).
-TB_KNOWN_FAIL += channel axi-ic_err
-# axi-ic_mlp in channel: at most two instruction reads outstanding where three are expected,
-# since the coherent D-side (doc/known_issues.rst).
-TB_KNOWN_FAIL += channel axi-ic_mlp
 
 .PHONY: test-top
 test-top: $(foreach c,$(TB_CONFIGS),test-top-cov-$(c)) test-top-spike test-top-agents

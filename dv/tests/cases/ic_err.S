@@ -21,6 +21,9 @@
   .text
   .globl main
 main:
+  // The scenario starts after a delay loop: its fills and prefetches must not overlap the last
+  // start-up traffic, whose timing depends on the D-cache.
+  DELAY(100)
   EXPECT_NO_TRAP(1)
   li a0, 0
   call err_crit

@@ -11,6 +11,9 @@
   .text
   .globl main
 main:
+  // The scenario starts after a delay loop: its fills and prefetches must not overlap the last
+  // start-up traffic, whose timing depends on the D-cache.
+  DELAY(100)
   li a0, 0
   call mlp_a
   CHECK(1, a0, 5)

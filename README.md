@@ -274,6 +274,5 @@ with the unit hierarchy kept -397.6 ps in ftl (32 failing endpoints) and -472.9 
 the merge of the FP integration, the memory attribute regions and the coherent D-side, which
 were not synthesized together; the channel layout has run for 12 of its units (all met), not
 for the core's; both caches speak the coherent L1 interface, the D-cache without a Shared state,
-and the two-core cluster is not built (its L2 is, tested alone); `axi-ic_err` in channel no
-longer reaches its prefetch scenario; split mode is tested by one test (complex 1 by its own
-retirement checker); one planted fault (M05) is waived.
+and the two-core cluster is not built (its L2 is, tested alone); split mode is tested by one
+test (complex 1 by its own retirement checker); one planted fault (M05) is waived.
