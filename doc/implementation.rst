@@ -544,6 +544,7 @@ ib_axi_imaster        4,050   519.9      44.1    +890.8      +35.8      0       
 ib_icache_prefetch    1,394   146.0      50.1    +733.8      +46.5      0         0    PASS (4)
 ib_icache_plru        578     65.4       42.2    +514.8      +51.5      0         0    PASS (4)
 ib_icache_maint       292     31.5       53.6    +1303.9     +51.1      0         0    PASS (4)
+ib_commit             6,469   757.7      48.5    +81.5       +50.6      0         0    PASS (4)
 ====================  ======  =========  ======  ==========  =========  ========  ===  =======
 
 Slacks in ps (worst setup slack at WC, worst hold slack at BC, routed design with its extracted
@@ -551,9 +552,10 @@ parasitics and propagated clocks, ``syn/timing.tcl`` at stage ``6_final``). Sour
 earlier runs of the layout as listed
 before this work (their source is not recorded in more detail); (3) the source of the work
 before; (4) the source at the start of this work, before its RTL changes (the unit files of
-these six are unchanged since; the shared packages changed), run one unit at a time with four
-cores (``ib_dbg_regs`` 13 minutes, ``ib_local_regs`` 20, ``ib_axi_imaster`` 59, the I-cache's
-three units 9 to 33 each, beside the other work of the machine). ``ib_icache_lookup`` stopped
+the first six are unchanged since, the shared packages changed; ``ib_commit`` has gained the
+FP commit since), run one unit at a time with four cores (``ib_dbg_regs`` 13 minutes,
+``ib_local_regs`` 20, ``ib_axi_imaster`` 59, the I-cache's three units 9 to 33 each,
+``ib_commit`` 43, beside the other work of the machine). ``ib_icache_lookup`` stopped
 at synthesis: it has no clock port, which the unit constraints refuse.
 ``ib_dbg_apb`` at WC by path group: ``core_clk`` +1945.2 ps, ``in2x`` +1489.4 ps, ``x2out``
 +1309.5 ps; hold +62.4 ps at WC.
@@ -574,8 +576,8 @@ Failing, unfinished or not run, with the reason (state at the end of this work):
 * ``ib_ex_stage``: its layout on the source before this one failed the EX to ME budget
   (-476.7 ps after global routing, see above); not run again on the source with the ME register
   on the EX side.
-* Started and not finished at the end of this work: ``ib_commit`` and ``ib_ex_stage`` (the
-  latter now with the ME register on the EX side), in two queues. Not run (time):
+* Started and not finished at the end of this work: ``ib_me_stage``; ``ib_ex_stage`` (now
+  with the ME register on the EX side) was started and stopped to free the machine for CI. Not run (time):
   ``ib_tcm_ctrl``, ``ib_me_stage``, ``ib_lsu``, ``ib_csr``, ``ib_idu``, ``ib_fetch``,
   ``ib_dcache`` and the I-cache's arrays and line-fill buffer; ``ib_mtimer``,
   ``ib_dev_bridge``, ``ib_tcm_regs`` and ``ib_fault_wdt`` not again on this source.

@@ -49,11 +49,11 @@ Failing tests and missed targets
   and the coherent D-side's memory port are in no synthesized source. ``make synth`` (flat)
   was not run on this source (last: +9.3 ps on an older one).
 * Layout (``make pnr``, :doc:`implementation`): not signed off, after its third attempt.
-  Twelve units of ``IB_PNR_UNITS`` are routed with no DRC violation, no unrouted net and
-  positive slack at both corners (worst setup +305.4 ps, ``ib_dbg_regs``; worst hold
-  +27.6 ps, ``ib_dbg_apb``; largest 4,050 cells, ``ib_axi_imaster``), each on the source named
-  in the chapter. Not laid out: the core's stage units (``ib_commit`` and ``ib_ex_stage`` were
-  in the queues at the end of this work), ``ib_lsu``, ``ib_csr``, ``ib_idu``, ``ib_fetch``,
+  Thirteen units of ``IB_PNR_UNITS`` are routed with no DRC violation, no unrouted net and
+  positive slack at both corners (worst setup +81.5 ps, ``ib_commit``, the one core stage unit
+  laid out; worst hold +27.6 ps, ``ib_dbg_apb``; largest 6,469 cells, ``ib_commit``), each on
+  the source named in the chapter. Not laid out: ``ib_me_stage`` (in the queue at the end of
+  this work), ``ib_ex_stage``, ``ib_lsu``, ``ib_csr``, ``ib_idu``, ``ib_fetch``,
   ``ib_tcm_ctrl``, ``ib_axi_slave``, ``ib_dbg_trig``, ``ib_fault``, ``ib_trace``, ``ib_dcache``
   (now the coherent D-side's parts) and the I-cache's arrays and line-fill buffer: a unit of
   5,000 to 37,000 cells takes one to several hours on the shared machine, one or two at a time

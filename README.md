@@ -221,7 +221,7 @@ figures.
 | core clock (ftl, unit hierarchy kept, before placement) | 425 MHz (2353 ps) | missed: setup slack -397.6 ps (WC, 363.6 MHz; 32 failing endpoints: fetch's room check behind the I-cache response, D-cache array read registers -55.7 ps, I-cache RAM address from the commit redirect -22.2 ps), hold +27.4 ps (BC), 364,025 cells, on the core before the merge of the FP integration, attribute regions and coherent D-side (not synthesized together); -568.4 ps and 1044 failing endpoints before the third set of changes (doc/implementation.rst) | `make synth-hier` |
 | core clock (channel, unit hierarchy kept, before placement) | 425 MHz (2353 ps) | missed: -472.9 ps (WC, 353.9 MHz; one failing endpoint, fetch's room check behind the I-cache response; every other endpoint +1.7 ps or more), 287,315 cells and 41 macros, on the same source as the ftl row; -616.9 ps and 3254 failing endpoints before the third set of changes | `make synth-hier IB_CFG=channel` |
 | core clock (channel, flat, before placement) | 425 MHz (2353 ps) | missed on an earlier source (before the subsystem splits): -39.9 ps (WC, 4 failing endpoints), hold +20.5 ps (BC); 230,322 cells and 41 macros | `make synth IB_CFG=channel` |
-| channel layout, unit by unit (routed, WC setup / BC hold) | every unit routed, no DRC, no negative slack | 12 of the units run to the end, all met (worst setup +305.4 ps, `ib_dbg_regs`; worst hold +27.6 ps, `ib_dbg_apb`; 0 unrouted, 0 DRC; largest 4,050 cells, `ib_axi_imaster`); the core's, caches' and larger units not run or not finished (doc/implementation.rst) | `make pnr-<unit>` |
+| channel layout, unit by unit (routed, WC setup / BC hold) | every unit routed, no DRC, no negative slack | 13 of the units run to the end, all met (worst setup +81.5 ps, `ib_commit`; worst hold +27.6 ps, `ib_dbg_apb`; 0 unrouted, 0 DRC; largest 6,469 cells, `ib_commit`); the core's, caches' and larger units not run or not finished (doc/implementation.rst) | `make pnr-<unit>` |
 | channel netlist: every control output known after reset from an unknown start; a program from the ITCM on the netlist | pass | reset check passes (2,000 cycles after reset; also on `ib_top_ls`, lock and split mode); the program test's failure from an unknown start is the gate simulation's pessimism (proved on a netlist, see Known issues); with its registers without reset started from a seed (`NL_INIT=1`) the program test passes | `make netlist-xcheck`, `make netlist-test` |
 
 ## Build and test
@@ -272,7 +272,7 @@ See `doc/known_issues.rst` for the full list. In short: 425 MHz is not met befor
 with the unit hierarchy kept -397.6 ps in ftl (32 failing endpoints) and -472.9 ps in channel
 (one endpoint: fetch's room check behind the I-cache's response), measured on the core before
 the merge of the FP integration, the memory attribute regions and the coherent D-side, which
-were not synthesized together; the channel layout has run for 12 of its units (all met), not
-for the core's; both caches speak the coherent L1 interface, the D-cache without a Shared state,
+were not synthesized together; the channel layout has run for 13 of its units (all met), not
+for most of the core's; both caches speak the coherent L1 interface, the D-cache without a Shared state,
 and the two-core cluster is not built (its L2 is, tested alone); split mode is tested by one
 test (complex 1 by its own retirement checker); one planted fault (M05) is waived.
