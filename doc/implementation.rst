@@ -216,6 +216,25 @@ on this cycle's I-cache response through the realignment buffer. Not fixed in th
 select on the response valid, as for the take, would cut it); not synthesized again after the
 merge.
 
+Measured on the merged source (FP integration, attribute regions, coherent D-side and I-side)
+--------------------------------------------------------------------------------------------
+
+``make synth-hier`` (ftl) on the merged source (the RTL of this chapter; Yosys 77 minutes on
+the loaded machine): worst setup slack -742.8 ps at WC (from inputs; -507.6 ps register to
+register), TNS -516,611.6 ps, 3006 failing endpoints, hold met (+67.2 ps WC, +27.4 ps BC);
+418,110 cells (54,085 more than without the FP unit and the coherent sides) and 109 macros.
+The failing endpoints by start point: 1,778 from the data master's ``bid`` input and 988 from
+the uncached path's state (``u_dside.u_l1.u_uc.state_q``): an AXI response runs through the
+D-side bridge, the coherent memory port and the uncached path's exclusive and device
+completion into the LSU, the EX advance and the D-cache's read enable and array read registers
+(the coherent memory side passes responses combinationally, where the data master's registered
+them for the uncached path before); 176 from the LSU; 21 from the debug halted flag into the
+I-cache RAM addresses; one from the FP unit's divide/square-root completion
+(``u_fpu.u_divsqrt.done_valid_o``) through the FP completion into commit, the EX advance, the
+LSU's ITCM request and the ITCM arbitration into fetch's ``room_q`` (-507.6 ps, the worst
+register-to-register path). Not fixed in this work; ``make synth-hier IB_CFG=channel`` was not
+run on the merged source.
+
 Timing changes of the second attempt
 ------------------------------------
 

@@ -45,9 +45,13 @@ Failing tests and missed targets
   configurations; a late select on the response valid, as done for decode's take, would cut
   it); in ftl eleven read registers of the D-cache's valid, dirty and pseudo-LRU arrays behind
   the registered read index (-55.7 ps) and twenty I-cache RAM address pins behind commit's
-  redirect register (-22.2 ps). The FP unit's paths in the core, the attribute-region matches
-  and the coherent D-side's memory port are in no synthesized source. ``make synth`` (flat)
-  was not run on this source (last: +9.3 ps on an older one).
+  redirect register (-22.2 ps). On the merged source (``make synth-hier``, ftl only):
+  -742.8 ps, 3006 failing endpoints, nearly all on the coherent D-side's response path (the
+  data master's B and R through the bridge, the coherent memory port and the uncached path into
+  the LSU's stall and the D-cache read enable, combinational where the data master registered
+  them before) and one from the FP divider's completion through commit and the EX advance into
+  fetch's ``room_q`` (-507.6 ps): :doc:`implementation`. ``make synth`` (flat) was not run on
+  this source (last: +9.3 ps on an older one).
 * Layout (``make pnr``, :doc:`implementation`): not signed off, after its third attempt.
   Thirteen units of ``IB_PNR_UNITS`` are routed with no DRC violation, no unrouted net and
   positive slack at both corners (worst setup +81.5 ps, ``ib_commit``, the one core stage unit

@@ -218,7 +218,7 @@ figures.
 | RTL line and branch coverage, every top-level test of both configurations | >= 90% | 99.0% of line points, 97.5% of branch points, no exclusion | `make coverage` |
 | planted one-line RTL faults killed (30 drawn and one directed, doc/mutants.rst) | each killed or proved equivalent, at most two waived | 29 killed (M12 and M24 by unit proofs), 1 waived (M05); the directed stuck-comparator fault M31 killed too; the stage took 1,170 s of a 42-minute `.ci/run` on a loaded machine | `make mutants` |
 | core clock (ftl, after synthesis, before placement; source before the redirect rework, not rerun) | 425 MHz (2353 ps) | met: setup slack +9.3 ps (WC, 426.7 MHz; from inputs +859.1 ps), hold +28.7 ps (BC); 249,356 cells and 92 macros; the source of this release not synthesized (its run did not finish) | `make synth` |
-| core clock (ftl, unit hierarchy kept, before placement) | 425 MHz (2353 ps) | missed: setup slack -397.6 ps (WC, 363.6 MHz; 32 failing endpoints: fetch's room check behind the I-cache response, D-cache array read registers -55.7 ps, I-cache RAM address from the commit redirect -22.2 ps), hold +27.4 ps (BC), 364,025 cells, on the core before the merge of the FP integration, attribute regions and coherent D-side (not synthesized together); -568.4 ps and 1044 failing endpoints before the third set of changes (doc/implementation.rst) | `make synth-hier` |
+| core clock (ftl, unit hierarchy kept, before placement) | 425 MHz (2353 ps) | missed: on the merged source -742.8 ps (3006 failing endpoints: the coherent D-side's response path into the LSU stall and D-cache read enable, and one from the FP divider's completion, -507.6 ps; 418,110 cells); before that merge setup slack -397.6 ps (WC, 363.6 MHz; 32 failing endpoints: fetch's room check behind the I-cache response, D-cache array read registers -55.7 ps, I-cache RAM address from the commit redirect -22.2 ps), hold +27.4 ps (BC), 364,025 cells, on the core before the merge of the FP integration, attribute regions and coherent D-side (not synthesized together); -568.4 ps and 1044 failing endpoints before the third set of changes (doc/implementation.rst) | `make synth-hier` |
 | core clock (channel, unit hierarchy kept, before placement) | 425 MHz (2353 ps) | missed: -472.9 ps (WC, 353.9 MHz; one failing endpoint, fetch's room check behind the I-cache response; every other endpoint +1.7 ps or more), 287,315 cells and 41 macros, on the same source as the ftl row; -616.9 ps and 3254 failing endpoints before the third set of changes | `make synth-hier IB_CFG=channel` |
 | core clock (channel, flat, before placement) | 425 MHz (2353 ps) | missed on an earlier source (before the subsystem splits): -39.9 ps (WC, 4 failing endpoints), hold +20.5 ps (BC); 230,322 cells and 41 macros | `make synth IB_CFG=channel` |
 | channel layout, unit by unit (routed, WC setup / BC hold) | every unit routed, no DRC, no negative slack | 13 of the units run to the end, all met (worst setup +81.5 ps, `ib_commit`; worst hold +27.6 ps, `ib_dbg_apb`; 0 unrouted, 0 DRC; largest 6,469 cells, `ib_commit`); the core's, caches' and larger units not run or not finished (doc/implementation.rst) | `make pnr-<unit>` |
@@ -269,10 +269,9 @@ Verilator C++ builds), then runs `make lint`, `make elab`, `make test`, `make co
 ## Known issues
 
 See `doc/known_issues.rst` for the full list. In short: 425 MHz is not met before placement:
-with the unit hierarchy kept -397.6 ps in ftl (32 failing endpoints) and -472.9 ps in channel
-(one endpoint: fetch's room check behind the I-cache's response), measured on the core before
-the merge of the FP integration, the memory attribute regions and the coherent D-side, which
-were not synthesized together; the channel layout has run for 13 of its units (all met), not
+with the unit hierarchy kept -742.8 ps in ftl on the merged source (the coherent D-side's
+response path and one FP completion path), -397.6 ps in ftl and -472.9 ps in channel before the
+merge of the FP integration, the attribute regions and the coherent sides; the channel layout has run for 13 of its units (all met), not
 for most of the core's; both caches speak the coherent L1 interface, the D-cache without a Shared state,
 and the two-core cluster is not built (its L2 is, tested alone); split mode is tested by one
 test (complex 1 by its own retirement checker); one planted fault (M05) is waived.
