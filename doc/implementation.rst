@@ -227,8 +227,8 @@ The failing endpoints by start point: 1,778 from the data master's ``bid`` input
 the uncached path's state (``u_dside.u_l1.u_uc.state_q``): an AXI response runs through the
 D-side bridge, the coherent memory port and the uncached path's exclusive and device
 completion into the LSU, the EX advance and the D-cache's read enable and array read registers
-(the coherent memory side passes responses combinationally, where the data master's registered
-them for the uncached path before); 176 from the LSU; 21 from the debug halted flag into the
+(the bridge's response merging and the memory port's routing now stand between the AXI
+response and the uncached path, in the same cycle); 176 from the LSU; 21 from the debug halted flag into the
 I-cache RAM addresses; one from the FP unit's divide/square-root completion
 (``u_fpu.u_divsqrt.done_valid_o``) through the FP completion into commit, the EX advance, the
 LSU's ITCM request and the ITCM arbitration into fetch's ``room_q`` (-507.6 ps, the worst

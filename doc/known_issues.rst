@@ -48,8 +48,8 @@ Failing tests and missed targets
   redirect register (-22.2 ps). On the merged source (``make synth-hier``, ftl only):
   -742.8 ps, 3006 failing endpoints, nearly all on the coherent D-side's response path (the
   data master's B and R through the bridge, the coherent memory port and the uncached path into
-  the LSU's stall and the D-cache read enable, combinational where the data master registered
-  them before) and one from the FP divider's completion through commit and the EX advance into
+  the LSU's stall and the D-cache read enable, all in one cycle) and one from the FP divider's
+  completion through commit and the EX advance into
   fetch's ``room_q`` (-507.6 ps): :doc:`implementation`. ``make synth`` (flat) was not run on
   this source (last: +9.3 ps on an older one).
 * Layout (``make pnr``, :doc:`implementation`): not signed off, after its third attempt.
