@@ -546,7 +546,6 @@ module ib_core
       .dc_evict_addr_i (dc_evict_addr_i),
       .dc_evict_set_i  (dc_evict_set_i),
       .dc_wr_idle_i    (dc_wr_idle_i),
-      .dc_en_i         (cache_ctl_o.dc_en),
       .dc_op_clear_i   (cache_ctl_o.dc_op_valid),
       .priv_user_i     (lsu_priv_user),
       .menvcfg_cbie_i  (menvcfg_cbie),

@@ -414,11 +414,8 @@ module ib_dcoh_axi_bridge
   // At most one R beat per cycle.
   a_r_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(rd_valid));
-  // Only the uncached path's requests are exclusive (its read and write IDs).
-  a_excl_uc_only :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ((rq_valid[NRd-2:0] & rq_lock[NRd-2:0]) == '0)
-    && ((wq_valid[NWr-2:0] & wq_lock[NWr-2:0]) == '0));
+  // Only the uncached path's requests are exclusive: ib_axi_dmaster's a_lock_uc_only checks
+  // rq_lock and wq_lock under their valids.
   // A write's data beats are taken only while the L1 offers one.
   a_wdat_taken :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wdat_ready_o |-> wdat_valid_i);

@@ -64,15 +64,14 @@ module ib_iq
     return (p == LastPtr) ? '0 : p + PtrW'(1);
   endfunction
 
-  always_comb begin
-    if (cnt_q <= Full - CntW'(2)) begin
-      room_o = 2'd2;
-    end else if (cnt_q == Full - CntW'(1)) begin
-      room_o = 2'd1;
-    end else begin
-      room_o = 2'd0;
-    end
-  end
+  // Free entries of a count, at most 2.
+  function automatic logic [1:0] room_of(logic [CntW-1:0] cnt);
+    if (cnt <= Full - CntW'(2)) return 2'd2;
+    if (cnt == Full - CntW'(1)) return 2'd1;
+    return 2'd0;
+  endfunction
+
+  assign room_o = room_of(cnt_q);
 
   // Next cycle's room for each take count t (the count of next cycle if decode takes t now),
   // and two entries free in the cycle after it even if decode takes nothing then (next cycle's
@@ -84,15 +83,7 @@ module ib_iq
 
     assign cnt_nx = flush_i ? '0 : cnt_q + CntW'(n_ext) - CntW'(t);
 
-    always_comb begin
-      if (cnt_nx <= Full - CntW'(2)) begin
-        nx_room_o[t] = 2'd2;
-      end else if (cnt_nx == Full - CntW'(1)) begin
-        nx_room_o[t] = 2'd1;
-      end else begin
-        nx_room_o[t] = 2'd0;
-      end
-    end
+    assign nx_room_o[t] = room_of(cnt_nx);
 
     assign n_nx_ext = {1'b0, nx_ext_i[t][0]} + {1'b0, nx_ext_i[t][1]};
     assign nx_room2_o[t] = ({1'b0, cnt_nx} + {{CntW - 1{1'b0}}, n_nx_ext})

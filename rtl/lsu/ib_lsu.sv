@@ -110,10 +110,8 @@ module ib_lsu
     input  logic                     dc_evict_set_i,    // only the set is known (tag parity)
     // No store posted on the D-cache's data master awaits its B (FENCE waits for it)
     input  logic                     dc_wr_idle_i,
-    // Cache control and privilege: D-cache enable (atomics on AXI memory need it), a whole D-cache
-    // operation committed (clears a reservation in AXI memory), U-mode and the menvcfg fields
-    // that allow cache-block operations there
-    input  logic                     dc_en_i,
+    // Cache control and privilege: a whole D-cache operation committed (clears a reservation in
+    // AXI memory), U-mode and the menvcfg fields that allow cache-block operations there
     input  logic                     dc_op_clear_i,
     input  logic                     priv_user_i,
     input  logic          [     1:0] menvcfg_cbie_i,
@@ -176,7 +174,6 @@ module ib_lsu
       .ex_adv_i        (ex_adv_i),
       .me_adv_i        (me_adv_i),
       .flush_i         (flush_i),
-      .dc_en_i         (dc_en_i),
       .priv_user_i     (priv_user_i),
       .menvcfg_cbie_i  (menvcfg_cbie_i),
       .menvcfg_cbcfe_i (menvcfg_cbcfe_i),

@@ -1,9 +1,9 @@
 // ib_lsu_ex: EX stage and ME register of the load-store unit.
 // Function: EX: address generation and region decode (ib_lsu_agu), the ME action of the uop
-//   (exceptions, atomics on AXI memory with the D-cache off, cache-block operations U-mode may not
-//   perform), the PMP match vector of the address (ib_pmp_match) and the per-entry PMP grants
-//   (ib_pmp_grant). ME register: the memory uop as ME uses it, loaded when EX advances; the PMP
-//   decision in ME from the registered match and grants (ib_pmp_sel).
+//   (exceptions, cache-block operations U-mode may not perform), the PMP match vector of the
+//   address (ib_pmp_match) and the per-entry PMP grants (ib_pmp_grant). ME register: the memory
+//   uop as ME uses it, loaded when EX advances; the PMP decision in ME from the registered match
+//   and grants (ib_pmp_sel).
 // Latency: the EX outputs are combinational from the forwarded operands and the uop; the ME
 //   outputs come from the ME register, except me_pmp_fault_o (the pick behind it).
 // Handshakes: none; the ME register follows the core's advance and flush.
@@ -29,8 +29,7 @@ module ib_lsu_ex
     input  logic                     ex_adv_i,
     input  logic                     me_adv_i,
     input  logic                     flush_i,
-    // Privilege and configuration: D-cache enable, U-mode, menvcfg CBO fields, PMP
-    input  logic                     dc_en_i,
+    // Privilege and configuration: U-mode, menvcfg CBO fields, PMP
     input  logic                     priv_user_i,
     input  logic          [     1:0] menvcfg_cbie_i,
     input  logic                     menvcfg_cbcfe_i,
@@ -90,9 +89,7 @@ module ib_lsu_ex
   // is performed as a flush.
   logic ex_cbo_denied;
   logic ex_cbo_as_flush;
-  logic unused_dc_en;
 
-  assign unused_dc_en = dc_en_i;
   assign ex_cbo_denied = priv_user_i && ((ex_uop_i.mem_op == MEM_CBO_INVAL) ? !menvcfg_cbie_i[0]
                                                                             : !menvcfg_cbcfe_i);
   assign ex_cbo_as_flush = priv_user_i && (ex_uop_i.mem_op == MEM_CBO_INVAL)
@@ -187,24 +184,23 @@ module ib_lsu_ex
 
   always_ff @(posedge clk_i) begin
     if (ex_load) begin
-      me_q.kind <= ex_kind;
-      me_q.op <= ex_uop_i.mem_op;
-      me_q.size <= ex_size;
-      me_q.mem_unsigned <= ex_uop_i.mem_unsigned;
-      me_q.amo_op <= ex_uop_i.amo_op;
-      me_q.addr <= ex_addr;
-      me_q.lanes <= ex_lanes;
-      me_q.wdata <= ib_lsu_replicate(ex_size, ex_rs2_i);
-      me_q.region <= ex_region;
-      me_q.exc <= ex_exc;
-      me_q.cause     <= ex_agu_exc ? ex_agu_cause
-                      : ((ex_uop_i.mem_op == MEM_LR) ? EXC_LOAD_ACCESS : EXC_STORE_ACCESS);
-      me_q.cbo_flush <= ex_cbo_as_flush;
-      me_pmp_match_q <= ex_pmp_match;
-      me_pmp_grant_q <= ex_pmp_grant;
+      me_q.kind           <= ex_kind;
+      me_q.op             <= ex_uop_i.mem_op;
+      me_q.size           <= ex_size;
+      me_q.mem_unsigned   <= ex_uop_i.mem_unsigned;
+      me_q.amo_op         <= ex_uop_i.amo_op;
+      me_q.addr           <= ex_addr;
+      me_q.lanes          <= ex_lanes;
+      me_q.wdata          <= ib_lsu_replicate(ex_size, ex_rs2_i);
+      me_q.region         <= ex_region;
+      me_q.exc            <= ex_exc;
+      me_q.cause          <= ex_agu_cause;  // read only with me_q.exc, which is the AGU's exception
+      me_q.cbo_flush      <= ex_cbo_as_flush;
+      me_pmp_match_q      <= ex_pmp_match;
+      me_pmp_grant_q      <= ex_pmp_grant;
       me_pmp_nomatch_ok_q <= ex_pmp_nomatch_ok;
-      me_pmp_bypass_q <= ex_pmp_bypass;
-      me_pmp_chk_q <= !ex_uop_i.exc && !ex_exc;
+      me_pmp_bypass_q     <= ex_pmp_bypass;
+      me_pmp_chk_q        <= !ex_uop_i.exc && !ex_exc;
     end
   end
 
