@@ -595,10 +595,16 @@ Instruction trace
 
 Shared L2
 
-* The unit bench (``make test-l2``) does not exercise the L2 disabled, maintenance by address,
-  the whole-L2 clean and invalidate, injection and ECC errors, AXI timeouts, SLVERR on
-  write-backs, DECERR, the exclusive NoSnoop operations or a WriteBack of a line the L1 keeps;
-  it collects no functional coverage.
+* The unit bench (``make test-l2``) does not exercise invalidation (by address or whole),
+  injection and ECC errors, AXI timeouts, SLVERR on write-backs, DECERR or a WriteBack of a line
+  the L1 keeps; the L2 disabled, clean and flush by address and the whole-L2 clean run only in
+  the directed scenario ``flush`` and the exclusive NoSnoop operations only in the directed
+  scenario ``excl`` (not in the random traffic); it collects no functional coverage.
+* A clean or flush (by address or whole) waits for the B responses of the write-backs it made,
+  not for a dirty victim that a core's miss had sent to the write-back buffer before the
+  operation was taken: a flush by address of such a line ends at once, and a NoSnoop read right
+  after it can still read memory's older copy. Software that flushes with the cores quiet is
+  not affected once the buffer has drained (four entries).
 * The interface does not tell whether a WriteBack's line stays in the L1 (a Zicbom clean keeps
   it Exclusive): the L2 keeps the core's presence after every WriteBack, so later requests of
   the other core snoop a core that may have dropped the line (answered "was present" clear).
@@ -608,7 +614,7 @@ Shared L2
   the AXI IDs alone; the cluster has to set the bit where it joins a core's two caches.
 * The error events carry the source codes of the ``ErrSrcArray`` and ``ErrSrcAxi`` parameters
   (D-cache and data master by default): ``ib_err_src_e`` has no L2 sources yet.
-* NoSnoop accesses: one read and one write outstanding per core (AXI IDs 12 to 15); a core's
+* NoSnoop accesses: one read and one write outstanding per core (AXI ID 12 or 13); a core's
   NoSnoop write holds its later requests while its beats wait for the W channel.
 * A retried transaction (no victim, MSHR or write-back entry free) waits a fixed 7 cycles and
   retries; no argument of forward progress under a full table is written down.

@@ -85,10 +85,18 @@ ID              transaction
 0 .. 7          line read of MSHR *m* (``L2Mshrs`` of them): WRAP burst of one line,
                 critical word first, ``AxCACHE`` write-back
 8 .. 11         line write of write-back buffer entry *w*: INCR burst of one line
-12 + *c*        ReadNoSnoop and ReadNoSnoopExcl of core *c* (``ARLOCK`` for the exclusive
-                one), attributes from the request
-14 + *c*        WriteNoSnoop and WriteNoSnoopExcl of core *c* (``AWLOCK``)
+12 + *c*        NoSnoop accesses of core *c* on both channels: ReadNoSnoop and
+                ReadNoSnoopExcl on AR (``ARLOCK`` for the exclusive one), WriteNoSnoop and
+                WriteNoSnoopExcl on AW (``AWLOCK``), attributes from the request; one read
+                and one write at a time. An exclusive write carries the ID of its exclusive
+                read, as the slave's monitor is per ID (AMBA AXI4, exclusive accesses)
 ==============  ==========================================================================
+
+IDs 14 and 15 are not used. AXI4 does not order a read and a write of one ID against each
+other, so sharing the ID adds no ordering between a core's NoSnoop reads and writes (the core
+orders them itself, as before). An exclusive write leaves the AXI master only once the core's
+read on the ID has completed (AMBA AXI4: the write part of an exclusive access starts after its
+read part), which the L1's LR/SC and AMO sequences do anyway.
 
 Error-event ports (``L2ErrDets`` = 8): tag and directory read of bank 0 and 1, data read of
 bank 0 and 1, AXI read bus error (R with SLVERR or DECERR), AXI write bus error (B), read
@@ -151,7 +159,8 @@ passes (its first lookup, a retry, the installation of a fill, of snoop data, an
 * **P1, tag read.** The row of the set (every way's tag, state and directory) arrives and each
   way's word is SECDED-decoded; a tag or directory error event is reported from here.
 * **P2, tag check.** Tag compare, the ways of the set held by transaction-table entries (their
-  line's way, a victim way under eviction), the victim candidate.
+  line's way, a victim way under eviction), the victim candidate (no class of candidates holds
+  a way with a fill pending).
 * **P3, decision.** The transaction's next step from its operation, the line's state and its
   directory (below); the row is registered when the state changes or a way had a single-bit
   error (scrub), and encoded and written in the next cycle. The data access of the pass is
@@ -279,7 +288,7 @@ Ordering and deadlock rules
 * A request waits at its port only for resources freed without that core's request channel
   (entries, response-queue slots, an eviction in progress), so no cycle forms through it.
 * NoSnoop requests of one core reach the AXI master in that core's order; a ReadNoSnoop and a
-  WriteNoSnoop may be outstanding together, on different IDs.
+  WriteNoSnoop may be outstanding together, on the core's ID (AR and AW).
 * The fills and write-backs of the MSHRs and the buffer use their own IDs; R is accepted every
   cycle for the MSHRs; a NoSnoop read beat waits for its core's response channel.
 
@@ -305,7 +314,12 @@ Control, injection and counters
   line): invalidate snoops the holders to Invalid and drops the line (dirty data lost); clean
   snoops a unique holder to Shared, writes dirty data to memory and keeps the line clean; flush
   does both and drops the line. Whole: a walk reads each set's row in a pass and issues the by
-  address operation for each valid way. ``ctl_busy_o`` is high until the last operation ends.
+  address operation for each valid way. ``ctl_busy_o`` is high until the last operation ends
+  and every write-back that the operation made (by address or in the walk, clean and flush
+  alike) has its B response (or has expired): when it falls, the dirty data are in memory, so a
+  NoSnoop read that follows (a ReadOnce once ``ctl_en_i`` is low) reads them. The wait covers
+  the operation's own write-backs only, not a dirty victim that a core's miss sent to the
+  write-back buffer before the operation was taken (:doc:`known_issues`).
 * Injection: ``data_arm`` flips ``flip_mask`` over the first word of the next line written to
   the data array, ``tag_arm`` over the first way's word of the next tag row written, each
   answered by its done pulse; ``axi_timeout`` makes the next AXI transaction expire in its first

@@ -7,7 +7,9 @@
 // the other agent's state, beat counts, no interleaving, no answer without a request, no snoop
 // before the acknowledge of the line's fill, and a watchdog per transaction.
 // sample() runs at the falling edge (handshakes of the coming rising edge), drive() 1 ps after
-// the rising edge.
+// the rising edge. The directed scenarios issue their operations through ns_req() and
+// line_req(); l2_off tells the agent that the L2 is disabled (a ReadOnce then goes to the AXI
+// master as a NoSnoop read).
 class ib_l2_agent;
   virtual ib_l2_core_if vif;
   ib_l2_ref ref_m;
@@ -21,6 +23,7 @@ class ib_l2_agent;
   int unsigned snp_delay_max = 8;
   int unsigned ack_delay_max = 6;
   longint unsigned watchdog = 20000;
+  bit l2_off;  // ctl_en_i is low
   // Reference cache
   coh_state_e st[int unsigned];
   logic [L2LineW-1:0] cdata[int unsigned];
@@ -69,6 +72,11 @@ class ib_l2_agent;
   function int free_id(int unsigned first, int unsigned n);
     for (int unsigned i = first; i < first + n; i++) if (!out.exists(i)) return int'(i);
     return -1;
+  endfunction
+
+  function bit is_ns_op(coh_req_op_e op);
+    return op inside {COH_READ_NO_SNOOP, COH_WRITE_NO_SNOOP, COH_READ_NO_SNOOP_EXCL,
+                      COH_WRITE_NO_SNOOP_EXCL};
   endfunction
 
   function bit idle();
@@ -212,6 +220,62 @@ class ib_l2_agent;
     ops_left--;
   endfunction
 
+  // Directed NoSnoop access of word w of the core's region: a read (exclusive or not) expects
+  // the reference word; a write of v under strobes s updates the reference (an exclusive write
+  // only when it succeeds). Returns null when the access's ID is in use.
+  function ib_l2_txn ns_req(coh_req_op_e op, int unsigned w, logic [31:0] v, logic [3:0] s);
+    logic     [31:0] a = ns_addr(w);
+    logic     [31:0] o = ns_word(w);
+    bit              wr = op inside {COH_WRITE_NO_SNOOP, COH_WRITE_NO_SNOOP_EXCL};
+    ib_l2_txn        t;
+    if (out.exists(wr ? IdNsWr : IdNsRd)) return null;
+    t = mk(op, wr ? IdNsWr : IdNsRd, a, 0);
+    if (!wr) t.ns_exp = o;
+    else begin
+      for (int b = 0; b < 4; b++) if (s[b]) o[b*8+:8] = v[b*8+:8];
+      if (op == COH_WRITE_NO_SNOOP) nsref[w] = o;
+      t.ns_new      = o;
+      ns_wr_busy[w] = 1;
+      t.wdata       = 64'(v) << (8 * (a % BusBytes));
+      t.wstrb       = 8'(s) << (a % BusBytes);
+    end
+    return t;
+  endfunction
+
+  // Directed line operation: ReadShared / ReadUnique of an Invalid line, ReadOnce of any line,
+  // WriteBack of a Modified line. Returns null when the line is busy, its state does not allow
+  // the operation or no ID is free.
+  function ib_l2_txn line_req(coh_req_op_e op, int unsigned ln);
+    int       id;
+    ib_l2_txn t;
+    if (op == COH_READ_ONCE) begin
+      id = free_id(IdRo0, IdRos);
+      if (id < 0) return null;
+      t      = mk(op, id, {ln[26:0], 5'(BusBytes * $urandom_range(0, Beats - 1))}, Beats - 1);
+      t.ver0 = ref_m.get(ln).ver();
+      return t;
+    end
+    if (line_busy(ln)) return null;
+    if (op == COH_WRITE_BACK) begin
+      if (get_st(ln) != COH_M) return null;
+      id = free_id(IdWb0, IdWbs);
+      if (id < 0) return null;
+      t           = mk(COH_WRITE_BACK, id, {ln[26:0], 5'd0}, Beats - 1);
+      t.line      = cdata[ln];
+      wb_st[ln]   = 2;
+      wb_data[ln] = cdata[ln];
+      st[ln]      = COH_I;
+      busy[ln]    = 1;
+      return t;
+    end
+    if (get_st(ln) != COH_I) return null;
+    id = free_id(IdMshr0, IdMshrs);
+    if (id < 0) return null;
+    t        = mk(op, id, {ln[26:0], 5'(BusBytes * $urandom_range(0, Beats - 1))}, Beats - 1);
+    busy[ln] = 1;
+    return t;
+  endfunction
+
   function void generate_ops();
     int unsigned r;
     if (ops_left == 0 || reqq.size() > 2 || $urandom_range(0, 99) >= issue_pct) return;
@@ -267,7 +331,7 @@ class ib_l2_agent;
   function void complete(ib_l2_txn t, bit data);
     ib_l2_line l;
     bit        acked = 0;
-    if (!(t.op inside {COH_READ_NO_SNOOP, COH_WRITE_NO_SNOOP})) l = ref_m.get(t.ln);
+    if (!is_ns_op(t.op)) l = ref_m.get(t.ln);
     n_done++;
     if (t.bad) ref_m.n_err_rsp++;
     case (t.op)
@@ -330,6 +394,21 @@ class ib_l2_agent;
         busy[t.ln] = 0;
       end
       COH_READ_ONCE: begin
+        if (t.ns) begin
+          logic [1:0] e = 0;
+          if (ns_rd_resp.size() == 0)
+            ref_m.err($sformatf("core %0d ReadOnce (L2 disabled): answered without a bus read", core
+                      ));
+          else e = ns_rd_resp.pop_front();
+          if (t.bad != e[1])
+            ref_m.err($sformatf(
+                      "core %0d ReadOnce (L2 disabled) %h: status error %0d, bus %0d",
+                      core,
+                      t.addr,
+                      t.bad,
+                      e
+                      ));
+        end
         if (!data)
           ref_m.err($sformatf("core %0d id %0d ReadOnce: completion without data", core, t.id));
         else if (t.bad) begin
@@ -378,6 +457,36 @@ class ib_l2_agent;
                     "core %0d WriteNoSnoop %h: status error %0d, bus %0d", core, t.addr, t.bad, e));
         ns_wr_busy[(t.addr-ns_addr(0))/4] = 0;
       end
+      COH_READ_NO_SNOOP_EXCL: begin
+        logic [1:0] e = 0;
+        if (ns_rd_resp.size() == 0)
+          ref_m.err($sformatf("core %0d ReadNoSnoopExcl: answered without a bus read", core));
+        else e = ns_rd_resp.pop_front();
+        if (!data) ref_m.err($sformatf("core %0d ReadNoSnoopExcl: no data", core));
+        if (t.resp != coh_resp_e'(e))
+          ref_m.err(
+              $sformatf(
+              "core %0d ReadNoSnoopExcl %h: status %s, bus %0d", core, t.addr, t.resp.name(), e));
+        if (!t.bad && t.line[31:0] != t.ns_exp)
+          ref_m.err(
+              $sformatf(
+              "core %0d ReadNoSnoopExcl %h: %h, expected %h", core, t.addr, t.line[31:0], t.ns_exp
+              ));
+      end
+      COH_WRITE_NO_SNOOP_EXCL: begin
+        logic [1:0] e = 0;
+        if (ns_wr_resp.size() == 0)
+          ref_m.err($sformatf("core %0d WriteNoSnoopExcl: completed without a bus write", core));
+        else e = ns_wr_resp.pop_front();
+        if (data) ref_m.err($sformatf("core %0d WriteNoSnoopExcl: data beats", core));
+        if (t.resp != coh_resp_e'(e))
+          ref_m.err(
+              $sformatf(
+              "core %0d WriteNoSnoopExcl %h: status %s, bus %0d", core, t.addr, t.resp.name(), e));
+        // The slave wrote the word only when it answered EXOKAY.
+        if (e == 2'b01) nsref[(t.addr-ns_addr(0))/4] = t.ns_new;
+        ns_wr_busy[(t.addr-ns_addr(0))/4] = 0;
+      end
       default: ;
     endcase
     // An acknowledged fill keeps its ID until the acknowledge is sent.
@@ -401,11 +510,12 @@ class ib_l2_agent;
     if (reqq.size() > 0 && reqq[0] == t)
       ref_m.err($sformatf("core %0d: response for id %0d before its request", core, id));
     if (vif.rsp_resp[1]) t.bad = 1;
+    t.resp = coh_resp_e'(vif.rsp_resp);
     if (coh_rsp_kind_e'(vif.rsp_kind) == COH_RSP_COMP) begin
       if (!vif.rsp_last || t.beats != 0)
         ref_m.err($sformatf("core %0d id %0d: completion not alone or without last", core, id));
       t.grant = coh_grant_e'(vif.rsp_grant);
-      if (vif.rsp_resp == COH_EXOKAY) t.bad = 1;
+      if (vif.rsp_resp == COH_EXOKAY && t.op != COH_WRITE_NO_SNOOP_EXCL) t.bad = 1;
       rsp_cur = -1;
       complete(t, 0);
       return;
@@ -468,8 +578,9 @@ class ib_l2_agent;
   function void sample (bit gen);
     if (vif.req_valid && vif.req_ready) begin
       ib_l2_txn t = reqq.pop_front();
-      if (t.op inside {COH_READ_NO_SNOOP, COH_WRITE_NO_SNOOP}) begin
-        nsq_w.push_back(t.op == COH_WRITE_NO_SNOOP);
+      t.ns = is_ns_op(t.op) || (t.op == COH_READ_ONCE && l2_off);
+      if (t.ns) begin
+        nsq_w.push_back(t.op inside {COH_WRITE_NO_SNOOP, COH_WRITE_NO_SNOOP_EXCL});
         nsq_a.push_back(t.addr);
       end
       if (t.op == COH_WRITE_BACK)
@@ -478,7 +589,7 @@ class ib_l2_agent;
           wq_strb.push_back(8'((1 << BusBytes) - 1));
           wq_last.push_back(k == Beats - 1);
         end
-      if (t.op == COH_WRITE_NO_SNOOP) begin
+      if (t.op inside {COH_WRITE_NO_SNOOP, COH_WRITE_NO_SNOOP_EXCL}) begin
         wq_data.push_back(t.wdata);
         wq_strb.push_back(t.wstrb);
         wq_last.push_back(1);
@@ -528,11 +639,10 @@ class ib_l2_agent;
       vif.req_id = 5'(t.id);
       vif.req_addr = t.addr;
       vif.req_len = 8'(t.len);
-      vif.req_size = (t.op inside {COH_READ_NO_SNOOP, COH_WRITE_NO_SNOOP}) ? 3'd2 : 3'(SizeBus);
+      vif.req_size = is_ns_op(t.op) ? 3'd2 : 3'(SizeBus);
       vif.req_wrap = t.op inside {COH_READ_SHARED, COH_READ_UNIQUE, COH_READ_ONCE,
                                   COH_CLEAN_UNIQUE};
-      vif.req_cache = (t.op inside {COH_READ_NO_SNOOP, COH_WRITE_NO_SNOOP}) ? CohCacheNormalNc :
-          4'b1111;
+      vif.req_cache = is_ns_op(t.op) ? CohCacheNormalNc : 4'b1111;
       vif.req_user = 0;
     end
     vif.wdat_valid = wq_data.size() > 0 && (wq_hold || $urandom_range(0, 3) != 0);

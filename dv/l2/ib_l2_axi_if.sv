@@ -49,6 +49,7 @@ interface ib_l2_axi_if (
   logic        rvalid;
   logic        rready;
   // Control port of the L2
+  logic        ctl_en;
   logic        ctl_op_valid;
   logic        ctl_op_ready;
   logic [ 1:0] ctl_op;

@@ -3,6 +3,15 @@
 // the reads (data then random) and of the uncached writes (the data are written). It checks the
 // burst forms of the L2's IDs (doc/l2.rst: line reads WRAP, write-backs INCR, a line each), one
 // transaction per ID, and that each core's NoSnoop requests arrive in the core's order.
+// Exclusive accesses (AMBA AXI4, exclusive accesses): one monitor per ID; an exclusive read sets
+// its ID's monitor to its address, size and length and is answered EXOKAY; an exclusive write
+// succeeds (EXOKAY, memory written) only when its ID's monitor holds the same address, size and
+// length and no write has reached those bytes since, else it is answered OKAY and writes
+// nothing; every write that reaches memory clears the monitors of the bytes it writes. An
+// exclusive write whose ID still has a read outstanding is an error (the write part starts
+// after the read part has completed).
+// Knobs for the directed scenarios: AW acceptance rate, B latency counted from the commit of
+// the write (its last W beat and its AW), and writes that reach memory only at their B.
 class ib_l2_axi_mem;
   virtual ib_l2_axi_if vif;
   ib_l2_ref ref_m;
@@ -12,6 +21,17 @@ class ib_l2_axi_mem;
   int unsigned rd_err_pm = 20;  // per mille of reads answered with SLVERR
   int unsigned wr_err_pm = 50;  // per mille of uncached writes answered with SLVERR
   int unsigned ready_pct = 70;
+  int aw_ready_pct = -1;  // AW acceptance in percent (-1: ready_pct)
+  int unsigned b_lat_min = 0;  // with b_lat_max > 0: B this many cycles after the commit ...
+  int unsigned b_lat_max = 0;  // ... to this many (else the AW's random latency)
+  bit wr_at_b = 0;  // a write's data reach memory at its B handshake (else at its commit)
+  // Exclusive monitors, per ID
+  bit excl_v[int unsigned];
+  logic [31:0] excl_lo[int unsigned];  // first byte monitored
+  logic [31:0] excl_hi[int unsigned];  // byte after the last
+  logic [7:0] excl_len[int unsigned];
+  logic [2:0] excl_size[int unsigned];
+  int unsigned n_excl_rd, n_excl_ok, n_excl_fail;
   ib_l2_axi_burst rq[$];  // reads accepted
   ib_l2_axi_burst cur_r;
   ib_l2_axi_burst awq[$];  // writes waiting for their W beats
@@ -27,6 +47,32 @@ class ib_l2_axi_mem;
 
   function byte unsigned rd_byte(logic [31:0] a);
     return mem.exists(a) ? mem[a] : mem_init(a);
+  endfunction
+
+  // NoSnoop IDs (l2 chapter, AXI IDs): 12 to 15, core c on 12 + c (and 14 + c if the master
+  // uses a second ID per core); -1 for the line reads and write-backs.
+  function int ns_core(int unsigned id);
+    return (id >= 12 && id < 16) ? int'((id - 12) % 2) : -1;
+  endfunction
+
+  // Bytes [lo, hi) of a burst (INCR or WRAP: the whole container of a WRAP burst).
+  function void span(ib_l2_axi_burst b, output logic [31:0] lo, output logic [31:0] hi);
+    int unsigned nb = (b.len + 1) << b.size;
+    lo = b.addr & ~32'((1 << b.size) - 1);
+    if (b.burst == 2'b10) lo = lo & ~32'(nb - 1);
+    hi = lo + nb;
+  endfunction
+
+  // A write reaches bytes [lo, hi): the monitors of those bytes are cleared.
+  function void excl_clear(logic [31:0] lo, logic [31:0] hi);
+    foreach (excl_v[i]) if (excl_v[i] && lo < excl_hi[i] && excl_lo[i] < hi) excl_v[i] = 0;
+  endfunction
+
+  function void apply(ib_l2_axi_burst a);
+    for (int unsigned k = 0; k < a.wdata.size(); k++) begin
+      logic [31:0] ba = a.beat_addr(k) & ~32'(BusBytes - 1);
+      for (int unsigned b = 0; b < BusBytes; b++) if (a.wstrb[k][b]) mem[ba+b] = a.wdata[k][b*8+:8];
+    end
   endfunction
 
   function void ns_order(int unsigned c, bit w, logic [31:0] a);
@@ -62,8 +108,8 @@ class ib_l2_axi_mem;
   function void check_form(string ch, int unsigned id, int unsigned len, int unsigned size,
                            logic [1:0] burst);
     bit wrap_ok = (id < L2AxiIdWbb && ch == "AR") ? burst == 2'b10 : burst == 2'b01;
-    if (id >= L2AxiIdsUsed) ref_m.err($sformatf("%s id %0d not an ID of the L2", ch, id));
-    else if (id < L2AxiIdNsRd && (len != Beats - 1 || size != SizeBus || !wrap_ok))
+    if (id >= 16) ref_m.err($sformatf("%s id %0d not an ID of the L2", ch, id));
+    else if (ns_core(id) < 0 && (len != Beats - 1 || size != SizeBus || !wrap_ok))
       ref_m.err($sformatf(
                 "%s id %0d: len %0d size %0d burst %0d is not a line", ch, id, len, size, burst));
   endfunction
@@ -82,16 +128,29 @@ class ib_l2_axi_mem;
   endfunction
 
   function void commit(ib_l2_axi_burst a, ib_l2_axi_burst w);
+    logic [31:0] lo, hi;
+    bit write = 1;
     if (w.wdata.size() != a.len + 1)
       ref_m.err($sformatf("AW id %0d len %0d: %0d W beats", a.id, a.len, w.wdata.size()));
-    for (int unsigned k = 0; k < w.wdata.size(); k++) begin
-      logic [31:0] ba = a.beat_addr(k) & ~32'(BusBytes - 1);
-      for (int unsigned b = 0; b < BusBytes; b++) if (w.wstrb[k][b]) mem[ba+b] = w.wdata[k][b*8+:8];
+    a.wdata = w.wdata;
+    a.wstrb = w.wstrb;
+    a.resp  = 2'b00;
+    span(a, lo, hi);
+    if (a.lock) begin
+      write = excl_v.exists(a.id) && excl_v[a.id] && excl_lo[a.id] == lo && excl_hi[a.id] == hi &&
+          excl_len[a.id] == a.len && excl_size[a.id] == a.size;
+      if (write) n_excl_ok++;
+      else n_excl_fail++;
+      a.resp = write ? 2'b01 : 2'b00;
     end
-    a.err = a.id >= L2AxiIdNsWr && $urandom_range(0, 999) < wr_err_pm;
+    if (write) excl_clear(lo, hi);
+    if (write && !wr_at_b) apply(a);
+    if (!write) a.wdata.delete();
+    a.err = !a.lock && ns_core(a.id) >= 0 && $urandom_range(0, 999) < wr_err_pm;
     if (a.err) n_berr++;
-    if (a.id >= L2AxiIdNsWr) agents[a.id-L2AxiIdNsWr].ns_wr_resp.push_back(a.err ? 2'b10 : 2'b00);
-    if (a.id >= L2AxiIdWbb && a.id < L2AxiIdNsRd) n_line_wr++;
+    if (ns_core(a.id) >= 0) agents[ns_core(a.id)].ns_wr_resp.push_back(a.err ? 2'b10 : a.resp);
+    if (a.id >= L2AxiIdWbb && ns_core(a.id) < 0) n_line_wr++;
+    if (b_lat_max > 0) a.due = ref_m.cycle + $urandom_range(b_lat_min, b_lat_max);
     bq.push_back(a);
   endfunction
 
@@ -116,17 +175,17 @@ class ib_l2_axi_mem;
   // slave's ready does not reorder them); a write and a read shown first in one cycle may be
   // in either order.
   function void order_checks();
-    bit ar_new = vif.arvalid && !ar_seen && vif.arid >= L2AxiIdNsRd && vif.arid < L2AxiIdNsWr;
-    bit aw_new = vif.awvalid && !aw_seen && vif.awid >= L2AxiIdNsWr && vif.awid < L2AxiIdsUsed;
-    if (ar_new && aw_new && vif.arid - L2AxiIdNsRd == vif.awid - L2AxiIdNsWr) begin
-      ib_l2_agent ag = agents[vif.awid-L2AxiIdNsWr];
+    bit ar_new = vif.arvalid && !ar_seen && ns_core(vif.arid) >= 0;
+    bit aw_new = vif.awvalid && !aw_seen && ns_core(vif.awid) >= 0;
+    if (ar_new && aw_new && ns_core(vif.arid) == ns_core(vif.awid)) begin
+      ib_l2_agent ag = agents[ns_core(vif.awid)];
       if (ag.nsq_w.size() > 0 && ag.nsq_w[0]) begin
-        ns_order(vif.awid - L2AxiIdNsWr, 1, vif.awaddr);
+        ns_order(ns_core(vif.awid), 1, vif.awaddr);
         aw_new = 0;
       end
     end
-    if (ar_new) ns_order(vif.arid - L2AxiIdNsRd, 0, vif.araddr);
-    if (aw_new) ns_order(vif.awid - L2AxiIdNsWr, 1, vif.awaddr);
+    if (ar_new) ns_order(ns_core(vif.arid), 0, vif.araddr);
+    if (aw_new) ns_order(ns_core(vif.awid), 1, vif.awaddr);
     ar_seen = vif.arvalid && !vif.arready;
     aw_seen = vif.awvalid && !vif.awready;
   endfunction
@@ -140,7 +199,18 @@ class ib_l2_axi_mem;
       if (rd_busy.exists(b.id) && rd_busy[b.id])
         ref_m.err($sformatf("AR id %0d: a read of this ID is outstanding", b.id));
       rd_busy[b.id] = 1;
+      b.lock        = vif.arlock;
       b.err         = $urandom_range(0, 999) < rd_err_pm;
+      if (b.lock && !b.err) begin
+        logic [31:0] lo, hi;
+        span(b, lo, hi);
+        excl_v[b.id]    = 1;
+        excl_lo[b.id]   = lo;
+        excl_hi[b.id]   = hi;
+        excl_len[b.id]  = b.len;
+        excl_size[b.id] = b.size;
+        n_excl_rd++;
+      end
       if (b.err) n_rerr++;
       if (b.id < L2AxiIdWbb) n_line_rd++;
       // The read's data are taken when it is accepted: writes accepted later do not reach it.
@@ -150,8 +220,8 @@ class ib_l2_axi_mem;
         for (int unsigned i = 0; i < BusBytes; i++) d[i*8+:8] = rd_byte(ba + i);
         b.wdata.push_back(b.err ? {$urandom, $urandom} : d);
       end
-      if (b.id >= L2AxiIdNsRd && b.id < L2AxiIdNsWr) begin
-        agents[b.id-L2AxiIdNsRd].ns_rd_resp.push_back(b.err ? 2'b10 : 2'b00);
+      if (ns_core(b.id) >= 0) begin
+        agents[ns_core(b.id)].ns_rd_resp.push_back(b.err ? 2'b10 : (b.lock ? 2'b01 : 2'b00));
       end
       rq.push_back(b);
     end
@@ -162,6 +232,9 @@ class ib_l2_axi_mem;
       if (wr_busy.exists(b.id) && wr_busy[b.id])
         ref_m.err($sformatf("AW id %0d: a write of this ID is outstanding", b.id));
       wr_busy[b.id] = 1;
+      b.lock        = vif.awlock;
+      if (b.lock && rd_busy.exists(b.id) && rd_busy[b.id])
+        ref_m.err($sformatf("exclusive AW id %0d while a read of this ID is outstanding", b.id));
       awq.push_back(b);
     end
     if (vif.wvalid && vif.wready) begin
@@ -184,6 +257,7 @@ class ib_l2_axi_mem;
       end
     end
     if (vif.bvalid && vif.bready) begin
+      if (wr_at_b) apply(cur_b);
       wr_busy[cur_b.id] = 0;
       cur_b             = null;
     end
@@ -191,21 +265,21 @@ class ib_l2_axi_mem;
 
   function void drive();
     vif.arready = $urandom_range(0, 99) < ready_pct;
-    vif.awready = $urandom_range(0, 99) < ready_pct;
+    vif.awready = $urandom_range(0, 99) < (aw_ready_pct < 0 ? ready_pct : aw_ready_pct);
     vif.wready  = $urandom_range(0, 99) < ready_pct;
     if (cur_r == null) cur_r = pick(rq);
     vif.rvalid = cur_r != null && (r_hold || $urandom_range(0, 3) != 0);
     if (cur_r != null) begin
       vif.rid   = 8'(cur_r.id);
       vif.rdata = cur_r.wdata[cur_r.beat];
-      vif.rresp = cur_r.err ? 2'b10 : 2'b00;
+      vif.rresp = cur_r.err ? 2'b10 : (cur_r.lock ? 2'b01 : 2'b00);
       vif.rlast = cur_r.beat == cur_r.len;
     end
     if (cur_b == null) cur_b = pick(bq);
     vif.bvalid = cur_b != null;
     if (cur_b != null) begin
       vif.bid   = 8'(cur_b.id);
-      vif.bresp = cur_b.err ? 2'b10 : 2'b00;
+      vif.bresp = cur_b.err ? 2'b10 : cur_b.resp;
     end
   endfunction
 endclass

@@ -62,5 +62,8 @@ package ib_l2_tb_pkg;
   `include "ib_l2_agent.svh"
   `include "ib_l2_axi_burst.svh"
   `include "ib_l2_axi_mem.svh"
+  `include "ib_l2_flush_dir.svh"
+  `include "ib_l2_excl_dir.svh"
+  `include "ib_l2_waysel_chk.svh"
   `include "ib_l2_test.svh"
 endpackage

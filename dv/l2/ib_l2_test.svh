@@ -4,26 +4,35 @@
 // L2Ways lines in each of 16 sets of each bank, 768 in ftl, 384 in channel), then a whole-L2
 // flush through the control port, then the final checks: no L1 copy left, nothing outstanding,
 // every line's memory equal to the reference, every uncached word equal to its core's
-// reference. Every class samples at the
-// falling edge and drives 1 ps after the rising edge, in a fixed order. Error events of the
+// reference. Modes flush and excl run a directed scenario (ib_l2_flush_dir, ib_l2_excl_dir)
+// instead of the random traffic, then the same flush and final checks; mode waysel runs the unit
+// check of the stand-alone ib_l2_waysel (ib_l2_waysel_chk) with the L2 held in reset. Every
+// class samples at the falling edge and drives 1 ps after the rising edge, in a fixed order. Error events of the
 // arrays and timeouts fail the run (nothing injects them); a cycle watchdog ends it with FAIL.
 class ib_l2_test;
   virtual ib_l2_axi_if vif;
   ib_l2_ref ref_m;
   ib_l2_agent ag[2];
   ib_l2_axi_mem mem;
+  ib_l2_flush_dir fdir;
+  ib_l2_excl_dir xdir;
+  ib_l2_waysel_chk wchk;
   string mode = "few";
   int unsigned ops = 3000;
   longint unsigned max_cycles = 2_000_000;
   int unsigned n_axi_rd_err_ev, n_axi_wr_err_ev;
   int unsigned n_hit, n_miss, n_binv, n_vwb;  // the L2's event pulses
 
-  function new(virtual ib_l2_axi_if v, virtual ib_l2_core_if c0, virtual ib_l2_core_if c1);
-    vif       = v;
-    ref_m     = new();
-    mem       = new();
-    mem.vif   = v;
-    mem.ref_m = ref_m;
+  function new(virtual ib_l2_axi_if v, virtual ib_l2_core_if c0, virtual ib_l2_core_if c1,
+               virtual ib_l2_waysel_if w);
+    vif        = v;
+    ref_m      = new();
+    wchk       = new();
+    wchk.vif   = w;
+    wchk.ref_m = ref_m;
+    mem        = new();
+    mem.vif    = v;
+    mem.ref_m  = ref_m;
     for (int c = 0; c < 2; c++) begin
       ag[c]         = new(c);
       ag[c].ref_m   = ref_m;
@@ -103,17 +112,52 @@ class ib_l2_test;
     $display("l2: final memory compared: %0d lines, %0d uncached words", n_lines, n_words);
   endfunction
 
+  function bit dir_done();
+    return (fdir == null || fdir.done) && (xdir == null || xdir.done);
+  endfunction
+
+  task run_waysel();
+    vif.rst_n        = 0;
+    vif.ctl_en       = 1;
+    vif.ctl_op_valid = 0;
+    for (int c = 0; c < 2; c++) ag[c].drive();
+    mem.drive();
+    wchk.run();
+    if (ref_m.errors == 0) $display("PASS l2");
+    else $display("FAIL l2: %0d errors", ref_m.errors);
+    $finish;
+  endtask
+
   task run();
     int unsigned phase = 0;
     longint unsigned t_flush = 0, t_end = 0, quiet = 0;
     bit gen;
     void'($value$plusargs("mode=%s", mode));
     void'($value$plusargs("ops=%d", ops));
-    if (mode == "init") mode = "few";
+    if (mode == "waysel") run_waysel();
+    // The stand-alone ib_l2_waysel is held in reset outside mode waysel.
+    wchk.vif.rst_n = 0;
+    wchk.vif.valid = 0;
+    if (mode == "flush") begin
+      fdir       = new();
+      fdir.vif   = vif;
+      fdir.ref_m = ref_m;
+      fdir.ag    = ag;
+      fdir.setup(mem);
+    end
+    if (mode == "excl") begin
+      xdir       = new();
+      xdir.ref_m = ref_m;
+      xdir.ag    = ag;
+      xdir.setup(mem);
+    end
+    if (mode != "many") mode = "few";
+    if (fdir != null || xdir != null) ops = 0;
     make_pool();
     $display("l2: mode %s, %0d lines, %0d operations per core, %0d-bit bus", mode,
              ag[0].lines.size(), ops, 8 * BusBytes);
     vif.rst_n        = 0;
+    vif.ctl_en       = 1;
     vif.ctl_op_valid = 0;
     vif.ctl_op       = 2'(L2OP_FLUSH);
     vif.ctl_op_all   = 1;
@@ -131,13 +175,16 @@ class ib_l2_test;
         $finish;
       end
       check_events();
-      gen = phase == 1;
+      gen = phase == 1 && fdir == null && xdir == null;
       for (int c = 0; c < 2; c++) ag[c].sample(gen);
       mem.sample();
+      if (phase == 1 && fdir != null && !fdir.done) fdir.step();
+      if (phase == 1 && xdir != null && !xdir.done) xdir.step();
       case (phase)
         0:       if (!vif.ctl_busy) phase = 1;  // tag initialization done
         1:
-        if (ag[0].ops_left == 0 && ag[1].ops_left == 0 && ag[0].idle() && ag[1].idle()) begin
+        if (ag[0].ops_left == 0 && ag[1].ops_left == 0 && ag[0].idle() && ag[1].idle() &&
+            dir_done()) begin
           phase   = 2;
           t_flush = vif.cycle;
         end
@@ -155,9 +202,17 @@ class ib_l2_test;
       #1;
       for (int c = 0; c < 2; c++) ag[c].drive();
       mem.drive();
-      vif.ctl_op_valid = phase == 2;
+      if (fdir != null && phase == 1) fdir.drive();
+      else begin
+        vif.ctl_en       = 1;
+        vif.ctl_op_valid = phase == 2;
+        vif.ctl_op       = 2'(L2OP_FLUSH);
+        vif.ctl_op_all   = 1;
+      end
     end
     final_checks();
+    if (fdir != null) fdir.report();
+    if (xdir != null) xdir.report();
     for (int c = 0; c < 2; c++)
       $display(
           "l2: core %0d: %s %0d %s %0d %s %0d %s %0d %s %0d %s %0d %s %0d %s %0d, %s",
@@ -194,6 +249,8 @@ class ib_l2_test;
              mem.n_line_rd, mem.n_rerr, mem.n_aw, mem.n_line_wr,
              $sformatf("%0d SLVERR), events: %0d read errors, %0d write errors", mem.n_berr,
                        n_axi_rd_err_ev, n_axi_wr_err_ev));
+    $display("l2: exclusive: %0d reads, %0d writes EXOKAY, %0d writes OKAY", mem.n_excl_rd,
+             mem.n_excl_ok, mem.n_excl_fail);
     $display("l2: L2 events: %0d hits, %0d misses, %0d back-invalidations, %0d dirty victims",
              n_hit, n_miss, n_binv, n_vwb);
     $display("l2: cycles: traffic %0d, flush %0d, total %0d", t_flush, t_end - t_flush, t_end);

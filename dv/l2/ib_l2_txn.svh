@@ -14,5 +14,8 @@ class ib_l2_txn;
   longint unsigned               issue;  // cycle the request was queued
   int unsigned                   ver0;  // ReadOnce: version of the line at the request
   logic            [       31:0] ns_exp;  // ReadNoSnoop: the word expected (agent's own region)
+  logic            [       31:0] ns_new;  // WriteNoSnoopExcl: the word if the write succeeds
+  bit                            ns;  // sent to the AXI master as a NoSnoop access
+  coh_resp_e                     resp;  // status of the last response beat or completion
   bit                            done;  // answered; the acknowledge of its fill is still to be sent
 endclass

@@ -3,9 +3,12 @@
 // Two L1 agents (ib_l2_agent) drive the coherent ports of core 0 and core 1, the memory slave
 // (ib_l2_axi_mem) answers the AXI4 master, ib_l2_test runs the phases and the final checks.
 // Plusargs: +mode=few|many|init (line pool; init: few, run by test-l2 with random initial
-// values),, +ops=N (operations per core). Configuration:
-// ib_pkg::IbCfgDefault (define IB_CFG_CHANNEL for the channel configuration). The L2 is enabled,
-// its AXI timeouts are on with a limit far above the slave's latency, nothing is injected.
+// values), flush or excl (directed scenarios, ib_l2_flush_dir and ib_l2_excl_dir), waysel (the
+// unit check of a second, stand-alone ib_l2_waysel, the L2 held in reset); +ops=N (operations
+// per core). Configuration:
+// ib_pkg::IbCfgDefault (define IB_CFG_CHANNEL for the channel configuration). The L2 is enabled
+// (the flush scenario clears ctl_en_i), its AXI timeouts are on with a limit far above the
+// slave's latency, nothing is injected.
 `include "ib_axi_typedef.svh"
 `include "ib_coh_typedef.svh"
 
@@ -38,6 +41,7 @@ module tb_l2;
   ib_l2_core_if cif0 (.clk(clk));
   ib_l2_core_if cif1 (.clk(clk));
   ib_l2_axi_if axi (.clk(clk));
+  ib_l2_waysel_if vsel (.clk(clk));
 
   logic           [          1:0] req_valid;
   coh_req_t       [          1:0] req;
@@ -187,7 +191,7 @@ module tb_l2;
       .r_valid_i      (axi.rvalid),
       .r_i            (r),
       .r_ready_o      (axi.rready),
-      .ctl_en_i       (1'b1),
+      .ctl_en_i       (axi.ctl_en),
       .ctl_op_valid_i (axi.ctl_op_valid),
       .ctl_op_ready_o (axi.ctl_op_ready),
       .ctl_op_i       (l2_op_e'(axi.ctl_op)),
@@ -202,12 +206,30 @@ module tb_l2;
       .perf_o         (perf)
   );
 
+  // Stand-alone tag compare and victim choice of a bank, for the unit check of mode waysel.
+  ib_l2_waysel #(
+      .Cfg(Cfg)
+  ) u_waysel (
+      .clk_i     (clk),
+      .rst_ni    (vsel.rst_n),
+      .valid_i   (vsel.valid),
+      .line_i    (vsel.line),
+      .tag_i     (vsel.tag),
+      .st_i      (vsel.st),
+      .dbl_i     (vsel.dbl),
+      .ent_i     (vsel.ent),
+      .advance_i (vsel.advance),
+      .hitv_o    (vsel.hitv),
+      .vc_valid_o(vsel.vc_valid),
+      .vc_way_o  (vsel.vc_way)
+  );
+
   // The L2's assertions are off while its reset is asserted; ib_l2_test turns them on at its
   // release.
   initial $assertoff(0, u_dut);
 
   initial begin
-    ib_l2_test t = new(axi, cif0, cif1);
+    ib_l2_test t = new(axi, cif0, cif1, vsel);
     t.run();
   end
 endmodule

@@ -4,8 +4,10 @@
 //   buffer (INCR line writes) and the NoSnoop queues (a write at the head), round-robin; W beats
 //   of one transaction at a time in AW order; R and B routed by ID (MSHR, buffer entry, core),
 //   R beats of different IDs in any order. A core's NoSnoop queue is taken in order, one read
-//   and one write outstanding per core, ARLOCK/AWLOCK for the exclusive forms; their answers
-//   (data beats, write completions) go to the core's response channel with the L1's ID.
+//   and one write outstanding per core, both on the core's ID (L2AxiIdNs + c), ARLOCK/AWLOCK
+//   for the exclusive forms; an exclusive write waits until the core's read has completed
+//   (AMBA AXI4: the write part of an exclusive access starts after its read part). Their
+//   answers (data beats, write completions) go to the core's response channel with the L1's ID.
 //   Per-ID progress timeouts with quarantine (ib_axi_id_timeout, reads and writes): an expired
 //   line read completes its MSHR in error, an expired write-back frees its entry once its W
 //   beats are out, an expired NoSnoop access completes to its core with SLVERR (the missing
@@ -193,11 +195,9 @@ module ib_l2_axi
   coh_resp_e [NC-1:0]               nsw_resp_q;
   logic      [NC-1:0][L2ReqIdW-1:0] nsw_id_q;
 
-  function automatic logic [L2AxiIdW-1:0] ns_rd_id(logic c);
-    return L2AxiIdNsRd + L2AxiIdW'(c);
-  endfunction
-  function automatic logic [L2AxiIdW-1:0] ns_wr_id(logic c);
-    return L2AxiIdNsWr + L2AxiIdW'(c);
+  // One AXI ID per core for its NoSnoop reads and writes.
+  function automatic logic [L2AxiIdW-1:0] ns_id(logic c);
+    return L2AxiIdNs + L2AxiIdW'(c);
   endfunction
 
   // ---------------------------------------------------------------------------------------------
@@ -213,7 +213,7 @@ module ib_l2_axi
   always_comb begin
     ar_req[M-1:0] = mshr_req_i;
     for (int unsigned c = 0; c < NC; c++) begin
-      ar_req[M+c] = ns_valid_i[c] && !ns_i[c].write && !nsr_out_q[c] && !rd_quar[ns_rd_id(1'(c))];
+      ar_req[M+c] = ns_valid_i[c] && !ns_i[c].write && !nsr_out_q[c] && !rd_quar[ns_id(1'(c))];
     end
   end
 
@@ -245,7 +245,7 @@ module ib_l2_axi
     end
     for (int unsigned c = 0; c < NC; c++) begin
       if (ar_gnt[M+c]) begin
-        ar_d.id    = ns_rd_id(1'(c));
+        ar_d.id    = ns_id(1'(c));
         ar_d.addr  = ns_i[c].addr;
         ar_d.len   = ns_i[c].len;
         ar_d.size  = ns_i[c].size;
@@ -293,7 +293,8 @@ module ib_l2_axi
   always_comb begin
     aw_req[W-1:0] = wbb_req_i;
     for (int unsigned c = 0; c < NC; c++) begin
-      aw_req[W+c] = ns_valid_i[c] && ns_i[c].write && !nsw_out_q[c] && !wr_quar[ns_wr_id(1'(c))];
+      aw_req[W+c] = ns_valid_i[c] && ns_i[c].write && !nsw_out_q[c] && !wr_quar[ns_id(1'(c))] &&
+          !(ns_i[c].excl && nsr_out_q[c]);
     end
     if (!wo_ready) aw_req = '0;
   end
@@ -336,7 +337,7 @@ module ib_l2_axi
     end
     for (int unsigned c = 0; c < NC; c++) begin
       if (aw_gnt[W+c]) begin
-        aw_d.id      = ns_wr_id(1'(c));
+        aw_d.id      = ns_id(1'(c));
         aw_d.addr    = ns_i[c].addr;
         aw_d.len     = ns_i[c].len;
         aw_d.size    = ns_i[c].size;
@@ -490,7 +491,7 @@ module ib_l2_axi
     end
     r_ready_o = 1'b1;
     for (int unsigned c = 0; c < NC; c++) begin
-      r_to_core[c] = r_valid_i && !r_drop && (r_i.id == ns_rd_id(1'(c)));
+      r_to_core[c] = r_valid_i && !r_drop && (r_i.id == ns_id(1'(c)));
       if (r_to_core[c] && !ns_rsp_ready_i[c]) r_ready_o = 1'b0;
     end
   end
@@ -511,9 +512,9 @@ module ib_l2_axi
 
     assign rd_start  = ar_load && ar_gnt[M+c];
     assign wr_start  = aw_load && aw_gnt[W+c];
-    assign rd_expire = rd_exp[ns_rd_id(1'(c))];
-    assign wr_expire = wr_exp[ns_wr_id(1'(c))];
-    assign b_mine    = b_hs && (b_i.id == ns_wr_id(1'(c))) && !wr_quar[ns_wr_id(1'(c))];
+    assign rd_expire = rd_exp[ns_id(1'(c))];
+    assign wr_expire = wr_exp[ns_id(1'(c))];
+    assign b_mine    = b_hs && (b_i.id == ns_id(1'(c))) && !wr_quar[ns_id(1'(c))];
 
     // Answer toward the core: a read beat (from R, or made up after an expiry), else the write
     // completion when no read answer is under way.
@@ -639,7 +640,7 @@ module ib_l2_axi
     // core as well (uncorrected here).
     ev_valid_d[1]    = b_hs && !wr_quar[b_i.id] && b_i.resp[1];
     ev_d[1].kind     = EKIND_BUS;
-    ev_d[1].cls      = (b_i.id >= L2AxiIdNsWr) ? ECLS_UNCORRECTED : ECLS_FATAL;
+    ev_d[1].cls      = (b_i.id >= L2AxiIdNs) ? ECLS_UNCORRECTED : ECLS_FATAL;
     ev_d[1].addr     = wr_addr_q[b_i.id[$clog2(Ids)-1:0]];
     ev_d[1].syndrome = 7'(b_i.id[3:0]);
     ev_valid_d[2]    = (rd_pick != '0);
@@ -656,7 +657,7 @@ module ib_l2_axi
       if (wr_pick[i]) begin
         ev_d[3].addr     = wr_addr_q[i];
         ev_d[3].syndrome = 7'(i);
-        if (i >= 32'(L2AxiIdNsWr)) ev_d[3].cls = ECLS_UNCORRECTED;
+        if (i >= 32'(L2AxiIdNs)) ev_d[3].cls = ECLS_UNCORRECTED;
       end
     end
   end

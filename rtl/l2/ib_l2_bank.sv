@@ -503,6 +503,7 @@ module ib_l2_bank
   ) u_waysel (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
+      .valid_i   (p2_v_q),
       .line_i    (p2_line_q),
       .tag_i     (p2_tag_q),
       .st_i      (p2_st_q),

@@ -3,9 +3,12 @@
 //   bank (serialized with the line's other transactions like a core's); a whole-L2 operation
 //   walks bank 0 then bank 1, set by set: a row read (tag-read pass) names the set's valid
 //   lines, and the by-address operation is requested for each of them, without waiting for
-//   the previous ones. busy_o stays high until every requested operation has ended.
+//   the previous ones. busy_o stays high until every requested operation has ended and every
+//   write-back buffer entry that the operation's clean or flush steps took has been freed (its
+//   B response, or its expiry, has come): the dirty data are in memory when busy_o falls.
 // Latency: by address, request the cycle after the operation is taken; the walk takes at
-//   least one row read plus one request per valid line of each set.
+//   least one row read plus one request per valid line of each set; busy_o falls the cycle
+//   after the last of these write-back entries is freed.
 // Handshakes: op_valid_i/op_ready_o (ready while idle); bank requests valid/ready; tag reads
 //   valid/ready with their rows at tagrd_done_i.
 module ib_l2_ctrl
@@ -14,6 +17,8 @@ module ib_l2_ctrl
 #(
     parameter  ib_cfg_t     Cfg  = IbCfgDefault,
     localparam int unsigned Ways = Cfg.L2Ways,
+    localparam int unsigned W    = L2WbbEntries,
+    localparam int unsigned WbW  = $clog2(L2WbbEntries),
     localparam int unsigned IdxW = l2_index_w(Cfg),
     localparam int unsigned TagW = l2_tag_w(Cfg),
     localparam int unsigned Sets = l2_sets(Cfg),
@@ -34,6 +39,10 @@ module ib_l2_ctrl
     output l2_breq_t                                   rq_o,
     input  logic     [L2Banks-1:0]                     rq_ready_i,
     input  logic     [L2Banks-1:0]                     done_i,         // an operation ended
+    // Write-back buffer entries taken by the operations (at their done), entries in use
+    input  logic     [L2Banks-1:0]                     wb_take_i,      // ... with a write-back
+    input  logic     [L2Banks-1:0][ WbW-1:0]           wb_slot_i,      // its entry
+    input  logic     [      W-1:0]                     wbb_valid_i,    // entries in use
     // Row reads of the walk
     output logic     [L2Banks-1:0]                     tagrd_valid_o,
     output logic     [   IdxW-1:0]                     tagrd_set_o,
@@ -63,6 +72,9 @@ module ib_l2_ctrl
   logic     [        2:0]           way;
   logic                             rq_hs;
   logic     [        1:0]           ndone;
+  logic     [      W-1:0]           wb_wait_q;  // entries of the operation's write-backs
+  logic     [      W-1:0]           wb_wait_d;
+  logic     [      W-1:0]           wb_take;
 
   always_comb begin
     way = '0;
@@ -77,6 +89,17 @@ module ib_l2_ctrl
   logic unused_off;
   assign unused_off = ^op_addr_i[4:0];
   assign ndone      = 2'(done_i[0]) + 2'(done_i[1]);
+
+  // Write-backs of the operation: an entry taken with a done is awaited until the buffer frees
+  // it (its valid falls the cycle after its write finished; it becomes valid the cycle after
+  // it is taken, so the take itself holds the bit for that cycle).
+  always_comb begin
+    wb_take = '0;
+    for (int unsigned b = 0; b < L2Banks; b++) begin
+      if (wb_take_i[b]) wb_take[wb_slot_i[b]] = 1'b1;
+    end
+    wb_wait_d = (wb_wait_q & wbb_valid_i) | wb_take;
+  end
 
   always_comb begin
     rq_o       = '0;
@@ -98,14 +121,16 @@ module ib_l2_ctrl
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      st_q   <= C_IDLE;
-      op_q   <= L2OP_INVAL;
-      bank_q <= '0;
-      set_q  <= '0;
-      mask_q <= '0;
-      out_q  <= '0;
+      st_q      <= C_IDLE;
+      op_q      <= L2OP_INVAL;
+      bank_q    <= '0;
+      set_q     <= '0;
+      mask_q    <= '0;
+      out_q     <= '0;
+      wb_wait_q <= '0;
     end else begin
-      out_q <= out_q + 5'(rq_hs) - 5'(ndone);
+      out_q     <= out_q + 5'(rq_hs) - 5'(ndone);
+      wb_wait_q <= wb_wait_d;
       unique case (st_q)
         C_IDLE: begin
           if (op_valid_i) begin
@@ -145,7 +170,7 @@ module ib_l2_ctrl
           end
         end
         default: begin  // C_DRAIN
-          if ((out_q + 5'(rq_hs) - 5'(ndone)) == '0) st_q <= C_IDLE;
+          if (((out_q + 5'(rq_hs) - 5'(ndone)) == '0) && (wb_wait_d == '0)) st_q <= C_IDLE;
         end
       endcase
     end
@@ -167,6 +192,12 @@ module ib_l2_ctrl
       rq_o
   ))
   else $error("ib_l2_ctrl: request changed before it was taken");
+  a_wb_take_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (wb_take_i & ~done_i) == '0)
+  else $error("ib_l2_ctrl: write-back taken without the operation's done");
+  a_wb_take_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (wb_take & wbb_valid_i) == '0)
+  else $error("ib_l2_ctrl: write-back entry taken while in use");
   a_rq_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(rq_valid_o))
   else $error("ib_l2_ctrl: request to both banks");

@@ -32,14 +32,14 @@ package ib_l2_pkg;
   // AXI IDs of the L2 master (one transaction outstanding per ID):
   //   L2AxiIdMshr + m      line read of MSHR m (m < L2Mshrs), WRAP burst, critical word first
   //   L2AxiIdWbb + w       line write of write-back buffer entry w (w < L2WbbEntries), INCR
-  //   L2AxiIdNsRd + c      ReadNoSnoop(Excl) of core c, one at a time per core, in its order
-  //   L2AxiIdNsWr + c      WriteNoSnoop(Excl) of core c, one at a time per core, in its order
+  //   L2AxiIdNs + c        NoSnoop accesses of core c, reads on AR and writes on AW (one of
+  //                        each at a time per core, in its order): an exclusive write carries
+  //                        the ID of its exclusive read (AMBA AXI4, exclusive accesses)
   localparam int unsigned L2WbbEntries = 4;
   localparam logic [L2AxiIdW-1:0] L2AxiIdMshr = 8'd0;
   localparam logic [L2AxiIdW-1:0] L2AxiIdWbb = 8'd8;
-  localparam logic [L2AxiIdW-1:0] L2AxiIdNsRd = 8'd12;
-  localparam logic [L2AxiIdW-1:0] L2AxiIdNsWr = 8'd14;
-  localparam int unsigned L2AxiIdsUsed = 16;  // IDs 0 .. 15 are issued
+  localparam logic [L2AxiIdW-1:0] L2AxiIdNs = 8'd12;
+  localparam int unsigned L2AxiIdsUsed = 14;  // IDs 0 .. 13 are issued
 
   function automatic int unsigned l2_sets(ib_cfg_t cfg);  // sets per bank
     return cfg.L2Bytes / (cfg.L2Ways * L2LineBytes * L2Banks);

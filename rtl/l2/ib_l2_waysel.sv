@@ -1,11 +1,13 @@
 // ib_l2_waysel: tag compare and victim choice of an L2 bank (P2; doc/l2.rst, transactions).
 // Function: from the checked row of the pass's set: the ways holding the pass's line (valid,
 //   no double error, tag equal); the victim candidate: an invalid way (or one with a double
-//   error) without a fill pending, else a valid way without presence, else a valid way, each
-//   class searched from a round-robin start that advances with every missing lookup (taken
-//   or retried, so a retry tries another way); never a way
-//   held by a transaction-table entry (its line's way, or a victim way under eviction).
-// Combinational outputs; the round-robin start is the only state.
+//   error), else a valid way without presence, else a valid way, the invalid class searched
+//   from way 0 and the others from a round-robin start that advances with every missing
+//   lookup (taken or retried, so a retry tries another way); in no class a way with a fill
+//   pending or held by a transaction-table entry (its line's way, or a victim way under
+//   eviction).
+// Combinational outputs, used only when valid_i names a pass in P2 (the row and the line are
+//   datapath registers without reset); the round-robin start is the only state.
 module ib_l2_waysel
   import ib_pkg::*;
   import ib_l2_pkg::*;
@@ -21,6 +23,7 @@ module ib_l2_waysel
     input  logic                           clk_i,
     input  logic                           rst_ni,
     // The pass and its row
+    input  logic                           valid_i,     // a pass is in P2 (assertions)
     input  logic      [    31:5]           line_i,      // the pass's line
     input  logic      [Ways-1:0][TagW-1:0] tag_i,       // corrected tags
     input  l2_state_t [Ways-1:0]           st_i,        // corrected states
@@ -68,9 +71,9 @@ module ib_l2_waysel
     end
     for (int unsigned w = 0; w < Ways; w++) begin
       hitv_o[w]  = st_i[w].valid && !dbl_i[w] && (tag_i[w] == tag_of(line_i));
+      c_any[w]   = st_i[w].valid && !dbl_i[w] && !st_i[w].pend && !busy[w];
+      c_clean[w] = c_any[w] && (st_i[w].pres == '0);
       c_inv[w]   = (!st_i[w].valid || dbl_i[w]) && !st_i[w].pend && !busy[w];
-      c_clean[w] = st_i[w].valid && !dbl_i[w] && !busy[w] && (st_i[w].pres == '0);
-      c_any[w]   = st_i[w].valid && !dbl_i[w] && !busy[w];
     end
   end
 
@@ -103,11 +106,12 @@ module ib_l2_waysel
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */
   a_hit_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(hitv_o))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> $onehot0(hitv_o))
   else $error("ib_l2_waysel: a line held in two ways of its set");
   a_victim_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   vc_valid_o |-> !busy[vc_way_o[WayW-1:0]] && !st_i[vc_way_o[WayW-1:0]].pend)
+                   valid_i && vc_valid_o |->
+                   !busy[vc_way_o[WayW-1:0]] && !st_i[vc_way_o[WayW-1:0]].pend)
   else $error("ib_l2_waysel: victim candidate held by an entry or pending");
   /* verilator lint_on SYNCASYNCNET */
 `endif
