@@ -120,7 +120,9 @@ module                  function
                         (with the data of a WriteBack gathered into a line), NoSnoop ones (and
                         ReadOnce while the L2 is disabled) to the AXI master's queue of the core
 ``ib_l2_bank``          per bank: the pipeline (arbitration and tag read, row decode, tag
-                        check, decision and data access), the response credits per core
+                        check, decision and data access)
+``ib_l2_arb``           per bank, P0: set interlock, the response credits per core, the pass
+                        of the cycle, new requests into the transaction table
 ``ib_l2_waysel``        per bank, P2: the way holding the line, the victim candidate
 ``ib_l2_dec``           per bank, P3: the decision of a pass (combinational)
 ``ib_l2_dchk``          per bank, P4: data check, responses into the queues, write-back data,
@@ -136,6 +138,8 @@ module                  function
                         collection
 ``ib_l2_axi``           AXI4 master: AR, AW, W, R, B; per-ID timeouts and quarantine; the
                         NoSnoop queues of both cores; error events
+``ib_l2_axi_ns``        per core: its NoSnoop read and write outstanding on the AXI master
+                        and their answers toward the core
 ``ib_l2_ctrl``          maintenance operations: by address and whole-L2 walk
 ======================  ====================================================================
 

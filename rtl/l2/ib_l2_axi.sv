@@ -16,6 +16,7 @@
 //   cycle they arrive (an R beat of a NoSnoop read waits for its core's response channel).
 // Events: a read bus error, a write bus error, and the timeouts of reads and of writes (one
 //   expired ID per cycle each from a pending vector), registered.
+// Structure: ib_l2_axi_ns per core (its NoSnoop read and write and their answers).
 `include "ib_axi_typedef.svh"
 
 module ib_l2_axi
@@ -185,15 +186,8 @@ module ib_l2_axi
   // ---------------------------------------------------------------------------------------------
   // NoSnoop state per core: one read and one write outstanding
   // ---------------------------------------------------------------------------------------------
-  logic      [NC-1:0]               nsr_out_q;  // read outstanding (answer not fully delivered)
-  logic      [NC-1:0]               nsr_exp_q;  // read expired: remaining beats are made up
-  logic      [NC-1:0][         8:0] nsr_left_q;  // beats still owed to the core
-  logic      [NC-1:0][L2ReqIdW-1:0] nsr_id_q;
-  logic      [NC-1:0]               nsr_mid_q;  // some beats of the read answer delivered
-  logic      [NC-1:0]               nsw_out_q;  // write outstanding
-  logic      [NC-1:0]               nsw_cmp_q;  // completion owed to the core
-  coh_resp_e [NC-1:0]               nsw_resp_q;
-  logic      [NC-1:0][L2ReqIdW-1:0] nsw_id_q;
+  logic [NC-1:0] nsr_out;  // the core's read is outstanding (answer not fully delivered)
+  logic [NC-1:0] nsw_out;  // the core's write is outstanding (completion not delivered)
 
   // One AXI ID per core for its NoSnoop reads and writes.
   function automatic logic [L2AxiIdW-1:0] ns_id(logic c);
@@ -213,7 +207,7 @@ module ib_l2_axi
   always_comb begin
     ar_req[M-1:0] = mshr_req_i;
     for (int unsigned c = 0; c < NC; c++) begin
-      ar_req[M+c] = ns_valid_i[c] && !ns_i[c].write && !nsr_out_q[c] && !rd_quar[ns_id(1'(c))];
+      ar_req[M+c] = ns_valid_i[c] && !ns_i[c].write && !nsr_out[c] && !rd_quar[ns_id(1'(c))];
     end
   end
 
@@ -293,8 +287,8 @@ module ib_l2_axi
   always_comb begin
     aw_req[W-1:0] = wbb_req_i;
     for (int unsigned c = 0; c < NC; c++) begin
-      aw_req[W+c] = ns_valid_i[c] && ns_i[c].write && !nsw_out_q[c] && !wr_quar[ns_id(1'(c))] &&
-          !(ns_i[c].excl && nsr_out_q[c]);
+      aw_req[W+c] = ns_valid_i[c] && ns_i[c].write && !nsw_out[c] && !wr_quar[ns_id(1'(c))] &&
+          !(ns_i[c].excl && nsr_out[c]);
     end
     if (!wo_ready) aw_req = '0;
   end
@@ -501,88 +495,29 @@ module ib_l2_axi
   assign r_last_o  = r_i.last;
   assign b_ready_o = 1'b1;
 
+  // NoSnoop state and answers of each core (ib_l2_axi_ns).
   for (genvar c = 0; c < NC; c++) begin : g_ns
-    logic rd_start;
-    logic wr_start;
-    logic beat_out;  // a read beat delivered to the core
-    logic cmp_out;  // the write completion delivered
-    logic b_mine;
-    logic rd_expire;
-    logic wr_expire;
-
-    assign rd_start  = ar_load && ar_gnt[M+c];
-    assign wr_start  = aw_load && aw_gnt[W+c];
-    assign rd_expire = rd_exp[ns_id(1'(c))];
-    assign wr_expire = wr_exp[ns_id(1'(c))];
-    assign b_mine    = b_hs && (b_i.id == ns_id(1'(c))) && !wr_quar[ns_id(1'(c))];
-
-    // Answer toward the core: a read beat (from R, or made up after an expiry), else the write
-    // completion when no read answer is under way.
-    always_comb begin
-      ns_rsp_valid_o[c] = 1'b0;
-      ns_rsp_o[c]       = '0;
-      if (r_to_core[c]) begin
-        ns_rsp_valid_o[c] = 1'b1;
-        ns_rsp_o[c].kind  = COH_RSP_DATA;
-        ns_rsp_o[c].id    = nsr_id_q[c];
-        ns_rsp_o[c].data  = 64'(r_i.data);
-        ns_rsp_o[c].last  = r_i.last;
-        ns_rsp_o[c].resp  = coh_resp_e'(r_i.resp);
-      end else if (nsr_exp_q[c]) begin
-        ns_rsp_valid_o[c] = 1'b1;
-        ns_rsp_o[c].kind  = COH_RSP_DATA;
-        ns_rsp_o[c].id    = nsr_id_q[c];
-        ns_rsp_o[c].last  = (nsr_left_q[c] == 9'd1);
-        ns_rsp_o[c].resp  = COH_SLVERR;
-      end else if (nsw_cmp_q[c] && !nsr_mid_q[c]) begin
-        ns_rsp_valid_o[c] = 1'b1;
-        ns_rsp_o[c].kind  = COH_RSP_COMP;
-        ns_rsp_o[c].id    = nsw_id_q[c];
-        ns_rsp_o[c].last  = 1'b1;
-        ns_rsp_o[c].resp  = nsw_resp_q[c];
-      end
-    end
-
-    assign beat_out = ns_rsp_valid_o[c] && ns_rsp_ready_i[c] && (ns_rsp_o[c].kind == COH_RSP_DATA);
-    assign cmp_out  = ns_rsp_valid_o[c] && ns_rsp_ready_i[c] && (ns_rsp_o[c].kind == COH_RSP_COMP);
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        nsr_out_q[c]  <= 1'b0;
-        nsr_exp_q[c]  <= 1'b0;
-        nsr_left_q[c] <= '0;
-        nsr_mid_q[c]  <= 1'b0;
-        nsw_out_q[c]  <= 1'b0;
-        nsw_cmp_q[c]  <= 1'b0;
-        nsw_resp_q[c] <= COH_OKAY;
-      end else begin
-        if (rd_start) begin
-          nsr_out_q[c]  <= 1'b1;
-          nsr_left_q[c] <= 9'(ns_i[c].len) + 9'd1;
-        end else if (beat_out) begin
-          nsr_left_q[c] <= nsr_left_q[c] - 9'd1;
-          nsr_mid_q[c]  <= !ns_rsp_o[c].last;
-          if (nsr_left_q[c] == 9'd1) begin
-            nsr_out_q[c] <= 1'b0;
-            nsr_exp_q[c] <= 1'b0;
-          end
-        end
-        if (rd_expire) nsr_exp_q[c] <= 1'b1;
-        if (wr_start) nsw_out_q[c] <= 1'b1;
-        else if (cmp_out) nsw_out_q[c] <= 1'b0;
-        if (b_mine || wr_expire) begin
-          nsw_cmp_q[c]  <= 1'b1;
-          nsw_resp_q[c] <= wr_expire ? COH_SLVERR : coh_resp_e'(b_i.resp);
-        end else if (cmp_out) begin
-          nsw_cmp_q[c] <= 1'b0;
-        end
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      if (rd_start) nsr_id_q[c] <= ns_i[c].id;
-      if (wr_start) nsw_id_q[c] <= ns_i[c].id;
-    end
+    ib_l2_axi_ns u_ns (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .rd_start_i (ar_load && ar_gnt[M+c]),
+        .wr_start_i (aw_load && aw_gnt[W+c]),
+        .len_i      (ns_i[c].len),
+        .id_i       (ns_i[c].id),
+        .r_valid_i  (r_to_core[c]),
+        .r_data_i   (64'(r_i.data)),
+        .r_last_i   (r_i.last),
+        .r_resp_i   (r_i.resp),
+        .rd_expire_i(rd_exp[ns_id(1'(c))]),
+        .b_valid_i  (b_hs && (b_i.id == ns_id(1'(c))) && !wr_quar[ns_id(1'(c))]),
+        .b_resp_i   (b_i.resp),
+        .wr_expire_i(wr_exp[ns_id(1'(c))]),
+        .rd_out_o   (nsr_out[c]),
+        .wr_out_o   (nsw_out[c]),
+        .rsp_valid_o(ns_rsp_valid_o[c]),
+        .rsp_o      (ns_rsp_o[c]),
+        .rsp_ready_i(ns_rsp_ready_i[c])
+    );
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -704,10 +639,6 @@ module ib_l2_axi
   a_b_id_used :
   assert property (@(posedge clk_i) disable iff (!rst_ni) b_valid_i |-> 32'(b_i.id) < Ids)
   else $error("ib_l2_axi: B with an ID the L2 does not issue");
-  a_ns_rsp_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   ns_rsp_valid_o[0] && !ns_rsp_ready_i[0] |=> ns_rsp_valid_o[0])
-  else $error("ib_l2_axi: NoSnoop answer of core 0 withdrawn");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

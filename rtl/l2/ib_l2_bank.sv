@@ -11,6 +11,8 @@
 //   read after the previous write of it; data reads and writes are all issued at P3, in pass
 //   order. A response slot of the core is reserved at P0 by a core's lookup.
 // Latency: request to its decision 3 cycles, to its first response beat 5 cycles (hit).
+// Structure: ib_l2_arb (P0), ib_l2_tag_dir, ib_l2_waysel (P2), ib_l2_dec (P3), ib_l2_data,
+//   ib_l2_dchk (P4), ib_l2_ttab.
 module ib_l2_bank
   import ib_pkg::*;
   import ib_coh_pkg::*;
@@ -175,189 +177,77 @@ module ib_l2_bank
   );
 
   // ---------------------------------------------------------------------------------------------
-  // P0: interlock, credits, arbitration
+  // P0: interlock, credits, arbitration (ib_l2_arb)
   // ---------------------------------------------------------------------------------------------
-  logic [NC-1:0][1:0] credit_q;  // free response slots per core
-  logic [NC-1:0] credit_take;
-  logic [NC-1:0] credit_give;
-  logic [NC-1:0] rq_free;  // a queue slot was freed by its last beat
-  logic init_busy;
-  logic scrub_v_q;  // a corrected line waits for its scrub pass (ib_l2_dchk)
-  logic [IdxW-1:0] scrub_set_q;
-  logic [2:0] scrub_way_q;
-  logic [L2LineW-1:0] scrub_line_q;
+  logic      [     NC-1:0]           credit_give;
+  logic      [     NC-1:0]           rq_free;  // a queue slot was freed by its last beat
+  logic                              init_busy;
+  logic                              scrub_v_q;  // a corrected line waits for its scrub pass
+  logic      [   IdxW-1:0]           scrub_set_q;
+  logic      [        2:0]           scrub_way_q;
+  logic      [L2LineW-1:0]           scrub_line_q;
+  logic                              roww_q;  // a row write is registered
+  logic      [   IdxW-1:0]           roww_set_q;
+  logic      [   Ways-1:0][TagW-1:0] roww_tag_q;
+  l2_state_t [   Ways-1:0]           roww_st_q;
+  logic                              p3_hold_v;  // the lookup in P3 may take p3_hold_line
+  logic      [       31:5]           p3_hold_line;  // as its victim
+  logic                              p0_v;
+  l2_pass_e                          p0_kind;
+  logic      [L2TtabW-1:0]           p0_idx;
+  logic      [       31:5]           p0_line;
+  logic      [   IdxW-1:0]           p0_set;
+  logic      [   IdxW-1:0]           s3;
 
-  // Set interlock: a set with a pass in P1 to P3, or with its row write registered for the next
-  // cycle (the decision's row is written from a register, one cycle after P3).
-  logic roww_q;  // a row write is registered
-  logic [IdxW-1:0] roww_set_q;
-  logic [Ways-1:0][TagW-1:0] roww_tag_q;
-  l2_state_t [Ways-1:0] roww_st_q;
-
-  logic [IdxW-1:0] s1;
-  logic [IdxW-1:0] s2;
-  logic [IdxW-1:0] s3;
-  assign s1 = set_of(p1_line_q);
-  assign s2 = set_of(p2_line_q);
   assign s3 = set_of(p3_line_q);
 
-  function automatic logic set_busy(logic [IdxW-1:0] s);
-    return (p1_v_q && (s == s1)) || (p2_v_q && (s == s2)) || (p3_v_q && (s == s3)) ||
-           (roww_q && (s == roww_set_q));
-  endfunction
-
-  function automatic logic credit_ok(logic [L2SrcW-1:0] src, logic [NC-1:0][1:0] cr);
-    if (src == L2SrcCtl) return 1'b1;
-    return cr[src[0]] != 2'd0;
-  endfunction
-
-  // Fill
-  logic fill_ok;
-  assign fill_ok = fill_valid_i && !init_busy && !set_busy(set_of(ent[fill_i.idx].addr[31:5]));
-
-  // Entries
-  logic [N-1:0] ent_req;
-  logic [N-1:0] ent_gnt;
-  always_comb begin
-    for (int unsigned j = 0; j < N; j++) begin
-      ent_req[j] = (((ent[j].st == TT_READY) && (ent[j].retry == '0) &&
-                     credit_ok(ent[j].src, credit_q)) || (ent[j].st == TT_SDONE)) &&
-          !set_busy(set_of(ent[j].addr[31:5]));
-    end
-  end
-
-  ib_arb_rr #(
-      .N(N)
-  ) u_ent_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (ent_req),
-      .gnt_o    (ent_gnt),
-      .advance_i(pick)
+  ib_l2_arb #(
+      .Cfg (Cfg),
+      .Bank(Bank)
+  ) u_arb (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .init_busy_i   (init_busy),
+      .p1_v_i        (p1_v_q),
+      .p1_line_i     (p1_line_q),
+      .p2_v_i        (p2_v_q),
+      .p2_line_i     (p2_line_q),
+      .p3_v_i        (p3_v_q),
+      .p3_line_i     (p3_line_q),
+      .roww_v_i      (roww_q),
+      .roww_set_i    (roww_set_q),
+      .ent_i         (ent),
+      .alloc_wait_i  (alloc_wait),
+      .vict_lock_i   (vict_lock),
+      .p3_hold_v_i   (p3_hold_v),
+      .p3_hold_line_i(p3_hold_line),
+      .rq_valid_i    (rq_valid_i),
+      .rq_i          (rq_i),
+      .rq_ready_o    (rq_ready_o),
+      .alloc_o       (alloc),
+      .alloc_idx_o   (alloc_idx),
+      .alloc_req_o   (alloc_req),
+      .alloc_go_o    (alloc_go),
+      .fill_valid_i  (fill_valid_i),
+      .fill_idx_i    (fill_i.idx),
+      .fill_ready_o  (fill_take),
+      .scrub_v_i     (scrub_v_q),
+      .scrub_set_i   (scrub_set_q),
+      .tagrd_valid_i (tagrd_valid_i),
+      .tagrd_set_i   (tagrd_set_i),
+      .tagrd_ready_o (tagrd_ready_o),
+      .p0_v_o        (p0_v),
+      .p0_kind_o     (p0_kind),
+      .p0_idx_o      (p0_idx),
+      .p0_line_o     (p0_line),
+      .p0_set_o      (p0_set),
+      .pick_o        (pick),
+      .pick_idx_o    (pick_idx),
+      .credit_give_i (credit_give),
+      .rq_free_i     (rq_free)
   );
 
-  logic scrub_ok;
-  logic tagrd_ok;
-  assign scrub_ok = scrub_v_q && !set_busy(scrub_set_q);
-  assign tagrd_ok = tagrd_valid_i && !init_busy && !set_busy(tagrd_set_i);
-
-  // New requests: round-robin over the requesters, moving on every cycle with a request (a
-  // request held back by a victim lock does not hold the others); allocation whenever an entry
-  // is free.
-  logic [NS-1:0] rq_gnt;
-  logic [ N-1:0] free;
-  logic          any_free;
-  logic          p3_vict_hold;  // P3 may lock the requested line as its victim
-  logic          rq_any;
-  logic          rq_take;
-
-  always_comb begin
-    for (int unsigned j = 0; j < N; j++) free[j] = (ent[j].st == TT_FREE);
-    any_free  = (free != '0);
-    alloc_idx = '0;
-    for (int j = N - 1; j >= 0; j--) begin
-      if (free[j]) alloc_idx = L2TtabW'(j);
-    end
-  end
-
-  ib_arb_rr #(
-      .N(NS)
-  ) u_rq_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (rq_valid_i),
-      .gnt_o    (rq_gnt),
-      .advance_i(rq_any)
-  );
-
-  always_comb begin
-    alloc_req = rq_i[0];
-    for (int unsigned s = 0; s < NS; s++) begin
-      if (rq_gnt[s]) alloc_req = rq_i[s];
-    end
-  end
-
-  assign rq_any     = (rq_valid_i != '0);
-  assign rq_take    = rq_any && !init_busy && any_free && !vict_lock && !p3_vict_hold;
-  assign alloc      = rq_take;
-  assign rq_ready_o = rq_take ? rq_gnt : '0;
-
-  // One pass per cycle, by priority.
-  l2_pass_e               p0_kind;
-  logic                   p0_v;
-  logic     [L2TtabW-1:0] p0_idx;
-  logic     [       31:5] p0_line;
-  logic     [   IdxW-1:0] p0_set;
-
-  always_comb begin
-    p0_v      = 1'b0;
-    p0_kind   = PK_LOOKUP;
-    p0_idx    = '0;
-    p0_line   = '0;
-    pick      = 1'b0;
-    pick_idx  = '0;
-    fill_take = 1'b0;
-    alloc_go  = 1'b0;
-    for (int unsigned j = 0; j < N; j++) begin
-      if (ent_gnt[j]) pick_idx = L2TtabW'(j);
-    end
-    if (fill_ok) begin
-      p0_v      = 1'b1;
-      p0_kind   = PK_FILL;
-      p0_idx    = fill_i.idx;
-      p0_line   = ent[fill_i.idx].addr[31:5];
-      fill_take = 1'b1;
-    end else if (ent_req != '0) begin
-      p0_v = 1'b1;
-      p0_idx = pick_idx;
-      pick = 1'b1;
-      p0_kind = (ent[pick_idx].st == TT_SDONE) ? PK_SNPINST : PK_LOOKUP;
-      p0_line = (ent[pick_idx].st == TT_SDONE) && ent[pick_idx].vict_valid ?
-                ent[pick_idx].vict_line : ent[pick_idx].addr[31:5];
-    end else if (scrub_ok) begin
-      p0_v    = 1'b1;
-      p0_kind = PK_SCRUB;
-      p0_line = {{TagW{1'b0}}, scrub_set_q, 1'(Bank)};
-    end else if (tagrd_ok) begin
-      p0_v    = 1'b1;
-      p0_kind = PK_TAGRD;
-      p0_line = {{TagW{1'b0}}, tagrd_set_i, 1'(Bank)};
-    end else if (rq_take && !alloc_wait && credit_ok(
-            alloc_req.src, credit_q
-        ) && !set_busy(
-            set_of(alloc_req.addr[31:5])
-        )) begin
-      p0_v     = 1'b1;
-      p0_kind  = PK_LOOKUP;
-      p0_idx   = alloc_idx;
-      p0_line  = alloc_req.addr[31:5];
-      alloc_go = 1'b1;
-    end
-    p0_set = set_of(p0_line);
-  end
-
-  assign fill_ready_o  = fill_take;
-  assign tagrd_ready_o = tagrd_ok && !fill_ok && (ent_req == '0) && !scrub_ok;
-
-  // Credits: taken by a core's lookup at P0, returned when it ends without a response (P3) or
-  // when its response's last beat leaves.
-  always_comb begin
-    credit_take = '0;
-    if (p0_v && (p0_kind == PK_LOOKUP)) begin
-      if (alloc_go && (alloc_req.src != L2SrcCtl)) credit_take[alloc_req.src[0]] = 1'b1;
-      if (pick && (ent[pick_idx].src != L2SrcCtl)) credit_take[ent[pick_idx].src[0]] = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      credit_q <= {NC{2'd2}};
-    end else begin
-      for (int unsigned k = 0; k < NC; k++) begin
-        credit_q[k] <= credit_q[k] - 2'(credit_take[k]) + 2'(credit_give[k]) + 2'(rq_free[k]);
-      end
-    end
-  end
+  assign fill_ready_o = fill_take;
 
   // ---------------------------------------------------------------------------------------------
   // Tag array (read at P0, decoded at P1, registered into P2; written at P3)
@@ -648,9 +538,8 @@ module ib_l2_bank
   end
 
   // A lookup that may take the requested line as its victim holds new requests for it.
-  assign p3_vict_hold = p3_v_q && (p3_kind_q == PK_LOOKUP) && (p3_hitv_q == '0) && p3_vc_v_q &&
-                        ({p3_tag_q[p3_vc_way_q], p3_line_q[5+L2BankW+IdxW-1:5]} ==
-                         alloc_req.addr[31:5]);
+  assign p3_hold_v    = p3_v_q && (p3_kind_q == PK_LOOKUP) && (p3_hitv_q == '0) && p3_vc_v_q;
+  assign p3_hold_line = {p3_tag_q[p3_vc_way_q], p3_line_q[5+L2BankW+IdxW-1:5]};
 
   // Data array: every access is issued here.
   logic               da_req;
@@ -761,31 +650,12 @@ module ib_l2_bank
 
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */
-  a_credit_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   credit_q[0] <= 2'd2 && credit_q[1] <= 2'd2)
-  else $error("ib_l2_bank: response credits out of range");
-  a_credit_taken :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (credit_take[0] -> credit_q[0] != 2'd0) &&
-                   (credit_take[1] -> credit_q[1] != 2'd0))
-  else $error("ib_l2_bank: response slot taken without credit");
-  a_set_interlock :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) p0_v |-> !set_busy(p0_set))
-  else $error("ib_l2_bank: pass of a set already in the pipeline");
-  a_one_pass :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({fill_take, pick, alloc_go}))
-  else $error("ib_l2_bank: two passes started in one cycle");
   a_mshr_avail :
   assert property (@(posedge clk_i) disable iff (!rst_ni) mshr_alloc_o |-> mshr_avail_i)
   else $error("ib_l2_bank: MSHR taken while none is available");
   a_wbb_avail :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wbb_alloc_o |-> wbb_avail_i)
   else $error("ib_l2_bank: write-back entry taken while none is available");
-  a_bank_line :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (rq_valid_i & rq_ready_o) != '0 |-> alloc_req.addr[L2OffW] == 1'(Bank))
-  else $error("ib_l2_bank: request of the other bank");
   a_fill_hit_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    p3_v_q && (p3_kind_q == PK_FILL) |-> p3_st_q[e3.way].pend &&
