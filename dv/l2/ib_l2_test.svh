@@ -7,8 +7,9 @@
 // reference. Modes flush and excl run a directed scenario (ib_l2_flush_dir, ib_l2_excl_dir)
 // instead of the random traffic, then the same flush and final checks; mode waysel runs the unit
 // check of the stand-alone ib_l2_waysel (ib_l2_waysel_chk) with the L2 held in reset. Every
-// class samples at the falling edge and drives 1 ps after the rising edge, in a fixed order. Error events of the
-// arrays and timeouts fail the run (nothing injects them); a cycle watchdog ends it with FAIL.
+// class samples at the falling edge and drives 1 ps after the rising edge, in a fixed order.
+// Error events of the arrays and timeouts fail the run (nothing injects them); a cycle watchdog
+// ends it with FAIL.
 class ib_l2_test;
   virtual ib_l2_axi_if vif;
   ib_l2_ref ref_m;

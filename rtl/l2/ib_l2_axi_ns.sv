@@ -125,7 +125,8 @@ module ib_l2_axi_ns
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */
   a_rsp_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid_o && !rsp_ready_i |=> rsp_valid_o)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rsp_valid_o && !rsp_ready_i |=> rsp_valid_o)
   else $error("ib_l2_axi_ns: NoSnoop answer withdrawn");
   a_one_start :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(rd_start_i && wr_start_i))
