@@ -600,11 +600,6 @@ Shared L2
   the L1 keeps; the L2 disabled, clean and flush by address and the whole-L2 clean run only in
   the directed scenario ``flush`` and the exclusive NoSnoop operations only in the directed
   scenario ``excl`` (not in the random traffic); it collects no functional coverage.
-* A clean or flush (by address or whole) waits for the B responses of the write-backs it made,
-  not for a dirty victim that a core's miss had sent to the write-back buffer before the
-  operation was taken: a flush by address of such a line ends at once, and a NoSnoop read right
-  after it can still read memory's older copy. Software that flushes with the cores quiet is
-  not affected once the buffer has drained (four entries).
 * The interface does not tell whether a WriteBack's line stays in the L1 (a Zicbom clean keeps
   it Exclusive): the L2 keeps the core's presence after every WriteBack, so later requests of
   the other core snoop a core that may have dropped the line (answered "was present" clear).

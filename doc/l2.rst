@@ -320,10 +320,11 @@ Control, injection and counters
   does both and drops the line. Whole: a walk reads each set's row in a pass and issues the by
   address operation for each valid way. ``ctl_busy_o`` is high until the last operation ends
   and every write-back that the operation made (by address or in the walk, clean and flush
-  alike) has its B response (or has expired): when it falls, the dirty data are in memory, so a
-  NoSnoop read that follows (a ReadOnce once ``ctl_en_i`` is low) reads them. The wait covers
-  the operation's own write-backs only, not a dirty victim that a core's miss sent to the
-  write-back buffer before the operation was taken (:doc:`known_issues`).
+  alike) has its B response (or has expired), as has every write-back that was in the buffer
+  when one of its line steps ended or when its last step was requested (a dirty victim that a
+  core's miss sent toward memory before the step of its line): when it falls, the dirty data
+  are in memory, so a NoSnoop read that follows (a ReadOnce once ``ctl_en_i`` is low) reads
+  them. Write-backs that the cores' misses start after that are not waited for.
 * Injection: ``data_arm`` flips ``flip_mask`` over the first word of the next line written to
   the data array, ``tag_arm`` over the first way's word of the next tag row written, each
   answered by its done pulse; ``axi_timeout`` makes the next AXI transaction expire in its first

@@ -243,8 +243,8 @@ class ib_l2_agent;
   endfunction
 
   // Directed line operation: ReadShared / ReadUnique of an Invalid line, ReadOnce of any line,
-  // WriteBack of a Modified line. Returns null when the line is busy, its state does not allow
-  // the operation or no ID is free.
+  // WriteBack of a Modified line, Evict of a Shared or Exclusive line. Returns null when the
+  // line is busy, its state does not allow the operation or no ID is free.
   function ib_l2_txn line_req(coh_req_op_e op, int unsigned ln);
     int       id;
     ib_l2_txn t;
@@ -266,6 +266,15 @@ class ib_l2_agent;
       wb_data[ln] = cdata[ln];
       st[ln]      = COH_I;
       busy[ln]    = 1;
+      return t;
+    end
+    if (op == COH_EVICT) begin
+      if (!(get_st(ln) inside {COH_S, COH_E})) return null;
+      id = free_id(IdWb0, IdWbs);
+      if (id < 0) return null;
+      t        = mk(COH_EVICT, id, {ln[26:0], 5'd0}, 0);
+      st[ln]   = COH_I;
+      busy[ln] = 1;
       return t;
     end
     if (get_st(ln) != COH_I) return null;

@@ -4,8 +4,10 @@
 //   walks bank 0 then bank 1, set by set: a row read (tag-read pass) names the set's valid
 //   lines, and the by-address operation is requested for each of them, without waiting for
 //   the previous ones. busy_o stays high until every requested operation has ended and every
-//   write-back buffer entry that the operation's clean or flush steps took has been freed (its
-//   B response, or its expiry, has come): the dirty data are in memory when busy_o falls.
+//   write-back buffer entry has been freed (its B response, or its expiry, has come) that a
+//   clean or flush step of the operation took, or that was in use when a step ended or when
+//   the last step was requested (a dirty victim on its way to memory before its line's step):
+//   the dirty data are in memory when busy_o falls.
 // Latency: by address, request the cycle after the operation is taken; the walk takes at
 //   least one row read plus one request per valid line of each set; busy_o falls the cycle
 //   after the last of these write-back entries is freed.
@@ -75,6 +77,8 @@ module ib_l2_ctrl
   logic     [      W-1:0]           wb_wait_q;  // entries of the operation's write-backs
   logic     [      W-1:0]           wb_wait_d;
   logic     [      W-1:0]           wb_take;
+  logic     [      W-1:0]           wb_snap;
+  logic                             last_rq;  // the operation's last step is requested
 
   always_comb begin
     way = '0;
@@ -84,21 +88,27 @@ module ib_l2_ctrl
   end
 
   assign rq_hs = (rq_valid_o & rq_ready_i) != '0;
+  assign last_rq = ((st_q == C_ADDR) && rq_hs) ||
+                   ((st_q == C_ISSUE) && (mask_q == '0) && (set_q == IdxW'(Sets - 1)) &&
+                    (bank_q == L2BankW'(L2Banks - 1)));
 
   // Operations act on whole lines: the offset in the line is not used.
   logic unused_off;
   assign unused_off = ^op_addr_i[4:0];
   assign ndone      = 2'(done_i[0]) + 2'(done_i[1]);
 
-  // Write-backs of the operation: an entry taken with a done is awaited until the buffer frees
-  // it (its valid falls the cycle after its write finished; it becomes valid the cycle after
-  // it is taken, so the take itself holds the bit for that cycle).
+  // Write-backs awaited: an entry taken with a done, and every entry in use when a step ends
+  // or when the last step is requested, until the buffer frees it (its valid falls the cycle
+  // after its write finished; a taken entry becomes valid the cycle after it is taken, so the
+  // take itself holds the bit for that cycle). Entries taken later by the cores' misses are not
+  // waited for, so the operation ends under any traffic.
   always_comb begin
     wb_take = '0;
     for (int unsigned b = 0; b < L2Banks; b++) begin
       if (wb_take_i[b]) wb_take[wb_slot_i[b]] = 1'b1;
     end
-    wb_wait_d = (wb_wait_q & wbb_valid_i) | wb_take;
+    wb_snap   = ((done_i != '0) || last_rq) ? wbb_valid_i : '0;
+    wb_wait_d = (wb_wait_q & wbb_valid_i) | wb_take | wb_snap;
   end
 
   always_comb begin
