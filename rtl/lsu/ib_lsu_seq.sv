@@ -3,8 +3,8 @@
 //   one request on the device port (valid/ready), then the response. AMO: locked DTCM read,
 //   compute, DTCM write (lock released); an uncorrectable read releases the lock with a plain
 //   read and reports an error. SC: DTCM write while the reservation check holds, else failure.
-//   After the device request or the locked read, the sequence is not flushable: a flushed
-//   sequence is completed (an AMO unlocks instead of writing) with busy_o high.
+//   After the device request or the locked read, the sequence is not flushable (a flushed one
+//   completes, an AMO unlocks instead of writing, busy_o high) and noint_o is high.
 // Latency: device: done in the cycle of dev_rsp_valid_i; AMO: done four cycles after the start
 //   without waits; SC: done one cycle after the grant or the failed check.
 // Handshakes: DTCM valid/gnt, responses one cycle after a granted read; device valid/ready
@@ -69,12 +69,12 @@ module ib_lsu_seq
     SEQ_IDLE,        // no sequence; a start is decided here
     SEQ_DEV_REQ,     // device request presented, waiting for ready (unflushable)
     SEQ_DEV_RSP,     // device request taken, waiting for the response (unflushable)
-    SEQ_AMO_RD,      // locked read requested again (flushable)
+    SEQ_AMO_RD,      // locked read requested again while oldest_i (flushable)
     SEQ_AMO_RSP,     // response of the locked read (unflushable)
     SEQ_AMO_CALC,    // new word computed into a register (unflushable)
     SEQ_AMO_WR,      // write of the new word, releases the lock (unflushable)
     SEQ_AMO_UNLOCK,  // plain read that releases the lock, nothing written (unflushable)
-    SEQ_SC_WR,       // SC write requested again (flushable)
+    SEQ_SC_WR,       // SC write requested again while oldest_i (flushable)
     SEQ_DONE         // result ready; ME completes
   } seq_state_e;
 
@@ -124,6 +124,16 @@ module ib_lsu_seq
   assign dev_valid_o = start_dev || (state_q == SEQ_DEV_REQ);
   assign dev_take = dev_valid_o && dev_ready_i;
 
+  // A refused locked read or SC write is presented again only while the uop is the oldest, as
+  // at the start: me_oldest_i is low while an interrupt, NMI or halt request is registered, so
+  // no access is granted in a cycle in which commit may take one (noint_o is low in these two
+  // states), and the request is withdrawn until the interrupt's flush.
+  logic retry_amo;
+  logic retry_sc;
+
+  assign retry_amo = (state_q == SEQ_AMO_RD) && oldest_i && !flush_i;
+  assign retry_sc  = (state_q == SEQ_SC_WR) && oldest_i && !flush_i;
+
   // DTCM port requests of the sequences.
   always_comb begin
     dtcm_valid_o = 1'b0;
@@ -131,10 +141,10 @@ module ib_lsu_seq
     dtcm_lock_o  = 1'b0;
     dtcm_be_o    = '0;
     dtcm_wdata_o = {new_q, new_q};
-    if (start_amo || (state_q == SEQ_AMO_RD && !flush_i)) begin
+    if (start_amo || retry_amo) begin
       dtcm_valid_o = 1'b1;
       dtcm_lock_o  = 1'b1;
-    end else if ((start_sc || (state_q == SEQ_SC_WR && !flush_i)) && sc_ok_i) begin
+    end else if ((start_sc || retry_sc) && sc_ok_i) begin
       dtcm_valid_o = 1'b1;
       dtcm_we_o    = 1'b1;
       dtcm_be_o    = ib_lsu_lanes64(half_i, WordLanes);
@@ -153,7 +163,7 @@ module ib_lsu_seq
                    || (state_q == SEQ_AMO_UNLOCK) || (state_q == SEQ_SC_WR);
 
   // SC: decided in the start cycle or while it waits for the grant.
-  assign sc_decide = start_sc || (state_q == SEQ_SC_WR && !flush_i);
+  assign sc_decide = start_sc || retry_sc;
   assign sc_granted = sc_decide && sc_ok_i && dtcm_gnt_i;
   assign sc_clear_o = sc_decide && (!sc_ok_i || dtcm_gnt_i);
 
@@ -183,7 +193,7 @@ module ib_lsu_seq
       end
       SEQ_AMO_RD: begin
         if (flush_i) state_d = SEQ_IDLE;
-        else if (dtcm_gnt_i) state_d = SEQ_AMO_RSP;
+        else if (retry_amo && dtcm_gnt_i) state_d = SEQ_AMO_RSP;
       end
       SEQ_AMO_RSP:  state_d = (killed || dtcm_uncorr_i[half_i]) ? SEQ_AMO_UNLOCK : SEQ_AMO_CALC;
       SEQ_AMO_CALC: state_d = killed ? SEQ_AMO_UNLOCK : SEQ_AMO_WR;
@@ -196,7 +206,7 @@ module ib_lsu_seq
       end
       SEQ_SC_WR: begin
         if (flush_i) state_d = SEQ_IDLE;
-        else if (!sc_ok_i || dtcm_gnt_i) state_d = SEQ_DONE;
+        else if (retry_sc && (!sc_ok_i || dtcm_gnt_i)) state_d = SEQ_DONE;
       end
       SEQ_DONE:     if (adv_i || flush_i) state_d = SEQ_IDLE;
       default:      state_d = SEQ_IDLE;
@@ -232,7 +242,7 @@ module ib_lsu_seq
   end
 
   // Result registers (datapath): enables and next values.
-  assign sc_fail_en = start_sc || (state_q == SEQ_SC_WR);
+  assign sc_fail_en = sc_decide;
   assign dev_rsp_en = (state_q == SEQ_DEV_RSP) && dev_rsp_valid_i;
   assign amo_rsp_en = (state_q == SEQ_AMO_RSP);
   assign rdata_en   = dev_rsp_en || amo_rsp_en;
@@ -257,10 +267,13 @@ module ib_lsu_seq
   assign performed_o = performed_q;
 
   // An interrupt may be taken before the ME uop only while its sequence has issued nothing that
-  // could be performed: not after (or in the cycle of) the device request or the locked read.
-  assign noint_o = !orphan_q && (start_dev || start_amo || start_sc
-                              || ((state_q != SEQ_IDLE) && (state_q != SEQ_AMO_RD)
-                                  && (state_q != SEQ_SC_WR)));
+  // could be performed. A request is presented only while me_oldest_i is high, so never in a
+  // cycle in which commit may take an interrupt (the start and the two retry states); from the
+  // cycle after a device take or a DTCM grant the state is one of the others. So the flag is
+  // the registered state alone: high in every state after a grant, low in idle and the retry
+  // states.
+  assign noint_o = !orphan_q && (state_q != SEQ_IDLE) && (state_q != SEQ_AMO_RD)
+                && (state_q != SEQ_SC_WR);
   assign dev_wait_o = live_i && (kind_i == LSK_DEV) && !done_o;
 
   // ---------------------------------------------------------------------------------------------
@@ -289,6 +302,11 @@ module ib_lsu_seq
   a_amo_no_req_while_locked :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (state_q == SEQ_AMO_RSP || state_q == SEQ_AMO_CALC) |-> !dtcm_valid_o);
+  // No access is presented in a cycle in which commit may take an interrupt before the uop: a
+  // request with noint_o low comes only while the uop is the oldest (no request registered).
+  a_req_noint :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (dtcm_valid_o || dev_valid_o) && !noint_o && !orphan_q |-> oldest_i);
   // The core never flushes an oldest uop whose access is under way.
   a_no_flush_unflushable :
   assert property (@(posedge clk_i) disable iff (!rst_ni) unflushable |-> !flush_i);
