@@ -17,6 +17,7 @@ class ib_dc_seq_agent;
   int unsigned         n_sc_fail;
   int unsigned         n_dev;
   int unsigned         n_walk;
+  int unsigned         n_again;  // answers "again" (the operation was requested again)
   bit                  op_open;  // a sequenced operation is granted and not done
   bit                  dev_open;
   bit                  ecc_ok;  // errors allowed on AMO answers (injection)
@@ -124,37 +125,50 @@ class ib_dc_seq_agent;
     #1ps;
   endtask
 
-  // One sequenced operation; returns its answer.
+  // One sequenced operation; returns its answer. An answer "again" (not performed: the cache
+  // started a refill, a write-back or its walk, or found the line busy) is followed by the same
+  // request, as the LSU does, until the operation is answered otherwise.
   task automatic op(dcs_op_e o, logic [31:0] a, ib_amo_op_e amo, logic [31:0] wdata,
                     output dcs_rsp_t rsp);
     int unsigned n;
-    @(posedge vif.clk);
-    #1ps;
-    vif.dcs_valid      = 1'b1;
-    vif.dcs_req.op     = o;
-    vif.dcs_req.addr   = a;
-    vif.dcs_req.amo_op = amo;
-    vif.dcs_req.wdata  = wdata;
-    vif.dcs_req.user   = 1'b0;
-    n                  = 0;
-    forever begin
-      @(negedge vif.clk);
-      if (vif.dcs_gnt) break;
-      if (++n > 20000) fail($sformatf("sequenced operation %s at %h never granted", o.name(), a));
-    end
-    op_open      = 1;
-    op_gnt_cycle = vif.cycle;
-    if (trace_on) $display("[trace %0d] %s %h granted", vif.cycle, o.name(), a);
-    @(posedge vif.clk);
-    #1ps;
-    vif.dcs_valid = 1'b0;
-    vif.dcs_req   = 'x;
-    n             = 0;
-    while (op_open) begin
-      if (++n > 20000) fail($sformatf("sequenced operation %s at %h never done", o.name(), a));
-      @(negedge vif.clk);
-    end
-    rsp      = op_rsp;
+    int unsigned tries;
+    tries = 0;
+    do begin
+      @(posedge vif.clk);
+      #1ps;
+      vif.dcs_valid      = 1'b1;
+      vif.dcs_req.op     = o;
+      vif.dcs_req.addr   = a;
+      vif.dcs_req.amo_op = amo;
+      vif.dcs_req.wdata  = wdata;
+      vif.dcs_req.user   = 1'b0;
+      n                  = 0;
+      forever begin
+        @(negedge vif.clk);
+        if (vif.dcs_gnt) break;
+        if (++n > 20000) fail($sformatf("sequenced operation %s at %h never granted", o.name(), a));
+      end
+      op_open      = 1;
+      op_gnt_cycle = vif.cycle;
+      if (trace_on) $display("[trace %0d] %s %h granted", vif.cycle, o.name(), a);
+      @(posedge vif.clk);
+      #1ps;
+      vif.dcs_valid = 1'b0;
+      vif.dcs_req   = 'x;
+      n             = 0;
+      while (op_open) begin
+        if (++n > 20000) fail($sformatf("sequenced operation %s at %h never done", o.name(), a));
+        @(negedge vif.clk);
+      end
+      rsp = op_rsp;
+      if (rsp.again && (rsp.err || rsp.sc_fail)) begin
+        fail($sformatf("%s at %h answered again with err or sc_fail", o.name(), a));
+      end
+      if (rsp.again) n_again++;
+      if (++tries > 1000)
+        fail($sformatf("sequenced operation %s at %h answered again %0d times", o.name(), a, tries
+             ));
+    end while (rsp.again);
     last_rsp = rsp;
     trace(a, vif.cycle, $sformatf(
           "%s done rdata %h err %0d sc_fail %0d", o.name(), rsp.rdata, rsp.err, rsp.sc_fail));

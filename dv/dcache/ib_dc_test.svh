@@ -570,6 +570,7 @@ class ib_dc_test;
     $display("%s: AMO %0d SC %0d (failed %0d) clean %0d flush %0d inval %0d fence.i %0d dev %0d",
              Name, seq.n_op[DCS_AMO], seq.n_op[DCS_SC], seq.n_sc_fail, seq.n_op[DCS_CBO_CLEAN],
              seq.n_op[DCS_CBO_FLUSH], seq.n_op[DCS_CBO_INVAL], seq.n_op[DCS_CLEAN_ALL], seq.n_dev);
+    $display("%s: sequenced answers again %0d", Name, seq.n_again);
     $display("%s: bus writes up to %0d cycles after dc_busy fell", Name, max_wr_gap);
     $display(
         "%s: events per port: D-cache %0d %0d %0d, data master %0d %0d %0d %0d; cycles with several %0d",

@@ -507,6 +507,7 @@ class ib_dcc_test;
     $display("%s: AMO %0d SC %0d (failed %0d) clean %0d flush %0d inval %0d fence.i %0d dev %0d",
              Name, seq.n_op[DCS_AMO], seq.n_op[DCS_SC], seq.n_sc_fail, seq.n_op[DCS_CBO_CLEAN],
              seq.n_op[DCS_CBO_FLUSH], seq.n_op[DCS_CBO_INVAL], seq.n_op[DCS_CLEAN_ALL], seq.n_dev);
+    $display("%s: sequenced answers again %0d", Name, seq.n_again);
     $display("%s: data bytes checked %0d, error answers %0d, resets %0d, cycles %0d", Name,
              refm.n_data_checks, l2.n_err, n_resets, vif.cycle);
   endfunction

@@ -3,12 +3,12 @@
 //   walk step > sequenced port > drain) and reads the arrays; the L1 registers hold it for
 //   stage L1 (ib_dcache_lookup: tag compare, decode, way select and the action). This module
 //   keeps the pending read (ib_dcache_ldq: and one read behind it, the read answer) and the
-//   replays; ib_dcache_held keeps the pending sequenced operation and its registered answer,
-//   the waiting stores (two, in order), the AMO word for the engine's write and the scrub
-//   word.
+//   replays; ib_dcache_held keeps the sequenced port's registered answer and its hold, the
+//   waiting stores (two, in order), the AMO word for the engine's write and the scrub word.
 // Latency: read hit answered in L1 (the cycle after the grant); a read bound to an MSHR the
-//   cycle after its word's beat reached the MSHR; store hit written at the end of L1;
-//   sequenced operations answered one cycle after their last action (registered).
+//   cycle after its word's beat reached the MSHR; store hit written at the end of L1; a
+//   sequenced operation answered (done or "again") the cycle after its L1 (an AMO hit the
+//   cycle after its write), the FENCE.I clean the cycle after its grant.
 // Handshakes: read, drain and sequenced ports valid/gnt (grants from registered state and the
 //   higher-priority requests); read answers in order; engine and MSHR signals as ib_dcache.
 module ib_dcache_ctrl
@@ -179,47 +179,49 @@ module ib_dcache_ctrl
   // Registers
   // ---------------------------------------------------------------------------------------------
   // L1: the lookup of the previous cycle.
-  logic               l1_valid_q;
-  dc_lk_kind_e        l1_kind_q;
-  logic               l1_replay_q;  // the read in L1 is the pending read's replay
+  logic                      l1_valid_q;
+  dc_lk_kind_e               l1_kind_q;
+  logic                      l1_replay_q;  // the read in L1 is the pending read's replay
   // A second read granted while the first one was in L1 and then became pending: it waits in
   // ib_dcache_ldq and is looked up again after the first one's answer (answers in order).
-  logic               ld2_q;
-  logic        [31:0] l1_addr_q;
-  logic        [ 7:0] l1_be_q;
-  logic        [63:0] l1_wdata_q;
-  logic               l1_user_q;
-  dcs_req_t           l1_seq_q;
-  logic        [ 1:0] l1_way_q;  // copy and walk: the way
+  logic                      ld2_q;
+  logic        [       31:0] l1_addr_q;
+  logic        [        7:0] l1_be_q;
+  logic        [       63:0] l1_wdata_q;
+  logic                      l1_user_q;
+  dcs_req_t                  l1_seq_q;
+  logic        [        1:0] l1_way_q;  // copy and walk: the way
   // Pending read (granted, not answered): waiting for a replay, an MSHR or the uncached path.
-  logic               ld_pend_q;
-  logic               ld_wait_q;
-  logic               ld_ms_q;
-  logic               ld_uc_q;
-  logic        [31:0] ld_addr_q;
-  logic               ld_user_q;
-  logic               l1_st_rep_q;  // the store in L1 is the waiting store's replay
-  // Held requests (ib_dcache_held): pending sequenced operation, its answer, waiting stores,
-  // AMO word and scrub word.
-  logic               sq_pend_q;
-  logic               sq_wait_q;
-  dcs_req_t           sq_req_q;
-  logic               done_q;
-  logic               sr_pend_q;
-  logic               sr1_q;
-  logic        [31:0] sr_addr_q;
-  logic        [ 7:0] sr_be_q;
-  logic        [63:0] sr_data_q;
-  logic               sr_user_q;
-  logic               amo_q;
-  logic               scrub_q;
+  logic                      ld_pend_q;
+  logic                      ld_wait_q;
+  logic                      ld_ms_q;
+  logic                      ld_uc_q;
+  logic        [       31:0] ld_addr_q;
+  logic                      ld_user_q;
+  logic                      l1_st_rep_q;  // the store in L1 is the waiting store's replay
+  // Held requests (ib_dcache_held): the sequenced operation taken, its answer and hold, the
+  // waiting stores, the AMO word and the scrub word.
+  logic                      sq_pend_q;
+  logic                      sq_hold_q;  // the sequenced port waits for the end of a hold
+  logic                      sq_ferr_q;  // the held AMO's refill failed
+  logic        [DcLineW-1:0] sq_ferr_line_q;
+  dcs_req_t                  sq_req_q;
+  logic                      done_q;
+  logic                      sr_pend_q;
+  logic                      sr1_q;
+  logic        [       31:0] sr_addr_q;
+  logic        [        7:0] sr_be_q;
+  logic        [       63:0] sr_data_q;
+  logic                      sr_user_q;
+  logic                      amo_q;
+  logic                      scrub_q;
 
   // ---------------------------------------------------------------------------------------------
   // Common conditions
   // ---------------------------------------------------------------------------------------------
-  logic               l1_writes;
-  logic               l1_seq;
-  logic               st_full;
+  logic                      l1_writes;
+  logic                      l1_seq;
+  logic                      st_full;
 
   assign l1_writes = l1_valid_q && (l1_kind_q == LK_STORE || l1_kind_q == LK_SEQ);
   assign l1_seq    = l1_valid_q && (l1_kind_q == LK_SEQ);
@@ -245,7 +247,6 @@ module ib_dcache_ctrl
   endfunction
 
   logic ld_replay;
-  logic sq_replay;
   logic sr_replay;
   logic rep_any;
 
@@ -278,10 +279,9 @@ module ib_dcache_ctrl
                   && ((dc_en_i && !ib_pma_hit(
       pma_i, ld_addr_q
   )) || rd_oldest_i || !rd_live_i);
-  assign sq_replay = !l0_busy && !l1_writes && !ld_replay && sq_pend_q && sq_wait_q && sq_ok;
-  assign sr_replay = !l0_busy && !l1_writes && !ld_replay && !sq_replay && sr_pend_q
+  assign sr_replay = !l0_busy && !l1_writes && !ld_replay && sr_pend_q
                   && !(l1_valid_q && l1_kind_q == LK_STORE) && sr_ok;
-  assign rep_any = ld_replay || sq_replay || sr_replay;
+  assign rep_any = ld_replay || sr_replay;
 
   // ---------------------------------------------------------------------------------------------
   // L0: grants and the lookup of this cycle
@@ -314,12 +314,14 @@ module ib_dcache_ctrl
 
   assign walk_go_o = l0_free && !l1_writes && walk_step_i && !(l1_valid_q && l1_kind_q == LK_WALK);
 
-  // Sequenced operations one at a time, behind every store the cache still holds. The FENCE.I
-  // clean needs no lookup: it starts a walk (or is done) once no store is held anywhere.
+  // Sequenced operations one at a time, behind every store the cache still holds, and not while
+  // the hold after an answer "again" lasts (the operation is asked again once what it waits
+  // for has ended). The FENCE.I clean needs no lookup: it starts a walk (or is done) once no
+  // store is held anywhere.
   assign dcs_l0 = (dcs_req_i.op != DCS_CLEAN_ALL);
   always_comb begin
     dcs_gnt_o = 1'b0;
-    if (!sq_pend_q && !sr_pend_q && !done_q) begin
+    if (!sq_pend_q && !sr_pend_q && !done_q && !sq_hold_q) begin
       if (dcs_l0) begin
         dcs_gnt_o = l0_free && !walk_go_o && !l1_writes;
       end else begin
@@ -357,11 +359,6 @@ module ib_dcache_ctrl
       l0_kind = LK_READ;
       l0_addr = ld_addr_q;
       l0_user = ld_user_q;
-    end else if (sq_replay) begin
-      l0_kind = LK_SEQ;
-      l0_addr = sq_req_q.addr;
-      l0_user = sq_req_q.user;
-      l0_seq  = sq_req_q;
     end else if (sr_replay) begin
       l0_kind  = LK_STORE;
       l0_addr  = sr_addr_q;
@@ -465,7 +462,13 @@ module ib_dcache_ctrl
   assign l1_pma_kind = (l1_kind_q == LK_READ) || (l1_kind_q == LK_STORE)
                     || ((l1_kind_q == LK_SEQ) && ((l1_seq_q.op == DCS_AMO)
                                                   || (l1_seq_q.op == DCS_SC)));
-  assign l1_dc_en = dc_en_i && !(l1_pma_kind && ib_pma_hit(pma_i, l1_addr_q));
+  // An AMO of the line whose refill (started by the AMO's earlier lookup) failed is looked up as
+  // with the cache disabled: it faults at once, without another refill.
+  logic l1_amo_ferr;
+
+  assign l1_amo_ferr = sq_ferr_q && (l1_kind_q == LK_SEQ) && (l1_seq_q.op == DCS_AMO)
+                    && (l1_addr_q[31:DcOffW] == sq_ferr_line_q);
+  assign l1_dc_en = dc_en_i && !(l1_pma_kind && ib_pma_hit(pma_i, l1_addr_q)) && !l1_amo_ferr;
 
   ib_dcache_lookup #(
       .Cfg      (Cfg),
@@ -624,7 +627,7 @@ module ib_dcache_ctrl
   );
 
   // ---------------------------------------------------------------------------------------------
-  // Held requests: pending sequenced operation and its answer, AMO word, waiting stores, scrub
+  // Held requests: sequenced answer and hold, AMO word, waiting stores, scrub
   // ---------------------------------------------------------------------------------------------
   ib_dcache_held #(
       .Cfg(Cfg)
@@ -635,9 +638,11 @@ module ib_dcache_ctrl
       .dcs_take_i       (dcs_take),
       .dcs_all_take_i   (dcs_all_take),
       .any_dirty_i      (any_dirty_i),
-      .sq_replay_i      (sq_replay),
+      .hold_ok_i        (sq_ok),
       .sq_pend_o        (sq_pend_q),
-      .sq_wait_o        (sq_wait_q),
+      .hold_o           (sq_hold_q),
+      .fill_err_o       (sq_ferr_q),
+      .fill_err_line_o  (sq_ferr_line_q),
       .sq_req_o         (sq_req_q),
       .dcs_done_o       (done_q),
       .dcs_rsp_o        (dcs_rsp_o),
@@ -705,14 +710,14 @@ module ib_dcache_ctrl
   // a sequenced request that only the engine or the pending register read.
   logic unused_req;
   assign unused_req = ^{rd_req_i.we, rd_req_i.be, rd_req_i.wdata, rd_req_i.lock, st_req_i.we,
-                        st_req_i.lock, st_req_i.addr[2:0]};
+                        st_req_i.lock, st_req_i.addr[2:0], sq_req_q};
   assign perf_miss_o = alloc;
   assign perf_wait_o = ld_pend_q;
   assign stores_held_o = sr_pend_q || (l1_valid_q && (l1_kind_q == LK_STORE));
   // The core's clock may stop (WFI) only when nothing is left to answer it: no access in L1, no
   // pending or second read, no sequenced operation, no held store (it may evict a line).
-  assign core_idle_o   = !l1_valid_q && !ld_pend_q && !ld2_q && !sq_pend_q && !done_q && !sr_pend_q
-                      && !sr1_q;
+  assign core_idle_o   = !l1_valid_q && !ld_pend_q && !ld2_q && !sq_pend_q && !sq_hold_q && !done_q
+                      && !sr_pend_q && !sr1_q;
 
   // ---------------------------------------------------------------------------------------------
   // Assertions

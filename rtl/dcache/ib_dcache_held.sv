@@ -1,10 +1,13 @@
 // ib_dcache_held: the requests the D-cache lookup stage holds between lookups.
-// Function: the pending sequenced operation (waiting for a replay, an MSHR's fill, the
-//   write-back buffer or the FENCE.I walk) with the registered answer of the sequenced port,
-//   the AMO old word for the engine's write in the next cycle, the stores waiting for a replay
-//   (two, in order) and the corrected word of a read to scrub. Set from the action of stage L1
-//   (ib_dcache_lookup), read by stage L0 (ib_dcache_ctrl) for its replays and grants.
-// Latency: registers only; the sequenced answer one cycle after its last action.
+// Function: the answer of the sequenced port and its hold: an operation is answered from its
+//   lookup (performed, failed or faulted) or with "again" once the cache has started what it
+//   needs (a refill, a write-back, the FENCE.I walk) or found its line busy; the hold then keeps
+//   the port closed until that has ended (and keeps a refill error for the AMO's next lookup).
+//   Also the AMO old word for the engine's write in the next cycle, the stores waiting for a
+//   replay (two, in order) and the corrected word of a read to scrub. Set from the action of
+//   stage L1 (ib_dcache_lookup), read by stage L0 (ib_dcache_ctrl) for its replays and grants.
+// Latency: registers only; the sequenced answer one cycle after its lookup (after the AMO's
+//   write), the FENCE.I clean's one cycle after its grant.
 // Handshakes: none (ib_dcache_ctrl's takes and the engine's scrub take and cancel).
 // Every output is registered.
 module ib_dcache_held
@@ -16,129 +19,143 @@ module ib_dcache_held
     localparam int unsigned IndexW = dc_index_w(Cfg),
     localparam int unsigned MsW    = (Mshrs > 1) ? $clog2(Mshrs) : 1
 ) (
-    input  logic                    clk_i,
-    input  logic                    rst_ni,
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
     // Sequenced port: request taken in L0 (lookup) or without lookup (FENCE.I clean)
-    input  dcs_req_t                dcs_req_i,
-    input  logic                    dcs_take_i,
-    input  logic                    dcs_all_take_i,
-    input  logic                    any_dirty_i,
-    input  logic                    sq_replay_i,        // L0 replays the pending operation
-    output logic                    sq_pend_o,
-    output logic                    sq_wait_o,          // waits for a replay
-    output dcs_req_t                sq_req_o,
-    output logic                    dcs_done_o,         // answer of the sequenced port
-    output dcs_rsp_t                dcs_rsp_o,
+    input  dcs_req_t                 dcs_req_i,
+    input  logic                     dcs_take_i,
+    input  logic                     dcs_all_take_i,
+    input  logic                     any_dirty_i,
+    input  logic                     hold_ok_i,          // nothing holds the held line now
+    output logic                     sq_pend_o,          // taken, not answered
+    output logic                     hold_o,             // the port waits for a hold to end
+    output logic                     fill_err_o,         // the held AMO's refill failed
+    output logic       [DcLineW-1:0] fill_err_line_o,
+    output dcs_req_t                 sq_req_o,
+    output logic                     dcs_done_o,         // answer of the sequenced port
+    output dcs_rsp_t                 dcs_rsp_o,
     // Stage L1: the request in it and the action of its lookup
-    input  logic       [      31:0] l1_addr_i,
-    input  logic       [       7:0] l1_be_i,
-    input  logic       [      63:0] l1_wdata_i,
-    input  logic                    l1_user_i,
-    input  logic                    l1_sq_i,
-    input  logic                    sq_resolve_i,
-    input  dcs_rsp_t                sq_rsp_i,
-    input  logic                    sq_to_wait_i,
-    input  logic                    sq_to_ms_i,
-    input  logic                    sq_to_wbb_i,
-    input  logic                    sq_to_amo_i,
-    input  logic       [   MsW-1:0] free_idx_i,
-    input  logic       [      31:0] hit_word_i,
-    input  logic       [       1:0] hit_way_i,
-    input  logic                    l1_store_i,
-    input  logic                    l1_st_rep_i,        // the store in L1 is a replay
-    input  logic                    l1_store_behind_i,
-    input  logic                    sr_to_wait_i,
-    input  logic                    scrub_set_i,
-    input  logic                    wr_hit_i,           // L1 writes a data RAM
+    input  logic       [       31:0] l1_addr_i,
+    input  logic       [        7:0] l1_be_i,
+    input  logic       [       63:0] l1_wdata_i,
+    input  logic                     l1_user_i,
+    input  logic                     l1_sq_i,
+    input  logic                     sq_resolve_i,
+    input  dcs_rsp_t                 sq_rsp_i,
+    input  logic                     sq_to_wait_i,
+    input  logic                     sq_to_ms_i,
+    input  logic                     sq_to_wbb_i,
+    input  logic                     sq_to_amo_i,
+    input  logic       [    MsW-1:0] free_idx_i,
+    input  logic       [       31:0] hit_word_i,
+    input  logic       [        1:0] hit_way_i,
+    input  logic                     l1_store_i,
+    input  logic                     l1_st_rep_i,        // the store in L1 is a replay
+    input  logic                     l1_store_behind_i,
+    input  logic                     sr_to_wait_i,
+    input  logic                     scrub_set_i,
+    input  logic                     wr_hit_i,           // L1 writes a data RAM
     // Completions the pending operation waits for
-    input  logic       [ Mshrs-1:0] fill_done_i,
-    input  logic       [ Mshrs-1:0] ms_fill_err_i,
-    input  logic                    wb_busy_i,
-    input  logic                    walk_active_i,
+    input  logic       [  Mshrs-1:0] fill_done_i,
+    input  logic       [  Mshrs-1:0] ms_fill_err_i,
+    input  logic                     wb_busy_i,
+    input  logic                     walk_active_i,
     // Waiting stores
-    output logic                    sr_pend_o,
-    output logic                    sr1_o,
-    output logic       [      31:0] sr_addr_o,
-    output logic       [       7:0] sr_be_o,
-    output logic       [      63:0] sr_data_o,
-    output logic                    sr_user_o,
+    output logic                     sr_pend_o,
+    output logic                     sr1_o,
+    output logic       [       31:0] sr_addr_o,
+    output logic       [        7:0] sr_be_o,
+    output logic       [       63:0] sr_data_o,
+    output logic                     sr_user_o,
     // AMO result for the engine
-    output logic                    amo_o,
-    output logic       [      31:0] amo_old_o,
-    output logic       [      31:0] amo_src_o,
-    output ib_amo_op_e              amo_op_o,
-    output logic       [IndexW-1:0] amo_index_o,
-    output logic       [DcRowW-1:0] amo_row_o,
-    output logic                    amo_half_o,
-    output logic       [       1:0] amo_way_o,
+    output logic                     amo_o,
+    output logic       [       31:0] amo_old_o,
+    output logic       [       31:0] amo_src_o,
+    output ib_amo_op_e               amo_op_o,
+    output logic       [ IndexW-1:0] amo_index_o,
+    output logic       [ DcRowW-1:0] amo_row_o,
+    output logic                     amo_half_o,
+    output logic       [        1:0] amo_way_o,
     // Corrected word to scrub
-    output logic                    scrub_o,
-    output logic       [IndexW-1:0] scrub_index_o,
-    output logic       [DcRowW-1:0] scrub_row_o,
-    output logic                    scrub_half_o,
-    output logic       [       1:0] scrub_way_o,
-    output logic       [      31:0] scrub_word_o,
-    input  logic                    scrub_take_i,
-    input  logic                    scrub_cancel_i      // a data write since
+    output logic                     scrub_o,
+    output logic       [ IndexW-1:0] scrub_index_o,
+    output logic       [ DcRowW-1:0] scrub_row_o,
+    output logic                     scrub_half_o,
+    output logic       [        1:0] scrub_way_o,
+    output logic       [       31:0] scrub_word_o,
+    input  logic                     scrub_take_i,
+    input  logic                     scrub_cancel_i      // a data write since
 );
 
-  // Pending sequenced operation (granted, not done).
-  logic                  sq_pend_q;
-  logic                  sq_wait_q;
-  logic                  sq_ms_q;
-  logic     [   MsW-1:0] sq_ms_idx_q;
-  logic                  sq_wbb_q;  // done when the write-back buffer no longer holds the line
-  logic                  sq_walk_q;  // done when the walk has finished
-  dcs_req_t              sq_req_q;
+  // Sequenced operation taken and not answered, and the hold after an answer "again".
+  logic                   sq_pend_q;
+  logic                   hd_wait_q;  // until no MSHR or buffer line holds the line
+  logic                   hd_ms_q;  // until the refill of MSHR sq_ms_idx_q has ended, then wait
+  logic     [    MsW-1:0] sq_ms_idx_q;
+  logic                   hd_wbb_q;  // until the write-back buffer is idle
+  logic                   hd_walk_q;  // until the walk has ended and the buffer is idle
+  logic                   ferr_q;  // the held AMO's refill failed: its next lookup faults
+  logic     [DcLineW-1:0] ferr_line_q;
+  dcs_req_t               sq_req_q;
   // Store waiting for a replay.
-  logic                  sr_pend_q;
-  logic     [      31:0] sr_addr_q;
-  logic     [       7:0] sr_be_q;
-  logic     [      63:0] sr_data_q;
-  logic                  sr_user_q;
-  logic                  sr1_q;
-  logic     [      31:0] sr1_addr_q;
-  logic     [       7:0] sr1_be_q;
-  logic     [      63:0] sr1_data_q;
-  logic                  sr1_user_q;
+  logic                   sr_pend_q;
+  logic     [       31:0] sr_addr_q;
+  logic     [        7:0] sr_be_q;
+  logic     [       63:0] sr_data_q;
+  logic                   sr_user_q;
+  logic                   sr1_q;
+  logic     [       31:0] sr1_addr_q;
+  logic     [        7:0] sr1_be_q;
+  logic     [       63:0] sr1_data_q;
+  logic                   sr1_user_q;
   // AMO old word for the engine's write in the next cycle.
-  logic                  amo_q;
-  logic     [      31:0] amo_old_q;
-  logic     [IndexW-1:0] amo_index_q;
-  logic     [DcRowW-1:0] amo_row_q;
-  logic                  amo_half_q;
-  logic     [       1:0] amo_way_q;
+  logic                   amo_q;
+  logic     [       31:0] amo_old_q;
+  logic     [ IndexW-1:0] amo_index_q;
+  logic     [ DcRowW-1:0] amo_row_q;
+  logic                   amo_half_q;
+  logic     [        1:0] amo_way_q;
   // Corrected word to scrub.
-  logic                  scrub_q;
-  logic     [IndexW-1:0] scrub_index_q;
-  logic     [DcRowW-1:0] scrub_row_q;
-  logic                  scrub_half_q;
-  logic     [       1:0] scrub_way_q;
-  logic     [      31:0] scrub_word_q;
+  logic                   scrub_q;
+  logic     [ IndexW-1:0] scrub_index_q;
+  logic     [ DcRowW-1:0] scrub_row_q;
+  logic                   scrub_half_q;
+  logic     [        1:0] scrub_way_q;
+  logic     [       31:0] scrub_word_q;
   // Registered answer of the sequenced port.
-  logic                  done_q;
-  dcs_rsp_t              done_rsp_q;
+  logic                   done_q;
+  dcs_rsp_t               done_rsp_q;
 
-  logic     [IndexW-1:0] l1_index;
-  logic     [DcRowW-1:0] l1_row;
-  logic                  l1_half;
+  logic     [ IndexW-1:0] l1_index;
+  logic     [ DcRowW-1:0] l1_row;
+  logic                   l1_half;
 
   assign l1_index = l1_addr_i[DcOffW+:IndexW];
   assign l1_row   = l1_addr_i[4:3];
   assign l1_half  = l1_addr_i[2];
 
   // ---------------------------------------------------------------------------------------------
-  // Pending sequenced operation, AMO write and the registered answer
+  // Answer of the sequenced port, its hold, the AMO write
   // ---------------------------------------------------------------------------------------------
-  logic     sq_ms_end;
-  logic     sq_wbb_end;
-  logic     sq_walk_end;
+  // A taken operation is answered by its lookup: resolved (done, failed or faulted), an AMO hit
+  // (done after the engine's write in the next cycle), or not performed ("again": the lookup
+  // allocated the refill, copied the dirty line to the write-back buffer, or found the line or
+  // the resources it needs busy). The FENCE.I clean is answered in the cycle after its grant:
+  // done when no line is dirty and the write-back buffer is idle, else "again" (its walk started
+  // with the grant). After "again" the hold keeps the port closed until what it waits for has
+  // ended; the requester then asks again, and the operation finds that work done.
+  logic     l1_again;
+  logic     all_again;
+  logic     ms_end;
+  logic     hd_end;
   logic     done_d;
   dcs_rsp_t done_rsp_d;
 
-  assign sq_ms_end   = sq_pend_q && sq_ms_q && fill_done_i[sq_ms_idx_q];
-  assign sq_wbb_end  = sq_pend_q && sq_wbb_q && !wb_busy_i;
-  assign sq_walk_end = sq_pend_q && sq_walk_q && !walk_active_i && !wb_busy_i;
+  assign l1_again = l1_sq_i && !sq_resolve_i && !sq_to_amo_i;
+  assign all_again = any_dirty_i || wb_busy_i;
+  assign ms_end = hd_ms_q && fill_done_i[sq_ms_idx_q];
+  assign hd_end    = (hd_wait_q && hold_ok_i) || (hd_wbb_q && !wb_busy_i)
+                  || (hd_walk_q && !walk_active_i && !wb_busy_i);
 
   always_comb begin
     done_d     = 1'b0;
@@ -146,59 +163,63 @@ module ib_dcache_held
     if (l1_sq_i && sq_resolve_i) begin
       done_d     = 1'b1;
       done_rsp_d = sq_rsp_i;
+    end else if (l1_again) begin
+      done_d           = 1'b1;
+      done_rsp_d.again = 1'b1;
     end else if (amo_q) begin
       done_d           = 1'b1;
       done_rsp_d.rdata = amo_old_q;
-    end else if (sq_ms_end && ms_fill_err_i[sq_ms_idx_q]) begin
-      done_d         = 1'b1;
-      done_rsp_d.err = 1'b1;
-    end else if (sq_wbb_end || sq_walk_end) begin
-      done_d = 1'b1;
+    end else if (dcs_all_take_i) begin
+      done_d           = 1'b1;
+      done_rsp_d.again = all_again;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sq_pend_q <= 1'b0;
-      sq_wait_q <= 1'b0;
-      sq_ms_q   <= 1'b0;
-      sq_wbb_q  <= 1'b0;
-      sq_walk_q <= 1'b0;
+      hd_wait_q <= 1'b0;
+      hd_ms_q   <= 1'b0;
+      hd_wbb_q  <= 1'b0;
+      hd_walk_q <= 1'b0;
+      ferr_q    <= 1'b0;
       amo_q     <= 1'b0;
       done_q    <= 1'b0;
     end else begin
       done_q <= done_d;
       amo_q  <= l1_sq_i && sq_to_amo_i;
-      if (sq_replay_i) sq_wait_q <= 1'b0;
-      if (sq_ms_end) begin
-        sq_ms_q   <= 1'b0;
-        sq_wait_q <= !ms_fill_err_i[sq_ms_idx_q];
+      if (dcs_take_i) sq_pend_q <= 1'b1;
+      else if (done_d) sq_pend_q <= 1'b0;
+      if (hd_end) begin
+        hd_wait_q <= 1'b0;
+        hd_wbb_q  <= 1'b0;
+        hd_walk_q <= 1'b0;
       end
-      if (dcs_take_i) begin
-        sq_pend_q <= 1'b1;
-      end else if (dcs_all_take_i) begin
-        sq_pend_q <= 1'b1;
-        sq_walk_q <= any_dirty_i;
-        sq_wbb_q  <= !any_dirty_i;
+      // After the refill the hold waits, as for a busy line, until no MSHR holds the line.
+      if (ms_end) begin
+        hd_ms_q   <= 1'b0;
+        hd_wait_q <= !ms_fill_err_i[sq_ms_idx_q];
       end
-      if (l1_sq_i) begin
-        sq_wait_q <= sq_to_wait_i;
-        sq_ms_q   <= sq_to_ms_i;
-        sq_wbb_q  <= sq_to_wbb_i;
+      if (l1_again) begin
+        hd_wait_q <= sq_to_wait_i;
+        hd_ms_q   <= sq_to_ms_i;
+        hd_wbb_q  <= sq_to_wbb_i;
       end
-      if (done_d) begin
-        sq_pend_q <= 1'b0;
-        sq_wait_q <= 1'b0;
-        sq_ms_q   <= 1'b0;
-        sq_wbb_q  <= 1'b0;
-        sq_walk_q <= 1'b0;
+      if (dcs_all_take_i) begin
+        hd_walk_q <= any_dirty_i;
+        hd_wbb_q  <= !any_dirty_i && wb_busy_i;
       end
+      // A refill error is kept for the next lookup of the sequenced port (which faults if it is
+      // an AMO of that line); a successful refill leaves the line in the cache.
+      if (l1_sq_i) ferr_q <= 1'b0;
+      if (ms_end && ms_fill_err_i[sq_ms_idx_q]) ferr_q <= 1'b1;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (dcs_take_i || dcs_all_take_i) sq_req_q <= dcs_req_i;
     if (l1_sq_i) sq_ms_idx_q <= free_idx_i;
+    if (ms_end) ferr_line_q <= sq_req_q.addr[31:DcOffW];
     if (l1_sq_i && sq_to_amo_i) begin
       amo_old_q   <= hit_word_i;
       amo_index_q <= l1_index;
@@ -287,22 +308,24 @@ module ib_dcache_held
     end
   end
 
-  assign scrub_o       = scrub_q;
-  assign scrub_index_o = scrub_index_q;
-  assign scrub_row_o   = scrub_row_q;
-  assign scrub_half_o  = scrub_half_q;
-  assign scrub_way_o   = scrub_way_q;
-  assign scrub_word_o  = scrub_word_q;
+  assign scrub_o         = scrub_q;
+  assign scrub_index_o   = scrub_index_q;
+  assign scrub_row_o     = scrub_row_q;
+  assign scrub_half_o    = scrub_half_q;
+  assign scrub_way_o     = scrub_way_q;
+  assign scrub_word_o    = scrub_word_q;
 
-  assign sq_pend_o     = sq_pend_q;
-  assign sq_wait_o     = sq_wait_q;
-  assign sq_req_o      = sq_req_q;
-  assign sr_pend_o     = sr_pend_q;
-  assign sr1_o         = sr1_q;
-  assign sr_addr_o     = sr_addr_q;
-  assign sr_be_o       = sr_be_q;
-  assign sr_data_o     = sr_data_q;
-  assign sr_user_o     = sr_user_q;
+  assign sq_pend_o       = sq_pend_q;
+  assign hold_o          = hd_wait_q || hd_ms_q || hd_wbb_q || hd_walk_q;
+  assign fill_err_o      = ferr_q;
+  assign fill_err_line_o = ferr_line_q;
+  assign sq_req_o        = sq_req_q;
+  assign sr_pend_o       = sr_pend_q;
+  assign sr1_o           = sr1_q;
+  assign sr_addr_o       = sr_addr_q;
+  assign sr_be_o         = sr_be_q;
+  assign sr_data_o       = sr_data_q;
+  assign sr_user_o       = sr_user_q;
 
   // ---------------------------------------------------------------------------------------------
   // Assertions
@@ -314,9 +337,16 @@ module ib_dcache_held
   assert property (@(posedge clk_i) disable iff (!rst_ni) l1_store_behind_i |-> !sr1_q);
   a_store_replay :
   assert property (@(posedge clk_i) disable iff (!rst_ni) l1_store_i && l1_st_rep_i |-> sr_pend_q);
-  // The sequenced port is used one operation at a time.
+  // The sequenced port is used one operation at a time, and not while a hold lasts.
   a_seq_one :
   assert property (@(posedge clk_i) disable iff (!rst_ni) l1_sq_i |-> sq_pend_q);
+  a_take_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (dcs_take_i || dcs_all_take_i) |-> !sq_pend_q && !done_q && !hold_o);
+  // An answer "again" leaves a hold (or one that has already ended: a free line).
+  a_again_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    l1_again |-> sq_to_wait_i || sq_to_ms_i || sq_to_wbb_i);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

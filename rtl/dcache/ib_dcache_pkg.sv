@@ -79,6 +79,7 @@ package ib_dcache_pkg;
     logic [31:0] rdata;    // AMO: old word
     logic        err;      // access fault (uncorrectable data, bus error or timeout of the refill)
     logic        sc_fail;  // SC: the line was no longer in the cache, nothing written
+    logic        again;    // not performed: the cache started what it needs; request it again
   } dcs_rsp_t;
 
   // What a lookup (stage L0 to L1) does.

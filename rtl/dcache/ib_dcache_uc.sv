@@ -46,7 +46,7 @@ module ib_dcache_uc
     output logic                   dev_ready_o,
     output logic                   dev_rsp_valid_o,
     output dev_rsp_t               dev_rsp_o,
-    // Exclusive SC and AMO of the sequenced port (payload held until ex_gnt_o)
+    // Exclusive SC and AMO of the sequenced port (payload stable while presented)
     input  logic                   ex_valid_i,
     input  logic                   ex_amo_i,         // AMO (else SC)
     input  ib_amo_op_e             ex_amo_op_i,
@@ -407,9 +407,11 @@ module ib_dcache_uc
   a_excl_word :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (ar_valid_o || aw_valid_o) && excl_q |-> (size_q == 3'd2) && !dev_q && !posted_q);
+  // The LSU withdraws a request that waits for its grant while an interrupt is requested; one
+  // presented again in the next cycle is the same.
   a_ex_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ex_valid_i && !ex_gnt_o |=> ex_valid_i && $stable(
+    ex_valid_i && !ex_gnt_o |=> !ex_valid_i || $stable(
       {ex_amo_i, ex_amo_op_i, ex_addr_i, ex_data_i, ex_user_i}
   ));
   // An AMO makes at most retry_limit_i + 1 attempts.

@@ -1,13 +1,15 @@
 // ib_lsu_dcseq: ME-stage sequencer of the load-store unit for the D-cache's sequenced port.
 // Function: AMO and SC on cacheable AXI memory, the Zicbom cache-block operations on AXI memory
 //   and the D-cache clean of FENCE.I. Starts when the uop in ME is the oldest and the store
-//   buffer is empty; one request on the sequenced port (valid until the grant), then the answer.
-//   An SC whose reservation check fails completes at once without a request. Once granted, an
-//   AMO, SC or cache-block operation is performed and not flushable (a flushed sequence waits for
-//   its answer with busy_o high); the FENCE.I clean stays flushable (the cache finishes it).
+//   buffer is empty; one request on the sequenced port, presented (and presented again after an
+//   answer "again") only while the uop is the oldest, so never while commit may take an
+//   interrupt; then the answer. The cache answers from the lookup: performed, or "again" after
+//   it has started the refill, write-back or walk the operation needs (flushable until asked
+//   again). An SC whose reservation check fails completes at once without a request.
 // Latency: done the cycle after the cache's answer; an SC without reservation one cycle after
 //   the start.
-// Handshakes: dcs_valid_o/dcs_gnt_i (request held until the grant), dcs_done_i one cycle.
+// Handshakes: dcs_valid_o/dcs_gnt_i (the request is withdrawn only while the uop is not the
+//   oldest or in a flush cycle), dcs_done_i one cycle.
 module ib_lsu_dcseq
   import ib_pkg::*;
   import ib_lsu_pkg::*;
@@ -46,7 +48,7 @@ module ib_lsu_dcseq
     output logic              sc_clear_o,   // an SC started: clear the reservation
     // Effective privilege of the access (AxPROT[0] of refills and write-backs it causes)
     input  logic              user_i,
-    // The request has been presented or granted: no interrupt may be taken before the uop
+    // The request has been granted and not refused: no interrupt may be taken before the uop
     output logic              noint_o
 );
 
@@ -57,8 +59,8 @@ module ib_lsu_dcseq
 
   typedef enum logic [1:0] {
     DQ_IDLE,
-    DQ_REQ,   // request presented, not yet granted (flushable)
-    DQ_WAIT,  // granted, waiting for the answer
+    DQ_REQ,   // request presented while oldest_i, not yet granted (flushable)
+    DQ_WAIT,  // granted, waiting for the answer (unflushable, a few cycles)
     DQ_DONE   // result ready; ME completes
   } dq_state_e;
 
@@ -66,7 +68,7 @@ module ib_lsu_dcseq
   dq_state_e        state_d;
   logic             orphan_q;
   logic             performed_q;
-  logic             clean_all_q;  // the running sequence is the FENCE.I clean
+  logic             atomic_q;  // the running sequence is an AMO or SC
   logic             err_q;
   logic             sc_fail_q;
   logic      [31:0] rdata_q;
@@ -76,6 +78,7 @@ module ib_lsu_dcseq
   logic             req;
   logic             gnt;
   logic             killed;
+  logic             again;  // the answer: not performed, request again
 
   always_comb begin
     unique case (op_i)
@@ -90,9 +93,10 @@ module ib_lsu_dcseq
 
   assign start    = (state_q == DQ_IDLE) && live_i && dc_i && oldest_i && sb_empty_i && !flush_i;
   assign sc_nores = start && (op == DCS_SC) && !sc_ok_i;
-  assign req      = (start && !sc_nores) || ((state_q == DQ_REQ) && !flush_i);
+  assign req      = (start && !sc_nores) || ((state_q == DQ_REQ) && oldest_i && !flush_i);
   assign gnt      = req && dcs_gnt_i;
   assign killed   = flush_i || orphan_q;
+  assign again    = dcs_done_i && dcs_rsp_i.again;
 
   always_comb begin
     dcs_valid_o      = req;
@@ -113,9 +117,15 @@ module ib_lsu_dcseq
       end
       DQ_REQ: begin
         if (flush_i) state_d = DQ_IDLE;
-        else if (dcs_gnt_i) state_d = DQ_WAIT;
+        else if (gnt) state_d = DQ_WAIT;
       end
-      DQ_WAIT: if (dcs_done_i) state_d = killed ? DQ_IDLE : DQ_DONE;
+      DQ_WAIT: begin
+        if (dcs_done_i) begin
+          if (killed) state_d = DQ_IDLE;
+          else if (again) state_d = DQ_REQ;
+          else state_d = DQ_DONE;
+        end
+      end
       DQ_DONE: if (adv_i || flush_i) state_d = DQ_IDLE;
       default: state_d = DQ_IDLE;
     endcase
@@ -126,14 +136,14 @@ module ib_lsu_dcseq
       state_q     <= DQ_IDLE;
       orphan_q    <= 1'b0;
       performed_q <= 1'b0;
-      clean_all_q <= 1'b0;
+      atomic_q    <= 1'b0;
     end else begin
       state_q <= state_d;
       if (state_d == DQ_IDLE) orphan_q <= 1'b0;
       else if (state_q == DQ_WAIT && flush_i) orphan_q <= 1'b1;
       if (start) performed_q <= 1'b0;
-      if (gnt && (op == DCS_AMO || op == DCS_SC)) performed_q <= 1'b1;
-      if (start) clean_all_q <= (op == DCS_CLEAN_ALL);
+      if ((state_q == DQ_WAIT) && dcs_done_i && !again && atomic_q) performed_q <= 1'b1;
+      if (start) atomic_q <= (op == DCS_AMO) || (op == DCS_SC);
     end
   end
 
@@ -141,7 +151,7 @@ module ib_lsu_dcseq
     if (sc_nores) begin
       sc_fail_q <= 1'b1;
       err_q     <= 1'b0;
-    end else if (state_q == DQ_WAIT && dcs_done_i) begin
+    end else if (state_q == DQ_WAIT && dcs_done_i && !again) begin
       rdata_q   <= dcs_rsp_i.rdata;
       err_q     <= dcs_rsp_i.err;
       sc_fail_q <= dcs_rsp_i.sc_fail;
@@ -155,21 +165,23 @@ module ib_lsu_dcseq
       .result_o(amo_new_o)
   );
 
-  assign done_o = (state_q == DQ_DONE);
-  // A granted AMO, SC or cache-block operation is performed: ME holds until its answer. An
-  // orphaned FENCE.I clean also holds ME, so that no new sequence starts before its answer.
-  assign busy_o = (state_q == DQ_WAIT) && (!clean_all_q || orphan_q);
-  assign rdata_o = rdata_q;
-  assign err_o = err_q;
-  assign sc_fail_o = sc_fail_q;
+  assign done_o      = (state_q == DQ_DONE);
+  // A granted request is looked up and answered within a few cycles (an AMO hit in four, a
+  // request the cache refuses with "again" in two; an exclusive access on non-cacheable memory
+  // after its bus transfers): ME holds until the answer.
+  assign busy_o      = (state_q == DQ_WAIT);
+  assign rdata_o     = rdata_q;
+  assign err_o       = err_q;
+  assign sc_fail_o   = sc_fail_q;
   assign performed_o = performed_q;
-  // As the device and DTCM sequences: an interrupt may be taken before the uop in ME only while
-  // nothing has been requested (a request may be granted in the cycle it is presented). The
-  // start counts whether or not an SC passes its reservation check, so that the check is not in
-  // front of the interrupt decision: an SC that fails it is done in the next cycle anyway.
-  assign noint_o     = !orphan_q && (start || ((state_q == DQ_REQ) && !flush_i)
-                                     || (state_q == DQ_WAIT) || (state_q == DQ_DONE));
-  assign sc_clear_o = start && (op == DCS_SC);
+  // An interrupt may be taken before the uop in ME except from the grant to the answer, and
+  // after an AMO's or SC's answer until ME completes: a request is presented only while
+  // me_oldest_i is high, so never in a cycle in which commit may take an interrupt, and the
+  // flag is the registered state alone. A cache-block operation or FENCE.I clean that is done
+  // (DQ_DONE, or a FENCE.I still waiting for posted B's) may be flushed and executed again: it
+  // finds its work done.
+  assign noint_o     = !orphan_q && ((state_q == DQ_WAIT) || ((state_q == DQ_DONE) && atomic_q));
+  assign sc_clear_o  = start && (op == DCS_SC);
 
   // ---------------------------------------------------------------------------------------------
   // Assertions
@@ -177,16 +189,21 @@ module ib_lsu_dcseq
 `ifndef SYNTHESIS
   // The assertions read the asynchronous reset in disable iff; no logic samples it.
   /* verilator lint_off SYNCASYNCNET */
+  // The request is held while the sequence waits for its grant; it is withdrawn only while the
+  // uop is not the oldest (an interrupt is requested) or in a flush cycle.
   a_req_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    dcs_valid_o && !dcs_gnt_i && !flush_i |=> dcs_valid_o && $stable(
+    dcs_valid_o && !dcs_gnt_i && !flush_i |=> $stable(
       dcs_req_o
-  ));
+  ) && (dcs_valid_o || !oldest_i || flush_i));
   a_done_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dcs_done_i |-> state_q == DQ_WAIT);
+  // The core never flushes the uop while its request is granted and unanswered.
   a_no_flush_performed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (state_q == DQ_WAIT) && !clean_all_q |-> !flush_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (state_q == DQ_WAIT) |-> !flush_i);
+  // No request is presented in a cycle in which commit may take an interrupt before the uop.
+  a_req_noint :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dcs_valid_o |-> oldest_i);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
