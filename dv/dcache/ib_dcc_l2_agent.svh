@@ -259,9 +259,12 @@ class ib_dcc_l2_agent extends ib_dc_axi_slave;
       end
       ib_coh_pkg::COH_WRITE_BACK: begin
         if (!ln.held) fail($sformatf("%s of a line never granted", r.name()));
-        if (ln.dir != ib_coh_pkg::COH_E && !ln.last_snp_data) begin
+        if (ln.dir != ib_coh_pkg::COH_E && !ln.snp_data_since) begin
           fail($sformatf(
-               "%s of a line held %s whose last snoop found it clean", r.name(), ln.dir.name()));
+               "%s of a line held %s that no snoop since its fill found dirty",
+               r.name(),
+               ln.dir.name()
+               ));
         end
       end
       ib_coh_pkg::COH_EVICT: begin
@@ -381,6 +384,7 @@ class ib_dcc_l2_agent extends ib_dc_axi_slave;
         ln.fill_cycle = lvif.cycle;
         ln.last_snp_valid = 0;
         ln.last_snp_data = 0;
+        ln.snp_data_since = 0;
         n_grant[r.grant]++;
       end else if (r.op == ib_coh_pkg::COH_CLEAN_UNIQUE && !r.as_data && !r.failed) begin
         ln.dir = ib_coh_pkg::COH_E;

@@ -14,6 +14,8 @@ class ib_dcc_line;
   longint unsigned fill_cycle;  // first response beat of the last successful fill
   bit last_snp_data;  // the last snoop answer carried data
   bit last_snp_valid;  // a snoop was answered since the last fill
+  bit snp_data_since;  // a snoop answer since the last fill carried data (a later snoop then
+                       // finds a line the write-back buffer gave up, whose WriteBack follows)
   bit evict_owed;  // answered not present while held: an Evict or a
                    // WriteBack of the line must follow
 endclass : ib_dcc_line

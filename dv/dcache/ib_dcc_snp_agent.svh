@@ -303,6 +303,7 @@ class ib_dcc_snp_agent;
     end
     ln.last_snp_valid = 1;
     ln.last_snp_data  = s.data_valid;
+    ln.snp_data_since = ln.snp_data_since || s.data_valid;
     ln.snp_open       = 0;
   endfunction
 
