@@ -31,8 +31,8 @@ file                        content
                             action of the lookup (combinational)
 ``ib_dcache_ctrl.sv``       request arbitration (stage L0), L1 registers, the pending read and
                             the read answers
-``ib_dcache_held.sv``       the pending sequenced operation and its answer, the waiting stores,
-                            the AMO word and the scrub word
+``ib_dcache_held.sv``       the sequenced port's answer and hold, the waiting stores, the AMO
+                            word and the scrub word
 ``ib_dcache_eng.sv``        maintenance engine: fill writes, victim copies, scrub and AMO
                             writes, whole-cache walk state
 ``ib_dcache_inject.sv``     error injection into the data and tag RAM writes
@@ -155,8 +155,8 @@ answer is then dropped by the LSU), and a bus error on that refill is still repo
 master. A waiting read whose uop is no longer live is looked up again and answered at once.
 
 ``core_idle_o`` is
-low while the cache holds a read, a sequenced operation or a drained store of the core, or a
-walk runs: ``ib_top`` then keeps the core clock running in WFI, so that answers and eviction
+low while the cache holds a read, a sequenced operation (or its hold) or a drained store of the
+core, or a walk runs: ``ib_top`` then keeps the core clock running in WFI, so that answers and eviction
 pulses reach the LSU.
 
 Drain port ``drain_valid_i/drain_req_i/drain_gnt_o``: committed stores (64-bit word address,
@@ -168,35 +168,47 @@ store replay register.
 
 Sequenced port ``dcs_valid_i/dcs_req_i/dcs_gnt_o``, ``dcs_done_o/dcs_rsp_o``
 (``ib_dcache_pkg::dcs_req_t``: operation, address, AMO operation, operand; ``dcs_rsp_t``: old
-word, error, SC failure): the LSU issues these only for the oldest instruction with its store
-buffer empty, one at a time, and holds valid and payload until the grant. Operations:
+word, error, SC failure, ``again``): the LSU issues these only for the oldest instruction with
+its store buffer empty, one at a time; it holds payload and valid until the grant, except that
+it withdraws the request while an interrupt is requested (and in a flush cycle). A granted
+operation is looked up and answered from its lookup, performed or not:
 
 =================  ===========================================================================
 operation          action in the cache, answered by ``dcs_done_o`` (one cycle)
 =================  ===========================================================================
-``DCS_AMO``        line brought in if absent (write-allocate, no critical-word answer), then in
-                   L1: old word decoded, new word computed (``ib_amo_alu``), written, line dirty
+``DCS_AMO``        hit: in L1 the old word is decoded, the new word computed (``ib_amo_alu``)
+                   and written by the engine in the next cycle, the line dirty; done. Miss: the
+                   refill is allocated (write-allocate, no critical-word answer), answered
+                   ``again``; the AMO is performed by its lookup after the refill. An AMO whose
+                   own refill failed is answered ``err`` by its next lookup (no new refill)
 ``DCS_SC``         the LSU sends it only while its reservation holds; a hit writes the word
                    (line dirty), a miss fails (``sc_fail``): the reservation's line left the
                    cache
-``DCS_CBO_CLEAN``  a dirty hit is copied to the write-back buffer and becomes clean; done when
-                   the write-back buffer is idle (the B response of its line and of any
-                   other line the buffer held arrived)
+``DCS_CBO_CLEAN``  a dirty hit is copied to the write-back buffer and becomes clean, answered
+                   ``again``, and the hold lasts until the buffer is idle (the B response of
+                   its line and of any other line the buffer held); a clean hit or a miss is
+                   done (``again`` while the buffer still holds the line)
 ``DCS_CBO_FLUSH``  as clean, and the line is invalidated
-``DCS_CBO_INVAL``  the line is invalidated, dirty data dropped
-``DCS_CLEAN_ALL``  FENCE.I: done at once when no line is dirty, else after a clean walk and the
-                   B responses of its write-backs (the write-back buffer empty)
+``DCS_CBO_INVAL``  the line is invalidated, dirty data dropped; done
+``DCS_CLEAN_ALL``  FENCE.I, answered in the cycle after its grant: done when no line is dirty
+                   and the write-back buffer is idle; else ``again``, and a clean walk starts
+                   when a line is dirty (the B responses of its write-backs end it)
 =================  ===========================================================================
 
-An operation on a line that an MSHR fills, or that misses while a line of the write-back buffer
-holds it, waits until that is finished and is then looked up again; so does a CBO clean or
-flush of a dirty hit whose line the write-back buffer still writes back from an earlier clean. The
-answer is registered (one cycle
-after the last action). An AMO hit takes two cycles: L1 decodes and keeps the old word, the
-engine computes and writes the new word in the next cycle (L0 is kept free for it). AMO, SC and
-CBO operations are performed once granted
-(the LSU marks them unflushable and holds interrupts behind them); a FENCE.I clean whose
-instruction is flushed (interrupt) keeps running as a walk and the FENCE.I is re-executed later.
+An operation that finds its line in an MSHR or the write-back buffer, the resources it needs
+busy (no free MSHR or buffer line, the evict line busy) or a tag parity error (the way is
+invalidated) is also answered ``again``. The answer is registered: the cycle after L1 (an AMO
+hit: after its write), so at most four cycles pass from the grant to the answer. After an answer
+``again`` the port is held closed (``ib_dcache_held``) until what the operation waits for has
+ended (the refill, the write-back buffer's B responses, the walk, or no MSHR or buffer line
+holding the line); the work goes on whether the LSU still waits for it or not. The LSU then
+requests the operation again, and the new lookup finds the line filled, clean or invalid: it is
+performed (or done) then. An AMO, SC or cache-block operation is performed by a lookup and
+answered within those four cycles (the LSU holds interrupts only from its grant to its answer);
+before that, the instruction may be flushed by an interrupt and execute again after the handler,
+finding the refill, write-back or walk its first request started done or still running (a walk
+of the FENCE.I clean runs to its end in the background; the FENCE.I of the handler's return is
+granted once it has ended, and is done when no line is dirty again).
 
 The LSU gives the address in EX for reads (the RAM samples it at the end of EX, as for a TCM).
 The LSU sends LR, SC and AMOs on AXI memory to the cache whatever ``dc_en`` (an LR is a read
@@ -244,8 +256,8 @@ The arrays have one port each, so the cache runs one lookup per cycle through tw
 
 L0 (cycle t, the LSU's EX for a load)
   Arbitration, fixed priority: maintenance engine (fill write, victim copy, scrub write, walk
-  step) > replay of the pending read > replay of the pending sequenced operation > replay of the
-  pending store > read port > sequenced port > drain port. The winner's index and row drive the
+  step) > replay of the pending read > replay of the pending store > read port > sequenced port
+  > drain port. The winner's index and row drive the
   tag RAMs (all ways) and the data RAMs (all ways, both halves) at the end of t.
 
 L1 (cycle t+1, the LSU's ME for a load)
@@ -306,7 +318,8 @@ L1 (hit-under-miss) or are served from the fill buffer, and a second miss takes 
 (miss-under-miss, ftl). When the last beat has arrived the engine writes the line in four
 cycles (one row of both halves per cycle, overlay bytes merged, SECDED encoded), the tag with
 parity in the last one; valid set, dirty set when the overlay is not empty.
-An AMO, SC or CBO that waited for the line is then looked up again.
+The hold of an AMO, SC or CBO refused for the line (below) then ends, and its request is granted
+again.
 
 Stores to a line being filled merge: a drained store whose line an MSHR holds is written into
 that MSHR's overlay (byte enables over the line) and released at once; the fill write merges the

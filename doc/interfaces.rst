@@ -105,9 +105,9 @@ Commit
   taken only at WB; a trapping slot 0 kills slot 1. Interrupts and NMI are taken at WB before the
   oldest instruction there, except before an instruction whose device access or AMO has already
   been performed (``wb_noint_o`` of the LSU); with WB empty, except while the memory uop in ME
-  has issued its device access, AMO or SC (``me_noint_o``). While an interrupt or NMI is
-  requested, no such sequence starts (``me_oldest_i`` is held low), so the request is taken
-  before the waiting access, which runs again after the handler. CSR writes, MRET, MNRET, WFI,
+  has its device access, AMO, SC or D-cache sequenced operation granted (``me_noint_o``). While
+  an interrupt or NMI is requested, no such request is presented (``me_oldest_i`` is held low),
+  so the request is taken before the waiting access, which runs again after the handler. CSR writes, MRET, MNRET, WFI,
   FENCE.I and traps refetch
   (commit redirect).
 
@@ -346,7 +346,7 @@ Parameters: ``Cfg``, ``tcm_req_t``, ``mem_rsp_t``, ``dev_req_t``, ``dev_rsp_t``.
 ``wb_exc_tval_o``                 out  faulting address
 ``wb_result_o[31:0]``             out  load, LR, SC, AMO result (aligned, extended)
 ``wb_noint_o``                    out  device access or AMO performed: no interrupt before it
-``me_noint_o``                    out  the ME uop's device access, AMO or SC has been issued
+``me_noint_o``                    out  the ME uop's access is granted and completes first
 ``wb_mem_valid_o`` ...            out  retirement memory fields: ``we``, ``addr``, ``be``,
                                        ``wdata``, ``rdata``
 ``flush_i``                       in   commit redirect: drop uncommitted state

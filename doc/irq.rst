@@ -212,13 +212,26 @@ Nominal latency: 12 cycles to the WB cycle of retirement, 13 edges to its record
 retirement port; a monitor that samples the retirement port at clock edges sees the record at
 E14 and counts 14. The target is 20 cycles; the margin of seven cycles covers the cases in which WB
 cannot take the interrupt at once: an instruction whose device access or AMO is already performed
-is completed first (``wb_noint``), and with WB empty a device access, AMO or SC in ME that has
-issued its access is completed first (``me_noint``). While the request is registered
-(``intr_valid`` or the NMI request) no new device access, AMO or SC starts, so a stream of them
-cannot hold the interrupt off for more than the one under way. A divide in EX, a fence waiting
-for the store buffer, or a device access, AMO or SC still waiting for the store buffer does not
-delay it (the interrupt is taken before them; they are flushed and run again after the
-handler). A device access on the
+is completed first (``wb_noint``), and with WB empty an access in ME that has been granted is
+completed first (``me_noint``): a device access from its request, a DTCM AMO from its locked
+read's grant (four cycles), a DTCM SC from its write's grant (one cycle), and an operation of the
+D-cache's sequenced port from its grant to its answer (at most four cycles: the cache answers
+from the lookup, performed or "again"). No request of these is presented while the interrupt is
+registered (``intr_valid`` or the NMI request), so none is granted in a cycle in which commit may
+take the interrupt, and a stream of them cannot hold it off for more than the one under way; one
+that waits for its grant (a DTCM access refused by the bank, a sequenced operation behind held
+stores or a hold of the cache) is withdrawn, flushed and run again after the handler. So an AMO on
+a D-cache line that misses, a CBO of a dirty line and a FENCE.I with dirty lines add at most four
+cycles: the cache answers "again" once it has started the refill, the write-back or the clean
+walk, which go on while the handler runs; the operation executed again after MRET finds that work
+done or still running (the port stays closed until it has ended) and is then performed. An
+interrupted FENCE.I therefore completes once its walk, which makes progress during the handlers,
+has ended and the FENCE.I gets from ME to its commit (about six cycles) before the next interrupt
+is requested. An AMO or SC on non-cacheable memory (an exclusive bus access once granted) adds
+its bus transfers, as a device access does. A divide in EX, a fence waiting
+for the store buffer or for posted B responses, or a device access, AMO or SC still waiting for
+the store buffer does not delay the interrupt (the interrupt is taken before them; they are
+flushed and run again after the handler). A device access on the
 peripheral port completes within its single-cycle response; a slower device adds its response
 time to the latency. The same budget holds for a higher-priority source preempting a running
 handler (its ``mstatus.MIE`` = 1), and for a source arriving while the core is in the wait state

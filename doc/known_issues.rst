@@ -320,6 +320,14 @@ Caches and AXI masters
   timeout, or two timeouts) are serialized by the bridge's response channel, the second one
   cycle or more later (held per ID); no test makes the two coincide (``make test-dcache`` and
   ``fault_axi_d`` time out one write at a time); the rule is reasoned.
+* D-cache: an AMO, SC or cache-block operation or FENCE.I answered "again" is performed by a later
+  lookup only if the work its first request started (refill, write-back, walk) is still in place
+  when the request is granted again. A handler that undoes it at every take (dirties lines
+  behind a FENCE.I's walk, evicts the AMO's line), or snoops that take the line each time in a
+  coherent configuration, can make the instruction execute again after every interrupt: there
+  is no forward-progress bound under such a load (reasoned; the interrupt tests' handlers do
+  not use AXI memory). An AMO whose own refill failed faults on its next lookup only if that is
+  the next lookup of the sequenced port and of the same line; otherwise it refills again.
 * D-cache: FENCE and FENCE.I wait for the D-cache's posted-store flag (``wr_idle_o``), which is
   low for two cycles after any store drained to the D-cache, also a cached one: such a fence
   completes two cycles later than the empty store buffer alone would allow (reasoned from the
@@ -484,7 +492,9 @@ TCMs, PMP, interrupts, fault collector
   interrupt (reasoned from the handler's code, not traced)). The entry path was not shortened: removing the CSR file's request
   register (one cycle on every take) puts the controller's check register and the enables in
   front of the commit decision, not done without a timing run. A device slower than the
-  peripheral port's single-cycle response adds its response time. A level source can be taken
+  peripheral port's single-cycle response adds its response time, and an AMO or SC on
+  non-cacheable AXI memory (exclusive bus accesses, up to ``EXCL_RETRY.LIMIT`` + 1 attempts for
+  an AMO) adds its bus transfers. A level source can be taken
   up to two cycles after its synchronized level drops (a spurious entry, as :doc:`irq` states); more
   than 8 open trap entries overflow the running-level stack (``LEVEL.OVF``); the running level
   is not writable by software.

@@ -350,7 +350,8 @@ state             work
 idle              wait for ``me_oldest_i`` and an empty store buffer (outside a flush cycle);
                   then request the locked read: ``dtcm_valid_o`` with ``we = 0``, ``lock = 1``;
                   granted -> read response, else the locked-read state
-locked read       request the locked read again until granted (withdrawn on a flush)
+locked read       request the locked read again until granted, only while ``me_oldest_i``
+                  (withdrawn while an interrupt is requested and on a flush)
 read response     the DTCM answers: capture the old 32-bit word of half ``addr[2]`` and its
                   ``uncorr`` flag; uncorrectable -> unlock, else compute
 compute           ``new = amo(old, rs2)`` into a register (``ib_amo_alu``: swap, add, xor, and,
@@ -380,7 +381,8 @@ LR.W is a load (action READ) from DTCM; its reservation is set when it commits (
 #. ME waits for ``me_oldest_i`` and an empty store buffer (outside a flush cycle).
 #. If the reservation is valid, its granule is the SC's granule and no DMA write into that
    granule is reported in this cycle: ``dtcm_valid_o`` with the write (``we = 1``, ``lock = 0``,
-   the four bytes of half ``addr[2]``, ``wdata = {rs2, rs2}``), repeated until granted; the SC
+   the four bytes of half ``addr[2]``, ``wdata = {rs2, rs2}``), repeated until granted while
+   ``me_oldest_i`` holds (withdrawn while an interrupt is requested and on a flush); the SC
    succeeds (result 0) in the grant cycle. If the check fails in any cycle before the grant, the
    SC fails (result 1) and nothing is written.
 #. Either way the reservation is cleared; ME completes in the next cycle.
@@ -406,9 +408,8 @@ in cycle t does not see the eviction of t, but its own lookup in the D-cache com
 applied) and finds the line gone, and the D-cache fails an SC that misses outside an MSHR
 (nothing younger reads the D-cache while the SC is the oldest uop in ME and holds it, so no
 refill brings the line back before). So no path runs from the D-cache lookup into the SC
-request, the no-interrupt flag or the interrupt decision of commit. The D-cache sequencer's
-no-interrupt flag counts the start of an SC whether or not it passes the reservation check (a
-failing SC is done in the next cycle, which holds interrupts off anyway).
+request, the no-interrupt flag or the interrupt decision of commit (the flag comes from the
+sequencers' registered state, see *No-interrupt flag*).
 
 Reservation
 ~~~~~~~~~~~
@@ -432,7 +433,8 @@ Atomics on AXI memory
 
 LR.W, SC.W and AMOs to AXI memory go to the D-cache whatever ``dc_en`` (there is no access fault
 for a disabled cache): LR as a read on ``dc_*`` with ``lock = 1``, SC and AMO on the sequenced
-port ``dcs_*`` (oldest instruction, store buffer empty, performed once granted). The D-cache
+port ``dcs_*`` (oldest instruction, store buffer empty; performed by the lookup of a grant, or
+refused with ``again`` and requested again, see *No-interrupt flag*). The D-cache
 decides in its L1 from the registered address whether the address is cacheable (``dc_en`` and
 the memory attribute regions): cacheable ones are performed in the line as before; non-cacheable
 ones are AXI exclusive accesses of the uncached path (:doc:`dcache`, "Exclusive accesses"). The
@@ -454,6 +456,41 @@ released from the drain at its AW/W handshake). Device accesses are non-posted a
 ME, and loads complete in ME, so this is the whole ordering work; a B error found meanwhile
 stays the data master's imprecise fatal event. The I-cache invalidation and refetch of
 FENCE.I are done at commit by the core; there is no D-cache to write back.
+
+No-interrupt flag
+~~~~~~~~~~~~~~~~~
+
+``me_noint_o`` tells commit that the uop in ME has an access under way that must complete: with
+WB empty commit takes an interrupt (or NMI, or debug halt) only while it is low, and the redirect
+flushes ME in the next cycle. It is the OR of the two sequencers' flags, each from registered
+state only (no grant, lookup result or reservation check in front of commit's decision):
+
+* ``ib_lsu_seq``: high from the cycle after the device request is taken, or the AMO's locked read
+  or the SC's write is granted, until the sequence is done and ME completes; low while idle and
+  in the two retry states (locked read, SC write requested again).
+* ``ib_lsu_dcseq``: high from the cycle after the grant on the sequenced port until the answer,
+  and, for an AMO or SC, in the done state until ME completes; low while idle, while the request
+  waits for its grant, and for a cache-block operation or FENCE.I that is done (FENCE.I may still
+  wait for posted B responses).
+
+Every request of a sequence (the first one, a device request, a DTCM access requested again, a
+request on the sequenced port waiting for its grant or requested again after ``again``) is
+presented only while ``me_oldest_i`` is high, and ``me_oldest_i`` is low while an interrupt, NMI
+or halt is requested. So no access is granted in a cycle in which commit may take an interrupt
+while the flag is low (an assertion in each sequencer and the proof of ``ib_lsu_seq`` check it),
+and a granted access is never flushed: the SC writes once, the AMO is not orphaned. A request
+that waits for its grant is withdrawn while an interrupt is requested (the interrupt's flush
+follows); it is presented again after the handler. The device request is the exception: its
+valid is held until ready (the flag is high from its start).
+
+The D-cache answers a granted operation from its lookup within four cycles (:doc:`dcache`,
+sequenced port): performed, or ``again`` when it first needs a refill, a write-back, the FENCE.I
+walk or a busy line to end. On ``again`` the sequencer goes back to requesting, so an AMO on a
+missing line, a CBO of a dirty line or a FENCE.I with dirty lines hold interrupts for at most
+those four cycles per grant; the refill, write-back or walk goes on in the cache, and the
+instruction (executed again after a handler) is performed by a later lookup. An AMO or SC on
+non-cacheable memory is an exclusive bus access once granted and holds interrupts until its
+answer.
 
 Port multiplexing
 ~~~~~~~~~~~~~~~~~
@@ -601,9 +638,10 @@ Requirements on the neighbouring units
 --------------------------------------
 
 * Core: ``ex_adv_i`` and ``me_adv_i`` low while ``me_stall_o`` is high (``me_adv = !me_stall``);
-  ``me_oldest_i`` high only when no older instruction is uncommitted; no flush and no interrupt
-  while ME holds a valid memory uop that is the oldest (the core takes interrupts only before an
-  instruction in WB, or with ME empty).
+  ``me_oldest_i`` high only when no older instruction is uncommitted, and low in every cycle in
+  which commit may take an interrupt, NMI or debug halt (one is requested); with WB empty an
+  interrupt is taken before the uop in ME only while ``me_noint_o`` is low, and an oldest uop in
+  ME is flushed only by such an interrupt.
 * TCM: responses exactly one cycle after a granted read; one access per bank per cycle; an access
   granted after a write's grant sees the write; the lock of an AMO's read held until core A's next
   access. AXI slave: ``dma_wr_valid_i`` in the cycle after the TCM granted the write.
