@@ -103,6 +103,16 @@ Failing tests and missed targets
   (``ic_mlp`` then reaches four reads outstanding in channel). Their scenarios depended on the
   timing of the start-up code's last D-side traffic; what in the I-cache's fills and
   prefetches that timing changed was not analysed.
+* ``atomic_irq:lrsc_irq`` fails in both configurations (``TB_KNOWN_FAIL``): an LR.W reads the
+  counter one higher than the reference model (ftl 8 where 7 is expected, channel 0x94 where
+  0x93): an increment was applied twice. Cause by the analysis of the failure (not traced in
+  waveforms by this test): an SC.W whose first DTCM request was
+  refused and that is granted from the sequencer's retry state is flushed by an interrupt
+  taken in that cycle (``ib_lsu_seq``'s no-interrupt flag is low in the retry states), so after
+  MRET it runs again, fails, and the program's retry increments a second time.
+* ``atomic_irq:amo_irq`` fails in both configurations (``TB_KNOWN_FAIL``): ``ib_lsu_seq``'s
+  assertion ``a_no_flush_unflushable`` fires: an AMO whose locked DTCM read is granted from the
+  retry state is flushed by an interrupt (same cause, by the same analysis).
 
 Features not built
 ------------------

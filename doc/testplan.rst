@@ -303,6 +303,18 @@ Units
        fails after a write to another word of the granule and to the reserved word, succeeds
        after a write to the next granule; model, retirement port and program agree
      - run
+   * - SC.W and AMOs on the DTCM performed once under interrupts and DMA (LR and SC; AMO;
+       irq chapter, latency budget)
+     - ``atomic_irq:lrsc_irq`` (LR/ADDI/SC/BNEZ increments), ``atomic_irq:amo_irq``
+       (``amoadd.w`` and ``amomaxu.w``); 3,000 increments (2,000 in channel) with 0 to 3 loads
+       of the same DTCM bank before and 0 or 1 between; level source 1 raised again 1 to 40
+       cycles after each handler's store (handler ``sw x0`` to a peripheral register,
+       ``mret``); back-to-back 8-beat DMA bursts into a 2 KiB window, half of the beats with
+       one byte strobe; TCM_STARVE = 1
+     - the counter (and the ``amomaxu.w`` word) equal the program's N; no assertion; model
+       scoreboard; at least 100 takes and 100 bursts; the window read back through the slave
+       port against the model (DMA scoreboard)
+     - run (fails today, :doc:`known_issues`)
    * - AXI slave exclusive accesses into DTCM and ITCM: monitor per ID group, 32-byte granule,
        rules of the AXI4 specification ("Exclusive accesses")
      - ``axi_excl`` (core idle, one burst at a time; all 16 IDs, legal and rule-breaking

@@ -16,6 +16,8 @@ class ib_test_select;
     ib_test_pipe_perf      t_pipe;
     ib_test_periph_timeout t_ptmo;
     ib_test_lr_sc_dma      t_lrsc;
+    // atomic_irq
+    ib_test_atomic_irq     t_atomic_irq;
     ib_test_axi_excl       t_axi_excl;
     ib_test_axi_excl_race  t_axi_excl_race;
     ib_test_axi_excl_sc    t_axi_excl_sc;
@@ -146,6 +148,11 @@ class ib_test_select;
       "periph_timeout": begin
         t_ptmo = new(vifs);
         return t_ptmo;
+      end
+      // atomic_irq
+      "atomic_irq": begin
+        t_atomic_irq = new(vifs);
+        return t_atomic_irq;
       end
       "lr_sc_dma": begin
         t_lrsc = new(vifs);

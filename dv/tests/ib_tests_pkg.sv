@@ -17,6 +17,8 @@ package ib_tests_pkg;
   `include "ib_test_pipe_perf.sv"
   `include "ib_test_periph_timeout.sv"
   `include "ib_test_lr_sc_dma.sv"
+  // Atomics on the DTCM under interrupts and DMA
+  `include "ib_test_atomic_irq.sv"
   `include "ib_test_axi_excl.sv"
   `include "ib_test_dc_rand.sv"
   `include "ib_test_dc_base.sv"
