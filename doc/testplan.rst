@@ -283,6 +283,19 @@ Units
      - ``prog:memops``, ``prog:traps``, ``rand``
      - model scoreboard; ``cg_trap``
      - run
+   * - Loads and stores whose base is in a TCM and whose address leaves it (region decode:
+       the read on the base's port is not used); an uncorrectable error in the row such a read
+       would address is not an error event
+     - ``tcm_edge`` (program ``tcm_edge``: LW, LH, LHU, LB, LBU, SW, SH, SB from ITCM base + 8
+       with -16, ITCM end - 8 with +16, DTCM end - 8 with +16, DTCM base + 8 with -16, ITCM
+       base + 4 with -8, DTCM end - 4 with +4; C.LW and C.SW across the window ends; LR.W,
+       SC.W, AMOADD.W at the last DTCM word and at the DTCM end; window sizes of the
+       configuration); double-bit errors planted by backdoor in rows 0 and the last row of
+       both TCMs
+     - every trap against the reference model; no assertion (``a_addr_in_tcm``); no error
+       event at the fault collector's input, and STATUS and the event counters read 0 by the
+       program; the planted words still uncorrectable at the end
+     - run (fails today, :doc:`known_issues`)
    * - Core-local register block: access faults of U-mode accesses, addresses not word
        aligned, pages without a unit, offsets past the timer page's and the interrupt
        controller's tables

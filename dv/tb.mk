@@ -66,6 +66,8 @@ TB_CLASS_PROGS += ls_selftest
 TB_CLASS_PROGS += fp_tput fp_dbgreg
 # Atomics on the DTCM under interrupts and DMA (programs of atomic_irq: LR/SC and AMO).
 TB_CLASS_PROGS += lrsc_irq amo_irq
+# Loads and stores whose base is in a TCM and whose address leaves it.
+TB_CLASS_PROGS += tcm_edge
 TB_FP_PROGS := $(filter-out fp_off $(TB_CLASS_PROGS),$(filter fp_%,$(TB_PROGS)))
 TB_PROG_TESTS := $(addprefix prog:,$(filter-out $(TB_CLASS_PROGS) $(TB_FP_PROGS),$(TB_PROGS)))
 # D-cache, uncached and device paths, AXI4 data master (programs dc_* run under their classes).
@@ -94,6 +96,8 @@ TB_TESTS += axi_excl_race axi_excl_sc
 TB_TESTS += axi_excl_mem axi_excl_err pma
 # Atomics on the DTCM under interrupts and DMA: LR/SC and AMO increments performed once.
 TB_TESTS += atomic_irq:lrsc_irq atomic_irq:amo_irq
+# Loads and stores whose base register is in a TCM and whose address leaves it.
+TB_TESTS += tcm_edge
 # Instruction trace (decoder and checks of dv/model/ib_trace_*, doc/trace.rst).
 TB_TRACE_TESTS := trace_prog:ftl_kernel trace_prog:c_mix trace_prog:traps trace_prog:irq_nest \
                   trace_prog:rvc trace_prog:trace_mix axi-trace_prog:trace_mix trace_rand \
@@ -285,6 +289,8 @@ TB_KNOWN_FAIL ?=
 # SC.W and AMO on the DTCM flushed after their access was granted (doc/known_issues.rst).
 TB_KNOWN_FAIL += ftl atomic_irq-lrsc_irq channel atomic_irq-lrsc_irq \
                  ftl atomic_irq-amo_irq channel atomic_irq-amo_irq
+# A TCM read granted outside the window (doc/known_issues.rst).
+TB_KNOWN_FAIL += ftl tcm_edge channel tcm_edge
 
 .PHONY: test-top
 test-top: $(foreach c,$(TB_CONFIGS),test-top-cov-$(c)) test-top-spike test-top-agents

@@ -19,6 +19,8 @@ package ib_tests_pkg;
   `include "ib_test_lr_sc_dma.sv"
   // Atomics on the DTCM under interrupts and DMA
   `include "ib_test_atomic_irq.sv"
+  // Loads and stores at the TCM window edges
+  `include "ib_test_tcm_edge.sv"
   `include "ib_test_axi_excl.sv"
   `include "ib_test_dc_rand.sv"
   `include "ib_test_dc_base.sv"
