@@ -120,6 +120,13 @@ Failing tests and missed targets
   every trap matches the reference model, but the planted double-bit errors of the rows those
   reads address become error events (ftl 120, channel 122; STATUS 0x803, CNT_UNCORRECTED 0x78
   and 0x7A), where none may be logged.
+* ``irq_dc_lat`` fails in both configurations (``TB_KNOWN_FAIL``; requirement 3, 20 cycles):
+  worst latency from the pin to the handler's first instruction (``irq_lat``'s count) behind an
+  AMO on a line not in the D-cache 47 cycles (channel 51), CBO.FLUSH of a dirty line 35 (39),
+  FENCE.I with 2 dirty lines 2071 (299), with 16 dirty lines 2123 (631). Cause by the analysis
+  of the failure (not traced by this test): ``ib_lsu_dcseq``'s no-interrupt flag is high while
+  it waits for the D-cache's answer to any sequenced operation (refill, write-back, whole clean
+  walk).
 
 Features not built
 ------------------

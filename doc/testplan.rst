@@ -89,6 +89,18 @@ Use cases and targets
        pipeline state (probe ``core_wait``), each state must occur; preemption must be taken
        inside the first handler; NMIs must hit a device access and an AMO
      - run
+   * - Interrupt within 20 cycles behind D-cache sequences (requirement 3): an AMO on AXI
+       memory whose line is not in the D-cache, CBO.FLUSH of a dirty line, FENCE.I with 2 and
+       with 16 dirty lines
+     - ``irq_dc_lat`` (program ``irq_dc``; level source 1, direct mode, handler in ITCM starting
+       with ``csrr`` of ``mcycle``; AXI memory answering 20 cycles after the address, B 10
+       cycles after the last W; the source raised 0 to 23 cycles after a marker store before
+       the operation, 24 takes per operation)
+     - latency counted as ``irq_lat`` counts it (edge that samples the pin to the edge at which
+       the handler's first instruction is on the retirement port, 14 nominal), worst case per
+       operation printed and checked against 20 cycles (requirement 3); every take measured;
+       model scoreboard
+     - run (fails today, :doc:`known_issues`)
    * - Priority order, ties, nesting to the deepest level, ECALL in the deepest handler, WFI with
        MIE clear and set, timer, direct mode
      - ``prog:irq_nest``
