@@ -89,6 +89,18 @@ Use cases and targets
        pipeline state (probe ``core_wait``), each state must occur; preemption must be taken
        inside the first handler; NMIs must hit a device access and an AMO
      - run
+   * - Interrupt within 20 cycles behind D-cache sequences (requirement 3): an AMO on AXI
+       memory whose line is not in the D-cache, CBO.FLUSH of a dirty line, FENCE.I with 2 and
+       with 16 dirty lines
+     - ``irq_dc_lat`` (program ``irq_dc``; level source 1, direct mode, handler in ITCM starting
+       with ``csrr`` of ``mcycle``; AXI memory answering 20 cycles after the address, B 10
+       cycles after the last W; the source raised 0 to 23 cycles after a marker store before
+       the operation, 24 takes per operation)
+     - latency counted as ``irq_lat`` counts it (edge that samples the pin to the edge at which
+       the handler's first instruction is on the retirement port, 14 nominal), worst case per
+       operation printed and checked against 20 cycles (requirement 3); every take measured;
+       model scoreboard
+     - run (fails today, :doc:`known_issues`)
    * - Priority order, ties, nesting to the deepest level, ECALL in the deepest handler, WFI with
        MIE clear and set, timer, direct mode
      - ``prog:irq_nest``
@@ -283,6 +295,19 @@ Units
      - ``prog:memops``, ``prog:traps``, ``rand``
      - model scoreboard; ``cg_trap``
      - run
+   * - Loads and stores whose base is in a TCM and whose address leaves it (region decode:
+       the read on the base's port is not used); an uncorrectable error in the row such a read
+       would address is not an error event
+     - ``tcm_edge`` (program ``tcm_edge``: LW, LH, LHU, LB, LBU, SW, SH, SB from ITCM base + 8
+       with -16, ITCM end - 8 with +16, DTCM end - 8 with +16, DTCM base + 8 with -16, ITCM
+       base + 4 with -8, DTCM end - 4 with +4; C.LW and C.SW across the window ends; LR.W,
+       SC.W, AMOADD.W at the last DTCM word and at the DTCM end; window sizes of the
+       configuration); double-bit errors planted by backdoor in rows 0 and the last row of
+       both TCMs
+     - every trap against the reference model; no assertion (``a_addr_in_tcm``); no error
+       event at the fault collector's input, and STATUS and the event counters read 0 by the
+       program; the planted words still uncorrectable at the end
+     - run (fails today, :doc:`known_issues`)
    * - Core-local register block: access faults of U-mode accesses, addresses not word
        aligned, pages without a unit, offsets past the timer page's and the interrupt
        controller's tables
@@ -303,6 +328,18 @@ Units
        fails after a write to another word of the granule and to the reserved word, succeeds
        after a write to the next granule; model, retirement port and program agree
      - run
+   * - SC.W and AMOs on the DTCM performed once under interrupts and DMA (LR and SC; AMO;
+       irq chapter, latency budget)
+     - ``atomic_irq:lrsc_irq`` (LR/ADDI/SC/BNEZ increments), ``atomic_irq:amo_irq``
+       (``amoadd.w`` and ``amomaxu.w``); 3,000 increments (2,000 in channel) with 0 to 3 loads
+       of the same DTCM bank before and 0 or 1 between; level source 1 raised again 1 to 40
+       cycles after each handler's store (handler ``sw x0`` to a peripheral register,
+       ``mret``); back-to-back 8-beat DMA bursts into a 2 KiB window, half of the beats with
+       one byte strobe; TCM_STARVE = 1
+     - the counter (and the ``amomaxu.w`` word) equal the program's N; no assertion; model
+       scoreboard; at least 100 takes and 100 bursts; the window read back through the slave
+       port against the model (DMA scoreboard)
+     - run (fails today, :doc:`known_issues`)
    * - AXI slave exclusive accesses into DTCM and ITCM: monitor per ID group, 32-byte granule,
        rules of the AXI4 specification ("Exclusive accesses")
      - ``axi_excl`` (core idle, one burst at a time; all 16 IDs, legal and rule-breaking
