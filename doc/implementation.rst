@@ -243,9 +243,9 @@ is the previous section's (the changes removed those paths; the registered room 
 stall chain into ``room_q``). What each is for:
 
 * D-cache eviction into the interrupt decision (2585 endpoints, -276.1 ps): the LSU registers
-  the eviction pulse before the reservation checks (``ib_lsu_resv``), and the D-cache
-  sequencer's no-interrupt flag counts an SC's start whether or not it passes the check
-  (:doc:`lsu`, *D-cache evictions*). No path from the D-cache lookup reaches the SC request,
+  the eviction pulse before the reservation checks (``ib_lsu_resv``), and the sequencers'
+  no-interrupt flags come from their registered state only (:doc:`lsu`, *D-cache evictions*
+  and *No-interrupt flag*). No path from the D-cache lookup reaches the SC request,
   the no-interrupt flag or commit.
 * Fetch restart into the ITCM arbitration and the return stack (242 endpoints, -214.3 ps): the
   room check of the request is made a cycle ahead on the next-cycle state and registered, so

@@ -224,10 +224,13 @@ stores or a hold of the cache) is withdrawn, flushed and run again after the han
 a D-cache line that misses, a CBO of a dirty line and a FENCE.I with dirty lines add at most four
 cycles: the cache answers "again" once it has started the refill, the write-back or the clean
 walk, which go on while the handler runs; the operation executed again after MRET finds that work
-done or still running (the port stays closed until it has ended) and is then performed. An
-interrupted FENCE.I therefore completes once its walk, which makes progress during the handlers,
-has ended and the FENCE.I gets from ME to its commit (about six cycles) before the next interrupt
-is requested. An AMO or SC on non-cacheable memory (an exclusive bus access once granted) adds
+done or still running (the port stays closed until it has ended) and is then performed
+(``make test-top-ftl-irq_dc_lat``: worst 14, 16, 14 and 14 cycles behind an AMO on a missing
+line, a CBO.FLUSH of a dirty line, a FENCE.I with 2 and with 16 dirty lines; channel 14 in each
+case). An interrupted FENCE.I therefore completes once its walk, which makes progress during the
+handlers, has ended and the FENCE.I gets from ME to its commit (about six cycles) before the
+next interrupt is requested (``make test-top-<cfg>-irq_dc_load``: 16 dirty lines, the source
+raised again 20 cycles after each handler's return). An AMO or SC on non-cacheable memory (an exclusive bus access once granted) adds
 its bus transfers, as a device access does. A divide in EX, a fence waiting
 for the store buffer or for posted B responses, or a device access, AMO or SC still waiting for
 the store buffer does not delay the interrupt (the interrupt is taken before them; they are

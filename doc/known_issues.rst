@@ -103,16 +103,6 @@ Failing tests and missed targets
   (``ic_mlp`` then reaches four reads outstanding in channel). Their scenarios depended on the
   timing of the start-up code's last D-side traffic; what in the I-cache's fills and
   prefetches that timing changed was not analysed.
-* ``atomic_irq:lrsc_irq`` fails in both configurations (``TB_KNOWN_FAIL``): an LR.W reads the
-  counter one higher than the reference model (ftl 8 where 7 is expected, channel 0x94 where
-  0x93): an increment was applied twice. Cause by the analysis of the failure (not traced in
-  waveforms by this test): an SC.W whose first DTCM request was
-  refused and that is granted from the sequencer's retry state is flushed by an interrupt
-  taken in that cycle (``ib_lsu_seq``'s no-interrupt flag is low in the retry states), so after
-  MRET it runs again, fails, and the program's retry increments a second time.
-* ``atomic_irq:amo_irq`` fails in both configurations (``TB_KNOWN_FAIL``): ``ib_lsu_seq``'s
-  assertion ``a_no_flush_unflushable`` fires: an AMO whose locked DTCM read is granted from the
-  retry state is flushed by an interrupt (same cause, by the same analysis).
 * ``tcm_edge`` fails in both configurations (``TB_KNOWN_FAIL``): ``ib_tcm_ctrl``'s assertion
   ``a_addr_in_tcm`` fires at the first load (``lw x5, -16(x9)`` with x9 = 8, ITCM requester 0):
   a load whose base register is in a TCM and whose address leaves it has its EX read granted
@@ -120,13 +110,6 @@ Failing tests and missed targets
   every trap matches the reference model, but the planted double-bit errors of the rows those
   reads address become error events (ftl 120, channel 122; STATUS 0x803, CNT_UNCORRECTED 0x78
   and 0x7A), where none may be logged.
-* ``irq_dc_lat`` fails in both configurations (``TB_KNOWN_FAIL``; requirement 3, 20 cycles):
-  worst latency from the pin to the handler's first instruction (``irq_lat``'s count) behind an
-  AMO on a line not in the D-cache 47 cycles (channel 51), CBO.FLUSH of a dirty line 35 (39),
-  FENCE.I with 2 dirty lines 2071 (299), with 16 dirty lines 2123 (631). Cause by the analysis
-  of the failure (not traced by this test): ``ib_lsu_dcseq``'s no-interrupt flag is high while
-  it waits for the D-cache's answer to any sequenced operation (refill, write-back, whole clean
-  walk).
 
 Features not built
 ------------------

@@ -100,7 +100,16 @@ Use cases and targets
        the handler's first instruction is on the retirement port, 14 nominal), worst case per
        operation printed and checked against 20 cycles (requirement 3); every take measured;
        model scoreboard
-     - run (fails today, :doc:`known_issues`)
+     - run
+   * - FENCE.I behind dirty D-cache lines completes under an interrupt load (the interrupted
+       operation keeps its work: the walk goes on during the handlers)
+     - ``irq_dc_load`` (program ``irq_dc_load``; 16 dirty lines, six times; the level source 1
+       raised again 20 cycles after each handler's return from the marker before the FENCE.I
+       to the one after it; AXI memory as ``irq_dc_lat``)
+     - each FENCE.I completes within 10,000 cycles with at least 10 takes during it; its 16
+       lines in the AXI memory model at its completion; every take within 20 cycles; model
+       scoreboard; exit code
+     - run
    * - Priority order, ties, nesting to the deepest level, ECALL in the deepest handler, WFI with
        MIE clear and set, timer, direct mode
      - ``prog:irq_nest``
@@ -339,7 +348,7 @@ Units
      - the counter (and the ``amomaxu.w`` word) equal the program's N; no assertion; model
        scoreboard; at least 100 takes and 100 bursts; the window read back through the slave
        port against the model (DMA scoreboard)
-     - run (fails today, :doc:`known_issues`)
+     - run
    * - AXI slave exclusive accesses into DTCM and ITCM: monitor per ID group, 32-byte granule,
        rules of the AXI4 specification ("Exclusive accesses")
      - ``axi_excl`` (core idle, one burst at a time; all 16 IDs, legal and rule-breaking

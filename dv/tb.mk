@@ -68,8 +68,8 @@ TB_CLASS_PROGS += fp_tput fp_dbgreg
 TB_CLASS_PROGS += lrsc_irq amo_irq
 # Loads and stores whose base is in a TCM and whose address leaves it.
 TB_CLASS_PROGS += tcm_edge
-# Interrupt latency behind D-cache sequences.
-TB_CLASS_PROGS += irq_dc
+# Interrupt latency behind D-cache sequences; FENCE.I under an interrupt load.
+TB_CLASS_PROGS += irq_dc irq_dc_load
 TB_FP_PROGS := $(filter-out fp_off $(TB_CLASS_PROGS),$(filter fp_%,$(TB_PROGS)))
 TB_PROG_TESTS := $(addprefix prog:,$(filter-out $(TB_CLASS_PROGS) $(TB_FP_PROGS),$(TB_PROGS)))
 # D-cache, uncached and device paths, AXI4 data master (programs dc_* run under their classes).
@@ -100,8 +100,9 @@ TB_TESTS += axi_excl_mem axi_excl_err pma
 TB_TESTS += atomic_irq:lrsc_irq atomic_irq:amo_irq
 # Loads and stores whose base register is in a TCM and whose address leaves it.
 TB_TESTS += tcm_edge
-# Interrupt latency behind D-cache sequences (requirement 3).
-TB_TESTS += irq_dc_lat
+# Interrupt latency behind D-cache sequences (requirement 3); a FENCE.I behind dirty lines
+# completes under an interrupt 20 cycles after each handler's return.
+TB_TESTS += irq_dc_lat irq_dc_load
 # Instruction trace (decoder and checks of dv/model/ib_trace_*, doc/trace.rst).
 TB_TRACE_TESTS := trace_prog:ftl_kernel trace_prog:c_mix trace_prog:traps trace_prog:irq_nest \
                   trace_prog:rvc trace_prog:trace_mix axi-trace_prog:trace_mix trace_rand \
@@ -290,13 +291,8 @@ TB_RESULTS := $(foreach c,$(TB_CONFIGS),$(foreach t,$(TB_TESTS_$(c)),\
 # failing test that passes is reported so that the list is brought up to date.
 # A new failing test is listed here with its line in doc/known_issues.rst (pairs: config test).
 TB_KNOWN_FAIL ?=
-# SC.W and AMO on the DTCM flushed after their access was granted (doc/known_issues.rst).
-TB_KNOWN_FAIL += ftl atomic_irq-lrsc_irq channel atomic_irq-lrsc_irq \
-                 ftl atomic_irq-amo_irq channel atomic_irq-amo_irq
 # A TCM read granted outside the window (doc/known_issues.rst).
 TB_KNOWN_FAIL += ftl tcm_edge channel tcm_edge
-# Interrupts held behind D-cache sequences (doc/known_issues.rst).
-TB_KNOWN_FAIL += ftl irq_dc_lat channel irq_dc_lat
 
 .PHONY: test-top
 test-top: $(foreach c,$(TB_CONFIGS),test-top-cov-$(c)) test-top-spike test-top-agents

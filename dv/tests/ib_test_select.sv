@@ -20,6 +20,7 @@ class ib_test_select;
     ib_test_atomic_irq     t_atomic_irq;
     ib_test_tcm_edge       t_tcm_edge;
     ib_test_irq_dc_lat     t_irq_dc_lat;
+    ib_test_irq_dc_load    t_irq_dc_load;
     ib_test_axi_excl       t_axi_excl;
     ib_test_axi_excl_race  t_axi_excl_race;
     ib_test_axi_excl_sc    t_axi_excl_sc;
@@ -163,6 +164,10 @@ class ib_test_select;
       "irq_dc_lat": begin
         t_irq_dc_lat = new(vifs);
         return t_irq_dc_lat;
+      end
+      "irq_dc_load": begin
+        t_irq_dc_load = new(vifs);
+        return t_irq_dc_load;
       end
       "lr_sc_dma": begin
         t_lrsc = new(vifs);
