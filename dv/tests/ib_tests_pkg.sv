@@ -17,6 +17,10 @@ package ib_tests_pkg;
   `include "ib_test_pipe_perf.sv"
   `include "ib_test_periph_timeout.sv"
   `include "ib_test_lr_sc_dma.sv"
+  // Atomics on the DTCM under interrupts and DMA
+  `include "ib_test_atomic_irq.sv"
+  // Loads and stores at the TCM window edges
+  `include "ib_test_tcm_edge.sv"
   `include "ib_test_axi_excl.sv"
   `include "ib_test_dc_rand.sv"
   `include "ib_test_dc_base.sv"
@@ -43,6 +47,9 @@ package ib_tests_pkg;
   `include "ib_test_scrub.sv"
   `include "ib_test_irq_rand.sv"
   `include "ib_test_irq_cost.sv"
+  // Interrupt latency behind D-cache sequences
+  `include "ib_test_irq_dc_lat.sv"
+  `include "ib_test_irq_dc_load.sv"
   `include "ib_test_fault_base.sv"
   `include "ib_test_fault_periph.sv"
   `include "ib_test_fault_log.sv"
