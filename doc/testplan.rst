@@ -101,6 +101,14 @@ Use cases and targets
        operation printed and checked against 20 cycles (requirement 3); every take measured;
        model scoreboard
      - run (fails today, :doc:`known_issues`)
+   * - FENCE.I forward progress under interrupts: dirty lines written back, the FENCE.I
+       completes while an interrupt arrives 20 cycles after each handler's return
+     - ``irq_fencei`` (program ``irq_fencei``: rounds of 2, 16 and 16 dirty lines, each with a
+       start store, FENCE.I and a done store)
+     - the done store within 60,000 cycles and 1,000 takes of the start store (the test's
+       cycle watchdog); at the done store the AXI memory holds every stored word (the
+       program's values and the reference model's memory); model scoreboard
+     - run
    * - Priority order, ties, nesting to the deepest level, ECALL in the deepest handler, WFI with
        MIE clear and set, timer, direct mode
      - ``prog:irq_nest``

@@ -70,6 +70,8 @@ TB_CLASS_PROGS += lrsc_irq amo_irq
 TB_CLASS_PROGS += tcm_edge
 # Interrupt latency behind D-cache sequences.
 TB_CLASS_PROGS += irq_dc
+# FENCE.I forward progress under interrupts.
+TB_CLASS_PROGS += irq_fencei
 TB_FP_PROGS := $(filter-out fp_off $(TB_CLASS_PROGS),$(filter fp_%,$(TB_PROGS)))
 TB_PROG_TESTS := $(addprefix prog:,$(filter-out $(TB_CLASS_PROGS) $(TB_FP_PROGS),$(TB_PROGS)))
 # D-cache, uncached and device paths, AXI4 data master (programs dc_* run under their classes).
@@ -102,6 +104,8 @@ TB_TESTS += atomic_irq:lrsc_irq atomic_irq:amo_irq
 TB_TESTS += tcm_edge
 # Interrupt latency behind D-cache sequences (requirement 3).
 TB_TESTS += irq_dc_lat
+# FENCE.I forward progress under interrupts.
+TB_TESTS += irq_fencei
 # Instruction trace (decoder and checks of dv/model/ib_trace_*, doc/trace.rst).
 TB_TRACE_TESTS := trace_prog:ftl_kernel trace_prog:c_mix trace_prog:traps trace_prog:irq_nest \
                   trace_prog:rvc trace_prog:trace_mix axi-trace_prog:trace_mix trace_rand \

@@ -16,10 +16,11 @@ class ib_test_select;
     ib_test_pipe_perf      t_pipe;
     ib_test_periph_timeout t_ptmo;
     ib_test_lr_sc_dma      t_lrsc;
-    // atomic_irq, tcm_edge, irq_dc_lat
+    // atomic_irq, tcm_edge, irq_dc_lat, irq_fencei
     ib_test_atomic_irq     t_atomic_irq;
     ib_test_tcm_edge       t_tcm_edge;
     ib_test_irq_dc_lat     t_irq_dc_lat;
+    ib_test_irq_fencei     t_irq_fencei;
     ib_test_axi_excl       t_axi_excl;
     ib_test_axi_excl_race  t_axi_excl_race;
     ib_test_axi_excl_sc    t_axi_excl_sc;
@@ -151,7 +152,7 @@ class ib_test_select;
         t_ptmo = new(vifs);
         return t_ptmo;
       end
-      // atomic_irq, tcm_edge, irq_dc_lat
+      // atomic_irq, tcm_edge, irq_dc_lat, irq_fencei
       "atomic_irq": begin
         t_atomic_irq = new(vifs);
         return t_atomic_irq;
@@ -163,6 +164,10 @@ class ib_test_select;
       "irq_dc_lat": begin
         t_irq_dc_lat = new(vifs);
         return t_irq_dc_lat;
+      end
+      "irq_fencei": begin
+        t_irq_fencei = new(vifs);
+        return t_irq_fencei;
       end
       "lr_sc_dma": begin
         t_lrsc = new(vifs);

@@ -49,6 +49,8 @@ package ib_tests_pkg;
   `include "ib_test_irq_cost.sv"
   // Interrupt latency behind D-cache sequences
   `include "ib_test_irq_dc_lat.sv"
+  // FENCE.I forward progress under interrupts
+  `include "ib_test_irq_fencei.sv"
   `include "ib_test_fault_base.sv"
   `include "ib_test_fault_periph.sv"
   `include "ib_test_fault_log.sv"
