@@ -118,7 +118,7 @@ Failing tests and missed targets
   a load whose base register is in a TCM and whose address leaves it has its EX read granted
   outside the window. Run with assertions off (``+verilator+noassert``, not part of the suite)
   every trap matches the reference model, but the planted double-bit errors of the rows those
-  reads address become error events (ftl 120, channel 122; STATUS 0x803, CNT_UNCORRECTED 0x78
+  reads address become error events (ftl 118, channel 122; STATUS 0x803, CNT_UNCORRECTED 0x76
   and 0x7A), where none may be logged.
 * ``irq_dc_lat`` fails in both configurations (``TB_KNOWN_FAIL``; requirement 3, 20 cycles):
   worst latency from the pin to the handler's first instruction (``irq_lat``'s count) behind an

@@ -8,11 +8,12 @@
  * with offset 4, C.SW to DTCM end - 4 with offset 4. Cases 1 and 5 wrap to 0xFFFF_FFF8 and
  * 0xFFFF_FFFC, cacheable AXI memory (the test initializes that line): the loads and stores are
  * performed there (through the D-cache). Every other address lies in no region: a load or
- * store access fault. LR.W, SC.W and AMOADD.W have no offset: the last
- * DTCM word (legal, no trap, run before the test's error injection, since its row is one of
- * those below), LR.W, SC.W, AMOADD.W at the DTCM end and LR.W at the ITCM end - 4 (access
- * faults). The reference model decides every trap; the program counts 39.
- * After the in-window atomics the program stores 1 to `ready` and waits for `go` (written by
+ * store access fault. LR.W, SC.W and AMOADD.W have no offset: on the last DTCM word (legal,
+ * no trap) and LR.W on the last ITCM word (an access fault: LR only in the DTCM) run before the
+ * test's error injection, since they address rows planted below (an error there would be a
+ * real one); LR.W, SC.W and AMOADD.W at the DTCM end (access faults) run after it. The
+ * reference model decides every trap; the program counts 39.
+ * After these in-window accesses the program stores 1 to `ready` and waits for `go` (written by
  * the test through the AXI slave port once it has injected double-bit errors into the rows the
  * out-of-window reads would address). At the end it stores the fault collector's STATUS and
  * event counters to result words 1..5 (all must be 0: nothing logged) and the trap count to
@@ -73,6 +74,9 @@ main:
   lr.w x5, (x9)
   sc.w x7, x6, (x9)
   amoadd.w x5, x6, (x9)
+  /* LR.W from the ITCM's last word: an access fault; its row is planted later */
+  li x9, ITCM_END - 4
+  lr.w x5, (x9)
   la t0, ready
   li t1, 1
   sw t1, 0(t0)
@@ -95,8 +99,6 @@ main:
   lr.w x5, (x9)
   sc.w x7, x6, (x9)
   amoadd.w x5, x6, (x9)
-  li x9, ITCM_END - 4
-  lr.w x5, (x9)
   /* the fault collector: nothing logged, no event counted */
   li s1, FLT_BASE
   lw t0, 0x004(s1)
