@@ -92,7 +92,11 @@ Two decodes with ``ib_pkg::ib_region`` of the configuration:
 When the two differ (the offset crossed a region boundary, rare), the read issued in EX is not
 used: ME requests again on the port of the address region, or raises the access fault, or starts
 the device access (ME confirms the region). An access to a region boundary therefore costs one
-or two cycles more, never a wrong result.
+or two cycles more, never a wrong result. A TCM read issued so carries an address outside that
+TCM's window; the TCM controller reads the row of the address's low bits, answers, and reports
+no ECC error and writes nothing back for it (chapter "TCM controller and AXI4 slave port",
+*Dropped data reads*). Stores and AMOs make no EX read (they access from the store-buffer drain
+and ME with the address region); fetch decodes the region of each fetch address.
 
 Alignment
 ~~~~~~~~~

@@ -140,7 +140,14 @@ ahead of need and is read again when fetched on its own, unless it was corrected
 
 The ``err`` field of every response is zero. Responses are never back-pressured. The request
 address is the full byte address (``BaseAddr`` plus offset); the controller uses bits
-``[log2(SizeBytes)-1:3]`` and asserts (simulation) that a granted address lies in its window.
+``[log2(SizeBytes)-1:3]`` and asserts (simulation) that a granted address lies in its window,
+except for a read of the core data port (core B with ``CoreAFetch``, else core A): the LSU's
+read in EX goes to the port of the base register's region before the address is known, and
+when the offset took the address out of the window that read is not used (chapter "Load-store
+unit", *Region decode*). Such a read is arbitrated and answered like any other and reads the
+row and bank of its low address bits; the controller decodes the address's upper bits, keeps
+the result with the access and treats the read as dropped (*Dropped data reads* below: no error
+event, no write-back).
 
 Organization
 ~~~~~~~~~~~~
@@ -321,7 +328,7 @@ Error events
 
 Every half read in cycle ``t`` (by a read or by the first cycle of a read-modify-write) is checked
 in ``t+1``, except a core data read dropped by the core (``data_drop_i`` in ``t+1``, *ECC
-recovery*); each single or double error is an event with ``src = ErrSrc``, ``requester`` the
+recovery*) or whose address lies outside the window; each single or double error is an event with ``src = ErrSrc``, ``requester`` the
 requester of the access (``EREQ_CORE_A``, ``EREQ_CORE_B``, ``EREQ_DRAIN``, ``EREQ_AXI``,
 ``EREQ_SCRUB``), ``addr`` the byte address of the 32-bit half (``{addr[31:3], h, 2'b00}``) and
 the decoder's ``syndrome``. Class:
@@ -381,7 +388,9 @@ takes no action: the write-back register is not loaded from it and it gives no e
 (*Error events*). The LSU does not keep such an answer and reads the word again; the read the
 load uses (granted in the cycle EX advances, or from ME) reports and corrects the error, once.
 An error-free held read is kept by the LSU (*Kept reads of the data port*); its drop flag has
-no effect, as there is nothing to report.
+no effect, as there is nothing to report. A data-port read whose address lies outside the window
+is dropped in the same way without a flag from the LSU: its error, if any, belongs to a row the
+load does not access, and the load itself takes its access fault in ME.
 
 The write-back wins only a cycle that no core, drain or AXI request of that bank takes, and it
 never makes the bank busy: it delays no core access beyond the arbitration above (the core wait
@@ -479,7 +488,8 @@ locked only core A is granted; a served starving AXI or drain request on a free,
 without hold is granted; in a hold cycle a core request is granted; a starvation grant sets the
 hold and passes the turn; a free, unlocked, requested bank grants someone; a core A request
 without core B competition waits at most three cycles; each response comes exactly one cycle
-after a granted read; granted addresses lie in the TCM window; drain requests are writes; a
+after a granted read; granted addresses lie in the TCM window (reads of the data port
+excepted); drain requests are writes; a
 valid write-back register holds at least one half; a write-back is granted only when no core,
 drain or AXI request addresses its bank; an injection done pulse follows a used injection; the
 write select is one-hot or zero and a granted write is the selected one; the fetch port of
@@ -840,6 +850,16 @@ per run, the longest scrub wait 11 cycles (channel seed 1; bound 11 = limit + 7)
 at most three cycles, a drain write at most eight, an AXI request at most nine. On the source
 before the write select the bench failed at once (ITCM bank 0 presenting the granted read's
 zero byte enables while the drain's write waited).
+
+The bench's core A (the data port of its controllers) also reads outside the window: 5 % of its
+random reads in phase 1 have one address bit above the window's offset bits flipped, and the
+directed error phase reads, eight times per TCM, outside the window a word with a single or a
+double error, then the word itself, and once a word the drain writes next (the stale flag).
+Its reference expects the answer of the word of the low address bits, no event and no
+write-back from those reads, and the event from the read in the window after them. On this
+source (``make test-tcm``, two seeds of each configuration, all passed): 725 to 1,042 such reads
+per run, 19 to 24 of them of a word with an error. On the source before the controller treated
+them as unused every run stopped at the first such read on ``a_addr_in_tcm``.
 
 At the top level (``make test-top``, both configurations): ``ecc`` plants single- and
 double-bit errors by backdoor before the program ``ecc`` runs (load, LR, AMO, byte store, fetch,

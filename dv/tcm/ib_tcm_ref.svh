@@ -18,7 +18,8 @@
 //     write the bank would grant with only the write requests presented (the write select:
 //     independent of the read requests and of the grant; the injection's carrier follows it);
 //   - models the dropped-read input (data_drop_i: no event and no write-back from the data
-//     port's read of the last cycle) and the data port's stale flag (data_stale_o: a write
+//     port's read of the last cycle), the data port's reads outside the window (answered from
+//     the word of the offset bits, no event, no write-back) and the data port's stale flag (data_stale_o: a write
 //     other than a write-back was granted to the word of the data port's last granted read
 //     since that read).
 class ib_tcm_ref;
@@ -83,6 +84,8 @@ class ib_tcm_ref;
   int unsigned stale_sets;  // cycles the flag rose
   int unsigned drops;  // dropped data-port reads
   int unsigned drop_withheld;  // ... whose event or write-back the drop withheld
+  int unsigned out_reads;  // data-port reads outside the window (unused EX reads)
+  int unsigned out_withheld;  // ... of a word with an error (no event, no write-back)
   int unsigned wsel_checked;  // bank cycles with a write selected, data checked
   int unsigned wsel_read;  // ... of which the bank granted a read
   // Error injection port: used until the arm falls; done pulse expected in the next cycle.
@@ -259,6 +262,11 @@ class ib_tcm_ref;
 
   function int unsigned word_of(bit [31:0] addr);
     return (addr - base) >> 3;
+  endfunction
+
+  // Word of the offset bits of any address (the window is aligned to its size).
+  function int unsigned word_in(bit [31:0] addr);
+    return (addr & (size_bytes - 1)) >> 3;
   endfunction
 
   // Priority: core B, core A, drain, AXI slave, scrubber.
@@ -625,13 +633,18 @@ class ib_tcm_ref;
       ib_pkg::ib_tcm_req_t            r;
       int unsigned                    word;
       ib_tcm_mem_model::half_result_t res  [2];
+      bit                             out;
       if (!exp_gnt[p]) continue;
       r = vport[p].req;
       grants[p]++;
-      if (r.addr < base || r.addr - base >= size_bytes) begin
+      // A read of the data port may lie outside the window (the core's unused EX read): it
+      // reads the word of the address's offset bits, answers, and gives no event and no
+      // write-back candidate.
+      out = (r.addr < base || r.addr - base >= size_bytes);
+      if (out && (p != data_port || r.we)) begin
         fail($sformatf("%s granted address %h outside the TCM", port_name(p), r.addr));
       end
-      word            = word_of(r.addr);
+      word            = out ? word_in(r.addr) : word_of(r.addr);
       words_now[word] = 1'b1;
       if (p == PCoreA) core_a_granted = 1'b1;
       if (!r.we) begin
@@ -660,6 +673,11 @@ class ib_tcm_ref;
           log.rd.push_back(g);
         end
         if (p == PCoreA && r.lock) locked_reads++;
+        if (out) begin
+          out_reads++;
+          if (res[0].errs > 0 || res[1].errs > 0) out_withheld++;
+          continue;
+        end
         // A corrected half is a write-back candidate for the next cycle.
         for (int unsigned h = 0; h < 2; h++) begin
           if (res[h].known && res[h].errs == 1) begin
@@ -774,7 +792,7 @@ class ib_tcm_ref;
     // Stale flag: cleared by the data port's read (new word), set by a write to the word.
     if (exp_gnt[data_port] && !vport[data_port].req.we) begin
       exp_stale  = 1'b0;
-      watch_word = word_of(vport[data_port].req.addr);
+      watch_word = word_in(vport[data_port].req.addr);
     end else if ((wr_bank[0] && wr_bank_word[0] == watch_word)
                  || (wr_bank[1] && wr_bank_word[1] == watch_word)) begin
       if (!exp_stale) stale_sets++;

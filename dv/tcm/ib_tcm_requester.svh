@@ -1,6 +1,7 @@
 // ib_tcm_requester: drives one requester port of a TCM (core A, core B, drain, scrubber) with
 // random traffic. A request is held until granted. Reads go anywhere in the TCM (or a hot set of
-// words, for bank conflicts); writes only into the requester's write window. Core A can issue
+// words, for bank conflicts), a share of them outside it (out_pct, the core data port's unused
+// EX reads); writes only into the requester's write window. Core A can issue
 // the AMO sequence of the contract: a locked read and, as its next access, a write of the same
 // word. Requests stop while the reset is asserted.
 class ib_tcm_requester;
@@ -18,6 +19,7 @@ class ib_tcm_requester;
   int unsigned wr_lo;  // write window: byte offsets [wr_lo, wr_hi)
   int unsigned wr_hi;
   bit full_word_writes;  // writes always set all eight byte enables
+  int unsigned out_pct;  // share of (unlocked) reads whose address lies outside the window
   // State
   bit amo_pending;
   bit [31:0] amo_addr;
@@ -39,6 +41,7 @@ class ib_tcm_requester;
     wr_lo            = size / 2;
     wr_hi            = size;
     full_word_writes = 1'b0;
+    out_pct          = 0;
     amo_pending      = 1'b0;
     issued           = 0;
     foreach (hot[i]) hot[i] = $urandom_range(size / 8 - 1);
@@ -59,6 +62,12 @@ class ib_tcm_requester;
     w = ($urandom_range(2) == 0) ? lo + (hot[$urandom_range(7)] % (hi - lo + 1)) :
         $urandom_range(hi, lo);
     return base + (w << 3);
+  endfunction
+
+  // An address outside the window: one bit above the window's offset bits flipped (the core
+  // data port's EX read of a load whose offset leaves the base register's TCM).
+  function bit [31:0] out_addr(bit [31:0] a);
+    return a ^ (32'd1 << $urandom_range(31, $clog2(size_bytes)));
   endfunction
 
   function bit [7:0] rand_be();
@@ -100,7 +109,9 @@ class ib_tcm_requester;
         r.be   = rand_be();
       end else begin
         r.addr = rand_read_addr();
-        if ($urandom_range(99) < lock_pct) begin
+        if ($urandom_range(99) < out_pct) begin
+          r.addr = out_addr(r.addr);
+        end else if ($urandom_range(99) < lock_pct) begin
           // The AMO word must be writable by this requester.
           r.addr      = rand_write_addr();
           r.lock      = 1'b1;

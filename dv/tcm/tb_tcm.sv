@@ -6,7 +6,8 @@
 //   1. random traffic from all requesters, random AXI bursts with backpressure, error injection,
 //      random starvation limit, two resets in the middle of traffic, AXI and drain starvation
 //      bound (max(limit, 1) + 6 unlocked cycles);
-//   2. directed errors: dropped and corrected merges, SLVERR on B and R, two events in a cycle;
+//   2. directed errors: dropped and corrected merges, SLVERR on B and R, two events in a cycle,
+//      core A reads outside the window of words with errors (no event, no write-back);
 //   3. DMA write throughput: full-strobe INCR writes into DTCM, zero-wait master, core idle,
 //      >= 4096 beats (target: 0.9 beats per cycle with a 64-bit bus);
 //   4. core DTCM waits under continuous DMA and drain traffic (core A bound: three cycles; AXI and
@@ -17,8 +18,9 @@
 //      drain and AXI writes (full and merged halves), read back; an arm held after its done
 //      pulse flips nothing more.
 // Throughout, the reference models the write-back of every corrected read (ECC recovery; one
-// core A read in four is reported dropped, which withholds its event and write-back) and the
-// corrected words are read back clean.
+// core A read in four is reported dropped, which withholds its event and write-back; core A's
+// reads outside the window, 5 % in phase 1, withhold theirs) and the corrected words are read
+// back clean.
 // Configuration: ib_pkg::IbCfgDefault (define IB_CFG_CHANNEL for the channel configuration).
 `include "ib_axi_typedef.svh"
 
@@ -514,6 +516,8 @@ module tb_tcm;
   task automatic phase_random(int unsigned cycles);
     int unsigned limits[5] = '{0, 1, 2, 3, 6};
     rq[RqIA].rate_pct      = 40;  // fetch
+    rq[RqIA].out_pct       = 5;  // the data port's unused EX reads outside the window
+    rq[RqDA].out_pct       = 5;
     rq[RqIB].rate_pct      = 30;  // loads from ITCM
     rq[RqID].rate_pct      = 15;  // stores into ITCM
     rq[RqID].write_pct     = 100;
@@ -545,6 +549,8 @@ module tb_tcm;
       end
     end
     traffic_off();
+    rq[RqIA].out_pct       = 0;
+    rq[RqDA].out_pct       = 0;
     ref_i.inject_per_mille = 0;
     ref_d.inject_per_mille = 0;
     wait_quiet();
@@ -596,6 +602,24 @@ module tb_tcm;
       inject(ref_d, w, 1, 1);
       rq[RqDD].directed.push_back(mk_req(ref_d.base + 8 * w, 1'b1, 8'h30, 1'b0));
       rq[RqDA].directed.push_back(mk_req(ref_d.base + 8 * w, 1'b0, 8'h00, 1'b0));
+      wait_quiet();
+      // Data-port reads outside the window, of a word with a single and of one with a double
+      // error (the word of the address's offset bits): no event, no write-back; the reads of
+      // the words in the window after them report both errors.
+      w = $urandom_range(ref_d.mem.words - 1);
+      inject(ref_d, w, k % 2, 1 + k % 2);
+      rq[RqDA].directed.push_back(mk_req(rq[RqDA].out_addr(ref_d.base + 8 * w), 1'b0, 8'h00, 1'b0));
+      rq[RqDA].directed.push_back(mk_req(ref_d.base + 8 * w, 1'b0, 8'h00, 1'b0));
+      w = $urandom_range(ref_i.mem.words - 1);
+      inject(ref_i, w, k % 2, 2 - k % 2);
+      rq[RqIA].directed.push_back(mk_req(rq[RqIA].out_addr(ref_i.base + 8 * w), 1'b0, 8'h00, 1'b0));
+      rq[RqIA].directed.push_back(mk_req(ref_i.base + 8 * w, 1'b0, 8'h00, 1'b0));
+      wait_quiet();
+      // A data-port read outside the window, then a drain write to the word of its offset bits
+      // (in the drain's window): the stale flag rises (core A is granted first).
+      w = ref_i.mem.words / 2 + $urandom_range(ref_i.mem.words / 2 - 1);
+      rq[RqIA].directed.push_back(mk_req(rq[RqIA].out_addr(ref_i.base + 8 * w), 1'b0, 8'h00, 1'b0));
+      rq[RqID].directed.push_back(mk_req(ref_i.base + 8 * w, 1'b1, 8'hff, 1'b0));
       wait_quiet();
       // Two events in one cycle: single errors in both halves, one read (both reported).
       w = $urandom_range(ref_i.mem.words - 1);
@@ -944,6 +968,11 @@ module tb_tcm;
     $display("tcm: dropped data-port reads %0d, of which %0d with an event or write-back withheld",
              ref_i.drops + ref_d.drops, ref_i.drop_withheld + ref_d.drop_withheld);
     require(ref_i.drop_withheld + ref_d.drop_withheld > 0, "dropped read with an error");
+    $display("tcm: data-port reads outside the window %0d (ITCM %0d, DTCM %0d), %0d %s",
+             ref_i.out_reads + ref_d.out_reads, ref_i.out_reads, ref_d.out_reads,
+             ref_i.out_withheld + ref_d.out_withheld, "of a word with an error");
+    require(ref_i.out_withheld > 0 && ref_d.out_withheld > 0,
+            "read outside the window of a word with an error");
     $display("tcm: write data checked at the bank inputs in %0d cycles (%0d with a read granted)",
              ref_i.wsel_checked + ref_d.wsel_checked, ref_i.wsel_read + ref_d.wsel_read);
     require(ref_i.wsel_read + ref_d.wsel_read > 0, "write data selected while a read is granted");

@@ -13,7 +13,8 @@
 // a full-half write is written in t; a partial half in t+1 (bank busy in t+1); axi_wr_err_o in
 // t+1; error events are registered and appear in t+2 (one port per bank and half);
 // a corrected half is queued for write-back at the end of t+1; inject_done_o in t+1. A data-port
-// read dropped by the core (data_drop_i in t+1) reports no event and queues no write-back.
+// read dropped by the core (data_drop_i in t+1), or outside the window (an unused EX read, which
+// reads the row of its low address bits), reports no event and queues no write-back.
 // data_stale_o (registered) is high from the cycle after a write to the word of the data port's
 // last granted read is granted until the data port's next read is granted.
 // Specification: chapter "TCM controller and AXI4 slave port".
@@ -333,12 +334,33 @@ module ib_tcm_ctrl
   // A dropped data read checked in this cycle (its bank's last access was the data port's read):
   // the core reads the word again, and that read reports and corrects the error.
   localparam ib_err_req_e DataCode = CoreAFetch ? EREQ_CORE_B : EREQ_CORE_A;
+  localparam int unsigned ReqData = CoreAFetch ? ReqCoreB : ReqCoreA;
 
+  // A data-port read outside the window: the core's EX read goes to the port of the base
+  // register's region before the address is known; when the address left the window (the LSU
+  // chapter, region decode) the read is never used. The bank reads the row of the address's low
+  // bits; the read is treated as dropped (no event, no write-back), the response is not used.
+  // Decoded from the address's upper bits (the adder's output), registered per bank with the
+  // requester of the access.
+  logic                data_out;  // the data port's request lies outside the window
+  logic [NumBanks-1:0] acc_out_q;  // the bank's last access was such a read
   logic [NumBanks-1:0] rd_dropped;
+
+  assign data_out = !ib_in_tcm(req[ReqData].addr, BaseAddr, SizeBytes);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_out_q <= '0;
+    end else begin
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        acc_out_q[b] <= bank_gnt[b][ReqData] && !req_we[ReqData] && data_out;
+      end
+    end
+  end
 
   always_comb begin
     for (int unsigned b = 0; b < NumBanks; b++) begin
-      rd_dropped[b] = data_drop_i && (acc_who_q[b] == DataCode);
+      rd_dropped[b] = (data_drop_i && (acc_who_q[b] == DataCode)) || acc_out_q[b];
     end
   end
 
@@ -392,8 +414,6 @@ module ib_tcm_ctrl
   // the word again only when a write to it has been granted since (a write granted in c is
   // reported in c+1). Write-backs are not counted: they write the corrected value of the word.
   // ---------------------------------------------------------------------------------------------
-  localparam int unsigned ReqData = CoreAFetch ? ReqCoreB : ReqCoreA;
-
   logic            data_rd;  // the data port's read is granted in this cycle
   logic            data_wr_hit;  // a write to the word of its last read is granted
   logic            data_stale_q;
@@ -592,8 +612,10 @@ module ib_tcm_ctrl
         gnt[r] && !req_we[r]
     ))
     else $error("ib_tcm_ctrl: requester %0d response without a read", r);
+    // Only a read of the data port may lie outside the window (an unused EX read, above).
     a_addr_in_tcm :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) gnt[r] |-> ib_in_tcm(
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     gnt[r] && ((r != ReqData) || req_we[r]) |-> ib_in_tcm(
         req[r].addr, BaseAddr, SizeBytes
     ))
     else $error("ib_tcm_ctrl: requester %0d granted outside the TCM window", r);
