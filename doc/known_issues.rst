@@ -113,13 +113,6 @@ Failing tests and missed targets
 * ``atomic_irq:amo_irq`` fails in both configurations (``TB_KNOWN_FAIL``): ``ib_lsu_seq``'s
   assertion ``a_no_flush_unflushable`` fires: an AMO whose locked DTCM read is granted from the
   retry state is flushed by an interrupt (same cause, by the same analysis).
-* ``tcm_edge`` fails in both configurations (``TB_KNOWN_FAIL``): ``ib_tcm_ctrl``'s assertion
-  ``a_addr_in_tcm`` fires at the first load (``lw x5, -16(x9)`` with x9 = 8, ITCM requester 0):
-  a load whose base register is in a TCM and whose address leaves it has its EX read granted
-  outside the window. Run with assertions off (``+verilator+noassert``, not part of the suite)
-  every trap matches the reference model, but the planted double-bit errors of the rows those
-  reads address become error events (ftl 120, channel 122; STATUS 0x803, CNT_UNCORRECTED 0x78
-  and 0x7A), where none may be logged.
 * ``irq_dc_lat`` fails in both configurations (``TB_KNOWN_FAIL``; requirement 3, 20 cycles):
   worst latency from the pin to the handler's first instruction (``irq_lat``'s count) behind an
   AMO on a line not in the D-cache 47 cycles (channel 51), CBO.FLUSH of a dirty line 35 (39),

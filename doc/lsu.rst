@@ -95,8 +95,10 @@ the device access (ME confirms the region). An access to a region boundary there
 or two cycles more, never a wrong result. A TCM read issued so carries an address outside that
 TCM's window; the TCM controller reads the row of the address's low bits, answers, and reports
 no ECC error and writes nothing back for it (chapter "TCM controller and AXI4 slave port",
-*Dropped data reads*). Stores and AMOs make no EX read (they access from the store-buffer drain
-and ME with the address region); fetch decodes the region of each fetch address.
+*Dropped data reads*). A load or LR whose exception is known from the two low address bits
+(misaligned) or from the base region (an LR in the ITCM; LR has no offset) makes no EX read at
+all. Stores and AMOs make no EX read (they access from the store-buffer drain and ME with the
+address region); fetch decodes the region of each fetch address.
 
 Alignment
 ~~~~~~~~~

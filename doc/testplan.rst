@@ -307,7 +307,7 @@ Units
      - every trap against the reference model; no assertion (``a_addr_in_tcm``); no error
        event at the fault collector's input, and STATUS and the event counters read 0 by the
        program; the planted words still uncorrectable at the end
-     - run (fails today, :doc:`known_issues`)
+     - run
    * - Core-local register block: access faults of U-mode accesses, addresses not word
        aligned, pages without a unit, offsets past the timer page's and the interrupt
        controller's tables

@@ -293,8 +293,6 @@ TB_KNOWN_FAIL ?=
 # SC.W and AMO on the DTCM flushed after their access was granted (doc/known_issues.rst).
 TB_KNOWN_FAIL += ftl atomic_irq-lrsc_irq channel atomic_irq-lrsc_irq \
                  ftl atomic_irq-amo_irq channel atomic_irq-amo_irq
-# A TCM read granted outside the window (doc/known_issues.rst).
-TB_KNOWN_FAIL += ftl tcm_edge channel tcm_edge
 # Interrupts held behind D-cache sequences (doc/known_issues.rst).
 TB_KNOWN_FAIL += ftl irq_dc_lat channel irq_dc_lat
 

@@ -35,7 +35,8 @@ module ib_lsu_ex
     input  logic                     menvcfg_cbcfe_i,
     input  ib_priv_e                 data_priv_i,
     input  ib_pmp_entry_t [PmpW-1:0] pmp_entry_i,
-    // EX results: address, base region, the uop reads (load, LR), the read is usable in ME,
+    // EX results: address, base region, the uop reads (load, LR without an exception known in
+    // EX's first gates), the read is usable in ME,
     // the ME register is loaded in this cycle
     output logic          [    31:0] ex_addr_o,
     output ib_region_e               ex_base_region_o,
@@ -101,9 +102,20 @@ module ib_lsu_ex
     if ((ex_agu_kind == LSK_DCOP) && ex_cbo_denied) ex_kind = LSK_NONE;
   end
 
+  // The EX read is not made for a load or LR whose exception is known early: misaligned (from
+  // the two low address bits, a two-bit sum) or an LR with its base (its address: LR has no
+  // offset) in the ITCM. Its read could not be used, and an ECC error of the word it read would be
+  // reported for an access the program does not make. Reads whose address leaves the base's TCM
+  // (known only from the adder's carry) are made and dropped by the TCM controller.
+  logic ex_early_exc;
+
+  assign ex_early_exc = ib_lsu_misaligned(
+      ex_size, ex_addr[1:0]
+  ) || ((ex_uop_i.mem_op == MEM_LR) && (ex_base_region == REGION_ITCM));
+
   assign ex_addr_o = ex_addr;
   assign ex_base_region_o = ex_base_region;
-  assign ex_read_o = ex_valid_i && !ex_uop_i.exc
+  assign ex_read_o = ex_valid_i && !ex_uop_i.exc && !ex_early_exc
                   && ((ex_uop_i.mem_op == MEM_LOAD) || (ex_uop_i.mem_op == MEM_LR));
   assign ex_lr_o = (ex_uop_i.mem_op == MEM_LR);
   // The read is usable in ME when the address stayed in the base region and has no exception.
