@@ -66,6 +66,9 @@ class ib_test_trace_ctrl extends ib_test_trace_base;
       clks(300 + $urandom % 1500);
       if (tr.stop_req || env.sb.tohost_seen) break;
       if (phase == 0) begin
+        // Not while the checker reads a window with EN cleared (the FLUSH write sets EN).
+        wait (!tr.in_window);
+        if (tr.stop_req) break;
         tr.ops.flush();
         n++;
       end else if (phase == 1) begin

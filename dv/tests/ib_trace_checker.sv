@@ -33,6 +33,9 @@ class ib_trace_checker;
   // Set by a test while the core domain is in reset (the APB port answers PSLVERR then): the
   // windows loop does not poll.
   bit pause;
+  // A stop-when-full window is being read (EN cleared until it ends): a test's own TRCTRL writes
+  // wait for its end, so that they do not enable tracing under it.
+  bit in_window;
   // Totals
   int unsigned n_windows;
   longint unsigned n_words;
@@ -213,6 +216,7 @@ class ib_trace_checker;
     bit [31:0] words   [$];
     bit        wrapped;
     bit [31:0] st;
+    in_window = 1'b1;
     if (!last) begin
       // STOPPED: nothing more is written; EN = 0 so that CLEAR is taken.
       ops.disable_and_drain();
@@ -267,14 +271,14 @@ class ib_trace_checker;
       ops.clear();
       ops.enable(t_en);
     end
+    in_window = 1'b0;
   endtask
 
-  // The buffer read while tracing (stop-when-full mode): TRWPTR, then the words before it; they
-  // must decode as complete packets and match.
-  local task live_window();
+  // The buffer read while tracing (stop-when-full mode): the words before TRWPTR as read (wp);
+  // they must decode as complete packets and match. (TRWPTR read again could be 0 already: a
+  // packet that ends at the last word wraps it.)
+  local task live_window(bit [31:0] wp);
     bit [31:0] words[$];
-    bit [31:0] wp;
-    ops.rd(ib_trace_ops::Trwptr, wp);
     ops.read_words(0, wp, words);
     cov.hit(ib_trace_cov::TR_READ_APB_LIVE);
     n_live_reads++;
@@ -296,7 +300,7 @@ class ib_trace_checker;
       end else if (!live_done && ops.cfg.stop_when_full) begin
         ops.rd(ib_trace_ops::Trwptr, wp);
         if (wp > ops.size_words / 2) begin
-          live_window();
+          live_window(wp);
           live_done = 1'b1;
         end
       end
