@@ -605,8 +605,12 @@ Instruction trace
 * The read port's holding register is valid two cycles after ``TRRADDR`` changes or the word
   under it is written; the trace chapter relies on the spacing of accesses through both ports
   (APB crossing, device bridge) and no assertion checks that spacing.
-* The encoder's input FIFO holds entries of about 230 bits (8 in ftl: about 1,800 flops), sized
-  for the worst cycle (two records with PC and next PC, a trap, events), not for the common one.
+* The encoder's input FIFO holds entries of about 290 bits (8 in ftl: about 2,300 flops), sized
+  for the worst cycle (the input stage's branch map and LASTNEXT, two records with PC and next
+  PC, a trap, events), not for the common one.
+* The input stage's decision which records to pass to the packetizer (its branch-map append,
+  the mirror of the stream's open state and privilege, and the push) follows the address
+  filters' magnitude compares in the same cycle; its timing at 425 MHz has not been synthesized.
 * ``TRSTATUS.BUSY`` stays set while tracing is enabled and the core retires instructions; a
   program that polls it after a FLUSH without clearing ``EN`` may wait without end.
 

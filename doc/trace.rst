@@ -29,9 +29,9 @@ Overview
    retirement port (2 records/cycle)   debug status (halted, DPC)   registers (EN, FLUSH, ...)
         |                                   |                              |
    +----v-----------------------------------v------------------------------v----+
-   | input stage: classify, trace triggers (start/stop), filters, events        |
+   | input stage: classify, trace triggers (start/stop), filters, events, map   |
    +----+-----------------------------------------------------------------------+
-        | one entry per cycle with something to trace (never stalls)
+        | one entry per cycle with a packet to write (never stalls)
    +----v-----------------------------------+
    | input FIFO (Cfg.TraceFifoEntries)      |  full: entry dropped, OVERFLOW packet later
    +----+-----------------------------------+
@@ -240,16 +240,25 @@ selects the comparison (or none after a SYNC).
 clear ``MAP``. The branch map is flushed before every packet other than BMAP, so a packet
 never overtakes a branch bit: the packets are in retirement order.
 
+A traced record r is *passed* when it needs a packet itself (it is not a branch, backward
+jump, forward jump or other instruction; or ``OPEN`` is 0 or ``r.priv`` != ``CURPRIV`` before
+it) or when a later item of its cycle writes a packet (the other slot's record is passed, or the
+stream is closed between the two slots). A record that is not passed writes no packet; its bit,
+if any, only joins ``MAP``.
+
 For each traced record r, in retirement order:
 
 1. If not ``OPEN``: write SYNC (PERIODIC 0, PC = ``r.pc``, PRIV = ``r.priv``); ``OPEN`` = 1.
-   Else if ``SYNCREQ``: flush, write SYNC (PERIODIC 1, PC = ``r.pc``, PRIV = ``r.priv``).
+   Else if ``SYNCREQ`` and r is passed: flush, write SYNC (PERIODIC 1, PC = ``r.pc``, PRIV =
+   ``r.priv``).
    Else if ``r.priv`` != ``CURPRIV``: write PRIV (``r.priv``). (SYNC resets ``NPKT`` and
    ``SYNCREQ``; ``LAST`` = ``r.pc``.)
 2. By record kind and class:
 
    * ``RET_EXC`` or ``RET_INTR``: flush, write TRAP; ``LAST`` = ``r.next_pc``.
-   * branch, backward jump: append the bit to ``MAP``; when ``MAP`` holds 22 bits, write BMAP.
+   * branch, backward jump: append the bit to ``MAP``; when ``MAP`` holds 22 bits, write BMAP,
+     and then, if ``SYNCREQ`` and no later item of r's cycle writes a packet, write SYNC
+     (PERIODIC 1, PC = ``r.next_pc``, PRIV = ``r.priv``), the point after r.
    * indirect jump: flush, write JUMP with ``D`` = ``r.next_pc - LAST``; ``LAST`` =
      ``r.next_pc``.
    * trap return: flush, write RET with ``D`` = ``r.next_pc - LAST``; ``LAST`` =
@@ -257,6 +266,12 @@ For each traced record r, in retirement order:
    * forward jump, other: nothing.
 
 3. ``CURPRIV`` = ``r.priv``; ``LASTNEXT`` = ``r.next_pc``.
+
+So a periodic SYNC stands before the first passed record after ``SYNCREQ`` is set, or right
+after the first full BMAP, whichever comes first; in either place its PC is a PC the stream
+reaches after the last branch bit before it and before the next reported item, which is all the
+decoder relies on (*Decoding*). Records that are not passed may come between the packet that set
+``SYNCREQ`` and the SYNC.
 
 *Closing the stream* (reason R): if ``OPEN``: flush, write GAP (REASON R, PC = ``LASTNEXT``),
 ``OPEN`` = 0. The stream is closed when a record is not traced (reason 0: the first record
@@ -413,20 +428,29 @@ trace of a program that ended in a core reset or watchdog reset stays readable.
 Overflow
 --------
 
-The input FIFO holds ``Cfg.TraceFifoEntries`` entries (8 in ftl, 4 in channel), each the traced
-records and events of one cycle. When an entry must be pushed and the FIFO is full, the entry is
-dropped and an overflow is pending. In the first cycle with room in the FIFO, an overflow entry
-is pushed instead of that cycle's entry (whose records and events are dropped too). The
-packetizer then: flushes, writes OVERFLOW (PC = ``LASTNEXT``, the ``next_pc`` of the last
-traced record that entered), ``OPEN`` = 0, and sets ``TRSTATUS.OVF``. The next traced record
-gets a SYNC. Records, halts, resumes, flushes and trigger firings in the dropped cycles are
-lost (a stop trigger still stops and a start trigger still starts: the trigger state lives in the
-input stage; only their packets are lost). An overflow when the stream was not open writes
-OVERFLOW too (PC = ``LASTNEXT``); a decoder that is not ``OPEN`` ignores it.
+The input FIFO holds ``Cfg.TraceFifoEntries`` entries (8 in ftl, 4 in channel). The input
+stage pushes an entry only for a cycle that writes a packet: its events and its traced records
+up to the last passed one, with the bits of ``MAP`` collected since the last entry (written
+first) and ``LASTNEXT``; or, for a cycle with no packet item, the map alone when it reaches 22
+bits (a 23rd bit of the cycle stays). The bits of records that are not passed are appended to
+the input stage's
+map and take no entry and no packetizer cycle. When an entry must be pushed and the FIFO is
+full, the entry is dropped and an overflow is pending; from then on every cycle is dropped. In
+the first cycle with room in the FIFO, an overflow entry is pushed instead of that cycle's entry
+(whose records and events are dropped too), with the map and ``LASTNEXT`` as they were before
+the first dropped cycle. The packetizer then: flushes, writes OVERFLOW (PC = ``LASTNEXT``, the
+``next_pc`` of the last traced record taken before the drop), ``OPEN`` = 0, and sets
+``TRSTATUS.OVF``. The next traced record gets a SYNC. Records, halts, resumes, flushes and
+trigger firings in the dropped cycles are lost (a stop trigger still stops and a start trigger
+still starts: the trigger state lives in the input stage; only their packets are lost). An
+overflow when the stream was not open writes OVERFLOW too (PC = ``LASTNEXT``); a decoder that is
+not ``OPEN`` ignores it.
 
-The FIFO fills only when the packetizer writes more words than one per cycle on average over
-the burst (every cycle with an indirect jump costs up to 3 words, a trap up to 6); the
-packetizer pops an entry per cycle when it has no words left over.
+Every entry writes at least one packet, and the packetizer writes one packet per cycle while the
+packet queue has room; the buffer writer writes one word per cycle. So the FIFO fills only when
+more words than one per cycle are written on average over the burst (a cycle with an indirect
+jump costs up to 3 words with the BMAP before it, a trap up to 6, a periodic SYNC 2 more), or
+while the read port takes the RAM.
 
 Registers
 ---------
@@ -485,9 +509,11 @@ at least 2; ftl 8, channel 4), checked at elaboration by the trace unit.
 Latency and bandwidth
 ---------------------
 
-A record is pushed into the input FIFO one cycle after it appears on the retirement port (one
-register stage, then the filters in front of the FIFO); a debug halt one cycle after that, so
-that it follows the records of its cycle. The packetizer writes at most one word per cycle. Bits per
+A passed record is pushed into the input FIFO one cycle after it appears on the retirement port
+(one register stage, then the filters in front of the FIFO); a debug halt one cycle after that,
+so that it follows the records of its cycle. A branch bit of a record that is not passed waits
+in the input stage's map until the next entry (an item that writes a packet, a close of the
+stream, or the map reaching 22 bits). The packetizer writes at most one word per cycle. Bits per
 retired instruction of the FTL kernel are reported by the trace tests of :doc:`testplan`
 (figure and make target there when measured).
 
@@ -506,12 +532,19 @@ with the kinds of trace chains cleared, to the trace unit unchanged (``ib_dbg_tr
 
 * Input stage: the two records and the debug status are registered; the trace triggers use
   sixteen ``ib_dbg_trig_cmp`` comparators (four triggers, PC and data address, two slots) and
-  the address filters eight magnitude compares; an entry carries the two records (class,
-  branch bit, PC, next PC, privilege), the trap fields of the one trap record a cycle can
-  hold, and the events (overflow, close before the records and between them, halt, resume).
+  the address filters eight magnitude compares. It mirrors ``OPEN`` and ``CURPRIV`` of the
+  stream to find the passed records, keeps the map of the records that are not passed (up to 21
+  bits between cycles) and ``LASTNEXT``; an entry carries that map and ``LASTNEXT``, the two
+  records (valid when passed; class, branch bit, PC, next PC, privilege; a passed record whose
+  bit went to the map is marked as having none), the trap fields of the one trap record a cycle
+  can hold, and the events (overflow, close before the records and between them, halt, resume).
+  A map pushed alone carries, as its record, the point after the record of its 22nd bit (its
+  ``next_pc`` and privilege), where the packetizer writes a periodic SYNC when one is due.
 * Input FIFO: ``ib_fifo`` of ``Cfg.TraceFifoEntries`` entries (flops).
-* Packetizer: walks the items of the head entry in the order of the encoding rules; at most one
-  packet per cycle, and the items after it that need no packet in the same cycle. A packet
+* Packetizer: walks the items of the head entry in the order of the encoding rules (the
+  entry's map first, as a BMAP); at most one packet per cycle, and the items after it that need
+  no packet in the same cycle. Its own map holds only the bits of an entry's records that a
+  later packet of the same entry flushes, so it is empty between entries. A packet
   queue of two packets (``ib_fifo``) decouples it from the buffer writer.
 * Buffer: ``ib_ram_sp`` of ``Cfg.TraceBufBytes`` / 4 words of 32 bits (ftl one
   fakeram7_2048x39, channel one fakeram7_256x32); the read port's RAM read has priority over
@@ -529,13 +562,21 @@ and compare it with the retirement stream under a filter model written from the 
 *Filters and trace triggers*; they run in ``make test`` in both configurations.
 
 In ``trace_filter`` the unit and the filter model agree on every record in all seven
-configurations; the test's earlier failure was the testbench's end-of-run check, which required
-the last window to reach the program's last record although an address range, a privilege
-filter or a stop trigger ends the traced stream earlier (it now requires the last record the
-filter model traces), and which did not allow for records lost in an overflow: in configuration
-6 the chained store-address stop fires on the store right after the program's overflow loop; in
-ftl that store's record is dropped (*Overflow*: a stop trigger still stops), so the stream ends
-with OVERFLOW at the store's PC and no GAP (in channel the record is traced). The check now
-accepts such an ending (the records lost are the ones from the OVERFLOW's PC on, retired
-within 64 cycles of it). The RTL of the trace unit is unchanged.
+configurations. Its end-of-run check requires the last window to reach the last record the
+filter model traces, and allows for records lost in an overflow: in configuration 6 the chained
+store-address stop fires on the store right after the program's overflow loop; when that store's
+record is dropped (*Overflow*: a stop trigger still stops) the stream ends with OVERFLOW at the
+store's PC and no GAP, and the check accepts such an ending (the records lost are the ones from
+the OVERFLOW's PC on, retired within 64 cycles of it). With the branch map in the input stage the
+store is traced in both configurations (GAP reason 1 in the last window).
 
+Throughput of the encoder (this source): a loop in the ITCM of six ``addi``, a ``jal`` to a
+function that returns with ``ret`` and a ``bnez``, 200 times, at the reset settings (PERIOD 64,
+circular), and a loop of 20 ``addi`` and a ``bnez``, 200 times, at PERIOD 1, were traced with no
+OVERFLOW, ``TRSTATUS.OVF`` clear and every record decoded and matched, in both configurations
+(a quick check run outside the suite; the program's start-up code is traced too). The source
+before the input stage's map, on the first loop: ``TRSTATUS.OVF`` set (ftl). Every test of
+``TB_TRACE_TESTS`` passed in both configurations; ``trace_ovf`` (PERIOD 1, back-to-back
+indirect jumps, above one word per cycle) still overflows (369 OVERFLOW packets in its ftl run,
+71 in the wrapped last window of channel). ``trace_ftl_ipc``'s bandwidth is unchanged (139 / 13
+words).

@@ -1,13 +1,15 @@
 // ib_trace_in: input stage of the trace encoder.
 // Function: registers the retirement port and the debug status, classifies each record, checks
 //   the trace chains of the debug triggers (start, stop) on the retired records, applies the
-//   enable, privilege and address-range filters, and turns each cycle into at most one entry of
-//   the input FIFO: the close of the stream (filter gap, stop trigger, flush, disable, core
-//   reset), a debug halt or resume, and the traced records. When the FIFO is full the entry is
-//   dropped; the first cycle with room pushes an overflow entry instead of its own.
+//   enable, privilege and address-range filters, collects the branch bits of records that need
+//   no packet into a map, and turns each cycle with a packet to write into one entry of the
+//   input FIFO: the map so far, the close of the stream (filter gap, stop trigger, flush,
+//   disable, core reset), a debug halt or resume, and the traced records up to the last one that
+//   makes a packet; a map that fills is pushed alone. When the FIFO is full the entry is dropped;
+//   the first cycle with room pushes an overflow entry instead of its own.
 // Latency: a record is pushed one cycle after it appears on the retirement port; a halt one
 //   cycle after that (so it follows the records of its cycle), a close after a slot-1 stop
-//   trigger with the next cycle's entry.
+//   trigger with the next cycle's entry; a branch bit waits in the map for the next entry.
 // Handshakes: push_valid_o/push_ready_i (ready = FIFO not full; the stage never waits for it);
 //   flush_i is a one-cycle pulse; trig_fire_o a registered one-cycle report.
 module ib_trace_in
@@ -88,6 +90,11 @@ module ib_trace_in
       en_q       <= cfg_i.en;
     end
   end
+
+  // Sequential successor of the registered record of slot s (its branch bit compares with it).
+  function automatic logic [31:0] seq_pc(int unsigned s);
+    return ret_q[s].pc + ((ret_q[s].insn[1:0] == 2'b11) ? 32'd4 : 32'd2);
+  endfunction
 
   // ---------------------------------------------------------------------------------------------
   // Trace triggers on the registered records
@@ -225,7 +232,7 @@ module ib_trace_in
   // ---------------------------------------------------------------------------------------------
   // Events: close of the stream, halt and resume
   // ---------------------------------------------------------------------------------------------
-  logic                 in_open_q;  // a traced record was pushed since the last close
+  logic                 in_open_q;  // a traced record was accepted since the last close
   logic                 pend_close_q;  // close after a slot-1 stop trigger, with the next entry
   logic                 halt_pend_q;
   logic                 resume_pend_q;
@@ -238,7 +245,6 @@ module ib_trace_in
   ib_trace_gap_e        mid_reason;
   logic                 halt_push;
   logic                 resume_push;
-  logic                 need;
   logic                 in_open_d;
 
   assign close_now = in_open_q
@@ -257,7 +263,6 @@ module ib_trace_in
   assign mid_reason  = stop[0] ? TRGAP_TRIGGER : TRGAP_FILTER;
   assign halt_push   = halt_pend_q && active;
   assign resume_push = resume_pend_q && active;
-  assign need        = close_now || traced[0] || traced[1] || halt_push || resume_push;
 
   always_comb begin
     logic o;
@@ -267,6 +272,96 @@ module ib_trace_in
     o         = o || traced[1];
     in_open_d = o;
   end
+
+  // ---------------------------------------------------------------------------------------------
+  // Packet items of the cycle and the branch map. The stage mirrors the packetizer's view of the
+  // stream (open, privilege of the last traced record) and finds the items that make a packet:
+  // the events, and each traced record that needs a SYNC or PRIV before it or a packet of its
+  // own (JUMP, RET, TRAP). A cycle with such an item pushes an entry; its records up to the last
+  // item go in it, and the branch bits of the records after that item join the stage's map. A
+  // cycle without one pushes nothing: its branch bits join the map, and a map of TrMapBits or
+  // more bits is pushed alone. Each entry carries the map of the records before it (written
+  // first) and LASTNEXT, so every entry makes at least one packet and the FIFO is filled only
+  // by cycles that write packets.
+  // ---------------------------------------------------------------------------------------------
+  ib_trace_class_e [          1:0] cls;
+  logic            [          1:0] open_pre;  // the stream is open before record s
+  ib_priv_e        [          1:0] priv_pre;  // privilege of the traced record before record s
+  logic            [          1:0] rec_pkt;  // record s makes a packet
+  logic            [          1:0] later;  // a packet item follows record s in the cycle
+  logic            [          1:0] bit_in;  // record s's branch bit joins the stage's map
+  logic                            items;  // the cycle has a packet item
+  logic                            map_full;  // no item, and the map reaches TrMapBits bits
+  logic                            carry;  // ... with one bit more (slot 1's): it stays
+  logic                            need;  // an entry is due
+  logic                            accept;  // the cycle's records and events are taken
+  logic            [TrMapBits-1:0] map_q;  // branch bits of records not yet in an entry
+  logic            [TrMapCntW-1:0] cnt_q;
+  logic            [  TrMapBits:0] map_app;  // map_q with this cycle's bits appended
+  logic            [TrMapCntW-1:0] cnt_app;
+  logic            [TrMapBits-1:0] map_tail;  // this cycle's bits alone
+  logic            [TrMapCntW-1:0] cnt_tail;
+  logic            [         31:1] lastnext_q;  // next_pc of the last traced record accepted
+  ib_priv_e                        priv_q;  // privilege of that record
+  logic            [         31:1] last_next;  // ... including this cycle's records
+  ib_priv_e                        last_priv;
+  logic            [         31:1] full_next;  // next_pc of the record of a full map's last bit
+  ib_priv_e                        full_priv;
+
+  for (genvar s = 0; s < 2; s++) begin : g_cls
+    assign cls[s] = (kind_q[s] == RET_INSN) ? ib_trace_classify(ret_q[s].insn) : TRC_TRAP;
+  end
+
+  assign open_pre[0] = in_open_q && !close_now && !halt_push;
+  assign open_pre[1] = (open_pre[0] || traced[0]) && !close_mid;
+  assign priv_pre[0] = priv_q;
+  assign priv_pre[1] = traced[0] ? ret_q[0].priv : priv_q;
+
+  for (genvar s = 0; s < 2; s++) begin : g_item
+    assign rec_pkt[s] = traced[s] && (!open_pre[s] || (ret_q[s].priv != priv_pre[s])
+                                   || (cls[s] == TRC_IJUMP) || (cls[s] == TRC_RET)
+                                   || (cls[s] == TRC_TRAP));
+  end
+
+  assign later[0]  = close_mid || rec_pkt[1];
+  assign later[1]  = 1'b0;
+  assign bit_in[0] = traced[0] && (cls[0] == TRC_BRANCH) && !later[0];
+  assign bit_in[1] = traced[1] && (cls[1] == TRC_BRANCH);
+  assign items     = close_now || halt_push || resume_push || rec_pkt[0] || close_mid || rec_pkt[1];
+
+  // The bits of this cycle (bit_in, slot 0 first), after the map or alone.
+  always_comb begin
+    logic [TrMapCntW-1:0] pos;
+    logic                 tk0;
+    logic                 tk1;
+    tk0      = ret_q[0].next_pc != seq_pc(0);
+    tk1      = ret_q[1].next_pc != seq_pc(1);
+    pos      = cnt_q + TrMapCntW'(bit_in[0]);
+    map_app  = {1'b0, map_q};
+    map_tail = '0;
+    if (bit_in[0]) begin
+      map_app[cnt_q] = tk0;
+      map_tail[0]    = tk0;
+    end
+    if (bit_in[1]) begin
+      map_app[pos]                    = tk1;
+      map_tail[TrMapCntW'(bit_in[0])] = tk1;
+    end
+    cnt_tail = TrMapCntW'(bit_in[0]) + TrMapCntW'(bit_in[1]);
+    cnt_app  = cnt_q + cnt_tail;
+  end
+
+  assign map_full = !items && (cnt_app >= TrMapCntW'(TrMapBits));
+  assign carry = cnt_app > TrMapCntW'(TrMapBits);
+  assign need = items || map_full;
+  assign accept = !ovf_q && (!need || push_ready_i);
+
+  assign last_next = traced[1] ? ret_q[1].next_pc[31:1] :
+                     (traced[0] ? ret_q[0].next_pc[31:1] : lastnext_q);
+  assign last_priv = traced[1] ? ret_q[1].priv : (traced[0] ? ret_q[0].priv : priv_q);
+  // A full map of 22 bits and a 23rd (both slots' bits after 21) ends at slot 0's record.
+  assign full_next = carry ? ret_q[0].next_pc[31:1] : last_next;
+  assign full_priv = carry ? ret_q[0].priv : last_priv;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -283,13 +378,42 @@ module ib_trace_in
         in_open_q    <= 1'b0;
         pend_close_q <= 1'b0;
         ovf_q        <= !push_ready_i;
-      end else if (need && !push_ready_i) begin
+      end else if (!accept) begin
         in_open_q    <= 1'b0;
         pend_close_q <= 1'b0;
         ovf_q        <= 1'b1;
       end else begin
         in_open_q    <= in_open_d;
         pend_close_q <= traced[1] && stop[1];
+      end
+    end
+  end
+
+  // The map, LASTNEXT and the privilege stay as they were before a dropped cycle until the
+  // overflow entry takes them.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      map_q      <= '0;
+      cnt_q      <= '0;
+      lastnext_q <= '0;
+      priv_q     <= PRIV_M;
+    end else if (ovf_q) begin
+      if (push_ready_i) begin
+        map_q <= '0;
+        cnt_q <= '0;
+      end
+    end else if (accept) begin
+      lastnext_q <= last_next;
+      priv_q     <= last_priv;
+      if (items) begin
+        map_q <= map_tail;
+        cnt_q <= cnt_tail;
+      end else if (map_full) begin
+        map_q <= TrMapBits'(map_app[TrMapBits]);
+        cnt_q <= TrMapCntW'(carry);
+      end else begin
+        map_q <= map_app[TrMapBits-1:0];
+        cnt_q <= cnt_app;
       end
     end
   end
@@ -307,6 +431,9 @@ module ib_trace_in
   always_comb begin
     logic ts;  // slot of the trap record
     push_data_o              = '0;
+    push_data_o.map          = (ovf_q || items) ? map_q : map_app[TrMapBits-1:0];
+    push_data_o.map_cnt      = (ovf_q || items) ? cnt_q : TrMapCntW'(TrMapBits);
+    push_data_o.lastnext     = (ovf_q || items) ? lastnext_q : full_next;
     push_data_o.ovf          = ovf_q;
     push_data_o.close        = !ovf_q && close_now;
     push_data_o.close_reason = close_reason;
@@ -317,15 +444,23 @@ module ib_trace_in
     push_data_o.dpc          = dpc_q;
     push_data_o.resume       = !ovf_q && resume_push;
     for (int unsigned s = 0; s < 2; s++) begin
-      logic [31:0] seq;
-      seq = ret_q[s].pc + ((ret_q[s].insn[1:0] == 2'b11) ? 32'd4 : 32'd2);
-      push_data_o.rec[s].valid = !ovf_q && traced[s];
-      push_data_o.rec[s].cls = (kind_q[s] == RET_INSN) ? ib_trace_classify(ret_q[s].insn) :
-          TRC_TRAP;
-      push_data_o.rec[s].taken = ret_q[s].next_pc != seq;
-      push_data_o.rec[s].pc = ret_q[s].pc[31:1];
+      // A record whose bit joined the map is passed (for its SYNC or PRIV) as one with no bit.
+      push_data_o.rec[s].valid   = !ovf_q && traced[s] && (rec_pkt[s] || later[s]);
+      push_data_o.rec[s].cls     = bit_in[s] ? TRC_OTHER : cls[s];
+      push_data_o.rec[s].taken   = ret_q[s].next_pc != seq_pc(s);
+      push_data_o.rec[s].pc      = ret_q[s].pc[31:1];
       push_data_o.rec[s].next_pc = ret_q[s].next_pc[31:1];
-      push_data_o.rec[s].priv = ret_q[s].priv;
+      push_data_o.rec[s].priv    = ret_q[s].priv;
+    end
+    // A map pushed alone carries the point after the record of its last bit, where a periodic
+    // SYNC may stand (the packetizer writes it there when one is due).
+    if (!ovf_q && !items) begin
+      push_data_o.rec[0].valid   = 1'b1;
+      push_data_o.rec[0].cls     = TRC_OTHER;
+      push_data_o.rec[0].pc      = full_next;
+      push_data_o.rec[0].next_pc = full_next;
+      push_data_o.rec[0].priv    = full_priv;
+      push_data_o.rec[1].valid   = 1'b0;
     end
     ts                = (kind_q[1] == RET_EXC);
     push_data_o.nmi   = ret_q[ts].nmi;
@@ -357,6 +492,12 @@ module ib_trace_in
   a_one_trap :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !((kind_q[0] != RET_INSN) && (kind_q[0] != RET_NONE) && (kind_q[1] != RET_NONE)));
+  // The stage's map never holds a full BMAP between cycles.
+  a_map_cnt :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cnt_q < TrMapCntW'(TrMapBits));
+  // Bits wait only in an open stream (or for the overflow entry that writes them).
+  a_map_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (cnt_q != '0) |-> in_open_q || ovf_q);
   a_push_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push_valid_o |-> push_ready_i);
   a_known :

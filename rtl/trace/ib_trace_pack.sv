@@ -1,12 +1,13 @@
 // ib_trace_pack: packetizer of the trace encoder.
 // Function: takes the entries of the input FIFO and applies the encoding rules of the trace
-//   chapter to their items in order (overflow, close, halt, resume, record 0, close after
-//   record 0, record 1): SYNC, PRIV, TRAP, JUMP, RET, HALT, RESUME, OVERFLOW and GAP packets,
-//   branch bits collected into BMAP packets (flushed before any other packet), periodic sync.
-//   Items that need no packet are passed in the same cycle; at most one packet is produced per
-//   cycle, and an entry is popped in the cycle its last item is done.
-// Latency: an entry with no packet, or whose last item makes the one packet of the cycle, is
-//   popped in the cycle it is at the FIFO head; each further packet costs one cycle.
+//   chapter to their items in order (the entry's map, overflow, close, halt, resume, record 0,
+//   close after record 0, record 1): BMAP of the input stage's map, SYNC, PRIV, TRAP, JUMP,
+//   RET, HALT, RESUME, OVERFLOW and GAP packets, the branch bits of the entry's records (flushed
+//   before the next packet of the entry), periodic sync. Items that need no packet are passed
+//   in the same cycle; at most one packet is produced per cycle, and an entry is popped in the
+//   cycle its last item is done. Every entry makes at least one packet.
+// Latency: an entry whose last item makes the one packet of the cycle is popped in the cycle it
+//   is at the FIFO head; each further packet costs one cycle.
 // Handshakes: pop_valid_i/pop_ready_o (entries), pkt_valid_o/pkt_ready_i (packets). When a
 //   packet is due and pkt_ready_i is low, nothing changes in that cycle.
 module ib_trace_pack
@@ -57,6 +58,7 @@ module ib_trace_pack
   logic     [         15:0] npkt_q;
   ib_item_e                 item_q;
   logic                     sub_q;  // record item: its SYNC or PRIV is done
+  logic                     mid_q;  // the head entry is partly done (its map and LASTNEXT taken)
 
   logic                     open_d;
   logic     [TrMapBits-1:0] map_d;
@@ -83,7 +85,7 @@ module ib_trace_pack
     ib_trace_rec_t r;
     r = (it == IT_REC1) ? e.rec[1] : e.rec[0];
     unique case (it)
-      IT_OVF:    return !e.ovf;
+      IT_OVF:    return !e.ovf && (cnt == '0);
       IT_CLOSE:  return !(e.close && open);
       IT_HALT:   return !e.halt;
       IT_RESUME: return !e.resume;
@@ -117,12 +119,14 @@ module ib_trace_pack
     logic          counted;  // the packet of this cycle is counted in npkt
     logic          synced;  // a SYNC of this cycle restarted npkt
     ib_trace_rec_t r;
+    // An entry starts with the input stage's map of the records before it (the packetizer's own
+    // map is empty between entries) and LASTNEXT.
     open_d     = open_q;
-    map_d      = map_q;
-    cnt_d      = cnt_q;
+    map_d      = mid_q ? map_q : pop_data_i.map;
+    cnt_d      = mid_q ? cnt_q : pop_data_i.map_cnt;
     last_d     = last_q;
     priv_d     = priv_q;
-    lastnext_d = lastnext_q;
+    lastnext_d = mid_q ? lastnext_q : pop_data_i.lastnext;
     npkt_d     = npkt_q;
     item_d     = IT_DONE;
     sub_d      = 1'b0;
@@ -161,6 +165,12 @@ module ib_trace_pack
                 open_d  = 1'b0;
                 ovf_pkt = 1'b1;
               end
+            end else if (flush) begin
+              // The entry's map is written before its items.
+              emit  = 1'b1;
+              pkt   = ib_trace_pkt_bmap(map_d, cnt_d);
+              cnt_d = '0;
+              map_d = '0;
             end
           end
           IT_CLOSE, IT_MID: begin
@@ -318,6 +328,7 @@ module ib_trace_pack
       npkt_q     <= '0;
       item_q     <= IT_OVF;
       sub_q      <= 1'b0;
+      mid_q      <= 1'b0;
     end else if (commit) begin
       open_q     <= open_d;
       map_q      <= map_d;
@@ -328,11 +339,12 @@ module ib_trace_pack
       npkt_q     <= npkt_d;
       item_q     <= (item_d == IT_DONE) ? IT_OVF : item_d;
       sub_q      <= (item_d == IT_DONE) ? 1'b0 : sub_d;
+      mid_q      <= item_d != IT_DONE;
     end
   end
 
   assign open_o = open_q;
-  assign busy_o = (item_q != IT_OVF) || sub_q;
+  assign busy_o = mid_q;
   assign ovf_o  = ovf_pkt && pkt_valid_o && pkt_ready_i;
 
   // ---------------------------------------------------------------------------------------------
@@ -354,6 +366,12 @@ module ib_trace_pack
   // Bits are pending only in an open stream.
   a_map_open :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (cnt_q != '0) |-> open_q);
+  // Every bit an entry brings or adds is written by the end of the entry: the input stage
+  // passes a branch record only when a packet follows it in the entry.
+  a_map_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_ready_o |-> (cnt_d == '0));
+  a_map_between :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !mid_q |-> (cnt_q == '0));
   a_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
       {pop_ready_o, pkt_valid_o, item_q, open_q, cnt_q}

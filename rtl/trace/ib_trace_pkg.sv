@@ -56,7 +56,7 @@ package ib_trace_pkg;
   } ib_trace_pkt_t;
 
   // ---------------------------------------------------------------------------------------------
-  // Encoder input: one entry per cycle with something to trace
+  // Encoder input: one entry per cycle with a packet to write
   // ---------------------------------------------------------------------------------------------
   // Instruction classes of a retired instruction (doc: "Instruction classes")
   typedef enum logic [2:0] {
@@ -77,20 +77,23 @@ package ib_trace_pkg;
   } ib_trace_rec_t;
 
   typedef struct packed {
-    logic                ovf;           // overflow: alone in its entry
-    logic                close;         // close the stream before everything else
-    ib_trace_gap_e       close_reason;
-    logic                halt;          // the core entered debug mode (after the close)
-    logic [2:0]          halt_cause;
-    logic [31:1]         dpc;
-    logic                resume;        // the core left debug mode (after the halt)
-    ib_trace_rec_t [1:0] rec;           // slot 0 then slot 1 (after the events)
-    logic                close_mid;     // close after slot 0 (before slot 1)
-    ib_trace_gap_e       mid_reason;
-    logic                nmi;           // trap of the TRC_TRAP record (at most one a cycle)
-    logic                intr;
-    logic [TrCauseW-1:0] cause;
-    logic [31:0]         tval;
+    logic [TrMapBits-1:0] map;           // branch bits of earlier records, written first (BMAP)
+    logic [TrMapCntW-1:0] map_cnt;       // ... their number (0: none)
+    logic [31:1]          lastnext;      // next_pc of the last traced record before the items
+    logic                 ovf;           // overflow: alone in its entry (with map and lastnext)
+    logic                 close;         // close the stream before everything else
+    ib_trace_gap_e        close_reason;
+    logic                 halt;          // the core entered debug mode (after the close)
+    logic [2:0]           halt_cause;
+    logic [31:1]          dpc;
+    logic                 resume;        // the core left debug mode (after the halt)
+    ib_trace_rec_t [1:0]  rec;           // slot 0 then slot 1 (after the events)
+    logic                 close_mid;     // close after slot 0 (before slot 1)
+    ib_trace_gap_e        mid_reason;
+    logic                 nmi;           // trap of the TRC_TRAP record (at most one a cycle)
+    logic                 intr;
+    logic [TrCauseW-1:0]  cause;
+    logic [31:0]          tval;
   } ib_trace_entry_t;
 
   // ---------------------------------------------------------------------------------------------
