@@ -28,6 +28,12 @@ Failing tests and missed targets
 * The per-mispredict figure of ``branch_perf`` (successor's retirement after the branch's, less
   the redirect cycle) sees only the successor's delay, not a lag of the instructions behind it;
   the breakdown's cycles lost to the next branch show those cases; it is printed, not checked.
+* ``mispred_cost`` fails in both configurations (listed in ``TB_KNOWN_FAIL``): measured as
+  cycles lost (``make test-top-ftl-mispred_cost``, ``make test-top-channel-mispred_cost``), a
+  mispredict costs more than four cycles (requirement 1) in most of its sixteen loop copies: ftl
+  random-pattern figures 3.591 to 4.539 (worst of all figures 4.600, 32-bit code, branch in
+  slot 0, loop head at halfword 0, sparse pattern), channel 3.405 to 4.570 (worst 4.923). The
+  per-mispredict measure of ``branch_perf`` (4 for every mispredict) misses these cycles.
 * ``branch_perf`` in channel checks the per-mispredict figures from the retirement trace (worst
   and mean, every mispredict of both measured runs measured on its own, so no learned pattern
   is needed) and the return-stack call loop (30 of 1,024 returns mispredicted behind 347

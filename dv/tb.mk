@@ -64,6 +64,8 @@ TB_CLASS_PROGS += excl_race excl_sc excl_mem excl_err pma
 TB_CLASS_PROGS += ls_selftest
 # FP programs that need the FP unit run in ftl only (TB_FTL_TESTS); fp_off runs in both.
 TB_CLASS_PROGS += fp_tput fp_dbgreg
+# Fetch and trace: the mispredict cost (mispred_cost).
+TB_CLASS_PROGS += mispred_cost
 TB_FP_PROGS := $(filter-out fp_off $(TB_CLASS_PROGS),$(filter fp_%,$(TB_PROGS)))
 TB_PROG_TESTS := $(addprefix prog:,$(filter-out $(TB_CLASS_PROGS) $(TB_FP_PROGS),$(TB_PROGS)))
 # D-cache, uncached and device paths, AXI4 data master (programs dc_* run under their classes).
@@ -90,6 +92,8 @@ TB_TESTS ?= idle rand reset_traffic dma_tput dma_wait dma_hold branch_perf ftl_i
 TB_TESTS += axi_excl_race axi_excl_sc
 # Exclusive accesses of the data master on non-cacheable AXI memory, memory attribute regions.
 TB_TESTS += axi_excl_mem axi_excl_err pma
+# Fetch and trace: cycles lost per mispredict (sixteen loop copies).
+TB_TESTS += mispred_cost
 # Instruction trace (decoder and checks of dv/model/ib_trace_*, doc/trace.rst).
 TB_TRACE_TESTS := trace_prog:ftl_kernel trace_prog:c_mix trace_prog:traps trace_prog:irq_nest \
                   trace_prog:rvc trace_prog:trace_mix axi-trace_prog:trace_mix trace_rand \
@@ -278,6 +282,9 @@ TB_RESULTS := $(foreach c,$(TB_CONFIGS),$(foreach t,$(TB_TESTS_$(c)),\
 # failing test that passes is reported so that the list is brought up to date.
 # A new failing test is listed here with its line in doc/known_issues.rst (pairs: config test).
 TB_KNOWN_FAIL ?=
+# Fetch and trace tests failing on the current source (doc/known_issues.rst, a line each): the
+# mispredict cost.
+TB_KNOWN_FAIL += ftl mispred_cost channel mispred_cost
 
 .PHONY: test-top
 test-top: $(foreach c,$(TB_CONFIGS),test-top-cov-$(c)) test-top-spike test-top-agents

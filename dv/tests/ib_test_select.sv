@@ -12,6 +12,8 @@ class ib_test_select;
     ib_test_dma_hold       t_dma_hold;
     ib_test_axi_load       t_axi_load;
     ib_test_branch_perf    t_branch;
+    // Fetch: mispredict cost, return-stack state from reset, trace throughput.
+    ib_test_mispred_cost   t_mispred_cost;
     ib_test_ftl_ipc        t_ftl;
     ib_test_pipe_perf      t_pipe;
     ib_test_periph_timeout t_ptmo;
@@ -134,6 +136,11 @@ class ib_test_select;
       "branch_perf": begin
         t_branch = new(vifs);
         return t_branch;
+      end
+      // Fetch: mispredict cost, return-stack state from reset, trace throughput.
+      "mispred_cost": begin
+        t_mispred_cost = new(vifs);
+        return t_mispred_cost;
       end
       "ftl_ipc": begin
         t_ftl = new(vifs);
