@@ -34,6 +34,15 @@ Failing tests and missed targets
   random-pattern figures 3.591 to 4.539 (worst of all figures 4.600, 32-bit code, branch in
   slot 0, loop head at halfword 0, sparse pattern), channel 3.405 to 4.570 (worst 4.923). The
   per-mispredict measure of ``branch_perf`` (4 for every mispredict) misses these cycles.
+* ``ras_reset`` fails in ``ib_top`` in both configurations and its four seeds fail in lock mode
+  in both (listed in ``TB_KNOWN_FAIL``): the return stack's entries have no reset and a return
+  predicted from an entry no call has written fetches from its power-up value. In ``ib_top``
+  (``make test-top-ftl-ras_reset``, ``-channel-``) the instruction master reads AXI memory at
+  0xFFC53FD0 (ftl cycle 687, channel 640; the program is entirely in the ITCM);
+  ``ras_reset_s2`` to ``_s4`` pass there (their power-up values lead no predicted return into
+  AXI memory). In lock mode (``make test-ls-ftl-ras_reset`` .. ``_s4``, ``-channel-``) the
+  complexes' outputs diverge in group ``AXI_I`` (ftl cycle 663, channel 643) and ``ls_err_o``
+  rises two cycles later, in every seed.
 * ``branch_perf`` in channel checks the per-mispredict figures from the retirement trace (worst
   and mean, every mispredict of both measured runs measured on its own, so no learned pattern
   is needed) and the return-stack call loop (30 of 1,024 returns mispredicted behind 347

@@ -268,6 +268,16 @@ Units
        behind 347), ``rand``
      - ``cg_branch`` (direction, target direction, redirect, slot)
      - run
+   * - Prediction state from power-up: no prediction from a return-stack entry or other state
+       not written since reset; no instruction read outside the program
+     - ``ras_reset``, ``ras_reset_s2``, ``ras_reset_s3``, ``ras_reset_s4`` (program
+       ``ras_calls``, code in the ITCM: returns with the return stack empty, recursion deeper
+       than it, a mispredicted branch before a return, returns in the handler of interrupts
+       pulsed at random; random power-up state, four seeds)
+     - ``ib_ifetch_region_monitor``: every AXI instruction-master read in a line of the image
+       or the next line (so none for an ITCM image); exit code, at least 20 interrupts taken;
+       model scoreboard. Lock mode: the lockstep row below
+     - run (fails: :doc:`known_issues`)
    * - Decode: RV32IMAC, Zba, Zbb, Zbs, Zbkb, Zicond, Zicsr, Zifencei, Zicbom; illegal
        encodings
      - ``prog:isa_alu``, ``prog:rvc``, ``prog:traps``, ``rand``
@@ -1093,6 +1103,15 @@ port set 0 on the agents; ``ls_split`` in split mode): ``make test-ls``, part of
      - the test's own checks on complex 0 (reference model, scoreboards, protocol checkers);
        ``ib_ls_checker``: ``ls_err_o`` low throughout
      - run (ftl, channel)
+   * - Lock mode from a random power-up state: no divergence of the complexes (no output
+       depends on state not reset)
+     - ``ras_reset``, ``ras_reset_s2``, ``ras_reset_s3``, ``ras_reset_s4`` in ``TB_LS_TESTS``
+       (program ``ras_calls`` from the ITCM, both TCMs written first, interrupts pulsed at
+       random; four seeds)
+     - ``ls_err_o`` low and no divergence of the testbench's comparison (``ib_ls_inject``),
+       checked by the test as it runs; ``ib_ls_checker``; exit code and model scoreboard on
+       complex 0
+     - run (fails: :doc:`known_issues`)
    * - Comparator self-test passes at reset and on a software request, walking every bit
      - every lock-mode test; ``prog:ls_selftest`` (two requests by LS_CTRL)
      - ``ib_ls_checker``: after each reset release ST_DONE within LsDelay + CmpW + 4 cycles,

@@ -167,6 +167,11 @@ counts reads per region, error beats (critical, later, uncached), reordered resp
 expiries, late responses and the largest number of reads outstanding, and logs every read's
 address and cycle.
 
+**Instruction-master region monitor** (``ib_ifetch_region_monitor``, on ``m_axi_i``, used by
+``ras_reset``): every read address lies in a 32-byte line that the program image occupies or in
+the line after one (the I-cache chapter's next-line prefetch is the only read the I-cache makes
+of its own); for an image in the TCMs no read at all. Further ranges can be allowed per test.
+
 Scoreboards
 -----------
 

@@ -64,8 +64,9 @@ TB_CLASS_PROGS += excl_race excl_sc excl_mem excl_err pma
 TB_CLASS_PROGS += ls_selftest
 # FP programs that need the FP unit run in ftl only (TB_FTL_TESTS); fp_off runs in both.
 TB_CLASS_PROGS += fp_tput fp_dbgreg
-# Fetch and trace: the mispredict cost (mispred_cost).
-TB_CLASS_PROGS += mispred_cost
+# Fetch and trace: the mispredict cost (mispred_cost), prediction state from power-up
+# (ras_calls, under ras_reset: it pulses an interrupt source).
+TB_CLASS_PROGS += mispred_cost ras_calls
 TB_FP_PROGS := $(filter-out fp_off $(TB_CLASS_PROGS),$(filter fp_%,$(TB_PROGS)))
 TB_PROG_TESTS := $(addprefix prog:,$(filter-out $(TB_CLASS_PROGS) $(TB_FP_PROGS),$(TB_PROGS)))
 # D-cache, uncached and device paths, AXI4 data master (programs dc_* run under their classes).
@@ -92,8 +93,10 @@ TB_TESTS ?= idle rand reset_traffic dma_tput dma_wait dma_hold branch_perf ftl_i
 TB_TESTS += axi_excl_race axi_excl_sc
 # Exclusive accesses of the data master on non-cacheable AXI memory, memory attribute regions.
 TB_TESTS += axi_excl_mem axi_excl_err pma
-# Fetch and trace: cycles lost per mispredict (sixteen loop copies).
-TB_TESTS += mispred_cost
+# Fetch and trace: cycles lost per mispredict (sixteen loop copies), prediction state from a
+# random power-up with the instruction master's reads held to the image's lines (four seeds:
+# the seed is the test name's).
+TB_TESTS += mispred_cost ras_reset ras_reset_s2 ras_reset_s3 ras_reset_s4
 # Instruction trace (decoder and checks of dv/model/ib_trace_*, doc/trace.rst).
 TB_TRACE_TESTS := trace_prog:ftl_kernel trace_prog:c_mix trace_prog:traps trace_prog:irq_nest \
                   trace_prog:rvc trace_prog:trace_mix axi-trace_prog:trace_mix trace_rand \
@@ -283,8 +286,12 @@ TB_RESULTS := $(foreach c,$(TB_CONFIGS),$(foreach t,$(TB_TESTS_$(c)),\
 # A new failing test is listed here with its line in doc/known_issues.rst (pairs: config test).
 TB_KNOWN_FAIL ?=
 # Fetch and trace tests failing on the current source (doc/known_issues.rst, a line each): the
-# mispredict cost.
+# mispredict cost, prediction state from power-up.
 TB_KNOWN_FAIL += ftl mispred_cost channel mispred_cost
+TB_KNOWN_FAIL += ftl ras_reset channel ras_reset
+TB_KNOWN_FAIL += ls-ftl ras_reset ls-ftl ras_reset_s2 ls-ftl ras_reset_s3 ls-ftl ras_reset_s4
+TB_KNOWN_FAIL += ls-channel ras_reset ls-channel ras_reset_s2 ls-channel ras_reset_s3
+TB_KNOWN_FAIL += ls-channel ras_reset_s4
 
 .PHONY: test-top
 test-top: $(foreach c,$(TB_CONFIGS),test-top-cov-$(c)) test-top-spike test-top-agents
@@ -346,6 +353,9 @@ cov-top:
 #   make test-ls-ftl-<test>  one test (also channel)
 TB_LS_TESTS ?= idle rand irq_lat dbg_halt:c_mix dbg_regacc fault_wdt fault_rwdt dma_tput \
                axi-prog:c_mix dc_rand reset_traffic ls_inject ls_split prog:ls_selftest
+# Prediction state from a random power-up in lock mode: ls_err_o low, no divergence (four
+# seeds, the test name's).
+TB_LS_TESTS += ras_reset ras_reset_s2 ras_reset_s3 ras_reset_s4
 
 # Built without line coverage (make coverage reads the ib_top runs only), which also keeps the
 # C++ build of the two complexes short.

@@ -20,6 +20,7 @@ package ib_env_pkg;
   `include "ib_local_monitor.sv"
   `include "ib_fault_model.sv"
   `include "ib_ifetch_monitor.sv"
+  `include "ib_ifetch_region_monitor.sv"
   `include "ib_err_event_monitor.sv"
   `include "ib_scoreboard.sv"
   `include "ib_dtcm_wait_monitor.sv"

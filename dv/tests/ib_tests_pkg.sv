@@ -15,6 +15,7 @@ package ib_tests_pkg;
   `include "ib_test_branch_perf.sv"
   // Fetch: mispredict cost, return-stack state from reset, trace throughput.
   `include "ib_test_mispred_cost.sv"
+  `include "ib_test_ras_reset.sv"
   `include "ib_test_ftl_ipc.sv"
   `include "ib_test_pipe_perf.sv"
   `include "ib_test_periph_timeout.sv"
