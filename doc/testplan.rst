@@ -990,6 +990,15 @@ configurations.
      - TRSTATUS.OVF, OVERFLOW packets, the comparison aligned again and matching after an
        overflow; buffer stopped full and wrapped (``trace_prog``, ``trace_ctrl``)
      - run
+   * - No drop while the words written average below one a cycle (Overflow)
+     - ``trace_tput`` (program ``trace_call``: six ADDI and a JAL to a function returning with
+       RET, 200 times, TRSYNC.PERIOD 64, the reset settings; ``trace_addi``: 20 ADDI and a
+       BNEZ, 200 times, PERIOD 1; circular mode, both privileges, code in the ITCM)
+     - words written (wraps of TRWPTR read about every 50 cycles, times SIZE, plus the final
+       TRWPTR) per cycle printed and below one; TRSTATUS.OVF clear at the end, no OVERFLOW
+       packet, the stream complete to the last traced record, with no wrap every record from
+       the first traced and matched (the wrapped channel buffer of ``trace_call``: its tail)
+     - run (fails: :doc:`known_issues`)
    * - Read-out through APB and the core-local page, during and after tracing
      - every trace test (APB); ``trace_local:trace_local`` (program reads through
        ``LPAGE_TRACE``)

@@ -65,8 +65,9 @@ TB_CLASS_PROGS += ls_selftest
 # FP programs that need the FP unit run in ftl only (TB_FTL_TESTS); fp_off runs in both.
 TB_CLASS_PROGS += fp_tput fp_dbgreg
 # Fetch and trace: the mispredict cost (mispred_cost), prediction state from power-up
-# (ras_calls, under ras_reset: it pulses an interrupt source).
-TB_CLASS_PROGS += mispred_cost ras_calls
+# (ras_calls, under ras_reset: it pulses an interrupt source) and the trace input FIFO's
+# throughput (trace_call, trace_addi, under trace_tput).
+TB_CLASS_PROGS += mispred_cost ras_calls trace_call trace_addi
 TB_FP_PROGS := $(filter-out fp_off $(TB_CLASS_PROGS),$(filter fp_%,$(TB_PROGS)))
 TB_PROG_TESTS := $(addprefix prog:,$(filter-out $(TB_CLASS_PROGS) $(TB_FP_PROGS),$(TB_PROGS)))
 # D-cache, uncached and device paths, AXI4 data master (programs dc_* run under their classes).
@@ -95,8 +96,8 @@ TB_TESTS += axi_excl_race axi_excl_sc
 TB_TESTS += axi_excl_mem axi_excl_err pma
 # Fetch and trace: cycles lost per mispredict (sixteen loop copies), prediction state from a
 # random power-up with the instruction master's reads held to the image's lines (four seeds:
-# the seed is the test name's).
-TB_TESTS += mispred_cost ras_reset ras_reset_s2 ras_reset_s3 ras_reset_s4
+# the seed is the test name's), trace throughput at the reset settings and at TRSYNC.PERIOD 1.
+TB_TESTS += mispred_cost ras_reset ras_reset_s2 ras_reset_s3 ras_reset_s4 trace_tput
 # Instruction trace (decoder and checks of dv/model/ib_trace_*, doc/trace.rst).
 TB_TRACE_TESTS := trace_prog:ftl_kernel trace_prog:c_mix trace_prog:traps trace_prog:irq_nest \
                   trace_prog:rvc trace_prog:trace_mix axi-trace_prog:trace_mix trace_rand \
@@ -286,12 +287,13 @@ TB_RESULTS := $(foreach c,$(TB_CONFIGS),$(foreach t,$(TB_TESTS_$(c)),\
 # A new failing test is listed here with its line in doc/known_issues.rst (pairs: config test).
 TB_KNOWN_FAIL ?=
 # Fetch and trace tests failing on the current source (doc/known_issues.rst, a line each): the
-# mispredict cost, prediction state from power-up.
+# mispredict cost, prediction state from power-up, the trace input FIFO's throughput.
 TB_KNOWN_FAIL += ftl mispred_cost channel mispred_cost
 TB_KNOWN_FAIL += ftl ras_reset channel ras_reset
 TB_KNOWN_FAIL += ls-ftl ras_reset ls-ftl ras_reset_s2 ls-ftl ras_reset_s3 ls-ftl ras_reset_s4
 TB_KNOWN_FAIL += ls-channel ras_reset ls-channel ras_reset_s2 ls-channel ras_reset_s3
 TB_KNOWN_FAIL += ls-channel ras_reset_s4
+TB_KNOWN_FAIL += ftl trace_tput channel trace_tput
 
 .PHONY: test-top
 test-top: $(foreach c,$(TB_CONFIGS),test-top-cov-$(c)) test-top-spike test-top-agents

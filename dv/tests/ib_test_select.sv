@@ -15,6 +15,7 @@ class ib_test_select;
     // Fetch: mispredict cost, return-stack state from reset, trace throughput.
     ib_test_mispred_cost   t_mispred_cost;
     ib_test_ras_reset      t_ras_reset;
+    ib_test_trace_tput     t_trace_tput;
     ib_test_ftl_ipc        t_ftl;
     ib_test_pipe_perf      t_pipe;
     ib_test_periph_timeout t_ptmo;
@@ -146,6 +147,10 @@ class ib_test_select;
       "ras_reset", "ras_reset_s2", "ras_reset_s3", "ras_reset_s4": begin
         t_ras_reset = new(name, vifs);
         return t_ras_reset;
+      end
+      "trace_tput": begin
+        t_trace_tput = new(vifs);
+        return t_trace_tput;
       end
       "ftl_ipc": begin
         t_ftl = new(vifs);

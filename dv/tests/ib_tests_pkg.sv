@@ -100,6 +100,8 @@ package ib_tests_pkg;
   `include "ib_test_trace_irq.sv"
   `include "ib_test_trace_ctrl.sv"
   `include "ib_test_trace_ftl_ipc.sv"
+  // Trace throughput (fetch tests block).
+  `include "ib_test_trace_tput.sv"
   `include "ib_test_axi_excl_race.sv"
   `include "ib_test_axi_excl_sc.sv"
   `include "ib_test_axi_excl_mem.sv"
