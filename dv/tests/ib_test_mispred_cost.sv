@@ -229,11 +229,12 @@ class ib_test_mispred_cost extends ib_test_base;
              fig > 4.0 ? " ABOVE 4" : ""
              ));
         note($sformatf(
-             "  BEQZ mispredicts: %0d taken (trace %.2f each), %0d not taken (trace %.2f each);%s%s",
+             "  BEQZ mispredicts: %0d taken (trace %.2f each), %0d not taken (trace %.2f %s%s%s",
              n_tk,
              n_tk == 0 ? 0.0 : real'(s_tk) / real'(n_tk),
              n_nt,
              n_nt == 0 ? 0.0 : real'(s_nt) / real'(n_nt),
+             "each);",
              " successor halfword:count",
              offs
              ));
