@@ -28,6 +28,28 @@ Failing tests and missed targets
 * The per-mispredict figure of ``branch_perf`` (successor's retirement after the branch's, less
   the redirect cycle) sees only the successor's delay, not a lag of the instructions behind it;
   the breakdown's cycles lost to the next branch show those cases; it is printed, not checked.
+* ``mispred_cost`` fails in both configurations (listed in ``TB_KNOWN_FAIL``): measured as
+  cycles lost (``make test-top-ftl-mispred_cost``, ``make test-top-channel-mispred_cost``), a
+  mispredict costs more than four cycles (requirement 1) in most of its sixteen loop copies: ftl
+  random-pattern figures 3.591 to 4.539 (worst of all figures 4.600, 32-bit code, branch in
+  slot 0, loop head at halfword 0, sparse pattern), channel 3.405 to 4.570 (worst 4.923). The
+  per-mispredict measure of ``branch_perf`` (4 for every mispredict) misses these cycles.
+* ``ras_reset`` fails in ``ib_top`` in both configurations and its four seeds fail in lock mode
+  in both (listed in ``TB_KNOWN_FAIL``): the return stack's entries have no reset and a return
+  predicted from an entry no call has written fetches from its power-up value. In ``ib_top``
+  (``make test-top-ftl-ras_reset``, ``-channel-``) the instruction master reads AXI memory at
+  0xFFC53FD0 (ftl cycle 687, channel 640; the program is entirely in the ITCM);
+  ``ras_reset_s2`` to ``_s4`` pass there (their power-up values lead no predicted return into
+  AXI memory). In lock mode (``make test-ls-ftl-ras_reset`` .. ``_s4``, ``-channel-``) the
+  complexes' outputs diverge in group ``AXI_I`` (ftl cycle 663, channel 643) and ``ls_err_o``
+  rises two cycles later, in every seed.
+* ``trace_tput`` fails in both configurations (listed in ``TB_KNOWN_FAIL``): the trace input
+  FIFO drops records far below one word a cycle. ``make test-top-ftl-trace_tput``: the call loop
+  at the reset settings writes 437 OVERFLOW packets (967 words in 1,281 cycles, most of them
+  OVERFLOW packets) and TRSTATUS.OVF is set, 1,767 records not traced; the 20-ADDI loop at
+  TRSYNC.PERIOD 1 (0.032 words a cycle) 3 OVERFLOW packets, 12 records lost. Channel: the call
+  loop sets OVF (its 1 KiB buffer wraps three times); the PERIOD 1 loop (0.038 words a cycle) 7
+  OVERFLOW packets, 28 records lost.
 * ``branch_perf`` in channel checks the per-mispredict figures from the retirement trace (worst
   and mean, every mispredict of both measured runs measured on its own, so no learned pattern
   is needed) and the return-stack call loop (30 of 1,024 returns mispredicted behind 347

@@ -52,6 +52,21 @@ Use cases and targets
        the redirect cycle): worst and mean at most 4, checked in both configurations (each
        mispredict is measured on its own, so channel's unlearned reference run does not matter)
      - run
+   * - Mispredict <= 4 cycles lost, measured as cycles lost (sixteen loop copies: 32-bit and
+       compressed code, branch in slot 0 and in slot 1 of its pair, loop head and targets at
+       halfword offsets 0 to 3 of the fetch block; taken and not-taken mispredicts)
+     - ``mispred_cost`` (program ``mispred_cost``: 256 iterations of a forward BEQZ on one
+       pattern bit over four ALU instructions and a backward BNEZ, one pattern word per 32
+       iterations)
+     - per copy, (cycles - reference) / (mispredicts - reference), the reference interpolated
+       between the all-zero (always taken) and all-one (never taken) runs by the run's one
+       bits: random words (128 of 256 bits: the mean of the two), sparse (mispredicts mostly
+       not taken) and dense (mostly taken); mcycle around each loop, mispredicts by
+       mhpmcounter3 (event 8); each figure printed and checked <= 4.0. Validity: run cycles and
+       mispredicts equal to the retirement trace's, retired instructions exactly the
+       interpolated count, the BEQZ in its copy's slot, at least 16 extra mispredicts, sparse
+       and dense at least 3/4 of the direction they measure
+     - run (fails: :doc:`known_issues`)
    * - DMA into DTCM >= 0.9 beats/cycle (64-bit, core idle, >= 4096 beats)
      - ``dma_tput``
      - W beats / cycles between first and last beat; written words read back by backdoor
@@ -265,6 +280,16 @@ Units
        behind 347), ``rand``
      - ``cg_branch`` (direction, target direction, redirect, slot)
      - run
+   * - Prediction state from power-up: no prediction from a return-stack entry or other state
+       not written since reset; no instruction read outside the program
+     - ``ras_reset``, ``ras_reset_s2``, ``ras_reset_s3``, ``ras_reset_s4`` (program
+       ``ras_calls``, code in the ITCM: returns with the return stack empty, recursion deeper
+       than it, a mispredicted branch before a return, returns in the handler of interrupts
+       pulsed at random; random power-up state, four seeds)
+     - ``ib_ifetch_region_monitor``: every AXI instruction-master read in a line of the image
+       or the next line (so none for an ITCM image); exit code, at least 20 interrupts taken;
+       model scoreboard. Lock mode: the lockstep row below
+     - run (fails: :doc:`known_issues`)
    * - Decode: RV32IMAC, Zba, Zbb, Zbs, Zbkb, Zicond, Zicsr, Zifencei, Zicbom; illegal
        encodings
      - ``prog:isa_alu``, ``prog:rvc``, ``prog:traps``, ``rand``
@@ -1002,6 +1027,15 @@ configurations.
      - TRSTATUS.OVF, OVERFLOW packets, the comparison aligned again and matching after an
        overflow; buffer stopped full and wrapped (``trace_prog``, ``trace_ctrl``)
      - run
+   * - No drop while the words written average below one a cycle (Overflow)
+     - ``trace_tput`` (program ``trace_call``: six ADDI and a JAL to a function returning with
+       RET, 200 times, TRSYNC.PERIOD 64, the reset settings; ``trace_addi``: 20 ADDI and a
+       BNEZ, 200 times, PERIOD 1; circular mode, both privileges, code in the ITCM)
+     - words written (wraps of TRWPTR read about every 50 cycles, times SIZE, plus the final
+       TRWPTR) per cycle printed and below one; TRSTATUS.OVF clear at the end, no OVERFLOW
+       packet, the stream complete to the last traced record, with no wrap every record from
+       the first traced and matched (the wrapped channel buffer of ``trace_call``: its tail)
+     - run (fails: :doc:`known_issues`)
    * - Read-out through APB and the core-local page, during and after tracing
      - every trace test (APB); ``trace_local:trace_local`` (program reads through
        ``LPAGE_TRACE``)
@@ -1115,6 +1149,15 @@ port set 0 on the agents; ``ls_split`` in split mode): ``make test-ls``, part of
      - the test's own checks on complex 0 (reference model, scoreboards, protocol checkers);
        ``ib_ls_checker``: ``ls_err_o`` low throughout
      - run (ftl, channel)
+   * - Lock mode from a random power-up state: no divergence of the complexes (no output
+       depends on state not reset)
+     - ``ras_reset``, ``ras_reset_s2``, ``ras_reset_s3``, ``ras_reset_s4`` in ``TB_LS_TESTS``
+       (program ``ras_calls`` from the ITCM, both TCMs written first, interrupts pulsed at
+       random; four seeds)
+     - ``ls_err_o`` low and no divergence of the testbench's comparison (``ib_ls_inject``),
+       checked by the test as it runs; ``ib_ls_checker``; exit code and model scoreboard on
+       complex 0
+     - run (fails: :doc:`known_issues`)
    * - Comparator self-test passes at reset and on a software request, walking every bit
      - every lock-mode test; ``prog:ls_selftest`` (two requests by LS_CTRL)
      - ``ib_ls_checker``: after each reset release ST_DONE within LsDelay + CmpW + 4 cycles,

@@ -70,6 +70,10 @@ TB_CLASS_PROGS += lrsc_irq amo_irq
 TB_CLASS_PROGS += tcm_edge
 # Interrupt latency behind D-cache sequences.
 TB_CLASS_PROGS += irq_dc
+# Fetch and trace: the mispredict cost (mispred_cost), prediction state from power-up
+# (ras_calls, under ras_reset: it pulses an interrupt source) and the trace input FIFO's
+# throughput (trace_call, trace_addi, under trace_tput).
+TB_CLASS_PROGS += mispred_cost ras_calls trace_call trace_addi
 TB_FP_PROGS := $(filter-out fp_off $(TB_CLASS_PROGS),$(filter fp_%,$(TB_PROGS)))
 TB_PROG_TESTS := $(addprefix prog:,$(filter-out $(TB_CLASS_PROGS) $(TB_FP_PROGS),$(TB_PROGS)))
 # D-cache, uncached and device paths, AXI4 data master (programs dc_* run under their classes).
@@ -102,6 +106,10 @@ TB_TESTS += atomic_irq:lrsc_irq atomic_irq:amo_irq
 TB_TESTS += tcm_edge
 # Interrupt latency behind D-cache sequences (requirement 3).
 TB_TESTS += irq_dc_lat
+# Fetch and trace: cycles lost per mispredict (sixteen loop copies), prediction state from a
+# random power-up with the instruction master's reads held to the image's lines (four seeds:
+# the seed is the test name's), trace throughput at the reset settings and at TRSYNC.PERIOD 1.
+TB_TESTS += mispred_cost ras_reset ras_reset_s2 ras_reset_s3 ras_reset_s4 trace_tput
 # Instruction trace (decoder and checks of dv/model/ib_trace_*, doc/trace.rst).
 TB_TRACE_TESTS := trace_prog:ftl_kernel trace_prog:c_mix trace_prog:traps trace_prog:irq_nest \
                   trace_prog:rvc trace_prog:trace_mix axi-trace_prog:trace_mix trace_rand \
@@ -295,6 +303,14 @@ TB_KNOWN_FAIL += ftl atomic_irq-lrsc_irq channel atomic_irq-lrsc_irq \
                  ftl atomic_irq-amo_irq channel atomic_irq-amo_irq
 # Interrupts held behind D-cache sequences (doc/known_issues.rst).
 TB_KNOWN_FAIL += ftl irq_dc_lat channel irq_dc_lat
+# Fetch and trace tests failing on the current source (doc/known_issues.rst, a line each): the
+# mispredict cost, prediction state from power-up, the trace input FIFO's throughput.
+TB_KNOWN_FAIL += ftl mispred_cost channel mispred_cost
+TB_KNOWN_FAIL += ftl ras_reset channel ras_reset
+TB_KNOWN_FAIL += ls-ftl ras_reset ls-ftl ras_reset_s2 ls-ftl ras_reset_s3 ls-ftl ras_reset_s4
+TB_KNOWN_FAIL += ls-channel ras_reset ls-channel ras_reset_s2 ls-channel ras_reset_s3
+TB_KNOWN_FAIL += ls-channel ras_reset_s4
+TB_KNOWN_FAIL += ftl trace_tput channel trace_tput
 
 .PHONY: test-top
 test-top: $(foreach c,$(TB_CONFIGS),test-top-cov-$(c)) test-top-spike test-top-agents
@@ -356,6 +372,9 @@ cov-top:
 #   make test-ls-ftl-<test>  one test (also channel)
 TB_LS_TESTS ?= idle rand irq_lat dbg_halt:c_mix dbg_regacc fault_wdt fault_rwdt dma_tput \
                axi-prog:c_mix dc_rand reset_traffic ls_inject ls_split prog:ls_selftest
+# Prediction state from a random power-up in lock mode: ls_err_o low, no divergence (four
+# seeds, the test name's).
+TB_LS_TESTS += ras_reset ras_reset_s2 ras_reset_s3 ras_reset_s4
 
 # Built without line coverage (make coverage reads the ib_top runs only), which also keeps the
 # C++ build of the two complexes short.
