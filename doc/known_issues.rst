@@ -43,13 +43,6 @@ Failing tests and missed targets
   AXI memory). In lock mode (``make test-ls-ftl-ras_reset`` .. ``_s4``, ``-channel-``) the
   complexes' outputs diverge in group ``AXI_I`` (ftl cycle 663, channel 643) and ``ls_err_o``
   rises two cycles later, in every seed.
-* ``trace_tput`` fails in both configurations (listed in ``TB_KNOWN_FAIL``): the trace input
-  FIFO drops records far below one word a cycle. ``make test-top-ftl-trace_tput``: the call loop
-  at the reset settings writes 437 OVERFLOW packets (967 words in 1,281 cycles, most of them
-  OVERFLOW packets) and TRSTATUS.OVF is set, 1,767 records not traced; the 20-ADDI loop at
-  TRSYNC.PERIOD 1 (0.032 words a cycle) 3 OVERFLOW packets, 12 records lost. Channel: the call
-  loop sets OVF (its 1 KiB buffer wraps three times); the PERIOD 1 loop (0.038 words a cycle) 7
-  OVERFLOW packets, 28 records lost.
 * ``branch_perf`` in channel checks the per-mispredict figures from the retirement trace (worst
   and mean, every mispredict of both measured runs measured on its own, so no learned pattern
   is needed) and the return-stack call loop (30 of 1,024 returns mispredicted behind 347

@@ -1035,7 +1035,7 @@ configurations.
        TRWPTR) per cycle printed and below one; TRSTATUS.OVF clear at the end, no OVERFLOW
        packet, the stream complete to the last traced record, with no wrap every record from
        the first traced and matched (the wrapped channel buffer of ``trace_call``: its tail)
-     - run (fails: :doc:`known_issues`)
+     - run
    * - Read-out through APB and the core-local page, during and after tracing
      - every trace test (APB); ``trace_local:trace_local`` (program reads through
        ``LPAGE_TRACE``)

@@ -570,12 +570,15 @@ store's PC and no GAP, and the check accepts such an ending (the records lost ar
 the OVERFLOW's PC on, retired within 64 cycles of it). With the branch map in the input stage the
 store is traced in both configurations (GAP reason 1 in the last window).
 
-Throughput of the encoder (this source): a loop in the ITCM of six ``addi``, a ``jal`` to a
-function that returns with ``ret`` and a ``bnez``, 200 times, at the reset settings (PERIOD 64,
-circular), and a loop of 20 ``addi`` and a ``bnez``, 200 times, at PERIOD 1, were traced with no
-OVERFLOW, ``TRSTATUS.OVF`` clear and every record decoded and matched, in both configurations
-(a quick check run outside the suite; the program's start-up code is traced too). The source
-before the input stage's map, on the first loop: ``TRSTATUS.OVF`` set (ftl). Every test of
+Throughput of the encoder (this source), ``trace_tput`` (``make test-top-<cfg>-trace_tput``):
+the call loop of ``trace_call`` (six ``addi``, a ``jal`` to a function returning with ``ret``, 200
+times, code in the ITCM) at the reset settings (PERIOD 64, circular) writes 430 words in 1,281
+cycles in ftl (0.336 words a cycle, peak 0.433 over 50 cycles; channel 431 words in 1,280
+cycles), and ``trace_addi`` (20 ``addi`` and a ``bnez``, 200 times) at PERIOD 1 writes 67 words
+in 2,496 cycles (0.027 words a cycle; channel 2,433 cycles): no OVERFLOW, ``TRSTATUS.OVF`` clear,
+every record decoded and matched (channel's call loop wraps its buffer: its tail). On the source
+before the input stage's map the test failed in both configurations (ftl: 437 OVERFLOW packets on
+the call loop, 12 records lost on the PERIOD 1 loop). Every test of
 ``TB_TRACE_TESTS`` passed in both configurations; ``trace_ovf`` (PERIOD 1, back-to-back
 indirect jumps, above one word per cycle) still overflows (369 OVERFLOW packets in its ftl run,
 71 in the wrapped last window of channel). ``trace_ftl_ipc``'s bandwidth is unchanged (139 / 13

@@ -303,14 +303,13 @@ TB_KNOWN_FAIL += ftl atomic_irq-lrsc_irq channel atomic_irq-lrsc_irq \
                  ftl atomic_irq-amo_irq channel atomic_irq-amo_irq
 # Interrupts held behind D-cache sequences (doc/known_issues.rst).
 TB_KNOWN_FAIL += ftl irq_dc_lat channel irq_dc_lat
-# Fetch and trace tests failing on the current source (doc/known_issues.rst, a line each): the
-# mispredict cost, prediction state from power-up, the trace input FIFO's throughput.
+# Fetch tests failing on the current source (doc/known_issues.rst, a line each): the mispredict
+# cost, prediction state from power-up.
 TB_KNOWN_FAIL += ftl mispred_cost channel mispred_cost
 TB_KNOWN_FAIL += ftl ras_reset channel ras_reset
 TB_KNOWN_FAIL += ls-ftl ras_reset ls-ftl ras_reset_s2 ls-ftl ras_reset_s3 ls-ftl ras_reset_s4
 TB_KNOWN_FAIL += ls-channel ras_reset ls-channel ras_reset_s2 ls-channel ras_reset_s3
 TB_KNOWN_FAIL += ls-channel ras_reset_s4
-TB_KNOWN_FAIL += ftl trace_tput channel trace_tput
 
 .PHONY: test-top
 test-top: $(foreach c,$(TB_CONFIGS),test-top-cov-$(c)) test-top-spike test-top-agents
