@@ -28,6 +28,21 @@ Failing tests and missed targets
 * The per-mispredict figure of ``branch_perf`` (successor's retirement after the branch's, less
   the redirect cycle) sees only the successor's delay, not a lag of the instructions behind it;
   the breakdown's cycles lost to the next branch show those cases; it is printed, not checked.
+* ``mispred_cost`` fails in both configurations (listed in ``TB_KNOWN_FAIL``): measured as
+  cycles lost (``make test-top-ftl-mispred_cost``, ``make test-top-channel-mispred_cost``), a
+  mispredict costs more than four cycles (requirement 1) in most of its sixteen loop copies: ftl
+  random-pattern figures 3.591 to 4.539 (worst of all figures 4.600, 32-bit code, branch in
+  slot 0, loop head at halfword 0, sparse pattern), channel 3.405 to 4.570 (worst 4.923). The
+  per-mispredict measure of ``branch_perf`` (4 for every mispredict) misses these cycles.
+* ``ras_reset`` fails in ``ib_top`` in both configurations and its four seeds fail in lock mode
+  in both (listed in ``TB_KNOWN_FAIL``): the return stack's entries have no reset and a return
+  predicted from an entry no call has written fetches from its power-up value. In ``ib_top``
+  (``make test-top-ftl-ras_reset``, ``-channel-``) the instruction master reads AXI memory at
+  0xFFC53FD0 (ftl cycle 687, channel 640; the program is entirely in the ITCM);
+  ``ras_reset_s2`` to ``_s4`` pass there (their power-up values lead no predicted return into
+  AXI memory). In lock mode (``make test-ls-ftl-ras_reset`` .. ``_s4``, ``-channel-``) the
+  complexes' outputs diverge in group ``AXI_I`` (ftl cycle 663, channel 643) and ``ls_err_o``
+  rises two cycles later, in every seed.
 * ``branch_perf`` in channel checks the per-mispredict figures from the retirement trace (worst
   and mean, every mispredict of both measured runs measured on its own, so no learned pattern
   is needed) and the return-stack call loop (30 of 1,024 returns mispredicted behind 347
@@ -103,13 +118,6 @@ Failing tests and missed targets
   (``ic_mlp`` then reaches four reads outstanding in channel). Their scenarios depended on the
   timing of the start-up code's last D-side traffic; what in the I-cache's fills and
   prefetches that timing changed was not analysed.
-* ``tcm_edge`` fails in both configurations (``TB_KNOWN_FAIL``): ``ib_tcm_ctrl``'s assertion
-  ``a_addr_in_tcm`` fires at the first load (``lw x5, -16(x9)`` with x9 = 8, ITCM requester 0):
-  a load whose base register is in a TCM and whose address leaves it has its EX read granted
-  outside the window. Run with assertions off (``+verilator+noassert``, not part of the suite)
-  every trap matches the reference model, but the planted double-bit errors of the rows those
-  reads address become error events (ftl 118, channel 122; STATUS 0x803, CNT_UNCORRECTED 0x76
-  and 0x7A), where none may be logged.
 
 Features not built
 ------------------
@@ -612,8 +620,12 @@ Instruction trace
 * The read port's holding register is valid two cycles after ``TRRADDR`` changes or the word
   under it is written; the trace chapter relies on the spacing of accesses through both ports
   (APB crossing, device bridge) and no assertion checks that spacing.
-* The encoder's input FIFO holds entries of about 230 bits (8 in ftl: about 1,800 flops), sized
-  for the worst cycle (two records with PC and next PC, a trap, events), not for the common one.
+* The encoder's input FIFO holds entries of about 290 bits (8 in ftl: about 2,300 flops), sized
+  for the worst cycle (the input stage's branch map and LASTNEXT, two records with PC and next
+  PC, a trap, events), not for the common one.
+* The input stage's decision which records to pass to the packetizer (its branch-map append,
+  the mirror of the stream's open state and privilege, and the push) follows the address
+  filters' magnitude compares in the same cycle; its timing at 425 MHz has not been synthesized.
 * ``TRSTATUS.BUSY`` stays set while tracing is enabled and the core retires instructions; a
   program that polls it after a FLUSH without clearing ``EN`` may wait without end.
 

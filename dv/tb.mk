@@ -72,6 +72,10 @@ TB_CLASS_PROGS += tcm_edge
 TB_CLASS_PROGS += irq_dc irq_dc_load
 # FENCE.I forward progress under interrupts.
 TB_CLASS_PROGS += irq_fencei
+# Fetch and trace: the mispredict cost (mispred_cost), prediction state from power-up
+# (ras_calls, under ras_reset: it pulses an interrupt source) and the trace input FIFO's
+# throughput (trace_call, trace_addi, under trace_tput).
+TB_CLASS_PROGS += mispred_cost ras_calls trace_call trace_addi
 TB_FP_PROGS := $(filter-out fp_off $(TB_CLASS_PROGS),$(filter fp_%,$(TB_PROGS)))
 TB_PROG_TESTS := $(addprefix prog:,$(filter-out $(TB_CLASS_PROGS) $(TB_FP_PROGS),$(TB_PROGS)))
 # D-cache, uncached and device paths, AXI4 data master (programs dc_* run under their classes).
@@ -107,6 +111,10 @@ TB_TESTS += tcm_edge
 TB_TESTS += irq_dc_lat irq_dc_load
 # FENCE.I forward progress under interrupts.
 TB_TESTS += irq_fencei
+# Fetch and trace: cycles lost per mispredict (sixteen loop copies), prediction state from a
+# random power-up with the instruction master's reads held to the image's lines (four seeds:
+# the seed is the test name's), trace throughput at the reset settings and at TRSYNC.PERIOD 1.
+TB_TESTS += mispred_cost ras_reset ras_reset_s2 ras_reset_s3 ras_reset_s4 trace_tput
 # Instruction trace (decoder and checks of dv/model/ib_trace_*, doc/trace.rst).
 TB_TRACE_TESTS := trace_prog:ftl_kernel trace_prog:c_mix trace_prog:traps trace_prog:irq_nest \
                   trace_prog:rvc trace_prog:trace_mix axi-trace_prog:trace_mix trace_rand \
@@ -295,8 +303,13 @@ TB_RESULTS := $(foreach c,$(TB_CONFIGS),$(foreach t,$(TB_TESTS_$(c)),\
 # failing test that passes is reported so that the list is brought up to date.
 # A new failing test is listed here with its line in doc/known_issues.rst (pairs: config test).
 TB_KNOWN_FAIL ?=
-# A TCM read granted outside the window (doc/known_issues.rst).
-TB_KNOWN_FAIL += ftl tcm_edge channel tcm_edge
+# Fetch tests failing on the current source (doc/known_issues.rst, a line each): the mispredict
+# cost, prediction state from power-up.
+TB_KNOWN_FAIL += ftl mispred_cost channel mispred_cost
+TB_KNOWN_FAIL += ftl ras_reset channel ras_reset
+TB_KNOWN_FAIL += ls-ftl ras_reset ls-ftl ras_reset_s2 ls-ftl ras_reset_s3 ls-ftl ras_reset_s4
+TB_KNOWN_FAIL += ls-channel ras_reset ls-channel ras_reset_s2 ls-channel ras_reset_s3
+TB_KNOWN_FAIL += ls-channel ras_reset_s4
 
 .PHONY: test-top
 test-top: $(foreach c,$(TB_CONFIGS),test-top-cov-$(c)) test-top-spike test-top-agents
@@ -358,6 +371,9 @@ cov-top:
 #   make test-ls-ftl-<test>  one test (also channel)
 TB_LS_TESTS ?= idle rand irq_lat dbg_halt:c_mix dbg_regacc fault_wdt fault_rwdt dma_tput \
                axi-prog:c_mix dc_rand reset_traffic ls_inject ls_split prog:ls_selftest
+# Prediction state from a random power-up in lock mode: ls_err_o low, no divergence (four
+# seeds, the test name's).
+TB_LS_TESTS += ras_reset ras_reset_s2 ras_reset_s3 ras_reset_s4
 
 # Built without line coverage (make coverage reads the ib_top runs only), which also keeps the
 # C++ build of the two complexes short.

@@ -13,6 +13,9 @@ package ib_tests_pkg;
   `include "ib_test_dma_hold.sv"
   `include "ib_test_axi_load.sv"
   `include "ib_test_branch_perf.sv"
+  // Fetch: mispredict cost, return-stack state from reset, trace throughput.
+  `include "ib_test_mispred_cost.sv"
+  `include "ib_test_ras_reset.sv"
   `include "ib_test_ftl_ipc.sv"
   `include "ib_test_pipe_perf.sv"
   `include "ib_test_periph_timeout.sv"
@@ -106,6 +109,8 @@ package ib_tests_pkg;
   `include "ib_test_trace_irq.sv"
   `include "ib_test_trace_ctrl.sv"
   `include "ib_test_trace_ftl_ipc.sv"
+  // Trace throughput (fetch tests block).
+  `include "ib_test_trace_tput.sv"
   `include "ib_test_axi_excl_race.sv"
   `include "ib_test_axi_excl_sc.sv"
   `include "ib_test_axi_excl_mem.sv"
