@@ -981,9 +981,31 @@ assertion ``a_ack_expected`` when the late acknowledge arrives, before the bench
 snoops before acknowledges saw a case). The probes ran on the bench as of its first version
 (pool of mode ``many`` then random lines over four times the L2's capacity).
 
-Not exercised: L2 disabled (``ctl_en_i`` low), maintenance by address and the whole-L2 clean and
-invalidate, injection and ECC errors, AXI timeouts, SLVERR on write-backs, the exclusive NoSnoop
-operations, WriteBack of a line the L1 keeps (Zicbom clean), DECERR. No functional coverage is
+Directed modes and short random-start runs (also in ``make test-l2``, both configurations):
+
+* ``flush`` (``ib_l2_flush_dir``): 16 rounds of a line made dirty in the L2 (ReadUnique, stores,
+  WriteBack), then a flush or clean by address or of the whole L2 (the line last in the walk),
+  with the memory slave taking AW in 10 % of cycles and answering B 20 to 40 cycles after the
+  last W, writes reaching memory only at their B; when ``ctl_busy_o`` falls, ``ctl_en_i`` is
+  cleared and the other core's ReadOnce (a NoSnoop read) is checked against the reference; and
+  8 rounds in which a core's miss has just evicted the line dirty before the flush;
+* ``excl`` (``ib_l2_excl_dir``): ReadNoSnoopExcl and WriteNoSnoopExcl pairs against the memory
+  slave's exclusive monitor (one per AXI ID, written from AMBA AXI4, exclusive accesses: set by
+  an exclusive read, a write of its bytes clears it, an exclusive AW while its ID has a read
+  outstanding is flagged): undisturbed pairs, also requested back to back, expected EXOKAY with
+  the word written; a pair broken by a plain write expected OKAY with memory unchanged;
+* ``waysel`` (``ib_l2_waysel_chk``): ``ib_l2_waysel`` alone against the chapter's victim rule
+  (never a way with a fill pending) on random rows;
+* ``rinit``: random initial state of every flop and RAM, 30 operations per core, seeds 1 to 30,
+  46, 53, 60 and 93; ``make test-l2-init`` (not in ``make test``) runs 200 seeds per
+  configuration.
+
+``make test-l2`` runs 88 runs (the 14 above and the directed and ``rinit`` runs, 44 per
+configuration); all pass.
+
+Not exercised: maintenance invalidate, injection and ECC errors, AXI timeouts, SLVERR on
+write-backs, WriteBack of a line the L1 keeps (Zicbom clean), DECERR; the exclusive operations
+and the L2 disabled only in the directed modes, not in the random traffic. No functional coverage is
 collected; the L2's event pulses (hits, misses, back-invalidations, dirty victims) are counted
 and printed per run, not checked.
 
