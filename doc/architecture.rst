@@ -41,19 +41,22 @@ its ``ib_cdc_handshake`` cells) and the windowed watchdog (``ib_fault_wdt``: its
 its counter on ``wdt_clk_i``). ``ib_complex`` holds the rest (core, caches, TCMs with their RAMs,
 AXI and peripheral interfaces, core-local register block, interrupt controller and timer, the
 fault collector with the windowed watchdog's registers, the debug registers) on the core clock
-alone; every one of its inputs is synchronous to ``clk_i``. The ports and behaviour of
+alone, in three subsystems: ``ib_cpu`` (the core with its memory side), ``ib_local_sub`` (the
+device bridge and the units of the core-local register block) and ``ib_dbg_sub`` (debug
+registers and instruction trace); every one of its inputs is synchronous to ``clk_i``. The ports and behaviour of
 ``ib_top`` are those of the unsplit block: each moved synchronizer keeps its stages and its
 reset.
 
 =================================  ==========================================================
 shell (``rtl/top/ib_shell.sv``)    complex (``rtl/top/ib_complex.sv``)
 =================================  ==========================================================
-``u_rst_sync_core``,               ``u_core``, ``u_core_clk_ctl``, ``u_tcm_sub`` (``u_itcm``,
-``u_rst_sync_dbg``,                ``u_dtcm``, scrubbers, ``u_tcm_regs``, ``u_axi_slave``),
-``u_rst_sync_dbg_core``            ``u_iside`` (I-cache, instruction master), ``u_dside``,
-``u_sync_fetch_enable``,           ``u_dev_bridge``, ``u_local_regs``, ``u_irq_ctrl``,
-``u_sync_nmi``, ``u_sync_irq``     ``u_mtimer``, ``u_fault`` (log, registers, retire
-``u_dbg_apb``, ``u_wdt``           watchdog), ``u_dbg_regs``
+``u_rst_sync_core``,               ``u_cpu``: ``u_core``, ``u_core_clk_ctl``, ``u_tcm_sub``
+``u_rst_sync_dbg``,                (``u_itcm``, ``u_dtcm``, scrubbers, ``u_tcm_regs``,
+``u_rst_sync_dbg_core``            ``u_axi_slave``), ``u_iside`` (I-cache, instruction master),
+``u_sync_fetch_enable``,           ``u_dside``; ``u_local_sub``: ``u_dev_bridge``,
+``u_sync_nmi``, ``u_sync_irq``     ``u_local_regs``, ``u_mem_attr``, ``u_irq_ctrl``,
+``u_dbg_apb``, ``u_wdt``           ``u_mtimer``, ``u_fault`` (log, registers, retire
+                                   watchdog); ``u_dbg_sub``: ``u_dbg_regs``, ``u_trace``
 =================================  ==========================================================
 
 The split-lock pair ``ib_top_ls`` wires two shells and two complexes around the lockstep unit

@@ -12,7 +12,7 @@ ordering and deadlock rules and the races each side handles. Encodings are in
 Status: the D-cache side speaks the interface: ``ib_dcache_l1`` (the D-cache, its MSHRs,
 write-back buffer and uncached and device path) has the six channels of the port list below, and
 ``ib_dcoh_axi_bridge`` turns them into the AXI4 data master. Both sit in ``ib_dside``, which
-``ib_complex`` instances where the data master was, so ``ib_top``, ``ib_top_ls`` and their
+``ib_cpu`` (in ``ib_complex``) instances where the data master was, so ``ib_top``, ``ib_top_ls`` and their
 lockstep comparison keep their ports. ``ib_cluster`` will instance ``ib_dcache_l1`` without the
 bridge and connect its coherent side to the L2. The I-side speaks it too: ``ib_icache_l1``
 (the I-cache) has the request and response channels (no snoop, no acknowledge: it issues only

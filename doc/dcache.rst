@@ -57,7 +57,7 @@ file                        content
 ``ib_dcache_lk_state.sv``   stage L1: state update port A, the evict pulse, the lookup's error
                             event
 ``ib_dcache_ldq.sv``        the pending read (and one behind it) and the read answer
-``ib_dside.sv``             the data side as ``ib_complex`` instances it (``u_dside``):
+``ib_dside.sv``             the data side as ``ib_cpu`` instances it (``u_dside``):
                             ``ib_dcache_l1`` and ``ib_dcoh_axi_bridge``
 ==========================  =======================================================================
 
@@ -101,8 +101,9 @@ The wrappers choose the macros (``ib_tech_pkg``; counts from ``make elab``): in 
 256 x 20 (one ``fakeram7_256x32``) and a data RAM 1024 x 39 (four ``fakeram_256x64`` rows); in
 channel a tag RAM is 64 x 22 (flops) and a data RAM 256 x 39 (one ``fakeram_256x64``).
 Hierarchical paths for error injection by a testbench (prefix
-``ib_top.u_complex.u_dside.u_dcache.``), following the wrapper's naming (``g_flop.mem[addr]``
-when flops, ``g_macro.g_row[r].g_col[c].g_m.u_macro.mem[addr % MacroDepth]`` when a macro):
+``ib_top.u_complex.u_cpu.u_dside.u_l1.u_dcache.``), following the wrapper's naming
+(``g_flop.mem[addr]`` when flops, ``g_macro.g_row[r].g_col[c].g_m.u_macro.mem[addr %
+MacroDepth]`` when a macro):
 
 * data word: ``u_arrays.g_way[w].g_half[h].u_data`` at word ``set * 4 + row``; flip bits
   ``[31:0]`` (data) or ``[38:32]`` (check);

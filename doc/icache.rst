@@ -19,8 +19,8 @@ channels, per-ID timeout), ``rtl/icache/ib_icache_l1.sv`` (the I-side L1: ``ib_i
 the coherent request and response channels of :doc:`coherence` as its memory side) and
 ``rtl/icache/ib_icoh_axi_bridge.sv`` (the bridge of those channels to ``ib_axi_imaster``).
 File list ``rtl/icache.f``. The per-ID timeout is the common cell ``ib_axi_id_timeout``
-(:doc:`common_cells`). ``ib_complex`` instances them in the instruction-side subsystem
-``rtl/top/ib_iside.sv`` (``u_iside``: ``u_l1``, the ``ib_icache_l1`` with ``u_icache`` inside,
+(:doc:`common_cells`). ``ib_cpu`` (in ``ib_complex``) instances them in the instruction-side
+subsystem ``rtl/top/ib_iside.sv`` (``u_iside``: ``u_l1``, the ``ib_icache_l1`` with ``u_icache`` inside,
 and ``u_bridge``, the ``ib_icoh_axi_bridge`` with ``u_master`` inside, and the ``m_axi_i``
 pins).
 
@@ -572,8 +572,8 @@ total                     8 x fakeram7_256x32,    20 x fakeram7_64x28
 ========================  ======================  ==============================================
 
 Hierarchical paths for bit flips by a testbench (``<ic>`` =
-``ib_top.u_complex.u_iside.u_l1.u_icache.u_ram``, way ``w``, set ``s``, ``<h>`` = ``u_data_lo`` or
-``u_data_hi``):
+``ib_top.u_complex.u_cpu.u_iside.u_l1.u_icache.u_ram``, way ``w``, set ``s``, ``<h>`` =
+``u_data_lo`` or ``u_data_hi``):
 
 * ftl tag, first copy:
   ``<ic>.u_arrays.g_way[w].u_tag.g_macro.g_row[0].g_col[0].g_m.u_macro.mem[s]``, bits

@@ -6,7 +6,10 @@ Top level
 
 ``ib_top`` is the top of one core. It is a shell (synchronizers, debug APB domain, windowed
 watchdog) around the core complex ``ib_complex``, which runs on the core clock alone
-(:doc:`architecture`, shell and complex); an integrator instantiates ``ib_top``, or
+(:doc:`architecture`, shell and complex) and holds three subsystems: ``ib_cpu`` (the core with
+its TCMs, I-side and D-side), ``ib_local_sub`` (device bridge, core-local register block,
+interrupt controller, timer, memory attributes, fault collector) and ``ib_dbg_sub`` (debug
+registers, instruction trace); an integrator instantiates ``ib_top``, or
 ``ib_top_ls`` for the split-lock pair (:doc:`lockstep`, its ports). Its parameter ``Cfg`` (``ib_pkg::ib_cfg_t``) defaults to
 ``ib_pkg::IbCfgDefault``: the ftl configuration, or channel when the define ``IB_CFG_CHANNEL``
 is set. The file list ``rtl/top.f`` (read with ``-f`` from the repository root; it sets

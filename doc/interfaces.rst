@@ -212,7 +212,7 @@ port                              dir  function
 ================================  ===  ====================================================
 
 ``imem_req_o.user`` is set by the core for a fetch in U-mode (current privilege). The memory
-side may ignore ``imem_dbl_o`` (``imem_dbl_gnt_i`` low); in ``ib_complex`` both the ITCM and the
+side may ignore ``imem_dbl_o`` (``imem_dbl_gnt_i`` low); in ``ib_cpu`` both the ITCM and the
 I-cache grant double reads (:doc:`fetch`, :doc:`icache`).
 
 ib_fetch

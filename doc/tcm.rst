@@ -155,7 +155,7 @@ half (39 of 64 bits used), 8 per TCM.
 
 Instance path of a half (for error injection by tests):
 ``<tcm>.g_bank[b].u_bank.g_half[h].u_ram`` (then the RAM wrapper's own path to ``mem``); in the
-complex ``<tcm>`` is ``u_tcm_sub.u_itcm`` or ``u_tcm_sub.u_dtcm``.
+complex ``<tcm>`` is ``u_cpu.u_tcm_sub.u_itcm`` or ``u_cpu.u_tcm_sub.u_dtcm``.
 
 Arbitration
 ~~~~~~~~~~~
@@ -781,7 +781,7 @@ FIFOs are never pushed when full.
 ib_tcm_sub
 ----------
 
-The TCM subsystem of ``ib_complex`` (``rtl/tcm/ib_tcm_sub.sv``): the ITCM controller
+The TCM subsystem of ``ib_complex`` (``rtl/tcm/ib_tcm_sub.sv``, instanced by ``ib_cpu``): the ITCM controller
 (``u_itcm``, ``CoreAFetch`` set: fetch on core port A, the LSU's ITCM loads on core port B), the
 DTCM controller (``u_dtcm``: the LSU on core port A, core port B tied off), their banks and
 RAMs, the AXI slave (``u_axi_slave``), one scrubber per TCM (``g_scrub[0]`` ITCM,
@@ -793,8 +793,9 @@ dropped-read and stale flags, the drain (its valid split by TCM in the complex, 
 routes the drain grant), the AXI slave channels (structs) and the DMA write notification, the
 TCM page port, the error event ports of both TCMs and the injection arms, mask and done pulses.
 The slave is closed (no ready, valids ignored) in the first cycle after reset, as before the
-split. Instance paths below the complex: ``u_tcm_sub.u_itcm``, ``u_tcm_sub.u_dtcm`` (the
-RAM path of *Organization* follows), ``u_tcm_sub.u_axi_slave``, ``u_tcm_sub.u_tcm_regs``.
+split. Instance paths below the complex: ``u_cpu.u_tcm_sub.u_itcm``, ``u_cpu.u_tcm_sub.u_dtcm``
+(the RAM path of *Organization* follows), ``u_cpu.u_tcm_sub.u_axi_slave``,
+``u_cpu.u_tcm_sub.u_tcm_regs``.
 
 What is not built
 -----------------

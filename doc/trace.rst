@@ -502,7 +502,8 @@ registers, trace triggers, filters, events, overflow), ``ib_trace_pack.sv`` (pac
 ``rtl/trace.f``. The debug unit passes its offsets ``0x100``-``0x13C`` to the unit
 (``trc_*`` ports of ``ib_dbg_regs``) and drives the trigger configuration twice: to the core
 with the kinds of trace chains cleared, to the trace unit unchanged (``ib_dbg_trig_regs``).
-``ib_complex`` instances ``u_trace`` on the free-running clock with the debug reset.
+``ib_dbg_sub`` (in ``ib_complex``) instances ``u_trace`` on the free-running clock with the debug
+reset.
 
 * Input stage: the two records and the debug status are registered; the trace triggers use
   sixteen ``ib_dbg_trig_cmp`` comparators (four triggers, PC and data address, two slots) and

@@ -57,7 +57,7 @@ the build's configuration (``IB_CFG_CHANNEL`` selects channel), connects every p
 interface and starts the test named by ``+TEST=``. The AXI interfaces are 64 bits wide; the
 channel build connects their low 32 bits and sets ``bus_bytes`` to 4. ``ib_probe_if`` carries the
 static inputs (hart id, boot address, fetch enable) and what the testbench observes inside
-``ib_top``: the core's retirement port ``u_complex.u_core.retire_o``, its DTCM port handshake
+``ib_top``: the core's retirement port ``u_complex.u_cpu.u_core.retire_o``, its DTCM port handshake
 (``dtcm_valid_o``/``dtcm_gnt_i``), its interrupt input, and the AXI slave port's TCM write
 notification (``u_axi_slave.dma_wr_valid_o``/``dma_wr_o``, the cycle after a write beat's grant,
 with the 64-bit word address) with the TCMs' uncorrectable-merge flags of that beat. Every

@@ -17,6 +17,9 @@ rtl/top/ib_iside.sv
 rtl/top/ib_dev_bridge.sv
 rtl/top/ib_local_regs.sv
 rtl/top/ib_mem_attr.sv
+rtl/top/ib_cpu.sv
+rtl/top/ib_local_sub.sv
+rtl/top/ib_dbg_sub.sv
 rtl/top/ib_complex.sv
 rtl/top/ib_shell.sv
 rtl/top/ib_top.sv

@@ -357,7 +357,7 @@ module ib_tb;
       .ls   (ls_if)
   );
   // Complex 1 (split-mode tests): retirement port and core reset.
-  assign ls_if.ret1   = `IB_TB_PAIR.g_core[1].u_core.u_complex.u_core.retire_o;
+  assign ls_if.ret1   = `IB_TB_PAIR.g_core[1].u_core.u_complex.u_cpu.u_core.retire_o;
   assign ls_if.rst1_n = `IB_TB_PAIR.cpl_in[1].rst_core_n;
   assign ls_if.lock   = `IB_TB_PAIR.lock;
 `else
