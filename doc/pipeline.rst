@@ -1,11 +1,12 @@
 Pipeline backbone: EX, ME, WB, commit and traps
 ===============================================
 
-``ib_core`` ties the units together and owns the back end of the pipeline: the EX, ME and WB
+``ib_core`` ties the units together; its back end ``ib_core_be`` holds the EX, ME and WB
 stage registers of both slots, the forwarding multiplexers, branch resolution, commit, precise
-traps, interrupts and the retirement port. The front end (F1, F2, DE, IS) is described in
-:doc:`fetch` and :doc:`decode`, the execution units in :doc:`exec_units`, the load-store unit in
-:doc:`lsu` and the CSRs in :doc:`csr`. Ports between the units are given in :doc:`interfaces`.
+traps, interrupts and the retirement port. The front end (F1, F2, DE, IS; ``ib_core_fe``) is
+described in :doc:`fetch` and :doc:`decode`, the execution units in :doc:`exec_units`, the
+load-store unit in :doc:`lsu` and the CSRs in :doc:`csr`. Ports between the units are given in
+:doc:`interfaces`.
 
 The stage handshaking follows the linear pipeline with controlled handshaking between stages and
 result forwarding of "VSRV1 and VSRV2 RISC-V CPU Cores: Architecture, Design and
@@ -49,9 +50,13 @@ Structure
 ===================  ==========================================================================
 module               function
 ===================  ==========================================================================
-``ib_core``          instantiates ``ib_fetch``, ``ib_idu``, ``ib_ex_stage``, ``ib_lsu``,
-                     ``ib_me_stage``, ``ib_core_wb``, debug mode, triggers, WFI; redirect
-                     wiring, perf events
+``ib_core``          instantiates ``ib_core_fe``, ``ib_core_be``, debug mode, triggers, WFI;
+                     redirect wiring, perf events
+``ib_core_fe``       the front end: instantiates ``ib_fetch`` and ``ib_idu``; the decoder's
+                     input from the abstract-command sequence while halted
+``ib_core_be``       the back end: instantiates ``ib_ex_stage``, ``ib_lsu``, ``ib_me_stage``,
+                     ``ib_core_wb`` and, with HasFpu, ``ib_core_fp``; the memory uop and the
+                     CSR read in ME
 ``ib_core_wb``       the WB side: instantiates ``ib_commit``, ``ib_csr`` and ``ib_dbg_abs``,
                      which exchange the CSR access, trap and interrupt signals among themselves
 ``ib_ex_stage``      EX register, forwarding, operand selection, ALUs, branch units, multiplier

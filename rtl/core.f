@@ -17,4 +17,6 @@ rtl/core/ib_wfi.sv
 rtl/core/ib_core_fp.sv
 rtl/core/ib_commit.sv
 rtl/core/ib_core_wb.sv
+rtl/core/ib_core_fe.sv
+rtl/core/ib_core_be.sv
 rtl/core/ib_core.sv

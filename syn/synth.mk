@@ -63,8 +63,8 @@ synth-hier: syn-check-flow
 # wrappers' read registers), into ib_icache_arrays, the line-fill buffers and its smaller units.
 # A repeated unit is laid out once: ib_tcm_ctrl with its default (DTCM) parameters (the ITCM
 # instance differs by the fetch port's double read), ib_icache_lookup once for its two
-# instances. Not laid out alone: the glue logic of ib_core, ib_icache, ib_complex (with its
-# ib_cpu, ib_local_sub and ib_dbg_sub) and ib_top.
+# instances. Not laid out alone: the glue logic of ib_core (with its ib_core_fe and ib_core_be),
+# ib_icache, ib_complex (with its ib_cpu, ib_local_sub and ib_dbg_sub) and ib_top.
 IB_PNR_UNITS ?= ib_irq_ctrl ib_mtimer ib_dev_bridge ib_local_regs ib_tcm_regs ib_dbg_regs \
                 ib_axi_imaster ib_axi_slave ib_tcm_ctrl ib_fault ib_fault_wdt ib_dbg_apb \
                 ib_me_stage ib_commit ib_dbg_trig ib_lsu ib_csr ib_idu ib_ex_stage ib_fetch \

@@ -131,21 +131,21 @@ module ib_ls_inject #(
   // Injection
   // ---------------------------------------------------------------------------------------------
   localparam string TargetNames[Targets] = '{
-      "u_cpu.u_core.u_fetch.f1_pc_q",
-      "u_cpu.u_core.u_idu.u_issue.u_regfile.regs_q",
-      "u_cpu.u_core.u_wb.u_commit.arch_pc_q",
-      "u_cpu.u_core.u_wb.u_csr.mepc_q",
-      "u_cpu.u_core.u_wb.u_csr.mscratch_q",
-      "u_cpu.u_core.u_lsu.me_q",
-      "u_cpu.u_core.u_idu.u_issue.is_uop_q",
-      "u_cpu.u_core.wb_q",
-      "u_cpu.u_core.me_q",
+      "u_cpu.u_core.u_fe.u_fetch.f1_pc_q",
+      "u_cpu.u_core.u_fe.u_idu.u_issue.u_regfile.regs_q",
+      "u_cpu.u_core.u_be.u_wb.u_commit.arch_pc_q",
+      "u_cpu.u_core.u_be.u_wb.u_csr.mepc_q",
+      "u_cpu.u_core.u_be.u_wb.u_csr.mscratch_q",
+      "u_cpu.u_core.u_be.u_lsu.me_q",
+      "u_cpu.u_core.u_fe.u_idu.u_issue.is_uop_q",
+      "u_cpu.u_core.u_be.wb_q",
+      "u_cpu.u_core.u_be.me_q",
       "u_local_sub.u_irq_ctrl.enable_q",
       "u_local_sub.u_irq_ctrl.prio_q",
       "u_local_sub.u_fault.u_regs.act_q",
       "u_local_sub.u_fault.u_regs.axi_to_q",
       "u_local_sub.u_dev_bridge.wait_cnt_q",
-      "u_cpu.u_core.u_fetch.outst_q",
+      "u_cpu.u_core.u_fe.u_fetch.outst_q",
       "u_local_sub.u_irq_ctrl.me_q",
       "u_itcm RAM word",
       "u_dtcm RAM word"
@@ -164,21 +164,21 @@ module ib_ls_inject #(
 
   `define LS_FLIPS(c) \
     case (ls.inj_target) \
-      0:  `LS_FLIP(c.u_cpu.u_core.u_fetch.f1_pc_q) \
-      1:  `LS_FLIP(c.u_cpu.u_core.u_idu.u_issue.u_regfile.regs_q) \
-      2:  `LS_FLIP(c.u_cpu.u_core.u_wb.u_commit.arch_pc_q) \
-      3:  `LS_FLIP(c.u_cpu.u_core.u_wb.u_csr.mepc_q) \
-      4:  `LS_FLIP(c.u_cpu.u_core.u_wb.u_csr.mscratch_q) \
-      5:  `LS_FLIP(c.u_cpu.u_core.u_lsu.me_q) \
-      6:  `LS_FLIP(c.u_cpu.u_core.u_idu.u_issue.is_uop_q) \
-      7:  `LS_FLIP(c.u_cpu.u_core.wb_q) \
-      8:  `LS_FLIP(c.u_cpu.u_core.me_q) \
+      0:  `LS_FLIP(c.u_cpu.u_core.u_fe.u_fetch.f1_pc_q) \
+      1:  `LS_FLIP(c.u_cpu.u_core.u_fe.u_idu.u_issue.u_regfile.regs_q) \
+      2:  `LS_FLIP(c.u_cpu.u_core.u_be.u_wb.u_commit.arch_pc_q) \
+      3:  `LS_FLIP(c.u_cpu.u_core.u_be.u_wb.u_csr.mepc_q) \
+      4:  `LS_FLIP(c.u_cpu.u_core.u_be.u_wb.u_csr.mscratch_q) \
+      5:  `LS_FLIP(c.u_cpu.u_core.u_be.u_lsu.me_q) \
+      6:  `LS_FLIP(c.u_cpu.u_core.u_fe.u_idu.u_issue.is_uop_q) \
+      7:  `LS_FLIP(c.u_cpu.u_core.u_be.wb_q) \
+      8:  `LS_FLIP(c.u_cpu.u_core.u_be.me_q) \
       9:  `LS_FLIP(c.u_local_sub.u_irq_ctrl.enable_q) \
       10: `LS_FLIP(c.u_local_sub.u_irq_ctrl.prio_q) \
       11: `LS_FLIP(c.u_local_sub.u_fault.u_regs.act_q) \
       12: `LS_FLIP(c.u_local_sub.u_fault.u_regs.axi_to_q) \
       13: `LS_FLIP(c.u_local_sub.u_dev_bridge.wait_cnt_q) \
-      14: `LS_FLIP(c.u_cpu.u_core.u_fetch.outst_q) \
+      14: `LS_FLIP(c.u_cpu.u_core.u_fe.u_fetch.outst_q) \
       15: `LS_FLIP(c.u_local_sub.u_irq_ctrl.me_q) \
       RamItcm: \
         c.u_cpu.u_tcm_sub.u_itcm.g_bank[0].u_bank.g_half[0].u_ram.g_macro.g_row[0].g_col[0].g_m \

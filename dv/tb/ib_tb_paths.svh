@@ -47,7 +47,7 @@
 
 // What the pipeline waits on (interrupt latency cases): divider busy, device access waiting,
 // AMO in ME, fence in ME waiting for the store-buffer drain.
-`define IB_TB_LSU `IB_TB_CORE.u_lsu
+`define IB_TB_LSU `IB_TB_CORE.u_be.u_lsu
 `define IB_TB_WAIT_DIV `IB_TB_CORE.perf_div_busy
 `define IB_TB_WAIT_DEV `IB_TB_CORE.perf_dev_wait
 `define IB_TB_WAIT_AMO (`IB_TB_LSU.me_vld_q && (`IB_TB_LSU.me_q.kind == ib_lsu_pkg::LSK_AMO))
@@ -159,7 +159,7 @@
 // uops there and the trigger registers.
 `define IB_TB_DBG_CAUSE `IB_TB_CPLX.dbg_sts.cause
 `define IB_TB_DBG_ABS_REGS `IB_TB_DBG_SUB.u_dbg_regs.u_abs_regs
-`define IB_TB_DBG_COMMIT `IB_TB_CORE.u_wb.u_commit
+`define IB_TB_DBG_COMMIT `IB_TB_CORE.u_be.u_wb.u_commit
 `define IB_TB_DBG_TRIG_STOP(s) \
   ((s) == 0 ? (`IB_TB_DBG_COMMIT.exc0 || `IB_TB_DBG_COMMIT.trig_halt0) \
             : (`IB_TB_DBG_COMMIT.trap1 || `IB_TB_DBG_COMMIT.trig_halt1))

@@ -1,10 +1,9 @@
 // ib_core: the Ibadan-CPU pipeline (F1, F2, DE, IS, EX, ME, WB; two slots).
-// Function: instantiates fetch (ib_fetch), decode and issue (ib_idu), the EX stage
-//   (ib_ex_stage: ALUs, branch units, multiplier, divider, ME register), the load-store unit
-//   (ib_lsu), the ME view and WB register (ib_me_stage), the WB side (ib_core_wb: commit, CSR
-//   file, abstract commands), with HasFpu the FP issue, unit and completion (ib_core_fp), debug
-//   mode, triggers and WFI, and wires the redirects (commit > EX > DE), the branch-predictor
-//   update, the flushes and the performance events.
+// Function: instantiates the front end (ib_core_fe: fetch, decode and issue, the decoder's
+//   abstract-command input) and the back end (ib_core_be: EX stage, load-store unit, ME view
+//   and WB register, WB side with commit, CSR file and abstract commands, with HasFpu the FP
+//   issue, unit and completion), debug mode, triggers and WFI, and wires the redirects
+//   (commit > EX > DE), the branch-predictor update, the flushes and the performance events.
 // Latency: see the pipeline chapter of the specification; redirects are registered by their
 //   producers and asserted for one cycle.
 // Handshakes: memory ports valid/gnt (fetch, TCM, D-cache, drain) and valid/ready (device) as in
@@ -156,27 +155,25 @@ module ib_core
   // ---------------------------------------------------------------------------------------------
   // Redirects and flushes
   // ---------------------------------------------------------------------------------------------
-  logic            commit_redirect_valid;
-  ib_redirect_t    commit_redirect;
-  logic            commit_ckpt_valid;
-  ib_bp_info_t     commit_ckpt;
-  logic            ex_redirect_valid;
-  ib_redirect_t    ex_redirect;
-  logic            de_redirect_valid;
-  ib_de_redirect_t de_redirect;
-  logic            bp_update_valid;
-  ib_bp_update_t   bp_update;
-  logic            wfi_wait;  // wait state after WFI: fetch makes no request
+  logic          commit_redirect_valid;
+  ib_redirect_t  commit_redirect;
+  logic          commit_ckpt_valid;
+  ib_bp_info_t   commit_ckpt;
+  logic          ex_redirect_valid;
+  ib_redirect_t  ex_redirect;
+  logic          de_redirect_valid;
+  logic          bp_update_valid;
+  ib_bp_update_t bp_update;
+  logic          wfi_wait;  // wait state after WFI: fetch makes no request
   // Raw registered redirect valids, one copy per destination (ib_fetch_pkg Rdst*): each unit
   // takes its own copy, and the priority commit > EX > decode applies in the destinations.
-  ib_rdst_cm_t     commit_redirect_dst;
-  ib_rdst_ex_t     ex_redirect_dst;
-  ib_rdst_fe_t     de_redirect_dst;
-  ib_rdst_fe_t     commit_redirect_fe;  // the fetch-side copies of the commit and EX valids
-  ib_rdst_fe_t     ex_redirect_fe;
-  logic            ex_flush;  // commit redirect asserted: drop EX and ME (and WB)
-  logic            lsu_flush;  // the same for the LSU's speculation
-  logic            idu_flush;  // commit or EX redirect asserted: drop DE and IS
+  ib_rdst_cm_t   commit_redirect_dst;
+  ib_rdst_ex_t   ex_redirect_dst;
+  ib_rdst_fe_t   commit_redirect_fe;  // the fetch-side copies of the commit and EX valids
+  ib_rdst_fe_t   ex_redirect_fe;
+  logic          ex_flush;  // commit redirect asserted: drop EX and ME (and WB)
+  logic          lsu_flush;  // the same for the LSU's speculation
+  logic          idu_flush;  // commit or EX redirect asserted: drop DE and IS
 
   assign ex_flush           = commit_redirect_dst[RdstEx];
   assign lsu_flush          = commit_redirect_dst[RdstLsu];
@@ -208,27 +205,45 @@ module ib_core
   logic          [31:0] trig_ex_addr;
 
   // PMP state from the CSR file (ib_csr_pmp) to the fetch and load-store checkers, and the
-  // privilege of fetches (current) and data accesses (effective, with mstatus.MPRV).
+  // privilege of fetches (current).
   localparam int unsigned PmpW = (Cfg.PmpRegions > 0) ? Cfg.PmpRegions : 1;
 
-  ib_pmp_pkg::ib_pmp_entry_t [PmpW-1:0] pmp_entry;
-  ib_priv_e fetch_priv;
-  ib_priv_e data_priv;
+  ib_pmp_pkg::ib_pmp_entry_t [PmpW-1:0]       pmp_entry;
+  ib_priv_e                                   priv;
+  ib_priv_e                                   fetch_priv;
 
   // ---------------------------------------------------------------------------------------------
-  // Fetch (F1, F2, realignment buffer, instruction queue)
+  // Front end: fetch (F1, F2, realignment buffer, instruction queue), decode and issue (DE, IS)
   // ---------------------------------------------------------------------------------------------
-  logic [1:0] fe_valid;
-  ib_finstr_t [1:0] fe_instr;
-  logic [1:0] de_take;
-  logic perf_icache_miss;
-  imem_req_t fetch_imem_req;  // fetch request before the privilege is added
+  logic                                       fe_avail;  // an instruction is offered to decode
+  logic                      [     1:0][31:0] de_pc;
+  logic                                       abs_insn_valid;
+  ib_finstr_t                                 abs_insn;
+  logic                                       abs_insn_take;
+  logic                      [     1:0]       is_valid;
+  ib_issue_t                 [     1:0]       is_pair;
+  logic                                       ex_ready;
+  ib_dst_t                   [     1:0]       ex_dst;
+  ib_dst_t                   [     1:0]       me_dst;
+  ib_dst_t                   [     1:0]       wb_dst;
+  logic                      [     1:0]       rf_we;
+  logic                      [     1:0][ 4:0] rf_waddr;
+  logic                      [     1:0][31:0] rf_wdata;
+  logic                                       perf_icache_miss;
+  logic                                       perf_dual_issue;
+  logic                                       perf_issue_stall;
+  logic                                       perf_issue_empty;
+  logic                                       perf_load_use;
+  // RV32F (ib_core_be; constant without HasFpu)
+  logic                                       fs_off;
+  logic                      [     2:0]       frm;
+  logic                      [     1:0]       fp_hold;
 
-  ib_fetch #(
+  ib_core_fe #(
       .Cfg       (Cfg),
       .imem_req_t(imem_req_t),
       .mem_rsp_t (mem_rsp_t)
-  ) u_fetch (
+  ) u_fe (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
       .boot_addr_i          (boot_addr_i),
@@ -237,408 +252,128 @@ module ib_core
       .commit_redirect_i    (commit_redirect),
       .ex_redirect_dst_i    (ex_redirect_fe),
       .ex_redirect_i        (ex_redirect),
-      .de_redirect_dst_i    (de_redirect_dst),
-      .de_redirect_i        (de_redirect),
       .bp_update_valid_i    (bp_update_valid),
       .bp_update_i          (bp_update),
+      .commit_ckpt_valid_i  (commit_ckpt_valid),
+      .commit_ckpt_i        (commit_ckpt),
+      .de_redirect_valid_o  (de_redirect_valid),
+      .flush_i              (idu_flush),
       .imem_valid_o         (imem_valid_o),
-      .imem_req_o           (fetch_imem_req),
+      .imem_req_o           (imem_req_o),
       .imem_gnt_i           (imem_gnt_i),
       .imem_rsp_valid_i     (imem_rsp_valid_i),
       .imem_rsp_i           (imem_rsp_i),
       .imem_flush_o         (imem_flush_o),
       .imem_flush_itcm_o    (imem_flush_tcm_o),
       .imem_itcm_o          (imem_itcm_o),
-      .fe_valid_o           (fe_valid),
-      .fe_instr_o           (fe_instr),
-      .de_take_i            (de_take),
-      .icache_miss_o        (perf_icache_miss),
-      .commit_ckpt_valid_i  (commit_ckpt_valid),
-      .commit_ckpt_i        (commit_ckpt),
-      .priv_i               (fetch_priv),
-      .pmp_entry_i          (pmp_entry),
       .imem_dbl_o           (imem_dbl_o),
       .imem_dbl_use_o       (imem_dbl_use_o),
       .imem_dbl_gnt_i       (imem_dbl_gnt_i),
       .imem_rsp_hi_i        (imem_rsp_hi_i),
       .imem_hi_valid_i      (imem_hi_valid_i),
-      .imem_deny_o          (imem_deny_o)
-  );
-
-  // Decoder input: the instruction queue, or while halted the abstract-command sequence
-  logic       [1:0] idu_fe_valid;
-  ib_finstr_t [1:0] idu_fe_instr;
-  logic       [1:0] idu_take;
-  logic             abs_insn_valid;
-  ib_finstr_t       abs_insn;
-
-  assign idu_fe_valid    = dbg_halted ? {1'b0, abs_insn_valid} : fe_valid;
-  assign idu_fe_instr[0] = dbg_halted ? abs_insn : fe_instr[0];
-  assign idu_fe_instr[1] = fe_instr[1];
-  assign de_take         = dbg_halted ? 2'b00 : idu_take;
-
-  // ---------------------------------------------------------------------------------------------
-  // Decode and issue (DE, IS)
-  // ---------------------------------------------------------------------------------------------
-  logic       [ 1:0]       is_valid;
-  ib_issue_t  [ 1:0]       is_pair;
-  logic                    ex_ready;
-  ib_dst_t    [ 1:0]       ex_dst;
-  ib_dst_t    [ 1:0]       me_dst;
-  ib_dst_t    [ 1:0]       wb_dst;
-  logic       [ 1:0]       rf_we;
-  logic       [ 1:0][ 4:0] rf_waddr;
-  logic       [ 1:0][31:0] rf_wdata;
-  logic                    perf_dual_issue;
-  logic                    perf_issue_stall;
-  logic                    perf_issue_empty;
-  logic                    perf_load_use;
-  // RV32F (ib_core_fp; constant without HasFpu)
-  logic                    fs_off;
-  logic       [ 2:0]       frm;
-  logic       [ 1:0]       fp_hold;
-  logic                    fpu_req;
-  ib_uop_t                 fpu_uop;
-  logic       [31:0]       fpu_rs1;
-  logic                    fpu_ready;
-  logic       [31:0]       wb_fpu;
-  logic       [ 4:0]       fp_fflags;
-  logic                    fp_dirty;
-  logic       [ 1:0]       wb_commit;
-  logic                    fp_idle;  // FP unit idle, no FP output pending (WFI clock stop)
-  ib_retire_t [ 1:0]       wb_retire;
-
-  ib_idu #(
-      .Cfg(Cfg)
-  ) u_idu (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .fe_valid_i         (idu_fe_valid),
-      .fe_instr_i         (idu_fe_instr),
-      .de_take_o          (idu_take),
-      .de_redirect_valid_o(de_redirect_valid),
-      .de_redirect_o      (de_redirect),
-      .de_redirect_dst_o  (de_redirect_dst),
-      .flush_i            (idu_flush),
-      .single_issue_i     (dbg_step || dbg_halted),
-      .is_valid_o         (is_valid),
-      .is_o               (is_pair),
-      .ex_ready_i         (ex_ready),
-      .ex_dst_i           (ex_dst),
-      .me_dst_i           (me_dst),
-      .wb_dst_i           (wb_dst),
-      .rf_we_i            (rf_we),
-      .rf_waddr_i         (rf_waddr),
-      .rf_wdata_i         (rf_wdata),
-      .perf_dual_issue_o  (perf_dual_issue),
-      .perf_issue_stall_o (perf_issue_stall),
-      .perf_issue_empty_o (perf_issue_empty),
-      .perf_load_use_o    (perf_load_use),
-      .trig_fire_i        (trig_de_fire),
-      .trig_halt_i        (trig_de_halt),
-      .fs_off_i           (fs_off),
-      .frm_i              (frm),
-      .fp_hold_i          (fp_hold)
+      .imem_deny_o          (imem_deny_o),
+      .priv_i               (fetch_priv),
+      .pmp_entry_i          (pmp_entry),
+      .fe_avail_o           (fe_avail),
+      .de_pc_o              (de_pc),
+      .trig_fire_i          (trig_de_fire),
+      .trig_halt_i          (trig_de_halt),
+      .halted_i             (dbg_halted),
+      .single_issue_i       (dbg_step || dbg_halted),
+      .abs_insn_valid_i     (abs_insn_valid),
+      .abs_insn_i           (abs_insn),
+      .abs_insn_take_o      (abs_insn_take),
+      .is_valid_o           (is_valid),
+      .is_o                 (is_pair),
+      .ex_ready_i           (ex_ready),
+      .ex_dst_i             (ex_dst),
+      .me_dst_i             (me_dst),
+      .wb_dst_i             (wb_dst),
+      .rf_we_i              (rf_we),
+      .rf_waddr_i           (rf_waddr),
+      .rf_wdata_i           (rf_wdata),
+      .fs_off_i             (fs_off),
+      .frm_i                (frm),
+      .fp_hold_i            (fp_hold),
+      .perf_icache_miss_o   (perf_icache_miss),
+      .perf_dual_issue_o    (perf_dual_issue),
+      .perf_issue_stall_o   (perf_issue_stall),
+      .perf_issue_empty_o   (perf_issue_empty),
+      .perf_load_use_o      (perf_load_use)
   );
 
   // ---------------------------------------------------------------------------------------------
-  // EX
+  // Back end: EX, load-store unit, ME and WB registers, commit and CSR file, FP unit
   // ---------------------------------------------------------------------------------------------
-  logic                  me_stall;
-  logic                  ex_adv;
-  logic     [ 1:0]       ex_me_valid;
-  ib_pipe_t [ 1:0]       ex_me;
-  logic                  lsu_ex_valid;
-  ib_uop_t               lsu_ex_uop;
-  logic     [31:0]       lsu_ex_rs1;
-  logic     [31:0]       lsu_ex_rs2;
-  logic     [31:0]       lsu_ex_rs2_d;  // store data: lsu_ex_rs2, or the FP register of an FSW
-  logic     [31:0]       mul_result;
-  logic                  perf_div_busy;
-  logic                  perf_mispredict;
-  logic     [ 1:0][31:0] me_fwd;
-
-  ib_ex_stage #(
-      .Cfg(Cfg)
-  ) u_ex (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .is_valid_i         (is_valid),
-      .is_i               (is_pair),
-      .ex_ready_o         (ex_ready),
-      .flush_i            (ex_flush),
-      .me_fwd_i           (me_fwd),
-      .wb_fwd_i           (rf_wdata),
-      .me_stall_i         (me_stall),
-      .ex_adv_o           (ex_adv),
-      .trig_fire_i        (trig_ex_fire),
-      .trig_halt_i        (trig_ex_halt),
-      .trig_addr_i        (trig_ex_addr),
-      .me_valid_o         (ex_me_valid),
-      .me_o               (ex_me),
-      .ex_dst_o           (ex_dst),
-      .lsu_valid_o        (lsu_ex_valid),
-      .lsu_uop_o          (lsu_ex_uop),
-      .lsu_rs1_o          (lsu_ex_rs1),
-      .lsu_rs2_o          (lsu_ex_rs2),
-      .mul_result_o       (mul_result),
-      .ex_redirect_valid_o(ex_redirect_valid),
-      .ex_redirect_o      (ex_redirect),
-      .ex_redirect_dst_o  (ex_redirect_dst),
-      .bp_update_valid_o  (bp_update_valid),
-      .bp_update_o        (bp_update),
-      .perf_div_busy_o    (perf_div_busy),
-      .perf_mispredict_o  (perf_mispredict),
-      .fpu_req_o          (fpu_req),
-      .fpu_uop_o          (fpu_uop),
-      .fpu_rs1_o          (fpu_rs1),
-      .fpu_ready_i        (fpu_ready)
-  );
-
-  // ---------------------------------------------------------------------------------------------
-  // ME and WB stage registers
-  // ---------------------------------------------------------------------------------------------
-  logic            me_adv;
   logic     [ 1:0] me_v;
-  ib_pipe_t [ 1:0] me_q;
   logic     [ 1:0] wb_v;
-  ib_pipe_t [ 1:0] wb_q;
-  logic     [31:0] wb_mul;
+  logic            lsu_me_oldest;
+  logic            intr_pending;  // interrupt or NMI request: taken before a new sequence
+  logic            lsu_ex_valid;
+  ib_uop_t         lsu_ex_uop;
+  logic     [31:0] lsu_ex_rs1;
+  logic            intr_valid;
+  logic            nmi_req;
+  logic            wfi_commit;
+  logic            wfi_wake;
+  logic            wfi_idle;  // store buffer empty, FP unit idle
+  // Performance events of the back end, and those of every unit for the counters
+  logic            perf_div_busy;
+  logic            perf_mispredict;
+  logic            perf_dev_wait;
+  logic            perf_sb_full;
+  logic            perf_intr;
+  logic            perf_exc;
+  ib_perf_t        perf;
 
-  ib_me_stage u_me (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .flush_i     (ex_flush),
-      .me_valid_i  (ex_me_valid),
-      .me_i        (ex_me),
-      .mul_result_i(mul_result),
-      .me_stall_i  (me_stall),
-      .me_adv_o    (me_adv),
-      .me_v_o      (me_v),
-      .me_o        (me_q),
-      .me_dst_o    (me_dst),
-      .wb_v_o      (wb_v),
-      .wb_o        (wb_q),
-      .wb_mul_o    (wb_mul),
-      .wb_dst_o    (wb_dst)
-  );
-
-  assign me_fwd[0] = me_q[0].result;
-  assign me_fwd[1] = me_q[1].result;
-
-  // Memory uop in ME (at most one per pair).
-  logic me_lslot;
-  logic lsu_me_valid;
-  logic lsu_me_oldest;
-  logic intr_pending;  // registered interrupt or NMI request: it is taken before a new sequence
-
-  assign me_lslot      = me_q[0].uop.fu != FU_LSU;
-  assign lsu_me_valid  = me_v[me_lslot] && (me_q[me_lslot].uop.fu == FU_LSU);
-  // Oldest uncommitted: WB is empty (a slot 0 paired with a memory slot 1 cannot trap). While an
-  // interrupt is requested no device access, AMO or SC starts, so a stream of them cannot keep
-  // the interrupt out (it is taken before the waiting one, which runs again after the handler).
-  assign lsu_me_oldest = !(|wb_v) && !intr_pending;
-
-  // CSR instruction in ME (slot 0 only: it issues alone): read and checked there, registered
-  // into WB by ib_csr.
-  logic csr_rd_valid;
-
-  assign csr_rd_valid = me_v[0] && (me_q[0].uop.fu == FU_CSR) && me_adv;
-
-  // ---------------------------------------------------------------------------------------------
-  // Load-store unit
-  // ---------------------------------------------------------------------------------------------
-  logic                 lsu_wb_valid;
-  logic                 lsu_wb_commit;
-  logic                 lsu_resv_clear;
-  logic                 lsu_wb_exc;
-  ib_exc_cause_e        lsu_wb_exc_cause;
-  logic          [31:0] lsu_wb_exc_tval;
-  logic          [31:0] lsu_wb_result;
-  logic                 lsu_wb_noint;
-  logic                 lsu_me_noint;  // ME: device access, AMO or SC under way
-  logic                 lsu_wb_mem_valid;
-  logic                 lsu_wb_mem_we;
-  logic          [31:0] lsu_wb_mem_addr;
-  logic          [ 3:0] lsu_wb_mem_be;
-  logic          [31:0] lsu_wb_mem_wdata;
-  logic          [31:0] lsu_wb_mem_rdata;
-  logic                 lsu_sb_empty;
-  logic                 perf_sb_full;
-  // Privilege and menvcfg cache-block fields (commit: U-mode legality of cache-block operations;
-  // LSU: whether they are performed and whether a cbo.inval flushes)
-  logic                 lsu_priv_user;
-  logic          [ 1:0] menvcfg_cbie;
-  logic                 menvcfg_cbcfe;
-  logic                 perf_dev_wait;
-  logic                 lsu_wb_bus_err;  // the WB uop's exception is a bus error
-
-  ib_lsu #(
+  ib_core_be #(
       .Cfg      (Cfg),
       .tcm_req_t(tcm_req_t),
       .mem_rsp_t(mem_rsp_t),
       .dev_req_t(dev_req_t),
-      .dev_rsp_t(dev_rsp_t)
-  ) u_lsu (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .ex_valid_i      (lsu_ex_valid),
-      .ex_uop_i        (lsu_ex_uop),
-      .ex_rs1_i        (lsu_ex_rs1),
-      .ex_rs2_i        (lsu_ex_rs2_d),
-      .ex_adv_i        (ex_adv),
-      .me_valid_i      (lsu_me_valid),
-      .me_oldest_i     (lsu_me_oldest),
-      .me_stall_o      (me_stall),
-      .me_adv_i        (me_adv),
-      .wb_valid_i      (lsu_wb_valid),
-      .wb_commit_i     (lsu_wb_commit),
-      .wb_exc_o        (lsu_wb_exc),
-      .wb_exc_cause_o  (lsu_wb_exc_cause),
-      .wb_exc_tval_o   (lsu_wb_exc_tval),
-      .wb_result_o     (lsu_wb_result),
-      .wb_noint_o      (lsu_wb_noint),
-      .wb_mem_valid_o  (lsu_wb_mem_valid),
-      .wb_mem_we_o     (lsu_wb_mem_we),
-      .wb_mem_addr_o   (lsu_wb_mem_addr),
-      .wb_mem_be_o     (lsu_wb_mem_be),
-      .wb_mem_wdata_o  (lsu_wb_mem_wdata),
-      .wb_mem_rdata_o  (lsu_wb_mem_rdata),
-      .flush_i         (lsu_flush),
-      .resv_clear_i    (lsu_resv_clear),
-      .dma_wr_valid_i  (dma_wr_valid_i),
-      .dma_wr_i        (dma_wr_i),
-      .sb_empty_o      (lsu_sb_empty),
-      .itcm_valid_o    (itcm_valid_o),
-      .itcm_req_o      (itcm_req_o),
-      .itcm_gnt_i      (itcm_gnt_i),
-      .itcm_rsp_valid_i(itcm_rsp_valid_i),
-      .itcm_rsp_i      (itcm_rsp_i),
-      .dtcm_valid_o    (dtcm_valid_o),
-      .dtcm_req_o      (dtcm_req_o),
-      .dtcm_gnt_i      (dtcm_gnt_i),
-      .dtcm_rsp_valid_i(dtcm_rsp_valid_i),
-      .dtcm_rsp_i      (dtcm_rsp_i),
-      .dc_valid_o      (dc_valid_o),
-      .dc_req_o        (dc_req_o),
-      .dc_gnt_i        (dc_gnt_i),
-      .dc_rsp_valid_i  (dc_rsp_valid_i),
-      .dc_rsp_i        (dc_rsp_i),
-      .drain_valid_o   (drain_valid_o),
-      .drain_req_o     (drain_req_o),
-      .drain_gnt_i     (drain_gnt_i),
-      .dev_valid_o     (dev_valid_o),
-      .dev_req_o       (dev_req_o),
-      .dev_ready_i     (dev_ready_i),
-      .dev_rsp_valid_i (dev_rsp_valid_i),
-      .dev_rsp_i       (dev_rsp_i),
-      .perf_sb_full_o  (perf_sb_full),
-      .perf_dev_wait_o (perf_dev_wait),
-      .me_noint_o      (lsu_me_noint),
-      .data_priv_i     (data_priv),
-      .pmp_entry_i     (pmp_entry),
-      .dcs_valid_o     (dcs_valid_o),
-      .dcs_req_o       (dcs_req_o),
-      .dcs_gnt_i       (dcs_gnt_i),
-      .dcs_done_i      (dcs_done_i),
-      .dcs_rsp_i       (dcs_rsp_i),
-      .dc_evict_valid_i(dc_evict_valid_i),
-      .dc_evict_addr_i (dc_evict_addr_i),
-      .dc_evict_set_i  (dc_evict_set_i),
-      .dc_wr_idle_i    (dc_wr_idle_i),
-      .dc_op_clear_i   (cache_ctl_o.dc_op_valid),
-      .priv_user_i     (lsu_priv_user),
-      .menvcfg_cbie_i  (menvcfg_cbie),
-      .menvcfg_cbcfe_i (menvcfg_cbcfe),
-      .dc_deny_o       (dc_deny_o),
-      .wb_bus_err_o    (lsu_wb_bus_err),
-      .dc_live_o       (dc_live_o),
-      .dc_oldest_o     (dc_oldest_o),
-      .me_trig_i       (me_q[me_lslot].uop.trig_hit != '0),
-      .itcm_rd_drop_o  (itcm_rd_drop_o),
-      .dtcm_rd_drop_o  (dtcm_rd_drop_o),
-      .itcm_stale_i    (itcm_stale_i),
-      .dtcm_stale_i    (dtcm_stale_i)
-  );
-
-  // ---------------------------------------------------------------------------------------------
-  // Commit and CSR file
-  // ---------------------------------------------------------------------------------------------
-  ib_priv_e priv;
-  logic     intr_valid;
-  logic     nmi_req;
-  logic     perf_intr;
-  logic     perf_exc;
-  ib_perf_t perf;
-  logic     wfi_commit;
-  logic     wfi_wake;
-
-  // Abstract-command engine: sequence instructions leaving WB and its debug-only CSRs
-
-  ib_core_wb #(
-      .Cfg(Cfg)
-  ) u_wb (
+      .dev_rsp_t(dev_rsp_t),
+      .dcs_req_t(dcs_req_t),
+      .dcs_rsp_t(dcs_rsp_t)
+  ) u_be (
       .clk_i                  (clk_i),
       .rst_ni                 (rst_ni),
-      .boot_addr_i            (boot_addr_i),
       .hart_id_i              (hart_id_i),
+      .boot_addr_i            (boot_addr_i),
       .mtime_i                (mtime_i),
       .irq_i                  (irq_i),
       .cache_sts_i            (cache_sts_i),
       .dbg_abs_cmd_i          (dbg_abs_cmd_i),
-      .wb_v_i                 (wb_v),
-      .wb_i                   (wb_q),
-      .wb_mul_i               (wb_mul),
-      .wb_fpu_i               (wb_fpu),
-      .me_mem_valid_i         (lsu_me_valid && lsu_me_noint),
-      .lsu_wb_valid_o         (lsu_wb_valid),
-      .lsu_wb_commit_o        (lsu_wb_commit),
-      .lsu_resv_clear_o       (lsu_resv_clear),
-      .lsu_wb_exc_i           (lsu_wb_exc),
-      .lsu_wb_exc_cause_i     (lsu_wb_exc_cause),
-      .lsu_wb_exc_tval_i      (lsu_wb_exc_tval),
-      .lsu_wb_result_i        (lsu_wb_result),
-      .lsu_wb_noint_i         (lsu_wb_noint),
-      .lsu_wb_mem_valid_i     (lsu_wb_mem_valid),
-      .lsu_wb_mem_we_i        (lsu_wb_mem_we),
-      .lsu_wb_mem_addr_i      (lsu_wb_mem_addr),
-      .lsu_wb_mem_be_i        (lsu_wb_mem_be),
-      .lsu_wb_mem_wdata_i     (lsu_wb_mem_wdata),
-      .lsu_wb_mem_rdata_i     (lsu_wb_mem_rdata),
-      .lsu_wb_bus_err_i       (lsu_wb_bus_err),
-      .sb_empty_i             (lsu_sb_empty),
-      .csr_rd_valid_i         (csr_rd_valid),
-      .csr_rd_addr_i          (me_q[0].uop.csr_addr),
-      .csr_rd_write_i         (ib_csr_writes(me_q[0].uop.csr_op, me_q[0].uop.rs1)),
-      .perf_i                 (perf),
-      .perf_intr_o            (perf_intr),
-      .perf_exc_o             (perf_exc),
-      .commit_o               (wb_commit),
+      .is_valid_i             (is_valid),
+      .is_i                   (is_pair),
+      .ex_ready_o             (ex_ready),
+      .ex_dst_o               (ex_dst),
+      .me_dst_o               (me_dst),
+      .wb_dst_o               (wb_dst),
       .rf_we_o                (rf_we),
       .rf_waddr_o             (rf_waddr),
       .rf_wdata_o             (rf_wdata),
+      .me_v_o                 (me_v),
+      .wb_v_o                 (wb_v),
+      .ex_flush_i             (ex_flush),
+      .lsu_flush_i            (lsu_flush),
+      .me_oldest_i            (lsu_me_oldest),
       .commit_redirect_valid_o(commit_redirect_valid),
       .commit_redirect_o      (commit_redirect),
       .commit_redirect_dst_o  (commit_redirect_dst),
       .commit_ckpt_valid_o    (commit_ckpt_valid),
       .commit_ckpt_o          (commit_ckpt),
-      .retire_o               (wb_retire),
-      .irq_ack_o              (irq_ack_o),
-      .irq_ack_id_o           (irq_ack_id_o),
-      .irq_ack_cause_o        (irq_ack_cause_o),
-      .nmi_ack_o              (nmi_ack_o),
-      .mret_o                 (mret_o),
-      .exc_ack_o              (exc_ack_o),
-      .priv_o                 (priv),
-      .data_priv_o            (data_priv),
-      .pmp_entry_o            (pmp_entry),
-      .menvcfg_cbie_o         (menvcfg_cbie),
-      .menvcfg_cbcfe_o        (menvcfg_cbcfe),
-      .cache_ctl_o            (cache_ctl_o),
-      .wfi_commit_o           (wfi_commit),
-      .wfi_wake_o             (wfi_wake),
-      .intr_valid_o           (intr_valid),
-      .nmi_req_o              (nmi_req),
+      .ex_redirect_valid_o    (ex_redirect_valid),
+      .ex_redirect_o          (ex_redirect),
+      .ex_redirect_dst_o      (ex_redirect_dst),
+      .bp_update_valid_o      (bp_update_valid),
+      .bp_update_o            (bp_update),
+      .lsu_ex_valid_o         (lsu_ex_valid),
+      .lsu_ex_uop_o           (lsu_ex_uop),
+      .lsu_ex_rs1_o           (lsu_ex_rs1),
+      .trig_ex_fire_i         (trig_ex_fire),
+      .trig_ex_halt_i         (trig_ex_halt),
+      .trig_ex_addr_i         (trig_ex_addr),
+      .dbg_trig_fire_o        (dbg_trig_fire_o),
       .dbg_halt_req_i         (dbg_halt_req),
       .dbg_halt_cause_i       (dbg_halt_cause),
       .dbg_resume_i           (dbg_resume),
@@ -651,79 +386,91 @@ module ib_core
       .dbg_enter_o            (dbg_enter),
       .dbg_enter_cause_o      (dbg_enter_cause),
       .dbg_enter_pc_o         (dbg_enter_pc),
-      .dbg_trig_fire_o        (dbg_trig_fire_o),
       .dbg_abs_rsp_o          (dbg_abs_rsp_o),
       .abs_insn_valid_o       (abs_insn_valid),
       .abs_insn_o             (abs_insn),
-      .abs_insn_take_i        (dbg_halted && idu_take[0]),
-      .fp_fflags_i            (fp_fflags),
-      .fp_dirty_i             (fp_dirty),
+      .abs_insn_take_i        (abs_insn_take),
+      .priv_o                 (priv),
+      .pmp_entry_o            (pmp_entry),
+      .intr_valid_o           (intr_valid),
+      .nmi_req_o              (nmi_req),
+      .wfi_commit_o           (wfi_commit),
+      .wfi_wake_o             (wfi_wake),
+      .wfi_idle_o             (wfi_idle),
+      .fp_hold_o              (fp_hold),
       .fs_off_o               (fs_off),
-      .frm_o                  (frm)
+      .frm_o                  (frm),
+      .retire_o               (retire_o),
+      .fp_done_o              (fp_done_o),
+      .irq_ack_o              (irq_ack_o),
+      .irq_ack_id_o           (irq_ack_id_o),
+      .irq_ack_cause_o        (irq_ack_cause_o),
+      .nmi_ack_o              (nmi_ack_o),
+      .mret_o                 (mret_o),
+      .exc_ack_o              (exc_ack_o),
+      .cache_ctl_o            (cache_ctl_o),
+      .perf_div_busy_o        (perf_div_busy),
+      .perf_mispredict_o      (perf_mispredict),
+      .perf_dev_wait_o        (perf_dev_wait),
+      .perf_sb_full_o         (perf_sb_full),
+      .perf_intr_o            (perf_intr),
+      .perf_exc_o             (perf_exc),
+      .perf_i                 (perf),
+      .itcm_valid_o           (itcm_valid_o),
+      .itcm_req_o             (itcm_req_o),
+      .itcm_gnt_i             (itcm_gnt_i),
+      .itcm_rsp_valid_i       (itcm_rsp_valid_i),
+      .itcm_rsp_i             (itcm_rsp_i),
+      .itcm_rd_drop_o         (itcm_rd_drop_o),
+      .itcm_stale_i           (itcm_stale_i),
+      .dtcm_valid_o           (dtcm_valid_o),
+      .dtcm_req_o             (dtcm_req_o),
+      .dtcm_gnt_i             (dtcm_gnt_i),
+      .dtcm_rsp_valid_i       (dtcm_rsp_valid_i),
+      .dtcm_rsp_i             (dtcm_rsp_i),
+      .dtcm_rd_drop_o         (dtcm_rd_drop_o),
+      .dtcm_stale_i           (dtcm_stale_i),
+      .dc_valid_o             (dc_valid_o),
+      .dc_req_o               (dc_req_o),
+      .dc_gnt_i               (dc_gnt_i),
+      .dc_rsp_valid_i         (dc_rsp_valid_i),
+      .dc_rsp_i               (dc_rsp_i),
+      .drain_valid_o          (drain_valid_o),
+      .drain_req_o            (drain_req_o),
+      .drain_gnt_i            (drain_gnt_i),
+      .dev_valid_o            (dev_valid_o),
+      .dev_req_o              (dev_req_o),
+      .dev_ready_i            (dev_ready_i),
+      .dev_rsp_valid_i        (dev_rsp_valid_i),
+      .dev_rsp_i              (dev_rsp_i),
+      .dma_wr_valid_i         (dma_wr_valid_i),
+      .dma_wr_i               (dma_wr_i),
+      .dcs_valid_o            (dcs_valid_o),
+      .dcs_req_o              (dcs_req_o),
+      .dcs_gnt_i              (dcs_gnt_i),
+      .dcs_done_i             (dcs_done_i),
+      .dcs_rsp_i              (dcs_rsp_i),
+      .dc_evict_valid_i       (dc_evict_valid_i),
+      .dc_evict_addr_i        (dc_evict_addr_i),
+      .dc_evict_set_i         (dc_evict_set_i),
+      .dc_wr_idle_i           (dc_wr_idle_i),
+      .dc_deny_o              (dc_deny_o),
+      .dc_live_o              (dc_live_o),
+      .dc_oldest_o            (dc_oldest_o)
   );
 
-  // ---------------------------------------------------------------------------------------------
-  // RV32F: FP register file, scoreboard, unit, completion (only with HasFpu)
-  // ---------------------------------------------------------------------------------------------
-  // The FSW data is the FP register read in IS (no forwarding: the FP scoreboard holds the store
-  // until its source is written); the retirement records get the FP fields of ib_core_fp.
-  if (Cfg.HasFpu) begin : g_fp
-    ib_core_fp #(
-        .Cfg(Cfg)
-    ) u_core_fp (
-        .clk_i          (clk_i),
-        .rst_ni         (rst_ni),
-        .is_i           (is_pair),
-        .is_valid_i     (is_valid),
-        .ex_ready_i     (ex_ready),
-        .fp_hold_o      (fp_hold),
-        .flush_i        (ex_flush),
-        .ex_redirect_i  (ex_redirect_valid),
-        .dbg_mode_i     (dbg_halted),
-        .fpu_req_i      (fpu_req),
-        .fpu_uop_i      (fpu_uop),
-        .fpu_rs1_i      (fpu_rs1),
-        .fpu_ready_o    (fpu_ready),
-        .lsu_uop_i      (lsu_ex_uop),
-        .lsu_rs2_i      (lsu_ex_rs2),
-        .lsu_rs2_o      (lsu_ex_rs2_d),
-        .me_v_i         (me_v),
-        .me_i           (me_q),
-        .wb_v_i         (wb_v),
-        .wb_i           (wb_q),
-        .commit_i       (wb_commit),
-        .lsu_wb_result_i(lsu_wb_result),
-        .wb_fpu_o       (wb_fpu),
-        .fflags_o       (fp_fflags),
-        .dirty_o        (fp_dirty),
-        .retire_i       (wb_retire),
-        .retire_o       (retire_o),
-        .fp_done_o      (fp_done_o),
-        .idle_o         (fp_idle)
-    );
-  end else begin : g_no_fp
-    // No FP logic: no uop has FU_FPU or an FP register, so these are never used.
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic unused_fp;
-    assign unused_fp    = ^{fpu_req, fpu_uop, fpu_rs1, wb_commit};
-    /* verilator lint_on UNUSEDSIGNAL */
-    assign fp_hold      = '0;
-    assign fpu_ready    = 1'b1;
-    assign lsu_ex_rs2_d = lsu_ex_rs2;
-    assign wb_fpu       = '0;
-    assign fp_fflags    = '0;
-    assign fp_dirty     = 1'b0;
-    assign retire_o     = wb_retire;
-    assign fp_done_o    = '0;
-    assign fp_idle      = 1'b1;
-  end
+  // Oldest uncommitted: WB is empty (a slot 0 paired with a memory slot 1 cannot trap). While an
+  // interrupt is requested no device access, AMO or SC starts, so a stream of them cannot keep
+  // the interrupt out (it is taken before the waiting one, which runs again after the handler).
+  assign lsu_me_oldest = !(|wb_v) && !intr_pending;
 
-
-  assign lsu_priv_user = (priv == PRIV_U);
+  // Fields of the memory uop in EX the triggers do not read.
+  logic unused_lsu_ex_uop;
+  assign unused_lsu_ex_uop = ^lsu_ex_uop;
 
   // A request held off by debug (halted, or stepping without STEPIE) does not hold back device
   // accesses; a debug halt request does, like an interrupt.
-  assign intr_pending  = ((intr_valid || nmi_req) && !dbg_intr_mask) || dbg_halt_req;
+  assign intr_pending      = ((intr_valid || nmi_req) && !dbg_intr_mask) || dbg_halt_req;
 
   // ---------------------------------------------------------------------------------------------
   // Debug mode
@@ -760,7 +507,7 @@ module ib_core
       .cfg_i      (dbg_trig_cfg_i),
       .priv_i     (priv),
       .halted_i   (dbg_halted),
-      .de_pc_i    ({fe_instr[1].pc, fe_instr[0].pc}),
+      .de_pc_i    (de_pc),
       .de_fire_o  (trig_de_fire),
       .de_halt_o  (trig_de_halt),
       .ex_mem_op_i(lsu_ex_valid ? lsu_ex_uop.mem_op : MEM_NONE),
@@ -783,11 +530,14 @@ module ib_core
       .wfi_i         (wfi_commit),
       .wake_i        (wfi_wake),
       .dbg_halt_req_i(dbg_halt_req_i),
-      .sb_empty_i    (lsu_sb_empty && fp_idle),
+      .sb_empty_i    (wfi_idle),
       .wait_o        (wfi_wait),
       .gate_ok_o     (sleep_o)
   );
 
+  // Fetch requests carry the current privilege (ARPROT[0] of the instruction master), set by
+  // fetch from fetch_priv. It changes at the commit of a trap or return, which redirects fetch
+  // in the same cycle.
   assign fetch_priv = priv;
   assign wfi_o      = wfi_wait;
 
@@ -806,7 +556,7 @@ module ib_core
     end
   end
 
-  assign fetch_nonspec_o = !fe_valid[0] && perf_issue_empty && !ex_busy_q && !(|me_v) &&
+  assign fetch_nonspec_o = !fe_avail && perf_issue_empty && !ex_busy_q && !(|me_v) &&
                            !(|wb_v) && !commit_redirect_valid && !ex_redirect_valid &&
                            !de_redirect_valid;
   assign pmp_entry_o = pmp_entry;
@@ -833,11 +583,6 @@ module ib_core
     perf.ic_fill_wait    = ic_fill_wait_i;
   end
 
-  // Fetch requests carry the current privilege (ARPROT[0] of the instruction master), set by
-  // fetch from fetch_priv. It changes at the commit of a trap or return, which redirects fetch
-  // in the same cycle.
-  assign imem_req_o = fetch_imem_req;
-
   // ---------------------------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------------------------
@@ -850,25 +595,8 @@ module ib_core
       {commit_redirect_valid, ex_redirect_valid, de_redirect_valid}
   ));
   assert property (@(posedge clk_i) disable iff (!rst_ni) idu_flush |=> !de_redirect_valid);
-  // The bp update of a mispredict comes with its redirect.
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ex_redirect_valid |-> bp_update_valid && bp_update.mispredict);
-  // Register-file writes only to valid WB destinations.
-  for (genvar s = 0; s < 2; s++) begin : g_chk_rf
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        rf_we[s] |-> wb_dst[s].valid && (wb_dst[s].rd == rf_waddr[s]) && (rf_waddr[s] != 5'd0));
-  end
-  // The memory slot: at most one memory uop per ME pair.
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      &me_v |-> !((me_q[0].uop.fu == FU_LSU) && (me_q[1].uop.fu == FU_LSU)));
-  // A slot 0 paired with a memory slot 1 cannot trap at WB (me_oldest_i relies on it).
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (me_v[1] && (me_q[1].uop.fu == FU_LSU)) |-> !me_q[0].uop.exc
-                                                  && (me_q[0].uop.fu inside {FU_ALU, FU_BR,
-                                                                             FU_MUL, FU_DIV,
-                                                                             FU_FPU}));
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {commit_redirect_valid, ex_redirect_valid, de_redirect_valid, me_stall}
+      {commit_redirect_valid, ex_redirect_valid, de_redirect_valid}
   ));
   /* verilator lint_on SYNCASYNCNET */
 `endif
