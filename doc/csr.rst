@@ -5,7 +5,9 @@ CSRs, privilege and traps
 modes, the privilege mode, the trap-entry and return state changes and the interrupt request.
 It sits beside ME and WB: CSR instructions are issued alone, read their CSR and are checked in
 ME (value and illegal flag registered into WB) and write it in WB (:doc:`pipeline`).
-``ib_counters`` holds the counters and event selectors, ``ib_csr_pmp`` the PMP registers.
+``ib_counters`` holds the counters and event selectors, ``ib_csr_pmp`` the PMP registers,
+``ib_csr_trap`` the trap CSRs (mepc, mcause, mtval, mnepc, mncause), mtvec, mcounteren and the
+scratch registers, ``ib_csr_intr`` the registered interrupt and NMI request.
 
 Access rules
 ------------

@@ -68,7 +68,10 @@ module               function
 ``ib_commit``        WB result select, exceptions, interrupts, commit, register-file write,
                      commit redirect, architectural next pc, retirement port, acknowledges
 ``ib_csr``           CSR file (read and check in ME, registered into WB; write in WB),
-                     privilege, trap entry and return, interrupt request
+                     privilege, trap entry and return
+``ib_csr_trap``      mepc, mcause, mtval, mnepc, mncause, mtvec, mcounteren, mscratch,
+                     mnscratch
+``ib_csr_intr``      interrupt and NMI request, WFI wake-up (registered)
 ``ib_counters``      mcycle, minstret, mhpmcounter3..10, mhpmevent3..10, mcountinhibit
 ``ib_csr_pmp``       pmpcfg0..3, pmpaddr0..15: storage only, no access is checked
 ===================  ==========================================================================

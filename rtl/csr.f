@@ -9,4 +9,6 @@ rtl/csr/ib_counters.sv
 rtl/csr/ib_csr_pmp.sv
 rtl/csr/ib_csr_cache.sv
 rtl/csr/ib_csr_fp.sv
+rtl/csr/ib_csr_trap.sv
+rtl/csr/ib_csr_intr.sv
 rtl/csr/ib_csr.sv

@@ -134,8 +134,8 @@ module ib_ls_inject #(
       "u_cpu.u_core.u_fe.u_fetch.f1_pc_q",
       "u_cpu.u_core.u_fe.u_idu.u_issue.u_regfile.regs_q",
       "u_cpu.u_core.u_be.u_wb.u_commit.arch_pc_q",
-      "u_cpu.u_core.u_be.u_wb.u_csr.mepc_q",
-      "u_cpu.u_core.u_be.u_wb.u_csr.mscratch_q",
+      "u_cpu.u_core.u_be.u_wb.u_csr.u_trap.mepc_q",
+      "u_cpu.u_core.u_be.u_wb.u_csr.u_trap.mscratch_q",
       "u_cpu.u_core.u_be.u_lsu.me_q",
       "u_cpu.u_core.u_fe.u_idu.u_issue.is_uop_q",
       "u_cpu.u_core.u_be.wb_q",
@@ -167,8 +167,8 @@ module ib_ls_inject #(
       0:  `LS_FLIP(c.u_cpu.u_core.u_fe.u_fetch.f1_pc_q) \
       1:  `LS_FLIP(c.u_cpu.u_core.u_fe.u_idu.u_issue.u_regfile.regs_q) \
       2:  `LS_FLIP(c.u_cpu.u_core.u_be.u_wb.u_commit.arch_pc_q) \
-      3:  `LS_FLIP(c.u_cpu.u_core.u_be.u_wb.u_csr.mepc_q) \
-      4:  `LS_FLIP(c.u_cpu.u_core.u_be.u_wb.u_csr.mscratch_q) \
+      3:  `LS_FLIP(c.u_cpu.u_core.u_be.u_wb.u_csr.u_trap.mepc_q) \
+      4:  `LS_FLIP(c.u_cpu.u_core.u_be.u_wb.u_csr.u_trap.mscratch_q) \
       5:  `LS_FLIP(c.u_cpu.u_core.u_be.u_lsu.me_q) \
       6:  `LS_FLIP(c.u_cpu.u_core.u_fe.u_idu.u_issue.is_uop_q) \
       7:  `LS_FLIP(c.u_cpu.u_core.u_be.wb_q) \

@@ -1,9 +1,10 @@
 // ib_csr: control and status registers, privilege mode, trap entry and return, interrupt
 //   request.
 // Function: the CSR map of the CSR chapter of the specification (machine information, mstatus,
-//   misa, mie, mip, mtvec, mscratch, mepc, mcause, mtval, mcounteren, menvcfg, counters in
-//   ib_counters, PMP registers in ib_csr_pmp, Smrnmi CSRs; with HasFpu fcsr, frm, fflags and
-//   mstatus.FS/SD in ib_csr_fp). The CSR instruction (issued
+//   misa, mie, mip, menvcfg, Smrnmi status; mtvec, mscratch, mepc, mcause, mtval, mcounteren
+//   and the Smrnmi scratch, epc and cause in ib_csr_trap, counters in ib_counters, PMP
+//   registers in ib_csr_pmp; with HasFpu fcsr, frm, fflags and mstatus.FS/SD in ib_csr_fp;
+//   the interrupt request in ib_csr_intr). The CSR instruction (issued
 //   alone) is read and checked in ME slot 0 and both results are registered into WB; write,
 //   trap entry (exception, interrupt, NMI), MRET and MNRET at the end of the WB cycle. A CSR
 //   changes between ME and WB through a trap or return (they refetch and flush the reader), a
@@ -47,13 +48,10 @@ module ib_csr
     // Trap entry and return (committed this cycle)
     input logic trap_valid_i,  // exception or maskable interrupt
     input logic [31:0] trap_cause_i,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Bit 0 of a pc is zero (16-bit instruction alignment); mepc and mnepc do not store it.
     input logic [31:0] trap_epc_i,
     input logic [31:0] trap_tval_i,
     input logic nmi_valid_i,
     input logic [31:0] nmi_epc_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input logic mret_i,
     input logic mnret_i,
     // Counting
@@ -102,13 +100,6 @@ module ib_csr
   if (NumHpm > 29) begin : g_chk_hpm
     $error("ib_csr: HpmCounters must be 0..29");
   end
-  if (Cfg.MtvecReset[1] != 1'b0) begin : g_chk_mtvec
-    $error("ib_csr: MtvecReset mode must be 0 (direct) or 1 (vectored)");
-  end
-
-  // mcounteren: CY, TM, IR and the implemented event counters.
-  localparam logic [31:0] CounterenMask = 32'h7 | (((32'h1 << NumHpm) - 32'h1) << 3);
-  localparam logic [31:0] NmiCause = 32'h8000_0000;
   localparam int unsigned MnstatusNmieBit = 3;
   localparam int unsigned MnstatusMnppLsb = 11;
   // CSR address fields (Privileged specification, CSR address mapping conventions)
@@ -135,18 +126,18 @@ module ib_csr
   logic            msie_q;  // mie.MSIE
   logic            mtie_q;
   logic            meie_q;
-  logic     [31:2] mtvec_base_q;
-  logic            mtvec_mode_q;
-  logic     [31:0] mcounteren_q;
-  logic     [31:0] mscratch_q;
-  logic     [31:1] mepc_q;
-  logic     [31:0] mcause_q;
-  logic     [31:0] mtval_q;
-  logic     [31:0] mnscratch_q;
-  logic     [31:1] mnepc_q;
-  logic     [31:0] mncause_q;
   logic            nmie_q;  // mnstatus.NMIE
   ib_priv_e        mnpp_q;
+  // Trap CSRs, mtvec, mcounteren, scratch registers (ib_csr_trap)
+  logic     [31:0] mtvec;
+  logic     [31:0] mcounteren;
+  logic     [31:0] mscratch;
+  logic     [31:0] mepc;
+  logic     [31:0] mcause;
+  logic     [31:0] mtval;
+  logic     [31:0] mnscratch;
+  logic     [31:0] mnepc;
+  logic     [31:0] mncause;
 
   // ---------------------------------------------------------------------------------------------
   // Read (ME)
@@ -190,26 +181,26 @@ module ib_csr
         own_rdata[MIP_MTIP_BIT] = mtie_q;
         own_rdata[MIP_MEIP_BIT] = meie_q;
       end
-      CSR_MTVEC:      own_rdata = {mtvec_base_q, 1'b0, mtvec_mode_q};
-      CSR_MCOUNTEREN: own_rdata = mcounteren_q;
+      CSR_MTVEC:      own_rdata = mtvec;
+      CSR_MCOUNTEREN: own_rdata = mcounteren;
       CSR_MENVCFG: begin
         own_rdata[MenvcfgCbieLsb+:2] = menvcfg_cbie_q;
         own_rdata[MenvcfgCbcfeBit]   = menvcfg_cbcfe_q;
       end
       CSR_MSTATUSH:   own_rdata = '0;
       CSR_MENVCFGH:   own_rdata = '0;
-      CSR_MSCRATCH:   own_rdata = mscratch_q;
-      CSR_MEPC:       own_rdata = {mepc_q, 1'b0};
-      CSR_MCAUSE:     own_rdata = mcause_q;
-      CSR_MTVAL:      own_rdata = mtval_q;
+      CSR_MSCRATCH:   own_rdata = mscratch;
+      CSR_MEPC:       own_rdata = mepc;
+      CSR_MCAUSE:     own_rdata = mcause;
+      CSR_MTVAL:      own_rdata = mtval;
       CSR_MIP: begin
         own_rdata[MIP_MSIP_BIT] = irq_i.msip;
         own_rdata[MIP_MTIP_BIT] = irq_i.mtip;
         own_rdata[MIP_MEIP_BIT] = irq_i.meip;
       end
-      CSR_MNSCRATCH:  own_rdata = mnscratch_q;
-      CSR_MNEPC:      own_rdata = {mnepc_q, 1'b0};
-      CSR_MNCAUSE:    own_rdata = mncause_q;
+      CSR_MNSCRATCH:  own_rdata = mnscratch;
+      CSR_MNEPC:      own_rdata = mnepc;
+      CSR_MNCAUSE:    own_rdata = mncause;
       CSR_MNSTATUS: begin
         own_rdata[MnstatusNmieBit]    = nmie_q;
         own_rdata[MnstatusMnppLsb+:2] = mnpp_q;
@@ -239,7 +230,7 @@ module ib_csr
   assign read_only = rd_addr_i[11:10] == AddrReadOnly;
   assign priv_ok   = check_m || (rd_addr_i[9:8] == AddrUserLevel);
   assign user_cnt  = (rd_addr_i[11:5] == AddrUserCnt) || (rd_addr_i[11:5] == AddrUserCntH);
-  assign cnt_ok    = check_m || !user_cnt || mcounteren_q[rd_addr_i[4:0]];
+  assign cnt_ok    = check_m || !user_cnt || mcounteren[rd_addr_i[4:0]];
   assign illegal   = !exists || (rd_write_i && read_only) || !priv_ok || !cnt_ok || fp_off;
 
   // ---------------------------------------------------------------------------------------------
@@ -286,11 +277,12 @@ module ib_csr
   // Writes that refetch: the instructions behind them in the pipeline were fetched, PMP-checked
   // or run against the old value. mstatus when MPP or MPRV changes (the privilege of loads and
   // stores, read in EX and ME); mnstatus (NMIE gates MPRV; MNPP); menvcfg (cache-block operations
-  // in U-mode); PMP registers and mseccfg (checked in F1 and EX/ME); mcachectl and micinval (cache enables
-  // and operations). The others (mscratch, mepc, mcause, mtval, mtvec, mie, mcounteren, the
-  // counters and selectors, the Smrnmi scratch, epc and cause, the registers whose writes are
-  // ignored) take effect in order: their readers are WB (trap entry, MRET, MNRET, the interrupt
-  // request from the next values) and CSR instructions, read in ME after the write.
+  // in U-mode); PMP registers and mseccfg (checked in F1 and EX/ME); mcachectl and micinval
+  // (cache enables and operations). The others (mscratch, mepc, mcause, mtval, mtvec, mie,
+  // mcounteren, the counters and selectors, the Smrnmi scratch, epc and cause, the registers
+  // whose writes are ignored) take effect in order: their readers are WB (trap entry, MRET,
+  // MNRET, the interrupt request from the next values) and CSR instructions, read in ME after
+  // the write.
   localparam logic [11:0] PmpFirst = 12'h3A0;  // pmpcfg0
   localparam logic [11:0] PmpLast = 12'h3EF;  // pmpaddr63
   localparam logic [11:0] PmpSeccfg = 12'h747;  // mseccfg (Smepmp)
@@ -528,177 +520,59 @@ module ib_csr
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Next state: trap CSRs (trap entry or CSR write)
+  // Trap CSRs, mtvec, mcounteren, scratch registers (trap entry, NMI or CSR write)
   // ---------------------------------------------------------------------------------------------
-  logic [31:1] mepc_d;
-  logic [31:0] mcause_d;
-  logic [31:0] mtval_d;
-  logic [31:1] mnepc_d;
-  logic [31:0] mncause_d;
-
-  always_comb begin
-    mepc_d   = mepc_q;
-    mcause_d = mcause_q;
-    mtval_d  = mtval_q;
-    if (trap_valid_i) begin
-      mepc_d   = trap_epc_i[31:1];
-      mcause_d = trap_cause_i;
-      mtval_d  = trap_tval_i;
-    end else begin
-      if (wr(csr_we, csr_addr_i, CSR_MEPC)) begin
-        mepc_d = wdata[31:1];
-      end
-      if (wr(csr_we, csr_addr_i, CSR_MCAUSE)) begin
-        mcause_d = wdata;
-      end
-      if (wr(csr_we, csr_addr_i, CSR_MTVAL)) begin
-        mtval_d = wdata;
-      end
-    end
-  end
-
-  always_comb begin
-    mnepc_d   = mnepc_q;
-    mncause_d = mncause_q;
-    if (nmi_valid_i) begin
-      mnepc_d   = nmi_epc_i[31:1];
-      mncause_d = NmiCause;
-    end else begin
-      if (wr(csr_we, csr_addr_i, CSR_MNEPC)) begin
-        mnepc_d = wdata[31:1];
-      end
-      if (wr(csr_we, csr_addr_i, CSR_MNCAUSE)) begin
-        mncause_d = wdata;
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------------------------
-  // Next state: mtvec, mcounteren and the scratch registers (CSR write only)
-  // ---------------------------------------------------------------------------------------------
-  logic [31:2] mtvec_base_d;
-  logic        mtvec_mode_d;
-  logic [31:0] mcounteren_d;
-  logic [31:0] mscratch_d;
-  logic [31:0] mnscratch_d;
-
-  always_comb begin
-    mtvec_base_d = mtvec_base_q;
-    mtvec_mode_d = mtvec_mode_q;
-    mcounteren_d = mcounteren_q;
-    mscratch_d   = mscratch_q;
-    mnscratch_d  = mnscratch_q;
-    if (wr(csr_we, csr_addr_i, CSR_MTVEC)) begin
-      mtvec_base_d = wdata[31:2];
-      mtvec_mode_d = wdata[0];
-    end
-    if (wr(csr_we, csr_addr_i, CSR_MCOUNTEREN)) begin
-      mcounteren_d = wdata & CounterenMask;
-    end
-    if (wr(csr_we, csr_addr_i, CSR_MSCRATCH)) begin
-      mscratch_d = wdata;
-    end
-    if (wr(csr_we, csr_addr_i, CSR_MNSCRATCH)) begin
-      mnscratch_d = wdata;
-    end
-  end
-
-  // ---------------------------------------------------------------------------------------------
-  // Registers: trap CSRs, mtvec, mcounteren, scratch registers
-  // ---------------------------------------------------------------------------------------------
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      mepc_q       <= '0;
-      mcause_q     <= '0;
-      mtval_q      <= '0;
-      mnepc_q      <= '0;
-      mncause_q    <= '0;
-      mtvec_base_q <= Cfg.MtvecReset[31:2];
-      mtvec_mode_q <= Cfg.MtvecReset[0];
-      mcounteren_q <= '0;
-      mscratch_q   <= '0;
-      mnscratch_q  <= '0;
-    end else begin
-      mepc_q       <= mepc_d;
-      mcause_q     <= mcause_d;
-      mtval_q      <= mtval_d;
-      mnepc_q      <= mnepc_d;
-      mncause_q    <= mncause_d;
-      mtvec_base_q <= mtvec_base_d;
-      mtvec_mode_q <= mtvec_mode_d;
-      mcounteren_q <= mcounteren_d;
-      mscratch_q   <= mscratch_d;
-      mnscratch_q  <= mnscratch_d;
-    end
-  end
+  ib_csr_trap #(
+      .Cfg(Cfg)
+  ) u_trap (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .wr_addr_i   (csr_addr_i),
+      .we_i        (csr_we),
+      .wdata_i     (wdata),
+      .trap_valid_i(trap_valid_i),
+      .trap_cause_i(trap_cause_i),
+      .trap_epc_i  (trap_epc_i),
+      .trap_tval_i (trap_tval_i),
+      .nmi_valid_i (nmi_valid_i),
+      .nmi_epc_i   (nmi_epc_i),
+      .mtvec_o     (mtvec),
+      .mcounteren_o(mcounteren),
+      .mscratch_o  (mscratch),
+      .mepc_o      (mepc),
+      .mcause_o    (mcause),
+      .mtval_o     (mtval),
+      .mnscratch_o (mnscratch),
+      .mnepc_o     (mnepc),
+      .mncause_o   (mncause)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Interrupt request (registered from the next enables)
   // ---------------------------------------------------------------------------------------------
-  logic       pend_ext;
-  logic       pend_soft;
-  logic       pend_timer;
-  logic       intr_en;
-  logic       intr_valid_q;
-  logic [7:0] intr_code_q;
-  logic [4:0] intr_cause_q;
-  logic [6:0] intr_ext_id_q;
-  logic       nmi_req_q;
-  logic       wfi_wake_q;
-  logic [7:0] intr_code_d;
-  logic [4:0] intr_cause_d;
-  logic [6:0] intr_ext_id_d;
+  ib_csr_intr u_intr (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .irq_i        (irq_i),
+      .msie_d_i     (msie_d),
+      .mtie_d_i     (mtie_d),
+      .meie_d_i     (meie_d),
+      .mie_d_i      (mie_d),
+      .nmie_d_i     (nmie_d),
+      .priv_d_i     (priv_d),
+      .intr_valid_o (intr_valid_o),
+      .intr_code_o  (intr_code_o),
+      .intr_cause_o (intr_cause_o),
+      .intr_ext_id_o(intr_ext_id_o),
+      .nmi_req_o    (nmi_req_o),
+      .wfi_wake_o   (wfi_wake_o)
+  );
 
-  assign pend_ext   = irq_i.meip && meie_d;
-  assign pend_soft  = irq_i.msip && msie_d;
-  assign pend_timer = irq_i.mtip && mtie_d;
-  assign intr_en    = nmie_d && ((priv_d == PRIV_U) || mie_d);
-
-  // Priority: external, software, timer.
-  always_comb begin
-    intr_ext_id_d = '0;
-    if (pend_ext) begin
-      intr_code_d   = 8'(IRQ_LOCAL_BASE) + {1'b0, irq_i.ext_id};
-      intr_cause_d  = IRQ_M_EXT;
-      intr_ext_id_d = irq_i.ext_id;
-    end else if (pend_soft) begin
-      intr_code_d  = {3'd0, IRQ_M_SOFT};
-      intr_cause_d = IRQ_M_SOFT;
-    end else begin
-      intr_code_d  = {3'd0, IRQ_M_TIMER};
-      intr_cause_d = IRQ_M_TIMER;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      intr_valid_q  <= 1'b0;
-      intr_code_q   <= '0;
-      intr_cause_q  <= '0;
-      intr_ext_id_q <= '0;
-      nmi_req_q     <= 1'b0;
-      wfi_wake_q    <= 1'b0;
-    end else begin
-      intr_valid_q  <= intr_en && (pend_ext || pend_soft || pend_timer);
-      intr_code_q   <= intr_code_d;
-      intr_cause_q  <= intr_cause_d;
-      intr_ext_id_q <= intr_ext_id_d;
-      nmi_req_q     <= irq_i.nmi && nmie_d;
-      wfi_wake_q    <= pend_ext || pend_soft || pend_timer || irq_i.nmi;
-    end
-  end
-
-  assign priv_o        = priv_q;
-  assign tw_o          = tw_q;
-  assign mtvec_o       = {mtvec_base_q, 1'b0, mtvec_mode_q};
-  assign mepc_o        = {mepc_q, 1'b0};
-  assign mnepc_o       = {mnepc_q, 1'b0};
-  assign intr_valid_o  = intr_valid_q;
-  assign intr_code_o   = intr_code_q;
-  assign intr_cause_o  = intr_cause_q;
-  assign intr_ext_id_o = intr_ext_id_q;
-  assign nmi_req_o     = nmi_req_q;
-  assign wfi_wake_o    = wfi_wake_q;
+  assign priv_o  = priv_q;
+  assign tw_o    = tw_q;
+  assign mtvec_o = mtvec;
+  assign mepc_o  = mepc;
+  assign mnepc_o = mnepc;
 
   // ---------------------------------------------------------------------------------------------
   // Assertions
@@ -740,9 +614,7 @@ module ib_csr
   assert property (@(posedge clk_i) disable iff (!rst_ni) nmi_valid_i |-> nmie_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (trap_valid_i && trap_cause_i[31]) |-> nmie_q && ((priv_q == PRIV_U) || mie_q));
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {priv_q, mie_q, nmie_q, intr_valid_q, nmi_req_q}
-  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({priv_q, mie_q, nmie_q}));
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
