@@ -28,7 +28,9 @@ file                        content
 ``ib_dcache_uc.sv``         uncached and device path (one single transfer at a time), the posted
                             store's owed B
 ``ib_dcache_lookup.sv``     stage L1: tag compare and parity, decode, way select, victim, the
-                            action of the lookup (combinational)
+                            effects of the lookup's action (combinational)
+``ib_dcache_lk_act.sv``     stage L1: the action of the lookup (read, store, sequenced
+                            operation, snoop, walk step)
 ``ib_dcache_ctrl.sv``       request arbitration (stage L0), L1 registers, the pending read and
                             the read answers
 ``ib_dcache_held.sv``       the pending sequenced operation and its answer, the waiting stores,

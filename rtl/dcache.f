@@ -8,6 +8,7 @@ rtl/dcache/ib_dcache_uc.sv
 rtl/dcache/ib_dcache_lk_victim.sv
 rtl/dcache/ib_dcache_lk_tag.sv
 rtl/dcache/ib_dcache_lk_state.sv
+rtl/dcache/ib_dcache_lk_act.sv
 rtl/dcache/ib_dcache_lookup.sv
 rtl/dcache/ib_dcache_held.sv
 rtl/dcache/ib_dcache_ldq.sv

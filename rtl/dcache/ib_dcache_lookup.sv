@@ -1,11 +1,11 @@
 // ib_dcache_lookup: stage L1 of the D-cache lookup pipeline (combinational).
 // Function: tag compare with parity, SECDED decode of the addressed word of every way (in
 //   parallel with the compare), way select, pseudo-LRU victim with the ways other MSHRs reserve,
-//   and the action of the lookup in L1: read answer or wait, store or SC write (partial stores
-//   merged with the decoded word and re-encoded), AMO old word, cache-block operation, MSHR
-//   allocation (victim invalidated, dirty victim to the write-back buffer), store merge into an
-//   MSHR's overlay, uncached request, walk step, snoop answer (ib_dcache_snoop), state update
-//   port A, evict pulse, error event.
+//   and the effects of the lookup's action (ib_dcache_lk_act: read answer or wait, store or SC
+//   write, AMO old word, cache-block operation, MSHR allocation, store merge into an MSHR's
+//   overlay, uncached request, walk step, snoop answer): partial stores merged with the decoded
+//   word and re-encoded, the write-back buffer load (dirty victim, CBO, walk, snoop and evict
+//   lines), the MSHR ports, state update port A, evict pulse, error event (ib_dcache_lk_state).
 // Latency: combinational from the L1 registers of ib_dcache_ctrl and the RAM outputs; the
 //   controller registers every decision.
 // Handshakes: none (decisions for ib_dcache_ctrl, which owns the registers and the ports).
@@ -20,7 +20,6 @@ module ib_dcache_lookup
     localparam int unsigned Mshrs = Cfg.DcacheMshrs,
     localparam int unsigned NB = dc_wb_slots(Cfg),  // write-back lines, snoop line
     localparam int unsigned NbW = $clog2(NB),
-    localparam int unsigned EvL = dc_wb_lines(Cfg),  // the evict line
     localparam int unsigned IndexW = dc_index_w(Cfg),
     localparam int unsigned TagW = dc_tag_w(Cfg),
     localparam int unsigned TagEW = TagW + 1,
@@ -333,235 +332,81 @@ module ib_dcache_lookup
   assign walk_dirty = dirty_i[l1_way_i[WayW-1:0]];
   assign walk_perr  = walk_valid && (^tag_i[l1_way_i]);
 
-  always_comb begin
-    l1_rsp_valid = 1'b0;
-    l1_rsp       = '0;
-    l1_rsp.rdata = {hit_word, hit_word};
-    ld_resolve   = 1'b0;
-    ld_to_wait   = 1'b0;
-    ld_to_ms     = 1'b0;
-    ld_to_uc     = 1'b0;
-    sq_resolve   = 1'b0;
-    sq_rsp       = '0;
-    sq_rsp.rdata = hit_word;
-    sq_to_wait   = 1'b0;
-    sq_to_ms     = 1'b0;
-    sq_to_wbb    = 1'b0;
-    sq_to_amo    = 1'b0;
-    sr_to_wait   = 1'b0;
-    sr_resolve   = 1'b0;
-    scrub_set    = 1'b0;
-    alloc        = 1'b0;
-    alloc_store  = 1'b0;
-    merge        = 1'b0;
-    ev_par       = 1'b0;
-    ev_ecc       = 1'b0;
-    ecc_cls      = ECLS_CORRECTED;
-    inval_hit    = 1'b0;
-    wr_hit       = 1'b0;
-    walk_adv     = 1'b0;
-    wb_load_act  = 1'b0;
-    uc_rd_o      = 1'b0;
-    uc_wr_o      = 1'b0;
-    snp_load     = 1'b0;
-    snp_res      = SNP_RES_MISS;
-    snp_buf      = in_wbb_idx;
-
-    // A parity error on a valid way of the set: that way is invalidated and the lookup repeated.
-    if (l1_read_behind || l1_store_behind) begin
-      // Behind a pending read or a waiting store: waits in the controller's second read or
-      // store register, no action now.
-    end else if (l1_read && !rd_live_i) begin
-      // No live uop waits for this read (wrong path, flushed, or its answer is dropped): answered
-      // at once, no refill, no uncached read, no state change, no error event, so that only the
-      // access that commits sees an error and takes its action.
-      l1_rsp_valid = 1'b1;
-      l1_rsp.err   = 1'b1;
-      ld_resolve   = 1'b1;
-    end else if ((l1_read || l1_store || l1_sq) && perr) begin
-      ev_par = 1'b1;
-      if (l1_read) ld_to_wait = 1'b1;
-      if (l1_store) sr_to_wait = 1'b1;
-      if (l1_sq) sq_to_wait = 1'b1;
-    end else if (l1_read) begin
-      if (!l1_aximem) begin
-        // A read the LSU requested in EX from the base register's region whose address left AXI
-        // memory (it drops the answer): answered at once, no bus access, no change of the cache
-        // state.
-        l1_rsp_valid = 1'b1;
-        l1_rsp.err   = 1'b1;
-        ld_resolve   = 1'b1;
-      end else if (hit) begin
-        // A hit is looked up whatever the PMP result (it arrives late in the cycle): the
-        // pseudo-LRU, the scrub, the invalidation of a clean line with a double error and the
-        // error event do not depend on it; only the answer does (a PMP-denied read is answered
-        // with an error, and the LSU raises the access fault).
-        l1_rsp_valid  = 1'b1;
-        l1_rsp.err    = rd_deny_i;
-        l1_rsp.corr   = {2{hit_single && !rd_deny_i}};
-        l1_rsp.uncorr = {2{hit_double && !rd_deny_i}};
-        ld_resolve    = 1'b1;
-        scrub_set     = hit_single && !scrub_busy_i;
-        ev_ecc        = hit_single || hit_double;
-        ecc_cls       = !hit_double ? ECLS_CORRECTED : (hit_dirty ? ECLS_FATAL : ECLS_UNCORRECTED);
-        inval_hit     = hit_double && !hit_dirty;
-      end else if (rd_deny_i) begin
-        // A miss that PMP denies (the LSU raises the access fault): answered at once, no bus
-        // access, no change of the cache state.
-        l1_rsp_valid = 1'b1;
-        l1_rsp.err   = 1'b1;
-        ld_resolve   = 1'b1;
-      end else if (!dc_en_i) begin
-        // Uncached: only for the oldest uop, so that no branch kills it after the bus read; not
-        // while the write-back buffer holds the line (the read would pass its write-back).
-        if (rd_oldest_i && uc_idle_i && !dev_valid_i && !in_wbb) begin
-          uc_rd_o  = 1'b1;
-          ld_to_uc = 1'b1;
-        end else begin
-          ld_to_wait = 1'b1;
-        end
-      end else if (in_ms) begin
-        // The line is being filled: the read is served from that MSHR's fill buffer (overlay
-        // merged) once its word's beat has arrived.
-        ld_to_ms = 1'b1;
-      end else if (can_alloc) begin
-        alloc    = 1'b1;
-        ld_to_ms = 1'b1;
-      end else begin
-        ld_to_wait = 1'b1;
-      end
-    end else if (l1_store) begin
-      if (!dc_en_i) begin
-        // Disabled: written to memory uncached; a line still in the cache (the cache was not
-        // cleaned before it was disabled) takes the store too, so that a later write-back does
-        // not overwrite it with older data. Not while the write-back buffer holds the line (its
-        // write-back would land over the store).
-        if (uc_idle_i && !dev_valid_i && !in_wbb) begin
-          uc_wr_o    = 1'b1;
-          sr_resolve = 1'b1;
-          wr_hit     = (way_hit != '0) && !(st_part && hit_double);
-        end else begin
-          sr_to_wait = 1'b1;
-        end
-      end else if (hit) begin
-        // A partial store over an uncorrectable word is dropped: never re-encode bad data.
-        sr_resolve = 1'b1;
-        wr_hit     = !(st_part && hit_double);
-        ev_ecc     = st_part && (hit_single || hit_double);
-        ecc_cls    = hit_double ? ECLS_FATAL : ECLS_CORRECTED;
-      end else if (in_ms) begin
-        merge      = 1'b1;
-        sr_resolve = 1'b1;
-      end else if (can_alloc) begin
-        alloc       = 1'b1;
-        alloc_store = 1'b1;
-        sr_resolve  = 1'b1;
-      end else begin
-        sr_to_wait = 1'b1;
-      end
-    end else if (l1_sq) begin
-      unique case (l1_seq_i.op)
-        DCS_AMO: begin
-          if (!dc_en_i) begin
-            sq_resolve = 1'b1;
-            sq_rsp.err = 1'b1;
-          end else if (hit) begin
-            ev_ecc  = hit_single || hit_double;
-            ecc_cls = !hit_double ? ECLS_CORRECTED : (hit_dirty ? ECLS_FATAL : ECLS_UNCORRECTED);
-            if (hit_double) begin
-              sq_resolve = 1'b1;
-              sq_rsp.err = 1'b1;
-              inval_hit  = !hit_dirty;
-            end else begin
-              sq_to_amo = 1'b1;
-            end
-          end else if (can_alloc) begin
-            alloc    = 1'b1;
-            sq_to_ms = 1'b1;
-          end else begin
-            sq_to_wait = 1'b1;
-          end
-        end
-        DCS_SC: begin
-          if (hit) begin
-            wr_hit     = 1'b1;
-            sq_resolve = 1'b1;
-          end else if (in_ms && dc_en_i) begin
-            sq_to_wait = 1'b1;
-          end else begin
-            sq_resolve     = 1'b1;
-            sq_rsp.sc_fail = 1'b1;
-          end
-        end
-        DCS_CBO_CLEAN, DCS_CBO_FLUSH: begin
-          if (hit && hit_dirty) begin
-            if (wb_full_i || in_wbb) begin
-              sq_to_wait = 1'b1;
-            end else begin
-              wb_load_act = 1'b1;
-              sq_to_wbb   = 1'b1;
-              inval_hit   = (l1_seq_i.op == DCS_CBO_FLUSH);
-            end
-          end else if (in_ms && dc_en_i) begin
-            sq_to_wait = 1'b1;
-          end else if (hit && (l1_seq_i.op == DCS_CBO_FLUSH) && (!el_free_i || in_wbb)) begin
-            // Its Evict needs the evict line, and follows the line's write-back in flight.
-            sq_to_wait = 1'b1;
-          end else begin
-            inval_hit  = hit && (l1_seq_i.op == DCS_CBO_FLUSH);
-            sq_to_wbb  = in_wbb;
-            sq_resolve = !in_wbb;
-          end
-        end
-        default: begin  // DCS_CBO_INVAL
-          if ((in_ms && dc_en_i) || (hit && (!el_free_i || in_wbb))) begin
-            sq_to_wait = 1'b1;
-          end else begin
-            inval_hit  = hit;
-            sq_resolve = 1'b1;
-          end
-        end
-      endcase
-    end else if (l1_snp) begin
-      // Snoop: whatever the cache enable (a disabled cache may still hold lines). The line is
-      // given up: a dirty one is copied into the snoop line for the answer, a line a buffer
-      // line holds is answered from there (a copy of it in the cache is then clean). A
-      // to-Shared also loads the evict line when it is free (ev_load); it never waits for it,
-      // since the evict line waits for a completion (a snoop waits for no response).
-      if (way_perr != '0) begin
-        ev_par  = 1'b1;
-        snp_res = SNP_RES_RETRY;
-      end else if ((way_hit != '0) && hit_dirty) begin
-        if (sl_free_i) begin
-          snp_load  = 1'b1;
-          inval_hit = 1'b1;
-          snp_res   = SNP_RES_DATA;
-          snp_buf   = NbW'(NB - 1);
-        end else begin
-          snp_res = SNP_RES_RETRY;
-        end
-      end else if (in_wbb && (32'(in_wbb_idx) == EvL)) begin
-        snp_res = SNP_RES_MISS;  // its Evict is on its way
-      end else if (in_wbb) begin
-        inval_hit = (way_hit != '0);
-        snp_res   = SNP_RES_DATA;
-      end else if (way_hit != '0) begin
-        inval_hit = 1'b1;
-        snp_res   = SNP_RES_CLEAN;
-      end
-    end else if (l1_walk) begin
-      // One way of one set: write back a dirty line (clean, flush), invalidate (inval, flush).
-      walk_adv = 1'b1;
-      if (walk_perr) begin
-        ev_par = 1'b1;
-      end else if (walk_valid && walk_dirty && (walk_op_i != WALK_INVAL)) begin
-        if (wb_full_i || walk_held) walk_adv = 1'b0;
-        else wb_load_act = 1'b1;
-      end else if (walk_valid && (walk_op_i != WALK_CLEAN) && (!el_free_i || walk_held)) begin
-        walk_adv = 1'b0;  // the line's Evict needs the evict line, after its write-back
-      end
-    end
-  end
+  // The action of the lookup (ib_dcache_lk_act).
+  ib_dcache_lk_act #(
+      .Cfg      (Cfg),
+      .mem_rsp_t(mem_rsp_t)
+  ) u_act (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .dc_en_i       (dc_en_i),
+      .rd_deny_i     (rd_deny_i),
+      .rd_live_i     (rd_live_i),
+      .rd_oldest_i   (rd_oldest_i),
+      .scrub_busy_i  (scrub_busy_i),
+      .read_i        (l1_read),
+      .read_behind_i (l1_read_behind),
+      .store_i       (l1_store),
+      .store_behind_i(l1_store_behind),
+      .seq_i         (l1_sq),
+      .seq_op_i      (l1_seq_i.op),
+      .snp_i         (l1_snp),
+      .walk_i        (l1_walk),
+      .aximem_i      (l1_aximem),
+      .st_part_i     (st_part),
+      .hit_i         (hit),
+      .way_hit_i     (way_hit),
+      .way_perr_i    (way_perr),
+      .perr_i        (perr),
+      .hit_single_i  (hit_single),
+      .hit_double_i  (hit_double),
+      .hit_dirty_i   (hit_dirty),
+      .hit_word_i    (hit_word),
+      .in_ms_i       (in_ms),
+      .can_alloc_i   (can_alloc),
+      .in_wbb_i      (in_wbb),
+      .in_wbb_idx_i  (in_wbb_idx),
+      .wb_full_i     (wb_full_i),
+      .el_free_i     (el_free_i),
+      .sl_free_i     (sl_free_i),
+      .uc_idle_i     (uc_idle_i),
+      .dev_valid_i   (dev_valid_i),
+      .walk_perr_i   (walk_perr),
+      .walk_valid_i  (walk_valid),
+      .walk_dirty_i  (walk_dirty),
+      .walk_held_i   (walk_held),
+      .walk_op_i     (walk_op_i),
+      .rsp_valid_o   (l1_rsp_valid),
+      .rsp_o         (l1_rsp),
+      .ld_resolve_o  (ld_resolve),
+      .ld_to_wait_o  (ld_to_wait),
+      .ld_to_ms_o    (ld_to_ms),
+      .ld_to_uc_o    (ld_to_uc),
+      .sq_resolve_o  (sq_resolve),
+      .sq_rsp_o      (sq_rsp),
+      .sq_to_wait_o  (sq_to_wait),
+      .sq_to_ms_o    (sq_to_ms),
+      .sq_to_wbb_o   (sq_to_wbb),
+      .sq_to_amo_o   (sq_to_amo),
+      .sr_to_wait_o  (sr_to_wait),
+      .sr_resolve_o  (sr_resolve),
+      .scrub_set_o   (scrub_set),
+      .alloc_o       (alloc),
+      .alloc_store_o (alloc_store),
+      .merge_o       (merge),
+      .inval_hit_o   (inval_hit),
+      .wr_hit_o      (wr_hit),
+      .walk_adv_o    (walk_adv),
+      .wb_load_act_o (wb_load_act),
+      .uc_rd_o       (uc_rd_o),
+      .uc_wr_o       (uc_wr_o),
+      .snp_load_o    (snp_load),
+      .snp_res_o     (snp_res),
+      .snp_buf_o     (snp_buf),
+      .ev_par_o      (ev_par),
+      .ev_ecc_o      (ev_ecc),
+      .ecc_cls_o     (ecc_cls)
+  );
 
   // Write-back buffer load: victim of an allocation, dirty CBO hit, dirty walk line; the snoop
   // line: a dirty line a snoop takes; the evict line: a line leaving the cache otherwise (a
@@ -730,14 +575,9 @@ module ib_dcache_lookup
     (l1_read || l1_store || l1_sq) |-> $onehot0(
       way_hit
   ));
-  // Two MSHRs never hold the same line.
-  // A snoop takes a dirty line only into the idle snoop line.
+  // A line leaving the cache loads the evict line only when it is free.
   a_ev_load_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ev_load |-> el_free_i);
-  a_snp_load_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) snp_load |-> sl_free_i);
-  a_alloc_unique :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc |-> !in_ms);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
