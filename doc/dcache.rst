@@ -44,8 +44,12 @@ file                        content
                             and uncached path on the request channel, request data, response
                             routing by ID, completion acknowledges, memory-side error events
 ``ib_dcache_l1.sv``         the D-side L1 with the coherent ports (port list in
-                            :doc:`coherence`): ``ib_dcache``, the MSHRs, the write-back lines
-                            and their load steering, the uncached path, ``ib_dcache_memport``
+                            :doc:`coherence`): ``ib_dcache``, the MSHRs, the write-back buffer,
+                            the non-cacheable side, ``ib_dcache_memport``, ``ib_dcache_snoop``
+``ib_dcache_wbuf.sv``       the write-back buffer: write-back lines, evict line, snoop line,
+                            their load steering and the copy select
+``ib_dcache_ncpath.sv``     the non-cacheable side: the sequenced port's routing of exclusive SC
+                            and AMO, the LR flags of the reads in flight, the uncached path
 ``ib_axi_dmaster.sv``       AXI4 data master: AR/R, AW/W/B, ID routing, per-ID timeout
 ``ib_dcoh_axi_bridge.sv``   the coherent interface to ``ib_axi_dmaster`` for a single core:
                             requests parked per ID, every refill granted Exclusive, CleanUnique

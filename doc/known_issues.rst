@@ -209,6 +209,11 @@ Verification infrastructure
   they assume (no push when full or in a flush cycle, a commit only with a speculative entry; a
   start only on a free ID, responses only for an outstanding or quarantined ID, a limit below
   15); the store-buffer reference keeps four address and data bits per entry.
+* ``irq_rand`` and ``dbg_rand`` generate their programs at run time from ``$urandom``, which in
+  Verilator draws from the same generator as the random initial state of
+  ``+verilator+rand+reset+2``: a change of the RTL's set of variables (a module split with no
+  change of behaviour included) gives them other programs for the same seed, and so other cycle
+  figures. With ``+verilator+rand+reset+0`` (no random initial state) they do not change.
 
 Core and fetch
 
@@ -539,16 +544,11 @@ TCMs, PMP, interrupts, fault collector
   and scrub starvation counter: that they would fail there (events lost, the SC succeeding, the
   scrubber waiting without bound) is argued from the old RTL, not shown by a run.
 * Modules past the guideline of about 600 lines of logic (lines that are neither blank nor
-  comments, ports, declarations, instance connections and assertions included): ``ib_complex``
-  1,000 (instance wiring; its instruction side, data side and TCM subsystem are ``ib_iside``,
-  ``ib_dside`` and ``ib_tcm_sub``), ``ib_core`` 708 (with the FP integration's wiring; the FP
-  issue and completion are ``ib_core_fp``, 410), ``ib_dcache_l1`` 682 (with the exclusive
-  routing of the sequenced port and the LR flag queue), ``ib_l2_bank`` 681, ``ib_dcache_lookup``
-  631, ``ib_dcache_ctrl`` 618, ``ib_csr`` 606, ``ib_l2_axi`` 602. Without ports, declarations,
-  instance connections and assertions every module has fewer than 410 lines (``ib_l2_axi``
-  404, ``ib_csr`` 386). Within the guideline: ``ib_dcache`` 539, ``ib_dcache_memport`` 426,
-  ``ib_dside`` 230, ``ib_icache`` 534, ``ib_icache_l1`` 176, ``ib_tcm_ctrl`` 479,
-  ``ib_commit`` 515, ``ib_fetch`` 560, ``ib_lsu`` 592.
+  comments, ports, declarations, instance connections and assertions included): ``ib_l2_bank``
+  681, ``ib_dcache_ctrl`` 620, ``ib_l2_axi`` 602. The largest of the others: ``ib_lsu`` 590,
+  ``ib_dcache_l1`` 576, ``ib_decoder`` 572, ``ib_top_ls`` 565, ``ib_cpu`` 564, ``ib_fetch``
+  560, ``ib_dcache`` 539, ``ib_icache`` 534, ``ib_commit`` 515, ``ib_complex`` 513,
+  ``ib_dcache_lookup`` 503, ``ib_csr`` 493, ``ib_core_be`` 489, ``ib_core`` 481.
 
 Split-lock
 

@@ -19,6 +19,8 @@ rtl/dcache/ib_axi_dmaster.sv
 rtl/dcache/ib_dcoh_axi_bridge.sv
 rtl/dcache/ib_dcache_memport.sv
 rtl/dcache/ib_dcache_snoop.sv
+rtl/dcache/ib_dcache_wbuf.sv
+rtl/dcache/ib_dcache_ncpath.sv
 rtl/dcache/ib_dcache_l1.sv
 rtl/dcache/ib_dcache.sv
 rtl/dcache/ib_dside.sv

@@ -1,14 +1,14 @@
 // ib_dcache_l1: the D-side L1 with the coherent memory side (doc/coherence.rst): the D-cache
-//   (ib_dcache), its MSHRs (Cfg.DcacheMshrs ib_dcache_mshr), write-back buffer (dc_wb_lines(Cfg)
-//   lines, one ib_dcache_wbb each) and uncached and device path (ib_dcache_uc).
-//   Its memory side (ib_dcache_memport) and snoop port (ib_dcache_snoop) are the coherent L1
+//   (ib_dcache), its MSHRs (Cfg.DcacheMshrs ib_dcache_mshr), write-back buffer (ib_dcache_wbuf:
+//   dc_wb_lines(Cfg) lines, one ib_dcache_wbb each) and non-cacheable side (ib_dcache_ncpath:
+//   the uncached and device path ib_dcache_uc, the sequenced port's exclusive routing). Its
+//   memory side (ib_dcache_memport) and snoop port (ib_dcache_snoop) are the coherent L1
 //   interface. Beside the write-back lines the buffer has an evict line (the Evict of a clean
 //   line leaving the cache) and a snoop line (a dirty line a snoop takes, copied for the
 //   answer and never written back).
-// Function: connects the D-cache to its buffers, loads a dirty line into the lowest idle
-//   write-back line (a snoop's into the snoop line), and connects the buffers to the memory
-//   side, which puts their requests on
-//   the coherent channels, routes the responses back and forms the memory-side error events.
+// Function: connects the D-cache to its MSHRs, write-back buffer and non-cacheable side, and
+//   those to the memory side, which puts their requests on the coherent channels, routes the
+//   responses back and forms the memory-side error events.
 // Latency: as ib_dcache, the buffers and ib_dcache_memport (no register of its own).
 // Handshakes: LSU ports valid/gnt (read answers in order), device port valid/ready with a
 //   one-cycle answer, coherent channels valid/ready (rsp_ready_o high).
@@ -33,8 +33,6 @@ module ib_dcache_l1
     localparam int unsigned WbN = dc_wb_lines(Cfg),
     localparam int unsigned NB = dc_wb_slots(Cfg),  // write-back, evict, snoop line
     localparam int unsigned NbW = $clog2(NB),
-    localparam int unsigned EvL = WbN,  // the evict line
-    localparam int unsigned SnL = NB - 1,  // the snoop line
     localparam int unsigned IndexW = dc_index_w(Cfg),
     localparam int unsigned AxiDw = Cfg.AxiDataWidth,
     localparam int unsigned AxiSw = AxiDw / 8,
@@ -133,11 +131,13 @@ module ib_dcache_l1
   logic [NWr-1:0] wd_gnt;
   logic [NWr-1:0] wr_valid;
   logic wr_err;
-  logic [NB-1:0] wb_aw_valid;
-  logic [NB-1:0][31:0] wb_aw_addr;
-  logic [NB-1:0] wb_w_valid;
-  logic [NB-1:0][AxiDw-1:0] wb_w_data;
-  logic [NB-1:0] wb_w_last;
+  logic [WbN-1:0] wb_aw_valid;
+  logic [WbN-1:0][31:0] wb_aw_addr;
+  logic [WbN-1:0] wb_w_valid;
+  logic [WbN-1:0][AxiDw-1:0] wb_w_data;
+  logic [WbN-1:0] wb_w_last;
+  logic ev_valid;  // the evict line's Evict
+  logic [31:0] ev_addr;
   logic uc_ar_valid;
   logic [31:0] uc_ar_addr;
   logic [2:0] uc_ar_size;
@@ -158,7 +158,7 @@ module ib_dcache_l1
   logic uc_err;
   logic uc_err_posted;
   logic [31:0] uc_err_addr;
-  logic [NB-1:0] wb_b_err;
+  logic [WbN-1:0] wb_b_err;
 
   // Between the D-cache's lookup stages and engine and its MSHRs, write-back buffer and
   // uncached path
@@ -207,42 +207,25 @@ module ib_dcache_l1
   logic [1:0] wb_ecc_single;
   logic [1:0] wb_ecc_double;
   logic [1:0][6:0] wb_syndrome;
-  logic [NB-1:0] wbe_load;
-  logic [NB-1:0] wbe_copy;
   logic [NB-1:0][IndexW-1:0] wbe_copy_index;
   logic [NB-1:0][1:0] wbe_copy_way;
-  logic [NB-1:0][1:0] wbe_ecc_single;
-  logic [NB-1:0][1:0] wbe_ecc_double;
-  logic [NB-1:0][1:0][6:0] wbe_syndrome;
   logic uc_idle;
   logic uc_wr_owed;
   logic uc_rd_done;
   logic [31:0] uc_rd_data;
   logic uc_rd_err;
-  logic uc_rd_excl;
   logic uc_ar_lock;
   logic uc_aw_lock;
   logic uc_xerr;
   logic [1:0] uc_xerr_synd;
   logic rd_exok;
   logic wr_exok;
-  // Exclusive SC and AMO of the sequenced port, LR flags of the reads in flight
-  logic dcs_nc;
-  logic dcs_nc_addr;
-  logic ex_valid;
-  logic ex_gnt;
-  logic ex_done;
+  // The cache's sequenced port behind the non-cacheable side's routing
+  logic c_dcs_valid;
+  logic [DcsRspW-1:0] c_dcs_rsp;  // dcs_rsp_t of the cache
+  logic uc_busy;  // device or exclusive access: no uncached access of the cache
   logic c_dcs_gnt;
   logic c_dcs_done;
-  logic [DcsRspW-1:0] c_dcs_rsp;  // dcs_rsp_t of the cache
-  logic [31:0] ex_rdata;
-  logic ex_err;
-  logic ex_sc_fail;
-  logic lr_head;
-  logic lr_valid;
-  logic lr_push_ready;
-  logic [2:0] lr_count;
-  logic unused_lr_count;
   // Snoop port, snoop line
   logic wb_load_snp;
   logic sl_free;
@@ -291,7 +274,7 @@ module ib_dcache_l1
       .st_valid_i     (st_valid_i),
       .st_req_i       (st_req_i),
       .st_gnt_o       (st_gnt_o),
-      .dcs_valid_i    (dcs_valid_i && !dcs_nc),
+      .dcs_valid_i    (c_dcs_valid),
       .dcs_req_i      (dcs_req_i),
       .dcs_gnt_o      (c_dcs_gnt),
       .dcs_done_o     (c_dcs_done),
@@ -299,7 +282,7 @@ module ib_dcache_l1
       .evict_valid_o  (evict_valid_o),
       .evict_addr_o   (evict_addr_o),
       .evict_set_o    (evict_set_o),
-      .dev_valid_i    (dev_valid_i || ex_valid),
+      .dev_valid_i    (uc_busy),
       .pma_i          (pma_i),
       .err_valid_o    (err_valid_o),
       .err_o          (err_o),
@@ -416,193 +399,102 @@ module ib_dcache_l1
     );
   end
 
-  // Write-back lines: a dirty line loads into the lowest idle line; a clean line leaving the
-  // cache into the evict line; a snoop's dirty line into the snoop line. The engine copies one
-  // line at a time (its copy lookups and row outputs are shared): no line is loaded while
-  // another copies, so at most one line copies and takes the row outputs. wb_full: no
-  // write-back line can be loaded; sl_free and el_free: the snoop line and the evict line can.
-
-  always_comb begin
-    wbe_load = '0;
-    for (int i = WbN - 1; i >= 0; i--) begin
-      if (!wb_busy[i]) wbe_load = NB'(1) << i;
-    end
-    // A snoop to Shared may load both the snoop line and the evict line (one line).
-    if (wb_load_ev || wb_load_snp) wbe_load = '0;
-    if (wb_load_ev) wbe_load[EvL] = 1'b1;
-    if (wb_load_snp) wbe_load[SnL] = 1'b1;
-    if (!wb_load) wbe_load = '0;
-  end
-
-  assign wb_full = (wb_busy[WbN-1:0] == '1) || (wbe_copy != '0);
-  assign sl_free = !wb_busy[SnL] && (wbe_copy == '0);
-  assign el_free = !wb_busy[EvL];
-
-  always_comb begin
-    wb_copy       = 1'b0;
-    wb_copy_index = wbe_copy_index[0];
-    wb_copy_way   = wbe_copy_way[0];
-    wb_copy_line  = wb_line[0];
-    wb_ecc_single = '0;
-    wb_ecc_double = '0;
-    wb_syndrome   = wbe_syndrome[0];
-    for (int unsigned i = 0; i < NB; i++) begin
-      if (wbe_copy[i]) begin
-        wb_copy       = 1'b1;
-        wb_copy_index = wbe_copy_index[i];
-        wb_copy_way   = wbe_copy_way[i];
-        wb_copy_line  = wb_line[i];
-        wb_ecc_single = wbe_ecc_single[i];
-        wb_ecc_double = wbe_ecc_double[i];
-        wb_syndrome   = wbe_syndrome[i];
-      end
-    end
-  end
-
-  // Buffer lines 0 .. WbN-1 write back; line WbN (the evict line) sends Evicts; the last (the
-  // snoop line) holds a snoop's copy and never requests.
-  for (genvar i = 0; i < NB; i++) begin : g_wbb
-    logic wr_grant;
-    logic wr_done;
-    logic dat_grant;
-
-    if (i < WbN) begin : g_wr
-      assign wr_grant  = wq_gnt[i];
-      assign dat_grant = wd_gnt[i];
-      assign wr_done   = wr_valid[i];
-    end else if (i == EvL) begin : g_ev
-      assign wr_grant  = ev_gnt;
-      assign dat_grant = 1'b0;
-      assign wr_done   = ev_done;
-    end else begin : g_snp
-      assign wr_grant  = 1'b0;
-      assign dat_grant = 1'b0;
-      assign wr_done   = 1'b0;
-    end
-
-    ib_dcache_wbb #(
-        .Cfg(Cfg)
-    ) u_wbb (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .load_i      (wbe_load[i]),
-        .load_line_i (wb_load_line),
-        .load_index_i(wb_load_index),
-        .load_way_i  (wb_load_way),
-        .load_snp_i  (i == SnL),
-        .load_ev_i   (i == EvL),
-        .copy_o      (wbe_copy[i]),
-        .copy_index_o(wbe_copy_index[i]),
-        .copy_way_o  (wbe_copy_way[i]),
-        .row_valid_i (wb_row_valid && wbe_copy[i]),
-        .row_i       (wb_row),
-        .row_code_i  (wb_row_code),
-        .aw_valid_o  (wb_aw_valid[i]),
-        .aw_addr_o   (wb_aw_addr[i]),
-        .aw_gnt_i    (wr_grant),
-        .w_valid_o   (wb_w_valid[i]),
-        .w_data_o    (wb_w_data[i]),
-        .w_last_o    (wb_w_last[i]),
-        .w_gnt_i     (dat_grant),
-        .b_valid_i   (wr_done),
-        .b_err_i     (wr_err),
-        .snp_beat_i  (snp_beat),
-        .snp_data_o  (wbe_snp_data[i]),
-        .copied_o    (wbe_copied[i]),
-        .release_i   (sl_release && (i == SnL)),
-        .give_up_i   (snp_give_up[i]),
-        .owned_o     (wbe_owned[i]),
-        .busy_o      (wb_busy[i]),
-        .line_o      (wb_line[i]),
-        .ecc_single_o(wbe_ecc_single[i]),
-        .ecc_double_o(wbe_ecc_double[i]),
-        .syndrome_o  (wbe_syndrome[i]),
-        .b_err_o     (wb_b_err[i])
-    );
-  end
-
-  // ---------------------------------------------------------------------------------------------
-  // Routing of the sequenced port: an SC or AMO to non-cacheable AXI memory is an exclusive
-  // access of the uncached path, taken once the cache holds no store (wr_idle_o: the last drained
-  // store was written, or its uncached write answered); the rest go to the cache. The request
-  // is held by the LSU until its grant, so the decision is stable.
-  // ---------------------------------------------------------------------------------------------
-  dcs_rsp_t ex_rsp;
-
-  always_comb begin
-    ex_rsp         = '0;
-    ex_rsp.rdata   = ex_rdata;
-    ex_rsp.err     = ex_err;
-    ex_rsp.sc_fail = ex_sc_fail;
-  end
-
-  assign dcs_nc_addr = !cache_ctl_i.dc_en || ib_pma_hit(pma_i, dcs_req_i.addr);
-  assign dcs_nc      = ((dcs_req_i.op == DCS_AMO) || (dcs_req_i.op == DCS_SC)) && dcs_nc_addr;
-  assign ex_valid    = dcs_valid_i && dcs_nc && wr_idle_o;
-  assign dcs_gnt_o   = dcs_nc ? (ex_gnt && wr_idle_o) : c_dcs_gnt;
-  assign dcs_done_o  = c_dcs_done || ex_done;
-  assign dcs_rsp_o   = ex_done ? ex_rsp : dcs_rsp_t'(c_dcs_rsp);
-
-  // LR flags of the granted reads, in order: every granted read is answered once, in order, and
-  // the uncached path reads only for the read answered next, which is the oldest one here.
-  ib_fifo #(
-      .Depth      (4),
-      .T          (logic),
-      .FallThrough(1'b0)
-  ) u_lr_fifo (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .flush_i     (1'b0),
-      .push_valid_i(rd_valid_i && rd_gnt_o),
-      .push_ready_o(lr_push_ready),
-      .push_data_i (rd_req_i.lock),
-      .pop_valid_o (lr_valid),
-      .pop_ready_i (rd_rsp_valid_o),
-      .pop_data_o  (lr_head),
-      .count_o     (lr_count)
+  // Write-back buffer: write-back lines, evict line, snoop line (ib_dcache_wbuf).
+  ib_dcache_wbuf #(
+      .Cfg(Cfg)
+  ) u_wbuf (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .load_i       (wb_load),
+      .load_line_i  (wb_load_line),
+      .load_index_i (wb_load_index),
+      .load_way_i   (wb_load_way),
+      .load_snp_i   (wb_load_snp),
+      .load_ev_i    (wb_load_ev),
+      .busy_o       (wb_busy),
+      .full_o       (wb_full),
+      .sl_free_o    (sl_free),
+      .el_free_o    (el_free),
+      .line_o       (wb_line),
+      .index_o      (wbe_copy_index),
+      .way_o        (wbe_copy_way),
+      .copy_o       (wb_copy),
+      .copy_index_o (wb_copy_index),
+      .copy_way_o   (wb_copy_way),
+      .copy_line_o  (wb_copy_line),
+      .ecc_single_o (wb_ecc_single),
+      .ecc_double_o (wb_ecc_double),
+      .syndrome_o   (wb_syndrome),
+      .row_valid_i  (wb_row_valid),
+      .row_i        (wb_row),
+      .row_code_i   (wb_row_code),
+      .wb_aw_valid_o(wb_aw_valid),
+      .wb_aw_addr_o (wb_aw_addr),
+      .wb_aw_gnt_i  (wq_gnt[WbN-1:0]),
+      .wb_w_valid_o (wb_w_valid),
+      .wb_w_data_o  (wb_w_data),
+      .wb_w_last_o  (wb_w_last),
+      .wb_w_gnt_i   (wd_gnt[WbN-1:0]),
+      .wb_b_valid_i (wr_valid[WbN-1:0]),
+      .wb_b_err_i   (wr_err),
+      .wb_b_err_o   (wb_b_err),
+      .ev_valid_o   (ev_valid),
+      .ev_addr_o    (ev_addr),
+      .ev_gnt_i     (ev_gnt),
+      .ev_done_i    (ev_done),
+      .snp_beat_i   (snp_beat),
+      .snp_data_o   (wbe_snp_data),
+      .copied_o     (wbe_copied),
+      .owned_o      (wbe_owned),
+      .give_up_i    (snp_give_up),
+      .release_i    (sl_release)
   );
 
-  assign uc_rd_excl      = lr_valid && lr_head;
-  assign unused_lr_count = ^lr_count;
-
-  ib_dcache_uc #(
+  // ---------------------------------------------------------------------------------------------
+  // Non-cacheable side: routing of the sequenced port (exclusive SC and AMO), LR flags of the
+  // reads in flight, uncached and device path (ib_dcache_ncpath)
+  // ---------------------------------------------------------------------------------------------
+  ib_dcache_ncpath #(
       .Cfg      (Cfg),
       .dev_req_t(dev_req_t),
       .dev_rsp_t(dev_rsp_t)
-  ) u_uc (
+  ) u_ncpath (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .rd_i           (uc_rd),
-      .rd_addr_i      (uc_addr),
-      .rd_user_i      (uc_user),
-      .rd_excl_i      (uc_rd_excl),
-      .wr_i           (uc_wr),
-      .wr_addr_i      (uc_addr),
-      .wr_be_i        (uc_be),
-      .wr_data_i      (uc_data),
-      .wr_user_i      (uc_user),
-      .idle_o         (uc_idle),
-      .wr_owed_o      (uc_wr_owed),
-      .rd_done_o      (uc_rd_done),
-      .rd_data_o      (uc_rd_data),
-      .rd_err_o       (uc_rd_err),
+      .dc_en_i        (cache_ctl_i.dc_en),
+      .pma_i          (pma_i),
+      .excl_retry_i   (excl_retry_i),
+      .excl_fail_o    (excl_fail_o),
+      .dcs_valid_i    (dcs_valid_i),
+      .dcs_req_i      (dcs_req_i),
+      .dcs_gnt_o      (dcs_gnt_o),
+      .dcs_done_o     (dcs_done_o),
+      .dcs_rsp_o      (dcs_rsp_o),
+      .c_dcs_valid_o  (c_dcs_valid),
+      .c_dcs_gnt_i    (c_dcs_gnt),
+      .c_dcs_done_i   (c_dcs_done),
+      .c_dcs_rsp_i    (c_dcs_rsp),
+      .wr_idle_i      (wr_idle_o),
+      .rd_push_i      (rd_valid_i && rd_gnt_o),
+      .rd_lock_i      (rd_req_i.lock),
+      .rd_answer_i    (rd_rsp_valid_o),
+      .uc_rd_i        (uc_rd),
+      .uc_wr_i        (uc_wr),
+      .uc_addr_i      (uc_addr),
+      .uc_be_i        (uc_be),
+      .uc_data_i      (uc_data),
+      .uc_user_i      (uc_user),
+      .uc_idle_o      (uc_idle),
+      .uc_wr_owed_o   (uc_wr_owed),
+      .uc_rd_done_o   (uc_rd_done),
+      .uc_rd_data_o   (uc_rd_data),
+      .uc_rd_err_o    (uc_rd_err),
       .dev_valid_i    (dev_valid_i),
       .dev_req_i      (dev_req_i),
       .dev_ready_o    (dev_ready_o),
       .dev_rsp_valid_o(dev_rsp_valid_o),
       .dev_rsp_o      (dev_rsp_o),
-      .ex_valid_i     (ex_valid),
-      .ex_amo_i       (dcs_req_i.op == DCS_AMO),
-      .ex_amo_op_i    (dcs_req_i.amo_op),
-      .ex_addr_i      (dcs_req_i.addr),
-      .ex_data_i      (dcs_req_i.wdata),
-      .ex_user_i      (dcs_req_i.user),
-      .retry_limit_i  (excl_retry_i),
-      .ex_gnt_o       (ex_gnt),
-      .ex_done_o      (ex_done),
-      .ex_rdata_o     (ex_rdata),
-      .ex_err_o       (ex_err),
-      .ex_sc_fail_o   (ex_sc_fail),
+      .busy_o         (uc_busy),
       .ar_valid_o     (uc_ar_valid),
       .ar_addr_o      (uc_ar_addr),
       .ar_size_o      (uc_ar_size),
@@ -632,8 +524,7 @@ module ib_dcache_l1
       .err_posted_o   (uc_err_posted),
       .err_addr_o     (uc_err_addr),
       .xerr_o         (uc_xerr),
-      .xerr_synd_o    (uc_xerr_synd),
-      .excl_fail_o    (excl_fail_o)
+      .xerr_synd_o    (uc_xerr_synd)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -655,15 +546,15 @@ module ib_dcache_l1
       .ms_beat_err_i  (ms_beat_err),
       .ms_has_store_i (ms_has_store),
       .ms_line_i      (ms_line),
-      .wb_aw_valid_i  (wb_aw_valid[WbN-1:0]),
-      .wb_aw_addr_i   (wb_aw_addr[WbN-1:0]),
-      .wb_w_valid_i   (wb_w_valid[WbN-1:0]),
-      .wb_w_data_i    (wb_w_data[WbN-1:0]),
-      .wb_w_last_i    (wb_w_last[WbN-1:0]),
-      .wb_b_err_i     (wb_b_err[WbN-1:0]),
+      .wb_aw_valid_i  (wb_aw_valid),
+      .wb_aw_addr_i   (wb_aw_addr),
+      .wb_w_valid_i   (wb_w_valid),
+      .wb_w_data_i    (wb_w_data),
+      .wb_w_last_i    (wb_w_last),
+      .wb_b_err_i     (wb_b_err),
       .wb_line_i      (wb_line[WbN-1:0]),
-      .ev_valid_i     (wb_aw_valid[EvL] && !snp_answering),
-      .ev_addr_i      (wb_aw_addr[EvL]),
+      .ev_valid_i     (ev_valid && !snp_answering),
+      .ev_addr_i      (ev_addr),
       .ev_gnt_o       (ev_gnt),
       .ev_done_o      (ev_done),
       .uc_ar_valid_i  (uc_ar_valid),
@@ -746,41 +637,5 @@ module ib_dcache_l1
       .release_o   (sl_release),
       .answering_o (snp_answering)
   );
-
-  // The snoop line requests nothing; the evict line sends no data and reports no error (its
-  // completion carries none: an Evict needs no bus transaction).
-  logic unused_sl;
-  assign unused_sl = ^{wb_aw_valid[SnL], wb_aw_addr[SnL], wb_w_valid[SnL], wb_w_data[SnL],
-                       wb_w_last[SnL], wb_b_err[SnL], wb_w_valid[EvL], wb_w_data[EvL],
-                       wb_w_last[EvL], wb_b_err[EvL]};
-
-  // ---------------------------------------------------------------------------------------------
-  // Assertions
-  // ---------------------------------------------------------------------------------------------
-`ifndef SYNTHESIS
-  // The assertions read the asynchronous reset in disable iff; no logic samples it.
-  /* verilator lint_off SYNCASYNCNET */
-  a_wb_copy_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(wbe_copy));
-  a_wb_load_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    wb_load && !wb_load_ev && !wb_load_snp |-> !wb_full);
-  a_wb_load_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      wbe_load
-  ) || (wbe_load == ((NB'(1) << EvL) | (NB'(1) << SnL))));
-  a_sl_load_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wb_load && wb_load_snp |-> sl_free);
-  // The LR flag queue never overflows (the cache holds at most three reads) and answers only
-  // granted reads.
-  a_lr_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_i && rd_gnt_o |-> lr_push_ready);
-  a_lr_answer :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_rsp_valid_o |-> lr_valid);
-  // An exclusive SC or AMO and the cache's sequenced operation never answer together.
-  a_dcs_done_one :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(c_dcs_done && ex_done));
-  /* verilator lint_on SYNCASYNCNET */
-`endif
 
 endmodule : ib_dcache_l1
