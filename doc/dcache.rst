@@ -28,7 +28,9 @@ file                        content
 ``ib_dcache_uc.sv``         uncached and device path (one single transfer at a time), the posted
                             store's owed B
 ``ib_dcache_lookup.sv``     stage L1: tag compare and parity, decode, way select, victim, the
-                            action of the lookup (combinational)
+                            effects of the lookup's action (combinational)
+``ib_dcache_lk_act.sv``     stage L1: the action of the lookup (read, store, sequenced
+                            operation, snoop, walk step)
 ``ib_dcache_ctrl.sv``       request arbitration (stage L0), L1 registers, the pending read and
                             the read answers
 ``ib_dcache_held.sv``       the sequenced port's answer and hold, the waiting stores, the AMO
@@ -42,8 +44,12 @@ file                        content
                             and uncached path on the request channel, request data, response
                             routing by ID, completion acknowledges, memory-side error events
 ``ib_dcache_l1.sv``         the D-side L1 with the coherent ports (port list in
-                            :doc:`coherence`): ``ib_dcache``, the MSHRs, the write-back lines
-                            and their load steering, the uncached path, ``ib_dcache_memport``
+                            :doc:`coherence`): ``ib_dcache``, the MSHRs, the write-back buffer,
+                            the non-cacheable side, ``ib_dcache_memport``, ``ib_dcache_snoop``
+``ib_dcache_wbuf.sv``       the write-back buffer: write-back lines, evict line, snoop line,
+                            their load steering and the copy select
+``ib_dcache_ncpath.sv``     the non-cacheable side: the sequenced port's routing of exclusive SC
+                            and AMO, the LR flags of the reads in flight, the uncached path
 ``ib_axi_dmaster.sv``       AXI4 data master: AR/R, AW/W/B, ID routing, per-ID timeout
 ``ib_dcoh_axi_bridge.sv``   the coherent interface to ``ib_axi_dmaster`` for a single core:
                             requests parked per ID, every refill granted Exclusive, CleanUnique
@@ -57,7 +63,7 @@ file                        content
 ``ib_dcache_lk_state.sv``   stage L1: state update port A, the evict pulse, the lookup's error
                             event
 ``ib_dcache_ldq.sv``        the pending read (and one behind it) and the read answer
-``ib_dside.sv``             the data side as ``ib_complex`` instances it (``u_dside``):
+``ib_dside.sv``             the data side as ``ib_cpu`` instances it (``u_dside``):
                             ``ib_dcache_l1`` and ``ib_dcoh_axi_bridge``
 ==========================  =======================================================================
 
@@ -101,8 +107,9 @@ The wrappers choose the macros (``ib_tech_pkg``; counts from ``make elab``): in 
 256 x 20 (one ``fakeram7_256x32``) and a data RAM 1024 x 39 (four ``fakeram_256x64`` rows); in
 channel a tag RAM is 64 x 22 (flops) and a data RAM 256 x 39 (one ``fakeram_256x64``).
 Hierarchical paths for error injection by a testbench (prefix
-``ib_top.u_complex.u_dside.u_dcache.``), following the wrapper's naming (``g_flop.mem[addr]``
-when flops, ``g_macro.g_row[r].g_col[c].g_m.u_macro.mem[addr % MacroDepth]`` when a macro):
+``ib_top.u_complex.u_cpu.u_dside.u_l1.u_dcache.``), following the wrapper's naming
+(``g_flop.mem[addr]`` when flops, ``g_macro.g_row[r].g_col[c].g_m.u_macro.mem[addr %
+MacroDepth]`` when a macro):
 
 * data word: ``u_arrays.g_way[w].g_half[h].u_data`` at word ``set * 4 + row``; flip bits
   ``[31:0]`` (data) or ``[38:32]`` (check);
