@@ -434,29 +434,42 @@ LR.W              read port with ``lock`` = 1: an uncached read (issued for the 
                   or timeout: store/AMO access fault. A line of the address left in the cache is
                   not written
 ``DCS_AMO``       attempts of exclusive read, AMO ALU (``ib_amo_alu``: old word, operand) and
-                  exclusive write of the new word. ``BRESP`` ``EXOKAY``: done, rd = the old word
-                  of that attempt. ``OKAY``: ``EXCL_FAILS`` counts it; a new attempt (a new
-                  exclusive read) while fewer than ``EXCL_RETRY.LIMIT`` + 1 attempts were made,
-                  else store/AMO access fault and an event. ``RRESP`` ``OKAY``: store/AMO
-                  access fault and an event, no write. ``SLVERR``/``DECERR`` or timeout on R or
-                  B: store/AMO access fault. A line of the address is not written
+                  exclusive write of the new word. The grant starts the exclusive read and is
+                  answered ``again`` in the next cycle; the uncached path then waits, idle,
+                  with the read's answer and the new word until the same request (operation,
+                  address, operand, privilege) is granted again, which issues the write. Any
+                  other access of the uncached path (another SC or AMO, an uncached read or
+                  store, a device access) drops the waiting AMO. ``BRESP`` ``EXOKAY``: done,
+                  rd = the old word of that attempt. ``OKAY``: ``EXCL_FAILS`` counts it; a new
+                  attempt (a new exclusive read, answered ``again``) while fewer than
+                  ``EXCL_RETRY.LIMIT`` + 1 attempts were made, else store/AMO access fault and
+                  an event. ``RRESP`` ``OKAY``: an event, then store/AMO access fault (no write)
+                  at the request again. ``SLVERR``/``DECERR`` or timeout on R: store/AMO access
+                  fault at the request again; on B: store/AMO access fault. A line of the
+                  address is not written
 ================  =============================================================================
 
 Rules kept from the device accesses: the LR's read is issued only for the oldest live uop (the
 uncached-read rule), and from its issue the read is made once; AMOs and SCs come through the
-sequenced port, so they are the oldest instruction with the store buffer empty and are performed
-to their end once granted (not flushable; interrupts wait). ``ib_dside`` routes an SC or AMO
+sequenced port, so they are the oldest instruction with the store buffer empty. An SC's grant
+issues its write, and an AMO's write is issued by its grant after the ``again`` of its read:
+from that grant to the answer the operation is not flushable and interrupts wait (the B, within
+the timeout of ID 3). Before it, while the exclusive read is outstanding and between a failed
+write's B and the next attempt's read, the AMO waits on the port for its grant as any request
+answered ``again``: an interrupt is taken, the read is answered into the waiting uncached path
+(its answer kept for the AMO executed again after MRET, or dropped by the next other access; an
+exclusive read without its write has no effect at the slave), and the attempts already failed
+count against the limit while the AMO is kept. ``ib_dside`` routes an SC or AMO
 whose address is non-cacheable (``dc_en`` 0 or a region, decided from the held request) to the
 uncached path instead of the cache, and grants it only while the cache holds no store
 (``wr_idle_o``: every drained store written, every uncached store's B received); the cache sees
 the request as a pending device access and issues no uncached transfer meanwhile. The uncached
-path holds one transfer at a time, so nothing of this master runs on ID 3 between an AMO's
-exclusive read and its exclusive write. The LR flag reaches the uncached path through a queue
+path holds one transfer at a time and any other access drops a waiting AMO (its write is then
+never issued), so nothing of this master runs on ID 3 between an AMO's exclusive read and its
+exclusive write. The LR flag reaches the uncached path through a queue
 of the granted reads' ``lock`` bits in ``ib_dside`` (reads are answered in order, and the
 uncached path reads only for the read answered next). Each transfer
-has the per-ID timeout of ID 3 (R and B cells of the data master). An interrupt is not taken
-between the attempts of an AMO; with ``LIMIT`` = 255 an AMO holds interrupts for at most 256
-attempts.
+has the per-ID timeout of ID 3 (R and B cells of the data master).
 
 The AXI pairing rule (the exclusive write with the address, size, length and ID of the exclusive
 read, no other exclusive access between) holds for an AMO by construction. For an SC the

@@ -488,9 +488,13 @@ sequenced port): performed, or ``again`` when it first needs a refill, a write-b
 walk or a busy line to end. On ``again`` the sequencer goes back to requesting, so an AMO on a
 missing line, a CBO of a dirty line or a FENCE.I with dirty lines hold interrupts for at most
 those four cycles per grant; the refill, write-back or walk goes on in the cache, and the
-instruction (executed again after a handler) is performed by a later lookup. An AMO or SC on
-non-cacheable memory is an exclusive bus access once granted and holds interrupts until its
-answer.
+instruction (executed again after a handler) is performed by a later lookup. On non-cacheable
+memory an SC is an exclusive write once granted and holds interrupts until its answer (its B);
+an AMO's grant starts its exclusive read and is answered ``again``, and the grant of the same
+request once the read is answered issues the exclusive write, which holds interrupts until its
+B; a failed write with retries left is answered ``again`` with the next read started. An LR on
+non-cacheable memory is an uncached read (flushable: its answer is dropped, the LR executed
+again).
 
 Port multiplexing
 ~~~~~~~~~~~~~~~~~

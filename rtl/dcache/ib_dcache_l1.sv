@@ -232,6 +232,7 @@ module ib_dcache_l1
   logic ex_valid;
   logic ex_gnt;
   logic ex_done;
+  logic ex_again;
   logic c_dcs_gnt;
   logic c_dcs_done;
   logic [DcsRspW-1:0] c_dcs_rsp;  // dcs_rsp_t of the cache
@@ -534,6 +535,7 @@ module ib_dcache_l1
     ex_rsp.rdata   = ex_rdata;
     ex_rsp.err     = ex_err;
     ex_rsp.sc_fail = ex_sc_fail;
+    ex_rsp.again   = ex_again;
   end
 
   assign dcs_nc_addr = !cache_ctl_i.dc_en || ib_pma_hit(pma_i, dcs_req_i.addr);
@@ -600,6 +602,7 @@ module ib_dcache_l1
       .retry_limit_i  (excl_retry_i),
       .ex_gnt_o       (ex_gnt),
       .ex_done_o      (ex_done),
+      .ex_again_o     (ex_again),
       .ex_rdata_o     (ex_rdata),
       .ex_err_o       (ex_err),
       .ex_sc_fail_o   (ex_sc_fail),

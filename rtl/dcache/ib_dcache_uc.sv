@@ -3,13 +3,15 @@
 //   LR), drained stores to it (posted: taken at once, the B response only reported), AXI device
 //   accesses from the device bridge (non-posted: answered after R or B), and the exclusive SC
 //   (one exclusive write) and AMO (exclusive read, AMO ALU, exclusive write, repeated while the
-//   write answers OKAY, up to retry_limit_i retries) of the sequenced port. Size and address
-//   from the byte enables; data on the lanes of the address. Normal non-cacheable memory type
-//   for AXI memory, device non-bufferable for the device region; exclusive transfers with
-//   AxLOCK set. The path stays busy until the response, so a later access (a device access in
-//   particular) is ordered behind an earlier uncached store.
+//   write answers OKAY, up to retry_limit_i retries) of the sequenced port. An AMO is answered
+//   "again" when it has started an exclusive read and waits, idle, once the read is answered,
+//   for the same request again, which issues the write (a different request drops it). Size and
+//   address from the byte enables; data on the lanes of the address. Normal non-cacheable
+//   memory type for AXI memory, device non-bufferable for the device region; exclusive transfers
+//   with AxLOCK set. The path stays busy until the response, so a later access is ordered behind
+//   an earlier uncached store.
 // Latency: AR or AW/W requested the cycle after the request; done in the cycle after R or B; an
-//   AMO attempt is AR, R, one ALU cycle, AW/W, B.
+//   AMO attempt is AR, R, one ALU cycle, the request again, AW/W, B.
 // Handshakes: rd_i/wr_i only while idle_o and dev_valid_i is low (the caller checks);
 //   dev_valid_i/dev_ready_o and ex_valid_i/ex_gnt_o valid/ready (device first); dev_rsp_valid_o
 //   and ex_done_o one cycle; AXI requests *_valid_o/*_gnt_i (taken into the master's registers).
@@ -56,6 +58,7 @@ module ib_dcache_uc
     input  logic       [      7:0] retry_limit_i,    // AMO retries after a failed write (at start)
     output logic                   ex_gnt_o,
     output logic                   ex_done_o,        // answer (one cycle)
+    output logic                   ex_again_o,       // with ex_done_o: not performed, ask again
     output logic       [     31:0] ex_rdata_o,       // AMO: old word of the successful attempt
     output logic                   ex_err_o,         // access fault
     output logic                   ex_sc_fail_o,     // SC answered OKAY: nothing written
@@ -103,7 +106,8 @@ module ib_dcache_uc
     UC_R,     // waiting for R
     UC_AW,    // AW and W requested (either may be taken first)
     UC_B,     // waiting for B
-    UC_ALU    // AMO: new word from the old one
+    UC_ALU,   // AMO: new word from the old one
+    UC_XW     // AMO: exclusive read answered, idle; its write waits for the request again
   } uc_state_e;
 
   localparam logic [1:0] XSyndRetry = 2'd1;  // the AMO's attempts were all answered OKAY
@@ -128,6 +132,12 @@ module ib_dcache_uc
   logic       [31:0] old_q;  // AMO: old word of the current attempt
   logic       [ 7:0] tries_q;  // AMO: failed attempts so far
   logic       [ 7:0] limit_q;  // AMO: retry limit sampled at its start
+  logic              xw_bad_q;  // UC_XW: the read failed (OKAY, error): the answer is a fault
+  logic              again_q;  // an AMO's first answer "again" is due
+  logic              xans_q;  // the fault answer of an AMO whose read failed is due
+  logic              idle;  // no transfer (UC_IDLE, or UC_XW)
+  logic              xmatch;  // the request is the AMO waiting in UC_XW
+  logic              cont;  // ... taken: its write is issued
   logic              dev_take;
   logic              ex_take;
   logic              start;
@@ -138,7 +148,8 @@ module ib_dcache_uc
   logic              st_user;
   logic       [31:0] r_word;
 
-  assign dev_ready_o = (state_q == UC_IDLE);
+  assign idle        = (state_q == UC_IDLE) || (state_q == UC_XW);
+  assign dev_ready_o = idle;
   assign dev_take    = dev_valid_i && dev_ready_o;
   // AXI pairs an exclusive write with the exclusive read of its address: an SC is sent only for
   // the word of the last LR's exclusive read answered EXOKAY, with no exclusive access since;
@@ -148,10 +159,14 @@ module ib_dcache_uc
   logic        sc_nop;  // an SC taken without a matching LR read: fails without a transfer
   logic        sc_nop_q;  // its answer is due
 
-  assign ex_gnt_o = (state_q == UC_IDLE) && !dev_valid_i && !rd_i && !wr_i && !sc_nop_q;
-  assign ex_take  = ex_valid_i && ex_gnt_o;
-  assign sc_nop   = ex_take && !ex_amo_i && !(lr_ok_q && (lr_word_q == ex_addr_i[31:2]));
-  assign start    = dev_take || rd_i || wr_i || (ex_take && !sc_nop);
+  assign ex_gnt_o = idle && !dev_valid_i && !rd_i && !wr_i && !sc_nop_q && !xans_q;
+  assign ex_take = ex_valid_i && ex_gnt_o;
+  assign sc_nop = ex_take && !ex_amo_i && !(lr_ok_q && (lr_word_q == ex_addr_i[31:2]));
+  assign xmatch   = (state_q == UC_XW) && ex_amo_i && (ex_addr_i[31:2] == addr_q[31:2]) &&
+      (ex_amo_op_i == amo_op_q) && (ex_data_i == operand_q) && (ex_user_i == user_q);
+  assign cont = ex_take && xmatch;
+  // Any other access drops a waiting AMO (its exclusive read alone has no effect).
+  assign start = (dev_take || rd_i || wr_i || (ex_take && !sc_nop)) && !cont;
   assign start_wr = (dev_take && dev_req_i.we) || (!dev_take && wr_i) || (ex_take && !ex_amo_i);
 
   // Request of this cycle: a device access, an uncached read, a drained store or an exclusive
@@ -199,10 +214,18 @@ module ib_dcache_uc
   always_comb begin
     state_d = state_q;
     unique case (state_q)
-      UC_IDLE: if (start) state_d = start_wr ? UC_AW : UC_AR;
+      UC_IDLE, UC_XW: begin
+        if (cont) state_d = xw_bad_q ? UC_IDLE : UC_AW;
+        else if (start) state_d = start_wr ? UC_AW : UC_AR;
+      end
       UC_AR:   if (ar_gnt_i) state_d = UC_R;
-      UC_R:    if (r_valid_i) state_d = amo_go ? UC_ALU : UC_IDLE;
-      UC_ALU:  state_d = UC_AW;
+      UC_R: begin
+        if (r_valid_i) begin
+          if (amo_go) state_d = UC_ALU;
+          else state_d = xamo_q ? UC_XW : UC_IDLE;
+        end
+      end
+      UC_ALU:  state_d = UC_XW;
       // A timeout completes the write even while its W beat is still owed (the master sends it).
       UC_AW: begin
         if (b_valid_i) state_d = amo_retry ? UC_AR : UC_IDLE;
@@ -222,7 +245,7 @@ module ib_dcache_uc
       w_done_q  <= 1'b0;
     end else begin
       state_q <= state_d;
-      if (state_q == UC_IDLE && start) begin
+      if (idle && start) begin
         dev_q     <= dev_take;
         posted_q  <= !dev_take && wr_i;
         aw_done_q <= 1'b0;
@@ -246,7 +269,7 @@ module ib_dcache_uc
       xseq_q  <= 1'b0;
       xamo_q  <= 1'b0;
       tries_q <= '0;
-    end else if (state_q == UC_IDLE && start) begin
+    end else if (idle && start) begin
       excl_q  <= (ex_take && !sc_nop) || (!dev_take && rd_i && rd_excl_i);
       xseq_q  <= ex_take;
       xamo_q  <= ex_take && ex_amo_i;
@@ -256,8 +279,21 @@ module ib_dcache_uc
     end
   end
 
+  // The AMO's answers "again" and fault, and the outcome of its read while it waits in UC_XW.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      again_q  <= 1'b0;
+      xans_q   <= 1'b0;
+      xw_bad_q <= 1'b0;
+    end else begin
+      again_q <= ex_take && ex_amo_i && !cont;
+      xans_q  <= cont && xw_bad_q;
+      if (r_end && xamo_q) xw_bad_q <= !amo_go;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    if (ex_take) begin
+    if (ex_take && ex_amo_i && !cont) begin
       amo_op_q  <= ex_amo_op_i;
       operand_q <= ex_data_i;
       limit_q   <= retry_limit_i;
@@ -301,7 +337,7 @@ module ib_dcache_uc
     if (state_q == UC_ALU) begin
       data_q <= amo_new;
     end
-    if (state_q == UC_IDLE && start) begin
+    if (idle && start) begin
       user_q <= st_user;
       be_q   <= st_be;
       data_q <= st_data;
@@ -364,21 +400,25 @@ module ib_dcache_uc
   end
 
   // Answers. An exclusive read answered OKAY is an error (the slave cannot pair it with a write).
-  assign idle_o          = (state_q == UC_IDLE);
-  assign wr_owed_o       = posted_q && (state_q != UC_IDLE);
-  assign rd_done_o       = r_end && !dev_q && !xseq_q;
-  assign rd_data_o       = r_word;
-  assign rd_err_o        = r_err_i || (excl_q && !r_exok_i);
+  assign idle_o = idle;
+  assign wr_owed_o = posted_q && !idle;
+  assign rd_done_o = r_end && !dev_q && !xseq_q;
+  assign rd_data_o = r_word;
+  assign rd_err_o = r_err_i || (excl_q && !r_exok_i);
   assign dev_rsp_valid_o = dev_q && (r_end || b_end);
 
-  // SC and AMO: done at the exclusive read's failure, or at the last B.
-  assign ex_done_o       = sc_nop_q || (xseq_q && ((r_end && !amo_go) || (b_end && !amo_retry)));
-  assign ex_rdata_o      = old_q;
-  assign ex_err_o        = !sc_nop_q && (r_end || b_err_i || (xamo_q && !b_exok_i));
-  assign ex_sc_fail_o    = sc_nop_q || (!xamo_q && !r_end && !b_err_i && !b_exok_i);
-  assign excl_fail_o     = x_wr_fail;
-  assign xerr_o          = x_rd_fail || (x_wr_fail && xamo_q && !amo_retry);
-  assign xerr_synd_o     = x_rd_fail ? XSyndNoMon : XSyndRetry;
+  // SC: done at its B. AMO: "again" the cycle after its start and at a failed write's B with a
+  // retry left (a new exclusive read started); done at the last B, or (a fault) the cycle after
+  // the request again when its read failed.
+  assign ex_done_o = sc_nop_q || again_q || xans_q || (xseq_q && b_end);
+  assign ex_again_o = again_q || (xseq_q && b_end && amo_retry);
+  assign ex_rdata_o = old_q;
+  assign ex_err_o        = xans_q || (!sc_nop_q && !again_q && b_end &&
+                                      (b_err_i || (xamo_q && !b_exok_i && !amo_retry)));
+  assign ex_sc_fail_o = sc_nop_q || (!xamo_q && b_end && !b_err_i && !b_exok_i);
+  assign excl_fail_o = x_wr_fail;
+  assign xerr_o = x_rd_fail || (x_wr_fail && xamo_q && !amo_retry);
+  assign xerr_synd_o = x_rd_fail ? XSyndNoMon : XSyndRetry;
 
   always_comb begin
     dev_rsp_o       = '0;
@@ -420,6 +460,17 @@ module ib_dcache_uc
     xamo_q && (state_q != UC_IDLE) |-> tries_q <= limit_q);
   a_r_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) r_valid_i |-> state_q == UC_R);
+  // An AMO's write is issued only from its request again after an EXOKAY read; it is answered
+  // "again" only while it has started a read.
+  a_xw_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (state_q == UC_AW) && $changed(
+      state_q
+  ) && xamo_q |-> $past(
+      cont && !xw_bad_q
+  ));
+  a_again_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ex_done_o && ex_again_o |-> (state_q == UC_AR) || (state_d == UC_AR));
   a_b_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) b_valid_i |-> b_end);
   a_dev_stable :

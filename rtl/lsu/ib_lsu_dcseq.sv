@@ -1,5 +1,5 @@
 // ib_lsu_dcseq: ME-stage sequencer of the load-store unit for the D-cache's sequenced port.
-// Function: AMO and SC on cacheable AXI memory, the Zicbom cache-block operations on AXI memory
+// Function: AMO and SC on AXI memory, the Zicbom cache-block operations on AXI memory
 //   and the D-cache clean of FENCE.I. Starts when the uop in ME is the oldest and the store
 //   buffer is empty; one request on the sequenced port, presented (and presented again after an
 //   answer "again") only while the uop is the oldest, so never while commit may take an
@@ -167,8 +167,9 @@ module ib_lsu_dcseq
 
   assign done_o      = (state_q == DQ_DONE);
   // A granted request is looked up and answered within a few cycles (an AMO hit in four, a
-  // request the cache refuses with "again" in two; an exclusive access on non-cacheable memory
-  // after its bus transfers): ME holds until the answer.
+  // request the cache refuses with "again" in two; on non-cacheable memory an AMO's exclusive
+  // read with "again" in one, an SC's or AMO's exclusive write at its B): ME holds until the
+  // answer.
   assign busy_o      = (state_q == DQ_WAIT);
   assign rdata_o     = rdata_q;
   assign err_o       = err_q;
