@@ -230,8 +230,14 @@ line, a CBO.FLUSH of a dirty line, a FENCE.I with 2 and with 16 dirty lines; cha
 case). An interrupted FENCE.I therefore completes once its walk, which makes progress during the
 handlers, has ended and the FENCE.I gets from ME to its commit (about six cycles) before the
 next interrupt is requested (``make test-top-<cfg>-irq_dc_load``: 16 dirty lines, the source
-raised again 20 cycles after each handler's return). An AMO or SC on non-cacheable memory (an exclusive bus access once granted) adds
-its bus transfers, as a device access does. A divide in EX, a fence waiting
+raised again 20 cycles after each handler's return). On non-cacheable memory an AMO's grant
+starts its exclusive read and is answered "again" (one cycle), so the read, and the read of each
+retry after a failed write, runs while interrupts are taken; the exclusive write, issued by the
+grant of the request asked again once the read is answered, and an SC's write are completed
+first and add the time from that grant to the B, as a device access does
+(``make test-top-ftl-irq_dc_xlat``: worst 31 cycles behind an amoadd.w and behind an LR/SC
+increment on a memory attribute region with B 10 cycles after the last W, channel the same; above
+the target, :doc:`known_issues`). A divide in EX, a fence waiting
 for the store buffer or for posted B responses, or a device access, AMO or SC still waiting for
 the store buffer does not delay the interrupt (the interrupt is taken before them; they are
 flushed and run again after the handler). A device access on the

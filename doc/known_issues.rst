@@ -110,6 +110,13 @@ Failing tests and missed targets
   every trap matches the reference model, but the planted double-bit errors of the rows those
   reads address become error events (ftl 120, channel 122; STATUS 0x803, CNT_UNCORRECTED 0x78
   and 0x7A), where none may be logged.
+* ``irq_dc_xlat`` fails in both configurations (``TB_KNOWN_FAIL``): requirement 3 (20 cycles) is
+  not met behind an SC's or AMO's exclusive write on non-cacheable AXI memory. From the write's
+  grant to its B the operation cannot be flushed (a successful SC or AMO is performed once and
+  must retire), so the latency is the take's 14 cycles plus the time from the write's grant to
+  ME's completion: with B 10 cycles after the last W, worst 31 cycles for the amoadd.w and for
+  the LR/SC increment (both configurations); takes during the AMO's exclusive read and the LR
+  stay within 20 cycles. A slower B adds its time; the bound is the B timeout of ID 3.
 
 Features not built
 ------------------
@@ -145,8 +152,13 @@ Features not built
   and ``mei`` modes pass in both configurations (seeds 1 and 2).
 * An LR's exclusive read follows the uncached-read rule (the oldest instruction), not the device
   rule: older stores may still wait in the store buffer; the LR forwards their bytes as any load
-  and the exclusive pair still brackets the later SC. An AMO's attempts hold interrupts until it
-  ends (up to 256 attempts with ``LIMIT`` = 255).
+  and the exclusive pair still brackets the later SC.
+* An AMO on non-cacheable memory interrupted while its exclusive read is outstanding keeps the
+  read's answer in the uncached path for the AMO executed again; an access of the uncached path
+  made by the handler (uncached load or store, AXI device access, another SC or AMO) drops it,
+  and the AMO starts over. Handlers that use the uncached path and interrupt each AMO before its
+  read's answer (about 25 cycles with a read latency of 20) keep it from completing; the
+  interrupt tests' handlers use the peripheral port only.
 * The first beat of an AXI slave exclusive write into the DTCM also waits while the core's data
   port carries any SC or AMO write (its address is not compared, being late), not only one into
   its region.

@@ -101,6 +101,13 @@ Use cases and targets
        operation printed and checked against 20 cycles (requirement 3); every take measured;
        model scoreboard
      - run
+   * - Interrupt within 20 cycles behind exclusive accesses on non-cacheable AXI memory
+       (requirement 3): an AMO and an LR/SC increment on a memory attribute region
+     - ``irq_dc_xlat`` (program ``irq_dc_x``; interrupt, handler, marker and AXI memory as
+       ``irq_dc_lat``, the memory with an exclusive monitor per ID)
+     - worst latency per operation printed and checked against 20 cycles; every take measured;
+       both words checked by the program (initial word + 24); model scoreboard
+     - run (fails, ``TB_KNOWN_FAIL``: :doc:`known_issues`)
    * - FENCE.I behind dirty D-cache lines completes under an interrupt load (the interrupted
        operation keeps its work: the walk goes on during the handlers)
      - ``irq_dc_load`` (program ``irq_dc_load``; 16 dirty lines, six times; the level source 1

@@ -69,7 +69,7 @@ TB_CLASS_PROGS += lrsc_irq amo_irq
 # Loads and stores whose base is in a TCM and whose address leaves it.
 TB_CLASS_PROGS += tcm_edge
 # Interrupt latency behind D-cache sequences; FENCE.I under an interrupt load.
-TB_CLASS_PROGS += irq_dc irq_dc_load
+TB_CLASS_PROGS += irq_dc irq_dc_load irq_dc_x
 TB_FP_PROGS := $(filter-out fp_off $(TB_CLASS_PROGS),$(filter fp_%,$(TB_PROGS)))
 TB_PROG_TESTS := $(addprefix prog:,$(filter-out $(TB_CLASS_PROGS) $(TB_FP_PROGS),$(TB_PROGS)))
 # D-cache, uncached and device paths, AXI4 data master (programs dc_* run under their classes).
@@ -103,6 +103,8 @@ TB_TESTS += tcm_edge
 # Interrupt latency behind D-cache sequences (requirement 3); a FENCE.I behind dirty lines
 # completes under an interrupt 20 cycles after each handler's return.
 TB_TESTS += irq_dc_lat irq_dc_load
+# Interrupt latency behind exclusive accesses on non-cacheable AXI memory (requirement 3).
+TB_TESTS += irq_dc_xlat
 # Instruction trace (decoder and checks of dv/model/ib_trace_*, doc/trace.rst).
 TB_TRACE_TESTS := trace_prog:ftl_kernel trace_prog:c_mix trace_prog:traps trace_prog:irq_nest \
                   trace_prog:rvc trace_prog:trace_mix axi-trace_prog:trace_mix trace_rand \
@@ -293,6 +295,9 @@ TB_RESULTS := $(foreach c,$(TB_CONFIGS),$(foreach t,$(TB_TESTS_$(c)),\
 TB_KNOWN_FAIL ?=
 # A TCM read granted outside the window (doc/known_issues.rst).
 TB_KNOWN_FAIL += ftl tcm_edge channel tcm_edge
+# An SC's or AMO's exclusive write on non-cacheable AXI memory holds an interrupt until its B
+# (doc/known_issues.rst).
+TB_KNOWN_FAIL += ftl irq_dc_xlat channel irq_dc_xlat
 
 .PHONY: test-top
 test-top: $(foreach c,$(TB_CONFIGS),test-top-cov-$(c)) test-top-spike test-top-agents

@@ -16,10 +16,11 @@ class ib_test_select;
     ib_test_pipe_perf      t_pipe;
     ib_test_periph_timeout t_ptmo;
     ib_test_lr_sc_dma      t_lrsc;
-    // atomic_irq, tcm_edge, irq_dc_lat
+    // atomic_irq, tcm_edge, irq_dc_lat, irq_dc_xlat
     ib_test_atomic_irq     t_atomic_irq;
     ib_test_tcm_edge       t_tcm_edge;
     ib_test_irq_dc_lat     t_irq_dc_lat;
+    ib_test_irq_dc_xlat    t_irq_dc_xlat;
     ib_test_irq_dc_load    t_irq_dc_load;
     ib_test_axi_excl       t_axi_excl;
     ib_test_axi_excl_race  t_axi_excl_race;
@@ -152,7 +153,7 @@ class ib_test_select;
         t_ptmo = new(vifs);
         return t_ptmo;
       end
-      // atomic_irq, tcm_edge, irq_dc_lat
+      // atomic_irq, tcm_edge, irq_dc_lat, irq_dc_xlat
       "atomic_irq": begin
         t_atomic_irq = new(vifs);
         return t_atomic_irq;
@@ -164,6 +165,10 @@ class ib_test_select;
       "irq_dc_lat": begin
         t_irq_dc_lat = new(vifs);
         return t_irq_dc_lat;
+      end
+      "irq_dc_xlat": begin
+        t_irq_dc_xlat = new(vifs);
+        return t_irq_dc_xlat;
       end
       "irq_dc_load": begin
         t_irq_dc_load = new(vifs);

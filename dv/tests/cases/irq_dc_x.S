@@ -1,0 +1,136 @@
+/* irq_dc_x.S: run by the irq_dc_xlat test. Interrupt latency behind exclusive accesses on
+ * non-cacheable AXI memory (memory attribute region 0 over NC_BASE = DC_BASE + 0x2000, 4 KiB, set
+ * up by the region change sequence at the start): the handler of the level external interrupt
+ * source 1 (priority 1, direct mode, in ITCM) starts with `csrr x20, mcycle`, stores x20 to a
+ * peripheral register (the test drops the source there), counts itself in x22 and returns (x20
+ * to x22 are the handler's; the program uses none of them). Two cases, each 24 times (k = 0 ..
+ * 23); every time the program waits, stores the marker (case << 8 | k) to `marker`, runs the
+ * operation, stores the marker to `after` and waits for the handler (the test raises the source
+ * k cycles after the marker store's retirement):
+ *   1  amoadd.w of 1 to NC_BASE (an exclusive read, the AMO ALU, an exclusive write)
+ *   2  an LR.W/SC.W increment of NC_BASE + 0x40, retried until the SC succeeds
+ * The test initializes the AXI memory (word at DC_BASE + o = 0x50000000 + o). At the end the
+ * program checks both words (initial word + 24; checks 1 and 2). */
+#include "ib_tb_asm.h"
+#include "ib_dc_asm.h"
+
+#define IRQ_BASE 0x20000000
+#define R_ENABLE 0x010
+#define R_MER 0x050
+#define R_PRIO 0x080
+#define PERIPH_REG 0x40000020
+#define NK 24
+#define PMA_BASE0 0x20005100
+#define PMA_CFG0 0x20005104
+#define PMA_4K_EN ((12 << 8) | 1)
+#define NC_BASE (DC_BASE + 0x2000)
+
+  .macro delay n
+  li t2, \n
+97:
+  addi t2, t2, -1
+  bnez t2, 97b
+  .endm
+
+  /* marker store of case c, iteration s9; s10 = handler count before it */
+  .macro mark c
+  li t0, (\c << 8)
+  or t0, t0, s9
+  mv s10, x22
+  sw t0, 0(s1)
+  .endm
+
+  /* the store after the operation, then wait for the handler */
+  .macro after_wait
+  sw t0, 0(s2)
+96:
+  beq x22, s10, 96b
+  addi s9, s9, 1
+  .endm
+
+  .text
+  .balign 4
+  .globl irq_handler
+irq_handler:
+  csrr x20, mcycle
+  sw x20, 0(x21)
+  addi x22, x22, 1
+  mret
+
+  .globl main
+main:
+  mv s0, ra
+  li x21, PERIPH_REG
+  li x22, 0
+  /* region 0 over NC_BASE: FENCE, whole D-cache flush, CFG = 0, BASE, CFG, FENCE.I */
+  fence
+  WHOLE(4)
+  li t3, PMA_CFG0
+  sw zero, 0(t3)
+  li t3, PMA_BASE0
+  li t4, NC_BASE
+  sw t4, 0(t3)
+  li t3, PMA_CFG0
+  li t4, PMA_4K_EN
+  sw t4, 0(t3)
+  fence.i
+  la t0, irq_handler
+  csrw mtvec, t0
+  li t1, IRQ_BASE
+  li t0, 0x10               /* source 1: priority 1 (PRIO word 0, bits 7:4); level (reset) */
+  sw t0, R_PRIO(t1)
+  li t0, 2
+  sw t0, R_ENABLE(t1)
+  li t0, 3
+  sw t0, R_MER(t1)
+  li t0, 0x800
+  csrs mie, t0
+  csrsi 0x744, 8            /* mnstatus.NMIE: interrupts enabled at all (Smrnmi) */
+  csrsi mstatus, 8
+  la s1, marker
+  la s2, after
+  li s11, 1
+  li a7, NK
+
+  /* case 1: AMO on non-cacheable AXI memory */
+  li s9, 0
+1:
+  li a0, NC_BASE
+  delay 100
+  mark 1
+  amoadd.w x0, s11, (a0)
+  after_wait
+  blt s9, a7, 1b
+
+  /* case 2: LR/SC increment on non-cacheable AXI memory */
+  li s9, 0
+2:
+  li a0, NC_BASE + 0x40
+  delay 100
+  mark 2
+3:
+  lr.w t1, (a0)
+  addi t1, t1, 1
+  sc.w t3, t1, (a0)
+  bnez t3, 3b
+  after_wait
+  blt s9, a7, 2b
+
+  csrci mstatus, 8
+  li a0, NC_BASE
+  lw t1, 0(a0)
+  CHECK(1, t1, 0x50000000 + 0x2000 + NK)
+  lw t1, 0x40(a0)
+  CHECK(2, t1, 0x50000000 + 0x2040 + NK)
+  mv ra, s0
+  li a0, 0
+  ret
+
+  .data
+  .balign 8
+  .globl marker
+marker:
+  .word 0, 0
+  .globl after
+after:
+  .word 0, 0
