@@ -69,7 +69,7 @@ TB_CLASS_PROGS += lrsc_irq amo_irq
 # Loads and stores whose base is in a TCM and whose address leaves it.
 TB_CLASS_PROGS += tcm_edge
 # Interrupt latency behind D-cache sequences; FENCE.I under an interrupt load.
-TB_CLASS_PROGS += irq_dc irq_dc_load
+TB_CLASS_PROGS += irq_dc irq_dc_load irq_dc_x
 # FENCE.I forward progress under interrupts.
 TB_CLASS_PROGS += irq_fencei
 # Fetch and trace: the mispredict cost (mispred_cost), prediction state from power-up
@@ -115,6 +115,8 @@ TB_TESTS += irq_fencei
 # random power-up with the instruction master's reads held to the image's lines (four seeds:
 # the seed is the test name's), trace throughput at the reset settings and at TRSYNC.PERIOD 1.
 TB_TESTS += mispred_cost ras_reset ras_reset_s2 ras_reset_s3 ras_reset_s4 trace_tput
+# Interrupt latency behind exclusive accesses on non-cacheable AXI memory (requirement 3).
+TB_TESTS += irq_dc_xlat
 # Instruction trace (decoder and checks of dv/model/ib_trace_*, doc/trace.rst).
 TB_TRACE_TESTS := trace_prog:ftl_kernel trace_prog:c_mix trace_prog:traps trace_prog:irq_nest \
                   trace_prog:rvc trace_prog:trace_mix axi-trace_prog:trace_mix trace_rand \
@@ -310,6 +312,9 @@ TB_KNOWN_FAIL += ftl ras_reset channel ras_reset
 TB_KNOWN_FAIL += ls-ftl ras_reset ls-ftl ras_reset_s2 ls-ftl ras_reset_s3 ls-ftl ras_reset_s4
 TB_KNOWN_FAIL += ls-channel ras_reset ls-channel ras_reset_s2 ls-channel ras_reset_s3
 TB_KNOWN_FAIL += ls-channel ras_reset_s4
+# An SC's or AMO's exclusive write on non-cacheable AXI memory holds an interrupt until its B
+# (doc/known_issues.rst).
+TB_KNOWN_FAIL += ftl irq_dc_xlat channel irq_dc_xlat
 
 .PHONY: test-top
 test-top: $(foreach c,$(TB_CONFIGS),test-top-cov-$(c)) test-top-spike test-top-agents

@@ -110,6 +110,7 @@ module ib_dcache_ncpath
   logic     [31:0] ex_rdata;
   logic            ex_err;
   logic            ex_sc_fail;
+  logic            ex_again;
   dcs_rsp_t        ex_rsp;
 
   always_comb begin
@@ -117,6 +118,7 @@ module ib_dcache_ncpath
     ex_rsp.rdata   = ex_rdata;
     ex_rsp.err     = ex_err;
     ex_rsp.sc_fail = ex_sc_fail;
+    ex_rsp.again   = ex_again;
   end
 
   assign dcs_nc_addr   = !dc_en_i || ib_pma_hit(pma_i, dcs_req_i.addr);
@@ -195,6 +197,7 @@ module ib_dcache_ncpath
       .retry_limit_i  (excl_retry_i),
       .ex_gnt_o       (ex_gnt),
       .ex_done_o      (ex_done),
+      .ex_again_o     (ex_again),
       .ex_rdata_o     (ex_rdata),
       .ex_err_o       (ex_err),
       .ex_sc_fail_o   (ex_sc_fail),
