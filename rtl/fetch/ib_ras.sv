@@ -1,5 +1,7 @@
 // ib_ras: return stack of Cfg.RasEntries return addresses (pc[31:1]) and a wrapping pointer to
-// the next free entry (top = pointer - 1). Entries are flops without reset; the pointer is reset.
+// the next free entry (top = pointer - 1). Entries and pointer are reset; an entry no call has
+// written holds the ITCM base, so a return predicted from it fetches a TCM block, never a bus
+// address (the prediction is wrong and is repaired in EX).
 // Restore (commit redirect, EX mispredict, DE redirect, repair): the pointer and the top entry
 // are set from a checkpoint (a wrong-path pop and push may have overwritten that entry), and
 // then one push or pop of the restoring instruction is redone, in the same cycle, before the
@@ -114,15 +116,24 @@ module ib_ras
 
   assign rs_top_idx = base - PtrW'(1);
 
-  always_ff @(posedge clk_i) begin
-    if (rs_valid_i) begin
-      ent_q[rs_top_idx] <= rs_top_i;
-    end
-    if (rs_push) begin
-      ent_q[base] <= rs_push_addr_i;
-    end
-    if (pd_push) begin
-      ent_q[ptr_q] <= pd_addr_q;
+  // Reset value of an entry: the ITCM base (halfword address).
+  localparam logic [FeHwPcW-1:0] EntReset = Cfg.ItcmBase[31:1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned e = 0; e < Entries; e++) begin
+        ent_q[e] <= EntReset;
+      end
+    end else begin
+      if (rs_valid_i) begin
+        ent_q[rs_top_idx] <= rs_top_i;
+      end
+      if (rs_push) begin
+        ent_q[base] <= rs_push_addr_i;
+      end
+      if (pd_push) begin
+        ent_q[ptr_q] <= pd_addr_q;
+      end
     end
   end
 
