@@ -24,7 +24,7 @@ Structure
                                         |  imem_rsp_valid_i / imem_rsp_i (in order)
             +--------- F2 ---------------v-------------------+
             | drop (discard counter) or write the segment's halfwords with their
-            | metadata into ib_realign (8 halfwords, head at position 0); a double
+            | metadata into ib_realign (10 halfwords, head at position 0); a double
             | response writes the segments of both blocks
             +----------------------------------------------------+
                                         |
@@ -49,7 +49,7 @@ module             function
                    port
 ``ib_gshare``      2-bit counters, flop array, two lookups of four counters, training port
 ``ib_ras``         return stack (entries and pointer)
-``ib_realign``     eight-halfword realignment buffer with its target FIFO, extraction,
+``ib_realign``     ten-halfword realignment buffer with its target FIFO, extraction,
                    consistency check (repair)
 ``ib_iq``          six-entry instruction queue with bypass
 =================  =========================================================================
@@ -136,15 +136,15 @@ back-pressured, so a request is made only when the response will fit:
   cycle, so the limit never holds a request back; with the I-cache streaming a fill two are
   outstanding until the older is answered.
 * targets: see the target FIFO under `Realignment buffer`_.
-* room: the realignment buffer holds at most eight halfwords. Let ``R`` be its fill at the
+* room: the realignment buffer holds at most ten halfwords (``FeBufHw``). Let ``R`` be its fill at the
   start of the cycle, ``E`` the halfwords extracted in the cycle (gross: before the consistency
   check), ``reserved`` the halfwords of all live outstanding segments (the one answering in this
   cycle included) and ``4 - pc[2:1]`` the largest segment the new request can have (``pc`` the
   registered ``f1_pc``). A request is made only when
 
-  ``R - E + reserved + 4 - pc[2:1] <= 8 + C``
+  ``R - E + reserved + 4 - pc[2:1] <= 10 + C``
 
-  evaluated as ``R + reserved + 4 - pc[2:1] <= 8 + E + C``, where the credit ``C`` is 2 when the
+  evaluated as ``R + reserved + 4 - pc[2:1] <= 10 + E + C``, where the credit ``C`` is 2 when the
   queue will have two free entries in the next cycle whatever decode takes (registered fill plus
   this cycle's extraction at most ``IqEntries - 2``), and 0 otherwise. In a redirect or repair
   cycle the buffer and the live requests are dropped, and at boot the buffer is empty, so the
@@ -176,7 +176,7 @@ at least two halfwords leave the buffer first, unless the buffer and the older s
 halfwords or fewer, in which case the new segment fits anyway. Only a repair can stop that
 extraction, and a repair drops the buffer and every outstanding response in the next cycle; a
 response that does not fit is then not written (asserted: an overflow is followed by a repair).
-So ``R + reserved <= 8 + C`` holds at the start of every cycle except a repair cycle. Without the
+So ``R + reserved <= 10 + C`` holds at the start of every cycle except a repair cycle. Without the
 credit a halfword left over from a 32-bit instruction that spans two blocks would hold back
 every other request. With straight-line code and a TCM the check admits one block per cycle.
 
@@ -223,7 +223,13 @@ mispredict cost at the four cycles of the architecture, the first request after 
 
 The request FIFO has three entries: two granted requests and the second segment of a double
 one. ``outstanding`` counts granted requests, so the request after a double one is made in
-the next cycle as usual. Measured effect: see `Costs in cycles`_.
+the next cycle as usual. The buffer's ten halfwords are sized for it: the double response
+brings up to eight halfwords, the next segment up to four, and the queue, empty after the
+restart, takes the first two instructions (at least two halfwords) out of the buffer before that
+segment is written, so the room check (``(4 - off) + 4 + 4 <= 10 + C``, ``C = 2``, with the
+target at halfword ``off``) admits the request in the cycle after the double one for every target offset, and the
+fetch stream after a restart runs one block per cycle from its first cycle. Measured effect: see
+`Costs in cycles`_.
 
 Flush of older requests
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -259,7 +265,7 @@ of the requested block is executable: the I-cache makes no bus read for such a r
 Realignment buffer
 ------------------
 
-Eight halfword entries, the oldest always at position 0. Each entry holds the halfword, its pc,
+Ten halfword entries (``FeBufHw``), the oldest always at position 0. Each entry holds the halfword, its pc,
 its error flag and the prediction metadata of its segment:
 
 ==============  =========================================================================
@@ -372,7 +378,8 @@ call. Set index: block address bits ``[3 + log2(sets) - 1 : 3]``; tag: the bits 
 Replacement: a hit on the training lookup (tag and offset) is written in place; otherwise the
 lowest invalid way, otherwise a round-robin way pointer of the set (advanced on each such
 install). Valid bits, the way pointers and the predictor's control state are reset; tags, offsets,
-types and targets are not.
+types and targets are not: they are written together with the valid bit by an install and are
+read only under it (see `State from reset`_).
 
 gshare
 ~~~~~~
@@ -392,7 +399,30 @@ Return stack
 ``Cfg.RasEntries`` entries (ftl 4, channel 2) and a pointer of ``log2(RasEntries)`` bits (the
 next free entry; the top is pointer - 1). A push writes at the pointer and increments it; a pop
 decrements it. Overflow wraps over the oldest entry, underflow wraps too (the prediction is then
-wrong and repaired in EX). The pointer is reset; the entries are not.
+wrong and repaired in EX). The pointer and the entries are reset, the entries to the ITCM base:
+a return predicted from an entry that no call has written (a return with the stack empty after
+reset) fetches from the ITCM base, a TCM read and never a bus access, and is repaired in EX like
+any wrong return target.
+
+State from reset
+~~~~~~~~~~~~~~~~
+
+No prediction and no fetch request comes from state that has not been written since reset (the
+lockstep chapter's reset rule: no output of ``ib_top_ls`` depends on a flop that is not reset).
+Reset: the gshare counters (weakly not taken), the global history, the BTB valid bits and way
+pointers, the return-stack pointer, entries and pending operation, the training-stage valid, the
+started flag (``f1_pc`` is used only after the boot address or a redirect has written it), the
+outstanding, reserved and taken counts, the request FIFO's pointers and count, the realignment
+buffer's fill, the target FIFO's count, the queue's fill, the repair flag and the double-request
+flag. Not reset, and read only after a write under one of those: the BTB entries (under their
+valid bit), the training stage's fields (under its valid), ``f1_pc`` (under the started flag),
+the request FIFO entries, the buffer's halfwords, the target FIFO and the queue entries (under
+their counts: an instruction boundary or a consistency check looks only at halfwords inside the
+fill), the repair's fields (under the repair flag), the pending push address (under the pending
+push) and the decode checkpoint (written by every take, used by a decode redirect, which follows
+a take). The I-cache's tags are written by its initialization walk before it grants a request,
+and its fill buffers and prefetch candidate are used under their reset valid and state bits
+(:doc:`icache`).
 
 Prediction lookup
 ~~~~~~~~~~~~~~~~~
@@ -538,8 +568,8 @@ Assertions
 
 At the end of the modules (``ifndef SYNTHESIS``): ``fe_valid_o`` is a thermometer; ``de_take_i``
 is a thermometer and a subset of ``fe_valid_o``; nothing valid while a redirect is asserted; queue
-fill at most ``IqEntries`` and its tail equal to head plus fill; realignment buffer fill at most 8,
-an overflowing response only in a cycle that detects a repair, and ``R + reserved <= 10``
+fill at most ``IqEntries`` and its tail equal to head plus fill; realignment buffer fill at most 10,
+an overflowing response only in a cycle that detects a repair, and ``R + reserved <= 12``
 outside repair cycles; target FIFO within its four
 entries, never popped empty, and its fill plus the outstanding taken segments at most four;
 ``outstanding <= 2``, no response without an outstanding request, the request FIFO holding
