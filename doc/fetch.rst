@@ -136,11 +136,11 @@ back-pressured, so a request is made only when the response will fit:
   cycle, so the limit never holds a request back; with the I-cache streaming a fill two are
   outstanding until the older is answered.
 * targets: see the target FIFO under `Realignment buffer`_.
-* room: the realignment buffer holds at most ten halfwords (``FeBufHw``). Let ``R`` be its fill at the
-  start of the cycle, ``E`` the halfwords extracted in the cycle (gross: before the consistency
-  check), ``reserved`` the halfwords of all live outstanding segments (the one answering in this
-  cycle included) and ``4 - pc[2:1]`` the largest segment the new request can have (``pc`` the
-  registered ``f1_pc``). A request is made only when
+* room: the realignment buffer holds at most ten halfwords (``FeBufHw``). Let ``R`` be its
+  fill at the start of the cycle, ``E`` the halfwords extracted in the cycle (gross: before the
+  consistency check), ``reserved`` the halfwords of all live outstanding segments (the one
+  answering in this cycle included) and ``4 - pc[2:1]`` the largest segment the new request can
+  have (``pc`` the registered ``f1_pc``). A request is made only when
 
   ``R - E + reserved + 4 - pc[2:1] <= 10 + C``
 
@@ -227,9 +227,9 @@ the next cycle as usual. The buffer's ten halfwords are sized for it: the double
 brings up to eight halfwords, the next segment up to four, and the queue, empty after the
 restart, takes the first two instructions (at least two halfwords) out of the buffer before that
 segment is written, so the room check (``(4 - off) + 4 + 4 <= 10 + C``, ``C = 2``, with the
-target at halfword ``off``) admits the request in the cycle after the double one for every target offset, and the
-fetch stream after a restart runs one block per cycle from its first cycle. Measured effect: see
-`Costs in cycles`_.
+target at halfword ``off``) admits the request in the cycle after the double one for every
+target offset, and the fetch stream after a restart runs one block per cycle from its first
+cycle. Measured effect: see `Costs in cycles`_.
 
 Flush of older requests
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -265,8 +265,8 @@ of the requested block is executable: the I-cache makes no bus read for such a r
 Realignment buffer
 ------------------
 
-Ten halfword entries (``FeBufHw``), the oldest always at position 0. Each entry holds the halfword, its pc,
-its error flag and the prediction metadata of its segment:
+Ten halfword entries (``FeBufHw``), the oldest always at position 0. Each entry holds the
+halfword, its pc, its error flag and the prediction metadata of its segment:
 
 ==============  =========================================================================
 field           meaning
@@ -532,19 +532,26 @@ predicted-taken control transfer  no fetch bubble: the target block is requested
                                   middle of a block gives a shorter segment.
 mispredict (EX redirect at t)     target requested at t (F1), in decode at t+2, in EX at t+4;
                                   with the double-width fetch decode gets the halfwords of
-                                  the target's block and of the next one in t+2, and the
-                                  lookup of t+1 is the block after them; without it (a hit in
+                                  the target's block and of the next one in t+2, the lookup
+                                  and request of t+1 are the block after them, and one block
+                                  follows per cycle; without it (a hit in
                                   the target's block after the target, the other ITCM bank
                                   requested, code in the I-cache) decode gets
                                   only the instructions complete in the target's segment in
                                   t+2, the next block follows in t+3.
-                                  Measured: 3.992 cycles per mispredict from the ITCM (ftl;
-                                  4.49 with single fetch), per mispredict from the trace
-                                  worst 4 and mean 4.000, ``make test-top-ftl-branch_perf``
-                                  (channel: worst 4, mean 4.000 over 507 mispredicts,
-                                  ``make test-top-channel-branch_perf``);
-                                  from the I-cache 4.521 (single fetch),
-                                  ``make test-top-ftl-axi-branch_perf``
+                                  Architecture's measure (branch to successor retirement,
+                                  less one): worst 4 and mean 4.000 from the ITCM, 3.992 per
+                                  mispredict by run difference, ``make
+                                  test-top-ftl-branch_perf`` (channel: worst 4, mean 4.000
+                                  over 507 mispredicts, ``make
+                                  test-top-channel-branch_perf``); from the I-cache 3.992,
+                                  ``make test-top-ftl-axi-branch_perf``.
+                                  Cycles lost against the same code predicted right
+                                  (requirement 1): four, except five in the two cases of
+                                  :doc:`known_issues`; by run difference over the sixteen
+                                  loop copies of ``make test-top-ftl-mispred_cost`` (random
+                                  patterns) 3.369 to 4.341 (channel 3.175 to 4.435, ``make
+                                  test-top-channel-mispred_cost``)
 decode redirect (at t)            target requested at t, in decode at t+2
 repair (detected at t)            restart requested at t+1, in decode at t+3
 fetch port not granted            one cycle per retry

@@ -13,27 +13,45 @@ Failing tests and missed targets
   figures: a restart's lower block is answered at the hit latency also when its upper block
   misses or an allocation holds the RAM port, and fetch requests a restart target also with two
   requests outstanding. Both targets are met with little margin, as for the ITCM (below).
-* The ITCM mispredict figure has no margin: every mispredict of the benchmark costs exactly
-  four cycles by the architecture's measure (branch retirement to the correct-path successor's
-  retirement, less one: the redirect cycle and the four of the target from F1 to EX), the worst
-  single mispredict included (``branch_perf``, checked in both configurations: ftl worst 4,
-  mean 4.000 over 289 mispredicts; channel worst 4, mean 4.000 over 507). So the measure is met
-  in every case in both configurations. The taken mispredicts of the inner ``bnez`` (successor
-  at halfword 1 of its block) lose five cycles to the next branch against the same branch
-  predicted right (channel: 232 such mispredicts): predicted right, that ``bnez`` sits in slot 0
-  with its target in slot 1 of the same pair, so the target retires with the branch; after the
-  mispredict it retires five cycles after the branch, the measure's four plus the pair's
-  cycle, which the measure does not count. The four-stage restart (F1, F2, DE, IS) cannot
-  recover that cycle; not changed.
+* Mispredict cost as cycles lost against the same code predicted right (requirement 1: at most
+  four): missed in two cases. ``mispred_cost`` fails in both configurations (listed in
+  ``TB_KNOWN_FAIL``): ``make test-top-ftl-mispred_cost``, random-pattern figures 3.369 to 4.341
+  cycles lost per mispredict over its sixteen loop copies, above 4 in seven (copies 0, 3, 8, 9,
+  10, 12, 13), worst of all figures 4.489 (copy 3, sparse pattern); ``make
+  test-top-channel-mispred_cost``, 3.175 to 4.435, above 4 in the same seven, worst 4.859 (copy
+  3, sparse). By the architecture's measure (branch retirement to the correct-path successor's
+  retirement, less one: the redirect cycle and the four of the target from F1 to EX) every
+  mispredict costs four cycles (``branch_perf``: ftl worst 4, mean 4.000 over 289 mispredicts;
+  channel worst 4, mean 4.000 over 507). As cycles lost (read from the retirement trace of the
+  ``mispred_cost`` runs, iteration by iteration against the iteration of the same direction
+  predicted right; the test does not check this split) the ``beqz`` mispredicts lose 3 or 4
+  and two cases lose five:
+
+  - The successor would have been the branch's partner. A mispredicted branch in slot 0 whose
+    correct successor, predicted right, sits beside it in slot 1 (a taken branch with its
+    target, a not-taken one with the next instruction) has that successor enter EX five cycles
+    after the branch instead of with it. The pairs after the restart start one instruction
+    later; they regain the slot at the next instruction that cannot pair with its predecessor
+    (four lost), but when the successor itself cannot pair with the instruction after it (that
+    one reads its result, or a pairing rule) nothing is regained: five. In ``mispred_cost``
+    this is the loop-closing ``bnez`` mispredicted as not taken (its target, the ``andi`` of
+    the next bit, feeds the ``beqz``), which the gshare mispredicts behind the random ``beqz``
+    outcomes (copies 0, 8, 9, 10, 12 and 13, and the not-taken ``beqz`` paths of 1, 2, 4 and
+    15). The restart (F1, F2, DE, IS, each a registered stage after the registered EX redirect)
+    has no shorter path; a fetch of the branch's other path in its EX cycle would be needed.
+    Not changed.
+  - A short taken-target segment right after a restart. A predicted-taken branch whose target
+    needs two fetch cycles for one instruction (a 32-bit target at halfword 3 of its block)
+    costs a fetch bubble; the predicted-right path hides it behind its lead in the queue, but
+    in the first blocks after a restart the fetch has only the one-block lead of the
+    double-width fetch. In ``mispred_cost``: copy 3 (32-bit code, loop head at halfword 3), a
+    ``beqz`` predicted taken and not taken (the ``bnez`` and its target follow within five
+    blocks of the restart target). A double-width fetch of such targets would be needed. Not
+    changed.
 * The per-mispredict figure of ``branch_perf`` (successor's retirement after the branch's, less
-  the redirect cycle) sees only the successor's delay, not a lag of the instructions behind it;
-  the breakdown's cycles lost to the next branch show those cases; it is printed, not checked.
-* ``mispred_cost`` fails in both configurations (listed in ``TB_KNOWN_FAIL``): measured as
-  cycles lost (``make test-top-ftl-mispred_cost``, ``make test-top-channel-mispred_cost``), a
-  mispredict costs more than four cycles (requirement 1) in most of its sixteen loop copies: ftl
-  random-pattern figures 3.591 to 4.539 (worst of all figures 4.600, 32-bit code, branch in
-  slot 0, loop head at halfword 0, sparse pattern), channel 3.405 to 4.570 (worst 4.923). The
-  per-mispredict measure of ``branch_perf`` (4 for every mispredict) misses these cycles.
+  the redirect cycle) sees only the successor's delay, not a lag of the instructions behind it,
+  so it does not show the first case above; the breakdown's cycles lost to the next branch show
+  it (printed, not checked). ``mispred_cost`` measures cycles lost.
 * ``branch_perf`` in channel checks the per-mispredict figures from the retirement trace (worst
   and mean, every mispredict of both measured runs measured on its own, so no learned pattern
   is needed) and the return-stack call loop (30 of 1,024 returns mispredicted behind 347
