@@ -46,21 +46,14 @@ Failing tests and missed targets
     in the first blocks after a restart the fetch has only the one-block lead of the
     double-width fetch. In ``mispred_cost``: copy 3 (32-bit code, loop head at halfword 3), a
     ``beqz`` predicted taken and not taken (the ``bnez`` and its target follow within five
-    blocks of the restart target). A double-width fetch of such targets would be needed. Not
-    changed.
+    blocks of the restart target). A double-width fetch of such targets removes the bubble from
+    the predicted-right path too: tried (a taken target at halfword 3 requested with the
+    following block), it raised the figures (ftl copy 3 random 4.149 to 4.440, copies 5, 7, 11
+    and 15 above 4), so it was not kept. Not changed.
 * The per-mispredict figure of ``branch_perf`` (successor's retirement after the branch's, less
   the redirect cycle) sees only the successor's delay, not a lag of the instructions behind it,
   so it does not show the first case above; the breakdown's cycles lost to the next branch show
   it (printed, not checked). ``mispred_cost`` measures cycles lost.
-* ``ras_reset`` fails in ``ib_top`` in both configurations and its four seeds fail in lock mode
-  in both (listed in ``TB_KNOWN_FAIL``): the return stack's entries have no reset and a return
-  predicted from an entry no call has written fetches from its power-up value. In ``ib_top``
-  (``make test-top-ftl-ras_reset``, ``-channel-``) the instruction master reads AXI memory at
-  0xFFC53FD0 (ftl cycle 687, channel 640; the program is entirely in the ITCM);
-  ``ras_reset_s2`` to ``_s4`` pass there (their power-up values lead no predicted return into
-  AXI memory). In lock mode (``make test-ls-ftl-ras_reset`` .. ``_s4``, ``-channel-``) the
-  complexes' outputs diverge in group ``AXI_I`` (ftl cycle 663, channel 643) and ``ls_err_o``
-  rises two cycles later, in every seed.
 * ``trace_tput`` fails in both configurations (listed in ``TB_KNOWN_FAIL``): the trace input
   FIFO drops records far below one word a cycle. ``make test-top-ftl-trace_tput``: the call loop
   at the reset settings writes 437 OVERFLOW packets (967 words in 1,281 cycles, most of them

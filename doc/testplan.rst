@@ -277,7 +277,7 @@ Units
      - ``ib_ifetch_region_monitor``: every AXI instruction-master read in a line of the image
        or the next line (so none for an ITCM image); exit code, at least 20 interrupts taken;
        model scoreboard. Lock mode: the lockstep row below
-     - run (fails: :doc:`known_issues`)
+     - run (ftl, channel)
    * - Decode: RV32IMAC, Zba, Zbb, Zbs, Zbkb, Zicond, Zicsr, Zifencei, Zicbom; illegal
        encodings
      - ``prog:isa_alu``, ``prog:rvc``, ``prog:traps``, ``rand``
@@ -1120,7 +1120,7 @@ port set 0 on the agents; ``ls_split`` in split mode): ``make test-ls``, part of
      - ``ls_err_o`` low and no divergence of the testbench's comparison (``ib_ls_inject``),
        checked by the test as it runs; ``ib_ls_checker``; exit code and model scoreboard on
        complex 0
-     - run (fails: :doc:`known_issues`)
+     - run (ftl, channel)
    * - Comparator self-test passes at reset and on a software request, walking every bit
      - every lock-mode test; ``prog:ls_selftest`` (two requests by LS_CTRL)
      - ``ib_ls_checker``: after each reset release ST_DONE within LsDelay + CmpW + 4 cycles,

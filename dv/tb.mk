@@ -287,12 +287,8 @@ TB_RESULTS := $(foreach c,$(TB_CONFIGS),$(foreach t,$(TB_TESTS_$(c)),\
 # A new failing test is listed here with its line in doc/known_issues.rst (pairs: config test).
 TB_KNOWN_FAIL ?=
 # Fetch and trace tests failing on the current source (doc/known_issues.rst, a line each): the
-# mispredict cost, prediction state from power-up, the trace input FIFO's throughput.
+# mispredict cost, the trace input FIFO's throughput.
 TB_KNOWN_FAIL += ftl mispred_cost channel mispred_cost
-TB_KNOWN_FAIL += ftl ras_reset channel ras_reset
-TB_KNOWN_FAIL += ls-ftl ras_reset ls-ftl ras_reset_s2 ls-ftl ras_reset_s3 ls-ftl ras_reset_s4
-TB_KNOWN_FAIL += ls-channel ras_reset ls-channel ras_reset_s2 ls-channel ras_reset_s3
-TB_KNOWN_FAIL += ls-channel ras_reset_s4
 TB_KNOWN_FAIL += ftl trace_tput channel trace_tput
 
 .PHONY: test-top
