@@ -82,7 +82,7 @@ module ib_fetch
 );
 
   localparam logic [1:0] MaxOutstanding = 2'd2;
-  localparam logic [3:0] BufHw = 4'(FeBufHw);  // realignment buffer halfwords
+  localparam logic [3:0] BufHw = 4'd8;  // realignment buffer halfwords
   localparam logic [2:0] Credit = 3'd2;  // halfwords of later extraction counted (see room)
 
   if (Cfg.IqEntries < 2) begin : g_iq_err
@@ -260,7 +260,7 @@ module ib_fetch
   logic outst_ok;
   logic rsp_live;  // response of the request FIFO head
 
-  // Room: fill - extracted + reserved + max_len <= FeBufHw + credit, where max_len is the largest
+  // Room: fill - extracted + reserved + max_len <= 8 + credit, where max_len is the largest
   // segment of a request from f1_pc_q and extracted is this cycle's extraction (before the
   // consistency check and the flush). The credit counts later extraction: when the queue has
   // two free entries next cycle whatever decode takes, the first two instructions of the buffer
@@ -290,7 +290,7 @@ module ib_fetch
   logic [2:0] nx_gross[FeTakeCases];
   logic [FeTakeCases-1:0] nx_room2;  // two queue entries free in the cycle after next
   logic [4:0] nx_base;  // next fill + reserved halfwords of the older segments
-  logic [4:0] nx_limit[FeTakeCases];  // FeBufHw + next extraction + credit
+  logic [4:0] nx_limit[FeTakeCases];  // 8 + next extraction + credit
   logic [4:0] nx_need[3];  // for no grant, a grant, a double grant of this cycle's request
   logic [3:0] nx_tgt[3];
   logic [2:0] room_c[FeTakeCases];

@@ -9,10 +9,6 @@ package ib_fetch_pkg;
   localparam int unsigned FeWayW = 3;  // BTB way index (up to eight ways)
   localparam int unsigned FeBlockW = 29;  // fetch block address, pc[31:3]
   localparam int unsigned FeHwPcW = 31;  // halfword address, pc[31:1]
-  // Realignment buffer halfwords: the eight of a restart's double response and the four of the
-  // next request's segment, less the two at least that the first two instructions take out
-  // before it is written, so that the request after a double one is made in the next cycle.
-  localparam int unsigned FeBufHw = 10;
   localparam int unsigned FeTgtEntries = 4;  // taken predictions held by the realignment buffer
   localparam int unsigned FeTakeCases = 3;  // instructions decode takes in a cycle: 0, 1 or 2
 

@@ -1,4 +1,4 @@
-// ib_realign: realignment buffer of FeBufHw halfwords with extraction of up to two instructions.
+// ib_realign: eight-halfword realignment buffer with extraction of up to two instructions.
 // Write (end of F2): the halfwords start..last of a live fetch response are appended behind the
 // entries that remain after this cycle's extraction. A response that does not fit is not
 // written (overflow_o, combinational): the caller drops it and fetches it again.
@@ -62,9 +62,8 @@ module ib_realign
     output logic                 wr2_done_o       // the second segment is written
 );
 
-  localparam int unsigned Hw = FeBufHw;  // entries
-  localparam logic [3:0] HwCount = 4'(FeBufHw);
-  localparam int unsigned DblHw = 8;  // halfwords of a double response (two segments)
+  localparam int unsigned Hw = 8;  // entries
+  localparam logic [3:0] HwCount = 4'd8;
   localparam int unsigned GhW = $clog2(Cfg.GshareEntries);  // history bits in use
 
   ib_fe_hw_t [Hw-1:0] hw_q;
@@ -270,11 +269,11 @@ module ib_realign
 
   // Double response: the second segment follows the first one; position j of the two takes
   // halfword j of the first segment or halfword j - wr_len of the second.
-  logic                  wr2_fit;  // both segments fit behind the remaining entries
-  logic                  wr2_en;
-  logic      [      2:0] wr2_len;
-  logic      [      3:0] wr_tot;  // halfwords of both segments
-  ib_fe_hw_t [DblHw-1:0] dbl_hw;
+  logic               wr2_fit;  // both segments fit behind the remaining entries
+  logic               wr2_en;
+  logic      [   2:0] wr2_len;
+  logic      [   3:0] wr_tot;  // halfwords of both segments
+  ib_fe_hw_t [Hw-1:0] dbl_hw;
 
   assign wr2_len    = {1'b0, wr2_seg_i.last} - {1'b0, wr2_seg_i.start} + 3'd1;
   assign wr_tot     = {1'b0, wr_len} + {1'b0, wr2_len};
@@ -284,7 +283,7 @@ module ib_realign
   assign overflow_o = wr_valid_i && !flush_i && !wr_fit;
 
   always_comb begin
-    for (int unsigned j = 0; j < DblHw; j++) begin
+    for (int unsigned j = 0; j < Hw; j++) begin
       logic [1:0] k;  // index into the second segment (positions past both segments unused)
       k = 2'(j) - wr_len[1:0];
       if (4'(j) < {1'b0, wr_len}) begin
@@ -297,9 +296,9 @@ module ib_realign
 
   always_comb begin
     for (int unsigned i = 0; i < Hw; i++) begin
-      logic [3:0] src;  // source entry of the shift (used while i < keep, so < Hw)
+      logic [2:0] src;  // source entry of the shift (used while i < keep, so < 8)
       logic [3:0] wpos;  // index into the written segment
-      src     = 4'(i) + {1'b0, ext_len};
+      src     = 3'(i) + ext_len;
       wpos    = 4'(i) - keep;
       hw_d[i] = hw_q[i];
       if (4'(i) < keep) begin
