@@ -69,7 +69,7 @@ stage   work
 ======  ==================================================================================
 F1      next-PC select (commit > execute > decode redirect > prediction > sequential),
         gshare, BTB and return-stack lookup, fetch-port request of the 64-bit block
-F2      block data from ITCM or I-cache, error flags, write into the ten-halfword
+F2      block data from ITCM or I-cache, error flags, write into the eight-halfword
         realignment buffer
 DE      extract up to two instructions, expand compressed ones, decode both; six-entry
         instruction queue, bypassed when empty; direct-JAL redirect when the BTB missed

@@ -24,7 +24,7 @@ Structure
                                         |  imem_rsp_valid_i / imem_rsp_i (in order)
             +--------- F2 ---------------v-------------------+
             | drop (discard counter) or write the segment's halfwords with their
-            | metadata into ib_realign (10 halfwords, head at position 0); a double
+            | metadata into ib_realign (8 halfwords, head at position 0); a double
             | response writes the segments of both blocks
             +----------------------------------------------------+
                                         |
@@ -49,7 +49,7 @@ module             function
                    port
 ``ib_gshare``      2-bit counters, flop array, two lookups of four counters, training port
 ``ib_ras``         return stack (entries and pointer)
-``ib_realign``     ten-halfword realignment buffer with its target FIFO, extraction,
+``ib_realign``     eight-halfword realignment buffer with its target FIFO, extraction,
                    consistency check (repair)
 ``ib_iq``          six-entry instruction queue with bypass
 =================  =========================================================================
@@ -136,15 +136,15 @@ back-pressured, so a request is made only when the response will fit:
   cycle, so the limit never holds a request back; with the I-cache streaming a fill two are
   outstanding until the older is answered.
 * targets: see the target FIFO under `Realignment buffer`_.
-* room: the realignment buffer holds at most ten halfwords (``FeBufHw``). Let ``R`` be its
-  fill at the start of the cycle, ``E`` the halfwords extracted in the cycle (gross: before the
-  consistency check), ``reserved`` the halfwords of all live outstanding segments (the one
-  answering in this cycle included) and ``4 - pc[2:1]`` the largest segment the new request can
-  have (``pc`` the registered ``f1_pc``). A request is made only when
+* room: the realignment buffer holds at most eight halfwords. Let ``R`` be its fill at the
+  start of the cycle, ``E`` the halfwords extracted in the cycle (gross: before the consistency
+  check), ``reserved`` the halfwords of all live outstanding segments (the one answering in this
+  cycle included) and ``4 - pc[2:1]`` the largest segment the new request can have (``pc`` the
+  registered ``f1_pc``). A request is made only when
 
-  ``R - E + reserved + 4 - pc[2:1] <= 10 + C``
+  ``R - E + reserved + 4 - pc[2:1] <= 8 + C``
 
-  evaluated as ``R + reserved + 4 - pc[2:1] <= 10 + E + C``, where the credit ``C`` is 2 when the
+  evaluated as ``R + reserved + 4 - pc[2:1] <= 8 + E + C``, where the credit ``C`` is 2 when the
   queue will have two free entries in the next cycle whatever decode takes (registered fill plus
   this cycle's extraction at most ``IqEntries - 2``), and 0 otherwise. In a redirect or repair
   cycle the buffer and the live requests are dropped, and at boot the buffer is empty, so the
@@ -176,7 +176,7 @@ at least two halfwords leave the buffer first, unless the buffer and the older s
 halfwords or fewer, in which case the new segment fits anyway. Only a repair can stop that
 extraction, and a repair drops the buffer and every outstanding response in the next cycle; a
 response that does not fit is then not written (asserted: an overflow is followed by a repair).
-So ``R + reserved <= 10 + C`` holds at the start of every cycle except a repair cycle. Without the
+So ``R + reserved <= 8 + C`` holds at the start of every cycle except a repair cycle. Without the
 credit a halfword left over from a 32-bit instruction that spans two blocks would hold back
 every other request. With straight-line code and a TCM the check admits one block per cycle.
 
@@ -223,13 +223,16 @@ mispredict cost at the four cycles of the architecture, the first request after 
 
 The request FIFO has three entries: two granted requests and the second segment of a double
 one. ``outstanding`` counts granted requests, so the request after a double one is made in
-the next cycle as usual. The buffer's ten halfwords are sized for it: the double response
-brings up to eight halfwords, the next segment up to four, and the queue, empty after the
-restart, takes the first two instructions (at least two halfwords) out of the buffer before that
-segment is written, so the room check (``(4 - off) + 4 + 4 <= 10 + C``, ``C = 2``, with the
-target at halfword ``off``) admits the request in the cycle after the double one for every
-target offset, and the fetch stream after a restart runs one block per cycle from its first
-cycle. Measured effect: see `Costs in cycles`_.
+the next cycle as far as the outstanding limit goes. The room check admits it there only for a
+target at halfword 2 or 3 of its block: the double response brings ``(4 - off) + 4`` halfwords
+(target at halfword ``off``) into the empty buffer and the next segment up to four, and
+``(4 - off) + 4 + 4 <= 8 + C`` (``C = 2``) fails for ``off`` 0 and 1. The bound is needed: with
+two compressed instructions only two halfwords leave the buffer before that segment is written,
+and the segment would not fit; with 32-bit ones four leave and it would. The check, registered a
+cycle ahead, cannot tell the two apart: the lengths come with the double response, in the cycle
+in which that check is used. For such a target the request follows one cycle later, and the
+fetch stream after the restart loses that cycle (:doc:`known_issues`). Measured effect: see
+`Costs in cycles`_.
 
 Flush of older requests
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -265,8 +268,8 @@ of the requested block is executable: the I-cache makes no bus read for such a r
 Realignment buffer
 ------------------
 
-Ten halfword entries (``FeBufHw``), the oldest always at position 0. Each entry holds the
-halfword, its pc, its error flag and the prediction metadata of its segment:
+Eight halfword entries, the oldest always at position 0. Each entry holds the halfword, its pc,
+its error flag and the prediction metadata of its segment:
 
 ==============  =========================================================================
 field           meaning
@@ -533,8 +536,10 @@ predicted-taken control transfer  no fetch bubble: the target block is requested
 mispredict (EX redirect at t)     target requested at t (F1), in decode at t+2, in EX at t+4;
                                   with the double-width fetch decode gets the halfwords of
                                   the target's block and of the next one in t+2, the lookup
-                                  and request of t+1 are the block after them, and one block
-                                  follows per cycle; without it (a hit in
+                                  of t+1 is the block after them, requested in t+1 for a
+                                  target at halfword 2 or 3 and in t+2 for one at halfword 0
+                                  or 1 (room check), and one block follows per cycle; without
+                                  it (a hit in
                                   the target's block after the target, the other ITCM bank
                                   requested, code in the I-cache) decode gets
                                   only the instructions complete in the target's segment in
@@ -547,10 +552,11 @@ mispredict (EX redirect at t)     target requested at t (F1), in decode at t+2, 
                                   test-top-channel-branch_perf``); from the I-cache 3.992,
                                   ``make test-top-ftl-axi-branch_perf``.
                                   Cycles lost against the same code predicted right
-                                  (requirement 1): four, except five in the two cases of
+                                  (requirement 1): four, except five in the three cases of
                                   :doc:`known_issues`; by run difference over the sixteen
                                   loop copies of ``make test-top-ftl-mispred_cost`` (random
-                                  patterns) 3.369 to 4.341 (channel 3.175 to 4.435, ``make
+                                  patterns) 3.591 to 4.539, worst 4.600 (channel 3.405 to
+                                  4.570, worst 4.923, ``make
                                   test-top-channel-mispred_cost``)
 decode redirect (at t)            target requested at t, in decode at t+2
 repair (detected at t)            restart requested at t+1, in decode at t+3
@@ -575,8 +581,8 @@ Assertions
 
 At the end of the modules (``ifndef SYNTHESIS``): ``fe_valid_o`` is a thermometer; ``de_take_i``
 is a thermometer and a subset of ``fe_valid_o``; nothing valid while a redirect is asserted; queue
-fill at most ``IqEntries`` and its tail equal to head plus fill; realignment buffer fill at most 10,
-an overflowing response only in a cycle that detects a repair, and ``R + reserved <= 12``
+fill at most ``IqEntries`` and its tail equal to head plus fill; realignment buffer fill at most 8,
+an overflowing response only in a cycle that detects a repair, and ``R + reserved <= 10``
 outside repair cycles; target FIFO within its four
 entries, never popped empty, and its fill plus the outstanding taken segments at most four;
 ``outstanding <= 2``, no response without an outstanding request, the request FIFO holding

@@ -14,18 +14,19 @@ Failing tests and missed targets
   misses or an allocation holds the RAM port, and fetch requests a restart target also with two
   requests outstanding. Both targets are met with little margin, as for the ITCM (below).
 * Mispredict cost as cycles lost against the same code predicted right (requirement 1: at most
-  four): missed in two cases. ``mispred_cost`` fails in both configurations (listed in
-  ``TB_KNOWN_FAIL``): ``make test-top-ftl-mispred_cost``, random-pattern figures 3.369 to 4.341
-  cycles lost per mispredict over its sixteen loop copies, above 4 in seven (copies 0, 3, 8, 9,
-  10, 12, 13), worst of all figures 4.489 (copy 3, sparse pattern); ``make
-  test-top-channel-mispred_cost``, 3.175 to 4.435, above 4 in the same seven, worst 4.859 (copy
-  3, sparse). By the architecture's measure (branch retirement to the correct-path successor's
-  retirement, less one: the redirect cycle and the four of the target from F1 to EX) every
-  mispredict costs four cycles (``branch_perf``: ftl worst 4, mean 4.000 over 289 mispredicts;
-  channel worst 4, mean 4.000 over 507). As cycles lost (read from the retirement trace of the
-  ``mispred_cost`` runs, iteration by iteration against the iteration of the same direction
-  predicted right; the test does not check this split) the ``beqz`` mispredicts lose 3 or 4
-  and two cases lose five:
+  four): missed in three cases. ``mispred_cost`` fails in both configurations (listed in
+  ``TB_KNOWN_FAIL``): ``make test-top-ftl-mispred_cost``, random-pattern figures 3.591 to 4.539
+  cycles lost per mispredict over its sixteen loop copies, above 4 in twelve (all but copies 2, 5,
+  6 and 14), worst of all figures 4.600 (copy 0, sparse pattern);
+  ``make test-top-channel-mispred_cost``, 3.405 to 4.570, above 4 in nine (copies 0, 1, 3, 7, 8,
+  9, 10, 12, 13), worst 4.923 (copy 1, sparse). By the architecture's measure (branch retirement
+  to the correct-path successor's retirement, less one: the redirect cycle and the four of the
+  target from F1 to EX) every mispredict costs four cycles (``branch_perf``: ftl worst 4, mean
+  4.000 over 289 mispredicts; channel worst 4, mean 4.000 over 507). As cycles lost (read from the
+  retirement trace of the ``mispred_cost`` runs, iteration by iteration against the iteration of
+  the same direction predicted right; the test does not check this split; read with a ten-halfword
+  buffer, which has no third case, and not read again for this one) the ``beqz`` mispredicts lose
+  3 or 4 and three cases lose five:
 
   - The successor would have been the branch's partner. A mispredicted branch in slot 0 whose
     correct successor, predicted right, sits beside it in slot 1 (a taken branch with its
@@ -50,6 +51,17 @@ Failing tests and missed targets
     the predicted-right path too: tried (a taken target at halfword 3 requested with the
     following block), it raised the figures (ftl copy 3 random 4.149 to 4.440, copies 5, 7, 11
     and 15 above 4), so it was not kept. Not changed.
+  - A restart to a target at halfword 0 or 1 of its block. The double-width response brings
+    ``(4 - off) + 4`` halfwords into the empty eight-halfword realignment buffer, and the room
+    check (registered a cycle ahead, before that response's instruction lengths are known) then
+    holds back the request in the cycle after the double one (``(4 - off) + 4 + 4 > 8 + 2``): the
+    block after the double response is requested a cycle late, and a predicted-taken branch in the
+    next blocks turns that lost fetch cycle into a fifth cycle lost per mispredict (in
+    ``mispred_cost`` the ``beqz`` successor or the loop head, the ``bnez`` target, is at halfword
+    0 or 1 in all copies but 2, 3, 11, 14 and 15). A ten-halfword buffer recovers that cycle
+    (tried: ``make test-top-ftl-mispred_cost`` worst 4.600 to 4.489, channel 4.923 to 4.859); the
+    lost fetch cycle is kept because the requirements fix the realignment buffer at eight
+    halfwords.
 * The per-mispredict figure of ``branch_perf`` (successor's retirement after the branch's, less
   the redirect cycle) sees only the successor's delay, not a lag of the instructions behind it,
   so it does not show the first case above; the breakdown's cycles lost to the next branch show

@@ -229,9 +229,11 @@ restart regain that slot (they start one instruction later and catch up at the n
 instruction that cannot pair with its predecessor). It is five when such a partner cannot pair
 with the instruction after it, and when a predicted-taken branch in the first blocks after the
 restart has a target that takes two fetch cycles (the fetch after a restart has only the lead of
-its double-width first request, :doc:`fetch`): :doc:`known_issues`. The fetch after a restart
-runs one block per cycle from its first request (the realignment buffer's ten halfwords,
-:doc:`fetch`), so no fetch cycle is lost in the restart itself.
+its double-width first request, :doc:`fetch`), and when the restart target is at halfword 0 or 1
+of its block and a predicted-taken branch follows in the first blocks: the eight-halfword
+realignment buffer's room check holds back the request after the double-width one, so the fetch
+stream loses one cycle (:doc:`fetch`), which that branch turns into a fifth cycle lost:
+:doc:`known_issues`.
 
 Redirect distribution. Each producer registers its redirect valid once per destination, so
 that no single flop drives more than one unit (the copies carry the synthesis attribute
