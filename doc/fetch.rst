@@ -223,7 +223,16 @@ mispredict cost at the four cycles of the architecture, the first request after 
 
 The request FIFO has three entries: two granted requests and the second segment of a double
 one. ``outstanding`` counts granted requests, so the request after a double one is made in
-the next cycle as usual. Measured effect: see `Costs in cycles`_.
+the next cycle as far as the outstanding limit goes. The room check admits it there only for a
+target at halfword 2 or 3 of its block: the double response brings ``(4 - off) + 4`` halfwords
+(target at halfword ``off``) into the empty buffer and the next segment up to four, and
+``(4 - off) + 4 + 4 <= 8 + C`` (``C = 2``) fails for ``off`` 0 and 1. The bound is needed: with
+two compressed instructions only two halfwords leave the buffer before that segment is written,
+and the segment would not fit; with 32-bit ones four leave and it would. The check, registered a
+cycle ahead, cannot tell the two apart: the lengths come with the double response, in the cycle
+in which that check is used. For such a target the request follows one cycle later, and the
+fetch stream after the restart loses that cycle (:doc:`known_issues`). Measured effect: see
+`Costs in cycles`_.
 
 Flush of older requests
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -372,7 +381,8 @@ call. Set index: block address bits ``[3 + log2(sets) - 1 : 3]``; tag: the bits 
 Replacement: a hit on the training lookup (tag and offset) is written in place; otherwise the
 lowest invalid way, otherwise a round-robin way pointer of the set (advanced on each such
 install). Valid bits, the way pointers and the predictor's control state are reset; tags, offsets,
-types and targets are not.
+types and targets are not: they are written together with the valid bit by an install and are
+read only under it (see `State from reset`_).
 
 gshare
 ~~~~~~
@@ -392,7 +402,30 @@ Return stack
 ``Cfg.RasEntries`` entries (ftl 4, channel 2) and a pointer of ``log2(RasEntries)`` bits (the
 next free entry; the top is pointer - 1). A push writes at the pointer and increments it; a pop
 decrements it. Overflow wraps over the oldest entry, underflow wraps too (the prediction is then
-wrong and repaired in EX). The pointer is reset; the entries are not.
+wrong and repaired in EX). The pointer and the entries are reset, the entries to the ITCM base:
+a return predicted from an entry that no call has written (a return with the stack empty after
+reset) fetches from the ITCM base, a TCM read and never a bus access, and is repaired in EX like
+any wrong return target.
+
+State from reset
+~~~~~~~~~~~~~~~~
+
+No prediction and no fetch request comes from state that has not been written since reset (the
+lockstep chapter's reset rule: no output of ``ib_top_ls`` depends on a flop that is not reset).
+Reset: the gshare counters (weakly not taken), the global history, the BTB valid bits and way
+pointers, the return-stack pointer, entries and pending operation, the training-stage valid, the
+started flag (``f1_pc`` is used only after the boot address or a redirect has written it), the
+outstanding, reserved and taken counts, the request FIFO's pointers and count, the realignment
+buffer's fill, the target FIFO's count, the queue's fill, the repair flag and the double-request
+flag. Not reset, and read only after a write under one of those: the BTB entries (under their
+valid bit), the training stage's fields (under its valid), ``f1_pc`` (under the started flag),
+the request FIFO entries, the buffer's halfwords, the target FIFO and the queue entries (under
+their counts: an instruction boundary or a consistency check looks only at halfwords inside the
+fill), the repair's fields (under the repair flag), the pending push address (under the pending
+push) and the decode checkpoint (written by every take, used by a decode redirect, which follows
+a take). The I-cache's tags are written by its initialization walk before it grants a request,
+and its fill buffers and prefetch candidate are used under their reset valid and state bits
+(:doc:`icache`).
 
 Prediction lookup
 ~~~~~~~~~~~~~~~~~
@@ -502,19 +535,29 @@ predicted-taken control transfer  no fetch bubble: the target block is requested
                                   middle of a block gives a shorter segment.
 mispredict (EX redirect at t)     target requested at t (F1), in decode at t+2, in EX at t+4;
                                   with the double-width fetch decode gets the halfwords of
-                                  the target's block and of the next one in t+2, and the
-                                  lookup of t+1 is the block after them; without it (a hit in
+                                  the target's block and of the next one in t+2, the lookup
+                                  of t+1 is the block after them, requested in t+1 for a
+                                  target at halfword 2 or 3 and in t+2 for one at halfword 0
+                                  or 1 (room check), and one block follows per cycle; without
+                                  it (a hit in
                                   the target's block after the target, the other ITCM bank
                                   requested, code in the I-cache) decode gets
                                   only the instructions complete in the target's segment in
                                   t+2, the next block follows in t+3.
-                                  Measured: 3.992 cycles per mispredict from the ITCM (ftl;
-                                  4.49 with single fetch), per mispredict from the trace
-                                  worst 4 and mean 4.000, ``make test-top-ftl-branch_perf``
-                                  (channel: worst 4, mean 4.000 over 507 mispredicts,
-                                  ``make test-top-channel-branch_perf``);
-                                  from the I-cache 4.521 (single fetch),
-                                  ``make test-top-ftl-axi-branch_perf``
+                                  Architecture's measure (branch to successor retirement,
+                                  less one): worst 4 and mean 4.000 from the ITCM, 3.992 per
+                                  mispredict by run difference, ``make
+                                  test-top-ftl-branch_perf`` (channel: worst 4, mean 4.000
+                                  over 507 mispredicts, ``make
+                                  test-top-channel-branch_perf``); from the I-cache 3.992,
+                                  ``make test-top-ftl-axi-branch_perf``.
+                                  Cycles lost against the same code predicted right
+                                  (requirement 1): four, except five in the three cases of
+                                  :doc:`known_issues`; by run difference over the sixteen
+                                  loop copies of ``make test-top-ftl-mispred_cost`` (random
+                                  patterns) 3.591 to 4.539, worst 4.600 (channel 3.405 to
+                                  4.570, worst 4.923, ``make
+                                  test-top-channel-mispred_cost``)
 decode redirect (at t)            target requested at t, in decode at t+2
 repair (detected at t)            restart requested at t+1, in decode at t+3
 fetch port not granted            one cycle per retry
