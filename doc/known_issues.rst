@@ -197,13 +197,6 @@ Weaknesses
 * Layout: the unit budget of ``syn/ib_unit.sdc`` was checked only on the paths that ``make
   synth-hier`` reports (ten per path group in full, and every failing endpoint); the die size
   rule assumes a square core and the 96 nm pin pitch of M4 and M5.
-* The LSU chapter's exception table and its paragraph after the PMP rules still describe a
-  top level without a D-cache: stores to cacheable AXI memory "raise a store access fault (no
-  drain target)", loads from AXI memory are answered with an error, AMO, LR and SC outside the
-  DTCM fault, CBOs are no-operations. The design and the reference model perform stores, loads
-  and AMOs on cacheable AXI memory through the D-cache (``tcm_edge``: the stores that wrap to
-  0xFFFF_FFF8 retire without a trap, as the model predicts; ``irq_dc_lat``: AMOs and CBO.FLUSH
-  on AXI memory), as the D-cache chapter and the LSU chapter's "Atomics on AXI memory" say.
 
 Verification infrastructure
 

@@ -118,20 +118,21 @@ LHU)                                    ITCM, DTCM, AXI     action READ
                                         peripheral, AXI
                                         device
 store (SB, SH, SW)    store misaligned  none                store access fault
-                                        ITCM, DTCM          action STORE (store buffer)
-                                        AXI memory          store access fault (no drain
-                                                            target, see below)
+                                        ITCM, DTCM, AXI     action STORE (store buffer)
+                                        memory
                                         device regions      action DEV
-LR.W                  load misaligned   DTCM                action READ (reservation at
+LR.W                  load misaligned   DTCM, AXI memory    action READ (reservation at
                                                             commit)
                                         any other           load access fault
-SC.W                  store misaligned  DTCM                action SC
+SC.W                  store misaligned  DTCM, AXI memory    action SC
                                         any other           store access fault
-AMO*.W                store misaligned  DTCM                action AMO
+AMO*.W                store misaligned  DTCM, AXI memory    action AMO
                                         any other           store access fault
 FENCE, FENCE.I        -                 -                   action FENCE
 CBO.CLEAN/FLUSH/      -                 none                store access fault
-INVAL                                   any other           no operation (action NONE)
+INVAL                                   AXI memory          action DCOP (D-cache sequenced
+                                                            port)
+                                        any other           no operation (action NONE)
 ====================  ================  ==================  =================================
 
 ``mtval`` of every LSU exception is the effective address ``addr`` (for CBO: ``rs1``, since the
@@ -157,13 +158,21 @@ D-cache read request of EX); a denied load completes
 when its (already requested) TCM data arrives and its data is dropped. The ``user`` bit of the
 ITCM, DTCM, D-cache and device requests is set when ``data_priv_i`` is U.
 
-Stores to cacheable AXI memory raise a store access fault instead of entering the store
-buffer: ``ib_top`` has no D-cache, so the drain has no target for them. Loads from AXI memory go
-to the ``dc`` port, which ``ib_top`` answers with an error (load access fault). The D-cache is
-listed in :doc:`known_issues`.
+AXI memory goes to the D-cache: loads and LR read on ``dc_*`` (an LR with ``lock`` = 1),
+stores enter the store buffer and drain to the D-cache, SC, AMOs and cache-block operations use
+the sequenced port ``dcs_*`` (`Atomics on AXI memory`_). The D-cache decides in L1 whether the
+address is cacheable (``dc_en``, the memory attribute regions): cacheable accesses are performed
+in the line; non-cacheable ones take the uncached path (a read for the oldest uop, a posted
+store, exclusive accesses for LR, SC and AMOs; :doc:`dcache`, "Uncached and device paths" and
+"Exclusive accesses"). The ``err`` of a read's, an SC's or an AMO's answer is the access fault
+of the table's operation, ``mtval`` = ``addr``; a drained store's B error is the data master's
+imprecise fatal event. AXI device accesses are action DEV (`Device accesses (action DEV)`_).
 
-CBO operations are no-operations on every mapped region: the TCMs and the device regions hold no
-cached data, and without a D-cache neither does AXI memory.
+A cache-block operation on AXI memory is performed by the D-cache on its line, also in an
+attribute region (:doc:`dcache`, "Ports with the load-store unit" and "Memory attribute
+regions"); in U-mode one that ``menvcfg`` forbids is not performed (action NONE, commit raises
+illegal instruction) and ``cbo.inval`` with CBIE = 01 is performed as a flush. On the TCMs and
+the device regions, which hold no cached data, it is a no-operation.
 
 Read request in EX
 ~~~~~~~~~~~~~~~~~~
