@@ -240,13 +240,6 @@ Weaknesses
 * Layout: the unit budget of ``syn/ib_unit.sdc`` was checked only on the paths that ``make
   synth-hier`` reports (ten per path group in full, and every failing endpoint); the die size
   rule assumes a square core and the 96 nm pin pitch of M4 and M5.
-* The LSU chapter's port table and its FENCE, FENCE.I section still describe a top level
-  without a D-cache: the table has no row for the sequenced port ``dcs_*`` and names only
-  cacheable AXI memory as a drain target (stores to non-cacheable AXI memory drain to the
-  D-cache too and leave as uncached writes); the FENCE.I paragraph says "there is no D-cache to
-  write back", but ME completes every FENCE.I only after its ``DCS_CLEAN_ALL`` on the
-  sequenced port is done (``ib_lsu``, ``ib_lsu_dcseq``; the D-cache chapter, "Ports with the
-  load-store unit").
 
 Verification infrastructure
 

@@ -62,7 +62,10 @@ port                      used by
 ``dtcm_*``                loads and LR from DTCM, the AMO locked read and write, the SC write
 ``dc_*``                  loads and LR from AXI memory (read only; uncached or exclusive
                           when non-cacheable, :doc:`dcache`)
-``drain_*``               the store buffer's writes (ITCM, DTCM, cacheable AXI memory)
+``drain_*``               the store buffer's writes (ITCM, DTCM; AXI memory to the D-cache,
+                          which writes a non-cacheable store as an uncached write)
+``dcs_*``                 the D-cache's sequenced operations: AMO, SC, CBO and the FENCE.I
+                          clean of AXI memory (exclusive accesses when non-cacheable)
 ``dev_*``                 loads and stores to the core-local, peripheral and AXI-device regions
 ========================  =================================================================
 
@@ -470,7 +473,10 @@ buffer, so it is included) and the D-cache reports no posted store awaiting its 
 released from the drain at its AW/W handshake). Device accesses are non-posted and complete in
 ME, and loads complete in ME, so this is the whole ordering work; a B error found meanwhile
 stays the data master's imprecise fatal event. The I-cache invalidation and refetch of
-FENCE.I are done at commit by the core; there is no D-cache to write back.
+FENCE.I are done at commit by the core; before that, ME completes a FENCE.I only once its
+whole-cache clean (``DCS_CLEAN_ALL`` on the sequenced port, ``ib_lsu_dcseq``) is done, so every
+dirty D-cache line is in memory before the refetch (:doc:`dcache`, "Ports with the load-store
+unit").
 
 No-interrupt flag
 ~~~~~~~~~~~~~~~~~
