@@ -193,6 +193,10 @@ figures.
 | interrupt take cost of `irq_rand`'s nesting handlers, vectored / direct (median; ftl / channel) | - | 47 / 51; 49 / 50 cycles (71 / 74 in ftl while every CSR write refetched) | `make test-top` (`irq_cost`) |
 | peripheral-port timeout to NMI | <= timeout + 16 | timeout + 4 | `make test-top` (`fault_periph`) |
 | AXI timeout to NMI, from the transaction's last progress (data / instruction master) | <= timeout + 16 | timeout + 6 / timeout + 5 (worst; ftl and channel) | `make test-top` (`fault_axi_d`, `fault_axi_i`) |
+| interrupt latency behind D-cache sequences, AXI memory latency 20, B 10 cycles after the last W: AMO on a line not in the D-cache / CBO.FLUSH of a dirty line / FENCE.I with 2 / with 16 dirty lines (ftl; channel) | <= 20 cycles | 13 / 15 / 13 / 13; 13 in every case (in the count of the latency row; the test's monitor counts one more) | `make test-top` (`irq_dc_lat`) |
+| FENCE.I behind 16 dirty lines, the interrupt raised again 20 cycles after each handler's return (ftl / channel) | completes | each FENCE.I completes, in 2,140 cycles with 51 takes / 652 to 670 cycles with 16, every take within the bound | `make test-top` (`irq_dc_load`) |
+| interrupt latency behind an AMO or SC on non-cacheable AXI memory (exclusive accesses), B 10 cycles after the last W (ftl / channel) | <= 20 cycles | missed: 30 / 30 in the count of the latency row (the exclusive write holds the interrupt until its B; takes during the AMO's exclusive read are within the bound) | `make test-top` (`irq_dc_xlat`, known failing) |
+| trace input at the reset settings, a call loop (six ADDI, JAL, RET) / TRSYNC.PERIOD 1 with a 20-ADDI loop (ftl / channel) | nothing dropped below one word a cycle | no OVERFLOW packet, every record traced: 430 words in 1,281 cycles / 67 in 2,496 (ftl); 431 in 1,280 / 67 in 2,433 (channel) | `make test-top` (`trace_tput`) |
 | D-cache load hit, dependent loads (ftl / channel) | a DTCM load's latency | 2.00 / 2.00 cycles per load, the same as a DTCM load (2.00) | `make test-top` (`dc_perf`) |
 | D-cache miss at memory latency 20, dependent loads (ftl / channel) | - | 28.0 / 37.8 cycles per load | `make test-top` (`dc_perf`) |
 | D-cache hits under a miss (ftl / channel) | - | 1.12 / 1.12 cycles per hit (1.06 without the miss) | `make test-top` (`dc_perf`) |
