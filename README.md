@@ -280,4 +280,6 @@ for most of the core's; both caches speak the coherent L1 interface, the D-cache
 and the two-core cluster is not built (its L2 is, tested alone); split mode is tested by one
 test (complex 1 by its own retirement checker); one planted fault (M05) is waived; a mispredict
 costs more than four cycles lost in most loop copies of `mispred_cost` (worst 4.600 ftl, 4.923
-channel: known failing).
+channel: known failing); an interrupt waits for the B of an SC's or AMO's exclusive write on
+non-cacheable AXI memory (30 cycles with B 10 cycles after the last W: `irq_dc_xlat`, known
+failing).
