@@ -31,8 +31,10 @@ file                        content
                             effects of the lookup's action (combinational)
 ``ib_dcache_lk_act.sv``     stage L1: the action of the lookup (read, store, sequenced
                             operation, snoop, walk step)
-``ib_dcache_ctrl.sv``       request arbitration (stage L0), L1 registers, the pending read and
-                            the read answers
+``ib_dcache_l0.sv``         stage L0: request arbitration, the replays of the pending read and
+                            of the waiting store, the array reads, the L1 registers
+``ib_dcache_ctrl.sv``       the lookup pipeline: ``ib_dcache_l0``, ``ib_dcache_lookup``, the
+                            pending read, the held requests, L1's cacheability
 ``ib_dcache_held.sv``       the sequenced port's answer and hold, the waiting stores, the AMO
                             word and the scrub word
 ``ib_dcache_eng.sv``        maintenance engine: fill writes, victim copies, scrub and AMO

@@ -587,12 +587,6 @@ TCMs, PMP, interrupts, fault collector
   were not run against the design before its one-port-per-detector events, set-only evictions
   and scrub starvation counter: that they would fail there (events lost, the SC succeeding, the
   scrubber waiting without bound) is argued from the old RTL, not shown by a run.
-* Modules past the guideline of about 600 lines of logic (lines that are neither blank nor
-  comments, ports, declarations, instance connections and assertions included): ``ib_l2_bank``
-  681, ``ib_dcache_ctrl`` 620, ``ib_l2_axi`` 602. The largest of the others: ``ib_lsu`` 590,
-  ``ib_dcache_l1`` 576, ``ib_decoder`` 572, ``ib_top_ls`` 565, ``ib_cpu`` 564, ``ib_fetch``
-  560, ``ib_dcache`` 539, ``ib_icache`` 534, ``ib_commit`` 515, ``ib_complex`` 513,
-  ``ib_dcache_lookup`` 503, ``ib_csr`` 493, ``ib_core_be`` 489, ``ib_core`` 481.
 
 Split-lock
 

@@ -26,9 +26,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/dcache/ib_dcache_pkg.sv" -match "*functi
 lint_off -rule SYNCASYNCNET -file "*rtl/common/ib_rst_sync.sv"
 lint_off -rule SYNCASYNCNET -file "*" -match "*u_rst_sync*"
 
-// Outputs of units whose consumers are not built yet (scrubber, second core port of the DTCM)
-// are left open in the core complex on purpose.
-lint_off -rule PINCONNECTEMPTY -file "*rtl/top/ib_complex.sv"
 // The lockstep taps and page of the complex are used by ib_top_ls only; ib_top leaves them open.
 lint_off -rule PINCONNECTEMPTY -file "*rtl/top/ib_top.sv"
 // The split-lock package is read with the whole file list; ib_top uses none of it.

@@ -4,10 +4,11 @@
 //   stores) and sequenced port (AMO, SC, cache-block operations, FENCE.I clean); whole-cache
 //   clean, invalidate and flush walks from the cache control and their completion (dc_busy
 //   until the walk's write-backs have their B); the FENCE flag of posted stores; the cache's
-//   error events. Instances: ib_dcache_ctrl (lookup stages, with ib_dcache_lookup and
-//   ib_dcache_held), ib_dcache_eng (engine, walk), ib_dcache_inject, ib_dcache_arrays. The
-//   MSHRs, the write-back buffer with its snoop line, the uncached path, the snoop port and the
-//   coherent memory side are its neighbours in ib_dcache_l1, connected through the ports below.
+//   error events. Instances: ib_dcache_ctrl (lookup stages: ib_dcache_l0, ib_dcache_lookup,
+//   ib_dcache_ldq, ib_dcache_held), ib_dcache_eng (engine, walk), ib_dcache_inject,
+//   ib_dcache_arrays. The MSHRs, the write-back buffer with its snoop line, the uncached path,
+//   the snoop port and the coherent memory side are its neighbours in ib_dcache_l1, connected
+//   through the ports below.
 // Latency: read hit answered the cycle after the grant; miss from the fill buffer two cycles
 //   after the critical beat's R handshake; see the specification chapter for every path.
 // Handshakes: LSU ports valid/gnt (read answers in order); MSHR, write-back buffer and

@@ -1,10 +1,10 @@
 // ib_dcache_ctrl: lookup pipeline control of the D-cache.
-// Function: stage L0 arbitrates one lookup per cycle (engine > snoop > replays > read port >
-//   walk step > sequenced port > drain) and reads the arrays; the L1 registers hold it for
-//   stage L1 (ib_dcache_lookup: tag compare, decode, way select and the action). This module
-//   keeps the pending read (ib_dcache_ldq: and one read behind it, the read answer) and the
-//   replays; ib_dcache_held keeps the sequenced port's registered answer and its hold, the
-//   waiting stores (two, in order), the AMO word for the engine's write and the scrub word.
+// Function: stage L0 (ib_dcache_l0) arbitrates one lookup per cycle (engine > snoop > replays >
+//   read port > walk step > sequenced port > drain), reads the arrays and holds the lookup in
+//   the L1 registers for stage L1 (ib_dcache_lookup: tag compare, decode, way select and the
+//   action). This module matches L1's cacheability and connects the pending read
+//   (ib_dcache_ldq: and one read behind it, the read answer) and ib_dcache_held (the sequenced
+//   port's registered answer and its hold, the waiting stores, the AMO word, the scrub word).
 // Latency: read hit answered in L1 (the cycle after the grant); a read bound to an MSHR the
 //   cycle after its word's beat reached the MSHR; store hit written at the end of L1; a
 //   sequenced operation answered (done or "again") the cycle after its L1 (an AMO hit the
@@ -176,29 +176,30 @@ module ib_dcache_ctrl
 );
 
   // ---------------------------------------------------------------------------------------------
-  // Registers
+  // Stage L0 and the L1 registers (ib_dcache_l0)
   // ---------------------------------------------------------------------------------------------
   // L1: the lookup of the previous cycle.
   logic                      l1_valid_q;
   dc_lk_kind_e               l1_kind_q;
   logic                      l1_replay_q;  // the read in L1 is the pending read's replay
-  // A second read granted while the first one was in L1 and then became pending: it waits in
-  // ib_dcache_ldq and is looked up again after the first one's answer (answers in order).
-  logic                      ld2_q;
+  logic                      l1_st_rep_q;  // the store in L1 is the waiting store's replay
   logic        [       31:0] l1_addr_q;
   logic        [        7:0] l1_be_q;
   logic        [       63:0] l1_wdata_q;
   logic                      l1_user_q;
   dcs_req_t                  l1_seq_q;
   logic        [        1:0] l1_way_q;  // copy and walk: the way
+  logic                      l1_writes;
   // Pending read (granted, not answered): waiting for a replay, an MSHR or the uncached path.
+  // A second read granted while the first one was in L1 and then became pending: it waits in
+  // ib_dcache_ldq and is looked up again after the first one's answer (answers in order).
   logic                      ld_pend_q;
   logic                      ld_wait_q;
   logic                      ld_ms_q;
   logic                      ld_uc_q;
   logic        [       31:0] ld_addr_q;
   logic                      ld_user_q;
-  logic                      l1_st_rep_q;  // the store in L1 is the waiting store's replay
+  logic                      ld2_q;
   // Held requests (ib_dcache_held): the sequenced operation taken, its answer and hold, the
   // waiting stores, the AMO word and the scrub word.
   logic                      sq_pend_q;
@@ -215,209 +216,86 @@ module ib_dcache_ctrl
   logic                      sr_user_q;
   logic                      amo_q;
   logic                      scrub_q;
+  // L0 decisions
+  logic                      ld_replay;
+  logic                      sq_ok;
+  logic                      dcs_take;
+  logic                      dcs_all_take;
 
-  // ---------------------------------------------------------------------------------------------
-  // Common conditions
-  // ---------------------------------------------------------------------------------------------
-  logic                      l1_writes;
-  logic                      l1_seq;
-  logic                      st_full;
-
-  assign l1_writes = l1_valid_q && (l1_kind_q == LK_STORE || l1_kind_q == LK_SEQ);
-  assign l1_seq    = l1_valid_q && (l1_kind_q == LK_SEQ);
-  // A full-word store needs no data read (nothing to merge).
-  assign st_full   = (st_req_i.be == 8'h0f) || (st_req_i.be == 8'hf0);
-
-  // A waiting request is looked up again once nothing it may wait for is left: no MSHR and no
-  // write-back line holds its line, an MSHR is free, a write-back line can be loaded (for a
-  // dirty victim) and the uncached path is idle (conservative: a request that needs no victim
-  // line still waits for one).
-  function automatic logic replay_ok(
-      logic [DcLineW-1:0] line, logic [Mshrs-1:0] act, logic [Mshrs-1:0][DcLineW-1:0] lines,
-      logic [NB-1:0] wbb, logic [NB-1:0][DcLineW-1:0] wbb_lines, logic wbb_full, logic uc_idle);
-    logic ok;
-    ok = !wbb_full && uc_idle && (act != '1);
-    for (int unsigned i = 0; i < Mshrs; i++) begin
-      if (act[i] && lines[i] == line) ok = 1'b0;
-    end
-    for (int unsigned i = 0; i < NB; i++) begin
-      if (wbb[i] && wbb_lines[i] == line) ok = 1'b0;
-    end
-    return ok;
-  endfunction
-
-  logic ld_replay;
-  logic sr_replay;
-  logic rep_any;
-
-  logic ld_ok;
-  logic sq_ok;
-  logic sr_ok;
-
-  assign ld_ok = replay_ok(
-      ld_addr_q[31:DcOffW], ms_active_i, ms_line_i, wb_busy_i, wb_line_i, wb_full_i, uc_idle_i
+  ib_dcache_l0 #(
+      .Cfg      (Cfg),
+      .tcm_req_t(tcm_req_t)
+  ) u_l0 (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .dc_en_i         (dc_en_i),
+      .pma_i           (pma_i),
+      .rd_valid_i      (rd_valid_i),
+      .rd_req_i        (rd_req_i),
+      .rd_gnt_o        (rd_gnt_o),
+      .rd_live_i       (rd_live_i),
+      .rd_oldest_i     (rd_oldest_i),
+      .st_valid_i      (st_valid_i),
+      .st_req_i        (st_req_i),
+      .st_gnt_o        (st_gnt_o),
+      .dcs_valid_i     (dcs_valid_i),
+      .dcs_req_i       (dcs_req_i),
+      .dcs_gnt_o       (dcs_gnt_o),
+      .dcs_take_o      (dcs_take),
+      .dcs_all_take_o  (dcs_all_take),
+      .snp_req_i       (snp_req_i),
+      .snp_line_i      (snp_line_i),
+      .snp_gnt_o       (snp_gnt_o),
+      .eng_busy_i      (eng_busy_i),
+      .eng_copy_i      (eng_copy_i),
+      .eng_copy_index_i(eng_copy_index_i),
+      .eng_copy_row_i  (eng_copy_row_i),
+      .eng_copy_way_i  (eng_copy_way_i),
+      .walk_active_i   (walk_active_i),
+      .walk_step_i     (walk_step_i),
+      .walk_set_i      (walk_set_i),
+      .walk_way_i      (walk_way_i),
+      .any_dirty_i     (any_dirty_i),
+      .walk_go_o       (walk_go_o),
+      .walk_start_o    (walk_start_o),
+      .ms_active_i     (ms_active_i),
+      .ms_line_i       (ms_line_i),
+      .wb_busy_i       (wb_busy_i),
+      .wb_line_i       (wb_line_i),
+      .wb_full_i       (wb_full_i),
+      .uc_idle_i       (uc_idle_i),
+      .ld_pend_i       (ld_pend_q),
+      .ld_wait_i       (ld_wait_q),
+      .ld_addr_i       (ld_addr_q),
+      .ld_user_i       (ld_user_q),
+      .ld2_i           (ld2_q),
+      .ld_replay_o     (ld_replay),
+      .sq_pend_i       (sq_pend_q),
+      .sq_hold_i       (sq_hold_q),
+      .sq_done_i       (done_q),
+      .sq_line_i       (sq_req_q.addr[31:DcOffW]),
+      .sq_ok_o         (sq_ok),
+      .sr_pend_i       (sr_pend_q),
+      .sr_addr_i       (sr_addr_q),
+      .sr_be_i         (sr_be_q),
+      .sr_data_i       (sr_data_q),
+      .sr_user_i       (sr_user_q),
+      .l0_tag_rd_o     (l0_tag_rd_o),
+      .l0_data_rd_o    (l0_data_rd_o),
+      .l0_index_o      (l0_index_o),
+      .l0_row_o        (l0_row_o),
+      .l1_valid_o      (l1_valid_q),
+      .l1_kind_o       (l1_kind_q),
+      .l1_replay_o     (l1_replay_q),
+      .l1_st_rep_o     (l1_st_rep_q),
+      .l1_addr_o       (l1_addr_q),
+      .l1_be_o         (l1_be_q),
+      .l1_wdata_o      (l1_wdata_q),
+      .l1_user_o       (l1_user_q),
+      .l1_seq_o        (l1_seq_q),
+      .l1_way_o        (l1_way_q),
+      .l1_writes_o     (l1_writes)
   );
-  assign sq_ok = replay_ok(
-      sq_req_q.addr[31:DcOffW], ms_active_i, ms_line_i, wb_busy_i, wb_line_i, wb_full_i, uc_idle_i
-  );
-  assign sr_ok = replay_ok(
-      sr_addr_q[31:DcOffW], ms_active_i, ms_line_i, wb_busy_i, wb_line_i, wb_full_i, uc_idle_i
-  );
-
-  // A snoop takes L0 before every request of the core (never while L1 writes a data RAM or the
-  // engine owns L0: the line's state is then settled when the snoop reaches L1).
-  logic snp_take;
-  logic l0_busy;
-
-  assign snp_take = snp_req_i && !eng_busy_i && !l1_writes;
-  assign snp_gnt_o = snp_take;
-  assign l0_busy = eng_busy_i || snp_take;
-
-  // A read of AXI memory with the cache disabled is replayed once its uop is the oldest (it then
-  // goes to the bus uncached), or once no live uop waits for it (it is then answered at once).
-  assign ld_replay = !l0_busy && !l1_writes && ld_pend_q && ld_wait_q && ld_ok
-                  && ((dc_en_i && !ib_pma_hit(
-      pma_i, ld_addr_q
-  )) || rd_oldest_i || !rd_live_i);
-  assign sr_replay = !l0_busy && !l1_writes && !ld_replay && sr_pend_q
-                  && !(l1_valid_q && l1_kind_q == LK_STORE) && sr_ok;
-  assign rep_any = ld_replay || sr_replay;
-
-  // ---------------------------------------------------------------------------------------------
-  // L0: grants and the lookup of this cycle
-  // ---------------------------------------------------------------------------------------------
-  logic               rd_take;
-  logic               dcs_l0;  // the sequenced request needs a lookup
-  logic               dcs_take;
-  logic               dcs_all_take;
-  logic               st_take;
-  logic               l0_free;
-  logic               l0_valid;
-  dc_lk_kind_e        l0_kind;
-  logic        [31:0] l0_addr;
-  logic        [ 7:0] l0_be;
-  logic        [63:0] l0_wdata;
-  logic               l0_user;
-  dcs_req_t           l0_seq;
-  logic        [ 1:0] l0_way;
-
-  // The read port: no data write in L1, no read waiting behind another (at most the pending read
-  // and one read behind it). A read granted while another is pending is looked up in the next
-  // cycle: as a normal lookup if the pending read was answered in this cycle (a load that
-  // follows a miss into ME is granted with the miss's answer), else it waits behind it.
-  logic               l1_read_waits;
-
-  assign l1_read_waits = l1_valid_q && (l1_kind_q == LK_READ) && !l1_replay_q && ld_pend_q;
-  assign rd_gnt_o = !l0_busy && !l1_writes && !rep_any && !l1_read_waits && !ld2_q && !sr_pend_q;
-  assign rd_take = rd_valid_i && rd_gnt_o;
-  assign l0_free = !l0_busy && !rep_any && !rd_take;
-
-  assign walk_go_o = l0_free && !l1_writes && walk_step_i && !(l1_valid_q && l1_kind_q == LK_WALK);
-
-  // Sequenced operations one at a time, behind every store the cache still holds, and not while
-  // the hold after an answer "again" lasts (the operation is asked again once what it waits
-  // for has ended). The FENCE.I clean needs no lookup: it starts a walk (or is done) once no
-  // store is held anywhere.
-  assign dcs_l0 = (dcs_req_i.op != DCS_CLEAN_ALL);
-  always_comb begin
-    dcs_gnt_o = 1'b0;
-    if (!sq_pend_q && !sr_pend_q && !done_q && !sq_hold_q) begin
-      if (dcs_l0) begin
-        dcs_gnt_o = l0_free && !walk_go_o && !l1_writes;
-      end else begin
-        dcs_gnt_o = !walk_active_i && (ms_active_i == '0) && !l1_writes;
-      end
-    end
-  end
-  assign dcs_take = dcs_valid_i && dcs_gnt_o && dcs_l0;
-  assign dcs_all_take = dcs_valid_i && dcs_gnt_o && !dcs_l0;
-  assign walk_start_o = dcs_all_take && any_dirty_i;
-
-  // The drain: behind every other request; a partial store only when L1 writes no data RAM.
-  assign st_gnt_o = l0_free && !walk_go_o && !(dcs_valid_i && dcs_l0) && !sr_pend_q && !l1_seq
-                 && (!l1_writes || st_full);
-  assign st_take = st_valid_i && st_gnt_o;
-
-  always_comb begin
-    l0_valid = 1'b1;
-    l0_kind  = LK_NONE;
-    l0_addr  = rd_req_i.addr;
-    l0_be    = st_req_i.be;
-    l0_wdata = st_req_i.wdata;
-    l0_user  = rd_req_i.user;
-    l0_seq   = dcs_req_i;
-    l0_way   = eng_copy_way_i;
-    if (eng_copy_i) begin
-      l0_kind = LK_COPY;
-      l0_addr = {{(32 - DcOffW - IndexW) {1'b0}}, eng_copy_index_i, eng_copy_row_i, 3'b000};
-    end else if (eng_busy_i) begin
-      l0_valid = 1'b0;
-    end else if (snp_take) begin
-      l0_kind = LK_SNOOP;
-      l0_addr = {snp_line_i, 5'b00000};
-    end else if (ld_replay) begin
-      l0_kind = LK_READ;
-      l0_addr = ld_addr_q;
-      l0_user = ld_user_q;
-    end else if (sr_replay) begin
-      l0_kind  = LK_STORE;
-      l0_addr  = sr_addr_q;
-      l0_be    = sr_be_q;
-      l0_wdata = sr_data_q;
-      l0_user  = sr_user_q;
-    end else if (rd_take) begin
-      l0_kind = LK_READ;
-    end else if (walk_go_o) begin
-      l0_kind = LK_WALK;
-      l0_addr = {{(32 - DcOffW - IndexW) {1'b0}}, walk_set_i, 5'b00000};
-      l0_way  = walk_way_i;
-    end else if (dcs_take) begin
-      l0_kind = LK_SEQ;
-      l0_addr = dcs_req_i.addr;
-      l0_user = dcs_req_i.user;
-    end else if (st_take) begin
-      // Bit 2 of a store's address selects the 32-bit half its byte enables fall in.
-      l0_kind = LK_STORE;
-      l0_addr = {st_req_i.addr[31:3], (st_req_i.be[7:4] != '0), 2'b00};
-      l0_user = st_req_i.user;
-    end else begin
-      l0_valid = 1'b0;
-    end
-  end
-
-  // Array reads: tags for every lookup; data for reads, sequenced operations, copies and partial
-  // stores (never while L1 writes a data RAM: those requests wait for it).
-  assign l0_tag_rd_o = l0_valid && (l0_kind != LK_COPY);
-  assign l0_data_rd_o = l0_valid && ((l0_kind == LK_READ) || (l0_kind == LK_SEQ)
-                     || (l0_kind == LK_COPY)
-                     || ((l0_kind == LK_STORE) && (l0_be != 8'h0f) && (l0_be != 8'hf0)));
-  assign l0_index_o = l0_addr[DcOffW+:IndexW];
-  assign l0_row_o = l0_addr[4:3];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      l1_valid_q  <= 1'b0;
-      l1_kind_q   <= LK_NONE;
-      l1_replay_q <= 1'b0;
-      l1_st_rep_q <= 1'b0;
-    end else begin
-      l1_valid_q  <= l0_valid;
-      l1_kind_q   <= l0_valid ? l0_kind : LK_NONE;
-      l1_replay_q <= ld_replay;
-      l1_st_rep_q <= sr_replay;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (l0_valid) begin
-      l1_addr_q  <= l0_addr;
-      l1_be_q    <= l0_be;
-      l1_wdata_q <= l0_wdata;
-      l1_user_q  <= l0_user;
-      l1_seq_q   <= l0_seq;
-      l1_way_q   <= l0_way;
-    end
-  end
 
   // ---------------------------------------------------------------------------------------------
   // L1: lookup result and action (ib_dcache_lookup)
@@ -706,11 +584,9 @@ module ib_dcache_ctrl
   assign wb_row_code_o  = data_i[l1_way_q];
   assign l1_writes_o    = l1_writes;
 
-  // Request fields used elsewhere or not at all: lock and write flags of the ports, the parts of
-  // a sequenced request that only the engine or the pending register read.
+  // The parts of the held sequenced request that only the engine or the held register read.
   logic unused_req;
-  assign unused_req = ^{rd_req_i.we, rd_req_i.be, rd_req_i.wdata, rd_req_i.lock, st_req_i.we,
-                        st_req_i.lock, st_req_i.addr[2:0], sq_req_q};
+  assign unused_req = ^sq_req_q;
   assign perf_miss_o = alloc;
   assign perf_wait_o = ld_pend_q;
   assign stores_held_o = sr_pend_q || (l1_valid_q && (l1_kind_q == LK_STORE));
@@ -737,7 +613,7 @@ module ib_dcache_ctrl
   // The AMO write comes in the cycle after its L1, with L0 free for it.
   // A snoop's lookup never meets a data write in L1 or the engine.
   a_snp_slot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) snp_take |-> !eng_copy_i && !amo_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) snp_gnt_o |-> !eng_copy_i && !amo_q);
   a_amo_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) amo_q |-> !l1_valid_q);
   /* verilator lint_on SYNCASYNCNET */

@@ -5,7 +5,7 @@
 //   the port closed until that has ended (and keeps a refill error for the AMO's next lookup).
 //   Also the AMO old word for the engine's write in the next cycle, the stores waiting for a
 //   replay (two, in order) and the corrected word of a read to scrub. Set from the action of
-//   stage L1 (ib_dcache_lookup), read by stage L0 (ib_dcache_ctrl) for its replays and grants.
+//   stage L1 (ib_dcache_lookup), read by stage L0 (ib_dcache_l0) for its replays and grants.
 // Latency: registers only; the sequenced answer one cycle after its lookup (after the AMO's
 //   write), the FENCE.I clean's one cycle after its grant.
 // Handshakes: none (ib_dcache_ctrl's takes and the engine's scrub take and cancel).

@@ -6,9 +6,9 @@
 //   overlay, uncached request, walk step, snoop answer): partial stores merged with the decoded
 //   word and re-encoded, the write-back buffer load (dirty victim, CBO, walk, snoop and evict
 //   lines), the MSHR ports, state update port A, evict pulse, error event (ib_dcache_lk_state).
-// Latency: combinational from the L1 registers of ib_dcache_ctrl and the RAM outputs; the
+// Latency: combinational from the L1 registers (ib_dcache_l0) and the RAM outputs; the
 //   controller registers every decision.
-// Handshakes: none (decisions for ib_dcache_ctrl, which owns the registers and the ports).
+// Handshakes: none (decisions for ib_dcache_ctrl, which holds the ports and the registers).
 module ib_dcache_lookup
   import ib_pkg::*;
   import ib_dcache_pkg::*;

@@ -1,0 +1,338 @@
+// ib_dcache_l0: stage L0 of the D-cache lookup pipeline and the L1 registers.
+// Function: arbitrates one lookup per cycle (engine > snoop > replays > read port > walk step >
+//   sequenced port > drain), decides the replays of the pending read and of the waiting store,
+//   reads the arrays (tags, and data where the lookup needs them) and registers the lookup for
+//   stage L1 (ib_dcache_lookup). The FENCE.I clean is granted here without a lookup.
+// Latency: a granted request is in L1 the cycle after its grant.
+// Handshakes: read, drain and sequenced ports valid/gnt, snoop req/gnt (grants from registered
+//   state and the higher-priority requests); the engine's walk step is issued with walk_go_o.
+module ib_dcache_l0
+  import ib_pkg::*;
+  import ib_dcache_pkg::*;
+#(
+    parameter  ib_cfg_t     Cfg       = IbCfgDefault,
+    parameter  type         tcm_req_t = ib_pkg::ib_tcm_req_t,
+    localparam int unsigned Mshrs     = Cfg.DcacheMshrs,
+    localparam int unsigned NB        = dc_wb_slots(Cfg),      // write-back lines, snoop line
+    localparam int unsigned IndexW    = dc_index_w(Cfg)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic dc_en_i,
+    input ib_pma_t pma_i,  // memory attribute regions: non-cacheable AXI memory
+    // Read port (loads, LR)
+    input logic rd_valid_i,
+    input tcm_req_t rd_req_i,
+    output logic rd_gnt_o,
+    input logic rd_live_i,  // the next read answered belongs to the live uop in ME
+    input logic rd_oldest_i,  // and that uop is the oldest
+    // Drain port (committed stores)
+    input logic st_valid_i,
+    input tcm_req_t st_req_i,
+    output logic st_gnt_o,
+    // Sequenced port
+    input logic dcs_valid_i,
+    input dcs_req_t dcs_req_i,
+    output logic dcs_gnt_o,
+    output logic dcs_take_o,  // granted, needs a lookup
+    output logic dcs_all_take_o,  // FENCE.I clean granted (no lookup)
+    // Snoop lookup
+    input logic snp_req_i,
+    input logic [DcLineW-1:0] snp_line_i,
+    output logic snp_gnt_o,
+    // Engine
+    input logic eng_busy_i,  // the engine owns L0
+    input logic eng_copy_i,  // L0 copy read this cycle
+    input logic [IndexW-1:0] eng_copy_index_i,
+    input logic [DcRowW-1:0] eng_copy_row_i,
+    input logic [1:0] eng_copy_way_i,
+    input logic walk_active_i,
+    input logic walk_step_i,  // engine wants a walk step
+    input logic [IndexW-1:0] walk_set_i,
+    input logic [1:0] walk_way_i,
+    input logic any_dirty_i,
+    output logic walk_go_o,  // step issued in L0
+    output logic walk_start_o,  // FENCE.I clean
+    // What a waiting request may wait for: MSHRs, write-back buffer lines, the uncached path
+    input logic [Mshrs-1:0] ms_active_i,
+    input logic [Mshrs-1:0][DcLineW-1:0] ms_line_i,
+    input logic [NB-1:0] wb_busy_i,  // per buffer line (write-back lines, snoop line)
+    input logic [NB-1:0][DcLineW-1:0] wb_line_i,
+    input logic wb_full_i,  // no write-back line can be loaded
+    input logic uc_idle_i,
+    // Pending read (ib_dcache_ldq) and its replay
+    input logic ld_pend_i,
+    input logic ld_wait_i,  // it waits for a replay
+    input logic [31:0] ld_addr_i,
+    input logic ld_user_i,
+    input logic ld2_i,  // a read waits behind it
+    output logic ld_replay_o,
+    // Held requests (ib_dcache_held): sequenced operation, waiting store and its replay
+    input logic sq_pend_i,
+    input logic sq_hold_i,
+    input logic sq_done_i,
+    input logic [DcLineW-1:0] sq_line_i,
+    output logic sq_ok_o,  // nothing the held sequenced operation waits for is left
+    input logic sr_pend_i,
+    input logic [31:0] sr_addr_i,
+    input logic [7:0] sr_be_i,
+    input logic [63:0] sr_data_i,
+    input logic sr_user_i,
+    // L0 array reads
+    output logic l0_tag_rd_o,
+    output logic l0_data_rd_o,
+    output logic [IndexW-1:0] l0_index_o,
+    output logic [DcRowW-1:0] l0_row_o,
+    // L1 registers
+    output logic l1_valid_o,
+    output dc_lk_kind_e l1_kind_o,
+    output logic l1_replay_o,  // the read in L1 is the pending read's replay
+    output logic l1_st_rep_o,  // the store in L1 is the waiting store's replay
+    output logic [31:0] l1_addr_o,
+    output logic [7:0] l1_be_o,
+    output logic [63:0] l1_wdata_o,
+    output logic l1_user_o,
+    output dcs_req_t l1_seq_o,
+    output logic [1:0] l1_way_o,  // copy and walk: the way
+    output logic l1_writes_o  // L1 may write a data RAM
+);
+
+  // ---------------------------------------------------------------------------------------------
+  // L1 registers
+  // ---------------------------------------------------------------------------------------------
+  logic               l1_valid_q;
+  dc_lk_kind_e        l1_kind_q;
+  logic               l1_replay_q;
+  logic               l1_st_rep_q;
+  logic        [31:0] l1_addr_q;
+  logic        [ 7:0] l1_be_q;
+  logic        [63:0] l1_wdata_q;
+  logic               l1_user_q;
+  dcs_req_t           l1_seq_q;
+  logic        [ 1:0] l1_way_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Common conditions and replays
+  // ---------------------------------------------------------------------------------------------
+  logic               l1_writes;
+  logic               l1_seq;
+  logic               st_full;
+
+  assign l1_writes = l1_valid_q && (l1_kind_q == LK_STORE || l1_kind_q == LK_SEQ);
+  assign l1_seq    = l1_valid_q && (l1_kind_q == LK_SEQ);
+  // A full-word store needs no data read (nothing to merge).
+  assign st_full   = (st_req_i.be == 8'h0f) || (st_req_i.be == 8'hf0);
+
+  // A waiting request is looked up again once nothing it may wait for is left: no MSHR and no
+  // write-back line holds its line, an MSHR is free, a write-back line can be loaded (for a
+  // dirty victim) and the uncached path is idle (conservative: a request that needs no victim
+  // line still waits for one).
+  function automatic logic replay_ok(
+      logic [DcLineW-1:0] line, logic [Mshrs-1:0] act, logic [Mshrs-1:0][DcLineW-1:0] lines,
+      logic [NB-1:0] wbb, logic [NB-1:0][DcLineW-1:0] wbb_lines, logic wbb_full, logic uc_idle);
+    logic ok;
+    ok = !wbb_full && uc_idle && (act != '1);
+    for (int unsigned i = 0; i < Mshrs; i++) begin
+      if (act[i] && lines[i] == line) ok = 1'b0;
+    end
+    for (int unsigned i = 0; i < NB; i++) begin
+      if (wbb[i] && wbb_lines[i] == line) ok = 1'b0;
+    end
+    return ok;
+  endfunction
+
+  logic ld_replay;
+  logic sr_replay;
+  logic rep_any;
+
+  logic ld_ok;
+  logic sq_ok;
+  logic sr_ok;
+
+  assign ld_ok = replay_ok(
+      ld_addr_i[31:DcOffW], ms_active_i, ms_line_i, wb_busy_i, wb_line_i, wb_full_i, uc_idle_i
+  );
+  assign sq_ok = replay_ok(
+      sq_line_i, ms_active_i, ms_line_i, wb_busy_i, wb_line_i, wb_full_i, uc_idle_i
+  );
+  assign sr_ok = replay_ok(
+      sr_addr_i[31:DcOffW], ms_active_i, ms_line_i, wb_busy_i, wb_line_i, wb_full_i, uc_idle_i
+  );
+
+  // A snoop takes L0 before every request of the core (never while L1 writes a data RAM or the
+  // engine owns L0: the line's state is then settled when the snoop reaches L1).
+  logic snp_take;
+  logic l0_busy;
+
+  assign snp_take = snp_req_i && !eng_busy_i && !l1_writes;
+  assign snp_gnt_o = snp_take;
+  assign l0_busy = eng_busy_i || snp_take;
+
+  // A read of AXI memory with the cache disabled is replayed once its uop is the oldest (it then
+  // goes to the bus uncached), or once no live uop waits for it (it is then answered at once).
+  assign ld_replay = !l0_busy && !l1_writes && ld_pend_i && ld_wait_i && ld_ok
+                  && ((dc_en_i && !ib_pma_hit(
+      pma_i, ld_addr_i
+  )) || rd_oldest_i || !rd_live_i);
+  assign sr_replay = !l0_busy && !l1_writes && !ld_replay && sr_pend_i
+                  && !(l1_valid_q && l1_kind_q == LK_STORE) && sr_ok;
+  assign rep_any = ld_replay || sr_replay;
+
+  // ---------------------------------------------------------------------------------------------
+  // L0: grants and the lookup of this cycle
+  // ---------------------------------------------------------------------------------------------
+  logic               rd_take;
+  logic               dcs_l0;  // the sequenced request needs a lookup
+  logic               dcs_take;
+  logic               dcs_all_take;
+  logic               st_take;
+  logic               l0_free;
+  logic               l0_valid;
+  dc_lk_kind_e        l0_kind;
+  logic        [31:0] l0_addr;
+  logic        [ 7:0] l0_be;
+  logic        [63:0] l0_wdata;
+  logic               l0_user;
+  dcs_req_t           l0_seq;
+  logic        [ 1:0] l0_way;
+
+  // The read port: no data write in L1, no read waiting behind another (at most the pending read
+  // and one read behind it). A read granted while another is pending is looked up in the next
+  // cycle: as a normal lookup if the pending read was answered in this cycle (a load that
+  // follows a miss into ME is granted with the miss's answer), else it waits behind it.
+  logic               l1_read_waits;
+
+  assign l1_read_waits = l1_valid_q && (l1_kind_q == LK_READ) && !l1_replay_q && ld_pend_i;
+  assign rd_gnt_o = !l0_busy && !l1_writes && !rep_any && !l1_read_waits && !ld2_i && !sr_pend_i;
+  assign rd_take = rd_valid_i && rd_gnt_o;
+  assign l0_free = !l0_busy && !rep_any && !rd_take;
+
+  assign walk_go_o = l0_free && !l1_writes && walk_step_i && !(l1_valid_q && l1_kind_q == LK_WALK);
+
+  // Sequenced operations one at a time, behind every store the cache still holds, and not while
+  // the hold after an answer "again" lasts (the operation is asked again once what it waits
+  // for has ended). The FENCE.I clean needs no lookup: it starts a walk (or is done) once no
+  // store is held anywhere.
+  assign dcs_l0 = (dcs_req_i.op != DCS_CLEAN_ALL);
+  always_comb begin
+    dcs_gnt_o = 1'b0;
+    if (!sq_pend_i && !sr_pend_i && !sq_done_i && !sq_hold_i) begin
+      if (dcs_l0) begin
+        dcs_gnt_o = l0_free && !walk_go_o && !l1_writes;
+      end else begin
+        dcs_gnt_o = !walk_active_i && (ms_active_i == '0) && !l1_writes;
+      end
+    end
+  end
+  assign dcs_take = dcs_valid_i && dcs_gnt_o && dcs_l0;
+  assign dcs_all_take = dcs_valid_i && dcs_gnt_o && !dcs_l0;
+  assign walk_start_o = dcs_all_take && any_dirty_i;
+
+  // The drain: behind every other request; a partial store only when L1 writes no data RAM.
+  assign st_gnt_o = l0_free && !walk_go_o && !(dcs_valid_i && dcs_l0) && !sr_pend_i && !l1_seq
+                 && (!l1_writes || st_full);
+  assign st_take = st_valid_i && st_gnt_o;
+
+  always_comb begin
+    l0_valid = 1'b1;
+    l0_kind  = LK_NONE;
+    l0_addr  = rd_req_i.addr;
+    l0_be    = st_req_i.be;
+    l0_wdata = st_req_i.wdata;
+    l0_user  = rd_req_i.user;
+    l0_seq   = dcs_req_i;
+    l0_way   = eng_copy_way_i;
+    if (eng_copy_i) begin
+      l0_kind = LK_COPY;
+      l0_addr = {{(32 - DcOffW - IndexW) {1'b0}}, eng_copy_index_i, eng_copy_row_i, 3'b000};
+    end else if (eng_busy_i) begin
+      l0_valid = 1'b0;
+    end else if (snp_take) begin
+      l0_kind = LK_SNOOP;
+      l0_addr = {snp_line_i, 5'b00000};
+    end else if (ld_replay) begin
+      l0_kind = LK_READ;
+      l0_addr = ld_addr_i;
+      l0_user = ld_user_i;
+    end else if (sr_replay) begin
+      l0_kind  = LK_STORE;
+      l0_addr  = sr_addr_i;
+      l0_be    = sr_be_i;
+      l0_wdata = sr_data_i;
+      l0_user  = sr_user_i;
+    end else if (rd_take) begin
+      l0_kind = LK_READ;
+    end else if (walk_go_o) begin
+      l0_kind = LK_WALK;
+      l0_addr = {{(32 - DcOffW - IndexW) {1'b0}}, walk_set_i, 5'b00000};
+      l0_way  = walk_way_i;
+    end else if (dcs_take) begin
+      l0_kind = LK_SEQ;
+      l0_addr = dcs_req_i.addr;
+      l0_user = dcs_req_i.user;
+    end else if (st_take) begin
+      // Bit 2 of a store's address selects the 32-bit half its byte enables fall in.
+      l0_kind = LK_STORE;
+      l0_addr = {st_req_i.addr[31:3], (st_req_i.be[7:4] != '0), 2'b00};
+      l0_user = st_req_i.user;
+    end else begin
+      l0_valid = 1'b0;
+    end
+  end
+
+  // Array reads: tags for every lookup; data for reads, sequenced operations, copies and partial
+  // stores (never while L1 writes a data RAM: those requests wait for it).
+  assign l0_tag_rd_o = l0_valid && (l0_kind != LK_COPY);
+  assign l0_data_rd_o = l0_valid && ((l0_kind == LK_READ) || (l0_kind == LK_SEQ)
+                     || (l0_kind == LK_COPY)
+                     || ((l0_kind == LK_STORE) && (l0_be != 8'h0f) && (l0_be != 8'hf0)));
+  assign l0_index_o = l0_addr[DcOffW+:IndexW];
+  assign l0_row_o = l0_addr[4:3];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      l1_valid_q  <= 1'b0;
+      l1_kind_q   <= LK_NONE;
+      l1_replay_q <= 1'b0;
+      l1_st_rep_q <= 1'b0;
+    end else begin
+      l1_valid_q  <= l0_valid;
+      l1_kind_q   <= l0_valid ? l0_kind : LK_NONE;
+      l1_replay_q <= ld_replay;
+      l1_st_rep_q <= sr_replay;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (l0_valid) begin
+      l1_addr_q  <= l0_addr;
+      l1_be_q    <= l0_be;
+      l1_wdata_q <= l0_wdata;
+      l1_user_q  <= l0_user;
+      l1_seq_q   <= l0_seq;
+      l1_way_q   <= l0_way;
+    end
+  end
+
+  assign l1_valid_o     = l1_valid_q;
+  assign l1_kind_o      = l1_kind_q;
+  assign l1_replay_o    = l1_replay_q;
+  assign l1_st_rep_o    = l1_st_rep_q;
+  assign l1_addr_o      = l1_addr_q;
+  assign l1_be_o        = l1_be_q;
+  assign l1_wdata_o     = l1_wdata_q;
+  assign l1_user_o      = l1_user_q;
+  assign l1_seq_o       = l1_seq_q;
+  assign l1_way_o       = l1_way_q;
+  assign l1_writes_o    = l1_writes;
+  assign ld_replay_o    = ld_replay;
+  assign sq_ok_o        = sq_ok;
+  assign dcs_take_o     = dcs_take;
+  assign dcs_all_take_o = dcs_all_take;
+
+  // Request fields used elsewhere or not at all: lock and write flags of the ports.
+  logic unused_req;
+  assign unused_req = ^{rd_req_i.we, rd_req_i.be, rd_req_i.wdata, rd_req_i.lock, st_req_i.we,
+                        st_req_i.lock, st_req_i.addr[2:0]};
+
+endmodule : ib_dcache_l0
