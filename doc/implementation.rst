@@ -128,14 +128,34 @@ Constraints
 ``syn/ib_top.sdc``, in picoseconds:
 
 * ``core_clk`` on ``clk_i``, 2353 ps (425 MHz); ``dbg_clk`` on ``dbg_pclk_i``, 10000 ps
-  (100 MHz); ``wdt_clk`` on ``wdt_clk_i``, 20000 ps (50 MHz). The three are asynchronous clock
-  groups: they cross only through the common-cell synchronizers.
-* A delay on every port: 30 % of the period of the port's clock, input and output alike. The
-  APB4 debug port and ``dbg_presetn_i`` belong to ``dbg_clk``, ``wdt_rst_ni`` to ``wdt_clk``,
-  every other port (the static inputs ``hart_id_i``, ``boot_addr_i`` and ``fetch_enable_i``
-  included) to ``core_clk``.
+  (100 MHz); ``wdt_clk`` on ``wdt_clk_i``, 20000 ps (50 MHz).
+* A setup (maximum) delay on every port: 30 % of the period of the port's clock, input and
+  output alike (the logic outside ``ib_top`` uses 30 %). The APB4 debug port and
+  ``dbg_presetn_i`` belong to ``dbg_clk``, ``wdt_rst_ni`` to ``wdt_clk``, every other port (the
+  static inputs ``hart_id_i``, ``boot_addr_i`` and ``fetch_enable_i`` included) to
+  ``core_clk``.
+* Hold on ports: a minimum input delay of 30 ps (the fast-corner clock-to-output of the
+  library's smallest flop, ``DFFHQNx1_ASAP7_75t_R``, 32 ps, rounded down) and a minimum output
+  delay of 0 on every port, so that port paths are checked for hold at BC; every output drives
+  1.5 fF (about two ``BUFx2_ASAP7_75t_R`` inputs, 0.58 fF each, and a short wire).
 * Every input is driven by a ``BUFx2_ASAP7_75t_R``.
-* No false path, multicycle path or clock uncertainty.
+* Clock-domain crossings: the three clocks are asynchronous and meet only in the common cells
+  (the data register of ``ib_cdc_handshake``: the debug request, 47 bits into the core domain,
+  its answer, 33 bits back, the watchdog configuration, 65 bits into the watchdog domain, the
+  expiry, 3 bits back; the first flop of ``ib_sync``, ``sync_q``, and of ``ib_rst_sync``). Every
+  path from one clock to another has a maximum delay of one period of the destination clock,
+  data path only, so that crossing data settles before the synchronized request lets the
+  destination capture it and a synchronizer keeps its resolution time. OpenSTA has no
+  ``-datapath_only``; the constraint is ``set_max_delay -ignore_clock_latency`` (clock trees
+  left out) from clock to clock. Hold is not checked between the clocks (``set_false_path
+  -hold``). There are no asynchronous clock groups: they would make the crossings false paths
+  and override the bound.
+* No multicycle path or clock uncertainty; the only false paths are the hold checks between
+  clocks.
+
+``syn/ib_unit.sdc`` (one unit laid out alone, *Layout of channel, unit by unit*) has the same
+clocks (a unit without a clock port, such as ``ib_dbg_trig``, gets a virtual ``core_clk``), the
+same hold delays, load, driving cell and crossing bounds, and the unit port budget below.
 
 Timing method
 -------------
@@ -504,13 +524,42 @@ size). Not laid out alone: the glue of ``ib_core`` (2,362), ``ib_icache`` (3,322
 of channel's ``ib_top``, and laid out alone it takes the default one-bit input type (``in_t``)
 instead of the complex's inputs: it is not in the list.
 
-Port budget (``syn/ib_unit.sdc``, one rule for every unit): every data input arrives 30 % of
-its clock's period after the edge and every data output is due 30 % of the period before the
-next edge; a path from an input straight to an output gets the 40 % between. The reason: units
-meet register to register or through a short selection, and the sending side's clock-to-output
-and wire take at most 30 % of the cycle. A path that leaves a unit later than 70 % of the cycle,
-or enters one and needs more than 70 %, breaks the rule; checked against the unit-boundary paths
-of ``make synth-hier`` (below).
+Port budget (``syn/ib_unit.sdc``): on every boundary between two units the sender's share and
+the receiver's share add up to one cycle. An ordinary output is due at 30 % of the cycle
+(output delay 70 % of the period) and an ordinary input arrives at 30 % (input delay 30 %):
+units meet register to register or through a short selection, the sender's clock-to-output,
+its logic behind the last register and the wire take at most 30 % and the receiver has the
+other 70 %. A port that runs combinationally through a unit, or an output that is not valid at
+30 %, has a stated budget in the table ``ib_port_budget`` of ``syn/ib_unit.sdc``: unit, port,
+the fraction of the cycle at which it is valid, and the unit at the other end, whose port of
+the same net has the same fraction as its input arrival. The entries were found from the
+synthesized units (``make synth-unit IB_UNIT=<unit> IB_CFG=channel``, then the arrival of each
+output and its worst path from an input in OpenSTA), not guessed. Measured so far:
+``ib_mtimer``, ``ib_irq_ctrl``, ``ib_dev_bridge``, ``ib_local_regs``, ``ib_tcm_regs``,
+``ib_dbg_regs``, ``ib_dbg_apb``, ``ib_axi_slave``, ``ib_fault_wdt``, ``ib_axi_imaster`` (the
+last three units and ``ib_dbg_apb`` have no such port). The entries:
+
+* the core-local register bus, answered in the access cycle: ``ib_local_regs`` passes the
+  request to its pages at 45 % (``page_req_o``, ``page_valid_o``), the pages
+  (``ib_irq_ctrl``, ``ib_mtimer``, ``ib_tcm_regs``, ``ib_fault``, ``ib_trace``) answer at 68 %
+  (``reg_rsp_o``, ``loc_rsp_o``), ``ib_local_regs`` selects the answer by 80 % (``rsp_o``), and
+  ``ib_dev_bridge`` registers it with the remaining 20 % (``local_rsp_i``);
+* the debug register access: ``ib_dbg_regs`` passes the trace registers' request at 36 %
+  (``trc_req_o``), ``ib_trace`` answers (its offset decode) at 60 % (``dbg_rsp_o``), and
+  ``ib_dbg_regs``' answer into the crossing (``rsp_o``, ``rsp_valid_o``, 80 %), its trace access
+  valid (``trc_valid_o``, 75 %, gated by the trace unit's error of the same access, a round
+  trip through ``ib_trace``) and its DPC write to the core (``ctrl_o``, 75 %) follow;
+  ``req_ready_o`` (from ``rsp_ready_i``) is due at 45 %;
+* ``ib_dev_bridge``'s ``timeout_o`` (a compare with the limit register of ``ib_fault``), due at
+  55 % and taken by ``ib_fault``'s ``err_valid_i`` at 55 %;
+* ``ib_axi_slave``'s TCM requests (``itcm_*_o``, ``dtcm_*_o``), held off in the cycle by a core
+  drain to the same granule (``drain_gran_i``), due at 55 % and taken by ``ib_tcm_ctrl``'s
+  ``axi_valid_i``, ``axi_req_i`` at 55 %.
+
+The other units keep the ordinary budget on every port except where they are the receiving
+end of an entry, until their own feed-through ports are measured in the same way; a
+feed-through port without an entry cannot meet 30 % in and 30 % out, so it shows as a failing
+path of its layout rather than passing unchecked.
 
 Die size (``syn/config.mk``): the core is sized by ``CORE_UTILIZATION`` (40 %); a unit with many
 ports and little logic gets a larger margin between core and die, so that the die perimeter

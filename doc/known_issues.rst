@@ -61,8 +61,9 @@ Failing tests and missed targets
   ``ib_tcm_ctrl``, ``ib_axi_slave``, ``ib_dbg_trig``, ``ib_fault``, ``ib_trace``, ``ib_dcache``
   (now the coherent D-side's parts) and the I-cache's arrays and line-fill buffer: a unit of
   5,000 to 37,000 cells takes one to several hours on the shared machine, one or two at a time
-  for memory. ``ib_icache_lookup`` has no clock port (combinational) and is refused by the unit
-  constraints' clock check: it is timed only inside its parent. The units laid out before the
+  for memory. ``ib_icache_lookup`` and ``ib_dbg_trig`` have no clock port (combinational): the unit
+  constraints time them against a virtual core clock, but their ports have no stated budget
+  yet, so every path through them fails the ordinary 30 % in, 30 % out budget. The units laid out before the
   merge of this work's RTL changes are not laid out again on it.
 * Unit budget exceeded (``make synth-hier IB_CFG=channel`` with the third set of changes, the
   one failing endpoint): the I-cache's response leaves ``ib_icache`` at 62 % of the cycle and
@@ -187,9 +188,12 @@ Weaknesses
   no-mask behavior, not from a vendor model. The check on ``ib_top_ls`` (``make netlist-xcheck
   NL_TOP=ib_top_ls``, lock and split mode, :doc:`implementation`) has the same limits, with
   both port sets idle.
-* Layout: the unit budget of ``syn/ib_unit.sdc`` was checked only on the paths that ``make
-  synth-hier`` reports (ten per path group in full, and every failing endpoint); the die size
-  rule assumes a square core and the 96 nm pin pitch of M4 and M5.
+* Layout: the stated port budgets of ``syn/ib_unit.sdc`` (``ib_port_budget``) come from the
+  synthesized units measured so far (:doc:`implementation`, *Layout of channel, unit by unit*);
+  the pipeline stages, ``ib_lsu``, ``ib_fetch``, the caches, ``ib_fault``, ``ib_trace`` and
+  ``ib_tcm_ctrl`` are not measured for feed-through ports yet and keep the ordinary budget
+  (a feed-through port of theirs fails its layout until it has an entry). The die size rule
+  assumes a square core and the 96 nm pin pitch of M4 and M5.
 
 Verification infrastructure
 

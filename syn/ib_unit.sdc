@@ -1,39 +1,101 @@
 # Timing constraints of one unit of ib_top laid out alone (make pnr, unit by unit; ASAP7, ps).
 # The unit is the flow's top (DESIGN_NAME). Its clocks are the ports of ib_top's clocks that it
 # has: clk_i (core, 425 MHz), dbg_pclk_i or pclk_i (debug APB, 100 MHz; the APB unit names its
-# ports without the dbg_ prefix), wdt_clk_i (watchdog, 50 MHz), asynchronous to each other as in
-# ib_top.sdc.
+# ports without the dbg_ prefix), wdt_clk_i (watchdog, 50 MHz). A unit without a clock port
+# (combinational) is timed against a virtual core_clk.
 #
-# Budget rule for the unit's ports: every data input arrives 30 % of its clock's period after the
-# edge, and every data output must be valid 30 % of the period before the next edge. The reason:
-# the units are connected register to register, or through a short selection, at their
-# boundaries; the sending unit's clock-to-output and wire take at most 30 % of the cycle and the
-# receiving unit's setup path gets the remaining 70 %. A path that runs combinationally through
-# a unit from an input to an output gets 40 % of the cycle here, which is what the two 30 %
-# shares leave; such a path then has 30 % on each side in its neighbours. The rule is checked
-# against the unit-boundary paths that make synth-hier reports (doc/implementation.rst).
+# Port budget: on every boundary between two units the sender's share and the receiver's share
+# add up to one cycle of the port's clock. Ordinary ports: the sender's output is valid at 30 %
+# of the cycle (output delay 70 % of the period: clock-to-output and the logic behind the last
+# register), and the receiver's input arrives at 30 % (input delay 30 %: the receiver has 70 %
+# to its registers). A port that runs combinationally through a unit, or an output that is not
+# valid at 30 %, has a stated budget in ib_port_budget below: "out p" makes the unit's output
+# due at p of the cycle (output delay (1 - p) x period), "in p" makes the input arrive at p; the
+# receiving unit's port of the same net has "in p" with the same p, so sender + receiver is
+# still one cycle. The entries come from the synthesized units (make synth-unit, the arrival
+# of every output and its paths from inputs; the implementation chapter, port budget), each
+# with the unit that receives it.
+#
+# Hold: inputs hold their value at least a flop's clock-to-output after the edge (minimum input
+# delay io_min_in); outputs may change from the edge on (minimum output delay 0); every output
+# drives io_load. Clock-domain crossings: every path from one clock to another is bounded to one
+# period of the destination clock, data path only (see the end of the file).
+
 set clk_period 2353
 set dbg_period 10000
 set wdt_period 20000
 set io_pct     0.3
+# BC clock-to-output of the library's smallest flop (DFFHQNx1_ASAP7_75t_R, 32 ps at the
+# fast corner), rounded down: the earliest a sending register can change a port.
+set io_min_in  30
+# Output load in fF: about two BUFx2_ASAP7_75t_R inputs (0.6 fF each) and a short wire.
+set io_load    1.5
 
+# Stated budgets: unit, port (bus name), direction, fraction of the cycle at which the port is
+# valid, and why (the sending or receiving unit of the net).
+set ib_port_budget {
+  ib_dev_bridge  local_rsp_i     in  0.80 {answer of the local register bus (ib_local_regs rsp_o)}
+  ib_dev_bridge  timeout_o       out 0.55 {compare of the timeout count with timeout_i, to ib_fault}
+  ib_fault       err_valid_i     in  0.55 {holds the peripheral timeout (ib_dev_bridge timeout_o)}
+  ib_local_regs  page_req_o      out 0.45 {request to the pages, combinational from req_i}
+  ib_local_regs  page_valid_o    out 0.45 {page select decoded from req_i}
+  ib_local_regs  page_rsp_i      in  0.68 {answers of the pages (reg_rsp_o of each page)}
+  ib_local_regs  rsp_o           out 0.80 {page answer selected by req_i, to ib_dev_bridge}
+  ib_irq_ctrl    reg_valid_i     in  0.45 {from ib_local_regs page_valid_o}
+  ib_irq_ctrl    reg_req_i       in  0.45 {from ib_local_regs page_req_o}
+  ib_irq_ctrl    reg_rsp_o       out 0.68 {answer in the access cycle, to ib_local_regs}
+  ib_mtimer      reg_valid_i     in  0.45 {from ib_local_regs page_valid_o}
+  ib_mtimer      reg_req_i       in  0.45 {from ib_local_regs page_req_o}
+  ib_mtimer      reg_rsp_o       out 0.68 {answer in the access cycle, to ib_local_regs}
+  ib_tcm_regs    reg_valid_i     in  0.45 {from ib_local_regs page_valid_o}
+  ib_tcm_regs    reg_req_i       in  0.45 {from ib_local_regs page_req_o}
+  ib_tcm_regs    reg_rsp_o       out 0.68 {answer in the access cycle, to ib_local_regs}
+  ib_fault       reg_valid_i     in  0.45 {from ib_local_regs page_valid_o}
+  ib_fault       reg_req_i       in  0.45 {from ib_local_regs page_req_o}
+  ib_fault       reg_rsp_o       out 0.68 {answer in the access cycle, to ib_local_regs}
+  ib_trace       loc_valid_i     in  0.45 {from ib_local_regs page_valid_o}
+  ib_trace       loc_req_i       in  0.45 {from ib_local_regs page_req_o}
+  ib_trace       loc_rsp_o       out 0.68 {answer in the access cycle, to ib_local_regs}
+  ib_trace       dbg_valid_i     in  0.75 {from ib_dbg_regs trc_valid_o}
+  ib_trace       dbg_req_i       in  0.36 {from ib_dbg_regs trc_req_o}
+  ib_trace       dbg_rsp_o       out 0.60 {offset decode (err) and read data, to ib_dbg_regs}
+  ib_dbg_regs    trc_req_o       out 0.36 {trace register request, combinational from req_i}
+  ib_dbg_regs    trc_rsp_i       in  0.60 {answer of ib_trace dbg_rsp_o}
+  ib_dbg_regs    trc_valid_o     out 0.75 {gated by the trace unit's err of this access}
+  ib_dbg_regs    rsp_o           out 0.80 {answer in the access cycle, to ib_dbg_apb rsp_i}
+  ib_dbg_regs    rsp_valid_o     out 0.80 {with rsp_o, from req_valid_i}
+  ib_dbg_regs    req_ready_o     out 0.45 {from rsp_ready_i, to ib_dbg_apb req_ready_i}
+  ib_dbg_regs    ctrl_o          out 0.75 {DPC write of this access (ctrl_o.dpc_we), to the core}
+  ib_dbg_apb     rsp_i           in  0.80 {from ib_dbg_regs rsp_o}
+  ib_dbg_apb     rsp_valid_i     in  0.80 {from ib_dbg_regs rsp_valid_o}
+  ib_dbg_apb     req_ready_i     in  0.45 {from ib_dbg_regs req_ready_o}
+  ib_axi_slave   itcm_valid_o    out 0.55 {request held off by a core drain to its granule}
+  ib_axi_slave   itcm_req_o      out 0.55 {with itcm_valid_o}
+  ib_axi_slave   dtcm_valid_o    out 0.55 {request held off by a core drain to its granule}
+  ib_axi_slave   dtcm_req_o      out 0.55 {with dtcm_valid_o}
+  ib_tcm_ctrl    axi_valid_i     in  0.55 {from ib_axi_slave itcm/dtcm_valid_o}
+  ib_tcm_ctrl    axi_req_i       in  0.55 {from ib_axi_slave itcm/dtcm_req_o}
+}
+
+# Clocks.
 set clk_defs [list clk_i core_clk $clk_period dbg_pclk_i dbg_clk $dbg_period \
                 pclk_i dbg_clk $dbg_period wdt_clk_i wdt_clk $wdt_period]
 set clk_ports {}
-set groups {}
+set clk_names {}
 foreach {port name period} $clk_defs {
   set p [get_ports -quiet $port]
   if { [llength $p] > 0 } {
     create_clock -name $name -period $period $p
     lappend clk_ports $port
-    lappend groups -group [list $name]
+    lappend clk_names $name
+    set clk_per($name) $period
   }
 }
 if { [llength $clk_ports] == 0 } {
-  error "ib_unit.sdc: the unit has no clock port (clk_i, dbg_pclk_i, wdt_clk_i)"
-}
-if { [llength $clk_ports] > 1 } {
-  set_clock_groups -asynchronous {*}$groups
+  # A combinational unit: its ports are timed against the core clock that its neighbours use.
+  create_clock -name core_clk -period $clk_period
+  lappend clk_names core_clk
+  set clk_per(core_clk) $clk_period
 }
 
 # Ports of the debug and watchdog domains go by name: the APB signals and the debug reset to
@@ -45,20 +107,67 @@ set dbg_out [get_ports -quiet {dbg_pready_o dbg_prdata_o* dbg_pslverr_o pready_o
                                pslverr_o}]
 set wdt_in  [get_ports -quiet {wdt_rst_ni}]
 set core_in [delete_from_list [all_inputs] \
-               [concat [get_ports $clk_ports] $dbg_in $wdt_in]]
+               [concat [get_ports -quiet $clk_ports] $dbg_in $wdt_in]]
 set core_out [delete_from_list [all_outputs] $dbg_out]
 
-set_input_delay  [expr {$clk_period * $io_pct}] -clock core_clk $core_in
-set_output_delay [expr {$clk_period * $io_pct}] -clock core_clk $core_out
-if { [llength $dbg_in] > 0 } {
-  set_input_delay  [expr {$dbg_period * $io_pct}] -clock dbg_clk $dbg_in
+# Ordinary budget, setup (max) and hold (min).
+proc ib_in_delays { ports clk period } {
+  global io_pct io_min_in
+  if { [llength $ports] > 0 } {
+    set_input_delay -max [expr {$period * $io_pct}] -clock $clk $ports
+    set_input_delay -min $io_min_in -clock $clk $ports
+  }
 }
-if { [llength $dbg_out] > 0 } {
-  set_output_delay [expr {$dbg_period * $io_pct}] -clock dbg_clk $dbg_out
+proc ib_out_delays { ports clk period } {
+  global io_pct
+  if { [llength $ports] > 0 } {
+    set_output_delay -max [expr {$period * (1.0 - $io_pct)}] -clock $clk $ports
+    set_output_delay -min 0 -clock $clk $ports
+  }
 }
-if { [llength $wdt_in] > 0 } {
-  set_input_delay  [expr {$wdt_period * $io_pct}] -clock wdt_clk $wdt_in
+ib_in_delays $core_in core_clk $clk_period
+ib_out_delays $core_out core_clk $clk_period
+ib_in_delays $dbg_in dbg_clk $dbg_period
+ib_out_delays $dbg_out dbg_clk $dbg_period
+ib_in_delays $wdt_in wdt_clk $wdt_period
+
+# Stated budgets of this unit (core clock ports only), replacing the ordinary setup delay.
+foreach {unit port dir pct why} $ib_port_budget {
+  if { $unit ne [current_design] } {
+    continue
+  }
+  set p [get_ports -quiet $port]
+  if { [llength $p] == 0 } {
+    error "ib_unit.sdc: $unit has no port $port (ib_port_budget)"
+  }
+  if { $dir eq "in" } {
+    set_input_delay -max [expr {$clk_period * $pct}] -clock core_clk $p
+  } else {
+    set_output_delay -max [expr {$clk_period * (1.0 - $pct)}] -clock core_clk $p
+  }
 }
 
-# Inputs are driven by a small buffer, not by an ideal source.
+# Inputs are driven by a small buffer, not by an ideal source; outputs drive a small load.
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [concat $core_in $dbg_in $wdt_in]
+set_load $io_load [all_outputs]
+
+# Clock-domain crossings. The domains meet only in the common cells: the data register of
+# ib_cdc_handshake (held stable while its request is up, captured two or more destination
+# cycles after it was written) and the first flop of ib_sync (sync_q, request, acknowledge,
+# toggle and level synchronizers) or of ib_rst_sync. Such a path has no clock relationship, but
+# its delay must stay below one destination period, or the data could still be changing when
+# the synchronized request lets the destination capture it and a synchronizer would lose a
+# cycle of its resolution time. OpenSTA has no -datapath_only: the nearest form is
+# set_max_delay -ignore_clock_latency (the delay from the launching register's clock pin to the
+# capturing register, without the clock trees), on every path from one clock to the other. The
+# asynchronous clock groups are left out, since they would override it as a false path. Hold is
+# not checked across domains (no clock relationship): set_false_path -hold.
+foreach src $clk_names {
+  foreach dst $clk_names {
+    if { $src ne $dst } {
+      set_max_delay -ignore_clock_latency -from [get_clocks $src] -to [get_clocks $dst] \
+        $clk_per($dst)
+      set_false_path -hold -from [get_clocks $src] -to [get_clocks $dst]
+    }
+  }
+}
