@@ -112,7 +112,8 @@ address        name              access  fields, reset value
                                          ``Cfg.MtvecReset``
 0x306          mcounteren        RW      CY [0], TM [1], IR [2], HPM3..HPM10 [10:3]; others 0.
                                          Reset 0
-0x30A          menvcfg           RWI     0 (FIOM, CBIE, CBCFE, CBZE all 0)
+0x30A          menvcfg           RW      CBIE [5:4] (the reserved value 10 reads 00), CBCFE [6];
+                                         others 0. Reset 0
 0x310          mstatush          RWI     0 (MBE = 0: little-endian)
 0x31A          menvcfgh          RWI     0
 0x320          mcountinhibit     RW      CY [0], IR [2], HPM3..HPM10 [10:3]; TM [1] and others 0.
@@ -237,7 +238,7 @@ selector  bit       event (one per cycle)
 ========  ========  ======================================================================
 1         0         cycle
 2         1         I-cache miss (0: fetch reports no miss)
-3         2         D-cache miss (0: the D-cache port reports no miss)
+3         2         D-cache miss: one per MSHR allocation (``perf_miss_o``)
 4         3         dual issue: EX took two instructions
 5         4         issue empty: IS had nothing to issue
 6         5         issue stall: IS held an instruction (scoreboard or back end)
@@ -283,7 +284,11 @@ external source n of the interrupt controller (``irq_i.ext_id``, shown as ``mip.
 enabled by ``mie.MEIE``). Priority NMI > external > software > timer. A maskable interrupt is
 enabled when ``mnstatus.NMIE`` = 1 and (U-mode or ``mstatus.MIE`` = 1) and its ``mie`` bit is
 set; an NMI when ``mnstatus.NMIE`` = 1. Because NMIE resets to 0 (Smrnmi), start-up code
-must set it (``csrsi mnstatus, 8``) before any interrupt or NMI is taken.
+must set it (``csrsi mnstatus, 8``) before any interrupt or NMI is taken. An exception taken
+while NMIE = 0 traps through ``mtvec`` like any other (the RNMI exception-trap handler address
+of this design is the ``mtvec`` target): ``mepc``, ``mcause``, ``mtval`` and ``mstatus`` are
+written, NMIE stays 0 and ``mnepc``, ``mncause`` are kept, so MRET returns into the NMI
+handler.
 
 MRET, MNRET in U-mode and WFI in U-mode with ``mstatus.TW`` = 1 are illegal instructions.
 WFI otherwise commits, refetches the next instruction and holds fetch until ``(mip & mie) != 0``,

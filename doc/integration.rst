@@ -53,7 +53,9 @@ later cycle, nominally the next; a later answer is legal. There is one access ou
 time. The port follows the single-cycle non-blocking peripheral bus of "VSRV1 and VSRV2 RISC-V
 CPU Cores: Architecture, Design and Implementation" (VLSI Solution Oy, 2026), section 3.4.12,
 with a response strobe added so that a slow peripheral can answer late. The response timeout
-is programmed in the fault collector (``PERIPH_TIMEOUT``, :doc:`fault`).
+is programmed in the fault collector (``PERIPH_TIMEOUT``, :doc:`fault`). After a timeout,
+until the late response arrives, a new peripheral access completes at once with an error (an
+access fault) and makes no request on the port; the late response is dropped.
 
 State of the ports
 ------------------

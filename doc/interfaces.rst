@@ -465,7 +465,8 @@ ib_dev_bridge and ib_local_regs
 The bridge takes one device access at a time from the LSU and routes it by region:
 
 * peripheral port (``PeriphBase``): one-cycle request, response one or more cycles later, timeout
-  with quarantine of a late response;
+  with quarantine of a late response: until it arrives (and is dropped), a peripheral access is
+  answered at once with an error (access fault) and makes no request on the port;
 * core-local register block (``LocalBase``, 64 KiB): ``local_valid_o``/``local_req_o`` for one
   cycle into ``ib_local_regs``, whose answer ``local_rsp_i`` is taken in the same cycle;
 * AXI device region (``AxiDevBase``): ``axidev_valid_o``/``axidev_req_o``/``axidev_ready_i``

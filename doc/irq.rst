@@ -209,8 +209,10 @@ E13    retirement record on ``retire_o`` (seen in cycle 13)
 =====  ==========================================================================================
 
 Nominal latency: 12 cycles to the WB cycle of retirement, 13 edges to its record on the
-retirement port; a monitor that samples the retirement port at clock edges sees the record at
-E14 and counts 14. The target is 20 cycles; the margin of seven cycles covers the cases in which WB
+retirement port. Requirement 3 is measured in this count: from E0 to the edge at which the
+record of the handler's first instruction is on ``retire_o`` (E13); a monitor that samples the
+retirement port at clock edges sees the record one edge later and counts one more (14). The
+target is 20 cycles; the margin of seven cycles covers the cases in which WB
 cannot take the interrupt at once: an instruction whose device access or AMO is already performed
 is completed first (``wb_noint``), and with WB empty a device access, AMO or SC in ME that has
 issued its access is completed first (``me_noint``). While the request is registered

@@ -91,8 +91,8 @@ ID              transaction
 ==============  ==========================================================================
 
 Error-event ports (``L2ErrDets`` = 8): tag and directory read of bank 0 and 1, data read of
-bank 0 and 1, AXI read bus error (R with SLVERR or DECERR), AXI write bus error (B), read
-timeout, write timeout. Several can fire in one cycle; the timeouts of several IDs expiring in
+bank 0 and 1, AXI read bus error (one event per R beat answered SLVERR or DECERR, not one per
+transaction), AXI write bus error (B), read timeout, write timeout. Several can fire in one cycle; the timeouts of several IDs expiring in
 one cycle are reported one per cycle.
 
 Event-counter pulses (``l2_perf_t``, a bit per bank where both banks can count in one cycle):

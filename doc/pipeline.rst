@@ -451,8 +451,8 @@ Performance events
 ------------------
 
 ``ib_core`` gathers ``ib_perf_t`` (bit n counted by ``mhpmevent`` = n + 1, see :doc:`csr`):
-``cycle`` = 1; ``icache_miss`` from the I-cache (``ic_miss_i``; ``ib_fetch`` contributes none); ``dcache_miss`` = 0 (the D-cache port carries
-no miss indication); ``dual_issue``, ``issue_empty``, ``issue_stall``, ``load_use_stall`` from
+``cycle`` = 1; ``icache_miss`` from the I-cache (``ic_miss_i``; ``ib_fetch`` contributes none); ``dcache_miss`` from the D-cache, one per MSHR
+allocation (``perf_miss_o``, :doc:`dcache`); ``dual_issue``, ``issue_empty``, ``issue_stall``, ``load_use_stall`` from
 ``ib_idu``; ``branch_resolved`` from the EX update register; ``mispredict`` from a register of
 the EX stage set with the EX redirect when the resolving slot's direction or target was wrong
 (a double-candidate redirect whose slot 0 was predicted right is not counted); ``div_busy`` =

@@ -278,8 +278,8 @@ Interaction with the caches
   ME reports denied is answered without an access in the D-cache, and a denied AMO, SC or
   cache-block operation never reaches its sequenced port (:doc:`dcache`).
 * The I-cache receives the block request in F1; the result of the two granules is applied to
-  the fetched block in F2, so a denied fetch can still make an I-cache refill or an uncached
-  read of the AXI device region (a weakness listed in :doc:`known_issues`).
+  the fetched block in F2. A denied fetch makes no bus read (:doc:`icache`, *PMP and
+  speculation*).
 
 What was run
 ------------

@@ -472,7 +472,12 @@ offset  name       access  fields
 
 Other bits are reserved: written as 0, read 0. Configuration fields (MODE, TRIGSTART, PRIVM,
 PRIVU, R0MODE, R1MODE, TRSYNC, TRRn) are meant to be written with ``EN`` = 0; written while
-tracing, they apply to the records that arrive from the next cycle on. The C header
+tracing, they apply to the records that arrive from the next cycle on. ``EN`` does the same:
+a write applies to the records that reach the filters from the cycle after the write (the
+records on the retirement port from the write's own cycle on, one register stage earlier).
+A core store to ``TRCTRL`` is performed before its own record arrives, so the store that sets
+``EN`` is the first record traced and the store that clears it is not traced (records that
+retire in the same cycle as the store are treated as the store). The C header
 ``sw/include/ib_regs.h`` has the offsets and fields (``IB_TR_*``).
 
 Configuration fields

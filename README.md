@@ -188,8 +188,8 @@ figures.
 | DMA into DTCM, 64-bit, core stalling TCM loads in EX (back-to-back divides and device accesses) | >= 0.9 beats/cycle | 0.974 beats/cycle (0.541 while a held load repeated its bank read; channel 0.974 on its 32-bit port) | `make test-top` (`dma_hold`) |
 | core DTCM wait under DMA (random program; with both scrubbers running) | <= 4 cycles | 2; 0 | `make test-top` (`dma_wait`; `scrub`) |
 | scrub read wait under a DMA stream taking its bank every cycle (`TCM_SCRUB_STARVE` 8; ftl / channel) | a bound (limit + 6 = 14) | 8 / 8 cycles (ITCM and DTCM; DMA at 0.901 beats/cycle meanwhile) | `make test-top` (`scrub_starve`) |
-| interrupt latency, pin to the handler's first instruction (ftl / channel) | <= 20 cycles | 19 / 19 (worst over 241 takes, behind AMOs, device accesses, divides, fence drains and from WFI) | `make test-top` (`irq_lat`) |
-| preemption by a higher-priority source (ftl / channel) | <= 20 cycles | 19 / 19 (worst over 60; 14 / 14 while every CSR write refetched: the handler's AMO after its `csrsi mstatus` now comes first, see Known issues) | `make test-top` (`irq_lat`) |
+| interrupt latency, pin to the handler's first instruction (ftl / channel) | <= 20 cycles | 18 / 18, from the edge that samples the pin to the edge at which the record is on `retire_o` (interrupt chapter, latency budget; the test's monitor counts one more: 19 / 19; worst over 241 takes, behind AMOs, device accesses, divides, fence drains and from WFI) | `make test-top` (`irq_lat`) |
+| preemption by a higher-priority source (ftl / channel) | <= 20 cycles | 18 / 18 in the same count (monitor 19 / 19; worst over 60; 13 / 13 while every CSR write refetched: the handler's AMO after its `csrsi mstatus` now comes first, see Known issues) | `make test-top` (`irq_lat`) |
 | interrupt take cost of `irq_rand`'s nesting handlers, vectored / direct (median; ftl / channel) | - | 47 / 51; 49 / 50 cycles (71 / 74 in ftl while every CSR write refetched) | `make test-top` (`irq_cost`) |
 | peripheral-port timeout to NMI | <= timeout + 16 | timeout + 4 | `make test-top` (`fault_periph`) |
 | AXI timeout to NMI, from the transaction's last progress (data / instruction master) | <= timeout + 16 | timeout + 6 / timeout + 5 (worst; ftl and channel) | `make test-top` (`fault_axi_d`, `fault_axi_i`) |
