@@ -536,14 +536,20 @@ the same net has the same fraction as its input arrival. The entries were found 
 synthesized units (``make synth-unit IB_UNIT=<unit> IB_CFG=channel``, then the arrival of each
 output and its worst path from an input in OpenSTA), not guessed. Measured so far:
 ``ib_mtimer``, ``ib_irq_ctrl``, ``ib_dev_bridge``, ``ib_local_regs``, ``ib_tcm_regs``,
-``ib_dbg_regs``, ``ib_dbg_apb``, ``ib_axi_slave``, ``ib_fault_wdt``, ``ib_axi_imaster`` (the
-last three units and ``ib_dbg_apb`` have no such port). The entries:
+``ib_dbg_regs``, ``ib_dbg_apb``, ``ib_axi_slave``, ``ib_fault_wdt``, ``ib_axi_imaster``,
+``ib_fault`` (``ib_fault_wdt``, ``ib_axi_imaster`` and ``ib_dbg_apb`` have no such port). Each
+of these units meets its budgets in OpenSTA on its synthesized netlist. The entries:
 
-* the core-local register bus, answered in the access cycle: ``ib_local_regs`` passes the
-  request to its pages at 45 % (``page_req_o``, ``page_valid_o``), the pages
-  (``ib_irq_ctrl``, ``ib_mtimer``, ``ib_tcm_regs``, ``ib_fault``, ``ib_trace``) answer at 68 %
-  (``reg_rsp_o``, ``loc_rsp_o``), ``ib_local_regs`` selects the answer by 80 % (``rsp_o``), and
-  ``ib_dev_bridge`` registers it with the remaining 20 % (``local_rsp_i``);
+* the core-local register bus, answered in the access cycle: ``ib_dev_bridge``'s request
+  registers are due at 20 % (``local_valid_o``, ``local_req_o``, 185 ps and 126 ps after
+  synthesis), ``ib_local_regs`` passes the request to its pages at 36 % (``page_req_o``,
+  ``page_valid_o``; ``page_present_i`` is static, 10 %), the pages (``ib_irq_ctrl``,
+  ``ib_mtimer``, ``ib_tcm_regs``, ``ib_fault``, ``ib_trace``) answer at 66 % (``reg_rsp_o``,
+  ``loc_rsp_o``; ``ib_fault``'s answer takes 557 ps from its request), ``ib_local_regs`` selects
+  the answer by 80 % (``rsp_o``), and ``ib_dev_bridge`` registers it with the remaining 20 %
+  (``local_rsp_i``); ``ib_fault``'s watchdog kick and configuration write pulses, decoded from
+  the same request, are due at 75 % (``wdt_kick_o``, ``wdt_cfg_write_o``) and taken by
+  ``ib_fault_wdt`` at 75 % (``kick_i``, ``cfg_write_i``);
 * the debug register access: ``ib_dbg_regs`` passes the trace registers' request at 36 %
   (``trc_req_o``), ``ib_trace`` answers (its offset decode) at 60 % (``dbg_rsp_o``), and
   ``ib_dbg_regs``' answer into the crossing (``rsp_o``, ``rsp_valid_o``, 80 %), its trace access

@@ -190,7 +190,7 @@ Weaknesses
   both port sets idle.
 * Layout: the stated port budgets of ``syn/ib_unit.sdc`` (``ib_port_budget``) come from the
   synthesized units measured so far (:doc:`implementation`, *Layout of channel, unit by unit*);
-  the pipeline stages, ``ib_lsu``, ``ib_fetch``, the caches, ``ib_fault``, ``ib_trace`` and
+  the pipeline stages, ``ib_lsu``, ``ib_fetch``, the caches, ``ib_trace`` and
   ``ib_tcm_ctrl`` are not measured for feed-through ports yet and keep the ordinary budget
   (a feed-through port of theirs fails its layout until it has an entry). The die size rule
   assumes a square core and the 96 nm pin pitch of M4 and M5.

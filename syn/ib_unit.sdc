@@ -34,28 +34,37 @@ set io_load    1.5
 # Stated budgets: unit, port (bus name), direction, fraction of the cycle at which the port is
 # valid, and why (the sending or receiving unit of the net).
 set ib_port_budget {
+  ib_dev_bridge  local_valid_o   out 0.20 {register (185 ps): the start of the local register bus}
+  ib_dev_bridge  local_req_o     out 0.20 {register (126 ps), with local_valid_o}
   ib_dev_bridge  local_rsp_i     in  0.80 {answer of the local register bus (ib_local_regs rsp_o)}
   ib_dev_bridge  timeout_o       out 0.55 {compare of the timeout count with timeout_i, to ib_fault}
   ib_fault       err_valid_i     in  0.55 {holds the peripheral timeout (ib_dev_bridge timeout_o)}
-  ib_local_regs  page_req_o      out 0.45 {request to the pages, combinational from req_i}
-  ib_local_regs  page_valid_o    out 0.45 {page select decoded from req_i}
-  ib_local_regs  page_rsp_i      in  0.68 {answers of the pages (reg_rsp_o of each page)}
+  ib_local_regs  req_valid_i     in  0.20 {from ib_dev_bridge local_valid_o}
+  ib_local_regs  req_i           in  0.20 {from ib_dev_bridge local_req_o}
+  ib_local_regs  page_present_i  in  0.10 {static: constant, the lockstep page a strap}
+  ib_local_regs  page_req_o      out 0.36 {request to the pages, combinational from req_i}
+  ib_local_regs  page_valid_o    out 0.36 {page select decoded from req_i}
+  ib_local_regs  page_rsp_i      in  0.66 {answers of the pages (reg_rsp_o of each page)}
   ib_local_regs  rsp_o           out 0.80 {page answer selected by req_i, to ib_dev_bridge}
-  ib_irq_ctrl    reg_valid_i     in  0.45 {from ib_local_regs page_valid_o}
-  ib_irq_ctrl    reg_req_i       in  0.45 {from ib_local_regs page_req_o}
-  ib_irq_ctrl    reg_rsp_o       out 0.68 {answer in the access cycle, to ib_local_regs}
-  ib_mtimer      reg_valid_i     in  0.45 {from ib_local_regs page_valid_o}
-  ib_mtimer      reg_req_i       in  0.45 {from ib_local_regs page_req_o}
-  ib_mtimer      reg_rsp_o       out 0.68 {answer in the access cycle, to ib_local_regs}
-  ib_tcm_regs    reg_valid_i     in  0.45 {from ib_local_regs page_valid_o}
-  ib_tcm_regs    reg_req_i       in  0.45 {from ib_local_regs page_req_o}
-  ib_tcm_regs    reg_rsp_o       out 0.68 {answer in the access cycle, to ib_local_regs}
-  ib_fault       reg_valid_i     in  0.45 {from ib_local_regs page_valid_o}
-  ib_fault       reg_req_i       in  0.45 {from ib_local_regs page_req_o}
-  ib_fault       reg_rsp_o       out 0.68 {answer in the access cycle, to ib_local_regs}
-  ib_trace       loc_valid_i     in  0.45 {from ib_local_regs page_valid_o}
-  ib_trace       loc_req_i       in  0.45 {from ib_local_regs page_req_o}
-  ib_trace       loc_rsp_o       out 0.68 {answer in the access cycle, to ib_local_regs}
+  ib_irq_ctrl    reg_valid_i     in  0.36 {from ib_local_regs page_valid_o}
+  ib_irq_ctrl    reg_req_i       in  0.36 {from ib_local_regs page_req_o}
+  ib_irq_ctrl    reg_rsp_o       out 0.66 {answer in the access cycle, to ib_local_regs}
+  ib_mtimer      reg_valid_i     in  0.36 {from ib_local_regs page_valid_o}
+  ib_mtimer      reg_req_i       in  0.36 {from ib_local_regs page_req_o}
+  ib_mtimer      reg_rsp_o       out 0.66 {answer in the access cycle, to ib_local_regs}
+  ib_tcm_regs    reg_valid_i     in  0.36 {from ib_local_regs page_valid_o}
+  ib_tcm_regs    reg_req_i       in  0.36 {from ib_local_regs page_req_o}
+  ib_tcm_regs    reg_rsp_o       out 0.66 {answer in the access cycle, to ib_local_regs}
+  ib_fault       reg_valid_i     in  0.36 {from ib_local_regs page_valid_o}
+  ib_fault       reg_req_i       in  0.36 {from ib_local_regs page_req_o}
+  ib_fault       reg_rsp_o       out 0.66 {answer in the access cycle, to ib_local_regs}
+  ib_fault       wdt_kick_o      out 0.75 {kick register write decoded from reg_req_i}
+  ib_fault       wdt_cfg_write_o out 0.75 {configuration write decoded from reg_req_i}
+  ib_fault_wdt   kick_i          in  0.75 {from ib_fault wdt_kick_o}
+  ib_fault_wdt   cfg_write_i     in  0.75 {from ib_fault wdt_cfg_write_o}
+  ib_trace       loc_valid_i     in  0.36 {from ib_local_regs page_valid_o}
+  ib_trace       loc_req_i       in  0.36 {from ib_local_regs page_req_o}
+  ib_trace       loc_rsp_o       out 0.66 {answer in the access cycle, to ib_local_regs}
   ib_trace       dbg_valid_i     in  0.75 {from ib_dbg_regs trc_valid_o}
   ib_trace       dbg_req_i       in  0.36 {from ib_dbg_regs trc_req_o}
   ib_trace       dbg_rsp_o       out 0.60 {offset decode (err) and read data, to ib_dbg_regs}
