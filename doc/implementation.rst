@@ -116,6 +116,9 @@ variable                       value                            reason
 ``MACRO_PLACE_HALO``           ``2 2``                          (pnr)
 ``CORE_UTILIZATION``           40                               (pnr)
 ``PLACE_DENSITY``              0.55                             (pnr)
+``HOLD_SLACK_MARGIN``          20 (ps)                          (pnr) hold repair aims at 20 ps:
+                                                                detailed routing after it moved a
+                                                                repaired path below 0
 =============================  ===============================  ==================================
 
 Corners of the platform: WC is the SS library at 0.63 V and 100 C, BC the FF library at 0.77 V
