@@ -116,7 +116,7 @@ variable                       value                            reason
 ``MACRO_PLACE_HALO``           ``2 2``                          (pnr)
 ``CORE_UTILIZATION``           40                               (pnr)
 ``PLACE_DENSITY``              0.55                             (pnr)
-``HOLD_SLACK_MARGIN``          20 (ps)                          (pnr) hold repair aims at 20 ps:
+``HOLD_SLACK_MARGIN``          5 (ps)                           (pnr) hold repair aims at 5 ps:
                                                                 detailed routing after it moved a
                                                                 repaired path below 0
 =============================  ===============================  ==================================

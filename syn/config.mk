@@ -67,10 +67,11 @@ export MACRO_PLACE_HALO = 2 2
 # Floorplan and placement (make pnr, channel).
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.55
-# Hold repair (clock tree and global routing stages) aims at 20 ps of hold slack, not 0: the
+# Hold repair (clock tree and global routing stages) aims at 5 ps of hold slack, not 0: the
 # parasitics of detailed routing come after it and took a repaired reset removal path of
-# ib_dev_bridge from 0 to -1.9 ps at WC. The constraints are not changed by it.
-export HOLD_SLACK_MARGIN = 20
+# ib_dev_bridge from 0 to -1.9 ps at WC (20 ps asked for more hold buffers than the repair may
+# insert in that unit). The constraints are not changed by it.
+export HOLD_SLACK_MARGIN = 5
 
 # Die size of a unit (make pnr): its pins go on the die edge, on the M4 (left, right) and M5
 # (top, bottom) tracks of 48 nm pitch, one pin per two tracks at the closest (96 nm). Rule: the
