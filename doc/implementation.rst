@@ -601,10 +601,65 @@ starts or ends in another pair of units. The EX to ME boundary that failed in th
 combinational from the ALUs and the address adder) is fixed in the RTL by the ME register moved
 to the EX side (:doc:`pipeline`), also after the source laid out here.
 
-Results (``make pnr-<unit>``, each on the source named; a run takes 30 to 90 minutes for 1,000
-to 5,000 cells on the shared machine, most of it pin access and detailed routing). "This
-source": the source of this chapter without the AXI type-parameter defaults and the die size
-rule, neither of which changes these units (their margin is 1 um under the rule too):
+Results with the constraints of this chapter (the port budgets and ``ib_port_budget``, the
+port hold delays and output load, the crossing bounds): ``make pnr-<unit>`` on the RTL of the
+source before the repairs of the interrupt, LSU, fetch, trace, TCM and L2 defects that land
+with it (the units below are not changed by those repairs, except where noted), one unit at a
+time with four cores:
+
+====================  ======  =========  ======  ==========  =========  ========  ===  =======
+unit                  cells   area um2   util %  WC setup    BC hold    unrouted  DRC  result
+====================  ======  =========  ======  ==========  =========  ========  ===  =======
+ib_mtimer             1,900   211.0      48.2    +67.9 (1)   +16.2      0         0    PASS
+ib_irq_ctrl           2,150   238.1      46.0    +129.9      +12.0      0         0    PASS
+ib_dev_bridge         1,608   173.3      57.3    +163.8      +20.0      0         0    PASS
+ib_local_regs         1,732   138.4      57.0    +35.9       +32.4      0         0    PASS
+ib_tcm_regs           3,486   390.1      45.6    +134.4      +10.7      0         0    PASS
+ib_dbg_regs           3,484   365.8      50.6    +44.1       +11.5      0         0    PASS
+ib_dbg_apb            1,423   180.5      50.4    +258.7      +14.4      0         0    PASS
+ib_fault_wdt          1,611   208.1      46.4    +356.9      +21.3      0         0    PASS
+====================  ======  =========  ======  ==========  =========  ========  ===  =======
+
+Slacks in ps: worst setup slack at WC, worst hold slack at BC (``syn/timing.tcl`` at
+``6_final``: routed design, extracted parasitics, propagated clocks); the run also fails on a
+negative hold slack at WC. Cells: standard cells after the flow (``syn/pnr_report.py``). The
+worst setup path of each unit is a stated budget of the register bus, from an input to an
+output: ``ib_irq_ctrl`` ``reg_req_i[47]`` to ``reg_rsp_o[9]`` (576 ps between the request at
+36 % and the answer due at 66 %), ``ib_dev_bridge`` ``timeout_i[29]`` to ``timeout_o``,
+``ib_local_regs`` ``req_i[50]`` to ``page_valid_o[12]`` (341 ps from 20 % to 36 %),
+``ib_tcm_regs`` ``reg_req_i[39]`` to ``reg_rsp_o[18]``, ``ib_dbg_regs`` ``req_i[19]`` to
+``trc_req_o[19]`` (97 ps from 30 % to 36 %); in ``ib_dbg_apb`` and ``ib_fault_wdt`` from an input
+to a register. Every register-to-register path has more than 1,500 ps. Crossings (OpenSTA on
+the routed designs, WC): ``ib_dbg_apb`` debug to core at most 162.5 ps (``u_cdc_req`` data, bound
+2353 ps), core to debug 732.7 ps (``core_up_i``, an input at 30 %, into ``u_sync_core_rst``,
+bound 10000 ps); ``ib_fault_wdt`` core to watchdog 166.0 ps (``u_cdc_cfg`` data, bound 20000 ps),
+watchdog to core 158.7 ps (``u_cdc_exp`` data); no hold check between the clocks. (1) ``ib_mtimer`` was laid out with the
+first version of the table (pages' requests at 45 %, answers due at 68 %); its routed design
+timed with the committed constraints (``syn/timing.tcl`` with ``syn/ib_unit.sdc``, by hand):
++232.6 ps WC setup, +16.2 ps BC hold. Hold: the minimum input delay of 30 ps lies before the
+units' own clock trees (about 100 to 125 ps of insertion delay at WC), so the flow inserts hold
+buffers on the input paths (130 in ``ib_mtimer`` and ``ib_irq_ctrl``, 236 in
+``ib_dev_bridge``). ``ib_dev_bridge`` failed its first run at WC hold (reset removal from
+``rst_ni``, -1.9 ps after detailed routing, repaired to 0 before it); with the hold repair's
+margin of 5 ps (``HOLD_SLACK_MARGIN``, *Settings*) it passed. ``ib_mtimer``, ``ib_irq_ctrl``
+and ``ib_local_regs`` ran before that margin was set. Run times 5 to 17 minutes each.
+
+Not laid out with these constraints: ``ib_axi_imaster`` (started at the end of this work),
+``ib_axi_slave``, ``ib_fault``, ``ib_me_stage``, ``ib_dbg_trig`` and the other units of
+``IB_PNR_UNITS``; the figures of the earlier table below are of the weaker constraints.
+``ib_dbg_trig`` (combinational) and ``ib_me_stage`` and ``ib_commit`` (measured: ``me_adv_o``
+from ``me_stall_i``, ``me_v_o`` and ``me_dst_o`` from ``flush_i`` and ``me_valid_i``, ``me_o`` and
+``wb_mul_o`` passed through from ``me_i`` and ``mul_result_i``; ``ib_commit``'s trap, commit and
+register-file write outputs 460 to 584 ps after its inputs) have ports that run through the unit
+and no entry in ``ib_port_budget`` yet: under the ordinary budget their layouts fail.
+
+Earlier results, under the constraints before this chapter's budget rule (outputs due at 70 % of
+the cycle, inputs at 30 %, port delays without minimum, no output load, the crossings not
+bounded: not comparable with the table above; ``make pnr-<unit>``, each on the source named; a
+run takes 30 to 90 minutes for 1,000 to 5,000 cells on the shared machine, most of it pin access
+and detailed routing). "This source": the source of this chapter without the AXI type-parameter
+defaults and the die size rule, neither of which changes these units (their margin is 1 um under
+the rule too):
 
 ====================  ======  =========  ======  ==========  =========  ========  ===  =======
 unit                  cells   area um2   util %  WC setup    BC hold    unrouted  DRC  result
@@ -637,7 +692,7 @@ at synthesis: it has no clock port, which the unit constraints refuse.
 ``ib_dbg_apb`` at WC by path group: ``core_clk`` +1945.2 ps, ``in2x`` +1489.4 ps, ``x2out``
 +1309.5 ps; hold +62.4 ps at WC.
 
-Failing, unfinished or not run, with the reason (state at the end of this work):
+Under those earlier constraints, failing, unfinished or not run, with the reason:
 
 * ``ib_fault`` (this source, 25,108 routed nets after global routing, no setup or hold
   violation after the resizer): in detailed routing at the end of this work (its pin access

@@ -52,19 +52,23 @@ Failing tests and missed targets
   completion through commit and the EX advance into
   fetch's ``room_q`` (-507.6 ps): :doc:`implementation`. ``make synth`` (flat) was not run on
   this source (last: +9.3 ps on an older one).
-* Layout (``make pnr``, :doc:`implementation`): not signed off, after its third attempt.
-  Thirteen units of ``IB_PNR_UNITS`` are routed with no DRC violation, no unrouted net and
-  positive slack at both corners (worst setup +81.5 ps, ``ib_commit``, the one core stage unit
-  laid out; worst hold +27.6 ps, ``ib_dbg_apb``; largest 6,469 cells, ``ib_commit``), each on
-  the source named in the chapter. Not laid out: ``ib_me_stage`` (in the queue at the end of
-  this work), ``ib_ex_stage``, ``ib_lsu``, ``ib_csr``, ``ib_idu``, ``ib_fetch``,
-  ``ib_tcm_ctrl``, ``ib_axi_slave``, ``ib_dbg_trig``, ``ib_fault``, ``ib_trace``, ``ib_dcache``
-  (now the coherent D-side's parts) and the I-cache's arrays and line-fill buffer: a unit of
-  5,000 to 37,000 cells takes one to several hours on the shared machine, one or two at a time
-  for memory. ``ib_icache_lookup`` and ``ib_dbg_trig`` have no clock port (combinational): the unit
-  constraints time them against a virtual core clock, but their ports have no stated budget
-  yet, so every path through them fails the ordinary 30 % in, 30 % out budget. The units laid out before the
-  merge of this work's RTL changes are not laid out again on it.
+* Layout (``make pnr``, :doc:`implementation`): not signed off. With the unit port budgets,
+  port hold delays and crossing bounds of the current constraints, eight units are routed with
+  no DRC violation, no unrouted net and positive slack at both corners (``ib_mtimer``,
+  ``ib_irq_ctrl``, ``ib_dev_bridge``, ``ib_local_regs``, ``ib_tcm_regs``, ``ib_dbg_regs``,
+  ``ib_dbg_apb``, ``ib_fault_wdt``; worst setup +35.9 ps, ``ib_local_regs``; worst hold +10.7 ps,
+  ``ib_tcm_regs``), on the RTL before the repairs that land with these constraints. The other
+  units are not laid out with them: the earlier layouts of ``ib_axi_imaster``, the three I-cache
+  units and ``ib_commit`` were made under the weaker budget (outputs due at 70 %, no port hold,
+  no crossing bound) and do not count; ``ib_me_stage``, ``ib_ex_stage``, ``ib_lsu``,
+  ``ib_csr``, ``ib_idu``, ``ib_fetch``, ``ib_tcm_ctrl``, ``ib_axi_slave``, ``ib_fault``,
+  ``ib_trace``, ``ib_dcache`` (now the coherent D-side's parts) and the I-cache's arrays and
+  line-fill buffer were never laid out. ``ib_icache_lookup`` and ``ib_dbg_trig`` have no clock
+  port (combinational): the unit constraints time them against a virtual core clock, but their
+  ports have no stated budget yet, so every path through them fails the ordinary 30 % in, 30 %
+  out budget. ``ib_me_stage`` and ``ib_commit`` have ports that run through the unit (the ME
+  advance from the LSU's stall, the WB decisions of commit 460 to 584 ps after its inputs) with
+  no entry in the budget table yet: under the ordinary budget they fail.
 * Unit budget exceeded (``make synth-hier IB_CFG=channel`` with the third set of changes, the
   one failing endpoint): the I-cache's response leaves ``ib_icache`` at 62 % of the cycle and
   runs through fetch's realignment buffer and queue into ``room_q`` (inputs are due at 30 %).
@@ -190,10 +194,13 @@ Weaknesses
   both port sets idle.
 * Layout: the stated port budgets of ``syn/ib_unit.sdc`` (``ib_port_budget``) come from the
   synthesized units measured so far (:doc:`implementation`, *Layout of channel, unit by unit*);
-  the pipeline stages, ``ib_lsu``, ``ib_fetch``, the caches, ``ib_trace`` and
-  ``ib_tcm_ctrl`` are not measured for feed-through ports yet and keep the ordinary budget
-  (a feed-through port of theirs fails its layout until it has an entry). The die size rule
-  assumes a square core and the 96 nm pin pitch of M4 and M5.
+  the pipeline stages, ``ib_lsu``, ``ib_fetch``, the caches, ``ib_trace`` and ``ib_tcm_ctrl``
+  are not measured for feed-through ports yet and keep the ordinary budget (a feed-through port
+  of theirs fails its layout until it has an entry). The minimum input delay (30 ps) is taken
+  before the unit's own clock tree (100 to 125 ps of insertion delay at WC), as if the sending
+  register had an ideal clock: the flow inserts hold buffers on the input paths (77 to 236 per
+  unit laid out), more than a chip with balanced clock trees needs. The die size rule assumes a
+  square core and the 96 nm pin pitch of M4 and M5.
 
 Verification infrastructure
 
