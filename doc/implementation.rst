@@ -116,6 +116,9 @@ variable                       value                            reason
 ``MACRO_PLACE_HALO``           ``2 2``                          (pnr)
 ``CORE_UTILIZATION``           40                               (pnr)
 ``PLACE_DENSITY``              0.55                             (pnr)
+``HOLD_SLACK_MARGIN``          5 (ps)                           (pnr) hold repair aims at 5 ps:
+                                                                detailed routing after it moved a
+                                                                repaired path below 0
 =============================  ===============================  ==================================
 
 Corners of the platform: WC is the SS library at 0.63 V and 100 C, BC the FF library at 0.77 V
@@ -128,14 +131,34 @@ Constraints
 ``syn/ib_top.sdc``, in picoseconds:
 
 * ``core_clk`` on ``clk_i``, 2353 ps (425 MHz); ``dbg_clk`` on ``dbg_pclk_i``, 10000 ps
-  (100 MHz); ``wdt_clk`` on ``wdt_clk_i``, 20000 ps (50 MHz). The three are asynchronous clock
-  groups: they cross only through the common-cell synchronizers.
-* A delay on every port: 30 % of the period of the port's clock, input and output alike. The
-  APB4 debug port and ``dbg_presetn_i`` belong to ``dbg_clk``, ``wdt_rst_ni`` to ``wdt_clk``,
-  every other port (the static inputs ``hart_id_i``, ``boot_addr_i`` and ``fetch_enable_i``
-  included) to ``core_clk``.
+  (100 MHz); ``wdt_clk`` on ``wdt_clk_i``, 20000 ps (50 MHz).
+* A setup (maximum) delay on every port: 30 % of the period of the port's clock, input and
+  output alike (the logic outside ``ib_top`` uses 30 %). The APB4 debug port and
+  ``dbg_presetn_i`` belong to ``dbg_clk``, ``wdt_rst_ni`` to ``wdt_clk``, every other port (the
+  static inputs ``hart_id_i``, ``boot_addr_i`` and ``fetch_enable_i`` included) to
+  ``core_clk``.
+* Hold on ports: a minimum input delay of 30 ps (the fast-corner clock-to-output of the
+  library's smallest flop, ``DFFHQNx1_ASAP7_75t_R``, 32 ps, rounded down) and a minimum output
+  delay of 0 on every port, so that port paths are checked for hold at BC; every output drives
+  1.5 fF (about two ``BUFx2_ASAP7_75t_R`` inputs, 0.58 fF each, and a short wire).
 * Every input is driven by a ``BUFx2_ASAP7_75t_R``.
-* No false path, multicycle path or clock uncertainty.
+* Clock-domain crossings: the three clocks are asynchronous and meet only in the common cells
+  (the data register of ``ib_cdc_handshake``: the debug request, 47 bits into the core domain,
+  its answer, 33 bits back, the watchdog configuration, 65 bits into the watchdog domain, the
+  expiry, 3 bits back; the first flop of ``ib_sync``, ``sync_q``, and of ``ib_rst_sync``). Every
+  path from one clock to another has a maximum delay of one period of the destination clock,
+  data path only, so that crossing data settles before the synchronized request lets the
+  destination capture it and a synchronizer keeps its resolution time. OpenSTA has no
+  ``-datapath_only``; the constraint is ``set_max_delay -ignore_clock_latency`` (clock trees
+  left out) from clock to clock. Hold is not checked between the clocks (``set_false_path
+  -hold``). There are no asynchronous clock groups: they would make the crossings false paths
+  and override the bound.
+* No multicycle path or clock uncertainty; the only false paths are the hold checks between
+  clocks.
+
+``syn/ib_unit.sdc`` (one unit laid out alone, *Layout of channel, unit by unit*) has the same
+clocks (a unit without a clock port, such as ``ib_dbg_trig``, gets a virtual ``core_clk``), the
+same hold delays, load, driving cell and crossing bounds, and the unit port budget below.
 
 Timing method
 -------------
@@ -504,13 +527,48 @@ size). Not laid out alone: the glue of ``ib_core`` (2,362), ``ib_icache`` (3,322
 of channel's ``ib_top``, and laid out alone it takes the default one-bit input type (``in_t``)
 instead of the complex's inputs: it is not in the list.
 
-Port budget (``syn/ib_unit.sdc``, one rule for every unit): every data input arrives 30 % of
-its clock's period after the edge and every data output is due 30 % of the period before the
-next edge; a path from an input straight to an output gets the 40 % between. The reason: units
-meet register to register or through a short selection, and the sending side's clock-to-output
-and wire take at most 30 % of the cycle. A path that leaves a unit later than 70 % of the cycle,
-or enters one and needs more than 70 %, breaks the rule; checked against the unit-boundary paths
-of ``make synth-hier`` (below).
+Port budget (``syn/ib_unit.sdc``): on every boundary between two units the sender's share and
+the receiver's share add up to one cycle. An ordinary output is due at 30 % of the cycle
+(output delay 70 % of the period) and an ordinary input arrives at 30 % (input delay 30 %):
+units meet register to register or through a short selection, the sender's clock-to-output,
+its logic behind the last register and the wire take at most 30 % and the receiver has the
+other 70 %. A port that runs combinationally through a unit, or an output that is not valid at
+30 %, has a stated budget in the table ``ib_port_budget`` of ``syn/ib_unit.sdc``: unit, port,
+the fraction of the cycle at which it is valid, and the unit at the other end, whose port of
+the same net has the same fraction as its input arrival. The entries were found from the
+synthesized units (``make synth-unit IB_UNIT=<unit> IB_CFG=channel``, then the arrival of each
+output and its worst path from an input in OpenSTA), not guessed. Measured so far:
+``ib_mtimer``, ``ib_irq_ctrl``, ``ib_dev_bridge``, ``ib_local_regs``, ``ib_tcm_regs``,
+``ib_dbg_regs``, ``ib_dbg_apb``, ``ib_axi_slave``, ``ib_fault_wdt``, ``ib_axi_imaster``,
+``ib_fault`` (``ib_fault_wdt``, ``ib_axi_imaster`` and ``ib_dbg_apb`` have no such port). Each
+of these units meets its budgets in OpenSTA on its synthesized netlist. The entries:
+
+* the core-local register bus, answered in the access cycle: ``ib_dev_bridge``'s request
+  registers are due at 20 % (``local_valid_o``, ``local_req_o``, 185 ps and 126 ps after
+  synthesis), ``ib_local_regs`` passes the request to its pages at 36 % (``page_req_o``,
+  ``page_valid_o``; ``page_present_i`` is static, 10 %), the pages (``ib_irq_ctrl``,
+  ``ib_mtimer``, ``ib_tcm_regs``, ``ib_fault``, ``ib_trace``) answer at 66 % (``reg_rsp_o``,
+  ``loc_rsp_o``; ``ib_fault``'s answer takes 557 ps from its request), ``ib_local_regs`` selects
+  the answer by 80 % (``rsp_o``), and ``ib_dev_bridge`` registers it with the remaining 20 %
+  (``local_rsp_i``); ``ib_fault``'s watchdog kick and configuration write pulses, decoded from
+  the same request, are due at 75 % (``wdt_kick_o``, ``wdt_cfg_write_o``) and taken by
+  ``ib_fault_wdt`` at 75 % (``kick_i``, ``cfg_write_i``);
+* the debug register access: ``ib_dbg_regs`` passes the trace registers' request at 36 %
+  (``trc_req_o``), ``ib_trace`` answers (its offset decode) at 60 % (``dbg_rsp_o``), and
+  ``ib_dbg_regs``' answer into the crossing (``rsp_o``, ``rsp_valid_o``, 80 %), its trace access
+  valid (``trc_valid_o``, 75 %, gated by the trace unit's error of the same access, a round
+  trip through ``ib_trace``) and its DPC write to the core (``ctrl_o``, 75 %) follow;
+  ``req_ready_o`` (from ``rsp_ready_i``) is due at 45 %;
+* ``ib_dev_bridge``'s ``timeout_o`` (a compare with the limit register of ``ib_fault``), due at
+  55 % and taken by ``ib_fault``'s ``err_valid_i`` at 55 %;
+* ``ib_axi_slave``'s TCM requests (``itcm_*_o``, ``dtcm_*_o``), held off in the cycle by a core
+  drain to the same granule (``drain_gran_i``), due at 55 % and taken by ``ib_tcm_ctrl``'s
+  ``axi_valid_i``, ``axi_req_i`` at 55 %.
+
+The other units keep the ordinary budget on every port except where they are the receiving
+end of an entry, until their own feed-through ports are measured in the same way; a
+feed-through port without an entry cannot meet 30 % in and 30 % out, so it shows as a failing
+path of its layout rather than passing unchecked.
 
 Die size (``syn/config.mk``): the core is sized by ``CORE_UTILIZATION`` (40 %); a unit with many
 ports and little logic gets a larger margin between core and die, so that the die perimeter
@@ -543,10 +601,65 @@ starts or ends in another pair of units. The EX to ME boundary that failed in th
 combinational from the ALUs and the address adder) is fixed in the RTL by the ME register moved
 to the EX side (:doc:`pipeline`), also after the source laid out here.
 
-Results (``make pnr-<unit>``, each on the source named; a run takes 30 to 90 minutes for 1,000
-to 5,000 cells on the shared machine, most of it pin access and detailed routing). "This
-source": the source of this chapter without the AXI type-parameter defaults and the die size
-rule, neither of which changes these units (their margin is 1 um under the rule too):
+Results with the constraints of this chapter (the port budgets and ``ib_port_budget``, the
+port hold delays and output load, the crossing bounds): ``make pnr-<unit>`` on the RTL of the
+source before the repairs of the interrupt, LSU, fetch, trace, TCM and L2 defects that land
+with it (the units below are not changed by those repairs, except where noted), one unit at a
+time with four cores:
+
+====================  ======  =========  ======  ==========  =========  ========  ===  =======
+unit                  cells   area um2   util %  WC setup    BC hold    unrouted  DRC  result
+====================  ======  =========  ======  ==========  =========  ========  ===  =======
+ib_mtimer             1,900   211.0      48.2    +67.9 (1)   +16.2      0         0    PASS
+ib_irq_ctrl           2,150   238.1      46.0    +129.9      +12.0      0         0    PASS
+ib_dev_bridge         1,608   173.3      57.3    +163.8      +20.0      0         0    PASS
+ib_local_regs         1,732   138.4      57.0    +35.9       +32.4      0         0    PASS
+ib_tcm_regs           3,486   390.1      45.6    +134.4      +10.7      0         0    PASS
+ib_dbg_regs           3,484   365.8      50.6    +44.1       +11.5      0         0    PASS
+ib_dbg_apb            1,423   180.5      50.4    +258.7      +14.4      0         0    PASS
+ib_fault_wdt          1,611   208.1      46.4    +356.9      +21.3      0         0    PASS
+====================  ======  =========  ======  ==========  =========  ========  ===  =======
+
+Slacks in ps: worst setup slack at WC, worst hold slack at BC (``syn/timing.tcl`` at
+``6_final``: routed design, extracted parasitics, propagated clocks); the run also fails on a
+negative hold slack at WC. Cells: standard cells after the flow (``syn/pnr_report.py``). The
+worst setup path of each unit is a stated budget of the register bus, from an input to an
+output: ``ib_irq_ctrl`` ``reg_req_i[47]`` to ``reg_rsp_o[9]`` (576 ps between the request at
+36 % and the answer due at 66 %), ``ib_dev_bridge`` ``timeout_i[29]`` to ``timeout_o``,
+``ib_local_regs`` ``req_i[50]`` to ``page_valid_o[12]`` (341 ps from 20 % to 36 %),
+``ib_tcm_regs`` ``reg_req_i[39]`` to ``reg_rsp_o[18]``, ``ib_dbg_regs`` ``req_i[19]`` to
+``trc_req_o[19]`` (97 ps from 30 % to 36 %); in ``ib_dbg_apb`` and ``ib_fault_wdt`` from an input
+to a register. Every register-to-register path has more than 1,500 ps. Crossings (OpenSTA on
+the routed designs, WC): ``ib_dbg_apb`` debug to core at most 162.5 ps (``u_cdc_req`` data, bound
+2353 ps), core to debug 732.7 ps (``core_up_i``, an input at 30 %, into ``u_sync_core_rst``,
+bound 10000 ps); ``ib_fault_wdt`` core to watchdog 166.0 ps (``u_cdc_cfg`` data, bound 20000 ps),
+watchdog to core 158.7 ps (``u_cdc_exp`` data); no hold check between the clocks. (1) ``ib_mtimer`` was laid out with the
+first version of the table (pages' requests at 45 %, answers due at 68 %); its routed design
+timed with the committed constraints (``syn/timing.tcl`` with ``syn/ib_unit.sdc``, by hand):
++232.6 ps WC setup, +16.2 ps BC hold. Hold: the minimum input delay of 30 ps lies before the
+units' own clock trees (about 100 to 125 ps of insertion delay at WC), so the flow inserts hold
+buffers on the input paths (130 in ``ib_mtimer`` and ``ib_irq_ctrl``, 236 in
+``ib_dev_bridge``). ``ib_dev_bridge`` failed its first run at WC hold (reset removal from
+``rst_ni``, -1.9 ps after detailed routing, repaired to 0 before it); with the hold repair's
+margin of 5 ps (``HOLD_SLACK_MARGIN``, *Settings*) it passed. ``ib_mtimer``, ``ib_irq_ctrl``
+and ``ib_local_regs`` ran before that margin was set. Run times 5 to 17 minutes each.
+
+Not laid out with these constraints: ``ib_axi_imaster`` (started at the end of this work),
+``ib_axi_slave``, ``ib_fault``, ``ib_me_stage``, ``ib_dbg_trig`` and the other units of
+``IB_PNR_UNITS``; the figures of the earlier table below are of the weaker constraints.
+``ib_dbg_trig`` (combinational) and ``ib_me_stage`` and ``ib_commit`` (measured: ``me_adv_o``
+from ``me_stall_i``, ``me_v_o`` and ``me_dst_o`` from ``flush_i`` and ``me_valid_i``, ``me_o`` and
+``wb_mul_o`` passed through from ``me_i`` and ``mul_result_i``; ``ib_commit``'s trap, commit and
+register-file write outputs 460 to 584 ps after its inputs) have ports that run through the unit
+and no entry in ``ib_port_budget`` yet: under the ordinary budget their layouts fail.
+
+Earlier results, under the constraints before this chapter's budget rule (outputs due at 70 % of
+the cycle, inputs at 30 %, port delays without minimum, no output load, the crossings not
+bounded: not comparable with the table above; ``make pnr-<unit>``, each on the source named; a
+run takes 30 to 90 minutes for 1,000 to 5,000 cells on the shared machine, most of it pin access
+and detailed routing). "This source": the source of this chapter without the AXI type-parameter
+defaults and the die size rule, neither of which changes these units (their margin is 1 um under
+the rule too):
 
 ====================  ======  =========  ======  ==========  =========  ========  ===  =======
 unit                  cells   area um2   util %  WC setup    BC hold    unrouted  DRC  result
@@ -579,7 +692,7 @@ at synthesis: it has no clock port, which the unit constraints refuse.
 ``ib_dbg_apb`` at WC by path group: ``core_clk`` +1945.2 ps, ``in2x`` +1489.4 ps, ``x2out``
 +1309.5 ps; hold +62.4 ps at WC.
 
-Failing, unfinished or not run, with the reason (state at the end of this work):
+Under those earlier constraints, failing, unfinished or not run, with the reason:
 
 * ``ib_fault`` (this source, 25,108 routed nets after global routing, no setup or hold
   violation after the resizer): in detailed routing at the end of this work (its pin access
