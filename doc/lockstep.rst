@@ -279,8 +279,9 @@ Synthesis of the lockstep unit
 
 The slang frontend flattens ``ib_top_ls``, so the lockstep unit is synthesized alone as the
 flow's top: ``make synth-unit IB_UNIT=ib_lockstep`` (``IB_CFG=ftl``, the default, or
-``IB_CFG=channel``; constraints of ``syn/ib_unit.sdc``: 425 MHz, inputs arriving and outputs
-due 30 % of the cycle from the edges), synthesis and the OpenROAD timing of the netlist before
+``IB_CFG=channel``; constraints of ``syn/ib_unit.sdc`` as they were for this run: 425 MHz, inputs arriving 30 % of
+the cycle after the edge and outputs due 30 % before the next; the port budgets that now apply,
+outputs due at 30 % of the cycle, were not run on this unit), synthesis and the OpenROAD timing of the netlist before
 placement (:doc:`implementation`). The unit is ``ib_lockstep`` with its default parameters
 (``LsDelay`` 2, the port structs of the build's configuration): the input delay line, the reset
 delays, the group vectors of both complexes, the output delay line, the comparators and
