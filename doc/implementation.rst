@@ -618,6 +618,7 @@ ib_tcm_regs           3,486   390.1      45.6    +134.4      +10.7      0       
 ib_dbg_regs           3,484   365.8      50.6    +44.1       +11.5      0         0    PASS
 ib_dbg_apb            1,423   180.5      50.4    +258.7      +14.4      0         0    PASS
 ib_fault_wdt          1,611   208.1      46.4    +356.9      +21.3      0         0    PASS
+ib_axi_imaster        4,501   552.7      46.9    +126.6      +13.5      0         0    PASS
 ====================  ======  =========  ======  ==========  =========  ========  ===  =======
 
 Slacks in ps: worst setup slack at WC, worst hold slack at BC (``syn/timing.tcl`` at

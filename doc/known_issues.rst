@@ -91,12 +91,12 @@ Failing tests and missed targets
   fetch's ``room_q`` (-507.6 ps): :doc:`implementation`. ``make synth`` (flat) was not run on
   this source (last: +9.3 ps on an older one).
 * Layout (``make pnr``, :doc:`implementation`): not signed off. With the unit port budgets,
-  port hold delays and crossing bounds of the current constraints, eight units are routed with
+  port hold delays and crossing bounds of the current constraints, nine units are routed with
   no DRC violation, no unrouted net and positive slack at both corners (``ib_mtimer``,
   ``ib_irq_ctrl``, ``ib_dev_bridge``, ``ib_local_regs``, ``ib_tcm_regs``, ``ib_dbg_regs``,
-  ``ib_dbg_apb``, ``ib_fault_wdt``; worst setup +35.9 ps, ``ib_local_regs``; worst hold +10.7 ps,
+  ``ib_dbg_apb``, ``ib_fault_wdt``, ``ib_axi_imaster``; worst setup +35.9 ps, ``ib_local_regs``; worst hold +10.7 ps,
   ``ib_tcm_regs``), on the RTL before the repairs that land with these constraints. The other
-  units are not laid out with them: the earlier layouts of ``ib_axi_imaster``, the three I-cache
+  units are not laid out with them: the earlier layouts of the three I-cache
   units and ``ib_commit`` were made under the weaker budget (outputs due at 70 %, no port hold,
   no crossing bound) and do not count; ``ib_me_stage``, ``ib_ex_stage``, ``ib_lsu``,
   ``ib_csr``, ``ib_idu``, ``ib_fetch``, ``ib_tcm_ctrl``, ``ib_axi_slave``, ``ib_fault``,
@@ -254,6 +254,16 @@ Weaknesses
 
 Verification infrastructure
 
+* ``ib_test_irq_dc_xlat`` repeats about a hundred lines of ``ib_test_irq_dc_lat`` (the latency
+  measurement and the AXI memory set-up), and the programs ``irq_dc``, ``irq_dc_x``,
+  ``irq_dc_load``, ``irq_fencei``, ``amo_irq`` and ``lrsc_irq`` share their handler and
+  marker blocks by copy, not by a common include or base class.
+* ``ib_test_trace_base``'s ``trace_prepare`` returns without configuring the trace unit once an
+  earlier run of the same test has logged an error, so a later run of a multi-run trace test
+  traces with the previous settings (``trace_tput`` sets its own; the others were not checked).
+* The instruction-fetch region monitor (``ib_ifetch_region_monitor``: every instruction-master
+  read in a line of the image or the next one) runs in ``ras_reset`` only, not in the tests
+  with their code in AXI memory.
 * Mutants stage: the top-level tests of the table end a hang at cycle limits of a few times
   their measured length (``rand``, ``rand_pmp`` and ``rand_sys``, ``reset_traffic``,
   ``irq_rand``, ``dbg_regs``, ``dbg_step``, ``dbg_regacc``, ``dc_rand``, ``ic_uncached``; the
