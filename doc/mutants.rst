@@ -239,6 +239,17 @@ first ran against ``a_wb_entry_held`` alone and survived (1,094 s): the one rese
 ``reset_traffic`` did not fall after a store that kept its owner flag, and the power-up value
 of the flag was clear. The references of their tests passed on the unmodified copy first.
 
+Fifth round, the stage in ``.ci/run`` on a clean clone of the source with the D-cache's
+"again" answers of the sequenced port: M16 (``sq_to_wbb`` forced to 1 in
+``ib_dcache_lk_act``) survived ``dc_rand`` in channel; the others were killed. With the
+"again" answer the flag no longer changes a result: it only adds a write-back-buffer reason to
+the hold after an "again", which ends the hold before its real cause (a busy line, a refill),
+so the operation asks again early and is answered "again" once more. The hold's assertion
+``a_again_hold`` (``ib_dcache_held``) now requires exactly one reason per "again" (the design
+sets one in every branch of the lookup's decision); ``make mutants MUTANTS=M16`` kills the
+fault with it at cycle 377 (97 s), and ``make test-dcache`` and the D-cache top-level tests
+pass with it.
+
 Cycle limits: an unoptimized build on the loaded machine simulates about 350 cycles a second
 (``irq_rand`` in channel: 57,000 cycles in 161 s), so a test limit of millions of cycles turned
 a hang into the wall-clock limit, which is no kill. The top-level tests of the table that had

@@ -343,10 +343,13 @@ module ib_dcache_held
   a_take_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (dcs_take_i || dcs_all_take_i) |-> !sq_pend_q && !done_q && !hold_o);
-  // An answer "again" leaves a hold (or one that has already ended: a free line).
+  // An answer "again" leaves a hold (or one that has already ended: a free line) with exactly
+  // one reason: hd_end ends a wait and a write-back-buffer hold on either one's end, so a second
+  // reason would end the hold before its cause.
   a_again_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    l1_again |-> sq_to_wait_i || sq_to_ms_i || sq_to_wbb_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) l1_again |-> $onehot(
+      {sq_to_wait_i, sq_to_ms_i, sq_to_wbb_i}
+  ));
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
