@@ -22,6 +22,10 @@ The stage
    testbench of its test and runs that one test; ``MUTANTS_JOBS`` faults at a time (default half
    the cores), each build with ``TB_JOBS`` jobs (default 2); ``MUTANTS="M01 M07"`` runs some
    faults only, ``MUTANTS_BASE_JOBS`` sets the jobs of the base build (default every core);
+   once a fault is judged, its copy's build folder is removed (the copy keeps ``build.log``,
+   ``test.log`` and the test's log as ``run.log``), so the stage holds the base build and the
+   copies in progress, not one testbench build per fault; a build error prints the last line of
+   the build's log;
 #. prints one line per fault and fails unless each fault marked *killed* is killed and each
    marked *waived* survives (a waived fault that is killed is a failure too: the table is then
    out of date). A fault marked *open* (drawn and given a test, but not yet confirmed by a run)

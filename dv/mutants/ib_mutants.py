@@ -256,7 +256,29 @@ def outcome(log, unit=False):
     return f"{reason[:150]}" + (f" at cycle {cyc}" if cyc else " (no cycle printed)")
 
 
+def last_line(path):
+    """The last non-empty line of a log (a build error's reason), at most 150 characters."""
+    try:
+        lines = [ln.strip() for ln in open(path, errors="replace") if ln.strip()]
+    except OSError:
+        return "no log"
+    return lines[-1][:150] if lines else "empty log"
+
+
 def run_one(m, base, work, jobs, timeout):
+    """Judge one fault, then free its copy's build folder (a few hundred MB per fault; the
+    stage would otherwise hold about 11 GB): the logs stay in the copy's top folder."""
+    copy = os.path.join(work, m["id"])
+    try:
+        return judge_one(m, base, work, jobs, timeout)
+    finally:
+        _, log, _ = targets(m["test"], "build")
+        if log and os.path.exists(os.path.join(copy, log)) and os.path.dirname(log):
+            shutil.copy(os.path.join(copy, log), os.path.join(copy, "run.log"))
+        shutil.rmtree(os.path.join(copy, "build"), ignore_errors=True)
+
+
+def judge_one(m, base, work, jobs, timeout):
     """Apply one fault to a fresh copy, build and run its test; return (verdict, detail)."""
     copy = os.path.join(work, m["id"])
     shutil.rmtree(copy, ignore_errors=True)
@@ -270,7 +292,8 @@ def run_one(m, base, work, jobs, timeout):
     t0 = time.time()
     rc = sh(make + [build_t], copy, os.path.join(copy, "build.log"), timeout) if build_t else 0
     if rc != 0:
-        return "build error", f"line {line}: {'time-out' if rc is None else 'exit %d' % rc}"
+        why = "time-out" if rc is None else "exit %d" % rc
+        return "build error", f"line {line}: {why}: {last_line(os.path.join(copy, 'build.log'))}"
     rc = sh(make + [m["test"]], copy, os.path.join(copy, "test.log"), timeout)
     secs = time.time() - t0
     log = os.path.join(copy, log)
