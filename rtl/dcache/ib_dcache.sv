@@ -67,6 +67,7 @@ module ib_dcache
     output logic [1:0] ms_alloc_way_o,
     output logic [2:0] ms_alloc_word_o,
     output logic ms_alloc_user_o,
+    output ib_coh_pkg::coh_req_op_e ms_alloc_op_o,  // ReadShared, ReadUnique, CleanUnique
     output logic [Mshrs-1:0] ms_store_o,
     output logic [DcRowW-1:0] ms_store_row_o,
     output logic [7:0] ms_store_be_o,
@@ -84,6 +85,11 @@ module ib_dcache
     input logic [Mshrs-1:0] ms_fill_err_i,
     input logic [Mshrs-1:0][63:0] ms_fill_data_i,
     input logic [Mshrs-1:0] ms_has_store_i,
+    input logic [Mshrs-1:0] ms_upg_i,  // the MSHR's request is an upgrade
+    input logic [Mshrs-1:0] ms_merge_ok_i,  // a store may merge into its fill
+    input logic [Mshrs-1:0] ms_fill_upg_i,  // the upgrade was granted without data
+    input logic [Mshrs-1:0] ms_fill_shared_i,  // the fill is granted Shared
+    input logic [Mshrs-1:0] ms_fill_lost_i,  // the upgrade lost its line (answered by data)
     // Write-back buffer (in ib_dside): load, row copy, status and copy errors
     output logic wb_load_o,
     output logic [DcLineW-1:0] wb_load_line_o,
@@ -178,6 +184,7 @@ module ib_dcache
   logic [ DcRowW-1:0]                           data_wrow;
   logic [        1:0][DcCodeW-1:0]              data_wdata;
   logic [   Ways-1:0]                           st_valid;
+  logic [   Ways-1:0]                           st_unique;
   logic [   Ways-1:0]                           st_dirty;
   logic [        1:0]                           plru_victim;
   logic                                         any_dirty;
@@ -186,6 +193,8 @@ module ib_dcache
   logic [        1:0]                           a_way;
   logic                                         a_valid_we;
   logic                                         a_valid;
+  logic                                         a_unique_we;
+  logic                                         a_unique;
   logic                                         a_dirty_we;
   logic                                         a_dirty;
   logic                                         a_touch;
@@ -194,6 +203,8 @@ module ib_dcache
   logic [        1:0]                           b_way;
   logic                                         b_valid_we;
   logic                                         b_valid;
+  logic                                         b_unique_we;
+  logic                                         b_unique;
   logic                                         b_dirty_we;
   logic                                         b_dirty;
   logic                                         b_touch;
@@ -254,6 +265,7 @@ module ib_dcache
       .data_wrow_i  (data_wrow),
       .data_wdata_i (data_wdata_inj),
       .valid_o      (st_valid),
+      .unique_o     (st_unique),
       .dirty_o      (st_dirty),
       .plru_victim_o(plru_victim),
       .any_dirty_o  (any_dirty),
@@ -262,6 +274,8 @@ module ib_dcache
       .a_way_i      (a_way),
       .a_valid_we_i (a_valid_we),
       .a_valid_i    (a_valid),
+      .a_unique_we_i(a_unique_we),
+      .a_unique_i   (a_unique),
       .a_dirty_we_i (a_dirty_we),
       .a_dirty_i    (a_dirty),
       .a_touch_i    (a_touch),
@@ -270,6 +284,8 @@ module ib_dcache
       .b_way_i      (b_way),
       .b_valid_we_i (b_valid_we),
       .b_valid_i    (b_valid),
+      .b_unique_we_i(b_unique_we),
+      .b_unique_i   (b_unique),
       .b_dirty_we_i (b_dirty_we),
       .b_dirty_i    (b_dirty),
       .b_touch_i    (b_touch)
@@ -425,6 +441,7 @@ module ib_dcache
       .tag_i           (tag_rdata),
       .data_i          (data_rdata),
       .valid_i         (st_valid),
+      .unique_i        (st_unique),
       .dirty_i         (st_dirty),
       .plru_victim_i   (plru_victim),
       .any_dirty_i     (any_dirty),
@@ -437,6 +454,8 @@ module ib_dcache
       .a_way_o         (a_way),
       .a_valid_we_o    (a_valid_we),
       .a_valid_o       (a_valid),
+      .a_unique_we_o   (a_unique_we),
+      .a_unique_o      (a_unique),
       .a_dirty_we_o    (a_dirty_we),
       .a_dirty_o       (a_dirty),
       .a_touch_o       (a_touch),
@@ -476,6 +495,7 @@ module ib_dcache
       .ms_way_o        (ms_alloc_way_o),
       .ms_word_o       (ms_alloc_word_o),
       .ms_user_o       (ms_alloc_user_o),
+      .ms_op_o         (ms_alloc_op_o),
       .ms_store_o      (ms_store_o),
       .ms_store_row_o  (ms_store_row_o),
       .ms_store_be_o   (ms_store_be_o),
@@ -483,11 +503,14 @@ module ib_dcache
       .ms_active_i     (ms_active_i),
       .ms_line_i       (ms_line_i),
       .ms_way_i        (ms_way_i),
+      .ms_upg_i        (ms_upg_i),
+      .ms_merge_ok_i   (ms_merge_ok_i),
       .ms_fb_word_o    (ms_fb_word_o),
       .ms_fb_valid_i   (ms_fb_valid_i),
       .ms_fb_data_i    (ms_fb_data_i),
       .ms_fb_err_i     (ms_fb_err_i),
       .ms_fill_err_i   (ms_fill_err_i),
+      .ms_fill_lost_i  (ms_fill_lost_i),
       .wb_load_o       (wb_load_o),
       .wb_load_line_o  (wb_load_line_o),
       .wb_load_index_o (wb_load_index_o),
@@ -538,65 +561,69 @@ module ib_dcache
   ib_dcache_eng #(
       .Cfg(Cfg)
   ) u_eng (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .l1_writes_i    (l1_writes),
-      .busy_o         (eng_busy),
-      .amo_i          (amo),
-      .amo_old_i      (amo_old),
-      .amo_src_i      (amo_src),
-      .amo_op_i       (amo_op),
-      .amo_index_i    (amo_index),
-      .amo_row_i      (amo_row),
-      .amo_half_i     (amo_half),
-      .amo_way_i      (amo_way),
-      .scrub_i        (scrub),
-      .scrub_index_i  (scrub_index),
-      .scrub_row_i    (scrub_row),
-      .scrub_half_i   (scrub_half),
-      .scrub_way_i    (scrub_way),
-      .scrub_word_i   (scrub_word),
-      .scrub_take_o   (scrub_take),
-      .scrub_cancel_o (scrub_cancel),
-      .wb_copy_i      (wb_copy_i),
-      .wb_copy_index_i(wb_copy_index_i),
-      .wb_copy_way_i  (wb_copy_way_i),
-      .copy_o         (eng_copy),
-      .copy_index_o   (eng_copy_index),
-      .copy_row_o     (eng_copy_row),
-      .copy_way_o     (eng_copy_way),
-      .ms_fill_req_i  (ms_fill_req_i),
-      .ms_fill_err_i  (ms_fill_err_i),
-      .ms_has_store_i (ms_has_store_i),
-      .ms_line_i      (ms_line_i),
-      .ms_way_i       (ms_way_i),
-      .ms_fill_data_i (ms_fill_data_i),
-      .fill_row_o     (fill_row_o),
-      .fill_done_o    (fill_done_o),
-      .tag_we_o       (eng_tag_we),
-      .tag_windex_o   (eng_tag_windex),
-      .tag_wdata_o    (eng_tag_wdata),
-      .data_we_o      (eng_data_we),
-      .data_windex_o  (eng_data_windex),
-      .data_wrow_o    (eng_data_wrow),
-      .data_wdata_o   (eng_data_wdata),
-      .b_en_o         (b_en),
-      .b_index_o      (b_index),
-      .b_way_o        (b_way),
-      .b_valid_we_o   (b_valid_we),
-      .b_valid_o      (b_valid),
-      .b_dirty_we_o   (b_dirty_we),
-      .b_dirty_o      (b_dirty),
-      .b_touch_o      (b_touch),
-      .walk_start_i   (walk_start),
-      .walk_op_i      (walk_start_op),
-      .walk_go_i      (walk_go),
-      .walk_done_i    (walk_done),
-      .walk_active_o  (walk_active),
-      .walk_step_o    (walk_step),
-      .walk_set_o     (walk_set),
-      .walk_way_o     (walk_way),
-      .walk_op_o      (walk_op)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .l1_writes_i     (l1_writes),
+      .busy_o          (eng_busy),
+      .amo_i           (amo),
+      .amo_old_i       (amo_old),
+      .amo_src_i       (amo_src),
+      .amo_op_i        (amo_op),
+      .amo_index_i     (amo_index),
+      .amo_row_i       (amo_row),
+      .amo_half_i      (amo_half),
+      .amo_way_i       (amo_way),
+      .scrub_i         (scrub),
+      .scrub_index_i   (scrub_index),
+      .scrub_row_i     (scrub_row),
+      .scrub_half_i    (scrub_half),
+      .scrub_way_i     (scrub_way),
+      .scrub_word_i    (scrub_word),
+      .scrub_take_o    (scrub_take),
+      .scrub_cancel_o  (scrub_cancel),
+      .wb_copy_i       (wb_copy_i),
+      .wb_copy_index_i (wb_copy_index_i),
+      .wb_copy_way_i   (wb_copy_way_i),
+      .copy_o          (eng_copy),
+      .copy_index_o    (eng_copy_index),
+      .copy_row_o      (eng_copy_row),
+      .copy_way_o      (eng_copy_way),
+      .ms_fill_req_i   (ms_fill_req_i),
+      .ms_fill_err_i   (ms_fill_err_i),
+      .ms_has_store_i  (ms_has_store_i),
+      .ms_fill_upg_i   (ms_fill_upg_i),
+      .ms_fill_shared_i(ms_fill_shared_i),
+      .ms_line_i       (ms_line_i),
+      .ms_way_i        (ms_way_i),
+      .ms_fill_data_i  (ms_fill_data_i),
+      .fill_row_o      (fill_row_o),
+      .fill_done_o     (fill_done_o),
+      .tag_we_o        (eng_tag_we),
+      .tag_windex_o    (eng_tag_windex),
+      .tag_wdata_o     (eng_tag_wdata),
+      .data_we_o       (eng_data_we),
+      .data_windex_o   (eng_data_windex),
+      .data_wrow_o     (eng_data_wrow),
+      .data_wdata_o    (eng_data_wdata),
+      .b_en_o          (b_en),
+      .b_index_o       (b_index),
+      .b_way_o         (b_way),
+      .b_valid_we_o    (b_valid_we),
+      .b_valid_o       (b_valid),
+      .b_unique_we_o   (b_unique_we),
+      .b_unique_o      (b_unique),
+      .b_dirty_we_o    (b_dirty_we),
+      .b_dirty_o       (b_dirty),
+      .b_touch_o       (b_touch),
+      .walk_start_i    (walk_start),
+      .walk_op_i       (walk_start_op),
+      .walk_go_i       (walk_go),
+      .walk_done_i     (walk_done),
+      .walk_active_o   (walk_active),
+      .walk_step_o     (walk_step),
+      .walk_set_o      (walk_set),
+      .walk_way_o      (walk_way),
+      .walk_op_o       (walk_op)
   );
 
   // ---------------------------------------------------------------------------------------------

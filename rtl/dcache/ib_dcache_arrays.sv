@@ -1,11 +1,13 @@
-// ib_dcache_arrays: tag and data arrays of the D-cache, and its valid, dirty and pseudo-LRU state.
+// ib_dcache_arrays: tag and data arrays of the D-cache, and its line state (valid, unique, dirty:
+//   MESI) and pseudo-LRU state.
 // Function: per way one tag RAM (Sets x (TagW + 1), bit TagW the tag's even parity) and two data
 //   RAMs (Sets * 4 x 39, one per 32-bit half of a 64-bit row, SECDED code words), all
 //   ib_ram_sp. A read (tag_rd_i, data_rd_i) reads every way at rd_index_i (and rd_row_i); a
-//   write goes to the RAMs selected by tag_we_i / data_we_i. Valid, dirty and pseudo-LRU state
-//   are flops, reset to zero, read with every tag read into registers (the updates of the read
-//   cycle applied after them), updated by two ports (A: the lookup stage, B: the maintenance
-//   engine; B wins on the same line).
+//   write goes to the RAMs selected by tag_we_i / data_we_i. Valid, unique, dirty and
+//   pseudo-LRU state are flops, reset to zero, read with every tag read into registers (the
+//   updates of the read cycle applied after them), updated by two ports (A: the lookup stage,
+//   B: the maintenance engine; B wins on the same line). A line is Invalid (valid clear),
+//   Shared (valid), Exclusive (valid, unique) or Modified (valid, unique, dirty).
 // Latency: RAM and state read data the cycle after the read; flop updates visible in the next
 //   cycle.
 // Handshakes: none. The caller never reads and writes one RAM in the same cycle (asserted).
@@ -40,6 +42,7 @@ module ib_dcache_arrays
     input  logic [       1:0][DcCodeW-1:0]              data_wdata_i,
     // State of the set of the last tag read (cycle after the read, as the RAMs)
     output logic [  Ways-1:0]                           valid_o,
+    output logic [  Ways-1:0]                           unique_o,
     output logic [  Ways-1:0]                           dirty_o,
     output logic [       1:0]                           plru_victim_o,
     output logic                                        any_dirty_o,
@@ -49,6 +52,8 @@ module ib_dcache_arrays
     input  logic [       1:0]                           a_way_i,
     input  logic                                        a_valid_we_i,
     input  logic                                        a_valid_i,
+    input  logic                                        a_unique_we_i,
+    input  logic                                        a_unique_i,
     input  logic                                        a_dirty_we_i,
     input  logic                                        a_dirty_i,
     input  logic                                        a_touch_i,      // pseudo-LRU: way used
@@ -57,6 +62,8 @@ module ib_dcache_arrays
     input  logic [       1:0]                           b_way_i,
     input  logic                                        b_valid_we_i,
     input  logic                                        b_valid_i,
+    input  logic                                        b_unique_we_i,
+    input  logic                                        b_unique_i,
     input  logic                                        b_dirty_we_i,
     input  logic                                        b_dirty_i,
     input  logic                                        b_touch_i
@@ -116,26 +123,30 @@ module ib_dcache_arrays
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Valid, dirty and pseudo-LRU flops
+  // Valid, unique, dirty and pseudo-LRU flops
   // ---------------------------------------------------------------------------------------------
   logic [Sets-1:0][Ways-1:0] valid_q;
+  logic [Sets-1:0][Ways-1:0] unique_q;
   logic [Sets-1:0][Ways-1:0] dirty_q;
   logic [Sets-1:0][     2:0] plru_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q <= '0;
-      dirty_q <= '0;
-      plru_q  <= '0;
+      valid_q  <= '0;
+      unique_q <= '0;
+      dirty_q  <= '0;
+      plru_q   <= '0;
     end else begin
       if (a_en_i) begin
         if (a_valid_we_i) valid_q[a_index_i][a_way_i[WayW-1:0]] <= a_valid_i;
+        if (a_unique_we_i) unique_q[a_index_i][a_way_i[WayW-1:0]] <= a_unique_i;
         if (a_dirty_we_i) dirty_q[a_index_i][a_way_i[WayW-1:0]] <= a_dirty_i;
         if (a_touch_i) plru_q[a_index_i] <= dc_plru_touch(Ways, plru_q[a_index_i], a_way_i);
       end
       // Port B after port A: the engine's update wins on the same line.
       if (b_en_i) begin
         if (b_valid_we_i) valid_q[b_index_i][b_way_i[WayW-1:0]] <= b_valid_i;
+        if (b_unique_we_i) unique_q[b_index_i][b_way_i[WayW-1:0]] <= b_unique_i;
         if (b_dirty_we_i) dirty_q[b_index_i][b_way_i[WayW-1:0]] <= b_dirty_i;
         if (b_touch_i) plru_q[b_index_i] <= dc_plru_touch(Ways, plru_q[b_index_i], b_way_i);
       end
@@ -157,6 +168,8 @@ module ib_dcache_arrays
     logic [1:0]        way;
     logic              valid_we;
     logic              valid;
+    logic              unique_we;
+    logic              uniq;
     logic              dirty_we;
     logic              dirty;
     logic              touch;
@@ -166,6 +179,7 @@ module ib_dcache_arrays
   localparam int unsigned PortB = 1;
 
   logic    [  Ways-1:0] valid_rd_q;
+  logic    [  Ways-1:0] unique_rd_q;
   logic    [  Ways-1:0] dirty_rd_q;
   logic    [       2:0] plru_rd_q;
   logic    [IndexW-1:0] rd_index_q;
@@ -177,18 +191,35 @@ module ib_dcache_arrays
   assign upd_en[PortA] = a_en_i;
   assign upd_en[PortB] = b_en_i;
   assign upd[PortA] = {
-    a_index_i, a_way_i, a_valid_we_i, a_valid_i, a_dirty_we_i, a_dirty_i, a_touch_i
+    a_index_i,
+    a_way_i,
+    a_valid_we_i,
+    a_valid_i,
+    a_unique_we_i,
+    a_unique_i,
+    a_dirty_we_i,
+    a_dirty_i,
+    a_touch_i
   };
   assign upd[PortB] = {
-    b_index_i, b_way_i, b_valid_we_i, b_valid_i, b_dirty_we_i, b_dirty_i, b_touch_i
+    b_index_i,
+    b_way_i,
+    b_valid_we_i,
+    b_valid_i,
+    b_unique_we_i,
+    b_unique_i,
+    b_dirty_we_i,
+    b_dirty_i,
+    b_touch_i
   };
 
   always_ff @(posedge clk_i) begin
     if (tag_rd_i) begin
-      valid_rd_q <= valid_q[rd_index_i];
-      dirty_rd_q <= dirty_q[rd_index_i];
-      plru_rd_q  <= plru_q[rd_index_i];
-      rd_index_q <= rd_index_i;
+      valid_rd_q  <= valid_q[rd_index_i];
+      unique_rd_q <= unique_q[rd_index_i];
+      dirty_rd_q  <= dirty_q[rd_index_i];
+      plru_rd_q   <= plru_q[rd_index_i];
+      rd_index_q  <= rd_index_i;
     end
   end
 
@@ -211,12 +242,14 @@ module ib_dcache_arrays
   logic [2:0] plru_rd;
 
   always_comb begin
-    valid_o = valid_rd_q;
-    dirty_o = dirty_rd_q;
-    plru_rd = plru_rd_q;
+    valid_o  = valid_rd_q;
+    unique_o = unique_rd_q;
+    dirty_o  = dirty_rd_q;
+    plru_rd  = plru_rd_q;
     for (int unsigned p = 0; p < 2; p++) begin
       if (upd_en_q[p] && (upd_q[p].index == rd_index_q)) begin
         if (upd_q[p].valid_we) valid_o[upd_q[p].way[WayW-1:0]] = upd_q[p].valid;
+        if (upd_q[p].unique_we) unique_o[upd_q[p].way[WayW-1:0]] = upd_q[p].uniq;
         if (upd_q[p].dirty_we) dirty_o[upd_q[p].way[WayW-1:0]] = upd_q[p].dirty;
         if (upd_q[p].touch) plru_rd = dc_plru_touch(Ways, plru_rd_q, upd_q[p].way);
       end
@@ -235,6 +268,9 @@ module ib_dcache_arrays
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(tag_rd_i && (tag_we_i != '0)));
   a_data_rw_excl :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(data_rd_i && (data_we_i != '0)));
+  // A dirty line is unique (Modified): no Shared line holds data the L2 lacks.
+  a_dirty_unique :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (dirty_q & ~unique_q & valid_q) == '0);
   a_way_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (!a_en_i || 32'(a_way_i) < Ways) && (!b_en_i || 32'(b_way_i) < Ways));

@@ -62,6 +62,7 @@ module ib_dcache_ctrl
     input logic [Ways-1:0][TagEW-1:0] tag_i,
     input logic [Ways-1:0][1:0][DcCodeW-1:0] data_i,
     input logic [Ways-1:0] valid_i,
+    input logic [Ways-1:0] unique_i,
     input logic [Ways-1:0] dirty_i,
     input logic [1:0] plru_victim_i,
     input logic any_dirty_i,
@@ -76,6 +77,8 @@ module ib_dcache_ctrl
     output logic [1:0] a_way_o,
     output logic a_valid_we_o,
     output logic a_valid_o,
+    output logic a_unique_we_o,
+    output logic a_unique_o,
     output logic a_dirty_we_o,
     output logic a_dirty_o,
     output logic a_touch_o,
@@ -117,6 +120,7 @@ module ib_dcache_ctrl
     output logic [1:0] ms_way_o,
     output logic [2:0] ms_word_o,
     output logic ms_user_o,
+    output ib_coh_pkg::coh_req_op_e ms_op_o,
     output logic [Mshrs-1:0] ms_store_o,
     output logic [DcRowW-1:0] ms_store_row_o,
     output logic [7:0] ms_store_be_o,
@@ -124,11 +128,14 @@ module ib_dcache_ctrl
     input logic [Mshrs-1:0] ms_active_i,
     input logic [Mshrs-1:0][DcLineW-1:0] ms_line_i,
     input logic [Mshrs-1:0][1:0] ms_way_i,
+    input logic [Mshrs-1:0] ms_upg_i,  // the MSHR's request is an upgrade
+    input logic [Mshrs-1:0] ms_merge_ok_i,  // a store may merge into its fill
     output logic [2:0] ms_fb_word_o,  // word of the pending read in its line
     input logic [Mshrs-1:0] ms_fb_valid_i,
     input logic [Mshrs-1:0][31:0] ms_fb_data_i,
     input logic [Mshrs-1:0] ms_fb_err_i,
     input logic [Mshrs-1:0] ms_fill_err_i,
+    input logic [Mshrs-1:0] ms_fill_lost_i,  // an upgrade lost its line (answered by data)
     // Write-back buffer
     output logic wb_load_o,
     output logic [DcLineW-1:0] wb_load_line_o,
@@ -341,10 +348,12 @@ module ib_dcache_ctrl
                     || ((l1_kind_q == LK_SEQ) && ((l1_seq_q.op == DCS_AMO)
                                                   || (l1_seq_q.op == DCS_SC)));
   // An AMO of the line whose refill (started by the AMO's earlier lookup) failed is looked up as
-  // with the cache disabled: it faults at once, without another refill.
+  // with the cache disabled: it faults at once, without another refill. So is an SC whose
+  // upgrade failed or lost the line to a snoop (the reservation's line left): it fails.
   logic l1_amo_ferr;
 
-  assign l1_amo_ferr = sq_ferr_q && (l1_kind_q == LK_SEQ) && (l1_seq_q.op == DCS_AMO)
+  assign l1_amo_ferr = sq_ferr_q && (l1_kind_q == LK_SEQ)
+                    && ((l1_seq_q.op == DCS_AMO) || (l1_seq_q.op == DCS_SC))
                     && (l1_addr_q[31:DcOffW] == sq_ferr_line_q);
   assign l1_dc_en = dc_en_i && !(l1_pma_kind && ib_pma_hit(pma_i, l1_addr_q)) && !l1_amo_ferr;
 
@@ -374,11 +383,14 @@ module ib_dcache_ctrl
       .tag_i          (tag_i),
       .data_i         (data_i),
       .valid_i        (valid_i),
+      .unique_i       (unique_i),
       .dirty_i        (dirty_i),
       .plru_victim_i  (plru_victim_i),
       .ms_active_i    (ms_active_i),
       .ms_line_i      (ms_line_i),
       .ms_way_i       (ms_way_i),
+      .ms_upg_i       (ms_upg_i),
+      .ms_merge_ok_i  (ms_merge_ok_i),
       .wb_busy_i      (wb_busy_i),
       .wb_full_i      (wb_full_i),
       .sl_free_i      (sl_free_i),
@@ -399,6 +411,8 @@ module ib_dcache_ctrl
       .a_way_o        (a_way_o),
       .a_valid_we_o   (a_valid_we_o),
       .a_valid_o      (a_valid_o),
+      .a_unique_we_o  (a_unique_we_o),
+      .a_unique_o     (a_unique_o),
       .a_dirty_we_o   (a_dirty_we_o),
       .a_dirty_o      (a_dirty_o),
       .a_touch_o      (a_touch_o),
@@ -420,6 +434,7 @@ module ib_dcache_ctrl
       .ms_way_o       (ms_way_o),
       .ms_word_o      (ms_word_o),
       .ms_user_o      (ms_user_o),
+      .ms_op_o        (ms_op_o),
       .ms_store_o     (ms_store_o),
       .ms_store_row_o (ms_store_row_o),
       .ms_store_be_o  (ms_store_be_o),
@@ -546,6 +561,7 @@ module ib_dcache_ctrl
       .wr_hit_i         (wr_hit),
       .fill_done_i      (fill_done_i),
       .ms_fill_err_i    (ms_fill_err_i),
+      .ms_fill_lost_i   (ms_fill_lost_i),
       .wb_busy_i        (wb_busy_i != '0),
       .walk_active_i    (walk_active_i),
       .sr_pend_o        (sr_pend_q),

@@ -2,12 +2,15 @@
 // Function: owns stage L0 of the lookup pipeline for its operations, in priority: AMO result
 //   write (the cycle after the AMO's lookup), a running fill or copy, a new victim copy (four
 //   row reads into the write-back buffer), a new fill (four row writes of a completed MSHR,
-//   SECDED-encoded, then its tag with parity, valid, dirty and pseudo-LRU; a failed fill only
-//   frees the MSHR), a scrub write of a corrected word. An operation starts only while the
+//   SECDED-encoded, then its tag with parity and the line state: valid, unique unless granted
+//   Shared, dirty when granted Modified or written; a failed fill only frees the MSHR; an
+//   upgrade granted without data makes its line unique in one cycle), a scrub write of a
+//   corrected word. An operation starts only while the
 //   lookup stage writes no data RAM. Also holds the whole-cache walk (operation, set, way): the
 //   lookup stage runs its steps (walk_step_o, walk_done_i); a new request restarts the walk at
 //   set 0 with the stronger operation.
-// Latency: fill four cycles (one for a failed fill); copy four cycles; scrub and AMO one.
+// Latency: fill four cycles (one for a failed fill or an upgrade); copy four cycles; scrub and
+//   AMO one.
 // Handshakes: none of its own: requests from registered state of the MSHRs, the write-back
 //   buffer and the lookup stage; fill_done_o and scrub_take_o one-cycle acknowledges.
 module ib_dcache_eng
@@ -28,7 +31,7 @@ module ib_dcache_eng
     input  logic                                  rst_ni,
     // Lookup stage
     input  logic                                  l1_writes_i,
-    output logic                                  busy_o,           // owns L0 in this cycle
+    output logic                                  busy_o,            // owns L0 in this cycle
     // AMO result write
     input  logic                                  amo_i,
     input  logic        [      31:0]              amo_old_i,
@@ -51,7 +54,7 @@ module ib_dcache_eng
     input  logic                                  wb_copy_i,
     input  logic        [IndexW-1:0]              wb_copy_index_i,
     input  logic        [       1:0]              wb_copy_way_i,
-    output logic                                  copy_o,           // L0 copy read this cycle
+    output logic                                  copy_o,            // L0 copy read this cycle
     output logic        [IndexW-1:0]              copy_index_o,
     output logic        [DcRowW-1:0]              copy_row_o,
     output logic        [       1:0]              copy_way_o,
@@ -59,6 +62,8 @@ module ib_dcache_eng
     input  logic        [ Mshrs-1:0]              ms_fill_req_i,
     input  logic        [ Mshrs-1:0]              ms_fill_err_i,
     input  logic        [ Mshrs-1:0]              ms_has_store_i,
+    input  logic        [ Mshrs-1:0]              ms_fill_upg_i,     // upgrade granted, no data
+    input  logic        [ Mshrs-1:0]              ms_fill_shared_i,  // the fill is granted Shared
     input  logic        [ Mshrs-1:0][DcLineW-1:0] ms_line_i,
     input  logic        [ Mshrs-1:0][        1:0] ms_way_i,
     input  logic        [ Mshrs-1:0][       63:0] ms_fill_data_i,
@@ -78,14 +83,16 @@ module ib_dcache_eng
     output logic        [       1:0]              b_way_o,
     output logic                                  b_valid_we_o,
     output logic                                  b_valid_o,
+    output logic                                  b_unique_we_o,
+    output logic                                  b_unique_o,
     output logic                                  b_dirty_we_o,
     output logic                                  b_dirty_o,
     output logic                                  b_touch_o,
     // Whole-cache walk
     input  logic                                  walk_start_i,
     input  dc_walk_op_e                           walk_op_i,
-    input  logic                                  walk_go_i,        // a step entered L0
-    input  logic                                  walk_done_i,      // the step finished in L1
+    input  logic                                  walk_go_i,         // a step entered L0
+    input  logic                                  walk_done_i,       // the step finished in L1
     output logic                                  walk_active_o,
     output logic                                  walk_step_o,
     output logic        [IndexW-1:0]              walk_set_o,
@@ -117,6 +124,8 @@ module ib_dcache_eng
   logic       [   MsW-1:0] fill_ms;
   logic       [DcRowW-1:0] fill_row;
   logic                    fill_last;
+  logic                    fill_skip;  // a failed fill or an upgrade: done in one cycle, no rows
+  logic                    upg_done;  // an upgrade's line becomes unique
 
   always_comb begin
     fill_pick_valid = 1'b0;
@@ -138,7 +147,9 @@ module ib_dcache_eng
   assign busy_o    = amo_i || (state_q != EN_IDLE) || copy_go || fill_go || scrub_go;
 
   // Fill in progress (the first row in the cycle of fill_go).
-  assign fill_on   = (fill_go && !ms_fill_err_i[fill_pick]) || (state_q == EN_FILL);
+  assign fill_skip = ms_fill_err_i[fill_pick] || ms_fill_upg_i[fill_pick];
+  assign upg_done  = fill_go && ms_fill_upg_i[fill_pick] && !ms_fill_err_i[fill_pick];
+  assign fill_on   = (fill_go && !fill_skip) || (state_q == EN_FILL);
   assign fill_ms   = (state_q == EN_FILL) ? ms_q : fill_pick;
   assign fill_row  = (state_q == EN_FILL) ? row_q : '0;
   assign fill_last = fill_on && (fill_row == DcRowW'(DcRows - 1));
@@ -156,7 +167,7 @@ module ib_dcache_eng
           if (copy_go) begin
             state_q <= EN_COPY;
             row_q   <= DcRowW'(1);
-          end else if (fill_go && !ms_fill_err_i[fill_pick]) begin
+          end else if (fill_go && !fill_skip) begin
             state_q <= EN_FILL;
             row_q   <= DcRowW'(1);
           end
@@ -245,23 +256,28 @@ module ib_dcache_eng
   assign scrub_take_o   = scrub_go;
   assign scrub_cancel_o = amo_i || fill_on;
 
-  // Fill done: after the last row, or at once for a failed fill.
+  // Fill done: after the last row, or at once for a failed fill or an upgrade.
   always_comb begin
     fill_done_o = '0;
     if (fill_last) fill_done_o[fill_ms] = 1'b1;
-    if (fill_go && ms_fill_err_i[fill_pick]) fill_done_o[fill_pick] = 1'b1;
+    if (fill_go && fill_skip) fill_done_o[fill_pick] = 1'b1;
   end
 
-  // State update port B: the filled line becomes valid; an AMO's line becomes dirty.
+  // State update port B: the filled line becomes valid, unique unless granted Shared, dirty
+  // when granted Modified or written; an upgraded line becomes unique (valid and dirty kept:
+  // a Shared line is clean); an AMO's line (unique) becomes dirty. The AMO and a fill's start
+  // never fall in one cycle (can_start), so fill_ms is the upgrade's MSHR in its cycle.
   always_comb begin
-    b_en_o       = fill_last || amo_i;
-    b_index_o    = amo_i ? amo_index_i : fill_index;
-    b_way_o      = amo_i ? amo_way_i : ms_way_i[fill_ms];
-    b_valid_we_o = fill_last;
-    b_valid_o    = 1'b1;
-    b_dirty_we_o = 1'b1;
-    b_dirty_o    = amo_i || ms_has_store_i[fill_ms];
-    b_touch_o    = 1'b0;  // the way was made most recently used at its allocation
+    b_en_o        = fill_last || amo_i || upg_done;
+    b_index_o     = amo_i ? amo_index_i : fill_index;
+    b_way_o       = amo_i ? amo_way_i : ms_way_i[fill_ms];
+    b_valid_we_o  = fill_last;
+    b_valid_o     = 1'b1;
+    b_unique_we_o = fill_last || upg_done;
+    b_unique_o    = upg_done || !ms_fill_shared_i[fill_ms];
+    b_dirty_we_o  = !upg_done;
+    b_dirty_o     = amo_i || ms_has_store_i[fill_ms];
+    b_touch_o     = 1'b0;  // the way was made most recently used at its allocation
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -327,6 +343,10 @@ module ib_dcache_eng
   a_fill_state :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (state_q == EN_FILL) |-> ms_fill_req_i[ms_q]);
+  // A fill granted Shared holds no store (a store merges only into a fill granted unique).
+  a_shared_clean :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fill_last |-> !(ms_fill_shared_i[fill_ms] && ms_has_store_i[fill_ms]));
   a_copy_state :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (state_q == EN_COPY) |-> wb_copy_i);
   /* verilator lint_on SYNCASYNCNET */

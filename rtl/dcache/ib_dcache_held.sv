@@ -29,7 +29,8 @@ module ib_dcache_held
     input  logic                     hold_ok_i,          // nothing holds the held line now
     output logic                     sq_pend_o,          // taken, not answered
     output logic                     hold_o,             // the port waits for a hold to end
-    output logic                     fill_err_o,         // the held AMO's refill failed
+    output logic                     fill_err_o,         // the held AMO's refill failed, or the
+                                                         // held SC's upgrade failed or lost
     output logic       [DcLineW-1:0] fill_err_line_o,
     output dcs_req_t                 sq_req_o,
     output logic                     dcs_done_o,         // answer of the sequenced port
@@ -58,6 +59,7 @@ module ib_dcache_held
     // Completions the pending operation waits for
     input  logic       [  Mshrs-1:0] fill_done_i,
     input  logic       [  Mshrs-1:0] ms_fill_err_i,
+    input  logic       [  Mshrs-1:0] ms_fill_lost_i,     // an upgrade lost its line to a snoop
     input  logic                     wb_busy_i,
     input  logic                     walk_active_i,
     // Waiting stores
@@ -94,7 +96,8 @@ module ib_dcache_held
   logic     [    MsW-1:0] sq_ms_idx_q;
   logic                   hd_wbb_q;  // until the write-back buffer is idle
   logic                   hd_walk_q;  // until the walk has ended and the buffer is idle
-  logic                   ferr_q;  // the held AMO's refill failed: its next lookup faults
+  logic                   ferr_q;  // the held AMO's refill (SC's upgrade) failed: its next lookup
+                                   // faults (fails)
   logic     [DcLineW-1:0] ferr_line_q;
   dcs_req_t               sq_req_q;
   // Store waiting for a replay.
@@ -212,7 +215,10 @@ module ib_dcache_held
       // A refill error is kept for the next lookup of the sequenced port (which faults if it is
       // an AMO of that line); a successful refill leaves the line in the cache.
       if (l1_sq_i) ferr_q <= 1'b0;
-      if (ms_end && ms_fill_err_i[sq_ms_idx_q]) ferr_q <= 1'b1;
+      if (ms_end && (ms_fill_err_i[sq_ms_idx_q]
+                     || (ms_fill_lost_i[sq_ms_idx_q] && (sq_req_q.op == DCS_SC)))) begin
+        ferr_q <= 1'b1;
+      end
     end
   end
 

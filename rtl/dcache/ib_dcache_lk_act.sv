@@ -4,10 +4,11 @@
 //   decision of the cycle: a read answered, sent to an MSHR, uncached or to wait; a store
 //   written, merged into an MSHR, allocated, uncached or to wait; a sequenced operation (AMO,
 //   SC, cache-block operation) done, to an MSHR, to the write-back buffer, to the AMO or to
-//   wait; a snoop's answer; a walk step; with the MSHR allocation, the invalidation and the
-//   write of the hit way, the scrub, the write-back buffer load of a CBO or walk step, and the
-//   error event's kind and class. Requests behind a pending read or a waiting store take no
-//   action.
+//   wait; a snoop's answer; a walk step; with the MSHR allocation (a refill, ReadShared for a
+//   load and ReadUnique otherwise, or the upgrade of a Shared line a store, SC or AMO needs),
+//   the invalidation, sharing and write of the hit way, the scrub, the write-back buffer load
+//   of a CBO or walk step, and the error event's kind and class. Requests behind a pending
+//   read or a waiting store take no action.
 // Latency: combinational (ib_dcache_lookup, within stage L1).
 // Handshakes: none.
 module ib_dcache_lk_act
@@ -49,10 +50,15 @@ module ib_dcache_lk_act
     input  logic                     hit_single_i,
     input  logic                     hit_double_i,
     input  logic                     hit_dirty_i,
+    input  logic                     hit_unique_i,    // the hit line is Exclusive or Modified
     input  logic          [    31:0] hit_word_i,
     // Line held elsewhere, allocation, buffers, uncached path
     input  logic                     in_ms_i,
+    input  logic                     in_ms_upg_i,     // ... for an upgrade (CleanUnique)
+    input  logic                     in_ms_merge_i,   // ... whose fill takes a store
     input  logic                     can_alloc_i,
+    input  logic                     can_upg_i,       // an upgrade MSHR may be allocated
+    input  logic                     snp_keep_i,      // the snoop is to Shared
     input  logic                     in_wbb_i,
     input  logic          [ NbW-1:0] in_wbb_idx_i,
     input  logic                     wb_full_i,       // no write-back line can be loaded
@@ -85,9 +91,12 @@ module ib_dcache_lk_act
     // Actions on the cache state, the MSHRs and the buffers
     output logic                     scrub_set_o,
     output logic                     alloc_o,
+    output logic                     alloc_unique_o,  // the refill asks ReadUnique
+    output logic                     upg_o,           // allocate an upgrade of the hit line
     output logic                     alloc_store_o,
     output logic                     merge_o,
     output logic                     inval_hit_o,     // invalidate the hit way
+    output logic                     share_hit_o,     // the hit way becomes Shared (clean)
     output logic                     wr_hit_o,        // write the hit way's word
     output logic                     walk_adv_o,
     output logic                     wb_load_act_o,   // a CBO or walk step loads the buffer
@@ -118,6 +127,9 @@ module ib_dcache_lk_act
   logic                    sr_resolve;
   logic                    scrub_set;
   logic                    alloc;
+  logic                    alloc_unique;
+  logic                    upg;
+  logic                    share_hit;
   logic                    alloc_store;
   logic                    merge;
   logic                    ev_par;
@@ -150,6 +162,9 @@ module ib_dcache_lk_act
     sr_resolve   = 1'b0;
     scrub_set    = 1'b0;
     alloc        = 1'b0;
+    alloc_unique = 1'b1;
+    upg          = 1'b0;
+    share_hit    = 1'b0;
     alloc_store  = 1'b0;
     merge        = 1'b0;
     ev_par       = 1'b0;
@@ -202,7 +217,10 @@ module ib_dcache_lk_act
         scrub_set = hit_single_i && !scrub_busy_i;
         ev_ecc = hit_single_i || hit_double_i;
         ecc_cls = !hit_double_i ? ECLS_CORRECTED : (hit_dirty_i ? ECLS_FATAL : ECLS_UNCORRECTED);
-        inval_hit = hit_double_i && !hit_dirty_i;
+        // A clean line with a double-bit error is dropped (its Evict needs the evict line, and
+        // no other transaction of the line in flight); else it stays, and a later access
+        // finds the error again.
+        inval_hit = hit_double_i && !hit_dirty_i && el_free_i && !in_wbb_i && !in_ms_i;
       end else if (rd_deny_i) begin
         // A miss that PMP denies (the LSU raises the access fault): answered at once, no bus
         // access, no change of the cache state.
@@ -218,13 +236,15 @@ module ib_dcache_lk_act
         end else begin
           ld_to_wait = 1'b1;
         end
-      end else if (in_ms_i) begin
+      end else if (in_ms_i && !in_ms_upg_i) begin
         // The line is being filled: the read is served from that MSHR's fill buffer (overlay
-        // merged) once its word's beat has arrived.
+        // merged) once its word's beat has arrived. An upgrade may end without data: a read
+        // waits for it.
         ld_to_ms = 1'b1;
       end else if (can_alloc_i) begin
-        alloc    = 1'b1;
-        ld_to_ms = 1'b1;
+        alloc        = 1'b1;
+        alloc_unique = 1'b0;
+        ld_to_ms     = 1'b1;
       end else begin
         ld_to_wait = 1'b1;
       end
@@ -241,15 +261,23 @@ module ib_dcache_lk_act
         end else begin
           sr_to_wait = 1'b1;
         end
+      end else if (hit_i && !hit_unique_i) begin
+        // A Shared line: the store waits for the line's upgrade (CleanUnique), started now
+        // when an MSHR is free and no other transaction of the line is in flight.
+        upg        = can_upg_i;
+        sr_to_wait = 1'b1;
       end else if (hit_i) begin
         // A partial store over an uncorrectable word is dropped: never re-encode bad data.
         sr_resolve = 1'b1;
         wr_hit     = !(st_part_i && hit_double_i);
         ev_ecc     = st_part_i && (hit_single_i || hit_double_i);
         ecc_cls    = hit_double_i ? ECLS_FATAL : ECLS_CORRECTED;
-      end else if (in_ms_i) begin
+      end else if (in_ms_i && in_ms_merge_i) begin
         merge      = 1'b1;
         sr_resolve = 1'b1;
+      end else if (in_ms_i) begin
+        // A fill that may be granted Shared, or an upgrade: written once the line is there.
+        sr_to_wait = 1'b1;
       end else if (can_alloc_i) begin
         alloc       = 1'b1;
         alloc_store = 1'b1;
@@ -270,9 +298,15 @@ module ib_dcache_lk_act
             if (hit_double_i) begin
               sq_resolve = 1'b1;
               sq_rsp.err = 1'b1;
-              inval_hit  = !hit_dirty_i;
-            end else begin
+              inval_hit  = !hit_dirty_i && el_free_i && !in_wbb_i && !in_ms_i;
+            end else if (hit_unique_i) begin
               sq_to_amo = 1'b1;
+            end else if (can_upg_i) begin
+              // A Shared line: its upgrade first, then the AMO is asked again.
+              upg      = 1'b1;
+              sq_to_ms = 1'b1;
+            end else begin
+              sq_to_wait = 1'b1;
             end
           end else if (can_alloc_i) begin
             alloc    = 1'b1;
@@ -282,10 +316,15 @@ module ib_dcache_lk_act
           end
         end
         DCS_SC: begin
-          if (hit_i) begin
+          if (hit_i && hit_unique_i) begin
             wr_hit     = 1'b1;
             sq_resolve = 1'b1;
-          end else if (in_ms_i && dc_en_i) begin
+          end else if (hit_i && can_upg_i) begin
+            // A Shared line: its upgrade first, then the SC is asked again (and fails if a snoop
+            // took the line meanwhile: ib_dcache_held).
+            upg      = 1'b1;
+            sq_to_ms = 1'b1;
+          end else if (hit_i || (in_ms_i && dc_en_i)) begin
             sq_to_wait = 1'b1;
           end else begin
             sq_resolve     = 1'b1;
@@ -322,18 +361,18 @@ module ib_dcache_lk_act
         end
       endcase
     end else if (snp_i) begin
-      // Snoop: whatever the cache enable (a disabled cache may still hold lines). The line is
-      // given up: a dirty one is copied into the snoop line for the answer, a line a buffer
-      // line holds is answered from there (a copy of it in the cache is then clean). A
-      // to-Shared also loads the evict line when it is free (ev_load); it never waits for it,
-      // since the evict line waits for a completion (a snoop waits for no response).
+      // Snoop: whatever the cache enable (a disabled cache may still hold lines). To Invalid
+      // gives the line up, to Shared keeps it Shared: a dirty line is copied into the snoop
+      // line for the answer (and is clean from now on), a line a buffer line holds is
+      // answered from there (a copy of it in the cache is then clean).
       if (way_perr_i != '0) begin
         ev_par  = 1'b1;
         snp_res = SNP_RES_RETRY;
       end else if ((way_hit_i != '0) && hit_dirty_i) begin
         if (sl_free_i) begin
           snp_load  = 1'b1;
-          inval_hit = 1'b1;
+          inval_hit = !snp_keep_i;
+          share_hit = snp_keep_i;
           snp_res   = SNP_RES_DATA;
           snp_buf   = NbW'(NB - 1);
         end else begin
@@ -342,10 +381,12 @@ module ib_dcache_lk_act
       end else if (in_wbb_i && (32'(in_wbb_idx_i) == EvL)) begin
         snp_res = SNP_RES_MISS;  // its Evict is on its way
       end else if (in_wbb_i) begin
-        inval_hit = (way_hit_i != '0);
+        inval_hit = (way_hit_i != '0) && !snp_keep_i;
+        share_hit = (way_hit_i != '0) && snp_keep_i;
         snp_res   = SNP_RES_DATA;
       end else if (way_hit_i != '0) begin
-        inval_hit = 1'b1;
+        inval_hit = !snp_keep_i;
+        share_hit = snp_keep_i;
         snp_res   = SNP_RES_CLEAN;
       end
     end else if (walk_i) begin
@@ -362,34 +403,37 @@ module ib_dcache_lk_act
     end
   end
 
-  assign rsp_valid_o   = l1_rsp_valid;
-  assign rsp_o         = l1_rsp;
-  assign ld_resolve_o  = ld_resolve;
-  assign ld_to_wait_o  = ld_to_wait;
-  assign ld_to_ms_o    = ld_to_ms;
-  assign ld_to_uc_o    = ld_to_uc;
-  assign sq_resolve_o  = sq_resolve;
-  assign sq_rsp_o      = sq_rsp;
-  assign sq_to_wait_o  = sq_to_wait;
-  assign sq_to_ms_o    = sq_to_ms;
-  assign sq_to_wbb_o   = sq_to_wbb;
-  assign sq_to_amo_o   = sq_to_amo;
-  assign sr_to_wait_o  = sr_to_wait;
-  assign sr_resolve_o  = sr_resolve;
-  assign scrub_set_o   = scrub_set;
-  assign alloc_o       = alloc;
-  assign alloc_store_o = alloc_store;
-  assign merge_o       = merge;
-  assign inval_hit_o   = inval_hit;
-  assign wr_hit_o      = wr_hit;
-  assign walk_adv_o    = walk_adv;
-  assign wb_load_act_o = wb_load_act;
-  assign snp_load_o    = snp_load;
-  assign snp_res_o     = snp_res;
-  assign snp_buf_o     = snp_buf;
-  assign ev_par_o      = ev_par;
-  assign ev_ecc_o      = ev_ecc;
-  assign ecc_cls_o     = ecc_cls;
+  assign rsp_valid_o    = l1_rsp_valid;
+  assign rsp_o          = l1_rsp;
+  assign ld_resolve_o   = ld_resolve;
+  assign ld_to_wait_o   = ld_to_wait;
+  assign ld_to_ms_o     = ld_to_ms;
+  assign ld_to_uc_o     = ld_to_uc;
+  assign sq_resolve_o   = sq_resolve;
+  assign sq_rsp_o       = sq_rsp;
+  assign sq_to_wait_o   = sq_to_wait;
+  assign sq_to_ms_o     = sq_to_ms;
+  assign sq_to_wbb_o    = sq_to_wbb;
+  assign sq_to_amo_o    = sq_to_amo;
+  assign sr_to_wait_o   = sr_to_wait;
+  assign sr_resolve_o   = sr_resolve;
+  assign scrub_set_o    = scrub_set;
+  assign alloc_o        = alloc;
+  assign alloc_unique_o = alloc_unique;
+  assign upg_o          = upg;
+  assign share_hit_o    = share_hit;
+  assign alloc_store_o  = alloc_store;
+  assign merge_o        = merge;
+  assign inval_hit_o    = inval_hit;
+  assign wr_hit_o       = wr_hit;
+  assign walk_adv_o     = walk_adv;
+  assign wb_load_act_o  = wb_load_act;
+  assign snp_load_o     = snp_load;
+  assign snp_res_o      = snp_res;
+  assign snp_buf_o      = snp_buf;
+  assign ev_par_o       = ev_par;
+  assign ev_ecc_o       = ev_ecc;
+  assign ecc_cls_o      = ecc_cls;
 
   // ---------------------------------------------------------------------------------------------
   // Assertions
@@ -399,7 +443,13 @@ module ib_dcache_lk_act
   /* verilator lint_off SYNCASYNCNET */
   // Two MSHRs never hold the same line.
   a_alloc_unique :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc |-> !in_ms_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (alloc || upg) |-> !in_ms_i);
+  // An upgrade is of a Shared line; a store, SC or AMO writes only a unique line.
+  a_upg_shared :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) upg |-> hit_i && !hit_unique_i);
+  a_write_unique :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (wr_hit || sq_to_amo) && dc_en_i |-> hit_unique_i);
   // A snoop takes a dirty line only into the idle snoop line.
   a_snp_load_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) snp_load |-> sl_free_i);

@@ -1,12 +1,15 @@
 // ib_dcache_lk_state: the state updates and the error event of the lookup's stage L1
-//   (combinational): state update port A (valid, dirty, pseudo-LRU of one way), the evict pulse
+//   (combinational): state update port A (valid, unique, dirty, pseudo-LRU of one way), the
+//   evict pulse
 //   of a line leaving the cache and the lookup's error event, from the action ib_dcache_lookup
 //   decided.
 // Function: one update per cycle, by priority: a tag parity error invalidates the way; an
 //   allocation invalidates the victim and makes it the most recently used; a walk step
-//   invalidates (inval, flush) or cleans its way; an invalidation of the hit way; a CBO clean
-//   of a dirty line cleans it; a store or SC write dirties the hit way; a read or AMO hit
-//   touches it. The evict pulse names the line that leaves (only the set for a parity error).
+//   invalidates (inval, flush) or cleans its way; an invalidation of the hit way; a to-Shared
+//   snoop makes the hit way Shared and clean; a CBO clean of a dirty line cleans it; a store or
+//   SC write dirties the hit way (a unique one: a write of a disabled cache to a Shared line
+//   keeps it clean); a read, AMO or upgrade allocation touches it. Every invalidation clears
+//   unique too. The evict pulse names the line that leaves (only the set for a parity error).
 // Latency: combinational (part of ib_dcache_lookup's stage L1).
 // Handshakes: none.
 module ib_dcache_lk_state
@@ -33,6 +36,7 @@ module ib_dcache_lk_state
     input  logic          [       1:0]            walk_way_i,
     input  logic          [  Ways-1:0][TagEW-1:0] tag_i,
     input  logic          [  Ways-1:0]            dirty_i,
+    input  logic                                  hit_unique_i,
     input  dc_walk_op_e                           walk_op_i,
     // Tag compare and way select
     input  logic                                  hit_i,
@@ -53,6 +57,8 @@ module ib_dcache_lk_state
     input  logic                                  walk_adv_i,
     input  logic                                  wb_load_act_i,   // a CBO or walk step writes back
     input  logic                                  inval_hit_i,
+    input  logic                                  share_hit_i,     // to-Shared snoop keeps it
+    input  logic                                  upg_i,           // upgrade of the hit way
     input  logic                                  wr_hit_i,
     input  logic                                  amo_i,           // an AMO hit goes to the engine
     // State update port A, evict pulse, error event
@@ -61,6 +67,8 @@ module ib_dcache_lk_state
     output logic          [       1:0]            a_way_o,
     output logic                                  a_valid_we_o,
     output logic                                  a_valid_o,
+    output logic                                  a_unique_we_o,
+    output logic                                  a_unique_o,
     output logic                                  a_dirty_we_o,
     output logic                                  a_dirty_o,
     output logic                                  a_touch_o,
@@ -72,16 +80,18 @@ module ib_dcache_lk_state
 
   // State update port A and the evict_o pulse (at most one line per cycle).
   always_comb begin
-    a_en_o       = 1'b0;
-    a_index_o    = index_i;
-    a_way_o      = hit_way_i;
-    a_valid_we_o = 1'b0;
-    a_valid_o    = 1'b0;
-    a_dirty_we_o = 1'b0;
-    a_dirty_o    = 1'b0;
-    a_touch_o    = 1'b0;
-    evict_o      = 1'b0;
-    evict_addr_o = {tag_cmp_i, index_i, 5'b00000};
+    a_en_o        = 1'b0;
+    a_index_o     = index_i;
+    a_way_o       = hit_way_i;
+    a_valid_we_o  = 1'b0;
+    a_valid_o     = 1'b0;
+    a_unique_we_o = 1'b0;
+    a_unique_o    = 1'b0;
+    a_dirty_we_o  = 1'b0;
+    a_dirty_o     = 1'b0;
+    a_touch_o     = 1'b0;
+    evict_o       = 1'b0;
+    evict_addr_o  = {tag_cmp_i, index_i, 5'b00000};
     if (ev_par_i) begin
       a_en_o       = 1'b1;
       a_way_o      = walk_i ? walk_way_i : par_way_i;
@@ -116,6 +126,10 @@ module ib_dcache_lk_state
       a_valid_we_o = 1'b1;
       a_dirty_we_o = 1'b1;
       evict_o      = 1'b1;
+    end else if (share_hit_i) begin
+      a_en_o        = 1'b1;
+      a_dirty_we_o  = 1'b1;
+      a_unique_we_o = 1'b1;
     end else if (seq_i && wb_load_act_i) begin
       // CBO clean of a dirty line: clean from now on, the buffer holds its data.
       a_en_o       = 1'b1;
@@ -123,12 +137,14 @@ module ib_dcache_lk_state
     end else if (wr_hit_i) begin
       a_en_o       = 1'b1;
       a_dirty_we_o = 1'b1;
-      a_dirty_o    = 1'b1;
+      a_dirty_o    = hit_unique_i;
       a_touch_o    = 1'b1;
-    end else if (((read_i && rd_live_i && !read_behind_i) || amo_i) && hit_i) begin
+    end else if (((read_i && rd_live_i && !read_behind_i) || amo_i || upg_i) && hit_i) begin
       a_en_o    = 1'b1;
       a_touch_o = 1'b1;
     end
+    // An invalidated way is not unique either.
+    if (a_valid_we_o) a_unique_we_o = 1'b1;
   end
 
 

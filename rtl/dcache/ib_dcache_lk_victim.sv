@@ -52,8 +52,9 @@ module ib_dcache_lk_victim
     output logic [        1:0]              victim_o,
     output logic                            victim_valid_o,
     output logic                            victim_dirty_o,
-    output logic                            walk_held_o,     // a buffer line holds the walk's way
-    output logic                            can_alloc_o
+    output logic                            walk_held_o,     // the walk's way is held
+    output logic                            can_alloc_o,
+    output logic                            can_upg_o        // an upgrade may be allocated
 );
 
   logic [Mshrs-1:0] line_ms;
@@ -114,7 +115,7 @@ module ib_dcache_lk_victim
   // waits for that B), a CBO line by its address (in_wbb_o).
   always_comb begin
     victim_held = 1'b0;
-    walk_held_o = 1'b0;
+    walk_held_o = reserved[walk_way_i[WayW-1:0]];
     for (int unsigned i = 0; i < NB; i++) begin
       if (wb_busy_i[i] && wb_index_i[i] == index_i) begin
         if (wb_way_i[i] == victim_o) victim_held = 1'b1;
@@ -140,5 +141,6 @@ module ib_dcache_lk_victim
   assign can_alloc_o    = any_free && !in_ms_o && !in_wbb_o && uc_idle_i
                       && !(victim_dirty_o && (wb_full_i || victim_held))
                       && !(victim_valid_o && !victim_dirty_o && (!el_free_i || victim_line_held));
+  assign can_upg_o = any_free && !in_ms_o && !in_wbb_o && uc_idle_i;
 
 endmodule : ib_dcache_lk_victim

@@ -49,17 +49,20 @@ module ib_dcache_lookup
     input logic [Ways-1:0][TagEW-1:0] tag_i,
     input logic [Ways-1:0][1:0][DcCodeW-1:0] data_i,
     input logic [Ways-1:0] valid_i,
+    input logic [Ways-1:0] unique_i,
     input logic [Ways-1:0] dirty_i,
     input logic [1:0] plru_victim_i,
     // MSHRs, write-back buffer, uncached path, walk
     input logic [Mshrs-1:0] ms_active_i,
     input logic [Mshrs-1:0][DcLineW-1:0] ms_line_i,
     input logic [Mshrs-1:0][1:0] ms_way_i,
+    input logic [Mshrs-1:0] ms_upg_i,  // the MSHR's request is an upgrade (CleanUnique)
+    input logic [Mshrs-1:0] ms_merge_ok_i,  // a store may merge into its fill
     input logic [NB-1:0] wb_busy_i,  // per buffer line (write-back lines, snoop line)
     input logic wb_full_i,  // no write-back line can be loaded
     input logic sl_free_i,  // the snoop line can be loaded
     input logic el_free_i,  // the evict line can be loaded
-    input logic snp_keep_i,  // the snoop in L1 is to Shared: its line leaves by an Evict too
+    input logic snp_keep_i,  // the snoop in L1 is to Shared: its line stays, Shared
     input logic [NB-1:0][DcLineW-1:0] wb_line_i,
     input logic [NB-1:0][IndexW-1:0] wb_index_i,  // set and way the line was copied from
     input logic [NB-1:0][1:0] wb_way_i,
@@ -77,6 +80,8 @@ module ib_dcache_lookup
     output logic [1:0] a_way_o,
     output logic a_valid_we_o,
     output logic a_valid_o,
+    output logic a_unique_we_o,
+    output logic a_unique_o,
     output logic a_dirty_we_o,
     output logic a_dirty_o,
     output logic a_touch_o,
@@ -101,6 +106,7 @@ module ib_dcache_lookup
     output logic [1:0] ms_way_o,
     output logic [2:0] ms_word_o,
     output logic ms_user_o,
+    output ib_coh_pkg::coh_req_op_e ms_op_o,  // ReadShared, ReadUnique or CleanUnique
     output logic [Mshrs-1:0] ms_store_o,
     output logic [DcRowW-1:0] ms_store_row_o,
     output logic [7:0] ms_store_be_o,
@@ -163,6 +169,7 @@ module ib_dcache_lookup
   logic               hit_double;
   logic [        6:0] hit_synd;
   logic               hit_dirty;
+  logic               hit_unique;
 
   assign l1_index = l1_addr_i[DcOffW+:IndexW];
   assign l1_row   = l1_addr_i[4:3];
@@ -193,6 +200,8 @@ module ib_dcache_lookup
       .hit_dirty_o (hit_dirty)
   );
 
+  assign hit_unique = unique_i[hw[WayW-1:0]];
+
   // Line held elsewhere, victim.
   logic           in_ms;
   logic [MsW-1:0] in_ms_idx;
@@ -204,6 +213,7 @@ module ib_dcache_lookup
   logic           victim_dirty;
   logic           walk_held;
   logic           can_alloc;
+  logic           can_upg;
 
   ib_dcache_lk_victim #(
       .Cfg(Cfg)
@@ -234,7 +244,8 @@ module ib_dcache_lookup
       .victim_valid_o(victim_valid),
       .victim_dirty_o(victim_dirty),
       .walk_held_o   (walk_held),
-      .can_alloc_o   (can_alloc)
+      .can_alloc_o   (can_alloc),
+      .can_upg_o     (can_upg)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -285,6 +296,9 @@ module ib_dcache_lookup
   logic                    sr_resolve;
   logic                    scrub_set;
   logic                    alloc;
+  logic                    alloc_unique;
+  logic                    upg;
+  logic                    share_hit;
   logic                    alloc_store;
   logic                    merge;
   logic                    ev_par;
@@ -361,9 +375,14 @@ module ib_dcache_lookup
       .hit_single_i  (hit_single),
       .hit_double_i  (hit_double),
       .hit_dirty_i   (hit_dirty),
+      .hit_unique_i  (hit_unique),
       .hit_word_i    (hit_word),
       .in_ms_i       (in_ms),
+      .in_ms_upg_i   (ms_upg_i[in_ms_idx]),
+      .in_ms_merge_i (ms_merge_ok_i[in_ms_idx]),
       .can_alloc_i   (can_alloc),
+      .can_upg_i     (can_upg),
+      .snp_keep_i    (snp_keep_i),
       .in_wbb_i      (in_wbb),
       .in_wbb_idx_i  (in_wbb_idx),
       .wb_full_i     (wb_full_i),
@@ -392,9 +411,12 @@ module ib_dcache_lookup
       .sr_resolve_o  (sr_resolve),
       .scrub_set_o   (scrub_set),
       .alloc_o       (alloc),
+      .alloc_unique_o(alloc_unique),
+      .upg_o         (upg),
       .alloc_store_o (alloc_store),
       .merge_o       (merge),
       .inval_hit_o   (inval_hit),
+      .share_hit_o   (share_hit),
       .wr_hit_o      (wr_hit),
       .walk_adv_o    (walk_adv),
       .wb_load_act_o (wb_load_act),
@@ -411,8 +433,8 @@ module ib_dcache_lookup
   // Write-back buffer load: victim of an allocation, dirty CBO hit, dirty walk line; the snoop
   // line: a dirty line a snoop takes; the evict line: a line leaving the cache otherwise (a
   // clean victim, a flushed clean line, an invalidated line; with its address known, and not
-  // a snoop's, which the L2 knows of). The actions that need the evict line wait for it; only
-  // a line invalidated for a double-bit error leaves without its Evict while the line is busy.
+  // a snoop's, which the L2 knows of). Every action that drops a line with its address known
+  // waits for the evict line (a clean line with a double-bit error stays while it is busy).
   always_comb begin
     wb_load_line_o  = {tag_i[victim][TagW-1:0], l1_index};
     wb_load_index_o = l1_index;
@@ -435,17 +457,14 @@ module ib_dcache_lookup
 
   // The victim goes to the write-back buffer when dirty.
   logic victim_wb;
-  assign victim_wb = alloc && victim_dirty;
-  // A to-Shared snoop of a line whose write-back is in flight sends no Evict: the snoop may not
-  // wait for that write's completion (the L2 learns from the write-back that the line left).
-  assign ev_load         = evict && !ev_par && (!l1_snp || (snp_keep_i && !in_wbb)) && !victim_wb
-                         && !wb_load_act && el_free_i;
-  assign wb_load_o = wb_load_act || victim_wb || snp_load || ev_load;
-  assign wb_load_snp_o = snp_load;
-  assign wb_load_ev_o = ev_load;
+  assign victim_wb       = alloc && victim_dirty;
+  assign ev_load         = evict && !ev_par && !l1_snp && !victim_wb && !wb_load_act && el_free_i;
+  assign wb_load_o       = wb_load_act || victim_wb || snp_load || ev_load;
+  assign wb_load_snp_o   = snp_load;
+  assign wb_load_ev_o    = ev_load;
   assign snp_res_valid_o = l1_snp;
-  assign snp_res_o = snp_res;
-  assign snp_buf_o = snp_buf;
+  assign snp_res_o       = snp_res;
+  assign snp_buf_o       = snp_buf;
 
   // State update port A, evict pulse, error event.
   ib_dcache_lk_state #(
@@ -463,6 +482,7 @@ module ib_dcache_lookup
       .walk_way_i    (l1_way_i),
       .tag_i         (tag_i),
       .dirty_i       (dirty_i),
+      .hit_unique_i  (hit_unique),
       .walk_op_i     (walk_op_i),
       .hit_i         (hit),
       .hit_way_i     (hw),
@@ -481,6 +501,8 @@ module ib_dcache_lookup
       .walk_adv_i    (walk_adv),
       .wb_load_act_i (wb_load_act),
       .inval_hit_i   (inval_hit),
+      .share_hit_i   (share_hit),
+      .upg_i         (upg),
       .wr_hit_i      (wr_hit),
       .amo_i         (sq_to_amo),
       .a_en_o        (a_en_o),
@@ -488,6 +510,8 @@ module ib_dcache_lookup
       .a_way_o       (a_way_o),
       .a_valid_we_o  (a_valid_we_o),
       .a_valid_o     (a_valid_o),
+      .a_unique_we_o (a_unique_we_o),
+      .a_unique_o    (a_unique_o),
       .a_dirty_we_o  (a_dirty_we_o),
       .a_dirty_o     (a_dirty_o),
       .a_touch_o     (a_touch_o),
@@ -512,52 +536,57 @@ module ib_dcache_lookup
   always_comb begin
     ms_alloc_o = '0;
     ms_store_o = '0;
-    if (alloc) ms_alloc_o[free_idx] = 1'b1;
+    if (alloc || upg) ms_alloc_o[free_idx] = 1'b1;
     if (alloc_store) ms_store_o[free_idx] = 1'b1;
     if (merge) ms_store_o[in_ms_idx] = 1'b1;
   end
 
-  assign ms_line_o       = l1_line;
-  assign ms_way_o        = victim;
-  assign ms_word_o       = l1_addr_i[4:2];
-  assign ms_user_o       = l1_user_i;
-  assign ms_store_row_o  = l1_row;
-  assign ms_store_be_o   = l1_be_i;
+  // A refill fills the victim way; an upgrade keeps the Shared line's way (reserved by the
+  // MSHR, so no refill takes it, and filled there if a snoop takes the line meanwhile).
+  assign ms_line_o = l1_line;
+  assign ms_way_o = upg ? hw : victim;
+  assign ms_op_o         = upg ? ib_coh_pkg::COH_CLEAN_UNIQUE
+                         : (alloc_unique ? ib_coh_pkg::COH_READ_UNIQUE
+                                         : ib_coh_pkg::COH_READ_SHARED);
+  assign ms_word_o = l1_addr_i[4:2];
+  assign ms_user_o = l1_user_i;
+  assign ms_store_row_o = l1_row;
+  assign ms_store_be_o = l1_be_i;
   assign ms_store_data_o = l1_wdata_i;
 
   // Uncached path request.
-  assign uc_addr_o       = l1_addr_i;
-  assign uc_be_o         = l1_be_i;
-  assign uc_data_o       = l1_wdata_i;
-  assign uc_user_o       = l1_user_i;
+  assign uc_addr_o = l1_addr_i;
+  assign uc_be_o = l1_be_i;
+  assign uc_data_o = l1_wdata_i;
+  assign uc_user_o = l1_user_i;
 
   // Decisions for the controller.
-  assign read_o          = l1_read;
-  assign read_behind_o   = l1_read_behind;
-  assign store_o         = l1_store;
-  assign store_behind_o  = l1_store_behind;
-  assign seq_o           = l1_sq;
-  assign copy_o          = l1_copy;
-  assign rsp_valid_o     = l1_rsp_valid;
-  assign rsp_o           = l1_rsp;
-  assign ld_resolve_o    = ld_resolve;
-  assign ld_to_wait_o    = ld_to_wait;
-  assign ld_to_ms_o      = ld_to_ms;
-  assign ld_to_uc_o      = ld_to_uc;
-  assign free_idx_o      = free_idx;
-  assign rd_ms_idx_o     = in_ms ? in_ms_idx : free_idx;
-  assign sq_resolve_o    = sq_resolve;
-  assign sq_rsp_o        = sq_rsp;
-  assign sq_to_wait_o    = sq_to_wait;
-  assign sq_to_ms_o      = sq_to_ms;
-  assign sq_to_wbb_o     = sq_to_wbb;
-  assign sq_to_amo_o     = sq_to_amo;
-  assign sr_to_wait_o    = sr_to_wait;
-  assign scrub_set_o     = scrub_set;
-  assign wr_hit_o        = wr_hit;
-  assign hit_word_o      = hit_word;
-  assign hit_way_o       = hw;
-  assign alloc_o         = alloc;
+  assign read_o = l1_read;
+  assign read_behind_o = l1_read_behind;
+  assign store_o = l1_store;
+  assign store_behind_o = l1_store_behind;
+  assign seq_o = l1_sq;
+  assign copy_o = l1_copy;
+  assign rsp_valid_o = l1_rsp_valid;
+  assign rsp_o = l1_rsp;
+  assign ld_resolve_o = ld_resolve;
+  assign ld_to_wait_o = ld_to_wait;
+  assign ld_to_ms_o = ld_to_ms;
+  assign ld_to_uc_o = ld_to_uc;
+  assign free_idx_o = free_idx;
+  assign rd_ms_idx_o = in_ms ? in_ms_idx : free_idx;
+  assign sq_resolve_o = sq_resolve;
+  assign sq_rsp_o = sq_rsp;
+  assign sq_to_wait_o = sq_to_wait;
+  assign sq_to_ms_o = sq_to_ms;
+  assign sq_to_wbb_o = sq_to_wbb;
+  assign sq_to_amo_o = sq_to_amo;
+  assign sr_to_wait_o = sr_to_wait;
+  assign scrub_set_o = scrub_set;
+  assign wr_hit_o = wr_hit;
+  assign hit_word_o = hit_word;
+  assign hit_way_o = hw;
+  assign alloc_o = alloc;
 
   // Request fields the engine or the controller's pending registers use.
   logic unused_seq;

@@ -36,6 +36,7 @@ module ib_dcache_memport
     input logic [Mshrs-1:0] ms_ar_valid_i,
     input logic [Mshrs-1:0][31:0] ms_ar_addr_i,
     input logic [Mshrs-1:0] ms_ar_user_i,
+    input ib_coh_pkg::coh_req_op_e [Mshrs-1:0] ms_ar_op_i,  // ReadShared, ReadUnique, CleanUnique
     input logic [Mshrs-1:0] fill_done_i,  // the engine ended MSHR i's fill
     input logic [Mshrs-1:0] ms_beat_err_i,
     input logic [Mshrs-1:0] ms_has_store_i,
@@ -85,6 +86,8 @@ module ib_dcache_memport
     output logic rd_exok_o,  // the read beat is answered EXOKAY
     output logic rd_last_o,
     output logic rd_mod_o,  // the read is granted Modified
+    output logic rd_shared_o,  // the read is granted Shared
+    output logic rd_comp_o,  // the answer is a completion (an MSHR's upgrade)
     output logic [NWr-1:0] wr_valid_o,
     output logic wr_err_o,
     output logic wr_exok_o,  // the write is answered EXOKAY
@@ -141,9 +144,10 @@ module ib_dcache_memport
   // Candidates in priority order: 0 the uncached read, 1 .. Mshrs the MSHRs' refills (one line,
   // critical beat first), then the write-back lines (one line, ascending) and the uncached
   // write. A write is a candidate only while no earlier write owes data beats, so the beats on
-  // the request-data channel follow the requests in order. A refill asks ReadUnique: every line
-  // is held writable until the line states carry Shared. Each requester holds its request
-  // until granted, so the held pick stays valid.
+  // the request-data channel follow the requests in order. An MSHR asks the operation it was
+  // allocated with (ReadShared, ReadUnique, or CleanUnique with the shape of a line read, since
+  // the L2 may answer it with the line's data). Each requester holds its request until
+  // granted, so the held pick stays valid.
   localparam int unsigned CUcRd = 0;
   localparam int unsigned CMs0 = 1;
   localparam int unsigned CWb0 = NRd;
@@ -177,7 +181,7 @@ module ib_dcache_memport
     // Refills (an MSHR whose last fill is not yet acknowledged waits)
     for (int unsigned i = 0; i < Mshrs; i++) begin
       cand_valid[CMs0+i] = ms_ar_valid_i[i] && !ack_pend_q[i];
-      cand[CMs0+i].op    = ib_coh_pkg::COH_READ_UNIQUE;
+      cand[CMs0+i].op    = ms_ar_op_i[i];
       cand[CMs0+i].id    = rd_id(i);
       cand[CMs0+i].addr  = ms_ar_addr_i[i];
       cand[CMs0+i].len   = 8'(Beats - 1);
@@ -323,9 +327,10 @@ module ib_dcache_memport
   assign rsp_comp = rsp_valid_i && (rsp_i.kind == ib_coh_pkg::COH_RSP_COMP);
   assign rsp_err = (rsp_i.resp == ib_coh_pkg::COH_SLVERR) || (rsp_i.resp == ib_coh_pkg::COH_DECERR);
 
+  // An MSHR's upgrade (CleanUnique) is answered by a completion or by data beats.
   always_comb begin
     for (int unsigned i = 0; i < NRd; i++) begin
-      rd_valid_o[i] = rsp_data && (rsp_i.id == rd_id(i));
+      rd_valid_o[i] = (rsp_data || (rsp_comp && i < Mshrs)) && (rsp_i.id == rd_id(i));
       rd_to[i]      = rd_valid_o[i] && rsp_timeout_i;
     end
     for (int unsigned i = 0; i < NWr; i++) begin
@@ -334,14 +339,16 @@ module ib_dcache_memport
     end
   end
 
-  assign rd_data_o = rsp_i.data;
-  assign rd_err_o  = rsp_err;
-  assign rd_exok_o = (rsp_i.resp == ib_coh_pkg::COH_EXOKAY);
-  assign rd_last_o = rsp_i.last;
-  assign rd_mod_o  = (rsp_i.grant == ib_coh_pkg::COH_GRANT_MODIFIED);
-  assign ev_done_o = rsp_comp && (rsp_i.id == DcEvictId);
-  assign wr_err_o  = rsp_err;
-  assign wr_exok_o = (rsp_i.resp == ib_coh_pkg::COH_EXOKAY);
+  assign rd_data_o   = rsp_i.data;
+  assign rd_err_o    = rsp_err;
+  assign rd_exok_o   = (rsp_i.resp == ib_coh_pkg::COH_EXOKAY);
+  assign rd_last_o   = rsp_i.last;
+  assign rd_mod_o    = (rsp_i.grant == ib_coh_pkg::COH_GRANT_MODIFIED);
+  assign rd_shared_o = (rsp_i.grant == ib_coh_pkg::COH_GRANT_SHARED);
+  assign rd_comp_o   = rsp_comp;
+  assign ev_done_o   = rsp_comp && (rsp_i.id == DcEvictId);
+  assign wr_err_o    = rsp_err;
+  assign wr_exok_o   = (rsp_i.resp == ib_coh_pkg::COH_EXOKAY);
 
 
   // ---------------------------------------------------------------------------------------------

@@ -1,7 +1,9 @@
 // ib_dcache_mshr: one miss status holding register of the D-cache with its fill buffer and store
 //   overlay.
-// Function: allocated by the lookup stage with the line, the victim way, the critical word and
-//   optionally a store; requests one WRAP read burst of the line starting at the critical beat;
+// Function: allocated by the lookup stage with the line, the way (the victim, or the Shared
+//   line's way for an upgrade), the critical word, the request (ReadShared for a load miss,
+//   ReadUnique for a store, AMO or LR miss, CleanUnique for an upgrade of a Shared line) and
+//   optionally a store; requests one WRAP line transfer starting at the critical beat;
 //   collects the beats in the fill buffer with an arrived and an error flag per beat; serves
 //   the word fb_word_i of a read bound to it (fb_valid_o once that word's beat has arrived,
 //   overlay merged); merges later stores to the line into the overlay (byte enables over the
@@ -9,7 +11,11 @@
 //   (fill_req_o) and gives it row by row with the overlay merged; freed by fill_done_i. A bus
 //   error or timeout on any beat marks the fill as failed (the line is not written); a timeout
 //   marks every beat still owed as arrived with an error. A good beat granted Modified makes
-//   the line dirty as a store does (has_store_o: the engine writes it dirty).
+//   the line dirty as a store does (has_store_o: the engine writes it dirty); the grant of the
+//   first good beat tells whether the line is installed Shared (fill_shared_o). An upgrade
+//   answered by a completion (granted Exclusive) asks the engine to make the line unique
+//   (fill_upg_o); answered by data (a snoop took the line meanwhile), it fills as a ReadUnique.
+//   A store merges into the overlay only of a fill that will be unique (merge_ok_o).
 // Latency: AR requested the cycle after allocation; fb_valid_o from registers, the cycle after
 //   the word's beat is presented (two cycles after its R handshake); fill_req_o the cycle after
 //   the last beat.
@@ -22,47 +28,56 @@ module ib_dcache_mshr
     parameter  ib_cfg_t     Cfg   = IbCfgDefault,
     localparam int unsigned AxiDw = Cfg.AxiDataWidth
 ) (
-    input  logic               clk_i,
-    input  logic               rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
     // Allocation (lookup stage)
-    input  logic               alloc_i,
-    input  logic [DcLineW-1:0] alloc_line_i,
-    input  logic [        1:0] alloc_way_i,
-    input  logic [        2:0] alloc_word_i,  // critical 32-bit word in the line
-    input  logic               alloc_user_i,
+    input logic alloc_i,
+    input logic [DcLineW-1:0] alloc_line_i,
+    input logic [1:0] alloc_way_i,
+    input logic [2:0] alloc_word_i,  // critical 32-bit word in the line
+    input logic alloc_user_i,
+    input ib_coh_pkg::coh_req_op_e alloc_op_i,  // ReadShared, ReadUnique or CleanUnique
     // Store into the overlay (with the allocation, or a later store to the line)
-    input  logic               store_i,
-    input  logic [ DcRowW-1:0] store_row_i,
-    input  logic [        7:0] store_be_i,
-    input  logic [       63:0] store_data_i,
+    input logic store_i,
+    input logic [DcRowW-1:0] store_row_i,
+    input logic [7:0] store_be_i,
+    input logic [63:0] store_data_i,
     // AXI read address
-    output logic               ar_valid_o,
-    output logic [       31:0] ar_addr_o,
-    output logic               ar_user_o,
-    input  logic               ar_gnt_i,
+    output logic ar_valid_o,
+    output logic [31:0] ar_addr_o,
+    output logic ar_user_o,
+    output ib_coh_pkg::coh_req_op_e ar_op_o,
+    input logic ar_gnt_i,
     // AXI read data of this MSHR's ID (registered by the master)
-    input  logic               r_valid_i,
-    input  logic [  AxiDw-1:0] r_data_i,
-    input  logic               r_err_i,       // SLVERR, DECERR or timeout
-    input  logic               r_last_i,
-    input  logic               r_mod_i,       // granted Modified: the line arrives dirty
+    input logic r_valid_i,
+    input logic [AxiDw-1:0] r_data_i,
+    input logic r_err_i,  // SLVERR, DECERR or timeout
+    input logic r_last_i,
+    input logic r_comp_i,  // the answer is a completion (an upgrade's)
+    input logic r_mod_i,  // granted Modified: the line arrives dirty
+    input logic r_shared_i,  // granted Shared
     // Fill-buffer read: the word of the pending read bound to this MSHR
-    input  logic [        2:0] fb_word_i,     // 32-bit word in the line
-    output logic               fb_valid_o,    // its beat has arrived (registered terms)
-    output logic [       31:0] fb_data_o,     // overlay merged
-    output logic               fb_err_o,      // its beat had a bus error or timed out
+    input logic [2:0] fb_word_i,  // 32-bit word in the line
+    output logic fb_valid_o,  // its beat has arrived (registered terms)
+    output logic [31:0] fb_data_o,  // overlay merged
+    output logic fb_err_o,  // its beat had a bus error or timed out
     // Fill write by the maintenance engine
-    output logic               fill_req_o,    // every beat arrived
-    output logic               fill_err_o,    // a beat failed: do not write the line
-    input  logic [ DcRowW-1:0] fill_row_i,
-    output logic [       63:0] fill_data_o,   // row fill_row_i, overlay merged
-    input  logic               fill_done_i,   // line written or dropped: free
+    output logic fill_req_o,  // every beat arrived
+    output logic fill_err_o,  // a beat failed: do not write the line
+    output logic fill_upg_o,  // an upgrade granted without data
+    output logic fill_shared_o,  // the line is granted Shared
+    output logic fill_lost_o,  // an upgrade answered by data (line lost)
+    input logic [DcRowW-1:0] fill_row_i,
+    output logic [63:0] fill_data_o,  // row fill_row_i, overlay merged
+    input logic fill_done_i,  // line written or dropped: free
     // Status
-    output logic               active_o,
+    output logic active_o,
     output logic [DcLineW-1:0] line_o,
-    output logic [        1:0] way_o,
-    output logic               has_store_o,   // the line is dirty: a store, or granted Modified
-    output logic               beat_err_o     // a beat failed in this cycle
+    output logic [1:0] way_o,
+    output logic has_store_o,  // the line is dirty: a store, or granted Modified
+    output logic upg_o,  // the request is an upgrade (CleanUnique)
+    output logic merge_ok_o,  // a store may merge (the fill will be unique)
+    output logic beat_err_o  // a beat failed in this cycle
 );
 
   if (AxiDw != 32 && AxiDw != 64) begin : g_chk_dw
@@ -81,23 +96,29 @@ module ib_dcache_mshr
     MS_WRITE  // every beat in: waiting for the engine's fill write
   } ms_state_e;
 
-  ms_state_e                     state_q;
-  ms_state_e                     state_d;
-  logic      [      DcLineW-1:0] line_q;
-  logic      [              1:0] way_q;
-  logic                          user_q;
-  logic      [        BeatW-1:0] beat_q;  // position of the next beat
-  logic      [        Beats-1:0] arr_q;  // beat arrived
-  logic      [        Beats-1:0] berr_q;  // beat failed
-  logic                          err_q;
-  logic                          has_store_q;
-  logic      [DcLineBytes*8-1:0] buf_q;
-  logic      [  DcLineBytes-1:0] ov_be_q;
-  logic      [DcLineBytes*8-1:0] ov_data_q;
-  logic      [        BeatW-1:0] crit_beat;
-  logic                          beat;
+  ms_state_e state_q;
+  ms_state_e state_d;
+  logic [DcLineW-1:0] line_q;
+  logic [1:0] way_q;
+  logic user_q;
+  logic [BeatW-1:0] beat_q;  // position of the next beat
+  logic [Beats-1:0] arr_q;  // beat arrived
+  logic [Beats-1:0] berr_q;  // beat failed
+  logic err_q;
+  logic has_store_q;
+  ib_coh_pkg::coh_req_op_e op_q;
+  logic granted_q;  // a good data beat or the completion has arrived
+  logic shared_q;  // ... granted Shared
+  logic upg_q;  // the upgrade was granted by a completion
+  logic [DcLineBytes*8-1:0] buf_q;
+  logic [DcLineBytes-1:0] ov_be_q;
+  logic [DcLineBytes*8-1:0] ov_data_q;
+  logic [BeatW-1:0] crit_beat;
+  logic beat;  // a data beat
+  logic comp;  // a completion (upgrade granted, or its error)
 
-  assign beat      = r_valid_i && (state_q == MS_FILL);
+  assign beat      = r_valid_i && (state_q == MS_FILL) && !r_comp_i;
+  assign comp      = r_valid_i && (state_q == MS_FILL) && r_comp_i;
   assign crit_beat = BeatW'(alloc_word_i >> $clog2(WordsPerBeat));
 
   // ---------------------------------------------------------------------------------------------
@@ -108,7 +129,7 @@ module ib_dcache_mshr
     unique case (state_q)
       MS_IDLE:  if (alloc_i) state_d = MS_AR;
       MS_AR:    if (ar_gnt_i) state_d = MS_FILL;
-      MS_FILL:  if (beat && r_last_i) state_d = MS_WRITE;
+      MS_FILL:  if ((beat && r_last_i) || comp) state_d = MS_WRITE;
       MS_WRITE: if (fill_done_i) state_d = MS_IDLE;
       default:  state_d = MS_IDLE;
     endcase
@@ -122,6 +143,10 @@ module ib_dcache_mshr
       err_q       <= 1'b0;
       has_store_q <= 1'b0;
       ov_be_q     <= '0;
+      op_q        <= ib_coh_pkg::COH_READ_SHARED;
+      granted_q   <= 1'b0;
+      shared_q    <= 1'b0;
+      upg_q       <= 1'b0;
     end else begin
       state_q <= state_d;
       if (alloc_i) begin
@@ -130,6 +155,20 @@ module ib_dcache_mshr
         err_q       <= 1'b0;
         has_store_q <= store_i;
         ov_be_q     <= '0;
+        op_q        <= alloc_op_i;
+        granted_q   <= 1'b0;
+        shared_q    <= 1'b0;
+        upg_q       <= 1'b0;
+      end
+      // The grant of the first good beat holds for the line; a completion answers an upgrade.
+      if (beat && !r_err_i && !granted_q) begin
+        granted_q <= 1'b1;
+        shared_q  <= r_shared_i;
+      end
+      if (comp) begin
+        granted_q <= 1'b1;
+        upg_q     <= 1'b1;
+        if (r_err_i) err_q <= 1'b1;
       end
       // The last beat (or a timeout, which comes as a failed last beat) ends the burst: every beat
       // not arrived by then failed.
@@ -191,8 +230,12 @@ module ib_dcache_mshr
     end
   end
 
-  assign fill_req_o = (state_q == MS_WRITE);
-  assign fill_err_o = err_q;
+  assign fill_req_o    = (state_q == MS_WRITE);
+  assign fill_err_o    = err_q;
+  assign fill_upg_o    = upg_q;
+  assign fill_shared_o = shared_q;
+  assign fill_lost_o   = (op_q == ib_coh_pkg::COH_CLEAN_UNIQUE) && !upg_q;
+  assign ar_op_o       = op_q;
 
   always_comb begin
     for (int unsigned b = 0; b < 8; b++) begin
@@ -201,11 +244,16 @@ module ib_dcache_mshr
     end
   end
 
-  assign active_o    = (state_q != MS_IDLE);
-  assign line_o      = line_q;
-  assign way_o       = way_q;
+  assign active_o = (state_q != MS_IDLE);
+  assign line_o = line_q;
+  assign way_o = way_q;
   assign has_store_o = has_store_q;
-  assign beat_err_o  = beat && r_err_i;
+  assign upg_o = (op_q == ib_coh_pkg::COH_CLEAN_UNIQUE);
+  assign beat_err_o = (beat || comp) && r_err_i;
+  // A store merges into a ReadUnique, or a ReadShared already granted unique; a Shared grant
+  // or an unknown one makes it wait for the fill and then upgrade the line.
+  assign merge_ok_o  = (op_q == ib_coh_pkg::COH_READ_UNIQUE)
+                    || ((op_q == ib_coh_pkg::COH_READ_SHARED) && granted_q && !shared_q);
 
 
   // ---------------------------------------------------------------------------------------------
@@ -221,6 +269,15 @@ module ib_dcache_mshr
     store_i && !alloc_i |-> state_q inside {MS_AR, MS_FILL, MS_WRITE});
   a_beat_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) r_valid_i |-> state_q == MS_FILL);
+  // Only an upgrade is answered by a completion; it holds no store.
+  a_comp_upgrade :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    r_valid_i && r_comp_i |-> op_q == ib_coh_pkg::COH_CLEAN_UNIQUE);
+  a_upgrade_no_store :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    store_i |-> !((alloc_i ? alloc_op_i : op_q) == ib_coh_pkg::COH_CLEAN_UNIQUE));
+  a_shared_no_store :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) store_i && !alloc_i |-> merge_ok_o);
   a_fill_done_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fill_done_i |-> state_q == MS_WRITE);
   /* verilator lint_on SYNCASYNCNET */
