@@ -21,23 +21,28 @@ master; both sit in ``ib_iside``, whose ports are unchanged (I-side ports below)
 (:doc:`l2`) is built and tested alone (``make test-l2``); ``ib_cluster``, which connects the
 caches to it, is not built (:doc:`known_issues`).
 
-What the D-side L1 does today (``ib_dcache_l1``): its lines hold Invalid, Exclusive or Modified
-(no Shared state yet), so every refill asks ReadUnique; a fill granted Modified is installed
-dirty. A completion acknowledge follows every refill once the engine has installed it (or
-dropped it on an error). Dirty victims and cleaned or flushed dirty lines leave by WriteBack;
-every other line that leaves the cache with its address known (a clean victim, a flushed clean
-line, an invalidated line, dirty or clean) sends an Evict from the evict line of the buffer.
-Uncached and device accesses are ReadNoSnoop and WriteNoSnoop. The snoop port
-(``ib_dcache_snoop``) takes one snoop at a time into the lookup pipeline, ahead of the core's
-requests; to Shared and to Invalid both give the line up (no Shared copy is kept): a dirty line
-is copied into the snoop line and returned with data, a clean one answers was-present without
-data, a line in a write-back line is answered from that line (once a to-Invalid has taken its
-data there, a later snoop of it answers was-present clear), a line whose Evict is on its way
-or that is only an outstanding miss answers was-present clear. After a to-Shared that found the
-line, an Evict of it follows from the evict line (the L2 recorded a Shared copy that the L1 no
-longer holds), after the snoop's answer; when the evict line is busy the snoop does not wait
-for it (rule 3) and the line leaves without that Evict. Not yet: the Shared state with
-ReadShared and CleanUnique (:doc:`known_issues`).
+What the D-side L1 does (``ib_dcache_l1``): its lines hold the four MESI states. A load miss
+asks ReadShared and installs the granted state (Shared, Exclusive, or Modified: installed
+dirty); a store, AMO or LR miss asks ReadUnique; a store, SC or AMO to a Shared line, and an LR
+that hits one when an MSHR is free, ask CleanUnique from an MSHR that reserves the line's way
+(a completion makes the line unique; data, when a snoop took the line meanwhile, fill it as a
+ReadUnique, and an SC waiting for that upgrade then fails); stores merged into a ReadShared
+that is granted Shared wait in the MSHR, which installs the line Shared and then asks
+CleanUnique for it. A completion acknowledge follows
+every ReadShared, ReadUnique and CleanUnique once the engine has installed it (or dropped it
+on an error). Dirty victims and cleaned or flushed dirty lines leave by WriteBack; every other
+line that leaves the cache with its address known (a clean or Shared victim, a flushed clean
+line, an invalidated line, dirty or clean) sends an Evict from the evict line of the buffer,
+and the operation that drops it waits for the evict line (a clean line with a double-bit error
+stays in the cache while the evict line is busy); only a line invalidated for a tag parity
+error (its address lost) leaves without an Evict. Uncached and device accesses are ReadNoSnoop
+and WriteNoSnoop. The snoop port (``ib_dcache_snoop``) takes one snoop at a time into the
+lookup pipeline, ahead of the core's requests: a dirty line is copied into the snoop line and
+returned with data, a clean one answers was-present without data, a line in a write-back line
+is answered from that line (once a to-Invalid has taken its data there, a later snoop of it
+answers was-present clear), a line whose Evict is on its way or that is only an outstanding
+miss answers was-present clear. A to-Invalid drops the line from the cache (the evict pulse
+clears a reservation on it); a to-Shared keeps it Shared, clean, and sends no Evict.
 
 Channels
 --------
@@ -107,16 +112,16 @@ transaction.
 Line states
 -----------
 
-The D-cache is to keep MESI per line in three bits (valid, unique, dirty). Today it keeps
-valid and dirty (flops beside the tag RAMs, as before) and holds every valid line unique:
-Exclusive when clean, Modified when dirty; the Shared state and its transactions below are the
-interface's, not yet the D-cache's (:doc:`known_issues`).
+The D-cache keeps MESI per line in three bits (valid, unique, dirty), flops beside the tag
+RAMs as valid and dirty were before (not under the tag parity): Shared is valid alone,
+Exclusive valid and unique, Modified all three.
 
 * Invalid: no copy. Shared: a clean copy, others may hold copies. Exclusive: the only copy,
   clean. Modified: the only copy, dirty.
 * A load hit needs any valid state; a store or AMO hit needs Exclusive or Modified (Exclusive
   becomes Modified without a transaction); a store to a Shared line asks CleanUnique; LR/SC and
-  AMOs run only on a unique line.
+  AMOs run only on a unique line (an LR miss asks ReadUnique; an LR hit of a Shared line is
+  answered and starts the upgrade when an MSHR is free; the SC and the AMO wait for it).
 * A dirty victim leaves by WriteBack, a clean one by Evict. The Zicbom operations keep their
   effect of :doc:`dcache`: clean writes a Modified line back and keeps it, now Exclusive; flush
   writes it back and sends Evict for a clean line; inval drops the line (its dirty data too)
@@ -395,9 +400,12 @@ dc_ecc_ops, dc_envcfg, dc_fill, dc_perf, dc_reset, fault_axi_d, fault_inj_dc, lr
 axi_excl, rand, ftl_ipc, reset_traffic, axi-prog:c_mix), with the figures of :doc:`dcache`
 unchanged; the lockstep pair ``ib_top_ls`` in ftl (``make test-ls-ftl-<test>`` for dc_rand,
 rand, reset_traffic, axi-prog:c_mix); ``make elab`` in both configurations. The coherent unit bench of ``ib_dcache_l1`` (``make test-dcache-coh``: an L2 agent
-with a directory and memory, a snoop agent, a reference of the line data) passes its ``excl``
-mode (Exclusive grants, no snoops) in both configurations; its ``shared`` and ``snoop`` modes
-fail on the missing Shared state (:doc:`known_issues`).
+with a directory and memory, a snoop agent, a reference of the line data) passes its four modes
+(``excl``: Exclusive grants, no snoops; ``mei``: no Shared grant, snoops; ``shared``: Shared,
+Exclusive and Modified grants, no snoops; ``snoop``: as ``shared``, with snoops and writes of
+the other core) in both configurations, seeds 1 and 2. The bench's reads never set ``lock``: the
+LR's ReadUnique and its upgrade of a Shared line run in no test (the AXI bridge of ``ib_top``
+grants every line Exclusive, so no line is Shared there).
 
 What was run on the I-side L1 and its bridge: ``make lint`` (Verilator and slang in both
 configurations; the format check passes on the I-side files and fails on five D-side and

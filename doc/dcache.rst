@@ -297,14 +297,43 @@ request, as the TCM arbiter does).
 Miss handling
 -------------
 
+Line states: every line is Invalid, Shared, Exclusive or Modified, kept in three flops per line
+beside the tag RAMs (valid, unique, dirty; not under the tag parity): Shared is valid alone,
+Exclusive valid and unique, Modified all three (a dirty line is always unique, asserted in
+``ib_dcache_arrays``). A load hit needs any valid state; a store, SC or AMO hit a unique line
+(an Exclusive line becomes Modified with the write, without a transaction).
+
 Allocation in L1 (a read, store, AMO miss with the cache enabled): the lowest free MSHR takes
-the line address, the requester's kind, the victim way and, for a store, the store as overlay.
-The allocation waits (the request goes to its pending or replay register) when: the line is
-held by an MSHR (a read, AMO or SC waits; a store merges into that MSHR's overlay instead), the
-line is in the write-back buffer, no MSHR is free, the victim is dirty while the write-back
+the line address, the request (ReadShared for a load miss, ReadUnique for a store, AMO or LR
+miss), the victim way and, for a store, the store as overlay. The allocation waits (the request
+goes to its pending or replay register) when: the line is held by an MSHR (a read, AMO or SC
+waits; a store merges into that MSHR's overlay, except into an upgrade without the line's data,
+where it waits), the line is in the write-back buffer, no MSHR is free, the victim is dirty while the write-back
 buffer is busy, another MSHR is still copying a victim, or the uncached path holds a transfer (a
 posted uncached store taken before the cache was enabled may be to the line: the refill must
 not read memory before its B response).
+
+Upgrade: a store, SC or AMO that hits a Shared line allocates an MSHR for a CleanUnique of the
+line (the hit way, which the MSHR reserves) when one is free and no MSHR or buffer line holds the
+line; the store waits in its replay register, the SC or AMO is answered ``again`` with the hold
+of a refill. An LR that hits a Shared line is answered from it and starts the upgrade the same
+way when it can. A completion (granted Exclusive) makes the line unique in one engine cycle;
+data (a to-Invalid snoop took the line while the upgrade waited: the L2 serves it as a
+ReadUnique) fill the reserved way as a refill does, and an SC whose upgrade ended so (or with
+an error) fails on its next lookup (its reservation's line left). The acknowledge follows
+either answer. Reads of the line hit the Shared copy meanwhile; a read that misses (the line
+was taken) waits for the upgrade's end instead of binding to its fill buffer (a completion
+brings no data). A walk step waits while an upgrade reserves its way.
+
+A ReadShared granted Shared whose overlay holds stores (stores merged before the grant was
+known) is installed Shared without them, clean, and acknowledged; its MSHR then asks
+CleanUnique for the line and keeps the line's beats and the overlay: reads of the line are
+answered from that buffer (overlay merged), not from the Shared copy, and later stores merge
+into it. The completion makes the engine write the line again from the buffer with the
+overlay, unique and dirty (four cycles); a to-Invalid snoop meanwhile drops the Shared copy
+and marks the buffer's beats stale, so reads wait for the data answer, which refills them (the
+overlay is kept) before the same write. With the AXI bridge no grant is Shared, so a store
+merges into a refill exactly as before the Shared state.
 
 Victim: the first invalid way of the set that no other MSHR has reserved, else the pseudo-LRU
 way (the next way when that one is reserved by another MSHR of the same set). At allocation the
@@ -326,7 +355,8 @@ beat of the burst failed. The rest of the line fills in the background while lat
 L1 (hit-under-miss) or are served from the fill buffer, and a second miss takes the other MSHR
 (miss-under-miss, ftl). When the last beat has arrived the engine writes the line in four
 cycles (one row of both halves per cycle, overlay bytes merged, SECDED encoded), the tag with
-parity in the last one; valid set, dirty set when the overlay is not empty.
+parity in the last one; valid set, unique set unless the first good beat was granted Shared,
+dirty set when the overlay is not empty or the grant was Modified.
 The hold of an AMO, SC or CBO refused for the line (below) then ends, and its request is granted
 again.
 
@@ -501,7 +531,10 @@ line, both ``ib_dcache_wbb``. The evict line sends the Evict of a line that leav
 without a WriteBack (a clean victim, a flushed clean line, an invalidated line); an
 allocation with a clean victim, a CBO flush of a clean line, a CBO inval and an invalidating
 walk step wait while it is busy (with the AXI bridge, which completes an Evict at once, for
-two cycles). The snoop line takes a dirty line a snoop gives up: the engine copies it as for a
+two cycles); a clean line with a double-bit error found while it is busy (or while a buffer
+line or an MSHR holds the line) is not invalidated: it stays, and the next access finds the
+error again. Only a tag parity invalidation (the address is lost) drops a line without its
+Evict. The snoop line takes a dirty line a snoop gives up: the engine copies it as for a
 write-back, and the snoop port sends its beats on the snoop-response channel; it is never
 written back. Every buffer line counts in the lookup's checks of a line held elsewhere (a miss
 to a line in any buffer line waits for it).
@@ -510,10 +543,13 @@ Snoops (``ib_dcache_snoop``): a snoop takes stage L0 before every request of the
 never while the engine owns L0 or L1 writes a data RAM (a store, AMO or SC in L1), so the
 line's state is settled when the snoop reaches L1; it reads the tags only. In L1: a parity
 error on the set invalidates that way (the parity event) and the snoop is looked up again; a
-dirty line is invalidated and loaded into the snoop line (looked up again while the snoop line
-or a copy is busy); a line in a write-back line is answered from that line (a clean copy in the
-cache is invalidated); a line whose Evict is on its way, or no copy, answers was-present
-clear; a clean line is invalidated and answers was-present. Each buffer line has an owned flag
+dirty line is loaded into the snoop line (looked up again while the snoop line or a copy is
+busy) and answered with data; a line in a write-back line is answered from that line; a line
+whose Evict is on its way, or no copy, answers was-present clear; a clean line answers
+was-present. A to-Invalid invalidates the line in the cache, a to-Shared keeps it Shared
+(unique and dirty cleared: the dirty data go to the L2 with the answer) and sends no Evict. A
+Shared line whose upgrade waits is dropped by a to-Invalid (the upgrade's MSHR then gets the
+line's data) and unchanged by a to-Shared. Each buffer line has an owned flag
 (a register, set when the line is loaded): the last data beat of a to-Invalid answered from a
 write-back line clears it, and a later snoop of that line is answered with one beat,
 was-present clear and no data, as for a line whose Evict is on its way (the other core may
@@ -521,11 +557,9 @@ have written it since); the line still sends its WriteBack, which the L2 complet
 data. A to-Shared keeps the flag: the L2 then records a Shared copy, no other core may write
 the line until the WriteBack tells the L2 it left, and a later snoop is answered from the
 buffer again. The snoop port reads the flag of the buffer line its lookup named, from
-registers, only once the answer starts (no path into the lookup). A to-Shared that finds the line
-also loads the evict line when it is free (both buffer lines take the line in one cycle when it
-is dirty), so an Evict, sent once the snoop's answer is out, tells the L2 that the Shared copy
-it recorded is gone; when the evict line is busy the snoop does not wait and no Evict follows.
-An invalidation raises the evict pulse, so a reservation on the line is cleared. A snoop waits
+registers, only once the answer starts (no path into the lookup). A to-Invalid that takes the
+line from the array raises the evict pulse, so a reservation on the line is cleared; a
+to-Shared raises none (the line stays). A snoop waits
 for no miss of the core.
 
 The D-side L1 reaches the data master through the coherent L1 interface (:doc:`coherence`):
@@ -534,7 +568,9 @@ uncached read, MSHR 0, MSHR 1, then the write-back lines and the uncached write,
 while no earlier write owes data beats; the pick is held until ready), and ``ib_dcoh_axi_bridge``
 hands each request to the data master as the requester of its ID, parking it in that
 requester's slot while the master's AR or AW register is busy or the ID is quarantined. A
-refill asks ReadUnique (the lines carry no Shared state yet) and is granted Exclusive. R beats,
+load miss asks ReadShared, a store, AMO or LR miss ReadUnique; the bridge grants both Exclusive
+(Modified never), so no line of ``ib_top`` is ever Shared, no CleanUnique is asked, and a store
+to an Exclusive line becomes Modified silently, as before. R beats,
 B responses and expiries share the one response channel: an R beat goes out in the cycle the
 master's R register holds it, a B or an expiry in its own cycle when no R beat competes, else
 one cycle or more later (held per ID, lowest ID first). So a read and a write requested in

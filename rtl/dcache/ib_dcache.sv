@@ -87,6 +87,8 @@ module ib_dcache
     input logic [Mshrs-1:0] ms_has_store_i,
     input logic [Mshrs-1:0] ms_upg_i,  // the MSHR's request is an upgrade
     input logic [Mshrs-1:0] ms_merge_ok_i,  // a store may merge into its fill
+    input logic [Mshrs-1:0] ms_fb_line_i,  // its buffer holds the line (an upgrade's stores)
+    output logic [Mshrs-1:0] ms_snp_take_o,  // a to-Invalid snoop takes the MSHR's line
     input logic [Mshrs-1:0] ms_fill_upg_i,  // the upgrade was granted without data
     input logic [Mshrs-1:0] ms_fill_shared_i,  // the fill is granted Shared
     input logic [Mshrs-1:0] ms_fill_lost_i,  // the upgrade lost its line (answered by data)
@@ -505,6 +507,8 @@ module ib_dcache
       .ms_way_i        (ms_way_i),
       .ms_upg_i        (ms_upg_i),
       .ms_merge_ok_i   (ms_merge_ok_i),
+      .ms_fb_line_i    (ms_fb_line_i),
+      .ms_snp_take_o   (ms_snp_take_o),
       .ms_fb_word_o    (ms_fb_word_o),
       .ms_fb_valid_i   (ms_fb_valid_i),
       .ms_fb_data_i    (ms_fb_data_i),

@@ -130,6 +130,8 @@ module ib_dcache_ctrl
     input logic [Mshrs-1:0][1:0] ms_way_i,
     input logic [Mshrs-1:0] ms_upg_i,  // the MSHR's request is an upgrade
     input logic [Mshrs-1:0] ms_merge_ok_i,  // a store may merge into its fill
+    input logic [Mshrs-1:0] ms_fb_line_i,  // its buffer holds the line (an upgrade's stores)
+    output logic [Mshrs-1:0] ms_snp_take_o,  // a to-Invalid snoop takes the MSHR's line
     output logic [2:0] ms_fb_word_o,  // word of the pending read in its line
     input logic [Mshrs-1:0] ms_fb_valid_i,
     input logic [Mshrs-1:0][31:0] ms_fb_data_i,
@@ -194,6 +196,7 @@ module ib_dcache_ctrl
   logic        [        7:0] l1_be_q;
   logic        [       63:0] l1_wdata_q;
   logic                      l1_user_q;
+  logic                      l1_lock_q;  // the read in L1 is an LR
   dcs_req_t                  l1_seq_q;
   logic        [        1:0] l1_way_q;  // copy and walk: the way
   logic                      l1_writes;
@@ -206,6 +209,7 @@ module ib_dcache_ctrl
   logic                      ld_uc_q;
   logic        [       31:0] ld_addr_q;
   logic                      ld_user_q;
+  logic                      ld_lock_q;
   logic                      ld2_q;
   // Held requests (ib_dcache_held): the sequenced operation taken, its answer and hold, the
   // waiting stores, the AMO word and the scrub word.
@@ -275,6 +279,7 @@ module ib_dcache_ctrl
       .ld_wait_i       (ld_wait_q),
       .ld_addr_i       (ld_addr_q),
       .ld_user_i       (ld_user_q),
+      .ld_lock_i       (ld_lock_q),
       .ld2_i           (ld2_q),
       .ld_replay_o     (ld_replay),
       .sq_pend_i       (sq_pend_q),
@@ -299,6 +304,7 @@ module ib_dcache_ctrl
       .l1_be_o         (l1_be_q),
       .l1_wdata_o      (l1_wdata_q),
       .l1_user_o       (l1_user_q),
+      .l1_lock_o       (l1_lock_q),
       .l1_seq_o        (l1_seq_q),
       .l1_way_o        (l1_way_q),
       .l1_writes_o     (l1_writes)
@@ -373,6 +379,7 @@ module ib_dcache_ctrl
       .l1_be_i        (l1_be_q),
       .l1_wdata_i     (l1_wdata_q),
       .l1_user_i      (l1_user_q),
+      .l1_lock_i      (l1_lock_q),
       .l1_seq_i       (l1_seq_q),
       .l1_way_i       (l1_way_q),
       .l1_replay_i    (l1_replay_q),
@@ -391,6 +398,8 @@ module ib_dcache_ctrl
       .ms_way_i       (ms_way_i),
       .ms_upg_i       (ms_upg_i),
       .ms_merge_ok_i  (ms_merge_ok_i),
+      .ms_fb_line_i   (ms_fb_line_i),
+      .ms_snp_take_o  (ms_snp_take_o),
       .wb_busy_i      (wb_busy_i),
       .wb_full_i      (wb_full_i),
       .sl_free_i      (sl_free_i),
@@ -491,6 +500,7 @@ module ib_dcache_ctrl
       .l1_read_behind_i(l1_read_behind),
       .l1_addr_i       (l1_addr_q),
       .l1_user_i       (l1_user_q),
+      .l1_lock_i       (l1_lock_q),
       .ld_resolve_i    (ld_resolve),
       .ld_to_wait_i    (ld_to_wait),
       .ld_to_ms_i      (ld_to_ms),
@@ -514,6 +524,7 @@ module ib_dcache_ctrl
       .ld_uc_o         (ld_uc_q),
       .ld_addr_o       (ld_addr_q),
       .ld_user_o       (ld_user_q),
+      .ld_lock_o       (ld_lock_q),
       .ld2_o           (ld2_q),
       .ms_cw_o         (ms_cw),
       .uc_cw_o         (uc_cw)

@@ -264,7 +264,8 @@ module ib_dcache_eng
   end
 
   // State update port B: the filled line becomes valid, unique unless granted Shared, dirty
-  // when granted Modified or written; an upgraded line becomes unique (valid and dirty kept:
+  // when granted Modified or written (not when granted Shared: the MSHR keeps the stores for
+  // the line's upgrade and writes them then); an upgraded line becomes unique (valid and dirty kept:
   // a Shared line is clean); an AMO's line (unique) becomes dirty. The AMO and a fill's start
   // never fall in one cycle (can_start), so fill_ms is the upgrade's MSHR in its cycle.
   always_comb begin
@@ -276,7 +277,7 @@ module ib_dcache_eng
     b_unique_we_o = fill_last || upg_done;
     b_unique_o    = upg_done || !ms_fill_shared_i[fill_ms];
     b_dirty_we_o  = !upg_done;
-    b_dirty_o     = amo_i || ms_has_store_i[fill_ms];
+    b_dirty_o     = amo_i || (ms_has_store_i[fill_ms] && !ms_fill_shared_i[fill_ms]);
     b_touch_o     = 1'b0;  // the way was made most recently used at its allocation
   end
 
@@ -343,10 +344,6 @@ module ib_dcache_eng
   a_fill_state :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (state_q == EN_FILL) |-> ms_fill_req_i[ms_q]);
-  // A fill granted Shared holds no store (a store merges only into a fill granted unique).
-  a_shared_clean :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    fill_last |-> !(ms_fill_shared_i[fill_ms] && ms_has_store_i[fill_ms]));
   a_copy_state :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (state_q == EN_COPY) |-> wb_copy_i);
   /* verilator lint_on SYNCASYNCNET */

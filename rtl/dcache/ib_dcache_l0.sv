@@ -65,6 +65,7 @@ module ib_dcache_l0
     input logic ld_wait_i,  // it waits for a replay
     input logic [31:0] ld_addr_i,
     input logic ld_user_i,
+    input logic ld_lock_i,  // it is an LR
     input logic ld2_i,  // a read waits behind it
     output logic ld_replay_o,
     // Held requests (ib_dcache_held): sequenced operation, waiting store and its replay
@@ -92,6 +93,7 @@ module ib_dcache_l0
     output logic [7:0] l1_be_o,
     output logic [63:0] l1_wdata_o,
     output logic l1_user_o,
+    output logic l1_lock_o,  // the read is an LR
     output dcs_req_t l1_seq_o,
     output logic [1:0] l1_way_o,  // copy and walk: the way
     output logic l1_writes_o  // L1 may write a data RAM
@@ -108,6 +110,7 @@ module ib_dcache_l0
   logic        [ 7:0] l1_be_q;
   logic        [63:0] l1_wdata_q;
   logic               l1_user_q;
+  logic               l1_lock_q;
   dcs_req_t           l1_seq_q;
   logic        [ 1:0] l1_way_q;
 
@@ -193,6 +196,7 @@ module ib_dcache_l0
   logic        [ 7:0] l0_be;
   logic        [63:0] l0_wdata;
   logic               l0_user;
+  logic               l0_lock;
   dcs_req_t           l0_seq;
   logic        [ 1:0] l0_way;
 
@@ -240,6 +244,7 @@ module ib_dcache_l0
     l0_be    = st_req_i.be;
     l0_wdata = st_req_i.wdata;
     l0_user  = rd_req_i.user;
+    l0_lock  = 1'b0;
     l0_seq   = dcs_req_i;
     l0_way   = eng_copy_way_i;
     if (eng_copy_i) begin
@@ -254,6 +259,7 @@ module ib_dcache_l0
       l0_kind = LK_READ;
       l0_addr = ld_addr_i;
       l0_user = ld_user_i;
+      l0_lock = ld_lock_i;
     end else if (sr_replay) begin
       l0_kind  = LK_STORE;
       l0_addr  = sr_addr_i;
@@ -262,6 +268,7 @@ module ib_dcache_l0
       l0_user  = sr_user_i;
     end else if (rd_take) begin
       l0_kind = LK_READ;
+      l0_lock = rd_req_i.lock;
     end else if (walk_go_o) begin
       l0_kind = LK_WALK;
       l0_addr = {{(32 - DcOffW - IndexW) {1'b0}}, walk_set_i, 5'b00000};
@@ -309,6 +316,7 @@ module ib_dcache_l0
       l1_be_q    <= l0_be;
       l1_wdata_q <= l0_wdata;
       l1_user_q  <= l0_user;
+      l1_lock_q  <= l0_lock;
       l1_seq_q   <= l0_seq;
       l1_way_q   <= l0_way;
     end
@@ -322,6 +330,7 @@ module ib_dcache_l0
   assign l1_be_o        = l1_be_q;
   assign l1_wdata_o     = l1_wdata_q;
   assign l1_user_o      = l1_user_q;
+  assign l1_lock_o      = l1_lock_q;
   assign l1_seq_o       = l1_seq_q;
   assign l1_way_o       = l1_way_q;
   assign l1_writes_o    = l1_writes;
@@ -332,7 +341,7 @@ module ib_dcache_l0
 
   // Request fields used elsewhere or not at all: lock and write flags of the ports.
   logic unused_req;
-  assign unused_req = ^{rd_req_i.we, rd_req_i.be, rd_req_i.wdata, rd_req_i.lock, st_req_i.we,
+  assign unused_req = ^{rd_req_i.we, rd_req_i.be, rd_req_i.wdata, st_req_i.we,
                         st_req_i.lock, st_req_i.addr[2:0]};
 
 endmodule : ib_dcache_l0

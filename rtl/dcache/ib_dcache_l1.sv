@@ -201,6 +201,8 @@ module ib_dcache_l1
   logic [Mshrs-1:0] ms_has_store;
   logic [Mshrs-1:0] ms_upg;
   logic [Mshrs-1:0] ms_merge_ok;
+  logic [Mshrs-1:0] ms_fb_line;
+  logic [Mshrs-1:0] ms_snp_take;
   logic [Mshrs-1:0] ms_fill_upg;
   logic [Mshrs-1:0] ms_fill_shared;
   logic [Mshrs-1:0] ms_fill_lost;
@@ -339,6 +341,8 @@ module ib_dcache_l1
       .ms_has_store_i  (ms_has_store),
       .ms_upg_i        (ms_upg),
       .ms_merge_ok_i   (ms_merge_ok),
+      .ms_fb_line_i    (ms_fb_line),
+      .ms_snp_take_o   (ms_snp_take),
       .ms_fill_upg_i   (ms_fill_upg),
       .ms_fill_shared_i(ms_fill_shared),
       .ms_fill_lost_i  (ms_fill_lost),
@@ -385,6 +389,7 @@ module ib_dcache_l1
         .alloc_word_i (ms_alloc_word),
         .alloc_user_i (ms_alloc_user),
         .alloc_op_i   (ms_alloc_op),
+        .snp_take_i   (ms_snp_take[i]),
         .store_i      (ms_store[i]),
         .store_row_i  (ms_store_row),
         .store_be_i   (ms_store_be),
@@ -419,6 +424,7 @@ module ib_dcache_l1
         .has_store_o  (ms_has_store[i]),
         .upg_o        (ms_upg[i]),
         .merge_ok_o   (ms_merge_ok[i]),
+        .fb_line_o    (ms_fb_line[i]),
         .beat_err_o   (ms_beat_err[i])
     );
   end

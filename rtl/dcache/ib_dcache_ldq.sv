@@ -24,6 +24,7 @@ module ib_dcache_ldq
     input  logic                       l1_read_behind_i,  // it waits behind the pending one
     input  logic     [     31:0]       l1_addr_i,
     input  logic                       l1_user_i,
+    input  logic                       l1_lock_i,         // an LR
     input  logic                       ld_resolve_i,      // answered in L1
     input  logic                       ld_to_wait_i,
     input  logic                       ld_to_ms_i,
@@ -50,6 +51,7 @@ module ib_dcache_ldq
     output logic                       ld_uc_o,
     output logic     [     31:0]       ld_addr_o,
     output logic                       ld_user_o,
+    output logic                       ld_lock_o,
     output logic                       ld2_o,             // a read waits behind it
     output logic                       ms_cw_o,           // answered from the fill buffer
     output logic                       uc_cw_o            // answered by the uncached path
@@ -62,6 +64,8 @@ module ib_dcache_ldq
   logic           ld_uc_q;
   logic [   31:0] ld_addr_q;
   logic           ld_user_q;
+  logic           ld_lock_q;
+  logic           ld2_lock_q;
   logic           ld2_q;
   logic [   31:0] ld2_addr_q;
   logic           ld2_user_q;
@@ -131,14 +135,17 @@ module ib_dcache_ldq
     if (l1_read_i && !l1_read_behind_i) begin
       ld_addr_q   <= l1_addr_i;
       ld_user_q   <= l1_user_i;
+      ld_lock_q   <= l1_lock_i;
       ld_ms_idx_q <= rd_ms_idx_i;
     end else if (!ld_pend_q && ld2_q) begin
       ld_addr_q <= ld2_addr_q;
       ld_user_q <= ld2_user_q;
+      ld_lock_q <= ld2_lock_q;
     end
     if (l1_read_behind_i) begin
       ld2_addr_q <= l1_addr_i;
       ld2_user_q <= l1_user_i;
+      ld2_lock_q <= l1_lock_i;
     end
   end
 
@@ -148,6 +155,7 @@ module ib_dcache_ldq
   assign ld_uc_o   = ld_uc_q;
   assign ld_addr_o = ld_addr_q;
   assign ld_user_o = ld_user_q;
+  assign ld_lock_o = ld_lock_q;
   assign ld2_o     = ld2_q;
   assign ms_cw_o   = ms_cw;
   assign uc_cw_o   = uc_cw;

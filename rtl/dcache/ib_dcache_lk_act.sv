@@ -34,6 +34,7 @@ module ib_dcache_lk_act
     // Kind of the request in L1
     input  logic                     read_i,
     input  logic                     read_behind_i,   // behind a pending read
+    input  logic                     read_lock_i,     // the read is an LR
     input  logic                     store_i,
     input  logic                     store_behind_i,  // behind a waiting store
     input  logic                     seq_i,           // sequenced operation
@@ -56,6 +57,7 @@ module ib_dcache_lk_act
     input  logic                     in_ms_i,
     input  logic                     in_ms_upg_i,     // ... for an upgrade (CleanUnique)
     input  logic                     in_ms_merge_i,   // ... whose fill takes a store
+    input  logic                     in_ms_fbl_i,     // ... which holds the line (its upgrade)
     input  logic                     can_alloc_i,
     input  logic                     can_upg_i,       // an upgrade MSHR may be allocated
     input  logic                     snp_keep_i,      // the snoop is to Shared
@@ -204,7 +206,9 @@ module ib_dcache_lk_act
         l1_rsp_valid = 1'b1;
         l1_rsp.err   = 1'b1;
         ld_resolve   = 1'b1;
-      end else if (hit_i) begin
+      end else if (hit_i && !(in_ms_i && in_ms_fbl_i)) begin
+        // (The Shared copy of a line whose upgrade holds the core's stores in its MSHR is not
+        // read: that MSHR's buffer answers, below.)
         // A hit is looked up whatever the PMP result (it arrives late in the cycle): the
         // pseudo-LRU, the scrub, the invalidation of a clean line with a double error and the
         // error event do not depend on it; only the answer does (a PMP-denied read is answered
@@ -217,6 +221,10 @@ module ib_dcache_lk_act
         scrub_set = hit_single_i && !scrub_busy_i;
         ev_ecc = hit_single_i || hit_double_i;
         ecc_cls = !hit_double_i ? ECLS_CORRECTED : (hit_dirty_i ? ECLS_FATAL : ECLS_UNCORRECTED);
+        // An LR of a Shared line starts the line's upgrade when it can (its SC then finds the
+        // line unique), and is answered from the line now (not after the late PMP result:
+        // a denied LR's upgrade is harmless; never with the line's invalidation below).
+        upg = read_lock_i && !hit_unique_i && !hit_double_i && can_upg_i;
         // A clean line with a double-bit error is dropped (its Evict needs the evict line, and
         // no other transaction of the line in flight); else it stays, and a later access
         // finds the error again.
@@ -243,7 +251,7 @@ module ib_dcache_lk_act
         ld_to_ms = 1'b1;
       end else if (can_alloc_i) begin
         alloc        = 1'b1;
-        alloc_unique = 1'b0;
+        alloc_unique = read_lock_i;  // an LR asks for the line unique
         ld_to_ms     = 1'b1;
       end else begin
         ld_to_wait = 1'b1;
@@ -261,12 +269,7 @@ module ib_dcache_lk_act
         end else begin
           sr_to_wait = 1'b1;
         end
-      end else if (hit_i && !hit_unique_i) begin
-        // A Shared line: the store waits for the line's upgrade (CleanUnique), started now
-        // when an MSHR is free and no other transaction of the line is in flight.
-        upg        = can_upg_i;
-        sr_to_wait = 1'b1;
-      end else if (hit_i) begin
+      end else if (hit_i && hit_unique_i) begin
         // A partial store over an uncorrectable word is dropped: never re-encode bad data.
         sr_resolve = 1'b1;
         wr_hit     = !(st_part_i && hit_double_i);
@@ -275,8 +278,13 @@ module ib_dcache_lk_act
       end else if (in_ms_i && in_ms_merge_i) begin
         merge      = 1'b1;
         sr_resolve = 1'b1;
+      end else if (hit_i) begin
+        // A Shared line: the store waits for the line's upgrade (CleanUnique), started now
+        // when an MSHR is free and no other transaction of the line is in flight.
+        upg        = can_upg_i;
+        sr_to_wait = 1'b1;
       end else if (in_ms_i) begin
-        // A fill that may be granted Shared, or an upgrade: written once the line is there.
+        // An upgrade without the line's data: written once the line is unique.
         sr_to_wait = 1'b1;
       end else if (can_alloc_i) begin
         alloc       = 1'b1;

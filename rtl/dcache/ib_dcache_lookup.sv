@@ -38,6 +38,7 @@ module ib_dcache_lookup
     input logic [7:0] l1_be_i,
     input logic [63:0] l1_wdata_i,
     input logic l1_user_i,
+    input logic l1_lock_i,  // the read is an LR
     input dcs_req_t l1_seq_i,
     input logic [1:0] l1_way_i,
     input logic l1_replay_i,  // replay of the pending read
@@ -58,6 +59,7 @@ module ib_dcache_lookup
     input logic [Mshrs-1:0][1:0] ms_way_i,
     input logic [Mshrs-1:0] ms_upg_i,  // the MSHR's request is an upgrade (CleanUnique)
     input logic [Mshrs-1:0] ms_merge_ok_i,  // a store may merge into its fill
+    input logic [Mshrs-1:0] ms_fb_line_i,  // its buffer holds the line (the upgrade's stores)
     input logic [NB-1:0] wb_busy_i,  // per buffer line (write-back lines, snoop line)
     input logic wb_full_i,  // no write-back line can be loaded
     input logic sl_free_i,  // the snoop line can be loaded
@@ -108,6 +110,7 @@ module ib_dcache_lookup
     output logic ms_user_o,
     output ib_coh_pkg::coh_req_op_e ms_op_o,  // ReadShared, ReadUnique or CleanUnique
     output logic [Mshrs-1:0] ms_store_o,
+    output logic [Mshrs-1:0] ms_snp_take_o,  // a to-Invalid snoop takes the MSHR's line
     output logic [DcRowW-1:0] ms_store_row_o,
     output logic [7:0] ms_store_be_o,
     output logic [63:0] ms_store_data_o,
@@ -360,6 +363,7 @@ module ib_dcache_lookup
       .scrub_busy_i  (scrub_busy_i),
       .read_i        (l1_read),
       .read_behind_i (l1_read_behind),
+      .read_lock_i   (l1_lock_i),
       .store_i       (l1_store),
       .store_behind_i(l1_store_behind),
       .seq_i         (l1_sq),
@@ -380,6 +384,7 @@ module ib_dcache_lookup
       .in_ms_i       (in_ms),
       .in_ms_upg_i   (ms_upg_i[in_ms_idx]),
       .in_ms_merge_i (ms_merge_ok_i[in_ms_idx]),
+      .in_ms_fbl_i   (ms_fb_line_i[in_ms_idx]),
       .can_alloc_i   (can_alloc),
       .can_upg_i     (can_upg),
       .snp_keep_i    (snp_keep_i),
@@ -534,8 +539,10 @@ module ib_dcache_lookup
 
   // MSHR allocation and store merge.
   always_comb begin
-    ms_alloc_o = '0;
-    ms_store_o = '0;
+    ms_alloc_o    = '0;
+    ms_store_o    = '0;
+    ms_snp_take_o = '0;
+    if (l1_snp && !snp_keep_i && in_ms) ms_snp_take_o[in_ms_idx] = 1'b1;
     if (alloc || upg) ms_alloc_o[free_idx] = 1'b1;
     if (alloc_store) ms_store_o[free_idx] = 1'b1;
     if (merge) ms_store_o[in_ms_idx] = 1'b1;

@@ -344,11 +344,13 @@ module ib_dcache_memport
   assign rd_exok_o   = (rsp_i.resp == ib_coh_pkg::COH_EXOKAY);
   assign rd_last_o   = rsp_i.last;
   assign rd_mod_o    = (rsp_i.grant == ib_coh_pkg::COH_GRANT_MODIFIED);
-  assign rd_shared_o = (rsp_i.grant == ib_coh_pkg::COH_GRANT_SHARED);
-  assign rd_comp_o   = rsp_comp;
   assign ev_done_o   = rsp_comp && (rsp_i.id == DcEvictId);
   assign wr_err_o    = rsp_err;
   assign wr_exok_o   = (rsp_i.resp == ib_coh_pkg::COH_EXOKAY);
+
+  // The MSHRs' grant (Shared) and their upgrades' completions.
+  assign rd_shared_o = (rsp_i.grant == ib_coh_pkg::COH_GRANT_SHARED);
+  assign rd_comp_o   = rsp_comp;
 
 
   // ---------------------------------------------------------------------------------------------

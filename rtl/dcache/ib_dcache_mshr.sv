@@ -15,7 +15,12 @@
 //   first good beat tells whether the line is installed Shared (fill_shared_o). An upgrade
 //   answered by a completion (granted Exclusive) asks the engine to make the line unique
 //   (fill_upg_o); answered by data (a snoop took the line meanwhile), it fills as a ReadUnique.
-//   A store merges into the overlay only of a fill that will be unique (merge_ok_o).
+//   A store merges into the overlay of any fill (merge_ok_o; not of an upgrade without line
+//   data): a ReadShared granted Shared with stores is installed Shared without them, and the
+//   MSHR then asks CleanUnique for the line and holds it (fb_line_o: reads of the line are
+//   served from the buffer, overlay merged, and stores merge) until the upgrade's answer, when
+//   the engine writes the line with the overlay, unique and dirty. A to-Invalid snoop of the
+//   line meanwhile (snp_take_i) marks the buffer's beats stale: the data answer refills them.
 // Latency: AR requested the cycle after allocation; fb_valid_o from registers, the cycle after
 //   the word's beat is presented (two cycles after its R handshake); fill_req_o the cycle after
 //   the last beat.
@@ -36,6 +41,7 @@ module ib_dcache_mshr
     input logic [1:0] alloc_way_i,
     input logic [2:0] alloc_word_i,  // critical 32-bit word in the line
     input logic alloc_user_i,
+    input logic snp_take_i,  // a to-Invalid snoop takes the line
     input ib_coh_pkg::coh_req_op_e alloc_op_i,  // ReadShared, ReadUnique or CleanUnique
     // Store into the overlay (with the allocation, or a later store to the line)
     input logic store_i,
@@ -76,7 +82,8 @@ module ib_dcache_mshr
     output logic [1:0] way_o,
     output logic has_store_o,  // the line is dirty: a store, or granted Modified
     output logic upg_o,  // the request is an upgrade (CleanUnique)
-    output logic merge_ok_o,  // a store may merge (the fill will be unique)
+    output logic merge_ok_o,  // a store may merge into the overlay
+    output logic fb_line_o,  // the buffer holds the line for its upgrade
     output logic beat_err_o  // a beat failed in this cycle
 );
 
@@ -110,6 +117,8 @@ module ib_dcache_mshr
   logic granted_q;  // a good data beat or the completion has arrived
   logic shared_q;  // ... granted Shared
   logic upg_q;  // the upgrade was granted by a completion
+  logic fbl_q;  // the upgrade of a fill granted Shared with stores: the buffer holds the line
+  logic chain;  // the fill ends in its upgrade
   logic [DcLineBytes*8-1:0] buf_q;
   logic [DcLineBytes-1:0] ov_be_q;
   logic [DcLineBytes*8-1:0] ov_data_q;
@@ -117,6 +126,7 @@ module ib_dcache_mshr
   logic beat;  // a data beat
   logic comp;  // a completion (upgrade granted, or its error)
 
+  assign chain     = (op_q == ib_coh_pkg::COH_READ_SHARED) && shared_q && has_store_q && !err_q;
   assign beat      = r_valid_i && (state_q == MS_FILL) && !r_comp_i;
   assign comp      = r_valid_i && (state_q == MS_FILL) && r_comp_i;
   assign crit_beat = BeatW'(alloc_word_i >> $clog2(WordsPerBeat));
@@ -130,7 +140,7 @@ module ib_dcache_mshr
       MS_IDLE:  if (alloc_i) state_d = MS_AR;
       MS_AR:    if (ar_gnt_i) state_d = MS_FILL;
       MS_FILL:  if ((beat && r_last_i) || comp) state_d = MS_WRITE;
-      MS_WRITE: if (fill_done_i) state_d = MS_IDLE;
+      MS_WRITE: if (fill_done_i) state_d = chain ? MS_AR : MS_IDLE;
       default:  state_d = MS_IDLE;
     endcase
   end
@@ -147,6 +157,7 @@ module ib_dcache_mshr
       granted_q   <= 1'b0;
       shared_q    <= 1'b0;
       upg_q       <= 1'b0;
+      fbl_q       <= 1'b0;
     end else begin
       state_q <= state_d;
       if (alloc_i) begin
@@ -159,6 +170,19 @@ module ib_dcache_mshr
         granted_q   <= 1'b0;
         shared_q    <= 1'b0;
         upg_q       <= 1'b0;
+        fbl_q       <= 1'b0;
+      end
+      // A fill granted Shared with stores installed: its upgrade follows (its acknowledge
+      // first: the memory side holds the request until then), the line's beats kept.
+      if (fill_done_i && chain) begin
+        op_q      <= ib_coh_pkg::COH_CLEAN_UNIQUE;
+        fbl_q     <= 1'b1;
+        granted_q <= 1'b0;
+        shared_q  <= 1'b0;
+      end
+      if (snp_take_i && fbl_q) begin
+        arr_q  <= '0;
+        berr_q <= '0;
       end
       // The grant of the first good beat holds for the line; a completion answers an upgrade.
       if (beat && !r_err_i && !granted_q) begin
@@ -232,28 +256,28 @@ module ib_dcache_mshr
 
   assign fill_req_o    = (state_q == MS_WRITE);
   assign fill_err_o    = err_q;
-  assign fill_upg_o    = upg_q;
+  assign fill_upg_o    = upg_q && !fbl_q;
   assign fill_shared_o = shared_q;
-  assign fill_lost_o   = (op_q == ib_coh_pkg::COH_CLEAN_UNIQUE) && !upg_q;
+  assign fill_lost_o   = (op_q == ib_coh_pkg::COH_CLEAN_UNIQUE) && !upg_q && !fbl_q;
+  assign fb_line_o     = fbl_q;
   assign ar_op_o       = op_q;
 
+  // A fill granted Shared is installed without the overlay (its stores wait for the upgrade).
   always_comb begin
     for (int unsigned b = 0; b < 8; b++) begin
-      fill_data_o[b*8+:8] = ov_be_q[fill_row_i*8+b] ? ov_data_q[fill_row_i*64+b*8+:8]
-                                                     : buf_q[fill_row_i*64+b*8+:8];
+      fill_data_o[b*8+:8] = (ov_be_q[fill_row_i*8+b] && !shared_q)
+                          ? ov_data_q[fill_row_i*64+b*8+:8] : buf_q[fill_row_i*64+b*8+:8];
     end
   end
 
-  assign active_o = (state_q != MS_IDLE);
-  assign line_o = line_q;
-  assign way_o = way_q;
+  assign active_o    = (state_q != MS_IDLE);
+  assign line_o      = line_q;
+  assign way_o       = way_q;
   assign has_store_o = has_store_q;
-  assign upg_o = (op_q == ib_coh_pkg::COH_CLEAN_UNIQUE);
-  assign beat_err_o = (beat || comp) && r_err_i;
-  // A store merges into a ReadUnique, or a ReadShared already granted unique; a Shared grant
-  // or an unknown one makes it wait for the fill and then upgrade the line.
-  assign merge_ok_o  = (op_q == ib_coh_pkg::COH_READ_UNIQUE)
-                    || ((op_q == ib_coh_pkg::COH_READ_SHARED) && granted_q && !shared_q);
+  assign upg_o       = (op_q == ib_coh_pkg::COH_CLEAN_UNIQUE) && !fbl_q;
+  assign beat_err_o  = (beat || comp) && r_err_i;
+  // A store merges into any fill, and into the upgrade of a fill that holds the line.
+  assign merge_ok_o  = !upg_o;
 
 
   // ---------------------------------------------------------------------------------------------
@@ -269,15 +293,29 @@ module ib_dcache_mshr
     store_i && !alloc_i |-> state_q inside {MS_AR, MS_FILL, MS_WRITE});
   a_beat_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) r_valid_i |-> state_q == MS_FILL);
-  // Only an upgrade is answered by a completion; it holds no store.
+  // Only an upgrade is answered by a completion; a store merges only where the line's data
+  // will be written.
   a_comp_upgrade :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     r_valid_i && r_comp_i |-> op_q == ib_coh_pkg::COH_CLEAN_UNIQUE);
-  a_upgrade_no_store :
+  a_alloc_store_unique :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    store_i |-> !((alloc_i ? alloc_op_i : op_q) == ib_coh_pkg::COH_CLEAN_UNIQUE));
-  a_shared_no_store :
+    store_i && alloc_i |-> alloc_op_i == ib_coh_pkg::COH_READ_UNIQUE);
+  a_merge_ok :
   assert property (@(posedge clk_i) disable iff (!rst_ni) store_i && !alloc_i |-> merge_ok_o);
+  // Cover points of the upgrades: granted by a completion, answered by data, the upgrade of a
+  // fill granted Shared with stores, and a snoop taking that line meanwhile.
+  c_upg_comp :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) comp && !r_err_i && !fbl_q);
+  c_upg_data :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    beat && r_last_i && (op_q == ib_coh_pkg::COH_CLEAN_UNIQUE) && !fbl_q);
+  c_chain :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) fill_done_i && chain);
+  c_chain_comp :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) comp && !r_err_i && fbl_q);
+  c_chain_taken :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) snp_take_i && fbl_q);
   a_fill_done_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fill_done_i |-> state_q == MS_WRITE);
   /* verilator lint_on SYNCASYNCNET */
