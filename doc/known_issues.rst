@@ -178,6 +178,12 @@ Features not built
   with an error ends without the line becoming unique: a store waiting for it asks again, an
   SC fails, an AMO faults on its next lookup; an L2 that always answers a line's CleanUnique
   with an error keeps such a store waiting (no bound; the bench gives no CleanUnique error).
+* D-side L1: FENCE waits for the stores the cache holds in its replay registers and for the
+  uncached path's writes (``wr_idle_o``), not for stores merged into an MSHR (a store miss's
+  ReadUnique, a ReadShared whose stores wait for its upgrade): rule 6 of the coherent
+  interface chapter (FENCE waits for the core's upgrades and writes) is not met. With the AXI
+  bridge of ``ib_top`` no other agent observes the cache's lines; in the cluster a FENCE could
+  let a later store become visible before such a store (reasoned, not tested).
 * D-side L1: stores merged into a ReadShared that is granted Shared are written only after the
   line's upgrade (the MSHR holds them); an error answer of that upgrade loses them (the
   memory-side event is fatal, as for a failed refill that holds a store). A store of a disabled

@@ -47,7 +47,7 @@ package ib_coh_pkg;
     COH_GRANT_MODIFIED  = 2'b11   // unique, dirty (the L2 passed the dirty responsibility)
   } coh_grant_e;
 
-  // Line states of an L1 D-cache (stored as valid, unique, dirty bits under the tag parity).
+  // Line states of an L1 D-cache (kept as valid, unique and dirty flops per line).
   typedef enum logic [1:0] {
     COH_I = 2'b00,
     COH_S = 2'b01,
