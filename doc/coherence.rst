@@ -391,21 +391,25 @@ and an inverter (the burst type), and the bridge does not read the operation.
 Verification
 ------------
 
-What was run on the D-side L1 and its bridge: ``make lint`` (both configurations);
-``make test-dcache`` (the AXI-facing ``ib_dside`` with the unit bench's AXI slave, both
-configurations, seeds 1 and 2); the top-level tests of :doc:`dcache` and the AXI tests in ftl
-and channel (``make test-top-<cfg>-<test>`` for dc_rand, dc_maint, dc_evict, dc_resv,
-dc_ftl_ipc, dc_fence_wr, dc_clean_dma, dc_err, dc_err_resp, dc_wbb, dc_wb_stream, dc_ecc,
-dc_ecc_ops, dc_envcfg, dc_fill, dc_perf, dc_reset, fault_axi_d, fault_inj_dc, lr_sc_dma,
-axi_excl, rand, ftl_ipc, reset_traffic, axi-prog:c_mix), with the figures of :doc:`dcache`
-unchanged; the lockstep pair ``ib_top_ls`` in ftl (``make test-ls-ftl-<test>`` for dc_rand,
-rand, reset_traffic, axi-prog:c_mix); ``make elab`` in both configurations. The coherent unit bench of ``ib_dcache_l1`` (``make test-dcache-coh``: an L2 agent
-with a directory and memory, a snoop agent, a reference of the line data) passes its four modes
-(``excl``: Exclusive grants, no snoops; ``mei``: no Shared grant, snoops; ``shared``: Shared,
-Exclusive and Modified grants, no snoops; ``snoop``: as ``shared``, with snoops and writes of
-the other core) in both configurations, seeds 1 and 2. The bench's reads never set ``lock``: the
-LR's ReadUnique and its upgrade of a Shared line run in no test (the AXI bridge of ``ib_top``
-grants every line Exclusive, so no line is Shared there).
+What was run on the D-side L1 with its MESI states: ``make lint-verilator`` and
+``make lint-slang`` in both configurations, ``make lint-format``, ``make elab`` in both
+configurations; ``make test-dcache`` (the AXI-facing ``ib_dside`` with the unit bench's AXI
+slave, both configurations, seeds 1 and 2) with the coherent unit bench of ``ib_dcache_l1``
+(``make test-dcache-coh``: an L2 agent with a directory and memory, a snoop agent, a reference
+of the line data) in its four modes (``excl``: Exclusive grants, no snoops; ``mei``: no Shared
+grant, snoops; ``shared``: Shared, Exclusive and Modified grants, no snoops; ``snoop``: as
+``shared``, with snoops and writes of the other core), both configurations, seeds 1 and 2:
+every run passes except channel ``snoop`` seed 1, which misses one cover point at its end
+(:doc:`known_issues`). The bench's reads never set ``lock``: the LR's ReadUnique and its
+upgrade of a Shared line run in no test. In ftl and channel, ``make test-top-<cfg>-<test>``
+for dc_ftl_ipc, dc_perf, dc_clean_dma, dc_ecc, dc_ecc_ops, dc_envcfg, dc_err, dc_err_resp,
+dc_evict, dc_fence_local, dc_fence_wr, dc_fill, dc_maint, dc_rand, dc_reset, dc_resv,
+dc_wb_stream, dc_wb_stream_b20, dc_wbb, irq_dc_lat, irq_dc_load, atomic_irq:amo_irq,
+atomic_irq:lrsc_irq, lr_sc_dma, prog:atomics, axi_excl, axi_excl_sc and axi_excl_mem pass, and
+their logs are identical, cycle for cycle, to those of the same tests on the source without the
+Shared state (the AXI bridge grants Exclusive only, so no line is Shared and no CleanUnique is
+asked): the figures of :doc:`dcache` are unchanged. Not run on this source: the rest of
+``make test-top``, ``make test-ls``, coverage, formal and mutants.
 
 What was run on the I-side L1 and its bridge: ``make lint`` (Verilator and slang in both
 configurations; the format check passes on the I-side files and fails on five D-side and

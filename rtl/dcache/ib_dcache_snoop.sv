@@ -2,13 +2,12 @@
 //   at a time, has its line looked up in the lookup pipeline (priority over the core's
 //   requests) and sends the answer on the snoop-response channel.
 // Function: the lookup's stage L1 decides (ib_dcache_lookup): a miss or a line only in an
-//   MSHR answers was-present clear; a clean line is invalidated and answers was-present; a
-//   dirty line is invalidated and copied into the snoop line of the write-back buffer, and a
-//   line a write-back line holds is answered from that line: the line's beats in ascending
-//   order with data valid, once every row is copied; the snoop line is then released. A lookup
-//   that cannot decide yet (a parity error on the set, a copy in progress) is looked up again.
-//   The lines hold no Shared state: to Shared gives the line up too, and the lookup then
-//   announces it by an Evict (the L2 recorded a Shared copy). A write-back line whose data a
+//   MSHR answers was-present clear; a clean line answers was-present; a dirty line is copied
+//   into the snoop line of the write-back buffer, and a line a write-back line holds is
+//   answered from that line: the line's beats in ascending order with data valid, once every
+//   row is copied; the snoop line is then released. A to-Invalid invalidates the line in the
+//   cache, a to-Shared keeps it Shared and clean. A lookup that cannot decide yet (a parity
+//   error on the set, a copy in progress) is looked up again. A write-back line whose data a
 //   to-Invalid took is given up (give_up_o): a later snoop of it answers was-present clear.
 // Latency: lookup requested the cycle after the snoop is taken; answer the cycle after the
 //   lookup's stage L1 (a single beat) or from the cycle after the copy's last row (data).
@@ -41,7 +40,7 @@ module ib_dcache_snoop
     // Lookup of the snooped line
     output logic                                 lk_req_o,
     output logic        [DcLineW-1:0]            lk_line_o,
-    output logic                                 lk_keep_o,     // to Shared: announce by Evict
+    output logic                                 lk_keep_o,     // to Shared: keep the line
     input  logic                                 lk_gnt_i,
     input  logic                                 res_valid_i,   // the lookup's L1 decision
     input  dc_snp_res_e                          res_i,
@@ -146,8 +145,8 @@ module ib_dcache_snoop
     end
   end
 
-  // An Evict waits while an answer is sent: the Evict that follows a to-Shared reaches the L2
-  // after the snoop's answer (and its data).
+  // An Evict waits while an answer is sent: the L2 sees a snoop's answer before an Evict that
+  // the L1 presents during it.
   assign answering_o = (state_q == SN_ANSWER) || (state_q == SN_DATA);
 
   // The snoop line (the last buffer line) frees once its answer is sent.

@@ -102,7 +102,8 @@ module ib_dcache_wbuf
     for (int i = WbN - 1; i >= 0; i--) begin
       if (!busy_o[i]) wbe_load = NB'(1) << i;
     end
-    // A snoop to Shared may load both the snoop line and the evict line (one line).
+    // The evict line and the snoop line are loaded by their own requests (never both in one
+    // cycle: a snoop sends no Evict).
     if (load_ev_i || load_snp_i) wbe_load = '0;
     if (load_ev_i) wbe_load[EvL] = 1'b1;
     if (load_snp_i) wbe_load[SnL] = 1'b1;
@@ -227,6 +228,8 @@ module ib_dcache_wbuf
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
       wbe_load
   ) || (wbe_load == ((NB'(1) << EvL) | (NB'(1) << SnL))));
+  a_ev_snp_excl :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(load_i && load_ev_i && load_snp_i));
   a_sl_load_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) load_i && load_snp_i |-> sl_free_o);
   /* verilator lint_on SYNCASYNCNET */
