@@ -332,8 +332,8 @@ answered from that buffer (overlay merged), not from the Shared copy, and later 
 into it. The completion makes the engine write the line again from the buffer with the
 overlay, unique and dirty (four cycles); a to-Invalid snoop meanwhile drops the Shared copy
 and marks the buffer's beats stale, so reads wait for the data answer, which refills them (the
-overlay is kept) before the same write. With the AXI bridge no grant is Shared, so a store
-merges into a refill exactly as before the Shared state.
+overlay is kept) before the same write. With the AXI bridge no grant is Shared, so every store
+to a line being refilled merges into its MSHR.
 
 Victim: the first invalid way of the set that no other MSHR has reserved, else the pseudo-LRU
 way (the next way when that one is reserved by another MSHR of the same set). At allocation the

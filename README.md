@@ -135,7 +135,7 @@ SystemVerilog, for the firmware of SSD controllers. Target: ASAP7, core clock 42
 - Coherent L1 interface (doc/coherence.rst): channels, transactions, MESI states, ordering,
   deadlock rules and races, with their encodings and payload structs. The D-cache speaks it
   (`ib_dcache_l1`: requests, request data, responses, completion acknowledges, a snoop port,
-  Evicts of clean lines) with Exclusive and Modified lines only (no Shared state yet);
+  Evicts of clean lines) with the four MESI line states (ReadShared, ReadUnique, CleanUnique);
   `ib_dside` bridges it to the AXI4 data master, exclusive variants included. The I-cache
   speaks it too (`ib_icache_l1`: ReadOnce line fills, ReadNoSnoop uncached fetches) and
   `ib_iside` bridges it to the AXI4 instruction master.
@@ -276,8 +276,7 @@ See `doc/known_issues.rst` for the full list. In short: 425 MHz is not met befor
 with the unit hierarchy kept -742.8 ps in ftl on the merged source (the coherent D-side's
 response path and one FP completion path), -397.6 ps in ftl and -472.9 ps in channel before the
 merge of the FP integration, the attribute regions and the coherent sides; the channel layout has run for 9 of its units with the current port budgets (all met), not
-for the core's; both caches speak the coherent L1 interface, the D-cache without a Shared state,
-and the two-core cluster is not built (its L2 is, tested alone); split mode is tested by one
+for the core's; both caches speak the coherent L1 interface, and the two-core cluster is not built (its L2 is, tested alone); split mode is tested by one
 test (complex 1 by its own retirement checker); one planted fault (M05) is waived; a mispredict
 costs more than four cycles lost in most loop copies of `mispred_cost` (worst 4.600 ftl, 4.923
 channel: known failing); an interrupt waits for the B of an SC's or AMO's exclusive write on
