@@ -101,8 +101,9 @@ WriteNoSnoopExcl     SC.W and the     a completion: EXOKAY success, OKAY failure
 A status SLVERR or DECERR on any answer is the error the requester reports today (a refill
 error event, a precise access fault for an uncached load, an imprecise fatal event for a
 posted write). The bridges of ``ib_top`` grant every ReadShared and ReadUnique Exclusive,
-answer CleanUnique with a completion, and never snoop; Evict is answered at once without a bus
-transaction.
+answer CleanUnique with a completion, and never snoop; Evict is answered without a bus
+transaction, from the cycle after its request (the D-side bridge registers the completion, so
+that its response channel depends on registers only).
 
 Line states
 -----------

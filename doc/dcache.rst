@@ -289,10 +289,38 @@ Timing budget of L1 (425 MHz, 2.353 ns): RAM clock-to-output, 20-bit compare and
 with SECDED decode (about 1 ns), 4:1 way select, then the LSU's lane select and sign extension into
 the WB register. The read answer's valid in L1 is the hit (compare, parity and the registered valid
 bits) and registered terms (kind, deny, live, region); an answer from the fill buffer or the
-uncached path comes from registers only (no path from the AXI R inputs, whose beats and expiries the
-data master registers). The MSHR allocation decision is registered: L1 computes "miss, no conflict,
-MSHR i free" and the MSHR starts its AR in t+2. The grants of L0 use registered state (plus the read
-request, as the TCM arbiter does).
+uncached path comes from registers only. The MSHR allocation decision is registered: L1 computes
+"miss, no conflict, MSHR i free" and the MSHR starts its AR in t+2. The grants of L0 use registered
+state (plus the read request, as the TCM arbiter does).
+
+Memory-side response path (timing): no AXI input and no response of the coherent interface
+reaches the LSU (its ME stall and EX advance) or the D-cache's RAM enables in the cycle it
+arrives. The data master registers R, B and its expiries; the bridge's response channel is a
+selection among those registers and its own held completions (the completion of a CleanUnique
+or Evict is registered at its request); the memory port routes a response by its ID to the
+MSHRs' fill registers, the buffer lines' state registers and the uncached path, whose answers to
+the cache's read port, the sequenced port and the device port are registers of their own (the
+answer registers of ``ib_dcache_uc``). The memory-side error events (to the fault collector) are
+formed in the response's cycle. Latencies that follow, in cycles after the AXI handshake of the
+response (h) or after the request's grant on the request channel (g); the requirement's limits
+on the answers are the timeouts, not these figures:
+
+==========================================  =====================  =========================
+event                                       cycle                  earlier (B and answers
+                                                                   not registered)
+==========================================  =====================  =========================
+critical word of a refill answered          h + 2                  h + 2
+uncached read (LR) answered                 h + 2                  h + 1
+device read answered (``axidev_rsp``)       h + 2                  h + 1
+device write answered                       h + 2 (B)              h (B)
+SC or AMO write answered (``dcs_done``)     h + 2 (B)              h (B)
+uncached store's B: path idle, owed B off   h + 2                  h + 1
+write-back line free after its B            h + 2                  h + 1
+Evict completion: evict line free           g + 2                  g + 1
+expiry answered (uncached path)             e + 2 (e: cell fires)  e + 1
+==========================================  =====================  =========================
+
+A completion that meets an R beat on the response channel is held one cycle or more (above).
 
 Miss handling
 -------------
@@ -379,9 +407,10 @@ Uncached and device paths
   no longer live);
 * drained stores to non-cacheable AXI memory: write with the store's byte enables; posted
   (the drain is released at the AW/W handshake), a bus error on B is imprecise (fatal event).
-  ``wr_idle_o`` (registered) is low from the cycle after a drain grant until the second cycle
-  after the B of an uncached store (a store in L1 or waiting for its replay counts, the
-  uncached path owes the B from its request to the cycle after B); the LSU completes FENCE and
+  ``wr_idle_o`` (registered) is low from the cycle after a drain grant until the third cycle
+  after the B handshake of an uncached store (a store in L1 or waiting for its replay counts,
+  the uncached path owes the B from its request to the cycle after the B reaches it, which the
+  data master registers); the LSU completes FENCE and
   FENCE.I only while it is high, so a posted store is in memory (its B received) before any
   later peripheral-port, core-local or device access (``make test-top-<cfg>-dc_fence_wr``,
   ``make test-top-<cfg>-dc_fence_local``).
@@ -390,7 +419,8 @@ Uncached and device paths
   of at once;
 * AXI device accesses from ``ib_dev_bridge`` (``axidev_valid_i/axidev_req_i/axidev_ready_o``,
   ``axidev_rsp_valid_o/axidev_rsp_o`` for one cycle): AxCACHE ``0000`` (device non-bufferable),
-  size from the byte enables, answered after R or B (non-posted). The bridge only sends them for
+  size from the byte enables, answered after R or B (non-posted; from the path's answer
+  register, two cycles after the handshake, `Pipeline`_). The bridge only sends them for
   the oldest instruction with an empty store buffer; the uncached path takes a device access only
   when no uncached write is outstanding, so device accesses are strongly ordered behind earlier
   uncached stores.
@@ -500,8 +530,8 @@ Buffer lines: beside the write-back lines (one or two) the buffer has an evict l
 line, both ``ib_dcache_wbb``. The evict line sends the Evict of a line that leaves the cache
 without a WriteBack (a clean victim, a flushed clean line, an invalidated line); an
 allocation with a clean victim, a CBO flush of a clean line, a CBO inval and an invalidating
-walk step wait while it is busy (with the AXI bridge, which completes an Evict at once, for
-two cycles). The snoop line takes a dirty line a snoop gives up: the engine copies it as for a
+walk step wait while it is busy (with the AXI bridge, which completes an Evict in the cycle
+after its request, for three cycles). The snoop line takes a dirty line a snoop gives up: the engine copies it as for a
 write-back, and the snoop port sends its beats on the snoop-response channel; it is never
 written back. Every buffer line counts in the lookup's checks of a line held elsewhere (a miss
 to a line in any buffer line waits for it).
@@ -536,11 +566,13 @@ hands each request to the data master as the requester of its ID, parking it in 
 requester's slot while the master's AR or AW register is busy or the ID is quarantined. A
 refill asks ReadUnique (the lines carry no Shared state yet) and is granted Exclusive. R beats,
 B responses and expiries share the one response channel: an R beat goes out in the cycle the
-master's R register holds it, a B or an expiry in its own cycle when no R beat competes, else
-one cycle or more later (held per ID, lowest ID first). So a read and a write requested in
-one cycle reach AR and AW one cycle apart, and a B meeting an R beat reaches its write-back
-line or the uncached path a cycle late; the latency of a lone refill, write-back or uncached
-access is that of the master alone. A completion acknowledge follows every refill's end.
+master's R register holds it, a B or an expiry in the cycle the master's B or expiry register
+holds it when no R beat competes, else one cycle or more later (held per ID, lowest ID first);
+the completion of an Evict (or CleanUnique) is held from its request and sent from the next
+cycle on. So a read and a write requested in one cycle reach AR and AW one cycle apart, and a B
+meeting an R beat reaches its write-back line or the uncached path a cycle late; the latency of
+a lone refill, write-back or uncached access is that of the master alone. A completion
+acknowledge follows every refill's end.
 
 =========  ============================================================================
 ID         use
@@ -560,7 +592,8 @@ registered, routed by RID (responses of different IDs in any order). AW: fixed p
 write-back line 0 > line 1 > uncached; the W beats of one write at a time in AW order (the
 next AW is taken once the last W beat of the previous one has been loaded), while the B
 responses of earlier writes are still owed, so both write-back lines can wait for B at once;
-AW and W outputs registered; B routed by BID, in any order. AxPROT ``{1'b0, 1'b0, !user}``; AxCACHE
+AW and W outputs registered; B registered (as R: a B reaches its requester one cycle after its
+handshake) and routed by BID, in any order. AxPROT ``{1'b0, 1'b0, !user}``; AxCACHE
 ``1111``
 (write-back read/write-allocate) for refills and write-backs. AxLOCK 1 for the exclusive
 accesses on ID 3 (`Exclusive accesses`_), else 0; AxQOS zero.

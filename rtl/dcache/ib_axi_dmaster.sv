@@ -10,9 +10,9 @@
 //   late response has been dropped. Exclusive transfers (rq_lock_i, wq_lock_i: the uncached
 //   path only) set AxLOCK; an exclusive write carries the uncached read ID, as AXI pairs an
 //   exclusive write with its read by ID. EXOKAY is reported with R and B (rd_exok_o, wr_exok_o).
-// Latency: AR, AW and W are registered (valid the cycle after the grant); an R beat and an
-//   expiry reach the requester one cycle after the handshake (the expiry); B in the cycle of
-//   its handshake.
+// Latency: AR, AW and W are registered (valid the cycle after the grant); an R beat, a B and
+//   an expiry reach the requester one cycle after the handshake (the expiry): no requester
+//   output depends on an AXI input combinationally.
 // Handshakes: AXI4 valid/ready on every channel (payload held until ready); requesters
 //   *_valid_i with *_gnt_o when taken into the output register.
 module ib_axi_dmaster
@@ -456,24 +456,41 @@ module ib_axi_dmaster
   assign w_o        = w_q;
 
   // ---------------------------------------------------------------------------------------------
-  // B: always ready, routed by ID
+  // B: registered, always ready, routed by ID; a B of a quarantined ID is dropped
   // ---------------------------------------------------------------------------------------------
-  logic b_take;
-  logic exp_wr_any;
+  // Registered like R, so that no requester sees the B channel's inputs combinationally: a B
+  // reaches its requester one cycle after its handshake, in the same cycle as a write expiry of
+  // another ID that fired in the handshake cycle (the B's own ID made its handshake, so it did
+  // not expire then).
+  logic    b_valid_q;
+  b_chan_t b_q;
+  logic    exp_wr_any;
 
   assign b_ready_o = 1'b1;
-  assign b_take    = b_valid_i && !wr_quar[b_i.id];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_valid_q <= 1'b0;
+    end else begin
+      b_valid_q <= b_valid_i && !wr_quar[b_i.id];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (b_valid_i) b_q <= b_i;
+  end
 
   // A write expiry (registered with the read expiries above) reaches its requester one cycle
-  // after the cell fires; a B of the expired ID in that cycle is dropped by the quarantine.
+  // after the cell fires; a B of the expired ID handshaken in that cycle or later is dropped by
+  // the quarantine.
   always_comb begin
     wr_valid_o = '0;
     wr_exp_o   = wr_exp_q;
     for (int unsigned i = 0; i < NWr; i++) begin
-      wr_valid_o[i] = b_take && ((b_i.id == wr_id(i)) || ((i == WbN) && (b_i.id == DcUcReadId)));
+      wr_valid_o[i] = b_valid_q && ((b_q.id == wr_id(i)) || ((i == WbN) && (b_q.id == DcUcReadId)));
     end
-    wr_err_o  = (b_i.resp == AXI_RESP_SLVERR) || (b_i.resp == AXI_RESP_DECERR);
-    wr_exok_o = (b_i.resp == AXI_RESP_EXOKAY);
+    wr_err_o  = (b_q.resp == AXI_RESP_SLVERR) || (b_q.resp == AXI_RESP_DECERR);
+    wr_exok_o = (b_q.resp == AXI_RESP_EXOKAY);
   end
 
   assign exp_wr_any = (wr_exp_o != '0);

@@ -10,8 +10,11 @@
 //   memory type for AXI memory, device non-bufferable for the device region; exclusive transfers
 //   with AxLOCK set. The path stays busy until the response, so a later access is ordered behind
 //   an earlier uncached store.
-// Latency: AR or AW/W requested the cycle after the request; done in the cycle after R or B; an
-//   AMO attempt is AR, R, one ALU cycle, the request again, AW/W, B.
+// Latency: AR or AW/W requested the cycle after the request; an answer (rd_done_o,
+//   dev_rsp_valid_o, ex_done_o of an SC or of an AMO's write) one cycle after R or B reach the
+//   path, from the answer registers (no path from the response inputs to an answer); the path
+//   is idle again in that cycle. An AMO attempt is AR, R, one ALU cycle, the request again,
+//   AW/W, B.
 // Handshakes: rd_i/wr_i only while idle_o and dev_valid_i is low (the caller checks);
 //   dev_valid_i/dev_ready_o and ex_valid_i/ex_gnt_o valid/ready (device first); dev_rsp_valid_o
 //   and ex_done_o one cycle; AXI requests *_valid_o/*_gnt_i (taken into the master's registers).
@@ -159,7 +162,9 @@ module ib_dcache_uc
   logic        sc_nop;  // an SC taken without a matching LR read: fails without a transfer
   logic        sc_nop_q;  // its answer is due
 
-  assign ex_gnt_o = idle && !dev_valid_i && !rd_i && !wr_i && !sc_nop_q && !xans_q;
+  logic        b_ans_q;  // the answer of an SC's or AMO's write is due (ex_done_o)
+
+  assign ex_gnt_o = idle && !dev_valid_i && !rd_i && !wr_i && !sc_nop_q && !xans_q && !b_ans_q;
   assign ex_take = ex_valid_i && ex_gnt_o;
   assign sc_nop = ex_take && !ex_amo_i && !(lr_ok_q && (lr_word_q == ex_addr_i[31:2]));
   assign xmatch   = (state_q == UC_XW) && ex_amo_i && (ex_addr_i[31:2] == addr_q[31:2]) &&
@@ -399,31 +404,71 @@ module ib_dcache_uc
     assign r_word   = r_data_i[31:0];
   end
 
-  // Answers. An exclusive read answered OKAY is an error (the slave cannot pair it with a write).
-  assign idle_o = idle;
-  assign wr_owed_o = posted_q && !idle;
-  assign rd_done_o = r_end && !dev_q && !xseq_q;
-  assign rd_data_o = r_word;
-  assign rd_err_o = r_err_i || (excl_q && !r_exok_i);
-  assign dev_rsp_valid_o = dev_q && (r_end || b_end);
+  // Answers, registered: rd_done_o, dev_rsp_valid_o and the B-answered ex_done_o pulse in the
+  // cycle after the R or B that ends the transfer, so that the LSU's stall and the cache's read
+  // answer see registers only. An exclusive read answered OKAY is an error (the slave cannot
+  // pair it with a write).
+  logic        rd_done_q;
+  logic        rd_err_q;
+  logic [31:0] rd_data_q;
+  logic        dev_rsp_valid_q;
+  logic        dev_err_q;
+  logic        b_err_q;  // with b_ans_q: the write's access fault
+  logic        b_fail_q;  // with b_ans_q: the SC failed (answered OKAY)
+  logic        b_again_q;  // with b_ans_q: the AMO tries again (a new exclusive read started)
 
-  // SC: done at its B. AMO: "again" the cycle after its start and at a failed write's B with a
-  // retry left (a new exclusive read started); done at the last B, or (a fault) the cycle after
-  // the request again when its read failed.
-  assign ex_done_o = sc_nop_q || again_q || xans_q || (xseq_q && b_end);
-  assign ex_again_o = again_q || (xseq_q && b_end && amo_retry);
-  assign ex_rdata_o = old_q;
-  assign ex_err_o        = xans_q || (!sc_nop_q && !again_q && b_end &&
-                                      (b_err_i || (xamo_q && !b_exok_i && !amo_retry)));
-  assign ex_sc_fail_o = sc_nop_q || (!xamo_q && b_end && !b_err_i && !b_exok_i);
-  assign excl_fail_o = x_wr_fail;
-  assign xerr_o = x_rd_fail || (x_wr_fail && xamo_q && !amo_retry);
-  assign xerr_synd_o = x_rd_fail ? XSyndNoMon : XSyndRetry;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_done_q       <= 1'b0;
+      dev_rsp_valid_q <= 1'b0;
+      b_ans_q         <= 1'b0;
+    end else begin
+      rd_done_q       <= r_end && !dev_q && !xseq_q;
+      dev_rsp_valid_q <= dev_q && (r_end || b_end);
+      b_ans_q         <= xseq_q && b_end;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (r_end) begin
+      rd_data_q <= r_word;
+      rd_err_q  <= r_err_i || (excl_q && !r_exok_i);
+    end
+    if (r_end || b_end) begin
+      dev_err_q <= (state_q == UC_R) ? r_err_i : b_err_i;
+    end
+    if (b_end) begin
+      b_err_q   <= b_err_i || (xamo_q && !b_exok_i && !amo_retry);
+      b_fail_q  <= !xamo_q && !b_err_i && !b_exok_i;
+      b_again_q <= amo_retry;
+    end
+  end
+
+  assign idle_o          = idle;
+  assign wr_owed_o       = posted_q && !idle;
+  assign rd_done_o       = rd_done_q;
+  assign rd_data_o       = rd_data_q;
+  assign rd_err_o        = rd_err_q;
+  assign dev_rsp_valid_o = dev_rsp_valid_q;
+
+  // SC: done the cycle after its B. AMO: "again" the cycle after its start and the cycle after a
+  // failed write's B with a retry left (a new exclusive read started); done the cycle after the
+  // last B, or (a fault) the cycle after the request again when its read failed. The registered
+  // answers never meet: each follows its own start or B by one cycle, and the path takes no SC
+  // or AMO while one is due (ex_gnt_o).
+  assign ex_done_o       = sc_nop_q || again_q || xans_q || b_ans_q;
+  assign ex_again_o      = again_q || (b_ans_q && b_again_q);
+  assign ex_rdata_o      = old_q;
+  assign ex_err_o        = xans_q || (b_ans_q && b_err_q);
+  assign ex_sc_fail_o    = sc_nop_q || (b_ans_q && b_fail_q);
+  assign excl_fail_o     = x_wr_fail;
+  assign xerr_o          = x_rd_fail || (x_wr_fail && xamo_q && !amo_retry);
+  assign xerr_synd_o     = x_rd_fail ? XSyndNoMon : XSyndRetry;
 
   always_comb begin
     dev_rsp_o       = '0;
-    dev_rsp_o.rdata = r_word;
-    dev_rsp_o.err   = (state_q == UC_R) ? r_err_i : b_err_i;
+    dev_rsp_o.rdata = rd_data_q;
+    dev_rsp_o.err   = dev_err_q;
   end
 
   assign err_o        = (r_end && r_err_i) || (b_end && b_err_i);

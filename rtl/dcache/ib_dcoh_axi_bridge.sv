@@ -8,10 +8,13 @@
 //   while the master's AR or AW register is busy or the ID is quarantined; request data are
 //   the W beats of the write that owns W. R beats, B responses, timeouts and the completions
 //   of CleanUnique and Evict share the response channel: an R beat goes out in its cycle (the
-//   master's R register), the others in the same cycle when no R beat competes, else held per
-//   ID and sent, lowest ID first, in the next free cycle.
+//   master's R register), a B or an expiry in its cycle (the master's registers) when no R
+//   beat competes, else held per ID and sent, lowest ID first, in the next free cycle; the
+//   completion of a CleanUnique or Evict is held from its request and sent from the next cycle.
 // Latency: none of its own on the way to AR/AW (the master registers them) and on the way back
-//   (R as the master's register, B in the cycle of its handshake, unless held).
+//   (R and B as the master's registers, one cycle after their handshakes, unless held); a
+//   CleanUnique or Evict completes one cycle after its request at the earliest. The response
+//   channel depends on registers only (no request or AXI input reaches it combinationally).
 // Handshakes: coherent channels valid/ready (req_ready_o high: one transaction per ID, so the
 //   slot of a new request is free; rsp_ready_i must be high), AXI4 valid/ready.
 `include "ib_coh_typedef.svh"
@@ -280,7 +283,12 @@ module ib_dcoh_axi_bridge
   // Responses: an R beat first; completions and expiries held per ID when they meet one
   // ---------------------------------------------------------------------------------------------
   // Per ID at most one completion is owed (one transaction per ID): a read expiry (a last data
-  // beat with an error), a B, a write expiry, or the completion of a CleanUnique or Evict.
+  // beat with an error), a B, a write expiry, or the completion of a CleanUnique or Evict. The
+  // master's completions come from its registers; the completion of a CleanUnique or Evict is
+  // registered at its request (comp_new into pend_q) and sent from the next cycle on, so that no
+  // request reaches the response channel in its own cycle. The response channel is thus driven
+  // from registers through the selection below only.
+  logic [NIds-1:0] comp_new;
   logic [NIds-1:0] ev;
   logic [NIds-1:0] ev_data;  // the completion is a read's (a data beat)
   logic [NIds-1:0] ev_err;
@@ -321,7 +329,11 @@ module ib_dcoh_axi_bridge
         ev_exok[IdLoW'(wr_id(i))] = wr_valid[i] && wr_exok && !wr_exp[i];
       end
     end
-    if (req_comp) ev[req_i.id[IdLoW-1:0]] = 1'b1;
+  end
+
+  always_comb begin
+    comp_new = '0;
+    if (req_comp) comp_new[req_i.id[IdLoW-1:0]] = 1'b1;
   end
 
   assign want      = pend_q | ev;
@@ -372,11 +384,12 @@ module ib_dcoh_axi_bridge
       pend_to_q   <= '0;
       pend_exok_q <= '0;
     end else begin
-      pend_q      <= want & ~sent;
-      pend_data_q <= want_data;
-      pend_err_q  <= want_err;
-      pend_to_q   <= want_to;
-      pend_exok_q <= want_exok;
+      // A new completion (no transaction of its ID is owed anything: asserted) is OKAY.
+      pend_q      <= (want & ~sent) | comp_new;
+      pend_data_q <= want_data & ~comp_new;
+      pend_err_q  <= want_err & ~comp_new;
+      pend_to_q   <= want_to & ~comp_new;
+      pend_exok_q <= want_exok & ~comp_new;
     end
   end
 
@@ -411,6 +424,8 @@ module ib_dcoh_axi_bridge
   // One completion per ID is owed at a time.
   a_one_comp_per_id :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (pend_q & ev) == '0);
+  a_comp_new_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (want & comp_new) == '0);
   // At most one R beat per cycle.
   a_r_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(rd_valid));
