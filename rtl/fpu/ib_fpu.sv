@@ -3,9 +3,9 @@
 //   (16) or the misc unit (2); reserves the completion cycle of every operation so that at most
 //   one completes per cycle; numbers the operations for commit and flush; holds completed
 //   results in the completion queue until their operation is committed.
-// Handshakes: req_valid_i/req_ready_o (req_ready_o combinational from req_i.op and registered
-//   state only); rsp_valid_o/rsp_ready_i (rsp_valid_o combinational from commit_i and flush_i,
-//   rsp_o from registers); commit_i and flush_i are taken every cycle.
+// Handshakes: req_valid_i/req_ready_o (req_ready_o a few gates from req_i.op and registers:
+//   write slot, divider, room flag); rsp_valid_o/rsp_ready_i (rsp_valid_o combinational from
+//   commit_i and flush_i, rsp_o from registers); commit_i and flush_i are taken every cycle.
 // Latency: request cycle t to response cycle t + 5 / 16 / 2 when committed by then and the
 //   queue is empty; see the FP unit chapter. The unit exists only with Cfg.HasFpu.
 module ib_fpu
@@ -32,9 +32,10 @@ module ib_fpu
     input  logic       flush_i,      // kill every uncommitted operation
     // Status
     output logic       idle_o,       // no operation outstanding
-    // Completion of this cycle (the datapath's completion register, before the completion
-    // queue and committed or not): the core takes integer results from here, as its WB stage
-    // needs them in the commit cycle (see the FP unit chapter, core integration)
+    // Completion of this cycle of the misc datapath (its completion register, before the
+    // completion queue and committed or not), the only one with integer destinations: the
+    // core takes integer results from here, as its WB stage needs them in the commit cycle (see
+    // the FP unit chapter, core integration)
     output logic       cpl_valid_o,
     output rsp_t       cpl_o,
     // Next response (from registered state, commit_i and flush_i): a response with an FP
@@ -85,8 +86,15 @@ module ib_fpu
   logic [4:0] fma_busy;
   logic [1:0] misc_busy;
   logic [2:0] div_busy;
+  logic [3:0] fma_busy_next;  // the datapaths' valid bits of the next cycle, without a new request
+  logic misc_busy_next;
+  logic [2:0] div_busy_next;
   logic [$clog2(FpuMaxOut+1)-1:0] cq_count;
+  logic [$clog2(FpuMaxOut+1)-1:0] cq_count_next;
   logic [4:0] outstanding;
+  logic [4:0] outstanding_next;  // next cycle's count without this cycle's request
+  logic room_q;  // fewer than FpuMaxOut operations outstanding (registered)
+  logic room_d;
   logic take;
   logic enter;  // taken and not discarded by a flush
 
@@ -120,20 +128,35 @@ module ib_fpu
     for (int unsigned i = 0; i < 3; i++) outstanding = outstanding + 5'(div_busy[i]);
   end
 
-  assign req_ready_o = slot_free && (outstanding < 5'(FpuMaxOut));
-  assign take        = req_valid_i && req_ready_o;
-  assign enter       = take && !flush_i;
+  // Room for one more operation, registered: the next cycle's count is formed from the next
+  // state of the datapaths' valid bits and of the queue's count (commit and flush of this
+  // cycle applied) plus this cycle's accepted request, so room_q is exactly "fewer than
+  // FpuMaxOut outstanding" at the start of the cycle, and the refusal depends on no completion,
+  // commit or flush of its own cycle. The late acceptance (it follows the EX advance) selects
+  // between two compares made beforehand, at the last gate before the flop.
+  always_comb begin
+    outstanding_next = 5'(cq_count_next) + 5'(misc_busy_next);
+    for (int unsigned i = 0; i < 4; i++) outstanding_next = outstanding_next + 5'(fma_busy_next[i]);
+    for (int unsigned i = 0; i < 3; i++) outstanding_next = outstanding_next + 5'(div_busy_next[i]);
+  end
+  assign room_d = enter ? (outstanding_next < 5'(FpuMaxOut - 1))
+                        : (outstanding_next < 5'(FpuMaxOut));
+  assign req_ready_o = slot_free && room_q;
+  assign take = req_valid_i && req_ready_o;
+  assign enter = take && !flush_i;
 
   // The reservation of a discarded request stays, like the reservations of killed operations.
-  assign res_d       = {1'b0, res_q[ResW:2]} | (take ? {1'b0, res_new} : '0);
+  assign res_d = {1'b0, res_q[ResW:2]} | (take ? {1'b0, res_new} : '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       res_q        <= '0;
+      room_q       <= 1'b1;
       issue_ptr_q  <= '0;
       commit_ptr_q <= '0;
     end else begin
       res_q        <= res_d;
+      room_q       <= room_d;
       commit_ptr_q <= commit_ptr_d;
       if (flush_i) begin
         issue_ptr_q <= commit_ptr_d;
@@ -179,6 +202,7 @@ module ib_fpu
       .done_valid_o(fma_done_valid),
       .done_o      (fma_done),
       .busy_o      (fma_busy),
+      .busy_next_o (fma_busy_next),
       .next_valid_o(dp_next_valid[0]),
       .next_rd_o   (dp_next_rd[0])
   );
@@ -199,6 +223,7 @@ module ib_fpu
       .done_valid_o(div_done_valid),
       .done_o      (div_done),
       .busy_o      (div_busy),
+      .busy_next_o (div_busy_next),
       .next_valid_o(dp_next_valid[1]),
       .next_rd_o   (dp_next_rd[1])
   );
@@ -218,6 +243,7 @@ module ib_fpu
       .done_valid_o(misc_done_valid),
       .done_o      (misc_done),
       .busy_o      (misc_busy),
+      .busy_next_o (misc_busy_next),
       .next_valid_o(dp_next_valid[2]),
       .next_rd_o   (dp_next_rd[2])
   );
@@ -225,8 +251,16 @@ module ib_fpu
   // ---------------------------------------------------------------------------------------------
   // Completion: one datapath at a time (reserved), into the completion queue
   // ---------------------------------------------------------------------------------------------
-  logic         push_valid;
+  logic push_valid;
   ib_fpu_done_t push;
+  logic [2:0] dp_cmt;  // per datapath: its completion is committed after this cycle's commit
+  logic push_cmt;
+
+  assign dp_cmt[0] = fpu_cmt_next(kill, fma_done.cmt, fma_done.seq);
+  assign dp_cmt[1] = fpu_cmt_next(kill, div_done.cmt, div_done.seq);
+  assign dp_cmt[2] = fpu_cmt_next(kill, misc_done.cmt, misc_done.seq);
+  assign push_cmt  = |({misc_done_valid, div_done_valid, fma_done_valid} & dp_cmt);
+
   always_comb begin
     push_valid = fma_done_valid || div_done_valid || misc_done_valid;
     if (fma_done_valid) begin
@@ -248,23 +282,29 @@ module ib_fpu
       .kill_i      (kill),
       .push_valid_i(push_valid),
       .push_i      (push),
+      .push_cmt_i  (push_cmt),
       .rsp_valid_o (rsp_valid_o),
       .rsp_ready_i (rsp_ready_i),
       .rsp_o       (rsp_o),
-      .count_o     (cq_count)
+      .count_o     (cq_count),
+      .count_next_o(cq_count_next)
   );
 
-  assign idle_o      = (outstanding == '0);
-  assign cpl_valid_o = push_valid;
-  assign cpl_o       = rsp_t'(push.rsp);
+  // The completion output is the misc datapath's completion register: every operation with an
+  // integer destination is a misc operation, and the core reads only those from this output,
+  // so no other datapath's completion (the FMA pipe's or the divider's) selects its value.
+  assign idle_o      = (cq_count == '0) && !(|fma_busy) && !(|misc_busy) && !(|div_busy);
+  assign cpl_valid_o = misc_done_valid;
+  assign cpl_o       = rsp_t'(misc_done.rsp);
 
   // The next cycle's response is the fall-through of the next completion when the queue is
   // empty now and keeps nothing of this cycle's completion (a completing operation that is not
   // committed stays in it). At most one datapath completes per cycle (reservation).
-  logic cq_stays_empty;
-  assign cq_stays_empty = (cq_count == '0) && !(push_valid && !fpu_cmt_next(
-      kill, push.cmt, push.seq
-  ));
+  // Formed per datapath, beside the completion multiplexer rather than behind it.
+  logic [2:0] cpl_stays;  // per datapath: its completion of this cycle stays in the queue
+  logic       cq_stays_empty;
+  assign cpl_stays = {misc_done_valid, div_done_valid, fma_done_valid} & ~dp_cmt;
+  assign cq_stays_empty = (cq_count == '0) && !(|cpl_stays);
   assign nxt_valid_o = cq_stays_empty && (|dp_next_valid);
   assign nxt_rd_o       = dp_next_valid[0] ? dp_next_rd[0]
                         : dp_next_valid[1] ? dp_next_rd[1] : dp_next_rd[2];
@@ -301,6 +341,12 @@ module ib_fpu
       nxt_rd_o
   )))
   else $error("ib_fpu: the announced next response did not come");
+  a_room_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) room_q == (outstanding < 5'(FpuMaxOut)))
+  else $error("ib_fpu: room flag with %0d operations outstanding", outstanding);
+  a_idle_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) idle_o == (outstanding == '0))
+  else $error("ib_fpu: idle flag and count disagree");
   a_outstanding_limit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) outstanding <= 5'(FpuMaxOut))
   else $error("ib_fpu: %0d operations outstanding", outstanding);

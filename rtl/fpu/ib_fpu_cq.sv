@@ -7,8 +7,9 @@
 // Handshakes: push_valid_i has no ready: the unit takes a request only while fewer than Depth
 //   operations are outstanding, so the queue never overflows (assertion). rsp_valid_o /
 //   rsp_ready_i: valid/ready, rsp_o stable while valid and not taken.
-// Latency: 0 (fall-through); rsp_valid_o is combinational from push_valid_i and kill_i (the
-//   commit and flush of the cycle); rsp_o from push_i or the registers.
+// Latency: 0 (fall-through); rsp_valid_o is combinational from push_valid_i, the pushed
+//   result's commit state of this cycle (push_cmt_i, formed by the unit per datapath) and kill_i
+//   (the commit and flush of the cycle); rsp_o from push_i or the registers.
 module ib_fpu_cq
   import ib_pkg::*;
   import ib_fpu_pkg::*;
@@ -26,12 +27,14 @@ module ib_fpu_cq
     // Push side (completing datapath)
     input logic push_valid_i,  // a datapath completes an operation
     input ib_fpu_done_t push_i,  // its result, commit state and sequence number
+    input logic push_cmt_i,  // it is committed after this cycle's commit_i
     // Response
     output logic rsp_valid_o,  // the head result is live and committed
     input logic rsp_ready_i,  // the consumer takes the response
     output rsp_t rsp_o,  // the response: result, flags, destination kind, rd, tag
     // Status
-    output logic [CntW-1:0] count_o  // entries held (dead ones included)
+    output logic [CntW-1:0] count_o,  // entries held (dead ones included)
+    output logic [CntW-1:0] count_next_o  // ... in the next cycle
 );
 
   if (!Cfg.HasFpu) begin : g_cfg_err
@@ -58,22 +61,28 @@ module ib_fpu_cq
   // ---------------------------------------------------------------------------------------------
   logic                     empty;
   logic                     push_live;  // pushed and not killed in this cycle
-  ib_fpu_done_t             head;
+  ib_fpu_rsp_t              head;  // the head's response
   logic                     head_live;
   logic                     head_committed;
 
   assign empty = (count_q == '0);
-  assign push_live = push_valid_i && !fpu_killed(kill_i, push_i.cmt, push_i.seq);
-  assign head = empty ? push_i : ent_q[rd_ptr_q];
-  assign head_live = empty ? push_live : (live_q[rd_ptr_q] && !fpu_killed(
-      kill_i, head.cmt, head.seq
-  ));
+  // The pushed result's commit state comes from the unit (formed per datapath beside the
+  // completion multiplexer), so the fall-through response's valid does not wait for the
+  // multiplexer and a sequence-number compare behind it.
+  ib_fpu_done_t ent_head;
+  logic         ent_cmt;  // the stored head entry is committed after this cycle's commit
+
+  assign ent_head       = ent_q[rd_ptr_q];
+  assign ent_cmt        = fpu_cmt_next(kill_i, ent_head.cmt, ent_head.seq);
+  assign push_live      = push_valid_i && (push_cmt_i || !kill_i.flush);
+  assign head           = empty ? push_i.rsp : ent_head.rsp;
+  assign head_live      = empty ? push_live : (live_q[rd_ptr_q] && (ent_cmt || !kill_i.flush));
 
   // Committed before, or committing in this cycle.
-  assign head_committed = fpu_cmt_next(kill_i, head.cmt, head.seq);
+  assign head_committed = empty ? push_cmt_i : ent_cmt;
 
-  assign rsp_valid_o = head_live && head_committed;
-  assign rsp_o = rsp_t'(head.rsp);
+  assign rsp_valid_o    = head_live && head_committed;
+  assign rsp_o          = rsp_t'(head);
 
   // ---------------------------------------------------------------------------------------------
   // Pointers and storage
@@ -127,7 +136,7 @@ module ib_fpu_cq
   ib_fpu_done_t push_upd;
   always_comb begin
     push_upd     = push_i;
-    push_upd.cmt = fpu_cmt_next(kill_i, push_i.cmt, push_i.seq);
+    push_upd.cmt = push_cmt_i;
   end
 
   always_ff @(posedge clk_i) begin
@@ -139,7 +148,8 @@ module ib_fpu_cq
     end
   end
 
-  assign count_o = count_q;
+  assign count_o      = count_q;
+  assign count_next_o = count_q + CntW'(store) - CntW'(pop);
 
   // ---------------------------------------------------------------------------------------------
   // Assertions
@@ -156,6 +166,12 @@ module ib_fpu_cq
       rsp_o
   ))
   else $error("ib_fpu_cq: response withdrawn or changed before it was taken");
+  a_push_cmt :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      push_valid_i |-> push_cmt_i == fpu_cmt_next(
+      kill_i, push_i.cmt, push_i.seq
+  ))
+  else $error("ib_fpu_cq: commit state of the pushed result");
   a_rsp_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid_o |-> !$isunknown(rsp_o))
   else $error("ib_fpu_cq: unknown response");

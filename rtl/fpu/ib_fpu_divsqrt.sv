@@ -34,6 +34,7 @@ module ib_fpu_divsqrt
     output ib_fpu_done_t        done_o,        // its result, commit state and sequence number
     // Status
     output logic         [ 2:0] busy_o,        // iterating, post1 register and completion valid
+    output logic         [ 2:0] busy_next_o,   // busy_o in the next cycle, without a new start
     // Next completion: the post1 register holds an operation committed after this cycle's
     // commit (it is in the completion register in the next cycle), and its destination
     output logic                next_valid_o,
@@ -481,7 +482,8 @@ module ib_fpu_divsqrt
     end
   end
 
-  assign busy_o = {done_valid_o, p1_valid_q, iter_q || post_q};
+  assign busy_o      = {done_valid_o, p1_valid_q, iter_q || post_q};
+  assign busy_next_o = {done_load, p1_load, (iter_q && !kill_iter && !last_iter) || post_d};
 
   // ---------------------------------------------------------------------------------------------
   // Assertions

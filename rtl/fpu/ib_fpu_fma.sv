@@ -30,6 +30,7 @@ module ib_fpu_fma
     output ib_fpu_done_t        done_o,        // its result, commit state and sequence number
     // Status
     output logic         [ 4:0] busy_o,        // valid bit of each stage register (S1..S5)
+    output logic         [ 3:0] busy_next_o,   // S2..S5 in the next cycle (S1: in_valid_i)
     // Next completion: S4 holds an operation committed after this cycle's commit (it is in the
     // completion register in the next cycle), and its destination
     output logic                next_valid_o,
@@ -113,9 +114,14 @@ module ib_fpu_fma
       .out_o      (done_o)
   );
 
-  assign busy_o       = {done_valid_o, s4_valid, s3_valid, s2_valid, s1_valid};
-  assign next_valid_o = s4_valid && fpu_cmt_next(kill_i, s4.ctl.id.cmt, s4.ctl.id.seq);
-  assign next_rd_o    = s4.ctl.id.rd;
+  assign busy_o         = {done_valid_o, s4_valid, s3_valid, s2_valid, s1_valid};
+  // Each stage register's valid of the next cycle (its load), without the new request.
+  assign busy_next_o[0] = s1_valid && !fpu_killed(kill_i, s1.ctl.id.cmt, s1.ctl.id.seq);
+  assign busy_next_o[1] = s2_valid && !fpu_killed(kill_i, s2.ctl.id.cmt, s2.ctl.id.seq);
+  assign busy_next_o[2] = s3_valid && !fpu_killed(kill_i, s3.ctl.id.cmt, s3.ctl.id.seq);
+  assign busy_next_o[3] = s4_valid && !fpu_killed(kill_i, s4.ctl.id.cmt, s4.ctl.id.seq);
+  assign next_valid_o   = s4_valid && fpu_cmt_next(kill_i, s4.ctl.id.cmt, s4.ctl.id.seq);
+  assign next_rd_o      = s4.ctl.id.rd;
 
   // ---------------------------------------------------------------------------------------------
   // Assertions

@@ -31,6 +31,7 @@ module ib_fpu_misc
     output ib_fpu_done_t        done_o,        // its result, commit state and sequence number
     // Status
     output logic         [ 1:0] busy_o,        // valid bit of the stage A and completion registers
+    output logic                busy_next_o,   // the completion register's in the next cycle
     // Next completion: stage A holds an operation with an FP destination, committed after this
     // cycle's commit (it is in the completion register in the next cycle), and its destination
     output logic                next_valid_o,
@@ -353,7 +354,8 @@ module ib_fpu_misc
     end
   end
 
-  assign busy_o = {done_valid_o, a_valid_q};
+  assign busy_o      = {done_valid_o, a_valid_q};
+  assign busy_next_o = load;
 
   // ---------------------------------------------------------------------------------------------
   // Assertions
