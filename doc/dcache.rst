@@ -722,20 +722,25 @@ one line: store misses, dirty victims       16.51           33.99           37.9
 one line: load misses, dirty victims        28.08           34.03           38.20 / 38.20
 one line: load misses, clean victims        28.08           28.08           37.98 / 37.98
 two lines: store misses, clean victims      16.98           16.98           37.77 / 37.77
-two lines: store misses, dirty victims      16.50           17.00           37.96 / 37.96
-two lines: load misses, dirty victims       28.09           27.10           38.20 / 38.20
+two lines: store misses, dirty victims      16.50           17.50           37.96 / 38.95
+two lines: load misses, dirty victims       28.09           27.10           38.20 / 39.20
 two lines: load misses, clean victims       28.08           28.08           37.98 / 37.98
 ==========================================  ==============  ==============  ==============
 
 With one line and a slow B the ftl store stream was bound by the buffer: a dirty victim's line
 is held from its copy to its B (four copy cycles, AW, four W beats, the B latency), about 34
 cycles, while two MSHRs take a miss every 17; a load miss waited for the buffer in the same way.
-With two lines, each freed by its own B, the dirty store stream runs at the clean one's rate
-(17.00 against 16.98 cycles) and the dirty load stream takes 27.10 cycles per load (34.03
-with one line, 28.08 with clean victims). Channel, with one MSHR and eight-beat refills, keeps
-one line: a B latency of 20 costs its streams nothing (equal figures at B 1 and B 20), so the
-write-back ends within one refill and a second line could not shorten a miss (reasoned from
-these figures; channel with two lines was not built). The FTL kernel with its data in AXI memory
+With two lines, each freed by its own B, the dirty store stream runs near the clean one's rate
+(17.50 against 16.98 cycles) and the dirty load stream takes 27.10 cycles per load (34.03
+with one line, 28.08 with clean victims). The "two lines" rows are of the source whose data
+master registers B (`Pipeline`_, memory-side response path): a line is freed one cycle after
+its B handshake reaches the master's register, which costs the ftl dirty store stream at B 20
+half a cycle per store (17.00 with B not registered) and leaves the other ftl figures as they
+were. Channel, with one MSHR and eight-beat refills, keeps one line: with B not registered a B
+latency of 20 cost its streams nothing (37.96 and 38.20 at B 1 and at B 20); with B registered
+the dirty streams at B 20 take one cycle more per miss (38.95 and 39.20), so the write-back
+now ends one cycle after the next refill could start and a second line would save at most
+that cycle (reasoned from these figures; channel with two lines was not built). The FTL kernel with its data in AXI memory
 (``make test-top-ftl-dc_ftl_ipc``) writes back no line in ftl (0 AXI writes) and stays at IPC
 1.482; in channel (``make test-top-channel-dc_ftl_ipc``, 258 write-backs, one buffer line) it
 stays at 0.519.

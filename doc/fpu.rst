@@ -174,7 +174,11 @@ Handshakes and acceptance
     operations in the datapath registers (an operation killed by a flush leaves them at that
     cycle's edge) and the entries of the completion queue (the entry of a killed operation
     counts until it reaches the head of the queue and is dropped, one per cycle). The queue
-    thus has room for every operation that can complete.
+    thus has room for every operation that can complete. The check is a register
+    (``room_q``): in the cycle before, the count of the next cycle is formed from the next
+    state of the datapaths' valid bits and of the queue's count, and the request accepted in
+    that cycle selects between the two compares at the end, so ``req_ready_o`` is a few gates
+    from registers (`Stage cuts and timing`_).
 
 * Reservations of killed operations and of requests discarded by a flush stay: their
   completion cycle passes without a response.
@@ -497,7 +501,9 @@ Dispatch, commit and completion
   IS) and clears ``busy_q``; FLW writes port 1 at its commit. Integer destinations: every such
   operation is a misc operation (latency 2), so it completes in its WB cycle at the latest;
   ``ib_core_fp`` captures the result and flags from the unit's completion output
-  (``cpl_valid_o``/``cpl_o``) and WB writes the integer register file like a multiply result.
+  (``cpl_valid_o``/``cpl_o``: the misc datapath's completion register, so that no other
+  datapath's completion selects the WB value) and WB writes the integer register file like a
+  multiply result.
   The later response of that operation only accrues its flags.
 * Flags accrue into ``fflags`` when a response is taken (both destination kinds). ``mstatus.FS``
   becomes Dirty one cycle after the commit of an FLW or of an FP-unit operation with an FP

@@ -258,6 +258,78 @@ LSU's ITCM request and the ITCM arbitration into fetch's ``room_q`` (-507.6 ps, 
 register-to-register path). Not fixed in this work; ``make synth-hier IB_CFG=channel`` was not
 run on the merged source.
 
+Timing changes on the merged source
+-----------------------------------
+
+The source was changed against the two kinds of failing path of the previous section. ``make
+synth-hier`` was not run again on it (over an hour on the loaded machine): the effect on the
+whole core, and whether 425 MHz is met, is not measured. Each changed unit was synthesized alone
+before and after the change (``make synth-unit IB_UNIT=<unit>``, ftl, the unit constraints of
+``syn/ib_unit.sdc``: inputs arrive and outputs are due at 30 % of the cycle, so a path from an
+input to an output has no budget and fails by its own delay; the paths named below were read
+from the same netlists with OpenSTA queries of the worst setup path at WC between the named
+ports or registers, which the repository does not keep).
+
+* Coherent D-side response path (:doc:`dcache`, *Memory-side response path*): the data master
+  registers B as it registers R (a B reaches its requester one cycle after its handshake); the
+  bridge registers the completion of a CleanUnique or Evict at its request, so its response
+  channel is a selection among registers; the uncached path answers the read port, the device
+  port and an SC's or AMO's write from answer registers, one cycle after the R or B reaches
+  it. No AXI input and no response of the coherent interface reaches the LSU's ME stall, the EX
+  advance or the D-cache's RAM enables in its cycle. Cost: one cycle on an uncached or device
+  read, two on a device write and on an SC's or AMO's write (B), one on freeing a write-back
+  line or the uncached path after B and on an Evict; refills are unchanged.
+* FP unit (:doc:`fpu`, *Handshakes and acceptance*): the check of eight outstanding operations
+  is a register formed in the cycle before from the next state of the datapaths' valid bits and
+  the queue count (exact: asserted equal to the count), ``idle_o`` is an OR of the valid bits,
+  the completion output the core takes integer results from is the misc datapath's completion
+  register (the only datapath with integer destinations), and the commit state of the completing
+  operation is formed per datapath beside the completion multiplexer. The divider's completion
+  register no longer selects the integer result at WB, the request's acceptance (the EX
+  advance) or the response valid through the multiplexer. The unit's cycle behaviour is the
+  same (``make test-fpu`` checks the acceptance rule; ``fp_tput`` ends in the same cycle, 6,603,
+  on the source before and after).
+
+======================  ===========================================  ===============  ===============
+unit                    path or figure                               before           after
+======================  ===========================================  ===============  ===============
+``ib_dcache_uc``        R or B input to an answer output             -313.8 ps        no such path
+                        (``b_valid_i`` to ``ex_err_o``)
+``ib_dcache_uc``        answers (``rd_done_o``, ``dev_rsp_*``,       (from inputs)    174.1 ps
+                        ``ex_*``) from registers, arrival                             (+531.8)
+``ib_dcache_uc``        worst slack, failing endpoints               -313.8 ps, 156   -213.3 ps, 12
+``ib_dcoh_axi_bridge``  request or B input to the response           -522.8 ps        no such path
+                        (``req_i``, ``b_i`` to ``rsp_*``)            (-418.6 from B)
+``ib_dcoh_axi_bridge``  response from registers, arrival             (from inputs)    495.4 ps
+                                                                                      (+210.5)
+``ib_dcoh_axi_bridge``  worst slack, failing endpoints               -522.8 ps, 20    -263.2 ps, 2
+``ib_fpu``              divider completion register to any output    591.9 ps         375.4 ps
+``ib_fpu``              arrival from registers: ``req_ready_o``,     693.6, 591.9,    214.2, 523.5,
+                        ``rsp_valid_o``, ``nxt_valid_o``, ``cpl_o``  546.3, 507.4 ps  415.4, 132.9 ps
+``ib_fpu``              worst slack (``req_i`` to ``req_ready_o``),  -492.5 ps, 16    -475.3 ps, 16
+                        failing endpoints
+======================  ===========================================  ===============  ===============
+
+What still fails in these unit runs are paths from an input to an output, which the unit budget
+leaves no time for and which need a stated budget (``ib_port_budget``) or a register: in
+``ib_dcache_uc`` the error events of a response (``err_o``, ``xerr_o``, formed in the
+response's cycle for the memory port's event ports) and the exclusive grant ``ex_gnt_o`` from
+the lookup's uncached read and write of the same cycle (it goes into the sequencer's state
+register, not into the ME stall); in the bridge the request-data ready ``wdat_ready_o`` from
+``wdat_valid_i``; in ``ib_fpu`` the acceptance from the request's operation (``req_i.op``, by
+design). ``ib_dside`` (the D-side as ``ib_cpu`` instances it, 54,756 cells before and 55,429
+after): before, the worst path from an AXI input ran from the B input through the master, the
+bridge, the memory port and the uncached path to the sequenced port's answer (``b_i`` to
+``dcs_rsp_o``, -853.7 ps; to ``dcs_done_o`` -746.4 ps), and 454 endpoints failed, 316 of them
+from ``b_i`` (the unit's worst, -855.5 ps, from the attribute regions to the eviction address);
+after, no path leads from an AXI input to an output (the AXI inputs reach registers only, worst
++849.1 ps), so none to the answers of the read, sequenced and device ports; 253 endpoints fail
+(worst -832.2 ps, the attribute regions to the eviction pulse), all of the lookup stage or of
+the memory-side error events: the attribute regions (``pma_i``, registers of ``ib_mem_attr``
+that the unit budget gives 30 % of the cycle) and the RAM outputs into the lookup's answer and
+error event (``rd_rsp_o``, ``err_o``), and the master's B register into the memory-side error
+events (``axi_err_o``, -127.3 ps against the 30 % output budget).
+
 Timing changes of the second attempt
 ------------------------------------
 

@@ -237,9 +237,10 @@ starts its exclusive read and is answered "again" (one cycle), so the read, and 
 retry after a failed write, runs while interrupts are taken; the exclusive write, issued by the
 grant of the request asked again once the read is answered, and an SC's write are completed
 first and add the time from that grant to the B, as a device access does
-(``make test-top-ftl-irq_dc_xlat``: worst 31 cycles behind an amoadd.w and behind an LR/SC
-increment on a memory attribute region with B 10 cycles after the last W, channel the same; above
-the target, :doc:`known_issues`). A divide in EX, a fence waiting
+(``make test-top-ftl-irq_dc_xlat``: worst 33 cycles behind an amoadd.w on a memory attribute
+region with B 10 cycles after the last W, channel the same; behind an LR/SC increment 31 before
+the data master registered B, a window the test's sweep no longer reaches; above the target,
+:doc:`known_issues`). A divide in EX, a fence waiting
 for the store buffer or for posted B responses, or a device access, AMO or SC still waiting for
 the store buffer does not delay the interrupt (the interrupt is taken before them; they are
 flushed and run again after the handler). A device access on the

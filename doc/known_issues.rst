@@ -88,7 +88,12 @@ Failing tests and missed targets
   data master's B and R through the bridge, the coherent memory port and the uncached path into
   the LSU's stall and the D-cache read enable, all in one cycle) and one from the FP divider's
   completion through commit and the EX advance into
-  fetch's ``room_q`` (-507.6 ps): :doc:`implementation`. ``make synth`` (flat) was not run on
+  fetch's ``room_q`` (-507.6 ps): :doc:`implementation`. Both are cut in the RTL since (the
+  data master registers B, the D-side bridge's response channel and the uncached path's answers
+  come from registers; the FP unit's acceptance, idle flag and integer completion come from
+  registers, :doc:`implementation`, *Timing changes on the merged source*), measured only unit
+  by unit (``make synth-unit``); ``make synth-hier`` was not run on that source, so the whole
+  core's slack at 425 MHz is not known. ``make synth`` (flat) was not run on
   this source (last: +9.3 ps on an older one).
 * Layout (``make pnr``, :doc:`implementation`): not signed off. With the unit port budgets,
   port hold delays and crossing bounds of the current constraints, nine units are routed with
@@ -150,9 +155,14 @@ Failing tests and missed targets
   not met behind an SC's or AMO's exclusive write on non-cacheable AXI memory. From the write's
   grant to its B the operation cannot be flushed (a successful SC or AMO is performed once and
   must retire), so the latency is the take's 14 cycles plus the time from the write's grant to
-  ME's completion: with B 10 cycles after the last W, worst 31 cycles for the amoadd.w and for
-  the LR/SC increment (both configurations); takes during the AMO's exclusive read and the LR
-  stay within 20 cycles. A slower B adds its time; the bound is the B timeout of ID 3.
+  ME's completion: with B 10 cycles after the last W, worst 33 cycles for the amoadd.w (both
+  configurations; 31 before the data master registered B and the uncached path its answers,
+  which add two cycles to the write's answer); takes during the AMO's exclusive read and the LR
+  stay within 20 cycles. The LR/SC increment now shows 14 cycles, not because its SC's write
+  stopped holding the interrupt: the test raises the interrupt 0 to 23 cycles after its marker,
+  and that sweep no longer reaches the SC's write, which comes a cycle later since the LR's
+  answer does (31 cycles at the sweep's last step before): the test's sweep is too short to
+  measure that case. A slower B adds its time; the bound is the B timeout of ID 3.
 
 Features not built
 ------------------

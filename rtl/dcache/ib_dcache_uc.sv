@@ -516,6 +516,11 @@ module ib_dcache_uc
   a_again_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     ex_done_o && ex_again_o |-> (state_q == UC_AR) || (state_d == UC_AR));
+  // The answers of the sequenced port never meet (ex_done_o is one answer per cycle).
+  a_ex_answer_one :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {sc_nop_q, again_q, xans_q, b_ans_q}
+  ));
   a_b_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) b_valid_i |-> b_end);
   a_dev_stable :

@@ -200,7 +200,7 @@ figures.
 | D-cache load hit, dependent loads (ftl / channel) | a DTCM load's latency | 2.00 / 2.00 cycles per load, the same as a DTCM load (2.00) | `make test-top` (`dc_perf`) |
 | D-cache miss at memory latency 20, dependent loads (ftl / channel) | - | 28.0 / 37.8 cycles per load | `make test-top` (`dc_perf`) |
 | D-cache hits under a miss (ftl / channel) | - | 1.12 / 1.12 cycles per hit (1.06 without the miss) | `make test-top` (`dc_perf`) |
-| D-cache miss streams with dirty victims, memory latency 20, B 20 cycles after the last W beat: store misses / load misses (ftl / channel) | - | 17.00 / 27.10 cycles per miss with two write-back lines (33.99 / 34.03 with one) / 37.96 / 38.20 (one line; the same with B after 1 cycle) | `make test-top` (`dc_wb_stream_b20`, `dc_wb_stream`) |
+| D-cache miss streams with dirty victims, memory latency 20, B 20 cycles after the last W beat: store misses / load misses (ftl / channel) | - | 17.50 / 27.10 cycles per miss with two write-back lines (33.99 / 34.03 with one) / 38.95 / 39.20 (one line; 37.96 / 38.20 with B after 1 cycle) | `make test-top` (`dc_wb_stream_b20`, `dc_wb_stream`) |
 | bus writes of a clean or flush walk after DC_BUSY falls (ftl / channel) | none | 0 / 0 (up to 37 / 55 cycles of them before the change) | `make test-dcache` |
 | I-cache miss to the first instruction, memory first beat 21 cycles after the address (ftl / channel) | - | 25 / 26 cycles (hit: 1) | `make test-top` (`axi-ic_lat`) |
 | I-cache restart whose lower block hits and upper block misses (mispredict into the last block of a cached line, next line absent) | the hit latency | target answered 1 cycle after the restart's grant, the hit latency (26 cycles before the change); mispredict 3 cycles (ftl), 3 or 4 (channel) | `make test-top` (`axi-ic_half`) |
