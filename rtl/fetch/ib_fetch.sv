@@ -1,10 +1,10 @@
 // ib_fetch: instruction fetch, F1 and F2, with the realignment buffer, the instruction queue and
 // branch prediction (ib_bpu).
-// F1: PC select (commit > EX > DE redirect > repair > boot > predicted or sequential PC) from the
-// raw registered redirect valids, predictor lookup of the 64-bit block, request on the fetch
-// port (valid/gnt; not granted: asked again next cycle). At most two requests outstanding, and
-// only with room in the realignment buffer for the response (never back-pressured; the room
-// check is made a cycle ahead and registered).
+// F1: PC select (commit > EX > DE redirect > repair > refetch > boot > predicted or sequential
+// PC) from raw registered valids, predictor lookup of the 64-bit block, request on the fetch
+// port (valid/gnt; not granted: asked again next cycle). At most two requests outstanding, with
+// room in the realignment buffer for the response (never back-pressured; checked a cycle ahead
+// and registered), or to the ITCM speculatively: refetched next cycle if the answer won't fit.
 // F2: in-order response (one cycle after the grant from a TCM, later from the I-cache); on a
 // redirect or repair imem_flush_o tells the memory side to abandon every request not answered
 // by the end of that cycle, and the response of that cycle is dropped; the segment's halfwords
@@ -84,6 +84,7 @@ module ib_fetch
   localparam logic [1:0] MaxOutstanding = 2'd2;
   localparam logic [3:0] BufHw = 4'd8;  // realignment buffer halfwords
   localparam logic [2:0] Credit = 3'd2;  // halfwords of later extraction counted (see room)
+  localparam logic [2:0] SpecCredit = 3'd4;  // the same, speculative check (see spec)
 
   if (Cfg.IqEntries < 2) begin : g_iq_err
     $error("ib_fetch: Cfg.IqEntries must be at least 2");
@@ -129,6 +130,15 @@ module ib_fetch
   logic                     dbl_req;  // this cycle's request asks for two blocks
   logic                     lk_dbl;  // the lookup's second segment is usable
   logic       [FeHwPcW-1:0] lk_next_pc;
+  // Refetch (see the speculative room check below): the last cycle's request was admitted
+  // without the guaranteed room and its response, arriving now, does not fit the buffer; it is
+  // dropped and its block requested again, with the predictor restored to the block's start.
+  logic                     refetch_q;
+  logic       [FeHwPcW-1:0] spec_pc_q;  // pc of the last granted speculative request
+  logic                     spec_supp_q;  // its lookup was suppressed
+  ib_fe_seg_t               head;  // request FIFO head: the segment of the oldest response
+  logic                     dbl_pend_q;  // the first request after a restart is not granted yet
+  logic                     push2;  // both segments of a double request are pushed
 
   assign boot_now = !started_q && fetch_enable_i;
   assign pc_valid = started_q || boot_now || redirect_ext;
@@ -156,6 +166,9 @@ module ib_fetch
     end else if (repair_valid) begin
       cur_pc   = repair.pc;
       cur_itcm = hw_in_itcm(repair.pc);
+    end else if (refetch_q) begin
+      cur_pc   = spec_pc_q;
+      cur_itcm = hw_in_itcm(spec_pc_q);
     end else if (boot_now) begin
       cur_pc   = boot_addr_i[31:1];
       cur_itcm = hw_in_itcm(boot_addr_i[31:1]);
@@ -167,8 +180,9 @@ module ib_fetch
 
   assign imem_itcm_o = cur_itcm;
 
-  assign suppress    = (repair_valid && !redirect_ext) || (suppress_q && !restart);
-  assign f1_pc_d     = lk_fire ? lk_next_pc : cur_pc;
+  assign suppress    = (repair_valid && !redirect_ext) || (suppress_q && !restart) ||
+                       (refetch_q && !restart && spec_supp_q);
+  assign f1_pc_d = lk_fire ? lk_next_pc : cur_pc;
 
   always_ff @(posedge clk_i) begin
     f1_pc_q <= f1_pc_d;
@@ -192,9 +206,18 @@ module ib_fetch
   logic [  FeHwPcW-1:0] ckpt_ras_top_q;
   logic                 de_restore;
   logic                 rp_restore;
+  logic [ IbGhistW-1:0] rp_ghist;
+  logic [IbRasPtrW-1:0] rp_ras_ptr;
+  logic [  FeHwPcW-1:0] rp_ras_top;
 
   assign de_restore = de_redir && !cm_redir && !ex_redir;
-  assign rp_restore = repair_valid && !redirect_ext;
+  // A repair or a refetch restores the checkpoint at the restarted block's start: the repair's,
+  // or that of the refetched segment (the request FIFO's head, the only outstanding ITCM
+  // request: it is answered in this cycle).
+  assign rp_restore = (repair_valid || refetch_q) && !redirect_ext;
+  assign rp_ghist   = repair_valid ? repair.ghist : head.ghist;
+  assign rp_ras_ptr = repair_valid ? repair.ras_ptr : head.ras_ptr;
+  assign rp_ras_top = repair_valid ? repair.ras_top : head.ras_top;
 
   always_ff @(posedge clk_i) begin
     if (de_take_i != 2'b00) begin
@@ -223,9 +246,9 @@ module ib_fetch
       .de_restore_push_i     (de_redirect_i.is_call),
       .de_restore_push_addr_i(de_redirect_i.ret_addr[31:1]),
       .rp_valid_i            (rp_restore),
-      .rp_ghist_i            (repair.ghist),
-      .rp_ras_ptr_i          (repair.ras_ptr),
-      .rp_ras_top_i          (repair.ras_top),
+      .rp_ghist_i            (rp_ghist),
+      .rp_ras_ptr_i          (rp_ras_ptr),
+      .rp_ras_top_i          (rp_ras_top),
       .cm_redirect_i         (cm_redir),
       .cm_ckpt_valid_i       (commit_ckpt_valid_i),
       .cm_ghist_i            (commit_ckpt_i.ghist),
@@ -256,6 +279,14 @@ module ib_fetch
   logic [1:0] out_taken_d;
   logic room_q;  // the room check of this cycle's request, made in the last cycle
   logic room_d;
+  logic roomx_q;  // the speculative room check of this cycle's request (see below)
+  logic roomx_d;
+  logic room_r_q;  // the room check of a refetch in this cycle (last cycle's block, no grant)
+  logic room_r_d;
+  logic spec_q;  // the request granted last cycle was speculative (answered in this cycle)
+  logic spec;  // this cycle's request is admitted by the speculative check only
+  logic spec_ok;  // the speculative check admits this cycle's request
+  logic refetch_d;
   logic room_ok;
   logic outst_ok;
   logic rsp_live;  // response of the request FIFO head
@@ -295,25 +326,63 @@ module ib_fetch
   logic [3:0] nx_tgt[3];
   logic [2:0] room_c[FeTakeCases];
   logic [FeTakeCases-1:0] room_t;  // the check for each take count
+  logic [4:0] nx_limitx[FeTakeCases];  // 8 + next extraction + speculative credit
+  logic [2:0] roomx_c[FeTakeCases];
+  logic [FeTakeCases-1:0] roomx_t;
+  logic [4:0] fit_need;  // next fill + reserved + this cycle's segment
+  logic [FeTakeCases-1:0] fit_t;  // this cycle's response fits next cycle, per take count
 
   for (genvar t = 0; t < FeTakeCases; t++) begin : g_nx_cand
     assign nx_cand[t][0] = nx_full0 && (nx_room[t] != 2'd0);
     assign nx_cand[t][1] = nx_cand[t][0] && nx_full1 && (nx_room[t] == 2'd2);
     assign nx_gross[t]   = nx_cand[t][1] ? nx_len01 : (nx_cand[t][0] ? nx_len0 : 3'd0);
   end
-  assign room_ok = restart || boot_now || room_q;
+
+  // Speculative room (ITCM requests only). The check above counts two halfwords of the
+  // extraction in the cycle the response is written (the credit) because the lengths of those
+  // instructions come with a response of the cycle in which the check is registered. The
+  // speculative check counts four (two 32-bit instructions, SpecCredit): a request that only
+  // it admits (spec) is made, and in its grant cycle, when the instruction lengths of the
+  // buffer's next contents are known, fit_t tells whether its response fits exactly (next
+  // fill + reserved + its segment <= 8 + next extraction). The ITCM answers a grant in the next
+  // cycle, so the registered result (refetch_q, from registers only) meets that response: a
+  // response that does not fit is dropped and its block requested again in that cycle, with
+  // the room of a request of it one cycle later (room_r_q, the no-grant case of the check
+  // above) and the predictor restored to the segment's checkpoint. The refetch is a normal
+  // request: it is made in the cycle in which a held request would have been made, so the
+  // speculative request never delays the stream; when it fits, its block arrives a cycle
+  // earlier (after a restart's double response at halfword 0 or 1, and in 32-bit code whenever
+  // the check's credit was short).
+  assign spec_ok = roomx_q && !dbl_pend_q && hw_in_itcm(f1_pc_q);
+  assign spec    = !restart && !boot_now && !refetch_q && !room_q && spec_ok;
+  assign room_ok = restart || boot_now || (refetch_q ? room_r_q : (room_q || spec_ok));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      room_q <= 1'b0;
+      room_q    <= 1'b0;
+      roomx_q   <= 1'b0;
+      room_r_q  <= 1'b0;
+      spec_q    <= 1'b0;
+      refetch_q <= 1'b0;
     end else begin
-      room_q <= room_d;
+      room_q    <= room_d;
+      roomx_q   <= roomx_d;
+      room_r_q  <= room_r_d;
+      spec_q    <= fire && spec;
+      refetch_q <= refetch_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fire && spec) begin
+      spec_pc_q   <= cur_pc;
+      spec_supp_q <= suppress;
     end
   end
 
   // From registers only: the request valid does not depend on this cycle's response. A restart
   // abandons every outstanding request, so its target is requested with two outstanding too.
-  assign outst_ok = restart || (outst_q != MaxOutstanding);
+  assign outst_ok     = restart || (outst_q != MaxOutstanding);
 
   // Double-width fetch. The first request after a restart also asks for the following block
   // (imem_dbl_o) and the predictor looks up both blocks (double lookup). When the memory side
@@ -323,8 +392,6 @@ module ib_fetch
   // lookup is the block after them: the stream after a restart is one block ahead of a single
   // fetch, and decode gets the halfwords of both blocks one cycle after the request. dbl_req is
   // registered state and the redirect inputs, so the request valid depends on no more logic.
-  logic dbl_pend_q;  // the first request after a restart is not granted yet
-  logic push2;  // both segments are pushed
 
   assign dbl_req      = restart || dbl_pend_q;
   assign imem_valid_o = fetch_enable_i && pc_valid && outst_ok && room_ok;
@@ -414,7 +481,6 @@ module ib_fetch
   logic [1:0] rptr2;  // entry after the head
   logic pop2;  // the response also answers the second entry
   logic lone;  // a double response without its following block: the second entry stays
-  ib_fe_seg_t head;
   logic [3:0] head_len;
   logic [3:0] second_len;
   logic [3:0] seg_len;
@@ -553,7 +619,26 @@ module ib_fetch
   end
 
   // de_take_i is a thermometer: bit 1 means two taken.
-  assign room_d = de_take_i[1] ? room_t[2] : (de_take_i[0] ? room_t[1] : room_t[0]);
+  assign room_d   = de_take_i[1] ? room_t[2] : (de_take_i[0] ? room_t[1] : room_t[0]);
+
+  // Speculative check of the next request, the refetch check and the exact fit of this
+  // cycle's response (see spec): the same terms, another credit, no grant, no next request.
+  assign fit_need = nx_base + {1'b0, seg_len};
+
+  for (genvar t = 0; t < FeTakeCases; t++) begin : g_roomx_t
+    assign nx_limitx[t] = {1'b0, BufHw} + {2'b0, nx_gross[t]}
+                        + (nx_room2[t] ? {2'b0, SpecCredit} : 5'd0);
+    for (genvar c = 0; c < 3; c++) begin : g_roomx_c
+      assign roomx_c[t][c] = (nx_tgt[c] < 4'(FeTgtEntries)) && (nx_need[c] <= nx_limitx[t]);
+    end
+    assign roomx_t[t] = push2 ? roomx_c[t][2] : (fire ? roomx_c[t][1] : roomx_c[t][0]);
+    assign fit_t[t]   = fit_need <= ({1'b0, BufHw} + {2'b0, nx_gross[t]});
+  end
+
+  assign roomx_d = de_take_i[1] ? roomx_t[2] : (de_take_i[0] ? roomx_t[1] : roomx_t[0]);
+  assign room_r_d = de_take_i[1] ? room_c[2][0] : (de_take_i[0] ? room_c[1][0] : room_c[0][0]);
+  assign refetch_d = fire && spec &&
+                     !(de_take_i[1] ? fit_t[2] : (de_take_i[0] ? fit_t[1] : fit_t[0]));
 
   // The second segment's PMP result is computed in F2 (f2_pmp_deny), from its registered block;
   // when its block comes as a response of its own, the result is kept with the entry then.
@@ -606,7 +691,8 @@ module ib_fetch
     end
   end
 
-  assign wr_valid  = rsp_live && !restart;
+  // A refetched response is dropped (its block is requested again in this cycle).
+  assign wr_valid  = rsp_live && !restart && !refetch_q;
   assign wr2_valid = pop2 && !restart;
 
   // A live response that does not fit the buffer is not written; that happens only in a cycle
@@ -693,17 +779,35 @@ module ib_fetch
   a_req_outst :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    fire && !restart |-> (outst_q < MaxOutstanding));
+  // A request that is not speculative has the guaranteed room (a refetch: the reservation of
+  // the dropped response excluded).
   a_req_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   imem_valid_o && !restart && !boot_now |->
-                   ({1'b0, buf_fill} - {2'b0, buf_gross} + {1'b0, reserved_q} +
+                   imem_valid_o && !restart && !boot_now && !spec |->
+                   ({1'b0, buf_fill} - {2'b0, buf_gross} +
+                    (refetch_q ? {1'b0, reserved_q - head_len} : {1'b0, reserved_q}) +
                     5'd4 - {3'b0, cur_pc[1:0]}) <= ({1'b0, BufHw} + {2'b0, Credit}));
   // Holds at the start of every cycle except a repair cycle (the cycle before it extracted less
-  // than the room check assumed; the repair drops buffer and responses).
+  // than the room check assumed; the repair drops buffer and responses) and the answer cycle of
+  // a speculative request.
   a_buf_reserved :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !repair_valid |-> ({1'b0, buf_fill} + {1'b0, reserved_q}) <=
-                                     ({1'b0, BufHw} + {2'b0, Credit}));
+                   !repair_valid && !spec_q |-> ({1'b0, buf_fill} + {1'b0, reserved_q}) <=
+                                                ({1'b0, BufHw} + {2'b0, Credit}));
+  // A speculative request goes to the ITCM, which answers it in the next cycle; the fit of
+  // its grant cycle is exact: it is refetched exactly when the response does not fit behind
+  // this cycle's extraction (before the consistency check: a repair drops it anyway).
+  a_spec_answered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) spec_q |-> rsp_live && (fcnt_q == 2'd1));
+  a_spec_fit_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   spec_q && !restart |->
+                   (refetch_q == (({1'b0, buf_fill} - {2'b0, buf_gross} + {1'b0, head_len}) >
+                                  {1'b0, BufHw})));
+  a_refetch_spec :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) refetch_q |-> spec_q);
+  a_spec_itcm :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fire && spec |-> imem_itcm_o);
   // Both segments of a double response are written: it is the first response after a restart.
   a_dbl_into_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push2 |-> restart || fcnt_q == 2'd0);
