@@ -12,9 +12,9 @@
 // DE: up to two instructions extracted per cycle, shown to decode through the six-entry queue or
 // bypassing it when it is empty (fe_valid_o, fe_instr_o, de_take_i). A redirect asserted in
 // cycle t (F1) reaches decode in t+2; while one is asserted fe_valid_o is zero and the queue,
-// the buffer and F2 are dropped. Double-width fetch: the first request after a restart asks for
-// the following block too (imem_dbl_o), looked up too; granted together (imem_dbl_gnt_i), the
-// response carries it in imem_rsp_hi_i and both segments reach decode in t+2.
+// the buffer and F2 are dropped. Double-width fetch: the first request after a restart (and an
+// ITCM one at halfword 3 while the queue is empty) asks for the following block too (imem_dbl_o,
+// looked up too); granted together (imem_dbl_gnt_i), the response carries it (imem_rsp_hi_i).
 // Combinational from inputs: imem_req_o, imem_itcm_o (targets and valids through the PC select),
 // imem_valid_o (fetch_enable_i, redirect valids, registers), imem_dbl_o, imem_flush_o,
 // imem_flush_itcm_o (redirect valids), fe_valid_o, fe_instr_o (hidden by a redirect; bypass).
@@ -139,6 +139,7 @@ module ib_fetch
   ib_fe_seg_t               head;  // request FIFO head: the segment of the oldest response
   logic                     dbl_pend_q;  // the first request after a restart is not granted yet
   logic                     push2;  // both segments of a double request are pushed
+  logic                     iq_empty;  // the instruction queue holds no entry (registered)
 
   assign boot_now = !started_q && fetch_enable_i;
   assign pc_valid = started_q || boot_now || redirect_ext;
@@ -283,6 +284,8 @@ module ib_fetch
   logic roomx_d;
   logic room_r_q;  // the room check of a refetch in this cycle (last cycle's block, no grant)
   logic room_r_d;
+  logic room_dbl_q;  // room for this cycle's request and its following block (see dbl_tgt)
+  logic room_dbl_d;
   logic spec_q;  // the request granted last cycle was speculative (answered in this cycle)
   logic spec;  // this cycle's request is admitted by the speculative check only
   logic spec_ok;  // the speculative check admits this cycle's request
@@ -331,6 +334,8 @@ module ib_fetch
   logic [FeTakeCases-1:0] roomx_t;
   logic [4:0] fit_need;  // next fill + reserved + this cycle's segment
   logic [FeTakeCases-1:0] fit_t;  // this cycle's response fits next cycle, per take count
+  logic [2:0] roomd_c[FeTakeCases];  // room_c with four halfwords more (a following block)
+  logic [FeTakeCases-1:0] roomd_t;
 
   for (genvar t = 0; t < FeTakeCases; t++) begin : g_nx_cand
     assign nx_cand[t][0] = nx_full0 && (nx_room[t] != 2'd0);
@@ -359,17 +364,19 @@ module ib_fetch
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      room_q    <= 1'b0;
-      roomx_q   <= 1'b0;
-      room_r_q  <= 1'b0;
-      spec_q    <= 1'b0;
-      refetch_q <= 1'b0;
+      room_q     <= 1'b0;
+      roomx_q    <= 1'b0;
+      room_r_q   <= 1'b0;
+      room_dbl_q <= 1'b0;
+      spec_q     <= 1'b0;
+      refetch_q  <= 1'b0;
     end else begin
-      room_q    <= room_d;
-      roomx_q   <= roomx_d;
-      room_r_q  <= room_r_d;
-      spec_q    <= fire && spec;
-      refetch_q <= refetch_d;
+      room_q     <= room_d;
+      roomx_q    <= roomx_d;
+      room_r_q   <= room_r_d;
+      room_dbl_q <= room_dbl_d;
+      spec_q     <= fire && spec;
+      refetch_q  <= refetch_d;
     end
   end
 
@@ -382,7 +389,7 @@ module ib_fetch
 
   // From registers only: the request valid does not depend on this cycle's response. A restart
   // abandons every outstanding request, so its target is requested with two outstanding too.
-  assign outst_ok     = restart || (outst_q != MaxOutstanding);
+  assign outst_ok = restart || (outst_q != MaxOutstanding);
 
   // Double-width fetch. The first request after a restart also asks for the following block
   // (imem_dbl_o) and the predictor looks up both blocks (double lookup). When the memory side
@@ -393,18 +400,31 @@ module ib_fetch
   // fetch, and decode gets the halfwords of both blocks one cycle after the request. dbl_req is
   // registered state and the redirect inputs, so the request valid depends on no more logic.
 
-  assign dbl_req      = restart || dbl_pend_q;
+  // A segment of one halfword (a taken target at halfword 3) gives decode at most one
+  // instruction for a fetch cycle; while the queue is empty (decode takes from the buffer, no
+  // lead to hide it) such a request to the ITCM asks for the following block too (dbl_tgt),
+  // when the room check admits both blocks (room_dbl_q: four halfwords more). The ITCM
+  // answers a grant in the next cycle, so at most one older request is outstanding, and it is
+  // answered in this cycle: the double push enters a FIFO that is empty after this cycle's
+  // response, and the double response is written behind the buffer's entries.
+  logic dbl_tgt;
+
+  assign dbl_tgt      = !restart && !boot_now && !refetch_q && !dbl_pend_q &&
+                        (f1_pc_q[1:0] == 2'd3) && room_dbl_q && iq_empty && hw_in_itcm(
+      f1_pc_q
+  );
+  assign dbl_req = restart || dbl_pend_q || dbl_tgt;
   assign imem_valid_o = fetch_enable_i && pc_valid && outst_ok && room_ok;
-  assign imem_dbl_o   = dbl_req;
-  assign fire         = imem_valid_o && imem_gnt_i;
-  assign lk_fire      = fire;
-  assign push2        = fire && dbl_req && imem_dbl_gnt_i && lk_dbl;
+  assign imem_dbl_o = dbl_req;
+  assign fire = imem_valid_o && imem_gnt_i;
+  assign lk_fire = fire;
+  assign push2 = fire && dbl_req && imem_dbl_gnt_i && lk_dbl;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dbl_pend_q <= 1'b0;
     end else begin
-      dbl_pend_q <= dbl_req && !fire;
+      dbl_pend_q <= (restart || dbl_pend_q) && !fire;
     end
   end
 
@@ -633,7 +653,13 @@ module ib_fetch
     end
     assign roomx_t[t] = push2 ? roomx_c[t][2] : (fire ? roomx_c[t][1] : roomx_c[t][0]);
     assign fit_t[t]   = fit_need <= ({1'b0, BufHw} + {2'b0, nx_gross[t]});
+    for (genvar c = 0; c < 3; c++) begin : g_roomd_c
+      assign roomd_c[t][c] = (nx_tgt[c] < 4'(FeTgtEntries)) && ((nx_need[c] + 5'd4) <= nx_limit[t]);
+    end
+    assign roomd_t[t] = push2 ? roomd_c[t][2] : (fire ? roomd_c[t][1] : roomd_c[t][0]);
   end
+
+  assign room_dbl_d = de_take_i[1] ? roomd_t[2] : (de_take_i[0] ? roomd_t[1] : roomd_t[0]);
 
   assign roomx_d = de_take_i[1] ? roomx_t[2] : (de_take_i[0] ? roomx_t[1] : roomx_t[0]);
   assign room_r_d = de_take_i[1] ? room_c[2][0] : (de_take_i[0] ? room_c[1][0] : room_c[0][0]);
@@ -747,6 +773,7 @@ module ib_fetch
       .nx_room_o  (nx_room),
       .nx_ext_i   (nx_cand),
       .nx_room2_o (nx_room2),
+      .empty_o    (iq_empty),
       .fe_valid_o (fe_valid_o),
       .fe_instr_o (fe_instr_o),
       .de_take_i  (de_take_i)
@@ -786,7 +813,8 @@ module ib_fetch
                    imem_valid_o && !restart && !boot_now && !spec |->
                    ({1'b0, buf_fill} - {2'b0, buf_gross} +
                     (refetch_q ? {1'b0, reserved_q - head_len} : {1'b0, reserved_q}) +
-                    5'd4 - {3'b0, cur_pc[1:0]}) <= ({1'b0, BufHw} + {2'b0, Credit}));
+                    5'd4 - {3'b0, cur_pc[1:0]} + (dbl_tgt ? 5'd4 : 5'd0)) <=
+                   ({1'b0, BufHw} + {2'b0, Credit}));
   // Holds at the start of every cycle except a repair cycle (the cycle before it extracted less
   // than the room check assumed; the repair drops buffer and responses) and the answer cycle of
   // a speculative request.
@@ -808,9 +836,12 @@ module ib_fetch
   assert property (@(posedge clk_i) disable iff (!rst_ni) refetch_q |-> spec_q);
   a_spec_itcm :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fire && spec |-> imem_itcm_o);
-  // Both segments of a double response are written: it is the first response after a restart.
+  // A double push enters a FIFO that is empty after this cycle's responses; both segments of a
+  // double response are written.
   a_dbl_into_empty :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) push2 |-> restart || fcnt_q == 2'd0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   push2 |-> restart || (fcnt_q == 2'd0) || ((fcnt_q == 2'd1) && rsp_live) ||
+                             ((fcnt_q == 2'd2) && pop2));
   a_dbl_written :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr2_valid |-> wr2_done);
   a_overflow_repair :
@@ -846,6 +877,13 @@ module ib_fetch
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(imem_valid_o));
   a_fe_valid_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(fe_valid_o));
+  // A speculative request granted, one refetched, a target at halfword 3 fetched double.
+  c_spec_fire :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) fire && spec);
+  c_refetch :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) refetch_q && !restart);
+  c_dbl_tgt :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) push2 && dbl_tgt);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
