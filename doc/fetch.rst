@@ -227,7 +227,8 @@ mispredict cost at the four cycles of the architecture, the first request after 
 (commit, EX and DE redirect, repair) fetches and predicts two blocks:
 
 * Request: ``imem_dbl_o`` is high with the request in the restart cycle and, when it is not
-  granted, until it is (``dbl_pend_q``); it depends on the redirect inputs and a register only.
+  granted, until it is (``dbl_pend_q``); it depends on the redirect inputs and a register only
+  (for a target at halfword 3, below, on registers only).
   The memory side grants the following block with the request (``imem_dbl_gnt_i`` with
   ``imem_gnt_i``) when it can read it in the same cycle: the ITCM when the other bank (the
   following block is always in the other bank) has no request, no busy cycle and no lock, and
@@ -631,8 +632,8 @@ outside repair cycles and the answer cycles of speculative requests; target FIFO
 entries, never popped empty, and its fill plus the outstanding taken segments at most four;
 ``outstanding <= 2``, no response without an outstanding request, the request FIFO holding
 the outstanding requests and at most one second segment; a double push only into a FIFO empty
-after the cycle's responses, and both segments of a double response written; no request without room or beyond two
-outstanding; extraction a thermometer within the queue room; the BTB lookup select one-hot on a
+after the cycle's responses, and both segments of a double response written; no request
+without room or beyond two outstanding; extraction a thermometer within the queue room; the BTB lookup select one-hot on a
 hit, no duplicate BTB entry on training; one return-stack operation per cycle; a mispredict
 resolution comes with a redirect; request and decode valid never unknown. Speculative room: a
 refetch exactly when the speculative response does not fit, the speculative request answered in

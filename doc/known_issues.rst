@@ -22,9 +22,9 @@ Failing tests and missed targets
   9, 10, 12, 13), worst 4.293 (copy 3, dense). By the architecture's measure (branch retirement
   to the correct-path successor's retirement, less one: the redirect cycle and the four of the
   target from F1 to EX) every mispredict costs four cycles (``branch_perf``: ftl worst 4, mean
-  4.000 over 289 mispredicts; channel worst 4, mean 4.000 over 507), and so does every BEQZ
-  mispredict of ``mispred_cost`` (its per-copy trace figure, printed). Of the three cases that
-  lost a fifth cycle, one is removed, one reduced, one remains:
+  4.000 over 289 mispredicts; channel worst 4, mean 4.000 over 507), and so do the BEQZ
+  mispredicts of ``mispred_cost`` (its trace figure, per copy, set and direction: 4.00). Of the
+  three cases that lost a fifth cycle, one is removed, one reduced, one remains:
 
   - Remains: the successor would have been the branch's partner. A mispredicted branch in slot
     0 whose correct successor, predicted right, sits beside it in slot 1 (a taken branch with its

@@ -289,6 +289,7 @@ module ib_fetch
   logic spec_q;  // the request granted last cycle was speculative (answered in this cycle)
   logic spec;  // this cycle's request is admitted by the speculative check only
   logic spec_ok;  // the speculative check admits this cycle's request
+  logic f1_itcm;  // f1_pc is in the ITCM
   logic refetch_d;
   logic room_ok;
   logic outst_ok;
@@ -358,7 +359,8 @@ module ib_fetch
   // speculative request never delays the stream; when it fits, its block arrives a cycle
   // earlier (after a restart's double response at halfword 0 or 1, and in 32-bit code whenever
   // the check's credit was short).
-  assign spec_ok = roomx_q && !dbl_pend_q && hw_in_itcm(f1_pc_q);
+  assign f1_itcm = hw_in_itcm(f1_pc_q);
+  assign spec_ok = roomx_q && !dbl_pend_q && f1_itcm;
   assign spec    = !restart && !boot_now && !refetch_q && !room_q && spec_ok;
   assign room_ok = restart || boot_now || (refetch_q ? room_r_q : (room_q || spec_ok));
 
@@ -409,10 +411,8 @@ module ib_fetch
   // response, and the double response is written behind the buffer's entries.
   logic dbl_tgt;
 
-  assign dbl_tgt      = !restart && !boot_now && !refetch_q && !dbl_pend_q &&
-                        (f1_pc_q[1:0] == 2'd3) && room_dbl_q && iq_empty && hw_in_itcm(
-      f1_pc_q
-  );
+  assign dbl_tgt = !restart && !boot_now && !refetch_q && !dbl_pend_q && (f1_pc_q[1:0] == 2'd3) &&
+                   room_dbl_q && iq_empty && f1_itcm;
   assign dbl_req = restart || dbl_pend_q || dbl_tgt;
   assign imem_valid_o = fetch_enable_i && pc_valid && outst_ok && room_ok;
   assign imem_dbl_o = dbl_req;
