@@ -30,6 +30,7 @@ SECDED, and AXI4 ports, for the firmware of SSD controllers.
    lockstep
    coherence
    l2
+   cluster
    common_cells
    refmodel
    verification

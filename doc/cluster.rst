@@ -1,0 +1,261 @@
+Two-core cluster
+================
+
+``ib_cluster`` (``rtl/cluster/``) is the two-core top of Ibadan-CPU: two core complexes, each
+behind its own shell, a shared coherent L2 (:doc:`l2`), a cluster register block and a cluster
+fault collector, on one core clock. Each complex keeps its TCMs, interrupt controller, fault
+collector, debug unit and trace unit; its D-side and I-side L1 speak the coherent interface of
+:doc:`coherence` directly to the L2 (no AXI bridges). ``ib_top`` and ``ib_top_ls`` keep their
+ports and behaviour. The file list is ``rtl/cluster.f`` (read with ``-f`` from the repository
+root); the parameter ``Cfg`` defaults to ``ib_pkg::IbCfgDefault`` (ftl, or channel with the
+define ``IB_CFG_CHANNEL``), which also sets the L2's geometry (``L2Bytes``, ``L2Ways``,
+``L2Mshrs``).
+
+Status: the port list of ``rtl/cluster/ib_cluster.sv`` is final; its body is not built yet (the
+outputs are driven inactive). See :doc:`known_issues` (Two-core cluster).
+
+Structure
+---------
+
+=========================  ====================================================================
+instance                   function
+=========================  ====================================================================
+``u_shell[c]``             ``ib_shell`` of core *c*: core and debug reset synchronizers, the
+                           synchronizers of ``fetch_enable_i[c]``, ``irq_i[c]``, ``nmi_i[c]``,
+                           the debug APB slave of core *c* with its crossing, the windowed
+                           watchdog of core *c*
+``u_complex[c]``           ``ib_complex`` with ``InCluster`` set: core, TCMs, I-side and D-side
+                           L1 with coherent ports, core-local block, interrupt controller, fault
+                           collector, debug and trace; hart ID ``hart_id_i + c``
+``u_join[c]``              ``ib_cluster_join``: the D-side and I-side L1 of core *c* onto the
+                           L2's coherent port *c* (request arbitration, requester-ID bit 4,
+                           response routing)
+``u_l2``                   ``ib_l2``: the shared L2 and the cluster's AXI4 master
+``u_regs``                 ``ib_cluster_regs``: the cluster register block (timer, MSIP, halt
+                           groups, L2 control, injection, event counters, NMI routing)
+``u_fault``                ``ib_fault``: the cluster fault collector (the L2's error events)
+``u_rst_sync``             ``ib_rst_sync`` of the cluster's own units (L2, register block,
+                           collector) on ``clk_i``; ``u_rst_sync_dbg`` of the halt-group
+                           register (debug reset)
+=========================  ====================================================================
+
+Ports
+-----
+
+``NC`` = 2. A port with an index ``[NC-1:0]`` belongs to core *c* at index *c*. All AXI and APB
+ports use their standard signal names; the peripheral port and the debug port have the timing
+of :doc:`integration`.
+
+=====================  =====  ======================================================================
+group                  dir    ports
+=====================  =====  ======================================================================
+core clock, reset      in     ``clk_i``, ``rst_ni`` (asynchronous assert, synchronous release
+                              inside: one synchronizer per shell and one for the cluster's units,
+                              all on ``clk_i`` from the same input, so they release in the same
+                              cycle)
+static                 in     ``hart_id_i[31:0]`` (core *c* has hart ID ``hart_id_i + c``),
+                              ``boot_addr_i[NC-1:0][31:0]``, ``fetch_enable_i[NC-1:0]`` (per core,
+                              synchronized by two flops; ``hart_id_i`` and ``boot_addr_i`` stable
+                              from reset on)
+AXI4 master of the     out/   ``m_axi_aw*``, ``m_axi_w*``, ``m_axi_b*``, ``m_axi_ar*``,
+L2                     in     ``m_axi_r*``: ID width 8, data width ``AxiDataWidth`` (64 ftl, 32
+                              channel), AxLEN 8 bits, AxSIZE, AxBURST, AxLOCK, AxCACHE, AxPROT,
+                              AxQOS (0); IDs below
+AXI4 slave of core c   in/    ``s_axi_aw*[c]``, ``s_axi_w*[c]``, ``s_axi_b*[c]``,
+                       out    ``s_axi_ar*[c]``, ``s_axi_r*[c]``: into ITCM and DTCM of core *c* at
+                              their core addresses, DECERR elsewhere (as ``ib_top``'s ``s_axi``);
+                              ID width 4, data width ``AxiDataWidth``
+peripheral port of     out/   ``periph_req_o[c]``, ``periph_we_o[c]``, ``periph_addr_o[c][31:0]``,
+core c                 in     ``periph_be_o[c][3:0]``, ``periph_wdata_o[c][31:0]``;
+                              ``periph_rvalid_i[c]``, ``periph_rdata_i[c][31:0]``,
+                              ``periph_err_i[c]``: core *c*'s accesses to the peripheral region
+interrupts             in     ``irq_i[NC-1:0][IrqSources-1:0]`` (core *c*'s interrupt
+                              controller), ``nmi_i[NC-1:0]`` (level, held until taken)
+APB4 debug             in/    ``dbg_pclk_i``, ``dbg_presetn_i``, ``dbg_psel_i``,
+                       out    ``dbg_penable_i``, ``dbg_paddr_i[12:0]``, ``dbg_pwrite_i``,
+                              ``dbg_pwdata_i[31:0]``, ``dbg_pstrb_i[3:0]``, ``dbg_pprot_i[2:0]``,
+                              ``dbg_pready_o``, ``dbg_prdata_o[31:0]``, ``dbg_pslverr_o``
+watchdog               in     ``wdt_clk_i``, ``wdt_rst_ni`` (both cores' windowed watchdogs)
+faults                 out    ``fault_o``, ``safe_state_o``, ``reset_req_o``: each the OR of
+                              the same output of core 0's, core 1's and the cluster's fault
+                              collector
+=====================  =====  ======================================================================
+
+Clocks and resets
+-----------------
+
+One core clock ``clk_i`` runs both complexes, the L2, the register block and the cluster
+collector. The debug APB clock ``dbg_pclk_i`` and the watchdog clock ``wdt_clk_i`` are shared by
+the two shells; each shell holds its own crossings (:doc:`architecture`, clocks and resets).
+``rst_ni`` resets the whole core domain (both complexes, the L2, the register block, the
+collector); ``dbg_presetn_i`` resets both debug units and the halt-group register, which so
+survive a core reset; ``wdt_rst_ni`` the watchdog counters. After the reset is released, each
+bank of the L2 writes every tag row invalid (512 cycles in ftl, 128 in channel) before it takes
+a request; the cores' first misses wait for it.
+
+Debug port
+----------
+
+``dbg_paddr_i[12]`` selects the core: 0 core 0, 1 core 1; ``dbg_paddr_i[11:0]`` is the address
+in that core's 4 KiB debug window (:doc:`debug`). ``dbg_psel_i`` is passed to the selected
+shell's APB slave only; ``dbg_pready_o``, ``dbg_prdata_o`` and ``dbg_pslverr_o`` are those of
+the selected shell (the address is stable for the whole transfer, as APB4 requires). Each debug
+unit answers PSLVERR while its core domain is in reset, as in ``ib_top``. DID and the abstract
+commands of each unit are those of :doc:`debug`; the hart a unit controls is its core.
+
+Hart IDs and memory map
+-----------------------
+
+Core *c* reads ``mhartid`` = ``hart_id_i + c``. Both cores have the memory map of
+:doc:`architecture` (memory map): each sees its own ITCM and DTCM at ``ItcmBase`` and
+``DtcmBase`` (the other core's TCMs are reachable only through that core's AXI slave port), its
+own core-local block at ``LocalBase``, its own peripheral port; AXI memory and the AXI device
+region are shared, through the L2: cacheable accesses coherent (MESI in the D-caches, ReadOnce
+for instruction fills), uncached and device accesses as ReadNoSnoop and WriteNoSnoop in each
+core's order.
+
+The core-local block of each core differs from ``ib_top``'s in two pages:
+
+* ``LPAGE_TIMER`` (``LocalBase + 0x1000``) has no unit: an access answers an access fault. The
+  cores' machine time (``time`` CSR), timer interrupt and software interrupt come from the
+  cluster register block.
+* ``LPAGE_LS`` (``LocalBase + 0xF000``, the lockstep page of ``ib_top_ls``) is the cluster page:
+  both cores reach the same cluster register block (offsets 0x000 to 0x7FC) and the cluster
+  fault collector (0x800 to 0xFFC) there. Accesses from U-mode and accesses that are not aligned
+  words answer an access fault, as on every core-local page.
+
+Cluster page
+------------
+
+Offsets are in bytes from ``LocalBase + 0xF000``; every register is 32 bits, byte enables apply
+to writes; an offset not listed answers an access fault. Both cores may access the page in the
+same cycle; each access is answered in that cycle. When both write one register in one cycle,
+core 1's write is the one that takes effect (the written bytes of core 0 are lost). The
+encodings are in ``rtl/cluster/ib_cluster_pkg.sv``.
+
+========  ==================  =====  ==============================================================
+offset    name                acc.   fields
+========  ==================  =====  ==============================================================
+0x000     ``CL_INFO``         RO     [3:0] cores (2); [15:8] L2 ways; [31:16] L2 size in KiB
+0x004     ``CL_CORE``         RO     [0] the index of the core that reads (0 or 1)
+0x010     ``MTIME``           RW     shared machine time, bits 31:0 (reset 0)
+0x014     ``MTIMEH``          RW     bits 63:32
+0x018     ``PRESCALE``        RW     [15:0] mtime increments every PRESCALE + 1 cycles (reset 0); a
+                                     write restarts the count
+0x020     ``MTIMECMP0``       RW     core 0's compare, bits 31:0 (reset all ones)
+0x024     ``MTIMECMP0H``      RW     bits 63:32
+0x028     ``MTIMECMP1``       RW     core 1's compare, bits 31:0 (reset all ones)
+0x02C     ``MTIMECMP1H``      RW     bits 63:32
+0x030     ``MSIP0``           RW     [0] core 0's machine software interrupt (reset 0)
+0x034     ``MSIP1``           RW     [0] core 1's machine software interrupt (reset 0)
+0x040     ``HALTGRP``         RW     [1:0] members of the halt group, a bit per core (reset 0 by
+                                     the debug reset)
+0x044     ``HALTSTS``         RO     [1:0] core halted (debug mode); [9:8] a group halt request to
+                                     the core is pending
+0x080     ``L2CTRL``          RW     [0] EN: the L2 is enabled (reset 1)
+0x084     ``L2OP``            RW     write: starts a maintenance operation: [1:0] OP (0 invalidate,
+                                     1 clean, 2 flush; 3 is ignored), [4] ALL (every line; else the
+                                     line of ``L2OPADDR``); ignored, with ``L2STS.DROP`` set, while
+                                     ``L2STS.BUSY``. Read: the last operation written
+0x088     ``L2OPADDR``        RW     byte address of the line of a by-address operation
+0x08C     ``L2STS``           RO,    [0] BUSY: an operation is waiting or running (clears when its
+                              W1C    write-backs have their B responses, :doc:`l2`); [1] DROP
+                                     (sticky, write 1 to clear): an ``L2OP`` write was ignored
+0x090     ``L2INJ``           RW     write 1: [0] DATA_ARM (flip ``L2INJMASK`` over the first word
+                                     of the next line written to the data array), [1] TAG_ARM (over
+                                     the first way's word of the next tag row written), [2]
+                                     AXI_TIMEOUT (the next AXI transaction of the L2 expires; a
+                                     pulse). Read: [0], [1] still armed (cleared by the L2's done
+                                     pulse)
+0x094     ``L2INJMASK``       RW     flip mask, bits 31:0 of the 39-bit code word
+0x098     ``L2INJMASKH``      RW     [6:0] flip mask bits 38:32 (the check bits)
+0x0A0     ``CLNMI``           RW     [0] the core that takes the cluster collector's NMI (reset 0)
+0x0C0     ``L2CNTCTL``        RW     [0] EN: the event counters count (reset 1); write [1] CLR: all
+                                     counters to 0
+0x0D0     ``L2CNT_LOOKUP``    RO     lookup passes of the cores' transactions (both banks)
+0x0D4     ``L2CNT_HIT``       RO     lookups answered from the L2
+0x0D8     ``L2CNT_MISS``      RO     lookups that allocated an MSHR
+0x0DC     ``L2CNT_SNOOP``     RO     snoops sent (to either core)
+0x0E0     ``L2CNT_BINV``      RO     back-invalidations of victims held by an L1
+0x0E4     ``L2CNT_VICTWB``    RO     dirty victims into the write-back buffer
+0x0E8     ``L2CNT_ECCFIX``    RO     corrected single-bit errors (tag or data)
+0x0EC     ``L2CNT_AXIRD``     RO     AR handshakes of the L2's AXI master
+0x0F0     ``L2CNT_AXIWR``     RO     AW handshakes of the L2's AXI master
+0x800 -   cluster             ..     the cluster fault collector: the register map of :doc:`fault`
+0xFFC     collector                  (``ib_fault_pkg``) at offset 0x800 + its offset
+========  ==================  =====  ==============================================================
+
+The counters are 32 bits and wrap; each adds the pulses of both banks of a cycle (0, 1 or 2).
+With ``L2CTRL.EN`` low the L2 takes no coherent request: software turns both D-caches off and
+flushes the L2 (``L2OP`` flush, ALL) before it clears EN; instruction fills then go to memory as
+NoSnoop reads (:doc:`l2`, control).
+
+Timer and software interrupts: core *c*'s MTIP is ``MTIME >= MTIMECMPc`` (registered, one cycle
+after the registers) and its MSIP is ``MSIPc``, so either core interrupts the other by writing
+the other's ``MSIP`` bit; the ``time`` CSR of both cores reads ``MTIME``.
+
+Halt groups: when a core that is a member of ``HALTGRP`` enters debug mode (its halted state
+rises), every other member that is not halted gets a halt request (cause halt request in
+``DSTATUS``, :doc:`debug`), held until that core is halted; clearing its ``HALTGRP`` bit drops a
+pending request. A resume is per core (no resume group).
+
+Cluster fault collector
+-----------------------
+
+``u_fault`` is ``ib_fault`` (:doc:`fault`) with the L2's eight error-event ports; its event
+sources are the codes of the existing ports, as ``ib_err_src_e`` has no L2 codes:
+
+============================  ========================  =================================
+L2 detector (``ib_l2_pkg``)   collector port            source code in the log
+============================  ========================  =================================
+tag/directory bank 0, 1       ``FltPortIcache`` + 0, 1  ``ESRC_ICACHE``
+data bank 0, 1                ``FltPortIcache`` + 2, 3  ``ESRC_ICACHE``
+AXI read bus error            ``FltPortAxiD`` + 0       ``ESRC_AXI_D``
+AXI write bus error           ``FltPortAxiD`` + 1       ``ESRC_AXI_D``
+AXI read timeout              ``FltPortAxiD`` + 2       ``ESRC_AXI_D``
+AXI write timeout             ``FltPortAxiD`` + 3       ``ESRC_AXI_D``
+============================  ========================  =================================
+
+Its ``AXI_TIMEOUT`` register is the L2's AXI timeout limit (``timeout_limit_i``, 0 off, the
+reset value of :doc:`fault`). Its NMI request goes to the core selected by ``CLNMI`` (ORed with
+that core's own NMI sources; that core's NMI acknowledge is the collector's), its fault, safe
+state and reset request join the cluster's outputs. Its retire watchdog sees no retirement and
+fetch disabled, its windowed watchdog has no counter (no ``ib_fault_wdt``), and its injection
+registers have no target (an armed target stays armed): the L2's injection is in ``L2INJ``.
+
+L2 AXI master IDs
+-----------------
+
+=============  ===============================================================================
+ID             use (:doc:`l2`, Interface)
+=============  ===============================================================================
+0 .. 7         line read of L2 MSHR *m* (``L2Mshrs``: 8 in ftl, 4 in channel): WRAP burst of
+               one line, critical word first, write-back AxCACHE
+8 .. 11        line write of write-back buffer entry *w*: INCR burst of one line
+12, 13         NoSnoop accesses (uncached, device, exclusive) of core 0, core 1: one read and
+               one write outstanding each; ``ARLOCK``/``AWLOCK`` for LR/SC and AMOs on
+               non-cacheable memory
+14, 15 .. 255  not used
+=============  ===============================================================================
+
+One transaction is outstanding per ID; reads of different IDs may be answered in any order
+and R beats of different IDs may interleave. Requester IDs inside the cluster (L1 to L2) are
+the L1's AXI ID (:doc:`coherence`) with bit 4 set for the I-side L1.
+
+What the testbench drives
+-------------------------
+
+* ``clk_i`` (core), ``dbg_pclk_i`` and ``wdt_clk_i`` (any ratio), and the three resets;
+  ``hart_id_i``, ``boot_addr_i[c]`` stable from reset; ``fetch_enable_i[c]``.
+* An AXI4 slave on ``m_axi_*`` for AXI memory (0x8000_0000, 2 GiB) and the AXI device region
+  (0x6000_0000): any ready pattern, responses per ID in order, IDs in any order, WRAP and INCR
+  bursts of ``AxiDataWidth`` beats; an exclusive monitor per ID if LR/SC or AMOs on
+  non-cacheable memory are tested (EXOKAY), else OKAY for an exclusive access (the core then
+  sees a failed SC).
+* Per core: an AXI4 master on ``s_axi_*[c]`` or its valids held low (with ``bready``,
+  ``rready`` high); a peripheral responder on ``periph_*[c]`` (one answer per request);
+  ``irq_i[c]``, ``nmi_i[c]``.
+* An APB4 master on the debug port, or ``dbg_psel_i`` low.
+* Programs: core *c* runs from ``boot_addr_i[c]`` (its ITCM or AXI memory); both cores read
+  ``mhartid`` to tell themselves apart. Software programs the timer, MSIP, halt groups and the
+  L2 through the cluster page.
