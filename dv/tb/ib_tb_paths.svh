@@ -145,8 +145,8 @@
 // Error-event ports of the I-cache and of the AXI instruction master
 `define IB_TB_IC_ERR_VALID `IB_TB_IC.err_valid_o
 `define IB_TB_IC_ERR `IB_TB_IC.err_o
-`define IB_TB_IM_ERR_VALID `IB_TB_CPU.u_iside.u_bridge.u_master.err_valid_o
-`define IB_TB_IM_ERR `IB_TB_CPU.u_iside.u_bridge.u_master.err_o
+`define IB_TB_IM_ERR_VALID `IB_TB_CPU.u_iside.g_bridge.u_bridge.u_master.err_valid_o
+`define IB_TB_IM_ERR `IB_TB_CPU.u_iside.g_bridge.u_bridge.u_master.err_o
 // Run-control debug: halt and resume requests of the debug registers, the core halted (latency
 // measurements of the debug tests).
 `define IB_TB_DBG_HALT_REQ `IB_TB_CPLX.dbg_ctrl.halt_req

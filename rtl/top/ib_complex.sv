@@ -14,9 +14,15 @@
 //   dbg_req_valid_i/dbg_req_ready_o and dbg_rsp_valid_o/dbg_rsp_ready_i (the core-side ends of
 //   the shell's ib_cdc_handshake cells); watchdog configuration write and kick are one-cycle
 //   pulses, an expiry report one cycle of wdt_err_valid_i.
+// Cluster variant (InCluster, ib_cluster): the I-side and D-side L1 have their coherent
+//   channels as ports (ic_coh_*, dc_coh_*) instead of the AXI4 masters, which are driven
+//   inactive; machine time, MTIP and MSIP come from the cluster (cl_mtime_i, cl_mtip_i,
+//   cl_msip_i; no timer page); cl_halt_req_i (a halt group) is ORed into the debug unit's halt
+//   request and cl_halted_o is the debug-mode state. ib_top and ib_top_ls tie these ports off.
 // Combinational paths from inputs to outputs: those of the units (their chapters give them);
 //   the glue logic here adds none.
 `include "ib_axi_typedef.svh"
+`include "ib_coh_typedef.svh"
 
 module ib_complex
   import ib_pkg::*;
@@ -26,11 +32,21 @@ module ib_complex
   import ib_fault_pkg::ib_wdt_cfg_t;
   import ib_fault_pkg::ib_wdt_exp_t;
 #(
-    parameter  ib_cfg_t     Cfg   = IbCfgDefault,
-    localparam int unsigned AxiDw = Cfg.AxiDataWidth,
-    localparam int unsigned AxiIw = Cfg.AxiIdWidth,
-    localparam int unsigned AxiSw = AxiDw / 8,
-    localparam int unsigned IrqN  = Cfg.IrqSources
+    parameter  ib_cfg_t     Cfg        = IbCfgDefault,
+    // The cluster variant: coherent L1 ports, the cluster's timer, halt groups
+    parameter  bit          InCluster  = 1'b0,
+    // Coherent channel payloads (ib_coh_typedef.svh): requester IDs Cfg.AxiIdWidth, snoop IDs
+    // of any width, data Cfg.AxiDataWidth
+    parameter  type         coh_req_t  = `IB_COH_REQ_T(Cfg.AxiIdWidth),
+    parameter  type         coh_wdat_t = `IB_COH_WDAT_T(Cfg.AxiDataWidth),
+    parameter  type         coh_rsp_t  = `IB_COH_RSP_T(Cfg.AxiIdWidth, Cfg.AxiDataWidth),
+    parameter  type         coh_snp_t  = `IB_COH_SNP_T(4),
+    parameter  type         coh_srsp_t = `IB_COH_SRSP_T(4, Cfg.AxiDataWidth),
+    parameter  type         coh_ack_t  = `IB_COH_ACK_T(Cfg.AxiIdWidth),
+    localparam int unsigned AxiDw      = Cfg.AxiDataWidth,
+    localparam int unsigned AxiIw      = Cfg.AxiIdWidth,
+    localparam int unsigned AxiSw      = AxiDw / 8,
+    localparam int unsigned IrqN       = Cfg.IrqSources
 ) (
     // Core clock and resets, both released synchronously to clk_i by the shell
     input  logic                      clk_i,
@@ -96,6 +112,32 @@ module ib_complex
     input  logic                      m_axi_d_rlast_i,
     input  logic                      m_axi_d_rvalid_i,
     output logic                      m_axi_d_rready_o,
+    // Coherent L1 ports (InCluster; doc/coherence.rst): I-side request and response, D-side
+    // request, request data, response, snoop, snoop response, completion acknowledge
+    output logic                      ic_coh_req_valid_o,
+    output coh_req_t                  ic_coh_req_o,
+    input  logic                      ic_coh_req_ready_i,
+    input  logic                      ic_coh_rsp_valid_i,
+    input  coh_rsp_t                  ic_coh_rsp_i,
+    output logic                      ic_coh_rsp_ready_o,
+    output logic                      dc_coh_req_valid_o,
+    output coh_req_t                  dc_coh_req_o,
+    input  logic                      dc_coh_req_ready_i,
+    output logic                      dc_coh_wdat_valid_o,
+    output coh_wdat_t                 dc_coh_wdat_o,
+    input  logic                      dc_coh_wdat_ready_i,
+    input  logic                      dc_coh_rsp_valid_i,
+    input  coh_rsp_t                  dc_coh_rsp_i,
+    output logic                      dc_coh_rsp_ready_o,
+    input  logic                      dc_coh_snp_valid_i,
+    input  coh_snp_t                  dc_coh_snp_i,
+    output logic                      dc_coh_snp_ready_o,
+    output logic                      dc_coh_srsp_valid_o,
+    output coh_srsp_t                 dc_coh_srsp_o,
+    input  logic                      dc_coh_srsp_ready_i,
+    output logic                      dc_coh_ack_valid_o,
+    output coh_ack_t                  dc_coh_ack_o,
+    input  logic                      dc_coh_ack_ready_i,
     // AXI4 slave into ITCM and DTCM
     input  logic          [AxiIw-1:0] s_axi_awid_i,
     input  logic          [     31:0] s_axi_awaddr_i,
@@ -163,6 +205,13 @@ module ib_complex
     input  logic                      wdt_err_valid_i,      // expiry report
     input  ib_err_event_t             wdt_err_i,
     input  ib_wdt_exp_t               wdt_exp_i,
+    // Cluster (InCluster): machine time, timer and software interrupt of the cluster register
+    // block; halt-group request and the debug-mode state
+    input  logic          [     63:0] cl_mtime_i,
+    input  logic                      cl_mtip_i,
+    input  logic                      cl_msip_i,
+    input  logic                      cl_halt_req_i,
+    output logic                      cl_halted_o,
     // Fault outputs
     output logic                      fault_o,
     output logic                      safe_state_o,
@@ -358,16 +407,44 @@ module ib_complex
 
   // The core is in debug mode (pauses the retire watchdog of the fault collector).
   assign core_halted = dbg_sts.halted;
+  assign cl_halted_o = InCluster ? dbg_sts.halted : 1'b0;
+
+  // Run control of the core: the debug unit's, with the cluster's halt-group request added (a
+  // level held by the cluster until the core is halted; cause halt request unless the unit
+  // requests a halt of its own).
+  ib_dbg_ctrl_t core_dbg_ctrl;
+
+  if (InCluster) begin : g_halt_grp
+    always_comb begin
+      core_dbg_ctrl = dbg_ctrl;
+      if (cl_halt_req_i && !dbg_ctrl.halt_req) begin
+        core_dbg_ctrl.halt_req   = 1'b1;
+        core_dbg_ctrl.halt_cause = DBG_CAUSE_HALTREQ;
+      end
+    end
+  end else begin : g_no_halt_grp
+    assign core_dbg_ctrl = dbg_ctrl;
+
+    logic unused_cl;
+    assign unused_cl = ^{cl_mtime_i, cl_mtip_i, cl_msip_i, cl_halt_req_i};
+  end
 
   // ---------------------------------------------------------------------------------------------
   // CPU: core, TCM subsystem, instruction side, data side
   // ---------------------------------------------------------------------------------------------
   ib_cpu #(
-      .Cfg      (Cfg),
-      .ax_chan_t(axi_ax_t),
-      .w_chan_t (axi_w_t),
-      .b_chan_t (axi_b_t),
-      .r_chan_t (axi_r_t)
+      .Cfg       (Cfg),
+      .ax_chan_t (axi_ax_t),
+      .w_chan_t  (axi_w_t),
+      .b_chan_t  (axi_b_t),
+      .r_chan_t  (axi_r_t),
+      .CohPorts  (InCluster),
+      .coh_req_t (coh_req_t),
+      .coh_wdat_t(coh_wdat_t),
+      .coh_rsp_t (coh_rsp_t),
+      .coh_snp_t (coh_snp_t),
+      .coh_srsp_t(coh_srsp_t),
+      .coh_ack_t (coh_ack_t)
   ) u_cpu (
       .clk_i              (clk_i),
       .rst_ni             (rst_core_n),
@@ -406,6 +483,30 @@ module ib_complex
       .d_r_valid_i        (m_axi_d_rvalid_i),
       .d_r_i              (d_r),
       .d_r_ready_o        (m_axi_d_rready_o),
+      .ic_coh_req_valid_o (ic_coh_req_valid_o),
+      .ic_coh_req_o       (ic_coh_req_o),
+      .ic_coh_req_ready_i (ic_coh_req_ready_i),
+      .ic_coh_rsp_valid_i (ic_coh_rsp_valid_i),
+      .ic_coh_rsp_i       (ic_coh_rsp_i),
+      .ic_coh_rsp_ready_o (ic_coh_rsp_ready_o),
+      .dc_coh_req_valid_o (dc_coh_req_valid_o),
+      .dc_coh_req_o       (dc_coh_req_o),
+      .dc_coh_req_ready_i (dc_coh_req_ready_i),
+      .dc_coh_wdat_valid_o(dc_coh_wdat_valid_o),
+      .dc_coh_wdat_o      (dc_coh_wdat_o),
+      .dc_coh_wdat_ready_i(dc_coh_wdat_ready_i),
+      .dc_coh_rsp_valid_i (dc_coh_rsp_valid_i),
+      .dc_coh_rsp_i       (dc_coh_rsp_i),
+      .dc_coh_rsp_ready_o (dc_coh_rsp_ready_o),
+      .dc_coh_snp_valid_i (dc_coh_snp_valid_i),
+      .dc_coh_snp_i       (dc_coh_snp_i),
+      .dc_coh_snp_ready_o (dc_coh_snp_ready_o),
+      .dc_coh_srsp_valid_o(dc_coh_srsp_valid_o),
+      .dc_coh_srsp_o      (dc_coh_srsp_o),
+      .dc_coh_srsp_ready_i(dc_coh_srsp_ready_i),
+      .dc_coh_ack_valid_o (dc_coh_ack_valid_o),
+      .dc_coh_ack_o       (dc_coh_ack_o),
+      .dc_coh_ack_ready_i (dc_coh_ack_ready_i),
       .s_aw_valid_i       (s_axi_awvalid_i),
       .s_aw_i             (s_aw),
       .s_aw_ready_o       (s_axi_awready_o),
@@ -442,7 +543,7 @@ module ib_complex
       .exc_ack_o          (exc_ack),
       .mret_o             (core_mret),
       .wfi_o              (core_wfi),
-      .dbg_ctrl_i         (dbg_ctrl),
+      .dbg_ctrl_i         (core_dbg_ctrl),
       .dbg_sts_o          (dbg_sts),
       .dbg_abs_cmd_i      (dbg_abs_cmd),
       .dbg_abs_rsp_o      (dbg_abs_rsp),
@@ -476,7 +577,8 @@ module ib_complex
   // attributes, fault collector
   // ---------------------------------------------------------------------------------------------
   ib_local_sub #(
-      .Cfg(Cfg)
+      .Cfg     (Cfg),
+      .ExtTimer(InCluster)
   ) u_local_sub (
       .clk_i              (clk_i),
       .rst_ni             (rst_core_n),
@@ -508,6 +610,9 @@ module ib_complex
       .nmi_i              (nmi_sync_i),
       .core_irq_o         (core_irq),
       .mtime_o            (mtime),
+      .ext_mtime_i        (cl_mtime_i),
+      .ext_mtip_i         (cl_mtip_i),
+      .ext_msip_i         (cl_msip_i),
       .irq_ack_i          (irq_ack),
       .irq_ack_id_i       (irq_ack_id),
       .irq_ack_cause_i    (irq_ack_cause),

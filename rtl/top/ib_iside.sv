@@ -1,14 +1,19 @@
 // ib_iside: instruction-side subsystem of the complex: the I-side L1 (ib_icache_l1: the I-cache
 // with the coherent L1 interface of doc/coherence.rst as its memory side, ReadOnce fills and
-// ReadNoSnoop uncached fetches) and the bridge of that interface to the AXI4 instruction master
-// (ib_icoh_axi_bridge around ib_axi_imaster), with the m_axi_i pins.
+// ReadNoSnoop uncached fetches) and, unless CohPorts, the bridge of that interface to the AXI4
+// instruction master (ib_icoh_axi_bridge around ib_axi_imaster), with the m_axi_i pins. With
+// CohPorts (the cluster) the request and response channels are the coh_* ports, the m_axi_i
+// pins are driven inactive and no timeout is detected here (the L2's AXI master does that);
+// the unused port set is tied off by the instantiating module.
 // Fetch port: that of ib_icache (req_valid_i/gnt_o in one cycle, responses in grant order at
 // least one cycle after the grant, flush_i abandons the requests not answered; the following
 // block of a used double grant with the response or as the next one); dbl_gnt_o comes
 // combinationally from the request's address and registers, gnt_o and idle_o from registers.
 // AXI4: AR and R only; ARVALID and the AR fields come from registers (the master's AR FIFO
-// head), RREADY is always high.
-// Error events: the I-cache's per way, the master's per detector (bus error, timeout per ID).
+// head), RREADY is always high. Coherent ports: the L1's request (combinational from its fill
+// buffers' registers) and response (taken in every cycle).
+// Error events: the I-cache's per way, the master's per detector (bus error, timeout per ID;
+// none with CohPorts).
 `include "ib_axi_typedef.svh"
 `include "ib_coh_typedef.svh"
 
@@ -21,6 +26,11 @@ module ib_iside
     parameter  type         mem_rsp_t  = ib_pkg::ib_mem_rsp_t,
     parameter  type         ar_chan_t  = `IB_AXI_AX_T(Cfg.AxiIdWidth),
     parameter  type         r_chan_t   = `IB_AXI_R_T(Cfg.AxiIdWidth, Cfg.AxiDataWidth),
+    // Coherent ports instead of the AXI4 instruction master (the two-core cluster)
+    parameter  bit          CohPorts   = 1'b0,
+    // Coherent channel payloads (ib_coh_typedef.svh): IDs Cfg.AxiIdWidth
+    parameter  type         coh_req_t  = `IB_COH_REQ_T(Cfg.AxiIdWidth),
+    parameter  type         coh_rsp_t  = `IB_COH_RSP_T(Cfg.AxiIdWidth, Cfg.AxiDataWidth),
     localparam int unsigned AxiDw      = Cfg.AxiDataWidth,
     localparam int unsigned AxiIw      = Cfg.AxiIdWidth,
     localparam int unsigned PmpW       = (Cfg.PmpRegions > 0) ? Cfg.PmpRegions : 1,
@@ -69,6 +79,13 @@ module ib_iside
     input  logic                       m_axi_i_rlast_i,
     input  logic                       m_axi_i_rvalid_i,
     output logic                       m_axi_i_rready_o,
+    // Coherent L1 interface (CohPorts; doc/coherence.rst): request and response
+    output logic                       coh_req_valid_o,
+    output coh_req_t                   coh_req_o,
+    input  logic                       coh_req_ready_i,
+    input  logic                       coh_rsp_valid_i,
+    input  coh_rsp_t                   coh_rsp_i,
+    output logic                       coh_rsp_ready_o,
     // Timeout limit and injection (fault collector)
     input  logic          [      31:0] timeout_limit_i,    // AXI_TIMEOUT
     input  logic                       timeout_force_i,    // next one expires
@@ -84,9 +101,6 @@ module ib_iside
     input  logic                       inject_arm_i,
     output logic                       inject_done_o
 );
-
-  `IB_COH_TYPEDEF_REQ(coh_req_t, Cfg.AxiIdWidth)
-  `IB_COH_TYPEDEF_RSP(coh_rsp_t, Cfg.AxiIdWidth, Cfg.AxiDataWidth)
 
   localparam int unsigned NumIds = 2 ** ib_icache_pkg::IcAxiIdW;
 
@@ -145,42 +159,75 @@ module ib_iside
       .inject_done_o       (inject_done_o)
   );
 
-  always_comb begin
-    r      = '0;
-    r.id   = m_axi_i_rid_i;
-    r.data = m_axi_i_rdata_i;
-    r.resp = m_axi_i_rresp_i;
-    r.last = m_axi_i_rlast_i;
-  end
+  if (!CohPorts) begin : g_bridge
+    // AXI4 instruction master; the coherent ports are not used.
+    always_comb begin
+      r      = '0;
+      r.id   = m_axi_i_rid_i;
+      r.data = m_axi_i_rdata_i;
+      r.resp = m_axi_i_rresp_i;
+      r.last = m_axi_i_rlast_i;
+    end
 
-  ib_icoh_axi_bridge #(
-      .Cfg      (Cfg),
-      .coh_req_t(coh_req_t),
-      .coh_rsp_t(coh_rsp_t),
-      .ar_chan_t(ar_chan_t),
-      .r_chan_t (r_chan_t)
-  ) u_bridge (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .req_valid_i     (coh_req_valid),
-      .req_i           (coh_req),
-      .req_ready_o     (coh_req_ready),
-      .rsp_valid_o     (coh_rsp_valid),
-      .rsp_o           (coh_rsp),
-      .rsp_ready_i     (coh_rsp_ready),
-      .rsp_expire_o    (expire),
-      .rsp_quarantine_o(quarantine),
-      .ar_valid_o      (m_axi_i_arvalid_o),
-      .ar_o            (ar),
-      .ar_ready_i      (m_axi_i_arready_i),
-      .r_valid_i       (m_axi_i_rvalid_i),
-      .r_i             (r),
-      .r_ready_o       (m_axi_i_rready_o),
-      .timeout_limit_i (timeout_limit_i),
-      .timeout_force_i (timeout_force_i),
-      .err_valid_o     (axi_err_valid_o),
-      .err_o           (axi_err_o)
-  );
+    ib_icoh_axi_bridge #(
+        .Cfg      (Cfg),
+        .coh_req_t(coh_req_t),
+        .coh_rsp_t(coh_rsp_t),
+        .ar_chan_t(ar_chan_t),
+        .r_chan_t (r_chan_t)
+    ) u_bridge (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .req_valid_i     (coh_req_valid),
+        .req_i           (coh_req),
+        .req_ready_o     (coh_req_ready),
+        .rsp_valid_o     (coh_rsp_valid),
+        .rsp_o           (coh_rsp),
+        .rsp_ready_i     (coh_rsp_ready),
+        .rsp_expire_o    (expire),
+        .rsp_quarantine_o(quarantine),
+        .ar_valid_o      (m_axi_i_arvalid_o),
+        .ar_o            (ar),
+        .ar_ready_i      (m_axi_i_arready_i),
+        .r_valid_i       (m_axi_i_rvalid_i),
+        .r_i             (r),
+        .r_ready_o       (m_axi_i_rready_o),
+        .timeout_limit_i (timeout_limit_i),
+        .timeout_force_i (timeout_force_i),
+        .err_valid_o     (axi_err_valid_o),
+        .err_o           (axi_err_o)
+    );
+
+    assign coh_req_valid_o = 1'b0;
+    assign coh_req_o       = '0;
+    assign coh_rsp_ready_o = 1'b0;
+
+    logic unused_coh;
+    assign unused_coh = ^{coh_req_ready_i, coh_rsp_valid_i, coh_rsp_i};
+  end else begin : g_coh
+    // Coherent ports (the cluster's L2); the AXI4 instruction master is not used. No timeout is
+    // detected here: no ID expires or is quarantined, and there are no master error events.
+    assign coh_req_valid_o   = coh_req_valid;
+    assign coh_req_o         = coh_req;
+    assign coh_req_ready     = coh_req_ready_i;
+    assign coh_rsp_valid     = coh_rsp_valid_i;
+    assign coh_rsp           = coh_rsp_i;
+    assign coh_rsp_ready_o   = coh_rsp_ready;
+    assign expire            = '0;
+    assign quarantine        = '0;
+    assign axi_err_valid_o   = '0;
+    assign axi_err_o         = '0;
+
+    assign ar                = '0;
+    assign r                 = '0;
+    assign m_axi_i_arvalid_o = 1'b0;
+    assign m_axi_i_rready_o  = 1'b0;
+
+    logic unused_axi;
+    assign unused_axi = ^{m_axi_i_arready_i, m_axi_i_rid_i, m_axi_i_rdata_i, m_axi_i_rresp_i,
+                          m_axi_i_rlast_i, m_axi_i_rvalid_i, timeout_limit_i, timeout_force_i,
+                          r};
+  end
 
   assign m_axi_i_arid_o    = ar.id;
   assign m_axi_i_araddr_o  = ar.addr;

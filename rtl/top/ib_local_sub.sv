@@ -4,7 +4,9 @@
 //   pages: interrupt controller (ib_irq_ctrl), machine timer (ib_mtimer), memory attribute
 //   regions and exclusive retry limit (ib_mem_attr), fault collector (ib_fault) with the event
 //   ports of every detector. The pages of units outside (TCM, trace, lockstep) are selected here
-//   and answered through page_rsp inputs; a page with no unit answers an access fault.
+//   and answered through page_rsp inputs; a page with no unit answers an access fault. With
+//   ExtTimer (the cluster) there is no timer here: page LPAGE_TIMER has no unit and machine time,
+//   MTIP and MSIP come from the ext_* inputs (the cluster register block).
 // Latency: that of the units (their chapters); the interrupt lines of the core come from their
 //   registers (the NMI from the synchronized input or the collector's request level).
 // Handshakes: the core's device port valid/ready with its answer one or more cycles later;
@@ -17,8 +19,9 @@ module ib_local_sub
   import ib_fault_pkg::ib_wdt_cfg_t;
   import ib_fault_pkg::ib_wdt_exp_t;
 #(
-    parameter  ib_cfg_t     Cfg  = IbCfgDefault,
-    localparam int unsigned IrqN = Cfg.IrqSources
+    parameter  ib_cfg_t     Cfg      = IbCfgDefault,
+    parameter  bit          ExtTimer = 1'b0,           // machine timer outside (the cluster)
+    localparam int unsigned IrqN     = Cfg.IrqSources
 ) (
     // Core clock (free-running) and core reset
     input  logic                               clk_i,
@@ -57,6 +60,9 @@ module ib_local_sub
     input  logic                               nmi_i,
     output ib_irq_t                            core_irq_o,
     output logic           [             63:0] mtime_o,
+    input  logic           [             63:0] ext_mtime_i,          // ExtTimer: machine time
+    input  logic                               ext_mtip_i,           // ... timer interrupt
+    input  logic                               ext_msip_i,           // ... software interrupt
     input  logic                               irq_ack_i,
     input  logic           [              6:0] irq_ack_id_i,
     input  logic           [              4:0] irq_ack_cause_i,
@@ -176,7 +182,7 @@ module ib_local_sub
     lpage_rsp                  = '0;
     lpage_present[LPAGE_IRQ]   = 1'b1;
     lpage_rsp[LPAGE_IRQ]       = irq_page_rsp;
-    lpage_present[LPAGE_TIMER] = 1'b1;
+    lpage_present[LPAGE_TIMER] = !ExtTimer;
     lpage_rsp[LPAGE_TIMER]     = tmr_page_rsp;
     lpage_present[LPAGE_TCM]   = 1'b1;
     lpage_rsp[LPAGE_TCM]       = tcm_page_rsp_i;
@@ -237,18 +243,29 @@ module ib_local_sub
       .ext_id_o       (irq_ext_id)
   );
 
-  ib_mtimer #(
-      .Cfg(Cfg)
-  ) u_mtimer (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .reg_valid_i(lpage_valid[LPAGE_TIMER]),
-      .reg_req_i  (lpage_req),
-      .reg_rsp_o  (tmr_page_rsp),
-      .mtime_o    (mtime_o),
-      .mtip_o     (tmr_mtip),
-      .msip_o     (tmr_msip)
-  );
+  if (!ExtTimer) begin : g_timer
+    ib_mtimer #(
+        .Cfg(Cfg)
+    ) u_mtimer (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .reg_valid_i(lpage_valid[LPAGE_TIMER]),
+        .reg_req_i  (lpage_req),
+        .reg_rsp_o  (tmr_page_rsp),
+        .mtime_o    (mtime_o),
+        .mtip_o     (tmr_mtip),
+        .msip_o     (tmr_msip)
+    );
+
+    logic unused_ext_timer;
+    assign unused_ext_timer = ^{ext_mtime_i, ext_mtip_i, ext_msip_i};
+  end else begin : g_ext_timer
+    // The cluster's timer: its mtime is a register, MTIP and MSIP come from registers.
+    assign mtime_o      = ext_mtime_i;
+    assign tmr_mtip     = ext_mtip_i;
+    assign tmr_msip     = ext_msip_i;
+    assign tmr_page_rsp = '0;
+  end
 
   always_comb begin
     core_irq_o        = '0;
