@@ -1,7 +1,8 @@
 # Ibadan-CPU build entry points.
 #   make lint   Verilator -Wall and slang on both configurations, Verible format check
 #   make elab   Yosys (read_slang) reads ib_top and ib_top_ls per configuration, and the unit tops
-#               of UNIT_TOPS: no latch, loop, undriven or multiply driven net
+#               of UNIT_TOPS, L2_TOPS and CLUSTER_TOPS: no latch, loop, undriven or multiply
+#               driven net
 #   make test   unit and top-level self-checking tests (both configurations)
 #   make coverage  RTL line and branch coverage of the last make test, both configurations
 #   make formal SymbiYosys proofs of the small control blocks
@@ -24,10 +25,13 @@ TOPS       := ib_top ib_top_ls
 UNIT_TOPS_ftl     := ib_fpu ib_fpu_regfile
 UNIT_TOPS_channel :=
 UNIT_F            := rtl/fpu_unit.f
-# The shared L2 of the two-core cluster, a top of its own in both configurations (file list
-# rtl/l2_unit.f) until the cluster instantiates it.
+# The shared L2 of the two-core cluster, also a top of its own in both configurations (file list
+# rtl/l2_unit.f, that of its unit bench).
 L2_TOPS           := ib_l2
 L2_F              := rtl/l2_unit.f
+# The two-core cluster, a top of its own in both configurations (file list rtl/cluster.f).
+CLUSTER_TOPS      := ib_cluster
+CLUSTER_F         := rtl/cluster.f
 TOP_F      := rtl/top.f
 SV_SOURCES := $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
 # RAM macros: behavioral models in simulation, black boxes in elaboration and synthesis.
@@ -60,6 +64,11 @@ lint-verilator-%:
 	  verilator --lint-only -Wall --top-module $$t $(call cfg_define,$*) \
 	    lint/verilator.vlt -f $(L2_F); \
 	done
+	@set -e; for t in $(CLUSTER_TOPS); do \
+	  echo "verilator --lint-only -Wall --top-module $$t $(call cfg_define,$*) ($(CLUSTER_F))"; \
+	  verilator --lint-only -Wall --top-module $$t $(call cfg_define,$*) \
+	    lint/verilator.vlt -f $(CLUSTER_F); \
+	done
 
 lint-slang: $(addprefix lint-slang-,$(CONFIGS))
 lint-slang-%:
@@ -74,6 +83,10 @@ lint-slang-%:
 	@set -e; for t in $(L2_TOPS); do \
 	  echo "slang --top $$t $(call cfg_slang,$*) ($(L2_F))"; \
 	  slang --top $$t $(call cfg_slang,$*) --error-limit=50 -f $(L2_F); \
+	done
+	@set -e; for t in $(CLUSTER_TOPS); do \
+	  echo "slang --top $$t $(call cfg_slang,$*) ($(CLUSTER_F))"; \
+	  slang --top $$t $(call cfg_slang,$*) --error-limit=50 -f $(CLUSTER_F); \
 	done
 
 lint-format:
@@ -104,6 +117,15 @@ elab-%:
 	@set -e; for t in $(L2_TOPS); do \
 	  echo "elab $$t $* ($(L2_F))"; \
 	  TMPDIR=/tmp IB_ELAB_DEFINES="$(call cfg_slang,$*)" IB_ELAB_FILELIST=$(L2_F) \
+	    IB_ELAB_TOP=$$t IB_ELAB_BLACKBOXES="$(MACROS)" \
+	    IB_ELAB_REPORT=$(BUILD_DIR)/elab/$*-$$t.stat \
+	    yosys -q -l $(BUILD_DIR)/elab/$*-$$t.log -c lint/elab.tcl; \
+	  echo "elab $$t $*: RAM macros instanced:"; \
+	  grep -E 'fakeram|fakeregfile' $(BUILD_DIR)/elab/$*-$$t.stat; \
+	done
+	@set -e; for t in $(CLUSTER_TOPS); do \
+	  echo "elab $$t $* ($(CLUSTER_F))"; \
+	  TMPDIR=/tmp IB_ELAB_DEFINES="$(call cfg_slang,$*)" IB_ELAB_FILELIST=$(CLUSTER_F) \
 	    IB_ELAB_TOP=$$t IB_ELAB_BLACKBOXES="$(MACROS)" \
 	    IB_ELAB_REPORT=$(BUILD_DIR)/elab/$*-$$t.stat \
 	    yosys -q -l $(BUILD_DIR)/elab/$*-$$t.log -c lint/elab.tcl; \

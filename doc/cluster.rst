@@ -11,8 +11,12 @@ root); the parameter ``Cfg`` defaults to ``ib_pkg::IbCfgDefault`` (ftl, or chann
 define ``IB_CFG_CHANNEL``), which also sets the L2's geometry (``L2Bytes``, ``L2Ways``,
 ``L2Mshrs``).
 
-Status: the port list of ``rtl/cluster/ib_cluster.sv`` is final; its body is not built yet (the
-outputs are driven inactive). See :doc:`known_issues` (Two-core cluster).
+Status: built in RTL (``rtl/cluster/``) and checked by ``make lint`` (Verilator ``-Wall`` and
+slang) and ``make elab`` (Yosys: no latch, loop, undriven or multiply driven net) as a top of its
+own in both configurations. No simulation of the cluster has run: no cluster test exists yet, so
+nothing of its behaviour below is verified, and the figures of the architecture's cluster
+section (L2 hit latency, upgrade latency, two-core IPC, streaming) are not measured. Limits:
+:doc:`known_issues` (Two-core cluster).
 
 Structure
 ---------
@@ -39,6 +43,32 @@ instance                   function
                            register (debug reset)
 =========================  ====================================================================
 
+Files: ``ib_cluster.sv`` (top, debug APB split, cluster page decode, fault outputs),
+``ib_cluster_join.sv``, ``ib_cluster_regs.sv``, ``ib_cluster_pkg.sv`` (offsets and fields).
+
+The complex's cluster variant
+-----------------------------
+
+``ib_complex`` takes the parameter ``InCluster`` (default 0, as ``ib_top`` and ``ib_top_ls``
+use it) and the coherent payload structs as type parameters. With ``InCluster`` set:
+
+* ``ib_cpu``, ``ib_iside`` and ``ib_dside`` get ``CohPorts``: the bridges
+  ``ib_icoh_axi_bridge`` and ``ib_dcoh_axi_bridge`` are left out and the L1s' channels are the
+  complex's ports ``ic_coh_*`` (request, response) and ``dc_coh_*`` (request, request data,
+  response, snoop, snoop response, completion acknowledge); the ``m_axi_i_*`` and ``m_axi_d_*``
+  outputs are driven inactive and their inputs are not read. No timeout is detected in the
+  complex: the L2's AXI master times out and answers SLVERR, which the L1s report as today
+  (the D-side L1's memory-side events, ``ESRC_AXI_D``, to the core's own collector). The
+  core's ``AXI_TIMEOUT`` register and its AXI timeout injections have no effect; the I-side
+  master's events (``ESRC_AXI_I``) never fire.
+* ``ib_local_sub`` gets ``ExtTimer``: no ``ib_mtimer``, page ``LPAGE_TIMER`` answers an access
+  fault, and ``mtime``, MTIP and MSIP are the ports ``cl_mtime_i``, ``cl_mtip_i``,
+  ``cl_msip_i``.
+* ``cl_halt_req_i`` is added to the debug unit's halt request (cause halt request when the unit
+  requests none of its own); ``cl_halted_o`` is the core's debug-mode state.
+
+With ``InCluster`` clear the new ports are unused (outputs constant), and ``ib_top`` and
+``ib_top_ls`` tie them off.
 Ports
 -----
 
@@ -128,10 +158,13 @@ Cluster page
 ------------
 
 Offsets are in bytes from ``LocalBase + 0xF000``; every register is 32 bits, byte enables apply
-to writes; an offset not listed answers an access fault. Both cores may access the page in the
-same cycle; each access is answered in that cycle. When both write one register in one cycle,
-core 1's write is the one that takes effect (the written bytes of core 0 are lost). The
-encodings are in ``rtl/cluster/ib_cluster_pkg.sv``.
+to writes; an offset not listed answers an access fault; writes to RO registers are ignored.
+Both cores may access the register block in the same cycle; each access is answered in that
+cycle. When both write one register in one cycle, core 1's bytes are written over core 0's (the
+bytes only core 0 enables are written too). The collector window (0x800 to 0xFFC) answers only
+the core that ``CLNMI`` names, the other core's accesses there answer an access fault: the
+collector has one access port and the page has no wait state. The encodings are in
+``rtl/cluster/ib_cluster_pkg.sv``.
 
 ========  ==================  =====  ==============================================================
 offset    name                acc.   fields

@@ -161,9 +161,9 @@ Features not built
   its snoop port, and ``ib_dside`` bridges it to the data master (``ib_dcoh_axi_bridge``), but
   its lines carry no Shared state: valid and dirty only (flops, not under the tag parity),
   every refill asks ReadUnique (a load miss too), no ReadShared or CleanUnique is issued, and
-  a snoop to Shared gives the line up as to Invalid does. So the cluster would work with MEI
+  a snoop to Shared gives the line up as to Invalid does. So the cluster works with MEI
   (no shared read-only copies). The dirty data a snoop takes leave through the snoop line, not
-  as the L2's WriteBack. The two-core cluster with its L2 is not built.
+  as the L2's WriteBack.
 * I-side L1 (``ib_icache_l1``): the memory side's timeouts reach it as per-ID expire and
   quarantine vectors beside the response channel, not as response beats (several IDs can
   expire in one cycle); an L2 without timeouts ties them low. No unit bench drives
@@ -201,10 +201,16 @@ Features not built
 * A region write takes effect without a refetch; the software sequence of :doc:`registers` ends
   with ``FENCE.I``. A line left in a cache after a region change without the sequence is neither
   hit nor allocated, but a dirty one is still written back (stated there).
-* Shared L2 (:doc:`l2`): ``ib_l2`` is built in RTL (both configurations) and checked by
-  ``make lint`` and ``make elab`` as a top of its own and by its unit bench (``make test-l2``,
-  :doc:`verification`); nothing instantiates it yet (no ``ib_cluster``, no cluster register
-  block), and its figures (hit latency, streaming rate) are not measured.
+* Shared L2 (:doc:`l2`): ``ib_l2`` is built in RTL (both configurations), checked by
+  ``make lint`` and ``make elab`` as a top of its own and inside ``ib_cluster``, and by its unit
+  bench (``make test-l2``, :doc:`verification`); its figures (hit latency, streaming rate) are
+  not measured.
+* Two-core cluster (:doc:`cluster`): ``ib_cluster`` (two complexes in their cluster variant,
+  the L2, the cluster register block with timer, MSIP, halt groups, L2 control, injection and
+  counters, the cluster fault collector, the debug APB split) is built in RTL and checked by
+  ``make lint`` and ``make elab`` in both configurations only: no cluster test or testbench
+  runs, so none of its behaviour is verified, and the cluster targets (L2 hit within 14
+  cycles, upgrade within 40, two-core IPC, streaming) are not measured.
 
 * Formal proofs of the I-cache's and the D-cache's control.
 * The layout (``make pnr``) is not part of CI; CI runs lint, elab, test, coverage, formal and
@@ -685,9 +691,10 @@ Shared L2
 * A read answered with SLVERR or DECERR (failed fill, uncorrectable data) is not acknowledged:
   the L2 expects no acknowledge for it, while :doc:`coherence` asks for one after every fill.
 * Requester IDs are 5 bits (the L1's AXI ID and a bit for the I-cache): :doc:`coherence` names
-  the AXI IDs alone; the cluster has to set the bit where it joins a core's two caches.
-* The error events carry the source codes of the ``ErrSrcArray`` and ``ErrSrcAxi`` parameters
-  (D-cache and data master by default): ``ib_err_src_e`` has no L2 sources yet.
+  the AXI IDs alone; ``ib_cluster_join`` sets the bit where it joins a core's two caches.
+* The error events carry the source codes of the ``ErrSrcArray`` and ``ErrSrcAxi`` parameters:
+  ``ib_err_src_e`` has no L2 sources, so the cluster fault collector logs the L2's array errors
+  as ``ESRC_ICACHE`` and its AXI errors as ``ESRC_AXI_D`` (:doc:`cluster`).
 * NoSnoop accesses: one read and one write outstanding per core (AXI ID 12 or 13); a core's
   NoSnoop write holds its later requests while its beats wait for the W channel.
 * A retried transaction (no victim, MSHR or write-back entry free) waits a fixed 7 cycles and
@@ -705,3 +712,29 @@ Shared L2
   paths.
 * The transaction-table line buffers (eight lines per bank), the MSHR line buffers and the
   response queues (two lines per core and bank) are flops.
+
+Two-core cluster
+
+* No cluster test runs (no cluster testbench yet): the cluster is checked by ``make lint`` and
+  ``make elab`` only; the reset release, the debug APB split, the halt groups, the timer, the
+  L2 control and counters and the cluster collector have not been simulated.
+* The D-side L1 sends a completion acknowledge after every refill, also one answered with
+  SLVERR or DECERR, while the L2 expects none after an error (Shared L2, above): in the cluster
+  such an acknowledge reaches the L2 with no transaction waiting for it: it matches no
+  transaction-table entry and is dropped, and the L2's assertion ``a_ack_expected`` fails on it
+  (read in the RTL, not simulated). One side has to change before a cluster test with error
+  responses can pass.
+* The cluster fault collector has one register port and the core-local pages no wait state, so
+  its window answers only the core that ``CLNMI`` names; the other core's accesses there are
+  access faults (:doc:`cluster`).
+* A halt-group halt reports the cause halt request (``DSTATUS.CAUSE`` 3): the debug unit has no
+  halt-group cause. There is no resume group.
+* Each complex's own ``AXI_TIMEOUT`` register and its AXI timeout injections have no target in
+  the cluster (the L2's master has the cluster collector's limit); the cluster collector's own
+  injection, windowed-watchdog and peripheral-timeout registers have no target either.
+* Every D-cache refill is a ReadUnique (no Shared state in the L1, Features not built): two
+  cores reading one line take it from each other on every miss; the L2's Shared grants are not
+  used by the D-side.
+* The request of a core's two L1s is joined without a register (``ib_cluster_join``: the
+  round-robin choice and the ID bit are combinational between the L1's request and the L2's
+  port queue); its timing at 425 MHz has not been synthesized.

@@ -3,4 +3,7 @@
 // the repository root (read with -f from there).
 -f rtl/top.f
 -f rtl/l2.f
+rtl/cluster/ib_cluster_pkg.sv
+rtl/cluster/ib_cluster_join.sv
+rtl/cluster/ib_cluster_regs.sv
 rtl/cluster/ib_cluster.sv
