@@ -13,8 +13,9 @@ define ``IB_CFG_CHANNEL``), which also sets the L2's geometry (``L2Bytes``, ``L2
 
 Status: built in RTL (``rtl/cluster/``) and checked by ``make lint`` (Verilator ``-Wall`` and
 slang) and ``make elab`` (Yosys: no latch, loop, undriven or multiply driven net) as a top of its
-own in both configurations. No simulation of the cluster has run: no cluster test exists yet, so
-nothing of its behaviour below is verified, and the figures of the architecture's cluster
+own in both configurations, and simulated by one smoke test (``make test-cluster-smoke``,
+Verification below); no cluster testbench with checkers exists yet, so the behaviour below is
+verified only as far as that test reaches, and the figures of the architecture's cluster
 section (L2 hit latency, upgrade latency, two-core IPC, streaming) are not measured. Limits:
 :doc:`known_issues` (Two-core cluster).
 
@@ -292,3 +293,21 @@ What the testbench drives
 * Programs: core *c* runs from ``boot_addr_i[c]`` (its ITCM or AXI memory); both cores read
   ``mhartid`` to tell themselves apart. Software programs the timer, MSIP, halt groups and the
   L2 through the cluster page.
+
+Verification
+------------
+
+``make test-cluster-smoke`` (``dv/cluster_smoke``, part of ``make test``; one run per
+configuration, ``test-cluster-smoke-ftl`` and ``-channel``): ``tb_cluster_smoke`` instances
+``ib_cluster`` with a behavioral AXI4 memory on the L2's master (``ib_smoke_axi_mem``, written
+from the AXI4 specification: INCR and WRAP bursts, one burst at a time per channel) and a
+responder per peripheral port; the TCM slave ports and the debug port stay idle. Both cores run
+``dv/tests/cases/cl_smoke.S`` from AXI memory (their I-caches' ReadOnce fills through the L2):
+each stores its signature into its own line, adds 1 to a shared counter 64 times with
+``AMOADD.W`` (each AMO needs the counter's line unique in its D-cache), waits until the counter
+is 128 and the other core's signature is visible, and writes ``CL_CORE``, the counter and the
+other's signature to its peripheral port. The bench checks these against the values the program
+defines (core index, 128, ``0xC0DE0000`` + the other hart) and that ``fault_o`` stays low; the
+units' assertions are on. It passes in ftl and channel (both cores done by cycle 5,564 and 6,257
+after reset). It does not check the order or the values of the individual accesses (no reference
+model, no coherence checker), interrupts, debug, the L2 control, errors or the TCM ports.

@@ -208,9 +208,10 @@ Features not built
 * Two-core cluster (:doc:`cluster`): ``ib_cluster`` (two complexes in their cluster variant,
   the L2, the cluster register block with timer, MSIP, halt groups, L2 control, injection and
   counters, the cluster fault collector, the debug APB split) is built in RTL and checked by
-  ``make lint`` and ``make elab`` in both configurations only: no cluster test or testbench
-  runs, so none of its behaviour is verified, and the cluster targets (L2 hit within 14
-  cycles, upgrade within 40, two-core IPC, streaming) are not measured.
+  ``make lint`` and ``make elab`` in both configurations and by one smoke test
+  (``make test-cluster-smoke``); no cluster testbench with checkers exists yet, and the cluster
+  targets (L2 hit within 14 cycles, upgrade within 40, two-core IPC, streaming) are not
+  measured.
 
 * Formal proofs of the I-cache's and the D-cache's control.
 * The layout (``make pnr``) is not part of CI; CI runs lint, elab, test, coverage, formal and
@@ -715,9 +716,12 @@ Shared L2
 
 Two-core cluster
 
-* No cluster test runs (no cluster testbench yet): the cluster is checked by ``make lint`` and
-  ``make elab`` only; the reset release, the debug APB split, the halt groups, the timer, the
-  L2 control and counters and the cluster collector have not been simulated.
+* One cluster test runs, the smoke test ``make test-cluster-smoke`` (:doc:`cluster`,
+  Verification): both cores fetch from AXI memory through the L2, share a counter by AMOs and
+  read each other's stores; its checks are the program's end values only (no reference model,
+  no coherence checker). The debug APB split, the halt groups, the timer and MSIP, the L2
+  control and counters, the cluster collector, interrupts, errors and the TCM slave ports have
+  not been simulated.
 * The D-side L1 sends a completion acknowledge after every refill, also one answered with
   SLVERR or DECERR, while the L2 expects none after an error (Shared L2, above): in the cluster
   such an acknowledge reaches the L2 with no transaction waiting for it: it matches no
