@@ -22,6 +22,8 @@ section (L2 hit latency, upgrade latency, two-core IPC, streaming) are not measu
 Structure
 ---------
 
+Instances of core *c* are in the generate block ``g_core[c]``.
+
 =========================  ====================================================================
 instance                   function
 =========================  ====================================================================
@@ -70,6 +72,7 @@ use it) and the coherent payload structs as type parameters. With ``InCluster`` 
 
 With ``InCluster`` clear the new ports are unused (outputs constant), and ``ib_top`` and
 ``ib_top_ls`` tie them off.
+
 Ports
 -----
 
@@ -141,9 +144,10 @@ Core *c* reads ``mhartid`` = ``hart_id_i + c``. Both cores have the memory map o
 :doc:`architecture` (memory map): each sees its own ITCM and DTCM at ``ItcmBase`` and
 ``DtcmBase`` (the other core's TCMs are reachable only through that core's AXI slave port), its
 own core-local block at ``LocalBase``, its own peripheral port; AXI memory and the AXI device
-region are shared, through the L2: cacheable accesses coherent (MESI in the D-caches, ReadOnce
-for instruction fills), uncached and device accesses as ReadNoSnoop and WriteNoSnoop in each
-core's order.
+region are shared, through the L2: cacheable accesses coherent (the line states of
+:doc:`coherence`; the D-caches hold no Shared state yet, :doc:`known_issues`; ReadOnce for
+instruction fills), uncached and device accesses as ReadNoSnoop and WriteNoSnoop in each core's
+order.
 
 The core-local block of each core differs from ``ib_top``'s in two pages:
 
@@ -190,7 +194,7 @@ offset    name                acc.   fields
 0x084     ``L2OP``            RW     write: starts a maintenance operation: [1:0] OP (0 invalidate,
                                      1 clean, 2 flush; 3 is ignored), [4] ALL (every line; else the
                                      line of ``L2OPADDR``); ignored, with ``L2STS.DROP`` set, while
-                                     ``L2STS.BUSY``. Read: the last operation written
+                                     ``L2STS.BUSY``. Read: the last operation started
 0x088     ``L2OPADDR``        RW     byte address of the line of a by-address operation
 0x08C     ``L2STS``           RO,    [0] BUSY: an operation is waiting or running (clears when its
                               W1C    write-backs have their B responses, :doc:`l2`); [1] DROP

@@ -742,3 +742,9 @@ Two-core cluster
 * The request of a core's two L1s is joined without a register (``ib_cluster_join``: the
   round-robin choice and the ID bit are combinational between the L1's request and the L2's
   port queue); its timing at 425 MHz has not been synthesized.
+* A cluster-page access is answered in its cycle like every core-local page, but its path
+  leaves the complex: the page decode of ``ib_local_regs``, the cluster page decode, the read
+  mux of ``ib_cluster_regs`` or of the cluster collector (selected by ``CLNMI``) and back to
+  the device bridge's response register; not synthesized, the likely long path of the page.
+* ``ib_cluster.sv`` holds about 820 lines, most of them the port list and the by-name
+  connections of the two complexes; its logic (page decode, APB split, fault OR) is short.

@@ -135,6 +135,8 @@ module ib_cluster_regs
   // ---------------------------------------------------------------------------------------------
   logic [           63:0]       mtime_q;
   logic [           63:0]       mtime_d;
+  logic [           63:0]       mtime_base;  // mtime_q, incremented on a tick without a write
+  logic                         mtime_wr;  // a write of MTIME or MTIMEH
   logic [ClPrescaleW-1:0]       prescale_q;
   logic [ClPrescaleW-1:0]       prescale_d;
   logic [ClPrescaleW-1:0]       presc_cnt_q;
@@ -149,18 +151,17 @@ module ib_cluster_regs
 
   assign tick = presc_cnt_q == prescale_q;
 
+  // A write of either half (by either core) replaces the increment of that cycle.
   always_comb begin
-    logic [63:0] inc;
-    inc = tick ? mtime_q + 64'd1 : mtime_q;
-    // A write of either half replaces the increment of that cycle.
-    mtime_d = {
-      wr_word(inc[63:32], CL_MTIMEH, wr, off, wdata, wmask),
-      wr_word(inc[31:0], CL_MTIME, wr, off, wdata, wmask)
-    };
+    mtime_wr = 1'b0;
     for (int unsigned p = 0; p < NC; p++) begin
-      if (wr[p] && (off[p] == CL_MTIME)) mtime_d[63:32] = mtime_q[63:32];
-      if (wr[p] && (off[p] == CL_MTIMEH)) mtime_d[31:0] = mtime_q[31:0];
+      mtime_wr = mtime_wr || (wr[p] && (off[p] inside {CL_MTIME, CL_MTIMEH}));
     end
+    mtime_base = mtime_wr ? mtime_q : (tick ? mtime_q + 64'd1 : mtime_q);
+    mtime_d = {
+      wr_word(mtime_base[63:32], CL_MTIMEH, wr, off, wdata, wmask),
+      wr_word(mtime_base[31:0], CL_MTIME, wr, off, wdata, wmask)
+    };
   end
 
   always_comb begin
@@ -482,13 +483,6 @@ module ib_cluster_regs
   // The assertions read the asynchronous reset in disable iff; no logic samples it.
   /* verilator lint_off SYNCASYNCNET */
   // mtime never goes backwards unless software writes it.
-  logic mtime_wr;
-  always_comb begin
-    mtime_wr = 1'b0;
-    for (int unsigned p = 0; p < NC; p++) begin
-      mtime_wr = mtime_wr || (wr[p] && (off[p] inside {CL_MTIME, CL_MTIMEH}));
-    end
-  end
   a_mtime_monotonic :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
       mtime_wr
