@@ -18,8 +18,9 @@ bridge and connect its coherent side to the L2. The I-side speaks it too: ``ib_i
 (the I-cache) has the request and response channels (no snoop, no acknowledge: it issues only
 ReadOnce and ReadNoSnoop), and ``ib_icoh_axi_bridge`` turns them into the AXI4 instruction
 master; both sit in ``ib_iside``, whose ports are unchanged (I-side ports below). ``ib_l2``
-(:doc:`l2`) is built and tested alone (``make test-l2``); ``ib_cluster``, which connects the
-caches to it, is not built (:doc:`known_issues`).
+(:doc:`l2`) is tested alone (``make test-l2``); ``ib_cluster`` (:doc:`cluster`) connects both
+cores' caches to it, each complex built with ``InCluster`` so that the L1s' coherent channels
+are its ports and no AXI bridge is built.
 
 What the D-side L1 does (``ib_dcache_l1``): its lines hold the four MESI states. A load miss
 asks ReadShared and installs the granted state (Shared, Exclusive, or Modified: installed

@@ -10,7 +10,9 @@ watchdog) around the core complex ``ib_complex``, which runs on the core clock a
 its TCMs, I-side and D-side), ``ib_local_sub`` (device bridge, core-local register block,
 interrupt controller, timer, memory attributes, fault collector) and ``ib_dbg_sub`` (debug
 registers, instruction trace); an integrator instantiates ``ib_top``, or
-``ib_top_ls`` for the split-lock pair (:doc:`lockstep`, its ports). Its parameter ``Cfg`` (``ib_pkg::ib_cfg_t``) defaults to
+``ib_top_ls`` for the split-lock pair (:doc:`lockstep`, its ports), or ``ib_cluster`` for two
+cores with the shared L2 (:doc:`cluster`; its complexes are built with ``InCluster``, which
+``ib_top`` leaves at 0). Its parameter ``Cfg`` (``ib_pkg::ib_cfg_t``) defaults to
 ``ib_pkg::IbCfgDefault``: the ftl configuration, or channel when the define ``IB_CFG_CHANNEL``
 is set. The file list ``rtl/top.f`` (read with ``-f`` from the repository root; it sets
 ``+incdir+rtl/pkg``) holds the design and the behavioral models of the RAM macros

@@ -8,8 +8,8 @@ inclusive of both D-caches and not of the I-caches. Geometry, IDs and encodings 
 ``rtl/l2/ib_l2_pkg.sv``.
 
 Status: built in RTL in both configurations and checked by ``make lint`` and ``make elab`` as a
-top of its own, and by its unit bench (``make test-l2``, :doc:`verification`) in both; nothing
-instantiates it yet. The latency and rate figures below are targets and counts of pipeline
+top of its own, and by its unit bench (``make test-l2``, :doc:`verification`) in both;
+``ib_cluster`` instantiates it (:doc:`cluster`). The latency and rate figures below are targets and counts of pipeline
 stages, not measurements. Limits and simplifications: :doc:`known_issues`
 (Shared L2).
 
