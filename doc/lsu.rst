@@ -499,10 +499,12 @@ request on the sequenced port waiting for its grant or requested again after ``a
 presented only while ``me_oldest_i`` is high, and ``me_oldest_i`` is low while an interrupt, NMI
 or halt is requested. So no access is granted in a cycle in which commit may take an interrupt
 while the flag is low (an assertion in each sequencer and the proof of ``ib_lsu_seq`` check it),
-and a granted access is never flushed: the SC writes once, the AMO is not orphaned. A request
-that waits for its grant is withdrawn while an interrupt is requested (the interrupt's flush
-follows); it is presented again after the handler. The device request is the exception: its
-valid is held until ready (the flag is high from its start).
+and a granted access is never flushed: the SC writes once, the AMO is not orphaned
+(``ib_lsu_dcseq`` has no exit on a flush while it waits for the answer; its assertion
+``a_no_flush_performed`` checks that none comes). A request that waits for its grant is
+withdrawn while an interrupt is requested (the interrupt's flush follows); it is presented again
+after the handler. The device request is the exception: its valid is held until ready (the flag
+is high from its start).
 
 The D-cache answers a granted operation from its lookup within four cycles (:doc:`dcache`,
 sequenced port): performed, or ``again`` when it first needs a refill, a write-back, the FENCE.I

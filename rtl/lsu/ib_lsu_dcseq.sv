@@ -60,13 +60,12 @@ module ib_lsu_dcseq
   typedef enum logic [1:0] {
     DQ_IDLE,
     DQ_REQ,   // request presented while oldest_i, not yet granted (flushable)
-    DQ_WAIT,  // granted, waiting for the answer (unflushable, a few cycles)
+    DQ_WAIT,  // granted, waiting for the answer (never flushed, a few cycles)
     DQ_DONE   // result ready; ME completes
   } dq_state_e;
 
   dq_state_e        state_q;
   dq_state_e        state_d;
-  logic             orphan_q;
   logic             performed_q;
   logic             atomic_q;  // the running sequence is an AMO or SC
   logic             err_q;
@@ -77,7 +76,6 @@ module ib_lsu_dcseq
   logic             sc_nores;  // SC without its reservation: fail without a request
   logic             req;
   logic             gnt;
-  logic             killed;
   logic             again;  // the answer: not performed, request again
 
   always_comb begin
@@ -95,7 +93,6 @@ module ib_lsu_dcseq
   assign sc_nores = start && (op == DCS_SC) && !sc_ok_i;
   assign req      = (start && !sc_nores) || ((state_q == DQ_REQ) && oldest_i && !flush_i);
   assign gnt      = req && dcs_gnt_i;
-  assign killed   = flush_i || orphan_q;
   assign again    = dcs_done_i && dcs_rsp_i.again;
 
   always_comb begin
@@ -120,11 +117,7 @@ module ib_lsu_dcseq
         else if (gnt) state_d = DQ_WAIT;
       end
       DQ_WAIT: begin
-        if (dcs_done_i) begin
-          if (killed) state_d = DQ_IDLE;
-          else if (again) state_d = DQ_REQ;
-          else state_d = DQ_DONE;
-        end
+        if (dcs_done_i) state_d = again ? DQ_REQ : DQ_DONE;
       end
       DQ_DONE: if (adv_i || flush_i) state_d = DQ_IDLE;
       default: state_d = DQ_IDLE;
@@ -134,13 +127,10 @@ module ib_lsu_dcseq
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q     <= DQ_IDLE;
-      orphan_q    <= 1'b0;
       performed_q <= 1'b0;
       atomic_q    <= 1'b0;
     end else begin
       state_q <= state_d;
-      if (state_d == DQ_IDLE) orphan_q <= 1'b0;
-      else if (state_q == DQ_WAIT && flush_i) orphan_q <= 1'b1;
       if (start) performed_q <= 1'b0;
       if ((state_q == DQ_WAIT) && dcs_done_i && !again && atomic_q) performed_q <= 1'b1;
       if (start) atomic_q <= (op == DCS_AMO) || (op == DCS_SC);
@@ -181,7 +171,7 @@ module ib_lsu_dcseq
   // flag is the registered state alone. A cache-block operation or FENCE.I clean that is done
   // (DQ_DONE, or a FENCE.I still waiting for posted B's) may be flushed and executed again: it
   // finds its work done.
-  assign noint_o     = !orphan_q && ((state_q == DQ_WAIT) || ((state_q == DQ_DONE) && atomic_q));
+  assign noint_o     = (state_q == DQ_WAIT) || ((state_q == DQ_DONE) && atomic_q);
   assign sc_clear_o  = start && (op == DCS_SC);
 
   // ---------------------------------------------------------------------------------------------
@@ -199,7 +189,8 @@ module ib_lsu_dcseq
   ) && (dcs_valid_o || !oldest_i || flush_i));
   a_done_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dcs_done_i |-> state_q == DQ_WAIT);
-  // The core never flushes the uop while its request is granted and unanswered.
+  // The core never flushes the uop while its request is granted and unanswered (it is the
+  // oldest, and noint_o holds interrupts, NMI and halts off), so DQ_WAIT has no flush exit.
   a_no_flush_performed :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (state_q == DQ_WAIT) |-> !flush_i);
   // No request is presented in a cycle in which commit may take an interrupt before the uop.
