@@ -7,13 +7,8 @@
  * set to 1. The handler is `sw x0, 0(x21)` to a peripheral register, then `mret`. Both words
  * must end at exactly N (result words 0 and 1, checks 1 and 2). */
 #include "ib_tb_asm.h"
+#include "ib_irq_asm.h"
 
-#define IRQ_BASE 0x20000000
-#define R_ENABLE 0x010
-#define R_MER 0x050
-#define R_PRIO 0x080
-#define TCM_STARVE 0x20003000
-#define PERIPH_REG 0x40000020
 #ifdef IB_TB_SMALL_TCM
 #define N_INCR 2000
 #else
@@ -40,10 +35,7 @@
   .endm
 
   .text
-  .balign 4
-irq_handler:
-  sw x0, 0(x21)
-  mret
+  irq_handler_ack
 
   .globl main
 main:
@@ -55,19 +47,7 @@ main:
   li t0, TCM_STARVE
   li t1, 1
   sw t1, 0(t0)
-  la t0, irq_handler
-  csrw mtvec, t0
-  li t3, IRQ_BASE
-  li t0, 0x10               /* source 1: priority 1 (PRIO word 0, bits 7:4); level (reset) */
-  sw t0, R_PRIO(t3)
-  li t0, 2
-  sw t0, R_ENABLE(t3)
-  li t0, 3
-  sw t0, R_MER(t3)
-  li t0, 0x800
-  csrs mie, t0
-  csrsi 0x744, 8            /* mnstatus.NMIE: interrupts enabled at all (Smrnmi) */
-  csrsi mstatus, 8
+  irq_src1_on t3
   la t0, irq_on
   li t1, 1
   sw t1, 0(t0)

@@ -13,65 +13,20 @@
  * The test initializes the AXI memory (word at DC_BASE + o = 0x50000000 + o). At the end the
  * program checks the AMO word (0x50000000 + 24) and the last values stored (checks 1 to 4). */
 #include "ib_tb_asm.h"
+#include "ib_irq_asm.h"
 #include "ib_dc_asm.h"
 
-#define IRQ_BASE 0x20000000
-#define R_ENABLE 0x010
-#define R_MER 0x050
-#define R_PRIO 0x080
-#define PERIPH_REG 0x40000020
 #define NK 24
 
-  .macro delay n
-  li t2, \n
-97:
-  addi t2, t2, -1
-  bnez t2, 97b
-  .endm
-
-  /* marker store of case c, iteration s9; s10 = handler count before it */
-  .macro mark c
-  li t0, (\c << 8)
-  or t0, t0, s9
-  mv s10, x22
-  sw t0, 0(s1)
-  .endm
-
-  /* the store after the operation, then wait for the handler */
-  .macro after_wait
-  sw t0, 0(s2)
-96:
-  beq x22, s10, 96b
-  addi s9, s9, 1
-  .endm
-
   .text
-  .balign 4
-  .globl irq_handler
-irq_handler:
-  csrr x20, mcycle
-  sw x20, 0(x21)
-  addi x22, x22, 1
-  mret
+  irq_handler_count
 
   .globl main
 main:
   mv s0, ra
   li x21, PERIPH_REG
   li x22, 0
-  la t0, irq_handler
-  csrw mtvec, t0
-  li t1, IRQ_BASE
-  li t0, 0x10               /* source 1: priority 1 (PRIO word 0, bits 7:4); level (reset) */
-  sw t0, R_PRIO(t1)
-  li t0, 2
-  sw t0, R_ENABLE(t1)
-  li t0, 3
-  sw t0, R_MER(t1)
-  li t0, 0x800
-  csrs mie, t0
-  csrsi 0x744, 8            /* mnstatus.NMIE: interrupts enabled at all (Smrnmi) */
-  csrsi mstatus, 8
+  irq_src1_on t1
   la s1, marker
   la s2, after
   li s11, 1

@@ -9,13 +9,8 @@
  * retires (so the interrupts already arrive when the FENCE.I starts), then checks that the AXI
  * memory holds the stored words. */
 #include "ib_tb_asm.h"
+#include "ib_irq_asm.h"
 #include "ib_dc_asm.h"
-
-#define IRQ_BASE 0x20000000
-#define R_ENABLE 0x010
-#define R_MER 0x050
-#define R_PRIO 0x080
-#define PERIPH_REG 0x40000020
 
   /* round r: start store, n dirty lines, FENCE.I, done store */
   .macro round r, n
@@ -48,32 +43,14 @@
   .endm
 
   .text
-  .balign 4
-  .globl irq_handler
-irq_handler:
-  csrr x20, mcycle
-  sw x20, 0(x21)
-  addi x22, x22, 1
-  mret
+  irq_handler_count
 
   .globl main
 main:
   mv s0, ra
   li x21, PERIPH_REG
   li x22, 0
-  la t0, irq_handler
-  csrw mtvec, t0
-  li t1, IRQ_BASE
-  li t0, 0x10               /* source 1: priority 1 (PRIO word 0, bits 7:4); level (reset) */
-  sw t0, R_PRIO(t1)
-  li t0, 2
-  sw t0, R_ENABLE(t1)
-  li t0, 3
-  sw t0, R_MER(t1)
-  li t0, 0x800
-  csrs mie, t0
-  csrsi 0x744, 8            /* mnstatus.NMIE: interrupts enabled at all (Smrnmi) */
-  csrsi mstatus, 8
+  irq_src1_on t1
   la s1, start
   la s2, done
   round 1, 2

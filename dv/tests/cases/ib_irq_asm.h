@@ -1,0 +1,84 @@
+/* ib_irq_asm.h: interrupt set-up, handlers and marker steps of the programs that take the level
+ * external interrupt source 1 under D-cache sequences and atomics (irq_dc, irq_dc_x,
+ * irq_dc_load, irq_fencei, amo_irq, lrsc_irq; with ib_tb_asm.h).
+ *   IRQ_BASE, R_ENABLE, R_MER, R_PRIO   interrupt controller and its registers
+ *   PERIPH_REG                          peripheral register the handlers store to (the test
+ *                                       drops the source at that store)
+ *   TCM_STARVE                          TCM controller's starvation limit register
+ *   irq_src1_on rb                      mtvec = irq_handler (direct mode); source 1 at
+ *                                       priority 1, level (reset), enabled; MER = 3; MEIE,
+ *                                       mnstatus.NMIE and mstatus.MIE set (uses t0 and rb)
+ *   irq_handler_count                   irq_handler: `csrr x20, mcycle` (its first
+ *                                       instruction), x20 stored to PERIPH_REG through x21, x22
+ *                                       incremented, then irq_ret: `mret` (x20 to x22 are the
+ *                                       handler's; the program sets x21 and x22)
+ *   irq_handler_ack                     irq_handler: `sw x0, 0(x21)`, `mret`
+ *   delay n                             a loop of n iterations (uses t2)
+ *   mark c                              stores the marker (c << 8 | s9) to the word at s1, with
+ *                                       s10 = the handler count x22 before it (uses t0)
+ *   after_wait                          stores t0 to the word at s2, waits until the handler
+ *                                       has run since the marker, increments s9 */
+
+#define IRQ_BASE 0x20000000
+#define R_ENABLE 0x010
+#define R_MER 0x050
+#define R_PRIO 0x080
+#define TCM_STARVE 0x20003000
+#define PERIPH_REG 0x40000020
+
+  .macro irq_src1_on rb
+  la t0, irq_handler
+  csrw mtvec, t0
+  li \rb, IRQ_BASE
+  li t0, 0x10               /* source 1: priority 1 (PRIO word 0, bits 7:4); level (reset) */
+  sw t0, R_PRIO(\rb)
+  li t0, 2
+  sw t0, R_ENABLE(\rb)
+  li t0, 3
+  sw t0, R_MER(\rb)
+  li t0, 0x800
+  csrs mie, t0
+  csrsi 0x744, 8            /* mnstatus.NMIE: interrupts enabled at all (Smrnmi) */
+  csrsi mstatus, 8
+  .endm
+
+  .macro irq_handler_count
+  .balign 4
+  .globl irq_handler
+irq_handler:
+  csrr x20, mcycle
+  sw x20, 0(x21)
+  addi x22, x22, 1
+  .globl irq_ret
+irq_ret:
+  mret
+  .endm
+
+  .macro irq_handler_ack
+  .balign 4
+  .globl irq_handler
+irq_handler:
+  sw x0, 0(x21)
+  mret
+  .endm
+
+  .macro delay n
+  li t2, \n
+97:
+  addi t2, t2, -1
+  bnez t2, 97b
+  .endm
+
+  .macro mark c
+  li t0, (\c << 8)
+  or t0, t0, s9
+  mv s10, x22
+  sw t0, 0(s1)
+  .endm
+
+  .macro after_wait
+  sw t0, 0(s2)
+96:
+  beq x22, s10, 96b
+  addi s9, s9, 1
+  .endm
