@@ -290,6 +290,7 @@ module ib_trace_in
   logic            [          1:0] rec_pkt;  // record s makes a packet
   logic            [          1:0] later;  // a packet item follows record s in the cycle
   logic            [          1:0] bit_in;  // record s's branch bit joins the stage's map
+  logic            [          1:0] taken;  // record s does not continue at its sequential pc
   logic                            items;  // the cycle has a packet item
   logic                            map_full;  // no item, and the map reaches TrMapBits bits
   logic                            carry;  // ... with one bit more (slot 1's): it stays
@@ -329,23 +330,23 @@ module ib_trace_in
   assign bit_in[1] = traced[1] && (cls[1] == TRC_BRANCH);
   assign items     = close_now || halt_push || resume_push || rec_pkt[0] || close_mid || rec_pkt[1];
 
+  for (genvar s = 0; s < 2; s++) begin : g_taken
+    assign taken[s] = ret_q[s].next_pc != seq_pc(s);
+  end
+
   // The bits of this cycle (bit_in, slot 0 first), after the map or alone.
   always_comb begin
     logic [TrMapCntW-1:0] pos;
-    logic                 tk0;
-    logic                 tk1;
-    tk0      = ret_q[0].next_pc != seq_pc(0);
-    tk1      = ret_q[1].next_pc != seq_pc(1);
     pos      = cnt_q + TrMapCntW'(bit_in[0]);
     map_app  = {1'b0, map_q};
     map_tail = '0;
     if (bit_in[0]) begin
-      map_app[cnt_q] = tk0;
-      map_tail[0]    = tk0;
+      map_app[cnt_q] = taken[0];
+      map_tail[0]    = taken[0];
     end
     if (bit_in[1]) begin
-      map_app[pos]                    = tk1;
-      map_tail[TrMapCntW'(bit_in[0])] = tk1;
+      map_app[pos]                    = taken[1];
+      map_tail[TrMapCntW'(bit_in[0])] = taken[1];
     end
     cnt_tail = TrMapCntW'(bit_in[0]) + TrMapCntW'(bit_in[1]);
     cnt_app  = cnt_q + cnt_tail;
@@ -447,7 +448,7 @@ module ib_trace_in
       // A record whose bit joined the map is passed (for its SYNC or PRIV) as one with no bit.
       push_data_o.rec[s].valid   = !ovf_q && traced[s] && (rec_pkt[s] || later[s]);
       push_data_o.rec[s].cls     = bit_in[s] ? TRC_OTHER : cls[s];
-      push_data_o.rec[s].taken   = ret_q[s].next_pc != seq_pc(s);
+      push_data_o.rec[s].taken   = taken[s];
       push_data_o.rec[s].pc      = ret_q[s].pc[31:1];
       push_data_o.rec[s].next_pc = ret_q[s].next_pc[31:1];
       push_data_o.rec[s].priv    = ret_q[s].priv;
