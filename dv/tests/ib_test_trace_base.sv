@@ -24,12 +24,16 @@ virtual class ib_test_trace_base extends ib_test_base;
   endtask
 
   // Reset, the image loaded by backdoor and given to the decoder, the trace configuration
-  // written (EN = 0) and the buffer cleared. Trace triggers are written after this.
+  // written (EN = 0) and the buffer cleared, in every run of a test (errors of an earlier run do
+  // not stop it; one logged while loading this image does). Trace triggers are written after
+  // this.
   task trace_prepare(ib_mem_image img);
+    int unsigned n_err;
     trace_objects();
     reset_dut();
+    n_err = errors.size();
     load_image(img);
-    if (errors.size() != 0) return;
+    if (errors.size() != n_err) return;
     dbg.settle();
     tr.setup(img);
   endtask
@@ -56,10 +60,14 @@ virtual class ib_test_trace_base extends ib_test_base;
     tr.finish();
   endtask
 
+  // One run: prepared and started whatever earlier runs logged; not started if its preparation
+  // logged an error.
   task trace_run(ib_mem_image img, longint unsigned limit, output int code);
-    code = -1;
+    int unsigned n_err;
+    code  = -1;
+    n_err = errors.size();
     trace_prepare(img);
-    if (errors.size() != 0) return;
+    if (errors.size() != n_err) return;
     trace_go(limit, code);
   endtask
 
