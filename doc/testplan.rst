@@ -540,7 +540,8 @@ Units
        ``axi-ftl_ipc``, ``axi-branch_perf``, every ``axi-ic_*`` test
      - model scoreboard on every instruction; ``ib_ifetch_monitor`` on every read (region,
        burst, length, size, ARCACHE, ARPROT, one read per ID, IDs of the fill buffers, no
-       response without a read); ``ib_axi_sva`` on ``m_axi_i``; Spike comparison of c_mix and
+       response without a read); ``ib_ifetch_region_monitor`` (every read in a line of the
+       image or the next one); ``ib_axi_sva`` on ``m_axi_i``; Spike comparison of c_mix and
        ftl_kernel from AXI memory
      - run
    * - I-cache maintenance: FENCE.I, invalidate-all (``mcachectl`` operation 1), line
@@ -565,7 +566,7 @@ Units
        memory latency 1 to 40 cycles with reordering, gaps and AR backpressure
      - ``ic_rand`` (three profiles of ``ib_rand_prog``, no exceptions and no loads of the code:
        both need loads from AXI memory, which need the D-cache)
-     - model scoreboard; ``ib_ifetch_monitor``
+     - model scoreboard; ``ib_ifetch_monitor``; ``ib_ifetch_region_monitor``
      - run
    * - I-cache capacity and conflict evictions (code larger than the cache; ways + 1 lines of
        one set)

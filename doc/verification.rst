@@ -168,9 +168,13 @@ expiries, late responses and the largest number of reads outstanding, and logs e
 address and cycle.
 
 **Instruction-master region monitor** (``ib_ifetch_region_monitor``, on ``m_axi_i``, used by
-``ras_reset``): every read address lies in a 32-byte line that the program image occupies or in
-the line after one (the I-cache chapter's next-line prefetch is the only read the I-cache makes
-of its own); for an image in the TCMs no read at all. Further ranges can be allowed per test.
+``ras_reset`` and, through ``ib_test_base``'s ``region_check``, by the tests with their code in
+AXI memory: ``axi-prog``, ``axi-ftl_ipc``, ``axi-branch_perf``, ``axi-trace_prog``, the I-cache
+tests and ``ic_rand``): every read address lies in a 32-byte line that the program image
+occupies or in the line after one (the I-cache chapter's next-line prefetch is the only read the
+I-cache makes of its own); for an image in the TCMs no read at all (checked in ``ras_reset``;
+``region_check`` checks only images whose entry point is in AXI memory). Further ranges can be
+allowed per test.
 
 Scoreboards
 -----------

@@ -10,11 +10,14 @@
 // written. allow(lo, hi) adds a range the program may fetch from besides the image.
 // For an image entirely in the TCMs no AXI instruction read is allowed at all. A wrong path
 // that runs sequentially past the end of an image region into AXI memory is allowed one line.
+// A monitor made disarmed (armed = 0) checks nothing until arm() gives it an image.
 class ib_ifetch_region_monitor;
 
   localparam int unsigned LineBytes = 32;
+  localparam int unsigned MaxLogged = 8;
 
   ib_axi_pkg::ib_axi_vif vif;
+  bit armed;  // reads are checked (and counted)
   bit failed;
   string fail_msg;
   int unsigned n_reads;  // address handshakes seen
@@ -22,8 +25,20 @@ class ib_ifetch_region_monitor;
 
   local bit allowed[bit [26:0]];  // line index (address / 32)
 
-  function new(ib_axi_pkg::ib_axi_vif vif);
-    this.vif = vif;
+  function new(ib_axi_pkg::ib_axi_vif vif, bit armed = 1'b1);
+    this.vif   = vif;
+    this.armed = armed;
+  endfunction
+
+  // Checks from now on against this image alone (the lines of an earlier one are dropped).
+  function void arm(ib_mem_image img);
+    allowed.delete();
+    use_image(img);
+    armed = 1'b1;
+  endfunction
+
+  function void disarm();
+    armed = 1'b0;
   endfunction
 
   local function void add_line(bit [31:0] a);
@@ -51,21 +66,24 @@ class ib_ifetch_region_monitor;
   endfunction
 
   local function void on_ar();
-    bit [31:0] a = vif.araddr;
+    bit    [31:0] a = vif.araddr;
+    string        msg;
     n_reads++;
     if (allowed.exists(a[31:5])) return;
     n_bad++;
+    msg = $sformatf(
+        "instruction master read at %h (ID %0d, ARLEN %0d, cycle %0d): %s",
+        a,
+        vif.arid,
+        vif.arlen,
+        vif.cycle,
+        "not in a line the program image occupies nor the next one"
+    );
+    // The first MaxLogged reads outside are logged; the first is the failure message.
+    if (n_bad <= MaxLogged) $display("[%0d] ifetch_region: error: %s", vif.cycle, msg);
     if (!failed) begin
-      failed = 1'b1;
-      fail_msg = $sformatf(
-          "instruction master read at %h (ID %0d, ARLEN %0d, cycle %0d): %s",
-          a,
-          vif.arid,
-          vif.arlen,
-          vif.cycle,
-          "not in a line the program image occupies nor the next one"
-      );
-      $display("[%0d] ifetch_region: error: %s", vif.cycle, fail_msg);
+      failed   = 1'b1;
+      fail_msg = msg;
     end
   endfunction
 
@@ -73,7 +91,7 @@ class ib_ifetch_region_monitor;
     forever begin
       @(posedge vif.clk);
       if (vif.rst_n !== 1'b1) continue;
-      if (vif.arvalid === 1'b1 && vif.arready === 1'b1) on_ar();
+      if (armed && vif.arvalid === 1'b1 && vif.arready === 1'b1) on_ar();
     end
   endtask
 

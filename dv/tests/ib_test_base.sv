@@ -3,7 +3,7 @@
 // calls body(), then checks the scoreboards and prints the final line "PASS <name>" or
 // "FAIL <name>: <reason>" (a failure ends with $fatal, so the simulator exits non-zero).
 // Helpers: reset, image loading (backdoor), program runs to the tohost store, result words, the
-// TCM layout of a generated program.
+// TCM layout of a generated program, the instruction-fetch region check (region_check).
 virtual class ib_test_base;
 
   string name;
@@ -12,6 +12,11 @@ virtual class ib_test_base;
   longint unsigned max_cycles = 400_000;  // watchdog, core cycles
   string errors[$];
   string sw_dir;  // directory of the built programs (+SW_DIR)
+  // Instruction-fetch region check (ib_ifetch_region_monitor), set by a test in its constructor:
+  // armed by each image whose entry point is in AXI memory, disarmed by any other image; a read
+  // outside the lines of the image and their next lines fails the test at its end.
+  bit region_check;
+  ib_ifetch_region_monitor region_mon;
 
   function new(string name, ib_tb_vifs vifs);
     this.name = name;
@@ -100,6 +105,11 @@ virtual class ib_test_base;
       env.sb.result_words = 64;
     end
     env.sb.clear_program_state();
+    if (region_mon != null) begin
+      if (ib_pkg::ib_region(env.cfg, img.sym("_start")) == ib_pkg::REGION_AXIMEM)
+        region_mon.arm(img);
+      else region_mon.disarm();
+    end
   endfunction
 
   // Runs until the program stores to tohost (or max cycles); returns the exit code (value >> 1),
@@ -164,6 +174,12 @@ virtual class ib_test_base;
     fork
       watchdog();
     join_none
+    if (region_check) begin
+      region_mon = new(vifs.axi_i, 1'b0);
+      fork
+        region_mon.run();
+      join_none
+    end
     note($sformatf("configuration %s", env.cfg_id == 1 ? "channel" : "ftl"));
     body();
     // Every FP op that retired with a late completion completes (committed ops always do)
@@ -171,6 +187,14 @@ virtual class ib_test_base;
     // Peripheral timeouts at the fault collector against the ones the bus monitor saw
     env.fault_chk.check_periph_events(env.periph.mon);
     if (env.fault_chk.model.n_events != 0) note(env.fault_chk.report());
+    if (region_mon != null && region_mon.n_reads != 0) begin
+      note($sformatf(
+           "instruction master: %0d reads checked, %0d outside the image's lines",
+           region_mon.n_reads,
+           region_mon.n_bad
+           ));
+    end
+    if (region_mon != null && region_mon.failed) errors.push_back(region_mon.fail_msg);
     reason = env.failure();
     if (reason != "") errors.push_front(reason);
     note($sformatf("ended at cycle %0d (cycle limit %0d)", cycle(), max_cycles));

@@ -41,7 +41,8 @@
 // leaves its own return address where rs_g's was, and rs_g's return predicts that).
 // Result words: 0 unrolled cycles, 1 groups, 2 loop cycles, 3 iterations, 4 random-run cycles,
 // 5 its mispredicts, 6 alternating-run cycles, 7 its mispredicts, 8 bit branches per run, 9 call
-// loop mispredicts (branches and returns, second run).
+// loop mispredicts (branches and returns, second run). With the code in AXI memory
+// (axi-branch_perf) ib_test_base's instruction-fetch region check runs (region_check).
 class ib_test_branch_perf extends ib_test_base;
 
   ib_branch_monitor bmon;
@@ -49,7 +50,8 @@ class ib_test_branch_perf extends ib_test_base;
 
   function new(ib_tb_vifs vifs);
     super.new("branch_perf", vifs);
-    max_cycles = 1_000_000;
+    max_cycles   = 1_000_000;
+    region_check = 1'b1;
   endfunction
 
   local function int unsigned mispredicts(int unsigned run);

@@ -4,12 +4,14 @@
 // minstret and mcycle deltas over the kernel (result words 0 and 1). Requirement: IPC =
 // minstret / mcycle >= 1.25 (ftl; the channel build prints its figure). The retired-instruction
 // count is also compared with the scoreboard's count over the same window (result words 2, 3:
-// minstret at kernel start and end).
+// minstret at kernel start and end). With the code in AXI memory (axi-ftl_ipc) ib_test_base's
+// instruction-fetch region check runs (region_check).
 class ib_test_ftl_ipc extends ib_test_base;
 
   function new(ib_tb_vifs vifs);
     super.new("ftl_ipc", vifs);
-    max_cycles = 4_000_000;
+    max_cycles   = 4_000_000;
+    region_check = 1'b1;
   endfunction
 
   task body();

@@ -4,7 +4,8 @@
 // that a test can follow the program: phase markers (result word 50) and requests (result word
 // 60) are handed to on_marker() and on_request() once per new value. At the end the error events of
 // the instruction master must be exactly those its checker expects (one per read with an error
-// beat or an expiry).
+// beat or an expiry), and every instruction-master read must lie in a line of the image or the
+// next one (ib_test_base's instruction-fetch region check, region_check).
 virtual class ib_test_ic_base extends ib_test_base;
 
   string prog;
@@ -18,8 +19,9 @@ virtual class ib_test_ic_base extends ib_test_base;
 
   function new(string name, string prog, ib_tb_vifs vifs);
     super.new(name, vifs);
-    this.prog  = prog;
-    max_cycles = 2_000_000;
+    this.prog    = prog;
+    max_cycles   = 2_000_000;
+    region_check = 1'b1;
   endfunction
 
   virtual function void on_cycle();

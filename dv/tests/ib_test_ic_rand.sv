@@ -5,12 +5,14 @@
 // code, larger than the channel configuration's cache. Exceptions are left out: the
 // generator's handler reads the trapping instruction with a load, and loads from AXI memory
 // need the D-cache; for the same reason the programs make no loads of their own code. Each
-// program runs after a reset (cold cache).
+// program runs after a reset (cold cache). Every instruction-master read must lie in a line of
+// the program or the next one (ib_test_base's instruction-fetch region check, region_check).
 class ib_test_ic_rand extends ib_test_base;
 
   function new(ib_tb_vifs vifs);
     super.new("ic_rand", vifs);
-    max_cycles = 3_000_000;
+    max_cycles   = 3_000_000;
+    region_check = 1'b1;
   endfunction
 
   // Long memory latencies keep fills outstanding across redirects (up to four reads).

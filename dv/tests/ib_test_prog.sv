@@ -1,7 +1,9 @@
 // ib_test_prog: runs one bare-metal program from dv/tests/cases (+PROG=<name>), loaded into the
 // TCMs by backdoor, under the reference-model scoreboard; the program's exit code (tohost) must
 // be 0. +TRACE=<file> writes the retirement trace for the ISA-simulator comparison. The
-// peripheral-port agent answers with random late responses (+PERIPH_LATE=<percent>).
+// peripheral-port agent answers with random late responses (+PERIPH_LATE=<percent>). With the
+// code in AXI memory (axi-prog) ib_test_base's instruction-fetch region check runs
+// (region_check).
 class ib_test_prog extends ib_test_base;
 
   string prog;
@@ -9,8 +11,9 @@ class ib_test_prog extends ib_test_base;
   function new(ib_tb_vifs vifs);
     super.new("prog", vifs);
     if (!$value$plusargs("PROG=%s", prog)) prog = "";
-    name       = {"prog_", prog};
-    max_cycles = 2_000_000;
+    name         = {"prog_", prog};
+    max_cycles   = 2_000_000;
+    region_check = 1'b1;
   endfunction
 
   function void configure();

@@ -4,7 +4,8 @@
 // retirement stream, cleared and re-enabled; once per program the buffer is also read and
 // checked while tracing. TRSYNC.PERIOD 16 (periodic SYNC packets in every window). The last
 // window after the program ends (EN cleared, BUSY 0). Reports the trace bandwidth of the
-// windows (bits per decoded instruction).
+// windows (bits per decoded instruction). With the code in AXI memory (axi-trace_prog)
+// ib_test_base's instruction-fetch region check runs (region_check).
 class ib_test_trace_prog extends ib_test_trace_base;
 
   string prog;
@@ -12,8 +13,9 @@ class ib_test_trace_prog extends ib_test_trace_base;
   function new(ib_tb_vifs vifs);
     super.new("trace_prog", vifs);
     if (!$value$plusargs("PROG=%s", prog)) prog = "";
-    name       = {"trace_prog_", prog};
-    max_cycles = 6_000_000;
+    name         = {"trace_prog_", prog};
+    max_cycles   = 6_000_000;
+    region_check = 1'b1;
   endfunction
 
   task body();
