@@ -254,16 +254,14 @@ Weaknesses
 
 Verification infrastructure
 
-* ``ib_test_irq_dc_xlat`` repeats about a hundred lines of ``ib_test_irq_dc_lat`` (the latency
-  measurement and the AXI memory set-up), and the programs ``irq_dc``, ``irq_dc_x``,
-  ``irq_dc_load``, ``irq_fencei``, ``amo_irq`` and ``lrsc_irq`` share their handler and
-  marker blocks by copy, not by a common include or base class.
-* ``ib_test_trace_base``'s ``trace_prepare`` returns without configuring the trace unit once an
-  earlier run of the same test has logged an error, so a later run of a multi-run trace test
-  traces with the previous settings (``trace_tput`` sets its own; the others were not checked).
-* The instruction-fetch region monitor (``ib_ifetch_region_monitor``: every instruction-master
-  read in a line of the image or the next one) runs in ``ras_reset`` only, not in the tests
-  with their code in AXI memory.
+* The instruction-fetch region check (``ib_ifetch_region_monitor``: every instruction-master
+  read in a line of the image or the next one) runs in ``ras_reset`` (image in the ITCM: no read
+  at all) and in the tests whose image has its entry point in AXI memory (``axi-prog``,
+  ``axi-ftl_ipc``, ``axi-branch_perf``, ``axi-trace_prog``, the I-cache tests, ``ic_rand``); it
+  did not fire in any of them (both configurations). Tests with a TCM entry point that fetch
+  code they place in AXI memory (``axi_excl_mem``, ``pma``, ``fault_axi_i``) and the TCM-image
+  runs of ``prog`` do not run it. Its rule allows the line after every line of the image, data
+  lines included, so a wrong-path fetch one line past any part of the image is not caught.
 * Mutants stage: the top-level tests of the table end a hang at cycle limits of a few times
   their measured length (``rand``, ``rand_pmp`` and ``rand_sys``, ``reset_traffic``,
   ``irq_rand``, ``dbg_regs``, ``dbg_step``, ``dbg_regacc``, ``dc_rand``, ``ic_uncached``; the
