@@ -375,6 +375,12 @@ TB_LS_TESTS ?= idle rand irq_lat dbg_halt:c_mix dbg_regacc fault_wdt fault_rwdt 
 # Prediction state from a random power-up in lock mode: ls_err_o low, no divergence (four
 # seeds, the test name's).
 TB_LS_TESTS += ras_reset ras_reset_s2 ras_reset_s3 ras_reset_s4
+# Split mode, both port sets under the environment (ib_test_ls_pair): a program pair (code in ITCM,
+# in AXI memory, and ITCM on port set 0 with AXI memory on port set 1), random programs,
+# interrupts, DMA beside the programs, the D-cache, a core reset under traffic of one port set
+# while the other runs.
+TB_LS_TESTS += ls_split_prog:c_mix axi-ls_split_prog:c_mix ls_split_prog_x:c_mix ls_split_rand \
+               ls_split_irq ls_split_dma ls_split_dc ls_split_reset0 ls_split_reset1
 
 # Built without line coverage (make coverage reads the ib_top runs only), which also keeps the
 # C++ build of the two complexes short.
@@ -388,7 +394,7 @@ $$(TB_LS_SIM_$(1)): $(TB_SRCS) $(MODEL_DPI_SRCS) $(MODEL_DPI_PKG) $(shell find r
 	@mkdir -p $(TB_BUILD)/ls-$(1)
 	$(VERILATOR) $(TB_LS_VFLAGS) $(call tb_cfg_define,$(1)) +define+IB_TB_LS \
 	  -Mdir $(TB_BUILD)/ls-$(1)/obj -f rtl/top.f $(MODEL_DPI_PKG) -f dv/tb/ib_tb.f \
-	  dv/tb/ib_tb_ls_wrap.sv dv/tb/ib_ls_checker.sv dv/tb/ib_ls_inject.sv \
+	  dv/tb/ib_tb_ls_wrap.sv dv/tb/ib_tb_ls_bind.sv dv/tb/ib_ls_checker.sv dv/tb/ib_ls_inject.sv \
 	  $(abspath $(MODEL_DPI_SRCS)) \
 	  > $(TB_BUILD)/ls-$(1)/build.log 2>&1 || { tail -40 $(TB_BUILD)/ls-$(1)/build.log; exit 1; }
 
@@ -400,13 +406,14 @@ endef
 # $(1) config, $(2) test spec
 define tb_ls_test_rules
 .PHONY: test-ls-$(1)-$(call tb_test_id,$(2))
-test-ls-$(1)-$(call tb_test_id,$(2)): $$(TB_LS_SIM_$(1)) sw-$(call tb_test_sw,$(1),$(2))
+test-ls-$(1)-$(call tb_test_id,$(2)): $$(TB_LS_SIM_$(1)) sw-$(call tb_test_sw,$(1),$(2)) \
+  $(if $(filter ls_split_prog_x,$(call tb_test_name,$(2))),sw-$(1)-axi)
 	@mkdir -p $(TB_BUILD)/ls-$(1)/logs
 	@rm -f $(TB_BUILD)/ls-$(1)/logs/$(call tb_test_id,$(2)).result
 	@cd $(TB_BUILD)/ls-$(1) && seed=$$$$(echo $(call tb_test_id,$(2)) | cksum | cut -c1-6) && \
 	  timeout 1800 ./obj/Vib_tb +TEST=$(call tb_test_name,$(2)) \
 	  $(if $(call tb_test_prog,$(2)),+PROG=$(call tb_test_prog,$(2))) \
-	  $(if $(filter ls_split,$(call tb_test_name,$(2))),+LS_SPLIT) \
+	  $(if $(filter ls_split ls_split_%,$(call tb_test_name,$(2))),+LS_SPLIT) \
 	  +SW_DIR=$(abspath $(TB_SW_DIR))/$(call tb_test_sw,$(1),$(2)) \
 	  +verilator+seed+$$$$seed +verilator+rand+reset+2 \
 	  > logs/$(call tb_test_id,$(2)).log 2>&1; rc=$$$$?; \

@@ -4,12 +4,14 @@
 // the model's reservation (the hart learns of it only from the slave's exclusive monitor).
 class ib_axi_peer_ref extends ib_axi_mem_pkg::ib_axi_mem_peer;
 
+  int unsigned ref_inst = 0;  // reference-model instance (ib_env_pkg::ib_ref_enter)
+
   function new(ib_axi_mem_pkg::ib_axi_mem mem);
     super.new(mem);
   endfunction
 
   virtual function void wrote(bit [31:0] addr, bit [7:0] data);
-    ib_ref_dpi_pkg::ib_ref_dma_write8(addr, data);
+    ib_ref_dma_write8_at(ref_inst, addr, data);
   endfunction
 
 endclass : ib_axi_peer_ref

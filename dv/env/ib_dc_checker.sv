@@ -85,6 +85,8 @@ class ib_dc_checker;
   localparam bit [31:0] CboClean = 32'h0010_200f;  // cbo.clean (rs1), rs1 field masked
   localparam bit [31:0] CboFlush = 32'h0020_200f;
 
+  int unsigned ref_inst = 0;  // reference-model instance (ib_env_pkg::ib_ref_enter)
+
   function new(ib_pkg::ib_cfg_t cfg, ib_axi_pkg::ib_axi_vif vif,
                ib_axi_mem_pkg::ib_axi_mem_agent agent);
     this.cfg     = cfg;
@@ -153,7 +155,7 @@ class ib_dc_checker;
       // Loads, LR and AMOs read AXI memory.
       bit reads = !r.mem_we || r.insn[6:0] == 7'h2f;
       if (reads) begin
-        ib_ref_dpi_pkg::ib_ref_set_backing32(a & ~32'h3, mem.read32(a & ~32'h3));
+        ib_ref_set_backing32_at(ref_inst, a & ~32'h3, mem.read32(a & ~32'h3));
         n_backing++;
       end
       if (!r.mem_we && wb_open() && refill_other(a)) n_hit_under_evict++;
@@ -165,13 +167,13 @@ class ib_dc_checker;
     end
     if (r.kind == ib_pkg::RET_INSN && (r.insn & 32'hffc0_7fff) == 32'h0000_200f) begin
       // Any cache-block operation: did a write-back of its line overlap it?
-      bit [31:0] blk = ib_ref_dpi_pkg::ib_ref_get_reg(32'(r.insn[19:15])) & ~32'h1f;
+      bit [31:0] blk = ib_ref_get_reg_at(ref_inst, 32'(r.insn[19:15])) & ~32'h1f;
       // The operation waits for the write-back's B when its line is in the write-back buffer.
       if (wb_done_cycle.exists(blk) && wb_done_cycle[blk] + 8 >= cycle) n_cbo_wbb++;
     end
     if (r.kind == ib_pkg::RET_INSN && ((r.insn & CboMask) == CboClean ||
                                        (r.insn & CboMask) == CboFlush)) begin
-      cbo_block   = ib_ref_dpi_pkg::ib_ref_get_reg(32'(r.insn[19:15])) & ~32'h1f;
+      cbo_block   = ib_ref_get_reg_at(ref_inst, 32'(r.insn[19:15])) & ~32'h1f;
       cbo_pending = region(cbo_block) == ib_pkg::REGION_AXIMEM;
     end
     if (r.kind == ib_pkg::RET_EXC && (r.cause == 32'd5 || r.cause == 32'd7) && excl_fault_due(
@@ -231,8 +233,8 @@ class ib_dc_checker;
     n_cbo_checked++;
     for (int unsigned b = 0; b < 32; b++) begin
       bit [31:0] a = cbo_block + b;
-      bit [ 7:0] exp = ib_ref_dpi_pkg::ib_ref_mem_read8(a);
-      if (ib_ref_dpi_pkg::ib_ref_axi_unknown(a) == 0 && mem.read8(a) != exp) begin
+      bit [ 7:0] exp = ib_ref_mem_read8_at(ref_inst, a);
+      if (ib_ref_axi_unknown_at(ref_inst, a) == 0 && mem.read8(a) != exp) begin
         fail($sformatf(
              "after cbo.clean/flush of block %h: AXI memory byte %h holds %h, the model %h",
              cbo_block,

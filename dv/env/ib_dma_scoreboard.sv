@@ -23,6 +23,8 @@ class ib_dma_scoreboard;
   // Completed write bursts, kept while a read that overlaps them in time may still complete.
   local ib_axi_pkg::ib_axi_txn recent_wr[$];
 
+  int unsigned ref_inst = 0;  // reference-model instance (ib_env_pkg::ib_ref_enter)
+
   function new(ib_axi_pkg::ib_axi_monitor mon, ib_pkg::ib_cfg_t cfg);
     this.mon = mon;
     this.cfg = cfg;
@@ -101,7 +103,7 @@ class ib_dma_scoreboard;
               n_race_bytes++;
               continue;
             end
-            e = ib_ref_dpi_pkg::ib_ref_mem_read8(base + b);
+            e = ib_ref_mem_read8_at(ref_inst, base + b);
             if (t.data[i][8*b+:8] != e) begin
               fail($sformatf(
                    "%s beat %0d byte %h: read %h, model holds %h",

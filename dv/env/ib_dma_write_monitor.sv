@@ -55,6 +55,8 @@ class ib_dma_write_monitor;
   local beat_t tcm_q[$];  // TCM beats with data, not yet notified
   local int b_wait[16][$];  // bursts waiting for B, per ID
 
+  int unsigned ref_inst = 0;  // reference-model instance (ib_env_pkg::ib_ref_enter)
+
   function new(ib_axi_pkg::ib_axi_vif axi, virtual ib_probe_if probe, ib_pkg::ib_cfg_t cfg);
     this.axi   = axi;
     this.probe = probe;
@@ -137,7 +139,7 @@ class ib_dma_write_monitor;
     if (!to_model) return;
     base = bt.addr & ~(32'(bus) - 1);
     for (int unsigned b = 0; b < bus; b++) begin
-      if (bt.strb[b] && bt.lanes[b]) ib_ref_dpi_pkg::ib_ref_dma_write8(base + b, bt.data[8*b+:8]);
+      if (bt.strb[b] && bt.lanes[b]) ib_ref_dma_write8_at(ref_inst, base + b, bt.data[8*b+:8]);
     end
   endfunction
 

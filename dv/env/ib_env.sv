@@ -3,7 +3,8 @@
 // slave, interrupt driver, APB debug master), the reference-model scoreboard, the DMA
 // scoreboard with the monitor that applies DMA writes to the model as they reach the TCM,
 // coverage, the DTCM wait monitor, the instruction-master checker and the TCM backdoor loader.
-// start() runs them.
+// start() runs them. In the split-lock pair's split mode each port set has its own env on its
+// own interfaces and reference-model instance (inst: 0 for port set 0, 1 for port set 1).
 class ib_env;
 
   ib_tb_vifs                       vifs;
@@ -34,9 +35,12 @@ class ib_env;
   ib_excl_ref_monitor              excl_ref;  // slave-port exclusive accesses (run by its tests)
   ib_fp_cov                        fp_cov;  // cg_fp_* (FP unit and its retirement interface)
   bit                              fp_iface;  // the core reports FP retirements and completions
+  int unsigned                     ref_inst;  // reference-model instance of this env
 
-  function new(ib_tb_vifs vifs);
+  function new(ib_tb_vifs vifs, int unsigned inst = 0);
+    int unsigned prev;
     this.vifs          = vifs;
+    ref_inst           = inst;
     cfg                = ib_pkg::IbCfgDefault;
     cfg_id             = (cfg.AxiDataWidth == 32) ? 1 : 0;
     ext_mem            = new();
@@ -75,6 +79,13 @@ class ib_env;
     axi_i.mon.keep     = 1'b0;
     // ib_top completes a peripheral access with an error when no response comes in time.
     periph.mon.timeout = cfg.PeriphTimeoutReset;
+    sb.ref_inst        = inst;
+    dma_sb.ref_inst    = inst;
+    dma_wr.ref_inst    = inst;
+    dc_chk.ref_inst    = inst;
+    fault_chk.ref_inst = inst;
+    loader.ref_inst    = inst;
+    prev               = ib_ref_enter(inst);
     ib_ref_dpi_pkg::ib_ref_init(cfg_id);
 `ifdef IB_TB_FP_IFACE
     fp_iface = 1'b1;
@@ -83,6 +94,7 @@ class ib_env;
 `endif
     // Without the core's FP retirement interface the model has no FP unit either (F illegal).
     if (!fp_iface) ib_ref_dpi_pkg::ib_ref_set_fpu(0);
+    ib_ref_leave(prev);
     if (fp_iface && cfg.HasFpu) begin
       fp_cov    = new();
       sb.fp_cov = fp_cov;

@@ -40,6 +40,8 @@ class ib_fault_checker;
   local bit prev_safe;
   local bit prev_reset;
 
+  int unsigned ref_inst = 0;  // reference-model instance (ib_env_pkg::ib_ref_enter)
+
   function new(virtual ib_fault_if fvif, virtual ib_probe_if probe, virtual ib_periph_if periph,
                ib_pkg::ib_cfg_t cfg);
     this.fvif   = fvif;
@@ -161,7 +163,7 @@ class ib_fault_checker;
       // Timeout to NMI: a peripheral timeout event (pulsed in the cycle before this edge)
       if (fvif.ev_valid[ib_fault_pkg::FltPortPeriph] === 1'b1) begin
         n_periph_tmo_events++;
-        if (!tmo_wait && model.act[4][0] && ib_ref_dpi_pkg::ib_ref_csr_peek(32'h744) & 32'h8) begin
+        if (!tmo_wait && model.act[4][0] && ib_ref_csr_peek_at(ref_inst, 32'h744) & 32'h8) begin
           tmo_wait = 1'b1;
           tmo_p    = last_req;
           tmo_l    = model.periph_tmo;

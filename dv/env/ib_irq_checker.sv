@@ -75,6 +75,8 @@ class ib_irq_checker;
   local bit cost_wait;  // an isolated take waits for the program's next retirement
   local longint unsigned cost_e0;
 
+  int unsigned ref_inst = 0;  // reference-model instance (ib_env_pkg::ib_ref_enter)
+
   function new(virtual ib_probe_if probe, virtual ib_irq_if irq, ib_pkg::ib_cfg_t cfg);
     this.probe = probe;
     this.irq   = irq;
@@ -92,10 +94,10 @@ class ib_irq_checker;
   endfunction
 
   local function bit core_open();
-    bit [31:0] mst = ib_ref_dpi_pkg::ib_ref_csr_peek(32'h300);
-    bit [31:0] mie = ib_ref_dpi_pkg::ib_ref_csr_peek(32'h304);
-    bit [31:0] mns = ib_ref_dpi_pkg::ib_ref_csr_peek(32'h744);
-    bit        u = ib_ref_dpi_pkg::ib_ref_get_priv() == 0;
+    bit [31:0] mst = ib_ref_csr_peek_at(ref_inst, 32'h300);
+    bit [31:0] mie = ib_ref_csr_peek_at(ref_inst, 32'h304);
+    bit [31:0] mns = ib_ref_csr_peek_at(ref_inst, 32'h744);
+    bit        u = ib_ref_get_priv_at(ref_inst) == 0;
     return (mst[3] || u) && mie[11] && mns[3];
   endfunction
 

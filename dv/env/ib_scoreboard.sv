@@ -89,6 +89,8 @@ class ib_scoreboard;
   // and the completion queue's eight entries, with a wide margin for a gated core clock).
   localparam longint unsigned FpDoneMaxAge = 2000;
 
+  int unsigned ref_inst = 0;  // reference-model instance (ib_env_pkg::ib_ref_enter)
+
   function new(virtual ib_probe_if vif, ib_pkg::ib_cfg_t cfg);
     this.vif = vif;
     this.cfg = cfg;
@@ -532,6 +534,19 @@ class ib_scoreboard;
         if (dma_wr != null) dma_wr.reset_state();
         continue;
       end
+      step();
+    end
+  endtask
+
+  // One cycle out of reset, on this scoreboard's model instance (no time passes).
+  local function void step();
+    int unsigned prev = ib_ref_enter(ref_inst);
+    step_body();
+    ib_ref_leave(prev);
+  endfunction
+
+  local function void step_body();
+    begin
       if (dma_wr != null) dma_wr.sample();
       // The model restarts at the boot address when fetch is first enabled after a reset.
       if (in_reset && vif.fetch_enable === 1'b1) begin
@@ -578,6 +593,6 @@ class ib_scoreboard;
       end
       if (vif.retire[0].kind != ib_pkg::RET_NONE) last_retire_cycle = cycle;
     end
-  endtask
+  endfunction
 
 endclass : ib_scoreboard

@@ -19,5 +19,9 @@ class ib_tb_vifs;
   virtual ib_ls_if       ls;  // split-lock pair (IB_TB_LS build): injection and observation
   virtual ib_axi_if      axi_s1;  // AXI slave port of port set 1 (IB_TB_LS build, split mode)
   virtual ib_tcm_wr_if   tcm_wr;  // core writes granted into the TCMs
+  // Port set 1 of the split-lock pair (IB_TB_LS build): its interfaces and complex 1's probes, in
+  // the same fields (null in the ib_top build). Its debug port and debug reset are dummies (the
+  // pair's APB port and debug reset are port set 0's); dc_bd, ic_bd and tcm_wr are null.
+  ib_tb_vifs             p1;
 
 endclass : ib_tb_vifs

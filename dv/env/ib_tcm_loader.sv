@@ -11,6 +11,8 @@ class ib_tcm_loader;
   ib_pkg::ib_cfg_t           cfg;
   bit                        to_model = 1'b1;  // mirror every write into the reference model
 
+  int unsigned ref_inst = 0;  // reference-model instance (ib_env_pkg::ib_ref_enter)
+
   function new(virtual ib_tcm_bd_if bd, ib_pkg::ib_cfg_t cfg, ib_axi_mem_pkg::ib_axi_mem axi_mem);
     this.bd      = bd;
     this.cfg     = cfg;
@@ -39,7 +41,7 @@ class ib_tcm_loader;
     if (t < 0) $fatal(1, "ib_tcm_loader: %h is not in a TCM", addr);
     bd.write39(t, addr - tcm_base(t), ecc.encode(data));
     if (to_model) begin
-      for (int i = 0; i < 4; i++) ib_ref_dpi_pkg::ib_ref_mem_write8(addr + i, data[8*i+:8]);
+      for (int i = 0; i < 4; i++) ib_ref_mem_write8_at(ref_inst, addr + i, data[8*i+:8]);
     end
   endfunction
 
@@ -68,7 +70,7 @@ class ib_tcm_loader;
     end
     if (to_model) begin
       for (int unsigned off = 0; off < tcm_bytes(tcm); off++) begin
-        ib_ref_dpi_pkg::ib_ref_mem_write8(base + off, 8'h00);
+        ib_ref_mem_write8_at(ref_inst, base + off, 8'h00);
       end
     end
   endfunction
@@ -84,7 +86,7 @@ class ib_tcm_loader;
         words[wa][8*(a-wa)+:8] = img.bytes[a];
       end else begin
         axi_mem.write8(a, img.bytes[a]);
-        if (to_model) ib_ref_dpi_pkg::ib_ref_mem_write8(a, img.bytes[a]);
+        if (to_model) ib_ref_mem_write8_at(ref_inst, a, img.bytes[a]);
       end
     end
     foreach (words[wa]) write_word(wa, words[wa]);

@@ -51,7 +51,9 @@ module ib_ls_checker #(
     cycle <= cycle + 1;
     if (split_i) begin
       if (rst_core_ni && lock_i !== 1'b0) error("split mode: the pair is not in split mode");
-      if (st_busy_i || st_done_i) error("split mode: a self-test ran");
+      // (the status flops start random in simulation and take their reset at the first edge
+      // when the reset starts low: checked out of reset)
+      if (rst_core_ni === 1'b1 && (st_busy_i || st_done_i)) error("split mode: a self-test ran");
     end else if (!rst_core_ni) begin
       waiting     <= 1'b1;
       released_at <= cycle;

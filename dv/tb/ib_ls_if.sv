@@ -28,12 +28,10 @@ interface ib_ls_if (
   bit                        ev_seen;  // complex 0's fault collector took an ESRC_LOCKSTEP event
   bit                        nmi_seen;  // and its NMI request rose after it
   logic               [15:0] ev_syndrome;  // the event's address field: groups [7:0], self-test [8]
-  // Split mode (set from +LS_SPLIT at time 0, static): the controls of port set 1 and of the
-  // debug port's complex select, and complex 1's retirement port and core reset
+  // Split mode (set from +LS_SPLIT at time 0, static): the debug port's complex select, and
+  // complex 1's retirement port and core reset (port set 1's other ports: ib_tb_vifs p1)
   bit                        split;
   logic                      dbg_sel1;  // dbg_paddr_i[12]: APB accesses go to complex 1
-  logic               [31:0] p1_boot_addr;
-  logic                      p1_fetch_enable;
   ib_pkg::ib_retire_t [ 1:0] ret1;
   logic                      rst1_n;  // complex 1's core reset
   logic                      lock;  // LS_STATUS.LOCK

@@ -1,10 +1,9 @@
-// ib_tb: top-level testbench of ib_top (with IB_TB_LS: of ib_top_ls in lock mode behind
-// ib_tb_ls_wrap, with the lockstep checker and fault injector). Generates the core (425 MHz),
-// debug (100 MHz) and watchdog (50 MHz) clocks, instantiates the DUT with the build's
-// configuration and connects
-// every port to an interface (AXI ports through the 64-bit interface, padded in channel);
-// observes the core through ib_probe_if (paths in ib_tb_paths.svh); runs the test named by
-// +TEST=<name>. The protocol checkers are bound to ib_top by ib_top_bind.sv.
+// ib_tb: top-level testbench of ib_top (with IB_TB_LS: of ib_top_ls behind ib_tb_ls_wrap, with
+// the lockstep checker and fault injector, and port set 1's interfaces for split mode).
+// Generates the core (425 MHz), debug (100 MHz) and watchdog (50 MHz) clocks, instantiates the
+// DUT with the build's configuration and connects every port to an interface (AXI ports through
+// the 64-bit interface, padded in channel); observes the core through ib_probe_if (paths in
+// ib_tb_paths.svh); runs the test named by +TEST=<name>. The protocol checkers are bound to ib_top by ib_top_bind.sv.
 `include "ib_tb_paths.svh"
 
 module ib_tb;
@@ -113,10 +112,56 @@ module ib_tb;
       .rst_n(core_cr.rst_n)
   );
   ib_ls_if ls_if (.clk(clk));
+  logic p1_rst_n;  // port set 1's core reset (IB_TB_LS build; port set 0's otherwise)
   ib_axi_if axi_s1_if (
       .clk  (clk),
-      .rst_n(core_cr.rst_n)
+      .rst_n(p1_rst_n)
   );
+`ifdef IB_TB_LS
+  // Port set 1 (split mode): its own core and watchdog resets on the shared clocks, AXI ports,
+  // peripheral port, interrupts, complex 1's probes and TCM backdoor. dbg_nc_cr and apb1_if are
+  // not connected: the debug port and its reset are shared and stay port set 0's.
+  ib_clk_rst_if core1_cr (.clk(clk));
+  ib_clk_rst_if wdt1_cr (.clk(wdt_clk));
+  ib_clk_rst_if dbg_nc_cr (.clk(dbg_clk));
+  ib_axi_if axi_i1_if (
+      .clk  (clk),
+      .rst_n(p1_rst_n)
+  );
+  ib_axi_if axi_d1_if (
+      .clk  (clk),
+      .rst_n(p1_rst_n)
+  );
+  ib_periph_if periph1_if (
+      .clk  (clk),
+      .rst_n(p1_rst_n)
+  );
+  ib_irq_if irq1_if (
+      .clk  (clk),
+      .rst_n(p1_rst_n)
+  );
+  ib_apb_if apb1_if (
+      .pclk   (dbg_clk),
+      .presetn(dbg_nc_cr.rst_n)
+  );
+  ib_probe_if probe1_if (
+      .clk  (clk),
+      .rst_n(p1_rst_n)
+  );
+  ib_tcm_bd_if bd1_if ();
+  ib_dc_probe_if dc_probe1_if (
+      .clk  (clk),
+      .rst_n(p1_rst_n)
+  );
+  ib_fault_if fault1_if (
+      .clk    (clk),
+      .rst_n  (p1_rst_n),
+      .wdt_clk(wdt_clk)
+  );
+  assign p1_rst_n = core1_cr.rst_n;
+`else
+  assign p1_rst_n = core_cr.rst_n;
+`endif
 
   initial begin
     core_cr.period_ps   = 2 * CoreHalfPs;
@@ -145,10 +190,11 @@ module ib_tb;
   logic [AxiDw-1:0] s1_rdata;
 
   initial begin
-    ls_if.split           = $test$plusargs("LS_SPLIT");
-    ls_if.dbg_sel1        = 1'b0;
-    ls_if.p1_boot_addr    = Cfg.ItcmBase;
-    ls_if.p1_fetch_enable = 1'b0;
+    ls_if.split    = $test$plusargs("LS_SPLIT");
+    ls_if.dbg_sel1 = 1'b0;
+    // The backdoor writes reach both complexes in lock mode, one each in split mode.
+    bd_if.cplx     = ls_if.split ? 2'b01 : 2'b11;
+    bd1_if.cplx    = 2'b10;
   end
 
   assign axi_s1_if.rdata = 64'(s1_rdata);
@@ -282,8 +328,17 @@ module ib_tb;
 `ifdef IB_TB_LS
       .ls_split_i        (ls_if.split),
       .dbg_sel1_i        (ls_if.dbg_sel1),
-      .p1_boot_addr_i    (ls_if.p1_boot_addr),
-      .p1_fetch_enable_i (ls_if.p1_fetch_enable),
+      .p1_rst_ni         (core1_cr.rst_n),
+      .p1_wdt_rst_ni     (wdt1_cr.rst_n),
+      .p1_boot_addr_i    (probe1_if.boot_addr),
+      .p1_fetch_enable_i (probe1_if.fetch_enable),
+      .p1_axi_i          (axi_i1_if),
+      .p1_axi_d          (axi_d1_if),
+      .p1_periph         (periph1_if),
+      .p1_irq            (irq1_if),
+      .p1_fault_o        (probe1_if.fault),
+      .p1_safe_state_o   (probe1_if.safe_state),
+      .p1_reset_req_o    (probe1_if.reset_req),
       .p1_s_axi_awid_i   (axi_s1_if.awid),
       .p1_s_axi_awaddr_i (axi_s1_if.awaddr),
       .p1_s_axi_awlen_i  (axi_s1_if.awlen),
@@ -360,6 +415,8 @@ module ib_tb;
   assign ls_if.ret1   = `IB_TB_PAIR.g_core[1].u_core.u_complex.u_cpu.u_core.retire_o;
   assign ls_if.rst1_n = `IB_TB_PAIR.cpl_in[1].rst_core_n;
   assign ls_if.lock   = `IB_TB_PAIR.lock;
+  // Complex 1's probes and the idle inputs of port set 1 (split mode)
+  `include "ib_tb_ls_p1.svh"
 `else
   initial ls_if.present = 1'b0;
 `endif
@@ -526,6 +583,29 @@ module ib_tb;
     vifs.ls      = ls_if;
     vifs.axi_s1  = axi_s1_if;
     vifs.tcm_wr  = tcm_wr_if;
+`ifdef IB_TB_LS
+    vifs.p1         = new();
+    vifs.p1.core_cr = core1_cr;
+    vifs.p1.dbg_cr  = dbg_nc_cr;
+    vifs.p1.wdt_cr  = wdt1_cr;
+    vifs.p1.axi_i   = axi_i1_if;
+    vifs.p1.axi_d   = axi_d1_if;
+    vifs.p1.axi_s   = axi_s1_if;
+    vifs.p1.periph  = periph1_if;
+    vifs.p1.irq     = irq1_if;
+    vifs.p1.apb     = apb1_if;
+    vifs.p1.probe   = probe1_if;
+    vifs.p1.bd      = bd1_if;
+    vifs.p1.dc      = dc_probe1_if;
+    vifs.p1.fault   = fault1_if;
+    vifs.p1.ls      = ls_if;
+    // Port set 1's resets are asserted from time 0 (ignored in lock mode).
+    fork
+      core1_cr.power_on();
+      wdt1_cr.power_on();
+      dbg_nc_cr.power_on();
+    join_none
+`endif
     if (!$value$plusargs("TEST=%s", name)) name = "idle";
     test = ib_tests_pkg::ib_test_select::create(name, vifs);
     if (test == null) begin

@@ -81,18 +81,24 @@
   `IB_TB_CPU.u_tcm_sub.u_``tcm``.g_bank[b].u_bank.g_half[h].u_ram
 `define IB_TB_TCM_MEM(tcm, b, h,
                       r) `IB_TB_TCM_RAM(tcm, b, h).g_macro.g_row[r].g_col[0].g_m.u_macro.mem
-// A backdoor write of a TCM word; in the IB_TB_LS build it writes both complexes' RAMs, which
-// start alike in lock mode (the word widened to the macro model's width: 64 bits in channel).
+// A backdoor write and read of a TCM word. In the IB_TB_LS build the write reaches the complexes
+// of ib_tcm_bd_if's cplx mask (bit k: complex k; both in lock mode, whose RAMs start alike; one
+// per backdoor interface in split mode; the word widened to the macro model's width: 64 bits in
+// channel) and the read reads complex 1 when the mask is complex 1 alone, complex 0 otherwise.
 `ifdef IB_TB_LS
 `define IB_TB_TCM_RAM1(tcm, b, h) \
   `IB_TB_PAIR.g_core[1].u_core.u_complex.u_cpu.u_tcm_sub.u_``tcm``.g_bank[b].u_bank.g_half[h].u_ram
 `define IB_TB_TCM_MEM1(tcm, b, h, r) \
   `IB_TB_TCM_RAM1(tcm, b, h).g_macro.g_row[r].g_col[0].g_m.u_macro.mem
 `define IB_TB_TCM_WR(tcm, b, h, r, a, v) \
-  {`IB_TB_TCM_MEM(tcm, b, h, r) [a], `IB_TB_TCM_MEM1(tcm, b, h, r) [a]} = \
-      {2{($bits(`IB_TB_TCM_MEM(tcm, b, h, r) [a]))'(v)}}
+  {`IB_TB_TCM_MEM(tcm, b, h, r) [a], `IB_TB_TCM_MEM1(tcm, b, h, r) [a]} = { \
+    cplx[0] ? ($bits(`IB_TB_TCM_MEM(tcm, b, h, r) [a]))'(v) : `IB_TB_TCM_MEM(tcm, b, h, r) [a], \
+    cplx[1] ? ($bits(`IB_TB_TCM_MEM(tcm, b, h, r) [a]))'(v) : `IB_TB_TCM_MEM1(tcm, b, h, r) [a]}
+`define IB_TB_TCM_RD(tcm, b, h, r, a) \
+  (cplx == 2'b10 ? `IB_TB_TCM_MEM1(tcm, b, h, r) [a] : `IB_TB_TCM_MEM(tcm, b, h, r) [a])
 `else
 `define IB_TB_TCM_WR(tcm, b, h, r, a, v) `IB_TB_TCM_MEM(tcm, b, h, r) [a] = v
+`define IB_TB_TCM_RD(tcm, b, h, r, a) `IB_TB_TCM_MEM(tcm, b, h, r) [a]
 `endif
 
 // D-cache and data-master error-event ports (D-cache specification, error handling).

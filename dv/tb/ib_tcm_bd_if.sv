@@ -1,12 +1,17 @@
 // ib_tcm_bd_if: backdoor access to the 39-bit words of the ITCM and DTCM RAM models.
 // Word location of TCM byte offset off: bank off[3], half off[2], word index off >> 4, macro row
 // index / MacroDepth, macro address index % MacroDepth (ib_ram_sp tiling of the half's array).
-// write39/read39 act at once (zero time); used before reset release or on idle memory.
+// write39/read39 act at once (zero time); used before reset release or on idle memory. In the
+// IB_TB_LS build they act on the complexes of cplx (ib_tb_paths.svh, IB_TB_TCM_WR and _RD).
 // The paths come from ib_tb_paths.svh. Rows is fixed per configuration in the case list below
 // and checked against the RAM wrapper's mapping at elaboration.
 `include "ib_tb_paths.svh"
 
 interface ib_tcm_bd_if;
+
+  // IB_TB_LS build: the complexes this backdoor reaches (bit k: complex k; set by the testbench
+  // top). The ib_top build has one complex.
+  bit [1:0] cplx = 2'b11;
 
   localparam ib_pkg::ib_cfg_t Cfg = ib_pkg::IbCfgDefault;
   localparam int unsigned TcmWordsPerHalf = Cfg.ItcmBytes / 16;
@@ -89,39 +94,39 @@ interface ib_tcm_bd_if;
     logic        [38:0] v;
     v = 'x;
     case (k)
-      0:       v = `IB_TB_TCM_MEM(itcm, 0, 0, 0) [a];
-      8:       v = `IB_TB_TCM_MEM(itcm, 0, 1, 0) [a];
-      16:      v = `IB_TB_TCM_MEM(itcm, 1, 0, 0) [a];
-      24:      v = `IB_TB_TCM_MEM(itcm, 1, 1, 0) [a];
-      32:      v = `IB_TB_TCM_MEM(dtcm, 0, 0, 0) [a];
-      40:      v = `IB_TB_TCM_MEM(dtcm, 0, 1, 0) [a];
-      48:      v = `IB_TB_TCM_MEM(dtcm, 1, 0, 0) [a];
-      56:      v = `IB_TB_TCM_MEM(dtcm, 1, 1, 0) [a];
-      1:       v = `IB_TB_TCM_MEM(itcm, 0, 0, 1) [a];
-      9:       v = `IB_TB_TCM_MEM(itcm, 0, 1, 1) [a];
-      17:      v = `IB_TB_TCM_MEM(itcm, 1, 0, 1) [a];
-      25:      v = `IB_TB_TCM_MEM(itcm, 1, 1, 1) [a];
-      33:      v = `IB_TB_TCM_MEM(dtcm, 0, 0, 1) [a];
-      41:      v = `IB_TB_TCM_MEM(dtcm, 0, 1, 1) [a];
-      49:      v = `IB_TB_TCM_MEM(dtcm, 1, 0, 1) [a];
-      57:      v = `IB_TB_TCM_MEM(dtcm, 1, 1, 1) [a];
+      0:       v = `IB_TB_TCM_RD(itcm, 0, 0, 0, a);
+      8:       v = `IB_TB_TCM_RD(itcm, 0, 1, 0, a);
+      16:      v = `IB_TB_TCM_RD(itcm, 1, 0, 0, a);
+      24:      v = `IB_TB_TCM_RD(itcm, 1, 1, 0, a);
+      32:      v = `IB_TB_TCM_RD(dtcm, 0, 0, 0, a);
+      40:      v = `IB_TB_TCM_RD(dtcm, 0, 1, 0, a);
+      48:      v = `IB_TB_TCM_RD(dtcm, 1, 0, 0, a);
+      56:      v = `IB_TB_TCM_RD(dtcm, 1, 1, 0, a);
+      1:       v = `IB_TB_TCM_RD(itcm, 0, 0, 1, a);
+      9:       v = `IB_TB_TCM_RD(itcm, 0, 1, 1, a);
+      17:      v = `IB_TB_TCM_RD(itcm, 1, 0, 1, a);
+      25:      v = `IB_TB_TCM_RD(itcm, 1, 1, 1, a);
+      33:      v = `IB_TB_TCM_RD(dtcm, 0, 0, 1, a);
+      41:      v = `IB_TB_TCM_RD(dtcm, 0, 1, 1, a);
+      49:      v = `IB_TB_TCM_RD(dtcm, 1, 0, 1, a);
+      57:      v = `IB_TB_TCM_RD(dtcm, 1, 1, 1, a);
 `ifndef IB_CFG_CHANNEL
-      2:       v = `IB_TB_TCM_MEM(itcm, 0, 0, 2) [a];
-      10:      v = `IB_TB_TCM_MEM(itcm, 0, 1, 2) [a];
-      18:      v = `IB_TB_TCM_MEM(itcm, 1, 0, 2) [a];
-      26:      v = `IB_TB_TCM_MEM(itcm, 1, 1, 2) [a];
-      34:      v = `IB_TB_TCM_MEM(dtcm, 0, 0, 2) [a];
-      42:      v = `IB_TB_TCM_MEM(dtcm, 0, 1, 2) [a];
-      50:      v = `IB_TB_TCM_MEM(dtcm, 1, 0, 2) [a];
-      58:      v = `IB_TB_TCM_MEM(dtcm, 1, 1, 2) [a];
-      3:       v = `IB_TB_TCM_MEM(itcm, 0, 0, 3) [a];
-      11:      v = `IB_TB_TCM_MEM(itcm, 0, 1, 3) [a];
-      19:      v = `IB_TB_TCM_MEM(itcm, 1, 0, 3) [a];
-      27:      v = `IB_TB_TCM_MEM(itcm, 1, 1, 3) [a];
-      35:      v = `IB_TB_TCM_MEM(dtcm, 0, 0, 3) [a];
-      43:      v = `IB_TB_TCM_MEM(dtcm, 0, 1, 3) [a];
-      51:      v = `IB_TB_TCM_MEM(dtcm, 1, 0, 3) [a];
-      59:      v = `IB_TB_TCM_MEM(dtcm, 1, 1, 3) [a];
+      2:       v = `IB_TB_TCM_RD(itcm, 0, 0, 2, a);
+      10:      v = `IB_TB_TCM_RD(itcm, 0, 1, 2, a);
+      18:      v = `IB_TB_TCM_RD(itcm, 1, 0, 2, a);
+      26:      v = `IB_TB_TCM_RD(itcm, 1, 1, 2, a);
+      34:      v = `IB_TB_TCM_RD(dtcm, 0, 0, 2, a);
+      42:      v = `IB_TB_TCM_RD(dtcm, 0, 1, 2, a);
+      50:      v = `IB_TB_TCM_RD(dtcm, 1, 0, 2, a);
+      58:      v = `IB_TB_TCM_RD(dtcm, 1, 1, 2, a);
+      3:       v = `IB_TB_TCM_RD(itcm, 0, 0, 3, a);
+      11:      v = `IB_TB_TCM_RD(itcm, 0, 1, 3, a);
+      19:      v = `IB_TB_TCM_RD(itcm, 1, 0, 3, a);
+      27:      v = `IB_TB_TCM_RD(itcm, 1, 1, 3, a);
+      35:      v = `IB_TB_TCM_RD(dtcm, 0, 0, 3, a);
+      43:      v = `IB_TB_TCM_RD(dtcm, 0, 1, 3, a);
+      51:      v = `IB_TB_TCM_RD(dtcm, 1, 0, 3, a);
+      59:      v = `IB_TB_TCM_RD(dtcm, 1, 1, 3, a);
 `endif
       default: $fatal(1, "ib_tcm_bd_if: offset %h outside the TCM", off);
     endcase

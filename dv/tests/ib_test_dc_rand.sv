@@ -82,8 +82,8 @@ class ib_test_dc_rand extends ib_test_base;
     for (bit [31:0] a = lo; a < hi; a++) begin
       if ((a - lo) < g.axi_way * g.axi_aliases && ((a - lo) % g.axi_way) >= g.axi_window) continue;
       n_cmp++;
-      if (ib_ref_dpi_pkg::ib_ref_axi_unknown(a) != 0) continue;
-      if (env.ext_mem.read8(a) != ib_ref_dpi_pkg::ib_ref_mem_read8(a)) begin
+      if (ib_env_pkg::ib_ref_axi_unknown_at(env.ref_inst, a) != 0) continue;
+      if (env.ext_mem.read8(a) != ib_env_pkg::ib_ref_mem_read8_at(env.ref_inst, a)) begin
         if (n_bad < 4) begin
           fail($sformatf(
                "program %0d: after the final flush AXI memory byte %h holds %h, the model %h",
@@ -92,8 +92,8 @@ class ib_test_dc_rand extends ib_test_base;
                env.ext_mem.read8(
                    a
                ),
-               ib_ref_dpi_pkg::ib_ref_mem_read8(
-                   a
+               ib_env_pkg::ib_ref_mem_read8_at(
+                   env.ref_inst, a
                )
                ));
         end

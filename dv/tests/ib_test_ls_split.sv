@@ -234,7 +234,12 @@ class ib_test_ls_split extends ib_test_base;
     dma1 = new("s1_axi", vifs.axi_s1);
     dma1.run();
     dbg = new(this, env.apb, vifs.probe);
-    reset_dut();
+    // Both port sets' resets (port set 1's inputs other than the slave port stay idle).
+    fork
+      reset_dut();
+      vifs.p1.core_cr.pulse_reset(8);
+      vifs.p1.wdt_cr.pulse_reset(4);
+    join
     check(vifs.ls.lock === 1'b0, "the pair is not in split mode");
     // Complex 0: a random program, loaded by backdoor (it reaches both complexes' TCMs, so that
     // complex 1's words are initialized too; complex 1's program overwrites its own below).
@@ -257,7 +262,7 @@ class ib_test_ls_split extends ib_test_base;
     join_none
     dbg.settle();
     // Both complexes start; complex 0 takes DMA writes into its DTCM beside its program.
-    vifs.ls.p1_fetch_enable = 1'b1;
+    vifs.p1.probe.fetch_enable = 1'b1;
     for (int unsigned i = 0; i < Dma0Words; i++) begin
       w0.push_back($urandom);
       dma_wr32(env.dma, env.cfg.DtcmBase + Dma0Off + 4 * i, w0[i]);

@@ -96,6 +96,7 @@ class ib_test_select;
     ib_test_dbg_abs_lat    t_dbg_abs_lat;
     ib_test_ls_inject      t_ls_inject;
     ib_test_ls_split       t_ls_split;
+    ib_test_ls_pair        t_ls_pair;  // split-mode pairs (ls_split_*)
     ib_test_trace_prog     t_tr_prog;
     ib_test_trace_rand     t_tr_rand;
     ib_test_trace_dbg      t_tr_dbg;
@@ -507,6 +508,11 @@ class ib_test_select;
       "ls_split": begin
         t_ls_split = new(vifs);
         return t_ls_split;
+      end
+      "ls_split_prog", "ls_split_prog_x", "ls_split_rand", "ls_split_irq", "ls_split_dma",
+          "ls_split_dc", "ls_split_reset0", "ls_split_reset1": begin
+        t_ls_pair = new(name, vifs);
+        return t_ls_pair;
       end
       "trace_prog": begin
         t_tr_prog = new(vifs);

@@ -98,6 +98,7 @@ package ib_tests_pkg;
   `include "ib_test_fault_rwdt_wfi.sv"
   `include "ib_test_ls_inject.sv"
   `include "ib_test_ls_split.sv"
+  `include "ib_test_ls_pair.sv"
   `include "ib_trace_ops.sv"
   `include "ib_trace_checker.sv"
   `include "ib_test_trace_base.sv"
