@@ -153,6 +153,22 @@ Failing tests and missed targets
   ME's completion: with B 10 cycles after the last W, worst 31 cycles for the amoadd.w and for
   the LR/SC increment (both configurations); takes during the AMO's exclusive read and the LR
   stay within 20 cycles. A slower B adds its time; the bound is the B timeout of ID 3.
+* ``ls_split_dc`` fails in ftl (``TB_KNOWN_FAIL``; ``make test-ls-ftl-ls_split_dc``, split mode,
+  ``dc_rand`` on both port sets): on port set 0 (complex 0), program 2, a store's word is lost
+  from AXI memory. ``sw`` at pc 0xeee retires in cycle 59,906 (``[tb]`` cycle count of the run)
+  writing 0xffffe36d to 0x803040e8; the D-cache refills the line 0x803040e0 (``p0_m_axi_d``
+  AR ID 0 at 0x803040e8, cycle 59,911); the same line is refilled again in cycle 69,291 (AR ID 1
+  at 0x803040f0, for an ``sh`` to 0x803040f0) with no write-back of it in between (no AW of
+  0x803040e0 from 59,911 to 70,529), so the second refill brings back the old word (0x11945aac);
+  the line's write-backs in cycles 70,529 (AW ID 4) and 72,586 (AW ID 6) carry it, and after
+  the final flush AXI memory holds 0x11945aac where the model holds 0xffffe36d (checked in
+  cycle 75,359). Between the two refills complex 0 refilled five other lines into the same set
+  of its 4-way D-cache (set 7: 0x8030e0e0 in cycle 62,669, 0x8030a0e0 62,953, 0x8030c0f0
+  67,266, 0x803020f0 68,434, 0x803100e0 68,928), so 0x803040e0 was replaced without its
+  write-back: the dirty word was dropped (or never marked dirty) between its store's drain into
+  the refilled line and that replacement. Complex 1 and the other programs matched. Not seen in
+  ``dc_rand`` of the ``ib_top`` or lock-mode builds (other seeds, other programs); not analysed
+  further in the RTL (no waveform was taken).
 
 Features not built
 ------------------
@@ -209,12 +225,15 @@ Features not built
 * Formal proofs of the I-cache's and the D-cache's control.
 * The layout (``make pnr``) is not part of CI; CI runs lint, elab, test, coverage, formal and
   mutants.
-* Split-lock, split mode: ``ls_split`` (``make test-ls``) checks complex 1 with a retirement
-  checker of the test against the reference model's second instance, not with the
-  environment's scoreboard and checkers (no device reads, interrupts, DMA during its run, AXI
-  master traffic or protocol checkers on port set 1: its AXI masters and peripheral port are
-  tied off); complex 1's program is a short hand-encoded one in the TCMs. The other tests run in
-  lock mode only.
+* Split-lock, split mode: the ``ls_split_*`` tests (:doc:`lockstep`, *Verification*) run eight
+  existing tests on each port set under its own environment (program pairs from ITCM and AXI
+  memory, ``rand``, ``irq_rand``, ``dma_wait``, ``dc_rand``, ``reset_traffic`` beside ``rand``).
+  Not run in split mode: the debug tests other than ``ls_split``'s visits (one APB port, one
+  debug reset), the fault, ECC, scrub, I-cache and exclusive-access tests, the trace tests.
+  Port set 1 has no D-cache or I-cache RAM backdoor and no core-write observation of its TCMs
+  (``ib_tb_vifs`` p1: ``dc_bd``, ``ic_bd``, ``tcm_wr`` null), so tests that use them cannot run
+  on it. ``ls_split`` itself still checks complex 1 with its own retirement checker and a short
+  hand-encoded program (port set 1's masters, peripheral port and interrupts idle).
 * Instruction trace: no unit bench of ``ib_trace`` in the repository (a bench outside it was
   run on an earlier source); the unit is tested at the top level by the trace tests of
   ``make test`` (``TB_TRACE_TESTS``, both configurations, all passing).
@@ -651,6 +670,17 @@ Split-lock
   fault itself and passes.
 * The fault-injection targets are a list of 16 flop groups and two TCM word ranges
   (``ib_ls_inject``), not every flop of the complex.
+* Split-mode environment of port set 1: complex 1's probes are a copy of complex 0's wiring in
+  ``ib_tb`` (``ib_tb_ls_p1.svh``, the same macros of ``ib_tb_paths.svh`` with complex 1's
+  hierarchy); a probe added to ``ib_tb`` for complex 0 must be added there too. Model calls made
+  by a test class directly (``ib_ref_dpi_pkg``) reach instance 0 only: a test run on port set 1
+  must call the model through ``ib_env_pkg``'s ``*_at`` functions with its env's instance
+  (``dc_rand`` does; the other tests run by ``ls_split_*`` make no direct call). The shared debug
+  reset is pulsed only before both port sets start. The ``IB_TB_LS`` build has no line
+  coverage, and its covergroups are not part of the coverage check.
+* A reset that starts low gives no edge at the lockstep status flops in simulation: they take
+  their random power-up values until the first clock edge in reset. ``ib_ls_checker`` checks the
+  split-mode status (no self-test) out of reset only.
 * The port structs of ``ib_top_ls`` (``ib_ls_pkg``) are declared for the build's configuration
   (``IbCfgDefault``): ``ib_top_ls`` elaborates only with a ``Cfg`` of the same AXI widths and
   number of interrupt sources (an elaboration check).

@@ -217,10 +217,12 @@ Verification
 ------------
 
 The ``IB_TB_LS`` build of the top-level testbench (``make test-ls``, part of ``make test-top``)
-instantiates ``ib_top_ls`` behind ``ib_tb_ls_wrap``, which gives it ``ib_top``'s port list and
-a few controls for the split-mode tests. Lock mode (every test but ``ls_split``): port set 0 is
-on the environment's agents, port set 1 is tied off, debug accesses go to complex 0. The
-backdoor writes of the TCMs reach both complexes. The hierarchical paths of the environment
+instantiates ``ib_top_ls`` behind ``ib_tb_ls_wrap``, which gives it ``ib_top``'s port list for
+port set 0, port set 1's ports (``p1_``, the AXI masters, peripheral port and interrupts on the
+testbench's interfaces) and the split-mode controls. Lock mode (every test but ``ls_split`` and
+``ls_split_*``): port set 0 is on the environment's agents, port set 1's inputs are idle, debug
+accesses go to complex 0. The backdoor writes of the TCMs reach both complexes (in split mode
+one each: ``ib_tcm_bd_if``'s complex mask). The hierarchical paths of the environment
 lead to complex 0 and shell 0, so every test checks complex 0 as it checks ``ib_top``
 (reference model, scoreboards, protocol checkers). ``ib_ls_checker`` adds to every test:
 ``ls_err_o`` never rises; after every reset the self-test completes with every group seen and
@@ -237,7 +239,43 @@ diverging groups, ``p0_safe_state_o`` high, the ``ESRC_LOCKSTEP`` event at compl
 collector with those groups and its NMI request; a fault that reaches no output within 1500
 cycles must leave ``ls_err_o`` low.
 
-``ls_split`` runs the pair in split mode (``+LS_SPLIT``; ``ls_lock_i`` low from time 0). Complex
+Split mode (``+LS_SPLIT``; ``ls_lock_i`` low from time 0): port set 1 has its own interfaces
+(core and watchdog resets, AXI masters, slave port, peripheral port, interrupts), complex 1's
+probes (the paths of complex 0 with complex 1's hierarchy, ``ib_tb_ls_p1.svh``), the protocol
+checkers of ``ib_top_bind`` on its ports (``ib_tb_ls_bind``, in reset with its core reset and in
+lock mode) and TCM backdoor. The debug port and the debug reset are shared.
+
+The tests ``ls_split_*`` (``ib_test_ls_pair``) run an existing top-level test on each port set
+at the same time, each under its own environment: port set 0 under the testbench's
+(reference-model instance 0), port set 1 under a second ``ib_env`` on its interfaces: AXI
+memory models with their own memory on both masters (latency, reordering by ID and error
+injection as the test configures them), DMA master on its slave port with the DMA scoreboard,
+peripheral-port agent, interrupt agent, the scoreboard on model instance 1 (hart ID
+``hart_id_i + 1``), the D-cache, instruction-master and fault checkers. Each environment's
+calls of the model go to its instance (``ib_env_pkg::ib_ref_enter``; instance 0 is selected
+whenever simulation time passes). Each test resets only its own port set's core and watchdog
+(the shared debug reset is pulsed once, before both start). Programs come from the sw flow as
+for ``ib_top``:
+
+* ``ls_split_prog:c_mix``: ``c_mix`` on port set 0, ``periph`` (peripheral-port reads and
+  writes) on port set 1, code in the ITCMs; ``axi-ls_split_prog:c_mix``: ``c_mix`` and
+  ``ftl_kernel`` with code in AXI memory (I-cache, instruction master); ``ls_split_prog_x:c_mix``:
+  ``c_mix`` from the ITCM on port set 0, ``ftl_kernel`` from AXI memory on port set 1.
+* ``ls_split_rand``: ``rand`` on both; ``ls_split_irq``: ``irq_rand`` on both (interrupt and
+  NMI stimulus and the interrupt checker per port set, the checker on its model instance);
+  ``ls_split_dma``: ``dma_wait`` on both (DMA bursts into each DTCM beside a program, DTCM wait
+  at most four cycles); ``ls_split_dc``: ``dc_rand`` on both (D-cache, AXI data master, AXI
+  memory compared with the model after the final flush).
+* ``ls_split_reset0``: ``reset_traffic`` on port set 0 (core reset under DMA traffic, program
+  reloaded) while port set 1 runs ``rand``; ``ls_split_reset1``: the other way round. The test
+  counts the records the running port set retires while the other is in reset and requires
+  some.
+
+The test passes when both tests and both environments report no error and each port set had
+more than 100 records checked; it prints each port set's checked records and its bus traffic.
+
+``ls_split`` runs the pair in split mode without port set 1's environment (port set 1's
+masters, peripheral port and interrupts idle). Complex
 0 runs a generated program under the environment (reference-model instance 0 and every
 checker of ``ib_top``) with 16 DMA word writes into its DTCM beside the program, read back by
 DMA afterwards. Complex 1 gets a different program (hand-encoded in the test: ``mhartid``, a
@@ -267,6 +305,21 @@ self-test and was detected within the bound (the second OR tree). ``ls_split``: 
 2,737 (ftl) and 2,726 (channel) instructions under the environment; complex 1's 3,131 (ftl)
 and 2,893 (channel) retirement records matched model instance 1; both debug visits and the
 DMA read-backs passed.
+
+Measured, ``ls_split_*`` (``make test-ls-<cfg>-<test>``, both configurations; records checked
+by model instance 0 / 1): ftl ``ls_split_prog:c_mix`` 38,476 / 28,135 (port set 1's ``periph``:
+10 peripheral reads, 6 writes), ``axi-ls_split_prog:c_mix`` 307,168 / 507,129 (55 / 46
+instruction-master bursts), ``ls_split_prog_x:c_mix`` 317,004 / 507,128 (0 / 46),
+``ls_split_rand`` 10,679 / 10,656, ``ls_split_irq`` 64,148 / 69,635 (2,161 / 1,763 interrupts
+taken), ``ls_split_dma`` 2,138 / 1,996 (34 / 35 DMA bursts, DTCM wait at most 2 cycles on
+both), ``ls_split_reset0`` 13,479 / 10,377 (port set 1 retired 6 records while port set 0 was
+in reset), ``ls_split_reset1`` 9,815 / 13,908 (port set 0: 4); all passed but ``ls_split_dc``
+(77,093 / 56,741 records, 1,345 / 1,713 data-master reads, 778 / 934 writes), which fails on
+port set 0 (:doc:`known_issues`, a dirty word lost by complex 0's D-cache). Channel: all nine
+passed (``ls_split_dc`` 22,912 / 24,113 records, 986 / 974 reads, 614 / 580 writes;
+``ls_split_irq`` 676 / 1,962 interrupts; ``ls_split_reset0`` 5 records, ``ls_split_reset1``
+6, retired by the running port set while the other was in reset). The lock-mode tests of
+``TB_LS_TESTS`` and ``ls_split`` passed in both configurations on this testbench.
 
 The planted stuck compare (mutant M31 of ``dv/mutants/mutants.tsv``, a directed row: bit 5 of
 every group's XOR ignored by its flag, a copy of ``ib_ls_cmp``) runs with ``make mutants``

@@ -1155,8 +1155,8 @@ Split-lock
 ----------
 
 Tests of ``ib_top_ls`` (:doc:`lockstep`) in the ``IB_TB_LS`` build of the testbench (lock mode,
-port set 0 on the agents; ``ls_split`` in split mode): ``make test-ls``, part of
-``make test-top``.
+port set 0 on the agents; ``ls_split`` and ``ls_split_*`` in split mode, the latter with each
+port set under its own environment): ``make test-ls``, part of ``make test-top``.
 
 .. list-table::
    :header-rows: 1
@@ -1205,6 +1205,19 @@ port set 0 on the agents; ``ls_split`` in split mode): ``make test-ls``, part of
        words; mhartid, DPC and a register of each complex by abstract command over the shared
        APB port; ``ib_ls_checker``: LOCK 0, no self-test, ``ls_err_o`` low
      - run (ftl, channel)
+   * - Split mode: each port set as ``ib_top`` under its own environment at the same time
+       (programs from ITCM and AXI memory, random streams, interrupts, DMA, D-cache, a core
+       reset of one port set under traffic while the other runs)
+     - ``ls_split_prog:c_mix``, ``axi-ls_split_prog:c_mix``, ``ls_split_prog_x:c_mix``,
+       ``ls_split_rand``, ``ls_split_irq``, ``ls_split_dma``, ``ls_split_dc``,
+       ``ls_split_reset0``, ``ls_split_reset1`` (``ib_test_ls_pair``: ``prog``, ``rand``,
+       ``irq_rand``, ``dma_wait``, ``dc_rand``, ``reset_traffic`` on the port sets)
+     - per port set: the test's own checks, the scoreboard on its model instance (hart ID
+       ``hart_id_i`` / ``hart_id_i + 1``), DMA scoreboard, D-cache, instruction-master,
+       interrupt and fault checkers, protocol checkers on its ports (``ib_tb_ls_bind`` for port
+       set 1); more than 100 records checked on each; for the reset tests records retired by the
+       running port set during the other's reset; ``ib_ls_checker`` in split mode
+     - run (ftl, channel); ``ls_split_dc`` fails in ftl (known issue)
 
 Single-precision floating point
 -------------------------------

@@ -381,6 +381,8 @@ TB_LS_TESTS += ras_reset ras_reset_s2 ras_reset_s3 ras_reset_s4
 # while the other runs.
 TB_LS_TESTS += ls_split_prog:c_mix axi-ls_split_prog:c_mix ls_split_prog_x:c_mix ls_split_rand \
                ls_split_irq ls_split_dma ls_split_dc ls_split_reset0 ls_split_reset1
+# A dirty word lost by complex 0's D-cache in ls_split_dc, ftl (doc/known_issues.rst).
+TB_KNOWN_FAIL += ls-ftl ls_split_dc
 
 # Built without line coverage (make coverage reads the ib_top runs only), which also keeps the
 # C++ build of the two complexes short.

@@ -11,7 +11,7 @@ class ib_tcm_loader;
   ib_pkg::ib_cfg_t           cfg;
   bit                        to_model = 1'b1;  // mirror every write into the reference model
 
-  int unsigned ref_inst = 0;  // reference-model instance (ib_env_pkg::ib_ref_enter)
+  int unsigned               ref_inst = 0;  // reference-model instance (ib_env_pkg::ib_ref_enter)
 
   function new(virtual ib_tcm_bd_if bd, ib_pkg::ib_cfg_t cfg, ib_axi_mem_pkg::ib_axi_mem axi_mem);
     this.bd      = bd;

@@ -9,47 +9,47 @@
 `define IB_TB_SHELL `IB_TB_PAIR.g_core[1].u_core.u_shell
 
 initial begin
-axi_i1_if.bus_bytes = AxiSw;
-axi_d1_if.bus_bytes = AxiSw;
-irq1_if.num_src = IrqN;
-axi_i1_if.arready = 1'b0;
-axi_i1_if.rvalid = 1'b0;
-axi_i1_if.rid = '0;
-axi_i1_if.rdata = '0;
-axi_i1_if.rresp = '0;
-axi_i1_if.rlast = 1'b0;
-axi_d1_if.awready = 1'b0;
-axi_d1_if.wready = 1'b0;
-axi_d1_if.bvalid = 1'b0;
-axi_d1_if.bid = '0;
-axi_d1_if.bresp = '0;
-axi_d1_if.arready = 1'b0;
-axi_d1_if.rvalid = 1'b0;
-axi_d1_if.rid = '0;
-axi_d1_if.rdata = '0;
-axi_d1_if.rresp = '0;
-axi_d1_if.rlast = 1'b0;
-periph1_if.rvalid = 1'b0;
-periph1_if.rdata = '0;
-periph1_if.err = 1'b0;
-irq1_if.irq = '0;
-irq1_if.nmi = 1'b0;
-probe1_if.fetch_enable = 1'b0;
-probe1_if.boot_addr = Cfg.ItcmBase;
-probe1_if.hart_id = 32'h1;
+  axi_i1_if.bus_bytes    = AxiSw;
+  axi_d1_if.bus_bytes    = AxiSw;
+  irq1_if.num_src        = IrqN;
+  axi_i1_if.arready      = 1'b0;
+  axi_i1_if.rvalid       = 1'b0;
+  axi_i1_if.rid          = '0;
+  axi_i1_if.rdata        = '0;
+  axi_i1_if.rresp        = '0;
+  axi_i1_if.rlast        = 1'b0;
+  axi_d1_if.awready      = 1'b0;
+  axi_d1_if.wready       = 1'b0;
+  axi_d1_if.bvalid       = 1'b0;
+  axi_d1_if.bid          = '0;
+  axi_d1_if.bresp        = '0;
+  axi_d1_if.arready      = 1'b0;
+  axi_d1_if.rvalid       = 1'b0;
+  axi_d1_if.rid          = '0;
+  axi_d1_if.rdata        = '0;
+  axi_d1_if.rresp        = '0;
+  axi_d1_if.rlast        = 1'b0;
+  periph1_if.rvalid      = 1'b0;
+  periph1_if.rdata       = '0;
+  periph1_if.err         = 1'b0;
+  irq1_if.irq            = '0;
+  irq1_if.nmi            = 1'b0;
+  probe1_if.fetch_enable = 1'b0;
+  probe1_if.boot_addr    = Cfg.ItcmBase;
+  probe1_if.hart_id      = 32'h1;
 end
 
 // Port set 1's clock domains are port set 0's clocks: the same periods.
-assign core1_cr.period_ps = core_cr.period_ps;
-assign wdt1_cr.period_ps = wdt_cr.period_ps;
+assign core1_cr.period_ps  = core_cr.period_ps;
+assign wdt1_cr.period_ps   = wdt_cr.period_ps;
 assign dbg_nc_cr.period_ps = dbg_cr.period_ps;
 
 // Write channels of the read-only instruction master stay idle.
-assign axi_i1_if.awvalid = 1'b0;
-assign axi_i1_if.wvalid = 1'b0;
-assign axi_i1_if.bready = 1'b0;
+assign axi_i1_if.awvalid   = 1'b0;
+assign axi_i1_if.wvalid    = 1'b0;
+assign axi_i1_if.bready    = 1'b0;
 
-assign probe1_if.retire  = `IB_TB_RETIRE;
+assign probe1_if.retire    = `IB_TB_RETIRE;
 `ifdef IB_TB_FP_IFACE
 for (genvar s = 0; s < 2; s++) begin : g_fp_ret1
   assign probe1_if.ret_frd_we[s]    = `IB_TB_RETIRE[s].frd_we;
