@@ -229,7 +229,9 @@ Features not built
   existing tests on each port set under its own environment (program pairs from ITCM and AXI
   memory, ``rand``, ``irq_rand``, ``dma_wait``, ``dc_rand``, ``reset_traffic`` beside ``rand``).
   Not run in split mode: the debug tests other than ``ls_split``'s visits (one APB port, one
-  debug reset), the fault, ECC, scrub, I-cache and exclusive-access tests, the trace tests.
+  debug reset), the fault, ECC, scrub, I-cache and exclusive-access tests, the trace tests; no
+  split-mode test configures AXI error injection or peripheral-port errors (the agents of port
+  set 1 have them, unused).
   Port set 1 has no D-cache or I-cache RAM backdoor and no core-write observation of its TCMs
   (``ib_tb_vifs`` p1: ``dc_bd``, ``ic_bd``, ``tcm_wr`` null), so tests that use them cannot run
   on it. ``ls_split`` itself still checks complex 1 with its own retirement checker and a short

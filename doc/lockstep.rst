@@ -319,7 +319,10 @@ port set 0 (:doc:`known_issues`, a dirty word lost by complex 0's D-cache). Chan
 passed (``ls_split_dc`` 22,912 / 24,113 records, 986 / 974 reads, 614 / 580 writes;
 ``ls_split_irq`` 676 / 1,962 interrupts; ``ls_split_reset0`` 5 records, ``ls_split_reset1``
 6, retired by the running port set while the other was in reset). The lock-mode tests of
-``TB_LS_TESTS`` and ``ls_split`` passed in both configurations on this testbench.
+``TB_LS_TESTS`` and ``ls_split`` passed in both configurations on this testbench. A planted
+error (port set 1's model given hart ID ``hart_id_i`` instead of ``hart_id_i + 1``, not
+committed) made ``ls_split_prog:c_mix`` with ``+PROG1=csr_priv`` fail at port set 1's
+``csrr mhartid`` (cycle 345, the port-set-1 scoreboard's model mismatch).
 
 The planted stuck compare (mutant M31 of ``dv/mutants/mutants.tsv``, a directed row: bit 5 of
 every group's XOR ignored by its flag, a copy of ``ib_ls_cmp``) runs with ``make mutants``
