@@ -366,8 +366,10 @@ cov-top:
 # Split-lock pair: the testbench top ib_tb built with IB_TB_LS runs ib_top_ls in lock mode behind
 # ib_tb_ls_wrap (port set 0 on the agents). Each test of TB_LS_TESTS runs with the checks it has
 # on ib_top plus ib_ls_checker (no mismatch, self-test after every reset); it passes when both
-# the test's PASS line and the "LS PASS" line are printed. ls_split runs the pair in split mode
-# (+LS_SPLIT): two programs, one per complex, each on its own reference-model instance.
+# the test's PASS line and the "LS PASS" line are printed. ls_split and ls_split_* run the pair
+# in split mode (+LS_SPLIT): ls_split two programs, one per complex, each on its own
+# reference-model instance; ls_split_* an existing test on each port set under its own
+# environment (ib_test_ls_pair).
 #   make test-ls             every lockstep test, both configurations
 #   make test-ls-ftl-<test>  one test (also channel)
 TB_LS_TESTS ?= idle rand irq_lat dbg_halt:c_mix dbg_regacc fault_wdt fault_rwdt dma_tput \

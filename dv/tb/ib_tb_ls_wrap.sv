@@ -1,6 +1,7 @@
 // ib_tb_ls_wrap: the lockstep pair ib_top_ls behind the port list of ib_top, for the testbench
 // top ib_tb built with IB_TB_LS: port set 0 carries ib_top's ports, port set 1 the same ports
-// with the prefix p1_ (its watchdog clock is port set 0's); dbg_paddr_i[12] is dbg_sel1_i. Lock
+// with the prefix p1_, its AXI4 masters, peripheral port and interrupts as the testbench's
+// interfaces (its watchdog clock is port set 0's); dbg_paddr_i[12] is dbg_sel1_i. Lock
 // selects the mode (1: lock) unless ls_split_i is set (split mode, static from time 0). In split
 // mode port set 1's inputs reach ib_top_ls; in lock mode they are idle (0, its resets port set
 // 0's), which ib_top_ls ignores there, and its outputs are ib_top_ls's (0 in lock mode).
