@@ -119,6 +119,7 @@ include dv/dcache/dcache.mk
 include dv/fpu/fpu.mk
 include dv/l2/l2.mk
 include dv/tb.mk
+include dv/cluster/cluster.mk
 include syn/synth.mk
 include dv/netlist/netlist.mk
 

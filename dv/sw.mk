@@ -48,7 +48,7 @@ TB_SW_LAYOUT_channel_dc_ftl_kernel := -T $(TB_CASES)/ib_link.ld \
 
 TB_PROG_SRCS := $(filter-out $(TB_CASES)/crt0.S,$(wildcard $(TB_CASES)/*.S $(TB_CASES)/*.c))
 TB_ALL_PROGS := $(sort $(basename $(notdir $(TB_PROG_SRCS))))
-TB_PROGS     := $(filter-out ic_%,$(TB_ALL_PROGS))
+TB_PROGS     := $(filter-out ic_% cl_%,$(TB_ALL_PROGS))
 TB_AXI_PROGS := c_mix ftl_kernel branch_bench fetch_dbl trace_mix smepmp $(filter ic_%,$(TB_ALL_PROGS))
 TB_SW_DEPS   := $(TB_CASES)/crt0.S $(TB_CASES)/ib_link.ld $(TB_CASES)/ib_link_axi.ld \
                 $(wildcard $(TB_CASES)/*.h)

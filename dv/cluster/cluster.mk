@@ -1,0 +1,118 @@
+# cluster.mk: bench of the two-core cluster ib_cluster (dv/cluster, tb_cluster) under Verilator.
+# Included by the top-level Makefile after dv/tb.mk (it uses TB_BUILD, TB_SW_DIR, the program
+# rules of dv/sw.mk and the model's DPI sources).
+#   make test-cluster              every cluster test, both configurations; prints PASS, FAIL or
+#                                  KNOWN-FAIL per test and "N passed, M failed, K known failing"
+#   make test-cluster-ftl          one configuration (also test-cluster-channel)
+#   make tb-cluster-ftl            build the simulator only (also tb-cluster-channel)
+#   make test-cluster-ftl-<prog>   one test (programs of CL_TESTS), e.g. test-cluster-ftl-cl_mp
+# Each test runs one program of dv/tests/cases (cl_*, linked by ib_link_cluster.ld: code and
+# shared data in AXI memory, tohost and bss in each core's DTCM) on both cores, with a fixed
+# seed, +verilator+rand+reset+2 and a cycle limit; it passes when the run exits 0 and prints
+# "PASS cl". The simulator is built without coverage instrumentation (two complexes and the L2).
+
+CL_TESTS := cl_amo_cnt cl_lrsc_cnt cl_mp cl_sb cl_fshare cl_evict
+CL_CONFIGS := ftl channel
+CL_BUILD = $(TB_BUILD)/cluster-$(1)
+
+TB_SW_LAYOUT_cl := -T $(TB_CASES)/ib_link_cluster.ld -Wl,--defsym=CODE_ORG=0x80000000 \
+                   -Wl,--defsym=SHARED_ORG=0x80100000 -Wl,--defsym=DTCM_ORG=0x10000000 \
+                   -Wl,--defsym=DTCM_LEN=0x2000
+$(foreach p,$(CL_TESTS),$(eval $(call tb_sw_rules,cl,$(p))))
+$(foreach p,$(CL_TESTS),$(eval $(TB_SW_DIR)/cl/$(p).elf: $(TB_CASES)/ib_link_cluster.ld))
+
+CL_SRCS := dv/tb/ib_axi_if.sv dv/tb/ib_axi_sva.sv dv/agents/axi/ib_axi_pkg.sv \
+           dv/agents/axi_mem/ib_axi_mem_pkg.sv dv/cluster/ib_cl_if.sv dv/cluster/ib_cl_pkg.sv \
+           dv/cluster/tb_cluster.sv
+CL_DEPS := $(CL_SRCS) $(wildcard dv/cluster/*.svh dv/agents/axi/*.sv dv/agents/axi_mem/*.sv) \
+           dv/env/ib_mem_image.sv dv/cluster/cluster.mk
+CL_VFLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
+             --top-module tb_cluster -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
+             --build-jobs $(TB_JOBS) -O2 -MAKEFLAGS OPT_FAST=$(TB_COPT) -MAKEFLAGS OPT_SLOW=-O0 \
+             -CFLAGS "-std=c++17 -I$(abspath $(MODEL_INC))" \
+             +incdir+dv/tb +incdir+dv/agents/axi +incdir+dv/agents/axi_mem +incdir+dv/env \
+             +incdir+dv/cluster
+
+# $(1) config
+define cl_cfg_rules
+CL_SIM_$(1) := $(call CL_BUILD,$(1))/obj/Vtb_cluster
+
+$$(CL_SIM_$(1)): $(CL_DEPS) $(MODEL_DPI_SRCS) $(MODEL_DPI_PKG) $(shell find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f')
+	@mkdir -p $(call CL_BUILD,$(1))
+	$(VERILATOR) $(CL_VFLAGS) $(call tb_cfg_define,$(1)) -Mdir $(call CL_BUILD,$(1))/obj \
+	  -f rtl/cluster.f $(MODEL_DPI_PKG) $(CL_SRCS) $(abspath $(MODEL_DPI_SRCS)) \
+	  > $(call CL_BUILD,$(1))/build.log 2>&1 || { tail -40 $(call CL_BUILD,$(1))/build.log; exit 1; }
+
+.PHONY: tb-cluster-$(1) test-cluster-$(1)
+tb-cluster-$(1): $$(CL_SIM_$(1))
+test-cluster-$(1): $(foreach t,$(CL_TESTS),test-cluster-$(1)-$(t))
+endef
+
+# $(1) config, $(2) program
+define cl_test_rules
+.PHONY: test-cluster-$(1)-$(2)
+test-cluster-$(1)-$(2): $$(CL_SIM_$(1)) $(TB_SW_DIR)/cl/$(2).vmem
+	@mkdir -p $(call CL_BUILD,$(1))/logs
+	@rm -f $(call CL_BUILD,$(1))/logs/$(2).result
+	@cd $(call CL_BUILD,$(1)) && seed=$$$$(echo $(2) | cksum | cut -c1-6) && \
+	  timeout 1800 ./obj/Vtb_cluster +PROG=$(2) +SW_DIR=$(abspath $(TB_SW_DIR))/cl \
+	  +verilator+seed+$$$$seed +verilator+rand+reset+2 \
+	  > logs/$(2).log 2>&1; rc=$$$$?; \
+	  if [ $$$$rc -eq 0 ] && grep -q '^PASS cl ' logs/$(2).log; then \
+	    echo "PASS cluster-$(1) $(2)" | tee logs/$(2).result; \
+	  else \
+	    reason=$$$$(grep -m1 -E '^FAIL |%Error|%Fatal|Assertion failed' logs/$(2).log | cut -c1-200); \
+	    echo "FAIL cluster-$(1) $(2): rc $$$$rc $$$$reason" | tee logs/$(2).result; \
+	  fi
+endef
+
+$(foreach c,$(CL_CONFIGS),$(eval $(call cl_cfg_rules,$(c))))
+$(foreach c,$(CL_CONFIGS),$(foreach t,$(CL_TESTS),$(eval $(call cl_test_rules,$(c),$(t)))))
+
+# Tests whose failure is a listed known issue (doc/known_issues.rst, a line and a reason each;
+# pairs: config test): printed as KNOWN-FAIL, they do not fail test-cluster.
+CL_KNOWN_FAIL ?=
+
+CL_RESULTS := $(foreach c,$(CL_CONFIGS),$(foreach t,$(CL_TESTS),\
+                $(call CL_BUILD,$(c))/logs/$(t).result))
+
+.PHONY: test-cluster
+test-cluster: $(foreach c,$(CL_CONFIGS),test-cluster-$(c))
+	@rm -f $(TB_BUILD)/cluster-summary.txt
+	@for f in $(CL_RESULTS); do \
+	  if [ -f $$f ]; then cat $$f; else echo "FAIL $$f: did not run"; fi; \
+	done > $(TB_BUILD)/cluster-summary.txt
+	@set -- $(CL_KNOWN_FAIL); \
+	  while [ $$# -ge 2 ]; do \
+	    sed -i "s/^FAIL cluster-$$1 $$2:/KNOWN-FAIL cluster-$$1 $$2:/" $(TB_BUILD)/cluster-summary.txt; \
+	    grep -q "^PASS cluster-$$1 $$2\$$" $(TB_BUILD)/cluster-summary.txt \
+	      && echo "NOTE: $$1 $$2 is listed as known failing but passed"; \
+	    shift 2; \
+	  done
+	@pass=$$(grep -c '^PASS' $(TB_BUILD)/cluster-summary.txt); \
+	  fail=$$(grep -c '^FAIL' $(TB_BUILD)/cluster-summary.txt); \
+	  known=$$(grep -c '^KNOWN-FAIL' $(TB_BUILD)/cluster-summary.txt); \
+	  grep '^FAIL' $(TB_BUILD)/cluster-summary.txt || true; \
+	  grep '^KNOWN-FAIL' $(TB_BUILD)/cluster-summary.txt | sed 's/$$/ (listed in doc\/known_issues.rst)/' || true; \
+	  echo "cluster: $$pass passed, $$fail failed, $$known known failing"; test $$fail -eq 0
+
+# Self-test of the coherence checker on hand-written event sequences (no cluster; part of
+# make test).
+CL_COH_SRCS := dv/tb/ib_axi_if.sv dv/agents/axi/ib_axi_pkg.sv dv/agents/axi_mem/ib_axi_mem_pkg.sv \
+               dv/cluster/ib_cl_if.sv dv/cluster/ib_cl_pkg.sv dv/cluster/tb_cl_coh_selftest.sv
+CL_COH_SIM := $(TB_BUILD)/cluster-coh/obj/Vtb_cl_coh_selftest
+
+$(CL_COH_SIM): $(CL_DEPS) dv/cluster/tb_cl_coh_selftest.sv $(MODEL_DPI_SRCS) $(MODEL_DPI_PKG)
+	@mkdir -p $(TB_BUILD)/cluster-coh
+	$(VERILATOR) $(subst --top-module tb_cluster,--top-module tb_cl_coh_selftest,$(CL_VFLAGS)) \
+	  -Mdir $(TB_BUILD)/cluster-coh/obj rtl/pkg/ib_isa_pkg.sv rtl/pkg/ib_pkg.sv \
+	  $(MODEL_DPI_PKG) $(CL_COH_SRCS) $(abspath $(MODEL_DPI_SRCS)) \
+	  > $(TB_BUILD)/cluster-coh/build.log 2>&1 || { tail -40 $(TB_BUILD)/cluster-coh/build.log; exit 1; }
+
+.PHONY: test-cluster-coh
+test-cluster-coh: $(CL_COH_SIM)
+	@cd $(TB_BUILD)/cluster-coh && timeout 300 ./obj/Vtb_cl_coh_selftest > selftest.log 2>&1; \
+	  rc=$$?; if [ $$rc -eq 0 ] && grep -q '^PASS cl_coh' selftest.log; then \
+	    echo "PASS cluster coherence checker self-test"; \
+	  else echo "FAIL cluster coherence checker self-test: rc $$rc $$(grep -m1 -E '^FAIL|%Error' selftest.log)"; \
+	    cat selftest.log; exit 1; fi

@@ -1,0 +1,151 @@
+// ib_cl_core_chk: the retirement checker of one core of the cluster. Every retirement record of
+// the core (slot 0, then slot 1, sampled at the falling clock edge) goes to the core's own
+// reference-model instance (ib_ref_select(core), as the split-lock bench's second complex).
+// The model cannot know the other core's stores, so a record that reads AXI memory (a load, LR,
+// or an AMO's read part) first writes the bytes the core read into the model's memory: the
+// model then checks everything else of the record (address, lanes, the register result, an
+// AMO's stored value from the value read, control flow), and the coherence checker decides
+// whether the value read was allowed. Each accepted record that accesses AXI memory goes to the
+// coherence checker. A store to the program's tohost word ends the core's program (exit code
+// value >> 1); stores to tb_result are kept as the program's result words.
+class ib_cl_core_chk;
+
+  int unsigned             core;
+  ib_pkg::ib_cfg_t         cfg;
+  virtual ib_cl_if         vif;
+  ib_cl_coh_checker        coh;
+  bit               [31:0] tohost;
+  bit               [31:0] result_base;
+  bit               [31:0] result                                    [64];
+  bit                      done;
+  bit               [31:0] exit_val;
+  longint unsigned         t_done;
+  longint unsigned         n_ret;  // records checked
+  longint unsigned         n_axi;  // of them, accesses to AXI memory
+  bit                      failed;
+  string                   fail_msg;
+
+  function new(int unsigned core, ib_pkg::ib_cfg_t cfg, virtual ib_cl_if vif,
+               ib_cl_coh_checker coh);
+    this.core = core;
+    this.cfg  = cfg;
+    this.vif  = vif;
+    this.coh  = coh;
+  endfunction
+
+  // Model instance of this core: configuration, reset to boot with hart ID hart, image bytes.
+  function void model_load(int cfg_id, bit [31:0] boot, bit [31:0] hart, ib_mem_image img);
+    void'(ib_ref_dpi_pkg::ib_ref_select(core));
+    ib_ref_dpi_pkg::ib_ref_init(cfg_id);
+`ifndef IB_TB_FP_IFACE
+    ib_ref_dpi_pkg::ib_ref_set_fpu(0);
+`endif
+    ib_ref_dpi_pkg::ib_ref_reset(boot, hart);
+    ib_ref_dpi_pkg::ib_ref_set_irq(0, 0, 0);
+    foreach (img.bytes[a]) ib_ref_dpi_pkg::ib_ref_mem_write8(a, img.bytes[a]);
+    void'(ib_ref_dpi_pkg::ib_ref_select(0));
+  endfunction
+
+  local function bit in_axi_mem(bit [31:0] a);
+    return ib_pkg::ib_region(cfg, a) == ib_pkg::REGION_AXIMEM;
+  endfunction
+
+  local function void fail(string msg);
+    if (failed) return;
+    failed   = 1'b1;
+    fail_msg = $sformatf("core %0d: %s", core, msg);
+    $display("[cl] cycle %0d %s", vif.cycle, fail_msg);
+  endfunction
+
+  // The record's kind of AXI-memory access for the coherence checker (-1: none).
+  local function int coh_kind(ib_pkg::ib_retire_t r);
+    bit [6:0] op = r.insn[6:0];
+    bit [4:0] f5 = r.insn[31:27];
+    if (!r.mem_valid || !in_axi_mem(r.mem_addr)) return -1;
+    if (r.insn[1:0] == 2'b11 && (op == 7'h0F || op == 7'h73)) return -1;  // CMO, SYSTEM
+    if (r.insn[1:0] == 2'b11 && op == 7'h2F) begin
+      if (f5 == 5'h02) return int'(ib_cl_coh_checker::EV_LR);
+      if (f5 == 5'h03) return int'(ib_cl_coh_checker::EV_SC);
+      return int'(ib_cl_coh_checker::EV_AMO);
+    end
+    return r.mem_we ? int'(ib_cl_coh_checker::EV_STORE) : int'(ib_cl_coh_checker::EV_LOAD);
+  endfunction
+
+  local function void check_record(ib_pkg::ib_retire_t r, int slot);
+    int    res;
+    int    kind = -1;
+    string msg = "";
+    if (r.kind == ib_pkg::RET_INSN) kind = coh_kind(r);
+    void'(ib_ref_dpi_pkg::ib_ref_select(core));
+    // The value read comes from the cluster: adopted by the model, judged by the coherence
+    // checker.
+    if (kind == int'(ib_cl_coh_checker::EV_LOAD) || kind == int'(ib_cl_coh_checker::EV_LR) ||
+        kind == int'(ib_cl_coh_checker::EV_AMO)) begin
+      for (int b = 0; b < 4; b++) begin
+        if (r.mem_be[b]) begin
+          ib_ref_dpi_pkg::ib_ref_mem_write8({r.mem_addr[31:2], 2'(b)}, r.mem_rdata[8*b+:8]);
+        end
+      end
+    end
+`ifdef IB_TB_FP_IFACE
+    ib_ref_dpi_pkg::ib_ref_set_fp_record(32'(r.frd_we), 32'(r.frd), r.frd_wdata, 32'(r.fp_late),
+                                         32'(r.fp_tag), 32'(r.fflags));
+`endif
+    res = ib_ref_dpi_pkg::ib_ref_check(
+        32'(r.kind),
+        r.pc,
+        r.insn,
+        32'(r.priv),
+        r.cause,
+        r.tval,
+        32'(r.nmi),
+        32'(r.rd_we),
+        32'(r.rd),
+        r.rd_wdata,
+        32'(r.mem_valid),
+        32'(r.mem_we),
+        r.mem_addr,
+        32'(r.mem_be),
+        r.mem_wdata,
+        r.mem_rdata,
+        r.next_pc,
+        0,
+        0
+    );
+    if (res != 0) msg = ib_ref_dpi_pkg::ib_ref_last_error();
+    void'(ib_ref_dpi_pkg::ib_ref_select(0));
+    n_ret++;
+    if (res != 0) begin
+      fail($sformatf("reference model mismatch, slot %0d: %s", slot, msg));
+      return;
+    end
+    if (kind >= 0) begin
+      n_axi++;
+      coh.put(core, ib_cl_coh_checker::kind_e'(kind), r.mem_addr, r.mem_be, r.mem_rdata,
+              r.mem_wdata, vif.cycle, r.pc);
+    end
+    if (r.kind == ib_pkg::RET_INSN && r.mem_valid && r.mem_we) begin
+      if (r.mem_addr == tohost) begin
+        done     = 1'b1;
+        exit_val = r.mem_wdata;
+        t_done   = vif.cycle;
+      end
+      if (r.mem_addr >= result_base && r.mem_addr < result_base + 256) begin
+        result[(r.mem_addr-result_base)>>2] = r.mem_wdata;
+      end
+    end
+  endfunction
+
+  // Checks the records of one cycle (called at the falling edge).
+  function void sample ();
+    ib_pkg::ib_retire_t r[2];
+    if (vif.rst_n !== 1'b1 || failed || done) return;
+    r = (core == 0) ? vif.ret0 : vif.ret1;
+    for (int s = 0; s < 2; s++) begin
+      if (r[s].kind == ib_pkg::RET_NONE) continue;
+      check_record(r[s], s);
+      if (failed || done) return;
+    end
+  endfunction
+
+endclass : ib_cl_core_chk

@@ -1,0 +1,29 @@
+// ib_cl_if: the cluster bench's view of ib_cluster beside its AXI master: resets, static inputs
+// and fetch enables driven by the test, both cores' retirement ports (observed inside the
+// cluster, paths in ib_cl_paths.svh), the fault outputs and the bench's own error flags.
+interface ib_cl_if (
+    input logic clk  // core clock
+);
+  longint unsigned cycle;  // rising edges of clk since time zero
+
+  initial cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  logic                      rst_n;  // core reset of the cluster
+  logic                      dbg_rst_n;  // debug reset
+  logic                      wdt_rst_n;  // watchdog reset
+  logic               [31:0] hart_id;
+  logic               [31:0] boot_addr                           [2];
+  logic               [ 1:0] fetch_enable;
+  // Retirement ports of core 0 and core 1 (slot 0, slot 1)
+  ib_pkg::ib_retire_t        ret0                                [2];
+  ib_pkg::ib_retire_t        ret1                                [2];
+  // Fault outputs of the cluster
+  logic                      fault;
+  logic                      safe_state;
+  logic                      reset_req;
+  // Bench checks: an AXI master ID above 15 (the cluster's IDs are 0 to 13), peripheral
+  // requests (the programs make none), each sticky
+  logic                      id_hi_seen;
+  int unsigned               periph_reqs;
+endinterface : ib_cl_if

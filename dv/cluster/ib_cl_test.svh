@@ -1,0 +1,191 @@
+// ib_cl_test: one program on both cores of ib_cluster. Loads <SW_DIR>/<PROG>.vmem and .sym (the
+// cluster layout: code and shared data in AXI memory), puts the AXI-memory bytes into the
+// memory model behind the L2's master (random ready, latency and stalls, reads of different IDs
+// reordered) and the whole image into each core's reference-model instance, resets the cluster
+// with both cores booting at _start (hart IDs hart_id_i and hart_id_i + 1, hart_id_i even) and
+// runs until both cores have stored to tohost. Each cycle both cores' records are checked by
+// their models and fed to the coherence checker. The test passes when both programs end with
+// exit code 0 (their own checks: counters at N0 + N1, litmus outcomes, final line contents),
+// no model mismatch, no coherence violation or unresolved load, each core made at least
+// MinReads reads of AXI memory and read bytes the other core stored, no fault output rose, no
+// peripheral request and no AXI ID above 15 was seen. Prints "PASS cl <prog>" or
+// "FAIL cl <prog>: <first failure>".
+class ib_cl_test;
+
+  localparam int unsigned MinReads = 10;
+  localparam int unsigned DeferDrain = 8;  // cycles after both programs end
+
+  virtual ib_cl_if                 vif;
+  ib_pkg::ib_cfg_t                 cfg;
+  ib_axi_mem_pkg::ib_axi_mem_agent mem;
+  ib_axi_mem_pkg::ib_axi_mem       init_mem;
+  ib_cl_coh_checker                coh;
+  ib_cl_core_chk                   chk       [2];
+  ib_mem_image                     img;
+  string                           prog;
+  string                           errors    [$];
+  longint unsigned                 max_cycles     = 3_000_000;
+
+  function new(virtual ib_cl_if vif, ib_axi_pkg::ib_axi_vif axi_vif);
+    this.vif = vif;
+    cfg      = ib_pkg::IbCfgDefault;
+    mem      = new("m_axi", axi_vif);
+    init_mem = new();
+    coh      = new(init_mem);
+    for (int c = 0; c < 2; c++) chk[c] = new(c, cfg, vif, coh);
+  endfunction
+
+  function void fail(string msg);
+    errors.push_back(msg);
+    $display("[cl] cycle %0d FAIL: %s", vif.cycle, msg);
+  endfunction
+
+  function void check(bit ok, string msg);
+    if (!ok) fail(msg);
+  endfunction
+
+  // The memory behind the L2: random ready and latency, reordering between IDs, short stalls.
+  function void mem_setup();
+    mem.cfg.max_reads    = 16;
+    mem.cfg.max_writes   = 8;
+    mem.cfg.lat_min      = 1;
+    mem.cfg.lat_max      = 24;
+    mem.cfg.b_lat_min    = 1;
+    mem.cfg.b_lat_max    = 12;
+    mem.cfg.ar_ready_pct = 70;
+    mem.cfg.aw_ready_pct = 70;
+    mem.cfg.w_ready_pct  = 80;
+    mem.cfg.r_gap_pct    = 10;
+    mem.cfg.reorder      = 1'b1;
+    mem.cfg.stall_pct    = 2;
+    mem.cfg.stall_max    = 16;
+    mem.cfg.excl_en      = 1'b1;
+    mem.mon.keep         = 1'b0;
+  endfunction
+
+  function bit load_image(string sw_dir);
+    img = new();
+    if (!img.load_vmem(
+            {sw_dir, "/", prog, ".vmem"}
+        ) || !img.load_syms(
+            {sw_dir, "/", prog, ".sym"}
+        )) begin
+      fail($sformatf("program %s not found in %s", prog, sw_dir));
+      return 1'b0;
+    end
+    foreach (img.bytes[a]) begin
+      if (ib_pkg::ib_region(cfg, a) == ib_pkg::REGION_AXIMEM) begin
+        mem.mem.write8(a, img.bytes[a]);
+        init_mem.write8(a, img.bytes[a]);
+      end
+    end
+    foreach (chk[c]) begin
+      chk[c].tohost      = img.sym("tohost");
+      chk[c].result_base = img.sym("tb_result");
+    end
+    return 1'b1;
+  endfunction
+
+  task run();
+    string           sw_dir;
+    int              cfg_id = 0;
+    longint unsigned t0;
+    bit              fault_seen = 1'b0;
+`ifdef IB_CFG_CHANNEL
+    cfg_id = 1;
+`endif
+    if (!$value$plusargs("PROG=%s", prog)) prog = "";
+    if (!$value$plusargs("SW_DIR=%s", sw_dir)) sw_dir = ".";
+    void'($value$plusargs("MAX_CYCLES=%d", max_cycles));
+    vif.rst_n        = 1'b0;
+    vif.dbg_rst_n    = 1'b0;
+    vif.wdt_rst_n    = 1'b0;
+    vif.fetch_enable = 2'b00;
+    vif.hart_id      = 32'h0;
+    vif.boot_addr    = '{default: 32'h0};
+    mem_setup();
+    mem.run();
+    if (prog == "") fail("no program (+PROG=<name>)");
+    else if (load_image(sw_dir)) begin
+      vif.boot_addr = '{img.sym("_start"), img.sym("_start")};
+      for (int c = 0; c < 2; c++) begin
+        chk[c].model_load(cfg_id, img.sym("_start"), vif.hart_id + c, img);
+      end
+    end
+    repeat (20) @(posedge vif.clk);
+    vif.rst_n     <= 1'b1;
+    vif.dbg_rst_n <= 1'b1;
+    vif.wdt_rst_n <= 1'b1;
+    repeat (8) @(posedge vif.clk);
+    if (errors.size() == 0) vif.fetch_enable <= 2'b11;
+    t0 = vif.cycle;
+    while (errors.size() == 0 && !(chk[0].done && chk[1].done)) begin
+      @(negedge vif.clk);
+      chk[0].sample();
+      chk[1].sample();
+      coh.process(vif.cycle);
+      if (vif.fault === 1'b1 || vif.safe_state === 1'b1 || vif.reset_req === 1'b1) begin
+        fail($sformatf(
+             "fault output raised (fault %b, safe state %b, reset request %b)",
+             vif.fault,
+             vif.safe_state,
+             vif.reset_req
+             ));
+      end
+      foreach (chk[c]) if (chk[c].failed) fail(chk[c].fail_msg);
+      if (coh.failed) fail(coh.fail_msg);
+      if (vif.cycle - t0 > max_cycles) begin
+        fail($sformatf(
+             "programs not finished in %0d cycles (core 0 %0s, core 1 %0s)",
+             max_cycles,
+             chk[0].done ? "done" : "running",
+             chk[1].done ? "done" : "running"
+             ));
+      end
+    end
+    // Whatever is still deferred is decided now.
+    repeat (DeferDrain) @(negedge vif.clk);
+    coh.process(vif.cycle + ib_cl_coh_checker::DeferCycles);
+    if (errors.size() == 0) report();
+    finish();
+  endtask
+
+  function void report();
+    for (int c = 0; c < 2; c++) begin
+      check(chk[c].exit_val == 32'h1, $sformatf(
+            "core %0d: exit code %0d (tohost %h; the program's failing check)",
+            c,
+            chk[c].exit_val >> 1,
+            chk[c].exit_val
+            ));
+      check(coh.n_loads[c] >= MinReads, $sformatf(
+            "core %0d: %0d reads of AXI memory checked (at least %0d expected)",
+            c,
+            coh.n_loads[c],
+            MinReads
+            ));
+      check(coh.n_remote[c] > 0, $sformatf("core %0d: read no byte the other core stored", c));
+      $display({"[cl] core %0d: exit at cycle %0d, %0d records checked by model instance %0d, ",
+                "%0d to AXI memory, results %h %h %h %h"}, c, chk[c].t_done, chk[c].n_ret, c,
+                 chk[c].n_axi, chk[c].result[0], chk[c].result[1], chk[c].result[2],
+                 chk[c].result[3]);
+    end
+    check(coh.pending() == 0, $sformatf("coherence: %0d events not decided", coh.pending()));
+    check(!coh.failed, coh.fail_msg);
+    check(coh.n_unresolved == 0, $sformatf(
+          "coherence: %0d load bytes whose store could not be identified by value", coh.n_unresolved
+          ));
+    check(vif.id_hi_seen !== 1'b1, "an AXI ID above 15 on the L2's master");
+    check(vif.periph_reqs == 0, $sformatf("%0d peripheral requests", vif.periph_reqs));
+    $display("[cl] %s", coh.summary());
+    $display("[cl] AXI memory: %0d read bursts, %0d write bursts", mem.drv.n_reads,
+             mem.drv.n_writes);
+  endfunction
+
+  function void finish();
+    if (errors.size() == 0) $display("PASS cl %s (%0d cycles)", prog, vif.cycle);
+    else $display("FAIL cl %s: %s", prog, errors[0]);
+    $finish;
+  endfunction
+
+endclass : ib_cl_test

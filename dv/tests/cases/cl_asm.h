@@ -1,0 +1,55 @@
+/* cl_asm.h: macros of the two-core cluster programs (cl_*, with ib_tb_asm.h). Both cores run
+ * the same image; the core's role is its hart number's bit 0 (the cluster gives its cores hart
+ * IDs hart_id_i and hart_id_i + 1, the bench drives hart_id_i even). Every value a program
+ * stores to shared memory is unique per address (the coherence checker of the cluster bench
+ * identifies the store a load read by its value).
+ *   CL_INIT               s11 = role (0 or 1), s10 = a per-core seed of CL_DELAY
+ *   CL_DELAY(mask)        a pseudo-random pause of 1 to mask + 1 loop turns (xorshift of s10;
+ *                         uses t6), so that the cores' accesses interleave differently
+ *   CL_BARRIER(reg)       barrier of both cores on the word cl_barrier: reg holds the barrier's
+ *                         number n (1, 2, ...); amoadd.w of 1, then loads until the word is at
+ *                         least 2 * n (uses t4, t5, t6)
+ *   CL_SHARED_BARRIER     the barrier word, alone in its 32-byte line of .shared
+ *   CL_LINE(name)         a 32-byte aligned, zeroed line of .shared named name */
+#ifndef CL_ASM_H
+#define CL_ASM_H
+
+#define CL_INIT           \
+  csrr s11, mhartid;      \
+  andi s11, s11, 1;       \
+  li s10, 0x2545f491;     \
+  slli t6, s11, 7;        \
+  xor s10, s10, t6;       \
+  addi s10, s10, 77
+
+#define CL_DELAY(mask)    \
+  slli t6, s10, 13;       \
+  xor s10, s10, t6;       \
+  srli t6, s10, 17;       \
+  xor s10, s10, t6;       \
+  slli t6, s10, 5;        \
+  xor s10, s10, t6;       \
+  andi t6, s10, mask;     \
+96:                       \
+  addi t6, t6, -1;        \
+  bgez t6, 96b
+
+#define CL_BARRIER(reg)       \
+  la t5, cl_barrier;          \
+  li t4, 1;                   \
+  amoadd.w t6, t4, (t5);      \
+  slli t4, reg, 1;            \
+95:                           \
+  lw t6, 0(t5);               \
+  blt t6, t4, 95b
+
+#define CL_LINE(name) \
+  .balign 32;         \
+  .globl name;        \
+name:                 \
+  .space 32
+
+#define CL_SHARED_BARRIER \
+  CL_LINE(cl_barrier)
+
+#endif
