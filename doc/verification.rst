@@ -1009,6 +1009,109 @@ and the L2 disabled only in the directed modes, not in the random traffic. No fu
 collected; the L2's event pulses (hits, misses, back-invalidations, dirty victims) are counted
 and printed per run, not checked.
 
+Cluster bench
+-------------
+
+``tb_cluster`` (``dv/cluster``, ``dv/cluster/cluster.mk``) runs bare-metal programs on both
+cores of ``ib_cluster``, in ftl and in channel. It is written from the two-core cluster section
+of the architecture, :doc:`coherence`, :doc:`l2` and :doc:`cluster`; of the cluster's RTL it
+reads the port list and, as observation points only, the two cores' retirement ports
+(``dv/cluster/ib_cl_paths.svh``). Targets: ``make tb-cluster-<cfg>`` builds the simulator (no
+coverage instrumentation: two complexes and the L2), ``make test-cluster-<cfg>-<prog>`` runs one
+program, ``make test-cluster`` every program in both configurations with a summary (``PASS``,
+``FAIL``, ``KNOWN-FAIL`` per test from ``CL_KNOWN_FAIL``), ``make test-cluster-coh`` the
+checker's self-test. Each run has a fixed seed (from the program's name), a random initial
+state and a cycle limit, and prints ``PASS cl <prog>`` or ``FAIL cl <prog>: <first failure>``.
+
+Bench:
+
+* the L2's AXI4 master goes to the AXI memory-model slave of ``dv/agents/axi_mem`` (ready 70 to
+  80 %, read latency 1 to 24 cycles, B latency 1 to 12, gaps between beats, short stalls of
+  every channel, reads of different IDs answered out of order, an exclusive monitor per ID),
+  with the AXI protocol checker ``ib_axi_sva`` on the port. The cluster's IDs are 0 to 13, so
+  the memory model's 4-bit IDs carry them; a higher ID fails the test;
+* per core: the TCM slave port idle, the peripheral port answered one cycle after each request
+  (the programs make none; a request fails the test), interrupts and NMI low; the debug port
+  idle; ``fault_o``, ``safe_state_o`` and ``reset_req_o`` must stay low;
+* both cores boot at ``_start`` of one image (hart IDs ``hart_id_i`` = 0 and 1; the programs
+  read ``mhartid`` to take their role), code and shared data in AXI memory, tohost and bss in
+  each core's DTCM (``dv/tests/cases/ib_link_cluster.ld``).
+
+Checks:
+
+* ``ib_cl_core_chk``: every retirement record of core *c* against its own instance of the
+  reference model (``ib_ref_select(c)``, as the split-lock bench checks its second complex).
+  The model does not know the other core's stores, so a record that reads AXI memory (load,
+  LR, the read part of an AMO) first writes the bytes the core read into the model's memory:
+  the model checks everything else (address and lanes, the register result, an AMO's stored
+  value computed from the value read, SC results, control flow) and the coherence checker
+  judges the value. Device loads (the cluster page) take the core's value unchecked;
+* ``ib_cl_coh_checker`` with ``ib_cl_coh_loc``: per byte of AXI memory, a coherence order of
+  the committed stores (the initial memory first) built from the RVWMO rules as the records
+  arrive in each core's program order: a core's stores to a byte follow each other
+  (write-write), a store follows what its core last read there (read-write), a load returns
+  its core's last store there or a later one (write-read) and nothing older than its core's
+  previous load there (read-read), and an AMO's or a paired SC's store comes right after the
+  store its read part read (atomicity: two atomic accesses that read one store fail). The
+  store a load read is found by its value (the programs store unique values per address; a
+  word picks, per byte, the store whose other bytes match too) among the stores retired no
+  later than the load; a value no such store wrote fails once 64 cycles have passed and the
+  other core has nothing older left to check. A constraint that no order can meet (a cycle)
+  fails the test with the cycle, core, pc and byte address of the access that closed it. A
+  load whose store cannot be told apart fails the test (the programs are written so that none
+  occurs);
+* each program's own checks, its exit code (0) through tohost; at least ten reads of AXI
+  memory per core and bytes of the other core's stores read by each core.
+
+Programs (``dv/tests/cases/cl_*.S``, macros in ``cl_asm.h``: role, pseudo-random pauses,
+a barrier of both cores on an AMO counter):
+
+==============  ===================================================================================
+program         what it does
+==============  ===================================================================================
+cl_amo_cnt      two counters in one line, ``amoadd.w`` (plain, aq, rl, aqrl) 150 times per core;
+                they end at 2 * N and N + 0x100 * N; each core's old values increase
+cl_lrsc_cnt     a counter incremented by LR/SC loops of both cores and one by LR/SC (core 0)
+                against ``amoadd.w`` (core 1), 120 times each; both end at 2 * N; SC failures
+                counted
+cl_mp           message passing (MP), 40 rounds each with fences (``fence w,w`` / ``fence r,r``),
+                with ``amoswap.w.rl`` / ``lr.w.aq``, and without fences (the stale reads are
+                counted, coherence still checked); data must be the round's value with the fences
+                and with the release and acquire
+cl_sb           store buffering with ``fence rw,rw`` (the outcome where neither load sees the
+                other's store is forbidden) and without (counted), load buffering with
+                ``fence r,w`` (both loads seeing the other's later store is forbidden) and 2+2W
+                with ``fence w,w`` (the final x, y of both first stores is forbidden), 24 rounds
+                each between barriers
+cl_fshare       false sharing of one line: words, a halfword and bytes of each core interleaved in
+                it, 100 rounds; own parts read back, the other's read; final contents checked
+cl_evict        twelve lines 32 KiB apart (one L1 set and one L2 set of one bank in both
+                configurations, more lines than ways): core 0 writes word 0 and reads word 1
+                walking up, flushing each line by ``cbo.flush`` in odd rounds, core 1 writes word
+                1 and reads word 0 walking down: L1 write-backs, Evicts and L2 back-invalidations
+                race the other core's snoops; final contents checked
+cl_l2flush      core 0 writes word 0 of eight lines and flushes each from the L2 by address
+                through the cluster page (and the whole L2 once), core 1 writes word 1 and reads
+                word 0; final contents and ``L2STS.DROP`` checked
+==============  ===================================================================================
+
+``tb_cl_coh_selftest`` (``make test-cluster-coh``, part of ``make test``) runs the checker alone
+on eleven hand-written sequences: four that RVWMO allows (values passed between the cores and
+an AMO chain, store buffering, bytes of one word stored by both cores) must pass without an
+unresolved load, and seven that break one rule (read-read, write-read, read-write, a core
+reading its own older store, two AMOs reading one store, a store between a paired LR and SC, a
+value never stored, a value stored only later) must each fail.
+
+Not checked by the cluster bench: IRIW (it needs four harts); ordering across addresses
+outside the litmus programs' own checks (the checker is per address: the RVWMO preserved
+program order and the global memory order are not built); loads from the cluster page and
+other device regions (taken unchecked); DMA through the TCM slave ports, interrupts, debug,
+halt groups, the cluster timer and MSIP, L2 error injection and the cluster fault collector;
+uncached and non-cacheable accesses (ReadNoSnoop, WriteNoSnoop, the exclusive variants); the
+figures of the cluster section (hit latency, the store to a line Modified in the other core,
+dc_ftl_ipc on two cores, streaming rate); reset under traffic. The memory model answers every
+access OKAY (no bus errors).
+
 FP unit bench
 -------------
 

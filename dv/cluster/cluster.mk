@@ -11,7 +11,7 @@
 # seed, +verilator+rand+reset+2 and a cycle limit; it passes when the run exits 0 and prints
 # "PASS cl". The simulator is built without coverage instrumentation (two complexes and the L2).
 
-CL_TESTS := cl_amo_cnt cl_lrsc_cnt cl_mp cl_sb cl_fshare cl_evict
+CL_TESTS := cl_amo_cnt cl_lrsc_cnt cl_mp cl_sb cl_fshare cl_evict cl_l2flush
 CL_CONFIGS := ftl channel
 CL_BUILD = $(TB_BUILD)/cluster-$(1)
 

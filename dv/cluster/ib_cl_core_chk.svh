@@ -6,7 +6,9 @@
 // model then checks everything else of the record (address, lanes, the register result, an
 // AMO's stored value from the value read, control flow), and the coherence checker decides
 // whether the value read was allowed. Each accepted record that accesses AXI memory goes to the
-// coherence checker. A store to the program's tohost word ends the core's program (exit code
+// coherence checker. A load from a device region (the cluster page of the core-local block, the
+// peripheral port, the AXI device region) gives the model the value the core read, unchecked.
+// A store to the program's tohost word ends the core's program (exit code
 // value >> 1); stores to tb_result are kept as the program's result words.
 class ib_cl_core_chk;
 
@@ -75,7 +77,14 @@ class ib_cl_core_chk;
     int    res;
     int    kind = -1;
     string msg = "";
+    bit    dev = 1'b0;
     if (r.kind == ib_pkg::RET_INSN) kind = coh_kind(r);
+    // Device loads (the cluster page, the peripheral port, the AXI device region): the model
+    // takes the value the core read; it is not checked.
+    if (r.kind == ib_pkg::RET_INSN && r.mem_valid && !r.mem_we) begin
+      dev = ib_pkg::ib_region(cfg, r.mem_addr) inside {ib_pkg::REGION_LOCAL, ib_pkg::REGION_PERIPH,
+                                                       ib_pkg::REGION_AXIDEV};
+    end
     void'(ib_ref_dpi_pkg::ib_ref_select(core));
     // The value read comes from the cluster: adopted by the model, judged by the coherence
     // checker.
@@ -109,8 +118,8 @@ class ib_cl_core_chk;
         r.mem_wdata,
         r.mem_rdata,
         r.next_pc,
-        0,
-        0
+        32'(dev),
+        r.mem_rdata
     );
     if (res != 0) msg = ib_ref_dpi_pkg::ib_ref_last_error();
     void'(ib_ref_dpi_pkg::ib_ref_select(0));
