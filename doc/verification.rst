@@ -1095,6 +1095,15 @@ cl_l2flush      core 0 writes word 0 of eight lines and flushes each from the L2
                 word 0; final contents and ``L2STS.DROP`` checked
 ==============  ===================================================================================
 
+The bench's own validation, ``tb_cl_ls`` (``make test-cluster-ls-<cfg>-<prog>``, included in
+``make test-cluster``): the same test class and programs (image set ``cl-uc``, built with
+``CL_UNCACHED``: each core turns its D-cache off first) on the split-lock pair ``ib_top_ls`` in
+split mode, whose four AXI masters share one memory model; without D-caches every access
+reaches the shared memory in program order and AMOs and LR/SC are AXI exclusive accesses, so
+the memory is coherent by construction and every check above must pass on it (complex 1's data
+master IDs are moved to 8 to 15 at the memory, so that the exclusive monitors, one per ID, are
+not shared). ``cl_l2flush`` is left out (the pair has no cluster page).
+
 ``tb_cl_coh_selftest`` (``make test-cluster-coh``, part of ``make test``) runs the checker alone
 on eleven hand-written sequences: four that RVWMO allows (values passed between the cores and
 an AMO chain, store buffering, bytes of one word stored by both cores) must pass without an

@@ -13,7 +13,6 @@
 
 CL_TESTS := cl_amo_cnt cl_lrsc_cnt cl_mp cl_sb cl_fshare cl_evict cl_l2flush
 CL_CONFIGS := ftl channel
-CL_BUILD = $(TB_BUILD)/cluster-$(1)
 
 TB_SW_LAYOUT_cl := -T $(TB_CASES)/ib_link_cluster.ld -Wl,--defsym=CODE_ORG=0x80000000 \
                    -Wl,--defsym=SHARED_ORG=0x80100000 -Wl,--defsym=DTCM_ORG=0x10000000 \
@@ -21,71 +20,89 @@ TB_SW_LAYOUT_cl := -T $(TB_CASES)/ib_link_cluster.ld -Wl,--defsym=CODE_ORG=0x800
 $(foreach p,$(CL_TESTS),$(eval $(call tb_sw_rules,cl,$(p))))
 $(foreach p,$(CL_TESTS),$(eval $(TB_SW_DIR)/cl/$(p).elf: $(TB_CASES)/ib_link_cluster.ld))
 
-CL_SRCS := dv/tb/ib_axi_if.sv dv/tb/ib_axi_sva.sv dv/agents/axi/ib_axi_pkg.sv \
-           dv/agents/axi_mem/ib_axi_mem_pkg.sv dv/cluster/ib_cl_if.sv dv/cluster/ib_cl_pkg.sv \
-           dv/cluster/tb_cluster.sv
-CL_DEPS := $(CL_SRCS) $(wildcard dv/cluster/*.svh dv/agents/axi/*.sv dv/agents/axi_mem/*.sv) \
+CL_COMMON_SRCS := dv/tb/ib_axi_if.sv dv/tb/ib_axi_sva.sv dv/agents/axi/ib_axi_pkg.sv \
+                  dv/agents/axi_mem/ib_axi_mem_pkg.sv dv/cluster/ib_cl_if.sv dv/cluster/ib_cl_pkg.sv
+CL_DEPS := $(CL_COMMON_SRCS) $(wildcard dv/cluster/*.svh dv/agents/axi/*.sv dv/agents/axi_mem/*.sv) \
            dv/env/ib_mem_image.sv dv/cluster/cluster.mk
 CL_VFLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
-             --top-module tb_cluster -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
+             -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
              --build-jobs $(TB_JOBS) -O2 -MAKEFLAGS OPT_FAST=$(TB_COPT) -MAKEFLAGS OPT_SLOW=-O0 \
              -CFLAGS "-std=c++17 -I$(abspath $(MODEL_INC))" \
              +incdir+dv/tb +incdir+dv/agents/axi +incdir+dv/agents/axi_mem +incdir+dv/env \
              +incdir+dv/cluster
 
-# $(1) config
+# Benches: cluster (tb_cluster on ib_cluster, programs of the cl image set) and cluster-ls, the
+# bench's validation system (tb_cl_ls: ib_top_ls in split mode, D-caches off, one shared memory;
+# programs of the cl-uc image set, cl_l2flush left out as the pair has no cluster page).
+CL_TOP_cluster := tb_cluster
+CL_F_cluster := rtl/cluster.f
+CL_SW_cluster := cl
+CL_TESTS_cluster := $(CL_TESTS)
+CL_TOP_cluster-ls := tb_cl_ls
+CL_F_cluster-ls := rtl/top.f
+CL_SW_cluster-ls := cl-uc
+CL_TESTS_cluster-ls := $(filter-out cl_l2flush,$(CL_TESTS))
+CL_BENCHES := cluster cluster-ls
+
+TB_SW_LAYOUT_cl-uc := $(TB_SW_LAYOUT_cl) -DCL_UNCACHED
+$(foreach p,$(CL_TESTS),$(eval $(call tb_sw_rules,cl-uc,$(p))))
+$(foreach p,$(CL_TESTS),$(eval $(TB_SW_DIR)/cl-uc/$(p).elf: $(TB_CASES)/ib_link_cluster.ld))
+
+# $(1) bench, $(2) config
 define cl_cfg_rules
-CL_SIM_$(1) := $(call CL_BUILD,$(1))/obj/Vtb_cluster
+CL_SIM_$(1)_$(2) := $(TB_BUILD)/$(1)-$(2)/obj/V$(CL_TOP_$(1))
 
-$$(CL_SIM_$(1)): $(CL_DEPS) $(MODEL_DPI_SRCS) $(MODEL_DPI_PKG) $(shell find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f')
-	@mkdir -p $(call CL_BUILD,$(1))
-	$(VERILATOR) $(CL_VFLAGS) $(call tb_cfg_define,$(1)) -Mdir $(call CL_BUILD,$(1))/obj \
-	  -f rtl/cluster.f $(MODEL_DPI_PKG) $(CL_SRCS) $(abspath $(MODEL_DPI_SRCS)) \
-	  > $(call CL_BUILD,$(1))/build.log 2>&1 || { tail -40 $(call CL_BUILD,$(1))/build.log; exit 1; }
+$$(CL_SIM_$(1)_$(2)): $(CL_DEPS) dv/cluster/$(CL_TOP_$(1)).sv $(MODEL_DPI_SRCS) $(MODEL_DPI_PKG) $(shell find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f')
+	@mkdir -p $(TB_BUILD)/$(1)-$(2)
+	$(VERILATOR) $(CL_VFLAGS) --top-module $(CL_TOP_$(1)) $(call tb_cfg_define,$(2)) \
+	  -Mdir $(TB_BUILD)/$(1)-$(2)/obj -f $(CL_F_$(1)) $(MODEL_DPI_PKG) $(CL_COMMON_SRCS) \
+	  dv/cluster/$(CL_TOP_$(1)).sv $(abspath $(MODEL_DPI_SRCS)) \
+	  > $(TB_BUILD)/$(1)-$(2)/build.log 2>&1 || { tail -40 $(TB_BUILD)/$(1)-$(2)/build.log; exit 1; }
 
-.PHONY: tb-cluster-$(1) test-cluster-$(1)
-tb-cluster-$(1): $$(CL_SIM_$(1))
-test-cluster-$(1): $(foreach t,$(CL_TESTS),test-cluster-$(1)-$(t))
+.PHONY: tb-$(1)-$(2) test-$(1)-$(2)
+tb-$(1)-$(2): $$(CL_SIM_$(1)_$(2))
+test-$(1)-$(2): $(foreach t,$(CL_TESTS_$(1)),test-$(1)-$(2)-$(t))
 endef
 
-# $(1) config, $(2) program
+# $(1) bench, $(2) config, $(3) program
 define cl_test_rules
-.PHONY: test-cluster-$(1)-$(2)
-test-cluster-$(1)-$(2): $$(CL_SIM_$(1)) $(TB_SW_DIR)/cl/$(2).vmem
-	@mkdir -p $(call CL_BUILD,$(1))/logs
-	@rm -f $(call CL_BUILD,$(1))/logs/$(2).result
-	@cd $(call CL_BUILD,$(1)) && seed=$$$$(echo $(2) | cksum | cut -c1-6) && \
-	  timeout 1800 ./obj/Vtb_cluster +PROG=$(2) +SW_DIR=$(abspath $(TB_SW_DIR))/cl \
+.PHONY: test-$(1)-$(2)-$(3)
+test-$(1)-$(2)-$(3): $$(CL_SIM_$(1)_$(2)) $(TB_SW_DIR)/$(CL_SW_$(1))/$(3).vmem
+	@mkdir -p $(TB_BUILD)/$(1)-$(2)/logs
+	@rm -f $(TB_BUILD)/$(1)-$(2)/logs/$(3).result
+	@cd $(TB_BUILD)/$(1)-$(2) && seed=$$$$(echo $(3) | cksum | cut -c1-6) && \
+	  timeout 1800 ./obj/V$(CL_TOP_$(1)) +PROG=$(3) +SW_DIR=$(abspath $(TB_SW_DIR))/$(CL_SW_$(1)) \
 	  +verilator+seed+$$$$seed +verilator+rand+reset+2 \
-	  > logs/$(2).log 2>&1; rc=$$$$?; \
-	  if [ $$$$rc -eq 0 ] && grep -q '^PASS cl ' logs/$(2).log; then \
-	    echo "PASS cluster-$(1) $(2)" | tee logs/$(2).result; \
+	  > logs/$(3).log 2>&1; rc=$$$$?; \
+	  if [ $$$$rc -eq 0 ] && grep -q '^PASS cl ' logs/$(3).log; then \
+	    echo "PASS $(1)-$(2) $(3)" | tee logs/$(3).result; \
 	  else \
-	    reason=$$$$(grep -m1 -E '^FAIL |%Error|%Fatal|Assertion failed' logs/$(2).log | cut -c1-200); \
-	    echo "FAIL cluster-$(1) $(2): rc $$$$rc $$$$reason" | tee logs/$(2).result; \
+	    reason=$$$$(grep -m1 -E '^FAIL |%Error|%Fatal|Assertion failed' logs/$(3).log | cut -c1-200); \
+	    echo "FAIL $(1)-$(2) $(3): rc $$$$rc $$$$reason" | tee logs/$(3).result; \
 	  fi
 endef
 
-$(foreach c,$(CL_CONFIGS),$(eval $(call cl_cfg_rules,$(c))))
-$(foreach c,$(CL_CONFIGS),$(foreach t,$(CL_TESTS),$(eval $(call cl_test_rules,$(c),$(t)))))
+$(foreach b,$(CL_BENCHES),$(foreach c,$(CL_CONFIGS),$(eval $(call cl_cfg_rules,$(b),$(c)))))
+$(foreach b,$(CL_BENCHES),$(foreach c,$(CL_CONFIGS),$(foreach t,$(CL_TESTS_$(b)),\
+  $(eval $(call cl_test_rules,$(b),$(c),$(t))))))
 
 # Tests whose failure is a listed known issue (doc/known_issues.rst, a line and a reason each;
-# pairs: config test): printed as KNOWN-FAIL, they do not fail test-cluster.
+# pairs: bench-config test, e.g. cluster-ftl cl_mp): printed as KNOWN-FAIL, they do not fail test-cluster.
 CL_KNOWN_FAIL ?=
 
-CL_RESULTS := $(foreach c,$(CL_CONFIGS),$(foreach t,$(CL_TESTS),\
-                $(call CL_BUILD,$(c))/logs/$(t).result))
+CL_RESULTS := $(foreach b,$(CL_BENCHES),$(foreach c,$(CL_CONFIGS),$(foreach t,$(CL_TESTS_$(b)),\
+                $(TB_BUILD)/$(b)-$(c)/logs/$(t).result)))
 
 .PHONY: test-cluster
-test-cluster: $(foreach c,$(CL_CONFIGS),test-cluster-$(c))
+test-cluster: $(foreach b,$(CL_BENCHES),$(foreach c,$(CL_CONFIGS),test-$(b)-$(c)))
 	@rm -f $(TB_BUILD)/cluster-summary.txt
 	@for f in $(CL_RESULTS); do \
 	  if [ -f $$f ]; then cat $$f; else echo "FAIL $$f: did not run"; fi; \
 	done > $(TB_BUILD)/cluster-summary.txt
 	@set -- $(CL_KNOWN_FAIL); \
 	  while [ $$# -ge 2 ]; do \
-	    sed -i "s/^FAIL cluster-$$1 $$2:/KNOWN-FAIL cluster-$$1 $$2:/" $(TB_BUILD)/cluster-summary.txt; \
-	    grep -q "^PASS cluster-$$1 $$2\$$" $(TB_BUILD)/cluster-summary.txt \
+	    sed -i "s/^FAIL $$1 $$2:/KNOWN-FAIL $$1 $$2:/" $(TB_BUILD)/cluster-summary.txt; \
+	    grep -q "^PASS $$1 $$2\$$" $(TB_BUILD)/cluster-summary.txt \
 	      && echo "NOTE: $$1 $$2 is listed as known failing but passed"; \
 	    shift 2; \
 	  done
@@ -104,7 +121,7 @@ CL_COH_SIM := $(TB_BUILD)/cluster-coh/obj/Vtb_cl_coh_selftest
 
 $(CL_COH_SIM): $(CL_DEPS) dv/cluster/tb_cl_coh_selftest.sv $(MODEL_DPI_SRCS) $(MODEL_DPI_PKG)
 	@mkdir -p $(TB_BUILD)/cluster-coh
-	$(VERILATOR) $(subst --top-module tb_cluster,--top-module tb_cl_coh_selftest,$(CL_VFLAGS)) \
+	$(VERILATOR) $(CL_VFLAGS) --top-module tb_cl_coh_selftest \
 	  -Mdir $(TB_BUILD)/cluster-coh/obj rtl/pkg/ib_isa_pkg.sv rtl/pkg/ib_pkg.sv \
 	  $(MODEL_DPI_PKG) $(CL_COH_SRCS) $(abspath $(MODEL_DPI_SRCS)) \
 	  > $(TB_BUILD)/cluster-coh/build.log 2>&1 || { tail -40 $(TB_BUILD)/cluster-coh/build.log; exit 1; }

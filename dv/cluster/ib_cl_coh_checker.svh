@@ -6,14 +6,17 @@
 // resolved to the store it read by its value (the programs store unique values per address; a
 // word load picks, per byte, the store whose other bytes also match) and must be one that the
 // order allows at that point of its hart's program order. A value that no store retired by then
-// wrote (nor the initial memory) is a violation, once DeferCycles have passed without such a
-// store (a store and a load of the other core may retire in the same cycle). The first violation
+// wrote (nor an AMO or SC retired up to AtomicEarly cycles later, nor the initial memory) is a
+// violation, once DeferCycles have passed and the other core has nothing older left. The first violation
 // is reported with its cycle, core, pc and address; a load whose store cannot be told apart is
 // counted as unresolved (its constraints are not added).
 // Events of one core are taken in program order; the two cores' queues advance independently.
 class ib_cl_coh_checker;
 
   localparam int unsigned DeferCycles = 64;
+  // An AMO or SC writes before it retires (it retires once its write is done, on non-cacheable
+  // memory after the B response): a load may return its value up to this many cycles before.
+  localparam int unsigned AtomicEarly = 48;
 
   typedef enum int {
     EV_LOAD,
@@ -39,6 +42,7 @@ class ib_cl_coh_checker;
   // Store events: word address and lanes (event 0, the initial value, covers every byte).
   bit [31:0] ev_addr[$];
   bit [3:0] ev_be[$];
+  bit ev_atomic[$];  // written by an AMO or SC
   // LR of each hart: word address and the node each byte read (-1 unresolved)
   bit lr_valid[2];
   bit [31:0] lr_addr[2];
@@ -56,6 +60,7 @@ class ib_cl_coh_checker;
     this.init_mem = init_mem;
     ev_addr.push_back(32'h0);
     ev_be.push_back(4'h0);
+    ev_atomic.push_back(1'b0);
   endfunction
 
   function void put(int h, kind_e kind, bit [31:0] addr, bit [3:0] be, bit [31:0] rdata,
@@ -91,10 +96,16 @@ class ib_cl_coh_checker;
     return ev_addr[e] == {a[31:2], 2'b00} && ev_be[e][a[1:0]];
   endfunction
 
-  // The node each byte of the read of e returned: 0 found (node[b] >= 0, or -1 unresolved), 1 a
-  // byte's value has no store yet.
-  local function bit resolve(ev_t e, output int node[4]);
+  // The node each byte of the read of e returned: 0 found (node[b] >= 0, or -1 unresolved), 1
+  // not yet. A byte's candidates are the stores of its value retired by then (an AMO or SC up
+  // to AtomicEarly cycles later); of them, those whose store event also matches every other byte
+  // of the read that it covers. While some byte has no such candidate the read waits (its store
+  // may not have retired yet); once decide is set, a byte without one takes its only candidate
+  // by value (the bytes came from stores of different sizes), and a byte with none is a value
+  // no store wrote.
+  local function bit resolve(ev_t e, bit decide, output int node[4]);
     int cand[4][$];
+    int keep[4][$];
     for (int b = 0; b < 4; b++) begin
       node[b] = -1;
       if (!e.be[b]) continue;
@@ -103,19 +114,16 @@ class ib_cl_coh_checker;
         bit           [7:0] v = e.rdata[8*b+:8];
         if (!l.by_val.exists(v)) return 1'b1;
         foreach (l.by_val[v][i]) begin
-          if (l.cyc[l.by_val[v][i]] <= e.cyc) cand[b].push_back(l.by_val[v][i]);
+          int k = l.by_val[v][i];
+          if (l.cyc[k] <= e.cyc || (ev_atomic[l.ev[k]] && l.cyc[k] <= e.cyc + AtomicEarly)) begin
+            cand[b].push_back(k);
+          end
         end
         if (cand[b].size() == 0) return 1'b1;
       end
     end
     for (int b = 0; b < 4; b++) begin
-      int keep[$];
       if (!e.be[b]) continue;
-      if (cand[b].size() == 1) begin
-        node[b] = cand[b][0];
-        continue;
-      end
-      // Keep the candidates whose store event matches the load's other bytes it covers.
       foreach (cand[b][i]) begin
         int evk = locs[e.addr+b].ev[cand[b][i]];
         bit ok = 1'b1;
@@ -125,9 +133,14 @@ class ib_cl_coh_checker;
           foreach (cand[o][j]) if (locs[e.addr+o].ev[cand[o][j]] == evk) found = 1'b1;
           if (!found) ok = 1'b0;
         end
-        if (ok) keep.push_back(cand[b][i]);
+        if (ok) keep[b].push_back(cand[b][i]);
       end
-      if (keep.size() == 1) node[b] = keep[0];
+      if (keep[b].size() == 0 && !decide) return 1'b1;
+    end
+    for (int b = 0; b < 4; b++) begin
+      if (!e.be[b]) continue;
+      if (keep[b].size() == 1) node[b] = keep[b][0];
+      else if (keep[b].size() == 0 && cand[b].size() == 1) node[b] = cand[b][0];
       else n_unresolved++;
     end
     return 1'b0;
@@ -148,6 +161,7 @@ class ib_cl_coh_checker;
     int ev_id = ev_addr.size();
     ev_addr.push_back(e.addr);
     ev_be.push_back(e.be);
+    ev_atomic.push_back(e.kind == EV_AMO || e.kind == EV_SC);
     for (int b = 0; b < 4; b++) begin
       string err;
       int    k;
@@ -165,7 +179,7 @@ class ib_cl_coh_checker;
     int  node        [4];
     int  none        [4] = '{-1, -1, -1, -1};
     if (e.kind != EV_STORE && e.kind != EV_SC) begin
-      if (resolve(e, node)) begin
+      if (resolve(e, decide, node)) begin
         if (!decide) return 1'b0;
         violation(
             h, e, e.addr, $sformatf(

@@ -18,7 +18,7 @@ class ib_cl_core_chk;
   ib_cl_coh_checker        coh;
   bit               [31:0] tohost;
   bit               [31:0] result_base;
-  bit               [31:0] result                                    [64];
+  bit               [31:0] result                                                       [64];
   bit                      done;
   bit               [31:0] exit_val;
   longint unsigned         t_done;
@@ -26,6 +26,7 @@ class ib_cl_core_chk;
   longint unsigned         n_axi;  // of them, accesses to AXI memory
   bit                      failed;
   string                   fail_msg;
+  bit                      trace;  // +CL_TRACE: print each access passed to the checker
 
   function new(int unsigned core, ib_pkg::ib_cfg_t cfg, virtual ib_cl_if vif,
                ib_cl_coh_checker coh);
@@ -33,6 +34,7 @@ class ib_cl_core_chk;
     this.cfg  = cfg;
     this.vif  = vif;
     this.coh  = coh;
+    trace     = $test$plusargs("CL_TRACE");
   endfunction
 
   // Model instance of this core: configuration, reset to boot with hart ID hart, image bytes.
@@ -130,6 +132,11 @@ class ib_cl_core_chk;
     end
     if (kind >= 0) begin
       n_axi++;
+      if (trace) begin
+        $display("[cl] cycle %0d core %0d pc %h %s %h be %b rdata %h wdata %h", vif.cycle, core,
+                 r.pc, ib_cl_coh_checker::kind_e'(kind), r.mem_addr, r.mem_be, r.mem_rdata,
+                 r.mem_wdata);
+      end
       coh.put(core, ib_cl_coh_checker::kind_e'(kind), r.mem_addr, r.mem_be, r.mem_rdata,
               r.mem_wdata, vif.cycle, r.pc);
     end
@@ -139,7 +146,7 @@ class ib_cl_core_chk;
         exit_val = r.mem_wdata;
         t_done   = vif.cycle;
       end
-      if (r.mem_addr >= result_base && r.mem_addr < result_base + 256) begin
+      if (result_base != 0 && r.mem_addr >= result_base && r.mem_addr < result_base + 256) begin
         result[(r.mem_addr-result_base)>>2] = r.mem_wdata;
       end
     end

@@ -1,35 +1,41 @@
-// ib_cl_test: one program on both cores of ib_cluster. Loads <SW_DIR>/<PROG>.vmem and .sym (the
-// cluster layout: code and shared data in AXI memory), puts the AXI-memory bytes into the
-// memory model behind the L2's master (random ready, latency and stalls, reads of different IDs
-// reordered) and the whole image into each core's reference-model instance, resets the cluster
-// with both cores booting at _start (hart IDs hart_id_i and hart_id_i + 1, hart_id_i even) and
-// runs until both cores have stored to tohost. Each cycle both cores' records are checked by
-// their models and fed to the coherence checker. The test passes when both programs end with
-// exit code 0 (their own checks: counters at N0 + N1, litmus outcomes, final line contents),
-// no model mismatch, no coherence violation or unresolved load, each core made at least
-// MinReads reads of AXI memory and read bytes the other core stored, no fault output rose, no
-// peripheral request and no AXI ID above 15 was seen. Prints "PASS cl <prog>" or
-// "FAIL cl <prog>: <first failure>".
+// ib_cl_test: one program on both cores of ib_cluster (or of the bench's validation system,
+// tb_cl_ls). Loads <SW_DIR>/<PROG>.vmem and .sym (the cluster layout: code and shared data in
+// AXI memory), puts the AXI-memory bytes into the memory behind the DUT's AXI masters (the L2's
+// master in ib_cluster; one memory-model slave per master: random ready, latency and stalls,
+// reads of different IDs reordered) and the whole image into each core's reference-model
+// instance, resets the DUT with both cores booting at _start (hart IDs hart_id_i and
+// hart_id_i + 1, hart_id_i even) and runs until both cores have stored to tohost. Each cycle
+// both cores' records are checked by their models and fed to the coherence checker. The test
+// passes when both programs end with exit code 0 (their own checks: counters at N0 + N1,
+// litmus outcomes, final line contents), no model mismatch, no coherence violation or
+// unresolved load, each core made at least MinReads reads of AXI memory and read bytes the
+// other core stored, no fault output rose, no peripheral request and no AXI ID above 15 was
+// seen. Prints "PASS cl <prog>" or "FAIL cl <prog>: <first failure>".
 class ib_cl_test;
 
   localparam int unsigned MinReads = 10;
   localparam int unsigned DeferDrain = 8;  // cycles after both programs end
 
-  virtual ib_cl_if                 vif;
-  ib_pkg::ib_cfg_t                 cfg;
-  ib_axi_mem_pkg::ib_axi_mem_agent mem;
-  ib_axi_mem_pkg::ib_axi_mem       init_mem;
-  ib_cl_coh_checker                coh;
-  ib_cl_core_chk                   chk       [2];
-  ib_mem_image                     img;
-  string                           prog;
-  string                           errors    [$];
-  longint unsigned                 max_cycles     = 3_000_000;
+  virtual ib_cl_if vif;
+  ib_pkg::ib_cfg_t cfg;
+  ib_axi_mem_pkg::ib_axi_mem_agent mem[$];  // one per AXI master of the DUT
+  ib_axi_mem_pkg::ib_axi_mem ram;  // the memory behind them
+  ib_axi_mem_pkg::ib_axi_mem init_mem;
+  ib_cl_coh_checker coh;
+  ib_cl_core_chk chk[2];
+  ib_mem_image img;
+  string prog;
+  string errors[$];
+  longint unsigned max_cycles = 3_000_000;
 
-  function new(virtual ib_cl_if vif, ib_axi_pkg::ib_axi_vif axi_vif);
+  function new(virtual ib_cl_if vif, ib_axi_pkg::ib_axi_vif axi_vifs[$]);
     this.vif = vif;
     cfg      = ib_pkg::IbCfgDefault;
-    mem      = new("m_axi", axi_vif);
+    ram      = new();
+    foreach (axi_vifs[i]) begin
+      ib_axi_mem_pkg::ib_axi_mem_agent a = new($sformatf("m_axi%0d", i), axi_vifs[i], ram);
+      mem.push_back(a);
+    end
     init_mem = new();
     coh      = new(init_mem);
     for (int c = 0; c < 2; c++) chk[c] = new(c, cfg, vif, coh);
@@ -46,21 +52,23 @@ class ib_cl_test;
 
   // The memory behind the L2: random ready and latency, reordering between IDs, short stalls.
   function void mem_setup();
-    mem.cfg.max_reads    = 16;
-    mem.cfg.max_writes   = 8;
-    mem.cfg.lat_min      = 1;
-    mem.cfg.lat_max      = 24;
-    mem.cfg.b_lat_min    = 1;
-    mem.cfg.b_lat_max    = 12;
-    mem.cfg.ar_ready_pct = 70;
-    mem.cfg.aw_ready_pct = 70;
-    mem.cfg.w_ready_pct  = 80;
-    mem.cfg.r_gap_pct    = 10;
-    mem.cfg.reorder      = 1'b1;
-    mem.cfg.stall_pct    = 2;
-    mem.cfg.stall_max    = 16;
-    mem.cfg.excl_en      = 1'b1;
-    mem.mon.keep         = 1'b0;
+    foreach (mem[i]) begin
+      mem[i].cfg.max_reads    = 16;
+      mem[i].cfg.max_writes   = 8;
+      mem[i].cfg.lat_min      = 1;
+      mem[i].cfg.lat_max      = 24;
+      mem[i].cfg.b_lat_min    = 1;
+      mem[i].cfg.b_lat_max    = 12;
+      mem[i].cfg.ar_ready_pct = 70;
+      mem[i].cfg.aw_ready_pct = 70;
+      mem[i].cfg.w_ready_pct  = 80;
+      mem[i].cfg.r_gap_pct    = 10;
+      mem[i].cfg.reorder      = 1'b1;
+      mem[i].cfg.stall_pct    = 2;
+      mem[i].cfg.stall_max    = 16;
+      mem[i].cfg.excl_en      = 1'b1;
+      mem[i].mon.keep         = 1'b0;
+    end
   endfunction
 
   function bit load_image(string sw_dir);
@@ -75,13 +83,13 @@ class ib_cl_test;
     end
     foreach (img.bytes[a]) begin
       if (ib_pkg::ib_region(cfg, a) == ib_pkg::REGION_AXIMEM) begin
-        mem.mem.write8(a, img.bytes[a]);
+        ram.write8(a, img.bytes[a]);
         init_mem.write8(a, img.bytes[a]);
       end
     end
     foreach (chk[c]) begin
       chk[c].tohost      = img.sym("tohost");
-      chk[c].result_base = img.sym("tb_result");
+      chk[c].result_base = img.has_sym("tb_result") ? img.sym("tb_result") : 32'h0;
     end
     return 1'b1;
   endfunction
@@ -97,6 +105,12 @@ class ib_cl_test;
     if (!$value$plusargs("PROG=%s", prog)) prog = "";
     if (!$value$plusargs("SW_DIR=%s", sw_dir)) sw_dir = ".";
     void'($value$plusargs("MAX_CYCLES=%d", max_cycles));
+    // Power-on: the resets high for a moment, then asserted, so that the flops with an
+    // asynchronous reset see its falling edge (they start from random values).
+    vif.rst_n     = 1'b1;
+    vif.dbg_rst_n = 1'b1;
+    vif.wdt_rst_n = 1'b1;
+    #10ps;
     vif.rst_n        = 1'b0;
     vif.dbg_rst_n    = 1'b0;
     vif.wdt_rst_n    = 1'b0;
@@ -104,7 +118,7 @@ class ib_cl_test;
     vif.hart_id      = 32'h0;
     vif.boot_addr    = '{default: 32'h0};
     mem_setup();
-    mem.run();
+    foreach (mem[i]) mem[i].run();
     if (prog == "") fail("no program (+PROG=<name>)");
     else if (load_image(sw_dir)) begin
       vif.boot_addr = '{img.sym("_start"), img.sym("_start")};
@@ -165,10 +179,12 @@ class ib_cl_test;
             MinReads
             ));
       check(coh.n_remote[c] > 0, $sformatf("core %0d: read no byte the other core stored", c));
-      $display({"[cl] core %0d: exit at cycle %0d, %0d records checked by model instance %0d, ",
-                "%0d to AXI memory, results %h %h %h %h"}, c, chk[c].t_done, chk[c].n_ret, c,
-                 chk[c].n_axi, chk[c].result[0], chk[c].result[1], chk[c].result[2],
-                 chk[c].result[3]);
+      $display("%s",
+               $sformatf(
+                   {"[cl] core %0d: exit at cycle %0d, %0d records checked by model %0d, %0d to ",
+                    "AXI memory, results %h %h %h %h"}, c, chk[c].t_done, chk[c].n_ret, c,
+                     chk[c].n_axi, chk[c].result[0], chk[c].result[1], chk[c].result[2],
+                     chk[c].result[3]));
     end
     check(coh.pending() == 0, $sformatf("coherence: %0d events not decided", coh.pending()));
     check(!coh.failed, coh.fail_msg);
@@ -178,8 +194,10 @@ class ib_cl_test;
     check(vif.id_hi_seen !== 1'b1, "an AXI ID above 15 on the L2's master");
     check(vif.periph_reqs == 0, $sformatf("%0d peripheral requests", vif.periph_reqs));
     $display("[cl] %s", coh.summary());
-    $display("[cl] AXI memory: %0d read bursts, %0d write bursts", mem.drv.n_reads,
-             mem.drv.n_writes);
+    foreach (mem[i]) begin
+      $display("[cl] AXI port %0d: %0d read bursts, %0d write bursts", i, mem[i].drv.n_reads,
+               mem[i].drv.n_writes);
+    end
   endfunction
 
   function void finish();

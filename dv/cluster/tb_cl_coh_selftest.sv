@@ -125,6 +125,25 @@ module tb_cl_coh_selftest;
     st(0, A, 1, 10);
     ld(1, A, 32'h1234, 20);
     judge("value never stored", 1'b1);
+    // Allowed: an AMO's value read by the other core before the AMO retires (its write is done
+    // first).
+    fresh();
+    st(0, A, 1, 10);
+    ld(1, A, 2, 20);
+    amo(0, A, 1, 2, 26);
+    ld(1, A, 2, 40);
+    judge("AMO value before its retirement", 1'b0);
+    // Allowed: as before, the bytes of the AMO's value also match, one by one, older stores of
+    // other values (their other bytes do not match): the read waits for the AMO.
+    fresh();
+    st(0, A, 32'h0001_0004, 10);
+    st(0, A, 32'h0002_0003, 20);
+    ld(1, A, 32'h0002_0003, 30);
+    c.process(30);
+    ld(1, A, 32'h0002_0004, 40);
+    c.process(40);
+    amo(0, A, 32'h0002_0003, 32'h0002_0004, 45);
+    judge("AMO value, bytes of older stores", 1'b0);
     // A value stored only after the load retired.
     fresh();
     ld(1, A, 7, 10);

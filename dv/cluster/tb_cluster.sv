@@ -249,7 +249,10 @@ module tb_cluster;
   assign cl_if.ret1[1] = `IB_CL_RETIRE(1) [1];
 
   initial begin
-    ib_cl_pkg::ib_cl_test test = new(cl_if, axi_m_if);
+    ib_axi_pkg::ib_axi_vif vifs [$];
+    ib_cl_pkg::ib_cl_test  test;
+    vifs.push_back(axi_m_if);
+    test = new(cl_if, vifs);
     test.run();
   end
 

@@ -3,7 +3,10 @@
  * IDs hart_id_i and hart_id_i + 1, the bench drives hart_id_i even). Every value a program
  * stores to shared memory is unique per address (the coherence checker of the cluster bench
  * identifies the store a load read by its value).
- *   CL_INIT               s11 = role (0 or 1), s10 = a per-core seed of CL_DELAY
+ *   CL_INIT               s11 = role (0 or 1), s10 = a per-core seed of CL_DELAY; built with
+ *                         CL_UNCACHED (the image set for the cluster bench's cache-less
+ *                         validation system) it first turns the D-cache off (mcachectl.DC_EN)
+ *                         and sets EXCL_RETRY to 255 (AMOs become AXI exclusive accesses)
  *   CL_DELAY(mask)        a pseudo-random pause of 1 to mask + 1 loop turns (xorshift of s10;
  *                         uses t6), so that the cores' accesses interleave differently
  *   CL_BARRIER(reg)       barrier of both cores on the word cl_barrier: reg holds the barrier's
@@ -14,7 +17,18 @@
 #ifndef CL_ASM_H
 #define CL_ASM_H
 
+#ifdef CL_UNCACHED
+#define CL_DC_OFF        \
+  csrci 0x7c0, 2;        \
+  li t6, 0x20005004;     \
+  li t5, 255;            \
+  sw t5, 0(t6)
+#else
+#define CL_DC_OFF
+#endif
+
 #define CL_INIT           \
+  CL_DC_OFF;              \
   csrr s11, mhartid;      \
   andi s11, s11, 1;       \
   li s10, 0x2545f491;     \
