@@ -145,7 +145,8 @@ include dv/cluster/cluster.mk
 include syn/synth.mk
 include dv/netlist/netlist.mk
 
-test: test-model test-common test-tcm test-icache test-dcache test-fpu test-top test-l2 test-cluster-coh
+test: test-model test-common test-tcm test-icache test-dcache test-fpu test-top test-l2 test-cluster-coh \
+      test-cluster
 
 # Copies under $(BUILD_DIR)/mutants; MUTANTS_JOBS faults at a time (default nproc / 2), each
 # build with TB_JOBS jobs (default 2); MUTANTS="M01 M07" runs some faults only. The Verilator C++

@@ -207,10 +207,12 @@ Features not built
   not measured.
 * Two-core cluster (:doc:`cluster`): ``ib_cluster`` (two complexes in their cluster variant,
   the L2, the cluster register block with timer, MSIP, halt groups, L2 control, injection and
-  counters, the cluster fault collector, the debug APB split) is built in RTL and checked by
-  ``make lint`` and ``make elab`` in both configurations only: no cluster test or testbench
-  runs, so none of its behaviour is verified, and the cluster targets (L2 hit within 14
-  cycles, upgrade within 40, two-core IPC, streaming) are not measured.
+  counters, the cluster fault collector, the debug APB split) is built in RTL, checked by
+  ``make lint`` and ``make elab`` in both configurations and by the cluster bench
+  (``make test-cluster``, :doc:`verification`, cluster bench): coherent accesses of AXI memory
+  by both cores, AMOs, LR/SC, fences, D-cache and L2 evictions and L2 flushes; the rest of its
+  behaviour (below) is not simulated, and the cluster targets (L2 hit within 14 cycles,
+  upgrade within 40, two-core IPC, streaming) are not measured.
 
 * Formal proofs of the I-cache's and the D-cache's control.
 * The layout (``make pnr``) is not part of CI; CI runs lint, elab, test, coverage, formal and
@@ -715,9 +717,31 @@ Shared L2
 
 Two-core cluster
 
-* No cluster test runs (no cluster testbench yet): the cluster is checked by ``make lint`` and
-  ``make elab`` only; the reset release, the debug APB split, the halt groups, the timer, the
-  L2 control and counters and the cluster collector have not been simulated.
+* The cluster bench (``make test-cluster``) runs programs of both cores on cacheable AXI
+  memory only: the debug APB split, the halt groups, the timer and MSIP, the L2 control other
+  than flush by address and whole, the counters, the L2's error injection, the cluster
+  collector, uncached and non-cacheable accesses, DMA into the TCMs, interrupts and reset under
+  traffic have not been simulated, and no bus error is answered.
+* Cluster bench, ``cl_sb`` in channel (``make test-cluster-channel-cl_sb``, listed in
+  ``CL_KNOWN_FAIL``): store buffering with ``fence rw,rw`` on both cores breaks RVWMO. In round
+  20 of phase 1 core 0's store to x retired at cycle 7752 and its load of y after the fence
+  (cycle 7758) returned y's value of round 19, while core 1's store to y retired at cycle 7756
+  and its load of x after its fence (cycle 7762) returned x's value of round 19: neither load saw
+  the other core's store, the outcome the fences forbid (exit code 1, check 1). Each load came 6
+  cycles after its core's store retired, less than a store to a line the other core holds needs
+  to be performed (ReadUnique and a snoop through the L2): the fence did not wait for the
+  coherent write of the store before it. ``cl_sb`` passes in ftl (24 rounds with the fences).
+* Cluster bench: ``ib_l2_dec``'s deferred assertions (``a_one_hit`` first) are not gated by
+  reset and judge the L2's pipeline registers before the first reset edge has reached them:
+  from a random initial state (``+verilator+rand+reset+2``) ``a_one_hit`` failed at time 0 in
+  the first runs of ``cl_amo_cnt`` and ``cl_mp`` (ftl). The bench runs with
+  ``+verilator+noassert`` and turns every assertion on at the first clock edge, with the reset
+  asserted (``ib_cl_assert_on``, the test fails if they are not on).
+* Cluster bench: the coherence checker is per byte (the coherence order of each address), so
+  ordering between addresses is checked only by the litmus programs' own outcome checks; a
+  load's store is found by its value (the programs store unique values per address); loads of
+  the cluster page are taken unchecked; IRIW is not run (it needs four harts). The validation
+  system ``tb_cl_ls`` (``make test-cluster-ls``) was run in ftl only.
 * The D-side L1 sends a completion acknowledge after every refill, also one answered with
   SLVERR or DECERR, while the L2 expects none after an error (Shared L2, above): in the cluster
   such an acknowledge reaches the L2 with no transaction waiting for it: it matches no

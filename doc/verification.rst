@@ -1020,8 +1020,13 @@ reads the port list and, as observation points only, the two cores' retirement p
 coverage instrumentation: two complexes and the L2), ``make test-cluster-<cfg>-<prog>`` runs one
 program, ``make test-cluster`` every program in both configurations with a summary (``PASS``,
 ``FAIL``, ``KNOWN-FAIL`` per test from ``CL_KNOWN_FAIL``), ``make test-cluster-coh`` the
-checker's self-test. Each run has a fixed seed (from the program's name), a random initial
-state and a cycle limit, and prints ``PASS cl <prog>`` or ``FAIL cl <prog>: <first failure>``.
+checker's self-test; both are part of ``make test``. Each run has a fixed seed (from the
+program's name), a random initial state and a limit of 500 000 cycles, and prints
+``PASS cl <prog>`` or ``FAIL cl <prog>: <first failure>``; a core whose program ends with a
+failing check ends the run. The simulation starts with ``+verilator+noassert`` and turns every
+assertion on at the first clock edge, with the reset asserted (the L2's deferred assertions
+would judge its random state at time 0, :doc:`known_issues`); the test fails if they are not
+on.
 
 Bench:
 
@@ -1055,8 +1060,9 @@ Checks:
   store its read part read (atomicity: two atomic accesses that read one store fail). The
   store a load read is found by its value (the programs store unique values per address; a
   word picks, per byte, the store whose other bytes match too) among the stores retired no
-  later than the load; a value no such store wrote fails once 64 cycles have passed and the
-  other core has nothing older left to check. A constraint that no order can meet (a cycle)
+  later than the load, and AMOs and SCs retired up to 48 cycles after it (an atomic access
+  writes before it retires); a value no such store wrote fails once 64 cycles have passed and
+  the other core has nothing older left to check. A constraint that no order can meet (a cycle)
   fails the test with the cycle, core, pc and byte address of the access that closed it. A
   load whose store cannot be told apart fails the test (the programs are written so that none
   occurs);
@@ -1095,8 +1101,8 @@ cl_l2flush      core 0 writes word 0 of eight lines and flushes each from the L2
                 word 0; final contents and ``L2STS.DROP`` checked
 ==============  ===================================================================================
 
-The bench's own validation, ``tb_cl_ls`` (``make test-cluster-ls-<cfg>-<prog>``, included in
-``make test-cluster``): the same test class and programs (image set ``cl-uc``, built with
+The bench's own validation, ``tb_cl_ls`` (``make test-cluster-ls``, not part of ``make test``):
+the same test class and programs (image set ``cl-uc``, built with
 ``CL_UNCACHED``: each core turns its D-cache off first) on the split-lock pair ``ib_top_ls`` in
 split mode, whose four AXI masters share one memory model; without D-caches every access
 reaches the shared memory in program order and AMOs and LR/SC are AXI exclusive accesses, so
@@ -1105,8 +1111,9 @@ master IDs are moved to 8 to 15 at the memory, so that the exclusive monitors, o
 not shared). ``cl_l2flush`` is left out (the pair has no cluster page).
 
 ``tb_cl_coh_selftest`` (``make test-cluster-coh``, part of ``make test``) runs the checker alone
-on eleven hand-written sequences: four that RVWMO allows (values passed between the cores and
-an AMO chain, store buffering, bytes of one word stored by both cores) must pass without an
+on thirteen hand-written sequences: six that RVWMO allows (values passed between the cores and
+an AMO chain, store buffering, bytes of one word stored by both cores, a load of an AMO's value
+before the AMO retires, also when its bytes match older stores one by one) must pass without an
 unresolved load, and seven that break one rule (read-read, write-read, read-write, a core
 reading its own older store, two AMOs reading one store, a store between a paired LR and SC, a
 value never stored, a value stored only later) must each fail.

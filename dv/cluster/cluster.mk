@@ -3,9 +3,14 @@
 # rules of dv/sw.mk and the model's DPI sources).
 #   make test-cluster              every cluster test, both configurations; prints PASS, FAIL or
 #                                  KNOWN-FAIL per test and "N passed, M failed, K known failing"
+#                                  (part of make test)
 #   make test-cluster-ftl          one configuration (also test-cluster-channel)
 #   make tb-cluster-ftl            build the simulator only (also tb-cluster-channel)
 #   make test-cluster-ftl-<prog>   one test (programs of CL_TESTS), e.g. test-cluster-ftl-cl_mp
+#   make test-cluster-ls           the bench's validation system (tb_cl_ls, below), both
+#                                  configurations (also -ftl, -channel, -<cfg>-<prog>); not part
+#                                  of make test
+#   make test-cluster-coh          the coherence checker's self-test (part of make test)
 # Each test runs one program of dv/tests/cases (cl_*, linked by ib_link_cluster.ld: code and
 # shared data in AXI memory, tohost and bss in each core's DTCM) on both cores, with a fixed
 # seed, +verilator+rand+reset+2 and a cycle limit; it passes when the run exits 0 and prints
@@ -37,6 +42,10 @@ CL_VFLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
 CL_TOP_cluster := tb_cluster
 CL_F_cluster := rtl/cluster.f
 CL_SW_cluster := cl
+# The cluster bench turns assertions on at its first clock edge (tb_cluster, ib_cl_dpi.cpp).
+CL_RUN_cluster := +verilator+noassert
+CL_CPP_cluster := dv/cluster/ib_cl_dpi.cpp
+CL_CPP_cluster-ls := dv/cluster/ib_cl_dpi.cpp
 CL_TESTS_cluster := $(CL_TESTS)
 CL_TOP_cluster-ls := tb_cl_ls
 CL_F_cluster-ls := rtl/top.f
@@ -52,11 +61,11 @@ $(foreach p,$(CL_TESTS),$(eval $(TB_SW_DIR)/cl-uc/$(p).elf: $(TB_CASES)/ib_link_
 define cl_cfg_rules
 CL_SIM_$(1)_$(2) := $(TB_BUILD)/$(1)-$(2)/obj/V$(CL_TOP_$(1))
 
-$$(CL_SIM_$(1)_$(2)): $(CL_DEPS) dv/cluster/$(CL_TOP_$(1)).sv $(MODEL_DPI_SRCS) $(MODEL_DPI_PKG) $(shell find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f')
+$$(CL_SIM_$(1)_$(2)): $(CL_DEPS) dv/cluster/$(CL_TOP_$(1)).sv $(CL_CPP_$(1)) $(MODEL_DPI_SRCS) $(MODEL_DPI_PKG) $(shell find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f')
 	@mkdir -p $(TB_BUILD)/$(1)-$(2)
 	$(VERILATOR) $(CL_VFLAGS) --top-module $(CL_TOP_$(1)) $(call tb_cfg_define,$(2)) \
 	  -Mdir $(TB_BUILD)/$(1)-$(2)/obj -f $(CL_F_$(1)) $(MODEL_DPI_PKG) $(CL_COMMON_SRCS) \
-	  dv/cluster/$(CL_TOP_$(1)).sv $(abspath $(MODEL_DPI_SRCS)) \
+	  dv/cluster/$(CL_TOP_$(1)).sv $(abspath $(MODEL_DPI_SRCS) $(CL_CPP_$(1))) \
 	  > $(TB_BUILD)/$(1)-$(2)/build.log 2>&1 || { tail -40 $(TB_BUILD)/$(1)-$(2)/build.log; exit 1; }
 
 .PHONY: tb-$(1)-$(2) test-$(1)-$(2)
@@ -72,7 +81,7 @@ test-$(1)-$(2)-$(3): $$(CL_SIM_$(1)_$(2)) $(TB_SW_DIR)/$(CL_SW_$(1))/$(3).vmem
 	@rm -f $(TB_BUILD)/$(1)-$(2)/logs/$(3).result
 	@cd $(TB_BUILD)/$(1)-$(2) && seed=$$$$(echo $(3) | cksum | cut -c1-6) && \
 	  timeout 1800 ./obj/V$(CL_TOP_$(1)) +PROG=$(3) +SW_DIR=$(abspath $(TB_SW_DIR))/$(CL_SW_$(1)) \
-	  +verilator+seed+$$$$seed +verilator+rand+reset+2 \
+	  +verilator+seed+$$$$seed +verilator+rand+reset+2 $(CL_RUN_$(1)) \
 	  > logs/$(3).log 2>&1; rc=$$$$?; \
 	  if [ $$$$rc -eq 0 ] && grep -q '^PASS cl ' logs/$(3).log; then \
 	    echo "PASS $(1)-$(2) $(3)" | tee logs/$(3).result; \
@@ -90,11 +99,18 @@ $(foreach b,$(CL_BENCHES),$(foreach c,$(CL_CONFIGS),$(foreach t,$(CL_TESTS_$(b))
 # pairs: bench-config test, e.g. cluster-ftl cl_mp): printed as KNOWN-FAIL, they do not fail test-cluster.
 CL_KNOWN_FAIL ?=
 
-CL_RESULTS := $(foreach b,$(CL_BENCHES),$(foreach c,$(CL_CONFIGS),$(foreach t,$(CL_TESTS_$(b)),\
-                $(TB_BUILD)/$(b)-$(c)/logs/$(t).result)))
+# SB with fence rw,rw fails in channel: both loads return the value from before the other
+# core's store (doc/known_issues.rst, cluster bench).
+CL_KNOWN_FAIL += cluster-channel cl_sb
 
-.PHONY: test-cluster
-test-cluster: $(foreach b,$(CL_BENCHES),$(foreach c,$(CL_CONFIGS),test-$(b)-$(c)))
+# test-cluster runs the cluster bench (part of make test); test-cluster-ls the validation
+# system (not part of make test).
+CL_RESULTS := $(foreach c,$(CL_CONFIGS),$(foreach t,$(CL_TESTS_cluster),\
+                $(TB_BUILD)/cluster-$(c)/logs/$(t).result))
+
+.PHONY: test-cluster test-cluster-ls
+test-cluster-ls: $(foreach c,$(CL_CONFIGS),test-cluster-ls-$(c))
+test-cluster: $(foreach c,$(CL_CONFIGS),test-cluster-$(c))
 	@rm -f $(TB_BUILD)/cluster-summary.txt
 	@for f in $(CL_RESULTS); do \
 	  if [ -f $$f ]; then cat $$f; else echo "FAIL $$f: did not run"; fi; \

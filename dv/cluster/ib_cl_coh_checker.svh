@@ -7,9 +7,9 @@
 // word load picks, per byte, the store whose other bytes also match) and must be one that the
 // order allows at that point of its hart's program order. A value that no store retired by then
 // wrote (nor an AMO or SC retired up to AtomicEarly cycles later, nor the initial memory) is a
-// violation, once DeferCycles have passed and the other core has nothing older left. The first violation
-// is reported with its cycle, core, pc and address; a load whose store cannot be told apart is
-// counted as unresolved (its constraints are not added).
+// violation, once DeferCycles have passed and the other core has nothing older left. The first
+// violation is reported with its cycle, core, pc and address; a load whose store cannot be told
+// apart is counted as unresolved (its constraints are not added).
 // Events of one core are taken in program order; the two cores' queues advance independently.
 class ib_cl_coh_checker;
 

@@ -24,6 +24,8 @@ class ib_cl_core_chk;
   longint unsigned         t_done;
   longint unsigned         n_ret;  // records checked
   longint unsigned         n_axi;  // of them, accesses to AXI memory
+  bit               [31:0] last_pc;  // pc of the last record checked
+  longint unsigned         last_cyc;  // and its cycle
   bit                      failed;
   string                   fail_msg;
   bit                      trace;  // +CL_TRACE: print each access passed to the checker
@@ -126,6 +128,8 @@ class ib_cl_core_chk;
     if (res != 0) msg = ib_ref_dpi_pkg::ib_ref_last_error();
     void'(ib_ref_dpi_pkg::ib_ref_select(0));
     n_ret++;
+    last_pc  = r.pc;
+    last_cyc = vif.cycle;
     if (res != 0) begin
       fail($sformatf("reference model mismatch, slot %0d: %s", slot, msg));
       return;

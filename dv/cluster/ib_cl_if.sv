@@ -13,17 +13,18 @@ interface ib_cl_if (
   logic                      dbg_rst_n;  // debug reset
   logic                      wdt_rst_n;  // watchdog reset
   logic               [31:0] hart_id;
-  logic               [31:0] boot_addr                           [2];
+  logic               [31:0] boot_addr                                                [2];
   logic               [ 1:0] fetch_enable;
   // Retirement ports of core 0 and core 1 (slot 0, slot 1)
-  ib_pkg::ib_retire_t        ret0                                [2];
-  ib_pkg::ib_retire_t        ret1                                [2];
+  ib_pkg::ib_retire_t        ret0                                                     [2];
+  ib_pkg::ib_retire_t        ret1                                                     [2];
   // Fault outputs of the cluster
   logic                      fault;
   logic                      safe_state;
   logic                      reset_req;
-  // Bench checks: an AXI master ID above 15 (the cluster's IDs are 0 to 13), peripheral
-  // requests (the programs make none), each sticky
+  // Bench checks: an AXI master ID above 15 (the cluster's IDs are 0 to 13, sticky),
+  // peripheral requests (the programs make none), assertions on
   logic                      id_hi_seen;
+  logic                      asserts_on;  // assertions on (from the first clock edge)
   int unsigned               periph_reqs;
 endinterface : ib_cl_if

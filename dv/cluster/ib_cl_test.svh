@@ -26,7 +26,7 @@ class ib_cl_test;
   ib_mem_image img;
   string prog;
   string errors[$];
-  longint unsigned max_cycles = 3_000_000;
+  longint unsigned max_cycles = 500_000;
 
   function new(virtual ib_cl_if vif, ib_axi_pkg::ib_axi_vif axi_vifs[$]);
     this.vif = vif;
@@ -146,14 +146,33 @@ class ib_cl_test;
              vif.reset_req
              ));
       end
-      foreach (chk[c]) if (chk[c].failed) fail(chk[c].fail_msg);
+      foreach (chk[c]) begin
+        if (chk[c].failed) fail(chk[c].fail_msg);
+        // A program that ended with a failing check ends the test (the other core may wait for
+        // it at a barrier).
+        if (chk[c].done && chk[c].exit_val != 32'h1 && errors.size() == 0) begin
+          fail($sformatf(
+               "core %0d: exit code %0d at cycle %0d (the program's failing check)",
+               c,
+               chk[c].exit_val >> 1,
+               chk[c].t_done
+               ));
+        end
+      end
       if (coh.failed) fail(coh.fail_msg);
       if (vif.cycle - t0 > max_cycles) begin
         fail($sformatf(
-             "programs not finished in %0d cycles (core 0 %0s, core 1 %0s)",
+             {
+               "programs not finished in %0d cycles (last records: core 0 pc %h at cycle %0d%s, ",
+               "core 1 pc %h at cycle %0d%s)"
+             },
              max_cycles,
-             chk[0].done ? "done" : "running",
-             chk[1].done ? "done" : "running"
+             chk[0].last_pc,
+             chk[0].last_cyc,
+             chk[0].done ? " done" : "",
+             chk[1].last_pc,
+             chk[1].last_cyc,
+             chk[1].done ? " done" : ""
              ));
       end
     end
@@ -192,6 +211,7 @@ class ib_cl_test;
           "coherence: %0d load bytes whose store could not be identified by value", coh.n_unresolved
           ));
     check(vif.id_hi_seen !== 1'b1, "an AXI ID above 15 on the L2's master");
+    check(vif.asserts_on === 1'b1, "the simulation's assertions are not on");
     check(vif.periph_reqs == 0, $sformatf("%0d peripheral requests", vif.periph_reqs));
     $display("[cl] %s", coh.summary());
     foreach (mem[i]) begin

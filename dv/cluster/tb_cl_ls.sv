@@ -348,6 +348,13 @@ module tb_cl_ls;
   assign cl_if.ret1[0] = u_dut.g_core[1].u_core.u_complex.u_cpu.u_core.retire_o[0];
   assign cl_if.ret1[1] = u_dut.g_core[1].u_core.u_complex.u_cpu.u_core.retire_o[1];
 
+  import "DPI-C" function int ib_cl_assert_on();
+  initial begin
+    cl_if.asserts_on = 1'b0;
+    @(posedge clk);
+    cl_if.asserts_on = ib_cl_assert_on() != 0;
+  end
+
   initial begin
     ib_axi_pkg::ib_axi_vif vifs [$];
     ib_cl_pkg::ib_cl_test  test;

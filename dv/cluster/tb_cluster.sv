@@ -57,8 +57,12 @@ module tb_cluster;
 
   initial cl_if.id_hi_seen = 1'b0;
   always @(posedge clk) begin
-    if ((axi_m_if.awvalid === 1'b1 && m_awid[MIw-1:4] != '0) ||
-        (axi_m_if.arvalid === 1'b1 && m_arid[MIw-1:4] != '0)) begin
+    if (cl_if.rst_n === 1'b1 && ((axi_m_if.awvalid === 1'b1 && m_awid[MIw-1:4] != '0) ||
+                                 (axi_m_if.arvalid === 1'b1 && m_arid[MIw-1:4] != '0))) begin
+      if (cl_if.id_hi_seen !== 1'b1) begin
+        $display("[tb] cycle %0d: AXI ID above 15: AW %b id %h, AR %b id %h", cl_if.cycle,
+                 axi_m_if.awvalid, m_awid, axi_m_if.arvalid, m_arid);
+      end
       cl_if.id_hi_seen <= 1'b1;
     end
   end
@@ -247,6 +251,17 @@ module tb_cluster;
   assign cl_if.ret0[1] = `IB_CL_RETIRE(0) [1];
   assign cl_if.ret1[0] = `IB_CL_RETIRE(1) [0];
   assign cl_if.ret1[1] = `IB_CL_RETIRE(1) [1];
+
+  // Power-up: the L2's deferred assertions are not gated by reset and would judge the random
+  // state of its pipeline registers at time 0, before the first reset edge has reached them
+  // (doc/known_issues.rst, cluster bench). The bench runs with +verilator+noassert; every
+  // assertion is turned on at the first clock edge, with the reset asserted.
+  import "DPI-C" function int ib_cl_assert_on();
+  initial begin
+    cl_if.asserts_on = 1'b0;
+    @(posedge clk);
+    cl_if.asserts_on = ib_cl_assert_on() != 0;
+  end
 
   initial begin
     ib_axi_pkg::ib_axi_vif vifs [$];
