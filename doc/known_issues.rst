@@ -730,7 +730,9 @@ Two-core cluster
   the other core's store, the outcome the fences forbid (exit code 1, check 1). Each load came 6
   cycles after its core's store retired, less than a store to a line the other core holds needs
   to be performed (ReadUnique and a snoop through the L2): the fence did not wait for the
-  coherent write of the store before it. ``cl_sb`` passes in ftl (24 rounds with the fences).
+  coherent write of the store before it. ``cl_sb`` passes in ftl (24 rounds with the fences)
+  and on the bench's validation system in channel (``make test-cluster-ls-channel-cl_sb``: the
+  same complexes with their D-caches off).
 * Cluster bench: ``ib_l2_dec``'s deferred assertions (``a_one_hit`` first) are not gated by
   reset and judge the L2's pipeline registers before the first reset edge has reached them:
   from a random initial state (``+verilator+rand+reset+2``) ``a_one_hit`` failed at time 0 in
@@ -741,7 +743,7 @@ Two-core cluster
   ordering between addresses is checked only by the litmus programs' own outcome checks; a
   load's store is found by its value (the programs store unique values per address); loads of
   the cluster page are taken unchecked; IRIW is not run (it needs four harts). The validation
-  system ``tb_cl_ls`` (``make test-cluster-ls``) was run in ftl only.
+  system ``tb_cl_ls`` (``make test-cluster-ls``) is not part of ``make test``.
 * The D-side L1 sends a completion acknowledge after every refill, also one answered with
   SLVERR or DECERR, while the L2 expects none after an error (Shared L2, above): in the cluster
   such an acknowledge reaches the L2 with no transaction waiting for it: it matches no

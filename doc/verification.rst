@@ -1118,6 +1118,16 @@ unresolved load, and seven that break one rule (read-read, write-read, read-writ
 reading its own older store, two AMOs reading one store, a store between a paired LR and SC, a
 value never stored, a value stored only later) must each fail.
 
+What was run: ``make test-cluster`` (both configurations): 13 passed, 1 known failing. In ftl all seven programs pass (cycles from reset: ``cl_amo_cnt``
+22 168, ``cl_lrsc_cnt`` 15 188, ``cl_mp`` 28 956, ``cl_sb`` 31 001, ``cl_fshare`` 15 176,
+``cl_evict`` 10 135, ``cl_l2flush`` 11 857), with no model mismatch, no coherence violation and
+no unresolved load; in channel six pass and ``cl_sb`` fails its check 1 (store buffering with
+fences, :doc:`known_issues`). No relaxed outcome was counted without the fences (``cl_mp``
+phase 3 in both configurations, ``cl_sb`` phase 2 in ftl: 0; in channel ``cl_sb`` stops in
+phase 1). ``make test-cluster-coh`` passes.
+``make test-cluster-ls``: the six programs pass on the validation system in both
+configurations.
+
 Not checked by the cluster bench: IRIW (it needs four harts); ordering across addresses
 outside the litmus programs' own checks (the checker is per address: the RVWMO preserved
 program order and the global memory order are not built); loads from the cluster page and
