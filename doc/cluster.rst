@@ -13,13 +13,16 @@ define ``IB_CFG_CHANNEL``), which also sets the L2's geometry (``L2Bytes``, ``L2
 
 Status: built in RTL (``rtl/cluster/``) and checked by ``make lint`` (Verilator ``-Wall`` and
 slang) and ``make elab`` (Yosys: no latch, loop, undriven or multiply driven net) as a top of its
-own in both configurations. No simulation of the cluster has run: no cluster test exists yet, so
-nothing of its behaviour below is verified, and the figures of the architecture's cluster
+own in both configurations, and simulated by one smoke test (``make test-cluster-smoke``,
+Verification below); no cluster testbench with checkers exists yet, so the behaviour below is
+verified only as far as that test reaches, and the figures of the architecture's cluster
 section (L2 hit latency, upgrade latency, two-core IPC, streaming) are not measured. Limits:
 :doc:`known_issues` (Two-core cluster).
 
 Structure
 ---------
+
+Instances of core *c* are in the generate block ``g_core[c]``.
 
 =========================  ====================================================================
 instance                   function
@@ -69,6 +72,7 @@ use it) and the coherent payload structs as type parameters. With ``InCluster`` 
 
 With ``InCluster`` clear the new ports are unused (outputs constant), and ``ib_top`` and
 ``ib_top_ls`` tie them off.
+
 Ports
 -----
 
@@ -140,9 +144,10 @@ Core *c* reads ``mhartid`` = ``hart_id_i + c``. Both cores have the memory map o
 :doc:`architecture` (memory map): each sees its own ITCM and DTCM at ``ItcmBase`` and
 ``DtcmBase`` (the other core's TCMs are reachable only through that core's AXI slave port), its
 own core-local block at ``LocalBase``, its own peripheral port; AXI memory and the AXI device
-region are shared, through the L2: cacheable accesses coherent (MESI in the D-caches, ReadOnce
-for instruction fills), uncached and device accesses as ReadNoSnoop and WriteNoSnoop in each
-core's order.
+region are shared, through the L2: cacheable accesses coherent (the line states of
+:doc:`coherence`; the D-caches hold no Shared state yet, :doc:`known_issues`; ReadOnce for
+instruction fills), uncached and device accesses as ReadNoSnoop and WriteNoSnoop in each core's
+order.
 
 The core-local block of each core differs from ``ib_top``'s in two pages:
 
@@ -189,7 +194,7 @@ offset    name                acc.   fields
 0x084     ``L2OP``            RW     write: starts a maintenance operation: [1:0] OP (0 invalidate,
                                      1 clean, 2 flush; 3 is ignored), [4] ALL (every line; else the
                                      line of ``L2OPADDR``); ignored, with ``L2STS.DROP`` set, while
-                                     ``L2STS.BUSY``. Read: the last operation written
+                                     ``L2STS.BUSY``. Read: the last operation started
 0x088     ``L2OPADDR``        RW     byte address of the line of a by-address operation
 0x08C     ``L2STS``           RO,    [0] BUSY: an operation is waiting or running (clears when its
                               W1C    write-backs have their B responses, :doc:`l2`); [1] DROP
@@ -292,3 +297,21 @@ What the testbench drives
 * Programs: core *c* runs from ``boot_addr_i[c]`` (its ITCM or AXI memory); both cores read
   ``mhartid`` to tell themselves apart. Software programs the timer, MSIP, halt groups and the
   L2 through the cluster page.
+
+Verification
+------------
+
+``make test-cluster-smoke`` (``dv/cluster_smoke``, part of ``make test``; one run per
+configuration, ``test-cluster-smoke-ftl`` and ``-channel``): ``tb_cluster_smoke`` instances
+``ib_cluster`` with a behavioral AXI4 memory on the L2's master (``ib_smoke_axi_mem``, written
+from the AXI4 specification: INCR and WRAP bursts, one burst at a time per channel) and a
+responder per peripheral port; the TCM slave ports and the debug port stay idle. Both cores run
+``dv/tests/cases/cl_smoke.S`` from AXI memory (their I-caches' ReadOnce fills through the L2):
+each stores its signature into its own line, adds 1 to a shared counter 64 times with
+``AMOADD.W`` (each AMO needs the counter's line unique in its D-cache), waits until the counter
+is 128 and the other core's signature is visible, and writes ``CL_CORE``, the counter and the
+other's signature to its peripheral port. The bench checks these against the values the program
+defines (core index, 128, ``0xC0DE0000`` + the other hart) and that ``fault_o`` stays low; the
+units' assertions are on. It passes in ftl and channel (both cores done by cycle 5,564 and 6,257
+after reset). It does not check the order or the values of the individual accesses (no reference
+model, no coherence checker), interrupts, debug, the L2 control, errors or the TCM ports.

@@ -208,11 +208,12 @@ Features not built
 * Two-core cluster (:doc:`cluster`): ``ib_cluster`` (two complexes in their cluster variant,
   the L2, the cluster register block with timer, MSIP, halt groups, L2 control, injection and
   counters, the cluster fault collector, the debug APB split) is built in RTL, checked by
-  ``make lint`` and ``make elab`` in both configurations and by the cluster bench
-  (``make test-cluster``, :doc:`verification`, cluster bench): coherent accesses of AXI memory
-  by both cores, AMOs, LR/SC, fences, D-cache and L2 evictions and L2 flushes; the rest of its
-  behaviour (below) is not simulated, and the cluster targets (L2 hit within 14 cycles,
-  upgrade within 40, two-core IPC, streaming) are not measured.
+  ``make lint`` and ``make elab`` in both configurations, by one smoke test
+  (``make test-cluster-smoke``) and by the cluster bench (``make test-cluster``,
+  :doc:`verification`, cluster bench): coherent accesses of AXI memory by both cores, AMOs,
+  LR/SC, fences, D-cache and L2 evictions and L2 flushes; the rest of its behaviour (below) is
+  not simulated, and the cluster targets (L2 hit within 14 cycles, upgrade within 40, two-core
+  IPC, streaming) are not measured.
 
 * Formal proofs of the I-cache's and the D-cache's control.
 * The layout (``make pnr``) is not part of CI; CI runs lint, elab, test, coverage, formal and
@@ -744,6 +745,8 @@ Two-core cluster
   load's store is found by its value (the programs store unique values per address); loads of
   the cluster page are taken unchecked; IRIW is not run (it needs four harts). The validation
   system ``tb_cl_ls`` (``make test-cluster-ls``) is not part of ``make test``.
+* The smoke test ``make test-cluster-smoke`` (:doc:`cluster`, Verification) checks the
+  program's end values only (no reference model, no coherence checker).
 * The D-side L1 sends a completion acknowledge after every refill, also one answered with
   SLVERR or DECERR, while the L2 expects none after an error (Shared L2, above): in the cluster
   such an acknowledge reaches the L2 with no transaction waiting for it: it matches no
@@ -764,3 +767,9 @@ Two-core cluster
 * The request of a core's two L1s is joined without a register (``ib_cluster_join``: the
   round-robin choice and the ID bit are combinational between the L1's request and the L2's
   port queue); its timing at 425 MHz has not been synthesized.
+* A cluster-page access is answered in its cycle like every core-local page, but its path
+  leaves the complex: the page decode of ``ib_local_regs``, the cluster page decode, the read
+  mux of ``ib_cluster_regs`` or of the cluster collector (selected by ``CLNMI``) and back to
+  the device bridge's response register; not synthesized, the likely long path of the page.
+* ``ib_cluster.sv`` holds about 820 lines, most of them the port list and the by-name
+  connections of the two complexes; its logic (page decode, APB split, fault OR) is short.
