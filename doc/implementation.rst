@@ -540,8 +540,15 @@ synthesized units (``make synth-unit IB_UNIT=<unit> IB_CFG=channel``, then the a
 output and its worst path from an input in OpenSTA), not guessed. Measured so far:
 ``ib_mtimer``, ``ib_irq_ctrl``, ``ib_dev_bridge``, ``ib_local_regs``, ``ib_tcm_regs``,
 ``ib_dbg_regs``, ``ib_dbg_apb``, ``ib_axi_slave``, ``ib_fault_wdt``, ``ib_axi_imaster``,
-``ib_fault`` (``ib_fault_wdt``, ``ib_axi_imaster`` and ``ib_dbg_apb`` have no such port). Each
-of these units meets its budgets in OpenSTA on its synthesized netlist. The entries:
+``ib_fault`` (``ib_fault_wdt``, ``ib_axi_imaster`` and ``ib_dbg_apb`` have no such port), and
+the ports of ``ib_me_stage``, ``ib_commit`` and ``ib_dbg_trig`` with the ports at their other
+ends in ``ib_ex_stage``, ``ib_lsu``, ``ib_csr`` and ``ib_idu``. Each of the units of the first
+list, and ``ib_me_stage``, ``ib_commit`` and ``ib_dbg_trig``, meets its budgets in OpenSTA on
+its synthesized netlist. An output due before 30 % is a register (its clock-to-output after
+synthesis is given) and gives the unit behind it the time of a path through that unit; the
+other receivers of the same net keep their ordinary arrival at 30 %, later than the output,
+which stays within the cycle. An output due after 30 % has its arrival entered at every
+receiving unit that is laid out. The entries:
 
 * the core-local register bus, answered in the access cycle: ``ib_dev_bridge``'s request
   registers are due at 20 % (``local_valid_o``, ``local_req_o``, 185 ps and 126 ps after
@@ -563,7 +570,59 @@ of these units meets its budgets in OpenSTA on its synthesized netlist. The entr
   55 % and taken by ``ib_fault``'s ``err_valid_i`` at 55 %;
 * ``ib_axi_slave``'s TCM requests (``itcm_*_o``, ``dtcm_*_o``), held off in the cycle by a core
   drain to the same granule (``drain_gran_i``), due at 55 % and taken by ``ib_tcm_ctrl``'s
-  ``axi_valid_i``, ``axi_req_i`` at 55 %.
+  ``axi_valid_i``, ``axi_req_i`` at 55 %;
+* the ME stage (``ib_me_stage``, wires and the flush mask around the WB register):
+  ``ib_ex_stage``'s ME register, ME valid bits and multiplier result are due at 10 % (105, 114
+  and 103 ps after synthesis) and ``ib_commit``'s redirect copies at 12 % (158 ps), so that
+  ``ib_me_stage`` passes the ME register on by 20 % (``me_o``, to ``ib_ex_stage``'s
+  ``me_fwd_i`` at 20 %: the ME forwarding), its WB register by 10 % (135 ps), the WB valid
+  bits masked by the flush by 18 % and the multiplier result by 18 % (all to ``ib_commit``);
+  the LSU's ME stall (``me_stall_o``, 785 ps from its ME register, 279 ps after a D-cache
+  answer) is due at 50 % and taken by ``ib_me_stage`` and ``ib_ex_stage`` at 50 %; the ME
+  advance, its inverse (``me_adv_o``, 128 ps), at 60 % by ``ib_lsu`` and, through one gate of
+  ``ib_core_be``'s glue (the CSR read in ME), by ``ib_csr``'s ``rd_valid_i`` at 62 %;
+* commit (``ib_commit``, the WB decision of both slots): its WB decisions, up to 586 ps after
+  its inputs (register-file write enable, the LSU's WB valid and commit, the CSR commit, trap,
+  NMI, MRET, MNRET, instret, FENCE.I, the interrupt and exception events, WFI, the debug entry
+  and the abstract-command ends), are due at 60 % and taken at 60 % by ``ib_csr``, ``ib_lsu``
+  and ``ib_idu``; the glue receivers ``ib_wfi``, ``ib_dbg_core`` and ``ib_dbg_abs`` and, in ftl,
+  ``ib_core_fp`` are not laid out alone. Its register-file write data (``rf_wdata_o``, 340 ps
+  after ``wb_i``, 144 ps after the LSU's load result, which is due at 25 %: 481 ps, the read
+  data aligned in WB) is due at 34 % and taken by ``ib_idu`` and by ``ib_ex_stage``'s WB
+  forwarding (``wb_fwd_i``) at 34 %; ``ib_csr``'s read data is due at 20 % (108 ps), its illegal
+  flag (its register gated by ``csr_valid_i``, 39 ps) at 35 % and its refetch decision
+  (``csr_flush_o``, 478 ps after ``csr_op_i``) at 55 %, all into ``ib_commit``. ``ib_idu``'s
+  issued operands (``is_o``, through the bypass of the register-file write, 337 ps after
+  ``rf_we_i``) are due at 80 % and taken by ``ib_ex_stage``'s ``is_i`` at 80 %;
+* the debug triggers (``ib_dbg_trig``, combinational, timed against the virtual core clock):
+  ``ib_ex_stage``'s forwarded base register (``lsu_rs1_o``, 236 ps after ``wb_fwd_i``; with it
+  the forwarded store data ``lsu_rs2_o`` and, for ftl's FP unit, ``fpu_rs1_o``) is due at 47 %
+  and taken by ``ib_dbg_trig`` and ``ib_lsu`` at 47 %; the load/store check (address add and
+  compare, 815 ps after ``ex_rs1_i``) is due at 85 % and taken by ``ib_ex_stage`` into its ME
+  register at 85 %; the execute check of the DE pcs (681 ps after ``de_pc_i``, 796 ps after
+  ``cfg_i``) is due at 70 % and taken by ``ib_idu`` at 70 %. Its other inputs (configuration,
+  privilege, halted, the DE pcs from ``ib_fetch``) keep the ordinary 30 %.
+
+Check of these entries (``syn/ib_unit.sdc`` on the netlists of ``make synth-unit IB_UNIT=<unit>
+IB_CFG=channel``, OpenSTA at WC before placement, worst setup slack of the paths from or to each
+entry's port): ``ib_me_stage`` +86.3 ps worst (``mul_result_i`` to ``wb_mul_o``), ``ib_commit``
++64.1 ps (``wb_v_i`` to ``csr_valid_o``; ``rf_wdata_o`` +67.7 ps from the load result),
+``ib_dbg_trig`` +79.3 ps (``ex_rs1_i`` to ``ex_halt_o``), and on the other sides every entry's
+port positive except three paths: ``ib_ex_stage`` ``wb_fwd_i`` into the multiplier's first
+stage, -107.1 ps (the load result's 481 ps in the LSU, 144 ps in commit and 1,660 ps in EX
+through the forwarding multiplexer and the first multiplier stage add up to more than the
+cycle before any wire: an RTL path, the forwarding of a WB result into the multiplier);
+``ib_ex_stage`` ``me_stall_i`` to ``ex_ready_o`` and ``ex_adv_o``, -934.4 ps, and ``ib_lsu``
+``ex_rs1_i`` to its TCM and D-cache requests (``dtcm_req_o``, ``dc_req_o``, 570 ps after it),
+-969.7 ps: feed-through outputs of those units that have no entry yet (at the ordinary 30 %
+they fail too, by about 463 and 570 ps). ``ib_csr``'s worst path (``dbg_mode_i`` to
+``data_priv_o``, -45.2 ps) and ``ib_idu``'s (``fe_instr_i`` to ``de_take_o``, -560.9 ps) are
+feed-through ports of theirs without an entry, not changed by these. ``ib_tcm_ctrl`` (its
+default DTCM parameters, 7,783 cells and 8 macros after synthesis) fails before placement by
+-1089.3 ps: its grants are combinational from every requester (501 ps after ``axi_valid_i``,
+which arrives at 55 %) and its read answers leave the RAM macros' outputs through the SECDED
+correction (973 ps after the clock, 41 %), both due at the ordinary 30 %, with no entry; the
+entries need the receiving ``ib_lsu``, ``ib_fetch`` and ``ib_axi_slave`` measured with them.
 
 The other units keep the ordinary budget on every port except where they are the receiving
 end of an entry, until their own feed-through ports are measured in the same way; a
@@ -619,6 +678,7 @@ ib_dbg_regs           3,484   365.8      50.6    +44.1       +11.5      0       
 ib_dbg_apb            1,423   180.5      50.4    +258.7      +14.4      0         0    PASS
 ib_fault_wdt          1,611   208.1      46.4    +356.9      +21.3      0         0    PASS
 ib_axi_imaster        4,501   552.7      46.9    +126.6      +13.5      0         0    PASS
+ib_axi_slave          8,421   1,041.7    47.5    +49.7 (5)   +21.4      0         0    PASS
 ====================  ======  =========  ======  ==========  =========  ========  ===  =======
 
 Slacks in ps: worst setup slack at WC, worst hold slack at BC (``syn/timing.tcl`` at
@@ -643,16 +703,17 @@ buffers on the input paths (130 in ``ib_mtimer`` and ``ib_irq_ctrl``, 236 in
 ``ib_dev_bridge``). ``ib_dev_bridge`` failed its first run at WC hold (reset removal from
 ``rst_ni``, -1.9 ps after detailed routing, repaired to 0 before it); with the hold repair's
 margin of 5 ps (``HOLD_SLACK_MARGIN``, *Settings*) it passed. ``ib_mtimer``, ``ib_irq_ctrl``
-and ``ib_local_regs`` ran before that margin was set. Run times 5 to 17 minutes each.
+and ``ib_local_regs`` ran before that margin was set. Run times 5 to 17 minutes each. (5)
+``make pnr-ib_axi_slave`` on the RTL of commit b853c88 (the morning's main, not changed by the
+repairs landing beside this work in the LSU, D-cache, fetch, FP unit and commit), 51 minutes
+with four cores: worst setup path ``drain_req_i[1]`` to ``itcm_req_o[90]`` (the request held
+off by a core drain to its granule, from the input at 30 % to the output due at 55 %); every
+register-to-register path +1337.3 ps or more; hold +37.5 ps at WC.
 
-Not laid out with these constraints: ``ib_axi_imaster`` (started at the end of this work),
-``ib_axi_slave``, ``ib_fault``, ``ib_me_stage``, ``ib_dbg_trig`` and the other units of
-``IB_PNR_UNITS``; the figures of the earlier table below are of the weaker constraints.
-``ib_dbg_trig`` (combinational) and ``ib_me_stage`` and ``ib_commit`` (measured: ``me_adv_o``
-from ``me_stall_i``, ``me_v_o`` and ``me_dst_o`` from ``flush_i`` and ``me_valid_i``, ``me_o`` and
-``wb_mul_o`` passed through from ``me_i`` and ``mul_result_i``; ``ib_commit``'s trap, commit and
-register-file write outputs 460 to 584 ps after its inputs) have ports that run through the unit
-and no entry in ``ib_port_budget`` yet: under the ordinary budget their layouts fail.
+Not laid out with these constraints: ``ib_fault``, ``ib_tcm_ctrl`` (it fails before
+placement, see the port budget above), ``ib_me_stage``, ``ib_commit``, ``ib_dbg_trig`` (their
+entries are new, their layouts follow) and the other units of ``IB_PNR_UNITS``; the figures of
+the earlier table below are of the weaker constraints.
 
 Earlier results, under the constraints before this chapter's budget rule (outputs due at 70 % of
 the cycle, inputs at 30 %, port delays without minimum, no output load, the crossings not

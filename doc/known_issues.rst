@@ -91,15 +91,16 @@ Failing tests and missed targets
   fetch's ``room_q`` (-507.6 ps): :doc:`implementation`. ``make synth`` (flat) was not run on
   this source (last: +9.3 ps on an older one).
 * Layout (``make pnr``, :doc:`implementation`): not signed off. With the unit port budgets,
-  port hold delays and crossing bounds of the current constraints, nine units are routed with
+  port hold delays and crossing bounds of the current constraints, ten units are routed with
   no DRC violation, no unrouted net and positive slack at both corners (``ib_mtimer``,
   ``ib_irq_ctrl``, ``ib_dev_bridge``, ``ib_local_regs``, ``ib_tcm_regs``, ``ib_dbg_regs``,
-  ``ib_dbg_apb``, ``ib_fault_wdt``, ``ib_axi_imaster``; worst setup +35.9 ps, ``ib_local_regs``; worst hold +10.7 ps,
-  ``ib_tcm_regs``), on the RTL before the repairs that land with these constraints. The other
+  ``ib_dbg_apb``, ``ib_fault_wdt``, ``ib_axi_imaster``, ``ib_axi_slave``; worst setup +35.9 ps,
+  ``ib_local_regs``; worst hold +10.7 ps, ``ib_tcm_regs``), on the RTL before the repairs that
+  land with these constraints. The other
   units are not laid out with them: the earlier layouts of the three I-cache
   units and ``ib_commit`` were made under the weaker budget (outputs due at 70 %, no port hold,
   no crossing bound) and do not count; ``ib_me_stage``, ``ib_ex_stage``, ``ib_lsu``,
-  ``ib_csr``, ``ib_idu``, ``ib_fetch``, ``ib_tcm_ctrl``, ``ib_axi_slave``, ``ib_fault``,
+  ``ib_csr``, ``ib_idu``, ``ib_fetch``, ``ib_tcm_ctrl``, ``ib_fault``,
   ``ib_trace``, ``ib_dcache`` (now the coherent D-side's parts) and the I-cache's arrays and
   line-fill buffer were never laid out. ``ib_icache_lookup`` and ``ib_dbg_trig`` have no clock
   port (combinational): the unit constraints time them against a virtual core clock, but their
