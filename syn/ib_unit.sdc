@@ -12,13 +12,15 @@
 # valid at 30 %, has a stated budget in ib_port_budget below: "out p" makes the unit's output
 # due at p of the cycle (output delay (1 - p) x period), "in p" makes the input arrive at p; the
 # receiving unit's port of the same net has "in p" with the same p, so sender + receiver is
-# still one cycle. An output due before 30 % (a register, named with its clock-to-output
-# after synthesis) gives a unit behind it the time for a path through that unit; receivers of
-# the same net without an entry keep their arrival at 30 %, later than the output, so their
-# sum stays within the cycle. An output due after 30 % has an entry at every receiving unit.
-# The entries come from the synthesized units (make synth-unit, the arrival of every output
-# and its paths from inputs; the implementation chapter, port budget), each with the unit at
-# the other end; a unit that is not laid out alone (glue of ib_core, ib_core_wb) is named.
+# still one cycle. An output due before 30 % is a register, due no earlier than 20 % (its
+# clock-to-output after synthesis, named, is 100 to 160 ps; the unit's own clock tree adds 100
+# to 200 ps in layout); it gives a unit behind it the time for a path through that unit;
+# receivers of the same net without an entry keep their arrival at 30 %, later than the
+# output, so their sum stays within the cycle. An output due after 30 % has an entry at every
+# receiving unit. The entries come from the synthesized units (make synth-unit, the arrival of
+# every output and its paths from inputs; the implementation chapter, port budget), each with
+# the unit at the other end; a unit that is not laid out alone (glue of ib_core, ib_core_wb)
+# is named.
 #
 # Hold: inputs hold their value at least a flop's clock-to-output after the edge (minimum input
 # delay io_min_in); outputs may change from the edge on (minimum output delay 0); every output
@@ -88,22 +90,22 @@ set ib_port_budget {
   ib_axi_slave   dtcm_req_o      out 0.55 {with dtcm_valid_o}
   ib_tcm_ctrl    axi_valid_i     in  0.55 {from ib_axi_slave itcm/dtcm_valid_o}
   ib_tcm_ctrl    axi_req_i       in  0.55 {from ib_axi_slave itcm/dtcm_req_o}
-  ib_ex_stage    me_o            out 0.10 {ME register (105 ps), through ib_me_stage to its me_o}
-  ib_ex_stage    me_valid_o      out 0.10 {ME valid register (114 ps), to ib_me_stage me_valid_i}
-  ib_ex_stage    mul_result_o    out 0.10 {multiplier's WB register (103 ps), to ib_me_stage}
-  ib_me_stage    me_i            in  0.10 {from ib_ex_stage me_o}
-  ib_me_stage    me_valid_i      in  0.10 {from ib_ex_stage me_valid_o}
-  ib_me_stage    mul_result_i    in  0.10 {from ib_ex_stage mul_result_o}
-  ib_commit      commit_redirect_dst_o out 0.12 {registered redirect copies (158 ps)}
-  ib_me_stage    flush_i         in  0.12 {from ib_commit commit_redirect_dst_o}
-  ib_me_stage    me_o            out 0.20 {me_i passed through (40 ps), to ib_ex_stage me_fwd_i}
-  ib_ex_stage    me_fwd_i        in  0.20 {ME forwarding value, from ib_me_stage me_o}
-  ib_me_stage    wb_o            out 0.10 {WB register (135 ps), to ib_commit wb_i}
-  ib_me_stage    wb_v_o          out 0.18 {WB valid register masked by flush_i (47 ps after it)}
-  ib_me_stage    wb_mul_o        out 0.18 {mul_result_i passed through (31 ps), to ib_commit}
-  ib_commit      wb_i            in  0.10 {from ib_me_stage wb_o}
-  ib_commit      wb_v_i          in  0.18 {from ib_me_stage wb_v_o}
-  ib_commit      wb_mul_i        in  0.18 {from ib_me_stage wb_mul_o}
+  ib_ex_stage    me_o            out 0.20 {ME register (105 ps), through ib_me_stage to its me_o}
+  ib_ex_stage    me_valid_o      out 0.20 {ME valid register (114 ps), to ib_me_stage me_valid_i}
+  ib_ex_stage    mul_result_o    out 0.20 {multiplier's WB register (103 ps), to ib_me_stage}
+  ib_me_stage    me_i            in  0.20 {from ib_ex_stage me_o}
+  ib_me_stage    me_valid_i      in  0.20 {from ib_ex_stage me_valid_o}
+  ib_me_stage    mul_result_i    in  0.20 {from ib_ex_stage mul_result_o}
+  ib_commit      commit_redirect_dst_o out 0.20 {registered redirect copies (158 ps)}
+  ib_me_stage    flush_i         in  0.20 {from ib_commit commit_redirect_dst_o}
+  ib_me_stage    me_o            out 0.27 {me_i passed through (40 ps), to ib_ex_stage me_fwd_i}
+  ib_ex_stage    me_fwd_i        in  0.27 {ME forwarding value, from ib_me_stage me_o}
+  ib_me_stage    wb_o            out 0.20 {WB register (135 ps), to ib_commit wb_i}
+  ib_me_stage    wb_v_o          out 0.26 {WB valid register masked by flush_i (47 ps after it)}
+  ib_me_stage    wb_mul_o        out 0.26 {mul_result_i passed through (31 ps), to ib_commit}
+  ib_commit      wb_i            in  0.20 {from ib_me_stage wb_o}
+  ib_commit      wb_v_i          in  0.26 {from ib_me_stage wb_v_o}
+  ib_commit      wb_mul_i        in  0.26 {from ib_me_stage wb_mul_o}
   ib_lsu         me_stall_o      out 0.50 {ME stall: from its ME register (785 ps) and the
                                            memory answers (dc_rsp_valid_i, 279 ps after them)}
   ib_me_stage    me_stall_i      in  0.50 {from ib_lsu me_stall_o}
@@ -111,73 +113,72 @@ set ib_port_budget {
   ib_me_stage    me_adv_o        out 0.60 {the inverse of me_stall_i (128 ps), to ib_lsu me_adv_i}
   ib_lsu         me_adv_i        in  0.60 {from ib_me_stage me_adv_o}
   ib_csr         rd_valid_i      in  0.62 {CSR read in ME: me_adv_o and me_v_o, one gate of glue}
-  ib_lsu         wb_result_o     out 0.25 {load data aligned in WB (481 ps after its registers)}
-  ib_commit      lsu_wb_result_i in  0.25 {from ib_lsu wb_result_o}
   ib_csr         csr_rdata_o     out 0.20 {CSR read register (108 ps), to ib_commit csr_rdata_i}
   ib_commit      csr_rdata_i     in  0.20 {from ib_csr csr_rdata_o}
-  ib_commit      wb_fpu_i        in  0.25 {FP unit's integer result (ib_core_fp; 0 in channel)}
-  ib_commit      rf_wdata_o      out 0.34 {WB result select (340 ps after wb_i, 144 ps after
+  ib_commit      rf_wdata_o      out 0.40 {WB result select (340 ps after wb_i, 144 ps after
                                            lsu_wb_result_i), to ib_idu and ib_ex_stage wb_fwd_i}
-  ib_ex_stage    wb_fwd_i        in  0.34 {WB forwarding value, from ib_commit rf_wdata_o}
-  ib_idu         rf_wdata_i      in  0.34 {register-file write data, from ib_commit rf_wdata_o}
-  ib_csr         csr_illegal_o   out 0.35 {registered check gated by csr_valid_i (39 ps)}
-  ib_commit      csr_illegal_i   in  0.35 {from ib_csr csr_illegal_o}
+  ib_ex_stage    wb_fwd_i        in  0.40 {WB forwarding value, from ib_commit rf_wdata_o}
+  ib_idu         rf_wdata_i      in  0.40 {register-file write data, from ib_commit rf_wdata_o}
+  ib_commit      csr_valid_o     out 0.40 {CSR write of WB slot 0 (218 ps after wb_v_i), to ib_csr}
+  ib_csr         csr_valid_i     in  0.40 {from ib_commit csr_valid_o}
+  ib_csr         csr_illegal_o   out 0.45 {registered check gated by csr_valid_i (39 ps)}
+  ib_commit      csr_illegal_i   in  0.45 {from ib_csr csr_illegal_o}
   ib_csr         csr_flush_o     out 0.55 {refetch decision of the WB CSR write (478 ps after
                                            csr_op_i)}
   ib_commit      csr_flush_i     in  0.55 {from ib_csr csr_flush_o}
-  ib_commit      rf_we_o         out 0.60 {WB decision (up to 586 ps after its inputs), to ib_idu}
-  ib_idu         rf_we_i         in  0.60 {from ib_commit rf_we_o}
-  ib_idu         is_o            out 0.80 {issued operands: bypass of the register-file write
+  ib_commit      rf_we_o         out 0.70 {WB decision (up to 586 ps after its inputs), to ib_idu}
+  ib_commit      lsu_wb_valid_o  out 0.70 {WB decision, to ib_lsu wb_valid_i}
+  ib_commit      lsu_wb_commit_o out 0.70 {WB decision, to ib_lsu wb_commit_i}
+  ib_commit      csr_commit_o    out 0.70 {WB decision, to ib_csr csr_commit_i}
+  ib_commit      trap_valid_o    out 0.70 {WB decision, to ib_csr trap_valid_i}
+  ib_commit      trap_cause_o    out 0.70 {WB decision, to ib_csr trap_cause_i}
+  ib_commit      trap_epc_o      out 0.70 {WB decision, to ib_csr trap_epc_i}
+  ib_commit      trap_tval_o     out 0.70 {WB decision, to ib_csr trap_tval_i}
+  ib_commit      nmi_valid_o     out 0.70 {WB decision, to ib_csr nmi_valid_i}
+  ib_commit      nmi_epc_o       out 0.70 {WB decision, to ib_csr nmi_epc_i}
+  ib_commit      mret_o          out 0.70 {WB decision, to ib_csr mret_i}
+  ib_commit      mnret_o         out 0.70 {WB decision, to ib_csr mnret_i}
+  ib_commit      instret_o       out 0.70 {WB decision, to ib_csr instret_i}
+  ib_commit      fence_i_o       out 0.70 {WB decision, to ib_csr fence_i_i}
+  ib_commit      perf_intr_o     out 0.70 {WB decision, to the counters, ib_csr perf_i}
+  ib_commit      perf_exc_o      out 0.70 {WB decision, to the counters, ib_csr perf_i}
+  ib_commit      commit_o        out 0.70 {WB decision, to ib_core_fp (none in channel)}
+  ib_commit      wfi_o           out 0.70 {WB decision, to ib_wfi (ib_core's glue)}
+  ib_commit      dbg_abs_wb_o    out 0.70 {WB decision, to ib_dbg_abs (ib_core_wb's glue)}
+  ib_commit      dbg_abs_exc_o   out 0.70 {WB decision, to ib_dbg_abs (ib_core_wb's glue)}
+  ib_commit      dbg_enter_o     out 0.70 {WB decision, to ib_dbg_core (ib_core's glue)}
+  ib_commit      dbg_enter_cause_o out 0.70 {WB decision, to ib_dbg_core}
+  ib_commit      dbg_enter_pc_o  out 0.70 {WB decision, to ib_dbg_core}
+  ib_idu         rf_we_i         in  0.70 {from ib_commit rf_we_o}
+  ib_lsu         wb_valid_i      in  0.70 {from ib_commit lsu_wb_valid_o}
+  ib_lsu         wb_commit_i     in  0.70 {from ib_commit lsu_wb_commit_o}
+  ib_csr         csr_commit_i    in  0.70 {from ib_commit csr_commit_o}
+  ib_csr         trap_valid_i    in  0.70 {from ib_commit trap_valid_o}
+  ib_csr         trap_cause_i    in  0.70 {from ib_commit trap_cause_o}
+  ib_csr         trap_epc_i      in  0.70 {from ib_commit trap_epc_o}
+  ib_csr         trap_tval_i     in  0.70 {from ib_commit trap_tval_o}
+  ib_csr         nmi_valid_i     in  0.70 {from ib_commit nmi_valid_o}
+  ib_csr         nmi_epc_i       in  0.70 {from ib_commit nmi_epc_o}
+  ib_csr         mret_i          in  0.70 {from ib_commit mret_o}
+  ib_csr         mnret_i         in  0.70 {from ib_commit mnret_o}
+  ib_csr         instret_i       in  0.70 {from ib_commit instret_o}
+  ib_csr         fence_i_i       in  0.70 {from ib_commit fence_i_o}
+  ib_csr         perf_i          in  0.70 {events, among them ib_commit perf_intr_o, perf_exc_o}
+  ib_idu         is_o            out 0.88 {issued operands: bypass of the register-file write
                                            (337 ps after rf_we_i), to ib_ex_stage is_i}
-  ib_ex_stage    is_i            in  0.80 {from ib_idu is_o}
-  ib_commit      lsu_wb_valid_o  out 0.60 {WB memory slot (325 ps after wb_i), to ib_lsu}
-  ib_commit      lsu_wb_commit_o out 0.60 {WB decision, to ib_lsu wb_commit_i}
-  ib_lsu         wb_valid_i      in  0.60 {from ib_commit lsu_wb_valid_o}
-  ib_lsu         wb_commit_i     in  0.60 {from ib_commit lsu_wb_commit_o}
-  ib_commit      csr_commit_o    out 0.60 {WB decision, to ib_csr csr_commit_i}
-  ib_commit      trap_valid_o    out 0.60 {WB decision, to ib_csr trap_valid_i}
-  ib_commit      trap_cause_o    out 0.60 {with trap_valid_o, to ib_csr trap_cause_i}
-  ib_commit      trap_epc_o      out 0.60 {with trap_valid_o, to ib_csr trap_epc_i}
-  ib_commit      trap_tval_o     out 0.60 {with trap_valid_o, to ib_csr trap_tval_i}
-  ib_commit      nmi_valid_o     out 0.60 {WB decision, to ib_csr nmi_valid_i}
-  ib_commit      nmi_epc_o       out 0.60 {with nmi_valid_o, to ib_csr nmi_epc_i}
-  ib_commit      mret_o          out 0.60 {WB decision, to ib_csr mret_i}
-  ib_commit      mnret_o         out 0.60 {WB decision, to ib_csr mnret_i}
-  ib_commit      instret_o       out 0.60 {WB decision, to ib_csr instret_i}
-  ib_commit      fence_i_o       out 0.60 {WB decision, to ib_csr fence_i_i}
-  ib_commit      perf_intr_o     out 0.60 {WB decision, to the counters (ib_csr perf_i)}
-  ib_commit      perf_exc_o      out 0.60 {WB decision, to the counters (ib_csr perf_i)}
-  ib_csr         csr_commit_i    in  0.60 {from ib_commit csr_commit_o}
-  ib_csr         trap_valid_i    in  0.60 {from ib_commit trap_valid_o}
-  ib_csr         trap_cause_i    in  0.60 {from ib_commit trap_cause_o}
-  ib_csr         trap_epc_i      in  0.60 {from ib_commit trap_epc_o}
-  ib_csr         trap_tval_i     in  0.60 {from ib_commit trap_tval_o}
-  ib_csr         nmi_valid_i     in  0.60 {from ib_commit nmi_valid_o}
-  ib_csr         nmi_epc_i       in  0.60 {from ib_commit nmi_epc_o}
-  ib_csr         mret_i          in  0.60 {from ib_commit mret_o}
-  ib_csr         mnret_i         in  0.60 {from ib_commit mnret_o}
-  ib_csr         instret_i       in  0.60 {from ib_commit instret_o}
-  ib_csr         fence_i_i       in  0.60 {from ib_commit fence_i_o}
-  ib_csr         perf_i          in  0.60 {events, among them ib_commit perf_intr_o, perf_exc_o}
-  ib_commit      commit_o        out 0.60 {WB decision, to ib_core_fp (none in channel)}
-  ib_commit      wfi_o           out 0.60 {WB decision, to ib_wfi (ib_core's glue)}
-  ib_commit      dbg_abs_wb_o    out 0.60 {WB decision, to ib_dbg_abs (ib_core_wb's glue)}
-  ib_commit      dbg_abs_exc_o   out 0.60 {WB decision, to ib_dbg_abs (ib_core_wb's glue)}
-  ib_commit      dbg_enter_o     out 0.60 {WB decision, to ib_dbg_core (ib_core's glue)}
-  ib_commit      dbg_enter_cause_o out 0.60 {with dbg_enter_o}
-  ib_commit      dbg_enter_pc_o  out 0.60 {with dbg_enter_o}
-  ib_ex_stage    lsu_rs1_o       out 0.47 {forwarded base register (236 ps after wb_fwd_i)}
-  ib_ex_stage    fpu_rs1_o       out 0.47 {the same for the FP unit (ib_core_fp; none in channel)}
-  ib_lsu         ex_rs1_i        in  0.47 {from ib_ex_stage lsu_rs1_o}
-  ib_ex_stage    lsu_rs2_o       out 0.47 {forwarded store data (209 ps after wb_fwd_i)}
-  ib_lsu         ex_rs2_i        in  0.47 {from ib_ex_stage lsu_rs2_o}
-  ib_dbg_trig    ex_rs1_i        in  0.47 {from ib_ex_stage lsu_rs1_o}
-  ib_dbg_trig    ex_fire_o       out 0.85 {address add and compare (815 ps after ex_rs1_i)}
-  ib_dbg_trig    ex_halt_o       out 0.85 {with ex_fire_o}
-  ib_dbg_trig    ex_addr_o       out 0.85 {effective address, with ex_fire_o}
-  ib_ex_stage    trig_fire_i     in  0.85 {from ib_dbg_trig ex_fire_o}
-  ib_ex_stage    trig_halt_i     in  0.85 {from ib_dbg_trig ex_halt_o}
-  ib_ex_stage    trig_addr_i     in  0.85 {from ib_dbg_trig ex_addr_o}
+  ib_ex_stage    is_i            in  0.88 {from ib_idu is_o}
+  ib_ex_stage    lsu_rs1_o       out 0.55 {forwarded base register (236 ps after wb_fwd_i)}
+  ib_ex_stage    fpu_rs1_o       out 0.55 {the same for the FP unit (ib_core_fp; none in channel)}
+  ib_ex_stage    lsu_rs2_o       out 0.55 {forwarded store data (209 ps after wb_fwd_i)}
+  ib_lsu         ex_rs1_i        in  0.55 {from ib_ex_stage lsu_rs1_o}
+  ib_lsu         ex_rs2_i        in  0.55 {from ib_ex_stage lsu_rs2_o}
+  ib_dbg_trig    ex_rs1_i        in  0.55 {from ib_ex_stage lsu_rs1_o}
+  ib_dbg_trig    ex_fire_o       out 0.90 {address add and compare (815 ps after ex_rs1_i)}
+  ib_dbg_trig    ex_halt_o       out 0.90 {with ex_fire_o}
+  ib_dbg_trig    ex_addr_o       out 0.90 {effective address, with ex_fire_o}
+  ib_ex_stage    trig_fire_i     in  0.90 {from ib_dbg_trig ex_fire_o}
+  ib_ex_stage    trig_halt_i     in  0.90 {from ib_dbg_trig ex_halt_o}
+  ib_ex_stage    trig_addr_i     in  0.90 {from ib_dbg_trig ex_addr_o}
   ib_dbg_trig    de_fire_o       out 0.70 {compare of the DE pcs (681 ps after de_pc_i, 796 ps
                                            after cfg_i)}
   ib_dbg_trig    de_halt_o       out 0.70 {with de_fire_o}
