@@ -572,11 +572,11 @@ receiving unit that is laid out. The entries:
   drain to the same granule (``drain_gran_i``), due at 55 % and taken by ``ib_tcm_ctrl``'s
   ``axi_valid_i``, ``axi_req_i`` at 55 %;
 * the ME stage (``ib_me_stage``, wires and the flush mask around the WB register):
-  ``ib_ex_stage``'s ME register, ME valid bits and multiplier result are due at 10 % (105, 114
-  and 103 ps after synthesis) and ``ib_commit``'s redirect copies at 12 % (158 ps), so that
-  ``ib_me_stage`` passes the ME register on by 20 % (``me_o``, to ``ib_ex_stage``'s
-  ``me_fwd_i`` at 20 %: the ME forwarding), its WB register by 10 % (135 ps), the WB valid
-  bits masked by the flush by 18 % and the multiplier result by 18 % (all to ``ib_commit``);
+  ``ib_ex_stage``'s ME register, ME valid bits and multiplier result are due at 20 % (105, 114
+  and 103 ps after synthesis) and ``ib_commit``'s redirect copies at 20 % (158 ps), so that
+  ``ib_me_stage`` passes the ME register on by 27 % (``me_o``, to ``ib_ex_stage``'s
+  ``me_fwd_i`` at 27 %: the ME forwarding), its WB register by 20 % (135 ps), the WB valid
+  bits masked by the flush by 26 % and the multiplier result by 26 % (all to ``ib_commit``);
   the LSU's ME stall (``me_stall_o``, 785 ps from its ME register, 279 ps after a D-cache
   answer) is due at 50 % and taken by ``ib_me_stage`` and ``ib_ex_stage`` at 50 %; the ME
   advance, its inverse (``me_adv_o``, 128 ps), at 60 % by ``ib_lsu`` and, through one gate of
@@ -584,45 +584,67 @@ receiving unit that is laid out. The entries:
 * commit (``ib_commit``, the WB decision of both slots): its WB decisions, up to 586 ps after
   its inputs (register-file write enable, the LSU's WB valid and commit, the CSR commit, trap,
   NMI, MRET, MNRET, instret, FENCE.I, the interrupt and exception events, WFI, the debug entry
-  and the abstract-command ends), are due at 60 % and taken at 60 % by ``ib_csr``, ``ib_lsu``
+  and the abstract-command ends), are due at 70 % and taken at 70 % by ``ib_csr``, ``ib_lsu``
   and ``ib_idu``; the glue receivers ``ib_wfi``, ``ib_dbg_core`` and ``ib_dbg_abs`` and, in ftl,
-  ``ib_core_fp`` are not laid out alone. Its register-file write data (``rf_wdata_o``, 340 ps
-  after ``wb_i``, 144 ps after the LSU's load result, which is due at 25 %: 481 ps, the read
-  data aligned in WB) is due at 34 % and taken by ``ib_idu`` and by ``ib_ex_stage``'s WB
-  forwarding (``wb_fwd_i``) at 34 %; ``ib_csr``'s read data is due at 20 % (108 ps), its illegal
-  flag (its register gated by ``csr_valid_i``, 39 ps) at 35 % and its refetch decision
-  (``csr_flush_o``, 478 ps after ``csr_op_i``) at 55 %, all into ``ib_commit``. ``ib_idu``'s
-  issued operands (``is_o``, through the bypass of the register-file write, 337 ps after
-  ``rf_we_i``) are due at 80 % and taken by ``ib_ex_stage``'s ``is_i`` at 80 %;
+  ``ib_core_fp`` are not laid out alone. They are this late because of a round trip in WB:
+  commit's CSR write valid (``csr_valid_o``, 218 ps after ``wb_v_i``, due at 40 %) gates
+  ``ib_csr``'s registered illegal flag (``csr_illegal_o``, 39 ps, due at 45 %), which commit
+  needs for every decision (473 ps after it). Its register-file write data (``rf_wdata_o``,
+  340 ps after ``wb_i``, 144 ps after the LSU's load result, which keeps the ordinary 30 %:
+  481 ps after synthesis, the read data aligned in WB) is due at 40 % and taken by ``ib_idu``
+  and by ``ib_ex_stage``'s WB forwarding (``wb_fwd_i``) at 40 %; ``ib_csr``'s read data is due
+  at 20 % (108 ps) and its refetch decision (``csr_flush_o``, 478 ps after ``csr_op_i``) at
+  55 %, both into ``ib_commit``. ``ib_idu``'s issued operands (``is_o``, through the bypass of
+  the register-file write, 337 ps after ``rf_we_i``) are due at 88 % and taken by
+  ``ib_ex_stage``'s ``is_i`` at 88 %;
 * the debug triggers (``ib_dbg_trig``, combinational, timed against the virtual core clock):
   ``ib_ex_stage``'s forwarded base register (``lsu_rs1_o``, 236 ps after ``wb_fwd_i``; with it
-  the forwarded store data ``lsu_rs2_o`` and, for ftl's FP unit, ``fpu_rs1_o``) is due at 47 %
-  and taken by ``ib_dbg_trig`` and ``ib_lsu`` at 47 %; the load/store check (address add and
-  compare, 815 ps after ``ex_rs1_i``) is due at 85 % and taken by ``ib_ex_stage`` into its ME
-  register at 85 %; the execute check of the DE pcs (681 ps after ``de_pc_i``, 796 ps after
+  the forwarded store data ``lsu_rs2_o`` and, for ftl's FP unit, ``fpu_rs1_o``) is due at 55 %
+  and taken by ``ib_dbg_trig`` and ``ib_lsu`` at 55 %; the load/store check (address add and
+  compare, 815 ps after ``ex_rs1_i``) is due at 90 % and taken by ``ib_ex_stage`` into its ME
+  register at 90 %; the execute check of the DE pcs (681 ps after ``de_pc_i``, 796 ps after
   ``cfg_i``) is due at 70 % and taken by ``ib_idu`` at 70 %. Its other inputs (configuration,
   privilege, halted, the DE pcs from ``ib_fetch``) keep the ordinary 30 %.
 
+No register output is due before 20 %: a register's clock-to-output after synthesis (100 to
+160 ps) comes after the unit's own clock tree in layout (100 to 200 ps of insertion delay at
+WC). A first set of these entries with register outputs due at 10 and 12 % failed in the
+layouts of ``ib_me_stage`` and ``ib_commit`` at clock tree synthesis (``wb_o`` -117.0 ps,
+``commit_redirect_dst_o`` -91.2 ps at WC; results below).
+
 Check of these entries (``syn/ib_unit.sdc`` on the netlists of ``make synth-unit IB_UNIT=<unit>
 IB_CFG=channel``, OpenSTA at WC before placement, worst setup slack of the paths from or to each
-entry's port): ``ib_me_stage`` +86.3 ps worst (``mul_result_i`` to ``wb_mul_o``), ``ib_commit``
-+64.1 ps (``wb_v_i`` to ``csr_valid_o``; ``rf_wdata_o`` +67.7 ps from the load result),
-``ib_dbg_trig`` +79.3 ps (``ex_rs1_i`` to ``ex_halt_o``), and on the other sides every entry's
-port positive except three paths: ``ib_ex_stage`` ``wb_fwd_i`` into the multiplier's first
-stage, -107.1 ps (the load result's 481 ps in the LSU, 144 ps in commit and 1,660 ps in EX
-through the forwarding multiplexer and the first multiplier stage add up to more than the
-cycle before any wire: an RTL path, the forwarding of a WB result into the multiplier);
-``ib_ex_stage`` ``me_stall_i`` to ``ex_ready_o`` and ``ex_adv_o``, -934.4 ps, and ``ib_lsu``
-``ex_rs1_i`` to its TCM and D-cache requests (``dtcm_req_o``, ``dc_req_o``, 570 ps after it),
--969.7 ps: feed-through outputs of those units that have no entry yet (at the ordinary 30 %
-they fail too, by about 463 and 570 ps). ``ib_csr``'s worst path (``dbg_mode_i`` to
-``data_priv_o``, -45.2 ps) and ``ib_idu``'s (``fe_instr_i`` to ``de_take_o``, -560.9 ps) are
-feed-through ports of theirs without an entry, not changed by these. ``ib_tcm_ctrl`` (its
-default DTCM parameters, 7,783 cells and 8 macros after synthesis) fails before placement by
--1089.3 ps: its grants are combinational from every requester (501 ps after ``axi_valid_i``,
-which arrives at 55 %) and its read answers leave the RAM macros' outputs through the SECDED
-correction (973 ps after the clock, 41 %), both due at the ordinary 30 %, with no entry; the
-entries need the receiving ``ib_lsu``, ``ib_fetch`` and ``ib_axi_slave`` measured with them.
+entry's port): ``ib_me_stage`` +54.3 ps worst (``me_valid_i`` to ``me_dst_o``), ``ib_commit``
++91.2 ps (``lsu_wb_result_i`` to ``rf_wdata_o``), ``ib_dbg_trig`` +8.7 ps (``ex_rs1_i`` to
+``ex_halt_o``); ``ib_idu`` +87.1 ps (``rf_we_i`` to ``is_o``), ``ib_lsu`` positive on every
+entry port but ``ex_rs1_i``. Failing entry ports on the other sides:
+
+* ``ib_ex_stage`` ``wb_fwd_i`` into the multiplier's first stage, -248.3 ps: the WB value (811
+  ps: the WB register, commit's result select) and 1,660 ps in EX through the forwarding
+  multiplexer and the first multiplier stage are more than the cycle before any wire (also
+  from the load result at 30 %); an RTL path, the forwarding of a WB result into the
+  multiplier;
+* ``ib_ex_stage`` ``trig_fire_i`` into its ME register, -89.2 ps, with ``ib_dbg_trig`` at
+  +8.7 ps: the chain WB result, forwarding, trigger address add and compare, ME register
+  (811 + 236 + 815 + 324 ps after synthesis) is longer than the cycle; an RTL path, the
+  load/store trigger compare in series with the WB forwarding;
+* ``ib_csr`` ``instret_i`` into ``minstret``, -81.8 ps: the WB round trip above (WB valid,
+  CSR write valid, illegal flag, commit decision: 612 + 218 + 39 + 473 ps) followed by the
+  64-bit counter increment (788 ps); an RTL path (the illegal flag gated inside ``ib_csr``
+  by commit's own CSR write valid);
+* ``ib_ex_stage`` ``me_stall_i`` to ``ex_ready_o`` and ``ex_adv_o``, -934.4 ps, and ``ib_lsu``
+  ``ex_rs1_i`` to its TCM and D-cache requests (``dtcm_req_o``, ``dc_req_o``, 570 ps after it),
+  -1157.9 ps: feed-through outputs of those units that have no entry yet (at the ordinary
+  30 % they fail too, by about 463 and 570 ps).
+
+``ib_csr``'s worst path (``dbg_mode_i`` to ``data_priv_o``, -45.2 ps) and ``ib_idu``'s
+(``fe_instr_i`` to ``de_take_o``, -560.9 ps) are feed-through ports of theirs without an entry,
+not changed by these. ``ib_tcm_ctrl`` (its default DTCM parameters, 7,783 cells and 8 macros
+after synthesis) fails before placement by -1089.3 ps: its grants are combinational from every
+requester (501 ps after ``axi_valid_i``, which arrives at 55 %) and its read answers leave the
+RAM macros' outputs through the SECDED correction (973 ps after the clock, 41 %), both due at
+the ordinary 30 %, with no entry; the entries need the receiving ``ib_lsu``, ``ib_fetch`` and
+``ib_axi_slave`` measured with them.
 
 The other units keep the ordinary budget on every port except where they are the receiving
 end of an entry, until their own feed-through ports are measured in the same way; a
@@ -679,6 +701,8 @@ ib_dbg_apb            1,423   180.5      50.4    +258.7      +14.4      0       
 ib_fault_wdt          1,611   208.1      46.4    +356.9      +21.3      0         0    PASS
 ib_axi_imaster        4,501   552.7      46.9    +126.6      +13.5      0         0    PASS
 ib_axi_slave          8,421   1,041.7    47.5    +49.7 (5)   +21.4      0         0    PASS
+ib_me_stage           4,906   595.1      48.5    -117.0 (6)  -58.8      --        --   FAIL
+ib_commit             6,573   752.4      48.0    -91.2 (6)   -32.5      --        --   FAIL
 ====================  ======  =========  ======  ==========  =========  ========  ===  =======
 
 Slacks in ps: worst setup slack at WC, worst hold slack at BC (``syn/timing.tcl`` at
@@ -708,7 +732,21 @@ and ``ib_local_regs`` ran before that margin was set. Run times 5 to 17 minutes 
 repairs landing beside this work in the LSU, D-cache, fetch, FP unit and commit), 51 minutes
 with four cores: worst setup path ``drain_req_i[1]`` to ``itcm_req_o[90]`` (the request held
 off by a core drain to its granule, from the input at 30 % to the output due at 55 %); every
-register-to-register path +1337.3 ps or more; hold +37.5 ps at WC.
+register-to-register path +1337.3 ps or more; hold +37.5 ps at WC. (6) ``make pnr-ib_me_stage``
+and ``make pnr-ib_commit`` on the RTL of b853c88 with the first set of the ME and commit
+entries (register outputs due at 10 and 12 %), 4 and 7 minutes: both stopped in clock tree
+synthesis (``4_1_cts``, ``[ERROR RSZ-0060] Max buffer count reached``), not routed. Figures of
+that stage (cells, area and utilization after detailed placement; setup and hold slack of the
+repair after the clock tree, placement parasitics): the setup repair left the register outputs
+due at 10 % (``ib_me_stage`` ``wb_o``, 742 endpoints) and 12 % (``ib_commit``
+``commit_redirect_dst_o``) failing, which the present entries (20 %) correct; the hold repair
+then found 742 and 652 endpoints failing (the WB register of ``ib_me_stage`` and the
+retirement register of ``ib_commit``, loaded straight from input ports, and the reset removal
+from ``rst_ni``) and reached the repair's buffer limit after 1,003 and 1,338 hold buffers
+(-58.8 and -32.5 ps left). The cause is the minimum input delay of the unit constraints (30
+ps, taken before the unit's own clock tree of 75 ps at BC in ``ib_axi_slave``): a unit with
+hundreds of register bits fed from its ports needs more hold buffers than the flow may insert.
+Both were not run again with the present entries, since the hold limit stops them the same way.
 
 Not laid out with these constraints: ``ib_fault``, ``ib_tcm_ctrl`` (it fails before
 placement, see the port budget above), ``ib_me_stage``, ``ib_commit``, ``ib_dbg_trig`` (their

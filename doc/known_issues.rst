@@ -96,18 +96,24 @@ Failing tests and missed targets
   ``ib_irq_ctrl``, ``ib_dev_bridge``, ``ib_local_regs``, ``ib_tcm_regs``, ``ib_dbg_regs``,
   ``ib_dbg_apb``, ``ib_fault_wdt``, ``ib_axi_imaster``, ``ib_axi_slave``; worst setup +35.9 ps,
   ``ib_local_regs``; worst hold +10.7 ps, ``ib_tcm_regs``), on the RTL before the repairs that
-  land with these constraints. The other
-  units are not laid out with them: the earlier layouts of the three I-cache
-  units and ``ib_commit`` were made under the weaker budget (outputs due at 70 %, no port hold,
-  no crossing bound) and do not count; ``ib_me_stage``, ``ib_ex_stage``, ``ib_lsu``,
-  ``ib_csr``, ``ib_idu``, ``ib_fetch``, ``ib_tcm_ctrl``, ``ib_fault``,
-  ``ib_trace``, ``ib_dcache`` (now the coherent D-side's parts) and the I-cache's arrays and
-  line-fill buffer were never laid out. ``ib_icache_lookup`` and ``ib_dbg_trig`` have no clock
-  port (combinational): the unit constraints time them against a virtual core clock, but their
-  ports have no stated budget yet, so every path through them fails the ordinary 30 % in, 30 %
-  out budget. ``ib_me_stage`` and ``ib_commit`` have ports that run through the unit (the ME
-  advance from the LSU's stall, the WB decisions of commit 460 to 584 ps after its inputs) with
-  no entry in the budget table yet: under the ordinary budget they fail.
+  land with these constraints (``ib_axi_slave`` on the RTL of b853c88). Failing with them:
+  ``ib_me_stage`` and ``ib_commit`` (``make pnr-ib_me_stage``, ``make pnr-ib_commit``, RTL of
+  b853c88, first set of their port budget entries) stop in clock tree synthesis with the hold
+  repair at its buffer limit (RSZ-0060; 742 and 652 endpoints, -58.8 and -32.5 ps left after
+  1,003 and 1,338 hold buffers; setup -117.0 ps at ``wb_o`` and -91.2 ps at
+  ``commit_redirect_dst_o``, register outputs then due at 10 and 12 %, now 20 %): their WB and
+  retirement registers are loaded straight from input ports whose minimum input delay (30 ps)
+  lies before the unit's clock tree, so the hold limit stops them with the present entries too;
+  the minimum input delay needs a rule for the sending unit's clock tree before they can be
+  laid out. ``ib_tcm_ctrl`` fails before placement (-1089.3 ps: grants 501 ps after the AXI
+  request at 55 %, read answers 973 ps after the clock, both due at 30 % with no budget entry).
+  The other units are not laid out with these constraints: the earlier layouts of the three
+  I-cache units and ``ib_commit`` were made under the weaker budget (outputs due at 70 %, no
+  port hold, no crossing bound) and do not count; ``ib_ex_stage``, ``ib_lsu``, ``ib_csr``,
+  ``ib_idu``, ``ib_fetch``, ``ib_fault``, ``ib_trace``, ``ib_dcache`` (now the coherent
+  D-side's parts) and the I-cache's arrays and line-fill buffer were never laid out.
+  ``ib_icache_lookup`` has no clock port and no stated budget yet, so every path through it
+  fails the ordinary 30 % in, 30 % out budget.
 * Unit budget exceeded (``make synth-hier IB_CFG=channel`` with the third set of changes, the
   one failing endpoint): the I-cache's response leaves ``ib_icache`` at 62 % of the cycle and
   runs through fetch's realignment buffer and queue into ``room_q`` (inputs are due at 30 %).
@@ -245,12 +251,21 @@ Weaknesses
   both port sets idle.
 * Layout: the stated port budgets of ``syn/ib_unit.sdc`` (``ib_port_budget``) come from the
   synthesized units measured so far (:doc:`implementation`, *Layout of channel, unit by unit*);
-  the pipeline stages, ``ib_lsu``, ``ib_fetch``, the caches, ``ib_trace`` and ``ib_tcm_ctrl``
-  are not measured for feed-through ports yet and keep the ordinary budget (a feed-through port
-  of theirs fails its layout until it has an entry). The minimum input delay (30 ps) is taken
+  ``ib_ex_stage``, ``ib_lsu``, ``ib_idu``, ``ib_fetch``, the caches, ``ib_trace`` and
+  ``ib_tcm_ctrl`` have feed-through ports without an entry (``ib_ex_stage`` ``ex_ready_o`` and
+  ``ex_adv_o`` from the ME stall, ``ib_lsu``'s TCM and D-cache requests from the forwarded base
+  register, ``ib_idu``'s ``de_take_o``, ``ib_tcm_ctrl``'s grants and read answers) and fail
+  their budgets until they have one. Three chains measured with the ME stage, commit and
+  trigger entries are longer than the cycle after synthesis, before any wire (RTL paths, not
+  fixed here): the WB result forwarded into EX's multiplier (-248.3 ps in ``ib_ex_stage``); the
+  load/store trigger compare on the forwarded base register into the ME register (-89.2 ps in
+  ``ib_ex_stage``, +8.7 ps left in ``ib_dbg_trig``); the WB round trip commit - CSR file -
+  commit (the CSR illegal flag gated in ``ib_csr`` by commit's CSR write valid) before
+  ``minstret``'s increment (-81.8 ps in ``ib_csr``). The minimum input delay (30 ps) is taken
   before the unit's own clock tree (100 to 125 ps of insertion delay at WC), as if the sending
   register had an ideal clock: the flow inserts hold buffers on the input paths (77 to 236 per
-  unit laid out), more than a chip with balanced clock trees needs. The die size rule assumes a
+  unit laid out), more than a chip with balanced clock trees needs, and in ``ib_me_stage`` and
+  ``ib_commit`` more than the flow may insert (their layouts stop at clock tree synthesis). The die size rule assumes a
   square core and the 96 nm pin pitch of M4 and M5.
 
 Verification infrastructure
