@@ -703,6 +703,7 @@ ib_axi_imaster        4,501   552.7      46.9    +126.6      +13.5      0       
 ib_axi_slave          8,421   1,041.7    47.5    +49.7 (5)   +21.4      0         0    PASS
 ib_me_stage           4,906   595.1      48.5    -117.0 (6)  -58.8      --        --   FAIL
 ib_commit             6,573   752.4      48.0    -91.2 (6)   -32.5      --        --   FAIL
+ib_dbg_trig           5,179   510.5      44.5    -67.7 (7)   +66.4      0         0    FAIL
 ====================  ======  =========  ======  ==========  =========  ========  ===  =======
 
 Slacks in ps: worst setup slack at WC, worst hold slack at BC (``syn/timing.tcl`` at
@@ -747,11 +748,19 @@ from ``rst_ni``) and reached the repair's buffer limit after 1,003 and 1,338 hol
 ps, taken before the unit's own clock tree of 75 ps at BC in ``ib_axi_slave``): a unit with
 hundreds of register bits fed from its ports needs more hold buffers than the flow may insert.
 Both were not run again with the present entries, since the hold limit stops them the same way.
+(7) ``make pnr-ib_dbg_trig`` on the RTL of b853c88 with the present entries, 28 minutes:
+routed, 0 unrouted nets, 0 DRC violations, hold +106.9 ps at WC; setup fails at 5 endpoints,
+worst ``ex_rs1_i[15]`` to ``ex_halt_o`` (-67.7 ps; ``ex_fire_o`` -28.5 to -46.9 ps): the
+load/store check takes 891 ps from the forwarded base register arriving at 55 % to its results
+due at 90 % (815 ps after synthesis). Its other side fails too (``ib_ex_stage`` ``trig_fire_i``
+into the ME register, -89.2 ps after synthesis): the chain of WB forwarding, trigger compare
+and ME register is longer than the cycle, an RTL path (port budget, above), not a missing
+entry.
 
 Not laid out with these constraints: ``ib_fault``, ``ib_tcm_ctrl`` (it fails before
-placement, see the port budget above), ``ib_me_stage``, ``ib_commit``, ``ib_dbg_trig`` (their
-entries are new, their layouts follow) and the other units of ``IB_PNR_UNITS``; the figures of
-the earlier table below are of the weaker constraints.
+placement, see the port budget above; its layout was started at the end of this work) and the
+other units of ``IB_PNR_UNITS`` not in the table; the figures of the earlier table below are
+of the weaker constraints.
 
 Earlier results, under the constraints before this chapter's budget rule (outputs due at 70 % of
 the cycle, inputs at 30 %, port delays without minimum, no output load, the crossings not

@@ -105,7 +105,11 @@ Failing tests and missed targets
   retirement registers are loaded straight from input ports whose minimum input delay (30 ps)
   lies before the unit's clock tree, so the hold limit stops them with the present entries too;
   the minimum input delay needs a rule for the sending unit's clock tree before they can be
-  laid out. ``ib_tcm_ctrl`` fails before placement (-1089.3 ps: grants 501 ps after the AXI
+  laid out. ``ib_dbg_trig`` (``make pnr-ib_dbg_trig``, RTL of b853c88) is routed with no
+  DRC violation and no unrouted net but fails setup by -67.7 ps (``ex_rs1_i`` to
+  ``ex_halt_o``, 5 endpoints; hold +66.4 ps at BC): the load/store trigger check on the base
+  register forwarded from WB, with the ME register behind it in ``ib_ex_stage``, is longer than
+  the cycle (an RTL path). ``ib_tcm_ctrl`` fails before placement (-1089.3 ps: grants 501 ps after the AXI
   request at 55 %, read answers 973 ps after the clock, both due at 30 % with no budget entry).
   The other units are not laid out with these constraints: the earlier layouts of the three
   I-cache units and ``ib_commit`` were made under the weaker budget (outputs due at 70 %, no
