@@ -276,7 +276,7 @@ See `doc/known_issues.rst` for the full list. In short: 425 MHz is not met befor
 with the unit hierarchy kept -742.8 ps in ftl on the merged source (the coherent D-side's
 response path and one FP completion path), -397.6 ps in ftl and -472.9 ps in channel before the
 merge of the FP integration, the attribute regions and the coherent sides; the channel layout has run for 13 of its units with the current port budgets (10 met; `ib_me_stage` and `ib_commit` stop at clock tree synthesis, `ib_dbg_trig` fails setup), not
-for the core's; both caches speak the coherent L1 interface, the D-cache without a Shared state,
+for the rest of the core's; both caches speak the coherent L1 interface, the D-cache without a Shared state,
 and the two-core cluster is not built (its L2 is, tested alone); split mode is tested by one
 test (complex 1 by its own retirement checker); one planted fault (M05) is waived; a mispredict
 costs more than four cycles lost in most loop copies of `mispred_cost` (worst 4.600 ftl, 4.923
