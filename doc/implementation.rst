@@ -757,10 +757,14 @@ into the ME register, -89.2 ps after synthesis): the chain of WB forwarding, tri
 and ME register is longer than the cycle, an RTL path (port budget, above), not a missing
 entry.
 
-Not laid out with these constraints: ``ib_fault``, ``ib_tcm_ctrl`` (it fails before
-placement, see the port budget above; its layout was started at the end of this work) and the
-other units of ``IB_PNR_UNITS`` not in the table; the figures of the earlier table below are
-of the weaker constraints.
+Not finished: ``ib_tcm_ctrl`` (``make pnr-ib_tcm_ctrl``, RTL of b853c88, started 55 minutes
+before the end of this work and stopped in detailed routing): 11,846 standard cells and 8
+macros after detailed placement (1,282.5 um2 of standard cells, 41.5 % with the macros);
+after global routing setup -1033.3 ps at WC (``drain_gnt_o``, the grants behind the AXI request
+at 55 %, 819 failing endpoints) and hold +5.4 ps after the repair (73 hold buffers), as
+expected from its failure before placement (port budget, above).
+Not laid out with these constraints: ``ib_fault`` and the other units of ``IB_PNR_UNITS`` not
+in the table; the figures of the earlier table below are of the weaker constraints.
 
 Earlier results, under the constraints before this chapter's budget rule (outputs due at 70 % of
 the cycle, inputs at 30 %, port delays without minimum, no output load, the crossings not

@@ -109,8 +109,10 @@ Failing tests and missed targets
   DRC violation and no unrouted net but fails setup by -67.7 ps (``ex_rs1_i`` to
   ``ex_halt_o``, 5 endpoints; hold +66.4 ps at BC): the load/store trigger check on the base
   register forwarded from WB, with the ME register behind it in ``ib_ex_stage``, is longer than
-  the cycle (an RTL path). ``ib_tcm_ctrl`` fails before placement (-1089.3 ps: grants 501 ps after the AXI
-  request at 55 %, read answers 973 ps after the clock, both due at 30 % with no budget entry).
+  the cycle (an RTL path). ``ib_tcm_ctrl`` fails before placement
+  (-1089.3 ps: grants 501 ps after the AXI request at 55 %, read answers 973 ps after the
+  clock, both due at 30 % with no budget entry); its layout (``make pnr-ib_tcm_ctrl``) did not
+  finish (stopped in detailed routing; -1033.3 ps setup at WC after global routing).
   The other units are not laid out with these constraints: the earlier layouts of the three
   I-cache units and ``ib_commit`` were made under the weaker budget (outputs due at 70 %, no
   port hold, no crossing bound) and do not count; ``ib_ex_stage``, ``ib_lsu``, ``ib_csr``,
