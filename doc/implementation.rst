@@ -612,8 +612,15 @@ synthesized units (``make synth-unit IB_UNIT=<unit> IB_CFG=channel``, then the a
 output and its worst path from an input in OpenSTA), not guessed. Measured so far:
 ``ib_mtimer``, ``ib_irq_ctrl``, ``ib_dev_bridge``, ``ib_local_regs``, ``ib_tcm_regs``,
 ``ib_dbg_regs``, ``ib_dbg_apb``, ``ib_axi_slave``, ``ib_fault_wdt``, ``ib_axi_imaster``,
-``ib_fault`` (``ib_fault_wdt``, ``ib_axi_imaster`` and ``ib_dbg_apb`` have no such port). Each
-of these units meets its budgets in OpenSTA on its synthesized netlist. The entries:
+``ib_fault`` (``ib_fault_wdt``, ``ib_axi_imaster`` and ``ib_dbg_apb`` have no such port), and
+the ports of ``ib_me_stage``, ``ib_commit`` and ``ib_dbg_trig`` with the ports at their other
+ends in ``ib_ex_stage``, ``ib_lsu``, ``ib_csr`` and ``ib_idu``. Each of the units of the first
+list, and ``ib_me_stage``, ``ib_commit`` and ``ib_dbg_trig``, meets its budgets in OpenSTA on
+its synthesized netlist. An output due before 30 % is a register (its clock-to-output after
+synthesis is given) and gives the unit behind it the time of a path through that unit; the
+other receivers of the same net keep their ordinary arrival at 30 %, later than the output,
+which stays within the cycle. An output due after 30 % has its arrival entered at every
+receiving unit that is laid out. The entries:
 
 * the core-local register bus, answered in the access cycle: ``ib_dev_bridge``'s request
   registers are due at 20 % (``local_valid_o``, ``local_req_o``, 185 ps and 126 ps after
@@ -635,7 +642,81 @@ of these units meets its budgets in OpenSTA on its synthesized netlist. The entr
   55 % and taken by ``ib_fault``'s ``err_valid_i`` at 55 %;
 * ``ib_axi_slave``'s TCM requests (``itcm_*_o``, ``dtcm_*_o``), held off in the cycle by a core
   drain to the same granule (``drain_gran_i``), due at 55 % and taken by ``ib_tcm_ctrl``'s
-  ``axi_valid_i``, ``axi_req_i`` at 55 %.
+  ``axi_valid_i``, ``axi_req_i`` at 55 %;
+* the ME stage (``ib_me_stage``, wires and the flush mask around the WB register):
+  ``ib_ex_stage``'s ME register, ME valid bits and multiplier result are due at 20 % (105, 114
+  and 103 ps after synthesis) and ``ib_commit``'s redirect copies at 20 % (158 ps), so that
+  ``ib_me_stage`` passes the ME register on by 27 % (``me_o``, to ``ib_ex_stage``'s
+  ``me_fwd_i`` at 27 %: the ME forwarding), its WB register by 20 % (135 ps), the WB valid
+  bits masked by the flush by 26 % and the multiplier result by 26 % (all to ``ib_commit``);
+  the LSU's ME stall (``me_stall_o``, 785 ps from its ME register, 279 ps after a D-cache
+  answer) is due at 50 % and taken by ``ib_me_stage`` and ``ib_ex_stage`` at 50 %; the ME
+  advance, its inverse (``me_adv_o``, 128 ps), at 60 % by ``ib_lsu`` and, through one gate of
+  ``ib_core_be``'s glue (the CSR read in ME), by ``ib_csr``'s ``rd_valid_i`` at 62 %;
+* commit (``ib_commit``, the WB decision of both slots): its WB decisions, up to 586 ps after
+  its inputs (register-file write enable, the LSU's WB valid and commit, the CSR commit, trap,
+  NMI, MRET, MNRET, instret, FENCE.I, the interrupt and exception events, WFI, the debug entry
+  and the abstract-command ends), are due at 70 % and taken at 70 % by ``ib_csr``, ``ib_lsu``
+  and ``ib_idu``; the glue receivers ``ib_wfi``, ``ib_dbg_core`` and ``ib_dbg_abs`` and, in ftl,
+  ``ib_core_fp`` are not laid out alone. They are this late because of a round trip in WB:
+  commit's CSR write valid (``csr_valid_o``, 218 ps after ``wb_v_i``, due at 40 %) gates
+  ``ib_csr``'s registered illegal flag (``csr_illegal_o``, 39 ps, due at 45 %), which commit
+  needs for every decision (473 ps after it). Its register-file write data (``rf_wdata_o``,
+  340 ps after ``wb_i``, 144 ps after the LSU's load result, which keeps the ordinary 30 %:
+  481 ps after synthesis, the read data aligned in WB) is due at 40 % and taken by ``ib_idu``
+  and by ``ib_ex_stage``'s WB forwarding (``wb_fwd_i``) at 40 %; ``ib_csr``'s read data is due
+  at 20 % (108 ps) and its refetch decision (``csr_flush_o``, 478 ps after ``csr_op_i``) at
+  55 %, both into ``ib_commit``. ``ib_idu``'s issued operands (``is_o``, through the bypass of
+  the register-file write, 337 ps after ``rf_we_i``) are due at 88 % and taken by
+  ``ib_ex_stage``'s ``is_i`` at 88 %;
+* the debug triggers (``ib_dbg_trig``, combinational, timed against the virtual core clock):
+  ``ib_ex_stage``'s forwarded base register (``lsu_rs1_o``, 236 ps after ``wb_fwd_i``; with it
+  the forwarded store data ``lsu_rs2_o`` and, for ftl's FP unit, ``fpu_rs1_o``) is due at 55 %
+  and taken by ``ib_dbg_trig`` and ``ib_lsu`` at 55 %; the load/store check (address add and
+  compare, 815 ps after ``ex_rs1_i``) is due at 90 % and taken by ``ib_ex_stage`` into its ME
+  register at 90 %; the execute check of the DE pcs (681 ps after ``de_pc_i``, 796 ps after
+  ``cfg_i``) is due at 70 % and taken by ``ib_idu`` at 70 %. Its other inputs (configuration,
+  privilege, halted, the DE pcs from ``ib_fetch``) keep the ordinary 30 %.
+
+No register output is due before 20 %: a register's clock-to-output after synthesis (100 to
+160 ps) comes after the unit's own clock tree in layout (100 to 200 ps of insertion delay at
+WC). A first set of these entries with register outputs due at 10 and 12 % failed in the
+layouts of ``ib_me_stage`` and ``ib_commit`` at clock tree synthesis (``wb_o`` -117.0 ps,
+``commit_redirect_dst_o`` -91.2 ps at WC; results below).
+
+Check of these entries (``syn/ib_unit.sdc`` on the netlists of ``make synth-unit IB_UNIT=<unit>
+IB_CFG=channel``, OpenSTA at WC before placement, worst setup slack of the paths from or to each
+entry's port): ``ib_me_stage`` +54.3 ps worst (``me_valid_i`` to ``me_dst_o``), ``ib_commit``
++91.2 ps (``lsu_wb_result_i`` to ``rf_wdata_o``), ``ib_dbg_trig`` +8.7 ps (``ex_rs1_i`` to
+``ex_halt_o``); ``ib_idu`` +87.1 ps (``rf_we_i`` to ``is_o``), ``ib_lsu`` positive on every
+entry port but ``ex_rs1_i``. Failing entry ports on the other sides:
+
+* ``ib_ex_stage`` ``wb_fwd_i`` into the multiplier's first stage, -248.3 ps: the WB value (811
+  ps: the WB register, commit's result select) and 1,660 ps in EX through the forwarding
+  multiplexer and the first multiplier stage are more than the cycle before any wire (also
+  from the load result at 30 %); an RTL path, the forwarding of a WB result into the
+  multiplier;
+* ``ib_ex_stage`` ``trig_fire_i`` into its ME register, -89.2 ps, with ``ib_dbg_trig`` at
+  +8.7 ps: the chain WB result, forwarding, trigger address add and compare, ME register
+  (811 + 236 + 815 + 324 ps after synthesis) is longer than the cycle; an RTL path, the
+  load/store trigger compare in series with the WB forwarding;
+* ``ib_csr`` ``instret_i`` into ``minstret``, -81.8 ps: the WB round trip above (WB valid,
+  CSR write valid, illegal flag, commit decision: 612 + 218 + 39 + 473 ps) followed by the
+  64-bit counter increment (788 ps); an RTL path (the illegal flag gated inside ``ib_csr``
+  by commit's own CSR write valid);
+* ``ib_ex_stage`` ``me_stall_i`` to ``ex_ready_o`` and ``ex_adv_o``, -934.4 ps, and ``ib_lsu``
+  ``ex_rs1_i`` to its TCM and D-cache requests (``dtcm_req_o``, ``dc_req_o``, 570 ps after it),
+  -1157.9 ps: feed-through outputs of those units that have no entry yet (at the ordinary
+  30 % they fail too, by about 463 and 570 ps).
+
+``ib_csr``'s worst path (``dbg_mode_i`` to ``data_priv_o``, -45.2 ps) and ``ib_idu``'s
+(``fe_instr_i`` to ``de_take_o``, -560.9 ps) are feed-through ports of theirs without an entry,
+not changed by these. ``ib_tcm_ctrl`` (its default DTCM parameters, 7,783 cells and 8 macros
+after synthesis) fails before placement by -1089.3 ps: its grants are combinational from every
+requester (501 ps after ``axi_valid_i``, which arrives at 55 %) and its read answers leave the
+RAM macros' outputs through the SECDED correction (973 ps after the clock, 41 %), both due at
+the ordinary 30 %, with no entry; the entries need the receiving ``ib_lsu``, ``ib_fetch`` and
+``ib_axi_slave`` measured with them.
 
 The other units keep the ordinary budget on every port except where they are the receiving
 end of an entry, until their own feed-through ports are measured in the same way; a
@@ -691,6 +772,10 @@ ib_dbg_regs           3,484   365.8      50.6    +44.1       +11.5      0       
 ib_dbg_apb            1,423   180.5      50.4    +258.7      +14.4      0         0    PASS
 ib_fault_wdt          1,611   208.1      46.4    +356.9      +21.3      0         0    PASS
 ib_axi_imaster        4,501   552.7      46.9    +126.6      +13.5      0         0    PASS
+ib_axi_slave          8,421   1,041.7    47.5    +49.7 (5)   +21.4      0         0    PASS
+ib_me_stage           4,906   595.1      48.5    -117.0 (6)  -58.8      --        --   FAIL
+ib_commit             6,573   752.4      48.0    -91.2 (6)   -32.5      --        --   FAIL
+ib_dbg_trig           5,179   510.5      44.5    -67.7 (7)   +66.4      0         0    FAIL
 ====================  ======  =========  ======  ==========  =========  ========  ===  =======
 
 Slacks in ps: worst setup slack at WC, worst hold slack at BC (``syn/timing.tcl`` at
@@ -715,16 +800,43 @@ buffers on the input paths (130 in ``ib_mtimer`` and ``ib_irq_ctrl``, 236 in
 ``ib_dev_bridge``). ``ib_dev_bridge`` failed its first run at WC hold (reset removal from
 ``rst_ni``, -1.9 ps after detailed routing, repaired to 0 before it); with the hold repair's
 margin of 5 ps (``HOLD_SLACK_MARGIN``, *Settings*) it passed. ``ib_mtimer``, ``ib_irq_ctrl``
-and ``ib_local_regs`` ran before that margin was set. Run times 5 to 17 minutes each.
+and ``ib_local_regs`` ran before that margin was set. Run times 5 to 17 minutes each. (5)
+``make pnr-ib_axi_slave`` on the RTL of commit b853c88 (the morning's main, not changed by the
+repairs landing beside this work in the LSU, D-cache, fetch, FP unit and commit), 51 minutes
+with four cores: worst setup path ``drain_req_i[1]`` to ``itcm_req_o[90]`` (the request held
+off by a core drain to its granule, from the input at 30 % to the output due at 55 %); every
+register-to-register path +1337.3 ps or more; hold +37.5 ps at WC. (6) ``make pnr-ib_me_stage``
+and ``make pnr-ib_commit`` on the RTL of b853c88 with the first set of the ME and commit
+entries (register outputs due at 10 and 12 %), 4 and 7 minutes: both stopped in clock tree
+synthesis (``4_1_cts``, ``[ERROR RSZ-0060] Max buffer count reached``), not routed. Figures of
+that stage (cells, area and utilization after detailed placement; setup and hold slack of the
+repair after the clock tree, placement parasitics): the setup repair left the register outputs
+due at 10 % (``ib_me_stage`` ``wb_o``, 742 endpoints) and 12 % (``ib_commit``
+``commit_redirect_dst_o``) failing, which the present entries (20 %) correct; the hold repair
+then found 742 and 652 endpoints failing (the WB register of ``ib_me_stage`` and the
+retirement register of ``ib_commit``, loaded straight from input ports, and the reset removal
+from ``rst_ni``) and reached the repair's buffer limit after 1,003 and 1,338 hold buffers
+(-58.8 and -32.5 ps left). The cause is the minimum input delay of the unit constraints (30
+ps, taken before the unit's own clock tree of 75 ps at BC in ``ib_axi_slave``): a unit with
+hundreds of register bits fed from its ports needs more hold buffers than the flow may insert.
+Both were not run again with the present entries, since the hold limit stops them the same way.
+(7) ``make pnr-ib_dbg_trig`` on the RTL of b853c88 with the present entries, 28 minutes:
+routed, 0 unrouted nets, 0 DRC violations, hold +106.9 ps at WC; setup fails at 5 endpoints,
+worst ``ex_rs1_i[15]`` to ``ex_halt_o`` (-67.7 ps; ``ex_fire_o`` -28.5 to -46.9 ps): the
+load/store check takes 891 ps from the forwarded base register arriving at 55 % to its results
+due at 90 % (815 ps after synthesis). Its other side fails too (``ib_ex_stage`` ``trig_fire_i``
+into the ME register, -89.2 ps after synthesis): the chain of WB forwarding, trigger compare
+and ME register is longer than the cycle, an RTL path (port budget, above), not a missing
+entry.
 
-Not laid out with these constraints: ``ib_axi_imaster`` (started at the end of this work),
-``ib_axi_slave``, ``ib_fault``, ``ib_me_stage``, ``ib_dbg_trig`` and the other units of
-``IB_PNR_UNITS``; the figures of the earlier table below are of the weaker constraints.
-``ib_dbg_trig`` (combinational) and ``ib_me_stage`` and ``ib_commit`` (measured: ``me_adv_o``
-from ``me_stall_i``, ``me_v_o`` and ``me_dst_o`` from ``flush_i`` and ``me_valid_i``, ``me_o`` and
-``wb_mul_o`` passed through from ``me_i`` and ``mul_result_i``; ``ib_commit``'s trap, commit and
-register-file write outputs 460 to 584 ps after its inputs) have ports that run through the unit
-and no entry in ``ib_port_budget`` yet: under the ordinary budget their layouts fail.
+Not finished: ``ib_tcm_ctrl`` (``make pnr-ib_tcm_ctrl``, RTL of b853c88, started 55 minutes
+before the end of this work and stopped in detailed routing): 11,846 standard cells and 8
+macros after detailed placement (1,282.5 um2 of standard cells, 41.5 % with the macros);
+after global routing setup -1033.3 ps at WC (``drain_gnt_o``, the grants behind the AXI request
+at 55 %, 819 failing endpoints) and hold +5.4 ps after the repair (73 hold buffers), as
+expected from its failure before placement (port budget, above).
+Not laid out with these constraints: ``ib_fault`` and the other units of ``IB_PNR_UNITS`` not
+in the table; the figures of the earlier table below are of the weaker constraints.
 
 Earlier results, under the constraints before this chapter's budget rule (outputs due at 70 % of
 the cycle, inputs at 30 %, port delays without minimum, no output load, the crossings not
