@@ -182,12 +182,12 @@ the FP unit, the memory attribute regions and the coherent D-side). Reports:
 ``build/syn/reports/asap7/ib_top_<cfg>/hier/ib_timing_1_synth.rpt``; Yosys took 84 minutes for
 ftl and 40 for channel on the loaded machine.
 
-========  ======  ===========  ============  ================  ==============
+========  ======  ===========  ============  =================  ==============
 config    check   worst (ps)   TNS (ps)      failing endpoints  cells
-========  ======  ===========  ============  ================  ==============
-ftl       setup   -568.4       -113,230.3    1044              363,699
-channel   setup   -616.9       -821,489.3    3254              285,467
-========  ======  ===========  ============  ================  ==============
+========  ======  ===========  ============  =================  ==============
+ftl       setup   -568.4       -113,230.3    1044               363,699
+channel   setup   -616.9       -821,489.3    3254               285,467
+========  ======  ===========  ============  =================  ==============
 
 Hold met at both corners (+67.2 ps WC, +27.4 / +30.8 ps BC). The failing endpoints by start
 and end unit (from the report's list of every failing endpoint): ftl 659 and channel 2,874 from
@@ -221,12 +221,12 @@ The third set of changes (this source):
 (before the merge of the FP unit, the attribute regions and the coherent D-side; reports as
 above, of the work tree of the changes):
 
-========  ======  ===========  ============  ================  ==============
+========  ======  ===========  ============  =================  ==============
 config    check   worst (ps)   TNS (ps)      failing endpoints  cells
-========  ======  ===========  ============  ================  ==============
-ftl       setup   -397.6       -1,166.3      32                364,025
-channel   setup   -472.9       -472.9        1                 287,315
-========  ======  ===========  ============  ================  ==============
+========  ======  ===========  ============  =================  ==============
+ftl       setup   -397.6       -1,166.3      32                 364,025
+channel   setup   -472.9       -472.9        1                  287,315
+========  ======  ===========  ============  =================  ==============
 
 Hold met (+67.2 ps WC, +27.4 / +30.8 ps BC). Channel: every endpoint but one met (the next
 worst +1.7 ps). Ftl: the same endpoint (-397.6 ps, from the I-cache's allocation register),
