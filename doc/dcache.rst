@@ -199,12 +199,15 @@ operation          action in the cache, answered by ``dcs_done_o`` (one cycle)
                    done (``again`` while the buffer still holds the line)
 ``DCS_CBO_FLUSH``  as clean, and the line is invalidated
 ``DCS_CBO_INVAL``  the line is invalidated, dirty data dropped; done
-``DCS_CLEAN_ALL``  FENCE.I, answered in the cycle after its grant: done when no line is dirty
-                   and the write-back buffer is idle; else ``again``, and a clean walk starts
-                   when a line is dirty (the B responses of its write-backs end it)
+``DCS_CLEAN_ALL``  FENCE.I, answered in the cycle after its grant: done when no line is dirty,
+                   the write-back buffer is idle and the uncached path holds no transfer (a
+                   posted store has its B); else ``again``, and a clean walk starts when a line
+                   is dirty (the B responses of its write-backs end it)
 =================  ===========================================================================
 
-An operation that finds its line in an MSHR or the write-back buffer, the resources it needs
+A ``cbo.clean`` or ``cbo.flush`` waits while the uncached path holds a transfer, so that a posted
+uncached store to its block is in memory when it is done. An operation that finds its line in an
+MSHR or the write-back buffer, the resources it needs
 busy (no free MSHR or buffer line, the evict line busy) or a tag parity error (the way is
 invalidated) is also answered ``again``. The answer is registered: the cycle after L1 (an AMO
 hit: after its write), so at most four cycles pass from the grant to the answer. After an answer
@@ -235,7 +238,14 @@ in AXI memory whose line lies in the same set.
 Cache control: ``cache_ctl_i.dc_en`` (a disabled cache neither allocates nor hits: reads and
 drained stores to AXI memory take the uncached path; software cleans the cache before disabling
 it; a drained store whose line is still in the cache is also written into the line, so that a
-later write-back does not overwrite it), ``dc_op_valid``/``dc_op`` start a whole-cache walk (``COP_DC_CLEAN``, ``COP_DC_INVAL``,
+later write-back does not overwrite it, and one whose line an MSHR fills waits for the fill and
+then writes the line as well; a store committed while the cache was disabled is written to
+memory even when it drains after the enable: the ``mcachectl`` write commits alone, after every
+older store, so those stores are requested or held in the last disabled cycle; if one is, drained
+stores take the uncached path until a cycle with no drain request and no store in L1 or waiting
+for its replay, so that an invalidate-all behind the enable drops none of them (such a store never allocates or merges
+into a refill: asserted in ``ib_dcache_ctrl``; ``make test-top-<cfg>-prog-dc_en_drain``),
+``dc_op_valid``/``dc_op`` start a whole-cache walk (``COP_DC_CLEAN``, ``COP_DC_INVAL``,
 ``COP_DC_FLUSH``); ``cache_sts_o.dc_busy`` is high from the request until the walk has ended
 and every write-back it made has its B response. A walk request while a walk runs is merged
 (the running walk is restarted with the stronger operation: flush beats clean and invalidate).

@@ -169,22 +169,14 @@ Failing tests and missed targets
   and that sweep no longer reaches the SC's write, which comes a cycle later since the LR's
   answer does (31 cycles at the sweep's last step before): the test's sweep is too short to
   measure that case. A slower B adds its time; the bound is the B timeout of ID 3.
-* ``ls_split_dc`` fails in ftl (``TB_KNOWN_FAIL``; ``make test-ls-ftl-ls_split_dc``, split mode,
-  ``dc_rand`` on both port sets): on port set 0 (complex 0), program 2, a store's word is lost
-  from AXI memory. ``sw`` at pc 0xeee retires in cycle 59,906 (``[tb]`` cycle count of the run)
-  writing 0xffffe36d to 0x803040e8; the D-cache refills the line 0x803040e0 (``p0_m_axi_d``
-  AR ID 0 at 0x803040e8, cycle 59,911); the same line is refilled again in cycle 69,291 (AR ID 1
-  at 0x803040f0, for an ``sh`` to 0x803040f0) with no write-back of it in between (no AW of
-  0x803040e0 from 59,911 to 70,529), so the second refill brings back the old word (0x11945aac);
-  the line's write-backs in cycles 70,529 (AW ID 4) and 72,586 (AW ID 6) carry it, and after
-  the final flush AXI memory holds 0x11945aac where the model holds 0xffffe36d (checked in
-  cycle 75,359). Between the two refills complex 0 refilled five other lines into the same set
-  of its 4-way D-cache (set 7: 0x8030e0e0 in cycle 62,669, 0x8030a0e0 62,953, 0x8030c0f0
-  67,266, 0x803020f0 68,434, 0x803100e0 68,928), so 0x803040e0 was replaced without its
-  write-back: the dirty word was dropped (or never marked dirty) between its store's drain into
-  the refilled line and that replacement. Complex 1 and the other programs matched. Not seen in
-  ``dc_rand`` of the ``ib_top`` or lock-mode builds (other seeds, other programs); not analysed
-  further in the RTL (no waveform was taken).
+* After ``mcachectl`` enables the D-cache while a store is still to drain, drained stores stay on
+  the uncached path until a cycle with no drain request and no store held in the cache
+  (``ib_dcache_ctrl``, ``st_nc_q``): the cache does not know which stores of the store buffer
+  are older than the enabling write, so younger stores drained before such a cycle are written
+  to memory too (and to their line if it is cached), one at a time on the uncached path. A store
+  stream that keeps the store buffer from ever emptying keeps them uncached for as long
+  (correct, slower); not measured. The mcachectl write is taken to commit alone (serialized
+  issue): a store committed in the same cycle would be missed.
 
 Features not built
 ------------------

@@ -133,9 +133,10 @@ TB_AXI_TESTS ?= axi-prog:c_mix axi-prog:ftl_kernel axi-prog:fetch_dbl axi-ftl_ip
 # that Spike does not have), irq_nest and irq_fault (the interrupt controller and timer of the
 # core-local block are not Spike's), pmp_mprv (MPRV acts only with mnstatus.NMIE set, and Spike
 # has no Smrnmi), csr_b2b (the Smrnmi CSRs and the core-local software interrupt), local_faults
-# (the core-local register block's access faults) and the programs of TB_CLASS_PROGS (DMA and
-# bus timing).
+# (the core-local register block's access faults), dc_en_drain (mcachectl and DC_BASE, which
+# Spike's memory map does not hold) and the programs of TB_CLASS_PROGS (DMA and bus timing).
 TB_SPIKE_PROGS ?= $(filter-out impl_faults periph irq_nest irq_fault pmp_mprv csr_b2b local_faults \
+                    dc_en_drain \
                     $(TB_CLASS_PROGS) fp_%,$(TB_PROGS))
 # FP programs compared with Spike with F in its ISA string (ftl traces; fp_tput measures time,
 # fp_dbgreg needs the debugger).
@@ -383,8 +384,6 @@ TB_LS_TESTS += ras_reset ras_reset_s2 ras_reset_s3 ras_reset_s4
 # while the other runs.
 TB_LS_TESTS += ls_split_prog:c_mix axi-ls_split_prog:c_mix ls_split_prog_x:c_mix ls_split_rand \
                ls_split_irq ls_split_dma ls_split_dc ls_split_reset0 ls_split_reset1
-# A dirty word lost by complex 0's D-cache in ls_split_dc, ftl (doc/known_issues.rst).
-TB_KNOWN_FAIL += ls-ftl ls_split_dc
 
 # Built without line coverage (make coverage reads the ib_top runs only), which also keeps the
 # C++ build of the two complexes short.

@@ -361,7 +361,39 @@ module ib_dcache_ctrl
   assign l1_amo_ferr = sq_ferr_q && (l1_kind_q == LK_SEQ)
                     && ((l1_seq_q.op == DCS_AMO) || (l1_seq_q.op == DCS_SC))
                     && (l1_addr_q[31:DcOffW] == sq_ferr_line_q);
-  assign l1_dc_en = dc_en_i && !(l1_pma_kind && ib_pma_hit(pma_i, l1_addr_q)) && !l1_amo_ferr;
+  // A store committed while the cache was disabled is written to memory: the enable takes effect
+  // for drained stores only once no store older than it is left in the store buffer or the
+  // cache. The mcachectl write commits alone, after every older store, and a committed store
+  // requests the drain from the next cycle, so the older stores are those requested or held in
+  // the last disabled cycle (st_pend_q) and those behind them without a gap. From a cycle with
+  // dc_en_i low, drained stores stay non-cacheable (st_nc_q) while such stores are left: past
+  // the first enabled cycle only if a store was pending in the last disabled one, then until a
+  // cycle with no drain request and no store in L1 or waiting for its replay. Younger stores
+  // drained before that are non-cacheable too (memory and a cached line of theirs take them).
+  logic st_nc_q;
+  logic st_pend_q;  // a drain request or a held store in the cycle before
+  logic st_dis_q;  // the cache was disabled in the cycle before
+  logic st_nc_keep;
+
+  assign st_nc_keep = (st_valid_i || stores_held_o) && !(st_dis_q && !st_pend_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      st_nc_q   <= 1'b0;
+      st_pend_q <= 1'b0;
+      st_dis_q  <= 1'b0;
+    end else begin
+      st_nc_q   <= !dc_en_i || (st_nc_q && st_nc_keep);
+      st_pend_q <= st_valid_i || stores_held_o;
+      st_dis_q  <= !dc_en_i;
+    end
+  end
+
+  // Looked up as with the cache disabled: the AMO or SC above, or such a store.
+  logic l1_uc_only;
+
+  assign l1_uc_only = l1_amo_ferr || ((l1_kind_q == LK_STORE) && st_nc_q);
+  assign l1_dc_en   = dc_en_i && !(l1_pma_kind && ib_pma_hit(pma_i, l1_addr_q)) && !l1_uc_only;
 
   ib_dcache_lookup #(
       .Cfg      (Cfg),
@@ -543,6 +575,7 @@ module ib_dcache_ctrl
       .dcs_all_take_i   (dcs_all_take),
       .any_dirty_i      (any_dirty_i),
       .hold_ok_i        (sq_ok),
+      .uc_idle_i        (uc_idle_i),
       .sq_pend_o        (sq_pend_q),
       .hold_o           (sq_hold_q),
       .fill_err_o       (sq_ferr_q),
@@ -643,6 +676,11 @@ module ib_dcache_ctrl
   assert property (@(posedge clk_i) disable iff (!rst_ni) snp_gnt_o |-> !eng_copy_i && !amo_q);
   a_amo_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) amo_q |-> !l1_valid_q);
+  // A store committed while the cache was disabled never enters a line's refill: it neither
+  // allocates an MSHR nor merges into one (it is written to memory by the uncached path).
+  a_nc_store_no_fill :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    l1_valid_q && (l1_kind_q == LK_STORE) && st_nc_q |-> (ms_alloc_o == '0) && (ms_store_o == '0));
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

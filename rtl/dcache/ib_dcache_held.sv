@@ -62,6 +62,7 @@ module ib_dcache_held
     input  logic       [  Mshrs-1:0] ms_fill_lost_i,     // an upgrade lost its line to a snoop
     input  logic                     wb_busy_i,
     input  logic                     walk_active_i,
+    input  logic                     uc_idle_i,          // the uncached path holds no transfer
     // Waiting stores
     output logic                     sr_pend_o,
     output logic                     sr1_o,
@@ -155,7 +156,9 @@ module ib_dcache_held
   dcs_rsp_t done_rsp_d;
 
   assign l1_again = l1_sq_i && !sq_resolve_i && !sq_to_amo_i;
-  assign all_again = any_dirty_i || wb_busy_i;
+  // FENCE.I clean: done once no line is dirty, the write-back buffer is idle and no posted
+  // uncached store is still on its way to memory.
+  assign all_again = any_dirty_i || wb_busy_i || !uc_idle_i;
   assign ms_end = hd_ms_q && fill_done_i[sq_ms_idx_q];
   assign hd_end    = (hd_wait_q && hold_ok_i) || (hd_wbb_q && !wb_busy_i)
                   || (hd_walk_q && !walk_active_i && !wb_busy_i);
@@ -211,6 +214,7 @@ module ib_dcache_held
       if (dcs_all_take_i) begin
         hd_walk_q <= any_dirty_i;
         hd_wbb_q  <= !any_dirty_i && wb_busy_i;
+        hd_wait_q <= !any_dirty_i && !wb_busy_i && !uc_idle_i;
       end
       // A refill error is kept for the next lookup of the sequenced port (which faults if it is
       // an AMO of that line); a successful refill leaves the line in the cache.

@@ -261,8 +261,9 @@ module ib_dcache_lk_act
         // Disabled: written to memory uncached; a line still in the cache (the cache was not
         // cleaned before it was disabled) takes the store too, so that a later write-back does
         // not overwrite it with older data. Not while the write-back buffer holds the line (its
-        // write-back would land over the store).
-        if (uc_idle_i && !dev_valid_i && !in_wbb_i) begin
+        // write-back would land over the store). Not while an MSHR fills the line either (its
+        // refill may have read memory before this write): the store then hits the filled line.
+        if (uc_idle_i && !dev_valid_i && !in_wbb_i && !in_ms_i) begin
           uc_wr_o    = 1'b1;
           sr_resolve = 1'b1;
           wr_hit     = (way_hit_i != '0) && !(st_part_i && hit_double_i);
@@ -340,7 +341,11 @@ module ib_dcache_lk_act
           end
         end
         DCS_CBO_CLEAN, DCS_CBO_FLUSH: begin
-          if (hit_i && hit_dirty_i) begin
+          if (!uc_idle_i) begin
+            // A posted uncached store (one drained after the cache was enabled may be to the
+            // block) reaches memory before the operation is done.
+            sq_to_wait = 1'b1;
+          end else if (hit_i && hit_dirty_i) begin
             if (wb_full_i || in_wbb_i) begin
               sq_to_wait = 1'b1;
             end else begin
