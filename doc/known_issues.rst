@@ -190,6 +190,11 @@ Failing tests and missed targets
   stream that keeps the store buffer from ever emptying keeps them uncached for as long
   (correct, slower); not measured. The mcachectl write is taken to commit alone (serialized
   issue): a store committed in the same cycle would be missed.
+* With the D-cache disabled, a whole-cache walk (clean, flush, invalidate) does not wait for a
+  posted uncached store to reach memory; only FENCE's wait for the posted-store flag orders it
+  (reasoned, not tested).
+* A store drained after ``mcachectl`` disables the D-cache still writes a line that is in the
+  cache (the :doc:`dcache` chapter's rule; software cleans before disabling).
 
 Features not built
 ------------------
