@@ -97,13 +97,12 @@ priority applies here and in the predictor restore only):
 2. execute redirect (``ex_redirect_i.pc``),
 3. decode redirect (``de_redirect_i.pc``),
 4. fetch repair (registered inside fetch, see `Consistency check and repair`_),
-5. refetch of the last cycle's speculative request (``refetch_q``, see `Speculative room`_),
-6. ``boot_addr_i`` in the first cycle with ``fetch_enable_i`` high after reset,
-7. ``f1_pc``: the prediction or the sequential block registered by the last granted request,
+5. ``boot_addr_i`` in the first cycle with ``fetch_enable_i`` high after reset,
+6. ``f1_pc``: the prediction or the sequential block registered by the last granted request,
    or the same PC again when the last request was not granted.
 
 Every candidate is a register (or the static boot address), so the request address is the
-output of one seven-way priority multiplexer. Beside it, each candidate's ITCM region (an
+output of one six-way priority multiplexer. Beside it, each candidate's ITCM region (an
 address compare against the ITCM base) is decoded in parallel and selected the same way
 (``imem_itcm_o``): the top level routes the request to the ITCM or the I-cache by that bit
 instead of decoding the multiplexed address. The I-cache's flush (``imem_flush_o``) and the
@@ -181,38 +180,6 @@ So ``R + reserved <= 8 + C`` holds at the start of every cycle except a repair c
 credit a halfword left over from a 32-bit instruction that spans two blocks would hold back
 every other request. With straight-line code and a TCM the check admits one block per cycle.
 
-Speculative room
-~~~~~~~~~~~~~~~~
-
-The credit ``C = 2`` counts two halfwords for the two instructions extracted in the cycle the
-new response is written, because their lengths come with a response of the cycle in which the
-check is registered; with 32-bit instructions four halfwords leave, and the check holds back
-requests whose response would fit. For the ITCM, which answers a grant in the next cycle, a
-second registered check (``roomx_q``) takes ``C = 4`` (two 32-bit instructions). A request that
-only this one admits (``spec``: not a restart, not a refetch, ``f1_pc`` in the ITCM) is made,
-and in its grant cycle, when the next contents of the buffer are known (``nx_*`` of
-``ib_realign``), fetch forms the exact fit of its response (fill of the next cycle + reserved
-halfwords + its segment ``<= 8 + E`` of the next cycle, per decode take count like the room
-check) and registers the result: ``refetch_q`` is high when it does not fit. In that cycle,
-from registers only,
-
-* the response is not written into the buffer and leaves the request FIFO as answered;
-* the block is requested again (PC select: refetch, ``spec_pc_q``), with the room of the
-  check's no-grant case registered in the grant cycle (``room_r_q``: the request as if made one
-  cycle later), so a refetch is never speculative and never repeats;
-* the predictor is restored to the segment's checkpoint (history, return-stack pointer and top
-  entry at its start, from the request FIFO's head: the only outstanding ITCM request), as for
-  a repair but without the BTB invalidation; a suppressed lookup stays suppressed.
-
-A held request would have been made in the refetch cycle too, so the speculative request never
-delays the stream; when its response fits, that block arrives one cycle earlier. It removes the
-lost cycle after a restart's double response to a target at halfword 0 or 1 (see
-`Double-width fetch after a restart`_) and lets 32-bit code stream one block per cycle behind a
-full buffer. ``ib_fetch`` asserts that the refetch comes exactly when the response does not fit
-behind the cycle's extraction, that the speculative request is answered in the next cycle, and
-the room bound of the previous section for every other request. The I-cache, whose answer may
-come later, gets only requests admitted by the room check.
-
 Double-width fetch after a restart
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -227,8 +194,7 @@ mispredict cost at the four cycles of the architecture, the first request after 
 (commit, EX and DE redirect, repair) fetches and predicts two blocks:
 
 * Request: ``imem_dbl_o`` is high with the request in the restart cycle and, when it is not
-  granted, until it is (``dbl_pend_q``); it depends on the redirect inputs and a register only
-  (for a target at halfword 3, below, on registers only).
+  granted, until it is (``dbl_pend_q``); it depends on the redirect inputs and a register only.
   The memory side grants the following block with the request (``imem_dbl_gnt_i`` with
   ``imem_gnt_i``) when it can read it in the same cycle: the ITCM when the other bank (the
   following block is always in the other bank) has no request, no busy cycle and no lock, and
@@ -263,20 +229,10 @@ target at halfword 2 or 3 of its block: the double response brings ``(4 - off) +
 ``(4 - off) + 4 + 4 <= 8 + C`` (``C = 2``) fails for ``off`` 0 and 1. The bound is needed: with
 two compressed instructions only two halfwords leave the buffer before that segment is written,
 and the segment would not fit; with 32-bit ones four leave and it would. The check, registered a
-cycle ahead, cannot tell the two apart; from the ITCM the speculative check (``C = 4``) admits
-the request, and the response is refetched in the next cycle when the double response's first
-two instructions free too few halfwords (`Speculative room`_).
-
-Target at halfword 3 while the queue is empty. A taken target at halfword 3 of its block gives a
-segment of one halfword: one instruction at most for that fetch cycle, and none when it is a
-32-bit one. While the instruction queue is empty (decode takes from the buffer, and no lead hides
-the short segment, as in the first blocks after a restart) a request to the ITCM with
-``f1_pc`` at halfword 3 asks for the following block too (``dbl_tgt``), with the double lookup
-above, when the room check registered for it admits four halfwords more (``room_dbl_q``); it
-needs neither the empty buffer nor the empty FIFO of a restart: the ITCM answers every grant in
-the next cycle, so the older requests are answered in the request's cycle and the double push
-enters a FIFO that is empty after that cycle's responses (asserted), and the double response
-is written behind the buffer's entries. Not for the I-cache, and never speculative.
+cycle ahead, cannot tell the two apart: the lengths come with the double response, in the cycle
+in which that check is used. For such a target the request follows one cycle later, and the
+fetch stream after the restart loses that cycle (:doc:`known_issues`). Measured effect: see
+`Costs in cycles`_.
 
 Flush of older requests
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -580,10 +536,9 @@ predicted-taken control transfer  no fetch bubble: the target block is requested
 mispredict (EX redirect at t)     target requested at t (F1), in decode at t+2, in EX at t+4;
                                   with the double-width fetch decode gets the halfwords of
                                   the target's block and of the next one in t+2, the lookup
-                                  of t+1 is the block after them, requested in t+1 (from the
-                                  ITCM for a target at halfword 0 or 1 by the speculative
-                                  room check, refetched in t+2 when it does not fit), and one
-                                  block follows per cycle; without
+                                  of t+1 is the block after them, requested in t+1 for a
+                                  target at halfword 2 or 3 and in t+2 for one at halfword 0
+                                  or 1 (room check), and one block follows per cycle; without
                                   it (a hit in
                                   the target's block after the target, the other ITCM bank
                                   requested, code in the I-cache) decode gets
@@ -597,12 +552,12 @@ mispredict (EX redirect at t)     target requested at t (F1), in decode at t+2, 
                                   test-top-channel-branch_perf``); from the I-cache 3.992,
                                   ``make test-top-ftl-axi-branch_perf``.
                                   Cycles lost against the same code predicted right
-                                  (requirement 1): four, five when the successor would have
-                                  been the branch's pair partner (:doc:`known_issues`); by
-                                  run difference over the sixteen loop copies of ``make
-                                  test-top-ftl-mispred_cost`` (random patterns) 3.369 to
-                                  4.341, worst 4.341 (channel 3.175 to 4.118, worst 4.293,
-                                  ``make test-top-channel-mispred_cost``)
+                                  (requirement 1): four, except five in the three cases of
+                                  :doc:`known_issues`; by run difference over the sixteen
+                                  loop copies of ``make test-top-ftl-mispred_cost`` (random
+                                  patterns) 3.591 to 4.539, worst 4.600 (channel 3.405 to
+                                  4.570, worst 4.923, ``make
+                                  test-top-channel-mispred_cost``)
 decode redirect (at t)            target requested at t, in decode at t+2
 repair (detected at t)            restart requested at t+1, in decode at t+3
 fetch port not granted            one cycle per retry
@@ -628,17 +583,14 @@ At the end of the modules (``ifndef SYNTHESIS``): ``fe_valid_o`` is a thermomete
 is a thermometer and a subset of ``fe_valid_o``; nothing valid while a redirect is asserted; queue
 fill at most ``IqEntries`` and its tail equal to head plus fill; realignment buffer fill at most 8,
 an overflowing response only in a cycle that detects a repair, and ``R + reserved <= 10``
-outside repair cycles and the answer cycles of speculative requests; target FIFO within its four
+outside repair cycles; target FIFO within its four
 entries, never popped empty, and its fill plus the outstanding taken segments at most four;
 ``outstanding <= 2``, no response without an outstanding request, the request FIFO holding
-the outstanding requests and at most one second segment; a double push only into a FIFO empty
-after the cycle's responses, and both segments of a double response written; no request
-without room or beyond two outstanding; extraction a thermometer within the queue room; the BTB lookup select one-hot on a
+the outstanding requests and at most one second segment; a double push only into an empty
+FIFO and both segments of a double response written; no request without room or beyond two
+outstanding; extraction a thermometer within the queue room; the BTB lookup select one-hot on a
 hit, no duplicate BTB entry on training; one return-stack operation per cycle; a mispredict
-resolution comes with a redirect; request and decode valid never unknown. Speculative room: a
-refetch exactly when the speculative response does not fit, the speculative request answered in
-the next cycle and only to the ITCM, the room bound for every other request. Cover properties:
-a speculative request granted, a refetch, a double request for a target at halfword 3.
+resolution comes with a redirect; request and decode valid never unknown.
 
 What was run
 ------------
@@ -662,13 +614,3 @@ banks just before each, and targets in the last block of an I-cache line; from t
 checking every retired instruction and the assertions on, and the TCM unit bench
 (``make test-tcm``, which ties the double-read port off). Synthesis timing of the second BTB
 and gshare read, of the final multiplexer and of the ITCM's second-bank read was not run.
-
-The speculative room check with its refetch and the double request for a target at halfword 3
-were run at the top level only, in ftl and channel, with the reference model and the
-assertions on: ``mispred_cost`` (known failing, figures above), ``branch_perf``,
-``axi-branch_perf``, ``ftl_ipc``, ``pipe_perf``, ``rand``, ``rand_sys`` and ``irq_rand`` (ftl),
-``prog:fetch_dbl``, ``axi-prog:fetch_dbl``, ``prog:rvc``, ``prog:c_mix``, ``axi-prog:c_mix``,
-``prog:branch_bench``, ``ras_reset``, ``ras_reset_s2`` and ``axi-ic_half``; not the whole
-``make test-top``, not the lockstep build. Their added logic (a second, third and fourth copy of
-the room comparators on the same next-cycle terms, the refetch input of the PC select, the
-region compare of ``f1_pc`` in the request valid and in ``imem_dbl_o``) was not synthesized.

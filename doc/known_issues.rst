@@ -14,63 +14,54 @@ Failing tests and missed targets
   misses or an allocation holds the RAM port, and fetch requests a restart target also with two
   requests outstanding. Both targets are met with little margin, as for the ITCM (below).
 * Mispredict cost as cycles lost against the same code predicted right (requirement 1: at most
-  four): missed after two attempts. ``mispred_cost`` fails in both configurations (listed in
-  ``TB_KNOWN_FAIL``). Best figures: ``make test-top-ftl-mispred_cost``, random-pattern figures
-  3.369 to 4.341 cycles lost per mispredict over its sixteen loop copies, above 4 in eight
-  (copies 0, 3, 7, 8, 9, 10, 12 and 13), worst of all figures 4.341 (copy 0, random);
-  ``make test-top-channel-mispred_cost``, 3.175 to 4.118, above 4 in nine (copies 0, 3, 5, 7, 8,
-  9, 10, 12, 13), worst 4.293 (copy 3, dense). By the architecture's measure (branch retirement
+  four): missed in three cases. ``mispred_cost`` fails in both configurations (listed in
+  ``TB_KNOWN_FAIL``): ``make test-top-ftl-mispred_cost``, random-pattern figures 3.591 to 4.539
+  cycles lost per mispredict over its sixteen loop copies, above 4 in twelve (all but copies 2, 5,
+  6 and 14), worst of all figures 4.600 (copy 0, sparse pattern);
+  ``make test-top-channel-mispred_cost``, 3.405 to 4.570, above 4 in nine (copies 0, 1, 3, 7, 8,
+  9, 10, 12, 13), worst 4.923 (copy 1, sparse). By the architecture's measure (branch retirement
   to the correct-path successor's retirement, less one: the redirect cycle and the four of the
   target from F1 to EX) every mispredict costs four cycles (``branch_perf``: ftl worst 4, mean
-  4.000 over 289 mispredicts; channel worst 4, mean 4.000 over 507), and so do the BEQZ
-  mispredicts of ``mispred_cost`` (its trace figure, per copy, set and direction: 4.00). Of the
-  three cases that lost a fifth cycle, one is removed, one reduced, one remains:
+  4.000 over 289 mispredicts; channel worst 4, mean 4.000 over 507). As cycles lost (read from the
+  retirement trace of the ``mispred_cost`` runs, iteration by iteration against the iteration of
+  the same direction predicted right; the test does not check this split; read with a ten-halfword
+  buffer, which has no third case, and not read again for this one) the ``beqz`` mispredicts lose
+  3 or 4 and three cases lose five:
 
-  - Remains: the successor would have been the branch's partner. A mispredicted branch in slot
-    0 whose correct successor, predicted right, sits beside it in slot 1 (a taken branch with its
+  - The successor would have been the branch's partner. A mispredicted branch in slot 0 whose
+    correct successor, predicted right, sits beside it in slot 1 (a taken branch with its
     target, a not-taken one with the next instruction) has that successor enter EX five cycles
     after the branch instead of with it. The pairs after the restart start one instruction
     later; they regain the slot at the next instruction that cannot pair with its predecessor
     (four lost), but when the successor itself cannot pair with the instruction after it (that
     one reads its result, or a pairing rule) nothing is regained: five. In ``mispred_cost``
     this is the loop-closing ``bnez`` mispredicted as not taken (its target, the ``andi`` of
-    the next bit, feeds the next instruction), which the gshare mispredicts behind the random
-    ``beqz`` outcomes, in every copy; it is what keeps the compressed copies 8, 9, 10, 12 and
-    13 and the 32-bit copy 0 above 4. The restart (F1, F2, DE, IS, each a registered stage
-    after the registered EX redirect) has no shorter path. A fifth cycle is saved only by
-    fetching the branch's other path while the branch is in EX (the EX stage's conditional
-    branch, its predicted direction and other-path address brought to fetch; the fetch port
-    given to that block for a cycle; its lookup made with the branch's corrected history and
-    kept apart from the predictor state until the redirect; its response held and written into
-    the buffer on the redirect) or by resolving the branch in IS when its operands come from
-    the register file. Neither is built: both reach beyond the fetch unit (EX stage, issue and
-    their wiring to fetch).
-  - Reduced: a short taken-target segment in the first blocks after a restart (a 32-bit target
-    at halfword 3 of its block needs two fetch cycles). While the instruction queue is empty a
-    request for a target at halfword 3 of an ITCM block now asks for the following block too
-    (:doc:`fetch`, double-width fetch). That makes the predicted-right runs faster as well
-    (ftl copy 3, all-zero patterns, 1405 to 1045 cycles; random 2178 to 1993), so figures
-    measured against them rose where the mispredicted path gained less (ftl copy 7 random 3.713
-    to 4.069; channel copies 5 and 7 above 4). The figures above 4 of copies 3, 5 and 7 were not
-    split into the cases (the split by the retirement trace was made for the former figures
-    only).
-  - Removed: a restart to a target at halfword 0 or 1 lost the cycle after the double-width
-    response, the room check holding back the next request (``(4 - off) + 4 + 4 > 8 + 2``). The
-    speculative room check of the ITCM (:doc:`fetch`, speculative room) admits that request and
-    refetches its block when the response does not fit; the realignment buffer stays at eight
-    halfwords. Figures before both changes: ftl 3.591 to 4.539, worst 4.600; channel 3.405 to
-    4.570, worst 4.923.
-* The sparse and dense figures of ``mispred_cost`` take the reference as linear in the one bits
-  between the all-zero and all-one runs. With the double-width request for a target at halfword
-  3 depending on the queue being empty, the predicted-right cycles are not linear there: copies
-  11 and 15 (compressed, loop head at halfword 3) give 3.212 and 2.398 (ftl sparse) and 2.832 and
-  1.916 (channel sparse), well below the cost of their mispredicts. The test's measure was not
-  changed; the random figures (against the mean of the two predictable runs) are the
-  requirement's.
-* Speculative ITCM requests that are refetched read the ITCM twice for one block (compressed
-  code after a restart, or a buffer full of compressed instructions): a read of the bank each
-  time, which a DMA or data-side ITCM access of the same bank then waits behind; the number of
-  refetches was not counted by a test (a cover property counts them).
+    the next bit, feeds the ``beqz``), which the gshare mispredicts behind the random ``beqz``
+    outcomes (copies 0, 8, 9, 10, 12 and 13, and the not-taken ``beqz`` paths of 1, 2, 4 and
+    15). The restart (F1, F2, DE, IS, each a registered stage after the registered EX redirect)
+    has no shorter path; a fetch of the branch's other path in its EX cycle would be needed.
+    Not changed.
+  - A short taken-target segment right after a restart. A predicted-taken branch whose target
+    needs two fetch cycles for one instruction (a 32-bit target at halfword 3 of its block)
+    costs a fetch bubble; the predicted-right path hides it behind its lead in the queue, but
+    in the first blocks after a restart the fetch has only the one-block lead of the
+    double-width fetch. In ``mispred_cost``: copy 3 (32-bit code, loop head at halfword 3), a
+    ``beqz`` predicted taken and not taken (the ``bnez`` and its target follow within five
+    blocks of the restart target). A double-width fetch of such targets removes the bubble from
+    the predicted-right path too: tried (a taken target at halfword 3 requested with the
+    following block), it raised the figures (ftl copy 3 random 4.149 to 4.440, copies 5, 7, 11
+    and 15 above 4), so it was not kept. Not changed.
+  - A restart to a target at halfword 0 or 1 of its block. The double-width response brings
+    ``(4 - off) + 4`` halfwords into the empty eight-halfword realignment buffer, and the room
+    check (registered a cycle ahead, before that response's instruction lengths are known) then
+    holds back the request in the cycle after the double one (``(4 - off) + 4 + 4 > 8 + 2``): the
+    block after the double response is requested a cycle late, and a predicted-taken branch in the
+    next blocks turns that lost fetch cycle into a fifth cycle lost per mispredict (in
+    ``mispred_cost`` the ``beqz`` successor or the loop head, the ``bnez`` target, is at halfword
+    0 or 1 in all copies but 2, 3, 11, 14 and 15). A ten-halfword buffer recovers that cycle
+    (tried: ``make test-top-ftl-mispred_cost`` worst 4.600 to 4.489, channel 4.923 to 4.859); the
+    lost fetch cycle is kept because the requirements fix the realignment buffer at eight
+    halfwords.
 * The per-mispredict figure of ``branch_perf`` (successor's retirement after the branch's, less
   the redirect cycle) sees only the successor's delay, not a lag of the instructions behind it,
   so it does not show the first case above; the breakdown's cycles lost to the next branch show

@@ -1,10 +1,10 @@
 // ib_fetch: instruction fetch, F1 and F2, with the realignment buffer, the instruction queue and
 // branch prediction (ib_bpu).
-// F1: PC select (commit > EX > DE redirect > repair > refetch > boot > predicted or sequential
-// PC) from raw registered valids, predictor lookup of the 64-bit block, request on the fetch
-// port (valid/gnt; not granted: asked again next cycle). At most two requests outstanding, with
-// room in the realignment buffer for the response (never back-pressured; checked a cycle ahead
-// and registered), or to the ITCM speculatively: refetched next cycle if the answer won't fit.
+// F1: PC select (commit > EX > DE redirect > repair > boot > predicted or sequential PC) from the
+// raw registered redirect valids, predictor lookup of the 64-bit block, request on the fetch
+// port (valid/gnt; not granted: asked again next cycle). At most two requests outstanding, and
+// only with room in the realignment buffer for the response (never back-pressured; the room
+// check is made a cycle ahead and registered).
 // F2: in-order response (one cycle after the grant from a TCM, later from the I-cache); on a
 // redirect or repair imem_flush_o tells the memory side to abandon every request not answered
 // by the end of that cycle, and the response of that cycle is dropped; the segment's halfwords
@@ -12,9 +12,9 @@
 // DE: up to two instructions extracted per cycle, shown to decode through the six-entry queue or
 // bypassing it when it is empty (fe_valid_o, fe_instr_o, de_take_i). A redirect asserted in
 // cycle t (F1) reaches decode in t+2; while one is asserted fe_valid_o is zero and the queue,
-// the buffer and F2 are dropped. Double-width fetch: the first request after a restart (and an
-// ITCM one at halfword 3 while the queue is empty) asks for the following block too (imem_dbl_o,
-// looked up too); granted together (imem_dbl_gnt_i), the response carries it (imem_rsp_hi_i).
+// the buffer and F2 are dropped. Double-width fetch: the first request after a restart asks for
+// the following block too (imem_dbl_o), looked up too; granted together (imem_dbl_gnt_i), the
+// response carries it in imem_rsp_hi_i and both segments reach decode in t+2.
 // Combinational from inputs: imem_req_o, imem_itcm_o (targets and valids through the PC select),
 // imem_valid_o (fetch_enable_i, redirect valids, registers), imem_dbl_o, imem_flush_o,
 // imem_flush_itcm_o (redirect valids), fe_valid_o, fe_instr_o (hidden by a redirect; bypass).
@@ -84,7 +84,6 @@ module ib_fetch
   localparam logic [1:0] MaxOutstanding = 2'd2;
   localparam logic [3:0] BufHw = 4'd8;  // realignment buffer halfwords
   localparam logic [2:0] Credit = 3'd2;  // halfwords of later extraction counted (see room)
-  localparam logic [2:0] SpecCredit = 3'd4;  // the same, speculative check (see spec)
 
   if (Cfg.IqEntries < 2) begin : g_iq_err
     $error("ib_fetch: Cfg.IqEntries must be at least 2");
@@ -130,16 +129,6 @@ module ib_fetch
   logic                     dbl_req;  // this cycle's request asks for two blocks
   logic                     lk_dbl;  // the lookup's second segment is usable
   logic       [FeHwPcW-1:0] lk_next_pc;
-  // Refetch (see the speculative room check below): the last cycle's request was admitted
-  // without the guaranteed room and its response, arriving now, does not fit the buffer; it is
-  // dropped and its block requested again, with the predictor restored to the block's start.
-  logic                     refetch_q;
-  logic       [FeHwPcW-1:0] spec_pc_q;  // pc of the last granted speculative request
-  logic                     spec_supp_q;  // its lookup was suppressed
-  ib_fe_seg_t               head;  // request FIFO head: the segment of the oldest response
-  logic                     dbl_pend_q;  // the first request after a restart is not granted yet
-  logic                     push2;  // both segments of a double request are pushed
-  logic                     iq_empty;  // the instruction queue holds no entry (registered)
 
   assign boot_now = !started_q && fetch_enable_i;
   assign pc_valid = started_q || boot_now || redirect_ext;
@@ -167,9 +156,6 @@ module ib_fetch
     end else if (repair_valid) begin
       cur_pc   = repair.pc;
       cur_itcm = hw_in_itcm(repair.pc);
-    end else if (refetch_q) begin
-      cur_pc   = spec_pc_q;
-      cur_itcm = hw_in_itcm(spec_pc_q);
     end else if (boot_now) begin
       cur_pc   = boot_addr_i[31:1];
       cur_itcm = hw_in_itcm(boot_addr_i[31:1]);
@@ -181,9 +167,8 @@ module ib_fetch
 
   assign imem_itcm_o = cur_itcm;
 
-  assign suppress    = (repair_valid && !redirect_ext) || (suppress_q && !restart) ||
-                       (refetch_q && !restart && spec_supp_q);
-  assign f1_pc_d = lk_fire ? lk_next_pc : cur_pc;
+  assign suppress    = (repair_valid && !redirect_ext) || (suppress_q && !restart);
+  assign f1_pc_d     = lk_fire ? lk_next_pc : cur_pc;
 
   always_ff @(posedge clk_i) begin
     f1_pc_q <= f1_pc_d;
@@ -207,18 +192,9 @@ module ib_fetch
   logic [  FeHwPcW-1:0] ckpt_ras_top_q;
   logic                 de_restore;
   logic                 rp_restore;
-  logic [ IbGhistW-1:0] rp_ghist;
-  logic [IbRasPtrW-1:0] rp_ras_ptr;
-  logic [  FeHwPcW-1:0] rp_ras_top;
 
   assign de_restore = de_redir && !cm_redir && !ex_redir;
-  // A repair or a refetch restores the checkpoint at the restarted block's start: the repair's,
-  // or that of the refetched segment (the request FIFO's head, the only outstanding ITCM
-  // request: it is answered in this cycle).
-  assign rp_restore = (repair_valid || refetch_q) && !redirect_ext;
-  assign rp_ghist   = repair_valid ? repair.ghist : head.ghist;
-  assign rp_ras_ptr = repair_valid ? repair.ras_ptr : head.ras_ptr;
-  assign rp_ras_top = repair_valid ? repair.ras_top : head.ras_top;
+  assign rp_restore = repair_valid && !redirect_ext;
 
   always_ff @(posedge clk_i) begin
     if (de_take_i != 2'b00) begin
@@ -247,9 +223,9 @@ module ib_fetch
       .de_restore_push_i     (de_redirect_i.is_call),
       .de_restore_push_addr_i(de_redirect_i.ret_addr[31:1]),
       .rp_valid_i            (rp_restore),
-      .rp_ghist_i            (rp_ghist),
-      .rp_ras_ptr_i          (rp_ras_ptr),
-      .rp_ras_top_i          (rp_ras_top),
+      .rp_ghist_i            (repair.ghist),
+      .rp_ras_ptr_i          (repair.ras_ptr),
+      .rp_ras_top_i          (repair.ras_top),
       .cm_redirect_i         (cm_redir),
       .cm_ckpt_valid_i       (commit_ckpt_valid_i),
       .cm_ghist_i            (commit_ckpt_i.ghist),
@@ -280,17 +256,6 @@ module ib_fetch
   logic [1:0] out_taken_d;
   logic room_q;  // the room check of this cycle's request, made in the last cycle
   logic room_d;
-  logic roomx_q;  // the speculative room check of this cycle's request (see below)
-  logic roomx_d;
-  logic room_r_q;  // the room check of a refetch in this cycle (last cycle's block, no grant)
-  logic room_r_d;
-  logic room_dbl_q;  // room for this cycle's request and its following block (see dbl_tgt)
-  logic room_dbl_d;
-  logic spec_q;  // the request granted last cycle was speculative (answered in this cycle)
-  logic spec;  // this cycle's request is admitted by the speculative check only
-  logic spec_ok;  // the speculative check admits this cycle's request
-  logic f1_itcm;  // f1_pc is in the ITCM
-  logic refetch_d;
   logic room_ok;
   logic outst_ok;
   logic rsp_live;  // response of the request FIFO head
@@ -330,62 +295,19 @@ module ib_fetch
   logic [3:0] nx_tgt[3];
   logic [2:0] room_c[FeTakeCases];
   logic [FeTakeCases-1:0] room_t;  // the check for each take count
-  logic [4:0] nx_limitx[FeTakeCases];  // 8 + next extraction + speculative credit
-  logic [2:0] roomx_c[FeTakeCases];
-  logic [FeTakeCases-1:0] roomx_t;
-  logic [4:0] fit_need;  // next fill + reserved + this cycle's segment
-  logic [FeTakeCases-1:0] fit_t;  // this cycle's response fits next cycle, per take count
-  logic [2:0] roomd_c[FeTakeCases];  // room_c with four halfwords more (a following block)
-  logic [FeTakeCases-1:0] roomd_t;
 
   for (genvar t = 0; t < FeTakeCases; t++) begin : g_nx_cand
     assign nx_cand[t][0] = nx_full0 && (nx_room[t] != 2'd0);
     assign nx_cand[t][1] = nx_cand[t][0] && nx_full1 && (nx_room[t] == 2'd2);
     assign nx_gross[t]   = nx_cand[t][1] ? nx_len01 : (nx_cand[t][0] ? nx_len0 : 3'd0);
   end
-
-  // Speculative room (ITCM requests only). The check above counts two halfwords of the
-  // extraction in the cycle the response is written (the credit) because the lengths of those
-  // instructions come with a response of the cycle in which the check is registered. The
-  // speculative check counts four (two 32-bit instructions, SpecCredit): a request that only
-  // it admits (spec) is made, and in its grant cycle, when the instruction lengths of the
-  // buffer's next contents are known, fit_t tells whether its response fits exactly (next
-  // fill + reserved + its segment <= 8 + next extraction). The ITCM answers a grant in the next
-  // cycle, so the registered result (refetch_q, from registers only) meets that response: a
-  // response that does not fit is dropped and its block requested again in that cycle, with
-  // the room of a request of it one cycle later (room_r_q, the no-grant case of the check
-  // above) and the predictor restored to the segment's checkpoint. The refetch is a normal
-  // request: it is made in the cycle in which a held request would have been made, so the
-  // speculative request never delays the stream; when it fits, its block arrives a cycle
-  // earlier (after a restart's double response at halfword 0 or 1, and in 32-bit code whenever
-  // the check's credit was short).
-  assign f1_itcm = hw_in_itcm(f1_pc_q);
-  assign spec_ok = roomx_q && !dbl_pend_q && f1_itcm;
-  assign spec    = !restart && !boot_now && !refetch_q && !room_q && spec_ok;
-  assign room_ok = restart || boot_now || (refetch_q ? room_r_q : (room_q || spec_ok));
+  assign room_ok = restart || boot_now || room_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      room_q     <= 1'b0;
-      roomx_q    <= 1'b0;
-      room_r_q   <= 1'b0;
-      room_dbl_q <= 1'b0;
-      spec_q     <= 1'b0;
-      refetch_q  <= 1'b0;
+      room_q <= 1'b0;
     end else begin
-      room_q     <= room_d;
-      roomx_q    <= roomx_d;
-      room_r_q   <= room_r_d;
-      room_dbl_q <= room_dbl_d;
-      spec_q     <= fire && spec;
-      refetch_q  <= refetch_d;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (fire && spec) begin
-      spec_pc_q   <= cur_pc;
-      spec_supp_q <= suppress;
+      room_q <= room_d;
     end
   end
 
@@ -401,30 +323,21 @@ module ib_fetch
   // lookup is the block after them: the stream after a restart is one block ahead of a single
   // fetch, and decode gets the halfwords of both blocks one cycle after the request. dbl_req is
   // registered state and the redirect inputs, so the request valid depends on no more logic.
+  logic dbl_pend_q;  // the first request after a restart is not granted yet
+  logic push2;  // both segments are pushed
 
-  // A segment of one halfword (a taken target at halfword 3) gives decode at most one
-  // instruction for a fetch cycle; while the queue is empty (decode takes from the buffer, no
-  // lead to hide it) such a request to the ITCM asks for the following block too (dbl_tgt),
-  // when the room check admits both blocks (room_dbl_q: four halfwords more). The ITCM
-  // answers a grant in the next cycle, so at most one older request is outstanding, and it is
-  // answered in this cycle: the double push enters a FIFO that is empty after this cycle's
-  // response, and the double response is written behind the buffer's entries.
-  logic dbl_tgt;
-
-  assign dbl_tgt = !restart && !boot_now && !refetch_q && !dbl_pend_q && (f1_pc_q[1:0] == 2'd3) &&
-                   room_dbl_q && iq_empty && f1_itcm;
-  assign dbl_req = restart || dbl_pend_q || dbl_tgt;
+  assign dbl_req      = restart || dbl_pend_q;
   assign imem_valid_o = fetch_enable_i && pc_valid && outst_ok && room_ok;
-  assign imem_dbl_o = dbl_req;
-  assign fire = imem_valid_o && imem_gnt_i;
-  assign lk_fire = fire;
-  assign push2 = fire && dbl_req && imem_dbl_gnt_i && lk_dbl;
+  assign imem_dbl_o   = dbl_req;
+  assign fire         = imem_valid_o && imem_gnt_i;
+  assign lk_fire      = fire;
+  assign push2        = fire && dbl_req && imem_dbl_gnt_i && lk_dbl;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dbl_pend_q <= 1'b0;
     end else begin
-      dbl_pend_q <= (restart || dbl_pend_q) && !fire;
+      dbl_pend_q <= dbl_req && !fire;
     end
   end
 
@@ -501,6 +414,7 @@ module ib_fetch
   logic [1:0] rptr2;  // entry after the head
   logic pop2;  // the response also answers the second entry
   logic lone;  // a double response without its following block: the second entry stays
+  ib_fe_seg_t head;
   logic [3:0] head_len;
   logic [3:0] second_len;
   logic [3:0] seg_len;
@@ -639,32 +553,7 @@ module ib_fetch
   end
 
   // de_take_i is a thermometer: bit 1 means two taken.
-  assign room_d   = de_take_i[1] ? room_t[2] : (de_take_i[0] ? room_t[1] : room_t[0]);
-
-  // Speculative check of the next request, the refetch check and the exact fit of this
-  // cycle's response (see spec): the same terms, another credit, no grant, no next request.
-  assign fit_need = nx_base + {1'b0, seg_len};
-
-  for (genvar t = 0; t < FeTakeCases; t++) begin : g_roomx_t
-    assign nx_limitx[t] = {1'b0, BufHw} + {2'b0, nx_gross[t]}
-                        + (nx_room2[t] ? {2'b0, SpecCredit} : 5'd0);
-    for (genvar c = 0; c < 3; c++) begin : g_roomx_c
-      assign roomx_c[t][c] = (nx_tgt[c] < 4'(FeTgtEntries)) && (nx_need[c] <= nx_limitx[t]);
-    end
-    assign roomx_t[t] = push2 ? roomx_c[t][2] : (fire ? roomx_c[t][1] : roomx_c[t][0]);
-    assign fit_t[t]   = fit_need <= ({1'b0, BufHw} + {2'b0, nx_gross[t]});
-    for (genvar c = 0; c < 3; c++) begin : g_roomd_c
-      assign roomd_c[t][c] = (nx_tgt[c] < 4'(FeTgtEntries)) && ((nx_need[c] + 5'd4) <= nx_limit[t]);
-    end
-    assign roomd_t[t] = push2 ? roomd_c[t][2] : (fire ? roomd_c[t][1] : roomd_c[t][0]);
-  end
-
-  assign room_dbl_d = de_take_i[1] ? roomd_t[2] : (de_take_i[0] ? roomd_t[1] : roomd_t[0]);
-
-  assign roomx_d = de_take_i[1] ? roomx_t[2] : (de_take_i[0] ? roomx_t[1] : roomx_t[0]);
-  assign room_r_d = de_take_i[1] ? room_c[2][0] : (de_take_i[0] ? room_c[1][0] : room_c[0][0]);
-  assign refetch_d = fire && spec &&
-                     !(de_take_i[1] ? fit_t[2] : (de_take_i[0] ? fit_t[1] : fit_t[0]));
+  assign room_d = de_take_i[1] ? room_t[2] : (de_take_i[0] ? room_t[1] : room_t[0]);
 
   // The second segment's PMP result is computed in F2 (f2_pmp_deny), from its registered block;
   // when its block comes as a response of its own, the result is kept with the entry then.
@@ -717,8 +606,7 @@ module ib_fetch
     end
   end
 
-  // A refetched response is dropped (its block is requested again in this cycle).
-  assign wr_valid  = rsp_live && !restart && !refetch_q;
+  assign wr_valid  = rsp_live && !restart;
   assign wr2_valid = pop2 && !restart;
 
   // A live response that does not fit the buffer is not written; that happens only in a cycle
@@ -773,7 +661,6 @@ module ib_fetch
       .nx_room_o  (nx_room),
       .nx_ext_i   (nx_cand),
       .nx_room2_o (nx_room2),
-      .empty_o    (iq_empty),
       .fe_valid_o (fe_valid_o),
       .fe_instr_o (fe_instr_o),
       .de_take_i  (de_take_i)
@@ -806,42 +693,20 @@ module ib_fetch
   a_req_outst :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    fire && !restart |-> (outst_q < MaxOutstanding));
-  // A request that is not speculative has the guaranteed room (a refetch: the reservation of
-  // the dropped response excluded).
   a_req_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   imem_valid_o && !restart && !boot_now && !spec |->
-                   ({1'b0, buf_fill} - {2'b0, buf_gross} +
-                    (refetch_q ? {1'b0, reserved_q - head_len} : {1'b0, reserved_q}) +
-                    5'd4 - {3'b0, cur_pc[1:0]} + (dbl_tgt ? 5'd4 : 5'd0)) <=
-                   ({1'b0, BufHw} + {2'b0, Credit}));
+                   imem_valid_o && !restart && !boot_now |->
+                   ({1'b0, buf_fill} - {2'b0, buf_gross} + {1'b0, reserved_q} +
+                    5'd4 - {3'b0, cur_pc[1:0]}) <= ({1'b0, BufHw} + {2'b0, Credit}));
   // Holds at the start of every cycle except a repair cycle (the cycle before it extracted less
-  // than the room check assumed; the repair drops buffer and responses) and the answer cycle of
-  // a speculative request.
+  // than the room check assumed; the repair drops buffer and responses).
   a_buf_reserved :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !repair_valid && !spec_q |-> ({1'b0, buf_fill} + {1'b0, reserved_q}) <=
-                                                ({1'b0, BufHw} + {2'b0, Credit}));
-  // A speculative request goes to the ITCM, which answers it in the next cycle; the fit of
-  // its grant cycle is exact: it is refetched exactly when the response does not fit behind
-  // this cycle's extraction (before the consistency check: a repair drops it anyway).
-  a_spec_answered :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) spec_q |-> rsp_live && (fcnt_q == 2'd1));
-  a_spec_fit_exact :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   spec_q && !restart |->
-                   (refetch_q == (({1'b0, buf_fill} - {2'b0, buf_gross} + {1'b0, head_len}) >
-                                  {1'b0, BufHw})));
-  a_refetch_spec :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) refetch_q |-> spec_q);
-  a_spec_itcm :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fire && spec |-> imem_itcm_o);
-  // A double push enters a FIFO that is empty after this cycle's responses; both segments of a
-  // double response are written.
+                   !repair_valid |-> ({1'b0, buf_fill} + {1'b0, reserved_q}) <=
+                                     ({1'b0, BufHw} + {2'b0, Credit}));
+  // Both segments of a double response are written: it is the first response after a restart.
   a_dbl_into_empty :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   push2 |-> restart || (fcnt_q == 2'd0) || ((fcnt_q == 2'd1) && rsp_live) ||
-                             ((fcnt_q == 2'd2) && pop2));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push2 |-> restart || fcnt_q == 2'd0);
   a_dbl_written :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr2_valid |-> wr2_done);
   a_overflow_repair :
@@ -877,13 +742,6 @@ module ib_fetch
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(imem_valid_o));
   a_fe_valid_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(fe_valid_o));
-  // A speculative request granted, one refetched, a target at halfword 3 fetched double.
-  c_spec_fire :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) fire && spec);
-  c_refetch :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) refetch_q && !restart);
-  c_dbl_tgt :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) push2 && dbl_tgt);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -29,7 +29,6 @@ module ib_iq
     output logic       [            1:0] nx_room_o  [FeTakeCases],
     input  logic       [            1:0] nx_ext_i   [FeTakeCases],  // thermometer
     output logic       [FeTakeCases-1:0] nx_room2_o,
-    output logic                         empty_o,                   // no entry (registered)
     // To decode
     output logic       [            1:0] fe_valid_o,
     output ib_finstr_t [            1:0] fe_instr_o,
@@ -72,8 +71,7 @@ module ib_iq
     return 2'd0;
   endfunction
 
-  assign room_o  = room_of(cnt_q);
-  assign empty_o = (cnt_q == '0);
+  assign room_o = room_of(cnt_q);
 
   // Next cycle's room for each take count t (the count of next cycle if decode takes t now),
   // and two entries free in the cycle after it even if decode takes nothing then (next cycle's
