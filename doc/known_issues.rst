@@ -14,8 +14,8 @@ Failing tests and missed targets
   misses or an allocation holds the RAM port, and fetch requests a restart target also with two
   requests outstanding. Both targets are met with little margin, as for the ITCM (below).
 * Mispredict cost as cycles lost against the same code predicted right (requirement 1: at most
-  four): missed in three cases. ``mispred_cost`` fails in both configurations (listed in
-  ``TB_KNOWN_FAIL``): ``make test-top-ftl-mispred_cost``, random-pattern figures 3.591 to 4.539
+  four): missed after two attempts, in three cases. ``mispred_cost`` fails in both
+  configurations (listed in ``TB_KNOWN_FAIL``): ``make test-top-ftl-mispred_cost``, random-pattern figures 3.591 to 4.539
   cycles lost per mispredict over its sixteen loop copies, above 4 in twelve (all but copies 2, 5,
   6 and 14), worst of all figures 4.600 (copy 0, sparse pattern);
   ``make test-top-channel-mispred_cost``, 3.405 to 4.570, above 4 in nine (copies 0, 1, 3, 7, 8,
@@ -62,6 +62,17 @@ Failing tests and missed targets
     (tried: ``make test-top-ftl-mispred_cost`` worst 4.600 to 4.489, channel 4.923 to 4.859); the
     lost fetch cycle is kept because the requirements fix the realignment buffer at eight
     halfwords.
+  - Second attempt, not kept: a speculative room check for ITCM requests (admitting the request
+    on the assumption that two 32-bit instructions leave the buffer, and dropping and
+    requesting again a response that does not fit, decided in the grant cycle) removed the third
+    case, and a request of a halfword-3 target with its following block while the instruction
+    queue is empty reduced the second. Best figures: ftl random 3.369 to 4.341, worst 4.341;
+    channel 3.175 to 4.118, worst 4.293 (``mispred_cost``, both still above 4 by the first
+    case). With that fetch ``fp_irq`` failed in ftl (its third program's random interrupt
+    stream, changed by the new timing, arrived faster than its handlers serve it: no retirement
+    outside the handlers for 20,000 cycles; the take cost and every take were unchanged, six
+    other seeds passed), so the change was reverted rather than the test's stream or bound
+    changed: a test that passed keeps passing.
 * The per-mispredict figure of ``branch_perf`` (successor's retirement after the branch's, less
   the redirect cycle) sees only the successor's delay, not a lag of the instructions behind it,
   so it does not show the first case above; the breakdown's cycles lost to the next branch show

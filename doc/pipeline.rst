@@ -235,10 +235,13 @@ when the correct successor would have entered EX in the cycle after the branch, 
 it would have been the branch's partner in slot 1 of a slot-0 branch but the pairs after the
 restart regain that slot (they start one instruction later and catch up at the next
 instruction that cannot pair with its predecessor). It is five when such a partner cannot pair
-with the instruction after it (the restart has no shorter path), and it can be five when a
-predicted-taken branch in the first blocks after the restart has a target that takes two fetch
-cycles and the instruction queue is not empty (while it is empty, a target at halfword 3 of an
-ITCM block is requested with its following block, :doc:`fetch`): :doc:`known_issues`.
+with the instruction after it, and when a predicted-taken branch in the first blocks after the
+restart has a target that takes two fetch cycles (the fetch after a restart has only the lead of
+its double-width first request, :doc:`fetch`), and when the restart target is at halfword 0 or 1
+of its block and a predicted-taken branch follows in the first blocks: the eight-halfword
+realignment buffer's room check holds back the request after the double-width one, so the fetch
+stream loses one cycle (:doc:`fetch`), which that branch turns into a fifth cycle lost:
+:doc:`known_issues`.
 
 Redirect distribution. Each producer registers its redirect valid once per destination, so
 that no single flop drives more than one unit (the copies carry the synthesis attribute
