@@ -1218,7 +1218,7 @@ port set under its own environment): ``make test-ls``, part of ``make test-top``
        interrupt and fault checkers, protocol checkers on its ports (``ib_tb_ls_bind`` for port
        set 1); more than 100 records checked on each; for the reset tests records retired by the
        running port set during the other's reset; ``ib_ls_checker`` in split mode
-     - run (ftl, channel); ``ls_split_dc`` fails in ftl (known issue)
+     - run (ftl, channel)
 
 Single-precision floating point
 -------------------------------

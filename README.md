@@ -219,7 +219,7 @@ figures.
 | split-lock: fault injection, detection from the divergent output (ftl / channel) | <= LsDelay + 2 = 4 cycles | 4 / 6 of 30 injections reached an output, all detected within 4 cycles (one in each configuration during a self-test); 26 / 24 reached no output | `make test-ls` (`ls_inject`) |
 | split-lock comparator self-test (every bit of every group) | - | 707 cycles (CmpW + 1; ftl, `prog:ls_selftest`; 611 before the RV32F retirement fields), after every reset and on request; a comparator bit stuck at equal (planted, M31) fails it | `make test-ls` |
 | split-lock, split mode: two programs, each checked by its own reference model instance, DMA and debug access to both (ftl / channel) | no mismatch | 2,737 / 2,726 instructions on complex 0, 3,131 / 2,893 records on complex 1, all matched | `make test-ls` (`ls_split`) |
-| split-lock, split mode: each port set under its own environment at once (program pairs from ITCM and AXI memory, random programs, interrupts, DMA, D-cache, a core reset of one port set while the other runs; ftl / channel) | no mismatch | 8 of 9 / 9 of 9 pass; `ls_split_dc` fails in ftl (a dirty word lost by complex 0's D-cache, known failing) | `make test-ls` (`ls_split_*`) |
+| split-lock, split mode: each port set under its own environment at once (program pairs from ITCM and AXI memory, random programs, interrupts, DMA, D-cache, a core reset of one port set while the other runs; ftl / channel) | no mismatch | 9 of 9 / 9 of 9 pass | `make test-ls` (`ls_split_*`) |
 | lockstep unit alone, before placement (ftl / channel) | 425 MHz | 12,561 / 11,646 cells; setup slack +608.9 / +609.1 ps (WC), hold +30.8 ps (BC); with the former unit port budget (outputs due 30 % before the next edge), not run with the present one | `make synth-unit IB_UNIT=ib_lockstep` |
 | FP unit bench: operations checked against the RV32F reference model | >= 1,000,000 a run, every rounding mode | 1,000,007, no mismatch; 1,372 of 1,372 cover bins (operation x rounding mode x operand class, x flags) | `make test-fpu` |
 | L2 unit bench (`ib_l2` alone): two L1 agents with MESI reference caches on few and many lines, AXI slave with reordering, SLVERR and a per-ID exclusive monitor, flush by address and whole (ftl / channel) | no mismatch | 88 of 88 runs pass: seeds 1 to 3 per random mode and configuration and one run from a random initial state each (3,000 operations per core: 1,663 to 2,351 / 1,750 to 1,927 checked fills a run, 20,000 to 31,000 cycles), the directed flush, exclusive-pair and victim-selection modes, 34 short runs from random initial states per configuration | `make test-l2` |
@@ -287,10 +287,8 @@ only); the channel layout has run for 13 of its units with the current port budg
 the rest of the core's; both caches speak the coherent L1 interface (the D-cache with the MESI
 states), and the two-core cluster is built and run by its bench (`make test-cluster`, `cl_sb`
 known failing in channel: a fence does not order a store before a later load across the cores);
-in split mode each port set runs under its own environment (`ls_split_*`), where `ls_split_dc`
-fails in ftl (a dirty word lost by complex 0's D-cache, known failing); one planted fault (M05)
-is waived; a mispredict
-costs more than four cycles lost in most loop copies of `mispred_cost` (worst 4.600 ftl, 4.923
-channel: known failing); an interrupt waits for the B of an SC's or AMO's exclusive write on
-non-cacheable AXI memory (30 cycles with B 10 cycles after the last W: `irq_dc_xlat`, known
-failing).
+in split mode each port set runs under its own environment (`ls_split_*`); one planted fault
+(M05) is waived; a mispredict costs more than four cycles lost in most loop copies of
+`mispred_cost` (worst 4.600 ftl, 4.923 channel: known failing, missed after two attempts); an
+interrupt waits for the B of an SC's or AMO's exclusive write on non-cacheable AXI memory (33
+cycles with B 10 cycles after the last W: `irq_dc_xlat`, known failing).
