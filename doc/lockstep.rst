@@ -315,8 +315,8 @@ taken), ``ls_split_dma`` 2,138 / 1,996 (34 / 35 DMA bursts, DTCM wait at most 2 
 both), ``ls_split_reset0`` 13,479 / 10,377 (port set 1 retired 6 records while port set 0 was
 in reset), ``ls_split_reset1`` 9,815 / 13,908 (port set 0: 4); all passed but ``ls_split_dc``
 (77,093 / 56,741 records, 1,345 / 1,713 data-master reads, 778 / 934 writes), which failed on
-port set 0: a store drained after the D-cache's enable stayed in the cache (:doc:`dcache`,
-stores across an enable); since that repair it passes (``make test-ls-ftl-ls_split_dc``, ends at
+port set 0: a store drained after the D-cache's enable stayed in the cache (:doc:`dcache`);
+since that repair it passes (``make test-ls-ftl-ls_split_dc``, ends at
 cycle 131,377). Channel: all nine
 passed (``ls_split_dc`` 22,912 / 24,113 records, 986 / 974 reads, 614 / 580 writes;
 ``ls_split_irq`` 676 / 1,962 interrupts; ``ls_split_reset0`` 5 records, ``ls_split_reset1``
