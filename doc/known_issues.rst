@@ -335,6 +335,14 @@ Weaknesses
 
 Verification infrastructure
 
+* Repeated testbench code: the cluster smoke bench (``dv/cluster_smoke/tb_cluster_smoke.sv``)
+  repeats about forty lines of the cluster bench's harness (``dv/cluster/tb_cluster.sv``: clock,
+  reset and the peripheral-port answers), and the cluster bench's validation top
+  (``tb_cl_ls``) repeats its set-up blocks; the smoke test's shared AMO counter is also a
+  program of the cluster bench (``cl_amo_cnt``), so the smoke bench could be folded into it.
+  ``ib_test_irq_dc_load`` repeats the AXI memory set-up of ``ib_test_irq_dc_base``. The new
+  ports of the complex's cluster variant are tied off in both ``ib_top`` and ``ib_ls_core``
+  with the same lines.
 * The instruction-fetch region check (``ib_ifetch_region_monitor``: every instruction-master
   read in a line of the image or the next one) runs in ``ras_reset`` (image in the ITCM: no read
   at all) and in the tests whose image has its entry point in AXI memory (``axi-prog``,
