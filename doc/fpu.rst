@@ -584,8 +584,8 @@ bubbles per predicted-taken branch, mispredict worst 4, mean 4.000 over 289), ``
 ``prog:fp_off``, ``fp_irq`` passed; channel ``rand``, ``ftl_ipc`` (IPC 1.373), ``branch_perf``
 (0.453 bubbles; mispredict worst 4, mean 4.000 over 507), ``irq_lat`` (19), ``dbg_regacc``,
 ``prog:c_mix``, ``prog:fp_off`` passed: the integer figures are those of the source before the
-integration. ``fp_tput`` (ftl, on the final source): independent FMADD stream 0.992 cycles per
-FMADD, dependent chain 5.000 cycles per FMADD, dot product from DTCM 0.508 FMADD per cycle:
+integration. ``fp_tput`` (ftl, on the final source): independent FMADD stream 1.000 cycles per
+FMADD (0.992 on an earlier source), dependent chain 5.000 cycles per FMADD, dot product from DTCM 0.508 FMADD per cycle:
 passed. ``fp_rand`` ran without a mismatch (1,354 completion records matched) and failed
 its own minimum of 2,000 FP-unit operations retired (1,439).
 

@@ -164,7 +164,9 @@ Failing tests and missed targets
   data, request and snoop check of the run passed; seed 2 passes (2 such snoops), and so do the
   other seven configuration and mode pairs with both seeds. ``channel:snoop`` is listed in
   ``DCC_KNOWN_FAIL``. The upgrade race is rare in channel (about 65 CleanUniques a run, each
-  queued at most the L2's start latency).
+  queued at most the L2's start latency). On the source with the D-cache's enable repair both
+  seeds pass (``.ci/run``: "listed as known failing but passed"); the entry stays until the
+  cover point is reached by a directed sequence rather than by the run's timing.
 * ``axi-ic_err`` and ``axi-ic_mlp`` failed in channel on the source with the coherent D-side
   (``ic_err``: "no error beat in the window of pf_next: scenario not reached"; ``ic_mlp``: at
   most two instruction reads outstanding where three are expected) and passed without it; both
@@ -436,8 +438,8 @@ Floating point at the top level (tests)
 * Flags are compared per instruction with the model (completion records, integer-destination
   records) but with Spike only where software reads them (``fflags``, ``fcsr``).
 * ``fp_tput``'s slopes carry the ``mcycle`` read's uncertainty of a few cycles at each end
-  (0.992 cycles per independent FMADD is below the pipeline's one per cycle; the dot product's
-  0.508 FMADD per cycle is above the 0.5 that one FLW per cycle allows).
+  (the dot product's 0.508 FMADD per cycle is above the 0.5 that one FLW per cycle allows; the
+  independent stream measures 1.000 cycles per FMADD).
 * Not in the random stream: FLW and FSW to AXI memory through the D-cache and to device
   regions, C.FLWSP and C.FSWSP (the stack pointer is a random register there; they run in
   ``fp_arith``), FP ops under trigger halts and single-step, FP instructions in U mode.
@@ -823,7 +825,12 @@ Two-core cluster
   to be performed (ReadUnique and a snoop through the L2): the fence did not wait for the
   coherent write of the store before it. ``cl_sb`` passes in ftl (24 rounds with the fences)
   and on the bench's validation system in channel (``make test-cluster-ls-channel-cl_sb``: the
-  same complexes with their D-caches off).
+  same complexes with their D-caches off). That failure was seen on the source before the
+  D-cache's enable repair (stores drained after an enable kept uncached, CBO clean and flush and
+  the FENCE.I clean waiting for the uncached path); on the source with it the same run passes
+  (``.ci/run``: "listed as known failing but passed"), not because FENCE now waits for a store
+  merged into an MSHR (it does not, D-side L1 bullets): the timing of the rounds changed. The
+  test stays in ``CL_KNOWN_FAIL`` until that wait is built.
 * Cluster bench: ``ib_l2_dec``'s deferred assertions (``a_one_hit`` first) are not gated by
   reset and judge the L2's pipeline registers before the first reset edge has reached them:
   from a random initial state (``+verilator+rand+reset+2``) ``a_one_hit`` failed at time 0 in

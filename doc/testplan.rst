@@ -1287,7 +1287,7 @@ test-top`` as a whole was not run (its coverage check needs every test).
        cycle
      - ``fp_tput:fp_tput``
      - slopes of ``mcycle`` over two lengths against the three targets; figures printed
-     - run: stream 0.992 cycles per FMADD, chain 5.000, dot product 0.508 FMADD per cycle
+     - run: stream 1.000 cycles per FMADD, chain 5.000, dot product 0.508 FMADD per cycle
    * - Debug: abstract access to f0 .. f31 (REGNO 0x1020 + n) and fcsr; ERR 3 with FS Off
      - ``dbg_fpreg:fp_dbgreg``
      - every ERR and read against the model; the program uses the written values
