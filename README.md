@@ -266,8 +266,9 @@ Verilator C++ builds), then runs `make lint`, `make elab`, `make test`, `make co
 - `rtl/`: `pkg` (configuration, structs, encodings), `common` (RAM wrappers and macro models,
   SECDED, FIFO, arbiters, synchronizers, the AXI ID timeout), `fetch`, `icache`, `decode`,
   `exec`, `lsu`, `dcache`, `csr` (with PMP), `core`, `tcm`, `irq`, `fault`, `debug`, `trace`,
-  `lockstep`, `fpu`, `top`;
-  `top.f` is the file list.
+  `lockstep`, `fpu`, `l2`, `top`, `cluster`;
+  `top.f` is the file list of `ib_top` and `ib_top_ls`, `l2_unit.f` of `ib_l2`, `cluster.f` of
+  `ib_cluster`.
 - `dv/`: reference model (`model`), agents, environment, generator, tests and programs
   (`tests/cases`), the common-cell, TCM, I-cache, D-cache and FP unit benches, the netlist
   tests (`netlist`), formal proofs, planted faults (`mutants`).
