@@ -303,8 +303,8 @@ GPR read          ``csrrw x0, 0x7B2, xn``                                       
 GPR write         ``csrrs xn, 0x7B2, x0``                                              1
 CSR read          save x1; ``csrrs x1, csr, x0``; ``csrrw x0, 0x7B2, x1``; restore x1  4
 CSR write         save x1; ``csrrs x1, 0x7B2, x0``; ``csrrw x0, csr, x1``; restore x1  4
-FPR read          save x1; ``fmv.x.w x1, fn``; ``csrrw x0, 0x7B2, x1``; restore x1    4
-FPR write         save x1; ``csrrs x1, 0x7B2, x0``; ``fmv.w.x fn, x1``; restore x1    4
+FPR read          save x1; ``fmv.x.w x1, fn``; ``csrrw x0, 0x7B2, x1``; restore x1     4
+FPR write         save x1; ``csrrs x1, 0x7B2, x0``; ``fmv.w.x fn, x1``; restore x1     4
 memory read       save x1; x1 = ABSADDR; ``lbu``, ``lhu`` or ``lw x1, 0(x1)``;         5
                   data = x1; restore x1
 memory write      save x1 and x2; x1 = ABSADDR; x2 = ABSDATA0; ``sb``, ``sh`` or       7

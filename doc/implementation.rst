@@ -240,7 +240,7 @@ select on the response valid, as for the take, would cut it); not synthesized ag
 merge.
 
 Measured on the merged source (FP integration, attribute regions, coherent D-side and I-side)
---------------------------------------------------------------------------------------------
+---------------------------------------------------------------------------------------------
 
 ``make synth-hier`` (ftl) on the merged source (the RTL of this chapter; Yosys 77 minutes on
 the loaded machine): worst setup slack -742.8 ps at WC (from inputs; -507.6 ps register to

@@ -408,7 +408,7 @@ Parameters: ``Cfg``, ``SizeBytes``, ``BaseAddr``, ``ib_err_src_e ErrSrc``,
 ``scrub_gnt_o``                   out
 ``scrub_rsp_valid_o/_rsp_o``      out
 ``starve_limit_i[7:0]``           in   lost cycles before the AXI slave wins a bank
-``scrub_limit_i[7:0]``     in   lost cycles before the scrubber wins a bank
+``scrub_limit_i[7:0]``            in   lost cycles before the scrubber wins a bank
 ``inject_arm_i``                  in   error injection armed (``ib_inject_t.itcm_arm`` or
                                        ``dtcm_arm``)
 ``inject_mask_i[38:0]``           in   ``ib_inject_t.flip_mask``

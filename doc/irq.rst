@@ -266,13 +266,13 @@ takes with no other entry in between; ``ib_irq_checker``). ``make test-top-ftl-i
 median (minimum) over the isolated takes (``make test-top-channel-irq_cost``: 49 (45) and 50
 (50) cycles):
 
-=====================================================  ================  =========================
-handler                                                take cost         every CSR write
-                                                                         refetching (before)
-=====================================================  ================  =========================
+======================================================  ================  =========================
+handler                                                 take cost         every CSR write
+                                                                          refetching (before)
+======================================================  ================  =========================
 vectored, nesting window of 8 (``irq_rand`` profile 1)  47 (45) cycles    71 (69) cycles
 direct, nesting window of 12 (profile 2)                51 (50) cycles    74 (74) cycles
-=====================================================  ================  =========================
+======================================================  ================  =========================
 
 The figures before were measured by the same target on the source before the change (not
 kept). The largest takes (about 80 cycles in both) were not analysed.

@@ -98,7 +98,7 @@ port                              dir  function
 ``scrub_rsp_valid_o/_rsp_o``      out  read response
 ``starve_limit_i[7:0]``           in   lost cycles before the AXI slave or the drain wins
                                        a bank
-``scrub_limit_i[7:0]``     in   lost cycles before the scrubber wins a bank
+``scrub_limit_i[7:0]``            in   lost cycles before the scrubber wins a bank
 ``inject_arm_i``                  in   error injection armed (``ib_inject_t``)
 ``inject_mask_i[38:0]``           in   bits inverted in the carrier's code word
 ``inject_done_o``                 out  the injection was applied (one cycle)
