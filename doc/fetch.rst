@@ -551,13 +551,6 @@ mispredict (EX redirect at t)     target requested at t (F1), in decode at t+2, 
                                   over 507 mispredicts, ``make
                                   test-top-channel-branch_perf``); from the I-cache 3.992,
                                   ``make test-top-ftl-axi-branch_perf``.
-                                  Cycles lost against the same code predicted right
-                                  (requirement 1): four, except five in the three cases of
-                                  :doc:`known_issues`; by run difference over the sixteen
-                                  loop copies of ``make test-top-ftl-mispred_cost`` (random
-                                  patterns) 3.591 to 4.539, worst 4.600 (channel 3.405 to
-                                  4.570, worst 4.923, ``make
-                                  test-top-channel-mispred_cost``)
 decode redirect (at t)            target requested at t, in decode at t+2
 repair (detected at t)            restart requested at t+1, in decode at t+3
 fetch port not granted            one cycle per retry

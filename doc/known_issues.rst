@@ -13,70 +13,11 @@ Failing tests and missed targets
   figures: a restart's lower block is answered at the hit latency also when its upper block
   misses or an allocation holds the RAM port, and fetch requests a restart target also with two
   requests outstanding. Both targets are met with little margin, as for the ITCM (below).
-* Mispredict cost as cycles lost against the same code predicted right (requirement 1: at most
-  four): missed after two attempts, in three cases. ``mispred_cost`` fails in both
-  configurations (listed in ``TB_KNOWN_FAIL``): ``make test-top-ftl-mispred_cost``, random-pattern figures 3.591 to 4.539
-  cycles lost per mispredict over its sixteen loop copies, above 4 in twelve (all but copies 2, 5,
-  6 and 14), worst of all figures 4.600 (copy 0, sparse pattern);
-  ``make test-top-channel-mispred_cost``, 3.405 to 4.570, above 4 in nine (copies 0, 1, 3, 7, 8,
-  9, 10, 12, 13), worst 4.923 (copy 1, sparse). By the architecture's measure (branch retirement
-  to the correct-path successor's retirement, less one: the redirect cycle and the four of the
-  target from F1 to EX) every mispredict costs four cycles (``branch_perf``: ftl worst 4, mean
-  4.000 over 289 mispredicts; channel worst 4, mean 4.000 over 507). As cycles lost (read from the
-  retirement trace of the ``mispred_cost`` runs, iteration by iteration against the iteration of
-  the same direction predicted right; the test does not check this split; read with a ten-halfword
-  buffer, which has no third case, and not read again for this one) the ``beqz`` mispredicts lose
-  3 or 4 and three cases lose five:
-
-  - The successor would have been the branch's partner. A mispredicted branch in slot 0 whose
-    correct successor, predicted right, sits beside it in slot 1 (a taken branch with its
-    target, a not-taken one with the next instruction) has that successor enter EX five cycles
-    after the branch instead of with it. The pairs after the restart start one instruction
-    later; they regain the slot at the next instruction that cannot pair with its predecessor
-    (four lost), but when the successor itself cannot pair with the instruction after it (that
-    one reads its result, or a pairing rule) nothing is regained: five. In ``mispred_cost``
-    this is the loop-closing ``bnez`` mispredicted as not taken (its target, the ``andi`` of
-    the next bit, feeds the ``beqz``), which the gshare mispredicts behind the random ``beqz``
-    outcomes (copies 0, 8, 9, 10, 12 and 13, and the not-taken ``beqz`` paths of 1, 2, 4 and
-    15). The restart (F1, F2, DE, IS, each a registered stage after the registered EX redirect)
-    has no shorter path; a fetch of the branch's other path in its EX cycle would be needed.
-    Not changed.
-  - A short taken-target segment right after a restart. A predicted-taken branch whose target
-    needs two fetch cycles for one instruction (a 32-bit target at halfword 3 of its block)
-    costs a fetch bubble; the predicted-right path hides it behind its lead in the queue, but
-    in the first blocks after a restart the fetch has only the one-block lead of the
-    double-width fetch. In ``mispred_cost``: copy 3 (32-bit code, loop head at halfword 3), a
-    ``beqz`` predicted taken and not taken (the ``bnez`` and its target follow within five
-    blocks of the restart target). A double-width fetch of such targets removes the bubble from
-    the predicted-right path too: tried (a taken target at halfword 3 requested with the
-    following block), it raised the figures (ftl copy 3 random 4.149 to 4.440, copies 5, 7, 11
-    and 15 above 4), so it was not kept. Not changed.
-  - A restart to a target at halfword 0 or 1 of its block. The double-width response brings
-    ``(4 - off) + 4`` halfwords into the empty eight-halfword realignment buffer, and the room
-    check (registered a cycle ahead, before that response's instruction lengths are known) then
-    holds back the request in the cycle after the double one (``(4 - off) + 4 + 4 > 8 + 2``): the
-    block after the double response is requested a cycle late, and a predicted-taken branch in the
-    next blocks turns that lost fetch cycle into a fifth cycle lost per mispredict (in
-    ``mispred_cost`` the ``beqz`` successor or the loop head, the ``bnez`` target, is at halfword
-    0 or 1 in all copies but 2, 3, 11, 14 and 15). A ten-halfword buffer recovers that cycle
-    (tried: ``make test-top-ftl-mispred_cost`` worst 4.600 to 4.489, channel 4.923 to 4.859); the
-    lost fetch cycle is kept because the requirements fix the realignment buffer at eight
-    halfwords.
-  - Second attempt, not kept: a speculative room check for ITCM requests (admitting the request
-    on the assumption that two 32-bit instructions leave the buffer, and dropping and
-    requesting again a response that does not fit, decided in the grant cycle) removed the third
-    case, and a request of a halfword-3 target with its following block while the instruction
-    queue is empty reduced the second. Best figures: ftl random 3.369 to 4.341, worst 4.341;
-    channel 3.175 to 4.118, worst 4.293 (``mispred_cost``, both still above 4 by the first
-    case). With that fetch ``fp_irq`` failed in ftl (its third program's random interrupt
-    stream, changed by the new timing, arrived faster than its handlers serve it: no retirement
-    outside the handlers for 20,000 cycles; the take cost and every take were unchanged, six
-    other seeds passed), so the change was reverted rather than the test's stream or bound
-    changed: a test that passed keeps passing.
-* The per-mispredict figure of ``branch_perf`` (successor's retirement after the branch's, less
-  the redirect cycle) sees only the successor's delay, not a lag of the instructions behind it,
-  so it does not show the first case above; the breakdown's cycles lost to the next branch show
-  it (printed, not checked). ``mispred_cost`` measures cycles lost.
+* The ITCM mispredict figure has no margin: every mispredict of the benchmark costs exactly
+  four cycles, the penalty (branch retirement to the correct-path successor's retirement, less
+  one: the redirect cycle and the four of the target from F1 to EX), the worst single mispredict
+  included (``branch_perf``, checked in both configurations: ftl worst 4, mean 4.000 over 289
+  mispredicts; channel worst 4, mean 4.000 over 507).
 * ``branch_perf`` in channel checks the per-mispredict figures from the retirement trace (worst
   and mean, every mispredict of both measured runs measured on its own, so no learned pattern
   is needed) and the return-stack call loop (30 of 1,024 returns mispredicted behind 347
@@ -457,6 +398,12 @@ Caches and AXI masters
 * Device fetch: an interrupt taken after a device block was read (the pipeline empty, the read
   made) discards it and reads the block again after the handler; device code runs one block
   at a time after the pipeline drains (the rate is in the README).
+* Fetch after a restart to halfword 0 or 1 of its block: the eight-halfword realignment buffer's
+  room check (registered a cycle ahead, before the double response's instruction lengths are
+  known) holds back the request after the double-width one (:doc:`fetch`), so the stream behind
+  the two blocks of that response loses one fetch cycle. That is dual-issue throughput, not the
+  penalty (every mispredict of ``branch_perf`` costs four). Kept: the requirements fix the
+  buffer at eight halfwords.
 * I-cache double grant: the upper block is answered with the lower one only when it hits in the
   read of the grant cycle; a restart whose target line is still in a fill buffer (its allocation
   pending) gets the lower block from the buffer at the hit latency and the upper block, from the

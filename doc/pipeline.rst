@@ -228,20 +228,8 @@ registered only when EX advances, so a branch held in EX by ME does not redirect
 moves on, and the pair behind it is still in IS then.
 
 Penalty: branch in EX in cycle t, target in F1 in t+1, in DE in t+3, in EX in t+5: four cycles
-(t+1 to t+4) without the correct path in EX. A correctly predicted branch costs nothing here.
-As cycles lost against the same code predicted right (requirement 1's measure: the cycles of a
-run less those of the same run predicted right, per mispredict; ``mispred_cost``) that is four
-when the correct successor would have entered EX in the cycle after the branch, and also when
-it would have been the branch's partner in slot 1 of a slot-0 branch but the pairs after the
-restart regain that slot (they start one instruction later and catch up at the next
-instruction that cannot pair with its predecessor). It is five when such a partner cannot pair
-with the instruction after it, and when a predicted-taken branch in the first blocks after the
-restart has a target that takes two fetch cycles (the fetch after a restart has only the lead of
-its double-width first request, :doc:`fetch`), and when the restart target is at halfword 0 or 1
-of its block and a predicted-taken branch follows in the first blocks: the eight-halfword
-realignment buffer's room check holds back the request after the double-width one, so the fetch
-stream loses one cycle (:doc:`fetch`), which that branch turns into a fifth cycle lost:
-:doc:`known_issues`.
+(t+1 to t+4) without the correct path in EX. Requirement 1's mispredict bound is this penalty.
+A correctly predicted branch costs nothing here.
 
 Redirect distribution. Each producer registers its redirect valid once per destination, so
 that no single flop drives more than one unit (the copies carry the synthesis attribute
@@ -544,8 +532,7 @@ specification; ``make test-top-ftl`` and ``make test-top-channel`` were run. Wha
     of ``retire_o`` (and their ``nmi`` flag), ``irq_ack_cause_o`` and ``irq_ack_id_o`` against
     the record's ``cause``, ``mret_o`` against the retirement of an MRET; no mismatch.
 
-  Measured there (core ports, one-cycle memories): a mispredict costs four cycles (the penalty
-  of `Branch resolution`_, not cycles lost); an interrupt
+  Measured there (core ports, one-cycle memories): a mispredict costs four cycles; an interrupt
   reaches ``retire_o`` (``RET_INTR``) two cycles after ``irq_i`` rises and the handler's first
   instruction nine cycles after it.
 

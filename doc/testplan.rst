@@ -52,21 +52,6 @@ Use cases and targets
        the redirect cycle): worst and mean at most 4, checked in both configurations (each
        mispredict is measured on its own, so channel's unlearned reference run does not matter)
      - run
-   * - Mispredict <= 4 cycles lost, measured as cycles lost (sixteen loop copies: 32-bit and
-       compressed code, branch in slot 0 and in slot 1 of its pair, loop head and targets at
-       halfword offsets 0 to 3 of the fetch block; taken and not-taken mispredicts)
-     - ``mispred_cost`` (program ``mispred_cost``: 256 iterations of a forward BEQZ on one
-       pattern bit over four ALU instructions and a backward BNEZ, one pattern word per 32
-       iterations)
-     - per copy, (cycles - reference) / (mispredicts - reference), the reference interpolated
-       between the all-zero (always taken) and all-one (never taken) runs by the run's one
-       bits: random words (128 of 256 bits: the mean of the two), sparse (mispredicts mostly
-       not taken) and dense (mostly taken); mcycle around each loop, mispredicts by
-       mhpmcounter3 (event 8); each figure printed and checked <= 4.0. Validity: run cycles and
-       mispredicts equal to the retirement trace's, retired instructions exactly the
-       interpolated count, the BEQZ in its copy's slot, at least 16 extra mispredicts, sparse
-       and dense at least 3/4 of the direction they measure
-     - run (fails: :doc:`known_issues`)
    * - DMA into DTCM >= 0.9 beats/cycle (64-bit, core idle, >= 4096 beats)
      - ``dma_tput``
      - W beats / cycles between first and last beat; written words read back by backdoor

@@ -509,7 +509,7 @@ also drive the ports in step with the program (the features and checks are in :d
   cycle counts, the same mispredicts (``ib_branch_monitor``) as the counter, and the same work
   (retired instructions, taken count per branch). It prints the mispredicts per branch,
   direction, slot and successor offset with the histogram of branch-to-successor cycles and the
-  cycles lost to the next branch against the same branch predicted right. The targets are
+  extra cycles to the next branch against the same branch predicted right. The targets are
   checked in ftl, where the architecture measures them.
 * The I-cache tests ``ic_*`` (``ib_test_ic_base``: programs of the AXI-memory layout; the test
   follows the program's phase markers, result word 50, and requests, result word 60, in the

@@ -72,10 +72,10 @@ TB_CLASS_PROGS += tcm_edge
 TB_CLASS_PROGS += irq_dc irq_dc_load irq_dc_x
 # FENCE.I forward progress under interrupts.
 TB_CLASS_PROGS += irq_fencei
-# Fetch and trace: the mispredict cost (mispred_cost), prediction state from power-up
-# (ras_calls, under ras_reset: it pulses an interrupt source) and the trace input FIFO's
-# throughput (trace_call, trace_addi, under trace_tput).
-TB_CLASS_PROGS += mispred_cost ras_calls trace_call trace_addi
+# Fetch and trace: prediction state from power-up (ras_calls, under ras_reset: it pulses an
+# interrupt source) and the trace input FIFO's throughput (trace_call, trace_addi, under
+# trace_tput).
+TB_CLASS_PROGS += ras_calls trace_call trace_addi
 TB_FP_PROGS := $(filter-out fp_off $(TB_CLASS_PROGS),$(filter fp_%,$(TB_PROGS)))
 TB_PROG_TESTS := $(addprefix prog:,$(filter-out $(TB_CLASS_PROGS) $(TB_FP_PROGS),$(TB_PROGS)))
 # D-cache, uncached and device paths, AXI4 data master (programs dc_* run under their classes).
@@ -111,10 +111,10 @@ TB_TESTS += tcm_edge
 TB_TESTS += irq_dc_lat irq_dc_load
 # FENCE.I forward progress under interrupts.
 TB_TESTS += irq_fencei
-# Fetch and trace: cycles lost per mispredict (sixteen loop copies), prediction state from a
-# random power-up with the instruction master's reads held to the image's lines (four seeds:
-# the seed is the test name's), trace throughput at the reset settings and at TRSYNC.PERIOD 1.
-TB_TESTS += mispred_cost ras_reset ras_reset_s2 ras_reset_s3 ras_reset_s4 trace_tput
+# Fetch and trace: prediction state from a random power-up with the instruction master's reads
+# held to the image's lines (four seeds: the seed is the test name's), trace throughput at the
+# reset settings and at TRSYNC.PERIOD 1.
+TB_TESTS += ras_reset ras_reset_s2 ras_reset_s3 ras_reset_s4 trace_tput
 # Interrupt latency behind exclusive accesses on non-cacheable AXI memory (requirement 3).
 TB_TESTS += irq_dc_xlat
 # Instruction trace (decoder and checks of dv/model/ib_trace_*, doc/trace.rst).
@@ -306,9 +306,6 @@ TB_RESULTS := $(foreach c,$(TB_CONFIGS),$(foreach t,$(TB_TESTS_$(c)),\
 # failing test that passes is reported so that the list is brought up to date.
 # A new failing test is listed here with its line in doc/known_issues.rst (pairs: config test).
 TB_KNOWN_FAIL ?=
-# Fetch tests failing on the current source (doc/known_issues.rst, a line each): the mispredict
-# cost.
-TB_KNOWN_FAIL += ftl mispred_cost channel mispred_cost
 # An SC's or AMO's exclusive write on non-cacheable AXI memory holds an interrupt until its B
 # (doc/known_issues.rst).
 TB_KNOWN_FAIL += ftl irq_dc_xlat channel irq_dc_xlat

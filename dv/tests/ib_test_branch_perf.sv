@@ -28,7 +28,7 @@
 // redirect cycle); the worst over the mispredicts of both measured runs and their mean must each
 // be at most 4 (both configurations: every mispredict of both runs is measured on its own, so
 // the unlearned alternating run of channel only adds mispredicts). The breakdown also prints,
-// per branch, direction, slot and successor offset, the cycles lost to the next conditional
+// per branch, direction, slot and successor offset, the extra cycles to the next conditional
 // branch against the same branch predicted right: a branch in slot 0 whose predicted-right
 // successor shares its pair loses one cycle more there (the pair), which the architecture's
 // measure does not count (that successor retires with the branch when predicted right).
@@ -194,7 +194,7 @@ class ib_test_branch_perf extends ib_test_base;
       if (n_span[k] != 0 && n_ok.exists(k2) && n_ok[k2] != 0) begin
         real m = real'(span_mis[k]) / real'(n_span[k]);
         real o = real'(ok_span[k2]) / real'(n_ok[k2]);
-        extra = $sformatf("; to the next branch %.2f against %.2f: %.2f cycles lost", m, o, m - o);
+        extra = $sformatf("; to the next branch %.2f against %.2f: %.2f extra cycles", m, o, m - o);
         total += (m - o) * n_span[k];
         n_total += n_span[k];
       end
@@ -202,7 +202,7 @@ class ib_test_branch_perf extends ib_test_base;
     end
     if (n_total != 0) begin
       note($sformatf(
-           "  trace estimate: %.3f cycles lost per mispredict (%0d mispredicts)",
+           "  trace estimate: %.3f extra cycles per mispredict (%0d mispredicts)",
            total / real'(n_total),
            n_total
            ));

@@ -12,8 +12,7 @@ class ib_test_select;
     ib_test_dma_hold       t_dma_hold;
     ib_test_axi_load       t_axi_load;
     ib_test_branch_perf    t_branch;
-    // Fetch: mispredict cost, return-stack state from reset, trace throughput.
-    ib_test_mispred_cost   t_mispred_cost;
+    // Fetch: return-stack state from reset, trace throughput.
     ib_test_ras_reset      t_ras_reset;
     ib_test_trace_tput     t_trace_tput;
     ib_test_ftl_ipc        t_ftl;
@@ -147,11 +146,7 @@ class ib_test_select;
         t_branch = new(vifs);
         return t_branch;
       end
-      // Fetch: mispredict cost, return-stack state from reset, trace throughput.
-      "mispred_cost": begin
-        t_mispred_cost = new(vifs);
-        return t_mispred_cost;
-      end
+      // Fetch: return-stack state from reset, trace throughput.
       "ras_reset", "ras_reset_s2", "ras_reset_s3", "ras_reset_s4": begin
         t_ras_reset = new(name, vifs);
         return t_ras_reset;

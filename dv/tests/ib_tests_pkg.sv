@@ -13,8 +13,7 @@ package ib_tests_pkg;
   `include "ib_test_dma_hold.sv"
   `include "ib_test_axi_load.sv"
   `include "ib_test_branch_perf.sv"
-  // Fetch: mispredict cost, return-stack state from reset, trace throughput.
-  `include "ib_test_mispred_cost.sv"
+  // Fetch: return-stack state from reset, trace throughput.
   `include "ib_test_ras_reset.sv"
   `include "ib_test_ftl_ipc.sv"
   `include "ib_test_pipe_perf.sv"

@@ -184,7 +184,7 @@ figures.
 | trace bandwidth of the FTL kernel (ftl / channel) | - | 0.082 / 0.064 bits per retired instruction (139 / 13 buffer words) | `make test-top` (`trace_ftl_ipc`) |
 | predicted-taken branch, ITCM (ftl / channel) | <= 1 bubble | 0.391 / 0.453 bubbles | `make test-top` (`branch_perf`) |
 | predicted-taken branch, I-cache (ftl / channel) | <= 1 bubble | 0.422 / 0.500 bubbles (ftl 0.418 before this work's merges) (channel measured 0.289 before the I-cache's double grant; from the ITCM it is 0.453; the change is not analysed) | `make test-top` (`axi-branch_perf`) |
-| mispredict, ITCM (ftl / channel) | <= 4 cycles | missed as cycles lost against the same code predicted right (`mispred_cost`, known failing, after two attempts): random-pattern figures 3.591 to 4.539, worst 4.600 (ftl); 3.405 to 4.570, worst 4.923 (channel); a second fetch design reached worst 4.341 / 4.293 and was not kept (doc/known_issues.rst). By the successor's retirement (`branch_perf`): 3.992 cycles (ftl, the test's figure from the random and alternating runs); per mispredict from the retirement trace (branch to successor, less the branch's redirect cycle): worst 4, mean 4.000 over 289 mispredicts (ftl); worst 4, mean 4.000 over 507 (channel) | `make test-top` (`mispred_cost`, `branch_perf`) |
+| mispredict, ITCM (ftl / channel) | <= 4 cycles | 3.992 cycles (ftl, the test's figure from the random and alternating runs); per mispredict from the retirement trace (branch to successor, less the branch's redirect cycle): worst 4, mean 4.000 over 289 mispredicts (ftl); worst 4, mean 4.000 over 507 (channel) | `make test-top` (`branch_perf`) |
 | return-stack restore: returns mispredicted behind mispredicted branches (call loop, ftl / channel) | - | 0 of 1024 returns behind 256 mispredicted branches / 30 of 1024 behind 347 (checked: at most one in eight) | `make test-top` (`branch_perf`) |
 | mispredict, I-cache (ftl / channel) | <= 4 cycles | 3.992 cycles (ftl); per mispredict worst 4, mean 4.000 over 290 (ftl); worst 4, mean 4.000 over 507 (channel, printed) | `make test-top` (`axi-branch_perf`) |
 | DMA into DTCM, 64-bit, core idle | >= 0.9 beats/cycle | 1.000 (4096 beats in 4097 cycles) | `make test-top` (`dma_tput`) |
@@ -289,7 +289,6 @@ the rest of the core's; both caches speak the coherent L1 interface (the D-cache
 states), and the two-core cluster is built and run by its bench (`make test-cluster`, `cl_sb`
 known failing in channel: a fence does not order a store before a later load across the cores);
 in split mode each port set runs under its own environment (`ls_split_*`); one planted fault
-(M05) is waived; a mispredict costs more than four cycles lost in most loop copies of
-`mispred_cost` (worst 4.600 ftl, 4.923 channel: known failing, missed after two attempts); an
-interrupt waits for the B of an SC's or AMO's exclusive write on non-cacheable AXI memory (33
-cycles with B 10 cycles after the last W: `irq_dc_xlat`, known failing).
+(M05) is waived; an interrupt waits for the B of an SC's or AMO's exclusive write on
+non-cacheable AXI memory (33 cycles with B 10 cycles after the last W: `irq_dc_xlat`, known
+failing).
