@@ -260,10 +260,12 @@ snoops to send and awaited per core, the snoop answers, and its state: waiting i
 queue, ready for a pass, in the pipeline, snooping, in a miss, waiting for the acknowledge. The
 per-line queue is a chain: a new entry for a busy line waits for the youngest entry of that line
 (its tail), so the line's requests are served in arrival order. An entry that had its response
-sent waits for the acknowledge of its core (ReadShared, ReadUnique, CleanUnique with status OKAY);
-only then does the line's next transaction start, so no snoop reaches a core before it has
-acknowledged its own fill (rule 2 of :doc:`coherence`). A response with an error status is not
-acknowledged: the L1 installs nothing.
+sent waits for the acknowledge of its core (ReadShared, ReadUnique, CleanUnique, whatever the
+status: the L1 acknowledges an error answer too, :doc:`coherence`, Transactions); only then does
+the line's next transaction start, so no snoop reaches a core before it has acknowledged its own
+fill (rule 2 of :doc:`coherence`). After an error answer (a failed fill, a line with an
+uncorrectable data error) the L1 installs nothing and acknowledges; a ReadOnce (no acknowledge)
+frees its entry with its response.
 
 Races from the L2's side
 ------------------------

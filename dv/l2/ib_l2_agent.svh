@@ -2,8 +2,8 @@
 // cache with a MESI state and a copy per line, issuing random transactions (ReadShared,
 // ReadUnique, CleanUnique on Shared lines, WriteBack of Modified lines, Evict of clean lines,
 // stores on unique lines, ReadOnce of the I-cache, ReadNoSnoop / WriteNoSnoop to its own
-// uncached region), answering snoops after a random delay, acknowledging fills after a random
-// delay. It checks every answer: data of every fill against the reference line, grants against
+// uncached region), answering snoops after a random delay, acknowledging fills (also those
+// answered with an error) after a random delay. It checks every answer: data of every fill against the reference line, grants against
 // the other agent's state, beat counts, no interleaving, no answer without a request, no snoop
 // before the acknowledge of the line's fill, and a watchdog per transaction.
 // sample() runs at the falling edge (handshakes of the coming rising edge), drive() 1 ps after
@@ -325,16 +325,21 @@ class ib_l2_agent;
                 ));
   endfunction
 
-  function void install(ib_l2_txn t, coh_grant_e g);
-    check_grant(t, g);
-    n_grant[int'(g)]++;
-    st[t.ln]      = (g == COH_GRANT_SHARED) ? COH_S : (g == COH_GRANT_MODIFIED) ? COH_M : COH_E;
-    cdata[t.ln]   = t.line;
+  // The fill's acknowledge, sent after a random delay (the ID and the line stay busy until then).
+  function void ack_fill(ib_l2_txn t);
     unacked[t.ln] = 1;
     ackq_id.push_back(t.id);
     ackq_ln.push_back(t.ln);
     t.done = 1;
     ackq_due.push_back(ref_m.cycle + $urandom_range(0, ack_delay_max));
+  endfunction
+
+  function void install(ib_l2_txn t, coh_grant_e g);
+    check_grant(t, g);
+    n_grant[int'(g)]++;
+    st[t.ln]    = (g == COH_GRANT_SHARED) ? COH_S : (g == COH_GRANT_MODIFIED) ? COH_M : COH_E;
+    cdata[t.ln] = t.line;
+    ack_fill(t);
   endfunction
 
   function void complete(ib_l2_txn t, bit data);
@@ -355,6 +360,10 @@ class ib_l2_agent;
                       t.ln << 5
                       ));
           if (t.op == COH_CLEAN_UNIQUE && data) st[t.ln] = COH_I;
+          // A failed fill is acknowledged too (the interface chapter, Transactions), nothing
+          // installed: the L2 holds the line's transaction until then.
+          ack_fill(t);
+          acked = 1;
         end else if (data) begin
           ref_m.n_fill_checked++;
           if (t.line != l.cur())

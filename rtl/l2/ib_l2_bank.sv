@@ -123,8 +123,6 @@ module ib_l2_bank
   logic                                fill_take;
   logic                                upd;
   l2_tt_t                              upd_ent;
-  logic                                p4_free;
-  logic     [L2TtabW-1:0]              p4_free_idx;
 
   // Pipeline registers (declared here: the interlock and the table read them).
   logic                                p1_v_q;
@@ -164,8 +162,6 @@ module ib_l2_bank
       .upd_i       (upd),
       .upd_idx_i   (p3_idx_q),
       .upd_ent_i   (upd_ent),
-      .p4_free_i   (p4_free),
-      .p4_idx_i    (p4_free_idx),
       .sq_valid_o  (sq_valid_o),
       .sq_o        (sq_o),
       .sq_gnt_i    (sq_gnt_i),
@@ -609,15 +605,11 @@ module ib_l2_bank
       .way_i(da_way),
       .keep_i(row_st[da_way[WayW-1:0]].valid),
       .dirty_i(d_dirty),
-      .ack_i(upd_ent.st == TT_ACK),
-      .idx_i(p3_idx_q),
       .line_i(((p3_kind_q == PK_LOOKUP) && to_wbb && (e3.src != L2SrcCtl)) ? vline3 : p3_line_q),
       .rline_i(rline),
       .rsgl_i(rsgl),
       .rdbl_i(rdbl),
       .rsyn_i(rsyn),
-      .free_o(p4_free),
-      .free_idx_o(p4_free_idx),
       .rb_valid_o(rb_valid_o),
       .rb_o(rb_o),
       .rb_ready_i(rb_ready_i),

@@ -4,8 +4,8 @@
 //   queue of the requesting core (ib_l2_rspq; completions too, in pass order), or to the
 //   write-back buffer entry taken for it. A single-bit error in a line that stays in the L2 is
 //   held for a scrub pass that writes the corrected line back (dropped when the line is written
-//   first); a double error answers SLVERR (the entry waiting for its acknowledge is freed) or
-//   marks the write-back line bad. Reports one data error event per read.
+//   first); a double error answers SLVERR (its entry still waits for the acknowledge, which
+//   the L1 sends after an error answer too) or marks the write-back line bad. Reports one data error event per read.
 // Latency: a response is at its queue's head the cycle after this stage; events registered.
 module ib_l2_dchk
   import ib_pkg::*;
@@ -33,17 +33,12 @@ module ib_l2_dchk
     input  logic          [        2:0] way_i,
     input  logic                        keep_i,        // the line stays valid in the L2
     input  logic                        dirty_i,       // the line read is dirty
-    input  logic                        ack_i,         // the entry waits for an acknowledge
-    input  logic          [L2TtabW-1:0] idx_i,
     input  logic          [       31:5] line_i,        // line address for events
     // Data array read data (the cycle after the read)
     input  logic          [L2LineW-1:0] rline_i,
     input  logic          [L2Words-1:0] rsgl_i,
     input  logic          [L2Words-1:0] rdbl_i,
     input  logic          [        6:0] rsyn_i,
-    // Entry freed on a double error
-    output logic                        free_o,
-    output logic          [L2TtabW-1:0] free_idx_o,
     // Response beats per core, slot returns
     output logic          [     NC-1:0] rb_valid_o,
     output l2_beat_t      [     NC-1:0] rb_o,
@@ -66,21 +61,19 @@ module ib_l2_dchk
     output ib_err_event_t               ev_o
 );
 
-  logic                  rsp_q;
-  logic                  dread_q;
-  logic                  to_wbb_q;
-  logic    [ L2SrcW-1:0] src_q;
-  l2_rsp_t               info_q;
-  logic    [    WbW-1:0] slot_q;
-  logic    [   IdxW-1:0] set_q;
-  logic    [        2:0] way_q;
-  logic                  keep_q;
-  logic                  dirty_q;
-  logic                  ack_q;
-  logic    [L2TtabW-1:0] idx_q;
-  logic    [       31:5] line_q;
-  logic                  sgl;
-  logic                  dbl;
+  logic                 rsp_q;
+  logic                 dread_q;
+  logic                 to_wbb_q;
+  logic    [L2SrcW-1:0] src_q;
+  l2_rsp_t              info_q;
+  logic    [   WbW-1:0] slot_q;
+  logic    [  IdxW-1:0] set_q;
+  logic    [       2:0] way_q;
+  logic                 keep_q;
+  logic                 dirty_q;
+  logic    [      31:5] line_q;
+  logic                 sgl;
+  logic                 dbl;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -103,20 +96,15 @@ module ib_l2_dchk
       way_q   <= way_i;
       keep_q  <= keep_i;
       dirty_q <= dirty_i;
-      ack_q   <= ack_i;
-      idx_q   <= idx_i;
       line_q  <= line_i;
     end
   end
 
-  assign sgl        = dread_q && (rsgl_i != '0);
-  assign dbl        = dread_q && (rdbl_i != '0);
+  assign sgl = dread_q && (rsgl_i != '0);
+  assign dbl = dread_q && (rdbl_i != '0);
 
-  // A read answered from a line with an uncorrectable error carries SLVERR and is not
-  // acknowledged: its entry is freed here.
-  assign free_o     = rsp_q && ack_q && dbl;
-  assign free_idx_o = idx_q;
-
+  // A read answered from a line with an uncorrectable error carries SLVERR; it is acknowledged
+  // as any fill (the interface chapter, Transactions), so its entry waits for that as before.
   l2_rsp_t push;
   always_comb begin
     push = info_q;

@@ -201,10 +201,14 @@ module ib_l2_dec
           rsp_o = 1'b1;
         end
         if (ent_i.err) begin
-          // The fill failed: the answer carries SLVERR and is not acknowledged.
+          // The fill failed: the answer carries SLVERR, and a ReadShared, ReadUnique or
+          // CleanUnique still waits for its acknowledge (the L1 sends one after an error answer
+          // too, the interface chapter, Transactions): the line's next transaction and its
+          // snoops wait for it.
           rsp_kind_o = coh_req_reads(ent_i.op) || (ent_i.op == COH_CLEAN_UNIQUE) ? COH_RSP_DATA :
               COH_RSP_COMP;
           rsp_resp_o = COH_SLVERR;
+          if (!is_ctl && coh_req_acked(ent_i.op)) ent_o.st = TT_ACK;
         end else if (is_ctl) begin
           // Maintenance by address.
           if (!hit) begin

@@ -39,8 +39,6 @@ module ib_l2_ttab
     input  logic                                 upd_i,         // entry upd_idx_i's next state
     input  logic     [L2TtabW-1:0]               upd_idx_i,
     input  l2_tt_t                               upd_ent_i,
-    input  logic                                 p4_free_i,     // free entry p4_idx_i (no ack)
-    input  logic     [L2TtabW-1:0]               p4_idx_i,
     // Snoops per core
     output logic     [     NC-1:0]               sq_valid_o,
     output l2_snpq_t [     NC-1:0]               sq_o,
@@ -59,7 +57,7 @@ module ib_l2_ttab
   logic   [N-1:0][L2TtabW-1:0] wait_on_q;
 
   // ---------------------------------------------------------------------------------------------
-  // Frees of this cycle: acknowledges, decisions to free, the data check's frees
+  // Frees of this cycle: acknowledges, decisions to free
   // ---------------------------------------------------------------------------------------------
   logic   [N-1:0]              freeing;
   logic   [N-1:0][     NC-1:0] ack_match;
@@ -71,8 +69,7 @@ module ib_l2_ttab
                           (ent_q[j].src == L2SrcW'(k)) && (ent_q[j].id == ack_id_i[k]);
       end
       freeing[j] = (ack_match[j] != '0) ||
-                   (upd_i && (upd_idx_i == L2TtabW'(j)) && (upd_ent_i.st == TT_FREE)) ||
-                   (p4_free_i && (p4_idx_i == L2TtabW'(j)));
+                   (upd_i && (upd_idx_i == L2TtabW'(j)) && (upd_ent_i.st == TT_FREE));
     end
     for (int unsigned k = 0; k < NC; k++) begin
       ack_hit_o[k] = 1'b0;
