@@ -29,9 +29,13 @@ that hits one when an MSHR is free, ask CleanUnique from an MSHR that reserves t
 (a completion makes the line unique; data, when a snoop took the line meanwhile, fill it as a
 ReadUnique, and an SC waiting for that upgrade then fails); stores merged into a ReadShared
 that is granted Shared wait in the MSHR, which installs the line Shared and then asks
-CleanUnique for it. A completion acknowledge follows
-every ReadShared, ReadUnique and CleanUnique once the engine has installed it (or dropped it
-on an error). Dirty victims and cleaned or flushed dirty lines leave by WriteBack; every other
+CleanUnique for it. An upgrade answered with an error leaves the line Shared: an SC waiting for
+it fails, an AMO takes an access fault, and a store waiting for it is dropped, reported by the
+answer's memory-side event with class fatal, as a store merged into a failed refill (stores held
+in the MSHR of a ReadShared granted Shared are lost so too); none asks again, so an L2 that
+answers every upgrade of a line with an error keeps nothing waiting. A completion acknowledge
+follows every ReadShared, ReadUnique and CleanUnique once the engine has installed it (or
+dropped it on an error). Dirty victims and cleaned or flushed dirty lines leave by WriteBack; every other
 line that leaves the cache with its address known (a clean or Shared victim, a flushed clean
 line, an invalidated line, dirty or clean) sends an Evict from the evict line of the buffer,
 and the operation that drops it waits for the evict line (a clean line with a double-bit error
@@ -61,7 +65,7 @@ response        L2 to L1    kind (data beat or completion), requester ID, data, 
                             status (AXI encodings OKAY, EXOKAY, SLVERR, DECERR), grant
 snoop           L2 to L1    operation (to Shared, to Invalid), snoop ID, line address
 snoop response  L1 to L2    snoop ID, was present, data valid, data, last
-completion ack  L1 to L2    requester ID of a fill that is installed
+completion ack  L1 to L2    requester ID of a fill that is installed (or dropped on an error)
 ==============  ==========  ===============================================================
 
 Widths: data is the configuration's AXI data width (64 bits in ftl, 32 in channel), so a
@@ -106,7 +110,13 @@ WriteNoSnoopExcl     SC.W and the     a completion: EXOKAY success, OKAY failure
 
 A status SLVERR or DECERR on any answer is the error the requester reports today (a refill
 error event, a precise access fault for an uncached load, an imprecise fatal event for a
-posted write). The bridges of ``ib_top`` grant every ReadShared and ReadUnique Exclusive,
+posted write). An error does not change a transaction's flow: a ReadShared, ReadUnique or
+CleanUnique answered with an error (on a data beat or on the completion) is acknowledged as any
+fill once the L1 has dropped it, and the L2 holds the line's transaction until that
+acknowledge, as the completion acknowledge of AMBA ACE (RACK) and CHI (CompAck) follows a read
+whatever its response. A store that cannot be performed because of an error answer (its
+refill's, or the upgrade's it waits for) is reported by a fatal memory-side event and ends: no
+request is repeated for it. The bridges of ``ib_top`` grant every ReadShared and ReadUnique Exclusive,
 answer CleanUnique with a completion, and never snoop; Evict is answered without a bus
 transaction, from the cycle after its request (the D-side bridge registers the completion, so
 that its response channel depends on registers only).
@@ -402,8 +412,8 @@ of the line data) in its four modes (``excl``: Exclusive grants, no snoops; ``me
 grant, snoops; ``shared``: Shared, Exclusive and Modified grants, no snoops; ``snoop``: as
 ``shared``, with snoops and writes of the other core), both configurations, seeds 1 and 2:
 every run passes except channel ``snoop`` seed 1, which misses one cover point at its end
-(:doc:`known_issues`). The bench's reads never set ``lock``: the LR's ReadUnique and its
-upgrade of a Shared line run in no test. In ftl and channel, ``make test-top-<cfg>-<test>``
+(:doc:`known_issues`). The bench's random reads never set ``lock``; its directed requests run
+the LR's ReadUnique and its upgrade of a Shared line (below). In ftl and channel, ``make test-top-<cfg>-<test>``
 for dc_ftl_ipc, dc_perf, dc_clean_dma, dc_ecc, dc_ecc_ops, dc_envcfg, dc_err, dc_err_resp,
 dc_evict, dc_fence_local, dc_fence_wr, dc_fill, dc_maint, dc_rand, dc_reset, dc_resv,
 dc_wb_stream, dc_wb_stream_b20, dc_wbb, irq_dc_lat, irq_dc_load, atomic_irq:amo_irq,
@@ -430,3 +440,20 @@ source without the I-side interface. channel axi-ic_err fails in both (:doc:`kno
 the other 17 runs pass. The lockstep pair in ftl: ``make test-ls-ftl-axi-prog-c_mix`` and
 ``make test-ls-ftl-rand`` pass. Not run: the rest of ``make test-top`` and ``make test-ls``.
 
+What was run on the error paths (the acknowledge after an error answer, upgrades answered with
+errors, LRs): the coherent unit bench's L2 agent and its checker ``ib_dc_coh_checker`` require
+the acknowledge after every fill, an error answer included, and its directed requests (modes
+``shared`` and ``snoop``) add an LR miss (ReadUnique; its SC succeeds), an LR hit of a Shared
+line (CleanUnique; its SC succeeds), a store waiting for an upgrade answered with an error (a
+fatal memory-side event, one CleanUnique, the word unchanged; a later store to the line is
+performed), every CleanUnique of one line answered with an error (two stores, each reported
+and dropped after one CleanUnique; an SC fails, an AMO faults, events uncorrected) and stores
+merged into a ReadShared granted Shared whose upgrade fails (a fatal event, the stores lost).
+On the source before the D-side's bound, ``tb_dcache_coh`` ftl ``shared`` seed 1 failed at the
+first of these (the event was uncorrected, the store asked again and was performed), and
+with every upgrade of the line failing it asked 167 CleanUniques in 3,000 cycles for one
+store. On this source ``make test-dcache`` (the 16 coherent runs and the four ``tb_dcache``
+runs) passes, channel ``snoop`` included (still listed in ``DCC_KNOWN_FAIL``). The L2 unit
+bench acknowledges failed fills too: ``make test-l2`` passes (88 runs, both configurations;
+before the L2 waited for those acknowledges, ftl ``few`` and ``many`` with seed 1 failed on
+``a_ack_expected``). No cluster test answers a bus error (:doc:`known_issues`).

@@ -358,8 +358,11 @@ of a refill. An LR that hits a Shared line is answered from it and starts the up
 way when it can. A completion (granted Exclusive) makes the line unique in one engine cycle;
 data (a to-Invalid snoop took the line while the upgrade waited: the L2 serves it as a
 ReadUnique) fill the reserved way as a refill does, and an SC whose upgrade ended so (or with
-an error) fails on its next lookup (its reservation's line left). The acknowledge follows
-either answer. Reads of the line hit the Shared copy meanwhile; a read that misses (the line
+an error) fails on its next lookup (its reservation's line left). An error answer leaves the
+line Shared; an AMO whose upgrade failed faults on its next lookup, and a store waiting for the
+upgrade (in its replay register: ``ib_dcache_ctrl`` compares its line with the upgrades in
+flight) is dropped by its next lookup: the answer's memory-side event is fatal, and the store
+never asks again. The acknowledge follows every answer, an error too. Reads of the line hit the Shared copy meanwhile; a read that misses (the line
 was taken) waits for the upgrade's end instead of binding to its fill buffer (a completion
 brings no data). A walk step waits while an upgrade reserves its way.
 
@@ -715,6 +718,11 @@ another beat of a refill for a read or AMO         line not allocated (the read 
                                                    answered; an AMO faults); uncorrected
 any beat of a refill holding a committed store     imprecise: store lost, line not
                                                    allocated; fatal
+an upgrade (CleanUnique) a drained store waits     imprecise: the store is dropped by its
+for, or one holding stores (ReadShared granted     next lookup (or lost with the MSHR's
+Shared)                                            overlay), the line stays Shared; fatal
+an upgrade of an SC, AMO or LR                     the line stays Shared; the SC fails,
+                                                   the AMO faults; uncorrected
 write-back B, uncached store B                     imprecise; fatal
 ================================================  =========================================
 

@@ -222,21 +222,21 @@ Features not built
   the line) is kept rather than dropped, so the next access finds the error again; no test
   makes that coincidence.
 * D-side L1: the LR's coherent handling (a ReadUnique on an LR miss, the upgrade an LR hit of
-  a Shared line starts) runs in no test: the coherent bench's reads never set ``lock``, and
-  the AXI bridge of ``ib_top`` grants every line Exclusive. An upgrade (CleanUnique) answered
-  with an error ends without the line becoming unique: a store waiting for it asks again, an
-  SC fails, an AMO faults on its next lookup; an L2 that always answers a line's CleanUnique
-  with an error keeps such a store waiting (no bound; the bench gives no CleanUnique error).
+  a Shared line starts) runs only in the coherent bench's directed requests (an LR miss, an LR
+  hit of a Shared line, an LR of a line whose every upgrade fails): its random LR/SC pairs read
+  without ``lock``, the AXI bridge of ``ib_top`` grants every line Exclusive, and no cluster
+  test checks it.
+* D-side L1: a store waiting for an upgrade answered with an error is reported with class
+  fatal at the answer and dropped by its next lookup even when a to-Invalid snoop took the line
+  while the upgrade waited (the L2 then answers with data): a store that a ReadUnique could
+  still perform is lost (reported, never silent).
 * D-side L1: FENCE waits for the stores the cache holds in its replay registers and for the
   uncached path's writes (``wr_idle_o``), not for stores merged into an MSHR (a store miss's
   ReadUnique, a ReadShared whose stores wait for its upgrade): rule 6 of the coherent
   interface chapter (FENCE waits for the core's upgrades and writes) is not met. With the AXI
   bridge of ``ib_top`` no other agent observes the cache's lines; in the cluster a FENCE could
   let a later store become visible before such a store (reasoned, not tested).
-* D-side L1: stores merged into a ReadShared that is granted Shared are written only after the
-  line's upgrade (the MSHR holds them); an error answer of that upgrade loses them (the
-  memory-side event is fatal, as for a failed refill that holds a store). A store of a disabled
-  cache to a Shared line writes the copy and keeps it clean (the
+* D-side L1: a store of a disabled cache to a Shared line writes the copy and keeps it clean (the
   WriteNoSnoop writes memory), so no dirty Shared line arises; no test disables the cache with
   Shared lines in it.
 * D-side L1: CBO.INVAL of a line that a fill granted Modified drops the dirty data the L2
@@ -537,8 +537,10 @@ Caches and AXI masters
   to one byte is never decided by the bench. The history check accepts any earlier value of a
   byte back to the last one shown: a lost store is found by a later load or the final memory
   comparison, not when the data leaves. An SC whose line a snoop takes after the SC's grant is
-  checked through evict pulses and its data only (no other core's write races it). Its reads
-  never set ``lock``: no LR runs. The L2's
+  checked through evict pulses and its data only (no other core's write races it). Its random
+  reads never set ``lock`` (LRs run in the directed requests only), and upgrades are answered
+  with errors in the directed requests only (a random one would drop a store the reference
+  cannot attribute to it). The L2's
   record of whether a WriteBack left the line (victim, flush) or kept it (clean) comes from the
   evict pulses. Mode ``excl`` accepts a clean line that leaves without Evict (the AXI bridge's
   contract); mode ``mei`` a line given up at a to-Shared snoop, and a line the L2 records
@@ -779,12 +781,13 @@ Shared L2
   injection and ECC errors, AXI timeouts, SLVERR on write-backs, DECERR or a WriteBack of a line
   the L1 keeps; the L2 disabled, clean and flush by address and the whole-L2 clean run only in
   the directed scenario ``flush`` and the exclusive NoSnoop operations only in the directed
-  scenario ``excl`` (not in the random traffic); it collects no functional coverage.
+  scenario ``excl`` (not in the random traffic); it collects no functional coverage. So the
+  acknowledge the L2 awaits after an answer with an uncorrectable data error (as after a failed
+  fill, which the bench's SLVERR on line reads does reach) is reasoned from the RTL, not
+  simulated.
 * The interface does not tell whether a WriteBack's line stays in the L1 (a Zicbom clean keeps
   it Exclusive): the L2 keeps the core's presence after every WriteBack, so later requests of
   the other core snoop a core that may have dropped the line (answered "was present" clear).
-* A read answered with SLVERR or DECERR (failed fill, uncorrectable data) is not acknowledged:
-  the L2 expects no acknowledge for it, while :doc:`coherence` asks for one after every fill.
 * Requester IDs are 5 bits (the L1's AXI ID and a bit for the I-cache): :doc:`coherence` names
   the AXI IDs alone; ``ib_cluster_join`` sets the bit where it joins a core's two caches.
 * The error events carry the source codes of the ``ErrSrcArray`` and ``ErrSrcAxi`` parameters:
@@ -814,7 +817,9 @@ Two-core cluster
   memory only: the debug APB split, the halt groups, the timer and MSIP, the L2 control other
   than flush by address and whole, the counters, the L2's error injection, the cluster
   collector, uncached and non-cacheable accesses, DMA into the TCMs, interrupts and reset under
-  traffic have not been simulated, and no bus error is answered.
+  traffic have not been simulated, and no bus error is answered (the core checker has no rule
+  for an access fault of a bus error, so a cluster test of the acknowledge after an error answer
+  is not written; the L2 unit bench and the coherent D-cache bench check it).
 * Cluster bench, ``cl_sb`` in channel (``make test-cluster-channel-cl_sb``, listed in
   ``CL_KNOWN_FAIL``): store buffering with ``fence rw,rw`` on both cores breaks RVWMO. In round
   20 of phase 1 core 0's store to x retired at cycle 7752 and its load of y after the fence
@@ -844,12 +849,6 @@ Two-core cluster
   system ``tb_cl_ls`` (``make test-cluster-ls``) is not part of ``make test``.
 * The smoke test ``make test-cluster-smoke`` (:doc:`cluster`, Verification) checks the
   program's end values only (no reference model, no coherence checker).
-* The D-side L1 sends a completion acknowledge after every refill, also one answered with
-  SLVERR or DECERR, while the L2 expects none after an error (Shared L2, above): in the cluster
-  such an acknowledge reaches the L2 with no transaction waiting for it: it matches no
-  transaction-table entry and is dropped, and the L2's assertion ``a_ack_expected`` fails on it
-  (read in the RTL, not simulated). One side has to change before a cluster test with error
-  responses can pass.
 * The cluster fault collector has one register port and the core-local pages no wait state, so
   its window answers only the core that ``CLNMI`` names; the other core's accesses there are
   access faults (:doc:`cluster`).

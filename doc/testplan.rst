@@ -750,13 +750,15 @@ Units
    * - Coherent D-cache alone (``ib_dcache_l1``, its memory side the coherent L1 interface of
        :doc:`coherence`): load and store misses, upgrades, clean and dirty victims, grants
        Shared, Exclusive and Modified, snoops to Shared and to Invalid racing fills, upgrades,
-       evictions, write-back-buffer lines, clean and flush walks, AMOs and LR/SC; error and
-       timeout answers; snoops while the request or response channel stalls; resets
+       evictions, write-back-buffer lines, clean and flush walks, AMOs and LR/SC; LRs (a miss,
+       a hit of a Shared line); error and timeout answers, upgrades answered with errors (once,
+       every upgrade of a line, the upgrade of a ReadShared holding stores); snoops while the
+       request or response channel stalls; resets
      - ``make test-dcache-coh`` (part of ``make test-dcache``; ``tb_dcache_coh`` in
        ``dv/dcache``, ftl and channel, seeds 1 and 2, modes ``excl`` (the AXI bridge's
        grants, no snoop), ``mei`` (snoops, no Shared grant, a to-Shared snoop may take the
-       line), ``shared`` and ``snoop``): directed smoke, directed requests and
-       errors, random core traffic (the agents of ``tb_dcache``) against an L2 agent with
+       line), ``shared`` and ``snoop``): directed smoke, directed requests, LRs, upgrade
+       errors and errors, random core traffic (the agents of ``tb_dcache``) against an L2 agent with
        random latency, readiness, interleaved answers and grants, random snoops standing for
        another core (with its writes to words no store waits for)
      - every load against the reference memory; every datum leaving the L1 (snoop data,
@@ -764,21 +766,22 @@ Units
        against the per-byte store history; L2 memory after every clean/flush/walk; request
        fields per operation, one transaction per ID and per line, the directory state a
        request may come in, request data in order with len + 1 beats, one acknowledge per
-       fill after its last beat, the snoop answer rules of the race table, an evict pulse for
+       fill after its last beat (also after an error answer), a store of a failed upgrade
+       reported fatal, asked once and not performed, the snoop answer rules of the race table, an evict pulse for
        a line a snoop took, snoops accepted and answered within 200 cycles; handshake
        assertions (``ib_dc_coh_checker``); ``cg_snp`` (operation x state x race case),
        ``cg_core`` (operation x core activity), ``cg_req`` (operation x grant, operation x
        status), the snoop cases of ``check_cov`` required in mode ``snoop``
-     - run (``excl`` and ``mei`` pass; ``shared`` and ``snoop`` known failing,
-       :doc:`known_issues`)
+     - run: the 16 runs pass (``channel:snoop`` stays listed in ``DCC_KNOWN_FAIL`` for a cover
+       point its timing decides, :doc:`known_issues`)
    * - Shared L2 alone (``ib_l2``): ReadShared, ReadUnique, CleanUnique, WriteBack, Evict,
        ReadOnce, ReadNoSnoop, WriteNoSnoop of two cores; snoops, upgrades losing their line,
        back-invalidations, dirty victims, AXI reads reordered by ID, SLVERR answers, whole-L2
        flush
      - ``make test-l2`` (``tb_l2`` in ``dv/l2``, ftl and channel; modes few and many with seeds 1,
        2 and 3, mode init with seed 1; 3,000 operations per core and run): two L1 agents with
-       MESI reference caches, random snoop and acknowledge delays, AXI slave with random
-       latency, reordering and SLVERR
+       MESI reference caches, random snoop and acknowledge delays (fills answered with an error
+       acknowledged too), AXI slave with random latency, reordering and SLVERR
      - every fill and ReadOnce against the reference line, uncached data and status, grants
        against the other core's state, error status only after a bus error, each request
        answered once with its beat count and no interleaving, a 20,000-cycle watchdog per

@@ -814,7 +814,9 @@ port, device port, cache control, the memory-side event checker); the classes of
   the critical beat, answers of different transactions interleave beat by beat; grants per mode;
   CleanUnique answered by a completion, or by data as a ReadUnique when a snoop took the line while
   it waited; error beats on fills of the lines the bench never stores to and on device reads, error
-  completions of WriteBack and WriteNoSnoop, error answers flagged as timeouts (``rsp_timeout_i``).
+  completions of WriteBack and WriteNoSnoop, error answers flagged as timeouts (``rsp_timeout_i``);
+  for the directed tests, every beat of the next fill, the next CleanUnique or every CleanUnique
+  of one line answered with an error.
   It keeps per line the L2's directory: the state the L1 may hold (I, S, unique), whether the line
   was granted Modified and not snooped or written back since, the L1's transaction of the line.
   Checks: the request fields per operation (wrapping line reads of ``len`` + 1 beats, WriteBack of
@@ -825,7 +827,7 @@ port, device port, cache control, the memory-side event checker); the classes of
   Shared (or taken by a snoop meanwhile), a WriteBack only of a line held unique (or whose data a
   snoop took), no Evict of a line granted Modified; request data in request order, ``last`` on beat
   ``len`` + 1, full strobes for WriteBack; an acknowledge after every ReadShared, ReadUnique and
-  CleanUnique fill, exactly once and after its last beat (optional after an error fill), none for
+  CleanUnique fill, exactly once and after its last beat (also after an error answer), none for
   anything else; the response channel always ready; nothing left owed at the end;
 * ``ib_dcc_snp_agent``: random snoops (to Shared, to Invalid), mostly to lines the L1 holds or has a
   request of, else to any line of the bench; none to a line whose transaction the L2 serves (a fill
@@ -843,8 +845,13 @@ port, device port, cache control, the memory-side event checker); the classes of
   within two cycles (the LSU clears a reservation there); an SC whose line a to-Invalid snoop took
   while the SC ran succeeds only if the snoop's data holds the SC's word; each snoop accepted and
   answered within 200 cycles, also while the L2 takes no request or sends no response (rule 3);
-* ``ib_dcc_test``: the phases (directed smoke, directed requests, directed errors with their
-  events, random traffic with random sequenced operations, device accesses, walks and dc_en
+* ``ib_dcc_test``: the phases (directed smoke, directed requests, directed LRs: a miss asks
+  ReadUnique, a hit of a Shared line CleanUnique, each SC then succeeds; directed upgrade errors:
+  a store waiting for an upgrade answered with an error is reported by a fatal memory-side event,
+  asks one CleanUnique and is not performed, a later store to the line is; with every
+  CleanUnique of a line failing, each store likewise, an SC fails, an AMO faults, with
+  uncorrected events; stores merged into a ReadShared granted Shared whose upgrade fails are
+  lost with a fatal event; directed errors with their events, random traffic with random sequenced operations, device accesses, walks and dc_en
   changes between bursts, a slow L2, error answers, snoops under stalled channels, resets under
   traffic, a final flush walk and the whole L2 memory compared); coverage: ``cg_snp``
   (operation x line state x race case: stable, miss queued, upgrade queued, write-back-buffer
@@ -858,7 +865,7 @@ port, device port, cache control, the memory-side event checker); the classes of
   valid) and transaction assertions from its own model per requester ID: one transaction per
   ID and per line in flight (a fill until its acknowledge), request data only for the writes,
   in request order, ``last`` on beat ``len`` + 1, one acknowledge per ReadShared, ReadUnique or
-  CleanUnique after its last answer (optional after an error answer), responses only for
+  CleanUnique after its last answer (also after an error answer), responses only for
   outstanding IDs, snoop answers of one beat without data or the line's beats with data, data
   only with ``was_present``.
 
@@ -907,8 +914,8 @@ the test's loop:
   random ready and answered after a random delay (0 to 8 cycles): "was present" and data as the
   line's state says (data when Modified or dirty in the write-back buffer; a snooped Shared line
   with its CleanUnique out is dropped by a snoop to Invalid and the upgrade then expects data).
-  Fills are acknowledged after a random delay (0 to 6 cycles); the ID and the line stay busy
-  until then. Request data follow their requests in order, with random gaps;
+  Fills are acknowledged after a random delay (0 to 6 cycles), also those answered with an error;
+  the ID and the line stay busy until then. Request data follow their requests in order, with random gaps;
 * ``ib_l2_axi_mem`` with ``ib_l2_axi_burst``: the AXI4 memory slave: random ready on AR, AW and
   W (70 %), a latency of 1 to 31 cycles per burst (one in ten 90 more), bursts of different IDs
   answered in any order (one ID's in order, beats not interleaved), random gaps between R

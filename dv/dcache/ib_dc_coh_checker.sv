@@ -5,8 +5,9 @@
 // one transaction per requester ID; one line transaction (ReadShared, ReadUnique, CleanUnique,
 // WriteBack, Evict) per line in flight, from its request to its last answer or, for a fill, its
 // acknowledge; request data only for WriteBack and WriteNoSnoop, in request order, with last on
-// beat len + 1; an acknowledge only for a ReadShared, ReadUnique or CleanUnique whose last
-// answer came (after an error answer it may be left out), once; a response only for an
+// beat len + 1; an acknowledge for every ReadShared, ReadUnique or CleanUnique whose last
+// answer came (also after an error answer: the interface chapter, Transactions), once, and for
+// nothing else; a response only for an
 // outstanding ID; a snoop answer with data only when present, with last on its final beat
 // (one beat without data, the line's beats with).
 module ib_dc_coh_checker #(
@@ -56,9 +57,7 @@ module ib_dc_coh_checker #(
   bit                 busy     [Ids];  // request handshaken, last answer not yet
   coh_req_op_e        op       [Ids];
   logic        [31:5] line     [Ids];
-  bit                 ack_owed [Ids];  // fill answered without error: acknowledge owed
-  bit                 ack_may  [Ids];  // fill answered with an error: acknowledge allowed
-  bit                 failed   [Ids];
+  bit                 ack_owed [Ids];  // fill answered (also with an error): acknowledge owed
   int unsigned        wd_len   [  $];  // beats owed by the writes, in request order
   int unsigned        wd_cnt;
   int unsigned        sr_cnt;
@@ -82,7 +81,6 @@ module ib_dc_coh_checker #(
       foreach (busy[i]) begin
         busy[i]     = 0;
         ack_owed[i] = 0;
-        ack_may[i]  = 0;
       end
       wd_len.delete();
       wd_cnt = 0;
@@ -90,7 +88,6 @@ module ib_dc_coh_checker #(
     end else begin
       if (ack_hs) begin
         if (ack_owed[cif.ack_id]) ack_owed[cif.ack_id] = 0;
-        else if (ack_may[cif.ack_id]) ack_may[cif.ack_id] = 0;
         else bad_ack = 1'b1;
       end
       if (req_hs) begin
@@ -105,8 +102,6 @@ module ib_dc_coh_checker #(
         busy[cif.req_id]    = 1;
         op[cif.req_id]      = cif.req_op;
         line[cif.req_id]    = cif.req_addr[31:5];
-        failed[cif.req_id]  = 0;
-        ack_may[cif.req_id] = 0;
         if (coh_req_has_data(cif.req_op)) wd_len.push_back(int'(cif.req_len) + 1);
       end
       if (wd_hs) begin
@@ -125,13 +120,9 @@ module ib_dc_coh_checker #(
         if (!busy[cif.rsp_id]) begin
           bad_rsp = 1'b1;
         end else begin
-          if (cif.rsp_resp inside {COH_SLVERR, COH_DECERR}) failed[cif.rsp_id] = 1;
           if (cif.rsp_last) begin
             busy[cif.rsp_id] = 0;
-            if (coh_req_acked(op[cif.rsp_id])) begin
-              if (failed[cif.rsp_id]) ack_may[cif.rsp_id] = 1;
-              else ack_owed[cif.rsp_id] = 1;
-            end
+            if (coh_req_acked(op[cif.rsp_id])) ack_owed[cif.rsp_id] = 1;
           end
         end
       end

@@ -1,10 +1,10 @@
-// ib_dc_rd_agent: the LSU's read port as the bench drives it, with its checker. Random loads
-// and LRs to read-write and read-only lines; rd_live low for reads whose uop is flushed after
-// the grant, rd_deny for PMP-denied reads (from the cycle after the grant to the answer),
-// rd_oldest from a random cycle on. Checks: one answer per grant, in order, at least one cycle
-// after the grant; both halves alike; data one of the values the reference allows; err only for
-// a flushed or denied read or a failed bus read of the word; corr/uncorr only where the test
-// armed an injection.
+// ib_dc_rd_agent: the LSU's read port as the bench drives it, with its checker. Random loads to
+// read-write and read-only lines, directed loads and LRs; rd_live low for reads whose uop is
+// flushed after the grant, rd_deny for PMP-denied reads (from the cycle after the grant to the
+// answer), rd_oldest from a random cycle on. Checks: one answer per grant, in order, at least
+// one cycle after the grant; both halves alike; data one of the values the reference allows;
+// err only for a flushed or denied read or a failed bus read of the word; corr/uncorr only where
+// the test armed an injection.
 class ib_dc_rd_agent;
   virtual ib_dc_lsu_if vif;
   ib_dc_cfg cfg;
@@ -16,6 +16,7 @@ class ib_dc_rd_agent;
   bit ecc_ok;  // corrected answers allowed (an injection was armed)
   bit uncorr_ok;  // uncorrectable answers allowed
   logic [31:0] force_addr[$];  // directed reads, issued before random ones
+  bit force_lock[$];  // per directed read: an LR (lock set); none left: a load
   int unsigned n_rd;
   int unsigned n_err;
   int unsigned n_killed;
@@ -62,6 +63,7 @@ class ib_dc_rd_agent;
     if (force_addr.size() != 0) begin
       t.addr   = force_addr.pop_front();
       t.forced = 1'b1;
+      t.lock   = force_lock.size() != 0 ? force_lock.pop_front() : 1'b0;
     end else begin
       t.addr = ($urandom_range(99) < cfg.ro_pct ? cfg.ro_line() : cfg.rw_line()) +
           4 * $urandom_range(7);
@@ -184,7 +186,7 @@ class ib_dc_rd_agent;
       vif.rd_req.we    = 1'b0;
       vif.rd_req.be    = '1;
       vif.rd_req.wdata = 'x;
-      vif.rd_req.lock  = 1'b0;
+      vif.rd_req.lock  = cur.lock;
       vif.rd_req.user  = 1'b0;
     end
   endfunction

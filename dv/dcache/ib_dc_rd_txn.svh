@@ -11,5 +11,6 @@ class ib_dc_rd_txn;
   bit                     deny;
   bit                     uncached;  // granted while dc_en was 0
   bit                     forced;  // a directed read (LR), never withdrawn before its grant
+  bit                     lock;  // an LR (lock set on the read port)
   logic            [31:0] allowed                                                               [$];
 endclass : ib_dc_rd_txn

@@ -6,11 +6,13 @@
 // with a random grant (Shared, Exclusive, Modified where allowed), CleanUnique answers a
 // completion or, when a snoop took the line meanwhile, data as a ReadUnique; WriteBack, Evict
 // and WriteNoSnoop answer a completion. Beats of different transactions interleave; errors are
-// given on fills of read-only lines and on uncached reads where the core-side bench allows them.
-// Checks of the request side: one transaction per requester ID and per line in flight, the
-// request's fields per operation, the directory state a request may come in, request data in
-// request order with len + 1 beats and last on the final one, an acknowledge after every
-// ReadShared, ReadUnique and CleanUnique fill, exactly once and after its last beat.
+// given on fills of read-only lines and on uncached reads where the core-side bench allows them,
+// and where a directed test asks for them (every beat of a fill, CleanUnique answers: the next
+// ones or every one of a line). Checks of the request side: one transaction per requester ID and
+// per line in flight, the request's fields per operation, the directory state a request may come
+// in, request data in request order with len + 1 beats and last on the final one, an
+// acknowledge after every ReadShared, ReadUnique and CleanUnique fill, also one answered with an
+// error (the interface chapter, Transactions), exactly once and after its last beat.
 // sample() runs at the falling edge, drive() 1 ps after the rising edge.
 class ib_dcc_l2_agent extends ib_dc_axi_slave;
   localparam int unsigned BeatSize = $clog2(BusBytes);
@@ -25,17 +27,20 @@ class ib_dcc_l2_agent extends ib_dc_axi_slave;
   ib_dcc_req wq[$];  // requests whose data beats are owed, in order
   ib_dcc_req pend[$];  // handshaken, not started
   ib_dcc_req act[$];  // started, not answered
-  ib_dcc_req ack_owed[int unsigned];  // fills answered, acknowledge owed
-  bit ack_may[int unsigned];  // failed fills: an acknowledge allowed
+  ib_dcc_req ack_owed[int unsigned];  // fills answered (also with an error), acknowledge owed
   ib_dcc_req rsp_cur;  // the transaction whose beat is on the response channel
   int unsigned n_req[16];
   int unsigned n_grant[4];
   int unsigned n_ack;
   int unsigned n_cu_data;  // CleanUnique answered with data
+  int unsigned n_cu_err;  // CleanUnique answered with an error
   int unsigned n_wb_dropped;  // WriteBack data not taken (the line was snooped)
   int unsigned n_silent;  // clean lines left without Evict (excl mode only)
   int unsigned n_checks;
   bit force_tmo;  // the next error answer is a timeout
+  int unsigned force_cu_err;  // the next force_cu_err CleanUniques are answered with an error
+  bit cu_err_line_valid;  // every CleanUnique of cu_err_line is answered with an error
+  logic [31:0] cu_err_line;
   bit inval_valid;  // a CBO inval of inval_line runs
   logic [31:0] inval_line;
   int unsigned force_grant;  // the next line read is granted force_grant - 1 (0: random)
@@ -113,7 +118,6 @@ class ib_dcc_l2_agent extends ib_dc_axi_slave;
     pend.delete();
     act.delete();
     ack_owed.delete();
-    ack_may.delete();
     rsp_cur        = null;
     cvif.req_ready = 1'b0;
     cvif.wd_ready  = 1'b0;
@@ -299,7 +303,6 @@ class ib_dcc_l2_agent extends ib_dc_axi_slave;
     if (by_id.exists(r.id)) fail($sformatf("%s: ID %0d already outstanding", r.name(), r.id));
     if (ack_owed.exists(r.id))
       fail($sformatf("%s: the fill of ID %0d not acknowledged", r.name(), r.id));
-    ack_may.delete(r.id);
     check_fields(r);
     if (is_line_op(r.op)) begin
       ln = line(r.addr);
@@ -359,8 +362,6 @@ class ib_dcc_l2_agent extends ib_dc_axi_slave;
       ln      = line(r.addr);
       ln.busy = 0;
       ln.req  = null;
-    end else if (ack_may.exists(id)) begin
-      ack_may.delete(id);
     end else if (by_id.exists(id) && !by_id[id].answered) begin
       fail($sformatf("acknowledge of %s before its last response", by_id[id].name()));
     end else begin
@@ -418,15 +419,13 @@ class ib_dcc_l2_agent extends ib_dc_axi_slave;
           "answered %s grant %s failed %0d", r.name(), r.grant.name(), r.failed));
     case (r.op)
       ib_coh_pkg::COH_READ_SHARED, ib_coh_pkg::COH_READ_UNIQUE, ib_coh_pkg::COH_CLEAN_UNIQUE: begin
+        // A failed fill owes its acknowledge too; the line stays busy until it comes. A failed
+        // upgrade leaves the line Shared.
         ln = line(r.addr);
-        if (r.failed) begin
-          ack_may[r.id] = 1;
-          ln.busy       = 0;
-          ln.req        = null;
-          if (r.op == ib_coh_pkg::COH_CLEAN_UNIQUE && !r.as_data) ln.dir = ib_coh_pkg::COH_S;
-        end else begin
-          ack_owed[r.id] = r;
+        if (r.failed && r.op == ib_coh_pkg::COH_CLEAN_UNIQUE && !r.as_data) begin
+          ln.dir = ib_coh_pkg::COH_S;
         end
+        ack_owed[r.id] = r;
       end
       ib_coh_pkg::COH_WRITE_BACK: begin
         ln = line(r.addr);
@@ -554,6 +553,17 @@ class ib_dcc_l2_agent extends ib_dc_axi_slave;
           fill_line(r);
           r.grant = unique_grant();
           n_cu_data++;
+        end
+        if (force_cu_err != 0 || (cu_err_line_valid && cu_err_line == ln.addr)) begin
+          // An error answer of the upgrade: every data beat, or the completion
+          if (force_cu_err != 0) force_cu_err--;
+          r.failed = 1;
+          n_cu_err++;
+          if (r.as_data) foreach (r.resp[k]) r.resp[k] = err_resp();
+          else begin
+            r.comp_resp = err_resp();
+            n_err++;
+          end
         end
       end
       ib_coh_pkg::COH_READ_NO_SNOOP: begin

@@ -64,6 +64,17 @@ class ib_dcc_ref extends ib_dc_ref;
     return hist.exists(a) && hist[a].size() != 0;
   endfunction
 
+  // A store of word a that the L1 reported lost (a fatal memory-side event): the word holds old
+  // again, as the L2 does.
+  function automatic void forget_word(logic [31:0] a, logic [31:0] old);
+    logic [31:0] wa;
+    wa = {a[31:2], 2'b00};
+    for (int i = 0; i < 4; i++) begin
+      mem[wa+i] = old[8*i+:8];
+      hist.delete(wa + i);
+    end
+  endfunction
+
   // An AMO or SC of word a may write v before the bench sees its answer.
   function automatic void speculate(logic [31:0] a, logic [31:0] v);
     for (int i = 0; i < 4; i++) spec[{a[31:2], 2'b00}+i] = v[8*i+:8];

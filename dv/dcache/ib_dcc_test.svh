@@ -5,7 +5,10 @@
 // Exclusive and Modified grants only, a to-Shared snoop allowed to take the line: the L1
 // without a Shared state; not the interface chapter's rule, which snoop checks). Phases:
 //   1. directed smoke: miss, hit, store and read back, AMOs, LR/SC, CBO clean/flush/inval,
-//      FENCE.I clean, device write and read, a flush walk with the L2 memory compared;
+//      FENCE.I clean, device write and read, a flush walk with the L2 memory compared; in shared
+//      and snoop, the requests each access asks, LRs (a miss, a hit of a Shared line) and
+//      upgrades answered with errors (once, for every upgrade of a line, with the stores of a
+//      ReadShared granted Shared); error answers of fills and device accesses;
 //   2. random loads and stores with a random sequenced operation, device access or walk
 //      between traffic bursts (read port and drain idle, as the LSU issues them), the L2's
 //      latencies and readiness random;
@@ -160,6 +163,14 @@ class ib_dcc_test;
 
   task automatic read_one(logic [31:0] a);
     rd.force_addr.push_back(a);
+    rd.force_lock.push_back(1'b0);
+    quiesce();
+  endtask
+
+  // An LR of a (lock set on the read port).
+  task automatic read_lr(logic [31:0] a);
+    rd.force_addr.push_back(a);
+    rd.force_lock.push_back(1'b1);
     quiesce();
   endtask
 
@@ -353,6 +364,158 @@ class ib_dcc_test;
     end
   endtask
 
+  // Directed LRs (shared and snoop modes, no snoops): an LR miss asks ReadUnique and its SC
+  // succeeds; an LR that hits a Shared line starts the line's upgrade (CleanUnique) and its SC
+  // succeeds on the line made unique (the interface chapter, Line states).
+  task automatic directed_lr();
+    logic     [31:0] a;
+    dcs_rsp_t        rsp;
+    bit              en;
+    en            = ccfg.snoop_en;
+    ccfg.snoop_en = 0;
+    settle();
+    a = cfg.line_addr(6, cfg.set_pool[1]);
+    cbo(DCS_CBO_INVAL, a);
+    l2.last_op.delete(line_of(a));
+    read_lr(a + 4);
+    expect_op(a, ib_coh_pkg::COH_READ_UNIQUE, "LR miss");
+    seq.op(DCS_SC, a + 4, AMO_SWAP, 32'h1a_0001, rsp);
+    if (rsp.err || rsp.sc_fail)
+      fail($sformatf("SC after an LR miss: err %0b sc_fail %0b", rsp.err, rsp.sc_fail));
+    refm.write_word(a + 4, 4'hf, 32'h1a_0001);
+    read_one(a + 4);
+    a = cfg.line_addr(7, cfg.set_pool[1]);
+    cbo(DCS_CBO_INVAL, a);
+    l2.force_grant = 1 + ib_coh_pkg::COH_GRANT_SHARED;
+    read_one(a);
+    expect_op(a, ib_coh_pkg::COH_READ_SHARED, "load miss before an LR");
+    settle();  // the fill installed: the LR hits the Shared line
+    read_lr(a + 8);
+    expect_op(a, ib_coh_pkg::COH_CLEAN_UNIQUE, "LR hit of a Shared line");
+    settle();
+    seq.op(DCS_SC, a + 8, AMO_SWAP, 32'h1a_0002, rsp);
+    if (rsp.err || rsp.sc_fail)
+      fail($sformatf("SC after an LR of a Shared line: err %0b sc_fail %0b", rsp.err, rsp.sc_fail));
+    refm.write_word(a + 8, 4'hf, 32'h1a_0002);
+    read_one(a + 8);
+    if (rd.last_rsp.rdata[31:0] !== 32'h1a_0002)
+      fail("SC after an LR of a Shared line not read back");
+    if (l2.last_op.exists(line_of(a))) begin
+      fail($sformatf("SC after the LR's upgrade asked %s", l2.last_op[line_of(a)].name()));
+    end
+    ccfg.snoop_en = en;
+    $display("%s: directed LRs done at cycle %0d", Name, vif.cycle);
+  endtask
+
+  // A store to the Shared line at a whose upgrade the L2 answers with an error (forced for the
+  // next CleanUnique, or for every one of the line): the interface chapter, Transactions: the
+  // store cannot be performed; it is reported (a fatal memory-side event) and bounded in time
+  // (one CleanUnique; the drain and reads go on), and the word keeps its old value.
+  task automatic store_upg_err(logic [31:0] a, logic [31:0] d, string what);
+    logic        [31:0] old;
+    int unsigned        n_cu;
+    old  = refm.word(a);
+    n_cu = l2.n_req[ib_coh_pkg::COH_CLEAN_UNIQUE];
+    ev.axi_ev.delete();
+    st.push(a, 4, d);
+    quiesce();
+    expect_event(EKIND_BUS, ECLS_FATAL, what);
+    wait_cycles(300);
+    if (l2.n_req[ib_coh_pkg::COH_CLEAN_UNIQUE] != n_cu + 1) begin
+      fail($sformatf(
+           "%s: %0d CleanUniques, expected one", what, l2.n_req[ib_coh_pkg::COH_CLEAN_UNIQUE] - n_cu
+           ));
+    end
+    refm.forget_word(a, old);
+    read_one(a);
+    if (rd.last_rsp.rdata[31:0] !== old) begin
+      fail($sformatf(
+           "%s: %h read %h, expected the old word %h", what, a, rd.last_rsp.rdata[31:0], old));
+    end
+  endtask
+
+  // Directed upgrade errors (shared and snoop modes, no snoops): a store waiting for an upgrade
+  // answered with an error, then a store to the same line that succeeds; every CleanUnique of a
+  // line answered with an error: each store is lost and reported once, an SC fails, an AMO
+  // faults, LRs are answered (never an endless retry); stores merged into a ReadShared granted
+  // Shared whose upgrade fails are lost and reported (fatal).
+  task automatic directed_upg_errors();
+    logic        [31:0] a;
+    logic        [31:0] old;
+    dcs_rsp_t           rsp;
+    bit                 en;
+    int unsigned        lm;
+    en            = ccfg.snoop_en;
+    ccfg.snoop_en = 0;
+    settle();
+    a = cfg.line_addr(6, cfg.set_pool[2]);
+    cbo(DCS_CBO_INVAL, a);
+    l2.force_grant = 1 + ib_coh_pkg::COH_GRANT_SHARED;
+    read_one(a);
+    settle();
+    l2.force_cu_err = 1;
+    store_upg_err(a + 4, 32'h0e_0001, "store to a Shared line, upgrade answered with an error");
+    st.push(a + 4, 4, 32'h0e_0002);
+    quiesce();
+    read_one(a + 4);
+    if (rd.last_rsp.rdata[31:0] !== 32'h0e_0002) fail("store after a failed upgrade not performed");
+    // Every CleanUnique of the line fails
+    a = cfg.line_addr(7, cfg.set_pool[2]);
+    cbo(DCS_CBO_INVAL, a);
+    l2.force_grant = 1 + ib_coh_pkg::COH_GRANT_SHARED;
+    read_one(a);
+    settle();
+    l2.cu_err_line_valid = 1;
+    l2.cu_err_line       = line_of(a);
+    store_upg_err(a + 4, 32'h0e_0003, "store, every upgrade of the line fails");
+    store_upg_err(a + 12, 32'h0e_0004, "second store, every upgrade of the line fails");
+    ev.axi_ev.delete();
+    read_lr(a + 8);
+    settle();
+    seq.op(DCS_SC, a + 8, AMO_SWAP, 32'h0e_0005, rsp);
+    if (rsp.err || !rsp.sc_fail) begin
+      fail($sformatf(
+           "SC, every upgrade of its line fails: err %0b sc_fail %0b", rsp.err, rsp.sc_fail));
+    end
+    expect_event(EKIND_BUS, ECLS_UNCORRECTED, "upgrades of an LR and an SC answered with errors");
+    seq.op(DCS_AMO, a + 16, AMO_ADD, 32'd1, rsp);
+    if (!rsp.err) fail("AMO, every upgrade of its line fails: no err");
+    expect_event(EKIND_BUS, ECLS_UNCORRECTED, "upgrade of an AMO answered with an error");
+    read_one(a + 16);
+    l2.cu_err_line_valid = 0;
+    // Stores merged into a ReadShared granted Shared, its upgrade answered with an error
+    a                    = cfg.line_addr(6, cfg.set_pool[3]);
+    cbo(DCS_CBO_INVAL, a);
+    settle();
+    ev.axi_ev.delete();
+    old             = refm.word(a + 4);
+    lm              = ccfg.lat_max;
+    ccfg.lat_max    = 40;
+    l2.force_grant  = 1 + ib_coh_pkg::COH_GRANT_SHARED;
+    l2.force_cu_err = 1;
+    rd.force_addr.push_back(a);
+    rd.force_lock.push_back(1'b0);
+    st.push(a + 4, 4, 32'h0e_0006);
+    quiesce();
+    expect_event(EKIND_BUS, ECLS_FATAL, "stores of a ReadShared granted Shared, upgrade failed");
+    ccfg.lat_max = lm;
+    settle();
+    refm.forget_word(a + 4, old);
+    read_one(a + 4);
+    if (rd.last_rsp.rdata[31:0] !== old) begin
+      fail($sformatf(
+           "store lost with a failed upgrade: %h read %h, expected the old word %h",
+           a + 4,
+           rd.last_rsp.rdata[31:0],
+           old
+           ));
+    end
+    wait_cycles(50);
+    if (ev.axi_ev.size() != 0) fail("more memory-side events than upgrade errors");
+    ccfg.snoop_en = en;
+    $display("%s: directed upgrade errors done at cycle %0d", Name, vif.cycle);
+  endtask
+
   // Directed errors: an error answer of every beat of a fill (the read answers err, a memory-side
   // event of the MSHR, the line not allocated: the next read refetches); the same flagged a
   // timeout; an error answer of a device read; an error completion of an uncached store
@@ -489,10 +652,10 @@ class ib_dcc_test;
   endtask
 
   function automatic void report();
-    $display("%s: mode %s: requests ReadShared %0d ReadUnique %0d CleanUnique %0d (with data %0d)",
+    $display("%s: mode %s: requests ReadShared %0d ReadUnique %0d CleanUnique %0d %s %0d %s %0d)",
              Name, mode, l2.n_req[ib_coh_pkg::COH_READ_SHARED],
              l2.n_req[ib_coh_pkg::COH_READ_UNIQUE], l2.n_req[ib_coh_pkg::COH_CLEAN_UNIQUE],
-             l2.n_cu_data);
+             "(with data", l2.n_cu_data, "with an error", l2.n_cu_err);
     $display("%s: requests WriteBack %0d (data dropped %0d) Evict %0d (silent %0d) %s %0d %s %0d",
              Name, l2.n_req[ib_coh_pkg::COH_WRITE_BACK], l2.n_wb_dropped,
              l2.n_req[ib_coh_pkg::COH_EVICT], l2.n_silent, "ReadNoSnoop",
@@ -534,7 +697,11 @@ class ib_dcc_test;
     $display("%s: coherent D-cache bench, mode %s", Name, mode);
     reset_dut(5);
     directed();
-    if (mode inside {"shared", "snoop"}) directed_ops();
+    if (mode inside {"shared", "snoop"}) begin
+      directed_ops();
+      directed_lr();
+      directed_upg_errors();
+    end
     directed_errors();
     random_phase("random traffic", 50);
     ccfg.lat_max       = 40;

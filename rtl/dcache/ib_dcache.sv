@@ -92,6 +92,7 @@ module ib_dcache
     input logic [Mshrs-1:0] ms_fill_upg_i,  // the upgrade was granted without data
     input logic [Mshrs-1:0] ms_fill_shared_i,  // the fill is granted Shared
     input logic [Mshrs-1:0] ms_fill_lost_i,  // the upgrade lost its line (answered by data)
+    output logic [Mshrs-1:0] ms_st_wait_o,  // a drained store waits for MSHR i's upgrade
     // Write-back buffer (in ib_dside): load, row copy, status and copy errors
     output logic wb_load_o,
     output logic [DcLineW-1:0] wb_load_line_o,
@@ -515,6 +516,7 @@ module ib_dcache
       .ms_fb_err_i     (ms_fb_err_i),
       .ms_fill_err_i   (ms_fill_err_i),
       .ms_fill_lost_i  (ms_fill_lost_i),
+      .ms_st_wait_o    (ms_st_wait_o),
       .wb_load_o       (wb_load_o),
       .wb_load_line_o  (wb_load_line_o),
       .wb_load_index_o (wb_load_index_o),

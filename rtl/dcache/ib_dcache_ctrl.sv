@@ -138,6 +138,7 @@ module ib_dcache_ctrl
     input logic [Mshrs-1:0] ms_fb_err_i,
     input logic [Mshrs-1:0] ms_fill_err_i,
     input logic [Mshrs-1:0] ms_fill_lost_i,  // an upgrade lost its line (answered by data)
+    output logic [Mshrs-1:0] ms_st_wait_o,  // the waiting store waits for MSHR i's upgrade
     // Write-back buffer
     output logic wb_load_o,
     output logic [DcLineW-1:0] wb_load_line_o,
@@ -395,6 +396,34 @@ module ib_dcache_ctrl
   assign l1_uc_only = l1_amo_ferr || ((l1_kind_q == LK_STORE) && st_nc_q);
   assign l1_dc_en   = dc_en_i && !(l1_pma_kind && ib_pma_hit(pma_i, l1_addr_q)) && !l1_uc_only;
 
+  // The waiting store waits for the upgrade (CleanUnique) of an MSHR that holds its line. If
+  // that upgrade is answered with an error the store cannot be performed: its memory-side
+  // event is fatal (ms_st_wait_o), and the store's next lookup drops it (l1_st_drop) instead of
+  // asking for the upgrade again, so an L2 that fails every upgrade of the line cannot keep it
+  // waiting. The flag belongs to the store in sr_*_q, which leaves only with its replay.
+  logic [Mshrs-1:0] ms_st_wait;
+  logic             st_drop_q;
+  logic             l1_st_drop;
+  logic             sr_done;
+
+  always_comb begin
+    for (int unsigned i = 0; i < Mshrs; i++) begin
+      ms_st_wait[i] = sr_pend_q && ms_active_i[i] && ms_upg_i[i]
+                   && (ms_line_i[i] == sr_addr_q[31:DcOffW]);
+    end
+  end
+
+  assign sr_done = l1_store && l1_st_rep_q && !sr_to_wait;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) st_drop_q <= 1'b0;
+    else if (sr_done) st_drop_q <= 1'b0;
+    else if ((fill_done_i & ms_fill_err_i & ms_st_wait) != '0) st_drop_q <= 1'b1;
+  end
+
+  assign l1_st_drop   = st_drop_q && l1_store && l1_st_rep_q;
+  assign ms_st_wait_o = ms_st_wait;
+
   ib_dcache_lookup #(
       .Cfg      (Cfg),
       .mem_rsp_t(mem_rsp_t)
@@ -416,6 +445,7 @@ module ib_dcache_ctrl
       .l1_way_i       (l1_way_q),
       .l1_replay_i    (l1_replay_q),
       .l1_st_rep_i    (l1_st_rep_q),
+      .st_drop_i      (l1_st_drop),
       .ld_pend_i      (ld_pend_q),
       .sr_pend_i      (sr_pend_q),
       .scrub_busy_i   (scrub_q),

@@ -206,6 +206,7 @@ module ib_dcache_l1
   logic [Mshrs-1:0] ms_fill_upg;
   logic [Mshrs-1:0] ms_fill_shared;
   logic [Mshrs-1:0] ms_fill_lost;
+  logic [Mshrs-1:0] ms_st_wait;
   logic wb_copy;
   logic [IndexW-1:0] wb_copy_index;
   logic [1:0] wb_copy_way;
@@ -346,6 +347,7 @@ module ib_dcache_l1
       .ms_fill_upg_i   (ms_fill_upg),
       .ms_fill_shared_i(ms_fill_shared),
       .ms_fill_lost_i  (ms_fill_lost),
+      .ms_st_wait_o    (ms_st_wait),
       .wb_copy_i       (wb_copy),
       .wb_copy_index_i (wb_copy_index),
       .wb_copy_way_i   (wb_copy_way),
@@ -576,6 +578,7 @@ module ib_dcache_l1
       .fill_done_i    (fill_done),
       .ms_beat_err_i  (ms_beat_err),
       .ms_has_store_i (ms_has_store),
+      .ms_st_wait_i   (ms_st_wait),
       .ms_line_i      (ms_line),
       .wb_aw_valid_i  (wb_aw_valid),
       .wb_aw_addr_i   (wb_aw_addr),

@@ -37,6 +37,7 @@ module ib_dcache_lk_act
     input  logic                     read_lock_i,     // the read is an LR
     input  logic                     store_i,
     input  logic                     store_behind_i,  // behind a waiting store
+    input  logic                     st_drop_i,       // the store's line's upgrade failed
     input  logic                     seq_i,           // sequenced operation
     input  dcs_op_e                  seq_op_i,
     input  logic                     snp_i,
@@ -257,7 +258,12 @@ module ib_dcache_lk_act
         ld_to_wait = 1'b1;
       end
     end else if (store_i) begin
-      if (!dc_en_i) begin
+      if (st_drop_i) begin
+        // The waiting store's upgrade was answered with an error: the store is lost (its
+        // memory-side event was fatal) and dropped, as a store merged into a failed refill, and
+        // never asks for the upgrade again.
+        sr_resolve = 1'b1;
+      end else if (!dc_en_i) begin
         // Disabled: written to memory uncached; a line still in the cache (the cache was not
         // cleaned before it was disabled) takes the store too, so that a later write-back does
         // not overwrite it with older data. Not while the write-back buffer holds the line (its
@@ -463,6 +469,9 @@ module ib_dcache_lk_act
   a_write_unique :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (wr_hit || sq_to_amo) && dc_en_i |-> hit_unique_i);
+  // Only the waiting store's replay is dropped.
+  a_drop_store :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) st_drop_i |-> store_i);
   // A snoop takes a dirty line only into the idle snoop line.
   a_snp_load_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) snp_load |-> sl_free_i);

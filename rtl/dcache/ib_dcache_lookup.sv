@@ -43,6 +43,7 @@ module ib_dcache_lookup
     input logic [1:0] l1_way_i,
     input logic l1_replay_i,  // replay of the pending read
     input logic l1_st_rep_i,  // replay of the waiting store
+    input logic st_drop_i,  // ... which is dropped: its line's upgrade failed
     input logic ld_pend_i,  // a read is pending
     input logic sr_pend_i,  // a store waits
     input logic scrub_busy_i,  // the scrub register is full
@@ -366,6 +367,7 @@ module ib_dcache_lookup
       .read_lock_i   (l1_lock_i),
       .store_i       (l1_store),
       .store_behind_i(l1_store_behind),
+      .st_drop_i     (st_drop_i),
       .seq_i         (l1_sq),
       .seq_op_i      (l1_seq_i.op),
       .snp_i         (l1_snp),

@@ -40,6 +40,7 @@ module ib_dcache_memport
     input logic [Mshrs-1:0] fill_done_i,  // the engine ended MSHR i's fill
     input logic [Mshrs-1:0] ms_beat_err_i,
     input logic [Mshrs-1:0] ms_has_store_i,
+    input logic [Mshrs-1:0] ms_st_wait_i,  // a drained store waits for MSHR i's upgrade
     input logic [Mshrs-1:0][DcLineW-1:0] ms_line_i,
     // Write-back lines
     input logic [WbN-1:0] wb_aw_valid_i,
@@ -408,10 +409,14 @@ module ib_dcache_memport
     end
   end
 
-  // Bus errors and timeouts of refills, the uncached path and write-backs. A failed
-  // beat of a refill holding a committed store and any write error lose data: fatal.
+  // Bus errors and timeouts of refills, the uncached path and write-backs. A failed beat of a
+  // refill holding a committed store, an error answer of an upgrade a drained store waits for
+  // (the store is then dropped) and any write error lose data: fatal.
   logic          [Mshrs+1:0] axi_ev;
   ib_err_event_t [Mshrs+1:0] axi_ev_d;
+  logic          [Mshrs-1:0] ms_st_lost;  // a store is lost if the MSHR's request fails
+
+  assign ms_st_lost = ms_has_store_i | ms_st_wait_i;
 
   always_comb begin
     for (int unsigned i = 0; i < Mshrs + 2; i++) begin
@@ -422,9 +427,9 @@ module ib_dcache_memport
     for (int unsigned i = 0; i < Mshrs; i++) begin
       axi_ev[i]             = ms_beat_err_i[i];
       axi_ev_d[i].kind      = rd_to[i] ? EKIND_TIMEOUT : EKIND_BUS;
-      axi_ev_d[i].cls       = ms_has_store_i[i] ? ECLS_FATAL : ECLS_UNCORRECTED;
+      axi_ev_d[i].cls       = ms_st_lost[i] ? ECLS_FATAL : ECLS_UNCORRECTED;
       axi_ev_d[i].addr      = {ms_line_i[i], 5'b00000};
-      axi_ev_d[i].requester = ms_has_store_i[i] ? EREQ_DRAIN : EREQ_CORE_A;
+      axi_ev_d[i].requester = ms_st_lost[i] ? EREQ_DRAIN : EREQ_CORE_A;
     end
     // The uncached path: a bus error or timeout, or an exclusive access that ended without
     // EXOKAY (never in the same cycle: the latter needs an OKAY response).
