@@ -449,11 +449,13 @@ fatal memory-side event, one CleanUnique, the word unchanged; a later store to t
 performed), every CleanUnique of one line answered with an error (two stores, each reported
 and dropped after one CleanUnique; an SC fails, an AMO faults, events uncorrected) and stores
 merged into a ReadShared granted Shared whose upgrade fails (a fatal event, the stores lost).
-On the source before the D-side's bound, ``tb_dcache_coh`` ftl ``shared`` seed 1 failed at the
-first of these (the event was uncorrected, the store asked again and was performed), and
-with every upgrade of the line failing it asked 167 CleanUniques in 3,000 cycles for one
-store. On this source ``make test-dcache`` (the 16 coherent runs and the four ``tb_dcache``
+``make test-dcache`` (the 16 coherent runs and the four ``tb_dcache``
 runs) passes, channel ``snoop`` included (still listed in ``DCC_KNOWN_FAIL``). The L2 unit
-bench acknowledges failed fills too: ``make test-l2`` passes (88 runs, both configurations;
-before the L2 waited for those acknowledges, ftl ``few`` and ``many`` with seed 1 failed on
-``a_ack_expected``). No cluster test answers a bus error (:doc:`known_issues`).
+bench acknowledges failed fills too: ``make test-l2`` passes (88 runs, both configurations).
+In ftl and channel, ``make test-top-<cfg>-<test>`` for the 19 ``dc_*``
+tests of ``TB_DC_TESTS`` and ``fault_axi_d`` pass, their logs identical, cycle for cycle, to
+those of the source before these changes (the bridge of ``ib_top`` answers no upgrade with an
+error). ``make test-cluster`` passes (14 runs, both configurations; ``cl_sb`` in channel
+passes too and stays listed in ``CL_KNOWN_FAIL``); none of its tests answers a bus error
+(:doc:`known_issues`). Not run on this source: the rest of ``make test-top``, ``make test-ls``,
+coverage, formal and mutants.

@@ -99,9 +99,9 @@ module ib_dc_coh_checker #(
             end
           end
         end
-        busy[cif.req_id]    = 1;
-        op[cif.req_id]      = cif.req_op;
-        line[cif.req_id]    = cif.req_addr[31:5];
+        busy[cif.req_id] = 1;
+        op[cif.req_id]   = cif.req_op;
+        line[cif.req_id] = cif.req_addr[31:5];
         if (coh_req_has_data(cif.req_op)) wd_len.push_back(int'(cif.req_len) + 1);
       end
       if (wd_hs) begin
