@@ -36,6 +36,16 @@ CL_VFLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
              +incdir+dv/tb +incdir+dv/agents/axi +incdir+dv/agents/axi_mem +incdir+dv/env \
              +incdir+dv/cluster
 
+# Extended tests of the cluster bench (tb_cluster's test ib_cl_xtest: the cluster page model,
+# timer and MSIP, counters, memory attributes, external pin interrupts, halt groups over the
+# debug APB port; doc/verification.rst, cluster bench). Each is a program of dv/tests/cases.
+CL_XTESTS := cl_tmsip cl_l2ctl cl_nc cl_pinirq cl_haltgrp
+CL_TESTS += $(CL_XTESTS)
+CL_EXTRA_cluster := dv/tb/ib_apb_if.sv dv/agents/apb/ib_apb_pkg.sv dv/cluster/ib_cl_x_pkg.sv
+CL_VFLAGS += +incdir+dv/agents/apb
+$(foreach p,$(CL_XTESTS),$(eval $(call tb_sw_rules,cl,$(p))))
+$(foreach p,$(CL_XTESTS),$(eval $(TB_SW_DIR)/cl/$(p).elf: $(TB_CASES)/ib_link_cluster.ld))
+
 # Benches: cluster (tb_cluster on ib_cluster, programs of the cl image set) and cluster-ls, the
 # bench's validation system (tb_cl_ls: ib_top_ls in split mode, D-caches off, one shared memory;
 # programs of the cl-uc image set, cl_l2flush left out as the pair has no cluster page).
@@ -50,7 +60,7 @@ CL_TESTS_cluster := $(CL_TESTS)
 CL_TOP_cluster-ls := tb_cl_ls
 CL_F_cluster-ls := rtl/top.f
 CL_SW_cluster-ls := cl-uc
-CL_TESTS_cluster-ls := $(filter-out cl_l2flush,$(CL_TESTS))
+CL_TESTS_cluster-ls := $(filter-out cl_l2flush $(CL_XTESTS),$(CL_TESTS))
 CL_BENCHES := cluster cluster-ls
 
 TB_SW_LAYOUT_cl-uc := $(TB_SW_LAYOUT_cl) -DCL_UNCACHED
@@ -61,11 +71,11 @@ $(foreach p,$(CL_TESTS),$(eval $(TB_SW_DIR)/cl-uc/$(p).elf: $(TB_CASES)/ib_link_
 define cl_cfg_rules
 CL_SIM_$(1)_$(2) := $(TB_BUILD)/$(1)-$(2)/obj/V$(CL_TOP_$(1))
 
-$$(CL_SIM_$(1)_$(2)): $(CL_DEPS) dv/cluster/$(CL_TOP_$(1)).sv $(CL_CPP_$(1)) $(MODEL_DPI_SRCS) $(MODEL_DPI_PKG) $(shell find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f')
+$$(CL_SIM_$(1)_$(2)): $(CL_DEPS) $(CL_EXTRA_$(1)) dv/cluster/$(CL_TOP_$(1)).sv $(CL_CPP_$(1)) $(MODEL_DPI_SRCS) $(MODEL_DPI_PKG) $(shell find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f')
 	@mkdir -p $(TB_BUILD)/$(1)-$(2)
 	$(VERILATOR) $(CL_VFLAGS) --top-module $(CL_TOP_$(1)) $(call tb_cfg_define,$(2)) \
 	  -Mdir $(TB_BUILD)/$(1)-$(2)/obj -f $(CL_F_$(1)) $(MODEL_DPI_PKG) $(CL_COMMON_SRCS) \
-	  dv/cluster/$(CL_TOP_$(1)).sv $(abspath $(MODEL_DPI_SRCS) $(CL_CPP_$(1))) \
+	  $(CL_EXTRA_$(1)) dv/cluster/$(CL_TOP_$(1)).sv $(abspath $(MODEL_DPI_SRCS) $(CL_CPP_$(1))) \
 	  > $(TB_BUILD)/$(1)-$(2)/build.log 2>&1 || { tail -40 $(TB_BUILD)/$(1)-$(2)/build.log; exit 1; }
 
 .PHONY: tb-$(1)-$(2) test-$(1)-$(2)

@@ -9,7 +9,9 @@
 // coherence checker. A load from a device region (the cluster page of the core-local block, the
 // peripheral port, the AXI device region) gives the model the value the core read, unchecked.
 // A store to the program's tohost word ends the core's program (exit code
-// value >> 1); stores to tb_result are kept as the program's result words.
+// value >> 1); stores to tb_result are kept as the program's result words. With irq_obs set (the
+// extended tests), the interrupt request the core's pipeline sees goes to the model each cycle
+// before that cycle's records (ib_ref_set_irq), so that the model accepts the takes.
 class ib_cl_core_chk;
 
   int unsigned             core;
@@ -18,7 +20,7 @@ class ib_cl_core_chk;
   ib_cl_coh_checker        coh;
   bit               [31:0] tohost;
   bit               [31:0] result_base;
-  bit               [31:0] result                                                       [64];
+  bit               [31:0] result                                                         [64];
   bit                      done;
   bit               [31:0] exit_val;
   longint unsigned         t_done;
@@ -29,6 +31,7 @@ class ib_cl_core_chk;
   bit                      failed;
   string                   fail_msg;
   bit                      trace;  // +CL_TRACE: print each access passed to the checker
+  bit                      irq_obs;  // report vif.core_irq[core] to the model every cycle
 
   function new(int unsigned core, ib_pkg::ib_cfg_t cfg, virtual ib_cl_if vif,
                ib_cl_coh_checker coh);
@@ -161,6 +164,14 @@ class ib_cl_core_chk;
     ib_pkg::ib_retire_t r[2];
     if (vif.rst_n !== 1'b1 || failed || done) return;
     r = (core == 0) ? vif.ret0 : vif.ret1;
+    if (irq_obs) begin
+      ib_pkg::ib_irq_t q = vif.core_irq[core];
+      void'(ib_ref_dpi_pkg::ib_ref_select(core));
+      ib_ref_dpi_pkg::ib_ref_set_irq(
+          {20'h0, q.meip === 1'b1, 3'b000, q.mtip === 1'b1, 3'b000, q.msip === 1'b1, 3'b000},
+          32'(q.ext_id), 32'(q.nmi === 1'b1));
+      void'(ib_ref_dpi_pkg::ib_ref_select(0));
+    end
     for (int s = 0; s < 2; s++) begin
       if (r[s].kind == ib_pkg::RET_NONE) continue;
       check_record(r[s], s);

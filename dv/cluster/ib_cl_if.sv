@@ -1,6 +1,8 @@
 // ib_cl_if: the cluster bench's view of ib_cluster beside its AXI master: resets, static inputs
 // and fetch enables driven by the test, both cores' retirement ports (observed inside the
-// cluster, paths in ib_cl_paths.svh), the fault outputs and the bench's own error flags.
+// cluster, paths in ib_cl_paths.svh), the fault outputs and the bench's own error flags; the
+// interrupt pins driven by the test, and the observation points of the extended tests (each
+// core's interrupt request as its pipeline sees it, its halted state, the snoop handshakes).
 interface ib_cl_if (
     input logic clk  // core clock
 );
@@ -27,4 +29,14 @@ interface ib_cl_if (
   logic                      id_hi_seen;
   logic                      asserts_on;  // assertions on (from the first clock edge)
   int unsigned               periph_reqs;
+  // Interrupt pins of core c (bits past Cfg.IrqSources unused) and NMI, driven by the test
+  logic               [63:0] irq                                                      [2];
+  logic               [ 1:0] nmi;
+  // Observed: the interrupt request at each core's pipeline (MEIP with its source, MTIP, MSIP,
+  // NMI), each core's debug-mode state, the snoop handshakes of the L2 to each core
+  ib_pkg::ib_irq_t           core_irq                                                 [2];
+  logic               [ 1:0] halted;
+  logic               [ 1:0] snp_hs;
+  // The debug port's core select (dbg_paddr_i[12]) for the APB master of the test
+  logic                      dbg_core;
 endinterface : ib_cl_if

@@ -10,7 +10,9 @@
 // litmus outcomes, final line contents), no model mismatch, no coherence violation or
 // unresolved load, each core made at least MinReads reads of AXI memory and read bytes the
 // other core stored, no fault output rose, no peripheral request and no AXI ID above 15 was
-// seen. Prints "PASS cl <prog>" or "FAIL cl <prog>: <first failure>".
+// seen. Prints "PASS cl <prog>" or "FAIL cl <prog>: <first failure>". An extended test
+// (ib_cl_xtest) adds its checks through the hooks start_hook (once fetch is enabled), cycle_hook
+// (each cycle after the records are checked) and report_hook (at the end, before the verdict).
 class ib_cl_test;
 
   localparam int unsigned MinReads = 10;
@@ -39,6 +41,15 @@ class ib_cl_test;
     init_mem = new();
     coh      = new(init_mem);
     for (int c = 0; c < 2; c++) chk[c] = new(c, cfg, vif, coh);
+  endfunction
+
+  virtual task start_hook();
+  endtask
+
+  virtual function void cycle_hook();
+  endfunction
+
+  virtual function void report_hook();
   endfunction
 
   function void fail(string msg);
@@ -133,11 +144,13 @@ class ib_cl_test;
     repeat (8) @(posedge vif.clk);
     if (errors.size() == 0) vif.fetch_enable <= 2'b11;
     t0 = vif.cycle;
+    start_hook();
     while (errors.size() == 0 && !(chk[0].done && chk[1].done)) begin
       @(negedge vif.clk);
       chk[0].sample();
       chk[1].sample();
       coh.process(vif.cycle);
+      cycle_hook();
       if (vif.fault === 1'b1 || vif.safe_state === 1'b1 || vif.reset_req === 1'b1) begin
         fail($sformatf(
              "fault output raised (fault %b, safe state %b, reset request %b)",
@@ -213,6 +226,7 @@ class ib_cl_test;
     check(vif.id_hi_seen !== 1'b1, "an AXI ID above 15 on the L2's master");
     check(vif.asserts_on === 1'b1, "the simulation's assertions are not on");
     check(vif.periph_reqs == 0, $sformatf("%0d peripheral requests", vif.periph_reqs));
+    report_hook();
     $display("[cl] %s", coh.summary());
     foreach (mem[i]) begin
       $display("[cl] AXI port %0d: %0d read bursts, %0d write bursts", i, mem[i].drv.n_reads,

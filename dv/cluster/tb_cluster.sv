@@ -4,9 +4,13 @@
 // ib_axi_if (the cluster issues IDs 0 to 13, so the interface's 4-bit IDs carry them; a higher
 // ID sets id_hi_seen) with the AXI protocol checker on it. Per core: the TCM slave port idle
 // (valids low, bready and rready high), the peripheral port answered one cycle after each
-// request (read data zero, no error; requests are counted), interrupts and NMI low. The debug
-// APB port is idle (psel low). Both cores' retirement ports are observed at the paths of
-// ib_cl_paths.svh. The test (ib_cl_test) runs the program given by +PROG.
+// request (read data zero, no error; requests are counted), interrupt pins and NMI from the
+// test (low unless the program asks for pin interrupts). The debug APB port is driven by the
+// test's APB master (ib_apb_driver on an ib_apb_if, dbg_paddr_i[12] from cl_if.dbg_core; idle
+// unless the program asks for a debug sequence). Both cores' retirement ports, interrupt
+// requests, debug-mode states and the L2's snoop handshakes are observed at the paths of
+// ib_cl_paths.svh. The test (ib_cl_xtest, the base test ib_cl_test with the extended checks)
+// runs the program given by +PROG.
 `include "ib_cl_paths.svh"
 
 module tb_cluster;
@@ -41,6 +45,28 @@ module tb_cluster;
   );
 
   initial axi_m_if.bus_bytes = AxiSw;
+
+  ib_apb_if apb_if (
+      .pclk   (dbg_clk),
+      .presetn(cl_if.dbg_rst_n)
+  );
+
+  initial begin
+    apb_if.psel    = 1'b0;
+    apb_if.penable = 1'b0;
+    apb_if.paddr   = '0;
+    apb_if.pwrite  = 1'b0;
+    apb_if.pwdata  = '0;
+    apb_if.pstrb   = '0;
+    apb_if.pprot   = '0;
+    cl_if.dbg_core = 1'b0;
+    cl_if.irq      = '{default: '0};
+    cl_if.nmi      = '0;
+  end
+
+  logic [NC-1:0][IrqN-1:0] irq_pins;
+  assign irq_pins[0] = cl_if.irq[0][IrqN-1:0];
+  assign irq_pins[1] = cl_if.irq[1][IrqN-1:0];
 
   // ---------------------------------------------------------------------------------------------
   // AXI master of the L2 onto the 4-bit interface
@@ -182,20 +208,20 @@ module tb_cluster;
       .periph_rvalid_i(periph_rvalid),
       .periph_rdata_i ('0),
       .periph_err_i   ('0),
-      .irq_i          ('0),
-      .nmi_i          ('0),
+      .irq_i          (irq_pins),
+      .nmi_i          (cl_if.nmi),
       .dbg_pclk_i     (dbg_clk),
       .dbg_presetn_i  (cl_if.dbg_rst_n),
-      .dbg_psel_i     (1'b0),
-      .dbg_penable_i  (1'b0),
-      .dbg_paddr_i    ('0),
-      .dbg_pwrite_i   (1'b0),
-      .dbg_pwdata_i   ('0),
-      .dbg_pstrb_i    ('0),
-      .dbg_pprot_i    ('0),
-      .dbg_pready_o   (),
-      .dbg_prdata_o   (),
-      .dbg_pslverr_o  (),
+      .dbg_psel_i     (apb_if.psel),
+      .dbg_penable_i  (apb_if.penable),
+      .dbg_paddr_i    ({cl_if.dbg_core, apb_if.paddr}),
+      .dbg_pwrite_i   (apb_if.pwrite),
+      .dbg_pwdata_i   (apb_if.pwdata),
+      .dbg_pstrb_i    (apb_if.pstrb),
+      .dbg_pprot_i    (apb_if.pprot),
+      .dbg_pready_o   (apb_if.pready),
+      .dbg_prdata_o   (apb_if.prdata),
+      .dbg_pslverr_o  (apb_if.pslverr),
       .wdt_clk_i      (wdt_clk),
       .wdt_rst_ni     (cl_if.wdt_rst_n),
       .fault_o        (cl_if.fault),
@@ -247,10 +273,14 @@ module tb_cluster;
   // ---------------------------------------------------------------------------------------------
   // Retirement ports of both cores
   // ---------------------------------------------------------------------------------------------
-  assign cl_if.ret0[0] = `IB_CL_RETIRE(0) [0];
-  assign cl_if.ret0[1] = `IB_CL_RETIRE(0) [1];
-  assign cl_if.ret1[0] = `IB_CL_RETIRE(1) [0];
-  assign cl_if.ret1[1] = `IB_CL_RETIRE(1) [1];
+  assign cl_if.ret0[0]     = `IB_CL_RETIRE(0) [0];
+  assign cl_if.ret0[1]     = `IB_CL_RETIRE(0) [1];
+  assign cl_if.ret1[0]     = `IB_CL_RETIRE(1) [0];
+  assign cl_if.ret1[1]     = `IB_CL_RETIRE(1) [1];
+  assign cl_if.core_irq[0] = `IB_CL_CORE_IRQ(0);
+  assign cl_if.core_irq[1] = `IB_CL_CORE_IRQ(1);
+  assign cl_if.halted      = `IB_CL_HALTED;
+  assign cl_if.snp_hs      = `IB_CL_SNP_VALID & `IB_CL_SNP_READY;
 
   // Power-up: the L2's deferred assertions are not gated by reset and would judge the random
   // state of its pipeline registers at time 0, before the first reset edge has reached them
@@ -264,10 +294,10 @@ module tb_cluster;
   end
 
   initial begin
-    ib_axi_pkg::ib_axi_vif vifs [$];
-    ib_cl_pkg::ib_cl_test  test;
+    ib_axi_pkg::ib_axi_vif   vifs [$];
+    ib_cl_x_pkg::ib_cl_xtest test;
     vifs.push_back(axi_m_if);
-    test = new(cl_if, vifs);
+    test = new(cl_if, vifs, axi_m_if, apb_if);
     test.run();
   end
 
