@@ -13,11 +13,12 @@ define ``IB_CFG_CHANNEL``), which also sets the L2's geometry (``L2Bytes``, ``L2
 
 Status: built in RTL (``rtl/cluster/``) and checked by ``make lint`` (Verilator ``-Wall`` and
 slang) and ``make elab`` (Yosys: no latch, loop, undriven or multiply driven net) as a top of its
-own in both configurations, and simulated by one smoke test (``make test-cluster-smoke``,
-Verification below); no cluster testbench with checkers exists yet, so the behaviour below is
-verified only as far as that test reaches, and the figures of the architecture's cluster
-section (L2 hit latency, upgrade latency, two-core IPC, streaming) are not measured. Limits:
-:doc:`known_issues` (Two-core cluster).
+own in both configurations, and simulated by the cluster bench (``make test-cluster``: both
+cores' reference models, a coherence checker, a model of the cluster page; Verification below)
+and a smoke test (``make test-cluster-smoke``). What the bench does not simulate is listed in
+:doc:`known_issues` (Two-core cluster), with the cluster's other limits; the figures of the
+architecture's cluster section (L2 hit latency, upgrade latency, two-core IPC, streaming) are
+not measured.
 
 Structure
 ---------
@@ -301,17 +302,49 @@ What the testbench drives
 Verification
 ------------
 
+The cluster bench, ``tb_cluster`` (``dv/cluster``, ``make test-cluster``, part of ``make
+test``; :doc:`verification`, cluster bench, gives its checks and programs in full), runs one
+program on both cores of ``ib_cluster`` in ftl and in channel, with an AXI memory model on the
+L2's master (random ready and latency, reads of different IDs reordered, an exclusive monitor
+per ID), the AXI protocol checker on it and the units' assertions on. Checked: every retirement
+record of each core by its own instance of the reference model (which takes the interrupt
+request its core sees); every access of AXI memory by a per-byte coherence checker (the RVWMO
+coherence rules and the atomicity of AMOs and LR/SC); the cluster page by a model written from
+this chapter (register reads, ``MTIME`` counting one per cycle, each core's MTIP and MSIP against
+``MTIMECMPc`` and ``MSIPc``, the takes, the event counters against the bench's own counts of
+AXI and snoop handshakes, memory after a clean or flush by address); the attribute of every AXI
+transaction against a program's non-cacheable block; external pin pulses each taken once within
+the interrupt latency target; the halt groups through the debug APB port; each program's own
+checks. Programs: coherent counters with AMOs and LR/SC, the litmus tests MP, SB, LB and 2+2W,
+false sharing, L1 and L2 evictions, L2 flushes racing stores (``cl_amo_cnt``, ``cl_lrsc_cnt``,
+``cl_mp``, ``cl_sb``, ``cl_fshare``, ``cl_evict``, ``cl_l2flush``); the timer and MSIP message
+passing with handlers in ITCM (``cl_tmsip``); the L2 control registers and counters
+(``cl_l2ctl``); non-cacheable, uncached and device accesses mixed with cacheable ones
+(``cl_nc``); pin interrupts during coherent traffic (``cl_pinirq``); halt groups
+(``cl_haltgrp``).
+
+Results (``make test-cluster``): the twelve programs pass in both configurations (24 runs), with
+no model mismatch, coherence violation or unresolved load. Figures of these runs (ftl,
+channel): a software interrupt's handler starts 7.3 and 7.0 cycles on average (at most 12 and
+9) after the record of the other core's ``MSIP`` store, 9.3 and 9.1 cycles (at most 14 and 11)
+after the core's MSIP input rose; a timer handler 9.2 and 9.0 cycles (at most 11 and 9) after
+the MTIP input rose, about 11 after ``MTIME`` reached the compare; a pin interrupt's handler 13.2
+cycles on average after the edge that sampled the pin, at most 18 and 16 (target 20); with
+``HALTGRP`` = 3, core 1 halted 2 and 6 cycles after core 0 (``make test-cluster-ftl-cl_tmsip``,
+``-cl_pinirq``, ``-cl_haltgrp`` and the channel targets; the chapter states no bound for the
+group halt, the bench allows 1,000 cycles).
+
 ``make test-cluster-smoke`` (``dv/cluster_smoke``, part of ``make test``; one run per
 configuration, ``test-cluster-smoke-ftl`` and ``-channel``): ``tb_cluster_smoke`` instances
 ``ib_cluster`` with a behavioral AXI4 memory on the L2's master (``ib_smoke_axi_mem``, written
 from the AXI4 specification: INCR and WRAP bursts, one burst at a time per channel) and a
-responder per peripheral port; the TCM slave ports and the debug port stay idle. Both cores run
-``dv/tests/cases/cl_smoke.S`` from AXI memory (their I-caches' ReadOnce fills through the L2):
+responder per peripheral port. Both cores run ``dv/tests/cases/cl_smoke.S`` from AXI memory:
 each stores its signature into its own line, adds 1 to a shared counter 64 times with
-``AMOADD.W`` (each AMO needs the counter's line unique in its D-cache), waits until the counter
-is 128 and the other core's signature is visible, and writes ``CL_CORE``, the counter and the
-other's signature to its peripheral port. The bench checks these against the values the program
-defines (core index, 128, ``0xC0DE0000`` + the other hart) and that ``fault_o`` stays low; the
-units' assertions are on. It passes in ftl and channel (both cores done by cycle 5,564 and 6,257
-after reset). It does not check the order or the values of the individual accesses (no reference
-model, no coherence checker), interrupts, debug, the L2 control, errors or the TCM ports.
+``AMOADD.W``, waits until the counter is 128 and the other core's signature is visible, and
+writes ``CL_CORE``, the counter and the other's signature to its peripheral port; the bench
+checks these and that ``fault_o`` stays low. It passes in ftl and channel (both cores done by
+cycle 5,532 and 6,224 after reset).
+
+Not simulated: the L2's error injection and ECC correction, the cluster fault collector and
+the NMI routing of ``CLNMI``, NMIs, DMA through the TCM slave ports, reset under traffic, bus
+errors (the memory model answers OKAY) and the rest listed in :doc:`known_issues`.

@@ -810,11 +810,20 @@ Shared L2
 
 Two-core cluster
 
-* The cluster bench (``make test-cluster``) runs programs of both cores on cacheable AXI
-  memory only: the debug APB split, the halt groups, the timer and MSIP, the L2 control other
-  than flush by address and whole, the counters, the L2's error injection, the cluster
-  collector, uncached and non-cacheable accesses, DMA into the TCMs, interrupts and reset under
-  traffic have not been simulated, and no bus error is answered.
+* The cluster bench (``make test-cluster``, :doc:`verification`, cluster bench) runs programs
+  of both cores on cacheable, non-cacheable (attribute region) and uncached (D-cache off) AXI
+  memory and the AXI device region, with the cluster timer and MSIP, pin interrupts during
+  coherent traffic, the L2 control (enable, invalidate, clean and flush by address and whole,
+  status), the counters and the halt groups over the debug APB split. Not simulated: the L2's
+  error injection and ECC correction (``L2INJ``), the cluster collector and the NMI routing of
+  ``CLNMI``, NMIs, DMA into the TCMs, reset under traffic, a compare or ``MTIME`` above 32 bits
+  with a take, ``HALTSTS``'s pending-request bits, halt-on-reset and single step in the cluster;
+  no bus error is answered. ``L2CNT_LOOKUP``, ``L2CNT_HIT`` and ``L2CNT_BINV`` are checked only
+  by their relations (HIT + MISS <= LOOKUP, BINV <= SNOOP, and LOOKUP 0 while ``L2CTRL.EN`` is
+  low), ``L2CNT_VICTWB`` by an upper bound (the bench cannot tell a victim's write-back from a
+  maintenance one). The chapter defines no way mask or partition of the L2. The cluster page's
+  model allows 8 cycles between an access and its record and 8 cycles from a register to a
+  core's interrupt input, so a delay of that size is not detected.
 * Cluster bench, ``cl_sb`` in channel (``make test-cluster-channel-cl_sb``, listed in
   ``CL_KNOWN_FAIL``): store buffering with ``fence rw,rw`` on both cores breaks RVWMO. In round
   20 of phase 1 core 0's store to x retired at cycle 7752 and its load of y after the fence

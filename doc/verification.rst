@@ -1019,8 +1019,9 @@ Cluster bench
 ``tb_cluster`` (``dv/cluster``, ``dv/cluster/cluster.mk``) runs bare-metal programs on both
 cores of ``ib_cluster``, in ftl and in channel. It is written from the two-core cluster section
 of the architecture, :doc:`coherence`, :doc:`l2` and :doc:`cluster`; of the cluster's RTL it
-reads the port list and, as observation points only, the two cores' retirement ports
-(``dv/cluster/ib_cl_paths.svh``). Targets: ``make tb-cluster-<cfg>`` builds the simulator (no
+reads the port list and, as observation points only, the two cores' retirement ports, the
+interrupt request each core's pipeline sees, the cores' debug-mode states and the L2's snoop
+handshakes (``dv/cluster/ib_cl_paths.svh``). Targets: ``make tb-cluster-<cfg>`` builds the simulator (no
 coverage instrumentation: two complexes and the L2), ``make test-cluster-<cfg>-<prog>`` runs one
 program, ``make test-cluster`` every program in both configurations with a summary (``PASS``,
 ``FAIL``, ``KNOWN-FAIL`` per test from ``CL_KNOWN_FAIL``), ``make test-cluster-coh`` the
@@ -1040,8 +1041,11 @@ Bench:
   with the AXI protocol checker ``ib_axi_sva`` on the port. The cluster's IDs are 0 to 13, so
   the memory model's 4-bit IDs carry them; a higher ID fails the test;
 * per core: the TCM slave port idle, the peripheral port answered one cycle after each request
-  (the programs make none; a request fails the test), interrupts and NMI low; the debug port
-  idle; ``fault_o``, ``safe_state_o`` and ``reset_req_o`` must stay low;
+  (the programs make none; a request fails the test), NMI low, the interrupt pins driven by the
+  test (pulses for a program that asks for them, else low); the debug port driven by the
+  top-level environment's APB master (``ib_apb_driver`` of ``dv/agents/apb``, with
+  ``dbg_paddr_i[12]`` as the core select; idle unless a program asks for the debug sequence);
+  ``fault_o``, ``safe_state_o`` and ``reset_req_o`` must stay low;
 * both cores boot at ``_start`` of one image (hart IDs ``hart_id_i`` = 0 and 1; the programs
   read ``mhartid`` to take their role), code and shared data in AXI memory, tohost and bss in
   each core's DTCM (``dv/tests/cases/ib_link_cluster.ld``).
@@ -1071,7 +1075,47 @@ Checks:
   load whose store cannot be told apart fails the test (the programs are written so that none
   occurs);
 * each program's own checks, its exit code (0) through tohost; at least ten reads of AXI
-  memory per core and bytes of the other core's stores read by each core.
+  memory per core and bytes of the other core's stores read by each core;
+* the test class is ``ib_cl_xtest`` (``ib_cl_test`` with the checks below, each enabled by the
+  program's symbols). The core checkers pass the interrupt request each core's pipeline sees
+  to its model every cycle, so the model accepts a take only while its cause was requested and
+  enabled;
+* ``ib_cl_page_chk``, a model of the cluster page written from :doc:`cluster` and the machine
+  timer of :doc:`irq`, driven by both cores' retirement records (an access to the page is
+  performed up to 8 cycles before its record, so each point of time is an interval): reads of
+  ``CL_INFO`` (from the configuration), ``CL_CORE`` (the reading core), the RW registers (reset
+  values where the chapter gives them, else as written, either value within a write of the
+  other core), reserved bits of ``L2STS`` and ``HALTSTS``, ``L2CNTCTL.EN``; ``MTIME`` and the
+  ``time`` CSR must count one per cycle from one start (each read narrows the start, an empty
+  interval fails); each core's MTIP input must be 1 once ``MTIME >= MTIMECMPc`` has held 8
+  cycles and 0 while it does not hold, its MSIP input the written ``MSIPc`` bit, outside 8
+  cycles around a write; every interrupt record's cause must be MSIP, MTIP or an external
+  source; the takes are counted per core and cause against the program's numbers
+  (``cl_take_exp``) and order (``cl_msip_pingpong``), and the latency from the event to the
+  record of the handler's first instruction is reported. Each read of ``L2CNT_AXIRD``,
+  ``L2CNT_AXIWR`` and ``L2CNT_SNOOP`` must lie between the bench's counts (``ib_cl_axi_cnt``:
+  AR, AW and snoop handshakes sampled every cycle) over the enabled time since the last clear,
+  taken with the access intervals inward and outward and 4 cycles from event to count;
+  ``L2CNT_MISS`` against the line reads (IDs 0 to 7, within 256 cycles after the miss),
+  ``L2CNT_VICTWB`` at most the line writes (IDs 8 to 11), ``L2CNT_ECCFIX`` 0. After a clean or
+  flush by address, at the first ``L2STS`` read with BUSY clear, the memory behind the L2 must
+  hold the core's model value of the line's word (``cl_l2op_memchk``);
+* ``ib_cl_axi_cnt`` also checks the memory attribute of every AXI transaction against a
+  program's non-cacheable block (``cl_nc_base``, ``cl_nc_size``): no line read or line write
+  of it, and core *c*'s NoSnoop ID (12 + *c*) never in the part private to the other core;
+* ``ib_cl_pin_stim`` (``cl_pin_src``, ``cl_pin_n``, ``cl_pin_ready``): once a core has set up
+  its interrupt controller, ``cl_pin_n`` pulses of 1 to 3 cycles on its pins, each on a random
+  enabled edge source, the next 150 to 400 cycles after the last one was taken; each external
+  take must name the source of the pulse in flight, every pulse must be taken within 2,000
+  cycles, the takes per core must equal the pulses, and the latency from the edge that samples
+  the pin (E0) to the edge that puts the handler's first record on the retirement port must
+  be at most the 20 cycles of :doc:`irq`;
+* ``ib_cl_dbg_seq`` (``cl_dbg_ready``): over the debug APB port, ``DID`` of both cores; with
+  ``HALTGRP`` = 3 a halt request to core 0 halts core 1 within 1,000 cycles (both ``DSTATUS``
+  HALTED with cause 3; the cycles between the two halted states are reported); a resume of core
+  1 leaves core 0 halted for 500 cycles (no resume group), then core 0 resumes; with
+  ``HALTGRP`` = 0 a halt of core 0 leaves core 1 running for 1,000 cycles; every transfer
+  without PSLVERR. The programs' model checks go on across the halts.
 
 Programs (``dv/tests/cases/cl_*.S``, macros in ``cl_asm.h``: role, pseudo-random pauses,
 a barrier of both cores on an AMO counter):
@@ -1103,6 +1147,36 @@ cl_evict        twelve lines 32 KiB apart (one L1 set and one L2 set of one bank
 cl_l2flush      core 0 writes word 0 of eight lines and flushes each from the L2 by address
                 through the cluster page (and the whole L2 once), core 1 writes word 1 and reads
                 word 0; final contents and ``L2STS.DROP`` checked
+cl_tmsip        handlers copied into each core's ITCM; six timer rounds per core (``MTIMECMPc`` =
+                ``MTIME`` + a delay, coherent traffic until the take; the handler checks
+                ``MTIME`` >= the compare and disarms it), then 40 messages passed by MSIP in turn
+                (sender: the message into a shared word, FENCE, the other core's ``MSIP``;
+                receiver's handler: clears its ``MSIP``, checks the message is the next one,
+                sends the following); then ``PRESCALE`` = 3 measured against ``mcycle`` and a
+                write of ``MTIME``/``MTIMEH``
+cl_l2ctl        ``CL_INFO``, ``CL_CORE``, reset values, ``L2INJMASK`` read back; counters cleared,
+                fresh lines missed (MISS, AXIRD), core 1 reading lines core 0 holds Modified
+                (SNOOP), counters frozen with ``L2CNTCTL.EN`` low and cleared without EN;
+                invalidate by address (the next load misses and reads the flushed value), clean
+                by address (the line stays: no miss); an ``L2OP`` write during a flush ALL
+                dropped (``L2STS.DROP``, W1C); ``L2CTRL.EN`` low by the chapter's sequence (both
+                D-caches flushed and off, L2 flushed): no lookup while uncached accesses and
+                instruction fills go to memory; every snapshot: HIT + MISS <= LOOKUP,
+                BINV <= SNOOP, ECCFIX 0
+cl_nc           a 4 KiB block made non-cacheable by each core's attribute region 0: words,
+                halfwords and bytes stored and read back in each core's part beside cacheable
+                traffic; message passing with fences in the shared part (uncached polls, the
+                answer through a cacheable line); a non-cacheable and a cacheable ``amoadd.w``
+                counter (AXI exclusive accesses for the first), both 2 * N; device stores and
+                loads of the AXI device region
+cl_pinirq       handlers in ITCM; sources 1, 2, 3, 5 of each core's controller as rising-edge
+                sources with priorities 1 to 4; 30 pulses per core from the bench while both
+                cores run ``amoadd.w``, an LR/SC increment (retried after a take), loads and
+                stores on shared lines; takes per source counted, the LR/SC counter the sum of
+                both cores' increments
+cl_haltgrp      ``HALTGRP`` = 3 (read back), coherent traffic while the bench halts and resumes
+                the cores; ``HALTGRP`` = 0, more traffic while core 0 alone is halted, core 1
+                reading ``HALTSTS`` (core 0's bit seen set); the shared counter at 4 * P
 ==============  ===================================================================================
 
 The bench's own validation, ``tb_cl_ls`` (``make test-cluster-ls``, not part of ``make test``):
@@ -1112,7 +1186,8 @@ split mode, whose four AXI masters share one memory model; without D-caches ever
 reaches the shared memory in program order and AMOs and LR/SC are AXI exclusive accesses, so
 the memory is coherent by construction and every check above must pass on it (complex 1's data
 master IDs are moved to 8 to 15 at the memory, so that the exclusive monitors, one per ID, are
-not shared). ``cl_l2flush`` is left out (the pair has no cluster page).
+not shared). ``cl_l2flush`` and the five programs of the extended test are left out (the pair
+has no cluster page).
 
 ``tb_cl_coh_selftest`` (``make test-cluster-coh``, part of ``make test``) runs the checker alone
 on thirteen hand-written sequences: six that RVWMO allows (values passed between the cores and
@@ -1122,25 +1197,40 @@ unresolved load, and seven that break one rule (read-read, write-read, read-writ
 reading its own older store, two AMOs reading one store, a store between a paired LR and SC, a
 value never stored, a value stored only later) must each fail.
 
-What was run: ``make test-cluster`` (both configurations): 13 passed, 1 known failing. In ftl all seven programs pass (cycles from reset: ``cl_amo_cnt``
-22 168, ``cl_lrsc_cnt`` 15 188, ``cl_mp`` 28 956, ``cl_sb`` 31 001, ``cl_fshare`` 15 176,
-``cl_evict`` 10 135, ``cl_l2flush`` 11 857), with no model mismatch, no coherence violation and
-no unresolved load; in channel six pass and ``cl_sb`` fails its check 1 (store buffering with
-fences, :doc:`known_issues`). No relaxed outcome was counted without the fences (``cl_mp``
-phase 3 in both configurations, ``cl_sb`` phase 2 in ftl: 0; in channel ``cl_sb`` stops in
-phase 1). ``make test-cluster-coh`` passes.
-``make test-cluster-ls``: the six programs pass on the validation system in both
-configurations.
+What was run: ``make test-cluster`` (both configurations): 24 passed, 0 failed. Cycles from
+reset, ftl and channel: ``cl_amo_cnt`` 22 168 and 27 451, ``cl_lrsc_cnt`` 15 188 and 17 990,
+``cl_mp`` 30 812 and 33 746, ``cl_sb`` 33 503 and 39 226, ``cl_fshare`` 17 474 and 17 365,
+``cl_evict`` 10 720 and 12 197, ``cl_l2flush`` 11 857 and 8 591, ``cl_tmsip`` 11 173 and
+10 760, ``cl_l2ctl`` 20 060 and 10 801, ``cl_nc`` 17 642 and 17 022, ``cl_pinirq`` 11 208 and
+10 357, ``cl_haltgrp`` 37 215 and 41 159; no model mismatch, no coherence violation and no
+unresolved load. ``cl_sb`` in channel passed in this run while it is listed in
+``CL_KNOWN_FAIL`` (:doc:`known_issues`; the summary prints a note). No relaxed outcome was
+counted without the fences (``cl_mp`` phase 3, ``cl_sb`` phase 2: 0). The extended test's
+figures (ftl, channel): MSIP take from the record of the other core's ``MSIP`` store to the
+handler's first record 7.3 and 7.0 cycles on average (at most 12 and 9), from the rise of the
+core's MSIP input 9.3 and 9.1 (at most 14 and 11); timer take from the rise of the MTIP input
+9.2 and 9.0 (at most 11 and 9), 12 takes per run with ``MTIME`` read 24 times; pin interrupts
+30 per core, E0 to the handler's first record 13.2 on average, at most 18 and 16 cycles
+(target 20); ``cl_l2ctl``: 8 ``L2CNT_AXIRD``, 7 ``L2CNT_AXIWR``, 7 ``L2CNT_SNOOP``, 13
+``L2CNT_MISS`` and 7 ``L2CNT_VICTWB`` reads within the bench's bounds, 4 memory checks after
+a clean or flush by address; ``cl_nc``: 386 and 497 (ftl), 386 and 484 (channel) NoSnoop
+transactions of IDs 12 and 13, none of the wrong core's part and no line transfer of the
+block; ``cl_haltgrp``: 15 APB transfers, core 1 halted 2 and 6 cycles after core 0.
+``make test-cluster-coh`` passes. ``make test-cluster-ls``: the six programs pass on the
+validation system in both configurations.
 
 Not checked by the cluster bench: IRIW (it needs four harts); ordering across addresses
 outside the litmus programs' own checks (the checker is per address: the RVWMO preserved
-program order and the global memory order are not built); loads from the cluster page and
-other device regions (taken unchecked); DMA through the TCM slave ports, interrupts, debug,
-halt groups, the cluster timer and MSIP, L2 error injection and the cluster fault collector;
-uncached and non-cacheable accesses (ReadNoSnoop, WriteNoSnoop, the exclusive variants); the
-figures of the cluster section (hit latency, the store to a line Modified in the other core,
-dc_ftl_ipc on two cores, streaming rate); reset under traffic. The memory model answers every
-access OKAY (no bus errors).
+program order and the global memory order are not built); loads from the peripheral port and
+the AXI device region (taken unchecked; the AXI device region's values by ``cl_nc``'s own
+checks); DMA through the TCM slave ports, NMIs, L2 error injection and ECC correction, the
+cluster fault collector and ``CLNMI``'s NMI routing, halt-on-reset and single step, a timer
+compare or ``MTIME`` above 32 bits with a take, ``HALTSTS``'s pending-request bits; the
+counters ``L2CNT_LOOKUP``, ``L2CNT_HIT`` and ``L2CNT_BINV`` beyond their relations and
+``L2CNT_VICTWB`` beyond an upper bound; the figures of the cluster section (hit latency, the
+store to a line Modified in the other core, dc_ftl_ipc on two cores, streaming rate); reset
+under traffic. The memory model answers every access OKAY (no bus errors). The new checks of
+the extended test were not validated by planted faults.
 
 FP unit bench
 -------------

@@ -140,9 +140,9 @@ class ib_cl_pin_stim;
       end
     end
     if (lat.size() != 0) begin
-      $display({"[cl] pins: %0d/%0d pulses taken per core; latency E0 to the handler's first ",
-                "record: mean %0.1f, max %0d cycles (target %0d)"}, n_taken[0], n_taken[1],
-                 real'(sum) / lat.size(), mx, Target);
+      $display("%s", $sformatf({"[cl] pins: %0d/%0d pulses taken per core; latency E0 to the ",
+                                "handler's first record: mean %0.1f, max %0d cycles (target %0d)"},
+                                 n_taken[0], n_taken[1], real'(sum) / lat.size(), mx, Target));
     end
   endfunction
 

@@ -13,10 +13,11 @@
  *     is the one it expects next (check 3: order and data) and, below 2R, sends the next one.
  *     Core 0 sends s = 1. The main loops run coherent traffic until R messages were received.
  *   phase 3 (core 0, interrupts off): PRESCALE = 3: MTIME counts once per four cycles, measured
- *     against mcycle (check 7); a write of MTIMEH and MTIME sets the time (check 8).
+ *     against mcycle over a loop of about 150 cycles, in its second turn, run from the I-cache
+ *     (check 7); a write of MTIMEH and MTIME sets the time (check 8).
  * At the end each core checks its counts (check 4), that no unexpected trap came (check 5) and
  * the shared counter (check 6). Results: word 0 timer takes, word 1 software takes, word 2 the
- * last message received. For the bench: cl_take_exp (R software and T timer takes per core)
+ * last message received, word 3 (core 0) the cycles of the PRESCALE measurement. For the bench: cl_take_exp (R software and T timer takes per core)
  * and cl_msip_pingpong (the software takes alternate, core 1 first). */
 #include "ib_tb_asm.h"
 #include "cl_asm.h"
@@ -139,6 +140,8 @@ sw_done:
   sw t0, 0x018(s0)
   lw t0, 0x018(s0)
   CHECK(7, t0, 3)
+  li s8, 2                  /* twice: the second turn runs from the I-cache */
+17:
   csrr t1, mcycle
   lw t2, MTIME(s0)
   li t0, 100
@@ -147,8 +150,11 @@ sw_done:
   bnez t0, 19b
   csrr t3, mcycle
   lw t4, MTIME(s0)
+  addi s8, s8, -1
+  bnez s8, 17b
   sub t3, t3, t1            /* cycles */
   sub t4, t4, t2
+  RESULT(3, t3)
   slli t4, t4, 2            /* 4 x mtime counts */
   sub t3, t3, t4
   addi t3, t3, 16

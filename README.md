@@ -148,8 +148,11 @@ Built and tested as a unit, not yet in a top (Known issues):
 - Two-core cluster `ib_cluster` (doc/cluster.rst): two complexes (`InCluster`: their L1s'
   coherent channels as ports), the shared L2, a cluster register block (shared mtime, mtimecmp
   and MSIP per core, halt groups, L2 control, event counters) and a cluster fault collector;
-  lint, elab and a smoke test (`make test-cluster-smoke`: both cores from AXI memory through
-  the L2, a shared AMO counter).
+  lint, elab, the cluster bench (`make test-cluster`: each core's reference model, a coherence
+  checker and a model of the cluster page; coherent, non-cacheable, uncached and device
+  accesses, the timer and MSIP, pin interrupts during coherent traffic, L2 control and
+  counters, halt groups over the debug APB port; not the L2's error injection, the cluster
+  collector, NMIs, DMA or reset under traffic) and a smoke test (`make test-cluster-smoke`).
 
 What is not built yet is listed under Known issues below.
 
