@@ -1229,8 +1229,11 @@ compare or ``MTIME`` above 32 bits with a take, ``HALTSTS``'s pending-request bi
 counters ``L2CNT_LOOKUP``, ``L2CNT_HIT`` and ``L2CNT_BINV`` beyond their relations and
 ``L2CNT_VICTWB`` beyond an upper bound; the figures of the cluster section (hit latency, the
 store to a line Modified in the other core, dc_ftl_ipc on two cores, streaming rate); reset
-under traffic. The memory model answers every access OKAY (no bus errors). The new checks of
-the extended test were not validated by planted faults.
+under traffic. The memory model answers every access OKAY (no bus errors). Two faults planted in a copy of
+``ib_cluster_regs`` (ftl) were caught: MTIP 16 counts late (``cl_tmsip``: the page model's
+"MTIP low" at cycle 2,436) and ``L2CNT_SNOOP`` counting back-invalidations (``cl_l2ctl``: its
+check 6 at cycle 3,457, before the bench's bounds are judged at the end); the other new checks
+were not validated by planted faults.
 
 FP unit bench
 -------------
