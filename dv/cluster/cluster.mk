@@ -38,7 +38,8 @@ CL_VFLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
 
 # Extended tests of the cluster bench (tb_cluster's test ib_cl_xtest: the cluster page model,
 # timer and MSIP, counters, memory attributes, external pin interrupts, halt groups over the
-# debug APB port; doc/verification.rst, cluster bench). Each is a program of dv/tests/cases.
+# debug APB port; the verification chapter, cluster bench). Each is a program of dv/tests/cases;
+# tb_cl_ls does not run them (the pair has no cluster page).
 CL_XTESTS := cl_tmsip cl_l2ctl cl_nc cl_pinirq cl_haltgrp
 CL_TESTS += $(CL_XTESTS)
 CL_EXTRA_cluster := dv/tb/ib_apb_if.sv dv/agents/apb/ib_apb_pkg.sv dv/cluster/ib_cl_x_pkg.sv
