@@ -78,15 +78,25 @@ Multiplier (``ib_mul``)
 Two stages, one multiply per cycle, latency two (result at the end of ME).
 
 * EX (stage 1): operands are extended to 33 bits (sign for the signed operands of MULH and
-  MULHSU, zero otherwise) and split into a 17-bit signed upper part and a 16-bit unsigned lower
-  part. Four 17 x 17 signed products (low x low, low x high, high x low, high x high) are formed
-  and written into the ME register when ``ex_adv_i`` and ``ex_valid_i`` are high, together with
-  a flag that selects the upper word.
-* ME (stage 2): the four products, weighted 2^0, 2^16, 2^16 and 2^32 and sign-extended to 64
-  bits, are reduced by two carry-save (3:2) levels and one 64-bit carry-propagate adder.
+  MULHSU, zero otherwise). The multiplier operand b, with one more sign bit, gives 17 radix-4
+  Booth digits (-2 to +2); each selects 0, a or 2a of the 35-bit extended multiplicand, inverted
+  for a negative digit. The 17 partial products (each entered with its sign bit inverted, at
+  weight 4^i), a correction row (the +1 of every negative digit and the constant that removes
+  the inverted sign bits' offsets) are reduced by a tree of 3:2 carry-save adders, six levels
+  from 18 rows, to a sum and a carry word of 64 bits. No carry propagates in EX: the operands
+  may come late (the WB result through the forwarding multiplexer, at 40 % of the cycle) and
+  the stage is a selection and six full-adder levels behind them. Both words are written into
+  the ME register when ``ex_adv_i`` and ``ex_valid_i`` are high, together with a flag that
+  selects the upper word.
+* ME (stage 2): one 64-bit carry-propagate adder adds the two words (modulo 2^64).
   ``me_result_o`` is bits [31:0] (MUL) or [63:32] (MULH, MULHSU, MULHU), combinational from the
   ME register; ``ib_ex_stage`` registers it for WB when ME advances with the multiply, so the
   carry-propagate adder ends in a register of the EX stage's unit.
+
+Timing after synthesis (``make synth-unit IB_UNIT=ib_ex_stage IB_CFG=channel``, WC, the unit
+constraints of :doc:`implementation`): from the WB forwarding input (``wb_fwd_i``, at 40 %)
+into the multiplier's ME register +423.1 ps of slack, from the ME forwarding input +726.8 ps;
+the ME stage's adder into the WB register +933.4 ps.
 
 The ME register is written only on ``ex_adv_i``, so it holds while ME stalls. A dependent
 instruction sees one bubble (the IS scoreboard treats a multiply in EX as a late producer).
@@ -179,7 +189,10 @@ repository:
 * ``ib_alu``: 400,000 random and corner-operand vectors over every operation against a
   behavioral model written separately from the RTL (loops and the language's operators);
   ``ib_mul``: 150,000 multiplies in ME with random EX valid and advance patterns against 64-bit
-  products; ``ib_div``: 60,000 divisions (random and corner operands, division by zero,
+  products, and for the Booth and carry-save form of stage 1 400,000 multiplies (all four
+  operations, random and corner operands: 0, 1, -1, -2, 2, the extreme values, alternating bits)
+  against the language's product of the 66-bit extended operands, with a planted fault in the
+  correction row caught; ``ib_div``: 60,000 divisions (random and corner operands, division by zero,
   overflow, about 1,000 killed at a random cycle) against the language's ``/`` and ``%`` with
   the RISC-V rules, checking the result, its hold after ``done_o``, ``busy_o`` and the exact
   cycle count of the table above. All passed; a planted fault in the ALU was caught.

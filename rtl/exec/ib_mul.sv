@@ -1,9 +1,11 @@
 // ib_mul: two-stage pipelined 32 x 32 multiplier (MUL, MULH, MULHSU, MULHU).
 // Function: stage 1 (EX) extends the operands to 33 bits (sign for the signed operands, zero
-//   otherwise), splits each into a 17-bit signed upper and a 16-bit unsigned lower part and forms
-//   the four 17 x 17 signed sub-products; they are written into the ME register when EX
-//   advances. Stage 2 (ME) reduces the weighted sub-products with two carry-save levels and one
-//   64-bit adder and returns the low (MUL) or high (MULH*) word.
+//   otherwise), forms the 17 radix-4 Booth partial products of a x b and reduces them, with the
+//   negation bits and the sign-extension constant, in a tree of 3:2 carry-save adders to a sum
+//   and a carry word of 64 bits; no carry propagates in EX, so a forwarded operand that arrives
+//   late (the WB result) has the whole stage for the reduction. Both words are written into the
+//   ME register when EX advances. Stage 2 (ME) adds them in one 64-bit adder and returns the
+//   low (MUL) or high (MULH*) word.
 // Handshakes: ex_valid_i && ex_adv_i captures stage 1; the ME register holds while ME stalls.
 // Latency: two cycles; one multiply per cycle. me_result_o is combinational from the ME register.
 module ib_mul
@@ -29,41 +31,140 @@ module ib_mul
   localparam ib_cfg_t UnusedCfg = Cfg;
   /* verilator lint_on UNUSEDPARAM */
 
+  localparam int unsigned OpW = 33;  // operands extended by their sign (or zero)
+  localparam int unsigned PpW = OpW + 2;  // a Booth partial product: -2a .. 2a, signed
+  localparam int unsigned PpN = (OpW + 1) / 2;  // radix-4 digits of the 33-bit multiplier
+  localparam int unsigned ProdW = 64;  // the product modulo 2^64
+  localparam int unsigned RowN = PpN + 1;  // the partial products and the correction row
+
+  // Rows left after l levels of 3:2 reduction, starting from RowN.
+  function automatic int unsigned csa_rows(int unsigned lvl);
+    int unsigned n;
+    n = RowN;
+    for (int unsigned l = 0; l < lvl; l++) begin
+      n = 2 * (n / 3) + (n % 3);
+    end
+    return n;
+  endfunction
+
+  // Levels of the reduction tree down to two rows.
+  function automatic int unsigned csa_levels();
+    int unsigned l;
+    int unsigned n;
+    l = 0;
+    n = RowN;
+    while (n > 2) begin
+      n = 2 * (n / 3) + (n % 3);
+      l++;
+    end
+    return l;
+  endfunction
+
+  // Each partial product p (PpW bits, two's complement) is entered as {~p[msb], p[msb-1:0]},
+  // that is p + 2^(PpW-1); the sum of those offsets, 2^(PpW-1) at the weight of each digit, is
+  // subtracted once through this constant (modulo 2^64).
+  function automatic logic [ProdW-1:0] sign_const();
+    logic [ProdW-1:0] k;
+    k = '0;
+    for (int unsigned i = 0; i < PpN; i++) begin
+      if (PpW - 1 + 2 * i < ProdW) begin
+        k = k - (ProdW'(1) << (PpW - 1 + 2 * i));
+      end
+    end
+    return k;
+  endfunction
+
+  localparam int unsigned CsaL = csa_levels();
+  localparam logic [ProdW-1:0] SignK = sign_const();
+
   // ---------------------------------------------------------------------------------------------
-  // Stage 1: sub-products
+  // Stage 1: Booth partial products
   // ---------------------------------------------------------------------------------------------
-  logic               a_signed;
-  logic               b_signed;
-  logic signed [16:0] a_hi;  // operand bits [32:16] of the 33-bit extension, signed
-  logic signed [16:0] a_lo;  // operand bits [15:0], zero-extended to 17 bits
-  logic signed [16:0] b_hi;
-  logic signed [16:0] b_lo;  // operand bits [15:0], zero-extended to 17 bits
-  logic        [31:0] pp_ll;  // a_lo * b_lo, unsigned 16 x 16
-  logic signed [33:0] pp_lh;  // a_lo * b_hi
-  logic signed [33:0] pp_hl;  // a_hi * b_lo
-  logic        [31:0] pp_hh;  // a_hi * b_hi modulo 2^32 (weight 2^32: upper bits drop out)
+  logic                                a_signed;
+  logic                                b_signed;
+  logic [PpW-1:0]                      a_ext;  // a, sign-extended to a partial product's width
+  logic [  OpW:0]                      b_ext;  // b with one more sign bit: PpN digits of 2 bits
+  logic [PpN-1:0]                      neg;  // digit i negative (its top bit)
+  logic [PpN-1:0][ PpW-1:0]            pp;  // digit i times a, inverted when negative
+  logic [ CsaL:0][RowN-1:0][ProdW-1:0] row;  // the rows of each reduction level
 
   assign a_signed = (ex_op_i == MD_MULH) || (ex_op_i == MD_MULHSU);
   assign b_signed = (ex_op_i == MD_MULH);
-  assign a_hi     = {a_signed && ex_a_i[31], ex_a_i[31:16]};
-  assign a_lo     = {1'b0, ex_a_i[15:0]};
-  assign b_hi     = {b_signed && ex_b_i[31], ex_b_i[31:16]};
-  assign b_lo     = {1'b0, ex_b_i[15:0]};
-  assign pp_ll    = ex_a_i[15:0] * ex_b_i[15:0];
-  assign pp_lh    = a_lo * b_hi;
-  assign pp_hl    = a_hi * b_lo;
-  assign pp_hh    = a_hi * b_hi;
+  assign a_ext    = {{(PpW - 32) {a_signed && ex_a_i[31]}}, ex_a_i};
+  assign b_ext    = {{(OpW + 1 - 32) {b_signed && ex_b_i[31]}}, ex_b_i};
+
+  for (genvar i = 0; i < PpN; i++) begin : g_pp
+    logic           lo;  // the bit below the digit's two bits (0 for digit 0)
+    logic           one;  // the digit is +-1
+    logic           two;  // the digit is +-2
+    logic [PpW-1:0] mag;
+
+    if (i == 0) begin : g_first
+      assign lo = 1'b0;
+    end else begin : g_next
+      assign lo = b_ext[2*i-1];
+    end
+
+    assign neg[i]    = b_ext[2*i+1];
+    assign one       = b_ext[2*i] ^ lo;
+    assign two       = (b_ext[2*i+1] ^ b_ext[2*i]) && !one;
+    assign mag       = one ? a_ext : two ? {a_ext[PpW-2:0], 1'b0} : '0;
+    // A negative digit: ~mag here, the +1 in the correction row (a digit of -0 gives ~0 + 1).
+    assign pp[i]     = mag ^ {PpW{neg[i]}};
+
+    assign row[0][i] = ProdW'({!pp[i][PpW-1], pp[i][PpW-2:0]}) << (2 * i);
+  end
+
+  // Correction row: the +1 of each negative digit (bits 0 .. 2 PpN - 2) and the sign constant
+  // (bits PpW - 1 and up): the two do not overlap.
+  logic [ProdW-1:0] corr;
+
+  always_comb begin
+    corr = SignK;
+    for (int unsigned i = 0; i < PpN; i++) begin
+      corr[2*i] = neg[i];
+    end
+  end
+
+  assign row[0][PpN] = corr;
+
+  // ---------------------------------------------------------------------------------------------
+  // Stage 1: 3:2 carry-save reduction to two rows
+  // ---------------------------------------------------------------------------------------------
+  for (genvar l = 0; l < CsaL; l++) begin : g_lvl
+    localparam int unsigned N = csa_rows(l);
+    localparam int unsigned G = N / 3;  // full adders of this level
+    localparam int unsigned M = csa_rows(l + 1);
+
+    for (genvar g = 0; g < G; g++) begin : g_csa
+      logic [ProdW-1:0] x;
+      logic [ProdW-1:0] y;
+      logic [ProdW-1:0] z;
+      logic [ProdW-2:0] maj;  // moves up one bit; the one out of bit 63 is beyond the product
+      assign x = row[l][3*g];
+      assign y = row[l][3*g+1];
+      assign z = row[l][3*g+2];
+      assign row[l+1][2*g] = x ^ y ^ z;
+      assign maj = (x[ProdW-2:0] & y[ProdW-2:0]) | (x[ProdW-2:0] & z[ProdW-2:0])
+                 | (y[ProdW-2:0] & z[ProdW-2:0]);
+      assign row[l+1][2*g+1] = {maj, 1'b0};
+    end
+    for (genvar r = 3 * G; r < N; r++) begin : g_pass
+      assign row[l+1][2*G+r-3*G] = row[l][r];
+    end
+    for (genvar r = M; r < RowN; r++) begin : g_none
+      assign row[l+1][r] = '0;
+    end
+  end
 
   // ---------------------------------------------------------------------------------------------
   // ME register
   // ---------------------------------------------------------------------------------------------
-  logic               capture;
-  logic               me_valid_q;  // a multiply was captured (control, for the checks)
-  logic        [31:0] me_ll_q;
-  logic signed [33:0] me_lh_q;
-  logic signed [33:0] me_hl_q;
-  logic        [31:0] me_hh_q;
-  logic               me_high_q;  // return bits [63:32]
+  logic             capture;
+  logic             me_valid_q;  // a multiply was captured (control, for the checks)
+  logic [ProdW-1:0] me_sum_q;
+  logic [ProdW-1:0] me_carry_q;
+  logic             me_high_q;  // return bits [63:32]
 
   assign capture = ex_valid_i && ex_adv_i;
 
@@ -77,45 +178,18 @@ module ib_mul
 
   always_ff @(posedge clk_i) begin
     if (capture) begin
-      me_ll_q   <= pp_ll;
-      me_lh_q   <= pp_lh;
-      me_hl_q   <= pp_hl;
-      me_hh_q   <= pp_hh;
-      me_high_q <= (ex_op_i != MD_MUL);
+      me_sum_q   <= row[CsaL][0];
+      me_carry_q <= row[CsaL][1];
+      me_high_q  <= (ex_op_i != MD_MUL);
     end
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Stage 2: weighted sum of the sub-products, modulo 2^64
+  // Stage 2: one carry-propagate addition, modulo 2^64
   // ---------------------------------------------------------------------------------------------
-  logic [63:0] term_ll;
-  logic [63:0] term_lh;
-  logic [63:0] term_hl;
-  logic [63:0] term_hh;
-  logic [63:0] csa1_sum;
-  logic [63:0] csa1_carry;
-  logic [63:0] csa2_sum;
-  logic [63:0] csa2_carry;
-  logic [63:0] product;
+  logic [ProdW-1:0] product;
 
-  assign term_ll = {32'd0, me_ll_q};
-  assign term_lh = {{14{me_lh_q[33]}}, me_lh_q, 16'd0};
-  assign term_hl = {{14{me_hl_q[33]}}, me_hl_q, 16'd0};
-  assign term_hh = {me_hh_q, 32'd0};
-
-  // Two 3:2 carry-save levels, then one carry-propagate adder
-  logic [62:0] csa1_major;  // majority of the three inputs; bit 63 would carry out of range
-  logic [62:0] csa2_major;
-  assign csa1_sum = term_ll ^ term_lh ^ term_hl;
-  assign csa1_major = (term_ll[62:0] & term_lh[62:0]) | (term_ll[62:0] & term_hl[62:0])
-                    | (term_lh[62:0] & term_hl[62:0]);
-  assign csa1_carry = {csa1_major, 1'b0};
-  assign csa2_sum = csa1_sum ^ csa1_carry ^ term_hh;
-  assign csa2_major = (csa1_sum[62:0] & csa1_carry[62:0]) | (csa1_sum[62:0] & term_hh[62:0])
-                    | (csa1_carry[62:0] & term_hh[62:0]);
-  assign csa2_carry = {csa2_major, 1'b0};
-  assign product = csa2_sum + csa2_carry;
-
+  assign product     = me_sum_q + me_carry_q;
   assign me_result_o = me_high_q ? product[63:32] : product[31:0];
 
   // ---------------------------------------------------------------------------------------------
