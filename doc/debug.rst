@@ -475,7 +475,10 @@ action functions). The register block drives every trigger's fields to the core 
 * Load/store check, in EX, for the memory uop of the pair (the slot with the load-store unit),
   unless it carries an exception already: its base register (after forwarding) and offset are
   compared with the four TADDRs. The fired triggers mark the uop as it enters the ME register
-  (``exc_tval`` = the effective address). In ME the registered mark goes to the LSU
+  (``exc_tval`` = the effective address): the fired set, the action and the address are
+  registered beside the ME register in the same edge, and the mark is applied to the memory
+  slot at that register's output, so ME and everything after it see the marked uop from the
+  cycle it enters ME. In ME the registered mark goes to the LSU
   (``me_trig_i``), which treats the uop as it treats a PMP denial: no store-buffer entry, no
   device or peripheral request, no AMO or SC sequence on the DTCM or in the D-cache, and a
   D-cache read of the uop is denied (no refill). A load's TCM or D-cache read that started in
@@ -494,22 +497,26 @@ action functions). The register block drives every trigger's fields to the core 
 * A TCTRL or TADDR write takes effect at the edge after the access; an instruction that passed
   its check point before keeps its result.
 
-Timing. Every compare ends in a register (the IS register for the execute check, the ME
-register for the load/store check); what acts later (pairing, the LSU's ME action, commit)
-reads a registered flag. The equality and mask tests work on the sum base + offset (one 32-bit
-adder shared by the four comparators; offset 0 for the PC); the magnitude tests do not wait
-for the sum: a carry-save step folds base + offset - TADDR into one 34-bit addition in
-parallel with the sum, and the sum's carry out corrects for the wrap of the address. Each
-path is thus one adder delay plus a few gate levels in front of the register, beside the AGU
-and the decoders; the issue decision and the TCM request see nothing new, and the ME stall
-only a registered flag (``me_trig_i``, beside the PMP denial).
-These are estimates from the logic depth; the synthesis runs of :doc:`implementation` time
-them with the rest of the design. The
-comparator is proved equal to the definitions of the four match kinds for all base, offset
+Timing. Every compare ends in a register (the IS register for the execute check, for the
+load/store check a register of the fired triggers beside the ME register, loaded straight from
+the compare); what acts later (pairing, the LSU's ME action, commit) reads a registered flag.
+The equality and mask tests work on the sum base + offset (one 32-bit adder shared by the four
+comparators; offset 0 for the PC); the magnitude tests do not wait for the sum: a carry-save
+step folds base + offset - TADDR into one 34-bit addition in parallel with the sum, and the
+sum's carry out corrects for the wrap of the address. Each path is thus one adder delay plus a
+few gate levels in front of the register, beside the AGU and the decoders; the issue decision
+and the TCM request see nothing new, and the ME stall only a registered flag (``me_trig_i``,
+beside the PMP denial). After synthesis (``make synth-unit IB_UNIT=ib_dbg_trig
+IB_CFG=channel``, WC) the load/store check takes 815 ps from the forwarded base register to the
+fired set and action; in ``ib_ex_stage`` they reach their register 70 ps after the port,
+without the mark's multiplexers (which follow the register, in the 20 % of the ME register's
+outputs): the port budget of :doc:`implementation` gives the check 55 % to 95 % of the cycle.
+The comparator is proved equal to the definitions of the four match kinds for all base, offset
 and TADDR values by ``dv/formal/ib_dbg_trig_cmp.sby`` (SymbiYosys, ``make formal``, run by CI).
 
 Cost: 12 address comparators (4 per check point), about 40 flops of configuration per
-trigger, and 5 uop bits.
+trigger, 5 uop bits, and 37 flops in ``ib_ex_stage`` for the fired set, the action and the
+address beside the ME register.
 
 APB timeout
 -----------

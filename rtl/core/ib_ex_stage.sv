@@ -7,7 +7,8 @@
 // Latency: one cycle per pair; EX holds while ME stalls or a divide has no result. The redirect
 //   and the bp update are registered: asserted in the cycle after the branch leaves EX.
 // Combinational from inputs: ex_adv_o, ex_ready_o (from me_stall_i), the LSU's EX operands
-//   (forwarding from me_fwd_i, wb_fwd_i). me_valid_o, me_o and mul_result_o are registers.
+//   (forwarding from me_fwd_i, wb_fwd_i). me_valid_o and mul_result_o are registers, me_o is
+//   the ME register with the registered load/store trigger mark applied to its memory slot.
 // Handshakes: IS -> EX takes a pair when is_valid_i and ex_ready_o (= ex_adv_o). The pair in EX
 //   is dropped in a flush cycle and in the cycle of its own stage's EX redirect; slot 1 behind a
 //   mispredicting slot 0 is not passed to ME.
@@ -432,22 +433,27 @@ module ib_ex_stage
   // ME holds while me_stall_i; a flush clears the valid bits at the end of its cycle. The
   // payload is enabled by ex_adv alone: the same-cycle kill of slot 1 behind a mispredicting
   // slot 0 (a late branch compare) only reaches the valid bit. A load/store trigger marks the
-  // memory uop as it enters ME.
-  logic     [ 1:0] me_valid_q;
-  ib_pipe_t [ 1:0] me_q;
-  ib_pipe_t [ 1:0] me_trig;
-  logic            me_lslot_d;
-  logic            me_adv;
-  logic            me_mul;
-  logic     [31:0] wb_mul_q;
+  // memory uop as it enters ME: its result (late in the cycle, behind the forwarded base
+  // register and the trigger compare) is registered as it comes, beside the ME register, and
+  // the mark is applied to the memory slot at the register's output (me_o).
+  logic         [ 1:0] me_valid_q;
+  ib_pipe_t     [ 1:0] me_q;
+  ib_pipe_t     [ 1:0] me_marked;
+  ib_trig_vec_t        me_trig_fire_q;
+  logic                me_trig_halt_q;
+  logic         [31:0] me_trig_addr_q;
+  logic                me_lslot;
+  logic                me_adv;
+  logic                me_mul;
+  logic         [31:0] wb_mul_q;
 
-  assign me_adv     = !me_stall_i;
-  assign me_lslot_d = me_d[0].uop.fu != FU_LSU;
+  assign me_adv   = !me_stall_i;
+  assign me_lslot = me_q[0].uop.fu != FU_LSU;
 
   always_comb begin
-    me_trig = me_d;
-    me_trig[me_lslot_d].uop =
-        ib_trig_mark(me_d[me_lslot_d].uop, trig_fire_i, trig_halt_i, trig_addr_i);
+    me_marked = me_q;
+    me_marked[me_lslot].uop =
+        ib_trig_mark(me_q[me_lslot].uop, me_trig_fire_q, me_trig_halt_q, me_trig_addr_q);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -462,7 +468,10 @@ module ib_ex_stage
 
   always_ff @(posedge clk_i) begin
     if (ex_adv) begin
-      me_q <= me_trig;
+      me_q           <= me_d;
+      me_trig_fire_q <= trig_fire_i;
+      me_trig_halt_q <= trig_halt_i;
+      me_trig_addr_q <= trig_addr_i;
     end
   end
 
@@ -477,7 +486,7 @@ module ib_ex_stage
   end
 
   assign me_valid_o          = me_valid_q;
-  assign me_o                = me_q;
+  assign me_o                = me_marked;
   assign mul_result_o        = wb_mul_q;
 
   // A redirect or update of a branch that a trap overtook is dropped (fetch takes the commit
