@@ -232,6 +232,14 @@ increment of that cycle (``mcycle`` 1, ``minstret`` the instructions WB retires 
 event counter its registered event), so the value is the one the counter holds in the WB
 cycle, as if it were read there.
 
+Timing: the retirement count (``instret_i``, commit's WB decision) arrives late in the cycle,
+behind the WB round trip through commit and the CSR file (port budget 70 %,
+:doc:`implementation`). An increment of 0, 1 or 2 changes bit 0 by its low bit and adds one to
+bits [63:1] when it carries into bit 1; ``minstret[63:1]`` + 1 (and the same of the counter a
+read returns) is formed from the register alone, as a bitwise incrementer, and the late count
+gives only bit 0 and the carry that selects it. After synthesis (``make synth-unit
+IB_UNIT=ib_csr IB_CFG=channel``, WC): +61.8 ps of slack from ``instret_i`` into ``minstret``.
+
 The event vector (``ib_pkg::ib_perf_t``) is registered before it is counted, so a counter
 counts an event one cycle after it happens.
 

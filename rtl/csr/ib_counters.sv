@@ -55,6 +55,16 @@ module ib_counters
   localparam logic [4:0] IdxHpm3 = 5'd3;
   localparam int unsigned InhibitW = 3 + NumHpm;
 
+  // value + 1 written as bits (each bit flips when all bits below it are one), not as an adder
+  // that synthesis could merge with the select behind it (which a late carry drives).
+  function automatic logic [63:0] ib_cnt_inc(logic [63:0] value);
+    logic [63:0] ones;  // bit i: value[i-1:0] all one
+    for (int unsigned i = 0; i < 64; i++) begin
+      ones[i] = &(value | ~((64'd1 << i) - 64'd1));
+    end
+    return value ^ ones;
+  endfunction
+
   logic     [        63:0]           mcycle_q;
   logic     [        63:0]           minstret_q;
   logic     [    HpmW-1:0][    63:0] hpm_q;
@@ -123,8 +133,15 @@ module ib_counters
     end
   end
 
-  // The increment (instret_i from the commit decision) comes late: it only feeds this adder.
-  assign rd_cnt_next = rd_cnt + {62'd0, rd_inc};
+  // The increment (instret_i from the commit decision) comes late, at the end of the WB round
+  // trip. An increment of 0, 1 or 2 flips bit 0 (odd increment) and adds one to bits [63:1]
+  // when it carries there: that sum comes from the counter alone, the late carry selects it.
+  logic [62:0] rd_cnt_hi;  // rd_cnt[63:1] + 1
+  logic        rd_carry;  // the increment reaches bit 1
+
+  assign rd_cnt_hi   = 63'(ib_cnt_inc({1'b0, rd_cnt[63:1]}));
+  assign rd_carry    = rd_inc[1] || (rd_inc[0] && rd_cnt[0]);
+  assign rd_cnt_next = {rd_carry ? rd_cnt_hi : rd_cnt[63:1], rd_cnt[0] ^ rd_inc[0]};
 
   always_comb begin
     inhibit_rd               = '0;
@@ -207,8 +224,16 @@ module ib_counters
     end
   end
 
+  // minstret[63:1] + 1 comes from the register alone; instret_i (the commit decision, late in
+  // the cycle) only gives bit 0 and the carry that selects it, so no carry chain lies behind it.
+  logic [62:0] minstret_hi;  // minstret[63:1] + 1
+  logic        minstret_carry;  // the increment reaches bit 1
+
+  assign minstret_hi    = 63'(ib_cnt_inc({1'b0, minstret_q[63:1]}));
+  assign minstret_carry = instret_inc[1] || (instret_inc[0] && minstret_q[0]);
+
   always_comb begin
-    minstret_d = minstret_q + {62'd0, instret_inc};
+    minstret_d = {minstret_carry ? minstret_hi : minstret_q[63:1], minstret_q[0] ^ instret_inc[0]};
     if (wr_instret_lo) begin
       minstret_d = {minstret_q[63:32], wdata_i};
     end else if (wr_instret_hi) begin
