@@ -612,11 +612,12 @@ synthesized units (``make synth-unit IB_UNIT=<unit> IB_CFG=channel``, then the a
 output and its worst path from an input in OpenSTA), not guessed. Measured so far:
 ``ib_mtimer``, ``ib_irq_ctrl``, ``ib_dev_bridge``, ``ib_local_regs``, ``ib_tcm_regs``,
 ``ib_dbg_regs``, ``ib_dbg_apb``, ``ib_axi_slave``, ``ib_fault_wdt``, ``ib_axi_imaster``,
-``ib_fault`` (``ib_fault_wdt``, ``ib_axi_imaster`` and ``ib_dbg_apb`` have no such port), and
-the ports of ``ib_me_stage``, ``ib_commit`` and ``ib_dbg_trig`` with the ports at their other
-ends in ``ib_ex_stage``, ``ib_lsu``, ``ib_csr`` and ``ib_idu``. Each of the units of the first
-list, and ``ib_me_stage``, ``ib_commit`` and ``ib_dbg_trig``, meets its budgets in OpenSTA on
-its synthesized netlist. An output due before 30 % is a register (its clock-to-output after
+``ib_fault`` (``ib_fault_wdt``, ``ib_axi_imaster`` and ``ib_dbg_apb`` have no such port), the
+ports of ``ib_me_stage``, ``ib_commit`` and ``ib_dbg_trig`` with the ports at their other ends
+in ``ib_ex_stage``, ``ib_lsu``, ``ib_csr`` and ``ib_idu``, and every port of ``ib_ex_stage``
+and ``ib_csr``. Each of the units of the first list, and ``ib_me_stage``, ``ib_commit``,
+``ib_dbg_trig``, ``ib_ex_stage`` and ``ib_csr``, meets its budgets in OpenSTA on its
+synthesized netlist. An output due before 30 % is a register (its clock-to-output after
 synthesis is given) and gives the unit behind it the time of a path through that unit; the
 other receivers of the same net keep their ordinary arrival at 30 %, later than the output,
 which stays within the cycle. An output due after 30 % has its arrival entered at every
@@ -644,8 +645,9 @@ receiving unit that is laid out. The entries:
   drain to the same granule (``drain_gran_i``), due at 55 % and taken by ``ib_tcm_ctrl``'s
   ``axi_valid_i``, ``axi_req_i`` at 55 %;
 * the ME stage (``ib_me_stage``, wires and the flush mask around the WB register):
-  ``ib_ex_stage``'s ME register, ME valid bits and multiplier result are due at 20 % (105, 114
-  and 103 ps after synthesis) and ``ib_commit``'s redirect copies at 20 % (158 ps), so that
+  ``ib_ex_stage``'s ME register, ME valid bits and multiplier result are due at 20 % (325, 114
+  and 103 ps after synthesis; the ME register's memory slot carries the registered trigger
+  mark, applied at its output) and ``ib_commit``'s redirect copies at 20 % (158 ps), so that
   ``ib_me_stage`` passes the ME register on by 27 % (``me_o``, to ``ib_ex_stage``'s
   ``me_fwd_i`` at 27 %: the ME forwarding), its WB register by 20 % (135 ps), the WB valid
   bits masked by the flush by 26 % and the multiplier result by 26 % (all to ``ib_commit``);
@@ -673,10 +675,25 @@ receiving unit that is laid out. The entries:
   ``ib_ex_stage``'s forwarded base register (``lsu_rs1_o``, 236 ps after ``wb_fwd_i``; with it
   the forwarded store data ``lsu_rs2_o`` and, for ftl's FP unit, ``fpu_rs1_o``) is due at 55 %
   and taken by ``ib_dbg_trig`` and ``ib_lsu`` at 55 %; the load/store check (address add and
-  compare, 815 ps after ``ex_rs1_i``) is due at 90 % and taken by ``ib_ex_stage`` into its ME
-  register at 90 %; the execute check of the DE pcs (681 ps after ``de_pc_i``, 796 ps after
-  ``cfg_i``) is due at 70 % and taken by ``ib_idu`` at 70 %. Its other inputs (configuration,
-  privilege, halted, the DE pcs from ``ib_fetch``) keep the ordinary 30 %.
+  compare, 815 ps after ``ex_rs1_i``) is due at 95 % and taken by ``ib_ex_stage`` at 95 % into
+  a register of its own beside the ME register (70 ps after the port; the mark's multiplexers
+  follow that register); the memory operation (``ex_mem_op_i``, ``ib_ex_stage``'s
+  ``lsu_valid_o`` through one gate of glue) arrives at 40 %; the execute check of the DE pcs
+  (681 ps after ``de_pc_i``, 796 ps after ``cfg_i``) is due at 70 % and taken by ``ib_idu`` at
+  70 %. Its other inputs (configuration,
+  privilege, halted, the DE pcs from ``ib_fetch``) keep the ordinary 30 %;
+* the EX stage's flush and advance (``ib_ex_stage``): the commit flush (``flush_i``, from
+  ``ib_commit``'s redirect copies) arrives at 20 %; the EX advance (``ex_ready_o``,
+  ``ex_adv_o``: the LSU's ME stall at 50 % and the divide and FP waits, 477 ps after
+  ``me_stall_i`` through the buffer tree of the EX and ME register enables, 1,653.9 ps after
+  synthesis) is due at 73 % and taken at 73 % by ``ib_idu`` (``ex_ready_i``) and ``ib_lsu``
+  (``ex_adv_i``); the FP request (``fpu_req_o``, to ``ib_core_fp``, none in channel) at 60 %;
+  the memory uop's valid (``lsu_valid_o``, 298 ps after ``flush_i``: the EX kill) at 40 %,
+  taken by ``ib_lsu`` (``ex_valid_i``) at 40 %; the EX destinations (``ex_dst_o``) at 35 %,
+  taken by ``ib_idu`` (``ex_dst_i``) at 35 %; the divide-wait event (``perf_div_busy_o``) at
+  40 %, into ``ib_csr``'s events at 70 %; ``ib_csr``'s debug-mode input (``dbg_mode_i``, the
+  register ``halted_q`` of ``ib_dbg_core`` in ``ib_core``'s glue) at 20 %, so that its data
+  privilege (``data_priv_o``, to ``ib_lsu``) is valid by the ordinary 30 %.
 
 No register output is due before 20 %: a register's clock-to-output after synthesis (100 to
 160 ps) comes after the unit's own clock tree in layout (100 to 200 ps of insertion delay at
@@ -687,35 +704,38 @@ layouts of ``ib_me_stage`` and ``ib_commit`` at clock tree synthesis (``wb_o`` -
 Check of these entries (``syn/ib_unit.sdc`` on the netlists of ``make synth-unit IB_UNIT=<unit>
 IB_CFG=channel``, OpenSTA at WC before placement, worst setup slack of the paths from or to each
 entry's port): ``ib_me_stage`` +54.3 ps worst (``me_valid_i`` to ``me_dst_o``), ``ib_commit``
-+91.2 ps (``lsu_wb_result_i`` to ``rf_wdata_o``), ``ib_dbg_trig`` +8.7 ps (``ex_rs1_i`` to
-``ex_halt_o``); ``ib_idu`` +87.1 ps (``rf_we_i`` to ``is_o``), ``ib_lsu`` positive on every
-entry port but ``ex_rs1_i``. Failing entry ports on the other sides:
++91.2 ps (``lsu_wb_result_i`` to ``rf_wdata_o``), ``ib_dbg_trig`` +126.4 ps (``ex_rs1_i`` to
+``ex_halt_o``), ``ib_ex_stage`` +47.8 ps (``trig_fire_i`` into its register; ``ex_ready_o``
++63.8 ps, every port and register path positive), ``ib_csr`` +61.8 ps (``instret_i`` into
+``minstret``; ``data_priv_o`` +191.7 ps). On the receiving sides ``ib_idu``'s registers take
+``ex_ready_i`` with +182.6 ps and ``rf_we_i`` gives ``is_o`` +87.1 ps, ``ib_lsu``'s registers
+take ``ex_adv_i`` with +43.7 ps. Three chains behind the WB stage's late values are built to
+fit the cycle in the RTL:
 
-* ``ib_ex_stage`` ``wb_fwd_i`` into the multiplier's first stage, -248.3 ps: the WB value (811
-  ps: the WB register, commit's result select) and 1,660 ps in EX through the forwarding
-  multiplexer and the first multiplier stage are more than the cycle before any wire (also
-  from the load result at 30 %); an RTL path, the forwarding of a WB result into the
-  multiplier;
-* ``ib_ex_stage`` ``trig_fire_i`` into its ME register, -89.2 ps, with ``ib_dbg_trig`` at
-  +8.7 ps: the chain WB result, forwarding, trigger address add and compare, ME register
-  (811 + 236 + 815 + 324 ps after synthesis) is longer than the cycle; an RTL path, the
-  load/store trigger compare in series with the WB forwarding;
-* ``ib_csr`` ``instret_i`` into ``minstret``, -81.8 ps: the WB round trip above (WB valid,
-  CSR write valid, illegal flag, commit decision: 612 + 218 + 39 + 473 ps) followed by the
-  64-bit counter increment (788 ps); an RTL path (the illegal flag gated inside ``ib_csr``
-  by commit's own CSR write valid);
-* ``ib_ex_stage`` ``me_stall_i`` to ``ex_ready_o`` and ``ex_adv_o``, -934.4 ps, and ``ib_lsu``
-  ``ex_rs1_i`` to its TCM and D-cache requests (``dtcm_req_o``, ``dc_req_o``, 570 ps after it),
-  -1157.9 ps: feed-through outputs of those units that have no entry yet (at the ordinary
-  30 % they fail too, by about 463 and 570 ps).
+* the WB result forwarded into the multiplier: stage 1 of ``ib_mul`` is a Booth selection and
+  a carry-save tree without carry propagation (:doc:`exec_units`), +423.1 ps from ``wb_fwd_i``
+  into its ME register;
+* the load/store trigger compare on the forwarded base register: the fired triggers go
+  straight into a register beside the ME register and the mark follows that register
+  (:doc:`debug`, *Triggers*), so the check's results are due at 95 %;
+* the WB round trip (commit, the CSR file's illegal flag, commit) before ``minstret``'s
+  increment: the counter's increment is formed from the register and the late retirement
+  count only selects it (:doc:`csr`, *Counters and performance events*).
 
-``ib_csr``'s worst path (``dbg_mode_i`` to ``data_priv_o``, -45.2 ps) and ``ib_idu``'s
-(``fe_instr_i`` to ``de_take_o``, -560.9 ps) are feed-through ports of theirs without an entry,
-not changed by these. ``ib_tcm_ctrl`` (its default DTCM parameters, 7,783 cells and 8 macros
-after synthesis) fails before placement by -1089.3 ps: its grants are combinational from every
-requester (501 ps after ``axi_valid_i``, which arrives at 55 %) and its read answers leave the
-RAM macros' outputs through the SECDED correction (973 ps after the clock, 41 %), both due at
-the ordinary 30 %, with no entry; the entries need the receiving ``ib_lsu``, ``ib_fetch`` and
+Not met, feed-through paths of the units at the other ends (before any wire): ``ib_lsu``
+``ex_rs1_i`` to its TCM and D-cache requests (``dtcm_req_o`` 1,901.4 ps, 607 ps after the base
+register at 55 %: -1195.5 ps against the ordinary 30 %), ``ex_adv_i`` to ``dc_valid_o`` (-1129.7
+ps) and ``ex_valid_i`` to ``dtcm_valid_o`` (-453.2 ps); ``ib_idu`` ``ex_ready_i`` to
+``de_take_o`` (-1254.8 ps) and ``ex_dst_i`` to ``is_valid_o`` (-450.1 ps), besides its
+``fe_instr_i`` to ``de_take_o`` (-560.9 ps). These are chains through several units whose
+budgets add up to more than the cycle: the ME stall (50 %) through EX's advance (70 %) to the IS
+take and the DE take to fetch, and the WB result (40 %) through the forwarding and the address
+add to the TCM request and its grant; entries cannot make them meet, so they stay listed as
+misses (:doc:`known_issues`). ``ib_tcm_ctrl`` (its default DTCM parameters, 7,783 cells and 8
+macros after synthesis) fails before placement by -1089.3 ps: its grants are combinational from
+every requester (501 ps after ``axi_valid_i``, which arrives at 55 %) and its read answers leave
+the RAM macros' outputs through the SECDED correction (973 ps after the clock, 41 %), both due
+at the ordinary 30 %, with no entry; the entries need the receiving ``ib_lsu``, ``ib_fetch`` and
 ``ib_axi_slave`` measured with them.
 
 The other units keep the ordinary budget on every port except where they are the receiving
@@ -820,14 +840,15 @@ from ``rst_ni``) and reached the repair's buffer limit after 1,003 and 1,338 hol
 ps, taken before the unit's own clock tree of 75 ps at BC in ``ib_axi_slave``): a unit with
 hundreds of register bits fed from its ports needs more hold buffers than the flow may insert.
 Both were not run again with the present entries, since the hold limit stops them the same way.
-(7) ``make pnr-ib_dbg_trig`` on the RTL of b853c88 with the present entries, 28 minutes:
+(7) ``make pnr-ib_dbg_trig`` on the RTL of b853c88 with the entries of that source (the
+load/store check due at 90 %), 28 minutes:
 routed, 0 unrouted nets, 0 DRC violations, hold +106.9 ps at WC; setup fails at 5 endpoints,
 worst ``ex_rs1_i[15]`` to ``ex_halt_o`` (-67.7 ps; ``ex_fire_o`` -28.5 to -46.9 ps): the
 load/store check takes 891 ps from the forwarded base register arriving at 55 % to its results
-due at 90 % (815 ps after synthesis). Its other side fails too (``ib_ex_stage`` ``trig_fire_i``
-into the ME register, -89.2 ps after synthesis): the chain of WB forwarding, trigger compare
-and ME register is longer than the cycle, an RTL path (port budget, above), not a missing
-entry.
+due at 90 % (815 ps after synthesis). With the present entries (due at 95 %, taken by a
+register of ``ib_ex_stage`` beside the ME register: port budget, above) the same paths would
+have 117.7 ps more, about +50 ps (arithmetic on this run, not a run); ``ib_dbg_trig`` was not
+laid out again.
 
 Not finished: ``ib_tcm_ctrl`` (``make pnr-ib_tcm_ctrl``, RTL of b853c88, started 55 minutes
 before the end of this work and stopped in detailed routing): 11,846 standard cells and 8

@@ -318,22 +318,29 @@ Weaknesses
   both port sets idle.
 * Layout: the stated port budgets of ``syn/ib_unit.sdc`` (``ib_port_budget``) come from the
   synthesized units measured so far (:doc:`implementation`, *Layout of channel, unit by unit*);
-  ``ib_ex_stage``, ``ib_lsu``, ``ib_idu``, ``ib_fetch``, the caches, ``ib_trace`` and
-  ``ib_tcm_ctrl`` have feed-through ports without an entry (``ib_ex_stage`` ``ex_ready_o`` and
-  ``ex_adv_o`` from the ME stall, ``ib_lsu``'s TCM and D-cache requests from the forwarded base
-  register, ``ib_idu``'s ``de_take_o``, ``ib_tcm_ctrl``'s grants and read answers) and fail
-  their budgets until they have one. Three chains measured with the ME stage, commit and
-  trigger entries are longer than the cycle after synthesis, before any wire (RTL paths, not
-  fixed here): the WB result forwarded into EX's multiplier (-248.3 ps in ``ib_ex_stage``); the
-  load/store trigger compare on the forwarded base register into the ME register (-89.2 ps in
-  ``ib_ex_stage``, +8.7 ps left in ``ib_dbg_trig``); the WB round trip commit - CSR file -
-  commit (the CSR illegal flag gated in ``ib_csr`` by commit's CSR write valid) before
-  ``minstret``'s increment (-81.8 ps in ``ib_csr``). The minimum input delay (30 ps) is taken
-  before the unit's own clock tree (100 to 125 ps of insertion delay at WC), as if the sending
-  register had an ideal clock: the flow inserts hold buffers on the input paths (77 to 236 per
-  unit laid out), more than a chip with balanced clock trees needs, and in ``ib_me_stage`` and
-  ``ib_commit`` more than the flow may insert (their layouts stop at clock tree synthesis). The die size rule assumes a
-  square core and the 96 nm pin pitch of M4 and M5.
+  ``ib_lsu``, ``ib_idu``, ``ib_fetch``, the caches, ``ib_trace`` and ``ib_tcm_ctrl`` have
+  feed-through ports that fail their budgets (``make synth-unit IB_UNIT=<unit> IB_CFG=channel``,
+  WC, before any wire): ``ib_lsu``'s TCM and D-cache requests from the forwarded base register
+  (``ex_rs1_i`` at 55 % to ``dtcm_req_o``, 607 ps: -1195.5 ps against the ordinary 30 %) and
+  from the EX advance (``ex_adv_i`` at 73 % to ``dc_valid_o``, -1129.7 ps), with its other
+  request and ``dc_*`` outputs (``ex_valid_i`` to ``dtcm_valid_o`` -453.2 ps); ``ib_idu``'s
+  ``de_take_o`` and issue events behind the EX advance (``ex_ready_i`` at 73 %: -1254.8 ps) and
+  its ``is_valid_o`` behind the EX destinations (``ex_dst_i`` at 35 %: -450.1 ps);
+  ``ib_tcm_ctrl``'s grants and read answers. The advance chain LSU ME stall (50 %), EX advance
+  (``ib_ex_stage`` ``ex_ready_o``, 70.3 % after synthesis), IS take, DE take to fetch, and the
+  EX address chain WB result (40 %), forwarding, address add, TCM request and grant, are each
+  longer than one cycle across their units: an RTL path that entries cannot make meet (a
+  miss of the unit port budget rule), not fixed here. ``ib_ex_stage``, ``ib_dbg_trig`` and
+  ``ib_csr`` meet every budget after synthesis (worst +47.8, +126.4 and +61.8 ps), also the
+  three chains that were longer than the cycle: the WB result into the multiplier (+423.1 ps),
+  the load/store trigger compare into its register beside the ME register, and the WB round
+  trip before ``minstret``'s increment; none of them was laid out again. The minimum input
+  delay (30 ps) is taken before the unit's own clock tree (100 to 125 ps of insertion delay at
+  WC), as if the sending register had an ideal clock: the flow inserts hold buffers on the
+  input paths (77 to 236 per unit laid out), more than a chip with balanced clock trees needs,
+  and in ``ib_me_stage`` and ``ib_commit`` more than the flow may insert (their layouts stop at
+  clock tree synthesis). The die size rule assumes a square core and the 96 nm pin pitch of M4
+  and M5.
 
 Verification infrastructure
 

@@ -90,7 +90,8 @@ set ib_port_budget {
   ib_axi_slave   dtcm_req_o      out 0.55 {with dtcm_valid_o}
   ib_tcm_ctrl    axi_valid_i     in  0.55 {from ib_axi_slave itcm/dtcm_valid_o}
   ib_tcm_ctrl    axi_req_i       in  0.55 {from ib_axi_slave itcm/dtcm_req_o}
-  ib_ex_stage    me_o            out 0.20 {ME register (105 ps), through ib_me_stage to its me_o}
+  ib_ex_stage    me_o            out 0.20 {ME register, the memory slot with its registered
+                                           trigger mark (325 ps), through ib_me_stage}
   ib_ex_stage    me_valid_o      out 0.20 {ME valid register (114 ps), to ib_me_stage me_valid_i}
   ib_ex_stage    mul_result_o    out 0.20 {multiplier's WB register (103 ps), to ib_me_stage}
   ib_me_stage    me_i            in  0.20 {from ib_ex_stage me_o}
@@ -173,17 +174,36 @@ set ib_port_budget {
   ib_lsu         ex_rs1_i        in  0.55 {from ib_ex_stage lsu_rs1_o}
   ib_lsu         ex_rs2_i        in  0.55 {from ib_ex_stage lsu_rs2_o}
   ib_dbg_trig    ex_rs1_i        in  0.55 {from ib_ex_stage lsu_rs1_o}
-  ib_dbg_trig    ex_fire_o       out 0.90 {address add and compare (815 ps after ex_rs1_i)}
-  ib_dbg_trig    ex_halt_o       out 0.90 {with ex_fire_o}
-  ib_dbg_trig    ex_addr_o       out 0.90 {effective address, with ex_fire_o}
-  ib_ex_stage    trig_fire_i     in  0.90 {from ib_dbg_trig ex_fire_o}
-  ib_ex_stage    trig_halt_i     in  0.90 {from ib_dbg_trig ex_halt_o}
-  ib_ex_stage    trig_addr_i     in  0.90 {from ib_dbg_trig ex_addr_o}
   ib_dbg_trig    de_fire_o       out 0.70 {compare of the DE pcs (681 ps after de_pc_i, 796 ps
                                            after cfg_i)}
   ib_dbg_trig    de_halt_o       out 0.70 {with de_fire_o}
   ib_idu         trig_fire_i     in  0.70 {from ib_dbg_trig de_fire_o}
   ib_idu         trig_halt_i     in  0.70 {from ib_dbg_trig de_halt_o}
+  ib_dbg_trig    ex_fire_o       out 0.95 {address add and compare (815 ps after ex_rs1_i)}
+  ib_dbg_trig    ex_halt_o       out 0.95 {with ex_fire_o}
+  ib_dbg_trig    ex_addr_o       out 0.95 {effective address, with ex_fire_o}
+  ib_ex_stage    trig_fire_i     in  0.95 {from ib_dbg_trig ex_fire_o, straight into a register
+                                           beside the ME register (70 ps)}
+  ib_ex_stage    trig_halt_i     in  0.95 {from ib_dbg_trig ex_halt_o, into its own register}
+  ib_ex_stage    trig_addr_i     in  0.95 {from ib_dbg_trig ex_addr_o, into its own register}
+  ib_ex_stage    flush_i         in  0.20 {from ib_commit commit_redirect_dst_o}
+  ib_ex_stage    ex_ready_o      out 0.73 {EX advance, 477 ps after me_stall_i (at 50 %): the
+                                           buffer tree of the EX and ME register enables}
+  ib_ex_stage    ex_adv_o        out 0.73 {the same net as ex_ready_o, to ib_lsu ex_adv_i}
+  ib_idu         ex_ready_i      in  0.73 {from ib_ex_stage ex_ready_o}
+  ib_lsu         ex_adv_i        in  0.73 {from ib_ex_stage ex_adv_o}
+  ib_ex_stage    fpu_req_o       out 0.60 {ex_adv without the FP wait, to ib_core_fp (none in
+                                           channel)}
+  ib_ex_stage    lsu_valid_o     out 0.40 {memory uop in EX, 298 ps after flush_i (the EX kill)}
+  ib_lsu         ex_valid_i      in  0.40 {from ib_ex_stage lsu_valid_o}
+  ib_dbg_trig    ex_mem_op_i     in  0.40 {the uop's memory operation gated by ib_ex_stage
+                                           lsu_valid_o (one gate of ib_core's glue)}
+  ib_ex_stage    ex_dst_o        out 0.35 {EX destinations, valid bits gated by the EX kill}
+  ib_idu         ex_dst_i        in  0.35 {from ib_ex_stage ex_dst_o}
+  ib_ex_stage    perf_div_busy_o out 0.40 {divide wait of the pair in EX, gated by the EX kill,
+                                           to ib_csr perf_i (at 70 %)}
+  ib_csr         dbg_mode_i      in  0.20 {debug mode: register halted_q of ib_dbg_core (ib_core's
+                                           glue), through ib_csr to data_priv_o}
 }
 
 # Clocks.
