@@ -795,7 +795,7 @@ ib_axi_imaster        4,501   552.7      46.9    +126.6      +13.5      0       
 ib_axi_slave          8,421   1,041.7    47.5    +49.7 (5)   +21.4      0         0    PASS
 ib_me_stage           4,906   595.1      48.5    -117.0 (6)  -58.8      --        --   FAIL
 ib_commit             6,573   752.4      48.0    -91.2 (6)   -32.5      --        --   FAIL
-ib_dbg_trig           5,179   510.5      44.5    -67.7 (7)   +66.4      0         0    FAIL
+ib_dbg_trig           4,854   483.9      42.2    +21.1 (7)   +65.9      0         0    PASS
 ====================  ======  =========  ======  ==========  =========  ========  ===  =======
 
 Slacks in ps: worst setup slack at WC, worst hold slack at BC (``syn/timing.tcl`` at
@@ -840,15 +840,13 @@ from ``rst_ni``) and reached the repair's buffer limit after 1,003 and 1,338 hol
 ps, taken before the unit's own clock tree of 75 ps at BC in ``ib_axi_slave``): a unit with
 hundreds of register bits fed from its ports needs more hold buffers than the flow may insert.
 Both were not run again with the present entries, since the hold limit stops them the same way.
-(7) ``make pnr-ib_dbg_trig`` on the RTL of b853c88 with the entries of that source (the
-load/store check due at 90 %), 28 minutes:
-routed, 0 unrouted nets, 0 DRC violations, hold +106.9 ps at WC; setup fails at 5 endpoints,
-worst ``ex_rs1_i[15]`` to ``ex_halt_o`` (-67.7 ps; ``ex_fire_o`` -28.5 to -46.9 ps): the
-load/store check takes 891 ps from the forwarded base register arriving at 55 % to its results
-due at 90 % (815 ps after synthesis). With the present entries (due at 95 %, taken by a
-register of ``ib_ex_stage`` beside the ME register: port budget, above) the same paths would
-have 117.7 ps more, about +50 ps (arithmetic on this run, not a run); ``ib_dbg_trig`` was not
-laid out again.
+(7) ``make pnr-ib_dbg_trig`` on this chapter's source (the load/store check due at 95 %, taken
+by a register of ``ib_ex_stage`` beside the ME register: port budget, above), 30 minutes with
+four cores: routed, 0 unrouted nets, 0 DRC violations, hold +105.6 ps at WC; worst setup path
+``ex_rs1_i[1]`` to ``ex_halt_o`` (+21.1 ps: the load/store check from the forwarded base
+register at 55 % to its results due at 95 %). Its run on the RTL of b853c88 with the check due
+at 90 % (28 minutes) failed setup at 5 endpoints, worst ``ex_rs1_i[15]`` to ``ex_halt_o``
+(-67.7 ps; 5,179 cells, 510.5 um2, 44.5 %).
 
 Not finished: ``ib_tcm_ctrl`` (``make pnr-ib_tcm_ctrl``, RTL of b853c88, started 55 minutes
 before the end of this work and stopped in detailed routing): 11,846 standard cells and 8

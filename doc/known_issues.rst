@@ -334,7 +334,8 @@ Weaknesses
   ``ib_csr`` meet every budget after synthesis (worst +47.8, +126.4 and +61.8 ps), also the
   three chains that were longer than the cycle: the WB result into the multiplier (+423.1 ps),
   the load/store trigger compare into its register beside the ME register, and the WB round
-  trip before ``minstret``'s increment; none of them was laid out again. The minimum input
+  trip before ``minstret``'s increment; of the three only ``ib_dbg_trig`` was laid out again
+  (``make pnr-ib_dbg_trig``: +21.1 ps WC setup, +65.9 ps BC hold, routed). The minimum input
   delay (30 ps) is taken before the unit's own clock tree (100 to 125 ps of insertion delay at
   WC), as if the sending register had an ideal clock: the flow inserts hold buffers on the
   input paths (77 to 236 per unit laid out), more than a chip with balanced clock trees needs,
