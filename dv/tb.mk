@@ -70,8 +70,11 @@ TB_CLASS_PROGS += lrsc_irq amo_irq
 TB_CLASS_PROGS += tcm_edge
 # Interrupt latency behind D-cache sequences; FENCE.I under an interrupt load.
 TB_CLASS_PROGS += irq_dc irq_dc_load irq_dc_x
-# FENCE.I forward progress under interrupts.
-TB_CLASS_PROGS += irq_fencei
+# FENCE.I forward progress under interrupts; under handlers that store to cacheable memory.
+TB_CLASS_PROGS += irq_fencei irq_dc_fencei
+# An AMO interrupted at every read it starts, by handlers that evict its line or use the
+# uncached path.
+TB_CLASS_PROGS += irq_amo_evict irq_amo_nc
 # Fetch and trace: the mispredict cost (mispred_cost), prediction state from power-up
 # (ras_calls, under ras_reset: it pulses an interrupt source) and the trace input FIFO's
 # throughput (trace_call, trace_addi, under trace_tput).
@@ -109,8 +112,12 @@ TB_TESTS += tcm_edge
 # Interrupt latency behind D-cache sequences (requirement 3); a FENCE.I behind dirty lines
 # completes under an interrupt 20 cycles after each handler's return.
 TB_TESTS += irq_dc_lat irq_dc_load
-# FENCE.I forward progress under interrupts.
-TB_TESTS += irq_fencei
+# FENCE.I forward progress under interrupts, and under handlers that make a line dirty at every
+# take (bound per round from the D-cache and irq chapters).
+TB_TESTS += irq_fencei irq_dc_fencei
+# An AMO interrupted at every read it starts (its line's refill, its exclusive read), with
+# handlers that would undo the read: it completes at its first execution after the handler.
+TB_TESTS += irq_amo_evict irq_amo_nc
 # Fetch and trace: cycles lost per mispredict (sixteen loop copies), prediction state from a
 # random power-up with the instruction master's reads held to the image's lines (four seeds:
 # the seed is the test name's), trace throughput at the reset settings and at TRSYNC.PERIOD 1.

@@ -27,6 +27,9 @@ class ib_test_select;
     ib_test_irq_dc_xlat    t_irq_dc_xlat;
     ib_test_irq_dc_load    t_irq_dc_load;
     ib_test_irq_fencei     t_irq_fencei;
+    ib_test_irq_dc_fencei  t_irq_dc_fencei;
+    ib_test_irq_amo_evict  t_irq_amo_evict;
+    ib_test_irq_amo_nc     t_irq_amo_nc;
     ib_test_axi_excl       t_axi_excl;
     ib_test_axi_excl_race  t_axi_excl_race;
     ib_test_axi_excl_sc    t_axi_excl_sc;
@@ -196,6 +199,18 @@ class ib_test_select;
       "irq_fencei": begin
         t_irq_fencei = new(vifs);
         return t_irq_fencei;
+      end
+      "irq_dc_fencei": begin
+        t_irq_dc_fencei = new(vifs);
+        return t_irq_dc_fencei;
+      end
+      "irq_amo_evict": begin
+        t_irq_amo_evict = new(vifs);
+        return t_irq_amo_evict;
+      end
+      "irq_amo_nc": begin
+        t_irq_amo_nc = new(vifs);
+        return t_irq_amo_nc;
       end
       "lr_sc_dma": begin
         t_lrsc = new(vifs);

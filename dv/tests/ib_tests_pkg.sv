@@ -57,6 +57,10 @@ package ib_tests_pkg;
   `include "ib_test_irq_dc_load.sv"
   // FENCE.I forward progress under interrupts
   `include "ib_test_irq_fencei.sv"
+  `include "ib_test_irq_dc_fencei.sv"
+  `include "ib_test_irq_amo_base.sv"
+  `include "ib_test_irq_amo_evict.sv"
+  `include "ib_test_irq_amo_nc.sv"
   `include "ib_test_fault_base.sv"
   `include "ib_test_fault_periph.sv"
   `include "ib_test_fault_log.sv"

@@ -1,0 +1,78 @@
+/* irq_amo_nc.S: run by the irq_amo_nc test. An AMO on non-cacheable AXI memory (memory
+ * attribute region 0 over NC_BASE = DC_BASE + 0x2000, 4 KiB, set up by the region change
+ * sequence at the start) whose handler uses the uncached path: NAMO times the program waits,
+ * runs amoadd.w of 1 to NC_BASE and stores the iteration number to `marker`. The test raises
+ * the level source 1 (priority 1, direct mode, handler in ITCM) when the AMO's exclusive read
+ * is on the bus, so the interrupt is taken while the read is outstanding. The handler
+ * (`csrr x20, mcycle` first) loads NC_BASE + 0x100 and stores that word plus one to
+ * NC_BASE + 0x104 (uncached read and posted uncached store), stores it to a peripheral
+ * register (the test drops the source there), counts itself in x22 and returns. x20 to x23
+ * are the handler's (x21 PERIPH_REG, x23 NC_BASE + 0x100, set by the program). At the end the
+ * program checks NC_BASE (initial word + NAMO). */
+#include "ib_tb_asm.h"
+#include "ib_irq_asm.h"
+#include "ib_dc_asm.h"
+
+#define NAMO 16
+#define PMA_BASE0 0x20005100
+#define PMA_CFG0 0x20005104
+#define PMA_4K_EN ((12 << 8) | 1)
+#define NC_BASE (DC_BASE + 0x2000)
+
+  .text
+  .balign 4
+  .globl irq_handler
+irq_handler:
+  csrr x20, mcycle
+  lw x20, 0(x23)
+  addi x20, x20, 1
+  sw x20, 4(x23)
+  sw x20, 0(x21)
+  addi x22, x22, 1
+  .globl irq_ret
+irq_ret:
+  mret
+
+  .globl main
+main:
+  mv s0, ra
+  li x21, PERIPH_REG
+  li x22, 0
+  li x23, NC_BASE + 0x100
+  /* region 0 over NC_BASE: FENCE, whole D-cache flush, CFG = 0, BASE, CFG, FENCE.I */
+  fence
+  WHOLE(4)
+  li t3, PMA_CFG0
+  sw zero, 0(t3)
+  li t3, PMA_BASE0
+  li t4, NC_BASE
+  sw t4, 0(t3)
+  li t3, PMA_CFG0
+  li t4, PMA_4K_EN
+  sw t4, 0(t3)
+  fence.i
+  irq_src1_on t1
+  la s1, marker
+  li a0, NC_BASE
+  li t5, 1
+  li a7, NAMO
+  li s2, 0
+1:
+  delay 50
+  amoadd.w x0, t5, (a0)
+  sw s2, 0(s1)
+  addi s2, s2, 1
+  blt s2, a7, 1b
+
+  csrci mstatus, 8
+  lw t1, 0(a0)
+  CHECK(1, t1, 0x50002000 + NAMO)
+  mv ra, s0
+  li a0, 0
+  ret
+
+  .data
+  .balign 8
+  .globl marker
+marker:
+  .word 0, 0
