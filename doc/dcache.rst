@@ -103,7 +103,8 @@ request):
   One RAM per 39-bit word: the macros have no write mask, so a word write touches only its RAM.
 * Valid, dirty (per line) and pseudo-LRU state (``Ways - 1`` tree bits per set) are flops: they
   are cleared at reset (no tag initialization walk), read in L1 with the registered index, and
-  feed the "any dirty line" flag that lets FENCE.I skip the clean.
+  feed the "any dirty line" flag that lets FENCE.I skip the clean and the per-set summaries
+  (a way dirty, a way valid) that the walk's search reads.
 
 The wrappers choose the macros (``ib_tech_pkg``; counts from ``make elab``): in ftl a tag RAM is
 256 x 20 (one ``fakeram7_256x32``) and a data RAM 1024 x 39 (four ``fakeram_256x64`` rows); in
@@ -188,7 +189,9 @@ operation          action in the cache, answered by ``dcs_done_o`` (one cycle)
 ``DCS_AMO``        hit: in L1 the old word is decoded, the new word computed (``ib_amo_alu``)
                    and written by the engine in the next cycle, the line dirty; done. Miss: the
                    refill is allocated (write-allocate, no critical-word answer), answered
-                   ``again``; the AMO is performed by its lookup after the refill. An AMO whose
+                   ``again``; the AMO is performed by its lookup after the refill. The way of
+                   its line (the refill's, or a Shared line's for its upgrade) is no victim of
+                   another allocation until the sequenced port's next lookup. An AMO whose
                    own refill failed is answered ``err`` by its next lookup (no new refill)
 ``DCS_SC``         the LSU sends it only while its reservation holds; a hit writes the word
                    (line dirty), a miss fails (``sc_fail``): the reservation's line left the
@@ -222,6 +225,29 @@ finding the refill, write-back or walk its first request started done or still r
 of the FENCE.I clean runs to its end in the background; the FENCE.I of the handler's return is
 granted once it has ended, and is done when no line is dirty again).
 
+Forward progress under interrupts. What the handler does before the operation is asked again
+is earlier in program order, so the operation executed again must cover it: a FENCE.I must find
+no line dirty, the handler's stores included, and a ``cbo.clean`` or ``cbo.flush`` must write
+back a line the handler made dirty again. Such an operation completes at the first execution
+after which no interrupt is requested until the work that execution starts has ended (and the
+instruction has got from ME to its commit, about six cycles), and that work depends on what
+the handlers did, not on the cache size:
+
+* FENCE.I: the walk visits only the sets with a dirty line (cache control, below), so the walk
+  started by a FENCE.I executed again costs the lines dirty then (those the handlers made dirty
+  since the last walk), and the FENCE.I is done once that walk has ended and its buffer lines have
+  their B. A set with a dirty line costs about three cycles for the search and two per way; each
+  dirty line holds a write-back buffer line from its copy (four cycles) to the cycle after its B.
+* ``cbo.clean``/``cbo.flush`` of a line the handler writes again: one write-back.
+* AMO on a missing line: its refill, once; the line then stays in the cache across the handler's
+  misses (its way is no victim until the AMO's next lookup, above), so a handler that only accesses
+  memory cannot make the AMO refill again, and the AMO executed again hits. A handler that flushes
+  or invalidates the line itself (a CBO, a whole-cache operation), a walk or an ECC or parity error
+  still removes it; the AMO then refills once more.
+* AMO on non-cacheable memory: its exclusive read, once (`Exclusive accesses`_): the read's
+  answer is kept across the handler's uncached and device accesses of other words, and the AMO
+  executed again issues its exclusive write.
+
 The LSU gives the address in EX for reads (the RAM samples it at the end of EX, as for a TCM).
 The LSU sends LR, SC and AMOs on AXI memory to the cache whatever ``dc_en`` (an LR is a read
 with ``lock`` = 1); on non-cacheable AXI memory they are exclusive accesses (`Exclusive
@@ -249,6 +275,17 @@ into a refill: asserted in ``ib_dcache_ctrl``; ``make test-top-<cfg>-prog-dc_en_
 ``COP_DC_FLUSH``); ``cache_sts_o.dc_busy`` is high from the request until the walk has ended
 and every write-back it made has its B response. A walk request while a walk runs is merged
 (the running walk is restarted with the stronger operation: flush beats clean and invalidate).
+A walk visits, in set order, only the sets with work: a set with a dirty way for a clean, with a
+valid way for an invalidate or flush; in each it steps every way (a step is two cycles, more
+while it waits for a write-back buffer line or the evict line). Its next set comes from a
+registered search of per-set summaries of the state flops in two stages (per group of sets the
+first one with work past the walk's set, then the first group with one), used two cycles
+after the walk's set changed, so that the summaries are those of a cycle after the walk's
+start: every set with work when the walk starts, or before the walk reaches it, is visited; a
+set that gets work behind the walk's set is not (the FENCE.I checks the dirty flops at its
+grant). A walk with nothing to do ends three cycles after its start. A clean walk steps no set
+whose lines are all clean, so it does not meet a tag parity error of a clean line (a lookup of
+the line does).
 A walk of the cache control starts once the cache holds no store (no drain request, no store
 waiting for its replay, no MSHR overlay), so it covers every store drained before it.
 
@@ -373,8 +410,9 @@ and marks the buffer's beats stale, so reads wait for the data answer, which ref
 overlay is kept) before the same write. With the AXI bridge no grant is Shared, so every store
 to a line being refilled merges into its MSHR.
 
-Victim: the first invalid way of the set that no other MSHR has reserved, else the pseudo-LRU
-way (the next way when that one is reserved by another MSHR of the same set). At allocation the
+Victim: the first invalid way of the set that no other MSHR has reserved and that is not the
+pinned way of a held AMO (sequenced port), else the first of the pseudo-LRU way and its
+neighbours (way xor 1, 2, 3) that is neither. At allocation the
 victim is invalidated (an evict pulse if it was valid) and becomes the most recently used way of
 its set, so the replacement order follows the order of the misses, not of the fills; a dirty victim's tag is written into the
 write-back buffer and the maintenance engine copies its four rows there in the next cycles
@@ -514,11 +552,12 @@ LR.W              read port with ``lock`` = 1: an uncached read (issued for the 
                   not written
 ``DCS_AMO``       attempts of exclusive read, AMO ALU (``ib_amo_alu``: old word, operand) and
                   exclusive write of the new word. The grant starts the exclusive read and is
-                  answered ``again`` in the next cycle; the uncached path then waits, idle,
-                  with the read's answer and the new word until the same request (operation,
-                  address, operand, privilege) is granted again, which issues the write. Any
-                  other access of the uncached path (another SC or AMO, an uncached read or
-                  store, a device access) drops the waiting AMO. ``BRESP`` ``EXOKAY``: done,
+                  answered ``again`` in the next cycle; the uncached path then keeps the read's
+                  answer and the new word, idle, until the same request (operation, address,
+                  operand, privilege) is granted again, which issues the write. Uncached reads,
+                  device accesses and uncached stores to other words run meanwhile; an
+                  exclusive access (an LR's read, an SC, another AMO) or an uncached store to
+                  the AMO's word drops the kept AMO. ``BRESP`` ``EXOKAY``: done,
                   rd = the old word of that attempt. ``OKAY``: ``EXCL_FAILS`` counts it; a new
                   attempt (a new exclusive read, answered ``again``) while fewer than
                   ``EXCL_RETRY.LIMIT`` + 1 attempts were made, else store/AMO access fault and
@@ -535,18 +574,23 @@ issues its write, and an AMO's write is issued by its grant after the ``again`` 
 from that grant to the answer the operation is not flushable and interrupts wait (the B, within
 the timeout of ID 3). Before it, while the exclusive read is outstanding and between a failed
 write's B and the next attempt's read, the AMO waits on the port for its grant as any request
-answered ``again``: an interrupt is taken, the read is answered into the waiting uncached path
-(its answer kept for the AMO executed again after MRET, or dropped by the next other access; an
-exclusive read without its write has no effect at the slave), and the attempts already failed
-count against the limit while the AMO is kept. ``ib_dside`` routes an SC or AMO
+answered ``again``: an interrupt is taken, the read is answered into the uncached path (its
+answer kept for the AMO executed again after MRET across the handler's uncached reads, device
+accesses and uncached stores to other words; dropped by an exclusive access or a store to the
+AMO's word, which comes before the AMO in program order, so the AMO must read it; an exclusive
+read without its write has no effect at the slave), and the attempts already failed count
+against the limit while the AMO is kept. ``ib_dside`` routes an SC or AMO
 whose address is non-cacheable (``dc_en`` 0 or a region, decided from the held request) to the
 uncached path instead of the cache, and grants it only while the cache holds no store
 (``wr_idle_o``: every drained store written, every uncached store's B received); the cache sees
-the request as a pending device access and issues no uncached transfer meanwhile. The uncached
-path holds one transfer at a time and any other access drops a waiting AMO (its write is then
-never issued), so nothing of this master runs on ID 3 between an AMO's exclusive read and its
-exclusive write. The LR flag reaches the uncached path through a queue
-of the granted reads' ``lock`` bits in ``ib_dside`` (reads are answered in order, and the
+the request as a pending device access and issues no uncached transfer meanwhile. The uncached path
+holds one transfer at a time; between an AMO's exclusive read and its exclusive write it runs no
+other exclusive access and no write of the AMO's word (either drops the kept AMO, whose write is
+then never issued), only normal transfers of other words, which the AXI rules allow between the
+pair (AMBA AXI4, Exclusive accesses: the monitor is per ID and address; a write of the word by
+another master fails the exclusive write, and the AMO tries again). The LR flag reaches the
+uncached path through a queue of the granted reads' ``lock`` bits in ``ib_dside``
+(reads are answered in order, and the
 uncached path reads only for the read answered next). Each transfer
 has the per-ID timeout of ID 3 (R and B cells of the data master).
 

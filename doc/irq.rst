@@ -229,17 +229,30 @@ walk, which go on while the handler runs; the operation executed again after MRE
 done or still running (the port stays closed until it has ended) and is then performed
 (``make test-top-ftl-irq_dc_lat``: worst 14, 16, 14 and 14 cycles behind an AMO on a missing
 line, a CBO.FLUSH of a dirty line, a FENCE.I with 2 and with 16 dirty lines; channel 14 in each
-case). An interrupted FENCE.I therefore completes once its walk, which makes progress during the
-handlers, has ended and the FENCE.I gets from ME to its commit (about six cycles) before the
-next interrupt is requested (``make test-top-<cfg>-irq_dc_load``: 16 dirty lines, the source
-raised again 20 cycles after each handler's return). On non-cacheable memory an AMO's grant
+case). An interrupted FENCE.I, CBO or AMO therefore completes at the first execution after which no
+interrupt is requested until the work that execution starts has ended and the instruction has got
+from ME to its commit (about six cycles); that work depends on what the handlers did since, not on
+the cache size (:doc:`dcache`, forward progress): for a FENCE.I the walk of the sets holding a
+dirty line (the lines the handlers made dirty since the last walk, about three cycles per such set
+plus two per way, and the write-back of each line to its B), for a ``cbo.clean`` or ``cbo.flush``
+one write-back, for an AMO nothing more once its refill or exclusive read has been answered (its
+line stays in the cache, its read's answer in the uncached path, across the handler's accesses).
+``make test-top-<cfg>-irq_dc_load``: 16 dirty lines, the source raised again 20 cycles after each
+handler's return: each FENCE.I completes, in 241 cycles with 6 takes (ftl) and in 502 to 544 cycles
+with 12 or 13 (channel); ``make test-top-<cfg>-irq_dc_fencei``: handlers that make a line dirty at
+every take, the source raised again 1,500 down to 150 cycles after each handler's last store: every
+round completes within its bound (in the test), 232 to 330 cycles from its last line store to its
+marker in ftl (bounds 768 to 2,594), 534 to 681 in channel (bounds 708 to 2,534);
+``make test-top-<cfg>-irq_amo_evict`` and ``irq_amo_nc``: an interrupt during each AMO's refill or
+exclusive read, handlers that miss into the AMO's set or use the uncached path: each of the 16 AMOs
+completes after one take, in both cases and configurations. On non-cacheable memory an AMO's grant
 starts its exclusive read and is answered "again" (one cycle), so the read, and the read of each
 retry after a failed write, runs while interrupts are taken; the exclusive write, issued by the
-grant of the request asked again once the read is answered, and an SC's write are completed
-first and add the time from that grant to the B, as a device access does
-(``make test-top-ftl-irq_dc_xlat``: worst 33 cycles behind an amoadd.w on a memory attribute
-region with B 10 cycles after the last W, channel the same; behind an LR/SC increment 31 before
-the data master registered B, a window the test's sweep no longer reaches; above the target,
+grant of the request asked again once the read is answered, and an SC's write are completed first
+and add the time from that grant to the B, as a device access does
+(``make test-top-ftl-irq_dc_xlat``: worst 33 cycles behind an amoadd.w on a memory attribute region
+with B 10 cycles after the last W, channel the same; behind an LR/SC increment 31 before the data
+master registered B, a window the test's sweep no longer reaches; above the target,
 :doc:`known_issues`). A divide in EX, a fence waiting
 for the store buffer or for posted B responses, or a device access, AMO or SC still waiting for
 the store buffer does not delay the interrupt (the interrupt is taken before them; they are

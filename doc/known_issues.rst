@@ -249,12 +249,6 @@ Features not built
 * An LR's exclusive read follows the uncached-read rule (the oldest instruction), not the device
   rule: older stores may still wait in the store buffer; the LR forwards their bytes as any load
   and the exclusive pair still brackets the later SC.
-* An AMO on non-cacheable memory interrupted while its exclusive read is outstanding keeps the
-  read's answer in the uncached path for the AMO executed again; an access of the uncached path
-  made by the handler (uncached load or store, AXI device access, another SC or AMO) drops it,
-  and the AMO starts over. Handlers that use the uncached path and interrupt each AMO before its
-  read's answer (about 25 cycles with a read latency of 20) keep it from completing; the
-  interrupt tests' handlers use the peripheral port only.
 * The first beat of an AXI slave exclusive write into the DTCM also waits while the core's data
   port carries any SC or AMO write (its address is not compared, being late), not only one into
   its region.
@@ -342,7 +336,8 @@ Verification infrastructure
   reset and the peripheral-port answers), and the cluster bench's validation top
   (``tb_cl_ls``) repeats its set-up blocks; the smoke test's shared AMO counter is also a
   program of the cluster bench (``cl_amo_cnt``), so the smoke bench could be folded into it.
-  ``ib_test_irq_dc_load`` repeats the AXI memory set-up of ``ib_test_irq_dc_base``. The new
+  ``ib_test_irq_dc_load``, ``ib_test_irq_dc_fencei`` and ``ib_test_irq_amo_base`` repeat the
+  AXI memory set-up of ``ib_test_irq_dc_base``. The new
   ports of the complex's cluster variant are tied off in both ``ib_top`` and ``ib_ls_core``
   with the same lines.
 * The instruction-fetch region check (``ib_ifetch_region_monitor``: every instruction-master
@@ -485,13 +480,17 @@ Caches and AXI masters
   timeout, or two timeouts) are serialized by the bridge's response channel, the second one
   cycle or more later (held per ID); no test makes the two coincide (``make test-dcache`` and
   ``fault_axi_d`` time out one write at a time); the rule is reasoned.
-* D-cache: an AMO, SC or cache-block operation or FENCE.I answered "again" is performed by a later
-  lookup only if the work its first request started (refill, write-back, walk) is still in place
-  when the request is granted again. A handler that undoes it at every take (dirties lines
-  behind a FENCE.I's walk, evicts the AMO's line), or snoops that take the line each time in a
-  coherent configuration, can make the instruction execute again after every interrupt: there
-  is no forward-progress bound under such a load (reasoned; the interrupt tests' handlers do
-  not use AXI memory). An AMO whose own refill failed faults on its next lookup only if that is
+* D-cache: an AMO, SC or cache-block operation or FENCE.I answered "again" completes at the
+  first execution after which no interrupt is requested until the work it then starts has ended
+  (:doc:`dcache`, forward progress; ``irq_dc_fencei``, ``irq_amo_evict``, ``irq_amo_nc``).
+  What a handler can still undo at every take: a ``cbo.clean`` or ``cbo.flush`` of a line the
+  handler writes, or a FENCE.I behind lines the handler dirties, needs the write-backs of those
+  lines without an interrupt (a handler that stores to more lines needs a longer window); an
+  AMO's line that the handler itself flushes or invalidates (a CBO or whole-cache operation on
+  it) is refilled again; a handler's own exclusive access or store to a non-cacheable AMO's
+  word makes the AMO read again; in a coherent configuration snoops that take the line each time
+  undo an AMO's or SC's refill or upgrade (the pinned way is a victim choice only). These cases
+  are reasoned, not run. An AMO whose own refill failed faults on its next lookup only if that is
   the next lookup of the sequenced port and of the same line; otherwise it refills again.
 * D-cache: FENCE and FENCE.I wait for the D-cache's posted-store flag (``wr_idle_o``), which is
   low for two cycles after any store drained to the D-cache, also a cached one: such a fence

@@ -128,7 +128,7 @@ Use cases and targets
      - ``irq_dc_load`` (program ``irq_dc_load``; 16 dirty lines, six times; the level source 1
        raised again 20 cycles after each handler's return from the marker before the FENCE.I
        to the one after it; AXI memory as ``irq_dc_lat``)
-     - each FENCE.I completes within 10,000 cycles with at least 10 takes during it; its 16
+     - each FENCE.I completes within 10,000 cycles with at least 2 takes during it; its 16
        lines in the AXI memory model at its completion; every take within 20 cycles; model
        scoreboard; exit code
      - run
@@ -139,6 +139,26 @@ Use cases and targets
      - the done store within 60,000 cycles and 1,000 takes of the start store (the test's
        cycle watchdog); at the done store the AXI memory holds every stored word (the
        program's values and the reference model's memory); model scoreboard
+     - run
+   * - FENCE.I forward progress under handlers that store to cacheable memory (a line dirty at
+       every take): the walk of the dirty lines only, the FENCE.I completing once the walk of
+       the lines dirty at its last execution ends before the next interrupt
+     - ``irq_dc_fencei`` (program ``irq_dc_fencei``: six rounds of a store to each of 16 lines,
+       FENCE.I, a marker store; round 1 without interrupts, then the level source 1 raised
+       again 1,500, 1,000, 600, 300 and 150 cycles after each handler's last store; AXI memory
+       as ``irq_dc_lat``)
+     - each round's marker within the bound of the D-cache and interrupt chapters' rule (in the
+       test's header); every take within 20 cycles; at each FENCE.I the AXI memory and the
+       model hold the round's words and the handlers' count; model scoreboard; exit code
+     - run
+   * - AMO forward progress under handlers that would undo its read: interrupted while it waits
+       for its line's refill (handler misses into its set) or for its exclusive read on
+       non-cacheable memory (handler's uncached load and store of other words)
+     - ``irq_amo_evict``, ``irq_amo_nc`` (programs of the same names: 16 AMOs; the source
+       raised two cycles after each AR of the AMO's own read; AXI memory as ``irq_dc_lat``,
+       with an exclusive monitor per ID for ``irq_amo_nc``)
+     - each AMO completes within 20,000 cycles with one or two takes; every take within 20
+       cycles; the AMO word checked by the program; model scoreboard
      - run
    * - Priority order, ties, nesting to the deepest level, ECALL in the deepest handler, WFI with
        MIE clear and set, timer, direct mode

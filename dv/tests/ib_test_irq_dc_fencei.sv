@@ -107,7 +107,7 @@ class ib_test_irq_dc_fencei extends ib_test_dc_base;
       bit [31:0] got = env.ext_mem.read32(a);
       if (got != exp || ref_word(a) != exp) begin
         mem_msg.push_back($sformatf(
-                          "round %0d: at FENCE.I the AXI memory word %h holds %h (program %h, model %h)",
+                          "round %0d: at FENCE.I AXI memory %h holds %h (program %h, model %h)",
                           r + 1,
                           a,
                           got,
@@ -121,7 +121,7 @@ class ib_test_irq_dc_fencei extends ib_test_dc_base;
     end
     if (env.ext_mem.read32(CountAddr) != n_ret || ref_word(CountAddr) != n_ret) begin
       mem_msg.push_back($sformatf(
-                        "round %0d: at FENCE.I COUNT holds %0d in the AXI memory (model %0d) after %0d handler runs",
+                        "round %0d: at FENCE.I COUNT is %0d (model %0d) after %0d handler runs",
                         r + 1,
                         env.ext_mem.read32(
                             CountAddr
@@ -247,7 +247,7 @@ class ib_test_irq_dc_fencei extends ib_test_dc_base;
       end
       d = marker_cycle[r] - last_st_cycle[r];
       note($sformatf(
-           "round %0d (gap %0d): marker %0d cycles after the last line store (bound %0d), %0d takes",
+           "round %0d (gap %0d): marker %0d cycles after its last store (bound %0d), %0d takes",
            r + 1,
            Gap[r],
            d,

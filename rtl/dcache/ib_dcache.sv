@@ -248,6 +248,10 @@ module ib_dcache
       .tag_wdata_o (tag_wdata_inj)
   );
 
+  // Per set: a way dirty, a way valid (for the walk's search in the engine).
+  logic [dc_sets(Cfg)-1:0] set_dirty;
+  logic [dc_sets(Cfg)-1:0] set_valid;
+
   ib_dcache_arrays #(
       .Cfg(Cfg)
   ) u_arrays (
@@ -271,6 +275,8 @@ module ib_dcache
       .dirty_o      (st_dirty),
       .plru_victim_o(plru_victim),
       .any_dirty_o  (any_dirty),
+      .set_dirty_o  (set_dirty),
+      .set_valid_o  (set_valid),
       .a_en_i       (a_en),
       .a_index_i    (a_index),
       .a_way_i      (a_way),
@@ -623,6 +629,8 @@ module ib_dcache
       .walk_op_i       (walk_start_op),
       .walk_go_i       (walk_go),
       .walk_done_i     (walk_done),
+      .set_dirty_i     (set_dirty),
+      .set_valid_i     (set_valid),
       .walk_active_o   (walk_active),
       .walk_step_o     (walk_step),
       .walk_set_o      (walk_set),

@@ -46,6 +46,9 @@ module ib_dcache_arrays
     output logic [  Ways-1:0]                           dirty_o,
     output logic [       1:0]                           plru_victim_o,
     output logic                                        any_dirty_o,
+    // Per set: a way is dirty, a way is valid (the flops; for the walk's search of its sets)
+    output logic [  Sets-1:0]                           set_dirty_o,
+    output logic [  Sets-1:0]                           set_valid_o,
     // State update port A (lookup stage) and B (engine)
     input  logic                                        a_en_i,
     input  logic [IndexW-1:0]                           a_index_i,
@@ -154,6 +157,11 @@ module ib_dcache_arrays
   end
 
   assign any_dirty_o = |dirty_q;
+
+  for (genvar s = 0; s < Sets; s++) begin : g_set_sum
+    assign set_dirty_o[s] = |dirty_q[s];
+    assign set_valid_o[s] = |valid_q[s];
+  end
 
   // ---------------------------------------------------------------------------------------------
   // State read: registered with the tag read at rd_index_i (the lookup's L0), so that the

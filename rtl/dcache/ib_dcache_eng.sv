@@ -5,27 +5,33 @@
 //   SECDED-encoded, then its tag with parity and the line state: valid, unique unless granted
 //   Shared, dirty when granted Modified or written; a failed fill only frees the MSHR; an
 //   upgrade granted without data makes its line unique in one cycle), a scrub write of a
-//   corrected word. An operation starts only while the
-//   lookup stage writes no data RAM. Also holds the whole-cache walk (operation, set, way): the
-//   lookup stage runs its steps (walk_step_o, walk_done_i); a new request restarts the walk at
-//   set 0 with the stronger operation.
+//   corrected word. An operation starts only while the lookup stage writes no data RAM. Also
+//   holds the whole-cache walk (operation, set, way): it visits, in set order, only the sets
+//   with work (a dirty way for a clean, a valid way for an invalidate or flush), every way of
+//   each, found by a registered two-stage search of per-set summaries of the state flops; the
+//   lookup stage runs its steps (walk_step_o, walk_done_i); a new request restarts the walk
+//   with the stronger operation.
 // Latency: fill four cycles (one for a failed fill or an upgrade); copy four cycles; scrub and
-//   AMO one.
+//   AMO one; a walk three cycles to its first set, two per step (more while a step waits).
 // Handshakes: none of its own: requests from registered state of the MSHRs, the write-back
 //   buffer and the lookup stage; fill_done_o and scrub_take_o one-cycle acknowledges.
 module ib_dcache_eng
   import ib_pkg::*;
   import ib_dcache_pkg::*;
 #(
-    parameter  ib_cfg_t     Cfg    = IbCfgDefault,
-    localparam int unsigned Ways   = Cfg.DcacheWays,
-    localparam int unsigned WayW   = (Cfg.DcacheWays > 2) ? 2 : 1,
-    localparam int unsigned Mshrs  = Cfg.DcacheMshrs,
-    localparam int unsigned Sets   = dc_sets(Cfg),
-    localparam int unsigned IndexW = dc_index_w(Cfg),
-    localparam int unsigned TagW   = dc_tag_w(Cfg),
-    localparam int unsigned TagEW  = TagW + 1,
-    localparam int unsigned MsW    = (Mshrs > 1) ? $clog2(Mshrs) : 1
+    parameter  ib_cfg_t     Cfg     = IbCfgDefault,
+    localparam int unsigned Ways    = Cfg.DcacheWays,
+    localparam int unsigned WayW    = (Cfg.DcacheWays > 2) ? 2 : 1,
+    localparam int unsigned Mshrs   = Cfg.DcacheMshrs,
+    localparam int unsigned Sets    = dc_sets(Cfg),
+    localparam int unsigned IndexW  = dc_index_w(Cfg),
+    localparam int unsigned TagW    = dc_tag_w(Cfg),
+    localparam int unsigned TagEW   = TagW + 1,
+    localparam int unsigned MsW     = (Mshrs > 1) ? $clog2(Mshrs) : 1,
+    localparam int unsigned SelW    = IndexW / 2,                       // set within a group
+    localparam int unsigned GrpW    = IndexW - SelW,                    // group of sets
+    localparam int unsigned Grps    = 2 ** GrpW,
+    localparam int unsigned GrpSets = 2 ** SelW
 ) (
     input  logic                                  clk_i,
     input  logic                                  rst_ni,
@@ -93,6 +99,8 @@ module ib_dcache_eng
     input  dc_walk_op_e                           walk_op_i,
     input  logic                                  walk_go_i,         // a step entered L0
     input  logic                                  walk_done_i,       // the step finished in L1
+    input  logic        [  Sets-1:0]              set_dirty_i,       // per set: a way is dirty
+    input  logic        [  Sets-1:0]              set_valid_i,       // per set: a way is valid
     output logic                                  walk_active_o,
     output logic                                  walk_step_o,
     output logic        [IndexW-1:0]              walk_set_o,
@@ -284,17 +292,115 @@ module ib_dcache_eng
   // ---------------------------------------------------------------------------------------------
   // Whole-cache walk
   // ---------------------------------------------------------------------------------------------
-  logic                     walk_active_q;
-  dc_walk_op_e              walk_op_q;
-  logic        [IndexW-1:0] walk_set_q;
-  logic        [       1:0] walk_way_q;
-  logic                     walk_inflight_q;
-  logic                     walk_ignore_q;  // the step in flight belongs to a walk since restarted
-  logic                     walk_adv;
-  logic                     walk_last;
+  // The walk visits only the sets with work, in set order, and every way of each. Its next set
+  // comes from a registered search of the per-set summaries: need_q (a dirty way for a clean, a
+  // valid way otherwise; registered from the flops), then per group of GrpSets sets the first
+  // set with work past the walk's set (grp_*_q, registered), then the first group with one
+  // (combinational, into walk_set_q). The search result is used two cycles after the walk's
+  // set (or its start) changed (srch_age_q): then need_q holds the flops of a cycle after the
+  // start, with the walk's operation, and grp_*_q was computed from the current set. So every
+  // set with work when the walk starts, or before the walk reaches it, is visited; a set that
+  // gets work behind the walk's set is not (as for a walk of every set). A set left without work
+  // since the search (a line written back or invalidated meanwhile) is visited at no cost but
+  // its steps. Whoever needs no line dirty after the walk checks the dirty flops themselves
+  // (the FENCE.I clean: any_dirty at its grant), so the walk's speed never decides correctness.
+  // After the start the walk first seeks its first set (no step); a step of the last way of a
+  // set whose search is not ready is repeated (a repeated step finds its work done).
+  logic                               walk_active_q;
+  dc_walk_op_e                        walk_op_q;
+  logic        [IndexW-1:0]           walk_set_q;
+  logic        [       1:0]           walk_way_q;
+  logic                               walk_seek_q;  // looking for the walk's first set
+  logic                               walk_inflight_q;
+  logic                               walk_ignore_q;  // the step in flight belongs to a walk
+                                                      // since restarted
+  logic        [       1:0]           srch_age_q;  // cycles since the walk's set changed
+  logic        [  Sets-1:0]           need_q;
+  logic        [  Grps-1:0]           grp_any_q;
+  logic        [  Grps-1:0][SelW-1:0] grp_first_q;
+  logic                               walk_adv;
+  logic                               way_last;
+  logic                               srch_ok;
+  logic                               seek_go;
+  logic                               set_go;  // the set's last way done: next set or end
+  logic                               set_change;
+  logic                               nxt_found;
+  logic        [IndexW-1:0]           nxt_set;
 
-  assign walk_adv  = walk_done_i && !walk_ignore_q;
-  assign walk_last = (walk_set_q == IndexW'(Sets - 1)) && (walk_way_q == 2'(Ways - 1));
+  assign walk_adv   = walk_done_i && !walk_ignore_q;
+  assign way_last   = (walk_way_q == 2'(Ways - 1));
+  assign srch_ok    = (srch_age_q == 2'd2) || (srch_age_q == 2'd3);
+  assign seek_go    = walk_active_q && walk_seek_q && srch_ok && !walk_start_i;
+  assign set_go     = walk_adv && way_last && srch_ok && !walk_start_i;
+  assign set_change = walk_start_i || seek_go || set_go;
+
+  // Search stage 1: work per set (registered from the flops).
+  always_ff @(posedge clk_i) begin
+    if (walk_active_q) need_q <= (walk_op_q == WALK_CLEAN) ? set_dirty_i : set_valid_i;
+  end
+
+  // Search stage 2: per group, the first set with work past the walk's set (from the first set
+  // while the walk seeks).
+  logic [GrpW-1:0] set_grp;
+  logic [SelW-1:0] set_sel;
+
+  assign set_grp = walk_set_q[IndexW-1:SelW];
+  assign set_sel = walk_set_q[SelW-1:0];
+
+  for (genvar g = 0; g < Grps; g++) begin : g_grp
+    logic [GrpSets-1:0] mask;
+    logic [GrpSets-1:0] cand;
+    logic               any;
+    logic [   SelW-1:0] first;
+    logic               above;  // the group lies past the walk's set's group
+
+    if (g == 0) begin : g_first
+      assign above = 1'b0;
+    end else begin : g_next
+      assign above = (GrpW'(g) > set_grp);
+    end
+
+    always_comb begin
+      mask = '0;
+      if (walk_seek_q || above) begin
+        mask = '1;
+      end else if (GrpW'(g) == set_grp) begin
+        for (int unsigned k = 0; k < GrpSets; k++) mask[k] = (SelW'(k) > set_sel);
+      end
+    end
+
+    assign cand = need_q[g*GrpSets+:GrpSets] & mask;
+
+    always_comb begin
+      any   = 1'b0;
+      first = '0;
+      for (int k = GrpSets - 1; k >= 0; k--) begin
+        if (cand[k]) begin
+          any   = 1'b1;
+          first = SelW'(k);
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (walk_active_q) begin
+        grp_any_q[g]   <= any;
+        grp_first_q[g] <= first;
+      end
+    end
+  end
+
+  // Search result: the first group with a set with work.
+  always_comb begin
+    nxt_found = 1'b0;
+    nxt_set   = '0;
+    for (int g = Grps - 1; g >= 0; g--) begin
+      if (grp_any_q[g]) begin
+        nxt_found = 1'b1;
+        nxt_set   = {GrpW'(g), grp_first_q[g]};
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -302,33 +408,35 @@ module ib_dcache_eng
       walk_op_q       <= WALK_CLEAN;
       walk_set_q      <= '0;
       walk_way_q      <= '0;
+      walk_seek_q     <= 1'b0;
       walk_inflight_q <= 1'b0;
       walk_ignore_q   <= 1'b0;
+      srch_age_q      <= '0;
     end else begin
       walk_inflight_q <= walk_go_i;
       if (walk_done_i) walk_ignore_q <= 1'b0;
+      if (set_change) srch_age_q <= '0;
+      else if (srch_age_q != 2'd3) srch_age_q <= srch_age_q + 2'd1;
       if (walk_start_i) begin
         walk_active_q <= 1'b1;
         walk_op_q     <= (!walk_active_q || walk_op_q == walk_op_i) ? walk_op_i : WALK_FLUSH;
         walk_set_q    <= '0;
         walk_way_q    <= '0;
+        walk_seek_q   <= 1'b1;
         walk_ignore_q <= walk_go_i || walk_inflight_q;
-      end else if (walk_adv) begin
-        if (walk_last) begin
-          walk_active_q <= 1'b0;
-        end
-        if (walk_way_q == 2'(Ways - 1)) begin
-          walk_way_q <= '0;
-          walk_set_q <= walk_set_q + IndexW'(1);
-        end else begin
-          walk_way_q <= walk_way_q + 2'd1;
-        end
+      end else if (seek_go || set_go) begin
+        walk_seek_q <= 1'b0;
+        walk_way_q  <= '0;
+        if (nxt_found) walk_set_q <= nxt_set;
+        else walk_active_q <= 1'b0;
+      end else if (walk_adv && !way_last) begin
+        walk_way_q <= walk_way_q + 2'd1;
       end
     end
   end
 
   assign walk_active_o = walk_active_q;
-  assign walk_step_o   = walk_active_q && !walk_inflight_q;
+  assign walk_step_o   = walk_active_q && !walk_seek_q && !walk_inflight_q;
   assign walk_set_o    = walk_set_q;
   assign walk_way_o    = walk_way_q;
   assign walk_op_o     = walk_op_q;
@@ -346,6 +454,13 @@ module ib_dcache_eng
     (state_q == EN_FILL) |-> ms_fill_req_i[ms_q]);
   a_copy_state :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (state_q == EN_COPY) |-> wb_copy_i);
+  // The walk moves forward only: its next set lies past its set, and no step runs while it
+  // seeks its first set.
+  a_walk_forward :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    set_go && nxt_found |-> nxt_set > walk_set_q);
+  a_walk_seek_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) walk_seek_q |-> !walk_step_o);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

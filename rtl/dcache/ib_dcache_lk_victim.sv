@@ -1,9 +1,10 @@
 // ib_dcache_lk_victim: the lookup's view of the line and its set beyond the arrays (stage L1,
 //   combinational): the MSHR holding the line, the free MSHR, the buffer line holding the line,
 //   the ways other MSHRs reserve, the victim way and whether an MSHR may be allocated.
-// Function: victim is an invalid unreserved way, else the pseudo-LRU way (the next one if
-//   reserved); an allocation needs a free MSHR, no MSHR or buffer line holding the line, the
-//   uncached path idle and, for a dirty victim, a loadable write-back line whose buffer lines
+// Function: victim is an invalid way neither reserved nor pinned, else the first of the
+//   pseudo-LRU way and its neighbours (way ^ 1, ^ 2, ^ 3) that is neither; an allocation needs
+//   a free MSHR, no MSHR or buffer line holding the line, the uncached path idle and, for a
+//   dirty victim, a loadable write-back line whose buffer lines
 //   hold no line of the victim's set and way; a clean valid victim needs the evict line for its
 //   Evict and waits while a buffer line holds that line (its Evict follows the write-back).
 // Latency: combinational (part of ib_dcache_lookup's stage L1).
@@ -31,6 +32,7 @@ module ib_dcache_lk_victim
     input  logic [   Ways-1:0]              valid_i,
     input  logic [   Ways-1:0]              dirty_i,
     input  logic [        1:0]              plru_victim_i,
+    input  logic [   Ways-1:0]              pinned_i,        // a held AMO's way (not a victim)
     input  logic [   Ways-1:0][  TagEW-1:0] tag_i,           // tags of the set (victim's line)
     // MSHRs, buffer lines, uncached path
     input  logic [  Mshrs-1:0]              ms_active_i,
@@ -96,12 +98,22 @@ module ib_dcache_lk_victim
     end
   end
 
-  // Victim: an invalid unreserved way, else the pseudo-LRU way (the next one if reserved).
+  // Victim: an invalid way neither reserved nor pinned, else the first of the pseudo-LRU way
+  // and its neighbours that is neither (another MSHR reserves at most one way of the set and
+  // at most one way is pinned, so one of them is free).
+  logic [Ways-1:0] avoid;
+
+  assign avoid = reserved | pinned_i;
+
   always_comb begin
+    logic [1:0] cand;
     victim_o = plru_victim_i;
-    if (reserved[victim_o[WayW-1:0]]) victim_o = victim_o ^ 2'b01;
+    for (int k = Ways - 1; k >= 0; k--) begin
+      cand = plru_victim_i ^ 2'(k);
+      if (!avoid[cand[WayW-1:0]]) victim_o = cand;
+    end
     for (int w = Ways - 1; w >= 0; w--) begin
-      if (!valid_i[w] && !reserved[w]) victim_o = 2'(w);
+      if (!valid_i[w] && !avoid[w]) victim_o = 2'(w);
     end
   end
 

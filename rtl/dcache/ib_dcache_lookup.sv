@@ -7,7 +7,7 @@
 //   word and re-encoded, the write-back buffer load (dirty victim, CBO, walk, snoop and evict
 //   lines), the MSHR ports, state update port A, evict pulse, error event (ib_dcache_lk_state).
 // Latency: combinational from the L1 registers (ib_dcache_l0) and the RAM outputs; the
-//   controller registers every decision.
+//   controller registers every decision (one register here: the way a held AMO keeps).
 // Handshakes: none (decisions for ib_dcache_ctrl, which holds the ports and the registers).
 module ib_dcache_lookup
   import ib_pkg::*;
@@ -205,6 +205,22 @@ module ib_dcache_lookup
 
   assign hit_unique = unique_i[hw[WayW-1:0]];
 
+  // The way of the line an AMO answered "again" needs (its refill's way, or its Shared line's for
+  // the upgrade), kept from replacement until the sequenced port's next lookup: an interrupt
+  // taken while the AMO waits lets a handler run before it is asked again, and the handler's
+  // misses into the set would otherwise evict the line and make the AMO refill at every take.
+  // Only the victim choice avoids the way (a cache-block operation, a walk or an error may
+  // still remove the line); the next sequenced lookup, the AMO's own or another's, ends it.
+  logic              pin_q;
+  logic [IndexW-1:0] pin_index_q;
+  logic [  WayW-1:0] pin_way_q;
+  logic [  Ways-1:0] pinned;
+
+  always_comb begin
+    pinned = '0;
+    if (pin_q && (pin_index_q == l1_index)) pinned[pin_way_q] = 1'b1;
+  end
+
   // Line held elsewhere, victim.
   logic           in_ms;
   logic [MsW-1:0] in_ms_idx;
@@ -227,6 +243,7 @@ module ib_dcache_lookup
       .valid_i       (valid_i),
       .dirty_i       (dirty_i),
       .plru_victim_i (plru_victim_i),
+      .pinned_i      (pinned),
       .tag_i         (tag_i),
       .ms_active_i   (ms_active_i),
       .ms_line_i     (ms_line_i),
@@ -434,6 +451,21 @@ module ib_dcache_lookup
       .ev_ecc_o      (ev_ecc),
       .ecc_cls_o     (ecc_cls)
   );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pin_q <= 1'b0;
+    end else if (l1_sq) begin
+      pin_q <= (l1_seq_i.op == DCS_AMO) && (alloc || upg);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (l1_sq && (l1_seq_i.op == DCS_AMO) && (alloc || upg)) begin
+      pin_index_q <= l1_index;
+      pin_way_q   <= alloc ? victim[WayW-1:0] : hw[WayW-1:0];
+    end
+  end
 
   // Write-back buffer load: victim of an allocation, dirty CBO hit, dirty walk line; the snoop
   // line: a dirty line a snoop takes; the evict line: a line leaving the cache otherwise (a

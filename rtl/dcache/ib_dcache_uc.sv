@@ -4,12 +4,12 @@
 //   accesses from the device bridge (non-posted: answered after R or B), and the exclusive SC
 //   (one exclusive write) and AMO (exclusive read, AMO ALU, exclusive write, repeated while the
 //   write answers OKAY, up to retry_limit_i retries) of the sequenced port. An AMO is answered
-//   "again" when it has started an exclusive read and waits, idle, once the read is answered,
-//   for the same request again, which issues the write (a different request drops it). Size and
-//   address from the byte enables; data on the lanes of the address. Normal non-cacheable
-//   memory type for AXI memory, device non-bufferable for the device region; exclusive transfers
-//   with AxLOCK set. The path stays busy until the response, so a later access is ordered behind
-//   an earlier uncached store.
+//   "again" when it has started an exclusive read; its new word is then kept, the path idle,
+//   until the same request again issues the write (other transfers may run meanwhile; an
+//   exclusive access or a write of the AMO's word drops it). Size and address from the byte
+//   enables; data on the lanes of the address. Normal non-cacheable memory type for AXI memory,
+//   device non-bufferable for the device region; exclusive transfers with AxLOCK set. The path
+//   stays busy until the response, so a later access is ordered behind an earlier uncached store.
 // Latency: AR or AW/W requested the cycle after the request; an answer (rd_done_o,
 //   dev_rsp_valid_o, ex_done_o of an SC or of an AMO's write) one cycle after R or B reach the
 //   path, from the answer registers (no path from the response inputs to an answer); the path
@@ -109,8 +109,7 @@ module ib_dcache_uc
     UC_R,     // waiting for R
     UC_AW,    // AW and W requested (either may be taken first)
     UC_B,     // waiting for B
-    UC_ALU,   // AMO: new word from the old one
-    UC_XW     // AMO: exclusive read answered, idle; its write waits for the request again
+    UC_ALU    // AMO: new word from the old one (then kept: xk_q)
   } uc_state_e;
 
   localparam logic [1:0] XSyndRetry = 2'd1;  // the AMO's attempts were all answered OKAY
@@ -135,11 +134,18 @@ module ib_dcache_uc
   logic       [31:0] old_q;  // AMO: old word of the current attempt
   logic       [ 7:0] tries_q;  // AMO: failed attempts so far
   logic       [ 7:0] limit_q;  // AMO: retry limit sampled at its start
-  logic              xw_bad_q;  // UC_XW: the read failed (OKAY, error): the answer is a fault
+  logic              xw_bad_q;  // the kept AMO's read failed (OKAY, error): its answer is a fault
+  // The AMO whose exclusive read is answered, kept for its write (the request again).
+  logic              xk_q;
+  logic       [31:2] xk_word_q;
+  logic              xk_user_q;
+  logic       [31:0] xk_new_q;  // its new word
+  logic       [ 7:0] xk_tries_q;
+  logic              xk_drop;  // an access that the kept AMO must not outlive
   logic              again_q;  // an AMO's first answer "again" is due
   logic              xans_q;  // the fault answer of an AMO whose read failed is due
-  logic              idle;  // no transfer (UC_IDLE, or UC_XW)
-  logic              xmatch;  // the request is the AMO waiting in UC_XW
+  logic              idle;  // no transfer (an AMO may be kept)
+  logic              xmatch;  // the request is the kept AMO
   logic              cont;  // ... taken: its write is issued
   logic              dev_take;
   logic              ex_take;
@@ -151,7 +157,7 @@ module ib_dcache_uc
   logic              st_user;
   logic       [31:0] r_word;
 
-  assign idle        = (state_q == UC_IDLE) || (state_q == UC_XW);
+  assign idle        = (state_q == UC_IDLE);
   assign dev_ready_o = idle;
   assign dev_take    = dev_valid_i && dev_ready_o;
   // AXI pairs an exclusive write with the exclusive read of its address: an SC is sent only for
@@ -167,11 +173,21 @@ module ib_dcache_uc
   assign ex_gnt_o = idle && !dev_valid_i && !rd_i && !wr_i && !sc_nop_q && !xans_q && !b_ans_q;
   assign ex_take = ex_valid_i && ex_gnt_o;
   assign sc_nop = ex_take && !ex_amo_i && !(lr_ok_q && (lr_word_q == ex_addr_i[31:2]));
-  assign xmatch   = (state_q == UC_XW) && ex_amo_i && (ex_addr_i[31:2] == addr_q[31:2]) &&
-      (ex_amo_op_i == amo_op_q) && (ex_data_i == operand_q) && (ex_user_i == user_q);
+  assign xmatch   = xk_q && ex_amo_i && (ex_addr_i[31:2] == xk_word_q) &&
+      (ex_amo_op_i == amo_op_q) && (ex_data_i == operand_q) && (ex_user_i == xk_user_q);
   assign cont = ex_take && xmatch;
-  // Any other access drops a waiting AMO (its exclusive read alone has no effect).
   assign start = (dev_take || rd_i || wr_i || (ex_take && !sc_nop)) && !cont;
+  // The kept AMO (its exclusive read alone has no effect at the slave) outlives the transfers
+  // that cannot change its word or break the exclusive pair, so that a handler's uncached
+  // accesses between its read and its request again do not make it start over. It is dropped
+  // by an exclusive access (an LR's read, an SC's write, another AMO: AXI allows no other
+  // exclusive access between the pair) and by a write of its word from this path (a store
+  // between the read and the write comes before the AMO in program order, so the AMO must read
+  // it; a slave's monitor need not fail the pair for a write of the same master). Writes of
+  // other masters fail the exclusive write at the slave (a retry).
+  assign xk_drop = (ex_take && !cont && !sc_nop) || (!dev_take && rd_i && rd_excl_i)
+                || (!dev_take && wr_i && ({wr_addr_i[31:3], (wr_be_i[7:4] != '0)} == xk_word_q))
+                || (dev_take && dev_req_i.we && (dev_req_i.addr[31:2] == xk_word_q));
   assign start_wr = (dev_take && dev_req_i.we) || (!dev_take && wr_i) || (ex_take && !ex_amo_i);
 
   // Request of this cycle: a device access, an uncached read, a drained store or an exclusive
@@ -219,7 +235,7 @@ module ib_dcache_uc
   always_comb begin
     state_d = state_q;
     unique case (state_q)
-      UC_IDLE, UC_XW: begin
+      UC_IDLE: begin
         if (cont) state_d = xw_bad_q ? UC_IDLE : UC_AW;
         else if (start) state_d = start_wr ? UC_AW : UC_AR;
       end
@@ -227,10 +243,10 @@ module ib_dcache_uc
       UC_R: begin
         if (r_valid_i) begin
           if (amo_go) state_d = UC_ALU;
-          else state_d = xamo_q ? UC_XW : UC_IDLE;
+          else state_d = UC_IDLE;
         end
       end
-      UC_ALU:  state_d = UC_XW;
+      UC_ALU:  state_d = UC_IDLE;
       // A timeout completes the write even while its W beat is still owed (the master sends it).
       UC_AW: begin
         if (b_valid_i) state_d = amo_retry ? UC_AR : UC_IDLE;
@@ -255,7 +271,9 @@ module ib_dcache_uc
         posted_q  <= !dev_take && wr_i;
         aw_done_q <= 1'b0;
         w_done_q  <= 1'b0;
-      end else if (state_q == UC_ALU) begin
+      end else if (cont) begin
+        dev_q     <= 1'b0;
+        posted_q  <= 1'b0;
         aw_done_q <= 1'b0;
         w_done_q  <= 1'b0;
       end else begin
@@ -274,6 +292,11 @@ module ib_dcache_uc
       xseq_q  <= 1'b0;
       xamo_q  <= 1'b0;
       tries_q <= '0;
+    end else if (cont) begin
+      excl_q  <= 1'b1;
+      xseq_q  <= 1'b1;
+      xamo_q  <= 1'b1;
+      tries_q <= xk_tries_q;
     end else if (idle && start) begin
       excl_q  <= (ex_take && !sc_nop) || (!dev_take && rd_i && rd_excl_i);
       xseq_q  <= ex_take;
@@ -284,17 +307,31 @@ module ib_dcache_uc
     end
   end
 
-  // The AMO's answers "again" and fault, and the outcome of its read while it waits in UC_XW.
+  // The AMO's answers "again" and fault, and the outcome of its read while it is kept.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       again_q  <= 1'b0;
       xans_q   <= 1'b0;
       xw_bad_q <= 1'b0;
+      xk_q     <= 1'b0;
     end else begin
       again_q <= ex_take && ex_amo_i && !cont;
       xans_q  <= cont && xw_bad_q;
       if (r_end && xamo_q) xw_bad_q <= !amo_go;
+      if ((state_q == UC_ALU) || (r_end && xamo_q && !amo_go)) xk_q <= 1'b1;
+      else if (cont || xk_drop) xk_q <= 1'b0;
     end
+  end
+
+  // The kept AMO's word, privilege, new word and failed attempts (from the transfer registers
+  // at the end of its read; the new word in UC_ALU).
+  always_ff @(posedge clk_i) begin
+    if (r_end && xamo_q) begin
+      xk_word_q  <= addr_q[31:2];
+      xk_user_q  <= user_q;
+      xk_tries_q <= tries_q;
+    end
+    if (state_q == UC_ALU) xk_new_q <= amo_new;
   end
 
   always_ff @(posedge clk_i) begin
@@ -339,8 +376,12 @@ module ib_dcache_uc
 
   // Size and lowest byte from the byte enables (naturally aligned accesses).
   always_ff @(posedge clk_i) begin
-    if (state_q == UC_ALU) begin
-      data_q <= amo_new;
+    if (cont) begin
+      user_q <= xk_user_q;
+      be_q   <= 4'hf;
+      data_q <= xk_new_q;
+      size_q <= 3'd2;
+      addr_q <= {xk_word_q, 2'd0};
     end
     if (idle && start) begin
       user_q <= st_user;

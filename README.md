@@ -60,7 +60,8 @@ SystemVerilog, for the firmware of SSD controllers. Target: ASAP7, core clock 42
   refill, hit-under-miss and miss-under-miss, loads served from the fill buffer once their word
   has arrived, write-back buffer of two lines with two writes outstanding (one line in
   channel), Zicbom clean, flush and invalidate by address, whole-cache clean, invalidate and
-  flush by CSR (DC_BUSY high until every write-back of the operation has its B), FENCE.I clean,
+  flush by CSR (DC_BUSY high until every write-back of the operation has its B; the walks
+  visit only the sets with a dirty or valid way), FENCE.I clean,
   AMOs and LR/SC in the cache, uncached path (AXI device region; AXI memory while disabled or
   in a memory attribute region).
 - Memory attribute regions (doc/registers.rst, page 5; 4 in ftl, 2 in channel): base, size and
@@ -198,7 +199,9 @@ figures.
 | peripheral-port timeout to NMI | <= timeout + 16 | timeout + 4 | `make test-top` (`fault_periph`) |
 | AXI timeout to NMI, from the transaction's last progress (data / instruction master) | <= timeout + 16 | timeout + 6 / timeout + 5 (worst; ftl and channel) | `make test-top` (`fault_axi_d`, `fault_axi_i`) |
 | interrupt latency behind D-cache sequences, AXI memory latency 20, B 10 cycles after the last W: AMO on a line not in the D-cache / CBO.FLUSH of a dirty line / FENCE.I with 2 / with 16 dirty lines (ftl; channel) | <= 20 cycles | 13 / 15 / 13 / 13; 13 in every case (in the count of the latency row; the test's monitor counts one more) | `make test-top` (`irq_dc_lat`) |
-| FENCE.I behind 16 dirty lines, the interrupt raised again 20 cycles after each handler's return (ftl / channel) | completes | each FENCE.I completes, in 2,140 cycles with 51 takes / 652 to 670 cycles with 16, every take within the bound | `make test-top` (`irq_dc_load`) |
+| FENCE.I behind 16 dirty lines, the interrupt raised again 20 cycles after each handler's return (ftl / channel) | completes | each FENCE.I completes, in 241 cycles with 6 takes / 502 to 544 cycles with 12 or 13, every take within the bound | `make test-top` (`irq_dc_load`) |
+| FENCE.I under handlers that make a line dirty at every take (16 dirty lines per round, AXI memory latency 20, B 10; the interrupt raised again 1,500 down to 150 cycles after each handler's last store; ftl / channel) | completes within the bound of the D-cache and interrupt chapters (a walk of the dirty lines, then a walk of the handlers' lines before the next interrupt) | every round completes: 232 to 330 cycles from the last line store to the marker (bounds 768 to 2,594) / 534 to 681 (bounds 708 to 2,534); every take within 20 cycles | `make test-top` (`irq_dc_fencei`) |
+| AMO interrupted while it waits for its line's refill / its exclusive read on non-cacheable memory, by handlers that miss into its set / use the uncached path (ftl / channel) | completes at its first execution after the handler | 16 of 16 AMOs, one take each, in both cases / the same | `make test-top` (`irq_amo_evict`, `irq_amo_nc`) |
 | interrupt latency behind an AMO or SC on non-cacheable AXI memory (exclusive accesses), B 10 cycles after the last W (ftl / channel) | <= 20 cycles | missed: 30 / 30 in the count of the latency row (the exclusive write holds the interrupt until its B; takes during the AMO's exclusive read are within the bound) | `make test-top` (`irq_dc_xlat`, known failing) |
 | trace input at the reset settings, a call loop (six ADDI, JAL, RET) / TRSYNC.PERIOD 1 with a 20-ADDI loop (ftl / channel) | nothing dropped below one word a cycle | no OVERFLOW packet, every record traced: 430 words in 1,281 cycles / 67 in 2,496 (ftl); 431 in 1,280 / 67 in 2,433 (channel) | `make test-top` (`trace_tput`) |
 | D-cache load hit, dependent loads (ftl / channel) | a DTCM load's latency | 2.00 / 2.00 cycles per load, the same as a DTCM load (2.00) | `make test-top` (`dc_perf`) |
