@@ -147,7 +147,11 @@ Ordering and deadlock rules
    data.
 6. ReadNoSnoop and WriteNoSnoop requests of one core reach the AXI master in that core's order
    (the uncached and device ordering of :doc:`lsu`). FENCE waits until the core's outstanding
-   upgrades and writes have their completions.
+   upgrades and writes have their completions: every store the core has drained is written to
+   a unique line (a store held in an MSHR, a store miss's or one merged into a load miss's
+   refill, counts until the MSHR has written its line, after the upgrade when the refill was
+   granted Shared) or has its B (``wr_idle_o``); an AMO or SC starts under the same
+   condition.
 
 Races
 -----
@@ -231,7 +235,7 @@ port                   dir    type                        meaning
 ``cache_ctl_i``        in     ``ib_cache_ctl_t``          cache control of the CSRs
 ``dc_busy_o``          out    ``logic``                   a whole-cache walk runs
 ``core_idle_o``        out    ``logic``                   no core request or answer outstanding
-``wr_idle_o``          out    ``logic``                   no posted store awaits its completion
+``wr_idle_o``          out    ``logic``                   every drained store performed
 ``rd_valid_i``         in     ``logic``                   read port: loads and LR
 ``rd_req_i``           in     ``tcm_req_t``
 ``rd_gnt_o``           out    ``logic``

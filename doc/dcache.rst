@@ -178,7 +178,8 @@ store replay register.
 Sequenced port ``dcs_valid_i/dcs_req_i/dcs_gnt_o``, ``dcs_done_o/dcs_rsp_o``
 (``ib_dcache_pkg::dcs_req_t``: operation, address, AMO operation, operand; ``dcs_rsp_t``: old
 word, error, SC failure, ``again``): the LSU issues these only for the oldest instruction with
-its store buffer empty, one at a time; it holds payload and valid until the grant, except that
+its store buffer empty (an AMO or SC also only once every store it drained is performed,
+``wr_idle_o`` high), one at a time; it holds payload and valid until the grant, except that
 it withdraws the request while an interrupt is requested (and in a flush cycle). A granted
 operation is looked up and answered from its lookup, performed or not:
 
@@ -447,15 +448,20 @@ Uncached and device paths
   no longer live);
 * drained stores to non-cacheable AXI memory: write with the store's byte enables; posted
   (the drain is released at the AW/W handshake), a bus error on B is imprecise (fatal event).
-  ``wr_idle_o`` (registered) is low from the cycle after a drain grant until the third cycle
-  after the B handshake of an uncached store (a store in L1 or waiting for its replay counts,
-  the uncached path owes the B from its request to the cycle after the B reaches it, which the
-  data master registers); the LSU completes FENCE and
-  FENCE.I only while it is high, so a posted store is in memory (its B received) before any
-  later peripheral-port, core-local or device access (``make test-top-<cfg>-dc_fence_wr``,
-  ``make test-top-<cfg>-dc_fence_local``).
-  The flag does not tell a store to the cache from an uncached one: a FENCE whose last store
-  drained to the D-cache (enabled) completes two cycles after the store buffer empties instead
+  ``wr_idle_o`` (registered) is low from the cycle after a drain grant until every drained
+  store is performed: until the third cycle after the B handshake of an uncached store (the
+  uncached path owes the B from its request to the cycle after the B reaches it, which the
+  data master registers), and, for a store to the cache, while it is in L1, waits for its
+  replay or is held in an MSHR's overlay (a store miss, or a store merged into a load miss's
+  refill, until the refill and, for a line granted Shared, its upgrade have written the line
+  unique; an MSHR whose line is granted Modified counts too), to the second cycle after the
+  MSHR is freed. The LSU completes FENCE and FENCE.I, and starts an AMO or SC on the
+  sequenced port, only while it is high, so a posted store
+  is in memory (its B received) before any later peripheral-port, core-local or device access
+  (``make test-top-<cfg>-dc_fence_wr``, ``make test-top-<cfg>-dc_fence_local``), and in the
+  cluster a store is visible to the other core before any access after a FENCE RW,RW (``make
+  test-cluster-channel-cl_sb_miss``). A FENCE whose last store drained to the D-cache
+  (enabled) and hit a unique line completes two cycles after the store buffer empties instead
   of at once;
 * AXI device accesses from ``ib_dev_bridge`` (``axidev_valid_i/axidev_req_i/axidev_ready_o``,
   ``axidev_rsp_valid_o/axidev_rsp_o`` for one cycle): AxCACHE ``0000`` (device non-bufferable),

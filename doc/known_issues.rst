@@ -227,12 +227,6 @@ Features not built
   with an error ends without the line becoming unique: a store waiting for it asks again, an
   SC fails, an AMO faults on its next lookup; an L2 that always answers a line's CleanUnique
   with an error keeps such a store waiting (no bound; the bench gives no CleanUnique error).
-* D-side L1: FENCE waits for the stores the cache holds in its replay registers and for the
-  uncached path's writes (``wr_idle_o``), not for stores merged into an MSHR (a store miss's
-  ReadUnique, a ReadShared whose stores wait for its upgrade): rule 6 of the coherent
-  interface chapter (FENCE waits for the core's upgrades and writes) is not met. With the AXI
-  bridge of ``ib_top`` no other agent observes the cache's lines; in the cluster a FENCE could
-  let a later store become visible before such a store (reasoned, not tested).
 * D-side L1: stores merged into a ReadShared that is granted Shared are written only after the
   line's upgrade (the MSHR holds them); an error answer of that upgrade loses them (the
   memory-side event is fatal, as for a failed refill that holds a store). A store of a disabled
@@ -493,10 +487,13 @@ Caches and AXI masters
   is no forward-progress bound under such a load (reasoned; the interrupt tests' handlers do
   not use AXI memory). An AMO whose own refill failed faults on its next lookup only if that is
   the next lookup of the sequenced port and of the same line; otherwise it refills again.
-* D-cache: FENCE and FENCE.I wait for the D-cache's posted-store flag (``wr_idle_o``), which is
-  low for two cycles after any store drained to the D-cache, also a cached one: such a fence
-  completes two cycles later than the empty store buffer alone would allow (reasoned from the
-  flag's terms; ``ftl_ipc``, ``pipe_perf`` and ``dc_ftl_ipc`` figures are unchanged).
+* D-cache: FENCE and FENCE.I, and the start of an AMO or SC on the D-cache, wait for the
+  D-cache's flag of performed stores (``wr_idle_o``), which is low for two cycles after any
+  store drained to the D-cache, also one that hits a unique line: such a fence or atomic
+  completes two cycles later than the empty store buffer alone would allow, and one behind a
+  store held in an MSHR (a store miss, a store merged into a refill) waits for that line's
+  refill (reasoned from the flag's terms; the AMO and SC do not decode ``.rl``, so a plain one
+  waits as well).
 * D-cache: the completion of a timed-out write with W beats still owed is not exercised by any
   test (``fault_axi_d`` times out B with the W beats accepted): the AXI memory model has no rule
   that holds WREADY low past the timeout (its stalls hold every channel for at most
@@ -815,22 +812,12 @@ Two-core cluster
   than flush by address and whole, the counters, the L2's error injection, the cluster
   collector, uncached and non-cacheable accesses, DMA into the TCMs, interrupts and reset under
   traffic have not been simulated, and no bus error is answered.
-* Cluster bench, ``cl_sb`` in channel (``make test-cluster-channel-cl_sb``, listed in
-  ``CL_KNOWN_FAIL``): store buffering with ``fence rw,rw`` on both cores breaks RVWMO. In round
-  20 of phase 1 core 0's store to x retired at cycle 7752 and its load of y after the fence
-  (cycle 7758) returned y's value of round 19, while core 1's store to y retired at cycle 7756
-  and its load of x after its fence (cycle 7762) returned x's value of round 19: neither load saw
-  the other core's store, the outcome the fences forbid (exit code 1, check 1). Each load came 6
-  cycles after its core's store retired, less than a store to a line the other core holds needs
-  to be performed (ReadUnique and a snoop through the L2): the fence did not wait for the
-  coherent write of the store before it. ``cl_sb`` passes in ftl (24 rounds with the fences)
-  and on the bench's validation system in channel (``make test-cluster-ls-channel-cl_sb``: the
-  same complexes with their D-caches off). That failure was seen on the source before the
-  D-cache's enable repair (stores drained after an enable kept uncached, CBO clean and flush and
-  the FENCE.I clean waiting for the uncached path); on the source with it the same run passes
-  (``.ci/run``: "listed as known failing but passed"), not because FENCE now waits for a store
-  merged into an MSHR (it does not, D-side L1 bullets): the timing of the rounds changed. The
-  test stays in ``CL_KNOWN_FAIL`` until that wait is built.
+* Cluster: an abstract memory write of the debug unit is complete (BUSY low) once its store has
+  left the store buffer, as in ``ib_top``; a store the D-cache then holds in an MSHR is visible
+  to the other core only once the MSHR has written its line, so a read of that line through the
+  other core's abstract command could return the older value if it reached the L2 first
+  (reasoned from the command's completion rule, not tested; the APB round trips between the two
+  commands make it unlikely).
 * Cluster bench: ``ib_l2_dec``'s deferred assertions (``a_one_hit`` first) are not gated by
   reset and judge the L2's pipeline registers before the first reset edge has reached them:
   from a random initial state (``+verilator+rand+reset+2``) ``a_one_hit`` failed at time 0 in

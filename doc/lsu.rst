@@ -273,8 +273,9 @@ READ          the read data is usable in this cycle (below)
 STORE         the store buffer is not full (the entry is written when ME advances)
 DEV           the device response arrives
 AMO, SC       the sequencer has finished (``ib_lsu_seq`` in its done state)
-FENCE         the store buffer is empty and no store posted on the D-cache's data master
-              awaits its B (``dc_wr_idle_i``; FENCE and FENCE.I). A TCM load right behind it
+FENCE         the store buffer is empty and every store drained to the D-cache is performed
+              (``dc_wr_idle_i``: its line written unique, or its B received; FENCE and
+              FENCE.I). A TCM load right behind it
               may read its word while the FENCE waits for the B (EX reads pause only while the
               buffer drains); its kept data is replaced when the word is written before the
               load leaves EX, so it returns the word as memory holds it after the B
@@ -451,8 +452,10 @@ Atomics on AXI memory
 
 LR.W, SC.W and AMOs to AXI memory go to the D-cache whatever ``dc_en`` (there is no access fault
 for a disabled cache): LR as a read on ``dc_*`` with ``lock = 1``, SC and AMO on the sequenced
-port ``dcs_*`` (oldest instruction, store buffer empty; performed by the lookup of a grant, or
-refused with ``again`` and requested again, see *No-interrupt flag*). The D-cache
+port ``dcs_*`` (oldest instruction, store buffer empty and every drained store performed,
+``dc_wr_idle_i``: so the release ordering of ``.rl`` holds also against a store still held in
+an MSHR; performed by the lookup of a grant, or refused with ``again`` and requested again, see
+*No-interrupt flag*). The D-cache
 decides in its L1 from the registered address whether the address is cacheable (``dc_en`` and
 the memory attribute regions): cacheable ones are performed in the line as before; non-cacheable
 ones are AXI exclusive accesses of the uncached path (:doc:`dcache`, "Exclusive accesses"). The
@@ -468,9 +471,13 @@ FENCE, FENCE.I
 ~~~~~~~~~~~~~~
 
 Both wait in ME until the store buffer is empty (a store in WB has its speculative entry in the
-buffer, so it is included) and the D-cache reports no posted store awaiting its B
+buffer, so it is included) and the D-cache reports every store drained to it performed
 (``dc_wr_idle_i``, registered: an uncached store to AXI memory with the cache disabled is
-released from the drain at its AW/W handshake). Device accesses are non-posted and complete in
+released from the drain at its AW/W handshake and counts until its B; a store to the cache
+counts while it waits for its replay or is held in an MSHR's overlay, a store miss or a store
+merged into a load miss's refill, until the MSHR has written its line unique). So in the
+cluster a store before a FENCE RW,RW is visible to the other core before any access after it
+(``make test-cluster-channel-cl_sb_miss``). Device accesses are non-posted and complete in
 ME, and loads complete in ME, so this is the whole ordering work; a B error found meanwhile
 stays the data master's imprecise fatal event. The I-cache invalidation and refetch of
 FENCE.I are done at commit by the core; before that, ME completes a FENCE.I only once its

@@ -1036,8 +1036,10 @@ Bench:
 
 * the L2's AXI4 master goes to the AXI memory-model slave of ``dv/agents/axi_mem`` (ready 70 to
   80 %, read latency 1 to 24 cycles, B latency 1 to 12, gaps between beats, short stalls of
-  every channel, reads of different IDs answered out of order, an exclusive monitor per ID),
-  with the AXI protocol checker ``ib_axi_sva`` on the port. The cluster's IDs are 0 to 13, so
+  every channel, reads of different IDs answered out of order, an exclusive monitor per ID; a
+  program's run arguments may set the least read latency, the gaps and the stalls:
+  ``CL_ARGS_<prog>`` of ``cluster.mk``, ``cl_sb_miss`` and ``cl_mp_miss`` run with a latency of
+  2 to 24 cycles and neither gaps nor stalls), with the AXI protocol checker ``ib_axi_sva`` on the port. The cluster's IDs are 0 to 13, so
   the memory model's 4-bit IDs carry them; a higher ID fails the test;
 * per core: the TCM slave port idle, the peripheral port answered one cycle after each request
   (the programs make none; a request fails the test), interrupts and NMI low; the debug port
@@ -1093,6 +1095,14 @@ cl_sb           store buffering with ``fence rw,rw`` (the outcome where neither 
                 ``fence r,w`` (both loads seeing the other's later store is forbidden) and 2+2W
                 with ``fence w,w`` (the final x, y of both first stores is forbidden), 24 rounds
                 each between barriers
+cl_sb_miss      store buffering with ``fence rw,rw``, each core's store merged into the refill of
+                its own load miss (the line the other core has just written), 200 rounds with 0
+                to 31 loop turns of random delay after the barrier and 40 with the two cores'
+                steps brought close together; run from the ITCMs; the outcome where neither
+                load sees the other's store is forbidden
+cl_mp_miss      message passing, core 0's data store merged into the refill of a load miss and
+                the flag written by ``amoswap.w.rl``, core 1 polling the flag, ``fence r,r``,
+                then the data, 200 rounds; run from the ITCMs; data must be the round's value
 cl_fshare       false sharing of one line: words, a halfword and bytes of each core interleaved in
                 it, 100 rounds; own parts read back, the other's read; final contents checked
 cl_evict        twelve lines 32 KiB apart (one L1 set and one L2 set of one bank in both

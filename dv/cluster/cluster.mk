@@ -7,6 +7,7 @@
 #   make test-cluster-ftl          one configuration (also test-cluster-channel)
 #   make tb-cluster-ftl            build the simulator only (also tb-cluster-channel)
 #   make test-cluster-ftl-<prog>   one test (programs of CL_TESTS), e.g. test-cluster-ftl-cl_mp
+#                                  (CL_ARGS_<prog>: the test's own run arguments)
 #   make test-cluster-ls           the bench's validation system (tb_cl_ls, below), both
 #                                  configurations (also -ftl, -channel, -<cfg>-<prog>); not part
 #                                  of make test
@@ -18,6 +19,13 @@
 
 CL_TESTS := cl_amo_cnt cl_lrsc_cnt cl_mp cl_sb cl_fshare cl_evict cl_l2flush
 CL_CONFIGS := ftl channel
+
+# Ordering of a store merged into a load miss's refill (run from the ITCMs, on memory whose
+# first beat comes 2 to 24 cycles after the address, without gaps or stalls): store buffering
+# with FENCE RW,RW, message passing with the flag written by amoswap.w.rl.
+CL_TESTS += cl_sb_miss cl_mp_miss
+CL_ARGS_cl_sb_miss := +CL_LAT_MIN=2 +CL_R_GAP_PCT=0 +CL_STALL_PCT=0
+CL_ARGS_cl_mp_miss := $(CL_ARGS_cl_sb_miss)
 
 TB_SW_LAYOUT_cl := -T $(TB_CASES)/ib_link_cluster.ld -Wl,--defsym=CODE_ORG=0x80000000 \
                    -Wl,--defsym=SHARED_ORG=0x80100000 -Wl,--defsym=DTCM_ORG=0x10000000 \
@@ -81,7 +89,7 @@ test-$(1)-$(2)-$(3): $$(CL_SIM_$(1)_$(2)) $(TB_SW_DIR)/$(CL_SW_$(1))/$(3).vmem
 	@rm -f $(TB_BUILD)/$(1)-$(2)/logs/$(3).result
 	@cd $(TB_BUILD)/$(1)-$(2) && seed=$$$$(echo $(3) | cksum | cut -c1-6) && \
 	  timeout 1800 ./obj/V$(CL_TOP_$(1)) +PROG=$(3) +SW_DIR=$(abspath $(TB_SW_DIR))/$(CL_SW_$(1)) \
-	  +verilator+seed+$$$$seed +verilator+rand+reset+2 $(CL_RUN_$(1)) \
+	  +verilator+seed+$$$$seed +verilator+rand+reset+2 $(CL_RUN_$(1)) $(CL_ARGS_$(3)) \
 	  > logs/$(3).log 2>&1; rc=$$$$?; \
 	  if [ $$$$rc -eq 0 ] && grep -q '^PASS cl ' logs/$(3).log; then \
 	    echo "PASS $(1)-$(2) $(3)" | tee logs/$(3).result; \
@@ -98,10 +106,6 @@ $(foreach b,$(CL_BENCHES),$(foreach c,$(CL_CONFIGS),$(foreach t,$(CL_TESTS_$(b))
 # Tests whose failure is a listed known issue (doc/known_issues.rst, a line and a reason each;
 # pairs: bench-config test, e.g. cluster-ftl cl_mp): printed as KNOWN-FAIL, they do not fail test-cluster.
 CL_KNOWN_FAIL ?=
-
-# SB with fence rw,rw fails in channel: both loads return the value from before the other
-# core's store (doc/known_issues.rst, cluster bench).
-CL_KNOWN_FAIL += cluster-channel cl_sb
 
 # test-cluster runs the cluster bench (part of make test); test-cluster-ls the validation
 # system (not part of make test).

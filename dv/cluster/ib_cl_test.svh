@@ -51,20 +51,28 @@ class ib_cl_test;
   endfunction
 
   // The memory behind the L2: random ready and latency, reordering between IDs, short stalls.
+  // A test may set the first beat's least latency (+CL_LAT_MIN=n), the percentage of idle
+  // cycles between beats (+CL_R_GAP_PCT=n) and of stall starts (+CL_STALL_PCT=n).
   function void mem_setup();
+    int unsigned lat_min = 1;
+    int unsigned r_gap_pct = 10;
+    int unsigned stall_pct = 2;
+    void'($value$plusargs("CL_LAT_MIN=%d", lat_min));
+    void'($value$plusargs("CL_R_GAP_PCT=%d", r_gap_pct));
+    void'($value$plusargs("CL_STALL_PCT=%d", stall_pct));
     foreach (mem[i]) begin
       mem[i].cfg.max_reads    = 16;
       mem[i].cfg.max_writes   = 8;
-      mem[i].cfg.lat_min      = 1;
+      mem[i].cfg.lat_min      = lat_min;
       mem[i].cfg.lat_max      = 24;
       mem[i].cfg.b_lat_min    = 1;
       mem[i].cfg.b_lat_max    = 12;
       mem[i].cfg.ar_ready_pct = 70;
       mem[i].cfg.aw_ready_pct = 70;
       mem[i].cfg.w_ready_pct  = 80;
-      mem[i].cfg.r_gap_pct    = 10;
+      mem[i].cfg.r_gap_pct    = r_gap_pct;
       mem[i].cfg.reorder      = 1'b1;
-      mem[i].cfg.stall_pct    = 2;
+      mem[i].cfg.stall_pct    = stall_pct;
       mem[i].cfg.stall_max    = 16;
       mem[i].cfg.excl_en      = 1'b1;
       mem[i].mon.keep         = 1'b0;

@@ -391,16 +391,22 @@ module ib_dcache
   assign dc_busy_o     = walk_active || walk_req_q || (walk_wb_q != '0);
   assign core_idle_o   = ctrl_core_idle && !stores_held && !dc_busy_o;
 
-  // FENCE waits for the posted stores of the data master: a store granted on the drain port is
-  // in L1 the next cycle (or waits for its replay: stores held), then an uncached one is owed
-  // its B by the uncached path until the cycle after B. The flag is registered (the LSU's ME
-  // completion reads it) and covers each step, so it is low from the cycle after a drain grant
-  // (the store buffer empties that cycle at the earliest) to the second cycle after the B.
+  // FENCE (and the start of an AMO, SC, cache-block operation or FENCE.I clean) waits until
+  // every store drained to the cache is performed: a store granted on the drain port is in L1
+  // the next cycle, then waits for its replay (stores held), is written to a unique line, joins
+  // an MSHR's overlay (a store miss, or a store merged into the refill of a load miss: held
+  // until the refill, and the upgrade of a line granted Shared, has written the line unique;
+  // the MSHR is active with has_store from the cycle after the merge or allocation) or, if
+  // uncached, is owed its B by the uncached path until the cycle after B. The flag is
+  // registered (the LSU's ME completion reads it) and covers each step, so it is low from the
+  // cycle after a drain grant (the store buffer empties that cycle at the earliest) to the
+  // second cycle after the store's line is written or its B arrived. An MSHR whose line was
+  // granted Modified by a load miss counts as holding a store too (conservative).
   logic wr_idle_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) wr_idle_q <= 1'b1;
-    else wr_idle_q <= !(st_valid_i && st_gnt_o) && !ctrl_stores_held && !uc_wr_owed_i;
+    else wr_idle_q <= !(st_valid_i && st_gnt_o) && !stores_held && !uc_wr_owed_i;
   end
 
   assign wr_idle_o = wr_idle_q;

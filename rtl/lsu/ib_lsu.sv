@@ -108,7 +108,8 @@ module ib_lsu
     input  logic                     dc_evict_valid_i,
     input  logic          [    31:0] dc_evict_addr_i,
     input  logic                     dc_evict_set_i,    // only the set is known (tag parity)
-    // No store posted on the D-cache's data master awaits its B (FENCE waits for it)
+    // Every store drained to the D-cache is performed: none waits in the cache or in an MSHR,
+    // no posted uncached store awaits its B (FENCE and the D-cache sequences wait for it)
     input  logic                     dc_wr_idle_i,
     // Cache control and privilege: a whole D-cache operation committed (clears a reservation in
     // AXI memory), U-mode and the menvcfg fields that allow cache-block operations there
@@ -358,6 +359,17 @@ module ib_lsu
       .dcop_clear_i  (dc_op_clear_i)
   );
 
+  // An AMO or SC on the D-cache starts once every store of the core is performed: the store
+  // buffer is empty and the D-cache holds no drained store (waiting for its replay, or in an
+  // MSHR's overlay until the line is written unique) and owes no posted uncached B
+  // (dc_wr_idle_i). So it becomes visible after every store before it (.rl is not decoded), as
+  // on the DTCM. A cache-block operation and the FENCE.I clean start on the empty store buffer:
+  // the cache holds them behind an MSHR of their line (CBO) or any active MSHR (FENCE.I clean).
+  logic dq_stores_done;
+
+  assign dq_stores_done = sb_empty
+                       && (dc_wr_idle_i || !((me_q.kind == LSK_AMO) || (me_q.kind == LSK_SC)));
+
   ib_lsu_dcseq #(
       .Cfg(Cfg)
   ) u_dcseq (
@@ -367,7 +379,7 @@ module ib_lsu
       .dc_i       (me_dc),
       .op_i       (me_q.cbo_flush ? MEM_CBO_FLUSH : me_q.op),
       .oldest_i   (me_oldest_i),
-      .sb_empty_i (sb_empty),
+      .sb_empty_i (dq_stores_done),
       .flush_i    (flush_i),
       .adv_i      (me_adv_i),
       .addr_i     (me_q.addr),
@@ -430,7 +442,8 @@ module ib_lsu
       LSK_READ:                 me_done = ld_ok;
       LSK_STORE:                me_done = !sb_full;
       LSK_DEV, LSK_AMO, LSK_SC: me_done = me_fault_q || (me_dc ? dq_done : seq_done);
-      // FENCE and FENCE.I: the store buffer drained and every posted store's B received
+      // FENCE and FENCE.I: the store buffer drained and every drained store performed (its line
+      // written unique in the D-cache, or its B received)
       LSK_FENCE:                me_done = sb_empty && dc_wr_idle_i && (!me_dc || dq_done);
       LSK_DCOP:                 me_done = me_fault_q || dq_done;
       default:                  me_done = 1'b1;

@@ -286,8 +286,7 @@ response path and the FP unit's acceptance are registered since, measured by `ma
 only); the channel layout has run for 13 of its units with the current port budgets (10 met;
 `ib_me_stage` and `ib_commit` stop at clock tree synthesis, `ib_dbg_trig` fails setup), not for
 the rest of the core's; both caches speak the coherent L1 interface (the D-cache with the MESI
-states), and the two-core cluster is built and run by its bench (`make test-cluster`, `cl_sb`
-known failing in channel: a fence does not order a store before a later load across the cores);
+states), and the two-core cluster is built and run by its bench (`make test-cluster`);
 in split mode each port set runs under its own environment (`ls_split_*`); one planted fault
 (M05) is waived; a mispredict costs more than four cycles lost in most loop copies of
 `mispred_cost` (worst 4.600 ftl, 4.923 channel: known failing, missed after two attempts); an
