@@ -97,6 +97,7 @@ module ib_dcache_held
   logic     [    MsW-1:0] sq_ms_idx_q;
   logic                   hd_wbb_q;  // until the write-back buffer is idle
   logic                   hd_walk_q;  // until the walk has ended and the buffer is idle
+  logic                   hd_uc_q;  // until the uncached path is idle (a posted store's B)
   logic                   ferr_q;  // the held AMO's refill (SC's upgrade) failed: its next lookup
                                    // faults (fails)
   logic     [DcLineW-1:0] ferr_line_q;
@@ -147,9 +148,14 @@ module ib_dcache_held
   // the resources it needs busy). The FENCE.I clean is answered in the cycle after its grant:
   // done when no line is dirty and the write-back buffer is idle, else "again" (its walk started
   // with the grant). After "again" the hold keeps the port closed until what it waits for has
-  // ended; the requester then asks again, and the operation finds that work done.
+  // ended; the requester then asks again, and the operation finds that work done. A CBO clean
+  // or flush and the FENCE.I clean that wait for a posted uncached store hold until the
+  // uncached path is idle, not until their line is free: asked again before its B they would
+  // only be answered "again" once more.
   logic     l1_again;
   logic     all_again;
+  logic     sq_cbo_wb;  // the operation in L1 is a CBO clean or flush
+  logic     l1_uc_wait;  // it waits for the uncached path
   logic     ms_end;
   logic     hd_end;
   logic     done_d;
@@ -161,7 +167,11 @@ module ib_dcache_held
   assign all_again = any_dirty_i || wb_busy_i || !uc_idle_i;
   assign ms_end = hd_ms_q && fill_done_i[sq_ms_idx_q];
   assign hd_end    = (hd_wait_q && hold_ok_i) || (hd_wbb_q && !wb_busy_i)
-                  || (hd_walk_q && !walk_active_i && !wb_busy_i);
+                  || (hd_walk_q && !walk_active_i && !wb_busy_i) || (hd_uc_q && uc_idle_i);
+  // The lookup sends a CBO clean or flush to wait first of all when the uncached path is busy
+  // (the same uc_idle_i in the same cycle), so that wait is the uncached path's.
+  assign sq_cbo_wb = (sq_req_q.op == DCS_CBO_CLEAN) || (sq_req_q.op == DCS_CBO_FLUSH);
+  assign l1_uc_wait = sq_to_wait_i && sq_cbo_wb && !uc_idle_i;
 
   always_comb begin
     done_d     = 1'b0;
@@ -188,6 +198,7 @@ module ib_dcache_held
       hd_ms_q   <= 1'b0;
       hd_wbb_q  <= 1'b0;
       hd_walk_q <= 1'b0;
+      hd_uc_q   <= 1'b0;
       ferr_q    <= 1'b0;
       amo_q     <= 1'b0;
       done_q    <= 1'b0;
@@ -200,6 +211,7 @@ module ib_dcache_held
         hd_wait_q <= 1'b0;
         hd_wbb_q  <= 1'b0;
         hd_walk_q <= 1'b0;
+        hd_uc_q   <= 1'b0;
       end
       // After the refill the hold waits, as for a busy line, until no MSHR holds the line.
       if (ms_end) begin
@@ -207,14 +219,15 @@ module ib_dcache_held
         hd_wait_q <= !ms_fill_err_i[sq_ms_idx_q];
       end
       if (l1_again) begin
-        hd_wait_q <= sq_to_wait_i;
+        hd_wait_q <= sq_to_wait_i && !l1_uc_wait;
+        hd_uc_q   <= l1_uc_wait;
         hd_ms_q   <= sq_to_ms_i;
         hd_wbb_q  <= sq_to_wbb_i;
       end
       if (dcs_all_take_i) begin
         hd_walk_q <= any_dirty_i;
         hd_wbb_q  <= !any_dirty_i && wb_busy_i;
-        hd_wait_q <= !any_dirty_i && !wb_busy_i && !uc_idle_i;
+        hd_uc_q   <= !any_dirty_i && !wb_busy_i && !uc_idle_i;
       end
       // A refill error is kept for the next lookup of the sequenced port (which faults if it is
       // an AMO of that line); a successful refill leaves the line in the cache.
@@ -326,7 +339,7 @@ module ib_dcache_held
   assign scrub_word_o    = scrub_word_q;
 
   assign sq_pend_o       = sq_pend_q;
-  assign hold_o          = hd_wait_q || hd_ms_q || hd_wbb_q || hd_walk_q;
+  assign hold_o          = hd_wait_q || hd_ms_q || hd_wbb_q || hd_walk_q || hd_uc_q;
   assign fill_err_o      = ferr_q;
   assign fill_err_line_o = ferr_line_q;
   assign sq_req_o        = sq_req_q;
@@ -360,6 +373,10 @@ module ib_dcache_held
   assert property (@(posedge clk_i) disable iff (!rst_ni) l1_again |-> $onehot(
       {sq_to_wait_i, sq_to_ms_i, sq_to_wbb_i}
   ));
+  // Only a CBO clean or flush and the FENCE.I clean wait for the uncached path.
+  a_uc_hold_op :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hd_uc_q |-> (sq_req_q.op inside {
+      DCS_CBO_CLEAN, DCS_CBO_FLUSH, DCS_CLEAN_ALL}));
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
