@@ -208,14 +208,14 @@ operation          action in the cache, answered by ``dcs_done_o`` (one cycle)
 
 A ``cbo.clean`` or ``cbo.flush`` waits while the uncached path holds a transfer, so that a posted
 uncached store to its block is in memory when it is done; it and the FENCE.I clean answered
-``again`` for that reason are held until the uncached path is idle, then asked again. An operation that finds its line in an
-MSHR or the write-back buffer, the resources it needs
+``again`` for that reason are held until the uncached path is idle, then asked again. An
+operation that finds its line in an MSHR or the write-back buffer, the resources it needs
 busy (no free MSHR or buffer line, the evict line busy) or a tag parity error (the way is
 invalidated) is also answered ``again``. The answer is registered: the cycle after L1 (an AMO
 hit: after its write), so at most four cycles pass from the grant to the answer. After an answer
 ``again`` the port is held closed (``ib_dcache_held``) until what the operation waits for has
-ended (the refill, the write-back buffer's B responses, the walk, the uncached path's idle, or
-no MSHR or buffer line holding the line); the work goes on whether the LSU still waits for it or not. The LSU then
+ended (the refill, the write-back buffer's B responses, the walk, or no MSHR or buffer line
+holding the line); the work goes on whether the LSU still waits for it or not. The LSU then
 requests the operation again, and the new lookup finds the line filled, clean or invalid: it is
 performed (or done) then. An AMO, SC or cache-block operation is performed by a lookup and
 answered within those four cycles (the LSU holds interrupts only from its grant to its answer);

@@ -642,7 +642,8 @@ device access                       1 + request wait + response latency (with
                                     ``ib_dev_bridge`` and a next-cycle peripheral: 4)
 AMO                                 5
 SC                                  2
-FENCE, FENCE.I                      until the store buffer is empty and every posted B arrived
+FENCE, FENCE.I                      until the store buffer is empty and every drained store is
+                                    performed
 ==================================  ==========================================================
 
 Timing

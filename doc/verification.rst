@@ -1039,8 +1039,9 @@ Bench:
   every channel, reads of different IDs answered out of order, an exclusive monitor per ID; a
   program's run arguments may set the least read latency, the gaps and the stalls:
   ``CL_ARGS_<prog>`` of ``cluster.mk``, ``cl_sb_miss`` and ``cl_mp_miss`` run with a latency of
-  2 to 24 cycles and neither gaps nor stalls), with the AXI protocol checker ``ib_axi_sva`` on the port. The cluster's IDs are 0 to 13, so
-  the memory model's 4-bit IDs carry them; a higher ID fails the test;
+  2 to 24 cycles and neither gaps nor stalls), with the AXI protocol checker ``ib_axi_sva`` on
+  the port. The cluster's IDs are 0 to 13, so the memory model's 4-bit IDs carry them; a higher
+  ID fails the test;
 * per core: the TCM slave port idle, the peripheral port answered one cycle after each request
   (the programs make none; a request fails the test), interrupts and NMI low; the debug port
   idle; ``fault_o``, ``safe_state_o`` and ``reset_req_o`` must stay low;
@@ -1132,15 +1133,19 @@ unresolved load, and seven that break one rule (read-read, write-read, read-writ
 reading its own older store, two AMOs reading one store, a store between a paired LR and SC, a
 value never stored, a value stored only later) must each fail.
 
-What was run: ``make test-cluster`` (both configurations): 13 passed, 1 known failing. In ftl all seven programs pass (cycles from reset: ``cl_amo_cnt``
-22 168, ``cl_lrsc_cnt`` 15 188, ``cl_mp`` 28 956, ``cl_sb`` 31 001, ``cl_fshare`` 15 176,
-``cl_evict`` 10 135, ``cl_l2flush`` 11 857), with no model mismatch, no coherence violation and
-no unresolved load; in channel six pass and ``cl_sb`` fails its check 1 (store buffering with
-fences, :doc:`known_issues`). No relaxed outcome was counted without the fences (``cl_mp``
-phase 3 in both configurations, ``cl_sb`` phase 2 in ftl: 0; in channel ``cl_sb`` stops in
-phase 1). ``make test-cluster-coh`` passes.
-``make test-cluster-ls``: the six programs pass on the validation system in both
-configurations.
+What was run: ``make test-cluster-ftl`` and ``make test-cluster-channel`` (the programs of
+``make test-cluster``): 18 passed. Cycles from reset in ftl: ``cl_amo_cnt`` 22 168,
+``cl_lrsc_cnt`` 15 188, ``cl_mp`` 30 839, ``cl_sb`` 33 998, ``cl_sb_miss`` 73 893,
+``cl_mp_miss`` 67 040, ``cl_fshare`` 17 474, ``cl_evict`` 10 665, ``cl_l2flush`` 11 857; in
+channel 27 451, 17 990, 33 791, 39 334, 79 626, 73 410, 17 365, 12 197, 8 591; with no model
+mismatch, no coherence violation and no unresolved load. No relaxed outcome was counted without
+the fences (``cl_mp`` phase 3, ``cl_sb`` phase 2: 0 in both configurations). Rounds of
+``cl_sb_miss`` in which both loads returned the round's value: ftl 2 of 200 in phase 1, 35 of
+40 in phase 2; channel 1 and 0 (there the second phase did not bring the two loads after
+both stores). ``make test-cluster-coh`` passes.
+``make test-cluster-ls`` was not run with the D-cache's wait for stores held in an MSHR (the
+validation system has its D-caches off); before it the six programs other than ``cl_sb_miss``
+and ``cl_mp_miss`` passed on it in both configurations, the two have not run on it.
 
 Not checked by the cluster bench: IRIW (it needs four harts); ordering across addresses
 outside the litmus programs' own checks (the checker is per address: the RVWMO preserved

@@ -113,7 +113,7 @@ module ib_core
     input  logic                 dc_evict_valid_i,
     input  logic          [31:0] dc_evict_addr_i,
     input  logic                 dc_evict_set_i,    // only the set of the address is known
-    input  logic                 dc_wr_idle_i,      // no posted store awaits its B (FENCE)
+    input  logic                 dc_wr_idle_i,      // every drained store performed (FENCE)
     input  logic                 dc_miss_i,
     // The read in the D-cache's lookup stage is PMP-denied (no refill, answered with an error)
     output logic                 dc_deny_o,

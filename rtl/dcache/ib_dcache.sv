@@ -35,7 +35,7 @@ module ib_dcache
     input ib_pma_t pma_i,  // memory attribute regions (non-cacheable AXI memory)
     output logic dc_busy_o,
     output logic core_idle_o,  // no core request or answer outstanding
-    output logic wr_idle_o,  // no posted store awaits its B (registered)
+    output logic wr_idle_o,  // every drained store performed (registered)
     // Read port (loads and LR to AXI memory)
     input logic rd_valid_i,
     input tcm_req_t rd_req_i,

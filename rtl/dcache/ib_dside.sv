@@ -46,7 +46,7 @@ module ib_dside
     output logic                 excl_fail_o,       // an exclusive write was answered OKAY
     output logic                 dc_busy_o,
     output logic                 core_idle_o,       // no core request or answer outstanding
-    output logic                 wr_idle_o,         // no posted store awaits its B (registered)
+    output logic                 wr_idle_o,         // every drained store performed (registered)
     // Read port (loads and LR to AXI memory)
     input  logic                 rd_valid_i,
     input  tcm_req_t             rd_req_i,

@@ -268,7 +268,7 @@ module ib_cpu
   logic                 dc_evict_valid;
   logic          [31:0] dc_evict_addr;
   logic                 dc_evict_set;  // only the set of dc_evict_addr is known
-  logic                 dc_wr_idle;  // no posted store awaits its B (FENCE)
+  logic                 dc_wr_idle;  // every drained store performed (FENCE)
   logic                 dc_miss;
   logic                 dc_deny;
   logic                 dc_live;
