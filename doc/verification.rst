@@ -1044,9 +1044,12 @@ Bench:
 
 * the L2's AXI4 master goes to the AXI memory-model slave of ``dv/agents/axi_mem`` (ready 70 to
   80 %, read latency 1 to 24 cycles, B latency 1 to 12, gaps between beats, short stalls of
-  every channel, reads of different IDs answered out of order, an exclusive monitor per ID),
-  with the AXI protocol checker ``ib_axi_sva`` on the port. The cluster's IDs are 0 to 13, so
-  the memory model's 4-bit IDs carry them; a higher ID fails the test;
+  every channel, reads of different IDs answered out of order, an exclusive monitor per ID; a
+  program's run arguments may set the least read latency, the gaps and the stalls:
+  ``CL_ARGS_<prog>`` of ``cluster.mk``, ``cl_sb_miss`` and ``cl_mp_miss`` run with a latency of
+  2 to 24 cycles and neither gaps nor stalls), with the AXI protocol checker ``ib_axi_sva`` on
+  the port. The cluster's IDs are 0 to 13, so the memory model's 4-bit IDs carry them; a higher
+  ID fails the test;
 * per core: the TCM slave port idle, the peripheral port answered one cycle after each request
   (the programs make none; a request fails the test), NMI low, the interrupt pins driven by the
   test (pulses for a program that asks for them, else low); the debug port driven by the
@@ -1144,6 +1147,14 @@ cl_sb           store buffering with ``fence rw,rw`` (the outcome where neither 
                 ``fence r,w`` (both loads seeing the other's later store is forbidden) and 2+2W
                 with ``fence w,w`` (the final x, y of both first stores is forbidden), 24 rounds
                 each between barriers
+cl_sb_miss      store buffering with ``fence rw,rw``, each core's store merged into the refill of
+                its own load miss (the line the other core has just written), 200 rounds with 0
+                to 31 loop turns of random delay after the barrier and 40 with the two cores'
+                steps brought close together; run from the ITCMs; the outcome where neither
+                load sees the other's store is forbidden
+cl_mp_miss      message passing, core 0's data store merged into the refill of a load miss and
+                the flag written by ``amoswap.w.rl``, core 1 polling the flag, ``fence r,r``,
+                then the data, 200 rounds; run from the ITCMs; data must be the round's value
 cl_fshare       false sharing of one line: words, a halfword and bytes of each core interleaved in
                 it, 100 rounds; own parts read back, the other's read; final contents checked
 cl_evict        twelve lines 32 KiB apart (one L1 set and one L2 set of one bank in both
@@ -1204,27 +1215,29 @@ unresolved load, and seven that break one rule (read-read, write-read, read-writ
 reading its own older store, two AMOs reading one store, a store between a paired LR and SC, a
 value never stored, a value stored only later) must each fail.
 
-What was run: ``make test-cluster`` (both configurations): 24 passed, 0 failed. Cycles from
-reset, ftl and channel: ``cl_amo_cnt`` 22 168 and 27 451, ``cl_lrsc_cnt`` 15 188 and 17 990,
-``cl_mp`` 30 812 and 33 746, ``cl_sb`` 33 503 and 39 226, ``cl_fshare`` 17 474 and 17 365,
-``cl_evict`` 10 720 and 12 197, ``cl_l2flush`` 11 857 and 8 591, ``cl_tmsip`` 11 173 and
-10 760, ``cl_l2ctl`` 20 060 and 10 801, ``cl_nc`` 17 642 and 17 022, ``cl_pinirq`` 11 208 and
-10 357, ``cl_haltgrp`` 37 215 and 41 159; no model mismatch, no coherence violation and no
-unresolved load. ``cl_sb`` in channel passed in this run while it is listed in
-``CL_KNOWN_FAIL`` (:doc:`known_issues`; the summary prints a note). No relaxed outcome was
-counted without the fences (``cl_mp`` phase 3, ``cl_sb`` phase 2: 0). The extended test's
-figures (ftl, channel): MSIP take from the record of the other core's ``MSIP`` store to the
-handler's first record 7.3 and 7.0 cycles on average (at most 12 and 9), from the rise of the
-core's MSIP input 9.3 and 9.1 (at most 14 and 11); timer take from the rise of the MTIP input
-9.2 and 9.0 (at most 11 and 9), 12 takes per run with ``MTIME`` read 24 times; pin interrupts
-30 per core, E0 to the handler's first record 13.2 on average, at most 18 and 16 cycles
-(target 20); ``cl_l2ctl``: 8 ``L2CNT_AXIRD``, 7 ``L2CNT_AXIWR``, 7 ``L2CNT_SNOOP``, 13
-``L2CNT_MISS`` and 7 ``L2CNT_VICTWB`` reads within the bench's bounds, 4 memory checks after
-a clean or flush by address; ``cl_nc``: 386 and 497 (ftl), 386 and 484 (channel) NoSnoop
-transactions of IDs 12 and 13, none of the wrong core's part and no line transfer of the
-block; ``cl_haltgrp``: 15 APB transfers, core 1 halted 2 and 6 cycles after core 0.
-``make test-cluster-coh`` passes. ``make test-cluster-ls``: the six programs pass on the
-validation system in both configurations.
+What was run: ``make test-cluster`` (both configurations) on the source before the FENCE's
+wait for stores held in an MSHR: 24 passed, 0 failed; the extended test's figures (ftl,
+channel): MSIP take from the record of the other core's ``MSIP`` store to the handler's first
+record 7.3 and 7.0 cycles on average (at most 12 and 9), from the rise of the core's MSIP input
+9.3 and 9.1 (at most 14 and 11); timer take from the rise of the MTIP input 9.2 and 9.0 (at most
+11 and 9), 12 takes per run with ``MTIME`` read 24 times; pin interrupts 30 per core, E0 to the
+handler's first record 13.2 on average, at most 18 and 16 cycles (target 20); ``cl_l2ctl``: 8
+``L2CNT_AXIRD``, 7 ``L2CNT_AXIWR``, 7 ``L2CNT_SNOOP``, 13 ``L2CNT_MISS`` and 7
+``L2CNT_VICTWB`` reads within the bench's bounds, 4 memory checks after a clean or flush by
+address; ``cl_nc``: 386 and 497 (ftl), 386 and 484 (channel) NoSnoop transactions of IDs 12 and
+13, none of the wrong core's part and no line transfer of the block; ``cl_haltgrp``: 15 APB
+transfers, core 1 halted 2 and 6 cycles after core 0. With the wait (``make test-cluster-ftl``
+and ``make test-cluster-channel`` of the litmus programs): cycles from reset in ftl
+``cl_amo_cnt`` 22 168, ``cl_lrsc_cnt`` 15 188, ``cl_mp`` 30 839, ``cl_sb`` 33 998,
+``cl_sb_miss`` 73 893, ``cl_mp_miss`` 67 040, ``cl_fshare`` 17 474, ``cl_evict`` 10 665,
+``cl_l2flush`` 11 857; in channel 27 451, 17 990, 33 791, 39 334, 79 626, 73 410, 17 365,
+12 197, 8 591; no model mismatch, no coherence violation and no unresolved load. No relaxed
+outcome was counted without the fences (``cl_mp`` phase 3, ``cl_sb`` phase 2: 0 in both
+configurations). Rounds of ``cl_sb_miss`` in which both loads returned the round's value: ftl 2
+of 200 in phase 1, 35 of 40 in phase 2; channel 1 and 0 (there the second phase did not bring
+the two loads after both stores). ``make test-cluster-coh`` passes. ``make test-cluster-ls``:
+the programs other than ``cl_sb_miss`` and ``cl_mp_miss`` passed on the validation system in
+both configurations before the wait; with it, see the README.
 
 Not checked by the cluster bench: IRIW (it needs four harts); ordering across addresses
 outside the litmus programs' own checks (the checker is per address: the RVWMO preserved
