@@ -12,20 +12,35 @@
 # valid at 30 %, has a stated budget in ib_port_budget below: "out p" makes the unit's output
 # due at p of the cycle (output delay (1 - p) x period), "in p" makes the input arrive at p; the
 # receiving unit's port of the same net has "in p" with the same p, so sender + receiver is
-# still one cycle. An output due before 30 % is a register, due no earlier than 20 % (its
-# clock-to-output after synthesis, named, is 100 to 160 ps; the unit's own clock tree adds 100
-# to 200 ps in layout); it gives a unit behind it the time for a path through that unit;
-# receivers of the same net without an entry keep their arrival at 30 %, later than the
-# output, so their sum stays within the cycle. An output due after 30 % has an entry at every
-# receiving unit. The entries come from the synthesized units (make synth-unit, the arrival of
-# every output and its paths from inputs; the implementation chapter, port budget), each with
-# the unit at the other end; a unit that is not laid out alone (glue of ib_core, ib_core_wb)
-# is named.
+# still one cycle. An output due before 30 % is a register, due no earlier than 15 % (its
+# clock-to-output after synthesis, named, is 100 to 160 ps, and layout adds wire and buffers;
+# the clock tree is on both sides, see the clock reference below); it gives a unit behind it
+# the time for a path through that unit; receivers of the same net without an entry keep their
+# arrival at 30 %, later than the output, so their sum stays within the cycle. An output due
+# after 30 % has an entry at every receiving unit. The entries come from the synthesized units
+# (make synth-unit, the arrival of every output and its paths from inputs; the implementation
+# chapter, port budget), each with the unit at the other end; a unit that is not laid out alone
+# (glue of ib_core, ib_cpu, ib_core_wb, ib_tcm_sub) is named.
 #
-# Hold: inputs hold their value at least a flop's clock-to-output after the edge (minimum input
-# delay io_min_in); outputs may change from the edge on (minimum output delay 0); every output
-# drives io_load. Clock-domain crossings: every path from one clock to another is bounded to one
-# period of the destination clock, data path only (see the end of the file).
+# Clock reference of the port delays: a chip with balanced clock trees gives every register the
+# same clock insertion delay, so the sending register of an input and the receiving register of
+# an output are clocked when this unit's own registers are. Every port delay of a clocked unit is
+# therefore taken from the clock at one of its own registers (set_*_delay -reference_pin, the
+# clock pin of the first rising-edge flop of the port's clock by name), not from the ideal clock
+# at the port: before clock tree synthesis that pin has the ideal clock, from the clock tree on
+# its propagated latency at each corner (about 100 to 125 ps at WC and 50 to 75 ps at BC in the
+# units laid out). Taken from the ideal edge instead, the minimum input delay would come a whole
+# clock tree before this unit's registers, as if the sending register had an ideal clock: the
+# flow's hold repair then buffers every register loaded from a port (a hold problem the chip does
+# not have), and the setup budgets, measured on the synthesized units with ideal clocks, would
+# lose the tree's delay at the sender and gain it at the receiver. Not modelled: the skew between
+# the reference register and the register at the other end of the boundary (the skew between
+# this unit's own registers is, in their propagated clocks).
+#
+# Hold: inputs hold their value at least a flop's clock-to-output after that clock (minimum input
+# delay io_min_in); outputs may change from it on (minimum output delay 0); every output drives
+# io_load. Clock-domain crossings: every path from one clock to another is bounded to one period
+# of the destination clock, data path only (see the end of the file).
 
 set clk_period 2353
 set dbg_period 10000
@@ -90,14 +105,75 @@ set ib_port_budget {
   ib_axi_slave   dtcm_req_o      out 0.55 {with dtcm_valid_o}
   ib_tcm_ctrl    axi_valid_i     in  0.55 {from ib_axi_slave itcm/dtcm_valid_o}
   ib_tcm_ctrl    axi_req_i       in  0.55 {from ib_axi_slave itcm/dtcm_req_o}
+  ib_lsu         dtcm_valid_o    out 0.74 {EX TCM request: address add and region decode of the
+                                           forwarded base register (ex_rs1_i, 437 ps after it)}
+  ib_lsu         dtcm_req_o      out 0.81 {with dtcm_valid_o (607 ps after ex_rs1_i)}
+  ib_lsu         itcm_valid_o    out 0.74 {the same to the ITCM's data port (428 ps after ex_rs1_i)}
+  ib_lsu         itcm_req_o      out 0.81 {with itcm_valid_o (591 ps after ex_rs1_i)}
+  ib_lsu         dc_valid_o      out 0.73 {the same to the D-cache (405 ps after ex_rs1_i)}
+  ib_lsu         dc_req_o        out 0.81 {with dc_valid_o (606 ps after ex_rs1_i)}
+  ib_dcache      rd_valid_i      in  0.73 {from ib_lsu dc_valid_o}
+  ib_dcache      rd_req_i        in  0.81 {from ib_lsu dc_req_o}
+  ib_lsu         dc_deny_o       out 0.36 {PMP denial of the ME read (118 ps after me_trig_i)}
+  ib_lsu         dc_live_o       out 0.34 {ME read's uop live (90 ps after me_valid_i)}
+  ib_lsu         dc_oldest_o     out 0.36 {ME read's uop oldest (132 ps after me_valid_i)}
+  ib_dcache      rd_deny_i       in  0.36 {from ib_lsu dc_deny_o}
+  ib_dcache      rd_live_i       in  0.34 {from ib_lsu dc_live_o}
+  ib_dcache      rd_oldest_i     in  0.36 {from ib_lsu dc_oldest_o}
+  ib_lsu         dcs_valid_o     out 0.48 {D-cache sequence request, held by a DMA write to its
+                                           word (dma_wr_i, 418 ps after it)}
+  ib_lsu         dcs_req_o       out 0.34 {with dcs_valid_o (84 ps after data_priv_i)}
+  ib_dcache      dcs_valid_i     in  0.48 {from ib_lsu dcs_valid_o}
+  ib_dcache      dcs_req_i       in  0.34 {from ib_lsu dcs_req_o}
+  ib_lsu         dev_valid_o     out 0.43 {device request of the ME uop masked by flush_i (291 ps
+                                           after it)}
+  ib_lsu         dev_req_o       out 0.34 {with dev_valid_o (84 ps after data_priv_i)}
+  ib_dev_bridge  dev_valid_i     in  0.43 {from ib_lsu dev_valid_o}
+  ib_dev_bridge  dev_req_i       in  0.34 {from ib_lsu dev_req_o}
+  ib_lsu         perf_dev_wait_o out 0.38 {event: device wait (180 ps after flush_i), to perf_i}
+  ib_lsu         perf_sb_full_o  out 0.34 {event: store buffer full (91 ps after me_valid_i)}
+  ib_tcm_ctrl    core_a_valid_i  in  0.74 {DTCM: from ib_lsu dtcm_valid_o (ITCM: ib_fetch, earlier)}
+  ib_tcm_ctrl    core_a_req_i    in  0.81 {DTCM: from ib_lsu dtcm_req_o}
+  ib_tcm_ctrl    core_b_valid_i  in  0.74 {ITCM: from ib_lsu itcm_valid_o (DTCM: unused)}
+  ib_tcm_ctrl    core_b_req_i    in  0.81 {ITCM: from ib_lsu itcm_req_o}
+  ib_tcm_ctrl    core_a_gnt_o    out 0.97 {bank arbitration: 369 ps after core_b_req_i, 312 ps after
+                                           core_a_req_i, 458 ps after axi_valid_i}
+  ib_tcm_ctrl    core_b_gnt_o    out 0.90 {193 ps after core_b_req_i}
+  ib_tcm_ctrl    core_a_dbl_gnt_o out 0.99 {412 ps after core_b_req_i (ITCM fetch double read)}
+  ib_tcm_ctrl    drain_gnt_o     out 0.96 {332 ps after core_a_req_i}
+  ib_tcm_ctrl    axi_gnt_o       out 0.97 {369 ps after core_a_req_i}
+  ib_tcm_ctrl    scrub_gnt_o     out 0.98 {384 ps after core_a_req_i, to ib_tcm_scrub (ib_tcm_sub's
+                                           glue)}
+  ib_tcm_ctrl    core_a_rsp_o    out 0.42 {read answer: RAM clock-to-output and SECDED correction
+                                           (973 ps after the clock)}
+  ib_tcm_ctrl    core_b_rsp_o    out 0.42 {the same}
+  ib_tcm_ctrl    core_a_rsp_hi_o out 0.42 {the same (ITCM fetch double read)}
+  ib_tcm_ctrl    axi_rsp_o       out 0.42 {the same}
+  ib_tcm_ctrl    scrub_rsp_o     out 0.42 {the same, to ib_tcm_scrub}
+  ib_tcm_ctrl    axi_wr_err_o    out 0.43 {decode of the merged half (989 ps after the clock)}
+  ib_lsu         dtcm_gnt_i      in  0.97 {from the DTCM's core_a_gnt_o}
+  ib_lsu         itcm_gnt_i      in  0.90 {from the ITCM's core_b_gnt_o}
+  ib_lsu         drain_gnt_i     in  0.96 {drain_gnt_o of either TCM, selected in ib_cpu's glue}
+  ib_lsu         dtcm_rsp_i      in  0.42 {from the DTCM's core_a_rsp_o}
+  ib_lsu         itcm_rsp_i      in  0.42 {from the ITCM's core_b_rsp_o}
+  ib_axi_slave   itcm_gnt_i      in  0.97 {from ib_tcm_ctrl axi_gnt_o}
+  ib_axi_slave   dtcm_gnt_i      in  0.97 {from ib_tcm_ctrl axi_gnt_o}
+  ib_axi_slave   itcm_rsp_i      in  0.42 {from ib_tcm_ctrl axi_rsp_o}
+  ib_axi_slave   dtcm_rsp_i      in  0.42 {from ib_tcm_ctrl axi_rsp_o}
+  ib_axi_slave   itcm_wr_err_i   in  0.43 {from ib_tcm_ctrl axi_wr_err_o}
+  ib_axi_slave   dtcm_wr_err_i   in  0.43 {from ib_tcm_ctrl axi_wr_err_o}
+  ib_fetch       imem_gnt_i      in  0.97 {the ITCM's core_a_gnt_o, selected in ib_cpu's glue}
+  ib_fetch       imem_dbl_gnt_i  in  0.99 {the ITCM's core_a_dbl_gnt_o, through ib_cpu's glue}
+  ib_fetch       imem_rsp_i      in  0.42 {the ITCM's core_a_rsp_o, selected in ib_cpu's glue}
+  ib_fetch       imem_rsp_hi_i   in  0.42 {from the ITCM's core_a_rsp_hi_o}
   ib_ex_stage    me_o            out 0.20 {ME register (105 ps), through ib_me_stage to its me_o}
   ib_ex_stage    me_valid_o      out 0.20 {ME valid register (114 ps), to ib_me_stage me_valid_i}
   ib_ex_stage    mul_result_o    out 0.20 {multiplier's WB register (103 ps), to ib_me_stage}
   ib_me_stage    me_i            in  0.20 {from ib_ex_stage me_o}
   ib_me_stage    me_valid_i      in  0.20 {from ib_ex_stage me_valid_o}
   ib_me_stage    mul_result_i    in  0.20 {from ib_ex_stage mul_result_o}
-  ib_commit      commit_redirect_dst_o out 0.20 {registered redirect copies (158 ps)}
-  ib_me_stage    flush_i         in  0.20 {from ib_commit commit_redirect_dst_o}
+  ib_commit      commit_redirect_dst_o out 0.15 {registered redirect copies (158 ps)}
+  ib_me_stage    flush_i         in  0.15 {from ib_commit commit_redirect_dst_o}
   ib_me_stage    me_o            out 0.27 {me_i passed through (40 ps), to ib_ex_stage me_fwd_i}
   ib_ex_stage    me_fwd_i        in  0.27 {ME forwarding value, from ib_me_stage me_o}
   ib_me_stage    wb_o            out 0.20 {WB register (135 ps), to ib_commit wb_i}
@@ -186,6 +262,14 @@ set ib_port_budget {
   ib_idu         trig_halt_i     in  0.70 {from ib_dbg_trig de_halt_o}
 }
 
+# Ports tied to a constant by the parent in a configuration: unit, port, value, configuration
+# (the Verilog define of syn/config.mk), and why. Laid out alone the unit has the port; in the
+# chip its paths do not exist, so the port is held at its value (set_case_analysis), not timed.
+set ib_port_const {
+  ib_commit      wb_fpu_i        0   IB_CFG_CHANNEL {no FP unit in channel: ib_core_be ties the FP
+                                                     unit's WB result to 0}
+}
+
 # Clocks.
 set clk_defs [list clk_i core_clk $clk_period dbg_pclk_i dbg_clk $dbg_period \
                 pclk_i dbg_clk $dbg_period wdt_clk_i wdt_clk $wdt_period]
@@ -219,19 +303,40 @@ set core_in [delete_from_list [all_inputs] \
                [concat [get_ports -quiet $clk_ports] $dbg_in $wdt_in]]
 set core_out [delete_from_list [all_outputs] $dbg_out]
 
-# Ordinary budget, setup (max) and hold (min).
+# Reference pin of each clock's port delays (see the head of the file): the clock pin of the
+# first rising-edge flop of the clock, by name (macros left out); none for the virtual clock of a
+# combinational unit, whose neighbours' registers are then timed from the ideal clock, as its
+# paths are.
+foreach name $clk_names {
+  set ref_pins($name) {}
+  set ref_list {}
+  foreach pin [all_registers -rise_clock [get_clocks $name] -edge_triggered -clock_pins] {
+    set cell [get_cells -of_objects $pin]
+    if { [string match {DFF*} [get_property $cell ref_name]]
+         || [string match {SDF*} [get_property $cell ref_name]] } {
+      lappend ref_list [get_full_name $pin]
+    }
+  }
+  if { [llength $ref_list] > 0 } {
+    set ref_pins($name) [list -reference_pin [get_pins [lindex [lsort $ref_list] 0]]]
+  }
+}
+
+# Ordinary budget, setup (max) and hold (min). A port has one delay object per clock edge in
+# OpenSTA: every delay of a port names the same reference pin.
 proc ib_in_delays { ports clk period } {
-  global io_pct io_min_in
+  global io_pct io_min_in ref_pins
   if { [llength $ports] > 0 } {
-    set_input_delay -max [expr {$period * $io_pct}] -clock $clk $ports
-    set_input_delay -min $io_min_in -clock $clk $ports
+    set_input_delay -max [expr {$period * $io_pct}] -clock $clk {*}$ref_pins($clk) $ports
+    set_input_delay -min $io_min_in -clock $clk {*}$ref_pins($clk) $ports
   }
 }
 proc ib_out_delays { ports clk period } {
-  global io_pct
+  global io_pct ref_pins
   if { [llength $ports] > 0 } {
-    set_output_delay -max [expr {$period * (1.0 - $io_pct)}] -clock $clk $ports
-    set_output_delay -min 0 -clock $clk $ports
+    set_output_delay -max [expr {$period * (1.0 - $io_pct)}] -clock $clk {*}$ref_pins($clk) \
+      $ports
+    set_output_delay -min 0 -clock $clk {*}$ref_pins($clk) $ports
   }
 }
 ib_in_delays $core_in core_clk $clk_period
@@ -250,9 +355,18 @@ foreach {unit port dir pct why} $ib_port_budget {
     error "ib_unit.sdc: $unit has no port $port (ib_port_budget)"
   }
   if { $dir eq "in" } {
-    set_input_delay -max [expr {$clk_period * $pct}] -clock core_clk $p
+    set_input_delay -max [expr {$clk_period * $pct}] -clock core_clk {*}$ref_pins(core_clk) $p
   } else {
-    set_output_delay -max [expr {$clk_period * (1.0 - $pct)}] -clock core_clk $p
+    set_output_delay -max [expr {$clk_period * (1.0 - $pct)}] -clock core_clk \
+      {*}$ref_pins(core_clk) $p
+  }
+}
+
+# Constant ports of this configuration.
+foreach {unit port value define why} $ib_port_const {
+  if { $unit eq [current_design] && [info exists ::env(VERILOG_DEFINES)]
+       && [lsearch -exact $::env(VERILOG_DEFINES) "-D$define"] >= 0 } {
+    set_case_analysis $value [get_ports $port]
   }
 }
 
