@@ -158,7 +158,11 @@ Constraints
 
 ``syn/ib_unit.sdc`` (one unit laid out alone, *Layout of channel, unit by unit*) has the same
 clocks (a unit without a clock port, such as ``ib_dbg_trig``, gets a virtual ``core_clk``), the
-same hold delays, load, driving cell and crossing bounds, and the unit port budget below.
+same hold delays, load, driving cell and crossing bounds, and the unit port budget below. Its
+port delays are taken from the clock at one of the unit's own registers, not from the ideal
+clock at the port (clock reference, below). ``syn/ib_top.sdc`` keeps the ideal clock: its ports
+face logic outside ``ib_top``, and ``ib_top`` is timed only with ideal clocks (``make synth``,
+``make synth-hier``).
 
 Timing method
 -------------
@@ -614,13 +618,38 @@ output and its worst path from an input in OpenSTA), not guessed. Measured so fa
 ``ib_dbg_regs``, ``ib_dbg_apb``, ``ib_axi_slave``, ``ib_fault_wdt``, ``ib_axi_imaster``,
 ``ib_fault`` (``ib_fault_wdt``, ``ib_axi_imaster`` and ``ib_dbg_apb`` have no such port), and
 the ports of ``ib_me_stage``, ``ib_commit`` and ``ib_dbg_trig`` with the ports at their other
-ends in ``ib_ex_stage``, ``ib_lsu``, ``ib_csr`` and ``ib_idu``. Each of the units of the first
-list, and ``ib_me_stage``, ``ib_commit`` and ``ib_dbg_trig``, meets its budgets in OpenSTA on
-its synthesized netlist. An output due before 30 % is a register (its clock-to-output after
+ends in ``ib_ex_stage``, ``ib_lsu``, ``ib_csr`` and ``ib_idu``, and the ports of ``ib_tcm_ctrl``
+and ``ib_lsu``'s feed-through outputs with the ports at their other ends in ``ib_lsu``,
+``ib_axi_slave``, ``ib_fetch``, ``ib_dcache`` and ``ib_dev_bridge``. Each of the units of the
+first list, and ``ib_me_stage``, ``ib_commit`` and ``ib_dbg_trig``, meets its budgets in
+OpenSTA on its synthesized netlist; ``ib_tcm_ctrl``, ``ib_lsu`` and ``ib_axi_slave`` do not (the
+TCM arbitration, below). An output due before 30 % is a register (its clock-to-output after
 synthesis is given) and gives the unit behind it the time of a path through that unit; the
 other receivers of the same net keep their ordinary arrival at 30 %, later than the output,
 which stays within the cycle. An output due after 30 % has its arrival entered at every
-receiving unit that is laid out. The entries:
+receiving unit that is laid out.
+
+Clock reference of the port delays (``syn/ib_unit.sdc``): on a chip with balanced clock trees
+every register gets the same clock insertion delay, so the register that sends a unit's input,
+and the one that receives its output, is clocked when the unit's own registers are. Every port
+delay of a clocked unit is therefore taken from the clock at one of its own registers
+(``set_input_delay`` and ``set_output_delay`` with ``-reference_pin``: the clock pin of the first
+rising-edge flop of the port's clock by name, macros left out). Before clock tree synthesis that
+pin has the ideal clock, so the figures of ``make synth-unit`` do not change; from the clock tree
+on it has its propagated latency at each corner (``make pnr-ib_irq_ctrl``: 49 to 122 ps over the
+unit's registers at BC and WC). Taken from the ideal clock instead, the minimum input delay
+would come a whole clock tree before the unit's registers, as if the sending register had an
+ideal clock: the hold repair then delays every register loaded from a port, a hold problem the
+chip does not have (77 to 236 hold buffers per small unit, and more than the repair may insert
+in ``ib_me_stage`` and ``ib_commit``, results below), and the setup budgets, measured on the
+synthesized units with ideal clocks, would lose the tree's delay at the sender and gain it at the
+receiver. Hold stays checked on every port path: an input changes 30 ps (``io_min_in``) after
+the reference register's clock, and a register loaded from it is checked against its own clock
+(the skew inside the unit is in the propagated clocks; the skew between the reference register
+and the register at the other end of the boundary is not modelled). A combinational unit
+(``ib_dbg_trig``) has no register: its ports keep the ideal virtual clock.
+
+The entries:
 
 * the core-local register bus, answered in the access cycle: ``ib_dev_bridge``'s request
   registers are due at 20 % (``local_valid_o``, ``local_req_o``, 185 ps and 126 ps after
@@ -643,9 +672,31 @@ receiving unit that is laid out. The entries:
 * ``ib_axi_slave``'s TCM requests (``itcm_*_o``, ``dtcm_*_o``), held off in the cycle by a core
   drain to the same granule (``drain_gran_i``), due at 55 % and taken by ``ib_tcm_ctrl``'s
   ``axi_valid_i``, ``axi_req_i`` at 55 %;
+* the TCM ports (``ib_tcm_ctrl``, laid out once with its DTCM parameters, so that its core ports
+  carry the later of the two instances' requesters): ``ib_lsu``'s EX requests to the DTCM, the
+  ITCM's data port and the D-cache (``dtcm_*_o``, ``itcm_*_o``, ``dc_*_o``: the address add and
+  region decode of the forwarded base register, 591 to 607 ps after ``ex_rs1_i`` for the
+  request, 405 to 437 ps for its valid) are due at 81 % (valid 73 to 74 %) and taken at the
+  same fractions by ``ib_tcm_ctrl``'s ``core_a_*_i`` (DTCM) and ``core_b_*_i`` (ITCM) and by
+  ``ib_dcache``'s ``rd_valid_i``, ``rd_req_i``. The grants are combinational from every
+  requester's valid and bank bit (``addr[3]``): ``core_a_gnt_o`` 369 ps after ``core_b_req_i``
+  (97 %), ``core_b_gnt_o`` 90 %, the fetch's double-read grant 99 %, ``drain_gnt_o`` 96 %,
+  ``axi_gnt_o`` 97 %, ``scrub_gnt_o`` 98 %; they are taken at those fractions by ``ib_lsu``
+  (``dtcm_gnt_i``, ``itcm_gnt_i``, ``drain_gnt_i``), ``ib_axi_slave`` (``itcm_gnt_i``,
+  ``dtcm_gnt_i``) and ``ib_fetch`` (``imem_gnt_i``, ``imem_dbl_gnt_i``, through ``ib_cpu``'s
+  glue); the scrubber ``ib_tcm_scrub`` is part of ``ib_tcm_sub``'s glue. The read answers leave
+  the RAM macros (218 ps) through the SECDED correction, 973 ps after the clock: due at 42 %
+  (``axi_wr_err_o``, 989 ps, 43 %) and taken at 42 % by ``ib_lsu``, ``ib_axi_slave`` and
+  ``ib_fetch``;
+* ``ib_lsu``'s other feed-through outputs: the ME read's PMP denial, live and oldest flags to
+  the D-cache (``dc_deny_o``, ``dc_live_o``, ``dc_oldest_o``, 34 to 36 %), the D-cache sequence
+  request (``dcs_valid_o``, held by a DMA write to its word, 418 ps after ``dma_wr_i``, 48 %;
+  ``dcs_req_o`` 34 %), both into ``ib_dcache``; the device request masked by the flush
+  (``dev_valid_o``, 291 ps after ``flush_i``, 43 %; ``dev_req_o`` 34 %) into ``ib_dev_bridge``;
+  two performance events (38 and 34 %), into ``ib_csr``'s ``perf_i`` (70 %);
 * the ME stage (``ib_me_stage``, wires and the flush mask around the WB register):
   ``ib_ex_stage``'s ME register, ME valid bits and multiplier result are due at 20 % (105, 114
-  and 103 ps after synthesis) and ``ib_commit``'s redirect copies at 20 % (158 ps), so that
+  and 103 ps after synthesis) and ``ib_commit``'s redirect copies at 15 % (158 ps), so that
   ``ib_me_stage`` passes the ME register on by 27 % (``me_o``, to ``ib_ex_stage``'s
   ``me_fwd_i`` at 27 %: the ME forwarding), its WB register by 20 % (135 ps), the WB valid
   bits masked by the flush by 26 % and the multiplier result by 26 % (all to ``ib_commit``);
@@ -678,11 +729,12 @@ receiving unit that is laid out. The entries:
   ``cfg_i``) is due at 70 % and taken by ``ib_idu`` at 70 %. Its other inputs (configuration,
   privilege, halted, the DE pcs from ``ib_fetch``) keep the ordinary 30 %.
 
-No register output is due before 20 %: a register's clock-to-output after synthesis (100 to
-160 ps) comes after the unit's own clock tree in layout (100 to 200 ps of insertion delay at
-WC). A first set of these entries with register outputs due at 10 and 12 % failed in the
-layouts of ``ib_me_stage`` and ``ib_commit`` at clock tree synthesis (``wb_o`` -117.0 ps,
-``commit_redirect_dst_o`` -91.2 ps at WC; results below).
+No register output is due before 15 % (the redirect copies; the others at 20 %): a register's
+clock-to-output after synthesis is 100 to 160 ps, and layout adds wires and buffers. A first set of these entries with register outputs
+due at 10 and 12 % failed in the layouts of ``ib_me_stage`` and ``ib_commit`` at clock tree
+synthesis (``wb_o`` -117.0 ps, ``commit_redirect_dst_o`` -91.2 ps at WC), when the port delays
+were still taken from the ideal clock, so that the sender's clock tree (100 to 125 ps at WC)
+counted against its outputs (results below).
 
 Check of these entries (``syn/ib_unit.sdc`` on the netlists of ``make synth-unit IB_UNIT=<unit>
 IB_CFG=channel``, OpenSTA at WC before placement, worst setup slack of the paths from or to each
@@ -704,24 +756,46 @@ entry port but ``ex_rs1_i``. Failing entry ports on the other sides:
   CSR write valid, illegal flag, commit decision: 612 + 218 + 39 + 473 ps) followed by the
   64-bit counter increment (788 ps); an RTL path (the illegal flag gated inside ``ib_csr``
   by commit's own CSR write valid);
-* ``ib_ex_stage`` ``me_stall_i`` to ``ex_ready_o`` and ``ex_adv_o``, -934.4 ps, and ``ib_lsu``
-  ``ex_rs1_i`` to its TCM and D-cache requests (``dtcm_req_o``, ``dc_req_o``, 570 ps after it),
-  -1157.9 ps: feed-through outputs of those units that have no entry yet (at the ordinary
-  30 % they fail too, by about 463 and 570 ps).
+* ``ib_ex_stage`` ``me_stall_i`` to ``ex_ready_o`` and ``ex_adv_o``, -934.4 ps: a feed-through
+  output without an entry yet (at the ordinary 30 % it fails too, by about 463 ps);
+* the TCM arbitration behind the LSU's EX request: ``ib_lsu`` ``drain_gnt_i`` into its store
+  buffer, -282.3 ps (144 endpoints), and ``dtcm_gnt_i`` into its sequencer and kept-read
+  registers, -215.5 ps (40 endpoints); ``ib_axi_slave`` ``dtcm_gnt_i`` and ``itcm_gnt_i`` into
+  its write-beat register, -258.7 ps; ``ib_tcm_ctrl`` ``core_a_req_i`` into the RAM macros'
+  write data (bank select, write merge and SECDED encode, 839 ps), -442.3 ps, and
+  ``core_a_valid_i``, ``core_b_*_i`` -241.0 to -426.6 ps: the chain of forwarded base register
+  (55 %), the LSU's address add and region decode (607 ps), the bank arbitration (312 to 369 ps)
+  and the requester's grant register (251 ps in ``ib_lsu``, 310 ps in ``ib_axi_slave``), or the
+  RAM write path, is longer than the cycle before any wire; an RTL path (the EX-stage TCM
+  request of a load or store from the forwarded base register), not a missing entry.
+
+Measured with the TCM and LSU entries (same method): ``ib_tcm_ctrl`` meets every output entry
+(+7.3 ps worst, ``core_a_gnt_o``; read answers +15.1 ps) and fails only on the inputs above;
+``ib_lsu`` meets every output entry (+3.1 ps worst, ``perf_sb_full_o``) and fails only on the
+grant inputs above; ``ib_dev_bridge`` meets its new inputs (``dev_valid_i`` +1013.8 ps, whole
+unit +235.2 ps); ``ib_axi_slave`` meets its read-answer inputs (+1116.4 ps worst) and fails on
+the grants.
 
 ``ib_csr``'s worst path (``dbg_mode_i`` to ``data_priv_o``, -45.2 ps) and ``ib_idu``'s
 (``fe_instr_i`` to ``de_take_o``, -560.9 ps) are feed-through ports of theirs without an entry,
-not changed by these. ``ib_tcm_ctrl`` (its default DTCM parameters, 7,783 cells and 8 macros
-after synthesis) fails before placement by -1089.3 ps: its grants are combinational from every
-requester (501 ps after ``axi_valid_i``, which arrives at 55 %) and its read answers leave the
-RAM macros' outputs through the SECDED correction (973 ps after the clock, 41 %), both due at
-the ordinary 30 %, with no entry; the entries need the receiving ``ib_lsu``, ``ib_fetch`` and
-``ib_axi_slave`` measured with them.
+not changed by these. ``ib_tcm_ctrl`` (its default DTCM parameters, ``make synth-unit
+IB_UNIT=ib_tcm_ctrl IB_CFG=channel``: 7,783 cells and 8 macros) failed before placement by
+-1089.3 ps without its entries (grants and read answers due at the ordinary 30 %); with them
+its worst is -442.3 ps, the RTL path above.
 
 The other units keep the ordinary budget on every port except where they are the receiving
 end of an entry, until their own feed-through ports are measured in the same way; a
 feed-through port without an entry cannot meet 30 % in and 30 % out, so it shows as a failing
 path of its layout rather than passing unchecked.
+
+A port that the parent ties to a constant in a configuration is held at that value in the unit
+constraints (table ``ib_port_const`` of ``syn/ib_unit.sdc``, ``set_case_analysis``, applied when
+the configuration's define is set): the chip has no path from it, and laid out alone the unit
+would otherwise time one. The one entry: ``ib_commit``'s ``wb_fpu_i`` (the FP unit's integer
+result), tied to 0 by ``ib_core_be`` in channel, which has no FP unit; its path into the WB
+result select (``rf_wdata_o``) failed the first channel layout of ``ib_commit`` with the
+clock reference at -53.9 ps after clock tree synthesis (64 endpoints, results below). In ftl
+the port is timed.
 
 Die size (``syn/config.mk``): the core is sized by ``CORE_UTILIZATION`` (40 %); a unit with many
 ports and little logic gets a larger margin between core and die, so that the die perimeter
@@ -755,10 +829,11 @@ combinational from the ALUs and the address adder) is fixed in the RTL by the ME
 to the EX side (:doc:`pipeline`), also after the source laid out here.
 
 Results with the constraints of this chapter (the port budgets and ``ib_port_budget``, the
-port hold delays and output load, the crossing bounds): ``make pnr-<unit>`` on the RTL of the
-source before the repairs of the interrupt, LSU, fetch, trace, TCM and L2 defects that land
-with it (the units below are not changed by those repairs, except where noted), one unit at a
-time with four cores:
+port hold delays and output load, the crossing bounds), but with the port delays still taken
+from the ideal clock (before the clock reference above; the results with it follow the notes of
+the table): ``make pnr-<unit>`` on the RTL of the source before the repairs of the interrupt,
+LSU, fetch, trace, TCM and L2 defects that land with it (the units below are not changed by
+those repairs, except where noted), one unit at a time with four cores:
 
 ====================  ======  =========  ======  ==========  =========  ========  ===  =======
 unit                  cells   area um2   util %  WC setup    BC hold    unrouted  DRC  result
@@ -812,14 +887,15 @@ synthesis (``4_1_cts``, ``[ERROR RSZ-0060] Max buffer count reached``), not rout
 that stage (cells, area and utilization after detailed placement; setup and hold slack of the
 repair after the clock tree, placement parasitics): the setup repair left the register outputs
 due at 10 % (``ib_me_stage`` ``wb_o``, 742 endpoints) and 12 % (``ib_commit``
-``commit_redirect_dst_o``) failing, which the present entries (20 %) correct; the hold repair
+``commit_redirect_dst_o``) failing, which the present entries (``wb_o`` 20 %, the redirect
+15 %) and the clock reference correct; the hold repair
 then found 742 and 652 endpoints failing (the WB register of ``ib_me_stage`` and the
 retirement register of ``ib_commit``, loaded straight from input ports, and the reset removal
 from ``rst_ni``) and reached the repair's buffer limit after 1,003 and 1,338 hold buffers
-(-58.8 and -32.5 ps left). The cause is the minimum input delay of the unit constraints (30
-ps, taken before the unit's own clock tree of 75 ps at BC in ``ib_axi_slave``): a unit with
-hundreds of register bits fed from its ports needs more hold buffers than the flow may insert.
-Both were not run again with the present entries, since the hold limit stops them the same way.
+(-58.8 and -32.5 ps left). The cause was the minimum input delay (30 ps) taken from the ideal
+clock, before the unit's own clock tree (75 ps at BC in ``ib_axi_slave``): a unit with hundreds
+of register bits fed from its ports needed more hold buffers than the flow may insert. Both
+were run again with the clock reference of the port delays (results below).
 (7) ``make pnr-ib_dbg_trig`` on the RTL of b853c88 with the present entries, 28 minutes:
 routed, 0 unrouted nets, 0 DRC violations, hold +106.9 ps at WC; setup fails at 5 endpoints,
 worst ``ex_rs1_i[15]`` to ``ex_halt_o`` (-67.7 ps; ``ex_fire_o`` -28.5 to -46.9 ps): the
@@ -829,12 +905,63 @@ into the ME register, -89.2 ps after synthesis): the chain of WB forwarding, tri
 and ME register is longer than the cycle, an RTL path (port budget, above), not a missing
 entry.
 
-Not finished: ``ib_tcm_ctrl`` (``make pnr-ib_tcm_ctrl``, RTL of b853c88, started 55 minutes
-before the end of this work and stopped in detailed routing): 11,846 standard cells and 8
-macros after detailed placement (1,282.5 um2 of standard cells, 41.5 % with the macros);
-after global routing setup -1033.3 ps at WC (``drain_gnt_o``, the grants behind the AXI request
-at 55 %, 819 failing endpoints) and hold +5.4 ps after the repair (73 hold buffers), as
-expected from its failure before placement (port budget, above).
+Results with the clock reference of the port delays (``syn/ib_unit.sdc`` as it is now):
+``make pnr-<unit>`` on the RTL of 4c34a3c, one unit at a time with two to four cores
+(``SYN_CORES``) beside another layout of the machine:
+
+====================  ======  =========  ======  ==========  =========  ========  ===  =======
+unit                  cells   area um2   util %  WC setup    BC hold    unrouted  DRC  result
+====================  ======  =========  ======  ==========  =========  ========  ===  =======
+ib_irq_ctrl           2,020   228.5      44.1    +132.9      +30.6      0         0    PASS
+ib_me_stage           5,029   616.9      50.2    +1.0        +32.4      0         0    PASS (1)
+ib_commit             6,633   776.8      49.5    -26.6 (2)   --         --        --   FAIL
+====================  ======  =========  ======  ==========  =========  ========  ===  =======
+
+``ib_irq_ctrl`` (27 minutes with two cores): the hold repair found no violation after the clock
+tree or after global routing and inserted no hold buffer (130 in its layout with the ideal
+reference, table above: 2,150 cells); hold +29.6 ps at WC; worst hold from a data input
++35.8 ps at BC (``irq_i[7]`` to ``s_prev_q[7]``: the input changes 30 ps after the reference
+register's clock, 52.0 ps, and is captured by a register clocked at 60.8 ps with 12.1 ps of
+hold time), so hold on the ports is checked, against the unit's own clock tree (49.4 ps at BC to
+121.9 ps at WC over its registers). Its worst setup path is unchanged (``reg_req_i[47]`` to
+``reg_rsp_o[9]``, an input to an output, which the reference does not move). The other nine
+units of the table above were not run again with the clock reference.
+(1) ``make pnr-ib_me_stage SYN_CORES=3`` (43 minutes, 27 of them detailed routing; its die is
+sized by its 2,323 port bits, 12,434 um2 for 1,228 um2 of core): no hold violation after the
+clock tree or global routing, no hold buffer (its layout with the ideal reference stopped at
+the repair's limit, 1,003 hold buffers, 742 endpoints); hold +34.9 ps at WC; worst setup path
+``me_i[622]`` (ME register of ``ib_ex_stage``, due at 20 %) to ``me_dst_o[7]`` (ordinary 30 %),
++1.0 ps; 0 DRC violations after five router iterations; 0 unrouted nets of 5,452 signal nets,
+counted on the routed design by ``syn/timing.tcl``. The summary line of this run said
+"unrouted 1 ... FAIL": ``syn/pnr_report.py`` then compared the global router's net count
+(5,453) with the detailed router's (5,452), and the repair after global routing had removed one
+buffer and its net; it now reads the count of the routed design. A first run with the redirect
+and ``flush_i`` at 20 % (instead of 15 %) had -12.5 ps of setup after global routing (7
+endpoints: ``flush_i`` to ``wb_v_o``, ``me_v_o``, ``me_dst_o``, the flush mask), also no hold
+violation and no hold buffer; it was stopped in detailed routing for the run above.
+(2) ``make pnr-ib_commit SYN_CORES=4``: in detailed routing at the end of this work; figures
+after global routing (cells, area and utilization of that stage; hold +32.5 ps, placement
+and global-route parasitics): no hold violation after the clock tree or global routing and no
+hold buffer (its layout with the ideal
+reference stopped at the repair's limit, 1,338 hold buffers, 652 endpoints); setup -26.6 ps at
+WC after the repair (34 endpoints), from the LSU's load result (``lsu_wb_result_i``, an
+ordinary input at 30 %, 481 ps after synthesis in ``ib_lsu``, 20 %) through the WB result
+select into ``rf_wdata_o`` (due at 40 %): 235 ps for 144 ps of logic after synthesis, which the
+pins and wires of the layout exceed. A budget entry of the load result near its measured 20 %
+would give the path the time; not run. A first run (-53.9 ps after the clock tree, 64
+endpoints, no hold violation) failed on ``wb_fpu_i`` into the same select, a port that channel
+ties to 0 (``ib_port_const``, above); it was stopped at global routing.
+
+Not finished: ``ib_tcm_ctrl`` (``make pnr-ib_tcm_ctrl``, RTL of b853c88, without its port
+budget entries and with the ideal reference, stopped in detailed routing): 11,846 standard
+cells and 8 macros after detailed placement (1,282.5 um2 of standard cells, 41.5 % with the
+macros); after global routing setup -1033.3 ps at WC (``drain_gnt_o``, the grants behind the
+AXI request at 55 %, 819 failing endpoints) and hold +5.4 ps after the repair (73 hold
+buffers). With its entries it was not laid out (time): its best figure is -442.3 ps before
+placement (``make synth-unit IB_UNIT=ib_tcm_ctrl IB_CFG=channel``, ``core_a_req_i`` into the
+RAM macros' write data), a miss of the TCM arbitration chain (port budget, above). ``ib_lsu``
+(``make synth-unit IB_UNIT=ib_lsu IB_CFG=channel``, 7,295 cells) meets every output entry and
+fails only on the TCM grants (-282.3 ps); not laid out.
 Not laid out with these constraints: ``ib_fault`` and the other units of ``IB_PNR_UNITS`` not
 in the table; the figures of the earlier table below are of the weaker constraints.
 

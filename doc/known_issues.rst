@@ -112,23 +112,33 @@ Failing tests and missed targets
   ``ib_irq_ctrl``, ``ib_dev_bridge``, ``ib_local_regs``, ``ib_tcm_regs``, ``ib_dbg_regs``,
   ``ib_dbg_apb``, ``ib_fault_wdt``, ``ib_axi_imaster``, ``ib_axi_slave``; worst setup +35.9 ps,
   ``ib_local_regs``; worst hold +10.7 ps, ``ib_tcm_regs``), on the RTL before the repairs that
-  land with these constraints (``ib_axi_slave`` on the RTL of b853c88). Failing with them:
-  ``ib_me_stage`` and ``ib_commit`` (``make pnr-ib_me_stage``, ``make pnr-ib_commit``, RTL of
-  b853c88, first set of their port budget entries) stop in clock tree synthesis with the hold
-  repair at its buffer limit (RSZ-0060; 742 and 652 endpoints, -58.8 and -32.5 ps left after
-  1,003 and 1,338 hold buffers; setup -117.0 ps at ``wb_o`` and -91.2 ps at
-  ``commit_redirect_dst_o``, register outputs then due at 10 and 12 %, now 20 %): their WB and
-  retirement registers are loaded straight from input ports whose minimum input delay (30 ps)
-  lies before the unit's clock tree, so the hold limit stops them with the present entries too;
-  the minimum input delay needs a rule for the sending unit's clock tree before they can be
-  laid out. ``ib_dbg_trig`` (``make pnr-ib_dbg_trig``, RTL of b853c88) is routed with no
+  land with these constraints (``ib_axi_slave`` on the RTL of b853c88), nine of them with the
+  port delays still taken from the ideal clock; ``ib_irq_ctrl`` again with the port delays taken
+  from its own registers' clock (``make pnr-ib_irq_ctrl``, RTL of 4c34a3c): +132.9 ps setup at
+  WC, +30.6 ps hold at BC, no hold buffer (130 before). ``ib_axi_slave``'s layout predates the
+  TCM grant entries: with them its grant inputs fail before placement (-258.7 ps, below).
+  ``ib_me_stage`` now passes (``make pnr-ib_me_stage``, RTL of 4c34a3c: +1.0 ps setup at WC,
+  +32.4 ps hold at BC, 0 DRC, 0 unrouted, no hold buffer; with the ideal reference it stopped at
+  clock tree synthesis). ``ib_commit`` (``make pnr-ib_commit``, RTL of 4c34a3c) no longer has a
+  hold problem (no hold buffer, 1,338 at the repair's limit before) but fails setup, -26.6 ps at WC after global routing (its detailed routing did not finish in
+  this work), on the LSU's load result (``lsu_wb_result_i``, ordinary 30 %; 481 ps after synthesis, 20 %, in
+  ``ib_lsu``) into commit's WB result select (``rf_wdata_o``, due at 40 %), 64 endpoints; a
+  budget entry of the load result near its measured 20 % would give that path the time, not
+  run.
+  ``ib_dbg_trig`` (``make pnr-ib_dbg_trig``, RTL of b853c88) is routed with no
   DRC violation and no unrouted net but fails setup by -67.7 ps (``ex_rs1_i`` to
   ``ex_halt_o``, 5 endpoints; hold +66.4 ps at BC): the load/store trigger check on the base
   register forwarded from WB, with the ME register behind it in ``ib_ex_stage``, is longer than
-  the cycle (an RTL path). ``ib_tcm_ctrl`` fails before placement
-  (-1089.3 ps: grants 501 ps after the AXI request at 55 %, read answers 973 ps after the
-  clock, both due at 30 % with no budget entry); its layout (``make pnr-ib_tcm_ctrl``) did not
-  finish (stopped in detailed routing; -1033.3 ps setup at WC after global routing).
+  the cycle (an RTL path). ``ib_tcm_ctrl`` has its port budget entries (grants due at 90 to
+  99 %, read answers at 42 %, ``make synth-unit IB_UNIT=ib_tcm_ctrl IB_CFG=channel``) and fails
+  before placement by -442.3 ps (``core_a_req_i`` into the RAM macros' write data), a miss:
+  the LSU's EX request from the forwarded base register (due at 81 %) and the combinational
+  bank arbitration behind it are longer than the cycle, which also fails the grants' receivers
+  (``ib_lsu`` ``drain_gnt_i`` -282.3 ps, ``dtcm_gnt_i`` -215.5 ps; ``ib_axi_slave`` -258.7 ps;
+  ``ib_fetch`` ``imem_gnt_i`` -331.7 ps, ``imem_dbl_gnt_i`` -695.1 ps; each ``make synth-unit``
+  with ``IB_CFG=channel``, before placement); it was not laid out with the entries (time; its
+  earlier layout without them did not finish). ``ib_lsu`` has its feed-through entries and
+  fails only on those grant inputs; not laid out.
   The other units are not laid out with these constraints: the earlier layouts of the three
   I-cache units and ``ib_commit`` were made under the weaker budget (outputs due at 70 %, no
   port hold, no crossing bound) and do not count; ``ib_ex_stage``, ``ib_lsu``, ``ib_csr``,
@@ -318,22 +328,24 @@ Weaknesses
   both port sets idle.
 * Layout: the stated port budgets of ``syn/ib_unit.sdc`` (``ib_port_budget``) come from the
   synthesized units measured so far (:doc:`implementation`, *Layout of channel, unit by unit*);
-  ``ib_ex_stage``, ``ib_lsu``, ``ib_idu``, ``ib_fetch``, the caches, ``ib_trace`` and
-  ``ib_tcm_ctrl`` have feed-through ports without an entry (``ib_ex_stage`` ``ex_ready_o`` and
-  ``ex_adv_o`` from the ME stall, ``ib_lsu``'s TCM and D-cache requests from the forwarded base
-  register, ``ib_idu``'s ``de_take_o``, ``ib_tcm_ctrl``'s grants and read answers) and fail
-  their budgets until they have one. Three chains measured with the ME stage, commit and
-  trigger entries are longer than the cycle after synthesis, before any wire (RTL paths, not
+  ``ib_ex_stage``, ``ib_idu``, ``ib_fetch``, the caches and ``ib_trace`` have feed-through ports
+  without an entry (``ib_ex_stage`` ``ex_ready_o`` and ``ex_adv_o`` from the ME stall,
+  ``ib_idu``'s ``de_take_o``) and fail their budgets until they have one. Four chains measured
+  with the entries are longer than the cycle after synthesis, before any wire (RTL paths, not
   fixed here): the WB result forwarded into EX's multiplier (-248.3 ps in ``ib_ex_stage``); the
   load/store trigger compare on the forwarded base register into the ME register (-89.2 ps in
   ``ib_ex_stage``, +8.7 ps left in ``ib_dbg_trig``); the WB round trip commit - CSR file -
   commit (the CSR illegal flag gated in ``ib_csr`` by commit's CSR write valid) before
-  ``minstret``'s increment (-81.8 ps in ``ib_csr``). The minimum input delay (30 ps) is taken
-  before the unit's own clock tree (100 to 125 ps of insertion delay at WC), as if the sending
-  register had an ideal clock: the flow inserts hold buffers on the input paths (77 to 236 per
-  unit laid out), more than a chip with balanced clock trees needs, and in ``ib_me_stage`` and
-  ``ib_commit`` more than the flow may insert (their layouts stop at clock tree synthesis). The die size rule assumes a
-  square core and the 96 nm pin pitch of M4 and M5.
+  ``minstret``'s increment (-81.8 ps in ``ib_csr``); the LSU's EX request to a TCM from the
+  forwarded base register, the TCM's combinational bank arbitration and the requester's grant
+  register or the RAM's write data (-442.3 ps in ``ib_tcm_ctrl``, -282.3 ps in ``ib_lsu``,
+  -331.7 ps in ``ib_fetch``, -258.7 ps in ``ib_axi_slave``). The port delays of a unit are
+  taken from the clock at one of its own registers (balanced clock trees): the skew between
+  that register and the register at the other end of a boundary is not modelled, and a
+  combinational unit (``ib_dbg_trig``) keeps the ideal clock. A port tied to a constant in
+  channel (``ib_commit``'s FP result) is held at its value (``ib_port_const``), so the
+  layout does not time paths that the chip does not have; in ftl it is timed. The die size
+  rule assumes a square core and the 96 nm pin pitch of M4 and M5.
 
 Verification infrastructure
 

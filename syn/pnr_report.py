@@ -66,24 +66,37 @@ def slacks(path):
     return found
 
 
+def unrouted_nets(path):
+    """Unrouted signal nets of the routed design, from the line that syn/timing.tcl writes at
+    stage 6_final ("unrouted nets: <n> of <m> signal nets")."""
+    try:
+        with open(path) as f:
+            text = f.read()
+    except OSError as e:
+        fail(f"{path}: {e}")
+    m = re.findall(r"^unrouted nets: ([0-9]+) of ([0-9]+) signal nets$", text, re.M)
+    if len(m) != 1:
+        fail(f"{path}: {len(m)} 'unrouted nets' lines, expected 1")
+    if int(m[0][1]) == 0:
+        fail(f"{path}: no signal net counted")
+    return int(m[0][0])
+
+
 def main():
     if len(sys.argv) != 4:
         fail("usage: pnr_report.py <unit> <logs dir> <reports dir>")
     unit, logs, reports = sys.argv[1:]
-    route = metrics(f"{logs}/5_2_route.json",
-                    ["detailedroute__route__drc_errors", "detailedroute__route__net"])
+    route = metrics(f"{logs}/5_2_route.json", ["detailedroute__route__drc_errors"])
     final = metrics(f"{logs}/6_report.json",
                     ["finish__design__instance__count__stdcell",
                      "finish__design__instance__count__macros",
                      "finish__design__instance__area__stdcell",
                      "finish__design__instance__utilization"])
-    grt = metrics(f"{logs}/5_1_grt.json", ["globalroute__route__net"])
     # The flow stops detailed routing with "Design has unrouted nets" (detail_route.tcl), so a
-    # 5_2_route.json exists only for a routed design; the routed net count is compared with the
-    # global router's as a second check.
-    unrouted = grt["globalroute__route__net"] - route["detailedroute__route__net"]
-    if unrouted < 0:
-        unrouted = 0
+    # 5_2_route.json exists only for a routed design; as a second check the timing report counts
+    # the signal nets without a wire in the routed design. (The global router's net count is no
+    # measure: the repair after global routing may remove a buffer and its net.)
+    unrouted = unrouted_nets(f"{reports}/ib_timing_6_final.rpt")
     sl = slacks(f"{reports}/ib_timing_6_final.rpt")
     drc = route["detailedroute__route__drc_errors"]
     ok = drc == 0 and unrouted == 0 and sl[("WC", "setup")] >= 0 and sl[("BC", "hold")] >= 0

@@ -59,11 +59,34 @@ foreach inst [[ord::get_db_block] getInsts] {
 }
 set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
 
+# Routed design: signal nets with two or more pins and no wire (make pnr; pnr_report.py reads
+# the line). Counted on the design itself: the global router's net count is taken before the
+# repair after global routing, which may remove a buffer and its net.
+set nets_multi 0
+set nets_unrouted 0
+if { $stage eq "6_final" } {
+  foreach net [[ord::get_db_block] getNets] {
+    if { [$net getSigType] in {POWER GROUND} } {
+      continue
+    }
+    if { [llength [$net getITerms]] + [llength [$net getBTerms]] < 2 } {
+      continue
+    }
+    incr nets_multi
+    if { [$net getWire] eq "NULL" } {
+      incr nets_unrouted
+    }
+  }
+}
+
 set out [open $rpt w]
 puts $out "$::env(DESIGN_NAME) timing, stage $stage, clocks in ps"
 puts $out [format "cells: %d standard cells, %.1f um2; %d macros, %.1f um2" $count(std) \
   [expr { $area(std) / double($dbu * $dbu) }] $count(macro) \
   [expr { $area(macro) / double($dbu * $dbu) }]]
+if { $stage eq "6_final" } {
+  puts $out "unrouted nets: $nets_unrouted of $nets_multi signal nets"
+}
 puts $out [format "%-6s %-6s %12s %12s %10s" corner check worst_slack tns failing]
 set negative 0
 foreach scene {WC BC} {
