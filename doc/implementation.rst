@@ -914,7 +914,7 @@ unit                  cells   area um2   util %  WC setup    BC hold    unrouted
 ====================  ======  =========  ======  ==========  =========  ========  ===  =======
 ib_irq_ctrl           2,020   228.5      44.1    +132.9      +30.6      0         0    PASS
 ib_me_stage           5,029   616.9      50.2    +1.0        +32.4      0         0    PASS (1)
-ib_commit             6,633   776.8      49.5    -26.6 (2)   --         --        --   FAIL
+ib_commit             6,633   776.8      49.5    -22.8 (2)   +23.6      0         0    FAIL
 ====================  ======  =========  ======  ==========  =========  ========  ===  =======
 
 ``ib_irq_ctrl`` (27 minutes with two cores): the hold repair found no violation after the clock
@@ -939,12 +939,11 @@ buffer and its net; it now reads the count of the routed design. A first run wit
 and ``flush_i`` at 20 % (instead of 15 %) had -12.5 ps of setup after global routing (7
 endpoints: ``flush_i`` to ``wb_v_o``, ``me_v_o``, ``me_dst_o``, the flush mask), also no hold
 violation and no hold buffer; it was stopped in detailed routing for the run above.
-(2) ``make pnr-ib_commit SYN_CORES=4``: in detailed routing at the end of this work; figures
-after global routing (cells, area and utilization of that stage; hold +32.5 ps, placement
-and global-route parasitics): no hold violation after the clock tree or global routing and no
-hold buffer (its layout with the ideal
-reference stopped at the repair's limit, 1,338 hold buffers, 652 endpoints); setup -26.6 ps at
-WC after the repair (34 endpoints), from the LSU's load result (``lsu_wb_result_i``, an
+(2) ``make pnr-ib_commit SYN_CORES=4`` (36 minutes): routed, 0 DRC violations, 0 unrouted nets
+of 7,255; no hold violation after the clock tree or global routing and no hold buffer (its
+layout with the ideal reference stopped at the repair's limit, 1,338 hold buffers, 652
+endpoints); hold +35.0 ps at WC; setup -22.8 ps at WC (30 endpoints; -26.6 ps after global
+routing), from the LSU's load result (``lsu_wb_result_i``, an
 ordinary input at 30 %, 481 ps after synthesis in ``ib_lsu``, 20 %) through the WB result
 select into ``rf_wdata_o`` (due at 40 %): 235 ps for 144 ps of logic after synthesis, which the
 pins and wires of the layout exceed. A budget entry of the load result near its measured 20 %

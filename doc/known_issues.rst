@@ -120,9 +120,9 @@ Failing tests and missed targets
   ``ib_me_stage`` now passes (``make pnr-ib_me_stage``, RTL of 4c34a3c: +1.0 ps setup at WC,
   +32.4 ps hold at BC, 0 DRC, 0 unrouted, no hold buffer; with the ideal reference it stopped at
   clock tree synthesis). ``ib_commit`` (``make pnr-ib_commit``, RTL of 4c34a3c) no longer has a
-  hold problem (no hold buffer, 1,338 at the repair's limit before) but fails setup, -26.6 ps at WC after global routing (its detailed routing did not finish in
-  this work), on the LSU's load result (``lsu_wb_result_i``, ordinary 30 %; 481 ps after synthesis, 20 %, in
-  ``ib_lsu``) into commit's WB result select (``rf_wdata_o``, due at 40 %), 64 endpoints; a
+  hold problem (no hold buffer, 1,338 at the repair's limit before) but fails setup: routed with 0 DRC and 0 unrouted nets, -22.8 ps at WC (30 endpoints; hold
+  +23.6 ps at BC), on the LSU's load result (``lsu_wb_result_i``, ordinary 30 %; 481 ps after synthesis, 20 %, in
+  ``ib_lsu``) into commit's WB result select (``rf_wdata_o``, due at 40 %); a
   budget entry of the load result near its measured 20 % would give that path the time, not
   run.
   ``ib_dbg_trig`` (``make pnr-ib_dbg_trig``, RTL of b853c88) is routed with no
