@@ -109,15 +109,6 @@ Failing tests and missed targets
   this source in one ``.ci/run`` on a clean clone: 30 killed, M05 waived. That ``.ci/run`` took
   2,503 s (42 minutes) on a machine shared with two layouts, the mutants stage 1,170 s of it and
   ``make test`` 1,159 s: above the half hour the requirements aim at.
-* Coherent D-cache bench (``make test-dcache-coh``): mode ``snoop`` in channel fails with seed 1
-  at its end-of-run cover check ("coverage: op 0 with an upgrade queued": no to-Shared snoop
-  met a Shared line whose CleanUnique the L2 had queued; 3 to-Invalid snoops did), after every
-  data, request and snoop check of the run passed; seed 2 passes (2 such snoops), and so do the
-  other seven configuration and mode pairs with both seeds. ``channel:snoop`` is listed in
-  ``DCC_KNOWN_FAIL``. The upgrade race is rare in channel (about 65 CleanUniques a run, each
-  queued at most the L2's start latency). On the source with the D-cache's enable repair both
-  seeds pass (``.ci/run``: "listed as known failing but passed"); the entry stays until the
-  cover point is reached by a directed sequence rather than by the run's timing.
 * ``axi-ic_err`` and ``axi-ic_mlp`` failed in channel on the source with the coherent D-side
   (``ic_err``: "no error beat in the window of pf_next: scenario not reached"; ``ic_mlp``: at
   most two instruction reads outstanding where three are expected) and passed without it; both
@@ -492,6 +483,16 @@ Caches and AXI masters
   runs; ``ib_icache_maint`` asserts it (``a_linv_single``) and the unit bench keeps to it.
   Whether the core can commit a second ``micinval`` write before a line invalidate delayed by
   allocation writes ends was not analysed.
+* Coherent D-cache bench (``tb_dcache_coh``): a request that comes while the L1 holds a snoop
+  of its line not yet answered (taken, its answer's beats not all accepted) is checked against
+  the directory that snoop's answer leaves, not the one before: the L1 changes the line's state
+  at the snoop's lookup and may ask from the new state before the answer reaches the L2 (a
+  CleanUnique of the line a to-Shared made Shared), and the bench cannot see when the lookup
+  ran. A CleanUnique asked from a unique line just before the L1 took a to-Shared snoop of it
+  is therefore not caught in that window. The snoop mode's upgrade races (a to-Shared answer
+  held while a store upgrades, a to-Shared snoop of a Shared line whose CleanUnique the L2
+  holds) are reached by its directed section in both configurations; ``DCC_KNOWN_FAIL`` is
+  empty.
 * Coherent D-cache bench (``tb_dcache_coh``): a load miss asking ReadShared, a store miss
   ReadUnique and a store or AMO to a Shared line CleanUnique are checked by directed requests
   only; in random traffic the bench cannot tell which access made a request. The other core's

@@ -68,8 +68,7 @@ test-dcache: $(foreach c,$(DCACHE_CONFIGS),$(DCACHE_BUILD_DIR)/$(c)/tb_dcache)
 # run that passes is reported so that the list is brought up to date. test-dcache runs it.
 DCC_MODES := excl mei shared snoop
 DCC_SEEDS ?= 1 2
-# channel snoop seed 1 misses one of the mode's cover points (doc/known_issues.rst).
-DCC_KNOWN_FAIL ?= channel:snoop
+DCC_KNOWN_FAIL ?=
 DCC_TB_FILES := dv/common/ib_common_tb_pkg.sv dv/tb/ib_axi_if.sv dv/dcache/ib_dc_lsu_if.sv \
                 dv/dcache/ib_dc_coh_if.sv dv/dcache/ib_dcache_tb_pkg.sv \
                 dv/dcache/ib_dcache_coh_tb_pkg.sv dv/dcache/ib_dc_coh_checker.sv \

@@ -11,6 +11,7 @@ class ib_dcc_cfg;
   int unsigned shared_pct = 50;  // a ReadShared granted Shared (when grant_shared)
   int unsigned mod_pct = 15;  // a read granted Modified (when grant_mod)
   int unsigned lat_max = 12;  // cycles from a request's handshake to its start in the L2
+  int unsigned lat_min = 0;  // ... at least (directed races)
   int unsigned comp_lat_max = 8;  // cycles from a write's last data beat to its completion
   int unsigned beat_pct = 80;  // a ready response beat is sent in a cycle
   int unsigned req_ready_pct = 70;  // request channel ready in a cycle

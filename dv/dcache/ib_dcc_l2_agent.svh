@@ -10,9 +10,11 @@
 // and where a directed test asks for them (every beat of a fill, CleanUnique answers: the next
 // ones or every one of a line). Checks of the request side: one transaction per requester ID and
 // per line in flight, the request's fields per operation, the directory state a request may come
-// in, request data in request order with len + 1 beats and last on the final one, an
-// acknowledge after every ReadShared, ReadUnique and CleanUnique fill, also one answered with an
-// error (the interface chapter, Transactions), exactly once and after its last beat.
+// in (for a request that comes while the L1 holds a snoop of the line unanswered, the state
+// that snoop's answer leaves), request data in request order with len + 1 beats and last on
+// the final one, an acknowledge after every ReadShared, ReadUnique and CleanUnique fill, also
+// one answered with an error (the interface chapter, Transactions), exactly once and after its
+// last beat.
 // sample() runs at the falling edge, drive() 1 ps after the rising edge.
 class ib_dcc_l2_agent extends ib_dc_axi_slave;
   localparam int unsigned BeatSize = $clog2(BusBytes);
@@ -285,6 +287,16 @@ class ib_dcc_l2_agent extends ib_dc_axi_slave;
     endcase
   endfunction
 
+  // The snoop of ln that the L1 had taken is answered, the directory updated: the check of a
+  // request that came meanwhile.
+  function automatic void snoop_answered(ib_dcc_line ln);
+    ln.snp_taken = 0;
+    if (ln.req != null && ln.req.dir_late) begin
+      ln.req.dir_late = 0;
+      check_dir(ln.req, ln);
+    end
+  endfunction
+
   function automatic void take_req();
     ib_dcc_req  r;
     ib_dcc_line ln;
@@ -308,7 +320,13 @@ class ib_dcc_l2_agent extends ib_dc_axi_slave;
       ln = line(r.addr);
       if (ln.req != null)
         fail($sformatf("%s while %s of the line is in flight", r.name(), ln.req.name()));
-      check_dir(r, ln);
+      // The L1 takes a snoop's state change at the snoop's lookup and may ask for the line
+      // from the new state (a CleanUnique of the line a to-Shared made Shared) before the
+      // L2 has its answer (a dirty answer's beats, the snoop-response channel not ready):
+      // the L2 serves the request after the snoop (rule 1, start waits for the answer), so
+      // the request is checked against the directory the answer leaves.
+      if (ln.snp_taken) r.dir_late = 1;
+      else check_dir(r, ln);
       ln.req           = r;
       last_op[ln.addr] = r.op;
       if (r.op inside {ib_coh_pkg::COH_WRITE_BACK, ib_coh_pkg::COH_EVICT}) ln.evict_owed = 0;
@@ -322,7 +340,7 @@ class ib_dcc_l2_agent extends ib_dc_axi_slave;
       b_q.push_back(t);
       n_wr++;
     end
-    r.start_cycle = lvif.cycle + 1 + $urandom_range(ccfg.lat_max);
+    r.start_cycle = lvif.cycle + 1 + ccfg.lat_min + $urandom_range(ccfg.lat_max);
     by_id[r.id]   = r;
     pend.push_back(r);
   endfunction

@@ -22,6 +22,8 @@ class ib_dcc_req;
   bit failed;  // some beat or the completion carries an error
   bit timeout;  // its errors are progress timeouts (rsp_timeout)
   ib_coh_pkg::coh_resp_e comp_resp;  // status of a completion
+  bit dir_late;  // came while the L1 had a snoop of its line not yet answered: its directory
+                 // check waits for that answer
   int unsigned beat;  // response beats sent
   longint unsigned req_cycle;  // request handshake
   longint unsigned start_cycle;  // earliest start in the L2

@@ -305,6 +305,7 @@ class ib_dcc_snp_agent;
     ln.last_snp_data  = s.data_valid;
     ln.snp_data_since = ln.snp_data_since || s.data_valid;
     ln.snp_open       = 0;
+    l2.snoop_answered(ln);
   endfunction
 
   function automatic void take_beat();
@@ -342,6 +343,7 @@ class ib_dcc_snp_agent;
     if (!lvif.rst_n) return;
     if (cur != null && cvif.snp_valid && cvif.snp_ready) begin
       cur.hs_cycle = lvif.cycle;
+      l2.line(cur.line).snp_taken = 1;
       open.push_back(cur);
       cur = null;
     end
@@ -370,6 +372,21 @@ class ib_dcc_snp_agent;
              ));
       end
     end
+  endfunction
+
+  // A directed snoop of line l (snoops off): offered in the next drive.
+  function automatic void send(logic [31:0] l, ib_coh_pkg::coh_snp_op_e op);
+    ib_dcc_line ln;
+    ln              = l2.line(l);
+    cur             = new();
+    cur.op          = op;
+    cur.id          = 8'(next_id);
+    cur.line        = l;
+    cur.dir         = ln.dir;
+    cur.offer_cycle = lvif.cycle;
+    cur.in_array    = ln.dir != ib_coh_pkg::COH_I && !l2.dropped(ln);
+    next_id++;
+    ln.snp_open = 1;
   endfunction
 
   function automatic void drive();

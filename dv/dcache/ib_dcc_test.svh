@@ -336,6 +336,65 @@ class ib_dcc_test;
     $display("%s: directed requests done at cycle %0d", Name, vif.cycle);
   endtask
 
+  // A to-Shared snoop of a line held Exclusive whose answer the L2 does not take yet (the
+  // snoop-response channel not ready), then a store to the line (snoop mode): the L1 makes the
+  // line Shared at the snoop's lookup and asks CleanUnique for the store before the L2 has the
+  // answer; the L2 serves the upgrade after the snoop (the interface chapter, Ordering and
+  // deadlock rules 1 and 3), so the request is legal. Then a to-Shared snoop of a Shared line
+  // whose CleanUnique the L2 holds (the L2's start latency held long).
+  task automatic directed_snoop_upgrade();
+    logic        [31:0] a;
+    int unsigned        sp;
+    int unsigned        n;
+    bit                 en;
+    en            = ccfg.snoop_en;
+    ccfg.snoop_en = 0;
+    settle();
+    a = cfg.line_addr(5, cfg.set_pool[1]);
+    cbo(DCS_CBO_INVAL, a);
+    l2.force_grant = 1 + ib_coh_pkg::COH_GRANT_EXCLUSIVE;
+    read_one(a);
+    settle();
+    l2.last_op.delete(line_of(a));
+    sp                = ccfg.sr_ready_pct;
+    ccfg.sr_ready_pct = 0;
+    snp.send(line_of(a), ib_coh_pkg::COH_SNP_TO_SHARED);
+    n = 0;
+    while (snp.cur != null || !cvif.sr_valid) begin
+      if (++n > 100) fail("directed to-Shared snoop not taken and answered");
+      wait_cycles(1);
+    end
+    st.push(a + 4, 4, 32'h5a_0001);
+    expect_op(a, ib_coh_pkg::COH_CLEAN_UNIQUE, "store to a line a held snoop made Shared");
+    wait_cycles(10);
+    ccfg.sr_ready_pct = sp;
+    quiesce();
+    settle();
+    read_one(a + 4);
+    if (rd.last_rsp.rdata[31:0] !== 32'h5a_0001) fail("store after a held snoop not read back");
+    // The other order: a to-Shared snoop of a Shared line whose CleanUnique the L2 holds (race
+    // table: no change; the upgrade then completes)
+    l2.force_grant = 1 + ib_coh_pkg::COH_GRANT_SHARED;
+    a              = cfg.line_addr(5, cfg.set_pool[2]);
+    cbo(DCS_CBO_INVAL, a);
+    read_one(a);
+    settle();
+    ccfg.lat_min = 40;
+    st.push(a + 8, 4, 32'h5a_0002);
+    expect_op(a, ib_coh_pkg::COH_CLEAN_UNIQUE, "store to a Shared line");
+    snp.send(line_of(a), ib_coh_pkg::COH_SNP_TO_SHARED);
+    ccfg.lat_min = 0;
+    quiesce();
+    settle();
+    if (snp.hit[0][1][ib_dcc_snp_agent::RaceUpgrade] == 0) begin
+      fail("directed to-Shared snoop of a Shared line with its upgrade queued not met");
+    end
+    read_one(a + 8);
+    if (rd.last_rsp.rdata[31:0] !== 32'h5a_0002) fail("store after a snoop of its upgrade lost");
+    ccfg.snoop_en = en;
+    $display("%s: directed snoop before an upgrade done at cycle %0d", Name, vif.cycle);
+  endtask
+
   task automatic expect_event(ib_err_kind_e kind, ib_err_class_e cls, string what);
     ib_err_event_t e;
     int unsigned   n;
@@ -702,6 +761,7 @@ class ib_dcc_test;
       directed_lr();
       directed_upg_errors();
     end
+    if (mode == "snoop") directed_snoop_upgrade();
     directed_errors();
     random_phase("random traffic", 50);
     ccfg.lat_max       = 40;
