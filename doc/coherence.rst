@@ -415,8 +415,8 @@ slave, both configurations, seeds 1 and 2) with the coherent unit bench of ``ib_
 of the line data) in its four modes (``excl``: Exclusive grants, no snoops; ``mei``: no Shared
 grant, snoops; ``shared``: Shared, Exclusive and Modified grants, no snoops; ``snoop``: as
 ``shared``, with snoops and writes of the other core), both configurations, seeds 1 and 2:
-every run passes except channel ``snoop`` seed 1, which misses one cover point at its end
-(:doc:`known_issues`). The bench's random reads never set ``lock``; its directed requests run
+every run passes (a directed sequence of mode ``snoop`` reaches the cover point of a to-Shared
+snoop meeting a queued upgrade, which channel seed 1 used to miss by its timing). The bench's random reads never set ``lock``; its directed requests run
 the LR's ReadUnique and its upgrade of a Shared line (below). In ftl and channel, ``make test-top-<cfg>-<test>``
 for dc_ftl_ipc, dc_perf, dc_clean_dma, dc_ecc, dc_ecc_ops, dc_envcfg, dc_err, dc_err_resp,
 dc_evict, dc_fence_local, dc_fence_wr, dc_fill, dc_maint, dc_rand, dc_reset, dc_resv,
@@ -454,7 +454,7 @@ performed), every CleanUnique of one line answered with an error (two stores, ea
 and dropped after one CleanUnique; an SC fails, an AMO faults, events uncorrected) and stores
 merged into a ReadShared granted Shared whose upgrade fails (a fatal event, the stores lost).
 ``make test-dcache`` (the 16 coherent runs and the four ``tb_dcache``
-runs) passes, channel ``snoop`` included (still listed in ``DCC_KNOWN_FAIL``). The L2 unit
+runs) passes, channel ``snoop`` included; ``DCC_KNOWN_FAIL`` is empty. The L2 unit
 bench acknowledges failed fills too: ``make test-l2`` passes (88 runs, both configurations).
 In ftl and channel, ``make test-top-<cfg>-<test>`` for the 19 ``dc_*``
 tests of ``TB_DC_TESTS`` and ``fault_axi_d`` pass, their logs identical, cycle for cycle, to

@@ -777,8 +777,8 @@ Units
        assertions (``ib_dc_coh_checker``); ``cg_snp`` (operation x state x race case),
        ``cg_core`` (operation x core activity), ``cg_req`` (operation x grant, operation x
        status), the snoop cases of ``check_cov`` required in mode ``snoop``
-     - run: the 16 runs pass (``channel:snoop`` stays listed in ``DCC_KNOWN_FAIL`` for a cover
-       point its timing decides, :doc:`known_issues`)
+     - run: the 16 runs pass (``DCC_KNOWN_FAIL`` empty; the to-Shared snoop meeting a queued
+       upgrade is reached by a directed sequence)
    * - Shared L2 alone (``ib_l2``): ReadShared, ReadUnique, CleanUnique, WriteBack, Evict,
        ReadOnce, ReadNoSnoop, WriteNoSnoop of two cores; snoops, upgrades losing their line,
        back-invalidations, dirty victims, AXI reads reordered by ID, SLVERR answers, whole-L2
