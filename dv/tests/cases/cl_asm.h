@@ -13,7 +13,13 @@
  *                         number n (1, 2, ...); amoadd.w of 1, then loads until the word is at
  *                         least 2 * n (uses t4, t5, t6)
  *   CL_SHARED_BARRIER     the barrier word, alone in its 32-byte line of .shared
- *   CL_LINE(name)         a 32-byte aligned, zeroed line of .shared named name */
+ *   CL_LINE(name)         a 32-byte aligned, zeroed line of .shared named name
+ *   cl_copy_itcm from, to, org  (assembler macro) copies the words from .. to to the core's
+ *                         ITCM at org (uses t0 .. t3; t2 ends past the copy)
+ *   cl_kernel_to_itcm org, pad  (assembler macro) k_begin .. k_end copied to org, pad bytes
+ *                         zeroed behind the copy (fetch runs ahead of the kernel's ret), fence.i
+ *   cl_handler_to_itcm vec  (assembler macro) h_start .. h_end copied to vec, fence.i,
+ *                         mtvec = vec (direct mode) */
 #ifndef CL_ASM_H
 #define CL_ASM_H
 
@@ -65,5 +71,34 @@ name:                 \
 
 #define CL_SHARED_BARRIER \
   CL_LINE(cl_barrier)
+
+  .macro cl_copy_itcm from, to, org
+  la t0, \from
+  la t1, \to
+  li t2, \org
+1:
+  lw t3, 0(t0)
+  sw t3, 0(t2)
+  addi t0, t0, 4
+  addi t2, t2, 4
+  bltu t0, t1, 1b
+  .endm
+
+  .macro cl_handler_to_itcm vec
+  cl_copy_itcm h_start, h_end, \vec
+  fence.i
+  li t0, \vec
+  csrw mtvec, t0
+  .endm
+
+  .macro cl_kernel_to_itcm org, pad
+  cl_copy_itcm k_begin, k_end, \org
+  addi t1, t2, \pad
+2:
+  sw zero, 0(t2)
+  addi t2, t2, 4
+  bltu t2, t1, 2b
+  fence.i
+  .endm
 
 #endif

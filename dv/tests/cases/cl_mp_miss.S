@@ -20,22 +20,7 @@
   .globl main
 main:
   CL_INIT
-  /* copy the kernel into this core's ITCM, then zero words behind it */
-  la t0, k_begin
-  la t1, k_end
-  li t2, KERNEL_ORG
-1:
-  lw t3, 0(t0)
-  sw t3, 0(t2)
-  addi t0, t0, 4
-  addi t2, t2, 4
-  bltu t0, t1, 1b
-  addi t1, t2, KERNEL_PAD
-2:
-  sw zero, 0(t2)
-  addi t2, t2, 4
-  bltu t2, t1, 2b
-  fence.i
+  cl_kernel_to_itcm KERNEL_ORG, KERNEL_PAD
   la s0, mp_d
   la s1, mp_f
   la s2, cl_barrier

@@ -33,18 +33,7 @@
   .globl main
 main:
   CL_INIT
-  la t0, h_start
-  la t1, h_end
-  li t2, HVEC
-1:
-  lw t3, 0(t0)
-  sw t3, 0(t2)
-  addi t0, t0, 4
-  addi t2, t2, 4
-  bltu t0, t1, 1b
-  fence.i
-  li t0, HVEC
-  csrw mtvec, t0
+  cl_handler_to_itcm HVEC
   li t1, IRQ_BASE
   li t0, 0x403210           /* source 1: 1, 2: 2, 3: 3, 5: 4 */
   sw t0, R_PRIO(t1)

@@ -42,18 +42,7 @@
 main:
   CL_INIT
   /* the handler into ITCM */
-  la t0, h_start
-  la t1, h_end
-  li t2, HVEC
-1:
-  lw t3, 0(t0)
-  sw t3, 0(t2)
-  addi t0, t0, 4
-  addi t2, t2, 4
-  bltu t0, t1, 1b
-  fence.i
-  li t0, HVEC
-  csrw mtvec, t0
+  cl_handler_to_itcm HVEC
   li s0, CL_PAGE
   slli s1, s11, 3
   add s1, s1, s0           /* s1 + CMP: this core's MTIMECMP */

@@ -24,7 +24,10 @@
  *   LOAD_LATER_BEAT(n, b, off, off2, v)  a1 = b + off, a load from it returns v without a trap
  *                         (checks n, n + 1), then a load at a1 + off2 returns v + off2 (n + 2)
  *   dc_dirty_ways base, tag  (assembler macro) stores tag + j to words 0 and 7 of the line at
- *                         base + j * DC_WAY for each way j (uses a0..a3) */
+ *                         base + j * DC_WAY for each way j (uses a0..a3)
+ *   nc_region0 base       (assembler macro) memory attribute region 0 over the 4 KiB at base
+ *                         (non-cacheable): FENCE, whole D-cache flush, CFG = 0, BASE, CFG,
+ *                         FENCE.I (uses t3, t4) */
 #ifndef IB_DC_ASM_H
 #define IB_DC_ASM_H
 
@@ -175,6 +178,25 @@ trap_log:                \
   bnez a2, 1b
   .endm
 #endif
+
+/* Memory attribute regions: BASE and CFG of region 0, CFG of a 4 KiB region enabled. */
+#define PMA_BASE0 0x20005100
+#define PMA_CFG0 0x20005104
+#define PMA_4K_EN ((12 << 8) | 1)
+
+  .macro nc_region0 base
+  fence
+  WHOLE(4)
+  li t3, PMA_CFG0
+  sw zero, 0(t3)
+  li t3, PMA_BASE0
+  li t4, \base
+  sw t4, 0(t3)
+  li t3, PMA_CFG0
+  li t4, PMA_4K_EN
+  sw t4, 0(t3)
+  fence.i
+  .endm
 
 /* The synchronization words (in DTCM): dc_sync and, in its own 64-bit word, dc_ack. */
 #define DC_SYNC_DATA \

@@ -1,6 +1,7 @@
 /* ib_irq_asm.h: interrupt set-up, handlers and marker steps of the programs that take the level
  * external interrupt source 1 under D-cache sequences and atomics (irq_dc, irq_dc_x,
- * irq_dc_load, irq_fencei, amo_irq, lrsc_irq; with ib_tb_asm.h).
+ * irq_dc_load, irq_fencei, irq_dc_fencei, irq_amo_evict, irq_amo_nc, amo_irq, lrsc_irq; with
+ * ib_tb_asm.h).
  *   IRQ_BASE, R_ENABLE, R_MER, R_PRIO   interrupt controller and its registers
  *   PERIPH_REG                          peripheral register the handlers store to (the test
  *                                       drops the source at that store)
@@ -8,11 +9,16 @@
  *   irq_src1_on rb                      mtvec = irq_handler (direct mode); source 1 at
  *                                       priority 1, level (reset), enabled; MER = 3; MEIE,
  *                                       mnstatus.NMIE and mstatus.MIE set (uses t0 and rb)
- *   irq_handler_count                   irq_handler: `csrr x20, mcycle` (its first
- *                                       instruction), x20 stored to PERIPH_REG through x21, x22
- *                                       incremented, then irq_ret: `mret` (x20 to x22 are the
- *                                       handler's; the program sets x21 and x22)
+ *   irq_entry                           irq_handler (4-byte aligned): `csrr x20, mcycle`,
+ *                                       the handler's first instruction
+ *   irq_exit_count rs                   rs stored to PERIPH_REG through x21, x22 incremented,
+ *                                       then irq_ret: `mret`
+ *   irq_handler_count                   irq_entry, then irq_exit_count x20 (x20 to x22 are
+ *                                       the handler's; the program sets x21 and x22)
  *   irq_handler_ack                     irq_handler: `sw x0, 0(x21)`, `mret`
+ *   irq_main                            main: ra saved in s0, x21 = PERIPH_REG, x22 = 0
+ *   main_exit0                          ra restored from s0, returns exit code 0
+ *   marker_data                         the marker word (64-bit aligned, in .data)
  *   delay n                             a loop of n iterations (uses t2)
  *   mark c                              stores the marker (c << 8 | s9) to the word at s1, with
  *                                       s10 = the handler count x22 before it (uses t0)
@@ -42,16 +48,24 @@
   csrsi mstatus, 8
   .endm
 
-  .macro irq_handler_count
+  .macro irq_entry
   .balign 4
   .globl irq_handler
 irq_handler:
   csrr x20, mcycle
-  sw x20, 0(x21)
+  .endm
+
+  .macro irq_exit_count rs
+  sw \rs, 0(x21)
   addi x22, x22, 1
   .globl irq_ret
 irq_ret:
   mret
+  .endm
+
+  .macro irq_handler_count
+  irq_entry
+  irq_exit_count x20
   .endm
 
   .macro irq_handler_ack
@@ -60,6 +74,28 @@ irq_ret:
 irq_handler:
   sw x0, 0(x21)
   mret
+  .endm
+
+  .macro irq_main
+  .globl main
+main:
+  mv s0, ra
+  li x21, PERIPH_REG
+  li x22, 0
+  .endm
+
+  .macro main_exit0
+  mv ra, s0
+  li a0, 0
+  ret
+  .endm
+
+  .macro marker_data
+  .data
+  .balign 8
+  .globl marker
+marker:
+  .word 0, 0
   .endm
 
   .macro delay n

@@ -16,10 +16,7 @@
 #define AMO_ADDR (DC_BASE + 0x3000)
 
   .text
-  .balign 4
-  .globl irq_handler
-irq_handler:
-  csrr x20, mcycle
+  irq_entry
   mv x25, x23
   li x20, 2 * DC_WAYS
 3:
@@ -27,17 +24,9 @@ irq_handler:
   lw x26, 0(x25)
   addi x20, x20, -1
   bnez x20, 3b
-  sw x26, 0(x21)
-  addi x22, x22, 1
-  .globl irq_ret
-irq_ret:
-  mret
+  irq_exit_count x26
 
-  .globl main
-main:
-  mv s0, ra
-  li x21, PERIPH_REG
-  li x22, 0
+  irq_main
   li x23, AMO_ADDR
   li x24, DC_WAY
   irq_src1_on t1
@@ -57,12 +46,6 @@ main:
   csrci mstatus, 8
   lw t1, 0(a0)
   CHECK(1, t1, 0x50003000 + NAMO)
-  mv ra, s0
-  li a0, 0
-  ret
+  main_exit0
 
-  .data
-  .balign 8
-  .globl marker
-marker:
-  .word 0, 0
+  marker_data

@@ -14,43 +14,18 @@
 #include "ib_dc_asm.h"
 
 #define NAMO 16
-#define PMA_BASE0 0x20005100
-#define PMA_CFG0 0x20005104
-#define PMA_4K_EN ((12 << 8) | 1)
 #define NC_BASE (DC_BASE + 0x2000)
 
   .text
-  .balign 4
-  .globl irq_handler
-irq_handler:
-  csrr x20, mcycle
+  irq_entry
   lw x20, 0(x23)
   addi x20, x20, 1
   sw x20, 4(x23)
-  sw x20, 0(x21)
-  addi x22, x22, 1
-  .globl irq_ret
-irq_ret:
-  mret
+  irq_exit_count x20
 
-  .globl main
-main:
-  mv s0, ra
-  li x21, PERIPH_REG
-  li x22, 0
+  irq_main
   li x23, NC_BASE + 0x100
-  /* region 0 over NC_BASE: FENCE, whole D-cache flush, CFG = 0, BASE, CFG, FENCE.I */
-  fence
-  WHOLE(4)
-  li t3, PMA_CFG0
-  sw zero, 0(t3)
-  li t3, PMA_BASE0
-  li t4, NC_BASE
-  sw t4, 0(t3)
-  li t3, PMA_CFG0
-  li t4, PMA_4K_EN
-  sw t4, 0(t3)
-  fence.i
+  nc_region0 NC_BASE
   irq_src1_on t1
   la s1, marker
   li a0, NC_BASE
@@ -67,12 +42,6 @@ main:
   csrci mstatus, 8
   lw t1, 0(a0)
   CHECK(1, t1, 0x50002000 + NAMO)
-  mv ra, s0
-  li a0, 0
-  ret
+  main_exit0
 
-  .data
-  .balign 8
-  .globl marker
-marker:
-  .word 0, 0
+  marker_data

@@ -21,11 +21,7 @@
   .text
   irq_handler_count
 
-  .globl main
-main:
-  mv s0, ra
-  li x21, PERIPH_REG
-  li x22, 0
+  irq_main
   irq_src1_on t1
   la s1, marker
   la s2, after
@@ -100,15 +96,9 @@ main:
   CHECK(3, t1, NK - 1)
   lw t1, 0x400 + 32 * 15(a0)
   CHECK(4, t1, NK - 1 + 15)
-  mv ra, s0
-  li a0, 0
-  ret
+  main_exit0
 
-  .data
-  .balign 8
-  .globl marker
-marker:
-  .word 0, 0
+  marker_data
   .globl after
 after:
   .word 0, 0

@@ -70,9 +70,7 @@ fence_pc:
   CHECK(1, t1, (NROUND << 16))
   lw t1, 32 * 15(a0)
   CHECK(2, t1, (NROUND << 16) + 15)
-  mv ra, s0
-  li a0, 0
-  ret
+  main_exit0
 
   .data
   .balign 8

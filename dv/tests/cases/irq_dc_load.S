@@ -17,11 +17,7 @@
   .text
   irq_handler_count
 
-  .globl main
-main:
-  mv s0, ra
-  li x21, PERIPH_REG
-  li x22, 0
+  irq_main
   irq_src1_on t1
   la s1, marker
   li s9, 0
@@ -54,12 +50,6 @@ main:
   CHECK(1, t1, NIT - 1)
   lw t1, 0x400 + 32 * 15(a0)
   CHECK(2, t1, NIT - 1 + 15)
-  mv ra, s0
-  li a0, 0
-  ret
+  main_exit0
 
-  .data
-  .balign 8
-  .globl marker
-marker:
-  .word 0, 0
+  marker_data

@@ -16,31 +16,13 @@
 #include "ib_dc_asm.h"
 
 #define NK 24
-#define PMA_BASE0 0x20005100
-#define PMA_CFG0 0x20005104
-#define PMA_4K_EN ((12 << 8) | 1)
 #define NC_BASE (DC_BASE + 0x2000)
 
   .text
   irq_handler_count
 
-  .globl main
-main:
-  mv s0, ra
-  li x21, PERIPH_REG
-  li x22, 0
-  /* region 0 over NC_BASE: FENCE, whole D-cache flush, CFG = 0, BASE, CFG, FENCE.I */
-  fence
-  WHOLE(4)
-  li t3, PMA_CFG0
-  sw zero, 0(t3)
-  li t3, PMA_BASE0
-  li t4, NC_BASE
-  sw t4, 0(t3)
-  li t3, PMA_CFG0
-  li t4, PMA_4K_EN
-  sw t4, 0(t3)
-  fence.i
+  irq_main
+  nc_region0 NC_BASE
   irq_src1_on t1
   la s1, marker
   la s2, after
@@ -77,15 +59,9 @@ main:
   CHECK(1, t1, 0x50000000 + 0x2000 + NK)
   lw t1, 0x40(a0)
   CHECK(2, t1, 0x50000000 + 0x2040 + NK)
-  mv ra, s0
-  li a0, 0
-  ret
+  main_exit0
 
-  .data
-  .balign 8
-  .globl marker
-marker:
-  .word 0, 0
+  marker_data
   .globl after
 after:
   .word 0, 0

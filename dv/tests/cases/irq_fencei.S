@@ -45,11 +45,7 @@
   .text
   irq_handler_count
 
-  .globl main
-main:
-  mv s0, ra
-  li x21, PERIPH_REG
-  li x22, 0
+  irq_main
   irq_src1_on t1
   la s1, start
   la s2, done
@@ -60,9 +56,7 @@ main:
   li a0, DC_BASE + 0x1000
   lw t1, 28(a0)
   CHECK(1, t1, 0x30000)
-  mv ra, s0
-  li a0, 0
-  ret
+  main_exit0
 
   .data
   .balign 8
