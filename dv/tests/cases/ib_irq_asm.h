@@ -20,6 +20,11 @@
  *   main_exit0                          ra restored from s0, returns exit code 0
  *   marker_data                         the marker word (64-bit aligned, in .data)
  *   delay n                             a loop of n iterations (uses t2)
+ *   amo_marker_loop addr, n, flush      irq_src1_on t1, then n times: (with flush 1:
+ *                                       cbo.flush of the line at addr,) delay 50, amoadd.w of
+ *                                       1 to the word at addr, the iteration number stored to
+ *                                       marker; then mstatus.MIE cleared and t1 = the word at
+ *                                       addr (uses a0, a7, t0, t2, t5, s1, s2)
  *   mark c                              stores the marker (c << 8 | s9) to the word at s1, with
  *                                       s10 = the handler count x22 before it (uses t0)
  *   after_wait                          stores t0 to the word at s2, waits until the handler
@@ -103,6 +108,27 @@ marker:
 97:
   addi t2, t2, -1
   bnez t2, 97b
+  .endm
+
+  .macro amo_marker_loop addr, n, flush
+  irq_src1_on t1
+  la s1, marker
+  li a0, \addr
+  li t5, 1
+  li a7, \n
+  li s2, 0
+1:
+  .if \flush
+  cbo.flush (a0)
+  .endif
+  delay 50
+  amoadd.w x0, t5, (a0)
+  sw s2, 0(s1)
+  addi s2, s2, 1
+  blt s2, a7, 1b
+
+  csrci mstatus, 8
+  lw t1, 0(a0)
   .endm
 
   .macro mark c

@@ -29,22 +29,7 @@
   irq_main
   li x23, AMO_ADDR
   li x24, DC_WAY
-  irq_src1_on t1
-  la s1, marker
-  li a0, AMO_ADDR
-  li t5, 1
-  li a7, NAMO
-  li s2, 0
-1:
-  cbo.flush (a0)
-  delay 50
-  amoadd.w x0, t5, (a0)
-  sw s2, 0(s1)
-  addi s2, s2, 1
-  blt s2, a7, 1b
-
-  csrci mstatus, 8
-  lw t1, 0(a0)
+  amo_marker_loop AMO_ADDR, NAMO, 1
   CHECK(1, t1, 0x50003000 + NAMO)
   main_exit0
 

@@ -26,21 +26,7 @@
   irq_main
   li x23, NC_BASE + 0x100
   nc_region0 NC_BASE
-  irq_src1_on t1
-  la s1, marker
-  li a0, NC_BASE
-  li t5, 1
-  li a7, NAMO
-  li s2, 0
-1:
-  delay 50
-  amoadd.w x0, t5, (a0)
-  sw s2, 0(s1)
-  addi s2, s2, 1
-  blt s2, a7, 1b
-
-  csrci mstatus, 8
-  lw t1, 0(a0)
+  amo_marker_loop NC_BASE, NAMO, 0
   CHECK(1, t1, 0x50002000 + NAMO)
   main_exit0
 
