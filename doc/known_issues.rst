@@ -279,8 +279,8 @@ Verification infrastructure
   reset and the peripheral-port answers), and the cluster bench's validation top
   (``tb_cl_ls``) repeats its set-up blocks; the smoke test's shared AMO counter is also a
   program of the cluster bench (``cl_amo_cnt``), so the smoke bench could be folded into it.
-  ``ib_test_irq_dc_load``, ``ib_test_irq_dc_fencei`` and ``ib_test_irq_amo_base`` repeat the
-  AXI memory set-up of ``ib_test_irq_dc_base``. The new
+  ``ib_test_atomic_irq`` (a TCM test, outside the D-cache frame) repeats the watcher of the
+  handler's peripheral store of ``ib_test_irq_axi_base``. The new
   ports of the complex's cluster variant are tied off in both ``ib_top`` and ``ib_ls_core``
   with the same lines.
 * The instruction-fetch region check (``ib_ifetch_region_monitor``: every instruction-master

@@ -12,69 +12,44 @@
 // within 20,000 cycles of the previous one, with one or two takes in between (at least one:
 // the scenario was reached; more than two: the AMO started over), every take within 20 cycles
 // (irq_lat's count), the program's exit code (it checks the AMO word) and the model.
-virtual class ib_test_irq_amo_base extends ib_test_dc_base;
+virtual class ib_test_irq_amo_base extends ib_test_irq_axi_base;
 
   localparam int unsigned LatTarget = 20;
   localparam int unsigned NAmo = 16;
   localparam int unsigned MaxTakes = 2;
   localparam longint unsigned AmoLimit = 20_000;
 
-  string                  prog;
-  int unsigned            axi_bytes;
-  bit              [31:0] marker_addr;
-  bit              [31:0] handler_pc;
-  bit              [31:0] periph_reg;
-  int unsigned            n_marker;
-  int unsigned            n_entry;
-  longint unsigned        entry_cycle;
-  int unsigned            n_raise;
-  int unsigned            n_ar;
-  int                     worst;
-  int unsigned            n_late;
+  string              prog;
+  int unsigned        axi_bytes;
+  bit          [31:0] marker_addr;
+  int unsigned        n_marker;
+  int unsigned        n_raise;
+  int unsigned        n_ar;
+  int                 worst;
+  int unsigned        n_late;
 
   function new(string name, ib_tb_vifs vifs);
     super.new(name, vifs);
-    max_cycles = 600_000;
+    max_cycles    = 600_000;
+    drop_at_store = 1'b1;
   endfunction
 
   pure virtual function bit is_amo_ar(bit [31:0] addr, bit lock);
 
   virtual function void configure();
-    env.axi_d.cfg.lat_min      = 20;
-    env.axi_d.cfg.lat_max      = 20;
-    env.axi_d.cfg.b_lat_min    = 10;
-    env.axi_d.cfg.b_lat_max    = 10;
-    env.axi_d.cfg.ar_ready_pct = 100;
-    env.axi_d.cfg.aw_ready_pct = 100;
-    env.axi_d.cfg.w_ready_pct  = 100;
-    env.axi_d.cfg.r_gap_pct    = 0;
-    env.axi_d.cfg.stall_pct    = 0;
+    set_axi_timing(20, 10);
   endfunction
 
-  task watch();
-    forever begin
-      @(posedge vifs.probe.clk);
-      if (vifs.probe.rst_n !== 1'b1) continue;
-      for (int s = 0; s < 2; s++) begin
-        ib_pkg::ib_retire_t r = vifs.probe.retire[s];
-        if (r.kind != ib_pkg::RET_INSN) continue;
-        if (r.pc == handler_pc) begin
-          int lat = int'(vifs.probe.cycle - env.irq.mon.rise_cycle[1]);
-          n_entry++;
-          entry_cycle = vifs.probe.cycle;
-          if (lat > worst) worst = lat;
-          if (lat > LatTarget) n_late++;
-        end
-        if (r.mem_valid && r.mem_we && r.mem_addr == marker_addr) n_marker++;
-      end
-      // The device drops its request at the handler's store (at once, after this edge).
-      if (vifs.periph.req === 1'b1 && vifs.periph.we === 1'b1 && vifs.periph.addr == periph_reg)
-      begin
-        env.irq.drv.level[1] = 1'b0;
-        vifs.irq.irq[1] <= 1'b0;
-      end
+  // The latency of each take at the handler's entry; the markers. The device drops its
+  // request at the handler's store (drop_at_store).
+  function void retired(ib_pkg::ib_retire_t r);
+    if (r.pc == handler_pc) begin
+      int lat = entry_lat();
+      if (lat > worst) worst = lat;
+      if (lat > LatTarget) n_late++;
     end
-  endtask
+    if (r.mem_valid && r.mem_we && r.mem_addr == marker_addr) n_marker++;
+  endfunction
 
   // The AMO's read on the AR channel: the source raised two cycles after its handshake.
   task watch_ar();
@@ -101,13 +76,9 @@ virtual class ib_test_irq_amo_base extends ib_test_dc_base;
   task body();
     ib_mem_image img;
     int          code;
-    reset_dut();
-    img = load_dc_program(prog);
+    load_irq_program(prog, axi_bytes, img);
     if (errors.size() != 0) return;
-    init_axi(axi_bytes);
     marker_addr = img.sym("marker");
-    handler_pc  = img.sym("irq_handler");
-    periph_reg  = env.cfg.PeriphBase + 32'h20;
     worst       = -1;
     fork
       watch();

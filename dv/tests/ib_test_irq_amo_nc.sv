@@ -11,12 +11,7 @@ class ib_test_irq_amo_nc extends ib_test_irq_amo_base;
     super.new("irq_amo_nc", vifs);
     prog      = "irq_amo_nc";
     axi_bytes = 32'h3000;
-  endfunction
-
-  function void configure();
-    super.configure();
-    env.axi_d.cfg.excl_en       = 1'b1;
-    env.axi_d.cfg.excl_fail_pct = 0;
+    axi_excl  = 1'b1;
   endfunction
 
   function bit is_amo_ar(bit [31:0] addr, bit lock);

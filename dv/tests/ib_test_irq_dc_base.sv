@@ -10,7 +10,7 @@
 // retirement port shows the handler's first instruction (`csrr x20, mcycle`, at mtvec, direct
 // mode; 14 nominal, irq chapter, latency budget). The worst case of each case is reported; each
 // must be at most 20 cycles, every take must be measured, the program's exit code must be 0.
-virtual class ib_test_irq_dc_base extends ib_test_dc_base;
+virtual class ib_test_irq_dc_base extends ib_test_irq_axi_base;
 
   localparam int unsigned LatTarget = 20;
   localparam int unsigned NK = 24;
@@ -19,13 +19,8 @@ virtual class ib_test_irq_dc_base extends ib_test_dc_base;
   int unsigned axi_bytes;  // bytes of its AXI-memory area
   string case_name[$];  // one per case, in the program's order
   bit [31:0] marker_addr;
-  bit [31:0] handler_pc;
-  bit [31:0] periph_reg;
   int unsigned marker_q[$];  // marker values, in retirement order
   longint unsigned marker_cycle[$];
-  int unsigned n_entry;  // handler entries (first instruction retired)
-  longint unsigned entry_cycle;
-  int unsigned n_store;  // handler stores on the peripheral port
   int worst[];
   int unsigned n_meas[];
 
@@ -35,37 +30,15 @@ virtual class ib_test_irq_dc_base extends ib_test_dc_base;
   endfunction
 
   virtual function void configure();
-    env.axi_d.cfg.lat_min      = 20;
-    env.axi_d.cfg.lat_max      = 20;
-    env.axi_d.cfg.b_lat_min    = 10;
-    env.axi_d.cfg.b_lat_max    = 10;
-    env.axi_d.cfg.ar_ready_pct = 100;
-    env.axi_d.cfg.aw_ready_pct = 100;
-    env.axi_d.cfg.w_ready_pct  = 100;
-    env.axi_d.cfg.r_gap_pct    = 0;
-    env.axi_d.cfg.stall_pct    = 0;
+    set_axi_timing(20, 10);
   endfunction
 
-  task watch();
-    forever begin
-      @(posedge vifs.probe.clk);
-      if (vifs.probe.rst_n !== 1'b1) continue;
-      for (int s = 0; s < 2; s++) begin
-        ib_pkg::ib_retire_t r = vifs.probe.retire[s];
-        if (r.kind != ib_pkg::RET_INSN) continue;
-        if (r.pc == handler_pc) begin
-          n_entry++;
-          entry_cycle = vifs.probe.cycle;
-        end
-        if (r.mem_valid && r.mem_we && r.mem_addr == marker_addr) begin
-          marker_q.push_back(r.mem_wdata);
-          marker_cycle.push_back(vifs.probe.cycle);
-        end
-      end
-      if (vifs.periph.req === 1'b1 && vifs.periph.we === 1'b1 && vifs.periph.addr == periph_reg)
-        n_store++;
+  function void retired(ib_pkg::ib_retire_t r);
+    if (r.mem_valid && r.mem_we && r.mem_addr == marker_addr) begin
+      marker_q.push_back(r.mem_wdata);
+      marker_cycle.push_back(vifs.probe.cycle);
     end
-  endtask
+  endfunction
 
   task body();
     ib_mem_image img;
@@ -78,13 +51,9 @@ virtual class ib_test_irq_dc_base extends ib_test_dc_base;
     end
     worst  = new[n_cases];
     n_meas = new[n_cases];
-    reset_dut();
-    img = load_dc_program(prog);
+    load_irq_program(prog, axi_bytes, img);
     if (errors.size() != 0) return;
-    init_axi(axi_bytes);
     marker_addr = img.sym("marker");
-    handler_pc  = img.sym("irq_handler");
-    periph_reg  = env.cfg.PeriphBase + 32'h20;
     foreach (worst[c]) worst[c] = -1;
     fork
       watch();
@@ -124,7 +93,7 @@ virtual class ib_test_irq_dc_base extends ib_test_dc_base;
         fail($sformatf("%s, k %0d: interrupt not taken in 20,000 cycles", case_name[c], k));
         break;
       end
-      lat = int'(entry_cycle - env.irq.mon.rise_cycle[1]);
+      lat = entry_lat();
       n_meas[c]++;
       if (lat > worst[c]) worst[c] = lat;
       while (n_store == s0 && cycle() - t0 < 20_000) clks(1);

@@ -16,7 +16,7 @@
 // take's latency (irq_lat's count) at most 20 cycles and rise to MRET at most TakeMax; at each
 // FENCE.I's retirement the AXI memory holds the round's 16 words and COUNT equals the handler
 // runs so far (program facts, and the reference model's memory); the program's exit code 0.
-class ib_test_irq_dc_fencei extends ib_test_dc_base;
+class ib_test_irq_dc_fencei extends ib_test_irq_axi_base;
 
   localparam int unsigned NRound = 6;
   localparam int unsigned NLine = 16;
@@ -31,17 +31,8 @@ class ib_test_irq_dc_fencei extends ib_test_dc_base;
   localparam bit [31:0] LineBase = 32'h8009_0000;
   localparam bit [31:0] CountAddr = 32'h800B_0000;
 
-  bit              [31:0] handler_pc;
-  bit              [31:0] ret_pc;
   bit              [31:0] fence_pc;
-  bit              [31:0] periph_reg;
   bit              [31:0] marker_reg;
-  int unsigned            n_entry;
-  longint unsigned        entry_cycle;
-  int unsigned            n_ret;
-  longint unsigned        ret_cycle;
-  int unsigned            n_store;
-  longint unsigned        store_cycle;
   int unsigned            n_marker;
   longint unsigned        marker_cycle [NRound];
   longint unsigned        last_st_cycle[NRound];
@@ -55,19 +46,12 @@ class ib_test_irq_dc_fencei extends ib_test_dc_base;
 
   function new(ib_tb_vifs vifs);
     super.new("irq_dc_fencei", vifs);
-    max_cycles = 400_000;
+    max_cycles    = 400_000;
+    drop_at_store = 1'b1;
   endfunction
 
   function void configure();
-    env.axi_d.cfg.lat_min      = RLat;
-    env.axi_d.cfg.lat_max      = RLat;
-    env.axi_d.cfg.b_lat_min    = BLat;
-    env.axi_d.cfg.b_lat_max    = BLat;
-    env.axi_d.cfg.ar_ready_pct = 100;
-    env.axi_d.cfg.aw_ready_pct = 100;
-    env.axi_d.cfg.w_ready_pct  = 100;
-    env.axi_d.cfg.r_gap_pct    = 0;
-    env.axi_d.cfg.stall_pct    = 0;
+    set_axi_timing(RLat, BLat);
   endfunction
 
   function int unsigned walk_cost(int unsigned n);
@@ -134,44 +118,21 @@ class ib_test_irq_dc_fencei extends ib_test_dc_base;
     end
   endfunction
 
-  task watch();
-    forever begin
-      @(posedge vifs.probe.clk);
-      if (vifs.probe.rst_n !== 1'b1) continue;
-      for (int s = 0; s < 2; s++) begin
-        ib_pkg::ib_retire_t r = vifs.probe.retire[s];
-        if (r.kind != ib_pkg::RET_INSN) continue;
-        if (r.pc == handler_pc) begin
-          n_entry++;
-          entry_cycle = vifs.probe.cycle;
-        end
-        if (r.pc == ret_pc) begin
-          n_ret++;
-          ret_cycle = vifs.probe.cycle;
-        end
-        if (r.pc == fence_pc && n_fence < NRound) begin
-          fence_cycle[n_fence] = vifs.probe.cycle;
-          check_memory(n_fence);
-          n_fence++;
-        end
-        if (r.mem_valid && r.mem_we && r.mem_addr == LineBase + 32 * (NLine - 1) &&
-            n_marker < NRound)
-          last_st_cycle[n_marker] = vifs.probe.cycle;
-        if (r.mem_valid && r.mem_we && r.mem_addr == marker_reg && n_marker < NRound) begin
-          marker_cycle[n_marker] = vifs.probe.cycle;
-          n_marker++;
-        end
-      end
-      // The device drops its request at the handler's last store (at once, after this edge).
-      if (vifs.periph.req === 1'b1 && vifs.periph.we === 1'b1 && vifs.periph.addr == periph_reg)
-      begin
-        n_store++;
-        store_cycle          = vifs.probe.cycle;
-        env.irq.drv.level[1] = 1'b0;
-        vifs.irq.irq[1] <= 1'b0;
-      end
+  // The FENCE.I, the round's last line store and its marker; the device
+  // drops its request at the handler's last store (drop_at_store).
+  function void retired(ib_pkg::ib_retire_t r);
+    if (r.pc == fence_pc && n_fence < NRound) begin
+      fence_cycle[n_fence] = vifs.probe.cycle;
+      check_memory(n_fence);
+      n_fence++;
     end
-  endtask
+    if (r.mem_valid && r.mem_we && r.mem_addr == LineBase + 32 * (NLine - 1) && n_marker < NRound)
+      last_st_cycle[n_marker] = vifs.probe.cycle;
+    if (r.mem_valid && r.mem_we && r.mem_addr == marker_reg && n_marker < NRound) begin
+      marker_cycle[n_marker] = vifs.probe.cycle;
+      n_marker++;
+    end
+  endfunction
 
   // From the first marker to the last: one take at a time, raised Gap cycles after the last
   // handler store of the round the program is in.
@@ -190,7 +151,7 @@ class ib_test_irq_dc_fencei extends ib_test_dc_base;
         fail($sformatf("round %0d: interrupt not taken within 2,000 cycles", rd + 1));
         break;
       end
-      lat = int'(entry_cycle - env.irq.mon.rise_cycle[1]);
+      lat = entry_lat();
       if (lat > worst_lat) worst_lat = lat;
       if (lat > LatTarget)
         fail($sformatf("round %0d: latency %0d cycles > %0d", rd + 1, lat, LatTarget));
@@ -211,17 +172,13 @@ class ib_test_irq_dc_fencei extends ib_test_dc_base;
   task body();
     ib_mem_image img;
     int          code;
-    reset_dut();
-    img = load_dc_program("irq_dc_fencei");
+    load_irq_program("irq_dc_fencei", 0, img);
     if (errors.size() != 0) return;
     for (int unsigned j = 0; j < NLine; j++)
       for (int unsigned w = 0; w < 8; w++)
         write_behind(LineBase + 32 * j + 4 * w, InitWord + 4 * w);
     for (int unsigned w = 0; w < 8; w++) write_behind(CountAddr + 4 * w, 32'h0);
-    handler_pc = img.sym("irq_handler");
-    ret_pc     = img.sym("irq_ret");
     fence_pc   = img.sym("fence_pc");
-    periph_reg = env.cfg.PeriphBase + 32'h20;
     marker_reg = env.cfg.PeriphBase + 32'h28;
     worst_lat  = -1;
     worst_take = -1;

@@ -10,7 +10,7 @@
 // FENCE.I waits), its 16 lines hold their new words in the AXI memory
 // model at its second marker (the clean came before the FENCE.I completed), every take within
 // 20 cycles from the pin (irq_lat's count), the program's exit code 0.
-class ib_test_irq_dc_load extends ib_test_dc_base;
+class ib_test_irq_dc_load extends ib_test_irq_axi_base;
 
   localparam int unsigned LatTarget = 20;
   localparam int unsigned NIt = 6;
@@ -19,15 +19,7 @@ class ib_test_irq_dc_load extends ib_test_dc_base;
   localparam int unsigned MinTakes = 2;
 
   bit [31:0] marker_addr;
-  bit [31:0] handler_pc;
-  bit [31:0] ret_pc;  // the handler's mret
-  bit [31:0] periph_reg;
   int unsigned marker_q[$];
-  int unsigned n_entry;
-  longint unsigned entry_cycle;
-  int unsigned n_ret;
-  longint unsigned ret_cycle;
-  int unsigned n_store;
   int worst;
 
   function new(ib_tb_vifs vifs);
@@ -36,38 +28,12 @@ class ib_test_irq_dc_load extends ib_test_dc_base;
   endfunction
 
   function void configure();
-    env.axi_d.cfg.lat_min      = 20;
-    env.axi_d.cfg.lat_max      = 20;
-    env.axi_d.cfg.b_lat_min    = 10;
-    env.axi_d.cfg.b_lat_max    = 10;
-    env.axi_d.cfg.ar_ready_pct = 100;
-    env.axi_d.cfg.aw_ready_pct = 100;
-    env.axi_d.cfg.w_ready_pct  = 100;
-    env.axi_d.cfg.r_gap_pct    = 0;
-    env.axi_d.cfg.stall_pct    = 0;
+    set_axi_timing(20, 10);
   endfunction
 
-  task watch();
-    forever begin
-      @(posedge vifs.probe.clk);
-      if (vifs.probe.rst_n !== 1'b1) continue;
-      for (int s = 0; s < 2; s++) begin
-        ib_pkg::ib_retire_t r = vifs.probe.retire[s];
-        if (r.kind != ib_pkg::RET_INSN) continue;
-        if (r.pc == handler_pc) begin
-          n_entry++;
-          entry_cycle = vifs.probe.cycle;
-        end
-        if (r.pc == ret_pc) begin
-          n_ret++;
-          ret_cycle = vifs.probe.cycle;
-        end
-        if (r.mem_valid && r.mem_we && r.mem_addr == marker_addr) marker_q.push_back(r.mem_wdata);
-      end
-      if (vifs.periph.req === 1'b1 && vifs.periph.we === 1'b1 && vifs.periph.addr == periph_reg)
-        n_store++;
-    end
-  endtask
+  function void retired(ib_pkg::ib_retire_t r);
+    if (r.mem_valid && r.mem_we && r.mem_addr == marker_addr) marker_q.push_back(r.mem_wdata);
+  endfunction
 
   // Waits for the next marker; returns it, or -1 after limit cycles.
   task next_marker(longint unsigned limit, output int m);
@@ -93,7 +59,7 @@ class ib_test_irq_dc_load extends ib_test_dc_base;
       env.irq.drv.set_irq(1, 1'b0);
       return;
     end
-    lat = int'(entry_cycle - env.irq.mon.rise_cycle[1]);
+    lat = entry_lat();
     if (lat > worst) worst = lat;
     if (lat > LatTarget) fail($sformatf("latency %0d cycles > %0d", lat, LatTarget));
     while (n_store == s0 && cycle() - t0 < 2_000) clks(1);
@@ -106,14 +72,9 @@ class ib_test_irq_dc_load extends ib_test_dc_base;
     ib_mem_image img;
     int          code;
     int          m;
-    reset_dut();
-    img = load_dc_program("irq_dc_load");
+    load_irq_program("irq_dc_load", 32'h1000, img);
     if (errors.size() != 0) return;
-    init_axi(32'h1000);
     marker_addr = img.sym("marker");
-    handler_pc  = img.sym("irq_handler");
-    ret_pc      = img.sym("irq_ret");
-    periph_reg  = env.cfg.PeriphBase + 32'h20;
     worst       = -1;
     fork
       watch();

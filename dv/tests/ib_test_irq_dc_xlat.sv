@@ -11,13 +11,8 @@ class ib_test_irq_dc_xlat extends ib_test_irq_dc_base;
     super.new("irq_dc_xlat", vifs);
     prog      = "irq_dc_x";
     axi_bytes = 32'h3000;
+    axi_excl  = 1'b1;
     case_name = {"amoadd.w, non-cacheable", "lr.w/sc.w, non-cacheable"};
-  endfunction
-
-  function void configure();
-    super.configure();
-    env.axi_d.cfg.excl_en       = 1'b1;
-    env.axi_d.cfg.excl_fail_pct = 0;
   endfunction
 
 endclass : ib_test_irq_dc_xlat

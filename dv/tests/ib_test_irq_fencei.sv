@@ -10,7 +10,7 @@
 // watchdog for the round). At the done store the AXI memory must hold every word
 // the round stored (word 0 and word 7 of each line: r << 16 | j, a fixed fact of the program),
 // and the same as the reference model's memory.
-class ib_test_irq_fencei extends ib_test_dc_base;
+class ib_test_irq_fencei extends ib_test_irq_axi_base;
 
   localparam longint unsigned RoundCycles = 60_000;
   localparam int unsigned RoundTakes = 1_000;
@@ -20,35 +20,24 @@ class ib_test_irq_fencei extends ib_test_dc_base;
 
   bit              [31:0] start_addr;
   bit              [31:0] done_addr;
-  bit              [31:0] handler_pc;
   bit              [31:0] mret_lo;
   bit              [31:0] mret_hi;
-  bit              [31:0] periph_reg;
   int unsigned            n_start;
   int unsigned            n_done;
   longint unsigned        done_cycle;
-  int unsigned            n_entry;
   int unsigned            n_mret;
   longint unsigned        mret_cycle;
-  int unsigned            n_store;
   bit                     mem_ok     [NRounds];
   string                  mem_msg    [NRounds];
 
   function new(ib_tb_vifs vifs);
     super.new("irq_fencei", vifs);
-    max_cycles = 600_000;
+    max_cycles    = 600_000;
+    drop_at_store = 1'b1;
   endfunction
 
   function void configure();
-    env.axi_d.cfg.lat_min      = 20;
-    env.axi_d.cfg.lat_max      = 20;
-    env.axi_d.cfg.b_lat_min    = 10;
-    env.axi_d.cfg.b_lat_max    = 10;
-    env.axi_d.cfg.ar_ready_pct = 100;
-    env.axi_d.cfg.aw_ready_pct = 100;
-    env.axi_d.cfg.w_ready_pct  = 100;
-    env.axi_d.cfg.r_gap_pct    = 0;
-    env.axi_d.cfg.stall_pct    = 0;
+    set_axi_timing(20, 10);
   endfunction
 
   // The words of round r in the AXI memory against the program's values and the model's memory.
@@ -77,50 +66,32 @@ class ib_test_irq_fencei extends ib_test_dc_base;
     end
   endfunction
 
-  task watch();
-    forever begin
-      @(posedge vifs.probe.clk);
-      if (vifs.probe.rst_n !== 1'b1) continue;
-      for (int s = 0; s < 2; s++) begin
-        ib_pkg::ib_retire_t r = vifs.probe.retire[s];
-        if (r.kind != ib_pkg::RET_INSN) continue;
-        if (r.pc == handler_pc) n_entry++;
-        if (r.pc >= mret_lo && r.pc < mret_hi && r.insn == 32'h3020_0073) begin
-          n_mret++;
-          mret_cycle = vifs.probe.cycle;
-        end
-        if (r.mem_valid && r.mem_we && r.mem_addr == start_addr) n_start++;
-        if (r.mem_valid && r.mem_we && r.mem_addr == done_addr) begin
-          if (n_done < NRounds) check_memory(n_done);
-          n_done++;
-          done_cycle = vifs.probe.cycle;
-        end
-      end
-      // The device drops its request at the handler's store (at once, after this edge).
-      if (vifs.periph.req === 1'b1 && vifs.periph.we === 1'b1 && vifs.periph.addr == periph_reg)
-      begin
-        n_store++;
-        env.irq.drv.level[1] = 1'b0;
-        vifs.irq.irq[1] <= 1'b0;
-      end
+  // The handler's MRET, the start and done stores; the device drops its request at the
+  // handler's store (drop_at_store).
+  function void retired(ib_pkg::ib_retire_t r);
+    if (r.pc >= mret_lo && r.pc < mret_hi && r.insn == 32'h3020_0073) begin
+      n_mret++;
+      mret_cycle = vifs.probe.cycle;
     end
-  endtask
+    if (r.mem_valid && r.mem_we && r.mem_addr == start_addr) n_start++;
+    if (r.mem_valid && r.mem_we && r.mem_addr == done_addr) begin
+      if (n_done < NRounds) check_memory(n_done);
+      n_done++;
+      done_cycle = vifs.probe.cycle;
+    end
+  endfunction
 
   task body();
     ib_mem_image     img;
     int              code;
     int unsigned     takes[NRounds];
     longint unsigned dur  [NRounds];
-    reset_dut();
-    img = load_dc_program("irq_fencei");
+    load_irq_program("irq_fencei", 32'h2000, img);
     if (errors.size() != 0) return;
-    init_axi(32'h2000);
     start_addr = img.sym("start");
     done_addr  = img.sym("done");
-    handler_pc = img.sym("irq_handler");
     mret_lo    = handler_pc;
     mret_hi    = img.sym("main");
-    periph_reg = env.cfg.PeriphBase + 32'h20;
     fork
       watch();
     join_none

@@ -50,6 +50,7 @@ package ib_tests_pkg;
   `include "ib_test_irq_rand.sv"
   `include "ib_test_irq_cost.sv"
   // Interrupt latency behind D-cache sequences
+  `include "ib_test_irq_axi_base.sv"
   `include "ib_test_irq_dc_base.sv"
   `include "ib_test_irq_dc_lat.sv"
   `include "ib_test_irq_dc_xlat.sv"
