@@ -1215,29 +1215,27 @@ unresolved load, and seven that break one rule (read-read, write-read, read-writ
 reading its own older store, two AMOs reading one store, a store between a paired LR and SC, a
 value never stored, a value stored only later) must each fail.
 
-What was run: ``make test-cluster`` (both configurations) on the source before the FENCE's
-wait for stores held in an MSHR: 24 passed, 0 failed; the extended test's figures (ftl,
-channel): MSIP take from the record of the other core's ``MSIP`` store to the handler's first
-record 7.3 and 7.0 cycles on average (at most 12 and 9), from the rise of the core's MSIP input
-9.3 and 9.1 (at most 14 and 11); timer take from the rise of the MTIP input 9.2 and 9.0 (at most
-11 and 9), 12 takes per run with ``MTIME`` read 24 times; pin interrupts 30 per core, E0 to the
-handler's first record 13.2 on average, at most 18 and 16 cycles (target 20); ``cl_l2ctl``: 8
-``L2CNT_AXIRD``, 7 ``L2CNT_AXIWR``, 7 ``L2CNT_SNOOP``, 13 ``L2CNT_MISS`` and 7
-``L2CNT_VICTWB`` reads within the bench's bounds, 4 memory checks after a clean or flush by
-address; ``cl_nc``: 386 and 497 (ftl), 386 and 484 (channel) NoSnoop transactions of IDs 12 and
-13, none of the wrong core's part and no line transfer of the block; ``cl_haltgrp``: 15 APB
-transfers, core 1 halted 2 and 6 cycles after core 0. With the wait (``make test-cluster-ftl``
-and ``make test-cluster-channel`` of the litmus programs): cycles from reset in ftl
-``cl_amo_cnt`` 22 168, ``cl_lrsc_cnt`` 15 188, ``cl_mp`` 30 839, ``cl_sb`` 33 998,
-``cl_sb_miss`` 73 893, ``cl_mp_miss`` 67 040, ``cl_fshare`` 17 474, ``cl_evict`` 10 665,
-``cl_l2flush`` 11 857; in channel 27 451, 17 990, 33 791, 39 334, 79 626, 73 410, 17 365,
-12 197, 8 591; no model mismatch, no coherence violation and no unresolved load. No relaxed
-outcome was counted without the fences (``cl_mp`` phase 3, ``cl_sb`` phase 2: 0 in both
-configurations). Rounds of ``cl_sb_miss`` in which both loads returned the round's value: ftl 2
-of 200 in phase 1, 35 of 40 in phase 2; channel 1 and 0 (there the second phase did not bring
-the two loads after both stores). ``make test-cluster-coh`` passes. ``make test-cluster-ls``:
-the programs other than ``cl_sb_miss`` and ``cl_mp_miss`` passed on the validation system in
-both configurations before the wait; with it, see the README.
+What was run on this source: ``make test-cluster`` (both configurations): 28 passed, 0 failed;
+``make test-cluster-ls``: the eight programs of the validation system passed in both
+configurations. Cycles from reset, ftl and channel: ``cl_amo_cnt`` 22 168 and 27 451,
+``cl_lrsc_cnt`` 15 188 and 17 990, ``cl_mp`` 30 839 and 33 791, ``cl_sb`` 33 998 and 39 334,
+``cl_sb_miss`` 73 893 and 79 626, ``cl_mp_miss`` 67 040 and 73 410, ``cl_fshare`` 17 474 and
+17 365, ``cl_evict`` 10 665 and 12 197, ``cl_l2flush`` 11 857 and 8 591, ``cl_tmsip`` 11 234 and
+10 965, ``cl_l2ctl`` 18 008 and 10 628, ``cl_nc`` 17 642 and 17 022, ``cl_pinirq`` 11 037 and
+10 050, ``cl_haltgrp`` 37 553 and 41 413; no model mismatch, no coherence violation and no
+unresolved load. No relaxed outcome was counted without the fences (``cl_mp`` phase 3,
+``cl_sb`` phase 2: 0). Rounds of ``cl_sb_miss`` in which both loads returned the round's value:
+ftl 2 of 200 in phase 1, 35 of 40 in phase 2; channel 1 and 0 (there the second phase did not
+bring the two loads after both stores). The extended test's figures (ftl, channel): MSIP take
+from the record of the other core's ``MSIP`` store to the handler's first record 7.2 and 7.0
+cycles on average (at most 10 and 8), from the rise of the core's MSIP input 9.2 and 9.0 (at
+most 12 and 10); timer take from the rise of the MTIP input 9.0 and 9.2 (at most 9 and 12), 12
+takes per run; pin interrupts 30 per core, E0 to the handler's first record 13.2 and 13.1 on
+average, at most 17 and 18 cycles (target 20); ``cl_l2ctl`` (ftl): 8 ``L2CNT_AXIRD``, 7
+``L2CNT_AXIWR``, 7 ``L2CNT_SNOOP``, 13 ``L2CNT_MISS`` and 7 ``L2CNT_VICTWB`` reads within the
+bench's bounds, 4 memory checks after a clean or flush by address; ``cl_haltgrp``: 15 APB
+transfers, core 1 halted 2 and 6 cycles after core 0. ``make test-cluster-coh`` passed on the
+source before the FENCE's wait for stores held in an MSHR and with it.
 
 Not checked by the cluster bench: IRIW (it needs four harts); ordering across addresses
 outside the litmus programs' own checks (the checker is per address: the RVWMO preserved
