@@ -940,6 +940,7 @@ unit                  cells   area um2   util %  WC setup    BC hold    unrouted
 ib_irq_ctrl           2,020   228.5      44.1    +132.9      +30.6      0         0    PASS
 ib_me_stage           5,029   616.9      50.2    +1.0        +32.4      0         0    PASS (1)
 ib_commit             6,633   776.8      49.5    -22.8 (2)   +23.6      0         0    FAIL
+ib_fault              25,041  3,666.8    43.4    +38.1 (3)   +15.0      0         0    PASS
 ====================  ======  =========  ======  ==========  =========  ========  ===  =======
 
 ``ib_irq_ctrl`` (27 minutes with two cores): the hold repair found no violation after the clock
@@ -986,8 +987,14 @@ placement (``make synth-unit IB_UNIT=ib_tcm_ctrl IB_CFG=channel``, ``core_a_req_
 RAM macros' write data), a miss of the TCM arbitration chain (port budget, above). ``ib_lsu``
 (``make synth-unit IB_UNIT=ib_lsu IB_CFG=channel``, 7,295 cells) meets every output entry and
 fails only on the TCM grants (-282.3 ps); not laid out.
-Not laid out with these constraints: ``ib_fault`` and the other units of ``IB_PNR_UNITS`` not
-in the table; the figures of the earlier table below are of the weaker constraints.
+(3) ``make pnr-ib_fault SYN_CORES=3`` (2 hours 36 minutes on the loaded machine, 1 hour 56
+minutes of it detailed routing, four router iterations to 0 violations; the SDC differed from the
+present one only in the redirect entries of ``ib_commit`` and ``ib_me_stage`` and the constant
+port table, none of them ports of ``ib_fault``): no hold violation after the clock tree, no hold
+buffer (its run with the ideal reference stopped at the repair's limit: 5,010 hold buffers,
+2,058 endpoints); 0 DRC violations, 0 unrouted nets (counted as the earlier runs did, from the
+router's net counts: this run predates the count on the routed design).
+Not laid out with these constraints: the other units of ``IB_PNR_UNITS`` not in the table; the figures of the earlier table below are of the weaker constraints.
 
 Earlier results, under the constraints before this chapter's budget rule (outputs due at 70 % of
 the cycle, inputs at 30 %, port delays without minimum, no output load, the crossings not

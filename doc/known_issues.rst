@@ -66,11 +66,11 @@ Failing tests and missed targets
   ``ib_lsu``) into commit's WB result select (``rf_wdata_o``, due at 40 %); a
   budget entry of the load result near its measured 20 % would give that path the time, not
   run.
-  ``ib_dbg_trig`` (``make pnr-ib_dbg_trig``, RTL of b853c88) is routed with no
-  DRC violation and no unrouted net but fails setup by -67.7 ps (``ex_rs1_i`` to
-  ``ex_halt_o``, 5 endpoints; hold +66.4 ps at BC): the load/store trigger check on the base
-  register forwarded from WB, with the ME register behind it in ``ib_ex_stage``, is longer than
-  the cycle (an RTL path). ``ib_tcm_ctrl`` has its port budget entries (grants due at 90 to
+  ``ib_fault`` passes (``make pnr-ib_fault``, RTL of 4c34a3c, unchanged since: 25,041 cells,
+  +38.1 ps setup at WC, +15.0 ps hold at BC, 0 DRC, 0 unrouted, no hold buffer; with the ideal
+  reference it stopped at clock tree synthesis, 5,010 hold buffers). ``ib_dbg_trig`` passes on
+  this source (``make pnr-ib_dbg_trig``: +21.1 ps setup, +65.9 ps hold, routed, 0 DRC; the
+  load/store trigger results registered beside the ME register and due at 95 %). ``ib_tcm_ctrl`` has its port budget entries (grants due at 90 to
   99 %, read answers at 42 %, ``make synth-unit IB_UNIT=ib_tcm_ctrl IB_CFG=channel``) and fails
   before placement by -442.3 ps (``core_a_req_i`` into the RAM macros' write data), a miss:
   the LSU's EX request from the forwarded base register (due at 81 %) and the combinational
@@ -83,7 +83,7 @@ Failing tests and missed targets
   The other units are not laid out with these constraints: the earlier layouts of the three
   I-cache units and ``ib_commit`` were made under the weaker budget (outputs due at 70 %, no
   port hold, no crossing bound) and do not count; ``ib_ex_stage``, ``ib_lsu``, ``ib_csr``,
-  ``ib_idu``, ``ib_fetch``, ``ib_fault``, ``ib_trace``, ``ib_dcache`` (now the coherent
+  ``ib_idu``, ``ib_fetch``, ``ib_trace``, ``ib_dcache`` (now the coherent
   D-side's parts) and the I-cache's arrays and line-fill buffer were never laid out.
   ``ib_icache_lookup`` has no clock port and no stated budget yet, so every path through it
   fails the ordinary 30 % in, 30 % out budget.
