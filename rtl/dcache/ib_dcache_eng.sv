@@ -371,16 +371,25 @@ module ib_dcache_eng
 
     assign cand = need_q[g*GrpSets+:GrpSets] & mask;
 
-    always_comb begin
-      any   = 1'b0;
-      first = '0;
-      for (int k = GrpSets - 1; k >= 0; k--) begin
-        if (cand[k]) begin
-          any   = 1'b1;
-          first = SelW'(k);
-        end
-      end
-    end
+    // The lowest candidate: its index is the count of zeros below it (0 when there is none).
+    logic [SelW:0] first_cnt;
+    logic          none;
+
+    ib_lzc #(
+        .Width   (GrpSets),
+        .Trailing(1'b1)
+    ) u_first (
+        .in_i   (cand),
+        .cnt_o  (first_cnt),
+        .empty_o(none)
+    );
+
+    assign any   = !none;
+    assign first = first_cnt[SelW-1:0];
+
+    // The count's top bit is set only with none (a count of GrpSets).
+    logic unused_cnt;
+    assign unused_cnt = first_cnt[SelW];
 
     always_ff @(posedge clk_i) begin
       if (walk_active_q) begin
@@ -390,17 +399,27 @@ module ib_dcache_eng
     end
   end
 
-  // Search result: the first group with a set with work.
-  always_comb begin
-    nxt_found = 1'b0;
-    nxt_set   = '0;
-    for (int g = Grps - 1; g >= 0; g--) begin
-      if (grp_any_q[g]) begin
-        nxt_found = 1'b1;
-        nxt_set   = {GrpW'(g), grp_first_q[g]};
-      end
-    end
-  end
+  // Search result: the first group with a set with work (nxt_set is valid with nxt_found).
+  logic [  GrpW:0] grp_cnt;
+  logic            grp_none;
+  logic [GrpW-1:0] nxt_grp;
+
+  ib_lzc #(
+      .Width   (Grps),
+      .Trailing(1'b1)
+  ) u_grp (
+      .in_i   (grp_any_q),
+      .cnt_o  (grp_cnt),
+      .empty_o(grp_none)
+  );
+
+  assign nxt_grp   = grp_cnt[GrpW-1:0];
+  assign nxt_found = !grp_none;
+  assign nxt_set   = {nxt_grp, grp_first_q[nxt_grp]};
+
+  // The count's top bit is set only with grp_none (a count of Grps).
+  logic unused_grp_cnt;
+  assign unused_grp_cnt = grp_cnt[GrpW];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
