@@ -55,14 +55,19 @@ module ib_counters
   localparam logic [4:0] IdxHpm3 = 5'd3;
   localparam int unsigned InhibitW = 3 + NumHpm;
 
-  // value + 1 written as bits (each bit flips when all bits below it are one), not as an adder
-  // that synthesis could merge with the select behind it (which a late carry drives).
-  function automatic logic [63:0] ib_cnt_inc(logic [63:0] value);
-    logic [63:0] ones;  // bit i: value[i-1:0] all one
-    for (int unsigned i = 0; i < 64; i++) begin
-      ones[i] = &(value | ~((64'd1 << i) - 64'd1));
+  // value + inc for an increment of 0, 1 or 2 that comes late in the cycle: bit 0 flips with an
+  // odd increment, and value[63:1] + 1, formed from the value alone, is selected when the
+  // increment carries into bit 1. The + 1 is written as bits (each bit flips when all bits below
+  // it are one), not as an adder that synthesis could merge with the select the late carry
+  // drives.
+  function automatic logic [63:0] ib_cnt_add_late(logic [63:0] value, logic [1:0] inc);
+    logic [62:0] ones;  // bit i: the bits of value[63:1] below its bit i all one
+    logic        carry;  // the increment reaches bit 1
+    for (int unsigned i = 0; i < 63; i++) begin
+      ones[i] = &(value[63:1] | ~((63'd1 << i) - 63'd1));
     end
-    return value ^ ones;
+    carry = inc[1] || (inc[0] && value[0]);
+    return {carry ? (value[63:1] ^ ones) : value[63:1], value[0] ^ inc[0]};
   endfunction
 
   logic     [        63:0]           mcycle_q;
@@ -134,14 +139,8 @@ module ib_counters
   end
 
   // The increment (instret_i from the commit decision) comes late, at the end of the WB round
-  // trip. An increment of 0, 1 or 2 flips bit 0 (odd increment) and adds one to bits [63:1]
-  // when it carries there: that sum comes from the counter alone, the late carry selects it.
-  logic [62:0] rd_cnt_hi;  // rd_cnt[63:1] + 1
-  logic        rd_carry;  // the increment reaches bit 1
-
-  assign rd_cnt_hi   = 63'(ib_cnt_inc({1'b0, rd_cnt[63:1]}));
-  assign rd_carry    = rd_inc[1] || (rd_inc[0] && rd_cnt[0]);
-  assign rd_cnt_next = {rd_carry ? rd_cnt_hi : rd_cnt[63:1], rd_cnt[0] ^ rd_inc[0]};
+  // trip: it only selects among values formed from the counter.
+  assign rd_cnt_next = ib_cnt_add_late(rd_cnt, rd_inc);
 
   always_comb begin
     inhibit_rd               = '0;
@@ -224,16 +223,10 @@ module ib_counters
     end
   end
 
-  // minstret[63:1] + 1 comes from the register alone; instret_i (the commit decision, late in
-  // the cycle) only gives bit 0 and the carry that selects it, so no carry chain lies behind it.
-  logic [62:0] minstret_hi;  // minstret[63:1] + 1
-  logic        minstret_carry;  // the increment reaches bit 1
-
-  assign minstret_hi    = 63'(ib_cnt_inc({1'b0, minstret_q[63:1]}));
-  assign minstret_carry = instret_inc[1] || (instret_inc[0] && minstret_q[0]);
-
+  // minstret's increment: instret_i (the commit decision, late in the cycle) only selects among
+  // values formed from the register, so no carry chain lies behind it.
   always_comb begin
-    minstret_d = {minstret_carry ? minstret_hi : minstret_q[63:1], minstret_q[0] ^ instret_inc[0]};
+    minstret_d = ib_cnt_add_late(minstret_q, instret_inc);
     if (wr_instret_lo) begin
       minstret_d = {minstret_q[63:32], wdata_i};
     end else if (wr_instret_hi) begin
