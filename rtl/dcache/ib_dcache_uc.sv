@@ -185,9 +185,10 @@ module ib_dcache_uc
   // between the read and the write comes before the AMO in program order, so the AMO must read
   // it; a slave's monitor need not fail the pair for a write of the same master). Writes of
   // other masters fail the exclusive write at the slave (a retry).
+  // The write term: a device write or a drained store of the kept word, whose address is this
+  // cycle's request (st_addr); an SC or AMO is the first term's (its grant excludes both).
   assign xk_drop = (ex_take && !cont && !sc_nop) || (!dev_take && rd_i && rd_excl_i)
-                || (!dev_take && wr_i && ({wr_addr_i[31:3], (wr_be_i[7:4] != '0)} == xk_word_q))
-                || (dev_take && dev_req_i.we && (dev_req_i.addr[31:2] == xk_word_q));
+                || (start_wr && !ex_take && (st_addr[31:2] == xk_word_q));
   assign start_wr = (dev_take && dev_req_i.we) || (!dev_take && wr_i) || (ex_take && !ex_amo_i);
 
   // Request of this cycle: a device access, an uncached read, a drained store or an exclusive
