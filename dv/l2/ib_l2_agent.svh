@@ -1,11 +1,11 @@
-// ib_l2_agent: one core's L1 side of the coherent interface (doc/coherence.rst): a reference
-// cache with a MESI state and a copy per line, issuing random transactions (ReadShared,
-// ReadUnique, CleanUnique on Shared lines, WriteBack of Modified lines, Evict of clean lines,
-// stores on unique lines, ReadOnce of the I-cache, ReadNoSnoop / WriteNoSnoop to its own
-// uncached region), answering snoops after a random delay, acknowledging fills (also those
-// answered with an error) after a random delay. It checks every answer: data of every fill against the reference line, grants against
-// the other agent's state, beat counts, no interleaving, no answer without a request, no snoop
-// before the acknowledge of the line's fill, and a watchdog per transaction.
+// ib_l2_agent: one core's L1 side of the coherent interface (doc/coherence.rst): a reference cache
+// with a MESI state and a copy per line, issuing random transactions (ReadShared, ReadUnique,
+// CleanUnique on Shared lines, WriteBack of Modified lines, Evict of clean lines, stores on unique
+// lines, ReadOnce of the I-cache, ReadNoSnoop / WriteNoSnoop to its own uncached region), answering
+// snoops after a random delay, acknowledging fills (also those answered with an error) after a
+// random delay. It checks every answer: data of every fill against the reference line, grants
+// against the other agent's state, beat counts, no interleaving, no answer without a request, no
+// snoop before the acknowledge of the line's fill, and a watchdog per transaction.
 // sample() runs at the falling edge (handshakes of the coming rising edge), drive() 1 ps after
 // the rising edge. The directed scenarios issue their operations through ns_req() and
 // line_req(); l2_off tells the agent that the L2 is disabled (a ReadOnce then goes to the AXI

@@ -1,14 +1,14 @@
-// ib_test_irq_axi_base: common frame of the D-cache tests under the level interrupt source 1
-// with a program of dv/tests/cases whose handler (irq_handler) stores to the peripheral
-// register PeriphBase + 0x20 and returns at irq_ret: fixed AXI-memory timing (a read answered
-// r_lat cycles after its address, B b_lat cycles after the last W, no other delay; with
-// axi_excl an exclusive monitor per ID that never fails at random), the program's set-up, and
-// the watcher of the retirement and peripheral ports. At each clock edge after reset the
-// watcher counts the handler's first instruction (n_entry, entry_cycle) and its return
-// (n_ret, ret_cycle), passes every retired instruction to retired(), then counts the handler's store on the peripheral port (n_store,
-// store_cycle) and, with drop_at_store, drops the source at once (after this edge, as the
-// device does). entry_lat() is irq_lat's latency count of the last take: from the edge at
-// which the agent's monitor sees the pin high to the handler's first instruction.
+// ib_test_irq_axi_base: common frame of the D-cache tests under the level interrupt source 1 with a
+// program of dv/tests/cases whose handler (irq_handler) stores to the peripheral register
+// PeriphBase + 0x20 and returns at irq_ret: fixed AXI-memory timing (a read answered r_lat cycles
+// after its address, B b_lat cycles after the last W, no other delay; with axi_excl an exclusive
+// monitor per ID that never fails at random), the program's set-up, and the watcher of the
+// retirement and peripheral ports. At each clock edge after reset the watcher counts the handler's
+// first instruction (n_entry, entry_cycle) and its return (n_ret, ret_cycle), passes every retired
+// instruction to retired(), then counts the handler's store on the peripheral port (n_store,
+// store_cycle) and, with drop_at_store, drops the source at once (after this edge, as the device
+// does). entry_lat() is irq_lat's latency count of the last take: from the edge at which the
+// agent's monitor sees the pin high to the handler's first instruction.
 virtual class ib_test_irq_axi_base extends ib_test_dc_base;
 
   bit              [31:0] handler_pc;

@@ -1,4 +1,5 @@
-// ib_tests_pkg: the top-level tests of ib_top, one per file, and the selector that creates one by name.
+// ib_tests_pkg: the top-level tests of ib_top, one per file, and the selector that creates one by
+// name.
 package ib_tests_pkg;
 
   import ib_env_pkg::*;

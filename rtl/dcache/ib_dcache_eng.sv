@@ -273,8 +273,8 @@ module ib_dcache_eng
 
   // State update port B: the filled line becomes valid, unique unless granted Shared, dirty
   // when granted Modified or written (not when granted Shared: the MSHR keeps the stores for
-  // the line's upgrade and writes them then); an upgraded line becomes unique (valid and dirty kept:
-  // a Shared line is clean); an AMO's line (unique) becomes dirty. The AMO and a fill's start
+  // the line's upgrade and writes them then); an upgraded line becomes unique (valid and dirty
+  // kept: a Shared line is clean); an AMO's line (unique) becomes dirty. The AMO and a fill's start
   // never fall in one cycle (can_start), so fill_ms is the upgrade's MSHR in its cycle.
   always_comb begin
     b_en_o        = fill_last || amo_i || upg_done;

@@ -5,7 +5,8 @@
 //   write-back buffer entry taken for it. A single-bit error in a line that stays in the L2 is
 //   held for a scrub pass that writes the corrected line back (dropped when the line is written
 //   first); a double error answers SLVERR (its entry still waits for the acknowledge, which
-//   the L1 sends after an error answer too) or marks the write-back line bad. Reports one data error event per read.
+//   the L1 sends after an error answer too) or marks the write-back line bad. Reports one data
+//   error event per read.
 // Latency: a response is at its queue's head the cycle after this stage; events registered.
 module ib_l2_dchk
   import ib_pkg::*;
@@ -104,7 +105,7 @@ module ib_l2_dchk
   assign dbl = dread_q && (rdbl_i != '0);
 
   // A read answered from a line with an uncorrectable error carries SLVERR; it is acknowledged
-  // as any fill (the interface chapter, Transactions), so its entry waits for that as before.
+  // as any fill (the interface chapter, Transactions), so its entry waits for that.
   l2_rsp_t push;
   always_comb begin
     push = info_q;
