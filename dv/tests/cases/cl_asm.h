@@ -19,7 +19,11 @@
  *   cl_kernel_to_itcm org, pad  (assembler macro) k_begin .. k_end copied to org, pad bytes
  *                         zeroed behind the copy (fetch runs ahead of the kernel's ret), fence.i
  *   cl_handler_to_itcm vec  (assembler macro) h_start .. h_end copied to vec, fence.i,
- *                         mtvec = vec (direct mode) */
+ *                         mtvec = vec (direct mode)
+ *   cl_traffic_step       (assembler macro) one turn of coherent traffic: amoadd.w of 1 on the
+ *                         counter at s4, a load of the other core's line at s6, a store of a
+ *                         unique value ({s11, gp}, gp counts them) to this core's line at s5
+ *                         (uses t0) */
 #ifndef CL_ASM_H
 #define CL_ASM_H
 
@@ -89,6 +93,16 @@ name:                 \
   fence.i
   li t0, \vec
   csrw mtvec, t0
+  .endm
+
+  .macro cl_traffic_step
+  li t0, 1
+  amoadd.w zero, t0, (s4)
+  lw t0, 0(s6)
+  addi gp, gp, 1
+  slli t0, s11, 31
+  or t0, t0, gp
+  sw t0, 0(s5)
   .endm
 
   .macro cl_kernel_to_itcm org, pad

@@ -76,13 +76,7 @@ main:
 turns:
   li s3, P
 1:
-  li t0, 1
-  amoadd.w zero, t0, (s4)
-  lw t0, 0(s6)
-  addi gp, gp, 1
-  slli t0, s11, 31
-  or t0, t0, gp
-  sw t0, 0(s5)
+  cl_traffic_step
   beqz s11, 2f
   lw t0, HALTSTS(s0)
   andi t0, t0, 1

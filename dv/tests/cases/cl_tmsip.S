@@ -197,13 +197,7 @@ sw_done:
 /* traffic: one amoadd.w on the shared counter, a load of the other core's line, a store of a
  * unique value (gp counts them) to this core's line (uses t0, t6; s4 to s6, gp). */
 traffic:
-  li t0, 1
-  amoadd.w zero, t0, (s4)
-  lw t0, 0(s6)
-  addi gp, gp, 1
-  slli t0, s11, 31
-  or t0, t0, gp
-  sw t0, 0(s5)
+  cl_traffic_step
   CL_DELAY(7)
   ret
 
