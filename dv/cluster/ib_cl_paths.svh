@@ -15,4 +15,19 @@
 `define IB_CL_SNP_VALID u_dut.snp_valid
 `define IB_CL_SNP_READY u_dut.snp_ready
 
+// The measurement monitor and the bus error checker (ib_cl_mon_if): core c's D-side coherent
+// request and response (ib_cluster's l1_req_t and l1_rsp_t nets), the L2's snoop to the core
+// and its answer, the D-side L1's miss pulse and read answer.
+`define IB_CL_DC_REQ_VALID(c) u_dut.dc_req_valid[c]
+`define IB_CL_DC_REQ_READY(c) u_dut.dc_req_ready[c]
+`define IB_CL_DC_REQ(c) u_dut.dc_req[c]
+`define IB_CL_DC_RSP_VALID(c) u_dut.dc_rsp_valid[c]
+`define IB_CL_DC_RSP(c) u_dut.dc_rsp[c]
+`define IB_CL_SNP(c) u_dut.snp[c]
+`define IB_CL_SRSP_VALID(c) u_dut.srsp_valid[c]
+`define IB_CL_SRSP_READY(c) u_dut.srsp_ready[c]
+`define IB_CL_SRSP(c) u_dut.srsp[c]
+`define IB_CL_DC_MISS(c) u_dut.g_core[c].u_complex.u_cpu.u_dside.perf_miss_o
+`define IB_CL_DC_RD_ANSWER(c) u_dut.g_core[c].u_complex.u_cpu.u_dside.rd_rsp_valid_o
+
 `endif

@@ -12,7 +12,8 @@
 // other core stored, no fault output rose, no peripheral request and no AXI ID above 15 was
 // seen. Prints "PASS cl <prog>" or "FAIL cl <prog>: <first failure>". An extended test
 // (ib_cl_xtest) adds its checks through the hooks start_hook (once fetch is enabled), cycle_hook
-// (each cycle after the records are checked) and report_hook (at the end, before the verdict).
+// (each cycle after the records are checked) and report_hook (at the end, before the verdict),
+// and allows the fault output while fault_allowed returns 1.
 class ib_cl_test;
 
   localparam int unsigned MinReads = 10;
@@ -50,6 +51,11 @@ class ib_cl_test;
   endfunction
 
   virtual function void report_hook();
+  endfunction
+
+  // An extended test returns 1 while the fault output may be high (an error it injected).
+  virtual function bit fault_allowed();
+    return 1'b0;
   endfunction
 
   function void fail(string msg);
@@ -159,7 +165,8 @@ class ib_cl_test;
       chk[1].sample();
       coh.process(vif.cycle);
       cycle_hook();
-      if (vif.fault === 1'b1 || vif.safe_state === 1'b1 || vif.reset_req === 1'b1) begin
+      if ((vif.fault === 1'b1 && !fault_allowed()) || vif.safe_state === 1'b1 ||
+          vif.reset_req === 1'b1) begin
         fail($sformatf(
              "fault output raised (fault %b, safe state %b, reset request %b)",
              vif.fault,

@@ -1,7 +1,8 @@
 // ib_cl_x_pkg: the extended test of the two-core cluster bench (tb_cluster) and its checkers:
 // the bench's counts of AXI and snoop events, the cluster page model (registers, timer, software
 // interrupts, counters), the external interrupt pulses and the halt-group sequence over the
-// debug APB port. Written from the cluster chapter, the L2 chapter, the interrupt chapter and
+// debug APB port, the measurement monitor of the cluster targets and the bus error checker.
+// Written from the cluster chapter, the L2 chapter, the interrupt chapter and
 // the debug chapter.
 package ib_cl_x_pkg;
 
@@ -11,6 +12,8 @@ package ib_cl_x_pkg;
   `include "ib_cl_page_chk.svh"
   `include "ib_cl_pin_stim.svh"
   `include "ib_cl_dbg_seq.svh"
+  `include "ib_cl_perf_mon.svh"
+  `include "ib_cl_err_chk.svh"
   `include "ib_cl_xtest.svh"
 
 endpackage : ib_cl_x_pkg

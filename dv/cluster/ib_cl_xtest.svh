@@ -6,21 +6,29 @@
 // sequence of ib_cl_dbg_seq, each as the program asks for it through its symbols. With
 // cl_take_exp (symbol value: software takes per core in bits 15:0, timer takes per core in bits
 // 31:16), the takes each core made must be those numbers; with cl_msip_pingpong the software
-// takes must alternate between the cores, core 1 first.
+// takes must alternate between the cores, core 1 first. With cl_perf_mode the measurement
+// monitor ib_cl_perf_mon times the program's block and compares each figure with its target;
+// with cl_buserr_loads the bus error checker ib_cl_err_chk answers the program's read-error
+// windows with errors and holds each core's records to its access-fault rule.
 class ib_cl_xtest extends ib_cl_test;
 
   ib_cl_axi_cnt  acnt;
   ib_cl_page_chk page;
   ib_cl_pin_stim pins;
   ib_cl_dbg_seq  dbg;
+  ib_cl_perf_mon perf;
+  ib_cl_err_chk  errc;
 
   function new(virtual ib_cl_if vif, ib_axi_pkg::ib_axi_vif axi_vifs[$],
-               ib_axi_pkg::ib_axi_vif l2_vif, virtual ib_apb_if apb_vif);
+               ib_axi_pkg::ib_axi_vif l2_vif, virtual ib_apb_if apb_vif,
+               virtual ib_cl_mon_if mon_vif);
     super.new(vif, axi_vifs);
     acnt = new(l2_vif, vif);
     page = new(vif, cfg, acnt);
     pins = new(vif);
     dbg  = new(vif, apb_vif);
+    perf = new(mon_vif, l2_vif, vif);
+    errc = new(vif, cfg, l2_vif);
     foreach (chk[c]) chk[c].irq_obs = 1'b1;
   endfunction
 
@@ -34,6 +42,16 @@ class ib_cl_xtest extends ib_cl_test;
     page.memchk = img.has_sym("cl_l2op_memchk");
     pins.configure(img);
     dbg.configure(img);
+    perf.configure(img);
+    errc.configure(img, mem[0]);
+    // The model accepts an access fault at the accessed address; errc decides whether it was due.
+    if (errc.active) begin
+      for (int c = 0; c < 2; c++) begin
+        void'(ib_ref_dpi_pkg::ib_ref_select(c));
+        ib_ref_dpi_pkg::ib_ref_set_fault_injection(1);
+      end
+      void'(ib_ref_dpi_pkg::ib_ref_select(0));
+    end
     fork
       dbg.run();
     join_none
@@ -50,20 +68,32 @@ class ib_cl_xtest extends ib_cl_test;
         page.record(c, r[s]);
         pins.record(c, r[s]);
         dbg.record(c, r[s]);
+        errc.record(c, r[s]);
+        perf.record(c, r[s]);
       end
     end
     page.sample();
+    perf.sample();
+    errc.sample();
     pins.drive();
     if (acnt.failed) fail(acnt.fail_msg);
     if (page.failed) fail(page.fail_msg);
     if (pins.failed) fail(pins.fail_msg);
     if (dbg.failed) fail(dbg.fail_msg);
+    if (perf.failed) fail(perf.fail_msg);
+    if (errc.failed) fail(errc.fail_msg);
+  endfunction
+
+  virtual function bit fault_allowed();
+    return errc.fault_allowed();
   endfunction
 
   virtual function void report_hook();
     page.report();
     pins.report();
     dbg.report();
+    perf.report();
+    errc.report(chk[0].result[0], chk[0].result[1]);
     if (acnt.nc_size != 0) begin
       $display("[cl] NoSnoop transactions: ID 12 %0d, ID 13 %0d", acnt.n_ns_id[0], acnt.n_ns_id[1]);
       check(acnt.n_ns_id[0] != 0 && acnt.n_ns_id[1] != 0,
@@ -91,6 +121,8 @@ class ib_cl_xtest extends ib_cl_test;
     if (page.failed) fail(page.fail_msg);
     if (pins.failed) fail(pins.fail_msg);
     if (dbg.failed) fail(dbg.fail_msg);
+    if (perf.failed) fail(perf.fail_msg);
+    if (errc.failed) fail(errc.fail_msg);
   endfunction
 
 endclass : ib_cl_xtest

@@ -282,6 +282,30 @@ module tb_cluster;
   assign cl_if.halted      = `IB_CL_HALTED;
   assign cl_if.snp_hs      = `IB_CL_SNP_VALID & `IB_CL_SNP_READY;
 
+  // D-side coherent channels, snoops and L1 events of both cores for the measurement monitor
+  // and the bus error checker.
+  ib_cl_mon_if mon_if (.clk(clk));
+  for (genvar c = 0; c < NC; c++) begin : g_mon
+    assign mon_if.req_valid[c]  = `IB_CL_DC_REQ_VALID(c);
+    assign mon_if.req_ready[c]  = `IB_CL_DC_REQ_READY(c);
+    assign mon_if.req_op[c]     = 4'(`IB_CL_DC_REQ(c).op);
+    assign mon_if.req_id[c]     = 4'(`IB_CL_DC_REQ(c).id);
+    assign mon_if.req_addr[c]   = `IB_CL_DC_REQ(c).addr;
+    assign mon_if.rsp_valid[c]  = `IB_CL_DC_RSP_VALID(c);
+    assign mon_if.rsp_kind[c]   = 1'(`IB_CL_DC_RSP(c).kind);
+    assign mon_if.rsp_id[c]     = 4'(`IB_CL_DC_RSP(c).id);
+    assign mon_if.rsp_last[c]   = `IB_CL_DC_RSP(c).last;
+    assign mon_if.rsp_resp[c]   = 2'(`IB_CL_DC_RSP(c).resp);
+    assign mon_if.snp_valid[c]  = `IB_CL_SNP_VALID[c];
+    assign mon_if.snp_ready[c]  = `IB_CL_SNP_READY[c];
+    assign mon_if.snp_line[c]   = `IB_CL_SNP(c).line;
+    assign mon_if.srsp_valid[c] = `IB_CL_SRSP_VALID(c);
+    assign mon_if.srsp_ready[c] = `IB_CL_SRSP_READY(c);
+    assign mon_if.srsp_data[c]  = `IB_CL_SRSP(c).data_valid;
+    assign mon_if.miss[c]       = `IB_CL_DC_MISS(c);
+    assign mon_if.rd_answer[c]  = `IB_CL_DC_RD_ANSWER(c);
+  end
+
   // Power-up: the L2's deferred assertions are not gated by reset and would judge the random
   // state of its pipeline registers at time 0, before the first reset edge has reached them
   // (doc/known_issues.rst, cluster bench). The bench runs with +verilator+noassert; every
@@ -297,7 +321,7 @@ module tb_cluster;
     ib_axi_pkg::ib_axi_vif   vifs [$];
     ib_cl_x_pkg::ib_cl_xtest test;
     vifs.push_back(axi_m_if);
-    test = new(cl_if, vifs, axi_m_if, apb_if);
+    test = new(cl_if, vifs, axi_m_if, apb_if, mon_if);
     test.run();
   end
 
