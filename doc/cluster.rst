@@ -16,9 +16,11 @@ slang) and ``make elab`` (Yosys: no latch, loop, undriven or multiply driven net
 own in both configurations, and simulated by the cluster bench (``make test-cluster``: both
 cores' reference models, a coherence checker, a model of the cluster page; Verification below)
 and a smoke test (``make test-cluster-smoke``). What the bench does not simulate is listed in
-:doc:`known_issues` (Two-core cluster), with the cluster's other limits; the figures of the
-architecture's cluster section (L2 hit latency, upgrade latency, two-core IPC, streaming) are
-not measured.
+:doc:`known_issues` (Two-core cluster), with the cluster's other limits. Of the figures of the
+architecture's cluster section the L2 hit latency is met (9 cycles, target 14), the upgrade
+latency is met in ftl and missed in channel (35 and 43 cycles, target 40), streaming is missed
+(10.47 and 20.59 cycles per line, targets 4 and 8), the two-core IPC is not measured
+(Verification below).
 
 Structure
 ---------
@@ -321,10 +323,28 @@ false sharing, L1 and L2 evictions, L2 flushes racing stores (``cl_amo_cnt``, ``
 passing with handlers in ITCM (``cl_tmsip``); the L2 control registers and counters
 (``cl_l2ctl``); non-cacheable, uncached and device accesses mixed with cacheable ones
 (``cl_nc``); pin interrupts during coherent traffic (``cl_pinirq``); halt groups
-(``cl_haltgrp``).
+(``cl_haltgrp``). The cluster targets and errors, each a program of its own, timed by the
+bench's measurement monitor (``ib_cl_perf_mon``: time stamps of each core's D-side L1 miss, its
+coherent request and response beats, the L2's AR handshakes and snoops) or checked by its bus
+error checker (``ib_cl_err_chk``): an L1 miss that hits in the L2 (``cl_l2lat``: a chain of
+dependent loads over lines cleaned out of the L1, from the miss to the critical word answered
+to the core, bound 14), a store to a line Modified in the other core (``cl_upg``: one store at a
+time, from its L1 miss to the last beat of the answer that makes the line unique, bound 40),
+both cores loading L2-resident lines at once (``cl_stream``: cycles per line per core, bound 4
+in ftl and 8 in channel, eight beats a line there, :doc:`l2`), SLVERR and DECERR answered to
+line reads (``cl_buserr``: each load a precise load access fault with mtval its address, a
+record in the core's collector and one per R beat in the cluster collector, uncorrected, no
+NMI), SLVERR answered to a write-back of a line flushed from the L2 (``cl_wrerr``: a fatal
+record, the cluster collector's NMI taken by core 0, ``fault_o`` high until the handler clears
+``FAULT_CAUSE``), a single-bit and a double-bit data error injected through ``L2INJ``
+(``cl_l2inj``: corrected with the right value and scrubbed, then a precise load access fault;
+the records and counters of the cluster collector), a single-bit tag error injected through
+``L2INJ`` (``cl_l2tag``: corrected, the row rewritten, the record of the line's set).
 
-Results (``make test-cluster``): the twelve programs pass in both configurations (24 runs), with
-no model mismatch, coherence violation or unresolved load. Figures of these runs (ftl,
+Results (``make test-cluster``): the twenty-one programs pass in both configurations but
+``cl_stream`` (both) and ``cl_upg`` (channel), which miss their targets and are listed known
+failing (39 of 42 runs pass), with no model mismatch, coherence violation or unresolved load.
+Figures of these runs (ftl,
 channel): a software interrupt's handler starts 7.3 and 7.0 cycles on average (at most 12 and
 9) after the record of the other core's ``MSIP`` store, 9.3 and 9.1 cycles (at most 14 and 11)
 after the core's MSIP input rose; a timer handler 9.2 and 9.0 cycles (at most 11 and 9) after
@@ -345,6 +365,35 @@ writes ``CL_CORE``, the counter and the other's signature to its peripheral port
 checks these and that ``fault_o`` stays low. It passes in ftl and channel (both cores done by
 cycle 5,532 and 6,224 after reset).
 
-Not simulated: the L2's error injection and ECC correction, the cluster fault collector and
-the NMI routing of ``CLNMI``, NMIs, DMA through the TCM slave ports, reset under traffic, bus
-errors (the memory model answers OKAY) and the rest listed in :doc:`known_issues`.
+Figures of the cluster targets (fixed seeds, ``make test-cluster-ftl-<prog>`` and
+``-channel-<prog>``; each core measured, both cores alike):
+
+=================================  ==========  ====================  ====================
+target (architecture)              bound       ftl                   channel
+=================================  ==========  ====================  ====================
+L1 miss hitting in the L2 to its   14 cycles   9 (16 per core; 7     9 (7 from the
+critical word (``cl_l2lat``)                   from the request's    handshake)
+                                               handshake to the
+                                               critical beat)
+store to a line Modified in the    40 cycles   35 (34 from the       43, missed (42)
+other core (``cl_upg``)                        handshake)
+streaming of L2 hits to both       4 / 8       10.47, missed         20.59, missed
+cores (``cl_stream``), cycles per
+line per core
+two cores running dc_ftl_ipc       90 % of     not measured          not measured
+                                   one core
+=================================  ==========  ====================  ====================
+
+The retirement trace of ``cl_l2lat`` shows 15.80 cycles per dependent load that hits in the L2
+against 2.00 per L1 hit in ftl, 21.00 against 2.33 in channel. In ``cl_stream`` each core had at
+most two line requests outstanding in ftl, one every 10.68 cycles, and one in channel, one every
+21.00 cycles: the L1's MSHRs, not the L2, set the rate (:doc:`known_issues`). The error tests
+pass in both configurations: ``cl_buserr`` four faults (two per core), one cluster record per R
+beat (16 in ftl, 32 in channel) and as many in the cores' own collectors (8 and 16 per core);
+``cl_wrerr`` the NMI taken 5 cycles after the B answered SLVERR, ``fault_o`` high from 3 cycles
+after it until the handler clears it; ``cl_l2inj`` the corrected and the uncorrected record;
+``cl_l2tag`` one corrected record, none after the row's rewrite.
+
+Not simulated: a double-bit tag error, the L2's AXI timeouts, ``CLNMI`` naming core 1, NMIs from the
+pins, DMA through the TCM slave ports, reset under traffic, the two-core IPC and the rest listed
+in :doc:`known_issues`.

@@ -141,6 +141,22 @@ Failing tests and missed targets
   (reasoned, not tested).
 * A store drained after ``mcachectl`` disables the D-cache still writes a line that is in the
   cache (the :doc:`dcache` chapter's rule; software cleans before disabling).
+* Cluster streaming (``make test-cluster-ftl-cl_stream``, ``-channel-cl_stream``, listed in
+  ``CL_KNOWN_FAIL``): missed. Both cores loading 32 lines each that hit in the L2 receive a line
+  per 10.47 cycles each in ftl (target 4, the architecture's cluster section) and per 20.59 in
+  channel (8, eight 32-bit beats a line, :doc:`l2`). The L2 is not what limits it: each core's
+  D-side L1 has at most its MSHRs' requests outstanding (the monitor's count: 2 in ftl, 1 in
+  channel) and asks for a line every 10.68 cycles in ftl and 21.00 in channel, so a core's load
+  stream cannot reach a line per four cycles whatever the L2 delivers (each L2 hit answers its
+  critical word 9 cycles after the miss, ``cl_l2lat``); the L2's rate behind more requests is
+  not measured at the cluster level.
+* Cluster upgrade latency in channel (``make test-cluster-channel-cl_upg``, listed in
+  ``CL_KNOWN_FAIL``): missed. A store to a line Modified in the other core takes 43 cycles from
+  its L1 miss to the last beat of the answer that makes the line unique (42 from the request's
+  handshake), every one of the 32 measured; target 40 (the architecture's cluster section, which
+  names no configuration). In ftl it takes 35 (``make test-cluster-ftl-cl_upg`` passes): in
+  channel the snoop's dirty data and the answer are eight 32-bit beats each instead of four
+  (reasoned from the beat counts; the 8 cycles are not traced stage by stage).
 
 Features not built
 ------------------
@@ -193,17 +209,20 @@ Features not built
   hit nor allocated, but a dirty one is still written back (stated there).
 * Shared L2 (:doc:`l2`): ``ib_l2`` is built in RTL (both configurations), checked by
   ``make lint`` and ``make elab`` as a top of its own and inside ``ib_cluster``, and by its unit
-  bench (``make test-l2``, :doc:`verification`); its figures (hit latency, streaming rate) are
-  not measured.
+  bench (``make test-l2``, :doc:`verification`); its figures are measured only in the cluster
+  (hit latency 7 cycles from the request's handshake; streaming limited by the L1s, above).
 * Two-core cluster (:doc:`cluster`): ``ib_cluster`` (two complexes in their cluster variant,
   the L2, the cluster register block with timer, MSIP, halt groups, L2 control, injection and
   counters, the cluster fault collector, the debug APB split) is built in RTL, checked by
   ``make lint`` and ``make elab`` in both configurations, by one smoke test
   (``make test-cluster-smoke``) and by the cluster bench (``make test-cluster``,
   :doc:`verification`, cluster bench): coherent accesses of AXI memory by both cores, AMOs,
-  LR/SC, fences, D-cache and L2 evictions and L2 flushes; the rest of its behaviour (below) is
-  not simulated, and the cluster targets (L2 hit within 14 cycles, upgrade within 40, two-core
-  IPC, streaming) are not measured.
+  LR/SC, fences, D-cache and L2 evictions and L2 flushes, bus errors of the L2's line reads and
+  of a write-back, the L2's data and tag error injection; the rest of its behaviour (below) is not
+  simulated. Of the cluster targets the L2 hit (9 cycles, within 14) and the upgrade (35 in
+  ftl, within 40; 43 in channel, missed) are measured, streaming is measured and missed (above),
+  and the two-core IPC of dc_ftl_ipc is not measured (no cluster build of the kernel with
+  private data per core).
 
 * Formal proofs of the I-cache's and the D-cache's control.
 * The layout (``make pnr``) is not part of CI; CI runs lint, elab, test, coverage, formal and
@@ -780,13 +799,21 @@ Two-core cluster
   of both cores on cacheable, non-cacheable (attribute region) and uncached (D-cache off) AXI
   memory and the AXI device region, with the cluster timer and MSIP, pin interrupts during
   coherent traffic, the L2 control (enable, invalidate, clean and flush by address and whole,
-  status), the counters and the halt groups over the debug APB split. Not simulated: the L2's
-  error injection and ECC correction (``L2INJ``), the cluster collector and the NMI routing of
-  ``CLNMI``, NMIs, DMA into the TCMs, reset under traffic, a compare or ``MTIME`` above 32 bits
-  with a take, ``HALTSTS``'s pending-request bits, halt-on-reset and single step in the cluster;
-  no bus error is answered (the core checker has no rule for an access fault of a bus
-  error, so a cluster test of the acknowledge after an error answer is not written; the L2 unit
-  bench and the coherent D-cache bench check it). ``L2CNT_LOOKUP``, ``L2CNT_HIT`` and ``L2CNT_BINV`` are checked only
+  status), the counters and the halt groups over the debug APB split, SLVERR and DECERR answered
+  to line reads (``cl_buserr``) and SLVERR to a write-back (``cl_wrerr``), a single-bit and a
+  double-bit data error injected through ``L2INJ`` (``cl_l2inj``), a single-bit tag error
+  (``cl_l2tag``). Not simulated: a double-bit tag or directory error (fatal),
+  ``L2INJ.AXI_TIMEOUT`` and AXI timeouts, errors on
+  NoSnoop accesses, on a committed store's refill and on instruction fills, a double error on
+  a dirty L2 line, ``CLNMI`` set to core 1, a second NMI while one is handled, NMIs from the
+  pins, DMA into the TCMs, reset under traffic, a compare or ``MTIME`` above 32 bits with a
+  take, ``HALTSTS``'s pending-request bits, halt-on-reset and single step in the cluster. The
+  bus-error rule of the bench (``ib_cl_err_chk``) allows a load access fault only inside the
+  program's error windows and needs one for every load there; the reference model, with its
+  fault injection on, checks that mtval is the load's address. A line is counted as faulted
+  only at its first load: a second load of a line after its error answer (retried fill, or the
+  line the L2 keeps after a double error) is not run. ``L2CNT_LOOKUP``, ``L2CNT_HIT`` and
+  ``L2CNT_BINV`` are checked only
   by their relations (HIT + MISS <= LOOKUP, BINV <= SNOOP, and LOOKUP 0 while ``L2CTRL.EN`` is
   low), ``L2CNT_VICTWB`` by an upper bound (the bench cannot tell a victim's write-back from a
   maintenance one). The chapter defines no way mask or partition of the L2. The cluster page's
@@ -804,6 +831,16 @@ Two-core cluster
   the first runs of ``cl_amo_cnt`` and ``cl_mp`` (ftl). The bench runs with
   ``+verilator+noassert`` and turns every assertion on at the first clock edge, with the reset
   asserted (``ib_cl_assert_on``, the test fails if they are not on).
+* Cluster bench, measured targets (``ib_cl_perf_mon``): time stamps at observation points inside
+  the cluster (``ib_cl_paths.svh``): an L1 miss is the D-side L1's MSHR allocation pulse
+  (``perf_miss_o``), the critical word answered is its first read answer after the first beat of
+  the coherent response, a store's upgrade ends at the last beat (or completion) of that
+  response; the fill's installation after it and the store's own write are not timed. The
+  figures come from one fixed seed per configuration, one transaction at a time (a dependent
+  chain, a FENCE after each store) with no other traffic, so they are the unloaded latencies;
+  the latency under load of the other core's traffic is not measured. ``cl_l2inj`` does not
+  read ``L2CNT_ECCFIX`` (the page model expects 0 there); the corrected error is checked by the
+  cluster collector's record and ``CNT_CORRECTED`` instead.
 * Cluster bench: the coherence checker is per byte (the coherence order of each address), so
   ordering between addresses is checked only by the litmus programs' own outcome checks; a
   load's store is found by its value (the programs store unique values per address); loads of

@@ -182,14 +182,17 @@ released at P3 when the pass ends without a response; a queue sends its line one
 (critical word first, in wrap order) when the core's response channel is granted to it. A
 transaction's beats are never interleaved with another's on one core's channel.
 
-Latency of an L1 miss that hits in the L2, counted from the stages (not measured by a make
-target): the request handshake at the port, its queue 1 cycle, P0 to P4 4 cycles, the response
+Latency of an L1 miss that hits in the L2, counted from the stages: the request handshake at the port, its queue 1 cycle, P0 to P4 4 cycles, the response
 queue and the registered response channel 2 cycles: the critical word is on ``rsp_o`` 7 cycles
 after the request handshake. The target, with the L1's own cycles, is 14 cycles from the L1's
-miss to its critical word. Streaming: each bank can start a pass per cycle and each core's
-response channel takes a beat per cycle from either bank's queue, so the design gives each core
-a line per four cycles at once in ftl (eight 32-bit beats per line in channel) when the lines
-hit; not measured.
+miss to its critical word. Measured in the cluster (``make test-cluster-ftl-cl_l2lat`` and
+``-channel-cl_l2lat``, :doc:`cluster`): 7 cycles from the request handshake to the critical
+beat, 9 from the L1's miss to the critical word answered to the core, in both configurations.
+Streaming: each bank can start a pass per cycle and each core's response channel takes a beat
+per cycle from either bank's queue, so the design gives each core a line per four cycles at
+once in ftl (eight 32-bit beats per line in channel) when the lines hit; in the cluster each
+core's L1 asks for a line only every 10.68 cycles (ftl) or 21.00 (channel), so the L2's own
+rate is not reached there (``cl_stream``, :doc:`known_issues`).
 
 Directory and line states
 -------------------------

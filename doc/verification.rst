@@ -1125,7 +1125,33 @@ Checks:
   HALTED with cause 3; the cycles between the two halted states are reported); a resume of core
   1 leaves core 0 halted for 500 cycles (no resume group), then core 0 resumes; with
   ``HALTGRP`` = 0 a halt of core 0 leaves core 1 running for 1,000 cycles; every transfer
-  without PSLVERR. The programs' model checks go on across the halts.
+  without PSLVERR. The programs' model checks go on across the halts;
+* ``ib_cl_perf_mon`` (``cl_perf_mode``, ``cl_perf_base``, ``cl_perf_size``, ``cl_perf_lines``),
+  the measurement of the architecture's cluster targets, from the D-side coherent channels of
+  each core, the D-side L1's miss pulse and read answers (``ib_cl_mon_if``) and the L2's AR
+  handshakes, sampled every cycle: each request of the program's block is followed from its
+  first valid cycle to its last response beat, with the core's last L1 miss before it, its
+  first read answer after the critical beat, an AR of its line (an L2 miss) and a snoop of the
+  other core answered with data. Mode 1 (ReadShared without AR or snoop): the L1 miss to the
+  critical word answered, at most 14 cycles; mode 2 (ReadUnique or CleanUnique whose line the
+  other core gave up dirty): the L1 miss to the last beat, at most 40 cycles; mode 3 (ReadShared
+  without AR, both cores): cycles per line per core from its first beat to its last, at most 4
+  (ftl) or 8 (channel), the two cores' windows overlapping. Each core must have exactly
+  ``cl_perf_lines`` measured transactions; the request-handshake figures, the retirement
+  trace's cycles per dependent load (mode 1) and the requests outstanding (mode 3) are
+  reported;
+* ``ib_cl_err_chk`` (``cl_buserr_loads``, ``cl_rderr_*``, ``cl_wrerr_*``, ``cl_faultok_size``),
+  bus errors and the access-fault rule, written from the architecture's errors section: the
+  memory model answers every read burst that touches the program's SLVERR or DECERR window with
+  that response on every beat, and every write burst touching its write window with SLVERR; a
+  load access fault must be of a load instruction with mtval in a window (the model, whose fault
+  injection is turned on, checks mtval against the load's address), a load of a window retiring
+  without it, any other access fault, or an NMI before a write error fails; each core must take
+  the program's number of faults; core 0's result words must hold the cluster collector's
+  records of the L2's read errors and its ``CNT_UNCORRECTED``, both the lines times the beats
+  of a line read (one event per R beat, :doc:`l2`). After a B answered with an error, ``fault_o``
+  may be high (the base test otherwise fails on it), must have risen and must be low at the end,
+  and core 0 (``CLNMI`` 0) must take the program's number of NMIs, core 1 none.
 
 Programs (``dv/tests/cases/cl_*.S``, macros in ``cl_asm.h``: role, pseudo-random pauses,
 a barrier of both cores on an AMO counter):
@@ -1195,6 +1221,36 @@ cl_pinirq       handlers in ITCM; sources 1, 2, 3, 5 of each core's controller a
 cl_haltgrp      ``HALTGRP`` = 3 (read back), coherent traffic while the bench halts and resumes
                 the cores; ``HALTGRP`` = 0, more traffic while core 0 alone is halted, core 1
                 reading ``HALTSTS`` (core 0's bit seen set); the shared counter at 4 * P
+cl_l2lat        each core in turn: a chain over 16 lines of its own block (word 0 the next
+                line's address), the lines cleaned out of the L1 (``cbo.flush``), the chain
+                followed from ITCM (one L2 hit at a time), then again (L1 hits); monitor mode 1
+cl_upg          16 lines: core 1 stores to word 0 of each (Modified there), core 0 stores to
+                word 1 of each with a FENCE after each store, core 1 to word 2 the same way;
+                every word read back by both; monitor mode 2
+cl_stream       each core writes 32 lines of its own block and cleans them out of its L1, then
+                both load them with independent loads from ITCM after a barrier; the sum
+                checked; monitor mode 3
+cl_buserr       four loads, each of a line no one has read, two per core, into the SLVERR and
+                the DECERR window; the handler counts the fault and skips the load (mcause 5,
+                mtval, mepc checked); the core's own collector's records and, read by core 0
+                after each step, the cluster collector's (source AXI_D, kind BUS, class
+                uncorrected, the line), its counters, no NMI cause, no overflow
+cl_wrerr        core 0 with ``mnstatus.NMIE`` set and a jump to its handler at the NMI vector
+                stores to a line of the write window and flushes it from the L2 by address;
+                the NMI handler reads ``NMI_CAUSE`` (FATAL) and the record (AXI_D, BUS, fatal,
+                the line), pops it, clears both causes; one NMI, then an empty log and
+                ``CNT_FATAL`` 1
+cl_l2inj        from core 0's ITCM: ``L2INJ.DATA_ARM`` with one flipped bit, a load of a fresh
+                line (the image's value), the line cleaned out of the L1 and loaded again (same
+                value); with two flipped bits, a load of another fresh line takes a precise load
+                access fault; the cluster collector's two records (ICACHE source for the L2's
+                data banks, ECC_SINGLE corrected, ECC_DOUBLE uncorrected, the lines),
+                ``CNT_CORRECTED`` and ``CNT_UNCORRECTED`` 1, no NMI cause
+cl_l2tag        from core 0's ITCM: ``L2INJ.TAG_ARM`` with one flipped bit, a load of a fresh
+                line, the line cleaned out of the L1 and loaded again (the image's value both
+                times); at least one record, each ICACHE, ECC_SINGLE, corrected, of the line's
+                set, ``CNT_CORRECTED`` equal to them, no other count or cause; a third load
+                adds no record
 ==============  ===================================================================================
 
 The bench's own validation, ``tb_cl_ls`` (``make test-cluster-ls``, not part of ``make test``):
@@ -1215,9 +1271,20 @@ unresolved load, and seven that break one rule (read-read, write-read, read-writ
 reading its own older store, two AMOs reading one store, a store between a paired LR and SC, a
 value never stored, a value stored only later) must each fail.
 
-What was run on this source: ``make test-cluster`` (both configurations): 28 passed, 0 failed;
-``make test-cluster-ls``: the eight programs of the validation system passed in both
-configurations. Cycles from reset, ftl and channel: ``cl_amo_cnt`` 22 168 and 27 451,
+What was run on this source: ``make test-cluster-ftl`` and ``make test-cluster-channel`` (the
+runs of ``make test-cluster``): 39 passed, 0 failed, 3 known failing (``cl_stream`` in both
+configurations, ``cl_upg`` in channel; :doc:`known_issues`, failing tests), the fourteen
+earlier programs with the cycle counts below, unchanged by the measurement monitor and the bus
+error checker. ``make test-cluster-ls`` was not rerun with them (it runs none of the new
+programs; on the source before, the eight programs of the validation system passed in both
+configurations). Figures of the new programs (ftl, channel): ``cl_l2lat`` 9 and 9 cycles from
+the L1 miss to the critical word answered (7 and 7 from the request's handshake to the
+critical beat; 16 per core), 15.80 and 21.00 cycles per dependent L2-hit load in the retirement
+trace; ``cl_upg`` 35 and 43 cycles (16 per core); ``cl_stream`` 10.47 and 20.59 cycles per line
+per core, at most 2 and 1 requests outstanding; ``cl_buserr`` 4 load access faults, 16 and 32
+cluster records; ``cl_wrerr`` one NMI 5 cycles after the B; ``cl_l2inj`` one fault;
+``cl_l2tag`` one corrected record. Cycles from reset, ftl and channel: ``cl_amo_cnt`` 22 168
+and 27 451,
 ``cl_lrsc_cnt`` 15 188 and 17 990, ``cl_mp`` 30 839 and 33 791, ``cl_sb`` 33 998 and 39 334,
 ``cl_sb_miss`` 73 893 and 79 626, ``cl_mp_miss`` 67 040 and 73 410, ``cl_fshare`` 17 474 and
 17 365, ``cl_evict`` 10 665 and 12 197, ``cl_l2flush`` 11 857 and 8 591, ``cl_tmsip`` 11 234 and
@@ -1241,17 +1308,18 @@ Not checked by the cluster bench: IRIW (it needs four harts); ordering across ad
 outside the litmus programs' own checks (the checker is per address: the RVWMO preserved
 program order and the global memory order are not built); loads from the peripheral port and
 the AXI device region (taken unchecked; the AXI device region's values by ``cl_nc``'s own
-checks); DMA through the TCM slave ports, NMIs, L2 error injection and ECC correction, the
-cluster fault collector and ``CLNMI``'s NMI routing, halt-on-reset and single step, a timer
+checks); DMA through the TCM slave ports, NMIs from the pins, ``CLNMI`` naming core 1, halt-on-reset
+and single step, a timer
 compare or ``MTIME`` above 32 bits with a take, ``HALTSTS``'s pending-request bits; the
 counters ``L2CNT_LOOKUP``, ``L2CNT_HIT`` and ``L2CNT_BINV`` beyond their relations and
-``L2CNT_VICTWB`` beyond an upper bound; the figures of the cluster section (hit latency, the
-store to a line Modified in the other core, dc_ftl_ipc on two cores, streaming rate); reset
-under traffic. The memory model answers every access OKAY (no bus errors). Two faults planted in a copy of
+``L2CNT_VICTWB`` beyond an upper bound; dc_ftl_ipc on two cores (the cluster section's IPC
+target); reset under traffic; a double-bit tag error and the L2's AXI timeouts; bus errors on
+NoSnoop accesses, instruction fills and a committed store's refill. Two faults planted in a copy of
 ``ib_cluster_regs`` (ftl) were caught: MTIP 16 counts late (``cl_tmsip``: the page model's
 "MTIP low" at cycle 2,436) and ``L2CNT_SNOOP`` counting back-invalidations (``cl_l2ctl``: its
 check 6 at cycle 3,457, before the bench's bounds are judged at the end); the other new checks
-were not validated by planted faults.
+were not validated by planted faults, nor were the measurement monitor and the bus error
+checker.
 
 FP unit bench
 -------------

@@ -63,8 +63,9 @@ $(foreach p,$(CL_XTESTS),$(eval $(TB_SW_DIR)/cl/$(p).elf: $(TB_CASES)/ib_link_cl
 # streaming of L2 hits to both cores (cl_stream, a line per 4 cycles each), SLVERR and DECERR
 # answered to the L2's line reads (cl_buserr: precise load access faults, both collectors' logs),
 # SLVERR answered to an L2 write-back (cl_wrerr: fatal, the cluster collector's NMI to core 0),
-# the L2's data error injection, single and double (cl_l2inj: corrected, precise fault, log).
-CL_TTESTS := cl_l2lat cl_upg cl_stream cl_buserr cl_wrerr cl_l2inj
+# the L2's data error injection, single and double (cl_l2inj: corrected, precise fault, log),
+# a single-bit tag error injected (cl_l2tag: corrected, the row rewritten, the log).
+CL_TTESTS := cl_l2lat cl_upg cl_stream cl_buserr cl_wrerr cl_l2inj cl_l2tag
 CL_XTESTS += $(CL_TTESTS)
 CL_TESTS += $(CL_TTESTS)
 $(foreach p,$(CL_TTESTS),$(eval $(call tb_sw_rules,cl,$(p))))

@@ -152,8 +152,11 @@ Built and tested as a unit, not yet in a top (Known issues):
   lint, elab, the cluster bench (`make test-cluster`: each core's reference model, a coherence
   checker and a model of the cluster page; coherent, non-cacheable, uncached and device
   accesses, the timer and MSIP, pin interrupts during coherent traffic, L2 control and
-  counters, halt groups over the debug APB port; not the L2's error injection, the cluster
-  collector, NMIs, DMA or reset under traffic) and a smoke test (`make test-cluster-smoke`).
+  counters, halt groups over the debug APB port, bus errors of the L2's line reads and
+  write-backs, the L2's data and single-bit tag error injection, the cluster collector's log and
+  NMI; not AXI timeouts, DMA or reset under traffic) and a smoke test
+  (`make test-cluster-smoke`). Cluster targets: L2 hit and upgrade latency measured (the
+  upgrade missed in channel), streaming missed, two-core IPC not measured (table below).
 
 What is not built yet is listed under Known issues below.
 
@@ -228,6 +231,10 @@ figures.
 | split-lock, split mode: each port set under its own environment at once (program pairs from ITCM and AXI memory, random programs, interrupts, DMA, D-cache, a core reset of one port set while the other runs; ftl / channel) | no mismatch | 9 of 9 / 9 of 9 pass | `make test-ls` (`ls_split_*`) |
 | lockstep unit alone, before placement (ftl / channel) | 425 MHz | 12,561 / 11,646 cells; setup slack +608.9 / +609.1 ps (WC), hold +30.8 ps (BC); with the former unit port budget (outputs due 30 % before the next edge), not run with the present one | `make synth-unit IB_UNIT=ib_lockstep` |
 | FP unit bench: operations checked against the RV32F reference model | >= 1,000,000 a run, every rounding mode | 1,000,007, no mismatch; 1,372 of 1,372 cover bins (operation x rounding mode x operand class, x flags) | `make test-fpu` |
+| cluster: L1 D-cache miss that hits in the L2, from the miss to the critical word answered to the core (ftl / channel) | <= 14 cycles | 9 / 9 (7 / 7 from the coherent request's handshake to the critical beat), 16 per core | `make test-cluster-ftl-cl_l2lat`, `-channel-cl_l2lat` |
+| cluster: store to a line Modified in the other core, from its L1 miss to the answer that makes the line unique (ftl / channel) | <= 40 cycles | 35 / missed: 43 (known issue), 16 per core | `make test-cluster-ftl-cl_upg`, `-channel-cl_upg` |
+| cluster: both cores streaming L2 hits, cycles per line per core (ftl / channel) | 4 / 8 | missed: 10.47 / 20.59 (each L1 keeps at most its MSHRs' requests outstanding; known issue) | `make test-cluster-ftl-cl_stream`, `-channel-cl_stream` |
+| cluster: two cores running dc_ftl_ipc with private data through the L2 | >= 90 % of one core | not measured | - |
 | L2 unit bench (`ib_l2` alone): two L1 agents with MESI reference caches on few and many lines, AXI slave with reordering, SLVERR and a per-ID exclusive monitor, flush by address and whole (ftl / channel) | no mismatch | 88 of 88 runs pass: seeds 1 to 3 per random mode and configuration and one run from a random initial state each (3,000 operations per core: 1,663 to 2,351 / 1,750 to 1,927 checked fills a run, 20,000 to 31,000 cycles), the directed flush, exclusive-pair and victim-selection modes, 34 short runs from random initial states per configuration | `make test-l2` |
 | FP unit alone, before placement (ftl) | 425 MHz | 17,915 cells (2,213.9 um2); setup slack +351.7 ps from inputs, +1058.2 ps register to register, +493.3 ps to outputs (WC); hold +30.8 ps (BC); with the former unit port budget, not run with the present one | `make synth-unit IB_UNIT=ib_fpu` |
 | EX stage, CSR file and debug triggers alone, before placement, with the unit port budgets (channel) | 425 MHz, every port within its budget | met: `ib_ex_stage` worst +47.8 ps (the load/store trigger results into their register; the WB result into the multiplier +423.1 ps), `ib_csr` +61.8 ps (`instret_i` into `minstret`), `ib_dbg_trig` +126.4 ps (WC); the LSU's and issue stage's feed-through ports behind them missed (doc/known_issues.rst) | `make synth-unit IB_UNIT=<unit> IB_CFG=channel` |
@@ -294,7 +301,9 @@ only); the channel layout has run for 14 of its units with the current port budg
 `ib_me_stage`, `ib_fault` and `ib_dbg_trig` among them; `ib_commit` fails setup by 22.8 ps; `ib_tcm_ctrl`
 misses its budget before placement), not for the rest of the core's; both caches speak the
 coherent L1 interface (the D-cache with the MESI states), and the two-core cluster is built and
-run by its bench (`make test-cluster`);
+run by its bench (`make test-cluster`), where streaming of L2 hits (10.47 / 20.59 cycles per
+line, targets 4 / 8) and, in channel, the upgrade latency (43 cycles, target 40) miss their
+targets (`cl_stream`, `cl_upg`, known failing) and the two-core IPC is not measured;
 in split mode each port set runs under its own environment (`ls_split_*`); one planted fault
 (M05) is waived; an interrupt waits for the B of an SC's or AMO's exclusive write on
 non-cacheable AXI memory (33 cycles with B 10 cycles after the last W: `irq_dc_xlat`, known
