@@ -394,6 +394,6 @@ beat (16 in ftl, 32 in channel) and as many in the cores' own collectors (8 and 
 after it until the handler clears it; ``cl_l2inj`` the corrected and the uncorrected record;
 ``cl_l2tag`` one corrected record, none after the row's rewrite.
 
-Not simulated: a double-bit tag error, the L2's AXI timeouts, ``CLNMI`` naming core 1, NMIs from the
-pins, DMA through the TCM slave ports, reset under traffic, the two-core IPC and the rest listed
-in :doc:`known_issues`.
+Not simulated: a double-bit tag error, the L2's AXI timeouts, ``CLNMI`` naming core 1, NMIs
+from the pins, DMA through the TCM slave ports, reset under traffic, the two-core IPC and the
+rest listed in :doc:`known_issues`.

@@ -182,7 +182,8 @@ released at P3 when the pass ends without a response; a queue sends its line one
 (critical word first, in wrap order) when the core's response channel is granted to it. A
 transaction's beats are never interleaved with another's on one core's channel.
 
-Latency of an L1 miss that hits in the L2, counted from the stages: the request handshake at the port, its queue 1 cycle, P0 to P4 4 cycles, the response
+Latency of an L1 miss that hits in the L2, counted from the stages: the request handshake at
+the port, its queue 1 cycle, P0 to P4 4 cycles, the response
 queue and the registered response channel 2 cycles: the critical word is on ``rsp_o`` 7 cycles
 after the request handshake. The target, with the L1's own cycles, is 14 cycles from the L1's
 miss to its critical word. Measured in the cluster (``make test-cluster-ftl-cl_l2lat`` and

@@ -1272,7 +1272,8 @@ reading its own older store, two AMOs reading one store, a store between a paire
 value never stored, a value stored only later) must each fail.
 
 What was run on this source: ``make test-cluster-ftl`` and ``make test-cluster-channel`` (the
-runs of ``make test-cluster``): 39 passed, 0 failed, 3 known failing (``cl_stream`` in both
+runs of ``make test-cluster``; ``cl_l2tag`` by its own targets after them): 39 passed, 0 failed,
+3 known failing (``cl_stream`` in both
 configurations, ``cl_upg`` in channel; :doc:`known_issues`, failing tests), the fourteen
 earlier programs with the cycle counts below, unchanged by the measurement monitor and the bus
 error checker. ``make test-cluster-ls`` was not rerun with them (it runs none of the new
