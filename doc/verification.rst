@@ -1319,8 +1319,10 @@ NoSnoop accesses, instruction fills and a committed store's refill. Two faults p
 ``ib_cluster_regs`` (ftl) were caught: MTIP 16 counts late (``cl_tmsip``: the page model's
 "MTIP low" at cycle 2,436) and ``L2CNT_SNOOP`` counting back-invalidations (``cl_l2ctl``: its
 check 6 at cycle 3,457, before the bench's bounds are judged at the end); the other new checks
-were not validated by planted faults, nor were the measurement monitor and the bus error
-checker.
+were not validated by planted faults, nor was the measurement monitor. The bus error
+checker's rule was: with the L2's line-fill error flag tied low in a copy of ``ib_l2_axi`` (ftl),
+``cl_buserr`` failed at cycle 979 (core 0's load of 0x8038_0004 retired, a load access fault
+was expected).
 
 FP unit bench
 -------------
