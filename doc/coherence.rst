@@ -459,7 +459,7 @@ bench acknowledges failed fills too: ``make test-l2`` passes (88 runs, both conf
 In ftl and channel, ``make test-top-<cfg>-<test>`` for the 19 ``dc_*``
 tests of ``TB_DC_TESTS`` and ``fault_axi_d`` pass, their logs identical, cycle for cycle, to
 those of the source before these changes (the bridge of ``ib_top`` answers no upgrade with an
-error). ``make test-cluster`` passes (14 runs, both configurations; ``cl_sb`` in channel
-passes too and stays listed in ``CL_KNOWN_FAIL``); none of its tests answers a bus error
-(:doc:`known_issues`). Not run on this source: the rest of ``make test-top``, ``make test-ls``,
+error). ``make test-cluster`` passed (14 runs, both configurations) on that source. The
+cluster bench's bus-error tests (``cl_buserr``, ``cl_wrerr``, :doc:`cluster`, *Verification*)
+came later and are not part of that run. Not run on that source: the rest of ``make test-top``, ``make test-ls``,
 coverage, formal and mutants.
