@@ -431,18 +431,38 @@ Caches and AXI masters
   timeout, or two timeouts) are serialized by the bridge's response channel, the second one
   cycle or more later (held per ID); no test makes the two coincide (``make test-dcache`` and
   ``fault_axi_d`` time out one write at a time); the rule is reasoned.
-* D-cache: an AMO, SC or cache-block operation or FENCE.I answered "again" completes at the
-  first execution after which no interrupt is requested until the work it then starts has ended
-  (:doc:`dcache`, forward progress; ``irq_dc_fencei``, ``irq_amo_evict``, ``irq_amo_nc``).
-  What a handler can still undo at every take: a ``cbo.clean`` or ``cbo.flush`` of a line the
-  handler writes, or a FENCE.I behind lines the handler dirties, needs the write-backs of those
-  lines without an interrupt (a handler that stores to more lines needs a longer window); an
-  AMO's line that the handler itself flushes or invalidates (a CBO or whole-cache operation on
-  it) is refilled again; a handler's own exclusive access or store to a non-cacheable AMO's
-  word makes the AMO read again; in a coherent configuration snoops that take the line each time
-  undo an AMO's or SC's refill or upgrade (the pinned way is a victim choice only). These cases
-  are reasoned, not run. An AMO whose own refill failed faults on its next lookup only if that is
-  the next lookup of the sequenced port and of the same line; otherwise it refills again.
+* D-cache: an AMO, SC or cache-block operation or FENCE.I answered "again" completes at the first
+  execution after which no interrupt is requested until the work it then starts has ended
+  (:doc:`dcache`, forward progress; ``irq_dc_fencei``, ``irq_amo_evict``, ``irq_amo_nc``). What a
+  handler can still undo at every take: a ``cbo.clean`` or ``cbo.flush`` of a line the handler
+  writes, or a FENCE.I behind lines the handler dirties, needs the write-backs of those lines
+  without an interrupt (a handler that stores to more lines needs a longer window); an AMO's line
+  that the handler itself flushes or invalidates (a CBO or whole-cache operation on it) is refilled
+  again; a handler's own exclusive access or store to a non-cacheable AMO's word makes the AMO read
+  again; in a coherent configuration snoops that take the line each time undo an AMO's or SC's
+  refill or upgrade (the pinned way is a victim choice only). With takes some thirty times the take
+  cost apart these cases complete, each take aimed at the work it would undo (both configurations,
+  ``make test-top-<cfg>-irq_amo_flush``, ``-irq_cbo_dirty``, ``-irq_walk_wide``, ``-irq_amo_ncst``,
+  ``make test-cluster-<cfg>-cl_amo_prog``; figures ftl, channel): ``irq_amo_flush`` (48 AMOs and 32
+  LR/SC increments whose line the handler flushes or cleans, a take at most every 1,500 cycles
+  raised at the operation's refill: each done after at most one take, worst 282 and 270 cycles from
+  the previous operation against the bound 510 and 526), ``irq_cbo_dirty`` (64 ``cbo.clean`` and
+  ``cbo.flush`` of a line the handler makes dirty, the take raised at the CBO's write-back: at most
+  one take each, worst 299 and 287 cycles, memory holds the handler's and the program's words at
+  each CBO's retirement), ``irq_walk_wide`` (FENCE.I and the ``mcachectl`` clean-all under handlers
+  that dirty 16 lines, takes 1,200 to 1,800 cycles apart raised at a walk's write-back: every round
+  within its bound, worst FENCE.I round 465 and 993 cycles against bounds of 3,544 to 4,104 and
+  3,484 to 4,044, worst clean-all round 304 and 996 against 1,552 to 1,776 and 1,492 to 1,716) and,
+  for snoops, ``cl_amo_prog`` (two cores, 300 turns of AMOs on one word, on the two halves of one
+  line and on neighbouring lines, and LR/SC increments of one word, then 200 back-to-back LR/SC
+  increments, random memory latency: worst AMO 103 and 108 cycles against 600, worst LR/SC increment
+  70 and 90 against 2,400, no SC failed) and ``irq_amo_ncst`` (32 AMOs on non-cacheable memory whose
+  word the handler loads and stores, the take raised at the exclusive read: at most one take each, 3
+  takes, worst 352 and 332 cycles against 552). Not run: a take interval shorter than the work (the
+  operation then does not complete, as the rule says), and a handler's own exclusive access (LR, SC,
+  AMO) to a non-cacheable AMO's word (reasoned). An AMO whose own refill failed faults on its next
+  lookup only if that is the next lookup of the sequenced port and of the same line; otherwise it
+  refills again.
 * D-cache: FENCE and FENCE.I, and the start of an AMO or SC on the D-cache, wait for the
   D-cache's flag of performed stores (``wr_idle_o``), which is low for two cycles after any
   store drained to the D-cache, also one that hits a unique line: such a fence or atomic
@@ -797,7 +817,12 @@ Two-core cluster
   to the other core only once the MSHR has written its line, so a read of that line through the
   other core's abstract command could return the older value if it reached the L2 first
   (reasoned from the command's completion rule, not tested; the APB round trips between the two
-  commands make it unlikely).
+  commands make it unlikely). The same core's later accesses see the write: tested in ``ib_top``
+  by ``dbg_absord`` (``make test-top-<cfg>-dbg_absord``, both configurations: an abstract read of
+  the word at once after each write, 8 of 9 of them within 120 cycles of the write's refill
+  read, into missing lines and behind a dirty victim, and 4 of 4 within 100 cycles of an
+  uncached posted store's AW; a resume at once after a write, the program's first load of the
+  word checked by the reference model).
 * Cluster bench: ``ib_l2_dec``'s deferred assertions (``a_one_hit`` first) are not gated by
   reset and judge the L2's pipeline registers before the first reset edge has reached them:
   from a random initial state (``+verilator+rand+reset+2``) ``a_one_hit`` failed at time 0 in

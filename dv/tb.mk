@@ -79,6 +79,8 @@ TB_CLASS_PROGS += irq_amo_evict irq_amo_nc
 # interrupt source) and the trace input FIFO's throughput (trace_call, trace_addi, under
 # trace_tput).
 TB_CLASS_PROGS += ras_calls trace_call trace_addi
+# Forward progress and order probes (programs of the tests of the same names).
+TB_CLASS_PROGS += irq_amo_flush irq_walk_wide irq_cbo_dirty irq_amo_ncst dbg_absord
 TB_FP_PROGS := $(filter-out fp_off $(TB_CLASS_PROGS),$(filter fp_%,$(TB_PROGS)))
 TB_PROG_TESTS := $(addprefix prog:,$(filter-out $(TB_CLASS_PROGS) $(TB_FP_PROGS),$(TB_PROGS)))
 # D-cache, uncached and device paths, AXI4 data master (programs dc_* run under their classes).
@@ -124,6 +126,13 @@ TB_TESTS += irq_amo_evict irq_amo_nc
 TB_TESTS += ras_reset ras_reset_s2 ras_reset_s3 ras_reset_s4 trace_tput
 # Interrupt latency behind exclusive accesses on non-cacheable AXI memory (requirement 3).
 TB_TESTS += irq_dc_xlat
+# Forward progress under handlers that undo an operation's started work, at intervals some
+# thirty times a take: an AMO and an LR/SC loop whose line the handler flushes or cleans,
+# FENCE.I and the mcachectl clean-all under handlers that dirty 16 lines, cbo.clean and
+# cbo.flush of a line the handler dirties, an AMO on non-cacheable memory whose word the
+# handler writes; abstract memory writes followed at once by reads and by a resume (bounds in
+# the tests' headers).
+TB_TESTS += irq_amo_flush irq_walk_wide irq_cbo_dirty irq_amo_ncst dbg_absord
 # Instruction trace (decoder and checks of dv/model/ib_trace_*, doc/trace.rst).
 TB_TRACE_TESTS := trace_prog:ftl_kernel trace_prog:c_mix trace_prog:traps trace_prog:irq_nest \
                   trace_prog:rvc trace_prog:trace_mix axi-trace_prog:trace_mix trace_rand \

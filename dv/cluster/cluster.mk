@@ -27,6 +27,11 @@ CL_TESTS += cl_sb_miss cl_mp_miss
 CL_ARGS_cl_sb_miss := +CL_LAT_MIN=2 +CL_R_GAP_PCT=0 +CL_STALL_PCT=0
 CL_ARGS_cl_mp_miss := $(CL_ARGS_cl_sb_miss)
 
+# Forward progress of AMOs and LR/SC loops whose lines the other core's snoops take (the same
+# word, false sharing, neighbouring lines; run from the ITCMs): each AMO and each LR/SC
+# increment within its bound (the program's header).
+CL_TESTS += cl_amo_prog
+
 TB_SW_LAYOUT_cl := -T $(TB_CASES)/ib_link_cluster.ld -Wl,--defsym=CODE_ORG=0x80000000 \
                    -Wl,--defsym=SHARED_ORG=0x80100000 -Wl,--defsym=DTCM_ORG=0x10000000 \
                    -Wl,--defsym=DTCM_LEN=0x2000

@@ -29,6 +29,13 @@ class ib_test_select;
     ib_test_irq_dc_fencei  t_irq_dc_fencei;
     ib_test_irq_amo_evict  t_irq_amo_evict;
     ib_test_irq_amo_nc     t_irq_amo_nc;
+    // Forward progress and order probes: a handler that flushes the AMO's line, handlers that
+    // dirty many lines or the CBO's line, abstract writes followed by reads and a resume.
+    ib_test_irq_amo_flush  t_irq_amo_flush;
+    ib_test_irq_walk_wide  t_irq_walk_wide;
+    ib_test_irq_cbo_dirty  t_irq_cbo_dirty;
+    ib_test_irq_amo_ncst   t_irq_amo_ncst;
+    ib_test_dbg_absord     t_dbg_absord;
     ib_test_axi_excl       t_axi_excl;
     ib_test_axi_excl_race  t_axi_excl_race;
     ib_test_axi_excl_sc    t_axi_excl_sc;
@@ -206,6 +213,26 @@ class ib_test_select;
       "irq_amo_nc": begin
         t_irq_amo_nc = new(vifs);
         return t_irq_amo_nc;
+      end
+      "irq_amo_flush": begin
+        t_irq_amo_flush = new(vifs);
+        return t_irq_amo_flush;
+      end
+      "irq_walk_wide": begin
+        t_irq_walk_wide = new(vifs);
+        return t_irq_walk_wide;
+      end
+      "irq_cbo_dirty": begin
+        t_irq_cbo_dirty = new(vifs);
+        return t_irq_cbo_dirty;
+      end
+      "irq_amo_ncst": begin
+        t_irq_amo_ncst = new(vifs);
+        return t_irq_amo_ncst;
+      end
+      "dbg_absord": begin
+        t_dbg_absord = new(vifs);
+        return t_dbg_absord;
       end
       "lr_sc_dma": begin
         t_lrsc = new(vifs);
