@@ -20,7 +20,7 @@
 class ib_test_irq_amo_flush extends ib_test_irq_axi_base;
 
   localparam int unsigned NAmo = 48;
-  localparam int unsigned NLrsc = 32;
+  localparam int unsigned NLrsc = 48;
   localparam int unsigned NOps = NAmo + NLrsc;
   localparam int unsigned RLat = 20;
   localparam int unsigned BLat = 10;

@@ -18,7 +18,7 @@
 // + 0x100 per handler run) and the reference model.
 class ib_test_irq_amo_ncst extends ib_test_irq_axi_base;
 
-  localparam int unsigned NAmo = 32;
+  localparam int unsigned NAmo = 64;
   localparam int unsigned RLat = 20;
   localparam int unsigned BLat = 10;
   localparam int unsigned Gap = 1500;

@@ -16,7 +16,7 @@
 #include "ib_dc_asm.h"
 
 #define NAMO 48
-#define NLRSC 32
+#define NLRSC 48
 #define AMO_ADDR (DC_BASE + 0x3000)
 
   .text

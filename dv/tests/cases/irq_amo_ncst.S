@@ -14,7 +14,7 @@
 #include "ib_irq_asm.h"
 #include "ib_dc_asm.h"
 
-#define NAMO 32
+#define NAMO 64
 #define NC_BASE (DC_BASE + 0x2000)
 
   .text
