@@ -443,7 +443,7 @@ Caches and AXI masters
   refill or upgrade (the pinned way is a victim choice only). With takes some thirty times the take
   cost apart these cases complete, each take aimed at the work it would undo (both configurations,
   ``make test-top-<cfg>-irq_amo_flush``, ``-irq_cbo_dirty``, ``-irq_walk_wide``, ``-irq_amo_ncst``,
-  ``make test-cluster-<cfg>-cl_amo_prog``; figures ftl, channel): ``irq_amo_flush`` (48 AMOs and 32
+  ``make test-cluster-<cfg>-cl_amo_prog``; figures ftl, channel): ``irq_amo_flush`` (48 AMOs and 48
   LR/SC increments whose line the handler flushes or cleans, a take at most every 1,500 cycles
   raised at the operation's refill: each done after at most one take, worst 282 and 270 cycles from
   the previous operation against the bound 510 and 526), ``irq_cbo_dirty`` (64 ``cbo.clean`` and
@@ -456,8 +456,8 @@ Caches and AXI masters
   for snoops, ``cl_amo_prog`` (two cores, 300 turns of AMOs on one word, on the two halves of one
   line and on neighbouring lines, and LR/SC increments of one word, then 200 back-to-back LR/SC
   increments, random memory latency: worst AMO 103 and 108 cycles against 600, worst LR/SC increment
-  70 and 90 against 2,400, no SC failed) and ``irq_amo_ncst`` (32 AMOs on non-cacheable memory whose
-  word the handler loads and stores, the take raised at the exclusive read: at most one take each, 3
+  70 and 90 against 2,400, no SC failed) and ``irq_amo_ncst`` (64 AMOs on non-cacheable memory whose
+  word the handler loads and stores, the take raised at the exclusive read: at most one take each, 5
   takes, worst 352 and 332 cycles against 552). Not run: a take interval shorter than the work (the
   operation then does not complete, as the rule says), and a handler's own exclusive access (LR, SC,
   AMO) to a non-cacheable AMO's word (reasoned). An AMO whose own refill failed faults on its next
