@@ -115,16 +115,90 @@ set ib_port_budget {
   ib_dcache      rd_valid_i      in  0.73 {from ib_lsu dc_valid_o}
   ib_dcache      rd_req_i        in  0.81 {from ib_lsu dc_req_o}
   ib_lsu         dc_deny_o       out 0.36 {PMP denial of the ME read (118 ps after me_trig_i)}
-  ib_lsu         dc_live_o       out 0.34 {ME read's uop live (90 ps after me_valid_i)}
-  ib_lsu         dc_oldest_o     out 0.36 {ME read's uop oldest (132 ps after me_valid_i)}
+  ib_lsu         dc_live_o       out 0.36 {ME read's uop live (110 ps after me_valid_i)}
+  ib_lsu         dc_oldest_o     out 0.38 {ME read's uop oldest (150 ps after me_valid_i)}
   ib_dcache      rd_deny_i       in  0.36 {from ib_lsu dc_deny_o}
-  ib_dcache      rd_live_i       in  0.34 {from ib_lsu dc_live_o}
-  ib_dcache      rd_oldest_i     in  0.36 {from ib_lsu dc_oldest_o}
+  ib_dcache      rd_live_i       in  0.36 {from ib_lsu dc_live_o}
+  ib_dcache      rd_oldest_i     in  0.38 {from ib_lsu dc_oldest_o}
   ib_lsu         dcs_valid_o     out 0.48 {D-cache sequence request, held by a DMA write to its
                                            word (dma_wr_i, 418 ps after it)}
   ib_lsu         dcs_req_o       out 0.34 {with dcs_valid_o (84 ps after data_priv_i)}
   ib_dcache      dcs_valid_i     in  0.48 {from ib_lsu dcs_valid_o}
   ib_dcache      dcs_req_i       in  0.34 {from ib_lsu dcs_req_o}
+  ib_dcache      pma_i           in  0.15 {memory attribute registers of ib_mem_attr (cfg_q, base_q,
+                                           mask_q; ib_local_sub's glue)}
+  ib_dcache      ms_line_i       in  0.20 {MSHR line register (ib_dcache_mshr line_q, ib_dcache_l1's
+                                           glue)}
+  ib_dcache      ms_way_i        in  0.20 {MSHR way register (way_q, ib_dcache_mshr)}
+  ib_dcache      ms_has_store_i  in  0.20 {MSHR register has_store_q (ib_dcache_mshr)}
+  ib_dcache      ms_fb_line_i    in  0.20 {MSHR register fbl_q (ib_dcache_mshr)}
+  ib_dcache      ms_active_i     in  0.22 {MSHR state register compared with idle (ib_dcache_mshr)}
+  ib_dcache      ms_upg_i        in  0.22 {MSHR op_q and fbl_q, two gates (ib_dcache_mshr)}
+  ib_dcache      ms_merge_ok_i   in  0.22 {the inverse of ms_upg_i (ib_dcache_mshr)}
+  ib_dcache      wb_line_i       in  0.20 {write-back line registers (ib_dcache_wbb line_q, through
+                                           ib_dcache_wbuf; ib_dcache_l1's glue)}
+  ib_dcache      wb_index_i      in  0.20 {write-back set registers (ib_dcache_wbb index_q)}
+  ib_dcache      wb_way_i        in  0.20 {write-back way registers (ib_dcache_wbb way_q)}
+  ib_dcache      wb_busy_i       in  0.22 {write-back state registers compared with idle
+                                           (ib_dcache_wbb)}
+  ib_dcache      dcs_gnt_o       out 0.91 {sequence grant behind the read request's priority
+                                           (372 ps after rd_valid_i), to ib_lsu dcs_gnt_i}
+  ib_dcache      st_gnt_o        out 0.90 {drained store's grant behind the read request (233 ps
+                                           after rd_valid_i), to ib_lsu drain_gnt_i (at 96 %,
+                                           through ib_cpu's glue)}
+  ib_dcache      rd_gnt_o        out 0.52 {read grant: the read's line against the write-back lines
+                                           (451 ps after wb_line_i; 245 ps after rd_oldest_i), to
+                                           ib_lsu dc_gnt_i}
+  ib_dcache      rd_rsp_valid_o  out 0.51 {ME answer: PMA and cache control check of the ME address
+                                           (826 ps after its register, 406 ps after cache_ctl_i),
+                                           to ib_lsu dc_rsp_valid_i}
+  ib_dcache      rd_rsp_o        out 0.52 {with rd_rsp_valid_o (1,083 ps after the data RAMs' clock:
+                                           SECDED correction), to ib_lsu dc_rsp_i}
+  ib_dcache      evict_valid_o   out 0.64 {ME miss's victim (1,238 ps after the RAMs' clock, 934 ps
+                                           after ms_line_i), to ib_lsu dc_evict_valid_i}
+  ib_dcache      evict_addr_o    out 0.64 {with evict_valid_o, to ib_lsu dc_evict_addr_i}
+  ib_dcache      evict_set_o     out 0.52 {tag parity error of the ME read (593 ps after pma_i), to
+                                           ib_lsu dc_evict_set_i}
+  ib_dcache      perf_miss_o     out 0.58 {event: ME miss (787 ps after ms_line_i), to ib_csr perf_i
+                                           (at 70 %)}
+  ib_dcache      err_o           out 0.55 {error events of the ME read (996 ps after the RAMs'
+                                           clock, 492 ps after cache_ctl_i), to ib_fault err_i}
+  ib_dcache      err_valid_o     out 0.55 {with err_o (1,095 ps after the RAMs' clock), to ib_fault
+                                           err_valid_i}
+  ib_dcache      wb_load_line_o  out 0.68 {ME miss's victim line, against the MSHRs' lines
+                                           (1,029 ps after ms_line_i), to ib_dcache_wbuf
+                                           (ib_dcache_l1's glue)}
+  ib_dcache      wb_load_o       out 0.66 {with wb_load_line_o (974 ps after ms_line_i)}
+  ib_dcache      wb_load_ev_o    out 0.66 {with wb_load_line_o (983 ps after ms_line_i)}
+  ib_dcache      wb_load_way_o   out 0.66 {with wb_load_line_o (974 ps after ms_line_i)}
+  ib_dcache      ms_alloc_o      out 0.61 {ME miss's MSHR allocation (858 ps after ms_line_i), to
+                                           ib_dcache_mshr (ib_dcache_l1's glue)}
+  ib_dcache      ms_store_o      out 0.58 {store merge into an MSHR (796 ps after ms_line_i)}
+  ib_dcache      ms_alloc_op_o   out 0.58 {with ms_alloc_o (793 ps after ms_line_i)}
+  ib_dcache      ms_alloc_way_o  out 0.53 {with ms_alloc_o (630 ps after pma_i)}
+  ib_dcache      ms_snp_take_o   out 0.39 {snoop line against the MSHRs' lines (350 ps after
+                                           ms_line_i), to ib_dcache_mshr}
+  ib_dcache      ms_st_wait_o    out 0.37 {drained store against the MSHRs' lines (299 ps after
+                                           ms_line_i), to ib_dcache_mshr}
+  ib_dcache      fill_done_o     out 0.41 {fill end (145 ps after ms_fill_req_i), to ib_dcache_mshr}
+  ib_dcache      uc_wr_o         out 0.51 {uncached write of the ME access (566 ps after pma_i), to
+                                           ib_dcache_ncpath (ib_dcache_l1's glue)}
+  ib_dcache      uc_rd_o         out 0.48 {uncached read of the ME access (519 ps after pma_i)}
+  ib_dcache      snp_res_o       out 0.47 {snoop result against the write-back lines (520 ps after
+                                           wb_line_i), to ib_dcache_snoop (ib_dcache_l1's glue)}
+  ib_dcache      snp_gnt_o       out 0.46 {snoop grant (272 ps after wb_copy_i), to ib_dcache_snoop}
+  ib_dcache      snp_buf_o       out 0.42 {with snp_res_o (418 ps after wb_line_i)}
+  ib_dcache      wb_load_snp_o   out 0.38 {with wb_load_o (83 ps after sl_free_i), to
+                                           ib_dcache_wbuf}
+  ib_lsu         dc_gnt_i        in  0.52 {from ib_dcache rd_gnt_o}
+  ib_lsu         dc_rsp_valid_i  in  0.51 {from ib_dcache rd_rsp_valid_o}
+  ib_lsu         dc_rsp_i        in  0.52 {from ib_dcache rd_rsp_o}
+  ib_lsu         dcs_gnt_i       in  0.91 {from ib_dcache dcs_gnt_o}
+  ib_lsu         dc_evict_valid_i in 0.64 {from ib_dcache evict_valid_o}
+  ib_lsu         dc_evict_addr_i in  0.64 {from ib_dcache evict_addr_o}
+  ib_lsu         dc_evict_set_i  in  0.52 {from ib_dcache evict_set_o}
+  ib_fault       err_i           in  0.55 {error events; the D-cache's from ib_dcache err_o, through
+                                           ib_local_sub's glue}
   ib_lsu         dev_valid_o     out 0.43 {device request of the ME uop masked by flush_i (291 ps
                                            after it)}
   ib_lsu         dev_req_o       out 0.34 {with dev_valid_o (84 ps after data_priv_i)}
