@@ -621,14 +621,15 @@ ports of ``ib_me_stage``, ``ib_commit`` and ``ib_dbg_trig`` with the ports at th
 in ``ib_ex_stage``, ``ib_lsu``, ``ib_csr`` and ``ib_idu``, every port of ``ib_ex_stage`` and
 ``ib_csr``, and the ports of ``ib_tcm_ctrl`` and ``ib_lsu``'s feed-through outputs with the
 ports at their other ends in ``ib_lsu``, ``ib_axi_slave``, ``ib_fetch``, ``ib_dcache`` and
-``ib_dev_bridge``. Each of the units of the first list, and ``ib_me_stage``, ``ib_commit``,
+``ib_dev_bridge``, and every port of ``ib_dcache`` with the ports at its other ends in ``ib_lsu``
+and ``ib_fault``. Each of the units of the first list, and ``ib_me_stage``, ``ib_commit``,
 ``ib_dbg_trig``, ``ib_ex_stage`` and ``ib_csr``, meets its budgets in OpenSTA on its
 synthesized netlist; ``ib_tcm_ctrl``, ``ib_lsu`` and ``ib_axi_slave`` do not (the TCM
-arbitration, below). An output due before 30 % is a register (its clock-to-output after
-synthesis is given) and gives the unit behind it the time of a path through that unit; the
-other receivers of the same net keep their ordinary arrival at 30 %, later than the output,
-which stays within the cycle. An output due after 30 % has its arrival entered at every
-receiving unit that is laid out.
+arbitration, below), nor ``ib_dcache`` (the LSU's EX request into its arrays, below). An output
+due before 30 % is a register (its clock-to-output after synthesis is given) and gives the
+unit behind it the time of a path through that unit; the other receivers of the same net keep their
+ordinary arrival at 30 %, later than the output, which stays within the cycle. An output due after
+30 % has its arrival entered at every receiving unit that is laid out.
 
 Clock reference of the port delays (``syn/ib_unit.sdc``): on a chip with balanced clock trees
 every register gets the same clock insertion delay, so the register that sends a unit's input,
@@ -690,11 +691,32 @@ The entries:
   (``axi_wr_err_o``, 989 ps, 43 %) and taken at 42 % by ``ib_lsu``, ``ib_axi_slave`` and
   ``ib_fetch``;
 * ``ib_lsu``'s other feed-through outputs: the ME read's PMP denial, live and oldest flags to
-  the D-cache (``dc_deny_o``, ``dc_live_o``, ``dc_oldest_o``, 34 to 36 %), the D-cache sequence
+  the D-cache (``dc_deny_o``, ``dc_live_o``, ``dc_oldest_o``, 36 to 38 %), the D-cache sequence
   request (``dcs_valid_o``, held by a DMA write to its word, 418 ps after ``dma_wr_i``, 48 %;
   ``dcs_req_o`` 34 %), both into ``ib_dcache``; the device request masked by the flush
   (``dev_valid_o``, 291 ps after ``flush_i``, 43 %; ``dev_req_o`` 34 %) into ``ib_dev_bridge``;
   two performance events (38 and 34 %), into ``ib_csr``'s ``perf_i`` (70 %);
+* the D-cache (``ib_dcache``, the lookup, engine and arrays of ``ib_dcache_l1``; its MSHRs,
+  write-back buffer, uncached path and snoop port are ``ib_dcache_l1``'s glue, not laid out
+  alone): the MSHRs' and write-back lines' registers arrive at 20 % (``ms_line_i``,
+  ``wb_line_i``, their ways and sets; 22 % through a state compare: ``ms_active_i``,
+  ``ms_upg_i``, ``wb_busy_i``), the memory attribute registers of ``ib_mem_attr`` at 15 %
+  (``pma_i``). Its outputs: the sequence grant and the drained store's grant behind the read
+  request's priority (``dcs_gnt_o`` 372 ps after ``rd_valid_i``, due at 91 %, taken by
+  ``ib_lsu``'s ``dcs_gnt_i`` at 91 %; ``st_gnt_o`` 233 ps after it, 90 %, into ``ib_lsu``'s
+  ``drain_gnt_i`` at 96 % through ``ib_cpu``'s glue); the read grant (``rd_gnt_o``, the read's
+  line against the write-back lines, 52 %); the ME answer (``rd_rsp_valid_o``, the PMA and
+  cache control check of the ME address, 826 ps after its register, 51 %; ``rd_rsp_o`` after
+  the data RAMs' SECDED correction, 1,083 ps after their clock, 52 %); the eviction
+  (``evict_valid_o``, ``evict_addr_o`` 64 %, ``evict_set_o`` 52 %), all taken by ``ib_lsu`` at
+  the same fractions; the miss event (58 %, into ``ib_csr``'s ``perf_i`` at 70 %); the error
+  events (``err_o``, ``err_valid_o``, 996 and 1,095 ps after the RAMs' clock, 55 %, taken by
+  ``ib_fault``'s ``err_i`` and ``err_valid_i`` at 55 %); and to ``ib_dcache_l1``'s glue the
+  ME miss's victim line, MSHR allocation and store merge (``wb_load_*_o`` 66 to 68 %,
+  ``ms_alloc_o`` 61 %, ``ms_store_o`` and ``ms_alloc_op_o`` 58 %, ``ms_alloc_way_o`` 53 %: the
+  ME miss against the MSHRs' lines, 1,029 ps after ``ms_line_i`` for the victim line), the
+  uncached read and write (48 and 51 %), the snoop answer and grant (42 to 47 %), the fill end
+  and the MSHR line matches (37 to 41 %);
 * the ME stage (``ib_me_stage``, wires and the flush mask around the WB register):
   ``ib_ex_stage``'s ME register, ME valid bits and multiplier result are due at 20 % (325, 114
   and 103 ps after synthesis; the ME register's memory slot carries the registered trigger
@@ -808,6 +830,31 @@ Measured with the TCM and LSU entries (same method): ``ib_tcm_ctrl`` meets every
 grant inputs above; ``ib_dev_bridge`` meets its new inputs (``dev_valid_i`` +1013.8 ps, whole
 unit +235.2 ps); ``ib_axi_slave`` meets its read-answer inputs (+1116.4 ps worst) and fails on
 the grants.
+
+Measured with the D-cache entries (same method, this source): ``ib_dcache`` (``make synth-unit
+IB_UNIT=ib_dcache IB_CFG=channel``: 26,209 cells and 4 ``fakeram_256x64``) meets every output
+entry (+30.7 ps worst) and every register-to-register path (+1017.5 ps) and fails only on the
+LSU's EX request into its arrays: -339.5 ps, 2,883 endpoints, all from ``rd_req_i`` (81 %) or
+``rd_valid_i`` (73 %): the read register of the flop tags (-339.5 ps; the set index selected
+from the request, decoded and the 64-entry read multiplexer behind it), the write enables of
+every tag flop (-288.8 ps; the one-port address of ``ib_ram_sp`` selects the read index when
+no write is made, so the write decode is behind the request too), the line state read
+registers (-207.0 ps), the data RAMs' address pins (-59.4 ps) and the lookup's address
+register (-25.0 ps). That is the EX address chain (forwarded base register at 55 %, the LSU's
+address add and region decode, then the set index into the arrays), longer than the cycle: an
+RTL path, not a missing entry. Against the ordinary budget it had failed by -1383.5 ps
+(``rd_valid_i`` to ``dcs_gnt_o``), every feed-through and every late output. ``ib_fault``
+(``make synth-unit IB_UNIT=ib_fault IB_CFG=channel``, 22,200 cells) meets every path with
+``err_i`` at 55 % (+138.8 ps worst; ``err_i`` into its log +989.0 ps). ``ib_lsu`` (``make
+synth-unit IB_UNIT=ib_lsu IB_CFG=channel``, 7,223 cells) takes the D-cache's outputs into its
+registers with +48.3 ps or more (``dcs_gnt_i``), and its ``dc_live_o`` and ``dc_oldest_o``
+meet their entries at 36 and 38 % (110 and 150 ps after ``me_valid_i``), but the D-cache's
+answer at 51 % runs into its ME stall (``me_stall_o``, due at 50 %, 279 ps after
+``dc_rsp_valid_i``): -401.7 ps, the advance chain (the stall would need the answer by 34 %).
+Its other failing paths are not D-cache ports except ``ex_adv_i`` to ``dc_valid_o``
+(-164.5 ps: the read request leaves ``ib_lsu`` at 80 %, after its entry of 73 %, also the
+advance chain); the TCM grants, ``ex_rs1_i`` to ``dtcm_valid_o`` and ``itcm_valid_o``
+(-173.5 and -130.3 ps) and ``flush_i`` to ``perf_dev_wait_o`` (-65.1 ps).
 
 The other units keep the ordinary budget on every port except where they are the receiving
 end of an entry, until their own feed-through ports are measured in the same way; a
@@ -995,6 +1042,10 @@ buffer (its run with the ideal reference stopped at the repair's limit: 5,010 ho
 2,058 endpoints); 0 DRC violations, 0 unrouted nets (counted as the earlier runs did, from the
 router's net counts: this run predates the count on the routed design).
 Not laid out with these constraints: the other units of ``IB_PNR_UNITS`` not in the table; the figures of the earlier table below are of the weaker constraints.
+``ib_dcache``: ``make pnr-ib_dcache SYN_CORES=4`` was started on this source with the D-cache
+entries (port budget, above) and had not finished when this chapter was written, so it has no
+figure here; its synthesized netlist fails by -339.5 ps before placement (the LSU's EX request
+into the arrays, an RTL path), so the run cannot pass sign-off on this source.
 
 Earlier results, under the constraints before this chapter's budget rule (outputs due at 70 % of
 the cycle, inputs at 30 %, port delays without minimum, no output load, the crossings not

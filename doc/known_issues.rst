@@ -79,12 +79,24 @@ Failing tests and missed targets
   ``ib_fetch`` ``imem_gnt_i`` -331.7 ps, ``imem_dbl_gnt_i`` -695.1 ps; each ``make synth-unit``
   with ``IB_CFG=channel``, before placement); it was not laid out with the entries (time; its
   earlier layout without them did not finish). ``ib_lsu`` has its feed-through entries and
-  fails only on those grant inputs; not laid out.
+  fails on those grant inputs, on ``ex_rs1_i`` to ``dtcm_valid_o`` and ``itcm_valid_o``
+  (-173.5 and -130.3 ps), ``flush_i`` to ``perf_dev_wait_o`` (-65.1 ps) and the advance chain
+  (``ex_adv_i`` to ``dc_valid_o``, -164.5 ps, and the D-cache's answer, below); not laid out.
+  ``ib_dcache`` has its port budget entries, with its partners' in ``ib_lsu`` and ``ib_fault``
+  (``make synth-unit IB_UNIT=ib_dcache IB_CFG=channel``: 26,209 cells and 4 macros, every
+  output +30.7 ps or more, register to register +1017.5 ps), and fails before placement by
+  -339.5 ps (2,883 endpoints) only on the LSU's EX request (``rd_req_i`` at 81 %,
+  ``rd_valid_i`` at 73 %) into its flop tags' read register and write enables, line state read
+  registers, data RAM addresses and lookup address register: the EX address chain, an RTL
+  path. ``make pnr-ib_dcache`` was started on this source and had not finished when this was
+  written; with that chain it cannot pass sign-off. With the D-cache's answer entered at its
+  measured 51 %, ``ib_lsu``'s ME stall (due at 50 %) fails from it by -401.7 ps (``make
+  synth-unit IB_UNIT=ib_lsu IB_CFG=channel``): the advance chain.
   The other units are not laid out with these constraints: the earlier layouts of the three
   I-cache units and ``ib_commit`` were made under the weaker budget (outputs due at 70 %, no
   port hold, no crossing bound) and do not count; ``ib_ex_stage``, ``ib_lsu``, ``ib_csr``,
-  ``ib_idu``, ``ib_fetch``, ``ib_trace``, ``ib_dcache`` (now the coherent
-  D-side's parts) and the I-cache's arrays and line-fill buffer were never laid out.
+  ``ib_idu``, ``ib_fetch``, ``ib_trace`` and the I-cache's arrays and line-fill buffer were
+  never laid out.
   ``ib_icache_lookup`` has no clock port and no stated budget yet, so every path through it
   fails the ordinary 30 % in, 30 % out budget.
 * Unit budget exceeded (``make synth-hier IB_CFG=channel`` with the third set of changes, the
@@ -253,11 +265,13 @@ Weaknesses
   any wire): ``ib_idu``'s ``de_take_o`` and issue events behind the EX advance (``ex_ready_i`` at
   73 %: -1254.8 ps) and its ``is_valid_o`` behind the EX destinations (``ex_dst_i`` at 35 %:
   -450.1 ps); ``ib_lsu``'s D-cache request behind the EX advance (``ex_adv_i`` at 73 % to
-  ``dc_valid_o``, -1129.7 ps, measured before ``dc_valid_o`` had its entry at 73 %; not measured
-  with both entries); the LSU's EX request to a TCM from the forwarded base register (607 ps
-  after ``ex_rs1_i``, entered at 74 and 81 %), the TCM's combinational bank arbitration and the
-  requester's grant register or the RAM's write data (-442.3 ps in ``ib_tcm_ctrl``, -282.3 ps in
-  ``ib_lsu``, -331.7 ps in ``ib_fetch``, -258.7 ps in ``ib_axi_slave``). The advance chain (LSU
+  ``dc_valid_o`` due at 73 %: -164.5 ps); the LSU's EX request to a TCM from the forwarded
+  base register (607 ps after ``ex_rs1_i``, entered at 74 and 81 %), the TCM's combinational bank
+  arbitration and the requester's grant register or the RAM's write data (-442.3 ps in
+  ``ib_tcm_ctrl``, -282.3 ps in ``ib_lsu``, -331.7 ps in ``ib_fetch``, -258.7 ps in
+  ``ib_axi_slave``); the same EX request into the D-cache's flop tags, line state and data RAM
+  addresses (-339.5 ps in ``ib_dcache``); the D-cache's ME answer (51 %) into the LSU's ME stall
+  (-401.7 ps in ``ib_lsu``). The advance chain (LSU
   ME stall at 50 %, EX advance, ``ib_ex_stage`` ``ex_ready_o`` at 70.3 % after synthesis, IS
   take, DE take to fetch) and the EX address chain (WB result, forwarding, address add, TCM
   request and grant) are each longer than one cycle across their units: RTL paths that entries
