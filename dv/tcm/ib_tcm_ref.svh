@@ -286,8 +286,10 @@ class ib_tcm_ref;
     bit drain_starves;
     bit scrub_starves;
     int served;
+    // The core ports' writes are deferred (written from the bank's registers in the next cycle)
+    // and are never the write select.
     for (int unsigned p = 0; p < NumPorts; p++) begin
-      wr[p] = req[p] && bank_of[p] == b && vport[p].req.we;
+      wr[p] = req[p] && bank_of[p] == b && vport[p].req.we && p != PCoreA && p != PCoreB;
     end
     axi_starves   = starve_axi[b] && req[PAxi] && bank_of[PAxi] == b;
     drain_starves = starve_drain[b] && req[PDrain] && bank_of[PDrain] == b;
@@ -616,18 +618,28 @@ class ib_tcm_ref;
     new_data       = '{64'd0, 64'd0};
     new_data_port  = '{1'b0, 1'b0};
     new_word       = '{0, 0};
-    // Injection carrier: the selected write of a bank, with a byte enabled, by core A, core B,
-    // the drain or the AXI slave (bank 0's when both banks have one); applied when that write
-    // is granted.
+    // Injection carrier: the selected write of a bank, with a byte enabled, by the drain or the
+    // AXI slave (bank 0's when both banks have one); applied when that write is granted. When no
+    // bank has one: a granted core write with a byte enabled (bank 0's first), which the bank
+    // writes in the next cycle.
     inj_bank       = -1;
     if (verr.inject_arm === 1'b1 && !inj_used) begin
       bit car       [2];
       int flip_bank;
       for (int b = 0; b < 2; b++) begin
-        car[b] = wcand[b] >= 0 && wcand[b] != PScrub && vport[wcand[b]].req.be != '0;
+        car[b] = wcand[b] >= 0 && wcand[b] != PScrub && wcand[b] != WinFix
+              && vport[wcand[b]].req.be != '0;
       end
       flip_bank = car[0] ? 0 : (car[1] ? 1 : -1);
       if (flip_bank >= 0 && winner[flip_bank] == wcand[flip_bank]) inj_bank = flip_bank;
+      if (flip_bank < 0) begin
+        for (int b = 1; b >= 0; b--) begin
+          if ((winner[b] == PCoreA || winner[b] == PCoreB) && vport[winner[b]].req.we
+              && vport[winner[b]].req.be != '0) begin
+            inj_bank = b;
+          end
+        end
+      end
     end
     for (int unsigned p = 0; p < NumPorts; p++) begin
       ib_pkg::ib_tcm_req_t            r;
@@ -724,6 +736,8 @@ class ib_tcm_ref;
           end
         end
         if (dropped) dropped_merges++;
+        // A core port's write is deferred: the bank writes it in the next cycle (busy).
+        if ((p == PCoreA || p == PCoreB) && r.be != '0) rmw = 1'b1;
         if (rmw) begin
           busy_n[bank_of[p]] = 1'b1;
           rmw_grants++;

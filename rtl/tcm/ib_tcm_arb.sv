@@ -35,6 +35,11 @@ module ib_tcm_arb
     // Arbitration result
     output logic [NumBanks-1:0][NumReq-1:0] bank_req_o,  // requests of each bank
     output logic [NumBanks-1:0][NumReq-1:0] bank_gnt_o,  // one-hot grant of each bank
+    // The same grant in its two parts: among the requesters other than the cores (from early
+    // signals), and the cores' (late); a core's take clears the other grant of its bank
+    output logic [NumBanks-1:0][NumReq-1:0] other_gnt_o,  // one-hot, core bits zero
+    output logic [NumBanks-1:0] core_b_take_o,  // core B is granted the bank
+    output logic [NumBanks-1:0] core_a_take_o,  // core A is granted the bank
     output logic [NumBanks-1:0][NumReq-1:0] bank_wsel_o,  // one-hot write select of each bank
     output logic [NumBanks-1:0] lock_o  // bank reserved for core A (registered)
 );
@@ -46,6 +51,11 @@ module ib_tcm_arb
   localparam int unsigned ReqScrub = TcmReqScrub;
 
   logic [NumReq-1:0] gnt;  // grant of either bank
+
+  // The cores are the first two requesters (ib_tcm_pkg): the grant puts them last in the logic.
+  if (TcmReqCoreB != 0 || TcmReqCoreA != 1) begin : g_prio_err
+    $error("ib_tcm_arb: core B and core A must be requesters 0 and 1");
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Registered bank state
@@ -71,6 +81,11 @@ module ib_tcm_arb
   // ---------------------------------------------------------------------------------------------
   logic [NumBanks-1:0][NumReq-1:0] bank_req;  // requests of each bank
   logic [NumBanks-1:0][NumReq-1:0] bank_mask;  // requesters the bank may grant this cycle
+  logic [NumBanks-1:0][NumReq-1:0] bank_ok;  // requests the bank may grant
+  logic [NumBanks-1:0][NumReq-1:0] other_gnt;  // grant among the non-core requesters
+  logic [NumBanks-1:0]             core_b_take;  // core B takes the bank
+  logic [NumBanks-1:0]             core_a_take;  // core A takes the bank
+  logic [NumBanks-1:0]             core_take;  // a core takes the bank
   logic [NumBanks-1:0][NumReq-1:0] bank_gnt;  // one-hot grant per bank
   logic [NumBanks-1:0][NumReq-1:0] bank_wsel;  // one-hot write select per bank
   logic [NumBanks-1:0]             axi_ovr;  // the AXI slave starves and requests the bank
@@ -121,12 +136,27 @@ module ib_tcm_arb
       end
     end
 
+    // Grant: the priority order with the late core requests entering last. The other
+    // requesters are arbitrated among themselves from early signals (their requests from
+    // registers, the mask); a core request of the bank (core B first) then takes the bank over
+    // them in two gates, so a grant is the core address's bank select plus an AND-OR behind it.
+    assign bank_ok[b]     = bank_req[b] & bank_mask[b];
+    assign core_b_take[b] = bank_ok[b][ReqCoreB];
+    assign core_a_take[b] = bank_ok[b][ReqCoreA] && !bank_ok[b][ReqCoreB];
+    assign core_take[b]   = bank_ok[b][ReqCoreB] || bank_ok[b][ReqCoreA];
+
     ib_arb_prio #(
         .N(NumReq)
     ) u_arb (
-        .req_i(bank_req[b] & bank_mask[b]),
-        .gnt_o(bank_gnt[b])
+        .req_i(bank_ok[b] & ~CoreMask),
+        .gnt_o(other_gnt[b])
     );
+
+    always_comb begin
+      bank_gnt[b]           = core_take[b] ? '0 : other_gnt[b];
+      bank_gnt[b][ReqCoreB] = core_b_take[b];
+      bank_gnt[b][ReqCoreA] = core_a_take[b];
+    end
 
     // Write select: the same priority over the write requests alone. When the bank grants a
     // write, it grants this one (the first write in priority order among the requests the mask
@@ -135,7 +165,7 @@ module ib_tcm_arb
     ib_arb_prio #(
         .N(NumReq)
     ) u_wr_arb (
-        .req_i(bank_req[b] & bank_mask[b] & req_wr_i),
+        .req_i(bank_ok[b] & req_wr_i),
         .gnt_o(bank_wsel[b])
     );
 
@@ -146,11 +176,14 @@ module ib_tcm_arb
     assign scrub_lost[b] = bank_req[b][ReqScrub] && !bank_gnt[b][ReqScrub];
   end
 
-  assign gnt         = bank_gnt[0] | bank_gnt[1];
-  assign bank_req_o  = bank_req;
-  assign bank_gnt_o  = bank_gnt;
-  assign bank_wsel_o = bank_wsel;
-  assign lock_o      = lock_q;
+  assign gnt           = bank_gnt[0] | bank_gnt[1];
+  assign bank_req_o    = bank_req;
+  assign bank_gnt_o    = bank_gnt;
+  assign other_gnt_o   = other_gnt;
+  assign core_b_take_o = core_b_take;
+  assign core_a_take_o = core_a_take;
+  assign bank_wsel_o   = bank_wsel;
+  assign lock_o        = lock_q;
 
   // ---------------------------------------------------------------------------------------------
   // Lock: a granted locked read of core A reserves its bank until core A's next grant.

@@ -4,6 +4,10 @@
 // each full half (four byte enables) encoded in t and reads each partial half in t; in t+1
 // (busy_o high, no access allowed) a partial half is merged with the corrected old data,
 // encoded and written, unless the old data was uncorrectable (rmw_drop_o, the half is unchanged).
+// A deferred write (acc_defer_i, a core port's write, whose data arrive late in t) writes every
+// enabled half in t+1 from registers: both halves are read in t and its partial halves checked
+// and merged as above, its full halves encoded in t+1; so no path runs from a core port into
+// the RAMs' write data or enables in t. A deferred write without byte enables writes nothing.
 // Latency: rd_valid_o[h] in t+1 for each half read in t, with corrected rd_data_o and the
 // decoder flags and syndrome (decode at the RAM output, combinational); busy_o is registered.
 // Handshakes: none (the controller arbitrates and makes no access while busy_o).
@@ -19,12 +23,20 @@ module ib_tcm_bank
     input logic rst_ni,  // asynchronous reset, active low
     // Access granted in this cycle
     input logic acc_valid_i,  // an access to this bank
-    input logic acc_we_i,  // write (1) or read (0)
+    input logic acc_we_i,  // write in t (1) or read (0)
+    input logic acc_defer_i,  // deferred write: its halves are written in t+1
     input logic [RowW-1:0] acc_row_i,  // row (word address within the bank)
     input logic [IbTcmBeW-1:0] acc_be_i,  // byte enables of the 64-bit word
     input logic [IbTcmW-1:0] acc_wdata_i,  // write data
     input logic [IbEccWordW-1:0] acc_flip_i,  // bits inverted in the first half
                                               // written (error injection)
+    // Deferred write: byte enables, data and flips of the core write that may be granted (valid
+    // with acc_defer_i), taken into registers only; def_inj_i: the deferred write carries the
+    // flips def_flip_i in the first half it writes (error injection)
+    input logic [IbTcmBeW-1:0] def_be_i,
+    input logic [IbTcmW-1:0] def_wdata_i,
+    input logic [IbEccWordW-1:0] def_flip_i,
+    input logic def_inj_i,
     // Read-modify-write second cycle
     output logic busy_o,  // second cycle of a read-modify-write
     output logic [1:0] rmw_drop_o,  // with busy_o: half not written
@@ -49,37 +61,62 @@ module ib_tcm_bank
   end
 
   logic                           busy_q;  // in the second cycle of a read-modify-write
+  logic                           def_q;  // ... of a deferred write
+  logic                           def_inj_q;  // the deferred write carries the flips
   logic [         1:0]            rd_valid_q;  // half read in the previous cycle
-  logic [    RowW-1:0]            rmw_row_q;  // row of the read-modify-write
-  logic [IbTcmBeW-1:0]            rmw_be_q;  // its byte enables
+  logic [    RowW-1:0]            rmw_row_q;  // row of the access of the last cycle
+  logic [IbTcmBeW-1:0]            rmw_be_q;  // byte enables of the last cycle's selected write
   logic [  IbTcmW-1:0]            rmw_wdata_q;  // its write data
   logic [         1:0][CodeW-1:0] rmw_flip_q;  // its injected flips per partial half
+  logic [IbTcmBeW-1:0]            def_be_q;  // byte enables of the last cycle's core write
+  logic [  IbTcmW-1:0]            def_wdata_q;  // its write data
+  logic [   CodeW-1:0]            def_flip_q;  // its injected flips
+  logic [IbTcmBeW-1:0]            mrg_be;  // second cycle: byte enables of the merge
+  logic [  IbTcmW-1:0]            mrg_wdata;  // ... its new data
+  logic [         1:0]            mrg_full;  // ... half written whole (deferred write)
+  logic [         1:0][CodeW-1:0] mrg_flip;  // ... injected flips per half
   logic                           flip_half;  // half that takes acc_flip_i: the lowest one written
+  logic                           mrg_flip_half;  // the same for the deferred write
   logic [         1:0]            full_half;  // write covers all four bytes of the half
   logic [         1:0]            part_half;  // write covers some, not all, bytes of the half
-  logic                           rmw_start;  // granted write with a partial half
+  logic [         1:0]            def_full;  // the same for the deferred write
+  logic [         1:0]            def_part;
+  logic                           def_start;  // granted deferred write
+  logic                           rmw_start;  // granted write with a second cycle
   logic [         1:0]            rd_valid_d;
 
   always_comb begin
     for (int unsigned h = 0; h < 2; h++) begin
       full_half[h] = &acc_be_i[4*h+:4];
       part_half[h] = (|acc_be_i[4*h+:4]) && !full_half[h];
+      def_full[h]  = &def_be_i[4*h+:4];
+      def_part[h]  = (|def_be_i[4*h+:4]) && !def_full[h];
     end
   end
 
-  assign rmw_start = acc_valid_i && acc_we_i && (|part_half);
+  assign def_start = acc_valid_i && acc_defer_i && (def_be_i != '0);
+  assign rmw_start = (acc_valid_i && acc_we_i && (|part_half)) || def_start;
   assign flip_half = !(|acc_be_i[3:0]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      busy_q <= 1'b0;
+      busy_q    <= 1'b0;
+      def_q     <= 1'b0;
+      def_inj_q <= 1'b0;
     end else begin
-      busy_q <= rmw_start;
+      busy_q    <= rmw_start;
+      def_q     <= def_start;
+      def_inj_q <= def_start && def_inj_i;
     end
   end
 
   // Halves read in this cycle: both for a read, the partial ones for a write.
-  assign rd_valid_d = !acc_valid_i ? 2'b00 : (acc_we_i ? part_half : 2'b11);
+  always_comb begin
+    if (!acc_valid_i) rd_valid_d = 2'b00;
+    else if (acc_defer_i) rd_valid_d = def_part;
+    else if (acc_we_i) rd_valid_d = part_half;
+    else rd_valid_d = 2'b11;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -89,15 +126,35 @@ module ib_tcm_bank
     end
   end
 
-  // Merge operands: datapath, loaded by the first cycle of a read-modify-write.
+  // Merge operands: datapath, taken in every cycle that is not a second cycle (an access can
+  // only be granted then), so their enable does not wait for the grant; the access's kind,
+  // registered (busy_q, def_q), tells in the second cycle which of them is merged. The
+  // selected write's operands come from the write select, the core write's from the core
+  // ports; a full half merges nothing: its four byte enables take the new data.
   always_ff @(posedge clk_i) begin
-    if (rmw_start) begin
+    if (!busy_q) begin
       rmw_row_q   <= acc_row_i;
       rmw_be_q    <= acc_be_i;
       rmw_wdata_q <= acc_wdata_i;
+      def_be_q    <= def_be_i;
+      def_wdata_q <= def_wdata_i;
+      def_flip_q  <= def_flip_i;
       for (int unsigned h = 0; h < 2; h++) begin
         rmw_flip_q[h] <= (part_half[h] && (flip_half == 1'(h))) ? acc_flip_i : '0;
       end
+    end
+  end
+
+  assign mrg_be        = def_q ? def_be_q : rmw_be_q;
+  assign mrg_wdata     = def_q ? def_wdata_q : rmw_wdata_q;
+  assign mrg_flip_half = !(|def_be_q[3:0]);
+
+  always_comb begin
+    for (int unsigned h = 0; h < 2; h++) begin
+      mrg_full[h] = def_q && (&def_be_q[4*h+:4]);
+      if (!def_q) mrg_flip[h] = rmw_flip_q[h];
+      else if (def_inj_q && (mrg_flip_half == 1'(h))) mrg_flip[h] = def_flip_q;
+      else mrg_flip[h] = '0;
     end
   end
 
@@ -127,12 +184,13 @@ module ib_tcm_bank
 
     always_comb begin
       for (int unsigned k = 0; k < 4; k++) begin
-        merged[8*k+:8] = rmw_be_q[4*h+k] ? rmw_wdata_q[32*h+8*k+:8] : dec_data[8*k+:8];
+        merged[8*k+:8] = mrg_be[4*h+k] ? mrg_wdata[32*h+8*k+:8] : dec_data[8*k+:8];
       end
     end
 
-    // In the busy cycle the half was read in the previous cycle exactly when it is partial.
-    assign rmw_write = busy_q && rd_valid_q[h] && !dec_double;
+    // In the busy cycle the half was read in the previous cycle exactly when it is partial; a
+    // deferred full half is written without a read.
+    assign rmw_write = busy_q && ((rd_valid_q[h] && !dec_double) || mrg_full[h]);
     assign enc_data  = busy_q ? merged : acc_wdata_i[32*h+:32];
     assign ram_req   = rmw_write || (acc_valid_i && (!acc_we_i || full_half[h] || part_half[h]));
     assign ram_we    = busy_q || (acc_we_i && full_half[h]);
@@ -144,7 +202,7 @@ module ib_tcm_bank
     );
 
     // A full half takes its flips in t, a merged half in t+1 (registered with the merge).
-    assign flip      = busy_q ? rmw_flip_q[h] : ((flip_half == 1'(h)) ? acc_flip_i : '0);
+    assign flip      = busy_q ? mrg_flip[h] : ((flip_half == 1'(h)) ? acc_flip_i : '0);
     assign ram_wdata = enc_code ^ flip;
 
     ib_ram_sp #(
@@ -175,9 +233,13 @@ module ib_tcm_bank
   a_no_access_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) busy_q |-> !acc_valid_i)
   else $error("ib_tcm_bank: access in the second cycle of a read-modify-write");
-  a_busy_has_read :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) busy_q |-> (rd_valid_q != '0))
-  else $error("ib_tcm_bank: read-modify-write without a read half");
+  a_busy_has_half :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   busy_q |-> ((rd_valid_q | mrg_full) != '0))
+  else $error("ib_tcm_bank: second cycle without a half to write");
+  a_defer_not_we :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) acc_valid_i && acc_defer_i |-> !acc_we_i)
+  else $error("ib_tcm_bank: deferred write also written in the access cycle");
   a_acc_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(acc_valid_i))
   else $error("ib_tcm_bank: acc_valid_i unknown");

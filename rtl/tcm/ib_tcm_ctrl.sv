@@ -10,8 +10,8 @@
 // a starving scrubber goes first when it is its turn or no other one starves), except that in
 // the first free cycle after such a win a core request goes first.
 // Latency: a read granted in t answers in t+1 (rsp_valid, corrected data, corr/uncorr per half);
-// a full-half write is written in t; a partial half in t+1 (bank busy in t+1); axi_wr_err_o in
-// t+1; error events are registered and appear in t+2 (one port per bank and half);
+// a full-half write is written in t; a partial half and a core port's write in t+1 (bank busy);
+// axi_wr_err_o in t+1; error events are registered, in t+2 (one port per bank and half);
 // a corrected half is queued for write-back at the end of t+1; inject_done_o in t+1. A data-port
 // read dropped by the core (data_drop_i in t+1), or outside the window (an unused EX read, which
 // reads the row of its low address bits), reports no event and queues no write-back.
@@ -180,9 +180,12 @@ module ib_tcm_ctrl
   assign req[ReqFix0]       = fix_req(1'b0, fix_row_q[0], fix_half_q[0], fix_data_q[0]);
   assign req[ReqFix1]       = fix_req(1'b1, fix_row_q[1], fix_half_q[1], fix_data_q[1]);
 
-  // With CoreAFetch, core port A carries fetches only (never a write): it is left out of the write
-  // select, so that no path runs from the fetch request into the RAMs' write data.
-  localparam logic [NumReq-1:0] WrCap = CoreAFetch ? ~(NumReq'(1) << ReqCoreA) : '1;
+  // The core ports' requests arrive late in the cycle (the fetch's next pc, the LSU's address
+  // add): their writes (the LSU's DTCM sequences; core A of the ITCM, the fetch port, never
+  // writes) are left out of the write select and deferred, written by the bank in the next cycle
+  // from registers, so that no path runs from a core request into the RAMs' write data.
+  localparam logic [NumReq-1:0] CoreReqs = (NumReq'(1) << ReqCoreA) | (NumReq'(1) << ReqCoreB);
+  localparam logic [NumReq-1:0] WrCap = ~CoreReqs;
 
   always_comb begin
     for (int unsigned r = 0; r < NumReq; r++) begin
@@ -200,6 +203,9 @@ module ib_tcm_ctrl
   logic [NumBanks-1:0][NumReq-1:0] bank_req;  // requests of each bank
   logic [NumBanks-1:0][NumReq-1:0] bank_gnt;  // one-hot grant per bank
   logic [NumBanks-1:0][NumReq-1:0] bank_wsel;  // one-hot write select per bank
+  logic [NumBanks-1:0][NumReq-1:0] other_gnt;  // grant among the non-core requesters (early)
+  logic [NumBanks-1:0]             core_b_take;  // core B is granted the bank (late)
+  logic [NumBanks-1:0]             core_a_take;  // core A is granted the bank (late)
 
   ib_tcm_arb #(
       .Cfg(Cfg)
@@ -216,6 +222,9 @@ module ib_tcm_ctrl
       .bank_req_o      (bank_req),
       .bank_gnt_o      (bank_gnt),
       .bank_wsel_o     (bank_wsel),
+      .other_gnt_o     (other_gnt),
+      .core_b_take_o   (core_b_take),
+      .core_a_take_o   (core_a_take),
       .lock_o          (lock_q)
   );
 
@@ -230,37 +239,66 @@ module ib_tcm_ctrl
   // ---------------------------------------------------------------------------------------------
   // Double-width read of core A: the following word is in the other bank (in the next row when
   // core A's word is in bank 1). It is read when core A requests it and the other bank has no
-  // request, no busy cycle and no lock and the word lies inside the TCM, so no requester loses
-  // a cycle to it. The read does not wait for core A's grant (the other bank's RAM enable
-  // stays as short as its arbitration); it counts as granted only with core A's grant.
+  // request, no busy cycle and no lock, so no requester loses a cycle to it. The read does not
+  // wait for core A's grant (the other bank's RAM enable stays as short as its arbitration); it
+  // counts as granted only with core A's grant and when the word lies inside the TCM. When core
+  // A's word is the last one, the row wraps and the read is for nothing: it is treated as
+  // dropped (no event, no write-back), so the all-ones compare of the row stays off the RAM
+  // address path.
   // ---------------------------------------------------------------------------------------------
-  logic                a2_other;  // bank of the following word
-  logic                a2_last;  // core A's word is the last one of the TCM
-  logic                a2_rd;  // the following word is read in this cycle
-  logic [NumBanks-1:0] a2_on;  // per bank: it carries that read
-  logic [        31:0] a2_addr;
+  logic                      a2_other;  // bank of the following word
+  logic                      a2_last;  // core A's word is the last one of the TCM
+  logic                      a2_rd;  // the following word is read in this cycle
+  logic [NumBanks-1:0]       a2_on;  // per bank: it carries that read
+  logic [NumBanks-1:0][31:0] a2_addr;  // per bank: its address, when that bank carries it
+  logic [    RowW-1:0]       a2_carry;  // row bit flips in the increment
 
   assign a2_other = !req_bank[ReqCoreA];
   assign a2_last = req_bank[ReqCoreA] && (req[ReqCoreA].addr[RowLsb+:RowW] == '1);
-  assign a2_rd   = core_a_dbl_i && core_a_valid_i && !req_we[ReqCoreA] && !a2_last &&
+  // A double request is a read (checked below): its write flag, late like the address, is not
+  // looked at.
+  assign a2_rd   = core_a_dbl_i && core_a_valid_i &&
                     !busy[a2_other] && !lock_q[a2_other] && (bank_req[a2_other] == '0);
   assign a2_on = a2_rd ? (a2_other ? 2'b10 : 2'b01) : 2'b00;
 
-  always_comb begin
-    a2_addr               = req[ReqCoreA].addr;
-    a2_addr[BankBit]      = a2_other;
-    a2_addr[RowLsb+:RowW] = req[ReqCoreA].addr[RowLsb+:RowW] + RowW'(req_bank[ReqCoreA]);
+  // Row of the following word per bank: bank 1 holds it in core A's row (core A in bank 0), bank
+  // 0 in the next row (core A in bank 1), formed as a parallel prefix: bit i flips when every
+  // lower bit is set (an AND tree of the core address, no carry chain).
+  for (genvar i = 0; i < RowW; i++) begin : g_a2_inc
+    if (i == 0) begin : g_lsb
+      assign a2_carry[i] = 1'b1;
+    end else begin : g_bit
+      assign a2_carry[i] = &req[ReqCoreA].addr[RowLsb+:i];
+    end
   end
 
-  assign core_a_dbl_gnt_o = a2_rd && gnt[ReqCoreA];
+  always_comb begin
+    a2_addr[1]               = req[ReqCoreA].addr;
+    a2_addr[1][BankBit]      = 1'b1;
+    a2_addr[0]               = req[ReqCoreA].addr;
+    a2_addr[0][BankBit]      = 1'b0;
+    a2_addr[0][RowLsb+:RowW] = req[ReqCoreA].addr[RowLsb+:RowW] ^ a2_carry;
+  end
+
+  assign core_a_dbl_gnt_o = a2_rd && !a2_last && gnt[ReqCoreA];
 
   // ---------------------------------------------------------------------------------------------
   // Banks
   // ---------------------------------------------------------------------------------------------
   logic [NumBanks-1:0][31:0] acc_addr;  // address of the granted access per bank
-  logic [NumBanks-1:0] acc_we;  // it is a write
+  logic [NumBanks-1:0] acc_we;  // it is a write in this cycle (not a core port's)
   logic [NumBanks-1:0][IbTcmBeW-1:0] acc_be;  // byte enables of the selected write per bank
   logic [NumBanks-1:0][IbTcmW-1:0] acc_wdata;  // its data
+  logic [NumBanks-1:0][31:0] oth_addr;  // address of the other requesters' granted access
+  logic [NumBanks-1:0] oth_we;  // ... it is a write
+  logic [NumBanks-1:0] core_take;  // a core is granted the bank
+  logic [NumBanks-1:0] acc_def;  // a core port's write is granted, written in the next cycle
+  logic [NumBanks-1:0] def_sel_b;  // the core write that may be granted is core B's
+  logic [NumBanks-1:0][IbTcmBeW-1:0] def_be;  // its byte enables
+  logic [NumBanks-1:0][IbTcmW-1:0] def_wdata;  // its data
+  logic [IbEccWordW-1:0] def_flip;  // flips a deferred write may carry
+  logic [NumBanks-1:0] inj_def;  // the bank's deferred write carries them
+  ib_err_req_e acc_who[NumBanks];  // requester of the access
   ib_err_req_e acc_who_q[NumBanks];  // requester of the last access
 
   logic [NumBanks-1:0] acc_valid;  // the bank is accessed in this cycle
@@ -269,30 +307,43 @@ module ib_tcm_ctrl
   logic [NumBanks-1:0][1:0] rd_single;  // corrected error per half
   logic [NumBanks-1:0][1:0] rd_double;  // uncorrectable error per half
   logic [NumBanks-1:0][1:0] rmw_drop;  // merge of the half dropped
-  logic [NumBanks-1:0][31:BankBit] acc_addr_q;  // word address of the last access
+  logic [NumBanks-1:0][RowW-1:0] acc_row_q;  // row of the last access
   logic [NumBanks-1:0][IbEccWordW-1:0] acc_flip;  // injected bit flips of the access
 
   logic [NumBanks-1:0][1:0][IbSyndW-1:0] rd_synd;  // syndrome per half
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
-    // AND-OR multiplexers (one-hot selects): address and kind of the granted request; byte
-    // enables and data of the selected write (equal to the granted one when a write is granted;
-    // a read ignores them).
+    // Multiplexers of the granted access, built so that the late core requests enter last: the
+    // AND-OR of the other requesters under their early grant, then the cores' takes (core B
+    // first). Byte enables and data of the selected write (equal to the granted one when a write
+    // is granted; a read ignores them). The core write that may be granted: core B's when it
+    // requests a write of the bank that the lock does not keep for core A, else core A's (the
+    // bank uses it only when it grants a core write), into the bank's registers only.
     always_comb begin
-      acc_addr[b]  = '0;
-      acc_we[b]    = 1'b0;
+      oth_addr[b]  = '0;
+      oth_we[b]    = 1'b0;
       acc_be[b]    = '0;
       acc_wdata[b] = '0;
       for (int unsigned r = 0; r < NumReq; r++) begin
-        acc_addr[b]  = acc_addr[b] | (bank_gnt[b][r] ? req[r].addr : '0);
-        acc_we[b]    = acc_we[b] | (bank_gnt[b][r] && req[r].we);
+        oth_addr[b]  = oth_addr[b] | (other_gnt[b][r] ? req[r].addr : '0);
+        oth_we[b]    = oth_we[b] | (other_gnt[b][r] && req[r].we);
         acc_be[b]    = acc_be[b] | (bank_wsel[b][r] ? req[r].be : '0);
         acc_wdata[b] = acc_wdata[b] | (bank_wsel[b][r] ? req[r].wdata : '0);
       end
-      acc_addr[b] = acc_addr[b] | (a2_on[b] ? a2_addr : '0);
     end
 
-    assign acc_valid[b] = (|bank_gnt[b]) || a2_on[b];
+    // The late selects last: the double read, core A, core B.
+    assign core_take[b] = core_b_take[b] || core_a_take[b];
+    assign acc_addr[b]  = core_b_take[b] ? req[ReqCoreB].addr
+                        : (core_a_take[b] ? req[ReqCoreA].addr
+                                          : (a2_on[b] ? a2_addr[b] : oth_addr[b]));
+    assign acc_we[b] = oth_we[b] && !core_take[b];
+    assign acc_def[b]   = (core_b_take[b] && req[ReqCoreB].we)
+                       || (core_a_take[b] && req[ReqCoreA].we);
+    assign def_sel_b[b] = bank_req[b][ReqCoreB] && req[ReqCoreB].we && !lock_q[b];
+    assign def_be[b] = def_sel_b[b] ? req[ReqCoreB].be : req[ReqCoreA].be;
+    assign def_wdata[b] = def_sel_b[b] ? req[ReqCoreB].wdata : req[ReqCoreA].wdata;
+    assign acc_valid[b] = (|other_gnt[b]) || core_take[b] || a2_on[b];
 
     ib_tcm_bank #(
         .Cfg (Cfg),
@@ -302,10 +353,15 @@ module ib_tcm_ctrl
         .rst_ni     (rst_ni),
         .acc_valid_i(acc_valid[b]),
         .acc_we_i   (acc_we[b]),
+        .acc_defer_i(acc_def[b]),
         .acc_row_i  (acc_addr[b][RowLsb+:RowW]),
         .acc_be_i   (acc_be[b]),
         .acc_wdata_i(acc_wdata[b]),
         .acc_flip_i (acc_flip[b]),
+        .def_be_i   (def_be[b]),
+        .def_wdata_i(def_wdata[b]),
+        .def_flip_i (def_flip),
+        .def_inj_i  (inj_def[b]),
         .busy_o     (busy[b]),
         .rmw_drop_o (rmw_drop[b]),
         .rd_valid_o (rd_valid[b]),
@@ -315,18 +371,23 @@ module ib_tcm_ctrl
         .rd_synd_o  (rd_synd[b])
     );
 
-    // Requester and address of the access, for the error events of the next cycle: datapath.
+    // Requester and address of the access, for the error events of the next cycle: datapath,
+    // taken in every cycle in which the bank may grant (the grant comes late); read in the next
+    // cycle only for halves read in this one.
+    always_comb begin
+      acc_who[b] = EREQ_SCRUB;
+      for (int unsigned r = 0; r < NumReq; r++) begin
+        if (other_gnt[b][r]) acc_who[b] = ReqCode[r];
+      end
+      if (a2_on[b]) acc_who[b] = EREQ_CORE_A;
+      if (core_a_take[b]) acc_who[b] = EREQ_CORE_A;
+      if (core_b_take[b]) acc_who[b] = EREQ_CORE_B;
+    end
+
     always_ff @(posedge clk_i) begin
-      if (acc_valid[b]) begin
-        acc_addr_q[b] <= acc_addr[b][31:BankBit];
-        for (int unsigned r = 0; r < NumReq; r++) begin
-          if (bank_gnt[b][r]) begin
-            acc_who_q[b] <= ReqCode[r];
-          end
-        end
-        if (a2_on[b]) begin
-          acc_who_q[b] <= EREQ_CORE_A;
-        end
+      if (!busy[b]) begin
+        acc_row_q[b] <= acc_addr[b][RowLsb+:RowW];
+        acc_who_q[b] <= acc_who[b];
       end
     end
   end
@@ -343,7 +404,8 @@ module ib_tcm_ctrl
   // Decoded from the address's upper bits (the adder's output), registered per bank with the
   // requester of the access.
   logic                data_out;  // the data port's request lies outside the window
-  logic [NumBanks-1:0] acc_out_q;  // the bank's last access was such a read
+  logic [NumBanks-1:0] acc_out_q;  // the bank's last access was such a read, or a wrapped
+                                   // read of a double request (core A at the last word)
   logic [NumBanks-1:0] rd_dropped;
 
   assign data_out = !ib_in_tcm(req[ReqData].addr, BaseAddr, SizeBytes);
@@ -353,7 +415,8 @@ module ib_tcm_ctrl
       acc_out_q <= '0;
     end else begin
       for (int unsigned b = 0; b < NumBanks; b++) begin
-        acc_out_q[b] <= bank_gnt[b][ReqData] && !req_we[ReqData] && data_out;
+        acc_out_q[b] <= (bank_gnt[b][ReqData] && !req_we[ReqData] && data_out)
+                     || (a2_on[b] && a2_last);
       end
     end
   end
@@ -371,22 +434,41 @@ module ib_tcm_ctrl
   // its row cancels it, so a newer write is never overwritten with the older corrected data. The
   // second cycle of a read-modify-write (busy) is not a read: the merge corrects the word itself.
   // ---------------------------------------------------------------------------------------------
-  logic [NumBanks-1:0]      acc_wr_row;  // a write to the write-back register's row is granted
-  logic [NumBanks-1:0]      fix_load;  // load the write-back register
-  logic [NumBanks-1:0]      fix_gnt;  // the write-back is granted
-  logic [NumBanks-1:0]      fix_valid_d;
+  logic [NumBanks-1:0] acc_wr_row;  // a write to the write-back register's row is granted
+  logic [NumBanks-1:0] fix_load;  // load the write-back register's data (it is empty)
+  logic [NumBanks-1:0] fix_hit;  // a write to the corrected read's row is granted: no load
+  logic [NumBanks-1:0] fix_gnt;  // the write-back is granted
+  logic [NumBanks-1:0] fix_valid_d;
   logic [NumBanks-1:0][1:0] fix_single;  // corrected halves of the read checked in this cycle
+
+  // Row compares per requester, in parallel with the arbitration, so that the late grant only
+  // selects their results: the write-back register's row, and the row read in the last cycle.
+  logic [NumBanks-1:0][NumReq-1:0] wr_row_fix;  // requester writes the write-back's row
+  logic [NumBanks-1:0][NumReq-1:0] wr_row_rd;  // ... the row of the read checked now
 
   always_comb begin
     for (int unsigned b = 0; b < NumBanks; b++) begin
-      fix_gnt[b] = gnt[ReqFix0+b];
+      for (int unsigned r = 0; r < NumReq; r++) begin
+        wr_row_fix[b][r] = req[r].addr[RowLsb+:RowW] == fix_row_q[b];
+        wr_row_rd[b][r]  = req[r].addr[RowLsb+:RowW] == acc_row_q[b];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      fix_gnt[b]    = gnt[ReqFix0+b];
       fix_single[b] = rd_single[b] & ~rd_double[b];
-      acc_wr_row[b] = acc_valid[b] && acc_we[b] && !fix_gnt[b]
-                   && (acc_addr[b][RowLsb+:RowW] == fix_row_q[b]);
-      fix_load[b]   = !fix_valid_q[b] && !busy[b] && (fix_single[b] != '0) && !rd_dropped[b]
-                   && !(acc_valid[b] && acc_we[b]
-                        && (acc_addr[b][RowLsb+:RowW] == acc_addr_q[b][RowLsb+:RowW]));
-      fix_valid_d[b] = fix_load[b] || (fix_valid_q[b] && !fix_gnt[b] && !acc_wr_row[b]);
+      acc_wr_row[b] = 1'b0;
+      fix_hit[b]    = 1'b0;
+      for (int unsigned r = 0; r < NumReq; r++) begin
+        acc_wr_row[b] = acc_wr_row[b] || (bank_gnt[b][r] && req_we[r] && (r != ReqFix0 + b)
+                                          && wr_row_fix[b][r]);
+        fix_hit[b] = fix_hit[b] || (bank_gnt[b][r] && req_we[r] && wr_row_rd[b][r]);
+      end
+      fix_load[b] = !fix_valid_q[b] && !busy[b] && (fix_single[b] != '0) && !rd_dropped[b];
+      fix_valid_d[b] = (fix_load[b] && !fix_hit[b])
+                    || (fix_valid_q[b] && !fix_gnt[b] && !acc_wr_row[b]);
     end
   end
 
@@ -402,7 +484,7 @@ module ib_tcm_ctrl
   always_ff @(posedge clk_i) begin
     for (int unsigned b = 0; b < NumBanks; b++) begin
       if (fix_load[b]) begin
-        fix_row_q[b]  <= acc_addr_q[b][RowLsb+:RowW];
+        fix_row_q[b]  <= acc_row_q[b];
         fix_half_q[b] <= fix_single[b];
         fix_data_q[b] <= rd_data[b];
       end
@@ -422,12 +504,15 @@ module ib_tcm_ctrl
 
   assign data_rd = gnt[ReqData] && !req_we[ReqData];
 
+  // Compared per requester (a write of any requester but the write-backs), the grant selecting.
+  logic [NumReq-1:0] wr_watch;  // requester writes the watched word
+
   always_comb begin
     data_wr_hit = 1'b0;
-    for (int unsigned b = 0; b < NumBanks; b++) begin
-      data_wr_hit = data_wr_hit || ((|bank_gnt[b]) && !fix_gnt[b] && acc_we[b]
-                                    && (watch_bank_q == 1'(b))
-                                    && (acc_addr[b][RowLsb+:RowW] == watch_row_q));
+    for (int unsigned r = 0; r < NumReq; r++) begin
+      wr_watch[r] = req_we[r] && (r != ReqFix0) && (r != ReqFix1)
+                 && (req_bank[r] == watch_bank_q) && (req[r].addr[RowLsb+:RowW] == watch_row_q);
+      data_wr_hit = data_wr_hit || (gnt[r] && wr_watch[r]);
     end
   end
 
@@ -450,8 +535,9 @@ module ib_tcm_ctrl
 
   // ---------------------------------------------------------------------------------------------
   // Error injection: the next write granted to core A, core B, the drain or the AXI slave that
-  // writes a half carries the flip (when both banks' selected writes could carry it, bank 0's);
-  // used until the arm input falls, so a still-high arm after the done pulse flips nothing more.
+  // writes a half carries the flip (when both banks' selected writes could carry it, bank 0's; a
+  // core port's deferred write when no selected write could); used until the arm input falls,
+  // so a still-high arm after the done pulse flips nothing more.
   // ---------------------------------------------------------------------------------------------
   localparam logic [NumReq-1:0] InjMask = (NumReq'(1) << ReqCoreB) | (NumReq'(1) << ReqCoreA)
                                         | (NumReq'(1) << ReqDrain) | (NumReq'(1) << ReqAxi);
@@ -459,20 +545,28 @@ module ib_tcm_ctrl
   logic [NumBanks-1:0] inj_carrier;  // the bank's selected write may carry the flip
   logic [NumBanks-1:0] inj_flip;  // the flip goes into the bank's selected write
   logic [NumBanks-1:0] inj_apply;  // ... and that write is granted
+  logic [NumBanks-1:0] inj_def_carrier;  // a core port's deferred write is granted to the bank
   logic                inj_used_q;  // applied; waiting for the arm to fall
   logic                inj_done_q;
 
   // The flip follows the write select, not the grant (the write data does not wait for the
-  // grant); it counts as applied only when that write is granted.
+  // grant); it counts as applied only when that write is granted. A deferred write takes the
+  // flips into the bank's registers (def_flip, from early signals); the late grant only marks
+  // that it carries them (inj_def, one flop in the bank).
   always_comb begin
     for (int unsigned b = 0; b < NumBanks; b++) begin
-      inj_carrier[b] = ((bank_wsel[b] & InjMask) != '0) && (acc_be[b] != '0);
+      inj_carrier[b]     = ((bank_wsel[b] & InjMask) != '0) && (acc_be[b] != '0);
+      inj_def_carrier[b] = acc_def[b] && (def_be[b] != '0);
     end
     inj_flip[0] = inject_arm_i && !inj_used_q && inj_carrier[0];
     inj_flip[1] = inject_arm_i && !inj_used_q && inj_carrier[1] && !inj_carrier[0];
+    def_flip = (inject_arm_i && !inj_used_q && (inj_carrier == '0)) ? inject_mask_i : '0;
+    inj_def[0] = inject_arm_i && !inj_used_q && (inj_carrier == '0) && inj_def_carrier[0];
+    inj_def[1]  = inject_arm_i && !inj_used_q && (inj_carrier == '0) && inj_def_carrier[1]
+               && !inj_def_carrier[0];
     for (int unsigned b = 0; b < NumBanks; b++) begin
       acc_flip[b]  = inj_flip[b] ? inject_mask_i : '0;
-      inj_apply[b] = inj_flip[b] && ((bank_gnt[b] & bank_wsel[b]) != '0);
+      inj_apply[b] = (inj_flip[b] && ((bank_gnt[b] & bank_wsel[b]) != '0)) || inj_def[b];
     end
   end
 
@@ -554,6 +648,17 @@ module ib_tcm_ctrl
   logic          [NumCand-1:0] err_valid_q;
   ib_err_event_t [NumCand-1:0] err_q;
 
+  // Byte address of a half: the access lies in the window (a read outside it, of the data port,
+  // reports no event), so its upper bits are the base's.
+  function automatic logic [31:0] ev_addr(logic [RowW-1:0] row, logic bank, logic half);
+    logic [31:0] a;
+    a               = BaseAddr;
+    a[RowLsb+:RowW] = row;
+    a[BankBit]      = bank;
+    a[BankBit-1:0]  = {half, 2'b00};
+    return a;
+  endfunction
+
   // Class of an uncorrectable error: reported to software only for core and AXI reads and for
   // AXI merges (SLVERR); otherwise data is lost.
   function automatic ib_err_class_e double_class(ib_err_req_e who, logic rmw);
@@ -571,7 +676,7 @@ module ib_tcm_ctrl
         cand[2*b+h].kind = rd_double[b][h] ? EKIND_ECC_DOUBLE : EKIND_ECC_SINGLE;
         cand[2*b+h].cls = rd_double[b][h] ? double_class(acc_who_q[b], busy[b]) : ECLS_CORRECTED;
         cand[2*b+h].requester = acc_who_q[b];
-        cand[2*b+h].addr = {acc_addr_q[b], 1'(h), 2'b00};
+        cand[2*b+h].addr = ev_addr(acc_row_q[b], 1'(b), 1'(h));
         cand[2*b+h].syndrome = rd_synd[b][h];
       end
     end
@@ -630,9 +735,13 @@ module ib_tcm_ctrl
   else $error("ib_tcm_ctrl: following word of a double read not answered");
   a_a2_in_tcm :
   assert property (@(posedge clk_i) disable iff (!rst_ni) a2_rd |-> ib_in_tcm(
-      a2_addr, BaseAddr, SizeBytes
+      a2_addr[a2_other], BaseAddr, SizeBytes
   ))
   else $error("ib_tcm_ctrl: following word of a double read outside the TCM window");
+  a_dbl_reads :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   core_a_valid_i && core_a_dbl_i |-> !core_a_req_i.we)
+  else $error("ib_tcm_ctrl: double request that is a write");
   if (CoreAFetch) begin : g_sva_fetch
     a_fetch_reads :
     assert property (@(posedge clk_i) disable iff (!rst_ni) core_a_valid_i |-> !core_a_req_i.we)
