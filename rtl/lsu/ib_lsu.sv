@@ -227,7 +227,6 @@ module ib_lsu
   logic                         dc_gnt_mine;
   logic                         dc_gnt_drop;
   logic                         me_leave;
-  logic                         drain_gnt;
   logic                         dc_next_mine;
 
   assign me_live = me_vld_q && me_valid_i;
@@ -247,6 +246,9 @@ module ib_lsu
   logic [WordAddrW-1:0] sb_drain_addr;
   logic [ IbTcmBeW-1:0] sb_drain_be;
   logic [   IbTcmW-1:0] sb_drain_data;
+  logic                 sb_leave;  // the entry granted in the last cycle leaves the buffer now
+  logic [WordAddrW-1:0] sb_leave_addr;
+  logic [ IbTcmBeW-1:0] sb_leave_be;
   logic                 seq_dtcm_valid;
   logic                 seq_dtcm_we;
   logic                 seq_dtcm_lock;
@@ -491,6 +493,8 @@ module ib_lsu
       .sb_drain_addr_i (sb_drain_addr),
       .sb_drain_be_i   (sb_drain_be),
       .sb_drain_data_i (sb_drain_data),
+      .sb_leave_i      (sb_leave),
+      .sb_leave_addr_i (sb_leave_addr),
       .seq_dtcm_valid_i(seq_dtcm_valid),
       .seq_dtcm_we_i   (seq_dtcm_we),
       .seq_dtcm_lock_i (seq_dtcm_lock),
@@ -512,13 +516,11 @@ module ib_lsu
       .dc_gnt_i        (dc_gnt_i),
       .drain_valid_o   (drain_valid_o),
       .drain_req_o     (drain_req_o),
-      .drain_gnt_i     (drain_gnt_i),
       .dev_req_o       (dev_req_o),
       .tcm_gnt_mine_o  (tcm_gnt_mine),
       .dc_gnt_o        (dc_gnt),
       .dc_gnt_mine_o   (dc_gnt_mine),
       .dc_gnt_drop_o   (dc_gnt_drop),
-      .drain_gnt_o     (drain_gnt),
       .me_drain_wait_o (me_drain_wait),
       .kept_cap_o      (kept_cap),
       .kept_dtcm_o     (kept_dtcm),
@@ -543,39 +545,39 @@ module ib_lsu
       .Cfg      (Cfg),
       .mem_rsp_t(mem_rsp_t)
   ) u_ld (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .vld_i         (me_vld_q),
-      .read_i        (me_read),
-      .region_i      (me_q.region),
-      .word_i        (me_q.addr[31:WordLsb]),
-      .half_i        (me_half),
-      .need_i        (me_need),
-      .leave_i       (me_leave),
-      .sb_cov_i      (sb_cov),
-      .sb_data_i     (sb_data),
-      .tcm_gnt_i     (tcm_gnt_mine),
-      .kept_cap_i    (kept_cap),
-      .kept_dtcm_i   (kept_dtcm),
-      .kept_use_i    (kept_use),
-      .kept_err_o    (kept_err),
-      .dc_gnt_i      (dc_gnt),
-      .dc_gnt_mine_i (dc_gnt_mine),
-      .dc_gnt_drop_i (dc_gnt_drop),
-      .drain_gnt_i   (drain_gnt),
-      .drain_word_i  (sb_drain_addr),
-      .drain_be_i    (sb_drain_be),
-      .itcm_rsp_i    (itcm_rsp_i),
-      .dtcm_rsp_i    (dtcm_rsp_i),
-      .dc_rsp_valid_i(dc_rsp_valid_i),
-      .dc_rsp_i      (dc_rsp_i),
-      .ok_o          (ld_ok),
-      .word_o        (ld_word),
-      .err_o         (ld_err),
-      .rd_need_o     (me_rd_need),
-      .dc_room_o     (dc_room),
-      .partial_o     (ld_partial),
-      .dc_next_mine_o(dc_next_mine)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .vld_i          (me_vld_q),
+      .read_i         (me_read),
+      .region_i       (me_q.region),
+      .word_i         (me_q.addr[31:WordLsb]),
+      .half_i         (me_half),
+      .need_i         (me_need),
+      .leave_i        (me_leave),
+      .sb_cov_i       (sb_cov),
+      .sb_data_i      (sb_data),
+      .tcm_gnt_i      (tcm_gnt_mine),
+      .kept_cap_i     (kept_cap),
+      .kept_dtcm_i    (kept_dtcm),
+      .kept_use_i     (kept_use),
+      .kept_err_o     (kept_err),
+      .dc_gnt_i       (dc_gnt),
+      .dc_gnt_mine_i  (dc_gnt_mine),
+      .dc_gnt_drop_i  (dc_gnt_drop),
+      .sb_leave_i     (sb_leave),
+      .sb_leave_word_i(sb_leave_addr),
+      .sb_leave_be_i  (sb_leave_be),
+      .itcm_rsp_i     (itcm_rsp_i),
+      .dtcm_rsp_i     (dtcm_rsp_i),
+      .dc_rsp_valid_i (dc_rsp_valid_i),
+      .dc_rsp_i       (dc_rsp_i),
+      .ok_o           (ld_ok),
+      .word_o         (ld_word),
+      .err_o          (ld_err),
+      .rd_need_o      (me_rd_need),
+      .dc_room_o      (dc_room),
+      .partial_o      (ld_partial),
+      .dc_next_mine_o (dc_next_mine)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -605,6 +607,9 @@ module ib_lsu
       .drain_be_o   (sb_drain_be),
       .drain_data_o (sb_drain_data),
       .drain_gnt_i  (drain_gnt_i),
+      .leave_o      (sb_leave),
+      .leave_addr_o (sb_leave_addr),
+      .leave_be_o   (sb_leave_be),
       .full_o       (sb_full),
       .empty_o      (sb_empty)
   );

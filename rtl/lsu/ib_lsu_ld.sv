@@ -17,46 +17,46 @@ module ib_lsu_ld
     parameter ib_cfg_t Cfg       = IbCfgDefault,
     parameter type     mem_rsp_t = ib_pkg::ib_mem_rsp_t
 ) (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
     // Uop in ME (registered)
-    input  logic                       vld_i,           // the ME register holds a uop
-    input  logic                       read_i,          // its ME action is a read (load, LR)
-    input  ib_region_e                 region_i,        // region of its address
-    input  logic       [WordAddrW-1:0] word_i,          // its 64-bit word address
-    input  logic                       half_i,          // its 32-bit half (address bit HalfBit)
-    input  logic       [ IbTcmBeW-1:0] need_i,          // its bytes in the 64-bit word
-    input  logic                       leave_i,         // it leaves ME (advances or is flushed)
+    input logic vld_i,  // the ME register holds a uop
+    input logic read_i,  // its ME action is a read (load, LR)
+    input ib_region_e region_i,  // region of its address
+    input logic [WordAddrW-1:0] word_i,  // its 64-bit word address
+    input logic half_i,  // its 32-bit half (address bit HalfBit)
+    input logic [IbTcmBeW-1:0] need_i,  // its bytes in the 64-bit word
+    input logic leave_i,  // it leaves ME (advances or is flushed)
     // Store-buffer lookup of word_i
-    input  logic       [ IbTcmBeW-1:0] sb_cov_i,        // byte covered by some entry
-    input  logic       [   IbTcmW-1:0] sb_data_i,       // youngest covering entry's byte
+    input logic [IbTcmBeW-1:0] sb_cov_i,  // byte covered by some entry
+    input logic [IbTcmW-1:0] sb_data_i,  // youngest covering entry's byte
     // Reads granted in this cycle (for the uop in ME or the one entering ME)
-    input  logic                       tcm_gnt_i,       // a usable TCM read: data in the next cycle
+    input logic tcm_gnt_i,  // a usable TCM read: data in the next cycle
     // Kept TCM read of the load held in EX (ib_lsu_port)
-    input  logic                       kept_cap_i,      // this cycle's TCM answer is that read's
-    input  logic                       kept_dtcm_i,     // ... on the DTCM port (else ITCM)
-    input  logic                       kept_use_i,      // the kept answer: data in the next cycle
-    output logic                       kept_err_o,      // that answer found an ECC error
-    input  logic                       dc_gnt_i,        // any D-cache read
-    input  logic                       dc_gnt_mine_i,   // a usable D-cache read of the ME uop
-    input  logic                       dc_gnt_drop_i,   // an unusable D-cache read (rsp dropped)
+    input logic kept_cap_i,  // this cycle's TCM answer is that read's
+    input logic kept_dtcm_i,  // ... on the DTCM port (else ITCM)
+    input logic kept_use_i,  // the kept answer: data in the next cycle
+    output logic kept_err_o,  // that answer found an ECC error
+    input logic dc_gnt_i,  // any D-cache read
+    input logic dc_gnt_mine_i,  // a usable D-cache read of the ME uop
+    input logic dc_gnt_drop_i,  // an unusable D-cache read (rsp dropped)
     // Drain grants (a drained entry is missed by an outstanding D-cache read)
-    input  logic                       drain_gnt_i,     // a store-buffer entry drains in this cycle
-    input  logic       [WordAddrW-1:0] drain_word_i,    // its word address
-    input  logic       [ IbTcmBeW-1:0] drain_be_i,      // its byte enables
+    input logic sb_leave_i,  // a drained entry leaves the buffer now
+    input logic [WordAddrW-1:0] sb_leave_word_i,  // its word address
+    input logic [IbTcmBeW-1:0] sb_leave_be_i,  // its byte enables
     // Read responses
-    input  mem_rsp_t                   itcm_rsp_i,      // ITCM (one cycle after a granted read)
-    input  mem_rsp_t                   dtcm_rsp_i,      // DTCM (one cycle after a granted read)
-    input  logic                       dc_rsp_valid_i,  // D-cache response valid (in order)
-    input  mem_rsp_t                   dc_rsp_i,        // D-cache response
+    input mem_rsp_t itcm_rsp_i,  // ITCM (one cycle after a granted read)
+    input mem_rsp_t dtcm_rsp_i,  // DTCM (one cycle after a granted read)
+    input logic dc_rsp_valid_i,  // D-cache response valid (in order)
+    input mem_rsp_t dc_rsp_i,  // D-cache response
     // Load result and read control
-    output logic                       ok_o,            // the load data is complete in this cycle
-    output logic       [         31:0] word_o,          // the load's 32-bit word (lane-aligned)
-    output logic                       err_o,           // uncorrectable or bus error on that word
-    output logic                       rd_need_o,       // ME reads again (registered terms)
-    output logic                       dc_room_o,       // a D-cache read may be requested
-    output logic                       partial_o,       // partial overlap: waits for the drain
-    output logic                       dc_next_mine_o   // the D-cache's next answer is the ME uop's
+    output logic ok_o,  // the load data is complete in this cycle
+    output logic [31:0] word_o,  // the load's 32-bit word (lane-aligned)
+    output logic err_o,  // uncorrectable or bus error on that word
+    output logic rd_need_o,  // ME reads again (registered terms)
+    output logic dc_room_o,  // a D-cache read may be requested
+    output logic partial_o,  // partial overlap: waits for the drain
+    output logic dc_next_mine_o  // the D-cache's next answer is the ME uop's
 );
 
   // The read path has no configurable field: Cfg is taken for the uniform unit interface.
@@ -174,13 +174,14 @@ module ib_lsu_ld
   logic              dc_d;
   logic              dc_stale_d;
 
-  assign dc_abandon  = dc_q && !dc_rsp_mine && leave_i;
+  assign dc_abandon = dc_q && !dc_rsp_mine && leave_i;
   assign dc_drop_rsp = dc_rsp_valid_i && (dc_drop_q != '0);
 
-  // A D-cache read answers one or more cycles after its grant: an entry that drains meanwhile
-  // and overlaps the load is not in the read data and no longer in the buffer. Such a read is
+  // A D-cache read answers one or more cycles after its grant: an entry that leaves the buffer
+  // meanwhile (drained: it stays visible to the lookup until the cycle after its grant) and
+  // overlaps the load may not be in the read data and is no longer in the buffer. Such a read is
   // marked stale; its response is dropped and the read is requested again.
-  assign drain_hits  = drain_gnt_i && (drain_word_i == word_i) && ((drain_be_i & need_i) != '0);
+  assign drain_hits = sb_leave_i && (sb_leave_word_i == word_i) && ((sb_leave_be_i & need_i) != '0);
 
   always_comb begin
     dc_out_d  = dc_out_q + DcCntW'(dc_gnt_i) - DcCntW'(dc_rsp_valid_i);

@@ -47,6 +47,8 @@ module ib_lsu_port
     input  logic       [WordAddrW-1:0] sb_drain_addr_i,
     input  logic       [ IbTcmBeW-1:0] sb_drain_be_i,
     input  logic       [   IbTcmW-1:0] sb_drain_data_i,
+    input  logic                       sb_leave_i,        // a drained entry leaves the buffer
+    input  logic       [WordAddrW-1:0] sb_leave_addr_i,   // ... its word
     // DTCM sequence of ME (AMO, SC): request and port ownership
     input  logic                       seq_dtcm_valid_i,
     input  logic                       seq_dtcm_we_i,
@@ -73,7 +75,6 @@ module ib_lsu_port
     // Store-buffer drain port
     output logic                       drain_valid_o,
     output tcm_req_t                   drain_req_o,
-    input  logic                       drain_gnt_i,
     // Device request payload
     output dev_req_t                   dev_req_o,
     // Grants of this cycle for the ME read path (ib_lsu_ld)
@@ -81,7 +82,6 @@ module ib_lsu_port
     output logic                       dc_gnt_o,          // any D-cache read
     output logic                       dc_gnt_mine_o,     // a usable D-cache read
     output logic                       dc_gnt_drop_o,     // an unusable D-cache read
-    output logic                       drain_gnt_o,       // a store-buffer entry drains
     // ME waits for the store-buffer drain in this cycle (registered state)
     output logic                       me_drain_wait_o,
     // Kept EX read (ib_lsu_ld): the TCM response of this cycle is the held EX load's data
@@ -218,7 +218,6 @@ module ib_lsu_port
   assign dc_gnt_o = dc_valid_o && dc_gnt_i;
   assign dc_gnt_mine_o = (ex_dc_req && dc_gnt_i && ex_rd_usable_i) || (me_rd_dc && dc_gnt_i);
   assign dc_gnt_drop_o = ex_dc_req && dc_gnt_i && !ex_rd_usable_i;
-  assign drain_gnt_o = drain_valid_o && drain_gnt_i;
 
   // ---------------------------------------------------------------------------------------------
   // Kept EX reads: a TCM read granted in EX while EX holds is answered in the next cycle, and
@@ -238,14 +237,14 @@ module ib_lsu_port
   logic kept_cap_q;  // that read was granted in the last cycle: its answer is this cycle's
   logic kept_stale;  // the TCM of the kept read reports a write to its word
   logic kept_other;  // the port of the kept read serves another access in this cycle
-  logic kept_drain;  // a store-buffer entry of the kept word drains in this cycle
+  logic kept_drain;  // a drained store-buffer entry of the kept word leaves the buffer now
   logic kept_d;
   logic [WordAddrW-1:0] kept_word_q;  // word of the kept read (datapath, with the grant)
 
   assign kept_stale = kept_dtcm_q ? dtcm_stale_i : itcm_stale_i;
   assign kept_ok    = kept_q && !kept_stale;
   assign kept_other = kept_dtcm_q ? (dtcm_valid_o && dtcm_gnt_i) : (itcm_valid_o && itcm_gnt_i);
-  assign kept_drain = sb_drain_valid_i && drain_gnt_i && (sb_drain_addr_i == kept_word_q);
+  assign kept_drain = sb_leave_i && (sb_leave_addr_i == kept_word_q);
 
   always_comb begin
     kept_d = kept_q;
@@ -256,27 +255,33 @@ module ib_lsu_port
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      kept_q      <= 1'b0;
-      kept_dtcm_q <= 1'b0;
-      kept_cap_q  <= 1'b0;
+      kept_q     <= 1'b0;
+      kept_cap_q <= 1'b0;
     end else begin
       kept_q     <= kept_d;
       kept_cap_q <= ex_tcm_gnt && !ex_adv_i && ex_go;
-      if (ex_tcm_gnt) kept_dtcm_q <= ex_dtcm_req;
     end
   end
 
+  // The word and port are taken in every cycle with a read in EX, not only with a granted one
+  // (the grant comes late from the bank arbitration, the request after the region decode):
+  // they matter only while kept_q, which a grant sets, and the held load's word and region do
+  // not change.
   always_ff @(posedge clk_i) begin
-    if (ex_tcm_gnt) kept_word_q <= ex_addr_i[31:WordLsb];
+    if (ex_go) begin
+      kept_word_q <= ex_addr_i[31:WordLsb];
+      kept_dtcm_q <= ex_base_region_i == REGION_DTCM;
+    end
   end
 
   assign kept_cap_o = kept_cap_q;
   assign kept_dtcm_o = kept_dtcm_q;
-  // Not used in a cycle in which the port serves another access (an AMO's write) or an entry of
-  // the word drains: that write is not in the kept data, and the drained entry is no longer in
-  // the store buffer when the load looks it up in ME; the load then reads again from ME. These
-  // grants, like kept_err_i (combinational from the TCM answer in the capture cycle), reach the
-  // kept registers and ib_lsu_ld's flag only, never the requests.
+  // Not used in a cycle in which the port serves another access (an AMO's write) or a drained
+  // entry of the word leaves the store buffer (registered, the cycle after its grant): that write
+  // may not be in the kept data, and the entry is no longer in the store buffer when the load
+  // looks it up in ME; the load then reads again from ME. The port grants, like kept_err_i
+  // (combinational from the TCM answer in the capture cycle), reach the kept registers and
+  // ib_lsu_ld's flag only, never the requests.
   assign kept_use_o     = kept_ok && !kept_err_i && !kept_other && !kept_drain && ex_go
                        && ex_adv_i && ex_rd_usable_i;
   assign itcm_rd_drop_o = kept_cap_q && !kept_dtcm_q;
