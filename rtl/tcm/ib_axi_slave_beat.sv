@@ -1,13 +1,14 @@
 // ib_axi_slave_beat: beat register of one path of the TCM slave port (write or read).
-// Function: a two-entry register slice (ib_spill_reg) between a path's burst logic and its TCM
-//   request. A beat of a TCM burst is presented as a request (req_valid_o) until granted; a beat
-//   of an error burst leaves at once. The TCM grant follows the core's requests of the same cycle
-//   through the bank arbitration, so it reaches only this register's output side: the burst
-//   state behind in_ready_o advances on a registered ready.
+// Function: two entries between a path's burst logic and its TCM request; the older one is the
+//   held beat. A beat of a TCM burst is presented as a request (req_valid_o) until granted; a
+//   beat of an error burst leaves at once. The TCM grant comes late in the cycle (the bank
+//   arbitration behind the core requests), so it only sets one flop (leave_q): the granted entry
+//   is removed at the end of the next cycle, in which the entry behind it is already the held
+//   beat. No entry register and no ready depends on the grant of the same cycle.
 //   The write path may hold a TCM beat back for a cycle (out_wait_i) or drop it without a request
 //   (out_skip_i: a failed exclusive write), both decided from the held beat and registers.
 // Latency: a beat taken in t is presented from t+1; one beat per cycle while granted.
-// Handshakes: in_valid_i/in_ready_o (registered ready); req_valid_o/gnt_i; issue_o is high in
+// Handshakes: in_valid_i/in_ready_o (ready from registers); req_valid_o/gnt_i; issue_o is high in
 //   the cycle the held beat leaves (granted, or discarded for an error burst or by out_skip_i).
 module ib_axi_slave_beat #(
     parameter type T = logic [31:0]
@@ -36,26 +37,47 @@ module ib_axi_slave_beat #(
     T     data;  // the beat
   } beat_t;
 
-  beat_t in_beat;
-  beat_t out_beat;
-  logic  out_valid;
+  beat_t       in_beat;
+  beat_t [1:0] ent_q;  // entry 0 the older (datapath)
+  logic  [1:0] ent_valid_q;
+  logic        leave_q;  // entry 0 left (was issued) in the last cycle: removed in this cycle
+  beat_t       out_beat;  // the held beat: the oldest entry that has not left
+  logic        out_valid;
+  logic        second_valid;  // a beat behind the held one
+  logic        head_valid;  // after the removal: entry 0 valid
+  logic        push;  // the offered beat is taken
+  logic        push_0;  // ... into entry 0
+  logic        push_1;  // ... into entry 1
 
   assign in_beat.tcm  = in_tcm_i;
   assign in_beat.data = in_data_i;
 
-  ib_spill_reg #(
-      .T(beat_t)
-  ) u_reg (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (in_valid_i),
-      .in_ready_o (in_ready_o),
-      .in_data_i  (in_beat),
-      .out_valid_o(out_valid),
-      .out_ready_i(issue_o),
-      .out_data_o (out_beat)
-  );
+  assign out_valid    = leave_q ? ent_valid_q[1] : ent_valid_q[0];
+  assign out_beat     = leave_q ? ent_q[1] : ent_q[0];
+  assign second_valid = !leave_q && ent_valid_q[1];
+  assign in_ready_o   = !second_valid;
+  assign push         = in_valid_i && in_ready_o;
+  assign head_valid   = out_valid;
+  assign push_0       = push && !head_valid;
+  assign push_1       = push && head_valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ent_valid_q <= '0;
+      leave_q     <= 1'b0;
+    end else begin
+      ent_valid_q[0] <= head_valid || push_0;
+      ent_valid_q[1] <= second_valid || push_1;
+      leave_q        <= issue_o;
+    end
+  end
+
+  // Entry 0 takes entry 1 when the leaving entry is removed; a push writes the first free entry.
+  always_ff @(posedge clk_i) begin
+    if (push_0) ent_q[0] <= in_beat;
+    else if (leave_q) ent_q[0] <= ent_q[1];
+    if (push_1) ent_q[1] <= in_beat;
+  end
 
   assign req_valid_o = out_valid && out_beat.tcm && !out_skip_i && !out_wait_i;
   assign issue_o     = out_valid && (!out_beat.tcm || out_skip_i || gnt_i);

@@ -179,7 +179,7 @@ module ib_axi_slave_rd
     beat_in.exok   = burst_excl;
   end
 
-  logic unused_beat_held;  // the read path's held beat needs no check
+  logic beat_held;  // a beat is held (its information goes to the meta registers)
 
   ib_axi_slave_beat #(
       .T(rd_beat_t)
@@ -195,7 +195,7 @@ module ib_axi_slave_rd
       .out_skip_i (1'b0),
       .gnt_i      (gnt_i),
       .issue_o    (beat_issue),
-      .out_valid_o(unused_beat_held),
+      .out_valid_o(beat_held),
       .out_tcm_o  (beat_q_tcm),
       .out_data_o (beat_q)
   );
@@ -237,8 +237,10 @@ module ib_axi_slave_rd
     end
   end
 
+  // The beat information is taken from the held beat in every cycle (the late grant reaches only
+  // meta_valid_q); it is read in the cycle after the beat's issue.
   always_ff @(posedge clk_i) begin
-    if (beat_issue) begin
+    if (beat_held) begin
       meta_last_q   <= beat_q.last;
       meta_tcm_q    <= beat_q_tcm;
       meta_dtcm_q   <= beat_q.dtcm;

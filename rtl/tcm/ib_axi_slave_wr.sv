@@ -311,8 +311,10 @@ module ib_axi_slave_wr
     end
   end
 
+  // The beat information is taken from the held beat in every cycle (the late grant reaches only
+  // meta_valid_q and the exclusive result); it is read in the cycle after the beat's issue.
   always_ff @(posedge clk_i) begin
-    if (beat_issue) begin
+    if (beat_q_valid) begin
       meta_last_q <= beat_q.last;
       meta_tcm_q  <= beat_q_tcm && !ex_skip;
       meta_dtcm_q <= beat_q.dtcm;
