@@ -680,9 +680,11 @@ The entries:
   request, 405 to 437 ps for its valid) are due at 81 % (valid 73 to 74 %) and taken at the
   same fractions by ``ib_tcm_ctrl``'s ``core_a_*_i`` (DTCM) and ``core_b_*_i`` (ITCM) and by
   ``ib_dcache``'s ``rd_valid_i``, ``rd_req_i``. The grants are combinational from every
-  requester's valid and bank bit (``addr[3]``): ``core_a_gnt_o`` 369 ps after ``core_b_req_i``
-  (97 %), ``core_b_gnt_o`` 90 %, the fetch's double-read grant 99 %, ``drain_gnt_o`` 96 %,
-  ``axi_gnt_o`` 97 %, ``scrub_gnt_o`` 98 %; they are taken at those fractions by ``ib_lsu``
+  requester's valid and bank bit (``addr[3]``), the core requests entering last:
+  ``core_a_gnt_o`` 302 ps after ``core_b_req_i`` (94 %), ``core_b_gnt_o`` 89 %, the fetch's
+  double-read grant 96 %, ``drain_gnt_o`` 94 %, ``axi_gnt_o`` 93 %, ``scrub_gnt_o`` 94 %
+  (``make synth-unit IB_UNIT=ib_tcm_ctrl IB_CFG=channel``); they are taken at those fractions
+  by ``ib_lsu``
   (``dtcm_gnt_i``, ``itcm_gnt_i``, ``drain_gnt_i``), ``ib_axi_slave`` (``itcm_gnt_i``,
   ``dtcm_gnt_i``) and ``ib_fetch`` (``imem_gnt_i``, ``imem_dbl_gnt_i``, through ``ib_cpu``'s
   glue); the scrubber ``ib_tcm_scrub`` is part of ``ib_tcm_sub``'s glue. The read answers leave
@@ -694,7 +696,7 @@ The entries:
   request (``dcs_valid_o``, held by a DMA write to its word, 418 ps after ``dma_wr_i``, 48 %;
   ``dcs_req_o`` 34 %), both into ``ib_dcache``; the device request masked by the flush
   (``dev_valid_o``, 291 ps after ``flush_i``, 43 %; ``dev_req_o`` 34 %) into ``ib_dev_bridge``;
-  two performance events (38 and 34 %), into ``ib_csr``'s ``perf_i`` (70 %);
+  two performance events (38 and 35 %), into ``ib_csr``'s ``perf_i`` (70 %);
 * the ME stage (``ib_me_stage``, wires and the flush mask around the WB register):
   ``ib_ex_stage``'s ME register, ME valid bits and multiplier result are due at 20 % (325, 114
   and 103 ps after synthesis; the ME register's memory slot carries the registered trigger
@@ -787,27 +789,56 @@ add to the TCM request and its grant; entries cannot make them meet, so they sta
 misses (:doc:`known_issues`).
 
 ``ib_tcm_ctrl`` (its default DTCM parameters, ``make synth-unit
-IB_UNIT=ib_tcm_ctrl IB_CFG=channel``: 7,783 cells and 8 macros) failed before placement by
--1089.3 ps without its entries (grants and read answers due at the ordinary 30 %); with them
-its worst is -442.3 ps, the RTL path of the TCM arbitration:
+IB_UNIT=ib_tcm_ctrl IB_CFG=channel``: 9,450 cells and 8 macros) was restructured so that the
+late core requests reach the grants and the RAMs last (chapter "TCM controller and AXI4 slave
+port", *Arbitration*, *Deferred writes*): the other requesters are arbitrated among themselves
+from early signals and a core request takes the bank over them in two gates; the address
+multiplexer in front of each bank takes the early AND-OR of the other requesters, then the double
+read, core A and core B; the core ports' writes are deferred into the bank's merge registers, so
+no core request reaches the RAMs' write data; the merge, event-address and write-back registers
+load in every cycle in which the bank may grant (their enables do not wait for the grant); the
+write-back cancels and the stale flag compare each requester's row in parallel with the
+arbitration. The receivers take the grants into one flop or a few: the store buffer and the AXI
+slave's beat registers remove a granted entry in the next cycle (*Store buffer* in chapter
+"Load-store unit"; *Write path pipeline*), the LSU's kept-read word and port load with every EX
+read. Results before placement (WC, ideal clocks, with the entries below):
 
-* the TCM arbitration behind the LSU's EX request: ``ib_lsu`` ``drain_gnt_i`` into its store
-  buffer, -282.3 ps (144 endpoints), and ``dtcm_gnt_i`` into its sequencer and kept-read
-  registers, -215.5 ps (40 endpoints); ``ib_axi_slave`` ``dtcm_gnt_i`` and ``itcm_gnt_i`` into
-  its write-beat register, -258.7 ps; ``ib_tcm_ctrl`` ``core_a_req_i`` into the RAM macros'
-  write data (bank select, write merge and SECDED encode, 839 ps), -442.3 ps, and
-  ``core_a_valid_i``, ``core_b_*_i`` -241.0 to -426.6 ps: the chain of forwarded base register
-  (55 %), the LSU's address add and region decode (607 ps), the bank arbitration (312 to 369 ps)
-  and the requester's grant register (251 ps in ``ib_lsu``, 310 ps in ``ib_axi_slave``), or the
-  RAM write path, is longer than the cycle before any wire; an RTL path (the EX-stage TCM
-  request of a load or store from the forwarded base register), not a missing entry.
-
-Measured with the TCM and LSU entries (same method): ``ib_tcm_ctrl`` meets every output entry
-(+7.3 ps worst, ``core_a_gnt_o``; read answers +15.1 ps) and fails only on the inputs above;
-``ib_lsu`` meets every output entry (+3.1 ps worst, ``perf_sb_full_o``) and fails only on the
-grant inputs above; ``ib_dev_bridge`` meets its new inputs (``dev_valid_i`` +1013.8 ps, whole
-unit +235.2 ps); ``ib_axi_slave`` meets its read-answer inputs (+1116.4 ps worst) and fails on
-the grants.
+* ``ib_tcm_ctrl``: the grants leave at 89 % (``core_b_gnt_o``, 171 ps after ``core_b_req_i``)
+  to 96 % (``core_a_dbl_gnt_o``; ``core_a_gnt_o``, ``drain_gnt_o``, ``scrub_gnt_o`` 94 %,
+  ``axi_gnt_o`` 93 %), 70 to 100 ps earlier than before; every output meets its entry (read
+  answers +7.0 ps). Worst -147.9 ps (it was -442.3 ps), on the core requests at 81 % into the
+  RAM macros' address and enable pins only: core A's row through the double read's row
+  increment into the macro select (-147.9 ps), core A's bank bit through its take into the
+  address multiplexer (-143.1 ps), core B's (-130.0 ps). No core port reaches the write data
+  any more; its worst input path is the AXI request at 55 % (+188.6 ps). The double read exists
+  only in the ITCM, whose core A is the fetch port (ordinary budget, earlier than 81 %); the
+  DTCM ties ``core_a_dbl_i`` low. The LSU's address add and the bank select in front of the RAM
+  address pins remain a miss of about 150 ps.
+* ``ib_tcm_ctrl`` in ftl (``make synth-unit IB_UNIT=ib_tcm_ctrl IB_CFG=ftl``: 10,494 cells,
+  16 macros, four ``fakeram7_2048x39`` per half): worst -330.7 ps, the same core request paths
+  into the macros' address and enable pins through the wider row and macro select (core A's
+  bank bit -330.7 ps, its row -321.4 ps, core B's -77.8 ps), ``core_a_dbl_gnt_o`` -103.5 ps
+  (the 13-bit last-word compare) and the read answers -43.7 ps against the channel figure of
+  42 % (the four-macro read multiplexer); the entries are channel's, whose layout ``make pnr``
+  runs. Not compared with the source before this change in ftl.
+* ``ib_axi_slave`` (``make synth-unit IB_UNIT=ib_axi_slave IB_CFG=channel``, 6,453 cells):
+  meets every entry, worst +6.9 ps (the grants at 93 %; -258.7 ps before).
+* ``ib_lsu`` (``make synth-unit IB_UNIT=ib_lsu IB_CFG=channel``, 7,384 cells): ``drain_gnt_i``
+  meets its entry (-282.3 ps before; it now reaches only the store buffer's leave flop);
+  ``dtcm_gnt_i`` at 94 % still fails, -242.8 ps into the DTCM sequencer's state and orphan
+  flags (``ib_lsu_seq``, the grant through the next-state case) and -113.7 ps into the kept-read
+  flags (-215.5 ps before, at 97 %): the sequencer would have to advance on a registered grant
+  as the store buffer does, not done. In ftl (``IB_CFG=ftl``, 10,303 cells) the same picture:
+  ``drain_gnt_i`` meets its entry, ``dtcm_gnt_i`` -181.3 ps into the sequencer. Other misses
+  of the channel run, not TCM grant paths and not compared with the source before: ``ex_adv_i`` to ``dc_valid_o`` -123.8 ps, ``ex_rs1_i`` to
+  ``dtcm_valid_o`` -34.6 ps, ``dma_wr_i`` to ``dcs_valid_o`` -20.5 ps.
+* ``ib_fetch`` (``make synth-unit IB_UNIT=ib_fetch IB_CFG=channel``, its RTL unchanged):
+  ``imem_gnt_i`` at 94 % -107.6 ps into ``dbl_pend_q`` (-331.7 ps before), ``imem_dbl_gnt_i``
+  at 96 % -624.5 ps into ``f1_pc_q`` (-695.1 ps before): fetch uses its grants in the next-pc
+  logic of the same cycle, so it meets them only when it takes them into a flop and advances on
+  the registered grant (as the store buffer and the AXI slave now do), a change in ``ib_fetch``
+  not made here. Its other misses (the redirect inputs, worst ``ex_redirect_dst_i`` -1130.5 ps)
+  are not TCM paths.
 
 The other units keep the ordinary budget on every port except where they are the receiving
 end of an entry, until their own feed-through ports are measured in the same way; a

@@ -57,7 +57,9 @@ Failing tests and missed targets
   port delays still taken from the ideal clock; ``ib_irq_ctrl`` again with the port delays taken
   from its own registers' clock (``make pnr-ib_irq_ctrl``, RTL of 4c34a3c): +132.9 ps setup at
   WC, +30.6 ps hold at BC, no hold buffer (130 before). ``ib_axi_slave``'s layout predates the
-  TCM grant entries: with them its grant inputs fail before placement (-258.7 ps, below).
+  TCM grant entries and its beat register's registered removal; with them it meets every entry
+  before placement (+6.9 ps, ``make synth-unit IB_UNIT=ib_axi_slave IB_CFG=channel``), not laid
+  out again.
   ``ib_me_stage`` now passes (``make pnr-ib_me_stage``, RTL of 4c34a3c: +1.0 ps setup at WC,
   +32.4 ps hold at BC, 0 DRC, 0 unrouted, no hold buffer; with the ideal reference it stopped at
   clock tree synthesis). ``ib_commit`` (``make pnr-ib_commit``, RTL of 4c34a3c) no longer has a
@@ -70,16 +72,25 @@ Failing tests and missed targets
   +38.1 ps setup at WC, +15.0 ps hold at BC, 0 DRC, 0 unrouted, no hold buffer; with the ideal
   reference it stopped at clock tree synthesis, 5,010 hold buffers). ``ib_dbg_trig`` passes on
   this source (``make pnr-ib_dbg_trig``: +21.1 ps setup, +65.9 ps hold, routed, 0 DRC; the
-  load/store trigger results registered beside the ME register and due at 95 %). ``ib_tcm_ctrl`` has its port budget entries (grants due at 90 to
-  99 %, read answers at 42 %, ``make synth-unit IB_UNIT=ib_tcm_ctrl IB_CFG=channel``) and fails
-  before placement by -442.3 ps (``core_a_req_i`` into the RAM macros' write data), a miss:
-  the LSU's EX request from the forwarded base register (due at 81 %) and the combinational
-  bank arbitration behind it are longer than the cycle, which also fails the grants' receivers
-  (``ib_lsu`` ``drain_gnt_i`` -282.3 ps, ``dtcm_gnt_i`` -215.5 ps; ``ib_axi_slave`` -258.7 ps;
-  ``ib_fetch`` ``imem_gnt_i`` -331.7 ps, ``imem_dbl_gnt_i`` -695.1 ps; each ``make synth-unit``
-  with ``IB_CFG=channel``, before placement); it was not laid out with the entries (time; its
-  earlier layout without them did not finish). ``ib_lsu`` has its feed-through entries and
-  fails only on those grant inputs; not laid out.
+  load/store trigger results registered beside the ME register and due at 95 %). ``ib_tcm_ctrl``
+  has its port budget entries (grants due at 89 to 96 %, read answers at 42 %, ``make synth-unit IB_UNIT=ib_tcm_ctrl IB_CFG=channel``) and fails
+  before placement by -147.9 ps (-442.3 ps before its arbitration was restructured), a miss:
+  the LSU's EX request from the forwarded base register (due at 81 %), the bank select and the
+  RAM address multiplexer in front of the macros' address and enable pins are longer than the
+  rest of the cycle (core A's row through the double read's row increment into the macro select
+  -147.9 ps, core A's bank bit -143.1 ps, core B's -130.0 ps); not laid out with these entries (the
+  layout was not started: the unit still fails before placement). ``ib_lsu``
+  meets ``drain_gnt_i`` and fails on ``dtcm_gnt_i`` (-242.8 ps into the DTCM sequencer's state,
+  -113.7 ps into the kept-read flags) and on ``ex_adv_i`` to ``dc_valid_o`` (-123.8 ps), ``ex_rs1_i``
+  to ``dtcm_valid_o`` (-34.6 ps) and ``dma_wr_i`` to ``dcs_valid_o`` (-20.5 ps) (``make
+  synth-unit IB_UNIT=ib_lsu IB_CFG=channel``; ftl: ``dtcm_gnt_i`` -181.3 ps); not laid out.
+  In ftl ``ib_tcm_ctrl`` fails by -330.7 ps (``make synth-unit IB_UNIT=ib_tcm_ctrl IB_CFG=ftl``:
+  the same core request paths into four macros per half, the double-read grant -103.5 ps, the
+  read answers -43.7 ps against their channel entry of 42 %). ``ib_fetch`` still fails on the
+  ITCM grants (``imem_gnt_i`` -107.6 ps, ``imem_dbl_gnt_i`` -624.5 ps, ``make synth-unit
+  IB_UNIT=ib_fetch IB_CFG=channel``; -331.7 and -695.1 ps before): it uses them in its next-pc
+  logic of the same cycle and meets them only if it takes them into a flop and advances on the
+  registered grant, a fetch change not made.
   The other units are not laid out with these constraints: the earlier layouts of the three
   I-cache units and ``ib_commit`` were made under the weaker budget (outputs due at 70 %, no
   port hold, no crossing bound) and do not count; ``ib_ex_stage``, ``ib_lsu``, ``ib_csr``,
@@ -255,9 +266,9 @@ Weaknesses
   -450.1 ps); ``ib_lsu``'s D-cache request behind the EX advance (``ex_adv_i`` at 73 % to
   ``dc_valid_o``, -1129.7 ps, measured before ``dc_valid_o`` had its entry at 73 %; not measured
   with both entries); the LSU's EX request to a TCM from the forwarded base register (607 ps
-  after ``ex_rs1_i``, entered at 74 and 81 %), the TCM's combinational bank arbitration and the
-  requester's grant register or the RAM's write data (-442.3 ps in ``ib_tcm_ctrl``, -282.3 ps in
-  ``ib_lsu``, -331.7 ps in ``ib_fetch``, -258.7 ps in ``ib_axi_slave``). The advance chain (LSU
+  after ``ex_rs1_i``, entered at 74 and 81 %), the TCM's bank select in front of the RAM address
+  pins and the requester's grant use (-147.9 ps in ``ib_tcm_ctrl``, -242.8 ps in ``ib_lsu``,
+  -624.5 ps in ``ib_fetch``; ``ib_axi_slave`` now meets its grants). The advance chain (LSU
   ME stall at 50 %, EX advance, ``ib_ex_stage`` ``ex_ready_o`` at 70.3 % after synthesis, IS
   take, DE take to fetch) and the EX address chain (WB result, forwarding, address add, TCM
   request and grant) are each longer than one cycle across their units: RTL paths that entries

@@ -208,9 +208,11 @@ reports a write to the word since that read (``itcm_stale_i`` / ``dtcm_stale_i``
 the TCM: chapter "TCM controller and AXI4 slave port", *Kept reads of the data port*), when the
 port serves another access (an ME read or a DTCM sequence), when the answer found an ECC error
 (below), and when the uop leaves EX. It is not used when, in the cycle EX advances, the port
-serves another access (an AMO's write) or a store-buffer entry of the word drains: that write is
-not in the kept data, and the drained entry is gone from the buffer when ME looks it up; the
-load then reads again from ME. The request masking uses registered terms only (the kept flag
+serves another access (an AMO's write) or a drained store-buffer entry of the word leaves the
+buffer (the cycle after its drain grant, *Store buffer*): that write may not be in the kept
+data, and the entry is gone from the buffer when ME looks it up; the load then reads again from
+ME. The kept word and port are registered with every EX request, so the late grant reaches only
+the kept flags. The request masking uses registered terms only (the kept flag
 and the TCMs' stale flags); the answer's error flags, which come late from the decoder, and
 those grants reach only the kept registers and ME's flag. A TCM read has no side effect that must not be
 repeated: it takes no lock (the locked read of an AMO is the sequencer's, from ME), it changes no
@@ -319,16 +321,19 @@ simply used (their scrub and logging are done by the TCM and the fault collector
 the other half is ignored by the load. Forwarded data carries no error.
 
 Why the lookup in the cycle of the data is enough for a TCM: entries leave the buffer only by
-draining, and a drain write and a load read of the same 64-bit word are never granted in the same
-cycle (one access per TCM bank per cycle). So a read granted in cycle ``t`` sees every entry that
-drained before ``t``, and the entries still in the buffer when its data arrives in ``t+1`` are
-exactly the ones it may have missed. No entry is added while a load is in ME (only the uop in ME
+draining, in the cycle after their drain grant, and a drain write and a load read of the same
+64-bit word are never granted in the same cycle (one access per TCM bank per cycle). So a read
+granted in cycle ``t`` sees every entry whose drain was granted before ``t``, and the entries
+still in the buffer when its data arrives in ``t+1`` include every one it may have missed (an
+entry granted in ``t``, still visible, is of another word or was written before the read). No entry
+is added while a load is in ME (only the uop in ME
 pushes).
 
 A D-cache read answers one or more cycles after its grant, so an entry can drain between the
 grant and the data: it is then neither in the read data nor in the buffer. While the ME load has
-a D-cache read outstanding, every drain grant of an entry that writes one of the load's bytes
-marks that read *stale*; the response of a stale read is dropped and the read is requested again
+a D-cache read outstanding, every drained entry that writes one of the load's bytes marks that
+read *stale* when it leaves the buffer (the cycle after its grant, from a register); the response
+of a stale read is dropped and the read is requested again
 (it then sees the drained data). The D-cache must not grant a drain write and a load read of the
 same 64-bit word in the same cycle, and a load granted after a drain write must see it.
 
@@ -540,7 +545,12 @@ Store buffer
 ------------
 
 ``Cfg.SbEntries`` entries (4 in ftl, 2 in channel) of flops, kept in age order: entry 0 is the
-oldest, a drain shifts all entries down by one, a new entry is written behind the youngest.
+oldest, a drain shifts all entries down by one, a new entry is written behind the youngest. The
+drain grant comes late in the cycle (the TCM bank arbitration behind the core's own EX request),
+so it only sets one flop (``leave_q``): the granted entry leaves in the next cycle, at whose end
+the entries shift; in that cycle the counts, the commit, the flush and the drain port already
+leave it out (the port presents the entry behind it), and the forwarding lookup still sees it
+(its data is in the TCM as well).
 Each entry holds a valid bit, a committed bit, the word address ``[31:3]``, eight byte enables and
 64 data bits.
 
@@ -549,11 +559,12 @@ Entry states:
 ================  ==========================================  ==============================
 state             entered                                     left
 ================  ==========================================  ==============================
-free              reset, drain grant, flush of a speculative  push in ME
-                  entry
+free              reset, the cycle after its drain grant,     push in ME
+                  flush of a speculative entry
 speculative       a store leaves ME for WB                    commit -> committed; flush ->
                                                               free
-committed         the store commits in WB (``wb_commit_i``)   drain grant -> free
+committed         the store commits in WB (``wb_commit_i``)   drain grant -> free (next
+                                                              cycle)
 ================  ==========================================  ==============================
 
 * Commit: when the uop in WB owns an entry and commits, the oldest speculative entry becomes
@@ -563,8 +574,10 @@ committed         the store commits in WB (``wb_commit_i``)   drain grant -> fre
   same cycle does not enter. Committed entries are never flushed.
 * Drain: the oldest entry, when committed, is presented on the drain port
   (``drain_valid_o``, ``drain_req_o`` = {``addr`` = word address, ``we = 1``, ``be``, ``wdata``,
-  ``lock = 0``}) and leaves at ``drain_gnt_i``. ``drain_valid_o`` and the request come from
-  flops. The drain is in order, one write of a 64-bit word per grant; ``ib_top`` routes it by
+  ``lock = 0``}) and leaves in the cycle after ``drain_gnt_i``. ``drain_valid_o`` and the
+  request come from flops through one multiplexer selected by ``leave_q`` (entry 1 while entry 0
+  leaves), so one entry drains per cycle. The drain is in order, one write of a 64-bit word per
+  grant; ``ib_top`` routes it by
   address to ITCM, DTCM or the D-cache. A partial half becomes a read-modify-write in the TCM.
 * ``sb_empty_o``: no valid entry (speculative entries count).
 

@@ -127,11 +127,14 @@ Double read of core A
 The word after core A's word (``addr + 8``) is in the other bank: the same row when core A's
 word is in bank 0, the next row when it is in bank 1. With ``core_a_dbl_i`` it is read in the
 cycle of core A's read request, as a second access of that bank, when the bank has no request
-of any requester, no busy cycle of a read-modify-write and no lock, and the word lies inside
-the TCM (core A's word is not the last one). No requester loses a cycle to it, and the read
-is decided from the arbitration's inputs only, not from core A's grant, so the other bank's
-RAM enable is no later than with its own arbitration; ``core_a_dbl_gnt_o`` is that read
-together with core A's grant (when core A is not granted, the word is read for nothing). Its data,
+of any requester, no busy cycle of a read-modify-write and no lock. No requester loses a cycle
+to it, and the read is decided from the arbitration's inputs only, not from core A's grant, so
+the other bank's RAM enable is no later than with its own arbitration; the next row is formed
+by a parallel-prefix increment of core A's row (no carry chain). ``core_a_dbl_gnt_o`` is that
+read together with core A's grant and the word lying inside the TCM (core A's word is not the
+last one); otherwise the word is read for nothing: when core A's word is the last one the row
+wraps to the first, and that read is treated as dropped (no event, no write-back), so the
+all-ones compare of the row is not on the RAM's address and enable path. Its data,
 ``corr`` and ``uncorr`` come in ``core_a_rsp_hi_o`` one cycle later; its
 corrected halves are written back like those of any read, and its errors are events with
 ``requester = EREQ_CORE_A`` (class as for core A). Among the events of one cycle it ranks
@@ -200,29 +203,34 @@ request first, and two starving requesters alternate.
 
 *Write select.* Each bank also selects one write: the first write request in the same
 priority order among the requests its rule allows (rules 1 to 4 with the read requests left
-out; with ``CoreAFetch`` core A, the fetch port, never writes and is left out). When the bank
-grants a write, it grants this one (the first write among the allowed requests is the first
-request when the first request is a write), so the write data, its byte enables, the injected
-flips, their multiplexer and the SECDED encoders in front of the RAMs take their select from the
-write requests alone, never from the grant or a fetch request; only the RAM enables, the
-write enables and the address follow the grant. A granted read ignores the selected write's
+out), of the drain, the AXI slave, the write-backs and the scrubber. The core ports' writes are
+never selected: their requests arrive late in the cycle, so a granted core write is *deferred*
+(*Writes and read-modify-write*). When the bank grants a selected write, it grants this one (the
+first write among the allowed requests is the first request when the first request is a write
+and no core request takes the bank), so the write data, its byte enables, the injected flips,
+their multiplexer and the SECDED encoders in front of the RAMs take their select from the write
+requests alone, never from the grant or a core request; only the RAM enables, the write enables
+and the address follow the grant. A granted read or core write ignores the selected write's
 data. The write select depends on the write requests' ``valid``, ``addr[3]`` and ``we`` (the
-drain, the AXI slave and the write-backs from registers, the core data port's writes from the
-LSU's DTCM sequencer) and on the same registered flags.
+drain, the AXI slave and the write-backs from registers) and on the same registered flags.
 
 Grants are combinational from the requests' ``valid`` and ``addr[3]`` and the registered
 ``busy``, ``lock``, starvation, ``hold`` and ``turn`` flags; they do not depend on ``we``,
-``be``, data or the response path. The per-bank blocking terms are computed from registers and
-the AXI and drain requests (early signals, both from registers) so that the late core address
-only drives the bank select of its own grant.
+``be``, data or the response path. The logic puts the late core requests last: per bank, the
+requesters other than the cores are arbitrated among themselves from the mask (registers and
+the AXI, drain and scrub requests, early signals) and their requests; a core request of the bank
+allowed by the mask (core B before core A) then takes the bank over them. So a core's grant is
+its own bank bit selecting a registered-and-early term, and every other grant is an early term
+cleared by the core requests of its bank, two gates after the late core address.
 
 Where the grants go: the core requests arrive late in the cycle (the fetch request follows the
 next-pc selection, the LSU's EX read the address adder), so every grant is late too. Each
-requester uses its grant only in short logic near a register: the AXI slave port in its beat
-registers (*Write path pipeline*, *Read path pipeline*), the drain in the store buffer's shift,
-the LSU in its response flag. The core's data requests do not depend on the pipeline's stall of
-the same cycle (chapter "Load-store unit", *Read request in EX*), so no path runs from the ME
-stall network through a bank arbiter.
+requester takes its grant into one flop or a few: the AXI slave port and the store buffer
+remove a granted entry in the next cycle, in which they already present the entry behind it
+(*Write path pipeline*, *Read path pipeline*; chapter "Load-store unit", *Store buffer*), the
+LSU takes it into its response flag and sequencer state. The core's data requests do not depend
+on the pipeline's stall of the same cycle (chapter "Load-store unit", *Read request in EX*), so
+no path runs from the ME stall network through a bank arbiter.
 
 Starvation counters
 ~~~~~~~~~~~~~~~~~~~
@@ -255,8 +263,9 @@ cycles, which only core A's atomic sequence causes, not counted):
   unlocked cycle only to the other starving requester when that one has the turn (after which
   the turn is its own) or, in a hold cycle, to a core request. So it is granted after at most
   six more cycles: a core access in a hold cycle, the other requester's starvation grant, a core
-  access in the hold cycle after it, each possibly followed by its read-modify-write cycle (four
-  when the core accesses are reads or full-word writes, as all of the LSU's DTCM accesses are).
+  access in the hold cycle after it, each possibly followed by its read-modify-write or deferred
+  write cycle (four when the core accesses are reads, as the LSU's loads are; its AMO and SC
+  writes are deferred and take the second cycle).
   A committed store in the drain and every AXI beat therefore progress within a bound. A
   starving scrubber adds to it: each scrub starvation grant in between adds at most three
   cycles (the scrub read, then a core access in the hold cycle with its read-modify-write
@@ -302,7 +311,15 @@ A granted write (``we = 1``) treats each half ``h`` by its byte enables ``be[4h+
   bytes merged into the corrected old data, encoded and written.
 
 A write with at least one partial half is a read-modify-write: ``busy[b]`` is set for cycle
-``t+1`` and the bank grants nobody in that cycle (the requester was granted once, in ``t``). If
+``t+1`` and the bank grants nobody in that cycle (the requester was granted once, in ``t``).
+
+*Deferred writes.* A write of core A or core B (the LSU's DTCM sequences: the AMO write and the
+SC write, full 32-bit halves) is deferred: its request arrives late in ``t`` (the LSU's EX/ME
+address multiplexer), so its byte enables and data go into the bank's merge registers only, and
+every enabled half is written in ``t+1`` from there, a full half encoded from the new data, a
+partial half merged as above. ``busy[b]`` is set for ``t+1`` for every such write with a byte
+enabled (a core write thus takes its bank for two cycles, as a read-modify-write does). In ``t``
+the bank reads both halves; only the partial halves are checked (events, drop rule above). If
 the old data of a partial half is uncorrectable, the write of that half is dropped (the stored
 word stays as it was, never re-encoded over bad data), an error event is raised and, for the AXI
 slave, ``axi_wr_err_o`` is high in ``t+1``. A full half of the same write is written in ``t``
@@ -310,7 +327,8 @@ regardless. A single-bit error in the old data of a partial half is corrected by
 merged word is encoded from corrected data) and reported as corrected.
 
 Ordering: any access granted in a cycle after a write's grant cycle sees that write (a partial
-half is written in ``t+1``, when the bank grants nobody). Responses of one requester come back in
+half and a deferred write are written in ``t+1``, when the bank grants nobody). Responses of one
+requester come back in
 grant order, each exactly one cycle after its grant.
 
 Lock
@@ -472,6 +490,8 @@ event                                         cycle
 read granted                                  ``t``; ``*_rsp_valid_o`` in ``t+1``
 full-half write                               RAM written at the end of ``t``
 partial-half write (RMW)                      RAM written at the end of ``t+1``; bank busy in
+                                              ``t+1``
+core port's write (deferred)                  RAM written at the end of ``t+1``; bank busy in
                                               ``t+1``
 ``axi_wr_err_o`` of an AXI write              ``t+1``
 error event of an access                      ``err_valid_o`` in ``t+2``
@@ -707,18 +727,20 @@ Write path pipeline
   the first beat of the next burst follows the last beat of the previous one without a dead
   cycle.
 * Write beat: valid when the burst register and the W register are valid. It is taken into the
-  beat register (``ib_axi_slave_beat``: an ``ib_spill_reg`` of two entries, registered ready)
-  when that has room; taking
-  the beat pops W and advances the beat address. The beat register holds the TCM word address,
-  strobes and data and the burst's last flag, target, ID and response code.
-* Beat register output: a beat of a TCM burst presents the write on the port of its TCM
-  (``we = 1``, ``lock = 0``) and leaves when granted; a beat of an error burst leaves at once.
-  The request is held until granted. The TCM grant depends on the core's requests of the same
-  cycle (bank arbitration); it enters only the beat register's output side, the port-sharing
-  flag and the beat information below, never the burst register, the W register or the
-  outstanding-burst count, which advance on the beat register's registered ready.
-* Beat information registered in ``t`` (the cycle the beat leaves the beat register) is used in
-  ``t+1``: the TCM's ``*_wr_err_i`` is accumulated into the burst's error flag; after the last
+  beat register (``ib_axi_slave_beat``: two entries, ready from registers) when that has room;
+  taking the beat pops W and advances the beat address. The beat register holds the TCM word
+  address, strobes and data and the burst's last flag, target, ID and response code.
+* Beat register output: the older entry is the held beat. A beat of a TCM burst presents the
+  write on the port of its TCM (``we = 1``, ``lock = 0``) and leaves when granted; a beat of an
+  error burst leaves at once. The request is held until granted. The TCM grant depends on the
+  core's requests of the same cycle (bank arbitration), so it only sets a flop: the entry that
+  left is removed at the end of the next cycle, in which the entry behind it is already the held
+  beat (one beat per cycle). The grant reaches that flop, the valid of the beat information
+  below, the exclusive monitors and the port-sharing flag, never an entry register, the burst
+  register, the W register or the outstanding-burst count.
+* Beat information taken from the held beat in every cycle and valid in ``t+1`` for the beat
+  that left in ``t`` is used in ``t+1``: the TCM's ``*_wr_err_i`` is accumulated into the burst's
+  error flag; after the last
   beat, the B response ``{id, resp}`` is pushed into an ``ib_fifo`` of 4 (``b_valid_o`` in
   ``t+2``).
 * ``dma_wr_valid_o`` is high in ``t+1`` for every write beat granted by a TCM in ``t`` (strobes
@@ -736,8 +758,9 @@ Read path pipeline
   that has room, which advances the beat address.
 * Beat register output: a TCM beat presents a read (``we = 0``, ``be = 0``, ``lock = 0``) and
   leaves when granted; an error beat leaves at once. As for writes, the grant reaches only the
-  beat register's output side and the beat information.
-* Beat information registered in ``t`` (the cycle the beat leaves) is combined in ``t+1`` with
+  leave flop of the beat register and the valid of the beat information.
+* Beat information of the beat that left in ``t`` (the cycle the beat leaves) is combined in
+  ``t+1`` with
   the TCM response and pushed into the R ``ib_fifo`` of 4; ``r_valid_o`` in ``t+2``. The
   outstanding limit equals the FIFO depth, so a response always has room; the TCM's responses
   are never back-pressured. A beat taken in ``c`` and granted at once is popped from the FIFO at
@@ -902,16 +925,25 @@ ITCM events of a restart's double read, the two of a DTCM load and the two of an
 were logged with one timestamp each and no drop; ``fault_tcm`` saw 21 cycles with two events of
 one TCM. The unit bench checks all four event ports each cycle against its reference.
 
-On the source with the kept reads of the data port, the write select, ``ib_tcm_arb`` and
-``ib_tcm_sub``, in both configurations (``make test-top-<cfg>-<test>``), all passed:
-``dma_hold``, ``dma_tput``, ``dma_wait``, ``scrub``, ``scrub_starve``, ``ecc``, ``fault_tcm``,
-``fault_inject``, ``fault_multi``, ``rand``, ``rand_sys``, ``reset_traffic``, ``ftl_ipc``,
-``lr_sc_dma``, ``axi_load:c_mix`` and ``dbg_memacc``; the other top-level tests were not run on
-it. Figures: ``dma_hold`` ftl 0.974 beats per cycle (215 core DTCM grants during the stream),
-channel 0.974 (216; 32-bit bus, printed); ``dma_tput`` 1.000 in both; ``dma_wait`` longest core
-DTCM wait 2 cycles in both; ``scrub_starve`` longest scrub wait 8 cycles for both scrubbers in
-both (bound 14), DMA 0.901 beats per cycle, ftl 1,275 DTCM and 716 ITCM scrub reads of the
-hammered banks in 12,779 cycles, channel 1,273 and 714 in 12,779; ``scrub`` first passes ftl
-ITCM 18,332 and DTCM 30,304 cycles, channel 1,429 and 3,094; ``ftl_ipc`` 1.508 (ftl) and 1.373
-(channel). ``make test-tcm``, ``make lint``, ``make elab`` and ``make mutants-check`` were run on
-it.
+On this source (the core requests entering the grants last, deferred core writes, the beat
+register's and the store buffer's registered removal), run with the top-level testbench's
+command line and seeds: in channel ``ftl_ipc``, ``pipe_perf``, ``dma_tput``, ``dma_wait``,
+``dma_hold``, ``lr_sc_dma``, ``reset_traffic``, ``rand``, ``ecc``, ``scrub``, ``scrub_starve``,
+``tcm_edge``, ``fault_tcm``, ``fault_inject``, ``fault_multi``, ``fault_log``,
+``atomic_irq:lrsc_irq``, ``atomic_irq:amo_irq``, ``irq_lat``, ``irq_rand``, ``irq_cost``,
+``irq_amo_evict``, ``irq_amo_nc``, ``idle``, ``rand_sys``, ``rand_pmp``, ``periph_timeout``,
+``axi_excl``, ``axi_excl_race``, ``axi_excl_sc``, ``axi_excl_mem``, ``axi_excl_err``,
+``dc_resv`` and ``prog:`` ``atomics``, ``memops``, ``c_mix``, ``ftl_kernel``, ``fetch_dbl``,
+``pipe_lat``, ``dc_en_drain``; in ftl the same less ``periph_timeout``, ``rand_pmp`` and
+``prog:dc_en_drain``; all passed, the other top-level tests (the
+``axi-`` layouts, the I-cache, D-cache, debug and trace tests) were not run on it. In cycles,
+unchanged from the source before: ``ftl_ipc`` 36,144 cycles, IPC 1.508 (ftl) and 4,752 cycles,
+1.373 (channel); ``pipe_perf`` dependent TCM loads 1.969 cycles each (63 for 32) in both;
+``dma_tput`` 1.000 beats per cycle in both; ``dma_wait`` longest core DTCM wait 2 cycles in both
+(mean 0.24 in channel and 0.21 in ftl, 0.34 and 0.32 before; the change of the
+mean is not analysed); ``dma_hold`` 0.974 beats per cycle in both (215 and 216 core DTCM grants during
+the stream); ``scrub_starve`` longest scrub wait 8 cycles in both, DMA 0.901 beats per cycle;
+``scrub`` first passes ftl ITCM 18,334 and DTCM 30,312 cycles, channel 1,429 and 3,094. ``make
+test-tcm`` (two seeds of each configuration) passed: DMA writes at 1.000 beats per cycle, core A
+waited at most 3 cycles, the drain at most 7 and an AXI request at most 8 under continuous DMA.
+``make lint`` passed on it.

@@ -131,18 +131,18 @@ set ib_port_budget {
   ib_dev_bridge  dev_valid_i     in  0.43 {from ib_lsu dev_valid_o}
   ib_dev_bridge  dev_req_i       in  0.34 {from ib_lsu dev_req_o}
   ib_lsu         perf_dev_wait_o out 0.38 {event: device wait (180 ps after flush_i), to perf_i}
-  ib_lsu         perf_sb_full_o  out 0.34 {event: store buffer full (91 ps after me_valid_i)}
+  ib_lsu         perf_sb_full_o  out 0.35 {event: store buffer full (96 ps after me_valid_i)}
   ib_tcm_ctrl    core_a_valid_i  in  0.74 {DTCM: from ib_lsu dtcm_valid_o (ITCM: ib_fetch, earlier)}
   ib_tcm_ctrl    core_a_req_i    in  0.81 {DTCM: from ib_lsu dtcm_req_o}
   ib_tcm_ctrl    core_b_valid_i  in  0.74 {ITCM: from ib_lsu itcm_valid_o (DTCM: unused)}
   ib_tcm_ctrl    core_b_req_i    in  0.81 {ITCM: from ib_lsu itcm_req_o}
-  ib_tcm_ctrl    core_a_gnt_o    out 0.97 {bank arbitration: 369 ps after core_b_req_i, 312 ps after
-                                           core_a_req_i, 458 ps after axi_valid_i}
-  ib_tcm_ctrl    core_b_gnt_o    out 0.90 {193 ps after core_b_req_i}
-  ib_tcm_ctrl    core_a_dbl_gnt_o out 0.99 {412 ps after core_b_req_i (ITCM fetch double read)}
-  ib_tcm_ctrl    drain_gnt_o     out 0.96 {332 ps after core_a_req_i}
-  ib_tcm_ctrl    axi_gnt_o       out 0.97 {369 ps after core_a_req_i}
-  ib_tcm_ctrl    scrub_gnt_o     out 0.98 {384 ps after core_a_req_i, to ib_tcm_scrub (ib_tcm_sub's
+  ib_tcm_ctrl    core_a_gnt_o    out 0.94 {bank arbitration, the core requests entering last: 302 ps
+                                           after core_b_req_i}
+  ib_tcm_ctrl    core_b_gnt_o    out 0.89 {171 ps after core_b_req_i}
+  ib_tcm_ctrl    core_a_dbl_gnt_o out 0.96 {352 ps after core_b_req_i (ITCM fetch double read)}
+  ib_tcm_ctrl    drain_gnt_o     out 0.94 {298 ps after core_a_req_i}
+  ib_tcm_ctrl    axi_gnt_o       out 0.93 {278 ps after core_b_req_i}
+  ib_tcm_ctrl    scrub_gnt_o     out 0.94 {301 ps after core_b_req_i, to ib_tcm_scrub (ib_tcm_sub's
                                            glue)}
   ib_tcm_ctrl    core_a_rsp_o    out 0.42 {read answer: RAM clock-to-output and SECDED correction
                                            (973 ps after the clock)}
@@ -151,19 +151,19 @@ set ib_port_budget {
   ib_tcm_ctrl    axi_rsp_o       out 0.42 {the same}
   ib_tcm_ctrl    scrub_rsp_o     out 0.42 {the same, to ib_tcm_scrub}
   ib_tcm_ctrl    axi_wr_err_o    out 0.43 {decode of the merged half (989 ps after the clock)}
-  ib_lsu         dtcm_gnt_i      in  0.97 {from the DTCM's core_a_gnt_o}
-  ib_lsu         itcm_gnt_i      in  0.90 {from the ITCM's core_b_gnt_o}
-  ib_lsu         drain_gnt_i     in  0.96 {drain_gnt_o of either TCM, selected in ib_cpu's glue}
+  ib_lsu         dtcm_gnt_i      in  0.94 {from the DTCM's core_a_gnt_o}
+  ib_lsu         itcm_gnt_i      in  0.89 {from the ITCM's core_b_gnt_o}
+  ib_lsu         drain_gnt_i     in  0.94 {drain_gnt_o of either TCM, selected in ib_cpu's glue}
   ib_lsu         dtcm_rsp_i      in  0.42 {from the DTCM's core_a_rsp_o}
   ib_lsu         itcm_rsp_i      in  0.42 {from the ITCM's core_b_rsp_o}
-  ib_axi_slave   itcm_gnt_i      in  0.97 {from ib_tcm_ctrl axi_gnt_o}
-  ib_axi_slave   dtcm_gnt_i      in  0.97 {from ib_tcm_ctrl axi_gnt_o}
+  ib_axi_slave   itcm_gnt_i      in  0.93 {from ib_tcm_ctrl axi_gnt_o}
+  ib_axi_slave   dtcm_gnt_i      in  0.93 {from ib_tcm_ctrl axi_gnt_o}
   ib_axi_slave   itcm_rsp_i      in  0.42 {from ib_tcm_ctrl axi_rsp_o}
   ib_axi_slave   dtcm_rsp_i      in  0.42 {from ib_tcm_ctrl axi_rsp_o}
   ib_axi_slave   itcm_wr_err_i   in  0.43 {from ib_tcm_ctrl axi_wr_err_o}
   ib_axi_slave   dtcm_wr_err_i   in  0.43 {from ib_tcm_ctrl axi_wr_err_o}
-  ib_fetch       imem_gnt_i      in  0.97 {the ITCM's core_a_gnt_o, selected in ib_cpu's glue}
-  ib_fetch       imem_dbl_gnt_i  in  0.99 {the ITCM's core_a_dbl_gnt_o, through ib_cpu's glue}
+  ib_fetch       imem_gnt_i      in  0.94 {the ITCM's core_a_gnt_o, selected in ib_cpu's glue}
+  ib_fetch       imem_dbl_gnt_i  in  0.96 {the ITCM's core_a_dbl_gnt_o, through ib_cpu's glue}
   ib_fetch       imem_rsp_i      in  0.42 {the ITCM's core_a_rsp_o, selected in ib_cpu's glue}
   ib_fetch       imem_rsp_hi_i   in  0.42 {from the ITCM's core_a_rsp_hi_o}
   ib_ex_stage    me_o            out 0.20 {ME register, the memory slot with its registered

@@ -237,7 +237,7 @@ figures.
 | core clock (ftl, unit hierarchy kept, before placement) | 425 MHz (2353 ps) | missed: on the merged source -742.8 ps (3006 failing endpoints: the coherent D-side's response path into the LSU stall and D-cache read enable, and one from the FP divider's completion, -507.6 ps; 418,110 cells); before that merge setup slack -397.6 ps (WC, 363.6 MHz; 32 failing endpoints: fetch's room check behind the I-cache response, D-cache array read registers -55.7 ps, I-cache RAM address from the commit redirect -22.2 ps), hold +27.4 ps (BC), 364,025 cells, on the core before the merge of the FP integration, attribute regions and coherent D-side (not synthesized together); -568.4 ps and 1044 failing endpoints before the third set of changes (doc/implementation.rst) | `make synth-hier` |
 | core clock (channel, unit hierarchy kept, before placement) | 425 MHz (2353 ps) | missed: -472.9 ps (WC, 353.9 MHz; one failing endpoint, fetch's room check behind the I-cache response; every other endpoint +1.7 ps or more), 287,315 cells and 41 macros, on the same source as the ftl row; -616.9 ps and 3254 failing endpoints before the third set of changes | `make synth-hier IB_CFG=channel` |
 | core clock (channel, flat, before placement) | 425 MHz (2353 ps) | missed on an earlier source (before the subsystem splits): -39.9 ps (WC, 4 failing endpoints), hold +20.5 ps (BC); 230,322 cells and 41 macros | `make synth IB_CFG=channel` |
-| channel layout, unit by unit, with the unit port budgets, port hold delays and crossing bounds (routed, WC setup / BC hold) | every unit routed, no DRC, no negative slack | 13 units routed and met: with the port delays taken from the unit's own register clock (RTL of 4c34a3c) `ib_irq_ctrl` +132.9 / +30.6 ps, `ib_me_stage` +1.0 / +32.4 ps and `ib_fault` +38.1 / +15.0 ps (25,041 cells; no hold buffer in any); `ib_dbg_trig` +21.1 / +65.9 (no register: ideal virtual clock; its load/store check due at 95 %, RTL of this source); with the earlier ideal-clock reference `ib_mtimer` +67.9 / +16.2 ps (laid out with an earlier budget table; +232.6 ps timed with that one), `ib_dev_bridge` +163.8 / +20.0, `ib_local_regs` +35.9 / +32.4, `ib_tcm_regs` +134.4 / +10.7, `ib_dbg_regs` +44.1 / +11.5, `ib_dbg_apb` +258.7 / +14.4, `ib_fault_wdt` +356.9 / +21.3, `ib_axi_imaster` +126.6 / +13.5, `ib_axi_slave` +49.7 / +21.4 (RTL of b853c88; its TCM grant inputs, since entered at 97 %, fail before placement, -258.7 ps); 0 unrouted, 0 DRC; failing: `ib_commit` routed (0 unrouted, 0 DRC) but -22.8 / +23.6 ps, no hold buffer (the LSU load result into its WB select; RTL of 4c34a3c), `ib_tcm_ctrl` -442.3 ps before placement with its budget entries (the LSU's EX request and the TCM's bank arbitration longer than the cycle, an RTL path; not laid out with them); the other units not laid out with these constraints (doc/implementation.rst) | `make pnr-<unit>`, `make synth-unit IB_UNIT=ib_tcm_ctrl IB_CFG=channel` |
+| channel layout, unit by unit, with the unit port budgets, port hold delays and crossing bounds (routed, WC setup / BC hold) | every unit routed, no DRC, no negative slack | 13 units routed and met: with the port delays taken from the unit's own register clock (RTL of 4c34a3c) `ib_irq_ctrl` +132.9 / +30.6 ps, `ib_me_stage` +1.0 / +32.4 ps and `ib_fault` +38.1 / +15.0 ps (25,041 cells; no hold buffer in any); `ib_dbg_trig` +21.1 / +65.9 (no register: ideal virtual clock; its load/store check due at 95 %, RTL of this source); with the earlier ideal-clock reference `ib_mtimer` +67.9 / +16.2 ps (laid out with an earlier budget table; +232.6 ps timed with that one), `ib_dev_bridge` +163.8 / +20.0, `ib_local_regs` +35.9 / +32.4, `ib_tcm_regs` +134.4 / +10.7, `ib_dbg_regs` +44.1 / +11.5, `ib_dbg_apb` +258.7 / +14.4, `ib_fault_wdt` +356.9 / +21.3, `ib_axi_imaster` +126.6 / +13.5, `ib_axi_slave` +49.7 / +21.4 (RTL of b853c88; with its TCM grant inputs at 93 % and the beat register's registered removal it meets every entry before placement, +6.9 ps, not laid out again); 0 unrouted, 0 DRC; failing: `ib_commit` routed (0 unrouted, 0 DRC) but -22.8 / +23.6 ps, no hold buffer (the LSU load result into its WB select; RTL of 4c34a3c), `ib_tcm_ctrl` -147.9 ps before placement with its budget entries (the LSU's EX request, the bank select and the RAM address multiplexer in front of the macros longer than the cycle, an RTL path; -442.3 ps before its arbitration was restructured; not laid out with them); the other units not laid out with these constraints (doc/implementation.rst) | `make pnr-<unit>`, `make synth-unit IB_UNIT=ib_tcm_ctrl IB_CFG=channel`, `make synth-unit IB_UNIT=ib_axi_slave IB_CFG=channel` |
 | channel netlist: every control output known after reset from an unknown start; a program from the ITCM on the netlist | pass | reset check passes (2,000 cycles after reset; also on `ib_top_ls`, lock and split mode); the program test's failure from an unknown start is the gate simulation's pessimism (proved on a netlist, see Known issues); with its registers without reset started from a seed (`NL_INIT=1`) the program test passes | `make netlist-xcheck`, `make netlist-test` |
 
 ## Build and test
