@@ -715,13 +715,15 @@ The entries:
   commit's CSR write valid (``csr_valid_o``, 218 ps after ``wb_v_i``, due at 40 %) gates
   ``ib_csr``'s registered illegal flag (``csr_illegal_o``, 39 ps, due at 45 %), which commit
   needs for every decision (473 ps after it). Its register-file write data (``rf_wdata_o``,
-  340 ps after ``wb_i``, 144 ps after the LSU's load result, which keeps the ordinary 30 %:
-  481 ps after synthesis, the read data aligned in WB) is due at 40 % and taken by ``ib_idu``
-  and by ``ib_ex_stage``'s WB forwarding (``wb_fwd_i``) at 40 %; ``ib_csr``'s read data is due
-  at 20 % (108 ps) and its refetch decision (``csr_flush_o``, 478 ps after ``csr_op_i``) at
-  55 %, both into ``ib_commit``. ``ib_idu``'s issued operands (``is_o``, through the bypass of
-  the register-file write, 337 ps after ``rf_we_i``) are due at 88 % and taken by
-  ``ib_ex_stage``'s ``is_i`` at 88 %;
+  340 ps after ``wb_i``, 144 ps after the LSU's load result) is due at 40 % and taken by
+  ``ib_idu`` and by ``ib_ex_stage``'s WB forwarding (``wb_fwd_i``) at 40 %; the LSU's load
+  result (``ib_lsu`` ``wb_result_o``: its WB register through the alignment and extension,
+  481 ps after synthesis) is due at 21 % and taken by ``ib_commit``'s ``lsu_wb_result_i`` at
+  21 % (at the ordinary 30 % the select failed in layout, results below); ``ib_csr``'s read
+  data is due at 20 % (108 ps) and its refetch decision (``csr_flush_o``, 478 ps after
+  ``csr_op_i``) at 55 %, both into ``ib_commit``. ``ib_idu``'s issued operands (``is_o``,
+  through the bypass of the register-file write, 337 ps after ``rf_we_i``) are due at 88 % and
+  taken by ``ib_ex_stage``'s ``is_i`` at 88 %;
 * the debug triggers (``ib_dbg_trig``, combinational, timed against the virtual core clock):
   ``ib_ex_stage``'s forwarded base register (``lsu_rs1_o``, 236 ps after ``wb_fwd_i``; with it
   the forwarded store data ``lsu_rs2_o`` and, for ftl's FP unit, ``fpu_rs1_o``) is due at 55 %
@@ -756,10 +758,13 @@ counted against its outputs (results below).
 Check of these entries (``syn/ib_unit.sdc`` on the netlists of ``make synth-unit IB_UNIT=<unit>
 IB_CFG=channel``, OpenSTA at WC before placement, worst setup slack of the paths from or to each
 entry's port): ``ib_me_stage`` +54.3 ps worst (``me_valid_i`` to ``me_dst_o``), ``ib_commit``
-+91.2 ps (``lsu_wb_result_i`` to ``rf_wdata_o``), ``ib_dbg_trig`` +126.4 ps (``ex_rs1_i`` to
++111.2 ps (``wb_v_i`` to ``csr_valid_o``, with ``lsu_wb_result_i`` at 21 %; ``ib_lsu``'s
+``wb_result_o`` +13.3 ps, ``make synth-unit IB_UNIT=ib_lsu IB_CFG=channel`` of the source of
+the channel layout of ``ib_commit``, results below), ``ib_dbg_trig`` +126.4 ps (``ex_rs1_i`` to
 ``ex_halt_o``), ``ib_ex_stage`` +47.8 ps (``trig_fire_i`` into its register; ``ex_ready_o``
-+63.8 ps, every port and register path positive), ``ib_csr`` +61.8 ps (``instret_i`` into
-``minstret``; ``data_priv_o`` +191.7 ps). On the receiving sides ``ib_idu``'s registers take
++63.8 ps, every port and register path positive), ``ib_csr`` +6.4 ps (``instret_i`` into
+``minstret``, on the source of 56735df; ``data_priv_o`` +191.7 ps on an earlier one). On the
+receiving sides ``ib_idu``'s registers take
 ``ex_ready_i`` with +182.6 ps and ``rf_we_i`` gives ``is_o`` +87.1 ps, ``ib_lsu``'s registers
 take ``ex_adv_i`` with +43.7 ps. Three chains behind the WB stage's late values are built to
 fit the cycle in the RTL:
@@ -931,15 +936,15 @@ at 90 % (28 minutes) failed setup at 5 endpoints, worst ``ex_rs1_i[15]`` to ``ex
 (-67.7 ps; 5,179 cells, 510.5 um2, 44.5 %).
 
 Results with the clock reference of the port delays (``syn/ib_unit.sdc`` as it is now):
-``make pnr-<unit>`` on the RTL of 4c34a3c, one unit at a time with two to four cores
-(``SYN_CORES``) beside another layout of the machine:
+``make pnr-<unit>`` on the RTL of 4c34a3c (``ib_commit`` on that of 56735df, note (2)), one unit
+at a time with two to four cores (``SYN_CORES``) beside another layout of the machine:
 
 ====================  ======  =========  ======  ==========  =========  ========  ===  =======
 unit                  cells   area um2   util %  WC setup    BC hold    unrouted  DRC  result
 ====================  ======  =========  ======  ==========  =========  ========  ===  =======
 ib_irq_ctrl           2,020   228.5      44.1    +132.9      +30.6      0         0    PASS
 ib_me_stage           5,029   616.9      50.2    +1.0        +32.4      0         0    PASS (1)
-ib_commit             6,633   776.8      49.5    -22.8 (2)   +23.6      0         0    FAIL
+ib_commit             6,611   768.8      49.0    +5.6 (2)    +32.4      0         0    PASS
 ib_fault              25,041  3,666.8    43.4    +38.1 (3)   +15.0      0         0    PASS
 ====================  ======  =========  ======  ==========  =========  ========  ===  =======
 
@@ -965,15 +970,24 @@ buffer and its net; it now reads the count of the routed design. A first run wit
 and ``flush_i`` at 20 % (instead of 15 %) had -12.5 ps of setup after global routing (7
 endpoints: ``flush_i`` to ``wb_v_o``, ``me_v_o``, ``me_dst_o``, the flush mask), also no hold
 violation and no hold buffer; it was stopped in detailed routing for the run above.
-(2) ``make pnr-ib_commit SYN_CORES=4`` (36 minutes): routed, 0 DRC violations, 0 unrouted nets
+(2) ``make pnr-ib_commit SYN_CORES=2`` on the RTL of 56735df (ib_commit unchanged since
+4c34a3c), with the LSU's load result due at 21 % (``wb_result_o``, ``lsu_wb_result_i``, port
+budget above): 91 minutes on the loaded machine, 69 of them detailed routing (five router
+iterations to 0 violations); 0 unrouted nets of 7,233 signal nets; no hold violation after the
+clock tree or global routing, no hold buffer; hold +35.0 ps at WC; worst setup path ``wb_i[299]``
+(the WB register of ``ib_me_stage``, at 20 %) to ``csr_write_o`` (ordinary output at 30 %),
++5.6 ps (-18.5 ps after global routing before the repair, +0.2 ps after it); the WB result
+select (``wb_mul_i`` to ``rf_wdata_o``) +20.6 ps. The run before it, on the RTL of 4c34a3c with
+the load result at the ordinary 30 %:
+``make pnr-ib_commit SYN_CORES=4`` (36 minutes): routed, 0 DRC violations, 0 unrouted nets
 of 7,255; no hold violation after the clock tree or global routing and no hold buffer (its
 layout with the ideal reference stopped at the repair's limit, 1,338 hold buffers, 652
 endpoints); hold +35.0 ps at WC; setup -22.8 ps at WC (30 endpoints; -26.6 ps after global
 routing), from the LSU's load result (``lsu_wb_result_i``, an
 ordinary input at 30 %, 481 ps after synthesis in ``ib_lsu``, 20 %) through the WB result
 select into ``rf_wdata_o`` (due at 40 %): 235 ps for 144 ps of logic after synthesis, which the
-pins and wires of the layout exceed. A budget entry of the load result near its measured 20 %
-would give the path the time; not run. A first run (-53.9 ps after the clock tree, 64
+pins and wires of the layout exceed (6,633 cells, 776.8 um2, 49.5 %; hold +23.6 ps at BC). A
+first run (-53.9 ps after the clock tree, 64
 endpoints, no hold violation) failed on ``wb_fpu_i`` into the same select, a port that channel
 ties to 0 (``ib_port_const``, above); it was stopped at global routing.
 

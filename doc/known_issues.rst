@@ -60,12 +60,12 @@ Failing tests and missed targets
   TCM grant entries: with them its grant inputs fail before placement (-258.7 ps, below).
   ``ib_me_stage`` now passes (``make pnr-ib_me_stage``, RTL of 4c34a3c: +1.0 ps setup at WC,
   +32.4 ps hold at BC, 0 DRC, 0 unrouted, no hold buffer; with the ideal reference it stopped at
-  clock tree synthesis). ``ib_commit`` (``make pnr-ib_commit``, RTL of 4c34a3c) no longer has a
-  hold problem (no hold buffer, 1,338 at the repair's limit before) but fails setup: routed with 0 DRC and 0 unrouted nets, -22.8 ps at WC (30 endpoints; hold
-  +23.6 ps at BC), on the LSU's load result (``lsu_wb_result_i``, ordinary 30 %; 481 ps after synthesis, 20 %, in
-  ``ib_lsu``) into commit's WB result select (``rf_wdata_o``, due at 40 %); a
-  budget entry of the load result near its measured 20 % would give that path the time, not
-  run.
+  clock tree synthesis). ``ib_commit`` now passes (``make pnr-ib_commit``, RTL of 56735df, with
+  the LSU's load result entered at 21 %: +5.6 ps setup at WC, +32.4 ps hold at BC, 0 DRC,
+  0 unrouted, no hold buffer; with the load result at the ordinary 30 % it failed setup by
+  -22.8 ps); its worst path, ``wb_i`` to ``csr_write_o`` (an ordinary output at 30 %), has
+  5.6 ps left. ``ib_lsu`` meets its ``wb_result_o`` entry at 21 % before placement (+13.3 ps,
+  ``make synth-unit IB_UNIT=ib_lsu IB_CFG=channel``) and was not laid out.
   ``ib_fault`` passes (``make pnr-ib_fault``, RTL of 4c34a3c, unchanged since: 25,041 cells,
   +38.1 ps setup at WC, +15.0 ps hold at BC, 0 DRC, 0 unrouted, no hold buffer; with the ideal
   reference it stopped at clock tree synthesis, 5,010 hold buffers). ``ib_dbg_trig`` passes on
@@ -79,9 +79,12 @@ Failing tests and missed targets
   ``ib_fetch`` ``imem_gnt_i`` -331.7 ps, ``imem_dbl_gnt_i`` -695.1 ps; each ``make synth-unit``
   with ``IB_CFG=channel``, before placement); it was not laid out with the entries (time; its
   earlier layout without them did not finish). ``ib_lsu`` has its feed-through entries and
-  fails only on those grant inputs; not laid out.
+  fails on those grant inputs (-302.6 ps on ``drain_gnt_i`` on the source of 56735df) and, on
+  that source, on outputs with entries: ``dtcm_valid_o`` -173.5 ps, ``dc_valid_o`` -164.5 ps,
+  ``itcm_valid_o`` -130.3 ps, ``perf_dev_wait_o`` -65.1 ps, ``dc_live_o`` -16.2 ps,
+  ``dc_oldest_o`` -8.9 ps (same target); not laid out.
   The other units are not laid out with these constraints: the earlier layouts of the three
-  I-cache units and ``ib_commit`` were made under the weaker budget (outputs due at 70 %, no
+  I-cache units were made under the weaker budget (outputs due at 70 %, no
   port hold, no crossing bound) and do not count; ``ib_ex_stage``, ``ib_lsu``, ``ib_csr``,
   ``ib_idu``, ``ib_fetch``, ``ib_trace``, ``ib_dcache`` (now the coherent
   D-side's parts) and the I-cache's arrays and line-fill buffer were never laid out.
@@ -263,7 +266,8 @@ Weaknesses
   request and grant) are each longer than one cycle across their units: RTL paths that entries
   cannot make meet (misses of the unit port budget rule), not fixed here. ``ib_ex_stage``,
   ``ib_dbg_trig`` and ``ib_csr`` meet every budget after synthesis (worst +47.8, +126.4 and
-  +61.8 ps), also the three chains that were longer than the cycle: the WB result into the
+  +6.4 ps; ``ib_csr``'s on the source of 56735df, ``instret_i`` into ``minstret``), also the
+  three chains that were longer than the cycle: the WB result into the
   multiplier (+423.1 ps), the load/store trigger compare into its register beside the ME
   register, and the WB round trip before ``minstret``'s increment; of the three only
   ``ib_dbg_trig`` was laid out again (``make pnr-ib_dbg_trig``: +21.1 ps WC setup, +65.9 ps BC

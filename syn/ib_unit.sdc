@@ -196,6 +196,9 @@ set ib_port_budget {
                                            lsu_wb_result_i), to ib_idu and ib_ex_stage wb_fwd_i}
   ib_ex_stage    wb_fwd_i        in  0.40 {WB forwarding value, from ib_commit rf_wdata_o}
   ib_idu         rf_wdata_i      in  0.40 {register-file write data, from ib_commit rf_wdata_o}
+  ib_lsu         wb_result_o     out 0.21 {load result: WB register through the alignment and
+                                           extension (481 ps), to ib_commit lsu_wb_result_i}
+  ib_commit      lsu_wb_result_i in  0.21 {from ib_lsu wb_result_o}
   ib_commit      csr_valid_o     out 0.40 {CSR write of WB slot 0 (218 ps after wb_v_i), to ib_csr}
   ib_csr         csr_valid_i     in  0.40 {from ib_commit csr_valid_o}
   ib_csr         csr_illegal_o   out 0.45 {registered check gated by csr_valid_i (39 ps)}

@@ -230,14 +230,14 @@ figures.
 | FP unit bench: operations checked against the RV32F reference model | >= 1,000,000 a run, every rounding mode | 1,000,007, no mismatch; 1,372 of 1,372 cover bins (operation x rounding mode x operand class, x flags) | `make test-fpu` |
 | L2 unit bench (`ib_l2` alone): two L1 agents with MESI reference caches on few and many lines, AXI slave with reordering, SLVERR and a per-ID exclusive monitor, flush by address and whole (ftl / channel) | no mismatch | 88 of 88 runs pass: seeds 1 to 3 per random mode and configuration and one run from a random initial state each (3,000 operations per core: 1,663 to 2,351 / 1,750 to 1,927 checked fills a run, 20,000 to 31,000 cycles), the directed flush, exclusive-pair and victim-selection modes, 34 short runs from random initial states per configuration | `make test-l2` |
 | FP unit alone, before placement (ftl) | 425 MHz | 17,915 cells (2,213.9 um2); setup slack +351.7 ps from inputs, +1058.2 ps register to register, +493.3 ps to outputs (WC); hold +30.8 ps (BC); with the former unit port budget, not run with the present one | `make synth-unit IB_UNIT=ib_fpu` |
-| EX stage, CSR file and debug triggers alone, before placement, with the unit port budgets (channel) | 425 MHz, every port within its budget | met: `ib_ex_stage` worst +47.8 ps (the load/store trigger results into their register; the WB result into the multiplier +423.1 ps), `ib_csr` +61.8 ps (`instret_i` into `minstret`), `ib_dbg_trig` +126.4 ps (WC); the LSU's and issue stage's feed-through ports behind them missed (doc/known_issues.rst) | `make synth-unit IB_UNIT=<unit> IB_CFG=channel` |
+| EX stage, CSR file and debug triggers alone, before placement, with the unit port budgets (channel) | 425 MHz, every port within its budget | met: `ib_ex_stage` worst +47.8 ps (the load/store trigger results into their register; the WB result into the multiplier +423.1 ps), `ib_csr` +6.4 ps (`instret_i` into `minstret`), `ib_dbg_trig` +126.4 ps (WC); the LSU's and issue stage's feed-through ports behind them missed (doc/known_issues.rst) | `make synth-unit IB_UNIT=<unit> IB_CFG=channel` |
 | RTL line and branch coverage, every top-level test of both configurations | >= 90% | 98.3% of line points, 96.6% of branch points, no exclusion | `make coverage` |
 | planted one-line RTL faults killed (30 drawn and one directed, doc/mutants.rst) | each killed or proved equivalent, at most two waived | 29 killed (M12 and M24 by unit proofs), 1 waived (M05); the directed stuck-comparator fault M31 killed too (M16 by the D-cache hold's assertion since the sequenced port's "again" answer); the stage took 1,240 s of a 51-minute `.ci/run` on a clean clone of this source (test 1,482 s: top level 391 passed and 2 known failing, cluster bench 28 passed, L2 bench 88 passed, coherent D-cache bench 16 passed); each fault's build folder is removed once it is judged | `make mutants` |
 | core clock (ftl, after synthesis, before placement; source before the redirect rework, not rerun) | 425 MHz (2353 ps) | met: setup slack +9.3 ps (WC, 426.7 MHz; from inputs +859.1 ps), hold +28.7 ps (BC); 249,356 cells and 92 macros; the source of this release not synthesized (its run did not finish) | `make synth` |
 | core clock (ftl, unit hierarchy kept, before placement) | 425 MHz (2353 ps) | missed: on the merged source -742.8 ps (3006 failing endpoints: the coherent D-side's response path into the LSU stall and D-cache read enable, and one from the FP divider's completion, -507.6 ps; 418,110 cells); before that merge setup slack -397.6 ps (WC, 363.6 MHz; 32 failing endpoints: fetch's room check behind the I-cache response, D-cache array read registers -55.7 ps, I-cache RAM address from the commit redirect -22.2 ps), hold +27.4 ps (BC), 364,025 cells, on the core before the merge of the FP integration, attribute regions and coherent D-side (not synthesized together); -568.4 ps and 1044 failing endpoints before the third set of changes (doc/implementation.rst) | `make synth-hier` |
 | core clock (channel, unit hierarchy kept, before placement) | 425 MHz (2353 ps) | missed: -472.9 ps (WC, 353.9 MHz; one failing endpoint, fetch's room check behind the I-cache response; every other endpoint +1.7 ps or more), 287,315 cells and 41 macros, on the same source as the ftl row; -616.9 ps and 3254 failing endpoints before the third set of changes | `make synth-hier IB_CFG=channel` |
 | core clock (channel, flat, before placement) | 425 MHz (2353 ps) | missed on an earlier source (before the subsystem splits): -39.9 ps (WC, 4 failing endpoints), hold +20.5 ps (BC); 230,322 cells and 41 macros | `make synth IB_CFG=channel` |
-| channel layout, unit by unit, with the unit port budgets, port hold delays and crossing bounds (routed, WC setup / BC hold) | every unit routed, no DRC, no negative slack | 13 units routed and met: with the port delays taken from the unit's own register clock (RTL of 4c34a3c) `ib_irq_ctrl` +132.9 / +30.6 ps, `ib_me_stage` +1.0 / +32.4 ps and `ib_fault` +38.1 / +15.0 ps (25,041 cells; no hold buffer in any); `ib_dbg_trig` +21.1 / +65.9 (no register: ideal virtual clock; its load/store check due at 95 %, RTL of this source); with the earlier ideal-clock reference `ib_mtimer` +67.9 / +16.2 ps (laid out with an earlier budget table; +232.6 ps timed with that one), `ib_dev_bridge` +163.8 / +20.0, `ib_local_regs` +35.9 / +32.4, `ib_tcm_regs` +134.4 / +10.7, `ib_dbg_regs` +44.1 / +11.5, `ib_dbg_apb` +258.7 / +14.4, `ib_fault_wdt` +356.9 / +21.3, `ib_axi_imaster` +126.6 / +13.5, `ib_axi_slave` +49.7 / +21.4 (RTL of b853c88; its TCM grant inputs, since entered at 97 %, fail before placement, -258.7 ps); 0 unrouted, 0 DRC; failing: `ib_commit` routed (0 unrouted, 0 DRC) but -22.8 / +23.6 ps, no hold buffer (the LSU load result into its WB select; RTL of 4c34a3c), `ib_tcm_ctrl` -442.3 ps before placement with its budget entries (the LSU's EX request and the TCM's bank arbitration longer than the cycle, an RTL path; not laid out with them); the other units not laid out with these constraints (doc/implementation.rst) | `make pnr-<unit>`, `make synth-unit IB_UNIT=ib_tcm_ctrl IB_CFG=channel` |
+| channel layout, unit by unit, with the unit port budgets, port hold delays and crossing bounds (routed, WC setup / BC hold) | every unit routed, no DRC, no negative slack | 14 units routed and met: with the port delays taken from the unit's own register clock (RTL of 4c34a3c) `ib_irq_ctrl` +132.9 / +30.6 ps, `ib_me_stage` +1.0 / +32.4 ps and `ib_fault` +38.1 / +15.0 ps (25,041 cells), and (RTL of 56735df, the LSU's load result entered at 21 %) `ib_commit` +5.6 / +32.4 ps, no hold buffer in any; `ib_dbg_trig` +21.1 / +65.9 (no register: ideal virtual clock; its load/store check due at 95 %, RTL of this source); with the earlier ideal-clock reference `ib_mtimer` +67.9 / +16.2 ps (laid out with an earlier budget table; +232.6 ps timed with that one), `ib_dev_bridge` +163.8 / +20.0, `ib_local_regs` +35.9 / +32.4, `ib_tcm_regs` +134.4 / +10.7, `ib_dbg_regs` +44.1 / +11.5, `ib_dbg_apb` +258.7 / +14.4, `ib_fault_wdt` +356.9 / +21.3, `ib_axi_imaster` +126.6 / +13.5, `ib_axi_slave` +49.7 / +21.4 (RTL of b853c88; its TCM grant inputs, since entered at 97 %, fail before placement, -258.7 ps); 0 unrouted, 0 DRC; failing: `ib_tcm_ctrl` -442.3 ps before placement with its budget entries (the LSU's EX request and the TCM's bank arbitration longer than the cycle, an RTL path; not laid out with them); the other units not laid out with these constraints (doc/implementation.rst) | `make pnr-<unit>`, `make synth-unit IB_UNIT=ib_tcm_ctrl IB_CFG=channel` |
 | channel netlist: every control output known after reset from an unknown start; a program from the ITCM on the netlist | pass | reset check passes (2,000 cycles after reset; also on `ib_top_ls`, lock and split mode); the program test's failure from an unknown start is the gate simulation's pessimism (proved on a netlist, see Known issues); with its registers without reset started from a seed (`NL_INIT=1`) the program test passes | `make netlist-xcheck`, `make netlist-test` |
 
 ## Build and test
@@ -290,8 +290,8 @@ with the unit hierarchy kept -742.8 ps in ftl on the merged source (the coherent
 response path and one FP completion path), -397.6 ps in ftl and -472.9 ps in channel before the
 merge of the FP integration, the attribute regions and the coherent sides (the D-side's
 response path and the FP unit's acceptance are registered since, measured by `make synth-unit`
-only); the channel layout has run for 14 of its units with the current port budgets (13 met,
-`ib_me_stage`, `ib_fault` and `ib_dbg_trig` among them; `ib_commit` fails setup by 22.8 ps; `ib_tcm_ctrl`
+only); the channel layout has run for 14 of its units with the current port budgets (14 met,
+`ib_me_stage`, `ib_fault`, `ib_dbg_trig` and `ib_commit` among them; `ib_tcm_ctrl`
 misses its budget before placement), not for the rest of the core's; both caches speak the
 coherent L1 interface (the D-cache with the MESI states), and the two-core cluster is built and
 run by its bench (`make test-cluster`);
