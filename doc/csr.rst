@@ -238,7 +238,7 @@ behind the WB round trip through commit and the CSR file (port budget 70 %,
 bits [63:1] when it carries into bit 1; ``minstret[63:1]`` + 1 (and the same of the counter a
 read returns) is formed from the register alone, as a bitwise incrementer, and the late count
 gives only bit 0 and the carry that selects it. After synthesis (``make synth-unit
-IB_UNIT=ib_csr IB_CFG=channel``, WC): +61.8 ps of slack from ``instret_i`` into ``minstret``.
+IB_UNIT=ib_csr IB_CFG=channel``, WC): +6.4 ps of slack from ``instret_i`` into ``minstret`` (+61.8 ps on the source before the counters shared one function for the late increment; the netlists differ, the logic is proved equivalent).
 
 The event vector (``ib_pkg::ib_perf_t``) is registered before it is counted, so a counter
 counts an event one cycle after it happens.
