@@ -268,10 +268,13 @@ left after issue    IS slot 0 next   IS slot 1 next   DE may take
 ==================  ===============  ===============  ============
 
 On ``flush_i`` both valid bits clear and nothing is taken. An instruction therefore spends at
-least one cycle in IS (decode in DE, register read and issue in IS). The path from
-``ex_ready_i`` through the issue decision to ``de_take_o`` is a few gates deep; the rest of the
-issue decision depends on registered state only (IS register, the destination tags of EX, ME
-and WB).
+least one cycle in IS (decode in DE, register read and issue in IS). ``ex_ready_i`` comes late
+(behind ME's stall), so the take is formed for both of its values (the offered slots leave IS,
+or every valid slot stays) and ``ex_ready_i`` selects one at the end, as do the two issue
+events (``perf_dual_issue_o``, ``perf_issue_stall_o``); the rest of the issue decision depends
+on registered state only (IS register, the destination tags of EX, ME and WB). The decode
+redirect's target is chosen by the JAL bits alone (slot 0 when its JAL redirects), not behind
+the take: it is loaded only when a redirecting JAL is taken, and then slot 0 is taken.
 
 Issue decision
 ~~~~~~~~~~~~~~
@@ -376,8 +379,10 @@ Timing
 * IS: IS register -> register-file read mux (32:1) and write-through -> ``is_o`` -> EX stage
   register. Selects and the scoreboard are compares of registered fields. The write-through adds
   the WB result path (``rf_wdata_i``) to this path.
-* ``ex_ready_i`` -> issue decision -> ``de_take_o`` -> fetch queue pointers is the only
-  combinational path out of IS into another stage. ``de_take_o`` also depends combinationally
+* ``ex_ready_i`` -> the take's final selection -> ``de_take_o`` -> fetch queue pointers and
+  room check is the only combinational path out of IS into another stage (``de_take_o`` due at
+  83 % of the cycle in ``syn/ib_unit.sdc``, measured by ``make synth-unit IB_UNIT=ib_idu
+  IB_CFG=channel``). ``de_take_o`` also depends combinationally
   on ``fe_valid_i``, the JAL bits of ``fe_instr_i`` and ``flush_i``, so ``fe_valid_i`` must not
   depend on ``de_take_o``; ``is_valid_o`` does not depend on ``ex_ready_i``.
 

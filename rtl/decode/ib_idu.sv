@@ -193,7 +193,10 @@ module ib_idu
   ib_de_redirect_t redir_d;
   ib_de_redirect_t redir_q;
 
-  assign redir_slot = !(de_take_o[0] && jal_redir[0]);
+  // The slot is chosen without the take (which comes late, behind the EX advance): the
+  // register loads only when redir_set, and then slot 0 is taken (the take is a thermometer),
+  // so the JAL of slot 0, when it redirects, is the one taken.
+  assign redir_slot = !jal_redir[0];
   assign redir_set  = (de_take_o[0] && jal_redir[0]) || (de_take_o[1] && jal_redir[1]);
 
   always_comb begin

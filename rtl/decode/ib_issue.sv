@@ -217,8 +217,31 @@ module ib_issue
     end
   end
 
-  assign de_take_o[0] = de_valid_i[0] && !left_valid[1] && !flush_i;
-  assign de_take_o[1] = de_valid_i[1] && !left_valid[0] && !flush_i;
+  // The take waits for ex_ready_i, which comes late (behind ME's stall): it is formed for
+  // both values of ex_ready_i from the offer and the IS register, and ex_ready_i selects one
+  // at the end. If EX takes the pair, the offered slots leave IS (issue0, issue1 with
+  // ex_ready_i high); if not, every valid slot stays.
+  logic [1:0] left_rdy;  // left_valid when ex_ready_i is high
+  logic [1:0] left_stl;  // left_valid when ex_ready_i is low
+  logic [1:0] take_rdy;
+  logic [1:0] take_stl;
+
+  always_comb begin
+    if (flush_i || offer1) begin
+      left_rdy = 2'b00;
+    end else if (offer0) begin
+      left_rdy = {1'b0, is_valid_q[1]};
+    end else begin
+      left_rdy = is_valid_q;
+    end
+  end
+
+  assign left_stl    = flush_i ? 2'b00 : is_valid_q;
+  assign take_rdy[0] = de_valid_i[0] && !left_rdy[1] && !flush_i;
+  assign take_rdy[1] = de_valid_i[1] && !left_rdy[0] && !flush_i;
+  assign take_stl[0] = de_valid_i[0] && !left_stl[1] && !flush_i;
+  assign take_stl[1] = de_valid_i[1] && !left_stl[0] && !flush_i;
+  assign de_take_o   = ex_ready_i ? take_rdy : take_stl;
 
   always_comb begin
     is_valid_d[0] = left_valid[0] || de_take_o[0];
@@ -257,8 +280,9 @@ module ib_issue
   // ---------------------------------------------------------------------------------------------
   // Performance events
   // ---------------------------------------------------------------------------------------------
-  assign perf_dual_issue_o  = issue1;
-  assign perf_issue_stall_o = is_valid_q[0] && !issue0 && !flush_i;
+  // ex_ready_i is the last input of each event.
+  assign perf_dual_issue_o  = offer1 && ex_ready_i;
+  assign perf_issue_stall_o = is_valid_q[0] && !flush_i && !(offer0 && ex_ready_i);
   assign perf_issue_empty_o = !is_valid_q[0] && !flush_i;
   assign perf_load_use_o    = is_valid_q[0] && sb_hold[0] && !flush_i;
 
