@@ -157,12 +157,18 @@ lengths and completeness of the first two instructions of its next contents, ``n
 halfwords, the target count and ``f1_pc``. The queue's room in cycle t depends on decode's take
 in cycle t-1, which comes late (behind the back end's stall): the queue gives it for each take
 count (0, 1, 2; ``FeTakeCases``), the check is formed for each and for each grant outcome, and
-the take and the grant select one at the end. The request valid of cycle t is then
+the take and the grant select one at the end. The response of cycle t-1 comes late as well (the
+I-cache's hit decision): the buffer gives its next-cycle view for each response case (none, one
+segment, both segments of a double response; ``FeRspCases``), fetch forms the reserved halfwords
+and taken segments kept for each, and the response valid (``imem_rsp_valid_i``, with
+``imem_hi_valid_i`` for a double one) selects the case first, before the grant and the take.
+The request valid of cycle t is then
 ``fetch_enable_i`` and ``pc_valid`` and the outstanding limit and (restart or boot or
 ``room_q``): a few gates from registers, not behind the extraction of the cycle, the decode take
 or the restart. ``E`` is the extraction before the consistency check and without a flush; the
 credit's queue condition counts the instructions of cycle t that would be extracted before the
-consistency check (``nx_ext_i`` of the queue), which are more than the extracted ones only in a
+consistency check (the queue gives the condition for each number extracted, ``nx_room2_o``,
+and fetch selects it), which are more than the extracted ones only in a
 cycle that detects a repair (its request is dropped by the repair anyway). So the registered
 check passes only where the check on the cycle's own state passes (``ib_realign`` asserts that
 its next-cycle view equals the next cycle's state; ``ib_fetch`` asserts the bound above for

@@ -278,29 +278,24 @@ module ib_fetch
   // Decode's take of this cycle (de_take_i) arrives late, behind the back end's stall: the
   // queue's next-cycle room and everything behind it are formed for each take count t
   // (FeTakeCases) and the take selects one at the end, as the grant does.
+  // This cycle's response (imem_rsp_valid_i, and imem_hi_valid_i for a double one) arrives
+  // late too, behind the I-cache's hit decision: everything the response changes (the
+  // buffer's next contents, the reserved halfwords and taken segments kept) is formed for each
+  // response case r (FeRspCases) and the response selects one before the grant and the take.
   logic [1:0] nx_room[FeTakeCases];  // the queue's room next cycle
-  logic [3:0] nx_fill;
-  logic [2:0] nx_tgt_cnt;
-  logic [2:0] nx_len0;
-  logic [2:0] nx_len01;
-  logic nx_full0;
-  logic nx_full1;
-  // instructions extracted next cycle (thermometer, before the check)
-  logic [1:0] nx_cand[FeTakeCases];
-  logic [2:0] nx_gross[FeTakeCases];
-  logic [FeTakeCases-1:0] nx_room2;  // two queue entries free in the cycle after next
-  logic [4:0] nx_base;  // next fill + reserved halfwords of the older segments
-  logic [4:0] nx_limit[FeTakeCases];  // 8 + next extraction + credit
-  logic [4:0] nx_need[3];  // for no grant, a grant, a double grant of this cycle's request
-  logic [3:0] nx_tgt[3];
-  logic [2:0] room_c[FeTakeCases];
+  // two queue entries free in the cycle after next, for 0 to 2 instructions extracted next
+  logic [2:0] nx_room2[FeTakeCases];
+  logic [FeRspCases-1:0][3:0] nx_fill;
+  logic [FeRspCases-1:0][2:0] nx_tgt_cnt;
+  logic [FeRspCases-1:0][2:0] nx_len0;
+  logic [FeRspCases-1:0][2:0] nx_len01;
+  logic [FeRspCases-1:0] nx_full0;
+  logic [FeRspCases-1:0] nx_full1;
+  logic [2:0] room_rc[FeRspCases][FeTakeCases];  // the check per response case, take, grant
+  logic [2:0] room_c[FeTakeCases];  // the check for each take count and grant outcome
   logic [FeTakeCases-1:0] room_t;  // the check for each take count
+  logic rsp_two;  // a response of this cycle would answer the second entry too (pop2)
 
-  for (genvar t = 0; t < FeTakeCases; t++) begin : g_nx_cand
-    assign nx_cand[t][0] = nx_full0 && (nx_room[t] != 2'd0);
-    assign nx_cand[t][1] = nx_cand[t][0] && nx_full1 && (nx_room[t] == 2'd2);
-    assign nx_gross[t]   = nx_cand[t][1] ? nx_len01 : (nx_cand[t][0] ? nx_len0 : 3'd0);
-  end
   assign room_ok = restart || boot_now || room_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -535,20 +530,67 @@ module ib_fetch
     return 5'd4 - {3'b0, hw};
   endfunction
 
-  assign nx_base    = {1'b0, nx_fill} + {1'b0, res_kept};
-  assign nx_need[0] = nx_base + max_len_of(cur_pc[1:0]);
-  assign nx_need[1] = nx_base + {1'b0, seg_len} + max_len_of(lk_next_pc[1:0]);
-  assign nx_need[2] = nx_need[1] + {1'b0, seg2_len};
-  assign nx_tgt[0]  = {1'b0, nx_tgt_cnt} + {2'b0, taken_kept};
-  assign nx_tgt[1]  = nx_tgt[0] + {3'b0, lk_seg.pred_taken};
-  assign nx_tgt[2]  = nx_tgt[1] + {3'b0, lk_seg2.pred_taken};
+  assign rsp_two = (fcnt_q >= 2'd2) && virt_q[rptr2] && imem_hi_valid_i;
+
+  for (genvar r = 0; r < FeRspCases; r++) begin : g_room_r
+    logic [3:0] kept;  // res_kept in case r
+    logic [1:0] tkept;  // taken_kept in case r
+    logic [4:0] base;  // next fill + reserved halfwords of the older segments
+    logic [4:0] need[3];  // for no grant, a grant, a double grant of this cycle's request
+    logic [3:0] tgt[3];
+    logic [1:0] cand[FeTakeCases];  // instructions extracted next cycle (before the check)
+    logic [2:0] gross[FeTakeCases];
+    logic [4:0] limit[FeTakeCases];  // 8 + next extraction + credit
+
+    always_comb begin
+      kept  = reserved_q;
+      tkept = out_taken_q;
+      if (restart) begin
+        kept  = 4'd0;
+        tkept = 2'd0;
+      end else begin
+        if (r != FeRspNone) begin
+          kept  = kept - head_len;
+          tkept = tkept - {1'b0, head.pred_taken};
+        end
+        if (r == FeRspTwo) begin
+          kept  = kept - second_len;
+          tkept = tkept - {1'b0, second.pred_taken};
+        end
+      end
+    end
+
+    assign base    = {1'b0, nx_fill[r]} + {1'b0, kept};
+    assign need[0] = base + max_len_of(cur_pc[1:0]);
+    assign need[1] = base + {1'b0, seg_len} + max_len_of(lk_next_pc[1:0]);
+    assign need[2] = need[1] + {1'b0, seg2_len};
+    assign tgt[0]  = {1'b0, nx_tgt_cnt[r]} + {2'b0, tkept};
+    assign tgt[1]  = tgt[0] + {3'b0, lk_seg.pred_taken};
+    assign tgt[2]  = tgt[1] + {3'b0, lk_seg2.pred_taken};
+
+    for (genvar t = 0; t < FeTakeCases; t++) begin : g_t
+      logic room2;
+      assign cand[t][0] = nx_full0[r] && (nx_room[t] != 2'd0);
+      assign cand[t][1] = cand[t][0] && nx_full1[r] && (nx_room[t] == 2'd2);
+      assign gross[t] = cand[t][1] ? nx_len01[r] : (cand[t][0] ? nx_len0[r] : 3'd0);
+      assign room2 = cand[t][1] ? nx_room2[t][2] : (cand[t][0] ? nx_room2[t][1] : nx_room2[t][0]);
+      assign limit[t] = {1'b0, BufHw} + {2'b0, gross[t]} + (room2 ? {2'b0, Credit} : 5'd0);
+      for (genvar c = 0; c < 3; c++) begin : g_c
+        assign room_rc[r][t][c] = (tgt[c] < 4'(FeTgtEntries)) && (need[c] <= limit[t]);
+      end
+    end
+  end
+
+  // The response selects first (at most 62 % of the cycle from the I-cache), then the grant,
+  // then the take.
+  for (genvar t = 0; t < FeTakeCases; t++) begin : g_room_sel
+    for (genvar c = 0; c < 3; c++) begin : g_c
+      assign room_c[t][c] = !rsp_live ? room_rc[FeRspNone][t][c] :
+                            (rsp_two ? room_rc[FeRspTwo][t][c] : room_rc[FeRspOne][t][c]);
+    end
+  end
 
   for (genvar t = 0; t < FeTakeCases; t++) begin : g_room_t
-    assign nx_limit[t] = {1'b0, BufHw} + {2'b0, nx_gross[t]}
-                       + (nx_room2[t] ? {2'b0, Credit} : 5'd0);
-    for (genvar c = 0; c < 3; c++) begin : g_room_c
-      assign room_c[t][c] = (nx_tgt[c] < 4'(FeTgtEntries)) && (nx_need[c] <= nx_limit[t]);
-    end
     assign room_t[t] = push2 ? room_c[t][2] : (fire ? room_c[t][1] : room_c[t][0]);
   end
 
@@ -659,7 +701,6 @@ module ib_fetch
       .ext_instr_i(ext_instr),
       .room_o     (iq_room),
       .nx_room_o  (nx_room),
-      .nx_ext_i   (nx_cand),
       .nx_room2_o (nx_room2),
       .fe_valid_o (fe_valid_o),
       .fe_instr_o (fe_instr_o),

@@ -11,6 +11,11 @@ package ib_fetch_pkg;
   localparam int unsigned FeHwPcW = 31;  // halfword address, pc[31:1]
   localparam int unsigned FeTgtEntries = 4;  // taken predictions held by the realignment buffer
   localparam int unsigned FeTakeCases = 3;  // instructions decode takes in a cycle: 0, 1 or 2
+  // Fetch responses of a cycle: none, one segment, or the two segments of a double response
+  localparam int unsigned FeRspCases = 3;
+  localparam int unsigned FeRspNone = 0;
+  localparam int unsigned FeRspOne = 1;
+  localparam int unsigned FeRspTwo = 2;
 
   // Destinations of a registered redirect valid. Each producer registers one copy of its valid
   // per destination it drives (commit: all six; EX: the first four; decode and the realignment

@@ -8,7 +8,8 @@
 // flush_i (any redirect input) empties the queue and hides fe_valid_o in the same cycle.
 // The next-cycle room outputs come in one set per number of instructions decode takes in this
 // cycle (FeTakeCases), from registers and this cycle's extraction only, so that fetch selects
-// with the late de_take_i instead of computing behind it.
+// with the late de_take_i instead of computing behind it; the room of the cycle after next
+// comes for each number of instructions extracted next cycle, which fetch selects.
 module ib_iq
   import ib_pkg::*;
   import ib_fetch_pkg::*;
@@ -16,23 +17,22 @@ module ib_iq
     parameter ib_cfg_t Cfg = IbCfgDefault
 ) (
     // Clock and reset
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
-    input  logic                         flush_i,
+    input  logic             clk_i,
+    input  logic             rst_ni,
+    input  logic             flush_i,
     // From the realignment buffer
-    input  logic       [            1:0] ext_valid_i,               // thermometer
-    input  ib_finstr_t [            1:0] ext_instr_i,
-    output logic       [            1:0] room_o,                    // free entries, at most 2
+    input  logic       [1:0] ext_valid_i,               // thermometer
+    input  ib_finstr_t [1:0] ext_instr_i,
+    output logic       [1:0] room_o,                    // free entries, at most 2
     // Next cycle, for each number t of instructions decode takes in this cycle (combinational
     // from this cycle's extraction and flush): free entries, and whether two are free in the
-    // cycle after it when nx_ext_i[t] are extracted next cycle
-    output logic       [            1:0] nx_room_o  [FeTakeCases],
-    input  logic       [            1:0] nx_ext_i   [FeTakeCases],  // thermometer
-    output logic       [FeTakeCases-1:0] nx_room2_o,
+    // cycle after it when k instructions (bit k, 0 to 2) are extracted next cycle
+    output logic       [1:0] nx_room_o  [FeTakeCases],
+    output logic       [2:0] nx_room2_o [FeTakeCases],
     // To decode
-    output logic       [            1:0] fe_valid_o,
-    output ib_finstr_t [            1:0] fe_instr_o,
-    input  logic       [            1:0] de_take_i
+    output logic       [1:0] fe_valid_o,
+    output ib_finstr_t [1:0] fe_instr_o,
+    input  logic       [1:0] de_take_i
 );
 
   localparam int unsigned Depth = Cfg.IqEntries;
@@ -75,19 +75,18 @@ module ib_iq
 
   // Next cycle's room for each take count t (the count of next cycle if decode takes t now),
   // and two entries free in the cycle after it even if decode takes nothing then (next cycle's
-  // fill and its extraction nx_ext_i[t]). The take count t is at most the queue's entries plus
-  // this cycle's extraction; the other cases are not selected.
+  // fill and its extraction of k instructions). The take count t is at most the queue's entries
+  // plus this cycle's extraction; the other cases are not selected.
   for (genvar t = 0; t < FeTakeCases; t++) begin : g_nx
     logic [CntW-1:0] cnt_nx;
-    logic [     1:0] n_nx_ext;
 
-    assign cnt_nx = flush_i ? '0 : cnt_q + CntW'(n_ext) - CntW'(t);
+    assign cnt_nx       = flush_i ? '0 : cnt_q + CntW'(n_ext) - CntW'(t);
 
     assign nx_room_o[t] = room_of(cnt_nx);
 
-    assign n_nx_ext = {1'b0, nx_ext_i[t][0]} + {1'b0, nx_ext_i[t][1]};
-    assign nx_room2_o[t] = ({1'b0, cnt_nx} + {{CntW - 1{1'b0}}, n_nx_ext})
-                        <= {1'b0, Full - CntW'(2)};
+    for (genvar k = 0; k < 3; k++) begin : g_k
+      assign nx_room2_o[t][k] = ({1'b0, cnt_nx} + (CntW + 1)'(k)) <= {1'b0, Full - CntW'(2)};
+    end
   end
 
   // -----------------------------------------------------------------------------------------

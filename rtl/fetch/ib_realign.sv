@@ -16,7 +16,9 @@
 // first one in the same cycle when both fit (wr2_done_o); otherwise the caller writes it later.
 // Next-cycle view (nx_*, combinational from this cycle's extraction and write): fill, target
 // count, and the lengths and completeness of the first two instructions the buffer will hold,
-// for the caller's registered room check of the next cycle's request.
+// for the caller's registered room check of the next cycle's request; one set per response
+// case of this cycle (FeRspCases: no write, the first segment, both segments), so that the
+// caller selects with the late response valid instead of computing behind it.
 module ib_realign
   import ib_isa_pkg::*;
   import ib_pkg::*;
@@ -25,41 +27,42 @@ module ib_realign
     parameter ib_cfg_t Cfg = IbCfgDefault
 ) (
     // Clock and reset
-    input  logic                 clk_i,
-    input  logic                 rst_ni,
-    input  logic                 flush_i,         // redirect or repair: drop everything
+    input logic clk_i,
+    input logic rst_ni,
+    input logic flush_i,  // redirect or repair: drop everything
     // Write from F2
-    input  logic                 wr_valid_i,      // live response
-    input  ib_fe_seg_t           wr_seg_i,        // its segment descriptor
-    input  logic          [63:0] wr_data_i,       // the 64-bit block
-    input  logic          [ 3:0] wr_err_i,        // fetch error per halfword
+    input logic wr_valid_i,  // live response
+    input ib_fe_seg_t wr_seg_i,  // its segment descriptor
+    input logic [63:0] wr_data_i,  // the 64-bit block
+    input logic [3:0] wr_err_i,  // fetch error per halfword
     // Extraction
-    input  logic          [ 1:0] room_i,          // queue can take this many (0 to 2)
-    output logic          [ 1:0] ext_valid_o,     // thermometer
-    output ib_finstr_t    [ 1:0] ext_instr_o,
-    output logic          [ 2:0] gross_len_o,     // halfwords extracted (before the check)
-    output logic          [ 3:0] fill_o,          // halfwords held (registered)
-    output logic          [ 2:0] tgt_cnt_o,       // taken predictions held (registered)
-    // Next cycle: fill, taken predictions held, halfwords of the first instruction and of the
-    // first two, and whether each is complete
-    output logic          [ 3:0] nx_fill_o,
-    output logic          [ 2:0] nx_tgt_cnt_o,
-    output logic          [ 2:0] nx_len0_o,
-    output logic          [ 2:0] nx_len01_o,
-    output logic                 nx_full0_o,
-    output logic                 nx_full1_o,
-    output logic                 overflow_o,      // the live response does not fit
+    input logic [1:0] room_i,  // queue can take this many (0 to 2)
+    output logic [1:0] ext_valid_o,  // thermometer
+    output ib_finstr_t [1:0] ext_instr_o,
+    output logic [2:0] gross_len_o,  // halfwords extracted (before the check)
+    output logic [3:0] fill_o,  // halfwords held (registered)
+    output logic [2:0] tgt_cnt_o,  // taken predictions held (registered)
+    // Next cycle, for each response case r of this cycle (FeRsp*: wr_valid_i and wr2_valid_i
+    // taken as low, as high and low, as both high): fill, taken predictions held, halfwords of
+    // the first instruction and of the first two, and whether each is complete
+    output logic [FeRspCases-1:0][3:0] nx_fill_o,
+    output logic [FeRspCases-1:0][2:0] nx_tgt_cnt_o,
+    output logic [FeRspCases-1:0][2:0] nx_len0_o,
+    output logic [FeRspCases-1:0][2:0] nx_len01_o,
+    output logic [FeRspCases-1:0] nx_full0_o,
+    output logic [FeRspCases-1:0] nx_full1_o,
+    output logic overflow_o,  // the live response does not fit
     // Repair (registered)
-    output logic                 repair_valid_o,
-    output ib_fe_repair_t        repair_o,
-    output ib_rdst_fe_t          repair_dst_o,    // repair_valid_o per destination
+    output logic repair_valid_o,
+    output ib_fe_repair_t repair_o,
+    output ib_rdst_fe_t repair_dst_o,  // repair_valid_o per destination
     // Second segment of a double response (with wr_valid_i): the halfwords 0..last of the
     // following block, appended behind the first segment
-    input  logic                 wr2_valid_i,
-    input  ib_fe_seg_t           wr2_seg_i,
-    input  logic          [63:0] wr2_data_i,
-    input  logic          [ 3:0] wr2_err_i,
-    output logic                 wr2_done_o       // the second segment is written
+    input logic wr2_valid_i,
+    input ib_fe_seg_t wr2_seg_i,
+    input logic [63:0] wr2_data_i,
+    input logic [3:0] wr2_err_i,
+    output logic wr2_done_o  // the second segment is written
 );
 
   localparam int unsigned Hw = 8;  // entries
@@ -441,23 +444,70 @@ module ib_realign
   assign tgt_cnt_o = tgt_cnt_q;
 
   // -----------------------------------------------------------------------------------------
-  // Next-cycle view: the instruction boundaries of hw_d (the next contents) and cnt_d
+  // Next-cycle view: the instruction boundaries of hw_d (the next contents) and cnt_d, formed
+  // for each response case r with wr_valid_i and wr2_valid_i replaced by the case's values.
+  // The response valid of the fetch port arrives late (the I-cache's hit decision): the caller
+  // selects the case of this cycle (wr_valid_i, wr2_valid_i under a flush: every case is the
+  // one without a write, as en1 and en2 below are low). Only the length bits [1:0] of the
+  // first three next entries are formed.
   // -----------------------------------------------------------------------------------------
-  logic       nx_rvc0;
-  logic       nx_rvc1;
-  logic [2:0] nx_len0;
-  logic [2:0] nx_len01;
+  for (genvar r = 0; r < FeRspCases; r++) begin : g_nx
+    logic            en1;  // wr_en in case r
+    logic            en2;  // wr2_en in case r
+    logic [2:0][1:0] lo;  // bits [1:0] of hw_d[0..2] in case r
+    logic [3:0]      cnt;  // cnt_d in case r
+    logic            push;  // tgt_push in case r
+    logic            c0;  // compressed first instruction
+    logic            c1;
+    logic [2:0]      l0;
+    logic [2:0]      l01;
 
-  assign nx_rvc0        = (hw_d[0].data[1:0] != 2'b11);
-  assign nx_rvc1        = nx_rvc0 ? (hw_d[1].data[1:0] != 2'b11) : (hw_d[2].data[1:0] != 2'b11);
-  assign nx_len0        = nx_rvc0 ? 3'd1 : 3'd2;
-  assign nx_len01       = nx_len0 + (nx_rvc1 ? 3'd1 : 3'd2);
-  assign nx_fill_o      = cnt_d;
-  assign nx_len0_o      = nx_len0;
-  assign nx_len01_o     = nx_len01;
-  assign nx_full0_o     = ({1'b0, cnt_d} >= {2'b0, nx_len0});
-  assign nx_full1_o     = ({1'b0, cnt_d} >= {2'b0, nx_len01});
-  assign nx_tgt_cnt_o   = flush_i ? 3'd0 : (tgt_cnt_q + {2'b0, tgt_push} - {1'b0, tgt_pop});
+    assign en1 = (r != FeRspNone) && !flush_i && wr_fit;
+    assign en2 = (r == FeRspTwo) && en1 && wr2_fit;
+
+    always_comb begin
+      for (int unsigned i = 0; i < 3; i++) begin
+        logic [2:0] src;
+        logic [3:0] wpos;
+        src   = 3'(i) + ext_len;
+        wpos  = 4'(i) - keep;
+        lo[i] = hw_q[i].data[1:0];
+        if (4'(i) < keep) begin
+          lo[i] = hw_q[src].data[1:0];
+        end else if (en2 && (wpos < wr_tot)) begin
+          lo[i] = dbl_hw[wpos[2:0]].data[1:0];
+        end else if (en1 && ({1'b0, wpos} < {2'b0, wr_len})) begin
+          lo[i] = wr_hw[wpos[1:0]].data[1:0];
+        end
+      end
+    end
+
+    always_comb begin
+      if (flush_i) begin
+        cnt = 4'd0;
+      end else if (en2) begin
+        cnt = keep + wr_tot;
+      end else if (en1) begin
+        cnt = keep + {1'b0, wr_len};
+      end else begin
+        cnt = keep;
+      end
+    end
+
+    assign push = (en1 && wr_seg_i.pred_valid && wr_seg_i.pred_taken)
+               || (en2 && wr2_seg_i.pred_valid && wr2_seg_i.pred_taken);
+    assign c0 = (lo[0] != 2'b11);
+    assign c1 = c0 ? (lo[1] != 2'b11) : (lo[2] != 2'b11);
+    assign l0 = c0 ? 3'd1 : 3'd2;
+    assign l01 = l0 + (c1 ? 3'd1 : 3'd2);
+
+    assign nx_fill_o[r] = cnt;
+    assign nx_len0_o[r] = l0;
+    assign nx_len01_o[r] = l01;
+    assign nx_full0_o[r] = ({1'b0, cnt} >= {2'b0, l0});
+    assign nx_full1_o[r] = ({1'b0, cnt} >= {2'b0, l01});
+    assign nx_tgt_cnt_o[r] = flush_i ? 3'd0 : (tgt_cnt_q + {2'b0, push} - {1'b0, tgt_pop});
+  end
 
   assign repair_valid_o = repair_q;
   assign repair_o       = repair_data_q;
@@ -491,21 +541,36 @@ module ib_realign
   a_dbl_start0 :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    wr2_en |-> wr2_seg_i.start == 2'd0 && wr_seg_i.last == 2'd3);
-  // The next-cycle view is the next cycle's state.
+  // The next-cycle view of this cycle's case is the next cycle's state.
+  logic [1:0] nx_case;
+  logic [3:0] sel_fill;
+  logic [2:0] sel_tgt_cnt;
+  logic [2:0] sel_len0;
+  logic [2:0] sel_len01;
+  logic       sel_full0;
+  logic       sel_full1;
+  logic [2:0] nx_len0_chk;
+  logic [2:0] nx_len01_chk;
+  assign nx_case = wr2_valid_i ? 2'(FeRspTwo) : (wr_valid_i ? 2'(FeRspOne) : 2'(FeRspNone));
+  assign sel_fill = nx_fill_o[nx_case];
+  assign sel_tgt_cnt = nx_tgt_cnt_o[nx_case];
+  assign sel_len0 = nx_len0_o[nx_case];
+  assign sel_len01 = nx_len01_o[nx_case];
+  assign sel_full0 = nx_full0_o[nx_case];
+  assign sel_full1 = nx_full1_o[nx_case];
+  assign nx_len0_chk = (hw_d[0].data[1:0] != 2'b11) ? 3'd1 : 3'd2;
+  assign nx_len01_chk = nx_len0_chk + ((((nx_len0_chk == 3'd1) ? hw_d[1].data[1:0] :
+                                          hw_d[2].data[1:0]) != 2'b11) ? 3'd1 : 3'd2);
+  logic [14:0] sel_view;  // the view of this cycle's case
+  logic [14:0] cur_view;  // the same fields of this cycle's state
+  assign sel_view = {sel_fill, sel_tgt_cnt, sel_len0, sel_full0, sel_full1, sel_len01};
+  assign cur_view = {fill_o, tgt_cnt_o, len0, full0, full1, len01};
   a_nx_view :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> (fill_o == $past(
-      nx_fill_o
-  )) && (tgt_cnt_o == $past(
-      nx_tgt_cnt_o
-  )) && (len0 == $past(
-      nx_len0
-  )) && (full0 == $past(
-      nx_full0_o
-  )) && (full1 == $past(
-      nx_full1_o
-  )) && (len01 == $past(
-      nx_len01
-  )));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> cur_view == $past(sel_view));
+  a_nx_case :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (sel_fill == cnt_d) && (sel_len0 == nx_len0_chk) && (sel_len01 == nx_len01_chk)
+      && (sel_tgt_cnt == (flush_i ? 3'd0 : (tgt_cnt_q + {2'b0, tgt_push} - {1'b0, tgt_pop}))));
   a_no_ext_flush :
   assert property (@(posedge clk_i) disable iff (!rst_ni) flush_i |-> ext_valid_o == 2'b00);
   /* verilator lint_on SYNCASYNCNET */
