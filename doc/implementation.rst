@@ -334,6 +334,69 @@ that the unit budget gives 30 % of the cycle) and the RAM outputs into the looku
 error event (``rd_rsp_o``, ``err_o``), and the master's B register into the memory-side error
 events (``axi_err_o``, -127.3 ps against the 30 % output budget).
 
+Timing changes of decode's take and fetch's room check
+------------------------------------------------------
+
+Two chains across the front end ran into registers late in the cycle: the EX advance (at 73 %
+of the cycle, behind ME's stall) through issue's take decision into fetch, and the I-cache's
+response valid (at 62 %) through the realignment buffer's next-cycle fill into fetch's
+registered room check (``room_q``). Both are cut by late selects, with the same behaviour in
+every cycle: each changed unit was proved equivalent to the source before the change with Yosys
+(``equiv_make``, ``equiv_simple -seq 2``, ``equiv_induct``, ``equiv_status -assert``; each
+version read alone with ``read_slang`` and flattened), ``ib_idu`` and ``ib_fetch`` in both
+configurations.
+
+* Issue (``ib_issue``, :doc:`decode`): the take is formed for both values of ``ex_ready_i``
+  (the offered slots leave IS, or every valid slot stays), and ``ex_ready_i`` selects one at
+  the end; the issue events ``perf_dual_issue_o`` and ``perf_issue_stall_o`` take
+  ``ex_ready_i`` last. The decode redirect's target is chosen from the JAL bits alone, not
+  behind the take (``ib_idu``: it is loaded only when a redirecting JAL is taken, and slot 0
+  is then taken).
+* Fetch (``ib_fetch``, ``ib_realign``, ``ib_iq``, :doc:`fetch`): the buffer gives its
+  next-cycle view for each response case (none, one segment, the two segments of a double
+  response), fetch forms the reserved halfwords and taken segments kept and the room check for
+  each, and the response valid selects the case before the grant and the take; the queue gives
+  the credit's condition for each number of instructions extracted next cycle.
+
+Port budget entries (``syn/ib_unit.sdc``) from the synthesized units: ``ib_idu``'s take
+``de_take_o`` due at 83 % and ``ib_fetch``'s ``de_take_i`` at 83 %; ``is_valid_o`` at 52 %
+(``ib_ex_stage``'s ``is_valid_i`` at 52 %); the issue events at 82, 50 and 40 % (``ib_csr``'s
+``perf_i`` at 82 %: the events go straight into its event register); ``de_redirect_valid_o``
+at 40 % (to ``ib_core``'s glue); the registered decode redirect copies ``de_redirect_dst_o`` at
+15 % (``ib_fetch``'s ``de_redirect_dst_i`` at 15 %).
+
+``make synth-unit IB_UNIT=<unit> IB_CFG=channel`` before and after (WC, the unit constraints;
+paths read with OpenSTA queries on the netlists, as in the previous section; the "before" of
+``ib_idu`` is the figure of the known-issues list, on the source before this change; ftl
+below the table):
+
+==============  ==============================================  ================  ================
+unit            path or figure                                  before            after
+==============  ==============================================  ================  ================
+``ib_idu``      ``ex_ready_i`` to ``de_take_o``                 243 ps            192 ps
+``ib_idu``      ``de_take_o`` arrival (due at 30 %, now 83 %)   1,961 ps          1,909 ps (+43.7)
+``ib_idu``      ``is_valid_o`` (due at 30 %, now 52 %)          -450.1 ps         +52.6 ps
+``ib_idu``      worst slack, failing endpoints                  -1,254.8 ps       +25.4 ps, 0
+``ib_fetch``    ``imem_rsp_valid_i`` to ``room_q``              1,134 ps          357 ps
+``ib_fetch``    ``imem_hi_valid_i`` to ``room_q``               956 ps            436 ps
+``ib_fetch``    ``imem_rsp_i`` (data) to ``room_q``             1,270 ps          1,305 ps
+``ib_fetch``    ``de_take_i`` (at 30 %, now 83 %), worst slack  +1,318.8 ps       +64.7 ps
+``ib_fetch``    cells                                           35,514            36,435
+``ib_fetch``    worst slack, failing endpoints                  -1,130.5 ps, 493  -1,226.6 ps, 493
+==============  ==============================================  ================  ================
+
+``ib_fetch``'s failing endpoints are the same paths before and after, none of them through the
+changed logic: the request outputs and ``fe_valid_o``, combinational through the PC select from
+the commit and EX redirect valids (the worst, ``commit_redirect_dst_i`` to ``imem_deny_o``, the
+PMP check of the selected pc), and the TCM grant inputs (``imem_dbl_gnt_i`` at 99 %, ``imem_gnt_i``
+at 97 %) into the request FIFO, the return stack's pending push and ``room_q``. The response
+data still reaches ``room_q`` through the length bits of the buffer's next contents (the ITCM's
+answer at 42 % plus 1,305 ps meets the cycle, +330.5 ps). ``ib_ex_stage`` with
+``is_valid_i`` at 52 % (``make synth-unit IB_UNIT=ib_ex_stage IB_CFG=channel``): worst slack
++47.8 ps as before, +787.0 ps from ``is_valid_i``. In ftl (``make synth-unit IB_UNIT=ib_idu``):
+``ib_idu`` meets every budget, +58.2 ps worst, no failing endpoint, 20,478 cells; ``ib_fetch``
+in ftl was not synthesized with this change.
+
 Timing changes of the second attempt
 ------------------------------------
 

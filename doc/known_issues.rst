@@ -32,8 +32,8 @@ Failing tests and missed targets
   failing endpoints); ``make synth-hier IB_CFG=channel`` -472.9 ps (353.9 MHz, one failing
   endpoint). The remaining paths: fetch's registered room check (``room_q``) behind this
   cycle's I-cache response through the realignment buffer's next-cycle fill (both
-  configurations; a late select on the response valid, as done for decode's take, would cut
-  it); in ftl eleven read registers of the D-cache's valid, dirty and pseudo-LRU arrays behind
+  configurations; cut since by a late select on the response valid, measured unit by unit,
+  :doc:`implementation`, *Timing changes of decode's take and fetch's room check*); in ftl eleven read registers of the D-cache's valid, dirty and pseudo-LRU arrays behind
   the registered read index (-55.7 ps) and twenty I-cache RAM address pins behind commit's
   redirect register (-22.2 ps). On the merged source (``make synth-hier``, ftl only):
   -742.8 ps, 3006 failing endpoints, nearly all on the coherent D-side's response path (the
@@ -89,8 +89,12 @@ Failing tests and missed targets
   fails the ordinary 30 % in, 30 % out budget.
 * Unit budget exceeded (``make synth-hier IB_CFG=channel`` with the third set of changes, the
   one failing endpoint): the I-cache's response leaves ``ib_icache`` at 62 % of the cycle and
-  runs through fetch's realignment buffer and queue into ``room_q`` (inputs are due at 30 %).
-  Not fixed in the RTL in this work.
+  ran through fetch's realignment buffer and queue into ``room_q`` (inputs are due at 30 %).
+  Fetch now forms the room check for each response case and the response valid selects one
+  (``make synth-unit IB_UNIT=ib_fetch IB_CFG=channel``: 357 ps from ``imem_rsp_valid_i`` to
+  ``room_q``, 1,134 ps before; 62 % of the cycle and 357 ps is 77 %); ``make synth-hier`` was
+  not run on the change, and ``ib_fetch``'s response valid has no stated budget (the I-cache's
+  lookup has none), so the unit run times it at 30 %.
 * ``make netlist-test`` from the unknown start (``NL_INIT=x``) fails on the zero-delay gate
   simulation's pessimism, not on a design fault (:doc:`implementation`, *Netlist tests*: RTL
   argument, and the unknown address bits proved constant on channel's netlist and on that of
@@ -248,20 +252,23 @@ Weaknesses
   both port sets idle.
 * Layout: the stated port budgets of ``syn/ib_unit.sdc`` (``ib_port_budget``) come from the
   synthesized units measured so far (:doc:`implementation`, *Layout of channel, unit by unit*);
-  ``ib_idu``, ``ib_fetch``, the caches, ``ib_trace``, ``ib_lsu`` and ``ib_tcm_ctrl`` have
+  ``ib_fetch``, the caches, ``ib_trace``, ``ib_lsu`` and ``ib_tcm_ctrl`` have
   ports that fail their budgets (``make synth-unit IB_UNIT=<unit> IB_CFG=channel``, WC, before
-  any wire): ``ib_idu``'s ``de_take_o`` and issue events behind the EX advance (``ex_ready_i`` at
-  73 %: -1254.8 ps) and its ``is_valid_o`` behind the EX destinations (``ex_dst_i`` at 35 %:
-  -450.1 ps); ``ib_lsu``'s D-cache request behind the EX advance (``ex_adv_i`` at 73 % to
+  any wire): ``ib_fetch``'s request outputs (``imem_req_o``, ``imem_deny_o``, ``imem_itcm_o``,
+  ``imem_dbl_use_o``) and decode view (``fe_valid_o``), combinational through the PC select from
+  the commit and EX redirect valids, which arrive at 30 % (registers in their senders, without
+  entries there), and the TCM grant inputs below; ``ib_lsu``'s D-cache request behind the EX advance (``ex_adv_i`` at 73 % to
   ``dc_valid_o``, -1129.7 ps, measured before ``dc_valid_o`` had its entry at 73 %; not measured
   with both entries); the LSU's EX request to a TCM from the forwarded base register (607 ps
   after ``ex_rs1_i``, entered at 74 and 81 %), the TCM's combinational bank arbitration and the
   requester's grant register or the RAM's write data (-442.3 ps in ``ib_tcm_ctrl``, -282.3 ps in
-  ``ib_lsu``, -331.7 ps in ``ib_fetch``, -258.7 ps in ``ib_axi_slave``). The advance chain (LSU
-  ME stall at 50 %, EX advance, ``ib_ex_stage`` ``ex_ready_o`` at 70.3 % after synthesis, IS
-  take, DE take to fetch) and the EX address chain (WB result, forwarding, address add, TCM
-  request and grant) are each longer than one cycle across their units: RTL paths that entries
-  cannot make meet (misses of the unit port budget rule), not fixed here. ``ib_ex_stage``,
+  ``ib_lsu``, -331.7 ps in ``ib_fetch``, -258.7 ps in ``ib_axi_slave``). The EX address chain (WB
+  result, forwarding, address add, TCM request and grant) is longer than one cycle across its
+  units: an RTL path that entries cannot make meet (a miss of the unit port budget rule), not
+  fixed here. The advance chain (LSU ME stall at 50 %, ``ib_ex_stage`` ``ex_ready_o`` at 73 %,
+  issue's take, fetch's queue and room check) now fits: the take is a late select on
+  ``ex_ready_i`` (``de_take_o`` 192 ps after it, due at 83 %) and fetch meets ``de_take_i`` at
+  83 % (+64.7 ps, ``make synth-unit IB_UNIT=ib_fetch IB_CFG=channel``). ``ib_ex_stage``,
   ``ib_dbg_trig`` and ``ib_csr`` meet every budget after synthesis (worst +47.8, +126.4 and
   +61.8 ps), also the three chains that were longer than the cycle: the WB result into the
   multiplier (+423.1 ps), the load/store trigger compare into its register beside the ME

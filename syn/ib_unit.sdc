@@ -240,7 +240,9 @@ set ib_port_budget {
   ib_csr         mnret_i         in  0.70 {from ib_commit mnret_o}
   ib_csr         instret_i       in  0.70 {from ib_commit instret_o}
   ib_csr         fence_i_i       in  0.70 {from ib_commit fence_i_o}
-  ib_csr         perf_i          in  0.70 {events, among them ib_commit perf_intr_o, perf_exc_o}
+  ib_csr         perf_i          in  0.82 {events, among them ib_commit perf_intr_o, perf_exc_o and
+                                           ib_idu perf_dual_issue_o, straight into the event
+                                           register of ib_counters}
   ib_idu         is_o            out 0.88 {issued operands: bypass of the register-file write
                                            (337 ps after rf_we_i), to ib_ex_stage is_i}
   ib_ex_stage    is_i            in  0.88 {from ib_idu is_o}
@@ -276,8 +278,25 @@ set ib_port_budget {
                                            lsu_valid_o (one gate of ib_core's glue)}
   ib_ex_stage    ex_dst_o        out 0.35 {EX destinations, valid bits gated by the EX kill}
   ib_idu         ex_dst_i        in  0.35 {from ib_ex_stage ex_dst_o}
+  ib_idu         de_take_o       out 0.83 {take, ex_ready_i selecting between the take with and
+                                           without issue (192 ps after it), through ib_core_fe's
+                                           halted gate, to ib_fetch de_take_i}
+  ib_fetch       de_take_i       in  0.83 {from ib_idu de_take_o}
+  ib_idu         is_valid_o      out 0.52 {offer behind the scoreboard compare of ex_dst_i (347 ps
+                                           after it), to ib_ex_stage is_valid_i}
+  ib_ex_stage    is_valid_i      in  0.52 {from ib_idu is_valid_o, into the EX valid register}
+  ib_idu         perf_dual_issue_o out 0.82 {event: the offer and ex_ready_i (93 ps after it), to
+                                           ib_csr perf_i}
+  ib_idu         perf_issue_stall_o out 0.82 {event: ex_ready_i last (186 ps after it)}
+  ib_idu         perf_load_use_o out 0.50 {event behind the scoreboard compare of ex_dst_i}
+  ib_idu         perf_issue_empty_o out 0.40 {event gated by flush_i (114 ps after it), to ib_csr
+                                           perf_i and ib_core's glue (fetch_nonspec_o)}
+  ib_idu         de_redirect_valid_o out 0.40 {decode redirect masked by flush_i, to ib_core's
+                                           glue (fetch_nonspec_o)}
+  ib_idu         de_redirect_dst_o out 0.15 {registered decode redirect copies (102 to 153 ps)}
+  ib_fetch       de_redirect_dst_i in 0.15 {from ib_idu de_redirect_dst_o}
   ib_ex_stage    perf_div_busy_o out 0.40 {divide wait of the pair in EX, gated by the EX kill,
-                                           to ib_csr perf_i (at 70 %)}
+                                           to ib_csr perf_i (at 82 %)}
   ib_csr         dbg_mode_i      in  0.20 {debug mode: register halted_q of ib_dbg_core (ib_core's
                                            glue), through ib_csr to data_priv_o}
 }
