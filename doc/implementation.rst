@@ -395,7 +395,11 @@ answer at 42 % plus 1,305 ps meets the cycle, +330.5 ps). ``ib_ex_stage`` with
 ``is_valid_i`` at 52 % (``make synth-unit IB_UNIT=ib_ex_stage IB_CFG=channel``): worst slack
 +47.8 ps as before, +787.0 ps from ``is_valid_i``. In ftl (``make synth-unit IB_UNIT=ib_idu``):
 ``ib_idu`` meets every budget, +58.2 ps worst, no failing endpoint, 20,478 cells; ``ib_fetch``
-in ftl was not synthesized with this change.
+(``make synth-unit IB_UNIT=ib_fetch``, 80,227 cells): ``imem_rsp_valid_i`` to ``room_q``
+482 ps, ``imem_hi_valid_i`` 462 ps, ``de_take_i`` at 83 % +82.6 ps (into ``room_q``); 512
+failing endpoints, worst -1,711.0 ps, of the same two kinds as in channel (the TCM grant
+inputs, the F1 request outputs from the redirect valids); ftl was not synthesized before the
+change.
 
 Timing changes of the second attempt
 ------------------------------------
