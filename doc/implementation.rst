@@ -621,7 +621,10 @@ ports of ``ib_me_stage``, ``ib_commit`` and ``ib_dbg_trig`` with the ports at th
 in ``ib_ex_stage``, ``ib_lsu``, ``ib_csr`` and ``ib_idu``, every port of ``ib_ex_stage`` and
 ``ib_csr``, and the ports of ``ib_tcm_ctrl`` and ``ib_lsu``'s feed-through outputs with the
 ports at their other ends in ``ib_lsu``, ``ib_axi_slave``, ``ib_fetch``, ``ib_dcache`` and
-``ib_dev_bridge``. Each of the units of the first list, and ``ib_me_stage``, ``ib_commit``,
+``ib_dev_bridge``. The ports of the I-cache's units are measured with the ports at their other
+ends in ``ib_axi_imaster``, ``ib_csr`` (its cache control registers) and ``ib_fetch`` (the
+I-cache's response); the units meet their budgets after synthesis (results below). Each of
+the units of the first list, and ``ib_me_stage``, ``ib_commit``,
 ``ib_dbg_trig``, ``ib_ex_stage`` and ``ib_csr``, meets its budgets in OpenSTA on its
 synthesized netlist; ``ib_tcm_ctrl``, ``ib_lsu`` and ``ib_axi_slave`` do not (the TCM
 arbitration, below). An output due before 30 % is a register (its clock-to-output after
@@ -745,6 +748,34 @@ The entries:
   40 %, into ``ib_csr``'s events at 70 %; ``ib_csr``'s debug-mode input (``dbg_mode_i``, the
   register ``halted_q`` of ``ib_dbg_core`` in ``ib_core``'s glue) at 20 %, so that its data
   privilege (``data_priv_o``, to ``ib_lsu``) is valid by the ordinary 30 %.
+* the I-cache (``ib_icache``'s units; its glue, the RAM port's priority, the victim choice,
+  the lookup stage's hit and miss decisions and the response, is not laid out alone and is
+  counted at 25 ps a gate; each output is due at its arrival in ``make synth-unit``, its inputs
+  at their entries, plus about 70 ps): the arrays' read registers and RAM macro outputs
+  (``ib_icache_arrays``, 103, 104 and 218 ps) are due at 15 % and taken at 15 % by
+  ``ib_icache_lookup``; the lookup's compared tag (``cmp_tag_i``) arrives at 49 %, behind the
+  line of the fill buffer under allocation (``ib_icache_lfb`` ``alloc_rd_line_o``, 255 ps after
+  its buffer index ``alloc_rd_idx_i`` at 33 %, due at 47 %; that index is ``alloc_idx_o``, 301
+  ps after the cache enable, due at 31 %, through one multiplexer of the glue; the enable comes
+  from ``ib_csr``'s cache control registers, ``cache_ctl_o`` due at 15 %). The lookup's hit, hit
+  way, match and block (349 to 412 ps after ``cmp_tag_i``) are due at 67 to 70 %, its tag
+  parity and valid bits at 31 %; they are taken by ``ib_icache_maint`` (``linv_match_i``,
+  69 %), ``ib_icache_prefetch`` (``hit_i``, 67 %), ``ib_icache_plru`` (its update at 73 %,
+  behind the victim choice; ``victim_o``, 317 ps after ``vic_index_i`` at 47 %, due at 64 %)
+  and, through the victim choice, the arrays' write enables at 74 % (their RAM index at 52 %,
+  read controls at 40 %, write data at 49 %). The demand miss behind the lookup's hit (71 %)
+  and the prefetch's buffer request (``create_o``, 93 ps after it, 78 %) take a fill buffer at
+  81 %, whose read request leaves in the same cycle (``fill_valid_o``, 78 ps after
+  ``create_valid_i``, 88 %; ``fill_req_o`` 84 %) into ``ib_axi_imaster``'s AR FIFO at 88 and
+  84 %; the master's beat, expiry and quarantine registers (102 to 147 ps) are due at 15 % and
+  taken by the fill buffers at 15 %. The fill buffers' line matches are due at 31 to 32 %, their
+  block view (``rd_data_o``, 438 ps after ``rd_idx_i`` at 33 %) at 53 to 55 %. The I-cache's
+  response (its valid behind the lookup's hit and block parity) reaches ``ib_fetch`` through
+  ``ib_cpu``'s glue, which selects it by that valid, at 76 % (``imem_rsp_i``,
+  ``imem_rsp_hi_i``, ``imem_rsp_valid_i``; ``imem_hi_valid_i`` 77 %), in place of the ITCM's
+  42 %. The chain from the cache enable to the response is the one of the channel
+  synthesis's failing endpoint (above: 1,457 ps into the response valid without wires); with
+  the margins of three unit boundaries it takes 76 % of the cycle.
 
 No register output is due before 15 % (the redirect copies; the others at 20 %): a register's
 clock-to-output after synthesis is 100 to 160 ps, and layout adds wires and buffers. A first set of these entries with register outputs
@@ -994,6 +1025,35 @@ port table, none of them ports of ``ib_fault``): no hold violation after the clo
 buffer (its run with the ideal reference stopped at the repair's limit: 5,010 hold buffers,
 2,058 endpoints); 0 DRC violations, 0 unrouted nets (counted as the earlier runs did, from the
 router's net counts: this run predates the count on the routed design).
+The I-cache's units with their entries (the I-cache in the port budget, above; ``syn/ib_unit.sdc``
+as it is now): ``make synth-unit IB_UNIT=<unit> IB_CFG=channel`` then ``make pnr-<unit>
+SYN_CORES=2``, on the RTL of 56735df, one unit at a time beside other layouts of the machine
+(load 15 to 20 on its eight cores):
+
+====================  ======  =========  ======  ==========  =========  ========  ===  =======
+unit                  cells   area um2   util %  WC setup    BC hold    unrouted  DRC  result
+====================  ======  =========  ======  ==========  =========  ========  ===  =======
+ib_icache_maint       291     31.4       53.4    +433.2      +22.1      0         0    PASS
+ib_icache_plru        581     65.8       42.5    +48.0       +51.6      0         0    PASS
+ib_icache_prefetch    1,394   144.7      50.8    +22.6       +19.8      0         0    PASS
+ib_icache_lookup      2,113   216.7      52.6    +9.7        +77.9      0         0    PASS
+====================  ======  =========  ======  ==========  =========  ========  ===  =======
+
+Before placement (``make synth-unit``, WC, no failing endpoint in any of them): ``ib_icache_maint``
++525.0 ps, ``ib_icache_plru`` +82.6 ps, ``ib_icache_prefetch`` +72.0 ps, ``ib_icache_lookup``
++74.4 ps, ``ib_icache_lfb`` +73.2 ps; ``ib_icache_arrays`` +12.2 ps (OpenSTA of these
+constraints on its synthesized netlist: ``data_we_i`` at 74 % into the data RAM macros' chip
+enables through one unsized gate driving ten macros, 386 ps) and ``ib_axi_imaster`` +80.2 ps
+(the same check: ``fill_valid_i`` at 88 % into its AR FIFO). Layout: no hold violation after
+the clock tree or global routing and no hold buffer in any of the four; hold at WC +16.7,
++105.3, +14.8 and +131.2 ps; detailed routing to 0 violations in three to six router iterations;
+6, 8, 11 and 13 minutes. Worst setup paths, all from an input entry to an output entry:
+``ib_icache_maint`` a register to ``linv_probe_req_o`` (the ordinary 30 %),
+``ib_icache_plru`` ``vic_index_i`` (47 %) to ``victim_o`` (64 %), ``ib_icache_prefetch``
+``l_create_i`` (71 %) to ``create_o`` (78 %; ``drop_i`` to ``probe_req_o`` +24.0 ps),
+``ib_icache_lookup`` ``cmp_tag_i`` (49 %) to ``blk_data_o`` (70 %), which was -7.1 ps after
+global routing (41 endpoints of ``blk_data_o``) and +9.7 ps on the routed design.
+
 Not laid out with these constraints: the other units of ``IB_PNR_UNITS`` not in the table; the figures of the earlier table below are of the weaker constraints.
 
 Earlier results, under the constraints before this chapter's budget rule (outputs due at 70 % of

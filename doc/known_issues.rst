@@ -80,17 +80,28 @@ Failing tests and missed targets
   with ``IB_CFG=channel``, before placement); it was not laid out with the entries (time; its
   earlier layout without them did not finish). ``ib_lsu`` has its feed-through entries and
   fails only on those grant inputs; not laid out.
-  The other units are not laid out with these constraints: the earlier layouts of the three
-  I-cache units and ``ib_commit`` were made under the weaker budget (outputs due at 70 %, no
-  port hold, no crossing bound) and do not count; ``ib_ex_stage``, ``ib_lsu``, ``ib_csr``,
-  ``ib_idu``, ``ib_fetch``, ``ib_trace``, ``ib_dcache`` (now the coherent
-  D-side's parts) and the I-cache's arrays and line-fill buffer were never laid out.
-  ``ib_icache_lookup`` has no clock port and no stated budget yet, so every path through it
-  fails the ordinary 30 % in, 30 % out budget.
+  The I-cache's units have their port budget entries (the units at the other ends:
+  ``ib_axi_imaster``, ``ib_csr``'s cache control registers, and ``ib_fetch``'s response inputs,
+  now due at 76 %) and meet them before placement (``make synth-unit IB_UNIT=<unit>
+  IB_CFG=channel``, no failing endpoint); four are routed with 0 DRC, 0 unrouted nets and
+  positive slack at both corners, no hold buffer (RTL of 56735df): ``ib_icache_maint``
+  (``make pnr-ib_icache_maint``: +433.2 ps setup at WC, +22.1 ps hold at BC),
+  ``ib_icache_plru`` (+48.0, +51.6), ``ib_icache_prefetch`` (+22.6, +19.8) and
+  ``ib_icache_lookup`` (+9.7, +77.9; combinational, timed against the virtual core clock).
+  ``ib_icache_lfb`` and ``ib_icache_arrays`` are not signed off (below).
+  The other units are not laid out with these constraints: the earlier layout of ``ib_commit``
+  was made under the weaker budget (outputs due at 70 %, no port hold, no crossing bound) and
+  does not count; ``ib_ex_stage``, ``ib_lsu``, ``ib_csr``, ``ib_idu``, ``ib_fetch``,
+  ``ib_trace`` and ``ib_dcache`` (now the coherent D-side's parts) were never laid out.
 * Unit budget exceeded (``make synth-hier IB_CFG=channel`` with the third set of changes, the
   one failing endpoint): the I-cache's response leaves ``ib_icache`` at 62 % of the cycle and
   runs through fetch's realignment buffer and queue into ``room_q`` (inputs are due at 30 %).
-  Not fixed in the RTL in this work.
+  Not fixed in the RTL in this work. With the I-cache's unit entries (``syn/ib_unit.sdc``) the
+  response reaches ``ib_fetch`` at 76 % (``imem_rsp_i``, ``imem_rsp_hi_i``,
+  ``imem_rsp_valid_i``; ``imem_hi_valid_i`` 77 %): the cache enable register through the fill
+  buffer under allocation, the lookup's compared tag (49 %), its hit and block (67 to 70 %) and
+  the hit decision of ``ib_icache``'s glue, selected in ``ib_cpu``'s glue by the response valid.
+  A tag compare on the lookup stage's own address alone, or a registered response, would cut it.
 * ``make netlist-test`` from the unknown start (``NL_INIT=x``) fails on the zero-delay gate
   simulation's pessimism, not on a design fault (:doc:`implementation`, *Netlist tests*: RTL
   argument, and the unknown address bits proved constant on channel's netlist and on that of
@@ -248,8 +259,10 @@ Weaknesses
   both port sets idle.
 * Layout: the stated port budgets of ``syn/ib_unit.sdc`` (``ib_port_budget``) come from the
   synthesized units measured so far (:doc:`implementation`, *Layout of channel, unit by unit*);
-  ``ib_idu``, ``ib_fetch``, the caches, ``ib_trace``, ``ib_lsu`` and ``ib_tcm_ctrl`` have
-  ports that fail their budgets (``make synth-unit IB_UNIT=<unit> IB_CFG=channel``, WC, before
+  ``ib_idu``, ``ib_fetch``, the D-cache, ``ib_trace``, ``ib_lsu`` and ``ib_tcm_ctrl`` have
+  ports that fail their budgets (the I-cache's units meet theirs; its entries rest on the glue
+  of ``ib_icache``, which is not laid out alone, counted at 25 ps a gate, not measured)
+  (``make synth-unit IB_UNIT=<unit> IB_CFG=channel``, WC, before
   any wire): ``ib_idu``'s ``de_take_o`` and issue events behind the EX advance (``ex_ready_i`` at
   73 %: -1254.8 ps) and its ``is_valid_o`` behind the EX destinations (``ex_dst_i`` at 35 %:
   -450.1 ps); ``ib_lsu``'s D-cache request behind the EX advance (``ex_adv_i`` at 73 % to

@@ -54,6 +54,9 @@ set io_load    1.5
 
 # Stated budgets: unit, port (bus name), direction, fraction of the cycle at which the port is
 # valid, and why (the sending or receiving unit of the net).
+# The I-cache's entries (ib_icache's units; its glue is not laid out alone): an output is due
+# at its measured arrival (make synth-unit, WC, its inputs at their entries) plus about 70 ps,
+# to the percent above; the glue between two units is counted at 25 ps a gate.
 set ib_port_budget {
   ib_dev_bridge  local_valid_o   out 0.20 {register (185 ps): the start of the local register bus}
   ib_dev_bridge  local_req_o     out 0.20 {register (126 ps), with local_valid_o}
@@ -164,8 +167,113 @@ set ib_port_budget {
   ib_axi_slave   dtcm_wr_err_i   in  0.43 {from ib_tcm_ctrl axi_wr_err_o}
   ib_fetch       imem_gnt_i      in  0.97 {the ITCM's core_a_gnt_o, selected in ib_cpu's glue}
   ib_fetch       imem_dbl_gnt_i  in  0.99 {the ITCM's core_a_dbl_gnt_o, through ib_cpu's glue}
-  ib_fetch       imem_rsp_i      in  0.42 {the ITCM's core_a_rsp_o, selected in ib_cpu's glue}
-  ib_fetch       imem_rsp_hi_i   in  0.42 {from the ITCM's core_a_rsp_hi_o}
+  ib_fetch       imem_rsp_i      in  0.76 {the ITCM's core_a_rsp_o (42 %) or the I-cache's response,
+                                           selected in ib_cpu's glue by the I-cache's response
+                                           valid (I-cache block below)}
+  ib_fetch       imem_rsp_hi_i   in  0.76 {the ITCM's core_a_rsp_hi_o (42 %) or the I-cache's
+                                           upper block, selected by the I-cache's response valid}
+  ib_fetch       imem_rsp_valid_i in 0.76 {I-cache response valid: the hit decision of
+                                           ib_icache's glue behind ib_icache_lookup hit_o and
+                                           data_perr_o (69 %), ORed with the ITCM's valid in
+                                           ib_cpu's glue}
+  ib_fetch       imem_hi_valid_i in  0.77 {I-cache upper block valid, selected by its response
+                                           valid}
+  ib_icache_arrays   tag_rdata_o   out 0.15 {read register (103 ps), to ib_icache_lookup}
+  ib_icache_arrays   tag2_rdata_o  out 0.15 {read register (104 ps), to the second ib_icache_lookup}
+  ib_icache_arrays   data_rdata_o  out 0.15 {RAM macro clock-to-output (218 ps), to
+                                           ib_icache_lookup}
+  ib_icache_arrays   index_i       in  0.52 {RAM port index of ib_icache's glue: its priority mux
+                                           behind ib_icache_lfb alloc_rd_line_o (47 %)}
+  ib_icache_arrays   rd_i          in  0.40 {RAM port priority of ib_icache's glue behind the fill
+                                           buffers' match (ib_icache_lfb l_match_o, 32 %)}
+  ib_icache_arrays   data_rd_i     in  0.40 {the same priority}
+  ib_icache_arrays   nxt_i         in  0.40 {the same priority}
+  ib_icache_arrays   tag_we_i      in  0.74 {allocation write: victim choice of ib_icache's glue
+                                           behind ib_icache_lookup hit_way_o (68 %), hit_o,
+                                           ib_icache_plru victim_o (64 %)}
+  ib_icache_arrays   data_we_i     in  0.74 {the same victim}
+  ib_icache_arrays   wr_tag_i      in  0.49 {ib_icache_lfb alloc_rd_line_o (47 %), one gate of glue}
+  ib_icache_arrays   wr_valid_i    in  0.34 {allocation write grant of ib_icache's glue behind
+                                           fetch's flush (imem_flush_o, 30 %)}
+  ib_icache_arrays   wr_line_i     in  0.49 {from ib_icache_lfb alloc_rd_data_o}
+  ib_icache_arrays   tag_flip_i    in  0.52 {injection gated by the allocation's check
+                                           (ib_icache_lfb alloc_rd_ok_o, 49 %) in ib_icache's glue}
+  ib_icache_lookup   tag_rdata_i   in  0.15 {from ib_icache_arrays tag_rdata_o, tag2_rdata_o}
+  ib_icache_lookup   data_rdata_i  in  0.15 {from ib_icache_arrays data_rdata_o}
+  ib_icache_lookup   blk_i         in  0.15 {registers l_addr_q, l_nxt_q of ib_icache's glue}
+  ib_icache_lookup   cmp_tag_i     in  0.49 {tag of the RAM outputs' owner, selected in ib_icache's
+                                           glue: ib_icache_lfb alloc_rd_line_o (47 %) or registers}
+  ib_icache_lookup   blk_data_o    out 0.70 {way select (412 ps after cmp_tag_i), to ib_icache's
+                                           glue: the response to ib_fetch}
+  ib_icache_lookup   data_perr_o   out 0.69 {block parity of the hit way (390 ps after cmp_tag_i)}
+  ib_icache_lookup   match_o       out 0.69 {tag compare (389 ps after cmp_tag_i), to
+                                           ib_icache_maint linv_match_i}
+  ib_icache_lookup   hit_o         out 0.67 {349 ps after cmp_tag_i, to ib_icache_prefetch hit_i}
+  ib_icache_lookup   hit_way_o     out 0.68 {355 ps after cmp_tag_i, to the victim choice}
+  ib_icache_lookup   tag_perr_o    out 0.31 {tag parity (289 ps after tag_rdata_i), to the glue}
+  ib_icache_lookup   valid_o       out 0.31 {tag parity and valid bit (281 ps after tag_rdata_i)}
+  ib_icache_plru     vic_index_i   in  0.47 {from ib_icache_lfb alloc_rd_line_o}
+  ib_icache_plru     victim_o      out 0.64 {pseudo-LRU bits of the set (317 ps after vic_index_i)}
+  ib_icache_plru     upd_valid_i   in  0.73 {hit of the lookup stage (ib_icache_lookup hit_o and
+                                           data_perr_o through ib_icache's glue) or allocation}
+  ib_icache_plru     upd_way_i     in  0.73 {hit way or victim (ib_icache_lookup hit_way_o through
+                                           the victim choice of ib_icache's glue)}
+  ib_icache_plru     upd_index_i   in  0.52 {set of the allocation (ib_icache_lfb alloc_rd_line_o)
+                                           or of the lookup stage, selected by the allocation's
+                                           check (ib_icache_lfb alloc_rd_ok_o)}
+  ib_icache_maint    linv_match_i  in  0.69 {from ib_icache_lookup match_o}
+  ib_icache_maint    linv_probe_gnt_i in 0.38 {probe grant of ib_icache's RAM port priority (glue)}
+  ib_icache_prefetch hit_i         in  0.67 {from ib_icache_lookup hit_o}
+  ib_icache_prefetch l_create_i    in  0.71 {demand miss of the lookup stage: ib_icache's glue
+                                           behind ib_icache_lookup hit_o}
+  ib_icache_prefetch trig_i        in  0.71 {the same miss, or a fill buffer's match}
+  ib_icache_prefetch drop_i        in  0.32 {fetch's flush (imem_flush_o, 30 %), one gate of glue}
+  ib_icache_prefetch probe_gnt_i   in  0.39 {probe grant of ib_icache's RAM port priority (glue)}
+  ib_icache_prefetch lfb_match_i   in  0.31 {from ib_icache_lfb pf_match_o}
+  ib_icache_prefetch probe_req_o   out 0.37 {probe request masked by drop_i (35 ps after it)}
+  ib_icache_prefetch create_o      out 0.78 {buffer for the candidate (93 ps after l_create_i)}
+  ib_icache_prefetch line_o        out 0.15 {candidate register (112 ps), to ib_icache_lfb}
+  ib_icache_lfb      l_line_i      in  0.15 {register l_addr_q of ib_icache's glue}
+  ib_icache_lfb      pf_line_i     in  0.15 {from ib_icache_prefetch line_o}
+  ib_icache_lfb      rd_blk_i      in  0.15 {register l_addr_q of ib_icache's glue}
+  ib_icache_lfb      ic_en_i       in  0.15 {cache enable register ic_en_q (ib_csr cache_ctl_o)}
+  ib_icache_lfb      alloc_lock_i  in  0.15 {allocation registers of ib_icache's glue, one compare}
+  ib_icache_lfb      beat_i        in  0.15 {from ib_axi_imaster beat_o}
+  ib_icache_lfb      beat_valid_i  in  0.15 {from ib_axi_imaster beat_valid_o}
+  ib_icache_lfb      expire_i      in  0.15 {from ib_axi_imaster expire_o}
+  ib_icache_lfb      quarantine_i  in  0.15 {from ib_axi_imaster quarantine_o}
+  ib_icache_lfb      l_match_o     out 0.32 {line compare (320 ps after l_line_i), to the glue}
+  ib_icache_lfb      l_match_idx_o out 0.31 {286 ps after l_line_i, to the glue's rd_idx_i select}
+  ib_icache_lfb      pf_match_o    out 0.31 {278 ps after pf_line_i, to ib_icache_prefetch}
+  ib_icache_lfb      alloc_idx_o   out 0.31 {lowest done buffer (301 ps after ic_en_i)}
+  ib_icache_lfb      rd_idx_i      in  0.33 {l_match_idx_o or a register, one mux of the glue}
+  ib_icache_lfb      rd_data_o     out 0.55 {block view (438 ps after rd_idx_i), to the response}
+  ib_icache_lfb      rd_err_o      out 0.54 {418 ps after rd_idx_i}
+  ib_icache_lfb      rd_ready_o    out 0.53 {397 ps after rd_idx_i}
+  ib_icache_lfb      hold_i        in  0.33 {requests waiting, masked by fetch's flush in the glue}
+  ib_icache_lfb      alloc_rd_idx_i in 0.33 {alloc_idx_o or its register, one mux of the glue}
+  ib_icache_lfb      alloc_rd_line_o out 0.47 {line of the buffer read (255 ps after
+                                           alloc_rd_idx_i)}
+  ib_icache_lfb      alloc_rd_data_o out 0.49 {its data (290 ps after alloc_rd_idx_i)}
+  ib_icache_lfb      alloc_rd_ok_o out 0.49 {its check (286 ps after alloc_rd_idx_i)}
+  ib_icache_lfb      alloc_free_i  in  0.34 {allocation write grant of the glue behind fetch's
+                                           flush}
+  ib_icache_lfb      create_valid_i in 0.81 {demand miss or ib_icache_prefetch create_o (78 %), two
+                                           gates of glue}
+  ib_icache_lfb      create_kind_i in  0.72 {demand miss (behind ib_icache_lookup hit_o)}
+  ib_icache_lfb      create_addr_i in  0.72 {selected by the demand miss}
+  ib_icache_lfb      create_user_i in  0.72 {selected by the demand miss}
+  ib_icache_lfb      fill_valid_o  out 0.88 {read request in the cycle of its buffer's creation
+                                           (78 ps after create_valid_i), to ib_axi_imaster}
+  ib_icache_lfb      fill_req_o    out 0.84 {with it (207 ps after create_kind_i)}
+  ib_axi_imaster     fill_valid_i  in  0.88 {from ib_icache_lfb fill_valid_o, into the AR FIFO}
+  ib_axi_imaster     fill_req_i    in  0.84 {from ib_icache_lfb fill_req_o, into the AR FIFO}
+  ib_axi_imaster     beat_o        out 0.15 {R beat register (105 ps), to ib_icache_lfb}
+  ib_axi_imaster     beat_valid_o  out 0.15 {register (102 ps)}
+  ib_axi_imaster     expire_o      out 0.15 {register (141 ps)}
+  ib_axi_imaster     quarantine_o  out 0.15 {register (147 ps)}
+  ib_csr             cache_ctl_o   out 0.15 {cache control registers of ib_csr_cache (I-cache enable
+                                           to ib_icache_lfb ic_en_i)}
   ib_ex_stage    me_o            out 0.20 {ME register, the memory slot with its registered
                                            trigger mark (325 ps), through ib_me_stage}
   ib_ex_stage    me_valid_o      out 0.20 {ME valid register (114 ps), to ib_me_stage me_valid_i}
