@@ -1039,20 +1039,31 @@ ib_icache_prefetch    1,394   144.7      50.8    +22.6       +19.8      0       
 ib_icache_lookup      2,113   216.7      52.6    +9.7        +77.9      0         0    PASS
 ====================  ======  =========  ======  ==========  =========  ========  ===  =======
 
-Before placement (``make synth-unit``, WC, no failing endpoint in any of them): ``ib_icache_maint``
+Before placement (``make synth-unit``, setup at WC, no failing endpoint): ``ib_icache_maint``
 +525.0 ps, ``ib_icache_plru`` +82.6 ps, ``ib_icache_prefetch`` +72.0 ps, ``ib_icache_lookup``
-+74.4 ps, ``ib_icache_lfb`` +73.2 ps; ``ib_icache_arrays`` +12.2 ps (OpenSTA of these
-constraints on its synthesized netlist: ``data_we_i`` at 74 % into the data RAM macros' chip
-enables through one unsized gate driving ten macros, 386 ps) and ``ib_axi_imaster`` +80.2 ps
-(the same check: ``fill_valid_i`` at 88 % into its AR FIFO). Layout: no hold violation after
-the clock tree or global routing and no hold buffer in any of the four; hold at WC +16.7,
-+105.3, +14.8 and +131.2 ps; detailed routing to 0 violations in three to six router iterations;
-6, 8, 11 and 13 minutes. Worst setup paths, all from an input entry to an output entry:
-``ib_icache_maint`` a register to ``linv_probe_req_o`` (the ordinary 30 %),
-``ib_icache_plru`` ``vic_index_i`` (47 %) to ``victim_o`` (64 %), ``ib_icache_prefetch``
-``l_create_i`` (71 %) to ``create_o`` (78 %; ``drop_i`` to ``probe_req_o`` +24.0 ps),
-``ib_icache_lookup`` ``cmp_tag_i`` (49 %) to ``blk_data_o`` (70 %), which was -7.1 ps after
-global routing (41 endpoints of ``blk_data_o``) and +9.7 ps on the routed design.
++74.4 ps, ``ib_icache_lfb`` +73.2 ps. ``ib_icache_arrays`` (``make synth-unit`` with the
+ordinary budget, before its entries: 29,292 cells and 20 ``fakeram7_64x28``, +487.9 ps) with
+these constraints on the same netlist (OpenSTA): +12.2 ps, ``data_we_i`` at 74 % into the data
+RAM macros' chip enables through one unsized gate driving ten macros (386 ps); and -5.7 ps of
+hold at BC on 512 endpoints, the macros' write data straight from ``wr_line_i`` (an input
+changes 30 ps after the clock, the macros' hold time is 50 ps), left to the layout's hold
+repair. ``ib_axi_imaster``'s entries, the same check on its netlist of ``make synth-unit``:
++80.2 ps (``fill_valid_i`` at 88 % into its AR FIFO); its layout is older than the entries.
+Layout: no hold violation after the clock tree or global routing and no hold buffer in any of
+the four; hold at WC +16.7, +105.3, +14.8 and +131.2 ps; detailed routing to 0 violations in
+three to six router iterations; 6, 8, 11 and 13 minutes. Worst setup paths: ``ib_icache_maint``
+a register to ``linv_probe_req_o`` (the ordinary 30 %), ``ib_icache_plru`` ``vic_index_i``
+(47 %) to ``victim_o`` (64 %), ``ib_icache_prefetch`` ``l_create_i`` (71 %) to ``create_o``
+(78 %; ``drop_i`` to ``probe_req_o`` +24.0 ps), ``ib_icache_lookup`` ``cmp_tag_i`` (49 %) to
+``blk_data_o`` (70 %), which was -7.1 ps after global routing (41 endpoints of ``blk_data_o``)
+and +9.7 ps on the routed design.
+``make pnr-ib_icache_lfb SYN_CORES=2`` (after the four) was in detailed routing at the end of
+this work: 9,411 cells after synthesis; no hold violation after the clock tree or global
+routing; setup -6.8 ps at WC after the clock tree (``rd_err_o``) and -8.3 ps after global
+routing (OpenSTA of the global route's parasitics, 11 endpoints: nine bits of
+``alloc_rd_data_o``, due at 49 %, and two of ``rd_data_o``, 55 %: the margin of about 70 ps
+over their arrival after synthesis is short by that much). Not laid out: ``ib_icache_arrays``
+(time; a unit of 29,292 cells).
 
 Not laid out with these constraints: the other units of ``IB_PNR_UNITS`` not in the table; the figures of the earlier table below are of the weaker constraints.
 

@@ -88,7 +88,11 @@ Failing tests and missed targets
   (``make pnr-ib_icache_maint``: +433.2 ps setup at WC, +22.1 ps hold at BC),
   ``ib_icache_plru`` (+48.0, +51.6), ``ib_icache_prefetch`` (+22.6, +19.8) and
   ``ib_icache_lookup`` (+9.7, +77.9; combinational, timed against the virtual core clock).
-  ``ib_icache_lfb`` and ``ib_icache_arrays`` are not signed off (below).
+  ``ib_icache_lfb`` is not signed off: its layout was in detailed routing at the end of this
+  work, -8.3 ps of setup at WC after global routing on its allocation data and block view
+  outputs (``alloc_rd_data_o`` at 49 %, ``rd_data_o`` at 55 %); ``ib_icache_arrays`` was not
+  laid out (its synthesized netlist: +12.2 ps setup with the entries, -5.7 ps hold at BC on the
+  RAM macros' write data, for the layout's hold repair).
   The other units are not laid out with these constraints: the earlier layout of ``ib_commit``
   was made under the weaker budget (outputs due at 70 %, no port hold, no crossing bound) and
   does not count; ``ib_ex_stage``, ``ib_lsu``, ``ib_csr``, ``ib_idu``, ``ib_fetch``,
