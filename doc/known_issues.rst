@@ -103,13 +103,23 @@ Failing tests and missed targets
   synth-unit IB_UNIT=ib_lsu IB_CFG=channel`` with the D-cache entries, on the source before the
   TCM arbitration change above; the LSU was not measured with both sets of entries): the
   advance chain.
-  The other units are not laid out with these constraints: the earlier layouts of the three
-  I-cache units were made under the weaker budget (outputs due at 70 %, no
-  port hold, no crossing bound) and do not count; ``ib_ex_stage``, ``ib_lsu``, ``ib_csr``,
-  ``ib_idu``, ``ib_fetch``, ``ib_trace`` and the I-cache's arrays and line-fill buffer were
-  never laid out.
-  ``ib_icache_lookup`` has no clock port and no stated budget yet, so every path through it
-  fails the ordinary 30 % in, 30 % out budget.
+  The I-cache's units have their port budget entries (the units at the other ends:
+  ``ib_axi_imaster``, ``ib_csr``'s cache control registers, and ``ib_fetch``'s response inputs,
+  now due at 76 %) and meet them before placement (``make synth-unit IB_UNIT=<unit>
+  IB_CFG=channel``, no failing endpoint); four are routed with 0 DRC, 0 unrouted nets and
+  positive slack at both corners, no hold buffer (RTL of 56735df): ``ib_icache_maint``
+  (``make pnr-ib_icache_maint``: +433.2 ps setup at WC, +22.1 ps hold at BC),
+  ``ib_icache_plru`` (+48.0, +51.6), ``ib_icache_prefetch`` (+22.6, +19.8) and
+  ``ib_icache_lookup`` (+9.7, +77.9; combinational, timed against the virtual core clock).
+  ``ib_icache_lfb`` is not signed off: its layout was in detailed routing at the end of this
+  work, -8.3 ps of setup at WC after global routing on its allocation data and block view
+  outputs (``alloc_rd_data_o`` at 49 %, ``rd_data_o`` at 55 %); ``ib_icache_arrays`` was not
+  laid out (its synthesized netlist: +12.2 ps setup with the entries, -5.7 ps hold at BC on the
+  RAM macros' write data, for the layout's hold repair).
+  The other units are not laid out with these constraints: ``ib_ex_stage``, ``ib_lsu``,
+  ``ib_csr``, ``ib_idu``, ``ib_fetch`` and ``ib_trace`` were never laid out (``make
+  pnr-ib_csr`` was started on the source of 56735df, before the entries of ``ib_csr``'s
+  ``perf_i`` at 82 % and ``cache_ctl_o`` at 15 %, and had not finished when this was written).
 * Unit budget exceeded (``make synth-hier IB_CFG=channel`` with the third set of changes, the
   one failing endpoint): the I-cache's response leaves ``ib_icache`` at 62 % of the cycle and
   ran through fetch's realignment buffer and queue into ``room_q`` (inputs are due at 30 %).
@@ -118,6 +128,14 @@ Failing tests and missed targets
   ``room_q``, 1,134 ps before; 62 % of the cycle and 357 ps is 77 %); ``make synth-hier`` was
   not run on the change, and ``ib_fetch``'s response valid has no stated budget (the I-cache's
   lookup has none), so the unit run times it at 30 %.
+  With the I-cache's unit entries the response reaches ``ib_fetch`` at 76 % (``imem_rsp_i``,
+  ``imem_rsp_hi_i``, ``imem_rsp_valid_i``; ``imem_hi_valid_i`` 77 %): the cache enable register
+  through the fill buffer under allocation, the lookup's compared tag (49 %), its hit and block
+  (67 to 70 %) and the hit decision of ``ib_icache``'s glue, selected in ``ib_cpu``'s glue by
+  the response valid. Fetch's path from the response data into ``room_q`` (about 1,305 ps,
+  measured with the ITCM's data at 42 %) does not fit behind 76 %; ``ib_fetch`` was not
+  synthesized with both changes. A tag compare on the lookup stage's own address alone, or a
+  registered response, would cut it.
 * ``make netlist-test`` from the unknown start (``NL_INIT=x``) fails on the zero-delay gate
   simulation's pessimism, not on a design fault (:doc:`implementation`, *Netlist tests*: RTL
   argument, and the unknown address bits proved constant on channel's netlist and on that of
@@ -294,9 +312,10 @@ Weaknesses
   both port sets idle.
 * Layout: the stated port budgets of ``syn/ib_unit.sdc`` (``ib_port_budget``) come from the
   synthesized units measured so far (:doc:`implementation`, *Layout of channel, unit by unit*);
-  ``ib_fetch``, the caches, ``ib_trace``, ``ib_lsu`` and ``ib_tcm_ctrl`` have
-  ports that fail their budgets (``make synth-unit IB_UNIT=<unit> IB_CFG=channel``, WC, before
-  any wire): ``ib_fetch``'s request outputs (``imem_req_o``, ``imem_deny_o``, ``imem_itcm_o``,
+  ``ib_fetch``, the D-cache, ``ib_trace``, ``ib_lsu`` and ``ib_tcm_ctrl`` have
+  ports that fail their budgets (the I-cache's units meet theirs; its entries rest on the glue
+  of ``ib_icache``, which is not laid out alone, counted at 25 ps a gate, not measured)
+  (``make synth-unit IB_UNIT=<unit> IB_CFG=channel``, WC, before any wire): ``ib_fetch``'s request outputs (``imem_req_o``, ``imem_deny_o``, ``imem_itcm_o``,
   ``imem_dbl_use_o``) and decode view (``fe_valid_o``), combinational through the PC select from
   the commit and EX redirect valids, which arrive at 30 % (registers in their senders, without
   entries there), and the TCM grant inputs below; ``ib_lsu``'s D-cache request behind the EX
