@@ -125,10 +125,8 @@ Failing tests and missed targets
   ran through fetch's realignment buffer and queue into ``room_q`` (inputs are due at 30 %).
   Fetch now forms the room check for each response case and the response valid selects one
   (``make synth-unit IB_UNIT=ib_fetch IB_CFG=channel``: 357 ps from ``imem_rsp_valid_i`` to
-  ``room_q``, 1,134 ps before; 62 % of the cycle and 357 ps is 77 %); ``make synth-hier`` was
-  not run on the change, and ``ib_fetch``'s response valid has no stated budget (the I-cache's
-  lookup has none), so the unit run times it at 30 %.
-  With the I-cache's unit entries the response reaches ``ib_fetch`` at 76 % (``imem_rsp_i``,
+  ``room_q``, 1,134 ps before; 62 % of the cycle and 357 ps is 77 %, measured with the response
+  valid at the ordinary 30 %); ``make synth-hier`` was not run on the change. With the I-cache's unit entries the response reaches ``ib_fetch`` at 76 % (``imem_rsp_i``,
   ``imem_rsp_hi_i``, ``imem_rsp_valid_i``; ``imem_hi_valid_i`` 77 %): the cache enable register
   through the fill buffer under allocation, the lookup's compared tag (49 %), its hit and block
   (67 to 70 %) and the hit decision of ``ib_icache``'s glue, selected in ``ib_cpu``'s glue by
