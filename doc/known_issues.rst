@@ -44,8 +44,16 @@ Failing tests and missed targets
   data master registers B, the D-side bridge's response channel and the uncached path's answers
   come from registers; the FP unit's acceptance, idle flag and integer completion come from
   registers, :doc:`implementation`, *Timing changes on the merged source*), measured only unit
-  by unit (``make synth-unit``); ``make synth-hier`` was not run on that source, so the whole
-  core's slack at 425 MHz is not known. ``make synth`` (flat) was not run on
+  by unit (``make synth-unit``). ``make synth-hier`` (ftl) on the source of 56735df, with those
+  cuts: -584.4 ps at WC (340.4 MHz, 1,101 failing endpoints, 437,120 cells and 109 macros; hold
+  +15.3 ps at WC, +21.1 ps at BC). Its worst path runs from the ME stage's PMP denial through
+  the LSU's DTCM sequence request, the AXI slave's write request and the ITCM's bank arbitration
+  into fetch's double grant, its next PC and ``room_q``; the next, -297.9 ps, from the debug
+  halt flag through fetch's PC into the I-cache's RAM pins. The TCM arbitration (requests of
+  the cores last, grants into flops at the receivers), issue's take (a late select on the EX
+  advance) and fetch's room check (a late select on the response valid) were restructured after
+  that source; ``make synth-hier`` was not run on them, nor ``make synth-hier IB_CFG=channel``
+  on any source since the merge. ``make synth`` (flat) was not run on
   this source (last: +9.3 ps on an older one).
 * Layout (``make pnr``, :doc:`implementation`): not signed off. With the unit port budgets,
   port hold delays and crossing bounds of the current constraints, ten units are routed with

@@ -241,7 +241,7 @@ figures.
 | RTL line and branch coverage, every top-level test of both configurations | >= 90% | 98.3% of line points, 96.6% of branch points, no exclusion | `make coverage` |
 | planted one-line RTL faults killed (30 drawn and one directed, doc/mutants.rst) | each killed or proved equivalent, at most two waived | 29 killed (M12 and M24 by unit proofs), 1 waived (M05); the directed stuck-comparator fault M31 killed too (M16 by the D-cache hold's assertion since the sequenced port's "again" answer); the stage took 1,240 s of a 51-minute `.ci/run` on a clean clone of this source (test 1,482 s: top level 391 passed and 2 known failing, cluster bench 28 passed, L2 bench 88 passed, coherent D-cache bench 16 passed); each fault's build folder is removed once it is judged | `make mutants` |
 | core clock (ftl, after synthesis, before placement; source before the redirect rework, not rerun) | 425 MHz (2353 ps) | met: setup slack +9.3 ps (WC, 426.7 MHz; from inputs +859.1 ps), hold +28.7 ps (BC); 249,356 cells and 92 macros; the source of this release not synthesized (its run did not finish) | `make synth` |
-| core clock (ftl, unit hierarchy kept, before placement) | 425 MHz (2353 ps) | missed: on the merged source -742.8 ps (3006 failing endpoints: the coherent D-side's response path into the LSU stall and D-cache read enable, and one from the FP divider's completion, -507.6 ps; 418,110 cells); before that merge setup slack -397.6 ps (WC, 363.6 MHz; 32 failing endpoints: fetch's room check behind the I-cache response, D-cache array read registers -55.7 ps, I-cache RAM address from the commit redirect -22.2 ps), hold +27.4 ps (BC), 364,025 cells, on the core before the merge of the FP integration, attribute regions and coherent D-side (not synthesized together); -568.4 ps and 1044 failing endpoints before the third set of changes (doc/implementation.rst) | `make synth-hier` |
+| core clock (ftl, unit hierarchy kept, before placement) | 425 MHz (2353 ps) | missed: on the source of 56735df -584.4 ps (WC, 340.4 MHz; 1,101 failing endpoints; hold +15.3 ps WC, +21.1 ps BC; 437,120 cells and 109 macros): worst the ME stage's PMP denial through the LSU's DTCM sequence request, the AXI slave's write request and the ITCM's bank arbitration into fetch's double grant and `room_q`, then the I-cache RAM pins behind the debug halt flag through fetch's PC (-297.9 ps); the TCM arbitration, issue's take and fetch's room check were restructured after that source, which was not synthesized whole again; -742.8 ps on the earlier merged source, -397.6 ps before that merge (doc/known_issues.rst) | `make synth-hier` |
 | core clock (channel, unit hierarchy kept, before placement) | 425 MHz (2353 ps) | missed: -472.9 ps (WC, 353.9 MHz; one failing endpoint, fetch's room check behind the I-cache response; every other endpoint +1.7 ps or more), 287,315 cells and 41 macros, on the same source as the ftl row; -616.9 ps and 3254 failing endpoints before the third set of changes | `make synth-hier IB_CFG=channel` |
 | core clock (channel, flat, before placement) | 425 MHz (2353 ps) | missed on an earlier source (before the subsystem splits): -39.9 ps (WC, 4 failing endpoints), hold +20.5 ps (BC); 230,322 cells and 41 macros | `make synth IB_CFG=channel` |
 | channel layout, unit by unit, with the unit port budgets, port hold delays and crossing bounds (routed, WC setup / BC hold) | every unit routed, no DRC, no negative slack | 14 units routed and met: with the port delays taken from the unit's own register clock (RTL of 4c34a3c) `ib_irq_ctrl` +132.9 / +30.6 ps, `ib_me_stage` +1.0 / +32.4 ps and `ib_fault` +38.1 / +15.0 ps (25,041 cells), and (RTL of 56735df, the LSU's load result entered at 21 %) `ib_commit` +5.6 / +32.4 ps, no hold buffer in any; `ib_dbg_trig` +21.1 / +65.9 (no register: ideal virtual clock; its load/store check due at 95 %, RTL of this source); with the earlier ideal-clock reference `ib_mtimer` +67.9 / +16.2 ps (laid out with an earlier budget table; +232.6 ps timed with that one), `ib_dev_bridge` +163.8 / +20.0, `ib_local_regs` +35.9 / +32.4, `ib_tcm_regs` +134.4 / +10.7, `ib_dbg_regs` +44.1 / +11.5, `ib_dbg_apb` +258.7 / +14.4, `ib_fault_wdt` +356.9 / +21.3, `ib_axi_imaster` +126.6 / +13.5, `ib_axi_slave` +49.7 / +21.4 (RTL of b853c88; with its TCM grant inputs at 93 % and the beat register's registered removal it meets every entry before placement, +6.9 ps, not laid out again); 0 unrouted, 0 DRC; failing: `ib_tcm_ctrl` -147.9 ps before placement with its budget entries (the LSU's EX request, the bank select and the RAM address multiplexer in front of the macros longer than the cycle, an RTL path; -442.3 ps before its arbitration was restructured; not laid out with them); the other units not laid out with these constraints (doc/implementation.rst) | `make pnr-<unit>`, `make synth-unit IB_UNIT=ib_tcm_ctrl IB_CFG=channel`, `make synth-unit IB_UNIT=ib_axi_slave IB_CFG=channel` |
