@@ -269,7 +269,7 @@ set ib_port_budget {
   ib_icache_arrays   wr_tag_i      in  0.49 {ib_icache_lfb alloc_rd_line_o (47 %), one gate of glue}
   ib_icache_arrays   wr_valid_i    in  0.34 {allocation write grant of ib_icache's glue behind
                                            fetch's flush (imem_flush_o, 30 %)}
-  ib_icache_arrays   wr_line_i     in  0.49 {from ib_icache_lfb alloc_rd_data_o}
+  ib_icache_arrays   wr_line_i     in  0.51 {from ib_icache_lfb alloc_rd_data_o}
   ib_icache_arrays   tag_flip_i    in  0.52 {injection gated by the allocation's check
                                            (ib_icache_lfb alloc_rd_ok_o, 49 %) in ib_icache's glue}
   ib_icache_lookup   tag_rdata_i   in  0.15 {from ib_icache_arrays tag_rdata_o, tag2_rdata_o}
@@ -321,14 +321,16 @@ set ib_port_budget {
   ib_icache_lfb      pf_match_o    out 0.31 {278 ps after pf_line_i, to ib_icache_prefetch}
   ib_icache_lfb      alloc_idx_o   out 0.31 {lowest done buffer (301 ps after ic_en_i)}
   ib_icache_lfb      rd_idx_i      in  0.33 {l_match_idx_o or a register, one mux of the glue}
-  ib_icache_lfb      rd_data_o     out 0.55 {block view (438 ps after rd_idx_i), to the response}
+  ib_icache_lfb      rd_data_o     out 0.57 {block view (438 ps after rd_idx_i, 8 ps more after
+                                           global routing), to the response}
   ib_icache_lfb      rd_err_o      out 0.54 {418 ps after rd_idx_i}
   ib_icache_lfb      rd_ready_o    out 0.53 {397 ps after rd_idx_i}
   ib_icache_lfb      hold_i        in  0.33 {requests waiting, masked by fetch's flush in the glue}
   ib_icache_lfb      alloc_rd_idx_i in 0.33 {alloc_idx_o or its register, one mux of the glue}
   ib_icache_lfb      alloc_rd_line_o out 0.47 {line of the buffer read (255 ps after
                                            alloc_rd_idx_i)}
-  ib_icache_lfb      alloc_rd_data_o out 0.49 {its data (290 ps after alloc_rd_idx_i)}
+  ib_icache_lfb      alloc_rd_data_o out 0.51 {its data (290 ps after alloc_rd_idx_i, 8 ps more
+                                           after global routing)}
   ib_icache_lfb      alloc_rd_ok_o out 0.49 {its check (286 ps after alloc_rd_idx_i)}
   ib_icache_lfb      alloc_free_i  in  0.34 {allocation write grant of the glue behind fetch's
                                            flush}
