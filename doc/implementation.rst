@@ -1226,8 +1226,9 @@ over their arrival after synthesis is short by that much). Not laid out: ``ib_ic
 
 Not laid out with these constraints: the other units of ``IB_PNR_UNITS`` not in the table; the figures of the earlier table below are of the weaker constraints.
 ``ib_dcache``: ``make pnr-ib_dcache SYN_CORES=4`` was started on this source with the D-cache
-entries (port budget, above) and had not finished when this chapter was written, so it has no
-figure here; its synthesized netlist fails by -339.5 ps before placement (the LSU's EX request
+entries (port budget, above) and stopped before it finished (after clock tree synthesis
+-520.8 ps at WC on 3,247 endpoints, all in the arrays, while its repair ran), so it has no
+routed figure; its synthesized netlist fails by -339.5 ps before placement (the LSU's EX request
 into the arrays, an RTL path), so the run cannot pass sign-off on this source.
 
 Earlier results, under the constraints before this chapter's budget rule (outputs due at 70 % of

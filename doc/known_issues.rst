@@ -105,8 +105,9 @@ Failing tests and missed targets
   -339.5 ps (2,883 endpoints) only on the LSU's EX request (``rd_req_i`` at 81 %,
   ``rd_valid_i`` at 73 %) into its flop tags' read register and write enables, line state read
   registers, data RAM addresses and lookup address register: the EX address chain, an RTL
-  path. ``make pnr-ib_dcache`` was started on this source and had not finished when this was
-  written; with that chain it cannot pass sign-off. With the D-cache's answer entered at its
+  path. ``make pnr-ib_dcache`` was started on this source and stopped before it finished
+  (after clock tree synthesis -520.8 ps at WC, 3,247 endpoints, all in the arrays); with that
+  chain it cannot pass sign-off. With the D-cache's answer entered at its
   measured 51 %, ``ib_lsu``'s ME stall (due at 50 %) fails from it by -401.7 ps (``make
   synth-unit IB_UNIT=ib_lsu IB_CFG=channel`` with the D-cache entries, on the source before the
   TCM arbitration change above; the LSU was not measured with both sets of entries): the
@@ -125,9 +126,9 @@ Failing tests and missed targets
   laid out (its synthesized netlist: +12.2 ps setup with the entries, -5.7 ps hold at BC on the
   RAM macros' write data, for the layout's hold repair).
   The other units are not laid out with these constraints: ``ib_ex_stage``, ``ib_lsu``,
-  ``ib_csr``, ``ib_idu``, ``ib_fetch`` and ``ib_trace`` were never laid out (``make
-  pnr-ib_csr`` was started on the source of 56735df, before the entries of ``ib_csr``'s
-  ``perf_i`` at 82 % and ``cache_ctl_o`` at 15 %, and had not finished when this was written).
+  ``ib_csr``, ``ib_idu``, ``ib_fetch`` and ``ib_trace`` were never laid out (a ``make
+  pnr-ib_csr`` on the source of 56735df, before the entries of ``ib_csr``'s ``perf_i`` at 82 %
+  and ``cache_ctl_o`` at 15 %, stopped in its floorplan).
 * Unit budget exceeded (``make synth-hier IB_CFG=channel`` with the third set of changes, the
   one failing endpoint): the I-cache's response leaves ``ib_icache`` at 62 % of the cycle and
   ran through fetch's realignment buffer and queue into ``room_q`` (inputs are due at 30 %).
