@@ -18,7 +18,7 @@ cores' reference models, a coherence checker, a model of the cluster page; Verif
 and a smoke test (``make test-cluster-smoke``). What the bench does not simulate is listed in
 :doc:`known_issues` (Two-core cluster), with the cluster's other limits. Of the figures of the
 architecture's cluster section the L2 hit latency is met (9 cycles, target 14), the upgrade
-latency is met in ftl and missed in channel (35 and 43 cycles, target 40), streaming is missed
+latency is met in ftl and missed in channel (35 and 44 cycles, target 40), streaming is missed
 (10.47 and 20.59 cycles per line, targets 4 and 8), the two-core IPC is not measured
 (Verification below).
 

@@ -1281,7 +1281,7 @@ programs; on the source before, the eight programs of the validation system pass
 configurations). Figures of the new programs (ftl, channel): ``cl_l2lat`` 9 and 9 cycles from
 the L1 miss to the critical word answered (7 and 7 from the request's handshake to the
 critical beat; 16 per core), 15.80 and 21.00 cycles per dependent L2-hit load in the retirement
-trace; ``cl_upg`` 35 and 43 cycles (16 per core); ``cl_stream`` 10.47 and 20.59 cycles per line
+trace; ``cl_upg`` 35 and 44 cycles (16 per core; in channel 31 of the 32 measured stores take 43); ``cl_stream`` 10.47 and 20.59 cycles per line
 per core, at most 2 and 1 requests outstanding; ``cl_buserr`` 4 load access faults, 16 and 32
 cluster records; ``cl_wrerr`` one NMI 5 cycles after the B; ``cl_l2inj`` one fault;
 ``cl_l2tag`` one corrected record. Cycles from reset, ftl and channel: ``cl_amo_cnt`` 22 168

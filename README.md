@@ -232,7 +232,7 @@ figures.
 | lockstep unit alone, before placement (ftl / channel) | 425 MHz | 12,561 / 11,646 cells; setup slack +608.9 / +609.1 ps (WC), hold +30.8 ps (BC); with the former unit port budget (outputs due 30 % before the next edge), not run with the present one | `make synth-unit IB_UNIT=ib_lockstep` |
 | FP unit bench: operations checked against the RV32F reference model | >= 1,000,000 a run, every rounding mode | 1,000,007, no mismatch; 1,372 of 1,372 cover bins (operation x rounding mode x operand class, x flags) | `make test-fpu` |
 | cluster: L1 D-cache miss that hits in the L2, from the miss to the critical word answered to the core (ftl / channel) | <= 14 cycles | 9 / 9 (7 / 7 from the coherent request's handshake to the critical beat), 16 per core | `make test-cluster-ftl-cl_l2lat`, `-channel-cl_l2lat` |
-| cluster: store to a line Modified in the other core, from its L1 miss to the answer that makes the line unique (ftl / channel) | <= 40 cycles | 35 / missed: 43 (known issue), 16 per core | `make test-cluster-ftl-cl_upg`, `-channel-cl_upg` |
+| cluster: store to a line Modified in the other core, from its L1 miss to the answer that makes the line unique (ftl / channel) | <= 40 cycles | 35 / missed: 44 (31 of 32 stores 43; known issue), 16 per core | `make test-cluster-ftl-cl_upg`, `-channel-cl_upg` |
 | cluster: both cores streaming L2 hits, cycles per line per core (ftl / channel) | 4 / 8 | missed: 10.47 / 20.59 (each L1 keeps at most its MSHRs' requests outstanding; known issue) | `make test-cluster-ftl-cl_stream`, `-channel-cl_stream` |
 | cluster: two cores running dc_ftl_ipc with private data through the L2 | >= 90 % of one core | not measured | - |
 | L2 unit bench (`ib_l2` alone): two L1 agents with MESI reference caches on few and many lines, AXI slave with reordering, SLVERR and a per-ID exclusive monitor, flush by address and whole (ftl / channel) | no mismatch | 88 of 88 runs pass: seeds 1 to 3 per random mode and configuration and one run from a random initial state each (3,000 operations per core: 1,663 to 2,351 / 1,750 to 1,927 checked fills a run, 20,000 to 31,000 cycles), the directed flush, exclusive-pair and victim-selection modes, 34 short runs from random initial states per configuration | `make test-l2` |
@@ -303,7 +303,7 @@ only); the channel layout has run for 18 of its units with the current port budg
 chain), not for the rest of the core's; both caches speak the
 coherent L1 interface (the D-cache with the MESI states), and the two-core cluster is built and
 run by its bench (`make test-cluster`), where streaming of L2 hits (10.47 / 20.59 cycles per
-line, targets 4 / 8) and, in channel, the upgrade latency (43 cycles, target 40) miss their
+line, targets 4 / 8) and, in channel, the upgrade latency (44 cycles, target 40) miss their
 targets (`cl_stream`, `cl_upg`, known failing) and the two-core IPC is not measured;
 in split mode each port set runs under its own environment (`ls_split_*`); one planted fault
 (M05) is waived; an interrupt waits for the B of an SC's or AMO's exclusive write on
