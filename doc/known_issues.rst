@@ -205,8 +205,7 @@ Failing tests and missed targets
 * Cluster upgrade latency in channel (``make test-cluster-channel-cl_upg``, listed in
   ``CL_KNOWN_FAIL``): missed. A store to a line Modified in the other core takes up to 44 cycles
   from its L1 miss to the last beat of the answer that makes the line unique (31 of the 32
-  measured take 43, 42 from the request's handshake; the worst 44 on this source, 43 on the
-  source before the TCM and fetch changes); target 40 (the architecture's cluster section, which
+  measured take 43, 42 from the request's handshake); target 40 (the architecture's cluster section, which
   names no configuration). In ftl it takes 35 (``make test-cluster-ftl-cl_upg`` passes): in
   channel the snoop's dirty data and the answer are eight 32-bit beats each instead of four
   (reasoned from the beat counts; the 8 cycles are not traced stage by stage).
