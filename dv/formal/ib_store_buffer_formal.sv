@@ -8,8 +8,10 @@
 // expression each; the same as concurrent SVA follow for Verilator):
 //   occupancy: full_o, empty_o and drain_valid_o from the two counts;
 //   ordering: the drain port shows the oldest entry of the queue;
-//   forwarding: lookup_cov_o is the OR of the byte enables of the entries at the lookup address
-//   and byte 0 of lookup_data_o comes from the youngest of them that writes it.
+//   forwarding: lookup_cov_o is the OR of the byte enables of the entries at the lookup address,
+//   the entry granted in the last cycle among them (it stays visible until it has left, the
+//   load-store chapter's store buffer), and byte 0 of lookup_data_o comes from the youngest of
+//   them that writes it.
 module ib_store_buffer_formal
   import ib_pkg::*;
   import ib_lsu_pkg::*;
@@ -111,14 +113,42 @@ module ib_store_buffer_formal
     end
   end
 
-  // Forwarding reference: the entries at the lookup address (low bits compared; addresses agree
-  // above them, by the environment rule below), the youngest writer of byte 0.
+  // The entry granted in the last cycle: older than every entry of the queue, still seen by the
+  // lookup in the cycle it leaves.
+  logic            lv_q;
+  logic [TagW-1:0] lv_addr_q;
+  logic [     7:0] lv_be_q;
+  logic [TagW-1:0] lv_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lv_q <= 1'b0;
+    end else begin
+      lv_q <= take;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take) begin
+      lv_addr_q <= q_addr[0];
+      lv_be_q   <= q_be[0];
+      lv_data_q <= q_data[0];
+    end
+  end
+
+  // Forwarding reference: the leaving entry and the entries at the lookup address (low bits
+  // compared; addresses agree above them, by the environment rule below), the youngest writer
+  // of byte 0.
   logic [     7:0] ref_cov;
   logic [TagW-1:0] ref_byte0;
 
   always_comb begin
     ref_cov   = '0;
     ref_byte0 = '0;
+    if (lv_q && lv_addr_q == lookup_addr_i[TagW-1:0]) begin
+      ref_cov = lv_be_q;
+      if (lv_be_q[0]) ref_byte0 = lv_data_q;
+    end
     for (int unsigned i = 0; i < N; i++) begin
       if (CntW'(i) < cnt_q && q_addr[i] == lookup_addr_i[TagW-1:0]) begin
         ref_cov = ref_cov | q_be[i];
