@@ -120,9 +120,9 @@ Failing tests and missed targets
   (``make pnr-ib_icache_maint``: +433.2 ps setup at WC, +22.1 ps hold at BC),
   ``ib_icache_plru`` (+48.0, +51.6), ``ib_icache_prefetch`` (+22.6, +19.8) and
   ``ib_icache_lookup`` (+9.7, +77.9; combinational, timed against the virtual core clock).
-  ``ib_icache_lfb`` is not signed off: its layout was in detailed routing at the end of this
-  work, -8.3 ps of setup at WC after global routing on its allocation data and block view
-  outputs (``alloc_rd_data_o`` at 49 %, ``rd_data_o`` at 55 %); ``ib_icache_arrays`` was not
+  ``ib_icache_lfb`` passes too (``make pnr-ib_icache_lfb``: 10,279 cells, +8.8 ps setup at
+  WC, +41.1 ps hold at BC, 0 DRC, 0 unrouted; its allocation data due at 51 %, its block view
+  at 57 %); ``ib_icache_arrays`` was not
   laid out (its synthesized netlist: +12.2 ps setup with the entries, -5.7 ps hold at BC on the
   RAM macros' write data, for the layout's hold repair).
   The other units are not laid out with these constraints: ``ib_ex_stage``, ``ib_lsu``,
