@@ -1223,6 +1223,10 @@ allocation data (``alloc_rd_data_o``) due at 51 % and its block view (``rd_data_
 outputs, the margin over their arrival after synthesis short by that much) it passes. Not laid out: ``ib_icache_arrays``
 (time; a unit of 29,292 cells).
 
+``ib_csr`` with these constraints (``make pnr-ib_csr SYN_CORES=2``, RTL of 4586c08, its
+``perf_i`` at 82 % and ``cache_ctl_o`` due at 15 %): 12,809 cells, 1,484.1 um2, 44.8 %
+utilization, +15.2 ps setup at WC, +26.4 ps hold at BC, 0 unrouted nets, 0 DRC: PASS.
+
 Not laid out with these constraints: the other units of ``IB_PNR_UNITS`` not in the table; the figures of the earlier table below are of the weaker constraints.
 ``ib_dcache``: ``make pnr-ib_dcache SYN_CORES=4`` was started on this source with the D-cache
 entries (port budget, above) and stopped before it finished (after clock tree synthesis

@@ -125,10 +125,10 @@ Failing tests and missed targets
   at 57 %); ``ib_icache_arrays`` was not
   laid out (its synthesized netlist: +12.2 ps setup with the entries, -5.7 ps hold at BC on the
   RAM macros' write data, for the layout's hold repair).
+  ``ib_csr`` passes (``make pnr-ib_csr``, RTL of 4586c08: 12,809 cells, +15.2 ps setup at WC,
+  +26.4 ps hold at BC, 0 DRC, 0 unrouted).
   The other units are not laid out with these constraints: ``ib_ex_stage``, ``ib_lsu``,
-  ``ib_csr``, ``ib_idu``, ``ib_fetch`` and ``ib_trace`` were never laid out (a ``make
-  pnr-ib_csr`` on the source of 56735df, before the entries of ``ib_csr``'s ``perf_i`` at 82 %
-  and ``cache_ctl_o`` at 15 %, stopped in its floorplan).
+  ``ib_idu``, ``ib_fetch`` and ``ib_trace`` were never laid out.
 * Unit budget exceeded (``make synth-hier IB_CFG=channel`` with the third set of changes, the
   one failing endpoint): the I-cache's response leaves ``ib_icache`` at 62 % of the cycle and
   ran through fetch's realignment buffer and queue into ``room_q`` (inputs are due at 30 %).
