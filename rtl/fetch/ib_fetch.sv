@@ -249,6 +249,9 @@ module ib_fetch
   logic [3:0] reserved_d;
   logic [3:0] res_kept;  // reserved halfwords after this cycle's responses
   logic [1:0] taken_kept;  // out_taken_q after this cycle's responses
+  // The same for each response case r of this cycle (FeRspCases)
+  logic [FeRspCases-1:0][3:0] kept_r;
+  logic [FeRspCases-1:0][1:0] tkept_r;
   logic [2:0] buf_gross;  // halfwords extracted this cycle (before the check; assertion only)
   logic [3:0] buf_fill;
   logic [2:0] buf_tgt_cnt;  // taken predictions held by the buffer (assertion only)
@@ -429,7 +432,7 @@ module ib_fetch
   assign seg2_len   = {2'b0, lk_seg2.last} + 4'd1;
   assign push_ptr   = restart ? 2'd0 : wptr_q;
   assign push_ptr2  = ring_next(push_ptr);
-  assign pop2       = rsp_live && (fcnt_q >= 2'd2) && virt_q[rptr2] && imem_hi_valid_i;
+  assign pop2       = rsp_live && rsp_two;
   assign lone       = rsp_live && (fcnt_q >= 2'd2) && virt_q[rptr2] && !imem_hi_valid_i;
 
   always_comb begin
@@ -479,17 +482,11 @@ module ib_fetch
     end
   end
 
-  // Reserved halfwords and taken segments of the older requests after this cycle's responses.
-  always_comb begin
-    res_kept = reserved_q;
-    if (restart) begin
-      res_kept = 4'd0;
-    end else if (pop2) begin
-      res_kept = reserved_q - head_len - second_len;
-    end else if (rsp_live) begin
-      res_kept = reserved_q - head_len;
-    end
-  end
+  // Reserved halfwords and taken segments of the older requests after this cycle's responses:
+  // the response case's values (g_room_r below), selected by the response.
+  assign res_kept = !rsp_live ? kept_r[FeRspNone] : (rsp_two ? kept_r[FeRspTwo] : kept_r[FeRspOne]);
+  assign taken_kept = !rsp_live ? tkept_r[FeRspNone] :
+                      (rsp_two ? tkept_r[FeRspTwo] : tkept_r[FeRspOne]);
 
   always_comb begin
     reserved_d = res_kept;
@@ -497,20 +494,6 @@ module ib_fetch
       reserved_d = res_kept + seg_len + seg2_len;
     end else if (fire) begin
       reserved_d = res_kept + seg_len;
-    end
-  end
-
-  always_comb begin
-    taken_kept = out_taken_q;
-    if (restart) begin
-      taken_kept = 2'd0;
-    end else begin
-      if (rsp_live && head.pred_taken) begin
-        taken_kept = taken_kept - 2'd1;
-      end
-      if (pop2 && second.pred_taken) begin
-        taken_kept = taken_kept - 2'd1;
-      end
     end
   end
 
@@ -533,8 +516,8 @@ module ib_fetch
   assign rsp_two = (fcnt_q >= 2'd2) && virt_q[rptr2] && imem_hi_valid_i;
 
   for (genvar r = 0; r < FeRspCases; r++) begin : g_room_r
-    logic [3:0] kept;  // res_kept in case r
-    logic [1:0] tkept;  // taken_kept in case r
+    logic [3:0] kept;  // reserved halfwords of the older requests after the case's responses
+    logic [1:0] tkept;  // their taken segments (out_taken_q after the responses)
     logic [4:0] base;  // next fill + reserved halfwords of the older segments
     logic [4:0] need[3];  // for no grant, a grant, a double grant of this cycle's request
     logic [3:0] tgt[3];
@@ -560,13 +543,15 @@ module ib_fetch
       end
     end
 
-    assign base    = {1'b0, nx_fill[r]} + {1'b0, kept};
-    assign need[0] = base + max_len_of(cur_pc[1:0]);
-    assign need[1] = base + {1'b0, seg_len} + max_len_of(lk_next_pc[1:0]);
-    assign need[2] = need[1] + {1'b0, seg2_len};
-    assign tgt[0]  = {1'b0, nx_tgt_cnt[r]} + {2'b0, tkept};
-    assign tgt[1]  = tgt[0] + {3'b0, lk_seg.pred_taken};
-    assign tgt[2]  = tgt[1] + {3'b0, lk_seg2.pred_taken};
+    assign kept_r[r]  = kept;
+    assign tkept_r[r] = tkept;
+    assign base       = {1'b0, nx_fill[r]} + {1'b0, kept};
+    assign need[0]    = base + max_len_of(cur_pc[1:0]);
+    assign need[1]    = base + {1'b0, seg_len} + max_len_of(lk_next_pc[1:0]);
+    assign need[2]    = need[1] + {1'b0, seg2_len};
+    assign tgt[0]     = {1'b0, nx_tgt_cnt[r]} + {2'b0, tkept};
+    assign tgt[1]     = tgt[0] + {3'b0, lk_seg.pred_taken};
+    assign tgt[2]     = tgt[1] + {3'b0, lk_seg2.pred_taken};
 
     for (genvar t = 0; t < FeTakeCases; t++) begin : g_t
       logic room2;

@@ -297,34 +297,42 @@ module ib_realign
     end
   end
 
+  // Next contents of entry i and next fill when the segment (en1) or both segments (en2, with
+  // en1) are written after this cycle's extraction: the registers' update (wr_en, wr2_en), and
+  // the next-cycle view of each response case below.
+  function automatic ib_fe_hw_t next_hw(int unsigned i, logic en1, logic en2);
+    logic [2:0] src;  // source entry of the shift (used while i < keep, so < 8)
+    logic [3:0] wpos;  // index into the written segment
+    src  = 3'(i) + ext_len;
+    wpos = 4'(i) - keep;
+    if (4'(i) < keep) begin
+      return hw_q[src];
+    end else if (en2 && (wpos < wr_tot)) begin
+      return dbl_hw[wpos[2:0]];
+    end else if (en1 && ({1'b0, wpos} < {2'b0, wr_len})) begin
+      return wr_hw[wpos[1:0]];
+    end
+    return hw_q[i];
+  endfunction
+
+  function automatic logic [3:0] next_cnt(logic en1, logic en2);
+    if (flush_i) begin
+      return 4'd0;
+    end else if (en2) begin
+      return keep + wr_tot;
+    end else if (en1) begin
+      return keep + {1'b0, wr_len};
+    end
+    return keep;
+  endfunction
+
   always_comb begin
     for (int unsigned i = 0; i < Hw; i++) begin
-      logic [2:0] src;  // source entry of the shift (used while i < keep, so < 8)
-      logic [3:0] wpos;  // index into the written segment
-      src     = 3'(i) + ext_len;
-      wpos    = 4'(i) - keep;
-      hw_d[i] = hw_q[i];
-      if (4'(i) < keep) begin
-        hw_d[i] = hw_q[src];
-      end else if (wr2_en && (wpos < wr_tot)) begin
-        hw_d[i] = dbl_hw[wpos[2:0]];
-      end else if (wr_en && ({1'b0, wpos} < {2'b0, wr_len})) begin
-        hw_d[i] = wr_hw[wpos[1:0]];
-      end
+      hw_d[i] = next_hw(i, wr_en, wr2_en);
     end
   end
 
-  always_comb begin
-    if (flush_i) begin
-      cnt_d = 4'd0;
-    end else if (wr2_en) begin
-      cnt_d = keep + wr_tot;
-    end else if (wr_en) begin
-      cnt_d = keep + {1'b0, wr_len};
-    end else begin
-      cnt_d = keep;
-    end
-  end
+  assign cnt_d = next_cnt(wr_en, wr2_en);
 
   // Halfword contents: datapath (no reset), written when entries move or arrive.
   always_ff @(posedge clk_i) begin
@@ -413,8 +421,15 @@ module ib_realign
   logic               tgt_push1;  // the first segment ends in a taken prediction
   logic               tgt_push2;  // the second one does (then the first does not)
 
-  assign tgt_push1 = wr_en && wr_seg_i.pred_valid && wr_seg_i.pred_taken;
-  assign tgt_push2 = wr2_en && wr2_seg_i.pred_valid && wr2_seg_i.pred_taken;
+  // A written segment that ends in a taken prediction (its other fields are not looked at).
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic seg_taken(ib_fe_seg_t seg, logic en);
+    return en && seg.pred_valid && seg.pred_taken;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign tgt_push1 = seg_taken(wr_seg_i, wr_en);
+  assign tgt_push2 = seg_taken(wr2_seg_i, wr2_en);
   assign tgt_push  = tgt_push1 || tgt_push2;
   assign tgt_pop   = {1'b0, ext0 && ins0.bp.pred_taken} + {1'b0, ext1 && ins1.bp.pred_taken};
   assign tgt_tail  = tgt_head_q + TgtPtrW'(tgt_cnt_q);
@@ -465,47 +480,29 @@ module ib_realign
     assign en1 = (r != FeRspNone) && !flush_i && wr_fit;
     assign en2 = (r == FeRspTwo) && en1 && wr2_fit;
 
+    // Only the length bits of the entries are looked at.
+    /* verilator lint_off UNUSEDSIGNAL */
     always_comb begin
       for (int unsigned i = 0; i < 3; i++) begin
-        logic [2:0] src;
-        logic [3:0] wpos;
-        src   = 3'(i) + ext_len;
-        wpos  = 4'(i) - keep;
-        lo[i] = hw_q[i].data[1:0];
-        if (4'(i) < keep) begin
-          lo[i] = hw_q[src].data[1:0];
-        end else if (en2 && (wpos < wr_tot)) begin
-          lo[i] = dbl_hw[wpos[2:0]].data[1:0];
-        end else if (en1 && ({1'b0, wpos} < {2'b0, wr_len})) begin
-          lo[i] = wr_hw[wpos[1:0]].data[1:0];
-        end
+        ib_fe_hw_t h;
+        h     = next_hw(i, en1, en2);
+        lo[i] = h.data[1:0];
       end
     end
+    /* verilator lint_on UNUSEDSIGNAL */
 
-    always_comb begin
-      if (flush_i) begin
-        cnt = 4'd0;
-      end else if (en2) begin
-        cnt = keep + wr_tot;
-      end else if (en1) begin
-        cnt = keep + {1'b0, wr_len};
-      end else begin
-        cnt = keep;
-      end
-    end
+    assign cnt             = next_cnt(en1, en2);
+    assign push            = seg_taken(wr_seg_i, en1) || seg_taken(wr2_seg_i, en2);
+    assign c0              = (lo[0] != 2'b11);
+    assign c1              = c0 ? (lo[1] != 2'b11) : (lo[2] != 2'b11);
+    assign l0              = c0 ? 3'd1 : 3'd2;
+    assign l01             = l0 + (c1 ? 3'd1 : 3'd2);
 
-    assign push = (en1 && wr_seg_i.pred_valid && wr_seg_i.pred_taken)
-               || (en2 && wr2_seg_i.pred_valid && wr2_seg_i.pred_taken);
-    assign c0 = (lo[0] != 2'b11);
-    assign c1 = c0 ? (lo[1] != 2'b11) : (lo[2] != 2'b11);
-    assign l0 = c0 ? 3'd1 : 3'd2;
-    assign l01 = l0 + (c1 ? 3'd1 : 3'd2);
-
-    assign nx_fill_o[r] = cnt;
-    assign nx_len0_o[r] = l0;
-    assign nx_len01_o[r] = l01;
-    assign nx_full0_o[r] = ({1'b0, cnt} >= {2'b0, l0});
-    assign nx_full1_o[r] = ({1'b0, cnt} >= {2'b0, l01});
+    assign nx_fill_o[r]    = cnt;
+    assign nx_len0_o[r]    = l0;
+    assign nx_len01_o[r]   = l01;
+    assign nx_full0_o[r]   = ({1'b0, cnt} >= {2'b0, l0});
+    assign nx_full1_o[r]   = ({1'b0, cnt} >= {2'b0, l01});
     assign nx_tgt_cnt_o[r] = flush_i ? 3'd0 : (tgt_cnt_q + {2'b0, push} - {1'b0, tgt_pop});
   end
 
