@@ -742,6 +742,14 @@ module ib_tcm_ctrl
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    core_a_valid_i && core_a_dbl_i |-> !core_a_req_i.we)
   else $error("ib_tcm_ctrl: double request that is a write");
+  // The deferred write's byte enables and data are chosen before the grant (def_sel_b): they
+  // are those of the core port that the bank grants.
+  for (genvar b = 0; b < NumBanks; b++) begin : g_sva_def
+    a_def_sel :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     acc_def[b] |-> def_sel_b[b] == core_b_take[b])
+    else $error("ib_tcm_ctrl: deferred write's data of the core port not granted");
+  end
   if (CoreAFetch) begin : g_sva_fetch
     a_fetch_reads :
     assert property (@(posedge clk_i) disable iff (!rst_ni) core_a_valid_i |-> !core_a_req_i.we)
