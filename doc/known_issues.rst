@@ -364,14 +364,8 @@ Verification infrastructure
   handler's peripheral store of ``ib_test_irq_axi_base``. The new
   ports of the complex's cluster variant are tied off in both ``ib_top`` and ``ib_ls_core``
   with the same lines.
-  The forward-progress tests ``irq_amo_flush``, ``irq_amo_ncst``, ``irq_cbo_dirty`` and
-  ``irq_walk_wide`` repeat set-up, trigger and measurement blocks of ``ib_test_irq_amo_base``,
-  ``ib_test_irq_dc_fencei`` and of each other, and the programs ``cl_l2inj`` and ``cl_l2tag``
-  share their injection sequence; not yet folded into the bases and ``cl_asm.h``.
-* Repeated RTL: the realignment buffer's per-response-case view of its next state (for fetch's
-  late room-check select, ``ib_realign``) repeats the shift and count logic of its register
-  update instead of sharing one function with it (the two are proved equivalent to the
-  earlier single form, ``ib_fetch``'s equivalence check).
+  The programs ``cl_l2inj`` and ``cl_l2tag`` share their injection sequence; not yet folded
+  into ``cl_asm.h``.
 * The instruction-fetch region check (``ib_ifetch_region_monitor``: every instruction-master
   read in a line of the image or the next one) runs in ``ras_reset`` (image in the ITCM: no read
   at all) and in the tests whose image has its entry point in AXI memory (``axi-prog``,

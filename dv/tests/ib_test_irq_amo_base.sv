@@ -23,10 +23,7 @@ virtual class ib_test_irq_amo_base extends ib_test_irq_axi_base;
   int unsigned        axi_bytes;
   bit          [31:0] marker_addr;
   int unsigned        n_marker;
-  int unsigned        n_raise;
   int unsigned        n_ar;
-  int                 worst;
-  int unsigned        n_late;
 
   function new(string name, ib_tb_vifs vifs);
     super.new(name, vifs);
@@ -43,11 +40,7 @@ virtual class ib_test_irq_amo_base extends ib_test_irq_axi_base;
   // The latency of each take at the handler's entry; the markers. The device drops its
   // request at the handler's store (drop_at_store).
   function void retired(ib_pkg::ib_retire_t r);
-    if (r.pc == handler_pc) begin
-      int lat = entry_lat();
-      if (lat > worst) worst = lat;
-      if (lat > LatTarget) n_late++;
-    end
+    if (r.pc == handler_pc) count_lat(LatTarget);
     if (r.mem_valid && r.mem_we && r.mem_addr == marker_addr) n_marker++;
   endfunction
 
@@ -60,15 +53,7 @@ virtual class ib_test_irq_amo_base extends ib_test_irq_axi_base;
               vifs.axi_d.araddr, vifs.axi_d.arlock
           ) && n_marker < NAmo) begin
         n_ar++;
-        fork
-          begin
-            clks(2);
-            if (!env.irq.drv.level[1]) begin
-              n_raise++;
-              env.irq.drv.set_irq(1, 1'b1);
-            end
-          end
-        join_none
+        raise_later();
       end
     end
   endtask
@@ -79,7 +64,7 @@ virtual class ib_test_irq_amo_base extends ib_test_irq_axi_base;
     load_irq_program(prog, axi_bytes, img);
     if (errors.size() != 0) return;
     marker_addr = img.sym("marker");
-    worst       = -1;
+    worst_lat   = -1;
     fork
       watch();
       watch_ar();
@@ -115,14 +100,14 @@ virtual class ib_test_irq_amo_base extends ib_test_irq_axi_base;
     run_program(100_000, code);
     if (env.failure() != "") return;
     check(code == 0, $sformatf("program exit code %0d", code));
-    check(n_late == 0, $sformatf("%0d takes over %0d cycles (worst %0d)", n_late, LatTarget, worst
-          ));
+    check(n_late == 0, $sformatf(
+          "%0d takes over %0d cycles (worst %0d)", n_late, LatTarget, worst_lat));
     note($sformatf(
          "%0d AMOs, %0d takes, %0d reads of the AMOs; worst latency %0d cycles",
          NAmo,
          n_entry,
          n_ar,
-         worst
+         worst_lat
          ));
   endtask
 

@@ -35,10 +35,7 @@ class ib_test_irq_amo_flush extends ib_test_irq_axi_base;
   bit              [31:0] marker_addr;
   int unsigned            n_marker;
   longint unsigned        marker_cycle;
-  int unsigned            n_raise;
   int unsigned            n_ar;
-  int                     worst_lat;
-  int unsigned            n_late;
 
   function new(ib_tb_vifs vifs);
     super.new("irq_amo_flush", vifs);
@@ -58,11 +55,7 @@ class ib_test_irq_amo_flush extends ib_test_irq_axi_base;
   endfunction
 
   function void retired(ib_pkg::ib_retire_t r);
-    if (r.pc == handler_pc) begin
-      int lat = entry_lat();
-      if (lat > worst_lat) worst_lat = lat;
-      if (lat > LatTarget) n_late++;
-    end
+    if (r.pc == handler_pc) count_lat(LatTarget);
     if (r.mem_valid && r.mem_we && r.mem_addr == marker_addr) begin
       n_marker++;
       marker_cycle = vifs.probe.cycle;
@@ -80,15 +73,7 @@ class ib_test_irq_amo_flush extends ib_test_irq_axi_base;
           n_marker < NOps && !env.irq.drv.level[1] &&
           (n_store == 0 || cycle() >= store_cycle + Gap)) begin
         n_ar++;
-        fork
-          begin
-            clks(2);
-            if (!env.irq.drv.level[1]) begin
-              n_raise++;
-              env.irq.drv.set_irq(1, 1'b1);
-            end
-          end
-        join_none
+        raise_later();
       end
     end
   endtask

@@ -8,7 +8,9 @@
 // instruction to retired(), then counts the handler's store on the peripheral port (n_store,
 // store_cycle) and, with drop_at_store, drops the source at once (after this edge, as the device
 // does). entry_lat() is irq_lat's latency count of the last take: from the edge at which the
-// agent's monitor sees the pin high to the handler's first instruction.
+// agent's monitor sees the pin high to the handler's first instruction. count_lat() keeps the
+// worst entry latency (worst_lat) and counts takes over a target (n_late); raise_later() raises
+// the source two cycles later (n_raise); take_round() makes one checked take.
 virtual class ib_test_irq_axi_base extends ib_test_dc_base;
 
   bit              [31:0] handler_pc;
@@ -22,6 +24,10 @@ virtual class ib_test_irq_axi_base extends ib_test_dc_base;
   longint unsigned        ret_cycle;
   int unsigned            n_store;
   longint unsigned        store_cycle;
+  int                     worst_lat;
+  int                     worst_take;
+  int unsigned            n_late;
+  int unsigned            n_raise;
 
   function new(string name, ib_tb_vifs vifs);
     super.new(name, vifs);
@@ -62,6 +68,58 @@ virtual class ib_test_irq_axi_base extends ib_test_dc_base;
   function int entry_lat();
     return int'(entry_cycle - env.irq.mon.rise_cycle[1]);
   endfunction
+
+  // At the handler's entry: the take's latency into worst_lat, and n_late when over lat_target.
+  function void count_lat(int lat_target);
+    int lat = entry_lat();
+    if (lat > worst_lat) worst_lat = lat;
+    if (lat > lat_target) n_late++;
+  endfunction
+
+  // Source 1 raised two cycles from now unless it is high by then (a trigger seen on a bus).
+  task raise_later();
+    fork
+      begin
+        clks(2);
+        if (!env.irq.drv.level[1]) begin
+          n_raise++;
+          env.irq.drv.set_irq(1, 1'b1);
+        end
+      end
+    join_none
+  endtask
+
+  // One take of round rd (0-based), raised now: the handler's entry within 2,000 cycles and
+  // within lat_target of the pin, its store and return within 2,000 cycles of the raise, the
+  // take (raise to return) within take_max; the worst figures in worst_lat and worst_take.
+  // ok is 0 when the entry or the return did not come (reported as a failure).
+  task take_round(int unsigned rd, int lat_target, longint unsigned take_max, output bit ok);
+    int unsigned     s0 = n_store;
+    int unsigned     e0 = n_entry;
+    int unsigned     r0 = n_ret;
+    longint unsigned t0 = cycle();
+    int              lat;
+    ok = 1'b0;
+    env.irq.drv.set_irq(1, 1'b1);
+    while (n_entry == e0 && cycle() - t0 < 2_000 && env.failure() == "") clks(1);
+    if (n_entry == e0) begin
+      fail($sformatf("round %0d: interrupt not taken within 2,000 cycles", rd + 1));
+      return;
+    end
+    lat = entry_lat();
+    if (lat > worst_lat) worst_lat = lat;
+    if (lat > lat_target)
+      fail($sformatf("round %0d: latency %0d cycles > %0d", rd + 1, lat, lat_target));
+    while ((n_store == s0 || n_ret == r0) && cycle() - t0 < 2_000) clks(1);
+    if (n_ret == r0) begin
+      fail($sformatf("round %0d: handler not returned within 2,000 cycles", rd + 1));
+      return;
+    end
+    if (int'(ret_cycle - t0) > worst_take) worst_take = int'(ret_cycle - t0);
+    if (ret_cycle - t0 > take_max)
+      fail($sformatf("round %0d: take of %0d cycles > %0d", rd + 1, ret_cycle - t0, take_max));
+    ok = 1'b1;
+  endtask
 
   task watch();
     forever begin

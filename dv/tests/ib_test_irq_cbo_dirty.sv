@@ -36,9 +36,6 @@ class ib_test_irq_cbo_dirty extends ib_test_irq_axi_base;
   int unsigned            n_marker;
   longint unsigned        marker_cycle;
   int unsigned            n_cbo;
-  int unsigned            n_raise;
-  int                     worst_lat;
-  int unsigned            n_late;
   string                  mem_msg      [$];
 
   function new(ib_tb_vifs vifs);
@@ -89,11 +86,7 @@ class ib_test_irq_cbo_dirty extends ib_test_irq_axi_base;
   endfunction
 
   function void retired(ib_pkg::ib_retire_t r);
-    if (r.pc == handler_pc) begin
-      int lat = entry_lat();
-      if (lat > worst_lat) worst_lat = lat;
-      if (lat > LatTarget) n_late++;
-    end
+    if (r.pc == handler_pc) count_lat(LatTarget);
     if ((r.pc == clean_pc || r.pc == flush_pc) && n_cbo < NCbo) begin
       check_memory();
       n_cbo++;
@@ -113,15 +106,7 @@ class ib_test_irq_cbo_dirty extends ib_test_irq_axi_base;
       if (vifs.axi_d.awvalid === 1'b1 && vifs.axi_d.awready === 1'b1 &&
           (vifs.axi_d.awaddr & ~32'h1f) == CboAddr && n_marker < NCbo &&
           !env.irq.drv.level[1] && (n_store == 0 || cycle() >= store_cycle + Gap)) begin
-        fork
-          begin
-            clks(2);
-            if (!env.irq.drv.level[1]) begin
-              n_raise++;
-              env.irq.drv.set_irq(1, 1'b1);
-            end
-          end
-        join_none
+        raise_later();
       end
     end
   endtask

@@ -48,8 +48,6 @@ class ib_test_irq_walk_wide extends ib_test_irq_axi_base;
   int unsigned            takes        [NRound];
   int unsigned            n_sync;
   bit                     stim_on;
-  int                     worst_lat;
-  int                     worst_take;
   string                  mem_msg      [     $];
 
   function new(ib_tb_vifs vifs);
@@ -160,40 +158,16 @@ class ib_test_irq_walk_wide extends ib_test_irq_axi_base;
   task stim();
     while (n_marker < 2 && env.failure() == "") clks(1);
     while (n_marker < NRound && env.failure() == "" && stim_on) begin
-      int unsigned     s0;
-      int unsigned     e0;
-      int unsigned     r0;
-      int unsigned     rd;
-      longint unsigned t0;
-      int              lat;
+      int unsigned rd;
+      bit          ok;
       @(posedge vifs.probe.clk);
       if (!(vifs.axi_d.awvalid === 1'b1 && vifs.axi_d.awready === 1'b1)) continue;
       if (n_store != 0 && cycle() < store_cycle + gap(n_marker)) continue;
       clks(2);
       if (n_marker >= NRound || !stim_on) break;
-      s0 = n_store;
-      e0 = n_entry;
-      r0 = n_ret;
       rd = n_marker;
-      t0 = cycle();
-      env.irq.drv.set_irq(1, 1'b1);
-      while (n_entry == e0 && cycle() - t0 < 2_000 && env.failure() == "") clks(1);
-      if (n_entry == e0) begin
-        fail($sformatf("round %0d: interrupt not taken within 2,000 cycles", rd + 1));
-        break;
-      end
-      lat = entry_lat();
-      if (lat > worst_lat) worst_lat = lat;
-      if (lat > LatTarget)
-        fail($sformatf("round %0d: latency %0d cycles > %0d", rd + 1, lat, LatTarget));
-      while ((n_store == s0 || n_ret == r0) && cycle() - t0 < 2_000) clks(1);
-      if (n_ret == r0) begin
-        fail($sformatf("round %0d: handler not returned within 2,000 cycles", rd + 1));
-        break;
-      end
-      if (int'(ret_cycle - t0) > worst_take) worst_take = int'(ret_cycle - t0);
-      if (ret_cycle - t0 > TakeMax)
-        fail($sformatf("round %0d: take of %0d cycles > %0d", rd + 1, ret_cycle - t0, TakeMax));
+      take_round(rd, LatTarget, TakeMax, ok);
+      if (!ok) break;
       if (rd < NRound) takes[rd]++;
     end
   endtask
