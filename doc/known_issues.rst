@@ -365,7 +365,9 @@ Verification infrastructure
   ports of the complex's cluster variant are tied off in both ``ib_top`` and ``ib_ls_core``
   with the same lines.
   The programs ``cl_l2inj`` and ``cl_l2tag`` share their injection sequence; not yet folded
-  into ``cl_asm.h``.
+  into ``cl_asm.h``. The interrupt D-cache tests share their take count, delayed raise and
+  checked take (``ib_test_irq_axi_base``) but still repeat the shape of their round loops,
+  marker counts and AR watchers, each with its own conditions and messages.
 * The instruction-fetch region check (``ib_ifetch_region_monitor``: every instruction-master
   read in a line of the image or the next one) runs in ``ras_reset`` (image in the ITCM: no read
   at all) and in the tests whose image has its entry point in AXI memory (``axi-prog``,
