@@ -238,8 +238,8 @@ figures.
 | L2 unit bench (`ib_l2` alone): two L1 agents with MESI reference caches on few and many lines, AXI slave with reordering, SLVERR and a per-ID exclusive monitor, flush by address and whole (ftl / channel) | no mismatch | 88 of 88 runs pass: seeds 1 to 3 per random mode and configuration and one run from a random initial state each (3,000 operations per core: 1,663 to 2,351 / 1,750 to 1,927 checked fills a run, 20,000 to 31,000 cycles), the directed flush, exclusive-pair and victim-selection modes, 34 short runs from random initial states per configuration | `make test-l2` |
 | FP unit alone, before placement (ftl) | 425 MHz | 17,915 cells (2,213.9 um2); setup slack +351.7 ps from inputs, +1058.2 ps register to register, +493.3 ps to outputs (WC); hold +30.8 ps (BC); with the former unit port budget, not run with the present one | `make synth-unit IB_UNIT=ib_fpu` |
 | EX stage, CSR file, debug triggers and decode/issue alone, before placement, with the unit port budgets (channel) | 425 MHz, every port within its budget | met: `ib_ex_stage` worst +47.8 ps (the load/store trigger results into their register; the WB result into the multiplier +423.1 ps), `ib_csr` +6.4 ps (`instret_i` into `minstret`), `ib_dbg_trig` +126.4 ps, `ib_idu` +25.4 ps (the issue event behind `ex_ready_i`; the take 192 ps after it, due at 83 %) (WC); the LSU's feed-through ports behind them missed (doc/known_issues.rst) | `make synth-unit IB_UNIT=<unit> IB_CFG=channel` |
-| RTL line and branch coverage, every top-level test of both configurations | >= 90% | 98.3% of line points, 96.7% of branch points, no exclusion | `make coverage` |
-| planted one-line RTL faults killed (30 drawn and one directed, doc/mutants.rst) | each killed or proved equivalent, at most two waived | 29 killed (M12 and M24 by unit proofs), 1 waived (M05); the directed stuck-comparator fault M31 killed too (M16 by the D-cache hold's assertion since the sequenced port's "again" answer); the stage took 1,307 s of a 61-minute `.ci/run` on a clean clone of 4586c08 (test 1,995 s: top level 401 passed and 2 known failing, cluster bench 41 passed and 3 known failing, L2 bench 88 passed, coherent D-cache bench 16 passed); each fault's build folder is removed once it is judged | `make mutants` |
+| RTL line and branch coverage, every top-level test of both configurations | >= 90% | 98.2% of line points, 96.6% of branch points, no exclusion | `make coverage` |
+| planted one-line RTL faults killed (30 drawn and one directed, doc/mutants.rst) | each killed or proved equivalent, at most two waived | 29 killed (M12 and M24 by unit proofs), 1 waived (M05); the directed stuck-comparator fault M31 killed too (M16 by the D-cache hold's assertion since the sequenced port's "again" answer); the stage took 1,158 s of a 48-minute `.ci/run` on a clean clone of b3e31dd (test 1,435 s: top level 401 passed and 2 known failing, cluster bench 41 passed and 3 known failing, L2 bench 88 passed, coherent D-cache bench 16 passed); each fault's build folder is removed once it is judged | `make mutants` |
 | core clock (ftl, after synthesis, before placement; source before the redirect rework, not rerun) | 425 MHz (2353 ps) | met: setup slack +9.3 ps (WC, 426.7 MHz; from inputs +859.1 ps), hold +28.7 ps (BC); 249,356 cells and 92 macros; the source of this release not synthesized (its run did not finish) | `make synth` |
 | core clock (ftl, unit hierarchy kept, before placement) | 425 MHz (2353 ps) | missed: on the source of 56735df -584.4 ps (WC, 340.4 MHz; 1,101 failing endpoints; hold +15.3 ps WC, +21.1 ps BC; 437,120 cells and 109 macros): worst the ME stage's PMP denial through the LSU's DTCM sequence request, the AXI slave's write request and the ITCM's bank arbitration into fetch's double grant and `room_q`, then the I-cache RAM pins behind the debug halt flag through fetch's PC (-297.9 ps); the TCM arbitration, issue's take and fetch's room check were restructured after that source, which was not synthesized whole again; -742.8 ps on the earlier merged source, -397.6 ps before that merge (doc/known_issues.rst) | `make synth-hier` |
 | core clock (channel, unit hierarchy kept, before placement) | 425 MHz (2353 ps) | missed: -472.9 ps (WC, 353.9 MHz; one failing endpoint, fetch's room check behind the I-cache response; every other endpoint +1.7 ps or more), 287,315 cells and 41 macros, on the same source as the ftl row; -616.9 ps and 3254 failing endpoints before the third set of changes | `make synth-hier IB_CFG=channel` |
