@@ -497,8 +497,9 @@ Uncached and device paths
   replay or is held in an MSHR's overlay (a store miss, or a store merged into a load miss's
   refill, until the refill and, for a line granted Shared, its upgrade have written the line
   unique; an MSHR whose line is granted Modified counts too), to the second cycle after the
-  MSHR is freed. The LSU completes FENCE and FENCE.I, and starts an AMO or SC on the
-  sequenced port, only while it is high, so a posted store
+  MSHR is freed. The LSU completes FENCE and FENCE.I, and starts an AMO or SC (on the
+  sequenced port or the DTCM), only while it is high, and an abstract command of the debug unit
+  ends only while it is high (:doc:`debug`), so a posted store
   is in memory (its B received) before any later peripheral-port, core-local or device access
   (``make test-top-<cfg>-dc_fence_wr``, ``make test-top-<cfg>-dc_fence_local``), and in the
   cluster a store is visible to the other core before any access after a FENCE RW,RW (``make

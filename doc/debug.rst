@@ -225,9 +225,11 @@ Rules.
   is ignored and sets ERR = 2; reads while BUSY return the current contents. None of these
   answers PSLVERR: the status is in ERR.
 * BUSY rises at the edge after the ABSCMD write and falls when the command has completed: its
-  register write or memory access has been performed (a store has left the store buffer: written
-  into a TCM or the D-cache, or answered on B or on the peripheral port), ABSDATA0 holds a read's
-  value, and ABSADDR has been incremented.
+  register write or memory access has been performed, ABSDATA0 holds a read's value, and ABSADDR
+  has been incremented. A store is performed once it is written into a TCM or into a unique line
+  of the D-cache (a store that waits for a refill or an upgrade counts until its MSHR has written
+  the line), or answered on B (a posted store to non-cacheable AXI memory) or on the peripheral
+  port; the command waits for every store of the core, as FENCE does.
 * A resume request while BUSY waits until the command has completed. No command can leave the
   core running or hang: every access ends with data, an error or the fault collector's timeout
   of its port.
@@ -247,9 +249,10 @@ Rules.
   the core-local page. Errors: a misaligned address, an unmapped address or a PMP denial is
   ERR 3 (no bus access); a bus error (SLVERR or DECERR, a peripheral-port error, a timeout, an
   uncorrectable ECC or parity error) is ERR 4. ABSADDR is not incremented after an error.
-  A store that enters the store buffer (TCMs, AXI memory) has no bus answer of its own: an
-  error found when it drains (an uncorrectable read-modify-write word, a failed write-allocate
-  refill) goes to the fault collector as for any store and is not reported in ERR.
+  A store that enters the store buffer (TCMs, AXI memory) reports no error to the command: an
+  error found when it drains or is performed (an uncorrectable read-modify-write word, a failed
+  write-allocate refill, an error answer on B) goes to the fault collector as for any store and
+  is not reported in ERR.
 * A core reset ends a running command: BUSY falls, ERR is unchanged, and what the command has
   done is undefined.
 * A command produces no retirement record, takes no trap, and does not change ``mepc``,
@@ -334,27 +337,33 @@ other (misaligned, unmapped, PMP denial, a CSR access refused). The instruction 
 writes no register; the sequence goes on, so the borrowed GPRs are always restored, but after
 the error the data CSR ignores writes and ABSDATA0 keeps its value.
 
-The command is done when every instruction of its sequence has left WB and the store buffer is
-empty; the engine then answers with a one-cycle done and its outcome. The register block loads a
-read's value into ABSDATA0 and increments ABSADDR (POSTINC) if there was no error, records the
-error otherwise, and clears BUSY at the same edge. DCTRL.RESUMEREQ reaches the core only while
-BUSY is 0, so a resume waits for the command. A core reset resets the engine and clears BUSY;
-the outcome of a command cut off by it is undefined and ERR is left as it was.
+The command is done when every instruction of its sequence has left WB and the stores are
+performed (as the rules above define): the store buffer is empty and the D-cache reports every
+store drained to it performed (its ``wr_idle_o``, the condition FENCE waits for, :doc:`lsu`). The
+engine then answers with a one-cycle done and its outcome. The register block loads a read's
+value into ABSDATA0 and increments ABSADDR (POSTINC) if there was no error, records the error
+otherwise, and clears BUSY at the same edge. DCTRL.RESUMEREQ reaches the core only while BUSY is
+0, so a resume waits for the command. A core reset resets the engine and clears BUSY; the outcome
+of a command cut off by it is undefined and ERR is left as it was.
 
 Latencies, in core cycles from the edge after the ABSCMD write (BUSY rises) to the edge where
 BUSY falls, measured by ``make test-top-ftl-dbg_abs_lat-c_mix`` and
 ``make test-top-channel-dbg_abs_lat-c_mix`` at three halts of the program (the same in both
 configurations, and the same for every command of a kind, unless said otherwise): GPR read or
 write 8; CSR read or write 14 (also a CSR refused, ERR 3); memory read from the DTCM or the ITCM
-16 (also a misaligned or unmapped one, ERR 3); memory write into the DTCM 17 (the store
-drained); memory read from AXI memory 16 for a D-cache hit and, for the first read (a miss; the
-memory model's latency is random), 29 in ftl and 28 in channel; peripheral port, with the model
+16 (also a misaligned or unmapped one, ERR 3); memory write into the DTCM 17 (the store written);
+memory read from AXI memory 16 for a D-cache hit and, for the first read (a miss; the memory
+model's latency is random), 32 in ftl and 33 in channel; peripheral port, with the model
 answering in the next cycle, read 19, write 20, a read answered with an error (ERR 4) 19; a
 peripheral read answered 240 cycles late 258. Each is two cycles more than while every CSR write
 refetched: the issue stage holds a CSR instruction of a sequence behind a writing one
-(:doc:`csr`). The dpc command and a refused command never set
-BUSY. One APB transfer takes about 20 core cycles (from the crossing cells, not measured), so a
-debugger polling ABSSTATUS after a command into a TCM finds BUSY already 0.
+(:doc:`csr`). A memory write into AXI memory (not measured) ends when its store is performed: a
+posted store (D-cache disabled, or a non-cacheable address) after its B, a store that misses or
+finds its line Shared after its MSHR has written the line unique, a hit on a unique line two
+cycles after the store buffer empties (as for FENCE, :doc:`dcache`). The dpc command and a
+refused command never set BUSY. One APB transfer takes about 20 core cycles (from the crossing
+cells, not measured), so a debugger polling ABSSTATUS after a command into a TCM finds BUSY
+already 0.
 
 Why this mechanism: it reuses the data path instead of building a second one. A debug port on
 the register file and a private memory port into every memory would need their own arbitration,
@@ -365,10 +374,7 @@ one access is longer than any command into a TCM), so running them through the p
 nothing that matters.
 
 Other effects: the sequence's events reach the performance counters (issue, D-cache misses) and
-``mcycle`` counts unless DCTRL.STOPCOUNT is set. A store that enters the store buffer (TCMs,
-AXI memory) is complete when it has drained; an error found while it drains (an uncorrectable
-read-modify-write word, a failed write-allocate refill) is reported to the fault collector as
-for any store, not in ERR.
+``mcycle`` counts unless DCTRL.STOPCOUNT is set.
 
 Triggers
 --------

@@ -255,7 +255,7 @@ with B 10 cycles after the last W, channel the same; behind an LR/SC increment 3
 master registered B, a window the test's sweep no longer reaches; above the target,
 :doc:`known_issues`). A divide in EX, a fence waiting
 for the store buffer or for posted B responses, or a device access, AMO or SC still waiting for
-the store buffer does not delay the interrupt (the interrupt is taken before them; they are
+the store buffer (an AMO or SC also for the stores the D-cache holds) does not delay the interrupt (the interrupt is taken before them; they are
 flushed and run again after the handler). A device access on the
 peripheral port completes within its single-cycle response; a slower device adds its response
 time to the latency. The same budget holds for a higher-priority source preempting a running

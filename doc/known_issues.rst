@@ -419,6 +419,9 @@ Core and fetch
   younger refills it while the SC holds ME). That argument is reasoned from the D-cache's
   lookup and the LSU's port rules; no test aims an eviction at the cycle of an SC's start
   (``dc_resv`` and ``lr_sc_dma`` pass in both configurations).
+* An AMO or SC on the DTCM waits for every store drained to the D-cache to be performed, so
+  that ``.rl`` orders it behind a store still held in an MSHR or awaiting its B; no test starts
+  one behind such a store (the order is reasoned from the start condition).
 * The fetch room check of the next cycle counts, for the queue's two-entry credit, the
   instructions that would be extracted before the consistency check; before a repair that is
   more than are extracted, so the request of the cycle before a repair can be held back where
@@ -546,13 +549,13 @@ Caches and AXI masters
   AMO) to a non-cacheable AMO's word (reasoned). An AMO whose own refill failed faults on its next
   lookup only if that is the next lookup of the sequenced port and of the same line; otherwise it
   refills again.
-* D-cache: FENCE and FENCE.I, and the start of an AMO or SC on the D-cache, wait for the
-  D-cache's flag of performed stores (``wr_idle_o``), which is low for two cycles after any
-  store drained to the D-cache, also one that hits a unique line: such a fence or atomic
-  completes two cycles later than the empty store buffer alone would allow, and one behind a
-  store held in an MSHR (a store miss, a store merged into a refill) waits for that line's
-  refill (reasoned from the flag's terms; the AMO and SC do not decode ``.rl``, so a plain one
-  waits as well).
+* D-cache: FENCE and FENCE.I, the start of an AMO or SC (on the D-cache or the DTCM) and the
+  end of an abstract command of the debug unit wait for the D-cache's flag of performed stores
+  (``wr_idle_o``), which is low for two cycles after any store drained to the D-cache, also one
+  that hits a unique line: such a fence, atomic or command completes two cycles later than the
+  empty store buffer alone would allow, and one behind a store held in an MSHR (a store miss, a
+  store merged into a refill) waits for that line's refill (reasoned from the flag's terms; the
+  AMO and SC do not decode ``.rl``, so a plain one waits as well).
 * D-cache: the completion of a timed-out write with W beats still owed is not exercised by any
   test (``fault_axi_d`` times out B with the W beats accepted): the AXI memory model has no rule
   that holds WREADY low past the timeout (its stalls hold every channel for at most
@@ -626,9 +629,10 @@ Debug
   in U-mode, ``dbg_trigger``); the APB timeout at clock ratios other than the three of
   ``dbg_timeout``, ``dbg_timeout_c200`` and ``dbg_timeout_dfast``. The random trigger test uses
   ACTION 0 only for exact load/store triggers.
-* A store command completes when the store buffer has drained; an error found while it drains
-  (uncorrectable read-modify-write word, failed write-allocate refill) goes to the fault
-  collector only and is not ERR 4 (as the debug chapter specifies).
+* An error of a store command's store found after it entered the store buffer (uncorrectable
+  read-modify-write word, failed write-allocate refill, an error answer on B) goes to the fault
+  collector only and is not ERR 4, although the command waits until that store is performed (as
+  the debug chapter specifies).
 * Code written by memory commands into AXI memory is not seen by the I-cache until the debugger
   invalidates it (a CSR command on the I-cache control CSRs); ITCM writes are seen.
 * Without DCTRL.STOPCOUNT the performance counters count the events of the command sequences
@@ -903,17 +907,6 @@ Two-core cluster
   maintenance one). The chapter defines no way mask or partition of the L2. The cluster page's
   model allows 8 cycles between an access and its record and 8 cycles from a register to a
   core's interrupt input, so a delay of that size is not detected.
-* Cluster: an abstract memory write of the debug unit is complete (BUSY low) once its store has
-  left the store buffer, as in ``ib_top``; a store the D-cache then holds in an MSHR is visible
-  to the other core only once the MSHR has written its line, so a read of that line through the
-  other core's abstract command could return the older value if it reached the L2 first
-  (reasoned from the command's completion rule, not tested; the APB round trips between the two
-  commands make it unlikely). The same core's later accesses see the write: tested in ``ib_top``
-  by ``dbg_absord`` (``make test-top-<cfg>-dbg_absord``, both configurations: an abstract read of
-  the word at once after each write, 8 of 9 of them within 120 cycles of the write's refill
-  read, into missing lines and behind a dirty victim, and 4 of 4 within 100 cycles of an
-  uncached posted store's AW; a resume at once after a write, the program's first load of the
-  word checked by the reference model).
 * Cluster bench: ``ib_l2_dec``'s deferred assertions (``a_one_hit`` first) are not gated by
   reset and judge the L2's pipeline registers before the first reset edge has reached them:
   from a random initial state (``+verilator+rand+reset+2``) ``a_one_hit`` failed at time 0 in

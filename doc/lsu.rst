@@ -371,9 +371,10 @@ Sequencer states, one cycle each unless waiting for a grant:
 ================  ===============================================================================
 state             work
 ================  ===============================================================================
-idle              wait for ``me_oldest_i`` and an empty store buffer (outside a flush cycle);
-                  then request the locked read: ``dtcm_valid_o`` with ``we = 0``, ``lock = 1``;
-                  granted -> read response, else the locked-read state
+idle              wait for ``me_oldest_i``, an empty store buffer and every store drained to the
+                  D-cache performed (``dc_wr_idle_i``), outside a flush cycle; then request the
+                  locked read: ``dtcm_valid_o`` with ``we = 0``, ``lock = 1``; granted -> read
+                  response, else the locked-read state
 locked read       request the locked read again until granted, only while ``me_oldest_i``
                   (withdrawn while an interrupt is requested and on a flush)
 read response     the DTCM answers: capture the old 32-bit word of half ``addr[2]`` and its
@@ -394,15 +395,18 @@ write are atomic against the AXI slave, the drain and the scrubber. Once the loc
 granted, the sequence completes even if the uop were flushed (an orphaned sequence unlocks
 instead of writing and holds ``me_stall_o`` until done; the core never flushes an oldest uop in
 ME, and an assertion checks it). An AMO takes five ME cycles without waits. ``wb_noint_o`` is high
-in WB. The AMO waits for an empty store buffer rather than "no entry to this word" so that the
-release ordering of ``.rl`` holds without decoding ``aq``/``rl``.
+in WB. The AMO waits for every older store to be performed (an empty store buffer, whose TCM
+stores are then written, and ``dc_wr_idle_i``, as FENCE) rather than for "no entry to this
+word", so that the release ordering of ``.rl`` holds without decoding ``aq``/``rl``, also
+against a store to AXI memory still held in the D-cache.
 
 LR and SC
 ~~~~~~~~~
 
 LR.W is a load (action READ) from DTCM; its reservation is set when it commits (below). SC.W:
 
-#. ME waits for ``me_oldest_i`` and an empty store buffer (outside a flush cycle).
+#. ME waits for ``me_oldest_i``, an empty store buffer and ``dc_wr_idle_i``, as the AMO (outside
+   a flush cycle).
 #. If the reservation is valid, its granule is the SC's granule and no DMA write into that
    granule is reported in this cycle: ``dtcm_valid_o`` with the write (``we = 1``, ``lock = 0``,
    the four bytes of half ``addr[2]``, ``wdata = {rs2, rs2}``), repeated until granted while

@@ -24,7 +24,7 @@ module ib_lsu_seq_formal
     input logic                live_i,            // free inputs
     input ib_lsu_kind_e        kind_i,
     input logic                oldest_i,
-    input logic                sb_empty_i,
+    input logic                stores_done_i,
     input logic                flush_i,
     input logic                adv_i,
     input logic                half_i,
@@ -64,7 +64,7 @@ module ib_lsu_seq_formal
       .live_i          (live_i),
       .kind_i          (kind_i),
       .oldest_i        (oldest_i),
-      .sb_empty_i      (sb_empty_i),
+      .stores_done_i   (stores_done_i),
       .flush_i         (flush_i),
       .adv_i           (adv_i),
       .half_i          (half_i),

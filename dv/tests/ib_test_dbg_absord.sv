@@ -1,11 +1,10 @@
 // ib_test_dbg_absord: order of abstract memory writes against what follows them (run-control
-// debug chapter, Abstract commands: a write is complete once its store has left the store
-// buffer; the core's later accesses must see it), under the program dbg_absord with the
-// reference-model scoreboard. The AXI memory answers a read ReadLat cycles after its address
-// and B BLat cycles after the last W (slower than the APB round trips between two commands),
-// so a write's store still waits in the D-cache (a write-allocate refill, a dirty victim's
-// write-back, an uncached posted store) when the next command or the resumed program reaches
-// the same address. At each EBREAK halt (DCTRL.EBREAKM):
+// debug chapter, Abstract commands: a write is complete once its store is performed; the
+// core's later accesses must see it), under the program dbg_absord with the reference-model
+// scoreboard. The AXI memory answers a read ReadLat cycles after its address and B BLat cycles
+// after the last W (slower than the APB round trips between two commands), so a write's store
+// waits in the D-cache (a write-allocate refill, a dirty victim's write-back, an uncached
+// posted store) for longer than a command takes. At each EBREAK halt (DCTRL.EBREAKM):
 //  * sync1 (D-cache enabled): for each of eight missing lines a word write, at once a read of
 //    the same word and a read of another word of the line; a write to a missing line of a
 //    set whose ways the program made dirty, the same read back, and reads of the program's
@@ -17,8 +16,8 @@
 // own table of the words written (the initial area, the program's stores, the debugger's
 // writes); every command must end with ERR 0; the program's loads are checked by the
 // scoreboard; the program's exit code 0. The scenario must be reached: at least MinPending
-// same-word reads of each phase start while the write's line read (sync1) or the write's AW
-// (sync2) is less than ReadLat or BLat cycles old (the write then still waits in the cache).
+// writes of each phase, each followed at once by a same-word read, had their line read (sync1)
+// or their AW (sync2) taken while the write command ran (the store waited for the memory).
 class ib_test_dbg_absord extends ib_test_dc_base;
 
   localparam int unsigned ReadLat = 120;
@@ -29,7 +28,7 @@ class ib_test_dbg_absord extends ib_test_dc_base;
   bit [31:0] table_q[bit [31:0]];  // the test's own value of each word written
   longint unsigned ar_cycle[bit [31:0]];  // per line: the cycle of its last AR handshake
   longint unsigned aw_cycle[bit [31:0]];  // per line: the cycle of its last AW handshake
-  int unsigned n_pending[2];  // same-word reads started while the write's transfer was young
+  int unsigned n_pending[2];  // writes whose line read or AW came while the command ran
 
   task watch_bus();
     forever begin
@@ -41,11 +40,12 @@ class ib_test_dbg_absord extends ib_test_dc_base;
     end
   endtask
 
-  // A same-word read of phase ph: counted when the write's transfer is still young.
-  function void note_pending(int unsigned ph, bit [31:0] addr);
+  // A write of phase ph started at cycle t0: counted when its line read (ph 0) or its AW (ph 1)
+  // was taken while the command ran.
+  function void note_pending(int unsigned ph, bit [31:0] addr, longint unsigned t0);
     bit [31:0] line = addr & ~32'h1f;
-    if (ph == 0 && ar_cycle.exists(line) && cycle() < ar_cycle[line] + ReadLat) n_pending[0]++;
-    if (ph == 1 && aw_cycle.exists(line) && cycle() < aw_cycle[line] + BLat) n_pending[1]++;
+    if (ph == 0 && ar_cycle.exists(line) && ar_cycle[line] >= t0) n_pending[0]++;
+    if (ph == 1 && aw_cycle.exists(line) && aw_cycle[line] >= t0) n_pending[1]++;
   endfunction
 
   function new(ib_tb_vifs vifs);
@@ -105,19 +105,22 @@ class ib_test_dbg_absord extends ib_test_dc_base;
   endtask
 
   task sync1();
-    int unsigned        ways = env.cfg.DcacheWays;
-    bit          [31:0] way_bytes = env.cfg.DcacheWays == 0 ? 0 : 32'(env.cfg.DcacheBytes / ways);
-    bit          [31:0] v_line = DcBase + ways * way_bytes;
+    int unsigned ways = env.cfg.DcacheWays;
+    bit [31:0] way_bytes = env.cfg.DcacheWays == 0 ? 0 : 32'(env.cfg.DcacheBytes / ways);
+    bit [31:0] v_line = DcBase + ways * way_bytes;
+    longint unsigned t0;
     for (int unsigned k = 0; k < ways; k++) table_q[DcBase+k*way_bytes] = DcBase + k * way_bytes;
     for (int unsigned k = 0; k < 8; k++) begin
       bit [31:0] line = DcBase + 32'h100 + 32 * k;
+      t0 = cycle();
       wr_word(line + 4 * k, 32'hd1a0_0000 | k, "sync1 missing line");
-      note_pending(0, line + 4 * k);
+      note_pending(0, line + 4 * k, t0);
       rd_word(line + 4 * k, "sync1 same word");
       rd_word(line + 4 * ((k + 3) % 8), "sync1 other word of the line");
     end
+    t0 = cycle();
     wr_word(v_line + 8, 32'hd1b0_0008, "sync1 dirty set");
-    note_pending(0, v_line + 8);
+    note_pending(0, v_line + 8, t0);
     rd_word(v_line + 8, "sync1 dirty set, same word");
     for (int unsigned k = 0; k < ways; k++) rd_word(DcBase + k * way_bytes, "sync1 victim word");
     wr_word(DcBase + 32'h200, 32'hd1c0_0200, "sync1 before the resume");
@@ -125,8 +128,9 @@ class ib_test_dbg_absord extends ib_test_dc_base;
 
   task sync2();
     for (int unsigned k = 0; k < 4; k++) begin
+      longint unsigned t0 = cycle();
       wr_word(DcBase + 32'h400 + 4 * k, 32'hd2a0_0000 | k, "sync2 uncached");
-      note_pending(1, DcBase + 32'h400 + 4 * k);
+      note_pending(1, DcBase + 32'h400 + 4 * k, t0);
       rd_word(DcBase + 32'h400 + 4 * k, "sync2 uncached, same word");
     end
     wr_word(DcBase + 32'h420, 32'hd2c0_0420, "sync2 before the resume");
@@ -161,13 +165,13 @@ class ib_test_dbg_absord extends ib_test_dc_base;
     if (env.failure() != "") return;
     check(code == 0, $sformatf("program exit code %0d", code));
     check(n_pending[0] >= MinPending && n_pending[1] >= MinPending, $sformatf(
-          "same-word reads behind a young write: %0d cached, %0d uncached, fewer than %0d",
+          "writes that waited for the memory: %0d cached, %0d uncached, fewer than %0d",
           n_pending[0],
           n_pending[1],
           MinPending
           ));
     note($sformatf(
-         "same-word reads behind a young write: %0d cached (of 9), %0d uncached (of 4)",
+         "writes that waited for the memory: %0d cached (of 9), %0d uncached (of 4)",
          n_pending[0],
          n_pending[1]
          ));

@@ -346,6 +346,9 @@ module ib_core_be
   logic          [31:0] lsu_wb_mem_wdata;
   logic          [31:0] lsu_wb_mem_rdata;
   logic                 lsu_sb_empty;
+  // Every store of the core performed: the store buffer empty (a drained TCM store is written)
+  // and every store drained to the D-cache written to a unique line or answered on B
+  logic                 stores_done;
   // Privilege and menvcfg cache-block fields (commit: U-mode legality of cache-block operations;
   // LSU: whether they are performed and whether a cbo.inval flushes)
   logic                 lsu_priv_user;
@@ -477,7 +480,7 @@ module ib_core_be
       .lsu_wb_mem_wdata_i     (lsu_wb_mem_wdata),
       .lsu_wb_mem_rdata_i     (lsu_wb_mem_rdata),
       .lsu_wb_bus_err_i       (lsu_wb_bus_err),
-      .sb_empty_i             (lsu_sb_empty),
+      .stores_done_i          (stores_done),
       .csr_rd_valid_i         (csr_rd_valid),
       .csr_rd_addr_i          (me_q[0].uop.csr_addr),
       .csr_rd_write_i         (ib_csr_writes(me_q[0].uop.csr_op, me_q[0].uop.rs1)),
@@ -534,6 +537,9 @@ module ib_core_be
   );
 
   assign lsu_priv_user = (priv_o == PRIV_U);
+  assign stores_done   = lsu_sb_empty && dc_wr_idle_i;
+  // The clock gate needs the store buffer drained only: the D-cache, which performs the drained
+  // stores, stays on the free clock and keeps the core clock running while it holds one.
   assign wfi_idle_o    = lsu_sb_empty && fp_idle;
 
   // ---------------------------------------------------------------------------------------------

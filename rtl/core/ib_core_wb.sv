@@ -52,7 +52,8 @@ module ib_core_wb
     input  logic                      [    31:0]       lsu_wb_mem_wdata_i,
     input  logic                      [    31:0]       lsu_wb_mem_rdata_i,
     input  logic                                       lsu_wb_bus_err_i,
-    input  logic                                       sb_empty_i,
+    // Every store of the core performed (the abstract-command engine's completion)
+    input  logic                                       stores_done_i,
     // CSR read of the CSR instruction in ME slot 0
     input  logic                                       csr_rd_valid_i,
     input  logic                      [    11:0]       csr_rd_addr_i,
@@ -316,7 +317,7 @@ module ib_core_wb
       .csr_we_i     (csr_commit && csr_write && !csr_illegal && (csr_op == CSR_OP_RW)),
       .csr_wr_addr_i(csr_addr),
       .csr_wr_data_i(csr_src),
-      .sb_empty_i   (sb_empty_i)
+      .stores_done_i(stores_done_i)
   );
 
   // ---------------------------------------------------------------------------------------------

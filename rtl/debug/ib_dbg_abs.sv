@@ -8,11 +8,11 @@
 //   each instruction of the sequence without a retirement record and reports its exception
 //   here instead of trapping; the first exception is the command's error (a bus error ERR 4,
 //   any other ERR 3), and from then on the sequence no longer writes the result (its restores
-//   still run). The command is done when every instruction has left WB and the store buffer is
-//   empty.
+//   still run). The command is done when every instruction has left WB and every store of the
+//   core is performed (written to a TCM or a unique D-cache line, or answered on B).
 // Latency: the first instruction is offered in the cycle after the start pulse; one
-//   instruction per decoder take; done one cycle after the last instruction left WB with the
-//   store buffer empty. Figures per command kind: see the run-control debug chapter.
+//   instruction per decoder take; done one cycle after the last instruction left WB with every
+//   store performed. Figures per command kind: see the run-control debug chapter.
 // Handshakes: cmd_i.start and rsp_o.done are one-cycle pulses; insn_valid_o is held until
 //   insn_take_i; wb_valid_i marks a sequence instruction leaving WB (committed or excepted).
 module ib_dbg_abs
@@ -46,8 +46,9 @@ module ib_dbg_abs
     input  logic               csr_we_i,
     input  logic        [11:0] csr_wr_addr_i,
     input  logic        [31:0] csr_wr_data_i,
-    // Store buffer empty: a store of the command has been performed
-    input  logic               sb_empty_i
+    // Every store of the core performed: the store buffer is empty, and the D-cache holds no
+    // drained store (none waits for its replay or in an MSHR) and owes no posted B
+    input  logic               stores_done_i
 );
 
   if (Cfg.IqEntries < 2) begin : g_chk_cfg
@@ -185,7 +186,7 @@ module ib_dbg_abs
   typedef enum logic [1:0] {
     ABS_IDLE,   // no command
     ABS_FEED,   // offering the sequence to the decoder
-    ABS_DRAIN,  // all offered: waiting for WB and the store buffer
+    ABS_DRAIN,  // all offered: waiting for WB and for the stores to be performed
     ABS_DONE    // answer (one cycle)
   } abs_state_e;
 
@@ -207,7 +208,7 @@ module ib_dbg_abs
     unique case (state_q)
       ABS_IDLE:  if (cmd_i.start && halted_i) state_d = ABS_FEED;
       ABS_FEED:  if (fed_last) state_d = ABS_DRAIN;
-      ABS_DRAIN: if ((wb_idx_q > last) && sb_empty_i) state_d = ABS_DONE;
+      ABS_DRAIN: if ((wb_idx_q > last) && stores_done_i) state_d = ABS_DONE;
       default:   state_d = ABS_IDLE;
     endcase
   end
@@ -311,6 +312,10 @@ module ib_dbg_abs
   a_wb_in_command :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    wb_valid_i |-> (state_q inside {ABS_FEED, ABS_DRAIN}));
+  // A command ends only with every store performed: nothing issues between the sequence's last
+  // instruction and the answer, so no store enters the store buffer or drains meanwhile.
+  a_done_performed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_o.done |-> stores_done_i);
   // A command runs only in debug mode.
   a_halted :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (state_q != ABS_IDLE) |-> halted_i);

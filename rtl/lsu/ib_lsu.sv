@@ -292,6 +292,20 @@ module ib_lsu
               || (me_q.kind == LSK_DCOP)
               || ((me_q.kind == LSK_FENCE) && (me_q.op == MEM_FENCE_I));
 
+  // The older stores a sequence waits for (both sequencers). An AMO or SC, on the DTCM or on
+  // the D-cache, starts once every store of the core is performed: the store buffer is empty
+  // (a drained TCM store is written) and the D-cache holds no drained store (waiting for its
+  // replay, or in an MSHR's overlay until the line is written unique) and owes no posted
+  // uncached B (dc_wr_idle_i). So it becomes visible after every store before it (.rl is not
+  // decoded). A device access, a cache-block operation and the FENCE.I clean start on the empty
+  // store buffer: a device access is ordered behind a store the D-cache still holds only by a
+  // FENCE before it; the cache holds a CBO behind an MSHR of its line and the FENCE.I clean
+  // behind any active MSHR.
+  logic me_stores_done;
+
+  assign me_stores_done = sb_empty
+                       && (dc_wr_idle_i || !((me_q.kind == LSK_AMO) || (me_q.kind == LSK_SC)));
+
   ib_lsu_seq #(
       .Cfg(Cfg)
   ) u_seq (
@@ -300,7 +314,7 @@ module ib_lsu
       .live_i          (me_live && !me_dc && !me_pmp_fault),
       .kind_i          (me_q.kind),
       .oldest_i        (me_oldest_i),
-      .sb_empty_i      (sb_empty),
+      .stores_done_i   (me_stores_done),
       .flush_i         (flush_i),
       .adv_i           (me_adv_i),
       .half_i          (me_half),
@@ -361,48 +375,37 @@ module ib_lsu
       .dcop_clear_i  (dc_op_clear_i)
   );
 
-  // An AMO or SC on the D-cache starts once every store of the core is performed: the store
-  // buffer is empty and the D-cache holds no drained store (waiting for its replay, or in an
-  // MSHR's overlay until the line is written unique) and owes no posted uncached B
-  // (dc_wr_idle_i). So it becomes visible after every store before it (.rl is not decoded), as
-  // on the DTCM. A cache-block operation and the FENCE.I clean start on the empty store buffer:
-  // the cache holds them behind an MSHR of their line (CBO) or any active MSHR (FENCE.I clean).
-  logic dq_stores_done;
-
-  assign dq_stores_done = sb_empty
-                       && (dc_wr_idle_i || !((me_q.kind == LSK_AMO) || (me_q.kind == LSK_SC)));
-
   ib_lsu_dcseq #(
       .Cfg(Cfg)
   ) u_dcseq (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .live_i     (me_live && !me_pmp_fault),
-      .dc_i       (me_dc),
-      .op_i       (me_q.cbo_flush ? MEM_CBO_FLUSH : me_q.op),
-      .oldest_i   (me_oldest_i),
-      .sb_empty_i (dq_stores_done),
-      .flush_i    (flush_i),
-      .adv_i      (me_adv_i),
-      .addr_i     (me_q.addr),
-      .amo_op_i   (me_q.amo_op),
-      .src_i      (me_q.wdata),
-      .sc_ok_i    (resv_sc_ok),
-      .dcs_valid_o(dcs_valid_o),
-      .dcs_req_o  (dcs_req_o),
-      .dcs_gnt_i  (dcs_gnt_i),
-      .dcs_done_i (dcs_done_i),
-      .dcs_rsp_i  (dcs_rsp_i),
-      .done_o     (dq_done),
-      .busy_o     (dq_busy),
-      .rdata_o    (dq_rdata),
-      .amo_new_o  (dq_amo_new),
-      .err_o      (dq_err),
-      .sc_fail_o  (dq_sc_fail),
-      .performed_o(dq_performed),
-      .sc_clear_o (dq_sc_clear),
-      .user_i     (data_priv_i == PRIV_U),
-      .noint_o    (dq_noint)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .live_i       (me_live && !me_pmp_fault),
+      .dc_i         (me_dc),
+      .op_i         (me_q.cbo_flush ? MEM_CBO_FLUSH : me_q.op),
+      .oldest_i     (me_oldest_i),
+      .stores_done_i(me_stores_done),
+      .flush_i      (flush_i),
+      .adv_i        (me_adv_i),
+      .addr_i       (me_q.addr),
+      .amo_op_i     (me_q.amo_op),
+      .src_i        (me_q.wdata),
+      .sc_ok_i      (resv_sc_ok),
+      .dcs_valid_o  (dcs_valid_o),
+      .dcs_req_o    (dcs_req_o),
+      .dcs_gnt_i    (dcs_gnt_i),
+      .dcs_done_i   (dcs_done_i),
+      .dcs_rsp_i    (dcs_rsp_i),
+      .done_o       (dq_done),
+      .busy_o       (dq_busy),
+      .rdata_o      (dq_rdata),
+      .amo_new_o    (dq_amo_new),
+      .err_o        (dq_err),
+      .sc_fail_o    (dq_sc_fail),
+      .performed_o  (dq_performed),
+      .sc_clear_o   (dq_sc_clear),
+      .user_i       (data_priv_i == PRIV_U),
+      .noint_o      (dq_noint)
   );
 
   // DMA writes into the granule of the uop in ME (used by LR).

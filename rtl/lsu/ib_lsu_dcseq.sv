@@ -1,11 +1,12 @@
 // ib_lsu_dcseq: ME-stage sequencer of the load-store unit for the D-cache's sequenced port.
 // Function: AMO and SC on AXI memory, the Zicbom cache-block operations on AXI memory
-//   and the D-cache clean of FENCE.I. Starts when the uop in ME is the oldest and the store
-//   buffer is empty; one request on the sequenced port, presented (and presented again after an
-//   answer "again") only while the uop is the oldest, so never while commit may take an
-//   interrupt; then the answer. The cache answers from the lookup: performed, or "again" after
-//   it has started the refill, write-back or walk the operation needs (flushable until asked
-//   again). An SC whose reservation check fails completes at once without a request.
+//   and the D-cache clean of FENCE.I. Starts when the uop in ME is the oldest and the older
+//   stores it waits for are done (stores_done_i); one request on the sequenced port, presented
+//   (and presented again after an answer "again") only while the uop is the oldest, so never
+//   while commit may take an interrupt; then the answer. The cache answers from the lookup:
+//   performed, or "again" after it has started the refill, write-back or walk the operation
+//   needs (flushable until asked again). An SC whose reservation check fails completes at once
+//   without a request.
 // Latency: done the cycle after the cache's answer; an SC without reservation one cycle after
 //   the start.
 // Handshakes: dcs_valid_o/dcs_gnt_i (the request is withdrawn only while the uop is not the
@@ -20,17 +21,17 @@ module ib_lsu_dcseq
     input  logic              clk_i,
     input  logic              rst_ni,
     // Uop in ME
-    input  logic              live_i,       // valid memory uop in ME
-    input  logic              dc_i,         // its action is a D-cache sequence
+    input  logic              live_i,         // valid memory uop in ME
+    input  logic              dc_i,           // its action is a D-cache sequence
     input  ib_mem_op_e        op_i,
     input  logic              oldest_i,
-    input  logic              sb_empty_i,
+    input  logic              stores_done_i,  // older stores done (see ib_lsu)
     input  logic              flush_i,
     input  logic              adv_i,
     input  logic       [31:0] addr_i,
     input  ib_amo_op_e        amo_op_i,
-    input  logic       [31:0] src_i,        // rs2: AMO operand, SC data
-    input  logic              sc_ok_i,      // reservation check of the SC
+    input  logic       [31:0] src_i,          // rs2: AMO operand, SC data
+    input  logic              sc_ok_i,        // reservation check of the SC
     // Sequenced port of the D-cache
     output logic              dcs_valid_o,
     output dcs_req_t          dcs_req_o,
@@ -39,13 +40,13 @@ module ib_lsu_dcseq
     input  dcs_rsp_t          dcs_rsp_i,
     // Results for the uop in ME
     output logic              done_o,
-    output logic              busy_o,       // unflushable and not complete: hold ME
-    output logic       [31:0] rdata_o,      // AMO old word
-    output logic       [31:0] amo_new_o,    // AMO new word
+    output logic              busy_o,         // unflushable and not complete: hold ME
+    output logic       [31:0] rdata_o,        // AMO old word
+    output logic       [31:0] amo_new_o,      // AMO new word
     output logic              err_o,
     output logic              sc_fail_o,
-    output logic              performed_o,  // AMO or SC write granted
-    output logic              sc_clear_o,   // an SC started: clear the reservation
+    output logic              performed_o,    // AMO or SC write granted
+    output logic              sc_clear_o,     // an SC started: clear the reservation
     // Effective privilege of the access (AxPROT[0] of refills and write-backs it causes)
     input  logic              user_i,
     // The request has been granted and not refused: no interrupt may be taken before the uop
@@ -89,7 +90,7 @@ module ib_lsu_dcseq
     endcase
   end
 
-  assign start    = (state_q == DQ_IDLE) && live_i && dc_i && oldest_i && sb_empty_i && !flush_i;
+  assign start    = (state_q == DQ_IDLE) && live_i && dc_i && oldest_i && stores_done_i && !flush_i;
   assign sc_nores = start && (op == DCS_SC) && !sc_ok_i;
   assign req      = (start && !sc_nores) || ((state_q == DQ_REQ) && oldest_i && !flush_i);
   assign gnt      = req && dcs_gnt_i;

@@ -1,10 +1,11 @@
 // ib_lsu_seq: ME-stage sequencer of the load-store unit for device accesses, AMOs and SC.
-// Function: starts when the uop in ME is the oldest and the store buffer is empty. Device access:
-//   one request on the device port (valid/ready), then the response. AMO: locked DTCM read,
-//   compute, DTCM write (lock released); an uncorrectable read releases the lock with a plain
-//   read and reports an error. SC: DTCM write while the reservation check holds, else failure.
-//   After the device request or the locked read, the sequence is not flushable (a flushed one
-//   completes, an AMO unlocks instead of writing, busy_o high) and noint_o is high.
+// Function: starts when the uop in ME is the oldest and the older stores it waits for are done
+//   (stores_done_i). Device access: one request on the device port (valid/ready), then the
+//   response. AMO: locked DTCM read, compute, DTCM write (lock released); an uncorrectable read
+//   releases the lock with a plain read and reports an error. SC: DTCM write while the
+//   reservation check holds, else failure. After the device request or the locked read, the
+//   sequence is not flushable (a flushed one completes, an AMO unlocks instead of writing,
+//   busy_o high) and noint_o is high.
 // Latency: device: done in the cycle of dev_rsp_valid_i; AMO: done four cycles after the start
 //   without waits; SC: done one cycle after the grant or the failed check.
 // Handshakes: DTCM valid/gnt, responses one cycle after a granted read; device valid/ready
@@ -21,7 +22,7 @@ module ib_lsu_seq
     input  logic                        live_i,            // valid memory uop in ME
     input  ib_lsu_kind_e                kind_i,
     input  logic                        oldest_i,          // oldest uncommitted instruction
-    input  logic                        sb_empty_i,
+    input  logic                        stores_done_i,     // older stores done (see ib_lsu)
     input  logic                        flush_i,
     input  logic                        adv_i,             // ME advances
     input  logic                        half_i,            // address bit 2
@@ -109,7 +110,7 @@ module ib_lsu_seq
   logic              err_d;
   logic              new_en;
 
-  assign start = (state_q == SEQ_IDLE) && live_i && oldest_i && sb_empty_i && !flush_i;
+  assign start = (state_q == SEQ_IDLE) && live_i && oldest_i && stores_done_i && !flush_i;
   assign start_dev = start && (kind_i == LSK_DEV);
   assign start_amo = start && (kind_i == LSK_AMO);
   assign start_sc = start && (kind_i == LSK_SC);

@@ -220,7 +220,7 @@ figures.
 | fetch from the AXI device region (non-speculative, one read at a time), straight-line code, random memory latency (ftl / channel) | - | 9.94 / 15.88 cycles per instruction (19.88 / 31.76 per 64-bit block; channel: two 32-bit transfers a block); ftl read speculatively before: 6.09 | `make test-top-<cfg>-axi-ic_spec` |
 | debug halt: registered halt request to halted (typical / worst) | - | 1 / 5 cycles | `make test-top` (`dbg_halt`) |
 | debug resume: registered resume request to the first retirement (typical / worst) | - | 8 / 17 cycles | `make test-top` (`dbg_halt`) |
-| debug abstract command, BUSY high: GPR / CSR / TCM read / TCM write / peripheral read / AXI memory read (hit / miss, ftl) | - | 8 / 14 / 16 / 17 / 19 / 16 / 29 cycles (all but GPR 2 more than while every CSR write refetched: see Known issues) | `make test-top` (`dbg_abs_lat`) |
+| debug abstract command, BUSY high: GPR / CSR / TCM read / TCM write / peripheral read / AXI memory read (hit / miss, ftl) | - | 8 / 14 / 16 / 17 / 19 / 16 / 32 cycles (all but GPR 2 more than while every CSR write refetched: see Known issues) | `make test-top` (`dbg_abs_lat`) |
 | independent FMADD stream beside integer work (ftl) | 1 FMADD per cycle | 1.000 cycles per FMADD (65 cycles for 64, 193 for 192) | `make test-top-ftl-fp_tput-fp_tput` |
 | dependent FMADD chain (ftl) | 1 per FMA latency (5 cycles) | 5.000 cycles per FMADD (slope over 32 and 96) | `make test-top-ftl-fp_tput-fp_tput` |
 | dot product from DTCM, unrolled four ways (ftl) | 0.5 FMADD per cycle | 0.508 FMADD per cycle (slope over 16 and 48 iterations of 8 FLW and 4 FMADD) | `make test-top-ftl-fp_tput-fp_tput` |
