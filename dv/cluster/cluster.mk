@@ -7,7 +7,8 @@
 #   make test-cluster-ftl          one configuration (also test-cluster-channel)
 #   make tb-cluster-ftl            build the simulator only (also tb-cluster-channel)
 #   make test-cluster-ftl-<prog>   one test (programs of CL_TESTS), e.g. test-cluster-ftl-cl_mp
-#                                  (CL_ARGS_<prog>: the test's own run arguments)
+#                                  (CL_ARGS_<prog>, CL_ARGS_<cfg>_<prog>: the test's own run
+#                                  arguments; CL_IMG_<cfg>_<prog>: its images, if not <prog>)
 #   make test-cluster-ls           the bench's validation system (tb_cl_ls, below), both
 #                                  configurations (also -ftl, -channel, -<cfg>-<prog>); not part
 #                                  of make test
@@ -76,6 +77,52 @@ CL_TESTS += $(CL_TTESTS)
 $(foreach p,$(CL_TTESTS),$(eval $(call tb_sw_rules,cl,$(p))))
 $(foreach p,$(CL_TTESTS),$(eval $(TB_SW_DIR)/cl/$(p).elf: $(TB_CASES)/ib_link_cluster.ld))
 
+# Two-core IPC of the FTL kernel (cl_ipc, tb_cluster's ib_cl_ipc_test, +CL_TEST=ipc): the program
+# of the single-core test dc_ftl_ipc (dc_ftl_kernel.c, channel with IB_TB_SMALL_TCM as there)
+# linked once per core by ib_link_cluster_priv.ld: cl_boot_itcm.S at CL_IPC_ORG_<c> in AXI
+# memory copies the code to the core's ITCM, the data, the stack, tohost and tb_result are the
+# core's own in AXI memory (CL_IPC_DATA_<c>, 64 KiB, the single-core layout's size).
+# Images $(TB_SW_DIR)/cl-ipc-<cfg>/c0 and c1 (.vmem, .sym, .dis). The bench runs core 0 alone
+# first (the single-core figure), then both cores after a reset.
+# Reset under traffic (cl_rst_traffic, ib_cl_rst_test, +CL_TEST=rst): the cluster reset asserted
+# at a random cycle of a first run of the program's coherent traffic, then a second run to its
+# end under every check.
+CL_RTESTS := cl_ipc cl_rst_traffic
+CL_XTESTS += $(CL_RTESTS)
+CL_TESTS += $(CL_RTESTS)
+CL_ARGS_cl_rst_traffic := +CL_TEST=rst
+$(eval $(call tb_sw_rules,cl,cl_rst_traffic))
+$(TB_SW_DIR)/cl/cl_rst_traffic.elf: $(TB_CASES)/ib_link_cluster.ld
+
+CL_IPC_ORG_0 := 0x80200000
+CL_IPC_ORG_1 := 0x80240000
+CL_IPC_DATA_0 := 0x80208000
+CL_IPC_DATA_1 := 0x80248000
+CL_IPC_LAYOUT_ftl := -Wl,--defsym=ITCM_ORG=0x0 -Wl,--defsym=ITCM_LEN=0x20000
+CL_IPC_LAYOUT_channel := -Wl,--defsym=ITCM_ORG=0x0 -Wl,--defsym=ITCM_LEN=0x2000 -DIB_TB_SMALL_TCM
+CL_IPC_SRCS := $(TB_CASES)/cl_boot_itcm.S $(TB_CASES)/crt0.S $(TB_CASES)/dc_ftl_kernel.c
+CL_IPC_DEPS := $(CL_IPC_SRCS) $(TB_CASES)/ftl_kernel.c $(TB_CASES)/ib_tb_io.h \
+               $(TB_CASES)/ib_link_cluster_priv.ld
+
+# $(1) config, $(2) core
+define cl_ipc_img_rules
+$(TB_SW_DIR)/cl-ipc-$(1)/c$(2).elf: $(CL_IPC_DEPS)
+	@mkdir -p $$(@D)
+	$(RV_CC) $(RV_CFLAGS) $(RV_LDFLAGS) -T $(TB_CASES)/ib_link_cluster_priv.ld \
+	  $(CL_IPC_LAYOUT_$(1)) -Wl,--defsym=BOOT_ORG=$(CL_IPC_ORG_$(2)) \
+	  -Wl,--defsym=DATA_ORG=$(CL_IPC_DATA_$(2)) -Wl,--defsym=DATA_LEN=0x10000 \
+	  $(CL_IPC_SRCS) -o $$@
+$(TB_SW_DIR)/cl-ipc-$(1)/c$(2).vmem: $(TB_SW_DIR)/cl-ipc-$(1)/c$(2).elf
+	$(RV_PREFIX)objcopy -O verilog $$< $$@
+	$(RV_PREFIX)nm $$< > $$(@:.vmem=.sym)
+	$(RV_PREFIX)objdump -d $$< > $$(@:.vmem=.dis)
+endef
+$(foreach c,$(CL_CONFIGS),$(foreach n,0 1,$(eval $(call cl_ipc_img_rules,$(c),$(n)))))
+$(foreach c,$(CL_CONFIGS),$(eval CL_IMG_$(c)_cl_ipc := $(TB_SW_DIR)/cl-ipc-$(c)/c0.vmem \
+  $(TB_SW_DIR)/cl-ipc-$(c)/c1.vmem))
+$(foreach c,$(CL_CONFIGS),$(eval CL_ARGS_$(c)_cl_ipc := +CL_TEST=ipc \
+  +CL_IMG_DIR=$(abspath $(TB_SW_DIR))/cl-ipc-$(c)))
+
 # Benches: cluster (tb_cluster on ib_cluster, programs of the cl image set) and cluster-ls, the
 # bench's validation system (tb_cl_ls: ib_top_ls in split mode, D-caches off, one shared memory;
 # programs of the cl-uc image set, cl_l2flush left out as the pair has no cluster page).
@@ -116,12 +163,14 @@ endef
 # $(1) bench, $(2) config, $(3) program
 define cl_test_rules
 .PHONY: test-$(1)-$(2)-$(3)
-test-$(1)-$(2)-$(3): $$(CL_SIM_$(1)_$(2)) $(TB_SW_DIR)/$(CL_SW_$(1))/$(3).vmem
+test-$(1)-$(2)-$(3): $$(CL_SIM_$(1)_$(2)) \
+  $(or $(CL_IMG_$(2)_$(3)),$(TB_SW_DIR)/$(CL_SW_$(1))/$(3).vmem)
 	@mkdir -p $(TB_BUILD)/$(1)-$(2)/logs
 	@rm -f $(TB_BUILD)/$(1)-$(2)/logs/$(3).result
 	@cd $(TB_BUILD)/$(1)-$(2) && seed=$$$$(echo $(3) | cksum | cut -c1-6) && \
 	  timeout 1800 ./obj/V$(CL_TOP_$(1)) +PROG=$(3) +SW_DIR=$(abspath $(TB_SW_DIR))/$(CL_SW_$(1)) \
 	  +verilator+seed+$$$$seed +verilator+rand+reset+2 $(CL_RUN_$(1)) $(CL_ARGS_$(3)) \
+	  $(CL_ARGS_$(2)_$(3)) \
 	  > logs/$(3).log 2>&1; rc=$$$$?; \
 	  if [ $$$$rc -eq 0 ] && grep -q '^PASS cl ' logs/$(3).log; then \
 	    echo "PASS $(1)-$(2) $(3)" | tee logs/$(3).result; \

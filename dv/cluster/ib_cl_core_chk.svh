@@ -11,7 +11,10 @@
 // A store to the program's tohost word ends the core's program (exit code
 // value >> 1); stores to tb_result are kept as the program's result words. With irq_obs set (the
 // extended tests), the interrupt request the core's pipeline sees goes to the model each cycle
-// before that cycle's records (ib_ref_set_irq), so that the model accepts the takes.
+// before that cycle's records (ib_ref_set_irq), so that the model accepts the takes. A test
+// whose core has data of its own (priv_size non-zero: [priv_base, priv_base + priv_size) is
+// accessed by this core only) has the model check the values read there against its own
+// memory; those accesses do not go to the coherence checker.
 class ib_cl_core_chk;
 
   int unsigned             core;
@@ -25,13 +28,16 @@ class ib_cl_core_chk;
   bit               [31:0] exit_val;
   longint unsigned         t_done;
   longint unsigned         n_ret;  // records checked
-  longint unsigned         n_axi;  // of them, accesses to AXI memory
+  longint unsigned         n_axi;  // of them, to AXI memory (not the private data)
+  longint unsigned         n_priv;  // of them, to the private data
   bit               [31:0] last_pc;  // pc of the last record checked
   longint unsigned         last_cyc;  // and its cycle
   bit                      failed;
   string                   fail_msg;
   bit                      trace;  // +CL_TRACE: print each access passed to the checker
   bit                      irq_obs;  // report vif.core_irq[core] to the model every cycle
+  bit               [31:0] priv_base;  // private data (none while priv_size is 0)
+  bit               [31:0] priv_size;
 
   function new(int unsigned core, ib_pkg::ib_cfg_t cfg, virtual ib_cl_if vif,
                ib_cl_coh_checker coh);
@@ -71,6 +77,7 @@ class ib_cl_core_chk;
     bit [6:0] op = r.insn[6:0];
     bit [4:0] f5 = r.insn[31:27];
     if (!r.mem_valid || !in_axi_mem(r.mem_addr)) return -1;
+    if (priv_size != 0 && r.mem_addr - priv_base < priv_size) return -1;
     if (r.insn[1:0] == 2'b11 && (op == 7'h0F || op == 7'h73)) return -1;  // CMO, SYSTEM
     if (r.insn[1:0] == 2'b11 && op == 7'h2F) begin
       if (f5 == 5'h02) return int'(ib_cl_coh_checker::EV_LR);
@@ -136,6 +143,10 @@ class ib_cl_core_chk;
     if (res != 0) begin
       fail($sformatf("reference model mismatch, slot %0d: %s", slot, msg));
       return;
+    end
+    if (r.kind == ib_pkg::RET_INSN && r.mem_valid && priv_size != 0 &&
+        r.mem_addr - priv_base < priv_size) begin
+      n_priv++;
     end
     if (kind >= 0) begin
       n_axi++;

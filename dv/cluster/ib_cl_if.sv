@@ -2,7 +2,8 @@
 // and fetch enables driven by the test, both cores' retirement ports (observed inside the
 // cluster, paths in ib_cl_paths.svh), the fault outputs and the bench's own error flags; the
 // interrupt pins driven by the test, and the observation points of the extended tests (each
-// core's interrupt request as its pipeline sees it, its halted state, the snoop handshakes).
+// core's interrupt request as its pipeline sees it, its halted state, the snoop handshakes, the
+// valids of the cluster's outputs).
 interface ib_cl_if (
     input logic clk  // core clock
 );
@@ -39,4 +40,13 @@ interface ib_cl_if (
   logic               [ 1:0] snp_hs;
   // The debug port's core select (dbg_paddr_i[12]) for the APB master of the test
   logic                      dbg_core;
+  // Observed: the valids of the L2's AXI master and of each core's TCM slave port and the
+  // peripheral requests (low in reset: the AXI specification's reset rule, the peripheral
+  // port's timing)
+  logic                      m_awvalid;
+  logic                      m_wvalid;
+  logic                      m_arvalid;
+  logic               [ 1:0] s_bvalid;
+  logic               [ 1:0] s_rvalid;
+  logic               [ 1:0] periph_req;
 endinterface : ib_cl_if

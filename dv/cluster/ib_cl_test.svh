@@ -13,7 +13,8 @@
 // seen. Prints "PASS cl <prog>" or "FAIL cl <prog>: <first failure>". An extended test
 // (ib_cl_xtest) adds its checks through the hooks start_hook (once fetch is enabled), cycle_hook
 // (each cycle after the records are checked) and report_hook (at the end, before the verdict),
-// and allows the fault output while fault_allowed returns 1.
+// and allows the fault output while fault_allowed returns 1. A test with a run of its own (the
+// IPC and reset tests) overrides run and builds it from power_on, release_reset and run_loop.
 class ib_cl_test;
 
   localparam int unsigned MinReads = 10;
@@ -28,8 +29,11 @@ class ib_cl_test;
   ib_cl_core_chk chk[2];
   ib_mem_image img;
   string prog;
+  string sw_dir;
+  int cfg_id;  // the reference model's configuration: 0 ftl, 1 channel
   string errors[$];
   longint unsigned max_cycles = 500_000;
+  bit [1:0] run_mask = 2'b11;  // the cores whose programs run_loop waits for
 
   function new(virtual ib_cl_if vif, ib_axi_pkg::ib_axi_vif axi_vifs[$]);
     this.vif = vif;
@@ -42,6 +46,10 @@ class ib_cl_test;
     init_mem = new();
     coh      = new(init_mem);
     for (int c = 0; c < 2; c++) chk[c] = new(c, cfg, vif, coh);
+    cfg_id = 0;
+`ifdef IB_CFG_CHANNEL
+    cfg_id = 1;
+`endif
   endfunction
 
   virtual task start_hook();
@@ -119,19 +127,34 @@ class ib_cl_test;
     return 1'b1;
   endfunction
 
-  task run();
-    string           sw_dir;
-    int              cfg_id = 0;
+  virtual task run();
     longint unsigned t0;
-    bit              fault_seen = 1'b0;
-`ifdef IB_CFG_CHANNEL
-    cfg_id = 1;
-`endif
     if (!$value$plusargs("PROG=%s", prog)) prog = "";
     if (!$value$plusargs("SW_DIR=%s", sw_dir)) sw_dir = ".";
     void'($value$plusargs("MAX_CYCLES=%d", max_cycles));
-    // Power-on: the resets high for a moment, then asserted, so that the flops with an
-    // asynchronous reset see its falling edge (they start from random values).
+    power_on();
+    mem_setup();
+    foreach (mem[i]) mem[i].run();
+    if (prog == "") fail("no program (+PROG=<name>)");
+    else if (load_image(sw_dir)) begin
+      vif.boot_addr = '{img.sym("_start"), img.sym("_start")};
+      for (int c = 0; c < 2; c++) begin
+        chk[c].model_load(cfg_id, img.sym("_start"), vif.hart_id + c, img);
+      end
+    end
+    release_reset(20, 2'b11, t0);
+    start_hook();
+    run_loop(t0);
+    // Whatever is still deferred is decided now.
+    repeat (DeferDrain) @(negedge vif.clk);
+    coh.process(vif.cycle + ib_cl_coh_checker::DeferCycles);
+    if (errors.size() == 0) report();
+    finish();
+  endtask
+
+  // Power-on: the resets high for a moment, then asserted, so that the flops with an
+  // asynchronous reset see its falling edge (they start from random values).
+  task power_on();
     vif.rst_n     = 1'b1;
     vif.dbg_rst_n = 1'b1;
     vif.wdt_rst_n = 1'b1;
@@ -142,24 +165,27 @@ class ib_cl_test;
     vif.fetch_enable = 2'b00;
     vif.hart_id      = 32'h0;
     vif.boot_addr    = '{default: 32'h0};
-    mem_setup();
-    foreach (mem[i]) mem[i].run();
-    if (prog == "") fail("no program (+PROG=<name>)");
-    else if (load_image(sw_dir)) begin
-      vif.boot_addr = '{img.sym("_start"), img.sym("_start")};
-      for (int c = 0; c < 2; c++) begin
-        chk[c].model_load(cfg_id, img.sym("_start"), vif.hart_id + c, img);
-      end
-    end
-    repeat (20) @(posedge vif.clk);
+  endtask
+
+  // Holds the resets for hold cycles, releases them, and after 8 cycles enables the fetch of
+  // the cores in fetch (unless a check failed); t0 is that cycle.
+  task release_reset(int unsigned hold, bit [1:0] fetch, output longint unsigned t0);
+    repeat (hold) @(posedge vif.clk);
     vif.rst_n     <= 1'b1;
     vif.dbg_rst_n <= 1'b1;
     vif.wdt_rst_n <= 1'b1;
     repeat (8) @(posedge vif.clk);
-    if (errors.size() == 0) vif.fetch_enable <= 2'b11;
+    if (errors.size() == 0) vif.fetch_enable <= fetch;
     t0 = vif.cycle;
-    start_hook();
-    while (errors.size() == 0 && !(chk[0].done && chk[1].done)) begin
+  endtask
+
+  // Checks both cores' records each cycle (at the falling edge) until the programs of the cores
+  // in run_mask have stored to tohost, a check failed, max_cycles passed since t0 or, with stop
+  // non-zero, the cycle stop is reached.
+  task run_loop(longint unsigned t0, longint unsigned stop = 0);
+    while (errors.size() == 0 && !((chk[0].done || !run_mask[0]) &&
+                                   (chk[1].done || !run_mask[1]))) begin
+      if (stop != 0 && vif.cycle >= stop) break;
       @(negedge vif.clk);
       chk[0].sample();
       chk[1].sample();
@@ -204,11 +230,6 @@ class ib_cl_test;
              ));
       end
     end
-    // Whatever is still deferred is decided now.
-    repeat (DeferDrain) @(negedge vif.clk);
-    coh.process(vif.cycle + ib_cl_coh_checker::DeferCycles);
-    if (errors.size() == 0) report();
-    finish();
   endtask
 
   function void report();

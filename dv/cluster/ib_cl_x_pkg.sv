@@ -1,7 +1,8 @@
 // ib_cl_x_pkg: the extended test of the two-core cluster bench (tb_cluster) and its checkers:
 // the bench's counts of AXI and snoop events, the cluster page model (registers, timer, software
 // interrupts, counters), the external interrupt pulses and the halt-group sequence over the
-// debug APB port, the measurement monitor of the cluster targets and the bus error checker.
+// debug APB port, the measurement monitor of the cluster targets and the bus error checker; the
+// two-core IPC test and the reset under traffic.
 // Written from the cluster chapter, the L2 chapter, the interrupt chapter and
 // the debug chapter.
 package ib_cl_x_pkg;
@@ -15,5 +16,7 @@ package ib_cl_x_pkg;
   `include "ib_cl_perf_mon.svh"
   `include "ib_cl_err_chk.svh"
   `include "ib_cl_xtest.svh"
+  `include "ib_cl_ipc_test.svh"
+  `include "ib_cl_rst_test.svh"
 
 endpackage : ib_cl_x_pkg

@@ -9,8 +9,8 @@
 // test's APB master (ib_apb_driver on an ib_apb_if, dbg_paddr_i[12] from cl_if.dbg_core; idle
 // unless the program asks for a debug sequence). Both cores' retirement ports, interrupt
 // requests, debug-mode states and the L2's snoop handshakes are observed at the paths of
-// ib_cl_paths.svh. The test (ib_cl_xtest, the base test ib_cl_test with the extended checks)
-// runs the program given by +PROG.
+// ib_cl_paths.svh. The test (ib_cl_xtest, the base test ib_cl_test with the extended checks;
+// ib_cl_ipc_test or ib_cl_rst_test by +CL_TEST) runs the program given by +PROG.
 `include "ib_cl_paths.svh"
 
 module tb_cluster;
@@ -181,7 +181,7 @@ module tb_cluster;
       .s_axi_wready_o (),
       .s_axi_bid_o    (),
       .s_axi_bresp_o  (),
-      .s_axi_bvalid_o (),
+      .s_axi_bvalid_o (cl_if.s_bvalid),
       .s_axi_bready_i ('1),
       .s_axi_arid_i   ('0),
       .s_axi_araddr_i ('0),
@@ -198,7 +198,7 @@ module tb_cluster;
       .s_axi_rdata_o  (),
       .s_axi_rresp_o  (),
       .s_axi_rlast_o  (),
-      .s_axi_rvalid_o (),
+      .s_axi_rvalid_o (cl_if.s_rvalid),
       .s_axi_rready_i ('1),
       .periph_req_o   (periph_req),
       .periph_we_o    (),
@@ -281,6 +281,10 @@ module tb_cluster;
   assign cl_if.core_irq[1] = `IB_CL_CORE_IRQ(1);
   assign cl_if.halted      = `IB_CL_HALTED;
   assign cl_if.snp_hs      = `IB_CL_SNP_VALID & `IB_CL_SNP_READY;
+  assign cl_if.m_awvalid   = axi_m_if.awvalid;
+  assign cl_if.m_wvalid    = axi_m_if.wvalid;
+  assign cl_if.m_arvalid   = axi_m_if.arvalid;
+  assign cl_if.periph_req  = periph_req;
 
   // D-side coherent channels, snoops and L1 events of both cores for the measurement monitor
   // and the bus error checker.
@@ -317,11 +321,27 @@ module tb_cluster;
     cl_if.asserts_on = ib_cl_assert_on() != 0;
   end
 
+  // The test: ib_cl_xtest, or with +CL_TEST=ipc the two-core IPC test (ib_cl_ipc_test), with
+  // +CL_TEST=rst the reset under traffic (ib_cl_rst_test).
   initial begin
-    ib_axi_pkg::ib_axi_vif   vifs [$];
-    ib_cl_x_pkg::ib_cl_xtest test;
+    ib_axi_pkg::ib_axi_vif      vifs     [$];
+    ib_cl_pkg::ib_cl_test       test;
+    ib_cl_x_pkg::ib_cl_xtest    xtest;
+    ib_cl_x_pkg::ib_cl_ipc_test ipc_test;
+    ib_cl_x_pkg::ib_cl_rst_test rst_test;
+    string                      kind;
     vifs.push_back(axi_m_if);
-    test = new(cl_if, vifs, axi_m_if, apb_if, mon_if);
+    if (!$value$plusargs("CL_TEST=%s", kind)) kind = "";
+    if (kind == "ipc") begin
+      ipc_test = new(cl_if, vifs, mon_if);
+      test     = ipc_test;
+    end else if (kind == "rst") begin
+      rst_test = new(cl_if, vifs);
+      test     = rst_test;
+    end else begin
+      xtest = new(cl_if, vifs, axi_m_if, apb_if, mon_if);
+      test  = xtest;
+    end
     test.run();
   end
 
