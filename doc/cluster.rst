@@ -19,8 +19,9 @@ and a smoke test (``make test-cluster-smoke``). What the bench does not simulate
 :doc:`known_issues` (Two-core cluster), with the cluster's other limits. Of the figures of the
 architecture's cluster section the L2 hit latency is met (9 cycles, target 14), the upgrade
 latency is met in ftl and missed in channel (35 and 44 cycles, target 40), streaming is missed
-(10.47 and 20.59 cycles per line, targets 4 and 8), the two-core IPC is not measured
-(Verification below).
+(10.47 and 20.59 cycles per line, targets 4 and 8), the two-core IPC is met (each core at
+100.0 % of the single-core figure in ftl, 100.0 and 99.9 % in channel, target 90 %;
+Verification below).
 
 Structure
 ---------
@@ -339,9 +340,13 @@ record, the cluster collector's NMI taken by core 0, ``fault_o`` high until the 
 ``FAULT_CAUSE``), a single-bit and a double-bit data error injected through ``L2INJ``
 (``cl_l2inj``: corrected with the right value and scrubbed, then a precise load access fault;
 the records and counters of the cluster collector), a single-bit tag error injected through
-``L2INJ`` (``cl_l2tag``: corrected, the row rewritten, the record of the line's set).
+``L2INJ`` (``cl_l2tag``: corrected, the row rewritten, the record of the line's set). Two
+programs have a test class of their own: the two-core IPC (``cl_ipc``) and the reset under
+traffic (``cl_rst_traffic``), below.
 
-Results (``make test-cluster``): the twenty-one programs pass in both configurations but
+Results (``make test-cluster``, run before ``cl_ipc`` and ``cl_rst_traffic`` were added; with
+them only these two and ``cl_mp`` were run, in both configurations, and pass): the twenty-one
+programs pass in both configurations but
 ``cl_stream`` (both) and ``cl_upg`` (channel), which miss their targets and are listed known
 failing (39 of 42 runs pass), with no model mismatch, coherence violation or unresolved load.
 Figures of these runs (ftl,
@@ -375,13 +380,16 @@ L1 miss hitting in the L2 to its   14 cycles   9 (16 per core; 7     9 (7 from t
 critical word (``cl_l2lat``)                   from the request's    handshake)
                                                handshake to the
                                                critical beat)
-store to a line Modified in the    40 cycles   35 (34 from the       43, missed (42)
-other core (``cl_upg``)                        handshake)
+store to a line Modified in the    40 cycles   35 (34 from the       44, missed (31 of
+other core (``cl_upg``)                        handshake)            32 stores 43, 42
+                                                                     from the handshake)
 streaming of L2 hits to both       4 / 8       10.47, missed         20.59, missed
 cores (``cl_stream``), cycles per
 line per core
-two cores running dc_ftl_ipc       90 % of     not measured          not measured
-                                   one core
+two cores running dc_ftl_ipc       90 % of     1.482 and 1.482,      0.774 and 0.774,
+with private data through the L2   one core    100.0 % of one core   100.0 and 99.9 % of
+(``cl_ipc``), IPC per core                     (1.482; no L1 miss    one core (0.774; 267
+                                               in the kernel)        L1 misses per core)
 =================================  ==========  ====================  ====================
 
 The retirement trace of ``cl_l2lat`` shows 15.80 cycles per dependent load that hits in the L2
@@ -394,6 +402,30 @@ beat (16 in ftl, 32 in channel) and as many in the cores' own collectors (8 and 
 after it until the handler clears it; ``cl_l2inj`` the corrected and the uncorrected record;
 ``cl_l2tag`` one corrected record, none after the row's rewrite.
 
+The two-core IPC (``make test-cluster-ftl-cl_ipc``, ``-channel-cl_ipc``; both pass): each core
+runs its own image of ``dc_ftl_kernel``, the program of the single-core test ``dc_ftl_ipc``, with
+its code copied into its ITCM and its data, stack and result words in a region of AXI memory of
+its own, the memory behind the L2 at a fixed latency of 20 cycles. The single-core figure is
+measured by the same bench in the same build first, core 0 alone with core 1's fetch disabled;
+after a reset both cores run at once. Each figure comes from the core's retirement records
+between its two ``mcycle`` reads around the kernel (the program's ``minstret`` and ``mcycle``
+deltas agree: 2 instructions more, the same cycles). ftl: 54,501 instructions in 36,779 cycles
+alone (IPC 1.482, as ``make test-top-ftl-dc_ftl_ipc``), 36,779 cycles for each core with both
+running; the kernel's data stay in the 32 KiB D-cache, so the window has no L1 miss and the
+figure does not load the L2. channel: 6,521 instructions in 8,421 cycles alone (IPC 0.774,
+against 0.519 of ``make test-top-channel-dc_ftl_ipc``, whose misses go to memory), 8,422 and
+8,426 cycles with both running, 267 D-side L1 misses per core in the window.
+
+Reset under traffic (``make test-cluster-ftl-cl_rst_traffic``, ``-channel-cl_rst_traffic``; both
+pass): both cores run ``cl_rst_traffic`` (AMOs, loads and stores on shared, false-shared and
+private lines, L1 and L2 misses with dirty victims); ``rst_ni`` is asserted at a random cycle
+and point of the clock period while bursts are outstanding on the L2's master and held, the
+image is reloaded, and the second run must pass every check of the bench; from the assertion to
+8 cycles after the release the valids of the cluster's AXI ports, the peripheral requests and
+the fault outputs must be 0. ftl: asserted 7,964 cycles after the fetch enable plus 922 ps,
+held 24 cycles, with 147 bursts accepted and 1 outstanding; channel: 6,709 cycles plus 523 ps,
+held 33, 129 accepted and 2 outstanding; the second runs end at cycles 60,411 and 81,798.
+
 Not simulated: a double-bit tag error, the L2's AXI timeouts, ``CLNMI`` naming core 1, NMIs
-from the pins, DMA through the TCM slave ports, reset under traffic, the two-core IPC and the
-rest listed in :doc:`known_issues`.
+from the pins, DMA through the TCM slave ports, a reset of the debug or watchdog domain under
+traffic and the rest listed in :doc:`known_issues`.

@@ -272,9 +272,8 @@ Features not built
   LR/SC, fences, D-cache and L2 evictions and L2 flushes, bus errors of the L2's line reads and
   of a write-back, the L2's data and tag error injection; the rest of its behaviour (below) is not
   simulated. Of the cluster targets the L2 hit (9 cycles, within 14) and the upgrade (35 in
-  ftl, within 40; 43 in channel, missed) are measured, streaming is measured and missed (above),
-  and the two-core IPC of dc_ftl_ipc is not measured (no cluster build of the kernel with
-  private data per core).
+  ftl, within 40; 44 in channel, missed) are measured, streaming is measured and missed (above),
+  and the two-core IPC of dc_ftl_ipc is measured and met (``cl_ipc``, Two-core cluster below).
 
 * Formal proofs of the I-cache's and the D-cache's control.
 * The layout (``make pnr``) is not part of CI; CI runs lint, elab, test, coverage, formal and
@@ -890,7 +889,8 @@ Two-core cluster
   ``L2INJ.AXI_TIMEOUT`` and AXI timeouts, errors on
   NoSnoop accesses, on a committed store's refill and on instruction fills, a double error on
   a dirty L2 line, ``CLNMI`` set to core 1, a second NMI while one is handled, NMIs from the
-  pins, DMA into the TCMs, reset under traffic, a compare or ``MTIME`` above 32 bits with a
+  pins, DMA into the TCMs, a reset of the debug or watchdog domain under traffic, a compare or
+  ``MTIME`` above 32 bits with a
   take, ``HALTSTS``'s pending-request bits, halt-on-reset and single step in the cluster. The
   bus-error rule of the bench (``ib_cl_err_chk``) allows a load access fault only inside the
   program's error windows and needs one for every load there; the reference model, with its
@@ -903,6 +903,26 @@ Two-core cluster
   maintenance one). The chapter defines no way mask or partition of the L2. The cluster page's
   model allows 8 cycles between an access and its record and 8 cycles from a register to a
   core's interrupt input, so a delay of that size is not detected.
+* Cluster two-core IPC (``make test-cluster-ftl-cl_ipc``, ``-channel-cl_ipc``, both pass; 1.482
+  for each core against 1.482 alone in ftl, 0.774 and 0.774 against 0.774 in channel, target
+  90 %): in ftl the kernel's data (about 19 KiB) stay in the 32 KiB D-cache, so the measured
+  window has no L1 miss and the figure does not load the L2 at all; in channel each core makes
+  267 D-side L1 misses in the window, answered by the L2 (its 32 KiB hold both cores' data).
+  The memory behind the L2 runs at a fixed latency of 20 cycles without backpressure (the
+  single-core test's setting); one seed per configuration; the single-core figure is core 0's
+  (core 1 alone is not run).
+* Cluster reset under traffic (``make test-cluster-ftl-cl_rst_traffic``,
+  ``-channel-cl_rst_traffic``, both pass): one reset per run, of ``rst_ni`` only (the debug and
+  watchdog resets stay high), at one random point per configuration in ``make test-cluster`` (one
+  seed each; seeds 11, 23 and 37 were also run by hand on the built simulators, both
+  configurations, and pass, resets 3,965 to 10,667 cycles after the fetch enable, held 8 to 28
+  cycles). The simulator is two-state, so an unknown value cannot appear: the outputs are checked
+  for their reset value (0) instead, and only the valids of the AXI ports, the peripheral requests
+  and the fault outputs (the readies, the debug port and the payloads are not checked); neither
+  this check nor the IPC bound was validated by a planted fault. The memory model drops every
+  burst in flight at the reset (a system reset of the slave too); a slave that keeps answering
+  across the cluster's reset is not modelled. Run 1's coherence events of its last 64 cycles are
+  dropped undecided at the reset.
 * Cluster: an abstract memory write of the debug unit is complete (BUSY low) once its store has
   left the store buffer, as in ``ib_top``; a store the D-cache then holds in an MSHR is visible
   to the other core only once the MSHR has written its line, so a read of that line through the

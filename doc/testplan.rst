@@ -1104,8 +1104,11 @@ Verification and sign-off requirements
      - run
    * - Reset under traffic
      - ``reset_traffic`` (core reset during a random program and random DMA traffic, with
-       bursts queued across the reset); ``axi-ic_reset`` (line fills outstanding)
-     - program and DMA complete under both scoreboards
+       bursts queued across the reset); ``axi-ic_reset`` (line fills outstanding);
+       ``cl_rst_traffic`` (cluster reset during coherent traffic of both cores, bursts
+       outstanding on the L2's master)
+     - program and DMA complete under both scoreboards; in the cluster the second run under
+       both models and the coherence checker, the valids and fault outputs 0 in the reset
      - run
    * - Backpressure and errors
      - ``reset_traffic``, ``axi_load``, ``prog:periph``, agents self-test

@@ -1151,7 +1151,38 @@ Checks:
   records of the L2's read errors and its ``CNT_UNCORRECTED``, both the lines times the beats
   of a line read (one event per R beat, :doc:`l2`). After a B answered with an error, ``fault_o``
   may be high (the base test otherwise fails on it), must have risen and must be low at the end,
-  and core 0 (``CLNMI`` 0) must take the program's number of NMIs, core 1 none.
+  and core 0 (``CLNMI`` 0) must take the program's number of NMIs, core 1 none;
+* ``ib_cl_ipc_test`` (``cl_ipc``, run argument ``+CL_TEST=ipc``), the architecture's two-core
+  IPC target: each core runs its own image of ``dc_ftl_kernel``, the program of the single-core
+  test ``dc_ftl_ipc`` (built by ``cluster.mk`` per configuration and core with
+  ``ib_link_cluster_priv.ld``: ``cl_boot_itcm.S`` copies the code into the core's ITCM, data,
+  stack, tohost and ``tb_result`` lie in the core's own 96 KiB region of AXI memory, core 0 from
+  0x8020_0000, core 1 from 0x8024_0000), with the memory behind the L2 at a fixed read latency
+  of 20 cycles and always ready, as the single-core test's data master. Run 1: core 0 alone
+  (core 1's fetch disabled): the single-core figure, measured by this bench in the same build.
+  Every reset asserted, the images reloaded, run 2: both cores at once. A core's IPC is the
+  instructions retired after the record of the kernel's first ``mcycle`` read up to and
+  including the second, over the cycles between those two records (its retirement port); the
+  program's own ``minstret`` and ``mcycle`` deltas must agree (8 instructions, 1 % of the
+  cycles). The core checkers take the core's region as its own: the model checks every value
+  read there against its own memory (no value is adopted) and those accesses do not go to the
+  coherence checker. Passes when both programs pass their CRC checks, the kernel retires as
+  many instructions in all three windows, run 2's two windows overlap by at least 75 % of
+  each, and each core's IPC in run 2 is at least 90 % of run 1's; the D-side L1 misses (MSHR
+  allocations) in each window are reported;
+* ``ib_cl_rst_test`` (``cl_rst_traffic``, ``+CL_TEST=rst``), reset under traffic: the program
+  runs under the base test's checks until a random cycle 2,000 to 12,000 cycles after the fetch
+  enable (from the run's seed), then up to 2,000 cycles more until a burst is outstanding on the
+  L2's master (none fails the test; both programs must still be running); ``rst_ni`` is then
+  asserted at a random point of the clock period, the fetch enables dropped, and held for 8 to
+  40 rising edges (the debug and watchdog resets stay high). The memory model drops the bursts
+  in flight (its reset rule); while the reset holds, the AXI memory is cleared and the image
+  reloaded, and the coherence checker, both core checkers and both models start anew. From the
+  first falling edge after the assertion to the fetch enable 8 cycles after the release the
+  L2 master's AWVALID, WVALID and ARVALID, both TCM slave ports' BVALID and RVALID, the
+  peripheral requests and ``fault_o``, ``safe_state_o``, ``reset_req_o`` must be 0. The second
+  run must pass every check of the base test. ``ib_axi_sva`` on the L2's master (its counts
+  cleared by the reset, its properties disabled in it) runs across the reset.
 
 Programs (``dv/tests/cases/cl_*.S``, macros in ``cl_asm.h``: role, pseudo-random pauses,
 a barrier of both cores on an AMO counter):
@@ -1251,6 +1282,18 @@ cl_l2tag        from core 0's ITCM: ``L2INJ.TAG_ARM`` with one flipped bit, a lo
                 times); at least one record, each ICACHE, ECC_SINGLE, corrected, of the line's
                 set, ``CNT_CORRECTED`` equal to them, no other count or cause; a third load
                 adds no record
+cl_ipc          the images of ``dc_ftl_kernel`` (``ftl_kernel.c``: hashed LBA lookups in a mapping
+                table, allocation bitmap, descriptors, CRC-32 by slicing with Zbb and Zbkb; 256
+                requests, 32 in channel), one per core with its own data, code in the ITCM;
+                the CRCs checked against a bitwise CRC-32 after the measured kernel; no
+                ``cl_asm.h``
+cl_rst_traffic  N = 240 turns per core: ``amoadd.w`` on a shared counter, a load of the other
+                core's line and a store to its own, a store to its word of a false-shared line,
+                and on the next of its 12 private lines 32 KiB apart (one L1 set and one set of
+                one L2 bank, more lines than ways: L1 misses, L2 misses with dirty victims) a
+                store, its load back (check 1) and ``amoadd.w`` on the line's count; after a
+                barrier the counter 2 * N, the other core's last value, each private count
+                N / 12 (checks 2 to 4)
 ==============  ===================================================================================
 
 The bench's own validation, ``tb_cl_ls`` (``make test-cluster-ls``, not part of ``make test``):
@@ -1271,7 +1314,21 @@ unresolved load, and seven that break one rule (read-read, write-read, read-writ
 reading its own older store, two AMOs reading one store, a store between a paired LR and SC, a
 value never stored, a value stored only later) must each fail.
 
-What was run on this source: ``make test-cluster-ftl`` and ``make test-cluster-channel`` (the
+``cl_ipc`` and ``cl_rst_traffic`` were run by their own targets in both configurations
+(``make test-cluster-ftl-cl_ipc``, ``-channel-cl_ipc``, ``-ftl-cl_rst_traffic``,
+``-channel-cl_rst_traffic``), with ``cl_mp`` in both as the check that the base test's split into
+``power_on``, ``release_reset`` and ``run_loop`` left the other tests' runs unchanged; all six
+pass (``cl_mp`` in 30 839 and 33 791 cycles, the figures below). ``cl_ipc``: core 0 alone 54,501
+instructions in 36,779 cycles in ftl (IPC 1.482), 6,521 in 8,421 in channel (0.774); both cores at
+once 36,779 and 36,779 cycles in ftl (100.0 %), 8,422 and 8,426 in channel (100.0 and 99.9 %); no
+D-side L1 miss in the window in ftl, 267 per core in channel; the program's counters 2
+instructions more than the window, the same cycles. ``cl_rst_traffic``: the reset 7,964 cycles
+after the fetch enable plus 922 ps (ftl), 6,709 plus 523 ps (channel), held 24 and 33 cycles, with
+1 and 2 bursts outstanding on the L2's master (147 and 129 accepted before it); the second run's
+programs end at cycles 60,411 and 81,798 (11,397 and 11,009 records of core 0 checked by its
+model), no coherence violation, no unresolved load. The rest of this paragraph is of the run
+before these two programs:
+``make test-cluster-ftl`` and ``make test-cluster-channel`` (the
 runs of ``make test-cluster``; ``cl_l2tag`` by its own targets after them): 39 passed, 0 failed,
 3 known failing (``cl_stream`` in both
 configurations, ``cl_upg`` in channel; :doc:`known_issues`, failing tests), the fourteen
@@ -1313,8 +1370,8 @@ checks); DMA through the TCM slave ports, NMIs from the pins, ``CLNMI`` naming c
 and single step, a timer
 compare or ``MTIME`` above 32 bits with a take, ``HALTSTS``'s pending-request bits; the
 counters ``L2CNT_LOOKUP``, ``L2CNT_HIT`` and ``L2CNT_BINV`` beyond their relations and
-``L2CNT_VICTWB`` beyond an upper bound; dc_ftl_ipc on two cores (the cluster section's IPC
-target); reset under traffic; a double-bit tag error and the L2's AXI timeouts; bus errors on
+``L2CNT_VICTWB`` beyond an upper bound; a reset of the debug or watchdog domain under traffic;
+a double-bit tag error and the L2's AXI timeouts; bus errors on
 NoSnoop accesses, instruction fills and a committed store's refill. Two faults planted in a copy of
 ``ib_cluster_regs`` (ftl) were caught: MTIP 16 counts late (``cl_tmsip``: the page model's
 "MTIP low" at cycle 2,436) and ``L2CNT_SNOOP`` counting back-invalidations (``cl_l2ctl``: its

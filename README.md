@@ -154,9 +154,9 @@ Built and tested as a unit, not yet in a top (Known issues):
   accesses, the timer and MSIP, pin interrupts during coherent traffic, L2 control and
   counters, halt groups over the debug APB port, bus errors of the L2's line reads and
   write-backs, the L2's data and single-bit tag error injection, the cluster collector's log and
-  NMI; not AXI timeouts, DMA or reset under traffic) and a smoke test
+  NMI, a cluster reset under traffic; not AXI timeouts or DMA) and a smoke test
   (`make test-cluster-smoke`). Cluster targets: L2 hit and upgrade latency measured (the
-  upgrade missed in channel), streaming missed, two-core IPC not measured (table below).
+  upgrade missed in channel), streaming missed, two-core IPC met (table below).
 
 What is not built yet is listed under Known issues below.
 
@@ -234,7 +234,7 @@ figures.
 | cluster: L1 D-cache miss that hits in the L2, from the miss to the critical word answered to the core (ftl / channel) | <= 14 cycles | 9 / 9 (7 / 7 from the coherent request's handshake to the critical beat), 16 per core | `make test-cluster-ftl-cl_l2lat`, `-channel-cl_l2lat` |
 | cluster: store to a line Modified in the other core, from its L1 miss to the answer that makes the line unique (ftl / channel) | <= 40 cycles | 35 / missed: 44 (31 of 32 stores 43; known issue), 16 per core | `make test-cluster-ftl-cl_upg`, `-channel-cl_upg` |
 | cluster: both cores streaming L2 hits, cycles per line per core (ftl / channel) | 4 / 8 | missed: 10.47 / 20.59 (each L1 keeps at most its MSHRs' requests outstanding; known issue) | `make test-cluster-ftl-cl_stream`, `-channel-cl_stream` |
-| cluster: two cores running dc_ftl_ipc with private data through the L2 | >= 90 % of one core | not measured | - |
+| cluster: two cores running dc_ftl_ipc with private data through the L2, IPC per core against one core alone in the same bench (ftl / channel) | >= 90 % of one core | 100.0 % and 100.0 % (1.482 of 1.482; no L1 miss in the kernel) / 100.0 % and 99.9 % (0.774 of 0.774; 267 L1 misses per core) | `make test-cluster-ftl-cl_ipc`, `-channel-cl_ipc` |
 | L2 unit bench (`ib_l2` alone): two L1 agents with MESI reference caches on few and many lines, AXI slave with reordering, SLVERR and a per-ID exclusive monitor, flush by address and whole (ftl / channel) | no mismatch | 88 of 88 runs pass: seeds 1 to 3 per random mode and configuration and one run from a random initial state each (3,000 operations per core: 1,663 to 2,351 / 1,750 to 1,927 checked fills a run, 20,000 to 31,000 cycles), the directed flush, exclusive-pair and victim-selection modes, 34 short runs from random initial states per configuration | `make test-l2` |
 | FP unit alone, before placement (ftl) | 425 MHz | 17,915 cells (2,213.9 um2); setup slack +351.7 ps from inputs, +1058.2 ps register to register, +493.3 ps to outputs (WC); hold +30.8 ps (BC); with the former unit port budget, not run with the present one | `make synth-unit IB_UNIT=ib_fpu` |
 | EX stage, CSR file, debug triggers and decode/issue alone, before placement, with the unit port budgets (channel) | 425 MHz, every port within its budget | met: `ib_ex_stage` worst +47.8 ps (the load/store trigger results into their register; the WB result into the multiplier +423.1 ps), `ib_csr` +6.4 ps (`instret_i` into `minstret`), `ib_dbg_trig` +126.4 ps, `ib_idu` +25.4 ps (the issue event behind `ex_ready_i`; the take 192 ps after it, due at 83 %) (WC); the LSU's feed-through ports behind them missed (doc/known_issues.rst) | `make synth-unit IB_UNIT=<unit> IB_CFG=channel` |
@@ -305,7 +305,7 @@ chain), not for the rest of the core's; both caches speak the
 coherent L1 interface (the D-cache with the MESI states), and the two-core cluster is built and
 run by its bench (`make test-cluster`), where streaming of L2 hits (10.47 / 20.59 cycles per
 line, targets 4 / 8) and, in channel, the upgrade latency (44 cycles, target 40) miss their
-targets (`cl_stream`, `cl_upg`, known failing) and the two-core IPC is not measured;
+targets (`cl_stream`, `cl_upg`, known failing) and the two-core IPC meets its (`cl_ipc`);
 in split mode each port set runs under its own environment (`ls_split_*`); one planted fault
 (M05) is waived; an interrupt waits for the B of an SC's or AMO's exclusive write on
 non-cacheable AXI memory (33 cycles with B 10 cycles after the last W: `irq_dc_xlat`, known
