@@ -137,6 +137,14 @@ ME with the miss's answer and requests in EX in that cycle), the new read is loo
 in the next cycle; otherwise it is not answered from its lookup but waits in a second register
 and is looked up again after the first one's answer, so answers stay in order.
 
+The read port has two early terms beside ``dc_valid_i`` (the LSU's ``dc_spec_o`` and
+``dc_row_addr_o``, cache ports ``rd_spec_i`` and ``rd_row_addr_i``). ``dc_valid_i`` of an EX read
+is high only in the cycle EX advances, which comes late from the stall network. ``rd_spec_i``
+is the same request without the EX advance (implied by ``dc_valid_i``) and ``rd_row_addr_i`` its
+set index and 64-bit row (address bits up to the set index, from the LSU's narrow add of the low
+address bits, ahead of the full address in ``dc_req_i``). The arrays read the request's set on
+``rd_spec_i`` and the grant; the lookup takes it only with ``dc_valid_i`` (*Pipeline*, L0).
+
 PMP: the LSU checks a read in ME (registered match vector), after its request in EX. While the
 read in ME is PMP-denied, ``rd_deny_i`` is high and any read in L1 is answered with ``err`` at
 once: no refill and no uncached read (a read of an older uop that left ME, whose answer the LSU
@@ -170,8 +178,9 @@ core, or a walk runs: ``ib_top`` then keeps the core clock running in WFI, so th
 pulses reach the LSU.
 
 Drain port ``drain_valid_i/drain_req_i/drain_gnt_o``: committed stores (64-bit word address,
-byte enables, data) to AXI memory. Granted when no read request and no internal operation use
-L0 this cycle, no store waits for replay and, for a partial store, L1 does not write a data RAM.
+byte enables, data) to AXI memory. Granted when no read request (its speculative valid) and no
+internal operation use L0 this cycle, no store waits for replay and, for a partial store, L1
+does not write a data RAM.
 A granted store is the cache's responsibility: it is written in L1 (hit), merged into the
 overlay of the MSHR that fills its line, allocates an MSHR (write-allocate), or waits in the
 store replay register.
@@ -318,6 +327,25 @@ L0 (cycle t, the LSU's EX for a load)
   > drain port. The winner's index and row drive the
   tag RAMs (all ways) and the data RAMs (all ways, both halves) at the end of t.
 
+  The read port enters last (``ib_dcache_l0``): the other requesters are arbitrated among
+  themselves from registered state and their own ports, as if the read did not take L0; the
+  read's grant (registered terms) and its speculative valid ``rd_spec_i`` then choose between
+  the read's set (``rd_row_addr_i``) and that winner's in one multiplexer in front of the RAM
+  addresses and read enables, and clear the grants of the walk step, the sequenced port and
+  the drain. The L1 registers take the read only with its full valid ``dc_valid_i``; the
+  lookup's address register takes ``dc_req_i``'s address. So no array address, read enable or
+  grant of another requester waits for the EX advance. A speculative read that is not taken
+  (EX held) leaves L1 empty: no lookup sees its data (the RAMs' outputs and the state read
+  registers are used only in the cycle after their read, by the lookup of that read), and the
+  read is made again, with its lookup, in the cycle EX advances; a load held in ME reads again
+  from ME, as before. Forward progress: the engine (fills, victim copies, AMO and scrub writes),
+  the snoops and the replays are above the read and never wait for it, so a load held in EX
+  behind a miss cannot hold the fill that ends the miss. The LSU raises ``rd_spec_i`` without
+  ``dc_valid_i`` only while EX is held by a stall from outside the LSU (its ME stalls are
+  excluded: ``ib_lsu``), which ends on its own (the divider, the FPU); only then the walk
+  step, the sequenced port and the drain wait for a read that is not taken, for that stall's
+  length.
+
 L1 (cycle t+1, the LSU's ME for a load)
   Tag parity and compare per way, valid, dirty and pseudo-LRU state of the set, SECDED decode
   of the addressed word of every way (in parallel with the compare), way select. The state flops
@@ -340,7 +368,8 @@ the WB register. The read answer's valid in L1 is the hit (compare, parity and t
 bits) and registered terms (kind, deny, live, region); an answer from the fill buffer or the
 uncached path comes from registers only. The MSHR allocation decision is registered: L1 computes
 "miss, no conflict, MSHR i free" and the MSHR starts its AR in t+2. The grants of L0 use registered
-state (plus the read request, as the TCM arbiter does).
+state (plus the read's speculative valid, entering last, as the core requests do in the TCM
+arbiter).
 
 Memory-side response path (timing): no AXI input and no response of the coherent interface
 reaches the LSU (its ME stall and EX advance) or the D-cache's RAM enables in the cycle it

@@ -422,7 +422,8 @@ stall chain into ``room_q``). What each is for:
 * PMP into the ME stall and the D-cache lookup enable (39 endpoints, -19.9 ps): a device
   access, AMO, SC or cache-block operation that PMP or a trigger stops completes from a
   registered flag in its second ME cycle, so the PMP permission is not in front of the ME
-  stall (:doc:`lsu`). The D-cache read of EX stays tied to the EX advance.
+  stall (:doc:`lsu`). The D-cache lookup of EX stays tied to the EX advance; its array read
+  is made ahead of it (*Layout of channel, unit by unit*, the D-cache's EX request).
 * Debug halted flag into fetch's ``reserved_q`` (2 endpoints, -3.4 ps): the path ran through the
   request valid and the grant; the request valid no longer waits for the room check.
 * EX to ME boundary (layout, -476.7 ps after global routing of ``ib_ex_stage``): the ME
@@ -505,7 +506,9 @@ decisions are the same), which takes the restart off the start of that path; not
 since. What the other paths call for: the eviction address registered before the reservation
 compare (or the no-interrupt flag from the sequencer's registered state), the ITCM
 arbitration's write-data multiplexer and ECC encoder not behind the fetch request's grant, the
-D-cache read request of EX made whether or not EX advances (as the TCM read is). Not done.
+D-cache read request of EX made whether or not EX advances (as the TCM read is). The first two
+were not done; of the third, the D-cache's array read is now made on the request without the
+EX advance, its lookup still with it (*Layout of channel, unit by unit*).
 
 Earlier runs of this target: -586.4 ps (TNS -361,672.6 ps, 2626 failing endpoints) on the
 source before the redirect rework, -504.7 ps and -872.5 ps on older sources.
@@ -745,12 +748,12 @@ The entries:
   drain to the same granule (``drain_gran_i``), due at 55 % and taken by ``ib_tcm_ctrl``'s
   ``axi_valid_i``, ``axi_req_i`` at 55 %;
 * the TCM ports (``ib_tcm_ctrl``, laid out once with its DTCM parameters, so that its core ports
-  carry the later of the two instances' requesters): ``ib_lsu``'s EX requests to the DTCM, the
-  ITCM's data port and the D-cache (``dtcm_*_o``, ``itcm_*_o``, ``dc_*_o``: the address add and
-  region decode of the forwarded base register, 591 to 607 ps after ``ex_rs1_i`` for the
-  request, 405 to 437 ps for its valid) are due at 81 % (valid 73 to 74 %) and taken at the
-  same fractions by ``ib_tcm_ctrl``'s ``core_a_*_i`` (DTCM) and ``core_b_*_i`` (ITCM) and by
-  ``ib_dcache``'s ``rd_valid_i``, ``rd_req_i``. The grants are combinational from every
+  carry the later of the two instances' requesters): ``ib_lsu``'s EX requests to the DTCM and
+  the ITCM's data port (``dtcm_*_o``, ``itcm_*_o``: the address add and region decode of the
+  forwarded base register, 591 to 607 ps after ``ex_rs1_i`` for the request, 428 to 437 ps for
+  its valid) are due at 81 % (valid 74 %) and taken at the same fractions by
+  ``ib_tcm_ctrl``'s ``core_a_*_i`` (DTCM) and ``core_b_*_i`` (ITCM). The grants are
+  combinational from every
   requester's valid and bank bit (``addr[3]``), the core requests entering last:
   ``core_a_gnt_o`` 302 ps after ``core_b_req_i`` (94 %), ``core_b_gnt_o`` 89 %, the fetch's
   double-read grant 96 %, ``drain_gnt_o`` 94 %, ``axi_gnt_o`` 93 %, ``scrub_gnt_o`` 94 %
@@ -762,6 +765,14 @@ The entries:
   the RAM macros (218 ps) through the SECDED correction, 973 ps after the clock: due at 42 %
   (``axi_wr_err_o``, 989 ps, 43 %) and taken at 42 % by ``ib_lsu``, ``ib_axi_slave`` and
   ``ib_fetch``;
+* the D-cache read request of EX (``ib_lsu`` to ``ib_dcache``): the request ``dc_req_o`` at 81 %
+  (606 ps after ``ex_rs1_i``), taken by ``rd_req_i`` for the lookup's address register only;
+  its valid with the EX advance ``dc_valid_o`` at 79 % (111 ps after ``ex_adv_i``), taken by
+  ``rd_valid_i`` for the L1 registers only; the same request without the advance
+  ``dc_spec_o`` at 75 % (the base register's region decode, 443 ps after ``ex_rs1_i``) and its
+  set and row from the narrow add ``dc_row_addr_o`` at 74 % (422 ps after ``ex_rs1_i``),
+  taken by ``rd_spec_i`` and ``rd_row_addr_i`` for the array reads (:doc:`dcache`,
+  *Pipeline*);
 * ``ib_lsu``'s other feed-through outputs: the ME read's PMP denial, live and oldest flags to
   the D-cache (``dc_deny_o``, ``dc_live_o``, ``dc_oldest_o``, 36 to 38 %), the D-cache sequence
   request (``dcs_valid_o``, held by a DMA write to its word, 418 ps after ``dma_wr_i``, 48 %;
@@ -774,8 +785,8 @@ The entries:
   ``wb_line_i``, their ways and sets; 22 % through a state compare: ``ms_active_i``,
   ``ms_upg_i``, ``wb_busy_i``), the memory attribute registers of ``ib_mem_attr`` at 15 %
   (``pma_i``). Its outputs: the sequence grant and the drained store's grant behind the read
-  request's priority (``dcs_gnt_o`` 372 ps after ``rd_valid_i``, due at 91 %, taken by
-  ``ib_lsu``'s ``dcs_gnt_i`` at 91 %; ``st_gnt_o`` 233 ps after it, 90 %, into ``ib_lsu``'s
+  request's priority (``dcs_gnt_o`` 259 ps after ``rd_spec_i``, due at 91 %, taken by
+  ``ib_lsu``'s ``dcs_gnt_i`` at 91 %; ``st_gnt_o`` 249 ps after it, 90 %, into ``ib_lsu``'s
   ``drain_gnt_i`` at 96 % through ``ib_cpu``'s glue); the read grant (``rd_gnt_o``, the read's
   line against the write-back lines, 52 %); the ME answer (``rd_rsp_valid_o``, the PMA and
   cache control check of the ME address, 826 ps after its register, 51 %; ``rd_rsp_o`` after
@@ -965,19 +976,45 @@ read. Results before placement (WC, ideal clocks, with the entries below):
   not made here. Its other misses (the redirect inputs, worst ``ex_redirect_dst_i`` -1130.5 ps)
   are not TCM paths.
 
-Measured with the D-cache entries (same method, this source): ``ib_dcache`` (``make synth-unit
-IB_UNIT=ib_dcache IB_CFG=channel``: 26,209 cells and 4 ``fakeram_256x64``) meets every output
-entry (+30.7 ps worst) and every register-to-register path (+1017.5 ps) and fails only on the
-LSU's EX request into its arrays: -339.5 ps, 2,883 endpoints, all from ``rd_req_i`` (81 %) or
-``rd_valid_i`` (73 %): the read register of the flop tags (-339.5 ps; the set index selected
-from the request, decoded and the 64-entry read multiplexer behind it), the write enables of
-every tag flop (-288.8 ps; the one-port address of ``ib_ram_sp`` selects the read index when
-no write is made, so the write decode is behind the request too), the line state read
-registers (-207.0 ps), the data RAMs' address pins (-59.4 ps) and the lookup's address
-register (-25.0 ps). That is the EX address chain (forwarded base register at 55 %, the LSU's
-address add and region decode, then the set index into the arrays), longer than the cycle: an
-RTL path, not a missing entry. Against the ordinary budget it had failed by -1383.5 ps
-(``rd_valid_i`` to ``dcs_gnt_o``), every feed-through and every late output. ``ib_fault``
+Measured with the D-cache entries (same method). The D-cache's EX read request, before the
+change of its request path: ``ib_dcache`` (``make synth-unit IB_UNIT=ib_dcache
+IB_CFG=channel``: 26,209 cells and 4 ``fakeram_256x64``) met every output entry (+30.7 ps
+worst) and every register-to-register path (+1017.5 ps) and failed only on the LSU's EX
+request into its arrays: -339.5 ps, 2,883 endpoints, all from ``rd_req_i`` (81 %) or
+``rd_valid_i`` (73 %), the request's address selected behind the L0 priority chain (five gates
+from ``rd_req_i``, the read's take deciding the grants below it), then the set decode and the
+64-entry read multiplexer of the flop tags, the write decode of every tag flop (the one-port
+address of ``ib_ram_sp``), the line state read registers, the data RAMs' address pins and the
+lookup's address register; ``ib_lsu`` failed ``ex_adv_i`` to ``dc_valid_o`` (-164.5 ps,
+entry 73 %). The request path now (:doc:`dcache`, *Pipeline*; :doc:`lsu`, *Address
+generation* and *Read request in EX*): the arrays read the read's set on its speculative valid
+(``rd_spec_i``, without the EX advance) and its set and row from the LSU's narrow add
+(``rd_row_addr_i``), selected last in one multiplexer behind the other requesters' arbitration
+and the write address multiplexers; the full valid (``rd_valid_i``, at 79 %) reaches only the L1
+registers and the full address (``rd_req_i``) only the lookup's address register. Figures of
+the same target on this source: ``ib_dcache`` 26,564 cells, worst -80.2 ps, TNS -16,645.8 ps,
+1,477 failing endpoints (before: -339.5 ps, -482,371.1 ps, 2,883); ``rd_row_addr_i`` +47.0 ps,
+``rd_valid_i`` +245.3 ps, ``rd_req_i`` +260.5 ps, the data RAMs' address pins +162.0 ps,
+``st_gnt_o`` +103.6 ps and ``dcs_gnt_o`` +117.1 ps, register to register +969.2 ps, hold met
+(+30.7 ps WC, +19.0 ps BC). Still failing: ``rd_spec_i`` (75 %) into the line state read
+registers (-80.2 ps), the flop tags' read registers and the write decode of every tag flop
+(1,473 endpoints: the grant's AND, the index multiplexer, the 64-set decode and read
+multiplexer of ``ib_ram_sp``'s flop array behind it); ``rd_gnt_o`` from ``rd_oldest_i``
+(-18.3 ps, due at 52 %; +30.7 ps before, logic not changed, the mapping of the grant's
+terms) and ``perf_miss_o`` from ``ms_line_i`` (-7.9 ps, logic not changed). ``ib_lsu`` (``make
+synth-unit IB_UNIT=ib_lsu IB_CFG=channel``, 7,385 cells) meets its D-cache request ports:
+``dc_valid_o`` +30.4 ps, ``dc_spec_o`` +27.3 ps, ``dc_row_addr_o`` +25.2 ps, ``dc_req_o``
++23.4 ps; its worst is -296.3 ps on 26 endpoints, none of them a D-cache request port (the
+D-cache's answer into the ME stall, the TCM grants, ``flush_i`` into its device and sequence
+outputs). The L0 arbitration of the change was proved equivalent to the one before it with
+Yosys (``equiv_make``, ``equiv_simple -seq 2``, ``equiv_induct``, ``equiv_status -assert``, ftl
+and channel) with the speculative valid tied to the valid, the early set to the request's
+address and the engine's copy read to its busy, the set compared where a read is made; so were
+the arrays with the core read's select (the data RAM macros replaced by a model that registers
+their inputs). The speculative read itself changes behaviour (a read not taken leaves L1
+empty) and was run in the D-cache unit benches and the top-level tests (:doc:`dcache`).
+Against the ordinary budget the D-cache had failed by -1383.5 ps (``rd_valid_i`` to
+``dcs_gnt_o``), every feed-through and every late output. ``ib_fault``
 (``make synth-unit IB_UNIT=ib_fault IB_CFG=channel``, 22,200 cells) meets every path with
 ``err_i`` at 55 % (+138.8 ps worst; ``err_i`` into its log +989.0 ps). ``ib_lsu`` (``make
 synth-unit IB_UNIT=ib_lsu IB_CFG=channel``, 7,223 cells) takes the D-cache's outputs into its
@@ -985,10 +1022,10 @@ registers with +48.3 ps or more (``dcs_gnt_i``), and its ``dc_live_o`` and ``dc_
 meet their entries at 36 and 38 % (110 and 150 ps after ``me_valid_i``), but the D-cache's
 answer at 51 % runs into its ME stall (``me_stall_o``, due at 50 %, 279 ps after
 ``dc_rsp_valid_i``): -401.7 ps, the advance chain (the stall would need the answer by 34 %).
-Its other failing paths are not D-cache ports except ``ex_adv_i`` to ``dc_valid_o``
-(-164.5 ps: the read request leaves ``ib_lsu`` at 80 %, after its entry of 73 %, also the
-advance chain); the TCM grants, ``ex_rs1_i`` to ``dtcm_valid_o`` and ``itcm_valid_o``
-(-173.5 and -130.3 ps) and ``flush_i`` to ``perf_dev_wait_o`` (-65.1 ps).
+Its other failing paths were not D-cache ports except ``ex_adv_i`` to ``dc_valid_o``
+(-164.5 ps at the entry of 73 %; the D-cache request ports now meet theirs, above); the TCM
+grants, ``ex_rs1_i`` to ``dtcm_valid_o`` and ``itcm_valid_o`` (-173.5 and -130.3 ps) and
+``flush_i`` to ``perf_dev_wait_o`` (-65.1 ps).
 
 The other units keep the ordinary budget on every port except where they are the receiving
 end of an entry, until their own feed-through ports are measured in the same way; a
@@ -1231,8 +1268,9 @@ Not laid out with these constraints: the other units of ``IB_PNR_UNITS`` not in 
 ``ib_dcache``: ``make pnr-ib_dcache SYN_CORES=4`` was started on this source with the D-cache
 entries (port budget, above) and stopped before it finished (after clock tree synthesis
 -520.8 ps at WC on 3,247 endpoints, all in the arrays, while its repair ran), so it has no
-routed figure; its synthesized netlist fails by -339.5 ps before placement (the LSU's EX request
-into the arrays, an RTL path), so the run cannot pass sign-off on this source.
+routed figure; its synthesized netlist failed by -339.5 ps before placement (the LSU's EX request
+into the arrays, an RTL path), so that run could not pass sign-off; after the request path's
+change it fails by -80.2 ps (above), not laid out.
 
 Earlier results, under the constraints before this chapter's budget rule (outputs due at 70 % of
 the cycle, inputs at 30 %, port delays without minimum, no output load, the crossings not

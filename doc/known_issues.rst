@@ -89,7 +89,7 @@ Failing tests and missed targets
   -147.9 ps, core A's bank bit -143.1 ps, core B's -130.0 ps); not laid out with these entries (the
   layout was not started: the unit still fails before placement). ``ib_lsu``
   meets ``drain_gnt_i`` and fails on ``dtcm_gnt_i`` (-242.8 ps into the DTCM sequencer's state,
-  -113.7 ps into the kept-read flags) and on ``ex_adv_i`` to ``dc_valid_o`` (-123.8 ps), ``ex_rs1_i``
+  -113.7 ps into the kept-read flags), ``ex_rs1_i``
   to ``dtcm_valid_o`` (-34.6 ps) and ``dma_wr_i`` to ``dcs_valid_o`` (-20.5 ps) (``make
   synth-unit IB_UNIT=ib_lsu IB_CFG=channel``; ftl: ``dtcm_gnt_i`` -181.3 ps); not laid out.
   In ftl ``ib_tcm_ctrl`` fails by -330.7 ps (``make synth-unit IB_UNIT=ib_tcm_ctrl IB_CFG=ftl``:
@@ -99,15 +99,18 @@ Failing tests and missed targets
   IB_UNIT=ib_fetch IB_CFG=channel``; -331.7 and -695.1 ps before): it uses them in its next-pc
   logic of the same cycle and meets them only if it takes them into a flop and advances on the
   registered grant, a fetch change not made.
-  ``ib_dcache`` has its port budget entries, with its partners' in ``ib_lsu`` and ``ib_fault``
-  (``make synth-unit IB_UNIT=ib_dcache IB_CFG=channel``: 26,209 cells and 4 macros, every
-  output +30.7 ps or more, register to register +1017.5 ps), and fails before placement by
-  -339.5 ps (2,883 endpoints) only on the LSU's EX request (``rd_req_i`` at 81 %,
-  ``rd_valid_i`` at 73 %) into its flop tags' read register and write enables, line state read
-  registers, data RAM addresses and lookup address register: the EX address chain, an RTL
-  path. ``make pnr-ib_dcache`` was started on this source and stopped before it finished
-  (after clock tree synthesis -520.8 ps at WC, 3,247 endpoints, all in the arrays); with that
-  chain it cannot pass sign-off. With the D-cache's answer entered at its
+  ``ib_dcache`` has its port budget entries, with its partners' in ``ib_lsu`` and ``ib_fault``,
+  and fails before placement by -80.2 ps (1,477 endpoints, ``make synth-unit IB_UNIT=ib_dcache
+  IB_CFG=channel``, 26,564 cells and 4 macros; -339.5 ps on 2,883 before the EX read request's
+  change): the read's speculative valid (``rd_spec_i`` at 75 %, the LSU's base register region
+  decode) through the grant's AND and the index multiplexer into the 64-set decode and read
+  multiplexer of the flop tags (read registers and the write decode of every tag flop, through
+  ``ib_ram_sp``'s one address) and the line state read registers; also ``rd_gnt_o`` from
+  ``rd_oldest_i`` (-18.3 ps) and ``perf_miss_o`` from ``ms_line_i`` (-7.9 ps), logic not
+  changed, met before (+30.7 ps). The data RAM addresses, the lookup's registers and the other
+  outputs meet. ``make pnr-ib_dcache`` was started on the source before the change and stopped
+  before it finished (after clock tree synthesis -520.8 ps at WC, 3,247 endpoints, all in the
+  arrays); not laid out since. With the D-cache's answer entered at its
   measured 51 %, ``ib_lsu``'s ME stall (due at 50 %) fails from it by -401.7 ps (``make
   synth-unit IB_UNIT=ib_lsu IB_CFG=channel`` with the D-cache entries, on the source before the
   TCM arbitration change above; the LSU was not measured with both sets of entries): the
@@ -325,14 +328,12 @@ Weaknesses
   (``make synth-unit IB_UNIT=<unit> IB_CFG=channel``, WC, before any wire): ``ib_fetch``'s request outputs (``imem_req_o``, ``imem_deny_o``, ``imem_itcm_o``,
   ``imem_dbl_use_o``) and decode view (``fe_valid_o``), combinational through the PC select from
   the commit and EX redirect valids, which arrive at 30 % (registers in their senders, without
-  entries there), and the TCM grant inputs below; ``ib_lsu``'s D-cache request behind the EX
-  advance (``ex_adv_i`` at 73 % to ``dc_valid_o`` due at 73 %: -164.5 ps with the D-cache
-  entries before the TCM change, -123.8 ps after it without them); the LSU's EX request to a TCM
+  entries there), and the TCM grant inputs below; the LSU's EX request to a TCM
   from the forwarded base register (607 ps after ``ex_rs1_i``, entered at 74 and 81 %), the
   TCM's bank select in front of the RAM address pins and the requester's grant use (-147.9 ps in
   ``ib_tcm_ctrl``, -242.8 ps in ``ib_lsu``, -624.5 ps in ``ib_fetch``; ``ib_axi_slave`` now
-  meets its grants); the same EX request into the D-cache's flop tags, line state and data RAM
-  addresses (-339.5 ps in ``ib_dcache``); the D-cache's ME answer (51 %) into the LSU's ME stall
+  meets its grants); the same EX request's speculative valid into the D-cache's flop tags and
+  line state (-80.2 ps in ``ib_dcache``); the D-cache's ME answer (51 %) into the LSU's ME stall
   (-401.7 ps in ``ib_lsu``). The EX address chain (WB result, forwarding, address add, TCM or
   D-cache request and grant) and the LSU's ME stall behind the D-cache's answer are longer than
   one cycle across their units: RTL paths that entries cannot make meet (misses of the unit port

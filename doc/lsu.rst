@@ -78,7 +78,10 @@ Address generation
 One adder: ``addr = ex_rs1_i + ex_uop_i.imm``. Its output goes directly (through one 2:1
 multiplexer whose select comes from ME registers, see *Port multiplexing*) to the address of the
 TCM and D-cache read ports, because the RAM samples the address at the end of EX. CBO
-instructions use the same adder (their immediate is zero).
+instructions use the same adder (their immediate is zero). Beside it a narrow add of the low
+address bits alone (up to the D-cache's set index: bits 10 to 0 in channel, 12 to 0 in ftl)
+gives the D-cache row address ``dc_row_addr_o`` (set index and 64-bit row, bits from 3 up), whose
+carry chain ends at the set index; the same 2:1 multiplexer selects ME's address for it.
 
 Region decode
 ~~~~~~~~~~~~~
@@ -193,7 +196,10 @@ requests the port of its base region:
   not EX advances (``ex_adv_i`` is not looked at), except while ME waits for the store-buffer
   drain and while the answer of an earlier read of the uop is kept (below);
 * cacheable AXI memory: ``dc_valid_o``, only in the cycle EX advances into ME (``ex_adv_i``) and
-  while fewer than two D-cache reads are outstanding;
+  while fewer than two D-cache reads are outstanding; beside it ``dc_spec_o``, the same request
+  without ``ex_adv_i`` and with the LSU's own ME stall (``me_stall_o``, which the EX advance
+  needs) instead: the D-cache reads its arrays on it (chapter "D-cache", *Pipeline*), and it
+  differs from ``dc_valid_o`` only while EX is held by the divider or the FPU;
 * request: ``addr`` = the adder output (the 64-bit word is ``addr[31:3]``), ``we = 0``,
   ``be = 0``, ``wdata = 0``, ``lock = 0``; on the D-cache port ``lock = 1`` for an LR (the
   D-cache makes it an exclusive read when the address is non-cacheable; the TCM ports never see
@@ -242,9 +248,10 @@ So a load held in EX reads an error-free word once per hold, whatever the hold's
   "TCM controller and AXI4 slave port"). ``dma_hold`` measures the DMA rate with loads held in
   EX behind divides and device loads.
 
-The D-cache read stays tied to the EX advance: the D-cache looks a read up in the cycle after
-its grant while its uop is in ME, and a miss allocates an MSHR and starts a refill, so a read
-that is repeated every cycle of a hold is not free there.
+The D-cache lookup stays tied to the EX advance: the D-cache looks a read up in the cycle after
+its grant while its uop is in ME, and a miss allocates an MSHR and starts a refill, so a lookup
+repeated every cycle of a hold would not be free there. Only its array read is made ahead, on
+``dc_spec_o``, which has no effect the lookup or ME sees.
 
 No request is made for the base regions none and device. The request is made without knowing
 the alignment or the address region; a read that turns out unusable (misaligned, exception,

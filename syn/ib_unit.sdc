@@ -113,10 +113,17 @@ set ib_port_budget {
   ib_lsu         dtcm_req_o      out 0.81 {with dtcm_valid_o (607 ps after ex_rs1_i)}
   ib_lsu         itcm_valid_o    out 0.74 {the same to the ITCM's data port (428 ps after ex_rs1_i)}
   ib_lsu         itcm_req_o      out 0.81 {with itcm_valid_o (591 ps after ex_rs1_i)}
-  ib_lsu         dc_valid_o      out 0.73 {the same to the D-cache (405 ps after ex_rs1_i)}
+  ib_lsu         dc_valid_o      out 0.79 {EX D-cache read with the EX advance (ex_adv_i at 73 %,
+                                           111 ps after it), or the ME read}
+  ib_lsu         dc_spec_o       out 0.75 {the same without the EX advance: base register's region
+                                           decode (443 ps after ex_rs1_i), me_stall_o}
+  ib_lsu         dc_row_addr_o   out 0.74 {set and row: narrow add of the low bits (422 ps after
+                                           ex_rs1_i), ME address select}
   ib_lsu         dc_req_o        out 0.81 {with dc_valid_o (606 ps after ex_rs1_i)}
-  ib_dcache      rd_valid_i      in  0.73 {from ib_lsu dc_valid_o}
-  ib_dcache      rd_req_i        in  0.81 {from ib_lsu dc_req_o}
+  ib_dcache      rd_valid_i      in  0.79 {from ib_lsu dc_valid_o: L1 registers and grant only}
+  ib_dcache      rd_spec_i       in  0.75 {from ib_lsu dc_spec_o: array reads}
+  ib_dcache      rd_row_addr_i   in  0.74 {from ib_lsu dc_row_addr_o: RAM address}
+  ib_dcache      rd_req_i        in  0.81 {from ib_lsu dc_req_o: L1 address register}
   ib_lsu         dc_deny_o       out 0.36 {PMP denial of the ME read (118 ps after me_trig_i)}
   ib_lsu         dc_live_o       out 0.36 {ME read's uop live (110 ps after me_valid_i)}
   ib_lsu         dc_oldest_o     out 0.38 {ME read's uop oldest (150 ps after me_valid_i)}
@@ -145,9 +152,9 @@ set ib_port_budget {
   ib_dcache      wb_busy_i       in  0.22 {write-back state registers compared with idle
                                            (ib_dcache_wbb)}
   ib_dcache      dcs_gnt_o       out 0.91 {sequence grant behind the read request's priority
-                                           (372 ps after rd_valid_i), to ib_lsu dcs_gnt_i}
-  ib_dcache      st_gnt_o        out 0.90 {drained store's grant behind the read request (233 ps
-                                           after rd_valid_i), to ib_lsu drain_gnt_i (at 96 %,
+                                           (259 ps after rd_spec_i), to ib_lsu dcs_gnt_i}
+  ib_dcache      st_gnt_o        out 0.90 {drained store's grant behind the read request (249 ps
+                                           after rd_spec_i), to ib_lsu drain_gnt_i (at 96 %,
                                            through ib_cpu's glue)}
   ib_dcache      rd_gnt_o        out 0.52 {read grant: the read's line against the write-back lines
                                            (451 ps after wb_line_i; 245 ps after rd_oldest_i), to

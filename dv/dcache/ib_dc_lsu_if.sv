@@ -14,6 +14,7 @@ interface ib_dc_lsu_if (
   logic wr_idle;  // no posted store owes its B
   // Read port
   logic rd_valid;
+  logic rd_spec;  // speculative valid: high with rd_valid and while a request is held
   ib_pkg::ib_tcm_req_t rd_req;
   logic rd_gnt;
   logic rd_rsp_valid;

@@ -4,7 +4,8 @@
 // answer), rd_oldest from a random cycle on. Checks: one answer per grant, in order, at least
 // one cycle after the grant; both halves alike; data one of the values the reference allows;
 // err only for a flushed or denied read or a failed bus read of the word; corr/uncorr only where
-// the test armed an injection.
+// the test armed an injection. A random request may be held for a cycle (rd_spec high, rd_valid
+// low, as the LSU's EX read held by a stall): the cache then reads ahead without a lookup.
 class ib_dc_rd_agent;
   virtual ib_dc_lsu_if vif;
   ib_dc_cfg cfg;
@@ -48,6 +49,7 @@ class ib_dc_rd_agent;
     outst.delete();
     cur           = null;
     vif.rd_valid  = 1'b0;
+    vif.rd_spec   = 1'b0;
     vif.rd_deny   = 1'b0;
     vif.rd_live   = 1'b1;
     vif.rd_oldest = 1'b1;
@@ -180,7 +182,9 @@ class ib_dc_rd_agent;
         ) < cfg.rd_pct)) begin
       cur = new_read();
     end
-    vif.rd_valid = cur != null;
+    // A random request may be held in this cycle: speculative valid without the valid.
+    vif.rd_spec  = cur != null;
+    vif.rd_valid = cur != null && (cur.forced || $urandom_range(3) != 0);
     if (cur != null) begin
       vif.rd_req.addr  = cur.addr;
       vif.rd_req.we    = 1'b0;

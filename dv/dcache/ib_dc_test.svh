@@ -48,6 +48,7 @@ class ib_dc_test;
     vif.timeout_force = 1'b0;
     vif.inj           = '0;
     vif.rd_valid      = 1'b0;
+    vif.rd_spec       = 1'b0;
     vif.st_valid      = 1'b0;
     vif.dcs_valid     = 1'b0;
     vif.dev_valid     = 1'b0;

@@ -104,6 +104,8 @@ module tb_dcache_coh;
       .core_idle_o    (lsu.core_idle),
       .wr_idle_o      (lsu.wr_idle),
       .rd_valid_i     (lsu.rd_valid),
+      .rd_spec_i      (lsu.rd_spec),
+      .rd_row_addr_i  (lsu.rd_req.addr[3+:ib_dcache_pkg::dc_row_addr_w(Cfg)]),
       .rd_req_i       (lsu.rd_req),
       .rd_gnt_o       (lsu.rd_gnt),
       .rd_rsp_valid_o (lsu.rd_rsp_valid),

@@ -19,14 +19,15 @@ module ib_core
   import ib_dbg_trig_pkg::*;
   import ib_fetch_pkg::*;
 #(
-    parameter ib_cfg_t Cfg        = IbCfgDefault,
-    parameter type     imem_req_t = ib_imem_req_t,
-    parameter type     tcm_req_t  = ib_tcm_req_t,
-    parameter type     mem_rsp_t  = ib_mem_rsp_t,
-    parameter type     dev_req_t  = ib_dev_req_t,
-    parameter type     dev_rsp_t  = ib_dev_rsp_t,
-    parameter type     dcs_req_t  = ib_dcache_pkg::dcs_req_t,
-    parameter type     dcs_rsp_t  = ib_dcache_pkg::dcs_rsp_t
+    parameter ib_cfg_t Cfg           = IbCfgDefault,
+    parameter type     imem_req_t    = ib_imem_req_t,
+    parameter type     tcm_req_t     = ib_tcm_req_t,
+    parameter type     mem_rsp_t     = ib_mem_rsp_t,
+    parameter type     dev_req_t     = ib_dev_req_t,
+    parameter type     dev_rsp_t     = ib_dev_rsp_t,
+    parameter type     dcs_req_t     = ib_dcache_pkg::dcs_req_t,
+    parameter type     dcs_rsp_t     = ib_dcache_pkg::dcs_rsp_t,
+    parameter type     dc_row_addr_t = ib_dcache_pkg::dc_row_addr_t  // D-cache set and row
 ) (
     // Clock and reset
     input  logic                 clk_i,
@@ -55,6 +56,8 @@ module ib_core
     input  mem_rsp_t             dtcm_rsp_i,
     // Core data port into the D-cache (cacheable loads)
     output logic                 dc_valid_o,
+    output logic                 dc_spec_o,         // the request without the EX advance
+    output dc_row_addr_t         dc_row_addr_o,     // its set and row (early)
     output tcm_req_t             dc_req_o,
     input  logic                 dc_gnt_i,
     input  logic                 dc_rsp_valid_i,
@@ -327,13 +330,14 @@ module ib_core
   ib_perf_t        perf;
 
   ib_core_be #(
-      .Cfg      (Cfg),
-      .tcm_req_t(tcm_req_t),
-      .mem_rsp_t(mem_rsp_t),
-      .dev_req_t(dev_req_t),
-      .dev_rsp_t(dev_rsp_t),
-      .dcs_req_t(dcs_req_t),
-      .dcs_rsp_t(dcs_rsp_t)
+      .Cfg          (Cfg),
+      .tcm_req_t    (tcm_req_t),
+      .mem_rsp_t    (mem_rsp_t),
+      .dev_req_t    (dev_req_t),
+      .dev_rsp_t    (dev_rsp_t),
+      .dcs_req_t    (dcs_req_t),
+      .dcs_rsp_t    (dcs_rsp_t),
+      .dc_row_addr_t(dc_row_addr_t)
   ) u_be (
       .clk_i                  (clk_i),
       .rst_ni                 (rst_ni),
@@ -431,6 +435,8 @@ module ib_core
       .dtcm_rd_drop_o         (dtcm_rd_drop_o),
       .dtcm_stale_i           (dtcm_stale_i),
       .dc_valid_o             (dc_valid_o),
+      .dc_spec_o              (dc_spec_o),
+      .dc_row_addr_o          (dc_row_addr_o),
       .dc_req_o               (dc_req_o),
       .dc_gnt_i               (dc_gnt_i),
       .dc_rsp_valid_i         (dc_rsp_valid_i),

@@ -18,14 +18,15 @@ module ib_core_be
   import ib_dbg_trig_pkg::*;
   import ib_fetch_pkg::*;
 #(
-    parameter  ib_cfg_t     Cfg       = IbCfgDefault,
-    parameter  type         tcm_req_t = ib_tcm_req_t,
-    parameter  type         mem_rsp_t = ib_mem_rsp_t,
-    parameter  type         dev_req_t = ib_dev_req_t,
-    parameter  type         dev_rsp_t = ib_dev_rsp_t,
-    parameter  type         dcs_req_t = ib_dcache_pkg::dcs_req_t,
-    parameter  type         dcs_rsp_t = ib_dcache_pkg::dcs_rsp_t,
-    localparam int unsigned PmpW      = (Cfg.PmpRegions > 0) ? Cfg.PmpRegions : 1
+    parameter  ib_cfg_t     Cfg           = IbCfgDefault,
+    parameter  type         tcm_req_t     = ib_tcm_req_t,
+    parameter  type         mem_rsp_t     = ib_mem_rsp_t,
+    parameter  type         dev_req_t     = ib_dev_req_t,
+    parameter  type         dev_rsp_t     = ib_dev_rsp_t,
+    parameter  type         dcs_req_t     = ib_dcache_pkg::dcs_req_t,
+    parameter  type         dcs_rsp_t     = ib_dcache_pkg::dcs_rsp_t,
+    parameter  type         dc_row_addr_t = ib_dcache_pkg::dc_row_addr_t,
+    localparam int unsigned PmpW          = (Cfg.PmpRegions > 0) ? Cfg.PmpRegions : 1
 ) (
     // Clock and reset
     input  logic                                       clk_i,
@@ -139,6 +140,9 @@ module ib_core_be
     output logic                                       dtcm_rd_drop_o,
     input  logic                                       dtcm_stale_i,
     output logic                                       dc_valid_o,
+    // The read without the EX advance and its set and row (early)
+    output logic                                       dc_spec_o,
+    output dc_row_addr_t                               dc_row_addr_o,
     output tcm_req_t                                   dc_req_o,
     input  logic                                       dc_gnt_i,
     input  logic                                       dc_rsp_valid_i,
@@ -354,11 +358,12 @@ module ib_core_be
   logic                 lsu_wb_bus_err;  // the WB uop's exception is a bus error
 
   ib_lsu #(
-      .Cfg      (Cfg),
-      .tcm_req_t(tcm_req_t),
-      .mem_rsp_t(mem_rsp_t),
-      .dev_req_t(dev_req_t),
-      .dev_rsp_t(dev_rsp_t)
+      .Cfg          (Cfg),
+      .tcm_req_t    (tcm_req_t),
+      .mem_rsp_t    (mem_rsp_t),
+      .dev_req_t    (dev_req_t),
+      .dev_rsp_t    (dev_rsp_t),
+      .dc_row_addr_t(dc_row_addr_t)
   ) u_lsu (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -400,6 +405,8 @@ module ib_core_be
       .dtcm_rsp_valid_i(dtcm_rsp_valid_i),
       .dtcm_rsp_i      (dtcm_rsp_i),
       .dc_valid_o      (dc_valid_o),
+      .dc_spec_o       (dc_spec_o),
+      .dc_row_addr_o   (dc_row_addr_o),
       .dc_req_o        (dc_req_o),
       .dc_gnt_i        (dc_gnt_i),
       .dc_rsp_valid_i  (dc_rsp_valid_i),

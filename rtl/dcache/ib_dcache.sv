@@ -38,6 +38,8 @@ module ib_dcache
     output logic wr_idle_o,  // every drained store performed (registered)
     // Read port (loads and LR to AXI memory)
     input logic rd_valid_i,
+    input logic rd_spec_i,  // the read without the EX advance: arrays read ahead on it
+    input logic [IndexW+DcRowW-1:0] rd_row_addr_i,  // its set index and row (early)
     input tcm_req_t rd_req_i,
     output logic rd_gnt_o,
     output logic rd_rsp_valid_o,
@@ -167,6 +169,7 @@ module ib_dcache
   // ---------------------------------------------------------------------------------------------
   logic                                         l0_tag_rd;
   logic                                         l0_data_rd;
+  logic                                         l0_core_rd;
   logic [ IndexW-1:0]                           l0_index;
   logic [ DcRowW-1:0]                           l0_row;
   logic [   Ways-1:0][  TagEW-1:0]              tag_rdata;
@@ -260,6 +263,8 @@ module ib_dcache
       .rst_ni       (rst_ni),
       .tag_rd_i     (l0_tag_rd),
       .data_rd_i    (l0_data_rd),
+      .core_rd_i    (l0_core_rd),
+      .core_addr_i  (rd_row_addr_i),
       .rd_index_i   (l0_index),
       .rd_row_i     (l0_row),
       .tag_o        (tag_rdata),
@@ -431,6 +436,7 @@ module ib_dcache
       .dc_en_i         (cache_ctl_i.dc_en),
       .pma_i           (pma_i),
       .rd_valid_i      (rd_valid_i),
+      .rd_spec_i       (rd_spec_i),
       .rd_req_i        (rd_req_i),
       .rd_gnt_o        (rd_gnt_o),
       .rd_rsp_valid_o  (rd_rsp_valid_o),
@@ -451,6 +457,7 @@ module ib_dcache
       .evict_set_o     (evict_set_o),
       .l0_tag_rd_o     (l0_tag_rd),
       .l0_data_rd_o    (l0_data_rd),
+      .l0_core_rd_o    (l0_core_rd),
       .l0_index_o      (l0_index),
       .l0_row_o        (l0_row),
       .tag_i           (tag_rdata),
@@ -686,5 +693,18 @@ module ib_dcache
                         inj_i.dtcm_arm, inj_i.ic_tag_arm, inj_i.axi_i_timeout,
                         inj_i.axi_d_timeout};
 
+
+  // ---------------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // The assertions read the asynchronous reset in disable iff; no logic samples it.
+  /* verilator lint_off SYNCASYNCNET */
+  // The read's early set and row are its address's: a taken read has read its own set.
+  a_rd_row_addr :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rd_valid_i |-> (rd_row_addr_i == rd_req_i.addr[DcOffW+IndexW-1:3]));
+  /* verilator lint_on SYNCASYNCNET */
+`endif
 
 endmodule : ib_dcache

@@ -2,8 +2,9 @@
 //   MESI) and pseudo-LRU state.
 // Function: per way one tag RAM (Sets x (TagW + 1), bit TagW the tag's even parity) and two data
 //   RAMs (Sets * 4 x 39, one per 32-bit half of a 64-bit row, SECDED code words), all
-//   ib_ram_sp. A read (tag_rd_i, data_rd_i) reads every way at rd_index_i (and rd_row_i); a
-//   write goes to the RAMs selected by tag_we_i / data_we_i. Valid, unique, dirty and
+//   ib_ram_sp. A read (tag_rd_i, data_rd_i) reads every way at rd_index_i and rd_row_i, or at
+//   core_addr_i for the core read (core_rd_i, selected last); a write goes to the RAMs selected
+//   by tag_we_i / data_we_i. Valid, unique, dirty and
 //   pseudo-LRU state are flops, reset to zero, read with every tag read into registers (the
 //   updates of the read cycle applied after them), updated by two ports (A: the lookup stage,
 //   B: the maintenance engine; B wins on the same line). A line is Invalid (valid clear),
@@ -21,13 +22,17 @@ module ib_dcache_arrays
     localparam int unsigned Sets   = dc_sets(Cfg),
     localparam int unsigned IndexW = dc_index_w(Cfg),
     localparam int unsigned TagW   = dc_tag_w(Cfg),
-    localparam int unsigned TagEW  = TagW + 1
+    localparam int unsigned TagEW  = TagW + 1,
+    localparam int unsigned DataAW = IndexW + DcRowW                // data RAM address: set and row
 ) (
     input  logic                                        clk_i,
     input  logic                                        rst_ni,
-    // RAM read (every way)
+    // RAM read (every way): enables; the core read (core_rd_i: at core_addr_i, set and row, late,
+    // selected last) or another requester (rd_index_i, rd_row_i)
     input  logic                                        tag_rd_i,
     input  logic                                        data_rd_i,
+    input  logic                                        core_rd_i,
+    input  logic [DataAW-1:0]                           core_addr_i,
     input  logic [IndexW-1:0]                           rd_index_i,
     input  logic [DcRowW-1:0]                           rd_row_i,
     output logic [  Ways-1:0][  TagEW-1:0]              tag_o,          // cycle after the read
@@ -80,17 +85,30 @@ module ib_dcache_arrays
   end
 
   localparam int unsigned DataDepth = Sets * DcRows;
-  localparam int unsigned DataAW = IndexW + DcRowW;
+
+  // Read address: the core read's set and row arrive late (the LSU's narrow add) and are
+  // selected last, by core_rd_i, behind the write address multiplexers (the core read never
+  // falls in a write cycle: the caller's grant excludes the engine and L1 writes, asserted).
+  // The selected addresses are kept: synthesis then joins the late select in one multiplexer
+  // in front of the address decode, rather than into it.
+  (* keep *)
+  logic [IndexW-1:0] rd_index;
+
+  assign rd_index = core_rd_i ? core_addr_i[DcRowW+:IndexW] : rd_index_i;
 
   // ---------------------------------------------------------------------------------------------
   // RAMs
   // ---------------------------------------------------------------------------------------------
   for (genvar w = 0; w < Ways; w++) begin : g_way
     logic              tag_req;
+    (* keep *)
+    logic [IndexW-1:0] tag_addr_early;  // write or other read address (kept: from early terms)
+    (* keep *)
     logic [IndexW-1:0] tag_addr;
 
-    assign tag_req  = tag_rd_i || tag_we_i[w];
-    assign tag_addr = tag_we_i[w] ? tag_windex_i : rd_index_i;
+    assign tag_req        = tag_rd_i || tag_we_i[w];
+    assign tag_addr_early = tag_we_i[w] ? tag_windex_i : rd_index_i;
+    assign tag_addr       = core_rd_i ? core_addr_i[DcRowW+:IndexW] : tag_addr_early;
 
     ib_ram_sp #(
         .Depth(Sets),
@@ -106,10 +124,15 @@ module ib_dcache_arrays
 
     for (genvar h = 0; h < 2; h++) begin : g_half
       logic              data_req;
+      (* keep *)
+      logic [DataAW-1:0] data_addr_early;
+      (* keep *)
       logic [DataAW-1:0] data_addr;
 
-      assign data_req  = data_rd_i || data_we_i[w][h];
-      assign data_addr = data_we_i[w][h] ? {data_windex_i, data_wrow_i} : {rd_index_i, rd_row_i};
+      assign data_req = data_rd_i || data_we_i[w][h];
+      assign data_addr_early = data_we_i[w][h] ? {data_windex_i, data_wrow_i}
+                                               : {rd_index_i, rd_row_i};
+      assign data_addr = core_rd_i ? core_addr_i : data_addr_early;
 
       ib_ram_sp #(
           .Depth(DataDepth),
@@ -223,11 +246,11 @@ module ib_dcache_arrays
 
   always_ff @(posedge clk_i) begin
     if (tag_rd_i) begin
-      valid_rd_q  <= valid_q[rd_index_i];
-      unique_rd_q <= unique_q[rd_index_i];
-      dirty_rd_q  <= dirty_q[rd_index_i];
-      plru_rd_q   <= plru_q[rd_index_i];
-      rd_index_q  <= rd_index_i;
+      valid_rd_q  <= valid_q[rd_index];
+      unique_rd_q <= unique_q[rd_index];
+      dirty_rd_q  <= dirty_q[rd_index];
+      plru_rd_q   <= plru_q[rd_index];
+      rd_index_q  <= rd_index;
     end
   end
 
@@ -272,6 +295,9 @@ module ib_dcache_arrays
 `ifndef SYNTHESIS
   // The assertions read the asynchronous reset in disable iff; no logic samples it.
   /* verilator lint_off SYNCASYNCNET */
+  a_core_rd :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    core_rd_i |-> tag_rd_i && data_rd_i && (tag_we_i == '0) && (data_we_i == '0));
   a_tag_rw_excl :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(tag_rd_i && (tag_we_i != '0)));
   a_data_rw_excl :

@@ -33,6 +33,7 @@ module ib_dcache_ctrl
     input ib_pma_t pma_i,  // memory attribute regions: non-cacheable AXI memory
     // Read port (loads, LR)
     input logic rd_valid_i,
+    input logic rd_spec_i,  // the read without the EX advance: arrays read ahead on it
     input tcm_req_t rd_req_i,
     output logic rd_gnt_o,
     output logic rd_rsp_valid_o,
@@ -57,6 +58,7 @@ module ib_dcache_ctrl
     // L0 to the arrays (reads) and L1 inputs
     output logic l0_tag_rd_o,
     output logic l0_data_rd_o,
+    output logic l0_core_rd_o,  // the core read's set and row (ib_dcache rd_row_addr_i) selected
     output logic [IndexW-1:0] l0_index_o,
     output logic [DcRowW-1:0] l0_row_o,
     input logic [Ways-1:0][TagEW-1:0] tag_i,
@@ -243,6 +245,7 @@ module ib_dcache_ctrl
       .dc_en_i         (dc_en_i),
       .pma_i           (pma_i),
       .rd_valid_i      (rd_valid_i),
+      .rd_spec_i       (rd_spec_i),
       .rd_req_i        (rd_req_i),
       .rd_gnt_o        (rd_gnt_o),
       .rd_live_i       (rd_live_i),
@@ -295,6 +298,7 @@ module ib_dcache_ctrl
       .sr_user_i       (sr_user_q),
       .l0_tag_rd_o     (l0_tag_rd_o),
       .l0_data_rd_o    (l0_data_rd_o),
+      .l0_core_rd_o    (l0_core_rd_o),
       .l0_index_o      (l0_index_o),
       .l0_row_o        (l0_row_o),
       .l1_valid_o      (l1_valid_q),

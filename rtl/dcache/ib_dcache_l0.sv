@@ -1,8 +1,9 @@
 // ib_dcache_l0: stage L0 of the D-cache lookup pipeline and the L1 registers.
 // Function: arbitrates one lookup per cycle (engine > snoop > replays > read port > walk step >
-//   sequenced port > drain), decides the replays of the pending read and of the waiting store,
-//   reads the arrays (tags, and data where the lookup needs them) and registers the lookup for
-//   stage L1 (ib_dcache_lookup). The FENCE.I clean is granted here without a lookup.
+//   sequenced port > drain; the read port selected last), decides the replays of the pending
+//   read and of the waiting store, reads the arrays (tags, and data where the lookup needs them;
+//   for the read port on its speculative valid) and registers the lookup for stage L1
+//   (ib_dcache_lookup). The FENCE.I clean is granted here without a lookup.
 // Latency: a granted request is in L1 the cycle after its grant.
 // Handshakes: read, drain and sequenced ports valid/gnt, snoop req/gnt (grants from registered
 //   state and the higher-priority requests); the engine's walk step is issued with walk_go_o.
@@ -20,8 +21,11 @@ module ib_dcache_l0
     input logic rst_ni,
     input logic dc_en_i,
     input ib_pma_t pma_i,  // memory attribute regions: non-cacheable AXI memory
-    // Read port (loads, LR)
+    // Read port (loads, LR): the request with its full valid (an EX read only in the cycle EX
+    // advances) and its speculative valid (the request without the EX advance, implied by
+    // rd_valid_i); its set and row go to the arrays directly (ib_dcache)
     input logic rd_valid_i,
+    input logic rd_spec_i,
     input tcm_req_t rd_req_i,
     output logic rd_gnt_o,
     input logic rd_live_i,  // the next read answered belongs to the live uop in ME
@@ -79,9 +83,11 @@ module ib_dcache_l0
     input logic [7:0] sr_be_i,
     input logic [63:0] sr_data_i,
     input logic sr_user_i,
-    // L0 array reads
+    // L0 array reads: enables, the core read takes the read port (its set and row are selected
+    // last in the arrays), the set and row of the other requester
     output logic l0_tag_rd_o,
     output logic l0_data_rd_o,
+    output logic l0_core_rd_o,
     output logic [IndexW-1:0] l0_index_o,
     output logic [DcRowW-1:0] l0_row_o,
     // L1 registers
@@ -184,34 +190,71 @@ module ib_dcache_l0
   // ---------------------------------------------------------------------------------------------
   // L0: grants and the lookup of this cycle
   // ---------------------------------------------------------------------------------------------
+  // The core read enters last. Every other requester is arbitrated among the others from early
+  // terms (registered state and the other ports: the *_oth terms), as if the read did not take
+  // L0; the read's grant (early) and its valid then pick between the read and that winner in one
+  // multiplexer in front of the arrays and the L1 registers, and the read clears the grants of
+  // the requesters below it (walk step, sequenced port, drain).
+  //
+  // The arrays are read for the core read on its speculative valid (rd_spec_i: the request
+  // without the EX advance, which comes late from the stall network): the RAM address, the read
+  // enables and the requesters below the read depend on rd_spec_i and the early grant only, never
+  // on rd_valid_i. The L1 registers take the read only with its full valid (rd_valid_i, which
+  // implies rd_spec_i): a speculative read that is not taken leaves L1 empty, so no lookup sees
+  // its data, and the next lookup reads the arrays again. A speculative read that is not taken
+  // comes only from an EX read held by a stall that does not come from the LSU (the divider, the
+  // FPU): it holds the walk step, the sequenced port and the drain for that stall only, and the
+  // engine (fills, copies, AMO and scrub writes), the snoop and the replays are above the read.
+  // The arrays read the core read's set (speculative or taken). Kept, as rd_gnt_l0 below, so
+  // that synthesis does not merge the late valid into the terms of the grant or push it into
+  // the array address decode.
+  (* keep *)
+  logic               rd_arr;
   logic               rd_take;
   logic               dcs_l0;  // the sequenced request needs a lookup
+  logic               dcs_gnt_oth;
+  logic               dcs_take_oth;
   logic               dcs_take;
   logic               dcs_all_take;
-  logic               st_take;
-  logic               l0_free;
+  logic               walk_go_oth;
+  logic               st_gnt_oth;
+  logic               st_take_oth;
+  logic               l0_free_oth;
+  logic               oth_valid;
+  dc_lk_kind_e        oth_kind;
+  logic        [31:0] oth_addr;
+  logic        [ 7:0] oth_be;
+  logic        [63:0] oth_wdata;
+  logic               oth_user;
+  logic               oth_lock;
+  logic        [ 1:0] oth_way;
   logic               l0_valid;
   dc_lk_kind_e        l0_kind;
   logic        [31:0] l0_addr;
-  logic        [ 7:0] l0_be;
-  logic        [63:0] l0_wdata;
   logic               l0_user;
   logic               l0_lock;
-  dcs_req_t           l0_seq;
   logic        [ 1:0] l0_way;
 
   // The read port: no data write in L1, no read waiting behind another (at most the pending read
   // and one read behind it). A read granted while another is pending is looked up in the next
   // cycle: as a normal lookup if the pending read was answered in this cycle (a load that
-  // follows a miss into ME is granted with the miss's answer), else it waits behind it.
+  // follows a miss into ME is granted with the miss's answer), else it waits behind it. An
+  // engine copy read always comes with the engine's busy (ib_dcache_eng); it is excluded here as
+  // well so that the read's select stays one gate on early terms.
   logic               l1_read_waits;
+  (* keep *)
+  logic               rd_gnt_l0;
 
   assign l1_read_waits = l1_valid_q && (l1_kind_q == LK_READ) && !l1_replay_q && ld_pend_i;
   assign rd_gnt_o = !l0_busy && !l1_writes && !rep_any && !l1_read_waits && !ld2_i && !sr_pend_i;
-  assign rd_take = rd_valid_i && rd_gnt_o;
-  assign l0_free = !l0_busy && !rep_any && !rd_take;
+  assign rd_gnt_l0 = rd_gnt_o && !eng_copy_i;
+  assign rd_arr = rd_spec_i && rd_gnt_l0;
+  assign rd_take = rd_valid_i && rd_gnt_l0;
+  assign l0_free_oth = !l0_busy && !rep_any;
 
-  assign walk_go_o = l0_free && !l1_writes && walk_step_i && !(l1_valid_q && l1_kind_q == LK_WALK);
+  assign walk_go_oth = l0_free_oth && !l1_writes && walk_step_i
+                    && !(l1_valid_q && l1_kind_q == LK_WALK);
+  assign walk_go_o = walk_go_oth && !rd_arr;
 
   // Sequenced operations one at a time, behind every store the cache still holds, and not while
   // the hold after an answer "again" lasts (the operation is asked again once what it waits
@@ -219,82 +262,103 @@ module ib_dcache_l0
   // store is held anywhere.
   assign dcs_l0 = (dcs_req_i.op != DCS_CLEAN_ALL);
   always_comb begin
-    dcs_gnt_o = 1'b0;
+    dcs_gnt_oth = 1'b0;
     if (!sq_pend_i && !sr_pend_i && !sq_done_i && !sq_hold_i) begin
       if (dcs_l0) begin
-        dcs_gnt_o = l0_free && !walk_go_o && !l1_writes;
+        dcs_gnt_oth = l0_free_oth && !walk_go_oth && !l1_writes;
       end else begin
-        dcs_gnt_o = !walk_active_i && (ms_active_i == '0) && !l1_writes;
+        dcs_gnt_oth = !walk_active_i && (ms_active_i == '0) && !l1_writes;
       end
     end
   end
-  assign dcs_take = dcs_valid_i && dcs_gnt_o && dcs_l0;
+  assign dcs_gnt_o = dcs_gnt_oth && !(rd_arr && dcs_l0);
+  assign dcs_take_oth = dcs_valid_i && dcs_gnt_oth && dcs_l0;
+  assign dcs_take = dcs_take_oth && !rd_arr;
   assign dcs_all_take = dcs_valid_i && dcs_gnt_o && !dcs_l0;
   assign walk_start_o = dcs_all_take && any_dirty_i;
 
   // The drain: behind every other request; a partial store only when L1 writes no data RAM.
-  assign st_gnt_o = l0_free && !walk_go_o && !(dcs_valid_i && dcs_l0) && !sr_pend_i && !l1_seq
-                 && (!l1_writes || st_full);
-  assign st_take = st_valid_i && st_gnt_o;
+  assign st_gnt_oth = l0_free_oth && !walk_go_oth && !(dcs_valid_i && dcs_l0) && !sr_pend_i
+                   && !l1_seq && (!l1_writes || st_full);
+  assign st_gnt_o = st_gnt_oth && !rd_arr;
+  assign st_take_oth = st_valid_i && st_gnt_oth;
 
+  // The lookup of the other requesters, in priority order, as if the read did not take L0. The
+  // read's grant excludes the engine, the snoop and the replays, so when the read takes the
+  // arrays the winner here is one of the requesters below it or none. The request fields that
+  // reach the arrays come from these requesters only; the read's user field is the default of
+  // the L1 register (as for the lookups that carry none).
   always_comb begin
-    l0_valid = 1'b1;
-    l0_kind  = LK_NONE;
-    l0_addr  = rd_req_i.addr;
-    l0_be    = st_req_i.be;
-    l0_wdata = st_req_i.wdata;
-    l0_user  = rd_req_i.user;
-    l0_lock  = 1'b0;
-    l0_seq   = dcs_req_i;
-    l0_way   = eng_copy_way_i;
+    oth_valid = 1'b1;
+    oth_kind  = LK_NONE;
+    oth_addr  = {st_req_i.addr[31:3], (st_req_i.be[7:4] != '0), 2'b00};
+    oth_be    = st_req_i.be;
+    oth_wdata = st_req_i.wdata;
+    oth_user  = rd_req_i.user;
+    oth_lock  = 1'b0;
+    oth_way   = eng_copy_way_i;
     if (eng_copy_i) begin
-      l0_kind = LK_COPY;
-      l0_addr = {{(32 - DcOffW - IndexW) {1'b0}}, eng_copy_index_i, eng_copy_row_i, 3'b000};
+      oth_kind = LK_COPY;
+      oth_addr = {{(32 - DcOffW - IndexW) {1'b0}}, eng_copy_index_i, eng_copy_row_i, 3'b000};
     end else if (eng_busy_i) begin
-      l0_valid = 1'b0;
+      oth_valid = 1'b0;
     end else if (snp_take) begin
-      l0_kind = LK_SNOOP;
-      l0_addr = {snp_line_i, 5'b00000};
+      oth_kind = LK_SNOOP;
+      oth_addr = {snp_line_i, 5'b00000};
     end else if (ld_replay) begin
-      l0_kind = LK_READ;
-      l0_addr = ld_addr_i;
-      l0_user = ld_user_i;
-      l0_lock = ld_lock_i;
+      oth_kind = LK_READ;
+      oth_addr = ld_addr_i;
+      oth_user = ld_user_i;
+      oth_lock = ld_lock_i;
     end else if (sr_replay) begin
-      l0_kind  = LK_STORE;
-      l0_addr  = sr_addr_i;
-      l0_be    = sr_be_i;
-      l0_wdata = sr_data_i;
-      l0_user  = sr_user_i;
-    end else if (rd_take) begin
-      l0_kind = LK_READ;
-      l0_lock = rd_req_i.lock;
-    end else if (walk_go_o) begin
-      l0_kind = LK_WALK;
-      l0_addr = {{(32 - DcOffW - IndexW) {1'b0}}, walk_set_i, 5'b00000};
-      l0_way  = walk_way_i;
-    end else if (dcs_take) begin
-      l0_kind = LK_SEQ;
-      l0_addr = dcs_req_i.addr;
-      l0_user = dcs_req_i.user;
-    end else if (st_take) begin
-      // Bit 2 of a store's address selects the 32-bit half its byte enables fall in.
-      l0_kind = LK_STORE;
-      l0_addr = {st_req_i.addr[31:3], (st_req_i.be[7:4] != '0), 2'b00};
-      l0_user = st_req_i.user;
+      oth_kind  = LK_STORE;
+      oth_addr  = sr_addr_i;
+      oth_be    = sr_be_i;
+      oth_wdata = sr_data_i;
+      oth_user  = sr_user_i;
+    end else if (walk_go_oth) begin
+      oth_kind = LK_WALK;
+      oth_addr = {{(32 - DcOffW - IndexW) {1'b0}}, walk_set_i, 5'b00000};
+      oth_way  = walk_way_i;
+    end else if (dcs_take_oth) begin
+      oth_kind = LK_SEQ;
+      oth_addr = dcs_req_i.addr;
+      oth_user = dcs_req_i.user;
+    end else if (st_take_oth) begin
+      // Bit 2 of a store's address (the default) selects the 32-bit half its byte enables fall
+      // in.
+      oth_kind = LK_STORE;
+      oth_user = st_req_i.user;
     end else begin
-      l0_valid = 1'b0;
+      oth_valid = 1'b0;
     end
   end
 
   // Array reads: tags for every lookup; data for reads, sequenced operations, copies and partial
-  // stores (never while L1 writes a data RAM: those requests wait for it).
-  assign l0_tag_rd_o = l0_valid && (l0_kind != LK_COPY);
-  assign l0_data_rd_o = l0_valid && ((l0_kind == LK_READ) || (l0_kind == LK_SEQ)
-                     || (l0_kind == LK_COPY)
-                     || ((l0_kind == LK_STORE) && (l0_be != 8'h0f) && (l0_be != 8'hf0)));
-  assign l0_index_o = l0_addr[DcOffW+:IndexW];
-  assign l0_row_o = l0_addr[4:3];
+  // stores (never while L1 writes a data RAM: those requests wait for it). The core read's
+  // select and read enables enter last, in one gate each; its set and row are selected in the
+  // arrays, behind their write address multiplexers.
+  logic oth_tag_rd;
+  logic oth_data_rd;
+
+  assign oth_tag_rd = oth_valid && (oth_kind != LK_COPY);
+  assign oth_data_rd = oth_valid && ((oth_kind == LK_READ) || (oth_kind == LK_SEQ)
+                    || (oth_kind == LK_COPY)
+                    || ((oth_kind == LK_STORE) && (oth_be != 8'h0f) && (oth_be != 8'hf0)));
+  assign l0_tag_rd_o = rd_arr || oth_tag_rd;
+  assign l0_data_rd_o = rd_arr || oth_data_rd;
+  assign l0_core_rd_o = rd_arr;
+  assign l0_index_o = oth_addr[DcOffW+:IndexW];
+  assign l0_row_o = oth_addr[4:3];
+
+  // L1 takes the read with its full valid; the other requester when the read does not take the
+  // arrays.
+  assign l0_valid = rd_take || (oth_valid && !rd_arr);
+  assign l0_kind = rd_take ? LK_READ : oth_kind;
+  assign l0_addr = rd_take ? rd_req_i.addr : oth_addr;
+  assign l0_user = rd_take ? rd_req_i.user : oth_user;
+  assign l0_lock = rd_take ? rd_req_i.lock : oth_lock;
+  assign l0_way = rd_take ? eng_copy_way_i : oth_way;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -313,11 +377,11 @@ module ib_dcache_l0
   always_ff @(posedge clk_i) begin
     if (l0_valid) begin
       l1_addr_q  <= l0_addr;
-      l1_be_q    <= l0_be;
-      l1_wdata_q <= l0_wdata;
+      l1_be_q    <= oth_be;
+      l1_wdata_q <= oth_wdata;
       l1_user_q  <= l0_user;
       l1_lock_q  <= l0_lock;
-      l1_seq_q   <= l0_seq;
+      l1_seq_q   <= dcs_req_i;
       l1_way_q   <= l0_way;
     end
   end
@@ -338,6 +402,25 @@ module ib_dcache_l0
   assign sq_ok_o        = sq_ok;
   assign dcs_take_o     = dcs_take;
   assign dcs_all_take_o = dcs_all_take;
+
+  // ---------------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // The assertions read the asynchronous reset in disable iff; no logic samples it.
+  /* verilator lint_off SYNCASYNCNET */
+  // The full valid implies the speculative one.
+  a_rd_spec :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_i |-> rd_spec_i);
+  // An engine copy read comes with the engine's busy (the read's grant excludes both).
+  a_copy_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) eng_copy_i |-> eng_busy_i);
+  // The read takes the arrays only when no requester above it does.
+  a_arr_above :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rd_arr |-> !eng_busy_i && !snp_take && !rep_any);
+  /* verilator lint_on SYNCASYNCNET */
+`endif
 
   // Request fields used elsewhere or not at all: lock and write flags of the ports.
   logic unused_req;

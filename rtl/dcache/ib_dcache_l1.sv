@@ -29,6 +29,7 @@ module ib_dcache_l1
     parameter type coh_snp_t = `IB_COH_SNP_T(4),
     parameter type coh_srsp_t = `IB_COH_SRSP_T(4, Cfg.AxiDataWidth),
     parameter type coh_ack_t = `IB_COH_ACK_T(Cfg.AxiIdWidth),
+    parameter type dc_row_addr_t = ib_dcache_pkg::dc_row_addr_t,  // the read's early set and row
     localparam int unsigned Mshrs = Cfg.DcacheMshrs,
     localparam int unsigned WbN = dc_wb_lines(Cfg),
     localparam int unsigned NB = dc_wb_slots(Cfg),  // write-back, evict, snoop line
@@ -50,6 +51,8 @@ module ib_dcache_l1
     output logic                 wr_idle_o,        // every drained store performed
     // Read port (loads and LR to AXI memory)
     input  logic                 rd_valid_i,
+    input  logic                 rd_spec_i,        // the read without the EX advance
+    input  dc_row_addr_t         rd_row_addr_i,    // its set index and row (early)
     input  tcm_req_t             rd_req_i,
     output logic                 rd_gnt_o,
     output logic                 rd_rsp_valid_o,
@@ -118,6 +121,10 @@ module ib_dcache_l1
 
   localparam int unsigned NRd = Mshrs + 1;
   localparam int unsigned NWr = WbN + 1;
+
+  if ($bits(dc_row_addr_t) != dc_row_addr_w(Cfg)) begin : g_chk_row_addr
+    $error("ib_dcache_l1: dc_row_addr_t must be the row address of Cfg");
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Requesters of the memory side
@@ -276,6 +283,8 @@ module ib_dcache_l1
       .core_idle_o     (core_idle_o),
       .wr_idle_o       (wr_idle_o),
       .rd_valid_i      (rd_valid_i),
+      .rd_spec_i       (rd_spec_i),
+      .rd_row_addr_i   (rd_row_addr_i),
       .rd_req_i        (rd_req_i),
       .rd_gnt_o        (rd_gnt_o),
       .rd_rsp_valid_o  (rd_rsp_valid_o),

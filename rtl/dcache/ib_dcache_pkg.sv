@@ -25,6 +25,15 @@ package ib_dcache_pkg;
     return $clog2(dc_sets(cfg));
   endfunction
 
+  // Row address in a way (set index and 64-bit row: the data RAMs' address), the read port's
+  // early address field.
+  function automatic int unsigned dc_row_addr_w(ib_cfg_t cfg);
+    return dc_index_w(cfg) + DcRowW;
+  endfunction
+  // The row address of the default configuration: the default of the modules' type parameter
+  // (each checks its width against its own configuration).
+  typedef logic [dc_row_addr_w(IbCfgDefault)-1:0] dc_row_addr_t;
+
   function automatic int unsigned dc_tag_w(ib_cfg_t cfg);
     return 32 - DcOffW - dc_index_w(cfg);
   endfunction

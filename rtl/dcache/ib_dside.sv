@@ -16,26 +16,28 @@ module ib_dside
   import ib_pkg::*;
   import ib_dcache_pkg::*;
 #(
-    parameter ib_cfg_t Cfg        = IbCfgDefault,
-    parameter type     tcm_req_t  = ib_pkg::ib_tcm_req_t,
-    parameter type     mem_rsp_t  = ib_pkg::ib_mem_rsp_t,
-    parameter type     dev_req_t  = ib_pkg::ib_dev_req_t,
-    parameter type     dev_rsp_t  = ib_pkg::ib_dev_rsp_t,
-    parameter type     aw_chan_t  = `IB_AXI_AX_T(Cfg.AxiIdWidth),
-    parameter type     w_chan_t   = `IB_AXI_W_T(Cfg.AxiDataWidth),
-    parameter type     b_chan_t   = `IB_AXI_B_T(Cfg.AxiIdWidth),
-    parameter type     ar_chan_t  = `IB_AXI_AX_T(Cfg.AxiIdWidth),
-    parameter type     r_chan_t   = `IB_AXI_R_T(Cfg.AxiIdWidth, Cfg.AxiDataWidth),
+    parameter ib_cfg_t Cfg           = IbCfgDefault,
+    parameter type     tcm_req_t     = ib_pkg::ib_tcm_req_t,
+    parameter type     mem_rsp_t     = ib_pkg::ib_mem_rsp_t,
+    parameter type     dev_req_t     = ib_pkg::ib_dev_req_t,
+    parameter type     dev_rsp_t     = ib_pkg::ib_dev_rsp_t,
+    parameter type     aw_chan_t     = `IB_AXI_AX_T(Cfg.AxiIdWidth),
+    parameter type     w_chan_t      = `IB_AXI_W_T(Cfg.AxiDataWidth),
+    parameter type     b_chan_t      = `IB_AXI_B_T(Cfg.AxiIdWidth),
+    parameter type     ar_chan_t     = `IB_AXI_AX_T(Cfg.AxiIdWidth),
+    parameter type     r_chan_t      = `IB_AXI_R_T(Cfg.AxiIdWidth, Cfg.AxiDataWidth),
     // Coherent ports instead of the AXI4 data master (the two-core cluster)
-    parameter bit      CohPorts   = 1'b0,
+    parameter bit      CohPorts      = 1'b0,
     // Coherent channel payloads (ib_coh_typedef.svh): requester IDs Cfg.AxiIdWidth, snoop IDs
     // of any width (copied into the answer), data Cfg.AxiDataWidth
-    parameter type     coh_req_t  = `IB_COH_REQ_T(Cfg.AxiIdWidth),
-    parameter type     coh_wdat_t = `IB_COH_WDAT_T(Cfg.AxiDataWidth),
-    parameter type     coh_rsp_t  = `IB_COH_RSP_T(Cfg.AxiIdWidth, Cfg.AxiDataWidth),
-    parameter type     coh_snp_t  = `IB_COH_SNP_T(4),
-    parameter type     coh_srsp_t = `IB_COH_SRSP_T(4, Cfg.AxiDataWidth),
-    parameter type     coh_ack_t  = `IB_COH_ACK_T(Cfg.AxiIdWidth)
+    parameter type     coh_req_t     = `IB_COH_REQ_T(Cfg.AxiIdWidth),
+    parameter type     coh_wdat_t    = `IB_COH_WDAT_T(Cfg.AxiDataWidth),
+    parameter type     coh_rsp_t     = `IB_COH_RSP_T(Cfg.AxiIdWidth, Cfg.AxiDataWidth),
+    parameter type     coh_snp_t     = `IB_COH_SNP_T(4),
+    parameter type     coh_srsp_t    = `IB_COH_SRSP_T(4, Cfg.AxiDataWidth),
+    parameter type     coh_ack_t     = `IB_COH_ACK_T(Cfg.AxiIdWidth),
+    // The read port's early set and row
+    parameter type     dc_row_addr_t = ib_dcache_pkg::dc_row_addr_t
 ) (
     input  logic                 clk_i,
     input  logic                 rst_ni,
@@ -49,6 +51,8 @@ module ib_dside
     output logic                 wr_idle_o,         // every drained store performed (registered)
     // Read port (loads and LR to AXI memory)
     input  logic                 rd_valid_i,
+    input  logic                 rd_spec_i,         // the read without the EX advance
+    input  dc_row_addr_t         rd_row_addr_i,     // its set index and row (early)
     input  tcm_req_t             rd_req_i,
     output logic                 rd_gnt_o,
     output logic                 rd_rsp_valid_o,
@@ -152,17 +156,18 @@ module ib_dside
   logic      ack_ready;
 
   ib_dcache_l1 #(
-      .Cfg       (Cfg),
-      .tcm_req_t (tcm_req_t),
-      .mem_rsp_t (mem_rsp_t),
-      .dev_req_t (dev_req_t),
-      .dev_rsp_t (dev_rsp_t),
-      .coh_req_t (coh_req_t),
-      .coh_wdat_t(coh_wdat_t),
-      .coh_rsp_t (coh_rsp_t),
-      .coh_snp_t (coh_snp_t),
-      .coh_srsp_t(coh_srsp_t),
-      .coh_ack_t (coh_ack_t)
+      .Cfg          (Cfg),
+      .tcm_req_t    (tcm_req_t),
+      .mem_rsp_t    (mem_rsp_t),
+      .dev_req_t    (dev_req_t),
+      .dev_rsp_t    (dev_rsp_t),
+      .coh_req_t    (coh_req_t),
+      .coh_wdat_t   (coh_wdat_t),
+      .coh_rsp_t    (coh_rsp_t),
+      .coh_snp_t    (coh_snp_t),
+      .coh_srsp_t   (coh_srsp_t),
+      .coh_ack_t    (coh_ack_t),
+      .dc_row_addr_t(dc_row_addr_t)
   ) u_l1 (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -174,6 +179,8 @@ module ib_dside
       .core_idle_o    (core_idle_o),
       .wr_idle_o      (wr_idle_o),
       .rd_valid_i     (rd_valid_i),
+      .rd_spec_i      (rd_spec_i),
+      .rd_row_addr_i  (rd_row_addr_i),
       .rd_req_i       (rd_req_i),
       .rd_gnt_o       (rd_gnt_o),
       .rd_rsp_valid_o (rd_rsp_valid_o),

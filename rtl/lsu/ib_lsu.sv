@@ -16,14 +16,15 @@ module ib_lsu
   import ib_lsu_pkg::*;
   import ib_pmp_pkg::*;
 #(
-    parameter  ib_cfg_t     Cfg       = IbCfgDefault,
-    parameter  type         tcm_req_t = ib_pkg::ib_tcm_req_t,
-    parameter  type         mem_rsp_t = ib_pkg::ib_mem_rsp_t,
-    parameter  type         dev_req_t = ib_pkg::ib_dev_req_t,
-    parameter  type         dev_rsp_t = ib_pkg::ib_dev_rsp_t,
-    parameter  type         dcs_req_t = ib_dcache_pkg::dcs_req_t,
-    parameter  type         dcs_rsp_t = ib_dcache_pkg::dcs_rsp_t,
-    localparam int unsigned PmpW      = (Cfg.PmpRegions > 0) ? Cfg.PmpRegions : 1
+    parameter  ib_cfg_t     Cfg           = IbCfgDefault,
+    parameter  type         tcm_req_t     = ib_pkg::ib_tcm_req_t,
+    parameter  type         mem_rsp_t     = ib_pkg::ib_mem_rsp_t,
+    parameter  type         dev_req_t     = ib_pkg::ib_dev_req_t,
+    parameter  type         dev_rsp_t     = ib_pkg::ib_dev_rsp_t,
+    parameter  type         dcs_req_t     = ib_dcache_pkg::dcs_req_t,
+    parameter  type         dcs_rsp_t     = ib_dcache_pkg::dcs_rsp_t,
+    parameter  type         dc_row_addr_t = ib_dcache_pkg::dc_row_addr_t,
+    localparam int unsigned PmpW          = (Cfg.PmpRegions > 0) ? Cfg.PmpRegions : 1
 ) (
     input  logic                     clk_i,
     input  logic                     rst_ni,
@@ -76,6 +77,10 @@ module ib_lsu
     input  mem_rsp_t                 dtcm_rsp_i,
     // D-cache data port (cacheable loads)
     output logic                     dc_valid_o,
+    // The same read without the EX advance (the D-cache reads its arrays ahead on it; implied by
+    // dc_valid_o) and its set index and row, from the narrow add of the low address bits
+    output logic                     dc_spec_o,
+    output dc_row_addr_t             dc_row_addr_o,
     output tcm_req_t                 dc_req_o,
     input  logic                     dc_gnt_i,
     input  logic                     dc_rsp_valid_i,
@@ -147,24 +152,30 @@ module ib_lsu
   if (Cfg.SbEntries < 1 || Cfg.SbEntries > 8) begin : g_chk_sb
     $error("ib_lsu: SbEntries must be 1 to 8");
   end
+  if ($bits(dc_row_addr_t) != ib_dcache_pkg::dc_row_addr_w(Cfg)) begin : g_chk_row_addr
+    $error("ib_lsu: dc_row_addr_t must be the D-cache row address of Cfg");
+  end
 
   // ---------------------------------------------------------------------------------------------
   // EX stage and ME register (ib_lsu_ex)
   // ---------------------------------------------------------------------------------------------
-  logic       [31:0] ex_addr;
-  ib_region_e        ex_base_region;
-  logic              ex_read;  // a load or LR without an earlier exception in EX
-  logic              ex_lr;  // ... an LR
-  logic              ex_rd_usable;
-  logic              ex_load;
-  logic              me_vld_q;
-  ib_lsu_me_t        me_q;  // the ME register
-  logic              me_dma_hit_q;  // a DMA write hit the ME uop's granule (LR)
-  logic              me_pmp_fault;  // denied: no access, the uop completes with an access fault
-  logic              me_pmp_deny;  // by PMP
+  dc_row_addr_t        ex_dc_row_addr;  // the EX address's D-cache set and row (narrow add)
+
+  logic         [31:0] ex_addr;
+  ib_region_e          ex_base_region;
+  logic                ex_read;  // a load or LR without an earlier exception in EX
+  logic                ex_lr;  // ... an LR
+  logic                ex_rd_usable;
+  logic                ex_load;
+  logic                me_vld_q;
+  ib_lsu_me_t          me_q;  // the ME register
+  logic                me_dma_hit_q;  // a DMA write hit the ME uop's granule (LR)
+  logic                me_pmp_fault;  // denied: no access, the uop completes with an access fault
+  logic                me_pmp_deny;  // by PMP
 
   ib_lsu_ex #(
-      .Cfg(Cfg)
+      .Cfg          (Cfg),
+      .dc_row_addr_t(dc_row_addr_t)
   ) u_ex (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -181,6 +192,7 @@ module ib_lsu
       .data_priv_i     (data_priv_i),
       .pmp_entry_i     (pmp_entry_i),
       .ex_addr_o       (ex_addr),
+      .ex_dc_row_addr_o(ex_dc_row_addr),
       .ex_base_region_o(ex_base_region),
       .ex_read_o       (ex_read),
       .ex_lr_o         (ex_lr),
@@ -530,15 +542,31 @@ module ib_lsu
       .dtcm_rd_drop_o  (dtcm_rd_drop_o)
   );
 
+  // D-cache read ahead of its valid. The D-cache reads its arrays on dc_spec_o and takes the
+  // read into its lookup only on dc_valid_o (ib_lsu_port), whose EX read waits for the EX
+  // advance from the stall network. dc_spec_o is that request without the advance: the EX read
+  // while this unit's ME does not stall (which the advance needs, ib_ex_stage), or the ME read;
+  // so it implies nothing the cache acts on, is implied by dc_valid_o, and differs from it only
+  // while EX is held by a stall from outside the LSU (divider, FPU), which ends on its own.
+  // dc_row_addr_o is the request's set and row with ib_lsu_port's address select: the ME
+  // address while ME reads again (registered terms), else the EX narrow add.
+  logic dc_me_own;  // ME owns the D-cache read port (the select of ib_lsu_port)
+
+  assign dc_me_own = me_rd_need && (me_q.region == REGION_AXIMEM);
+  assign dc_spec_o = dc_room && !flush_i
+                  && ((ex_read && (ex_base_region == REGION_AXIMEM) && !dc_me_own && !me_stall_o)
+                      || (dc_me_own && me_valid_i));
+  assign dc_row_addr_o = dc_me_own ? me_q.addr[3+:$bits(dc_row_addr_t)] : ex_dc_row_addr;
+
   // The D-cache looks a read up in the cycle after its grant, while its uop is in ME (a uop
   // leaves ME only with its answer or by a flush): a PMP-denied read in ME denies the lookup. A
   // read of an older uop that left ME (its answer is dropped) may be denied as well.
-  assign dc_deny_o   = me_vld_q && me_read && me_pmp_fault;
-  assign me_leave    = me_adv_i || flush_i;
+  assign dc_deny_o = me_vld_q && me_read && me_pmp_fault;
+  assign me_leave = me_adv_i || flush_i;
   // A read that no live uop waits for (wrong path, flushed, dropped) takes no error action in the
   // cache and no uncached bus read; a live one reads AXI memory uncached only when oldest, so that
   // no branch can kill it after the bus read.
-  assign dc_live_o   = me_live && dc_next_mine;
+  assign dc_live_o = me_live && dc_next_mine;
   assign dc_oldest_o = dc_live_o && me_oldest_i;
 
   ib_lsu_ld #(
@@ -716,6 +744,9 @@ module ib_lsu
   // The assertions read the asynchronous reset in disable iff; no logic samples it.
   /* verilator lint_off SYNCASYNCNET */
   // Core contract: EX and ME do not advance while ME stalls; ME advances when it does not stall.
+  // The D-cache's speculative read valid covers its read valid.
+  a_dc_spec :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dc_valid_o |-> dc_spec_o);
   a_ex_adv_no_stall :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     ex_valid_i && ex_adv_i && !flush_i |-> !me_stall_o);

@@ -1,7 +1,9 @@
 // ib_lsu_agu: EX-stage address generation of the load-store unit.
-// Function: effective address rs1 + imm (one adder); region of the base register (selects the
-//   read port in EX, in parallel with the adder); region of the address, alignment check,
-//   exception cause and ME action (registered by the caller into ME).
+// Function: effective address rs1 + imm (one adder), and beside it the D-cache row address (set
+//   index and row) from a narrow add of the low bits only (ahead of the full sum, for the
+//   D-cache RAM address); region of the base register (selects the read port in EX, in parallel
+//   with the adder); region of the address, alignment check, exception cause and ME action
+//   (registered by the caller into ME).
 // Latency: combinational.
 // Handshakes: none (combinational).
 module ib_lsu_agu
@@ -9,7 +11,8 @@ module ib_lsu_agu
   import ib_isa_pkg::*;
   import ib_lsu_pkg::*;
 #(
-    parameter ib_cfg_t Cfg = IbCfgDefault
+    parameter ib_cfg_t Cfg           = IbCfgDefault,
+    parameter type     dc_row_addr_t = ib_dcache_pkg::dc_row_addr_t
 ) (
     // Memory uop fields
     input  ib_mem_op_e           op_i,
@@ -19,6 +22,7 @@ module ib_lsu_agu
     input  logic          [31:0] rs1_i,
     // Address and its decode
     output logic          [31:0] addr_o,
+    output dc_row_addr_t         dc_row_addr_o,  // addr_o bits from 3 to the set index
     output ib_region_e           base_region_o,  // region of rs1: read port choice in EX
     output ib_region_e           region_o,       // region of the address
     output ib_mem_size_e         size_o,         // access size (word for LR, SC, AMO)
@@ -41,14 +45,27 @@ module ib_lsu_agu
     $error("ib_lsu_agu: TCM bases must be aligned to their sizes");
   end
 
+  // The D-cache row address: address bits from the 64-bit row (bit 3) to the set index.
+  localparam int unsigned DcRowLsb = 3;
+  localparam int unsigned DcLowW = DcRowLsb + $bits(dc_row_addr_t);
+
   logic misaligned;
   logic is_dev_region;
   logic is_mem_region;
   logic is_atomic_region;
 
-  assign addr_o        = rs1_i + imm_i;
-  assign base_region_o = ib_region(Cfg, rs1_i);
-  assign region_o      = ib_region(Cfg, addr_o);
+  assign addr_o = rs1_i + imm_i;
+
+  // The same sum of the low bits alone: its carry chain ends at the set index, so the D-cache
+  // RAM address does not wait for the full adder. The byte offset in the row only carries.
+  logic [DcLowW-1:0] low_sum;
+  logic              unused_low_sum;
+
+  assign low_sum        = rs1_i[DcLowW-1:0] + imm_i[DcLowW-1:0];
+  assign dc_row_addr_o  = low_sum[DcLowW-1:DcRowLsb];
+  assign unused_low_sum = ^low_sum[DcRowLsb-1:0];
+  assign base_region_o  = ib_region(Cfg, rs1_i);
+  assign region_o       = ib_region(Cfg, addr_o);
 
   // LR, SC and AMOs are word accesses (RV32A has only the .W forms).
   always_comb begin
@@ -164,6 +181,9 @@ module ib_lsu_agu
       a_action_mapped :
       assert (!access || (region_o != REGION_NONE))
       else $error("ib_lsu_agu: access to an unmapped address");
+      a_row_addr :
+      assert (dc_row_addr_o == addr_o[DcLowW-1:DcRowLsb])
+      else $error("ib_lsu_agu: D-cache row address differs from the address");
     end
   end
 `endif

@@ -1,6 +1,7 @@
 // ib_lsu_ex: EX stage and ME register of the load-store unit.
-// Function: EX: address generation and region decode (ib_lsu_agu), the ME action of the uop
-//   (exceptions, cache-block operations U-mode may not perform), the PMP match vector of the
+// Function: EX: address generation (with the D-cache row address from a narrow add) and region
+//   decode (ib_lsu_agu), the ME action of the uop (exceptions, cache-block operations U-mode
+//   may not perform), the PMP match vector of the
 //   address (ib_pmp_match) and the per-entry PMP grants (ib_pmp_grant). ME register: the memory
 //   uop as ME uses it, loaded when EX advances; the PMP decision in ME from the registered match
 //   and grants (ib_pmp_sel).
@@ -13,8 +14,9 @@ module ib_lsu_ex
   import ib_lsu_pkg::*;
   import ib_pmp_pkg::*;
 #(
-    parameter  ib_cfg_t     Cfg  = IbCfgDefault,
-    localparam int unsigned PmpW = (Cfg.PmpRegions > 0) ? Cfg.PmpRegions : 1
+    parameter  ib_cfg_t     Cfg           = IbCfgDefault,
+    parameter  type         dc_row_addr_t = ib_dcache_pkg::dc_row_addr_t,
+    localparam int unsigned PmpW          = (Cfg.PmpRegions > 0) ? Cfg.PmpRegions : 1
 ) (
     input  logic                     clk_i,
     input  logic                     rst_ni,
@@ -39,6 +41,7 @@ module ib_lsu_ex
     // EX's first gates), the read is usable in ME,
     // the ME register is loaded in this cycle
     output logic          [    31:0] ex_addr_o,
+    output dc_row_addr_t             ex_dc_row_addr_o,  // its D-cache set and row (narrow add)
     output ib_region_e               ex_base_region_o,
     output logic                     ex_read_o,
     output logic                     ex_lr_o,           // ... an LR
@@ -67,13 +70,15 @@ module ib_lsu_ex
   logic                 ex_load;
 
   ib_lsu_agu #(
-      .Cfg(Cfg)
+      .Cfg          (Cfg),
+      .dc_row_addr_t(dc_row_addr_t)
   ) u_agu (
       .op_i         (ex_uop_i.mem_op),
       .size_i       (ex_uop_i.mem_size),
       .imm_i        (ex_uop_i.imm),
       .rs1_i        (ex_rs1_i),
       .addr_o       (ex_addr),
+      .dc_row_addr_o(ex_dc_row_addr_o),
       .base_region_o(ex_base_region),
       .region_o     (ex_region),
       .size_o       (ex_size),

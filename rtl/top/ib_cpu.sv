@@ -203,6 +203,7 @@ module ib_cpu
   // ---------------------------------------------------------------------------------------------
   localparam int unsigned PmpW = (Cfg.PmpRegions > 0) ? Cfg.PmpRegions : 1;
   typedef ib_pmp_pkg::ib_pmp_entry_t [PmpW-1:0] pmp_entries_t;
+  typedef logic [ib_dcache_pkg::dc_row_addr_w(Cfg)-1:0] dc_row_addr_t;  // D-cache set and row
 
   logic                 imem_valid;
   ib_imem_req_t         imem_req;
@@ -220,6 +221,8 @@ module ib_cpu
   logic                 dtcm_d_rsp_valid;
   ib_mem_rsp_t          dtcm_d_rsp;
   logic                 dc_valid;
+  logic                 dc_spec;  // the D-cache read without the EX advance
+  dc_row_addr_t         dc_row_addr;  // its set and row (early)
   ib_tcm_req_t          dc_req;
   logic                 dc_rsp_valid;
   ib_mem_rsp_t          dc_rsp;
@@ -285,7 +288,8 @@ module ib_cpu
   end
 
   ib_core #(
-      .Cfg(Cfg)
+      .Cfg          (Cfg),
+      .dc_row_addr_t(dc_row_addr_t)
   ) u_core (
       .clk_i           (clk_core),
       .rst_ni          (rst_ni),
@@ -308,6 +312,8 @@ module ib_cpu
       .dtcm_rsp_valid_i(dtcm_d_rsp_valid),
       .dtcm_rsp_i      (dtcm_d_rsp),
       .dc_valid_o      (dc_valid),
+      .dc_spec_o       (dc_spec),
+      .dc_row_addr_o   (dc_row_addr),
       .dc_req_o        (dc_req),
       .dc_gnt_i        (dc_gnt),
       .dc_rsp_valid_i  (dc_rsp_valid),
@@ -562,19 +568,20 @@ module ib_cpu
   // timeout.
   // ---------------------------------------------------------------------------------------------
   ib_dside #(
-      .Cfg       (Cfg),
-      .aw_chan_t (ax_chan_t),
-      .w_chan_t  (w_chan_t),
-      .b_chan_t  (b_chan_t),
-      .ar_chan_t (ax_chan_t),
-      .r_chan_t  (r_chan_t),
-      .CohPorts  (CohPorts),
-      .coh_req_t (coh_req_t),
-      .coh_wdat_t(coh_wdat_t),
-      .coh_rsp_t (coh_rsp_t),
-      .coh_snp_t (coh_snp_t),
-      .coh_srsp_t(coh_srsp_t),
-      .coh_ack_t (coh_ack_t)
+      .Cfg          (Cfg),
+      .aw_chan_t    (ax_chan_t),
+      .w_chan_t     (w_chan_t),
+      .b_chan_t     (b_chan_t),
+      .ar_chan_t    (ax_chan_t),
+      .r_chan_t     (r_chan_t),
+      .CohPorts     (CohPorts),
+      .coh_req_t    (coh_req_t),
+      .coh_wdat_t   (coh_wdat_t),
+      .coh_rsp_t    (coh_rsp_t),
+      .coh_snp_t    (coh_snp_t),
+      .coh_srsp_t   (coh_srsp_t),
+      .coh_ack_t    (coh_ack_t),
+      .dc_row_addr_t(dc_row_addr_t)
   ) u_dside (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -586,6 +593,8 @@ module ib_cpu
       .core_idle_o     (dc_core_idle),
       .wr_idle_o       (dc_wr_idle),
       .rd_valid_i      (dc_valid),
+      .rd_spec_i       (dc_spec),
+      .rd_row_addr_i   (dc_row_addr),
       .rd_req_i        (dc_req),
       .rd_gnt_o        (dc_gnt),
       .rd_rsp_valid_o  (dc_rsp_valid),
