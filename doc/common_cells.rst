@@ -172,6 +172,16 @@ ib_parity
 ``#(Width)``: ``parity_o = ^data_i``, the even-parity bit (``{parity_o, data_i}`` has an even
 number of ones). Combinational.
 
+ib_late_mux
+-----------
+
+``out_o = sel_i ? d1_i : d0_i`` for a select that arrives late in the cycle, its two data inputs
+formed by the caller from early terms. The module carries the ``keep_hierarchy`` attribute:
+synthesis maps it as a module of its own, so the select stays the last gate (logic optimization
+does not know when a port arrives and would merge the select into the data cones). Used for the
+LSU's ME stall, selected by the D-cache's answer valid (chapter "Load-store unit", *Stall
+conditions*). Combinational.
+
 ib_fifo
 -------
 

@@ -31,6 +31,7 @@ rtl/common/ib_clock_gate.sv
 rtl/common/ib_secded_enc.sv
 rtl/common/ib_secded_dec.sv
 rtl/common/ib_parity.sv
+rtl/common/ib_late_mux.sv
 rtl/common/ib_fifo.sv
 rtl/common/ib_spill_reg.sv
 rtl/common/ib_arb_prio.sv
