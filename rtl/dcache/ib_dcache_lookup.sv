@@ -560,10 +560,35 @@ module ib_dcache_lookup
       .ev_o          (ev_o)
   );
 
+  // The read answer's valid (the same decision as ib_dcache_lk_act's, whose priority chain puts
+  // the late terms first): the answer valid feeds the LSU's ME stall, so it is formed as a flat
+  // OR of products of parallel terms. The tag terms (parity, hit, the line held by an upgrade
+  // MSHR's buffer) come from the tag registers, the cacheability of the address (dc_en_i: the
+  // cache enable and the memory attribute regions of the registered L1 address) in parallel with
+  // them, and the LSU's late flags (live, PMP denial) and the enable enter the last two gates.
+  // The keep attributes hold the parallel terms and the enable as nets of their own in the
+  // netlist (make synth-unit IB_UNIT=ib_dcache IB_CFG=channel: the answer valid leaves at 985 ps
+  // with them, at 1,033 ps without). A read that no live uop waits for is answered; one whose
+  // address left AXI memory or is PMP-denied unless a parity error of the enabled cache holds it;
+  // a hit of the enabled cache unless an upgrade MSHR's buffer holds its line.
+  logic rd_first;  // a read in L1 that is not behind the pending read
+  (* keep *)logic rv_tag_ok;  // ... with no parity error on a valid way of the set
+  (* keep *)logic rv_hit;  // ... and a hit not held by an upgrade MSHR's buffer
+  (* keep *)logic rv_en;  // the cache is enabled for the address
+  logic rd_answer;
+
+  assign rd_first = l1_read && !l1_read_behind;
+  assign rv_tag_ok = rd_first && (way_perr == '0);
+  assign rv_hit = rv_tag_ok && (way_hit != '0) && !(in_ms && ms_fb_line_i[in_ms_idx]);
+  assign rv_en = dc_en_i;
+  assign rd_answer = (rd_first && !rd_live_i)
+                  || ((rv_tag_ok || (rd_first && !rv_en)) && (!l1_aximem || rd_deny_i))
+                  || (rv_hit && rv_en);
+
   assign evict_valid_o = evict;
-  assign evict_addr_o  = evict_addr;
-  assign evict_set_o   = ev_par;
-  assign walk_done_o   = l1_walk && walk_adv;
+  assign evict_addr_o = evict_addr;
+  assign evict_set_o = ev_par;
+  assign walk_done_o = l1_walk && walk_adv;
 
   // Data RAM write of a store or SC hit.
   always_comb begin
@@ -608,7 +633,7 @@ module ib_dcache_lookup
   assign store_behind_o = l1_store_behind;
   assign seq_o = l1_sq;
   assign copy_o = l1_copy;
-  assign rsp_valid_o = l1_rsp_valid;
+  assign rsp_valid_o = rd_answer;
   assign rsp_o = l1_rsp;
   assign ld_resolve_o = ld_resolve;
   assign ld_to_wait_o = ld_to_wait;
@@ -645,6 +670,9 @@ module ib_dcache_lookup
     (l1_read || l1_store || l1_sq) |-> $onehot0(
       way_hit
   ));
+  // The flat read answer valid is the action's decision.
+  a_rsp_valid_flat :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_answer == l1_rsp_valid);
   // A line leaving the cache loads the evict line only when it is free.
   a_ev_load_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ev_load |-> el_free_i);
