@@ -23,7 +23,8 @@ file                       content
 ``ib_amo_alu.sv``          AMO operation (combinational)
 ``ib_lsu_resv.sv``         LR/SC reservation and its DMA comparators
 ``ib_lsu_ld.sv``           ME read path: forwarding decision, response select, load error, read
-                           again, TCM response flag, D-cache outstanding/dropped/stale reads
+                           again, completion for both outcomes of the D-cache answer, kept
+                           answer, D-cache outstanding/dropped/stale reads
 ``ib_lsu_align.sv``        WB: byte/halfword/word select and sign or zero extension (combinational)
 ``ib_lsu_wb.sv``           WB: WB register, result, exception, retirement fields, store commit and
                            flush, reservation set
@@ -31,8 +32,9 @@ file                       content
                            permission), PMP match vector, the ME register, PMP permission in ME
 ``ib_lsu_port.sv``         data ports: EX read request (TCM reads repeated while EX holds, paused
                            on a drain wait, dropped reads told to the TCM), ME requests,
-                           port ownership and address multiplexers, grants of the cycle, drain
-                           and device request payloads
+                           port ownership and address multiplexers, grants (the TCM response
+                           and kept-read flags, the DTCM grant registered), drain and device
+                           request payloads
 ``ib_lsu.sv``              the unit: ME completion and stall, WB results, store-buffer,
                            sequencer and reservation glue; instantiates the modules above
 =========================  ========================================================================
@@ -293,7 +295,10 @@ Sources of the data, checked every cycle in ME from registered state:
   grant cycle ("the response of the next cycle is for the uop in ME and usable") marks the cycle
   in which ``itcm_rsp_i``/``dtcm_rsp_i`` carries the data; it is set for a read granted in EX
   whose base region equals its address region and that has no exception, and for a read granted
-  in ME.
+  in ME. The DTCM grant comes last in its cycle (``dtcm_gnt_i`` at 94 %): it only sets one flop
+  in ``ib_lsu_port``, and the flag of a DTCM read is that flop and the grant cycle's request,
+  registered beside it ("the DTCM request was such a read"); so are the kept-read flags below,
+  registered for both outcomes of the DTCM grant and selected by the registered grant.
 * *D-cache response*: in order, one or more cycles after the grant. The LSU counts outstanding
   D-cache reads (at most two) and those whose response is to be dropped (reads of uops that left
   ME or were flushed, and unusable reads); a response is for the uop in ME when no drop is
@@ -389,6 +394,16 @@ unlock            uncorrectable old word: a read with ``lock = 0`` releases the 
 done              ME completes; result = old word
 ================  ===============================================================================
 
+The DTCM grant comes last in its cycle (the bank arbitration behind the core's EX request), so
+the sequencer takes it into one flop, as the store buffer takes its drain grant: the state
+register holds the state without the grant (the locked read, write, unlock or SC write state
+that made the request), and in the next cycle the registered grant selects the state the grant
+leads to (read response, done, or idle for an orphaned unlock). In that cycle the sequencer is
+already in that state, so the granted request is not presented again and every request,
+state and result is in the same cycle as with the grant taken in its own cycle; the cycle
+counts of the table above are unchanged. The performed flag of a granted locked read or SC
+write is formed the same way.
+
 The TCM keeps the bank locked from the locked read to core A's next access, so the read and the
 write are atomic against the AXI slave, the drain and the scrubber. Once the locked read is
 granted, the sequence completes even if the uop were flushed (an orphaned sequence unlocks
@@ -409,7 +424,10 @@ LR.W is a load (action READ) from DTCM; its reservation is set when it commits (
    ``me_oldest_i`` holds (withdrawn while an interrupt is requested and on a flush); the SC
    succeeds (result 0) in the grant cycle. If the check fails in any cycle before the grant, the
    SC fails (result 1) and nothing is written.
-#. Either way the reservation is cleared; ME completes in the next cycle.
+#. Either way the reservation is cleared; ME completes in the next cycle. A failed check clears
+   it in its cycle; a granted write in the next one, from the registered grant (below), the
+   cycle in which ME completes: no reservation check and no LR commit fall in that cycle (the SC
+   holds ME), so the reservation is the same for every later access.
 
 The SC writes the DTCM directly rather than through the store buffer: the check and the write
 happen in the same cycle, so a DMA write into the granule that the TCM granted before the SC's
@@ -637,9 +655,14 @@ Stall conditions
 table does not hold, and while the sequencer is in an unflushable state. It is built from
 registers (the ME register, the response flags, the store buffer's count and entries, the
 sequencer state) and these inputs: ``me_valid_i``, ``flush_i``, ``dev_rsp_valid_i`` (registered
-in ``ib_dev_bridge``) and ``dc_rsp_valid_i`` (the D-cache must give an early response valid).
-It never depends on the EX adder, ``ex_*`` inputs, ``me_oldest_i`` (a sequence starts in one
-cycle and completes in a later one) or a grant.
+in ``ib_dev_bridge``) and ``dc_rsp_valid_i``. The D-cache's answer valid comes late (its tag
+compare and the cacheability of the ME address): the stall is formed for both outcomes, a
+D-cache answer in this cycle or none (the load's completion ``ok_dc_o`` / ``ok_nodc_o`` of
+``ib_lsu_ld``, from registered terms), and ``dc_rsp_valid_i`` selects one in the last gate
+(``ib_late_mux``, a 2:1 multiplexer that synthesis keeps as a module of its own, so that logic
+optimization does not merge the select into the two cones). It never depends on the EX adder,
+``ex_*`` inputs, ``me_oldest_i`` (a sequence starts in one cycle and completes in a later one)
+or a grant.
 
 Cycle costs seen in ME (no competing traffic):
 
@@ -674,8 +697,10 @@ Timing
   D-cache response valid or the device response): ``ex_valid_i``, the uop, the base-region decode
   of ``ex_rs1_i``, the port ownership of ME and ``me_drain_wait``, all from registers or the
   forwarded operand. The TCM grant, which follows it through the bank
-  arbitration, enters only the response flag register (with ``ex_adv_i``). So no path runs from
-  the ME stall network through the TCM arbitration into the AXI slave or the fetch unit.
+  arbitration, enters only registers: the ITCM grant the response and kept-read flag registers
+  (with ``ex_adv_i``), the DTCM grant (at 94 %) one flop, from which the response and kept-read
+  flags and the sequencer's state take it in the next cycle. So no path runs from the ME stall
+  network through the TCM arbitration into the AXI slave or the fetch unit.
 * Store-buffer compare (registered ME address against registered entries) -> ``me_stall_o`` ->
   the core's ``ex_adv`` -> ``ex_adv_i`` -> D-cache read request valid -> D-cache grant. The
   D-cache grant is computed from the D-cache's own registers.

@@ -152,9 +152,9 @@ set ib_port_budget {
   ib_dcache      rd_gnt_o        out 0.52 {read grant: the read's line against the write-back lines
                                            (451 ps after wb_line_i; 245 ps after rd_oldest_i), to
                                            ib_lsu dc_gnt_i}
-  ib_dcache      rd_rsp_valid_o  out 0.51 {ME answer: PMA and cache control check of the ME address
-                                           (826 ps after its register, 406 ps after cache_ctl_i),
-                                           to ib_lsu dc_rsp_valid_i}
+  ib_dcache      rd_rsp_valid_o  out 0.45 {ME answer: flat OR of the tag terms, the cacheability of
+                                           the ME address and the LSU's flags (985 ps; 138 ps after
+                                           rd_deny_i), to ib_lsu dc_rsp_valid_i}
   ib_dcache      rd_rsp_o        out 0.52 {with rd_rsp_valid_o (1,083 ps after the data RAMs' clock:
                                            SECDED correction), to ib_lsu dc_rsp_i}
   ib_dcache      evict_valid_o   out 0.64 {ME miss's victim (1,238 ps after the RAMs' clock, 934 ps
@@ -194,7 +194,7 @@ set ib_port_budget {
   ib_dcache      wb_load_snp_o   out 0.38 {with wb_load_o (83 ps after sl_free_i), to
                                            ib_dcache_wbuf}
   ib_lsu         dc_gnt_i        in  0.52 {from ib_dcache rd_gnt_o}
-  ib_lsu         dc_rsp_valid_i  in  0.51 {from ib_dcache rd_rsp_valid_o}
+  ib_lsu         dc_rsp_valid_i  in  0.45 {from ib_dcache rd_rsp_valid_o}
   ib_lsu         dc_rsp_i        in  0.52 {from ib_dcache rd_rsp_o}
   ib_lsu         dcs_gnt_i       in  0.91 {from ib_dcache dcs_gnt_o}
   ib_lsu         dc_evict_valid_i in 0.64 {from ib_dcache evict_valid_o}
@@ -228,7 +228,7 @@ set ib_port_budget {
   ib_tcm_ctrl    axi_rsp_o       out 0.42 {the same}
   ib_tcm_ctrl    scrub_rsp_o     out 0.42 {the same, to ib_tcm_scrub}
   ib_tcm_ctrl    axi_wr_err_o    out 0.43 {decode of the merged half (989 ps after the clock)}
-  ib_lsu         dtcm_gnt_i      in  0.94 {from the DTCM's core_a_gnt_o}
+  ib_lsu         dtcm_gnt_i      in  0.94 {from the DTCM's core_a_gnt_o, into one flop}
   ib_lsu         itcm_gnt_i      in  0.89 {from the ITCM's core_b_gnt_o}
   ib_lsu         drain_gnt_i     in  0.94 {drain_gnt_o of either TCM, selected in ib_cpu's glue}
   ib_lsu         dtcm_rsp_i      in  0.42 {from the DTCM's core_a_rsp_o}
@@ -367,8 +367,8 @@ set ib_port_budget {
   ib_commit      wb_i            in  0.20 {from ib_me_stage wb_o}
   ib_commit      wb_v_i          in  0.26 {from ib_me_stage wb_v_o}
   ib_commit      wb_mul_i        in  0.26 {from ib_me_stage wb_mul_o}
-  ib_lsu         me_stall_o      out 0.50 {ME stall: from its ME register (785 ps) and the
-                                           memory answers (dc_rsp_valid_i, 279 ps after them)}
+  ib_lsu         me_stall_o      out 0.50 {ME stall: both outcomes of the D-cache answer from
+                                           registers, selected by dc_rsp_valid_i (74 ps after it)}
   ib_me_stage    me_stall_i      in  0.50 {from ib_lsu me_stall_o}
   ib_ex_stage    me_stall_i      in  0.50 {from ib_lsu me_stall_o}
   ib_me_stage    me_adv_o        out 0.60 {the inverse of me_stall_i (128 ps), to ib_lsu me_adv_i}

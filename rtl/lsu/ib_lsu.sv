@@ -218,11 +218,13 @@ module ib_lsu
   logic          [  IbTcmW-1:0] sb_data;
   logic                         me_read;
   logic                         ld_partial;  // the ME load partially overlaps a buffer entry
-  logic                         ld_ok;
+  logic                         ld_ok_dc;  // the ME load completes if the D-cache answers now
+  logic                         ld_ok_nodc;  // ... if it does not
   logic          [        31:0] ld_word;
   logic                         ld_err;
   logic                         me_rd_need;
   logic                         tcm_gnt_mine;
+  logic                         dtcm_want;
   logic                         dc_gnt;
   logic                         dc_gnt_mine;
   logic                         dc_gnt_drop;
@@ -425,7 +427,7 @@ module ib_lsu
   // ---------------------------------------------------------------------------------------------
   // ME stage: completion and stall
   // ---------------------------------------------------------------------------------------------
-  logic me_done;
+  logic me_done_other;  // completion of an ME action other than a read (registered terms)
   // A device access, AMO, SC or cache-block operation that PMP or a trigger stops completes in
   // its second ME cycle: the flag is registered, so the PMP check of the ME address (entries
   // and address compares) is not in front of the ME stall and the EX advance.
@@ -441,18 +443,32 @@ module ib_lsu
 
   always_comb begin
     unique case (me_q.kind)
-      LSK_READ:                 me_done = ld_ok;
-      LSK_STORE:                me_done = !sb_full;
-      LSK_DEV, LSK_AMO, LSK_SC: me_done = me_fault_q || (me_dc ? dq_done : seq_done);
+      LSK_STORE:                me_done_other = !sb_full;
+      LSK_DEV, LSK_AMO, LSK_SC: me_done_other = me_fault_q || (me_dc ? dq_done : seq_done);
       // FENCE and FENCE.I: the store buffer drained and every drained store performed (its line
       // written unique in the D-cache, or its B received)
-      LSK_FENCE:                me_done = sb_empty && dc_wr_idle_i && (!me_dc || dq_done);
-      LSK_DCOP:                 me_done = me_fault_q || dq_done;
-      default:                  me_done = 1'b1;
+      LSK_FENCE:                me_done_other = sb_empty && dc_wr_idle_i && (!me_dc || dq_done);
+      LSK_DCOP:                 me_done_other = me_fault_q || dq_done;
+      default:                  me_done_other = 1'b1;
     endcase
   end
 
-  assign me_stall_o = seq_busy || dq_busy || (me_live && !me_done);
+  // The stall of both outcomes of the D-cache answer of this cycle, from registered terms; the
+  // answer's valid, late in the cycle (the D-cache's tag compare and the cacheability of the
+  // address), selects one as the last gate (ib_late_mux, kept apart in synthesis).
+  logic me_stall_dc;  // the stall if the D-cache answers in this cycle
+  logic me_stall_nodc;  // ... if it does not
+
+  assign me_stall_dc = seq_busy || dq_busy || (me_live && !(me_read ? ld_ok_dc : me_done_other));
+  assign me_stall_nodc = seq_busy || dq_busy
+                      || (me_live && !(me_read ? ld_ok_nodc : me_done_other));
+
+  ib_late_mux u_stall_mux (
+      .sel_i(dc_rsp_valid_i),
+      .d1_i (me_stall_dc),
+      .d0_i (me_stall_nodc),
+      .out_o(me_stall_o)
+  );
   assign me_noint_o = seq_noint || dq_noint;
 
   // ---------------------------------------------------------------------------------------------
@@ -462,7 +478,7 @@ module ib_lsu
   logic me_drain_wait;  // ME waits for the store-buffer drain (no EX TCM read)
   logic kept_cap;  // the TCM answer of this cycle is the held EX load's kept read
   logic kept_dtcm;  // ... on the DTCM port
-  logic kept_use;  // the kept answer is the ME load's data in the next cycle
+  logic kept_want;  // the kept answer is the ME load's data (registered)
   logic kept_err;  // the kept answer found an ECC error
 
   ib_lsu_port #(
@@ -518,6 +534,7 @@ module ib_lsu
       .drain_req_o     (drain_req_o),
       .dev_req_o       (dev_req_o),
       .tcm_gnt_mine_o  (tcm_gnt_mine),
+      .dtcm_want_o     (dtcm_want),
       .dc_gnt_o        (dc_gnt),
       .dc_gnt_mine_o   (dc_gnt_mine),
       .dc_gnt_drop_o   (dc_gnt_drop),
@@ -525,7 +542,7 @@ module ib_lsu
       .kept_cap_o      (kept_cap),
       .kept_dtcm_o     (kept_dtcm),
       .kept_err_i      (kept_err),
-      .kept_use_o      (kept_use),
+      .kept_want_o     (kept_want),
       .itcm_rd_drop_o  (itcm_rd_drop_o),
       .dtcm_rd_drop_o  (dtcm_rd_drop_o)
   );
@@ -557,9 +574,10 @@ module ib_lsu
       .sb_cov_i       (sb_cov),
       .sb_data_i      (sb_data),
       .tcm_gnt_i      (tcm_gnt_mine),
+      .dtcm_want_i    (dtcm_want),
       .kept_cap_i     (kept_cap),
       .kept_dtcm_i    (kept_dtcm),
-      .kept_use_i     (kept_use),
+      .kept_want_i    (kept_want),
       .kept_err_o     (kept_err),
       .dc_gnt_i       (dc_gnt),
       .dc_gnt_mine_i  (dc_gnt_mine),
@@ -571,7 +589,8 @@ module ib_lsu
       .dtcm_rsp_i     (dtcm_rsp_i),
       .dc_rsp_valid_i (dc_rsp_valid_i),
       .dc_rsp_i       (dc_rsp_i),
-      .ok_o           (ld_ok),
+      .ok_dc_o        (ld_ok_dc),
+      .ok_nodc_o      (ld_ok_nodc),
       .word_o         (ld_word),
       .err_o          (ld_err),
       .rd_need_o      (me_rd_need),

@@ -1,13 +1,15 @@
 // ib_lsu_ld: ME-stage read path of the load-store unit.
 // Function: the load data of the uop in ME: store-buffer forwarding (full coverage, partial
 //   overlap or none), the TCM or D-cache response of this cycle, the choice between them and the
-//   access fault of an uncorrectable half; whether ME must request the read again; tracking of
-//   the TCM response flag, of the kept answer of a TCM read made while the load was held in EX,
-//   and of outstanding, dropped and stale D-cache reads.
-// Latency: ok_o, word_o and err_o are combinational in the cycle of the data; a TCM read granted
-//   in t is the load's data in t+1 (a kept answer: in the cycle after the load leaves EX); a
-//   D-cache read in order, one or more cycles after its grant. kept_err_o is combinational from
-//   the TCM answer in the cycle it is kept (registered after).
+//   access fault of an uncorrectable half; whether ME must request the read again; the kept
+//   answer of a TCM read made while the load was held in EX; tracking of outstanding, dropped
+//   and stale D-cache reads.
+// Latency: word_o and err_o are combinational in the cycle of the data; the completion is given
+//   for both outcomes of the D-cache answer of this cycle (ok_dc_o, ok_nodc_o, from registered
+//   terms), for the caller to select by the answer's valid last. A TCM read granted in t is the
+//   load's data in t+1 (a kept answer: in the cycle after the load leaves EX); a D-cache read in
+//   order, one or more cycles after its grant. kept_err_o is combinational from the TCM answer
+//   in the cycle it is kept (registered after).
 // Handshakes: none of its own; the caller's ports are valid/gnt (TCM responses one cycle after a
 //   granted read, D-cache responses in order, never back-pressured).
 module ib_lsu_ld
@@ -30,13 +32,16 @@ module ib_lsu_ld
     // Store-buffer lookup of word_i
     input logic [IbTcmBeW-1:0] sb_cov_i,  // byte covered by some entry
     input logic [IbTcmW-1:0] sb_data_i,  // youngest covering entry's byte
-    // Reads granted in this cycle (for the uop in ME or the one entering ME)
-    input logic tcm_gnt_i,  // a usable TCM read: data in the next cycle
+    // TCM reads (ib_lsu_port): a usable ITCM read granted now, data in the next cycle; the DTCM
+    // response of this cycle is the ME load's data (from the registered DTCM grant)
+    input logic tcm_gnt_i,
+    input logic dtcm_want_i,
     // Kept TCM read of the load held in EX (ib_lsu_port)
     input logic kept_cap_i,  // this cycle's TCM answer is that read's
     input logic kept_dtcm_i,  // ... on the DTCM port (else ITCM)
-    input logic kept_use_i,  // the kept answer: data in the next cycle
+    input logic kept_want_i,  // the kept answer is the ME load's data (registered)
     output logic kept_err_o,  // that answer found an ECC error
+    // D-cache reads granted in this cycle (for the uop in ME or the one entering ME)
     input logic dc_gnt_i,  // any D-cache read
     input logic dc_gnt_mine_i,  // a usable D-cache read of the ME uop
     input logic dc_gnt_drop_i,  // an unusable D-cache read (rsp dropped)
@@ -50,7 +55,8 @@ module ib_lsu_ld
     input logic dc_rsp_valid_i,  // D-cache response valid (in order)
     input mem_rsp_t dc_rsp_i,  // D-cache response
     // Load result and read control
-    output logic ok_o,  // the load data is complete in this cycle
+    output logic ok_dc_o,  // the load data is complete in this cycle if the D-cache answers
+    output logic ok_nodc_o,  // ... if it does not (both from registered terms)
     output logic [31:0] word_o,  // the load's 32-bit word (lane-aligned)
     output logic err_o,  // uncorrectable or bus error on that word
     output logic rd_need_o,  // ME reads again (registered terms)
@@ -68,8 +74,8 @@ module ib_lsu_ld
   localparam int unsigned DcCntW = 2;
   localparam logic [DcCntW-1:0] DcMaxOut = DcCntW'(2);
 
-  logic                  tcm_want_q;  // the TCM response of this cycle is the ME load's data
-  logic                  kept_want_q;  // the kept TCM answer is the ME load's data
+  logic                  tcm_want_q;  // the ITCM response of this cycle is the ME load's data
+  logic                  tcm_want;  // the TCM response of this cycle is the ME load's data
   mem_rsp_t              kept_rsp_q;  // answer of the read made while the load was held in EX
   logic                  kept_err_q;  // it found an ECC error (corrected or not)
   mem_rsp_t              kept_rsp;  // the answer being kept in this cycle
@@ -85,7 +91,8 @@ module ib_lsu_ld
   logic                  overlap;
   logic     [      31:0] fwd_word;
   logic                  dc_rsp_mine;
-  logic                  rsp_usable;
+  logic                  dc_usable;  // the D-cache answer of this cycle, if any, is the data
+  logic                  tcm_usable;  // a TCM answer or the kept answer is the data
   /* verilator lint_off UNUSEDSIGNAL */
   // The corrected-error flags are not needed by the load (the TCM reports the event itself).
   mem_rsp_t              ld_rsp;
@@ -94,14 +101,17 @@ module ib_lsu_ld
   logic                  mem_err;
 
   // Forwarding: full coverage, partial overlap or none (registered address against entries).
-  assign fwd_full = &(sb_cov_i | ~need_i);
-  assign overlap = |(sb_cov_i & need_i);
-  assign fwd_word = half_i ? sb_data_i[63:32] : sb_data_i[31:0];
+  assign fwd_full    = &(sb_cov_i | ~need_i);
+  assign overlap     = |(sb_cov_i & need_i);
+  assign fwd_word    = half_i ? sb_data_i[63:32] : sb_data_i[31:0];
 
-  // Memory data of this cycle for the ME load.
-  assign dc_rsp_mine = dc_rsp_valid_i && (dc_drop_q == '0) && dc_q;
-  assign rsp_usable  = (region_i == REGION_AXIMEM) ? (dc_rsp_mine && !dc_stale_q)
-                                                  : (tcm_want_q || kept_want_q);
+  // Memory data of this cycle for the ME load. The D-cache answer's valid comes late (its tag
+  // compare and the cacheability of the address): the completion is formed for both outcomes
+  // from registered terms, and the caller selects it by the valid as the last gate of the ME
+  // stall.
+  assign dc_rsp_mine = dc_rsp_valid_i && dc_next_mine_o;
+  assign dc_usable   = (region_i == REGION_AXIMEM) && dc_next_mine_o && !dc_stale_q;
+  assign tcm_usable  = (region_i != REGION_AXIMEM) && (tcm_want || kept_want_i);
 
   always_comb begin
     unique case (region_i)
@@ -109,18 +119,19 @@ module ib_lsu_ld
       REGION_DTCM: ld_rsp = dtcm_rsp_i;
       default:     ld_rsp = dc_rsp_i;
     endcase
-    if (kept_want_q) ld_rsp = kept_rsp_q;
+    if (kept_want_i) ld_rsp = kept_rsp_q;
   end
 
   assign mem_word  = half_i ? ld_rsp.rdata[63:32] : ld_rsp.rdata[31:0];
   assign mem_err   = ld_rsp.uncorr[half_i] || ld_rsp.err;
 
-  assign ok_o      = fwd_full || (rsp_usable && !overlap);
+  assign ok_nodc_o = fwd_full || (tcm_usable && !overlap);
+  assign ok_dc_o   = fwd_full || ((tcm_usable || dc_usable) && !overlap);
   assign word_o    = fwd_full ? fwd_word : mem_word;
   assign err_o     = !fwd_full && mem_err;
 
   // Read again from ME: no overlap, nothing outstanding for this uop (registered terms only).
-  assign rd_need_o = vld_i && read_i && !overlap && !tcm_want_q && !kept_want_q && !dc_q;
+  assign rd_need_o = vld_i && read_i && !overlap && !tcm_want && !kept_want_i && !dc_q;
   assign dc_room_o = dc_out_q < DcMaxOut;
   assign partial_o = overlap && !fwd_full;
 
@@ -129,7 +140,8 @@ module ib_lsu_ld
   always_comb dc_next_mine_o = dc_q && (dc_drop_q == '0);
 
   // ---------------------------------------------------------------------------------------------
-  // TCM response flag: exactly one cycle after the grant.
+  // TCM response flag: exactly one cycle after the grant (the ITCM's here; the DTCM's from the
+  // registered grant in ib_lsu_port).
   // ---------------------------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -139,16 +151,10 @@ module ib_lsu_ld
     end
   end
 
+  assign tcm_want   = tcm_want_q || dtcm_want_i;
+
   // Kept answer: loaded in the cycle after a read granted while the load was held in EX
   // (corrected data with its ECC flags), used in the cycle after the load leaves EX with it.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      kept_want_q <= 1'b0;
-    end else begin
-      kept_want_q <= kept_use_i;
-    end
-  end
-
   // An answer with an ECC error is not used: the TCM dropped its check (no event, no
   // write-back), and the load reads the word again.
   assign kept_rsp   = kept_dtcm_i ? dtcm_rsp_i : itcm_rsp_i;
@@ -222,10 +228,10 @@ module ib_lsu_ld
   /* verilator lint_off SYNCASYNCNET */
   // A kept answer and a granted read are never both the ME load's data.
   a_tcm_one_src :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(tcm_want_q && kept_want_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(tcm_want && kept_want_i));
   // A kept answer that is used found no ECC error.
   a_kept_clean :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) kept_want_q |-> !kept_err_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) kept_want_i |-> !kept_err_q);
   // D-cache: at most two reads outstanding, no response without one, no more drops than reads.
   a_dc_outstanding :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dc_out_q <= DcMaxOut);

@@ -6,8 +6,8 @@
 //   grants of this cycle as the ME read path sees them, the store-buffer drain and device request
 //   payloads. EX TCM reads pause while ME waits for the drain.
 // Latency: requests combinational from the EX address, ME registers and the kept-read state
-//   (registered, with the TCMs' registered stale flags); the grant inputs reach only the grant
-//   outputs and the kept-read registers.
+//   (registered, with the TCMs' registered stale flags); the grant inputs reach only registers:
+//   the ITCM and D-cache grants the response and kept-read flags, the DTCM grant one flop.
 // Handshakes: valid/gnt per port (TCM responses one cycle after a granted read); device
 //   valid/ready is the sequencer's, the payload here is held from the ME register.
 module ib_lsu_port
@@ -77,8 +77,10 @@ module ib_lsu_port
     output tcm_req_t                   drain_req_o,
     // Device request payload
     output dev_req_t                   dev_req_o,
-    // Grants of this cycle for the ME read path (ib_lsu_ld)
-    output logic                       tcm_gnt_mine_o,    // a usable TCM read: data next cycle
+    // Grants for the ME read path (ib_lsu_ld): a usable ITCM read granted in this cycle (data
+    // in the next); the DTCM response of this cycle is the ME load's data (registered grant)
+    output logic                       tcm_gnt_mine_o,
+    output logic                       dtcm_want_o,
     output logic                       dc_gnt_o,          // any D-cache read
     output logic                       dc_gnt_mine_o,     // a usable D-cache read
     output logic                       dc_gnt_drop_o,     // an unusable D-cache read
@@ -86,11 +88,11 @@ module ib_lsu_port
     output logic                       me_drain_wait_o,
     // Kept EX read (ib_lsu_ld): the TCM response of this cycle is the held EX load's data
     // (registered), on the DTCM port (else ITCM); that answer found an ECC error (not kept);
-    // the kept data is the ME load's data in the next cycle (the load leaves EX with it)
+    // the kept data is the ME load's data in this cycle (registered: the load left EX with it)
     output logic                       kept_cap_o,
     output logic                       kept_dtcm_o,
     input  logic                       kept_err_i,
-    output logic                       kept_use_o,
+    output logic                       kept_want_o,
     // The TCM read granted in the last cycle on the ITCM / DTCM data port was a held EX load's
     // (registered): dropped if it found an ECC error
     output logic                       itcm_rd_drop_o,
@@ -159,15 +161,40 @@ module ib_lsu_port
   assign ex_dc_req   = ex_go && ex_adv_i && (ex_base_region_i == REGION_AXIMEM) && !me_own_dc
                     && dc_room_i;
 
+  // The TCM request valids: the EX read's port (ex_go and the base region, from the forwarded
+  // base register, late) selects between the valid with and without an EX read, both from
+  // registered terms, in the last gate (ib_late_mux, kept apart in synthesis).
+  logic ex_itcm_sel;  // the EX read is on the ITCM port
+  logic ex_dtcm_sel;  // ... on the DTCM port
+  logic itcm_me_valid;  // the ITCM valid without an EX read
+  logic dtcm_me_valid;  // the DTCM valid without an EX read
+
+  assign ex_itcm_sel   = ex_go && (ex_base_region_i == REGION_ITCM);
+  assign ex_dtcm_sel   = ex_go && (ex_base_region_i == REGION_DTCM);
+  assign itcm_me_valid = me_rd_itcm;
+  assign dtcm_me_valid = me_rd_dtcm || seq_dtcm_valid_i;
+
+  ib_late_mux u_itcm_valid_mux (
+      .sel_i(ex_itcm_sel),
+      .d1_i ((!me_drain_wait && !kept_ok && !me_own_itcm) || itcm_me_valid),
+      .d0_i (itcm_me_valid),
+      .out_o(itcm_valid_o)
+  );
+
+  ib_late_mux u_dtcm_valid_mux (
+      .sel_i(ex_dtcm_sel),
+      .d1_i ((!me_drain_wait && !kept_ok && !me_own_dtcm) || dtcm_me_valid),
+      .d0_i (dtcm_me_valid),
+      .out_o(dtcm_valid_o)
+  );
+
   always_comb begin
-    itcm_valid_o    = ex_itcm_req || me_rd_itcm;
     itcm_req_o      = '0;
     itcm_req_o.addr = me_own_itcm ? me_i.addr : ex_addr_i;
     itcm_req_o.user = data_priv_user_i;
   end
 
   always_comb begin
-    dtcm_valid_o     = ex_dtcm_req || me_rd_dtcm || seq_dtcm_valid_i;
     dtcm_req_o       = '0;
     dtcm_req_o.addr  = me_own_dtcm ? me_i.addr : ex_addr_i;
     dtcm_req_o.we    = seq_dtcm_we_i;
@@ -206,15 +233,31 @@ module ib_lsu_port
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Grants of this cycle. A TCM read is the ME load's data in the next cycle when it is usable:
-  // granted in EX in the cycle EX advances, with the address in the base region and no
-  // exception; or granted in ME.
+  // Grants. A TCM read is the ME load's data in the next cycle when it is usable: granted in EX
+  // in the cycle EX advances, with the address in the base region and no exception; or granted
+  // in ME. The DTCM grant comes last in the cycle (its bank arbitration takes the core's EX
+  // request, behind the address add): it only sets one flop (dtcm_gnt_q), and every flag it
+  // decides is held for both outcomes, computed from this cycle's requests, and selected by the
+  // registered grant in the next cycle, the cycle in which the flag is used. The ITCM grant, at
+  // an earlier point of its cycle, goes into the flags directly.
   // ---------------------------------------------------------------------------------------------
-  logic ex_tcm_gnt;  // an EX TCM read is granted in this cycle
+  logic dtcm_gnt_q;  // the DTCM granted the port's request of the last cycle
+  logic ex_itcm_gnt;  // an EX ITCM read is granted in this cycle
+  logic dtcm_mine_q;  // the DTCM request of the last cycle was a usable read
 
-  assign ex_tcm_gnt = (ex_itcm_req && itcm_gnt_i) || (ex_dtcm_req && dtcm_gnt_i);
-  assign tcm_gnt_mine_o = (ex_tcm_gnt && ex_rd_usable_i && ex_adv_i)
-                       || (me_rd_itcm && itcm_gnt_i) || (me_rd_dtcm && dtcm_gnt_i);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dtcm_gnt_q  <= 1'b0;
+      dtcm_mine_q <= 1'b0;
+    end else begin
+      dtcm_gnt_q  <= dtcm_gnt_i;
+      dtcm_mine_q <= (ex_dtcm_req && ex_rd_usable_i && ex_adv_i) || me_rd_dtcm;
+    end
+  end
+
+  assign ex_itcm_gnt = ex_itcm_req && itcm_gnt_i;
+  assign tcm_gnt_mine_o = (ex_itcm_gnt && ex_rd_usable_i && ex_adv_i) || (me_rd_itcm && itcm_gnt_i);
+  assign dtcm_want_o = dtcm_gnt_q && dtcm_mine_q;
   assign dc_gnt_o = dc_valid_o && dc_gnt_i;
   assign dc_gnt_mine_o = (ex_dc_req && dc_gnt_i && ex_rd_usable_i) || (me_rd_dc && dc_gnt_i);
   assign dc_gnt_drop_o = ex_dc_req && dc_gnt_i && !ex_rd_usable_i;
@@ -232,40 +275,59 @@ module ib_lsu_port
   // reports and corrects the error once, however long the hold. A load that leaves EX, by
   // advancing or by a kill, drops the kept data.
   // ---------------------------------------------------------------------------------------------
-  logic kept_q;  // a read of the EX load was granted while EX held; ib_lsu_ld keeps its answer
+  logic kept;  // a read of the EX load was granted while EX held; ib_lsu_ld keeps its answer
   logic kept_dtcm_q;  // ... on the DTCM port
-  logic kept_cap_q;  // that read was granted in the last cycle: its answer is this cycle's
+  logic kept_cap;  // that read was granted in the last cycle: its answer is this cycle's
   logic kept_stale;  // the TCM of the kept read reports a write to its word
-  logic kept_other;  // the port of the kept read serves another access in this cycle
   logic kept_drain;  // a drained store-buffer entry of the kept word leaves the buffer now
-  logic kept_d;
+  logic kept_end;  // the load leaves EX or is not there: nothing is kept
+  logic kept_drop;  // the kept data is no longer current (without the DTCM grant)
+  logic kept_itcm_other;  // the ITCM port of the kept read serves another access now
+  logic kept_dtcm_other;  // the DTCM port of the kept read serves another access, if granted
   logic [WordAddrW-1:0] kept_word_q;  // word of the kept read (datapath, with the grant)
+  // Per outcome of this cycle's DTCM grant (0: refused, 1: granted), selected by dtcm_gnt_q.
+  logic [1:0] kept_q;
+  logic kept_cap_q;  // the ITCM read of the held EX load was granted in the last cycle
+  logic kept_cap_dtcm_q;  // the held EX load requested a DTCM read in the last cycle
+  logic kept_use_q;  // the kept data is the ME load's data, unless the DTCM port served another
+  logic kept_use_dtcm_q;  // ... access in the last cycle (the kept read's port was DTCM, requested)
 
-  assign kept_stale = kept_dtcm_q ? dtcm_stale_i : itcm_stale_i;
-  assign kept_ok    = kept_q && !kept_stale;
-  assign kept_other = kept_dtcm_q ? (dtcm_valid_o && dtcm_gnt_i) : (itcm_valid_o && itcm_gnt_i);
-  assign kept_drain = sb_leave_i && (sb_leave_addr_i == kept_word_q);
+  assign kept_stale      = kept_dtcm_q ? dtcm_stale_i : itcm_stale_i;
+  assign kept            = dtcm_gnt_q ? kept_q[1] : kept_q[0];
+  assign kept_cap        = kept_cap_q || (dtcm_gnt_q && kept_cap_dtcm_q);
+  assign kept_ok         = kept && !kept_stale;
+  assign kept_itcm_other = !kept_dtcm_q && itcm_valid_o && itcm_gnt_i;
+  assign kept_dtcm_other = kept_dtcm_q && dtcm_valid_o;
+  assign kept_drain      = sb_leave_i && (sb_leave_addr_i == kept_word_q);
+  assign kept_end        = !ex_go || ex_adv_i;
+  assign kept_drop       = kept_stale || kept_itcm_other || kept_err_i;
 
-  always_comb begin
-    kept_d = kept_q;
-    if (!ex_go || ex_adv_i) kept_d = 1'b0;
-    else if (ex_tcm_gnt) kept_d = 1'b1;
-    else if (kept_stale || kept_other || kept_err_i) kept_d = 1'b0;
-  end
-
+  // Kept flag next: cleared when the load leaves EX; set by a read granted to the held load (its
+  // ITCM read, or with the grant its DTCM read); else held while current, the kept read's port
+  // serving no other access (the DTCM port's other access: with the grant).
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      kept_q     <= 1'b0;
-      kept_cap_q <= 1'b0;
+      kept_q[0]       <= 1'b0;
+      kept_q[1]       <= 1'b0;
+      kept_cap_q      <= 1'b0;
+      kept_cap_dtcm_q <= 1'b0;
+      kept_use_q      <= 1'b0;
+      kept_use_dtcm_q <= 1'b0;
     end else begin
-      kept_q     <= kept_d;
-      kept_cap_q <= ex_tcm_gnt && !ex_adv_i && ex_go;
+      kept_q[0] <= !kept_end && (ex_itcm_gnt || (kept && !kept_drop));
+      kept_q[1]       <= !kept_end && (ex_itcm_gnt || ex_dtcm_req
+                                       || (kept && !kept_drop && !kept_dtcm_other));
+      kept_cap_q <= ex_itcm_gnt && !ex_adv_i && ex_go;
+      kept_cap_dtcm_q <= ex_dtcm_req && !ex_adv_i && ex_go;
+      kept_use_q      <= kept_ok && !kept_err_i && !kept_itcm_other && !kept_drain && ex_go
+                      && ex_adv_i && ex_rd_usable_i;
+      kept_use_dtcm_q <= kept_dtcm_other;
     end
   end
 
   // The word and port are taken in every cycle with a read in EX, not only with a granted one
   // (the grant comes late from the bank arbitration, the request after the region decode):
-  // they matter only while kept_q, which a grant sets, and the held load's word and region do
+  // they matter only while kept, which a grant sets, and the held load's word and region do
   // not change.
   always_ff @(posedge clk_i) begin
     if (ex_go) begin
@@ -274,18 +336,17 @@ module ib_lsu_port
     end
   end
 
-  assign kept_cap_o = kept_cap_q;
-  assign kept_dtcm_o = kept_dtcm_q;
-  // Not used in a cycle in which the port serves another access (an AMO's write) or a drained
-  // entry of the word leaves the store buffer (registered, the cycle after its grant): that write
-  // may not be in the kept data, and the entry is no longer in the store buffer when the load
-  // looks it up in ME; the load then reads again from ME. The port grants, like kept_err_i
-  // (combinational from the TCM answer in the capture cycle), reach the kept registers and
-  // ib_lsu_ld's flag only, never the requests.
-  assign kept_use_o     = kept_ok && !kept_err_i && !kept_other && !kept_drain && ex_go
-                       && ex_adv_i && ex_rd_usable_i;
-  assign itcm_rd_drop_o = kept_cap_q && !kept_dtcm_q;
-  assign dtcm_rd_drop_o = kept_cap_q && kept_dtcm_q;
+  assign kept_cap_o     = kept_cap;
+  assign kept_dtcm_o    = kept_dtcm_q;
+  // Not used when, in the cycle the load left EX, the port served another access (an AMO's
+  // write) or a drained entry of the word left the store buffer (registered, the cycle after its
+  // grant): that write may not be in the kept data, and the entry is no longer in the store
+  // buffer when the load looks it up in ME; the load then reads again from ME. The port grants,
+  // like kept_err_i (combinational from the TCM answer in the capture cycle), reach the kept
+  // registers only, never the requests.
+  assign kept_want_o    = kept_use_q && !(dtcm_gnt_q && kept_use_dtcm_q);
+  assign itcm_rd_drop_o = kept_cap && !kept_dtcm_q;
+  assign dtcm_rd_drop_o = kept_cap && kept_dtcm_q;
 
   // ---------------------------------------------------------------------------------------------
   // Assertions
@@ -321,15 +382,25 @@ module ib_lsu_port
   a_dtcm_rsp_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dtcm_rsp_valid_i == dtcm_rd_gnt_q);
   // A TCM read granted in EX while EX holds is not the ME load's data in the next cycle.
+  logic ex_tcm_gnt;
+  logic tcm_want_q_sva;  // the ITCM response flag (ib_lsu_ld's register)
+
+  assign ex_tcm_gnt = ex_itcm_gnt || (ex_dtcm_req && dtcm_gnt_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) tcm_want_q_sva <= 1'b0;
+    else tcm_want_q_sva <= tcm_gnt_mine_o;
+  end
+
   a_ex_tcm_drop :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     ex_tcm_gnt && !ex_adv_i && !(me_rd_itcm && itcm_gnt_i) && !(me_rd_dtcm && dtcm_gnt_i)
-    |-> !tcm_gnt_mine_o);
+    |=> !(tcm_want_q_sva || dtcm_want_o));
   // A kept read belongs to the uop held in EX: its word does not change; no EX request while
   // the kept data is current; a kept read and a granted read are not both the ME load's data.
   a_kept_word :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    kept_q && ex_read_i |-> ex_addr_i[31:WordLsb] == kept_word_q)
+    kept && ex_read_i |-> ex_addr_i[31:WordLsb] == kept_word_q)
   else
     $error(
         "ib_lsu_port: EX load's word %h differs from its kept read's %h",
@@ -339,7 +410,8 @@ module ib_lsu_port
   a_kept_no_req :
   assert property (@(posedge clk_i) disable iff (!rst_ni) kept_ok |-> !ex_itcm_req && !ex_dtcm_req);
   a_kept_use_alone :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(kept_use_o && tcm_gnt_mine_o));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(kept_want_o && (tcm_want_q_sva || dtcm_want_o)));
   // No EX TCM read while ME waits for the drain.
   a_ex_paused_no_req :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -7,8 +7,9 @@
 //   completes, an AMO unlocks instead of writing, busy_o high) and noint_o is high.
 // Latency: device: done in the cycle of dev_rsp_valid_i; AMO: done four cycles after the start
 //   without waits; SC: done one cycle after the grant or the failed check.
-// Handshakes: DTCM valid/gnt, responses one cycle after a granted read; device valid/ready
-//   (valid and payload held until ready), response any later cycle.
+// Handshakes: DTCM valid/gnt, responses one cycle after a granted read; the grant is registered
+//   (one flop) and the sequence takes its step in the next cycle, in which the request is
+//   already withdrawn; device valid/ready (valid and payload held until ready), response later.
 module ib_lsu_seq
   import ib_pkg::*;
   import ib_lsu_pkg::*;
@@ -78,10 +79,14 @@ module ib_lsu_seq
     SEQ_DONE         // result ready; ME completes
   } seq_state_e;
 
-  seq_state_e        state_q;
+  seq_state_e        state_q;  // the state without the grant of the last cycle
+  seq_state_e        state;  // the state, with that grant
   seq_state_e        state_d;
-  logic              orphan_q;  // the uop of the running sequence was flushed
+  logic              orphan_q;
+  logic              orphan;  // the uop of the running sequence was flushed
   logic              performed_q;
+  logic              performed;
+  logic              gnt_q;  // the DTCM granted the request of the last cycle
   logic              sc_fail_q;
   logic              err_q;
   logic       [31:0] rdata_q;
@@ -99,7 +104,6 @@ module ib_lsu_seq
   logic       [31:0] rsp_half;
   logic              orphan_d;
   logic              performed_d;
-  logic              amo_rd_gnt;
   logic              sc_fail_en;
   logic              dev_rsp_en;
   logic              amo_rsp_en;
@@ -109,19 +113,65 @@ module ib_lsu_seq
   logic              err_d;
   logic              new_en;
 
-  assign start = (state_q == SEQ_IDLE) && live_i && oldest_i && sb_empty_i && !flush_i;
+  // The DTCM grant arrives late in the cycle (bank arbitration behind the core's EX request), so
+  // it only sets one flop (gnt_q): the state register holds the state the sequence has without
+  // the grant, and in the next cycle the registered grant selects the step the grant takes (the
+  // locked read to its response, a write to done, the unlock to done or, orphaned, to idle), as
+  // the store buffer's drain grant does. In that cycle the sequence is already in the state after
+  // the grant, so the granted request is not presented again: every state, request and result
+  // is the one of a sequence that took the grant in its own cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gnt_q <= 1'b0;
+    end else begin
+      gnt_q <= dtcm_valid_o && dtcm_gnt_i;
+    end
+  end
+
+  always_comb begin
+    state = state_q;
+    if (gnt_q) begin
+      unique case (state_q)
+        SEQ_AMO_RD:     state = SEQ_AMO_RSP;
+        SEQ_AMO_WR:     state = SEQ_DONE;
+        SEQ_AMO_UNLOCK: state = orphan_q ? SEQ_IDLE : SEQ_DONE;
+        SEQ_SC_WR:      state = SEQ_DONE;
+        default:        state = state_q;
+      endcase
+    end
+  end
+
+  // An orphaned unlock that was granted ends the sequence (idle); so does a granted one that is
+  // not orphaned (done): the flag is clear in both.
+  assign orphan = orphan_q && !(gnt_q && (state_q == SEQ_AMO_UNLOCK));
+  // The locked read or the SC write granted in the last cycle is performed.
+  assign performed = performed_q || (gnt_q && ((state_q == SEQ_AMO_RD) || (state_q == SEQ_SC_WR)));
+
+  assign start = (state == SEQ_IDLE) && live_i && oldest_i && sb_empty_i && !flush_i;
   assign start_dev = start && (kind_i == LSK_DEV);
   assign start_amo = start && (kind_i == LSK_AMO);
   assign start_sc = start && (kind_i == LSK_SC);
-  assign killed = flush_i || orphan_q;
+  assign killed = flush_i || orphan;
   assign rsp_half = half_i ? dtcm_rdata_i[63:32] : dtcm_rdata_i[31:0];
 
-  assign unflushable = (state_q == SEQ_DEV_REQ) || (state_q == SEQ_DEV_RSP)
-                    || (state_q == SEQ_AMO_RSP) || (state_q == SEQ_AMO_CALC)
-                    || (state_q == SEQ_AMO_WR) || (state_q == SEQ_AMO_UNLOCK);
+  assign unflushable = (state == SEQ_DEV_REQ) || (state == SEQ_DEV_RSP)
+                    || (state == SEQ_AMO_RSP) || (state == SEQ_AMO_CALC)
+                    || (state == SEQ_AMO_WR) || (state == SEQ_AMO_UNLOCK);
 
-  // Device port: valid from the start cycle until ready.
-  assign dev_valid_o = start_dev || (state_q == SEQ_DEV_REQ);
+  // Device port: valid from the start cycle until ready. The flush comes late (the redirect
+  // of commit): it selects between the valid with and without the start, both from registered
+  // terms, in the last gate (ib_late_mux, kept apart in synthesis).
+  logic dev_start_ok;  // a device access would start without a flush
+
+  assign dev_start_ok = (state == SEQ_IDLE) && live_i && oldest_i && sb_empty_i
+                     && (kind_i == LSK_DEV);
+
+  ib_late_mux u_dev_valid_mux (
+      .sel_i(flush_i),
+      .d1_i (state == SEQ_DEV_REQ),
+      .d0_i (dev_start_ok || (state == SEQ_DEV_REQ)),
+      .out_o(dev_valid_o)
+  );
   assign dev_take = dev_valid_o && dev_ready_i;
 
   // A refused locked read or SC write is presented again only while the uop is the oldest, as
@@ -131,8 +181,8 @@ module ib_lsu_seq
   logic retry_amo;
   logic retry_sc;
 
-  assign retry_amo = (state_q == SEQ_AMO_RD) && oldest_i && !flush_i;
-  assign retry_sc  = (state_q == SEQ_SC_WR) && oldest_i && !flush_i;
+  assign retry_amo = (state == SEQ_AMO_RD) && oldest_i && !flush_i;
+  assign retry_sc  = (state == SEQ_SC_WR) && oldest_i && !flush_i;
 
   // DTCM port requests of the sequences.
   always_comb begin
@@ -149,23 +199,25 @@ module ib_lsu_seq
       dtcm_we_o    = 1'b1;
       dtcm_be_o    = ib_lsu_lanes64(half_i, WordLanes);
       dtcm_wdata_o = {src_i, src_i};
-    end else if (state_q == SEQ_AMO_WR && !killed) begin
+    end else if (state == SEQ_AMO_WR && !killed) begin
       dtcm_valid_o = 1'b1;
       dtcm_we_o    = 1'b1;
       dtcm_be_o    = ib_lsu_lanes64(half_i, WordLanes);
-    end else if (state_q == SEQ_AMO_UNLOCK) begin
+    end else if (state == SEQ_AMO_UNLOCK) begin
       dtcm_valid_o = 1'b1;
     end
   end
 
-  assign dtcm_own_o = (state_q == SEQ_AMO_RD) || (state_q == SEQ_AMO_RSP)
-                   || (state_q == SEQ_AMO_CALC) || (state_q == SEQ_AMO_WR)
-                   || (state_q == SEQ_AMO_UNLOCK) || (state_q == SEQ_SC_WR);
+  assign dtcm_own_o = (state == SEQ_AMO_RD) || (state == SEQ_AMO_RSP)
+                   || (state == SEQ_AMO_CALC) || (state == SEQ_AMO_WR)
+                   || (state == SEQ_AMO_UNLOCK) || (state == SEQ_SC_WR);
 
-  // SC: decided in the start cycle or while it waits for the grant.
+  // SC: decided in the start cycle or while it waits for the grant. A failed check clears the
+  // reservation at once; a granted write in the next cycle (the registered grant), in which the
+  // SC is done and no reservation check or LR commit can fall.
   assign sc_decide = start_sc || retry_sc;
-  assign sc_granted = sc_decide && sc_ok_i && dtcm_gnt_i;
-  assign sc_clear_o = sc_decide && (!sc_ok_i || dtcm_gnt_i);
+  assign sc_granted = gnt_q && (state_q == SEQ_SC_WR);
+  assign sc_clear_o = (sc_decide && !sc_ok_i) || sc_granted;
 
   ib_amo_alu u_amo_alu (
       .op_i    (amo_op_i),
@@ -176,57 +228,52 @@ module ib_lsu_seq
 
   // Next state.
   always_comb begin
-    state_d = state_q;
-    unique case (state_q)
+    state_d = state;
+    unique case (state)
       SEQ_IDLE: begin
         if (start_dev) begin
           state_d = dev_ready_i ? SEQ_DEV_RSP : SEQ_DEV_REQ;
         end else if (start_amo) begin
-          state_d = dtcm_gnt_i ? SEQ_AMO_RSP : SEQ_AMO_RD;
+          state_d = SEQ_AMO_RD;
         end else if (start_sc) begin
-          state_d = (!sc_ok_i || dtcm_gnt_i) ? SEQ_DONE : SEQ_SC_WR;
+          state_d = !sc_ok_i ? SEQ_DONE : SEQ_SC_WR;
         end
       end
-      SEQ_DEV_REQ:  if (dev_ready_i) state_d = SEQ_DEV_RSP;
+      SEQ_DEV_REQ:    if (dev_ready_i) state_d = SEQ_DEV_RSP;
       SEQ_DEV_RSP: begin
         if (dev_rsp_valid_i) state_d = (killed || adv_i) ? SEQ_IDLE : SEQ_DONE;
       end
       SEQ_AMO_RD: begin
         if (flush_i) state_d = SEQ_IDLE;
-        else if (retry_amo && dtcm_gnt_i) state_d = SEQ_AMO_RSP;
       end
-      SEQ_AMO_RSP:  state_d = (killed || dtcm_uncorr_i[half_i]) ? SEQ_AMO_UNLOCK : SEQ_AMO_CALC;
-      SEQ_AMO_CALC: state_d = killed ? SEQ_AMO_UNLOCK : SEQ_AMO_WR;
+      SEQ_AMO_RSP:    state_d = (killed || dtcm_uncorr_i[half_i]) ? SEQ_AMO_UNLOCK : SEQ_AMO_CALC;
+      SEQ_AMO_CALC:   state_d = killed ? SEQ_AMO_UNLOCK : SEQ_AMO_WR;
       SEQ_AMO_WR: begin
         if (killed) state_d = SEQ_AMO_UNLOCK;
-        else if (dtcm_gnt_i) state_d = SEQ_DONE;
       end
-      SEQ_AMO_UNLOCK: begin
-        if (dtcm_gnt_i) state_d = killed ? SEQ_IDLE : SEQ_DONE;
-      end
+      SEQ_AMO_UNLOCK: state_d = SEQ_AMO_UNLOCK;
       SEQ_SC_WR: begin
         if (flush_i) state_d = SEQ_IDLE;
-        else if (retry_sc && (!sc_ok_i || dtcm_gnt_i)) state_d = SEQ_DONE;
+        else if (retry_sc && !sc_ok_i) state_d = SEQ_DONE;
       end
-      SEQ_DONE:     if (adv_i || flush_i) state_d = SEQ_IDLE;
-      default:      state_d = SEQ_IDLE;
+      SEQ_DONE:       if (adv_i || flush_i) state_d = SEQ_IDLE;
+      default:        state_d = SEQ_IDLE;
     endcase
   end
 
   // Orphan: an unflushable sequence whose uop was flushed runs to its end without a result.
   always_comb begin
-    orphan_d = orphan_q;
+    orphan_d = orphan;
     if (state_d == SEQ_IDLE) orphan_d = 1'b0;
     else if (unflushable && flush_i) orphan_d = 1'b1;
   end
 
-  // Performed: the device request was taken, the locked read or the SC write was granted.
-  assign amo_rd_gnt = (start_amo || state_q == SEQ_AMO_RD) && dtcm_valid_o && dtcm_gnt_i;
-
+  // Performed: the device request was taken (here), the locked read or the SC write was granted
+  // (in the next cycle, from the registered grant: performed above).
   always_comb begin
-    performed_d = performed_q;
-    if (state_q == SEQ_IDLE) performed_d = 1'b0;
-    if (dev_take || sc_granted || amo_rd_gnt) performed_d = 1'b1;
+    performed_d = performed;
+    if (state == SEQ_IDLE) performed_d = 1'b0;
+    if (dev_take) performed_d = 1'b1;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -243,13 +290,13 @@ module ib_lsu_seq
 
   // Result registers (datapath): enables and next values.
   assign sc_fail_en = sc_decide;
-  assign dev_rsp_en = (state_q == SEQ_DEV_RSP) && dev_rsp_valid_i;
-  assign amo_rsp_en = (state_q == SEQ_AMO_RSP);
+  assign dev_rsp_en = (state == SEQ_DEV_RSP) && dev_rsp_valid_i;
+  assign amo_rsp_en = (state == SEQ_AMO_RSP);
   assign rdata_en   = dev_rsp_en || amo_rsp_en;
   assign rdata_d    = dev_rsp_en ? dev_rdata_i : rsp_half;
   assign err_en     = rdata_en || start;
   assign err_d      = dev_rsp_en ? dev_err_i : (amo_rsp_en && dtcm_uncorr_i[half_i]);
-  assign new_en     = (state_q == SEQ_AMO_CALC);
+  assign new_en     = (state == SEQ_AMO_CALC);
 
   always_ff @(posedge clk_i) begin
     if (sc_fail_en) sc_fail_q <= !sc_ok_i;
@@ -258,13 +305,13 @@ module ib_lsu_seq
     if (new_en) new_q <= amo_result;
   end
 
-  assign done_o = (state_q == SEQ_DONE) || (state_q == SEQ_DEV_RSP && dev_rsp_valid_i && !killed);
-  assign busy_o = unflushable && !(state_q == SEQ_DEV_RSP && dev_rsp_valid_i);
-  assign rdata_o = (state_q == SEQ_DEV_RSP) ? dev_rdata_i : rdata_q;
-  assign err_o = (state_q == SEQ_DEV_RSP) ? dev_err_i : err_q;
+  assign done_o = (state == SEQ_DONE) || (state == SEQ_DEV_RSP && dev_rsp_valid_i && !killed);
+  assign busy_o = unflushable && !(state == SEQ_DEV_RSP && dev_rsp_valid_i);
+  assign rdata_o = (state == SEQ_DEV_RSP) ? dev_rdata_i : rdata_q;
+  assign err_o = (state == SEQ_DEV_RSP) ? dev_err_i : err_q;
   assign amo_new_o = new_q;
   assign sc_fail_o = sc_fail_q;
-  assign performed_o = performed_q;
+  assign performed_o = performed;
 
   // An interrupt may be taken before the ME uop only while its sequence has issued nothing that
   // could be performed. A request is presented only while me_oldest_i is high, so never in a
@@ -272,8 +319,7 @@ module ib_lsu_seq
   // cycle after a device take or a DTCM grant the state is one of the others. So the flag is
   // the registered state alone: high in every state after a grant, low in idle and the retry
   // states.
-  assign noint_o = !orphan_q && (state_q != SEQ_IDLE) && (state_q != SEQ_AMO_RD)
-                && (state_q != SEQ_SC_WR);
+  assign noint_o = !orphan && (state != SEQ_IDLE) && (state != SEQ_AMO_RD) && (state != SEQ_SC_WR);
   assign dev_wait_o = live_i && (kind_i == LSK_DEV) && !done_o;
 
   // ---------------------------------------------------------------------------------------------
@@ -284,36 +330,40 @@ module ib_lsu_seq
   /* verilator lint_off SYNCASYNCNET */
   // Device request: valid and the caller's payload held until ready (payload checked by the
   // caller); no request while a response is outstanding.
+  // The registered grant belongs to a request of the sequence.
+  a_gnt_req :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    gnt_q |-> (state_q == SEQ_AMO_RD) || (state_q == SEQ_AMO_WR) || (state_q == SEQ_AMO_UNLOCK)
+          || (state_q == SEQ_SC_WR));
   a_dev_valid_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     dev_valid_o && !dev_ready_i |=> dev_valid_o);
   a_dev_one_outstanding :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (state_q == SEQ_DEV_RSP) |-> !dev_valid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (state == SEQ_DEV_RSP) |-> !dev_valid_o);
   // A device response only answers an outstanding request.
   a_dev_rsp_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    dev_rsp_valid_i |-> (state_q == SEQ_DEV_RSP));
+    dev_rsp_valid_i |-> (state == SEQ_DEV_RSP));
   // The locked read is answered in the next cycle.
   a_amo_rsp :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (state_q == SEQ_AMO_RSP) |-> dtcm_rsp_valid_i);
+    (state == SEQ_AMO_RSP) |-> dtcm_rsp_valid_i);
   // Between the locked read and the write or unlock, no DTCM request is made.
   a_amo_no_req_while_locked :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (state_q == SEQ_AMO_RSP || state_q == SEQ_AMO_CALC) |-> !dtcm_valid_o);
+    (state == SEQ_AMO_RSP || state == SEQ_AMO_CALC) |-> !dtcm_valid_o);
   // No access is presented in a cycle in which commit may take an interrupt before the uop: a
   // request with noint_o low comes only while the uop is the oldest (no request registered).
   a_req_noint :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (dtcm_valid_o || dev_valid_o) && !noint_o && !orphan_q |-> oldest_i);
+    (dtcm_valid_o || dev_valid_o) && !noint_o && !orphan |-> oldest_i);
   // The core never flushes an oldest uop whose access is under way.
   a_no_flush_unflushable :
   assert property (@(posedge clk_i) disable iff (!rst_ni) unflushable |-> !flush_i);
   // The sequence belongs to the uop in ME until it is done.
   a_live_while_running :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (state_q != SEQ_IDLE) && !orphan_q && !flush_i |-> live_i);
+    (state != SEQ_IDLE) && !orphan && !flush_i |-> live_i);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
