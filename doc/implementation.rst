@@ -777,8 +777,9 @@ The entries:
   request's priority (``dcs_gnt_o`` 372 ps after ``rd_valid_i``, due at 91 %, taken by
   ``ib_lsu``'s ``dcs_gnt_i`` at 91 %; ``st_gnt_o`` 233 ps after it, 90 %, into ``ib_lsu``'s
   ``drain_gnt_i`` at 96 % through ``ib_cpu``'s glue); the read grant (``rd_gnt_o``, the read's
-  line against the write-back lines, 52 %); the ME answer (``rd_rsp_valid_o``, the PMA and
-  cache control check of the ME address, 826 ps after its register, 51 %; ``rd_rsp_o`` after
+  line against the write-back lines, 52 %); the ME answer (``rd_rsp_valid_o``, a flat OR of
+  the tag terms, the cacheability of the ME address and the LSU's flags, 985 ps, 138 ps after
+  ``rd_deny_i``, 45 %; ``rd_rsp_o`` after
   the data RAMs' SECDED correction, 1,083 ps after their clock, 52 %); the eviction
   (``evict_valid_o``, ``evict_addr_o`` 64 %, ``evict_set_o`` 52 %), all taken by ``ib_lsu`` at
   the same fractions; the miss event (58 %, into ``ib_csr``'s ``perf_i`` at 70 %); the error
@@ -796,8 +797,8 @@ The entries:
   ``ib_me_stage`` passes the ME register on by 27 % (``me_o``, to ``ib_ex_stage``'s
   ``me_fwd_i`` at 27 %: the ME forwarding), its WB register by 20 % (135 ps), the WB valid
   bits masked by the flush by 26 % and the multiplier result by 26 % (all to ``ib_commit``);
-  the LSU's ME stall (``me_stall_o``, 785 ps from its ME register, 279 ps after a D-cache
-  answer) is due at 50 % and taken by ``ib_me_stage`` and ``ib_ex_stage`` at 50 %; the ME
+  the LSU's ME stall (``me_stall_o``, both outcomes of the D-cache answer from registers, the
+  answer valid selecting one 74 ps before the output) is due at 50 % and taken by ``ib_me_stage`` and ``ib_ex_stage`` at 50 %; the ME
   advance, its inverse (``me_adv_o``, 128 ps), at 60 % by ``ib_lsu`` and, through one gate of
   ``ib_core_be``'s glue (the CSR read in ME), by ``ib_csr``'s ``rd_valid_i`` at 62 %;
 * commit (``ib_commit``, the WB decision of both slots): its WB decisions, up to 586 ps after
@@ -948,15 +949,12 @@ read. Results before placement (WC, ideal clocks, with the entries below):
   runs. Not compared with the source before this change in ftl.
 * ``ib_axi_slave`` (``make synth-unit IB_UNIT=ib_axi_slave IB_CFG=channel``, 6,453 cells):
   meets every entry, worst +6.9 ps (the grants at 93 %; -258.7 ps before).
-* ``ib_lsu`` (``make synth-unit IB_UNIT=ib_lsu IB_CFG=channel``, 7,384 cells): ``drain_gnt_i``
-  meets its entry (-282.3 ps before; it now reaches only the store buffer's leave flop);
-  ``dtcm_gnt_i`` at 94 % still fails, -242.8 ps into the DTCM sequencer's state and orphan
-  flags (``ib_lsu_seq``, the grant through the next-state case) and -113.7 ps into the kept-read
-  flags (-215.5 ps before, at 97 %): the sequencer would have to advance on a registered grant
-  as the store buffer does, not done. In ftl (``IB_CFG=ftl``, 10,303 cells) the same picture:
-  ``drain_gnt_i`` meets its entry, ``dtcm_gnt_i`` -181.3 ps into the sequencer. Other misses
-  of the channel run, not TCM grant paths and not compared with the source before: ``ex_adv_i`` to ``dc_valid_o`` -123.8 ps, ``ex_rs1_i`` to
-  ``dtcm_valid_o`` -34.6 ps, ``dma_wr_i`` to ``dcs_valid_o`` -20.5 ps.
+* ``ib_lsu`` (``make synth-unit IB_UNIT=ib_lsu IB_CFG=channel``, 7,355 cells): ``drain_gnt_i``
+  and ``dtcm_gnt_i`` meet their entries: each reaches one flop only (the store buffer's leave
+  flop; the registered DTCM grant of ``ib_lsu_port`` and of ``ib_lsu_seq``, which select the
+  response and kept-read flags and the sequencer's step in the next cycle; ``dtcm_gnt_i`` was
+  -242.8 ps into the sequencer's state and -113.7 ps into the kept-read flags). Not rerun in
+  ftl.
 * ``ib_fetch`` (``make synth-unit IB_UNIT=ib_fetch IB_CFG=channel``, its RTL unchanged):
   ``imem_gnt_i`` at 94 % -107.6 ps into ``dbl_pend_q`` (-331.7 ps before), ``imem_dbl_gnt_i``
   at 96 % -624.5 ps into ``f1_pc_q`` (-695.1 ps before): fetch uses its grants in the next-pc
@@ -979,16 +977,24 @@ address add and region decode, then the set index into the arrays), longer than 
 RTL path, not a missing entry. Against the ordinary budget it had failed by -1383.5 ps
 (``rd_valid_i`` to ``dcs_gnt_o``), every feed-through and every late output. ``ib_fault``
 (``make synth-unit IB_UNIT=ib_fault IB_CFG=channel``, 22,200 cells) meets every path with
-``err_i`` at 55 % (+138.8 ps worst; ``err_i`` into its log +989.0 ps). ``ib_lsu`` (``make
-synth-unit IB_UNIT=ib_lsu IB_CFG=channel``, 7,223 cells) takes the D-cache's outputs into its
-registers with +48.3 ps or more (``dcs_gnt_i``), and its ``dc_live_o`` and ``dc_oldest_o``
-meet their entries at 36 and 38 % (110 and 150 ps after ``me_valid_i``), but the D-cache's
-answer at 51 % runs into its ME stall (``me_stall_o``, due at 50 %, 279 ps after
-``dc_rsp_valid_i``): -401.7 ps, the advance chain (the stall would need the answer by 34 %).
-Its other failing paths are not D-cache ports except ``ex_adv_i`` to ``dc_valid_o``
-(-164.5 ps: the read request leaves ``ib_lsu`` at 80 %, after its entry of 73 %, also the
-advance chain); the TCM grants, ``ex_rs1_i`` to ``dtcm_valid_o`` and ``itcm_valid_o``
-(-173.5 and -130.3 ps) and ``flush_i`` to ``perf_dev_wait_o`` (-65.1 ps).
+``err_i`` at 55 % (+138.8 ps worst; ``err_i`` into its log +989.0 ps). ``ib_lsu`` takes the
+D-cache's outputs into its registers, and its ``dc_live_o`` and ``dc_oldest_o`` meet their
+entries at 36 and 38 %. The ME answer valid (``rd_rsp_valid_o``) is a
+flat OR of parallel terms in ``ib_dcache_lookup`` and leaves ``ib_dcache`` at 985 ps, 42 %
+(worst from ``rd_deny_i``, 138 ps after it; 1,112 ps before, from ``cache_ctl_i``), due at
+45 %; ``ib_lsu`` forms its ME stall for both outcomes of the answer from registers and selects
+one by ``dc_rsp_valid_i`` in an ``ib_late_mux`` (74 ps): ``me_stall_o`` meets its 50 % entry
+with +43.6 ps (-288.3 ps before, with the answer at 51 % and 227 ps behind it). The ``ib_dcache``
+figure is of this lookup with the earlier entries (``make synth-unit IB_UNIT=ib_dcache
+IB_CFG=channel``: every output entry met, +12.4 ps worst; failing only from ``rd_req_i`` and
+``rd_valid_i``, -296.5 ps, 3,038 endpoints). Misses of the ``ib_lsu`` run left: ``ex_adv_i`` to
+``dc_valid_o`` -110.5 ps and to the PMP match register in ``ib_lsu_ex`` -11.8 ps (the advance
+chain of the EX request to the D-cache); ``ex_rs1_i`` to ``dtcm_valid_o`` and
+``itcm_valid_o`` -55.5 and -48.0 ps (the EX address decode before the valid's last gate;
+-34.6 ps and +7.9 ps before) and to bit 106 of the TCM and D-cache requests -32.2 ps;
+``dma_wr_i`` to ``dcs_valid_o`` -20.6 ps; ``flush_i`` to ``perf_dev_wait_o`` -19.1 ps; ``wb_result_o``
+-1.1 ps (its WB register, unchanged RTL). 27 failing endpoints, worst -110.5 ps (19 and
+-288.3 ps before).
 
 The other units keep the ordinary budget on every port except where they are the receiving
 end of an entry, until their own feed-through ports are measured in the same way; a
