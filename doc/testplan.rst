@@ -243,7 +243,10 @@ Interfaces
        ``dbg_ebreak`` (EBREAK into debug mode); ``dbg_abs_lat`` (abstract commands at halts
        of a program with the scoreboard: GPR, CSR, dpc, DTCM and peripheral-port round trips,
        POSTINC, every error code, sticky ERR, a resume waiting for a command; latency of each
-       command kind);
+       command kind); ``dbg_absdone`` (an abstract word write with the D-cache disabled and
+       B 300 cycles after the last W, and one to a line not in the D-cache with R 300 cycles
+       after AR: BUSY falls, and reads 0, only after the store's B and after the refill's last
+       R beat, watched on the data master; the words in memory and read back);
        ``dbg_regacc`` (every GPR, x0, CSRs with their effect on the program, missing and
        read-only CSRs, dpc, mcycle and minstret with STOPCOUNT 0 and 1, ERR 1, 5, sticky ERR);
        ``dbg_memacc`` (8, 16, 32 bits with POSTINC to ITCM, DTCM, a dirty D-cache line, AXI

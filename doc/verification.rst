@@ -554,6 +554,12 @@ the EBREAK; they run only under their tests.
   prediction (0, 3) or the specification's (1, 2, 4, 5); each device access of a command
   must appear once on its bus (and is taken off the monitors' queues, which pair device
   accesses with records).
+* ``dbg_absdone``: a command's completion against the data master, watched by the test on the
+  bus: an abstract word write to AXI memory with the D-cache disabled (the memory model's B 300
+  cycles after the last W) and one to a line not in the D-cache (R 300 cycles after AR); BUSY
+  (probe and ABSSTATUS reads) must fall only after the store's B and after the refill's last R
+  beat; the memory model holds the uncached word when BUSY reads 0, abstract reads and the
+  program's loads after the resume return both words.
 * ``dbg_trigger``: the model predicts every trigger hit; at a trigger halt it must predict that
   halt at DPC; HIT of all four triggers is compared at every halt.
 * ``dbg_rand`` (and ``dbg_rand_c200``: core clock 200 MHz; ``dbg_rand_dfast``: debug clock

@@ -81,6 +81,8 @@ TB_CLASS_PROGS += irq_amo_evict irq_amo_nc
 TB_CLASS_PROGS += ras_calls trace_call trace_addi
 # Forward progress and order probes (programs of the tests of the same names).
 TB_CLASS_PROGS += irq_amo_flush irq_walk_wide irq_cbo_dirty irq_amo_ncst dbg_absord
+# Completion of abstract memory writes against the data master's B and refill (dbg_absdone).
+TB_CLASS_PROGS += dbg_absdone
 TB_FP_PROGS := $(filter-out fp_off $(TB_CLASS_PROGS),$(filter fp_%,$(TB_PROGS)))
 TB_PROG_TESTS := $(addprefix prog:,$(filter-out $(TB_CLASS_PROGS) $(TB_FP_PROGS),$(TB_PROGS)))
 # D-cache, uncached and device paths, AXI4 data master (programs dc_* run under their classes).
@@ -133,6 +135,9 @@ TB_TESTS += irq_dc_xlat
 # handler writes; abstract memory writes followed at once by reads and by a resume (bounds in
 # the tests' headers).
 TB_TESTS += irq_amo_flush irq_walk_wide irq_cbo_dirty irq_amo_ncst dbg_absord
+# An abstract memory write completes (BUSY falls) only once its store is performed: after the B
+# of an uncached posted store, after the last R beat of a missing line's refill.
+TB_TESTS += dbg_absdone
 # Instruction trace (decoder and checks of dv/model/ib_trace_*, doc/trace.rst).
 TB_TRACE_TESTS := trace_prog:ftl_kernel trace_prog:c_mix trace_prog:traps trace_prog:irq_nest \
                   trace_prog:rvc trace_prog:trace_mix axi-trace_prog:trace_mix trace_rand \

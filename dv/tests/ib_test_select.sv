@@ -36,6 +36,7 @@ class ib_test_select;
     ib_test_irq_cbo_dirty  t_irq_cbo_dirty;
     ib_test_irq_amo_ncst   t_irq_amo_ncst;
     ib_test_dbg_absord     t_dbg_absord;
+    ib_test_dbg_absdone    t_dbg_absdone;
     ib_test_axi_excl       t_axi_excl;
     ib_test_axi_excl_race  t_axi_excl_race;
     ib_test_axi_excl_sc    t_axi_excl_sc;
@@ -233,6 +234,10 @@ class ib_test_select;
       "dbg_absord": begin
         t_dbg_absord = new(vifs);
         return t_dbg_absord;
+      end
+      "dbg_absdone": begin
+        t_dbg_absdone = new(vifs);
+        return t_dbg_absdone;
       end
       "lr_sc_dma": begin
         t_lrsc = new(vifs);

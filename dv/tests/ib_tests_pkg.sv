@@ -102,6 +102,7 @@ package ib_tests_pkg;
   `include "ib_test_dbg_regacc.sv"
   `include "ib_test_dbg_memacc.sv"
   `include "ib_test_dbg_absord.sv"
+  `include "ib_test_dbg_absdone.sv"
   `include "ib_test_dbg_trigger.sv"
   `include "ib_test_dbg_rand.sv"
   `include "ib_test_dbg_run.sv"
