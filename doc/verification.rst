@@ -1227,6 +1227,13 @@ cl_pinirq       handlers in ITCM; sources 1, 2, 3, 5 of each core's controller a
 cl_haltgrp      ``HALTGRP`` = 3 (read back), coherent traffic while the bench halts and resumes
                 the cores; ``HALTGRP`` = 0, more traffic while core 0 alone is halted, core 1
                 reading ``HALTSTS`` (core 0's bit seen set); the shared counter at 4 * P
+cl_dbgabs       both cores halted in a loop by the bench (ib_cl_dbg_abs) after P turns of
+                coherent traffic; core 0's abstract word writes to a line Modified in core 1,
+                to a line in no cache with the memory answering 300 cycles late, and with its
+                D-cache disabled (a WriteNoSnoop); no ABSSTATUS read returns BUSY 0 before
+                core 0's last response beat (or completion) of the write's line, nor before the
+                L2's last R beat for the missing line; core 1's abstract read of each word
+                returns the written value; P more turns after the resume
 cl_l2lat        each core in turn: a chain over 16 lines of its own block (word 0 the next
                 line's address), the lines cleaned out of the L1 (``cbo.flush``), the chain
                 followed from ITCM (one L2 hit at a time), then again (L1 hits); monitor mode 1

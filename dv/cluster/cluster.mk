@@ -61,6 +61,14 @@ CL_VFLAGS += +incdir+dv/agents/apb
 $(foreach p,$(CL_XTESTS),$(eval $(call tb_sw_rules,cl,$(p))))
 $(foreach p,$(CL_XTESTS),$(eval $(TB_SW_DIR)/cl/$(p).elf: $(TB_CASES)/ib_link_cluster.ld))
 
+# Abstract memory writes through core 0's debug commands (ib_cl_dbg_abs, program cl_dbgabs): to
+# a line Modified in core 1, to a missing line with slow memory, with the D-cache disabled; BUSY
+# reads 0 only after the write is performed, and core 1's abstract read returns the value.
+CL_XTESTS += cl_dbgabs
+CL_TESTS += cl_dbgabs
+$(eval $(call tb_sw_rules,cl,cl_dbgabs))
+$(eval $(TB_SW_DIR)/cl/cl_dbgabs.elf: $(TB_CASES)/ib_link_cluster.ld)
+
 # Measured targets and bus errors (tb_cluster's ib_cl_xtest with the measurement monitor
 # ib_cl_perf_mon and the bus error checker ib_cl_err_chk, on the D-side coherent channels of
 # ib_cl_mon_if; the verification chapter, cluster bench): an L1 miss that hits in the L2

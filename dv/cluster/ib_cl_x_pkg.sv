@@ -1,9 +1,9 @@
 // ib_cl_x_pkg: the extended test of the two-core cluster bench (tb_cluster) and its checkers:
 // the bench's counts of AXI and snoop events, the cluster page model (registers, timer, software
-// interrupts, counters), the external interrupt pulses and the halt-group sequence over the
-// debug APB port, the measurement monitor of the cluster targets and the bus error checker.
-// Written from the cluster chapter, the L2 chapter, the interrupt chapter and
-// the debug chapter.
+// interrupts, counters), the external interrupt pulses, the halt-group and abstract-write
+// sequences over the debug APB port, the measurement monitor of the cluster targets and the bus
+// error checker. Written from the cluster chapter, the L2 chapter, the interrupt chapter, the
+// coherent interface chapter and the debug chapter.
 package ib_cl_x_pkg;
 
   import ib_cl_pkg::*;
@@ -12,6 +12,7 @@ package ib_cl_x_pkg;
   `include "ib_cl_page_chk.svh"
   `include "ib_cl_pin_stim.svh"
   `include "ib_cl_dbg_seq.svh"
+  `include "ib_cl_dbg_abs.svh"
   `include "ib_cl_perf_mon.svh"
   `include "ib_cl_err_chk.svh"
   `include "ib_cl_xtest.svh"

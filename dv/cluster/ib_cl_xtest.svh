@@ -3,19 +3,21 @@
 // page model (ib_cl_page_chk: register reads, timer and software interrupt inputs, takes and
 // their latency, the event counters against the bench's counts of ib_cl_axi_cnt), the memory
 // attribute checks of ib_cl_axi_cnt, the external pin pulses of ib_cl_pin_stim and the debug
-// sequence of ib_cl_dbg_seq, each as the program asks for it through its symbols. With
-// cl_take_exp (symbol value: software takes per core in bits 15:0, timer takes per core in bits
-// 31:16), the takes each core made must be those numbers; with cl_msip_pingpong the software
-// takes must alternate between the cores, core 1 first. With cl_perf_mode the measurement
-// monitor ib_cl_perf_mon times the program's block and compares each figure with its target;
-// with cl_buserr_loads the bus error checker ib_cl_err_chk answers the program's read-error
-// windows with errors and holds each core's records to its access-fault rule.
+// sequences of ib_cl_dbg_seq and ib_cl_dbg_abs, each as the program asks for it through its
+// symbols. With cl_take_exp (symbol value: software takes per core in bits 15:0, timer takes
+// per core in bits 31:16), the takes each core made must be those numbers; with
+// cl_msip_pingpong the software takes must alternate between the cores, core 1 first. With
+// cl_perf_mode the measurement monitor ib_cl_perf_mon times the program's block and compares
+// each figure with its target; with cl_buserr_loads the bus error checker ib_cl_err_chk answers
+// the program's read-error windows with errors and holds each core's records to its
+// access-fault rule.
 class ib_cl_xtest extends ib_cl_test;
 
   ib_cl_axi_cnt  acnt;
   ib_cl_page_chk page;
   ib_cl_pin_stim pins;
   ib_cl_dbg_seq  dbg;
+  ib_cl_dbg_abs  dabs;
   ib_cl_perf_mon perf;
   ib_cl_err_chk  errc;
 
@@ -27,6 +29,7 @@ class ib_cl_xtest extends ib_cl_test;
     page = new(vif, cfg, acnt);
     pins = new(vif);
     dbg  = new(vif, apb_vif);
+    dabs = new(vif, apb_vif, mon_vif, l2_vif);
     perf = new(mon_vif, l2_vif, vif);
     errc = new(vif, cfg, l2_vif);
     foreach (chk[c]) chk[c].irq_obs = 1'b1;
@@ -42,6 +45,7 @@ class ib_cl_xtest extends ib_cl_test;
     page.memchk = img.has_sym("cl_l2op_memchk");
     pins.configure(img);
     dbg.configure(img);
+    dabs.configure(img, mem[0]);
     perf.configure(img);
     errc.configure(img, mem[0]);
     // The model accepts an access fault at the accessed address; errc decides whether it was due.
@@ -54,6 +58,7 @@ class ib_cl_xtest extends ib_cl_test;
     end
     fork
       dbg.run();
+      dabs.run();
     join_none
   endtask
 
@@ -68,18 +73,21 @@ class ib_cl_xtest extends ib_cl_test;
         page.record(c, r[s]);
         pins.record(c, r[s]);
         dbg.record(c, r[s]);
+        dabs.record(c, r[s]);
         errc.record(c, r[s]);
         perf.record(c, r[s]);
       end
     end
     page.sample();
     perf.sample();
+    dabs.sample();
     errc.sample();
     pins.drive();
     if (acnt.failed) fail(acnt.fail_msg);
     if (page.failed) fail(page.fail_msg);
     if (pins.failed) fail(pins.fail_msg);
     if (dbg.failed) fail(dbg.fail_msg);
+    if (dabs.failed) fail(dabs.fail_msg);
     if (perf.failed) fail(perf.fail_msg);
     if (errc.failed) fail(errc.fail_msg);
   endfunction
@@ -92,6 +100,7 @@ class ib_cl_xtest extends ib_cl_test;
     page.report();
     pins.report();
     dbg.report();
+    dabs.report();
     perf.report();
     errc.report(chk[0].result[0], chk[0].result[1]);
     if (acnt.nc_size != 0) begin
@@ -121,6 +130,7 @@ class ib_cl_xtest extends ib_cl_test;
     if (page.failed) fail(page.fail_msg);
     if (pins.failed) fail(pins.fail_msg);
     if (dbg.failed) fail(dbg.fail_msg);
+    if (dabs.failed) fail(dabs.fail_msg);
     if (perf.failed) fail(perf.fail_msg);
     if (errc.failed) fail(errc.fail_msg);
   endfunction
