@@ -554,6 +554,12 @@ the EBREAK; they run only under their tests.
   prediction (0, 3) or the specification's (1, 2, 4, 5); each device access of a command
   must appear once on its bus (and is taken off the monitors' queues, which pair device
   accesses with records).
+* ``dbg_absdone``: a command's completion against the data master, watched by the test on the
+  bus: an abstract word write to AXI memory with the D-cache disabled (the memory model's B 300
+  cycles after the last W) and one to a line not in the D-cache (R 300 cycles after AR); BUSY
+  (probe and ABSSTATUS reads) must fall only after the store's B and after the refill's last R
+  beat; the memory model holds the uncached word when BUSY reads 0, abstract reads and the
+  program's loads after the resume return both words.
 * ``dbg_trigger``: the model predicts every trigger hit; at a trigger halt it must predict that
   halt at DPC; HIT of all four triggers is compared at every halt.
 * ``dbg_rand`` (and ``dbg_rand_c200``: core clock 200 MHz; ``dbg_rand_dfast``: debug clock
@@ -1252,6 +1258,13 @@ cl_pinirq       handlers in ITCM; sources 1, 2, 3, 5 of each core's controller a
 cl_haltgrp      ``HALTGRP`` = 3 (read back), coherent traffic while the bench halts and resumes
                 the cores; ``HALTGRP`` = 0, more traffic while core 0 alone is halted, core 1
                 reading ``HALTSTS`` (core 0's bit seen set); the shared counter at 4 * P
+cl_dbgabs       both cores halted in a loop by the bench (ib_cl_dbg_abs) after P turns of
+                coherent traffic; core 0's abstract word writes to a line Modified in core 1,
+                to a line in no cache with the memory answering 300 cycles late, and with its
+                D-cache disabled (a WriteNoSnoop); no ABSSTATUS read returns BUSY 0 before
+                core 0's last response beat (or completion) of the write's line, nor before the
+                L2's last R beat for the missing line; core 1's abstract read of each word
+                returns the written value; P more turns after the resume
 cl_l2lat        each core in turn: a chain over 16 lines of its own block (word 0 the next
                 line's address), the lines cleaned out of the L1 (``cbo.flush``), the chain
                 followed from ITCM (one L2 hit at a time), then again (L1 hits); monitor mode 1
