@@ -914,12 +914,18 @@ add to the TCM request and its grant; entries cannot make them meet, so they sta
 misses (:doc:`known_issues`).
 
 ``ib_tcm_ctrl`` (its default DTCM parameters, ``make synth-unit
-IB_UNIT=ib_tcm_ctrl IB_CFG=channel``: 9,450 cells and 8 macros) was restructured so that the
+IB_UNIT=ib_tcm_ctrl IB_CFG=channel``: 9,116 cells and 8 macros) was restructured so that the
 late core requests reach the grants and the RAMs last (chapter "TCM controller and AXI4 slave
-port", *Arbitration*, *Deferred writes*): the other requesters are arbitrated among themselves
-from early signals and a core request takes the bank over them in two gates; the address
-multiplexer in front of each bank takes the early AND-OR of the other requesters, then the double
-read, core A and core B; the core ports' writes are deferred into the bank's merge registers, so
+port", *Arbitration*, *RAM address and enables*, *Deferred writes*): the other requesters are
+arbitrated among themselves from early signals and a core request takes the bank over them in
+two gates; in front of each bank's RAM pins the early access (the other requesters' AND-OR
+under their grant) and the read-modify-write's second cycle are selected among themselves, and
+the late requesters (core B, core A, the double read; one-hot selects from the bank bits) select
+their row over them in the last AND-OR, the early row passing only when none of them takes the
+bank (their OR formed in parallel with the takes); the early terms, the takes and the double
+read's select are kept as nets of their own (``keep``), since synthesis maps as if every input
+arrived at the clock and otherwise folds the late bank bits deep into the early logic; the core
+ports' writes are deferred into the bank's merge registers, so
 no core request reaches the RAMs' write data; the merge, event-address and write-back registers
 load in every cycle in which the bank may grant (their enables do not wait for the grant); the
 write-back cancels and the stale flag compare each requester's row in parallel with the
@@ -928,24 +934,30 @@ slave's beat registers remove a granted entry in the next cycle (*Store buffer* 
 "Load-store unit"; *Write path pipeline*), the LSU's kept-read word and port load with every EX
 read. Results before placement (WC, ideal clocks, with the entries below):
 
-* ``ib_tcm_ctrl``: the grants leave at 89 % (``core_b_gnt_o``, 171 ps after ``core_b_req_i``)
-  to 96 % (``core_a_dbl_gnt_o``; ``core_a_gnt_o``, ``drain_gnt_o``, ``scrub_gnt_o`` 94 %,
-  ``axi_gnt_o`` 93 %), 70 to 100 ps earlier than before; every output meets its entry (read
-  answers +7.0 ps). Worst -147.9 ps (it was -442.3 ps), on the core requests at 81 % into the
-  RAM macros' address and enable pins only: core A's row through the double read's row
-  increment into the macro select (-147.9 ps), core A's bank bit through its take into the
-  address multiplexer (-143.1 ps), core B's (-130.0 ps). No core port reaches the write data
-  any more; its worst input path is the AXI request at 55 % (+188.6 ps). The double read exists
-  only in the ITCM, whose core A is the fetch port (ordinary budget, earlier than 81 %); the
-  DTCM ties ``core_a_dbl_i`` low. The LSU's address add and the bank select in front of the RAM
-  address pins remain a miss of about 150 ps.
-* ``ib_tcm_ctrl`` in ftl (``make synth-unit IB_UNIT=ib_tcm_ctrl IB_CFG=ftl``: 10,494 cells,
-  16 macros, four ``fakeram7_2048x39`` per half): worst -330.7 ps, the same core request paths
-  into the macros' address and enable pins through the wider row and macro select (core A's
-  bank bit -330.7 ps, its row -321.4 ps, core B's -77.8 ps), ``core_a_dbl_gnt_o`` -103.5 ps
-  (the 13-bit last-word compare) and the read answers -43.7 ps against the channel figure of
-  42 % (the four-macro read multiplexer); the entries are channel's, whose layout ``make pnr``
-  runs. Not compared with the source before this change in ftl.
+* ``ib_tcm_ctrl``: the grants leave 163 ps (``core_b_gnt_o``, 89 %) to 289 ps
+  (``core_a_gnt_o``, 94 %) after the core requests (``core_a_dbl_gnt_o`` 253 ps,
+  ``drain_gnt_o`` 225 ps, ``axi_gnt_o`` 247 ps, ``scrub_gnt_o`` 227 ps); every output meets
+  its entry (the grants +16.6 ps and more, the read answers 946 ps after the clock, +42.4 ps).
+  Worst -24.5 ps, TNS -749.0 ps, 60 failing endpoints, all RAM macro address pins (before this
+  change -147.9 ps, TNS -8,900.6 ps, 100): core B's bank bit through its take (four gates,
+  247 ps with the input and select buffers) into the last AND-OR, whose unsized x1 gate drives
+  the four macro pins of the bank's row bit in 175 ps (56 endpoints), and core A's row bit 0
+  through the double read's increment (-19.6 ps, 4). The RAM enables, write enables, all
+  registers and all outputs meet. No core port reaches the write data.
+* ``ib_tcm_ctrl`` in ftl (``make synth-unit IB_UNIT=ib_tcm_ctrl IB_CFG=ftl``: 9,907 cells, 16
+  macros, four ``fakeram7_2048x39`` per half): worst -215.5 ps, TNS -22,441.3 ps, 210 failing
+  endpoints (before this change -330.7 ps, TNS -55,145.8 ps, 278): the same core request paths
+  into the macro pins, where the last x1 gate drives eight macro pins (a row bit of both halves
+  in four macro rows) in 276 to 300 ps: core A's row through the double read's increment (-215.5
+  ps; synthesis builds the prefix AND as a chain), core A's bank bit through its take (-187.6
+  ps), core B's (-47.3 ps), the macro enables (-166.6 ps) and write enables (-30.8 ps), the read
+  multiplexer's row register (-80.3 ps), ``core_a_dbl_gnt_o`` -38.9 ps, ``core_a_gnt_o`` -17.5 ps
+  and the read answers -32.5 ps against the channel figure of 42 % (the four-macro read
+  multiplexer); the entries are channel's, whose layout ``make pnr`` runs. The double read exists
+  only in the ITCM, whose core A is the fetch port (ordinary budget, earlier than 81 %); the unit
+  is synthesized with ``core_a_dbl_i`` as a port, so its double read is timed at the LSU's 81 %.
+  The gates before placement are unsized (the flow sizes and buffers after placement); ``make
+  pnr`` was not run on this change.
 * ``ib_axi_slave`` (``make synth-unit IB_UNIT=ib_axi_slave IB_CFG=channel``, 6,453 cells):
   meets every entry, worst +6.9 ps (the grants at 93 %; -258.7 ps before).
 * ``ib_lsu`` (``make synth-unit IB_UNIT=ib_lsu IB_CFG=channel``, 7,384 cells): ``drain_gnt_i``

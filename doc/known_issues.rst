@@ -82,19 +82,21 @@ Failing tests and missed targets
   this source (``make pnr-ib_dbg_trig``: +21.1 ps setup, +65.9 ps hold, routed, 0 DRC; the
   load/store trigger results registered beside the ME register and due at 95 %). ``ib_tcm_ctrl``
   has its port budget entries (grants due at 89 to 96 %, read answers at 42 %, ``make synth-unit IB_UNIT=ib_tcm_ctrl IB_CFG=channel``) and fails
-  before placement by -147.9 ps (-442.3 ps before its arbitration was restructured), a miss:
-  the LSU's EX request from the forwarded base register (due at 81 %), the bank select and the
-  RAM address multiplexer in front of the macros' address and enable pins are longer than the
-  rest of the cycle (core A's row through the double read's row increment into the macro select
-  -147.9 ps, core A's bank bit -143.1 ps, core B's -130.0 ps); not laid out with these entries (the
-  layout was not started: the unit still fails before placement). ``ib_lsu``
+  before placement by -24.5 ps (-147.9 ps before its RAM address multiplexer took the core
+  requests last, -442.3 ps before its arbitration was restructured), a miss on the RAM macros'
+  address pins only: the LSU's EX request from the forwarded base register (due at 81 %), the
+  core's take from its bank bit and the last AND-OR, whose unsized gate drives four macro pins
+  in 175 ps (core B's bank bit -24.5 ps, core A's row bit 0 through the double read's increment
+  -19.6 ps); every output, register and RAM enable meets; not laid out with these entries (the
+  layout was not started). ``ib_lsu``
   meets ``drain_gnt_i`` and fails on ``dtcm_gnt_i`` (-242.8 ps into the DTCM sequencer's state,
   -113.7 ps into the kept-read flags) and on ``ex_adv_i`` to ``dc_valid_o`` (-123.8 ps), ``ex_rs1_i``
   to ``dtcm_valid_o`` (-34.6 ps) and ``dma_wr_i`` to ``dcs_valid_o`` (-20.5 ps) (``make
   synth-unit IB_UNIT=ib_lsu IB_CFG=channel``; ftl: ``dtcm_gnt_i`` -181.3 ps); not laid out.
-  In ftl ``ib_tcm_ctrl`` fails by -330.7 ps (``make synth-unit IB_UNIT=ib_tcm_ctrl IB_CFG=ftl``:
-  the same core request paths into four macros per half, the double-read grant -103.5 ps, the
-  read answers -43.7 ps against their channel entry of 42 %). ``ib_fetch`` still fails on the
+  In ftl ``ib_tcm_ctrl`` fails by -215.5 ps (-330.7 ps before; ``make synth-unit
+  IB_UNIT=ib_tcm_ctrl IB_CFG=ftl``: the same core request paths into four macros per half, the
+  last gate driving eight macro pins, the double read's increment built as a chain, the
+  double-read grant -38.9 ps, the read answers -32.5 ps against their channel entry of 42 %). ``ib_fetch`` still fails on the
   ITCM grants (``imem_gnt_i`` -107.6 ps, ``imem_dbl_gnt_i`` -624.5 ps, ``make synth-unit
   IB_UNIT=ib_fetch IB_CFG=channel``; -331.7 and -695.1 ps before): it uses them in its next-pc
   logic of the same cycle and meets them only if it takes them into a flop and advances on the
@@ -329,7 +331,7 @@ Weaknesses
   advance (``ex_adv_i`` at 73 % to ``dc_valid_o`` due at 73 %: -164.5 ps with the D-cache
   entries before the TCM change, -123.8 ps after it without them); the LSU's EX request to a TCM
   from the forwarded base register (607 ps after ``ex_rs1_i``, entered at 74 and 81 %), the
-  TCM's bank select in front of the RAM address pins and the requester's grant use (-147.9 ps in
+  TCM's bank select in front of the RAM address pins and the requester's grant use (-24.5 ps in
   ``ib_tcm_ctrl``, -242.8 ps in ``ib_lsu``, -624.5 ps in ``ib_fetch``; ``ib_axi_slave`` now
   meets its grants); the same EX request into the D-cache's flop tags, line state and data RAM
   addresses (-339.5 ps in ``ib_dcache``); the D-cache's ME answer (51 %) into the LSU's ME stall

@@ -223,6 +223,23 @@ allowed by the mask (core B before core A) then takes the bank over them. So a c
 its own bank bit selecting a registered-and-early term, and every other grant is an early term
 cleared by the core requests of its bank, two gates after the late core address.
 
+*RAM address and enables.* The same order holds in front of the RAM pins. Per bank, the early
+access (the other requesters' row under their grant, their write flag and enables) and the
+second cycle of a read-modify-write (its registered row) are selected among themselves first;
+the late requesters, core B, core A and the double read of core A (one-hot: core A's take
+excludes core B's, the double read needs a bank without requests), then select their own row
+in the last AND-OR in front of the address pins, and the early row only passes when none of
+them takes the bank (an OR of the takes formed in parallel with them). The RAM enable is that
+OR with the early enable; the write enable is the early access's full half unless a late
+requester takes the bank (a core write is deferred, *Writes and read-modify-write*). A core's
+take is its valid and the mask (early) with its bank bit, so the late address reaches the RAM
+pins through the take (the bank bit) or directly (the row bits) and one AND-OR; the double
+read's select is formed in the same way from the early terms (the other bank free of early
+requests, no busy cycle, no lock), core A's bank bit and core B's request of the bank, and its
+row from the increment of core A's row. Synthesis is not told which inputs arrive late, so the
+early terms, the takes and the double read's select are kept as nets of their own (``keep``
+attribute) and the late bits are not folded into the early logic.
+
 Where the grants go: the core requests arrive late in the cycle (the fetch request follows the
 next-pc selection, the LSU's EX read the address adder), so every grant is late too. Each
 requester takes its grant into one flop or a few: the AXI slave port and the store buffer
@@ -925,25 +942,47 @@ ITCM events of a restart's double read, the two of a DTCM load and the two of an
 were logged with one timestamp each and no drop; ``fault_tcm`` saw 21 cycles with two events of
 one TCM. The unit bench checks all four event ports each cycle against its reference.
 
-On this source (the core requests entering the grants last, deferred core writes, the beat
-register's and the store buffer's registered removal), run with the top-level testbench's
-command line and seeds: in channel ``ftl_ipc``, ``pipe_perf``, ``dma_tput``, ``dma_wait``,
-``dma_hold``, ``lr_sc_dma``, ``reset_traffic``, ``rand``, ``ecc``, ``scrub``, ``scrub_starve``,
-``tcm_edge``, ``fault_tcm``, ``fault_inject``, ``fault_multi``, ``fault_log``,
+On the source before the RAM address change below (the core requests entering the grants last,
+deferred core writes, the beat register's and the store buffer's registered removal), run with the
+top-level testbench's command line and seeds: in channel ``ftl_ipc``, ``pipe_perf``, ``dma_tput``,
+``dma_wait``, ``dma_hold``, ``lr_sc_dma``, ``reset_traffic``, ``rand``, ``ecc``, ``scrub``,
+``scrub_starve``, ``tcm_edge``, ``fault_tcm``, ``fault_inject``, ``fault_multi``, ``fault_log``,
 ``atomic_irq:lrsc_irq``, ``atomic_irq:amo_irq``, ``irq_lat``, ``irq_rand``, ``irq_cost``,
 ``irq_amo_evict``, ``irq_amo_nc``, ``idle``, ``rand_sys``, ``rand_pmp``, ``periph_timeout``,
-``axi_excl``, ``axi_excl_race``, ``axi_excl_sc``, ``axi_excl_mem``, ``axi_excl_err``,
-``dc_resv`` and ``prog:`` ``atomics``, ``memops``, ``c_mix``, ``ftl_kernel``, ``fetch_dbl``,
-``pipe_lat``, ``dc_en_drain``; in ftl the same less ``periph_timeout``, ``rand_pmp`` and
-``prog:dc_en_drain``; all passed, the other top-level tests (the
-``axi-`` layouts, the I-cache, D-cache, debug and trace tests) were not run on it. In cycles,
-unchanged from the source before: ``ftl_ipc`` 36,144 cycles, IPC 1.508 (ftl) and 4,752 cycles,
-1.373 (channel); ``pipe_perf`` dependent TCM loads 1.969 cycles each (63 for 32) in both;
-``dma_tput`` 1.000 beats per cycle in both; ``dma_wait`` longest core DTCM wait 2 cycles in both
-(mean 0.24 in channel and 0.21 in ftl, 0.34 and 0.32 before; the change of the
-mean is not analysed); ``dma_hold`` 0.974 beats per cycle in both (215 and 216 core DTCM grants during
-the stream); ``scrub_starve`` longest scrub wait 8 cycles in both, DMA 0.901 beats per cycle;
-``scrub`` first passes ftl ITCM 18,334 and DTCM 30,312 cycles, channel 1,429 and 3,094. ``make
-test-tcm`` (two seeds of each configuration) passed: DMA writes at 1.000 beats per cycle, core A
-waited at most 3 cycles, the drain at most 7 and an AXI request at most 8 under continuous DMA.
-``make lint`` passed on it.
+``axi_excl``, ``axi_excl_race``, ``axi_excl_sc``, ``axi_excl_mem``, ``axi_excl_err``, ``dc_resv``
+and ``prog:`` ``atomics``, ``memops``, ``c_mix``, ``ftl_kernel``, ``fetch_dbl``, ``pipe_lat``,
+``dc_en_drain``; in ftl the same less ``periph_timeout``, ``rand_pmp`` and ``prog:dc_en_drain``;
+all passed, the other top-level tests (the ``axi-`` layouts, the I-cache, D-cache, debug and trace
+tests) were not run on it. In cycles, unchanged from the source before: ``ftl_ipc`` 36,144 cycles,
+IPC 1.508 (ftl) and 4,752 cycles, 1.373 (channel); ``pipe_perf`` dependent TCM loads 1.969 cycles
+each (63 for 32) in both; ``dma_tput`` 1.000 beats per cycle in both; ``dma_wait`` longest core
+DTCM wait 2 cycles in both (mean 0.24 in channel and 0.21 in ftl, 0.34 and 0.32 before; the change
+of the mean is not analysed); ``dma_hold`` 0.974 beats per cycle in both (215 and 216 core DTCM
+grants during the stream); ``scrub_starve`` longest scrub wait 8 cycles in both, DMA 0.901 beats
+per cycle; ``scrub`` first passes ftl ITCM 18,334 and DTCM 30,312 cycles, channel 1,429 and 3,094.
+``make test-tcm`` (two seeds of each configuration) passed: DMA writes at 1.000 beats per cycle,
+core A waited at most 3 cycles, the drain at most 7 and an AXI request at most 8 under continuous
+DMA. ``make lint`` passed on it.
+
+RAM address change (*RAM address and enables*: the late requesters selected last in front of
+the RAM pins, their OR in parallel with the takes, the double read's select from early terms
+and the bank bits, the deferred write's injection flag from each core's take): the controller
+before and after it was proved equivalent with Yosys (``read_slang -DSYNTHESIS``, the packages,
+``rtl/common.f`` and the TCM files, ``--top ib_tcm_ctrl``; ``hierarchy``, ``flatten``,
+``proc``, ``memory``, ``opt_clean``, ``async2sync``, ``equiv_make``, ``equiv_simple -seq 2``,
+``equiv_induct``, ``equiv_status -assert``), with its default DTCM parameters and with the
+ITCM's (``SizeBytes``, ``BaseAddr``, ``ErrSrc``, ``CoreAFetch`` of ``ib_tcm_sub``), in both
+configurations: all ``$equiv`` cells proven (channel 12,463 and ftl 13,635 for each parameter
+set), among them every RAM pin (enable, write enable, address, write data). For the
+run each RAM macro model was replaced, in both designs alike, by a two-word model of the same
+pins (the shipped models draw random read data after a write, which Yosys does not elaborate,
+and their full arrays made the proof too large); the bank's two inputs whose meaning changed
+(``acc_row_i``, ``acc_we_i``) were left out of the name matching. A planted fault (the double
+read's select without core B's request of the bank) left two ``$equiv`` cells unproven and the
+run failed. ``make test-tcm`` (two seeds of each configuration) passed on it, with the same
+bounds as above (core A at most 3 cycles under continuous DMA), and the top-level ``dma_tput``,
+``dma_wait``, ``ftl_ipc``, ``rand``, ``ecc`` and ``scrub`` passed in both configurations with
+the figures above: ``ftl_ipc`` 36,144 cycles, IPC 1.508 (ftl) and 4,752, 1.373 (channel);
+``dma_tput`` 1.000 beats per cycle; ``dma_wait`` longest wait 2 cycles, mean 0.21 (ftl) and
+0.24 (channel); ``scrub`` first passes ftl 18,334 and 30,312 cycles, channel 1,429 and 3,094,
+core DTCM wait 0 cycles. The other top-level tests were not run on it.

@@ -213,21 +213,21 @@ set ib_port_budget {
   ib_tcm_ctrl    core_a_req_i    in  0.81 {DTCM: from ib_lsu dtcm_req_o}
   ib_tcm_ctrl    core_b_valid_i  in  0.74 {ITCM: from ib_lsu itcm_valid_o (DTCM: unused)}
   ib_tcm_ctrl    core_b_req_i    in  0.81 {ITCM: from ib_lsu itcm_req_o}
-  ib_tcm_ctrl    core_a_gnt_o    out 0.94 {bank arbitration, the core requests entering last: 302 ps
-                                           after core_b_req_i}
-  ib_tcm_ctrl    core_b_gnt_o    out 0.89 {171 ps after core_b_req_i}
-  ib_tcm_ctrl    core_a_dbl_gnt_o out 0.96 {352 ps after core_b_req_i (ITCM fetch double read)}
-  ib_tcm_ctrl    drain_gnt_o     out 0.94 {298 ps after core_a_req_i}
-  ib_tcm_ctrl    axi_gnt_o       out 0.93 {278 ps after core_b_req_i}
-  ib_tcm_ctrl    scrub_gnt_o     out 0.94 {301 ps after core_b_req_i, to ib_tcm_scrub (ib_tcm_sub's
-                                           glue)}
+  ib_tcm_ctrl    core_a_gnt_o    out 0.94 {bank arbitration, the core requests entering last: 289 ps
+                                           after the core requests}
+  ib_tcm_ctrl    core_b_gnt_o    out 0.89 {163 ps after the core requests}
+  ib_tcm_ctrl    core_a_dbl_gnt_o out 0.96 {253 ps after the core requests (ITCM fetch double read)}
+  ib_tcm_ctrl    drain_gnt_o     out 0.94 {225 ps after the core requests}
+  ib_tcm_ctrl    axi_gnt_o       out 0.93 {247 ps after the core requests}
+  ib_tcm_ctrl    scrub_gnt_o     out 0.94 {227 ps after the core requests, to ib_tcm_scrub
+                                           (ib_tcm_sub's glue)}
   ib_tcm_ctrl    core_a_rsp_o    out 0.42 {read answer: RAM clock-to-output and SECDED correction
-                                           (973 ps after the clock)}
+                                           (946 ps after the clock)}
   ib_tcm_ctrl    core_b_rsp_o    out 0.42 {the same}
   ib_tcm_ctrl    core_a_rsp_hi_o out 0.42 {the same (ITCM fetch double read)}
   ib_tcm_ctrl    axi_rsp_o       out 0.42 {the same}
   ib_tcm_ctrl    scrub_rsp_o     out 0.42 {the same, to ib_tcm_scrub}
-  ib_tcm_ctrl    axi_wr_err_o    out 0.43 {decode of the merged half (989 ps after the clock)}
+  ib_tcm_ctrl    axi_wr_err_o    out 0.43 {decode of the merged half (973 ps after the clock)}
   ib_lsu         dtcm_gnt_i      in  0.94 {from the DTCM's core_a_gnt_o}
   ib_lsu         itcm_gnt_i      in  0.89 {from the ITCM's core_b_gnt_o}
   ib_lsu         drain_gnt_i     in  0.94 {drain_gnt_o of either TCM, selected in ib_cpu's glue}

@@ -40,6 +40,7 @@ module ib_tcm_arb
     output logic [NumBanks-1:0][NumReq-1:0] other_gnt_o,  // one-hot, core bits zero
     output logic [NumBanks-1:0] core_b_take_o,  // core B is granted the bank
     output logic [NumBanks-1:0] core_a_take_o,  // core A is granted the bank
+    output logic [NumBanks-1:0] core_take_o,  // either core is granted the bank
     output logic [NumBanks-1:0][NumReq-1:0] bank_wsel_o,  // one-hot write select of each bank
     output logic [NumBanks-1:0] lock_o  // bank reserved for core A (registered)
 );
@@ -80,11 +81,20 @@ module ib_tcm_arb
   // Per-bank arbitration
   // ---------------------------------------------------------------------------------------------
   logic [NumBanks-1:0][NumReq-1:0] bank_req;  // requests of each bank
+  // The late core requests enter last (below). Synthesis does not know which inputs arrive
+  // late, so the early terms (the mask, the other requesters' grant) and the core takes are kept
+  // as nets of their own: the late core bank bits then reach the takes through one or two gates
+  // and the other grants through one, instead of deep inside the early logic.
+  (* keep *)
   logic [NumBanks-1:0][NumReq-1:0] bank_mask;  // requesters the bank may grant this cycle
   logic [NumBanks-1:0][NumReq-1:0] bank_ok;  // requests the bank may grant
+  (* keep *)
   logic [NumBanks-1:0][NumReq-1:0] other_gnt;  // grant among the non-core requesters
+  (* keep *)
   logic [NumBanks-1:0]             core_b_take;  // core B takes the bank
+  (* keep *)
   logic [NumBanks-1:0]             core_a_take;  // core A takes the bank
+  (* keep *)
   logic [NumBanks-1:0]             core_take;  // a core takes the bank
   logic [NumBanks-1:0][NumReq-1:0] bank_gnt;  // one-hot grant per bank
   logic [NumBanks-1:0][NumReq-1:0] bank_wsel;  // one-hot write select per bank
@@ -143,6 +153,7 @@ module ib_tcm_arb
     assign bank_ok[b]     = bank_req[b] & bank_mask[b];
     assign core_b_take[b] = bank_ok[b][ReqCoreB];
     assign core_a_take[b] = bank_ok[b][ReqCoreA] && !bank_ok[b][ReqCoreB];
+    // In parallel with the takes (not behind them).
     assign core_take[b]   = bank_ok[b][ReqCoreB] || bank_ok[b][ReqCoreA];
 
     ib_arb_prio #(
@@ -182,6 +193,7 @@ module ib_tcm_arb
   assign other_gnt_o   = other_gnt;
   assign core_b_take_o = core_b_take;
   assign core_a_take_o = core_a_take;
+  assign core_take_o   = core_take;
   assign bank_wsel_o   = bank_wsel;
   assign lock_o        = lock_q;
 

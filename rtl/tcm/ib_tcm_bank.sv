@@ -1,31 +1,41 @@
 // ib_tcm_bank: one bank of a TCM: a 64-bit word as two 39-bit SECDED halves, each its own
 // one-port RAM, with the read-modify-write of partially written halves.
-// Access (acc_valid_i, cycle t, already arbitrated): a read reads both halves; a write writes
-// each full half (four byte enables) encoded in t and reads each partial half in t; in t+1
+// Access (cycle t, already arbitrated): a read reads both halves; a write writes each full half
+// (four byte enables) encoded in t and reads each partial half in t; in t+1
 // (busy_o high, no access allowed) a partial half is merged with the corrected old data,
 // encoded and written, unless the old data was uncorrectable (rmw_drop_o, the half is unchanged).
 // A deferred write (acc_defer_i, a core port's write, whose data arrive late in t) writes every
 // enabled half in t+1 from registers: both halves are read in t and its partial halves checked
-// and merged as above, its full halves encoded in t+1; so no path runs from a core port into
-// the RAMs' write data or enables in t. A deferred write without byte enables writes nothing.
+// and merged as above, its full halves encoded in t+1; so no core port's write flag, byte
+// enables or data reach the RAMs in t. A deferred write without byte enables writes nothing.
+// RAM address and enables: the late requesters (the core ports, the double read) take the bank
+// through late_sel_i, one-hot, in the last AND-OR in front of the RAM pins; the early access
+// (acc_row_i, acc_oth_i, acc_we_i) and the second cycle are selected among themselves first.
 // Latency: rd_valid_o[h] in t+1 for each half read in t, with corrected rd_data_o and the
 // decoder flags and syndrome (decode at the RAM output, combinational); busy_o is registered.
 // Handshakes: none (the controller arbitrates and makes no access while busy_o).
 module ib_tcm_bank
   import ib_pkg::*;
 #(
-    parameter  ib_cfg_t     Cfg  = IbCfgDefault,
-    parameter  int unsigned Rows = 512,
+    parameter ib_cfg_t Cfg = IbCfgDefault,
+    parameter int unsigned Rows = 512,
+    parameter int unsigned NumLate = 3,  // late requesters (core B, core A, double read)
     localparam int unsigned RowW = $clog2(Rows)
 ) (
     // Clock and reset
     input logic clk_i,  // clock
     input logic rst_ni,  // asynchronous reset, active low
     // Access granted in this cycle
-    input logic acc_valid_i,  // an access to this bank
-    input logic acc_we_i,  // write in t (1) or read (0)
+    input logic acc_oth_i,  // an access of an early requester (not a core port, not the double
+                            // read) to this bank
+    input logic acc_we_i,  // the early requester's access is a write (written in t unless a
+                           // late requester takes the bank)
     input logic acc_defer_i,  // deferred write: its halves are written in t+1
-    input logic [RowW-1:0] acc_row_i,  // row (word address within the bank)
+    input logic [RowW-1:0] acc_row_i,  // row of the early requester's access
+    input logic [NumLate-1:0] late_sel_i,  // one-hot or zero: the late requester that takes
+                                           // the bank (over the early access)
+    input logic late_i,  // some late select is set (formed in parallel with them)
+    input logic [NumLate-1:0][RowW-1:0] late_row_i,  // row of each late requester
     input logic [IbTcmBeW-1:0] acc_be_i,  // byte enables of the 64-bit word
     input logic [IbTcmW-1:0] acc_wdata_i,  // write data
     input logic [IbEccWordW-1:0] acc_flip_i,  // bits inverted in the first half
@@ -40,6 +50,7 @@ module ib_tcm_bank
     // Read-modify-write second cycle
     output logic busy_o,  // second cycle of a read-modify-write
     output logic [1:0] rmw_drop_o,  // with busy_o: half not written
+    output logic [RowW-1:0] row_o,  // row at the RAMs in this cycle
     // Read data of the halves read in the previous cycle
     output logic [1:0] rd_valid_o,  // half h was read in the previous cycle
     output logic [IbTcmW-1:0] rd_data_o,  // corrected data
@@ -84,6 +95,18 @@ module ib_tcm_bank
   logic                           def_start;  // granted deferred write
   logic                           rmw_start;  // granted write with a second cycle
   logic [         1:0]            rd_valid_d;
+  logic                           late_any;  // a late requester takes the bank
+  logic                           acc_valid;  // the bank is accessed in this cycle
+  logic                           acc_wr;  // the early access is written in t
+  // Early terms kept as nets of their own, so that synthesis, which does not know that the late
+  // selects arrive last, puts them before the last AND-OR and not after it.
+  (* keep *)
+  logic [    RowW-1:0]            early_row;  // row of the second cycle or the early access
+  (* keep *)
+  logic [         1:0]            early_req;  // RAM enable of the second cycle or early access
+  (* keep *)
+  logic [         1:0]            early_we;  // RAM write enable of the early access in t
+  logic [    RowW-1:0]            ram_row;  // row at the RAMs
 
   always_comb begin
     for (int unsigned h = 0; h < 2; h++) begin
@@ -94,8 +117,11 @@ module ib_tcm_bank
     end
   end
 
-  assign def_start = acc_valid_i && acc_defer_i && (def_be_i != '0);
-  assign rmw_start = (acc_valid_i && acc_we_i && (|part_half)) || def_start;
+  assign late_any  = late_i;
+  assign acc_valid = late_any || acc_oth_i;
+  assign acc_wr    = acc_we_i && !late_any;
+  assign def_start = acc_valid && acc_defer_i && (def_be_i != '0);
+  assign rmw_start = (acc_valid && acc_wr && (|part_half)) || def_start;
   assign flip_half = !(|acc_be_i[3:0]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -112,9 +138,9 @@ module ib_tcm_bank
 
   // Halves read in this cycle: both for a read, the partial ones for a write.
   always_comb begin
-    if (!acc_valid_i) rd_valid_d = 2'b00;
+    if (!acc_valid) rd_valid_d = 2'b00;
     else if (acc_defer_i) rd_valid_d = def_part;
-    else if (acc_we_i) rd_valid_d = part_half;
+    else if (acc_wr) rd_valid_d = part_half;
     else rd_valid_d = 2'b11;
   end
 
@@ -133,7 +159,7 @@ module ib_tcm_bank
   // ports; a full half merges nothing: its four byte enables take the new data.
   always_ff @(posedge clk_i) begin
     if (!busy_q) begin
-      rmw_row_q   <= acc_row_i;
+      rmw_row_q   <= ram_row;
       rmw_be_q    <= acc_be_i;
       rmw_wdata_q <= acc_wdata_i;
       def_be_q    <= def_be_i;
@@ -158,6 +184,29 @@ module ib_tcm_bank
     end
   end
 
+  // RAM row: the late requesters' rows AND-ORed under their one-hot selects, over the early row
+  // (the second cycle's or the early access's), which is taken only when no late select is set;
+  // a late select is the last gate level in front of the RAM address pins. No late requester
+  // is selected in the second cycle (the bank grants nobody then).
+  assign early_row = busy_q ? rmw_row_q : acc_row_i;
+
+  always_comb begin
+    ram_row = late_any ? '0 : early_row;
+    for (int unsigned k = 0; k < NumLate; k++) begin
+      ram_row = ram_row | (late_sel_i[k] ? late_row_i[k] : '0);
+    end
+  end
+
+  assign row_o = ram_row;
+
+  // Enables: the early access enables a half for a read or a write of it, and writes it in t
+  // when the half is full; the second cycle writes its merged halves.
+  always_comb begin
+    for (int unsigned h = 0; h < 2; h++) begin
+      early_we[h] = acc_we_i && full_half[h];
+    end
+  end
+
   for (genvar h = 0; h < 2; h++) begin : g_half
     logic [  CodeW-1:0] ram_rdata;
     logic [  CodeW-1:0] ram_wdata;
@@ -172,7 +221,6 @@ module ib_tcm_bank
     logic               rmw_write;  // second-cycle write of this half
     logic               ram_req;
     logic               ram_we;
-    logic [   RowW-1:0] ram_addr;
 
     ib_secded_dec u_dec (
         .code_i      (ram_rdata),
@@ -190,11 +238,14 @@ module ib_tcm_bank
 
     // In the busy cycle the half was read in the previous cycle exactly when it is partial; a
     // deferred full half is written without a read.
-    assign rmw_write = busy_q && ((rd_valid_q[h] && !dec_double) || mrg_full[h]);
-    assign enc_data  = busy_q ? merged : acc_wdata_i[32*h+:32];
-    assign ram_req   = rmw_write || (acc_valid_i && (!acc_we_i || full_half[h] || part_half[h]));
-    assign ram_we    = busy_q || (acc_we_i && full_half[h]);
-    assign ram_addr  = busy_q ? rmw_row_q : acc_row_i;
+    assign rmw_write    = busy_q && ((rd_valid_q[h] && !dec_double) || mrg_full[h]);
+    assign enc_data     = busy_q ? merged : acc_wdata_i[32*h+:32];
+    // Enable: a late requester (a read, or a deferred write's read in t) or the early access
+    // (a read, or a write of this half) or the second cycle; write enable: the second cycle or
+    // the early access's full half, never when a late requester takes the bank.
+    assign early_req[h] = rmw_write || (acc_oth_i && (!acc_we_i || full_half[h] || part_half[h]));
+    assign ram_req      = late_any || early_req[h];
+    assign ram_we       = busy_q || (early_we[h] && !late_any);
 
     ib_secded_enc u_enc (
         .data_i(enc_data),
@@ -212,7 +263,7 @@ module ib_tcm_bank
         .clk_i  (clk_i),
         .req_i  (ram_req),
         .we_i   (ram_we),
-        .addr_i (ram_addr),
+        .addr_i (ram_row),
         .wdata_i(ram_wdata),
         .rdata_o(ram_rdata)
     );
@@ -231,21 +282,30 @@ module ib_tcm_bank
   // The assertions read the asynchronous reset in disable iff; no logic samples it.
   /* verilator lint_off SYNCASYNCNET */
   a_no_access_busy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) busy_q |-> !acc_valid_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) busy_q |-> !acc_valid)
   else $error("ib_tcm_bank: access in the second cycle of a read-modify-write");
   a_busy_has_half :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    busy_q |-> ((rd_valid_q | mrg_full) != '0))
   else $error("ib_tcm_bank: second cycle without a half to write");
   a_defer_not_we :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) acc_valid_i && acc_defer_i |-> !acc_we_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) acc_valid && acc_defer_i |-> !acc_wr)
   else $error("ib_tcm_bank: deferred write also written in the access cycle");
   a_acc_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(acc_valid_i))
-  else $error("ib_tcm_bank: acc_valid_i unknown");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({acc_oth_i, late_sel_i}))
+  else $error("ib_tcm_bank: acc_oth_i or late_sel_i unknown");
   a_row_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) acc_valid_i |-> (32'(acc_row_i) < Rows))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) acc_valid |-> (32'(ram_row) < Rows))
   else $error("ib_tcm_bank: row out of range");
+  a_late_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(late_sel_i))
+  else $error("ib_tcm_bank: late select not one-hot");
+  a_late_any :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) late_i == (late_sel_i != '0))
+  else $error("ib_tcm_bank: late_i is not the OR of the late selects");
+  a_we_early :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) acc_we_i |-> acc_oth_i)
+  else $error("ib_tcm_bank: write flag without an early access");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -206,6 +206,7 @@ module ib_tcm_ctrl
   logic [NumBanks-1:0][NumReq-1:0] other_gnt;  // grant among the non-core requesters (early)
   logic [NumBanks-1:0]             core_b_take;  // core B is granted the bank (late)
   logic [NumBanks-1:0]             core_a_take;  // core A is granted the bank (late)
+  logic [NumBanks-1:0]             core_take;  // either core is (late, in parallel)
 
   ib_tcm_arb #(
       .Cfg(Cfg)
@@ -225,6 +226,7 @@ module ib_tcm_ctrl
       .other_gnt_o     (other_gnt),
       .core_b_take_o   (core_b_take),
       .core_a_take_o   (core_a_take),
+      .core_take_o     (core_take),
       .lock_o          (lock_q)
   );
 
@@ -249,17 +251,31 @@ module ib_tcm_ctrl
   logic                      a2_other;  // bank of the following word
   logic                      a2_last;  // core A's word is the last one of the TCM
   logic                      a2_rd;  // the following word is read in this cycle
+  logic [NumBanks-1:0]       a2_free;  // per bank: no busy cycle, no lock, no early request
+  // Early part and result kept as nets of their own (as the takes in ib_tcm_arb): the late bank
+  // bits enter last.
+  (* keep *)
+  logic [NumBanks-1:0]       a2_ok;  // per bank: a double request and the bank free
+  (* keep *)
   logic [NumBanks-1:0]       a2_on;  // per bank: it carries that read
   logic [NumBanks-1:0][31:0] a2_addr;  // per bank: its address, when that bank carries it
   logic [    RowW-1:0]       a2_carry;  // row bit flips in the increment
 
   assign a2_other = !req_bank[ReqCoreA];
-  assign a2_last = req_bank[ReqCoreA] && (req[ReqCoreA].addr[RowLsb+:RowW] == '1);
+  assign a2_last  = req_bank[ReqCoreA] && (req[ReqCoreA].addr[RowLsb+:RowW] == '1);
   // A double request is a read (checked below): its write flag, late like the address, is not
-  // looked at.
-  assign a2_rd   = core_a_dbl_i && core_a_valid_i &&
-                    !busy[a2_other] && !lock_q[a2_other] && (bank_req[a2_other] == '0);
-  assign a2_on = a2_rd ? (a2_other ? 2'b10 : 2'b01) : 2'b00;
+  // looked at. Bank b carries the read when core A's word is in the other bank and b is free: no
+  // busy cycle, no lock, no request. Of the requests, the early ones and the registers are
+  // looked at first (a2_free); core B's request of the bank and core A's bank bit last, as in
+  // a core's take (core A itself requests the other bank).
+  always_comb begin
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      a2_free[b] = !busy[b] && !lock_q[b] && ((bank_req[b] & ~CoreReqs) == '0);
+      a2_ok[b]   = core_a_dbl_i && core_a_valid_i && a2_free[b];
+      a2_on[b]   = a2_ok[b] && (req_bank[ReqCoreA] != 1'(b)) && !bank_req[b][ReqCoreB];
+    end
+  end
+  assign a2_rd = a2_on != '0;
 
   // Row of the following word per bank: bank 1 holds it in core A's row (core A in bank 0), bank
   // 0 in the next row (core A in bank 1), formed as a parallel prefix: bit i flips when every
@@ -285,13 +301,24 @@ module ib_tcm_ctrl
   // ---------------------------------------------------------------------------------------------
   // Banks
   // ---------------------------------------------------------------------------------------------
-  logic [NumBanks-1:0][31:0] acc_addr;  // address of the granted access per bank
-  logic [NumBanks-1:0] acc_we;  // it is a write in this cycle (not a core port's)
+  localparam int unsigned NumLate = 3;  // late requesters of a bank: core B, core A, double read
+  localparam int unsigned LateB = 0;
+  localparam int unsigned LateA = 1;
+  localparam int unsigned LateA2 = 2;
+
+  logic [NumBanks-1:0][RowW-1:0] acc_row;  // row of the bank's access (at its RAMs)
   logic [NumBanks-1:0][IbTcmBeW-1:0] acc_be;  // byte enables of the selected write per bank
   logic [NumBanks-1:0][IbTcmW-1:0] acc_wdata;  // its data
-  logic [NumBanks-1:0][31:0] oth_addr;  // address of the other requesters' granted access
+  // The other requesters' access, early, kept as nets of their own (as in ib_tcm_arb).
+  (* keep *)
+  logic [NumBanks-1:0] oth_valid;  // the other requesters' grant (early)
+  (* keep *)
+  logic [NumBanks-1:0][RowW-1:0] oth_row;  // row of the other requesters' granted access
+  (* keep *)
   logic [NumBanks-1:0] oth_we;  // ... it is a write
-  logic [NumBanks-1:0] core_take;  // a core is granted the bank
+  logic [NumBanks-1:0][NumLate-1:0] late_sel;  // the late requester that takes the bank
+  logic [NumBanks-1:0] late;  // some late requester takes the bank
+  logic [NumBanks-1:0][NumLate-1:0][RowW-1:0] late_row;  // the late requesters' rows
   logic [NumBanks-1:0] acc_def;  // a core port's write is granted, written in the next cycle
   logic [NumBanks-1:0] def_sel_b;  // the core write that may be granted is core B's
   logic [NumBanks-1:0][IbTcmBeW-1:0] def_be;  // its byte enables
@@ -301,7 +328,6 @@ module ib_tcm_ctrl
   ib_err_req_e acc_who[NumBanks];  // requester of the access
   ib_err_req_e acc_who_q[NumBanks];  // requester of the last access
 
-  logic [NumBanks-1:0] acc_valid;  // the bank is accessed in this cycle
   logic [NumBanks-1:0][IbTcmW-1:0] rd_data;  // corrected read data
   logic [NumBanks-1:0][1:0] rd_valid;  // half read in the previous cycle
   logic [NumBanks-1:0][1:0] rd_single;  // corrected error per half
@@ -314,47 +340,54 @@ module ib_tcm_ctrl
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
     // Multiplexers of the granted access, built so that the late core requests enter last: the
-    // AND-OR of the other requesters under their early grant, then the cores' takes (core B
-    // first). Byte enables and data of the selected write (equal to the granted one when a write
-    // is granted; a read ignores them). The core write that may be granted: core B's when it
-    // requests a write of the bank that the lock does not keep for core A, else core A's (the
-    // bank uses it only when it grants a core write), into the bank's registers only.
+    // AND-OR of the other requesters under their early grant; the late requesters (core B,
+    // core A, the double read; one-hot: core A's take excludes core B's, the double read needs
+    // a bank without requests) are selected over it in the bank, in the last AND-OR in front of
+    // the RAM pins. Byte enables and data of the selected write (equal to the granted one when
+    // a write is granted; a read ignores them). The core write that may be granted: core B's
+    // when it requests a write of the bank that the lock does not keep for core A, else core
+    // A's (the bank uses it only when it grants a core write), into the bank's registers only.
     always_comb begin
-      oth_addr[b]  = '0;
+      oth_row[b]   = '0;
       oth_we[b]    = 1'b0;
       acc_be[b]    = '0;
       acc_wdata[b] = '0;
       for (int unsigned r = 0; r < NumReq; r++) begin
-        oth_addr[b]  = oth_addr[b] | (other_gnt[b][r] ? req[r].addr : '0);
+        oth_row[b]   = oth_row[b] | (other_gnt[b][r] ? req[r].addr[RowLsb+:RowW] : '0);
         oth_we[b]    = oth_we[b] | (other_gnt[b][r] && req[r].we);
         acc_be[b]    = acc_be[b] | (bank_wsel[b][r] ? req[r].be : '0);
         acc_wdata[b] = acc_wdata[b] | (bank_wsel[b][r] ? req[r].wdata : '0);
       end
     end
 
-    // The late selects last: the double read, core A, core B.
-    assign core_take[b] = core_b_take[b] || core_a_take[b];
-    assign acc_addr[b]  = core_b_take[b] ? req[ReqCoreB].addr
-                        : (core_a_take[b] ? req[ReqCoreA].addr
-                                          : (a2_on[b] ? a2_addr[b] : oth_addr[b]));
-    assign acc_we[b] = oth_we[b] && !core_take[b];
+    assign oth_valid[b] = |other_gnt[b];
+    assign late_sel[b][LateB] = core_b_take[b];
+    assign late_sel[b][LateA] = core_a_take[b];
+    assign late_sel[b][LateA2] = a2_on[b];
+    assign late[b] = core_take[b] || a2_on[b];
+    assign late_row[b][LateB] = req[ReqCoreB].addr[RowLsb+:RowW];
+    assign late_row[b][LateA] = req[ReqCoreA].addr[RowLsb+:RowW];
+    assign late_row[b][LateA2] = a2_addr[b][RowLsb+:RowW];
     assign acc_def[b]   = (core_b_take[b] && req[ReqCoreB].we)
                        || (core_a_take[b] && req[ReqCoreA].we);
     assign def_sel_b[b] = bank_req[b][ReqCoreB] && req[ReqCoreB].we && !lock_q[b];
     assign def_be[b] = def_sel_b[b] ? req[ReqCoreB].be : req[ReqCoreA].be;
     assign def_wdata[b] = def_sel_b[b] ? req[ReqCoreB].wdata : req[ReqCoreA].wdata;
-    assign acc_valid[b] = (|other_gnt[b]) || core_take[b] || a2_on[b];
 
     ib_tcm_bank #(
-        .Cfg (Cfg),
-        .Rows(Rows)
+        .Cfg    (Cfg),
+        .Rows   (Rows),
+        .NumLate(NumLate)
     ) u_bank (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
-        .acc_valid_i(acc_valid[b]),
-        .acc_we_i   (acc_we[b]),
+        .acc_oth_i  (oth_valid[b]),
+        .acc_we_i   (oth_we[b]),
         .acc_defer_i(acc_def[b]),
-        .acc_row_i  (acc_addr[b][RowLsb+:RowW]),
+        .acc_row_i  (oth_row[b]),
+        .late_sel_i (late_sel[b]),
+        .late_i     (late[b]),
+        .late_row_i (late_row[b]),
         .acc_be_i   (acc_be[b]),
         .acc_wdata_i(acc_wdata[b]),
         .acc_flip_i (acc_flip[b]),
@@ -364,6 +397,7 @@ module ib_tcm_ctrl
         .def_inj_i  (inj_def[b]),
         .busy_o     (busy[b]),
         .rmw_drop_o (rmw_drop[b]),
+        .row_o      (acc_row[b]),
         .rd_valid_o (rd_valid[b]),
         .rd_data_o  (rd_data[b]),
         .rd_single_o(rd_single[b]),
@@ -386,7 +420,7 @@ module ib_tcm_ctrl
 
     always_ff @(posedge clk_i) begin
       if (!busy[b]) begin
-        acc_row_q[b] <= acc_addr[b][RowLsb+:RowW];
+        acc_row_q[b] <= acc_row[b];
         acc_who_q[b] <= acc_who[b];
       end
     end
@@ -555,8 +589,11 @@ module ib_tcm_ctrl
   // that it carries them (inj_def, one flop in the bank).
   always_comb begin
     for (int unsigned b = 0; b < NumBanks; b++) begin
-      inj_carrier[b]     = ((bank_wsel[b] & InjMask) != '0) && (acc_be[b] != '0);
-      inj_def_carrier[b] = acc_def[b] && (def_be[b] != '0);
+      inj_carrier[b] = ((bank_wsel[b] & InjMask) != '0) && (acc_be[b] != '0);
+      // The core write granted with a byte enabled: each core's take with its own request's
+      // write flag and byte enables (def_be follows the take, a_def_sel), in parallel.
+      inj_def_carrier[b] = (core_b_take[b] && req[ReqCoreB].we && (req[ReqCoreB].be != '0))
+                        || (core_a_take[b] && req[ReqCoreA].we && (req[ReqCoreA].be != '0));
     end
     inj_flip[0] = inject_arm_i && !inj_used_q && inj_carrier[0];
     inj_flip[1] = inject_arm_i && !inj_used_q && inj_carrier[1] && !inj_carrier[0];
