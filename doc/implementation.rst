@@ -984,10 +984,10 @@ flat OR of parallel terms in ``ib_dcache_lookup`` and leaves ``ib_dcache`` at 98
 (worst from ``rd_deny_i``, 138 ps after it; 1,112 ps before, from ``cache_ctl_i``), due at
 45 %; ``ib_lsu`` forms its ME stall for both outcomes of the answer from registers and selects
 one by ``dc_rsp_valid_i`` in an ``ib_late_mux`` (74 ps): ``me_stall_o`` meets its 50 % entry
-with +43.6 ps (-288.3 ps before, with the answer at 51 % and 227 ps behind it). The ``ib_dcache``
-figure is of this lookup with the earlier entries (``make synth-unit IB_UNIT=ib_dcache
-IB_CFG=channel``: every output entry met, +12.4 ps worst; failing only from ``rd_req_i`` and
-``rd_valid_i``, -296.5 ps, 3,038 endpoints). Misses of the ``ib_lsu`` run left: ``ex_adv_i`` to
+with +43.6 ps (-288.3 ps before, with the answer at 51 % and 227 ps behind it). ``ib_dcache``
+(``make synth-unit IB_UNIT=ib_dcache IB_CFG=channel``, 26,058 cells): ``rd_rsp_valid_o`` meets
+its 45 % entry with +74.0 ps, every output entry is met (+12.4 ps worst), and it fails only
+from ``rd_req_i`` and ``rd_valid_i`` (-296.5 ps, 3,038 endpoints, above). Misses of the ``ib_lsu`` run left: ``ex_adv_i`` to
 ``dc_valid_o`` -110.5 ps and to the PMP match register in ``ib_lsu_ex`` -11.8 ps (the advance
 chain of the EX request to the D-cache); ``ex_rs1_i`` to ``dtcm_valid_o`` and
 ``itcm_valid_o`` -55.5 and -48.0 ps (the EX address decode before the valid's last gate;
