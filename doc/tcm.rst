@@ -245,7 +245,8 @@ next-pc selection, the LSU's EX read the address adder), so every grant is late 
 requester takes its grant into one flop or a few: the AXI slave port and the store buffer
 remove a granted entry in the next cycle, in which they already present the entry behind it
 (*Write path pipeline*, *Read path pipeline*; chapter "Load-store unit", *Store buffer*), the
-LSU takes it into its response flag and sequencer state. The core's data requests do not depend
+LSU takes the DTCM grant into one flop, which selects its response flags and its sequencer's
+step in the next cycle. The core's data requests do not depend
 on the pipeline's stall of the same cycle (chapter "Load-store unit", *Read request in EX*), so
 no path runs from the ME stall network through a bank arbiter.
 
