@@ -17,6 +17,15 @@
 //  - cg_dc:     D-cache operations on AXI memory: load, store, AMO, LR, SC succeeded or failed,
 //               cbo.clean/flush/inval, whole-cache clean/invalidate/flush (mcachectl writes);
 //               register operands are read from the reference model before the record's check
+//  - cg_lsu_dc: AXI-memory loads next to the instruction retired before them (program order):
+//               a load whose base is the previous AXI-memory load's result (pointer chain) and
+//               an independent load behind an AXI-memory load, each retired within two cycles
+//               of it (the load-use distance of a chain of hits) or eight or more cycles later
+//               (a miss or fill wait between them); a load of
+//               the word the previous store wrote, fully covered or partly; a load retired in
+//               one cycle with a divide (paired with it); a load of the word of the AMO, LR or
+//               SC before it and of the block of the cache-block operation before it; a load
+//               executed again after an interrupt was taken at it
 //  - cg_sys:    AMOs, LR, SC success and failure; NMI taken right after a device access or an
 //               AMO retired (it waited for the performed access) or elsewhere; external
 //               interrupts, nested external interrupts, an interrupt ending WFI, PMP access
@@ -172,6 +181,51 @@ class ib_coverage;
     }
   endgroup
 
+  // AXI-memory load cases (cg_lsu_dc, see the header).
+  typedef enum int {
+    LSU_CHAIN_NEAR = 1,
+    LSU_CHAIN_FAR  = 2,
+    LSU_LDLD_NEAR  = 3,
+    LSU_LDLD_FAR   = 4,
+    LSU_ST_FULL    = 5,
+    LSU_ST_PART    = 6,
+    LSU_DIV_PAIR   = 7,
+    LSU_AMO_LD     = 8,
+    LSU_CBO_LD     = 9,
+    LSU_INTR_LD    = 10
+  } lsu_e;
+  int                           lsu_code;
+
+  // The instruction retired before (cg_lsu_dc): an AXI-memory load (its rd and cycle), a store
+  // (word and lanes), an AMO/LR/SC (word) or cache-block operation (block) on AXI memory, a
+  // divide in slot 0 of this cycle; the pcs before which interrupts were taken.
+  local bit                     pv_load;
+  local bit              [ 4:0] pv_rd;
+  local longint unsigned        pv_cycle;
+  local bit                     pv_store;
+  local bit              [31:0] pv_word;
+  local bit              [ 3:0] pv_be;
+  local bit                     pv_amo;
+  local bit                     pv_cbo;
+  local bit                     div_s0;
+  local longint unsigned        div_cycle;
+  local bit                     intr_pcs[int unsigned];  // interrupts taken before these pcs
+
+  covergroup cg_lsu_dc;
+    cp_lsu: coverpoint lsu_code {
+      bins chain_near = {LSU_CHAIN_NEAR};
+      bins chain_far = {LSU_CHAIN_FAR};
+      bins ld_ld_near = {LSU_LDLD_NEAR};
+      bins ld_ld_far = {LSU_LDLD_FAR};
+      bins st_ld_full = {LSU_ST_FULL};
+      bins st_ld_partial = {LSU_ST_PART};
+      bins div_pair = {LSU_DIV_PAIR};
+      bins amo_ld = {LSU_AMO_LD};
+      bins cbo_ld = {LSU_CBO_LD};
+      bins intr_ld = {LSU_INTR_LD};
+    }
+  endgroup
+
   // System events (cg_sys).
   typedef enum int {
     SYS_AMO           = 1,
@@ -317,7 +371,58 @@ class ib_coverage;
   local int              s0_cls;
   local bit              s0_valid;
 
+  local function bit is_axi(bit [31:0] a);
+    return ib_pkg::ib_region(ib_pkg::IbCfgDefault, a) == ib_pkg::REGION_AXIMEM;
+  endfunction
+
+  local function void lsu_sample(int c);
+    lsu_code = c;
+    cg_lsu_dc.sample();
+  endfunction
+
+  // One retired instruction (after dc_code, before its own record is applied to the model).
+  local function void sample_lsu(int s, ib_pkg::ib_retire_t r, ib_insn_info d,
+                                 longint unsigned cyc);
+    bit ld = (d.cls == ib_insn_info::CL_LOAD) && r.mem_valid && !r.mem_we && is_axi(r.mem_addr);
+    bit [31:0] rs1 = ib_ref_dpi_pkg::ib_ref_get_reg(32'(r.insn[19:15]));
+    if (ld) begin
+      bit [31:0] w = r.mem_addr & ~32'h3;
+      if (pv_load && !d.rvc && r.insn[19:15] == pv_rd && pv_rd != 0)
+        lsu_sample(
+            (cyc - pv_cycle <= 2) ? LSU_CHAIN_NEAR : (cyc - pv_cycle >= 8) ? LSU_CHAIN_FAR : 0);
+      else if (pv_load)
+        lsu_sample(
+            (cyc - pv_cycle <= 2) ? LSU_LDLD_NEAR : (cyc - pv_cycle >= 8) ? LSU_LDLD_FAR : 0);
+      if (pv_store && pv_word == w && (pv_be & r.mem_be) != 0)
+        lsu_sample(((r.mem_be & ~pv_be) == 0) ? LSU_ST_FULL : LSU_ST_PART);
+      if (pv_amo && pv_word == w) lsu_sample(LSU_AMO_LD);
+      if (pv_cbo && pv_word == (w & ~32'h1f)) lsu_sample(LSU_CBO_LD);
+      if (s == 1 && div_s0 && div_cycle == cyc) lsu_sample(LSU_DIV_PAIR);
+      if (intr_pcs.exists(int'(r.pc))) begin
+        lsu_sample(LSU_INTR_LD);
+        intr_pcs.delete(int'(r.pc));
+      end
+    end
+    if (s == 0 && d.cls == ib_insn_info::CL_DIV) begin
+      div_s0    = 1'b1;
+      div_cycle = cyc;
+    end else if (s == 1 && d.cls == ib_insn_info::CL_DIV && pv_load && pv_cycle == cyc) begin
+      lsu_sample(LSU_DIV_PAIR);
+    end
+    pv_load  = ld;
+    pv_rd    = r.rd;
+    pv_cycle = cyc;
+    pv_store = (d.cls == ib_insn_info::CL_STORE) && r.mem_valid && r.mem_we && is_axi(r.mem_addr);
+    pv_word  = r.mem_addr & ~32'h3;
+    pv_be    = r.mem_be;
+    pv_amo   = (dc_op >= 3 && dc_op <= 6);
+    pv_cbo   = (dc_op >= 7 && dc_op <= 9);
+    if (pv_amo) pv_word = rs1 & ~32'h3;
+    if (pv_cbo) pv_word = rs1 & ~32'h1f;
+  endfunction
+
   function new();
+    cg_lsu_dc = new();
     cg_pair   = new();
     cg_hazard = new();
     cg_fwd    = new();
@@ -370,6 +475,12 @@ class ib_coverage;
     for (int r = 0; r < 32; r++) wr_valid[r] = 1'b0;
     br_pending = 1'b0;
     s0_valid   = 1'b0;
+    pv_load    = 1'b0;
+    pv_store   = 1'b0;
+    pv_amo     = 1'b0;
+    pv_cbo     = 1'b0;
+    div_s0     = 1'b0;
+    intr_pcs.delete();
     sys_open.delete();
     sys_prev_dev = 1'b0;
     sys_prev_amo = 1'b0;
@@ -409,7 +520,18 @@ class ib_coverage;
     if (r.kind == ib_pkg::RET_EXC) begin
       trap_code = 2 * int'(r.cause) + s;
       cg_trap.sample();
+      pv_load  = 1'b0;
+      pv_store = 1'b0;
+      pv_amo   = 1'b0;
+      pv_cbo   = 1'b0;
       return;
+    end
+    if (r.kind == ib_pkg::RET_INTR) begin
+      if (!r.nmi) intr_pcs[int'(r.pc)] = 1'b1;
+      pv_load  = 1'b0;
+      pv_store = 1'b0;
+      pv_amo   = 1'b0;
+      pv_cbo   = 1'b0;
     end
     if (r.kind != ib_pkg::RET_INSN) return;
     d = ib_insn_info::decode(r.insn);
@@ -419,6 +541,7 @@ class ib_coverage;
     cg_rvc.sample();
     dc_op = dc_code(r);
     if (dc_op != 0) cg_dc.sample();
+    sample_lsu(s, r, d, cyc);
     if (s == 0) begin
       s0_cycle = cyc;
       s0_cls   = d.cls;

@@ -66,6 +66,17 @@ class ib_rand_prog;
   int unsigned w_cbo = 0;  // cache-block operations and fences
   int unsigned w_whole = 0;  // whole-cache operations, D-cache disabled stretches
   bit allow_inval = 1'b1;  // cbo.inval and invalidate-all (dirty data dropped)
+  // Dense load-store segments (w_axi_dense, with axi_ptrs): back-to-back memory operations with
+  // no filler between them on two data windows that map to the same sets and on a pointer area
+  // of axi_ptrs bytes in every alias window (from window offset axi_window; every word holds the
+  // address of a doubleword of some pointer area, so `lw p, 0(p)` chains are dependent loads
+  // that hit and miss at random): chains, loads behind loads of the same set, stores followed by
+  // loads of the same word (full and partial overlap), loads paired with a long divide or a
+  // multiply in EX, loads behind a branch or a faulting load (flushed after their read), AMOs and
+  // LR/SC with a load of their word right behind, cache-block operations and FENCE between a
+  // store and a load of the block. Only pointer values are written into the pointer areas.
+  int unsigned axi_ptrs = 0;
+  int unsigned w_axi_dense = 0;
   // System features, all off by default (the programs of the base profiles do not change):
   // NMI handler (MNRET) at nmi_vector with mnstatus.NMIE set (0: none); random PMP entries at
   // the start (pmp_en, pmp_regions entries; entry 0 covers the program with R and X); segment
@@ -840,6 +851,10 @@ class ib_rand_prog;
     for (int unsigned b = 0; b < axi_linear; b += 4) begin
       img.write32(axi_base + axi_way * axi_aliases + b, $urandom);
     end
+    for (int unsigned k = 0; k < axi_aliases && axi_ptrs != 0; k++) begin
+      for (int unsigned b = 0; b < axi_ptrs; b += 4)
+      img.write32(axi_base + axi_way * k + axi_window + b, ptr_pick());
+    end
   endfunction
 
   // Loads and stores from one or two windows: store then load back (forwarding and the drain),
@@ -982,6 +997,197 @@ class ib_rand_prog;
     wrote(t);
   endfunction
 
+  // ---------------------------------------------------------------------------------------------
+  // Dense load-store segments (w_axi_dense)
+  // ---------------------------------------------------------------------------------------------
+  local bit [31:0] dense_keep;  // registers a dense segment must not overwrite (bit per register)
+
+  // A doubleword of the pointer area of a random alias window.
+  local function bit [31:0] ptr_pick();
+    return axi_base + axi_way * ($urandom % axi_aliases) + axi_window +
+        8 * ($urandom % (axi_ptrs / 8));
+  endfunction
+
+  // A destination outside dense_keep (and not x1/x5 inside a call).
+  local function bit [4:0] dense_dst();
+    bit [4:0] r;
+    do r = dst(); while (dense_keep[r]);
+    return r;
+  endfunction
+
+  // An offset in the data window: most often in four hot lines (hits, same-line follow-ups), else
+  // anywhere in the window.
+  local int dense_hot;
+  local function int dense_off(int unsigned nbytes);
+    if ($urandom % 3 != 0) return (dense_hot + int'(urange(0, 127))) & ~(int'(nbytes) - 1);
+    return axi_off(nbytes);
+  endfunction
+
+  local function bit [2:0] size_f3(int unsigned sz, bit uns);
+    bit [2:0] f3 = (sz == 1) ? 3'b000 : (sz == 2) ? 3'b001 : 3'b010;
+    if (uns && sz < 4) f3[2] = 1'b1;
+    return f3;
+  endfunction
+
+  local function void dense_load(bit [4:0] base, int off, int unsigned sz);
+    bit [4:0] d = dense_dst();
+    e32(E::load(size_f3(sz, $urandom % 2), d, base, off));
+    wrote(d);
+  endfunction
+
+  // One back-to-back step; p and q hold pointers, ra and rb data windows of the same sets.
+  local function void dense_step(bit [4:0] p, bit [4:0] q, bit [4:0] ra, bit [4:0] rb);
+    int off = dense_off(4);
+    case ($urandom % 16)
+      0, 1: e32(E::load(3'b010, p, p, ($urandom % 2) ? 4 : 0));  // chain: lw p, 0/4(p)
+      2: begin  // two chains: miss under miss, the second load in EX behind the first in ME
+        e32(E::load(3'b010, q, q, 0));
+        e32(E::load(3'b010, p, p, 4));
+      end
+      3: begin  // a chain load, then a data load behind it, then a load through the new pointer
+        e32(E::load(3'b010, p, p, 0));
+        dense_load(ra, off, 4);
+        dense_load(p, 4 * int'(urange(0, 1)), 4);
+      end
+      4: begin  // same set, other tag, back to back; then the first line again
+        int unsigned sz = rand_size();
+        int          o = dense_off(sz);
+        dense_load(ra, o, sz);
+        dense_load(rb, o, sz);
+        dense_load(ra, o ^ 8, sz);  // the other row of the line
+      end
+      5: begin  // store, then a load of the same word (full coverage) or part of it
+        int unsigned sz = rand_size();
+        e32(E::store(3'b010, src(), ra, off));
+        dense_load(ra, off + (int'($urandom % 4) & ~(int'(sz) - 1)), sz);
+      end
+      6: begin  // partial store, then a wider load of its word (partial overlap), then the other
+        // half of the 64-bit word
+        int unsigned ssz = ($urandom % 2) ? 1 : 2;
+        int          so = off + (int'($urandom % 4) & ~(int'(ssz) - 1));
+        e32(E::store(size_f3(ssz, 0), src(), ra, so));
+        dense_load(ra, off, ($urandom % 2) ? 4 : 2);
+        dense_load(ra, off ^ 4, 4);
+      end
+      7: begin  // a byte store, a load of another byte of the word (no overlap), the word
+        int b = int'($urandom % 4);
+        e32(E::store(3'b000, src(), rb, off + b));
+        dense_load(rb, off + ((b + 1 + int'($urandom % 3)) % 4), 1);
+        dense_load(rb, off, 4);
+      end
+      8: begin  // a pointer stored into the area, loaded back at once, then followed
+        e32(E::store(3'b010, p, q, ($urandom % 2) ? 4 : 0));
+        e32(E::load(3'b010, q, q, 0));
+        e32(E::load(3'b010, q, q, 0));
+      end
+      9: begin  // a load (older one in ME) and a load paired with a long divide or a multiply
+        bit [4:0] c = dense_dst();
+        bit [4:0] z = dense_dst();
+        bit [4:0] m1 = dense_dst();
+        bit [4:0] m2;
+        do m2 = dense_dst(); while (m2 == m1);
+        if ($urandom % 2) begin
+          li(m1, 32'h8000_0000 | 32'($urandom));
+          e32(E::addi(m2, 5'd0, 3));
+        end
+        e32(E::load(3'b010, p, p, 0));
+        e32(E::csr(3'b010, c, 12'h340, 5'd0));  // issues alone: the next two pair
+        wrote(c);
+        if ($urandom % 2) begin
+          dense_load(ra, off, 4);
+          e32(E::op(7'b0000001, 3'(($urandom % 3 == 0) ? $urandom % 4 : 5), z, m1, m2));
+        end else begin
+          e32(E::op(7'b0000001, 3'(($urandom % 3 == 0) ? $urandom % 4 : 5), z, m1, m2));
+          dense_load(rb, off, 4);
+        end
+        wrote(z);
+        dense_load(p, 0, 4);  // through the pointer, behind the divide
+      end
+      10: begin  // a load behind a branch (flushed on a mispredict after its read), and at the
+        // target
+        int       l = new_label();
+        bit [2:0] f3s             [4] = '{3'b000, 3'b001, 3'b100, 3'b101};
+        fix(FX_B, l, f3s[$urandom%4], src(), src());
+        e32(32'h0);
+        dense_load(ra, off, 4);
+        e32(E::load(3'b010, p, p, 0));
+        bind_label(l);
+        dense_load(rb, off, 4);
+      end
+      11: begin  // a faulting load (misaligned or access fault) with AXI loads right behind
+        if (allow_exc) begin
+          if ($urandom % 2) e32(E::load(3'b010, dense_dst(), ra, off + 2));
+          else e32(E::load(3'b010, dense_dst(), 5'd29, 0));
+        end
+        dense_load(rb, off, 4);
+        e32(E::load(3'b010, p, p, 0));
+      end
+      12: begin  // AMO or LR/SC on a pointer word (pointer operands), its word loaded right after
+        bit [4:0] d = dense_dst();
+        if ($urandom % 2) begin
+          e32(E::amo(($urandom % 2) ? 5'd8 : 5'd0, d, q, 5'd0));  // amoor/amoadd of x0
+          e32(E::amo(5'd1, d, q, p));  // amoswap: the old pointer into d
+        end else begin
+          e32(E::amo(5'd2, d, q, 5'd0));  // lr.w
+          if ($urandom % 3 == 0) e32(E::load(3'b010, p, p, 0));
+          e32(E::amo(5'd3, dense_dst(), q, p));  // sc.w of a pointer
+        end
+        wrote(d);
+        e32(E::load(3'b010, q, q, 0));
+      end
+      13: begin  // AMO on a data word, a load of it and of its line right behind
+        bit [4:0] d = dense_dst();
+        bit [4:0] f5s[9] = '{5'd1, 5'd0, 5'd4, 5'd12, 5'd8, 5'd16, 5'd20, 5'd24, 5'd28};
+        e32(E::amo(f5s[$urandom%9], d, ra, src()));
+        wrote(d);
+        dense_load(ra, 0, 4);
+        dense_load(ra, 4 * int'(urange(1, 7)), 4);
+      end
+      14: begin  // store, cache-block operation or FENCE, load of the block at once
+        e32(E::store(3'b010, src(), ra, 0));
+        case ($urandom % 4)
+          0:       e32(E::cbo(2'd1, ra));
+          1:       e32(E::cbo(2'd2, ra));
+          2:       e32(E::cbo((allow_inval && $urandom % 2) ? 2'd0 : 2'd2, ra));
+          default: e32(E::fence());
+        endcase
+        dense_load(ra, 4 * int'(urange(0, 7)), 4);
+        dense_load(rb, 0, 4);
+      end
+      default: begin  // load-use into a store's data and into an address
+        bit [4:0] d = dense_dst();
+        e32(E::load(3'b010, d, ra, off));
+        wrote(d);
+        e32(E::store(3'b010, d, rb, dense_off(4)));
+        e32(E::load(3'b010, p, p, 0));
+        dense_load(p, 4, 4);
+      end
+    endcase
+  endfunction
+
+  local function void seg_axi_dense();
+    bit          [4:0] p = dst();
+    bit          [4:0] q = other(p);
+    bit          [4:0] ra = other(p, q);
+    bit          [4:0] rb = other(p, q, ra);
+    int unsigned       ka = $urandom % axi_aliases;
+    int unsigned       kb = (ka + 1 + $urandom % (axi_aliases - 1)) % axi_aliases;
+    dense_keep     = '0;
+    dense_keep[p]  = 1'b1;
+    dense_keep[q]  = 1'b1;
+    dense_keep[ra] = 1'b1;
+    dense_keep[rb] = 1'b1;
+    dense_hot      = int'(urange(0, axi_window / 32 - 4)) * 32;
+    li(p, ptr_pick());
+    li(q, ptr_pick());
+    li(ra, axi_base + axi_way * ka);
+    li(rb, axi_base + axi_way * kb);
+    repeat (urange(4, 12)) dense_step(p, q, ra, rb);
+    dense_keep = '0;
+    wrote(p);
+    wrote(ra);
+  endfunction
+
   local function void segment();
     int unsigned w_dc = (axi_base != 0) ? w_axi + w_axi_amo + w_cbo + w_whole : 0;
     int unsigned tot = w_alu + w_mem + w_muldiv + w_brfwd + w_loop + w_call + w_jalr + w_rvc
@@ -989,6 +1195,7 @@ class ib_rand_prog;
     int unsigned k;
     if (sys_segment(tot)) return;
     if (fp_segment(tot)) return;
+    if (dense_segment(tot)) return;
     k = $urandom % tot;
     if (k < w_dc) begin
       if (k < w_axi) seg_axi();
@@ -1734,6 +1941,15 @@ class ib_rand_prog;
       end
     endcase
     wrote(t);
+  endfunction
+
+  // Picks a dense load-store segment with the share of its weight; without the weight (or
+  // without the pointer areas) it draws no random number.
+  local function bit dense_segment(int unsigned base_tot);
+    if (axi_base == 0 || axi_ptrs == 0 || w_axi_dense == 0) return 1'b0;
+    if ($urandom % (w_axi_dense + base_tot) >= w_axi_dense) return 1'b0;
+    seg_axi_dense();
+    return 1'b1;
   endfunction
 
   // Picks an FP segment with the share of its weights; 0 when none was emitted. Without FP
