@@ -12,7 +12,7 @@ fail), **not built** (the RTL of the feature is not built yet; the test is plann
 (the RTL exists, the test is not written yet).
 
 Cover points are the covergroups of ``ib_coverage`` (``cg_pair``, ``cg_hazard``, ``cg_fwd``,
-``cg_branch``, ``cg_trap``, ``cg_rvc``, ``cg_sys``, ``cg_ifetch``, ``cg_smepmp``,
+``cg_branch``, ``cg_trap``, ``cg_rvc``, ``cg_sys``, ``cg_lsu_dc``, ``cg_ifetch``, ``cg_smepmp``,
 ``cg_smepmp_nomatch``), ``cg_dbg`` of ``ib_dbg_cov``, ``cg_trace`` of ``ib_trace_cov`` and the
 ``cg_fp_*`` groups of ``ib_fp_cov`` (ftl) (their bins are listed under Cover points
 below), the
@@ -922,6 +922,41 @@ the status gives the result of each.
        of another line and a write-back were both in flight (``ib_dc_checker``
        ``n_hit_under_evict``, printed per program)
      - run, ftl and channel
+   * - Back-to-back loads on the path between the load-store unit and the D-cache: a load in EX
+       behind an older load in ME that hits, misses or is answered from the fill buffer
+       (dependent pointer chains, so each load's address is the previous load's data); loads of
+       one set with other tags back to back (miss under miss, dirty evictions racing the loads);
+       a store followed at once by a load of its word (full coverage, partial overlap, another
+       byte of the word); a load held in EX for tens of cycles by a long divide or a multiply
+       paired with it, behind a chain load in ME; loads whose read is in flight when a branch
+       mispredict or a faulting load flushes them; AMO, LR/SC, ``cbo.clean``/``flush``/``inval``
+       and FENCE between a store and a load of the block
+     - ``dc_lsu`` (four programs, eight in channel, of ``ib_rand_prog`` with its dense
+       load-store segments, weight 60 against 10 for the other AXI segments, pointer areas of
+       256 bytes in every aliasing window; data-master memory per program: latency 1 to 3
+       without backpressure, 1 to 40 with reordering, backpressure and stalls, 10 to 60 with B
+       up to 40 and divide pairs, 1 to 12 with atomics and cache-block operations)
+     - model scoreboard on every retired instruction (every load's value, with the AXI memory
+       model's word for each AXI-memory read); after the final flush every byte of the working
+       set (windows, pointer areas, linear region) equals the model's; per program at least
+       1,000 instructions retired, 50 AXI reads and 10 write-backs; ``ib_dc_checker`` request
+       checks and the assertions of the LSU and the D-cache. One-line faults planted by hand in
+       a copy, each run in channel: the EX D-cache read requested without ``ex_adv_i`` (while EX
+       holds), the ME load taking the D-cache answer without ``dc_rsp_valid_i``, the L0 lookup
+       of a read that was not granted (``rd_valid_i`` for ``rd_take``), the ME load taking an
+       answer while a dropped read is ahead, the ME load using a stale answer: each fails
+       ``dc_lsu`` (model mismatch; the ungranted lookup: ``a_lr_answer`` of ``ib_dcache_ncpath``),
+       and each also fails ``dc_rand``
+     - run, ftl and channel
+   * - Interrupts arriving while loads wait for misses, fills and write-backs; a load in ME or in
+       EX with its read in flight flushed by the take and executed again after the handler
+     - ``dc_lsu_irq`` (the programs of ``dc_lsu`` without AXI device accesses; ``ib_irq_stim``
+       on every source at rate 60, the controller set at random; plain and nesting handlers)
+     - as ``dc_lsu``; ``ib_irq_checker``: every take against the controller model, the
+       interrupted program's progress (20,000 cycles), latency of a source that could be taken
+       at once within 20 cycles (requirement 3); at least 20 takes per program. A copy whose ME
+       load takes an answer while a dropped read is ahead fails it (model mismatch, channel)
+     - run, ftl and channel
    * - Dirty eviction racing a clean-by-address of the same line
      - ``dc_evict``
      - see the corner-case row under Units; counted (``n_cbo_wbb``)
@@ -1357,6 +1392,15 @@ halts and steps, halts per program) and fail when a count is not reached.
        an AMO (it waited for the performed access), elsewhere. Ignored bins until the interrupt
        controller and the PMP checks are in the RTL: external interrupt, nested external
        interrupt, interrupt ending WFI, U-mode fetch, load and store access faults, MPRV
+   * - ``cg_lsu_dc``
+     - AXI-memory loads against the instruction retired before them (program order): a load
+       whose base register is the previous AXI-memory load's destination (chain) and any other
+       load behind an AXI-memory load, each retired within two cycles of it (a chain of hits:
+       the load-use distance) or eight or more cycles later (4); a load of the word the previous
+       store wrote, all its bytes written by it or only some (2); a load retired in one cycle
+       with a divide, either slot; a load of the word of the AMO, LR or SC before it; a load of
+       the block of the ``cbo.*`` before it; a load retired at a pc before which an interrupt
+       was taken (10 in all; ``dc_lsu`` and ``dc_lsu_irq`` hit them)
    * - ``cg_smepmp``
      - under mseccfg.MML, the L/R/W/X encoding of the entry deciding an access (16) x privilege
        (M, U) x access kind (load, store or AMO, fetch), allowed or denied: 96 bins, index

@@ -304,6 +304,12 @@ read from the coverage data file by ``dv/scripts/ib_cov_report.py``):
   fill, uncached transfer from the device region and from AXI memory, error on the critical and
   on a later beat, reordered response, two or more reads outstanding, expiry, first beat in the
   expiry cycle, late response ended).
+* ``cg_lsu_dc``: AXI-memory loads against the instruction retired before them: a pointer
+  chain (base register written by the previous AXI-memory load) and any other load behind one,
+  each within two cycles (the load-use distance of a chain of hits) or eight or more cycles
+  later; a load of the previous store's word, fully or partly written by it; a load paired with
+  a divide; a load of the word of the AMO, LR or SC before it, of the block of the ``cbo.*``
+  before it; a load executed again at a pc before which an interrupt was taken.
 * ``cg_sys``: AMO, LR, SC success and failure, NMI taken right after a device access or an AMO
   (it waited for the performed access) or elsewhere; external, nested external and WFI-ending
   interrupts and U-mode PMP faults as ignored bins while their RTL is not in this tree.
@@ -380,6 +386,20 @@ fences and AXI device accesses on a working set of windows that alias onto the s
 sets plus a linear region larger than the cache, whole-cache operations with the DC_BUSY poll
 and stretches with the D-cache disabled; the working set is initialized in the image, and the
 program ends with a whole-cache flush.
+With pointer areas (``axi_ptrs`` bytes in every aliasing window, after its data window; every
+word holds the address of a doubleword of some pointer area) and the weight ``w_axi_dense``
+(tests ``dc_lsu`` and ``dc_lsu_irq``) it adds dense load-store segments: 4 to 12 steps with no
+filler between them on two pointer registers and two data windows that map to the same sets
+(hot lines most of the time): pointer chains ``lw p, 0(p)`` (one chain or two interleaved), a
+chain load with a data load and a load through the new pointer behind it, loads of one offset
+in both windows back to back, a store and at once a load of its word (same size, narrower,
+partial overlap, another byte), a pointer stored into an area and loaded back, a chain load
+followed by a CSR read (which issues alone) and a data load paired with a long divide or a
+multiply, loads behind a branch of random direction and at its target, a misaligned or
+access-faulting load with AXI loads behind it, AMOs and LR/SC on pointer words (pointer
+operands only, so the areas keep pointers) and on data words with loads of the word and line
+right behind, and a store, a cache-block operation or FENCE and loads of the block. Only
+pointer values are written into the pointer areas; the other segments do not touch them.
 
 FP in the random stream (``fp_en``, tests ``fp_rand`` and ``fp_irq``, ftl): ``mstatus.FS``
 set to Initial, ``frm`` and all 32 FP registers loaded at the start with values drawn by class

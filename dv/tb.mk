@@ -88,6 +88,10 @@ TB_DC_TESTS := dc_rand dc_maint dc_evict dc_resv dc_perf dc_ftl_ipc dc_err dc_re
                dc_ecc dc_wbb dc_fill dc_ecc_ops dc_err_resp
 TB_DC_TESTS += dc_clean_dma dc_fence_wr dc_wb_stream dc_wb_stream_b20
 TB_DC_TESTS += dc_fence_local
+# Back-to-back dependent loads on the path between the load-store unit and the D-cache: hits,
+# misses and fill-buffer answers behind each other, stores and loads of one word, loads held in
+# EX by divides, flushed reads, atomics, cache-block operations; with interrupts (dc_lsu_irq).
+TB_DC_TESTS += dc_lsu dc_lsu_irq
 TB_TESTS ?= idle rand reset_traffic dma_tput dma_wait dma_hold branch_perf ftl_ipc pipe_perf \
             periph_timeout lr_sc_dma axi_excl axi_load:c_mix \
             rand_sys rand_pmp ecc scrub \

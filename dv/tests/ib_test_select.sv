@@ -43,6 +43,8 @@ class ib_test_select;
     ib_test_axi_excl_err   t_axi_excl_err;
     ib_test_pma            t_pma;
     ib_test_dc_rand        t_dc_rand;
+    ib_test_dc_lsu         t_dc_lsu;
+    ib_test_dc_lsu_irq     t_dc_lsu_irq;
     ib_test_dc_maint       t_dc_maint;
     ib_test_dc_evict       t_dc_evict;
     ib_test_dc_resv        t_dc_resv;
@@ -265,6 +267,14 @@ class ib_test_select;
       "dc_rand": begin
         t_dc_rand = new(vifs);
         return t_dc_rand;
+      end
+      "dc_lsu": begin
+        t_dc_lsu = new(vifs);
+        return t_dc_lsu;
+      end
+      "dc_lsu_irq": begin
+        t_dc_lsu_irq = new(vifs);
+        return t_dc_lsu_irq;
       end
       "dc_clean_dma": begin
         t_dc_clean_dma = new(vifs);

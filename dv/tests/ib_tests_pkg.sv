@@ -26,6 +26,9 @@ package ib_tests_pkg;
   `include "ib_test_tcm_edge.sv"
   `include "ib_test_axi_excl.sv"
   `include "ib_test_dc_rand.sv"
+  // Back-to-back loads on the path between the load-store unit and the D-cache
+  `include "ib_test_dc_lsu.sv"
+  `include "ib_test_dc_lsu_irq.sv"
   `include "ib_test_dc_base.sv"
   `include "ib_test_dc_maint.sv"
   `include "ib_test_dc_clean_dma.sv"
