@@ -473,6 +473,17 @@ Floating point at the top level (tests)
 
 Caches and AXI masters
 
+* ``dc_lsu`` and ``dc_rand`` pass (channel) on a copy of ``ib_dcache_l0`` whose read grant
+  leaves out ``!l1_read_waits`` (a read granted while the read in L1 will wait behind a pending
+  one); the copy was not run against the other tests, and it was not shown equivalent or
+  inequivalent. The other six faults planted on the path between the LSU and the D-cache fail
+  ``dc_lsu`` (test plan).
+* ``dc_lsu`` and ``dc_lsu_irq`` were run on the final source in neither configuration before
+  this landing: the runs recorded in the test plan are of the same tests one edit earlier
+  (``dc_lsu``: channel with eight programs, ftl with four, both passing; ``dc_lsu_irq``:
+  channel passing with a latency bound of 120 cycles, worst take 18 cycles; the final source
+  moves the near bins of ``cg_lsu_dc`` from one to two cycles and the bound to 20 cycles).
+  ``dc_lsu_irq`` was not run in ftl.
 * PMP and fetch: the I-cache's PMP gate is per fetch block and its reads are lines: a block
   with one executable granule is read, and so is the rest of its line; the next-line prefetch
   checks the first granule of its line only. A region that must see no instruction read is

@@ -944,9 +944,11 @@ the status gives the result of each.
        a copy, each run in channel: the EX D-cache read requested without ``ex_adv_i`` (while EX
        holds), the ME load taking the D-cache answer without ``dc_rsp_valid_i``, the L0 lookup
        of a read that was not granted (``rd_valid_i`` for ``rd_take``), the ME load taking an
-       answer while a dropped read is ahead, the ME load using a stale answer: each fails
+       answer while a dropped read is ahead, the ME load using a stale answer, a read left by
+       its load before its answer not counted as dropped: each fails
        ``dc_lsu`` (model mismatch; the ungranted lookup: ``a_lr_answer`` of ``ib_dcache_ncpath``),
-       and each also fails ``dc_rand``
+       and each also fails ``dc_rand``. A read grant without ``!l1_read_waits`` passes both
+       (:doc:`known_issues`)
      - run, ftl and channel
    * - Interrupts arriving while loads wait for misses, fills and write-backs; a load in ME or in
        EX with its read in flight flushed by the take and executed again after the handler
