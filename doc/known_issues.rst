@@ -8,6 +8,12 @@ reason. The README's list is this one. Tests listed in ``TB_KNOWN_FAIL`` of ``dv
 Failing tests and missed targets
 --------------------------------
 
+* ``dc_lsu_irq`` fails in ftl (``TB_KNOWN_FAIL``): in program 1 (nesting handler, data-master
+  latency 1 to 40 with reordering, backpressure and stalls) every retired instruction matches
+  the model, but 200 cycles after the program's final whole-cache flush and DC_BUSY poll the
+  data master is not idle and 32 bytes of the pointer areas in AXI memory hold older values than
+  the model's (for example 0x802022a8). Not yet analysed: either DC_BUSY fell before a
+  write-back's B, or a write-back does not complete after an interrupt. Channel passes.
 * The I-cache mispredict figure (``make test-top-ftl-axi-branch_perf``) is 3.992 cycles, worst
   single mispredict 4 and mean 4.000 over 290 mispredicts by the retirement trace, the ITCM's
   figures: a restart's lower block is answered at the hit latency also when its upper block
@@ -478,12 +484,6 @@ Caches and AXI masters
   one); the copy was not run against the other tests, and it was not shown equivalent or
   inequivalent. The other six faults planted on the path between the LSU and the D-cache fail
   ``dc_lsu`` (test plan).
-* ``dc_lsu`` and ``dc_lsu_irq`` were run on the final source in neither configuration before
-  this landing: the runs recorded in the test plan are of the same tests one edit earlier
-  (``dc_lsu``: channel with eight programs, ftl with four, both passing; ``dc_lsu_irq``:
-  channel passing with a latency bound of 120 cycles, worst take 18 cycles; the final source
-  moves the near bins of ``cg_lsu_dc`` from one to two cycles and the bound to 20 cycles).
-  ``dc_lsu_irq`` was not run in ftl.
 * PMP and fetch: the I-cache's PMP gate is per fetch block and its reads are lines: a block
   with one executable granule is read, and so is the rest of its line; the next-line prefetch
   checks the first granule of its line only. A region that must see no instruction read is

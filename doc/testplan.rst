@@ -958,7 +958,7 @@ the status gives the result of each.
        interrupted program's progress (20,000 cycles), latency of a source that could be taken
        at once within 20 cycles (requirement 3); at least 20 takes per program. A copy whose ME
        load takes an answer while a dropped read is ahead fails it (model mismatch, channel)
-     - run, ftl and channel
+     - run, ftl and channel (fails in ftl: :doc:`known_issues`)
    * - Dirty eviction racing a clean-by-address of the same line
      - ``dc_evict``
      - see the corner-case row under Units; counted (``n_cbo_wbb``)
