@@ -8,6 +8,17 @@ reason. The README's list is this one. Tests listed in ``TB_KNOWN_FAIL`` of ``dv
 Failing tests and missed targets
 --------------------------------
 
+* ``dc_lsu_irq`` fails in ftl (``TB_KNOWN_FAIL``): in program 1 (nesting handler, data-master
+  latency 1 to 40 with reordering, backpressure and stalls) every retired instruction matches
+  the model, but 200 cycles after the program's final whole-cache flush and DC_BUSY poll the
+  data master is not idle and 32 bytes of the pointer areas in AXI memory hold older values than
+  the model's (for example 0x802022a8). Not yet analysed: either DC_BUSY fell before a
+  write-back's B, or a write-back does not complete after an interrupt. Channel passes.
+* The ftl cover-point check (``test-top-cov-ftl``) fails with it and is listed in
+  ``TB_KNOWN_FAIL`` as ``ftl coverage``: the failing run writes no coverage data, and the bin
+  ``intr_ld`` of ``cg_lsu_dc`` (a load executed again after an interrupt was taken at it) is hit
+  by no other ftl test (``irq_dc_load`` hits no bin of the group). While it is listed, another
+  ftl bin not hit is reported as KNOWN-FAIL too: read ``build/tb/ftl/cov.txt``.
 * The I-cache mispredict figure (``make test-top-ftl-axi-branch_perf``) is 3.992 cycles, worst
   single mispredict 4 and mean 4.000 over 290 mispredicts by the retirement trace, the ITCM's
   figures: a restart's lower block is answered at the hit latency also when its upper block
@@ -478,6 +489,11 @@ Floating point at the top level (tests)
 
 Caches and AXI masters
 
+* ``dc_lsu`` and ``dc_rand`` pass (channel) on a copy of ``ib_dcache_l0`` whose read grant
+  leaves out ``!l1_read_waits`` (a read granted while the read in L1 will wait behind a pending
+  one); the copy was not run against the other tests, and it was not shown equivalent or
+  inequivalent. The other six faults planted on the path between the LSU and the D-cache fail
+  ``dc_lsu`` (test plan).
 * PMP and fetch: the I-cache's PMP gate is per fetch block and its reads are lines: a block
   with one executable granule is read, and so is the rest of its line; the next-line prefetch
   checks the first granule of its line only. A region that must see no instruction read is

@@ -90,6 +90,10 @@ TB_DC_TESTS := dc_rand dc_maint dc_evict dc_resv dc_perf dc_ftl_ipc dc_err dc_re
                dc_ecc dc_wbb dc_fill dc_ecc_ops dc_err_resp
 TB_DC_TESTS += dc_clean_dma dc_fence_wr dc_wb_stream dc_wb_stream_b20
 TB_DC_TESTS += dc_fence_local
+# Back-to-back dependent loads on the path between the load-store unit and the D-cache: hits,
+# misses and fill-buffer answers behind each other, stores and loads of one word, loads held in
+# EX by divides, flushed reads, atomics, cache-block operations; with interrupts (dc_lsu_irq).
+TB_DC_TESTS += dc_lsu dc_lsu_irq
 TB_TESTS ?= idle rand reset_traffic dma_tput dma_wait dma_hold branch_perf ftl_ipc pipe_perf \
             periph_timeout lr_sc_dma axi_excl axi_load:c_mix \
             rand_sys rand_pmp ecc scrub \
@@ -330,6 +334,12 @@ TB_KNOWN_FAIL ?=
 # An SC's or AMO's exclusive write on non-cacheable AXI memory holds an interrupt until its B
 # (doc/known_issues.rst).
 TB_KNOWN_FAIL += ftl irq_dc_xlat channel irq_dc_xlat
+# Dense loads under interrupts, ftl: data master not idle and AXI memory behind the model after
+# the final flush of program 1 (doc/known_issues.rst).
+TB_KNOWN_FAIL += ftl dc_lsu_irq
+# Its run writes no coverage data, and the bin intr_ld of cg_lsu_dc is hit by no other ftl test:
+# the ftl cover-point check fails with it (doc/known_issues.rst).
+TB_KNOWN_FAIL += ftl coverage
 
 .PHONY: test-top
 test-top: $(foreach c,$(TB_CONFIGS),test-top-cov-$(c)) test-top-spike test-top-agents
