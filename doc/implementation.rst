@@ -1012,7 +1012,18 @@ and channel) with the speculative valid tied to the valid, the early set to the 
 address and the engine's copy read to its busy, the set compared where a read is made; so were
 the arrays with the core read's select (the data RAM macros replaced by a model that registers
 their inputs). The speculative read itself changes behaviour (a read not taken leaves L1
-empty) and was run in the D-cache unit benches and the top-level tests (:doc:`dcache`).
+empty), only while EX is held by the divider or the FPU; it was run in ``make test-dcache``
+(``tb_dcache`` and ``tb_dcache_coh``, both configurations, every mode, seeds 1 and 2; the read
+agent holds a random request for a cycle with the speculative valid alone), in ``make
+test-top-channel-<t>`` for ``dc_perf``, ``dc_ftl_ipc``, ``ftl_ipc``, ``pipe_perf``, ``dc_rand``,
+``dc_maint``, ``rand``, ``dc_evict``, ``dc_err``, ``dc_resv``, ``dc_reset``, ``dc_ecc``,
+``dc_wbb``, ``dc_fill``, ``dc_clean_dma``, ``dc_fence_wr``, ``dc_envcfg``, ``dc_ecc_ops``,
+``dc_err_resp``, ``irq_dc_lat``, ``irq_dc_load``, ``fault_inj_dc``, ``rand_sys`` and
+``dc_wb_stream``, in ``make test-top-ftl-<t>`` for the first eight, and in ``make
+test-cluster-ftl-<t>`` for ``cl_mp``, ``cl_evict``, ``cl_fshare`` and ``cl_amo_cnt``: all
+pass, and the figures of ``dc_perf``, ``dc_ftl_ipc``, ``ftl_ipc`` and ``pipe_perf`` are those
+of the README (those programs have no divide, so the speculative valid equals the valid there
+and the proofs above cover them). The other top-level tests were not run.
 Against the ordinary budget the D-cache had failed by -1383.5 ps (``rd_valid_i`` to
 ``dcs_gnt_o``), every feed-through and every late output. ``ib_fault``
 (``make synth-unit IB_UNIT=ib_fault IB_CFG=channel``, 22,200 cells) meets every path with
