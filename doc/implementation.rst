@@ -1019,7 +1019,9 @@ test-top-channel-<t>`` for ``dc_perf``, ``dc_ftl_ipc``, ``ftl_ipc``, ``pipe_perf
 ``dc_maint``, ``rand``, ``dc_evict``, ``dc_err``, ``dc_resv``, ``dc_reset``, ``dc_ecc``,
 ``dc_wbb``, ``dc_fill``, ``dc_clean_dma``, ``dc_fence_wr``, ``dc_envcfg``, ``dc_ecc_ops``,
 ``dc_err_resp``, ``irq_dc_lat``, ``irq_dc_load``, ``fault_inj_dc``, ``rand_sys`` and
-``dc_wb_stream``, in ``make test-top-ftl-<t>`` for the first eight, and in ``make
+``dc_wb_stream``, in ``make test-top-ftl-<t>`` for the first eight and ``dc_err``,
+``dc_resv``, ``dc_reset``, ``dc_ecc``, ``dc_wbb``, ``dc_fill``, ``irq_dc_lat``,
+``fault_inj_dc``, ``rand_sys`` and ``dc_wb_stream``, and in ``make
 test-cluster-ftl-<t>`` for ``cl_mp``, ``cl_evict``, ``cl_fshare`` and ``cl_amo_cnt``: all
 pass, and the figures of ``dc_perf``, ``dc_ftl_ipc``, ``ftl_ipc`` and ``pipe_perf`` are those
 of the README (those programs have no divide, so the speculative valid equals the valid there
