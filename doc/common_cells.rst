@@ -180,7 +180,8 @@ formed by the caller from early terms. The module carries the ``keep_hierarchy``
 synthesis maps it as a module of its own, so the select stays the last gate (logic optimization
 does not know when a port arrives and would merge the select into the data cones). Used for the
 LSU's ME stall, selected by the D-cache's answer valid (chapter "Load-store unit", *Stall
-conditions*). Combinational.
+conditions*), and for the LSU's ITCM, DTCM and device request valids, selected by the flush.
+Combinational.
 
 ib_fifo
 -------

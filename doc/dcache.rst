@@ -322,9 +322,9 @@ Pipeline
 The arrays have one port each, so the cache runs one lookup per cycle through two stages:
 
 L0 (cycle t, the LSU's EX for a load)
-  Arbitration, fixed priority: maintenance engine (fill write, victim copy, scrub write, walk
-  step) > replay of the pending read > replay of the pending store > read port > sequenced port
-  > drain port. The winner's index and row drive the
+  Arbitration, fixed priority: maintenance engine (fill write, victim copy, scrub write) >
+  snoop > replay of the pending read > replay of the pending store > read port > walk step >
+  sequenced port > drain port. The winner's index and row drive the
   tag RAMs (all ways) and the data RAMs (all ways, both halves) at the end of t.
 
   The read port enters last (``ib_dcache_l0``): the other requesters are arbitrated among

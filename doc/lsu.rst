@@ -253,7 +253,9 @@ So a load held in EX reads an error-free word once per hold, whatever the hold's
 The D-cache lookup stays tied to the EX advance: the D-cache looks a read up in the cycle after
 its grant while its uop is in ME, and a miss allocates an MSHR and starts a refill, so a lookup
 repeated every cycle of a hold would not be free there. Only its array read is made ahead, on
-``dc_spec_o``, which has no effect the lookup or ME sees.
+``dc_spec_o``: no lookup or ME uop sees its data, but while a load waits in EX behind the
+divider or the FPU its speculative read holds the D-cache's walk step, sequenced port and drain
+for that stall (chapter "D-cache", *Pipeline*, L0).
 
 No request is made for the base regions none and device. The request is made without knowing
 the alignment or the address region; a read that turns out unusable (misaligned, exception,
@@ -385,8 +387,9 @@ state             work
 ================  ===============================================================================
 idle              wait for ``me_oldest_i``, an empty store buffer and every store drained to the
                   D-cache performed (``dc_wr_idle_i``), outside a flush cycle; then request the
-                  locked read: ``dtcm_valid_o`` with ``we = 0``, ``lock = 1``; granted -> read
-                  response, else the locked-read state
+                  locked read: ``dtcm_valid_o`` with ``we = 0``, ``lock = 1``; the state
+                  register goes to the locked-read state, and a grant, registered, selects the
+                  read response in the next cycle (below)
 locked read       request the locked read again until granted, only while ``me_oldest_i``
                   (withdrawn while an interrupt is requested and on a flush)
 read response     the DTCM answers: capture the old 32-bit word of half ``addr[2]`` and its

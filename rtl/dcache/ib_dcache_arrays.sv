@@ -4,10 +4,10 @@
 //   RAMs (Sets * 4 x 39, one per 32-bit half of a 64-bit row, SECDED code words), all
 //   ib_ram_sp. A read (tag_rd_i, data_rd_i) reads every way at rd_index_i and rd_row_i, or at
 //   core_addr_i for the core read (core_rd_i, selected last); a write goes to the RAMs selected
-//   by tag_we_i / data_we_i. Valid, unique, dirty and
-//   pseudo-LRU state are flops, reset to zero, read with every tag read into registers (the
-//   updates of the read cycle applied after them), updated by two ports (A: the lookup stage,
-//   B: the maintenance engine; B wins on the same line). A line is Invalid (valid clear),
+//   by tag_we_i / data_we_i. Valid, unique, dirty and pseudo-LRU state are flops, reset to
+//   zero, read with every tag read into registers (the updates of the read cycle applied after
+//   them), updated by two ports (A: the lookup stage, B: the maintenance engine; B wins on the
+//   same line). A line is Invalid (valid clear),
 //   Shared (valid), Exclusive (valid, unique) or Modified (valid, unique, dirty).
 // Latency: RAM and state read data the cycle after the read; flop updates visible in the next
 //   cycle.
@@ -187,8 +187,9 @@ module ib_dcache_arrays
   end
 
   // ---------------------------------------------------------------------------------------------
-  // State read: registered with the tag read at rd_index_i (the lookup's L0), so that the
-  // lookup's L1 starts from registers, not from a set multiplexer behind its address register.
+  // State read: registered with the tag read at its set (the core read's, else rd_index_i; the
+  // lookup's L0), so that the lookup's L1 starts from registers, not from a set multiplexer
+  // behind its address register.
   // The updates made at the end of the read cycle are applied to the registered copy in L1 (an
   // index compare of registered values, beside the RAM access), so valid_o, dirty_o and the
   // victim equal the flops' state during L1.

@@ -197,17 +197,17 @@ module ib_dcache_l0
   // the requesters below it (walk step, sequenced port, drain).
   //
   // The arrays are read for the core read on its speculative valid (rd_spec_i: the request
-  // without the EX advance, which comes late from the stall network): the RAM address, the read
-  // enables and the requesters below the read depend on rd_spec_i and the early grant only, never
-  // on rd_valid_i. The L1 registers take the read only with its full valid (rd_valid_i, which
-  // implies rd_spec_i): a speculative read that is not taken leaves L1 empty, so no lookup sees
-  // its data, and the next lookup reads the arrays again. A speculative read that is not taken
-  // comes only from an EX read held by a stall that does not come from the LSU (the divider, the
-  // FPU): it holds the walk step, the sequenced port and the drain for that stall only, and the
-  // engine (fills, copies, AMO and scrub writes), the snoop and the replays are above the read.
-  // The arrays read the core read's set (speculative or taken). Kept, as rd_gnt_l0 below, so
-  // that synthesis does not merge the late valid into the terms of the grant or push it into
-  // the array address decode.
+  // without the divider's and the FPU's terms of the EX advance; it still waits for the LSU's
+  // own ME stall): the RAM address, the read enables and the requesters below the read depend
+  // on rd_spec_i and the early grant only, never on rd_valid_i. The L1 registers take the read
+  // only with its full valid (rd_valid_i, which implies rd_spec_i): a speculative read that is
+  // not taken leaves L1 empty, so no lookup sees its data, and the next lookup reads the arrays
+  // again. A speculative read that is not taken comes only from an EX read held by a stall that
+  // does not come from the LSU (the divider, the FPU): it holds the walk step, the sequenced port
+  // and the drain for that stall only, and the engine (fills, copies, AMO and scrub writes), the
+  // snoop and the replays are above the read. The arrays read the core read's set (speculative
+  // or taken). Kept, as rd_gnt_l0 below, so that synthesis does not merge the late valid into
+  // the terms of the grant or push it into the array address decode.
   (* keep *)
   logic               rd_arr;
   logic               rd_take;
@@ -286,8 +286,8 @@ module ib_dcache_l0
   // The lookup of the other requesters, in priority order, as if the read did not take L0. The
   // read's grant excludes the engine, the snoop and the replays, so when the read takes the
   // arrays the winner here is one of the requesters below it or none. The request fields that
-  // reach the arrays come from these requesters only; the read's user field is the default of
-  // the L1 register (as for the lookups that carry none).
+  // reach the arrays come from these requesters only; a lookup that carries no user field takes
+  // the read's (rd_req_i.user) as its default.
   always_comb begin
     oth_valid = 1'b1;
     oth_kind  = LK_NONE;
