@@ -8,17 +8,6 @@ reason. The README's list is this one. Tests listed in ``TB_KNOWN_FAIL`` of ``dv
 Failing tests and missed targets
 --------------------------------
 
-* ``dc_lsu_irq`` fails in ftl (``TB_KNOWN_FAIL``): in program 1 (nesting handler, data-master
-  latency 1 to 40 with reordering, backpressure and stalls) every retired instruction matches
-  the model, but 200 cycles after the program's final whole-cache flush and DC_BUSY poll the
-  data master is not idle and 32 bytes of the pointer areas in AXI memory hold older values than
-  the model's (for example 0x802022a8). Not yet analysed: either DC_BUSY fell before a
-  write-back's B, or a write-back does not complete after an interrupt. Channel passes.
-* The ftl cover-point check (``test-top-cov-ftl``) fails with it and is listed in
-  ``TB_KNOWN_FAIL`` as ``ftl coverage``: the failing run writes no coverage data, and the bin
-  ``intr_ld`` of ``cg_lsu_dc`` (a load executed again after an interrupt was taken at it) is hit
-  by no other ftl test (``irq_dc_load`` hits no bin of the group). While it is listed, another
-  ftl bin not hit is reported as KNOWN-FAIL too: read ``build/tb/ftl/cov.txt``.
 * The I-cache mispredict figure (``make test-top-ftl-axi-branch_perf``) is 3.992 cycles, worst
   single mispredict 4 and mean 4.000 over 290 mispredicts by the retirement trace, the ITCM's
   figures: a restart's lower block is answered at the hit latency also when its upper block

@@ -334,12 +334,6 @@ TB_KNOWN_FAIL ?=
 # An SC's or AMO's exclusive write on non-cacheable AXI memory holds an interrupt until its B
 # (doc/known_issues.rst).
 TB_KNOWN_FAIL += ftl irq_dc_xlat channel irq_dc_xlat
-# Dense loads under interrupts, ftl: data master not idle and AXI memory behind the model after
-# the final flush of program 1 (doc/known_issues.rst).
-TB_KNOWN_FAIL += ftl dc_lsu_irq
-# Its run writes no coverage data, and the bin intr_ld of cg_lsu_dc is hit by no other ftl test:
-# the ftl cover-point check fails with it (doc/known_issues.rst).
-TB_KNOWN_FAIL += ftl coverage
 
 .PHONY: test-top
 test-top: $(foreach c,$(TB_CONFIGS),test-top-cov-$(c)) test-top-spike test-top-agents

@@ -2053,12 +2053,14 @@ class ib_rand_prog;
     if (irq_en) irq_start();
     for (int s = 0; s < n_segments && pc < base + limit_bytes - 256; s++) segment();
     // End (from U-mode an ECALL returns in M-mode): every dirty line written back, then
-    // tohost = 1, then spin.
+    // tohost = 1, then spin. The DC_BUSY poll and the tohost value use x30 (the loop counter,
+    // free here), not a handler register: a handler (x26/x27) taken between two of these
+    // instructions leaves x30 as it was.
     if (pmp_en) e32(E::ecall());
-    if (axi_base != 0) whole_op(5'd27, 4);
+    if (axi_base != 0) whole_op(5'd30, 4);
     li(5'd29, tohost_addr);
-    e32(E::addi(5'd27, 5'd0, 1));
-    e32(E::store(3'b010, 5'd27, 5'd29, 0));
+    e32(E::addi(5'd30, 5'd0, 1));
+    e32(E::store(3'b010, 5'd30, 5'd29, 0));
     e32(E::jal(5'd0, 0));
     if (itcm_end != 0) emit_stub();
     finalize();
