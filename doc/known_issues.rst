@@ -423,7 +423,18 @@ Core and fetch
   (``dc_resv`` and ``lr_sc_dma`` pass in both configurations).
 * An AMO or SC on the DTCM waits for every store drained to the D-cache to be performed, so
   that ``.rl`` orders it behind a store still held in an MSHR or awaiting its B; no test starts
-  one behind such a store (the order is reasoned from the start condition).
+  one behind such a store (the order is reasoned from the start condition). Its start can so
+  wait a whole refill or B behind an older store to AXI memory (still interruptible: the
+  sequencer has not started); that latency is not measured.
+* The LSU takes the DTCM grant into one flop in ``ib_lsu_port`` (``dtcm_gnt_q``, the raw grant)
+  and another in ``ib_lsu_seq`` (``gnt_q``, the grant of its own request): two flops of one
+  grant. The port's flags rely on the TCM never granting without a request; no assertion
+  states that (of the ITCM, DTCM or D-cache read port). ``ib_lsu_port`` computes the next
+  state of its kept-read flags inside the register block, not in a next-state block of its
+  own. ``ib_lsu.sv`` has about 630 lines of logic, ``ib_dcache_ctrl.sv`` 613 and
+  ``ib_tcm_ctrl.sv`` 603, past the coding standard's 600; not split. The row address's low bit
+  (3) is written as a number in ``ib_lsu`` and ``ib_dcache``, named only in ``ib_lsu_agu``.
+  Found by reading the RTL, not by a test.
 * The fetch room check of the next cycle counts, for the queue's two-entry credit, the
   instructions that would be extracted before the consistency check; before a repair that is
   more than are extracted, so the request of the cycle before a repair can be held back where
@@ -478,6 +489,14 @@ Floating point at the top level (tests)
 
 Caches and AXI masters
 
+* D-cache read port: the L1 registers take a read on ``rd_valid_i`` and the read's grant, not
+  on the speculative valid that made its array read (``rd_take`` in ``ib_dcache_l0``); that the
+  full valid implies the speculative one is a rule of the LSU, checked by assertions in
+  simulation (``ib_lsu``, ``ib_dcache``), not by the cache's logic. While a load waits in EX
+  behind the divider or the FPU, its speculative read holds the cache's walk step, sequenced
+  port and drain for the whole stall (the drain went on during a divide before); no test
+  measures that cost. The assertion ``a_arr_above`` of ``ib_dcache_l0`` restates how its
+  terms are built and cannot fail. Found by reading the RTL.
 * ``dc_lsu`` and ``dc_rand`` pass (channel) on a copy of ``ib_dcache_l0`` whose read grant
   leaves out ``!l1_read_waits`` (a read granted while the read in L1 will wait behind a pending
   one); the copy was not run against the other tests, and it was not shown equivalent or
