@@ -370,6 +370,11 @@ Verification infrastructure
   into ``cl_asm.h``. The interrupt D-cache tests share their take count, delayed raise and
   checked take (``ib_test_irq_axi_base``) but still repeat the shape of their round loops,
   marker counts and AR watchers, each with its own conditions and messages.
+  ``ib_test_dc_lsu`` repeats about twenty lines of ``ib_test_dc_rand``'s program loop and
+  memory comparison, ``ib_test_dc_lsu_irq`` the interrupt stimulus set-up of
+  ``ib_test_irq_rand`` and ``ib_test_irq_cost``, ``ib_test_dbg_absdone`` the abstract-write
+  steps of ``ib_test_dbg_absord``, and ``cl_dbgabs.S`` the halt loop of ``cl_haltgrp.S``
+  (``duplicates``); not yet folded into shared bases.
 * The instruction-fetch region check (``ib_ifetch_region_monitor``: every instruction-master
   read in a line of the image or the next one) runs in ``ras_reset`` (image in the ITCM: no read
   at all) and in the tests whose image has its entry point in AXI memory (``axi-prog``,
