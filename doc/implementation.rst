@@ -1296,12 +1296,28 @@ outputs, the margin over their arrival after synthesis short by that much) it pa
 utilization, +15.2 ps setup at WC, +26.4 ps hold at BC, 0 unrouted nets, 0 DRC: PASS.
 
 Not laid out with these constraints: the other units of ``IB_PNR_UNITS`` not in the table; the figures of the earlier table below are of the weaker constraints.
-``ib_dcache``: ``make pnr-ib_dcache SYN_CORES=4`` was started on this source with the D-cache
-entries (port budget, above) and stopped before it finished (after clock tree synthesis
--520.8 ps at WC on 3,247 endpoints, all in the arrays, while its repair ran), so it has no
-routed figure; its synthesized netlist failed by -339.5 ps before placement (the LSU's EX request
-into the arrays, an RTL path), so that run could not pass sign-off; after the request path's
-change it fails by -80.2 ps (above), not laid out.
+``ib_lsu`` and ``ib_dcache`` with these constraints, after the changes of the EX read request,
+the ME stall and the DTCM grant (RTL of bf08686; ``make pnr-ib_lsu SYN_CORES=2`` and ``make
+pnr-ib_dcache SYN_CORES=2``, side by side on the loaded machine):
+
+===========  ======  =========  ======  ==========  =========  ========  ===  ==================
+unit         cells   area um2   util %  WC setup    BC hold    unrouted  DRC  result
+===========  ======  =========  ======  ==========  =========  ========  ===  ==================
+ib_lsu       9,143   1,049.3    45.1    -88.8       +27.1      0         0    FAIL (setup)
+ib_dcache    --      --         --      -252.6      --         --        --   not routed
+===========  ======  =========  ======  ==========  =========  ========  ===  ==================
+
+``ib_lsu``: -80.4 ps after the floorplan, -90.5 ps after clock tree synthesis, -96.5 ps after
+global routing, -88.8 ps routed (32 endpoints; hold +37.3 ps at WC; setup +35.2 ps at BC); every
+failing path runs from ``ex_rs1_i`` (55 %) through the base register's region decode (five OR
+levels over the upper address bits) into the TCM request valids ``dtcm_valid_o`` and
+``itcm_valid_o`` (due at 74 %), the decode ahead of the flush's late select (``ib_lsu_port``).
+``ib_dcache``: -87.1 ps after the floorplan, -330.4 ps after detailed placement, -252.6 ps on
+3,233 endpoints in the timing repair after clock tree synthesis (the flop tags' read registers
+behind the speculative valid ``rd_spec_i``), still repairing when this chapter was written, so
+no routed figure. The first attempt (this section's earlier source) stopped after clock tree
+synthesis at -520.8 ps on 3,247 endpoints, all in the arrays, with its netlist at -339.5 ps
+before placement.
 
 Earlier results, under the constraints before this chapter's budget rule (outputs due at 70 % of
 the cycle, inputs at 30 %, port delays without minimum, no output load, the crossings not

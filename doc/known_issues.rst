@@ -74,8 +74,7 @@ Failing tests and missed targets
   the LSU's load result entered at 21 %: +5.6 ps setup at WC, +32.4 ps hold at BC, 0 DRC,
   0 unrouted, no hold buffer; with the load result at the ordinary 30 % it failed setup by
   -22.8 ps); its worst path, ``wb_i`` to ``csr_write_o`` (an ordinary output at 30 %), has
-  5.6 ps left. ``ib_lsu`` meets its ``wb_result_o`` entry at 21 % before placement (+13.3 ps,
-  ``make synth-unit IB_UNIT=ib_lsu IB_CFG=channel``) and was not laid out.
+  5.6 ps left.
   ``ib_fault`` passes (``make pnr-ib_fault``, RTL of 4c34a3c, unchanged since: 25,041 cells,
   +38.1 ps setup at WC, +15.0 ps hold at BC, 0 DRC, 0 unrouted, no hold buffer; with the ideal
   reference it stopped at clock tree synthesis, 5,010 hold buffers). ``ib_dbg_trig`` passes on
@@ -88,11 +87,7 @@ Failing tests and missed targets
   core's take from its bank bit and the last AND-OR, whose unsized gate drives four macro pins
   in 175 ps (core B's bank bit -24.5 ps, core A's row bit 0 through the double read's increment
   -19.6 ps); every output, register and RAM enable meets; not laid out with these entries (the
-  layout was not started). ``ib_lsu``
-  meets ``drain_gnt_i`` and fails on ``dtcm_gnt_i`` (-242.8 ps into the DTCM sequencer's state,
-  -113.7 ps into the kept-read flags), ``ex_rs1_i``
-  to ``dtcm_valid_o`` (-34.6 ps) and ``dma_wr_i`` to ``dcs_valid_o`` (-20.5 ps) (``make
-  synth-unit IB_UNIT=ib_lsu IB_CFG=channel``; ftl: ``dtcm_gnt_i`` -181.3 ps); not laid out.
+  layout was not started).
   In ftl ``ib_tcm_ctrl`` fails by -215.5 ps (-330.7 ps before; ``make synth-unit
   IB_UNIT=ib_tcm_ctrl IB_CFG=ftl``: the same core request paths into four macros per half, the
   last gate driving eight macro pins, the double read's increment built as a chain, the
@@ -112,11 +107,7 @@ Failing tests and missed targets
   changed, met before (+30.7 ps). The data RAM addresses, the lookup's registers and the other
   outputs meet. ``make pnr-ib_dcache`` was started on the source before the change and stopped
   before it finished (after clock tree synthesis -520.8 ps at WC, 3,247 endpoints, all in the
-  arrays); not laid out since. With the D-cache's answer entered at its
-  measured 51 %, ``ib_lsu``'s ME stall (due at 50 %) fails from it by -401.7 ps (``make
-  synth-unit IB_UNIT=ib_lsu IB_CFG=channel`` with the D-cache entries, on the source before the
-  TCM arbitration change above; the LSU was not measured with both sets of entries): the
-  advance chain.
+  arrays); laid out again after the change (the entry above).
   The I-cache's units have their port budget entries (the units at the other ends:
   ``ib_axi_imaster``, ``ib_csr``'s cache control registers, and ``ib_fetch``'s response inputs,
   now due at 76 %) and meet them before placement (``make synth-unit IB_UNIT=<unit>
@@ -134,6 +125,27 @@ Failing tests and missed targets
   +26.4 ps hold at BC, 0 DRC, 0 unrouted).
   The other units are not laid out with these constraints: ``ib_ex_stage``, ``ib_lsu``,
   ``ib_idu``, ``ib_fetch`` and ``ib_trace`` were never laid out.
+* ``ib_lsu`` and ``ib_dcache`` layout (``make pnr-ib_lsu``, ``make pnr-ib_dcache``, RTL of
+  bf08686): missed after two attempts, the second with the RTL changes of the EX read request
+  (speculative array read, core read selected last, narrow add of the set), the ME stall (a
+  late select on the D-cache's answer valid) and the DTCM grant (one flop). Best figures:
+  ``ib_lsu`` routed, 9,143 cells, 0 unrouted nets, 0 DRC, -88.8 ps setup at WC on 32 endpoints
+  (hold +37.3 ps at WC, +27.1 ps at BC; BC setup +35.2 ps): the EX base register's region
+  decode (``ex_rs1_i`` at 55 %, five OR levels) into the TCM request valids (``dtcm_valid_o``,
+  ``itcm_valid_o``, due at 74 %); -80.4 ps after the floorplan, -96.5 ps after global routing.
+  Before placement (``make synth-unit IB_UNIT=ib_lsu IB_CFG=channel``, before the EX read
+  request's change) the ME stall meets its entry (+43.6 ps, -401.7 ps before) and
+  ``dtcm_gnt_i`` reaches one flop and meets (-242.8 ps before). ``ib_dcache``: -80.2 ps before
+  placement (above), -87.1 ps after the layout's floorplan; its layout reached the timing repair after clock tree
+  synthesis at -252.6 ps on 3,233 endpoints (the flop tags' read registers behind the
+  speculative valid) and was not routed by the end of this work (-520.8 ps at the same stage on
+  the first attempt's RTL). Meeting them needs the region decode of the base register moved to
+  IS or registered with the operand, and the flop tags read at two addresses with the core's
+  selected after the read multiplexer (the ``ib_ram_sp`` wrapper takes one address).
+* ``ib_ex_stage`` (``make pnr-ib_ex_stage``, RTL of 0532bd0, unchanged since): -29.4 ps setup
+  at WC after global routing on 37 endpoints (the load/store trigger results registered beside
+  the ME register, ``me_trig_fire_q``); stopped in detailed routing, not finished (first
+  attempt).
 * Unit budget exceeded (``make synth-hier IB_CFG=channel`` with the third set of changes, the
   one failing endpoint): the I-cache's response leaves ``ib_icache`` at 62 % of the cycle and
   ran through fetch's realignment buffer and queue into ``room_q`` (inputs are due at 30 %).
@@ -332,13 +344,14 @@ Weaknesses
   entries there), and the TCM grant inputs below; the LSU's EX request to a TCM
   from the forwarded base register (607 ps after ``ex_rs1_i``, entered at 74 and 81 %), the
   TCM's bank select in front of the RAM address pins and the requester's grant use (-24.5 ps in
-  ``ib_tcm_ctrl``, -242.8 ps in ``ib_lsu``, -624.5 ps in ``ib_fetch``; ``ib_axi_slave`` now
-  meets its grants); the same EX request's speculative valid into the D-cache's flop tags and
-  line state (-80.2 ps in ``ib_dcache``); the D-cache's ME answer (51 %) into the LSU's ME stall
-  (-401.7 ps in ``ib_lsu``). The EX address chain (WB result, forwarding, address add, TCM or
-  D-cache request and grant) and the LSU's ME stall behind the D-cache's answer are longer than
-  one cycle across their units: RTL paths that entries cannot make meet (misses of the unit port
-  budget rule), not fixed here. The rest of the advance chain (``ib_ex_stage`` ``ex_ready_o`` at
+  ``ib_tcm_ctrl``, -624.5 ps in ``ib_fetch``; ``ib_axi_slave`` and ``ib_lsu`` now meet their
+  grants); the EX base register's region decode into the LSU's TCM request valids (-80.4 ps in
+  ``ib_lsu`` after the layout's floorplan, -88.8 ps routed); the same EX request's speculative valid into
+  the D-cache's flop tags and line state (-80.2 ps in ``ib_dcache``). The LSU's ME stall now
+  meets its entry behind the D-cache's answer (a late select, the answer due at 45 %). The EX
+  address chain (WB result, forwarding, address add, TCM or D-cache request and grant) is
+  longer than one cycle across its units: RTL paths that entries cannot make meet (misses of
+  the unit port budget rule), not fixed here. The rest of the advance chain (``ib_ex_stage`` ``ex_ready_o`` at
   73 %, issue's take, fetch's queue and room check) now fits: the take is a late select on
   ``ex_ready_i`` (``de_take_o`` 192 ps after it, due at 83 %) and fetch meets ``de_take_i`` at
   83 % (+64.7 ps, ``make synth-unit IB_UNIT=ib_fetch IB_CFG=channel``). ``ib_ex_stage``,

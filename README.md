@@ -244,7 +244,7 @@ figures.
 | core clock (ftl, unit hierarchy kept, before placement) | 425 MHz (2353 ps) | missed: on the source of 56735df -584.4 ps (WC, 340.4 MHz; 1,101 failing endpoints; hold +15.3 ps WC, +21.1 ps BC; 437,120 cells and 109 macros): worst the ME stage's PMP denial through the LSU's DTCM sequence request, the AXI slave's write request and the ITCM's bank arbitration into fetch's double grant and `room_q`, then the I-cache RAM pins behind the debug halt flag through fetch's PC (-297.9 ps); the TCM arbitration, issue's take and fetch's room check were restructured after that source, which was not synthesized whole again; -742.8 ps on the earlier merged source, -397.6 ps before that merge (doc/known_issues.rst) | `make synth-hier` |
 | core clock (channel, unit hierarchy kept, before placement) | 425 MHz (2353 ps) | missed: -472.9 ps (WC, 353.9 MHz; one failing endpoint, fetch's room check behind the I-cache response; every other endpoint +1.7 ps or more), 287,315 cells and 41 macros, on the same source as the ftl row; -616.9 ps and 3254 failing endpoints before the third set of changes | `make synth-hier IB_CFG=channel` |
 | core clock (channel, flat, before placement) | 425 MHz (2353 ps) | missed on an earlier source (before the subsystem splits): -39.9 ps (WC, 4 failing endpoints), hold +20.5 ps (BC); 230,322 cells and 41 macros | `make synth IB_CFG=channel` |
-| channel layout, unit by unit, with the unit port budgets, port hold delays and crossing bounds (routed, WC setup / BC hold) | every unit routed, no DRC, no negative slack | 20 units routed and met: with the port delays taken from the unit's own register clock (RTL of 4c34a3c) `ib_irq_ctrl` +132.9 / +30.6 ps, `ib_me_stage` +1.0 / +32.4 ps and `ib_fault` +38.1 / +15.0 ps (25,041 cells), and (RTL of 56735df, the LSU's load result entered at 21 %) `ib_commit` +5.6 / +32.4 ps, the I-cache's `ib_icache_maint` +433.2 / +22.1, `ib_icache_plru` +48.0 / +51.6, `ib_icache_prefetch` +22.6 / +19.8 and `ib_icache_lookup` +9.7 / +77.9 (combinational: virtual clock) and `ib_icache_lfb` +8.8 / +41.1 (10,279 cells) with their new entries, `ib_csr` +15.2 / +26.4 (12,809 cells, RTL of 4586c08), no hold buffer in any; `ib_dbg_trig` +21.1 / +65.9 (no register: ideal virtual clock; its load/store check due at 95 %, RTL of this source); with the earlier ideal-clock reference `ib_mtimer` +67.9 / +16.2 ps (laid out with an earlier budget table; +232.6 ps timed with that one), `ib_dev_bridge` +163.8 / +20.0, `ib_local_regs` +35.9 / +32.4, `ib_tcm_regs` +134.4 / +10.7, `ib_dbg_regs` +44.1 / +11.5, `ib_dbg_apb` +258.7 / +14.4, `ib_fault_wdt` +356.9 / +21.3, `ib_axi_imaster` +126.6 / +13.5, `ib_axi_slave` +49.7 / +21.4 (RTL of b853c88; with its TCM grant inputs at 93 % and the beat register's registered removal it meets every entry before placement, +6.9 ps, not laid out again); 0 unrouted, 0 DRC; failing: `ib_tcm_ctrl` -147.9 ps before placement with its budget entries (the LSU's EX request, the bank select and the RAM address multiplexer in front of the macros longer than the cycle, an RTL path; -442.3 ps before its arbitration was restructured; not laid out with them); `ib_dcache` -80.2 ps before placement with its entries (1,477 endpoints: the read's speculative valid into its flop tags and line state read registers; -339.5 ps on 2,883 before the EX read request's change; not laid out since); the other units not laid out with these constraints (doc/implementation.rst) | `make pnr-<unit>`, `make synth-unit IB_UNIT=ib_tcm_ctrl IB_CFG=channel`, `make synth-unit IB_UNIT=ib_axi_slave IB_CFG=channel`, `make synth-unit IB_UNIT=ib_dcache IB_CFG=channel` |
+| channel layout, unit by unit, with the unit port budgets, port hold delays and crossing bounds (routed, WC setup / BC hold) | every unit routed, no DRC, no negative slack | 20 units routed and met: with the port delays taken from the unit's own register clock (RTL of 4c34a3c) `ib_irq_ctrl` +132.9 / +30.6 ps, `ib_me_stage` +1.0 / +32.4 ps and `ib_fault` +38.1 / +15.0 ps (25,041 cells), and (RTL of 56735df, the LSU's load result entered at 21 %) `ib_commit` +5.6 / +32.4 ps, the I-cache's `ib_icache_maint` +433.2 / +22.1, `ib_icache_plru` +48.0 / +51.6, `ib_icache_prefetch` +22.6 / +19.8 and `ib_icache_lookup` +9.7 / +77.9 (combinational: virtual clock) and `ib_icache_lfb` +8.8 / +41.1 (10,279 cells) with their new entries, `ib_csr` +15.2 / +26.4 (12,809 cells, RTL of 4586c08), no hold buffer in any; `ib_dbg_trig` +21.1 / +65.9 (no register: ideal virtual clock; its load/store check due at 95 %, RTL of this source); with the earlier ideal-clock reference `ib_mtimer` +67.9 / +16.2 ps (laid out with an earlier budget table; +232.6 ps timed with that one), `ib_dev_bridge` +163.8 / +20.0, `ib_local_regs` +35.9 / +32.4, `ib_tcm_regs` +134.4 / +10.7, `ib_dbg_regs` +44.1 / +11.5, `ib_dbg_apb` +258.7 / +14.4, `ib_fault_wdt` +356.9 / +21.3, `ib_axi_imaster` +126.6 / +13.5, `ib_axi_slave` +49.7 / +21.4 (RTL of b853c88; with its TCM grant inputs at 93 % and the beat register's registered removal it meets every entry before placement, +6.9 ps, not laid out again); 0 unrouted, 0 DRC; failing: `ib_lsu` routed (RTL of bf08686, 9,143 cells, 0 unrouted, 0 DRC) with -88.8 ps setup at WC on 32 endpoints (the EX base register's region decode into the TCM request valids, `ex_rs1_i` to `dtcm_valid_o`) and +27.1 ps hold at BC, missed after two attempts; `ib_dcache` (RTL of bf08686) -80.2 ps before placement with its entries (1,477 endpoints: the read's speculative valid into its flop tags and line state read registers; -339.5 ps on 2,883 before the EX read request's change), its layout not routed (-252.6 ps at WC on 3,233 endpoints in the timing repair after clock tree synthesis), missed after two attempts; `ib_tcm_ctrl` -24.5 ps before placement with its budget entries (the core's row and bank bit into the macros' address pins through the last, unsized gate; -147.9 ps before its RAM address multiplexer took the core requests last; not laid out with them); `ib_ex_stage` (RTL of 0532bd0) -29.4 ps after global routing (37 endpoints, the load/store trigger results), its detailed routing not finished; the other units not laid out with these constraints (doc/implementation.rst) | `make pnr-<unit>`, `make synth-unit IB_UNIT=ib_tcm_ctrl IB_CFG=channel`, `make synth-unit IB_UNIT=ib_axi_slave IB_CFG=channel`, `make synth-unit IB_UNIT=ib_dcache IB_CFG=channel` |
 | channel netlist: every control output known after reset from an unknown start; a program from the ITCM on the netlist | pass | reset check passes (2,000 cycles after reset; also on `ib_top_ls`, lock and split mode); the program test's failure from an unknown start is the gate simulation's pessimism (proved on a netlist, see Known issues); with its registers without reset started from a seed (`NL_INIT=1`) the program test passes | `make netlist-xcheck`, `make netlist-test` |
 
 ## Build and test
@@ -301,7 +301,8 @@ only); the channel layout has run for 20 of its units with the current port budg
 `ib_me_stage`, `ib_fault`, `ib_dbg_trig`, `ib_commit`, `ib_csr` and five I-cache units among
 them;
 `ib_tcm_ctrl` and `ib_dcache` miss their budgets before placement on the LSU's EX address
-chain), not for the rest of the core's; both caches speak the
+chain, `ib_lsu` is routed with -88.8 ps of setup at WC on its EX region decode), not for the
+rest of the core's; both caches speak the
 coherent L1 interface (the D-cache with the MESI states), and the two-core cluster is built and
 run by its bench (`make test-cluster`), where streaming of L2 hits (10.47 / 20.59 cycles per
 line, targets 4 / 8) and, in channel, the upgrade latency (44 cycles, target 40) miss their
