@@ -180,7 +180,9 @@ formed by the caller from early terms. The module carries the ``keep_hierarchy``
 synthesis maps it as a module of its own, so the select stays the last gate (logic optimization
 does not know when a port arrives and would merge the select into the data cones). Used for the
 LSU's ME stall, selected by the D-cache's answer valid (chapter "Load-store unit", *Stall
-conditions*), and for the LSU's ITCM, DTCM and device request valids, selected by the flush.
+conditions*), for the LSU's ITCM and DTCM request valids, selected by the EX read's port (the
+EX advance and the forwarded base register's region), and for its device request valid, selected
+by the flush.
 Combinational.
 
 ib_fifo

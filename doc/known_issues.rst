@@ -599,7 +599,11 @@ Caches and AXI masters
   that hits a unique line: such a fence, atomic or command completes two cycles later than the
   empty store buffer alone would allow, and one behind a store held in an MSHR (a store miss, a
   store merged into a refill) waits for that line's refill (reasoned from the flag's terms; the
-  AMO and SC do not decode ``.rl``, so a plain one waits as well).
+  AMO and SC do not decode ``.rl``, so a plain one waits as well). In the coherent L1 a refill
+  granted Modified (a load miss answered with the line dirty) holds the flag low as a store
+  does, so all of these, an abstract command that stores nothing included, can wait for the
+  refill of a load, also of a load flushed by a halt; no test measures that wait (reasoned from
+  the MSHR's dirty flag).
 * D-cache: the completion of a timed-out write with W beats still owed is not exercised by any
   test (``fault_axi_d`` times out B with the W beats accepted): the AXI memory model has no rule
   that holds WREADY low past the timeout (its stalls hold every channel for at most
@@ -1015,3 +1019,15 @@ Two-core cluster
   the device bridge's response register; not synthesized, the likely long path of the page.
 * ``ib_cluster.sv`` holds about 820 lines, most of them the port list and the by-name
   connections of the two complexes; its logic (page decode, APB split, fault OR) is short.
+* ``ib_dcache_l1.sv`` (about 620 lines) and ``ib_cpu.sv`` (about 640) are past the coding
+  standard's 600 lines, most of them port lists and by-name connections (the speculative read
+  valid and the row address pass through both); not split.
+* The ``$isunknown`` assertions of the RTL (``a_known`` and the like, about 130) cannot fail in
+  the project's RTL simulations: Verilator is two-state and maps every unknown to a value; they
+  would act only in a four-state simulator, and the netlist runs in Icarus carry no assertions.
+  Unknown values are checked only by the netlist run from X (``make netlist-xcheck``: the
+  control outputs after reset).
+* ``ib_lsu_port`` loads the reset control flop ``kept_use_dtcm_q`` from ``kept_dtcm_q``, a
+  datapath flop without reset written only when EX holds a read; until the first such hold its
+  value is unknown in a four-state start and is masked by ``kept_use_q`` (0) in the kept-read
+  request (reasoned from the RTL; not run from X at gate level).

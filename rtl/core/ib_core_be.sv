@@ -555,6 +555,12 @@ module ib_core_be
 `ifndef SYNTHESIS
   // The assertions read the asynchronous reset in disable iff; no logic samples it.
   /* verilator lint_off SYNCASYNCNET */
+  // An abstract command answers with the store buffer empty: nothing issues between its
+  // sequence's last instruction and the answer. (The D-cache's flag of performed stores, the
+  // other half of stores_done, can fall again meanwhile without a store of the command: in the
+  // coherent L1 a refill granted Modified holds it low until the line is written.)
+  a_abs_done_sb_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dbg_abs_rsp_o.done |-> lsu_sb_empty);
   // The bp update of a mispredict comes with its redirect.
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ex_redirect_valid_o |-> bp_update_valid_o && bp_update_o.mispredict);

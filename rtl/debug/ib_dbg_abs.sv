@@ -312,10 +312,6 @@ module ib_dbg_abs
   a_wb_in_command :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    wb_valid_i |-> (state_q inside {ABS_FEED, ABS_DRAIN}));
-  // A command ends only with every store performed: nothing issues between the sequence's last
-  // instruction and the answer, so no store enters the store buffer or drains meanwhile.
-  a_done_performed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_o.done |-> stores_done_i);
   // A command runs only in debug mode.
   a_halted :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (state_q != ABS_IDLE) |-> halted_i);
