@@ -406,6 +406,8 @@ TB_LS_TESTS += ras_reset ras_reset_s2 ras_reset_s3 ras_reset_s4
 # while the other runs.
 TB_LS_TESTS += ls_split_prog:c_mix axi-ls_split_prog:c_mix ls_split_prog_x:c_mix ls_split_rand \
                ls_split_irq ls_split_dma ls_split_dc ls_split_reset0 ls_split_reset1
+# Completion of abstract memory writes against the data master's B and refill, in lock mode.
+TB_LS_TESTS += dbg_absdone
 
 # Built without line coverage (make coverage reads the ib_top runs only), which also keeps the
 # C++ build of the two complexes short.
