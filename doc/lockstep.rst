@@ -306,6 +306,12 @@ self-test and was detected within the bound (the second OR tree). ``ls_split``: 
 and 2,893 (channel) retirement records matched model instance 1; both debug visits and the
 DMA read-backs passed.
 
+Measured, ``dbg_absdone`` in lock mode (``make test-ls-ftl-dbg_absdone``,
+``make test-ls-channel-dbg_absdone``): passed in both, no mismatch, the self-test after reset
+707 cycles busy. ABSSTATUS.BUSY fell after the uncached store's B (ftl: B at cycle 988, BUSY fell
+at 993; channel: 997, 1002) and after the refill's last R beat (ftl: 1603, 1612; channel: 1594,
+1603).
+
 Measured, ``ls_split_*`` (``make test-ls-<cfg>-<test>``, both configurations; records checked
 by model instance 0 / 1): ftl ``ls_split_prog:c_mix`` 38,476 / 28,135 (port set 1's ``periph``:
 10 peripheral reads, 6 writes), ``axi-ls_split_prog:c_mix`` 307,168 / 507,129 (55 / 46

@@ -246,7 +246,8 @@ Interfaces
        command kind); ``dbg_absdone`` (an abstract word write with the D-cache disabled and
        B 300 cycles after the last W, and one to a line not in the D-cache with R 300 cycles
        after AR: BUSY falls, and reads 0, only after the store's B and after the refill's last
-       R beat, watched on the data master; the words in memory and read back);
+       R beat, watched on the data master; the words in memory and read back; also in lock
+       mode, ``TB_LS_TESTS``);
        ``dbg_regacc`` (every GPR, x0, CSRs with their effect on the program, missing and
        read-only CSRs, dpc, mcycle and minstret with STOPCOUNT 0 and 1, ERR 1, 5, sticky ERR);
        ``dbg_memacc`` (8, 16, 32 bits with POSTINC to ITCM, DTCM, a dirty D-cache line, AXI
@@ -1221,7 +1222,7 @@ port set under its own environment): ``make test-ls``, part of ``make test-top``
    * - Lock mode runs existing top-level tests with no mismatch and their checks
      - ``TB_LS_TESTS``: ``idle``, ``rand``, ``irq_lat``, ``dbg_halt:c_mix``, ``dbg_regacc``,
        ``fault_wdt``, ``fault_rwdt``, ``dma_tput``, ``axi-prog:c_mix``, ``dc_rand``,
-       ``reset_traffic``, ``prog:ls_selftest``
+       ``reset_traffic``, ``prog:ls_selftest``, ``dbg_absdone``
      - the test's own checks on complex 0 (reference model, scoreboards, protocol checkers);
        ``ib_ls_checker``: ``ls_err_o`` low throughout
      - run (ftl, channel)

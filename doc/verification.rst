@@ -579,7 +579,8 @@ the EBREAK; they run only under their tests.
   cycles after the last W) and one to a line not in the D-cache (R 300 cycles after AR); BUSY
   (probe and ABSSTATUS reads) must fall only after the store's B and after the refill's last R
   beat; the memory model holds the uncached word when BUSY reads 0, abstract reads and the
-  program's loads after the resume return both words.
+  program's loads after the resume return both words. It also runs on ``ib_top_ls`` in lock mode
+  (``TB_LS_TESTS``), with the same checks on complex 0 and ``ib_ls_checker``'s.
 * ``dbg_trigger``: the model predicts every trigger hit; at a trigger halt it must predict that
   halt at DPC; HIT of all four triggers is compared at every halt.
 * ``dbg_rand`` (and ``dbg_rand_c200``: core clock 200 MHz; ``dbg_rand_dfast``: debug clock
