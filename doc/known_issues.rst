@@ -446,11 +446,12 @@ Core and fetch
   sequencer has not started); that latency is not measured.
 * The LSU takes the DTCM grant into one flop in ``ib_lsu_port`` (``dtcm_gnt_q``, the raw grant)
   and another in ``ib_lsu_seq`` (``gnt_q``, the grant of its own request): two flops of one
-  grant. The port's flags rely on the TCM never granting without a request; no assertion
-  states that (of the ITCM, DTCM or D-cache read port). ``ib_lsu_port`` computes the next
+  grant. The port's flags rely on the TCM and the D-cache never granting without a request;
+  the TCM controller asserts it of its ports (simulation only, no formal proof of the TCM);
+  no assertion states it of the D-cache read port. ``ib_lsu_port`` computes the next
   state of its kept-read flags inside the register block, not in a next-state block of its
-  own. ``ib_lsu.sv`` has about 630 lines of logic, ``ib_dcache_ctrl.sv`` 613 and
-  ``ib_tcm_ctrl.sv`` 603, past the coding standard's 600; not split. The row address's low bit
+  own. ``ib_lsu.sv`` has about 630 lines of logic and ``ib_dcache_ctrl.sv`` 613, past the
+  coding standard's 600; not split. The row address's low bit
   (3) is written as a number in ``ib_lsu`` and ``ib_dcache``, named only in ``ib_lsu_agu``.
   Found by reading the RTL, not by a test.
 * The fetch room check of the next cycle counts, for the queue's two-entry credit, the

@@ -7,8 +7,10 @@ in :doc:`interfaces`; cycle numbers below count core clock cycles, ``t`` being t
 a request is granted (``*_valid_i`` and ``*_gnt_o`` both high).
 
 Files: ``rtl/tcm/ib_tcm_ctrl.sv`` (requests, write-back registers, data-port stale flag,
-injection, response routing, error events), ``rtl/tcm/ib_tcm_arb.sv`` (per-bank arbitration and
-write select, lock, starvation counters, hold and turns), ``rtl/tcm/ib_tcm_bank.sv`` (one bank: RAMs, SECDED, read-modify-write),
+injection, response routing), ``rtl/tcm/ib_tcm_arb.sv`` (per-bank arbitration and write select,
+lock, starvation counters, hold and turns), ``rtl/tcm/ib_tcm_bank.sv`` (one bank: RAMs, SECDED,
+read-modify-write), ``rtl/tcm/ib_tcm_err_events.sv`` (error events: one detector and registered
+event port per bank and half),
 ``rtl/tcm/ib_tcm_scrub.sv`` (background scrubber), ``rtl/tcm/ib_tcm_regs.sv`` (TCM
 configuration page), ``rtl/tcm/ib_axi_slave.sv`` (port sharing between the read and write paths),
 ``rtl/tcm/ib_axi_slave_wr.sv`` (AW, W, B), ``rtl/tcm/ib_axi_slave_rd.sv`` (AR, R),
@@ -395,7 +397,9 @@ write, the AXI slave, the scrubber). Each bank and half is a detector with its o
 ``err_valid_o[2b+h]`` and ``err_o[2b+h]`` are registered and show the event of bank ``b``, half
 ``h`` in cycle ``t+2``, so every detected error is reported with its address and syndrome,
 including the read-ahead word's (whose single-bit error is also written back like any other
-read's). The fault collector logs each port in its own slot (chapter "Fault collector and
+read's). The detectors and their event registers are ``ib_tcm_err_events``, inside the
+controller; it takes the banks' check flags and syndromes, the drop flags, and the requester and
+row of each bank's last access. The fault collector logs each port in its own slot (chapter "Fault collector and
 watchdogs", event ports).
 
 ECC recovery
@@ -521,7 +525,10 @@ write-back of a corrected read                register loaded at the end of ``t+
 Assertions
 ~~~~~~~~~~
 
-Per bank the grant is one-hot or zero; a grant implies the request; no grant while busy; while
+Per bank the grant is one-hot or zero; a grant implies the request; at the controller's ports,
+each grant (``core_a_gnt_o``, ``core_b_gnt_o``, ``drain_gnt_o``, ``axi_gnt_o``,
+``scrub_gnt_o``) comes only with its port's request valid, which the LSU relies on, and
+``core_a_dbl_gnt_o`` only with ``core_a_dbl_i`` and ``core_a_gnt_o``; no grant while busy; while
 locked only core A is granted; a served starving AXI or drain request on a free, unlocked bank
 without hold is granted; in a hold cycle a core request is granted; a starvation grant sets the
 hold and passes the turn; a free, unlocked, requested bank grants someone; a core A request
@@ -532,6 +539,8 @@ valid write-back register holds at least one half; a write-back is granted only 
 drain or AXI request addresses its bank; an injection done pulse follows a used injection; the
 write select is one-hot or zero and a granted write is the selected one; the fetch port of
 ``CoreAFetch`` never writes; a write granted to the watched word sets the stale flag.
+``ib_tcm_err_events``: no half is flagged both corrected and uncorrectable; an event carries a
+nonzero syndrome and an address in the TCM window.
 ``ib_tcm_scrub``: a request is held until granted; the response comes one cycle after the
 grant; requests lie in the TCM window. ``ib_tcm_regs``: an offset decodes to at most one
 register block.

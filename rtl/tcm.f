@@ -5,6 +5,7 @@ rtl/tcm/ib_tcm_pkg.sv
 rtl/tcm/ib_axi_slave_pkg.sv
 rtl/tcm/ib_tcm_bank.sv
 rtl/tcm/ib_tcm_arb.sv
+rtl/tcm/ib_tcm_err_events.sv
 rtl/tcm/ib_tcm_ctrl.sv
 rtl/tcm/ib_tcm_scrub.sv
 rtl/tcm/ib_tcm_regs.sv

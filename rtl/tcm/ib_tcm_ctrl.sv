@@ -104,7 +104,6 @@ module ib_tcm_ctrl
   localparam int unsigned NumBanks = ib_tcm_pkg::TcmNumBanks;
   localparam int unsigned BankBit = 3;  // address bit that selects the bank (2:0 the byte)
   localparam int unsigned RowLsb = BankBit + 1;  // lowest row address bit
-  localparam int unsigned NumCand = IbErrTcmDets;  // error detectors: bank x half
 
   // Requester code of each index, for the error events. The write-backs only write full halves
   // (no read, no event); they carry the scrubber's code.
@@ -676,67 +675,29 @@ module ib_tcm_ctrl
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Error events: one detector per bank and half (the read checked in this cycle, whatever its
-  // requester: core port, read-ahead word of a double read, merge, AXI slave, scrubber), each
-  // with its own registered event port, so that no event of a cycle is lost.
+  // Error events (ib_tcm_err_events): one detector per bank and half (the read checked in this
+  // cycle, whatever its requester: core port, read-ahead word of a double read, merge, AXI
+  // slave, scrubber), each with its own registered event port, so that no event of a cycle is
+  // lost. The second cycle of a read-modify-write (busy) checks the merge's old halves.
   // ---------------------------------------------------------------------------------------------
-  logic          [NumCand-1:0] cand_valid;
-  ib_err_event_t [NumCand-1:0] cand;
-  logic          [NumCand-1:0] err_valid_q;
-  ib_err_event_t [NumCand-1:0] err_q;
-
-  // Byte address of a half: the access lies in the window (a read outside it, of the data port,
-  // reports no event), so its upper bits are the base's.
-  function automatic logic [31:0] ev_addr(logic [RowW-1:0] row, logic bank, logic half);
-    logic [31:0] a;
-    a               = BaseAddr;
-    a[RowLsb+:RowW] = row;
-    a[BankBit]      = bank;
-    a[BankBit-1:0]  = {half, 2'b00};
-    return a;
-  endfunction
-
-  // Class of an uncorrectable error: reported to software only for core and AXI reads and for
-  // AXI merges (SLVERR); otherwise data is lost.
-  function automatic ib_err_class_e double_class(ib_err_req_e who, logic rmw);
-    if (CoreAFetch && who == EREQ_CORE_A) return ECLS_LATENT;
-    if (who == EREQ_AXI) return ECLS_UNCORRECTED;
-    if ((who == EREQ_CORE_A || who == EREQ_CORE_B) && !rmw) return ECLS_UNCORRECTED;
-    return ECLS_FATAL;
-  endfunction
-
-  always_comb begin
-    for (int unsigned b = 0; b < NumBanks; b++) begin
-      for (int unsigned h = 0; h < 2; h++) begin
-        cand_valid[2*b+h] = (rd_single[b][h] || rd_double[b][h]) && !rd_dropped[b];
-        cand[2*b+h].src = ErrSrc;
-        cand[2*b+h].kind = rd_double[b][h] ? EKIND_ECC_DOUBLE : EKIND_ECC_SINGLE;
-        cand[2*b+h].cls = rd_double[b][h] ? double_class(acc_who_q[b], busy[b]) : ECLS_CORRECTED;
-        cand[2*b+h].requester = acc_who_q[b];
-        cand[2*b+h].addr = ev_addr(acc_row_q[b], 1'(b), 1'(h));
-        cand[2*b+h].syndrome = rd_synd[b][h];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_valid_q <= '0;
-    end else begin
-      err_valid_q <= cand_valid;
-    end
-  end
-
-  for (genvar c = 0; c < NumCand; c++) begin : g_err
-    always_ff @(posedge clk_i) begin
-      if (cand_valid[c]) begin
-        err_q[c] <= cand[c];
-      end
-    end
-  end
-
-  assign err_valid_o = err_valid_q;
-  assign err_o       = err_q;
+  ib_tcm_err_events #(
+      .BaseAddr  (BaseAddr),
+      .Rows      (Rows),
+      .ErrSrc    (ErrSrc),
+      .CoreAFetch(CoreAFetch)
+  ) u_err_events (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .rd_single_i (rd_single),
+      .rd_double_i (rd_double),
+      .rd_synd_i   (rd_synd),
+      .rd_rmw_i    (busy),
+      .rd_dropped_i(rd_dropped),
+      .who_i       (acc_who_q),
+      .row_i       (acc_row_q),
+      .err_valid_o (err_valid_o),
+      .err_o       (err_o)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Assertions
@@ -744,6 +705,27 @@ module ib_tcm_ctrl
 `ifndef SYNTHESIS
   // The assertions read the asynchronous reset in disable iff; no logic samples it.
   /* verilator lint_off SYNCASYNCNET */
+  // A port is granted only with its request valid (the LSU's flags rely on it), at the ports
+  // themselves; ib_tcm_arb checks each bank's grant against the bank's requests.
+  a_core_a_gnt_req :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) core_a_gnt_o |-> core_a_valid_i)
+  else $error("ib_tcm_ctrl: core A granted without a request");
+  a_core_b_gnt_req :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) core_b_gnt_o |-> core_b_valid_i)
+  else $error("ib_tcm_ctrl: core B granted without a request");
+  a_drain_gnt_req :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) drain_gnt_o |-> drain_valid_i)
+  else $error("ib_tcm_ctrl: drain granted without a request");
+  a_axi_gnt_req :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) axi_gnt_o |-> axi_valid_i)
+  else $error("ib_tcm_ctrl: AXI slave granted without a request");
+  a_scrub_gnt_req :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) scrub_gnt_o |-> scrub_valid_i)
+  else $error("ib_tcm_ctrl: scrubber granted without a request");
+  a_dbl_gnt_req :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   core_a_dbl_gnt_o |-> core_a_dbl_i && core_a_gnt_o)
+  else $error("ib_tcm_ctrl: double read granted without a double request granted");
   for (genvar r = 0; r < NumReq; r++) begin : g_sva_req
     a_rsp_after_read :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
