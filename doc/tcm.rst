@@ -996,3 +996,16 @@ the figures above: ``ftl_ipc`` 36,144 cycles, IPC 1.508 (ftl) and 4,752, 1.373 (
 ``dma_tput`` 1.000 beats per cycle; ``dma_wait`` longest wait 2 cycles, mean 0.21 (ftl) and
 0.24 (channel); ``scrub`` first passes ftl 18,334 and 30,312 cycles, channel 1,429 and 3,094,
 core DTCM wait 0 cycles. The other top-level tests were not run on it.
+
+Error events in ``ib_tcm_err_events`` (the detectors and event registers moved out of
+``ib_tcm_ctrl`` unchanged) and the port grant assertions: the controller before and after was
+proved equivalent with Yosys (``read_slang -DSYNTHESIS`` of ``rtl/top.f``, ``--top
+ib_tcm_ctrl``, the RAM macros black boxes; ``hierarchy``, ``proc``, ``memory``, ``flatten``,
+``opt_clean``, ``async2sync``, ``equiv_make``, ``equiv_simple -seq 2``, ``equiv_induct``,
+``equiv_status -assert``), with its default DTCM parameters and with the ITCM's, in both
+configurations: all ``$equiv`` cells proven (ftl 10,847, channel 10,163 for each parameter
+set). ``make test-tcm``, ``make lint``, ``make elab`` and ``make formal`` passed on it; the
+top-level ``dma_tput``, ``dma_hold``, ``lr_sc_dma``, ``ecc``, ``scrub``, ``scrub_starve``,
+``fault_tcm``, ``fault_multi``, ``fault_inject``, ``tcm_edge`` and ``rand`` passed in both
+configurations (``fault_log`` in channel) with the figures above. The other top-level tests
+were not run on it.
