@@ -33,10 +33,14 @@ file                        content
                             operation, snoop, walk step)
 ``ib_dcache_l0.sv``         stage L0: request arbitration, the replays of the pending read and
                             of the waiting store, the array reads, the L1 registers
+``ib_dcache_cacheable.sv``  stage L1: the lookup's cacheability (cache enable, memory attribute
+                            regions, an AMO or SC whose refill or upgrade failed, the stores
+                            drained while the cache was disabled)
 ``ib_dcache_ctrl.sv``       the lookup pipeline: ``ib_dcache_l0``, ``ib_dcache_lookup``, the
                             pending read, the held requests, L1's cacheability
-``ib_dcache_held.sv``       the sequenced port's answer and hold, the waiting stores, the AMO
-                            word and the scrub word
+``ib_dcache_held.sv``       the sequenced port's answer and hold, the waiting stores (and the
+                            drop of one whose line's upgrade failed), the AMO word and the
+                            scrub word
 ``ib_dcache_eng.sv``        maintenance engine: fill writes, victim copies, scrub and AMO
                             writes, whole-cache walk state
 ``ib_dcache_inject.sv``     error injection into the data and tag RAM writes
@@ -428,7 +432,7 @@ data (a to-Invalid snoop took the line while the upgrade waited: the L2 serves i
 ReadUnique) fill the reserved way as a refill does, and an SC whose upgrade ended so (or with
 an error) fails on its next lookup (its reservation's line left). An error answer leaves the
 line Shared; an AMO whose upgrade failed faults on its next lookup, and a store waiting for the
-upgrade (in its replay register: ``ib_dcache_ctrl`` compares its line with the upgrades in
+upgrade (in its replay register: ``ib_dcache_held`` compares its line with the upgrades in
 flight) is dropped by its next lookup: the answer's memory-side event is fatal, and the store
 never asks again. The acknowledge follows every answer, an error too. Reads of the line hit the Shared copy meanwhile; a read that misses (the line
 was taken) waits for the upgrade's end instead of binding to its fill buffer (a completion

@@ -13,6 +13,7 @@ rtl/dcache/ib_dcache_lookup.sv
 rtl/dcache/ib_dcache_held.sv
 rtl/dcache/ib_dcache_ldq.sv
 rtl/dcache/ib_dcache_l0.sv
+rtl/dcache/ib_dcache_cacheable.sv
 rtl/dcache/ib_dcache_ctrl.sv
 rtl/dcache/ib_dcache_eng.sv
 rtl/dcache/ib_dcache_inject.sv

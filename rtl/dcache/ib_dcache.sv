@@ -703,7 +703,7 @@ module ib_dcache
   // The read's early set and row are its address's: a taken read has read its own set.
   a_rd_row_addr :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    rd_valid_i |-> (rd_row_addr_i == rd_req_i.addr[DcOffW+IndexW-1:3]));
+    rd_valid_i |-> (rd_row_addr_i == rd_req_i.addr[DcOffW+IndexW-1:DcRowLsb]));
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -2,7 +2,7 @@
 // Function: stage L0 (ib_dcache_l0) arbitrates one lookup per cycle (engine > snoop > replays >
 //   read port > walk step > sequenced port > drain), reads the arrays and holds the lookup in
 //   the L1 registers for stage L1 (ib_dcache_lookup: tag compare, decode, way select and the
-//   action). This module matches L1's cacheability and connects the pending read
+//   action). This module connects L1's cacheability (ib_dcache_cacheable), the pending read
 //   (ib_dcache_ldq: and one read behind it, the read answer) and ib_dcache_held (the sequenced
 //   port's registered answer and its hold, the waiting stores, the AMO word, the scrub word).
 // Latency: read hit answered in L1 (the cycle after the grant); a read bound to an MSHR the
@@ -346,87 +346,36 @@ module ib_dcache_ctrl
   logic     [       1:0] hw;
   logic                  alloc;
 
-  assign l1_row = l1_addr_q[4:3];
+  assign l1_row = l1_addr_q[DcRowLsb+:DcRowW];
 
-  // Cacheability of the lookup in L1: the cache enable and, for reads, stores, AMOs and SCs,
-  // the memory attribute regions, matched on the registered L1 address (registers only, beside
-  // the tag compare). Cache-block operations, walks and copies act on the lines whatever the
-  // regions say.
-  logic l1_pma_kind;
+  // Cacheability of the lookup in L1 (ib_dcache_cacheable): the cache enable, the memory
+  // attribute regions, the held AMO's failed refill and the stores drained while the cache was
+  // disabled.
   logic l1_dc_en;
-
-  assign l1_pma_kind = (l1_kind_q == LK_READ) || (l1_kind_q == LK_STORE)
-                    || ((l1_kind_q == LK_SEQ) && ((l1_seq_q.op == DCS_AMO)
-                                                  || (l1_seq_q.op == DCS_SC)));
-  // An AMO of the line whose refill (started by the AMO's earlier lookup) failed is looked up as
-  // with the cache disabled: it faults at once, without another refill. So is an SC whose
-  // upgrade failed or lost the line to a snoop (the reservation's line left): it fails.
-  logic l1_amo_ferr;
-
-  assign l1_amo_ferr = sq_ferr_q && (l1_kind_q == LK_SEQ)
-                    && ((l1_seq_q.op == DCS_AMO) || (l1_seq_q.op == DCS_SC))
-                    && (l1_addr_q[31:DcOffW] == sq_ferr_line_q);
-  // A store committed while the cache was disabled is written to memory: the enable takes effect
-  // for drained stores only once no store older than it is left in the store buffer or the
-  // cache. The mcachectl write commits alone, after every older store, and a committed store
-  // requests the drain from the next cycle, so the older stores are those requested or held in
-  // the last disabled cycle (st_pend_q) and those behind them without a gap. From a cycle with
-  // dc_en_i low, drained stores stay non-cacheable (st_nc_q) while such stores are left: past
-  // the first enabled cycle only if a store was pending in the last disabled one, then until a
-  // cycle with no drain request and no store in L1 or waiting for its replay. Younger stores
-  // drained before that are non-cacheable too (memory and a cached line of theirs take them).
   logic st_nc_q;
-  logic st_pend_q;  // a drain request or a held store in the cycle before
-  logic st_dis_q;  // the cache was disabled in the cycle before
-  logic st_nc_keep;
 
-  assign st_nc_keep = (st_valid_i || stores_held_o) && !(st_dis_q && !st_pend_q);
+  ib_dcache_cacheable u_cacheable (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .dc_en_i       (dc_en_i),
+      .pma_i         (pma_i),
+      .l1_kind_i     (l1_kind_q),
+      .l1_seq_op_i   (l1_seq_q.op),
+      .l1_addr_i     (l1_addr_q),
+      .sq_ferr_i     (sq_ferr_q),
+      .sq_ferr_line_i(sq_ferr_line_q),
+      .st_valid_i    (st_valid_i),
+      .stores_held_i (stores_held_o),
+      .l1_dc_en_o    (l1_dc_en),
+      .st_nc_o       (st_nc_q)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      st_nc_q   <= 1'b0;
-      st_pend_q <= 1'b0;
-      st_dis_q  <= 1'b0;
-    end else begin
-      st_nc_q   <= !dc_en_i || (st_nc_q && st_nc_keep);
-      st_pend_q <= st_valid_i || stores_held_o;
-      st_dis_q  <= !dc_en_i;
-    end
-  end
+  // The waiting store's drop after its line's upgrade failed (ib_dcache_held): its lookup drops
+  // the store instead of asking for the upgrade again.
+  logic st_drop_q;
+  logic l1_st_drop;
 
-  // Looked up as with the cache disabled: the AMO or SC above, or such a store.
-  logic l1_uc_only;
-
-  assign l1_uc_only = l1_amo_ferr || ((l1_kind_q == LK_STORE) && st_nc_q);
-  assign l1_dc_en   = dc_en_i && !(l1_pma_kind && ib_pma_hit(pma_i, l1_addr_q)) && !l1_uc_only;
-
-  // The waiting store waits for the upgrade (CleanUnique) of an MSHR that holds its line. If
-  // that upgrade is answered with an error the store cannot be performed: its memory-side
-  // event is fatal (ms_st_wait_o), and the store's next lookup drops it (l1_st_drop) instead of
-  // asking for the upgrade again, so an L2 that fails every upgrade of the line cannot keep it
-  // waiting. The flag belongs to the store in sr_*_q, which leaves only with its replay.
-  logic [Mshrs-1:0] ms_st_wait;
-  logic             st_drop_q;
-  logic             l1_st_drop;
-  logic             sr_done;
-
-  always_comb begin
-    for (int unsigned i = 0; i < Mshrs; i++) begin
-      ms_st_wait[i] = sr_pend_q && ms_active_i[i] && ms_upg_i[i]
-                   && (ms_line_i[i] == sr_addr_q[31:DcOffW]);
-    end
-  end
-
-  assign sr_done = l1_store && l1_st_rep_q && !sr_to_wait;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) st_drop_q <= 1'b0;
-    else if (sr_done) st_drop_q <= 1'b0;
-    else if ((fill_done_i & ms_fill_err_i & ms_st_wait) != '0) st_drop_q <= 1'b1;
-  end
-
-  assign l1_st_drop   = st_drop_q && l1_store && l1_st_rep_q;
-  assign ms_st_wait_o = ms_st_wait;
+  assign l1_st_drop = st_drop_q && l1_store && l1_st_rep_q;
 
   ib_dcache_lookup #(
       .Cfg      (Cfg),
@@ -640,6 +589,11 @@ module ib_dcache_ctrl
       .fill_done_i      (fill_done_i),
       .ms_fill_err_i    (ms_fill_err_i),
       .ms_fill_lost_i   (ms_fill_lost_i),
+      .ms_active_i      (ms_active_i),
+      .ms_line_i        (ms_line_i),
+      .ms_upg_i         (ms_upg_i),
+      .ms_st_wait_o     (ms_st_wait_o),
+      .st_drop_o        (st_drop_q),
       .wb_busy_i        (wb_busy_i != '0),
       .walk_active_i    (walk_active_i),
       .sr_pend_o        (sr_pend_q),

@@ -4,12 +4,13 @@
 //   needs (a refill, a write-back, the FENCE.I walk) or found its line busy; the hold then keeps
 //   the port closed until that has ended (and keeps a refill error for the AMO's next lookup).
 //   Also the AMO old word for the engine's write in the next cycle, the stores waiting for a
-//   replay (two, in order) and the corrected word of a read to scrub. Set from the action of
-//   stage L1 (ib_dcache_lookup), read by stage L0 (ib_dcache_l0) for its replays and grants.
+//   replay (two, in order) with the drop of one whose line's upgrade failed, and the corrected
+//   word of a read to scrub. Set from the action of stage L1 (ib_dcache_lookup), read by stage
+//   L0 (ib_dcache_l0) for its replays and grants.
 // Latency: registers only; the sequenced answer one cycle after its lookup (after the AMO's
 //   write), the FENCE.I clean's one cycle after its grant.
 // Handshakes: none (ib_dcache_ctrl's takes and the engine's scrub take and cancel).
-// Every output is registered.
+// Every output is registered except ms_st_wait_o (the waiting store's and the MSHRs' registers).
 module ib_dcache_held
   import ib_pkg::*;
   import ib_dcache_pkg::*;
@@ -19,75 +20,81 @@ module ib_dcache_held
     localparam int unsigned IndexW = dc_index_w(Cfg),
     localparam int unsigned MsW    = (Mshrs > 1) ? $clog2(Mshrs) : 1
 ) (
-    input  logic                     clk_i,
-    input  logic                     rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
     // Sequenced port: request taken in L0 (lookup) or without lookup (FENCE.I clean)
-    input  dcs_req_t                 dcs_req_i,
-    input  logic                     dcs_take_i,
-    input  logic                     dcs_all_take_i,
-    input  logic                     any_dirty_i,
-    input  logic                     hold_ok_i,          // nothing holds the held line now
-    output logic                     sq_pend_o,          // taken, not answered
-    output logic                     hold_o,             // the port waits for a hold to end
-    output logic                     fill_err_o,         // the held AMO's refill failed, or the
-                                                         // held SC's upgrade failed or lost
-    output logic       [DcLineW-1:0] fill_err_line_o,
-    output dcs_req_t                 sq_req_o,
-    output logic                     dcs_done_o,         // answer of the sequenced port
-    output dcs_rsp_t                 dcs_rsp_o,
+    input dcs_req_t dcs_req_i,
+    input logic dcs_take_i,
+    input logic dcs_all_take_i,
+    input logic any_dirty_i,
+    input logic hold_ok_i,  // nothing holds the held line now
+    output logic sq_pend_o,  // taken, not answered
+    output logic hold_o,  // the port waits for a hold to end
+    output logic fill_err_o,  // the held AMO's refill failed, or the
+                              // held SC's upgrade failed or lost
+    output logic [DcLineW-1:0] fill_err_line_o,
+    output dcs_req_t sq_req_o,
+    output logic dcs_done_o,  // answer of the sequenced port
+    output dcs_rsp_t dcs_rsp_o,
     // Stage L1: the request in it and the action of its lookup
-    input  logic       [       31:0] l1_addr_i,
-    input  logic       [        7:0] l1_be_i,
-    input  logic       [       63:0] l1_wdata_i,
-    input  logic                     l1_user_i,
-    input  logic                     l1_sq_i,
-    input  logic                     sq_resolve_i,
-    input  dcs_rsp_t                 sq_rsp_i,
-    input  logic                     sq_to_wait_i,
-    input  logic                     sq_to_ms_i,
-    input  logic                     sq_to_wbb_i,
-    input  logic                     sq_to_amo_i,
-    input  logic       [    MsW-1:0] free_idx_i,
-    input  logic       [       31:0] hit_word_i,
-    input  logic       [        1:0] hit_way_i,
-    input  logic                     l1_store_i,
-    input  logic                     l1_st_rep_i,        // the store in L1 is a replay
-    input  logic                     l1_store_behind_i,
-    input  logic                     sr_to_wait_i,
-    input  logic                     scrub_set_i,
-    input  logic                     wr_hit_i,           // L1 writes a data RAM
+    input logic [31:0] l1_addr_i,
+    input logic [7:0] l1_be_i,
+    input logic [63:0] l1_wdata_i,
+    input logic l1_user_i,
+    input logic l1_sq_i,
+    input logic sq_resolve_i,
+    input dcs_rsp_t sq_rsp_i,
+    input logic sq_to_wait_i,
+    input logic sq_to_ms_i,
+    input logic sq_to_wbb_i,
+    input logic sq_to_amo_i,
+    input logic [MsW-1:0] free_idx_i,
+    input logic [31:0] hit_word_i,
+    input logic [1:0] hit_way_i,
+    input logic l1_store_i,
+    input logic l1_st_rep_i,  // the store in L1 is a replay
+    input logic l1_store_behind_i,
+    input logic sr_to_wait_i,
+    input logic scrub_set_i,
+    input logic wr_hit_i,  // L1 writes a data RAM
     // Completions the pending operation waits for
-    input  logic       [  Mshrs-1:0] fill_done_i,
-    input  logic       [  Mshrs-1:0] ms_fill_err_i,
-    input  logic       [  Mshrs-1:0] ms_fill_lost_i,     // an upgrade lost its line to a snoop
-    input  logic                     wb_busy_i,
-    input  logic                     walk_active_i,
-    input  logic                     uc_idle_i,          // the uncached path holds no transfer
+    input logic [Mshrs-1:0] fill_done_i,
+    input logic [Mshrs-1:0] ms_fill_err_i,
+    input logic [Mshrs-1:0] ms_fill_lost_i,  // an upgrade lost its line to a snoop
+    // The MSHRs' lines and upgrades, and the waiting store's drop after a failed upgrade
+    input logic [Mshrs-1:0] ms_active_i,
+    input logic [Mshrs-1:0][DcLineW-1:0] ms_line_i,
+    input logic [Mshrs-1:0] ms_upg_i,  // the MSHR's request is an upgrade
+    output logic [Mshrs-1:0] ms_st_wait_o,  // the waiting store waits for MSHR i
+    output logic st_drop_o,  // the waiting store's lookup drops it
+    input logic wb_busy_i,
+    input logic walk_active_i,
+    input logic uc_idle_i,  // the uncached path holds no transfer
     // Waiting stores
-    output logic                     sr_pend_o,
-    output logic                     sr1_o,
-    output logic       [       31:0] sr_addr_o,
-    output logic       [        7:0] sr_be_o,
-    output logic       [       63:0] sr_data_o,
-    output logic                     sr_user_o,
+    output logic sr_pend_o,
+    output logic sr1_o,
+    output logic [31:0] sr_addr_o,
+    output logic [7:0] sr_be_o,
+    output logic [63:0] sr_data_o,
+    output logic sr_user_o,
     // AMO result for the engine
-    output logic                     amo_o,
-    output logic       [       31:0] amo_old_o,
-    output logic       [       31:0] amo_src_o,
-    output ib_amo_op_e               amo_op_o,
-    output logic       [ IndexW-1:0] amo_index_o,
-    output logic       [ DcRowW-1:0] amo_row_o,
-    output logic                     amo_half_o,
-    output logic       [        1:0] amo_way_o,
+    output logic amo_o,
+    output logic [31:0] amo_old_o,
+    output logic [31:0] amo_src_o,
+    output ib_amo_op_e amo_op_o,
+    output logic [IndexW-1:0] amo_index_o,
+    output logic [DcRowW-1:0] amo_row_o,
+    output logic amo_half_o,
+    output logic [1:0] amo_way_o,
     // Corrected word to scrub
-    output logic                     scrub_o,
-    output logic       [ IndexW-1:0] scrub_index_o,
-    output logic       [ DcRowW-1:0] scrub_row_o,
-    output logic                     scrub_half_o,
-    output logic       [        1:0] scrub_way_o,
-    output logic       [       31:0] scrub_word_o,
-    input  logic                     scrub_take_i,
-    input  logic                     scrub_cancel_i      // a data write since
+    output logic scrub_o,
+    output logic [IndexW-1:0] scrub_index_o,
+    output logic [DcRowW-1:0] scrub_row_o,
+    output logic scrub_half_o,
+    output logic [1:0] scrub_way_o,
+    output logic [31:0] scrub_word_o,
+    input logic scrub_take_i,
+    input logic scrub_cancel_i  // a data write since
 );
 
   // Sequenced operation taken and not answered, and the hold after an answer "again".
@@ -308,6 +315,30 @@ module ib_dcache_held
       sr1_user_q <= l1_user_i;
     end
   end
+
+  // The waiting store waits for the upgrade (CleanUnique) of an MSHR that holds its line. If
+  // that upgrade is answered with an error the store cannot be performed: its memory-side
+  // event is fatal (ms_st_wait_o), and the store's next lookup drops it (st_drop_o) instead of
+  // asking for the upgrade again, so an L2 that fails every upgrade of the line cannot keep it
+  // waiting. The flag belongs to the store in sr_*_q, which leaves only with its replay.
+  logic [Mshrs-1:0] ms_st_wait;
+  logic             st_drop_q;
+
+  always_comb begin
+    for (int unsigned i = 0; i < Mshrs; i++) begin
+      ms_st_wait[i] = sr_pend_q && ms_active_i[i] && ms_upg_i[i]
+                   && (ms_line_i[i] == sr_addr_q[31:DcOffW]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) st_drop_q <= 1'b0;
+    else if (sr_pop) st_drop_q <= 1'b0;
+    else if ((fill_done_i & ms_fill_err_i & ms_st_wait) != '0) st_drop_q <= 1'b1;
+  end
+
+  assign ms_st_wait_o = ms_st_wait;
+  assign st_drop_o    = st_drop_q;
 
   // ---------------------------------------------------------------------------------------------
   // Scrub of a corrected read word (dropped when a data write may have changed it)

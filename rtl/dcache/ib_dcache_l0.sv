@@ -349,7 +349,7 @@ module ib_dcache_l0
   assign l0_data_rd_o = rd_arr || oth_data_rd;
   assign l0_core_rd_o = rd_arr;
   assign l0_index_o = oth_addr[DcOffW+:IndexW];
-  assign l0_row_o = oth_addr[4:3];
+  assign l0_row_o = oth_addr[DcRowLsb+:DcRowW];
 
   // L1 takes the read with its full valid; the other requester when the read does not take the
   // arrays.

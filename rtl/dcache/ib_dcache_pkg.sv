@@ -12,6 +12,7 @@ package ib_dcache_pkg;
   localparam int unsigned DcOffW = 5;  // byte offset in the line
   localparam int unsigned DcRows = 4;  // 64-bit rows per line
   localparam int unsigned DcRowW = 2;
+  localparam int unsigned DcRowLsb = 3;  // lowest address bit of the row in the line
   localparam int unsigned DcCodeW = 39;  // SECDED (39,32) code word
   localparam int unsigned DcLineW = 32 - DcOffW;  // line address width
   // Syndrome field of a tag parity event: bits 2:0 the way, this bit set (tag)
