@@ -415,10 +415,80 @@ module ib_dcache_l0
   // An engine copy read comes with the engine's busy (the read's grant excludes both).
   a_copy_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) eng_copy_i |-> eng_busy_i);
-  // The read takes the arrays only when no requester above it does.
-  a_arr_above :
+  // One lookup per cycle (the arrays have one port): at most one requester takes L0. The takes,
+  // in the priority order: the engine (it owns L0), the snoop, the replays of the pending read
+  // and of the waiting store, the read port (its array read, speculative or taken), the walk
+  // step, the sequenced port (a lookup) and the drain. The FENCE.I clean takes no lookup.
+  logic [7:0] sva_takes;
+
+  assign sva_takes = {
+    eng_busy_i,
+    snp_gnt_o,
+    ld_replay,
+    sr_replay,
+    l0_core_rd_o,
+    walk_go_o,
+    dcs_take,
+    st_valid_i && st_gnt_o
+  };
+
+  a_l0_one :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(sva_takes));
+  // Each take puts its own lookup into L1: the grants above and the lookup's selection (the
+  // priority chain of the other requesters, the read selected last) agree on the winner.
+  a_l1_copy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    rd_arr |-> !eng_busy_i && !snp_take && !rep_any);
+    eng_copy_i |=> l1_valid_q && (l1_kind_q == LK_COPY));
+  a_l1_eng :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    eng_busy_i && !eng_copy_i |=> !l1_valid_q);
+  a_l1_snoop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    snp_gnt_o |=> l1_valid_q && (l1_kind_q == LK_SNOOP));
+  a_l1_ld_rep :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ld_replay |=> l1_valid_q && (l1_kind_q == LK_READ) && l1_replay_q);
+  a_l1_sr_rep :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sr_replay |=> l1_valid_q && (l1_kind_q == LK_STORE) && l1_st_rep_q);
+  a_l1_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rd_valid_i && rd_gnt_o |=> l1_valid_q && (l1_kind_q == LK_READ) && !l1_replay_q
+                               && (l1_addr_q == $past(
+      rd_req_i.addr
+  )));
+  a_l1_walk :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    walk_go_o |=> l1_valid_q && (l1_kind_q == LK_WALK));
+  a_l1_seq :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    dcs_take |=> l1_valid_q && (l1_kind_q == LK_SEQ));
+  a_l1_store :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    st_valid_i && st_gnt_o |=> l1_valid_q && (l1_kind_q == LK_STORE) && !l1_st_rep_q);
+  // The grants of the ports come from registered state and the requesters above them, without
+  // their own valid (valid/gnt: a request is taken when both are high), so a grant without a
+  // request is legal. What comes only with a request is the lookup: a read, store or sequenced
+  // operation of a port in L1 was requested and granted in the cycle before, the read with its
+  // full valid; a speculative read that is not taken leaves L1 empty.
+  a_l1_read_req :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    l1_valid_q && (l1_kind_q == LK_READ) && !l1_replay_q |-> $past(
+      rd_valid_i && rd_gnt_o
+  ));
+  a_l1_store_req :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    l1_valid_q && (l1_kind_q == LK_STORE) && !l1_st_rep_q |-> $past(
+      st_valid_i && st_gnt_o
+  ));
+  a_l1_seq_req :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    l1_valid_q && (l1_kind_q == LK_SEQ) |-> $past(
+      dcs_valid_i && dcs_gnt_o && dcs_l0
+  ));
+  a_spec_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    l0_core_rd_o && !rd_valid_i |=> !l1_valid_q);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
