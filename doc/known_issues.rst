@@ -199,7 +199,7 @@ Failing tests and missed targets
   measure that case. A slower B adds its time; the bound is the B timeout of ID 3.
 * After ``mcachectl`` enables the D-cache while a store is still to drain, drained stores stay on
   the uncached path until a cycle with no drain request and no store held in the cache
-  (``ib_dcache_ctrl``, ``st_nc_q``): the cache does not know which stores of the store buffer
+  (``ib_dcache_cacheable``, ``st_nc_q``): the cache does not know which stores of the store buffer
   are older than the enabling write, so younger stores drained before such a cycle are written
   to memory too (and to their line if it is cached), one at a time on the uncached path. A store
   stream that keeps the store buffer from ever emptying keeps them uncached for as long
@@ -447,12 +447,15 @@ Core and fetch
 * The LSU takes the DTCM grant into one flop in ``ib_lsu_port`` (``dtcm_gnt_q``, the raw grant)
   and another in ``ib_lsu_seq`` (``gnt_q``, the grant of its own request): two flops of one
   grant. The port's flags rely on the TCM never granting without a request; no assertion
-  states that (of the ITCM, DTCM or D-cache read port). ``ib_lsu_port`` computes the next
-  state of its kept-read flags inside the register block, not in a next-state block of its
-  own. ``ib_lsu.sv`` has about 630 lines of logic, ``ib_dcache_ctrl.sv`` 613 and
-  ``ib_tcm_ctrl.sv`` 603, past the coding standard's 600; not split. The row address's low bit
-  (3) is written as a number in ``ib_lsu`` and ``ib_dcache``, named only in ``ib_lsu_agu``.
-  Found by reading the RTL, not by a test.
+  states that (of the ITCM or DTCM). The D-cache's read, drain and sequenced-port grants come
+  from registered state without the port's valid (valid/gnt: a grant without a request is
+  legal), and the LSU counts a D-cache read only with its valid and the grant; ``ib_dcache_l0``
+  asserts that a port's lookup enters L1 only from a request and its grant (a read only with
+  its full valid). ``ib_lsu_port`` computes the next state of its kept-read flags inside the
+  register block, not in a next-state block of its own. ``ib_lsu.sv`` has about 630 lines of
+  logic and ``ib_tcm_ctrl.sv`` 603, past the coding standard's 600; not split. The row
+  address's low bit (3) is written as a number in ``ib_lsu``, named in ``ib_lsu_agu`` and
+  ``ib_dcache_pkg`` (``DcRowLsb``). Found by reading the RTL, not by a test.
 * The fetch room check of the next cycle counts, for the queue's two-entry credit, the
   instructions that would be extracted before the consistency check; before a repair that is
   more than are extracted, so the request of the cycle before a repair can be held back where
@@ -510,11 +513,13 @@ Caches and AXI masters
 * D-cache read port: the L1 registers take a read on ``rd_valid_i`` and the read's grant, not
   on the speculative valid that made its array read (``rd_take`` in ``ib_dcache_l0``); that the
   full valid implies the speculative one is a rule of the LSU, checked by assertions in
-  simulation (``ib_lsu``, ``ib_dcache``), not by the cache's logic. While a load waits in EX
+  simulation (``ib_lsu``, ``ib_dcache_l0``), not by the cache's logic. While a load waits in EX
   behind the divider or the FPU, its speculative read holds the cache's walk step, sequenced
   port and drain for the whole stall (the drain went on during a divide before); no test
-  measures that cost. The assertion ``a_arr_above`` of ``ib_dcache_l0`` restates how its
-  terms are built and cannot fail. Found by reading the RTL.
+  measures that cost. Found by reading the RTL. ``ib_dcache_l0`` asserts that at most one
+  requester takes L0 per cycle and that each take's lookup is the one in L1 in the next cycle;
+  which requester wins when several could (the priority order itself) is stated only by the
+  grant terms and the lookup's selection, not by an assertion of its own.
 * ``dc_lsu`` and ``dc_rand`` pass (channel) on a copy of ``ib_dcache_l0`` whose read grant
   leaves out ``!l1_read_waits`` (a read granted while the read in L1 will wait behind a pending
   one); the copy was not run against the other tests, and it was not shown equivalent or
