@@ -83,6 +83,9 @@ TB_CLASS_PROGS += ras_calls trace_call trace_addi
 TB_CLASS_PROGS += irq_amo_flush irq_walk_wide irq_cbo_dirty irq_amo_ncst dbg_absord
 # Completion of abstract memory writes against the data master's B and refill (dbg_absdone).
 TB_CLASS_PROGS += dbg_absdone
+# A slave-port write at every cycle around an SC (lr_sc_dma_sweep); an AMO or SC with .rl behind
+# a store not yet performed (amo_rl_order).
+TB_CLASS_PROGS += lr_sc_dma_sweep amo_rl_order
 TB_FP_PROGS := $(filter-out fp_off $(TB_CLASS_PROGS),$(filter fp_%,$(TB_PROGS)))
 TB_PROG_TESTS := $(addprefix prog:,$(filter-out $(TB_CLASS_PROGS) $(TB_FP_PROGS),$(TB_PROGS)))
 # D-cache, uncached and device paths, AXI4 data master (programs dc_* run under their classes).
@@ -142,6 +145,11 @@ TB_TESTS += irq_amo_flush irq_walk_wide irq_cbo_dirty irq_amo_ncst dbg_absord
 # An abstract memory write completes (BUSY falls) only once its store is performed: after the B
 # of an uncached posted store, after the last R beat of a missing line's refill.
 TB_TESTS += dbg_absdone
+# A slave-port write into the reserved DTCM granule (and into the next one) at every cycle from
+# before to after the SC's write, the SC's result from the order of the two; an AMO or SC with
+# .rl on the DTCM behind a store held in an MSHR or waiting for its B, its word read through the
+# slave port meanwhile.
+TB_TESTS += lr_sc_dma_sweep amo_rl_order
 # Instruction trace (decoder and checks of dv/model/ib_trace_*, doc/trace.rst).
 TB_TRACE_TESTS := trace_prog:ftl_kernel trace_prog:c_mix trace_prog:traps trace_prog:irq_nest \
                   trace_prog:rvc trace_prog:trace_mix axi-trace_prog:trace_mix trace_rand \

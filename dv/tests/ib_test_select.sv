@@ -37,6 +37,7 @@ class ib_test_select;
     ib_test_irq_amo_ncst   t_irq_amo_ncst;
     ib_test_dbg_absord     t_dbg_absord;
     ib_test_dbg_absdone    t_dbg_absdone;
+    ib_test_amo_rl_order   t_amo_rl_order;
     ib_test_axi_excl       t_axi_excl;
     ib_test_axi_excl_race  t_axi_excl_race;
     ib_test_axi_excl_sc    t_axi_excl_sc;
@@ -240,6 +241,14 @@ class ib_test_select;
       "dbg_absdone": begin
         t_dbg_absdone = new(vifs);
         return t_dbg_absdone;
+      end
+      "lr_sc_dma_sweep": begin
+        ib_test_lr_sc_dma_sweep t = new(vifs);
+        return t;
+      end
+      "amo_rl_order": begin
+        t_amo_rl_order = new(vifs);
+        return t_amo_rl_order;
       end
       "lr_sc_dma": begin
         t_lrsc = new(vifs);

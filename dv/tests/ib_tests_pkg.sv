@@ -106,6 +106,8 @@ package ib_tests_pkg;
   `include "ib_test_dbg_memacc.sv"
   `include "ib_test_dbg_absord.sv"
   `include "ib_test_dbg_absdone.sv"
+  `include "ib_test_lr_sc_dma_sweep.sv"
+  `include "ib_test_amo_rl_order.sv"
   `include "ib_test_dbg_trigger.sv"
   `include "ib_test_dbg_rand.sv"
   `include "ib_test_dbg_run.sv"
