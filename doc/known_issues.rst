@@ -440,9 +440,14 @@ Core and fetch
   lookup and the LSU's port rules; no test aims an eviction at the cycle of an SC's start
   (``dc_resv`` and ``lr_sc_dma`` pass in both configurations).
 * An AMO or SC on the DTCM waits for every store drained to the D-cache to be performed, so
-  that ``.rl`` orders it behind a store still held in an MSHR or awaiting its B; no test starts
-  one behind such a store (the order is reasoned from the start condition). Its start can so
-  wait a whole refill or B behind an older store to AXI memory (still interruptible: the
+  that ``.rl`` orders it behind a store still held in an MSHR or awaiting its B. ``amo_rl_order``
+  starts ``amoswap.w.rl`` and ``sc.w.rl`` behind an uncached store whose B comes 300 cycles
+  after its W and behind a store miss whose refill answers 300 cycles after its AR, reads the
+  DTCM words through the slave port meanwhile (one word about every 30 cycles) and passes in
+  both configurations; a copy of the RTL whose AMO and SC start without ``dc_wr_idle_i`` fails
+  it in all four cases. Not run: an AMO or SC behind a store merged into a load miss's refill,
+  behind the upgrade of a line granted Shared, or with an interrupt during the wait. Its start
+  can so wait a whole refill or B behind an older store to AXI memory (still interruptible: the
   sequencer has not started); that latency is not measured.
 * The LSU takes the DTCM grant into one flop in ``ib_lsu_port`` (``dtcm_gnt_q``, the raw grant)
   and another in ``ib_lsu_seq`` (``gnt_q``, the grant of its own request): two flops of one
@@ -452,7 +457,14 @@ Core and fetch
   own. ``ib_lsu.sv`` has about 630 lines of logic, ``ib_dcache_ctrl.sv`` 613 and
   ``ib_tcm_ctrl.sv`` 603, past the coding standard's 600; not split. The row address's low bit
   (3) is written as a number in ``ib_lsu`` and ``ib_dcache``, named only in ``ib_lsu_agu``.
-  Found by reading the RTL, not by a test.
+  Found by reading the RTL, not by a test. With the registered grant the reservation is cleared
+  by a granted SC write one cycle later (in the cycle ME completes); the order of a slave-port
+  write against the SC is tested by ``lr_sc_dma_sweep``: 128 SCs with a write reported at every
+  cycle from 6 before to 6 after the SC's check or grant cycle (into the reserved word, another
+  word of the granule in either bank, or the next granule); the SC must fail exactly when a
+  write into the granule was granted before the SC's write. It passes in both configurations; a
+  copy of the RTL whose DTCM SC check ignores a write reported in its own cycle fails it at
+  offset 0. Not tested: slave writes racing an SC while an interrupt withdraws its request.
 * The fetch room check of the next cycle counts, for the queue's two-entry credit, the
   instructions that would be extracted before the consistency check; before a repair that is
   more than are extracted, so the request of the cycle before a repair can be held back where

@@ -385,6 +385,19 @@ Units
        fails after a write to another word of the granule and to the reserved word, succeeds
        after a write to the next granule; model, retirement port and program agree
      - run
+   * - DMA write into a reserved granule at every cycle around the SC (LSU chapter, LR and SC:
+       a write granted before the SC's write fails it, one granted in its cycle or later does
+       not)
+     - ``lr_sc_dma_sweep`` (program ``lr_sc_dma_sweep``; 128 LR/SC pairs; the DMA master without
+       gaps writes 0 to 31 cycles after each LR's retirement into the reserved word, another
+       word of the granule in the other bank, another word in the same bank, or the next
+       granule)
+     - the test applies the DMA writes to the model in the chapter's order (a write reported
+       after the SC's grant after the SC); expected result from the observed report, grant and
+       retirement cycles; the test's own cover check: every offset of the write's report from
+       the SC's check or grant cycle from -6 to +6 per target (+1 and +2 only for the other
+       bank: the SC's deferred write takes its bank for two cycles)
+     - run
    * - SC.W and AMOs on the DTCM performed once under interrupts and DMA (LR and SC; AMO;
        irq chapter, latency budget)
      - ``atomic_irq:lrsc_irq`` (LR/ADDI/SC/BNEZ increments), ``atomic_irq:amo_irq``
@@ -708,6 +721,15 @@ Units
        hart's own stores and AMOs
      - ``dc_resv``
      - model scoreboard; SC results checked by the program
+     - run
+   * - ``.rl`` ordering of an AMO or SC on the DTCM behind a store not yet performed (LSU
+       chapter, AMO and LR/SC: started only once every drained store is performed)
+     - ``amo_rl_order`` (program ``amo_rl_order``): ``amoswap.w.rl`` and ``sc.w.rl`` behind an
+       uncached store whose B comes 300 cycles after its W, and behind a store miss whose
+       refill's R comes 300 cycles after its AR
+     - the DTCM word read through the AXI slave port all along: the new word only from the
+       older store's B or last refill beat + 3, the old word read between the store's start and
+       that point; model scoreboard; the program's checks
      - run
    * - Corner case: a dirty eviction racing a clean-by-address of the same line; accesses and
        operations on a line in the write-back buffer
@@ -1169,8 +1191,8 @@ Verification and sign-off requirements
      - DMA writes reach the model in the cycle the TCM takes them, before that cycle's checks
      - run
    * - Corner case: a DMA write to a reserved DTCM line between LR and SC
-     - ``lr_sc_dma``
-     - see the LR/SC row above
+     - ``lr_sc_dma``, ``lr_sc_dma_sweep``
+     - see the LR/SC rows above
      - run
    * - Corner case: a late response arriving in the same cycle its timeout fires
      - ``periph_timeout``, ``fault_periph`` (peripheral port: response in the expiry cycle, and

@@ -524,6 +524,16 @@ also drive the ports in step with the program (the features and checks are in :d
   waits for the B response and then writes the flag word the program waits on before its SC;
   the model, which sees the write when it reaches the TCM, expects the SC to fail, succeed and
   fail, and the test checks the three SC results on the retirement port.
+* ``lr_sc_dma_sweep`` (program ``lr_sc_dma_sweep``): 128 LR/SC pairs on one DTCM word; the DMA
+  master, without gaps or backpressure, writes one beat 0 to 31 cycles after each LR's
+  retirement into the reserved word, word 2 (other bank) or word 4 (same bank) of the granule,
+  or the next granule. The test observes the write's report (the cycle after its TCM grant), the
+  SC's DTCM grant and its retirement, expects the SC to fail exactly when a write into the
+  granule was reported in or before the SC's check or grant cycle, and applies the writes to the
+  model in that order (a write reported after the SC's grant after the SC's retirement), so the
+  model's SC result and the program's loads of the granule follow the chapter's order. Every
+  offset from -6 to +6 must occur for each target, except +1 and +2 for the targets in the SC's
+  bank (the SC's deferred write takes the bank in its grant cycle and the next).
 * ``branch_perf`` (program ``branch_bench``): besides the cycle figures computed from ``mcycle``
   and ``mhpmcounter3``, the retirement trace of the two measured bit-loop runs must show the same
   cycle counts, the same mispredicts (``ib_branch_monitor``) as the counter, and the same work
@@ -580,6 +590,12 @@ the EBREAK; they run only under their tests.
   (probe and ABSSTATUS reads) must fall only after the store's B and after the refill's last R
   beat; the memory model holds the uncached word when BUSY reads 0, abstract reads and the
   program's loads after the resume return both words.
+* ``amo_rl_order`` (program ``amo_rl_order``): ``amoswap.w.rl`` and ``sc.w.rl`` on DTCM words
+  behind an uncached store (B 300 cycles after its W) and behind a store that misses the
+  D-cache (R 300 cycles after the refill's AR); the DMA master reads the four words through the
+  slave port all along. The new word must not be read before the older store's B or last
+  refill beat + 3 cycles, and the old word must have been read between the store's start and
+  that point.
 * ``dbg_trigger``: the model predicts every trigger hit; at a trigger halt it must predict that
   halt at DPC; HIT of all four triggers is compared at every halt.
 * ``dbg_rand`` (and ``dbg_rand_c200``: core clock 200 MHz; ``dbg_rand_dfast``: debug clock
