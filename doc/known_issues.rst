@@ -417,6 +417,14 @@ Verification infrastructure
   ``+verilator+rand+reset+2``: a change of the RTL's set of variables (a module split with no
   change of behaviour included) gives them other programs for the same seed, and so other cycle
   figures. With ``+verilator+rand+reset+0`` (no random initial state) they do not change.
+* The reference model takes a slave-port write at its report (the cycle after its TCM grant)
+  and an SC at its retirement, three cycles after the SC's DTCM grant: a write into the reserved
+  granule granted in the SC's grant cycle or the two after it reaches the model before the SC,
+  so the model expects a failure where the load-store unit chapter's order gives a success (a
+  mismatch). ``lr_sc_dma_sweep`` applies its writes to the model itself in the chapter's order;
+  the other tests use the write monitor's order and land no such write in that window
+  (``lr_sc_dma`` starts its SC after the write's B; ``atomic_irq`` writes a window of its own).
+  Found by reasoning while writing ``lr_sc_dma_sweep``; the model is unchanged.
 
 Core and fetch
 
