@@ -325,7 +325,9 @@ passing with handlers in ITCM (``cl_tmsip``); the L2 control registers and count
 (``cl_l2ctl``); non-cacheable, uncached and device accesses mixed with cacheable ones
 (``cl_nc``); pin interrupts during coherent traffic (``cl_pinirq``); halt groups
 (``cl_haltgrp``); abstract memory writes of core 0 completed once performed, read through core 1
-(``cl_dbgabs``). The cluster targets and errors, each a program of its own, timed by the
+(``cl_dbgabs``); abstract register and memory commands of core 0 halted behind its load misses,
+with the refills ending at swept points of the commands (``cl_dbgabs_mod``). The cluster
+targets and errors, each a program of its own, timed by the
 bench's measurement monitor (``ib_cl_perf_mon``: time stamps of each core's D-side L1 miss, its
 coherent request and response beats, the L2's AR handshakes and snoops) or checked by its bus
 error checker (``ib_cl_err_chk``): an L1 miss that hits in the L2 (``cl_l2lat``: a chain of

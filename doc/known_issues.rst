@@ -603,7 +603,13 @@ Caches and AXI masters
   granted Modified (a load miss answered with the line dirty) holds the flag low as a store
   does, so all of these, an abstract command that stores nothing included, can wait for the
   refill of a load, also of a load flushed by a halt; no test measures that wait (reasoned from
-  the MSHR's dirty flag).
+  the MSHR's dirty flag). The cluster's L2 grants a ReadShared Shared or Exclusive only
+  (:doc:`l2`, Transactions), so in ``ib_cluster`` no refill is granted Modified and that wait
+  does not arise there: ``cl_dbgabs_mod`` saw no Modified grant among core 0's read responses,
+  and its register commands answered with the halted loop's refill landing up to the answer's
+  own cycle, without waiting for it (ftl and channel). The coherent interface allows a Modified
+  grant (:doc:`coherence`, Transactions): an L2 that passed dirty data on would bring the wait
+  back (reasoned).
 * D-cache: the completion of a timed-out write with W beats still owed is not exercised by any
   test (``fault_axi_d`` times out B with the W beats accepted): the AXI memory model has no rule
   that holds WREADY low past the timeout (its stalls hold every channel for at most

@@ -247,7 +247,10 @@ Interfaces
        B 300 cycles after the last W, and one to a line not in the D-cache with R 300 cycles
        after AR: BUSY falls, and reads 0, only after the store's B and after the refill's last
        R beat, watched on the data master; the words in memory and read back; also in lock
-       mode, ``TB_LS_TESTS``);
+       mode, ``TB_LS_TESTS``); in the cluster bench ``cl_dbgabs`` (abstract writes to a line
+       Modified in the other core, to a missing line, uncached) and ``cl_dbgabs_mod`` (GPR,
+       CSR, memory write and read commands with a halt-flushed load miss still refilling, the
+       delay swept; each within its bound, the write performed before BUSY reads 0);
        ``dbg_regacc`` (every GPR, x0, CSRs with their effect on the program, missing and
        read-only CSRs, dpc, mcycle and minstret with STOPCOUNT 0 and 1, ERR 1, 5, sticky ERR);
        ``dbg_memacc`` (8, 16, 32 bits with POSTINC to ITCM, DTCM, a dirty D-cache line, AXI

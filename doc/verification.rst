@@ -1286,6 +1286,18 @@ cl_dbgabs       both cores halted in a loop by the bench (ib_cl_dbg_abs) after P
                 core 0's last response beat (or completion) of the write's line, nor before the
                 L2's last R beat for the missing line; core 1's abstract read of each word
                 returns the written value; P more turns after the resume
+cl_dbgabs_mod   core 1 keeps a line Modified by stores in a loop; core 0 loads a word of that
+                line and the next line of a buffer in no cache (memory answering R and B 300
+                cycles late) in a loop; the bench (ib_cl_dbg_absmod) halts core 0 128 times,
+                each right behind a ReadShared of a buffer line, and after a delay swept from 0
+                to 248 cycles in steps of 8 runs a read of x18 and of ``mscratch`` (the model's
+                values), an abstract word write to a line in no cache and a word read of the
+                Modified line (its known word), each kind first in turn; every command ERR 0
+                and BUSY read 0 within its bound (the debug chapter's latency plus the refills
+                owed), the write's line unique and the L2's last R beat before BUSY reads 0;
+                core 1's abstract read of every written word; for every first kind, steps with
+                the refill of the halted loop ending inside the command (its last beat up to the
+                engine's answer); the grants of core 0's read responses reported
 cl_l2lat        each core in turn: a chain over 16 lines of its own block (word 0 the next
                 line's address), the lines cleaned out of the L1 (``cbo.flush``), the chain
                 followed from ITCM (one L2 hit at a time), then again (L1 hits); monitor mode 1
@@ -1393,7 +1405,13 @@ takes per run; pin interrupts 30 per core, E0 to the handler's first record 13.2
 average, at most 17 and 18 cycles (target 20); ``cl_l2ctl`` (ftl): 8 ``L2CNT_AXIRD``, 7
 ``L2CNT_AXIWR``, 7 ``L2CNT_SNOOP``, 13 ``L2CNT_MISS`` and 7 ``L2CNT_VICTWB`` reads within the
 bench's bounds, 4 memory checks after a clean or flush by address; ``cl_haltgrp``: 15 APB
-transfers, core 1 halted 2 and 6 cycles after core 0. ``make test-cluster-coh`` passed on the
+transfers, core 1 halted 2 and 6 cycles after core 0; ``cl_dbgabs_mod``: every one of the 129
+halts of core 0 with a read miss in flight, the halted loop's refill ending inside the first
+command in 4, 6, 32 and 31 of the 32 steps of each first kind (x18 read, ``mscratch`` read, word
+write, word read; the same in both), for the register commands 0 to 39 (ftl) and 1 to 40
+(channel) cycles before the engine's answer; longest BUSY 52, 52, 408 and 280 cycles (ftl), 52,
+51, 612 and 298 (channel) against the bounds 836, 842, 1209 and 861; no Modified grant among
+core 0's 854 and 844 read responses. ``make test-cluster-coh`` passed on the
 source before the FENCE's wait for stores held in an MSHR and with it.
 
 Not checked by the cluster bench: IRIW (it needs four harts); ordering across addresses

@@ -70,6 +70,16 @@ CL_TESTS += cl_dbgabs
 $(eval $(call tb_sw_rules,cl,cl_dbgabs))
 $(eval $(TB_SW_DIR)/cl/cl_dbgabs.elf: $(TB_CASES)/ib_link_cluster.ld)
 
+# Abstract commands of core 0 behind a load miss its halt flushed (ib_cl_dbg_absmod, program
+# cl_dbgabs_mod): core 1 keeps a line Modified, core 0 loads it and fresh lines of slow memory
+# and is halted 128 times right behind a miss; after each halt, with the delay swept, a GPR
+# read, a CSR read, an abstract word write and read, each within its bound, with its value, the
+# write performed before BUSY reads 0; core 1's abstract read of every written word.
+CL_XTESTS += cl_dbgabs_mod
+CL_TESTS += cl_dbgabs_mod
+$(eval $(call tb_sw_rules,cl,cl_dbgabs_mod))
+$(eval $(TB_SW_DIR)/cl/cl_dbgabs_mod.elf: $(TB_CASES)/ib_link_cluster.ld)
+
 # Measured targets and bus errors (tb_cluster's ib_cl_xtest with the measurement monitor
 # ib_cl_perf_mon and the bus error checker ib_cl_err_chk, on the D-side coherent channels of
 # ib_cl_mon_if; the verification chapter, cluster bench): an L1 miss that hits in the L2

@@ -17,7 +17,7 @@
 
 // The measurement monitor and the bus error checker (ib_cl_mon_if): core c's D-side coherent
 // request and response (ib_cluster's l1_req_t and l1_rsp_t nets), the L2's snoop to the core
-// and its answer, the D-side L1's miss pulse and read answer.
+// and its answer, the D-side L1's miss pulse and read answer, the abstract-command answer.
 `define IB_CL_DC_REQ_VALID(c) u_dut.dc_req_valid[c]
 `define IB_CL_DC_REQ_READY(c) u_dut.dc_req_ready[c]
 `define IB_CL_DC_REQ(c) u_dut.dc_req[c]
@@ -29,5 +29,7 @@
 `define IB_CL_SRSP(c) u_dut.srsp[c]
 `define IB_CL_DC_MISS(c) u_dut.g_core[c].u_complex.u_cpu.u_dside.perf_miss_o
 `define IB_CL_DC_RD_ANSWER(c) u_dut.g_core[c].u_complex.u_cpu.u_dside.rd_rsp_valid_o
+// The abstract-command engine's answer (done) of core c (dbg_abs_rsp_o of ib_core_be).
+`define IB_CL_ABS_DONE(c) u_dut.g_core[c].u_complex.u_cpu.u_core.u_be.dbg_abs_rsp_o.done
 
 `endif

@@ -14,6 +14,7 @@ package ib_cl_x_pkg;
   `include "ib_cl_pin_stim.svh"
   `include "ib_cl_dbg_seq.svh"
   `include "ib_cl_dbg_abs.svh"
+  `include "ib_cl_dbg_absmod.svh"
   `include "ib_cl_perf_mon.svh"
   `include "ib_cl_err_chk.svh"
   `include "ib_cl_xtest.svh"

@@ -3,9 +3,9 @@
 // page model (ib_cl_page_chk: register reads, timer and software interrupt inputs, takes and
 // their latency, the event counters against the bench's counts of ib_cl_axi_cnt), the memory
 // attribute checks of ib_cl_axi_cnt, the external pin pulses of ib_cl_pin_stim and the debug
-// sequences of ib_cl_dbg_seq and ib_cl_dbg_abs, each as the program asks for it through its
-// symbols. With cl_take_exp (symbol value: software takes per core in bits 15:0, timer takes
-// per core in bits 31:16), the takes each core made must be those numbers; with
+// sequences of ib_cl_dbg_seq, ib_cl_dbg_abs and ib_cl_dbg_absmod, each as the program asks for
+// it through its symbols. With cl_take_exp (symbol value: software takes per core in bits 15:0,
+// timer takes per core in bits 31:16), the takes each core made must be those numbers; with
 // cl_msip_pingpong the software takes must alternate between the cores, core 1 first. With
 // cl_perf_mode the measurement monitor ib_cl_perf_mon times the program's block and compares
 // each figure with its target; with cl_buserr_loads the bus error checker ib_cl_err_chk answers
@@ -13,13 +13,14 @@
 // access-fault rule.
 class ib_cl_xtest extends ib_cl_test;
 
-  ib_cl_axi_cnt  acnt;
-  ib_cl_page_chk page;
-  ib_cl_pin_stim pins;
-  ib_cl_dbg_seq  dbg;
-  ib_cl_dbg_abs  dabs;
-  ib_cl_perf_mon perf;
-  ib_cl_err_chk  errc;
+  ib_cl_axi_cnt    acnt;
+  ib_cl_page_chk   page;
+  ib_cl_pin_stim   pins;
+  ib_cl_dbg_seq    dbg;
+  ib_cl_dbg_abs    dabs;
+  ib_cl_dbg_absmod dmod;
+  ib_cl_perf_mon   perf;
+  ib_cl_err_chk    errc;
 
   function new(virtual ib_cl_if vif, ib_axi_pkg::ib_axi_vif axi_vifs[$],
                ib_axi_pkg::ib_axi_vif l2_vif, virtual ib_apb_if apb_vif,
@@ -30,6 +31,7 @@ class ib_cl_xtest extends ib_cl_test;
     pins = new(vif);
     dbg  = new(vif, apb_vif);
     dabs = new(vif, apb_vif, mon_vif, l2_vif);
+    dmod = new(vif, apb_vif, mon_vif, l2_vif);
     perf = new(mon_vif, l2_vif, vif);
     errc = new(vif, cfg, l2_vif);
     foreach (chk[c]) chk[c].irq_obs = 1'b1;
@@ -46,6 +48,7 @@ class ib_cl_xtest extends ib_cl_test;
     pins.configure(img);
     dbg.configure(img);
     dabs.configure(img, mem[0]);
+    dmod.configure(img, mem[0]);
     perf.configure(img);
     errc.configure(img, mem[0]);
     // The model accepts an access fault at the accessed address; errc decides whether it was due.
@@ -59,6 +62,7 @@ class ib_cl_xtest extends ib_cl_test;
     fork
       dbg.run();
       dabs.run();
+      dmod.run();
     join_none
   endtask
 
@@ -74,6 +78,7 @@ class ib_cl_xtest extends ib_cl_test;
         pins.record(c, r[s]);
         dbg.record(c, r[s]);
         dabs.record(c, r[s]);
+        dmod.record(c, r[s]);
         errc.record(c, r[s]);
         perf.record(c, r[s]);
       end
@@ -81,6 +86,7 @@ class ib_cl_xtest extends ib_cl_test;
     page.sample();
     perf.sample();
     dabs.sample();
+    dmod.sample();
     errc.sample();
     pins.drive();
     if (acnt.failed) fail(acnt.fail_msg);
@@ -88,6 +94,7 @@ class ib_cl_xtest extends ib_cl_test;
     if (pins.failed) fail(pins.fail_msg);
     if (dbg.failed) fail(dbg.fail_msg);
     if (dabs.failed) fail(dabs.fail_msg);
+    if (dmod.failed) fail(dmod.fail_msg);
     if (perf.failed) fail(perf.fail_msg);
     if (errc.failed) fail(errc.fail_msg);
   endfunction
@@ -101,6 +108,7 @@ class ib_cl_xtest extends ib_cl_test;
     pins.report();
     dbg.report();
     dabs.report();
+    dmod.report();
     perf.report();
     errc.report(chk[0].result[0], chk[0].result[1]);
     if (acnt.nc_size != 0) begin
@@ -131,6 +139,7 @@ class ib_cl_xtest extends ib_cl_test;
     if (pins.failed) fail(pins.fail_msg);
     if (dbg.failed) fail(dbg.fail_msg);
     if (dabs.failed) fail(dabs.fail_msg);
+    if (dmod.failed) fail(dmod.fail_msg);
     if (perf.failed) fail(perf.fail_msg);
     if (errc.failed) fail(errc.fail_msg);
   endfunction

@@ -300,6 +300,7 @@ module tb_cluster;
     assign mon_if.rsp_id[c]     = 4'(`IB_CL_DC_RSP(c).id);
     assign mon_if.rsp_last[c]   = `IB_CL_DC_RSP(c).last;
     assign mon_if.rsp_resp[c]   = 2'(`IB_CL_DC_RSP(c).resp);
+    assign mon_if.rsp_grant[c]  = 2'(`IB_CL_DC_RSP(c).grant);
     assign mon_if.snp_valid[c]  = `IB_CL_SNP_VALID[c];
     assign mon_if.snp_ready[c]  = `IB_CL_SNP_READY[c];
     assign mon_if.snp_line[c]   = `IB_CL_SNP(c).line;
@@ -308,6 +309,7 @@ module tb_cluster;
     assign mon_if.srsp_data[c]  = `IB_CL_SRSP(c).data_valid;
     assign mon_if.miss[c]       = `IB_CL_DC_MISS(c);
     assign mon_if.rd_answer[c]  = `IB_CL_DC_RD_ANSWER(c);
+    assign mon_if.abs_done[c]   = `IB_CL_ABS_DONE(c);
   end
 
   // Power-up: the L2's deferred assertions are not gated by reset and would judge the random
