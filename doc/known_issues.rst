@@ -139,8 +139,15 @@ Failing tests and missed targets
   placement (above), -87.1 ps after the layout's floorplan; its layout reached the timing repair after clock tree
   synthesis at -252.6 ps on 3,233 endpoints (the flop tags' read registers behind the
   speculative valid) and was not routed by the end of this work (-520.8 ps at the same stage on
-  the first attempt's RTL). Meeting them needs the region decode of the base register moved to
-  IS or registered with the operand, and the flop tags read at two addresses with the core's
+  the first attempt's RTL). The present ``ib_lsu`` takes the base register's window hit and
+  the EX advance as the last gate of its request valids (``make synth-unit IB_UNIT=ib_lsu
+  IB_CFG=channel``: the TCM valids +157.4 ps, worst +2.0 ps, no failing endpoint; chapter
+  "Implementation"); it has not been laid out. Its endpoints below +120 ps before placement:
+  ``dc_row_addr_o`` +64.7 ps, ``dc_valid_o`` +87.9 ps (its entry leaves 141 ps after
+  ``ex_adv_i``), ``wb_result_o``, ``dcs_req_o``, ``dev_req_o``, ``perf_dev_wait_o``,
+  ``perf_sb_full_o`` and ``me_stall_o`` +13 to +28 ps; in ftl ``dcs_req_o`` and ``dev_req_o``
+  (-75.7 ps, ``data_priv_i``), ``dc_deny_o`` and ``perf_dev_wait_o`` (-61.9, -60.3 ps,
+  ``me_trig_i``) fail. ``ib_dcache`` needs the flop tags read at two addresses with the core's
   selected after the read multiplexer (the ``ib_ram_sp`` wrapper takes one address).
 * ``ib_ex_stage`` (``make pnr-ib_ex_stage``, RTL of 0532bd0, unchanged since): -29.4 ps setup
   at WC after global routing on 37 endpoints (the load/store trigger results registered beside
@@ -346,7 +353,8 @@ Weaknesses
   TCM's bank select in front of the RAM address pins and the requester's grant use (-24.5 ps in
   ``ib_tcm_ctrl``, -624.5 ps in ``ib_fetch``; ``ib_axi_slave`` and ``ib_lsu`` now meet their
   grants); the EX base register's region decode into the LSU's TCM request valids (-80.4 ps in
-  ``ib_lsu`` after the layout's floorplan, -88.8 ps routed); the same EX request's speculative valid into
+  ``ib_lsu`` after the layout's floorplan, -88.8 ps routed, on the source before the window
+  hits of the present one, which has not been laid out); the same EX request's speculative valid into
   the D-cache's flop tags and line state (-80.2 ps in ``ib_dcache``). The LSU's ME stall now
   meets its entry behind the D-cache's answer (a late select, the answer due at 45 %). The EX
   address chain (WB result, forwarding, address add, TCM or D-cache request and grant) is

@@ -18,6 +18,12 @@ file                       content
                            functions, reservation granule size
 ``ib_lsu_agu.sv``          EX: address adder, region decode of the base and of the address,
                            alignment check, exception and ME action (combinational)
+``ib_lsu_add.sv``          the address adders: a Kogge-Stone carry tree with kept levels, one
+                           module per instance in synthesis (address, request ports, D-cache row)
+``ib_lsu_eq.sv``           equality compare as a balanced tree of four-input ANDs with kept levels
+                           (the base register's window hits, the DMA write's granule compare)
+``ib_lsu_late_or.sv``      ``base | (sel & term)`` with the late ``sel`` in the last gate, kept as
+                           a module of its own in synthesis (the request valids)
 ``ib_store_buffer.sv``     store buffer: entries, commit, flush, in-order drain, forwarding lookup
 ``ib_lsu_seq.sv``          ME sequencer: device access, AMO and SC sequences
 ``ib_amo_alu.sv``          AMO operation (combinational)
@@ -92,7 +98,10 @@ Two decodes with ``ib_pkg::ib_region`` of the configuration:
 
 * *base region* = ``ib_region(Cfg, ex_rs1_i)``, decoded from the base register in parallel with
   the adder. It alone selects the read port in EX (ITCM, DTCM or D-cache), so the request valid
-  does not wait for the adder's carry chain.
+  does not wait for the adder's carry chain. The request valids take it as the base register's
+  hit in the ITCM, DTCM or AXI-memory window alone (``ib_lsu_eq`` on the bits above the window
+  size): with the windows apart from each other and from the other regions (an elaboration
+  check of ``ib_lsu_agu``), a window hit is the base region in ``ib_region``'s priority order.
 * *address region* = ``ib_region(Cfg, addr)``, decoded from the adder output. It is used only
   for values registered into ME: the exception, the ME action, the region of the ME register and
   the "read is usable" flag.
@@ -700,7 +709,21 @@ Timing
 ------
 
 * ``ex_rs1_i`` (forwarded) -> adder -> 2:1 multiplexer -> TCM/D-cache RAM address. The request
-  valid comes from the base-region decode of ``ex_rs1_i``, in parallel with the adder.
+  valid comes from the base-region decode of ``ex_rs1_i``, in parallel with the adder. Synthesis
+  does not know the late arrival of ``ex_rs1_i`` (logic optimization sees every input at the
+  clock edge) and maps what it takes for off the critical path as area-saving chains; the RTL
+  therefore fixes the structure of these paths: the adders (``ib_lsu_add``: the address of the
+  decode and the ME register, a copy for the request ports' multiplexers and the narrow add of
+  the D-cache row, each a module of its own with its own loads) are carry trees with kept levels,
+  the window hits balanced compares with kept levels (``ib_lsu_eq``), and each request valid
+  (``itcm_valid_o``, ``dtcm_valid_o``, ``dc_spec_o``) is ``ib_lsu_late_or``: the valid without an
+  EX read, or the window hit and the EX read's term. The term is a table of four entries from
+  registers and the uop (kept nets), one for each value of ``ex_rs1_i[1:0]`` (the misalignment
+  that the offset's low bits give with it), selected by those two bits; so neither the sum nor
+  the region encoding is on the path of a valid. ``dc_valid_o`` takes ``ex_adv_i`` the same way
+  (the term behind the AXI-memory hit). ``dcs_valid_o`` takes the DMA write's hit of the
+  reservation (the DMA address compare, ``ib_lsu_eq``) as its last gate. Figures: chapter
+  "Implementation", unit constraints.
 * adder -> address-region decode, alignment, exception, ME action -> ME register (the adder and a
   few gates).
 * TCM response (RAM, SECDED correction) -> half select -> forwarding multiplexer -> WB register.

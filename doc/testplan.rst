@@ -365,6 +365,18 @@ Units
        event at the fault collector's input, and STATUS and the event counters read 0 by the
        program; the planted words still uncorrectable at the end
      - run
+   * - Loads and stores whose base register and address lie in different regions, both offset
+       signs: into the DTCM from unmapped bases below and above it, into the ITCM from an
+       unmapped base above it and from the top of AXI memory (wrapping to 0), into AXI memory
+       from an ITCM base and from an AXI-device base, into a core-local register from an
+       unmapped base; access faults from a core-local base and a DTCM base into unmapped space,
+       misaligned accesses into the DTCM from an unmapped base (LSU chapter, region decode)
+     - ``prog:region_cross`` (program ``region_cross``, window sizes of the configuration; not
+       compared with Spike)
+     - model scoreboard; the program's checks of every loaded value against a load with a base
+       in the address's region or the stored value, of each trap's mcause and mtval and of the
+       trap count
+     - run
    * - Core-local register block: access faults of U-mode accesses, addresses not word
        aligned, pages without a unit, offsets past the timer page's and the interrupt
        controller's tables

@@ -159,9 +159,11 @@ TB_AXI_TESTS ?= axi-prog:c_mix axi-prog:ftl_kernel axi-prog:fetch_dbl axi-ftl_ip
 # core-local block are not Spike's), pmp_mprv (MPRV acts only with mnstatus.NMIE set, and Spike
 # has no Smrnmi), csr_b2b (the Smrnmi CSRs and the core-local software interrupt), local_faults
 # (the core-local register block's access faults), dc_en_drain (mcachectl and DC_BASE, which
-# Spike's memory map does not hold) and the programs of TB_CLASS_PROGS (DMA and bus timing).
+# Spike's memory map does not hold), region_cross (a core-local register and AXI memory at
+# 0x8000_0000 and 0xFFFF_FFFC, which Spike's memory map does not hold) and the programs of
+# TB_CLASS_PROGS (DMA and bus timing).
 TB_SPIKE_PROGS ?= $(filter-out impl_faults periph irq_nest irq_fault pmp_mprv csr_b2b local_faults \
-                    dc_en_drain \
+                    dc_en_drain region_cross \
                     $(TB_CLASS_PROGS) fp_%,$(TB_PROGS))
 # FP programs compared with Spike with F in its ISA string (ftl traces; fp_tput measures time,
 # fp_dbgreg needs the debugger).

@@ -108,18 +108,18 @@ set ib_port_budget {
   ib_axi_slave   dtcm_req_o      out 0.55 {with dtcm_valid_o}
   ib_tcm_ctrl    axi_valid_i     in  0.55 {from ib_axi_slave itcm/dtcm_valid_o}
   ib_tcm_ctrl    axi_req_i       in  0.55 {from ib_axi_slave itcm/dtcm_req_o}
-  ib_lsu         dtcm_valid_o    out 0.74 {EX TCM request: address add and region decode of the
-                                           forwarded base register (ex_rs1_i, 437 ps after it)}
-  ib_lsu         dtcm_req_o      out 0.81 {with dtcm_valid_o (607 ps after ex_rs1_i)}
-  ib_lsu         itcm_valid_o    out 0.74 {the same to the ITCM's data port (428 ps after ex_rs1_i)}
-  ib_lsu         itcm_req_o      out 0.81 {with itcm_valid_o (591 ps after ex_rs1_i)}
-  ib_lsu         dc_valid_o      out 0.79 {EX D-cache read with the EX advance (ex_adv_i at 73 %,
-                                           111 ps after it), or the ME read}
-  ib_lsu         dc_spec_o       out 0.75 {the same without the EX advance: base register's region
-                                           decode (443 ps after ex_rs1_i), me_stall_o}
-  ib_lsu         dc_row_addr_o   out 0.74 {set and row: narrow add of the low bits (422 ps after
+  ib_lsu         dtcm_valid_o    out 0.74 {EX TCM request: the forwarded base register's window
+                                           hit in the last gate (ex_rs1_i, 286 ps after it)}
+  ib_lsu         dtcm_req_o      out 0.81 {with dtcm_valid_o: address add (486 ps after ex_rs1_i)}
+  ib_lsu         itcm_valid_o    out 0.74 {the same to the ITCM's data port (290 ps after ex_rs1_i)}
+  ib_lsu         itcm_req_o      out 0.81 {with itcm_valid_o (455 ps after ex_rs1_i)}
+  ib_lsu         dc_valid_o      out 0.79 {EX D-cache read with the EX advance in the last gate
+                                           (ex_adv_i at 73 %, 53 ps after it), or the ME read}
+  ib_lsu         dc_spec_o       out 0.75 {the same without the EX advance: the base register's
+                                           window hit (291 ps after ex_rs1_i), me_stall_o}
+  ib_lsu         dc_row_addr_o   out 0.74 {set and row: narrow add of the low bits (382 ps after
                                            ex_rs1_i), ME address select}
-  ib_lsu         dc_req_o        out 0.81 {with dc_valid_o (606 ps after ex_rs1_i)}
+  ib_lsu         dc_req_o        out 0.81 {with dc_valid_o (455 ps after ex_rs1_i)}
   ib_dcache      rd_valid_i      in  0.79 {from ib_lsu dc_valid_o: L1 registers and grant only}
   ib_dcache      rd_spec_i       in  0.75 {from ib_lsu dc_spec_o: array reads}
   ib_dcache      rd_row_addr_i   in  0.74 {from ib_lsu dc_row_addr_o: RAM address}
@@ -131,7 +131,7 @@ set ib_port_budget {
   ib_dcache      rd_live_i       in  0.36 {from ib_lsu dc_live_o}
   ib_dcache      rd_oldest_i     in  0.38 {from ib_lsu dc_oldest_o}
   ib_lsu         dcs_valid_o     out 0.48 {D-cache sequence request, held by a DMA write to its
-                                           word (dma_wr_i, 418 ps after it)}
+                                           granule (dma_wr_i, the compare in the last gate)}
   ib_lsu         dcs_req_o       out 0.34 {with dcs_valid_o (84 ps after data_priv_i)}
   ib_dcache      dcs_valid_i     in  0.48 {from ib_lsu dcs_valid_o}
   ib_dcache      dcs_req_i       in  0.34 {from ib_lsu dcs_req_o}

@@ -162,8 +162,13 @@ module ib_lsu
   dc_row_addr_t        ex_dc_row_addr;  // the EX address's D-cache set and row (narrow add)
 
   logic         [31:0] ex_addr;
+  logic         [31:0] ex_req_addr;  // the same from the request ports' own adder
   ib_region_e          ex_base_region;
+  logic                ex_base_itcm;  // the base register in the ITCM window
+  logic                ex_base_dtcm;  // ... in the DTCM window
+  logic                ex_base_axim;  // ... in the AXI memory window
   logic                ex_read;  // a load or LR without an earlier exception in EX
+  logic         [ 3:0] ex_rd_ok;  // ... without the LR's ITCM term, per value of rs1[1:0]
   logic                ex_lr;  // ... an LR
   logic                ex_rd_usable;
   logic                ex_load;
@@ -192,9 +197,14 @@ module ib_lsu
       .data_priv_i     (data_priv_i),
       .pmp_entry_i     (pmp_entry_i),
       .ex_addr_o       (ex_addr),
+      .ex_req_addr_o   (ex_req_addr),
       .ex_dc_row_addr_o(ex_dc_row_addr),
       .ex_base_region_o(ex_base_region),
+      .ex_base_itcm_o  (ex_base_itcm),
+      .ex_base_dtcm_o  (ex_base_dtcm),
+      .ex_base_axim_o  (ex_base_axim),
       .ex_read_o       (ex_read),
+      .ex_rd_ok_o      (ex_rd_ok),
       .ex_lr_o         (ex_lr),
       .ex_rd_usable_o  (ex_rd_usable),
       .ex_load_o       (ex_load),
@@ -279,6 +289,8 @@ module ib_lsu
   logic                 seq_sc_clear;
   logic                 seq_dev_wait;
   logic                 resv_sc_ok;
+  logic                 resv_sc_ok_early;  // ... without this cycle's DMA write
+  logic                 resv_sc_dma;  // this cycle's DMA write hits the reservation
   logic                 resv_sc_ok_tcm;  // SC check without the D-cache eviction (DTCM SCs)
   logic                 resv_set;
   logic                 resv_set_ok;
@@ -376,6 +388,8 @@ module ib_lsu
       .dma_tag_i     (dma_wr_i.addr[31-:ResvTagW]),
       .sc_tag_i      (me_q.addr[31-:ResvTagW]),
       .sc_ok_o       (resv_sc_ok),
+      .sc_ok_early_o (resv_sc_ok_early),
+      .sc_dma_o      (resv_sc_dma),
       .sc_ok_tcm_o   (resv_sc_ok_tcm),
       .me_tag_i      (me_q.addr[31-:ResvTagW]),
       .me_dma_hit_o  (resv_me_dma_hit),
@@ -405,6 +419,8 @@ module ib_lsu
       .amo_op_i     (me_q.amo_op),
       .src_i        (me_q.wdata),
       .sc_ok_i      (resv_sc_ok),
+      .sc_ok_early_i(resv_sc_ok_early),
+      .sc_dma_i     (resv_sc_dma),
       .dcs_valid_o  (dcs_valid_o),
       .dcs_req_o    (dcs_req_o),
       .dcs_gnt_i    (dcs_gnt_i),
@@ -507,7 +523,13 @@ module ib_lsu
       .ex_read_i       (ex_read),
       .ex_lr_i         (ex_lr),
       .ex_addr_i       (ex_addr),
+      .ex_req_addr_i   (ex_req_addr),
       .ex_base_region_i(ex_base_region),
+      .ex_rd_ok_i      (ex_rd_ok),
+      .ex_base_lo_i    (ex_rs1_i[1:0]),
+      .ex_base_itcm_i  (ex_base_itcm),
+      .ex_base_dtcm_i  (ex_base_dtcm),
+      .ex_base_axim_i  (ex_base_axim),
       .ex_rd_usable_i  (ex_rd_usable),
       .ex_adv_i        (ex_adv_i),
       .flush_i         (flush_i),
@@ -573,21 +595,31 @@ module ib_lsu
   logic dc_me_own;  // ME owns the D-cache read port (the select of ib_lsu_port)
 
   assign dc_me_own = me_rd_need && (me_q.region == REGION_AXIMEM);
-  assign dc_spec_o = dc_room && !flush_i
-                  && ((ex_read && (ex_base_region == REGION_AXIMEM) && !dc_me_own && !me_stall_o)
-                      || (dc_me_own && me_valid_i));
+  // The base register's AXI memory hit (late) enables the EX term in the last gate (in that
+  // window ex_read is the selected entry of ex_rd_ok): a table of early entries per value of the base register's two
+  // low bits (the misalignment), selected by those bits (kept nets, as in ib_lsu_port).
+  (* keep *) logic [3:0] dc_spec_tbl;  // the EX term per value of the base's two low bits
+
+  assign dc_spec_tbl = ex_rd_ok & {4{dc_room && !flush_i && !dc_me_own && !me_stall_o}};
+
+  ib_lsu_late_or u_dc_spec_or (
+      .sel_i (ex_base_axim),
+      .term_i(dc_spec_tbl[ex_rs1_i[1:0]]),
+      .base_i(dc_room && !flush_i && dc_me_own && me_valid_i),
+      .out_o (dc_spec_o)
+  );
   assign dc_row_addr_o = dc_me_own ? me_q.addr[3+:$bits(dc_row_addr_t)] : ex_dc_row_addr;
 
   // The D-cache looks a read up in the cycle after its grant, while its uop is in ME (a uop
   // leaves ME only with its answer or by a flush): a PMP-denied read in ME denies the lookup. A
   // read of an older uop that left ME (its answer is dropped) may be denied as well.
-  assign dc_deny_o = me_vld_q && me_read && me_pmp_fault;
-  assign me_leave = me_adv_i || flush_i;
+  assign dc_deny_o     = me_vld_q && me_read && me_pmp_fault;
+  assign me_leave      = me_adv_i || flush_i;
   // A read that no live uop waits for (wrong path, flushed, dropped) takes no error action in the
   // cache and no uncached bus read; a live one reads AXI memory uncached only when oldest, so that
   // no branch can kill it after the bus read.
-  assign dc_live_o = me_live && dc_next_mine;
-  assign dc_oldest_o = dc_live_o && me_oldest_i;
+  assign dc_live_o     = me_live && dc_next_mine;
+  assign dc_oldest_o   = dc_live_o && me_oldest_i;
 
   ib_lsu_ld #(
       .Cfg      (Cfg),
@@ -769,6 +801,11 @@ module ib_lsu
   // The D-cache's speculative read valid covers its read valid.
   a_dc_spec :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dc_valid_o |-> dc_spec_o);
+  a_dc_spec_req :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    dc_spec_o == (dc_room && !flush_i
+                  && ((ex_read && (ex_base_region == REGION_AXIMEM) && !dc_me_own && !me_stall_o)
+                      || (dc_me_own && me_valid_i))));
   a_ex_adv_no_stall :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     ex_valid_i && ex_adv_i && !flush_i |-> !me_stall_o);

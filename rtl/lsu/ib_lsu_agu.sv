@@ -2,8 +2,9 @@
 // Function: effective address rs1 + imm (one adder), and beside it the D-cache row address (set
 //   index and row) from a narrow add of the low bits only (ahead of the full sum, for the
 //   D-cache RAM address); region of the base register (selects the read port in EX, in parallel
-//   with the adder); region of the address, alignment check, exception cause and ME action
-//   (registered by the caller into ME).
+//   with the adder), and for the request valids the base register's hits in the ITCM, DTCM and
+//   AXI memory windows alone (balanced trees, ib_lsu_eq); region of the address, alignment
+//   check, exception cause and ME action (registered by the caller into ME).
 // Latency: combinational.
 // Handshakes: none (combinational).
 module ib_lsu_agu
@@ -22,8 +23,12 @@ module ib_lsu_agu
     input  logic          [31:0] rs1_i,
     // Address and its decode
     output logic          [31:0] addr_o,
+    output logic          [31:0] req_addr_o,     // the same from an adder of its own (requests)
     output dc_row_addr_t         dc_row_addr_o,  // addr_o bits from 3 to the set index
     output ib_region_e           base_region_o,  // region of rs1: read port choice in EX
+    output logic                 base_itcm_o,    // rs1 in the ITCM (base_region_o ITCM)
+    output logic                 base_dtcm_o,    // ... in the DTCM
+    output logic                 base_axim_o,    // ... in AXI memory
     output ib_region_e           region_o,       // region of the address
     output ib_mem_size_e         size_o,         // access size (word for LR, SC, AMO)
     output logic          [ 3:0] lanes_o,        // byte lanes in the 32-bit word
@@ -45,6 +50,33 @@ module ib_lsu_agu
     $error("ib_lsu_agu: TCM bases must be aligned to their sizes");
   end
 
+  // The windows do not overlap, so the hit of one window alone is its region in ib_region's
+  // priority order (base_itcm_o, base_dtcm_o and base_axim_o stand for base_region_o).
+  function automatic logic ib_overlap(logic [31:0] base_a, int unsigned log2_a, logic [31:0] base_b,
+                                      int unsigned log2_b);
+    int unsigned log2_max = (log2_a > log2_b) ? log2_a : log2_b;
+    return ib_in_pow2(base_a, base_b, log2_max);
+  endfunction
+
+  localparam int unsigned ItcmLog2 = $clog2(Cfg.ItcmBytes);
+  localparam int unsigned DtcmLog2 = $clog2(Cfg.DtcmBytes);
+
+  if (ib_overlap(
+          Cfg.ItcmBase, ItcmLog2, Cfg.DtcmBase, DtcmLog2
+      ) || ib_overlap(
+          Cfg.AxiMemBase, IbAxiMemSizeLog2, Cfg.ItcmBase, ItcmLog2
+      ) || ib_overlap(
+          Cfg.AxiMemBase, IbAxiMemSizeLog2, Cfg.DtcmBase, DtcmLog2
+      ) || ib_overlap(
+          Cfg.AxiMemBase, IbAxiMemSizeLog2, Cfg.LocalBase, IbLocalSizeLog2
+      ) || ib_overlap(
+          Cfg.AxiMemBase, IbAxiMemSizeLog2, Cfg.PeriphBase, IbPeriphSizeLog2
+      ) || ib_overlap(
+          Cfg.AxiMemBase, IbAxiMemSizeLog2, Cfg.AxiDevBase, IbAxiDevSizeLog2
+      )) begin : g_chk_overlap
+    $error("ib_lsu_agu: the TCM and AXI memory windows must not overlap another region");
+  end
+
   // The D-cache row address: address bits from the 64-bit row (bit 3) to the set index.
   localparam int unsigned DcRowLsb = 3;
   localparam int unsigned DcLowW = DcRowLsb + $bits(dc_row_addr_t);
@@ -54,18 +86,66 @@ module ib_lsu_agu
   logic is_mem_region;
   logic is_atomic_region;
 
-  assign addr_o = rs1_i + imm_i;
+  // The address add: a carry tree whose levels synthesis keeps (ib_lsu_add).
+  ib_lsu_add #(
+      .W(32)
+  ) u_add (
+      .a_i  (rs1_i),
+      .b_i  (imm_i),
+      .sum_o(addr_o)
+  );
 
   // The same sum of the low bits alone: its carry chain ends at the set index, so the D-cache
   // RAM address does not wait for the full adder. The byte offset in the row only carries.
   logic [DcLowW-1:0] low_sum;
   logic              unused_low_sum;
 
-  assign low_sum        = rs1_i[DcLowW-1:0] + imm_i[DcLowW-1:0];
+  // A copy of the add for the request addresses alone (their loads only: the multiplexers in
+  // front of the TCM and D-cache request ports).
+  ib_lsu_add #(
+      .W(32)
+  ) u_add_req (
+      .a_i  (rs1_i),
+      .b_i  (imm_i),
+      .sum_o(req_addr_o)
+  );
+
+  ib_lsu_add #(
+      .W(DcLowW)
+  ) u_add_low (
+      .a_i  (rs1_i[DcLowW-1:0]),
+      .b_i  (imm_i[DcLowW-1:0]),
+      .sum_o(low_sum)
+  );
+
   assign dc_row_addr_o  = low_sum[DcLowW-1:DcRowLsb];
   assign unused_low_sum = ^low_sum[DcRowLsb-1:0];
   assign base_region_o  = ib_region(Cfg, rs1_i);
-  assign region_o       = ib_region(Cfg, addr_o);
+
+  ib_lsu_eq #(
+      .W(32 - ItcmLog2)
+  ) u_hit_itcm (
+      .a_i (rs1_i[31:ItcmLog2]),
+      .b_i (Cfg.ItcmBase[31:ItcmLog2]),
+      .eq_o(base_itcm_o)
+  );
+
+  ib_lsu_eq #(
+      .W(32 - DtcmLog2)
+  ) u_hit_dtcm (
+      .a_i (rs1_i[31:DtcmLog2]),
+      .b_i (Cfg.DtcmBase[31:DtcmLog2]),
+      .eq_o(base_dtcm_o)
+  );
+
+  ib_lsu_eq #(
+      .W(32 - IbAxiMemSizeLog2)
+  ) u_hit_axim (
+      .a_i (rs1_i[31:IbAxiMemSizeLog2]),
+      .b_i (Cfg.AxiMemBase[31:IbAxiMemSizeLog2]),
+      .eq_o(base_axim_o)
+  );
+  assign region_o = ib_region(Cfg, addr_o);
 
   // LR, SC and AMOs are word accesses (RV32A has only the .W forms).
   always_comb begin
@@ -181,6 +261,14 @@ module ib_lsu_agu
       a_action_mapped :
       assert (!access || (region_o != REGION_NONE))
       else $error("ib_lsu_agu: access to an unmapped address");
+      a_base_hits :
+      assert ((base_itcm_o == (base_region_o == REGION_ITCM))
+              && (base_dtcm_o == (base_region_o == REGION_DTCM))
+              && (base_axim_o == (base_region_o == REGION_AXIMEM)))
+      else $error("ib_lsu_agu: window hits differ from the base region %0d", base_region_o);
+      a_req_addr :
+      assert (req_addr_o == addr_o)
+      else $error("ib_lsu_agu: request address differs from the address");
       a_row_addr :
       assert (dc_row_addr_o == addr_o[DcLowW-1:DcRowLsb])
       else $error("ib_lsu_agu: D-cache row address differs from the address");

@@ -32,6 +32,10 @@ module ib_lsu_dcseq
     input  ib_amo_op_e        amo_op_i,
     input  logic       [31:0] src_i,          // rs2: AMO operand, SC data
     input  logic              sc_ok_i,        // reservation check of the SC
+    // ... the same without this cycle's DMA write (registered terms), and that write hits the
+    // reservation's granule (late: the DMA address compare)
+    input  logic              sc_ok_early_i,
+    input  logic              sc_dma_i,
     // Sequenced port of the D-cache
     output logic              dcs_valid_o,
     output dcs_req_t          dcs_req_o,
@@ -96,8 +100,17 @@ module ib_lsu_dcseq
   assign gnt      = req && dcs_gnt_i;
   assign again    = dcs_done_i && dcs_rsp_i.again;
 
+  // The request valid with the DMA write's hit (late) as its last gate (ib_lsu_late_or, kept
+  // apart in synthesis): req, formed as the start of an operation other than an SC or the
+  // request held in DQ_REQ, or the start of an SC whose reservation holds without that write.
+  ib_lsu_late_or u_valid_or (
+      .sel_i (!sc_dma_i),
+      .term_i(start && (op == DCS_SC) && sc_ok_early_i),
+      .base_i((start && (op != DCS_SC)) || ((state_q == DQ_REQ) && oldest_i && !flush_i)),
+      .out_o (dcs_valid_o)
+  );
+
   always_comb begin
-    dcs_valid_o      = req;
     dcs_req_o        = '0;
     dcs_req_o.op     = op;
     dcs_req_o.addr   = addr_i;
@@ -197,6 +210,10 @@ module ib_lsu_dcseq
   // No request is presented in a cycle in which commit may take an interrupt before the uop.
   a_req_noint :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dcs_valid_o |-> oldest_i);
+  // The valid equals the request; the SC check equals its parts.
+  a_valid_req :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (dcs_valid_o == req) && (sc_ok_i == (sc_ok_early_i && !sc_dma_i)));
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

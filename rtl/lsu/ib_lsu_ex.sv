@@ -41,9 +41,15 @@ module ib_lsu_ex
     // EX's first gates), the read is usable in ME,
     // the ME register is loaded in this cycle
     output logic          [    31:0] ex_addr_o,
+    output logic          [    31:0] ex_req_addr_o,     // the same for the request ports
     output dc_row_addr_t             ex_dc_row_addr_o,  // its D-cache set and row (narrow add)
     output ib_region_e               ex_base_region_o,
+    output logic                     ex_base_itcm_o,    // the base register in the ITCM window
+    output logic                     ex_base_dtcm_o,    // ... in the DTCM window
+    output logic                     ex_base_axim_o,    // ... in the AXI memory window
     output logic                     ex_read_o,
+    // ex_read_o without the LR's ITCM term, for each value of rs1[1:0]
+    output logic          [     3:0] ex_rd_ok_o,
     output logic                     ex_lr_o,           // ... an LR
     output logic                     ex_rd_usable_o,
     output logic                     ex_load_o,
@@ -59,6 +65,7 @@ module ib_lsu_ex
   // ---------------------------------------------------------------------------------------------
   logic          [31:0] ex_addr;
   ib_region_e           ex_base_region;
+  logic                 ex_base_itcm;
   ib_region_e           ex_region;
   ib_mem_size_e         ex_size;
   logic          [ 3:0] ex_lanes;
@@ -78,8 +85,12 @@ module ib_lsu_ex
       .imm_i        (ex_uop_i.imm),
       .rs1_i        (ex_rs1_i),
       .addr_o       (ex_addr),
+      .req_addr_o   (ex_req_addr_o),
       .dc_row_addr_o(ex_dc_row_addr_o),
       .base_region_o(ex_base_region),
+      .base_itcm_o  (ex_base_itcm),
+      .base_dtcm_o  (ex_base_dtcm_o),
+      .base_axim_o  (ex_base_axim_o),
       .region_o     (ex_region),
       .size_o       (ex_size),
       .lanes_o      (ex_lanes),
@@ -111,24 +122,37 @@ module ib_lsu_ex
   // the two low address bits, a two-bit sum) or an LR with its base (its address: LR has no
   // offset) in the ITCM. Its read could not be used, and an ECC error of the word it read would be
   // reported for an access the program does not make. Reads whose address leaves the base's TCM
-  // (known only from the adder's carry) are made and dropped by the TCM controller.
-  logic ex_early_exc;
+  // (known only from the adder's carry) are made and dropped by the TCM controller. The
+  // misalignment comes from a table over the four values of the base register's two low bits
+  // (each entry from the uop and its offset, early; kept nets, a cut point in synthesis),
+  // selected by those bits, not from the sum: ex_rd_ok_o, the read without the LR's ITCM term
+  // per value, which the request valids select themselves behind the base register's window
+  // hit (ib_lsu_port).
+  logic       ex_rd_any;
+  logic       ex_rd_op;  // a load or LR without an earlier exception
+  (* keep *)logic [3:0] ex_rd_ok;  // ... not misaligned, for each value of rs1[1:0]
 
-  assign ex_early_exc = ib_lsu_misaligned(
-      ex_size, ex_addr[1:0]
-  ) || ((ex_uop_i.mem_op == MEM_LR) && (ex_base_region == REGION_ITCM));
+  assign ex_rd_op = ex_valid_i && !ex_uop_i.exc
+                 && ((ex_uop_i.mem_op == MEM_LOAD) || (ex_uop_i.mem_op == MEM_LR));
 
-  assign ex_addr_o = ex_addr;
+  for (genvar k = 0; k < 4; k++) begin : g_rd_ok
+    assign ex_rd_ok[k] = ex_rd_op && !ib_lsu_misaligned(ex_size, 2'(k) + ex_uop_i.imm[1:0]);
+  end
+
+  assign ex_rd_any        = ex_rd_ok[ex_rs1_i[1:0]];
+
+  assign ex_addr_o        = ex_addr;
   assign ex_base_region_o = ex_base_region;
-  assign ex_read_o = ex_valid_i && !ex_uop_i.exc && !ex_early_exc
-                  && ((ex_uop_i.mem_op == MEM_LOAD) || (ex_uop_i.mem_op == MEM_LR));
-  assign ex_lr_o = (ex_uop_i.mem_op == MEM_LR);
+  assign ex_base_itcm_o   = ex_base_itcm;
+  assign ex_rd_ok_o       = ex_rd_ok;
+  assign ex_read_o        = ex_rd_any && !((ex_uop_i.mem_op == MEM_LR) && ex_base_itcm);
+  assign ex_lr_o          = (ex_uop_i.mem_op == MEM_LR);
   // The read is usable in ME when the address stayed in the base region and has no exception.
-  assign ex_rd_usable_o = (ex_region == ex_base_region) && !ex_exc;
+  assign ex_rd_usable_o   = (ex_region == ex_base_region) && !ex_exc;
 
   // The ME register is loaded when EX advances with a valid memory uop.
-  assign ex_load = ex_valid_i && ex_adv_i && !flush_i;
-  assign ex_load_o = ex_load;
+  assign ex_load          = ex_valid_i && ex_adv_i && !flush_i;
+  assign ex_load_o        = ex_load;
 
   // PMP match vector of the address (one comparator level behind the adder) and the per-entry
   // grants (from the entries, the effective privilege and the access type: registered state
@@ -251,6 +275,12 @@ module ib_lsu_ex
   a_me_vld_after_load :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !me_vld_q && !ex_load |=> !me_vld_q);
   // No PMP fault for a uop that carries an exception from an earlier stage.
+  // The read flag from the table equals the one from the sum's low bits.
+  a_rd_any :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ex_rd_any == (ex_rd_op && !ib_lsu_misaligned(
+      ex_size, ex_addr[1:0]
+  )));
   a_pmp_only_checked :
   assert property (@(posedge clk_i) disable iff (!rst_ni) me_pmp_fault_o |-> me_pmp_chk_q);
   /* verilator lint_on SYNCASYNCNET */

@@ -25,7 +25,15 @@ module ib_lsu_port
     input  logic                       ex_read_i,
     input  logic                       ex_lr_i,           // the EX read is an LR
     input  logic       [         31:0] ex_addr_i,
+    input  logic       [         31:0] ex_req_addr_i,     // the same for the request addresses
     input  ib_region_e                 ex_base_region_i,
+    // ex_read_i without the LR's ITCM term for each value of the base register's two low bits
+    // (early), and those bits (late)
+    input  logic       [          3:0] ex_rd_ok_i,
+    input  logic       [          1:0] ex_base_lo_i,
+    input  logic                       ex_base_itcm_i,    // base register in the ITCM (late)
+    input  logic                       ex_base_dtcm_i,    // ... in the DTCM (late)
+    input  logic                       ex_base_axim_i,    // ... in AXI memory (late)
     input  logic                       ex_rd_usable_i,
     input  logic                       ex_adv_i,
     input  logic                       flush_i,
@@ -161,42 +169,59 @@ module ib_lsu_port
   assign ex_dc_req   = ex_go && ex_adv_i && (ex_base_region_i == REGION_AXIMEM) && !me_own_dc
                     && dc_room_i;
 
-  // The TCM request valids: the EX read's port (ex_go and the base region, from the forwarded
-  // base register, late) selects between the valid with and without an EX read, both from
-  // registered terms, in the last gate (ib_late_mux, kept apart in synthesis).
-  logic ex_itcm_sel;  // the EX read is on the ITCM port
-  logic ex_dtcm_sel;  // ... on the DTCM port
-  logic itcm_me_valid;  // the ITCM valid without an EX read
-  logic dtcm_me_valid;  // the DTCM valid without an EX read
+  // The request valids. The base register's window hit (ex_base_*_i: the forwarded base
+  // register through a balanced compare, late) enables the EX read's term in the last gate
+  // (ib_lsu_late_or, kept apart in synthesis), beside the valid without an EX read. The term is
+  // a table of four early entries (registers, the uop and its offset; kept nets), one for each
+  // value of the base register's two low bits (the misalignment), selected by those bits. For
+  // the ITCM the entries exclude an LR (its ITCM base is an early exception); in the DTCM and AXI
+  // memory windows ex_read_i is the selected ex_rd_ok_i. The D-cache valid takes the EX advance
+  // (late from the stall network) the same way, behind the window hit.
+  logic       itcm_me_valid;  // the ITCM valid without an EX read
+  logic       dtcm_me_valid;  // the DTCM valid without an EX read
+  (* keep *)logic [3:0] itcm_tbl;  // the ITCM valid's term per value of the two low bits
+  (* keep *)logic [3:0] dtcm_tbl;  // ... the DTCM valid's
+  (* keep *)logic [3:0] dc_tbl;  // ... the D-cache valid's (the window hit and advance apart)
+  logic       ex_dc_term;  // the EX D-cache read without the EX advance
 
-  assign ex_itcm_sel   = ex_go && (ex_base_region_i == REGION_ITCM);
-  assign ex_dtcm_sel   = ex_go && (ex_base_region_i == REGION_DTCM);
   assign itcm_me_valid = me_rd_itcm;
   assign dtcm_me_valid = me_rd_dtcm || seq_dtcm_valid_i;
+  assign itcm_tbl = ex_rd_ok_i & {4{!flush_i && !ex_lr_i && !me_drain_wait && !kept_ok
+                                     && !me_own_itcm}};
+  assign dtcm_tbl = ex_rd_ok_i & {4{!flush_i && !me_drain_wait && !kept_ok && !me_own_dtcm}};
+  assign dc_tbl = ex_rd_ok_i & {4{!flush_i && !me_own_dc && dc_room_i}};
+  assign ex_dc_term = ex_base_axim_i && dc_tbl[ex_base_lo_i];
 
-  ib_late_mux u_itcm_valid_mux (
-      .sel_i(ex_itcm_sel),
-      .d1_i ((!me_drain_wait && !kept_ok && !me_own_itcm) || itcm_me_valid),
-      .d0_i (itcm_me_valid),
-      .out_o(itcm_valid_o)
+  ib_lsu_late_or u_itcm_valid_or (
+      .sel_i (ex_base_itcm_i),
+      .term_i(itcm_tbl[ex_base_lo_i]),
+      .base_i(itcm_me_valid),
+      .out_o (itcm_valid_o)
   );
 
-  ib_late_mux u_dtcm_valid_mux (
-      .sel_i(ex_dtcm_sel),
-      .d1_i ((!me_drain_wait && !kept_ok && !me_own_dtcm) || dtcm_me_valid),
-      .d0_i (dtcm_me_valid),
-      .out_o(dtcm_valid_o)
+  ib_lsu_late_or u_dtcm_valid_or (
+      .sel_i (ex_base_dtcm_i),
+      .term_i(dtcm_tbl[ex_base_lo_i]),
+      .base_i(dtcm_me_valid),
+      .out_o (dtcm_valid_o)
+  );
+
+  ib_lsu_late_or u_dc_valid_or (
+      .sel_i (ex_adv_i),
+      .term_i(ex_dc_term),
+      .base_i(me_rd_dc),
+      .out_o (dc_valid_o)
   );
 
   always_comb begin
     itcm_req_o      = '0;
-    itcm_req_o.addr = me_own_itcm ? me_i.addr : ex_addr_i;
+    itcm_req_o.addr = me_own_itcm ? me_i.addr : ex_req_addr_i;
     itcm_req_o.user = data_priv_user_i;
   end
 
   always_comb begin
     dtcm_req_o       = '0;
-    dtcm_req_o.addr  = me_own_dtcm ? me_i.addr : ex_addr_i;
+    dtcm_req_o.addr  = me_own_dtcm ? me_i.addr : ex_req_addr_i;
     dtcm_req_o.we    = seq_dtcm_we_i;
     dtcm_req_o.be    = seq_dtcm_be_i;
     dtcm_req_o.wdata = seq_dtcm_wdata_i;
@@ -205,9 +230,8 @@ module ib_lsu_port
   end
 
   always_comb begin
-    dc_valid_o    = ex_dc_req || me_rd_dc;
     dc_req_o      = '0;
-    dc_req_o.addr = me_own_dc ? me_i.addr : ex_addr_i;
+    dc_req_o.addr = me_own_dc ? me_i.addr : ex_req_addr_i;
     dc_req_o.user = data_priv_user_i;
     // An LR: the D-cache makes its read exclusive when the address is not cacheable.
     dc_req_o.lock = me_own_dc ? (me_i.op == MEM_LR) : ex_lr_i;
@@ -258,7 +282,7 @@ module ib_lsu_port
   assign ex_itcm_gnt = ex_itcm_req && itcm_gnt_i;
   assign tcm_gnt_mine_o = (ex_itcm_gnt && ex_rd_usable_i && ex_adv_i) || (me_rd_itcm && itcm_gnt_i);
   assign dtcm_want_o = dtcm_gnt_q && dtcm_mine_q;
-  assign dc_gnt_o = dc_valid_o && dc_gnt_i;
+  assign dc_gnt_o = (ex_dc_req || me_rd_dc) && dc_gnt_i;
   assign dc_gnt_mine_o = (ex_dc_req && dc_gnt_i && ex_rd_usable_i) || (me_rd_dc && dc_gnt_i);
   assign dc_gnt_drop_o = ex_dc_req && dc_gnt_i && !ex_rd_usable_i;
 
@@ -296,8 +320,8 @@ module ib_lsu_port
   assign kept            = dtcm_gnt_q ? kept_q[1] : kept_q[0];
   assign kept_cap        = kept_cap_q || (dtcm_gnt_q && kept_cap_dtcm_q);
   assign kept_ok         = kept && !kept_stale;
-  assign kept_itcm_other = !kept_dtcm_q && itcm_valid_o && itcm_gnt_i;
-  assign kept_dtcm_other = kept_dtcm_q && dtcm_valid_o;
+  assign kept_itcm_other = !kept_dtcm_q && (ex_itcm_req || itcm_me_valid) && itcm_gnt_i;
+  assign kept_dtcm_other = kept_dtcm_q && (ex_dtcm_req || dtcm_me_valid);
   assign kept_drain      = sb_leave_i && (sb_leave_addr_i == kept_word_q);
   assign kept_end        = !ex_go || ex_adv_i;
   assign kept_drop       = kept_stale || kept_itcm_other || kept_err_i;
@@ -336,17 +360,21 @@ module ib_lsu_port
     end
   end
 
-  assign kept_cap_o     = kept_cap;
-  assign kept_dtcm_o    = kept_dtcm_q;
+  // The EX address serves the kept word only (the requests take ex_req_addr_i).
+  logic unused_ex_addr_low;
+  assign unused_ex_addr_low = ^ex_addr_i[WordLsb-1:0];
+
+  assign kept_cap_o         = kept_cap;
+  assign kept_dtcm_o        = kept_dtcm_q;
   // Not used when, in the cycle the load left EX, the port served another access (an AMO's
   // write) or a drained entry of the word left the store buffer (registered, the cycle after its
   // grant): that write may not be in the kept data, and the entry is no longer in the store
   // buffer when the load looks it up in ME; the load then reads again from ME. The port grants,
   // like kept_err_i (combinational from the TCM answer in the capture cycle), reach the kept
   // registers only, never the requests.
-  assign kept_want_o    = kept_use_q && !(dtcm_gnt_q && kept_use_dtcm_q);
-  assign itcm_rd_drop_o = kept_cap && !kept_dtcm_q;
-  assign dtcm_rd_drop_o = kept_cap && kept_dtcm_q;
+  assign kept_want_o        = kept_use_q && !(dtcm_gnt_q && kept_use_dtcm_q);
+  assign itcm_rd_drop_o     = kept_cap && !kept_dtcm_q;
+  assign dtcm_rd_drop_o     = kept_cap && kept_dtcm_q;
 
   // ---------------------------------------------------------------------------------------------
   // Assertions
@@ -374,6 +402,12 @@ module ib_lsu_port
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
       {ex_dtcm_req, me_rd_dtcm, seq_dtcm_valid_i}
   ));
+  // The valids equal their requests (the late gates' inputs are formed apart).
+  a_valids :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (itcm_valid_o == (ex_itcm_req || me_rd_itcm))
+    && (dtcm_valid_o == (ex_dtcm_req || dtcm_me_valid))
+    && (dc_valid_o == (ex_dc_req || me_rd_dc)));
   a_dc_one_req :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(ex_dc_req && me_rd_dc));
   // TCM responses come exactly one cycle after a granted read.

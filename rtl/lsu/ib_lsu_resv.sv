@@ -34,6 +34,9 @@ module ib_lsu_resv
     // SC check
     input  logic [ResvTagW-1:0] sc_tag_i,
     output logic                sc_ok_o,
+    // ... the same without this cycle's DMA write, and that write hits the reservation
+    output logic                sc_ok_early_o,
+    output logic                sc_dma_o,
     // SC check of a DTCM SC: the same without the D-cache eviction term (the D-cache holds only
     // AXI memory lines, so an eviction never hits a DTCM granule); no path from the D-cache
     // lookup into the DTCM write of the SC
@@ -100,14 +103,28 @@ module ib_lsu_resv
     );
   endfunction
 
-  // A D-cache eviction of the granule counts as a DMA write into it (the line is the granule).
-  assign dma_hit_resv = (dma_wr_valid_i && (dma_tag_i == tag_q)) || evict_hit(tag_q);
-  assign me_dma_hit_o = (dma_wr_valid_i && (dma_tag_i == me_tag_i)) || evict_hit(me_tag_i);
-  assign wb_dma_hit_o = (dma_wr_valid_i && (dma_tag_i == wb_tag_i)) || evict_hit(wb_tag_i);
+  // The DMA write's granule against the reservation's: a balanced compare (ib_lsu_eq), the DMA
+  // address being late in the cycle (it reaches the SC request).
+  logic dma_eq_resv;
 
-  assign sc_ok_o      = valid_q && (sc_tag_i == tag_q) && !dma_hit_resv;
-  assign sc_ok_tcm_o  = valid_q && (sc_tag_i == tag_q) && !(dma_wr_valid_i && (dma_tag_i == tag_q));
-  assign valid_o      = valid_q;
+  ib_lsu_eq #(
+      .W(ResvTagW)
+  ) u_dma_eq (
+      .a_i (dma_tag_i),
+      .b_i (tag_q),
+      .eq_o(dma_eq_resv)
+  );
+
+  // A D-cache eviction of the granule counts as a DMA write into it (the line is the granule).
+  assign dma_hit_resv  = (dma_wr_valid_i && dma_eq_resv) || evict_hit(tag_q);
+  assign me_dma_hit_o  = (dma_wr_valid_i && (dma_tag_i == me_tag_i)) || evict_hit(me_tag_i);
+  assign wb_dma_hit_o  = (dma_wr_valid_i && (dma_tag_i == wb_tag_i)) || evict_hit(wb_tag_i);
+
+  assign sc_ok_o       = valid_q && (sc_tag_i == tag_q) && !dma_hit_resv;
+  assign sc_ok_early_o = valid_q && (sc_tag_i == tag_q) && !evict_hit(tag_q);
+  assign sc_dma_o      = dma_wr_valid_i && dma_eq_resv;
+  assign sc_ok_tcm_o   = valid_q && (sc_tag_i == tag_q) && !(dma_wr_valid_i && dma_eq_resv);
+  assign valid_o       = valid_q;
 
   logic maint_clear;
 
