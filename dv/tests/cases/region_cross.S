@@ -7,8 +7,8 @@
  *      size, a byte store followed at once by a load of its word)
  *   2  unmapped base DTCM end + 8, offsets -16 ..: the last DTCM words (stack area, unused)
  *   3  unmapped base ITCM end + 8, offsets -16 ..: the last ITCM words (above the code)
- *   4  AXI-memory base 0xFFFF_FFF8, offsets +8 ..: the first ITCM words (the code), against
- *      loads with an ITCM base
+ *   4  AXI-memory base 0xFFFF_FFF8, offsets +8 ..: the first ITCM words (written first with
+ *      an ITCM base; in channel the start-up code, which has run)
  *   5  ITCM base 4, offset -8: AXI memory 0xFFFF_FFFC; AXI-device base 0x7FFF_FFF8, offset
  *      +8: AXI memory 0x8000_0000 (through the D-cache)
  *   6  unmapped base 0x1FFF_FFC0, offset +0x80: the interrupt controller's MODE register
@@ -53,10 +53,12 @@ trap_vector:
 
   .globl main
 main:
-  /* the program's data lies below the DTCM words of case 1 */
-  la t0, __bss_end
-  li t1, DTCM_BASE + 0x7e0
-  bltu t0, t1, 1f
+  /* the DTCM words of case 1 lie outside the program's data */
+  la t0, tohost
+  la t1, __bss_end
+  li t2, DTCM_BASE + 0x7e0
+  bltu t2, t0, 1f
+  bgeu t2, t1, 1f
   FAIL(90)
 1:
   /* 1: DTCM from a base below it */
@@ -118,20 +120,19 @@ main:
   CHECK(16, t3, 0x5a)
   lh t3, -10(s1)
   CHECK(17, t3, 0x5a5a)
-  /* 4: the first ITCM words from a base at the top of AXI memory */
+  /* 4: the first ITCM words from a base at the top of AXI memory (stored first with an ITCM
+   * base: in channel they hold the start-up code, which has run) */
+  li t2, 0x3c3c0007
+  sw t2, 0(zero)
+  li t2, 0x8e8d8c8b
+  sw t2, 4(zero)
   li s1, 0xfffffff8
-  lw t2, 0(zero)
   lw t3, 8(s1)
-  sub t3, t3, t2
-  CHECK(18, t3, 0)
-  lhu t2, 6(zero)
+  CHECK(18, t3, 0x3c3c0007)
   lhu t3, 14(s1)
-  sub t3, t3, t2
-  CHECK(19, t3, 0)
-  lb t2, 5(zero)
+  CHECK(19, t3, 0x8e8d)
   lb t3, 13(s1)
-  sub t3, t3, t2
-  CHECK(20, t3, 0)
+  CHECK(20, t3, 0xffffff8c)
   /* 5: AXI memory from an ITCM base and from an AXI-device base */
   li s1, ITCM_BASE + 4
   li s0, 0xfffffff0
