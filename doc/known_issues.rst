@@ -454,13 +454,14 @@ Core and fetch
   sequencer has not started); that latency is not measured.
 * The LSU takes the DTCM grant into one flop in ``ib_lsu_port`` (``dtcm_gnt_q``, the raw grant)
   and another in ``ib_lsu_seq`` (``gnt_q``, the grant of its own request): two flops of one
-  grant. The port's flags rely on the TCM never granting without a request; no assertion
-  states that (of the ITCM, DTCM or D-cache read port). ``ib_lsu_port`` computes the next
-  state of its kept-read flags inside the register block, not in a next-state block of its
-  own. ``ib_lsu.sv`` has about 630 lines of logic, ``ib_dcache_ctrl.sv`` 613 and
-  ``ib_tcm_ctrl.sv`` 603, past the coding standard's 600; not split. The row address's low bit
-  (3) is written as a number in ``ib_lsu`` and ``ib_dcache``, named only in ``ib_lsu_agu``.
-  Found by reading the RTL, not by a test.
+  grant. The port's flags rely on the TCMs never granting without a request: ``ib_lsu`` asserts
+  it for the ITCM and DTCM data ports (``a_itcm_gnt_req``, ``a_dtcm_gnt_req``). The D-cache's
+  read and sequence grants are not of that kind (``rd_gnt_o`` of ``ib_dcache_l0`` is high
+  whenever the port could take a read, with or without ``rd_valid_i``), so no such assertion
+  stands at ``dc_gnt_i`` or ``dcs_gnt_i``; the LSU takes each of them only together with its
+  own request. ``ib_dcache_ctrl.sv`` has 613 lines of logic and ``ib_tcm_ctrl.sv`` 603, past
+  the coding standard's 600; not split. The row address's low bit (3) is written as a number
+  in ``ib_dcache`` (named ``DcRowLsb`` in the LSU). Found by reading the RTL, not by a test.
 * The fetch room check of the next cycle counts, for the queue's two-entry credit, the
   instructions that would be extracted before the consistency check; before a repair that is
   more than are extracted, so the request of the cycle before a repair can be held back where

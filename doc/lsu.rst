@@ -25,6 +25,9 @@ file                       content
 ``ib_lsu_late_or.sv``      ``base | (sel & term)`` with the late ``sel`` in the last gate, kept as
                            a module of its own in synthesis (the request valids)
 ``ib_store_buffer.sv``     store buffer: entries, commit, flush, in-order drain, forwarding lookup
+``ib_lsu_me_seq.sv``       ME sequences: the two sequencers and the reservation below, the choice
+                           between them for the ME uop, the wait for older stores, the DMA hit
+                           flag of the ME uop
 ``ib_lsu_seq.sv``          ME sequencer: device access, AMO and SC sequences
 ``ib_amo_alu.sv``          AMO operation (combinational)
 ``ib_lsu_resv.sv``         LR/SC reservation and its DMA comparators
@@ -41,8 +44,8 @@ file                       content
                            port ownership and address multiplexers, grants (the TCM response
                            and kept-read flags, the DTCM grant registered), drain and device
                            request payloads
-``ib_lsu.sv``              the unit: ME completion and stall, WB results, store-buffer,
-                           sequencer and reservation glue; instantiates the modules above
+``ib_lsu.sv``              the unit: ME completion and stall, WB results, store-buffer glue;
+                           instantiates the modules above
 =========================  ========================================================================
 
 Structure

@@ -15,4 +15,5 @@ rtl/lsu/ib_lsu_port.sv
 rtl/lsu/ib_lsu_seq.sv
 rtl/lsu/ib_lsu_dcseq.sv
 rtl/lsu/ib_store_buffer.sv
+rtl/lsu/ib_lsu_me_seq.sv
 rtl/lsu/ib_lsu.sv

@@ -4,8 +4,8 @@
 //   youngest entry first; partial overlap waits for the drain), speculative store-buffer entry,
 //   device access, AMO and SC sequences (when oldest, store buffer empty), fences. WB: load
 //   alignment and extension, exceptions, retirement fields, store commit, LR reservation.
-//   Sub-modules: ib_lsu_agu (EX), ib_lsu_ld (ME read path), ib_lsu_seq, ib_lsu_resv,
-//   ib_store_buffer (ME), ib_lsu_wb (WB).
+//   Sub-modules: ib_lsu_ex (EX, ME register), ib_lsu_port (data ports), ib_lsu_ld (ME read
+//   path), ib_lsu_me_seq (sequencers, reservation), ib_store_buffer (ME), ib_lsu_wb (WB).
 // Latency: a TCM load granted in EX has its data in ME the next cycle and its result in WB;
 //   stores take one ME cycle; device accesses, AMOs and SC stall ME (see the specification).
 // Handshakes: ITCM, DTCM, D-cache and drain ports valid/gnt (TCM responses one cycle after a
@@ -174,7 +174,6 @@ module ib_lsu
   logic                ex_load;
   logic                me_vld_q;
   ib_lsu_me_t          me_q;  // the ME register
-  logic                me_dma_hit_q;  // a DMA write hit the ME uop's granule (LR)
   logic                me_pmp_fault;  // denied: no access, the uop completes with an access fault
   logic                me_pmp_deny;  // by PMP
 
@@ -259,7 +258,7 @@ module ib_lsu
   assign me_read = (me_q.kind == LSK_READ);
 
   // ---------------------------------------------------------------------------------------------
-  // ME stage: sequencer (device, AMO, SC) and reservation
+  // ME stage: store buffer signals; sequences and reservation (ib_lsu_me_seq)
   // ---------------------------------------------------------------------------------------------
   logic                 sb_full;
   logic                 sb_empty;
@@ -279,181 +278,84 @@ module ib_lsu
   logic [ IbTcmBeW-1:0] seq_dtcm_be;
   logic [   IbTcmW-1:0] seq_dtcm_wdata;
   logic                 seq_dtcm_own;
-  logic                 seq_done;
-  logic                 seq_busy;
-  logic [         31:0] seq_rdata;
-  logic [         31:0] seq_amo_new;
-  logic                 seq_err;
-  logic                 seq_sc_fail;
-  logic                 seq_performed;
-  logic                 seq_sc_clear;
-  logic                 seq_dev_wait;
-  logic                 resv_sc_ok;
-  logic                 resv_sc_ok_early;  // ... without this cycle's DMA write
-  logic                 resv_sc_dma;  // this cycle's DMA write hits the reservation
-  logic                 resv_sc_ok_tcm;  // SC check without the D-cache eviction (DTCM SCs)
+  logic                 me_dc;  // the ME uop's action is a D-cache sequence
+  logic                 sq_done;  // the sequence of the ME uop's sequencer is done
+  logic                 dq_done;  // ... the D-cache sequencer's
+  logic                 sq_busy;  // a sequencer's unflushable state holds ME
+  logic [         31:0] sq_rdata;  // device read data or AMO old word
+  logic [         31:0] sq_amo_new;  // AMO new word
+  logic                 sq_err;
+  logic                 sq_sc_fail;
+  logic                 sq_performed;
+  logic                 sq_noint;
+  logic                 sq_dev_wait;
+  logic                 sq_wb_dma_hit;  // a DMA write or eviction hit the WB uop's granule
   logic                 resv_set;
   logic                 resv_set_ok;
-  logic                 resv_me_dma_hit;
-  logic                 resv_wb_dma_hit;
-  logic                 resv_valid;
-  // D-cache sequences: AMO and SC on AXI memory, cache-block operations, the FENCE.I clean.
-  logic                 me_dc;
-  logic                 dq_done;
-  logic                 dq_busy;
-  logic [         31:0] dq_rdata;
-  logic [         31:0] dq_amo_new;
-  logic                 dq_err;
-  logic                 dq_sc_fail;
-  logic                 dq_performed;
-  logic                 dq_sc_clear;
-  logic                 dq_cbo_start;  // a cache-block operation starts: clears its granule
-  logic                 seq_noint;
-  logic                 dq_noint;
 
-  assign dq_cbo_start = dcs_valid_o && dcs_gnt_i && (me_q.kind == LSK_DCOP);
-
-  assign me_dc = (((me_q.kind == LSK_AMO) || (me_q.kind == LSK_SC))
-                  && (me_q.region == REGION_AXIMEM))
-              || (me_q.kind == LSK_DCOP)
-              || ((me_q.kind == LSK_FENCE) && (me_q.op == MEM_FENCE_I));
-
-  // The older stores a sequence waits for (both sequencers). An AMO or SC, on the DTCM or on
-  // the D-cache, starts once every store of the core is performed: the store buffer is empty
-  // (a drained TCM store is written) and the D-cache holds no drained store (waiting for its
-  // replay, or in an MSHR's overlay until the line is written unique) and owes no posted
-  // uncached B (dc_wr_idle_i). So it becomes visible after every store before it (.rl is not
-  // decoded). A device access, a cache-block operation and the FENCE.I clean start on the empty
-  // store buffer: a device access is ordered behind a store the D-cache still holds only by a
-  // FENCE before it; the cache holds a CBO behind an MSHR of its line and the FENCE.I clean
-  // behind any active MSHR.
-  logic me_stores_done;
-
-  assign me_stores_done = sb_empty
-                       && (dc_wr_idle_i || !((me_q.kind == LSK_AMO) || (me_q.kind == LSK_SC)));
-
-  ib_lsu_seq #(
-      .Cfg(Cfg)
-  ) u_seq (
+  ib_lsu_me_seq #(
+      .Cfg      (Cfg),
+      .mem_rsp_t(mem_rsp_t),
+      .dev_rsp_t(dev_rsp_t),
+      .dcs_req_t(dcs_req_t),
+      .dcs_rsp_t(dcs_rsp_t)
+  ) u_me_seq (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .live_i          (me_live && !me_dc && !me_pmp_fault),
-      .kind_i          (me_q.kind),
+      .me_vld_i        (me_vld_q),
+      .me_i            (me_q),
+      .half_i          (me_half),
+      .live_i          (me_live),
+      .pmp_fault_i     (me_pmp_fault),
       .oldest_i        (me_oldest_i),
-      .stores_done_i   (me_stores_done),
       .flush_i         (flush_i),
       .adv_i           (me_adv_i),
-      .half_i          (me_half),
-      .amo_op_i        (me_q.amo_op),
-      .src_i           (me_q.wdata),
-      .sc_ok_i         (resv_sc_ok_tcm),
-      .dtcm_valid_o    (seq_dtcm_valid),
-      .dtcm_we_o       (seq_dtcm_we),
-      .dtcm_lock_o     (seq_dtcm_lock),
-      .dtcm_be_o       (seq_dtcm_be),
-      .dtcm_wdata_o    (seq_dtcm_wdata),
+      .ex_load_i       (ex_load),
+      .sb_empty_i      (sb_empty),
+      .dc_wr_idle_i    (dc_wr_idle_i),
+      .data_priv_i     (data_priv_i),
+      .resv_set_i      (resv_set),
+      .resv_set_ok_i   (resv_set_ok),
+      .wb_resv_tag_i   (wb_resv_tag),
+      .resv_clear_i    (resv_clear_i),
+      .dma_wr_valid_i  (dma_wr_valid_i),
+      .dma_wr_i        (dma_wr_i),
+      .dc_evict_valid_i(dc_evict_valid_i),
+      .dc_evict_addr_i (dc_evict_addr_i),
+      .dc_evict_set_i  (dc_evict_set_i),
+      .dc_op_clear_i   (dc_op_clear_i),
+      .seq_dtcm_valid_o(seq_dtcm_valid),
+      .seq_dtcm_we_o   (seq_dtcm_we),
+      .seq_dtcm_lock_o (seq_dtcm_lock),
+      .seq_dtcm_be_o   (seq_dtcm_be),
+      .seq_dtcm_wdata_o(seq_dtcm_wdata),
+      .seq_dtcm_own_o  (seq_dtcm_own),
       .dtcm_gnt_i      (dtcm_gnt_i),
       .dtcm_rsp_valid_i(dtcm_rsp_valid_i),
-      .dtcm_rdata_i    (dtcm_rsp_i.rdata),
-      .dtcm_uncorr_i   (dtcm_rsp_i.uncorr),
-      .dtcm_own_o      (seq_dtcm_own),
+      .dtcm_rsp_i      (dtcm_rsp_i),
       .dev_valid_o     (dev_valid_o),
       .dev_ready_i     (dev_ready_i),
       .dev_rsp_valid_i (dev_rsp_valid_i),
-      .dev_rdata_i     (dev_rsp_i.rdata),
-      .dev_err_i       (dev_rsp_i.err),
-      .done_o          (seq_done),
-      .busy_o          (seq_busy),
-      .rdata_o         (seq_rdata),
-      .amo_new_o       (seq_amo_new),
-      .err_o           (seq_err),
-      .sc_fail_o       (seq_sc_fail),
-      .performed_o     (seq_performed),
-      .sc_clear_o      (seq_sc_clear),
-      .dev_wait_o      (seq_dev_wait),
-      .noint_o         (seq_noint)
+      .dev_rsp_i       (dev_rsp_i),
+      .dcs_valid_o     (dcs_valid_o),
+      .dcs_req_o       (dcs_req_o),
+      .dcs_gnt_i       (dcs_gnt_i),
+      .dcs_done_i      (dcs_done_i),
+      .dcs_rsp_i       (dcs_rsp_i),
+      .dc_o            (me_dc),
+      .done_o          (sq_done),
+      .dq_done_o       (dq_done),
+      .busy_o          (sq_busy),
+      .rdata_o         (sq_rdata),
+      .amo_new_o       (sq_amo_new),
+      .err_o           (sq_err),
+      .sc_fail_o       (sq_sc_fail),
+      .performed_o     (sq_performed),
+      .noint_o         (sq_noint),
+      .dev_wait_o      (sq_dev_wait),
+      .me_dma_hit_o    (me_dma_hit),
+      .wb_dma_hit_o    (sq_wb_dma_hit)
   );
-
-  ib_lsu_resv #(
-      .Cfg(Cfg)
-  ) u_resv (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .set_i         (resv_set),
-      .set_ok_i      (resv_set_ok),
-      .set_tag_i     (wb_resv_tag),
-      .sc_clear_i    (seq_sc_clear || dq_sc_clear),
-      .trap_clear_i  (resv_clear_i),
-      .dma_wr_valid_i(dma_wr_valid_i),
-      .dma_tag_i     (dma_wr_i.addr[31-:ResvTagW]),
-      .sc_tag_i      (me_q.addr[31-:ResvTagW]),
-      .sc_ok_o       (resv_sc_ok),
-      .sc_ok_early_o (resv_sc_ok_early),
-      .sc_dma_o      (resv_sc_dma),
-      .sc_ok_tcm_o   (resv_sc_ok_tcm),
-      .me_tag_i      (me_q.addr[31-:ResvTagW]),
-      .me_dma_hit_o  (resv_me_dma_hit),
-      .wb_tag_i      (wb_resv_tag),
-      .wb_dma_hit_o  (resv_wb_dma_hit),
-      .valid_o       (resv_valid),
-      .evict_valid_i (dc_evict_valid_i),
-      .evict_tag_i   (dc_evict_addr_i[31-:ResvTagW]),
-      .evict_set_i   (dc_evict_set_i),
-      .cbo_clear_i   (dq_cbo_start),
-      .dcop_clear_i  (dc_op_clear_i)
-  );
-
-  ib_lsu_dcseq #(
-      .Cfg(Cfg)
-  ) u_dcseq (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .live_i       (me_live && !me_pmp_fault),
-      .dc_i         (me_dc),
-      .op_i         (me_q.cbo_flush ? MEM_CBO_FLUSH : me_q.op),
-      .oldest_i     (me_oldest_i),
-      .stores_done_i(me_stores_done),
-      .flush_i      (flush_i),
-      .adv_i        (me_adv_i),
-      .addr_i       (me_q.addr),
-      .amo_op_i     (me_q.amo_op),
-      .src_i        (me_q.wdata),
-      .sc_ok_i      (resv_sc_ok),
-      .sc_ok_early_i(resv_sc_ok_early),
-      .sc_dma_i     (resv_sc_dma),
-      .dcs_valid_o  (dcs_valid_o),
-      .dcs_req_o    (dcs_req_o),
-      .dcs_gnt_i    (dcs_gnt_i),
-      .dcs_done_i   (dcs_done_i),
-      .dcs_rsp_i    (dcs_rsp_i),
-      .done_o       (dq_done),
-      .busy_o       (dq_busy),
-      .rdata_o      (dq_rdata),
-      .amo_new_o    (dq_amo_new),
-      .err_o        (dq_err),
-      .sc_fail_o    (dq_sc_fail),
-      .performed_o  (dq_performed),
-      .sc_clear_o   (dq_sc_clear),
-      .user_i       (data_priv_i == PRIV_U),
-      .noint_o      (dq_noint)
-  );
-
-  // DMA writes into the granule of the uop in ME (used by LR).
-  logic me_dma_hit_d;
-
-  always_comb begin
-    me_dma_hit_d = me_dma_hit_q;
-    if (ex_load) me_dma_hit_d = 1'b0;
-    else if (me_vld_q && resv_me_dma_hit) me_dma_hit_d = 1'b1;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      me_dma_hit_q <= 1'b0;
-    end else begin
-      me_dma_hit_q <= me_dma_hit_d;
-    end
-  end
 
   // ---------------------------------------------------------------------------------------------
   // ME stage: completion and stall
@@ -475,7 +377,7 @@ module ib_lsu
   always_comb begin
     unique case (me_q.kind)
       LSK_STORE:                me_done_other = !sb_full;
-      LSK_DEV, LSK_AMO, LSK_SC: me_done_other = me_fault_q || (me_dc ? dq_done : seq_done);
+      LSK_DEV, LSK_AMO, LSK_SC: me_done_other = me_fault_q || sq_done;
       // FENCE and FENCE.I: the store buffer drained and every drained store performed (its line
       // written unique in the D-cache, or its B received)
       LSK_FENCE:                me_done_other = sb_empty && dc_wr_idle_i && (!me_dc || dq_done);
@@ -490,9 +392,8 @@ module ib_lsu
   logic me_stall_dc;  // the stall if the D-cache answers in this cycle
   logic me_stall_nodc;  // ... if it does not
 
-  assign me_stall_dc = seq_busy || dq_busy || (me_live && !(me_read ? ld_ok_dc : me_done_other));
-  assign me_stall_nodc = seq_busy || dq_busy
-                      || (me_live && !(me_read ? ld_ok_nodc : me_done_other));
+  assign me_stall_dc   = sq_busy || (me_live && !(me_read ? ld_ok_dc : me_done_other));
+  assign me_stall_nodc = sq_busy || (me_live && !(me_read ? ld_ok_nodc : me_done_other));
 
   ib_late_mux u_stall_mux (
       .sel_i(dc_rsp_valid_i),
@@ -500,7 +401,7 @@ module ib_lsu
       .d0_i (me_stall_nodc),
       .out_o(me_stall_o)
   );
-  assign me_noint_o = seq_noint || dq_noint;
+  assign me_noint_o = sq_noint;
 
   // ---------------------------------------------------------------------------------------------
   // Data ports (ib_lsu_port)
@@ -596,8 +497,9 @@ module ib_lsu
 
   assign dc_me_own = me_rd_need && (me_q.region == REGION_AXIMEM);
   // The base register's AXI memory hit (late) enables the EX term in the last gate (in that
-  // window ex_read is the selected entry of ex_rd_ok): a table of early entries per value of the base register's two
-  // low bits (the misalignment), selected by those bits (kept nets, as in ib_lsu_port).
+  // window ex_read is the selected entry of ex_rd_ok): a table of early entries per value of
+  // the base register's two low bits (the misalignment), selected by those bits (kept nets, as
+  // in ib_lsu_port).
   (* keep *) logic [3:0] dc_spec_tbl;  // the EX term per value of the base's two low bits
 
   assign dc_spec_tbl = ex_rd_ok & {4{dc_room && !flush_i && !dc_me_own && !me_stall_o}};
@@ -608,7 +510,7 @@ module ib_lsu
       .base_i(dc_room && !flush_i && dc_me_own && me_valid_i),
       .out_o (dc_spec_o)
   );
-  assign dc_row_addr_o = dc_me_own ? me_q.addr[3+:$bits(dc_row_addr_t)] : ex_dc_row_addr;
+  assign dc_row_addr_o = dc_me_own ? me_q.addr[DcRowLsb+:$bits(dc_row_addr_t)] : ex_dc_row_addr;
 
   // The D-cache looks a read up in the cycle after its grant, while its uop is in ME (a uop
   // leaves ME only with its answer or by a flush): a PMP-denied read in ME denies the lookup. A
@@ -714,19 +616,18 @@ module ib_lsu
   always_comb begin
     unique case (me_q.kind)
       LSK_READ:         me_err = ld_err;
-      LSK_DEV, LSK_AMO: me_err = me_dc ? dq_err : seq_err;
+      LSK_DEV, LSK_AMO: me_err = sq_err;
       // An SC on non-cacheable AXI memory is an exclusive write: its bus error is a fault.
-      LSK_SC:           me_err = me_dc && dq_err;
+      LSK_SC:           me_err = me_dc && sq_err;
       default:          me_err = 1'b0;
     endcase
     me_err_cause = ((me_q.kind == LSK_READ) || me_is_dev_load) ? EXC_LOAD_ACCESS : EXC_STORE_ACCESS;
   end
 
-  assign me_rdata     = (me_q.kind == LSK_READ) ? ld_word : (me_dc ? dq_rdata : seq_rdata);
-  assign me_wdata     = (me_q.kind == LSK_AMO) ? (me_dc ? dq_amo_new : seq_amo_new) : me_q.wdata;
+  assign me_rdata     = (me_q.kind == LSK_READ) ? ld_word : sq_rdata;
+  assign me_wdata     = (me_q.kind == LSK_AMO) ? sq_amo_new : me_q.wdata;
   assign me_exc_all   = me_q.exc || me_pmp_fault || me_err;
   assign me_exc_cause = me_q.exc ? me_q.cause : me_pmp_fault ? me_pmp_cause : me_err_cause;
-  assign me_dma_hit   = me_dma_hit_q || resv_me_dma_hit;
 
   // Bus errors of the access (the debug unit tells them from the other access faults).
   logic wb_bus_err_q;
@@ -755,8 +656,8 @@ module ib_lsu
       .wdata_i       (me_wdata),
       .exc_i         (me_exc_all),
       .cause_i       (me_exc_cause),
-      .sc_fail_i     (me_dc ? dq_sc_fail : seq_sc_fail),
-      .performed_i   (me_dc ? dq_performed : seq_performed),
+      .sc_fail_i     (sq_sc_fail),
+      .performed_i   (sq_performed),
       .sb_push_i     (sb_push),
       .dma_hit_i     (me_dma_hit),
       .flush_i       (flush_i),
@@ -775,7 +676,7 @@ module ib_lsu
       .wb_mem_rdata_o(wb_mem_rdata_o),
       .sb_commit_o   (sb_commit),
       .sb_flush_o    (sb_flush),
-      .resv_dma_hit_i(resv_wb_dma_hit),
+      .resv_dma_hit_i(sq_wb_dma_hit),
       .resv_set_o    (resv_set),
       .resv_set_ok_o (resv_set_ok),
       .resv_tag_o    (wb_resv_tag)
@@ -785,11 +686,8 @@ module ib_lsu
   // Performance events
   // ---------------------------------------------------------------------------------------------
   assign perf_sb_full_o  = me_live && (me_q.kind == LSK_STORE) && sb_full;
-  assign perf_dev_wait_o = seq_dev_wait;
+  assign perf_dev_wait_o = sq_dev_wait;
 
-  // An evicted line is named by its address; the offset in the line is zero.
-  logic unused_evict_offset;
-  assign unused_evict_offset = ^dc_evict_addr_i[ResvGranuleLog2-1:0];
 
   // ---------------------------------------------------------------------------------------------
   // Assertions
@@ -825,9 +723,12 @@ module ib_lsu
   a_drain_wait_stalls :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     me_drain_wait && me_live && !me_pmp_fault && !flush_i |-> me_stall_o);
-  // Every SC clears the reservation.
-  a_sc_clears_resv :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) seq_sc_clear |=> !resv_valid);
+  // A TCM grants a data port only with its request (the kept-read and response flags of
+  // ib_lsu_port and the sequencer's step take the grant without the valid).
+  a_itcm_gnt_req :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) itcm_gnt_i |-> itcm_valid_o);
+  a_dtcm_gnt_req :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dtcm_gnt_i |-> dtcm_valid_o);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

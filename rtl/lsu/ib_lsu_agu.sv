@@ -78,7 +78,6 @@ module ib_lsu_agu
   end
 
   // The D-cache row address: address bits from the 64-bit row (bit 3) to the set index.
-  localparam int unsigned DcRowLsb = 3;
   localparam int unsigned DcLowW = DcRowLsb + $bits(dc_row_addr_t);
 
   logic misaligned;

@@ -45,6 +45,8 @@ package ib_lsu_pkg;
   localparam int unsigned WordLsb = 3;
   localparam int unsigned WordAddrW = 32 - WordLsb;
   localparam int unsigned HalfBit = 2;
+  // The D-cache row address (set index and 64-bit row) is the address from this bit up.
+  localparam int unsigned DcRowLsb = 3;
 
   // Byte lanes of an access in its 32-bit word.
   function automatic logic [3:0] ib_lsu_lanes(ib_mem_size_e size, logic [1:0] offset);

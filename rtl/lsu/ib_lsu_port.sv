@@ -329,23 +329,36 @@ module ib_lsu_port
   // Kept flag next: cleared when the load leaves EX; set by a read granted to the held load (its
   // ITCM read, or with the grant its DTCM read); else held while current, the kept read's port
   // serving no other access (the DTCM port's other access: with the grant).
+  logic [1:0] kept_d;
+  logic       kept_cap_d;
+  logic       kept_cap_dtcm_d;
+  logic       kept_use_d;
+  logic       kept_use_dtcm_d;
+
+  always_comb begin
+    kept_d[0] = !kept_end && (ex_itcm_gnt || (kept && !kept_drop));
+    kept_d[1]       = !kept_end && (ex_itcm_gnt || ex_dtcm_req
+                                    || (kept && !kept_drop && !kept_dtcm_other));
+    kept_cap_d = ex_itcm_gnt && !ex_adv_i && ex_go;
+    kept_cap_dtcm_d = ex_dtcm_req && !ex_adv_i && ex_go;
+    kept_use_d      = kept_ok && !kept_err_i && !kept_itcm_other && !kept_drain && ex_go
+                   && ex_adv_i && ex_rd_usable_i;
+    kept_use_dtcm_d = kept_dtcm_other;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      kept_q[0]       <= 1'b0;
-      kept_q[1]       <= 1'b0;
+      kept_q          <= '0;
       kept_cap_q      <= 1'b0;
       kept_cap_dtcm_q <= 1'b0;
       kept_use_q      <= 1'b0;
       kept_use_dtcm_q <= 1'b0;
     end else begin
-      kept_q[0] <= !kept_end && (ex_itcm_gnt || (kept && !kept_drop));
-      kept_q[1]       <= !kept_end && (ex_itcm_gnt || ex_dtcm_req
-                                       || (kept && !kept_drop && !kept_dtcm_other));
-      kept_cap_q <= ex_itcm_gnt && !ex_adv_i && ex_go;
-      kept_cap_dtcm_q <= ex_dtcm_req && !ex_adv_i && ex_go;
-      kept_use_q      <= kept_ok && !kept_err_i && !kept_itcm_other && !kept_drain && ex_go
-                      && ex_adv_i && ex_rd_usable_i;
-      kept_use_dtcm_q <= kept_dtcm_other;
+      kept_q          <= kept_d;
+      kept_cap_q      <= kept_cap_d;
+      kept_cap_dtcm_q <= kept_cap_dtcm_d;
+      kept_use_q      <= kept_use_d;
+      kept_use_dtcm_q <= kept_use_dtcm_d;
     end
   end
 
