@@ -1314,20 +1314,20 @@ levels over the upper address bits) into the TCM request valids ``dtcm_valid_o``
 ``itcm_valid_o`` (due at 74 %), the decode ahead of the flush's late select (``ib_lsu_port``).
 The present source takes those valids, ``dc_spec_o``, ``dc_valid_o`` and ``dcs_valid_o``
 through a late last gate behind balanced window hits and kept carry trees (:doc:`lsu`,
-*Timing*); ``make synth-unit IB_UNIT=ib_lsu IB_CFG=channel SYN_CORES=2`` (9,286 cells, WC,
-before placement): worst +2.0 ps, no failing endpoint (-184.7 ps on 46 endpoints on the source
-before it, the same target and machine); ``itcm_valid_o`` +157.4 ps, ``dtcm_valid_o``
-+161.5 ps, ``dc_spec_o`` +179.8 ps, the request addresses +125.7 ps (``dtcm_req_o``),
-``dc_row_addr_o`` +64.7 ps, ``dc_valid_o`` +87.9 ps (53 ps after ``ex_adv_i``, whose entry
-leaves 141 ps), ``dcs_valid_o`` +128.0 ps; below +120 ps stay outputs not on the base register's
-path: ``wb_result_o`` +13.3 ps, ``dcs_req_o`` and ``dev_req_o`` +13.4 ps (``data_priv_i``),
-``perf_dev_wait_o`` +14.2 ps, ``perf_sb_full_o`` +26.2 ps, ``me_stall_o`` +27.7 ps and the
-kept-read flags (+23.0 ps). In ftl (``make synth-unit IB_UNIT=ib_lsu SYN_CORES=2``, 11,908
-cells): worst -75.7 ps on 9 endpoints (-138.9 ps on 97 on the source before it): ``dcs_req_o``
-and ``dev_req_o`` from ``data_priv_i`` (-75.7 ps), ``dc_deny_o`` and ``perf_dev_wait_o`` from
-``me_trig_i`` (-61.9, -60.3 ps), the reservation's valid flop (-4.0 ps); the TCM valids
-+192.2 ps, ``dc_spec_o`` +213.2 ps, ``dc_row_addr_o`` +77.4 ps, ``dc_valid_o`` +82.2 ps, the
-request addresses +124.0 ps. Its layout has not been run.
+*Timing*). ``make synth-unit IB_UNIT=ib_lsu IB_CFG=channel SYN_CORES=2`` (9,083 cells, WC,
+before placement; -184.7 ps on 46 endpoints on the source before the change, the same target
+and machine): ``itcm_valid_o`` +170.2 ps, ``dtcm_valid_o`` +156.0 ps, ``dc_spec_o`` +179.6 ps,
+the request addresses +125.7 ps (``dtcm_req_o``), ``dcs_valid_o`` +81.1 ps, ``dc_row_addr_o``
++64.7 ps, ``dc_valid_o`` +86.1 ps (its entry leaves 141 ps after ``ex_adv_i``); worst
+-68.9 ps, one endpoint: ``perf_dev_wait_o`` from ``flush_i`` through the sequencer's done flag
+(+14.2 ps on the netlist of the same logic before the sequences moved into ``ib_lsu_me_seq``,
+which Yosys proves equivalent: the mapping differs). Below +120 ps besides: ``wb_result_o``
++13.3 ps, ``dcs_req_o`` and ``dev_req_o`` +13.4 ps (``data_priv_i``) and other ME-stage
+outputs and flags. In ftl (``make synth-unit IB_UNIT=ib_lsu SYN_CORES=2``, 11,784 cells): worst
+-75.7 ps on 3 endpoints (-138.9 ps on 97 on the source before the change): ``dcs_req_o`` and
+``dev_req_o`` from ``data_priv_i`` (-75.7 ps), ``perf_dev_wait_o`` (-12.7 ps); the TCM valids
++189.2 ps, ``dc_spec_o`` +211.1 ps, the request addresses +124.0 ps, ``dcs_valid_o``
++63.4 ps, ``dc_row_addr_o`` +77.4 ps, ``dc_valid_o`` +98.6 ps. Its layout has not been run.
 ``ib_dcache``: -87.1 ps after the floorplan, -330.4 ps after detailed placement, -252.6 ps on
 3,233 endpoints in the timing repair after clock tree synthesis (the flop tags' read registers
 behind the speculative valid ``rd_spec_i``), still repairing when this chapter was written, so

@@ -141,13 +141,13 @@ Failing tests and missed targets
   speculative valid) and was not routed by the end of this work (-520.8 ps at the same stage on
   the first attempt's RTL). The present ``ib_lsu`` takes the base register's window hit and
   the EX advance as the last gate of its request valids (``make synth-unit IB_UNIT=ib_lsu
-  IB_CFG=channel``: the TCM valids +157.4 ps, worst +2.0 ps, no failing endpoint; chapter
-  "Implementation"); it has not been laid out. Its endpoints below +120 ps before placement:
-  ``dc_row_addr_o`` +64.7 ps, ``dc_valid_o`` +87.9 ps (its entry leaves 141 ps after
-  ``ex_adv_i``), ``wb_result_o``, ``dcs_req_o``, ``dev_req_o``, ``perf_dev_wait_o``,
-  ``perf_sb_full_o`` and ``me_stall_o`` +13 to +28 ps; in ftl ``dcs_req_o`` and ``dev_req_o``
-  (-75.7 ps, ``data_priv_i``), ``dc_deny_o`` and ``perf_dev_wait_o`` (-61.9, -60.3 ps,
-  ``me_trig_i``) fail. ``ib_dcache`` needs the flop tags read at two addresses with the core's
+  IB_CFG=channel``: the TCM valids +156.0 ps or more; chapter "Implementation"); it has not
+  been laid out. Before placement it misses on ``perf_dev_wait_o`` (-68.9 ps in channel,
+  -12.7 ps in ftl, from ``flush_i`` and the sequencer's done flag) and in ftl on ``dcs_req_o``
+  and ``dev_req_o`` (-75.7 ps, ``data_priv_i``); below +120 ps stay ``dc_row_addr_o``
+  (+64.7 ps), ``dc_valid_o`` (+86.1 ps: its entry leaves 141 ps after ``ex_adv_i``),
+  ``dcs_valid_o`` (+81.1 ps), ``wb_result_o`` (+13.3 ps) and other ME-stage outputs.
+  ``ib_dcache`` needs the flop tags read at two addresses with the core's
   selected after the read multiplexer (the ``ib_ram_sp`` wrapper takes one address).
 * ``ib_ex_stage`` (``make pnr-ib_ex_stage``, RTL of 0532bd0, unchanged since): -29.4 ps setup
   at WC after global routing on 37 endpoints (the load/store trigger results registered beside

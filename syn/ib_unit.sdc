@@ -109,12 +109,12 @@ set ib_port_budget {
   ib_tcm_ctrl    axi_valid_i     in  0.55 {from ib_axi_slave itcm/dtcm_valid_o}
   ib_tcm_ctrl    axi_req_i       in  0.55 {from ib_axi_slave itcm/dtcm_req_o}
   ib_lsu         dtcm_valid_o    out 0.74 {EX TCM request: the forwarded base register's window
-                                           hit in the last gate (ex_rs1_i, 286 ps after it)}
+                                           hit in the last gate (ex_rs1_i, 291 ps after it)}
   ib_lsu         dtcm_req_o      out 0.81 {with dtcm_valid_o: address add (486 ps after ex_rs1_i)}
-  ib_lsu         itcm_valid_o    out 0.74 {the same to the ITCM's data port (290 ps after ex_rs1_i)}
+  ib_lsu         itcm_valid_o    out 0.74 {the same to the ITCM's data port (277 ps after ex_rs1_i)}
   ib_lsu         itcm_req_o      out 0.81 {with itcm_valid_o (455 ps after ex_rs1_i)}
   ib_lsu         dc_valid_o      out 0.79 {EX D-cache read with the EX advance in the last gate
-                                           (ex_adv_i at 73 %, 53 ps after it), or the ME read}
+                                           (ex_adv_i at 73 %, 55 ps after it), or the ME read}
   ib_lsu         dc_spec_o       out 0.75 {the same without the EX advance: the base register's
                                            window hit (291 ps after ex_rs1_i), me_stall_o}
   ib_lsu         dc_row_addr_o   out 0.74 {set and row: narrow add of the low bits (382 ps after
