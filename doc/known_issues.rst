@@ -139,8 +139,15 @@ Failing tests and missed targets
   placement (above), -87.1 ps after the layout's floorplan; its layout reached the timing repair after clock tree
   synthesis at -252.6 ps on 3,233 endpoints (the flop tags' read registers behind the
   speculative valid) and was not routed by the end of this work (-520.8 ps at the same stage on
-  the first attempt's RTL). Meeting them needs the region decode of the base register moved to
-  IS or registered with the operand, and the flop tags read at two addresses with the core's
+  the first attempt's RTL). The present ``ib_lsu`` takes the base register's window hit and
+  the EX advance as the last gate of its request valids (``make synth-unit IB_UNIT=ib_lsu
+  IB_CFG=channel``: the TCM valids +156.0 ps or more; chapter "Implementation"); it has not
+  been laid out. Before placement it misses on ``perf_dev_wait_o`` (-68.9 ps in channel,
+  -12.7 ps in ftl, from ``flush_i`` and the sequencer's done flag) and in ftl on ``dcs_req_o``
+  and ``dev_req_o`` (-75.7 ps, ``data_priv_i``); below +120 ps stay ``dc_row_addr_o``
+  (+64.7 ps), ``dc_valid_o`` (+86.1 ps: its entry leaves 141 ps after ``ex_adv_i``),
+  ``dcs_valid_o`` (+81.1 ps), ``wb_result_o`` (+13.3 ps) and other ME-stage outputs.
+  ``ib_dcache`` needs the flop tags read at two addresses with the core's
   selected after the read multiplexer (the ``ib_ram_sp`` wrapper takes one address).
 * ``ib_ex_stage`` (``make pnr-ib_ex_stage``, RTL of 0532bd0, unchanged since): -29.4 ps setup
   at WC after global routing on 37 endpoints (the load/store trigger results registered beside
@@ -346,7 +353,8 @@ Weaknesses
   TCM's bank select in front of the RAM address pins and the requester's grant use (-24.5 ps in
   ``ib_tcm_ctrl``, -624.5 ps in ``ib_fetch``; ``ib_axi_slave`` and ``ib_lsu`` now meet their
   grants); the EX base register's region decode into the LSU's TCM request valids (-80.4 ps in
-  ``ib_lsu`` after the layout's floorplan, -88.8 ps routed); the same EX request's speculative valid into
+  ``ib_lsu`` after the layout's floorplan, -88.8 ps routed, on the source before the window
+  hits of the present one, which has not been laid out); the same EX request's speculative valid into
   the D-cache's flop tags and line state (-80.2 ps in ``ib_dcache``). The LSU's ME stall now
   meets its entry behind the D-cache's answer (a late select, the answer due at 45 %). The EX
   address chain (WB result, forwarding, address add, TCM or D-cache request and grant) is
@@ -459,17 +467,14 @@ Core and fetch
   sequencer has not started); that latency is not measured.
 * The LSU takes the DTCM grant into one flop in ``ib_lsu_port`` (``dtcm_gnt_q``, the raw grant)
   and another in ``ib_lsu_seq`` (``gnt_q``, the grant of its own request): two flops of one
-  grant. The port's flags rely on the TCM never granting without a request; the TCM
-  controller asserts it of its ports (simulation only, no formal proof of the TCM). The
-  D-cache's read, drain and sequenced-port grants come from registered state without the
-  port's valid (valid/gnt: a grant without a request is legal), and the LSU counts a D-cache
-  read only with its valid and the grant; ``ib_dcache_l0`` asserts that a port's lookup enters
-  L1 only from a request and its grant (a read only with its full valid). ``ib_lsu_port``
-  computes the next state of its kept-read flags inside the register block, not in a
-  next-state block of its own. ``ib_lsu.sv`` has about 630 lines of logic, past the coding
-  standard's 600; not split. The row address's low bit (3) is written as a number in
-  ``ib_lsu``, named in ``ib_lsu_agu`` and ``ib_dcache_pkg`` (``DcRowLsb``). Found by reading
-  the RTL, not by a test. With the registered grant the reservation is cleared
+  grant. The port's flags rely on the TCMs never granting without a request: ``ib_lsu``
+  asserts it for the ITCM and DTCM data ports (``a_itcm_gnt_req``, ``a_dtcm_gnt_req``) and the
+  TCM controller of its ports (simulation only, no formal proof of the TCM). The D-cache's
+  read, drain and sequenced-port grants come from registered state without the port's valid
+  (valid/gnt: a grant without a request is legal), and the LSU takes each of them only
+  together with its own request; ``ib_dcache_l0`` asserts that a port's lookup enters L1 only
+  from a request and its grant (a read only with its full valid). Found by reading the RTL,
+  not by a test. With the registered grant the reservation is cleared
   by a granted SC write one cycle later (in the cycle ME completes); the order of a slave-port
   write against the SC is tested by ``lr_sc_dma_sweep``: 128 SCs with a write reported at every
   cycle from 6 before to 6 after the SC's check or grant cycle (into the reserved word, another
