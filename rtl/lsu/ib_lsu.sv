@@ -156,6 +156,9 @@ module ib_lsu
     $error("ib_lsu: dc_row_addr_t must be the D-cache row address of Cfg");
   end
 
+  // The D-cache row address (set index and 64-bit row) is the address from DcRowLsb up.
+  localparam int unsigned DcRowLsb = ib_dcache_pkg::DcRowLsb;
+
   // ---------------------------------------------------------------------------------------------
   // EX stage and ME register (ib_lsu_ex)
   // ---------------------------------------------------------------------------------------------

@@ -78,6 +78,8 @@ module ib_lsu_agu
   end
 
   // The D-cache row address: address bits from the 64-bit row (bit 3) to the set index.
+  // The D-cache row address (set index and 64-bit row) is the address from DcRowLsb up.
+  localparam int unsigned DcRowLsb = ib_dcache_pkg::DcRowLsb;
   localparam int unsigned DcLowW = DcRowLsb + $bits(dc_row_addr_t);
 
   logic misaligned;

@@ -45,9 +45,6 @@ package ib_lsu_pkg;
   localparam int unsigned WordLsb = 3;
   localparam int unsigned WordAddrW = 32 - WordLsb;
   localparam int unsigned HalfBit = 2;
-  // The D-cache row address (set index and 64-bit row) is the address from this bit up (the
-  // D-cache's own name of it).
-  localparam int unsigned DcRowLsb = ib_dcache_pkg::DcRowLsb;
 
   // Byte lanes of an access in its 32-bit word.
   function automatic logic [3:0] ib_lsu_lanes(ib_mem_size_e size, logic [1:0] offset);
