@@ -1296,44 +1296,76 @@ outputs, the margin over their arrival after synthesis short by that much) it pa
 utilization, +15.2 ps setup at WC, +26.4 ps hold at BC, 0 unrouted nets, 0 DRC: PASS.
 
 Not laid out with these constraints: the other units of ``IB_PNR_UNITS`` not in the table; the figures of the earlier table below are of the weaker constraints.
-``ib_lsu`` and ``ib_dcache`` with these constraints, after the changes of the EX read request,
-the ME stall and the DTCM grant (RTL of bf08686; ``make pnr-ib_lsu SYN_CORES=2`` and ``make
-pnr-ib_dcache SYN_CORES=2``, side by side on the loaded machine):
+``ib_lsu``, ``ib_tcm_ctrl`` and ``ib_dcache`` with these constraints, after the changes of the
+EX read request, the ME stall, the DTCM grant and the TCM RAM address multiplexer (``make
+pnr-<unit> SYN_CORES=2``, side by side on the loaded machine; ``ib_lsu`` twice, the first run
+on the RTL of bf08686, the second on that of 7f3265f with the request valids' window hit as the
+last gate; ``ib_tcm_ctrl`` and ``ib_dcache`` on the RTL of e7bbc85). The present RTL of each
+is equivalent to the RTL laid out (Yosys, ftl and channel: the split of ``ib_lsu_me_seq`` out
+of ``ib_lsu``, of ``ib_tcm_err_events`` out of ``ib_tcm_ctrl``, of ``ib_dcache_cacheable`` out
+of ``ib_dcache_ctrl``):
 
-===========  ======  =========  ======  ==========  =========  ========  ===  ==================
-unit         cells   area um2   util %  WC setup    BC hold    unrouted  DRC  result
-===========  ======  =========  ======  ==========  =========  ========  ===  ==================
-ib_lsu       9,143   1,049.3    45.1    -88.8       +27.1      0         0    FAIL (setup)
-ib_dcache    --      --         --      -252.6      --         --        --   not routed
-===========  ======  =========  ======  ==========  =========  ========  ===  ==================
+===============  ======  =========  ======  ==========  =========  ========  ===  ============
+unit             cells   area um2   util %  WC setup    BC hold    unrouted  DRC  result
+===============  ======  =========  ======  ==========  =========  ========  ===  ============
+ib_lsu           9,602   1,107.0    43.2    -33.6       +27.6      0         0    FAIL (setup)
+ib_lsu, first    9,143   1,049.3    45.1    -88.8       +27.1      0         0    FAIL (setup)
+ib_tcm_ctrl      12,511  1,443.0    41.6    -121.3      +10.2      0         0    FAIL (setup)
+ib_dcache        30,456  4,088.0    42.4    -264.2      +28.0      0         0    FAIL (setup)
+===============  ======  =========  ======  ==========  =========  ========  ===  ============
 
-``ib_lsu``: -80.4 ps after the floorplan, -90.5 ps after clock tree synthesis, -96.5 ps after
-global routing, -88.8 ps routed (32 endpoints; hold +37.3 ps at WC; setup +35.2 ps at BC); every
-failing path runs from ``ex_rs1_i`` (55 %) through the base register's region decode (five OR
-levels over the upper address bits) into the TCM request valids ``dtcm_valid_o`` and
-``itcm_valid_o`` (due at 74 %), the decode ahead of the flush's late select (``ib_lsu_port``).
-The present source takes those valids, ``dc_spec_o``, ``dc_valid_o`` and ``dcs_valid_o``
-through a late last gate behind balanced window hits and kept carry trees (:doc:`lsu`,
-*Timing*). ``make synth-unit IB_UNIT=ib_lsu IB_CFG=channel SYN_CORES=2`` (9,083 cells, WC,
-before placement; -184.7 ps on 46 endpoints on the source before the change, the same target
-and machine): ``itcm_valid_o`` +170.2 ps, ``dtcm_valid_o`` +156.0 ps, ``dc_spec_o`` +179.6 ps,
-the request addresses +125.7 ps (``dtcm_req_o``), ``dcs_valid_o`` +81.1 ps, ``dc_row_addr_o``
-+64.7 ps, ``dc_valid_o`` +86.1 ps (its entry leaves 141 ps after ``ex_adv_i``); worst
--68.9 ps, one endpoint: ``perf_dev_wait_o`` from ``flush_i`` through the sequencer's done flag
-(+14.2 ps on the netlist of the same logic before the sequences moved into ``ib_lsu_me_seq``,
-which Yosys proves equivalent: the mapping differs). Below +120 ps besides: ``wb_result_o``
-+13.3 ps, ``dcs_req_o`` and ``dev_req_o`` +13.4 ps (``data_priv_i``) and other ME-stage
-outputs and flags. In ftl (``make synth-unit IB_UNIT=ib_lsu SYN_CORES=2``, 11,784 cells): worst
--75.7 ps on 3 endpoints (-138.9 ps on 97 on the source before the change): ``dcs_req_o`` and
-``dev_req_o`` from ``data_priv_i`` (-75.7 ps), ``perf_dev_wait_o`` (-12.7 ps); the TCM valids
-+189.2 ps, ``dc_spec_o`` +211.1 ps, the request addresses +124.0 ps, ``dcs_valid_o``
-+63.4 ps, ``dc_row_addr_o`` +77.4 ps, ``dc_valid_o`` +98.6 ps. Its layout has not been run.
-``ib_dcache``: -87.1 ps after the floorplan, -330.4 ps after detailed placement, -252.6 ps on
-3,233 endpoints in the timing repair after clock tree synthesis (the flop tags' read registers
-behind the speculative valid ``rd_spec_i``), still repairing when this chapter was written, so
-no routed figure. The first attempt (this section's earlier source) stopped after clock tree
-synthesis at -520.8 ps on 3,247 endpoints, all in the arrays, with its netlist at -339.5 ps
-before placement.
+``ib_lsu``, first run: -80.4 ps after the floorplan, -90.5 ps after clock tree synthesis,
+-96.5 ps after global routing, -88.8 ps routed (32 endpoints; hold +37.3 ps at WC; setup
++35.2 ps at BC); every failing path ran from ``ex_rs1_i`` (55 %) through the base register's
+region decode (five OR levels over the upper address bits) into the TCM request valids
+``dtcm_valid_o`` and ``itcm_valid_o`` (due at 74 %). The second run's source takes those
+valids, ``dc_spec_o``, ``dc_valid_o`` and ``dcs_valid_o`` through a late last gate behind
+balanced window hits and kept carry trees (:doc:`lsu`, *Timing*): 0.0 ps after the floorplan,
+-65.8 ps after detailed placement, -53.1 ps after clock tree synthesis and after global
+routing, -33.6 ps routed on 19 endpoints (-197.2 ps in all; hold +31.7 ps at WC, setup
++45.1 ps at BC). The region decode meets; the failing paths are the ITCM grant (``itcm_gnt_i``
+at 89 %) into the kept-read flags of ``ib_lsu_port`` (-33.6 ps), the ME valid (``me_valid_i``)
+into ``perf_sb_full_o`` (-32.3 ps), ``dc_live_o`` (-24.1 ps) and ``perf_dev_wait_o``
+(-18.8 ps), the D-cache answer valid into ``me_stall_o`` (-25.9 ps), the sequenced-port grant
+into the reservation's valid (-12.4 ps), ``me_trig_i`` into ``dc_deny_o`` (-7.9 ps) and
+``data_priv_i`` into ``dcs_req_o`` and ``dev_req_o`` (-5.8 ps).
+``make synth-unit IB_UNIT=ib_lsu IB_CFG=channel SYN_CORES=2`` on the laid-out RTL: worst
++2.0 ps, no failing endpoint, 9,286 cells (-184.7 ps on 46 endpoints on the source before the
+change, the same target and machine): ``itcm_valid_o`` +157.4 ps, ``dtcm_valid_o`` +161.5 ps,
+``dc_spec_o`` +179.8 ps, ``dtcm_req_o`` +125.7 ps, ``dcs_valid_o`` +128.0 ps,
+``dc_row_addr_o`` +64.7 ps, ``dc_valid_o`` +87.9 ps (its entry leaves 141 ps after
+``ex_adv_i``). On the present RTL (the sequences in ``ib_lsu_me_seq``, proved equivalent; the
+mapping differs): worst -68.9 ps, one endpoint, ``perf_dev_wait_o`` from ``flush_i`` through
+the sequencer's done flag; ``itcm_valid_o`` +170.2 ps, ``dtcm_valid_o`` +156.0 ps,
+``dcs_valid_o`` +81.1 ps; below +120 ps besides: ``wb_result_o`` +13.3 ps, ``dcs_req_o`` and
+``dev_req_o`` +13.4 ps (``data_priv_i``) and other ME-stage outputs and flags. In ftl (``make
+synth-unit IB_UNIT=ib_lsu SYN_CORES=2``, 11,784 cells): worst -75.7 ps on 3 endpoints
+(-138.9 ps on 97 on the source before the change): ``dcs_req_o`` and ``dev_req_o`` from
+``data_priv_i`` (-75.7 ps), ``perf_dev_wait_o`` (-12.7 ps); the TCM valids +189.2 ps,
+``dc_spec_o`` +211.1 ps, the request addresses +124.0 ps, ``dcs_valid_o`` +63.4 ps,
+``dc_row_addr_o`` +77.4 ps, ``dc_valid_o`` +98.6 ps.
+``ib_tcm_ctrl``: 8 macros (``fakeram_256x64``); -7.8 ps after the floorplan, -99.1 ps after
+detailed placement, -153.4 ps after clock tree synthesis, -135.1 ps after global routing,
+-121.3 ps routed on 256 endpoints (-10,757 ps in all; hold +20.8 ps at WC, setup +67.6 ps at
+BC). The failing paths start at the core request inputs (``core_b_req_i`` and ``core_a_req_i``
+at 81 %) and end at the macros' address and enable pins (75 endpoints), at registers (157) and,
+through the arbitration, at the grant outputs (24, worst ``core_b_gnt_o`` -59.5 ps); registers
+and macros among themselves have +938.9 ps. The clock tree reaches the macros' clock pins about
+90 ps before the register the port delays are taken from (177.5 against 271.7 ps at WC after
+global routing), a skew that every input-to-macro path loses; the standalone layout also
+carries core port A's double read, whose row increment the DTCM instance ties off (its
+``core_a_dbl_i`` is 0 in ``ib_tcm_sub``). The detailed routing's first run was stopped by the
+machine's memory (no result) and run again from its global routing.
+``ib_dcache``: 4 macros; -87.1 ps after the floorplan, -330.4 ps after detailed placement,
+-252.6 ps after clock tree synthesis, -270.7 ps after global routing, -264.2 ps routed on 3,334
+endpoints (-409,891 ps in all; hold +31.6 ps at WC, setup +20.2 ps at BC): 3,122 of them from
+the read's speculative valid ``rd_spec_i`` (75 %) through the grant and the index multiplexer
+into the flop tags' read registers and the tag flops' write decode, 118 from the MSHR's active
+flags (``ms_active_i``) into outputs (``core_idle_o`` -172.5 ps, ``ms_snp_take_o``,
+``ms_store_o``, ``evict_addr_o``), 74 from ``cache_ctl_i``; registers and macros among
+themselves have +639.6 ps. The first attempt (this section's earlier source) stopped after
+clock tree synthesis at -520.8 ps on 3,247 endpoints, all in the arrays, with its netlist at
+-339.5 ps before placement.
 
 Earlier results, under the constraints before this chapter's budget rule (outputs due at 70 % of
 the cycle, inputs at 30 %, port delays without minimum, no output load, the crossings not

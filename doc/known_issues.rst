@@ -86,8 +86,16 @@ Failing tests and missed targets
   address pins only: the LSU's EX request from the forwarded base register (due at 81 %), the
   core's take from its bank bit and the last AND-OR, whose unsized gate drives four macro pins
   in 175 ps (core B's bank bit -24.5 ps, core A's row bit 0 through the double read's increment
-  -19.6 ps); every output, register and RAM enable meets; not laid out with these entries (the
-  layout was not started).
+  -19.6 ps); every output, register and RAM enable meets before placement. Laid out (``make
+  pnr-ib_tcm_ctrl``, RTL of e7bbc85, equivalent to the present RTL by the error events split's
+  proof): routed, 12,511 cells and 8 macros, 0 unrouted nets, 0 DRC, -121.3 ps setup at WC on
+  256 endpoints (the core request inputs at 81 %, ``core_b_req_i`` and ``core_a_req_i``, into
+  the macros' address and enable pins, 75 endpoints, into registers, 157, and through the
+  arbitration to the grant outputs, -59.5 ps), hold +10.2 ps at BC; -7.8 ps after the
+  floorplan, -153.4 ps after clock tree synthesis. The clock tree reaches the macros about
+  90 ps before the registers that the port delays are taken from, which the macro paths lose;
+  the standalone layout also carries the double read's increment on core port A, which the
+  DTCM instance ties off (first attempt).
   In ftl ``ib_tcm_ctrl`` fails by -215.5 ps (-330.7 ps before; ``make synth-unit
   IB_UNIT=ib_tcm_ctrl IB_CFG=ftl``: the same core request paths into four macros per half, the
   last gate driving eight macro pins, the double read's increment built as a chain, the
@@ -107,7 +115,7 @@ Failing tests and missed targets
   changed, met before (+30.7 ps). The data RAM addresses, the lookup's registers and the other
   outputs meet. ``make pnr-ib_dcache`` was started on the source before the change and stopped
   before it finished (after clock tree synthesis -520.8 ps at WC, 3,247 endpoints, all in the
-  arrays); laid out again after the change (the entry above).
+  arrays); laid out again after the change (the layout entry below).
   The I-cache's units have their port budget entries (the units at the other ends:
   ``ib_axi_imaster``, ``ib_csr``'s cache control registers, and ``ib_fetch``'s response inputs,
   now due at 76 %) and meet them before placement (``make synth-unit IB_UNIT=<unit>
@@ -123,30 +131,29 @@ Failing tests and missed targets
   RAM macros' write data, for the layout's hold repair).
   ``ib_csr`` passes (``make pnr-ib_csr``, RTL of 4586c08: 12,809 cells, +15.2 ps setup at WC,
   +26.4 ps hold at BC, 0 DRC, 0 unrouted).
-  The other units are not laid out with these constraints: ``ib_ex_stage``, ``ib_lsu``,
-  ``ib_idu``, ``ib_fetch`` and ``ib_trace`` were never laid out.
-* ``ib_lsu`` and ``ib_dcache`` layout (``make pnr-ib_lsu``, ``make pnr-ib_dcache``, RTL of
-  bf08686): missed after two attempts, the second with the RTL changes of the EX read request
+  The other units are not laid out with these constraints: ``ib_idu``, ``ib_fetch`` and
+  ``ib_trace`` were never laid out, ``ib_ex_stage`` not to the end (below).
+* ``ib_lsu`` and ``ib_dcache`` layout (``make pnr-ib_lsu``, ``make pnr-ib_dcache``): missed
+  after two attempts each (``ib_lsu`` three), with the RTL changes of the EX read request
   (speculative array read, core read selected last, narrow add of the set), the ME stall (a
-  late select on the D-cache's answer valid) and the DTCM grant (one flop). Best figures:
-  ``ib_lsu`` routed, 9,143 cells, 0 unrouted nets, 0 DRC, -88.8 ps setup at WC on 32 endpoints
-  (hold +37.3 ps at WC, +27.1 ps at BC; BC setup +35.2 ps): the EX base register's region
-  decode (``ex_rs1_i`` at 55 %, five OR levels) into the TCM request valids (``dtcm_valid_o``,
-  ``itcm_valid_o``, due at 74 %); -80.4 ps after the floorplan, -96.5 ps after global routing.
-  Before placement (``make synth-unit IB_UNIT=ib_lsu IB_CFG=channel``, before the EX read
-  request's change) the ME stall meets its entry (+43.6 ps, -401.7 ps before) and
-  ``dtcm_gnt_i`` reaches one flop and meets (-242.8 ps before). ``ib_dcache``: -80.2 ps before
-  placement (above), -87.1 ps after the layout's floorplan; its layout reached the timing repair after clock tree
-  synthesis at -252.6 ps on 3,233 endpoints (the flop tags' read registers behind the
-  speculative valid) and was not routed by the end of this work (-520.8 ps at the same stage on
-  the first attempt's RTL). The present ``ib_lsu`` takes the base register's window hit and
-  the EX advance as the last gate of its request valids (``make synth-unit IB_UNIT=ib_lsu
-  IB_CFG=channel``: the TCM valids +156.0 ps or more; chapter "Implementation"); it has not
-  been laid out. Before placement it misses on ``perf_dev_wait_o`` (-68.9 ps in channel,
-  -12.7 ps in ftl, from ``flush_i`` and the sequencer's done flag) and in ftl on ``dcs_req_o``
-  and ``dev_req_o`` (-75.7 ps, ``data_priv_i``); below +120 ps stay ``dc_row_addr_o``
-  (+64.7 ps), ``dc_valid_o`` (+86.1 ps: its entry leaves 141 ps after ``ex_adv_i``),
-  ``dcs_valid_o`` (+81.1 ps), ``wb_result_o`` (+13.3 ps) and other ME-stage outputs.
+  late select on the D-cache's answer valid), the DTCM grant (one flop) and, in the third
+  ``ib_lsu`` run, the request valids' window hit as the last gate (:doc:`implementation`, the
+  unit table). Best figures: ``ib_lsu`` (RTL of 7f3265f, equivalent to the present RTL) routed,
+  9,602 cells, 0 unrouted nets, 0 DRC, -33.6 ps setup at WC on 19 endpoints, hold +27.6 ps at
+  BC: the ITCM grant (``itcm_gnt_i`` at 89 %) into the kept-read flags, the ME valid into
+  ``perf_sb_full_o``, ``dc_live_o`` and ``perf_dev_wait_o``, the D-cache answer valid into
+  ``me_stall_o``, the sequenced-port grant into the reservation valid, and ``dc_deny_o``,
+  ``dcs_req_o``, ``dev_req_o`` (-5.8 to -33.6 ps); the EX region decode into the TCM request
+  valids, which failed the second run by -88.8 ps, meets. Before placement on the present RTL
+  (``make synth-unit IB_UNIT=ib_lsu IB_CFG=channel``) ``perf_dev_wait_o`` misses by -68.9 ps
+  (+14.2 ps on the laid-out RTL: the split's mapping differs), in ftl ``dcs_req_o`` and
+  ``dev_req_o`` by -75.7 ps (``data_priv_i``). ``ib_dcache`` (RTL of e7bbc85, equivalent to the
+  present RTL) routed, 30,456 cells and 4 macros, 0 unrouted nets, 0 DRC, -264.2 ps setup at
+  WC on 3,334 endpoints, hold +28.0 ps at BC: the read's speculative valid (``rd_spec_i`` at
+  75 %, the LSU's base register window hit) through the grant and the index multiplexer into
+  the flop tags' read registers and write decode (3,122 endpoints), the MSHRs' active flags
+  into ``core_idle_o`` and the MSHR outputs (-172.5 ps), ``cache_ctl_i``; -252.6 ps after
+  clock tree synthesis, -520.8 ps at that stage on the first attempt's RTL.
   ``ib_dcache`` needs the flop tags read at two addresses with the core's
   selected after the read multiplexer (the ``ib_ram_sp`` wrapper takes one address).
 * ``ib_ex_stage`` (``make pnr-ib_ex_stage``, RTL of 0532bd0, unchanged since): -29.4 ps setup
@@ -354,7 +361,7 @@ Weaknesses
   ``ib_tcm_ctrl``, -624.5 ps in ``ib_fetch``; ``ib_axi_slave`` and ``ib_lsu`` now meet their
   grants); the EX base register's region decode into the LSU's TCM request valids (-80.4 ps in
   ``ib_lsu`` after the layout's floorplan, -88.8 ps routed, on the source before the window
-  hits of the present one, which has not been laid out); the same EX request's speculative valid into
+  hits; with them it meets, routed); the same EX request's speculative valid into
   the D-cache's flop tags and line state (-80.2 ps in ``ib_dcache``). The LSU's ME stall now
   meets its entry behind the D-cache's answer (a late select, the answer due at 45 %). The EX
   address chain (WB result, forwarding, address add, TCM or D-cache request and grant) is
@@ -395,7 +402,11 @@ Verification infrastructure
   memory comparison, ``ib_test_dc_lsu_irq`` the interrupt stimulus set-up of
   ``ib_test_irq_rand`` and ``ib_test_irq_cost``, ``ib_test_dbg_absdone`` the abstract-write
   steps of ``ib_test_dbg_absord``, and ``cl_dbgabs.S`` the halt loop of ``cl_haltgrp.S``
-  (``duplicates``); not yet folded into shared bases.
+  (``duplicates``); not yet folded into shared bases. Likewise ``ib_test_amo_rl_order`` repeats
+  the DMA observer set-up of ``ib_test_dbg_absdone`` and ``ib_test_dbg_absord``, its program
+  ``amo_rl_order.S`` one case's steps for the second, ``lr_sc_dma_sweep.S`` ten lines of
+  ``lr_sc_dma.S``, and ``region_cross.S`` the set-up runs of ``periph.S`` and
+  ``periph_timeout.S``.
 * The instruction-fetch region check (``ib_ifetch_region_monitor``: every instruction-master
   read in a line of the image or the next one) runs in ``ras_reset`` (image in the ITCM: no read
   at all) and in the tests whose image has its entry point in AXI memory (``axi-prog``,
