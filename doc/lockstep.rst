@@ -296,7 +296,9 @@ reset, and the two requested by ``prog:ls_selftest``) was busy 611 cycles (``Cmp
 ``CmpW`` = 610 then) with every group seen and no failure. On this source (ftl only,
 ``test-ls-ftl-prog-ls_selftest`` and ``test-ls-ftl-rand``): passed, every self-test busy 707
 cycles (``CmpW`` = 706) with every group seen and no failure; the other lockstep tests and
-channel were not run on it. ``ls_inject``, ftl: of 30 injections 4 reached an output and all 4 were
+channel were not run on it. On the present source (``make test-ls`` in ``.ci/run``) the 28 tests
+of ``TB_LS_TESTS`` (18 in lock mode, ``dbg_absdone`` among them, and 10 in split mode) pass in
+both configurations. ``ls_inject``, ftl: of 30 injections 4 reached an output and all 4 were
 detected within the bound: 4 cycles (``LsDelay`` + 2) from a divergent output of complex 0, 2
 from one of complex 1; 26 reached no output within the window and left ``ls_err_o`` low.
 Channel: 6 of 30 reached an output, all 6 detected (3 from complex 0 in 4 cycles, 3 from

@@ -224,7 +224,7 @@ figures.
 | independent FMADD stream beside integer work (ftl) | 1 FMADD per cycle | 1.000 cycles per FMADD (65 cycles for 64, 193 for 192) | `make test-top-ftl-fp_tput-fp_tput` |
 | dependent FMADD chain (ftl) | 1 per FMA latency (5 cycles) | 5.000 cycles per FMADD (slope over 32 and 96) | `make test-top-ftl-fp_tput-fp_tput` |
 | dot product from DTCM, unrolled four ways (ftl) | 0.5 FMADD per cycle | 0.508 FMADD per cycle (slope over 16 and 48 iterations of 8 FLW and 4 FMADD) | `make test-top-ftl-fp_tput-fp_tput` |
-| split-lock, lock mode: existing top-level tests on `ib_top_ls` (ftl / channel) | no mismatch | 12 of 12 / 12 of 12 pass (the 11 earlier ones, `dbg_halt:c_mix` in channel included, and `prog:ls_selftest`) with no mismatch and the self-test passing after every reset | `make test-ls` |
+| split-lock, lock mode: existing top-level tests on `ib_top_ls` (ftl / channel) | no mismatch | 18 of 18 / 18 of 18 pass (the lock-mode tests of `TB_LS_TESTS`: `dbg_halt:c_mix` in channel, `prog:ls_selftest`, the four `ras_reset` seeds and `dbg_absdone` included) with no mismatch and the self-test passing after every reset | `make test-ls` |
 | split-lock: fault injection, detection from the divergent output (ftl / channel) | <= LsDelay + 2 = 4 cycles | 4 / 6 of 30 injections reached an output, all detected within 4 cycles (one in each configuration during a self-test); 26 / 24 reached no output | `make test-ls` (`ls_inject`) |
 | split-lock comparator self-test (every bit of every group) | - | 707 cycles (CmpW + 1; ftl, `prog:ls_selftest`; 611 before the RV32F retirement fields), after every reset and on request; a comparator bit stuck at equal (planted, M31) fails it | `make test-ls` |
 | split-lock, split mode: two programs, each checked by its own reference model instance, DMA and debug access to both (ftl / channel) | no mismatch | 2,737 / 2,726 instructions on complex 0, 3,131 / 2,893 records on complex 1, all matched | `make test-ls` (`ls_split`) |
@@ -238,13 +238,13 @@ figures.
 | L2 unit bench (`ib_l2` alone): two L1 agents with MESI reference caches on few and many lines, AXI slave with reordering, SLVERR and a per-ID exclusive monitor, flush by address and whole (ftl / channel) | no mismatch | 88 of 88 runs pass: seeds 1 to 3 per random mode and configuration and one run from a random initial state each (3,000 operations per core: 1,663 to 2,351 / 1,750 to 1,927 checked fills a run, 20,000 to 31,000 cycles), the directed flush, exclusive-pair and victim-selection modes, 34 short runs from random initial states per configuration | `make test-l2` |
 | FP unit alone, before placement (ftl) | 425 MHz | 17,915 cells (2,213.9 um2); setup slack +351.7 ps from inputs, +1058.2 ps register to register, +493.3 ps to outputs (WC); hold +30.8 ps (BC); with the former unit port budget, not run with the present one | `make synth-unit IB_UNIT=ib_fpu` |
 | EX stage, CSR file, debug triggers and decode/issue alone, before placement, with the unit port budgets (channel) | 425 MHz, every port within its budget | met: `ib_ex_stage` worst +47.8 ps (the load/store trigger results into their register; the WB result into the multiplier +423.1 ps), `ib_csr` +6.4 ps (`instret_i` into `minstret`), `ib_dbg_trig` +126.4 ps, `ib_idu` +25.4 ps (the issue event behind `ex_ready_i`; the take 192 ps after it, due at 83 %) (WC); the LSU's feed-through ports behind them missed (doc/known_issues.rst) | `make synth-unit IB_UNIT=<unit> IB_CFG=channel` |
-| RTL line and branch coverage, every top-level test of both configurations | >= 90% | 98.2% of line points, 96.6% of branch points, no exclusion | `make coverage` |
-| planted one-line RTL faults killed (30 drawn and one directed, doc/mutants.rst) | each killed or proved equivalent, at most two waived | 29 killed (M12 and M24 by unit proofs), 1 waived (M05); the directed stuck-comparator fault M31 killed too (M16 by the D-cache hold's assertion since the sequenced port's "again" answer); the stage took 1,158 s of a 48-minute `.ci/run` on a clean clone of b3e31dd (test 1,435 s: top level 401 passed and 2 known failing, cluster bench 41 passed and 3 known failing, L2 bench 88 passed, coherent D-cache bench 16 passed); each fault's build folder is removed once it is judged | `make mutants` |
+| RTL line and branch coverage, every top-level test of both configurations | >= 90% | 98.1% of line points, 96.7% of branch points, no exclusion | `make coverage` |
+| planted one-line RTL faults killed (30 drawn and one directed, doc/mutants.rst) | each killed or proved equivalent, at most two waived | 29 killed (M12 and M24 by unit proofs), 1 waived (M05); the directed stuck-comparator fault M31 killed too (M16 by the D-cache hold's assertion since the sequenced port's "again" answer); the stage took 778 s of a 34-minute `.ci/run` (2,014 s) on a clean clone of 4d97d25 (test 1,033 s: top level 415 passed and 2 known failing, cluster bench 49 passed and 3 known failing, L2 bench 88 passed, coherent D-cache bench 16 passed); each fault's build folder is removed once it is judged | `make mutants` |
 | core clock (ftl, after synthesis, before placement; source before the redirect rework, not rerun) | 425 MHz (2353 ps) | met: setup slack +9.3 ps (WC, 426.7 MHz; from inputs +859.1 ps), hold +28.7 ps (BC); 249,356 cells and 92 macros; the source of this release not synthesized (its run did not finish) | `make synth` |
 | core clock (ftl, unit hierarchy kept, before placement) | 425 MHz (2353 ps) | missed: on the source of 56735df -584.4 ps (WC, 340.4 MHz; 1,101 failing endpoints; hold +15.3 ps WC, +21.1 ps BC; 437,120 cells and 109 macros): worst the ME stage's PMP denial through the LSU's DTCM sequence request, the AXI slave's write request and the ITCM's bank arbitration into fetch's double grant and `room_q`, then the I-cache RAM pins behind the debug halt flag through fetch's PC (-297.9 ps); the TCM arbitration, issue's take and fetch's room check were restructured after that source, which was not synthesized whole again; -742.8 ps on the earlier merged source, -397.6 ps before that merge (doc/known_issues.rst) | `make synth-hier` |
 | core clock (channel, unit hierarchy kept, before placement) | 425 MHz (2353 ps) | missed: -472.9 ps (WC, 353.9 MHz; one failing endpoint, fetch's room check behind the I-cache response; every other endpoint +1.7 ps or more), 287,315 cells and 41 macros, on the same source as the ftl row; -616.9 ps and 3254 failing endpoints before the third set of changes | `make synth-hier IB_CFG=channel` |
 | core clock (channel, flat, before placement) | 425 MHz (2353 ps) | missed on an earlier source (before the subsystem splits): -39.9 ps (WC, 4 failing endpoints), hold +20.5 ps (BC); 230,322 cells and 41 macros | `make synth IB_CFG=channel` |
-| channel layout, unit by unit, with the unit port budgets, port hold delays and crossing bounds (routed, WC setup / BC hold) | every unit routed, no DRC, no negative slack | 20 units routed and met: with the port delays taken from the unit's own register clock (RTL of 4c34a3c) `ib_irq_ctrl` +132.9 / +30.6 ps, `ib_me_stage` +1.0 / +32.4 ps and `ib_fault` +38.1 / +15.0 ps (25,041 cells), and (RTL of 56735df, the LSU's load result entered at 21 %) `ib_commit` +5.6 / +32.4 ps, the I-cache's `ib_icache_maint` +433.2 / +22.1, `ib_icache_plru` +48.0 / +51.6, `ib_icache_prefetch` +22.6 / +19.8 and `ib_icache_lookup` +9.7 / +77.9 (combinational: virtual clock) and `ib_icache_lfb` +8.8 / +41.1 (10,279 cells) with their new entries, `ib_csr` +15.2 / +26.4 (12,809 cells, RTL of 4586c08), no hold buffer in any; `ib_dbg_trig` +21.1 / +65.9 (no register: ideal virtual clock; its load/store check due at 95 %, RTL of this source); with the earlier ideal-clock reference `ib_mtimer` +67.9 / +16.2 ps (laid out with an earlier budget table; +232.6 ps timed with that one), `ib_dev_bridge` +163.8 / +20.0, `ib_local_regs` +35.9 / +32.4, `ib_tcm_regs` +134.4 / +10.7, `ib_dbg_regs` +44.1 / +11.5, `ib_dbg_apb` +258.7 / +14.4, `ib_fault_wdt` +356.9 / +21.3, `ib_axi_imaster` +126.6 / +13.5, `ib_axi_slave` +49.7 / +21.4 (RTL of b853c88; with its TCM grant inputs at 93 % and the beat register's registered removal it meets every entry before placement, +6.9 ps, not laid out again); 0 unrouted, 0 DRC; failing: `ib_lsu` routed (RTL of bf08686, 9,143 cells, 0 unrouted, 0 DRC) with -88.8 ps setup at WC on 32 endpoints (the EX base register's region decode into the TCM request valids, `ex_rs1_i` to `dtcm_valid_o`) and +27.1 ps hold at BC, missed after two attempts; `ib_dcache` (RTL of bf08686) -80.2 ps before placement with its entries (1,477 endpoints: the read's speculative valid into its flop tags and line state read registers; -339.5 ps on 2,883 before the EX read request's change), its layout not routed (-252.6 ps at WC on 3,233 endpoints in the timing repair after clock tree synthesis), missed after two attempts; `ib_tcm_ctrl` -24.5 ps before placement with its budget entries (the core's row and bank bit into the macros' address pins through the last, unsized gate; -147.9 ps before its RAM address multiplexer took the core requests last; not laid out with them); `ib_ex_stage` (RTL of 0532bd0) -29.4 ps after global routing (37 endpoints, the load/store trigger results), its detailed routing not finished; the other units not laid out with these constraints (doc/implementation.rst) | `make pnr-<unit>`, `make synth-unit IB_UNIT=ib_tcm_ctrl IB_CFG=channel`, `make synth-unit IB_UNIT=ib_axi_slave IB_CFG=channel`, `make synth-unit IB_UNIT=ib_dcache IB_CFG=channel` |
+| channel layout, unit by unit, with the unit port budgets, port hold delays and crossing bounds (routed, WC setup / BC hold) | every unit routed, no DRC, no negative slack | 20 units routed and met: with the port delays taken from the unit's own register clock (RTL of 4c34a3c) `ib_irq_ctrl` +132.9 / +30.6 ps, `ib_me_stage` +1.0 / +32.4 ps and `ib_fault` +38.1 / +15.0 ps (25,041 cells), and (RTL of 56735df, the LSU's load result entered at 21 %) `ib_commit` +5.6 / +32.4 ps, the I-cache's `ib_icache_maint` +433.2 / +22.1, `ib_icache_plru` +48.0 / +51.6, `ib_icache_prefetch` +22.6 / +19.8 and `ib_icache_lookup` +9.7 / +77.9 (combinational: virtual clock) and `ib_icache_lfb` +8.8 / +41.1 (10,279 cells) with their new entries, `ib_csr` +15.2 / +26.4 (12,809 cells, RTL of 4586c08), no hold buffer in any; `ib_dbg_trig` +21.1 / +65.9 (no register: ideal virtual clock; its load/store check due at 95 %, RTL of this source); with the earlier ideal-clock reference `ib_mtimer` +67.9 / +16.2 ps (laid out with an earlier budget table; +232.6 ps timed with that one), `ib_dev_bridge` +163.8 / +20.0, `ib_local_regs` +35.9 / +32.4, `ib_tcm_regs` +134.4 / +10.7, `ib_dbg_regs` +44.1 / +11.5, `ib_dbg_apb` +258.7 / +14.4, `ib_fault_wdt` +356.9 / +21.3, `ib_axi_imaster` +126.6 / +13.5, `ib_axi_slave` +49.7 / +21.4 (RTL of b853c88; with its TCM grant inputs at 93 % and the beat register's registered removal it meets every entry before placement, +6.9 ps, not laid out again); 0 unrouted, 0 DRC; failing: `ib_lsu` routed (RTL of 7f3265f, equivalent to the present; 9,602 cells, 0 unrouted, 0 DRC) with -33.6 ps setup at WC on 19 endpoints (the ITCM grant into the kept-read flags, ME-stage outputs; its EX region decode, -88.8 ps in the run before, meets) and +27.6 ps hold at BC, missed after three attempts; `ib_dcache` routed (RTL of e7bbc85, equivalent to the present; 30,456 cells, 4 macros, 0 unrouted, 0 DRC) with -264.2 ps setup at WC on 3,334 endpoints (the read's speculative valid into the flop tags' read registers) and +28.0 ps hold at BC, missed after two attempts; `ib_tcm_ctrl` routed (RTL of e7bbc85, equivalent to the present; 12,511 cells, 8 macros, 0 unrouted, 0 DRC) with -121.3 ps setup at WC on 256 endpoints (the core requests at 81 % into the macros' address and enable pins, registers and grants) and +10.2 ps hold at BC, missed (first layout with its entries); `ib_ex_stage` (RTL of 0532bd0) -29.4 ps after global routing (37 endpoints, the load/store trigger results), its detailed routing not finished; the other units not laid out with these constraints (doc/implementation.rst) | `make pnr-<unit>`, `make synth-unit IB_UNIT=ib_axi_slave IB_CFG=channel` |
 | channel netlist: every control output known after reset from an unknown start; a program from the ITCM on the netlist | pass | reset check passes (2,000 cycles after reset; also on `ib_top_ls`, lock and split mode); the program test's failure from an unknown start is the gate simulation's pessimism (proved on a netlist, see Known issues); with its registers without reset started from a seed (`NL_INIT=1`) the program test passes | `make netlist-xcheck`, `make netlist-test` |
 
 ## Build and test
@@ -297,12 +297,11 @@ with the unit hierarchy kept -742.8 ps in ftl on the merged source (the coherent
 response path and one FP completion path), -397.6 ps in ftl and -472.9 ps in channel before the
 merge of the FP integration, the attribute regions and the coherent sides (the D-side's
 response path and the FP unit's acceptance are registered since, measured by `make synth-unit`
-only); the channel layout has run for 20 of its units with the current port budgets (20 met,
+only); the channel layout has run for 23 of its units with the current port budgets (20 met,
 `ib_me_stage`, `ib_fault`, `ib_dbg_trig`, `ib_commit`, `ib_csr` and five I-cache units among
-them;
-`ib_tcm_ctrl` and `ib_dcache` miss their budgets before placement on the LSU's EX address
-chain, `ib_lsu` is routed with -88.8 ps of setup at WC on its EX region decode), not for the
-rest of the core's; both caches speak the
+them; `ib_lsu` (-33.6 ps), `ib_tcm_ctrl` (-121.3 ps) and `ib_dcache` (-264.2 ps) miss setup at
+WC after layout on the LSU's EX address chain and its grants), not for the rest of the core's;
+both caches speak the
 coherent L1 interface (the D-cache with the MESI states), and the two-core cluster is built and
 run by its bench (`make test-cluster`), where streaming of L2 hits (10.47 / 20.59 cycles per
 line, targets 4 / 8) and, in channel, the upgrade latency (44 cycles, target 40) miss their
