@@ -77,8 +77,7 @@ module ib_lsu_agu
     $error("ib_lsu_agu: the TCM and AXI memory windows must not overlap another region");
   end
 
-  // The D-cache row address: address bits from the 64-bit row (bit 3) to the set index.
-  // The D-cache row address (set index and 64-bit row) is the address from DcRowLsb up.
+  // The D-cache row address: address bits from the 64-bit row (DcRowLsb) to the set index.
   localparam int unsigned DcRowLsb = ib_dcache_pkg::DcRowLsb;
   localparam int unsigned DcLowW = DcRowLsb + $bits(dc_row_addr_t);
 

@@ -274,13 +274,13 @@ module ib_lsu_ex
   // The ME register holds a uop only after an EX advance with a valid uop.
   a_me_vld_after_load :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !me_vld_q && !ex_load |=> !me_vld_q);
-  // No PMP fault for a uop that carries an exception from an earlier stage.
   // The read flag from the table equals the one from the sum's low bits.
   a_rd_any :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     ex_rd_any == (ex_rd_op && !ib_lsu_misaligned(
       ex_size, ex_addr[1:0]
   )));
+  // No PMP fault for a uop that carries an exception from an earlier stage.
   a_pmp_only_checked :
   assert property (@(posedge clk_i) disable iff (!rst_ni) me_pmp_fault_o |-> me_pmp_chk_q);
   /* verilator lint_on SYNCASYNCNET */

@@ -106,6 +106,7 @@ module ib_lsu_resv
   // The DMA write's granule against the reservation's: a balanced compare (ib_lsu_eq), the DMA
   // address being late in the cycle (it reaches the SC request).
   logic dma_eq_resv;
+  logic dma_wr_resv;  // this cycle's DMA write hits the reservation's granule
 
   ib_lsu_eq #(
       .W(ResvTagW)
@@ -115,15 +116,16 @@ module ib_lsu_resv
       .eq_o(dma_eq_resv)
   );
 
+  assign dma_wr_resv   = dma_wr_valid_i && dma_eq_resv;
   // A D-cache eviction of the granule counts as a DMA write into it (the line is the granule).
-  assign dma_hit_resv  = (dma_wr_valid_i && dma_eq_resv) || evict_hit(tag_q);
+  assign dma_hit_resv  = dma_wr_resv || evict_hit(tag_q);
   assign me_dma_hit_o  = (dma_wr_valid_i && (dma_tag_i == me_tag_i)) || evict_hit(me_tag_i);
   assign wb_dma_hit_o  = (dma_wr_valid_i && (dma_tag_i == wb_tag_i)) || evict_hit(wb_tag_i);
 
   assign sc_ok_o       = valid_q && (sc_tag_i == tag_q) && !dma_hit_resv;
   assign sc_ok_early_o = valid_q && (sc_tag_i == tag_q) && !evict_hit(tag_q);
-  assign sc_dma_o      = dma_wr_valid_i && dma_eq_resv;
-  assign sc_ok_tcm_o   = valid_q && (sc_tag_i == tag_q) && !(dma_wr_valid_i && dma_eq_resv);
+  assign sc_dma_o      = dma_wr_resv;
+  assign sc_ok_tcm_o   = valid_q && (sc_tag_i == tag_q) && !dma_wr_resv;
   assign valid_o       = valid_q;
 
   logic maint_clear;
